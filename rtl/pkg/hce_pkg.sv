@@ -1,0 +1,572 @@
+// hce_pkg: shared widths, encodings and packed structs of Abacus-HCE.
+// Function : one package for every unit; the in-memory layouts (descriptor, completion record),
+//            the status codes, the AXI ID map, the register offsets and the payloads of every
+//            valid/ready channel between units.
+// Latency  : none (definitions only).
+// Handshake: every channel typed here is valid/ready; the transfer happens on valid && ready;
+//            the sender holds valid and the payload stable until the transfer.
+// Wide data vectors whose width is a top-level parameter (AXI data) travel beside these
+// structs as separate ports; the structs carry only fixed-width fields.
+package hce_pkg;
+
+  // ---------------------------------------------------------------------------------------------
+  // Fixed widths and architectural limits
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ADDR_W = 48;  // AXI address width; descriptor addresses above must be 0
+  localparam int unsigned AXI_ID_W = 6;  // fixed by the requirements
+  localparam int unsigned AXI_LEN_W = 8;  // AXI4 AxLEN
+  localparam int unsigned LEN_W = 32;  // byte lengths in descriptors
+  localparam int unsigned TAG_W = 32;  // software tag
+  localparam int unsigned WORD_W = 64;  // state-bank lane, padding and output word
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
+  localparam int unsigned STATE_WORDS = 25;  // Keccak lanes / SHA-2 R0-R24
+  localparam int unsigned BLK_WORDS = 21;  // block buffer: the SHAKE128 rate in 64-bit words
+  localparam int unsigned KEY_W = 512;  // key material, one SHA-512 block
+  localparam int unsigned KEY_BYTES_W = 7;  // key length 0..64 bytes
+  localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned DESC_W = DESC_BYTES * 8;
+  localparam int unsigned CPL_BYTES = 16;
+  localparam int unsigned CPL_W = CPL_BYTES * 8;
+
+  localparam int unsigned MAX_CORES = 4;
+  localparam int unsigned MAX_QUEUES = 8;
+  localparam int unsigned MAX_CONTEXTS = 64;
+  localparam int unsigned MAX_KEYS = 16;
+  localparam int unsigned MAX_WINDOW = 16;  // DISPATCH_WINDOW upper bound
+  localparam int unsigned MAX_RD_OUTSTANDING = 16;
+  localparam int unsigned MAX_WR_OUTSTANDING = 8;
+  localparam int unsigned LANES = 2;  // lanes per core (upper and lower 32-bit halves)
+
+  localparam int unsigned CORE_ID_W = $clog2(MAX_CORES);  // 2
+  localparam int unsigned LANE_ID_W = $clog2(LANES);  // 1
+  localparam int unsigned STREAM_W = CORE_ID_W + LANE_ID_W;  // read stream = {core, lane}
+  localparam int unsigned QID_W = $clog2(MAX_QUEUES);  // 3
+  localparam int unsigned JOB_ID_W = $clog2(MAX_WINDOW);  // 4
+  localparam int unsigned CTX_ID_W = 8;  // descriptor field width; valid ids < NUM_CONTEXTS
+  localparam int unsigned KEY_ID_W = 8;  // descriptor field width; valid ids < NUM_KEYS
+  localparam int unsigned RING_LOG2_MIN = 2;  // 4 entries
+  localparam int unsigned RING_LOG2_MAX = 12;  // 4096 entries
+  localparam int unsigned RING_IDX_W = RING_LOG2_MAX;  // ring index width (SQ and CQ)
+  localparam int unsigned CHAIN_STEPS_MAX = 255;
+  localparam int unsigned TREE_LEAVES_MAX = 4096;
+
+  // ---------------------------------------------------------------------------------------------
+  // Operations, algorithms and flags (descriptor byte 0, 1, 2)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [7:0] {
+    OP_HASH  = 8'd0,  // SHA-2, SHA-3, SHAKE, cSHAKE over the source buffer
+    OP_HMAC  = 8'd1,  // HMAC over a SHA-2 algorithm, key from a key slot
+    OP_KMAC  = 8'd2,  // KMAC128/256 (alg CSHAKE128/256), key from a key slot
+    OP_CHAIN = 8'd3,  // iterated hash over a patched one-block template
+    OP_TREE  = 8'd4   // pairwise reduction of leaves to a root
+  } hce_op_e;
+
+  // bit 3 set: Keccak family. SHA-2 algorithms 0-5, Keccak algorithms 8-15.
+  typedef enum logic [3:0] {
+    ALG_SHA224     = 4'd0,
+    ALG_SHA256     = 4'd1,
+    ALG_SHA384     = 4'd2,
+    ALG_SHA512     = 4'd3,
+    ALG_SHA512_224 = 4'd4,
+    ALG_SHA512_256 = 4'd5,
+    ALG_SHA3_224   = 4'd8,
+    ALG_SHA3_256   = 4'd9,
+    ALG_SHA3_384   = 4'd10,
+    ALG_SHA3_512   = 4'd11,
+    ALG_SHAKE128   = 4'd12,
+    ALG_SHAKE256   = 4'd13,
+    ALG_CSHAKE128  = 4'd14,
+    ALG_CSHAKE256  = 4'd15
+  } hce_alg_e;
+
+  // Descriptor flags, byte 2. Bits 7:6 are reserved and must be zero.
+  typedef struct packed {
+    logic xof;      // KMAC: KMACXOF (right_encode(0)); must be 0 for other operations
+    logic irq;      // raise the CQ interrupt after this job's completion record
+    logic fence;    // start only after every earlier job of the queue has completed
+    logic squeeze;  // continue XOF output from a saved context (no absorb)
+    logic last;     // last part of a session: pad, finish and output
+    logic first;    // first part of a session: initialize the state
+  } hce_flags_t;  // 6 bits
+
+  // ---------------------------------------------------------------------------------------------
+  // Descriptor: 64 bytes, little-endian; field order below is from byte 63 down to byte 0 so that
+  // byte 0 sits in bits 7:0 of the packed vector (AXI byte lane order).
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [127:0] params;      // bytes 48-63: CHAIN or TREE parameters, else must be zero
+    logic [15:0]  aux_len1;    // bytes 46-47: customization string S length (cSHAKE, KMAC)
+    logic [15:0]  aux_len0;    // bytes 44-45: function name N length (cSHAKE) / template length
+    logic [31:0]  src_len;     // bytes 40-43: source length in bytes
+    logic [63:0]  aux_addr;    // bytes 32-39: auxiliary buffer (N || S, template, ...)
+    logic [63:0]  dst_addr;    // bytes 24-31: destination buffer
+    logic [63:0]  src_addr;    // bytes 16-23: source buffer
+    logic [31:0]  out_len;     // bytes 12-15: output length in bytes; 0 selects the default
+    logic [31:0]  tag;         // bytes 8-11: returned in the completion record
+    logic [15:0]  rsvd1;       // bytes 6-7: reserved, zero
+    logic [7:0]   key_slot;    // byte 5: key slot (HMAC, KMAC)
+    logic [7:0]   ctx_slot;    // byte 4: context slot (sessions, CHAIN and TREE midstates)
+    logic [7:0]   rsvd0;       // byte 3: reserved, zero
+    logic [1:0]   flags_rsvd;  // byte 2 bits 7:6: reserved, zero
+    hce_flags_t   flags;       // byte 2 bits 5:0
+    logic [3:0]   alg_rsvd;    // byte 1 bits 7:4: reserved, zero
+    hce_alg_e     alg;         // byte 1 bits 3:0
+    hce_op_e      op;          // byte 0
+  } hce_desc_t;
+
+  // CHAIN parameters (descriptor bytes 48-63), from byte 63 down to byte 48.
+  typedef struct packed {
+    logic [31:0] prefix_len;  // bytes 60-63: bytes hashed into the cached midstate
+    logic [31:0] ctr_start;   // bytes 56-59: counter value of the first step
+    logic [15:0] rsvd;        // bytes 54-55: reserved, zero
+    logic [7:0]  fb_len;      // byte 53: bytes of the previous output patched per step
+    logic [7:0]  fb_off;      // byte 52: byte offset of the previous output in the template
+    logic [7:0]  ctr_width;   // byte 51: counter width in bytes, 1 to 4, big-endian
+    logic [7:0]  ctr_off1;    // byte 50: second counter offset, 8'hFF = unused
+    logic [7:0]  ctr_off0;    // byte 49: first counter offset
+    logic [7:0]  steps;       // byte 48: number of steps, 1 to 255
+  } hce_chain_params_t;
+
+  // TREE parameters (descriptor bytes 48-63), from byte 63 down to byte 48.
+  typedef struct packed {
+    logic [63:0] scratch_addr;  // bytes 56-63: spill buffer for node-stack overflow
+    logic [7:0]  stack_limit;   // byte 55: live entries kept on chip, 0 = stack size
+    logic [7:0]  node_len;      // byte 54: node output length in bytes (truncation)
+    logic [7:0]  index_off;     // byte 53: offset of the 32-bit node index in the template
+    logic [7:0]  height_off;    // byte 52: offset of the 8-bit node height in the template
+    logic [7:0]  child_off;     // byte 51: offset of the two children in the template
+    logic [7:0]  rsvd;          // byte 50: reserved, zero
+    logic [15:0] leaf_count;    // bytes 48-49: 1 to 4096
+  } hce_tree_params_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion status and record
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [7:0] {
+    ST_OK           = 8'h00,
+    ST_DESC_INVALID = 8'h01,  // reserved field set, bad op/alg/flags/slot/length
+    ST_DESC_BUS     = 8'h02,  // SLVERR/DECERR on the descriptor read
+    ST_DESC_ECC     = 8'h03,  // double-bit error in the descriptor prefetch buffer
+    ST_DATA_BUS     = 8'h04,  // SLVERR/DECERR on a source or auxiliary read
+    ST_DATA_ECC     = 8'h05,  // double-bit error in the read reorder buffer
+    ST_WRITE_BUS    = 8'h06,  // SLVERR/DECERR on an output write
+    ST_STACK_ECC    = 8'h07,  // double-bit error in a node stack
+    ST_CTX_ECC      = 8'h08,  // double-bit error in a context on restore; slot invalidated
+    ST_CTX_INVALID  = 8'h09,  // restore of an empty slot, algorithm or key generation mismatch
+    ST_KEY_EMPTY    = 8'h0A,
+    ST_KEY_POLICY   = 8'h0B,
+    ST_KEY_ZEROIZED = 8'h0C,
+    ST_KEY_ECC      = 8'h0D,
+    ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
+    ST_ABORTED      = 8'h0F,  // software abort of the queue
+    ST_UNSUPPORTED  = 8'h10   // valid descriptor for a function this build does not run
+  } hce_status_e;
+
+  // Completion record: 16 bytes, little-endian, field order from byte 15 down to byte 0.
+  typedef struct packed {
+    logic [15:0] rsvd;       // bytes 14-15: zero
+    logic [15:0] detail;     // bytes 12-13: error detail (field index, RAM address, ...)
+    logic [31:0] out_bytes;  // bytes 8-11: output bytes written
+    logic [6:0]  rsvd_b7;    // byte 7 bits 7:1: zero
+    logic        phase;      // byte 7 bit 0: flips on each pass around the CQ
+    hce_status_e status;     // byte 6
+    logic [15:0] sq_idx;     // bytes 4-5: SQ index of the descriptor
+    logic [31:0] tag;        // bytes 0-3
+  } hce_cpl_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI ID map (6 bits): [5:4] class, [3:0] index within the class.
+  //   reads : class 0 data (index = reorder-buffer slot), class 1 descriptor (index = queue),
+  //           class 2 spill read (index = core)
+  //   writes: class 0 data (index = write slot), class 1 completion record (index = queue),
+  //           class 2 spill write (index = core)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    IDC_DATA  = 2'd0,
+    IDC_DESC  = 2'd1,  // reads: descriptors; writes: completion records
+    IDC_SPILL = 2'd2,
+    IDC_RSVD  = 2'd3
+  } hce_id_class_e;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  // Internal AXI address channel (AR or AW) of one client; data travels separately.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0] len;   // beats - 1
+    logic [2:0]           size;  // log2(bytes per beat), always the full data width
+  } hce_axi_ax_t;
+
+  // Internal AXI read-response side channel (R) without data.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+    logic                last;
+  } hce_axi_r_t;
+
+  // Internal AXI write-response channel (B).
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } hce_axi_b_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Job command: queue manager -> job FIFO (aclk -> eclk) -> dispatcher.
+  // The completion writer keeps the aclk-side copy (queue, SQ index, tag, destination) indexed
+  // by job_id; the engine side gets the whole descriptor for its own fields.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] job_id;  // aclk job tracker index, < DISPATCH_WINDOW
+    logic [QID_W-1:0]    queue;
+    logic [15:0]         sq_idx;
+    hce_desc_t           desc;    // validated descriptor
+  } hce_job_t;
+
+  // Aclk job-table entry written by the queue manager when it launches a job.
+  typedef struct packed {
+    logic [QID_W-1:0]  queue;
+    logic [15:0]       sq_idx;
+    logic [TAG_W-1:0]  tag;
+    logic [ADDR_W-1:0] dst_addr;
+    logic [LEN_W-1:0]  out_len;   // resolved output length in bytes
+    logic              irq;
+  } hce_jt_entry_t;
+
+  // Completion for a job that never reached the engine (DESC_INVALID, DESC_BUS, DESC_ECC,
+  // ABORTED while still queued): queue manager -> completion writer.
+  typedef struct packed {
+    logic [QID_W-1:0] queue;
+    logic [15:0]      sq_idx;
+    logic [TAG_W-1:0] tag;
+    hce_status_e      status;
+    logic [15:0]      detail;
+  } hce_direct_cpl_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Core job: dispatcher -> core cluster (eclk).
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [JOB_ID_W-1:0]  job_id;
+    logic [LANE_ID_W-1:0] lane;      // lane of the core that runs the job
+    hce_op_e              op;
+    hce_alg_e             alg;
+    hce_flags_t           flags;
+    logic [7:0]           ctx_slot;
+    logic [7:0]           key_slot;
+    logic [ADDR_W-1:0]    src_addr;
+    logic [LEN_W-1:0]     src_len;
+    logic [ADDR_W-1:0]    aux_addr;
+    logic [15:0]          aux_len0;
+    logic [15:0]          aux_len1;
+    logic [LEN_W-1:0]     out_len;   // resolved: never 0 (the dispatcher applies the default)
+    logic [127:0]         params;
+  } hce_core_job_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read command: core cluster -> read-command FIFO (eclk -> aclk) -> read DMA.
+  // One command is one contiguous byte range of one stream; the read DMA splits it into bursts
+  // (16 beats at most, never across a 4 KiB boundary) and returns the bytes of each stream in
+  // command order, packed from byte 0 of each beat (realigned), last set on the final beat of
+  // every command.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;  // {core, lane}
+    logic [JOB_ID_W-1:0] job_id;
+    logic [ADDR_W-1:0]   addr;
+    logic [LEN_W-1:0]    len;     // bytes, >= 1
+  } hce_rd_cmd_t;
+
+  // Read-data beat side channel: read DMA -> read-data FIFO of one stream (aclk -> eclk).
+  // nbytes counts valid bytes from byte 0; it is the full beat except on the last beat.
+  typedef struct packed {
+    logic [4:0] nbytes;   // 1..16 (128-bit AXI) or 1..8 (64-bit AXI)
+    logic       last;     // final beat of the command
+    logic       poison;   // SLVERR/DECERR or uncorrectable reorder-buffer error in this beat
+    logic       bus_err;  // 1: poison came from the bus (DATA_BUS), 0: from ECC (DATA_ECC)
+  } hce_rd_meta_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Output word: core cluster -> output arbiter -> output FIFO (eclk -> aclk) -> write DMA.
+  // A job's output is its DATA words (bytes from byte 0, nbytes valid) followed by exactly one
+  // STATUS word. The arbiter grants whole bursts (up to OUT_BURST_WORDS DATA words or the STATUS
+  // word) so words of two jobs never interleave inside a burst.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned OUT_BURST_WORDS = 16;
+
+  typedef enum logic {
+    OUT_DATA   = 1'b0,
+    OUT_STATUS = 1'b1
+  } hce_out_kind_e;
+
+  typedef struct packed {
+    hce_out_kind_e       kind;
+    logic [JOB_ID_W-1:0] job_id;
+    logic [WORD_W-1:0]   data;       // DATA: output bytes, byte 0 in bits 7:0
+    logic [3:0]          nbytes;     // DATA: 1..8 valid bytes
+    logic                burst_end;  // DATA: last word of an arbiter burst
+    hce_status_e         status;     // STATUS: job status
+    logic [15:0]         detail;     // STATUS: error detail
+  } hce_out_word_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // CSR bridge to the engine domain: CSR block -> (aclk -> eclk) -> engine registers, and back.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CSR_ADDR_W = 14;  // 16 KiB register space, byte address
+
+  typedef struct packed {
+    logic [CSR_ADDR_W-1:0] addr;
+    logic                  write;
+    logic [31:0]           wdata;
+    logic [3:0]            wstrb;
+  } hce_csr_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        error;  // SLVERR to the AXI4-Lite host
+  } hce_csr_rsp_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Key load: sideband port or CSRs -> key-load FIFO (aclk -> eclk) -> key store.
+  // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   zeroize;  // 1: zeroize the slot, key and len ignored
+    logic [KEY_ID_W-1:0]    slot;
+    logic [KEY_BYTES_W-1:0] len;      // key length in bytes, 1..64
+    logic [7:0]             policy;   // hce_key_policy_t bits
+    logic [KEY_W-1:0]       key;      // byte 0 in bits 7:0
+  } hce_key_load_t;
+
+  // Key-slot policy: which operations may use the slot.
+  typedef struct packed {
+    logic [1:0] rsvd;
+    logic       kmac256;
+    logic       kmac128;
+    logic       hmac_sha512;  // HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
+    logic       hmac_sha256;  // HMAC with SHA-224, SHA-256
+    logic       rsvd_lo;
+    logic       sideband;     // informational: slot was loaded over the sideband port
+  } hce_key_policy_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // RAS: RAM identifiers, ECC injection and events.
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    RAM_RD_BUF     = 4'd0,  // read reorder buffer (aclk)
+    RAM_DESC_BUF   = 4'd1,  // descriptor prefetch buffer (aclk)
+    RAM_CTX        = 4'd2,  // context store (eclk)
+    RAM_KEY        = 4'd3,  // key store (eclk)
+    RAM_NODE_STACK = 4'd4,  // node stacks, one per core (eclk)
+    RAM_STATE_BANK = 4'd5   // state-bank lane parity, one per core (eclk; not a RAM)
+  } hce_ram_id_e;
+  localparam int unsigned NUM_RAM_IDS = 6;
+
+  // Injection request to one protected RAM: the next write (or state-bank write) has the given
+  // bits of its code word flipped. Armed until it fires; fired is reported back as a pulse.
+  typedef struct packed {
+    logic       arm;
+    logic       dbl;    // 1: flip bit_a and bit_b, 0: flip bit_a only
+    logic [7:0] bit_a;
+    logic [7:0] bit_b;
+  } hce_ecc_inj_t;
+
+  // One ECC or parity event from a protected RAM read.
+  typedef struct packed {
+    logic        corr;    // single-bit error corrected
+    logic        uncorr;  // double-bit error detected
+    logic [15:0] addr;    // RAM word address (or lane index for the state bank)
+  } hce_ecc_evt_t;
+
+  // Error-log record: completion writer / engine -> RAS log.
+  typedef struct packed {
+    hce_status_e      status;
+    logic [QID_W-1:0] queue;
+    logic [15:0]      sq_idx;
+    logic [TAG_W-1:0] tag;
+    hce_ram_id_e      ram;
+    logic [15:0]      addr;    // RAM address or slot, else detail
+  } hce_err_rec_t;
+
+  // RAS event: engine domain -> RAS event FIFO (eclk -> aclk).
+  typedef struct packed {
+    hce_ram_id_e          ram;
+    logic [CORE_ID_W-1:0] core;
+    hce_ecc_evt_t         evt;
+  } hce_ras_evt_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Register map (byte offsets in the AXI4-Lite space).
+  // Per-queue blocks sit at QREG_BASE + q * QREG_STRIDE.
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [31:0] HCE_ID_VALUE = 32'h4843_4531;  // "HCE1"
+  localparam logic [31:0] HCE_VERSION_VALUE = 32'h0001_0000;
+
+  localparam int unsigned REG_ID = 'h000;  // RO
+  localparam int unsigned REG_VERSION = 'h004;  // RO
+  localparam int unsigned REG_CFG0 = 'h008;  // RO cores, queues, contexts, keys
+  localparam int unsigned REG_CFG1 = 'h00C;  // RO data bytes, rd/wr outstanding, prefetch
+  localparam int unsigned REG_CFG2 = 'h010;  // RO read buffer bytes, stack, window
+  localparam int unsigned REG_CFG3 = 'h014;  // RO AXI ID width, address width
+  localparam int unsigned REG_CTRL = 'h020;  // RW [0] engine enable
+  localparam int unsigned REG_STATUS = 'h024;  // RO [0] idle
+  localparam int unsigned REG_INTR_RAW = 'h040;  // RW1C [NUM_QUEUES-1:0] CQ, [16] error
+  localparam int unsigned REG_INTR_MASK = 'h044;  // RW 1 = enabled
+  localparam int unsigned REG_INTR_STATUS = 'h048;  // RO raw & mask
+
+  localparam int unsigned QREG_BASE = 'h100;
+  localparam int unsigned QREG_STRIDE = 'h040;
+  localparam int unsigned QREG_SQ_BASE_LO = 'h00;  // RW, 64-byte aligned
+  localparam int unsigned QREG_SQ_BASE_HI = 'h04;  // RW
+  localparam int unsigned QREG_CQ_BASE_LO = 'h08;  // RW, 16-byte aligned
+  localparam int unsigned QREG_CQ_BASE_HI = 'h0C;  // RW
+  localparam int unsigned QREG_SIZE = 'h10;  // RW [3:0] log2 SQ entries, [11:8] log2 CQ entries
+  localparam int unsigned QREG_SQ_TAIL = 'h14;  // RW doorbell
+  localparam int unsigned QREG_SQ_HEAD = 'h18;  // RO
+  localparam int unsigned QREG_CQ_HEAD = 'h1C;  // RW software consumer index
+  localparam int unsigned QREG_CQ_TAIL = 'h20;  // RO
+  localparam int unsigned QREG_CTRL = 'h24;  // RW [0] enable, [1] halt policy, [15:8] weight
+  localparam int unsigned QREG_STATUS = 'h28;  // RO [0] halted, [1] idle, [15:8] jobs in flight
+  localparam int unsigned QREG_CMD = 'h2C;  // WO [0] restart, [1] abort; reads 0
+
+  localparam int unsigned REG_ERRLOG_STATUS = 'h400;  // RO [7:0] entries, [8] overflow
+  localparam int unsigned REG_ERRLOG_DATA0 = 'h404;  // RO [7:0] status [11:8] ram [14:12] q
+  localparam int unsigned REG_ERRLOG_DATA1 = 'h408;  // RO tag
+  localparam int unsigned REG_ERRLOG_DATA2 = 'h40C;  // RO [15:0] sq index, [31:16] addr
+  localparam int unsigned REG_ERRLOG_POP = 'h410;  // WO any write pops the head record
+  localparam int unsigned REG_CORR_CNT_BASE = 'h420;  // RO, one per RAM id; write clears
+  localparam int unsigned REG_INJECT = 'h460;  // RW [3:0] ram [4] dbl [5] arm [9:8] core
+  localparam int unsigned REG_INJECT_BITS = 'h464;  // RW [7:0] bit a, [15:8] bit b
+  localparam int unsigned REG_SCRUB_CTRL = 'h468;  // RW [0] enable, [31:16] interval
+
+  localparam int unsigned REG_KEY_DATA_BASE = 'h500;  // WO 16 words of key; read as zero
+  localparam int unsigned REG_KEY_CTRL = 'h540;  // WO [7:0] slot [14:8] len [23:16] policy
+                                                 //    [31] commit
+  localparam int unsigned REG_KEY_ZEROIZE = 'h544;  // WO [7:0] slot [31] go
+  localparam int unsigned REG_KEY_STATUS = 'h548;  // RO [15:0] slot valid
+  localparam int unsigned REG_KEY_PENDING = 'h54C;  // RO [15:0] zeroize pending
+
+  localparam int unsigned REG_CTX_INVALIDATE = 'h580;  // WO [7:0] slot [31] go
+  localparam int unsigned REG_CTX_VALID_LO = 'h584;  // RO slot valid bits 31:0
+  localparam int unsigned REG_CTX_VALID_HI = 'h588;  // RO slot valid bits 63:32
+
+  // Engine-domain window: offsets at or above ENG_REG_BASE are forwarded over the CSR crossing.
+  localparam int unsigned ENG_REG_BASE = 'h800;
+
+  // Per-queue configuration from the CSR block to the queue manager and completion writer.
+  typedef struct packed {
+    logic [ADDR_W-1:0]     sq_base;
+    logic [ADDR_W-1:0]     cq_base;
+    logic [3:0]            sq_log2;
+    logic [3:0]            cq_log2;
+    logic                  enable;
+    logic                  halt_policy;  // 1: HALT on error, 0: CONTINUE
+    logic [7:0]            weight;       // WRR weight, 0 is read as 1
+    logic [RING_IDX_W-1:0] sq_tail;      // software producer index
+    logic [RING_IDX_W-1:0] cq_head;      // software consumer index
+  } hce_qcfg_t;
+
+
+  // ---------------------------------------------------------------------------------------------
+  // Core cluster internals shared by the controller, padding, unified core and squeeze units.
+  // ---------------------------------------------------------------------------------------------
+  // Core command: cluster controller -> unified core. The core holds one command beyond the one
+  // it is executing, so CORE_BLOCK commands issue back to back without a bubble.
+  typedef enum logic [2:0] {
+    CORE_INIT    = 3'd0,  // lanes in lane_mask start alg: SHA-2 H <- IV, Keccak state <- 0
+    CORE_BLOCK   = 3'd1,  // compress (SHA-2) or absorb and permute (Keccak) the block buffer
+    CORE_PERMUTE = 3'd2,  // Keccak-f[1600] without absorb (XOF squeeze)
+    CORE_DIGEST  = 3'd3,  // copy H (SHA-2, lanes in lane_mask) or the rate lanes to squeeze
+    CORE_CLEAR   = 3'd4   // zero the state bank, H registers and block buffer
+  } hce_core_op_e;
+
+  typedef struct packed {
+    hce_core_op_e     op;
+    logic [LANES-1:0] lane_mask;  // bit 0 = lower 32-bit lane (and every 64-bit mode)
+    hce_alg_e         alg;        // CORE_INIT: algorithm of the lanes in lane_mask
+  } hce_core_cmd_t;
+
+  // Block-buffer write: padding unit -> unified core, one 64-bit word per cycle.
+  // Word formats: Keccak word i is rate lane i (message byte 8i in bits 7:0); SHA-512 family
+  // word i is W_i (message byte 8i in bits 63:56); SHA-224/256 word i carries lane 0's W_i in
+  // bits 31:0 and lane 1's W_i in bits 63:32, each big-endian, written under half_mask.
+  typedef struct packed {
+    logic [4:0]        idx;        // word 0..20
+    logic [LANES-1:0]  half_mask;  // 2'b11 for 64-bit words; one bit per 32-bit half otherwise
+    logic [WORD_W-1:0] data;
+  } hce_bb_wr_t;
+
+  // Squeeze command: cluster controller -> squeeze unit, one per digest copy.
+  typedef struct packed {
+    logic [JOB_ID_W-1:0]  job_id;
+    logic [LANE_ID_W-1:0] lane;    // SHA-224/256: which 32-bit half holds the digest
+    hce_alg_e             alg;
+    logic [7:0]           skip;    // bytes of this copy already output (squeeze position)
+    logic [7:0]           nbytes;  // bytes to output from this copy after skip, >= 1
+    logic                 last;    // final chunk of the job's output
+  } hce_sqz_cmd_t;
+
+  // State save / restore word index: SHA-2 uses 0..7 (H0..H7, per lane for SHA-224/256),
+  // Keccak uses 0..24 (lane x + 5y at index x + 5y).
+  localparam int unsigned STATE_IDX_W = 5;
+
+  // ---------------------------------------------------------------------------------------------
+  // Helpers (constant functions, elaboration-safe)
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic alg_is_keccak(hce_alg_e alg);
+    return alg >= ALG_SHA3_224;
+  endfunction
+
+  // SHA-224/256: the 32-bit family that may run dual-lane.
+  function automatic logic alg_is_sha256_family(hce_alg_e alg);
+    return (alg == ALG_SHA224) || (alg == ALG_SHA256);
+  endfunction
+
+  function automatic logic alg_is_xof(hce_alg_e alg);
+    return (alg == ALG_SHAKE128) || (alg == ALG_SHAKE256) ||
+           (alg == ALG_CSHAKE128) || (alg == ALG_CSHAKE256);
+  endfunction
+
+  function automatic logic alg_valid(logic [3:0] alg);
+    return (alg <= 4'd5) || (alg >= 4'd8);
+  endfunction
+
+  // Default (and, for fixed-output modes, maximum) output length in bytes.
+  function automatic logic [7:0] alg_digest_bytes(hce_alg_e alg);
+    case (alg)
+      ALG_SHA224:     return 8'd28;
+      ALG_SHA256:     return 8'd32;
+      ALG_SHA384:     return 8'd48;
+      ALG_SHA512:     return 8'd64;
+      ALG_SHA512_224: return 8'd28;
+      ALG_SHA512_256: return 8'd32;
+      ALG_SHA3_224:   return 8'd28;
+      ALG_SHA3_256:   return 8'd32;
+      ALG_SHA3_384:   return 8'd48;
+      ALG_SHA3_512:   return 8'd64;
+      ALG_SHAKE128:   return 8'd32;
+      ALG_SHAKE256:   return 8'd64;
+      ALG_CSHAKE128:  return 8'd32;
+      ALG_CSHAKE256:  return 8'd64;
+      default:        return 8'd0;
+    endcase
+  endfunction
+
+  // Block (SHA-2) or rate (Keccak) size in bytes.
+  function automatic logic [7:0] alg_block_bytes(hce_alg_e alg);
+    case (alg)
+      ALG_SHA224, ALG_SHA256:                                 return 8'd64;
+      ALG_SHA384, ALG_SHA512, ALG_SHA512_224, ALG_SHA512_256: return 8'd128;
+      ALG_SHA3_224:                                           return 8'd144;
+      ALG_SHA3_256, ALG_SHAKE256, ALG_CSHAKE256:              return 8'd136;
+      ALG_SHA3_384:                                           return 8'd104;
+      ALG_SHA3_512:                                           return 8'd72;
+      ALG_SHAKE128, ALG_CSHAKE128:                            return 8'd168;
+      default:                                                return 8'd0;
+    endcase
+  endfunction
+
+endpackage
