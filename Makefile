@@ -1,0 +1,107 @@
+# Abacus-HCE build: lint, test, elab (per-landing CI), synth-core (unit synthesis report).
+# Every target writes only under $(BUILD). A missing tool or report fails the target.
+
+BUILD    ?= $(CURDIR)/build
+JOBS     ?= $(shell nproc)
+CFGS     := datacenter_rot secure_boot
+RTL_F    := rtl/hce.f
+WAIVERS  := $(sort $(wildcard lint/*.vlt))
+SV_RTL   := $(shell find rtl -name '*.sv' | sort)
+SV_DV    := $(shell find dv -name '*.sv' | sort)
+# Modules linted on their own with default parameters (each file holds one module).
+LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
+
+# Test suites: dv/unit/<name> for unit tests, top-<cfg> for the top-level environment, model for
+# the reference-model self-check. Each leaves $(BUILD)/test/<suite>/results.xml.
+UNIT_TESTS := async_fifo secded common_cells core cluster qm csr rdma wdma
+TOP_TESTS  := top-datacenter_rot top-secure_boot
+SUITES     := model $(UNIT_TESTS) $(TOP_TESTS)
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERIBLE   ?= verible-verilog-format
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth-core formal clean \
+        $(addprefix test-,$(SUITES))
+
+all: ci
+ci: lint test elab
+
+# ------------------------------------------------------------------------------------------------
+# lint: Verilator -Wall and slang on each shipped configuration and on every module alone,
+# Verible's format check on every SystemVerilog file.
+# ------------------------------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@mkdir -p $(BUILD)/lint
+	@set -e; for cfg in $(CFGS); do \
+	  echo "verilator -Wall hce_top ($$cfg)"; \
+	  $(VERILATOR) --lint-only -Wall --top-module hce_top $(WAIVERS) -F $(RTL_F) \
+	    -F rtl/cfg/$$cfg.f -F dv/assert/assert.f dv/assert/hce_top_bind.sv; \
+	done
+	@set -e; for m in $(LINT_MODS); do \
+	  $(VERILATOR) --lint-only -Wall --top-module $$m $(WAIVERS) -F $(RTL_F) \
+	    || { echo "lint failed: $$m"; exit 1; }; \
+	done; echo "verilator -Wall: $(words $(LINT_MODS)) modules clean"
+
+lint-slang:
+	@set -e; for cfg in $(CFGS); do \
+	  echo "slang hce_top ($$cfg)"; \
+	  $(SLANG) -q --top hce_top -F $(RTL_F) -F rtl/cfg/$$cfg.f; \
+	done
+
+lint-format:
+	@$(VERIBLE) --flagfile=lint/verible.flags --verify $(SV_RTL) $(SV_DV) \
+	  && echo "verible format: $(words $(SV_RTL) $(SV_DV)) files clean"
+
+# ------------------------------------------------------------------------------------------------
+# test: every suite on fixed seeds with assertions on; the summary fails on any unlisted failure.
+# ------------------------------------------------------------------------------------------------
+test:
+	@mkdir -p $(BUILD)/test
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
+	@python3 dv/tools/summarize.py $(BUILD) $(SUITES)
+
+test-model:
+	@rm -rf $(BUILD)/test/model && mkdir -p $(BUILD)/test/model
+	-@python3 -m pytest -q -p no:cacheprovider dv/model \
+	  --junitxml=$(BUILD)/test/model/results.xml > $(BUILD)/test/model.log 2>&1
+
+$(addprefix test-,$(UNIT_TESTS)): test-%:
+	@rm -rf $(BUILD)/test/$* && mkdir -p $(BUILD)/test/$*
+	-@$(MAKE) --no-print-directory -C dv/unit/$* BUILD_DIR=$(BUILD)/test/$* \
+	  > $(BUILD)/test/$*.log 2>&1
+
+$(addprefix test-,$(TOP_TESTS)): test-top-%:
+	@rm -rf $(BUILD)/test/top-$* && mkdir -p $(BUILD)/test/top-$*
+	-@$(MAKE) --no-print-directory -C dv/top CFG=$* BUILD_DIR=$(BUILD)/test/top-$* \
+	  > $(BUILD)/test/top-$*.log 2>&1
+
+# ------------------------------------------------------------------------------------------------
+# elab: Yosys reads the whole design per configuration; fails on a latch, a combinational loop,
+# an undriven or a multiply driven net.
+# ------------------------------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for cfg in $(CFGS); do \
+	  echo "yosys elab hce_top ($$cfg)"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top hce_top -F $(RTL_F) \
+	    -F rtl/cfg/$$cfg.f; hierarchy -check -top hce_top; proc; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; flatten; opt_clean; \
+	    check -assert" > /dev/null || { echo "elab failed ($$cfg): $(BUILD)/elab/$$cfg.log"; \
+	    exit 1; }; \
+	done; echo "elab: $(words $(CFGS)) configurations clean"
+
+# ------------------------------------------------------------------------------------------------
+# synth-core: one core cluster synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
+# ------------------------------------------------------------------------------------------------
+synth-core:
+	@bash syn/synth_unit.sh hce_cluster $(BUILD)/synth/hce_cluster
+
+formal:
+	@bash dv/formal/run.sh $(BUILD)/formal
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,69 @@
+#!/usr/bin/env python3
+"""Summarize JUnit results of every test suite that `make test` ran.
+
+Usage: summarize.py BUILD_DIR SUITE [SUITE ...]
+Each SUITE must have left BUILD_DIR/test/SUITE/results.xml; a missing or unreadable file
+counts as one failed test (a check that cannot run fails). Test cases listed in
+dv/known_failures.txt ("suite::test  reason") are reported as known failures and do not
+fail the run; every other failure does. Ends with the line 'N passed, N failed'.
+"""
+import pathlib
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def load_known():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def main():
+    build = pathlib.Path(sys.argv[1])
+    suites = sys.argv[2:]
+    known = load_known()
+    passed = failed = known_failed = 0
+    for suite in suites:
+        res = build / "test" / suite / "results.xml"
+        try:
+            cases = list(ET.parse(res).getroot().iter("testcase"))
+        except (OSError, ET.ParseError) as exc:
+            print(f"FAIL  {suite}: no results ({exc.__class__.__name__}); see {suite}.log")
+            failed += 1
+            continue
+        if not cases:
+            print(f"FAIL  {suite}: results file lists no test")
+            failed += 1
+            continue
+        for case in cases:
+            name = f"{suite}::{case.get('name')}"
+            bad = case.find("failure") is not None or case.find("error") is not None
+            skipped = case.find("skipped") is not None
+            if skipped:
+                print(f"FAIL  {name} (skipped)")
+                failed += 1
+            elif bad and name in known:
+                print(f"KNOWN {name}: {known[name]}")
+                known_failed += 1
+            elif bad:
+                print(f"FAIL  {name}")
+                failed += 1
+            else:
+                tag = "PASS* (listed as known failure)" if name in known else "PASS "
+                print(f"{tag} {name}")
+                passed += 1
+    print(f"known failures (listed in dv/known_failures.txt): {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
