@@ -1,0 +1,152 @@
+Programming model
+=================
+
+Rings and doorbells
+-------------------
+
+Each of the NUM_QUEUES queues is a pair of rings in memory:
+
+* the submission queue (SQ): ``2**SQ_LOG2`` descriptors of 64 bytes at ``SQ_BASE`` (64-byte
+  aligned), ``SQ_LOG2`` from 2 to 12;
+* the completion queue (CQ): ``2**CQ_LOG2`` records of 16 bytes at ``CQ_BASE`` (16-byte
+  aligned), ``CQ_LOG2`` from 2 to 12.
+
+Software owns the SQ tail and the CQ head; the engine owns the SQ head and the CQ tail. Software
+writes descriptors at the SQ tail and then writes the new tail to ``SQ_TAIL`` (the doorbell).
+The engine writes records at the CQ tail in completion order. Each record carries a phase bit
+that is 1 on the first pass around the CQ and flips on every later pass, so software finds new
+records by comparing the phase bit with the one it expects, without reading ``CQ_TAIL``.
+Software writes its new CQ head to ``CQ_HEAD`` after consuming records.
+
+A queue launches a job only when it holds a CQ reservation: the records not yet consumed by
+software plus the jobs of the queue in flight stay below the CQ size minus one. A full CQ
+therefore stalls only its own queue.
+
+Descriptor
+----------
+
+64 bytes, little-endian (``hce_pkg::hce_desc_t``). Every reserved field must be zero, else the
+job completes ``DESC_INVALID``.
+
+=========  ======  ============  ==========================================================
+Bytes      Bits    Field         Meaning
+=========  ======  ============  ==========================================================
+0          8       op            0 HASH, 1 HMAC, 2 KMAC, 3 CHAIN, 4 TREE; others invalid
+1 [3:0]    4       alg           algorithm, table below
+1 [7:4]    4       reserved      zero
+2 [0]      1       first         first part of a session: initialize the state
+2 [1]      1       last          last part of a session: pad, finish and write the output
+2 [2]      1       squeeze       continue XOF output from the saved context (no absorb)
+2 [3]      1       fence         start only after every earlier job of the queue completed
+2 [4]      1       irq           raise the CQ interrupt after this job's record
+2 [5]      1       xof           KMAC only: KMACXOF (right_encode(0)); zero otherwise
+2 [7:6]    2       reserved      zero
+3          8       reserved      zero
+4          8       ctx_slot      context slot of a session or of a CHAIN/TREE midstate
+5          8       key_slot      key slot of HMAC and KMAC
+6-7        16      reserved      zero
+8-11       32      tag           returned in the completion record
+12-15      32      out_len       output bytes; 0 selects the algorithm's default length
+16-23      64      src_addr      source buffer, any byte alignment
+24-31      64      dst_addr      destination buffer, any byte alignment
+32-39      64      aux_addr      auxiliary buffer: N then S for cSHAKE, S for KMAC,
+                                 template for CHAIN and TREE
+40-43      32      src_len       source bytes
+44-45      16      aux_len0      cSHAKE function-name bytes (N); CHAIN/TREE template bytes
+46-47      16      aux_len1      customization-string bytes (S) of cSHAKE and KMAC
+48-63      128     params        CHAIN or TREE parameters; zero for other operations
+=========  ======  ============  ==========================================================
+
+Session flags: a one-shot job has first and last set. first without last starts a session,
+neither flag is an update, last without first finishes it; squeeze (with last clear) continues
+the output of a finished XOF session from its saved squeeze position. Address bits above bit 47
+must be zero.
+
+Algorithms:
+
+=====  ============  ===============  =============  ==================================
+Code   Algorithm     Block/rate bytes  Default bytes  Output length
+=====  ============  ===============  =============  ==================================
+0      SHA-224       64               28             1..28 (truncation)
+1      SHA-256       64               32             1..32
+2      SHA-384       128              48             1..48
+3      SHA-512       128              64             1..64
+4      SHA-512/224   128              28             1..28
+5      SHA-512/256   128              32             1..32
+8      SHA3-224      144              28             1..28
+9      SHA3-256      136              32             1..32
+10     SHA3-384      104              48             1..48
+11     SHA3-512      72               64             1..64
+12     SHAKE128      168              32             any
+13     SHAKE256      136              64             any
+14     cSHAKE128     168              32             any
+15     cSHAKE256     136              64             any
+=====  ============  ===============  =============  ==================================
+
+Operations and the algorithms they accept: HASH takes every algorithm; HMAC takes the six SHA-2
+algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN takes SHA-256,
+SHA-512 and SHAKE256 families; TREE likewise. cSHAKE with both N and S empty is SHAKE.
+
+CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
+the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and
+length of the previous step's output patched into the template, the first counter value, and the
+prefix length already absorbed into the cached midstate (for the length field of the padding).
+
+TREE parameters (``hce_tree_params_t``): leaf count 1..4096, the offsets of the children, the
+node height and the node index in the template, the node output length, an on-chip stack limit
+and the scratch buffer address for node-stack spill. Leaf counts that are not a power of two give
+the left-balanced tree of RFC 6962 section 2.1.
+
+Completion record
+-----------------
+
+16 bytes, little-endian (``hce_pkg::hce_cpl_t``), written in one AXI burst:
+
+=========  ======  ==========  ===============================================================
+Bytes      Bits    Field       Meaning
+=========  ======  ==========  ===============================================================
+0-3        32      tag         the descriptor's tag
+4-5        16      sq_idx      SQ index of the descriptor
+6          8       status      table below
+7 [0]      1       phase       1 on the first pass around the CQ, flips on each later pass
+7 [7:1]    7       reserved    zero
+8-11       32      out_bytes   output bytes written
+12-13      16      detail      error detail: the failing field, RAM address or slot
+14-15      16      reserved    zero
+=========  ======  ==========  ===============================================================
+
+Status codes
+------------
+
+Every non-OK completion also writes an error-log record (status, queue, SQ index, tag, RAM and
+address or slot) and applies the queue's error policy: HALT stops launching that queue's jobs
+until software restarts it; CONTINUE goes on. An error in one lane never changes the other lane's
+job or any other queue's. No output is written for a job that ends with an error before its
+output phase; a WRITE_BUS job may have written part of its output.
+
+======  ===============  =================================================================
+Code    Name             Cause and effect
+======  ===============  =================================================================
+0x00    OK               job done; out_bytes bytes written
+0x01    DESC_INVALID     a reserved field is set, or the op, alg, flags, slot or length is
+                         not allowed; detail names the field; no read or write issued
+0x02    DESC_BUS         SLVERR or DECERR on the descriptor read
+0x03    DESC_ECC         double-bit error in the descriptor prefetch buffer
+0x04    DATA_BUS         SLVERR or DECERR on a source or auxiliary read; no output
+0x05    DATA_ECC         double-bit error in the read reorder buffer; no output
+0x06    WRITE_BUS        SLVERR or DECERR on an output write
+0x07    STACK_ECC        double-bit error in a node stack
+0x08    CTX_ECC          double-bit error in the context on restore; slot invalidated
+0x09    CTX_INVALID      restore of an empty slot, or algorithm or key generation mismatch
+0x0A    KEY_EMPTY        the key slot holds no key
+0x0B    KEY_POLICY       the slot's policy does not allow the operation
+0x0C    KEY_ZEROIZED     the slot was zeroized while the job used it; no output
+0x0D    KEY_ECC          double-bit error in the key slot; slot invalidated
+0x0E    STATE_PARITY     parity errors in two or more groups of a lane, or again on retry
+0x0F    ABORTED          software aborted the queue
+0x10    UNSUPPORTED      a valid descriptor for a function this build does not run yet
+======  ===============  =================================================================
+
+A single state-bank parity error in one group is corrected by retrying the lane's job once
+from its start and is counted as a corrected event. A failed completion-record write is logged,
+raises the error interrupt and halts the queue.

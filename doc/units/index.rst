@@ -1,0 +1,8 @@
+Unit microarchitecture
+======================
+
+.. toctree::
+   :maxdepth: 1
+   :glob:
+
+   *
