@@ -1,0 +1,267 @@
+Common cells and technology wrappers
+====================================
+
+The common cells (``rtl/common``) are the only place where the design crosses clock domains,
+synchronizes resets, arbitrates generically, buffers in flops and protects RAMs with SECDED.
+They sit on the technology wrappers (``rtl/tech``), which are behavioral generic models that
+an integrator replaces with library cells and RAM macros. Every unit instantiates these cells
+and never writes its own synchronizer, RAM or clock gate.
+
+File lists: ``rtl/tech/tech.f`` and ``rtl/common/common.f`` list their files relative to their
+own folder (use with ``-F``); ``hce_ecc_pkg.sv`` comes first in ``common.f``. The ECC RAM
+wrappers import ``hce_pkg`` for ``hce_ecc_inj_t`` and ``hce_ecc_evt_t``, so ``rtl/pkg/pkg.f``
+comes before ``common.f``.
+
+All cells use ``clk_i`` and an active-low asynchronous reset ``rst_ni`` (per domain for the
+crossings). Control state is reset; storage flops and RAMs are not. All parameters are checked
+at elaboration with a generate-if and ``$error``.
+
+Technology wrappers
+-------------------
+
+=====================  ==================================================================
+Cell                   Function
+=====================  ==================================================================
+hce_tech_sync_cell     Two flops in series, reset to 0. Replace with the library's
+                       synchronizer cell (or two flops placed together, don't-touch).
+hce_tech_clkgate       Latch-based integrated clock gate: ``clk_o = clk_i & latch(en_i |
+                       test_en_i)``, the latch transparent while ``clk_i`` is low.
+hce_tech_ram_1p        One port (``req_i``, ``we_i``, ``addr_i``, ``wdata_i``,
+                       ``rdata_o``); read data one cycle after the request, held until
+                       the next read. No write mask, no reset of the contents.
+hce_tech_ram_2p        One write and one read port on one clock; read data one cycle after
+                       ``rd_en_i``. A read of the address written in the same cycle returns
+                       the old word in the model; macros differ, so no caller relies on it.
+=====================  ==================================================================
+
+For the ASAP7 reference flow the one-port wrapper maps to the platform's fakeram macros and the
+two-port wrapper to fakeregfile (1R1W); both have no write mask, which is why the wrappers have
+none.
+
+Clock-domain crossing cells
+---------------------------
+
+CDC rules of the block:
+
+* A signal crosses only through these cells. Only single bits and Gray-coded pointers pass
+  through ``hce_sync_2ff``; a multi-bit binary value crosses only in ``hce_async_fifo``
+  (storage read in the destination domain after its Gray pointer arrived) or
+  ``hce_req_ack_sync`` (register held stable until the acknowledge returns).
+* A synchronizer input comes straight from a flop of the source domain (no logic between the
+  flop and the synchronizer), so it does not glitch.
+* Both sides of a crossing are reset together (the architecture holds each domain in reset
+  while either reset is asserted); no crossing cell keeps state across a one-sided reset.
+* The data bus of ``hce_req_ack_sync`` and the storage read mux of ``hce_async_fifo`` must be
+  constrained with a max-delay of one destination clock period, not as false paths.
+
+=====================  ==================================================================
+Cell                   Function, latency
+=====================  ==================================================================
+hce_sync_2ff           ``#(WIDTH, RESET_VALUE)``: one ``hce_tech_sync_cell`` per bit; a bit
+                       with reset value 1 is inverted around the cell. 2 destination cycles.
+hce_rst_sync           ``#(N_IN)``: ``rst_no`` falls as soon as any ``arst_ni`` bit is low
+                       (asynchronous assertion through the flops' reset) and rises on the
+                       second ``clk_i`` edge after the last input is released.
+hce_pulse_sync         Toggle flop in the source domain, ``hce_sync_2ff``, edge detect in
+                       the destination: one destination pulse per source pulse, 1 source
+                       cycle plus 2 to 3 destination cycles. Source pulses must be at least
+                       2 destination periods plus 2 source periods apart.
+hce_req_ack_sync       ``#(WIDTH)``: two-phase request/acknowledge. The source transfer
+                       captures the word and toggles the request; the destination shows the
+                       word while request and acknowledge differ; the destination transfer
+                       toggles the acknowledge. One word in flight; 3 to 4 cycles each way.
+hce_async_fifo         ``#(WIDTH, DEPTH=8)``: see below.
+=====================  ==================================================================
+
+Asynchronous FIFO
+~~~~~~~~~~~~~~~~~
+
+``DEPTH`` flop entries (a power of two, at least 4). Each side keeps a binary pointer and a
+Gray pointer of ``log2(DEPTH) + 1`` bits, both registered; the Gray pointer is the only thing
+synchronized (``hce_sync_2ff``). Storage flops are written in the write domain; the read side
+reads the head entry through a mux (first-word fall-through). Full and empty are registered and
+computed from the next pointers:
+
+* empty: next read Gray pointer equals the synchronized write Gray pointer;
+* full: next write Gray pointer equals the synchronized read Gray pointer with its two top
+  bits inverted.
+
+So ``wr_ready_o`` and ``rd_valid_o`` come from flops, and each side moves one word per cycle
+while not full / not empty. The flags are pessimistic only by the synchronizer delay: a word
+written is visible 3 to 4 read cycles later, a freed entry 3 to 4 write cycles later. With the
+default ``DEPTH`` 8 the round trip is covered at any clock ratio, so the FIFO sustains one word
+per cycle of the slower clock (measured at 500/400, 400/500, 1:3, 3:1 and 1:1 in the unit
+test).
+
+Single-clock cells
+------------------
+
+=====================  ==================================================================
+Cell                   Function, latency
+=====================  ==================================================================
+hce_sync_fifo          ``#(WIDTH, DEPTH)``: flop FIFO, any ``DEPTH`` >= 1, wrap-around
+                       pointers, occupancy ``count_o``. ``in_ready_o`` (not full) and
+                       ``out_valid_o`` (not empty) come from flops; no path from
+                       ``out_ready_i`` to ``in_ready_o``. First-word fall-through: a word
+                       written into an empty FIFO is on ``out_data_o`` the next cycle. One
+                       word per cycle with ``DEPTH`` >= 2 (``DEPTH`` 1: every other cycle).
+hce_skid_buf           ``#(WIDTH)``: output register and skid register. ``in_ready_o`` is
+                       "skid register empty" (a flop); ``out_valid_o``/``out_data_o`` are
+                       flops. 1 cycle latency, one word per cycle.
+hce_rr_arb             ``#(N)``: combinational grant to the first requester after the last
+                       accepted grant (wrapping). The priority moves only when ``accept_i``
+                       is high, so an unused grant does not cost the requester its turn. A
+                       requester that keeps requesting is granted within N - 1 accepted
+                       grants to others.
+hce_wrr_arb            ``#(N, WEIGHT_W=8)``: the requester picked round-robin keeps the grant
+                       for up to ``weight_i`` of its accepted grants (0 counts as 1); the
+                       priority then continues after it. A holder that drops its request
+                       loses the rest of its turn. Wait bound: (N - 1) x (2^WEIGHT_W - 1)
+                       accepted grants.
+hce_credit_cnt         ``#(MAX, INIT=MAX)``: count from ``INIT``, ``take_i`` removes one,
+                       ``give_i`` returns one, both together leave it. ``avail_o`` is a flop
+                       (count != 0). Users take only with ``avail_o`` and give only below MAX
+                       (or with a take); the bound checker enforces this.
+=====================  ==================================================================
+
+Arbiter grant index: ``gnt_idx_o`` has ``IDX_W = max(1, $clog2(N))`` bits (one bit for
+``N`` = 1) and is 0 when nothing is granted.
+
+SECDED: Hsiao code
+------------------
+
+``hce_ecc_pkg`` builds the code at elaboration; the encoder, decoder and the Python model of
+the unit test follow the same definition:
+
+* ``k`` data bits, ``r`` check bits with ``r`` the smallest value such that
+  ``2^(r-1) >= k + r``. There are ``2^(r-1) - r`` odd-weight ``r``-bit values of weight 3 or
+  more, so this is the smallest ``r`` for which an odd-weight-column code exists.
+* The parity-check column of data bit ``i`` is the ``i``-th value in the list of odd-weight
+  values of weight 3, then 5, 7, ..., each weight in increasing numeric order. The column of
+  check bit ``j`` is the unit vector ``e_j``.
+* The code word carries the data in bits ``[k-1:0]`` and check bit ``j`` in bit ``k + j``.
+
+==========  ==========  ===========  ================================================
+Data bits   Check bits  Code word    Used for
+==========  ==========  ===========  ================================================
+32          7           39           (39,32) words
+39          7           46           odd width (tested)
+64          8           72           64-bit words
+128         9           137          128-bit words (AXI data width)
+==========  ==========  ===========  ================================================
+
+Check bit ``j`` is the parity of the data bits whose column has bit ``j`` set. On a read the
+syndrome is the received check bits XOR the check bits recomputed from the received data:
+
+* zero: no error;
+* equal to the column of data bit ``i``: that bit is inverted, ``corr`` is set;
+* a unit vector: a check bit is in error, the data is good, ``corr`` is set;
+* anything else: ``uncorr`` is set. All columns have odd weight, so any two-bit error gives a
+  nonzero even-weight syndrome, which matches no column: every double error is detected and
+  never miscorrected.
+
+``hce_secded_enc`` and ``hce_secded_dec`` (``#(DATA_W)``) are combinational; the code width is
+``hce_ecc_pkg::secded_code_w(DATA_W)``. Weight-3 columns come first, which keeps the XOR trees
+shallow: for 64 data bits every column has weight 3 (56 of them) or 5.
+
+ECC RAM wrappers
+----------------
+
+``hce_ecc_ram_1p #(DATA_W, DEPTH)`` (on ``hce_tech_ram_1p``) and ``hce_ecc_ram_2p #(DATA_W,
+DEPTH)`` (on ``hce_tech_ram_2p``):
+
+* Write: the data is encoded and written in the same cycle (the encoder is in front of the
+  RAM's input registers).
+* Read: cycle 0 request, cycle 1 the RAM's output is decoded and corrected, and the result is
+  registered: ``rd_valid_o``/``rvalid_o``, the data and ``evt_o`` are valid 2 cycles after the
+  request. ``evt_o.corr`` / ``evt_o.uncorr`` are set only in the cycle of the read data they
+  belong to, with ``evt_o.addr`` the read address. On ``uncorr`` the data is the received data
+  and is not to be used; the unit poisons it.
+* Injection (``inj_i``, ``hce_ecc_inj_t``): while ``inj_i.arm`` is high, the first write after
+  it rose has code bit ``bit_a`` inverted, and also ``bit_b`` when ``dbl`` is set;
+  ``inj_fired_o`` is high in that write's cycle. The injection then waits for ``arm`` to go
+  low before it can fire again, so an arm held for several cycles flips one write only. A bit
+  index at or above the code width flips nothing; ``dbl`` with ``bit_a == bit_b`` flips one bit.
+* Elaboration checks: ``DATA_W`` within the package's range, the code word addressable by the
+  8-bit injection index (code width <= 256), ``DEPTH`` >= 2 and the address within the 16-bit
+  event address.
+* Words must be written before they are read (the RAM has no reset); scrubbers and units
+  initialize what they read.
+
+Assertions and bind file
+------------------------
+
+Generic checkers in ``dv/assert`` (concurrent SVA, no sequence operators ``or``, ``within`` or
+``[->N]``), all disabled in reset:
+
+=================  ======================================================================
+Checker            Properties
+=================  ======================================================================
+hce_hs_chk         A stalled offer (valid, not ready) keeps valid high and the payload
+                   stable in the next cycle.
+hce_fifo_chk       No push while full, no pop while empty. With ``MODEL`` = 1 (both sides in
+                   one clock): occupancy model within 0..DEPTH, no pop of a word never
+                   pushed, full and empty exact.
+hce_credit_chk     Count within 0..MAX, no take at 0, no give at MAX without a take, count
+                   moves by give - take.
+hce_onehot_chk     One-hot while ``en_i``, zero or one-hot otherwise.
+hce_arb_chk        Grant only to requesters, a grant whenever something requests, bounded
+                   wait (accepted grants to others while a requester keeps requesting).
+=================  ======================================================================
+
+``hce_common_bind.sv`` binds them into every instance of the common cells: FIFO checks and
+handshake checks on both sides of ``hce_sync_fifo`` and ``hce_async_fifo`` (one checker per
+clock domain), handshake checks on both sides of ``hce_skid_buf`` and ``hce_req_ack_sync``,
+``hce_credit_chk`` on ``hce_credit_cnt``, and one-hot and fairness checks on both arbiters.
+The input-side handshake checks also check the units that drive the cells. Compile with
+``-F dv/assert/assert.f`` and Verilator ``--assert``.
+
+Formal proofs
+-------------
+
+``dv/formal`` holds one SymbiYosys job per block, each on a small wrapper with immediate
+assertions, and ``run.sh``, which runs them all and fails unless every job ends in PASS. Inputs
+are free; the first cycle is in reset and reset may come again at any time. All four are
+unbounded proofs by k-induction (``mode prove``). The wrappers' invariants on internal state
+(pointers, masks, turn state, storage) make the properties inductive.
+
+==============  ========================================================================
+Block           Properties proved
+==============  ========================================================================
+hce_rr_arb      (N 5) grant zero or one-hot, only to requesters, present whenever
+                something requests, index matches the grant, wait <= N - 1 accepted grants.
+hce_wrr_arb     (N 4, WEIGHT_W 2) the same, with wait <= (N - 1) x 3 accepted grants.
+hce_sync_fifo   (DEPTH 3, WIDTH 2) count within 0..DEPTH and equal to the occupancy model,
+                ``in_ready_o`` = not full, ``out_valid_o`` = not empty, a stalled output
+                held, and order and integrity of a freely chosen word.
+hce_credit_cnt  (MAX 5, INIT 3) count within 0..MAX, equal to a model from INIT moving by
+                give - take, ``avail_o`` = (count != 0).
+==============  ========================================================================
+
+Each of these properties, except the data order and integrity of the FIFO, is also written as
+concurrent SVA in the bound checkers above and runs in every Verilator simulation. Data order
+and integrity are checked in simulation by the unit tests' scoreboards.
+
+Unit tests
+----------
+
+``dv/unit/async_fifo``, ``dv/unit/secded`` and ``dv/unit/common_cells`` are cocotb tests on
+Verilator with ``--assert`` and the bound checkers compiled in. Each Makefile takes
+``BUILD_DIR`` (default under ``build/test``).
+
+* async_fifo: clock ratios 500/400 MHz, 400/500 MHz, 1:3, 3:1 and 1:1 with an odd phase offset;
+  random stalls on both sides with an order and data scoreboard; both resets asserted
+  asynchronously under traffic, then clean operation; with no stalls, the words read per
+  slower-clock cycle over a 400-word window (at least one per cycle less one); a watchdog.
+* secded: both wrappers at ``DATA_W`` 64, 128 and 39. Expected code words, corrections and
+  flags come from a Python model of the Hsiao code written from its definition. The stored
+  code word of every write is compared with the model; every single-bit position of the code
+  word is injected and must be corrected and counted through ``evt_o.corr``; every pair of
+  positions on one word and 24 x 32 sampled pairs on other words must be flagged through
+  ``evt_o.uncorr``; read latency, ``evt_o.addr`` and the injection handshake are checked.
+* common_cells: sync FIFO (``DEPTH`` 5) against an occupancy model with reset under traffic
+  and full throughput; skid buffer with stalls and full throughput; round-robin and weighted
+  round-robin arbiters against models written from the rules above, with equal and weighted
+  shares; credit counter reaching both bounds; pulse synchronizer (pulse count, width and
+  latency); request/acknowledge synchronizer (order, one word in flight); reset synchronizer
+  (immediate assertion, release on the second edge) and ``hce_sync_2ff`` reset value and delay.

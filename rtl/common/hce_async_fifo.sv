@@ -1,0 +1,148 @@
+// hce_async_fifo: asynchronous FIFO with Gray-coded pointers.
+// Function : DEPTH flop entries written in the write domain and read in the read domain.
+//            Each side keeps a binary and a Gray pointer one bit wider than the address; the
+//            Gray pointer crosses through hce_sync_2ff. Full and empty are registered and
+//            computed from the next pointers, so each side moves one word per cycle while not
+//            full / not empty; the flags are pessimistic only by the synchronizer delay.
+// Latency  : write to rd_valid_o 3 to 4 rd_clk_i cycles; read to wr_ready_o 3 to 4 wr_clk_i
+//            cycles. First-word fall-through: rd_data_o is the head entry while rd_valid_o.
+// Handshake: valid/ready on both sides. DEPTH is a power of two >= 4; DEPTH 8 sustains one word
+//            per cycle of the slower clock at any clock ratio. Both resets must be asserted
+//            together (the crossing has no state that survives a one-sided reset).
+module hce_async_fifo #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 8
+) (
+    // Write domain
+    input  logic             wr_clk_i,    // write clock
+    input  logic             wr_rst_ni,   // write reset, asynchronous, active low
+    input  logic             wr_valid_i,  // word offered
+    output logic             wr_ready_o,  // not full
+    input  logic [WIDTH-1:0] wr_data_i,   // word
+    // Read domain
+    input  logic             rd_clk_i,    // read clock
+    input  logic             rd_rst_ni,   // read reset, asynchronous, active low
+    output logic             rd_valid_o,  // not empty
+    input  logic             rd_ready_i,  // head word taken
+    output logic [WIDTH-1:0] rd_data_o    // head word
+);
+
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned PTR_W = ADDR_W + 1;
+
+  if (WIDTH < 1) begin : gen_err_width
+    $error("hce_async_fifo: WIDTH must be at least 1");
+  end
+  if (DEPTH < 4 || (DEPTH & (DEPTH - 1)) != 0) begin : gen_err_depth
+    $error("hce_async_fifo: DEPTH must be a power of two and at least 4");
+  end
+
+  function automatic logic [PTR_W-1:0] bin_to_gray(logic [PTR_W-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  // Storage: written in the write domain, read through a mux in the read domain.
+  logic [WIDTH-1:0] mem_q           [DEPTH];
+
+  // Write domain
+  logic [PTR_W-1:0] wr_bin_q;
+  logic [PTR_W-1:0] wr_bin_d;
+  logic [PTR_W-1:0] wr_gray_q;
+  logic [PTR_W-1:0] wr_gray_d;
+  logic [PTR_W-1:0] wr_rd_gray_sync;
+  logic             wr_full_q;
+  logic             wr_full_d;
+  logic             wr_push;
+
+  // Read domain
+  logic [PTR_W-1:0] rd_bin_q;
+  logic [PTR_W-1:0] rd_bin_d;
+  logic [PTR_W-1:0] rd_gray_q;
+  logic [PTR_W-1:0] rd_gray_d;
+  logic [PTR_W-1:0] rd_wr_gray_sync;
+  logic             rd_empty_q;
+  logic             rd_empty_d;
+  logic             rd_pop;
+
+  // ---------------------------------------------------------------------------------------------
+  // Write domain
+  // ---------------------------------------------------------------------------------------------
+  assign wr_ready_o = ~wr_full_q;
+  assign wr_push = wr_valid_i & ~wr_full_q;
+
+  always_comb begin
+    wr_bin_d  = wr_bin_q + PTR_W'(wr_push);
+    wr_gray_d = bin_to_gray(wr_bin_d);
+  end
+
+  // Full: the next write pointer is one lap ahead of the synchronized read pointer, which in
+  // Gray code means the two top bits differ and the rest are equal.
+  always_comb begin
+    wr_full_d = (wr_gray_d == {~wr_rd_gray_sync[PTR_W-1-:2], wr_rd_gray_sync[PTR_W-3:0]});
+  end
+
+  always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+    if (!wr_rst_ni) begin
+      wr_bin_q  <= '0;
+      wr_gray_q <= '0;
+      wr_full_q <= 1'b0;
+    end else begin
+      wr_bin_q  <= wr_bin_d;
+      wr_gray_q <= wr_gray_d;
+      wr_full_q <= wr_full_d;
+    end
+  end
+
+  always_ff @(posedge wr_clk_i) begin
+    if (wr_push) begin
+      mem_q[wr_bin_q[ADDR_W-1:0]] <= wr_data_i;
+    end
+  end
+
+  hce_sync_2ff #(
+      .WIDTH(PTR_W)
+  ) u_sync_rd_ptr (
+      .clk_i (wr_clk_i),
+      .rst_ni(wr_rst_ni),
+      .d_i   (rd_gray_q),
+      .q_o   (wr_rd_gray_sync)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Read domain
+  // ---------------------------------------------------------------------------------------------
+  assign rd_valid_o = ~rd_empty_q;
+  assign rd_pop = rd_ready_i & ~rd_empty_q;
+  assign rd_data_o = mem_q[rd_bin_q[ADDR_W-1:0]];
+
+  always_comb begin
+    rd_bin_d  = rd_bin_q + PTR_W'(rd_pop);
+    rd_gray_d = bin_to_gray(rd_bin_d);
+  end
+
+  always_comb begin
+    rd_empty_d = (rd_gray_d == rd_wr_gray_sync);
+  end
+
+  always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
+    if (!rd_rst_ni) begin
+      rd_bin_q   <= '0;
+      rd_gray_q  <= '0;
+      rd_empty_q <= 1'b1;
+    end else begin
+      rd_bin_q   <= rd_bin_d;
+      rd_gray_q  <= rd_gray_d;
+      rd_empty_q <= rd_empty_d;
+    end
+  end
+
+  hce_sync_2ff #(
+      .WIDTH(PTR_W)
+  ) u_sync_wr_ptr (
+      .clk_i (rd_clk_i),
+      .rst_ni(rd_rst_ni),
+      .d_i   (wr_gray_q),
+      .q_o   (rd_wr_gray_sync)
+  );
+
+endmodule
