@@ -15,14 +15,15 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 # the reference-model self-check. Each leaves $(BUILD)/test/<suite>/results.xml.
 UNIT_TESTS := async_fifo secded common_cells core cluster qm csr rdma wdma
 TOP_TESTS  := top-datacenter_rot top-secure_boot
-SUITES     := model $(UNIT_TESTS) $(TOP_TESTS)
+SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab synth-core formal clean \
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core formal \
+        clean \
         $(addprefix test-,$(SUITES))
 
 all: ci
@@ -32,7 +33,7 @@ ci: lint test elab
 # lint: Verilator -Wall and slang on each shipped configuration and on every module alone,
 # Verible's format check on every SystemVerilog file.
 # ------------------------------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-sw
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -56,6 +57,11 @@ lint-format:
 	@$(VERIBLE) --flagfile=lint/verible.flags --verify $(SV_RTL) $(SV_DV) \
 	  && echo "verible format: $(words $(SV_RTL) $(SV_DV)) files clean"
 
+SW_CC := gcc -std=c11 -Wall -Wextra -Werror -O2 -Isw/include
+
+lint-sw:
+	@$(SW_CC) -fsyntax-only sw/hce_drv.c sw/test/test_hce_drv.c && echo "gcc -Wall -Wextra: sw clean"
+
 # ------------------------------------------------------------------------------------------------
 # test: every suite on fixed seeds with assertions on; the summary fails on any unlisted failure.
 # ------------------------------------------------------------------------------------------------
@@ -68,6 +74,14 @@ test-model:
 	@rm -rf $(BUILD)/test/model && mkdir -p $(BUILD)/test/model
 	-@python3 -m pytest -q -p no:cacheprovider dv/model \
 	  --junitxml=$(BUILD)/test/model/results.xml > $(BUILD)/test/model.log 2>&1
+
+# The driver's host test against a fake register file; it also checks the headers against hce_pkg.
+test-sw:
+	@rm -rf $(BUILD)/test/sw && mkdir -p $(BUILD)/test/sw
+	-@{ $(SW_CC) sw/hce_drv.c sw/test/test_hce_drv.c -o $(BUILD)/test/sw/test_hce_drv && \
+	    $(BUILD)/test/sw/test_hce_drv rtl/pkg/hce_pkg.sv; } > $(BUILD)/test/sw.log 2>&1; \
+	  rc=$$?; printf '<testsuite><testcase name="test_hce_drv">%s</testcase></testsuite>\n' \
+	  "$$([ $$rc -eq 0 ] || echo '<failure/>')" > $(BUILD)/test/sw/results.xml
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@rm -rf $(BUILD)/test/$* && mkdir -p $(BUILD)/test/$*

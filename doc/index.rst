@@ -6,6 +6,7 @@ Abacus-HCE specification
 
    architecture
    programming
+   software
    registers
    interfaces
    axi

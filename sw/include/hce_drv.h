@@ -1,0 +1,113 @@
+/* Abacus-HCE bare-metal driver: queue bring-up, descriptor builders, submission, completion
+ * polling, restart and abort, error log and interrupts. No OS, no allocation, no globals.
+ * Register access goes through the hce_mmio_t hooks, so the same code runs on any SoC bus or
+ * against a test harness. Ring memory is supplied by the caller. The driver does not lock:
+ * one caller owns a queue at a time (one thread, or an interrupt handler with the submitter
+ * masked). */
+#ifndef HCE_DRV_H
+#define HCE_DRV_H
+
+#include <stdbool.h>
+#include <stdint.h>
+
+#include "hce_desc.h"
+#include "hce_regs.h"
+
+/* Return codes */
+#define HCE_OK      0
+#define HCE_E_INVAL (-1) /* argument out of range or misaligned */
+#define HCE_E_NODEV (-2) /* ID or major version does not match */
+#define HCE_E_FULL  (-3) /* not enough free SQ entries */
+
+/* Register access hooks. offset is a byte offset in the AXI4-Lite space. fence, if not NULL,
+ * must make ring-memory writes visible to the engine before the next MMIO write, and MMIO
+ * reads and ring-memory reads complete in program order (a full barrier, plus cache cleaning
+ * or invalidation where the rings are cached and the interconnect is not coherent). */
+typedef struct {
+  uint32_t (*read32)(void *ctx, uint32_t offset);
+  void (*write32)(void *ctx, uint32_t offset, uint32_t value);
+  void (*fence)(void *ctx);
+  void *ctx;
+} hce_mmio_t;
+
+typedef struct {
+  hce_mmio_t mmio;
+  uint8_t num_cores;
+  uint8_t num_queues;
+  uint8_t num_contexts;
+  uint8_t num_keys;
+} hce_dev_t;
+
+/* Ring placement for hce_queue_setup. CPU pointers and bus addresses name the same memory. */
+typedef struct {
+  hce_desc_t *sq;     /* 2**sq_log2 descriptors */
+  uint64_t sq_bus;    /* 64-byte aligned, below 2**48 */
+  hce_cpl_t *cq;      /* 2**cq_log2 records */
+  uint64_t cq_bus;    /* 16-byte aligned, below 2**48 */
+  unsigned sq_log2;   /* 2..12 */
+  unsigned cq_log2;   /* 2..12 */
+  uint8_t weight;     /* weighted round-robin share, 0 is read as 1 */
+  bool halt_on_error; /* true: HALT policy, false: CONTINUE */
+} hce_queue_cfg_t;
+
+/* Software state of one queue */
+typedef struct {
+  hce_dev_t *dev;
+  unsigned id;
+  hce_desc_t *sq;
+  volatile hce_cpl_t *cq;
+  uint32_t sq_mask;
+  uint32_t cq_mask;
+  uint32_t sq_tail; /* next SQ entry software writes */
+  uint32_t sq_head; /* engine SQ head as last read */
+  uint32_t cq_head; /* next CQ entry software reads */
+  uint8_t phase;    /* phase bit a new record at cq_head carries */
+} hce_queue_t;
+
+/* One error-log record */
+typedef struct {
+  uint8_t status; /* enum hce_status */
+  uint8_t ram;    /* enum hce_ram_id */
+  uint8_t queue;
+  uint16_t sq_idx;
+  uint16_t addr; /* RAM address or slot, else the completion's detail */
+  uint32_t tag;
+  bool overflow; /* records were dropped since the overflow flag was last cleared */
+} hce_errlog_rec_t;
+
+/* Device */
+int hce_init(hce_dev_t *dev, const hce_mmio_t *mmio);
+void hce_enable(hce_dev_t *dev, bool on);
+bool hce_idle(hce_dev_t *dev);
+
+/* Queues */
+int hce_queue_setup(hce_dev_t *dev, hce_queue_t *q, unsigned id, const hce_queue_cfg_t *cfg);
+void hce_queue_disable(hce_queue_t *q);
+uint32_t hce_queue_status(hce_queue_t *q);
+void hce_queue_restart(hce_queue_t *q);
+void hce_queue_abort(hce_queue_t *q);
+
+/* Descriptor builders: a one-shot HASH job (flags first|last). out_len 0 selects the
+ * algorithm's default length. hce_desc_cshake takes N (n_len bytes) followed by S (s_len
+ * bytes) in one buffer at ns_addr. */
+int hce_desc_hash(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t src,
+                  uint32_t src_len, uint64_t dst, uint32_t out_len);
+int hce_desc_cshake(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t src,
+                    uint32_t src_len, uint64_t dst, uint32_t out_len, uint64_t ns_addr,
+                    uint16_t n_len, uint16_t s_len);
+/* Turn a built descriptor into a session part: session is HCE_FLAG_FIRST (init), 0 (update),
+ * HCE_FLAG_LAST (final), HCE_FLAG_FIRST | HCE_FLAG_LAST or HCE_FLAG_SQUEEZE. */
+int hce_desc_session(hce_desc_t *d, uint8_t ctx_slot, uint8_t session);
+
+/* Submission and completion */
+uint32_t hce_sq_free(hce_queue_t *q);
+int hce_submit(hce_queue_t *q, const hce_desc_t *descs, unsigned n);
+int hce_poll(hce_queue_t *q, hce_cpl_t *cpl);
+
+/* Error log and interrupts */
+int hce_errlog_pop(hce_dev_t *dev, hce_errlog_rec_t *rec);
+uint32_t hce_intr_status(hce_dev_t *dev);
+void hce_intr_clear(hce_dev_t *dev, uint32_t bits);
+void hce_intr_enable(hce_dev_t *dev, uint32_t bits);
+
+#endif /* HCE_DRV_H */

@@ -1,0 +1,134 @@
+/* Abacus-HCE register map: byte offsets in the AXI4-Lite space, field masks and shifts, and
+ * the reset values of the register map specification (registers not listed reset to 0).
+ * Offsets are those of the hardware package hce_pkg; the host test checks every offset
+ * against it. All registers are 32 bits wide and are accessed as whole words. */
+#ifndef HCE_REGS_H
+#define HCE_REGS_H
+
+#include <stdint.h>
+
+#define HCE_ID_VALUE      0x48434531u /* "HCE1" */
+#define HCE_VERSION_VALUE 0x00010000u /* [31:16] major, [15:0] minor */
+#define HCE_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
+
+/* Global registers */
+#define HCE_REG_ID          0x000u /* RO */
+#define HCE_REG_VERSION     0x004u /* RO */
+#define HCE_REG_CFG0        0x008u /* RO [7:0] cores [15:8] queues [23:16] contexts [31:24] keys */
+#define HCE_REG_CFG1        0x00Cu /* RO [7:0] AXI data bytes [15:8] rd outst [23:16] wr outst
+                                      [31:24] prefetch per queue */
+#define HCE_REG_CFG2        0x010u /* RO [15:0] read buffer bytes [23:16] stack [31:24] window */
+#define HCE_REG_CFG3        0x014u /* RO [7:0] AXI ID width [15:8] address width */
+#define HCE_REG_CTRL        0x020u /* RW [0] engine enable */
+#define HCE_REG_STATUS      0x024u /* RO [0] idle */
+#define HCE_REG_INTR_RAW    0x040u /* RW1C [NUM_QUEUES-1:0] CQ, [16] error */
+#define HCE_REG_INTR_MASK   0x044u /* RW 1 = enabled */
+#define HCE_REG_INTR_STATUS 0x048u /* RO raw & mask */
+
+#define HCE_CFG_FIELD(v, byte) (((v) >> (8u * (byte))) & 0xFFu)
+#define HCE_CTRL_ENABLE     (1u << 0)
+#define HCE_STATUS_IDLE     (1u << 0)
+#define HCE_INTR_CQ(q)      (1u << (q))
+#define HCE_INTR_ERR        (1u << 16) /* error record logged (or dropped on overflow) */
+#define HCE_CFG3_VALUE      0x00003006u /* 6-bit AXI IDs, 48-bit addresses */
+
+/* Per-queue block q at HCE_QREG(q, offset) */
+#define HCE_QREG_BASE       0x100u
+#define HCE_QREG_STRIDE     0x040u
+#define HCE_QREG(q, off)    (HCE_QREG_BASE + (uint32_t)(q) * HCE_QREG_STRIDE + (off))
+
+#define HCE_QREG_SQ_BASE_LO 0x00u /* RW, 64-byte aligned (bits 5:0 read as zero) */
+#define HCE_QREG_SQ_BASE_HI 0x04u /* RW, address bits 47:32 */
+#define HCE_QREG_CQ_BASE_LO 0x08u /* RW, 16-byte aligned (bits 3:0 read as zero) */
+#define HCE_QREG_CQ_BASE_HI 0x0Cu /* RW, address bits 47:32 */
+#define HCE_QREG_SIZE       0x10u /* RW [3:0] log2 SQ entries, [11:8] log2 CQ entries */
+#define HCE_QREG_SQ_TAIL    0x14u /* RW doorbell: software producer index */
+#define HCE_QREG_SQ_HEAD    0x18u /* RO engine consumer index */
+#define HCE_QREG_CQ_HEAD    0x1Cu /* RW software consumer index */
+#define HCE_QREG_CQ_TAIL    0x20u /* RO engine producer index */
+#define HCE_QREG_CTRL       0x24u /* RW [0] enable, [1] halt policy, [15:8] weight */
+#define HCE_QREG_STATUS     0x28u /* RO [0] halted, [1] idle, [15:8] jobs in flight */
+#define HCE_QREG_CMD        0x2Cu /* WO [0] restart, [1] abort; reads 0 */
+
+#define HCE_QSIZE(sq_log2, cq_log2) (((uint32_t)(sq_log2) & 0xFu) | \
+                                     (((uint32_t)(cq_log2) & 0xFu) << 8))
+#define HCE_RING_LOG2_MIN   2u
+#define HCE_RING_LOG2_MAX   12u
+#define HCE_QCTRL_ENABLE    (1u << 0)
+#define HCE_QCTRL_HALT      (1u << 1) /* 1: HALT on error, 0: CONTINUE */
+#define HCE_QCTRL_WEIGHT_SHIFT 8u
+#define HCE_QCTRL_WEIGHT_MASK  (0xFFu << HCE_QCTRL_WEIGHT_SHIFT) /* 0 is read as 1 */
+#define HCE_QSTATUS_HALTED  (1u << 0)
+#define HCE_QSTATUS_IDLE    (1u << 1)
+#define HCE_QSTATUS_INFLIGHT(v) (((v) >> 8) & 0xFFu)
+#define HCE_QCMD_RESTART    (1u << 0)
+#define HCE_QCMD_ABORT      (1u << 1)
+#define HCE_QSIZE_RESET     0x00000202u /* 4-entry SQ and CQ */
+#define HCE_QCTRL_RESET     0x00000100u /* disabled, CONTINUE, weight 1 */
+#define HCE_QSTATUS_RESET   0x00000002u /* idle */
+
+/* RAS: error log, ECC counters, injection, scrubbing */
+#define HCE_REG_ERRLOG_STATUS 0x400u /* RO [7:0] entries, [8] overflow */
+#define HCE_REG_ERRLOG_DATA0  0x404u /* RO [7:0] status [11:8] RAM id [14:12] queue */
+#define HCE_REG_ERRLOG_DATA1  0x408u /* RO tag */
+#define HCE_REG_ERRLOG_DATA2  0x40Cu /* RO [15:0] SQ index, [31:16] RAM address or slot */
+#define HCE_REG_ERRLOG_POP    0x410u /* WO any write pops the head record */
+#define HCE_REG_CORR_CNT_BASE 0x420u /* WC one per RAM id; any write clears */
+#define HCE_REG_CORR_CNT(ram) (HCE_REG_CORR_CNT_BASE + 4u * (uint32_t)(ram))
+#define HCE_REG_INJECT        0x460u /* RW [3:0] RAM id [4] double [5] arm [9:8] core */
+#define HCE_REG_INJECT_BITS   0x464u /* RW [7:0] bit a, [15:8] bit b */
+#define HCE_REG_SCRUB_CTRL    0x468u /* RW [0] enable, [31:16] interval */
+
+#define HCE_ERRLOG_COUNT(v)     ((v) & 0xFFu)
+#define HCE_ERRLOG_OVERFLOW     (1u << 8)
+#define HCE_ERRLOG_POP_CLR_OVF  (1u << 8) /* POP write data: also clear the overflow flag */
+#define HCE_ERRLOG0_STATUS(v)   ((v) & 0xFFu)
+#define HCE_ERRLOG0_RAM(v)      (((v) >> 8) & 0xFu)
+#define HCE_ERRLOG0_QUEUE(v)    (((v) >> 12) & 0x7u)
+#define HCE_ERRLOG2_SQ_IDX(v)   ((v) & 0xFFFFu)
+#define HCE_ERRLOG2_ADDR(v)     (((v) >> 16) & 0xFFFFu)
+#define HCE_CORR_CNT_CORR(v)    ((v) & 0xFFFFu)
+#define HCE_CORR_CNT_UNCORR(v)  (((v) >> 16) & 0xFFFFu)
+#define HCE_INJECT_DBL          (1u << 4)
+#define HCE_INJECT_ARM          (1u << 5)
+#define HCE_INJECT_CORE_SHIFT   8u
+#define HCE_SCRUB_ENABLE        (1u << 0)
+#define HCE_SCRUB_INTERVAL_SHIFT 16u
+#define HCE_SCRUB_CTRL_RESET    0x01000000u /* disabled, interval 256 eclk cycles */
+
+/* Key load (write-only; key words read as zero) */
+#define HCE_REG_KEY_DATA_BASE 0x500u /* WO 16 words, key byte 4i+j in word i bits 8j+7:8j */
+#define HCE_REG_KEY_DATA(i)   (HCE_REG_KEY_DATA_BASE + 4u * (uint32_t)(i))
+#define HCE_REG_KEY_CTRL      0x540u /* WO [7:0] slot [14:8] len [23:16] policy [31] commit */
+#define HCE_REG_KEY_ZEROIZE   0x544u /* WO [7:0] slot [31] go (engine domain) */
+#define HCE_REG_KEY_STATUS    0x548u /* RO [15:0] slot valid */
+#define HCE_REG_KEY_PENDING   0x54Cu /* RO [15:0] zeroize pending */
+#define HCE_KEY_COMMIT        (1u << 31)
+#define HCE_KEY_GO            (1u << 31)
+#define HCE_KEY_POL_SIDEBAND  (1u << 0) /* informational: loaded over the sideband port */
+#define HCE_KEY_POL_HMAC256   (1u << 2) /* HMAC with SHA-224, SHA-256 */
+#define HCE_KEY_POL_HMAC512   (1u << 3) /* HMAC with SHA-384, SHA-512, SHA-512/224, /256 */
+#define HCE_KEY_POL_KMAC128   (1u << 4)
+#define HCE_KEY_POL_KMAC256   (1u << 5)
+
+/* Context store */
+#define HCE_REG_CTX_INVALIDATE 0x580u /* WO [7:0] slot [31] go */
+#define HCE_REG_CTX_VALID_LO   0x584u /* RO slot valid bits 31:0 */
+#define HCE_REG_CTX_VALID_HI   0x588u /* RO slot valid bits 63:32 */
+#define HCE_CTX_GO             (1u << 31)
+
+/* Offsets at or above this are engine-domain registers, forwarded over the CSR crossing */
+#define HCE_ENG_REG_BASE 0x800u
+
+/* RAM identifiers (error log and counters) */
+enum hce_ram_id {
+  HCE_RAM_RD_BUF = 0,
+  HCE_RAM_DESC_BUF = 1,
+  HCE_RAM_CTX = 2,
+  HCE_RAM_KEY = 3,
+  HCE_RAM_NODE_STACK = 4,
+  HCE_RAM_STATE_BANK = 5,
+  HCE_NUM_RAM_IDS = 6
+};
+
+#endif /* HCE_REGS_H */
