@@ -1,0 +1,319 @@
+Unified hash core (hce_core)
+============================
+
+One unified SHA-2 / Keccak core per core cluster, in the eclk domain. It runs every FIPS 180-4
+SHA-2 compression function (one 64-bit lane, or two SHA-224/256 lanes in lockstep) and
+Keccak-f[1600] (FIPS 202) for SHA-3, SHAKE, cSHAKE and KMAC, on one shared state bank. The
+organisation follows SHARMONY: Composing SHA-2 and SHA-3 Hardware for Crypto-Agile PQC,
+TCHES 2026, section 3 (dual-lane execution, shared control and round counter) and section 4
+(one register bank for both families, the constant ROM addressed by a mode base plus the round
+counter, and the chaining update with two adders on a serial load path).
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hce_core``
+     - top level: wiring, digest-copy mux, save-port read register
+   * - ``hce_core_ctrl``
+     - one-entry command queue, phase sequencer, round and chaining counters, ROM address,
+       parity reporting
+   * - ``hce_core_bank``
+     - 25 x 64-bit state bank, next-value selection, lane parity, parity injection
+   * - ``hce_core_hreg``
+     - SHA-2 chaining value H0..H7 and the two chaining-update adders
+   * - ``hce_core_bbuf``
+     - 21 x 64-bit block buffer written by the padding unit
+   * - ``hce_sha2_round``
+     - one SHA-2 round (carry-save trees, one carry-propagate adder per path)
+   * - ``hce_sha2_sched``
+     - message-schedule word and the registered h + K + W pre-add
+   * - ``hce_keccak_round``
+     - one Keccak-f[1600] round with the absorb XOR
+   * - ``hce_core_rom``
+     - constant ROM (SHA-256 K, SHA-512 K, Keccak RC) and the SHA-2 initial values
+   * - ``hce_core_pkg``
+     - core-private modes, lane map, ROM map and split-carry adder functions
+
+Interface
+---------
+
+As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Behaviour
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - ``hce_core_cmd_t``; one command is queued beyond the running one, so CORE_BLOCK
+       commands run back to back. ``cmd_ready_o`` is high while the queue entry is empty or is
+       being started in this cycle.
+   * - ``bb_wr_valid_i``, ``bb_wr_i``
+     - block-buffer word writes (index 0..20, 32-bit half mask); no ready.
+   * - ``bb_taken_o``
+     - pulse in the cycle a CORE_BLOCK captures the buffer; a write in that cycle already
+       belongs to the next block.
+   * - ``dig_valid_o``, ``dig_ready_i``, ``dig_words_o``
+     - CORE_DIGEST copy: SHA-2 H0..H7 in words 0..7 (words 8..20 zero), Keccak lanes 0..20.
+       Held stable until ``dig_ready_i``.
+   * - ``st_rd_*``, ``st_wr_*``
+     - save/restore while ``busy_o`` is low. SHA-2: index 0..7 is H0..H7 (a restore also
+       writes the working variable, so the next block starts from it); Keccak: index 0..24.
+       The port works in the mode of the last command; a restore follows the CORE_INIT of the
+       job's algorithm. Read data one cycle after ``st_rd_en_i``.
+   * - ``busy_o``
+     - a command is running or queued, or a chaining update is in progress.
+   * - ``abort_i``
+     - per lane; an abort seen from a SHA-2 block's load through its last round drops that
+       lane's chaining update (H keeps its value). Keccak has no chaining update: the cluster
+       re-initializes the state of an aborted Keccak job.
+   * - ``par_err_o``, ``par_grp_o``, ``par_inj_i``
+     - lane parity, see below.
+
+Commands
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Cycles
+     - Effect
+   * - CORE_INIT
+     - 1
+     - lanes in ``lane_mask`` take ``alg``. SHA-2: H and a..h of those lanes take the initial
+       value (32-bit values in the lane's half, 64-bit values in both halves); Keccak: all 25
+       lanes zero, rate taken from ``alg``.
+   * - CORE_BLOCK
+     - SHA-2 rounds + 4, Keccak 24
+     - compress (SHA-2) or absorb and permute (Keccak) the block buffer.
+   * - CORE_PERMUTE
+     - 24
+     - Keccak-f[1600] without absorb (XOF squeeze); a no-op in a SHA-2 mode.
+   * - CORE_DIGEST
+     - 2 or more
+     - offers the digest copy until the squeeze unit takes it.
+   * - CORE_CLEAR
+     - 1
+     - zeroes the state bank (with its parity), H, the h + K + W register and the block
+       buffer; a block-buffer write in the same cycle is lost.
+
+A SHA-2 CORE_INIT writes the working variables of its lanes' halves; the cluster starts a
+lane-1 job only while lane 0 is idle or runs SHA-224/256, so no Keccak state is held in the bank
+at that time.
+
+The datapath mode of a command is derived, not configured: a command with lane 1 in its mask is
+SHA-224/256 (lane 1 only ever runs that family); otherwise the algorithm of lane 0's last
+CORE_INIT decides (SHA-224/256, 64-bit SHA-2 or Keccak).
+
+State bank
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - SHA-2
+     - Keccak
+   * - R0..R15
+     - message-schedule window (R0 = W_t)
+     - lanes 0..15
+   * - R16..R23
+     - working variables a..h
+     - lanes 16..23
+   * - R24
+     - unused
+     - lane 24
+
+Each lane is two 32-bit halves with a write enable each; a SHA-224/256 lane pair uses the lower
+half for lane 0 and the upper half for lane 1. The next value of each lane is selected from
+mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load, schedule shift, SHA-2 round,
+chaining step, Keccak round, restore); a bound checker asserts that the window and the working
+variables each take at most one source per cycle.
+
+SHA-2 datapath
+--------------
+
+Per round cycle:
+
+* ``hce_sha2_round``: T1 without h (Sigma1(e) + Ch(e, f, g) + hkw) in one carry-save level,
+  shared by both paths; e = d + T1 (one more carry-save level, one carry-propagate adder);
+  a = T1 + Sigma0(a) + Maj(a, b, c) (two more carry-save levels, one carry-propagate adder).
+* ``hce_sha2_sched``: W_t+16 = sigma1(W_t+14) + W_t+9 + sigma0(W_t+1) + W_t (two carry-save
+  levels, one carry-propagate adder) into R15 while the window shifts down; and the registered
+  hkw = h + K + W of the next round (one carry-save level, one carry-propagate adder), so the
+  round itself never adds h, K or W.
+
+Every adder splits its carry at bit 32 in the SHA-224/256 mode: the carry-save carry vector
+drops bit 32 and each carry-propagate adder is one 65-bit addition with a spacer bit at
+position 32 (1 + 0 propagates the carry, 0 + 0 kills it). The 32-bit bit functions are applied
+to both halves; the 32-bit SHA-256 constant is repeated in both halves. Both lanes share the
+round counter and the constants.
+
+Block timing (cycle 0 is the start cycle; R = 64 or 80):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Activity
+   * - 0
+     - R0..R15 <- W0..W15 from the block buffer, ``bb_taken_o``; ROM addressed with K0
+   * - 1
+     - pre-add: hkw <- h + K0 + W0; window shift (W16)
+   * - 2 .. R+1
+     - rounds 0..R-1; each forms hkw of the next round
+   * - R+2 .. R+5
+     - chaining steps 0..3
+   * - R+4
+     - the next block's start cycle (its window load overlaps chaining step 2)
+   * - R+5
+     - the next block's pre-add (its h is taken from g, which chaining step 3 shifts into h)
+
+Back-to-back blocks therefore take R + 4 cycles: 84 for the SHA-512 family, 68 for a
+SHA-224/256 block pair (both lanes).
+
+Chaining update
+---------------
+
+H0..H3 and H4..H7 are two four-word rings. In chaining step k (k = 0..3) the a-side adder
+forms H3 + d and the e-side adder H7 + h; the sums enter H0 and H4 while the rings rotate, and
+enter the working variables a and e while b..d and f..h shift as in a round. The final a..h of
+the block appear at d and h in the order d, c, b, a and h, g, f, e, so after four steps both H
+and a..h hold the new chaining value and the next block needs no separate load. A half whose
+lane is not in the block's lane mask, or whose lane was aborted, adds zero and keeps its H.
+
+Keccak datapath
+---------------
+
+A CORE_BLOCK absorbs the rate lanes of the block buffer (rate taken from lane 0's algorithm)
+and runs round 0 in its start cycle; rounds 1..23 follow, one per cycle, so blocks take 24
+cycles back to back (XOF squeeze: CORE_PERMUTE then CORE_DIGEST, 26 cycles). The round is
+theta, rho, pi, chi and iota in one combinational stage.
+
+Constant ROM
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - 0 - 63
+     - SHA-256 K (FIPS 180-4 section 4.2.2), 32-bit, zero-extended
+   * - 64 - 143
+     - SHA-512 K (FIPS 180-4 section 4.2.3)
+   * - 144 - 167
+     - Keccak-f[1600] RC (FIPS 202 section 3.2.5)
+
+The address is the mode base (0, 64, 144) plus the round index of the next cycle; the output
+is registered. While idle the ROM holds entry 0 of the current mode, so a Keccak round 0 can run
+in a start cycle; when a Keccak block follows a SHA-2 command without a Keccak CORE_INIT in
+between, the start waits one cycle for the mode switch. The SHA-2 initial values (FIPS 180-4
+section 5.3, including the SHA-512/t values) are a separate combinational table in the same
+module, since CORE_INIT loads all eight words in one cycle.
+
+Lane parity
+-----------
+
+Each bank lane carries two parity bits, one per 32-bit half, generated from every written value
+and compared with the stored data. A lane is checked in the cycles in which the running
+operation consumes its value, so that one upset is counted once: the schedule window R0..R15 in
+every pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already
+entered hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak
+round; lanes 0..20 when a Keccak digest copy transfers; the addressed lane on a Keccak save
+read. Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
+lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes
+that are not running (never written since reset) are not reported. ``par_err_o[l]`` pulses one
+cycle after the read, ``par_grp_o[l]`` names the halves in error (two bits set: two groups).
+The report names the job lane and the 32-bit groups, not the bank lane: the interface has no
+port for the lane index.
+
+Injection: with ``par_inj_i.arm`` high, the next write of lane ``bit_a`` stores data bit
+``bit_b`` (and ``bit_b ^ 32`` when ``dbl``) inverted while the parity is generated from the
+correct value; the injection fires once per rising arm. Since every write regenerates the
+parity, an upset is reported at the first read after it; a Keccak lane that is held and read
+by two commands (a digest copy or a save read, then the next permutation) reports it in both.
+The H registers and the block buffer carry no parity.
+
+Timing
+------
+
+eclk 2.5 ns at the ASAP7 slow corner. Per stage at most one 64-bit carry-propagate adder after
+a carry-save tree: the a path is the longest SHA-2 path (Sigma0, three carry-save levels, one
+65-bit adder, bank mux, parity generation); the Keccak round (absorb XOR, theta, rho, pi, chi,
+iota, bank mux, parity generation) is one stage. The ROM output, hkw and the save-port read data
+are registered; the digest copy is a single mux level into the squeeze unit's copy register.
+Synthesis and timing results are in the Results section.
+
+Differences from the reference design
+-------------------------------------
+
+* CORE_INIT loads all eight initial values in one cycle from a constant table instead of
+  shifting them in over four cycles; the chaining update keeps the four-step serial path.
+* The block buffer is absorbed into the Keccak state in the start cycle of the permutation
+  instead of shifting r/64 words into the register chain, so a Keccak block takes 24 cycles
+  whatever the rate.
+* The two SHA-224/256 lanes may run different algorithms (SHA-224 and SHA-256) and different
+  messages; a lane outside a block's lane mask keeps its chaining value.
+
+Results
+-------
+
+Cycle counts, measured in simulation (Verilator) from back-to-back CORE_BLOCK commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Cycles per block
+     - Target
+   * - SHA-384/512, SHA-512/224, SHA-512/256
+     - 84
+     - 88
+   * - SHA-224/256, both lanes
+     - 68 per block pair
+     - 72
+   * - SHA-3, SHAKE, cSHAKE (any rate)
+     - 24
+     - 28
+   * - XOF squeeze (CORE_PERMUTE + CORE_DIGEST)
+     - 26
+     - 28
+
+Synthesis (syn/synth_unit.sh: Yosys with the slang frontend, coarse synthesis without ABC,
+Kogge-Stone carry look-ahead, ABC speed mapping; OpenSTA at the ASAP7 slow corner, RVT, before
+placement: ideal clocks, no wire load, data pins only; eclk 2500 ps, 50 ps uncertainty, port
+delays 500 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst setup slack
+     - Worst path
+   * - hce_core
+     - 60,174
+     - 3,764
+     - 7,444
+     - +768 ps
+     - mode register, Sigma mux, three carry-save levels, 65-bit adder, bank mux, parity of
+       the new a (upper half)
+   * - hce_squeeze
+     - 10,108
+     - 1,466
+     - 1,383
+     - +1,423 ps
+     - out_ready_i to done_o (port to port); internal: byte pointer to the output word, +1,567 ps
+
+The Keccak round alone (lane 24, used only by Keccak) arrives at 1,457 ps: slack +985 ps.
+Worst hold slack before clock-tree synthesis: +30 ps. Yosys takes about 6 minutes for
+hce_core. Margins after placement and routing are not measured here.

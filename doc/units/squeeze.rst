@@ -1,0 +1,66 @@
+Squeeze and output unit (hce_squeeze)
+=====================================
+
+One per core cluster, eclk domain. It turns one digest copy of the unified core into output
+words: digest truncation, XOF output (one chunk per copy, with a skip for a resumed squeeze
+position) and conversion from SHA-2 big-endian words and SHA-224/256 lane halves, or Keccak
+little-endian lanes, into the output byte stream.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Behaviour
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - ``hce_sqz_cmd_t``: job id, lane (SHA-224/256: which 32-bit half holds the digest),
+       algorithm, ``skip`` (bytes of this copy already output), ``nbytes`` (bytes to output,
+       at least 1, ``skip + nbytes`` within the copy), ``last``. One command per copy.
+   * - ``dig_valid_i``, ``dig_ready_o``, ``dig_words_i``
+     - the core's digest copy. ``dig_ready_o`` is high whenever the copy register is free,
+       independent of the command channel, so the cluster may send the command before or
+       after the copy.
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - ``hce_out_word_t`` OUT_DATA words, byte 0 in bits 7:0, 8 bytes each except the last of
+       a command; ``burst_end`` on every ``OUT_BURST_WORDS``-th word of a command and on its
+       last word; status ST_OK, detail 0.
+   * - ``done_o``
+     - pulse in the cycle the last word of a command transfers.
+
+The ``last`` flag of the command is not needed by this unit: every command ends with
+``burst_end`` and ``done_o``; the cluster uses ``last`` to know when to append the status.
+
+Operation
+---------
+
+1. Copy: ``dig_words_i`` is registered (21 x 64 bits) when the copy register is free. The core
+   can then start its next permutation at once.
+2. Reorder: with both the copy and the command present, the copy is rewritten in one cycle in
+   output order, word w holding output bytes 8w..8w+7:
+
+   * SHA-2 64-bit: byte-reversed H0..H7 (big-endian bytes of each H word);
+   * SHA-224/256: for the command's lane, the byte-reversed 32-bit halves of H(2w) and
+     H(2w+1);
+   * Keccak: lanes 0..20 unchanged (already little-endian).
+
+3. Emit: a byte pointer starts at ``skip``; each output word takes 8 bytes from the pointer
+   (two adjacent copy words and a byte shift), clears the bytes past the remaining count and
+   loads the output register when it is empty or transferring. The copy and the command are
+   released when the last word enters the output register, so the next copy can arrive while
+   that word waits for ``out_ready_i``.
+
+Latency and throughput
+----------------------
+
+The first word is on ``out_o`` two cycles after both the copy and the command are present
+(reorder, output register), then one word per cycle while ``out_ready_i`` is high. A SHAKE256
+rate block (17 words) is emitted well within the 26-cycle PERMUTE + DIGEST period of the core.
+
+Timing
+------
+
+Registered boundary on both sides: the copy register takes the core's digest mux directly, and
+the output word is registered. The longest internal path is the byte pointer through the
+21-to-1 word selection and the 8-to-1 byte shift into the output register.

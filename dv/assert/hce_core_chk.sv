@@ -1,0 +1,125 @@
+// hce_core_chk: protocol and select checker of the unified core (concurrent SVA, bound).
+// Function : command and digest handshakes (valid held and payload stable until ready), the
+//            save/restore port used only while the core is idle, block-buffer word indexes in
+//            range, parity reports naming a group, and mutually exclusive state-bank sources
+//            (the window R0..R15 and the working variables R16..R23 each take at most one
+//            source per cycle).
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only.
+module hce_core_chk
+  import hce_pkg::*;
+(
+    input logic                                      clk_i,          // eclk
+    input logic                                      rst_ni,         // eclk reset, active low
+    // Command
+    input logic                                      cmd_valid_i,    // command offered
+    input logic                                      cmd_ready_i,    // command accepted
+    input hce_core_cmd_t                             cmd_i,          // command
+    input logic                                      busy_i,         // core busy
+    // Block buffer
+    input logic                                      bb_wr_valid_i,  // word write
+    input logic          [          4:0]             bb_wr_idx_i,    // word index
+    // Digest copy
+    input logic                                      dig_valid_i,    // digest offered
+    input logic                                      dig_ready_i,    // digest taken
+    input logic          [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,    // digest words
+    // Save/restore
+    input logic                                      st_rd_en_i,     // save read
+    input logic                                      st_wr_en_i,     // restore write
+    // Parity
+    input logic          [    LANES-1:0]             par_err_i,      // parity report
+    input logic          [    LANES-1:0][       1:0] par_grp_i,      // groups in error
+    // State-bank sources
+    input logic                                      clear_i,        // CORE_CLEAR
+    input logic                                      init_sha_i,     // SHA-2 IV load
+    input logic                                      init_kec_i,     // Keccak zero
+    input logic                                      st_wr_sha_i,    // restore into a..h
+    input logic                                      st_wr_kec_i,    // restore into a lane
+    input logic                                      sha_load_i,     // window load
+    input logic                                      sha_step_i,     // window shift
+    input logic                                      sha_round_i,    // SHA-2 round
+    input logic                                      chain_step_i,   // chaining step
+    input logic                                      kec_round_i     // Keccak round
+);
+
+  localparam int unsigned WIN_SRC = 6;
+  localparam int unsigned WORK_SRC = 8;
+
+  logic [ WIN_SRC-1:0] win_sel;
+  logic [WORK_SRC-1:0] work_sel;
+
+  assign win_sel = {clear_i, init_kec_i, st_wr_kec_i, kec_round_i, sha_load_i, sha_step_i};
+  assign work_sel = {
+    clear_i,
+    init_kec_i,
+    st_wr_kec_i,
+    kec_round_i,
+    init_sha_i,
+    st_wr_sha_i,
+    sha_round_i,
+    chain_step_i
+  };
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_core_cmd_t))
+  ) u_cmd_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cmd_valid_i),
+      .ready_i(cmd_ready_i),
+      .data_i (cmd_i)
+  );
+
+  hce_hs_chk #(
+      .WIDTH(BLK_WORDS * WORD_W)
+  ) u_dig_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(dig_valid_i),
+      .ready_i(dig_ready_i),
+      .data_i (dig_words_i)
+  );
+
+  hce_onehot_chk #(
+      .N(WIN_SRC)
+  ) u_win_sel_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i (win_sel)
+  );
+
+  hce_onehot_chk #(
+      .N(WORK_SRC)
+  ) u_work_sel_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i (work_sel)
+  );
+
+  // The save/restore port is used only while no command runs or waits.
+  a_st_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (st_rd_en_i || st_wr_en_i) |-> !busy_i)
+  else $error("hce_core_chk: save/restore port used while the core is busy");
+
+  // Block-buffer writes address words 0..20.
+  a_bb_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bb_wr_valid_i |-> (bb_wr_idx_i < 5'(BLK_WORDS)))
+  else $error("hce_core_chk: block-buffer word index out of range");
+
+  // A parity report names at least one 32-bit group, and a silent lane names none.
+  for (genvar l = 0; l < LANES; l++) begin : gen_par
+    a_par_grp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) par_err_i[l] == (par_grp_i[l] != 2'b00))
+    else $error("hce_core_chk: parity report and group bits disagree");
+  end
+
+  // The Keccak round and the SHA-2 datapath never run in the same cycle.
+  a_kec_sha_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kec_round_i |-> !(sha_load_i || sha_step_i || chain_step_i))
+  else $error("hce_core_chk: Keccak round overlaps SHA-2 work");
+
+endmodule

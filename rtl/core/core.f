@@ -1,0 +1,11 @@
+hce_core_pkg.sv
+hce_core_rom.sv
+hce_core_bbuf.sv
+hce_core_bank.sv
+hce_core_hreg.sv
+hce_core_ctrl.sv
+hce_sha2_round.sv
+hce_sha2_sched.sv
+hce_keccak_round.sv
+hce_core.sv
+hce_squeeze.sv

@@ -1,0 +1,275 @@
+// hce_core: unified SHA-2 / Keccak hash core (one per core cluster, eclk).
+// Function : one 25 x 64-bit state bank with lane parity serves as the SHA-2 schedule window
+//            and working variables and as the Keccak-f[1600] state. SHA-2 runs one round per
+//            cycle (two SHA-224/256 lanes in lockstep in the 32-bit mode), Keccak one round per
+//            cycle; one constant ROM serves both. A 21-word block buffer is filled by the
+//            padding unit while the current block runs. CORE_DIGEST copies H0..H7 (SHA-2) or
+//            rate lanes 0..20 (Keccak) to the squeeze unit; the save/restore port reads and
+//            writes H0..H7 or the 25 lanes while the core is idle, in the mode of the last
+//            command (a restore follows the CORE_INIT of the job's algorithm).
+// Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
+//            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
+//            cycles after its start (window load, pre-add), the chaining update follows.
+//            st_rd_data_o one cycle after st_rd_en_i; par_err_o one cycle after the read.
+// Handshake: cmd and dig valid/ready; bb_wr has no ready (the padding unit writes the next
+//            block only after bb_taken_o); abort_i, bb_taken_o, par_err_o are pulses.
+module hce_core
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+(
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // eclk reset, active low
+    // Command from the cluster controller
+    input logic cmd_valid_i,  // command offered
+    output logic cmd_ready_o,  // command accepted
+    input hce_core_cmd_t cmd_i,  // op, lane mask, algorithm
+    output logic busy_o,  // command running or queued
+    input logic [LANES-1:0] abort_i,  // drop a lane's update
+    // Block buffer writes from the padding unit
+    input logic bb_wr_valid_i,  // write one word
+    input hce_bb_wr_t bb_wr_i,  // index, half mask, data
+    output logic bb_taken_o,  // block captured (pulse)
+    // Digest copy to the squeeze unit
+    output logic dig_valid_o,  // digest words valid
+    input logic dig_ready_i,  // squeeze took the copy
+    output logic [BLK_WORDS-1:0][WORD_W-1:0] dig_words_o,  // H0..H7 or lanes 0..20
+    // Save/restore port (core idle only)
+    input logic st_rd_en_i,  // read one word
+    input logic [STATE_IDX_W-1:0] st_rd_idx_i,  // word index
+    output logic [WORD_W-1:0] st_rd_data_o,  // word, one cycle later
+    input logic st_wr_en_i,  // write one word
+    input logic [STATE_IDX_W-1:0] st_wr_idx_i,  // word index
+    input logic [LANES-1:0] st_wr_half_mask_i,  // 32-bit halves written
+    input logic [WORD_W-1:0] st_wr_data_i,  // word
+    // State-bank parity
+    output logic [LANES-1:0] par_err_o,  // error seen (pulse)
+    output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
+    input hce_ecc_inj_t par_inj_i  // error injection
+);
+
+  // The lane map and the save/restore index assume the package widths below.
+  if (WORD_W != 64) begin : gen_word_err
+    $error("hce_core: the state bank lanes are 64 bits (Keccak-f[1600])");
+  end
+  if ((BLK_WORDS > SCHED_WORDS + WORK_VARS) || (BLK_WORDS < SCHED_WORDS)) begin : gen_blk_err
+    $error("hce_core: the block buffer must cover W0..W15 and fit in R0..R23");
+  end
+  if (STATE_WORDS > (1 << STATE_IDX_W)) begin : gen_idx_err
+    $error("hce_core: STATE_IDX_W cannot address every state lane");
+  end
+
+  // Controller outputs
+  logic ctrl_mode64;
+  logic ctrl_keccak;
+  logic ctrl_rom_en;
+  logic [ROM_ADDR_W-1:0] ctrl_rom_addr;
+  hce_alg_e ctrl_iv_alg;
+  logic ctrl_clear;
+  logic ctrl_init_sha;
+  logic ctrl_init_kec;
+  logic [LANES-1:0] ctrl_init_half;
+  logic ctrl_sha_load;
+  logic ctrl_sha_step;
+  logic ctrl_sha_round;
+  logic ctrl_hkw_from_h;
+  logic ctrl_chain_step;
+  logic [PAR_GROUPS-1:0] ctrl_chain_upd;
+  logic ctrl_chain_split;
+  logic ctrl_kec_round;
+  logic [BLK_WORDS-1:0] ctrl_absorb_mask;
+  logic ctrl_st_wr_sha;
+  logic ctrl_st_wr_kec;
+
+  // Datapath
+  logic [WORD_W-1:0] rom_data;
+  logic [H_WORDS-1:0][WORD_W-1:0] rom_iv;
+  logic [BLK_WORDS-1:0][WORD_W-1:0] bbuf_words;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] bank_lane;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] bank_ctrl_par_bad;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] keccak_bank_state;
+  logic [WORK_VARS-2:0][WORD_W-1:0] work_var;
+  logic [WORD_W-1:0] round_bank_a;
+  logic [WORD_W-1:0] round_bank_e;
+  logic [WORD_W-1:0] sched_bank_w_new;
+  logic [WORD_W-1:0] sched_round_hkw;
+  logic [WORD_W-1:0] hreg_bank_chain_a;
+  logic [WORD_W-1:0] hreg_bank_chain_e;
+  logic [H_WORDS-1:0][WORD_W-1:0] hreg_h;
+  logic [WORD_W-1:0] st_rd_data_d;
+  logic [WORD_W-1:0] st_rd_data_q;
+
+  hce_core_ctrl u_ctrl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (cmd_valid_i),
+      .cmd_ready_o  (cmd_ready_o),
+      .cmd_i        (cmd_i),
+      .busy_o       (busy_o),
+      .abort_i      (abort_i),
+      .bb_taken_o   (bb_taken_o),
+      .dig_valid_o  (dig_valid_o),
+      .dig_ready_i  (dig_ready_i),
+      .st_wr_en_i   (st_wr_en_i),
+      .st_rd_en_i   (st_rd_en_i),
+      .st_rd_idx_i  (st_rd_idx_i),
+      .st_wr_sha_o  (ctrl_st_wr_sha),
+      .st_wr_kec_o  (ctrl_st_wr_kec),
+      .par_bad_i    (bank_ctrl_par_bad),
+      .par_err_o    (par_err_o),
+      .par_grp_o    (par_grp_o),
+      .mode64_o     (ctrl_mode64),
+      .keccak_o     (ctrl_keccak),
+      .rom_en_o     (ctrl_rom_en),
+      .rom_addr_o   (ctrl_rom_addr),
+      .iv_alg_o     (ctrl_iv_alg),
+      .clear_o      (ctrl_clear),
+      .init_sha_o   (ctrl_init_sha),
+      .init_kec_o   (ctrl_init_kec),
+      .init_half_o  (ctrl_init_half),
+      .sha_load_o   (ctrl_sha_load),
+      .sha_step_o   (ctrl_sha_step),
+      .sha_round_o  (ctrl_sha_round),
+      .hkw_from_h_o (ctrl_hkw_from_h),
+      .chain_step_o (ctrl_chain_step),
+      .chain_upd_o  (ctrl_chain_upd),
+      .chain_split_o(ctrl_chain_split),
+      .kec_round_o  (ctrl_kec_round),
+      .absorb_mask_o(ctrl_absorb_mask)
+  );
+
+  hce_core_rom u_rom (
+      .clk_i     (clk_i),
+      .rom_en_i  (ctrl_rom_en),
+      .rom_addr_i(ctrl_rom_addr),
+      .rom_data_o(rom_data),
+      .iv_alg_i  (ctrl_iv_alg),
+      .iv_o      (rom_iv)
+  );
+
+  hce_core_bbuf u_bbuf (
+      .clk_i     (clk_i),
+      .wr_valid_i(bb_wr_valid_i),
+      .wr_i      (bb_wr_i),
+      .clear_i   (ctrl_clear),
+      .words_o   (bbuf_words)
+  );
+
+  assign work_var = bank_lane[WORK_BASE+:WORK_VARS-1];
+
+  hce_sha2_sched u_sha2_sched (
+      .clk_i       (clk_i),
+      .mode64_i    (ctrl_mode64),
+      .w0_i        (bank_lane[0]),
+      .w1_i        (bank_lane[1]),
+      .w9_i        (bank_lane[9]),
+      .w14_i       (bank_lane[14]),
+      .w_new_o     (sched_bank_w_new),
+      .rom_k_i     (rom_data),
+      .var_g_i     (bank_lane[R_G]),
+      .var_h_i     (bank_lane[R_H]),
+      .hkw_from_h_i(ctrl_hkw_from_h),
+      .hkw_en_i    (ctrl_sha_step),
+      .hkw_clr_i   (ctrl_clear),
+      .hkw_o       (sched_round_hkw)
+  );
+
+  hce_sha2_round u_sha2_round (
+      .mode64_i(ctrl_mode64),
+      .work_i  (work_var),
+      .hkw_i   (sched_round_hkw),
+      .a_o     (round_bank_a),
+      .e_o     (round_bank_e)
+  );
+
+  hce_keccak_round u_keccak_round (
+      .state_i      (bank_lane),
+      .absorb_mask_i(ctrl_absorb_mask),
+      .absorb_i     (bbuf_words),
+      .rc_i         (rom_data),
+      .state_o      (keccak_bank_state)
+  );
+
+  hce_core_hreg u_hreg (
+      .clk_i        (clk_i),
+      .chain_step_i (ctrl_chain_step),
+      .chain_upd_i  (ctrl_chain_upd),
+      .chain_split_i(ctrl_chain_split),
+      .var_d_i      (bank_lane[R_D]),
+      .var_h_i      (bank_lane[R_H]),
+      .chain_a_o    (hreg_bank_chain_a),
+      .chain_e_o    (hreg_bank_chain_e),
+      .init_i       (ctrl_init_sha),
+      .init_half_i  (ctrl_init_half),
+      .iv_i         (rom_iv),
+      .st_wr_i      (ctrl_st_wr_sha),
+      .st_wr_idx_i  (st_wr_idx_i),
+      .st_wr_half_i (st_wr_half_mask_i),
+      .st_wr_data_i (st_wr_data_i),
+      .clear_i      (ctrl_clear),
+      .h_o          (hreg_h)
+  );
+
+  hce_core_bank u_bank (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_clear),
+      .init_kec_i  (ctrl_init_kec),
+      .kec_round_i (ctrl_kec_round),
+      .kec_state_i (keccak_bank_state),
+      .sha_load_i  (ctrl_sha_load),
+      .bb_i        (bbuf_words),
+      .sha_step_i  (ctrl_sha_step),
+      .w_new_i     (sched_bank_w_new),
+      .init_sha_i  (ctrl_init_sha),
+      .init_half_i (ctrl_init_half),
+      .iv_i        (rom_iv),
+      .sha_round_i (ctrl_sha_round),
+      .a_new_i     (round_bank_a),
+      .e_new_i     (round_bank_e),
+      .chain_step_i(ctrl_chain_step),
+      .chain_a_i   (hreg_bank_chain_a),
+      .chain_e_i   (hreg_bank_chain_e),
+      .st_wr_sha_i (ctrl_st_wr_sha),
+      .st_wr_kec_i (ctrl_st_wr_kec),
+      .st_wr_idx_i (st_wr_idx_i),
+      .st_wr_half_i(st_wr_half_mask_i),
+      .st_wr_data_i(st_wr_data_i),
+      .par_inj_i   (par_inj_i),
+      .lane_o      (bank_lane),
+      .par_bad_o   (bank_ctrl_par_bad)
+  );
+
+  // Digest copy: SHA-2 H0..H7 (words 8..20 zero), Keccak rate lanes 0..20. The squeeze unit
+  // registers the copy, so this mux ends in a flop at the unit boundary.
+  always_comb begin
+    for (int unsigned i = 0; i < BLK_WORDS; i++) begin
+      dig_words_o[i] = ctrl_keccak ? bank_lane[i] : '0;
+      if (i < H_WORDS) begin
+        if (!ctrl_keccak) begin
+          dig_words_o[i] = hreg_h[i%H_WORDS];
+        end
+      end
+    end
+  end
+
+  // Save read: SHA-2 H0..H7, Keccak lanes 0..24; registered.
+  always_comb begin
+    st_rd_data_d = '0;
+    if (ctrl_keccak) begin
+      if (st_rd_idx_i < STATE_IDX_W'(STATE_WORDS)) begin
+        st_rd_data_d = bank_lane[st_rd_idx_i];
+      end
+    end else if (st_rd_idx_i < STATE_IDX_W'(H_WORDS)) begin
+      st_rd_data_d = hreg_h[st_rd_idx_i[2:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (st_rd_en_i) begin
+      st_rd_data_q <= st_rd_data_d;
+    end
+  end
+
+  assign st_rd_data_o = st_rd_data_q;
+
+endmodule

@@ -1,0 +1,182 @@
+// hce_core_bank: the 25 x 64-bit state bank of the unified core with lane parity.
+// Function : SHA-2 uses R0-R15 as the message-schedule window, R16-R23 as the working
+//            variables a..h and leaves R24 unused; Keccak uses all 25 lanes (lane x + 5y at
+//            index x + 5y). This module holds the registers, selects the next value of each
+//            lane from the mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load,
+//            schedule shift, SHA-2 round, chaining step, Keccak round, restore) and keeps two
+//            parity bits per lane, one per 32-bit half. Parity is generated from the written
+//            value; par_bad_o compares the stored parity with the stored data, so a flop upset
+//            between write and read is seen when the lane is read. par_inj_i flips stored data
+//            bits (bit_b, and bit_b ^ 32 when dbl) on the next write of lane bit_a after arm
+//            rises; it fires once per arm.
+// Latency  : writes take effect at the next clock edge; lane_o and par_bad_o are from flops.
+// Handshake: none; the controller guarantees that at most one source drives each lane.
+module hce_core_bank
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+(
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // injection control only
+    // Whole-bank operations
+    input logic clear_i,  // all lanes <- 0
+    input logic init_kec_i,  // Keccak init: lanes <- 0
+    input logic kec_round_i,  // lanes <- Keccak round
+    input logic [STATE_WORDS-1:0][WORD_W-1:0] kec_state_i,  // Keccak round output
+    // SHA-2 schedule window R0..R15
+    input logic sha_load_i,  // R0..R15 <- W0..W15
+    input logic [BLK_WORDS-1:0][WORD_W-1:0] bb_i,  // block-buffer words
+    input logic sha_step_i,  // Ri <- Ri+1, R15 <- W new
+    input logic [WORD_W-1:0] w_new_i,  // next schedule word
+    // SHA-2 working variables R16..R23
+    input logic init_sha_i,  // a..h <- IV
+    input logic [LANES-1:0] init_half_i,  // halves that load the IV
+    input logic [H_WORDS-1:0][WORD_W-1:0] iv_i,  // initial hash value
+    input logic sha_round_i,  // a..h <- round
+    input logic [WORD_W-1:0] a_new_i,  // round output a
+    input logic [WORD_W-1:0] e_new_i,  // round output e
+    input logic chain_step_i,  // a..h <- chaining step
+    input logic [WORD_W-1:0] chain_a_i,  // chaining adder, a side
+    input logic [WORD_W-1:0] chain_e_i,  // chaining adder, e side
+    // Restore
+    input logic st_wr_sha_i,  // R16 + idx <- data
+    input logic st_wr_kec_i,  // R idx <- data
+    input logic [STATE_IDX_W-1:0] st_wr_idx_i,  // word index
+    input logic [LANES-1:0] st_wr_half_i,  // halves written
+    input logic [WORD_W-1:0] st_wr_data_i,  // restore data
+    // Parity error injection
+    input hce_ecc_inj_t par_inj_i,  // lane, bit, double
+    // Read side
+    output logic [STATE_WORDS-1:0][WORD_W-1:0] lane_o,  // stored lanes
+    output logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_bad_o  // parity mismatch per half
+);
+
+  logic [STATE_WORDS-1:0][WORD_W-1:0] lane_q;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] lane_d;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] lane_we;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_q;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_d;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] lane_store;
+  logic [STATE_WORDS-1:0] inj_hit;
+  logic [WORD_W-1:0] inj_mask;
+  logic inj_fire;
+  logic inj_done_q;
+  logic inj_done_d;
+
+  // Merges the written halves of data into old.
+  function automatic logic [WORD_W-1:0] merge_halves(
+      logic [WORD_W-1:0] old, logic [WORD_W-1:0] data, logic [LANES-1:0] half);
+    logic [WORD_W-1:0] merged;
+    for (int unsigned h = 0; h < LANES; h++) begin
+      merged[h*HALF_W+:HALF_W] = half[h] ? data[h*HALF_W+:HALF_W] : old[h*HALF_W+:HALF_W];
+    end
+    return merged;
+  endfunction
+
+  // Whole-bank sources (every lane).
+  always_comb begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      lane_d[i]  = lane_q[i];
+      lane_we[i] = '0;
+      if (st_wr_kec_i && (st_wr_idx_i == STATE_IDX_W'(i))) begin
+        lane_d[i]  = merge_halves(lane_q[i], st_wr_data_i, st_wr_half_i);
+        lane_we[i] = st_wr_half_i;
+      end
+      if (clear_i || init_kec_i) begin
+        lane_d[i]  = '0;
+        lane_we[i] = '1;
+      end
+      // SHA-2 schedule window: block load and shift.
+      if (i < SCHED_WORDS) begin
+        if (sha_load_i) begin
+          lane_d[i]  = bb_i[i];
+          lane_we[i] = '1;
+        end
+        if (sha_step_i) begin
+          lane_d[i]  = (i == SCHED_WORDS - 1) ? w_new_i : lane_q[i+1];
+          lane_we[i] = '1;
+        end
+      end
+      // SHA-2 working variables: IV, restore, chaining step and round.
+      if ((i >= WORK_BASE) && (i < WORK_BASE + WORK_VARS)) begin
+        if (init_sha_i) begin
+          lane_d[i]  = merge_halves(lane_q[i], iv_i[i-WORK_BASE], init_half_i);
+          lane_we[i] = init_half_i;
+        end
+        if (st_wr_sha_i && (st_wr_idx_i == STATE_IDX_W'(i - WORK_BASE))) begin
+          lane_d[i]  = merge_halves(lane_q[i], st_wr_data_i, st_wr_half_i);
+          lane_we[i] = st_wr_half_i;
+        end
+        if (chain_step_i) begin
+          lane_d[i]  = (i == R_A) ? chain_a_i : (i == R_E) ? chain_e_i : lane_q[i-1];
+          lane_we[i] = '1;
+        end
+        if (sha_round_i) begin
+          lane_d[i]  = (i == R_A) ? a_new_i : (i == R_E) ? e_new_i : lane_q[i-1];
+          lane_we[i] = '1;
+        end
+      end
+      // Keccak round: last, so that its data reaches the flops through the fewest muxes.
+      if (kec_round_i) begin
+        lane_d[i]  = kec_state_i[i];
+        lane_we[i] = '1;
+      end
+    end
+  end
+
+  // Parity generated from the value written (before any injected flip).
+  always_comb begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
+        par_d[i][h] = ^lane_d[i][h*HALF_W+:HALF_W];
+      end
+    end
+  end
+
+  // Injection: flip data bits of lane bit_a on its next write after arm rises.
+  always_comb begin
+    inj_mask = '0;
+    inj_mask[par_inj_i.bit_b[5:0]] = 1'b1;
+    if (par_inj_i.dbl) begin
+      inj_mask[par_inj_i.bit_b[5:0]^6'd32] = 1'b1;
+    end
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      inj_hit[i] = par_inj_i.arm && !inj_done_q && (par_inj_i.bit_a == 8'(i)) && (|lane_we[i]);
+      lane_store[i] = inj_hit[i] ? (lane_d[i] ^ inj_mask) : lane_d[i];
+    end
+    inj_fire = |inj_hit;
+  end
+
+  assign inj_done_d = par_inj_i.arm && (inj_done_q || inj_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_done_q <= 1'b0;
+    end else begin
+      inj_done_q <= inj_done_d;
+    end
+  end
+
+  // Lane registers (datapath: no reset) with one enable per 32-bit half.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
+        if (lane_we[i][h]) begin
+          lane_q[i][h*HALF_W+:HALF_W] <= lane_store[i][h*HALF_W+:HALF_W];
+          par_q[i][h] <= par_d[i][h];
+        end
+      end
+    end
+  end
+
+  // Parity check of every stored half; the controller decides which lanes count as read.
+  always_comb begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
+        par_bad_o[i][h] = (^lane_q[i][h*HALF_W+:HALF_W]) ^ par_q[i][h];
+      end
+    end
+  end
+
+  assign lane_o = lane_q;
+
+endmodule

@@ -1,0 +1,50 @@
+// hce_core_bbuf: block buffer of the unified core, 21 x 64 bits (the SHAKE128 rate).
+// Function : the padding unit writes one 64-bit word per cycle (word index, half mask);
+//            the core captures all words in the cycle it starts a block (SHA-2 takes W0..W15,
+//            Keccak absorbs the rate lanes). A write in the capture cycle lands after the
+//            capture, so the padding unit may start the next block as soon as bb_taken_o
+//            pulses. CORE_CLEAR zeroes the buffer and wins over a write in the same cycle.
+// Latency  : a word written in cycle t is visible from cycle t+1.
+// Handshake: bb_wr_valid_i has no ready; writes to indexes above 20 are ignored.
+module hce_core_bbuf
+  import hce_pkg::*;
+  import hce_core_pkg::*;
+(
+    input  logic                                   clk_i,       // eclk
+    input  logic                                   wr_valid_i,  // write one word
+    input  hce_bb_wr_t                             wr_i,        // index, half mask, data
+    input  logic                                   clear_i,     // zero all words
+    output logic       [BLK_WORDS-1:0][WORD_W-1:0] words_o      // buffer contents
+);
+
+  logic [BLK_WORDS-1:0][WORD_W-1:0] words_q;
+  logic [BLK_WORDS-1:0][ LANES-1:0] words_we;
+  logic [BLK_WORDS-1:0][WORD_W-1:0] words_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BLK_WORDS; i++) begin
+      words_we[i] = '0;
+      words_d[i]  = wr_i.data;
+      if (wr_valid_i && (wr_i.idx == 5'(i))) begin
+        words_we[i] = wr_i.half_mask;
+      end
+      if (clear_i) begin
+        words_we[i] = '1;
+        words_d[i]  = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < BLK_WORDS; i++) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (words_we[i][l]) begin
+          words_q[i][l*HALF_W+:HALF_W] <= words_d[i][l*HALF_W+:HALF_W];
+        end
+      end
+    end
+  end
+
+  assign words_o = words_q;
+
+endmodule

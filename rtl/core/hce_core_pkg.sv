@@ -1,0 +1,161 @@
+// hce_core_pkg: definitions private to the unified core (hce_core and its submodules).
+// Function : datapath modes, state-bank lane map, constant-ROM map, round counts, and the
+//            carry-save and split-carry adder functions shared by the SHA-2 datapath.
+// Latency  : none (definitions only).
+// Handshake: none.
+// The adders split their carry at bit 32 in the dual-lane SHA-224/256 mode: lane 0 uses bits
+// 31:0, lane 1 bits 63:32, and no carry crosses from bit 31 into bit 32.
+package hce_core_pkg;
+
+  import hce_pkg::*;
+
+  // ---------------------------------------------------------------------------------------------
+  // Datapath mode of the core (derived from the algorithms of the lanes that run)
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    MODE_SHA256 = 2'd0,  // SHA-224/256: two 32-bit lanes in lockstep
+    MODE_SHA512 = 2'd1,  // SHA-384/512, SHA-512/224, SHA-512/256: one 64-bit lane
+    MODE_KECCAK = 2'd2   // SHA-3, SHAKE, cSHAKE: Keccak-f[1600]
+  } hce_core_mode_e;
+
+  // ---------------------------------------------------------------------------------------------
+  // State bank: 25 lanes of 64 bits, two parity groups (32-bit halves) per lane
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned HALF_W = WORD_W / 2;  // 32: one parity group, one SHA-256 lane
+  localparam int unsigned PAR_GROUPS = 2;  // parity groups per bank lane
+  localparam int unsigned SCHED_WORDS = 16;  // SHA-2 message-schedule window R0..R15
+  localparam int unsigned WORK_BASE = 16;  // SHA-2 working variables a..h in R16..R23
+  localparam int unsigned WORK_VARS = 8;
+  localparam int unsigned H_WORDS = 8;  // SHA-2 chaining value H0..H7
+
+  // Working-variable lanes (SHA-2 interpretation of the bank)
+  localparam int unsigned R_A = WORK_BASE + 0;
+  localparam int unsigned R_B = WORK_BASE + 1;
+  localparam int unsigned R_C = WORK_BASE + 2;
+  localparam int unsigned R_D = WORK_BASE + 3;
+  localparam int unsigned R_E = WORK_BASE + 4;
+  localparam int unsigned R_F = WORK_BASE + 5;
+  localparam int unsigned R_G = WORK_BASE + 6;
+  localparam int unsigned R_H = WORK_BASE + 7;
+
+  // ---------------------------------------------------------------------------------------------
+  // Round counts and the chaining update
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned SHA256_ROUNDS = 64;
+  localparam int unsigned SHA512_ROUNDS = 80;
+  localparam int unsigned KECCAK_ROUNDS = 24;
+  localparam int unsigned CHAIN_STEPS = 4;  // two adders, eight H words
+  localparam int unsigned CNT_W = 7;  // round counter, 0..SHA512_ROUNDS
+  localparam int unsigned CHAIN_CNT_W = $clog2(CHAIN_STEPS);
+
+  // ---------------------------------------------------------------------------------------------
+  // Constant ROM: SHA-256 K at 0-63, SHA-512 K at 64-143, Keccak RC at 144-167
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned ROM_DEPTH = 168;
+  localparam int unsigned ROM_ADDR_W = 8;
+  localparam logic [ROM_ADDR_W-1:0] ROM_BASE_SHA256 = 8'd0;
+  localparam logic [ROM_ADDR_W-1:0] ROM_BASE_SHA512 = 8'd64;
+  localparam logic [ROM_ADDR_W-1:0] ROM_BASE_KECCAK = 8'd144;
+
+  // Keccak rate in lanes per algorithm, as a mask over the 21 block-buffer words.
+  function automatic logic [BLK_WORDS-1:0] keccak_rate_mask(hce_alg_e alg);
+    logic [7:0] rate_bytes;
+    logic [BLK_WORDS-1:0] mask;
+    rate_bytes = alg_block_bytes(alg);
+    for (int unsigned i = 0; i < BLK_WORDS; i++) begin
+      mask[i] = (8 * i) < rate_bytes;
+    end
+    return mask;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Split-carry arithmetic. split = 1 cuts the carry from bit 31 into bit 32.
+  // ---------------------------------------------------------------------------------------------
+  // Carry-save sum of three operands.
+  function automatic logic [WORD_W-1:0] csa_sum(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
+                                                logic [WORD_W-1:0] z);
+    return x ^ y ^ z;
+  endfunction
+
+  // Carry-save carry vector of three operands, shifted to its weight; bit 32 is cleared when
+  // the carry is split.
+  function automatic logic [WORD_W-1:0] csa_carry(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
+                                                  logic [WORD_W-1:0] z, logic split);
+    logic [WORD_W-1:0] maj;
+    logic [WORD_W-1:0] carry;
+    maj = (x & y) | (x & z) | (y & z);
+    carry = {maj[WORD_W-2:0], 1'b0};
+    carry[HALF_W] = maj[HALF_W-1] & ~split;
+    return carry;
+  endfunction
+
+  // Carry-propagate adder with a split carry: one 65-bit addition with a spacer bit at
+  // position 32 that propagates the carry (1 + 0) or kills it (0 + 0).
+  function automatic logic [WORD_W-1:0] add_split(logic [WORD_W-1:0] x, logic [WORD_W-1:0] y,
+                                                  logic split);
+    logic [WORD_W:0] xs;
+    logic [WORD_W:0] ys;
+    logic [WORD_W:0] sum;
+    xs  = {x[WORD_W-1:HALF_W], ~split, x[HALF_W-1:0]};
+    ys  = {y[WORD_W-1:HALF_W], 1'b0, y[HALF_W-1:0]};
+    sum = xs + ys;
+    return {sum[WORD_W:HALF_W+1], sum[HALF_W-1:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // SHA-2 bit functions (FIPS 180-4 section 4.1.2 and 4.1.3), on both 32-bit lanes or on 64 bits
+  // ---------------------------------------------------------------------------------------------
+  function automatic logic [HALF_W-1:0] rotr32(logic [HALF_W-1:0] x, int unsigned n);
+    return (x >> n) | (x << (HALF_W - n));
+  endfunction
+
+  function automatic logic [WORD_W-1:0] rotr64(logic [WORD_W-1:0] x, int unsigned n);
+    return (x >> n) | (x << (WORD_W - n));
+  endfunction
+
+  // Applies a 32-bit function to both halves.
+  function automatic logic [WORD_W-1:0] big_sigma0(logic [WORD_W-1:0] x, logic mode64);
+    logic [WORD_W-1:0] r32;
+    logic [WORD_W-1:0] r64;
+    for (int unsigned l = 0; l < 2; l++) begin
+      r32[l*HALF_W+:HALF_W] = rotr32(x[l*HALF_W+:HALF_W], 2) ^ rotr32(x[l*HALF_W+:HALF_W], 13) ^
+          rotr32(x[l*HALF_W+:HALF_W], 22);
+    end
+    r64 = rotr64(x, 28) ^ rotr64(x, 34) ^ rotr64(x, 39);
+    return mode64 ? r64 : r32;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] big_sigma1(logic [WORD_W-1:0] x, logic mode64);
+    logic [WORD_W-1:0] r32;
+    logic [WORD_W-1:0] r64;
+    for (int unsigned l = 0; l < 2; l++) begin
+      r32[l*HALF_W+:HALF_W] = rotr32(x[l*HALF_W+:HALF_W], 6) ^ rotr32(x[l*HALF_W+:HALF_W], 11) ^
+          rotr32(x[l*HALF_W+:HALF_W], 25);
+    end
+    r64 = rotr64(x, 14) ^ rotr64(x, 18) ^ rotr64(x, 41);
+    return mode64 ? r64 : r32;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] small_sigma0(logic [WORD_W-1:0] x, logic mode64);
+    logic [WORD_W-1:0] r32;
+    logic [WORD_W-1:0] r64;
+    for (int unsigned l = 0; l < 2; l++) begin
+      r32[l*HALF_W+:HALF_W] = rotr32(x[l*HALF_W+:HALF_W], 7) ^ rotr32(x[l*HALF_W+:HALF_W], 18) ^
+          (x[l*HALF_W+:HALF_W] >> 3);
+    end
+    r64 = rotr64(x, 1) ^ rotr64(x, 8) ^ (x >> 7);
+    return mode64 ? r64 : r32;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] small_sigma1(logic [WORD_W-1:0] x, logic mode64);
+    logic [WORD_W-1:0] r32;
+    logic [WORD_W-1:0] r64;
+    for (int unsigned l = 0; l < 2; l++) begin
+      r32[l*HALF_W+:HALF_W] = rotr32(x[l*HALF_W+:HALF_W], 17) ^ rotr32(x[l*HALF_W+:HALF_W], 19) ^
+          (x[l*HALF_W+:HALF_W] >> 10);
+    end
+    r64 = rotr64(x, 19) ^ rotr64(x, 61) ^ (x >> 6);
+    return mode64 ? r64 : r32;
+  endfunction
+
+endpackage

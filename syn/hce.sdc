@@ -1,0 +1,49 @@
+# Abacus-HCE timing constraints (ASAP7 units: picoseconds).
+# eclk 400 MHz (2500 ps), aclk 500 MHz (2000 ps). The top level has ports aclk_i and eclk_i;
+# a unit has clk_i, whose domain is named by HCE_UNIT_CLOCK (eclk by default).
+# Port delays: every input arrives, and every output is needed, 20 % of the period after or
+# before the edge, as for a flop-to-flop path through a neighbouring unit's boundary logic.
+# The two clocks are asynchronous: every crossing goes through the synchronizing common cells.
+
+set eclk_period 2500
+set aclk_period 2000
+set io_fraction 0.2
+
+proc hce_constrain_clock {name port period io_fraction} {
+  create_clock -name $name -period $period [get_ports $port]
+  set_clock_uncertainty [expr {0.02 * $period}] [get_clocks $name]
+  set io_delay [expr {$io_fraction * $period}]
+  set clk_port [get_ports $port]
+  set inputs [list]
+  foreach p [all_inputs] {
+    if {[get_full_name $p] ne [get_full_name $clk_port]} {
+      lappend inputs $p
+    }
+  }
+  set_input_delay $io_delay -clock $name $inputs
+  set_output_delay $io_delay -clock $name [all_outputs]
+}
+
+if {[llength [get_ports -quiet eclk_i]] > 0} {
+  create_clock -name eclk -period $eclk_period [get_ports eclk_i]
+  create_clock -name aclk -period $aclk_period [get_ports aclk_i]
+  set_clock_groups -asynchronous -group [get_clocks eclk] -group [get_clocks aclk]
+  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
+  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  set io_ports [list]
+  foreach p [all_inputs] {
+    set n [get_full_name $p]
+    if {$n ne "eclk_i" && $n ne "aclk_i"} {
+      lappend io_ports $p
+    }
+  }
+  # Top-level AXI, AXI4-Lite, key and interrupt ports are in the aclk domain.
+  set_input_delay [expr {$io_fraction * $aclk_period}] -clock aclk $io_ports
+  set_output_delay [expr {$io_fraction * $aclk_period}] -clock aclk [all_outputs]
+} else {
+  if {[info exists ::env(HCE_UNIT_CLOCK)] && $::env(HCE_UNIT_CLOCK) eq "aclk"} {
+    hce_constrain_clock aclk clk_i $aclk_period $io_fraction
+  } else {
+    hce_constrain_clock eclk clk_i $eclk_period $io_fraction
+  }
+}
