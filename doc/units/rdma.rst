@@ -1,0 +1,144 @@
+Read DMA
+========
+
+``hce_rdma`` (aclk) turns read commands of the core clusters into AXI4 read bursts, receives
+the data in any order into a SECDED reorder buffer, and hands each stream its bytes in command
+order, packed from byte 0 of every beat. Files: ``rtl/dma/hce_rdma.sv`` (top, slot accounting,
+R path, buffer), ``hce_rdma_split.sv`` (per-stream command FIFO and burst splitter),
+``hce_rdma_rel.sv`` (release and realignment), ``hce_rdma_out.sv`` (per-stream output buffer
+and credits), payload types in ``hce_dma_pkg.sv``.
+
+Parameters
+----------
+
+==================  ==========================================================================
+Parameter           Meaning (checked at elaboration)
+==================  ==========================================================================
+AXI_DATA_W          64 or 128; beat size BB = AXI_DATA_W / 8 bytes
+RD_OUTSTANDING      bursts issued and not yet complete (RLAST received), power of 2, 2..16
+RD_BUF_BYTES        reorder buffer, power of 2, 512..4096, at least RD_OUTSTANDING * 16 * BB
+NUM_CORES           1..4; NUM_STREAMS = 2 * NUM_CORES, stream = {core, lane}
+==================  ==========================================================================
+
+Derived: ``NUM_SLOTS = min(16, RD_BUF_BYTES / (16 * BB))`` slots of 16 beats (the slot is the
+ARID index, 4 bits); ``SHARE = max(1, NUM_SLOTS / NUM_STREAMS)``; ``STREAM_CAP =
+max(SHARE, NUM_SLOTS / 2)``. Datacenter-RoT: 16 slots, SHARE 2, STREAM_CAP 8. Secure-boot:
+4 slots (2 may be outstanding), SHARE 2, STREAM_CAP 2. A buffer larger than 16 slots is not
+used beyond 16 slots. Fixed: command FIFO depth 4 per stream, output buffer depth 4 per stream.
+
+Data path
+---------
+
+::
+
+   cmd --> [skid] --> end = addr+len-1 --> stream FIFOs (4) --> splitters --> RR issue --> [AR]
+                                                                   | slot, burst entry
+   R --> [reg] --> buffer write {slot, beat}            per-stream slot-order FIFOs
+                     |                                             |
+                 SECDED RAM (NUM_SLOTS*16 x (AXI_DATA_W+1))  <-- RR release select
+                     | 2 cycles (RAM, registered decode)
+                   barrel shift {raw, carry[stream]} >> off --> stream output buffer (4) --> out
+
+Commands and bursts
+-------------------
+
+* The command register computes the last byte address ``addr + len - 1`` (a 48-bit pointer add
+  from flops) and routes the command to its stream's FIFO. Commands of length 0 and commands of
+  a stream beyond NUM_STREAMS are dropped (the cluster never sends them).
+* The splitter cuts a command into bursts that end at a 16-beat-aligned block boundary (256
+  bytes at 128 bits, 128 bytes at 64 bits) or at the command end. A burst therefore never has
+  more than 16 beats and never crosses 4 KiB; all bursts of a long command except the first and
+  the last are full. ARADDR is the burst's first byte rounded down to the beat.
+* Issue: round robin among streams that have a burst and may take a slot, when a slot is free,
+  fewer than RD_OUTSTANDING bursts are outstanding and the AR register has room. A stream with
+  fewer than SHARE slots may take any free slot; a stream with more may take one only while more
+  than SHARE slots are free; no stream holds more than STREAM_CAP. The slot is the lowest free
+  one (priority encoder on flops). Each issued burst enters its stream's slot-order FIFO with its
+  length and the command's realignment data.
+
+No stream blocks another inside the read DMA: a stream whose output is stalled keeps at most
+STREAM_CAP slots (leaving at least SHARE free while others ask) and releases nothing, while
+other streams keep issuing and releasing. The one shared resource is the command input, which
+takes commands in arrival order: a command for a stream whose command FIFO is full waits and
+holds the commands behind it. The FIFO holds 4 commands beyond the active one, which covers the
+commands a cluster lane issues per job.
+
+R path and reorder buffer
+-------------------------
+
+``r_ready_o`` is always high: every burst owns its slot. The R beat is registered, then written
+at ``{slot, beat count of the slot}`` with the bus-error bit (RRESP[1]) stored beside the data,
+so the SECDED word is AXI_DATA_W + 1 bits. Beats of different IDs may interleave; each slot has
+its own beat counter. RLAST marks the slot complete and ends its outstanding count. A single-bit
+error is corrected on read and reported on ``evt_o.corr``; a double-bit error sets
+``evt_o.uncorr`` and poisons the beat. Injection (``inj_i``) applies to the next written beat.
+
+Release and realignment
+-----------------------
+
+A stream's head slot is released only after its RLAST, beat by beat. Stage 0 picks one stream
+per cycle (round robin among streams whose head slot is complete and whose output buffer has a
+credit) and reads the raw beat; stage 1 is the RAM; stage 2 has the registered, corrected data.
+With ``off = addr mod BB``, output beat i of a command is bytes off..BB-1 of raw beat i followed
+by bytes 0..off-1 of raw beat i+1. The stream's previous raw beat is kept in a carry register,
+so raw beat j produces output beat j-1 (off > 0) or beat j (off = 0). A command with off > 0
+whose last raw beat holds more than off bytes needs one output beat after its last raw beat:
+the flush beat, which uses a pipeline cycle without a RAM read. ``nbytes`` is BB on every beat
+but the command's last, which has ``((len - 1) mod BB) + 1``; ``last`` is set on that beat.
+Bytes at and above ``nbytes`` are undefined. The shifter writes straight into the stream's
+output buffer, which is its register. Credits (4 per stream) cover the 4-cycle round trip from
+selection to the credit returning, so one stream alone can also release one beat per cycle.
+
+Poison: an output beat is poisoned when it holds bytes of a raw beat that carried a bus error or
+an uncorrectable ECC error, and every later beat of the command is poisoned too (sticky per
+stream until the command's last beat). ``bus_err`` tells which error came first: 1 for
+SLVERR/DECERR, 0 for ECC (a beat with both counts as ECC, its stored error bit being
+unreliable). The slot is freed when its last beat is read; the next write into it comes at
+least two cycles later, after a new AR.
+
+Latency and throughput
+----------------------
+
+Command accepted to ARVALID: 4 cycles (command register, stream FIFO, splitter, AR register).
+RLAST of a head slot (accepted in cycle 0) to its first output beat valid: cycle 5 (R register
+and buffer write, selection, RAM, decode and shift into the output buffer). One R beat and one
+output beat per cycle in total.
+
+Timing: every stage starts from flops. The longest aclk paths are the release selection (slot
+complete lookup, round-robin grant, selected-head mux, RAM address) and the stage-2 path
+(carry-register mux by stream, 16-position byte shifter into the output buffers); both are a few
+multiplexer levels. The only adders are pointer adds (last byte address, 40-bit block increment,
+4-bit beat counts). No timing run was made on this unit yet.
+
+Verification
+------------
+
+``dv/unit/rdma`` (cocotb, Verilator with assertions, every register from a random initial value,
+both shipped configurations, fixed seeds):
+a Python AXI subordinate that answers bursts out of order across IDs with random latency,
+interleaved beats of different IDs, RVALID gaps and SLVERR/DECERR on chosen beats; random
+commands on all streams (byte-unaligned addresses and lengths, 1-byte commands, commands across
+4 KiB); random per-stream output backpressure. The scoreboard computes every output beat (data,
+nbytes, last, poison, bus_err) from the memory model and the command list. The AXI4 manager
+checker is bound on AR/R; the common-cell checkers (FIFO, credit, arbiter, handshake) are bound
+inside.
+
+===================  ========================================================================
+Test                 Checks
+===================  ========================================================================
+test_rdma_random     260 (main) / 120 (small) commands plus 6 placed across 4 KiB: data,
+                     nbytes, last, per-stream order, AR rules, outstanding bound
+test_rdma_bus_err    SLVERR/DECERR on 12 % of bursts (one beat or all): poison from the failing
+                     beat on, bus_err 1, other commands intact
+test_rdma_ecc        single-bit injections corrected (one corr event each), double-bit
+                     injections poison with bus_err 0 (one uncorr event each)
+test_rdma_hol        one stream's output stalled while it holds four 4 KiB commands: all other
+                     streams' commands complete, then the stalled stream drains correctly
+test_rdma_throughput four streams read 4 KiB each, 100-cycle memory latency, no backpressure
+===================  ========================================================================
+
+Measured (both configurations, all five tests pass): with four streams (0, 2, 4, 6) reading
+4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of 1125
+aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.
+The Secure-boot configuration (two streams, 2 outstanding bursts of 128 bytes) reaches 0.268;
+that figure is bounded by its two outstanding bursts and has no target.

@@ -1,0 +1,120 @@
+Write DMA and completion writer
+===============================
+
+``hce_wdma`` (aclk) writes the engine's output words to the destination buffers and tells the
+completion writer when a job's output is safely in memory; ``hce_cplw`` (aclk) writes the
+16-byte completion records, moves the CQ tails and raises the events. Files:
+``rtl/dma/hce_wdma.sv`` (job table, write slots, AW/W/B, job completion),
+``hce_wdma_gather.sv`` (word-to-beat packing and burst closing), ``hce_cplw.sv``; payload types
+in ``hce_dma_pkg.sv`` (``hce_wdma_burst_t``, ``hce_job_cpl_t``).
+
+Parameters (checked at elaboration): AXI_DATA_W (64, 128), WR_OUTSTANDING (2..8),
+DISPATCH_WINDOW (4..16, the job-table size), NUM_QUEUES (1..8, completion writer).
+
+Write DMA
+---------
+
+Job table. Indexed by job id; written by the queue manager (``jt_wr_*``) when the job starts.
+Per job: queue, SQ index, tag, interrupt flag, the next destination byte (initialised to
+``dst_addr``), the output byte count, the number of closed bursts still waiting for BRESP, a
+write-error flag, and the STATUS word once it arrives. ``out_len`` is not used: the write DMA
+writes the bytes the engine sends.
+
+Gather. The output words come from the output FIFO through a register. A DATA word (nbytes
+valid bytes from byte 0; the other bytes are cleared) is shifted to its destination byte lane
+``dst mod BB`` and merged into a beat accumulator; a complete beat is written into the W FIFO
+(16 beats) with its strobes. A write burst holds consecutive beats of one job inside one
+16-beat-aligned block, so it has at most 16 beats and never crosses 4 KiB. It is closed:
+
+* at the block end (the word that completes the block's last beat),
+* at a word with ``burst_end`` (an arbiter burst of at most 16 words ends),
+* at a STATUS word, or when a DATA word of another job arrives (defensive; the output arbiter
+  always ends a job's burst with ``burst_end``).
+
+Closing queues the burst (address, length, job) for AW and counts one more outstanding burst for
+the job. A closing word that leaves bytes in a second beat takes one extra cycle to write that
+beat; a word of another job while a burst is open waits one cycle. AW is thus issued only when
+all of the burst's W beats are buffered, so W never waits for data that is behind another job's
+words in the output FIFO.
+
+AW, W, B. A closed burst takes the lowest free write slot (AWID = {class 0, slot}) when it enters
+the AW register, so the AW payload is stable while it waits; at most WR_OUTSTANDING bursts are
+issued and not yet answered. W beats are offered only for bursts whose AW was issued, in AW
+order, with WLAST from the burst length. ``b_ready_o`` is always high; a BRESP frees its slot,
+decrements its job's count and, for SLVERR/DECERR, sets the job's write-error flag.
+
+Job completion. A job whose STATUS word has arrived and whose count is zero is ready; one ready
+job per cycle (round robin) goes to the completion writer with its queue, SQ index, tag,
+interrupt flag, byte count, detail and status (WRITE_BUS if any data BRESP failed, replacing
+the engine's status). The STATUS word itself never stalls the word stream.
+
+Latency: word accepted to its beat in the W FIFO 2 cycles; burst closed to AWVALID at the mux
+client 2 cycles; last data BRESP (or STATUS) to the job completion 2 cycles.
+
+Completion writer
+-----------------
+
+Sources: job completions from the write DMA and direct completions from the queue manager
+(DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch), round robin. A completion waits while
+its queue has a record in flight: one record per queue is written at a time (its slot is the CQ
+tail, which moves only on the record's BRESP); records of different queues overlap.
+
+Record: ``hce_cpl_t`` (tag, SQ index, status, phase, out_bytes, detail; reserved bytes zero;
+out_bytes 0 for direct completions) at ``cq_base + cq_tail * 16``, AWID = {class 1, queue}, one
+beat at 128 bits, two at 64 bits (bytes 0-7, then 8-15), all strobes set. The phase bit is 1 on
+the first pass around the ring and flips whenever the tail wraps (ring size ``2^cq_log2``).
+While a queue is disabled and has no record in flight, its tail is held at 0 and its phase at 1.
+
+On the record's BRESP (one cycle later, as single-cycle pulses):
+
+=================  ==========================================================================
+BRESP              Effect
+=================  ==========================================================================
+OKAY / EXOKAY      cq_tail advances (wrap, phase flip); ``cq_irq_o[q]`` if the job asked for
+                   an interrupt (direct completions carry no interrupt flag and raise none);
+                   ``cw_cpl_done``; ``cw_job_free`` for a job; for a non-OK status ``cw_err``
+                   and an error record (status, queue, SQ index, tag, RAM from the status:
+                   DATA_ECC read buffer, DESC_ECC descriptor buffer, CTX_ECC context store,
+                   KEY_ECC key store, STACK_ECC node stack, STATE_PARITY state bank; address =
+                   detail)
+SLVERR / DECERR    cq_tail unchanged; ``cw_halt``; ``cw_cpl_done``; ``cw_job_free`` for a job;
+                   an error record with status WRITE_BUS and address 0xFFFF (the record-write
+                   marker)
+=================  ==========================================================================
+
+``b_ready_o`` is low only while an error record is due and the error-record register is full.
+
+Verification
+------------
+
+``dv/unit/wdma`` drives the write DMA, the completion writer and the AXI port mux together
+(cocotb, Verilator with assertions, every register from a random initial value, both shipped
+configurations, fixed seeds). A Python AXI
+write subordinate on the mux's manager port applies strobes to a byte memory, with random
+AWREADY/WREADY, BRESP after a random latency, out of order across IDs, and SLVERR/DECERR on
+chosen data bursts or records. The engine model starts jobs through the job table, sends each
+job's words in arbiter bursts (random nbytes, partial words in mid-stream, random burst_end,
+interleaved across jobs) and its STATUS word, reuses job ids after ``cw_job_free``, and sends
+direct completions. Checks, from the specification: every byte at its destination and no strobe
+outside a destination or a CQ ring; no data burst of a job without BRESP when its record is
+written; record fields, slot and phase; cq_tail after each record BRESP; cq_irq, cw_job_free,
+cw_cpl_done, cw_err, cw_halt and error records in BRESP order and never before the BRESP; the
+AXI4 manager checker bound on the mux.
+
+=====================  ======================================================================
+Test                   Checks
+=====================  ======================================================================
+test_wdma_random       150 (main) / 60 (small) jobs, 25 % placed across 4 KiB, zero-length
+                       jobs, direct completions, rings of 4 and 8 entries wrapping
+test_wdma_write_err    SLVERR/DECERR on 10 % of data bursts: WRITE_BUS, cw_err, error record;
+                       engine statuses DATA_BUS, DATA_ECC, CTX_ECC kept and logged
+test_wdma_rec_err      20 % of record writes fail: halt, record-write error record, tail kept
+test_wdma_outstanding  BRESP latency 150-200 cycles: WR_OUTSTANDING data bursts in flight (8 in
+                       the main configuration, 2 in the small one were measured)
+test_axi_mux_read      the mux's read side: the three read clients issue bursts of their ID
+                       classes within their outstanding bounds; R out of order across IDs,
+                       interleaved, clients stalling R: every client gets exactly its class's
+                       beats in port order
+=====================  ======================================================================
+
+All five tests pass in both configurations.

@@ -1,0 +1,568 @@
+"""Write-path testbench environment: write DMA, completion writer and AXI port mux (no test in
+this file).
+
+Components, stepped by one cycle loop (inputs driven at the falling edge; after ReadOnly() the
+settled values show what the next rising edge samples):
+  AxiWriteSub  AXI4 write subordinate on the mux's manager port: random AWREADY/WREADY, B after a
+               random latency, out of order across IDs (in order per ID), SLVERR/DECERR on chosen
+               bursts (data or completion records); applies strobes to a byte memory.
+  Engine       starts jobs (job-table write), then sends each job's DATA words in bursts of up to
+               16 words (random nbytes, partial words mid-stream, burst_end) interleaved across
+               jobs like the output arbiter, then its STATUS word; reuses job ids after
+               cw_job_free. Also sends direct completions.
+  Checks       (from the specification) bytes land at the destination with no stray strobes;
+               every data burst of a job has its BRESP before the job's record is written; the
+               record (tag, SQ index, status with WRITE_BUS on a failed data write, out_bytes,
+               detail, phase per ring pass) sits at cq_base + tail * 16; cq_tail advances after
+               the record's OKAY BRESP and not on a failed one; cq_irq, cw_job_free,
+               cw_cpl_done, cw_err, cw_halt and error records follow the record BRESPs in order.
+"""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+AXI_DATA_W = int(os.environ.get("HCE_AXI_DATA_W", "128"))
+WR_OUTSTANDING = int(os.environ.get("HCE_WR_OUTSTANDING", "8"))
+NUM_QUEUES = int(os.environ.get("HCE_NUM_QUEUES", "8"))
+DISPATCH_WINDOW = int(os.environ.get("HCE_DISPATCH_WINDOW", "16"))
+BB = AXI_DATA_W // 8
+ADDR_W = 48
+RING_IDX_W = 12
+CLK_PS = 2000
+RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
+ST_OK, ST_DESC_INVALID, ST_DATA_BUS, ST_WRITE_BUS, ST_ABORTED = 0x00, 0x01, 0x04, 0x06, 0x0F
+ST_DATA_ECC, ST_CTX_ECC = 0x05, 0x08
+RAM_RD_BUF, RAM_CTX = 0, 2
+DETAIL_RECORD_WRITE = 0xFFFF
+OUT_BURST_WORDS = 16
+
+
+def guard_byte(addr):
+    return (addr * 7 + 3) & 0xFF
+
+
+def small_config():
+    return AXI_DATA_W == 64
+
+
+class Job:
+    def __init__(self, jid, queue, sq_idx, tag, dst, words, status, detail, irq):
+        self.jid = jid
+        self.queue = queue
+        self.sq_idx = sq_idx
+        self.tag = tag
+        self.dst = dst
+        self.words = words          # list of (data64, nbytes)
+        self.data = b"".join(w.to_bytes(8, "little")[:n] for w, n in words)
+        self.status = status
+        self.detail = detail
+        self.irq = irq
+        self.open_bursts = 0        # data bursts issued without BRESP
+        self.data_bursts = 0
+        self.write_err = False
+        self.record_seen = False
+
+    def beat_range(self):
+        lo = self.dst // BB
+        hi = (self.dst + max(len(self.data), 1) - 1) // BB
+        return lo, hi
+
+
+class AxiWriteSub:
+    def __init__(self, env, aw_ready_p=0.8, w_ready_p=0.8, lat=(2, 40), data_err_p=0.0,
+                 rec_err_p=0.0):
+        self.env = env
+        self.rng = env.rng
+        self.aw_ready_p = aw_ready_p
+        self.w_ready_p = w_ready_p
+        self.lat = lat
+        self.data_err_p = data_err_p
+        self.rec_err_p = rec_err_p
+        self.mem = {}
+        self.aw_q = deque()          # bursts waiting for W beats
+        self.b_q = {}                # id -> deque of bursts waiting for B
+        self.aw_ready = 0
+        self.w_ready = 0
+        self.b_cur = None
+        self.b_valid = 0
+        self.outstanding = [0, 0, 0, 0]
+        self.max_outstanding = [0, 0, 0, 0]
+        self.data_bursts = 0
+        self.rec_bursts = 0
+
+    def edge(self, now, s):
+        env = self.env
+        if s["aw_valid"] and self.aw_ready:
+            axi_id, addr, length, size = s["aw_id"], s["aw_addr"], s["aw_len"], s["aw_size"]
+            cls = axi_id >> 4
+            assert cls in (0, 1), f"AWID {axi_id:#x} of an unexpected class"
+            assert size == BB.bit_length() - 1 and length <= 15 and addr % BB == 0
+            assert addr % 4096 + (length + 1) * BB <= 4096, f"AW {addr:#x} crosses 4 KiB"
+            burst = {"id": axi_id, "cls": cls, "addr": addr, "len": length, "beat": 0,
+                     "bytes": {}, "job": None}
+            if cls == 0:
+                job = env.job_of_beat(addr // BB)
+                assert job is not None, f"data burst at {addr:#x} outside every destination"
+                lo, hi = job.beat_range()
+                assert addr // BB + length <= hi, f"data burst at {addr:#x} runs past its job"
+                burst["job"] = job
+                job.open_bursts += 1
+                job.data_bursts += 1
+                self.data_bursts += 1
+            else:
+                self.rec_bursts += 1
+            self.outstanding[cls] += 1
+            self.max_outstanding[cls] = max(self.max_outstanding[cls], self.outstanding[cls])
+            if cls == 0:
+                assert self.outstanding[0] <= WR_OUTSTANDING, "too many data writes outstanding"
+            self.aw_q.append(burst)
+        if s["w_valid"] and self.w_ready:
+            burst = self.aw_q[0]
+            beat_addr = burst["addr"] + burst["beat"] * BB
+            data = s["w_data"].to_bytes(BB, "little")
+            for i in range(BB):
+                if (s["w_strb"] >> i) & 1:
+                    burst["bytes"][beat_addr + i] = data[i]
+            assert s["w_last"] == int(burst["beat"] == burst["len"]), "WLAST on a wrong beat"
+            burst["beat"] += 1
+            if burst["beat"] > burst["len"]:
+                self.aw_q.popleft()
+                self.mem.update(burst["bytes"])
+                if burst["cls"] == 0:
+                    job = burst["job"]
+                    for a in burst["bytes"]:
+                        assert job.dst <= a < job.dst + len(job.data), (
+                            f"strobe at {a:#x} outside job {job.jid}'s destination {job.dst:#x}+"
+                            f"{len(job.data)}, burst {burst['addr']:#x} len {burst['len']} words "
+                            f"{[n for _, n in job.words]} bytes {sorted(burst['bytes'])}")
+                    err_p = self.data_err_p
+                else:
+                    env.record_written(burst)
+                    err_p = self.rec_err_p
+                resp = RESP_OKAY
+                if err_p and self.rng.random() < err_p:
+                    resp = self.rng.choice([RESP_SLVERR, RESP_DECERR])
+                burst["resp"] = resp
+                lat = self.rng.randint(*self.lat) if isinstance(self.lat, tuple) else self.lat
+                burst["t_b"] = now + lat
+                self.b_q.setdefault(burst["id"], deque()).append(burst)
+        if s["b_valid"] and s["b_ready"]:
+            burst = self.b_cur
+            self.b_q[burst["id"]].popleft()
+            self.outstanding[burst["cls"]] -= 1
+            self.b_cur = None
+            self.b_valid = 0
+            if burst["cls"] == 0:
+                job = burst["job"]
+                job.open_bursts -= 1
+                if burst["resp"] != RESP_OKAY:
+                    job.write_err = True
+            else:
+                env.record_bresp(burst)
+
+    def drive(self, now):
+        dut = self.env.dut
+        self.aw_ready = 1 if self.rng.random() < self.aw_ready_p else 0
+        self.w_ready = 1 if (self.aw_q and self.rng.random() < self.w_ready_p) else 0
+        dut.m_axi_awready_i.value = self.aw_ready
+        dut.m_axi_wready_i.value = self.w_ready
+        if self.b_valid:
+            return
+        ready = [q[0] for q in self.b_q.values() if q and q[0]["t_b"] <= now]
+        if ready and self.rng.random() < 0.8:
+            self.b_cur = self.rng.choice(ready)
+            dut.m_axi_bid_i.value = self.b_cur["id"]
+            dut.m_axi_bresp_i.value = self.b_cur["resp"]
+            self.b_valid = 1
+        dut.m_axi_bvalid_i.value = self.b_valid
+
+
+class WdmaEnv:
+    def __init__(self, dut, seed, **axi_kw):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.axi = AxiWriteSub(self, **axi_kw)
+        self.cycle = 0
+        self.cq_base = [0x0000_2000_0000 + q * 0x1_0000 + self.rng.randrange(64) * 16
+                        for q in range(NUM_QUEUES)]
+        self.cq_log2 = [self.rng.choice([2, 3]) for _ in range(NUM_QUEUES)]
+        self.tail = [0] * NUM_QUEUES
+        self.phase = [1] * NUM_QUEUES
+        self.jobs = []
+        self.beat_owner = {}          # beat index -> Job
+        self.free_ids = deque(range(DISPATCH_WINDOW))
+        self.running = {}             # job id -> Job (job table written)
+        self.word_q = deque()         # pending words: (kind, jid, data, nbytes, burst_end, st, det)
+        self.job_plan = deque()
+        self.dcpl_plan = deque()
+        self.tag_map = {}             # tag -> Job or direct completion dict
+        self.sq_idx = [0] * NUM_QUEUES
+        self.next_dst = 0x0000_1000_0000 + self.rng.randrange(BB)
+        self.exp = {"free": [], "done": [], "err": [], "halt": [], "irq": [], "rec": []}
+        self.got = {"free": [], "done": [], "err": [], "halt": [], "irq": [], "rec": []}
+        self.rec_b_ok = 0
+        self.rec_b_err = 0
+        self.last_rec_b = -100
+        self.word_valid = 0
+        self.dcpl_valid = 0
+        self.dcpl_cur = None
+        self.jt_pending = None
+        self.err_ready_p = 0.7
+        self.err_ready = 0
+        self.completed = 0
+        self.total = 0
+        self.out_gap_p = 0.2
+
+    # --------------------------------------------------------------------------- set-up
+    async def start(self):
+        dut = self.dut
+        for name in ("out_valid_i", "out_kind_i", "out_job_i", "out_data_i", "out_nbytes_i",
+                     "out_burst_end_i", "out_status_i", "out_detail_i", "jt_wr_valid_i",
+                     "jt_wr_job_id_i", "jt_queue_i", "jt_sq_idx_i", "jt_tag_i", "jt_dst_i",
+                     "jt_out_len_i", "jt_irq_i", "dcpl_valid_i", "dcpl_queue_i", "dcpl_sq_idx_i",
+                     "dcpl_tag_i", "dcpl_status_i", "dcpl_detail_i", "err_rec_ready_i",
+                     "m_axi_awready_i", "m_axi_wready_i", "m_axi_bid_i", "m_axi_bresp_i",
+                     "m_axi_bvalid_i", "rc_ar_valid_i", "rc_ar_id_i", "rc_ar_addr_i", "rc_ar_len_i",
+                     "rc_r_ready_i", "m_axi_arready_i", "m_axi_rid_i", "m_axi_rdata_i",
+                     "m_axi_rresp_i", "m_axi_rlast_i", "m_axi_rvalid_i"):
+            getattr(dut, name).value = 0
+        base = 0
+        log2 = 0
+        for q in range(NUM_QUEUES):
+            base |= self.cq_base[q] << (q * ADDR_W)
+            log2 |= self.cq_log2[q] << (q * 4)
+        dut.cq_base_i.value = base
+        dut.cq_log2_i.value = log2
+        dut.q_enable_i.value = (1 << NUM_QUEUES) - 1
+        # Reset is low before the first clock edge, so that no checker samples the random
+        # initial state outside reset.
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        await Timer(CLK_PS, unit="ps")
+        cocotb.start_soon(Clock(dut.clk_i, CLK_PS, unit="ps").start())
+        for _ in range(5):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+
+    def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1):
+        for _ in range(n):
+            length = length_fn(self.rng)
+            words = []
+            left = length
+            while left:
+                nb = 8 if self.rng.random() < 0.8 else self.rng.randint(1, 8)
+                nb = min(nb, left)
+                words.append((self.rng.getrandbits(64), nb))
+                left -= nb
+            st, det = (ST_OK, 0) if status_fn is None else status_fn(self.rng)
+            self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p))
+        self.total += n
+
+    def plan_direct(self, n):
+        for _ in range(n):
+            st = self.rng.choice([ST_DESC_INVALID, ST_ABORTED, 0x02, 0x03])
+            self.dcpl_plan.append({"queue": self.rng.randrange(NUM_QUEUES), "status": st,
+                                   "detail": self.rng.getrandbits(16)})
+        self.total += n
+
+    def new_tag(self):
+        while True:
+            t = self.rng.getrandbits(32)
+            if t not in self.tag_map:
+                return t
+
+    def job_of_beat(self, beat):
+        return self.beat_owner.get(beat)
+
+    # --------------------------------------------------------------------------- engine side
+    def start_job(self):
+        if not self.job_plan or not self.free_ids or self.jt_pending is not None:
+            return
+        if len(self.running) >= DISPATCH_WINDOW:
+            return
+        words, st, det, irq, cross_p = self.job_plan.popleft()
+        jid = self.free_ids.popleft()
+        q = self.rng.randrange(NUM_QUEUES)
+        length = sum(n for _, n in words)
+        dst = self.next_dst
+        if self.rng.random() < cross_p:
+            dst = ((dst // 4096) + 1) * 4096 - self.rng.randint(1, max(1, min(length, 200)))
+            dst = max(dst, self.next_dst)
+        job = Job(jid, q, self.sq_idx[q], self.new_tag(), dst, words, st, det, irq)
+        self.sq_idx[q] = (self.sq_idx[q] + 1) & 0xFFFF
+        lo, hi = job.beat_range()
+        for b in range(lo, hi + 1):
+            assert b not in self.beat_owner
+            self.beat_owner[b] = job
+        self.next_dst = (hi + 2) * BB + self.rng.randrange(BB)
+        self.tag_map[job.tag] = job
+        self.jobs.append(job)
+        self.running[jid] = job
+        self.jt_pending = job
+        # the job's words follow later, in bursts of the output arbiter
+        job.word_pos = 0
+        job.ready_at = self.cycle + self.rng.randint(4, 30)
+        job.status_sent = False
+
+    def refill_words(self):
+        if self.word_q:
+            return
+        cands = [j for j in self.running.values()
+                 if not j.status_sent and j.ready_at <= self.cycle]
+        if not cands:
+            return
+        job = self.rng.choice(cands)
+        if job.word_pos < len(job.words):
+            n = min(self.rng.randint(1, OUT_BURST_WORDS), len(job.words) - job.word_pos)
+            for k in range(n):
+                w, nb = job.words[job.word_pos + k]
+                end = (k == n - 1)
+                self.word_q.append((0, job.jid, w, nb, int(end), 0, 0))
+            job.word_pos += n
+        else:
+            self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, job.status,
+                                job.detail))
+            job.status_sent = True
+
+    # --------------------------------------------------------------------------- checks
+    def record_written(self, burst):
+        data = bytes(burst["bytes"].get(burst["addr"] + i, 0) for i in range(16))
+        assert len(burst["bytes"]) == 16, "record write without all 16 strobes"
+        q = burst["id"] & 0xF
+        assert q < NUM_QUEUES
+        idx = (burst["addr"] - self.cq_base[q]) // 16
+        assert burst["addr"] == self.cq_base[q] + self.tail[q] * 16, (
+            f"queue {q}: record at index {idx}, expected {self.tail[q]}")
+        tag = int.from_bytes(data[0:4], "little")
+        sq_idx = int.from_bytes(data[4:6], "little")
+        status = data[6]
+        phase = data[7]
+        out_bytes = int.from_bytes(data[8:12], "little")
+        detail = int.from_bytes(data[12:14], "little")
+        assert data[14:16] == b"\0\0", "reserved record bytes not zero"
+        assert phase == self.phase[q], f"queue {q}: phase {phase}, expected {self.phase[q]}"
+        ent = self.tag_map.get(tag)
+        assert ent is not None, f"record with unknown tag {tag:#x}"
+        if isinstance(ent, Job):
+            job = ent
+            assert not job.record_seen, "second record for a job"
+            job.record_seen = True
+            assert job.queue == q and job.sq_idx == sq_idx
+            assert job.open_bursts == 0, f"job {job.jid}: record before all data BRESPs"
+            got = bytes(self.axi.mem.get(job.dst + i, -1) & 0xFF for i in range(len(job.data)))
+            if got != job.data:
+                bad = next(i for i in range(len(got)) if got[i] != job.data[i])
+                missing = [i for i in range(len(job.data)) if job.dst + i not in self.axi.mem]
+                raise AssertionError(
+                    f"job {job.jid}: destination bytes differ at record time, first at offset "
+                    f"{bad} of {len(job.data)} (dst {job.dst:#x}), unwritten offsets "
+                    f"{missing[:8]}, words {[n for _, n in job.words]}")
+            exp_st = ST_WRITE_BUS if job.write_err else job.status
+            assert status == exp_st, f"job {job.jid}: status {status:#x}, expected {exp_st:#x}"
+            assert out_bytes == len(job.data), f"job {job.jid}: out_bytes {out_bytes}"
+            assert detail == job.detail
+            burst["ent"] = ("job", job, exp_st)
+        else:
+            d = ent
+            assert not d.get("seen"), "second record for a direct completion"
+            d["seen"] = True
+            assert d["queue"] == q and d["sq_idx"] == sq_idx
+            assert status == d["status"] and out_bytes == 0 and detail == d["detail"]
+            burst["ent"] = ("dir", d, d["status"])
+
+    def record_bresp(self, burst):
+        q = burst["id"] & 0xF
+        kind, ent, st = burst["ent"]
+        self.last_rec_b = self.cycle
+        self.exp["done"].append(q)
+        if kind == "job":
+            self.exp["free"].append(ent.jid)
+        if burst["resp"] == RESP_OKAY:
+            self.rec_b_ok += 1
+            self.tail[q] = (self.tail[q] + 1) % (1 << self.cq_log2[q])
+            if self.tail[q] == 0:
+                self.phase[q] ^= 1
+            if kind == "job" and ent.irq:
+                self.exp["irq"].append(q)
+            if st != ST_OK:
+                self.exp["err"].append(q)
+                self.exp["rec"].append((st, q, ent.sq_idx if kind == "job" else ent["sq_idx"],
+                                        ent.tag if kind == "job" else ent["tag"],
+                                        ent.detail if kind == "job" else ent["detail"]))
+        else:
+            self.rec_b_err += 1
+            self.exp["halt"].append(q)
+            self.exp["rec"].append((ST_WRITE_BUS, q,
+                                    ent.sq_idx if kind == "job" else ent["sq_idx"],
+                                    ent.tag if kind == "job" else ent["tag"],
+                                    DETAIL_RECORD_WRITE))
+        self.completed += 1
+
+    def check_events(self):
+        for k in self.got:
+            g, e = self.got[k], self.exp[k]
+            assert g == e[:len(g)], f"{k} events {g[-5:]} do not follow the record BRESPs"
+
+    # --------------------------------------------------------------------------- cycle loop
+    def sample(self):
+        dut = self.dut
+        s = {
+            "aw_valid": int(dut.m_axi_awvalid_o.value),
+            "w_valid": int(dut.m_axi_wvalid_o.value),
+            "b_valid": self.axi.b_valid,
+            "b_ready": int(dut.m_axi_bready_o.value),
+            "out_ready": int(dut.out_ready_o.value),
+            "dcpl_ready": int(dut.dcpl_ready_o.value),
+            "free": int(dut.cw_job_free_valid_o.value),
+            "done": int(dut.cw_cpl_done_valid_o.value),
+            "err": int(dut.cw_err_valid_o.value),
+            "halt": int(dut.cw_halt_valid_o.value),
+            "irq": int(dut.cq_irq_o.value),
+            "rec_valid": int(dut.err_rec_valid_o.value),
+        }
+        if s["aw_valid"]:
+            s["aw_id"] = int(dut.m_axi_awid_o.value)
+            s["aw_addr"] = int(dut.m_axi_awaddr_o.value)
+            s["aw_len"] = int(dut.m_axi_awlen_o.value)
+            s["aw_size"] = int(dut.m_axi_awsize_o.value)
+        if s["w_valid"]:
+            s["w_data"] = int(dut.m_axi_wdata_o.value)
+            s["w_strb"] = int(dut.m_axi_wstrb_o.value)
+            s["w_last"] = int(dut.m_axi_wlast_o.value)
+        if s["free"]:
+            s["free_id"] = int(dut.cw_job_free_id_o.value)
+        if s["done"]:
+            s["done_q"] = int(dut.cw_cpl_done_queue_o.value)
+        if s["err"]:
+            s["err_q"] = int(dut.cw_err_queue_o.value)
+        if s["halt"]:
+            s["halt_q"] = int(dut.cw_halt_queue_o.value)
+        if s["rec_valid"] and self.err_ready:
+            s["rec"] = int(dut.err_rec_o.value)
+        s["tail"] = int(dut.cq_tail_o.value)
+        return s
+
+    def edge(self, s):
+        self.axi.edge(self.cycle, s)
+        if self.word_valid and s["out_ready"]:
+            self.word_q.popleft()
+            self.word_valid = 0
+        if self.dcpl_valid and s["dcpl_ready"]:
+            self.dcpl_valid = 0
+            self.dcpl_cur = None
+        if s["free"]:
+            jid = s["free_id"]
+            self.got["free"].append(jid)
+            job = self.running.pop(jid)
+            assert job.record_seen
+            self.free_ids.append(jid)
+        if s["done"]:
+            self.got["done"].append(s["done_q"])
+        if s["err"]:
+            self.got["err"].append(s["err_q"])
+        if s["halt"]:
+            self.got["halt"].append(s["halt_q"])
+        for q in range(NUM_QUEUES):
+            if (s["irq"] >> q) & 1:
+                self.got["irq"].append(q)
+        if "rec" in s:
+            r = s["rec"]
+            rec = ((r >> 71) & 0xFF, (r >> 68) & 0x7, (r >> 52) & 0xFFFF, (r >> 20) & 0xFFFFFFFF,
+                   r & 0xFFFF)
+            self.got["rec"].append(rec)
+        self.check_events()
+        if self.cycle - self.last_rec_b > 4:
+            for q in range(NUM_QUEUES):
+                t = (s["tail"] >> (q * RING_IDX_W)) & ((1 << RING_IDX_W) - 1)
+                assert t == self.tail[q], f"queue {q}: cq_tail {t}, expected {self.tail[q]}"
+
+    def drive(self):
+        dut = self.dut
+        self.axi.drive(self.cycle)
+        # job-table write: one cycle pulse
+        if self.jt_pending is not None:
+            j = self.jt_pending
+            dut.jt_wr_valid_i.value = 1
+            dut.jt_wr_job_id_i.value = j.jid
+            dut.jt_queue_i.value = j.queue
+            dut.jt_sq_idx_i.value = j.sq_idx
+            dut.jt_tag_i.value = j.tag
+            dut.jt_dst_i.value = j.dst
+            dut.jt_out_len_i.value = len(j.data)
+            dut.jt_irq_i.value = int(j.irq)
+            self.jt_pending = None
+        else:
+            dut.jt_wr_valid_i.value = 0
+            if self.rng.random() < 0.3:
+                self.start_job()
+        if not self.word_valid:
+            self.refill_words()
+            if self.word_q and self.rng.random() >= self.out_gap_p:
+                kind, jid, data, nb, end, st, det = self.word_q[0]
+                dut.out_kind_i.value = kind
+                dut.out_job_i.value = jid
+                dut.out_data_i.value = data
+                dut.out_nbytes_i.value = nb
+                dut.out_burst_end_i.value = end
+                dut.out_status_i.value = st
+                dut.out_detail_i.value = det
+                self.word_valid = 1
+        dut.out_valid_i.value = self.word_valid
+        if not self.dcpl_valid and self.dcpl_plan and self.rng.random() < 0.02:
+            d = self.dcpl_plan.popleft()
+            q = d["queue"]
+            d["sq_idx"] = self.sq_idx[q]
+            self.sq_idx[q] = (self.sq_idx[q] + 1) & 0xFFFF
+            d["tag"] = self.new_tag()
+            self.tag_map[d["tag"]] = d
+            dut.dcpl_queue_i.value = q
+            dut.dcpl_sq_idx_i.value = d["sq_idx"]
+            dut.dcpl_tag_i.value = d["tag"]
+            dut.dcpl_status_i.value = d["status"]
+            dut.dcpl_detail_i.value = d["detail"]
+            self.dcpl_valid = 1
+        dut.dcpl_valid_i.value = self.dcpl_valid
+        self.err_ready = 1 if self.rng.random() < self.err_ready_p else 0
+        dut.err_rec_ready_i.value = self.err_ready
+
+    async def step(self, extra=None):
+        """One cycle; extra (optional) has edge(s), drive() and sample() of another agent."""
+        await FallingEdge(self.dut.clk_i)
+        self.cycle += 1
+        if self.cycle > 1:
+            self.edge(self._s)
+            if extra:
+                extra.edge(self._x)
+        self.drive()
+        if extra:
+            extra.drive()
+        await ReadOnly()
+        self._s = self.sample()
+        if extra:
+            self._x = extra.sample()
+
+    async def run(self, max_cycles):
+        while self.completed < self.total:
+            await self.step()
+            assert self.cycle < max_cycles, (
+                f"watchdog: {self.completed}/{self.total} completions after {self.cycle} cycles")
+        for _ in range(30):
+            await self.step()
+        for k in self.got:
+            assert self.got[k] == self.exp[k], f"{k}: got {len(self.got[k])} events, expected " \
+                                               f"{len(self.exp[k])}"
+        for job in self.jobs:
+            assert job.record_seen, f"job {job.jid} without a record"
+        # no byte written outside every job's destination
+        for a in self.axi.mem:
+            job = self.beat_owner.get(a // BB)
+            in_cq = any(self.cq_base[q] <= a < self.cq_base[q] + 16 * (1 << self.cq_log2[q])
+                        for q in range(NUM_QUEUES))
+            assert in_cq or (job and job.dst <= a < job.dst + len(job.data)), (
+                f"stray write at {a:#x}")

@@ -1,0 +1,462 @@
+// hce_axi_mux: AXI4 manager port shared by the read DMA, queue manager, write DMA, completion
+//              writer and spill paths.
+// Function : AR: round robin among the data (read DMA), descriptor (queue manager) and spill
+//            read clients. AW: round robin among the data (write DMA), completion-record and
+//            spill write clients; the granted client's index enters a W-order FIFO, and W beats
+//            are taken only from the client at its head until WLAST, so the W beats of one burst
+//            are never interleaved with another's and follow AW order. R and B are routed by
+//            ID class (ID bits 5:4); a response of the reserved class is accepted and dropped.
+//            Clients give the full ID (class and index); the mux adds ARBURST/AWBURST INCR,
+//            cache 4'b0011, prot, lock and QoS zero. Every channel is registered both ways.
+// Latency  : 1 cycle on each of AR, AW, W, R and B.
+// Handshake: AXI valid/ready on every channel; a client's ready is high only when it is
+//            granted (AR/AW), at the W-order head (W), or addressed by the response ID (R/B).
+module hce_axi_mux
+  import hce_pkg::*;
+#(
+    parameter int unsigned AXI_DATA_W = 128,
+    parameter int unsigned RD_OUTSTANDING = 16,  // read-DMA bursts (class 0 reads)
+    parameter int unsigned WR_OUTSTANDING = 8,  // write-DMA bursts (class 0 writes)
+    parameter int unsigned NUM_QUEUES = 8,  // one record write in flight per queue
+    parameter int unsigned PREFETCH_PER_QUEUE = 4,  // descriptor reads per queue
+    parameter int unsigned NUM_CORES = 4,  // spill reads and writes, one per core
+    parameter int unsigned W_ORDER_DEPTH = 8,
+    localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8
+) (
+    input  logic                         clk_i,             // aclk
+    input  logic                         rst_ni,            // aclk reset, active low
+    // Read client: read DMA (class IDC_DATA)
+    input  logic                         data_ar_valid_i,   // burst request
+    output logic                         data_ar_ready_o,   // accepted
+    input  hce_axi_ax_t                  data_ar_i,         // request
+    output logic                         data_r_valid_o,    // beat
+    input  logic                         data_r_ready_i,    // taken
+    output hce_axi_r_t                   data_r_o,          // id, resp, last
+    output logic        [AXI_DATA_W-1:0] data_r_data_o,     // data
+    // Read client: queue manager descriptors (class IDC_DESC)
+    input  logic                         desc_ar_valid_i,   // burst request
+    output logic                         desc_ar_ready_o,   // accepted
+    input  hce_axi_ax_t                  desc_ar_i,         // request
+    output logic                         desc_r_valid_o,    // beat
+    input  logic                         desc_r_ready_i,    // taken
+    output hce_axi_r_t                   desc_r_o,          // id, resp, last
+    output logic        [AXI_DATA_W-1:0] desc_r_data_o,     // data
+    // Read client: spill reads (class IDC_SPILL)
+    input  logic                         spill_ar_valid_i,  // burst request
+    output logic                         spill_ar_ready_o,  // accepted
+    input  hce_axi_ax_t                  spill_ar_i,        // request
+    output logic                         spill_r_valid_o,   // beat
+    input  logic                         spill_r_ready_i,   // taken
+    output hce_axi_r_t                   spill_r_o,         // id, resp, last
+    output logic        [AXI_DATA_W-1:0] spill_r_data_o,    // data
+    // Write client: write DMA data (class IDC_DATA)
+    input  logic                         data_aw_valid_i,   // burst request
+    output logic                         data_aw_ready_o,   // accepted
+    input  hce_axi_ax_t                  data_aw_i,         // request
+    input  logic                         data_w_valid_i,    // beat
+    output logic                         data_w_ready_o,    // taken
+    input  logic        [AXI_DATA_W-1:0] data_w_data_i,     // data
+    input  logic        [BEAT_BYTES-1:0] data_w_strb_i,     // strobes
+    input  logic                         data_w_last_i,     // last beat
+    output logic                         data_b_valid_o,    // response
+    input  logic                         data_b_ready_i,    // taken
+    output hce_axi_b_t                   data_b_o,          // id, resp
+    // Write client: completion records (class IDC_DESC)
+    input  logic                         cpl_aw_valid_i,    // burst request
+    output logic                         cpl_aw_ready_o,    // accepted
+    input  hce_axi_ax_t                  cpl_aw_i,          // request
+    input  logic                         cpl_w_valid_i,     // beat
+    output logic                         cpl_w_ready_o,     // taken
+    input  logic        [AXI_DATA_W-1:0] cpl_w_data_i,      // data
+    input  logic        [BEAT_BYTES-1:0] cpl_w_strb_i,      // strobes
+    input  logic                         cpl_w_last_i,      // last beat
+    output logic                         cpl_b_valid_o,     // response
+    input  logic                         cpl_b_ready_i,     // taken
+    output hce_axi_b_t                   cpl_b_o,           // id, resp
+    // Write client: spill writes (class IDC_SPILL)
+    input  logic                         spill_aw_valid_i,  // burst request
+    output logic                         spill_aw_ready_o,  // accepted
+    input  hce_axi_ax_t                  spill_aw_i,        // request
+    input  logic                         spill_w_valid_i,   // beat
+    output logic                         spill_w_ready_o,   // taken
+    input  logic        [AXI_DATA_W-1:0] spill_w_data_i,    // data
+    input  logic        [BEAT_BYTES-1:0] spill_w_strb_i,    // strobes
+    input  logic                         spill_w_last_i,    // last beat
+    output logic                         spill_b_valid_o,   // response
+    input  logic                         spill_b_ready_i,   // taken
+    output hce_axi_b_t                   spill_b_o,         // id, resp
+    // AXI4 manager port: write address
+    output logic        [  AXI_ID_W-1:0] m_axi_awid_o,      // ID
+    output logic        [    ADDR_W-1:0] m_axi_awaddr_o,    // address
+    output logic        [ AXI_LEN_W-1:0] m_axi_awlen_o,     // beats - 1
+    output logic        [           2:0] m_axi_awsize_o,    // log2 bytes per beat
+    output logic        [           1:0] m_axi_awburst_o,   // INCR
+    output logic        [           3:0] m_axi_awcache_o,   // 4'b0011
+    output logic        [           2:0] m_axi_awprot_o,    // 3'b000
+    output logic                         m_axi_awlock_o,    // 0
+    output logic        [           3:0] m_axi_awqos_o,     // 0
+    output logic                         m_axi_awvalid_o,   // valid
+    input  logic                         m_axi_awready_i,   // ready
+    // AXI4 manager port: write data
+    output logic        [AXI_DATA_W-1:0] m_axi_wdata_o,     // data
+    output logic        [BEAT_BYTES-1:0] m_axi_wstrb_o,     // strobes
+    output logic                         m_axi_wlast_o,     // last beat
+    output logic                         m_axi_wvalid_o,    // valid
+    input  logic                         m_axi_wready_i,    // ready
+    // AXI4 manager port: write response
+    input  logic        [  AXI_ID_W-1:0] m_axi_bid_i,       // ID
+    input  logic        [           1:0] m_axi_bresp_i,     // response
+    input  logic                         m_axi_bvalid_i,    // valid
+    output logic                         m_axi_bready_o,    // ready
+    // AXI4 manager port: read address
+    output logic        [  AXI_ID_W-1:0] m_axi_arid_o,      // ID
+    output logic        [    ADDR_W-1:0] m_axi_araddr_o,    // address
+    output logic        [ AXI_LEN_W-1:0] m_axi_arlen_o,     // beats - 1
+    output logic        [           2:0] m_axi_arsize_o,    // log2 bytes per beat
+    output logic        [           1:0] m_axi_arburst_o,   // INCR
+    output logic        [           3:0] m_axi_arcache_o,   // 4'b0011
+    output logic        [           2:0] m_axi_arprot_o,    // 3'b000
+    output logic                         m_axi_arlock_o,    // 0
+    output logic        [           3:0] m_axi_arqos_o,     // 0
+    output logic                         m_axi_arvalid_o,   // valid
+    input  logic                         m_axi_arready_i,   // ready
+    // AXI4 manager port: read data
+    input  logic        [  AXI_ID_W-1:0] m_axi_rid_i,       // ID
+    input  logic        [AXI_DATA_W-1:0] m_axi_rdata_i,     // data
+    input  logic        [           1:0] m_axi_rresp_i,     // response
+    input  logic                         m_axi_rlast_i,     // last beat
+    input  logic                         m_axi_rvalid_i,    // valid
+    output logic                         m_axi_rready_o     // ready
+);
+
+  localparam int unsigned NUM_CLIENTS = 3;  // index 0 data, 1 descriptor/record, 2 spill
+  localparam int unsigned CLIENT_W = 2;
+
+  if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
+    $error("hce_axi_mux: AXI_DATA_W must be 64 or 128");
+  end
+  if (W_ORDER_DEPTH < 2) begin : gen_err_order
+    $error("hce_axi_mux: W_ORDER_DEPTH must be at least 2");
+  end
+  // The outstanding-transaction limits are not enforced here (each client enforces its own);
+  // they bound the bound port checker and are checked for range.
+  if (RD_OUTSTANDING < 2 || RD_OUTSTANDING > MAX_RD_OUTSTANDING) begin : gen_err_rd
+    $error("hce_axi_mux: RD_OUTSTANDING must be 2..16");
+  end
+  if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > MAX_WR_OUTSTANDING) begin : gen_err_wr
+    $error("hce_axi_mux: WR_OUTSTANDING must be 2..8");
+  end
+  if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
+    $error("hce_axi_mux: NUM_QUEUES must be 1..8");
+  end
+  if (PREFETCH_PER_QUEUE < 1 || PREFETCH_PER_QUEUE > 16) begin : gen_err_prefetch
+    $error("hce_axi_mux: PREFETCH_PER_QUEUE must be 1..16");
+  end
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_axi_mux: NUM_CORES must be 1..4");
+  end
+
+  typedef struct packed {
+    hce_axi_r_t            r;
+    logic [AXI_DATA_W-1:0] data;
+  } r_beat_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [BEAT_BYTES-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // AR
+  // ---------------------------------------------------------------------------------------------
+  logic        [NUM_CLIENTS-1:0] ar_req;
+  logic        [NUM_CLIENTS-1:0] ar_gnt;
+  logic        [   CLIENT_W-1:0] ar_idx;
+  logic                          ar_skid_ready;
+  logic                          ar_go;
+  hce_axi_ax_t                   ar_sel;
+  hce_axi_ax_t                   ar_out;
+
+  assign ar_req = {spill_ar_valid_i, desc_ar_valid_i, data_ar_valid_i};
+  assign ar_go  = ar_skid_ready && (|ar_req);
+
+  hce_rr_arb #(
+      .N(NUM_CLIENTS)
+  ) u_ar_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ar_req),
+      .accept_i (ar_go),
+      .gnt_o    (ar_gnt),
+      .gnt_idx_o(ar_idx)
+  );
+
+  always_comb begin
+    case (ar_idx)
+      2'd1:    ar_sel = desc_ar_i;
+      2'd2:    ar_sel = spill_ar_i;
+      default: ar_sel = data_ar_i;
+    endcase
+  end
+
+  assign data_ar_ready_o  = ar_skid_ready && ar_gnt[0];
+  assign desc_ar_ready_o  = ar_skid_ready && ar_gnt[1];
+  assign spill_ar_ready_o = ar_skid_ready && ar_gnt[2];
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_axi_ax_t))
+  ) u_ar_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_go),
+      .in_ready_o (ar_skid_ready),
+      .in_data_i  (ar_sel),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_data_o (ar_out)
+  );
+
+  assign m_axi_arid_o    = ar_out.id;
+  assign m_axi_araddr_o  = ar_out.addr;
+  assign m_axi_arlen_o   = ar_out.len;
+  assign m_axi_arsize_o  = ar_out.size;
+  assign m_axi_arburst_o = AXI_BURST_INCR;
+  assign m_axi_arcache_o = 4'b0011;
+  assign m_axi_arprot_o  = 3'b000;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arqos_o   = 4'b0000;
+
+  // ---------------------------------------------------------------------------------------------
+  // R: registered, routed by ID class
+  // ---------------------------------------------------------------------------------------------
+  r_beat_t r_in;
+  r_beat_t r_out;
+  logic    r_out_valid;
+  logic    r_out_ready;
+
+  assign r_in.r.id   = m_axi_rid_i;
+  assign r_in.r.resp = m_axi_rresp_i;
+  assign r_in.r.last = m_axi_rlast_i;
+  assign r_in.data   = m_axi_rdata_i;
+
+  hce_skid_buf #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_rvalid_i),
+      .in_ready_o (m_axi_rready_o),
+      .in_data_i  (r_in),
+      .out_valid_o(r_out_valid),
+      .out_ready_i(r_out_ready),
+      .out_data_o (r_out)
+  );
+
+  always_comb begin
+    data_r_valid_o  = 1'b0;
+    desc_r_valid_o  = 1'b0;
+    spill_r_valid_o = 1'b0;
+    case (hce_id_class_e'(r_out.r.id[AXI_ID_W-1-:2]))
+      IDC_DATA: begin
+        data_r_valid_o = r_out_valid;
+        r_out_ready    = data_r_ready_i;
+      end
+      IDC_DESC: begin
+        desc_r_valid_o = r_out_valid;
+        r_out_ready    = desc_r_ready_i;
+      end
+      IDC_SPILL: begin
+        spill_r_valid_o = r_out_valid;
+        r_out_ready     = spill_r_ready_i;
+      end
+      default: r_out_ready = 1'b1;
+    endcase
+  end
+
+  assign data_r_o       = r_out.r;
+  assign desc_r_o       = r_out.r;
+  assign spill_r_o      = r_out.r;
+  assign data_r_data_o  = r_out.data;
+  assign desc_r_data_o  = r_out.data;
+  assign spill_r_data_o = r_out.data;
+
+  // ---------------------------------------------------------------------------------------------
+  // AW and the W-order FIFO
+  // ---------------------------------------------------------------------------------------------
+  logic        [NUM_CLIENTS-1:0] aw_req;
+  logic        [NUM_CLIENTS-1:0] aw_gnt;
+  logic        [   CLIENT_W-1:0] aw_idx;
+  logic                          aw_skid_ready;
+  logic                          order_ready;
+  logic                          aw_go;
+  hce_axi_ax_t                   aw_sel;
+  hce_axi_ax_t                   aw_out;
+
+  assign aw_req = {spill_aw_valid_i, cpl_aw_valid_i, data_aw_valid_i};
+  assign aw_go  = aw_skid_ready && order_ready && (|aw_req);
+
+  hce_rr_arb #(
+      .N(NUM_CLIENTS)
+  ) u_aw_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (aw_req),
+      .accept_i (aw_go),
+      .gnt_o    (aw_gnt),
+      .gnt_idx_o(aw_idx)
+  );
+
+  always_comb begin
+    case (aw_idx)
+      2'd1:    aw_sel = cpl_aw_i;
+      2'd2:    aw_sel = spill_aw_i;
+      default: aw_sel = data_aw_i;
+    endcase
+  end
+
+  assign data_aw_ready_o  = aw_skid_ready && order_ready && aw_gnt[0];
+  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && aw_gnt[1];
+  assign spill_aw_ready_o = aw_skid_ready && order_ready && aw_gnt[2];
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_axi_ax_t))
+  ) u_aw_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_go),
+      .in_ready_o (aw_skid_ready),
+      .in_data_i  (aw_sel),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_out)
+  );
+
+  assign m_axi_awid_o    = aw_out.id;
+  assign m_axi_awaddr_o  = aw_out.addr;
+  assign m_axi_awlen_o   = aw_out.len;
+  assign m_axi_awsize_o  = aw_out.size;
+  assign m_axi_awburst_o = AXI_BURST_INCR;
+  assign m_axi_awcache_o = 4'b0011;
+  assign m_axi_awprot_o  = 3'b000;
+  assign m_axi_awlock_o  = 1'b0;
+  assign m_axi_awqos_o   = 4'b0000;
+
+  logic                   order_valid;
+  logic    [CLIENT_W-1:0] order_head;
+  logic                   w_skid_ready;
+  logic                   w_sel_valid;
+  w_beat_t                w_sel;
+  w_beat_t                w_out;
+  logic                   w_take;
+
+  hce_sync_fifo #(
+      .WIDTH(CLIENT_W),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_order_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_go),
+      .in_ready_o (order_ready),
+      .in_data_i  (aw_idx),
+      .out_valid_o(order_valid),
+      .out_ready_i(w_take && w_sel.last),
+      .out_data_o (order_head),
+      .count_o    ()
+  );
+
+  always_comb begin
+    case (order_head)
+      2'd1: begin
+        w_sel_valid = cpl_w_valid_i;
+        w_sel.data  = cpl_w_data_i;
+        w_sel.strb  = cpl_w_strb_i;
+        w_sel.last  = cpl_w_last_i;
+      end
+      2'd2: begin
+        w_sel_valid = spill_w_valid_i;
+        w_sel.data  = spill_w_data_i;
+        w_sel.strb  = spill_w_strb_i;
+        w_sel.last  = spill_w_last_i;
+      end
+      default: begin
+        w_sel_valid = data_w_valid_i;
+        w_sel.data  = data_w_data_i;
+        w_sel.strb  = data_w_strb_i;
+        w_sel.last  = data_w_last_i;
+      end
+    endcase
+  end
+
+  assign w_take          = order_valid && w_sel_valid && w_skid_ready;
+  assign data_w_ready_o  = order_valid && w_skid_ready && (order_head == 2'd0);
+  assign cpl_w_ready_o   = order_valid && w_skid_ready && (order_head == 2'd1);
+  assign spill_w_ready_o = order_valid && w_skid_ready && (order_head == 2'd2);
+
+  hce_skid_buf #(
+      .WIDTH($bits(w_beat_t))
+  ) u_w_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_take),
+      .in_ready_o (w_skid_ready),
+      .in_data_i  (w_sel),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o (w_out)
+  );
+
+  assign m_axi_wdata_o = w_out.data;
+  assign m_axi_wstrb_o = w_out.strb;
+  assign m_axi_wlast_o = w_out.last;
+
+  // ---------------------------------------------------------------------------------------------
+  // B: registered, routed by ID class
+  // ---------------------------------------------------------------------------------------------
+  hce_axi_b_t b_in;
+  hce_axi_b_t b_out;
+  logic       b_out_valid;
+  logic       b_out_ready;
+
+  assign b_in.id   = m_axi_bid_i;
+  assign b_in.resp = m_axi_bresp_i;
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_axi_b_t))
+  ) u_b_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_bvalid_i),
+      .in_ready_o (m_axi_bready_o),
+      .in_data_i  (b_in),
+      .out_valid_o(b_out_valid),
+      .out_ready_i(b_out_ready),
+      .out_data_o (b_out)
+  );
+
+  always_comb begin
+    data_b_valid_o  = 1'b0;
+    cpl_b_valid_o   = 1'b0;
+    spill_b_valid_o = 1'b0;
+    case (hce_id_class_e'(b_out.id[AXI_ID_W-1-:2]))
+      IDC_DATA: begin
+        data_b_valid_o = b_out_valid;
+        b_out_ready    = data_b_ready_i;
+      end
+      IDC_DESC: begin
+        cpl_b_valid_o = b_out_valid;
+        b_out_ready   = cpl_b_ready_i;
+      end
+      IDC_SPILL: begin
+        spill_b_valid_o = b_out_valid;
+        b_out_ready     = spill_b_ready_i;
+      end
+      default: b_out_ready = 1'b1;
+    endcase
+  end
+
+  assign data_b_o  = b_out;
+  assign cpl_b_o   = b_out;
+  assign spill_b_o = b_out;
+
+endmodule

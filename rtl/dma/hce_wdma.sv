@@ -1,0 +1,407 @@
+// hce_wdma: write DMA: output words to AXI write bursts, per-job BRESP accounting.
+// Function : the job table (indexed by job id, written by the queue manager when a job starts)
+//            holds each job's destination pointer, output byte count and completion fields.
+//            DATA words are gathered into beats with strobes at the destination alignment and
+//            closed into bursts of up to 16 beats inside one 16-beat-aligned block (so never
+//            across 4 KiB). A closed burst takes a free write slot (AWID index) and is issued;
+//            at most WR_OUTSTANDING bursts wait for BRESP. Each job counts its closed bursts
+//            that still wait for BRESP. A job's STATUS word is recorded without stopping the
+//            word stream; once its count is zero the job completion (status WRITE_BUS if any
+//            data BRESP failed) goes to the completion writer, so the record is written only
+//            after every data BRESP of the job.
+// Latency  : word in to its beat in the W FIFO 2 cycles; burst closed to AW valid 2 cycles;
+//            last BRESP (or STATUS) to job completion valid 2 cycles.
+// Handshake: valid/ready on words, AW, W, B and the job completion; W beats are offered only
+//            for bursts whose AW has been issued, in AW order, WLAST on beat len. b_ready_o is
+//            always high. jt_wr_valid_i has no ready.
+module hce_wdma
+  import hce_pkg::*;
+  import hce_dma_pkg::*;
+#(
+    parameter int unsigned AXI_DATA_W = 128,
+    parameter int unsigned WR_OUTSTANDING = 8,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8
+) (
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset, active low
+    // Output words from the output FIFO
+    input logic out_valid_i,  // word offered
+    output logic out_ready_o,  // word taken
+    input hce_out_word_t out_i,  // DATA or STATUS word
+    // Job table write from the queue manager
+    input logic jt_wr_valid_i,  // a job starts
+    input logic [JOB_ID_W-1:0] jt_wr_job_id_i,  // its job id
+    input hce_jt_entry_t jt_wr_entry_i,  // its completion fields and destination
+    // AXI write, data class (index = write slot)
+    output logic aw_valid_o,  // burst request
+    input logic aw_ready_i,  // burst accepted
+    output hce_axi_ax_t aw_o,  // burst
+    output logic w_valid_o,  // beat offered
+    input logic w_ready_i,  // beat accepted
+    output logic [AXI_DATA_W-1:0] w_data_o,  // beat data
+    output logic [BEAT_BYTES-1:0] w_strb_o,  // beat strobes
+    output logic w_last_o,  // last beat of the burst
+    input logic b_valid_i,  // write response
+    output logic b_ready_o,  // always ready
+    input hce_axi_b_t b_i,  // id, resp
+    // Job completions to the completion writer
+    output logic job_cpl_valid_o,  // a job is complete
+    input logic job_cpl_ready_i,  // completion taken
+    output hce_job_cpl_t job_cpl_o  // completion
+);
+
+  localparam int unsigned BEAT_LOG2 = $clog2(BEAT_BYTES);
+  localparam int unsigned NUM_JOBS = DISPATCH_WINDOW;
+  localparam int unsigned JOB_IDX_W = (NUM_JOBS > 1) ? $clog2(NUM_JOBS) : 1;
+  localparam int unsigned WSLOT_W = (WR_OUTSTANDING > 1) ? $clog2(WR_OUTSTANDING) : 1;
+  localparam int unsigned AW_DEPTH = 4;
+  localparam int unsigned W_DEPTH = BURST_BEATS;
+  localparam int unsigned JCNT_W = $clog2(AW_DEPTH + 2 + WR_OUTSTANDING + 1);
+
+  if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
+    $error("hce_wdma: AXI_DATA_W must be 64 or 128");
+  end
+  if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > MAX_WR_OUTSTANDING) begin : gen_err_outstanding
+    $error("hce_wdma: WR_OUTSTANDING must be 2..8");
+  end
+  if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
+    $error("hce_wdma: DISPATCH_WINDOW must be 4..16");
+  end
+
+  typedef struct packed {
+    logic [QID_W-1:0] queue;
+    logic [15:0]      sq_idx;
+    logic [TAG_W-1:0] tag;
+    logic             irq;
+  } job_info_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------------------------
+  logic          iw_valid;
+  logic          iw_ready;
+  hce_out_word_t iw;
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_out_word_t))
+  ) u_in_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_valid_i),
+      .in_ready_o (out_ready_o),
+      .in_data_i  (out_i),
+      .out_valid_o(iw_valid),
+      .out_ready_i(iw_ready),
+      .out_data_o (iw)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Job table
+  // ---------------------------------------------------------------------------------------------
+  logic [ADDR_W-1:0] jaddr_q[NUM_JOBS];  // next destination byte
+  logic [LEN_W-1:0] jbytes_q[NUM_JOBS];  // output bytes so far
+  job_info_t jinfo_q[NUM_JOBS];
+  hce_status_e jst_q[NUM_JOBS];
+  logic [15:0] jdet_q[NUM_JOBS];
+  logic [JCNT_W-1:0] jcnt_q[NUM_JOBS];  // closed bursts waiting for BRESP
+  logic [NUM_JOBS-1:0] jwerr_q;  // a data BRESP of the job failed
+  logic [NUM_JOBS-1:0] jpend_q;  // STATUS received, completion not yet sent
+
+  logic [JOB_IDX_W-1:0] iw_job;
+  logic [JOB_IDX_W-1:0] jt_job;
+  logic word_adv;
+  logic status_valid;
+  logic close_valid;
+  logic [JOB_ID_W-1:0] close_job;
+
+  logic b_fire;
+  logic [WSLOT_W-1:0] b_slot;
+  logic [JOB_ID_W-1:0] b_job;
+  logic b_err;
+
+  logic [NUM_JOBS-1:0] cpl_req;
+  logic [NUM_JOBS-1:0] cpl_gnt;
+  logic [JOB_IDX_W-1:0] cpl_idx;
+  logic cpl_skid_ready;
+  logic cpl_go;
+  hce_job_cpl_t cpl_d;
+
+  assign iw_job = JOB_IDX_W'(iw.job_id);
+  assign jt_job = JOB_IDX_W'(jt_wr_job_id_i);
+
+  always_ff @(posedge clk_i) begin
+    if (jt_wr_valid_i) begin
+      jinfo_q[jt_job].queue  <= jt_wr_entry_i.queue;
+      jinfo_q[jt_job].sq_idx <= jt_wr_entry_i.sq_idx;
+      jinfo_q[jt_job].tag    <= jt_wr_entry_i.tag;
+      jinfo_q[jt_job].irq    <= jt_wr_entry_i.irq;
+    end
+  end
+
+  // Destination pointer and byte count: set at job start, advanced per DATA word. The start of
+  // one job and a word of another may fall in the same cycle; a job's table entry is written
+  // only while its id is free, so the two never address the same entry.
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : gen_jptr
+    logic init;
+    logic adv;
+    assign init = jt_wr_valid_i && (jt_job == JOB_IDX_W'(j));
+    assign adv  = word_adv && (iw_job == JOB_IDX_W'(j));
+
+    always_ff @(posedge clk_i) begin
+      if (init) begin
+        jaddr_q[j]  <= jt_wr_entry_i.dst_addr;
+        jbytes_q[j] <= '0;
+      end else if (adv) begin
+        jaddr_q[j]  <= jaddr_q[j] + ADDR_W'(iw.nbytes);
+        jbytes_q[j] <= jbytes_q[j] + LEN_W'(iw.nbytes);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (status_valid) begin
+      jst_q[iw_job]  <= iw.status;
+      jdet_q[iw_job] <= iw.detail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jpend_q <= '0;
+    end else begin
+      if (status_valid) begin
+        jpend_q[iw_job] <= 1'b1;
+      end
+      if (cpl_go) begin
+        jpend_q[cpl_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jwerr_q <= '0;
+    end else begin
+      if (b_fire && b_err) begin
+        jwerr_q[JOB_IDX_W'(b_job)] <= 1'b1;
+      end
+      if (jt_wr_valid_i) begin
+        jwerr_q[jt_job] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : gen_jcnt
+    logic inc;
+    logic dec;
+    assign inc = close_valid && (JOB_IDX_W'(close_job) == JOB_IDX_W'(j));
+    assign dec = b_fire && (JOB_IDX_W'(b_job) == JOB_IDX_W'(j));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        jcnt_q[j] <= '0;
+      end else if (inc != dec) begin
+        jcnt_q[j] <= inc ? jcnt_q[j] + 1'b1 : jcnt_q[j] - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Gather
+  // ---------------------------------------------------------------------------------------------
+  logic                             wb_valid;
+  logic                             wb_ready;
+  logic            [AXI_DATA_W-1:0] wb_data;
+  logic            [BEAT_BYTES-1:0] wb_strb;
+  logic                             bq_valid;
+  logic                             bq_ready;
+  hce_wdma_burst_t                  bq;
+
+  hce_wdma_gather #(
+      .AXI_DATA_W(AXI_DATA_W),
+      .W_DEPTH   (W_DEPTH),
+      .AW_DEPTH  (AW_DEPTH)
+  ) u_gather (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .word_valid_i  (iw_valid),
+      .word_ready_o  (iw_ready),
+      .word_i        (iw),
+      .job_addr_i    (jaddr_q[iw_job]),
+      .word_adv_o    (word_adv),
+      .status_valid_o(status_valid),
+      .close_valid_o (close_valid),
+      .close_job_o   (close_job),
+      .wb_valid_o    (wb_valid),
+      .wb_ready_i    (wb_ready),
+      .wb_data_o     (wb_data),
+      .wb_strb_o     (wb_strb),
+      .bq_valid_o    (bq_valid),
+      .bq_ready_i    (bq_ready),
+      .bq_o          (bq)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Write slots and AW. The slot is chosen when the burst enters the AW register, so the AW
+  // payload stays stable while it waits for aw_ready_i.
+  // ---------------------------------------------------------------------------------------------
+  logic        [WR_OUTSTANDING-1:0] wslot_free_q;
+  logic        [      JOB_ID_W-1:0] wslot_job_q   [WR_OUTSTANDING];
+  logic        [       WSLOT_W-1:0] alloc_slot;
+  logic                             aw_skid_ready;
+  logic                             aw_issue;
+  hce_axi_ax_t                      aw_d;
+  logic                             wlen_ready;
+
+  always_comb begin
+    alloc_slot = '0;
+    for (int s = WR_OUTSTANDING - 1; s >= 0; s--) begin
+      if (wslot_free_q[s]) begin
+        alloc_slot = WSLOT_W'(s);
+      end
+    end
+  end
+
+  assign aw_issue = bq_valid && (|wslot_free_q) && aw_skid_ready && wlen_ready;
+  assign bq_ready = aw_issue;
+
+  always_comb begin
+    aw_d.id   = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
+    aw_d.addr = bq.addr;
+    aw_d.len  = AXI_LEN_W'(bq.len);
+    aw_d.size = 3'(BEAT_LOG2);
+  end
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_axi_ax_t))
+  ) u_aw_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_issue),
+      .in_ready_o (aw_skid_ready),
+      .in_data_i  (aw_d),
+      .out_valid_o(aw_valid_o),
+      .out_ready_i(aw_ready_i),
+      .out_data_o (aw_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wslot_free_q <= '1;
+    end else begin
+      if (aw_issue) begin
+        wslot_free_q[alloc_slot] <= 1'b0;
+      end
+      if (b_fire) begin
+        wslot_free_q[b_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_issue) begin
+      wslot_job_q[alloc_slot] <= bq.job;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // W: beats of issued bursts in AW order; WLAST from the burst length.
+  // ---------------------------------------------------------------------------------------------
+  logic                   wlen_valid;
+  logic [BURST_LEN_W-1:0] wlen_head;
+  logic [BURST_LEN_W-1:0] wbeat_q;
+  logic                   w_fire;
+
+  hce_sync_fifo #(
+      .WIDTH(BURST_LEN_W),
+      .DEPTH(WR_OUTSTANDING)
+  ) u_wlen_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_issue),
+      .in_ready_o (wlen_ready),
+      .in_data_i  (bq.len),
+      .out_valid_o(wlen_valid),
+      .out_ready_i(w_fire && w_last_o),
+      .out_data_o (wlen_head),
+      .count_o    ()
+  );
+
+  assign w_valid_o = wb_valid && wlen_valid;
+  assign w_data_o  = wb_data;
+  assign w_strb_o  = wb_strb;
+  assign w_last_o  = (wbeat_q == wlen_head);
+  assign w_fire    = w_valid_o && w_ready_i;
+  assign wb_ready  = w_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbeat_q <= '0;
+    end else if (w_fire) begin
+      wbeat_q <= w_last_o ? '0 : wbeat_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // B
+  // ---------------------------------------------------------------------------------------------
+  assign b_ready_o = 1'b1;
+  assign b_fire    = b_valid_i;
+  assign b_slot    = b_i.id[WSLOT_W-1:0];
+  assign b_job     = wslot_job_q[b_slot];
+  assign b_err     = b_i.resp[1];
+
+  // ---------------------------------------------------------------------------------------------
+  // Job completion: STATUS received and no burst of the job waiting for BRESP.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned j = 0; j < NUM_JOBS; j++) begin
+      cpl_req[j] = jpend_q[j] && (jcnt_q[j] == '0);
+    end
+  end
+
+  assign cpl_go = cpl_skid_ready && (|cpl_req);
+
+  hce_rr_arb #(
+      .N(NUM_JOBS)
+  ) u_cpl_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (cpl_req),
+      .accept_i (cpl_go),
+      .gnt_o    (cpl_gnt),
+      .gnt_idx_o(cpl_idx)
+  );
+
+  always_comb begin
+    cpl_d.job_id     = JOB_ID_W'(cpl_idx);
+    cpl_d.irq        = jinfo_q[cpl_idx].irq;
+    cpl_d.out_bytes  = jbytes_q[cpl_idx];
+    cpl_d.cpl.queue  = jinfo_q[cpl_idx].queue;
+    cpl_d.cpl.sq_idx = jinfo_q[cpl_idx].sq_idx;
+    cpl_d.cpl.tag    = jinfo_q[cpl_idx].tag;
+    cpl_d.cpl.status = jwerr_q[cpl_idx] ? ST_WRITE_BUS : jst_q[cpl_idx];
+    cpl_d.cpl.detail = jdet_q[cpl_idx];
+  end
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_job_cpl_t))
+  ) u_cpl_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cpl_go),
+      .in_ready_o (cpl_skid_ready),
+      .in_data_i  (cpl_d),
+      .out_valid_o(job_cpl_valid_o),
+      .out_ready_i(job_cpl_ready_i),
+      .out_data_o (job_cpl_o)
+  );
+
+  // Fields observed only by the bound checkers, job-id bits above the window size, and the
+  // out_len field (the engine's concern: the write DMA writes what the engine sends).
+  logic unused_wdma;
+  assign unused_wdma = ^{cpl_gnt, b_i.resp[0], b_i.id, jt_wr_entry_i.out_len, jt_wr_job_id_i,
+                        close_job, b_job};
+
+endmodule
