@@ -1,0 +1,335 @@
+Register map
+============
+
+The CSR block (``hce_csr``) is an AXI4-Lite subordinate with 32-bit data and a 14-bit byte
+address (16 KiB). All registers are 32-bit words; the two low address bits are ignored. This
+page lists every register exactly as implemented, with its access type and reset value.
+
+Access types and responses
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. A write answers **SLVERR** and changes nothing.
+   * - RW
+     - Read and write. Writes honour the byte strobes; bits that are not implemented read 0
+       and ignore writes.
+   * - RW1C
+     - Read; writing 1 to a bit clears it, writing 0 leaves it. A set event in the same cycle
+       as the clear wins (the bit stays set).
+   * - WO
+     - Write only; reads return 0 with OKAY.
+   * - WC
+     - Read; any write (any data) clears the register.
+   * - FWD
+     - Forwarded to the engine domain over the CSR crossing; data and response (OKAY or
+       SLVERR) come from the engine-domain register block.
+
+An offset that is neither a register below nor forwarded answers **SLVERR** (reads return 0,
+writes have no effect). Per-queue blocks of queues at or above ``NUM_QUEUES`` are unmapped.
+
+Forwarded ranges: ``0x544`` to ``0x58B`` (``KEY_ZEROIZE``, ``KEY_STATUS``, ``KEY_PENDING``,
+``CTX_INVALIDATE``, ``CTX_VALID_LO``, ``CTX_VALID_HI`` and the words between them) and every
+offset at or above ``0x800`` (``ENG_REG_BASE``). One forwarded access is outstanding at a time;
+the read and write paths are otherwise independent (a forwarded read does not delay local
+writes and vice versa).
+
+Timing: a local access answers 2 cycles after its address (and data) handshake; the block
+sustains one read and one write per cycle.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48434531
+     - [31:0] "HCE1"
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:16] major 1, [15:0] minor 0
+   * - 0x008
+     - CFG0
+     - RO
+     - parameters
+     - [7:0] NUM_CORES, [15:8] NUM_QUEUES, [23:16] NUM_CONTEXTS, [31:24] NUM_KEYS
+   * - 0x00C
+     - CFG1
+     - RO
+     - parameters
+     - [7:0] AXI data bytes (AXI_DATA_W / 8), [15:8] RD_OUTSTANDING, [23:16] WR_OUTSTANDING,
+       [31:24] PREFETCH_PER_QUEUE
+   * - 0x010
+     - CFG2
+     - RO
+     - parameters
+     - [15:0] RD_BUF_BYTES, [23:16] TREE_STACK_ENTRIES, [31:24] DISPATCH_WINDOW
+   * - 0x014
+     - CFG3
+     - RO
+     - 0x00003006
+     - [7:0] AXI ID width (6), [15:8] address width (48)
+   * - 0x020
+     - CTRL
+     - RW
+     - 0x00000000
+     - [0] engine enable (queues launch jobs only while set)
+   * - 0x024
+     - STATUS
+     - RO
+     - --
+     - [0] idle: no descriptor read, job, reservation or engine abort pending in the queue
+       manager
+   * - 0x040
+     - INTR_RAW
+     - RW1C
+     - 0x00000000
+     - [NUM_QUEUES-1:0] CQ interrupt of queue q (set by the completion writer after a record
+       with the irq flag), [16] error (set when an error record reaches the error log, also
+       when it is dropped on overflow)
+   * - 0x044
+     - INTR_MASK
+     - RW
+     - 0x00000000
+     - same bits as INTR_RAW; 1 = enabled
+   * - 0x048
+     - INTR_STATUS
+     - RO
+     - 0x00000000
+     - INTR_RAW & INTR_MASK; bit q drives ``irq_cq_o[q]``, bit 16 drives ``irq_err_o``
+       (both registered, one cycle after the status)
+
+For the Datacenter-RoT build CFG0..CFG2 read 0x10400804, 0x04081010 and 0x10401000; for the
+Secure-boot build 0x02040201, 0x04020208 and 0x04400200.
+
+Per-queue registers
+-------------------
+
+Queue q occupies ``0x100 + q * 0x40`` to ``0x13F + q * 0x40``; offsets below are within the
+block. Offsets 0x30 to 0x3C of each block are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 14 52
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x00
+     - SQ_BASE_LO
+     - RW
+     - 0x00000000
+     - [31:6] SQ base address bits 31:6; [5:0] read 0 (64-byte aligned)
+   * - 0x04
+     - SQ_BASE_HI
+     - RW
+     - 0x00000000
+     - [15:0] SQ base address bits 47:32; [31:16] read 0
+   * - 0x08
+     - CQ_BASE_LO
+     - RW
+     - 0x00000000
+     - [31:4] CQ base address bits 31:4; [3:0] read 0 (16-byte aligned)
+   * - 0x0C
+     - CQ_BASE_HI
+     - RW
+     - 0x00000000
+     - [15:0] CQ base address bits 47:32
+   * - 0x10
+     - SIZE
+     - RW
+     - 0x00000202
+     - [3:0] log2 of the SQ entries, [11:8] log2 of the CQ entries. A written value below 2
+       is stored as 2 and above 12 as 12 (4 to 4096 entries); the read returns the stored
+       value.
+   * - 0x14
+     - SQ_TAIL
+     - RW
+     - 0x00000000
+     - [11:0] doorbell: software producer index; the queue manager fetches descriptors up to
+       it (entries from SQ_HEAD to SQ_TAIL - 1 are submitted)
+   * - 0x18
+     - SQ_HEAD
+     - RO
+     - 0x00000000
+     - [11:0] next SQ index the queue manager hands to launch; entries before it are no
+       longer read and may be reused by software
+   * - 0x1C
+     - CQ_HEAD
+     - RW
+     - 0x00000000
+     - [11:0] software consumer index of the CQ
+   * - 0x20
+     - CQ_TAIL
+     - RO
+     - 0x00000000
+     - [11:0] CQ producer index (completion writer)
+   * - 0x24
+     - CTRL
+     - RW
+     - 0x00000100
+     - [0] enable, [1] halt policy (1 = HALT on error, 0 = CONTINUE), [15:8] WRR weight
+       (accepted launches per turn; 0 acts as 1)
+   * - 0x28
+     - STATUS
+     - RO
+     - 0x00000002
+     - [0] halted, [1] idle (no job in flight and SQ head equal to SQ_TAIL), [15:8] jobs in
+       flight
+   * - 0x2C
+     - CMD
+     - WO
+     - --
+     - [0] restart (leave HALT; ignored while an abort is in progress), [1] abort (complete
+       every queued and prefetched descriptor ABORTED and ask the engine to end the queue's
+       running jobs; the queue is halted when done). Both bits may be set in one write.
+       Restart once STATUS shows no job in flight: an error completion of a job launched
+       before the halt (ABORTED included) applies the HALT policy again when it arrives.
+
+Queue rules: clearing CTRL.enable resets the queue's ring state in the queue manager once its
+descriptor reads have returned (SQ head 0, prefetched descriptors dropped, HALT and abort
+cleared); jobs in flight still complete. Software sets SQ_TAIL and CQ_HEAD to 0 (and the
+completion writer's CQ tail is 0) before enabling a queue again. Ring bases and sizes may be
+changed only while the queue is disabled.
+
+RAS registers
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x400
+     - ERRLOG_STATUS
+     - RO
+     - 0x00000000
+     - [7:0] records in the log (0..16), [8] overflow: a record was dropped because the log
+       was full
+   * - 0x404
+     - ERRLOG_DATA0
+     - RO
+     - 0x00000000
+     - head record: [7:0] status, [11:8] RAM id, [14:12] queue; 0 when the log is empty
+   * - 0x408
+     - ERRLOG_DATA1
+     - RO
+     - 0x00000000
+     - head record: [31:0] tag
+   * - 0x40C
+     - ERRLOG_DATA2
+     - RO
+     - 0x00000000
+     - head record: [15:0] SQ index, [31:16] RAM address, slot or detail
+   * - 0x410
+     - ERRLOG_POP
+     - WO
+     - --
+     - any write removes the head record (none if empty); a write with bit 8 set also clears
+       the overflow flag
+   * - 0x420 + 4r
+     - CORR_CNT[r]
+     - WC
+     - 0x00000000
+     - RAM id r = 0..5 (read buffer, descriptor buffer, context store, key store, node stacks,
+       state-bank parity): [15:0] corrected events, [31:16] uncorrectable events; both
+       saturate at 0xFFFF; any write clears both
+   * - 0x460
+     - INJECT
+     - RW
+     - 0x00000000
+     - [3:0] target RAM id, [4] double (flip bit a and bit b), [5] arm, [9:8] core (engine
+       RAMs with one instance per core). Arm clears when the target reports that the flip was
+       written; a write in the same cycle wins.
+   * - 0x464
+     - INJECT_BITS
+     - RW
+     - 0x00000000
+     - [7:0] bit a, [15:8] bit b: code-word bit indexes (state bank: bit a = lane, bit b = bit)
+   * - 0x468
+     - SCRUB_CTRL
+     - RW
+     - 0x01000000
+     - [0] scrub enable, [31:16] scrub interval (eclk cycles between scrub accesses, used by
+       the engine-domain scrubbers)
+
+Key registers
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x500 + 4w
+     - KEY_DATA[w]
+     - WO
+     - 0x00000000
+     - w = 0..15: key bytes 4w..4w+3 (byte 4w in bits 7:0). Never readable (reads 0).
+   * - 0x540
+     - KEY_CTRL
+     - WO
+     - --
+     - [7:0] slot, [14:8] length in bytes, [23:16] policy (``hce_key_policy_t``), [31] commit.
+       A write with commit offers the key to the key store; KEY_DATA is cleared when the key
+       store takes it. While a key is offered, writes to KEY_DATA and KEY_CTRL wait (their
+       write response is delayed; later writes queue behind them).
+   * - 0x544
+     - KEY_ZEROIZE
+     - FWD
+     - --
+     - [7:0] slot, [31] go
+   * - 0x548
+     - KEY_STATUS
+     - FWD
+     - --
+     - [15:0] slot valid
+   * - 0x54C
+     - KEY_PENDING
+     - FWD
+     - --
+     - [15:0] zeroize pending
+   * - 0x580
+     - CTX_INVALIDATE
+     - FWD
+     - --
+     - [7:0] slot, [31] go
+   * - 0x584
+     - CTX_VALID_LO
+     - FWD
+     - --
+     - context slot valid bits 31:0
+   * - 0x588
+     - CTX_VALID_HI
+     - FWD
+     - --
+     - context slot valid bits 63:32
+
+The forwarded registers and the engine window (0x800 and above) are defined by the engine-domain
+register block; the CSR block only carries the accesses.

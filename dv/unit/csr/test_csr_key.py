@@ -1,0 +1,66 @@
+"""hce_csr key load: KEY_DATA and KEY_CTRL are write-only (read zero); a KEY_CTRL write with
+commit offers slot, length, policy and the 16 key words on key_load_o (zeroize 0) and holds them
+while key_load_ready_i is low; a key write meanwhile is held back (no B) while the read path
+still answers; after the transfer the key words are cleared; KEY_CTRL without commit loads
+nothing."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+from csr_tb import OKAY, CsrTb
+
+
+def key_load(dut):
+    v = int(dut.key_load_o.value)
+    return {"zeroize": v >> 535 & 1, "slot": v >> 527 & 0xFF, "len": v >> 520 & 0x7F,
+            "policy": v >> 512 & 0xFF, "key": v & ((1 << 512) - 1)}
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_csr_key(dut):
+    rng = random.Random(0xC5_0006)
+    tb = CsrTb(dut)
+    await tb.start()
+    for rnd in range(3):
+        words = [rng.getrandbits(32) for _ in range(16)]
+        for w, value in enumerate(words):
+            assert await tb.wr(0x500 + 4 * w, value) == OKAY
+            got, resp = await tb.rd(0x500 + 4 * w)
+            assert (got, resp) == (0, OKAY), "key data readable"
+        slot, length, policy = rng.randrange(16), rng.randrange(1, 65), rng.getrandbits(8)
+        assert await tb.wr(0x540, slot | length << 8 | policy << 16) == OKAY  # no commit
+        await ClockCycles(dut.clk_i, 3)
+        assert int(dut.key_load_valid_o.value) == 0, "key offered without commit"
+        assert await tb.wr(0x540, slot | length << 8 | policy << 16 | 1 << 31) == OKAY
+        got, _ = await tb.rd(0x540)
+        assert got == 0, "KEY_CTRL readable"
+        await ReadOnly()
+        assert int(dut.key_load_valid_o.value) == 1, "no key offered after commit"
+        want = sum(v << (32 * i) for i, v in enumerate(words))
+        assert key_load(dut) == {"zeroize": 0, "slot": slot, "len": length, "policy": policy,
+                                 "key": want}, "key_load_o payload"
+        # a key write while the load is offered waits; reads go on
+        extra = rng.getrandbits(32)
+        task = cocotb.start_soon(tb.wr(0x500, extra))
+        await ClockCycles(dut.clk_i, 20)
+        assert not task.done(), "key write completed while the load was offered"
+        got, resp = await tb.rd(0x000)
+        assert resp == OKAY and got == 0x4843_4531, "read path blocked by the key write"
+        assert key_load(dut)["key"] == want, "payload changed while offered"
+        await FallingEdge(dut.clk_i)
+        dut.key_load_ready_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.key_load_ready_i.value = 0
+        assert await task == OKAY
+        await ClockCycles(dut.clk_i, 2)
+        assert int(dut.key_load_valid_o.value) == 0, "key still offered after the transfer"
+        # the words were cleared at the transfer; the held write landed after it
+        assert await tb.wr(0x540, 1 << 31) == OKAY
+        await ReadOnly()
+        assert key_load(dut)["key"] == extra, "key words not cleared after the transfer"
+        await FallingEdge(dut.clk_i)
+        dut.key_load_ready_i.value = 1
+        await FallingEdge(dut.clk_i)
+        dut.key_load_ready_i.value = 0

@@ -1,0 +1,54 @@
+"""hce_qm abort: queue 0 has a deep backlog behind a slow engine; an abort makes every queued
+and prefetched descriptor complete ABORTED (each SQ index once, after at most the launch
+pipeline's jobs), sends eng_abort with the queue's bit once no job of it is left in the launch
+stage, and leaves the queue halted; queue 1 is unaffected. Restart and new doorbells run
+normally. An abort of an empty queue only halts it and sends eng_abort."""
+
+import cocotb
+
+import qm_model as m
+from qm_config import PARAMS
+from qm_tb import QmTb, enable_all, valid_descs
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_qm_abort(dut):
+    tb = QmTb(dut, 0xB0_0009, **PARAMS)
+    tb.p_job_ready = 0.1
+    await tb.start()
+    enable_all(tb, [0, 1], sq_log2=6)
+    q0, q1 = tb.queues[0], tb.queues[1]
+    tb.submit(0, valid_descs(tb, 40, 0))
+    q1.feed = valid_descs(tb, 40, 1 << 16)
+    await tb.run_until(lambda: q0.next_out >= 6, 20000, "queue 0 running")
+    cut = q0.next_out
+    tb.abort(0)
+    t_abort = tb.cycle + 1
+    await tb.run_until(lambda: q0.done == 40 and q1.done == 40, 40000, "abort drains")
+    after = [st for c, st in q0.outputs if c > t_abort]
+    normal = sum(1 for st in after if st != m.ST_ABORTED)
+    aborted = sum(1 for st in after if st == m.ST_ABORTED)
+    dut._log.info("after abort: %d normal, %d aborted", normal, aborted)
+    assert normal <= 4, f"{normal} jobs launched after the abort"
+    assert aborted >= 40 - cut - 4 - normal, "too few ABORTED completions"
+    assert all(st != m.ST_ABORTED for _, st in q1.outputs), "queue 1 saw ABORTED"
+    assert tb.halted(0) == 1, "queue 0 not halted after the abort"
+    assert any(mask & 1 for _, mask in tb.eng_aborts), "no eng_abort for queue 0"
+    assert all(mask == 1 for _, mask in tb.eng_aborts), f"eng_abort masks {tb.eng_aborts}"
+    t_eng = tb.eng_aborts[0][0]
+    late = [c for c, st in q0.outputs if c > t_abort and st != m.ST_ABORTED and c >= t_eng]
+    assert not late, f"eng_abort at {t_eng} before jobs granted earlier left (at {late})"
+    # restart and continue
+    q0.abort_cut = None
+    tb.restart(0)
+    await tb.run(3)
+    tb.submit(0, valid_descs(tb, 10, 0x100))
+    await tb.run_until(lambda: q0.done == 50, 20000, "queue 0 after restart")
+    assert all(st == m.ST_OK for _, st in q0.outputs[-10:]), "restarted queue not normal"
+    # abort of an empty queue
+    n_aborts = len(tb.eng_aborts)
+    tb.abort(1)
+    await tb.run(50)
+    assert tb.halted(1) == 1, "empty queue not halted by abort"
+    assert len(tb.eng_aborts) == n_aborts + 1, "no eng_abort for the empty queue"
+    tb.check_all_done()

@@ -1,0 +1,35 @@
+"""hce_qm job ids: with long-running jobs on every queue the number of jobs in flight reaches
+DISPATCH_WINDOW and never exceeds it, no id is handed out twice (scoreboard), ids come back in
+any order, and inflight_o per queue equals the model's count of launched and not yet freed jobs
+at every sampled cycle."""
+
+import cocotb
+
+from qm_config import PARAMS
+from qm_tb import QmTb, enable_all, valid_descs
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_qm_job_ids(dut):
+    tb = QmTb(dut, 0xB0_000A, **PARAMS)
+    tb.job_latency = (100, 400)
+    tb.p_job_ready = 0.9
+    await tb.start()
+    enable_all(tb, sq_log2=5)
+    for q in range(tb.nq):
+        tb.queues[q].feed = valid_descs(tb, 25, q << 16)
+    checks = 0
+    prev = None
+    while not tb.all_done():
+        await tb.step()
+        assert tb.cycle < 200000, "watchdog: job-id traffic"
+        # the model's count after a sample is what the DUT shows one cycle later
+        if prev is not None:
+            for q in range(tb.nq):
+                assert tb.inflight(q) == prev[q], \
+                    f"queue {q}: inflight_o {tb.inflight(q)} != {prev[q]}"
+            checks += 1
+        prev = [sum(1 for (qq, _, _, _) in tb.jobs.values() if qq == q) for q in range(tb.nq)]
+    tb.check_all_done()
+    assert tb.max_inflight == tb.window, f"max in flight {tb.max_inflight} != {tb.window}"
+    assert checks > 100

@@ -1,0 +1,267 @@
+// hce_csr: CSR block (aclk). AXI4-Lite 32-bit subordinate with the register map of hce_pkg.
+// Function : hce_csr_axil (front end: skid buffers, B/R registers, forwarding of engine-domain
+//            offsets over csr_req/csr_rsp), hce_csr_regs (global, per-queue, interrupt and
+//            key-load registers) and hce_ras (error log, ECC counters, injection, scrub
+//            control, instantiated here). Responses: SLVERR for an unmapped offset (read data
+//            zero) and for a write to a read-only register (no effect); write-only registers
+//            read as zero with OKAY. Forwarded: REG_KEY_ZEROIZE..REG_CTX_VALID_HI and every
+//            offset >= ENG_REG_BASE; their response comes from the engine domain.
+// Latency  : local read and write 2 cycles from the address (and data) handshake to R / B;
+//            one read and one write per cycle sustained.
+// Handshake: AXI4-Lite; csr_req, key_load and ras_evt valid/ready; err_rec and ras_evt always
+//            ready; QM and CSR pulses single-cycle.
+module hce_csr
+  import hce_pkg::*;
+#(
+    parameter int unsigned NUM_QUEUES         = 8,
+    parameter int unsigned NUM_CORES          = 4,
+    parameter int unsigned NUM_CONTEXTS       = 64,
+    parameter int unsigned NUM_KEYS           = 16,
+    parameter int unsigned AXI_DATA_W         = 128,
+    parameter int unsigned RD_OUTSTANDING     = 16,
+    parameter int unsigned RD_BUF_BYTES       = 4096,
+    parameter int unsigned WR_OUTSTANDING     = 8,
+    parameter int unsigned PREFETCH_PER_QUEUE = 4,
+    parameter int unsigned TREE_STACK_ENTRIES = 64,
+    parameter int unsigned DISPATCH_WINDOW    = 16
+) (
+    input  logic                            clk_i,                         // aclk
+    input  logic                            rst_ni,                        // reset
+    // AXI4-Lite subordinate
+    input  logic                            s_axil_awvalid_i,              // AW valid
+    output logic                            s_axil_awready_o,              // AW ready
+    input  logic          [ CSR_ADDR_W-1:0] s_axil_awaddr_i,               // AW address
+    input  logic          [            2:0] s_axil_awprot_i,               // AW protection
+    input  logic                            s_axil_wvalid_i,               // W valid
+    output logic                            s_axil_wready_o,               // W ready
+    input  logic          [           31:0] s_axil_wdata_i,                // W data
+    input  logic          [            3:0] s_axil_wstrb_i,                // W strobes
+    output logic                            s_axil_bvalid_o,               // B valid
+    input  logic                            s_axil_bready_i,               // B ready
+    output logic          [            1:0] s_axil_bresp_o,                // B response
+    input  logic                            s_axil_arvalid_i,              // AR valid
+    output logic                            s_axil_arready_o,              // AR ready
+    input  logic          [ CSR_ADDR_W-1:0] s_axil_araddr_i,               // AR address
+    input  logic          [            2:0] s_axil_arprot_i,               // AR protection
+    output logic                            s_axil_rvalid_o,               // R valid
+    input  logic                            s_axil_rready_i,               // R ready
+    output logic          [           31:0] s_axil_rdata_o,                // R data
+    output logic          [            1:0] s_axil_rresp_o,                // R response
+    // Queue manager
+    output hce_qcfg_t                       qcfg_o          [NUM_QUEUES],  // queue config
+    output logic          [ NUM_QUEUES-1:0] sq_tail_wr_o,                  // doorbell
+    output logic          [ NUM_QUEUES-1:0] cq_head_wr_o,                  // CQ head
+    output logic          [ NUM_QUEUES-1:0] restart_o,                     // restart
+    output logic          [ NUM_QUEUES-1:0] abort_o,                       // abort
+    output logic                            eng_enable_o,                  // enable
+    input  logic          [ RING_IDX_W-1:0] sq_head_i       [NUM_QUEUES],  // SQ heads
+    input  logic          [ NUM_QUEUES-1:0] halted_i,                      // halted
+    input  logic          [            7:0] inflight_i      [NUM_QUEUES],  // in flight
+    input  logic                            idle_i,                        // idle
+    // Completion writer
+    input  logic          [ RING_IDX_W-1:0] cq_tail_i       [NUM_QUEUES],  // CQ tails
+    input  logic          [ NUM_QUEUES-1:0] cq_irq_i,                      // CQ irq
+    input  logic                            err_rec_valid_i,               // record
+    output logic                            err_rec_ready_o,               // ready
+    input  hce_err_rec_t                    err_rec_i,                     // record
+    // CSR crossing
+    output logic                            csr_req_valid_o,               // request
+    input  logic                            csr_req_ready_i,               // ready
+    output hce_csr_req_t                    csr_req_o,                     // payload
+    input  logic                            csr_rsp_valid_i,               // response
+    output logic                            csr_rsp_ready_o,               // ready
+    input  hce_csr_rsp_t                    csr_rsp_i,                     // payload
+    // Key load
+    output logic                            key_load_valid_o,              // valid
+    input  logic                            key_load_ready_i,              // ready
+    output hce_key_load_t                   key_load_o,                    // key
+    // Interrupts
+    output logic          [ NUM_QUEUES-1:0] irq_cq_o,                      // per CQ
+    output logic                            irq_err_o,                     // error
+    // RAS
+    input  hce_ecc_evt_t                    rdbuf_evt_i,                   // RAM event
+    input  hce_ecc_evt_t                    descbuf_evt_i,                 // RAM event
+    input  logic                            ras_evt_valid_i,               // engine event
+    output logic                            ras_evt_ready_o,               // ready
+    input  hce_ras_evt_t                    ras_evt_i,                     // event
+    output hce_ecc_inj_t  [NUM_RAM_IDS-1:0] inj_o,                         // injection
+    output logic          [  CORE_ID_W-1:0] inj_core_o,                    // target core
+    input  logic          [NUM_RAM_IDS-1:0] inj_fired_i,                   // applied
+    output logic                            scrub_en_o,                    // scrub on
+    output logic          [           15:0] scrub_interval_o               // interval
+);
+
+  if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
+    $error("hce_csr: NUM_QUEUES must be 1 to 8");
+  end
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_csr: NUM_CORES must be 1 to 4");
+  end
+  if (NUM_CONTEXTS < 4 || NUM_CONTEXTS > MAX_CONTEXTS) begin : gen_err_contexts
+    $error("hce_csr: NUM_CONTEXTS must be 4 to 64");
+  end
+  if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
+    $error("hce_csr: NUM_KEYS must be 2 to 16");
+  end
+  if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
+    $error("hce_csr: AXI_DATA_W must be 64 or 128");
+  end
+  if (RD_OUTSTANDING < 2 || RD_OUTSTANDING > MAX_RD_OUTSTANDING ||
+      (RD_OUTSTANDING & (RD_OUTSTANDING - 1)) != 0) begin : gen_err_rd_outstanding
+    $error("hce_csr: RD_OUTSTANDING must be a power of 2 from 2 to 16");
+  end
+  if (RD_BUF_BYTES < 512 || RD_BUF_BYTES > 4096) begin : gen_err_rd_buf
+    $error("hce_csr: RD_BUF_BYTES must be 512 to 4096");
+  end
+  if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > MAX_WR_OUTSTANDING) begin : gen_err_wr_outstanding
+    $error("hce_csr: WR_OUTSTANDING must be 2 to 8");
+  end
+  if (PREFETCH_PER_QUEUE != 4) begin : gen_err_prefetch
+    $error("hce_csr: PREFETCH_PER_QUEUE must be 4");
+  end
+  if (TREE_STACK_ENTRIES != 64) begin : gen_err_stack
+    $error("hce_csr: TREE_STACK_ENTRIES must be 64");
+  end
+  if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
+    $error("hce_csr: DISPATCH_WINDOW must be 4 to 16");
+  end
+
+  logic                  reg_wr_valid;
+  logic [CSR_ADDR_W-1:0] reg_wr_addr;
+  logic [          31:0] reg_wr_data;
+  logic [           3:0] reg_wr_strb;
+  logic                  reg_wr_stall;
+  logic                  reg_wr_err;
+  logic [CSR_ADDR_W-1:0] reg_rd_addr;
+  logic [          31:0] reg_rd_data;
+  logic                  reg_rd_err;
+  logic                  regs_wr_hit;
+  logic                  regs_wr_ro;
+  logic                  regs_rd_hit;
+  logic [          31:0] regs_rd_data;
+  logic                  ras_wr_hit;
+  logic                  ras_wr_ro;
+  logic                  ras_rd_hit;
+  logic [          31:0] ras_rd_data;
+  logic                  ras_wr_valid;
+  logic                  err_irq;
+
+  hce_csr_axil u_axil (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .reg_wr_valid_o  (reg_wr_valid),
+      .reg_wr_addr_o   (reg_wr_addr),
+      .reg_wr_data_o   (reg_wr_data),
+      .reg_wr_strb_o   (reg_wr_strb),
+      .reg_wr_stall_i  (reg_wr_stall),
+      .reg_wr_err_i    (reg_wr_err),
+      .reg_rd_addr_o   (reg_rd_addr),
+      .reg_rd_data_i   (reg_rd_data),
+      .reg_rd_err_i    (reg_rd_err),
+      .csr_req_valid_o (csr_req_valid_o),
+      .csr_req_ready_i (csr_req_ready_i),
+      .csr_req_o       (csr_req_o),
+      .csr_rsp_valid_i (csr_rsp_valid_i),
+      .csr_rsp_ready_o (csr_rsp_ready_o),
+      .csr_rsp_i       (csr_rsp_i)
+  );
+
+  hce_csr_regs #(
+      .NUM_QUEUES        (NUM_QUEUES),
+      .NUM_CORES         (NUM_CORES),
+      .NUM_CONTEXTS      (NUM_CONTEXTS),
+      .NUM_KEYS          (NUM_KEYS),
+      .AXI_DATA_W        (AXI_DATA_W),
+      .RD_OUTSTANDING    (RD_OUTSTANDING),
+      .RD_BUF_BYTES      (RD_BUF_BYTES),
+      .WR_OUTSTANDING    (WR_OUTSTANDING),
+      .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
+      .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+  ) u_regs (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (reg_wr_valid),
+      .wr_addr_i       (reg_wr_addr),
+      .wr_data_i       (reg_wr_data),
+      .wr_strb_i       (reg_wr_strb),
+      .wr_hit_o        (regs_wr_hit),
+      .wr_ro_o         (regs_wr_ro),
+      .wr_stall_o      (reg_wr_stall),
+      .rd_addr_i       (reg_rd_addr),
+      .rd_hit_o        (regs_rd_hit),
+      .rd_data_o       (regs_rd_data),
+      .qcfg_o          (qcfg_o),
+      .sq_tail_wr_o    (sq_tail_wr_o),
+      .cq_head_wr_o    (cq_head_wr_o),
+      .restart_o       (restart_o),
+      .abort_o         (abort_o),
+      .eng_enable_o    (eng_enable_o),
+      .sq_head_i       (sq_head_i),
+      .halted_i        (halted_i),
+      .inflight_i      (inflight_i),
+      .idle_i          (idle_i),
+      .cq_tail_i       (cq_tail_i),
+      .cq_irq_i        (cq_irq_i),
+      .err_irq_i       (err_irq),
+      .key_load_valid_o(key_load_valid_o),
+      .key_load_ready_i(key_load_ready_i),
+      .key_load_o      (key_load_o),
+      .irq_cq_o        (irq_cq_o),
+      .irq_err_o       (irq_err_o)
+  );
+
+  // The RAS block never stalls; a write held back by the key registers is not a RAS write.
+  assign ras_wr_valid = reg_wr_valid && !reg_wr_stall;
+
+  hce_ras u_ras (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (ras_wr_valid),
+      .wr_addr_i       (reg_wr_addr),
+      .wr_data_i       (reg_wr_data),
+      .wr_strb_i       (reg_wr_strb),
+      .wr_hit_o        (ras_wr_hit),
+      .wr_ro_o         (ras_wr_ro),
+      .rd_addr_i       (reg_rd_addr),
+      .rd_hit_o        (ras_rd_hit),
+      .rd_data_o       (ras_rd_data),
+      .err_rec_valid_i (err_rec_valid_i),
+      .err_rec_ready_o (err_rec_ready_o),
+      .err_rec_i       (err_rec_i),
+      .err_irq_o       (err_irq),
+      .rdbuf_evt_i     (rdbuf_evt_i),
+      .descbuf_evt_i   (descbuf_evt_i),
+      .ras_evt_valid_i (ras_evt_valid_i),
+      .ras_evt_ready_o (ras_evt_ready_o),
+      .ras_evt_i       (ras_evt_i),
+      .inj_o           (inj_o),
+      .inj_core_o      (inj_core_o),
+      .inj_fired_i     (inj_fired_i),
+      .scrub_en_o      (scrub_en_o),
+      .scrub_interval_o(scrub_interval_o)
+  );
+
+  assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit) || (regs_wr_hit && regs_wr_ro) ||
+                       (ras_wr_hit && ras_wr_ro);
+  assign reg_rd_err = !(regs_rd_hit || ras_rd_hit);
+  assign reg_rd_data = regs_rd_hit ? regs_rd_data : ras_rd_data;
+
+endmodule

@@ -1,0 +1,152 @@
+// hce_qm_decode: descriptor decode and validation of the queue manager.
+// Function : checks one descriptor read from the prefetch buffer and builds the launch entry.
+//            Status priority: ABORTED (queue aborting at the grant), DESC_BUS (a beat had
+//            SLVERR or DECERR), DESC_ECC (uncorrectable buffer error), DESC_INVALID (first
+//            failing check, detail code from hce_qm_pkg), else OK (entry is a job). The
+//            checks: every reserved field zero; op known; alg known and allowed for the op
+//            (HASH any, HMAC SHA-2 only, KMAC cSHAKE128/256 only, CHAIN and TREE no cSHAKE);
+//            flags legal; ctx_slot < NUM_CONTEXTS where a context is used; key_slot < NUM_KEYS
+//            for HMAC and KMAC; out_len within the digest size of fixed-output modes;
+//            addresses below 2^ADDR_W; parameter bytes zero except for CHAIN and TREE, and
+//            CHAIN/TREE parameters in range.
+// Latency  : combinational; the caller registers the result (the output FIFO).
+// Handshake: none.
+module hce_qm_decode
+  import hce_pkg::*;
+  import hce_qm_pkg::*;
+#(
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned NUM_KEYS     = 16
+) (
+    input  hce_desc_t     desc_i,    // descriptor (corrected buffer read data)
+    input  hce_qm_meta_t  meta_i,    // grant side information
+    input  logic          uncorr_i,  // uncorrectable error in any word of the descriptor
+    output hce_qm_entry_t entry_o    // decoded launch entry
+);
+
+  localparam int unsigned HI_ADDR_W = 64 - ADDR_W;  // descriptor address bits above ADDR_W
+
+  hce_chain_params_t        chain_params;
+  hce_tree_params_t         tree_params;
+  logic                     op_chain_tree;
+  logic                     op_keyed;
+  logic                     alg_ok_for_op;
+  logic                     xof_capable;
+  logic                     flags_bad;
+  logic                     ctx_used;
+  logic                     fixed_output;
+  logic              [ 7:0] digest_bytes;
+  logic                     out_len_bad;
+  logic                     addr_bad;
+  logic                     chain_bad;
+  logic                     tree_bad;
+  logic                     params_bad;
+  logic              [14:1] fail;  // fail[i]: check with detail code i failed
+  hce_qm_detail_e           detail;
+
+  assign chain_params  = hce_chain_params_t'(desc_i.params);
+  assign tree_params   = hce_tree_params_t'(desc_i.params);
+  assign op_chain_tree = (desc_i.op == OP_CHAIN) || (desc_i.op == OP_TREE);
+  assign op_keyed      = (desc_i.op == OP_HMAC) || (desc_i.op == OP_KMAC);
+  assign digest_bytes  = alg_digest_bytes(desc_i.alg);
+
+  // Algorithm per operation.
+  always_comb begin
+    unique case (desc_i.op)
+      OP_HMAC: alg_ok_for_op = !alg_is_keccak(desc_i.alg);
+      OP_KMAC: alg_ok_for_op = (desc_i.alg == ALG_CSHAKE128) || (desc_i.alg == ALG_CSHAKE256);
+      OP_CHAIN, OP_TREE:
+      alg_ok_for_op = (desc_i.alg != ALG_CSHAKE128) && (desc_i.alg != ALG_CSHAKE256);
+      default: alg_ok_for_op = 1'b1;
+    endcase
+  end
+
+  // Flags: xof only with KMAC; squeeze only for an XOF and never with first; CHAIN and TREE
+  // are one-shot (first and last, no squeeze).
+  assign xof_capable = ((desc_i.op == OP_HASH) && alg_is_xof(
+      desc_i.alg
+  )) || ((desc_i.op == OP_KMAC) && desc_i.flags.xof);
+  assign flags_bad = (desc_i.flags.xof && (desc_i.op != OP_KMAC)) ||
+                     (desc_i.flags.squeeze && (desc_i.flags.first || !xof_capable)) ||
+                     (op_chain_tree && !(desc_i.flags.first && desc_i.flags.last &&
+                                         !desc_i.flags.squeeze));
+
+  // A context is used by every session part that is not one-shot, by a squeeze, and by CHAIN
+  // and TREE (cached prefix midstate).
+  assign ctx_used = op_chain_tree || desc_i.flags.squeeze ||
+                    !(desc_i.flags.first && desc_i.flags.last);
+
+  // Fixed-output modes: everything except XOF algorithms and KMAC (whose L is out_len).
+  assign fixed_output = (desc_i.op != OP_KMAC) && !alg_is_xof(desc_i.alg);
+  assign out_len_bad  = fixed_output &&
+                        ((desc_i.out_len[LEN_W-1:8] != '0) || (desc_i.out_len[7:0] > digest_bytes));
+
+  assign addr_bad = (desc_i.src_addr[63-:HI_ADDR_W] != '0) ||
+                    (desc_i.dst_addr[63-:HI_ADDR_W] != '0) ||
+                    (desc_i.aux_addr[63-:HI_ADDR_W] != '0);
+
+  assign chain_bad = (chain_params.rsvd != '0) || (chain_params.steps == '0) ||
+                     (chain_params.ctr_width == '0) || (chain_params.ctr_width > 8'd4);
+  assign tree_bad = (tree_params.rsvd != '0) || (tree_params.leaf_count == '0) ||
+                    (tree_params.leaf_count > 16'(TREE_LEAVES_MAX)) ||
+                    (tree_params.scratch_addr[63-:HI_ADDR_W] != '0);
+  always_comb begin
+    unique case (desc_i.op)
+      OP_CHAIN: params_bad = chain_bad;
+      OP_TREE:  params_bad = tree_bad;
+      default:  params_bad = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    fail[QM_DET_RSVD_BYTE3]    = desc_i.rsvd0 != '0;
+    fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
+    fail[QM_DET_RSVD_FLAGS]    = desc_i.flags_rsvd != '0;
+    fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
+    fail[QM_DET_OP]            = desc_i.op > OP_TREE;
+    fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);
+    fail[QM_DET_ALG_FOR_OP]    = !alg_ok_for_op;
+    fail[QM_DET_FLAGS]         = flags_bad;
+    fail[QM_DET_CTX_SLOT]      = ctx_used && (desc_i.ctx_slot >= 8'(NUM_CONTEXTS));
+    fail[QM_DET_KEY_SLOT]      = op_keyed && (desc_i.key_slot >= 8'(NUM_KEYS));
+    fail[QM_DET_OUT_LEN]       = out_len_bad;
+    fail[QM_DET_ADDR]          = addr_bad;
+    fail[QM_DET_PARAMS_SET]    = !op_chain_tree && (desc_i.params != '0);
+    fail[QM_DET_PARAMS]        = params_bad;
+  end
+
+  // Lowest failing check.
+  always_comb begin
+    detail = QM_DET_NONE;
+    for (int i = 14; i >= 1; i--) begin
+      if (fail[i]) begin
+        detail = hce_qm_detail_e'(16'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    entry_o         = '0;
+    entry_o.counted = !meta_i.aborted;
+    entry_o.queue   = meta_i.queue;
+    entry_o.sq_idx  = meta_i.sq_idx;
+    entry_o.desc    = desc_i;
+    entry_o.out_len = (desc_i.out_len == '0) ? LEN_W'(digest_bytes) : desc_i.out_len;
+    if (meta_i.aborted) begin
+      entry_o.status = ST_ABORTED;
+    end else if (meta_i.resp[1]) begin
+      entry_o.status = ST_DESC_BUS;
+      entry_o.detail = 16'(meta_i.resp);
+    end else if (uncorr_i) begin
+      entry_o.status = ST_DESC_ECC;
+      entry_o.detail = meta_i.buf_addr;
+    end else if (detail != QM_DET_NONE) begin
+      entry_o.status = ST_DESC_INVALID;
+      entry_o.detail = detail;
+    end else begin
+      entry_o.status = ST_OK;
+      entry_o.is_job = 1'b1;
+    end
+  end
+
+endmodule

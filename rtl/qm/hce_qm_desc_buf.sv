@@ -1,0 +1,138 @@
+// hce_qm_desc_buf: SECDED descriptor prefetch buffer of the queue manager.
+// Function : NUM_QUEUES * PREFETCH_PER_QUEUE descriptor slots (slot = queue * PREFETCH + i).
+//            A descriptor is BEATS = 512 / AXI_DATA_W bus beats; beat b of every slot lives in
+//            bank b (one hce_ecc_ram_2p per beat), so the R channel writes one beat per cycle
+//            and the launch stage reads a whole descriptor in one access. Injection: inj_i is
+//            offered to all banks until the first beat write while armed; that write (in
+//            whichever bank) takes the flip, so one arm corrupts exactly one stored word.
+//            evt_o merges the banks' events (address = slot * BEATS + lowest bank with an
+//            event), registered.
+// Latency  : rd_valid_o, rd_desc_o and rd_uncorr_o 2 cycles after rd_en_i; evt_o 3 cycles.
+//            A beat written in cycle t is readable by a read issued in cycle t+1.
+// Handshake: none; one beat write and one descriptor read per cycle, never to the same slot.
+module hce_qm_desc_buf
+  import hce_pkg::*;
+#(
+    parameter  int unsigned NUM_QUEUES         = 8,
+    parameter  int unsigned PREFETCH_PER_QUEUE = 4,
+    parameter  int unsigned AXI_DATA_W         = 128,
+    localparam int unsigned BEATS              = DESC_W / AXI_DATA_W,
+    localparam int unsigned BEAT_W             = $clog2(BEATS),
+    localparam int unsigned DEPTH              = NUM_QUEUES * PREFETCH_PER_QUEUE,
+    localparam int unsigned SLOT_W             = $clog2(DEPTH)
+) (
+    input  logic                          clk_i,        // clock
+    input  logic                          rst_ni,       // asynchronous reset, active low
+    // Beat write from the R channel
+    input  logic                          wr_valid_i,   // write one beat
+    input  logic         [    SLOT_W-1:0] wr_slot_i,    // descriptor slot
+    input  logic         [    BEAT_W-1:0] wr_beat_i,    // beat index within the descriptor
+    input  logic         [AXI_DATA_W-1:0] wr_data_i,    // beat data
+    // Descriptor read
+    input  logic                          rd_en_i,      // read one descriptor
+    input  logic         [    SLOT_W-1:0] rd_slot_i,    // descriptor slot
+    output logic                          rd_valid_o,   // read data valid
+    output hce_desc_t                     rd_desc_o,    // corrected descriptor
+    output logic                          rd_uncorr_o,  // uncorrectable error in any beat
+    // RAS
+    input  hce_ecc_inj_t                  inj_i,        // injection request
+    output logic                          inj_fired_o,  // injection applied to this cycle's write
+    output hce_ecc_evt_t                  evt_o         // merged error event, registered
+);
+
+  if (BEATS * AXI_DATA_W != DESC_W || BEATS < 2) begin : gen_err_beats
+    $error("hce_qm_desc_buf: AXI_DATA_W must divide the descriptor into at least 2 beats");
+  end
+  if (SLOT_W + BEAT_W > 16) begin : gen_err_addr
+    $error("hce_qm_desc_buf: event address does not fit 16 bits");
+  end
+
+  logic         [BEATS-1:0]                 bank_wr_en;
+  logic         [BEATS-1:0]                 bank_rd_valid;
+  logic         [BEATS-1:0][AXI_DATA_W-1:0] bank_rd_data;
+  logic         [BEATS-1:0]                 bank_fired;
+  hce_ecc_evt_t [BEATS-1:0]                 bank_evt;
+  logic         [BEATS-1:0]                 bank_corr;
+  logic         [BEATS-1:0]                 bank_uncorr;
+  hce_ecc_inj_t                             bank_inj;
+  logic                                     inj_used_q;
+  logic                                     inj_used_d;
+  hce_ecc_evt_t                             evt_q;
+  hce_ecc_evt_t                             evt_d;
+
+  // One injected word per arm: the gate closes at the first beat write while armed and opens
+  // again when the CSR drops arm.
+  always_comb begin
+    bank_inj     = inj_i;
+    bank_inj.arm = inj_i.arm & ~inj_used_q;
+  end
+
+  always_comb begin
+    inj_used_d = inj_used_q;
+    if (!inj_i.arm) begin
+      inj_used_d = 1'b0;
+    end else if (wr_valid_i) begin
+      inj_used_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+    end else begin
+      inj_used_q <= inj_used_d;
+    end
+  end
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_bank
+    assign bank_wr_en[b]  = wr_valid_i && (wr_beat_i == BEAT_W'(b));
+    assign bank_corr[b]   = bank_evt[b].corr;
+    assign bank_uncorr[b] = bank_evt[b].uncorr;
+
+    hce_ecc_ram_2p #(
+        .DATA_W(AXI_DATA_W),
+        .DEPTH (DEPTH)
+    ) u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .wr_en_i    (bank_wr_en[b]),
+        .wr_addr_i  (wr_slot_i),
+        .wr_data_i  (wr_data_i),
+        .rd_en_i    (rd_en_i),
+        .rd_addr_i  (rd_slot_i),
+        .rd_valid_o (bank_rd_valid[b]),
+        .rd_data_o  (bank_rd_data[b]),
+        .inj_i      (bank_inj),
+        .inj_fired_o(bank_fired[b]),
+        .evt_o      (bank_evt[b])
+    );
+  end
+
+  assign rd_valid_o  = &bank_rd_valid;  // banks are read in lockstep
+  assign rd_desc_o   = hce_desc_t'(bank_rd_data);
+  assign rd_uncorr_o = |bank_uncorr;
+  assign inj_fired_o = |bank_fired;
+
+  // Merged event: corrected or uncorrectable in any bank; the address names the lowest bank.
+  always_comb begin
+    evt_d        = evt_q;
+    evt_d.corr   = |bank_corr;
+    evt_d.uncorr = |bank_uncorr;
+    for (int b = BEATS - 1; b >= 0; b--) begin
+      if (bank_corr[b] || bank_uncorr[b]) begin
+        evt_d.addr = 16'({bank_evt[b].addr[SLOT_W-1:0], BEAT_W'(b)});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= evt_d;
+    end
+  end
+
+  assign evt_o = evt_q;
+
+endmodule

@@ -1,0 +1,318 @@
+// hce_qm_launch: arbitration, descriptor read, decode and launch of the queue manager.
+// Function : a weighted round-robin arbiter (hce_wrr_arb, per-queue weight) grants one
+//            requesting queue per cycle while the launch stage has room; the grant reads the
+//            queue's head descriptor from the prefetch buffer, hce_qm_decode validates it and
+//            the entry enters a FIFO of OUT_DEPTH entries. Entries leave in grant order: a
+//            valid descriptor on job_o (with a job id from the free list and the job-table write
+//            in the same cycle), any other on dcpl_o. Grants are issued against a credit count
+//            of OUT_DEPTH, so every buffer read finds a FIFO entry. Job ids: DISPATCH_WINDOW ids,
+//            the next one held in a register until used; cw_job_free returns an id.
+// Latency  : grant in cycle t, buffer data in t+2, entry in the FIFO (and on job_o or dcpl_o)
+//            from t+3. One grant and one launch per cycle.
+// Handshake: job_o and dcpl_o valid/ready, valid and payload held until the transfer;
+//            jt_wr_* has no ready and pulses with the job_o transfer.
+module hce_qm_launch
+  import hce_pkg::*;
+  import hce_qm_pkg::*;
+#(
+    parameter  int unsigned NUM_QUEUES         = 8,
+    parameter  int unsigned NUM_CONTEXTS       = 64,
+    parameter  int unsigned NUM_KEYS           = 16,
+    parameter  int unsigned PREFETCH_PER_QUEUE = 4,
+    parameter  int unsigned DISPATCH_WINDOW    = 16,
+    localparam int unsigned QW                 = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+    localparam int unsigned SLOT_W             = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
+) (
+    input  logic                                             clk_i,                // clock
+    input  logic                                             rst_ni,               // reset
+    // Queue state
+    input  logic            [NUM_QUEUES-1:0][           7:0] weight_i,             // WRR weight
+    input  logic            [NUM_QUEUES-1:0]                 req_i,                // requests
+    input  logic            [NUM_QUEUES-1:0]                 aborting_i,           // aborting
+    input  logic            [NUM_QUEUES-1:0][           1:0] head_resp_i,          // head RRESP
+    input  logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot_i,          // head slot
+    input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] sq_head_i,            // SQ index
+    output logic            [NUM_QUEUES-1:0]                 grant_o,              // granted
+    output logic            [NUM_QUEUES-1:0]                 desc_err_o,           // error cpl
+    output logic            [NUM_QUEUES-1:0]                 job_launch_o,         // job out
+    output logic            [NUM_QUEUES-1:0]                 job_free_o,           // job freed
+    output logic            [NUM_QUEUES-1:0]                 out_done_o,           // entry out
+    output logic                                             busy_o,               // not empty
+    // Prefetch buffer read
+    output logic                                             buf_rd_en_o,          // read
+    output logic            [    SLOT_W-1:0]                 buf_rd_slot_o,        // slot
+    input  logic                                             buf_rd_valid_i,       // data valid
+    input  hce_desc_t                                        buf_rd_desc_i,        // descriptor
+    input  logic                                             buf_rd_uncorr_i,      // ECC error
+    // Job out
+    output logic                                             job_valid_o,          // job valid
+    input  logic                                             job_ready_i,          // job ready
+    output hce_job_t                                         job_o,                // job
+    output logic                                             jt_wr_valid_o,        // table write
+    output logic            [  JOB_ID_W-1:0]                 jt_wr_job_id_o,       // table index
+    output hce_jt_entry_t                                    jt_wr_entry_o,        // table entry
+    // Direct completions
+    output logic                                             dcpl_valid_o,         // valid
+    input  logic                                             dcpl_ready_i,         // ready
+    output hce_direct_cpl_t                                  dcpl_o,               // completion
+    // Job ids returned by the completion writer
+    input  logic                                             cw_job_free_valid_i,  // id free
+    input  logic            [  JOB_ID_W-1:0]                 cw_job_free_id_i      // id
+);
+
+  localparam int unsigned OUT_DEPTH = 4;  // covers the 2-cycle buffer read at full rate
+  localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned WIN = DISPATCH_WINDOW;
+  localparam int unsigned WIN_W = $clog2(WIN);
+
+  // Arbitration
+  logic          [         NUM_QUEUES-1:0]         arb_gnt;
+  logic          [                 QW-1:0]         arb_gnt_idx;
+  logic                                            credit_ok;
+  logic                                            grant_fire;
+  logic          [           CREDIT_W-1:0]         credit_q;
+  logic          [           CREDIT_W-1:0]         credit_d;
+  // Read pipeline
+  hce_qm_meta_t                                    meta_s0;
+  logic                                            valid_s1_q;
+  hce_qm_meta_t                                    meta_s1_q;
+  logic                                            valid_s2_q;
+  hce_qm_meta_t                                    meta_s2_q;
+  hce_qm_entry_t                                   entry_s2;
+  // Output FIFO
+  logic                                            out_valid;
+  logic                                            out_pop;
+  hce_qm_entry_t                                   out_entry;
+  logic                                            fifo_in_ready;
+  logic          [$clog2(OUT_DEPTH+1)-1:0]         fifo_count;
+  logic                                            job_fire;
+  logic                                            dcpl_fire;
+  // Job ids
+  logic          [                WIN-1:0]         id_free_q;  // free ids, excluding next_id_q
+  logic          [                WIN-1:0]         id_free_d;
+  logic          [           JOB_ID_W-1:0]         next_id_q;
+  logic          [           JOB_ID_W-1:0]         next_id_d;
+  logic                                            next_id_valid_q;
+  logic                                            next_id_valid_d;
+  logic          [           JOB_ID_W-1:0]         id_pick;
+  logic          [                WIN-1:0]         id_queue_we;
+  logic          [                WIN-1:0][QW-1:0] id_queue_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Weighted round-robin grant, issued against the launch-stage credits
+  // ---------------------------------------------------------------------------------------------
+  if (NUM_QUEUES > 1) begin : gen_arb
+    hce_wrr_arb #(
+        .N       (NUM_QUEUES),
+        .WEIGHT_W(8)
+    ) u_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (req_i),
+        .weight_i (weight_i),
+        .accept_i (grant_fire),
+        .gnt_o    (arb_gnt),
+        .gnt_idx_o(arb_gnt_idx)
+    );
+  end else begin : gen_single
+    assign arb_gnt     = req_i;
+    assign arb_gnt_idx = '0;
+  end
+
+  assign credit_ok  = (credit_q < CREDIT_W'(OUT_DEPTH));
+  assign grant_fire = credit_ok && (|req_i);
+  assign grant_o    = grant_fire ? arb_gnt : '0;
+
+  always_comb begin
+    credit_d = credit_q;
+    if (grant_fire && !out_pop) begin
+      credit_d = credit_q + 1'b1;
+    end else if (out_pop && !grant_fire) begin
+      credit_d = credit_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    meta_s0          = '0;
+    meta_s0.queue    = QID_W'(arb_gnt_idx);
+    meta_s0.sq_idx   = 16'(sq_head_i[arb_gnt_idx]);
+    meta_s0.aborted  = aborting_i[arb_gnt_idx];
+    meta_s0.resp     = head_resp_i[arb_gnt_idx];
+    meta_s0.buf_addr = 16'(head_slot_i[arb_gnt_idx]);
+  end
+
+  assign buf_rd_en_o   = grant_fire;
+  assign buf_rd_slot_o = head_slot_i[arb_gnt_idx];
+
+  // ---------------------------------------------------------------------------------------------
+  // Side information beside the 2-cycle buffer read
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_s1_q <= 1'b0;
+      valid_s2_q <= 1'b0;
+      credit_q   <= '0;
+    end else begin
+      valid_s1_q <= grant_fire;
+      valid_s2_q <= valid_s1_q;
+      credit_q   <= credit_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_fire) begin
+      meta_s1_q <= meta_s0;
+    end
+    if (valid_s1_q) begin
+      meta_s2_q <= meta_s1_q;
+    end
+  end
+
+  hce_qm_decode #(
+      .NUM_CONTEXTS(NUM_CONTEXTS),
+      .NUM_KEYS    (NUM_KEYS)
+  ) u_decode (
+      .desc_i  (buf_rd_desc_i),
+      .meta_i  (meta_s2_q),
+      .uncorr_i(buf_rd_uncorr_i),
+      .entry_o (entry_s2)
+  );
+
+  always_comb begin
+    desc_err_o = '0;
+    if (buf_rd_valid_i && !entry_s2.is_job && (entry_s2.status != ST_ABORTED)) begin
+      desc_err_o[entry_s2.queue[QW-1:0]] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Launch FIFO and output ports
+  // ---------------------------------------------------------------------------------------------
+  hce_sync_fifo #(
+      .WIDTH($bits(hce_qm_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (buf_rd_valid_i),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (entry_s2),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_entry),
+      .count_o    (fifo_count)
+  );
+
+  assign job_valid_o  = out_valid && out_entry.is_job && next_id_valid_q;
+  assign dcpl_valid_o = out_valid && !out_entry.is_job;
+  assign job_fire     = job_valid_o && job_ready_i;
+  assign dcpl_fire    = dcpl_valid_o && dcpl_ready_i;
+  assign out_pop      = job_fire || dcpl_fire;
+
+  always_comb begin
+    job_o        = '0;
+    job_o.job_id = next_id_q;
+    job_o.queue  = out_entry.queue;
+    job_o.sq_idx = out_entry.sq_idx;
+    job_o.desc   = out_entry.desc;
+  end
+
+  always_comb begin
+    jt_wr_entry_o          = '0;
+    jt_wr_entry_o.queue    = out_entry.queue;
+    jt_wr_entry_o.sq_idx   = out_entry.sq_idx;
+    jt_wr_entry_o.tag      = out_entry.desc.tag;
+    jt_wr_entry_o.dst_addr = out_entry.desc.dst_addr[ADDR_W-1:0];
+    jt_wr_entry_o.out_len  = out_entry.out_len;
+    jt_wr_entry_o.irq      = out_entry.desc.flags.irq;
+  end
+
+  assign jt_wr_valid_o  = job_fire;
+  assign jt_wr_job_id_o = next_id_q;
+
+  always_comb begin
+    dcpl_o        = '0;
+    dcpl_o.queue  = out_entry.queue;
+    dcpl_o.sq_idx = out_entry.sq_idx;
+    dcpl_o.tag    = out_entry.desc.tag;
+    dcpl_o.status = out_entry.status;
+    dcpl_o.detail = out_entry.detail;
+  end
+
+  always_comb begin
+    job_launch_o = '0;
+    out_done_o   = '0;
+    if (job_fire) begin
+      job_launch_o[out_entry.queue[QW-1:0]] = 1'b1;
+    end
+    if (out_pop && out_entry.counted) begin
+      out_done_o[out_entry.queue[QW-1:0]] = 1'b1;
+    end
+  end
+
+  assign busy_o = valid_s1_q || valid_s2_q || out_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Job-id free list: the lowest free id is moved into next_id_q when it is empty or used
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    id_pick = '0;
+    for (int i = WIN - 1; i >= 0; i--) begin
+      if (id_free_q[i]) begin
+        id_pick = JOB_ID_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    id_free_d       = id_free_q;
+    next_id_d       = next_id_q;
+    next_id_valid_d = next_id_valid_q;
+    if (!next_id_valid_q || job_fire) begin
+      next_id_valid_d = |id_free_q;
+      next_id_d       = id_pick;
+      if (|id_free_q) begin
+        id_free_d[id_pick[WIN_W-1:0]] = 1'b0;
+      end
+    end
+    if (cw_job_free_valid_i) begin
+      id_free_d[cw_job_free_id_i[WIN_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      id_free_q       <= '1;
+      next_id_q       <= '0;
+      next_id_valid_q <= 1'b0;
+    end else begin
+      id_free_q       <= id_free_d;
+      next_id_q       <= next_id_d;
+      next_id_valid_q <= next_id_valid_d;
+    end
+  end
+
+  // Queue of each job id, for the per-queue count of jobs in flight.
+  always_comb begin
+    id_queue_we = '0;
+    if (job_fire) begin
+      id_queue_we[next_id_q[WIN_W-1:0]] = 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < WIN; i++) begin : gen_id_queue
+    always_ff @(posedge clk_i) begin
+      if (id_queue_we[i]) begin
+        id_queue_q[i] <= out_entry.queue[QW-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    job_free_o = '0;
+    if (cw_job_free_valid_i) begin
+      job_free_o[id_queue_q[cw_job_free_id_i[WIN_W-1:0]]] = 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,347 @@
+// hce_ras: RAS registers of the CSR block (aclk): error log, ECC counters, injection, scrub.
+// Function : error log: a 16-entry FIFO of hce_err_rec_t fed by err_rec_* (always ready; a
+//            record that finds the log full is dropped and sets the overflow flag); the head
+//            record reads through ERRLOG_DATA0..2, a write to ERRLOG_POP removes it (bit 8 of
+//            the write data also clears the overflow flag). Counters: per RAM id, corrected
+//            [15:0] and uncorrectable [31:16] events, saturating, cleared by any write; fed by
+//            the aclk RAM events (read reorder buffer, descriptor buffer) and by the RAS event
+//            FIFO from the engine domain (always ready). Injection: INJECT selects the RAM id,
+//            dbl, arm and core; INJECT_BITS the two code bits; inj_o drives arm only to the
+//            selected RAM id and arm clears when that RAM reports inj_fired_i. SCRUB_CTRL is a
+//            plain register to the engine-domain scrubbers.
+// Latency  : register reads combinational from flops (the CSR front end registers them);
+//            writes take effect at the next edge; events are registered once before counting.
+// Handshake: register port: one access per cycle, write applied when wr_valid_i and hit.
+module hce_ras
+  import hce_pkg::*;
+(
+    input  logic                           clk_i,            // aclk
+    input  logic                           rst_ni,           // reset, active low
+    // Register port from the CSR front end
+    input  logic                           wr_valid_i,       // apply a write
+    input  logic         [ CSR_ADDR_W-1:0] wr_addr_i,        // byte address
+    input  logic         [           31:0] wr_data_i,        // write data
+    input  logic         [            3:0] wr_strb_i,        // byte strobes
+    output logic                           wr_hit_o,         // address is a RAS reg
+    output logic                           wr_ro_o,          // register is read-only
+    input  logic         [ CSR_ADDR_W-1:0] rd_addr_i,        // byte address
+    output logic                           rd_hit_o,         // address is a RAS reg
+    output logic         [           31:0] rd_data_o,        // read data
+    // Error records (completion writer)
+    input  logic                           err_rec_valid_i,  // record valid
+    output logic                           err_rec_ready_o,  // always ready
+    input  hce_err_rec_t                   err_rec_i,        // record
+    output logic                           err_irq_o,        // pulse: record arrived
+    // ECC events
+    input  hce_ecc_evt_t                   rdbuf_evt_i,      // read reorder buffer
+    input  hce_ecc_evt_t                   descbuf_evt_i,    // descriptor buffer
+    input  logic                           ras_evt_valid_i,  // engine-domain event
+    output logic                           ras_evt_ready_o,  // always ready
+    input  hce_ras_evt_t                   ras_evt_i,        // event
+    // Injection and scrub control
+    output hce_ecc_inj_t [NUM_RAM_IDS-1:0] inj_o,            // per RAM id
+    output logic         [  CORE_ID_W-1:0] inj_core_o,       // core of engine RAMs
+    input  logic         [NUM_RAM_IDS-1:0] inj_fired_i,      // injection applied
+    output logic                           scrub_en_o,       // scrubbing enabled
+    output logic         [           15:0] scrub_interval_o  // scrub interval
+);
+
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_CNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned CNT_W = 16;
+  localparam logic [CNT_W-1:0] CNT_MAX = '1;
+  localparam int unsigned RAM_ID_W = $bits(hce_ram_id_e);
+
+  typedef logic [CSR_ADDR_W-1:0] addr_t;
+
+  // Error log
+  logic                                        log_in_ready;
+  logic                                        log_out_valid;
+  logic                                        log_pop;
+  logic                                        log_push;
+  hce_err_rec_t                                log_head;
+  logic         [    LOG_CNT_W-1:0]            log_count;
+  logic                                        log_ovf_q;
+  logic                                        log_ovf_d;
+  logic                                        err_irq_q;
+  // Counters
+  hce_ecc_evt_t                                rdbuf_evt_q;
+  hce_ecc_evt_t                                descbuf_evt_q;
+  logic                                        ras_evt_valid_q;
+  hce_ras_evt_t                                ras_evt_q;
+  logic         [  NUM_RAM_IDS-1:0][      1:0] corr_inc;
+  logic         [  NUM_RAM_IDS-1:0][      1:0] uncorr_inc;
+  logic         [  NUM_RAM_IDS-1:0][CNT_W-1:0] corr_cnt_q;
+  logic         [  NUM_RAM_IDS-1:0][CNT_W-1:0] corr_cnt_d;
+  logic         [  NUM_RAM_IDS-1:0][CNT_W-1:0] uncorr_cnt_q;
+  logic         [  NUM_RAM_IDS-1:0][CNT_W-1:0] uncorr_cnt_d;
+  logic         [  NUM_RAM_IDS-1:0]            cnt_clear;
+  logic         [(1<<RAM_ID_W)-1:0]            inj_fired_all;  // fired, indexed by any RAM id value
+  // Injection and scrub
+  logic         [     RAM_ID_W-1:0]            inj_ram_q;
+  logic                                        inj_dbl_q;
+  logic                                        inj_arm_q;
+  logic                                        inj_arm_d;
+  logic         [    CORE_ID_W-1:0]            inj_core_q;
+  logic         [              7:0]            inj_bit_a_q;
+  logic         [              7:0]            inj_bit_b_q;
+  logic                                        scrub_en_q;
+  logic         [             15:0]            scrub_interval_q;
+  // Register decode
+  logic                                        wr_log_status;
+  logic                                        wr_log_data;
+  logic                                        wr_log_pop;
+  logic                                        wr_cnt;
+  logic                                        wr_inject;
+  logic                                        wr_inject_bits;
+  logic                                        wr_scrub;
+  logic         [             31:0]            wr_mask;
+  logic         [             31:0]            inject_rd;
+  logic         [             31:0]            inject_new;
+  logic         [             31:0]            inject_bits_rd;
+  logic         [             31:0]            inject_bits_new;
+  logic         [             31:0]            scrub_rd;
+  logic         [             31:0]            scrub_new;
+
+  function automatic logic is_cnt_addr(addr_t addr);
+    return (addr >= addr_t'(REG_CORR_CNT_BASE)) &&
+           (addr < addr_t'(REG_CORR_CNT_BASE + 4 * NUM_RAM_IDS));
+  endfunction
+
+  function automatic logic [RAM_ID_W-1:0] cnt_index(addr_t addr);
+    return RAM_ID_W'((addr - addr_t'(REG_CORR_CNT_BASE)) >> 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Write decode (word addresses; byte offset bits ignored)
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    addr_t a;
+    a = {wr_addr_i[CSR_ADDR_W-1:2], 2'b00};
+    wr_log_status = (a == addr_t'(REG_ERRLOG_STATUS));
+    wr_log_data    = (a == addr_t'(REG_ERRLOG_DATA0)) || (a == addr_t'(REG_ERRLOG_DATA1)) ||
+                     (a == addr_t'(REG_ERRLOG_DATA2));
+    wr_log_pop = (a == addr_t'(REG_ERRLOG_POP));
+    wr_cnt = is_cnt_addr(a);
+    wr_inject = (a == addr_t'(REG_INJECT));
+    wr_inject_bits = (a == addr_t'(REG_INJECT_BITS));
+    wr_scrub = (a == addr_t'(REG_SCRUB_CTRL));
+    wr_hit_o       = wr_log_status || wr_log_data || wr_log_pop || wr_cnt || wr_inject ||
+                     wr_inject_bits || wr_scrub;
+    wr_ro_o = wr_log_status || wr_log_data;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wr_mask[8*b+:8] = {8{wr_strb_i[b]}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Error log
+  // ---------------------------------------------------------------------------------------------
+  hce_sync_fifo #(
+      .WIDTH($bits(hce_err_rec_t)),
+      .DEPTH(LOG_DEPTH)
+  ) u_log (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (log_push),
+      .in_ready_o (log_in_ready),
+      .in_data_i  (err_rec_i),
+      .out_valid_o(log_out_valid),
+      .out_ready_i(log_pop),
+      .out_data_o (log_head),
+      .count_o    (log_count)
+  );
+
+  // Never back-pressure the completion writer: a record that finds the log full is dropped
+  // (and counted by the overflow flag) instead of being offered to the full FIFO.
+  assign err_rec_ready_o = 1'b1;
+  assign log_push        = err_rec_valid_i && log_in_ready;
+  assign log_pop         = wr_valid_i && wr_log_pop && log_out_valid;
+
+  always_comb begin
+    log_ovf_d = log_ovf_q;
+    if (wr_valid_i && wr_log_pop && wr_strb_i[1] && wr_data_i[8]) begin
+      log_ovf_d = 1'b0;
+    end
+    if (err_rec_valid_i && !log_in_ready) begin
+      log_ovf_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_ovf_q <= 1'b0;
+      err_irq_q <= 1'b0;
+    end else begin
+      log_ovf_q <= log_ovf_d;
+      err_irq_q <= err_rec_valid_i;
+    end
+  end
+
+  assign err_irq_o = err_irq_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // ECC event counters
+  // ---------------------------------------------------------------------------------------------
+  assign ras_evt_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdbuf_evt_q     <= '0;
+      descbuf_evt_q   <= '0;
+      ras_evt_valid_q <= 1'b0;
+      ras_evt_q       <= '0;
+    end else begin
+      rdbuf_evt_q     <= rdbuf_evt_i;
+      descbuf_evt_q   <= descbuf_evt_i;
+      ras_evt_valid_q <= ras_evt_valid_i;
+      if (ras_evt_valid_i) begin
+        ras_evt_q <= ras_evt_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAM_IDS; r++) begin
+      logic from_fifo;
+      from_fifo     = ras_evt_valid_q && (ras_evt_q.ram == hce_ram_id_e'(r));
+      corr_inc[r]   = 2'(from_fifo && ras_evt_q.evt.corr);
+      uncorr_inc[r] = 2'(from_fifo && ras_evt_q.evt.uncorr);
+      if (r == int'(RAM_RD_BUF)) begin
+        corr_inc[r]   = corr_inc[r] + 2'(rdbuf_evt_q.corr);
+        uncorr_inc[r] = uncorr_inc[r] + 2'(rdbuf_evt_q.uncorr);
+      end
+      if (r == int'(RAM_DESC_BUF)) begin
+        corr_inc[r]   = corr_inc[r] + 2'(descbuf_evt_q.corr);
+        uncorr_inc[r] = uncorr_inc[r] + 2'(descbuf_evt_q.uncorr);
+      end
+      cnt_clear[r] = wr_valid_i && wr_cnt && (cnt_index(wr_addr_i) == RAM_ID_W'(r));
+    end
+  end
+
+  // Saturating counters; a write clears both halves (events of that cycle are dropped).
+  always_comb begin
+    for (int r = 0; r < NUM_RAM_IDS; r++) begin
+      logic [CNT_W:0] corr_sum;
+      logic [CNT_W:0] uncorr_sum;
+      corr_sum        = {1'b0, corr_cnt_q[r]} + (CNT_W + 1)'(corr_inc[r]);
+      uncorr_sum      = {1'b0, uncorr_cnt_q[r]} + (CNT_W + 1)'(uncorr_inc[r]);
+      corr_cnt_d[r]   = corr_sum[CNT_W] ? CNT_MAX : corr_sum[CNT_W-1:0];
+      uncorr_cnt_d[r] = uncorr_sum[CNT_W] ? CNT_MAX : uncorr_sum[CNT_W-1:0];
+      if (cnt_clear[r]) begin
+        corr_cnt_d[r]   = '0;
+        uncorr_cnt_d[r] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      corr_cnt_q   <= '0;
+      uncorr_cnt_q <= '0;
+    end else begin
+      corr_cnt_q   <= corr_cnt_d;
+      uncorr_cnt_q <= uncorr_cnt_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Injection and scrub registers
+  // ---------------------------------------------------------------------------------------------
+  assign inject_rd = {22'b0, 2'(inj_core_q), 2'b0, inj_arm_q, inj_dbl_q, 4'(inj_ram_q)};
+  assign inject_new = (inject_rd & ~wr_mask) | (wr_data_i & wr_mask);
+  assign inject_bits_rd = {16'b0, inj_bit_b_q, inj_bit_a_q};
+  assign inject_bits_new = (inject_bits_rd & ~wr_mask) | (wr_data_i & wr_mask);
+  assign scrub_rd = {scrub_interval_q, 15'b0, scrub_en_q};
+  assign scrub_new = (scrub_rd & ~wr_mask) | (wr_data_i & wr_mask);
+
+  assign inj_fired_all = (1 << RAM_ID_W)'(inj_fired_i);
+
+  // The arm clears when the selected RAM reports the flip; a write in the same cycle wins.
+  always_comb begin
+    inj_arm_d = inj_arm_q;
+    if (inj_fired_all[inj_ram_q]) begin
+      inj_arm_d = 1'b0;
+    end
+    if (wr_valid_i && wr_inject) begin
+      inj_arm_d = inject_new[5];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_ram_q        <= '0;
+      inj_dbl_q        <= 1'b0;
+      inj_arm_q        <= 1'b0;
+      inj_core_q       <= '0;
+      inj_bit_a_q      <= '0;
+      inj_bit_b_q      <= '0;
+      scrub_en_q       <= 1'b0;
+      scrub_interval_q <= 16'h0100;
+    end else begin
+      inj_arm_q <= inj_arm_d;
+      if (wr_valid_i && wr_inject) begin
+        inj_ram_q  <= inject_new[RAM_ID_W-1:0];
+        inj_dbl_q  <= inject_new[4];
+        inj_core_q <= inject_new[8+:CORE_ID_W];
+      end
+      if (wr_valid_i && wr_inject_bits) begin
+        inj_bit_a_q <= inject_bits_new[7:0];
+        inj_bit_b_q <= inject_bits_new[15:8];
+      end
+      if (wr_valid_i && wr_scrub) begin
+        scrub_en_q       <= scrub_new[0];
+        scrub_interval_q <= scrub_new[31:16];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAM_IDS; r++) begin
+      inj_o[r].arm   = inj_arm_q && (inj_ram_q == RAM_ID_W'(r));
+      inj_o[r].dbl   = inj_dbl_q;
+      inj_o[r].bit_a = inj_bit_a_q;
+      inj_o[r].bit_b = inj_bit_b_q;
+    end
+  end
+
+  assign inj_core_o       = inj_core_q;
+  assign scrub_en_o       = scrub_en_q;
+  assign scrub_interval_o = scrub_interval_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read mux
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    addr_t a;
+    a         = {rd_addr_i[CSR_ADDR_W-1:2], 2'b00};
+    rd_hit_o  = 1'b1;
+    rd_data_o = '0;
+    if (a == addr_t'(REG_ERRLOG_STATUS)) begin
+      rd_data_o = {23'b0, log_ovf_q, 8'(log_count)};
+    end else if (a == addr_t'(REG_ERRLOG_DATA0)) begin
+      rd_data_o = log_out_valid ? {17'b0, 3'(log_head.queue), 4'(log_head.ram),
+                                   8'(log_head.status)} : '0;
+    end else if (a == addr_t'(REG_ERRLOG_DATA1)) begin
+      rd_data_o = log_out_valid ? log_head.tag : '0;
+    end else if (a == addr_t'(REG_ERRLOG_DATA2)) begin
+      rd_data_o = log_out_valid ? {log_head.addr, log_head.sq_idx} : '0;
+    end else if (a == addr_t'(REG_ERRLOG_POP)) begin
+      rd_data_o = '0;
+    end else if (is_cnt_addr(a)) begin
+      rd_data_o = {uncorr_cnt_q[cnt_index(a)], corr_cnt_q[cnt_index(a)]};
+    end else if (a == addr_t'(REG_INJECT)) begin
+      rd_data_o = inject_rd;
+    end else if (a == addr_t'(REG_INJECT_BITS)) begin
+      rd_data_o = inject_bits_rd;
+    end else if (a == addr_t'(REG_SCRUB_CTRL)) begin
+      rd_data_o = scrub_rd;
+    end else begin
+      rd_hit_o = 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+hce_ras.sv
