@@ -11,11 +11,25 @@ SV_DV    := $(shell find dv -name '*.sv' | sort)
 # Modules linted on their own with default parameters (each file holds one module).
 LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 
-# Test suites: dv/unit/<name> for unit tests, top-<cfg> for the top-level environment, model for
-# the reference-model self-check. Each leaves $(BUILD)/test/<suite>/results.xml.
-UNIT_TESTS := async_fifo secded common_cells core cluster qm csr rdma wdma
+# Test suites: dv/unit/<dir> for unit tests (<dir>.<value> runs it with the unit Makefile's
+# configuration variable VAR_<dir> set to <value>), top-<cfg> for the top-level environment,
+# model for the reference-model self-check, sw for the driver's host test. Each suite leaves at
+# least one results*.xml under $(BUILD)/test/<suite>/.
+UNIT_TESTS := async_fifo common_cells core \
+              secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
+              cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
+              rdma.main rdma.small wdma.main wdma.small
+VAR_secded  := CFG
+VAR_cluster := AXI_DATA_W
+VAR_qm      := CONFIG
+VAR_csr     := CONFIG
+VAR_rdma    := CONFIG
+VAR_wdma    := CONFIG
 TOP_TESTS  := top-datacenter_rot top-secure_boot
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
+suite_dir   = $(firstword $(subst ., ,$(1)))
+suite_val   = $(word 2,$(subst ., ,$(1)))
+suite_arg   = $(if $(call suite_val,$(1)),$(VAR_$(call suite_dir,$(1)))=$(call suite_val,$(1)))
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -85,8 +99,8 @@ test-sw:
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@rm -rf $(BUILD)/test/$* && mkdir -p $(BUILD)/test/$*
-	-@$(MAKE) --no-print-directory -C dv/unit/$* BUILD_DIR=$(BUILD)/test/$* \
-	  > $(BUILD)/test/$*.log 2>&1
+	-@$(MAKE) --no-print-directory -C dv/unit/$(call suite_dir,$*) BUILD_DIR=$(BUILD)/test/$* \
+	  $(call suite_arg,$*) > $(BUILD)/test/$*.log 2>&1
 
 $(addprefix test-,$(TOP_TESTS)): test-top-%:
 	@rm -rf $(BUILD)/test/top-$* && mkdir -p $(BUILD)/test/top-$*

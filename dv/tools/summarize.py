@@ -2,8 +2,8 @@
 """Summarize JUnit results of every test suite that `make test` ran.
 
 Usage: summarize.py BUILD_DIR SUITE [SUITE ...]
-Each SUITE must have left BUILD_DIR/test/SUITE/results.xml; a missing or unreadable file
-counts as one failed test (a check that cannot run fails). Test cases listed in
+Each SUITE must have left at least one results*.xml under BUILD_DIR/test/SUITE/; a missing or
+unreadable file counts as one failed test (a check that cannot run fails). Test cases listed in
 dv/known_failures.txt ("suite::test  reason") are reported as known failures and do not
 fail the run; every other failure does. Ends with the line 'N passed, N failed'.
 """
@@ -32,11 +32,15 @@ def main():
     known = load_known()
     passed = failed = known_failed = 0
     for suite in suites:
-        res = build / "test" / suite / "results.xml"
+        files = sorted((build / "test" / suite).rglob("results*.xml"))
+        if not files:
+            print(f"FAIL  {suite}: no results file; see {suite}.log")
+            failed += 1
+            continue
         try:
-            cases = list(ET.parse(res).getroot().iter("testcase"))
-        except (OSError, ET.ParseError) as exc:
-            print(f"FAIL  {suite}: no results ({exc.__class__.__name__}); see {suite}.log")
+            cases = [c for f in files for c in ET.parse(f).getroot().iter("testcase")]
+        except ET.ParseError as exc:
+            print(f"FAIL  {suite}: unreadable results ({exc}); see {suite}.log")
             failed += 1
             continue
         if not cases:
