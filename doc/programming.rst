@@ -147,6 +147,10 @@ Code    Name             Cause and effect
 0x10    UNSUPPORTED      a valid descriptor for a function this build does not run yet
 ======  ===============  =================================================================
 
+A completion that the queue manager writes without running the job (DESC_INVALID, DESC_BUS,
+DESC_ECC, and ABORTED before the job reached the engine) always raises the CQ interrupt, since its
+descriptor's irq flag may be unreadable.
+
 A single state-bank parity error in one group is corrected by retrying the lane's job once
 from its start and is counted as a corrected event. A failed completion-record write is logged,
 raises the error interrupt and halts the queue.

@@ -143,7 +143,9 @@ module hce_cplw
       sel_q           = dc_q;
       sel_info.is_job = 1'b0;
       sel_info.job_id = '0;
-      sel_info.irq    = 1'b0;
+      // A direct completion is always an error whose descriptor may be unreadable (DESC_BUS,
+      // DESC_ECC), so its irq flag cannot be trusted: it always raises the CQ interrupt.
+      sel_info.irq    = 1'b1;
       sel_info.status = dcpl_i.status;
       sel_info.sq_idx = dcpl_i.sq_idx;
       sel_info.tag    = dcpl_i.tag;
