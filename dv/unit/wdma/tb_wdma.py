@@ -388,7 +388,8 @@ class WdmaEnv:
             self.tail[q] = (self.tail[q] + 1) % (1 << self.cq_log2[q])
             if self.tail[q] == 0:
                 self.phase[q] ^= 1
-            if kind == "job" and ent.irq:
+            # A direct completion always raises the CQ interrupt (programming model).
+            if kind != "job" or ent.irq:
                 self.exp["irq"].append(q)
             if st != ST_OK:
                 self.exp["err"].append(q)
