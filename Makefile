@@ -8,6 +8,8 @@ RTL_F    := rtl/hce.f
 WAIVERS  := $(sort $(wildcard lint/*.vlt))
 SV_RTL   := $(shell find rtl -name '*.sv' | sort)
 SV_DV    := $(shell find dv -name '*.sv' | sort)
+# Every protocol checker and bind file, compiled with hce_top as the top-level tests do.
+SV_CHK   := $(sort $(wildcard dv/assert/hce_*_chk.sv)) $(sort $(wildcard dv/assert/hce_*_bind.sv))
 # Modules linted on their own with default parameters (each file holds one module).
 LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 
@@ -35,6 +37,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
+VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core formal \
         clean \
@@ -54,7 +57,7 @@ lint-verilator:
 	@set -e; for cfg in $(CFGS); do \
 	  echo "verilator -Wall hce_top ($$cfg)"; \
 	  $(VERILATOR) --lint-only -Wall --top-module hce_top $(WAIVERS) -F $(RTL_F) \
-	    -F rtl/cfg/$$cfg.f -F dv/assert/assert.f dv/assert/hce_top_bind.sv; \
+	    -F rtl/cfg/$$cfg.f --assert $(SV_CHK); \
 	done
 	@set -e; for m in $(LINT_MODS); do \
 	  $(VERILATOR) --lint-only -Wall --top-module $$m $(WAIVERS) -F $(RTL_F) \
@@ -67,9 +70,12 @@ lint-slang:
 	  $(SLANG) -q --top hce_top -F $(RTL_F) -F rtl/cfg/$$cfg.f; \
 	done
 
+# --verify with --inplace checks several files and rewrites none.
 lint-format:
-	@$(VERIBLE) --flagfile=lint/verible.flags --verify $(SV_RTL) $(SV_DV) \
+	@$(VERIBLE) --flagfile=lint/verible.flags --verify --inplace $(SV_RTL) $(SV_DV) \
 	  && echo "verible format: $(words $(SV_RTL) $(SV_DV)) files clean"
+	@$(VERIBLE_LINT) --ruleset=none --rules="line-length=length:100" $(SV_RTL) $(SV_DV) \
+	  && echo "verible line length: 100 columns or fewer"
 
 SW_CC := gcc -std=c11 -Wall -Wextra -Werror -O2 -Isw/include
 

@@ -1,0 +1,240 @@
+Integration
+===========
+
+This page is for the SoC integrator: how to compile the block, which clocks and resets it
+needs, its parameters, its ports and interrupts, and the values of the ports whose unit is not
+built in this release.
+
+File lists
+----------
+
+``rtl/hce.f`` lists the whole design in compile order (package, technology wrappers, common
+cells, then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top).
+``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter
+overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so
+``datacenter_rot.f`` restates them. Examples::
+
+  verilator --lint-only -Wall lint/*.vlt -F rtl/hce.f -F rtl/cfg/secure_boot.f --top-module hce_top
+  slang -F rtl/hce.f -F rtl/cfg/secure_boot.f --top hce_top
+  yosys -p "read_slang -F rtl/hce.f -F rtl/cfg/secure_boot.f --top hce_top; \
+            hierarchy -check -top hce_top; proc; flatten; opt_clean; check -assert; \
+            select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr; stat"
+
+The protocol checkers bind into the design from ``dv/assert`` (``hce_top_bind.sv`` for the
+top level, ``hce_common_bind.sv`` for the common cells); they are for simulation only.
+
+Clocks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Reference
+     - Drives
+   * - ``aclk``
+     - 500 MHz
+     - AXI4 manager, AXI4-Lite subordinate, key sideband port, interrupts; CSR block, RAS
+       unit, queue manager, read DMA, write DMA, completion writer, AXI port mux
+   * - ``eclk``
+     - 400 MHz
+     - dispatcher, core clusters, read-command and output arbiters, engine registers
+
+The two clocks are asynchronous to each other. Every signal between them goes through
+``hce_cdc``: Gray-pointer asynchronous FIFOs (engine commands a->e depth 4, read data per
+stream a->e depth 8, read commands e->a depth 4, output words e->a depth 8, RAS events e->a
+depth 4) and request/acknowledge handshakes (CSR request a->e, CSR response e->a). Timing
+constraints for the crossings:
+
+* every two-flop synchronizer (``hce_tech_sync_cell``) input is a false path from the other
+  clock;
+* the FIFO storage read in the other domain and the data registers of ``hce_req_ack_sync``
+  are stable while their synchronized pointer or request crosses: constrain them with a
+  maximum delay of one period of the reading clock, without hold checks across the clocks;
+* the Gray pointers must arrive within one period of the reading clock with their bits
+  skewed by less than one period (set a maximum delay and bus skew on them).
+
+Resets
+------
+
+``aresetn`` and ``eresetn`` are active low and may be asserted at any time, asynchronously.
+``hce_reset`` holds each domain in reset while either input is low (``hce_rst_sync`` with
+both raw resets in each domain) and releases it synchronously two edges of its own clock after
+both inputs are high. Both sides of every crossing are therefore in reset together, which the
+crossings require. A reset under traffic discards every job in flight and writes no
+completion for them; after it the engine is idle with every queue disabled and all
+configuration registers at their reset values. Hold a reset input low for at least two cycles
+of the slower clock while both clocks run. The AXI4 manager may have transactions
+outstanding when the reset is asserted; the memory system must drop their responses (the
+engine's AXI4 state restarts from idle).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Range
+     - Datacenter-RoT
+     - Secure-boot
+   * - ``NUM_CORES``
+     - 1..4
+     - 4
+     - 1
+   * - ``NUM_QUEUES``
+     - 1..8
+     - 8
+     - 2
+   * - ``NUM_CONTEXTS``
+     - 4..64
+     - 64
+     - 4
+   * - ``NUM_KEYS``
+     - 2..16
+     - 16
+     - 2
+   * - ``AXI_DATA_W``
+     - 64 or 128
+     - 128
+     - 64
+   * - ``RD_OUTSTANDING``
+     - 2..16, power of 2
+     - 16
+     - 2
+   * - ``RD_BUF_BYTES``
+     - 512..4096
+     - 4096
+     - 512
+   * - ``WR_OUTSTANDING``
+     - 2..8
+     - 8
+     - 2
+   * - ``PREFETCH_PER_QUEUE``
+     - 4
+     - 4
+     - 4
+   * - ``TREE_STACK_ENTRIES``
+     - 64
+     - 64
+     - 64
+   * - ``DISPATCH_WINDOW``
+     - 4..16
+     - 16
+     - 4
+
+``hce_top`` checks every parameter at elaboration; an out-of-range value stops elaboration
+with an error. The units check the parameters they take as well.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``aclk``, ``aresetn``
+     - in
+     - 1
+     - bus clock and its reset (active low)
+   * - ``eclk``, ``eresetn``
+     - in
+     - 1
+     - engine clock and its reset (active low)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - --
+     - --
+     - AXI4 manager write channels: ``awid`` 6, ``awaddr`` 48, ``awlen`` 8, ``awsize`` 3,
+       ``awburst`` 2 (INCR), ``awlock`` 1 (0), ``awcache`` 4 (0011), ``awprot`` 3 (000),
+       ``awqos`` 4 (0); ``wdata`` ``AXI_DATA_W``, ``wstrb`` ``AXI_DATA_W/8``, ``wlast``;
+       ``bid`` 6, ``bresp`` 2
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - --
+     - --
+     - AXI4 manager read channels, same widths and fixed values as the write channels;
+       ``rdata`` ``AXI_DATA_W``
+   * - ``s_axil_*``
+     - --
+     - --
+     - AXI4-Lite subordinate: ``awaddr``/``araddr`` ``CSR_ADDR_W`` (14, byte address),
+       ``awprot``/``arprot`` 3, ``wdata``/``rdata`` 32, ``wstrb`` 4, ``bresp``/``rresp`` 2
+   * - ``key_valid_i``, ``key_ready_o``
+     - in, out
+     - 1
+     - key sideband handshake (aclk); the key manager holds valid and the payload until ready
+   * - ``key_slot_i``
+     - in
+     - 8 (``KEY_ID_W``)
+     - key slot; the port has the package's fixed slot width in every configuration (as the
+       key-load payload and ``REG_KEY_CTRL``); slots at or above ``NUM_KEYS`` are refused by
+       the key store
+   * - ``key_data_i``
+     - in
+     - 512
+     - key bytes, byte 0 in bits 7:0
+   * - ``key_len_i``
+     - in
+     - 7
+     - key length in bytes, 1..64
+   * - ``key_policy_i``
+     - in
+     - 8
+     - ``hce_key_policy_t``
+   * - ``key_zeroize_i``
+     - in
+     - 1
+     - zeroize the slot instead of loading it
+   * - ``irq_cq_o``
+     - out
+     - ``NUM_QUEUES``
+     - completion interrupt per queue (aclk, level, from ``INTR_STATUS``)
+   * - ``irq_err_o``
+     - out
+     - 1
+     - error interrupt (aclk, level)
+
+The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1 descriptor
+read or completion record write, 2 node-stack spill), bits [3:0] the index within the class.
+All bursts are INCR with the full data width and never cross a 4 KiB boundary.
+
+Interrupts
+----------
+
+``irq_cq_o[q]`` is high while queue ``q``'s bit is set in both ``INTR_RAW`` and
+``INTR_MASK``; it is raised after the BRESP of a completion record whose descriptor asked for
+an interrupt. ``irq_err_o`` is high while the error bit is set and enabled; it is raised when
+an error-log record is written. Both are levels in the aclk domain; software clears the raw
+bits with a write of ones to ``INTR_RAW``.
+
+Units not built in this release
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or path
+     - Value
+     - Reason
+   * - ``key_ready_o``
+     - held 0
+     - no key store: a sideband key offer is never taken; ``key_slot_i``, ``key_data_i``,
+       ``key_len_i``, ``key_policy_i`` and ``key_zeroize_i`` are ignored
+   * - CSR key load (``REG_KEY_DATA_BASE``, ``REG_KEY_CTRL``)
+     - not ready
+     - the CSR block's key-load channel is held not ready: a committed key stays offered, and
+       the CSR block holds back every later write to the key registers, so such a write does
+       not complete until reset. Software must not load keys through the CSRs in this
+       release
+   * - key and context registers (``REG_KEY_ZEROIZE`` .. ``REG_CTX_VALID_HI``)
+     - SLVERR
+     - forwarded to the engine registers, which answer SLVERR for them
+   * - spill reads and writes (AXI ID class 2)
+     - never issued
+     - no node-stack spill; the AXI port mux's spill clients are idle
+   * - state-bank parity injection
+     - no effect
+     - no injection path crosses to the engine domain; injection works for the read
+       reorder buffer and the descriptor buffer

@@ -1,0 +1,6 @@
+hce_disp_pkg.sv
+hce_dispatcher.sv
+hce_rdcmd_arb.sv
+hce_out_arb.sv
+hce_eng_regs.sv
+hce_ras_evt_arb.sv

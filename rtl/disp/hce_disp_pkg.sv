@@ -1,0 +1,47 @@
+// hce_disp_pkg: types and register offsets of the engine front end (dispatcher side).
+// Function : the engine command that crosses the job FIFO (a job, or an engine abort ordered
+//            behind every job sent before it), the dispatcher's job-table entry state and the
+//            byte offsets of the engine-domain registers answered by hce_eng_regs.
+// Latency  : none (definitions only).
+// Handshake: the engine command travels valid/ready like every other payload.
+package hce_disp_pkg;
+  import hce_pkg::*;
+
+  // Engine command: queue manager (job or abort) -> job FIFO (aclk -> eclk) -> dispatcher.
+  // The abort travels in the job FIFO so that it reaches the dispatcher after every job the
+  // queue manager launched before it: such a job is then either in the window or running,
+  // and the abort reaches it.
+  typedef enum logic {
+    ENG_CMD_JOB   = 1'b0,
+    ENG_CMD_ABORT = 1'b1
+  } hce_eng_cmd_kind_e;
+
+  typedef struct packed {
+    hce_eng_cmd_kind_e     kind;
+    logic [MAX_QUEUES-1:0] abort_mask;  // ABORT: queues whose jobs end ST_ABORTED
+    hce_job_t              job;         // JOB: the launched job
+  } hce_eng_cmd_t;
+
+  // Job-table entry state (one entry per job id).
+  typedef enum logic [2:0] {
+    ENT_FREE   = 3'd0,  // no job
+    ENT_WAIT   = 3'd1,  // waiting for its turn and a free core
+    ENT_ISSUE  = 3'd2,  // in the issue register, offered to the chosen core
+    ENT_RUN    = 3'd3,  // accepted by a core; ends when its STATUS word leaves the arbiter
+    ENT_ABORT  = 3'd4,  // aborted before it ran; needs a STATUS word from the dispatcher
+    ENT_STATUS = 3'd5   // its ST_ABORTED word is in the dispatcher's status register
+  } hce_ent_state_e;
+
+  // Engine-domain registers: byte offsets from hce_pkg::ENG_REG_BASE.
+  localparam int unsigned EREG_DISP_STATUS = 'h00;  // RO [0] idle [1] issue pending
+                                                    //    [12:8] window entries in use
+  localparam int unsigned EREG_LANE_BUSY = 'h04;  // RO bit 2c+l: lane l of core c busy
+  localparam int unsigned EREG_LANE_SHA256 = 'h08;  // RO bit 2c+l: lane runs SHA-224/256
+  localparam int unsigned EREG_LANE_ASSIGNED = 'h0C;  // RO bit 2c+l: dispatcher job on lane
+  localparam int unsigned EREG_WIN_VALID = 'h10;  // RO bit j: window entry of job id j used
+  localparam int unsigned EREG_WIN_RUNNING = 'h14;  // RO bit j: job id j runs on a core
+  localparam int unsigned EREG_JOBS_IN = 'h18;  // RO jobs taken into the window; a write clears
+  localparam int unsigned EREG_JOBS_DONE = 'h1C;  // RO STATUS words sent; a write clears
+  localparam int unsigned EREG_JOBS_ABORTED = 'h20;  // RO jobs aborted before running; write clears
+
+endpackage

@@ -1,0 +1,125 @@
+// hce_out_arb: output-word arbiter of the engine (eclk).
+// Function : grants whole bursts among the clusters' output words and the dispatcher's
+//            ST_ABORTED words. A requester keeps the grant until a DATA word with burst_end or
+//            a STATUS word transfers, so the words of two jobs never interleave inside a burst;
+//            the grant rotates round robin between bursts (requester NUM_CORES is the
+//            dispatcher). A stalled offer also keeps the grant, so the word offered to the
+//            output FIFO stays stable until it is taken; the FIFO's storage registers the
+//            granted word and its ready is a flop. Each STATUS word that passes is reported
+//            with its job id, which frees the job's entry in the dispatcher.
+// Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
+//            the STATUS word is taken.
+// Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
+//            the words of its burst (nobody else is granted meanwhile); done_* is a pulse.
+module hce_out_arb
+  import hce_pkg::*;
+#(
+    parameter int unsigned NUM_CORES = 4
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Output words of the clusters
+    input  logic          [NUM_CORES-1:0] cl_valid_i,
+    output logic          [NUM_CORES-1:0] cl_ready_o,
+    input  hce_out_word_t [NUM_CORES-1:0] cl_word_i,
+    // ST_ABORTED words of the dispatcher
+    input  logic                          sts_valid_i,
+    output logic                          sts_ready_o,
+    input  hce_out_word_t                 sts_i,
+    // To the output FIFO
+    output logic                          out_valid_o,
+    input  logic                          out_ready_i,
+    output hce_out_word_t                 out_o,
+    // A STATUS word has passed the arbiter
+    output logic                          done_valid_o,
+    output logic          [ JOB_ID_W-1:0] done_job_id_o
+);
+
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_out_arb: NUM_CORES must be 1..4");
+  end
+
+  localparam int unsigned NumReq = NUM_CORES + 1;
+  localparam int unsigned ReqIdxW = $clog2(NumReq);
+
+  logic          [ NumReq-1:0] req;
+  hce_out_word_t [ NumReq-1:0] req_word;
+  logic          [ NumReq-1:0] arb_gnt;
+  logic          [ReqIdxW-1:0] arb_idx;
+  logic                        lock_q;  // the grant is frozen on lock_idx_q
+  logic          [ReqIdxW-1:0] lock_idx_q;
+  logic                        in_burst_q;  // words of a burst have passed, its end has not
+  logic          [ReqIdxW-1:0] gnt_idx;
+  logic                        mux_valid;
+  hce_out_word_t               mux_word;
+  logic                        fifo_ready;
+  logic                        xfer;
+  logic                        burst_done;
+
+  assign req      = {sts_valid_i, cl_valid_i};
+  assign req_word = {sts_i, cl_word_i};
+
+  // The rotating priority moves when a burst starts (its first word is taken).
+  hce_rr_arb #(
+      .N(NumReq)
+  ) u_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .accept_i (xfer && !in_burst_q),
+      .gnt_o    (arb_gnt),
+      .gnt_idx_o(arb_idx)
+  );
+
+  assign gnt_idx    = lock_q ? lock_idx_q : arb_idx;
+  assign mux_valid  = lock_q ? req[lock_idx_q] : (|arb_gnt);
+  assign mux_word   = req_word[gnt_idx];
+  assign xfer       = mux_valid && fifo_ready;
+  assign burst_done = (mux_word.kind == OUT_STATUS) || mux_word.burst_end;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CORES; k++) begin
+      cl_ready_o[k] = fifo_ready && mux_valid && (gnt_idx == ReqIdxW'(k));
+    end
+    sts_ready_o = fifo_ready && mux_valid && (gnt_idx == ReqIdxW'(NUM_CORES));
+  end
+
+  // The grant is frozen inside a burst and while an offered word waits for the output FIFO.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q     <= 1'b0;
+      lock_idx_q <= '0;
+      in_burst_q <= 1'b0;
+    end else if (xfer) begin
+      lock_q     <= !burst_done;
+      lock_idx_q <= gnt_idx;
+      in_burst_q <= !burst_done;
+    end else if (mux_valid) begin
+      lock_q     <= 1'b1;
+      lock_idx_q <= gnt_idx;
+    end
+  end
+
+  assign fifo_ready  = out_ready_i;
+  assign out_valid_o = mux_valid;
+  assign out_o       = mux_word;
+
+  logic                done_valid_q;
+  logic [JOB_ID_W-1:0] done_job_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= xfer && (mux_word.kind == OUT_STATUS);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (xfer) done_job_id_q <= mux_word.job_id;
+  end
+
+  assign done_valid_o  = done_valid_q;
+  assign done_job_id_o = done_job_id_q;
+
+endmodule

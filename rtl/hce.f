@@ -1,0 +1,11 @@
+-F pkg/pkg.f
+-F tech/tech.f
+-F common/common.f
+-F core/core.f
+-F cluster/cluster.f
+-F csr/csr.f
+-F qm/qm.f
+-F ras/ras.f
+-F dma/dma.f
+-F disp/disp.f
+-F top/top.f

@@ -1,0 +1,247 @@
+// hce_cdc: every clock-domain crossing of Abacus-HCE, built from the common cells only.
+// Function : a->e: engine commands (jobs and engine aborts, hce_async_fifo depth 4), read data
+//            of each stream {core, lane} (meta and data, hce_async_fifo depth 8 per stream),
+//            CSR requests (hce_req_ack_sync). e->a: read commands (hce_async_fifo depth 4),
+//            output words (hce_async_fifo depth 8: one word per eclk cycle), CSR responses
+//            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). No other signal crosses.
+// Latency  : 3 to 4 cycles of the reading clock per FIFO word; a CSR request and its response
+//            take 3 to 4 cycles of the receiving clock per direction.
+// Handshake: valid/ready on every port. Both resets must be asserted together (hce_reset).
+// Port prefixes: a_ ports are in the aclk domain, e_ ports in the eclk domain.
+module hce_cdc
+  import hce_pkg::*;
+  import hce_disp_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES  = 4,
+    parameter  int unsigned AXI_DATA_W = 128,
+    localparam int unsigned NumStreams = 2 * NUM_CORES
+) (
+    input  logic                                           aclk_i,
+    input  logic                                           arst_ni,
+    input  logic                                           eclk_i,
+    input  logic                                           erst_ni,
+    // Engine commands: queue manager (aclk) -> dispatcher (eclk)
+    input  logic                                           a_cmd_valid_i,
+    output logic                                           a_cmd_ready_o,
+    input  hce_eng_cmd_t                                   a_cmd_i,
+    output logic                                           e_cmd_valid_o,
+    input  logic                                           e_cmd_ready_i,
+    output hce_eng_cmd_t                                   e_cmd_o,
+    // Read commands: read-command arbiter (eclk) -> read DMA (aclk)
+    input  logic                                           e_rd_cmd_valid_i,
+    output logic                                           e_rd_cmd_ready_o,
+    input  hce_rd_cmd_t                                    e_rd_cmd_i,
+    output logic                                           a_rd_cmd_valid_o,
+    input  logic                                           a_rd_cmd_ready_i,
+    output hce_rd_cmd_t                                    a_rd_cmd_o,
+    // Read data per stream: read DMA (aclk) -> clusters (eclk)
+    input  logic          [NumStreams-1:0]                 a_rd_valid_i,
+    output logic          [NumStreams-1:0]                 a_rd_ready_o,
+    input  hce_rd_meta_t  [NumStreams-1:0]                 a_rd_meta_i,
+    input  logic          [NumStreams-1:0][AXI_DATA_W-1:0] a_rd_data_i,
+    output logic          [NumStreams-1:0]                 e_rd_valid_o,
+    input  logic          [NumStreams-1:0]                 e_rd_ready_i,
+    output hce_rd_meta_t  [NumStreams-1:0]                 e_rd_meta_o,
+    output logic          [NumStreams-1:0][AXI_DATA_W-1:0] e_rd_data_o,
+    // Output words: output arbiter (eclk) -> write DMA (aclk)
+    input  logic                                           e_out_valid_i,
+    output logic                                           e_out_ready_o,
+    input  hce_out_word_t                                  e_out_i,
+    output logic                                           a_out_valid_o,
+    input  logic                                           a_out_ready_i,
+    output hce_out_word_t                                  a_out_o,
+    // CSR requests: CSR block (aclk) -> engine registers (eclk)
+    input  logic                                           a_csr_req_valid_i,
+    output logic                                           a_csr_req_ready_o,
+    input  hce_csr_req_t                                   a_csr_req_i,
+    output logic                                           e_csr_req_valid_o,
+    input  logic                                           e_csr_req_ready_i,
+    output hce_csr_req_t                                   e_csr_req_o,
+    // CSR responses: engine registers (eclk) -> CSR block (aclk)
+    input  logic                                           e_csr_rsp_valid_i,
+    output logic                                           e_csr_rsp_ready_o,
+    input  hce_csr_rsp_t                                   e_csr_rsp_i,
+    output logic                                           a_csr_rsp_valid_o,
+    input  logic                                           a_csr_rsp_ready_i,
+    output hce_csr_rsp_t                                   a_csr_rsp_o,
+    // RAS events: engine (eclk) -> CSR block RAS counters (aclk)
+    input  logic                                           e_ras_valid_i,
+    output logic                                           e_ras_ready_o,
+    input  hce_ras_evt_t                                   e_ras_i,
+    output logic                                           a_ras_valid_o,
+    input  logic                                           a_ras_ready_i,
+    output hce_ras_evt_t                                   a_ras_o
+);
+
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_cdc: NUM_CORES must be 1..4");
+  end
+  if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
+    $error("hce_cdc: AXI_DATA_W must be 64 or 128");
+  end
+
+  localparam int unsigned CmdW = $bits(hce_eng_cmd_t);
+  localparam int unsigned RdCmdW = $bits(hce_rd_cmd_t);
+  localparam int unsigned MetaW = $bits(hce_rd_meta_t);
+  localparam int unsigned OutW = $bits(hce_out_word_t);
+  localparam int unsigned ReqW = $bits(hce_csr_req_t);
+  localparam int unsigned RspW = $bits(hce_csr_rsp_t);
+  localparam int unsigned RasW = $bits(hce_ras_evt_t);
+
+  // Jobs arrive at most one per few hundred cycles per core; four entries cover the
+  // synchronizer round trip so that back-to-back launches are not throttled.
+  localparam int unsigned CmdDepth = 4;
+  localparam int unsigned RdCmdDepth = 4;
+  // One word per cycle of the slower clock needs eight entries at any clock ratio.
+  localparam int unsigned RdDataDepth = 8;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned RasDepth = 4;
+
+  // ---------------------------------------------------------------------------------------------
+  // a -> e
+  // ---------------------------------------------------------------------------------------------
+  logic [CmdW-1:0] e_cmd_bits;
+
+  hce_async_fifo #(
+      .WIDTH(CmdW),
+      .DEPTH(CmdDepth)
+  ) u_cmd_fifo (
+      .wr_clk_i  (aclk_i),
+      .wr_rst_ni (arst_ni),
+      .wr_valid_i(a_cmd_valid_i),
+      .wr_ready_o(a_cmd_ready_o),
+      .wr_data_i (a_cmd_i),
+      .rd_clk_i  (eclk_i),
+      .rd_rst_ni (erst_ni),
+      .rd_valid_o(e_cmd_valid_o),
+      .rd_ready_i(e_cmd_ready_i),
+      .rd_data_o (e_cmd_bits)
+  );
+
+  assign e_cmd_o = hce_eng_cmd_t'(e_cmd_bits);
+
+  for (genvar s = 0; s < NumStreams; s++) begin : gen_rd_stream
+    logic [MetaW+AXI_DATA_W-1:0] e_bits;
+
+    hce_async_fifo #(
+        .WIDTH(MetaW + AXI_DATA_W),
+        .DEPTH(RdDataDepth)
+    ) u_rd_fifo (
+        .wr_clk_i  (aclk_i),
+        .wr_rst_ni (arst_ni),
+        .wr_valid_i(a_rd_valid_i[s]),
+        .wr_ready_o(a_rd_ready_o[s]),
+        .wr_data_i ({a_rd_meta_i[s], a_rd_data_i[s]}),
+        .rd_clk_i  (eclk_i),
+        .rd_rst_ni (erst_ni),
+        .rd_valid_o(e_rd_valid_o[s]),
+        .rd_ready_i(e_rd_ready_i[s]),
+        .rd_data_o (e_bits)
+    );
+
+    assign e_rd_meta_o[s] = hce_rd_meta_t'(e_bits[MetaW+AXI_DATA_W-1:AXI_DATA_W]);
+    assign e_rd_data_o[s] = e_bits[AXI_DATA_W-1:0];
+  end
+
+  logic [ReqW-1:0] e_csr_req_bits;
+
+  hce_req_ack_sync #(
+      .WIDTH(ReqW)
+  ) u_csr_req_sync (
+      .src_clk_i  (aclk_i),
+      .src_rst_ni (arst_ni),
+      .src_valid_i(a_csr_req_valid_i),
+      .src_ready_o(a_csr_req_ready_o),
+      .src_data_i (a_csr_req_i),
+      .dst_clk_i  (eclk_i),
+      .dst_rst_ni (erst_ni),
+      .dst_valid_o(e_csr_req_valid_o),
+      .dst_ready_i(e_csr_req_ready_i),
+      .dst_data_o (e_csr_req_bits)
+  );
+
+  assign e_csr_req_o = hce_csr_req_t'(e_csr_req_bits);
+
+  // ---------------------------------------------------------------------------------------------
+  // e -> a
+  // ---------------------------------------------------------------------------------------------
+  logic [RdCmdW-1:0] a_rd_cmd_bits;
+
+  hce_async_fifo #(
+      .WIDTH(RdCmdW),
+      .DEPTH(RdCmdDepth)
+  ) u_rd_cmd_fifo (
+      .wr_clk_i  (eclk_i),
+      .wr_rst_ni (erst_ni),
+      .wr_valid_i(e_rd_cmd_valid_i),
+      .wr_ready_o(e_rd_cmd_ready_o),
+      .wr_data_i (e_rd_cmd_i),
+      .rd_clk_i  (aclk_i),
+      .rd_rst_ni (arst_ni),
+      .rd_valid_o(a_rd_cmd_valid_o),
+      .rd_ready_i(a_rd_cmd_ready_i),
+      .rd_data_o (a_rd_cmd_bits)
+  );
+
+  assign a_rd_cmd_o = hce_rd_cmd_t'(a_rd_cmd_bits);
+
+  logic [OutW-1:0] a_out_bits;
+
+  hce_async_fifo #(
+      .WIDTH(OutW),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .wr_clk_i  (eclk_i),
+      .wr_rst_ni (erst_ni),
+      .wr_valid_i(e_out_valid_i),
+      .wr_ready_o(e_out_ready_o),
+      .wr_data_i (e_out_i),
+      .rd_clk_i  (aclk_i),
+      .rd_rst_ni (arst_ni),
+      .rd_valid_o(a_out_valid_o),
+      .rd_ready_i(a_out_ready_i),
+      .rd_data_o (a_out_bits)
+  );
+
+  assign a_out_o = hce_out_word_t'(a_out_bits);
+
+  logic [RspW-1:0] a_csr_rsp_bits;
+
+  hce_req_ack_sync #(
+      .WIDTH(RspW)
+  ) u_csr_rsp_sync (
+      .src_clk_i  (eclk_i),
+      .src_rst_ni (erst_ni),
+      .src_valid_i(e_csr_rsp_valid_i),
+      .src_ready_o(e_csr_rsp_ready_o),
+      .src_data_i (e_csr_rsp_i),
+      .dst_clk_i  (aclk_i),
+      .dst_rst_ni (arst_ni),
+      .dst_valid_o(a_csr_rsp_valid_o),
+      .dst_ready_i(a_csr_rsp_ready_i),
+      .dst_data_o (a_csr_rsp_bits)
+  );
+
+  assign a_csr_rsp_o = hce_csr_rsp_t'(a_csr_rsp_bits);
+
+  logic [RasW-1:0] a_ras_bits;
+
+  hce_async_fifo #(
+      .WIDTH(RasW),
+      .DEPTH(RasDepth)
+  ) u_ras_fifo (
+      .wr_clk_i  (eclk_i),
+      .wr_rst_ni (erst_ni),
+      .wr_valid_i(e_ras_valid_i),
+      .wr_ready_o(e_ras_ready_o),
+      .wr_data_i (e_ras_i),
+      .rd_clk_i  (aclk_i),
+      .rd_rst_ni (arst_ni),
+      .rd_valid_o(a_ras_valid_o),
+      .rd_ready_i(a_ras_ready_i),
+      .rd_data_o (a_ras_bits)
+  );
+
+  assign a_ras_o = hce_ras_evt_t'(a_ras_bits);
+
+endmodule

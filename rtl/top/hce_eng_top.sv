@@ -1,0 +1,217 @@
+// hce_eng_top: the engine clock domain of Abacus-HCE (eclk).
+// Function : the dispatcher with its job window, one core cluster per core, the read-command
+//            arbiter, the output arbiter, the engine registers and the RAS event collector,
+//            between the engine sides of the crossings in hce_cdc. Read stream s = 2*core +
+//            lane feeds lane `lane` of cluster `core`.
+// Latency  : see the units; a job leaves the job FIFO and reaches a cluster in two cycles.
+// Handshake: valid/ready on every port.
+module hce_eng_top
+  import hce_pkg::*;
+  import hce_disp_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES       = 4,
+    parameter  int unsigned NUM_QUEUES      = 8,
+    parameter  int unsigned AXI_DATA_W      = 128,
+    parameter  int unsigned DISPATCH_WINDOW = 16,
+    localparam int unsigned NumStreams      = 2 * NUM_CORES
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Engine commands from the job FIFO
+    input  logic                                           cmd_valid_i,
+    output logic                                           cmd_ready_o,
+    input  hce_eng_cmd_t                                   cmd_i,
+    // Read commands to the read-command FIFO
+    output logic                                           rd_cmd_valid_o,
+    input  logic                                           rd_cmd_ready_i,
+    output hce_rd_cmd_t                                    rd_cmd_o,
+    // Read data from the read-data FIFOs, one per stream
+    input  logic          [NumStreams-1:0]                 rd_valid_i,
+    output logic          [NumStreams-1:0]                 rd_ready_o,
+    input  hce_rd_meta_t  [NumStreams-1:0]                 rd_meta_i,
+    input  logic          [NumStreams-1:0][AXI_DATA_W-1:0] rd_data_i,
+    // Output words to the output FIFO
+    output logic                                           out_valid_o,
+    input  logic                                           out_ready_i,
+    output hce_out_word_t                                  out_o,
+    // CSR requests and responses through the CSR crossing
+    input  logic                                           csr_req_valid_i,
+    output logic                                           csr_req_ready_o,
+    input  hce_csr_req_t                                   csr_req_i,
+    output logic                                           csr_rsp_valid_o,
+    input  logic                                           csr_rsp_ready_i,
+    output hce_csr_rsp_t                                   csr_rsp_o,
+    // RAS events to the RAS event FIFO
+    output logic                                           ras_valid_o,
+    input  logic                                           ras_ready_i,
+    output hce_ras_evt_t                                   ras_o
+);
+
+  localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1);
+
+  // ---------------------------------------------------------------------------------------------
+  // Dispatcher
+  // ---------------------------------------------------------------------------------------------
+  logic          [      NUM_CORES-1:0]            disp_cl_job_valid;
+  logic          [      NUM_CORES-1:0]            cl_disp_job_ready;
+  hce_core_job_t                                  disp_cl_job;
+  logic          [      NUM_CORES-1:0][LANES-1:0] cl_disp_lane_busy;
+  logic          [      NUM_CORES-1:0][LANES-1:0] cl_regs_lane_sha256;
+  logic          [      NUM_CORES-1:0][LANES-1:0] disp_cl_abort;
+  logic                                           disp_arb_sts_valid;
+  logic                                           arb_disp_sts_ready;
+  hce_out_word_t                                  disp_arb_sts;
+  logic                                           arb_disp_done_valid;
+  logic          [       JOB_ID_W-1:0]            arb_disp_done_job_id;
+  logic                                           disp_regs_idle;
+  logic                                           disp_regs_issue_pending;
+  logic          [        WinCntW-1:0]            disp_regs_win_count;
+  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_valid;
+  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_running;
+  logic          [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
+  logic                                           disp_regs_job_taken;
+  logic                                           disp_regs_job_aborted;
+
+  hce_dispatcher #(
+      .NUM_CORES      (NUM_CORES),
+      .NUM_QUEUES     (NUM_QUEUES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_dispatcher (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (cmd_valid_i),
+      .cmd_ready_o    (cmd_ready_o),
+      .cmd_i          (cmd_i),
+      .job_valid_o    (disp_cl_job_valid),
+      .job_ready_i    (cl_disp_job_ready),
+      .job_o          (disp_cl_job),
+      .lane_busy_i    (cl_disp_lane_busy),
+      .abort_o        (disp_cl_abort),
+      .sts_valid_o    (disp_arb_sts_valid),
+      .sts_ready_i    (arb_disp_sts_ready),
+      .sts_o          (disp_arb_sts),
+      .done_valid_i   (arb_disp_done_valid),
+      .done_job_id_i  (arb_disp_done_job_id),
+      .idle_o         (disp_regs_idle),
+      .issue_pending_o(disp_regs_issue_pending),
+      .win_count_o    (disp_regs_win_count),
+      .win_valid_o    (disp_regs_win_valid),
+      .win_running_o  (disp_regs_win_running),
+      .lane_assigned_o(disp_regs_lane_assigned),
+      .job_taken_o    (disp_regs_job_taken),
+      .job_aborted_o  (disp_regs_job_aborted)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Core clusters
+  // ---------------------------------------------------------------------------------------------
+  logic          [NUM_CORES-1:0] cl_arb_rd_cmd_valid;
+  logic          [NUM_CORES-1:0] arb_cl_rd_cmd_ready;
+  hce_rd_cmd_t   [NUM_CORES-1:0] cl_arb_rd_cmd;
+  logic          [NUM_CORES-1:0] cl_arb_out_valid;
+  logic          [NUM_CORES-1:0] arb_cl_out_ready;
+  hce_out_word_t [NUM_CORES-1:0] cl_arb_out;
+  hce_ecc_evt_t  [NUM_CORES-1:0] cl_ras_par_evt;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
+    hce_cluster #(
+        .CORE_ID   (c),
+        .AXI_DATA_W(AXI_DATA_W)
+    ) u_cluster (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .job_valid_i   (disp_cl_job_valid[c]),
+        .job_ready_o   (cl_disp_job_ready[c]),
+        .job_i         (disp_cl_job),
+        .lane_busy_o   (cl_disp_lane_busy[c]),
+        .lane_sha256_o (cl_regs_lane_sha256[c]),
+        .rd_cmd_valid_o(cl_arb_rd_cmd_valid[c]),
+        .rd_cmd_ready_i(arb_cl_rd_cmd_ready[c]),
+        .rd_cmd_o      (cl_arb_rd_cmd[c]),
+        .rd_valid_i    (rd_valid_i[2*c+:LANES]),
+        .rd_ready_o    (rd_ready_o[2*c+:LANES]),
+        .rd_meta_i     (rd_meta_i[2*c+:LANES]),
+        .rd_data_i     (rd_data_i[2*c+:LANES]),
+        .out_valid_o   (cl_arb_out_valid[c]),
+        .out_ready_i   (arb_cl_out_ready[c]),
+        .out_o         (cl_arb_out[c]),
+        .abort_i       (disp_cl_abort[c]),
+        .par_evt_o     (cl_ras_par_evt[c]),
+        .par_inj_i     ('0)
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read-command and output arbiters
+  // ---------------------------------------------------------------------------------------------
+  hce_rdcmd_arb #(
+      .NUM_CORES(NUM_CORES)
+  ) u_rdcmd_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cl_valid_i (cl_arb_rd_cmd_valid),
+      .cl_ready_o (arb_cl_rd_cmd_ready),
+      .cl_cmd_i   (cl_arb_rd_cmd),
+      .out_valid_o(rd_cmd_valid_o),
+      .out_ready_i(rd_cmd_ready_i),
+      .out_o      (rd_cmd_o)
+  );
+
+  hce_out_arb #(
+      .NUM_CORES(NUM_CORES)
+  ) u_out_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cl_valid_i   (cl_arb_out_valid),
+      .cl_ready_o   (arb_cl_out_ready),
+      .cl_word_i    (cl_arb_out),
+      .sts_valid_i  (disp_arb_sts_valid),
+      .sts_ready_o  (arb_disp_sts_ready),
+      .sts_i        (disp_arb_sts),
+      .out_valid_o  (out_valid_o),
+      .out_ready_i  (out_ready_i),
+      .out_o        (out_o),
+      .done_valid_o (arb_disp_done_valid),
+      .done_job_id_o(arb_disp_done_job_id)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Engine registers and RAS events
+  // ---------------------------------------------------------------------------------------------
+  hce_eng_regs #(
+      .NUM_CORES      (NUM_CORES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_eng_regs (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_valid_i         (csr_req_valid_i),
+      .req_ready_o         (csr_req_ready_o),
+      .req_i               (csr_req_i),
+      .rsp_valid_o         (csr_rsp_valid_o),
+      .rsp_ready_i         (csr_rsp_ready_i),
+      .rsp_o               (csr_rsp_o),
+      .disp_idle_i         (disp_regs_idle),
+      .disp_issue_pending_i(disp_regs_issue_pending),
+      .disp_win_count_i    (disp_regs_win_count),
+      .disp_win_valid_i    (disp_regs_win_valid),
+      .disp_win_running_i  (disp_regs_win_running),
+      .disp_lane_assigned_i(disp_regs_lane_assigned),
+      .disp_job_taken_i    (disp_regs_job_taken),
+      .disp_job_aborted_i  (disp_regs_job_aborted),
+      .arb_done_valid_i    (arb_disp_done_valid),
+      .cl_lane_busy_i      (cl_disp_lane_busy),
+      .cl_lane_sha256_i    (cl_regs_lane_sha256)
+  );
+
+  hce_ras_evt_arb #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ras_evt_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .par_evt_i  (cl_ras_par_evt),
+      .out_valid_o(ras_valid_o),
+      .out_ready_i(ras_ready_i),
+      .out_o      (ras_o)
+  );
+
+endmodule

@@ -1,0 +1,5 @@
+hce_reset.sv
+hce_eng_cmd_mux.sv
+hce_cdc.sv
+hce_eng_top.sv
+hce_top.sv
