@@ -223,11 +223,9 @@ Units not built in this release
      - no key store: a sideband key offer is never taken; ``key_slot_i``, ``key_data_i``,
        ``key_len_i``, ``key_policy_i`` and ``key_zeroize_i`` are ignored
    * - CSR key load (``REG_KEY_DATA_BASE``, ``REG_KEY_CTRL``)
-     - not ready
-     - the CSR block's key-load channel is held not ready: a committed key stays offered, and
-       the CSR block holds back every later write to the key registers, so such a write does
-       not complete until reset. Software must not load keys through the CSRs in this
-       release
+     - discarded
+     - the top level takes the CSR block's key-load request at once and discards it, so key
+       writes complete and never hold back later CSR writes; no slot becomes valid
    * - key and context registers (``REG_KEY_ZEROIZE`` .. ``REG_CTX_VALID_HI``)
      - SLVERR
      - forwarded to the engine registers, which answer SLVERR for them

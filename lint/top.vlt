@@ -9,7 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_dispatcher.sv" -match "*'cmd_i'
 // meaning for their read-only and clear-on-write registers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*'req_i'*"
 // The key store is not built: the sideband key port never takes a key and the CSR key-load
-// channel is held not ready, so their payloads are unread.
+// channel discards what it takes, so their payloads are unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_top.sv" -match "*'key_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_top.sv" -match "*'csr_key_load*"
 // Injection for the engine-domain RAMs and the state-bank parity, the target core and the

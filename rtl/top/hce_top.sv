@@ -8,7 +8,7 @@
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
 //            are levels from the CSR block.
 // Not built in this release: the key store and the context store. key_ready_o is held low,
-// the CSR key-load path is held not ready, and the spill clients of the AXI port mux are idle.
+// a CSR key load is taken and discarded, and the spill clients of the AXI port mux are idle.
 module hce_top
   import hce_pkg::*;
   import hce_disp_pkg::*;
@@ -188,6 +188,7 @@ module hce_top
   logic                            csr_cdc_rsp_ready;
   hce_csr_rsp_t                    cdc_csr_rsp;
   logic                            csr_key_load_valid;
+  logic                            key_load_discard;
   hce_key_load_t                   csr_key_load;
   hce_ecc_evt_t                    rdma_csr_evt;
   hce_ecc_evt_t                    qm_csr_evt;
@@ -258,7 +259,7 @@ module hce_top
       .csr_rsp_ready_o (csr_cdc_rsp_ready),
       .csr_rsp_i       (cdc_csr_rsp),
       .key_load_valid_o(csr_key_load_valid),
-      .key_load_ready_i(1'b0),
+      .key_load_ready_i(key_load_discard),
       .key_load_o      (csr_key_load),
       .irq_cq_o        (irq_cq_o),
       .irq_err_o       (irq_err_o),
@@ -766,8 +767,10 @@ module hce_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Key sideband port: the key store is not built; the port never takes a key.
+  // Key sideband port: the key store is not built; the port never takes a key. A CSR key load
+  // is taken and discarded, so later CSR writes never wait behind it.
   // ---------------------------------------------------------------------------------------------
   assign key_ready_o = 1'b0;
+  assign key_load_discard = 1'b1;
 
 endmodule
