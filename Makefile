@@ -132,7 +132,8 @@ elab:
 # synth-core: one core cluster synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
 # ------------------------------------------------------------------------------------------------
 synth-core:
-	@bash syn/synth_unit.sh hce_cluster $(BUILD)/synth/hce_cluster
+	@BUILD_DIR=$(BUILD)/synth/hce_cluster bash syn/synth_unit.sh hce_cluster \
+	  rtl/core/core.f,rtl/cluster/cluster.f eclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Synthesize and time one unit: syn/synth_unit.sh TOP FILELIST [CLOCK]
 #   TOP      : module name, e.g. hce_core
-#   FILELIST : the unit's .f file, e.g. rtl/core/core.f (package and common cells are added)
+#   FILELIST : the unit's .f file, e.g. rtl/core/core.f, or several separated by commas
+#              (package and common cells are added)
 #   CLOCK    : eclk (default) or aclk, the domain of the unit's clk_i
 # Needs FLOW_HOME (the OpenROAD flow with the ASAP7 platform), yosys and sta on PATH.
 # Writes the netlist and reports to BUILD_DIR (default build/syn/TOP).
@@ -25,11 +26,15 @@ done
 if [ "$clock" = aclk ]; then period=2000; else period=2500; fi
 export SYN_TOP=$top SYN_OUT_DIR=$out SYN_LIBS="${libs# }" SYN_PERIOD_PS=$period
 export SYN_DFF_LIB=$out/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib HCE_UNIT_CLOCK=$clock
-case $filelist in
-  /*) unit_f=$filelist ;;
-  *) unit_f=$root/$filelist ;;
-esac
-export SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/tech.f $root/rtl/common/common.f $unit_f"
+unit_f=""
+IFS=, read -ra unit_lists <<< "$filelist"
+for f in "${unit_lists[@]}"; do
+  case $f in
+    /*) unit_f="$unit_f $f" ;;
+    *) unit_f="$unit_f $root/$f" ;;
+  esac
+done
+export SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/tech.f $root/rtl/common/common.f$unit_f"
 yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl"
 sta -no_init -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1
 grep -E "^(tns|wns|worst slack)" "$out/summary.rpt"

@@ -1,0 +1,195 @@
+Core cluster (hce_cluster)
+==========================
+
+One core cluster per unified core, in the eclk domain: the input sequencer, the padding unit,
+the cluster controller, the unified core and the squeeze unit, and the output register that
+carries the cluster's DATA and STATUS words to the output arbiter. A cluster runs one 64-bit
+SHA-2 or Keccak job on lane 0, or up to two SHA-224/256 jobs, one per lane, in lockstep.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hce_cluster``
+     - top level: instances, key-port tie-off, output mux and register
+   * - ``hce_seq``
+     - read commands per lane (auxiliary, then source), read beats to 64-bit words, poison
+       detection and drain
+   * - ``hce_pad``
+     - padding and framing (see :doc:`padding`)
+   * - ``hce_cluster_ctrl``
+     - job acceptance, lane state, core and squeeze commands, lockstep, kills, status words
+   * - ``hce_cluster_pkg``
+     - payloads between sequencer, padding unit and controller
+   * - ``hce_core``, ``hce_squeeze``
+     - unified core and squeeze unit (see :doc:`core` and :doc:`squeeze`)
+
+Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
+128), both checked at elaboration.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Behaviour
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - ``hce_core_job_t``; ``job_i.lane`` selects the lane of a SHA-224/256 job. Ready while
+       the lane is idle and the other lane is idle or runs SHA-224/256 (and the job is
+       SHA-224/256); 64-bit and Keccak jobs run on lane 0 and need both lanes idle. Ready
+       depends on the offered job's algorithm and lane.
+   * - ``lane_busy_o``, ``lane_sha256_o``
+     - lane has a job (from acceptance until its STATUS word is in the output path) / that
+       job is SHA-224/256.
+   * - ``rd_cmd_valid_o``, ``rd_cmd_ready_i``, ``rd_cmd_o``
+     - ``hce_rd_cmd_t`` from a register; stream = {CORE_ID, lane}. Per job: the auxiliary
+       segment (aux_len0 + aux_len1 bytes) first for cSHAKE with a non-empty N || S, then the
+       source; an empty source issues no command.
+   * - ``rd_valid_i``, ``rd_ready_o``, ``rd_meta_i``, ``rd_data_i`` (per lane)
+     - read beats, bytes packed from byte 0; ``rd_ready_o`` depends on the sequencer's
+       flops and the offered beat's side channel (poison, byte count), never on the padding
+       unit (2-entry word FIFO per lane).
+   * - ``out_valid_o``, ``out_ready_i``, ``out_o``
+     - ``hce_out_word_t`` from a register: per job its DATA words, then one STATUS word.
+   * - ``abort_i``
+     - per lane, a one-cycle pulse: ends the lane's current job with ST_ABORTED.
+   * - ``par_evt_o``, ``par_inj_i``
+     - state-bank lane parity event (registered, one cycle per event; ``corr`` when a job lane
+       saw one parity group, ``uncorr`` when it saw both) and injection (passed to the core).
+       ``addr`` should be the state-bank lane index, which the core does not report yet: in
+       this build ``addr`` bits 1:0 are the job lanes that reported.
+
+Packed-array ports are declared ``[LANES-1:0]`` (lane 0 in the low bits).
+
+Job flow
+--------
+
+1. Accept: the controller starts the sequencer and the padding unit of the lane in the accept
+   cycle and records the job. A job with an operation or flags this build does not run (HMAC,
+   KMAC, CHAIN, TREE; any flags but first + last; the squeeze or xof flag) is accepted under
+   the same lane rules and ends ST_UNSUPPORTED with no data and no read.
+2. Absorb: CORE_INIT of the lane (lane mask = the lane for SHA-224/256, lane 0 otherwise), then
+   CORE_BLOCK commands as blocks become ready in the buffer.
+3. Output: per chunk a CORE_DIGEST with its squeeze command (loaded together). Fixed-output
+   algorithms have one chunk of min(out_len, digest bytes); XOF has chunks of at most one rate
+   block, with CORE_PERMUTE before each chunk after the first (an out_len of 0, which the
+   dispatcher never sends, reads as the default length). The squeeze unit holds the copy, so
+   the permutation overlaps the previous chunk's drain.
+4. CORE_CLEAR (see the clear policy below), then the STATUS word once the lane's squeeze
+   commands are all done and its sequencer is idle.
+
+Commands leave from one register; lane 0's own command (INIT, DIGEST, PERMUTE, CLEAR) goes
+first, then lane 1's, then CORE_BLOCK. At most two squeeze commands per lane and four in all
+are in flight; a 4-entry FIFO records their lanes in order.
+
+Lockstep and joining
+--------------------
+
+A lane is absorbing from its CORE_INIT until its final block is issued. CORE_BLOCK issues with
+the lane mask of the ready lanes when every absorbing lane is ready, or, when only some are,
+once the core is idle (not busy, no command in the register, none accepted in the previous
+cycle). So two SHA-224/256 jobs run in lockstep while both have blocks; when one finishes the
+other continues alone (its own lane mask), and a lane whose job starts later joins at the next
+block boundary. A lane that waits for read data never blocks the other beyond an idle core.
+A record of the lane masks of issued blocks (one entry per lane at most) turns each
+``bb_taken_o`` into the padding unit's per-lane take.
+
+Measured in simulation with the core (4 KiB messages, no stalls): two SHA-256 jobs of equal
+length stay in lockstep for every block, 68 eclk per block pair.
+
+Kills: abort, poison, parity
+----------------------------
+
+Abort (``abort_i``), poison (the sequencer saw a poisoned beat) and a state-bank parity error
+reported for the lane are registered, then end the lane's job at any point until its STATUS
+word is loaded (``lane_busy_o`` is high until then); after the job's last DATA word the event
+only changes the status. An abort in the cycle a lane accepts a job ends that job (the lane
+had no other job then: ``lane_busy_o`` was low). The first event sets the status:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Status
+     - Detail
+   * - abort
+     - ST_ABORTED
+     - 0
+   * - poison, ``bus_err`` = 1 / 0
+     - ST_DATA_BUS / ST_DATA_ECC
+     - 0
+   * - parity
+     - ST_STATE_PARITY
+     - bits 1:0 the 32-bit halves in error, bit 15 set when one parity group was hit (the
+       dispatcher may retry the job once)
+
+A kill flushes the lane in the padding unit, makes the sequencer stop issuing and drain every
+remaining beat of the commands it issued, pulses the core's ``abort_i`` for the lane, stops
+the lane's output commands and drops the DATA words of its squeeze commands still in flight
+from the kill cycle on (the output register never offers them): after ``abort_i`` at most two
+DATA words of the job transfer, the one on ``out_o`` and the one loaded in that cycle. The
+lane then clears (if it was initialized) and sends its STATUS word. Poison is always seen
+before output (a poisoned beat is never forwarded, so the final block can not be written), so
+a poisoned job has no DATA words. The other lane's
+job is untouched: its blocks, digests and status are those of a run without the event. In
+64-bit modes both halves belong to lane 0's job.
+
+Clear policy
+------------
+
+The core's CORE_CLEAR zeroes the state bank, H and the block buffer of both lanes, whatever its
+lane mask. The controller therefore sends it with lane mask 2'b11 and only while the other lane
+holds no state (idle or waiting for its status; when both lanes end together lane 0's clear
+serves both). If the other lane is still running, the finished lane skips its clear: its
+halves keep the previous job's values until its next job's CORE_INIT and blocks overwrite
+them, and the other lane's clear at its end zeroes both. While a CORE_CLEAR is issued but not
+yet run (it has run once the core accepts a later command, or the core is idle), the padding
+unit holds both halves, so no new block word is lost. When the core clears only the halves in
+the lane mask, ``CORE_CLEAR_MASKED`` in the controller is set and every job clears its own
+halves at its end.
+
+Output
+------
+
+The output register takes a squeeze DATA word or a controller STATUS word. An open arbiter
+burst (DATA words up to ``burst_end``) is continued only by words of the same job or closed by
+that job's STATUS word, so two jobs never interleave inside a burst; a STATUS word goes first
+when both are offered. ``burst_end`` is set on STATUS words.
+
+Sequencer
+---------
+
+Per lane, a start loads the segment flags (auxiliary, source); the shared command register
+takes the lanes round-robin. Each lane counts the commands it issued and the last beats it
+received. A 128-bit beat is cut into its lower and upper word (upper only when the beat holds
+more than 8 bytes); bytes above the count are zeroed. A poisoned beat is accepted and not
+forwarded; the lane reports poison once and drains (accepts and drops every beat, pops its
+word FIFO) until the last beat of every issued command is in. A word already offered to a
+full FIFO stays offered until taken, then is dropped by the drain, so the FIFO handshake is
+kept. Idle: no command to issue, every issued command's last beat in, no word buffered.
+
+Checks
+------
+
+``dv/assert/hce_cluster_chk.sv`` bound into every ``hce_cluster``: valid held and payload
+stable on the job, read-command, per-lane read-data, output, core-command, squeeze-command and
+status channels; the lane rules of job acceptance (a 64-bit or Keccak job offered on lane 0
+only, accepted only with both lanes idle; a SHA-224/256 job only beside SHA-224/256); non-zero
+read-command lengths, squeeze byte counts and core lane masks; DATA byte counts 1..8; one job
+per output burst; sequencer and padding starts together and at most one lane at a time; and
+the padding invariants listed in :doc:`padding`. The common binds check the word, block-order
+and squeeze-order FIFOs.
+
+Not in this build
+-----------------
+
+Sessions (save/restore of the chaining or Keccak state, byte counts and squeeze position: the
+core's save port is tied off), HMAC and KMAC (the key port of the padding unit is tied off),
+CHAIN and TREE, the squeeze skip offset of a saved context (always 0), and a cleared half for a
+SHA-224/256 lane that ends while the other lane runs (clear policy above).

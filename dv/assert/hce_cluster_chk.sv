@@ -1,0 +1,251 @@
+// hce_cluster_chk: protocol and padding checker of one core cluster (concurrent SVA).
+// Function : handshake hold and payload stability on the job, read-command, per-lane read
+//            data, output, core-command, squeeze-command and status channels; the lane rules
+//            of job acceptance; output bursts of one job only; and the padding invariants:
+//            no block-buffer write into a lane half whose block is complete or not yet
+//            captured by the core, every bb_taken matches an issued CORE_BLOCK, a ready block
+//            stays ready until it is taken or flushed, block indexes inside the buffer.
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only. Bound into hce_cluster by hce_cluster_bind (ports connect by name
+//            to the cluster's ports and internal nets).
+module hce_cluster_chk
+  import hce_pkg::*;
+#(
+    parameter int unsigned AXI_DATA_W = 128
+) (
+    input logic                                      clk_i,                  // eclk
+    input logic                                      rst_ni,                 // active low
+    // Cluster ports
+    input logic                                      job_valid_i,            // job channel
+    input logic                                      job_ready_o,            // job channel
+    input hce_core_job_t                             job_i,                  // job channel
+    input logic          [LANES-1:0]                 lane_busy_o,            // lane has a job
+    input logic          [LANES-1:0]                 lane_sha256_o,          // lane runs SHA-256
+    input logic                                      rd_cmd_valid_o,         // read commands
+    input logic                                      rd_cmd_ready_i,         // read commands
+    input hce_rd_cmd_t                               rd_cmd_o,               // read commands
+    input logic          [LANES-1:0]                 rd_valid_i,             // read data
+    input logic          [LANES-1:0]                 rd_ready_o,             // read data
+    input hce_rd_meta_t  [LANES-1:0]                 rd_meta_i,              // read data
+    input logic          [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,              // read data
+    input logic                                      out_valid_o,            // output words
+    input logic                                      out_ready_i,            // output words
+    input hce_out_word_t                             out_o,                  // output words
+    // Internal nets
+    input logic                                      ctrl_core_cmd_valid,    // core commands
+    input logic                                      core_ctrl_cmd_ready,    // core commands
+    input hce_core_cmd_t                             ctrl_core_cmd,          // core commands
+    input logic                                      core_ctrl_bb_taken,     // buffer captured
+    input logic                                      pad_core_bb_wr_valid,   // buffer write
+    input hce_bb_wr_t                                pad_core_bb_wr,         // buffer write
+    input logic          [LANES-1:0]                 pad_ctrl_blk_ready,     // block complete
+    input logic          [LANES-1:0]                 ctrl_pad_taken,         // block captured
+    input logic          [LANES-1:0]                 ctrl_pad_flush,         // lane flushed
+    input logic          [LANES-1:0]                 ctrl_pad_hold,          // half in use
+    input logic          [LANES-1:0]                 ctrl_seq_start,         // lane start
+    input logic          [LANES-1:0]                 ctrl_pad_start,         // lane start
+    input logic                                      ctrl_sqz_cmd_valid,     // squeeze commands
+    input logic                                      sqz_ctrl_cmd_ready,     // squeeze commands
+    input hce_sqz_cmd_t                              ctrl_sqz_cmd,           // squeeze commands
+    input logic                                      ctrl_out_status_valid,  // status words
+    input logic                                      out_ctrl_status_ready,  // status words
+    input hce_out_word_t                             ctrl_out_status         // status words
+);
+
+  localparam int unsigned BLK_CNT_W = 3;
+
+  // -----------------------------------------------------------------------------------------
+  // Handshakes
+  // -----------------------------------------------------------------------------------------
+  hce_hs_chk #(
+      .WIDTH($bits(hce_core_job_t))
+  ) u_job_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(job_valid_i),
+      .ready_i(job_ready_o),
+      .data_i (job_i)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_rd_cmd_t))
+  ) u_rd_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rd_cmd_valid_o),
+      .ready_i(rd_cmd_ready_i),
+      .data_i (rd_cmd_o)
+  );
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_rd_hs
+    hce_hs_chk #(
+        .WIDTH($bits(hce_rd_meta_t) + AXI_DATA_W)
+    ) u_rd_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(rd_valid_i[l]),
+        .ready_i(rd_ready_o[l]),
+        .data_i ({rd_meta_i[l], rd_data_i[l]})
+    );
+  end
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_out_word_t))
+  ) u_out_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(out_valid_o),
+      .ready_i(out_ready_i),
+      .data_i (out_o)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_core_cmd_t))
+  ) u_core_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ctrl_core_cmd_valid),
+      .ready_i(core_ctrl_cmd_ready),
+      .data_i (ctrl_core_cmd)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_sqz_cmd_t))
+  ) u_sqz_cmd_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ctrl_sqz_cmd_valid),
+      .ready_i(sqz_ctrl_cmd_ready),
+      .data_i (ctrl_sqz_cmd)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_out_word_t))
+  ) u_status_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ctrl_out_status_valid),
+      .ready_i(out_ctrl_status_ready),
+      .data_i (ctrl_out_status)
+  );
+
+  hce_onehot_chk #(
+      .N(LANES)
+  ) u_seq_start_onehot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i (ctrl_seq_start)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Job acceptance rules and payload ranges
+  // -----------------------------------------------------------------------------------------
+  logic job_xfer;
+  logic job_sha256;
+  assign job_xfer   = job_valid_i && job_ready_o;
+  assign job_sha256 = alg_is_sha256_family(job_i.alg);
+
+  a_job_wide_lane0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && !job_sha256 |-> job_i.lane == '0)
+  else $error("hce_cluster_chk: 64-bit or Keccak job offered on lane 1");
+
+  a_job_wide_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_xfer && !job_sha256 |-> lane_busy_o == '0)
+  else $error("hce_cluster_chk: 64-bit or Keccak job accepted while a lane is busy");
+
+  a_job_sha256_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_xfer && job_sha256 |-> !lane_busy_o[job_i.lane] &&
+      (!lane_busy_o[!job_i.lane] || lane_sha256_o[!job_i.lane]))
+  else $error("hce_cluster_chk: SHA-224/256 job accepted against the lane rules");
+
+  a_rd_cmd_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_cmd_valid_o |-> rd_cmd_o.len != '0)
+  else $error("hce_cluster_chk: zero-length read command");
+
+  a_out_nbytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && (out_o.kind == OUT_DATA) |-> (out_o.nbytes >= 4'd1) && (out_o.nbytes <= 4'd8))
+  else $error("hce_cluster_chk: DATA word with a byte count outside 1..8");
+
+  a_sqz_nbytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_sqz_cmd_valid |-> ctrl_sqz_cmd.nbytes != '0)
+  else $error("hce_cluster_chk: squeeze command of zero bytes");
+
+  a_core_cmd_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_core_cmd_valid |-> ctrl_core_cmd.lane_mask != '0)
+  else $error("hce_cluster_chk: core command without a lane");
+
+  // An open output burst (DATA words up to burst_end) carries one job only.
+  logic                burst_open_q;
+  logic [JOB_ID_W-1:0] burst_job_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_open_q <= 1'b0;
+      burst_job_q  <= '0;
+    end else if (out_valid_o && out_ready_i) begin
+      burst_open_q <= (out_o.kind == OUT_DATA) && !out_o.burst_end;
+      burst_job_q  <= out_o.job_id;
+    end
+  end
+
+  a_burst_one_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && burst_open_q |-> out_o.job_id == burst_job_q)
+  else $error("hce_cluster_chk: output burst mixes two jobs");
+
+  // -----------------------------------------------------------------------------------------
+  // Padding invariants
+  // -----------------------------------------------------------------------------------------
+  a_bb_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pad_core_bb_wr_valid |-> (pad_core_bb_wr.idx < 5'(BLK_WORDS)) &&
+      (pad_core_bb_wr.half_mask != '0))
+  else $error("hce_cluster_chk: block-buffer write outside the buffer");
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_lane
+    a_no_write_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pad_core_bb_wr_valid && pad_core_bb_wr.half_mask[l] |->
+        !pad_ctrl_blk_ready[l] && !ctrl_pad_hold[l])
+    else $error("hce_cluster_chk: write into a lane half whose block is not yet captured");
+
+    a_ready_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pad_ctrl_blk_ready[l] && !ctrl_pad_taken[l] && !ctrl_pad_flush[l] |=>
+        pad_ctrl_blk_ready[l])
+    else $error("hce_cluster_chk: block ready dropped before it was taken");
+
+    a_start_pair :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_seq_start[l] == ctrl_pad_start[l])
+    else $error("hce_cluster_chk: sequencer and padding unit started apart");
+  end
+
+  // Every bb_taken captures an issued and not yet captured CORE_BLOCK (at most one per lane).
+  logic [BLK_CNT_W-1:0] blk_issued_q;
+  logic                 blk_issue;
+  assign blk_issue = ctrl_core_cmd_valid && core_ctrl_cmd_ready && (ctrl_core_cmd.op == CORE_BLOCK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_issued_q <= '0;
+    end else begin
+      blk_issued_q <= blk_issued_q + BLK_CNT_W'(blk_issue) - BLK_CNT_W'(core_ctrl_bb_taken);
+    end
+  end
+
+  a_taken_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_ctrl_bb_taken |-> (blk_issued_q != '0) || blk_issue)
+  else $error("hce_cluster_chk: bb_taken without an issued CORE_BLOCK");
+
+  a_blocks_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) blk_issued_q <= BLK_CNT_W'(LANES))
+  else $error("hce_cluster_chk: more CORE_BLOCKs in flight than lanes");
+
+endmodule

@@ -1,0 +1,215 @@
+"""Cross-check of the hash reference model against hashlib, pycryptodome and cryptography.
+
+Lengths: random 0..600 bytes and every length within 9 bytes of each block/rate boundary up to
+three blocks. Fixed seeds. Run: /work/venv/bin/python -m pytest dv/model -q
+"""
+
+import hashlib
+import random
+
+import pytest
+from Crypto.Hash import KMAC128, KMAC256, cSHAKE128, cSHAKE256
+from cryptography.hazmat.primitives import hashes
+from cryptography.hazmat.primitives import hmac as crypto_hmac
+
+import hce_hash_model as m
+
+HASHLIB_NAME = {
+    "sha224": "sha224",
+    "sha256": "sha256",
+    "sha384": "sha384",
+    "sha512": "sha512",
+    "sha512_224": "sha512_224",
+    "sha512_256": "sha512_256",
+    "sha3_224": "sha3_224",
+    "sha3_256": "sha3_256",
+    "sha3_384": "sha3_384",
+    "sha3_512": "sha3_512",
+    "shake128": "shake_128",
+    "shake256": "shake_256",
+}
+
+CRYPTO_HASH = {
+    "sha224": hashes.SHA224,
+    "sha256": hashes.SHA256,
+    "sha384": hashes.SHA384,
+    "sha512": hashes.SHA512,
+    "sha512_224": hashes.SHA512_224,
+    "sha512_256": hashes.SHA512_256,
+}
+
+
+def boundary_lengths(bsz: int, blocks: int = 3, dist: int = 9):
+    """Every length within dist bytes of k * bsz, k = 0..blocks (SHA-2: also of the length-field
+    boundary bsz - 8 or bsz - 16 + 1, where the padding spills into an extra block)."""
+    lens = set()
+    for k in range(blocks + 1):
+        for d in range(-dist, dist + 1):
+            if k * bsz + d >= 0:
+                lens.add(k * bsz + d)
+    return sorted(lens)
+
+
+def lengths_for(alg: str, seed: int):
+    rng = random.Random(seed)
+    bsz = m.block_bytes(alg)
+    lens = set(boundary_lengths(bsz))
+    if m.is_sha2(alg):
+        field = 8 if bsz == 64 else 16
+        for k in range(3):
+            base = k * bsz + bsz - field - 1  # last length whose padding fits the block
+            lens.update(x for x in range(base - 9, base + 10) if x >= 0)
+    lens.update(rng.randrange(0, 601) for _ in range(20))
+    return sorted(lens)
+
+
+def ref_hashlib(alg: str, msg: bytes, out_len: int) -> bytes:
+    h = hashlib.new(HASHLIB_NAME[alg], msg)
+    if alg.startswith("shake"):
+        return h.digest(out_len)
+    return h.digest()[:out_len]
+
+
+def test_constants():
+    # A few values typed from FIPS 180-4 and FIPS 202 to check the derivations.
+    assert m.K256[0] == 0x428A2F98 and m.K256[63] == 0xC67178F2
+    assert m.K512[0] == 0x428A2F98D728AE22 and m.K512[79] == 0x6C44198C4A475817
+    assert m.IV_SHA256[0] == 0x6A09E667 and m.IV_SHA224[0] == 0xC1059ED8
+    assert m.IV_SHA384[0] == 0xCBBB9D5DC1059ED8 and m.IV_SHA512[7] == 0x5BE0CD19137E2179
+    assert m.IV_SHA512_224[0] == 0x8C3D37C819544DA2
+    assert m.IV_SHA512_256[0] == 0x22312194FC2BF72C
+    assert m.KECCAK_RC[0] == 1 and m.KECCAK_RC[23] == 0x8000000080008008
+    assert m.KECCAK_RHO[1] == 1 and m.KECCAK_RHO[24] == 14
+
+
+@pytest.mark.parametrize("alg", list(HASHLIB_NAME))
+def test_digest_vs_hashlib(alg):
+    rng = random.Random(sum(alg.encode()))
+    for n in lengths_for(alg, 1000 + len(alg)):
+        msg = rng.randbytes(n)
+        out_len = m.digest_bytes(alg)
+        assert m.digest(alg, msg) == ref_hashlib(alg, msg, out_len), f"{alg} len {n}"
+    if m.is_xof(alg):
+        msg = rng.randbytes(100)
+        for out_len in [1, 7, 8, 9, 135, 136, 137, 167, 168, 169, 300, 500, 1000]:
+            assert m.digest(alg, msg, out_len) == ref_hashlib(alg, msg, out_len)
+
+
+@pytest.mark.parametrize("alg", list(m.SHA2_ALGS))
+def test_sha2_blocks_and_midstates(alg):
+    rng = random.Random(7)
+    bsz = m.block_bytes(alg)
+    for n in [0, 1, bsz - 17, bsz - 16, bsz - 9, bsz - 8, bsz - 1, bsz, 3 * bsz + 5]:
+        msg = rng.randbytes(n)
+        blocks = m.sha2_pad(alg, msg)
+        assert all(len(b) == bsz for b in blocks)
+        assert blocks[0][:min(n, bsz)] == msg[:bsz]
+        state = m.sha2_iv(alg)
+        for blk in blocks:
+            state = m.sha2_compress(alg, state, blk)
+        assert m.sha2_finish(alg, state) == ref_hashlib(alg, msg, m.digest_bytes(alg))
+        assert m.sha2_states(alg, msg)[-1] == state
+
+
+def test_keccak_sponge_helpers():
+    rng = random.Random(11)
+    for alg in m.SHA3_ALGS + ("shake128", "shake256"):
+        rate = m.rate_bytes(alg)
+        msg = rng.randbytes(2 * rate + 3)
+        blocks = m.keccak_blocks(alg, msg)
+        state = [0] * 25
+        for blk in blocks:
+            state = m.keccak_f(m.keccak_absorb_block(state, blk))
+        out = m.keccak_squeeze(state, rate, 3 * rate + 1)
+        assert out[:m.digest_bytes(alg)] == ref_hashlib(alg, msg, m.digest_bytes(alg))
+        if m.is_xof(alg):
+            assert out == ref_hashlib(alg, msg, 3 * rate + 1)
+            sts = m.keccak_squeeze_states(state, rate, 3 * rate + 1)
+            assert len(sts) == 4
+            assert b"".join(m.keccak_rate_bytes_of(s, rate) for s in sts)[:len(out)] == out
+
+
+def test_encodings():
+    # SP 800-185 section 2.3 examples and definitions.
+    assert m.left_encode(0) == b"\x01\x00"
+    assert m.right_encode(0) == b"\x00\x01"
+    assert m.left_encode(256) == b"\x02\x01\x00"
+    assert m.right_encode(65535) == b"\xff\xff\x02"
+    assert m.encode_string(b"") == b"\x01\x00"
+    assert m.encode_string(b"KMAC") == b"\x01\x20KMAC"
+    assert m.bytepad(b"ab", 8) == b"\x01\x08ab\x00\x00\x00\x00"
+
+
+@pytest.mark.parametrize("bits", [128, 256])
+def test_cshake_vs_pycryptodome(bits):
+    rng = random.Random(bits)
+    ctor = cSHAKE128 if bits == 128 else cSHAKE256
+    alg = f"cshake{bits}"
+    rate = m.rate_bytes(alg)
+    cases = []
+    for n in lengths_for(alg, 2000 + bits):
+        cases.append((n, rng.randrange(0, 20), rng.randrange(0, 30), rng.randrange(1, 400)))
+    # N/S lengths that put the bytepad prefix across a rate boundary.
+    cases += [(rng.randrange(0, 300), rate - 4, 0, 64), (5, rate, rate, 33), (0, 0, 0, 32),
+              (0, 1, 0, 1), (0, 0, 1, 1000)]
+    for n, nl, sl, out_len in cases:
+        msg = rng.randbytes(n)
+        name = rng.randbytes(nl)
+        cust = rng.randbytes(sl)
+        ref = ctor._new(msg, cust, name).read(out_len)
+        got = m.digest(alg, msg, out_len, n=name, s=cust)
+        assert got == ref, f"{alg} len {n} N {nl} S {sl} out {out_len}"
+        if not name and not cust:
+            assert got == ref_hashlib(f"shake{bits}", msg, out_len)
+
+
+@pytest.mark.parametrize("bits", [128, 256])
+def test_kmac_vs_pycryptodome(bits):
+    rng = random.Random(3 * bits)
+    ctor = KMAC128 if bits == 128 else KMAC256
+    xof_ctor = cSHAKE128 if bits == 128 else cSHAKE256
+    rate = m.rate_bytes(f"cshake{bits}")
+    for _ in range(60):
+        key = rng.randbytes(rng.randrange(bits // 8, 65))
+        msg = rng.randbytes(rng.choice([0, 1, rate - 3, rate, rng.randrange(0, 600)]))
+        cust = rng.randbytes(rng.randrange(0, 20))
+        out_len = rng.randrange(8, 300)
+        ref = ctor.new(key=key, data=msg, mac_len=out_len, custom=cust).digest()
+        assert m.kmac(bits, key, msg, cust, out_len) == ref
+        # KMACXOF (section 4.3.1), with pycryptodome's own encoders and cSHAKE.
+        from Crypto.Hash.cSHAKE128 import _bytepad, _encode_str, _right_encode
+        new_x = _bytepad(_encode_str(key), rate) + msg + _right_encode(0)
+        ref_xof = xof_ctor._new(new_x, cust, b"KMAC").read(out_len)
+        assert m.kmac(bits, key, msg, cust, out_len, xof=True) == ref_xof
+    # Short keys (below pycryptodome's 16-byte minimum) through cSHAKE.
+    from Crypto.Hash.cSHAKE128 import _bytepad, _encode_str, _right_encode
+    for klen in (0, 1, 15, bits // 8 - 1):
+        key = rng.randbytes(klen)
+        msg = rng.randbytes(50)
+        new_x = _bytepad(_encode_str(key), rate) + msg + _right_encode(8 * 32)
+        assert m.kmac(bits, key, msg, b"", 32) == xof_ctor._new(new_x, b"", b"KMAC").read(32)
+
+
+@pytest.mark.parametrize("alg", list(m.SHA2_ALGS))
+def test_hmac_vs_cryptography(alg):
+    rng = random.Random(len(alg) * 17)
+    bsz = m.block_bytes(alg)
+    lens = lengths_for(alg, 3000)[::3]
+    for n in lens:
+        key = rng.randbytes(rng.choice([0, 1, 16, 32, 63, 64, bsz, bsz + 1, 200]))
+        msg = rng.randbytes(n)
+        h = crypto_hmac.HMAC(key, CRYPTO_HASH[alg]())
+        h.update(msg)
+        assert m.hmac(alg, key, msg) == h.finalize(), f"{alg} key {len(key)} len {n}"
+
+
+def test_truncation_and_errors():
+    msg = b"abc"
+    assert m.digest("sha256", msg, 5) == hashlib.sha256(msg).digest()[:5]
+    assert m.digest("sha3_512", msg, 1) == hashlib.sha3_512(msg).digest()[:1]
+    with pytest.raises(ValueError):
+        m.digest("sha256", msg, 33)
+    with pytest.raises(ValueError):
+        m.digest("sha256", msg, n=b"x")
+    with pytest.raises(ValueError):
+        m.digest("md5", msg)

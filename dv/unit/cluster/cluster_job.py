@@ -1,0 +1,95 @@
+"""One cluster job: its descriptor fields, its place in the test memory, the expected output
+(reference model, cross-checked against hashlib / pycryptodome when the job is made) and the
+expected completion status; plus what the testbench saw of it."""
+
+import hce_hash_model as model
+from hce_codes import ALG_CODE, FLAG_FIRST, FLAG_LAST, OP_HASH, ST_OK
+from ref_digest import library_digest
+
+
+def is_pairable(alg):
+    return alg in ("sha224", "sha256")
+
+
+class ClusterJob:
+    def __init__(self, alg, msg, out_len=None, n=b"", s=b"", op=OP_HASH,
+                 flags=FLAG_FIRST | FLAG_LAST, label=None):
+        self.alg = alg
+        self.msg = msg
+        self.n = n
+        self.s = s
+        self.op = op
+        self.flags = flags
+        self.out_len = out_len if out_len is not None else model.digest_bytes(alg)
+        self.label = label or f"{alg} len {len(msg)} out {self.out_len}" + \
+            (f" N {len(n)} S {len(s)}" if (n or s) else "")
+        self.supported = op == OP_HASH and flags == FLAG_FIRST | FLAG_LAST
+        if self.supported:
+            self.expected = model.digest(alg, msg, self.out_len, n, s)
+            lib = library_digest(alg, msg, self.out_len, n, s)
+            if lib != self.expected:
+                raise AssertionError(f"{self.label}: model and library disagree")
+        else:
+            self.expected = b""
+        self.exp_status = ST_OK
+        self.poison = None       # (beat index in the job's read stream, bus_err)
+        self.abort_ok = False    # an abort was sent: ABORTED or (if it raced the end) OK
+        self.abort_cycle = None  # cycle of the first abort_i pulse on the job's lane
+        self.words_after_abort = 0
+        self.abort_lane_busy = None  # lane_busy_o of the lane when the abort was sent
+        self.abort_out_bytes = 0
+        self.force_lane = None   # directed tests: run on this lane
+        self.present_early = False  # directed tests: present before the lane rule holds
+        # Placement, lane and id: set by the environment / job driver.
+        self.job_id = None
+        self.lane = None
+        self.src_addr = 0
+        self.aux_addr = 0
+        # Observed.
+        self.segments = []       # expected read ranges, in order: [addr, len]
+        self.read_pos = 0        # index into segments of the next expected command
+        self.read_off = 0        # bytes of that segment already requested
+        self.beats_sent = 0
+        self.beats_total = 0
+        self.out = bytearray()
+        self.data_words = 0
+        self.status = None
+        self.accept_cycle = None
+        self.status_cycle = None
+
+    @property
+    def keccak(self):
+        return model.is_keccak(self.alg)
+
+    @property
+    def alg_code(self):
+        return ALG_CODE[self.alg]
+
+    @property
+    def pairable(self):
+        return is_pairable(self.alg)
+
+    def aux(self):
+        return self.n + self.s if self.alg.startswith("cshake") else b""
+
+    def fields(self):
+        aux = self.aux()
+        return {
+            "job_job_id_i": self.job_id,
+            "job_lane_i": self.lane,
+            "job_op_i": self.op,
+            "job_alg_i": self.alg_code,
+            "job_flags_i": self.flags,
+            "job_ctx_slot_i": 0,
+            "job_key_slot_i": 0,
+            "job_src_addr_i": self.src_addr,
+            "job_src_len_i": len(self.msg),
+            "job_aux_addr_i": self.aux_addr,
+            "job_aux_len0_i": len(self.n) if aux else 0,
+            "job_aux_len1_i": len(self.s) if aux else 0,
+            "job_out_len_i": self.out_len,
+            "job_params_i": 0,
+        }
+
+    def reads_complete(self):
+        return self.read_pos >= len(self.segments)

@@ -1,0 +1,166 @@
+// hce_cluster_tb_top: unit-test harness of one core cluster.
+// Function : instantiates hce_cluster and brings every struct field of its job, read-command,
+//            read-data, output and parity ports out as a flat port for the cocotb testbench.
+// Latency  : none added (wires only).
+// Handshake: job, read-command, read-data (per lane) and output channels are valid/ready.
+module hce_cluster_tb_top
+  import hce_pkg::*;
+#(
+    parameter int unsigned CORE_ID    = 0,
+    parameter int unsigned AXI_DATA_W = 128
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Job
+    input  logic                  job_valid_i,
+    output logic                  job_ready_o,
+    input  logic [  JOB_ID_W-1:0] job_job_id_i,
+    input  logic [ LANE_ID_W-1:0] job_lane_i,
+    input  logic [           7:0] job_op_i,
+    input  logic [           3:0] job_alg_i,
+    input  logic [           5:0] job_flags_i,
+    input  logic [           7:0] job_ctx_slot_i,
+    input  logic [           7:0] job_key_slot_i,
+    input  logic [    ADDR_W-1:0] job_src_addr_i,
+    input  logic [     LEN_W-1:0] job_src_len_i,
+    input  logic [    ADDR_W-1:0] job_aux_addr_i,
+    input  logic [          15:0] job_aux_len0_i,
+    input  logic [          15:0] job_aux_len1_i,
+    input  logic [     LEN_W-1:0] job_out_len_i,
+    input  logic [         127:0] job_params_i,
+    output logic [     LANES-1:0] lane_busy_o,
+    output logic [     LANES-1:0] lane_sha256_o,
+    // Read commands
+    output logic                  rd_cmd_valid_o,
+    input  logic                  rd_cmd_ready_i,
+    output logic [  STREAM_W-1:0] rd_cmd_stream_o,
+    output logic [  JOB_ID_W-1:0] rd_cmd_job_id_o,
+    output logic [    ADDR_W-1:0] rd_cmd_addr_o,
+    output logic [     LEN_W-1:0] rd_cmd_len_o,
+    // Read data, lane 0 and lane 1
+    input  logic [     LANES-1:0] rd_valid_i,
+    output logic [     LANES-1:0] rd_ready_o,
+    input  logic [           4:0] rd0_nbytes_i,
+    input  logic                  rd0_last_i,
+    input  logic                  rd0_poison_i,
+    input  logic                  rd0_bus_err_i,
+    input  logic [AXI_DATA_W-1:0] rd0_data_i,
+    input  logic [           4:0] rd1_nbytes_i,
+    input  logic                  rd1_last_i,
+    input  logic                  rd1_poison_i,
+    input  logic                  rd1_bus_err_i,
+    input  logic [AXI_DATA_W-1:0] rd1_data_i,
+    // Output words
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output logic                  out_kind_o,
+    output logic [  JOB_ID_W-1:0] out_job_id_o,
+    output logic [    WORD_W-1:0] out_data_o,
+    output logic [           3:0] out_nbytes_o,
+    output logic                  out_burst_end_o,
+    output logic [           7:0] out_status_o,
+    output logic [          15:0] out_detail_o,
+    // Abort and parity
+    input  logic [     LANES-1:0] abort_i,
+    output logic                  par_evt_corr_o,
+    output logic                  par_evt_uncorr_o,
+    output logic [          15:0] par_evt_addr_o,
+    input  logic                  par_inj_arm_i,
+    input  logic                  par_inj_dbl_i,
+    input  logic [           7:0] par_inj_bit_a_i,
+    input  logic [           7:0] par_inj_bit_b_i
+);
+
+  hce_core_job_t                             job;
+  hce_rd_cmd_t                               rd_cmd;
+  hce_rd_meta_t  [LANES-1:0]                 rd_meta;
+  logic          [LANES-1:0][AXI_DATA_W-1:0] rd_data;
+  hce_out_word_t                             out_word;
+  hce_ecc_evt_t                              par_evt;
+  hce_ecc_inj_t                              par_inj;
+
+  assign job.job_id         = job_job_id_i;
+  assign job.lane           = job_lane_i;
+  assign job.op             = hce_op_e'(job_op_i);
+  assign job.alg            = hce_alg_e'(job_alg_i);
+  assign job.flags          = hce_flags_t'(job_flags_i);
+  assign job.ctx_slot       = job_ctx_slot_i;
+  assign job.key_slot       = job_key_slot_i;
+  assign job.src_addr       = job_src_addr_i;
+  assign job.src_len        = job_src_len_i;
+  assign job.aux_addr       = job_aux_addr_i;
+  assign job.aux_len0       = job_aux_len0_i;
+  assign job.aux_len1       = job_aux_len1_i;
+  assign job.out_len        = job_out_len_i;
+  assign job.params         = job_params_i;
+
+  assign rd_cmd_stream_o    = rd_cmd.stream;
+  assign rd_cmd_job_id_o    = rd_cmd.job_id;
+  assign rd_cmd_addr_o      = rd_cmd.addr;
+  assign rd_cmd_len_o       = rd_cmd.len;
+
+  assign rd_meta[0].nbytes  = rd0_nbytes_i;
+  assign rd_meta[0].last    = rd0_last_i;
+  assign rd_meta[0].poison  = rd0_poison_i;
+  assign rd_meta[0].bus_err = rd0_bus_err_i;
+  assign rd_meta[1].nbytes  = rd1_nbytes_i;
+  assign rd_meta[1].last    = rd1_last_i;
+  assign rd_meta[1].poison  = rd1_poison_i;
+  assign rd_meta[1].bus_err = rd1_bus_err_i;
+  assign rd_data[0]         = rd0_data_i;
+  assign rd_data[1]         = rd1_data_i;
+
+  assign out_kind_o         = out_word.kind;
+  assign out_job_id_o       = out_word.job_id;
+  assign out_data_o         = out_word.data;
+  assign out_nbytes_o       = out_word.nbytes;
+  assign out_burst_end_o    = out_word.burst_end;
+  assign out_status_o       = out_word.status;
+  assign out_detail_o       = out_word.detail;
+
+  assign par_evt_corr_o     = par_evt.corr;
+  assign par_evt_uncorr_o   = par_evt.uncorr;
+  assign par_evt_addr_o     = par_evt.addr;
+  assign par_inj.arm        = par_inj_arm_i;
+  assign par_inj.dbl        = par_inj_dbl_i;
+  assign par_inj.bit_a      = par_inj_bit_a_i;
+  assign par_inj.bit_b      = par_inj_bit_b_i;
+
+  // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
+  // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
+  logic tb_rst_seen;
+  logic dut_rst_n;
+  initial tb_rst_seen = 1'b0;
+  // A set-only flag, not a latch in the design: testbench only.
+  // verilator lint_off LATCH
+  always @(rst_ni) if (!rst_ni) tb_rst_seen = 1'b1;
+  // verilator lint_on LATCH
+  assign dut_rst_n = rst_ni & tb_rst_seen;
+
+  hce_cluster #(
+      .CORE_ID   (CORE_ID),
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_cluster (
+      .clk_i         (clk_i),
+      .rst_ni        (dut_rst_n),
+      .job_valid_i   (job_valid_i),
+      .job_ready_o   (job_ready_o),
+      .job_i         (job),
+      .lane_busy_o   (lane_busy_o),
+      .lane_sha256_o (lane_sha256_o),
+      .rd_cmd_valid_o(rd_cmd_valid_o),
+      .rd_cmd_ready_i(rd_cmd_ready_i),
+      .rd_cmd_o      (rd_cmd),
+      .rd_valid_i    (rd_valid_i),
+      .rd_ready_o    (rd_ready_o),
+      .rd_meta_i     (rd_meta),
+      .rd_data_i     (rd_data),
+      .out_valid_o   (out_valid_o),
+      .out_ready_i   (out_ready_i),
+      .out_o         (out_word),
+      .abort_i       (abort_i),
+      .par_evt_o     (par_evt),
+      .par_inj_i     (par_inj)
+  );
+
+endmodule

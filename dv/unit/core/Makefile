@@ -1,0 +1,41 @@
+# Unit test of the unified core and the squeeze unit (cocotb + Verilator).
+#   make                      default test set
+#   make COCOTB_TEST_FILTER=test_core_perf   one test
+#   make BUILD_DIR=...        put the simulator build and results elsewhere
+
+BUILD_DIR ?= $(abspath ../../../build/test/core)
+RTL_DIR   := $(abspath ../../../rtl)
+DV_DIR    := $(abspath ../..)
+
+SIM             ?= verilator
+TOPLEVEL_LANG   ?= verilog
+COCOTB_TOPLEVEL := hce_core_tb_top
+COCOTB_TEST_MODULES ?= test_core_sha2,test_core_random,test_core_keccak,test_core_dual,test_core_squeeze,test_core_save_restore,test_core_abort,test_core_abort_window,test_core_reset,test_core_parity,test_core_perf
+SIM_BUILD       := $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
+
+# Bound checkers written by the unit's designers, when present (USE_BINDS=0 leaves them out).
+USE_BINDS ?= 1
+ifeq ($(USE_BINDS),1)
+BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_core_bind.sv)
+CHECKER_FILES := $(if $(BIND_FILES),$(wildcard $(addprefix $(DV_DIR)/assert/, \
+                   hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv)))
+endif
+
+VERILOG_SOURCES := $(CHECKER_FILES) $(abspath hce_core_tb_top.sv) $(BIND_FILES)
+COMPILE_ARGS += -F $(RTL_DIR)/pkg/pkg.f
+COMPILE_ARGS += -F $(RTL_DIR)/tech/tech.f
+COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
+CORE_F ?= $(RTL_DIR)/core/core.f
+COMPILE_ARGS += -F $(CORE_F)
+COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
+EXTRA_ARGS   += --assert
+SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+7
+CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/tech/*.sv $(RTL_DIR)/common/*.sv \
+                         $(RTL_DIR)/core/*.sv $(RTL_DIR)/*/*.f $(DV_DIR)/assert/*.sv \
+                         $(dir $(CORE_F))*.sv)
+
+export BUILD_DIR
+export PYTHONPATH := $(abspath .):$(DV_DIR)/model:$(PYTHONPATH)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

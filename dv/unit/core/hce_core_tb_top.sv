@@ -1,0 +1,156 @@
+// hce_core_tb_top: unit-test harness of the unified core and the squeeze unit.
+// Function : instantiates hce_core and hce_squeeze, connects the core's digest copy port to the
+//            squeeze and brings every struct field out as a flat port for the cocotb testbench.
+// Latency  : none added (wires only).
+// Handshake: command, digest and output channels are valid/ready as in the units.
+module hce_core_tb_top
+  import hce_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // Core command
+    input  logic                        core_cmd_valid_i,
+    output logic                        core_cmd_ready_o,
+    input  logic [                 2:0] core_cmd_op_i,
+    input  logic [           LANES-1:0] core_cmd_lane_mask_i,
+    input  logic [                 3:0] core_cmd_alg_i,
+    // Block-buffer writes
+    input  logic                        bb_wr_valid_i,
+    input  logic [                 4:0] bb_wr_idx_i,
+    input  logic [           LANES-1:0] bb_wr_half_mask_i,
+    input  logic [          WORD_W-1:0] bb_wr_data_i,
+    output logic                        bb_taken_o,
+    // State save / restore
+    input  logic                        st_rd_en_i,
+    input  logic [     STATE_IDX_W-1:0] st_rd_idx_i,
+    output logic [          WORD_W-1:0] st_rd_data_o,
+    input  logic                        st_wr_en_i,
+    input  logic [     STATE_IDX_W-1:0] st_wr_idx_i,
+    input  logic [           LANES-1:0] st_wr_half_mask_i,
+    input  logic [          WORD_W-1:0] st_wr_data_i,
+    // Status, abort and parity
+    output logic                        busy_o,
+    input  logic [           LANES-1:0] abort_i,
+    output logic [           LANES-1:0] par_err_o,
+    output logic [         2*LANES-1:0] par_grp_o,
+    input  logic                        par_inj_arm_i,
+    input  logic                        par_inj_dbl_i,
+    input  logic [                 7:0] par_inj_bit_a_i,
+    input  logic [                 7:0] par_inj_bit_b_i,
+    // Squeeze command
+    input  logic                        sqz_cmd_valid_i,
+    output logic                        sqz_cmd_ready_o,
+    input  logic [        JOB_ID_W-1:0] sqz_cmd_job_id_i,
+    input  logic [       LANE_ID_W-1:0] sqz_cmd_lane_i,
+    input  logic [                 3:0] sqz_cmd_alg_i,
+    input  logic [                 7:0] sqz_cmd_skip_i,
+    input  logic [                 7:0] sqz_cmd_nbytes_i,
+    input  logic                        sqz_cmd_last_i,
+    // Output words
+    output logic                        out_valid_o,
+    input  logic                        out_ready_i,
+    output logic                        out_kind_o,
+    output logic [        JOB_ID_W-1:0] out_job_id_o,
+    output logic [          WORD_W-1:0] out_data_o,
+    output logic [                 3:0] out_nbytes_o,
+    output logic                        out_burst_end_o,
+    output logic [                 7:0] out_status_o,
+    output logic [                15:0] out_detail_o,
+    output logic                        done_o,
+    // Digest copy (monitor only)
+    output logic                        dig_valid_o,
+    output logic                        dig_ready_o,
+    output logic [BLK_WORDS*WORD_W-1:0] dig_words_o
+);
+
+  hce_core_cmd_t                             core_cmd;
+  hce_bb_wr_t                                bb_wr;
+  hce_ecc_inj_t                              par_inj;
+  hce_sqz_cmd_t                              sqz_cmd;
+  hce_out_word_t                             out_word;
+  logic          [    LANES-1:0][       1:0] par_grp;
+  logic          [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_words;
+
+  assign core_cmd.op        = hce_core_op_e'(core_cmd_op_i);
+  assign core_cmd.lane_mask = core_cmd_lane_mask_i;
+  assign core_cmd.alg       = hce_alg_e'(core_cmd_alg_i);
+
+  assign bb_wr.idx          = bb_wr_idx_i;
+  assign bb_wr.half_mask    = bb_wr_half_mask_i;
+  assign bb_wr.data         = bb_wr_data_i;
+
+  assign par_inj.arm        = par_inj_arm_i;
+  assign par_inj.dbl        = par_inj_dbl_i;
+  assign par_inj.bit_a      = par_inj_bit_a_i;
+  assign par_inj.bit_b      = par_inj_bit_b_i;
+
+  assign sqz_cmd.job_id     = sqz_cmd_job_id_i;
+  assign sqz_cmd.lane       = sqz_cmd_lane_i;
+  assign sqz_cmd.alg        = hce_alg_e'(sqz_cmd_alg_i);
+  assign sqz_cmd.skip       = sqz_cmd_skip_i;
+  assign sqz_cmd.nbytes     = sqz_cmd_nbytes_i;
+  assign sqz_cmd.last       = sqz_cmd_last_i;
+
+  assign out_kind_o         = out_word.kind;
+  assign out_job_id_o       = out_word.job_id;
+  assign out_data_o         = out_word.data;
+  assign out_nbytes_o       = out_word.nbytes;
+  assign out_burst_end_o    = out_word.burst_end;
+  assign out_status_o       = out_word.status;
+  assign out_detail_o       = out_word.detail;
+  assign par_grp_o          = par_grp;
+  assign dig_words_o        = core_sqz_dig_words;
+
+  // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
+  // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
+  logic tb_rst_seen;
+  logic dut_rst_n;
+  initial tb_rst_seen = 1'b0;
+  // A set-only flag, not a latch in the design: testbench only.
+  // verilator lint_off LATCH
+  always @(rst_ni) if (!rst_ni) tb_rst_seen = 1'b1;
+  // verilator lint_on LATCH
+  assign dut_rst_n = rst_ni & tb_rst_seen;
+
+  hce_core u_core (
+      .clk_i            (clk_i),
+      .rst_ni           (dut_rst_n),
+      .cmd_valid_i      (core_cmd_valid_i),
+      .cmd_ready_o      (core_cmd_ready_o),
+      .cmd_i            (core_cmd),
+      .bb_wr_valid_i    (bb_wr_valid_i),
+      .bb_wr_i          (bb_wr),
+      .bb_taken_o       (bb_taken_o),
+      .dig_valid_o      (dig_valid_o),
+      .dig_ready_i      (dig_ready_o),
+      .dig_words_o      (core_sqz_dig_words),
+      .st_rd_en_i       (st_rd_en_i),
+      .st_rd_idx_i      (st_rd_idx_i),
+      .st_rd_data_o     (st_rd_data_o),
+      .st_wr_en_i       (st_wr_en_i),
+      .st_wr_idx_i      (st_wr_idx_i),
+      .st_wr_half_mask_i(st_wr_half_mask_i),
+      .st_wr_data_i     (st_wr_data_i),
+      .busy_o           (busy_o),
+      .abort_i          (abort_i),
+      .par_err_o        (par_err_o),
+      .par_grp_o        (par_grp),
+      .par_inj_i        (par_inj)
+  );
+
+  hce_squeeze u_squeeze (
+      .clk_i      (clk_i),
+      .rst_ni     (dut_rst_n),
+      .cmd_valid_i(sqz_cmd_valid_i),
+      .cmd_ready_o(sqz_cmd_ready_o),
+      .cmd_i      (sqz_cmd),
+      .dig_valid_i(dig_valid_o),
+      .dig_ready_o(dig_ready_o),
+      .dig_words_i(core_sqz_dig_words),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_o      (out_word),
+      .done_o     (done_o)
+  );
+
+endmodule

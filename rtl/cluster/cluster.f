@@ -1,0 +1,5 @@
+hce_cluster_pkg.sv
+hce_seq.sv
+hce_pad.sv
+hce_cluster_ctrl.sv
+hce_cluster.sv
