@@ -1,0 +1,279 @@
+Test plan
+=========
+
+Scope
+-----
+
+This plan covers the whole block at its top level (``hce_top``) and names one cover point for
+every use case, corner case and measured target of the requirements. Unit testbenches exist only
+for the hardest units and are described with those units. Each cover point says where it is
+closed: *implemented test <name>* when a test in ``dv/top`` exercises and checks it, *planned*
+when no test does yet. A planned point is open work, not a pass.
+
+Environment
+-----------
+
+The top-level testbench is pyuvm on cocotb with Verilator, assertions on (``--assert``), and
+every register started from a random value (``--x-initial unique`` with Verilator's random
+reset at run time, seed ``SEED``).
+
+* ``hce_axi_mem`` / ``hce_mem_agent``: the AXI4 memory, built on cocotbext-axi's memory and
+  channel drivers. cocotbext-axi's ``AxiRam`` answers one burst at a time with no latency
+  control and can only answer SLVERR, so the agent replaces its request loops: any number of
+  outstanding bursts, per-burst random or fixed latency, reordering across IDs (same-ID order
+  kept), interleaved read beats, random backpressure on all five channels through the channel
+  pause generators, and SLVERR or DECERR per beat on chosen address ranges (an erroring write
+  leaves memory untouched). It checks every request against AXI4 and the port rules of the
+  block (INCR, full-width beats, no 4 KiB crossing, fixed cache, prot, lock and qos values,
+  WLAST placement).
+* ``hce_csr_agent``: cocotbext-axi ``AxiLiteMaster``; any error response on a defined register
+  fails the test.
+* ``hce_driver`` (a ``uvm_driver``): acts as the host driver. It places SQ and CQ rings
+  (random sizes, 64- and 16-byte aligned, anywhere in the 48-bit space), writes 64-byte
+  descriptors, rings the SQ-tail doorbell (coalesced, random delays), waits on ``irq_cq_o`` or
+  polls, pops records by phase bit and writes the CQ head (optionally held back to fill the CQ).
+  It watches every AXI write: a CQ record must be one whole 16-byte record, in ring order, with
+  the phase of its pass, AWID class 1 with the queue index, never into a slot software has not
+  freed, and never before the BRESP of its job's data writes; any write outside a live
+  destination buffer or a CQ ring is a stray write.
+* ``hce_tlm`` (``dv/model``): the transaction-level model written from the specification. It
+  predicts every completion (tag, SQ index, status, output byte count, reserved bits), the
+  output bytes (through ``hce_hash_model``), DESC_INVALID from descriptor validation, the bus
+  error statuses from the memory's error map, the halt policy and the interrupt expectations.
+  Its unit tests are ``dv/model/test_hce_tlm.py`` (pytest).
+* ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
+  bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
+  every destination), recomputes every OK digest with hashlib or pycryptodome, and a sample of
+  two per algorithm with ``openssl dgst``.
+* ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
+  set number of cycles while jobs are outstanding).
+
+Running: ``make -C dv/top`` (Datacenter-RoT), ``make -C dv/top CFG=secure_boot``, one test with
+``TESTCASE=<test module>``. Measured figures are appended to ``build/test/top/top_perf.txt``.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - What is exercised and checked
+     - Status
+   * - UC1_SMOKE
+     - one SHA-256 and one SHA3-256 job on queue 0, end to end
+     - implemented test test_smoke
+   * - UC1_ALL_MODES
+     - all twelve fixed-output modes, SHAKE and cSHAKE, on every queue at once
+     - implemented test test_bulk_all_queues
+   * - UC1_BOUNDARY_LENGTHS
+     - every length within 9 bytes of k blocks (k = 0, 1, 2 for every algorithm, and one far
+       k up to 8 KiB for one algorithm of each block or rate size; k = 0, 1 on Secure-boot)
+     - implemented test test_bulk_all_queues
+   * - UC1_SHA2_LENGTH_FIELD_SPILL
+     - SHA-2 lengths around the point where the length field spills into an extra block
+     - implemented test test_bulk_all_queues
+   * - UC1_EMPTY_MESSAGE
+     - zero-byte source in every mode
+     - implemented test test_bulk_all_queues
+   * - UC1_RANDOM_0_8K
+     - random message lengths from 0 to 8 KiB
+     - implemented test test_bulk_all_queues
+   * - UC1_XOF_ANY_LENGTH
+     - SHAKE and cSHAKE output of 1 byte, default, below one rate block and over several
+       squeeze blocks
+     - implemented test test_bulk_all_queues
+   * - UC1_TRUNCATION
+     - fixed-output modes with out_len below the digest length
+     - implemented test test_bulk_all_queues
+   * - UC1_CSHAKE_N_S
+     - cSHAKE with empty N and S (equals SHAKE), short N and S, and S longer than one rate
+       block
+     - implemented test test_bulk_all_queues
+   * - UC1_AXI_BACKPRESSURE
+     - random stalls on AR, R, AW, W and B, random latency, out-of-order responses across IDs,
+       interleaved read data
+     - implemented test test_bulk_all_queues
+   * - UC1_DIGEST_CROSS_CHECK
+     - every OK digest against the model and hashlib/pycryptodome; a sample against
+       ``openssl dgst``
+     - implemented test test_smoke, test_bulk_all_queues, test_unaligned (every test)
+   * - UC1_UNALIGNED_BUFFERS
+     - every source and destination byte offset within two data beats, offsets up to 63,
+       one-beat and sub-beat buffers
+     - implemented test test_unaligned
+   * - UC1_PAGE_CROSSING
+     - source and destination buffers that cross a 4 KiB page (bursts split)
+     - implemented test test_unaligned
+   * - Q_RING_WRAP_PHASE
+     - SQ and CQ rings of 4 to 32 entries wrapping many times; phase bit flips per pass
+     - implemented test test_bulk_all_queues
+   * - Q_CQ_FULL_STALL
+     - software holds the CQ head back; the queue stalls, no record overruns the ring, other
+       queues go on
+     - implemented test test_bulk_all_queues
+   * - Q_OUT_OF_ORDER_COMPLETION
+     - records of one queue in an order other than SQ order, matched by tag and SQ index
+     - implemented test test_bulk_all_queues
+   * - Q_WRR_WEIGHTS
+     - queues with weights 0, 1, 2, 4 and 8 all progress (no starvation)
+     - implemented test test_bulk_all_queues
+   * - Q_WRR_SHARE
+     - measured share of launches per queue follows the weights
+     - planned
+   * - Q_PREFETCH_BURST
+     - descriptor reads stay inside the SQ ring, never cross its end, carry at most four
+       descriptors, and fetch only slots that software submitted, announced with a doorbell
+       and whose job has not completed (checked on every descriptor read)
+     - implemented test test_bulk_all_queues (checked in every test)
+   * - Q_PREFETCH_ONE_BURST
+     - contiguous descriptors fetched as one burst (efficiency, not checked)
+     - planned
+   * - Q_FENCE
+     - a FENCE job's first source read comes after the completion record of every earlier
+       job of its queue
+     - implemented test test_fence
+   * - Q_ABORT
+     - software abort of a queue: pending and running jobs end ABORTED
+     - planned
+   * - Q_DESC_INVALID
+     - each reserved field set, invalid op and alg, address above bit 47, params on HASH, xof
+       outside KMAC, out_len beyond the digest: DESC_INVALID, no data read or write
+     - implemented test test_desc_invalid
+   * - Q_IRQ_PER_CQ
+     - irq_cq_o of a queue rises within 400 cycles of the record of an irq-flagged job and
+       never for a queue whose jobs do not request it; directed: a lone valid and a lone
+       DESC_INVALID job with the irq flag each raise it
+     - implemented test test_bulk_all_queues, test_bus_errors, test_desc_invalid
+   * - Q_ENGINE_ENABLE
+     - doorbells rung while the engine is disabled start nothing until it is enabled
+     - implemented test test_read_util (start-up only; no check that nothing started)
+   * - Q_ADDRESS_48BIT
+     - rings and buffers above 4 GiB (region chosen per seed up to bit 46)
+     - implemented test test_smoke, test_bulk_all_queues (by seed)
+   * - UC2_CHAIN
+     - chain jobs for SHA-256, SHA-512 and SHAKE256 with random templates, counter offsets
+       and widths, feedback, up to 255 steps
+     - planned
+   * - UC2_TREE
+     - tree jobs up to 4,096 leaves, non-power-of-two counts (RFC 6962 shape), node stack
+       spill to the scratch buffer
+     - planned
+   * - UC2_PAIRING_RATE
+     - dual-lane pairing rate measured
+     - planned
+   * - UC3_HMAC_KMAC
+     - HMAC-SHA2 and KMAC/KMACXOF against OpenSSL and cryptography, keys from the sideband
+       port and the CSRs
+     - planned
+   * - UC3_KEY_READBACK_ZERO
+     - key registers read as zero
+     - planned
+   * - UC3_KEY_POLICY_EMPTY
+     - policy mismatch and empty slot give KEY_POLICY and KEY_EMPTY, no output
+     - planned
+   * - UC3_ZEROIZE_MID_JOB
+     - zeroize while a job uses the slot: KEY_ZEROIZED, no partial output
+     - planned
+   * - UC4_SESSIONS
+     - 64 interleaved sessions with random chunk sizes equal one-shot digests
+     - planned
+   * - UC5_SINGLE_BIT_PER_RAM
+     - single-bit injection in each protected RAM and the state-bank parity: corrected,
+       counted
+     - planned
+   * - UC5_DOUBLE_BIT_PER_RAM
+     - double-bit injection: only the affected job fails, completion status, error-log
+       record, queue policy, other queues finish
+     - planned
+   * - UC5_AXI_DESC_READ_ERROR
+     - SLVERR and DECERR on a descriptor read: DESC_BUS for that SQ index
+     - implemented test test_bus_errors
+   * - UC5_AXI_DATA_READ_ERROR
+     - SLVERR and DECERR on a source read: DATA_BUS, no output
+     - implemented test test_bus_errors
+   * - UC5_AXI_AUX_READ_ERROR
+     - SLVERR and DECERR on the cSHAKE N/S read: DATA_BUS, no output
+     - implemented test test_bus_errors
+   * - UC5_AXI_WRITE_ERROR
+     - SLVERR and DECERR on an output write: WRITE_BUS
+     - implemented test test_bus_errors
+   * - UC5_OTHER_QUEUES_UNAFFECTED
+     - random traffic on the other queues finishes correctly during the errors
+     - implemented test test_bus_errors
+   * - UC5_ERROR_LOG
+     - each non-OK completion leaves one error-log record (status, queue, SQ index)
+     - implemented test test_bus_errors
+   * - UC5_HALT_RESTART
+     - HALT policy: the queue halts after an error, launches nothing more, and completes the
+       next descriptor after software restarts it
+     - implemented test test_bus_errors
+   * - UC5_CONTINUE_POLICY
+     - CONTINUE policy: later descriptors of the failing queue complete
+     - implemented test test_bus_errors
+   * - UC5_RECORD_WRITE_ERROR
+     - SLVERR on a completion-record write: error-log record, error interrupt (INTR_RAW bit 16
+       and irq_err_o), queue halted
+     - implemented test test_bus_errors
+   * - CC_PAIRED_LANE_POISON_ABORT
+     - one lane of a paired core poisoned or aborted mid-block while the other completes
+     - planned
+   * - CC_CTX_SAVE_PARTIAL_SQUEEZE
+     - a context saved after a partial squeeze
+     - planned
+   * - CC_PAIRED_UNEVEN_LENGTH_SPILL
+     - paired lanes of different lengths, one lane's length field spilling into an extra
+       block
+     - planned
+   * - CC_ZEROIZE_RACES_QUEUED_JOB
+     - zeroization races a queued job that uses the slot
+     - planned
+   * - CC_DOUBLE_BIT_CTX_BEFORE_RESTORE
+     - a double-bit error in a context that a queued job is about to restore
+     - planned
+   * - RST_ENGINE_DOMAIN_UNDER_TRAFFIC
+     - eresetn alone asserted with jobs in flight on every queue
+     - implemented test test_reset_under_traffic
+   * - RST_BUS_DOMAIN_UNDER_TRAFFIC
+     - aresetn alone asserted with jobs in flight
+     - implemented test test_reset_under_traffic
+   * - RST_BOTH_UNDER_TRAFFIC
+     - both resets asserted together with jobs in flight
+     - implemented test test_reset_under_traffic
+   * - RST_CLEAN_AFTER_RESET
+     - after each reset: idle, every queue disabled, no record or data write for dropped jobs,
+       fresh traffic correct
+     - implemented test test_reset_under_traffic
+   * - RST_RANDOM_INITIAL_STATE
+     - every register starts from a random value before reset
+     - implemented test test_smoke (and every test)
+   * - AXI_PORT_RULES
+     - INCR, full-width beats, no 4 KiB crossing, cache 0011, prot/lock/qos 0, WLAST
+     - implemented test test_smoke (checked in every test)
+   * - AXI_RECORD_AFTER_DATA_BRESP
+     - a completion record only after every data BRESP of its job
+     - implemented test test_bulk_all_queues (checked in every test)
+   * - AXI_NO_STRAY_WRITE
+     - no write outside live destination buffers and CQ rings, guard bytes intact
+     - implemented test test_bulk_all_queues (checked in every test)
+   * - SVA_BOUND_CHECKERS
+     - the protocol checkers of dv/assert bound by their bind files
+     - implemented test test_smoke (compiled into every test)
+   * - PERF_LATENCY_320
+     - 64-byte SHA-256, idle engine, 20-cycle memory: doorbell handshake to completion-record
+       write handshake <= 320 aclk
+     - implemented test test_latency
+   * - PERF_READ_UTIL_75
+     - four concurrent SHAKE256 4 KiB jobs, 100-cycle memory: RVALID && RREADY on >= 75% of
+       aclk cycles of the data phase
+     - implemented test test_read_util
+   * - PERF_SHA512_88 / PERF_SHA256_DUAL_72 / PERF_SHAKE256_28
+     - per-core block rates measured at the top level
+     - planned
+   * - PERF_CHAIN_2500
+     - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
+     - planned
+   * - CSR_RESET_VALUES
+     - identification register, engine idle, queues disabled and not halted after reset
+     - implemented test test_smoke (every test, in the base test)

@@ -1,0 +1,562 @@
+"""Transaction-level reference model of Abacus-HCE: queues, descriptors, jobs and completions.
+
+Written from the block's specification (the requirements, the architecture and the shared
+package's in-memory layouts), never from the RTL. It predicts, per submitted descriptor:
+
+- the completion record's content: tag, SQ index, status, output byte count, zero reserved
+  fields (the CQ slot and phase bit follow from the order in which records arrive);
+- the bytes at the destination (digest, truncated digest or XOF output);
+- the effect of AXI errors on descriptor reads, data reads and data writes (DESC_BUS, DATA_BUS,
+  WRITE_BUS) and of descriptor validation (DESC_INVALID);
+- the queue's halt-or-continue policy and which queues may raise a CQ interrupt.
+
+Weighted round-robin and the completion order are not predicted cycle by cycle: the model
+checks invariants instead (each SQ entry completes exactly once, CQ slots are written in ring
+order with the phase of their pass, a CQ slot is never written before software freed it).
+
+Digests come from hce_hash_model (an independent pure-Python implementation of FIPS 180-4,
+FIPS 202 and SP 800-185); where that module is missing, hashlib and pycryptodome stand behind
+the same call.
+"""
+
+from __future__ import annotations
+
+import dataclasses
+import struct
+from typing import Callable, Dict, List, Optional, Tuple
+
+try:  # the project's independent hash model
+    import hce_hash_model as _hash_model
+except ImportError:  # pragma: no cover - fallback behind the same call
+    _hash_model = None
+
+# ------------------------------------------------------------------------------------------------
+# Encodings (shared package: hce_op_e, hce_alg_e, hce_flags_t, hce_status_e, register map)
+# ------------------------------------------------------------------------------------------------
+OP_HASH, OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE = range(5)
+
+ALG_CODE = {
+    "sha224": 0, "sha256": 1, "sha384": 2, "sha512": 3, "sha512_224": 4, "sha512_256": 5,
+    "sha3_224": 8, "sha3_256": 9, "sha3_384": 10, "sha3_512": 11,
+    "shake128": 12, "shake256": 13, "cshake128": 14, "cshake256": 15,
+}
+ALG_NAME = {v: k for k, v in ALG_CODE.items()}
+
+DIGEST_BYTES = {
+    "sha224": 28, "sha256": 32, "sha384": 48, "sha512": 64, "sha512_224": 28, "sha512_256": 32,
+    "sha3_224": 28, "sha3_256": 32, "sha3_384": 48, "sha3_512": 64,
+    "shake128": 32, "shake256": 64, "cshake128": 32, "cshake256": 64,
+}
+BLOCK_BYTES = {
+    "sha224": 64, "sha256": 64, "sha384": 128, "sha512": 128, "sha512_224": 128,
+    "sha512_256": 128, "sha3_224": 144, "sha3_256": 136, "sha3_384": 104, "sha3_512": 72,
+    "shake128": 168, "shake256": 136, "cshake128": 168, "cshake256": 136,
+}
+XOF_ALGS = ("shake128", "shake256", "cshake128", "cshake256")
+SHA2_ALGS = ("sha224", "sha256", "sha384", "sha512", "sha512_224", "sha512_256")
+
+FLAG_FIRST = 1 << 0
+FLAG_LAST = 1 << 1
+FLAG_SQUEEZE = 1 << 2
+FLAG_FENCE = 1 << 3
+FLAG_IRQ = 1 << 4
+FLAG_XOF = 1 << 5
+FLAGS_RSVD_MASK = 0xC0
+
+ST_OK = 0x00
+ST_DESC_INVALID = 0x01
+ST_DESC_BUS = 0x02
+ST_DESC_ECC = 0x03
+ST_DATA_BUS = 0x04
+ST_DATA_ECC = 0x05
+ST_WRITE_BUS = 0x06
+ST_STACK_ECC = 0x07
+ST_CTX_ECC = 0x08
+ST_CTX_INVALID = 0x09
+ST_KEY_EMPTY = 0x0A
+ST_KEY_POLICY = 0x0B
+ST_KEY_ZEROIZED = 0x0C
+ST_KEY_ECC = 0x0D
+ST_STATE_PARITY = 0x0E
+ST_ABORTED = 0x0F
+ST_UNSUPPORTED = 0x10
+STATUS_NAME = {
+    0x00: "OK", 0x01: "DESC_INVALID", 0x02: "DESC_BUS", 0x03: "DESC_ECC", 0x04: "DATA_BUS",
+    0x05: "DATA_ECC", 0x06: "WRITE_BUS", 0x07: "STACK_ECC", 0x08: "CTX_ECC",
+    0x09: "CTX_INVALID", 0x0A: "KEY_EMPTY", 0x0B: "KEY_POLICY", 0x0C: "KEY_ZEROIZED",
+    0x0D: "KEY_ECC", 0x0E: "STATE_PARITY", 0x0F: "ABORTED", 0x10: "UNSUPPORTED",
+}
+
+ADDR_W = 48
+DESC_BYTES = 64
+CPL_BYTES = 16
+RING_LOG2_MIN = 2
+RING_LOG2_MAX = 12
+
+# Register map (byte offsets)
+REG_ID = 0x000
+REG_VERSION = 0x004
+REG_CFG0 = 0x008
+REG_CTRL = 0x020
+REG_STATUS = 0x024
+REG_INTR_RAW = 0x040
+REG_INTR_MASK = 0x044
+REG_INTR_STATUS = 0x048
+QREG_BASE = 0x100
+QREG_STRIDE = 0x040
+QREG_SQ_BASE_LO = 0x00
+QREG_SQ_BASE_HI = 0x04
+QREG_CQ_BASE_LO = 0x08
+QREG_CQ_BASE_HI = 0x0C
+QREG_SIZE = 0x10
+QREG_SQ_TAIL = 0x14
+QREG_SQ_HEAD = 0x18
+QREG_CQ_HEAD = 0x1C
+QREG_CQ_TAIL = 0x20
+QREG_CTRL = 0x24
+QREG_STATUS = 0x28
+QREG_CMD = 0x2C
+REG_ERRLOG_STATUS = 0x400
+REG_ERRLOG_DATA0 = 0x404
+REG_ERRLOG_DATA1 = 0x408
+REG_ERRLOG_DATA2 = 0x40C
+REG_ERRLOG_POP = 0x410
+HCE_ID_VALUE = 0x48434531
+INTR_ERR_BIT = 16
+
+
+def qreg(q: int, off: int) -> int:
+    """Byte address of a per-queue register."""
+    return QREG_BASE + q * QREG_STRIDE + off
+
+
+# ------------------------------------------------------------------------------------------------
+# Configurations (top-level parameters of the two shipped builds)
+# ------------------------------------------------------------------------------------------------
+@dataclasses.dataclass(frozen=True)
+class HceConfig:
+    name: str
+    num_cores: int
+    num_queues: int
+    num_contexts: int
+    num_keys: int
+    axi_data_w: int
+    rd_outstanding: int
+    rd_buf_bytes: int
+    wr_outstanding: int
+    prefetch_per_queue: int
+    tree_stack_entries: int
+    dispatch_window: int
+
+    @property
+    def beat_bytes(self) -> int:
+        return self.axi_data_w // 8
+
+
+CONFIGS = {
+    "datacenter_rot": HceConfig("datacenter_rot", 4, 8, 64, 16, 128, 16, 4096, 8, 4, 64, 16),
+    "secure_boot": HceConfig("secure_boot", 1, 2, 4, 2, 64, 2, 512, 2, 4, 64, 4),
+}
+
+
+# ------------------------------------------------------------------------------------------------
+# Digest helper: hce_hash_model when present, hashlib / pycryptodome otherwise
+# ------------------------------------------------------------------------------------------------
+def _fallback_digest(alg: str, msg: bytes, out_len: Optional[int] = None, n: bytes = b"",
+                     s: bytes = b"") -> bytes:
+    import hashlib
+    dlen = DIGEST_BYTES[alg]
+    if out_len is None:
+        out_len = dlen
+    if alg in ("shake128", "shake256") or (alg.startswith("cshake") and not n and not s):
+        h = hashlib.new("shake_128" if alg.endswith("128") else "shake_256", msg)
+        return h.digest(out_len)
+    if alg.startswith("cshake"):
+        from Crypto.Hash import cSHAKE128, cSHAKE256
+        mod = cSHAKE128 if alg == "cshake128" else cSHAKE256
+        # pycryptodome's public new() has no function-name argument; its _new() takes one.
+        return mod._new(msg, s, n).read(out_len)
+    return hashlib.new(alg, msg).digest()[:out_len]
+
+
+def model_digest(alg: str, msg: bytes, out_len: Optional[int] = None, n: bytes = b"",
+                 s: bytes = b"") -> bytes:
+    """digest(alg, msg, out_len, n, s) of the project's hash model."""
+    if _hash_model is not None:
+        return _hash_model.digest(alg, msg, out_len, n, s)
+    return _fallback_digest(alg, msg, out_len, n, s)
+
+
+def hash_model_source() -> str:
+    return "hce_hash_model" if _hash_model is not None else "hashlib/pycryptodome fallback"
+
+
+# ------------------------------------------------------------------------------------------------
+# Descriptor and completion record (byte layouts of hce_desc_t and hce_cpl_t)
+# ------------------------------------------------------------------------------------------------
+@dataclasses.dataclass
+class HceDescriptor:
+    op: int = OP_HASH
+    alg: int = 1
+    alg_rsvd: int = 0
+    flags: int = FLAG_FIRST | FLAG_LAST
+    flags_rsvd: int = 0
+    rsvd0: int = 0
+    ctx_slot: int = 0
+    key_slot: int = 0
+    rsvd1: int = 0
+    tag: int = 0
+    out_len: int = 0
+    src_addr: int = 0
+    dst_addr: int = 0
+    aux_addr: int = 0
+    src_len: int = 0
+    aux_len0: int = 0
+    aux_len1: int = 0
+    params: bytes = bytes(16)
+
+    def pack(self) -> bytes:
+        b = bytearray(DESC_BYTES)
+        b[0] = self.op & 0xFF
+        b[1] = (self.alg & 0xF) | ((self.alg_rsvd & 0xF) << 4)
+        b[2] = (self.flags & 0x3F) | ((self.flags_rsvd & 0x3) << 6)
+        b[3] = self.rsvd0 & 0xFF
+        b[4] = self.ctx_slot & 0xFF
+        b[5] = self.key_slot & 0xFF
+        struct.pack_into("<H", b, 6, self.rsvd1 & 0xFFFF)
+        struct.pack_into("<I", b, 8, self.tag & 0xFFFFFFFF)
+        struct.pack_into("<I", b, 12, self.out_len & 0xFFFFFFFF)
+        struct.pack_into("<Q", b, 16, self.src_addr & (2**64 - 1))
+        struct.pack_into("<Q", b, 24, self.dst_addr & (2**64 - 1))
+        struct.pack_into("<Q", b, 32, self.aux_addr & (2**64 - 1))
+        struct.pack_into("<I", b, 40, self.src_len & 0xFFFFFFFF)
+        struct.pack_into("<H", b, 44, self.aux_len0 & 0xFFFF)
+        struct.pack_into("<H", b, 46, self.aux_len1 & 0xFFFF)
+        assert len(self.params) == 16
+        b[48:64] = self.params
+        return bytes(b)
+
+    @classmethod
+    def unpack(cls, b: bytes) -> "HceDescriptor":
+        assert len(b) == DESC_BYTES
+        return cls(
+            op=b[0], alg=b[1] & 0xF, alg_rsvd=b[1] >> 4, flags=b[2] & 0x3F,
+            flags_rsvd=b[2] >> 6, rsvd0=b[3], ctx_slot=b[4], key_slot=b[5],
+            rsvd1=struct.unpack_from("<H", b, 6)[0], tag=struct.unpack_from("<I", b, 8)[0],
+            out_len=struct.unpack_from("<I", b, 12)[0],
+            src_addr=struct.unpack_from("<Q", b, 16)[0],
+            dst_addr=struct.unpack_from("<Q", b, 24)[0],
+            aux_addr=struct.unpack_from("<Q", b, 32)[0],
+            src_len=struct.unpack_from("<I", b, 40)[0],
+            aux_len0=struct.unpack_from("<H", b, 44)[0],
+            aux_len1=struct.unpack_from("<H", b, 46)[0], params=bytes(b[48:64]))
+
+
+@dataclasses.dataclass
+class HceCompletion:
+    tag: int = 0
+    sq_idx: int = 0
+    status: int = 0
+    phase: int = 0
+    rsvd_b7: int = 0
+    out_bytes: int = 0
+    detail: int = 0
+    rsvd: int = 0
+
+    def pack(self) -> bytes:
+        return struct.pack("<IHBBIHH", self.tag, self.sq_idx, self.status,
+                           (self.phase & 1) | ((self.rsvd_b7 & 0x7F) << 1), self.out_bytes,
+                           self.detail, self.rsvd)
+
+    @classmethod
+    def unpack(cls, b: bytes) -> "HceCompletion":
+        assert len(b) == CPL_BYTES
+        tag, sq_idx, status, b7, out_bytes, detail, rsvd = struct.unpack("<IHBBIHH", b)
+        return cls(tag, sq_idx, status, b7 & 1, b7 >> 1, out_bytes, detail, rsvd)
+
+    def __str__(self) -> str:
+        return (f"cpl(tag=0x{self.tag:08x} sq_idx={self.sq_idx} "
+                f"status={STATUS_NAME.get(self.status, hex(self.status))} phase={self.phase} "
+                f"out_bytes={self.out_bytes} detail=0x{self.detail:04x} "
+                f"rsvd=0x{self.rsvd:04x}/0x{self.rsvd_b7:02x})")
+
+
+# ------------------------------------------------------------------------------------------------
+# Memory error map (what the memory agent injects, as the model sees it)
+# ------------------------------------------------------------------------------------------------
+@dataclasses.dataclass
+class HceErrRange:
+    lo: int          # first byte address
+    hi: int          # one past the last byte
+    resp: int        # 2 = SLVERR, 3 = DECERR
+    on_read: bool = True
+    on_write: bool = True
+
+    def hits(self, lo: int, hi: int, beat_bytes: int, write: bool) -> bool:
+        """True when an access of the beats covering [lo, hi) touches the range."""
+        if hi <= lo or (write and not self.on_write) or (not write and not self.on_read):
+            return False
+        blo = lo - lo % beat_bytes
+        bhi = hi + (-hi) % beat_bytes
+        return blo < self.hi and self.lo < bhi
+
+
+# ------------------------------------------------------------------------------------------------
+# Expected result of one descriptor
+# ------------------------------------------------------------------------------------------------
+@dataclasses.dataclass
+class HceExpect:
+    queue: int
+    sq_idx: int
+    tag: int
+    status: int
+    out_bytes: Optional[int]         # None: not predicted (WRITE_BUS partial writes)
+    dst_addr: int
+    dst_len: int                     # bytes the job may write at dst_addr
+    out_data: Optional[bytes]        # expected bytes at dst_addr (OK only)
+    tag_checked: bool = True         # DESC_BUS: the descriptor (and its tag) never arrived
+    irq: bool = False
+    halts: bool = False              # a non-OK completion on a HALT-policy queue
+    desc: Optional[HceDescriptor] = None
+    alg: str = ""
+    msg: bytes = b""
+    n: bytes = b""
+    s: bytes = b""
+
+    def describe(self) -> str:
+        return (f"q{self.queue} sq_idx={self.sq_idx} tag=0x{self.tag:08x} alg={self.alg} "
+                f"len={len(self.msg)} expect={STATUS_NAME.get(self.status)}")
+
+
+# ------------------------------------------------------------------------------------------------
+# Per-queue ring model
+# ------------------------------------------------------------------------------------------------
+class HceQueueModel:
+    """Software-visible state of one SQ/CQ pair and the invariants the engine must keep."""
+
+    def __init__(self, qid: int):
+        self.qid = qid
+        self.configure(0, 0, 2, 2, halt_policy=False, weight=1)
+        self.enabled = False
+
+    def configure(self, sq_base: int, cq_base: int, sq_log2: int, cq_log2: int,
+                  halt_policy: bool, weight: int) -> None:
+        assert RING_LOG2_MIN <= sq_log2 <= RING_LOG2_MAX
+        assert RING_LOG2_MIN <= cq_log2 <= RING_LOG2_MAX
+        assert sq_base % DESC_BYTES == 0 and cq_base % CPL_BYTES == 0
+        self.sq_base = sq_base
+        self.cq_base = cq_base
+        self.sq_log2 = sq_log2
+        self.cq_log2 = cq_log2
+        self.halt_policy = halt_policy
+        self.weight = weight
+        self.enabled = True
+        self.halted = False
+        self.sq_tail_abs = 0       # descriptors submitted (absolute count)
+        self.cq_head_abs = 0       # records consumed by software and written to CQ_HEAD
+        self.cq_written_abs = 0    # lowest CQ index not yet written
+        self.cq_written_set = set()  # absolute CQ indices written above cq_written_abs
+        self.outstanding: Dict[int, "HceExpect"] = {}   # by SQ index
+        self.irq_jobs_done = 0
+        self.err_count = 0
+
+    @property
+    def sq_size(self) -> int:
+        return 1 << self.sq_log2
+
+    @property
+    def cq_size(self) -> int:
+        return 1 << self.cq_log2
+
+    def sq_free(self) -> int:
+        """Entries software may add. A slot is reused only after its completion arrived, so
+        an SQ index identifies one outstanding job."""
+        return self.sq_size - 1 - len(self.outstanding)
+
+    def sq_slot_addr(self, sq_idx: int) -> int:
+        return self.sq_base + sq_idx * DESC_BYTES
+
+    def cq_slot_addr(self, cq_idx: int) -> int:
+        return self.cq_base + (cq_idx % self.cq_size) * CPL_BYTES
+
+    @staticmethod
+    def phase_of(cq_abs: int, cq_size: int) -> int:
+        """Phase bit of the record at absolute CQ index cq_abs: 1 on the first pass (memory is
+        zeroed by software, so a fresh record is told apart), then flips on each pass."""
+        return 1 - ((cq_abs // cq_size) & 1)
+
+    def record_written(self, cq_slot: int) -> Tuple[int, List[str]]:
+        """A record was written into CQ slot cq_slot. Returns its absolute index and a list of
+        invariant violations (empty when the write was legal)."""
+        errs = []
+        size = self.cq_size
+        # The candidate absolute index: first unwritten index >= cq_written_abs in this slot.
+        base = self.cq_written_abs
+        abs_idx = base + ((cq_slot - base) % size)
+        while abs_idx in self.cq_written_set:
+            abs_idx += size
+        # At most size - 1 records wait for software (a full ring would read as empty).
+        if abs_idx >= self.cq_head_abs + size - 1:
+            errs.append(f"q{self.qid}: CQ overflow: record into slot {cq_slot} (index {abs_idx}) "
+                        f"while software head is {self.cq_head_abs} and ring size {size}")
+        self.cq_written_set.add(abs_idx)
+        while self.cq_written_abs in self.cq_written_set:
+            self.cq_written_set.discard(self.cq_written_abs)
+            self.cq_written_abs += 1
+        return abs_idx, errs
+
+
+# ------------------------------------------------------------------------------------------------
+# The model
+# ------------------------------------------------------------------------------------------------
+class HceTlm:
+    """Reference model: predicts one completion per descriptor and checks ring invariants."""
+
+    def __init__(self, cfg: HceConfig, unsupported_ops=(OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE),
+                 sessions_supported: bool = False):
+        self.cfg = cfg
+        self.queues = [HceQueueModel(q) for q in range(cfg.num_queues)]
+        for qm in self.queues:
+            qm.enabled = False
+        self.err_ranges: List[HceErrRange] = []
+        self.unsupported_ops = tuple(unsupported_ops)
+        self.sessions_supported = sessions_supported
+        self.engine_enabled = False
+
+    # -- configuration ----------------------------------------------------------------------
+    def reset(self) -> None:
+        """Either domain's reset: jobs in flight are dropped without completion, every queue
+        comes back disabled."""
+        for qm in self.queues:
+            qm.outstanding.clear()
+            qm.enabled = False
+            qm.halted = False
+        self.engine_enabled = False
+
+    def add_err_range(self, rng: HceErrRange) -> None:
+        self.err_ranges.append(rng)
+
+    def clear_err_ranges(self) -> None:
+        self.err_ranges.clear()
+
+    def _bus_err(self, lo: int, length: int, write: bool) -> bool:
+        bb = self.cfg.beat_bytes
+        return any(r.hits(lo, lo + length, bb, write) for r in self.err_ranges)
+
+    # -- descriptor validation --------------------------------------------------------------
+    def validate(self, d: HceDescriptor) -> Optional[str]:
+        """None when the descriptor is well formed, else the reason for DESC_INVALID."""
+        if d.op > OP_TREE:
+            return "op"
+        if d.alg not in ALG_NAME:
+            return "alg"
+        if d.alg_rsvd or d.flags_rsvd or d.rsvd0 or d.rsvd1:
+            return "reserved field"
+        for name in ("src_addr", "dst_addr", "aux_addr"):
+            if getattr(d, name) >> ADDR_W:
+                return f"{name} above {ADDR_W} bits"
+        if d.op not in (OP_CHAIN, OP_TREE) and any(d.params):
+            return "params on a non-chain, non-tree operation"
+        if d.op != OP_KMAC and d.flags & FLAG_XOF:
+            return "xof flag outside KMAC"
+        alg = ALG_NAME[d.alg]
+        if d.op == OP_HMAC and alg not in SHA2_ALGS:
+            return "HMAC over a non-SHA-2 algorithm"
+        if d.op == OP_KMAC and alg not in ("cshake128", "cshake256"):
+            return "KMAC with an algorithm other than cSHAKE128/256"
+        if d.op == OP_HASH and alg not in XOF_ALGS and d.out_len > DIGEST_BYTES[alg]:
+            return "out_len beyond the digest length"
+        return None
+
+    @staticmethod
+    def resolved_out_len(d: HceDescriptor) -> int:
+        alg = ALG_NAME[d.alg]
+        return d.out_len if d.out_len else DIGEST_BYTES[alg]
+
+    # -- prediction ---------------------------------------------------------------------------
+    def predict(self, q: int, sq_idx: int, d: HceDescriptor,
+                mem_read: Callable[[int, int], bytes]) -> HceExpect:
+        """Expected completion and output of the descriptor at SQ index sq_idx of queue q,
+        with the source and auxiliary bytes as they sit in memory (mem_read)."""
+        qm = self.queues[q]
+        desc_addr = qm.sq_slot_addr(sq_idx)
+        alg = ALG_NAME.get(d.alg, "")
+        out_len = self.resolved_out_len(d) if alg else 0
+        exp = HceExpect(queue=q, sq_idx=sq_idx, tag=d.tag, status=ST_OK, out_bytes=0,
+                        dst_addr=d.dst_addr, dst_len=0, out_data=None,
+                        irq=bool(d.flags & FLAG_IRQ), desc=d, alg=alg)
+        if self._bus_err(desc_addr, DESC_BYTES, write=False):
+            exp.status = ST_DESC_BUS
+            exp.tag_checked = False
+            exp.irq = False  # the descriptor's irq flag never arrived
+        elif self.validate(d) is not None:
+            exp.status = ST_DESC_INVALID
+        elif d.op in self.unsupported_ops:
+            exp.status = ST_UNSUPPORTED
+        elif d.op == OP_HASH and not self.sessions_supported and \
+                (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
+            exp.status = ST_UNSUPPORTED
+        else:
+            n = s = b""
+            is_cshake = alg.startswith("cshake")
+            aux_total = d.aux_len0 + d.aux_len1 if is_cshake else 0
+            if aux_total and self._bus_err(d.aux_addr, aux_total, write=False):
+                exp.status = ST_DATA_BUS
+            elif d.src_len and self._bus_err(d.src_addr, d.src_len, write=False):
+                exp.status = ST_DATA_BUS
+            else:
+                msg = bytes(mem_read(d.src_addr, d.src_len)) if d.src_len else b""
+                if aux_total:
+                    aux = bytes(mem_read(d.aux_addr, aux_total))
+                    n, s = aux[:d.aux_len0], aux[d.aux_len0:]
+                exp.msg, exp.n, exp.s = msg, n, s
+                exp.dst_len = out_len
+                if self._bus_err(d.dst_addr, out_len, write=True):
+                    exp.status = ST_WRITE_BUS
+                    exp.out_bytes = None
+                else:
+                    exp.out_data = model_digest(alg, msg, out_len, n, s)
+                    exp.out_bytes = out_len
+        exp.halts = exp.status != ST_OK and qm.halt_policy
+        return exp
+
+    # -- ring bookkeeping -----------------------------------------------------------------------
+    def submit(self, q: int, exp: HceExpect) -> None:
+        qm = self.queues[q]
+        assert exp.sq_idx not in qm.outstanding, "SQ slot reused before its completion"
+        qm.outstanding[exp.sq_idx] = exp
+        qm.sq_tail_abs += 1
+
+    def complete(self, q: int, cpl: HceCompletion) -> Tuple[Optional[HceExpect], List[str]]:
+        """Match a completion record popped by software; return the expectation and the list
+        of mismatches (empty on a correct record)."""
+        qm = self.queues[q]
+        errs: List[str] = []
+        exp = qm.outstanding.pop(cpl.sq_idx, None)
+        if exp is None:
+            return None, [f"q{q}: unexpected completion {cpl} (no outstanding job at that "
+                          f"SQ index)"]
+        if exp.tag_checked and cpl.tag != exp.tag:
+            errs.append(f"tag 0x{cpl.tag:08x} != 0x{exp.tag:08x}")
+        if cpl.status != exp.status:
+            errs.append(f"status {STATUS_NAME.get(cpl.status, hex(cpl.status))} != "
+                        f"{STATUS_NAME.get(exp.status)}")
+        if exp.out_bytes is not None and cpl.out_bytes != exp.out_bytes:
+            errs.append(f"out_bytes {cpl.out_bytes} != {exp.out_bytes}")
+        if cpl.rsvd or cpl.rsvd_b7:
+            errs.append("reserved record bits set")
+        if cpl.status == ST_OK and cpl.detail:
+            errs.append(f"detail 0x{cpl.detail:04x} on an OK completion")
+        if exp.irq and cpl.status == exp.status:
+            qm.irq_jobs_done += 1
+        if cpl.status != ST_OK:
+            qm.err_count += 1
+            if qm.halt_policy:
+                qm.halted = True
+        return exp, errs
+
+    def restart(self, q: int) -> None:
+        self.queues[q].halted = False
+
+    def outstanding_count(self) -> int:
+        return sum(len(qm.outstanding) for qm in self.queues)

@@ -1,0 +1,235 @@
+"""Unit tests of the transaction-level model hce_tlm (layouts, validation, predictions, rings).
+
+Expected values are typed from the specification (byte offsets of the descriptor and the
+completion record) or come from hashlib / pycryptodome. Run:
+/work/venv/bin/python -m pytest dv/model -q
+"""
+
+import hashlib
+import random
+import struct
+
+import pytest
+from Crypto.Hash import cSHAKE128, cSHAKE256
+
+import hce_tlm as t
+
+CFG = t.CONFIGS["datacenter_rot"]
+
+
+def make_mem(size=1 << 16, seed=1):
+    rng = random.Random(seed)
+    mem = bytearray(rng.randbytes(size))
+    return mem, (lambda a, n: mem[a:a + n])
+
+
+def test_descriptor_byte_layout():
+    d = t.HceDescriptor(op=t.OP_HASH, alg=t.ALG_CODE["sha3_256"],
+                        flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_IRQ, ctx_slot=0x12,
+                        key_slot=0x34, tag=0xA1B2C3D4, out_len=0x11223344,
+                        src_addr=0x0000_1234_5678_9ABC, dst_addr=0x0102_0304_0506,
+                        aux_addr=0xAABB_CCDD, src_len=0x0F0E0D0C, aux_len0=0x1234,
+                        aux_len1=0x5678, params=bytes(range(16)))
+    b = d.pack()
+    assert len(b) == 64
+    assert b[0] == 0 and b[1] == 9 and b[2] == 0x13 and b[3] == 0
+    assert b[4] == 0x12 and b[5] == 0x34 and b[6:8] == b"\0\0"
+    assert b[8:12] == bytes([0xD4, 0xC3, 0xB2, 0xA1])
+    assert struct.unpack_from("<I", b, 12)[0] == 0x11223344
+    assert struct.unpack_from("<Q", b, 16)[0] == 0x123456789ABC
+    assert struct.unpack_from("<Q", b, 24)[0] == 0x010203040506
+    assert struct.unpack_from("<Q", b, 32)[0] == 0xAABBCCDD
+    assert struct.unpack_from("<I", b, 40)[0] == 0x0F0E0D0C
+    assert b[44:46] == bytes([0x34, 0x12]) and b[46:48] == bytes([0x78, 0x56])
+    assert b[48:64] == bytes(range(16))
+    assert t.HceDescriptor.unpack(b) == d
+
+
+def test_descriptor_reserved_bits_packed():
+    d = t.HceDescriptor(alg_rsvd=0x5, flags_rsvd=0x2, rsvd0=0x7, rsvd1=0xBEEF)
+    b = d.pack()
+    assert b[1] >> 4 == 0x5 and b[2] >> 6 == 0x2 and b[3] == 7
+    assert struct.unpack_from("<H", b, 6)[0] == 0xBEEF
+    assert t.HceDescriptor.unpack(b) == d
+
+
+def test_completion_byte_layout():
+    c = t.HceCompletion(tag=0x01020304, sq_idx=0x0A0B, status=t.ST_WRITE_BUS, phase=1,
+                        out_bytes=0x11223344, detail=0x5566)
+    b = c.pack()
+    assert b == bytes([4, 3, 2, 1, 0x0B, 0x0A, 0x06, 0x01, 0x44, 0x33, 0x22, 0x11,
+                       0x66, 0x55, 0, 0])
+    assert t.HceCompletion.unpack(b) == c
+    c2 = t.HceCompletion.unpack(bytes(7) + b"\x03" + bytes(6) + b"\x01\x00")
+    assert c2.phase == 1 and c2.rsvd_b7 == 1 and c2.rsvd == 1
+
+
+@pytest.mark.parametrize("field,value", [
+    ("op", 5), ("op", 0xFF), ("alg", 6), ("alg", 7), ("alg_rsvd", 1), ("flags_rsvd", 1),
+    ("flags_rsvd", 2), ("rsvd0", 1), ("rsvd1", 0x8000), ("src_addr", 1 << 48),
+    ("dst_addr", 1 << 63), ("aux_addr", 1 << 50), ("params", b"\x01" + bytes(15)),
+    ("flags", t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF), ("out_len", 33),
+])
+def test_validation_rejects(field, value):
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"])
+    setattr(d, field, value)
+    model = t.HceTlm(CFG)
+    assert model.validate(d) is not None
+
+
+def test_validation_accepts_good_descriptors():
+    model = t.HceTlm(CFG)
+    for alg in t.ALG_CODE:
+        for out_len in (0, 1, t.DIGEST_BYTES[alg]):
+            d = t.HceDescriptor(alg=t.ALG_CODE[alg], out_len=out_len,
+                                src_addr=(1 << 48) - 64, dst_addr=0x1000)
+            assert model.validate(d) is None, alg
+        if alg in t.XOF_ALGS:
+            d = t.HceDescriptor(alg=t.ALG_CODE[alg], out_len=5000)
+            assert model.validate(d) is None
+    d = t.HceDescriptor(op=t.OP_HMAC, alg=t.ALG_CODE["sha3_256"])
+    assert model.validate(d) is not None
+    d = t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["sha256"])
+    assert model.validate(d) is not None
+
+
+def _setup(halt=False):
+    model = t.HceTlm(CFG)
+    model.queues[0].configure(0x8000, 0x9000, 4, 3, halt_policy=halt, weight=1)
+    return model
+
+
+def test_predict_ok_digests_against_hashlib():
+    mem, rd = make_mem()
+    model = _setup()
+    rng = random.Random(5)
+    for alg in t.ALG_CODE:
+        for length in (0, 1, 55, 56, 64, 135, 136, 137, 168, 300):
+            out_len = 0
+            if alg in t.XOF_ALGS:
+                out_len = rng.choice([0, 1, 17, 200, 400])
+            d = t.HceDescriptor(alg=t.ALG_CODE[alg], src_addr=0x100, src_len=length,
+                                dst_addr=0x4000, out_len=out_len, tag=7)
+            exp = model.predict(0, 3, d, rd)
+            assert exp.status == t.ST_OK
+            msg = bytes(mem[0x100:0x100 + length])
+            olen = out_len or t.DIGEST_BYTES[alg]
+            if alg.startswith("shake") or alg.startswith("cshake"):
+                ref = hashlib.new("shake_" + alg[-3:], msg).digest(olen)
+            else:
+                ref = hashlib.new(alg, msg).digest()
+            assert exp.out_data == ref, (alg, length)
+            assert exp.out_bytes == olen
+
+
+def test_predict_truncated_and_cshake():
+    mem, rd = make_mem()
+    model = _setup()
+    mem[0x200:0x205] = b"Email"
+    mem[0x205:0x20A] = b"hello"
+    d = t.HceDescriptor(alg=t.ALG_CODE["cshake256"], src_addr=0x300, src_len=200,
+                        dst_addr=0x4000, out_len=77, aux_addr=0x200, aux_len0=5, aux_len1=5)
+    exp = model.predict(0, 0, d, rd)
+    ref = cSHAKE256._new(bytes(mem[0x300:0x300 + 200]), b"hello", b"Email").read(77)
+    assert exp.status == t.ST_OK and exp.out_data == ref
+    assert exp.n == b"Email" and exp.s == b"hello"
+    d = t.HceDescriptor(alg=t.ALG_CODE["cshake128"], src_addr=0x300, src_len=10,
+                        dst_addr=0x4000, out_len=0, aux_addr=0x200, aux_len0=0, aux_len1=3)
+    exp = model.predict(0, 0, d, rd)
+    ref = cSHAKE128.new(bytes(mem[0x300:0x30A]), custom=b"Ema").read(32)
+    assert exp.out_data == ref
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha512"], src_addr=0x300, src_len=10, out_len=20)
+    exp = model.predict(0, 0, d, rd)
+    assert exp.out_data == hashlib.sha512(bytes(mem[0x300:0x30A])).digest()[:20]
+
+
+def test_predict_bus_errors_and_priority():
+    _, rd = make_mem()
+    model = _setup()
+    # descriptor slot 2 of queue 0 (0x8080..0x80C0) errors
+    model.add_err_range(t.HceErrRange(0x8080, 0x80C0, 2))
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=64, dst_addr=0x4000)
+    assert model.predict(0, 2, d, rd).status == t.ST_DESC_BUS
+    assert not model.predict(0, 2, d, rd).tag_checked
+    assert model.predict(0, 1, d, rd).status == t.ST_OK
+    assert model.predict(0, 3, d, rd).status == t.ST_OK
+    model.clear_err_ranges()
+    # source read error only on reads, an error at beat granularity
+    model.add_err_range(t.HceErrRange(0x1000, 0x1010, 3, on_write=False))
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x0FF0, src_len=1, dst_addr=0x1000)
+    assert model.predict(0, 0, d, rd).status == t.ST_OK
+    d.src_len = 17
+    assert model.predict(0, 0, d, rd).status == t.ST_DATA_BUS
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100F, src_len=0, dst_addr=0x100)
+    assert model.predict(0, 0, d, rd).status == t.ST_OK  # empty message reads nothing
+    model.clear_err_ranges()
+    model.add_err_range(t.HceErrRange(0x4010, 0x4020, 2, on_read=False))
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x4010, src_len=32, dst_addr=0x4000)
+    exp = model.predict(0, 0, d, rd)
+    assert exp.status == t.ST_WRITE_BUS and exp.out_bytes is None
+    d.dst_addr = 0x3FE0  # ends at 0x4000: untouched
+    assert model.predict(0, 0, d, rd).status == t.ST_OK
+    # invalid beats bus error? no: the descriptor read error wins over its content
+    model.add_err_range(t.HceErrRange(0x8000, 0x8040, 2))
+    d = t.HceDescriptor(alg=6)
+    assert model.predict(0, 0, d, rd).status == t.ST_DESC_BUS
+    assert model.predict(0, 1, d, rd).status == t.ST_DESC_INVALID
+
+
+def test_unsupported_in_this_build():
+    _, rd = make_mem()
+    model = _setup()
+    d = t.HceDescriptor(op=t.OP_HMAC, alg=t.ALG_CODE["sha256"], src_len=4)
+    assert model.predict(0, 0, d, rd).status == t.ST_UNSUPPORTED
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], flags=t.FLAG_FIRST)
+    assert model.predict(0, 0, d, rd).status == t.ST_UNSUPPORTED
+
+
+def test_complete_matching_and_halt():
+    _, rd = make_mem()
+    model = _setup(halt=True)
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=3, dst_addr=0x4000,
+                        tag=0x55, flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_IRQ)
+    exp = model.predict(0, 0, d, rd)
+    model.submit(0, exp)
+    assert model.queues[0].sq_free() == 14
+    good = t.HceCompletion(tag=0x55, sq_idx=0, status=0, phase=1, out_bytes=32)
+    e, errs = model.complete(0, good)
+    assert e is exp and errs == [] and model.queues[0].irq_jobs_done == 1
+    e, errs = model.complete(0, good)
+    assert e is None and errs
+    model.submit(0, model.predict(0, 1, d, rd))
+    bad = t.HceCompletion(tag=0x56, sq_idx=1, status=t.ST_DATA_BUS, phase=1, out_bytes=0)
+    _, errs = model.complete(0, bad)
+    assert len(errs) == 3 and model.queues[0].halted
+    model.restart(0)
+    assert not model.queues[0].halted
+
+
+def test_cq_ring_invariants():
+    model = _setup()
+    qm = model.queues[0]  # CQ of 8 entries
+    assert [qm.phase_of(i, 8) for i in (0, 7, 8, 15, 16)] == [1, 1, 0, 0, 1]
+    for i in range(7):
+        idx, errs = qm.record_written(i)
+        assert idx == i and not errs
+    idx, errs = qm.record_written(7)
+    assert idx == 7 and errs       # 8th unconsumed record in an 8-entry CQ: overflow
+    idx, errs = qm.record_written(0)
+    assert idx == 8 and errs       # software head still 0
+    qm.cq_head_abs = 5
+    idx, errs = qm.record_written(2)  # written out of order inside the window
+    assert idx == 10 and not errs
+    idx, errs = qm.record_written(1)
+    assert idx == 9 and not errs
+    assert qm.cq_written_abs == 11
+
+
+def test_reset_drops_outstanding():
+    _, rd = make_mem()
+    model = _setup()
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=3)
+    model.submit(0, model.predict(0, 0, d, rd))
+    assert model.outstanding_count() == 1
+    model.reset()
+    assert model.outstanding_count() == 0 and not model.queues[0].enabled

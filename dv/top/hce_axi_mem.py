@@ -1,0 +1,325 @@
+"""AXI4 subordinate memory for the Abacus-HCE top-level testbench.
+
+cocotbext-axi's AxiRam (0.1.28) serves one read burst and one write burst at a time, with no
+latency control, and can only answer SLVERR (when its memory access raises). This class keeps
+AxiRam's memory (cocotbext.axi.Memory over SparseMemory) and its channel drivers
+(AxiARSink, AxiRSource, AxiAWSink, AxiWSink, AxiBSource, with their pause generators for
+backpressure on all five channels) and replaces the two request loops with:
+
+- any number of outstanding bursts, each answered after a latency drawn per burst from
+  [lat_min, lat_max] aclk cycles (first R beat / B response counted from the AR handshake /
+  the last W beat);
+- optional reordering of responses across different IDs (same-ID order kept, as AXI4
+  requires) and optional interleaving of R beats of different IDs;
+- SLVERR or DECERR per beat on chosen address ranges (HceErrRange), separately for reads and
+  writes; an erroring write burst leaves memory untouched;
+- checks of the manager's requests against AXI4 and the project's port rules (INCR, full
+  beat size, no 4 KiB crossing, fixed cache/prot/lock/qos values, WLAST placement);
+- callbacks on every accepted write burst (the scoreboard watches CQ record writes) and
+  on every read burst.
+"""
+
+from __future__ import annotations
+
+import random
+from typing import Callable, List, Optional
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
+from cocotbext.axi.memory import Memory
+
+
+class _Burst:
+    __slots__ = ("id", "addr", "beats", "due", "resps", "next_beat", "seq")
+
+    def __init__(self, bid, addr, beats, due, resps, seq):
+        self.id = bid
+        self.addr = addr
+        self.beats = beats
+        self.due = due
+        self.resps = resps
+        self.next_beat = 0
+        self.seq = seq
+
+
+class HceAxiMem(Memory):
+    """Memory model behind the engine's m_axi port (see module docstring)."""
+
+    def __init__(self, bus, clock, clock_period_ps: int, rng: random.Random,
+                 size: int = 2**48, log=None):
+        super().__init__(size)
+        self.clock = clock
+        self.period = clock_period_ps
+        self.rng = rng
+        self.log = log
+        self.ar = AxiARSink(bus.read.ar, clock)
+        self.r = AxiRSource(bus.read.r, clock)
+        self.aw = AxiAWSink(bus.write.aw, clock)
+        self.w = AxiWSink(bus.write.w, clock)
+        self.b = AxiBSource(bus.write.b, clock)
+        self.r.queue_occupancy_limit = 2
+        self.b.queue_occupancy_limit = 2
+        self.beat_bytes = len(self.w.bus.wdata) // 8
+        self.size_log2 = (self.beat_bytes - 1).bit_length()
+        self.rd_lat = (20, 20)
+        self.wr_lat = (20, 20)
+        self.reorder = False
+        self.interleave = False
+        self.err_ranges: List = []      # HceErrRange objects (shared with the model)
+        self.violations: List[str] = []
+        self.write_callbacks: List[Callable] = []
+        self.read_callbacks: List[Callable] = []
+        self.pending_b: List[tuple] = []  # (lo, hi, id) of writes whose B is not yet sent
+        self.rd_bursts = 0
+        self.wr_bursts = 0
+        self.rd_err_beats = 0
+        self.wr_err_bursts = 0
+        self._rd_pending: List[_Burst] = []
+        self._b_pending: List[tuple] = []
+        self._rd_event = Event()
+        self._b_event = Event()
+        self._tasks = []
+        self._seq = 0
+        self._in_reset = False
+        self._start()
+
+    # -- configuration ----------------------------------------------------------------------
+    def set_latency(self, rd=(20, 20), wr=(20, 20)):
+        self.rd_lat = tuple(rd)
+        self.wr_lat = tuple(wr)
+
+    def set_backpressure(self, p_ar=0.0, p_r=0.0, p_aw=0.0, p_w=0.0, p_b=0.0):
+        """Per-cycle pause probability of each channel (0 removes the pause generator)."""
+        for ch, p in ((self.ar, p_ar), (self.r, p_r), (self.aw, p_aw), (self.w, p_w),
+                      (self.b, p_b)):
+            if p > 0:
+                ch.set_pause_generator(self._pause_gen(p, self.rng.randrange(1 << 30)))
+            else:
+                ch.clear_pause_generator()
+                ch.pause = False
+
+    @staticmethod
+    def _pause_gen(p, seed):
+        rng = random.Random(seed)
+        while True:
+            # bursts of pause as well as single-cycle gaps
+            if rng.random() < p:
+                for _ in range(rng.choice((1, 1, 1, 2, 3, 8))):
+                    yield True
+            else:
+                yield False
+
+    def now(self) -> int:
+        """Current aclk cycle number."""
+        return int(get_sim_time("ps")) // self.period
+
+    # -- reset ----------------------------------------------------------------------------------
+    def set_reset(self, active: bool) -> None:
+        """Reset the memory's port (the interconnect is reset with the engine's bus side):
+        outstanding bursts are dropped, valid and ready go low."""
+        if active == self._in_reset:
+            return
+        self._in_reset = active
+        for ch in (self.ar, self.r, self.aw, self.w, self.b):
+            ch.assert_reset(active)
+            if active:
+                ch.clear()
+        if active:
+            for tsk in self._tasks:
+                tsk.cancel()
+            self._tasks = []
+            self._rd_pending.clear()
+            self._b_pending.clear()
+            self.pending_b.clear()
+        else:
+            self._start()
+
+    def _start(self):
+        self._tasks = [cocotb.start_soon(self._ar_loop()), cocotb.start_soon(self._r_loop()),
+                       cocotb.start_soon(self._aw_loop()), cocotb.start_soon(self._b_loop())]
+
+    # -- helpers --------------------------------------------------------------------------------
+    def _violation(self, msg: str) -> None:
+        self.violations.append(f"cycle {self.now()}: {msg}")
+        if self.log:
+            self.log.error("AXI rule: %s", msg)
+
+    def _beat_resp(self, beat_addr: int, write: bool) -> int:
+        for rng in self.err_ranges:
+            if rng.hits(beat_addr, beat_addr + self.beat_bytes, self.beat_bytes, write):
+                return rng.resp
+        return 0
+
+    def _check_ax(self, kind, t, addr, length, size, burst):
+        if burst != 1:
+            self._violation(f"{kind} burst type {burst}, INCR required")
+        if size != self.size_log2:
+            self._violation(f"{kind}SIZE {size}, full width {self.size_log2} required")
+        nbytes = (length + 1) << size
+        start = addr - addr % (1 << size)
+        if (start & 0xFFF) + nbytes > 0x1000:
+            self._violation(f"{kind} burst at 0x{addr:x} len {length + 1} crosses 4 KiB")
+        for sig, want in (("cache", 0b0011), ("prot", 0), ("lock", 0), ("qos", 0)):
+            name = kind.lower() + sig
+            if hasattr(t, name):
+                try:
+                    val = int(getattr(t, name))
+                except ValueError:
+                    val = -1
+                if val != want:
+                    self._violation(f"{name.upper()} = {val}, {want} required")
+
+    # -- read path ------------------------------------------------------------------------------
+    async def _ar_loop(self):
+        while True:
+            t = await self.ar.recv()
+            addr = int(t.araddr)
+            length = int(t.arlen)
+            size = int(t.arsize)
+            self._check_ax("AR", t, addr, length, size, int(t.arburst))
+            bb = self.beat_bytes
+            base = addr - addr % bb
+            resps = [self._beat_resp(base + n * bb, False) for n in range(length + 1)]
+            due = self.now() + self.rng.randint(*self.rd_lat)
+            self._seq += 1
+            burst = _Burst(int(t.arid), base, length + 1, due, resps, self._seq)
+            self._rd_pending.append(burst)
+            self.rd_bursts += 1
+            for cb in self.read_callbacks:
+                cb(burst.id, addr, length + 1, self.now())
+            self._rd_event.set()
+
+    def _eligible(self, now):
+        """Bursts that may send now: due, and the oldest pending burst of their ID."""
+        seen = set()
+        out = []
+        for b in self._rd_pending:
+            if b.id in seen:
+                continue
+            seen.add(b.id)
+            if b.due <= now:
+                out.append(b)
+        return out
+
+    async def _r_loop(self):
+        current: Optional[_Burst] = None
+        while True:
+            if not self._rd_pending:
+                self._rd_event.clear()
+                await self._rd_event.wait()
+                continue
+            now = self.now()
+            if current is None or self.interleave:
+                cands = self._eligible(now)
+                if not cands:
+                    await RisingEdge(self.clock)
+                    continue
+                if self.reorder or self.interleave:
+                    current = self.rng.choice(cands)
+                else:
+                    current = min(cands, key=lambda b: b.seq)
+            b = current
+            n = b.next_beat
+            beat_addr = b.addr + n * self.beat_bytes
+            resp = b.resps[n]
+            if resp:
+                data = 0
+                self.rd_err_beats += 1
+            else:
+                data = int.from_bytes(self.read(beat_addr, self.beat_bytes), "little")
+            r = self.r._transaction_obj()
+            r.rid = b.id
+            r.rdata = data
+            r.rresp = resp
+            r.rlast = int(n == b.beats - 1)
+            b.next_beat += 1
+            if b.next_beat == b.beats:
+                self._rd_pending.remove(b)
+                current = None
+            await self.r.send(r)
+            if self.r.full():
+                await RisingEdge(self.clock)
+
+    # -- write path -----------------------------------------------------------------------------
+    async def _aw_loop(self):
+        while True:
+            t = await self.aw.recv()
+            addr = int(t.awaddr)
+            length = int(t.awlen)
+            size = int(t.awsize)
+            awid = int(t.awid)
+            self._check_ax("AW", t, addr, length, size, int(t.awburst))
+            bb = self.beat_bytes
+            base = addr - addr % bb
+            resp = 0
+            writes = []
+            for n in range(length + 1):
+                w = await self.w.recv()
+                beat_addr = base + n * bb
+                last = int(w.wlast)
+                if last != int(n == length):
+                    self._violation(f"WLAST={last} on beat {n} of a {length + 1}-beat burst "
+                                    f"at 0x{addr:x}")
+                strb = int(w.wstrb)
+                data = int(w.wdata).to_bytes(bb, "little")
+                r = self._beat_resp(beat_addr, True)
+                if r:
+                    resp = r
+                if strb == 0:
+                    continue
+                i = 0
+                while i < bb:
+                    if strb >> i & 1:
+                        j = i
+                        while j < bb and strb >> j & 1:
+                            j += 1
+                        writes.append((beat_addr + i, data[i:j]))
+                        i = j
+                    else:
+                        i += 1
+            self.wr_bursts += 1
+            if resp:
+                self.wr_err_bursts += 1
+            else:
+                for a, d in writes:
+                    self.write(a, d)
+            lo = base
+            hi = base + (length + 1) * bb
+            self.pending_b.append((lo, hi, awid))
+            for cb in self.write_callbacks:
+                cb(awid, writes, resp, self.now())
+            due = self.now() + self.rng.randint(*self.wr_lat)
+            self._seq += 1
+            self._b_pending.append((due, self._seq, awid, resp, (lo, hi, awid)))
+            self._b_event.set()
+
+    async def _b_loop(self):
+        while True:
+            if not self._b_pending:
+                self._b_event.clear()
+                await self._b_event.wait()
+                continue
+            now = self.now()
+            seen = set()
+            cands = []
+            for ent in self._b_pending:
+                if ent[2] in seen:
+                    continue
+                seen.add(ent[2])
+                if ent[0] <= now:
+                    cands.append(ent)
+            if not cands:
+                await RisingEdge(self.clock)
+                continue
+            ent = self.rng.choice(cands) if self.reorder else min(cands, key=lambda e: e[1])
+            self._b_pending.remove(ent)
+            b = self.b._transaction_obj()
+            b.bid = ent[2]
+            b.bresp = ent[3]
+            await self.b.send(b)
+            if ent[4] in self.pending_b:
+                self.pending_b.remove(ent[4])
+            if self.b.full():
+                await RisingEdge(self.clock)

@@ -1,0 +1,159 @@
+"""Scoreboard of the Abacus-HCE top-level testbench.
+
+For every completion record that software pops it checks, against the reference model
+(hce_tlm, whose digests come from hce_hash_model): tag, SQ index, status, output byte count
+and reserved bits; then the destination buffer in memory: the expected output for OK jobs,
+untouched for jobs that must write nothing, and the guard bytes around it in every case.
+Independently of the model, every OK digest is recomputed with hashlib (SHA-2, SHA-3, SHAKE)
+or pycryptodome (cSHAKE), and a sample is recomputed with the OpenSSL command line.
+"""
+
+from __future__ import annotations
+
+import hashlib
+import shutil
+import subprocess
+from collections import Counter
+from typing import Dict, List
+
+from Crypto.Hash import cSHAKE128, cSHAKE256
+from pyuvm import uvm_component
+
+import hce_tlm as tlm
+from hce_mem_agent import GUARD_BYTE
+
+OPENSSL_NAME = {
+    "sha224": "sha224", "sha256": "sha256", "sha384": "sha384", "sha512": "sha512",
+    "sha512_224": "sha512-224", "sha512_256": "sha512-256", "sha3_224": "sha3-224",
+    "sha3_256": "sha3-256", "sha3_384": "sha3-384", "sha3_512": "sha3-512",
+    "shake128": "shake128", "shake256": "shake256",
+}
+
+
+def reference_digest(alg: str, msg: bytes, out_len: int, n: bytes = b"", s: bytes = b""):
+    """Digest from hashlib / pycryptodome (independent of the project's hash model)."""
+    if alg.startswith("cshake"):
+        if not n and not s:
+            return hashlib.new("shake_" + alg[-3:], msg).digest(out_len)
+        mod = cSHAKE128 if alg == "cshake128" else cSHAKE256
+        return mod._new(msg, s, n).read(out_len)
+    if alg.startswith("shake"):
+        return hashlib.new("shake_" + alg[-3:], msg).digest(out_len)
+    return hashlib.new(alg, msg).digest()[:out_len]
+
+
+class HceScoreboard(uvm_component):
+    """Collects expectations from the driver and checks completions as they are popped."""
+
+    def build_phase(self):
+        self.model = None
+        self.mem_agent = None
+        self.errors: List[str] = []
+        self.live: Dict[tuple, tlm.HceExpect] = {}
+        self.status_count = Counter()
+        self.alg_count = Counter()
+        self.checked_digests = 0
+        self.openssl_samples = []
+        self.openssl_per_alg = 2
+        self.last_completion_cycle = 0
+        self.completions = 0
+        self.completion_log = []   # (q, sq_idx, status, cycle)
+
+    def attach(self, model, mem_agent):
+        self.model = model
+        self.mem_agent = mem_agent
+
+    def expect(self, exp):
+        self.live[(exp.queue, exp.sq_idx)] = exp
+
+    def live_expectations(self):
+        return self.live.values()
+
+    def outstanding(self) -> int:
+        return len(self.live)
+
+    def error(self, msg: str):
+        self.errors.append(msg)
+        self.logger.error(msg)
+
+    def drop_all(self):
+        """After a reset: jobs in flight get no completion."""
+        self.live.clear()
+
+    def completion(self, q: int, cpl: tlm.HceCompletion, cycle: int):
+        self.completions += 1
+        self.last_completion_cycle = cycle
+        self.completion_log.append((q, cpl.sq_idx, cpl.status, cycle))
+        exp, errs = self.model.complete(q, cpl)
+        if exp is None:
+            for e in errs:
+                self.error(e)
+            return
+        self.live.pop((q, cpl.sq_idx), None)
+        item = getattr(exp, "item", None)
+        if item is not None and item.err_range is not None:
+            if item.err_range in self.model.err_ranges:
+                self.model.err_ranges.remove(item.err_range)
+        self.status_count[tlm.STATUS_NAME.get(cpl.status, hex(cpl.status))] += 1
+        for e in errs:
+            self.error(f"{exp.describe()}: {e}  [{cpl}]")
+        self._check_memory(exp, cpl)
+
+    def _check_memory(self, exp, cpl):
+        ma = self.mem_agent
+        lo = exp.dst_guard_lo
+        dst = exp.dst_buf
+        olen = exp.dst_guard_hi - exp.dst_guard_lo - 2 * (dst - lo)
+        hi = exp.dst_guard_hi
+        before = ma.read(lo, dst - lo)
+        after = ma.read(dst + olen, hi - dst - olen)
+        if any(b != GUARD_BYTE for b in before + after):
+            self.error(f"{exp.describe()}: bytes around the destination were overwritten")
+        got = ma.read(dst, olen)
+        if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK:
+            self.alg_count[exp.alg] += 1
+            if got != exp.out_data:
+                self.error(f"{exp.describe()}: output differs from the model: got "
+                           f"{got.hex()} want {exp.out_data.hex()}")
+            ref = reference_digest(exp.alg, exp.msg, olen, exp.n, exp.s)
+            if got != ref:
+                self.error(f"{exp.describe()}: output differs from hashlib/pycryptodome")
+            self.checked_digests += 1
+            if exp.alg in OPENSSL_NAME and exp.out_bytes:
+                if sum(1 for s in self.openssl_samples if s[0] == exp.alg) < \
+                        self.openssl_per_alg:
+                    self.openssl_samples.append((exp.alg, exp.msg, got))
+        elif exp.status == tlm.ST_WRITE_BUS:
+            pass  # partial writes inside the destination are allowed
+        else:
+            if any(b != GUARD_BYTE for b in got):
+                self.error(f"{exp.describe()}: destination written by a job that ended "
+                           f"{tlm.STATUS_NAME.get(cpl.status)}")
+
+    def openssl_check(self) -> int:
+        """Recompute the sampled digests with `openssl dgst`; returns the number checked."""
+        exe = shutil.which("openssl")
+        if exe is None:
+            self.error("openssl command line not found: the OpenSSL digest check cannot run")
+            return 0
+        done = 0
+        for alg, msg, got in self.openssl_samples:
+            cmd = [exe, "dgst", "-" + OPENSSL_NAME[alg], "-binary"]
+            if alg.startswith("shake"):
+                cmd += ["-xoflen", str(len(got))]
+            res = subprocess.run(cmd, input=msg, capture_output=True, check=False)
+            if res.returncode != 0:
+                self.error(f"openssl {' '.join(cmd[1:])} failed: {res.stderr.decode()[:200]}")
+                continue
+            if res.stdout[:len(got)] != got:
+                self.error(f"{alg} len {len(msg)}: output differs from openssl dgst")
+            done += 1
+        return done
+
+    def final_errors(self) -> List[str]:
+        return list(self.errors)
+
+    def report_phase(self):
+        self.logger.info("completions %d, digests checked %d, status %s, algorithms %s",
+                         self.completions, self.checked_digests, dict(self.status_count),
+                         dict(self.alg_count))

@@ -1,0 +1,62 @@
+"""test_reset_under_traffic: with jobs in flight on every queue, assert eresetn alone, then
+aresetn alone, then both (asynchronously, off the clock edge). After each reset the engine
+must be idle with every queue disabled, must write nothing for the jobs it dropped (no record
+and no data write after the reset: any such write is a stray write), and must then run fresh
+traffic on freshly programmed rings correctly. The memory's port is reset with the engine's
+bus side, as the SoC interconnect would be."""
+
+import random
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+from hce_base_test import HceBaseTest
+from hce_seq_random import HceSeqRandom
+
+
+@pyuvm.test()
+class test_reset_under_traffic(HceBaseTest):
+    SEED = 505
+    MAX_CYCLES = 800_000
+
+    async def traffic(self, rng, count, max_len, sq_log2):
+        env = self.env
+        nq = self.cfg.num_queues
+        for q in range(nq):
+            await env.driver.setup_queue(q, sq_log2=sq_log2, cq_log2=sq_log2,
+                                         irq_mode=rng.random() < 0.5)
+        seqs = [HceSeqRandom(f"t{q}", queue=q, count=count, max_len=max_len, rng=rng)
+                for q in range(nq)]
+        await self.run_seqs(seqs)
+
+    async def body(self):
+        env = self.env
+        rng = random.Random(self.SEED)
+        mem = env.mem_agent.mem
+        mem.set_latency(rd=(4, 40), wr=(4, 40))
+        mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)
+        count = 3 if self.small else 6
+        for domains in (("e",), ("a",), ("a", "e")):
+            await self.traffic(rng, count, 4000, 3)
+            await ClockCycles(env.dut.aclk, rng.randint(300, 1500))
+            in_flight = env.sb.outstanding()
+            self.logger.info("reset %s with %d jobs outstanding", "+".join(domains), in_flight)
+            if in_flight == 0:
+                env.sb.error(f"reset {domains}: no job in flight, the case was not exercised")
+            env.driver.stop_all()
+            for _ in range(100):
+                if env.csr.master.idle():
+                    break
+                await ClockCycles(env.dut.aclk, 4)
+            env.watchdog.paused = True
+            await env.reset(domains, cycles=rng.randint(5, 40))
+            env.sb.drop_all()
+            env.driver.record_write_cycle.clear()
+            await ClockCycles(env.dut.aclk, 200)
+            for e in await env.check_idle_after_reset():
+                env.sb.error(f"after reset {'+'.join(domains)}: {e}")
+            await env.init_after_reset()
+            env.watchdog.paused = False
+            # clean operation on fresh rings
+            await self.traffic(rng, count, 1500, 3)
+            await self.wait_done()
