@@ -170,8 +170,11 @@ block. Offsets 0x30 to 0x3C of each block are unmapped.
      - SQ_HEAD
      - RO
      - 0x00000000
-     - [11:0] next SQ index the queue manager hands to launch; entries before it are no
-       longer read and may be reused by software
+     - [11:0] first SQ index that has not left the queue manager (as a job to the engine
+       or as a completion written without running it); entries before it are no longer read
+       and may be reused by software. Entries from SQ_HEAD to SQ_TAIL - 1 belong to the
+       engine and may be read more than once (a HALT discards prefetched copies and reads
+       them again)
    * - 0x1C
      - CQ_HEAD
      - RW
@@ -186,8 +189,10 @@ block. Offsets 0x30 to 0x3C of each block are unmapped.
      - CTRL
      - RW
      - 0x00000100
-     - [0] enable, [1] halt policy (1 = HALT on error, 0 = CONTINUE), [15:8] WRR weight
-       (accepted launches per turn; 0 acts as 1)
+     - [0] enable, [1] halt policy (1 = HALT on error: no further descriptor of the queue is
+       issued until a restart; 0 = CONTINUE), [15:8] WRR weight: launches of the queue per
+       arbitration round (0 acts as 1); a queue with descriptors submitted throughout a round
+       gets exactly this many launches in it
    * - 0x28
      - STATUS
      - RO
@@ -237,7 +242,8 @@ RAS registers
      - ERRLOG_DATA1
      - RO
      - 0x00000000
-     - head record: [31:0] tag
+     - head record: [31:0] tag (0 for a descriptor with an uncorrectable descriptor-buffer
+       error, DESC_ECC: its words cannot be trusted; the SQ index names it)
    * - 0x40C
      - ERRLOG_DATA2
      - RO

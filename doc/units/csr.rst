@@ -108,4 +108,8 @@ back-to-back throughput (one read and one write per cycle) and random stalls wit
 cycle-level driver; interrupts including a set against a write-1-to-clear; error log with
 overflow; counters, saturation, injection and scrub; key load with back-pressure; forwarding
 with a random engine responder and path independence; the queue-manager interface and its
-pulses. The bound ``hce_axil_chk`` checks the AXI4-Lite protocol on every test.
+pulses; the doorbell latency (``test_csr_doorbell``: an SQ_TAIL write accepted in cycle 0 puts
+the new tail on ``qcfg_o`` with the ``sq_tail_wr_o`` pulse, and BVALID, in cycle 2; with the
+queue manager's 1 cycle from the new tail to AR valid, the doorbell write reaches the
+descriptor AR in 3 cycles). The bound ``hce_axil_chk`` checks the AXI4-Lite protocol on every
+test.

@@ -26,17 +26,20 @@ Files
      - top level: per-queue instances, completion-writer pulses per queue, engine abort,
        idle, parameter checks
    * - ``hce_qm_queue``
-     - state of one queue: SQ head, doorbell tail copy, CQ head copy, HALT, abort, CQ
-       reservation, jobs in flight, arbitration request, fetch enable and limit
+     - state of one queue: SQ head, grant pointer, CQ head copy, HALT, abort, CQ reservation,
+       jobs in flight, launch-stage entries and their ABORTED and drop marks, prefetch flush,
+       arbitration request and refill wait, fetch enable and limit
    * - ``hce_qm_fetch``
      - prefetch: burst size and address per queue, round-robin AR issue, R capture, slot
        pointers, per-slot RRESP and FENCE flag
    * - ``hce_qm_desc_buf``
      - descriptor buffer: one ``hce_ecc_ram_2p`` bank per beat, one-shot injection gate,
        merged ECC event
+   * - ``hce_qm_arb``
+     - weighted round-robin arbiter, exact per round (credit per queue, refill wait)
    * - ``hce_qm_launch``
-     - WRR grant against launch credits, 2-cycle buffer read, decode, launch FIFO, job and
-       direct-completion ports, job-id free list
+     - WRR grant against launch credits, 2-cycle buffer read, decode, launch FIFO, marks at
+       the FIFO head, job and direct-completion ports, job-id free list
    * - ``hce_qm_decode``
      - descriptor validation and status priority (combinational)
    * - ``hce_qm_pkg``
@@ -47,9 +50,11 @@ Data flow
 
 Doorbell to AR: the SQ tail is read straight from its CSR register on ``qcfg_i`` (the
 ``sq_tail_wr_i`` pulse is not needed: the tail only moves forward while a queue is enabled, so
-a request computed from an older tail is only smaller); ``hce_qm_fetch`` registers the queue's
-request from it and issues the AR one cycle later: ``desc_ar_valid_o`` is high 2 cycles after
-the first cycle with the new tail.
+a request computed from an older tail is only smaller). ``hce_qm_fetch`` takes the submitted
+count (tail - fetch pointer, a 12-bit difference of two flops) in the same cycle, so the request
+reaches the AR register in the first cycle with the new tail and ``desc_ar_valid_o`` is high in
+the next one (1 cycle). The ring-end and page-end bounds and the 48-bit address are registered
+from the fetch pointer, which moves only at an issue or a reset.
 
 Prefetch. Each queue owns ``PREFETCH_PER_QUEUE`` (4) slots of the buffer (slot = queue * 4 +
 i). Three slot pointers with a wrap bit (allocated, filled, consumed) give the descriptors in
@@ -62,15 +67,17 @@ queue that may fetch (enabled, engine enabled or aborting) asks for
 descriptors as one INCR burst of n * BEATS beats (BEATS = 512 / AXI_DATA_W: 4 at 128 bits,
 8 at 64 bits). With 128-bit AXI a contiguous run of four is one burst; with 64-bit AXI the
 engine's 16-beat burst limit makes it two. ARID is ``{IDC_DESC, queue}``. The request register
-of a queue is not used in the cycle after its issue or its reset (it is stale then); a
-round-robin arbiter (``hce_rr_arb``) picks one queue per cycle into the AR register.
+of a queue (ring-end and page-end bounds, address) is not used in the cycle after its issue or
+its reset (it is stale then); a round-robin arbiter (``hce_rr_arb``) picks one queue per cycle
+into the AR register.
 
 R capture. R beats of one queue return in order (one ID per queue); beats of different queues
-may interleave. The beat is registered, then written into bank ``beat`` of the queue's fill
-slot; the per-queue beat counter marks the descriptor complete after its last beat (RLAST is
-not needed and is checked by the bound AXI checker). The first non-OKAY RRESP of the
-descriptor's beats and its FENCE flag (beat 0) are kept in flops per slot. ``desc_r_ready_o``
-is always high: every beat has a slot.
+may interleave. The beat is registered at the unit boundary (the AXI port mux routes R without a
+register), then written into bank ``beat`` of the queue's fill slot; the per-queue beat
+counter marks the descriptor complete after its last beat (RLAST is not needed and is checked
+by the bound AXI checker). The first non-OKAY RRESP of the descriptor's beats and its FENCE
+flag (beat 0) are kept in flops per slot. ``desc_r_ready_o`` is always high: every beat has a
+slot.
 
 Descriptor buffer. One SECDED RAM bank per beat (``hce_ecc_ram_2p``, NUM_QUEUES * 4 words of
 AXI_DATA_W bits), so a descriptor is written one beat per cycle and read whole in one access
@@ -81,30 +88,53 @@ and of uncorrectable; address = slot * BEATS + lowest bank with an event), regis
 corrected words of one descriptor count as one event.
 
 Arbitration. A queue requests when it is enabled, has a buffered head descriptor and a free CQ
-reservation, and either is aborting or (engine enabled, not halted, and for a FENCE head no
-earlier record pending). ``hce_wrr_arb`` grants one queue per cycle with the queue's weight
-(accepted grants per turn, 0 read as 1); a grant is used only while the launch stage has a
-credit (4 credits = the launch FIFO depth), so every buffer read finds a FIFO entry. A queue
-that has no buffered descriptor at its turn loses the rest of the turn: weights up to
-``PREFETCH_PER_QUEUE`` are exact whenever the job port is the bottleneck; a larger weight is
-honoured only while the refill of the queue's buffer keeps up within its turn.
+reservation, no prefetch flush is pending, and either is aborting or (engine enabled, not
+halted, and for a FENCE head no earlier record pending). It waits (``wait``) when it would
+request but its head descriptor is not buffered yet while a descriptor read for it is in
+flight or its SQ holds entries not yet fetched (the fetch unit's registered ``pend`` flag).
+
+``hce_qm_arb`` is a weighted round-robin arbiter with a credit per queue. At the start of a
+round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as 1). Each pick
+goes round-robin (from the queue after the last one granted) to the next requesting queue that
+has credit left and costs it one credit, so the grants of the queues interleave within a
+round. While no requesting queue has credit left but a waiting one has, nothing is granted and
+the round stays open until its descriptor arrives (at most one descriptor read). When neither a
+requesting nor a waiting queue has credit left, the pick is made among all requesting queues
+and starts the next round. Hence every queue that has descriptors submitted throughout a round
+gets exactly its weight of launches in it, for every weight 0 to 255 and whether or not its
+four-entry prefetch keeps up with its share; a queue that is empty, halted, disabled, without
+CQ room or held by a FENCE gives up the rest of its round and does not hold the others. The
+grant path is the 8-input pick on registered credit flags; the credits are 8-bit decrements at
+the edge. A grant is used only while the launch stage has a credit (4 credits = the launch
+FIFO depth), so every buffer read finds a FIFO entry.
 
 Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2,
 on ``job_o`` or ``dcpl_o`` from t+3. Entries leave in grant order, so jobs of a queue start in
-SQ order and direct completions keep their place. A job leaves only with a job id: the next
-free id (lowest of the free list) waits in a register, so ``job_o`` is stable while stalled.
+SQ order and direct completions keep their place. A counted entry (granted while its queue was
+not aborting) that reaches the FIFO head and has not been offered yet follows its queue's mark
+(see HALT and abort): ABORTED (it leaves on ``dcpl_o`` with status ABORTED, detail 0), drop (it
+leaves the FIFO in that cycle without output and returns its CQ reservation) or none. Once an
+entry has been offered on ``job_o`` or ``dcpl_o`` its valid and payload are held until the
+transfer. A job leaves only with a job id: the next free id (lowest of the free list) waits in
+a register, so ``job_o`` is stable while stalled.
 ``jt_wr_*`` pulses with the job transfer. ``cw_job_free`` returns an id; a table of the queue of
 each id keeps ``inflight_o`` per queue.
 
-Timing. Per aclk stage: the request registers (ring arithmetic of 12 bits, 48-bit base plus
-an 18-bit offset), the grant (8-input WRR, mux of the head slot), the decode (OR trees of the
-reserved fields and 8-bit compares) between the registered RAM output and the FIFO, and the
-CQ room flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
+Timing. Per aclk stage: the fetch request (a 12-bit difference, 3-bit minimums, the 8-input AR
+pick and the mux of the registered address into the AR register), the address register (48-bit
+base plus an 18-bit offset), the grant (8-input WRR pick on registered credit flags, mux of the
+head slot), the decode (OR trees of the reserved fields and 8-bit compares) between the
+registered RAM output and the FIFO, the FIFO head (an 8:1 mux of the queue marks into the port
+valids) and the CQ room flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
+``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
+corner, 2000 ps, before placement) meets timing with 394 ps worst slack; the worst paths are
+the new tail through the fetch request into the fetch pointer and the AR register.
 
 CQ reservation
 --------------
 
-Each grant reserves one CQ record (``resv`` per queue, released by ``cw_cpl_done``). A queue
+Each grant reserves one CQ record (``resv`` per queue, released by ``cw_cpl_done`` or by a
+dropped launch-stage entry). A queue
 may be granted only while
 
   records in the CQ (cq_tail - cq_head) + records pending (resv) < CQ entries - 1
@@ -117,10 +147,14 @@ queue the second applies, so back-to-back grants are exact. The completion write
 Validation and status
 ---------------------
 
-Status priority: ABORTED (queue aborting at the grant), DESC_BUS (a beat had SLVERR or
-DECERR; detail = RRESP), DESC_ECC (uncorrectable buffer error; detail = buffer slot, queue * 4 +
-i), DESC_INVALID (detail below), else OK. The tag of a DESC_ECC completion comes from the
-corrupted descriptor and may be wrong; the SQ index is exact.
+Status priority: ABORTED (queue aborting at the grant, or the entry took an abort mark),
+DESC_BUS (a beat had SLVERR or DECERR; detail = RRESP), DESC_ECC (uncorrectable buffer error;
+detail = buffer slot, queue * 4 + i), DESC_INVALID (detail below), else OK.
+
+Tag of a descriptor with an uncorrectable buffer error: none of its words can be trusted, so
+the completion (DESC_ECC, or ABORTED when the queue is aborting) carries tag 0 and software
+identifies the descriptor by its SQ index, which comes from the queue manager's own pointer and
+is always exact. The error-log record of the completion carries the same tag 0.
 
 DESC_INVALID detail codes (the first failing check is reported):
 
@@ -172,32 +206,55 @@ as the dispatcher resolves it).
 HALT, restart, abort, disable
 -----------------------------
 
-- HALT: ``cw_err`` for a queue with the HALT policy, ``cw_halt`` (record write failed, any
-  policy) and a direct error completion (DESC_INVALID, DESC_BUS, DESC_ECC) of a HALT queue set
-  the queue's halted state; the direct case takes effect when the descriptor is decoded, before
-  its record is written, so at most the two descriptors granted behind it follow. Jobs already
-  granted when ``cw_err`` arrives (at most the four of the launch stage) still launch.
-- Restart resumes with the next SQ entry (the head of the prefetch buffer; prefetched
-  descriptors are kept across a halt). A restart during an abort is ignored. An error
-  completion of a job launched before the halt (ABORTED included) that arrives after the
-  restart applies the HALT policy again, so software restarts once no job is in flight.
+- HALT stops issuing the queue's descriptors. It is set by ``cw_err`` for a queue with the HALT
+  policy, by ``cw_halt`` (record write failed, any policy) and by a direct error completion
+  (DESC_INVALID, DESC_BUS, DESC_ECC) of a HALT queue as it leaves on ``dcpl_o``. From the next
+  cycle on no descriptor of the queue leaves the queue manager: the arbiter grants none, and the
+  entries of the queue that were granted but not yet offered on ``job_o`` or ``dcpl_o`` are
+  marked to be dropped. A dropped entry leaves the launch FIFO without output and returns its
+  CQ reservation; it stays submitted (the SQ head, which counts only descriptors that have
+  left, does not pass it). Once the launch stage holds nothing of the queue and its descriptor
+  reads have returned, the queue's prefetch buffer is flushed and the grant and fetch pointers
+  are set to the SQ head, so the dropped descriptors and the ones behind them are read again
+  from the ring, in SQ order. Descriptors prefetched but not granted are kept when nothing was
+  dropped.
+- The window of a halt. Errors are reported from completions: ``cw_err`` pulses when the
+  completion writer writes the failing job's record. Every job of the queue that left on
+  ``job_o`` from the failing job's own launch up to and including the cycle of that pulse was
+  issued before the error was known; those jobs (at most DISPATCH_WINDOW - 1, the job-id pool)
+  run and complete normally, and their own errors are reported as usual.
+  For a direct error completion the window is empty: nothing granted behind it leaves. One
+  entry may leave after the halt: a job or direct completion that was already offered on its
+  port and waiting for ready in the cycle the halt took effect, since a valid/ready offer is
+  not withdrawn.
+- Restart resumes with the SQ head (the first descriptor that has not left). A restart during
+  an abort is ignored. An error completion of a job launched before the halt (ABORTED included)
+  that arrives after the restart applies the HALT policy again, so software restarts once no job
+  is in flight.
 - Abort: every descriptor from the SQ head up to the tail seen at the abort completes ABORTED
-  (prefetched ones and those still in memory, fetched for their tag), ignoring halt and FENCE;
-  descriptors granted before the abort still launch. ``eng_abort_*`` carries the queue's bit to
-  the engine once the launch stage holds no job of the queue granted before the abort. When
-  the last entry has completed the queue is halted.
+  (prefetched ones and those still in memory, fetched for their tag), ignoring halt and FENCE.
+  The queue's entries that were granted but not yet offered are marked ABORTED in the abort's
+  cycle, so from the next cycle no job of the queue leaves (a job already offered on ``job_o``
+  goes out). ``eng_abort_*`` carries the queue's bit to the engine from the next cycle. When the
+  last entry has been granted the queue is halted. An error halt while the abort runs drops
+  nothing.
 - Clearing the queue's enable stops fetching and launching; once the queue's descriptor reads
-  have returned, its ring state is reset (SQ head and fetch pointer 0, slots empty, HALT and
-  abort cleared, the CQ head copy follows the register). Reservations and jobs in flight
-  are kept until they complete.
+  have returned and the launch stage holds nothing of it, its ring state is reset (SQ head,
+  grant and fetch pointers 0, slots empty, HALT and abort cleared, the CQ head copy follows the
+  register). Reservations and jobs in flight are kept until they complete.
 
 Known limits
 ------------
 
-- Latency on the doorbell-to-completion path: 2 cycles from the new tail to the AR and 5
-  cycles from the descriptor's last R beat to ``job_o`` (measured in ``test_qm_prefetch``).
-- WRR weights above ``PREFETCH_PER_QUEUE`` are honoured only while the descriptor refill keeps
-  up within a turn (see Arbitration).
+- Latency on the doorbell-to-completion path: 1 cycle from the new tail to the AR and 5
+  cycles from the descriptor's last R beat to ``job_o`` (R register, buffer write, grant,
+  2-cycle buffer read, launch FIFO; measured in ``test_qm_prefetch``). The launch FIFO is kept:
+  without it the decode would run into the job port and the queue state in one cycle.
+- The WRR round waits for a queue with credit whose descriptor is being read (see
+  Arbitration), so the launch stage may idle for up to one descriptor read while only such
+  queues have credit; that is the price of exact shares.
+- A halt that drops granted descriptors reads them again from the ring; software must not
+  change SQ entries between the SQ head and the tail (they are owned by the engine).
 - Jobs of an aborted queue that are already in the job FIFO when the engine receives the abort
   are not covered by the abort message unless the dispatcher applies it to later arrivals.
 - Two corrected words of one descriptor read count as one corrected event.
@@ -212,7 +269,13 @@ across IDs, SLVERR/DECERR on chosen descriptors), an engine and completion-write
 scoreboard that checks every descriptor leaves once, in SQ order, unchanged, with the status
 and detail of the specification's rules (``qm_model.py``). Tests: basic traffic, WRR shares,
 prefetch bursts, depth and latency, CQ reservation, validation (directed per detail code and
-random mutations), bus errors, ECC injection, HALT/CONTINUE and restart, abort, job ids and
-``inflight_o``, reset under traffic, FENCE. Bound checkers (``hce_qm_bind.sv``):
-handshakes on every port, the AXI4 manager checker on the descriptor read channel, one-hot
-grants, launch FIFO, launch credits and job-id pool.
+random mutations), bus errors, ECC injection (a DESC_ECC completion carries tag 0),
+HALT/CONTINUE and restart (the scoreboard checks in every cycle that no job or DESC_*
+completion of a halted queue is offered, and accepts the refill from the SQ head after a halt),
+abort, job ids and ``inflight_o``, reset under traffic, FENCE, and exact WRR rounds
+(``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40, and one with 255, each
+with the launch and with the descriptor reads as the bottleneck; every round of sum-of-weights
+launches holds exactly each queue's weight). Bound checkers (``hce_qm_bind.sv``): handshakes on
+every port, the AXI4 manager checker on the descriptor read channel, one-hot grants, grants only
+to candidates and the wait bound of the launch arbiter, launch FIFO, launch credits, job-id
+pool and each queue's launch-stage counts.

@@ -3,11 +3,12 @@
 //            dcpl and eng_abort; the AXI4 manager checker on the descriptor read channel
 //            (INCR, full width, <= 16 beats, inside 4 KiB, R in AR order per ID; the burst
 //            attributes are the constants the port mux adds; write channels tied off);
-//            one-hot grants; the launch FIFO never offered a word while full; the launch
-//            credits and the job-id pool stay within their bounds (an id is never handed out
-//            twice or returned twice). CSR block: the AXI4-Lite subordinate checker on s_axil,
-//            handshake checks on csr_req, csr_rsp and key_load. FIFOs, skid buffers and
-//            arbiters inside are covered by the common-cell binds.
+//            one-hot grants, grants only to candidates and bounded waiting of the launch
+//            arbiter; the launch FIFO never offered a word while full; the launch credits, the
+//            job-id pool and each queue's launch-stage counts stay within their bounds (an id
+//            is never handed out twice or returned twice). CSR block: the AXI4-Lite subordinate
+//            checker on s_axil, handshake checks on csr_req, csr_rsp and key_load. FIFOs, skid
+//            buffers and arbiters inside are covered by the common-cell binds.
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design, dv/assert/assert.f, hce_axi4_mgr_chk.sv,
 //            hce_axil_chk.sv and this file.
@@ -113,6 +114,49 @@ bind hce_qm_launch hce_onehot_chk #(
     .rst_ni(rst_ni),
     .en_i  (grant_fire),
     .vec_i (grant_o)
+);
+
+// The launch arbiter may hold the grant while a queue with credit waits for its descriptor, so
+// work conservation and the round-robin wait bound are checked on the candidates of each pick
+// (requesters with credit, or every requester at a round start).
+bind hce_qm_arb hce_onehot_chk #(
+    .N(N)
+) u_gnt_onehot_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (|cand),
+    .vec_i (gnt_o)
+);
+
+bind hce_qm_arb hce_arb_chk #(
+    .N       (N),
+    .MAX_WAIT(N - 1)
+) u_arb_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (cand),
+    .gnt_i   (gnt_o),
+    .accept_i(accept_i)
+);
+
+bind hce_qm_queue hce_credit_chk #(
+    .MAX(STAGE_DEPTH)
+) u_stage_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .take_i (grant_i),
+    .give_i (pop_i),
+    .count_i(STAGE_W'(STAGE_DEPTH) - stage_q)
+);
+
+bind hce_qm_queue hce_credit_chk #(
+    .MAX(STAGE_DEPTH)
+) u_counted_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .take_i (grant_i && !aborting_q),
+    .give_i (pop_counted_i),
+    .count_i(STAGE_W'(STAGE_DEPTH) - cnt_q)
 );
 
 bind hce_qm_launch hce_fifo_chk #(

@@ -5,10 +5,10 @@
 //            hce_qm_launch grants queues by weighted round-robin, validates the descriptor
 //            and sends it to the engine as a job or to the completion writer as a direct
 //            completion (DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED). An abort also asks the
-//            engine (eng_abort_*) to end running jobs of the aborted queues, once the launch
-//            stage holds no job of them.
-// Latency  : new SQ tail to AR 2 cycles; last R beat to job_o 5 cycles (R register, buffer
-//            write, grant, 2-cycle buffer read into the launch FIFO).
+//            engine (eng_abort_*) to end running jobs of the aborted queues; from the cycle after
+//            the abort no job of the queue leaves the launch stage.
+// Latency  : new SQ tail to AR valid 1 cycle; last R beat to job_o 5 cycles (R register,
+//            buffer write, grant, 2-cycle buffer read into the launch FIFO).
 // Handshake: valid/ready on desc_ar, desc_r (always ready), job, dcpl and eng_abort, payload
 //            held until the transfer; jt_wr_* pulses with the job transfer; CSR and completion-
 //            writer inputs are pulses. The completion writer moves cq_tail_i no later than the
@@ -80,6 +80,7 @@ module hce_qm
   localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE);
   localparam int unsigned BEATS = DESC_W / AXI_DATA_W;
   localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned LAUNCH_DEPTH = 4;  // launch-stage entries (hce_qm_launch credits)
 
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
     $error("hce_qm: NUM_QUEUES must be 1 to 8");
@@ -103,16 +104,22 @@ module hce_qm
   // Per-queue arrays inside the unit are packed; the ports are arrays of queues
   hce_qcfg_t [NUM_QUEUES-1:0]                 qcfg;
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] sq_head;
+  logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] grant_ptr;
   // Queue state
   logic      [NUM_QUEUES-1:0]                 q_req;
+  logic      [NUM_QUEUES-1:0]                 q_wait;
   logic      [NUM_QUEUES-1:0]                 q_fetch_en;
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] q_fetch_limit;
-  logic      [NUM_QUEUES-1:0]                 q_reset;
+  logic      [NUM_QUEUES-1:0]                 q_fetch_reset;
+  logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] q_fetch_reset_ptr;
+  logic      [NUM_QUEUES-1:0]                 q_mark_conv;
+  logic      [NUM_QUEUES-1:0]                 q_mark_drop;
   logic      [NUM_QUEUES-1:0]                 q_aborting;
   logic      [NUM_QUEUES-1:0]                 q_idle;
   logic      [NUM_QUEUES-1:0][           7:0] q_weight;
   // Fetch
   logic      [NUM_QUEUES-1:0]                 fetch_busy;
+  logic      [NUM_QUEUES-1:0]                 fetch_pend;
   logic      [NUM_QUEUES-1:0]                 head_valid;
   logic      [NUM_QUEUES-1:0]                 head_fence;
   logic      [NUM_QUEUES-1:0][           1:0] head_resp;
@@ -123,10 +130,14 @@ module hce_qm
   logic      [AXI_DATA_W-1:0]                 buf_wr_data;
   // Launch
   logic      [NUM_QUEUES-1:0]                 grant;
+  logic      [NUM_QUEUES-1:0]                 pop;
+  logic      [NUM_QUEUES-1:0]                 pop_counted;
+  logic      [NUM_QUEUES-1:0]                 pop_conv;
+  logic      [NUM_QUEUES-1:0]                 pop_drop;
+  logic      [NUM_QUEUES-1:0]                 lock_plain;
   logic      [NUM_QUEUES-1:0]                 desc_err;
   logic      [NUM_QUEUES-1:0]                 job_launch;
   logic      [NUM_QUEUES-1:0]                 job_free;
-  logic      [NUM_QUEUES-1:0]                 out_done;
   logic                                       launch_busy;
   logic                                       buf_rd_en;
   logic      [    SLOT_W-1:0]                 buf_rd_slot;
@@ -137,10 +148,6 @@ module hce_qm
   logic      [NUM_QUEUES-1:0]                 cw_err;
   logic      [NUM_QUEUES-1:0]                 cw_halt;
   logic      [NUM_QUEUES-1:0]                 cw_cpl_done;
-  // Launch-stage jobs per queue, for the engine abort
-  logic      [NUM_QUEUES-1:0][           2:0] pipe_cnt_q;
-  logic      [NUM_QUEUES-1:0][           2:0] pipe_cnt_d;
-  logic      [NUM_QUEUES-1:0]                 pipe_busy;
   // Engine abort
   logic      [NUM_QUEUES-1:0]                 abort_pend_q;
   logic      [NUM_QUEUES-1:0]                 abort_pend_d;
@@ -168,35 +175,47 @@ module hce_qm
     assign sq_head_o[q] = sq_head[q];
     assign q_weight[q]  = qcfg_i[q].weight;
 
-    hce_qm_queue u_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .qcfg_i       (qcfg_i[q]),
-        .eng_enable_i (eng_enable_i),
-        .sq_tail_wr_i (sq_tail_wr_i[q]),
-        .cq_head_wr_i (cq_head_wr_i[q]),
-        .restart_i    (restart_i[q]),
-        .abort_i      (abort_i[q]),
-        .cw_err_i     (cw_err[q]),
-        .cw_halt_i    (cw_halt[q]),
-        .cw_cpl_done_i(cw_cpl_done[q]),
-        .cq_tail_i    (cq_tail_i[q]),
-        .fetch_busy_i (fetch_busy[q]),
-        .head_valid_i (head_valid[q]),
-        .head_fence_i (head_fence[q]),
-        .grant_i      (grant[q]),
-        .desc_err_i   (desc_err[q]),
-        .job_launch_i (job_launch[q]),
-        .job_free_i   (job_free[q]),
-        .req_o        (q_req[q]),
-        .fetch_en_o   (q_fetch_en[q]),
-        .fetch_limit_o(q_fetch_limit[q]),
-        .queue_reset_o(q_reset[q]),
-        .aborting_o   (q_aborting[q]),
-        .sq_head_o    (sq_head[q]),
-        .halted_o     (halted_o[q]),
-        .inflight_o   (inflight_o[q]),
-        .idle_o       (q_idle[q])
+    hce_qm_queue #(
+        .STAGE_DEPTH(LAUNCH_DEPTH)
+    ) u_queue (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .qcfg_i           (qcfg_i[q]),
+        .eng_enable_i     (eng_enable_i),
+        .cq_head_wr_i     (cq_head_wr_i[q]),
+        .restart_i        (restart_i[q]),
+        .abort_i          (abort_i[q]),
+        .cw_err_i         (cw_err[q]),
+        .cw_halt_i        (cw_halt[q]),
+        .cw_cpl_done_i    (cw_cpl_done[q]),
+        .cq_tail_i        (cq_tail_i[q]),
+        .fetch_busy_i     (fetch_busy[q]),
+        .head_valid_i     (head_valid[q]),
+        .head_fence_i     (head_fence[q]),
+        .pend_i           (fetch_pend[q]),
+        .fetch_en_o       (q_fetch_en[q]),
+        .fetch_limit_o    (q_fetch_limit[q]),
+        .fetch_reset_o    (q_fetch_reset[q]),
+        .fetch_reset_ptr_o(q_fetch_reset_ptr[q]),
+        .grant_i          (grant[q]),
+        .pop_i            (pop[q]),
+        .pop_counted_i    (pop_counted[q]),
+        .pop_conv_i       (pop_conv[q]),
+        .pop_drop_i       (pop_drop[q]),
+        .lock_plain_i     (lock_plain[q]),
+        .desc_err_i       (desc_err[q]),
+        .job_launch_i     (job_launch[q]),
+        .job_free_i       (job_free[q]),
+        .req_o            (q_req[q]),
+        .wait_o           (q_wait[q]),
+        .grant_ptr_o      (grant_ptr[q]),
+        .aborting_o       (q_aborting[q]),
+        .mark_conv_o      (q_mark_conv[q]),
+        .mark_drop_o      (q_mark_drop[q]),
+        .sq_head_o        (sq_head[q]),
+        .halted_o         (halted_o[q]),
+        .inflight_o       (inflight_o[q]),
+        .idle_o           (q_idle[q])
     );
   end
 
@@ -213,8 +232,10 @@ module hce_qm
       .qcfg_i         (qcfg),
       .fetch_en_i     (q_fetch_en),
       .fetch_limit_i  (q_fetch_limit),
-      .queue_reset_i  (q_reset),
+      .reset_i        (q_fetch_reset),
+      .reset_ptr_i    (q_fetch_reset_ptr),
       .fetch_busy_o   (fetch_busy),
+      .pend_o         (fetch_pend),
       .consume_i      (grant),
       .head_valid_o   (head_valid),
       .head_fence_o   (head_fence),
@@ -262,21 +283,29 @@ module hce_qm
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .OUT_DEPTH         (LAUNCH_DEPTH)
   ) u_launch (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .weight_i           (q_weight),
       .req_i              (q_req),
+      .wait_i             (q_wait),
       .aborting_i         (q_aborting),
       .head_resp_i        (head_resp),
       .head_slot_i        (head_slot),
-      .sq_head_i          (sq_head),
+      .grant_ptr_i        (grant_ptr),
+      .mark_conv_i        (q_mark_conv),
+      .mark_drop_i        (q_mark_drop),
       .grant_o            (grant),
+      .pop_o              (pop),
+      .pop_counted_o      (pop_counted),
+      .pop_conv_o         (pop_conv),
+      .pop_drop_o         (pop_drop),
+      .lock_plain_o       (lock_plain),
       .desc_err_o         (desc_err),
       .job_launch_o       (job_launch),
       .job_free_o         (job_free),
-      .out_done_o         (out_done),
       .busy_o             (launch_busy),
       .buf_rd_en_o        (buf_rd_en),
       .buf_rd_slot_o      (buf_rd_slot),
@@ -297,22 +326,10 @@ module hce_qm
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Engine abort: sent once the launch stage holds no job granted before the abort
+  // Engine abort. The abort marks the queue's launch-stage entries ABORTED in its own cycle, so
+  // every job of the queue that reaches the engine left the queue manager before the request.
   // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      pipe_cnt_d[q] = pipe_cnt_q[q];
-      if (grant[q] && !q_aborting[q] && !out_done[q]) begin
-        pipe_cnt_d[q] = pipe_cnt_q[q] + 1'b1;
-      end else if (out_done[q] && !(grant[q] && !q_aborting[q])) begin
-        pipe_cnt_d[q] = pipe_cnt_q[q] - 1'b1;
-      end
-      pipe_busy[q] = (pipe_cnt_q[q] != '0);
-    end
-  end
-
-  assign eng_abort_load = !eng_abort_valid_q && (abort_pend_q != '0) &&
-                          ((abort_pend_q & pipe_busy) == '0);
+  assign eng_abort_load = !eng_abort_valid_q && (abort_pend_q != '0);
 
   always_comb begin
     abort_pend_d = abort_pend_q;
@@ -324,13 +341,11 @@ module hce_qm
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pipe_cnt_q        <= '0;
       abort_pend_q      <= '0;
       eng_abort_valid_q <= 1'b0;
       eng_abort_mask_q  <= '0;
       idle_q            <= 1'b1;
     end else begin
-      pipe_cnt_q   <= pipe_cnt_d;
       abort_pend_q <= abort_pend_d;
       if (eng_abort_load) begin
         eng_abort_valid_q <= 1'b1;

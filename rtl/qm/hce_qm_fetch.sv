@@ -7,11 +7,15 @@
 //            the AR register. R beats of a queue return in order (one ID per queue), so a
 //            per-queue beat counter and fill pointer place each beat in its slot of the prefetch
 //            buffer; the first non-OKAY RRESP of a descriptor and its FENCE flag (beat 0) are
-//            kept per slot. Slots are consumed in order by the launch stage.
-// Latency  : per-queue request registered from the pointers (a queue is not asked again in the
-//            cycle after its issue or its reset, when the registered request is stale); AR
-//            registered; R registered one cycle before the buffer write; a descriptor is
-//            reported ready in the cycle after its last beat's write.
+//            kept per slot. Slots are consumed in order by the launch stage. reset_i clears a
+//            queue's slots and loads its fetch pointer from reset_ptr_i.
+// Latency  : the submitted count (fetch limit - fetch pointer) and the free slots are taken
+//            combinationally, so a new SQ tail reaches the AR register in its own cycle (AR
+//            valid one cycle later); the ring-end and page-end bounds and the address are
+//            registered from the fetch pointer (a queue is not asked again in the cycle after
+//            its issue or its reset, when they are stale). pend_o is registered. R is registered here (the port mux routes it without a
+//            register), then written into the buffer; a descriptor is reported ready in the
+//            cycle after its last beat's write.
 // Handshake: desc_ar valid/ready (registered valid and payload); desc_r_ready_o is always high
 //            (every beat has a reserved slot).
 module hce_qm_fetch
@@ -31,8 +35,10 @@ module hce_qm_fetch
     input  hce_qcfg_t   [NUM_QUEUES-1:0]                 qcfg_i,           // ring config
     input  logic        [NUM_QUEUES-1:0]                 fetch_en_i,       // may fetch
     input  logic        [NUM_QUEUES-1:0][RING_IDX_W-1:0] fetch_limit_i,    // fetch up to
-    input  logic        [NUM_QUEUES-1:0]                 queue_reset_i,    // clear state
+    input  logic        [NUM_QUEUES-1:0]                 reset_i,          // clear state
+    input  logic        [NUM_QUEUES-1:0][RING_IDX_W-1:0] reset_ptr_i,      // pointer after it
     output logic        [NUM_QUEUES-1:0]                 fetch_busy_o,     // reads in flight
+    output logic        [NUM_QUEUES-1:0]                 pend_o,           // more to come
     // Buffered descriptors, head of each queue
     input  logic        [NUM_QUEUES-1:0]                 consume_i,        // head taken
     output logic        [NUM_QUEUES-1:0]                 head_valid_o,     // head buffered
@@ -85,12 +91,15 @@ module hce_qm_fetch
   logic        [NUM_QUEUES-1:0][        PF-1:0][1:0] slot_resp_d;
   logic        [NUM_QUEUES-1:0][        PF-1:0]      slot_fence_q;
   logic        [NUM_QUEUES-1:0][        PF-1:0]      slot_fence_d;
-  cnt_t        [NUM_QUEUES-1:0]                      fetch_n_q;  // descriptors to ask for
-  cnt_t        [NUM_QUEUES-1:0]                      fetch_n_d;
+  cnt_t        [NUM_QUEUES-1:0]                      bound_q;  // ring-end and page-end bound
+  cnt_t        [NUM_QUEUES-1:0]                      bound_d;
+  cnt_t        [NUM_QUEUES-1:0]                      fetch_n;  // descriptors to ask for
   logic        [NUM_QUEUES-1:0][    ADDR_W-1:0]      fetch_addr_q;  // address of fetch_ptr
   logic        [NUM_QUEUES-1:0][    ADDR_W-1:0]      fetch_addr_d;
   logic        [NUM_QUEUES-1:0]                      issued_q;  // issued or reset last cycle
   logic        [NUM_QUEUES-1:0]                      fetch_want;
+  logic        [NUM_QUEUES-1:0]                      submitted;  // entries not yet fetched
+  logic        [NUM_QUEUES-1:0]                      pend_q;
   // AR arbitration and register
   logic        [NUM_QUEUES-1:0]                      ar_gnt;
   logic        [        QW-1:0]                      ar_gnt_idx;
@@ -124,41 +133,56 @@ module hce_qm_fetch
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Per-queue request: burst size and address, registered from the pointers
+  // Per-queue request: the ring-end and page-end bounds and the address are registered from the
+  // fetch pointer; the submitted count (a 12-bit difference of two flops) and the free slots (a
+  // 3-bit difference) are taken in the cycle of the request.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [RING_IDX_W-1:0] mask;
-      logic [RING_IDX_W-1:0] avail;
       logic [RING_IDX_W-1:0] to_wrap_m1;
       logic [PAGE_IDX_W-1:0] page_idx;
       logic [PAGE_IDX_W-1:0] to_page_m1;
       logic [    ADDR_W-1:0] base;
-      cnt_t                  space;
-      cnt_t                  n_ring;  // submitted entries, up to the ring end
-      cnt_t                  n_room;  // free slots, up to the burst limit
+      cnt_t                  n_wrap;  // entries to the ring end
+      cnt_t                  n_page;  // entries to the page end
       mask = ring_mask(qcfg_i[q].sq_log2);
-      avail = (fetch_limit_i[q] - fetch_ptr_q[q]) & mask;
       to_wrap_m1 = ~fetch_ptr_q[q] & mask;
       base = {qcfg_i[q].sq_base[ADDR_W-1:6], 6'b0};
       page_idx = base[11:6] + fetch_ptr_q[q][PAGE_IDX_W-1:0];
       to_page_m1 = ~page_idx;
-      space = cnt_t'(PF) - (alloc_ptr_q[q] - rd_ptr_q[q]);
-      n_ring = min_cnt(cap_pf({1'b0, avail}), cap_pf({1'b0, to_wrap_m1} + 1'b1));
-      n_room = min_cnt(space, BURST_CAP);
-      fetch_n_d[q] = min_cnt(min_cnt(n_ring, n_room), cap_pf((RING_IDX_W + 1)'(to_page_m1) + 1'b1));
+      n_wrap = cap_pf({1'b0, to_wrap_m1} + 1'b1);
+      n_page = cap_pf((RING_IDX_W + 1)'(to_page_m1) + 1'b1);
+      bound_d[q] = min_cnt(n_wrap, n_page);
       fetch_addr_d[q] = base + ADDR_W'({fetch_ptr_q[q], 6'b0});
-      fetch_want[q] = fetch_en_i[q] && !queue_reset_i[q] && (fetch_n_q[q] != '0) && !issued_q[q];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_n_q <= '0;
-    end else begin
-      fetch_n_q <= fetch_n_d;
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic [RING_IDX_W-1:0] avail;
+      cnt_t                  space;
+      avail = (fetch_limit_i[q] - fetch_ptr_q[q]) & ring_mask(qcfg_i[q].sq_log2);
+      space = cnt_t'(PF) - (alloc_ptr_q[q] - rd_ptr_q[q]);
+      fetch_n[q] = min_cnt(min_cnt(cap_pf({1'b0, avail}), bound_q[q]), min_cnt(space, BURST_CAP));
+      submitted[q] = (avail != '0);
+      fetch_want[q] = fetch_en_i[q] && !reset_i[q] && (fetch_n[q] != '0) && !issued_q[q];
     end
   end
+
+  // A descriptor beyond the buffered ones is in flight or submitted (registered; a descriptor
+  // that completes its fill in the meantime is buffered, so a stale 1 is never seen alone).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= '0;
+      pend_q  <= '0;
+    end else begin
+      bound_q <= bound_d;
+      pend_q  <= submitted | fetch_busy_o;
+    end
+  end
+
+  assign pend_o = pend_q;
 
   always_ff @(posedge clk_i) begin
     fetch_addr_q <= fetch_addr_d;
@@ -190,7 +214,7 @@ module hce_qm_fetch
     ar_d      = ar_q;
     ar_d.id   = {IDC_DESC, (AXI_ID_W - 2)'(ar_gnt_idx)};
     ar_d.addr = fetch_addr_q[ar_gnt_idx];
-    ar_d.len  = AXI_LEN_W'((32'(fetch_n_q[ar_gnt_idx]) << BEAT_W) - 1);
+    ar_d.len  = AXI_LEN_W'((32'(fetch_n[ar_gnt_idx]) << BEAT_W) - 1);
     ar_d.size = AR_SIZE;
   end
 
@@ -214,7 +238,9 @@ module hce_qm_fetch
   assign desc_ar_o       = ar_q;
 
   // ---------------------------------------------------------------------------------------------
-  // R capture: register the beat, then write it to its slot
+  // R capture: the beat is registered at the unit boundary (R reaches this unit from the AXI
+  // port without a register), then written to its slot, so the slot decode and the buffer's
+  // SECDED encoder start at a flop.
   // ---------------------------------------------------------------------------------------------
   assign desc_r_ready_o  = 1'b1;
 
@@ -260,13 +286,12 @@ module hce_qm_fetch
     fetch_ptr_d = fetch_ptr_q;
     alloc_ptr_d = alloc_ptr_q;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (queue_reset_i[q]) begin
-        fetch_ptr_d[q] = '0;
+      if (reset_i[q]) begin
+        fetch_ptr_d[q] = reset_ptr_i[q] & ring_mask(qcfg_i[q].sq_log2);
         alloc_ptr_d[q] = '0;
       end else if (ar_issue[q]) begin
-        fetch_ptr_d[q] = (fetch_ptr_q[q] + RING_IDX_W'(fetch_n_q[q])) &
-            ring_mask(qcfg_i[q].sq_log2);
-        alloc_ptr_d[q] = alloc_ptr_q[q] + fetch_n_q[q];
+        fetch_ptr_d[q] = (fetch_ptr_q[q] + RING_IDX_W'(fetch_n[q])) & ring_mask(qcfg_i[q].sq_log2);
+        alloc_ptr_d[q] = alloc_ptr_q[q] + fetch_n[q];
       end
     end
   end
@@ -274,7 +299,7 @@ module hce_qm_fetch
   always_comb begin
     rd_ptr_d = rd_ptr_q;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (queue_reset_i[q]) begin
+      if (reset_i[q]) begin
         rd_ptr_d[q] = '0;
       end else if (consume_i[q]) begin
         rd_ptr_d[q] = rd_ptr_q[q] + 1'b1;
@@ -300,7 +325,7 @@ module hce_qm_fetch
       end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (queue_reset_i[q]) begin
+      if (reset_i[q]) begin
         fill_ptr_d[q] = '0;
         beat_d[q]     = '0;
       end
@@ -327,7 +352,7 @@ module hce_qm_fetch
       resp_acc_q   <= resp_acc_d;
       slot_resp_q  <= slot_resp_d;
       slot_fence_q <= slot_fence_d;
-      issued_q     <= ar_issue | queue_reset_i;
+      issued_q     <= ar_issue | reset_i;
     end
   end
 

@@ -1,12 +1,15 @@
 // hce_qm_launch: arbitration, descriptor read, decode and launch of the queue manager.
-// Function : a weighted round-robin arbiter (hce_wrr_arb, per-queue weight) grants one
-//            requesting queue per cycle while the launch stage has room; the grant reads the
-//            queue's head descriptor from the prefetch buffer, hce_qm_decode validates it and
-//            the entry enters a FIFO of OUT_DEPTH entries. Entries leave in grant order: a
-//            valid descriptor on job_o (with a job id from the free list and the job-table write
-//            in the same cycle), any other on dcpl_o. Grants are issued against a credit count
-//            of OUT_DEPTH, so every buffer read finds a FIFO entry. Job ids: DISPATCH_WINDOW ids,
-//            the next one held in a register until used; cw_job_free returns an id.
+// Function : a weighted round-robin arbiter (hce_qm_arb, exact per round) grants one requesting
+//            queue per cycle while the launch stage has room; the grant reads the queue's head
+//            descriptor from the prefetch buffer, hce_qm_decode validates it and the entry
+//            enters a FIFO of OUT_DEPTH entries. Entries leave in grant order: a valid
+//            descriptor on job_o (with a job id from the free list and the job-table write in
+//            the same cycle), any other on dcpl_o. A counted entry (granted while its queue was
+//            not aborting) that reaches the FIFO head follows its queue's mark: ABORTED (sent
+//            on dcpl_o), dropped (leaves without output) or none. An entry once offered on a
+//            port keeps its offer until the transfer. Grants are issued against a credit count
+//            of OUT_DEPTH, so every buffer read finds a FIFO entry. Job ids: DISPATCH_WINDOW
+//            ids, the next one held in a register until used; cw_job_free returns an id.
 // Latency  : grant in cycle t, buffer data in t+2, entry in the FIFO (and on job_o or dcpl_o)
 //            from t+3. One grant and one launch per cycle.
 // Handshake: job_o and dcpl_o valid/ready, valid and payload held until the transfer;
@@ -15,28 +18,36 @@ module hce_qm_launch
   import hce_pkg::*;
   import hce_qm_pkg::*;
 #(
-    parameter  int unsigned NUM_QUEUES         = 8,
-    parameter  int unsigned NUM_CONTEXTS       = 64,
-    parameter  int unsigned NUM_KEYS           = 16,
-    parameter  int unsigned PREFETCH_PER_QUEUE = 4,
-    parameter  int unsigned DISPATCH_WINDOW    = 16,
-    localparam int unsigned QW                 = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
-    localparam int unsigned SLOT_W             = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
+    parameter int unsigned NUM_QUEUES = 8,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned NUM_KEYS = 16,
+    parameter int unsigned PREFETCH_PER_QUEUE = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned OUT_DEPTH = 4,  // launch FIFO entries and grant credits
+    localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+    localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
 ) (
     input  logic                                             clk_i,                // clock
     input  logic                                             rst_ni,               // reset
     // Queue state
     input  logic            [NUM_QUEUES-1:0][           7:0] weight_i,             // WRR weight
     input  logic            [NUM_QUEUES-1:0]                 req_i,                // requests
+    input  logic            [NUM_QUEUES-1:0]                 wait_i,               // refilling
     input  logic            [NUM_QUEUES-1:0]                 aborting_i,           // aborting
     input  logic            [NUM_QUEUES-1:0][           1:0] head_resp_i,          // head RRESP
     input  logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot_i,          // head slot
-    input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] sq_head_i,            // SQ index
+    input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] grant_ptr_i,          // SQ index
+    input  logic            [NUM_QUEUES-1:0]                 mark_conv_i,          // ABORTED
+    input  logic            [NUM_QUEUES-1:0]                 mark_drop_i,          // drop
     output logic            [NUM_QUEUES-1:0]                 grant_o,              // granted
+    output logic            [NUM_QUEUES-1:0]                 pop_o,                // entry out
+    output logic            [NUM_QUEUES-1:0]                 pop_counted_o,        // counted
+    output logic            [NUM_QUEUES-1:0]                 pop_conv_o,           // as ABORTED
+    output logic            [NUM_QUEUES-1:0]                 pop_drop_o,           // dropped
+    output logic            [NUM_QUEUES-1:0]                 lock_plain_o,         // offered
     output logic            [NUM_QUEUES-1:0]                 desc_err_o,           // error cpl
     output logic            [NUM_QUEUES-1:0]                 job_launch_o,         // job out
     output logic            [NUM_QUEUES-1:0]                 job_free_o,           // job freed
-    output logic            [NUM_QUEUES-1:0]                 out_done_o,           // entry out
     output logic                                             busy_o,               // not empty
     // Prefetch buffer read
     output logic                                             buf_rd_en_o,          // read
@@ -60,10 +71,14 @@ module hce_qm_launch
     input  logic            [  JOB_ID_W-1:0]                 cw_job_free_id_i      // id
 );
 
-  localparam int unsigned OUT_DEPTH = 4;  // covers the 2-cycle buffer read at full rate
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned WIN = DISPATCH_WINDOW;
   localparam int unsigned WIN_W = $clog2(WIN);
+
+  // Four entries cover the 2-cycle buffer read at one grant per cycle.
+  if (OUT_DEPTH < 3) begin : gen_err_depth
+    $error("hce_qm_launch: OUT_DEPTH must be at least 3");
+  end
 
   // Arbitration
   logic          [         NUM_QUEUES-1:0]         arb_gnt;
@@ -87,6 +102,14 @@ module hce_qm_launch
   logic          [$clog2(OUT_DEPTH+1)-1:0]         fifo_count;
   logic                                            job_fire;
   logic                                            dcpl_fire;
+  logic                                            drop_fire;
+  // FIFO head: its queue's mark, and the offer that must be kept until the transfer
+  logic          [                 QW-1:0]         head_queue;
+  logic                                            head_conv;
+  logic                                            head_drop;
+  logic                                            head_offer;
+  logic                                            head_keep_q;  // head offered, not taken
+  logic                                            head_conv_q;  // ... as ABORTED
   // Job ids
   logic          [                WIN-1:0]         id_free_q;  // free ids, excluding next_id_q
   logic          [                WIN-1:0]         id_free_d;
@@ -102,13 +125,14 @@ module hce_qm_launch
   // Weighted round-robin grant, issued against the launch-stage credits
   // ---------------------------------------------------------------------------------------------
   if (NUM_QUEUES > 1) begin : gen_arb
-    hce_wrr_arb #(
+    hce_qm_arb #(
         .N       (NUM_QUEUES),
         .WEIGHT_W(8)
     ) u_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (req_i),
+        .wait_i   (wait_i),
         .weight_i (weight_i),
         .accept_i (grant_fire),
         .gnt_o    (arb_gnt),
@@ -120,7 +144,7 @@ module hce_qm_launch
   end
 
   assign credit_ok  = (credit_q < CREDIT_W'(OUT_DEPTH));
-  assign grant_fire = credit_ok && (|req_i);
+  assign grant_fire = credit_ok && (|arb_gnt);
   assign grant_o    = grant_fire ? arb_gnt : '0;
 
   always_comb begin
@@ -135,7 +159,7 @@ module hce_qm_launch
   always_comb begin
     meta_s0          = '0;
     meta_s0.queue    = QID_W'(arb_gnt_idx);
-    meta_s0.sq_idx   = 16'(sq_head_i[arb_gnt_idx]);
+    meta_s0.sq_idx   = 16'(grant_ptr_i[arb_gnt_idx]);
     meta_s0.aborted  = aborting_i[arb_gnt_idx];
     meta_s0.resp     = head_resp_i[arb_gnt_idx];
     meta_s0.buf_addr = 16'(head_slot_i[arb_gnt_idx]);
@@ -178,13 +202,6 @@ module hce_qm_launch
       .entry_o (entry_s2)
   );
 
-  always_comb begin
-    desc_err_o = '0;
-    if (buf_rd_valid_i && !entry_s2.is_job && (entry_s2.status != ST_ABORTED)) begin
-      desc_err_o[entry_s2.queue[QW-1:0]] = 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Launch FIFO and output ports
   // ---------------------------------------------------------------------------------------------
@@ -203,11 +220,29 @@ module hce_qm_launch
       .count_o    (fifo_count)
   );
 
-  assign job_valid_o  = out_valid && out_entry.is_job && next_id_valid_q;
-  assign dcpl_valid_o = out_valid && !out_entry.is_job;
-  assign job_fire     = job_valid_o && job_ready_i;
-  assign dcpl_fire    = dcpl_valid_o && dcpl_ready_i;
-  assign out_pop      = job_fire || dcpl_fire;
+  // The mark of the head's queue applies to a counted head that has not been offered yet; an
+  // offer already made stays as it was (valid and payload held until the transfer).
+  assign head_queue = out_entry.queue[QW-1:0];
+  assign head_conv = head_keep_q ? head_conv_q : (out_entry.counted && mark_conv_i[head_queue]);
+  assign head_drop = !head_keep_q && out_entry.counted && mark_drop_i[head_queue];
+
+  assign job_valid_o = out_valid && out_entry.is_job && !head_conv && !head_drop && next_id_valid_q;
+  assign dcpl_valid_o = out_valid && (!out_entry.is_job || head_conv) && !head_drop;
+  assign job_fire = job_valid_o && job_ready_i;
+  assign dcpl_fire = dcpl_valid_o && dcpl_ready_i;
+  assign drop_fire = out_valid && head_drop;
+  assign out_pop = job_fire || dcpl_fire || drop_fire;
+  assign head_offer = job_valid_o || dcpl_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_keep_q <= 1'b0;
+      head_conv_q <= 1'b0;
+    end else begin
+      head_keep_q <= head_offer && !out_pop;
+      head_conv_q <= head_conv;
+    end
+  end
 
   always_comb begin
     job_o        = '0;
@@ -235,19 +270,26 @@ module hce_qm_launch
     dcpl_o.queue  = out_entry.queue;
     dcpl_o.sq_idx = out_entry.sq_idx;
     dcpl_o.tag    = out_entry.desc.tag;
-    dcpl_o.status = out_entry.status;
-    dcpl_o.detail = out_entry.detail;
+    dcpl_o.status = head_conv ? ST_ABORTED : out_entry.status;
+    dcpl_o.detail = head_conv ? '0 : out_entry.detail;
   end
 
+  // Per-queue view of the head: what left, and a counted head held on a port without a mark.
   always_comb begin
-    job_launch_o = '0;
-    out_done_o   = '0;
-    if (job_fire) begin
-      job_launch_o[out_entry.queue[QW-1:0]] = 1'b1;
-    end
-    if (out_pop && out_entry.counted) begin
-      out_done_o[out_entry.queue[QW-1:0]] = 1'b1;
-    end
+    job_launch_o              = '0;
+    pop_o                     = '0;
+    pop_counted_o             = '0;
+    pop_conv_o                = '0;
+    pop_drop_o                = '0;
+    lock_plain_o              = '0;
+    desc_err_o                = '0;
+    job_launch_o[head_queue]  = job_fire;
+    pop_o[head_queue]         = out_pop;
+    pop_counted_o[head_queue] = out_pop && out_entry.counted;
+    pop_conv_o[head_queue]    = dcpl_fire && head_conv;
+    pop_drop_o[head_queue]    = drop_fire;
+    lock_plain_o[head_queue]  = head_offer && !out_pop && out_entry.counted && !head_conv;
+    desc_err_o[head_queue]    = dcpl_fire && !head_conv && (out_entry.status != ST_ABORTED);
   end
 
   assign busy_o = valid_s1_q || valid_s2_q || out_valid;

@@ -1,62 +1,87 @@
 // hce_qm_queue: state of one queue in the queue manager.
-// Function : SQ head (next SQ index handed to the launch stage), CQ head copy,
-//            HALT state, abort state, CQ reservation count, jobs in flight, and the
-//            arbitration request. A queue requests a launch slot when it is enabled, has a
-//            buffered head descriptor and a free CQ reservation, and either is aborting (every
-//            descriptor up to the tail seen at the abort completes ABORTED) or the engine is
-//            enabled, the queue is not halted and a FENCE head has no earlier record pending.
-//            Reservation: records pending (granted, record not yet written) + records in the
-//            CQ (cq_tail - cq_head) stay below the CQ entries - 1. While enable is low and no
-//            descriptor read is outstanding the queue's ring state is reset (SQ head 0).
+// Function : SQ head (next SQ index to leave the queue manager, reported to software), grant
+//            pointer (next SQ index to grant), CQ head copy, HALT, abort, CQ reservation, jobs in
+//            flight, the queue's entries in the launch stage, and the arbitration request. A
+//            queue requests when it is enabled, has a buffered head descriptor and a free CQ
+//            reservation, no prefetch flush is pending, and either it is aborting or the engine
+//            is enabled, the queue is not halted and a FENCE head has no earlier record pending.
+//            Launch-stage marks: an abort marks the queue's granted, not yet offered entries to
+//            complete ABORTED; an error halt marks them to be dropped, and once they have left
+//            the SQ head is where the grant pointer resumes, the prefetched descriptors are
+//            discarded and fetched again from there. Reservation: records pending + records in
+//            the CQ stay below the CQ entries - 1. While enable is low, no descriptor read is
+//            outstanding and the launch stage holds nothing of the queue, the ring state is reset.
 // Latency  : request from registered state; the CQ room flags are registered and a grant in
 //            the last cycle is charged against them (room for two), so back-to-back grants of
-//            one queue are exact. Pulses take effect at the next clock edge.
+//            one queue are exact. Pulses and pops take effect at the next clock edge.
 // Handshake: none (pulse inputs).
 module hce_qm_queue
   import hce_pkg::*;
-(
-    input  logic                       clk_i,          // clock
-    input  logic                       rst_ni,         // asynchronous reset, active low
+#(
+    parameter int unsigned STAGE_DEPTH = 4,  // launch-stage entries (launch credits)
+    localparam int unsigned STAGE_W = $clog2(STAGE_DEPTH + 1)
+) (
+    input  logic                       clk_i,              // clock
+    input  logic                       rst_ni,             // asynchronous reset, active low
     // Configuration and commands from the CSR block
-    input  hce_qcfg_t                  qcfg_i,         // ring configuration
-    input  logic                       eng_enable_i,   // engine enable
-    input  logic                       sq_tail_wr_i,   // doorbell (tail read from qcfg_i)
-    input  logic                       cq_head_wr_i,   // qcfg_i.cq_head is new
-    input  logic                       restart_i,      // leave HALT
-    input  logic                       abort_i,        // abort queued descriptors
+    input  hce_qcfg_t                  qcfg_i,             // ring configuration
+    input  logic                       eng_enable_i,       // engine enable
+    input  logic                       cq_head_wr_i,       // qcfg_i.cq_head is new
+    input  logic                       restart_i,          // leave HALT
+    input  logic                       abort_i,            // abort queued descriptors
     // Completion writer
-    input  logic                       cw_err_i,       // non-OK record written
-    input  logic                       cw_halt_i,      // record write failed
-    input  logic                       cw_cpl_done_i,  // one reservation released
-    input  logic      [RING_IDX_W-1:0] cq_tail_i,      // CQ tail
-    // Fetch and launch
-    input  logic                       fetch_busy_i,   // descriptor reads in flight
-    input  logic                       head_valid_i,   // head descriptor buffered
-    input  logic                       head_fence_i,   // head descriptor has FENCE
-    input  logic                       grant_i,        // head descriptor granted this cycle
-    input  logic                       desc_err_i,     // direct error completion queued (not abort)
-    input  logic                       job_launch_i,   // job of this queue left on job_o
-    input  logic                       job_free_i,     // job of this queue freed
-    output logic                       req_o,          // arbitration request
-    output logic                       fetch_en_o,     // fetch allowed
-    output logic      [RING_IDX_W-1:0] fetch_limit_o,  // fetch up to this SQ index
-    output logic                       queue_reset_o,  // reset ring state this cycle
-    output logic                       aborting_o,     // abort in progress
+    input  logic                       cw_err_i,           // non-OK record written
+    input  logic                       cw_halt_i,          // record write failed
+    input  logic                       cw_cpl_done_i,      // one reservation released
+    input  logic      [RING_IDX_W-1:0] cq_tail_i,          // CQ tail
+    // Fetch
+    input  logic                       fetch_busy_i,       // descriptor reads in flight
+    input  logic                       head_valid_i,       // head descriptor buffered
+    input  logic                       head_fence_i,       // head descriptor has FENCE
+    input  logic                       pend_i,             // more descriptors to come
+    output logic                       fetch_en_o,         // fetch allowed
+    output logic      [RING_IDX_W-1:0] fetch_limit_o,      // fetch up to this SQ index
+    output logic                       fetch_reset_o,      // reset the prefetch state
+    output logic      [RING_IDX_W-1:0] fetch_reset_ptr_o,  // fetch pointer after the reset
+    // Launch stage
+    input  logic                       grant_i,            // head descriptor granted
+    input  logic                       pop_i,              // an entry of the queue left
+    input  logic                       pop_counted_i,      // it was granted while not aborting
+    input  logic                       pop_conv_i,         // it took an abort mark (ABORTED)
+    input  logic                       pop_drop_i,         // it took a drop mark (no output)
+    input  logic                       lock_plain_i,       // counted entry offered, unmarked
+    input  logic                       desc_err_i,         // direct error completion handed on
+    input  logic                       job_launch_i,       // job of this queue left on job_o
+    input  logic                       job_free_i,         // job of this queue freed
+    output logic                       req_o,              // arbitration request
+    output logic                       wait_o,             // would request: head on way
+    output logic      [RING_IDX_W-1:0] grant_ptr_o,        // SQ index of the next grant
+    output logic                       aborting_o,         // abort in progress
+    output logic                       mark_conv_o,        // next counted entry: ABORTED
+    output logic                       mark_drop_o,        // next counted entry: drop
     // Status
-    output logic      [RING_IDX_W-1:0] sq_head_o,      // SQ head
-    output logic                       halted_o,       // halted
-    output logic      [           7:0] inflight_o,     // jobs in flight
-    output logic                       idle_o          // nothing pending
+    output logic      [RING_IDX_W-1:0] sq_head_o,          // SQ head
+    output logic                       halted_o,           // halted
+    output logic      [           7:0] inflight_o,         // jobs in flight
+    output logic                       idle_o              // nothing pending
 );
 
   localparam int unsigned RESV_W = RING_IDX_W + 1;
   localparam int unsigned FREE_W = RING_IDX_W + 2;  // signed CQ room
+
+  if (STAGE_DEPTH < 1) begin : gen_err_stage
+    $error("hce_qm_queue: STAGE_DEPTH must be at least 1");
+  end
+
+  typedef logic [STAGE_W-1:0] stage_t;
 
   logic                         en_q;
   logic        [RING_IDX_W-1:0] tail;
   logic        [RING_IDX_W-1:0] cq_head_q;
   logic        [RING_IDX_W-1:0] sq_head_q;
   logic        [RING_IDX_W-1:0] sq_head_d;
+  logic        [RING_IDX_W-1:0] grant_ptr_q;
+  logic        [RING_IDX_W-1:0] grant_ptr_d;
   logic                         halted_q;
   logic                         halted_d;
   logic                         aborting_q;
@@ -77,21 +102,37 @@ module hce_qm_queue
   logic                         fence_ok;
   logic                         abort_done;
   logic                         abort_start;
+  logic                         halt_err;
   logic                         halt_set;
+  logic                         queue_reset;
+  // Launch-stage entries and marks
+  stage_t                       stage_q;  // entries of the queue in the launch stage
+  stage_t                       stage_d;
+  stage_t                       cnt_q;  // of them granted while not aborting (counted)
+  stage_t                       cnt_d;
+  stage_t                       conv_q;  // oldest counted entries to complete ABORTED
+  stage_t                       conv_pop;
+  stage_t                       conv_d;
+  stage_t                       drop_q;  // counted entries after them to be dropped
+  stage_t                       drop_pop;
+  stage_t                       drop_d;
+  stage_t                       keep;  // counted entries that are neither marked nor offered
+  logic                         drop_start;
+  logic                         flush_q;  // discard and refetch the prefetched descriptors
+  logic                         flush_d;
+  logic                         flush_now;
 
   function automatic logic [RING_IDX_W-1:0] ring_mask(logic [3:0] log2);
     return (log2 >= 4'(RING_LOG2_MAX)) ? '1 : RING_IDX_W'((1 << log2) - 1);
   endfunction
 
-  assign sq_mask       = ring_mask(qcfg_i.sq_log2);
-  assign cq_mask       = ring_mask(qcfg_i.cq_log2);
-  assign queue_reset_o = !en_q && !fetch_busy_i;
+  assign sq_mask     = ring_mask(qcfg_i.sq_log2);
+  assign cq_mask     = ring_mask(qcfg_i.cq_log2);
+  assign queue_reset = !en_q && !fetch_busy_i && (stage_q == '0);
 
-  // The SQ tail is read straight from its CSR register (a flop), which saves the doorbell a
-  // cycle; the fetch registers its request from it. The doorbell pulse itself is not needed:
-  // the tail only moves forward while the queue is enabled, so a request computed from an
-  // older tail is smaller, never wrong.
-  assign tail          = qcfg_i.sq_tail & sq_mask;
+  // The SQ tail is read straight from its CSR register (a flop): the tail only moves forward
+  // while the queue is enabled, so the doorbell pulse itself is not needed.
+  assign tail        = qcfg_i.sq_tail & sq_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,30 +142,118 @@ module hce_qm_queue
       en_q <= qcfg_i.enable;
       // While the queue is held in reset the copy follows the register, so a queue enabled
       // again starts from the value software wrote while it was disabled.
-      if (cq_head_wr_i || queue_reset_o) begin
+      if (cq_head_wr_i || queue_reset) begin
         cq_head_q <= qcfg_i.cq_head & cq_mask;
       end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // SQ head, abort and HALT
+  // Launch-stage entries of the queue and their marks. Entries leave in grant order, so the
+  // counted ones leave oldest first: an offered, unmarked head (lock_plain_i), then the
+  // ABORTED-marked ones, then the dropped ones. An abort marks every counted entry not yet
+  // offered; an error halt marks the same set for dropping (none is ABORTED-marked then, as
+  // grants stop at the halt). After a drop no grant is made until the flush, so the dropped
+  // entries are always the queue's youngest.
   // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    stage_d = stage_q;
+    if (grant_i && !pop_i) begin
+      stage_d = stage_q + 1'b1;
+    end else if (pop_i && !grant_i) begin
+      stage_d = stage_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    cnt_d = cnt_q;
+    if ((grant_i && !aborting_q) && !pop_counted_i) begin
+      cnt_d = cnt_q + 1'b1;
+    end else if (pop_counted_i && !(grant_i && !aborting_q)) begin
+      cnt_d = cnt_q - 1'b1;
+    end
+  end
+
+  assign conv_pop = pop_conv_i ? conv_q - 1'b1 : conv_q;
+  assign drop_pop = pop_drop_i ? drop_q - 1'b1 : drop_q;
+  assign keep = cnt_d - conv_pop - drop_pop - stage_t'(lock_plain_i);
+
   assign abort_start = abort_i && en_q;
-  assign abort_done  = aborting_q && (sq_head_q == abort_tail_q);
+  assign halt_err    = (cw_err_i && qcfg_i.halt_policy) || cw_halt_i ||
+                       (desc_err_i && qcfg_i.halt_policy);
+  // An abort in progress completes everything ABORTED, so a halt then drops nothing.
+  assign drop_start = halt_err && !aborting_q && !abort_start && (keep != '0);
+
+  always_comb begin
+    conv_d = conv_pop;
+    drop_d = drop_pop;
+    if (abort_start) begin
+      conv_d = conv_pop + keep;
+    end else if (drop_start) begin
+      drop_d = drop_pop + keep;
+    end
+  end
+
+  assign flush_now = flush_q && (stage_q == '0) && !fetch_busy_i;
+
+  always_comb begin
+    flush_d = flush_q;
+    if (queue_reset || flush_now) begin
+      flush_d = 1'b0;
+    end else if (drop_start) begin
+      flush_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      cnt_q   <= '0;
+      conv_q  <= '0;
+      drop_q  <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      stage_q <= stage_d;
+      cnt_q   <= cnt_d;
+      conv_q  <= conv_d;
+      drop_q  <= drop_d;
+      flush_q <= flush_d;
+    end
+  end
+
+  assign mark_conv_o = (conv_q != '0);
+  assign mark_drop_o = (conv_q == '0) && (drop_q != '0);
+
+  // ---------------------------------------------------------------------------------------------
+  // SQ head, grant pointer, abort and HALT
+  // ---------------------------------------------------------------------------------------------
+  assign abort_done  = aborting_q && !flush_q && (grant_ptr_q == abort_tail_q);
 
   always_comb begin
     sq_head_d = sq_head_q;
-    if (queue_reset_o) begin
+    if (queue_reset) begin
       sq_head_d = '0;
-    end else if (grant_i) begin
+    end else if (pop_i && !pop_drop_i) begin
       sq_head_d = (sq_head_q + 1'b1) & sq_mask;
+    end
+  end
+
+  // A flush starts only when the launch stage holds nothing of the queue, so the SQ head is
+  // then the first dropped descriptor (or the next one to grant).
+  always_comb begin
+    grant_ptr_d = grant_ptr_q;
+    if (queue_reset) begin
+      grant_ptr_d = '0;
+    end else if (flush_now) begin
+      grant_ptr_d = sq_head_q;
+    end else if (grant_i) begin
+      grant_ptr_d = (grant_ptr_q + 1'b1) & sq_mask;
     end
   end
 
   always_comb begin
     aborting_d = aborting_q;
-    if (queue_reset_o) begin
+    if (queue_reset) begin
       aborting_d = 1'b0;
     end else if (abort_start) begin
       aborting_d = 1'b1;
@@ -134,12 +263,11 @@ module hce_qm_queue
   end
 
   // Set wins over restart; a restart during an abort is ignored (the abort ends halted).
-  assign halt_set = (cw_err_i && qcfg_i.halt_policy) || cw_halt_i ||
-                    (desc_err_i && qcfg_i.halt_policy) || (abort_done && !abort_start);
+  assign halt_set = halt_err || (abort_done && !abort_start);
 
   always_comb begin
     halted_d = halted_q;
-    if (queue_reset_o) begin
+    if (queue_reset) begin
       halted_d = 1'b0;
     end else if (halt_set) begin
       halted_d = 1'b1;
@@ -151,13 +279,15 @@ module hce_qm_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_head_q    <= '0;
+      grant_ptr_q  <= '0;
       aborting_q   <= 1'b0;
       abort_tail_q <= '0;
       halted_q     <= 1'b0;
     end else begin
-      sq_head_q  <= sq_head_d;
-      aborting_q <= aborting_d;
-      halted_q   <= halted_d;
+      sq_head_q   <= sq_head_d;
+      grant_ptr_q <= grant_ptr_d;
+      aborting_q  <= aborting_d;
+      halted_q    <= halted_d;
       if (abort_start) begin
         abort_tail_q <= tail;
       end
@@ -167,13 +297,17 @@ module hce_qm_queue
   // ---------------------------------------------------------------------------------------------
   // CQ reservation and jobs in flight
   // ---------------------------------------------------------------------------------------------
+  // A grant takes one reservation; a written record (cw_cpl_done) or a dropped entry returns one.
   always_comb begin
     resv_d = resv_q;
-    if (grant_i && !cw_cpl_done_i) begin
-      resv_d = resv_q + 1'b1;
-    end else if (cw_cpl_done_i && !grant_i) begin
-      resv_d = resv_q - 1'b1;
-    end
+    unique case ({
+      grant_i, cw_cpl_done_i, pop_drop_i
+    })
+      3'b100: resv_d = resv_q + 1'b1;
+      3'b010, 3'b001, 3'b111: resv_d = resv_q - 1'b1;
+      3'b011: resv_d = resv_q - RESV_W'(2);
+      default: resv_d = resv_q;
+    endcase
   end
 
   always_comb begin
@@ -211,12 +345,20 @@ module hce_qm_queue
   // ---------------------------------------------------------------------------------------------
   assign room_ok = grant_prev_q ? room2_q : room1_q;
   assign fence_ok = !head_fence_i || (resv_q == '0);
-  assign req_o    = en_q && head_valid_i && room_ok && !queue_reset_o &&
-                    (aborting_q || (eng_enable_i && !halted_q && fence_ok));
+  assign req_o = en_q && head_valid_i && room_ok && !flush_q &&
+                 (aborting_q || (eng_enable_i && !halted_q && fence_ok));
 
-  assign fetch_en_o = en_q && (eng_enable_i || aborting_q);
+  // A queue whose next descriptor is being read or is still to be read keeps its WRR round
+  // open, so its share does not depend on the refill keeping up within the round.
+  assign wait_o = en_q && !head_valid_i && pend_i && room_ok && !flush_q &&
+                  (aborting_q || (eng_enable_i && !halted_q));
+
+  assign fetch_en_o = en_q && (eng_enable_i || aborting_q) && !flush_q;
   assign fetch_limit_o = aborting_q ? abort_tail_q : tail;
+  assign fetch_reset_o = queue_reset || flush_now;
+  assign fetch_reset_ptr_o = queue_reset ? '0 : sq_head_q;
 
+  assign grant_ptr_o = grant_ptr_q;
   assign aborting_o = aborting_q;
   assign sq_head_o = sq_head_q;
   assign halted_o = halted_q;

@@ -9,7 +9,9 @@ One cycle loop drives every input at the falling edge and samples the outputs af
   record written per cycle (cq_tail, cw_cpl_done, cw_err, cw_job_free), CQ room checked;
 - a scoreboard: per queue, every submitted descriptor leaves exactly once, in SQ order, as a job
   with the same descriptor or as a direct completion with the expected status and detail
-  (expected values from qm_model, written from the specification).
+  (expected values from qm_model, written from the specification); no job or DESC_* completion
+  of a queue leaves whose offer started while the queue was halted; a descriptor read after a
+  halt may start again at the first descriptor that has not left (the prefetch refill).
 """
 
 import random
@@ -126,6 +128,7 @@ class QmTb:
         self.p_r_gap = 0.2
         self.p_interleave = 0.3
         self.p_job_ready = 0.7
+        self.job_ready_period = 0  # if set, job_ready_i is high once every this many cycles
         self.p_dcpl_ready = 0.7
         self.job_latency = (10, 60)
         self.p_cw = 0.8
@@ -162,6 +165,11 @@ class QmTb:
         self.check_prefetch = False  # peek the launch grants: fetched - granted <= 4 per queue
         self.prefetch_open = [0] * num_queues
         self.prefetch_max = [0] * num_queues
+        self.halt_events = [0] * num_queues  # halts seen since the last refill of the queue
+        self.refetches = [0] * num_queues  # descriptor reads that restarted at the SQ head
+        self.offer = {}  # port -> (queue, sq_idx, halted when the offer started)
+        self.on_cycle = None  # called at the start of every cycle (test actions)
+        self.job_offer_log = []  # (cycle, queue) of job offers that had to wait for ready
 
     # ---------------------------------------------------------------------------------------------
     # Setup and software actions
@@ -216,7 +224,8 @@ class QmTb:
             if bus_err and i in bus_err:
                 self.err_entries[addr] = (bus_err[i], self.rng.randrange(self.beats))
                 status, detail = m.ST_DESC_BUS, bus_err[i]
-            qq.subs.append({"idx": idx, "desc": desc, "status": status, "detail": detail})
+            qq.subs.append({"idx": idx, "desc": desc, "status": status, "detail": detail,
+                            "addr": addr})
             qq.sq_tail = (qq.sq_tail + 1) & (qq.sq_size - 1)
         self.cfg_dirty = True
         self.pending_pulses["sq_tail_wr_i"] |= 1 << q
@@ -272,6 +281,8 @@ class QmTb:
         rng = self.rng
         await FallingEdge(d.clk_i)
         self.cycle += 1
+        if self.on_cycle:
+            self.on_cycle()
         # software: feed lists and CQ consumption
         for qq in self.queues:
             if qq.feed and rng.random() < self.p_doorbell and qq.enable:
@@ -294,7 +305,10 @@ class QmTb:
         d.eng_enable_i.value = self.eng_enable
         d.inj_i.value = self.inj
         d.desc_ar_ready_i.value = int(rng.random() < self.p_ar_ready)
-        d.job_ready_i.value = int(rng.random() < self.p_job_ready)
+        if self.job_ready_period:
+            d.job_ready_i.value = int(self.cycle % self.job_ready_period == 0)
+        else:
+            d.job_ready_i.value = int(rng.random() < self.p_job_ready)
         d.dcpl_ready_i.value = int(rng.random() < self.p_dcpl_ready)
         d.eng_abort_ready_i.value = int(rng.random() < self.p_abort_ready)
         self.drive_r()
@@ -348,6 +362,7 @@ class QmTb:
         if self.halt_pulse is not None:
             d.cw_halt_valid_i.value = 1
             d.cw_halt_queue_i.value = self.halt_pulse
+            self.halt_events[self.halt_pulse] += 1
             self.halt_pulse = None
         if self.records and rng.random() < self.p_cw:
             q, status, jid = self.records.pop(0)
@@ -361,6 +376,8 @@ class QmTb:
             if status != m.ST_OK:
                 d.cw_err_valid_i.value = 1
                 d.cw_err_queue_i.value = q
+                if qq.halt_policy:
+                    self.halt_events[q] += 1
                 self.cw_err_at.setdefault(q, []).append(self.cycle)
             if jid is not None:
                 del self.jobs[jid]
@@ -374,8 +391,32 @@ class QmTb:
             d.cq_tail_i.value = tails
             self.tails_dirty = False
 
+    def check_offer(self, port, valid, ready, q, sq_idx, checked):
+        """An offer that starts while its queue is halted must not go out (HALT stops issuing);
+        an offer made before the halt is held until the transfer (valid/ready)."""
+        if not valid:
+            self.offer.pop(port, None)
+            return
+        if port not in self.offer:
+            self.offer[port] = (q, sq_idx, self.halted(q))
+        oq, oidx, o_halted = self.offer[port]
+        assert (oq, oidx) == (q, sq_idx), f"{port}: offer changed while stalled"
+        if ready:
+            if checked:
+                assert not o_halted, \
+                    f"queue {q} SQ {sq_idx}: {port} offered while the queue was halted"
+            self.offer.pop(port)
+        elif port == "job":
+            self.job_offer_log.append((self.cycle, q))
+
     def sample(self):
         d = self.dut
+        job = JOB.unpack(int(d.job_o.value))
+        self.check_offer("job", int(d.job_valid_o.value), int(d.job_ready_i.value), job["queue"],
+                         job["sq_idx"], True)
+        dc = DCPL.unpack(int(d.dcpl_o.value))
+        self.check_offer("dcpl", int(d.dcpl_valid_o.value), int(d.dcpl_ready_i.value),
+                         dc["queue"], dc["sq_idx"], dc["status"] != m.ST_ABORTED)
         if int(d.desc_ar_valid_o.value) and int(d.desc_ar_ready_i.value):
             self.accept_ar(AX.unpack(int(d.desc_ar_o.value)))
         if int(d.desc_r_valid_i.value):
@@ -424,6 +465,12 @@ class QmTb:
         assert offset % 64 == 0, "AR not on a descriptor"
         idx = offset // 64
         if self.check_fetch:
+            if idx != qq.fetch_idx and self.halt_events[q] and qq.next_out < len(qq.subs) \
+                    and idx == qq.subs[qq.next_out]["idx"]:
+                # refill after a halt: from the first descriptor that has not left
+                self.halt_events[q] = 0
+                self.refetches[q] += 1
+                qq.fetch_idx = idx
             assert idx == qq.fetch_idx, f"queue {q}: AR for SQ {idx}, expected {qq.fetch_idx}"
             assert idx + n <= qq.sq_size, f"queue {q}: burst wraps the ring"
             submitted = (qq.sq_tail - qq.fetch_idx) & (qq.sq_size - 1)
@@ -434,7 +481,9 @@ class QmTb:
         beats = []
         for e in range(n):
             eaddr = ar["addr"] + 64 * e
-            err = self.err_entries.pop(eaddr, None)
+            # the error belongs to the descriptor until it leaves (a read again after a halt
+            # fails again)
+            err = self.err_entries.get(eaddr)
             for b in range(self.beats):
                 a = eaddr + b * self.beat_bytes
                 data = int.from_bytes(self.mem[a:a + self.beat_bytes], "little")
@@ -461,6 +510,7 @@ class QmTb:
             else:
                 assert not getattr(qq, "aborted_seen", False), \
                     f"queue {q}: SQ {sq_idx} not aborted after an earlier ABORTED"
+        self.err_entries.pop(entry["addr"], None)
         qq.next_out += 1
         qq.outputs.append((self.cycle, status))
         if self.on_output:
@@ -494,8 +544,11 @@ class QmTb:
         q = c["queue"]
         entry = self.next_expected(q, c["sq_idx"], c["status"])
         tag = entry["desc"].get("tag", 0)
-        # DESC_ECC: the tag comes from a descriptor with an uncorrectable error (not checked)
-        assert c["tag"] == tag or c["status"] == m.ST_DESC_ECC, \
+        # DESC_ECC: the descriptor's words are unknown, so the tag is 0 (the SQ index names it)
+        if c["status"] == m.ST_DESC_ECC:
+            tag = 0
+        assert c["tag"] == tag or (c["status"] == m.ST_ABORTED and entry["status"] ==
+                                   m.ST_DESC_ECC and c["tag"] == 0), \
             f"queue {q} SQ {c['sq_idx']}: tag {c['tag']:#x} != {tag:#x}"
         qq = self.queues[q]
         aborted_ok = qq.abort_cut is not None and qq.next_out - 1 >= qq.abort_cut
@@ -503,6 +556,9 @@ class QmTb:
             assert aborted_ok, f"queue {q} SQ {c['sq_idx']}: ABORTED without an abort"
             assert c["detail"] == 0, "ABORTED with a detail"
         else:
+            if qq.halt_policy and c["status"] in (m.ST_DESC_INVALID, m.ST_DESC_BUS,
+                                                   m.ST_DESC_ECC):
+                self.halt_events[q] += 1
             assert c["status"] == entry["status"], \
                 f"queue {q} SQ {c['sq_idx']}: status {c['status']:#x} detail {c['detail']}," \
                 f" expected {entry['status']:#x} detail {entry['detail']} ({entry['desc']})"

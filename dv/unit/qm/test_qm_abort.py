@@ -1,7 +1,7 @@
-"""hce_qm abort: queue 0 has a deep backlog behind a slow engine; an abort makes every queued
-and prefetched descriptor complete ABORTED (each SQ index once, after at most the launch
-pipeline's jobs), sends eng_abort with the queue's bit once no job of it is left in the launch
-stage, and leaves the queue halted; queue 1 is unaffected. Restart and new doorbells run
+"""hce_qm abort: queue 0 has a deep backlog behind a slow engine; an abort makes every queued,
+prefetched and granted descriptor complete ABORTED (each SQ index once; only a job already
+offered on job_o and waiting for ready when the abort arrives still goes out), sends eng_abort
+with the queue's bit after every job of the queue that leaves, and leaves the queue halted; queue 1 is unaffected. Restart and new doorbells run
 normally. An abort of an empty queue only halts it and sends eng_abort."""
 
 import cocotb
@@ -29,8 +29,9 @@ async def test_qm_abort(dut):
     normal = sum(1 for st in after if st != m.ST_ABORTED)
     aborted = sum(1 for st in after if st == m.ST_ABORTED)
     dut._log.info("after abort: %d normal, %d aborted", normal, aborted)
-    assert normal <= 4, f"{normal} jobs launched after the abort"
-    assert aborted >= 40 - cut - 4 - normal, "too few ABORTED completions"
+    held = int((t_abort, 0) in tb.job_offer_log)
+    assert normal <= held, f"{normal} jobs launched after the abort"
+    assert aborted >= 40 - cut - 1 - normal, "too few ABORTED completions"
     assert all(st != m.ST_ABORTED for _, st in q1.outputs), "queue 1 saw ABORTED"
     assert tb.halted(0) == 1, "queue 0 not halted after the abort"
     assert any(mask & 1 for _, mask in tb.eng_aborts), "no eng_abort for queue 0"

@@ -1,9 +1,11 @@
 """hce_qm HALT and CONTINUE: the engine fails one job of queue 0 (HALT) and of queue 1
-(CONTINUE). After the cw_err of queue 0 at most the launch pipeline's four descriptors of queue 0
-leave, then none until restart; queue 1 runs to the end. A DESC_INVALID descriptor in queue 2
-(HALT) halts it at once, before its record is written (at most the two descriptors granted
-behind it follow); a failed record write (cw_halt) halts queue 3 although its
-policy is CONTINUE. Restart resumes each queue with its next SQ entry and all complete once."""
+(CONTINUE). From the cycle after the cw_err of queue 0 no descriptor of queue 0 leaves until
+restart, except one job already offered on job_o and waiting for ready (granted descriptors go
+back to the SQ and are fetched again); queue 1 runs to the end. A DESC_INVALID descriptor in
+queue 2 (HALT) halts it as it leaves, before its record is written: nothing granted behind it
+follows; a failed record write (cw_halt) halts queue 3 although its policy is CONTINUE. Restart
+resumes each queue with its next SQ entry and all complete once. The scoreboard checks in every
+cycle that no job or DESC_* completion of a halted queue is offered."""
 
 import cocotb
 
@@ -11,11 +13,14 @@ import qm_model as m
 from qm_config import PARAMS
 from qm_tb import QmTb, enable_all, valid_descs
 
-PIPE = 4
-
 
 def outputs_after(qq, cycle):
     return sum(1 for c, _ in qq.outputs if c > cycle)
+
+
+def held_offers(tb, q, cycle):
+    """1 if a job of queue q was offered on job_o and waiting for ready in the given cycle."""
+    return int((cycle, q) in tb.job_offer_log)
 
 
 @cocotb.test(timeout_time=50, timeout_unit="ms")
@@ -41,7 +46,9 @@ async def test_qm_halt(dut):
     qq = tb.queues[q_halt]
     assert tb.halted(q_halt) == 1, "queue 0 not halted"
     assert tb.halted(q_cont) == 0, "CONTINUE queue halted"
-    assert outputs_after(qq, t_err) <= PIPE, f"{outputs_after(qq, t_err)} left after the halt"
+    assert outputs_after(qq, t_err) <= held_offers(tb, q_halt, t_err), \
+        f"{outputs_after(qq, t_err)} left after the halt"
+    assert tb.refetches[q_halt] <= 1, "more than one refill after one halt"
     assert qq.next_out < 40, "queue 0 ran to the end while halted"
     stuck = qq.next_out
     await tb.run(200)
@@ -62,8 +69,8 @@ async def test_qm_halt(dut):
         await tb.run(300)
         tb.p_cw = 0.8
         assert tb.halted(q_inv) == 1, "queue 2 not halted by DESC_INVALID"
-        # only the two descriptors granted behind it in the buffer-read pipeline may follow
-        assert outputs_after(inv, t_inv) <= 2, \
+        # nothing granted behind it follows
+        assert outputs_after(inv, t_inv) == 0, \
             f"queue 2: {outputs_after(inv, t_inv)} left after DESC_INVALID"
         tb.restart(q_inv)
         await tb.run_until(lambda: inv.done == 20, 20000, "queue 2 after restart")
@@ -76,7 +83,8 @@ async def test_qm_halt(dut):
         t_wh = tb.cycle + 1
         await tb.run(300)
         assert tb.halted(q_wh) == 1, "cw_halt did not halt queue 3"
-        assert outputs_after(wh, t_wh) <= PIPE, "queue 3 kept launching after cw_halt"
+        assert outputs_after(wh, t_wh) <= held_offers(tb, q_wh, t_wh), \
+            "queue 3 kept launching after cw_halt"
         tb.restart(q_wh)
         await tb.run_until(lambda: wh.done == 30, 20000, "queue 3 after restart")
     await tb.run_until(tb.all_done, 20000, "all complete")

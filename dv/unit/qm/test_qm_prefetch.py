@@ -1,5 +1,5 @@
 """hce_qm prefetch: (1) one doorbell of four descriptors gives one burst of four (two at 64-bit
-AXI, 16-beat limit), the AR 2 cycles after the doorbell and the first job 5 cycles after
+AXI, 16-beat limit), AR valid 1 cycle after the new tail and the first job 5 cycles after
 the last beat of its descriptor; (2) a run across the ring end gives one burst per contiguous
 part; (3) a run across a 4 KiB page gives one burst per page; (4) random traffic on all queues:
 at most four descriptors per queue in flight or buffered (AR descriptors minus launch grants),
@@ -38,9 +38,11 @@ async def test_qm_prefetch(dut):
     await directed(tb, 0, 0x10000, 4, 0, 4, four)
     t_bell = tb.doorbell_log[-1][0]
     t_ar = tb.ar_log[-len(four)][0]
-    assert t_ar - t_bell == 2, f"doorbell to AR {t_ar - t_bell} cycles"
+    dut._log.info("new SQ tail to AR valid: %d cycles", t_ar - t_bell)
+    assert t_ar - t_bell == 1, f"doorbell to AR {t_ar - t_bell} cycles"
     t_last = tb.r_beat_log[-4 * tb.beats + tb.beats - 1]
     t_job = tb.queues[0].outputs[0][0]
+    dut._log.info("last descriptor R beat to job_o valid: %d cycles", t_job - t_last)
     assert t_job - t_last == 5, f"last beat to job {t_job - t_last} cycles"
     tb.p_job_ready = 0.7
     # ring of 8: entries 6, 7, 0, 1

@@ -1,0 +1,113 @@
+"""hce_qm weighted round-robin, exact per round for weights above PREFETCH_PER_QUEUE: every queue
+has far more descriptors submitted than its prefetch buffer holds. Two regimes per weight set:
+the job port takes one job every two descriptor read times (the launch is the bottleneck and the
+buffers stay filled), and the job port always ready (the descriptor reads are the bottleneck, so a
+heavy queue's buffer runs dry within its round and its refill must not cost it its share). Once
+the first rounds are past, the launch sequence splits into consecutive rounds of S = sum of the
+weights (0 read as 1) launches in each of which every queue has exactly its weight of launches;
+checked over the given number of rounds. Weight sets: 1:3:8:15, a set across all queues of the
+configuration, and one with 255."""
+
+import cocotb
+
+from qm_config import PARAMS
+from qm_tb import QmTb, valid_descs
+
+WARM_ROUNDS = 2
+ROUNDS = 6
+
+
+def weight_sets(nq):
+    if nq >= 8:
+        return [([1, 3, 8, 15], ROUNDS), ([1, 3, 8, 15, 0, 5, 12, 40], ROUNDS),
+                ([255, 1, 16, 2], 3)]
+    return [([3, 15], ROUNDS), ([1, 8], ROUNDS), ([255, 1], 3)]
+
+
+def exact_rounds(seq, queues, weights, rounds):
+    """Returns the offset at which `rounds` consecutive rounds of sum(weights) launches each hold
+    exactly weights[q] launches of queues[q], or None; and the smallest worst deviation seen."""
+    total = sum(weights)
+    best = None
+    for t0 in range(total):
+        worst = 0
+        for k in range(rounds):
+            chunk = seq[t0 + k * total:t0 + (k + 1) * total]
+            for q, w in zip(queues, weights):
+                worst = max(worst, abs(chunk.count(q) - w))
+        if worst == 0:
+            return t0, 0
+        best = worst if best is None else min(best, worst)
+    return None, best
+
+
+async def disable_and_rewind(tb, q):
+    """Disables a drained queue and returns its rings to index 0 (software and the completion
+    writer), leaving it disabled."""
+    qq = tb.queues[q]
+    assert qq.done == len(qq.subs) and not qq.feed, f"queue {q} not drained"
+    tb.configure(q, enable=0)
+    await tb.run(5)
+    qq.sq_tail = qq.cq_tail = qq.cq_head = qq.fetch_idx = 0
+    qq.subs.clear()
+    qq.next_out = qq.done = 0
+    qq.outputs.clear()
+    tb.tails_dirty = True
+    tb.cfg_dirty = True
+    await tb.run(2)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_qm_wrr_rounds(dut):
+    tb = QmTb(dut, 0xB0_000D, **PARAMS)
+    tb.p_r_gap = 0.02
+    tb.p_dcpl_ready = 1.0
+    tb.job_latency = (5, 15)
+    tb.p_doorbell = 0.9
+    tb.r_latency = (4, 12)
+    tb.p_consume = 0.9
+    await tb.start()
+    launches = []
+    cycles = []
+
+    def on_output(q, idx, status):
+        launches.append(q)
+        cycles.append(tb.cycle)
+
+    tb.on_output = on_output
+    errors = []
+    for (raw, rounds), period in [(ws, p) for ws in weight_sets(tb.nq)
+                                  for p in (2 * tb.beats, 1)]:
+        tb.job_ready_period = period
+        queues = list(range(len(raw)))
+        weights = [max(1, w) for w in raw]
+        total = sum(weights)
+        need = (WARM_ROUNDS + rounds + 1) * total
+        for q in queues:
+            tb.configure(q, enable=1, sq_log2=6, cq_log2=8, weight=raw[q])
+            tb.queues[q].feed = valid_descs(tb, (WARM_ROUNDS + rounds + 3) * weights[q] + 64,
+                                            q << 16)
+        start = len(launches)
+        await tb.run_until(lambda: len(launches) - start >= need,
+                           need * max(period, tb.beats) * 3 + 5000,
+                           f"weights {raw}")
+        seq = launches[start + WARM_ROUNDS * total:start + need]
+        span = cycles[start + need - 1] - cycles[start + WARM_ROUNDS * total]
+        t0, worst = exact_rounds(seq, queues, weights, rounds)
+        shares = [seq.count(q) / len(seq) for q in queues]
+        dut._log.info("weights %s, job port every %d cycles: %.2f cycles per launch, shares %s,"
+                      " expected %s; %d exact rounds from offset %s", raw, period,
+                      span / (len(seq) - 1), ["%.3f" % x for x in shares],
+                      ["%.3f" % (w / total) for w in weights], rounds, t0)
+        if t0 is None:
+            errors.append(f"weights {raw} (job port every {period}): no {rounds} exact rounds"
+                          f" (best worst deviation {worst} launches)")
+        # drain, then return the rings to index 0 for the next set
+        for q in queues:
+            tb.queues[q].feed = []
+        await tb.run_until(lambda: all(x.done == len(x.subs) for x in tb.queues), 100000,
+                           "drain")
+        for q in queues:
+            await disable_and_rewind(tb, q)
+    assert not errors, "; ".join(errors)
+    tb.check_all_done()

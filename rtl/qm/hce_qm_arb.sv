@@ -1,0 +1,122 @@
+// hce_qm_arb: weighted round-robin launch arbiter of the queue manager, exact per round.
+// Function : each requester has a credit of weight_i accepted grants per round (weight 0 is read
+//            as 1). A grant goes round-robin to the next requester that has credit left, one
+//            grant per pick, so the grants of a round interleave; every accepted grant costs the
+//            granted requester one credit. wait_i marks a requester that is about to request
+//            (its next item is on its way): while one with credit left waits, the round stays
+//            open and nothing is granted to requesters without credit. When neither a requester
+//            nor a waiting one has credit left, the pick is made among all requesters and starts
+//            a new round: every credit is reloaded from its weight, less the grant just made.
+//            So every requester that requests or waits throughout a round gets exactly its
+//            weight of grants in it; one that does neither gives up the rest of its round.
+// Latency  : combinational from req_i and wait_i to gnt_o / gnt_idx_o (credit flags and the
+//            priority mask are flops); credits and priority move at the edge of an accepted
+//            grant.
+// Handshake: accept_i is high in a cycle in which the grant was used; unused grants cost nothing.
+//            weight_i is read at each round start. gnt_idx_o is 0 when nothing is granted.
+module hce_qm_arb #(
+    parameter  int unsigned N        = 8,
+    parameter  int unsigned WEIGHT_W = 8,
+    localparam int unsigned IDX_W    = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic                           clk_i,     // clock
+    input  logic                           rst_ni,    // asynchronous reset, active low
+    input  logic [    N-1:0]               req_i,     // requests
+    input  logic [    N-1:0]               wait_i,    // about to request (not with req_i)
+    input  logic [    N-1:0][WEIGHT_W-1:0] weight_i,  // grants per round (0 = 1)
+    input  logic                           accept_i,  // the grant of this cycle is used
+    output logic [    N-1:0]               gnt_o,     // grant, one-hot or zero
+    output logic [IDX_W-1:0]               gnt_idx_o  // index of the granted requester
+);
+
+  if (N < 2) begin : gen_err_n
+    $error("hce_qm_arb: N must be at least 2");
+  end
+  if (WEIGHT_W < 1) begin : gen_err_weight_w
+    $error("hce_qm_arb: WEIGHT_W must be at least 1");
+  end
+
+  logic [N-1:0]               prio_mask_q;  // requesters after the last granted one
+  logic [N-1:0]               prio_mask_d;
+  logic [N-1:0][WEIGHT_W-1:0] credit_q;  // grants left in this round
+  logic [N-1:0][WEIGHT_W-1:0] credit_d;
+  logic [N-1:0][WEIGHT_W-1:0] credit_base;
+  logic [N-1:0]               has_credit_q;  // credit_q != 0, kept as a flop for the grant path
+  logic [N-1:0]               has_credit_d;
+  logic [N-1:0]               req_credit;
+  logic [N-1:0]               wait_credit;
+  logic                       round_start;
+  logic [N-1:0]               cand;
+  logic [N-1:0]               cand_masked;
+  logic [N-1:0]               pick_masked;
+  logic [N-1:0]               pick_unmasked;
+  logic                       gnt_fire;
+
+  // ---------------------------------------------------------------------------------------------
+  // Pick: round-robin among requesters with credit, or among all requesters at a round start
+  // ---------------------------------------------------------------------------------------------
+  assign req_credit  = req_i & has_credit_q;
+  assign wait_credit = wait_i & has_credit_q;
+  assign round_start = ~|{req_credit, wait_credit};
+  assign cand        = round_start ? req_i : req_credit;
+
+  always_comb begin
+    cand_masked   = cand & prio_mask_q;
+    pick_masked   = cand_masked & (~cand_masked + 1'b1);
+    pick_unmasked = cand & (~cand + 1'b1);
+    gnt_o         = (|cand_masked) ? pick_masked : pick_unmasked;
+  end
+
+  always_comb begin
+    gnt_idx_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      gnt_idx_o |= gnt_o[i] ? IDX_W'(i) : '0;
+    end
+  end
+
+  assign gnt_fire = accept_i & (|gnt_o);
+
+  // ---------------------------------------------------------------------------------------------
+  // Credits and priority: a round start reloads every credit; a grant costs one
+  // ---------------------------------------------------------------------------------------------
+  // Credit of each requester before this cycle's grant: reloaded from the weight at a round start.
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      credit_base[i] = credit_q[i];
+      if (round_start) begin
+        credit_base[i] = (weight_i[i] == '0) ? WEIGHT_W'(1) : weight_i[i];
+      end
+    end
+  end
+
+  always_comb begin
+    prio_mask_d  = prio_mask_q;
+    credit_d     = credit_q;
+    has_credit_d = has_credit_q;
+    if (gnt_fire) begin
+      prio_mask_d = ~(gnt_o | (gnt_o - 1'b1));
+      for (int unsigned i = 0; i < N; i++) begin
+        if (gnt_o[i]) begin
+          credit_d[i]     = credit_base[i] - 1'b1;
+          has_credit_d[i] = (credit_base[i] != WEIGHT_W'(1));
+        end else if (round_start) begin
+          credit_d[i]     = credit_base[i];
+          has_credit_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prio_mask_q  <= '0;
+      credit_q     <= '0;
+      has_credit_q <= '0;
+    end else begin
+      prio_mask_q  <= prio_mask_d;
+      credit_q     <= credit_d;
+      has_credit_q <= has_credit_d;
+    end
+  end
+
+endmodule
