@@ -30,7 +30,7 @@ Block diagram
            | +--------+---------+    |                 +----+-----+  |  | table           |
            |          | job          |                      | per    |  +--------^--------+
    ========|==========|==============|======================|stream==|===========|==========
-   async   | CSR req/rsp  job FIFO   key-load FIFO  read-cmd FIFO  read-data FIFOs  output FIFO
+   async   | CSR req/rsp  job FIFO  (key-load FIFO) read-cmd FIFO  read-data FIFOs  output FIFO
    FIFOs   |          |              |                 ^            |              |
    ========|==========|==============|=================|============|==============|==========
    eclk  +-v-------+  |              |                 |            |              |
@@ -72,17 +72,21 @@ signal crosses.
 =========================  =========  =====================================  ================
 Crossing                   Direction  Payload                                Cell
 =========================  =========  =====================================  ================
-job FIFO                   a -> e     ``hce_job_t``                          hce_async_fifo
+engine command FIFO        a -> e     ``hce_eng_cmd_t``: a job, or a queue   hce_async_fifo
+                                      abort (aborts are ordered behind the
+                                      jobs they end)
 read-command FIFO          e -> a     ``hce_rd_cmd_t``                       hce_async_fifo
 read-data FIFO, one per    a -> e     ``hce_rd_meta_t`` + AXI data           hce_async_fifo
 stream (core, lane)
 output FIFO                e -> a     ``hce_out_word_t``                     hce_async_fifo
 CSR request                a -> e     ``hce_csr_req_t``                      hce_req_ack_sync
 CSR response               e -> a     ``hce_csr_rsp_t``                      hce_req_ack_sync
-engine abort               a -> e     queue mask                             hce_req_ack_sync
 RAS event FIFO             e -> a     ``hce_ras_evt_t``                      hce_async_fifo
-key-load FIFO              a -> e     ``hce_key_load_t``                     hce_async_fifo
 =========================  =========  =====================================  ================
+
+The key-load FIFO (a -> e) belongs to the key store and is not built in this
+release: CSR key loads are discarded and the sideband port holds ready low (see
+:doc:`integration`).
 
 The read-data crossing is one FIFO per stream rather than one per core: the padding unit of a
 dual-lane core consumes its two lanes independently, and a shared FIFO would let a stalled lane

@@ -120,7 +120,10 @@ Status codes
 
 Every non-OK completion also writes an error-log record (status, queue, SQ index, tag, RAM and
 address or slot) and applies the queue's error policy: HALT stops launching that queue's jobs
-until software restarts it; CONTINUE goes on. An error in one lane never changes the other lane's
+until software restarts it; CONTINUE goes on. Jobs of the queue that were launched before the
+failing job's completion reached the queue manager still run to their own completion;
+descriptors that were fetched or granted but not launched stay in the SQ (``SQ_HEAD`` counts
+only descriptors that have left the queue manager) and are read again after the restart. An error in one lane never changes the other lane's
 job or any other queue's. No output is written for a job that ends with an error before its
 output phase; a WRITE_BUS job may have written part of its output.
 
@@ -131,7 +134,9 @@ Code    Name             Cause and effect
 0x01    DESC_INVALID     a reserved field is set, or the op, alg, flags, slot or length is
                          not allowed; detail names the field; no read or write issued
 0x02    DESC_BUS         SLVERR or DECERR on the descriptor read
-0x03    DESC_ECC         double-bit error in the descriptor prefetch buffer
+0x03    DESC_ECC         double-bit error in the descriptor prefetch buffer; the record's
+                         tag is 0 (the tag field of the word is not trusted), its SQ index
+                         is exact
 0x04    DATA_BUS         SLVERR or DECERR on a source or auxiliary read; no output
 0x05    DATA_ECC         double-bit error in the read reorder buffer; no output
 0x06    WRITE_BUS        SLVERR or DECERR on an output write
