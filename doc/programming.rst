@@ -84,8 +84,9 @@ Code   Algorithm     Block/rate bytes  Default bytes  Output length
 =====  ============  ===============  =============  ==================================
 
 Operations and the algorithms they accept: HASH takes every algorithm; HMAC takes the six SHA-2
-algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN takes SHA-256,
-SHA-512 and SHAKE256 families; TREE likewise. cSHAKE with both N and S empty is SHAKE.
+algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN and TREE take
+every algorithm except cSHAKE128 and cSHAKE256, whose auxiliary buffer would collide with the
+template (the acceptance tests of the requirements use SHA-256, SHA-512 and SHAKE256). cSHAKE with both N and S empty is SHAKE.
 
 CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
 the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and

@@ -14,8 +14,9 @@ Environment
 -----------
 
 The top-level testbench is pyuvm on cocotb with Verilator, assertions on (``--assert``), and
-every register started from a random value (``--x-initial unique`` with Verilator's random
-reset at run time, seed ``SEED``).
+every register started from a random value (``--x-initial unique`` and ``--x-assign unique``
+with Verilator's random reset at run time, ``+verilator+rand+reset+2``, seed ``SEED``). Each
+test runs in its own simulator process, so every test starts from random register contents.
 
 * ``hce_axi_mem`` / ``hce_mem_agent``: the AXI4 memory, built on cocotbext-axi's memory and
   channel drivers. cocotbext-axi's ``AxiRam`` answers one burst at a time with no latency
@@ -28,28 +29,55 @@ reset at run time, seed ``SEED``).
   WLAST placement).
 * ``hce_csr_agent``: cocotbext-axi ``AxiLiteMaster``; any error response on a defined register
   fails the test.
-* ``hce_driver`` (a ``uvm_driver``): acts as the host driver. It places SQ and CQ rings
+* ``hce_driver`` (a ``uvm_driver``): acts as the host driver. It keeps a list of requests per
+  queue above the ring (a full queue never holds back the others), places SQ and CQ rings
   (random sizes, 64- and 16-byte aligned, anywhere in the 48-bit space), writes 64-byte
   descriptors, rings the SQ-tail doorbell (coalesced, random delays), waits on ``irq_cq_o`` or
   polls, pops records by phase bit and writes the CQ head (optionally held back to fill the CQ).
   It watches every AXI write: a CQ record must be one whole 16-byte record, in ring order, with
   the phase of its pass, AWID class 1 with the queue index, never into a slot software has not
   freed, and never before the BRESP of its job's data writes; any write outside a live
-  destination buffer or a CQ ring is a stray write.
+  destination buffer or a CQ ring is a stray write. Interrupts: on an interrupt-driven queue
+  every record that must raise ``irq_cq_o`` (a job with the irq flag, and every completion the
+  queue manager writes without running the job) is followed by it within 400 cycles; on a
+  polling queue ``irq_cq_o`` may rise only within 1,000 cycles of such a record.
 * ``hce_tlm`` (``dv/model``): the transaction-level model written from the specification. It
-  predicts every completion (tag, SQ index, status, output byte count, reserved bits), the
-  output bytes (through ``hce_hash_model``), DESC_INVALID from descriptor validation, the bus
-  error statuses from the memory's error map, the halt policy and the interrupt expectations.
-  Its unit tests are ``dv/model/test_hce_tlm.py`` (pytest).
+  predicts every completion (tag, SQ index, status, output byte count, detail of DESC_INVALID
+  and DESC_BUS, reserved bits), the output bytes (through ``hce_hash_model``), DESC_INVALID
+  with its detail code from descriptor validation (every check of the queue manager's
+  specification), the bus error statuses from the memory's error map, the halt policy, the
+  interrupt expectations, the error-log record of each non-OK completion and the reset value of
+  every register. Its unit tests are ``dv/model/test_hce_tlm.py`` (pytest).
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
   every destination), recomputes every OK digest with hashlib or pycryptodome, and a sample of
-  two per algorithm with ``openssl dgst``.
+  two per algorithm with the OpenSSL command line (``openssl dgst -<alg>``, ``-xoflen`` for
+  SHAKE) at the end of every test; a missing ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
+* After every reset (at the start of each test and in the reset test) every register whose
+  value the register map fixes is read back and compared with its reset value.
 
-Running: ``make -C dv/top`` (Datacenter-RoT), ``make -C dv/top CFG=secure_boot``, one test with
-``TESTCASE=<test module>``. Measured figures are appended to ``build/test/top/top_perf.txt``.
+Running
+-------
+
+``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
+on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the two
+measurements; ``-j2`` runs tests in parallel. Results are one JUnit file per test
+(``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
+gets a failing one. Measured figures are printed in the test log and in the summary, and
+written to ``perf_<cfg>_<test>.txt``.
+
+The default set is the same list of tests on both configurations, sized so that each
+configuration finishes in about 8 minutes including the Verilator build. Secure-boot runs
+shorter stimulus where a test scales with the configuration: boundary lengths for k = 0 and 1
+blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
+
+Measurements. ``test_latency`` and ``test_read_util`` print the figure, its target and PASS or
+MISS. The targets are specified at Datacenter-RoT: there a MISS fails the test, and the lead
+lists it as a known issue. On Secure-boot the figure is printed with the Datacenter-RoT target
+and INFO and does not decide the test. Both tests check the memory latency they rely on (20 and
+100 cycles) on the port.
 
 Cover points
 ------------
@@ -65,11 +93,13 @@ Cover points
      - one SHA-256 and one SHA3-256 job on queue 0, end to end
      - implemented test test_smoke
    * - UC1_ALL_MODES
-     - all twelve fixed-output modes, SHAKE and cSHAKE, on every queue at once
+     - all twelve fixed-output modes, SHAKE and cSHAKE, on every queue at once; the test
+       checks that every (queue, mode) pair completed at least one OK digest
      - implemented test test_bulk_all_queues
    * - UC1_BOUNDARY_LENGTHS
      - every length within 9 bytes of k blocks (k = 0, 1, 2 for every algorithm, and one far
-       k up to 8 KiB for one algorithm of each block or rate size; k = 0, 1 on Secure-boot)
+       k up to 8 KiB for one algorithm of each block or rate size; on Secure-boot k = 0, 1
+       and one far k for SHA-256)
      - implemented test test_bulk_all_queues
    * - UC1_SHA2_LENGTH_FIELD_SPILL
      - SHA-2 lengths around the point where the length field spills into an extra block
@@ -96,8 +126,8 @@ Cover points
        interleaved read data
      - implemented test test_bulk_all_queues
    * - UC1_DIGEST_CROSS_CHECK
-     - every OK digest against the model and hashlib/pycryptodome; a sample against
-       ``openssl dgst``
+     - every OK digest against the model and hashlib/pycryptodome; a sample of two per
+       algorithm against ``openssl dgst`` (the test fails when ``openssl`` is missing)
      - implemented test test_smoke, test_bulk_all_queues, test_unaligned (every test)
    * - UC1_UNALIGNED_BUFFERS
      - every source and destination byte offset within two data beats, offsets up to 63,
@@ -138,17 +168,25 @@ Cover points
      - software abort of a queue: pending and running jobs end ABORTED
      - planned
    * - Q_DESC_INVALID
-     - each reserved field set, invalid op and alg, address above bit 47, params on HASH, xof
-       outside KMAC, out_len beyond the digest: DESC_INVALID, no data read or write
+     - one descriptor per detail code 1 to 14 (reserved fields, op and alg codes, algorithm
+       not allowed for the operation, illegal flags, context and key slot, out_len beyond the
+       digest, address above bit 47, params where none are allowed, CHAIN and TREE
+       parameters), each with one failing check: DESC_INVALID with its detail code, no data
+       read or write
+     - implemented test test_desc_invalid
+   * - Q_UNSUPPORTED
+     - valid descriptors for functions this build does not run (HMAC, CHAIN, a session part):
+       UNSUPPORTED, no output
      - implemented test test_desc_invalid
    * - Q_IRQ_PER_CQ
-     - irq_cq_o of a queue rises within 400 cycles of the record of an irq-flagged job and
-       never for a queue whose jobs do not request it; directed: a lone valid and a lone
-       DESC_INVALID job with the irq flag each raise it
+     - irq_cq_o of a queue rises within 400 cycles of the record of an irq-flagged job or of
+       a completion the queue manager writes without running the job (DESC_INVALID, DESC_BUS),
+       and never on a polling queue except after such a direct completion; directed: a lone
+       valid and a lone DESC_INVALID job with the irq flag each raise it
      - implemented test test_bulk_all_queues, test_bus_errors, test_desc_invalid
    * - Q_ENGINE_ENABLE
-     - doorbells rung while the engine is disabled start nothing until it is enabled
-     - implemented test test_read_util (start-up only; no check that nothing started)
+     - doorbells rung while the engine is disabled start no read until it is enabled
+     - implemented test test_read_util
    * - Q_ADDRESS_48BIT
      - rings and buffers above 4 GiB (region chosen per seed up to bit 46)
      - implemented test test_smoke, test_bulk_all_queues (by seed)
@@ -203,7 +241,9 @@ Cover points
      - random traffic on the other queues finishes correctly during the errors
      - implemented test test_bus_errors
    * - UC5_ERROR_LOG
-     - each non-OK completion leaves one error-log record (status, queue, SQ index)
+     - each non-OK completion leaves one error-log record (status, queue, SQ index, tag,
+       address equal to the record's detail); the error interrupt (INTR_RAW bit 16 and
+       irq_err_o) is raised
      - implemented test test_bus_errors
    * - UC5_HALT_RESTART
      - HALT policy: the queue halts after an error, launches nothing more, and completes the
@@ -213,8 +253,8 @@ Cover points
      - CONTINUE policy: later descriptors of the failing queue complete
      - implemented test test_bus_errors
    * - UC5_RECORD_WRITE_ERROR
-     - SLVERR on a completion-record write: error-log record, error interrupt (INTR_RAW bit 16
-       and irq_err_o), queue halted
+     - SLVERR on a completion-record write: error-log record (WRITE_BUS, address 0xFFFF),
+       error interrupt (INTR_RAW bit 16 and irq_err_o), CQ tail not moved, queue halted
      - implemented test test_bus_errors
    * - CC_PAIRED_LANE_POISON_ABORT
      - one lane of a paired core poisoned or aborted mid-block while the other completes
@@ -242,11 +282,12 @@ Cover points
      - both resets asserted together with jobs in flight
      - implemented test test_reset_under_traffic
    * - RST_CLEAN_AFTER_RESET
-     - after each reset: idle, every queue disabled, no record or data write for dropped jobs,
-       fresh traffic correct
+     - after each reset: every register at its reset value (so idle, every queue disabled),
+       no record or data write for dropped jobs, fresh traffic correct
      - implemented test test_reset_under_traffic
    * - RST_RANDOM_INITIAL_STATE
-     - every register starts from a random value before reset
+     - every register starts from a random value before reset (one simulator process per test,
+       Verilator random reset, seed SEED)
      - implemented test test_smoke (and every test)
    * - AXI_PORT_RULES
      - INCR, full-width beats, no 4 KiB crossing, cache 0011, prot/lock/qos 0, WLAST
@@ -261,12 +302,16 @@ Cover points
      - the protocol checkers of dv/assert bound by their bind files
      - implemented test test_smoke (compiled into every test)
    * - PERF_LATENCY_320
-     - 64-byte SHA-256, idle engine, 20-cycle memory: doorbell handshake to completion-record
-       write handshake <= 320 aclk
+     - 64-byte SHA-256, idle engine, 20-cycle memory (checked on the port): from the doorbell's
+       AXI4-Lite write handshake to the BRESP handshake of the completion record <= 320 aclk
+       (the specification's latency budget counts the record write with its response; the
+       cycle of the record's last W beat and each step against the budget are printed too);
+       worst of three runs; MISS fails at Datacenter-RoT, INFO on Secure-boot (``make perf``)
      - implemented test test_latency
    * - PERF_READ_UTIL_75
-     - four concurrent SHAKE256 4 KiB jobs, 100-cycle memory: RVALID && RREADY on >= 75% of
-       aclk cycles of the data phase
+     - four concurrent SHAKE256 4 KiB jobs, 100-cycle memory (checked on the port): RVALID &&
+       RREADY on >= 75% of aclk cycles of the data phase; MISS fails at Datacenter-RoT, INFO
+       on Secure-boot (``make perf``)
      - implemented test test_read_util
    * - PERF_SHA512_88 / PERF_SHA256_DUAL_72 / PERF_SHAKE256_28
      - per-core block rates measured at the top level
@@ -275,5 +320,12 @@ Cover points
      - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
      - planned
    * - CSR_RESET_VALUES
-     - identification register, engine idle, queues disabled and not halted after reset
+     - after every reset, every register the map fixes: identification, version and
+       configuration words of the build, control, status, interrupt, RAS, injection and scrub
+       registers, key data (reads 0), and every register of every queue
+     - implemented test test_smoke (every test, in the base test), test_reset_under_traffic
+   * - END_STATE_QUIESCENT
+     - at the end of every test: each queue in use has no job in flight and is idle, its SQ
+       head has reached the doorbell, its CQ tail sits after the last record written; the
+       engine is idle (no leaked reservation, job id or descriptor)
      - implemented test test_smoke (every test, in the base test)

@@ -6,9 +6,12 @@ package's in-memory layouts), never from the RTL. It predicts, per submitted des
 - the completion record's content: tag, SQ index, status, output byte count, zero reserved
   fields (the CQ slot and phase bit follow from the order in which records arrive);
 - the bytes at the destination (digest, truncated digest or XOF output);
-- the effect of AXI errors on descriptor reads, data reads and data writes (DESC_BUS, DATA_BUS,
-  WRITE_BUS) and of descriptor validation (DESC_INVALID);
-- the queue's halt-or-continue policy and which queues may raise a CQ interrupt.
+- the effect of AXI errors on descriptor reads, data reads and data writes (DESC_BUS with the
+  response as detail, DATA_BUS, WRITE_BUS) and of descriptor validation (DESC_INVALID with the
+  detail code of the first failing check of the queue manager's specification);
+- the queue's halt-or-continue policy and which records must raise the CQ interrupt (those of
+  irq-flagged jobs, and every completion the queue manager writes without running the job);
+- the error-log record of every non-OK completion, and the reset value of every register.
 
 Weighted round-robin and the completion order are not predicted cycle by cycle: the model
 checks invariants instead (each SQ entry completes exactly once, CQ slots are written in ring
@@ -92,11 +95,15 @@ DESC_BYTES = 64
 CPL_BYTES = 16
 RING_LOG2_MIN = 2
 RING_LOG2_MAX = 12
+TREE_LEAVES_MAX = 4096
 
 # Register map (byte offsets)
 REG_ID = 0x000
 REG_VERSION = 0x004
 REG_CFG0 = 0x008
+REG_CFG1 = 0x00C
+REG_CFG2 = 0x010
+REG_CFG3 = 0x014
 REG_CTRL = 0x020
 REG_STATUS = 0x024
 REG_INTR_RAW = 0x040
@@ -121,7 +128,20 @@ REG_ERRLOG_DATA0 = 0x404
 REG_ERRLOG_DATA1 = 0x408
 REG_ERRLOG_DATA2 = 0x40C
 REG_ERRLOG_POP = 0x410
+REG_CORR_CNT_BASE = 0x420
+NUM_RAM_IDS = 6
+REG_INJECT = 0x460
+REG_INJECT_BITS = 0x464
+REG_SCRUB_CTRL = 0x468
+REG_KEY_DATA_BASE = 0x500
+KEY_DATA_WORDS = 16
 HCE_ID_VALUE = 0x48434531
+HCE_VERSION_VALUE = 0x00010000
+HCE_CFG3_VALUE = 0x00003006
+SCRUB_CTRL_RESET = 0x01000000
+QSIZE_RESET = 0x00000202
+QCTRL_RESET = 0x00000100
+QSTATUS_RESET = 0x00000002
 INTR_ERR_BIT = 16
 
 
@@ -151,6 +171,59 @@ class HceConfig:
     @property
     def beat_bytes(self) -> int:
         return self.axi_data_w // 8
+
+    def cfg_words(self) -> Tuple[int, int, int]:
+        """CFG0, CFG1 and CFG2 as the register map defines them from the parameters."""
+        cfg0 = self.num_cores | (self.num_queues << 8) | (self.num_contexts << 16) | \
+            (self.num_keys << 24)
+        cfg1 = self.beat_bytes | (self.rd_outstanding << 8) | (self.wr_outstanding << 16) | \
+            (self.prefetch_per_queue << 24)
+        cfg2 = self.rd_buf_bytes | (self.tree_stack_entries << 16) | \
+            (self.dispatch_window << 24)
+        return cfg0, cfg1, cfg2
+
+    def reset_values(self) -> List[Tuple[str, int, int, int]]:
+        """(name, offset, mask, value) of every local register whose read value after
+        either reset the register map fixes. Status bits that depend on traffic are masked;
+        write-only registers read 0."""
+        cfg0, cfg1, cfg2 = self.cfg_words()
+        regs = [
+            ("ID", REG_ID, 0xFFFFFFFF, HCE_ID_VALUE),
+            ("VERSION", REG_VERSION, 0xFFFFFFFF, HCE_VERSION_VALUE),
+            ("CFG0", REG_CFG0, 0xFFFFFFFF, cfg0),
+            ("CFG1", REG_CFG1, 0xFFFFFFFF, cfg1),
+            ("CFG2", REG_CFG2, 0xFFFFFFFF, cfg2),
+            ("CFG3", REG_CFG3, 0xFFFFFFFF, HCE_CFG3_VALUE),
+            ("CTRL", REG_CTRL, 0xFFFFFFFF, 0),
+            ("STATUS", REG_STATUS, 0x1, 0x1),
+            ("INTR_RAW", REG_INTR_RAW, 0xFFFFFFFF, 0),
+            ("INTR_MASK", REG_INTR_MASK, 0xFFFFFFFF, 0),
+            ("INTR_STATUS", REG_INTR_STATUS, 0xFFFFFFFF, 0),
+            ("ERRLOG_STATUS", REG_ERRLOG_STATUS, 0xFFFFFFFF, 0),
+            ("ERRLOG_DATA0", REG_ERRLOG_DATA0, 0xFFFFFFFF, 0),
+            ("ERRLOG_DATA1", REG_ERRLOG_DATA1, 0xFFFFFFFF, 0),
+            ("ERRLOG_DATA2", REG_ERRLOG_DATA2, 0xFFFFFFFF, 0),
+            ("INJECT", REG_INJECT, 0xFFFFFFFF, 0),
+            ("INJECT_BITS", REG_INJECT_BITS, 0xFFFFFFFF, 0),
+            ("SCRUB_CTRL", REG_SCRUB_CTRL, 0xFFFFFFFF, SCRUB_CTRL_RESET),
+        ]
+        regs += [(f"CORR_CNT[{r}]", REG_CORR_CNT_BASE + 4 * r, 0xFFFFFFFF, 0)
+                 for r in range(NUM_RAM_IDS)]
+        regs += [(f"KEY_DATA[{w}]", REG_KEY_DATA_BASE + 4 * w, 0xFFFFFFFF, 0)
+                 for w in range(KEY_DATA_WORDS)]
+        for q in range(self.num_queues):
+            for name, off, val in (("SQ_BASE_LO", QREG_SQ_BASE_LO, 0),
+                                   ("SQ_BASE_HI", QREG_SQ_BASE_HI, 0),
+                                   ("CQ_BASE_LO", QREG_CQ_BASE_LO, 0),
+                                   ("CQ_BASE_HI", QREG_CQ_BASE_HI, 0),
+                                   ("SIZE", QREG_SIZE, QSIZE_RESET),
+                                   ("SQ_TAIL", QREG_SQ_TAIL, 0), ("SQ_HEAD", QREG_SQ_HEAD, 0),
+                                   ("CQ_HEAD", QREG_CQ_HEAD, 0), ("CQ_TAIL", QREG_CQ_TAIL, 0),
+                                   ("CTRL", QREG_CTRL, QCTRL_RESET),
+                                   ("STATUS", QREG_STATUS, QSTATUS_RESET),
+                                   ("CMD", QREG_CMD, 0)):
+                regs.append((f"Q{q}.{name}", qreg(q, off), 0xFFFFFFFF, val))
+        return regs
 
 
 CONFIGS = {
@@ -315,7 +388,9 @@ class HceExpect:
     dst_len: int                     # bytes the job may write at dst_addr
     out_data: Optional[bytes]        # expected bytes at dst_addr (OK only)
     tag_checked: bool = True         # DESC_BUS: the descriptor (and its tag) never arrived
-    irq: bool = False
+    irq: bool = False                # the record must raise the queue's CQ interrupt
+    direct: bool = False             # completed by the queue manager without running the job
+    detail: Optional[int] = None     # expected detail field (None: not predicted)
     halts: bool = False              # a non-OK completion on a HALT-policy queue
     desc: Optional[HceDescriptor] = None
     alg: str = ""
@@ -440,33 +515,112 @@ class HceTlm:
         self.err_ranges.clear()
 
     def _bus_err(self, lo: int, length: int, write: bool) -> bool:
+        return self._bus_resp(lo, length, write) != 0
+
+    def _bus_resp(self, lo: int, length: int, write: bool) -> int:
+        """AXI response (2 SLVERR, 3 DECERR) of the first erroring range the access meets, 0
+        when it meets none."""
         bb = self.cfg.beat_bytes
-        return any(r.hits(lo, lo + length, bb, write) for r in self.err_ranges)
+        for r in self.err_ranges:
+            if r.hits(lo, lo + length, bb, write):
+                return r.resp
+        return 0
 
     # -- descriptor validation --------------------------------------------------------------
-    def validate(self, d: HceDescriptor) -> Optional[str]:
-        """None when the descriptor is well formed, else the reason for DESC_INVALID."""
-        if d.op > OP_TREE:
-            return "op"
-        if d.alg not in ALG_NAME:
-            return "alg"
-        if d.alg_rsvd or d.flags_rsvd or d.rsvd0 or d.rsvd1:
-            return "reserved field"
+    # DESC_INVALID detail codes of the queue manager's specification, in check order.
+    DETAIL_RSVD_BYTE3 = 1
+    DETAIL_RSVD_BYTES6_7 = 2
+    DETAIL_RSVD_FLAGS = 3
+    DETAIL_RSVD_ALG = 4
+    DETAIL_OP = 5
+    DETAIL_ALG = 6
+    DETAIL_ALG_FOR_OP = 7
+    DETAIL_FLAGS = 8
+    DETAIL_CTX_SLOT = 9
+    DETAIL_KEY_SLOT = 10
+    DETAIL_OUT_LEN = 11
+    DETAIL_ADDR = 12
+    DETAIL_PARAMS = 13
+    DETAIL_OP_PARAMS = 14
+
+    def invalid_checks(self, d: HceDescriptor) -> List[Tuple[int, str]]:
+        """Every failing validation check as (detail code, reason), in check order; empty for
+        a well-formed descriptor."""
+        fails: List[Tuple[int, str]] = []
+        op_ok = d.op <= OP_TREE
+        alg = ALG_NAME.get(d.alg)
+        one_shot = (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) == \
+            (FLAG_FIRST | FLAG_LAST)
+        if d.rsvd0:
+            fails.append((self.DETAIL_RSVD_BYTE3, "reserved byte 3"))
+        if d.rsvd1:
+            fails.append((self.DETAIL_RSVD_BYTES6_7, "reserved bytes 6-7"))
+        if d.flags_rsvd:
+            fails.append((self.DETAIL_RSVD_FLAGS, "reserved flag bits"))
+        if d.alg_rsvd:
+            fails.append((self.DETAIL_RSVD_ALG, "reserved bits of byte 1"))
+        if not op_ok:
+            fails.append((self.DETAIL_OP, "op"))
+        if alg is None:
+            fails.append((self.DETAIL_ALG, "alg"))
+        if op_ok and alg is not None:
+            if d.op == OP_HMAC and alg not in SHA2_ALGS:
+                fails.append((self.DETAIL_ALG_FOR_OP, "HMAC over a non-SHA-2 algorithm"))
+            if d.op == OP_KMAC and alg not in ("cshake128", "cshake256"):
+                fails.append((self.DETAIL_ALG_FOR_OP, "KMAC without cSHAKE128/256"))
+            if d.op in (OP_CHAIN, OP_TREE) and alg in ("cshake128", "cshake256"):
+                fails.append((self.DETAIL_ALG_FOR_OP, "CHAIN/TREE over cSHAKE"))
+        if op_ok:
+            bad_flags = False
+            if d.op != OP_KMAC and d.flags & FLAG_XOF:
+                bad_flags = True
+            if d.flags & FLAG_SQUEEZE:
+                if d.flags & FLAG_FIRST:
+                    bad_flags = True
+                xof_alg = (d.op == OP_HASH and alg in XOF_ALGS) or \
+                    (d.op == OP_KMAC and d.flags & FLAG_XOF)
+                if not xof_alg:
+                    bad_flags = True
+            if d.op in (OP_CHAIN, OP_TREE) and not one_shot:
+                bad_flags = True
+            if bad_flags:
+                fails.append((self.DETAIL_FLAGS, "illegal flags"))
+            uses_ctx = d.op in (OP_CHAIN, OP_TREE) or bool(d.flags & FLAG_SQUEEZE) or \
+                not (d.flags & FLAG_FIRST and d.flags & FLAG_LAST)
+            if uses_ctx and d.ctx_slot >= self.cfg.num_contexts:
+                fails.append((self.DETAIL_CTX_SLOT, "context slot"))
+            if d.op in (OP_HMAC, OP_KMAC) and d.key_slot >= self.cfg.num_keys:
+                fails.append((self.DETAIL_KEY_SLOT, "key slot"))
+            if alg is not None and d.op != OP_KMAC and alg not in XOF_ALGS and \
+                    d.out_len > DIGEST_BYTES[alg]:
+                fails.append((self.DETAIL_OUT_LEN, "out_len beyond the digest length"))
         for name in ("src_addr", "dst_addr", "aux_addr"):
             if getattr(d, name) >> ADDR_W:
-                return f"{name} above {ADDR_W} bits"
-        if d.op not in (OP_CHAIN, OP_TREE) and any(d.params):
-            return "params on a non-chain, non-tree operation"
-        if d.op != OP_KMAC and d.flags & FLAG_XOF:
-            return "xof flag outside KMAC"
-        alg = ALG_NAME[d.alg]
-        if d.op == OP_HMAC and alg not in SHA2_ALGS:
-            return "HMAC over a non-SHA-2 algorithm"
-        if d.op == OP_KMAC and alg not in ("cshake128", "cshake256"):
-            return "KMAC with an algorithm other than cSHAKE128/256"
-        if d.op == OP_HASH and alg not in XOF_ALGS and d.out_len > DIGEST_BYTES[alg]:
-            return "out_len beyond the digest length"
-        return None
+                fails.append((self.DETAIL_ADDR, f"{name} above {ADDR_W} bits"))
+                break
+        if op_ok and d.op in (OP_HASH, OP_HMAC, OP_KMAC) and any(d.params):
+            fails.append((self.DETAIL_PARAMS, "params on a HASH, HMAC or KMAC"))
+        if d.op == OP_CHAIN:
+            p = d.params
+            if p[6] or p[7] or p[0] == 0 or not 1 <= p[3] <= 4:
+                fails.append((self.DETAIL_OP_PARAMS, "chain parameters"))
+        if d.op == OP_TREE:
+            p = d.params
+            leaves = p[0] | (p[1] << 8)
+            scratch = int.from_bytes(p[8:16], "little")
+            if p[2] or not 1 <= leaves <= TREE_LEAVES_MAX or scratch >> ADDR_W:
+                fails.append((self.DETAIL_OP_PARAMS, "tree parameters"))
+        return fails
+
+    def validate(self, d: HceDescriptor) -> Optional[str]:
+        """None when the descriptor is well formed, else the reason for DESC_INVALID."""
+        fails = self.invalid_checks(d)
+        return fails[0][1] if fails else None
+
+    def invalid_detail(self, d: HceDescriptor) -> Optional[int]:
+        """Detail code of the DESC_INVALID completion: the first failing check."""
+        fails = self.invalid_checks(d)
+        return fails[0][0] if fails else None
 
     @staticmethod
     def resolved_out_len(d: HceDescriptor) -> int:
@@ -485,12 +639,20 @@ class HceTlm:
         exp = HceExpect(queue=q, sq_idx=sq_idx, tag=d.tag, status=ST_OK, out_bytes=0,
                         dst_addr=d.dst_addr, dst_len=0, out_data=None,
                         irq=bool(d.flags & FLAG_IRQ), desc=d, alg=alg)
-        if self._bus_err(desc_addr, DESC_BYTES, write=False):
+        desc_resp = self._bus_resp(desc_addr, DESC_BYTES, write=False)
+        # A completion the queue manager writes without running the job always raises the CQ
+        # interrupt: the descriptor's irq flag may be unreadable.
+        if desc_resp:
             exp.status = ST_DESC_BUS
-            exp.tag_checked = False
-            exp.irq = False  # the descriptor's irq flag never arrived
+            exp.tag_checked = False   # the descriptor (and its tag) never arrived intact
+            exp.direct = True
+            exp.irq = True
+            exp.detail = desc_resp
         elif self.validate(d) is not None:
             exp.status = ST_DESC_INVALID
+            exp.direct = True
+            exp.irq = True
+            exp.detail = self.invalid_detail(d)
         elif d.op in self.unsupported_ops:
             exp.status = ST_UNSUPPORTED
         elif d.op == OP_HASH and not self.sessions_supported and \
@@ -547,6 +709,8 @@ class HceTlm:
             errs.append("reserved record bits set")
         if cpl.status == ST_OK and cpl.detail:
             errs.append(f"detail 0x{cpl.detail:04x} on an OK completion")
+        elif cpl.status == exp.status and exp.detail is not None and cpl.detail != exp.detail:
+            errs.append(f"detail 0x{cpl.detail:04x} != 0x{exp.detail:04x}")
         if exp.irq and cpl.status == exp.status:
             qm.irq_jobs_done += 1
         if cpl.status != ST_OK:
@@ -554,6 +718,36 @@ class HceTlm:
             if qm.halt_policy:
                 qm.halted = True
         return exp, errs
+
+    # RAM id of the error-log record per status (the completion writer's specification); other
+    # statuses name no RAM.
+    ERRLOG_RAM = {ST_DATA_ECC: 0, ST_DESC_ECC: 1, ST_CTX_ECC: 2, ST_KEY_ECC: 3, ST_STACK_ECC: 4,
+                  ST_STATE_PARITY: 5}
+    RECORD_WRITE_MARKER = 0xFFFF
+
+    @staticmethod
+    def errlog_fields(d0: int, d1: int, d2: int) -> Dict[str, int]:
+        """Fields of the head error-log record from ERRLOG_DATA0..2."""
+        return {"status": d0 & 0xFF, "ram": (d0 >> 8) & 0xF, "queue": (d0 >> 12) & 0x7,
+                "tag": d1, "sq_idx": d2 & 0xFFFF, "addr": (d2 >> 16) & 0xFFFF}
+
+    def errlog_mismatch(self, exp: HceExpect, cpl: HceCompletion,
+                        rec: Dict[str, int]) -> List[str]:
+        """Differences between an error-log record and the non-OK completion it logs."""
+        errs = []
+        if rec["status"] != cpl.status or rec["queue"] != exp.queue or \
+                rec["sq_idx"] != exp.sq_idx:
+            errs.append("status, queue or SQ index")
+        if exp.tag_checked and rec["tag"] != exp.tag:
+            errs.append(f"tag 0x{rec['tag']:08x} != 0x{exp.tag:08x}")
+        if rec["tag"] != cpl.tag:
+            errs.append(f"tag 0x{rec['tag']:08x} differs from the record's 0x{cpl.tag:08x}")
+        if cpl.status in self.ERRLOG_RAM and rec["ram"] != self.ERRLOG_RAM[cpl.status]:
+            errs.append(f"RAM id {rec['ram']}")
+        if rec["addr"] != cpl.detail:
+            errs.append(f"address/detail 0x{rec['addr']:04x} != record detail "
+                        f"0x{cpl.detail:04x}")
+        return errs
 
     def restart(self, q: int) -> None:
         self.queues[q].halted = False

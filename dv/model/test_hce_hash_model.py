@@ -213,3 +213,36 @@ def test_truncation_and_errors():
         m.digest("sha256", msg, n=b"x")
     with pytest.raises(ValueError):
         m.digest("md5", msg)
+
+
+@pytest.mark.parametrize("alg", ["sha256", "sha512", "sha3_224", "sha3_384", "sha3_512",
+                                 "shake128", "shake256"])
+def test_lengths_near_8k(alg):
+    # One mode per block or rate size: around 8 KiB, where the bit length reaches 2^16.
+    rng = random.Random(8192 + len(alg))
+    for n in (8191, 8192, 8193):
+        msg = rng.randbytes(n)
+        out_len = m.digest_bytes(alg)
+        assert m.digest(alg, msg) == ref_hashlib(alg, msg, out_len), f"{alg} len {n}"
+
+
+def test_cshake_long_strings():
+    # N and S whose bit lengths need 2- and 3-byte left_encode values (S of 8,192 bytes and
+    # more), and an output over many rate blocks.
+    rng = random.Random(9000)
+    for bits, nl, sl, out_len in ((128, 300, 9000, 64), (256, 0, 8192, 1000),
+                                  (256, 31, 8191, 3 * 136 + 1)):
+        ctor = cSHAKE128 if bits == 128 else cSHAKE256
+        msg = rng.randbytes(rng.randrange(0, 400))
+        name = rng.randbytes(nl)
+        cust = rng.randbytes(sl)
+        assert m.digest(f"cshake{bits}", msg, out_len, n=name, s=cust) == \
+            ctor._new(msg, cust, name).read(out_len), f"cSHAKE{bits} N {nl} S {sl}"
+
+
+def test_zero_length_output():
+    # The model returns what is asked for; an out_len of 0 is the caller's default choice
+    # (the engine reads a descriptor out_len of 0 as the default length).
+    assert m.digest("shake128", b"abc", 0) == b""
+    assert m.digest("shake256", b"abc") == hashlib.shake_256(b"abc").digest(64)
+    assert m.digest("shake128", b"abc") == hashlib.shake_128(b"abc").digest(32)

@@ -233,3 +233,124 @@ def test_reset_drops_outstanding():
     assert model.outstanding_count() == 1
     model.reset()
     assert model.outstanding_count() == 0 and not model.queues[0].enabled
+
+
+CHAIN_OK = bytes([5, 0, 0xFF, 4, 8, 32, 0, 0]) + bytes(8)
+TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
+
+
+@pytest.mark.parametrize("fields,code", [
+    ({"rsvd0": 1}, 1), ({"rsvd1": 1}, 2), ({"flags_rsvd": 2}, 3), ({"alg_rsvd": 1}, 4),
+    ({"op": 7}, 5), ({"alg": 6}, 6),
+    ({"op": t.OP_HMAC, "alg": t.ALG_CODE["sha3_256"]}, 7),
+    ({"op": t.OP_KMAC, "alg": t.ALG_CODE["shake256"]}, 7),
+    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK}, 7),
+    ({"flags": t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF}, 8),
+    ({"alg": t.ALG_CODE["shake256"], "flags": t.FLAG_FIRST | t.FLAG_SQUEEZE}, 8),
+    ({"alg": t.ALG_CODE["sha3_256"], "flags": t.FLAG_SQUEEZE}, 8),
+    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK}, 8),
+    ({"flags": t.FLAG_LAST, "ctx_slot": 64}, 9),
+    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK}, 9),
+    ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "key_slot": 16}, 10),
+    ({"out_len": 33}, 11), ({"op": t.OP_HMAC, "out_len": 33}, 11),
+    ({"src_addr": 1 << 48}, 12), ({"aux_addr": 1 << 63}, 12),
+    ({"params": bytes(15) + b"\x01"}, 13),
+    ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake256"], "params": b"\x01" + bytes(15)}, 13),
+    ({"op": t.OP_CHAIN, "params": bytes(16)}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:3] + b"\x05" + CHAIN_OK[4:]}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:6] + b"\x01" + CHAIN_OK[7:]}, 14),
+    ({"op": t.OP_TREE, "params": bytes(2) + TREE_OK[2:]}, 14),
+    ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:]}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:]}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little")}, 14),
+])
+def test_validation_detail_codes(fields, code):
+    """One failing check per descriptor: its detail code (the queue manager's table)."""
+    model = t.HceTlm(CFG)
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"])
+    for k, v in fields.items():
+        setattr(d, k, v)
+    assert [c for c, _ in model.invalid_checks(d)] == [code]
+    assert model.invalid_detail(d) == code
+
+
+def test_validation_first_failing_check_reported():
+    model = t.HceTlm(CFG)
+    d = t.HceDescriptor(alg=6, rsvd1=3, src_addr=1 << 50)
+    assert [c for c, _ in model.invalid_checks(d)] == [2, 6, 12]
+    assert model.invalid_detail(d) == 2
+
+
+def test_validation_accepts_other_operations():
+    model = t.HceTlm(CFG)
+    good = [
+        t.HceDescriptor(op=t.OP_HMAC, alg=t.ALG_CODE["sha512_224"], key_slot=15, out_len=28),
+        t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake256"], key_slot=0, out_len=1000,
+                        flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF),
+        t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["shake256"], ctx_slot=63,
+                        params=CHAIN_OK),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK),
+        t.HceDescriptor(alg=t.ALG_CODE["shake128"], flags=t.FLAG_SQUEEZE, ctx_slot=63),
+        t.HceDescriptor(alg=t.ALG_CODE["sha384"], flags=0, ctx_slot=63),
+    ]
+    for d in good:
+        assert model.invalid_checks(d) == [], d
+    small = t.HceTlm(t.CONFIGS["secure_boot"])
+    assert small.invalid_detail(t.HceDescriptor(flags=t.FLAG_FIRST, ctx_slot=4)) == 9
+    assert small.invalid_detail(t.HceDescriptor(op=t.OP_HMAC, key_slot=2)) == 10
+    assert small.invalid_checks(t.HceDescriptor(op=t.OP_HMAC, key_slot=1)) == []
+
+
+def test_direct_completions_raise_the_interrupt_and_carry_detail():
+    _, rd = make_mem()
+    model = _setup()
+    model.add_err_range(t.HceErrRange(0x8040, 0x8080, 3))  # SQ slot 1, DECERR
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=8, flags=3)
+    exp = model.predict(0, 1, d, rd)
+    assert exp.status == t.ST_DESC_BUS and exp.irq and exp.direct and exp.detail == 3
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], rsvd0=1, flags=3)
+    exp = model.predict(0, 0, d, rd)
+    assert exp.status == t.ST_DESC_INVALID and exp.irq and exp.direct and exp.detail == 1
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=8, flags=3)
+    exp = model.predict(0, 0, d, rd)
+    assert exp.status == t.ST_OK and not exp.irq and not exp.direct
+    model.submit(0, exp)
+    bad = t.HceCompletion(tag=0, sq_idx=0, status=t.ST_OK, phase=1, out_bytes=32, detail=1)
+    _, errs = model.complete(0, bad)
+    assert errs == ["detail 0x0001 on an OK completion"]
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], rsvd1=1, flags=3, tag=9)
+    exp = model.predict(0, 2, d, rd)
+    model.submit(0, exp)
+    wrong = t.HceCompletion(tag=9, sq_idx=2, status=t.ST_DESC_INVALID, phase=1, detail=1)
+    _, errs = model.complete(0, wrong)
+    assert errs == ["detail 0x0001 != 0x0002"]
+
+
+def test_errlog_fields_and_match():
+    model = _setup()
+    rec = t.HceTlm.errlog_fields(0x0000_5504, 0xCAFE0001, 0x0007_0003)
+    assert rec == {"status": 4, "ram": 5, "queue": 5, "tag": 0xCAFE0001, "sq_idx": 3,
+                   "addr": 7}
+    exp = t.HceExpect(queue=5, sq_idx=3, tag=0xCAFE0001, status=t.ST_DATA_BUS, out_bytes=0,
+                      dst_addr=0, dst_len=0, out_data=None)
+    cpl = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_BUS, detail=7)
+    assert model.errlog_mismatch(exp, cpl, rec) == []
+    cpl_ecc = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_ECC, detail=7)
+    rec_ecc = dict(rec, status=t.ST_DATA_ECC)
+    assert model.errlog_mismatch(exp, cpl_ecc, rec_ecc) == ["RAM id 5"]
+    assert model.errlog_mismatch(exp, cpl, dict(rec, addr=8))
+
+
+def test_config_words_and_reset_values():
+    # CFG0..CFG2 as the register map prints them for the two builds
+    assert t.CONFIGS["datacenter_rot"].cfg_words() == (0x10400804, 0x04081010, 0x10401000)
+    assert t.CONFIGS["secure_boot"].cfg_words() == (0x02040201, 0x04020208, 0x04400200)
+    regs = {name: (off, mask, val) for name, off, mask, val in CFG.reset_values()}
+    assert regs["ID"] == (0x000, 0xFFFFFFFF, 0x48434531)
+    assert regs["CFG3"][2] == 0x3006 and regs["SCRUB_CTRL"] == (0x468, 0xFFFFFFFF, 0x01000000)
+    assert regs["Q7.SIZE"] == (0x100 + 7 * 0x40 + 0x10, 0xFFFFFFFF, 0x202)
+    assert regs["Q0.CTRL"][2] == 0x100 and regs["Q3.STATUS"][2] == 0x2
+    assert regs["KEY_DATA[15]"][0] == 0x53C and regs["CORR_CNT[5]"][0] == 0x434
+    assert len([n for n in regs if n.startswith("Q")]) == 8 * 12
+    small = {n for n, *_ in t.CONFIGS["secure_boot"].reset_values()}
+    assert "Q1.CTRL" in small and "Q2.CTRL" not in small

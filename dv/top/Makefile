@@ -1,64 +1,147 @@
-# Top-level tests of Abacus-HCE: pyuvm on cocotb, Verilator, assertions on.
-#   make                       default test set on Datacenter-RoT
-#   make CFG=secure_boot       default test set on Secure-boot
-#   make TESTCASE=test_smoke   one test module (or a space-separated list)
-#   make SEED=7                Verilator seed for the random initial state of every register
+# Top-level tests of Abacus-HCE: pyuvm on cocotb, Verilator, assertions on (--assert), every
+# protocol checker and bind file of dv/assert compiled in, every register started from a random
+# value (--x-initial unique, +verilator+rand+reset+2, seed SEED), fixed stimulus seeds.
+#
+#   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
+#   make CFG=secure_boot       default set on Secure-boot (shorter)
+#   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
+#   make perf                  only the two measurements (test_latency, test_read_util)
+#   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
-# Needs the Python environment with cocotb, pyuvm, cocotbext-axi and pycryptodome active
-# (cocotb-config on PATH). Results: $(BUILD_DIR)/results_$(CFG).xml; measured figures are
-# appended to $(BUILD_DIR)/top_perf.txt.
+#   make -j2                   run tests in parallel (one simulator process per test)
+#
+# Each test runs in its own simulator process, so each starts from its own random register
+# state. Results: $(BUILD_DIR)/results_<cfg>_<test>.xml (a test whose simulator left no results
+# gets a failing one), logs <test>_<cfg>.log, measured figures perf_<cfg>_<test>.txt. The
+# target fails when any test fails.
+#
+# Default set (the same tests on both configurations, shorter stimulus on Secure-boot; sized
+# for a CI budget of about 8 minutes per configuration including the Verilator build, measured
+# about 5.5 minutes at Datacenter-RoT and 3.5 at Secure-boot on one core):
+#   test_smoke                SHA-256 and SHA3-256 end to end
+#   test_bulk_all_queues      every mode on every queue at once, every length within 9 bytes of
+#                             a block or rate boundary (k = 0..2 blocks and one far k up to
+#                             8 KiB per block size; Secure-boot k = 0..1 and one far k for
+#                             SHA-256), random lengths to 8 KiB, random XOF lengths, cSHAKE N/S,
+#                             backpressure on all five AXI channels, reordering, interleaving
+#   test_unaligned            every source/destination byte offset, page-crossing buffers
+#   test_bus_errors           SLVERR/DECERR on descriptor, source and cSHAKE N/S reads and on
+#                             output writes beside clean traffic on the other queues; HALT,
+#                             CONTINUE, restart, error log, failed record write
+#   test_desc_invalid         every DESC_INVALID detail code, UNSUPPORTED, interrupts
+#   test_fence                FENCE ordering
+#   test_reset_under_traffic  engine domain alone, bus domain alone and both, under traffic,
+#                             then register reset values and clean operation
+#   test_latency, test_read_util  the two measurements (also `make perf`)
+# Every test checks the reset value of every register after reset and the idle state at its
+# end, from random initial register contents.
+#
+# Measurements and their rule: test_latency (64-byte SHA-256, idle engine, 20-cycle memory,
+# doorbell write handshake to the completion record's BRESP, target <= 320 aclk) and
+# test_read_util (four SHAKE256 4 KiB jobs, 100-cycle memory, valid read data on >= 75 % of
+# aclk cycles) print the figure, its target and PASS or MISS. The targets are specified at
+# Datacenter-RoT: there a MISS fails the test (the lead lists it as a known issue). On
+# Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO, and does
+# not decide the test.
 
 BUILD_DIR ?= $(abspath ../../build/test/top)
 CFG ?= datacenter_rot
 SEED ?= 1
 
 RTL_DIR ?= $(abspath ../../rtl)
-ASSERT_DIR := $(abspath ../assert)
+ASSERT_DIR ?= $(abspath ../assert)
 MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_reset_under_traffic test_latency \
                  test_read_util
+PERF_TESTS := test_latency test_read_util
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
-# A test module holds one test; the module list selects the tests, so cocotb's own name
-# filter is not used.
 override TESTCASE :=
 
-empty :=
-space := $(empty) $(empty)
-comma := ,
+SIM_BUILD := $(BUILD_DIR)/sim_build_$(CFG)
+results = $(BUILD_DIR)/results_$(CFG)_$(1).xml
 
+ifeq ($(HCE_SIM),)
+# ------------------------------------------------------------------------------------------------
+# Outer level: build once, then one simulator process per test.
+# ------------------------------------------------------------------------------------------------
+.DEFAULT_GOAL := test
+.PHONY: test perf build
+
+test: $(addprefix run-,$(TESTS))
+	@$(MAKE) --no-print-directory summary SUMMARY_TESTS="$(TESTS)"
+
+perf: $(addprefix run-,$(PERF_TESTS))
+	@$(MAKE) --no-print-directory summary SUMMARY_TESTS="$(PERF_TESTS)"
+
+build:
+	@mkdir -p $(BUILD_DIR)
+	@$(MAKE) --no-print-directory HCE_SIM=build sim-build
+
+run-%: build
+	@rm -f $(call results,$*) $(BUILD_DIR)/perf_$(CFG)_$*.txt
+	@echo "running $* ($(CFG)), log $(BUILD_DIR)/$*_$(CFG).log"
+	-@$(MAKE) --no-print-directory HCE_SIM=run HCE_TEST=$* sim \
+	  > $(BUILD_DIR)/$*_$(CFG).log 2>&1
+	@test -f $(call results,$*) || printf '%s%s%s\n' \
+	  '<testsuites><testsuite name="$*"><testcase name="$*" classname="$*">' \
+	  '<failure message="the simulator left no results; see $*_$(CFG).log"/>' \
+	  '</testcase></testsuite></testsuites>' > $(call results,$*)
+
+.PHONY: summary
+summary:
+	@fail=0; for t in $(SUMMARY_TESTS); do \
+	  f=$(BUILD_DIR)/results_$(CFG)_$$t.xml; \
+	  if grep -q '<failure\|<error' $$f; then echo "FAIL  $$t ($(CFG))"; fail=1; \
+	  else echo "PASS  $$t ($(CFG))"; fi; \
+	  if [ -f $(BUILD_DIR)/perf_$(CFG)_$$t.txt ]; then sed 's/^/      /' \
+	    $(BUILD_DIR)/perf_$(CFG)_$$t.txt; fi; \
+	done; [ $$fail -eq 0 ]
+
+else
+# ------------------------------------------------------------------------------------------------
+# Inner level (HCE_SIM=build: compile; HCE_SIM=run: one test): cocotb's Verilator flow.
+# ------------------------------------------------------------------------------------------------
 SIM ?= verilator
 TOPLEVEL_LANG := verilog
 COCOTB_TOPLEVEL := hce_top
-COCOTB_TEST_MODULES := $(subst $(space),$(comma),$(strip $(TESTS)))
+COCOTB_TEST_MODULES := $(HCE_TEST)
 COCOTB_HDL_TIMEUNIT := 1ns
 COCOTB_HDL_TIMEPRECISION := 1ps
-SIM_BUILD := $(BUILD_DIR)/sim_build_$(CFG)
-COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CFG).xml
+COCOTB_RESULTS_FILE := $(call results,$(HCE_TEST))
 
 # Every protocol checker of dv/assert and every bind file (units and hce_top_bind.sv).
-ASSERT_ARGS := $(sort $(wildcard $(ASSERT_DIR)/hce_*_chk.sv)) \
-               $(sort $(wildcard $(ASSERT_DIR)/hce_*_bind.sv))
+ASSERT_ARGS := $(sort $(wildcard $(ASSERT_DIR)/*_chk.sv)) \
+               $(sort $(wildcard $(ASSERT_DIR)/*_bind.sv))
 
-VERILOG_SOURCES := $(filter %.sv,$(ASSERT_ARGS))
-COMPILE_ARGS += -F $(RTL_DIR)/hce.f -F $(RTL_DIR)/cfg/$(CFG).f $(filter-out %.sv,$(ASSERT_ARGS))
+VERILOG_SOURCES := $(ASSERT_ARGS)
+COMPILE_ARGS += -F $(RTL_DIR)/hce.f -F $(RTL_DIR)/cfg/$(CFG).f
 COMPILE_ARGS += --assert -Wno-fatal --x-assign unique --x-initial unique
 COMPILE_ARGS += -CFLAGS -O1
+COMPILE_ARGS += $(CURDIR)/hce_top_public.vlt
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# The RTL is a compile dependency only of the build step, so that parallel test runs never
+# rebuild the model under each other.
+ifeq ($(HCE_SIM),build)
 CUSTOM_COMPILE_DEPS := $(shell find $(RTL_DIR) $(ASSERT_DIR) -name '*.sv' -o -name '*.f' \
                          2>/dev/null)
+endif
 
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)
 export HCE_CFG := $(CFG)
 export HCE_TEST_SEED := $(TEST_SEED)
-export HCE_PERF_FILE := $(BUILD_DIR)/top_perf.txt
+export HCE_PERF_FILE := $(BUILD_DIR)/perf_$(CFG)_$(HCE_TEST).txt
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+# cocotb's Verilator flow marks every signal public (--public-flat-rw), which turns off most of
+# Verilator's optimizations; the tests use only the top-level ports (hce_top_public.vlt).
+COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS))
+
+.PHONY: sim-build
+sim-build: $(SIM_BUILD)/Vtop
 
 $(SIM_BUILD): | $(BUILD_DIR)
 $(BUILD_DIR):
 	mkdir -p $@
-
-.PHONY: test
-test: sim
+endif

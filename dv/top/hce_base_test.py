@@ -56,9 +56,14 @@ class HceBaseTest(uvm_test):
         env.watchdog.start(self.MAX_CYCLES, self.STALL_CYCLES)
         await env.watchdog.guard(self.body())
         await ClockCycles(dut.aclk, 50)
+        for e in await env.check_quiescent():
+            env.sb.error(e)
         n = env.sb.openssl_check()
         self.logger.info("openssl dgst cross-checked %d digests; hash model: %s", n,
                          tlm.hash_model_source())
+        if tlm.hash_model_source() != "hce_hash_model":
+            env.sb.error("the project's hash model (hce_hash_model) did not load: the model "
+                         "digests would be hashlib's, and the independent check cannot run")
         self.write_perf()
         errs = env.collect_errors()
         sb = env.sb

@@ -11,18 +11,22 @@ write outside a live destination buffer or a CQ ring is an error.
 
 from __future__ import annotations
 
+import collections
 import random
 from typing import Dict, List, Optional
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event
+from cocotb.triggers import Event
 from pyuvm import uvm_driver
 
 import hce_tlm as tlm
 from hce_job_item import HceJobItem
-from hce_mem_agent import GUARD_BYTE
+from hce_timing import aclk_cycles
 
 DST_GUARD = 32  # guard bytes before and after each destination buffer
+# A record that must raise the CQ interrupt makes irq_cq_o legal on a polling queue for this many
+# aclk cycles after the record's write (BRESP latency, CQ event, INTR_RAW, registered output).
+IRQ_ALLOW_CYCLES = 1000
 
 
 class _QueueSw:
@@ -41,6 +45,10 @@ class _QueueSw:
         self.records_popped = 0
         self.tasks = []
         self.active = False
+        self.backlog = collections.deque()  # items the sequences handed over, not yet in the SQ
+        self.in_submit = 0                  # items waiting for SQ space inside submit()
+        self.backlog_event = Event()
+        self.irq_allowed_until = -1         # polling queue: irq_cq_o legal up to this cycle
 
 
 class HceDriver(uvm_driver):
@@ -59,7 +67,7 @@ class HceDriver(uvm_driver):
         self.violations: List[str] = []
         self.record_observers = []   # callables (q, cpl, cycle) on each record write
         self.record_write_cycle: Dict[tuple, int] = {}
-        self.poll_interval = 8
+        self.poll_interval = 16
         self.failed_record_writes = []  # (queue, cycle, bytes) of CQ writes that got an error
 
     def attach(self, dut, csr, mem_agent, model, sb, rng):
@@ -116,7 +124,8 @@ class HceDriver(uvm_driver):
         if enable:
             await self.enable_queue(q)
         sw.tasks = [cocotb.start_soon(self._doorbell_loop(sw)),
-                    cocotb.start_soon(self._consumer_loop(sw))]
+                    cocotb.start_soon(self._consumer_loop(sw)),
+                    cocotb.start_soon(self._submit_loop(sw))]
         sw.active = True
 
     async def enable_queue(self, q: int, on: bool = True):
@@ -130,20 +139,50 @@ class HceDriver(uvm_driver):
         self.model.restart(q)
 
     def stop_all(self):
-        """Stop software tasks (before a reset): outstanding jobs are dropped."""
+        """Stop software tasks (before a reset). The rings stay known, so records the engine
+        writes before the reset takes effect are still checked as records."""
         for sw in self.qs.values():
             for t in sw.tasks:
                 t.cancel()
             sw.tasks = []
             sw.active = False
+            sw.backlog.clear()
+            sw.in_submit = 0
+
+    def forget_queues(self):
+        """After a reset: outstanding jobs are dropped and the old rings are no longer live, so
+        any later write into them is a stray write."""
+        self.stop_all()
         self.qs.clear()
+        self.record_write_cycle.clear()
 
     # -- submission ---------------------------------------------------------------------------
     async def run_phase(self):
+        # Software keeps a list of requests per queue above its ring: an item for a full queue
+        # waits there without holding back the items for other queues.
         while True:
             item = await self.seq_item_port.get_next_item()
-            await self.submit(item)
+            sw = self.qs.get(item.queue)
+            if sw is None:
+                self.violations.append(f"{item}: submitted to queue {item.queue}, which is not "
+                                       f"set up")
+            else:
+                sw.backlog.append(item)
+                sw.backlog_event.set()
             self.seq_item_port.item_done()
+
+    async def _submit_loop(self, sw: _QueueSw):
+        while True:
+            if not sw.backlog:
+                sw.backlog_event.clear()
+                await sw.backlog_event.wait()
+                continue
+            item = sw.backlog.popleft()
+            await self.submit(item)
+
+    def pending(self) -> int:
+        """Items handed to the driver and not yet placed in their SQ."""
+        return sum(len(sw.backlog) + sw.in_submit for sw in self.qs.values())
 
     def _next_tag(self) -> int:
         self.tag_counter += 1
@@ -156,8 +195,10 @@ class HceDriver(uvm_driver):
         qm = self.model.queues[q]
         # Completions arrive out of order: the next slot is reused only after its own
         # completion, so an SQ index names one outstanding job.
+        sw.in_submit += 1
         while qm.sq_free() == 0 or (sw.sq_tail_abs % qm.sq_size) in qm.outstanding:
-            await ClockCycles(self.dut.aclk, 16)
+            await aclk_cycles(self.dut.aclk, 16)
+        sw.in_submit -= 1
         ma = self.mem_agent
         alg = item.alg
         msg = item.msg
@@ -231,7 +272,7 @@ class HceDriver(uvm_driver):
         while True:
             await sw.doorbell.wait()
             sw.doorbell.clear()
-            await ClockCycles(self.dut.aclk, self.rng.choice((1, 1, 2, 5, 20)))
+            await aclk_cycles(self.dut.aclk, self.rng.choice((1, 1, 2, 5, 20)))
             tail = sw.sq_tail_abs
             if tail != sw.doorbell_written_abs:
                 # counted before the write: the engine may fetch from its handshake on
@@ -251,7 +292,7 @@ class HceDriver(uvm_driver):
         qm = self.model.queues[q]
         fallback = 0
         while True:
-            await ClockCycles(self.dut.aclk, self.poll_interval)
+            await aclk_cycles(self.dut.aclk, self.poll_interval)
             if sw.irq_mode:
                 fallback += self.poll_interval
                 if self._irq_bit(q):
@@ -264,8 +305,13 @@ class HceDriver(uvm_driver):
                     continue
                 fallback = 0
             elif self._irq_bit(q):
-                self.violations.append(f"q{q}: irq_cq_o set although no job of the queue asked "
-                                       f"for an interrupt")
+                # a polling queue: only a record that must raise the interrupt (a direct
+                # completion) makes it legal
+                if self.now() > sw.irq_allowed_until:
+                    self.violations.append(f"cycle {self.now()}: q{q}: irq_cq_o set although "
+                                           f"no record of the queue asked for an interrupt")
+                sw.irq_rises += 1
+                sw.irq_seen_cycles.append(self.now())
                 await self.csr.write(tlm.REG_INTR_RAW, 1 << q)
             popped = 0
             while True:
@@ -281,7 +327,7 @@ class HceDriver(uvm_driver):
                 popped += 1
             if popped:
                 if sw.cq_hold:
-                    await ClockCycles(self.dut.aclk, self.rng.randint(1, sw.cq_hold))
+                    await aclk_cycles(self.dut.aclk, self.rng.randint(1, sw.cq_hold))
                 # The model takes the new head before the write: the engine may use the freed
                 # slots from the write's handshake on, before its response returns.
                 qm.cq_head_abs = sw.cq_head_abs
@@ -401,5 +447,8 @@ class HceDriver(uvm_driver):
                                            f"the BRESP of its data write at 0x{lo:x}")
                     break
         self.record_write_cycle[(q, cpl.sq_idx, cpl.tag)] = cycle
+        sw = self.qs.get(q)
+        if sw is not None and exp is not None and exp.irq:
+            sw.irq_allowed_until = max(sw.irq_allowed_until, cycle + IRQ_ALLOW_CYCLES)
         for obs in self.record_observers:
             obs(q, cpl, cycle)

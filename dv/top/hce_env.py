@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Timer
 from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 
 import hce_tlm as tlm
@@ -17,10 +17,9 @@ from hce_csr_agent import HceCsrAgent
 from hce_driver import HceDriver
 from hce_mem_agent import HceMemAgent
 from hce_scoreboard import HceScoreboard
+from hce_timing import ACLK_PS, ECLK_PS, aclk_cycles
 from hce_watchdog import HceWatchdog
 
-ACLK_PS = 2000  # 500 MHz
-ECLK_PS = 2500  # 400 MHz
 
 
 class HceEnv(uvm_env):
@@ -83,8 +82,9 @@ class HceEnv(uvm_env):
         dut.key_policy_i.value = 0
         dut.key_zeroize_i.value = 0
 
-    async def reset(self, domains=("a", "e"), cycles=20):
-        """Assert the chosen resets (asynchronously, off the clock edge), hold, release."""
+    async def reset(self, domains=("a", "e"), cycles=20, on_assert=None):
+        """Assert the chosen resets (asynchronously, off the clock edge), hold, release.
+        on_assert is called right after the assertion (jobs in flight are dropped there)."""
         dut = self.dut
         mem = self.mem_agent.mem
         await Timer(self.rng.randrange(1, ACLK_PS), unit="ps")
@@ -93,7 +93,9 @@ class HceEnv(uvm_env):
         if "e" in domains:
             dut.eresetn.value = 0
         mem.set_reset(True)
-        await ClockCycles(dut.aclk, cycles)
+        if on_assert is not None:
+            on_assert()
+        await aclk_cycles(dut.aclk, cycles)
         await Timer(self.rng.randrange(1, ACLK_PS), unit="ps")
         dut.aresetn.value = 1
         dut.eresetn.value = 1
@@ -103,21 +105,43 @@ class HceEnv(uvm_env):
         self.model.reset()
 
     async def check_idle_after_reset(self):
-        """Every queue disabled, engine idle, identification register correct."""
+        """Every register the map fixes reads its reset value (so every queue is disabled and
+        not halted, the engine idle, interrupts masked and clear, the error log empty): the
+        design started from random register contents, so this also shows that no register
+        relies on its initial value."""
         errs = []
-        ident = await self.csr.read(tlm.REG_ID)
-        if ident != tlm.HCE_ID_VALUE:
-            errs.append(f"REG_ID 0x{ident:08x}, 0x{tlm.HCE_ID_VALUE:08x} expected")
-        for q in range(self.cfg.num_queues):
-            ctrl = await self.csr.qread(q, tlm.QREG_CTRL)
-            if ctrl & 1:
-                errs.append(f"q{q} enabled after reset (QREG_CTRL 0x{ctrl:08x})")
+        for name, addr, mask, want in self.cfg.reset_values():
+            got = await self.csr.read(addr)
+            if got & mask != want:
+                errs.append(f"{name} (0x{addr:03x}) reads 0x{got:08x} after reset, "
+                            f"0x{want:08x} expected (mask 0x{mask:08x})")
+        if int(self.dut.irq_cq_o.value) or int(self.dut.irq_err_o.value):
+            errs.append(f"interrupt outputs set after reset: irq_cq_o "
+                        f"{self.dut.irq_cq_o.value}, irq_err_o {self.dut.irq_err_o.value}")
+        return errs
+
+    async def check_quiescent(self):
+        """End of a test, every job completed: each queue software set up has no job in
+        flight, is idle, its SQ head has reached the doorbell and its CQ tail sits after the
+        last record written; the engine is idle."""
+        errs = []
+        for q, sw in sorted(self.driver.qs.items()):
+            qm = self.model.queues[q]
             st = await self.csr.qread(q, tlm.QREG_STATUS)
-            if st & 1:
-                errs.append(f"q{q} halted after reset (QREG_STATUS 0x{st:08x})")
+            if (st >> 8) & 0xFF or not st & 2:
+                errs.append(f"q{q} at the end: QREG_STATUS 0x{st:08x} (jobs in flight or not "
+                            f"idle)")
+            head = await self.csr.qread(q, tlm.QREG_SQ_HEAD)
+            if head != sw.doorbell_written_abs % qm.sq_size:
+                errs.append(f"q{q} at the end: SQ_HEAD {head}, the doorbell is at "
+                            f"{sw.doorbell_written_abs % qm.sq_size}")
+            tail = await self.csr.qread(q, tlm.QREG_CQ_TAIL)
+            if tail != qm.cq_written_abs % qm.cq_size:
+                errs.append(f"q{q} at the end: CQ_TAIL {tail}, {qm.cq_written_abs % qm.cq_size} "
+                            f"records written")
         st = await self.csr.read(tlm.REG_STATUS)
         if not st & 1:
-            errs.append(f"engine not idle after reset (REG_STATUS 0x{st:08x})")
+            errs.append(f"engine not idle at the end (REG_STATUS 0x{st:08x})")
         return errs
 
     async def init_after_reset(self):
@@ -127,8 +151,15 @@ class HceEnv(uvm_env):
         await self.driver.enable_engine()
 
     async def wait_all_done(self, poll=64):
-        while self.sb.outstanding():
-            await ClockCycles(self.dut.aclk, poll)
+        """Wait until every item handed to the driver is in its SQ and has completed."""
+        waited = 0
+        while self.sb.outstanding() or self.driver.pending():
+            await aclk_cycles(self.dut.aclk, poll)
+            waited += poll
+            if waited % 50_000 < poll:
+                self.logger.info("progress: %d completions, %d outstanding, %d not yet in "
+                                 "their SQ", self.sb.completions, self.sb.outstanding(),
+                                 self.driver.pending())
 
     def collect_errors(self):
         errs = list(self.sb.errors) + list(self.driver.violations) + \

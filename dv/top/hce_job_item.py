@@ -25,8 +25,9 @@ class HceJobItem(uvm_sequence_item):
         self.dst_align = 64
         self.irq = True
         self.fence = False
-        self.err_kind: Optional[str] = None  # None, 'desc', 'src', 'dst'
+        self.err_kind: Optional[str] = None  # None, 'desc', 'src', 'aux' (cSHAKE N/S), 'dst'
         self.err_resp = 2           # 2 SLVERR, 3 DECERR
+        self.err_range = None       # the HceErrRange the driver placed for err_kind
         self.desc_overrides: Dict[str, int] = {}  # raw descriptor fields (invalid cases)
         # filled by the driver
         self.tag = 0

@@ -52,12 +52,14 @@ class HceScoreboard(uvm_component):
         self.live: Dict[tuple, tlm.HceExpect] = {}
         self.status_count = Counter()
         self.alg_count = Counter()
+        self.ok_by_queue_alg = Counter()   # (queue, alg) -> OK digests checked
         self.checked_digests = 0
         self.openssl_samples = []
         self.openssl_per_alg = 2
         self.last_completion_cycle = 0
         self.completions = 0
         self.completion_log = []   # (q, sq_idx, status, cycle)
+        self.error_completions = []  # (expectation, record) of every non-OK completion
 
     def attach(self, model, mem_agent):
         self.model = model
@@ -90,6 +92,8 @@ class HceScoreboard(uvm_component):
                 self.error(e)
             return
         self.live.pop((q, cpl.sq_idx), None)
+        if cpl.status != tlm.ST_OK:
+            self.error_completions.append((exp, cpl))
         item = getattr(exp, "item", None)
         if item is not None and item.err_range is not None:
             if item.err_range in self.model.err_ranges:
@@ -112,6 +116,7 @@ class HceScoreboard(uvm_component):
         got = ma.read(dst, olen)
         if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK:
             self.alg_count[exp.alg] += 1
+            self.ok_by_queue_alg[(exp.queue, exp.alg)] += 1
             if got != exp.out_data:
                 self.error(f"{exp.describe()}: output differs from the model: got "
                            f"{got.hex()} want {exp.out_data.hex()}")

@@ -83,13 +83,20 @@ class HceSeqBulk(HceSeqJobs):
 
     def build_items(self):
         rng = self.rng
+        nq = len(self.queues)
         items = []
-        for alg in self.algs:
-            for length in boundary_lengths(alg, self.near_ks, alg in self.far_algs, rng,
-                                           self.max_len):
-                items.append((alg, length))
-        for _ in range(self.random_per_queue * len(self.queues)):
-            items.append((rng.choice(self.algs), rng.randint(0, self.max_len)))
+        # Every algorithm's boundary lengths are dealt round-robin over the queues from an
+        # offset per algorithm, so every mode runs on every queue (each algorithm has at least
+        # as many boundary lengths as there are queues).
+        for a, alg in enumerate(self.algs):
+            lengths = boundary_lengths(alg, self.near_ks, alg in self.far_algs, rng,
+                                       self.max_len)
+            rng.shuffle(lengths)
+            for j, length in enumerate(lengths):
+                items.append((self.queues[(j + a) % nq], alg, length))
+        for i in range(self.random_per_queue * nq):
+            items.append((self.queues[i % nq], rng.choice(self.algs),
+                          rng.randint(0, self.max_len)))
         rng.shuffle(items)
-        self.items = [make_item(rng, self.queues[i % len(self.queues)], alg, length)
-                      for i, (alg, length) in enumerate(items)]
+        self.items = [make_item(rng, q, alg, length) for q, alg, length in items]
+        self.coverage = {(it.queue, it.alg) for it in self.items}

@@ -7,8 +7,10 @@ one ends the test as a failure; a time-out is never a pass."""
 from __future__ import annotations
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First
+from cocotb.triggers import Event, First
 from pyuvm import uvm_component
+
+from hce_timing import aclk_cycles
 
 
 class HceWatchdogExpired(AssertionError):
@@ -46,7 +48,7 @@ class HceWatchdog(uvm_component):
         last_done = self.sb.completions
         idle = 0
         while True:
-            await ClockCycles(self.clk, step)
+            await aclk_cycles(self.clk, step)
             self.cycles += step
             if self.cycles > self.max_cycles:
                 self._expire(f"test body exceeded {self.max_cycles} aclk cycles "

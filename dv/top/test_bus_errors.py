@@ -9,7 +9,6 @@ interrupt and halt the queue."""
 import random
 
 import pyuvm
-from cocotb.triggers import ClockCycles
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
@@ -17,6 +16,7 @@ from hce_seq_bulk import make_item
 from hce_seq_bus_errors import HceSeqBusErrors
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_random import HceSeqRandom
+from hce_timing import aclk_cycles
 
 
 @pyuvm.test()
@@ -71,13 +71,13 @@ class test_bus_errors(HceBaseTest):
         for _ in range(200):
             if drv.failed_record_writes:
                 break
-            await ClockCycles(env.dut.aclk, 25)
+            await aclk_cycles(env.dut.aclk, 25)
         env.model.err_ranges.remove(rng_err)
         if not drv.failed_record_writes:
             sb.error("record-write error case: the record write was never attempted")
             env.watchdog.paused = False
             return
-        await ClockCycles(env.dut.aclk, 300)
+        await aclk_cycles(env.dut.aclk, 300)
         raw = await env.csr.read(tlm.REG_INTR_RAW)
         if not (raw >> tlm.INTR_ERR_BIT) & 1 or not int(env.dut.irq_err_o.value):
             sb.error(f"record-write error: error interrupt not raised (INTR_RAW 0x{raw:08x}, "
@@ -85,14 +85,24 @@ class test_bus_errors(HceBaseTest):
         st = await env.csr.qread(q, tlm.QREG_STATUS)
         if not st & 1:
             sb.error(f"record-write error: q{q} not halted (QREG_STATUS 0x{st:08x})")
+        tail = await env.csr.qread(q, tlm.QREG_CQ_TAIL)
+        if tail != qm.cq_written_abs % qm.cq_size:
+            sb.error(f"record-write error: CQ_TAIL {tail} moved (the failed record's slot is "
+                     f"{qm.cq_written_abs % qm.cq_size})")
         log = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         found = False
         for _ in range(log & 0xFF):
             d0 = await env.csr.read(tlm.REG_ERRLOG_DATA0)
+            d1 = await env.csr.read(tlm.REG_ERRLOG_DATA1)
             d2 = await env.csr.read(tlm.REG_ERRLOG_DATA2)
             await env.csr.write(tlm.REG_ERRLOG_POP, 1)
-            if (d0 >> 12) & 7 == q and d2 & 0xFFFF == job.sq_idx:
+            rec = tlm.HceTlm.errlog_fields(d0, d1, d2)
+            if rec["queue"] == q and rec["sq_idx"] == job.sq_idx:
                 found = True
+                if rec["status"] != tlm.ST_WRITE_BUS or rec["tag"] != job.tag or \
+                        rec["addr"] != tlm.HceTlm.RECORD_WRITE_MARKER:
+                    sb.error(f"record-write error: log record {rec}; status WRITE_BUS, tag "
+                             f"0x{job.tag:08x} and address 0xFFFF expected")
         if not found:
             sb.error(f"record-write error: no error-log record for q{q} sq_idx {job.sq_idx}")
         # the job's record is lost by design: drop its expectation
@@ -118,16 +128,18 @@ class test_bus_errors(HceBaseTest):
             if st & 1:
                 halted = True
                 break
-            await ClockCycles(env.dut.aclk, 10)
+            await aclk_cycles(env.dut.aclk, 10)
         if not halted:
             sb.error(f"q{q}: HALT policy, DATA_BUS completion seen, but QREG_STATUS.halted "
                      f"never set")
         late = make_item(rng, q, "sha512", 300)
         await self.run_seqs([HceSeqJobs("halt_b", items=[late], rng=rng)])
         env.watchdog.paused = True
-        await ClockCycles(env.dut.aclk, 3000)
+        await aclk_cycles(env.dut.aclk, 3000)
         env.watchdog.paused = False
-        if late.expect is not None and (q, late.sq_idx) not in sb.live:
+        if late.expect is None:
+            sb.error(f"q{q}: the descriptor for after the halt was never submitted")
+        elif (q, late.sq_idx) not in sb.live:
             sb.error(f"q{q}: a descriptor submitted after the queue halted completed before "
                      f"the restart")
         await drv.restart_queue(q)
@@ -137,10 +149,11 @@ class test_bus_errors(HceBaseTest):
             sb.error(f"q{q}: still halted after restart (QREG_STATUS 0x{st:08x})")
 
     async def check_error_log(self):
-        """Each non-OK completion leaves one error-log record."""
+        """Each non-OK completion leaves one error-log record with its status, queue, SQ
+        index, tag and detail (the completion writer's specification)."""
         env = self.env
         sb = env.sb
-        errs = [(q, idx, st) for (q, idx, st, _) in sb.completion_log if st != tlm.ST_OK]
+        errs = list(sb.error_completions)
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         entries = st & 0xFF
         overflow = (st >> 8) & 1
@@ -149,17 +162,36 @@ class test_bus_errors(HceBaseTest):
             return
         if not overflow and entries != len(errs):
             sb.error(f"error log holds {entries} records for {len(errs)} error completions")
-        want = {(q, idx, s) for (q, idx, s) in errs}
+        unmatched = list(errs)
         for _ in range(entries):
             d0 = await env.csr.read(tlm.REG_ERRLOG_DATA0)
-            await env.csr.read(tlm.REG_ERRLOG_DATA1)
+            d1 = await env.csr.read(tlm.REG_ERRLOG_DATA1)
             d2 = await env.csr.read(tlm.REG_ERRLOG_DATA2)
             await env.csr.write(tlm.REG_ERRLOG_POP, 1)
-            key = ((d0 >> 12) & 7, d2 & 0xFFFF, d0 & 0xFF)
-            if key not in want:
-                sb.error(f"error-log record (queue {key[0]}, sq_idx {key[1]}, status "
-                         f"{tlm.STATUS_NAME.get(key[2], hex(key[2]))}) matches no error "
-                         f"completion")
+            rec = tlm.HceTlm.errlog_fields(d0, d1, d2)
+            match = None
+            for k, (exp, cpl) in enumerate(unmatched):
+                if exp.queue == rec["queue"] and exp.sq_idx == rec["sq_idx"] and \
+                        cpl.status == rec["status"] and cpl.tag == rec["tag"]:
+                    match = k
+                    break
+            if match is None:
+                sb.error(f"error-log record {rec} matches no error completion")
+                continue
+            exp, cpl = unmatched.pop(match)
+            for e in env.model.errlog_mismatch(exp, cpl, rec):
+                sb.error(f"error-log record of {exp.describe()}: {e}")
+        if not overflow:
+            for exp, cpl in unmatched:
+                sb.error(f"no error-log record for {exp.describe()} [{cpl}]")
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st & 0xFF:
+            sb.error(f"error log not empty after popping every record (0x{st:08x})")
+        if overflow:
+            await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
         raw = await env.csr.read(tlm.REG_INTR_RAW)
+        if not (raw >> tlm.INTR_ERR_BIT) & 1 or not int(env.dut.irq_err_o.value):
+            sb.error(f"error records were logged but the error interrupt is not raised "
+                     f"(INTR_RAW 0x{raw:08x}, irq_err_o {env.dut.irq_err_o.value})")
         self.logger.info("error log: %d records (overflow %d), INTR_RAW 0x%08x", entries,
                          overflow, raw)

@@ -29,7 +29,7 @@ class test_desc_invalid(HceBaseTest):
         await self.setup_queues([0, 1], sq_log2=3, cq_log2=3)
         rng = random.Random(self.SEED)
         mem.read_callbacks.append(self._check_read)
-        await self.run_seqs([HceSeqDescInvalid("inv", queue=0, rng=rng),
+        await self.run_seqs([HceSeqDescInvalid("inv", queue=0, rng=rng, cfg=self.cfg),
                              HceSeqRandom("bg", queue=1, count=8, max_len=1500, rng=rng)])
         await self.wait_done()
         n_inv = env.sb.status_count.get("DESC_INVALID", 0)

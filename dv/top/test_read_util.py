@@ -1,9 +1,11 @@
-"""test_read_util: four concurrent SHAKE256 jobs of 4 KiB with a fixed 100-cycle memory
-latency and no backpressure. Measures the fraction of aclk cycles with RVALID && RREADY
-during the data phase (first to last data-class R beat, ID class 0) and reports it (also over
-the whole window from the first data AR); fails below 75% on Datacenter-RoT. On Secure-boot
-(one core, two queues) the figure is reported only: the target is specified at
-Datacenter-RoT."""
+"""test_read_util: doorbells rung while the engine is disabled must start no read. Then four
+concurrent SHAKE256 jobs of 4 KiB with a fixed 100-cycle memory latency (AR handshake to first
+R beat, measured on the port and checked) and no backpressure. Measures the fraction of aclk
+cycles with RVALID && RREADY during the data phase (first to last data-class R beat, ID class
+0) and prints it with the target >= 75 % (also over the whole window from the first data AR).
+Rule (Makefile header, test plan): at Datacenter-RoT a miss prints MISS and fails the test; on
+Secure-boot (one core, two queues) the figure is printed as INFO, as the target is specified
+at Datacenter-RoT."""
 
 import random
 
@@ -11,7 +13,6 @@ import cocotb
 import pyuvm
 from cocotb.triggers import ClockCycles, RisingEdge
 
-import hce_tlm as tlm
 from hce_base_test import HceBaseTest
 from hce_job_item import HceJobItem
 
@@ -32,9 +33,19 @@ class test_read_util(HceBaseTest):
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and \
                     (int(dut.m_axi_arid.value) >> 4) == 0 and self.first_ar is None:
                 self.first_ar = now()
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
+                self.ar_open.setdefault(int(dut.m_axi_arid.value), []).append(now())
             if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
                 c = now()
-                self.beats.append((c, int(dut.m_axi_rid.value) >> 4))
+                rid = int(dut.m_axi_rid.value)
+                self.beats.append((c, rid >> 4))
+                if rid not in self.r_open and self.ar_open.get(rid):
+                    ar = self.ar_open[rid].pop(0)
+                    self.rd_lat.append(c - ar)
+                    self.rd_lat_at.append((ar, c - ar))
+                    self.r_open.add(rid)
+                if int(dut.m_axi_rlast.value):
+                    self.r_open.discard(rid)
 
     async def body(self):
         env = self.env
@@ -48,6 +59,7 @@ class test_read_util(HceBaseTest):
         for q in sorted(set(queues)):
             await drv.setup_queue(q, sq_log2=2, cq_log2=2, irq_mode=False)
         rng = random.Random(self.SEED)
+        reads_before = mem.rd_bursts
         for i, q in enumerate(queues):
             it = HceJobItem(f"shake{i}")
             it.queue = q
@@ -55,9 +67,17 @@ class test_read_util(HceBaseTest):
             it.msg = rng.randbytes(4096)
             it.irq = False
             await drv.submit(it)
-        await ClockCycles(env.dut.aclk, 100)  # doorbells written
+        await ClockCycles(env.dut.aclk, 200)  # doorbells written
+        # queues fetch and launch only while the engine is enabled
+        if mem.rd_bursts != reads_before:
+            env.sb.error(f"{mem.rd_bursts - reads_before} read bursts issued while the engine "
+                         f"was disabled")
         self.beats = []
         self.first_ar = None
+        self.ar_open = {}
+        self.r_open = set()
+        self.rd_lat = []
+        self.rd_lat_at = []
         mon = cocotb.start_soon(self._r_monitor())
         await drv.enable_engine(True)
         await self.wait_done()
@@ -71,11 +91,24 @@ class test_read_util(HceBaseTest):
         util = len(self.beats_in(first, last)) / window
         whole = len(self.beats_in(self.first_ar, last)) / (last - self.first_ar + 1)
         ok = util >= LIMIT
-        self.record_perf(f"read_util_data_phase={util:.3f} window_cycles={window} "
-                         f"data_beats={len(data)} from_first_AR={whole:.3f} limit={LIMIT} "
-                         f"{'PASS' if ok else ('FAIL' if not self.small else 'REPORT-ONLY')}")
+        verdict = "PASS" if ok else "MISS"
+        if self.small:
+            verdict = f"INFO ({verdict} against the Datacenter-RoT target)"
+        self.record_perf(f"read_util_data_phase={util:.3f} target>={LIMIT} {verdict} "
+                         f"window_cycles={window} data_beats={len(data)} "
+                         f"from_first_AR={whole:.3f}")
+        # The memory answers each burst 100 cycles after its AR unless the R channel is still
+        # busy with earlier bursts then: the shortest latency must be 100, and every longer
+        # one must have found R busy in the cycle it fell due.
+        busy = {c for c, _ in self.beats}
+        late = [(ar, lat) for ar, lat in self.rd_lat_at
+                if lat != 100 and not {ar + 100, ar + 101} & busy]
+        if not self.rd_lat or min(self.rd_lat) != 100 or late:
+            env.sb.error(f"memory read latency is not 100 cycles: shortest "
+                         f"{min(self.rd_lat) if self.rd_lat else None}, longer with R idle "
+                         f"{late[:5]}")
         if not ok and not self.small:
-            env.sb.error(f"read utilization {util:.3f} < {LIMIT} during the data phase")
+            env.sb.error(f"read utilization {util:.3f} < {LIMIT} during the data phase: MISS")
 
     def beats_in(self, lo, hi):
         return [c for c, _ in self.beats if lo <= c <= hi]

@@ -8,10 +8,10 @@ bus side, as the SoC interconnect would be."""
 import random
 
 import pyuvm
-from cocotb.triggers import ClockCycles
 
 from hce_base_test import HceBaseTest
 from hce_seq_random import HceSeqRandom
+from hce_timing import aclk_cycles
 
 
 @pyuvm.test()
@@ -29,6 +29,12 @@ class test_reset_under_traffic(HceBaseTest):
                 for q in range(nq)]
         await self.run_seqs(seqs)
 
+    def drop_jobs(self):
+        """At the reset's assertion: jobs in flight get no completion, and any later write
+        into their rings or buffers is a stray write."""
+        self.env.sb.drop_all()
+        self.env.driver.forget_queues()
+
     async def body(self):
         env = self.env
         rng = random.Random(self.SEED)
@@ -38,7 +44,7 @@ class test_reset_under_traffic(HceBaseTest):
         count = 3 if self.small else 6
         for domains in (("e",), ("a",), ("a", "e")):
             await self.traffic(rng, count, 4000, 3)
-            await ClockCycles(env.dut.aclk, rng.randint(300, 1500))
+            await aclk_cycles(env.dut.aclk, rng.randint(300, 1500))
             in_flight = env.sb.outstanding()
             self.logger.info("reset %s with %d jobs outstanding", "+".join(domains), in_flight)
             if in_flight == 0:
@@ -47,12 +53,10 @@ class test_reset_under_traffic(HceBaseTest):
             for _ in range(100):
                 if env.csr.master.idle():
                     break
-                await ClockCycles(env.dut.aclk, 4)
+                await aclk_cycles(env.dut.aclk, 4)
             env.watchdog.paused = True
-            await env.reset(domains, cycles=rng.randint(5, 40))
-            env.sb.drop_all()
-            env.driver.record_write_cycle.clear()
-            await ClockCycles(env.dut.aclk, 200)
+            await env.reset(domains, cycles=rng.randint(5, 40), on_assert=self.drop_jobs)
+            await aclk_cycles(env.dut.aclk, 200)
             for e in await env.check_idle_after_reset():
                 env.sb.error(f"after reset {'+'.join(domains)}: {e}")
             await env.init_after_reset()
