@@ -4,8 +4,10 @@ AXI4 manager port
 The engine has one AXI4 manager port (``m_axi_*``), driven by ``hce_axi_mux``. Data width
 AXI_DATA_W (64 or 128), 48-bit addresses, 6-bit IDs. Every burst is INCR with full-width beats
 (AxSIZE = log2(AXI_DATA_W / 8)), beat-aligned, at most 16 beats and never across a 4 KiB
-boundary. AxCACHE = 0011, AxPROT = 000, AxLOCK = 0, AxQOS = 0. Every channel passes a register
-in the mux (one cycle each way).
+boundary. AxCACHE = 0011, AxPROT = 000, AxLOCK = 0, AxQOS = 0. AR, AW and W leave the engine
+from registers in the mux (one cycle). R and B are routed to the clients by ID class without a
+register (each client registers what it takes), and RREADY / BREADY follow the client the
+response ID addresses; in this build RREADY is constant high.
 
 ID map
 ------
@@ -47,17 +49,23 @@ Ordering rules as implemented
   among the write DMA, the completion writer and the spill writes. A granted request is held in
   the mux register until the port takes it.
 * W: the index of each granted AW client enters a W-order FIFO (8 entries; AW waits when it is
-  full). W beats are taken only from the client at its head until WLAST, so the W beats of one
-  burst are never interleaved with another burst's and follow AW order. A client offers W beats
-  only for bursts whose AW it has issued, and every client has the whole burst buffered before it
-  issues AW, so W never waits on a client's data. W may reach the port in the same cycle as its
-  AW, or before it when AWREADY is low.
+  full). W beats are taken only from the client at its head until WLAST or, while the FIFO is
+  empty, from the client granted AW in the same cycle (a one-beat burst that completes in its
+  grant cycle does not enter the FIFO). The W beats of one burst are therefore never
+  interleaved with another burst's and follow AW order, and a burst's first beat enters the W
+  register together with its AW. Every client has the whole burst buffered before it issues AW,
+  so W never waits on a client's data. W reaches the port in the same cycle as its AW, or
+  before it when AWREADY is low.
 * R: beats of different IDs may interleave and come in any order across IDs; beats of one ID
-  must follow AR order (AXI4). The mux routes each beat by its class. The read DMA always
-  accepts (every burst owns its reorder-buffer slot and lands in place); the queue manager and
-  spill clients may stall R, which stalls the whole R channel.
-* B: routed by class. The write DMA always accepts; the completion writer stalls B only while an
-  error-log record is due and its register is full.
+  must follow AR order (AXI4). The mux routes each beat by its class, with no register that a
+  stalled client could block. Every read client reserves room for a burst before it issues the
+  AR and accepts every beat: the read DMA (each burst owns its reorder-buffer slot and lands in
+  place) and the queue manager (each descriptor beat has its prefetch slot); a spill client must
+  do the same. A descriptor beat therefore never holds up data beats behind it. The port
+  checker asserts RREADY whenever RVALID is high.
+* B: routed by class without a register. The write DMA always accepts; the completion writer
+  holds B only while an error-log record is due and its register is full (then BREADY is low
+  for that response).
 * Data before completion: a completion record is issued only after the BRESP of every data burst
   of its job (the write DMA counts them per job), and a queue's CQ tail moves only on the
   record's own OKAY BRESP.
@@ -72,5 +80,6 @@ Port checker
 payload held until ready on AR, AW, W (manager) and R, B (subordinate); burst shape (INCR, full
 width, beat-aligned, AxLEN <= 15, inside 4 KiB); W beat count and WLAST per AW, in AW order,
 with W allowed ahead of AW; outstanding reads and writes per class within the bounds above;
+RREADY high whenever RVALID is (parameter ``R_ALWAYS_READY``, set by the bind);
 R and B only for outstanding IDs, B only after the burst's last W beat, R beats per ID in AR
 order with RLAST on the right beat.

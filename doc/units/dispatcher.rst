@@ -99,8 +99,19 @@ SHA-224/256 jobs on one core.
 
 The issue register offers the job to one cluster (``job_valid_o`` one-hot, shared
 ``job_o``) and holds it until that cluster takes it. One job is issued per cycle at most.
-Latency: a job leaving the job FIFO is offered to a core two eclk cycles later (window write,
-selection into the issue register).
+
+Bypass: a job leaving the job FIFO that would be eligible at once (no older entry of its queue
+waits, no older entry on its context is in the window), while no entry in the window is
+eligible, a core is free and the issue register is free or being taken, goes straight into the
+issue register; its entry is allocated in the same cycle in state ISSUE, with the same relation
+rows as any other entry. Oldest-first order is kept, since nothing older could start in that
+cycle. The eligibility of the entering job is a compare of its queue and context against the
+window's entries (the same compare that writes its relation rows), in parallel with the
+window's own selection.
+
+Latency: a job that takes the bypass is offered to its core one eclk cycle after it leaves the
+job FIFO (in the cycle after the FIFO handshake); any other job after its window write and
+selection, two eclk cycles or more.
 
 An entry ends when its job's STATUS word passes the output arbiter (``done_valid_i``,
 ``done_job_id_i``, one cycle after the word is taken): the entry becomes FREE and the lane
@@ -233,5 +244,3 @@ Not in this release
   detail; the dispatcher passes its status on).
 * State-bank parity injection (``par_inj_i`` of the clusters is tied off: no injection path
   crosses to the engine domain).
-* A bypass that issues a job in the cycle it enters the window when nothing older is
-  eligible; it would save one eclk cycle of the two the dispatcher adds to a job's latency.

@@ -31,8 +31,8 @@ Data path
 
 ::
 
-   cmd --> [skid] --> end = addr+len-1 --> stream FIFOs (4) --> splitters --> RR issue --> [AR]
-                                                                   | slot, burst entry
+   cmd --> [skid] --> end = addr+len-1 --> stream FIFOs (4) --> splitters --> RR issue --> AR
+                       (bypassed when empty) ----------------^        | slot, burst entry
    R --> [reg] --> buffer write {slot, beat}            per-stream slot-order FIFOs
                      |                                             |
                  SECDED RAM (NUM_SLOTS*16 x (AXI_DATA_W+1))  <-- RR release select
@@ -49,8 +49,13 @@ Commands and bursts
   bytes at 128 bits, 128 bytes at 64 bits) or at the command end. A burst therefore never has
   more than 16 beats and never crosses 4 KiB; all bursts of a long command except the first and
   the last are full. ARADDR is the burst's first byte rounded down to the beat.
-* Issue: round robin among streams that have a burst and may take a slot, when a slot is free,
-  fewer than RD_OUTSTANDING bursts are outstanding and the AR register has room. A stream with
+* A command for a stream whose FIFO is empty and whose splitter can load goes straight into the
+  splitter (the FIFO is bypassed), so its first burst is offered in the next cycle.
+* Issue: round robin among streams that have a burst and may take a slot, when a slot is free
+  and fewer than RD_OUTSTANDING bursts are outstanding. The AR request goes to the port mux
+  without a register (the mux registers AR at the port); while it waits for the mux, its stream
+  and slot are frozen, so the request stays stable (the stream's request cannot fall while
+  nothing issues, and only an issue takes a slot). A stream with
   fewer than SHARE slots may take any free slot; a stream with more may take one only while more
   than SHARE slots are free; no stream holds more than STREAM_CAP. The slot is the lowest free
   one (priority encoder on flops). Each issued burst enters its stream's slot-order FIFO with its
@@ -66,7 +71,8 @@ commands a cluster lane issues per job.
 R path and reorder buffer
 -------------------------
 
-``r_ready_o`` is always high: every burst owns its slot. The R beat is registered, then written
+``r_ready_o`` is always high: every burst owns its slot. The R beat comes from the port without
+a register in the mux; it is registered here, then written
 at ``{slot, beat count of the slot}`` with the bus-error bit (RRESP[1]) stored beside the data,
 so the SECDED word is AXI_DATA_W + 1 bits. Beats of different IDs may interleave; each slot has
 its own beat counter. RLAST marks the slot complete and ends its outstanding count. A single-bit
@@ -76,8 +82,11 @@ error is corrected on read and reported on ``evt_o.corr``; a double-bit error se
 Release and realignment
 -----------------------
 
-A stream's head slot is released only after its RLAST, beat by beat. Stage 0 picks one stream
-per cycle (round robin among streams whose head slot is complete and whose output buffer has a
+A stream's head slot is released beat by beat as its beats arrive, without waiting for RLAST:
+beats of one burst (one ID) arrive in order, so raw beat b of the head slot is in the buffer
+once the slot is complete or more than b of its beats have been written (the slot's write beat
+counter; a write is visible to a read in the next cycle). Stage 0 picks one stream per cycle
+(round robin among streams whose next raw beat is written and whose output buffer has a
 credit) and reads the raw beat; stage 1 is the RAM; stage 2 has the registered, corrected data.
 With ``off = addr mod BB``, output beat i of a command is bytes off..BB-1 of raw beat i followed
 by bytes 0..off-1 of raw beat i+1. The stream's previous raw beat is kept in a carry register,
@@ -86,7 +95,8 @@ whose last raw beat holds more than off bytes needs one output beat after its la
 the flush beat, which uses a pipeline cycle without a RAM read. ``nbytes`` is BB on every beat
 but the command's last, which has ``((len - 1) mod BB) + 1``; ``last`` is set on that beat.
 Bytes at and above ``nbytes`` are undefined. The shifter writes straight into the stream's
-output buffer, which is its register. Credits (4 per stream) cover the 4-cycle round trip from
+output buffer, which is its register; with the buffer empty the beat is also offered to the
+read-data FIFO in that cycle (bypass) and stored only if not taken. Credits (4 per stream) cover the 4-cycle round trip from
 selection to the credit returning, so one stream alone can also release one beat per cycle.
 
 Poison: an output beat is poisoned when it holds bytes of a raw beat that carried a bus error or
@@ -99,15 +109,20 @@ least two cycles later, after a new AR.
 Latency and throughput
 ----------------------
 
-Command accepted to ARVALID: 4 cycles (command register, stream FIFO, splitter, AR register).
-RLAST of a head slot (accepted in cycle 0) to its first output beat valid: cycle 5 (R register
-and buffer write, selection, RAM, decode and shift into the output buffer). One R beat and one
-output beat per cycle in total.
+Command accepted in cycle 0 to the AR request at the mux in cycle 2 (command register, then the
+splitter loaded through its FIFO bypass; the mux adds its port register). An R beat of a
+stream's head slot taken at the port in cycle 0 gives its output beat valid in cycle 4 (R
+register and buffer write, selection, RAM, decode and shift; an empty output buffer passes the
+beat on in the cycle it is written and stores it only if the read-data FIFO does not take it);
+a burst's first output beat thus follows its first R beat, not its RLAST. One R beat and one output beat
+per cycle in total.
 
-Timing: every stage starts from flops. The longest aclk paths are the release selection (slot
-complete lookup, round-robin grant, selected-head mux, RAM address) and the stage-2 path
-(carry-register mux by stream, 16-position byte shifter into the output buffers); both are a few
-multiplexer levels. The only adders are pointer adds (last byte address, 40-bit block increment,
+Timing: every stage starts from flops, except the AR request, which the mux registers. The
+longest aclk paths are the release selection (slot complete and slot write-count lookups, a
+4-bit compare, round-robin grant, selected-head mux, RAM address), the issue path (stream
+requests, round-robin grant, burst mux, the mux's client arbiter into its AR register) and the
+stage-2 path (carry-register mux by stream, 16-position byte shifter into the output buffers);
+each is a few multiplexer levels. The only adders are pointer adds (last byte address, 40-bit block increment,
 4-bit beat counts). No timing run was made on this unit yet.
 
 Verification

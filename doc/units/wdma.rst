@@ -20,7 +20,8 @@ Per job: queue, SQ index, tag, interrupt flag, the next destination byte (initia
 write-error flag, and the STATUS word once it arrives. ``out_len`` is not used: the write DMA
 writes the bytes the engine sends.
 
-Gather. The output words come from the output FIFO through a register. A DATA word (nbytes
+Gather. The output words come straight from the output FIFO's head (its storage is the
+register; the FIFO's read side is flops and a read multiplexer). A DATA word (nbytes
 valid bytes from byte 0; the other bytes are cleared) is shifted to its destination byte lane
 ``dst mod BB`` and merged into a beat accumulator; a complete beat is written into the W FIFO
 (16 beats) with its strobes. A write burst holds consecutive beats of one job inside one
@@ -37,19 +38,27 @@ beat; a word of another job while a burst is open waits one cycle. AW is thus is
 all of the burst's W beats are buffered, so W never waits for data that is behind another job's
 words in the output FIFO.
 
-AW, W, B. A closed burst takes the lowest free write slot (AWID = {class 0, slot}) when it enters
-the AW register, so the AW payload is stable while it waits; at most WR_OUTSTANDING bursts are
-issued and not yet answered. W beats are offered only for bursts whose AW was issued, in AW
-order, with WLAST from the burst length. ``b_ready_o`` is always high; a BRESP frees its slot,
-decrements its job's count and, for SLVERR/DECERR, sets the job's write-error flag.
+AW, W, B. The head of the closed-burst FIFO is the AW request (no further register; the port
+mux registers AW). It takes the lowest free write slot (AWID = {class 0, slot}); while the
+request waits for the mux the slot is frozen, so the AW payload is stable (only an issue takes
+a slot, so the frozen slot stays free). At most WR_OUTSTANDING bursts are issued and not yet
+answered. W beats leave in burst order with WLAST from the burst length: the head beat belongs
+to the oldest issued burst whose beats are not all sent (a FIFO of issued lengths) or, when
+there is none, to the closed burst at the AW request; the mux takes W beats only from a client
+whose AW it has granted, so a burst's first beat leaves together with its AW. ``b_ready_o`` is
+always high; a BRESP frees its slot, decrements its job's count and, for SLVERR/DECERR, sets
+the job's write-error flag.
 
-Job completion. A job whose STATUS word has arrived and whose count is zero is ready; one ready
-job per cycle (round robin) goes to the completion writer with its queue, SQ index, tag,
+Job completion. A job whose STATUS word has arrived and whose count is zero, or is one with
+that burst's BRESP arriving in this cycle, is ready; one ready job per cycle (round robin) goes
+through the completion register to the completion writer with its queue, SQ index, tag,
 interrupt flag, byte count, detail and status (WRITE_BUS if any data BRESP failed, replacing
 the engine's status). The STATUS word itself never stalls the word stream.
 
-Latency: word accepted to its beat in the W FIFO 2 cycles; burst closed to AWVALID at the mux
-client 2 cycles; last data BRESP (or STATUS) to the job completion 2 cycles.
+Latency: a word that completes a beat is in the W FIFO one cycle after the output FIFO hands it
+over; burst closed to AWVALID at the mux client one cycle, its first W beat with it; last data
+BRESP (taken in cycle 0, straight from the port) to the job completion valid in cycle 1 (a
+STATUS word after the last BRESP: cycle 2).
 
 Completion writer
 -----------------
@@ -71,7 +80,8 @@ On the record's BRESP (one cycle later, as single-cycle pulses):
 BRESP              Effect
 =================  ==========================================================================
 OKAY / EXOKAY      cq_tail advances (wrap, phase flip); ``cq_irq_o[q]`` if the job asked for
-                   an interrupt (direct completions carry no interrupt flag and raise none);
+                   an interrupt, and always for a direct completion (its descriptor's flag may
+                   be unreadable);
                    ``cw_cpl_done``; ``cw_job_free`` for a job; for a non-OK status ``cw_err``
                    and an error record (status, queue, SQ index, tag, RAM from the status:
                    DATA_ECC read buffer, DESC_ECC descriptor buffer, CTX_ECC context store,
@@ -82,7 +92,24 @@ SLVERR / DECERR    cq_tail unchanged; ``cw_halt``; ``cw_cpl_done``; ``cw_job_fre
                    marker)
 =================  ==========================================================================
 
-``b_ready_o`` is low only while an error record is due and the error-record register is full.
+``b_ready_o`` is low only while an error record is due and the error-record register is full
+(the port mux passes it to BREADY for class-1 responses).
+
+Pipeline: the completion chosen by the source arbiter is the AW request itself (the port mux
+registers AW); its record address ``cq_base + tail * 16`` is kept per queue in a register (a
+48-bit pointer add from flops, recomputed while the queue has no record in flight; in the cycle
+after the tail moves the queue waits for the new address). While the request waits for the mux
+its source stays chosen. The record's first W beat is offered with its AW while no older record
+waits for its beats, and the mux takes it together with the AW; a record whose AW is taken
+enters a two-entry W FIFO unless its only beat left in that cycle. A job completion offered in
+cycle 0 thus has its AW and first W beat at the port in cycle 1.
+
+Not in this release: more than one record in flight per queue. The record address of a second
+record would need an issue pointer ahead of the CQ tail (BRESPs of one AWID return in order, so
+the tail can still move per BRESP); a failed record write with later records of the same queue
+already in flight then needs a defined recovery (rewind of the issue pointer on restart). The
+unit test's model places every record at the CQ tail of its BRESP time, so it checks the
+one-record rule as part of the record address.
 
 Verification
 ------------

@@ -6,7 +6,8 @@
 //            outstanding bursts per ID class stay within the configured bounds. Subordinate
 //            side (checked so that a faulty memory model is noticed): R and B hold valid and
 //            payload, come only for outstanding IDs, B only after the burst's last W beat, and
-//            R beats of one ID return in AR order with RLAST on the burst's last beat.
+//            R beats of one ID return in AR order with RLAST on the burst's last beat. With
+//            R_ALWAYS_READY, RREADY is high whenever RVALID is (no read client stalls R).
 // Latency  : none (assertions only).
 // Handshake: observes the port; drives nothing.
 module hce_axi4_mgr_chk #(
@@ -19,6 +20,7 @@ module hce_axi4_mgr_chk #(
     parameter int unsigned WR_DATA_MAX = 8,  // write DMA: WR_OUTSTANDING
     parameter int unsigned WR_CPL_MAX = 8,  // one record per queue
     parameter int unsigned WR_SPILL_MAX = 4,  // one per core
+    parameter bit R_ALWAYS_READY = 1'b0,  // every read client accepts every beat (top level)
     localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8
 ) (
     input logic                  clk_i,      // aclk
@@ -107,6 +109,12 @@ module hce_axi4_mgr_chk #(
       {bid_i, bresp_i}
   ))
   else $error("hce_axi4_mgr_chk: B changed before BREADY (subordinate)");
+
+  if (R_ALWAYS_READY) begin : gen_r_always_ready
+    a_r_always_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_i |-> rready_i)
+    else $error("hce_axi4_mgr_chk: RREADY low while RVALID (a read client stalled R)");
+  end
 
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -1,26 +1,28 @@
 // hce_top_bind: protocol checkers bound into the Abacus-HCE top level.
-// Function : the AXI4 manager checker on m_axi_* and the AXI4-Lite checker on s_axil_* (both in
-//            the aclk domain, on the synchronized aclk reset), the valid/ready checker on the
-//            key sideband port, and the valid/ready checker on both sides of every scalar
-//            clock-domain crossing at the ports of hce_cdc (engine commands, read commands,
-//            output words, CSR requests and responses, RAS events), on the queue manager's job
-//            and engine-abort channels into the engine command mux, and on the dispatcher's
-//            status-word channel. The per-stream read-data FIFOs are checked on both sides by
-//            the module-wide binds into hce_async_fifo (hce_common_bind), as is every FIFO of
-//            hce_cdc a second time.
+// Function : the AXI4 manager checker on m_axi_* (with RREADY required whenever RVALID: every
+//            read client of the build accepts every beat) and the AXI4-Lite checker on
+//            s_axil_* (both in the aclk domain, on the synchronized aclk reset), the
+//            valid/ready checker on the key sideband port, and the valid/ready checker on both
+//            sides of every scalar clock-domain crossing at the ports of hce_cdc (engine
+//            commands, read commands, output words, CSR requests and responses, RAS events), on
+//            the queue manager's job and engine-abort channels into the engine command mux, and
+//            on the dispatcher's status-word channel. The per-stream read-data FIFOs are
+//            checked on both sides by the module-wide binds into hce_async_fifo
+//            (hce_common_bind), as is every FIFO of hce_cdc a second time.
 // Latency  : none (assertions only).
 // Handshake: observes only. Compile with the design and assert.f.
 
 bind hce_top hce_axi4_mgr_chk #(
-    .AXI_DATA_W  (AXI_DATA_W),
-    .ADDR_W      (hce_pkg::ADDR_W),
-    .ID_W        (hce_pkg::AXI_ID_W),
-    .RD_DATA_MAX (RD_OUTSTANDING),
-    .RD_DESC_MAX (PREFETCH_PER_QUEUE * NUM_QUEUES),
-    .RD_SPILL_MAX(NUM_CORES),
-    .WR_DATA_MAX (WR_OUTSTANDING),
-    .WR_CPL_MAX  (NUM_QUEUES),
-    .WR_SPILL_MAX(NUM_CORES)
+    .AXI_DATA_W    (AXI_DATA_W),
+    .ADDR_W        (hce_pkg::ADDR_W),
+    .ID_W          (hce_pkg::AXI_ID_W),
+    .RD_DATA_MAX   (RD_OUTSTANDING),
+    .RD_DESC_MAX   (PREFETCH_PER_QUEUE * NUM_QUEUES),
+    .RD_SPILL_MAX  (NUM_CORES),
+    .WR_DATA_MAX   (WR_OUTSTANDING),
+    .WR_CPL_MAX    (NUM_QUEUES),
+    .WR_SPILL_MAX  (NUM_CORES),
+    .R_ALWAYS_READY(1'b1)
 ) u_m_axi_chk (
     .clk_i    (aclk),
     .rst_ni   (arst_n),

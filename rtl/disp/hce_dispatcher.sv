@@ -8,8 +8,9 @@
 //            command ends the waiting jobs of the masked queues with an ST_ABORTED status word
 //            sent by the dispatcher and pulses the cluster's abort_i for the running ones. An
 //            entry is freed when its job's STATUS word leaves the output arbiter.
-// Latency  : a job is offered to a core two cycles after it leaves the job FIFO (window
-//            write, then selection into the issue register).
+// Latency  : a job that can start at once (nothing in the window eligible, a core free) is
+//            offered to the core in the cycle after it leaves the job FIFO (bypass into the
+//            issue register); otherwise after its window write and selection, from two cycles.
 // Handshake: cmd_*, job_* (one valid per core, shared payload) and sts_* are valid/ready;
 //            done_* is a pulse per STATUS word; abort_o is a one-cycle pulse per lane.
 // The job table lives in flops (at most 16 entries); the ordering relations between entries
@@ -257,22 +258,41 @@ module hce_dispatcher
   logic                         iss_accept;
   logic                         iss_load;
 
-  assign iss_accept = iss_valid_q && job_ready_i[iss_core_q];
-  assign iss_load   = (|ent_oldest) && (|core_free) && (!iss_valid_q || iss_accept);
+  logic                         iss_free;
+  logic                         new_eligible;
+  logic                         iss_bypass;
+  logic                         iss_fill;
+  hce_core_job_t                byp_job;
+
+  assign iss_accept   = iss_valid_q && job_ready_i[iss_core_q];
+  assign iss_free     = !iss_valid_q || iss_accept;
+  assign iss_load     = (|ent_oldest) && (|core_free) && iss_free;
+
+  // Bypass: an entering job that would be eligible at once, while no entry in the window is
+  // eligible, goes straight into the issue register (the oldest-first order is kept: nothing
+  // older can start). Its entry is allocated in the same cycle, in state ISSUE.
+  assign new_eligible = !(|(new_same_queue & ent_waiting)) && !(|new_same_ctx);
+  assign iss_bypass   = alloc && new_eligible && !(|ent_eligible) && (|core_free) && iss_free;
+  assign iss_fill     = iss_load || iss_bypass;
+
+  always_comb begin
+    byp_job      = alloc_job;
+    byp_job.lane = '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
-    end else if (iss_load || iss_accept) begin
-      iss_valid_q <= iss_load;
+    end else if (iss_fill || iss_accept) begin
+      iss_valid_q <= iss_fill;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (iss_load) begin
+    if (iss_fill) begin
       iss_core_q <= core_sel;
-      iss_idx_q  <= sel_idx;
-      iss_job_q  <= sel_job;
+      iss_idx_q  <= iss_bypass ? alloc_idx : sel_idx;
+      iss_job_q  <= iss_bypass ? byp_job : sel_job;
     end
   end
 
@@ -346,7 +366,11 @@ module hce_dispatcher
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       ent_state_d[i] = ent_state_q[i];
       unique case (ent_state_q[i])
-        ENT_FREE: if (alloc && (alloc_idx == WinIdxW'(i))) ent_state_d[i] = ENT_WAIT;
+        ENT_FREE: begin
+          if (alloc && (alloc_idx == WinIdxW'(i))) begin
+            ent_state_d[i] = iss_bypass ? ENT_ISSUE : ENT_WAIT;
+          end
+        end
         ENT_WAIT: begin
           if (ent_issue_now[i]) ent_state_d[i] = ENT_ISSUE;
           else if (abort_hit[i]) ent_state_d[i] = ENT_ABORT;
@@ -402,9 +426,9 @@ module hce_dispatcher
         ent_ctx_user_q[i] <= alloc_ctx_user;
         ent_queue_q[i]    <= cmd_i.job.queue;
       end
-      if (ent_issue_now[i]) begin
+      if (ent_issue_now[i] || (iss_bypass && (alloc_idx == WinIdxW'(i)))) begin
         ent_core_q[i] <= core_sel;
-        ent_lane_q[i] <= sel_job.lane;
+        ent_lane_q[i] <= '0;
       end
     end
   end
@@ -423,7 +447,7 @@ module hce_dispatcher
       end
     end
     // The chosen core is free, so it is never the core of the job that ends in this cycle.
-    if (iss_load) lane_assigned_d[core_sel][sel_job.lane] = 1'b1;
+    if (iss_fill) lane_assigned_d[core_sel][0] = 1'b1;
   end
 
   always_comb begin

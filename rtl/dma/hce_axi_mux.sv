@@ -3,12 +3,14 @@
 // Function : AR: round robin among the data (read DMA), descriptor (queue manager) and spill
 //            read clients. AW: round robin among the data (write DMA), completion-record and
 //            spill write clients; the granted client's index enters a W-order FIFO, and W beats
-//            are taken only from the client at its head until WLAST, so the W beats of one burst
-//            are never interleaved with another's and follow AW order. R and B are routed by
-//            ID class (ID bits 5:4); a response of the reserved class is accepted and dropped.
-//            Clients give the full ID (class and index); the mux adds ARBURST/AWBURST INCR,
-//            cache 4'b0011, prot, lock and QoS zero. Every channel is registered both ways.
-// Latency  : 1 cycle on each of AR, AW, W, R and B.
+//            are taken only from the client at its head (or, with the FIFO empty, the client
+//            granted in the same cycle) until WLAST, so the W beats of one burst are never
+//            interleaved with another's and follow AW order. R and B are routed by ID class
+//            (ID bits 5:4) without a register, RREADY / BREADY from the addressed client; a
+//            response of the reserved class is accepted and dropped. Clients give the full ID;
+//            the mux adds ARBURST/AWBURST INCR, cache 4'b0011, prot, lock and QoS zero.
+// Latency  : 1 cycle on AR, AW and W (port registers); R and B combinational to the clients,
+//            which register them. A burst's first W beat can leave with its AW.
 // Handshake: AXI valid/ready on every channel; a client's ready is high only when it is
 //            granted (AR/AW), at the W-order head (W), or addressed by the response ID (R/B).
 module hce_axi_mux
@@ -157,11 +159,6 @@ module hce_axi_mux
   end
 
   typedef struct packed {
-    hce_axi_r_t            r;
-    logic [AXI_DATA_W-1:0] data;
-  } r_beat_t;
-
-  typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [BEAT_BYTES-1:0] strb;
     logic                  last;
@@ -228,58 +225,45 @@ module hce_axi_mux
   assign m_axi_arqos_o   = 4'b0000;
 
   // ---------------------------------------------------------------------------------------------
-  // R: registered, routed by ID class
+  // R: routed by ID class without a register. Every read client reserves room for a burst's
+  // beats before it issues the AR (reorder-buffer slot, prefetch slot), so its ready is high and
+  // the port's RREADY follows the addressed client. Each client registers the beat itself.
   // ---------------------------------------------------------------------------------------------
-  r_beat_t r_in;
-  r_beat_t r_out;
-  logic    r_out_valid;
-  logic    r_out_ready;
+  hce_id_class_e r_class;
 
-  assign r_in.r.id   = m_axi_rid_i;
-  assign r_in.r.resp = m_axi_rresp_i;
-  assign r_in.r.last = m_axi_rlast_i;
-  assign r_in.data   = m_axi_rdata_i;
-
-  hce_skid_buf #(
-      .WIDTH($bits(r_beat_t))
-  ) u_r_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_rvalid_i),
-      .in_ready_o (m_axi_rready_o),
-      .in_data_i  (r_in),
-      .out_valid_o(r_out_valid),
-      .out_ready_i(r_out_ready),
-      .out_data_o (r_out)
-  );
+  assign r_class = hce_id_class_e'(m_axi_rid_i[AXI_ID_W-1-:2]);
 
   always_comb begin
     data_r_valid_o  = 1'b0;
     desc_r_valid_o  = 1'b0;
     spill_r_valid_o = 1'b0;
-    case (hce_id_class_e'(r_out.r.id[AXI_ID_W-1-:2]))
+    case (r_class)
       IDC_DATA: begin
-        data_r_valid_o = r_out_valid;
-        r_out_ready    = data_r_ready_i;
+        data_r_valid_o = m_axi_rvalid_i;
+        m_axi_rready_o = data_r_ready_i;
       end
       IDC_DESC: begin
-        desc_r_valid_o = r_out_valid;
-        r_out_ready    = desc_r_ready_i;
+        desc_r_valid_o = m_axi_rvalid_i;
+        m_axi_rready_o = desc_r_ready_i;
       end
       IDC_SPILL: begin
-        spill_r_valid_o = r_out_valid;
-        r_out_ready     = spill_r_ready_i;
+        spill_r_valid_o = m_axi_rvalid_i;
+        m_axi_rready_o  = spill_r_ready_i;
       end
-      default: r_out_ready = 1'b1;
+      default: m_axi_rready_o = 1'b1;
     endcase
   end
 
-  assign data_r_o       = r_out.r;
-  assign desc_r_o       = r_out.r;
-  assign spill_r_o      = r_out.r;
-  assign data_r_data_o  = r_out.data;
-  assign desc_r_data_o  = r_out.data;
-  assign spill_r_data_o = r_out.data;
+  always_comb begin
+    data_r_o.id   = m_axi_rid_i;
+    data_r_o.resp = m_axi_rresp_i;
+    data_r_o.last = m_axi_rlast_i;
+  end
+  assign desc_r_o       = data_r_o;
+  assign spill_r_o      = data_r_o;
+  assign data_r_data_o  = m_axi_rdata_i;
+  assign desc_r_data_o  = m_axi_rdata_i;
+  assign spill_r_data_o = m_axi_rdata_i;
 
   // ---------------------------------------------------------------------------------------------
   // AW and the W-order FIFO
@@ -344,6 +328,10 @@ module hce_axi_mux
 
   logic                   order_valid;
   logic    [CLIENT_W-1:0] order_head;
+  logic                   order_push;
+  logic                   order_pop;
+  logic                   w_head_valid;
+  logic    [CLIENT_W-1:0] w_head;
   logic                   w_skid_ready;
   logic                   w_sel_valid;
   w_beat_t                w_sel;
@@ -356,17 +344,25 @@ module hce_axi_mux
   ) u_order_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (aw_go),
+      .in_valid_i (order_push),
       .in_ready_o (order_ready),
       .in_data_i  (aw_idx),
       .out_valid_o(order_valid),
-      .out_ready_i(w_take && w_sel.last),
+      .out_ready_i(order_pop),
       .out_data_o (order_head),
       .count_o    ()
   );
 
+  // The W head is the oldest granted AW without its WLAST; with the order FIFO empty it is the
+  // client granted in this cycle, so a burst's first beat enters the W register together with
+  // its AW. A one-beat burst that completes in its grant cycle never enters the FIFO.
+  assign w_head_valid = order_valid || aw_go;
+  assign w_head       = order_valid ? order_head : aw_idx;
+  assign order_pop    = order_valid && w_take && w_sel.last;
+  assign order_push   = aw_go && !(!order_valid && w_take && w_sel.last);
+
   always_comb begin
-    case (order_head)
+    case (w_head)
       2'd1: begin
         w_sel_valid = cpl_w_valid_i;
         w_sel.data  = cpl_w_data_i;
@@ -388,10 +384,10 @@ module hce_axi_mux
     endcase
   end
 
-  assign w_take          = order_valid && w_sel_valid && w_skid_ready;
-  assign data_w_ready_o  = order_valid && w_skid_ready && (order_head == 2'd0);
-  assign cpl_w_ready_o   = order_valid && w_skid_ready && (order_head == 2'd1);
-  assign spill_w_ready_o = order_valid && w_skid_ready && (order_head == 2'd2);
+  assign w_take          = w_head_valid && w_sel_valid && w_skid_ready;
+  assign data_w_ready_o  = w_head_valid && w_skid_ready && (w_head == 2'd0);
+  assign cpl_w_ready_o   = w_head_valid && w_skid_ready && (w_head == 2'd1);
+  assign spill_w_ready_o = w_head_valid && w_skid_ready && (w_head == 2'd2);
 
   hce_skid_buf #(
       .WIDTH($bits(w_beat_t))
@@ -411,52 +407,39 @@ module hce_axi_mux
   assign m_axi_wlast_o = w_out.last;
 
   // ---------------------------------------------------------------------------------------------
-  // B: registered, routed by ID class
+  // B: routed by ID class without a register; BREADY follows the addressed client. The write
+  // DMA always accepts; the completion writer holds B only while an error record waits.
   // ---------------------------------------------------------------------------------------------
-  hce_axi_b_t b_in;
-  hce_axi_b_t b_out;
-  logic       b_out_valid;
-  logic       b_out_ready;
+  hce_id_class_e b_class;
 
-  assign b_in.id   = m_axi_bid_i;
-  assign b_in.resp = m_axi_bresp_i;
-
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_b_t))
-  ) u_b_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (m_axi_bvalid_i),
-      .in_ready_o (m_axi_bready_o),
-      .in_data_i  (b_in),
-      .out_valid_o(b_out_valid),
-      .out_ready_i(b_out_ready),
-      .out_data_o (b_out)
-  );
+  assign b_class = hce_id_class_e'(m_axi_bid_i[AXI_ID_W-1-:2]);
 
   always_comb begin
     data_b_valid_o  = 1'b0;
     cpl_b_valid_o   = 1'b0;
     spill_b_valid_o = 1'b0;
-    case (hce_id_class_e'(b_out.id[AXI_ID_W-1-:2]))
+    case (b_class)
       IDC_DATA: begin
-        data_b_valid_o = b_out_valid;
-        b_out_ready    = data_b_ready_i;
+        data_b_valid_o = m_axi_bvalid_i;
+        m_axi_bready_o = data_b_ready_i;
       end
       IDC_DESC: begin
-        cpl_b_valid_o = b_out_valid;
-        b_out_ready   = cpl_b_ready_i;
+        cpl_b_valid_o  = m_axi_bvalid_i;
+        m_axi_bready_o = cpl_b_ready_i;
       end
       IDC_SPILL: begin
-        spill_b_valid_o = b_out_valid;
-        b_out_ready     = spill_b_ready_i;
+        spill_b_valid_o = m_axi_bvalid_i;
+        m_axi_bready_o  = spill_b_ready_i;
       end
-      default: b_out_ready = 1'b1;
+      default: m_axi_bready_o = 1'b1;
     endcase
   end
 
-  assign data_b_o  = b_out;
-  assign cpl_b_o   = b_out;
-  assign spill_b_o = b_out;
+  always_comb begin
+    data_b_o.id   = m_axi_bid_i;
+    data_b_o.resp = m_axi_bresp_i;
+  end
+  assign cpl_b_o   = data_b_o;
+  assign spill_b_o = data_b_o;
 
 endmodule

@@ -9,7 +9,9 @@
 //            the job id and reservation and logs an error record. One record per queue is in
 //            flight (its address needs the tail after the previous BRESP); records of different
 //            queues overlap. cq_tail and the phase return to 0 and 1 while a queue is disabled.
-// Latency  : completion in to AW valid 3 cycles; BRESP to cq_tail / pulses 1 cycle.
+// Latency  : a completion for a queue without a record in flight is the AW request (to the port
+//            mux, which registers it) in the cycle it is offered, its first W beat with it;
+//            BRESP to cq_tail and pulses 1 cycle; a queue's next record 2 cycles after BRESP.
 // Handshake: valid/ready on both completion inputs, AW, W, B and err_rec; b_ready_o is low only
 //            while an error record is due and the error-record register is full. The cw_* and
 //            cq_irq_o outputs are single-cycle pulses without ready.
@@ -91,28 +93,32 @@ module hce_cplw
   // ---------------------------------------------------------------------------------------------
   // Stage A: source selection; the queue must have no record in flight.
   // ---------------------------------------------------------------------------------------------
-  logic      [NUM_QUEUES-1:0] busy_q;
-  logic      [RING_IDX_W-1:0] tail_q        [NUM_QUEUES];
-  logic      [NUM_QUEUES-1:0] phase_q;
-  rec_info_t                  info_q        [NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] busy_q;
+  logic [NUM_QUEUES-1:0] addr_stale_q;  // the queue's record address is being recomputed
+  logic [RING_IDX_W-1:0] tail_q[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] phase_q;
+  logic [ADDR_W-1:0] rec_addr_q[NUM_QUEUES];  // cq_base + cq_tail * 16
+  rec_info_t info_q[NUM_QUEUES];
 
-  logic      [    QIDX_W-1:0] jc_q;
-  logic      [    QIDX_W-1:0] dc_q;
-  logic      [           1:0] src_req;
-  logic      [           1:0] src_gnt;
-  logic                       src_idx;
-  logic                       sel_go;
-  logic      [    QIDX_W-1:0] sel_q;
-  rec_info_t                  sel_info;
-  logic      [     LEN_W-1:0] sel_out_bytes;
-  logic                       recb_free;
+  logic [QIDX_W-1:0] jc_q;
+  logic [QIDX_W-1:0] dc_q;
+  logic [1:0] src_req;
+  logic [1:0] src_gnt;
+  logic arb_idx;
+  logic src_idx;
+  logic hold_q;  // the AW request waits for aw_ready_i: its source is frozen
+  logic hold_idx_q;
+  logic take;
+  logic [QIDX_W-1:0] sel_q;
+  rec_info_t sel_info;
+  logic [LEN_W-1:0] sel_out_bytes;
+  logic wq_ready;
 
   assign jc_q       = QIDX_W'(job_cpl_i.cpl.queue);
   assign dc_q       = QIDX_W'(dcpl_i.queue);
 
-  assign src_req[0] = job_cpl_valid_i && !busy_q[jc_q];
-  assign src_req[1] = dcpl_valid_i && !busy_q[dc_q];
-  assign sel_go     = recb_free && (|src_req);
+  assign src_req[0] = job_cpl_valid_i && !busy_q[jc_q] && !addr_stale_q[jc_q];
+  assign src_req[1] = dcpl_valid_i && !busy_q[dc_q] && !addr_stale_q[dc_q];
 
   hce_rr_arb #(
       .N(2)
@@ -120,13 +126,30 @@ module hce_cplw
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (src_req),
-      .accept_i (sel_go),
+      .accept_i (take && !hold_q),
       .gnt_o    (src_gnt),
-      .gnt_idx_o(src_idx)
+      .gnt_idx_o(arb_idx)
   );
 
-  assign job_cpl_ready_o = sel_go && src_gnt[0];
-  assign dcpl_ready_o    = sel_go && src_gnt[1];
+  // The chosen completion is the AW request itself (the port mux registers AW). While it waits,
+  // its source stays chosen: its sender holds it, and only a take makes a queue busy or fills
+  // the W FIFO, so the request and its payload stay stable.
+  assign src_idx         = hold_q ? hold_idx_q : arb_idx;
+  assign aw_valid_o      = src_req[src_idx] && wq_ready;
+  assign take            = aw_valid_o && aw_ready_i;
+
+  assign job_cpl_ready_o = take && (src_idx == 1'b0);
+  assign dcpl_ready_o    = take && (src_idx == 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      hold_idx_q <= 1'b0;
+    end else begin
+      hold_q     <= aw_valid_o && !aw_ready_i;
+      hold_idx_q <= src_idx;
+    end
+  end
 
   always_comb begin
     if (src_idx == 1'b0) begin
@@ -155,17 +178,18 @@ module hce_cplw
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage B register: record, queue and address (a 48-bit pointer add from flops).
+  // Record, AW and W. The record's first W beat is offered with its AW while no older record
+  // waits for its W beats; the port mux takes it only together with (or after) the AW, so a
+  // beat taken from here always belongs to the AW taken in the same cycle. A record whose AW is
+  // taken enters the W FIFO unless its only beat left in that cycle.
   // ---------------------------------------------------------------------------------------------
-  logic                  recb_valid_q;
-  logic     [QIDX_W-1:0] recb_q_q;
-  hce_cpl_t              recb_rec_q;
-  logic     [ADDR_W-1:0] recb_addr_q;
-  hce_cpl_t              sel_rec;
-  logic     [ADDR_W-1:0] sel_addr;
-  logic                  recb_go;
-  logic                  aw_skid_ready;
-  logic                  wq_ready;
+  hce_cpl_t sel_rec;
+  hce_cpl_t w_rec;
+  logic     wq_valid;
+  logic     wq_push;
+  logic     w_direct;
+  logic     w_fire;
+  hce_cpl_t wq_rec;
 
   always_comb begin
     sel_rec.rsvd      = '0;
@@ -176,55 +200,18 @@ module hce_cplw
     sel_rec.status    = sel_info.status;
     sel_rec.sq_idx    = sel_info.sq_idx;
     sel_rec.tag       = sel_info.tag;
-    sel_addr          = qcfg_i[sel_q].cq_base + ADDR_W'({tail_q[sel_q], 4'b0000});
   end
-
-  assign recb_go   = recb_valid_q && aw_skid_ready && wq_ready;
-  assign recb_free = !recb_valid_q || recb_go;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recb_valid_q <= 1'b0;
-    end else if (recb_free) begin
-      recb_valid_q <= sel_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sel_go) begin
-      recb_q_q    <= sel_q;
-      recb_rec_q  <= sel_rec;
-      recb_addr_q <= sel_addr;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // AW and W
-  // ---------------------------------------------------------------------------------------------
-  hce_axi_ax_t aw_d;
-  logic        wq_valid;
-  logic        w_fire;
-  hce_cpl_t    wq_rec;
 
   always_comb begin
-    aw_d.id   = {IDC_DESC, SLOT_IDX_W'(recb_q_q)};
-    aw_d.addr = {recb_addr_q[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
-    aw_d.len  = AXI_LEN_W'(REC_BEATS - 1);
-    aw_d.size = 3'(BEAT_LOG2);
+    aw_o.id   = {IDC_DESC, SLOT_IDX_W'(sel_q)};
+    aw_o.addr = {rec_addr_q[sel_q][ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
+    aw_o.len  = AXI_LEN_W'(REC_BEATS - 1);
+    aw_o.size = 3'(BEAT_LOG2);
   end
 
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_ax_t))
-  ) u_aw_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (recb_go),
-      .in_ready_o (aw_skid_ready),
-      .in_data_i  (aw_d),
-      .out_valid_o(aw_valid_o),
-      .out_ready_i(aw_ready_i),
-      .out_data_o (aw_o)
-  );
+  assign w_direct = !wq_valid && aw_valid_o;
+  assign w_rec    = wq_valid ? wq_rec : sel_rec;
+  assign wq_push  = take && !(w_direct && w_fire && w_last_o);
 
   hce_sync_fifo #(
       .WIDTH($bits(hce_cpl_t)),
@@ -232,26 +219,28 @@ module hce_cplw
   ) u_w_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (recb_go),
+      .in_valid_i (wq_push),
       .in_ready_o (wq_ready),
-      .in_data_i  (recb_rec_q),
+      .in_data_i  (sel_rec),
       .out_valid_o(wq_valid),
-      .out_ready_i(w_fire && w_last_o),
+      .out_ready_i(w_fire && w_last_o && wq_valid),
       .out_data_o (wq_rec),
       .count_o    ()
   );
 
-  assign w_valid_o = wq_valid;
+  assign w_valid_o = wq_valid || aw_valid_o;
   assign w_strb_o  = '1;
   assign w_fire    = w_valid_o && w_ready_i;
 
   if (REC_BEATS == 1) begin : gen_w_one
-    assign w_data_o = AXI_DATA_W'(wq_rec);
+    assign w_data_o = AXI_DATA_W'(w_rec);
     assign w_last_o = 1'b1;
   end else begin : gen_w_two
+    // The beat counter belongs to the W FIFO's head, or to the record offered directly; a
+    // record whose first beat left directly enters the FIFO with the counter at its second.
     logic [CPL_W-1:0] rec_bits;
     logic             wbeat_q;  // 0: bytes 0-7, 1: bytes 8-15
-    assign rec_bits = wq_rec;
+    assign rec_bits = w_rec;
     assign w_data_o = wbeat_q ? rec_bits[CPL_W-1-:AXI_DATA_W] : rec_bits[AXI_DATA_W-1:0];
     assign w_last_o = wbeat_q;
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -316,13 +305,13 @@ module hce_cplw
 
   // Per-queue ring state.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : gen_queue
-    logic                  take;
+    logic                  take_q;
     logic                  done;
     logic                  adv;
     logic [RING_IDX_W-1:0] last_idx;
     logic                  idle_off;
 
-    assign take     = sel_go && (sel_q == QIDX_W'(q));
+    assign take_q   = take && (sel_q == QIDX_W'(q));
     assign done     = b_fire && (b_q == QIDX_W'(q));
     assign adv      = done && b_ok;
     assign last_idx = RING_IDX_W'((13'h1 << qcfg_i[q].cq_log2) - 13'h1);
@@ -331,7 +320,7 @@ module hce_cplw
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         busy_q[q] <= 1'b0;
-      end else if (take) begin
+      end else if (take_q) begin
         busy_q[q] <= 1'b1;
       end else if (done) begin
         busy_q[q] <= 1'b0;
@@ -352,8 +341,24 @@ module hce_cplw
     end
 
     always_ff @(posedge clk_i) begin
-      if (take) begin
+      if (take_q) begin
         info_q[q] <= sel_info;
+      end
+    end
+
+    // Record address, a 48-bit pointer add from flops, recomputed while no record is in flight;
+    // in the cycle after the tail moves the queue waits for the new address.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        addr_stale_q[q] <= 1'b1;
+      end else begin
+        addr_stale_q[q] <= adv || idle_off;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!busy_q[q]) begin
+        rec_addr_q[q] <= qcfg_i[q].cq_base + ADDR_W'({tail_q[q], 4'b0000});
       end
     end
 
@@ -390,6 +395,6 @@ module hce_cplw
   // Fields not needed here: the ring base of an SQ and the software indices belong to the queue
   // manager; the low address bits of a 16-byte-aligned record are zero; resp[0] (EXOKAY) is OK.
   logic unused_cplw;
-  assign unused_cplw = ^{recb_addr_q[BEAT_LOG2-1:0], b_i.resp[0], b_i.id, src_gnt};
+  assign unused_cplw = ^{b_i.resp[0], b_i.id, src_gnt};
 
 endmodule

@@ -5,12 +5,13 @@
 //            (slot = ARID index, 16 beats each) while fewer than RD_OUTSTANDING bursts are
 //            outstanding; each stream holds at most STREAM_CAP slots and, above its fair share,
 //            leaves SHARE slots free for the others, so a stalled stream blocks no other. R beats
-//            land in place in any order; a slot is released after its RLAST, in issue order per
-//            stream, realigned so that bytes are packed from byte 0, with poison on SLVERR /
-//            DECERR (bus_err 1) or an uncorrectable buffer error (bus_err 0).
-// Latency  : command in to AR out 4 cycles; RLAST of a slot at the head of its stream (taken in
-//            cycle 0) to its first output beat valid in cycle 5. One R beat and one output beat
-//            per cycle.
+//            land in place in any order; slots are released in issue order per stream, each
+//            beat as soon as it is written (no wait for RLAST), realigned so that bytes are
+//            packed from byte 0, with poison on SLVERR / DECERR (bus_err 1) or an uncorrectable
+//            buffer error (bus_err 0).
+// Latency  : command taken in cycle 0, AR valid (unregistered, to the port mux) in cycle 2; an
+//            R beat of a stream's head slot taken in cycle 0 gives its output beat in cycle 4.
+//            One R beat and one output beat per cycle.
 // Handshake: valid/ready on cmd, AR and each stream output; r_ready_o is always high (every
 //            issued burst owns its slot). Commands of length 0 are dropped (the cluster never
 //            sends them). Bytes of an output beat at and above meta.nbytes are undefined.
@@ -165,12 +166,14 @@ module hce_rdma
 
   logic [NUM_STREAMS-1:0] issue_req;
   logic [NUM_STREAMS-1:0] issue_gnt;
+  logic [STREAM_IDX_W-1:0] arb_idx;
   logic [STREAM_IDX_W-1:0] issue_idx;
-  logic issue_ok;
+  logic [SLOT_W-1:0] low_slot;
   logic issue;
   logic [SLOT_W-1:0] alloc_slot;
-  logic ar_skid_ready;
-  hce_axi_ax_t ar_d;
+  logic ar_hold_q;  // an AR request waits for ar_ready_i: its stream and slot are frozen
+  logic [STREAM_IDX_W-1:0] ar_hold_idx_q;
+  logic [SLOT_W-1:0] ar_hold_slot_q;
   hce_rdma_slot_t slot_entry;
   hce_rdma_burst_t sel_burst;
 
@@ -186,8 +189,11 @@ module hce_rdma
     end
   end
 
-  assign issue_ok = (free_cnt_q != '0) && (ostd_cnt_q < OSTD_W'(RD_OUTSTANDING)) && ar_skid_ready;
-  assign issue    = issue_ok && (|issue_req);
+  // The AR request goes to the port mux without a register. While it waits, its stream and slot
+  // stay chosen: the stream's request cannot fall (its counts only move towards eligibility
+  // while nothing issues) and only an issue takes a slot.
+  assign ar_valid_o = (free_cnt_q != '0) && (ostd_cnt_q < OSTD_W'(RD_OUTSTANDING)) && (|issue_req);
+  assign issue      = ar_valid_o && ar_ready_i;
 
   hce_rr_arb #(
       .N(NUM_STREAMS)
@@ -195,29 +201,47 @@ module hce_rdma
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (issue_req),
-      .accept_i (issue),
+      .accept_i (issue && !ar_hold_q),
       .gnt_o    (issue_gnt),
-      .gnt_idx_o(issue_idx)
+      .gnt_idx_o(arb_idx)
   );
 
-  assign burst_take = issue ? issue_gnt : '0;
+  assign issue_idx  = ar_hold_q ? ar_hold_idx_q : arb_idx;
+  assign alloc_slot = ar_hold_q ? ar_hold_slot_q : low_slot;
+
+  always_comb begin
+    burst_take = '0;
+    burst_take[issue_idx] = issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q      <= 1'b0;
+      ar_hold_idx_q  <= '0;
+      ar_hold_slot_q <= '0;
+    end else begin
+      ar_hold_q      <= ar_valid_o && !ar_ready_i;
+      ar_hold_idx_q  <= issue_idx;
+      ar_hold_slot_q <= alloc_slot;
+    end
+  end
 
   // Lowest free slot (a 16-bit priority encoder on flops).
   always_comb begin
-    alloc_slot = '0;
+    low_slot = '0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
       if (slot_free_q[s]) begin
-        alloc_slot = SLOT_W'(s);
+        low_slot = SLOT_W'(s);
       end
     end
   end
 
   always_comb begin
     sel_burst          = burst[issue_idx];
-    ar_d.id            = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
-    ar_d.addr          = {sel_burst.addr[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
-    ar_d.len           = AXI_LEN_W'(sel_burst.len);
-    ar_d.size          = 3'(BEAT_LOG2);
+    ar_o.id            = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
+    ar_o.addr          = {sel_burst.addr[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
+    ar_o.len           = AXI_LEN_W'(sel_burst.len);
+    ar_o.size          = 3'(BEAT_LOG2);
     slot_entry.slot    = SLOT_IDX_W'(alloc_slot);
     slot_entry.len     = sel_burst.len;
     slot_entry.last    = sel_burst.last;
@@ -225,19 +249,6 @@ module hce_rdma
     slot_entry.flush   = sel_burst.flush;
     slot_entry.tail_nb = sel_burst.tail_nb;
   end
-
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_ax_t))
-  ) u_ar_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (issue),
-      .in_ready_o (ar_skid_ready),
-      .in_data_i  (ar_d),
-      .out_valid_o(ar_valid_o),
-      .out_ready_i(ar_ready_i),
-      .out_data_o (ar_o)
-  );
 
   // Slot ownership: taken at issue, returned when the release reads the slot's last beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,6 +322,14 @@ module hce_rdma
     end
   end
 
+  // Beats written into each slot so far (0 again once RLAST is written and the slot is filled).
+  logic [NUM_SLOTS-1:0][BURST_LEN_W-1:0] slot_wr_cnt;
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slot_wr_cnt[s] = wr_beat_q[s];
+    end
+  end
+
   assign r_slot      = r_q.id[SLOT_W-1:0];
   assign r_last_wr   = r_valid_q && r_q.last;
   assign ram_wr_addr = {r_slot, wr_beat_q[r_slot]};
@@ -378,6 +397,7 @@ module hce_rdma
       .slot_push_stream_i(issue_idx),
       .slot_push_i       (slot_entry),
       .slot_filled_i     (slot_filled_q),
+      .slot_wr_cnt_i     (slot_wr_cnt),
       .slot_free_valid_o (rel_free_valid),
       .slot_free_o       (rel_free_slot),
       .slot_free_stream_o(rel_free_stream),
@@ -392,8 +412,8 @@ module hce_rdma
   );
 
   // Read valid, the R side channel's remaining fields and the command job id are observed by
-  // the bound checkers only.
+  // the bound checkers only; the issue arbiter's one-hot grant is not needed beside its index.
   logic unused_rdma;
-  assign unused_rdma = ^{ram_rd_valid, r_q.resp[0], cmd_q.job_id, r_q.id};
+  assign unused_rdma = ^{ram_rd_valid, r_q.resp[0], cmd_q.job_id, r_q.id, issue_gnt};
 
 endmodule

@@ -3,9 +3,10 @@
 //            read-data FIFO, and a credit counter that the release arbiter takes from when it
 //            starts a beat that will be written here. A credit returns when a beat leaves, so
 //            the FIFO never overflows and a stalled stream only stops its own releases.
-// Latency  : a beat written in cycle t is on out_valid_o in t+1. DEPTH 4 covers the release
-//            round trip (select, RAM, decode, write, pop), so one stream alone can release one
-//            beat per cycle.
+// Latency  : a beat written into the empty buffer is on out_valid_o in the same cycle (it
+//            bypasses the FIFO, and enters it only if out_ready_i is low); otherwise it waits
+//            behind the buffered beats. DEPTH 4 covers the release round trip (select, RAM,
+//            decode, write, pop), so one stream alone can release one beat per cycle.
 // Handshake: wr_valid_i has no ready: the caller holds a credit for every write.
 //            out_valid_o/out_ready_i towards the read-data FIFO.
 module hce_rdma_out
@@ -39,9 +40,13 @@ module hce_rdma_out
   } beat_t;
 
   beat_t wr_beat;
+  beat_t fifo_beat;
   beat_t out_beat;
   logic  pop;
   logic  fifo_ready;
+  logic  fifo_valid;
+  logic  fifo_push;
+  logic  bypass;
 
   assign wr_beat.meta = wr_meta_i;
   assign wr_beat.data = wr_data_i;
@@ -52,18 +57,24 @@ module hce_rdma_out
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (wr_valid_i),
+      .in_valid_i (fifo_push),
       .in_ready_o (fifo_ready),
       .in_data_i  (wr_beat),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_data_o (out_beat),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(out_ready_i && fifo_valid),
+      .out_data_o (fifo_beat),
       .count_o    ()
   );
 
-  assign pop        = out_valid_o && out_ready_i;
-  assign out_meta_o = out_beat.meta;
-  assign out_data_o = out_beat.data;
+  // With the buffer empty the written beat is offered at once; it is stored only if it is not
+  // taken in that cycle, so a stalled offer is held from the buffer from the next cycle on.
+  assign bypass      = !fifo_valid && wr_valid_i;
+  assign fifo_push   = wr_valid_i && !(bypass && out_ready_i);
+  assign out_valid_o = fifo_valid || wr_valid_i;
+  assign out_beat    = fifo_valid ? fifo_beat : wr_beat;
+  assign pop         = out_valid_o && out_ready_i;
+  assign out_meta_o  = out_beat.meta;
+  assign out_data_o  = out_beat.data;
 
   hce_credit_cnt #(
       .MAX (DEPTH),

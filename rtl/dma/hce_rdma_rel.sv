@@ -1,7 +1,7 @@
 // hce_rdma_rel: in-order release and byte realignment of the read DMA.
 // Function : keeps each stream's reorder-buffer slots in issue order and, among the streams
-//            whose head slot has fully arrived and whose output has a credit, picks one per
-//            cycle round robin and reads one raw beat from the reorder buffer. Two cycles later
+//            whose next raw beat (in the head slot) has been written and whose output has a
+//            credit, picks one per cycle round robin and reads that beat from the reorder buffer. Two cycles later
 //            (RAM cycle, registered SECDED decode) a barrel shifter combines the raw beat with
 //            the stream's previous raw beat so that output bytes are packed from byte 0, and
 //            writes the result into the stream's output buffer (the shifter's register).
@@ -9,9 +9,9 @@
 //            the output beat that holds bytes of the failing raw beat and every later beat of
 //            the command. A command with an unaligned start may need one output-only flush
 //            beat after its last raw beat; it uses a pipeline cycle without a RAM read.
-// Latency  : a beat selected in cycle 0 is valid at the stream output in cycle 3 (RAM, decode,
-//            shift into the output buffer); one beat per cycle in total, and per stream while
-//            its output drains.
+// Latency  : a beat selected in cycle 0 is valid at the stream output in cycle 2 (RAM, decode,
+//            then the shift, passed on by an empty output buffer); one beat per cycle in total,
+//            and per stream while its output drains.
 // Handshake: slot_push_valid_i has no ready (the issuer never gives a stream more slots than
 //            its FIFO holds); slot_free_valid_o pulses when the last beat of a slot is read,
 //            after which the slot may be written again from the next cycle.
@@ -36,6 +36,7 @@ module hce_rdma_rel
     input logic [STREAM_IDX_W-1:0] slot_push_stream_i,  // its stream
     input hce_rdma_slot_t slot_push_i,  // its slot entry
     input logic [NUM_SLOTS-1:0] slot_filled_i,  // slot received RLAST
+    input logic [NUM_SLOTS-1:0][BURST_LEN_W-1:0] slot_wr_cnt_i,  // beats written before RLAST
     output logic slot_free_valid_o,  // slot fully read
     output logic [SLOT_W-1:0] slot_free_o,  // the slot
     output logic [STREAM_IDX_W-1:0] slot_free_stream_o,  // its stream
@@ -86,6 +87,7 @@ module hce_rdma_rel
   logic [NUM_STREAMS-1:0] credit;
   logic [NUM_STREAMS-1:0] credit_take;
   logic [NUM_STREAMS-1:0] emit_head;
+  logic [NUM_STREAMS-1:0] head_written;
   logic [NUM_STREAMS-1:0] eligible;
   logic [NUM_STREAMS-1:0] gnt;
   logic [STREAM_IDX_W-1:0] gnt_idx;
@@ -162,14 +164,24 @@ module hce_rdma_rel
   // A head raw beat that writes no output (the first raw beat of an unaligned command) needs no
   // credit; a flush beat needs a credit but no slot.
   // ---------------------------------------------------------------------------------------------
+  // A head raw beat is readable once it is written: beats of one burst (one ID) arrive in order,
+  // so beat b of the head slot is in the buffer when the slot is complete or more than b of its
+  // beats have been written (a write is visible to a read in the next cycle). Release thus
+  // follows the R beats of the head slot without waiting for RLAST.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      head_written[s] = slot_filled_i[sf_head[s].slot[SLOT_W-1:0]] ||
+          (beat_q[s] < slot_wr_cnt_i[sf_head[s].slot[SLOT_W-1:0]]);
+    end
+  end
+
   always_comb begin
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
       emit_head[s] = (sf_head[s].off == '0) || !first_raw_q[s];
       if (flush_pend_q[s]) begin
         eligible[s] = credit[s];
       end else begin
-        eligible[s] = sf_valid[s] && slot_filled_i[sf_head[s].slot[SLOT_W-1:0]] &&
-                      (!emit_head[s] || credit[s]);
+        eligible[s] = sf_valid[s] && head_written[s] && (!emit_head[s] || credit[s]);
       end
     end
   end

@@ -5,8 +5,9 @@
 //            crosses a 4 KiB boundary. The first and last bursts of a command may be short.
 //            Each burst carries the command's realignment data (start offset, flush beat and
 //            final-beat byte count) for the release pipeline.
-// Latency  : a command written into an empty splitter offers its first burst two cycles later;
-//            one burst per cycle while burst_take_i is high.
+// Latency  : a command offered to an idle splitter with an empty FIFO is loaded at once (it
+//            bypasses the FIFO) and offers its first burst in the next cycle; one burst per
+//            cycle while burst_take_i is high.
 // Handshake: cmd_valid_i/cmd_ready_o; burst_valid_o is held with burst_o stable until
 //            burst_take_i (the issue arbiter's grant when it is used).
 module hce_rdma_split
@@ -45,7 +46,10 @@ module hce_rdma_split
 
   cmd_entry_t                      cmd_in;
   cmd_entry_t                      fifo_head;
+  cmd_entry_t                      head;  // next command: the FIFO head, or the input if empty
+  logic                            head_valid;
   logic                            fifo_valid;
+  logic                            fifo_push;
   logic                            fifo_pop;
 
   logic                            act_q;
@@ -69,10 +73,15 @@ module hce_rdma_split
   logic       [      BLK_HI_W-1:0] blk_next;
 
   // ---------------------------------------------------------------------------------------------
-  // Command FIFO
+  // Command FIFO. With the FIFO empty the offered command is the next one and is loaded without
+  // entering the FIFO when the splitter can load; otherwise it is queued. Order is kept because
+  // the input is used only while the FIFO is empty.
   // ---------------------------------------------------------------------------------------------
   assign cmd_in.addr = cmd_addr_i;
   assign cmd_in.last = cmd_end_i;
+  assign head        = fifo_valid ? fifo_head : cmd_in;
+  assign head_valid  = fifo_valid || cmd_valid_i;
+  assign fifo_push   = cmd_valid_i && (fifo_valid || !load);
 
   hce_sync_fifo #(
       .WIDTH($bits(cmd_entry_t)),
@@ -80,7 +89,7 @@ module hce_rdma_split
   ) u_cmd_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i),
+      .in_valid_i (fifo_push),
       .in_ready_o (cmd_ready_o),
       .in_data_i  (cmd_in),
       .out_valid_o(fifo_valid),
@@ -95,8 +104,8 @@ module hce_rdma_split
   // produces one output beat more than raw beats minus one: that beat is the flush beat.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    head_off     = BEAT_OFF_W'(fifo_head.addr[BEAT_LOG2-1:0]);
-    head_end_off = BEAT_OFF_W'(fifo_head.last[BEAT_LOG2-1:0]);
+    head_off     = BEAT_OFF_W'(head.addr[BEAT_LOG2-1:0]);
+    head_end_off = BEAT_OFF_W'(head.last[BEAT_LOG2-1:0]);
     head_nb_m1   = BEAT_OFF_W'(head_end_off - head_off) & BEAT_OFF_W'(BEAT_BYTES - 1);
     head_flush   = (head_off != '0) && (head_end_off >= head_off);
   end
@@ -123,8 +132,8 @@ module hce_rdma_split
   assign burst_valid_o = act_q;
 
   // Load the next command when idle or when the active command's last burst is taken.
-  assign load          = fifo_valid && (!act_q || (burst_take_i && blk_is_last));
-  assign fifo_pop      = load;
+  assign load          = head_valid && (!act_q || (burst_take_i && blk_is_last));
+  assign fifo_pop      = load && fifo_valid;
 
   always_comb begin
     act_d = act_q;
@@ -138,7 +147,7 @@ module hce_rdma_split
   always_comb begin
     cur_d = cur_q;
     if (load) begin
-      cur_d = fifo_head.addr;
+      cur_d = head.addr;
     end else if (burst_take_i) begin
       cur_d = {blk_next, BLK_LOG2'(0)};
     end
@@ -160,7 +169,7 @@ module hce_rdma_split
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      end_q     <= fifo_head.last[ADDR_W-1:BEAT_LOG2];
+      end_q     <= head.last[ADDR_W-1:BEAT_LOG2];
       off_q     <= head_off;
       flush_q   <= head_flush;
       tail_nb_q <= BEAT_NB_W'(head_nb_m1) + 1'b1;

@@ -9,8 +9,9 @@
 //            word stream; once its count is zero the job completion (status WRITE_BUS if any
 //            data BRESP failed) goes to the completion writer, so the record is written only
 //            after every data BRESP of the job.
-// Latency  : word in to its beat in the W FIFO 2 cycles; burst closed to AW valid 2 cycles;
-//            last BRESP (or STATUS) to job completion valid 2 cycles.
+// Latency  : a word that completes a beat is in the W FIFO 1 cycle after it is taken; burst
+//            closed to AW valid 1 cycle, its first W beat offered with the AW; last BRESP to
+//            job completion valid 1 cycle (STATUS after the last BRESP: 2 cycles).
 // Handshake: valid/ready on words, AW, W, B and the job completion; W beats are offered only
 //            for bursts whose AW has been issued, in AW order, WLAST on beat len. b_ready_o is
 //            always high. jt_wr_valid_i has no ready.
@@ -77,24 +78,15 @@ module hce_wdma
   } job_info_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Input register
+  // Input: the output FIFO's head word (its storage is the register) feeds the gather directly.
   // ---------------------------------------------------------------------------------------------
   logic          iw_valid;
   logic          iw_ready;
   hce_out_word_t iw;
 
-  hce_skid_buf #(
-      .WIDTH($bits(hce_out_word_t))
-  ) u_in_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_valid_i),
-      .in_ready_o (out_ready_o),
-      .in_data_i  (out_i),
-      .out_valid_o(iw_valid),
-      .out_ready_i(iw_ready),
-      .out_data_o (iw)
-  );
+  assign iw_valid    = out_valid_i;
+  assign iw          = out_i;
+  assign out_ready_o = iw_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Job table
@@ -243,48 +235,49 @@ module hce_wdma
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Write slots and AW. The slot is chosen when the burst enters the AW register, so the AW
-  // payload stays stable while it waits for aw_ready_i.
+  // Write slots and AW. The closed-burst FIFO's head is the AW request itself; its slot is the
+  // lowest free one, frozen while the request waits for aw_ready_i so the AW payload stays
+  // stable (only an issue takes a slot, so the frozen slot stays free).
   // ---------------------------------------------------------------------------------------------
-  logic        [WR_OUTSTANDING-1:0] wslot_free_q;
-  logic        [      JOB_ID_W-1:0] wslot_job_q   [WR_OUTSTANDING];
-  logic        [       WSLOT_W-1:0] alloc_slot;
-  logic                             aw_skid_ready;
-  logic                             aw_issue;
-  hce_axi_ax_t                      aw_d;
-  logic                             wlen_ready;
+  logic [WR_OUTSTANDING-1:0] wslot_free_q;
+  logic [      JOB_ID_W-1:0] wslot_job_q     [WR_OUTSTANDING];
+  logic [       WSLOT_W-1:0] low_slot;
+  logic [       WSLOT_W-1:0] alloc_slot;
+  logic                      slot_hold_q;
+  logic [       WSLOT_W-1:0] slot_hold_idx_q;
+  logic                      aw_issue;
+  logic                      wlen_ready;
 
   always_comb begin
-    alloc_slot = '0;
+    low_slot = '0;
     for (int s = WR_OUTSTANDING - 1; s >= 0; s--) begin
       if (wslot_free_q[s]) begin
-        alloc_slot = WSLOT_W'(s);
+        low_slot = WSLOT_W'(s);
       end
     end
   end
 
-  assign aw_issue = bq_valid && (|wslot_free_q) && aw_skid_ready && wlen_ready;
-  assign bq_ready = aw_issue;
+  assign alloc_slot = slot_hold_q ? slot_hold_idx_q : low_slot;
+  assign aw_valid_o = bq_valid && (|wslot_free_q) && wlen_ready;
+  assign aw_issue   = aw_valid_o && aw_ready_i;
+  assign bq_ready   = aw_issue;
 
   always_comb begin
-    aw_d.id   = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
-    aw_d.addr = bq.addr;
-    aw_d.len  = AXI_LEN_W'(bq.len);
-    aw_d.size = 3'(BEAT_LOG2);
+    aw_o.id   = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
+    aw_o.addr = bq.addr;
+    aw_o.len  = AXI_LEN_W'(bq.len);
+    aw_o.size = 3'(BEAT_LOG2);
   end
 
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_ax_t))
-  ) u_aw_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_issue),
-      .in_ready_o (aw_skid_ready),
-      .in_data_i  (aw_d),
-      .out_valid_o(aw_valid_o),
-      .out_ready_i(aw_ready_i),
-      .out_data_o (aw_o)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_hold_q     <= 1'b0;
+      slot_hold_idx_q <= '0;
+    end else begin
+      slot_hold_q     <= aw_valid_o && !aw_ready_i;
+      slot_hold_idx_q <= alloc_slot;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,12 +299,20 @@ module hce_wdma
   end
 
   // ---------------------------------------------------------------------------------------------
-  // W: beats of issued bursts in AW order; WLAST from the burst length.
+  // W: beats in burst order; WLAST from the burst length. The head beat belongs to the oldest
+  // issued burst whose beats are not all sent (the length FIFO's head) or, with none, to the
+  // closed burst at the AW request, whose first beat may then leave with its AW (the mux takes
+  // W only from a client whose AW it has granted). A one-beat burst that completes in its AW
+  // cycle never enters the length FIFO.
   // ---------------------------------------------------------------------------------------------
   logic                   wlen_valid;
   logic [BURST_LEN_W-1:0] wlen_head;
+  logic [BURST_LEN_W-1:0] wlen_cur;
   logic [BURST_LEN_W-1:0] wbeat_q;
   logic                   w_fire;
+  logic                   wlen_push;
+
+  assign wlen_push = aw_issue && !(!wlen_valid && w_fire && w_last_o);
 
   hce_sync_fifo #(
       .WIDTH(BURST_LEN_W),
@@ -319,19 +320,20 @@ module hce_wdma
   ) u_wlen_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (aw_issue),
+      .in_valid_i (wlen_push),
       .in_ready_o (wlen_ready),
       .in_data_i  (bq.len),
       .out_valid_o(wlen_valid),
-      .out_ready_i(w_fire && w_last_o),
+      .out_ready_i(w_fire && w_last_o && wlen_valid),
       .out_data_o (wlen_head),
       .count_o    ()
   );
 
-  assign w_valid_o = wb_valid && wlen_valid;
+  assign wlen_cur  = wlen_valid ? wlen_head : bq.len;
+  assign w_valid_o = wb_valid && (wlen_valid || bq_valid);
   assign w_data_o  = wb_data;
   assign w_strb_o  = wb_strb;
-  assign w_last_o  = (wbeat_q == wlen_head);
+  assign w_last_o  = (wbeat_q == wlen_cur);
   assign w_fire    = w_valid_o && w_ready_i;
   assign wb_ready  = w_fire;
 
@@ -355,9 +357,16 @@ module hce_wdma
   // ---------------------------------------------------------------------------------------------
   // Job completion: STATUS received and no burst of the job waiting for BRESP.
   // ---------------------------------------------------------------------------------------------
+  // The BRESP that ends a job's count completes it in the same cycle; no burst of a job closes
+  // after its STATUS word, so a pending job's count only falls.
+  logic [NUM_JOBS-1:0] b_dec;
+  logic [NUM_JOBS-1:0] b_werr;
+
   always_comb begin
     for (int unsigned j = 0; j < NUM_JOBS; j++) begin
-      cpl_req[j] = jpend_q[j] && (jcnt_q[j] == '0);
+      b_dec[j]   = b_fire && (JOB_IDX_W'(b_job) == JOB_IDX_W'(j));
+      b_werr[j]  = b_dec[j] && b_err;
+      cpl_req[j] = jpend_q[j] && ((jcnt_q[j] == '0) || ((jcnt_q[j] == JCNT_W'(1)) && b_dec[j]));
     end
   end
 
@@ -381,7 +390,7 @@ module hce_wdma
     cpl_d.cpl.queue  = jinfo_q[cpl_idx].queue;
     cpl_d.cpl.sq_idx = jinfo_q[cpl_idx].sq_idx;
     cpl_d.cpl.tag    = jinfo_q[cpl_idx].tag;
-    cpl_d.cpl.status = jwerr_q[cpl_idx] ? ST_WRITE_BUS : jst_q[cpl_idx];
+    cpl_d.cpl.status = (jwerr_q[cpl_idx] || b_werr[cpl_idx]) ? ST_WRITE_BUS : jst_q[cpl_idx];
     cpl_d.cpl.detail = jdet_q[cpl_idx];
   end
 

@@ -3,7 +3,8 @@
 //            arbiter, the output arbiter, the engine registers and the RAS event collector,
 //            between the engine sides of the crossings in hce_cdc. Read stream s = 2*core +
 //            lane feeds lane `lane` of cluster `core`.
-// Latency  : see the units; a job leaves the job FIFO and reaches a cluster in two cycles.
+// Latency  : see the units; a job leaving the job FIFO is offered to a cluster in the next
+//            cycle on an idle engine (dispatcher bypass), else two cycles or more later.
 // Handshake: valid/ready on every port.
 module hce_eng_top
   import hce_pkg::*;
