@@ -79,16 +79,17 @@ Asynchronous FIFO
 ``DEPTH`` flop entries (a power of two, at least 4). Each side keeps a binary pointer and a
 Gray pointer of ``log2(DEPTH) + 1`` bits, both registered; the Gray pointer is the only thing
 synchronized (``hce_sync_2ff``). Storage flops are written in the write domain; the read side
-reads the head entry through a mux (first-word fall-through). Full and empty are registered and
-computed from the next pointers:
+reads the head entry through a mux (first-word fall-through). Full and empty compare the local
+Gray pointer flop with the synchronizer's output flop:
 
-* empty: next read Gray pointer equals the synchronized write Gray pointer;
-* full: next write Gray pointer equals the synchronized read Gray pointer with its two top
-  bits inverted.
+* empty: read Gray pointer equals the synchronized write Gray pointer;
+* full: write Gray pointer equals the synchronized read Gray pointer with its two top bits
+  inverted.
 
-So ``wr_ready_o`` and ``rd_valid_o`` come from flops, and each side moves one word per cycle
-while not full / not empty. The flags are pessimistic only by the synchronizer delay: a word
-written is visible 3 to 4 read cycles later, a freed entry 3 to 4 write cycles later. With the
+So ``wr_ready_o`` and ``rd_valid_o`` are a Gray-pointer compare (a few XOR gates and a
+reduction) after flops, and each side moves one word per cycle while not full / not empty. The
+flags are pessimistic only by the synchronizer delay: a word written is visible 2 to 3 read
+cycles later, a freed entry 2 to 3 write cycles later. With the
 default ``DEPTH`` 8 the round trip is covered at any clock ratio, so the FIFO sustains one word
 per cycle of the slower clock (measured at 500/400, 400/500, 1:3, 3:1 and 1:1 in the unit
 test).

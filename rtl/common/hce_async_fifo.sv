@@ -1,10 +1,11 @@
 // hce_async_fifo: asynchronous FIFO with Gray-coded pointers.
 // Function : DEPTH flop entries written in the write domain and read in the read domain.
 //            Each side keeps a binary and a Gray pointer one bit wider than the address; the
-//            Gray pointer crosses through hce_sync_2ff. Full and empty are registered and
-//            computed from the next pointers, so each side moves one word per cycle while not
-//            full / not empty; the flags are pessimistic only by the synchronizer delay.
-// Latency  : write to rd_valid_o 3 to 4 rd_clk_i cycles; read to wr_ready_o 3 to 4 wr_clk_i
+//            Gray pointer crosses through hce_sync_2ff. Full and empty compare the local Gray
+//            pointer flop with the synchronizer's output flop (a few XOR gates after flops), so
+//            each side moves one word per cycle while not full / not empty; the flags are
+//            pessimistic only by the synchronizer delay.
+// Latency  : write to rd_valid_o 2 to 3 rd_clk_i cycles; read to wr_ready_o 2 to 3 wr_clk_i
 //            cycles. First-word fall-through: rd_data_o is the head entry while rd_valid_o.
 // Handshake: valid/ready on both sides. DEPTH is a power of two >= 4; DEPTH 8 sustains one word
 //            per cycle of the slower clock at any clock ratio. Both resets must be asserted
@@ -50,8 +51,7 @@ module hce_async_fifo #(
   logic [PTR_W-1:0] wr_gray_q;
   logic [PTR_W-1:0] wr_gray_d;
   logic [PTR_W-1:0] wr_rd_gray_sync;
-  logic             wr_full_q;
-  logic             wr_full_d;
+  logic             wr_full;
   logic             wr_push;
 
   // Read domain
@@ -60,15 +60,16 @@ module hce_async_fifo #(
   logic [PTR_W-1:0] rd_gray_q;
   logic [PTR_W-1:0] rd_gray_d;
   logic [PTR_W-1:0] rd_wr_gray_sync;
-  logic             rd_empty_q;
-  logic             rd_empty_d;
+  logic             rd_empty;
   logic             rd_pop;
 
   // ---------------------------------------------------------------------------------------------
   // Write domain
   // ---------------------------------------------------------------------------------------------
-  assign wr_ready_o = ~wr_full_q;
-  assign wr_push = wr_valid_i & ~wr_full_q;
+  // Full when the write pointer is one lap ahead of the synchronized read pointer.
+  assign wr_full    = (wr_gray_q == {~wr_rd_gray_sync[PTR_W-1-:2], wr_rd_gray_sync[PTR_W-3:0]});
+  assign wr_ready_o = ~wr_full;
+  assign wr_push    = wr_valid_i & ~wr_full;
 
   always_comb begin
     wr_bin_d  = wr_bin_q + PTR_W'(wr_push);
@@ -77,19 +78,13 @@ module hce_async_fifo #(
 
   // Full: the next write pointer is one lap ahead of the synchronized read pointer, which in
   // Gray code means the two top bits differ and the rest are equal.
-  always_comb begin
-    wr_full_d = (wr_gray_d == {~wr_rd_gray_sync[PTR_W-1-:2], wr_rd_gray_sync[PTR_W-3:0]});
-  end
-
   always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
       wr_bin_q  <= '0;
       wr_gray_q <= '0;
-      wr_full_q <= 1'b0;
     end else begin
       wr_bin_q  <= wr_bin_d;
       wr_gray_q <= wr_gray_d;
-      wr_full_q <= wr_full_d;
     end
   end
 
@@ -111,28 +106,26 @@ module hce_async_fifo #(
   // ---------------------------------------------------------------------------------------------
   // Read domain
   // ---------------------------------------------------------------------------------------------
-  assign rd_valid_o = ~rd_empty_q;
-  assign rd_pop = rd_ready_i & ~rd_empty_q;
-  assign rd_data_o = mem_q[rd_bin_q[ADDR_W-1:0]];
+  // Empty when the read pointer has caught up with the synchronized write pointer. The entry
+  // at rd_bin_q was written at least two rd_clk_i edges before its pointer step is seen here,
+  // so rd_data_o is stable while rd_valid_o is high.
+  assign rd_empty   = (rd_gray_q == rd_wr_gray_sync);
+  assign rd_valid_o = ~rd_empty;
+  assign rd_pop     = rd_ready_i & ~rd_empty;
+  assign rd_data_o  = mem_q[rd_bin_q[ADDR_W-1:0]];
 
   always_comb begin
     rd_bin_d  = rd_bin_q + PTR_W'(rd_pop);
     rd_gray_d = bin_to_gray(rd_bin_d);
   end
 
-  always_comb begin
-    rd_empty_d = (rd_gray_d == rd_wr_gray_sync);
-  end
-
   always_ff @(posedge rd_clk_i or negedge rd_rst_ni) begin
     if (!rd_rst_ni) begin
-      rd_bin_q   <= '0;
-      rd_gray_q  <= '0;
-      rd_empty_q <= 1'b1;
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
     end else begin
-      rd_bin_q   <= rd_bin_d;
-      rd_gray_q  <= rd_gray_d;
-      rd_empty_q <= rd_empty_d;
+      rd_bin_q  <= rd_bin_d;
+      rd_gray_q <= rd_gray_d;
     end
   end
 
