@@ -1,10 +1,52 @@
-# Unit test of one core cluster (cocotb + Verilator), AXI_DATA_W = 128 (default) or 64.
+# Unit test of one core cluster (cocotb + Verilator, assertions on, random initial state).
 #   make                      default test set, 128-bit read data
 #   make AXI_DATA_W=64        the same with 64-bit read data
 #   make CORE_ID=3            another core position (read-command stream = {CORE_ID, lane})
-#   make both                 both widths
-#   make sweep                long length sweep (every boundary up to 8 KiB, all modes)
+#   make both                 the default set at both widths
+#   make perf                 throughput only: prints the three figures with their targets
+#                             (SHA-512 <= 88 eclk per 1024-bit block, dual-lane SHA-256 <= 72
+#                             per two 512-bit blocks, SHAKE256 <= 28 per 1088-bit block, 4 KiB
+#                             messages); fails on a miss
+#   make sweep                complete length sweep: every length within 9 bytes of every
+#                             block/rate boundary up to 8 KiB, every mode; about three hours in
+#                             one process (up to 2 KiB: 12 minutes), not in CI. HCE_SWEEP_ALGS=
+#                             sha256,shake128 limits the modes, HCE_SWEEP_MAX=2048 the length.
+#                             To split it over processes, build first (make), then start one
+#                             make sweep per mode list: they share the simulator build and
+#                             must not rebuild it at once
+#   make long                 long fields (beyond 64 KiB); not in CI
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
+#
+# Default set (CI runs it at AXI_DATA_W=128 and 64), every test with a cycle watchdog and a
+# progress watchdog, every output byte, word layout and STATUS word checked against hashlib /
+# pycryptodome and the independent model:
+#   modes        the twelve fixed-output modes (SHAKE at 256/512 bits) and cSHAKE with random
+#                N and S; every length within 9 bytes of a block or rate boundary for k = 0, 1,
+#                2 blocks and of the SHA-2 length-field spill point; a deterministic sample of
+#                the boundaries up to 8 KiB (four per mode, offsets -9..9 rotating over the
+#                modes) and 8 KiB; random lengths; random read gaps and stalls, command stalls,
+#                output backpressure
+#   xof          SHAKE/cSHAKE output lengths 1 to beyond five rate blocks and 0 (the default
+#                length at the cluster: no level of the engine outputs 0 XOF bytes), random N
+#                and S up to several hundred bytes
+#   dual         SHA-224/256 pairs of unequal lengths: lockstep pairs where one lane's length
+#                field spills into an extra block while the other finishes (lane masks checked
+#                on the core command channel), short pairs, refill stream, lane rules
+#   abort        one lane of a lockstep pair aborted at cycle offsets 0..67 of a block while
+#                the other completes; 64-bit and Keccak jobs aborted mid-block, mid-absorb,
+#                after the reads, with output held, during output; idle-lane abort
+#   poison       poisoned beats (bus and ECC) on one lane of a pair, SHA-512, SHAKE, cSHAKE aux
+#   reset        reset mid-block at cycle offsets (pair, SHA-512, Keccak), under absorb and
+#                stalled output, random resets; clean jobs after each
+#   unsupported  HMAC, KMAC, CHAIN, TREE and session flags: UNSUPPORTED, no data, no read;
+#                back-to-back unsupported jobs with a SHA-256 job offered early (lane rules)
+#   parity       injected state-bank flips (one and two groups, 64-bit, Keccak, each half of a
+#                pair): par_evt_o with the state-bank lane, STATE_PARITY of that lane's job only
+#   perf         the three throughput figures (as make perf)
+#   chaos        random aborts, poison, stalls and backpressure over short jobs of every mode
+# Only `make sweep` covers every boundary length up to 8 KiB of every mode; only `make long`
+# covers messages beyond 64 KiB, 20,000-byte XOF output and an S of 9,000 bytes (3-byte
+# left_encode).
 
 BUILD_DIR  ?= $(abspath ../../../build/test/cluster)
 AXI_DATA_W ?= 128
@@ -12,10 +54,15 @@ CORE_ID    ?= 0
 RTL_DIR    := $(abspath ../../../rtl)
 DV_DIR     := $(abspath ../..)
 
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
-COCOTB_TEST_MODULES ?= test_cluster_modes,test_cluster_xof,test_cluster_dual,test_cluster_abort,test_cluster_poison,test_cluster_reset,test_cluster_unsupported,test_cluster_parity,test_cluster_perf,test_cluster_chaos,test_cluster_long
+DEFAULT_TESTS   := modes xof dual abort poison reset unsupported parity perf chaos
+COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID).xml
 
@@ -52,10 +99,26 @@ export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPAT
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
-.PHONY: both sweep
+.PHONY: both perf sweep long
 both:
 	$(MAKE) AXI_DATA_W=128
 	$(MAKE) AXI_DATA_W=64
 
+perf:
+	@rm -f $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W).txt
+	@$(MAKE) COCOTB_TEST_MODULES=test_cluster_perf \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf_w$(AXI_DATA_W)_c$(CORE_ID).xml; rc=$$?; \
+	  echo "cluster throughput (4 KiB messages, AXI_DATA_W=$(AXI_DATA_W)):"; \
+	  cat $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W).txt 2>/dev/null || \
+	    { echo "no figures measured"; rc=1; }; \
+	  exit $$rc
+
+SWEEP_TAG := $(subst $(comma),_,$(if $(HCE_SWEEP_ALGS),_$(HCE_SWEEP_ALGS)))
+
 sweep:
-	$(MAKE) COCOTB_TEST_MODULES=test_cluster_sweep
+	$(MAKE) COCOTB_TEST_MODULES=test_cluster_sweep \
+	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_sweep_w$(AXI_DATA_W)_c$(CORE_ID)$(SWEEP_TAG).xml
+
+long:
+	$(MAKE) COCOTB_TEST_MODULES=test_cluster_long \
+	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_long_w$(AXI_DATA_W)_c$(CORE_ID).xml

@@ -1,6 +1,8 @@
 """Environment of the hce_cluster unit test: clock and reset, the job driver (dispatcher), the
 read-stream responder over a test memory, the output scoreboard, abort and parity-injection
-strobes, and a progress watchdog."""
+strobes, an optional probe of the core command channel, and two watchdogs: the test's cycle
+budget (CycleLoop) and a progress watchdog that fails the test when jobs are running and no
+read command, read beat, job or output word has moved for stall_limit cycles."""
 
 import os
 import random
@@ -10,7 +12,7 @@ from cluster_job import ClusterJob
 from job_driver import JobDriver
 from scoreboard import Scoreboard
 from stream_responder import StreamResponder
-from tb_cycle_loop import CycleLoop
+from tb_cycle_loop import CycleLoop, reader
 
 MEM_BASE = 0x7A5_0000_0000  # exercises the upper address bits
 MEM_SIZE = 1 << 21
@@ -21,9 +23,12 @@ class Strobes:
 
     def __init__(self, dut):
         self.dut = dut
+        self.s_abort = dut.abort_i
+        self.s_arm = dut.par_inj_arm_i
         self.abort = 0
         self.inj = None
         self.abort_cycles = []
+        self.inj_cycles = []
         self.on_abort = None
         self._on = False
 
@@ -36,13 +41,13 @@ class Strobes:
 
     def drive(self, cycle):
         if self._on:
-            self.dut.abort_i.value = 0
-            self.dut.par_inj_arm_i.value = 0
+            self.s_abort.value = 0
+            self.s_arm.value = 0
             self._on = False
         if self.abort:
             if self.on_abort:
                 self.on_abort(cycle, self.abort)
-            self.dut.abort_i.value = self.abort
+            self.s_abort.value = self.abort
             self.abort_cycles.append((cycle, self.abort))
             self.abort = 0
             self._on = True
@@ -51,7 +56,8 @@ class Strobes:
             self.dut.par_inj_dbl_i.value = dbl
             self.dut.par_inj_bit_a_i.value = bit_a
             self.dut.par_inj_bit_b_i.value = bit_b
-            self.dut.par_inj_arm_i.value = 1
+            self.s_arm.value = 1
+            self.inj_cycles.append(cycle)
             self.inj = None
             self._on = True
 
@@ -73,25 +79,67 @@ class ProgressWatchdog:
 
     def sample(self, cycle):
         env = self.env
-        if not env.running or self.fired:
+        if self.fired or not (env.running or env.driver.cur is not None):
+            if not env.running:
+                env.last_accept = max(env.last_accept, cycle)
             return
         last = max(env.resp.last_activity, env.sb.last_activity, env.last_accept)
         if cycle - last > self.limit:
             self.fired = True
-            env.loop.error(f"watchdog: no read beat, read command or output word for "
-                           f"{self.limit} cycles with jobs running: "
+            cur = env.driver.cur
+            env.loop.fatal(f"watchdog: no job accepted, read command, read beat or output "
+                           f"word for {self.limit} cycles"
+                           + (f"; {cur.label} presented on lane {cur.lane}" if cur else "")
+                           + "; running: "
                            + ", ".join(f"{j.label} (id {j.job_id} lane {j.lane}, beats "
                                        f"{j.beats_sent}/{j.beats_total}, out {len(j.out)})"
                                        for j in env.running.values()))
 
 
+class CoreProbe:
+    """Watches the core command channel and bb_taken inside the cluster (the internal nets the
+    cluster checker binds to): records every transferred core command as (cycle, op,
+    lane_mask) and every bb_taken cycle. Observation only; expected values never come from
+    here."""
+
+    # hce_core_cmd_t packed: op [8:6], lane_mask [5:4], alg [3:0]
+    def __init__(self, dut):
+        top = dut.u_cluster
+        self.r_valid = reader(top.ctrl_core_cmd_valid)
+        self.r_ready = reader(top.core_ctrl_cmd_ready)
+        self.r_cmd = reader(top.ctrl_core_cmd)
+        self.r_taken = reader(top.core_ctrl_bb_taken)
+        self.cmds = []
+        self.taken = []
+
+    def reset(self):
+        pass
+
+    def drive(self, cycle):
+        pass
+
+    def sample(self, cycle):
+        if self.r_taken():
+            self.taken.append(cycle)
+        if self.r_valid() and self.r_ready():
+            cmd = self.r_cmd()
+            self.cmds.append((cycle, cmd >> 6 & 7, cmd >> 4 & 3))
+
+    def blocks_since(self, start_cycle):
+        """(cycle, lane_mask) of the CORE_BLOCK commands issued from start_cycle on."""
+        return [(c, m) for c, op, m in self.cmds if op == 1 and c >= start_cycle]
+
+
 class ClusterEnv:
     def __init__(self, dut, seed, out_ready_prob=0.8, rd_gap_prob=0.3, cmd_ready_prob=0.8,
-                 job_gap_prob=0.2, early_prob=0.1, watchdog_cycles=6_000_000, stall_limit=30_000):
+                 job_gap_prob=0.2, early_prob=0.1, watchdog_cycles=6_000_000, stall_limit=20_000,
+                 stall_prob=0.0, probe=False):
         self.dut = dut
         # Fixed seeds; HCE_SEED_OFFSET shifts every seed for extra regression runs.
         self.rng = random.Random(seed + int(os.environ.get("HCE_SEED_OFFSET", "0")))
         self.core_id = int(os.environ.get("HCE_CORE_ID", "0"))
+        # HCE_TRACE=1 logs every job acceptance and STATUS.
+        self.trace = os.environ.get("HCE_TRACE", "0") not in ("", "0")
         self.loop = CycleLoop(dut, dut.clk_i, dut.rst_ni, watchdog_cycles=watchdog_cycles)
         self.beat_bytes = len(dut.rd0_data_i) // 8
         self.mem = bytearray(self.rng.randbytes(MEM_SIZE))
@@ -101,10 +149,11 @@ class ClusterEnv:
         self.last_accept = 0
         self.driver = self.loop.add(JobDriver(self, self.rng, early_prob, gap_prob=job_gap_prob))
         self.resp = self.loop.add(StreamResponder(self, self.rng, self.beat_bytes, cmd_ready_prob,
-                                                  rd_gap_prob))
+                                                  rd_gap_prob, stall_prob))
         self.sb = self.loop.add(Scoreboard(self, self.rng, out_ready_prob))
         self.strobes = self.loop.add(Strobes(dut))
         self.wd = self.loop.add(ProgressWatchdog(self, stall_limit))
+        self.probe = self.loop.add(CoreProbe(dut)) if probe else None
         self.driver.on_accept = self._accepted
         self.strobes.on_abort = self._aborting
         self.log = self.loop.log
@@ -162,6 +211,8 @@ class ClusterEnv:
         aux = job.aux()
         job.aux_addr = self._alloc(aux) if aux else 0
         job.segments = []
+        if not job.supported:
+            return  # an unsupported job ends with no read (a read command is an error)
         if aux:
             job.segments.append((job.aux_addr, len(aux)))
         if job.msg:
@@ -169,6 +220,9 @@ class ClusterEnv:
 
     # ---- jobs ---------------------------------------------------------------------------------
     def _accepted(self, job, cycle):
+        if self.trace:
+            self.log.info("cycle %d: accept %s, id %d, lane %d", cycle, job.label, job.job_id,
+                          job.lane)
         if job.job_id in self.running:
             self.loop.error(f"job id {job.job_id} accepted twice")
         self.running[job.job_id] = job
@@ -193,6 +247,10 @@ class ClusterEnv:
                     job.abort_out_bytes = len(job.out)
 
     def job_done(self, job):
+        if self.trace:
+            self.log.info("cycle %d: STATUS %s of %s, id %d, lane %d, %d DATA words",
+                          job.status_cycle, job.status, job.label, job.job_id, job.lane,
+                          job.data_words)
         self.running.pop(job.job_id, None)
         self.driver.release_id(job.job_id)
         self.completed.append(job)
@@ -237,4 +295,34 @@ def boundary_lengths(alg, max_blocks=2, dist=9, limit=None):
         for d in range(-dist, dist + 1):
             if p + d >= 0 and (limit is None or p + d <= limit):
                 lens.add(p + d)
+    return sorted(lens)
+
+
+def boundary_points(alg, limit=8192):
+    """Block or rate boundaries k * block from 0 up to limit (and, for SHA-2, the points
+    k * block + block - length field where the length field spills into an extra block)."""
+    bsz = model.block_bytes(alg)
+    points = list(range(0, limit + 1, bsz))
+    if model.is_sha2(alg):
+        field = 8 if bsz == 64 else 16
+        points += list(range(bsz - field, limit + 1, bsz))
+    return sorted(points)
+
+
+def sampled_far_lengths(alg, salt, count=6, first_k=3, dist=9, limit=8192):
+    """A deterministic sample of the lengths within dist bytes of the boundaries beyond the
+    first first_k blocks (the complete set is boundary_lengths up to limit, run by the sweep):
+    count boundaries spread evenly up to limit, each with one offset; the offsets rotate with
+    the boundary and with salt (one value per mode), so that over all modes every offset
+    -dist..dist is taken several times. Always includes limit itself."""
+    bsz = model.block_bytes(alg)
+    far = [p for p in boundary_points(alg, limit) if p >= first_k * bsz]
+    lens = {limit}
+    if not far:
+        return sorted(lens)
+    step = max(1, len(far) // count)
+    for i, p in enumerate(far[salt % step::step][:count]):
+        d = (salt * 7 + i * 11) % (2 * dist + 1) - dist
+        if 0 <= p + d <= limit:
+            lens.add(p + d)
     return sorted(lens)

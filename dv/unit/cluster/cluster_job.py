@@ -1,14 +1,37 @@
 """One cluster job: its descriptor fields, its place in the test memory, the expected output
-(reference model, cross-checked against hashlib / pycryptodome when the job is made) and the
-expected completion status; plus what the testbench saw of it."""
+(reference model, cross-checked against hashlib / pycryptodome when the job is made), the
+expected output word layout and the expected STATUS word; plus what the testbench saw of it."""
 
 import hce_hash_model as model
-from hce_codes import ALG_CODE, FLAG_FIRST, FLAG_LAST, OP_HASH, ST_OK
+from hce_codes import ALG_CODE, FLAG_FIRST, FLAG_LAST, OP_HASH, OUT_BURST_WORDS, ST_OK
 from ref_digest import library_digest
 
 
 def is_pairable(alg):
     return alg in ("sha224", "sha256")
+
+
+def resolved_out_len(alg, out_len):
+    """Output bytes of a job: an out_len of 0 reads as the default length (the cluster
+    specification: the dispatcher never sends 0, the cluster takes it as the default)."""
+    return out_len if out_len else model.digest_bytes(alg)
+
+
+def word_layout(alg, out_bytes):
+    """Expected (nbytes, burst_end) of every DATA word, from the cluster and squeeze
+    specifications: one chunk of the output for a fixed-output mode, chunks of at most one rate
+    block for an XOF; in each chunk 8-byte words but the chunk's last, burst_end on every
+    OUT_BURST_WORDS-th word of the chunk and on its last word."""
+    chunk = model.rate_bytes(alg) if model.is_xof(alg) else out_bytes
+    words = []
+    for start in range(0, out_bytes, chunk):
+        size = min(chunk, out_bytes - start)
+        nwords = (size + 7) // 8
+        for w in range(nwords):
+            nb = 8 if w < nwords - 1 else size - 8 * (nwords - 1)
+            end = (w + 1) % OUT_BURST_WORDS == 0 or w == nwords - 1
+            words.append((nb, int(end)))
+    return words
 
 
 class ClusterJob:
@@ -20,8 +43,10 @@ class ClusterJob:
         self.s = s
         self.op = op
         self.flags = flags
-        self.out_len = out_len if out_len is not None else model.digest_bytes(alg)
-        self.label = label or f"{alg} len {len(msg)} out {self.out_len}" + \
+        # out_len: the value driven on job_i.out_len (None: the algorithm's default length).
+        self.out_field = out_len if out_len is not None else model.digest_bytes(alg)
+        self.out_len = resolved_out_len(alg, self.out_field)
+        self.label = label or f"{alg} len {len(msg)} out {self.out_field}" + \
             (f" N {len(n)} S {len(s)}" if (n or s) else "")
         self.supported = op == OP_HASH and flags == FLAG_FIRST | FLAG_LAST
         if self.supported:
@@ -29,15 +54,20 @@ class ClusterJob:
             lib = library_digest(alg, msg, self.out_len, n, s)
             if lib != self.expected:
                 raise AssertionError(f"{self.label}: model and library disagree")
+            self.layout = word_layout(alg, self.out_len)
         else:
             self.expected = b""
+            self.layout = []
         self.exp_status = ST_OK
+        self.exp_detail = 0
+        self.detail_mask = 0xFFFF  # detail bits the specification defines for exp_status
         self.poison = None       # (beat index in the job's read stream, bus_err)
         self.abort_ok = False    # an abort was sent: ABORTED or (if it raced the end) OK
         self.abort_cycle = None  # cycle of the first abort_i pulse on the job's lane
         self.words_after_abort = 0
         self.abort_lane_busy = None  # lane_busy_o of the lane when the abort was sent
         self.abort_out_bytes = 0
+        self.parity_ok = False   # a parity injection may hit this job: STATE_PARITY allowed
         self.force_lane = None   # directed tests: run on this lane
         self.present_early = False  # directed tests: present before the lane rule holds
         # Placement, lane and id: set by the environment / job driver.
@@ -54,8 +84,10 @@ class ClusterJob:
         self.out = bytearray()
         self.data_words = 0
         self.status = None
+        self.detail = None
         self.accept_cycle = None
         self.status_cycle = None
+        self.first_data_cycle = None
 
     @property
     def keccak(self):
@@ -87,9 +119,15 @@ class ClusterJob:
             "job_aux_addr_i": self.aux_addr,
             "job_aux_len0_i": len(self.n) if aux else 0,
             "job_aux_len1_i": len(self.s) if aux else 0,
-            "job_out_len_i": self.out_len,
+            "job_out_len_i": self.out_field,
             "job_params_i": 0,
         }
 
     def reads_complete(self):
         return self.read_pos >= len(self.segments)
+
+    def blocks(self):
+        """Blocks (SHA-2) or rate blocks (Keccak) that the job absorbs."""
+        if model.is_sha2(self.alg):
+            return len(model.sha2_pad(self.alg, self.msg))
+        return len(model.keccak_blocks(self.alg, self.msg, self.n, self.s))

@@ -4,6 +4,8 @@ met (SHA-224/256 on either lane beside another SHA-224/256 job; 64-bit and Kecca
 job_ready_o low), and checks at every transfer that the cluster accepted it only when the
 rule held according to lane_busy_o / lane_sha256_o."""
 
+from tb_cycle_loop import reader
+
 
 class JobDriver:
     FIELDS = ("job_job_id_i", "job_lane_i", "job_op_i", "job_alg_i", "job_flags_i",
@@ -28,6 +30,10 @@ class JobDriver:
         self.sigs = {f: getattr(self.dut, f) for f in self.FIELDS}
         self._valid = None
         self.on_accept = None
+        self.s_valid = self.dut.job_valid_i
+        self.r_busy = reader(self.dut.lane_busy_o)
+        self.r_sha = reader(self.dut.lane_sha256_o)
+        self.r_ready = reader(self.dut.job_ready_o)
 
     def submit(self, job):
         self.pending.append(job)
@@ -50,7 +56,7 @@ class JobDriver:
 
     def _set_valid(self, val):
         if self._valid != val:
-            self.dut.job_valid_i.value = val
+            self.s_valid.value = val
             self._valid = val
 
     def _lane_state(self, cycle):
@@ -96,7 +102,7 @@ class JobDriver:
         if self.cur is None:
             self._set_valid(0)
         if self.cur is None and self.pending:
-            if self.gap_prob and self.rng.random() < self.gap_prob:
+            if self.gap_prob > 0.0 and self.rng.random() < self.gap_prob:
                 return
             pick = self._choose(cycle)
             if pick is None:
@@ -112,15 +118,19 @@ class JobDriver:
             self._set_valid(1)
 
     def sample(self, cycle):
-        dut = self.dut
-        self.busy = [int(dut.lane_busy_o.value) & 1, int(dut.lane_busy_o.value) >> 1 & 1]
-        self.sha = [int(dut.lane_sha256_o.value) & 1, int(dut.lane_sha256_o.value) >> 1 & 1]
-        if self.cur is not None and int(dut.job_ready_o.value):
+        busy = self.r_busy()
+        sha = self.r_sha()
+        self.busy = [busy & 1, busy >> 1 & 1]
+        self.sha = [sha & 1, sha >> 1 & 1]
+        if self.cur is not None and self.r_ready():
             job = self.cur
             busy, sha = self._lane_state(cycle)
             if job.supported and not self.legal(job, job.lane, busy, sha):
+                held = ", ".join(f"{j.label} (id {j.job_id}) on lane {j.lane}"
+                                 for j in self.env.running.values())
                 self.loop.error(f"{job.label}: accepted on lane {job.lane} while lane_busy_o="
-                                f"{busy} lane_sha256_o={sha} (lane rule not met)")
+                                f"{busy} lane_sha256_o={sha} (lane 0 first; lane rule not "
+                                f"met; running: {held or 'none'})")
             job.accept_cycle = cycle
             self.recent[job.lane] = (cycle, job)
             self.cur = None  # valid drops in the next drive() unless another job follows

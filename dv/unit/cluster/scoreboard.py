@@ -1,21 +1,31 @@
-"""Output side of the cluster: random output backpressure and the scoreboard. Per job: every
-DATA byte against the expected output (reference model = hashlib / pycryptodome), then exactly
-one STATUS word with the job id and the expected status; no DATA for a job that ends in a read
-error, no word after the STATUS. Per burst: at most OUT_BURST_WORDS DATA words, all of one job;
-the job's last DATA word ends a burst. Also: no state-bank parity event without injection."""
+"""Output side of the cluster: random output backpressure and the scoreboard.
 
-from hce_codes import OUT_BURST_WORDS, OUT_DATA, OUT_STATUS, ST_ABORTED, ST_OK, STATUS_NAME
+Per job, from the specification and the reference model (hashlib / pycryptodome and the
+independent model agree on every expected value):
+  - every DATA word: the job id of a running job, nbytes and burst_end as the expected word
+    layout gives them (8-byte words, the last word of each output chunk shorter, burst_end on
+    every OUT_BURST_WORDS-th word of a chunk and on its last word), every valid byte equal to
+    the expected output;
+  - no DATA word for a job that ends in a read or parity error or UNSUPPORTED; after an abort
+    at most WORDS_AFTER_ABORT more DATA words, all a correct prefix;
+  - exactly one STATUS word, after the job's DATA, with burst_end set, the expected status and
+    detail; OK only with out_len bytes and every source byte read; nothing after it.
+Per burst: at most OUT_BURST_WORDS DATA words, all of one job, closed by burst_end or by that
+job's STATUS. Also: no state-bank parity event without an injection."""
+
+from hce_codes import OUT_BURST_WORDS, OUT_DATA, ST_ABORTED, ST_OK, ST_STATE_PARITY, STATUS_NAME
+from tb_cycle_loop import reader
 
 
 class Scoreboard:
     # DATA words that may still transfer after abort_i: the one already presented on out_o
-    # (valid is held until it transfers) and one in an output register behind it.
+    # (valid is held until it transfers) and the one loaded in that cycle.
     WORDS_AFTER_ABORT = 2
 
     def __init__(self, env, rng, ready_prob=0.8):
         self.env = env
         self.loop = env.loop
-        self.dut = env.dut
+        self.dut = dut = env.dut
         self.rng = rng
         self.ready_prob = ready_prob
         self.burst_job = None  # job id of the open burst
@@ -27,6 +37,17 @@ class Scoreboard:
         self.par_allow = False
         self.par_events = []
         self.on_status = None
+        self.r_par_corr = reader(dut.par_evt_corr_o)
+        self.r_par_uncorr = reader(dut.par_evt_uncorr_o)
+        self.r_par_addr = reader(dut.par_evt_addr_o)
+        self.r_valid = reader(dut.out_valid_o)
+        self.r_kind = reader(dut.out_kind_o)
+        self.r_job_id = reader(dut.out_job_id_o)
+        self.r_data = reader(dut.out_data_o)
+        self.r_nbytes = reader(dut.out_nbytes_o)
+        self.r_burst_end = reader(dut.out_burst_end_o)
+        self.r_status = reader(dut.out_status_o)
+        self.r_detail = reader(dut.out_detail_o)
 
     def reset(self):
         self.burst_job = None
@@ -39,23 +60,25 @@ class Scoreboard:
             self._ready = val
 
     def drive(self, cycle):
-        self._set_ready(1 if self.rng.random() < self.ready_prob else 0)
+        p = self.ready_prob
+        self._set_ready(1 if p >= 1.0 or (p > 0.0 and self.rng.random() < p) else 0)
 
     def sample(self, cycle):
-        dut = self.dut
-        if int(dut.par_evt_corr_o.value) or int(dut.par_evt_uncorr_o.value):
-            ev = (cycle, int(dut.par_evt_corr_o.value), int(dut.par_evt_uncorr_o.value),
-                  int(dut.par_evt_addr_o.value))
+        corr = self.r_par_corr()
+        uncorr = self.r_par_uncorr()
+        if corr or uncorr:
+            ev = (cycle, corr, uncorr, self.r_par_addr())
             self.par_events.append(ev)
             if not self.par_allow:
-                self.loop.error(f"parity event {ev} without injection")
-        if not (self._ready and int(dut.out_valid_o.value)):
+                self.loop.error(f"parity event (cycle, corr, uncorr, addr) {ev} without "
+                                f"injection")
+        if not (self._ready and self.r_valid()):
             return
         self.words += 1
         self.last_activity = cycle
         err = self.loop.error
-        kind = int(dut.out_kind_o.value)
-        job_id = int(dut.out_job_id_o.value)
+        kind = self.r_kind()
+        job_id = self.r_job_id()
         job = self.env.running.get(job_id)
         if job is None:
             err(f"output word kind {kind} for job id {job_id}, which is not running "
@@ -68,46 +91,50 @@ class Scoreboard:
             self.burst_words = 0
         if kind == OUT_DATA:
             self._data(job, cycle)
-        elif kind == OUT_STATUS:
+        else:
             self._status(job, cycle)
 
     def _data(self, job, cycle):
-        dut = self.dut
         err = self.loop.error
-        nbytes = int(dut.out_nbytes_o.value)
-        word = int(dut.out_data_o.value)
-        burst_end = int(dut.out_burst_end_o.value)
+        nbytes = self.r_nbytes()
+        word = self.r_data()
+        burst_end = self.r_burst_end()
         widx = job.data_words
         job.data_words += 1
-        if job.poison is not None or (job.exp_status != ST_OK and not job.abort_ok):
+        if job.first_data_cycle is None:
+            job.first_data_cycle = cycle
+        if job.poison is not None or (job.exp_status != ST_OK and not job.abort_ok
+                                      and not job.parity_ok):
             if job.data_words == 1:
                 err(f"{job.label}: DATA word although the job must end "
-                    f"{STATUS_NAME.get(job.exp_status)} (error before any output)")
+                    f"{STATUS_NAME.get(job.exp_status)} with no output")
             return
         if job.abort_cycle is not None:
             job.words_after_abort += 1
             if job.abort_lane_busy and job.words_after_abort == self.WORDS_AFTER_ABORT + 1:
                 err(f"{job.label}: more than {self.WORDS_AFTER_ABORT} DATA words after abort_i "
                     f"(cycle {job.abort_cycle}, lane {job.lane} busy)")
+        if widx >= len(job.layout):
+            if widx == len(job.layout):
+                err(f"{job.label}: DATA word {widx} beyond the {len(job.layout)} words of "
+                    f"out_len {job.out_len}")
+            return
+        exp_nb, exp_end = job.layout[widx]
+        if nbytes != exp_nb or burst_end != exp_end:
+            err(f"{job.label}: DATA word {widx}: nbytes {nbytes} burst_end {burst_end}, "
+                f"expected nbytes {exp_nb} burst_end {exp_end}")
         if not 1 <= nbytes <= 8:
-            err(f"{job.label}: DATA word {widx} nbytes {nbytes}")
             return
         got = word.to_bytes(8, "little")[:nbytes]
         off = len(job.out)
         exp = job.expected[off:off + nbytes]
         if got != exp:
-            if off >= len(job.expected):
-                err(f"{job.label}: DATA word {widx} beyond out_len {job.out_len}")
-            else:
-                err(f"{job.label}: DATA word {widx} (bytes {off}..{off + nbytes - 1}) "
-                    f"{got.hex()}, expected {exp.hex()}")
+            err(f"{job.label}: DATA word {widx} (bytes {off}..{off + nbytes - 1}) "
+                f"{got.hex()}, expected {exp.hex()}")
         job.out += got
         self.burst_words += 1
         if self.burst_words > OUT_BURST_WORDS:
             err(f"{job.label}: burst of more than {OUT_BURST_WORDS} DATA words")
-        done = len(job.out) >= job.out_len
-        if done and not burst_end:
-            err(f"{job.label}: last DATA word without burst_end")
         if burst_end:
             self.burst_job = None
             self.burst_words = 0
@@ -115,15 +142,19 @@ class Scoreboard:
             self.burst_job = job.job_id
 
     def _status(self, job, cycle):
-        dut = self.dut
         err = self.loop.error
-        status = int(dut.out_status_o.value)
+        status = self.r_status()
+        detail = self.r_detail()
+        burst_end = self.r_burst_end()
         job.status = status
+        job.detail = detail
         job.status_cycle = cycle
         self.statuses += 1
         self.burst_job = None
         self.burst_words = 0
         name = STATUS_NAME.get(status, hex(status))
+        if not burst_end:
+            err(f"{job.label}: STATUS word without burst_end")
         if job.abort_ok:
             allowed = {ST_ABORTED, job.exp_status}
             # An abort that reached a busy lane more than a couple of cycles before the
@@ -132,22 +163,34 @@ class Scoreboard:
             if job.poison is None and not strict:
                 allowed.add(ST_OK)
             if status not in allowed:
-                err(f"{job.label}: ended {name} although abort_i reached its busy lane "
-                    f"{job.lane} at cycle {job.abort_cycle} (STATUS at cycle {cycle}, "
+                err(f"{job.label}: ended {name} although abort_i reached its lane "
+                    f"{job.lane} at cycle {job.abort_cycle} (lane_busy_o "
+                    f"{job.abort_lane_busy}; STATUS at cycle {cycle}, "
                     f"{job.words_after_abort} DATA words after the abort)")
             if status == ST_OK and len(job.out) != job.out_len:
                 err(f"{job.label}: OK after abort with {len(job.out)} of {job.out_len} bytes")
+        elif job.parity_ok and status == ST_STATE_PARITY:
+            pass
         elif status != job.exp_status:
-            err(f"{job.label}: STATUS {name}, expected {STATUS_NAME.get(job.exp_status)} "
-                f"(job id {job.job_id}, lane {job.lane})")
-        elif status == ST_OK:
-            if len(job.out) != job.out_len:
-                err(f"{job.label}: STATUS OK after {len(job.out)} of {job.out_len} bytes")
+            err(f"{job.label}: STATUS {name} detail {detail:#06x}, expected "
+                f"{STATUS_NAME.get(job.exp_status)} (job id {job.job_id}, lane {job.lane}, "
+                f"{job.data_words} DATA words)")
+        # Detail: as expected for the expected status; 0 for OK and ABORTED.
+        if status == job.exp_status:
+            if detail & job.detail_mask != job.exp_detail:
+                err(f"{job.label}: STATUS {name} detail {detail:#06x}, expected "
+                    f"{job.exp_detail:#06x} in the bits {job.detail_mask:#06x}")
+        elif status in (ST_OK, ST_ABORTED) and detail != 0:
+            err(f"{job.label}: {name} with detail {detail:#06x}, expected 0")
+        if status == ST_OK and not job.abort_ok:
+            if len(job.out) != job.out_len or job.data_words != len(job.layout):
+                err(f"{job.label}: STATUS OK after {len(job.out)} of {job.out_len} bytes "
+                    f"({job.data_words} of {len(job.layout)} DATA words)")
             if not job.reads_complete() or job.beats_sent != job.beats_total:
                 err(f"{job.label}: STATUS OK before all source bytes were read "
                     f"(segment {job.read_pos}/{len(job.segments)}, beats {job.beats_sent}/"
                     f"{job.beats_total})")
-        if status != ST_OK and job.data_words and status != ST_ABORTED:
+        if status not in (ST_OK, ST_ABORTED) and job.data_words:
             err(f"{job.label}: {job.data_words} DATA words before error status {name}")
         self.env.job_done(job)
         if self.on_status:

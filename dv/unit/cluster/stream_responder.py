@@ -2,13 +2,16 @@
 {CORE_ID, lane}, job id of a job running on that lane, the next bytes of the job's aux then
 source buffer, len >= 1) and answers it on that lane's read stream from the test memory:
 beats packed from byte 0, nbytes valid (the rest random), last on the final beat of each
-command, random gaps per lane, optional poison on one beat of a job."""
+command, random gaps and long stalls per lane, optional poison on one beat of a job."""
 
 from collections import deque
 
+from tb_cycle_loop import reader
+
 
 class StreamResponder:
-    def __init__(self, env, rng, beat_bytes, cmd_ready_prob=0.8, gap_prob=0.3):
+    def __init__(self, env, rng, beat_bytes, cmd_ready_prob=0.8, gap_prob=0.3,
+                 stall_prob=0.0, stall_max=60):
         self.env = env
         self.loop = env.loop
         self.dut = env.dut
@@ -16,6 +19,11 @@ class StreamResponder:
         self.beat_bytes = beat_bytes
         self.cmd_ready_prob = cmd_ready_prob
         self.gap_prob = [gap_prob, gap_prob]
+        # Long stalls (a slow memory): with stall_prob per cycle a lane's stream pauses for
+        # 1..stall_max cycles.
+        self.stall_prob = stall_prob
+        self.stall_max = stall_max
+        self.stall_until = [0, 0]
         self.queues = [deque(), deque()]
         self.cur = [None, None]
         self.cmds = 0
@@ -28,6 +36,14 @@ class StreamResponder:
             (d.rd1_nbytes_i, d.rd1_last_i, d.rd1_poison_i, d.rd1_bus_err_i, d.rd1_data_i),
         ]
         self._cmd_ready = 0
+        self.s_rd_valid = d.rd_valid_i
+        self.s_cmd_ready = d.rd_cmd_ready_i
+        self.r_rd_ready = reader(d.rd_ready_o)
+        self.r_cmd_valid = reader(d.rd_cmd_valid_o)
+        self.r_cmd_stream = reader(d.rd_cmd_stream_o)
+        self.r_cmd_job_id = reader(d.rd_cmd_job_id_o)
+        self.r_cmd_addr = reader(d.rd_cmd_addr_o)
+        self.r_cmd_len = reader(d.rd_cmd_len_o)
 
     def _w(self, sig, val):
         key = id(sig)
@@ -41,17 +57,22 @@ class StreamResponder:
     def reset(self):
         self.queues = [deque(), deque()]
         self.cur = [None, None]
-        self._w(self.dut.rd_valid_i, 0)
-        self._w(self.dut.rd_cmd_ready_i, 0)
+        self._w(self.s_rd_valid, 0)
+        self._w(self.s_cmd_ready, 0)
         self._cmd_ready = 0
 
     def drive(self, cycle):
-        self._cmd_ready = 1 if self.rng.random() < self.cmd_ready_prob else 0
-        self._w(self.dut.rd_cmd_ready_i, self._cmd_ready)
+        p = self.cmd_ready_prob
+        self._cmd_ready = 1 if p >= 1.0 or self.rng.random() < p else 0
+        self._w(self.s_cmd_ready, self._cmd_ready)
         valid = 0
         for ln in (0, 1):
-            if self.cur[ln] is None and self.queues[ln]:
-                if self.rng.random() >= self.gap_prob[ln]:
+            if self.cur[ln] is None and self.queues[ln] and cycle >= self.stall_until[ln]:
+                if self.stall_prob and self.rng.random() < self.stall_prob:
+                    self.stall_until[ln] = cycle + self.rng.randint(1, self.stall_max)
+                    continue
+                gap = self.gap_prob[ln]
+                if gap <= 0.0 or self.rng.random() >= gap:
                     self.cur[ln] = self.queues[ln].popleft()
                     nbytes, last, poison, bus_err, data, _job = self.cur[ln]
                     sig = self.lane_sigs[ln]
@@ -62,28 +83,30 @@ class StreamResponder:
                     self._w(sig[4], data)
             if self.cur[ln] is not None:
                 valid |= 1 << ln
-        self._w(self.dut.rd_valid_i, valid)
+        self._w(self.s_rd_valid, valid)
 
     def sample(self, cycle):
-        dut = self.dut
-        ready = int(dut.rd_ready_o.value)
+        cur = self.cur
+        if cur[0] is None and cur[1] is None:
+            ready = 0
+        else:
+            ready = self.r_rd_ready()
         for ln in (0, 1):
-            if self.cur[ln] is not None and ready >> ln & 1:
+            if cur[ln] is not None and ready >> ln & 1:
                 job = self.cur[ln][5]
                 job.beats_sent += 1
                 self.beats += 1
                 self.last_activity = cycle
                 self.cur[ln] = None
-        if self._cmd_ready and int(dut.rd_cmd_valid_o.value):
+        if self._cmd_ready and self.r_cmd_valid():
             self._command(cycle)
 
     def _command(self, cycle):
-        dut = self.dut
         err = self.loop.error
-        stream = int(dut.rd_cmd_stream_o.value)
-        job_id = int(dut.rd_cmd_job_id_o.value)
-        addr = int(dut.rd_cmd_addr_o.value)
-        length = int(dut.rd_cmd_len_o.value)
+        stream = self.r_cmd_stream()
+        job_id = self.r_cmd_job_id()
+        addr = self.r_cmd_addr()
+        length = self.r_cmd_len()
         self.cmds += 1
         self.last_activity = cycle
         lane = stream & 1

@@ -37,7 +37,7 @@ class RandomAborts:
 @cocotb.test()
 async def test_cluster_chaos(dut):
     env = ClusterEnv(dut, seed=2211, out_ready_prob=0.3, rd_gap_prob=0.5, cmd_ready_prob=0.4,
-                     job_gap_prob=0.3, early_prob=0.3)
+                     job_gap_prob=0.3, early_prob=0.3, watchdog_cycles=300_000)
     # HCE_CHAOS_ABORT_PROB: abort pulses per cycle (0 runs the races without aborts).
     aborts = RandomAborts(env, float(os.environ.get("HCE_CHAOS_ABORT_PROB", 1 / 700)))
     await env.start()

@@ -10,7 +10,7 @@ from cluster_env import ClusterEnv
 
 @cocotb.test()
 async def test_cluster_long(dut):
-    env = ClusterEnv(dut, seed=2312, rd_gap_prob=0.1, out_ready_prob=0.9)
+    env = ClusterEnv(dut, seed=2312, rd_gap_prob=0.1, out_ready_prob=0.9, watchdog_cycles=800_000)
     await env.start()
     rng = env.rng
     mk = env.make_job

@@ -1,42 +1,32 @@
-"""Cluster throughput with ideal inputs (read data every cycle, no output backpressure) on
-4 KiB messages: SHA-512, two SHA-256 jobs on the two lanes, SHAKE256. The steady-state figure
-is the mean interval between the core's bb_taken pulses (internal net core_ctrl_bb_taken, the
-name the cluster's checker binds to) while the job streams; the end-to-end figure (job accepted
-to STATUS, over the blocks) is reported beside it. Results go to the log and to
-$BUILD_DIR/cluster_perf_w<AXI_DATA_W>.txt; a steady-state figure over its target fails."""
+"""Cluster throughput on 4 KiB messages with ideal inputs (read data every cycle, no output
+backpressure), against the requirement targets:
+  SHA-512               <= 88 eclk per 1024-bit block
+  dual-lane SHA-256     <= 72 eclk per two 512-bit blocks (two 4 KiB jobs, one per lane)
+  SHAKE256              <= 28 eclk per 1088-bit rate block
+The figure is the mean interval between consecutive block starts (bb_taken of the core, the
+internal net the cluster checker binds to) over every block of the job, the padding block
+included: (last start - first start) / (starts - 1). For the dual-lane figure every block must
+carry both lanes (lane mask 2'b11 on the core command channel) but at most the first and
+last, so the interval is per block pair. Beside it the end-to-end figure, job accepted to
+STATUS over the blocks, is reported (not a target). Every digest is checked as in every test.
+Results go to the log and to $BUILD_DIR/cluster_perf_w<AXI_DATA_W>.txt; a missed target
+fails the test. Run alone with `make perf`."""
 
 import os
 
 import cocotb
 
-import hce_hash_model as model
 from cluster_env import ClusterEnv
 
 TARGETS = {"sha512": 88, "dual_sha256": 72, "shake256": 28}
-
-
-class TakenProbe:
-    def __init__(self, sig):
-        self.sig = sig
-        self.cycles = []
-
-    def reset(self):
-        pass
-
-    def drive(self, cycle):
-        pass
-
-    def sample(self, cycle):
-        if int(self.sig.value):
-            self.cycles.append(cycle)
+UNIT = {"sha512": "per 1024-bit block", "dual_sha256": "per two 512-bit blocks",
+        "shake256": "per 1088-bit block"}
 
 
 @cocotb.test()
 async def test_cluster_perf(dut):
     env = ClusterEnv(dut, seed=2110, out_ready_prob=1.0, rd_gap_prob=0.0, cmd_ready_prob=1.0,
-                     job_gap_prob=0.0, early_prob=0.0)
-    sig = getattr(dut.u_cluster, "core_ctrl_bb_taken", None)
-    probe = env.loop.add(TakenProbe(sig)) if sig is not None else None
+                     job_gap_prob=0.0, early_prob=0.0, probe=True, watchdog_cycles=100_000)
     await env.start()
     w = env.beat_bytes * 8
     lines = []
@@ -45,28 +35,33 @@ async def test_cluster_perf(dut):
     for name, algs in cases:
         jobs = [env.make_job(a, 4096) for a in algs]
         for lane, job in enumerate(jobs):
-            if len(jobs) == 2:
-                job.force_lane = lane
-        first = len(probe.cycles) if probe else 0
+            job.force_lane = lane
+        start = env.loop.cycle
+        first_taken = len(env.probe.taken)
         await env.run(jobs, what=f"{name} 4 KiB")
-        blocks = len(model.sha2_pad(algs[0], jobs[0].msg)) if model.is_sha2(algs[0]) else \
-            len(model.keccak_blocks(algs[0], jobs[0].msg))
-        span = max(j.status_cycle for j in jobs) - min(j.accept_cycle for j in jobs)
-        e2e = span / blocks
-        steady = None
-        if probe:
-            cyc = probe.cycles[first:]
-            steps = [b - a for a, b in zip(cyc, cyc[1:])]
-            if steps:
-                # Median interval: the blocks of the message stream; the padding block and
-                # the job start are in the tails.
-                steady = sorted(steps)[len(steps) // 2]
+        blocks = jobs[0].blocks()
+        starts = env.probe.taken[first_taken:]
+        masks = [m for _, m in env.probe.blocks_since(start)]
         target = TARGETS[name]
-        ok = steady is not None and steady <= target
+        figure = None
+        problems = []
+        # A pair whose second job starts a few cycles later may run its first and last
+        # blocks alone (one more block start); every other block carries both lanes.
+        allowed = (blocks, blocks + 1) if len(jobs) == 2 else (blocks,)
+        if len(starts) not in allowed:
+            problems.append(f"{len(starts)} block starts for {blocks} blocks"
+                            f"{' per lane' if len(jobs) == 2 else ''}")
+        elif len(starts) > 1:
+            figure = (starts[-1] - starts[0]) / (len(starts) - 1)
+        if len(jobs) == 2 and masks[1:-1].count(0b11) != len(masks) - 2:
+            problems.append(f"not in lockstep: lane masks {masks}")
+        span = max(j.status_cycle for j in jobs) - min(j.accept_cycle for j in jobs)
+        ok = figure is not None and figure <= target and not problems
         lines.append(f"w{w} {name}: {blocks} blocks{' per lane' if len(jobs) == 2 else ''}, "
-                     f"steady {steady} eclk per block{' pair' if len(jobs) == 2 else ''}, "
-                     f"end-to-end {e2e:.1f} (job accept to STATUS / blocks), target <= "
-                     f"{target}: {'met' if ok else 'MISSED'}")
+                     f"{'-' if figure is None else f'{figure:.2f}'} eclk {UNIT[name]} "
+                     f"(mean block-start interval), end-to-end {span / blocks:.1f} (job accept "
+                     f"to STATUS / blocks), target <= {target}: {'met' if ok else 'MISSED'}"
+                     + (f" ({'; '.join(problems)})" if problems else ""))
         if not ok:
             env.loop.error(f"cluster throughput: {lines[-1]}")
     for line in lines:

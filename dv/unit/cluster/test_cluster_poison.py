@@ -17,7 +17,7 @@ def poisoned(job, beat, bus_err):
 
 @cocotb.test()
 async def test_cluster_poison(dut):
-    env = ClusterEnv(dut, seed=1605, job_gap_prob=0.0, early_prob=0.0)
+    env = ClusterEnv(dut, seed=1605, job_gap_prob=0.0, early_prob=0.0, watchdog_cycles=100_000)
     await env.start()
     mk = env.make_job
     bb = env.beat_bytes

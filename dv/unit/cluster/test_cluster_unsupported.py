@@ -1,5 +1,6 @@
 """Operations and session flags this build does not run yet (HMAC, KMAC, CHAIN, TREE; HASH
-with first only, last only, neither, or squeeze): STATUS UNSUPPORTED with no DATA, and the
+with first only, last only, neither, or squeeze): STATUS UNSUPPORTED with detail 0, no DATA and
+no read command (not even for a KMAC customization string), accepted under the lane rules; the
 supported jobs around them are unaffected."""
 
 import cocotb
@@ -11,7 +12,7 @@ from hce_codes import (FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, OP_CHAIN, OP_HASH, O
 
 @cocotb.test()
 async def test_cluster_unsupported(dut):
-    env = ClusterEnv(dut, seed=1807)
+    env = ClusterEnv(dut, seed=1807, watchdog_cycles=50_000)
     await env.start()
     mk = env.make_job
     both = FLAG_FIRST | FLAG_LAST
@@ -20,11 +21,31 @@ async def test_cluster_unsupported(dut):
              (OP_HASH, "sha256", FLAG_FIRST), (OP_HASH, "sha3_256", FLAG_LAST),
              (OP_HASH, "sha512", 0), (OP_HASH, "shake128", FLAG_LAST | FLAG_SQUEEZE)]
     jobs = []
-    for op, alg, flags in cases:
-        job = mk(alg, 100, op=op, flags=flags, label=f"unsupported op {op} {alg} flags {flags}")
+    for op, alg, flags in cases + [(OP_KMAC, "cshake256", both)]:
+        s = b"custom" if op == OP_KMAC and alg == "cshake256" else b""
+        job = mk(alg, 100, op=op, flags=flags, s=s,
+                 label=f"unsupported op {op} {alg} flags {flags}{' S' if s else ''}")
         job.exp_status = ST_UNSUPPORTED
         jobs.append(job)
         jobs.append(mk("sha256", env.rng.randrange(300)))
     await env.run(jobs, what="unsupported mix")
+    # Back-to-back unsupported jobs of 64-bit and Keccak algorithms (each needs both lanes
+    # idle), then a SHA-256 job offered at once on either lane (before its lane rule holds):
+    # the cluster must hold job_ready_o low until the second unsupported job's lane is idle.
+    env.driver.gap_prob = 0.0
+    for i in range(8):
+        u1 = mk(("sha512", "cshake128", "sha384", "shake256")[i % 4], 10, op=OP_HMAC
+                if i % 2 == 0 else OP_KMAC, label=f"unsupported back-to-back {i}a")
+        u2 = mk(("cshake256", "sha512", "sha3_256", "sha384")[i % 4], 10, op=OP_TREE,
+                label=f"unsupported back-to-back {i}b")
+        for u in (u1, u2):
+            u.exp_status = ST_UNSUPPORTED
+            u.force_lane = 0
+        early = mk("sha256", 40 + i)
+        early.force_lane = i // 2 % 2
+        early.present_early = True
+        env.sb.ready_prob = (1.0, 0.5)[i % 2]
+        await env.run([u1, u2, early], what=f"back-to-back unsupported jobs {i}")
+    env.sb.ready_prob = 0.8
     env.summary("unsupported")
     env.finish()

@@ -1,6 +1,10 @@
 # Unit test of the unified core and the squeeze unit (cocotb + Verilator).
 #   make                      default test set
 #   make COCOTB_TEST_FILTER=test_core_perf   one test
+#   make perf                 throughput only (test_core_perf): prints the measured figures
+#                             with their targets (SHA-512 <= 88 eclk per block, dual-lane
+#                             SHA-256 <= 72 per block pair, SHAKE256 <= 28 per rate block);
+#                             fails on a miss
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
 
 BUILD_DIR ?= $(abspath ../../../build/test/core)
@@ -10,7 +14,12 @@ DV_DIR    := $(abspath ../..)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_core_tb_top
-COCOTB_TEST_MODULES ?= test_core_sha2,test_core_random,test_core_keccak,test_core_dual,test_core_squeeze,test_core_save_restore,test_core_abort,test_core_abort_window,test_core_reset,test_core_parity,test_core_perf
+comma := ,
+empty :=
+space := $(empty) $(empty)
+DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
+                   perf
+COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
 
@@ -39,3 +48,12 @@ export BUILD_DIR
 export PYTHONPATH := $(abspath .):$(DV_DIR)/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+.PHONY: perf
+perf:
+	@rm -f $(BUILD_DIR)/core_perf.txt
+	@$(MAKE) COCOTB_TEST_MODULES=test_core_perf \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf.xml; rc=$$?; \
+	  echo "core throughput (4 KiB messages):"; \
+	  cat $(BUILD_DIR)/core_perf.txt 2>/dev/null || { echo "no figures measured"; rc=1; }; \
+	  exit $$rc
