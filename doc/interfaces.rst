@@ -1,203 +1,701 @@
 Unit interfaces
 ===============
 
+This page lists every channel between the units of Abacus-HCE as the RTL builds it: which unit
+drives it, its payload type and width, its clock domain and, where it leaves its domain, the
+crossing it goes through. The last section lists the channels that the architecture specifies
+but this release does not build; no channel below exists only on paper. Each unit page gives
+the behaviour behind its ports; the Integration page gives the top-level ports.
 
-All payload types are in rtl/pkg/hce_pkg.sv. Valid/ready everywhere; transfer on valid&&ready;
-sender holds valid and payload stable until the transfer. Clock/reset ports: clk_i, rst_ni
-(eclk or aclk per unit). Top-level parameters (checked at elaboration in hce_top and in each unit
-that takes them): NUM_CORES (1..4), NUM_QUEUES (1..8), NUM_CONTEXTS (4..64), NUM_KEYS (2..16),
-AXI_DATA_W (64 or 128), RD_OUTSTANDING (2..16, power of 2), RD_BUF_BYTES (512..4096),
-WR_OUTSTANDING (2..8), PREFETCH_PER_QUEUE (4), TREE_STACK_ENTRIES (64), DISPATCH_WINDOW (4..16).
-Datacenter-RoT: 4,8,64,16,128,16,4096,8,4,64,16. Secure-boot: 1,2,4,2,64,2,512,2,4,64,4.
-Read streams: NUM_STREAMS = 2*NUM_CORES, stream id = {core, lane}.
+Conventions
+-----------
 
+* Every channel is valid/ready: a word transfers in a cycle with valid and ready both high.
+  The driver holds valid and keeps the payload stable until the transfer. Where a channel has
+  no ready (a pulse, a level, or a port whose receiver is always ready), the tables say so.
+* Payloads are packed structs from the shared package ``hce_pkg`` (``rtl/pkg/hce_pkg.sv``) or,
+  for types private to a group of units, from ``hce_disp_pkg`` (engine front end),
+  ``hce_dma_pkg`` (read DMA, write DMA and completion writer) and ``hce_cluster_pkg`` (units of
+  one core cluster). A struct carries only fixed-width fields, so its width is the same in
+  every configuration. Data vectors whose width is a top-level parameter (AXI data and
+  strobes) travel beside the struct as separate ports.
+* Widths below are ``$bits`` of the type. ``AXI_DATA_W`` is 128 (Datacenter-RoT) or 64
+  (Secure-boot); ``NUM_STREAMS = 2 * NUM_CORES``; a read stream is ``{core, lane}``, stream
+  ``s = 2 * core + lane``.
+* Port names end in ``_i`` or ``_o``; each unit has ``clk_i`` and ``rst_ni`` of its domain
+  (``hce_top`` has ``aclk``, ``aresetn``, ``eclk``, ``eresetn``; ``hce_cdc`` and ``hce_reset``
+  have one clock and reset per domain). The ports of ``hce_cdc`` carry a domain prefix: ``a_``
+  in the aclk domain, ``e_`` in the eclk domain. Nets between units in ``hce_top`` and
+  ``hce_eng_top`` are named source_destination_meaning (``qm_cmd_job``, ``cl_arb_out``).
+* Arrays of queues and streams: single-bit per-queue ports are packed vectors
+  (``[NUM_QUEUES-1:0]``); multi-bit per-queue ports (``qcfg``, ``sq_head``, ``inflight``,
+  ``cq_tail``) are unpacked arrays (``[NUM_QUEUES]``). The read DMA's per-stream outputs
+  ``out_meta_o`` and ``out_data_o`` are unpacked arrays (``[NUM_STREAMS]``); the crossing and
+  the engine side use packed arrays (``[NUM_STREAMS-1:0]``), and ``hce_top`` repacks the read
+  DMA's outputs element by element. Per-core and per-lane ports of the engine are packed
+  (``[NUM_CORES-1:0]``, ``[LANES-1:0]``, lane 0 in the low bits).
 
-File lists
-----------
+Payload types
+-------------
 
-Each unit folder has rtl/<unit>/<unit>.f listing its own .sv files relative to that .f file's
-folder (used with `-F`). Package: rtl/pkg/pkg.f. Common cells: rtl/common/common.f and
-rtl/tech/tech.f.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 8 56
 
+   * - Type
+     - Package
+     - Bits
+     - Content
+   * - ``hce_qcfg_t``
+     - ``hce_pkg``
+     - 138
+     - one queue's configuration: SQ and CQ base, ring sizes, enable, halt policy, WRR
+       weight, software SQ tail and CQ head
+   * - ``hce_axi_ax_t``
+     - ``hce_pkg``
+     - 65
+     - AXI AR or AW of one client: ID (class and index), address, length, size
+   * - ``hce_axi_r_t``
+     - ``hce_pkg``
+     - 9
+     - AXI R side channel: ID, response, last (data beside it)
+   * - ``hce_axi_b_t``
+     - ``hce_pkg``
+     - 8
+     - AXI B: ID, response
+   * - ``hce_job_t``
+     - ``hce_pkg``
+     - 535
+     - launched job: job id, queue, SQ index, validated 64-byte descriptor
+   * - ``hce_eng_cmd_t``
+     - ``hce_disp_pkg``
+     - 544
+     - engine command in the job FIFO: kind (JOB or ABORT), queue mask of an abort
+       (``MAX_QUEUES`` bits), the job
+   * - ``hce_jt_entry_t``
+     - ``hce_pkg``
+     - 132
+     - job-table entry: queue, SQ index, tag, destination, resolved output length, interrupt
+       request
+   * - ``hce_direct_cpl_t``
+     - ``hce_pkg``
+     - 75
+     - completion fields: queue, SQ index, tag, status, detail
+   * - ``hce_job_cpl_t``
+     - ``hce_dma_pkg``
+     - 112
+     - job completion after the last data BRESP: job id, interrupt request, output bytes,
+       ``hce_direct_cpl_t``
+   * - ``hce_err_rec_t``
+     - ``hce_pkg``
+     - 79
+     - error-log record: status, queue, SQ index, tag, RAM id, address or detail
+   * - ``hce_ecc_evt_t``
+     - ``hce_pkg``
+     - 18
+     - one ECC or parity event: corrected, uncorrectable, address (a pulse: the event is
+       valid while ``corr`` or ``uncorr`` is set)
+   * - ``hce_ecc_inj_t``
+     - ``hce_pkg``
+     - 18
+     - injection request: arm, double, two code-bit indexes
+   * - ``hce_ras_evt_t``
+     - ``hce_pkg``
+     - 24
+     - RAS event of the engine domain: RAM id, core, ``hce_ecc_evt_t``
+   * - ``hce_csr_req_t``
+     - ``hce_pkg``
+     - 51
+     - forwarded CSR access: byte address (14 bits), write, data, strobes
+   * - ``hce_csr_rsp_t``
+     - ``hce_pkg``
+     - 33
+     - its response: read data, error (SLVERR)
+   * - ``hce_key_load_t``
+     - ``hce_pkg``
+     - 536
+     - key load or zeroize: slot, length, policy, 512 key bits
+   * - ``hce_core_job_t``
+     - ``hce_pkg``
+     - 359
+     - job for one lane of a core: job id, lane, operation, algorithm, flags, context and key
+       slot, source and auxiliary ranges, resolved output length, CHAIN/TREE parameters
+   * - ``hce_rd_cmd_t``
+     - ``hce_pkg``
+     - 87
+     - read command: stream, job id, address, byte length (at least 1)
+   * - ``hce_rd_meta_t``
+     - ``hce_pkg``
+     - 8
+     - read-beat side channel: valid bytes from byte 0, last beat of the command, poison,
+       bus error (data beside it)
+   * - ``hce_out_word_t``
+     - ``hce_pkg``
+     - 98
+     - output word: kind (DATA or STATUS), job id, 64 data bits, byte count, burst end,
+       status, detail
+   * - ``hce_core_cmd_t``
+     - ``hce_pkg``
+     - 9
+     - unified-core command: operation, lane mask, algorithm
+   * - ``hce_bb_wr_t``
+     - ``hce_pkg``
+     - 71
+     - block-buffer write: word index, half mask, 64 data bits
+   * - ``hce_sqz_cmd_t``
+     - ``hce_pkg``
+     - 26
+     - squeeze command: job id, lane, algorithm, skip, byte count, last chunk
+   * - ``hce_seq_job_t``
+     - ``hce_cluster_pkg``
+     - 149
+     - sequencer job: job id, auxiliary and source ranges
+   * - ``hce_pad_job_t``
+     - ``hce_cluster_pkg``
+     - 59
+     - padding job: algorithm, plain-SHAKE and empty-source flags, prefix recipe
+   * - ``hce_byte_word_t``
+     - ``hce_cluster_pkg``
+     - 69
+     - 64-bit word of a byte stream: data, byte count, segment last
+   * - ``hce_key_word_t``
+     - ``hce_cluster_pkg``
+     - 70
+     - key-port word: lane, ``hce_byte_word_t``
 
-Common cells (rtl/common, rtl/tech) - exact ports
--------------------------------------------------
+Build status
+------------
 
-- hce_tech_sync_cell (clk_i, rst_ni, d_i, q_o): two-flop synchronizer cell, reset value 0.
-- hce_sync_2ff #(WIDTH=1, RESET_VALUE='0) (clk_i, rst_ni, d_i[WIDTH-1:0], q_o[WIDTH-1:0])
-- hce_rst_sync #(N_IN=1) (clk_i, arst_ni[N_IN-1:0], rst_no): asynchronous assert when any
-  input is low, synchronous release (2 flops) in clk_i's domain.
-- hce_pulse_sync (src_clk_i, src_rst_ni, src_pulse_i, dst_clk_i, dst_rst_ni, dst_pulse_o)
-- hce_req_ack_sync #(WIDTH) (src_clk_i, src_rst_ni, src_valid_i, src_ready_o, src_data_i,
-  dst_clk_i, dst_rst_ni, dst_valid_o, dst_ready_i, dst_data_o): quasi-static transfer.
-- hce_async_fifo #(WIDTH, DEPTH=8) (wr_clk_i, wr_rst_ni, wr_valid_i, wr_ready_o, wr_data_i,
-  rd_clk_i, rd_rst_ni, rd_valid_o, rd_ready_i, rd_data_o): Gray pointers, DEPTH power of 2
-  >= 4, one transfer per cycle on each side when not full/empty.
-- hce_sync_fifo #(WIDTH, DEPTH) (clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i,
-  out_valid_o, out_ready_i, out_data_o, count_o[$clog2(DEPTH+1)-1:0]): flop FIFO, first-word
-  fall-through, full throughput.
-- hce_skid_buf #(WIDTH) (clk_i, rst_ni, in_valid_i, in_ready_o, in_data_i, out_valid_o,
-  out_ready_i, out_data_o): registered ready and data, full throughput.
-- hce_rr_arb #(N) (clk_i, rst_ni, req_i[N], accept_i, gnt_o[N] one-hot or zero,
-  gnt_idx_o[$clog2(N)]): combinational grant from a rotating priority; the priority moves past
-  the granted requester when accept_i is high (the grant was used this cycle).
-- hce_wrr_arb #(N, WEIGHT_W=8) (clk_i, rst_ni, req_i[N], weight_i[N][WEIGHT_W], accept_i,
-  gnt_o[N], gnt_idx_o): weighted round-robin: a requester keeps the grant for up to weight
-  accepted grants (0 is read as 1), then priority rotates; a requester that drops its request
-  loses its turn.
-- hce_credit_cnt #(MAX, INIT=MAX) (clk_i, rst_ni, take_i, give_i, avail_o, count_o).
-- hce_tech_clkgate (clk_i, en_i, test_en_i, clk_o)
-- hce_tech_ram_1p #(WIDTH, DEPTH) (clk_i, req_i, we_i, addr_i, wdata_i, rdata_o): 1-cycle read.
-- hce_tech_ram_2p #(WIDTH, DEPTH) (clk_i, wr_en_i, wr_addr_i, wr_data_i, rd_en_i, rd_addr_i,
-  rd_data_o): one write port, one read port, one clock, 1-cycle read.
-- hce_secded_enc #(DATA_W) (data_i, code_o) / hce_secded_dec #(DATA_W) (code_i, data_o,
-  corr_o, uncorr_o): Hsiao SECDED; code width from hce_ecc_pkg::secded_code_w(DATA_W).
-- hce_ecc_ram_1p #(DATA_W, DEPTH) (clk_i, rst_ni, req_i, we_i, addr_i, wdata_i, rvalid_o,
-  rdata_o, inj_i (hce_ecc_inj_t), inj_fired_o, evt_o (hce_ecc_evt_t)): read data and
-  evt_o valid 2 cycles after a read request (RAM cycle + registered decode).
-- hce_ecc_ram_2p #(DATA_W, DEPTH) (clk_i, rst_ni, wr_en_i, wr_addr_i, wr_data_i, rd_en_i,
-  rd_addr_i, rd_valid_o, rd_data_o, inj_i, inj_fired_o, evt_o): same, 2-cycle read latency.
-  Injection: while inj_i.arm is high the next write has code bit inj_i.bit_a (and bit_b when
-  inj_i.dbl) inverted; inj_fired_o pulses on that write.
-- Checkers (dv/assert): hce_hs_chk #(WIDTH) (clk_i, rst_ni, valid_i, ready_i, data_i);
-  hce_fifo_chk #(DEPTH) (clk_i, rst_ni, push_i, pop_i, full_i, empty_i);
-  hce_credit_chk #(MAX) (clk_i, rst_ni, take_i, give_i, count_i);
-  hce_onehot_chk #(N) (clk_i, rst_ni, en_i, vec_i) (vec one-hot when en_i, else zero-or-one-hot).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
+   * - Path
+     - In this release
+   * - Job path: CSR block, queue manager, engine command mux, job FIFO, dispatcher, core
+       clusters, read-command FIFO, read DMA, read-data FIFOs, output arbiter, output FIFO,
+       write DMA, completion writer, AXI port mux
+     - built; every channel in the sections below
+   * - CSR crossing, engine registers, RAS log and counters, RAS event FIFO (state-bank
+       parity events), injection into the read reorder buffer and the descriptor buffer
+     - built
+   * - Key sideband port, CSR key load
+     - ports built, no receiver: see *Key sideband port* and *Specified, not built*
+   * - Key store, context store, chain and tree sequencer with node stacks and spill, RAS
+       scrubbing and engine-domain injection, dispatcher lane pairing
+     - specified, not built: see the last section
 
-Unified core (eclk) hce_core
-----------------------------
+aclk domain
+-----------
 
-  cmd_valid_i, cmd_ready_o, cmd_i (hce_core_cmd_t): one command queued beyond the running one.
-  bb_wr_valid_i, bb_wr_i (hce_bb_wr_t): block-buffer word writes from the padding unit; no
-    ready; the padding unit writes a block only after the previous block was taken.
-  bb_taken_o: pulse in the cycle a CORE_BLOCK captures the block buffer (buffer free after it).
-  dig_valid_o, dig_ready_i, dig_words_o [BLK_WORDS-1:0][WORD_W-1:0]: digest copy to squeeze
-    (CORE_DIGEST). SHA-2: words 0..7 are H0..H7 (SHA-224/256: lane 0 in bits 31:0, lane 1 in
-    63:32). Keccak: words 0..20 are lanes 0..20 (rate part; the squeeze uses the first r/64).
-  st_rd_en_i, st_rd_idx_i [STATE_IDX_W], st_rd_data_o (1 cycle later),
-  st_wr_en_i, st_wr_idx_i, st_wr_half_mask_i [LANES], st_wr_data_i: save/restore port, used
-    only while the core is idle (busy_o low). SHA-2: idx 0..7 = H0..H7; Keccak: idx 0..24.
-  busy_o: a command is executing or queued.
-  abort_i [LANES]: discard the running block's chaining update for that lane.
-  par_err_o [LANES]: pulse, lane parity error seen on a state-bank read (which group in
-    par_grp_o [LANES][1:0], one bit per 32-bit half); par_inj_i (hce_ecc_inj_t: bit_a = lane
-    index 0..24, bit_b = bit 0..63 in that lane, dbl = also flip bit_b^32) flips stored bits on
-    the next state-bank write of that lane.
-  Throughput (measured from back-to-back CORE_BLOCK commands): SHA-512 <= 88 eclk per block;
-  SHA-224/256 both lanes <= 72 per block pair; Keccak (any rate) <= 28 per block.
+CSR block and queue manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
 
-Squeeze (eclk) hce_squeeze
---------------------------
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - queue configuration
+     - ``hce_csr.qcfg_o`` -> ``hce_qm.qcfg_i``, ``hce_cplw.qcfg_i``
+     - ``hce_qcfg_t [NUM_QUEUES]`` (138 each)
+     - level, no ready
+   * - doorbell, CQ head write, restart, abort
+     - ``hce_csr.sq_tail_wr_o``, ``cq_head_wr_o``, ``restart_o``, ``abort_o`` ->
+       ``hce_qm`` ``*_i`` of the same name
+     - ``[NUM_QUEUES-1:0]`` each
+     - one-cycle pulses, no ready
+   * - engine enable
+     - ``hce_csr.eng_enable_o`` -> ``hce_qm.eng_enable_i``
+     - 1
+     - level
+   * - queue state
+     - ``hce_qm.sq_head_o``, ``halted_o``, ``inflight_o``, ``idle_o`` -> ``hce_csr`` ``*_i``
+     - ``[RING_IDX_W-1:0]`` (12) per queue, ``[NUM_QUEUES-1:0]``, 8 bits per queue, 1
+     - levels
+   * - CQ tails
+     - ``hce_cplw.cq_tail_o`` -> ``hce_csr.cq_tail_i``, ``hce_qm.cq_tail_i``
+     - 12 bits per queue
+     - level; a tail moves no later than the matching ``cw_cpl_done`` pulse
 
-  cmd_valid_i, cmd_ready_o, cmd_i (hce_sqz_cmd_t); dig_valid_i, dig_ready_o, dig_words_i (from
-  the core); out_valid_o, out_ready_i, out_o (hce_out_word_t, kind OUT_DATA, burst_end every
-  OUT_BURST_WORDS words and on the last word of each command); done_o pulse when the last word
-  of a command transfers. Byte order: SHA-2 digest bytes are the big-endian bytes of H0, H1,
-  ...; Keccak output bytes are the little-endian bytes of lanes 0, 1, ...; the output word has
-  output byte 0 in bits 7:0. skip bytes of the copy are dropped first, then nbytes output.
+Queue manager to the engine and the completion path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
 
-Core cluster (eclk) hce_cluster #(CORE_ID, AXI_DATA_W)
-------------------------------------------------------
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - launched jobs
+     - ``hce_qm.job_*_o`` -> ``hce_eng_cmd_mux.job_*_i``
+     - ``hce_job_t`` (535)
+     - valid/ready
+   * - engine abort
+     - ``hce_qm.eng_abort_valid_o``, ``eng_abort_ready_i``, ``eng_abort_mask_o`` ->
+       ``hce_eng_cmd_mux.abort_*``
+     - ``[NUM_QUEUES-1:0]`` queue mask
+     - valid/ready; sent once the launch stage holds no job of the aborted queues
+   * - engine commands
+     - ``hce_eng_cmd_mux.cmd_*_o`` -> job FIFO (``hce_cdc.a_cmd_*``)
+     - ``hce_eng_cmd_t`` (544)
+     - valid/ready; an abort wins over a job offered in the same cycle, and a word offered to
+       the full FIFO stays chosen until taken. The abort is ordered behind every job launched
+       before it, so it finds each of them in the dispatcher's window or on a core.
+   * - job-table write
+     - ``hce_qm.jt_wr_valid_o``, ``jt_wr_job_id_o``, ``jt_wr_entry_o`` -> ``hce_wdma``
+       ``jt_wr_*_i``
+     - job id (4), ``hce_jt_entry_t`` (132)
+     - pulse in the cycle the job transfers on ``job_o``; no ready
+   * - direct completions
+     - ``hce_qm.dcpl_*`` -> ``hce_cplw.dcpl_*``
+     - ``hce_direct_cpl_t`` (75)
+     - valid/ready; DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch
+   * - completion-writer events
+     - ``hce_cplw.cw_job_free_*``, ``cw_cpl_done_*``, ``cw_err_*``, ``cw_halt_*`` ->
+       ``hce_qm.cw_*_i``
+     - job id (4) or queue (3) with each valid
+     - one-cycle pulses, no ready: job id reusable; one CQ reservation released; non-OK
+       record written (apply the queue's policy); record write failed (halt the queue)
 
-  job_valid_i, job_ready_o, job_i (hce_core_job_t; job_i.lane selects the lane)
-  lane_busy_o [LANES]; lane_sha256_o [LANES] (lane runs a SHA-224/256 job)
-  A lane-1 job is accepted only when lane 1 is idle and lane 0 is idle or runs SHA-224/256 (and
-  the new job is SHA-224/256); vice versa for lane 0. 64-bit and Keccak jobs use lane 0 only and
-  need both lanes idle.
-  rd_cmd_valid_o, rd_cmd_ready_i, rd_cmd_o (hce_rd_cmd_t, stream = {CORE_ID, lane})
-  rd_valid_i [LANES], rd_ready_o [LANES], rd_meta_i [LANES] (hce_rd_meta_t),
-    rd_data_i [LANES][AXI_DATA_W]: one read stream per lane, bytes packed from byte 0.
-  out_valid_o, out_ready_i, out_o (hce_out_word_t): per job, its DATA words then one STATUS.
-  abort_i [LANES]: end the lane's job with ST_ABORTED (drain its read data; no further output).
-  par_evt_o (hce_ecc_evt_t) and par_inj_i (hce_ecc_inj_t): state-bank lane parity.
-  For HASH of cSHAKE128/256 the cluster reads aux (aux_len0 + aux_len1 bytes: N then S) before
-  the source; a cSHAKE with both lengths 0 is SHAKE. out_len is resolved (never 0).
-  Status: ST_OK; ST_DATA_BUS / ST_DATA_ECC on poison (meta.bus_err tells which; no DATA words
-  after poison is seen: poison is always seen before any output because output follows the
-  whole absorb); ST_STATE_PARITY on parity; ST_ABORTED; ST_UNSUPPORTED for ops/flags this build
-  does not run yet (HMAC, KMAC, CHAIN, TREE, multi-part session flags other than first+last).
+Write DMA and completion writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
 
-Dispatcher / top (eclk side)
-----------------------------
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - output words
+     - output FIFO (``hce_cdc.a_out_*``) -> ``hce_wdma.out_*``
+     - ``hce_out_word_t`` (98)
+     - valid/ready
+   * - job completion
+     - ``hce_wdma.job_cpl_*_o`` -> ``hce_cplw.job_cpl_*_i``
+     - ``hce_job_cpl_t`` (112)
+     - valid/ready; offered only after the job's STATUS word and every data BRESP of the
+       job; the status is WRITE_BUS when a data BRESP failed
+   * - CQ interrupt
+     - ``hce_cplw.cq_irq_o`` -> ``hce_csr.cq_irq_i``
+     - ``[NUM_QUEUES-1:0]``
+     - one-cycle pulse after the record's BRESP, when the job asked for it
+   * - error-log records
+     - ``hce_cplw.err_rec_*`` -> ``hce_csr.err_rec_*``
+     - ``hce_err_rec_t`` (79)
+     - valid/ready; the CSR block is always ready (a record that finds the log full is
+       dropped and sets the overflow flag)
 
-  The dispatcher takes hce_job_t from the job async FIFO (a->e), holds up to DISPATCH_WINDOW
-  jobs, resolves out_len (0 -> alg_digest_bytes), converts to hce_core_job_t and assigns to a
-  free core (lane 0 now; pairing fields kept in its job table). Read commands of all clusters go
-  through an RR arbiter into the read-command async FIFO (e->a). Read data: one async FIFO per
-  stream (a->e). Output words: an arbiter grants whole bursts (up to burst_end or a STATUS word)
-  among clusters into the output async FIFO (e->a).
+The write DMA holds the job table (indexed by job id); the completion writer has no job-table
+port and takes the completion fields from ``hce_job_cpl_t``.
 
+Read DMA
+~~~~~~~~
 
-Queue manager (aclk) hce_qm
----------------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
 
-  From CSR: qcfg_i [NUM_QUEUES] (hce_qcfg_t), sq_tail_wr_i [NUM_QUEUES] (doorbell pulse),
-    cq_head_wr_i [NUM_QUEUES] (pulse), restart_i [NUM_QUEUES], abort_i [NUM_QUEUES] (pulses),
-    eng_enable_i.
-  To CSR: sq_head_o [NUM_QUEUES][RING_IDX_W], halted_o [NUM_QUEUES], inflight_o
-    [NUM_QUEUES][7:0], idle_o.
-  Descriptor reads (to the AXI port mux, ID class IDC_DESC, index = queue):
-    desc_ar_valid_o, desc_ar_ready_i, desc_ar_o (hce_axi_ax_t);
-    desc_r_valid_i, desc_r_ready_o, desc_r_i (hce_axi_r_t), desc_r_data_i [AXI_DATA_W].
-  Job out: job_valid_o, job_ready_i, job_o (hce_job_t) -> job async FIFO.
-  Job table write (to the completion writer, no ready): jt_wr_valid_o, jt_wr_job_id_o,
-    jt_wr_entry_o (hce_jt_entry_t), in the cycle the job transfers on job_o.
-  Direct completions: dcpl_valid_o, dcpl_ready_i, dcpl_o (hce_direct_cpl_t).
-  From the completion writer: cw_job_free_valid_i, cw_job_free_id_i (job id reusable: its
-    record is written and acknowledged); cw_cpl_done_valid_i, cw_cpl_done_queue_i (one CQ
-    reservation released, for every record incl. direct ones); cw_err_valid_i, cw_err_queue_i
-    (a non-OK completion was written: apply the queue's HALT/CONTINUE policy);
-    cw_halt_valid_i, cw_halt_queue_i (record write failed: halt unconditionally);
-    cq_tail_i [NUM_QUEUES][RING_IDX_W].
-  Engine abort (crossed by the top to the dispatcher): eng_abort_valid_o, eng_abort_ready_i,
-    eng_abort_mask_o [NUM_QUEUES].
-  RAS: desc buffer evt_o (hce_ecc_evt_t), inj_i (hce_ecc_inj_t), inj_fired_o.
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - read commands
+     - read-command FIFO (``hce_cdc.a_rd_cmd_*``) -> ``hce_rdma.cmd_*``
+     - ``hce_rd_cmd_t`` (87)
+     - valid/ready
+   * - read data per stream
+     - ``hce_rdma.out_valid_o[s]``, ``out_ready_i[s]``, ``out_meta_o[s]``, ``out_data_o[s]``
+       -> read-data FIFO ``s`` (``hce_cdc.a_rd_*``)
+     - ``hce_rd_meta_t`` (8) + ``AXI_DATA_W``
+     - valid/ready per stream; bytes packed from byte 0, ``last`` on the final beat of each
+       command, poison with the data
 
+AXI port mux clients
+~~~~~~~~~~~~~~~~~~~~
 
-Read DMA (aclk) hce_rdma
-------------------------
+Each client gives the full AXI ID (class in bits 5:4, index in bits 3:0); the mux adds the
+fixed AxBURST, AxCACHE, AxPROT, AxLOCK and AxQOS values and drives ``m_axi_*``. R and B return
+to the client named by the ID class. Every client channel is valid/ready and registered in
+the mux.
 
-  cmd_valid_i, cmd_ready_o, cmd_i (hce_rd_cmd_t) from the read-command async FIFO;
-  ar_valid_o, ar_ready_i, ar_o (hce_axi_ax_t, class IDC_DATA, index = reorder-buffer slot);
-  r_valid_i, r_ready_o, r_i (hce_axi_r_t), r_data_i [AXI_DATA_W];
-  out_valid_o [NUM_STREAMS], out_ready_i [NUM_STREAMS], out_meta_o [NUM_STREAMS]
-    (hce_rd_meta_t), out_data_o [NUM_STREAMS][AXI_DATA_W] -> per-stream async FIFOs;
-  RAS: evt_o, inj_i, inj_fired_o for the reorder buffer.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 30 28
 
+   * - Client
+     - ID class, index
+     - Ports (client side -> mux side)
+     - Payload (bits)
+   * - read DMA
+     - ``IDC_DATA``, reorder-buffer slot
+     - ``hce_rdma.ar_*``, ``r_*``, ``r_data_i`` -> ``hce_axi_mux.data_ar_*``,
+       ``data_r_*``, ``data_r_data_o``
+     - ``hce_axi_ax_t`` (65); ``hce_axi_r_t`` (9) + ``AXI_DATA_W``; the read DMA is always
+       ready on R
+   * - queue manager
+     - ``IDC_DESC``, queue
+     - ``hce_qm.desc_ar_*``, ``desc_r_*``, ``desc_r_data_i`` -> ``desc_ar_*``, ``desc_r_*``
+     - as above; always ready on R
+   * - write DMA
+     - ``IDC_DATA``, write slot
+     - ``hce_wdma.aw_*``, ``w_valid_o``, ``w_ready_i``, ``w_data_o``, ``w_strb_o``,
+       ``w_last_o``, ``b_*`` -> ``data_aw_*``, ``data_w_*``, ``data_b_*``
+     - ``hce_axi_ax_t``; ``AXI_DATA_W`` data, ``AXI_DATA_W/8`` strobes, last;
+       ``hce_axi_b_t`` (8); always ready on B
+   * - completion writer
+     - ``IDC_DESC``, queue
+     - ``hce_cplw.aw_*``, ``w_*``, ``b_*`` -> ``cpl_aw_*``, ``cpl_w_*``, ``cpl_b_*``
+     - as for the write DMA (one or two beats per record, all strobes set); one record per
+       queue in flight; B ready is low only while an error-log record waits for the CSR
+       block
+   * - spill reads and writes
+     - ``IDC_SPILL``, core
+     - ``spill_ar_*``, ``spill_r_*``, ``spill_aw_*``, ``spill_w_*``, ``spill_b_*``
+     - tied idle in ``hce_top`` (valid 0, ready 1): no node-stack spill in this release
 
-Write DMA + completion writer (aclk) hce_wdma, hce_cplw
--------------------------------------------------------
+CSR block: RAS and key ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-  Output words in: out_valid_i, out_ready_o, out_i (hce_out_word_t) from the output FIFO.
-  Job table write from the QM (see above); direct completions from the QM.
-  Writes to the AXI port mux: data class (index = write slot) and completion class (index =
-    queue): aw_valid/ready/ax, w_valid/ready/data/strb/last, b_valid/ready/b per client.
-  qcfg_i [NUM_QUEUES]; cq_tail_o [NUM_QUEUES]; the cw_* outputs listed for the QM;
-  cq_irq_o [NUM_QUEUES] (pulse after the record's BRESP when the job's irq flag is set);
-  err_rec_valid_o, err_rec_ready_i, err_rec_o (hce_err_rec_t) for every non-OK completion and
-  for a failed record write.
+The RAS unit (``hce_ras``) sits inside the CSR block; its ports appear on ``hce_csr``.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
 
-AXI port mux (aclk) hce_axi_mux
--------------------------------
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - reorder-buffer events
+     - ``hce_rdma.evt_o`` -> ``hce_csr.rdbuf_evt_i``
+     - ``hce_ecc_evt_t`` (18)
+     - pulse per corrected or uncorrectable read
+   * - descriptor-buffer events
+     - ``hce_qm.evt_o`` -> ``hce_csr.descbuf_evt_i``
+     - ``hce_ecc_evt_t`` (18)
+     - pulse
+   * - engine RAS events
+     - RAS event FIFO (``hce_cdc.a_ras_*``) -> ``hce_csr.ras_evt_*``
+     - ``hce_ras_evt_t`` (24)
+     - valid/ready; the CSR block is always ready
+   * - injection
+     - ``hce_csr.inj_o[RAM_RD_BUF]`` -> ``hce_rdma.inj_i``;
+       ``inj_o[RAM_DESC_BUF]`` -> ``hce_qm.inj_i``
+     - ``hce_ecc_inj_t`` (18) per RAM id, ``[NUM_RAM_IDS-1:0]``
+     - level: ``arm`` stays high until the RAM reports the injection
+   * - injection applied
+     - ``hce_rdma.inj_fired_o``, ``hce_qm.inj_fired_o`` -> ``hce_csr.inj_fired_i`` (bits
+       ``RAM_RD_BUF``, ``RAM_DESC_BUF``; the other bits are 0)
+     - ``[NUM_RAM_IDS-1:0]``
+     - pulse
+   * - injection target core, scrub control
+     - ``hce_csr.inj_core_o`` (2), ``scrub_en_o`` (1), ``scrub_interval_o`` (16)
+     - levels
+     - no receiver in this release (engine-domain RAMs and scrubbers are not built)
+   * - CSR key load
+     - ``hce_csr.key_load_*_o`` -> ``hce_top``
+     - ``hce_key_load_t`` (536)
+     - valid/ready; ``hce_top`` ties ``key_load_ready_i`` high and discards the key, so a
+       key commit completes and never holds back later CSR writes
+   * - interrupts
+     - ``hce_csr.irq_cq_o``, ``irq_err_o`` -> ``hce_top`` outputs
+     - ``[NUM_QUEUES-1:0]``, 1
+     - levels
 
-  Arbitrates AR among read clients and AW among write clients; the W beats of one burst are
-  never interleaved with another's (W follows AW order); routes R and B by ID class. Drives the
-  top-level AXI4 manager port (m_axi_*; ARBURST=INCR, ARSIZE=log2(AXI_DATA_W/8), ARCACHE=0011,
-  ARPROT=000, ARLOCK=0, ARQOS=0, same for AW).
+Crossings
+---------
 
+Every signal between aclk and eclk goes through ``hce_cdc``, which is built from the common
+cells only (``hce_async_fifo``: Gray pointers, two-flop synchronizers, first-word
+fall-through; ``hce_req_ack_sync``: request/acknowledge with stable data). ``hce_reset``
+holds both domains in reset while either reset input is low, as the crossings require.
 
-CSR block (aclk) hce_csr
-------------------------
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 22 26 22
 
-  AXI4-Lite subordinate (s_axil_*), 32-bit, register map in hce_pkg (REG_*, QREG_*).
-  Addresses >= ENG_REG_BASE and REG_KEY_ZEROIZE..REG_CTX_VALID_HI are forwarded over the CSR
-  crossing: csr_req_valid_o, csr_req_ready_i, csr_req_o (hce_csr_req_t); csr_rsp_valid_i,
-  csr_rsp_ready_o, csr_rsp_i (hce_csr_rsp_t). Key data/commit: key_load_valid_o,
-  key_load_ready_i, key_load_o (hce_key_load_t). Interrupts: irq_cq_o [NUM_QUEUES], irq_err_o.
-  RAS: error-log FIFO fed by err_rec_*; correctable counters fed by hce_ras_evt_t events from
-  aclk RAMs and from the RAS event FIFO (e->a); injection outputs per RAM id.
+   * - Crossing
+     - Direction
+     - aclk side -> eclk side
+     - Payload (bits)
+     - Cell, depth
+   * - job FIFO
+     - a -> e
+     - ``hce_eng_cmd_mux`` -> ``hce_dispatcher.cmd_*``
+     - ``hce_eng_cmd_t`` (544): jobs and engine aborts
+     - ``hce_async_fifo``, 4
+   * - read-data FIFO, one per stream
+     - a -> e
+     - ``hce_rdma.out_*[s]`` -> ``hce_cluster`` ``s / 2``, ``rd_*[s mod 2]``
+     - ``hce_rd_meta_t`` + ``AXI_DATA_W`` (136 or 72)
+     - ``hce_async_fifo``, 8
+   * - CSR request
+     - a -> e
+     - ``hce_csr.csr_req_*`` -> ``hce_eng_regs.req_*``
+     - ``hce_csr_req_t`` (51)
+     - ``hce_req_ack_sync``
+   * - read-command FIFO
+     - e -> a
+     - ``hce_rdcmd_arb.out_*`` -> ``hce_rdma.cmd_*``
+     - ``hce_rd_cmd_t`` (87)
+     - ``hce_async_fifo``, 4
+   * - output FIFO
+     - e -> a
+     - ``hce_out_arb.out_*`` -> ``hce_wdma.out_*``
+     - ``hce_out_word_t`` (98)
+     - ``hce_async_fifo``, 8
+   * - CSR response
+     - e -> a
+     - ``hce_eng_regs.rsp_*`` -> ``hce_csr.csr_rsp_*``
+     - ``hce_csr_rsp_t`` (33)
+     - ``hce_req_ack_sync``
+   * - RAS event FIFO
+     - e -> a
+     - ``hce_ras_evt_arb.out_*`` -> ``hce_csr.ras_evt_*``
+     - ``hce_ras_evt_t`` (24)
+     - ``hce_async_fifo``, 4
+
+The engine abort has no crossing of its own: it travels in the job FIFO as an
+``hce_eng_cmd_t`` of kind ABORT. The key-load FIFO of the architecture is not built (see the
+last section). The CSR block forwards ``REG_KEY_ZEROIZE`` to ``REG_CTX_VALID_HI`` and every
+offset at or above ``ENG_REG_BASE`` over the CSR crossing, one access at a time.
+
+eclk domain
+-----------
+
+Engine front end
+~~~~~~~~~~~~~~~~
+
+``hce_eng_top`` connects the dispatcher, one ``hce_cluster`` per core, the two arbiters, the
+engine registers and the RAS event collector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
+
+   * - Channel
+     - Driver port -> receiver port
+     - Payload (bits)
+     - Handshake
+   * - core jobs
+     - ``hce_dispatcher.job_valid_o[c]``, ``job_ready_i[c]``, ``job_o`` ->
+       ``hce_cluster`` ``c``, ``job_*``
+     - ``hce_core_job_t`` (359), one payload shared by all cores
+     - valid/ready; one valid per core, at most one high; the job comes from the issue
+       register and is held until the cluster takes it. The cluster's ready depends on the
+       offered job's algorithm and lane.
+   * - lane state
+     - ``hce_cluster.lane_busy_o`` -> ``hce_dispatcher.lane_busy_i[c]``,
+       ``hce_eng_regs.cl_lane_busy_i[c]``; ``lane_sha256_o`` -> ``hce_eng_regs`` only
+     - ``[LANES-1:0]`` per core
+     - levels
+   * - lane abort
+     - ``hce_dispatcher.abort_o[c]`` -> ``hce_cluster.abort_i``
+     - ``[LANES-1:0]`` per core
+     - one-cycle pulse from a flop; ends the lane's job with ST_ABORTED
+   * - dispatcher status words
+     - ``hce_dispatcher.sts_*`` -> ``hce_out_arb.sts_*`` (requester ``NUM_CORES``)
+     - ``hce_out_word_t`` (98), kind STATUS, ST_ABORTED
+     - valid/ready; for jobs aborted before they ran
+   * - read commands
+     - ``hce_cluster.rd_cmd_*`` -> ``hce_rdcmd_arb.cl_*[c]``
+     - ``hce_rd_cmd_t`` (87)
+     - valid/ready; round robin, a stalled offer keeps its grant
+   * - read data
+     - read-data FIFO ``s`` -> ``hce_cluster`` ``s / 2``: ``rd_valid_i``, ``rd_ready_o``,
+       ``rd_meta_i``, ``rd_data_i`` (``[2c +: 2]`` of the per-stream arrays)
+     - ``hce_rd_meta_t`` (8) + ``AXI_DATA_W`` per lane
+     - valid/ready per lane
+   * - cluster output words
+     - ``hce_cluster.out_*`` -> ``hce_out_arb.cl_*[c]``
+     - ``hce_out_word_t`` (98)
+     - valid/ready from the cluster's output register; per job its DATA words, then one
+       STATUS word; a requester keeps the grant until ``burst_end`` or a STATUS word
+   * - STATUS passed
+     - ``hce_out_arb.done_valid_o``, ``done_job_id_o`` -> ``hce_dispatcher.done_*``,
+       ``hce_eng_regs.arb_done_valid_i``
+     - job id (4)
+     - one-cycle pulse, one cycle after the STATUS word is taken; frees the job's entry
+   * - dispatcher state
+     - ``hce_dispatcher`` ``idle_o``, ``issue_pending_o``, ``win_count_o``,
+       ``win_valid_o``, ``win_running_o``, ``lane_assigned_o``, ``job_taken_o``,
+       ``job_aborted_o`` -> ``hce_eng_regs`` ``disp_*_i``
+     - levels and event pulses
+     - no ready
+   * - state-bank parity events
+     - ``hce_cluster.par_evt_o`` -> ``hce_ras_evt_arb.par_evt_i[c]``
+     - ``hce_ecc_evt_t`` (18); ``addr`` is the lowest state-bank lane in error
+     - registered pulse, no ready; ``corr`` for one parity group of a job lane,
+       ``uncorr`` for two or more; the collector holds one event per core and merges a
+       second one into it
+   * - state-bank parity injection
+     - ``hce_cluster.par_inj_i``
+     - ``hce_ecc_inj_t`` (18)
+     - tied to 0 in ``hce_eng_top``: no injection path crosses to the engine domain
+
+Inside a core cluster
+~~~~~~~~~~~~~~~~~~~~~
+
+These channels stay inside ``hce_cluster``; the Core cluster, Padding and framing, Unified
+core and Squeeze pages describe them in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 22 28
+
+   * - Channel
+     - Driver -> receiver
+     - Payload (bits)
+     - Handshake
+   * - sequencer job
+     - ``hce_cluster_ctrl.ctrl_seq_start_o``, ``ctrl_seq_job_o`` -> ``hce_seq``
+     - ``[LANES-1:0]`` start, ``hce_seq_job_t`` (149)
+     - start pulse in the job's accept cycle
+   * - sequencer kill and status
+     - ``ctrl_seq_kill_o`` -> ``hce_seq``; ``seq_ctrl_idle_o``, ``seq_ctrl_poison_o``,
+       ``seq_ctrl_bus_err_o`` -> controller
+     - ``[LANES-1:0]`` each
+     - pulses (kill, poison) and levels (idle, bus error with poison)
+   * - message words
+     - ``hce_seq.seq_pad_*`` -> ``hce_pad.seq_pad_*``
+     - ``hce_byte_word_t`` (69) per lane
+     - valid/ready per lane; after a kill the sequencer drops the lane's buffered words and
+       lowers valid without a transfer, while the padding unit, flushed in the kill cycle,
+       takes no word of that lane
+   * - padding job and block control
+     - controller -> ``hce_pad``: ``ctrl_pad_start_o``, ``ctrl_pad_job_o``,
+       ``ctrl_pad_flush_o``, ``ctrl_pad_taken_o``, ``ctrl_pad_hold_o``; ``hce_pad`` ->
+       controller: ``pad_ctrl_blk_ready_o``, ``pad_ctrl_blk_final_o``
+     - ``hce_pad_job_t`` (59); ``[LANES-1:0]`` each
+     - pulses and levels, no ready
+   * - key prefix words
+     - key store -> ``hce_pad.key_pad_*``
+     - ``hce_key_word_t`` (70)
+     - valid/ready; tied off (valid 0) in this release
+   * - block-buffer writes
+     - ``hce_pad.pad_core_bb_wr_*`` -> ``hce_core.bb_wr_*``
+     - ``hce_bb_wr_t`` (71)
+     - valid, no ready: the padding unit writes a lane's next block only after
+       ``bb_taken_o`` took the previous one and while the lane is not held
+   * - core commands
+     - controller ``ctrl_core_cmd_*`` -> ``hce_core.cmd_*``; ``hce_core.bb_taken_o``,
+       ``busy_o`` -> controller; controller ``ctrl_core_abort_o`` -> ``hce_core.abort_i``
+     - ``hce_core_cmd_t`` (9)
+     - valid/ready from a register; the core queues one command beyond the running one;
+       ``bb_taken_o`` and ``abort_i`` are pulses
+   * - core parity
+     - ``hce_core.par_err_o``, ``par_grp_o``, ``par_lane_o``, ``par_multi_o`` -> controller
+     - per job lane: error, the two groups (halves), lowest bank lane in error
+       (``STATE_IDX_W``), two or more groups
+     - registered pulses; an aborted lane reports nothing until its next CORE_INIT
+   * - digest copy
+     - ``hce_core.dig_*`` -> ``hce_squeeze.dig_*``
+     - ``[BLK_WORDS-1:0][WORD_W-1:0]`` (21 x 64)
+     - valid/ready; SHA-2 H0..H7 or the Keccak rate lanes; the squeeze unit registers it
+   * - squeeze commands
+     - controller ``ctrl_sqz_cmd_*`` -> ``hce_squeeze.cmd_*``; ``hce_squeeze.done_o`` ->
+       controller
+     - ``hce_sqz_cmd_t`` (26)
+     - valid/ready from a register; ``done_o`` pulses when a command's last word transfers
+   * - squeeze and status words
+     - ``hce_squeeze.out_*`` and controller ``ctrl_out_status_*`` -> the cluster's output
+       register; controller ``ctrl_out_sqz_drop_o`` drops the words of a killed lane
+     - ``hce_out_word_t`` (98)
+     - valid/ready
+   * - save and restore
+     - ``hce_core`` ``st_rd_*``, ``st_wr_*``
+     - ``STATE_IDX_W`` (5) index, 64-bit data, half mask
+     - tied off (enables 0): no context store in this release
+
+Key sideband port
+-----------------
+
+``hce_top`` has the key port of the requirements in the aclk domain:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 12 54
+
+   * - Port
+     - Dir
+     - Bits
+     - In this release
+   * - ``key_valid_i``, ``key_ready_o``
+     - in, out
+     - 1, 1
+     - ``key_ready_o`` is held 0: a key offer is never taken
+   * - ``key_slot_i``
+     - in
+     - 8 (``KEY_ID_W``)
+     - ignored
+   * - ``key_data_i``
+     - in
+     - 512 (``KEY_W``)
+     - ignored; byte 0 in bits 7:0
+   * - ``key_len_i``
+     - in
+     - 7 (``KEY_BYTES_W``)
+     - ignored; 1..64 bytes
+   * - ``key_policy_i``
+     - in
+     - 8
+     - ignored; ``hce_key_policy_t``
+   * - ``key_zeroize_i``
+     - in
+     - 1
+     - ignored; zeroize the slot instead of loading it
+
+The port's fields match ``hce_key_load_t``, the payload the key-load FIFO will carry.
+
+Specified, not built
+--------------------
+
+The architecture specifies the channels below; this release has none of them. Where the RTL
+already has a port for one, the port is tied off as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Unit
+     - Specified channels
+     - RTL today
+   * - Key store (eclk)
+     - key-load FIFO (a -> e, ``hce_key_load_t``) fed by the CSR key load and the sideband
+       port; key words to each padding unit (``hce_key_word_t``); policy check, user counts
+       and zeroization at job start and end; slot valid and zeroize-pending registers
+     - sideband ``key_ready_o`` held 0; CSR key load discarded in ``hce_top``; cluster
+       ``key_pad_valid`` tied 0; ``REG_KEY_ZEROIZE``, ``REG_KEY_STATUS`` and
+       ``REG_KEY_PENDING`` answer SLVERR from the engine registers; HMAC and KMAC jobs end
+       ST_UNSUPPORTED
+   * - Context store (eclk)
+     - save and restore between the store's SECDED RAM and each core's save/restore port
+       (one 64-bit word per cycle), slot metadata, context affinity in the dispatcher
+     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; ``REG_CTX_INVALIDATE``
+       and ``REG_CTX_VALID_*`` answer SLVERR; session jobs (not first + last, or squeeze)
+       end ST_UNSUPPORTED
+   * - Chain and tree sequencer (eclk)
+     - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
+       writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
+     - AXI mux spill clients tied idle in ``hce_top``; CHAIN and TREE jobs end
+       ST_UNSUPPORTED
+   * - RAS scrubbing and engine-domain injection
+     - scrub control and injection requests to the context store, key store, node stacks
+       and state-bank parity; their ECC events into the RAS event FIFO
+     - ``hce_csr.scrub_en_o``, ``scrub_interval_o``, ``inj_core_o`` and
+       ``inj_o[RAM_CTX]``, ``inj_o[RAM_KEY]``, ``inj_o[RAM_NODE_STACK]``,
+       ``inj_o[RAM_STATE_BANK]`` have no receiver; cluster ``par_inj_i`` tied 0; the RAS event
+       FIFO carries state-bank parity events only
+   * - Dispatcher lane pairing and retry
+     - two SHA-224/256 jobs on one core (``job_o.lane`` = 1), refill of a free lane,
+       retry once after a single-group state-bank parity error
+     - the cluster accepts lane-1 jobs, but the dispatcher sends every job on lane 0 to a
+       core with both lanes idle and passes a parity status on without retry

@@ -84,9 +84,10 @@ Code   Algorithm     Block/rate bytes  Default bytes  Output length
 =====  ============  ===============  =============  ==================================
 
 Operations and the algorithms they accept: HASH takes every algorithm; HMAC takes the six SHA-2
-algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN and TREE take
-every algorithm except cSHAKE128 and cSHAKE256, whose auxiliary buffer would collide with the
-template (the acceptance tests of the requirements use SHA-256, SHA-512 and SHAKE256). cSHAKE with both N and S empty is SHAKE.
+algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN and TREE take every
+algorithm except cSHAKE128 and cSHAKE256, whose auxiliary buffer would collide with the template
+(the acceptance tests of the requirements use SHA-256, SHA-512 and SHAKE256). cSHAKE with both N
+and S empty is SHAKE.
 
 CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
 the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and
@@ -124,9 +125,10 @@ address or slot) and applies the queue's error policy: HALT stops launching that
 until software restarts it; CONTINUE goes on. Jobs of the queue that were launched before the
 failing job's completion reached the queue manager still run to their own completion;
 descriptors that were fetched or granted but not launched stay in the SQ (``SQ_HEAD`` counts
-only descriptors that have left the queue manager) and are read again after the restart. An error in one lane never changes the other lane's
-job or any other queue's. No output is written for a job that ends with an error before its
-output phase; a WRITE_BUS job may have written part of its output.
+only descriptors that have left the queue manager) and are read again after the restart. An
+error in one lane never changes the other lane's job or any other queue's. No output is written
+for a job that ends with an error before its output phase; a WRITE_BUS job may have written part
+of its output.
 
 ======  ===============  =================================================================
 Code    Name             Cause and effect
@@ -134,7 +136,9 @@ Code    Name             Cause and effect
 0x00    OK               job done; out_bytes bytes written
 0x01    DESC_INVALID     a reserved field is set, or the op, alg, flags, slot or length is
                          not allowed; detail names the field; no read or write issued
-0x02    DESC_BUS         SLVERR or DECERR on the descriptor read
+0x02    DESC_BUS         SLVERR or DECERR on the descriptor read; detail is the first error
+                         response (2 SLVERR, 3 DECERR); the record's tag is 0 (AXI leaves
+                         the data of an error beat undefined), its SQ index is exact
 0x03    DESC_ECC         double-bit error in the descriptor prefetch buffer; the record's
                          tag is 0 (the tag field of the word is not trusted), its SQ index
                          is exact

@@ -242,8 +242,9 @@ RAS registers
      - ERRLOG_DATA1
      - RO
      - 0x00000000
-     - head record: [31:0] tag (0 for a descriptor with an uncorrectable descriptor-buffer
-       error, DESC_ECC: its words cannot be trusted; the SQ index names it)
+     - head record: [31:0] tag (0 for DESC_BUS and DESC_ECC, and for ABORTED of such a
+       descriptor: a descriptor read with SLVERR or DECERR or an uncorrectable
+       descriptor-buffer error cannot be trusted; the SQ index names it)
    * - 0x40C
      - ERRLOG_DATA2
      - RO

@@ -127,7 +127,7 @@ head slot), the decode (OR trees of the reserved fields and 8-bit compares) betw
 registered RAM output and the FIFO, the FIFO head (an 8:1 mux of the queue marks into the port
 valids) and the CQ room flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement) meets timing with 394 ps worst slack; the worst paths are
+corner, 2000 ps, before placement) meets timing with 354 ps worst slack; the worst paths are
 the new tail through the fetch request into the fetch pointer and the AR register.
 
 CQ reservation
@@ -148,13 +148,19 @@ Validation and status
 ---------------------
 
 Status priority: ABORTED (queue aborting at the grant, or the entry took an abort mark),
-DESC_BUS (a beat had SLVERR or DECERR; detail = RRESP), DESC_ECC (uncorrectable buffer error;
-detail = buffer slot, queue * 4 + i), DESC_INVALID (detail below), else OK.
+DESC_BUS (a beat had SLVERR or DECERR; detail = the first non-OKAY RRESP of the descriptor's
+beats), DESC_ECC (uncorrectable buffer error; detail = buffer slot, queue * 4 + i),
+DESC_INVALID (detail below), else OK.
 
-Tag of a descriptor with an uncorrectable buffer error: none of its words can be trusted, so
-the completion (DESC_ECC, or ABORTED when the queue is aborting) carries tag 0 and software
-identifies the descriptor by its SQ index, which comes from the queue manager's own pointer and
-is always exact. The error-log record of the completion carries the same tag 0.
+Tag of a descriptor whose read returned SLVERR or DECERR on any beat, or that has an
+uncorrectable buffer error: its words cannot be trusted (AXI leaves the data of an error beat
+undefined; the tag is 0 whichever beat failed, so software sees one rule), so the completion
+(DESC_BUS, DESC_ECC, or ABORTED when the queue is aborting or the entry took an abort mark)
+carries tag 0 and software identifies the descriptor by its SQ index, which comes from the
+queue manager's own pointer and is always exact. The error-log record of the completion carries
+the same tag 0. The decode forces the tag to 0 from the slot's RRESP flag (carried with the
+grant) and the uncorrectable flag of the buffer read, both registered; no other field of such
+an entry is used, as it never becomes a job.
 
 DESC_INVALID detail codes (the first failing check is reported):
 
@@ -265,14 +271,17 @@ Verification
 ``dv/unit/qm`` (cocotb, Verilator with assertions, ``make`` and ``make CONFIG=sb``; the harness
 ``tb_hce_qm`` packs the per-queue arrays) drives the queue manager with a Python
 descriptor-read responder (random AR ready and latency, in-order beats per ID with interleaving
-across IDs, SLVERR/DECERR on chosen descriptors), an engine and completion-writer model and a
-scoreboard that checks every descriptor leaves once, in SQ order, unchanged, with the status
-and detail of the specification's rules (``qm_model.py``). Tests: basic traffic, WRR shares,
-prefetch bursts, depth and latency, CQ reservation, validation (directed per detail code and
-random mutations), bus errors, ECC injection (a DESC_ECC completion carries tag 0),
+across IDs, SLVERR/DECERR on chosen descriptors from one beat on, often the beat that holds the
+tag, with random non-zero data on every erroring beat), an engine and completion-writer model
+and a scoreboard that checks every descriptor leaves once, in SQ order, unchanged, with the
+status, detail and tag of the specification's rules (``qm_model.py``). Tests: basic traffic,
+WRR shares, prefetch bursts, depth and latency, CQ reservation, validation (directed per detail
+code and random mutations), bus errors (a DESC_BUS completion carries tag 0 and the first error
+response as detail), ECC injection (a DESC_ECC completion carries tag 0),
 HALT/CONTINUE and restart (the scoreboard checks in every cycle that no job or DESC_*
 completion of a halted queue is offered, and accepts the refill from the SQ head after a halt),
-abort, job ids and ``inflight_o``, reset under traffic, FENCE, and exact WRR rounds
+abort (with failing descriptor reads in the aborted backlog: their ABORTED completions carry
+tag 0), job ids and ``inflight_o``, reset under traffic, FENCE, and exact WRR rounds
 (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40, and one with 255, each
 with the launch and with the descriptor reads as the bottleneck; every round of sum-of-weights
 launches holds exactly each queue's weight). Bound checkers (``hce_qm_bind.sv``): handshakes on

@@ -86,18 +86,19 @@ A stream's head slot is released beat by beat as its beats arrive, without waiti
 beats of one burst (one ID) arrive in order, so raw beat b of the head slot is in the buffer
 once the slot is complete or more than b of its beats have been written (the slot's write beat
 counter; a write is visible to a read in the next cycle). Stage 0 picks one stream per cycle
-(round robin among streams whose next raw beat is written and whose output buffer has a
-credit) and reads the raw beat; stage 1 is the RAM; stage 2 has the registered, corrected data.
-With ``off = addr mod BB``, output beat i of a command is bytes off..BB-1 of raw beat i followed
-by bytes 0..off-1 of raw beat i+1. The stream's previous raw beat is kept in a carry register,
-so raw beat j produces output beat j-1 (off > 0) or beat j (off = 0). A command with off > 0
-whose last raw beat holds more than off bytes needs one output beat after its last raw beat:
-the flush beat, which uses a pipeline cycle without a RAM read. ``nbytes`` is BB on every beat
-but the command's last, which has ``((len - 1) mod BB) + 1``; ``last`` is set on that beat.
-Bytes at and above ``nbytes`` are undefined. The shifter writes straight into the stream's
-output buffer, which is its register; with the buffer empty the beat is also offered to the
-read-data FIFO in that cycle (bypass) and stored only if not taken. Credits (4 per stream) cover the 4-cycle round trip from
-selection to the credit returning, so one stream alone can also release one beat per cycle.
+(round robin among streams whose next raw beat is written and whose output buffer has a credit)
+and reads the raw beat; stage 1 is the RAM; stage 2 has the registered, corrected data. With
+``off = addr mod BB``, output beat i of a command is bytes off..BB-1 of raw beat i followed by
+bytes 0..off-1 of raw beat i+1. The stream's previous raw beat is kept in a carry register, so
+raw beat j produces output beat j-1 (off > 0) or beat j (off = 0). A command with off > 0 whose
+last raw beat holds more than off bytes needs one output beat after its last raw beat: the flush
+beat, which uses a pipeline cycle without a RAM read. ``nbytes`` is BB on every beat but the
+command's last, which has ``((len - 1) mod BB) + 1``; ``last`` is set on that beat. Bytes at and
+above ``nbytes`` are undefined. The shifter writes straight into the stream's output buffer,
+which is its register; with the buffer empty the beat is also offered to the read-data FIFO in
+that cycle (bypass) and stored only if not taken. Credits (4 per stream) cover the 4-cycle round
+trip from selection to the credit returning, so one stream alone can also release one beat per
+cycle.
 
 Poison: an output beat is poisoned when it holds bytes of a raw beat that carried a bus error or
 an uncorrectable ECC error, and every later beat of the command is poisoned too (sticky per
@@ -113,17 +114,17 @@ Command accepted in cycle 0 to the AR request at the mux in cycle 2 (command reg
 splitter loaded through its FIFO bypass; the mux adds its port register). An R beat of a
 stream's head slot taken at the port in cycle 0 gives its output beat valid in cycle 4 (R
 register and buffer write, selection, RAM, decode and shift; an empty output buffer passes the
-beat on in the cycle it is written and stores it only if the read-data FIFO does not take it);
-a burst's first output beat thus follows its first R beat, not its RLAST. One R beat and one output beat
-per cycle in total.
+beat on in the cycle it is written and stores it only if the read-data FIFO does not take it); a
+burst's first output beat thus follows its first R beat, not its RLAST. One R beat and one
+output beat per cycle in total.
 
 Timing: every stage starts from flops, except the AR request, which the mux registers. The
 longest aclk paths are the release selection (slot complete and slot write-count lookups, a
 4-bit compare, round-robin grant, selected-head mux, RAM address), the issue path (stream
 requests, round-robin grant, burst mux, the mux's client arbiter into its AR register) and the
 stage-2 path (carry-register mux by stream, 16-position byte shifter into the output buffers);
-each is a few multiplexer levels. The only adders are pointer adds (last byte address, 40-bit block increment,
-4-bit beat counts). No timing run was made on this unit yet.
+each is a few multiplexer levels. The only adders are pointer adds (last byte address, 40-bit
+block increment, 4-bit beat counts). No timing run was made on this unit yet.
 
 Verification
 ------------

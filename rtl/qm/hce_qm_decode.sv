@@ -8,7 +8,7 @@
 //            flags legal; ctx_slot < NUM_CONTEXTS where a context is used; key_slot < NUM_KEYS
 //            for HMAC and KMAC; out_len within the digest size of fixed-output modes;
 //            addresses below 2^ADDR_W; parameter bytes zero except for CHAIN and TREE, and
-//            CHAIN/TREE parameters in range. With an uncorrectable error the entry's tag is 0.
+//            CHAIN/TREE parameters in range. With a bus or uncorrectable error the tag is 0.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
@@ -132,9 +132,10 @@ module hce_qm_decode
     entry_o.sq_idx  = meta_i.sq_idx;
     entry_o.desc    = desc_i;
     entry_o.out_len = (desc_i.out_len == '0) ? LEN_W'(digest_bytes) : desc_i.out_len;
-    // The tag of a descriptor with an uncorrectable buffer error is unknown: its completion
-    // (DESC_ECC, or ABORTED) carries tag 0 and is identified by its SQ index.
-    if (uncorr_i) begin
+    // The tag of a descriptor that came with SLVERR or DECERR (AXI leaves the data of such
+    // beats undefined) or has an uncorrectable buffer error is unknown: its completion
+    // (DESC_BUS, DESC_ECC, or ABORTED) carries tag 0 and is identified by its SQ index.
+    if (meta_i.resp[1] || uncorr_i) begin
       entry_o.desc.tag = '0;
     end
     if (meta_i.aborted) begin

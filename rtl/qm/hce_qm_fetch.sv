@@ -10,12 +10,12 @@
 //            kept per slot. Slots are consumed in order by the launch stage. reset_i clears a
 //            queue's slots and loads its fetch pointer from reset_ptr_i.
 // Latency  : the submitted count (fetch limit - fetch pointer) and the free slots are taken
-//            combinationally, so a new SQ tail reaches the AR register in its own cycle (AR
-//            valid one cycle later); the ring-end and page-end bounds and the address are
-//            registered from the fetch pointer (a queue is not asked again in the cycle after
-//            its issue or its reset, when they are stale). pend_o is registered. R is registered here (the port mux routes it without a
-//            register), then written into the buffer; a descriptor is reported ready in the
-//            cycle after its last beat's write.
+//            combinationally, so a new SQ tail reaches the AR register in its own cycle (AR valid
+//            one cycle later); the ring-end and page-end bounds and the address are registered from
+//            the fetch pointer (a queue is not asked again in the cycle after its issue or its
+//            reset, when they are stale). pend_o is registered. R is registered here (the port mux
+//            routes it without a register), then written into the buffer; a descriptor is reported
+//            ready in the cycle after its last beat's write.
 // Handshake: desc_ar valid/ready (registered valid and payload); desc_r_ready_o is always high
 //            (every beat has a reserved slot).
 module hce_qm_fetch

@@ -4,12 +4,15 @@ One cycle loop drives every input at the falling edge and samples the outputs af
 - software: descriptor rings in a byte memory, doorbells, CQ head updates, restart and abort
   commands, queue configuration (the CSR block's role);
 - a descriptor-read responder on desc_ar / desc_r: random AR ready and latency, in-order beats
-  per ID, optional interleaving of IDs, SLVERR/DECERR on chosen descriptors;
+  per ID, optional interleaving of IDs, SLVERR/DECERR on chosen descriptors (on one beat and
+  possibly later ones, often the beat that holds the tag; an erroring beat carries random
+  non-zero data, as AXI leaves its data undefined);
 - an engine and completion-writer model: random job and dcpl ready, random job latency, one
   record written per cycle (cq_tail, cw_cpl_done, cw_err, cw_job_free), CQ room checked;
 - a scoreboard: per queue, every submitted descriptor leaves exactly once, in SQ order, as a job
-  with the same descriptor or as a direct completion with the expected status and detail
-  (expected values from qm_model, written from the specification); no job or DESC_* completion
+  with the same descriptor or as a direct completion with the expected status, detail and tag
+  (tag 0 for DESC_BUS and DESC_ECC, and for ABORTED of a descriptor whose read fails; expected
+  values from qm_model, written from the specification); no job or DESC_* completion
   of a queue leaves whose offer started while the queue was halted; a descriptor read after a
   halt may start again at the first descriptor that has not left (the prefetch refill).
 """
@@ -139,7 +142,10 @@ class QmTb:
         self.job_status = lambda q, idx: m.ST_OK
         self.check_fetch = True
         # state
-        self.err_entries = {}  # entry address -> (resp, beat)
+        self.err_entries = {}  # entry address -> {beat: resp} of the erroring beats
+        self.bus_err_cpls = 0  # direct completions of descriptors whose read failed
+        self.bus_err_tag_beat = 0  # of them, with an error on the beat that holds the tag
+        self.bus_err_aborted = 0  # of them, ABORTED
         self.bursts = {}  # rid -> list of Burst in order
         self.r_cur = None  # (rid, burst) presenting its head beat
         self.jobs = {}  # job id -> (queue, sq_idx, done_at, status)
@@ -170,6 +176,7 @@ class QmTb:
         self.offer = {}  # port -> (queue, sq_idx, halted when the offer started)
         self.on_cycle = None  # called at the start of every cycle (test actions)
         self.job_offer_log = []  # (cycle, queue) of job offers that had to wait for ready
+        self.dcpl_offer_log = []  # (cycle, queue) of direct-completion offers that waited
 
     # ---------------------------------------------------------------------------------------------
     # Setup and software actions
@@ -211,7 +218,8 @@ class QmTb:
 
     def submit(self, q, descs, bus_err=None, ecc=None):
         """Writes descriptors at the SQ tail and rings the doorbell once.
-        bus_err: dict index-in-descs -> resp code; ecc: dict index -> expected status."""
+        bus_err: dict index-in-descs -> resp code of the first erroring beat (the detail);
+        ecc: dict index -> expected status."""
         qq = self.queues[q]
         assert len(descs) <= self.sq_room(q), "SQ overflow in the test"
         for i, desc in enumerate(descs):
@@ -222,7 +230,7 @@ class QmTb:
             if ecc and i in ecc:
                 status, detail = ecc[i], None
             if bus_err and i in bus_err:
-                self.err_entries[addr] = (bus_err[i], self.rng.randrange(self.beats))
+                self.err_entries[addr] = self.bus_err_beats(bus_err[i])
                 status, detail = m.ST_DESC_BUS, bus_err[i]
             qq.subs.append({"idx": idx, "desc": desc, "status": status, "detail": detail,
                             "addr": addr})
@@ -230,6 +238,28 @@ class QmTb:
         self.cfg_dirty = True
         self.pending_pulses["sq_tail_wr_i"] |= 1 << q
         self.doorbell_log.append((self.cycle + 1, q))
+
+    def tag_beat(self):
+        return m.FIELDS["tag"][0] // (8 * self.beat_bytes)
+
+    def bus_err_beats(self, resp):
+        """Erroring beats of a descriptor read: the first one (half the time the beat that holds
+        the tag) has resp, each later one errs with either code at random."""
+        first = self.tag_beat() if self.rng.random() < 0.5 else self.rng.randrange(self.beats)
+        errs = {first: resp}
+        for b in range(first + 1, self.beats):
+            if self.rng.random() < 0.5:
+                errs[b] = self.rng.choice([2, 3])
+        return errs
+
+    def garbage_beat(self, b):
+        """Random non-zero data of an erroring beat; on the tag's beat the tag bits are non-zero."""
+        lsb = m.FIELDS["tag"][0] - 8 * self.beat_bytes * b
+        mask = ((1 << 32) - 1) << lsb if 0 <= lsb < 8 * self.beat_bytes else 0
+        while True:
+            data = self.rng.getrandbits(8 * self.beat_bytes)
+            if data != 0 and (mask == 0 or data & mask):
+                return data
 
     async def reinit_queue(self, q, **fields):
         """Disables a drained queue, returns its rings to index 0 (as software and the completion
@@ -408,6 +438,8 @@ class QmTb:
             self.offer.pop(port)
         elif port == "job":
             self.job_offer_log.append((self.cycle, q))
+        else:
+            self.dcpl_offer_log.append((self.cycle, q))
 
     def sample(self):
         d = self.dut
@@ -486,8 +518,11 @@ class QmTb:
             err = self.err_entries.get(eaddr)
             for b in range(self.beats):
                 a = eaddr + b * self.beat_bytes
-                data = int.from_bytes(self.mem[a:a + self.beat_bytes], "little")
-                resp = err[0] if err and err[1] == b else 0
+                resp = err.get(b, 0) if err else 0
+                if resp:
+                    data = self.garbage_beat(b)
+                else:
+                    data = int.from_bytes(self.mem[a:a + self.beat_bytes], "little")
                 beats.append((data, resp))
         lat = self.rng.randrange(*self.r_latency)
         self.bursts.setdefault(ar["id"], []).append(Burst(ar["id"], beats, self.cycle + lat))
@@ -510,7 +545,7 @@ class QmTb:
             else:
                 assert not getattr(qq, "aborted_seen", False), \
                     f"queue {q}: SQ {sq_idx} not aborted after an earlier ABORTED"
-        self.err_entries.pop(entry["addr"], None)
+        entry["err_beats"] = self.err_entries.pop(entry["addr"], None)
         qq.next_out += 1
         qq.outputs.append((self.cycle, status))
         if self.on_output:
@@ -544,12 +579,20 @@ class QmTb:
         q = c["queue"]
         entry = self.next_expected(q, c["sq_idx"], c["status"])
         tag = entry["desc"].get("tag", 0)
-        # DESC_ECC: the descriptor's words are unknown, so the tag is 0 (the SQ index names it)
-        if c["status"] == m.ST_DESC_ECC:
+        # DESC_ECC, DESC_BUS: the descriptor's words are unknown (a buffer error, or beats whose
+        # data AXI leaves undefined), so the tag is 0 and the SQ index names the descriptor. A
+        # descriptor whose read fails fails on every read, so also its ABORTED completion has
+        # tag 0; an ECC flip hits one buffer write only, so an ABORTED completion of such a
+        # descriptor (perhaps read again) may carry either tag.
+        if c["status"] == m.ST_DESC_ECC or entry["err_beats"]:
             tag = 0
         assert c["tag"] == tag or (c["status"] == m.ST_ABORTED and entry["status"] ==
                                    m.ST_DESC_ECC and c["tag"] == 0), \
             f"queue {q} SQ {c['sq_idx']}: tag {c['tag']:#x} != {tag:#x}"
+        if entry["err_beats"]:
+            self.bus_err_cpls += 1
+            self.bus_err_tag_beat += int(self.tag_beat() in entry["err_beats"])
+            self.bus_err_aborted += int(c["status"] == m.ST_ABORTED)
         qq = self.queues[q]
         aborted_ok = qq.abort_cut is not None and qq.next_out - 1 >= qq.abort_cut
         if c["status"] == m.ST_ABORTED:

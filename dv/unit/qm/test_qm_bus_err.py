@@ -1,6 +1,8 @@
-"""hce_qm descriptor bus errors: SLVERR or DECERR on one random beat of chosen descriptors, on
-every queue with the CONTINUE policy; each such descriptor completes DESC_BUS with the response
-code as detail, its neighbours in the same burst are unaffected and the queues run to the end."""
+"""hce_qm descriptor bus errors: SLVERR or DECERR on chosen descriptors of every queue with the
+CONTINUE policy, from one random beat on (often the beat that holds the tag), each erroring beat
+carrying random non-zero data. Each such descriptor completes DESC_BUS with the first error
+response as detail, tag 0 and its exact SQ index; its neighbours in the same burst are
+unaffected and the queues run to the end."""
 
 import cocotb
 
@@ -27,4 +29,9 @@ async def test_qm_bus_err(dut):
     tb.check_all_done()
     n_err = sum(1 for qq in tb.queues for e in qq.subs if e["status"] == m.ST_DESC_BUS)
     assert n_err >= 10, "too few bus errors exercised"
+    assert tb.bus_err_cpls == n_err, f"{tb.bus_err_cpls} DESC_BUS completions, {n_err} expected"
+    assert tb.bus_err_tag_beat >= 5, \
+        f"only {tb.bus_err_tag_beat} bus errors on the beat that holds the tag"
+    dut._log.info("%d DESC_BUS completions, %d with an error on the tag's beat", n_err,
+                  tb.bus_err_tag_beat)
     assert not any(tb.halted(q) for q in range(tb.nq)), "a CONTINUE queue halted"
