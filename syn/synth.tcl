@@ -38,6 +38,10 @@ synth -flatten -top $top -run :fine {*}$synth_args
 synth -top $top -run fine: {*}$synth_args
 opt -purge
 techmap -map $flow/platforms/asap7/yoSys/cells_latch_R.v
+# Name every flop after its register before mapping: a flop with an inverted output (the
+# asynchronous-reset cells) drives no named net afterwards, and timing reports would show it
+# by number only.
+yosys rename -wire
 dfflibmap -liberty $::env(SYN_DFF_LIB) {*}$dont_use_args
 opt
 setundef -zero

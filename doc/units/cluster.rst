@@ -60,10 +60,13 @@ Interface
    * - ``abort_i``
      - per lane, a one-cycle pulse: ends the lane's current job with ST_ABORTED.
    * - ``par_evt_o``, ``par_inj_i``
-     - state-bank lane parity event (registered, one cycle per event; ``corr`` when a job lane
-       saw one parity group, ``uncorr`` when it saw both) and injection (passed to the core).
-       ``addr`` should be the state-bank lane index, which the core does not report yet: in
-       this build ``addr`` bits 1:0 are the job lanes that reported.
+     - state-bank lane parity event and injection (passed to the core). The event is
+       registered, one record per cycle in which the core reports: ``corr`` when a job lane
+       saw one parity group (one 32-bit half of one state-bank lane), ``uncorr`` when a job
+       lane saw two or more (both halves of a lane, or halves of two lanes in the same
+       report); ``addr`` is the lowest state-bank lane index (0..24) in error of the first
+       reporting job lane, lane 0 first. Both flags can be set when both job lanes report in
+       the same cycle.
 
 Packed-array ports are declared ``[LANES-1:0]`` (lane 0 in the low bits).
 
@@ -73,7 +76,10 @@ Job flow
 1. Accept: the controller starts the sequencer and the padding unit of the lane in the accept
    cycle and records the job. A job with an operation or flags this build does not run (HMAC,
    KMAC, CHAIN, TREE; any flags but first + last; the squeeze or xof flag) is accepted under
-   the same lane rules and ends ST_UNSUPPORTED with no data and no read.
+   the same lane rules and ends ST_UNSUPPORTED with no data and no read. Its STATUS word is
+   loaded into the status register in the cycle after acceptance when that register is free,
+   so ``lane_busy_o`` can be high for that one cycle only and the lane can accept its next job
+   two cycles after the unsupported one (whatever the lane rule of either job).
 2. Absorb: CORE_INIT of the lane (lane mask = the lane for SHA-224/256, lane 0 otherwise), then
    CORE_BLOCK commands as blocks become ready in the buffer.
 3. Output: per chunk a CORE_DIGEST with its squeeze command (loaded together). Fixed-output
@@ -107,10 +113,14 @@ Kills: abort, poison, parity
 ----------------------------
 
 Abort (``abort_i``), poison (the sequencer saw a poisoned beat) and a state-bank parity error
-reported for the lane are registered, then end the lane's job at any point until its STATUS
-word is loaded (``lane_busy_o`` is high until then); after the job's last DATA word the event
-only changes the status. An abort in the cycle a lane accepts a job ends that job (the lane
-had no other job then: ``lane_busy_o`` was low). The first event sets the status:
+reported for the lane are registered: an event in cycle t acts in cycle t+1. It ends the
+lane's job if the job's STATUS word is not yet loaded by then (``lane_busy_o`` falls in the
+cycle after the load); after the job's last DATA word the event only changes the status, and
+an event that acts in the cycle the STATUS word is loaded is too late and changes nothing. An
+abort in the cycle a lane accepts a job ends that job (the lane had no other job then:
+``lane_busy_o`` was low). The kill term has no input from the output channel, so
+``out_ready_i`` never reaches the padding unit, the sequencer or the core. The first event
+sets the status:
 
 .. list-table::
    :header-rows: 1
@@ -127,32 +137,40 @@ had no other job then: ``lane_busy_o`` was low). The first event sets the status
    * - parity
      - ST_STATE_PARITY
      - bits 1:0 the 32-bit halves in error, bit 15 set when one parity group was hit (the
-       dispatcher may retry the job once)
+       dispatcher may retry the job once); the state-bank lane goes to ``par_evt_o.addr``
 
 A kill flushes the lane in the padding unit, makes the sequencer stop issuing and drain every
-remaining beat of the commands it issued, pulses the core's ``abort_i`` for the lane, stops
-the lane's output commands and drops the DATA words of its squeeze commands still in flight
-from the kill cycle on (the output register never offers them): after ``abort_i`` at most two
-DATA words of the job transfer, the one on ``out_o`` and the one loaded in that cycle. The
-lane then clears (if it was initialized) and sends its STATUS word. Poison is always seen
-before output (a poisoned beat is never forwarded, so the final block can not be written), so
-a poisoned job has no DATA words. The other lane's
-job is untouched: its blocks, digests and status are those of a run without the event. In
-64-bit modes both halves belong to lane 0's job.
+remaining beat of the commands it issued, pulses the core's ``abort_i`` for the lane (the core
+then drops the lane's chaining updates and parity reports until the lane's next CORE_INIT, so a
+block of the killed job still queued or running in the core neither changes H nor ends the
+lane's next job), stops the lane's output commands and drops the DATA words of its squeeze
+commands still in flight from the kill cycle on (the output register never offers them): after
+``abort_i`` at most two DATA words of the job transfer, the one on ``out_o`` and the one loaded
+in that cycle. The lane then clears (if it was initialized) and sends its STATUS word. Poison is
+always seen before output (a poisoned beat is never forwarded, so the final block can not be
+written), so a poisoned job has no DATA words. The other lane's job is untouched: its blocks,
+digests and status are those of a run without the event. In 64-bit modes both halves belong to
+lane 0's job.
+
+A parity error found on the state read of a digest copy (Keccak) must end the job before its
+first DATA word: the report reaches the controller's event register two cycles after the copy
+transfers (core report register, event register) and the kill drops the lane's squeeze words
+from then on, while the squeeze unit offers its first word of that copy three cycles after the
+transfer (copy register, reorder, output register). A shorter squeeze path, or another
+register on the report path, would let a word of a corrupted digest out.
 
 Clear policy
 ------------
 
-The core's CORE_CLEAR zeroes the state bank, H and the block buffer of both lanes, whatever its
-lane mask. The controller therefore sends it with lane mask 2'b11 and only while the other lane
-holds no state (idle or waiting for its status; when both lanes end together lane 0's clear
-serves both). If the other lane is still running, the finished lane skips its clear: its
-halves keep the previous job's values until its next job's CORE_INIT and blocks overwrite
-them, and the other lane's clear at its end zeroes both. While a CORE_CLEAR is issued but not
-yet run (it has run once the core accepts a later command, or the core is idle), the padding
-unit holds both halves, so no new block word is lost. When the core clears only the halves in
-the lane mask, ``CORE_CLEAR_MASKED`` in the controller is set and every job clears its own
-halves at its end.
+Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves: lane mask
+2'b11 for a 64-bit or Keccak job, the lane's bit for a SHA-224/256 job. The core zeroes only
+those halves of the state bank, H, the h + K + W register and the block buffer, so a
+SHA-224/256 job that ends beside a running one leaves no state behind and the running job is
+untouched (its clear runs between two of the other lane's blocks). While a CORE_CLEAR is
+pending, in the command register or in the core's one-entry queue (it has started once the
+core accepts the next command, or the core is idle), the padding unit holds the halves it
+zeroes, so no block word of a following job is lost. The lane that sends the clear has ended
+its job, so nothing of its own is in the padding unit then.
 
 Output
 ------
@@ -174,6 +192,39 @@ word FIFO) until the last beat of every issued command is in. A word already off
 full FIFO stays offered until taken, then is dropped by the drain, so the FIFO handshake is
 kept. Idle: no command to issue, every issued command's last beat in, no word buffered.
 
+Synthesis and timing
+--------------------
+
+``make synth-core`` synthesizes one cluster (``hce_cluster`` with the core and cluster file
+lists, parameter defaults CORE_ID 0 and AXI_DATA_W 128) with ``syn/synth_unit.sh``: Yosys with
+the slang frontend, coarse synthesis without ABC (``-noabc``) and Kogge-Stone carry
+look-ahead, flop mapping, ABC speed mapping at the clock period; then OpenSTA at the ASAP7 RVT
+slow corner before placement (ideal clocks, no wire load, data pins only; eclk 2500 ps, 50 ps
+uncertainty, 500 ps delay on every input and output). The target prints the figures below and
+fails on a missing report or on negative setup or hold slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 69,681 (6,874 flops), area 9,253 um2
+   * - setup
+     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +437.6 ps
+   * - worst path
+     - ``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``u_pad.cnt_lo_q[63]``: the sequencer's
+       word FIFO output, the padding unit's lane selection and the 64-bit byte counter
+       increment
+   * - worst endpoint per unit
+     - core +555 ps, sequencer +1,031 ps, controller +1,275 ps, squeeze +1,522 ps, output
+       register +1,637 ps
+   * - hold
+     - worst slack +17.2 ps
+
+No path needs a pipeline stage at 400 MHz. Not measured: timing after placement and routing,
+the fast corner, and the AXI_DATA_W 64 build.
+
 Checks
 ------
 
@@ -191,5 +242,4 @@ Not in this build
 
 Sessions (save/restore of the chaining or Keccak state, byte counts and squeeze position: the
 core's save port is tied off), HMAC and KMAC (the key port of the padding unit is tied off),
-CHAIN and TREE, the squeeze skip offset of a saved context (always 0), and a cleared half for a
-SHA-224/256 lane that ends while the other lane runs (clear policy above).
+CHAIN and TREE, and the squeeze skip offset of a saved context (always 0).

@@ -69,10 +69,14 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``busy_o``
      - a command is running or queued, or a chaining update is in progress.
    * - ``abort_i``
-     - per lane; an abort seen from a SHA-2 block's load through its last round drops that
-       lane's chaining update (H keeps its value). Keccak has no chaining update: the cluster
-       re-initializes the state of an aborted Keccak job.
-   * - ``par_err_o``, ``par_grp_o``, ``par_inj_i``
+     - per lane, a pulse: the lane's job has ended. From the abort until the lane's next
+       CORE_INIT every SHA-2 block drops that lane's chaining update (H keeps its value; a
+       block whose last round is already past keeps its update) and no parity error is
+       reported for the lane, so a block of the ended job that is still queued or running can
+       change neither H nor the lane's next job. An abort in the start cycle of the lane's
+       CORE_INIT belongs to the job that the CORE_INIT starts. Keccak has no chaining update:
+       the cluster clears and re-initializes the state of an aborted Keccak job.
+   * - ``par_err_o``, ``par_grp_o``, ``par_lane_o``, ``par_multi_o``, ``par_inj_i``
      - lane parity, see below.
 
 Commands
@@ -100,8 +104,9 @@ Commands
      - offers the digest copy until the squeeze unit takes it.
    * - CORE_CLEAR
      - 1
-     - zeroes the state bank (with its parity), H, the h + K + W register and the block
-       buffer; a block-buffer write in the same cycle is lost.
+     - zeroes the halves in ``lane_mask`` of the state bank (with their parity), H, the
+       h + K + W register and the block buffer (2'b11: all of it); a block-buffer write into
+       those halves in the same cycle is lost, a write into the other half lands.
 
 A SHA-2 CORE_INIT writes the working variables of its lanes' halves; the cluster starts a
 lane-1 job only while lane 0 is idle or runs SHA-224/256, so no Keccak state is held in the bank
@@ -229,10 +234,15 @@ entered hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 la
 round; lanes 0..20 when a Keccak digest copy transfers; the addressed lane on a Keccak save
 read. Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
 lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes
-that are not running (never written since reset) are not reported. ``par_err_o[l]`` pulses one
-cycle after the read, ``par_grp_o[l]`` names the halves in error (two bits set: two groups).
-The report names the job lane and the 32-bit groups, not the bank lane: the interface has no
-port for the lane index.
+that are not running (never written since reset) and lanes aborted since their last
+CORE_INIT are not reported. The report is registered, one cycle after the read, per job lane:
+
+* ``par_err_o[l]``: a pulse, a group of job lane l failed;
+* ``par_grp_o[l]``: the 32-bit halves in error (bit 0 lower, bit 1 upper);
+* ``par_lane_o[l]``: the lowest state-bank lane index (0..24) in error;
+* ``par_multi_o[l]``: two or more parity groups failed (a group is one half of one bank lane:
+  both halves of a lane, or halves of two lanes), which the cluster reports as uncorrectable.
+  The count uses no adder: pairs inside each row of five bank lanes, then pairs of rows.
 
 Injection: with ``par_inj_i.arm`` high, the next write of lane ``bit_a`` stores data bit
 ``bit_b`` (and ``bit_b ^ 32`` when ``dbl``) inverted while the parity is generated from the
@@ -286,34 +296,10 @@ Cycle counts, measured in simulation (Verilator) from back-to-back CORE_BLOCK co
      - 26
      - 28
 
-Synthesis (syn/synth_unit.sh: Yosys with the slang frontend, coarse synthesis without ABC,
-Kogge-Stone carry look-ahead, ABC speed mapping; OpenSTA at the ASAP7 slow corner, RVT, before
-placement: ideal clocks, no wire load, data pins only; eclk 2500 ps, 50 ps uncertainty, port
-delays 500 ps):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Area (um2)
-     - Worst setup slack
-     - Worst path
-   * - hce_core
-     - 60,174
-     - 3,764
-     - 7,444
-     - +768 ps
-     - mode register, Sigma mux, three carry-save levels, 65-bit adder, bank mux, parity of
-       the new a (upper half)
-   * - hce_squeeze
-     - 10,108
-     - 1,466
-     - 1,383
-     - +1,423 ps
-     - out_ready_i to done_o (port to port); internal: byte pointer to the output word, +1,567 ps
-
-The Keccak round alone (lane 24, used only by Keccak) arrives at 1,457 ps: slack +985 ps.
-Worst hold slack before clock-tree synthesis: +30 ps. Yosys takes about 6 minutes for
-hce_core. Margins after placement and routing are not measured here.
+Synthesis: the core and the squeeze unit are synthesized and timed inside one core cluster by
+``make synth-core`` (figures and flow in :doc:`cluster`, section Synthesis and timing). In that
+run (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has
++555 ps of slack: the queued command register through the start decision and the state-bank
+next-value select into the parity bit of the new value (bank lane 20, upper half); the
+squeeze unit's worst endpoint has +1,522 ps. The core and the squeeze unit alone were not
+synthesized with this RTL.

@@ -46,8 +46,9 @@ Interface
      - the core captured a CORE_BLOCK that held lane l's block (from ``bb_taken_o`` and the
        controller's record of the lane masks in flight).
    * - ``ctrl_pad_hold_i[l]``
-     - lane l's half of the buffer may not be written: a CORE_BLOCK with that lane is not yet
-       captured, or a CORE_CLEAR that zeroes it has not yet run.
+     - lane l may not write the buffer: a CORE_BLOCK with that lane is not yet captured, or a
+       CORE_CLEAR that zeroes its half has not yet run. A 64-bit or Keccak job on lane 0
+       writes both halves and is also held for lane 1's half.
    * - ``seq_pad_valid_i[l]``, ``seq_pad_ready_o[l]``, ``seq_pad_word_i[l]``
      - lane l's read bytes from the sequencer: 64-bit words, bytes from bit 0, a byte count
        (8 on every word but a segment's last) and the segment-last flag; bytes above the count
@@ -178,7 +179,9 @@ Ordering and hazards
 * A lane writes its half only while the half is free: after its block is complete it writes
   nothing until the core has captured it, and the controller holds the lane while a
   CORE_BLOCK with the lane is issued but not yet captured (after a flush the block state is
-  gone, the hold is not) or a CORE_CLEAR that would zero the half has not run.
+  gone, the hold is not) or a CORE_CLEAR that would zero the half has not run. A 64-bit or
+  Keccak job on lane 0 writes both halves, so lane 1's hold applies to it too (a killed
+  lane-1 job's last block or its clear may still be in flight when lane 0 starts).
 * Flush wins over every other update of the lane in that cycle; a stage-2 word of the lane is
   dropped, so a flushed lane never raises block ready.
 * A start does not touch the lane's block state: the previous job's last block was captured

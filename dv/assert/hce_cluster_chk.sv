@@ -1,7 +1,8 @@
 // hce_cluster_chk: protocol and padding checker of one core cluster (concurrent SVA).
 // Function : handshake hold and payload stability on the job, read-command, per-lane read
 //            data, output, core-command, squeeze-command and status channels; the lane rules
-//            of job acceptance; output bursts of one job only; and the padding invariants:
+//            of job acceptance; output bursts of one job only; parity events naming a
+//            state-bank lane; and the padding invariants:
 //            no block-buffer write into a lane half whose block is complete or not yet
 //            captured by the core, every bb_taken matches an issued CORE_BLOCK, a ready block
 //            stays ready until it is taken or flushed, block indexes inside the buffer.
@@ -31,6 +32,7 @@ module hce_cluster_chk
     input logic                                      out_valid_o,            // output words
     input logic                                      out_ready_i,            // output words
     input hce_out_word_t                             out_o,                  // output words
+    input hce_ecc_evt_t                              par_evt_o,              // parity event
     // Internal nets
     input logic                                      ctrl_core_cmd_valid,    // core commands
     input logic                                      core_ctrl_cmd_ready,    // core commands
@@ -180,6 +182,13 @@ module hce_cluster_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctrl_core_cmd_valid |-> ctrl_core_cmd.lane_mask != '0)
   else $error("hce_cluster_chk: core command without a lane");
+
+  // A parity event names a state-bank lane 0..24; a cycle without an event names none.
+  a_par_evt_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (par_evt_o.corr || par_evt_o.uncorr) ? (par_evt_o.addr < 16'(STATE_WORDS)) :
+      (par_evt_o.addr == '0))
+  else $error("hce_cluster_chk: parity event without a state-bank lane, or an idle one with one");
 
   // An open output burst (DATA words up to burst_end) carries one job only.
   logic                burst_open_q;

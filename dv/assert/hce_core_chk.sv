@@ -1,7 +1,8 @@
 // hce_core_chk: protocol and select checker of the unified core (concurrent SVA, bound).
 // Function : command and digest handshakes (valid held and payload stable until ready), the
 //            save/restore port used only while the core is idle, block-buffer word indexes in
-//            range, parity reports naming a group, and mutually exclusive state-bank sources
+//            range, parity reports naming a group and a bank lane (both halves in error count
+//            as two groups), and mutually exclusive state-bank sources
 //            (the window R0..R15 and the working variables R16..R23 each take at most one
 //            source per cycle).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
@@ -9,37 +10,39 @@
 module hce_core_chk
   import hce_pkg::*;
 (
-    input logic                                      clk_i,          // eclk
-    input logic                                      rst_ni,         // eclk reset, active low
+    input logic                                           clk_i,          // eclk
+    input logic                                           rst_ni,         // eclk reset, active low
     // Command
-    input logic                                      cmd_valid_i,    // command offered
-    input logic                                      cmd_ready_i,    // command accepted
-    input hce_core_cmd_t                             cmd_i,          // command
-    input logic                                      busy_i,         // core busy
+    input logic                                           cmd_valid_i,    // command offered
+    input logic                                           cmd_ready_i,    // command accepted
+    input hce_core_cmd_t                                  cmd_i,          // command
+    input logic                                           busy_i,         // core busy
     // Block buffer
-    input logic                                      bb_wr_valid_i,  // word write
-    input logic          [          4:0]             bb_wr_idx_i,    // word index
+    input logic                                           bb_wr_valid_i,  // word write
+    input logic          [          4:0]                  bb_wr_idx_i,    // word index
     // Digest copy
-    input logic                                      dig_valid_i,    // digest offered
-    input logic                                      dig_ready_i,    // digest taken
-    input logic          [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,    // digest words
+    input logic                                           dig_valid_i,    // digest offered
+    input logic                                           dig_ready_i,    // digest taken
+    input logic          [BLK_WORDS-1:0][     WORD_W-1:0] dig_words_i,    // digest words
     // Save/restore
-    input logic                                      st_rd_en_i,     // save read
-    input logic                                      st_wr_en_i,     // restore write
+    input logic                                           st_rd_en_i,     // save read
+    input logic                                           st_wr_en_i,     // restore write
     // Parity
-    input logic          [    LANES-1:0]             par_err_i,      // parity report
-    input logic          [    LANES-1:0][       1:0] par_grp_i,      // groups in error
+    input logic          [    LANES-1:0]                  par_err_i,      // parity report
+    input logic          [    LANES-1:0][            1:0] par_grp_i,      // groups in error
+    input logic          [    LANES-1:0][STATE_IDX_W-1:0] par_lane_i,     // lowest lane in error
+    input logic          [    LANES-1:0]                  par_multi_i,    // two or more groups
     // State-bank sources
-    input logic                                      clear_i,        // CORE_CLEAR
-    input logic                                      init_sha_i,     // SHA-2 IV load
-    input logic                                      init_kec_i,     // Keccak zero
-    input logic                                      st_wr_sha_i,    // restore into a..h
-    input logic                                      st_wr_kec_i,    // restore into a lane
-    input logic                                      sha_load_i,     // window load
-    input logic                                      sha_step_i,     // window shift
-    input logic                                      sha_round_i,    // SHA-2 round
-    input logic                                      chain_step_i,   // chaining step
-    input logic                                      kec_round_i     // Keccak round
+    input logic                                           clear_i,        // CORE_CLEAR
+    input logic                                           init_sha_i,     // SHA-2 IV load
+    input logic                                           init_kec_i,     // Keccak zero
+    input logic                                           st_wr_sha_i,    // restore into a..h
+    input logic                                           st_wr_kec_i,    // restore into a lane
+    input logic                                           sha_load_i,     // window load
+    input logic                                           sha_step_i,     // window shift
+    input logic                                           sha_round_i,    // SHA-2 round
+    input logic                                           chain_step_i,   // chaining step
+    input logic                                           kec_round_i     // Keccak round
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -114,6 +117,20 @@ module hce_core_chk
     a_par_grp :
     assert property (@(posedge clk_i) disable iff (!rst_ni) par_err_i[l] == (par_grp_i[l] != 2'b00))
     else $error("hce_core_chk: parity report and group bits disagree");
+
+    a_par_lane :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        par_err_i[l] ? (par_lane_i[l] < STATE_IDX_W'(STATE_WORDS)) : (par_lane_i[l] == '0))
+    else $error("hce_core_chk: parity report names no bank lane, or a silent lane names one");
+
+    a_par_multi :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) par_multi_i[l] |-> par_err_i[l])
+    else $error("hce_core_chk: multi-group flag without a parity report");
+
+    a_par_halves_multi :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (par_grp_i[l] == 2'b11) |-> par_multi_i[l])
+    else $error("hce_core_chk: both halves in error not reported as two groups");
   end
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.

@@ -51,60 +51,62 @@ module hce_cluster
   end
 
   // Controller <-> sequencer
-  logic           [    LANES-1:0]             ctrl_seq_start;
-  hce_seq_job_t                               ctrl_seq_job;
-  logic           [    LANES-1:0]             ctrl_seq_kill;
-  logic           [    LANES-1:0]             seq_ctrl_idle;
-  logic           [    LANES-1:0]             seq_ctrl_poison;
-  logic           [    LANES-1:0]             seq_ctrl_bus_err;
+  logic           [    LANES-1:0]                  ctrl_seq_start;
+  hce_seq_job_t                                    ctrl_seq_job;
+  logic           [    LANES-1:0]                  ctrl_seq_kill;
+  logic           [    LANES-1:0]                  seq_ctrl_idle;
+  logic           [    LANES-1:0]                  seq_ctrl_poison;
+  logic           [    LANES-1:0]                  seq_ctrl_bus_err;
   // Sequencer -> padding
-  logic           [    LANES-1:0]             seq_pad_valid;
-  logic           [    LANES-1:0]             seq_pad_ready;
-  hce_byte_word_t [    LANES-1:0]             seq_pad_word;
+  logic           [    LANES-1:0]                  seq_pad_valid;
+  logic           [    LANES-1:0]                  seq_pad_ready;
+  hce_byte_word_t [    LANES-1:0]                  seq_pad_word;
   // Controller <-> padding
-  logic           [    LANES-1:0]             ctrl_pad_start;
-  hce_pad_job_t                               ctrl_pad_job;
-  logic           [    LANES-1:0]             ctrl_pad_flush;
-  logic           [    LANES-1:0]             ctrl_pad_taken;
-  logic           [    LANES-1:0]             ctrl_pad_hold;
-  logic           [    LANES-1:0]             pad_ctrl_blk_ready;
-  logic           [    LANES-1:0]             pad_ctrl_blk_final;
+  logic           [    LANES-1:0]                  ctrl_pad_start;
+  hce_pad_job_t                                    ctrl_pad_job;
+  logic           [    LANES-1:0]                  ctrl_pad_flush;
+  logic           [    LANES-1:0]                  ctrl_pad_taken;
+  logic           [    LANES-1:0]                  ctrl_pad_hold;
+  logic           [    LANES-1:0]                  pad_ctrl_blk_ready;
+  logic           [    LANES-1:0]                  pad_ctrl_blk_final;
   // Key-store prefix port (no key store attached in this build)
-  logic                                       key_pad_valid;
-  logic                                       key_pad_ready;
-  hce_key_word_t                              key_pad_word;
+  logic                                            key_pad_valid;
+  logic                                            key_pad_ready;
+  hce_key_word_t                                   key_pad_word;
   // Padding -> core
-  logic                                       pad_core_bb_wr_valid;
-  hce_bb_wr_t                                 pad_core_bb_wr;
+  logic                                            pad_core_bb_wr_valid;
+  hce_bb_wr_t                                      pad_core_bb_wr;
   // Controller <-> core
-  logic                                       ctrl_core_cmd_valid;
-  logic                                       core_ctrl_cmd_ready;
-  hce_core_cmd_t                              ctrl_core_cmd;
-  logic                                       core_ctrl_bb_taken;
-  logic                                       core_ctrl_busy;
-  logic           [    LANES-1:0]             ctrl_core_abort;
-  logic           [    LANES-1:0]             core_ctrl_par_err;
-  logic           [    LANES-1:0][       1:0] core_ctrl_par_grp;
+  logic                                            ctrl_core_cmd_valid;
+  logic                                            core_ctrl_cmd_ready;
+  hce_core_cmd_t                                   ctrl_core_cmd;
+  logic                                            core_ctrl_bb_taken;
+  logic                                            core_ctrl_busy;
+  logic           [    LANES-1:0]                  ctrl_core_abort;
+  logic           [    LANES-1:0]                  core_ctrl_par_err;
+  logic           [    LANES-1:0][            1:0] core_ctrl_par_grp;
+  logic           [    LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane;
+  logic           [    LANES-1:0]                  core_ctrl_par_multi;
   // Core <-> squeeze
-  logic                                       core_sqz_dig_valid;
-  logic                                       sqz_core_dig_ready;
-  logic           [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_words;
+  logic                                            core_sqz_dig_valid;
+  logic                                            sqz_core_dig_ready;
+  logic           [BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
   // Save / restore port (used by the context store in a later build; idle here)
-  logic           [   WORD_W-1:0]             core_st_rd_data;
+  logic           [   WORD_W-1:0]                  core_st_rd_data;
   // Controller <-> squeeze
-  logic                                       ctrl_sqz_cmd_valid;
-  logic                                       sqz_ctrl_cmd_ready;
-  hce_sqz_cmd_t                               ctrl_sqz_cmd;
-  logic                                       sqz_ctrl_done;
-  logic                                       ctrl_out_sqz_drop;
+  logic                                            ctrl_sqz_cmd_valid;
+  logic                                            sqz_ctrl_cmd_ready;
+  hce_sqz_cmd_t                                    ctrl_sqz_cmd;
+  logic                                            sqz_ctrl_done;
+  logic                                            ctrl_out_sqz_drop;
   // Squeeze -> output mux
-  logic                                       sqz_out_valid;
-  logic                                       sqz_out_ready;
-  hce_out_word_t                              sqz_out_word;
+  logic                                            sqz_out_valid;
+  logic                                            sqz_out_ready;
+  hce_out_word_t                                   sqz_out_word;
   // Controller -> output mux
-  logic                                       ctrl_out_status_valid;
-  logic                                       out_ctrl_status_ready;
-  hce_out_word_t                              ctrl_out_status;
+  logic                                            ctrl_out_status_valid;
+  logic                                            out_ctrl_status_ready;
+  hce_out_word_t                                   ctrl_out_status;
 
   hce_seq #(
       .CORE_ID   (CORE_ID),
@@ -183,6 +185,8 @@ module hce_cluster
       .ctrl_core_abort_o      (ctrl_core_abort),
       .core_ctrl_par_err_i    (core_ctrl_par_err),
       .core_ctrl_par_grp_i    (core_ctrl_par_grp),
+      .core_ctrl_par_lane_i   (core_ctrl_par_lane),
+      .core_ctrl_par_multi_i  (core_ctrl_par_multi),
       .par_evt_o              (par_evt_o),
       .ctrl_sqz_cmd_valid_o   (ctrl_sqz_cmd_valid),
       .sqz_ctrl_cmd_ready_i   (sqz_ctrl_cmd_ready),
@@ -217,6 +221,8 @@ module hce_cluster
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
       .par_grp_o        (core_ctrl_par_grp),
+      .par_lane_o       (core_ctrl_par_lane),
+      .par_multi_o      (core_ctrl_par_multi),
       .par_inj_i        (par_inj_i)
   );
 

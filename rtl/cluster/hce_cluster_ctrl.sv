@@ -17,50 +17,52 @@ module hce_cluster_ctrl
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 (
-    input  logic                           clk_i,                    // eclk
-    input  logic                           rst_ni,                   // active low
+    input  logic                                       clk_i,                    // eclk
+    input  logic                                       rst_ni,                   // active low
     // Jobs from the dispatcher
-    input  logic                           job_valid_i,              // job offered
-    output logic                           job_ready_o,              // job taken
-    input  hce_core_job_t                  job_i,                    // job
-    output logic          [LANES-1:0]      lane_busy_o,              // lane has a job
-    output logic          [LANES-1:0]      lane_sha256_o,            // ... SHA-224/256
-    input  logic          [LANES-1:0]      abort_i,                  // end with ABORTED
+    input  logic                                       job_valid_i,              // job offered
+    output logic                                       job_ready_o,              // job taken
+    input  hce_core_job_t                              job_i,                    // job
+    output logic          [LANES-1:0]                  lane_busy_o,              // lane has a job
+    output logic          [LANES-1:0]                  lane_sha256_o,            // ... SHA-224/256
+    input  logic          [LANES-1:0]                  abort_i,                  // end with ABORTED
     // Sequencer
-    output logic          [LANES-1:0]      ctrl_seq_start_o,         // lane starts
-    output hce_seq_job_t                   ctrl_seq_job_o,           // its segments
-    output logic          [LANES-1:0]      ctrl_seq_kill_o,          // stop and drain
-    input  logic          [LANES-1:0]      seq_ctrl_idle_i,          // lane quiet
-    input  logic          [LANES-1:0]      seq_ctrl_poison_i,        // poisoned beat
-    input  logic          [LANES-1:0]      seq_ctrl_bus_err_i,       // ... from the bus
+    output logic          [LANES-1:0]                  ctrl_seq_start_o,         // lane starts
+    output hce_seq_job_t                               ctrl_seq_job_o,           // its segments
+    output logic          [LANES-1:0]                  ctrl_seq_kill_o,          // stop and drain
+    input  logic          [LANES-1:0]                  seq_ctrl_idle_i,          // lane quiet
+    input  logic          [LANES-1:0]                  seq_ctrl_poison_i,        // poisoned beat
+    input  logic          [LANES-1:0]                  seq_ctrl_bus_err_i,       // ... from the bus
     // Padding unit
-    output logic          [LANES-1:0]      ctrl_pad_start_o,         // lane starts
-    output hce_pad_job_t                   ctrl_pad_job_o,           // its framing
-    output logic          [LANES-1:0]      ctrl_pad_flush_o,         // drop the job
-    output logic          [LANES-1:0]      ctrl_pad_taken_o,         // block captured
-    output logic          [LANES-1:0]      ctrl_pad_hold_o,          // half in use
-    input  logic          [LANES-1:0]      pad_ctrl_blk_ready_i,     // block complete
-    input  logic          [LANES-1:0]      pad_ctrl_blk_final_i,     // ... and last
+    output logic          [LANES-1:0]                  ctrl_pad_start_o,         // lane starts
+    output hce_pad_job_t                               ctrl_pad_job_o,           // its framing
+    output logic          [LANES-1:0]                  ctrl_pad_flush_o,         // drop the job
+    output logic          [LANES-1:0]                  ctrl_pad_taken_o,         // block captured
+    output logic          [LANES-1:0]                  ctrl_pad_hold_o,          // half in use
+    input  logic          [LANES-1:0]                  pad_ctrl_blk_ready_i,     // block complete
+    input  logic          [LANES-1:0]                  pad_ctrl_blk_final_i,     // ... and last
     // Unified core
-    output logic                           ctrl_core_cmd_valid_o,    // command offered
-    input  logic                           core_ctrl_cmd_ready_i,    // command taken
-    output hce_core_cmd_t                  ctrl_core_cmd_o,          // command
-    input  logic                           core_ctrl_bb_taken_i,     // buffer captured
-    input  logic                           core_ctrl_busy_i,         // core working
-    output logic          [LANES-1:0]      ctrl_core_abort_o,        // drop lane update
-    input  logic          [LANES-1:0]      core_ctrl_par_err_i,      // parity error
-    input  logic          [LANES-1:0][1:0] core_ctrl_par_grp_i,      // ... halves
-    output hce_ecc_evt_t                   par_evt_o,                // parity event
+    output logic                                       ctrl_core_cmd_valid_o,    // command offered
+    input  logic                                       core_ctrl_cmd_ready_i,    // command taken
+    output hce_core_cmd_t                              ctrl_core_cmd_o,          // command
+    input  logic                                       core_ctrl_bb_taken_i,     // buffer captured
+    input  logic                                       core_ctrl_busy_i,         // core working
+    output logic          [LANES-1:0]                  ctrl_core_abort_o,        // drop lane update
+    input  logic          [LANES-1:0]                  core_ctrl_par_err_i,      // parity error
+    input  logic          [LANES-1:0][            1:0] core_ctrl_par_grp_i,      // ... halves
+    input  logic          [LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane_i,     // ... bank lane
+    input  logic          [LANES-1:0]                  core_ctrl_par_multi_i,    // ... multi-group
+    output hce_ecc_evt_t                               par_evt_o,                // parity event
     // Squeeze
-    output logic                           ctrl_sqz_cmd_valid_o,     // command offered
-    input  logic                           sqz_ctrl_cmd_ready_i,     // command taken
-    output hce_sqz_cmd_t                   ctrl_sqz_cmd_o,           // command
-    input  logic                           sqz_ctrl_done_i,          // command output
-    output logic                           ctrl_out_sqz_drop_o,      // drop its words
+    output logic                                       ctrl_sqz_cmd_valid_o,     // command offered
+    input  logic                                       sqz_ctrl_cmd_ready_i,     // command taken
+    output hce_sqz_cmd_t                               ctrl_sqz_cmd_o,           // command
+    input  logic                                       sqz_ctrl_done_i,          // command output
+    output logic                                       ctrl_out_sqz_drop_o,      // drop its words
     // Status words to the output mux
-    output logic                           ctrl_out_status_valid_o,  // status offered
-    input  logic                           out_ctrl_status_ready_i,  // status taken
-    output hce_out_word_t                  ctrl_out_status_o         // status word
+    output logic                                       ctrl_out_status_valid_o,  // status offered
+    input  logic                                       out_ctrl_status_ready_i,  // status taken
+    output hce_out_word_t                              ctrl_out_status_o         // status word
 );
 
   typedef enum logic [2:0] {
@@ -70,13 +72,6 @@ module hce_cluster_ctrl
     LS_CLEAR  = 3'd3,  // CORE_CLEAR of the lane
     LS_STATUS = 3'd4   // wait for the squeeze and the sequencer, then the status word
   } hce_lane_state_e;
-
-  // CORE_CLEAR of the core zeroes both lanes' halves (state bank, H, block buffer) whatever
-  // its lane mask. A lane therefore clears only while the other lane holds no state (idle or
-  // waiting for its status); otherwise its clear is skipped, its halves are overwritten by its
-  // next job's CORE_INIT and blocks, and the other lane's own clear at its end zeroes both.
-  // Set when the core clears only the halves in lane_mask.
-  localparam bit CORE_CLEAR_MASKED = 1'b0;
 
   localparam int unsigned SQZ_OUT_W = 2;  // squeeze commands in flight per lane: 0..2
   localparam logic [SQZ_OUT_W-1:0] SQZ_OUT_MAX = 2'd2;
@@ -130,6 +125,7 @@ module hce_cluster_ctrl
   logic [LANES-1:0] bus_err_q;
   logic [LANES-1:0] par_err_q;
   logic [LANES-1:0][1:0] par_grp_q;
+  logic [LANES-1:0] par_multi_q;
   logic [LANES-1:0] par_hit;
   logic [LANES-1:0] kill_evt;
   hce_status_e [LANES-1:0] kill_status;
@@ -155,12 +151,11 @@ module hce_cluster_ctrl
   hce_core_cmd_t core_cmd_next;
 
   // Clear bookkeeping
-  logic [LANES-1:0] clear_ok;
-  logic [LANES-1:0] clear_skip;
-  logic [LANES-1:0] clear_pend_q;  // halves a loaded CORE_CLEAR will zero
-  logic [LANES-1:0] clear_pend_d;
-  logic clear_sent_q;  // ... and it has been passed to the core
-  logic clear_sent_d;
+  logic [LANES-1:0] clear_reg;  // halves the CORE_CLEAR in the command register will zero
+  logic [LANES-1:0] clear_core_q;  // ... the one the core has queued and not yet started
+  logic [LANES-1:0] clear_core_d;
+  logic [LANES-1:0] clear_pend;
+  logic wide0;  // lane 0 runs a 64-bit or Keccak job (both halves)
   logic core_xfer_now;
 
   // Block order (CORE_BLOCK lane masks not yet captured)
@@ -256,46 +251,45 @@ module hce_cluster_ctrl
   // (lane_busy_o was low).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      abort_q   <= '0;
-      poison_q  <= '0;
+      abort_q <= '0;
+      poison_q <= '0;
       bus_err_q <= '0;
       par_err_q <= '0;
       par_grp_q <= '0;
+      par_multi_q <= '0;
     end else begin
-      abort_q   <= abort_i;
-      poison_q  <= seq_ctrl_poison_i;
-      bus_err_q <= seq_ctrl_bus_err_i;
-      par_err_q <= core_ctrl_par_err_i;
-      par_grp_q <= core_ctrl_par_grp_i;
+      abort_q     <= abort_i;
+      poison_q    <= seq_ctrl_poison_i;
+      bus_err_q   <= seq_ctrl_bus_err_i;
+      par_err_q   <= core_ctrl_par_err_i;
+      par_grp_q   <= core_ctrl_par_grp_i;
+      par_multi_q <= core_ctrl_par_multi_i;
     end
   end
 
+  // The core reports per job lane: in a 64-bit or Keccak mode every parity error is lane 0's
+  // (both halves belong to its job), and an aborted lane's stale blocks report nothing, so a
+  // report never names the wrong job.
   for (genvar l = 0; l < LANES; l++) begin : gen_kill
-    logic [1:0] grp;
-    // 64-bit modes own both halves of the state bank: every parity flag is lane 0's.
-    if (l == 0) begin : gen_lane0
-      assign par_hit[l] = alg_is_sha256_family(alg_q[l]) ? par_err_q[0] : (par_err_q != '0);
-      assign grp = alg_is_sha256_family(alg_q[l]) ? par_grp_q[0] : (par_grp_q[0] | par_grp_q[1]);
-    end else begin : gen_lane1
-      assign par_hit[l] = par_err_q[l] && alg_is_sha256_family(alg_q[l]);
-      assign grp = par_grp_q[l];
-    end
+    assign par_hit[l] = par_err_q[l];
 
-    // A job can be ended until its STATUS word is loaded (lane_busy_o high until then); after
-    // its last DATA word the kill only changes the status.
+    // An event ends the job until its STATUS word is loaded; after the job's last DATA word it
+    // only changes the status. One registered in the cycle the STATUS word is loaded comes too
+    // late (the word already holds the old status), and the lane leaves its job anyway. The
+    // term has no input from the output channel, so out_ready_i never reaches the padding
+    // unit, the sequencer or the core through a kill.
     assign kill_evt[l] = !kill_q[l] && (ls_q[l] != LS_IDLE) &&
-        !((ls_q[l] == LS_STATUS) && status_gnt[l]) &&
         (abort_q[l] || poison_q[l] || par_hit[l]);
 
-    // Detail of STATE_PARITY: bits 1:0 the halves seen, bit 15 set when only one parity
-    // group was hit (the dispatcher may retry the job once).
+    // Detail of STATE_PARITY: bits 1:0 the halves seen, bit 15 set when only one parity group
+    // was hit (the dispatcher may retry the job once). The bank lane goes to par_evt_o.
     always_comb begin
       kill_status[l] = ST_ABORTED;
       kill_detail[l] = '0;
       if (par_hit[l]) begin
         kill_status[l]      = ST_STATE_PARITY;
-        kill_detail[l][1:0] = grp;
-        kill_detail[l][15]  = (grp != 2'b11);
+        kill_detail[l][1:0] = par_grp_q[l];
+        kill_detail[l][15]  = !par_multi_q[l];
       end else if (poison_q[l]) begin
         kill_status[l] = bus_err_q[l] ? ST_DATA_BUS : ST_DATA_ECC;
       end
@@ -306,17 +300,21 @@ module hce_cluster_ctrl
   assign ctrl_pad_flush_o  = kill_evt;
   assign ctrl_core_abort_o = kill_evt;
 
-  // Parity event for the RAS counters, per job lane: one group is corrected by the retry of
-  // the job, both groups of a lane are uncorrectable.
+  // Parity event for the RAS counters (one record per cycle): corrected when a job lane saw
+  // one parity group (its job is retried), uncorrectable when one saw two or more; addr is the
+  // lowest state-bank lane in error of the first reporting job lane, lane 0 first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       par_evt_o <= '0;
     end else begin
-      par_evt_o.corr <= (core_ctrl_par_err_i[0] && (core_ctrl_par_grp_i[0] != 2'b11)) ||
-          (core_ctrl_par_err_i[1] && (core_ctrl_par_grp_i[1] != 2'b11));
-      par_evt_o.uncorr <= (core_ctrl_par_err_i[0] && (core_ctrl_par_grp_i[0] == 2'b11)) ||
-          (core_ctrl_par_err_i[1] && (core_ctrl_par_grp_i[1] == 2'b11));
-      par_evt_o.addr <= {14'd0, core_ctrl_par_err_i};
+      par_evt_o.corr   <= |(core_ctrl_par_err_i & ~core_ctrl_par_multi_i);
+      par_evt_o.uncorr <= |(core_ctrl_par_err_i & core_ctrl_par_multi_i);
+      par_evt_o.addr   <= '0;
+      if (core_ctrl_par_err_i[0]) begin
+        par_evt_o.addr <= 16'(core_ctrl_par_lane_i[0]);
+      end else if (core_ctrl_par_err_i[1]) begin
+        par_evt_o.addr <= 16'(core_ctrl_par_lane_i[1]);
+      end
     end
   end
 
@@ -350,9 +348,11 @@ module hce_cluster_ctrl
           end
         end
         LS_CLEAR: begin
-          lane_req[l]    = clear_ok[l];
+          // The core zeroes only the halves in the mask: a 64-bit or Keccak job owns both,
+          // a SHA-224/256 job its own, so the other lane's job is not touched.
+          lane_req[l]    = 1'b1;
           lane_cmd[l].op = CORE_CLEAR;
-          if (!CORE_CLEAR_MASKED) begin
+          if (!alg_is_sha256_family(alg_q[l])) begin
             lane_cmd[l].lane_mask = '1;
           end
         end
@@ -360,14 +360,8 @@ module hce_cluster_ctrl
       endcase
     end
 
-    // The other lane holds no state in the core and no words in the block buffer. When both
-    // lanes end together, lane 0's clear serves both and lane 1 skips its own.
-    assign clear_ok[l] = CORE_CLEAR_MASKED || (ls_q[1-l] == LS_IDLE) ||
-        (ls_q[1-l] == LS_STATUS) || ((l == 0) && (ls_q[1-l] == LS_CLEAR));
-    assign clear_skip[l] = (ls_q[l] == LS_CLEAR) && !clear_ok[l];
-
     assign absorbing[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !kill_q[l];
-    assign blk_rdy[l] = absorbing[l] && pad_ctrl_blk_ready_i[l] && !untaken_q[l];
+    assign blk_rdy[l]   = absorbing[l] && pad_ctrl_blk_ready_i[l] && !untaken_q[l];
   end
 
   // Lockstep: all absorbing lanes together, or whatever is ready when the core would idle.
@@ -474,25 +468,35 @@ module hce_cluster_ctrl
   );
 
   assign ctrl_pad_taken_o = (core_ctrl_bb_taken_i && blk_fifo_valid) ? blk_fifo_head : '0;
-  // No padding write may land in a half that a CORE_CLEAR still to run would zero: the
-  // clear has run once a later command is accepted (one-command queue) or the core is idle.
+  // No padding write may land in a half that a CORE_CLEAR still to run would zero (the clear
+  // wins over a write in its start cycle). A clear is pending while it sits in the command
+  // register, then while it sits in the core's one-entry queue: it has started once the core
+  // accepts the next command (the queue entry was free or starting) or the core is idle. The
+  // lane that sent the clear has ended its job, so its next job starts, and writes, only after
+  // the clear is in the command register.
+  assign clear_reg = (core_cmd_valid_q && (core_cmd_q.op == CORE_CLEAR)) ?
+      core_cmd_q.lane_mask : '0;
+
   always_comb begin
-    clear_pend_d = clear_pend_q;
-    clear_sent_d = clear_sent_q;
-    if ((clear_pend_q != '0) && clear_sent_q && (core_xfer_now || core_idle)) begin
-      clear_pend_d = '0;
-      clear_sent_d = 1'b0;
-    end else if ((clear_pend_q != '0) && core_xfer_now) begin
-      clear_sent_d = 1'b1;
-    end
-    if (core_load && (core_cmd_next.op == CORE_CLEAR)) begin
-      clear_pend_d = core_cmd_next.lane_mask;
-      clear_sent_d = 1'b0;
+    clear_core_d = clear_core_q;
+    if (core_xfer_now) begin
+      clear_core_d = clear_reg;
+    end else if (core_idle) begin
+      clear_core_d = '0;
     end
   end
 
-  assign core_xfer_now   = core_cmd_valid_q && core_ctrl_cmd_ready_i;
-  assign ctrl_pad_hold_o = untaken_q | clear_pend_q;
+  assign clear_pend = clear_reg | clear_core_q;
+
+  assign core_xfer_now = core_cmd_valid_q && core_ctrl_cmd_ready_i;
+
+  // A lane's padding waits while a CORE_BLOCK that holds its half is not yet captured, or a
+  // CORE_CLEAR still to run would zero it. A 64-bit or Keccak job on lane 0 writes both halves,
+  // so it also waits for lane 1's (a killed lane-1 job's last block, or its clear).
+  assign wide0 = !alg_is_sha256_family(alg_q[0]);
+  assign ctrl_pad_hold_o[0] = untaken_q[0] || clear_pend[0] ||
+      (wide0 && (untaken_q[1] || clear_pend[1]));
+  assign ctrl_pad_hold_o[1] = untaken_q[1] || clear_pend[1];
 
   always_comb begin
     untaken_d = untaken_q & ~ctrl_pad_taken_o;
@@ -558,7 +562,7 @@ module hce_cluster_ctrl
           end
         end
         LS_CLEAR: begin
-          if (lane_gnt[l] || clear_skip[l]) begin
+          if (lane_gnt[l]) begin
             ls_d[l] = LS_STATUS;
           end
         end
@@ -596,11 +600,9 @@ module hce_cluster_ctrl
       kill_q         <= '0;
       untaken_q      <= '0;
       sqz_out_q      <= '0;
-      clear_pend_q   <= '0;
-      clear_sent_q   <= 1'b0;
+      clear_core_q   <= '0;
     end else begin
-      clear_pend_q   <= clear_pend_d;
-      clear_sent_q   <= clear_sent_d;
+      clear_core_q   <= clear_core_d;
       ls_q           <= ls_d;
       init_done_q    <= init_done_d;
       need_permute_q <= need_permute_d;

@@ -10,7 +10,8 @@
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
 //            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
 //            cycles after its start (window load, pre-add), the chaining update follows.
-//            st_rd_data_o one cycle after st_rd_en_i; par_err_o one cycle after the read.
+//            st_rd_data_o one cycle after st_rd_en_i; the parity report (par_err_o with its
+//            groups, lowest bank lane and multi-group flag) one cycle after the read.
 // Handshake: cmd and dig valid/ready; bb_wr has no ready (the padding unit writes the next
 //            block only after bb_taken_o); abort_i, bb_taken_o, par_err_o are pulses.
 module hce_core
@@ -24,7 +25,7 @@ module hce_core
     output logic cmd_ready_o,  // command accepted
     input hce_core_cmd_t cmd_i,  // op, lane mask, algorithm
     output logic busy_o,  // command running or queued
-    input logic [LANES-1:0] abort_i,  // drop a lane's update
+    input logic [LANES-1:0] abort_i,  // lane's job ended: drop its updates
     // Block buffer writes from the padding unit
     input logic bb_wr_valid_i,  // write one word
     input hce_bb_wr_t bb_wr_i,  // index, half mask, data
@@ -44,6 +45,8 @@ module hce_core
     // State-bank parity
     output logic [LANES-1:0] par_err_o,  // error seen (pulse)
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
+    output logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_o,  // lowest bank lane in error
+    output logic [LANES-1:0] par_multi_o,  // two or more groups in error
     input hce_ecc_inj_t par_inj_i  // error injection
 );
 
@@ -64,7 +67,7 @@ module hce_core
   logic ctrl_rom_en;
   logic [ROM_ADDR_W-1:0] ctrl_rom_addr;
   hce_alg_e ctrl_iv_alg;
-  logic ctrl_clear;
+  logic [LANES-1:0] ctrl_clear;
   logic ctrl_init_sha;
   logic ctrl_init_kec;
   logic [LANES-1:0] ctrl_init_half;
@@ -117,6 +120,8 @@ module hce_core
       .par_bad_i    (bank_ctrl_par_bad),
       .par_err_o    (par_err_o),
       .par_grp_o    (par_grp_o),
+      .par_lane_o   (par_lane_o),
+      .par_multi_o  (par_multi_o),
       .mode64_o     (ctrl_mode64),
       .keccak_o     (ctrl_keccak),
       .rom_en_o     (ctrl_rom_en),
@@ -147,11 +152,11 @@ module hce_core
   );
 
   hce_core_bbuf u_bbuf (
-      .clk_i     (clk_i),
-      .wr_valid_i(bb_wr_valid_i),
-      .wr_i      (bb_wr_i),
-      .clear_i   (ctrl_clear),
-      .words_o   (bbuf_words)
+      .clk_i       (clk_i),
+      .wr_valid_i  (bb_wr_valid_i),
+      .wr_i        (bb_wr_i),
+      .clear_half_i(ctrl_clear),
+      .words_o     (bbuf_words)
   );
 
   assign work_var = bank_lane[WORK_BASE+:WORK_VARS-1];
@@ -205,14 +210,14 @@ module hce_core
       .st_wr_idx_i  (st_wr_idx_i),
       .st_wr_half_i (st_wr_half_mask_i),
       .st_wr_data_i (st_wr_data_i),
-      .clear_i      (ctrl_clear),
+      .clear_half_i (ctrl_clear),
       .h_o          (hreg_h)
   );
 
   hce_core_bank u_bank (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (ctrl_clear),
+      .clear_half_i(ctrl_clear),
       .init_kec_i  (ctrl_init_kec),
       .kec_round_i (ctrl_kec_round),
       .kec_state_i (keccak_bank_state),

@@ -2,7 +2,7 @@
 // Function : SHA-2 uses R0-R15 as the message-schedule window, R16-R23 as the working
 //            variables a..h and leaves R24 unused; Keccak uses all 25 lanes (lane x + 5y at
 //            index x + 5y). This module holds the registers, selects the next value of each
-//            lane from the mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load,
+//            half from the mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load,
 //            schedule shift, SHA-2 round, chaining step, Keccak round, restore) and keeps two
 //            parity bits per lane, one per 32-bit half. Parity is generated from the written
 //            value; par_bad_o compares the stored parity with the stored data, so a flop upset
@@ -18,7 +18,7 @@ module hce_core_bank
     input logic clk_i,  // eclk
     input logic rst_ni,  // injection control only
     // Whole-bank operations
-    input logic clear_i,  // all lanes <- 0
+    input logic [LANES-1:0] clear_half_i,  // CORE_CLEAR: these halves of all lanes <- 0
     input logic init_kec_i,  // Keccak init: lanes <- 0
     input logic kec_round_i,  // lanes <- Keccak round
     input logic [STATE_WORDS-1:0][WORD_W-1:0] kec_state_i,  // Keccak round output
@@ -81,9 +81,13 @@ module hce_core_bank
         lane_d[i]  = merge_halves(lane_q[i], st_wr_data_i, st_wr_half_i);
         lane_we[i] = st_wr_half_i;
       end
-      if (clear_i || init_kec_i) begin
+      if (init_kec_i) begin
         lane_d[i]  = '0;
         lane_we[i] = '1;
+      end
+      if (clear_half_i != '0) begin
+        lane_d[i]  = merge_halves(lane_q[i], '0, clear_half_i);
+        lane_we[i] = clear_half_i;
       end
       // SHA-2 schedule window: block load and shift.
       if (i < SCHED_WORDS) begin

@@ -3,18 +3,19 @@
 //            the core captures all words in the cycle it starts a block (SHA-2 takes W0..W15,
 //            Keccak absorbs the rate lanes). A write in the capture cycle lands after the
 //            capture, so the padding unit may start the next block as soon as bb_taken_o
-//            pulses. CORE_CLEAR zeroes the buffer and wins over a write in the same cycle.
+//            pulses. CORE_CLEAR zeroes the halves in its lane mask and wins over a write into
+//            them in the same cycle; a write into the other half lands.
 // Latency  : a word written in cycle t is visible from cycle t+1.
 // Handshake: bb_wr_valid_i has no ready; writes to indexes above 20 are ignored.
 module hce_core_bbuf
   import hce_pkg::*;
   import hce_core_pkg::*;
 (
-    input  logic                                   clk_i,       // eclk
-    input  logic                                   wr_valid_i,  // write one word
-    input  hce_bb_wr_t                             wr_i,        // index, half mask, data
-    input  logic                                   clear_i,     // zero all words
-    output logic       [BLK_WORDS-1:0][WORD_W-1:0] words_o      // buffer contents
+    input  logic                                   clk_i,         // eclk
+    input  logic                                   wr_valid_i,    // write one word
+    input  hce_bb_wr_t                             wr_i,          // index, half mask, data
+    input  logic       [    LANES-1:0]             clear_half_i,  // zero these halves
+    output logic       [BLK_WORDS-1:0][WORD_W-1:0] words_o        // buffer contents
 );
 
   logic [BLK_WORDS-1:0][WORD_W-1:0] words_q;
@@ -23,14 +24,13 @@ module hce_core_bbuf
 
   always_comb begin
     for (int unsigned i = 0; i < BLK_WORDS; i++) begin
-      words_we[i] = '0;
-      words_d[i]  = wr_i.data;
-      if (wr_valid_i && (wr_i.idx == 5'(i))) begin
-        words_we[i] = wr_i.half_mask;
-      end
-      if (clear_i) begin
-        words_we[i] = '1;
-        words_d[i]  = '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        words_we[i][l] = wr_valid_i && (wr_i.idx == 5'(i)) && wr_i.half_mask[l];
+        words_d[i][l*HALF_W+:HALF_W] = wr_i.data[l*HALF_W+:HALF_W];
+        if (clear_half_i[l]) begin
+          words_we[i][l] = 1'b1;
+          words_d[i][l*HALF_W+:HALF_W] = '0;
+        end
       end
     end
   end

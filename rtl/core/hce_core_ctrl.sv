@@ -4,12 +4,15 @@
 //            runs 64 or 80 rounds; its four chaining steps overlap the next block's load and
 //            pre-add cycles, so back-to-back blocks take rounds + 4 cycles. A Keccak block
 //            absorbs and runs round 0 in its start cycle and rounds 1..23 after it (24 cycles
-//            per block). CORE_INIT and CORE_CLEAR take one cycle; CORE_DIGEST offers the copy
-//            until the squeeze takes it. The constant ROM is addressed one cycle ahead with the
-//            mode base plus the next round index. Parity mismatches of the lanes that the
-//            running operation reads are reported per job lane.
-// Latency  : a command accepted in cycle t starts in cycle t+1 at the earliest; par_err_o is
-//            registered (one cycle after the read that found the error).
+//            per block). CORE_INIT and CORE_CLEAR (of the halves in its lane mask) take one
+//            cycle; CORE_DIGEST offers the copy until the squeeze takes it. The constant ROM is
+//            addressed one cycle ahead with the mode base plus the next round index. Parity
+//            mismatches of the lanes that the running operation reads are reported per job
+//            lane, with the lowest bank lane in error and whether two or more parity groups
+//            failed. An aborted lane drops its chaining updates and parity reports until its
+//            next CORE_INIT.
+// Latency  : a command accepted in cycle t starts in cycle t+1 at the earliest; the parity
+//            report is registered (one cycle after the read that found the error).
 // Handshake: cmd valid/ready (ready while the queue slot is empty or is being started);
 //            dig_valid_o held until dig_ready_i; bb_taken_o and par_err_o are pulses.
 module hce_core_ctrl
@@ -23,7 +26,7 @@ module hce_core_ctrl
     output logic cmd_ready_o,  // command taken
     input hce_core_cmd_t cmd_i,  // op, lane mask, algorithm
     output logic busy_o,  // running or queued
-    input logic [LANES-1:0] abort_i,  // drop a lane's update
+    input logic [LANES-1:0] abort_i,  // lane's job ended: drop its updates
     // Block buffer
     output logic bb_taken_o,  // block captured
     // Digest copy
@@ -39,13 +42,15 @@ module hce_core_ctrl
     input logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_bad_i,  // bank parity mismatches
     output logic [LANES-1:0] par_err_o,  // error seen, per job lane
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
+    output logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_o,  // lowest bank lane in error
+    output logic [LANES-1:0] par_multi_o,  // two or more groups in error
     // Datapath control
     output logic mode64_o,  // 64-bit SHA-2
     output logic keccak_o,  // Keccak mode
     output logic rom_en_o,  // constant ROM read
     output logic [ROM_ADDR_W-1:0] rom_addr_o,  // constant ROM address
     output hce_alg_e iv_alg_o,  // IV table algorithm
-    output logic clear_o,  // CORE_CLEAR
+    output logic [LANES-1:0] clear_o,  // CORE_CLEAR: halves zeroed
     output logic init_sha_o,  // SHA-2 CORE_INIT
     output logic init_kec_o,  // Keccak CORE_INIT
     output logic [LANES-1:0] init_half_o,  // halves loading the IV
@@ -73,6 +78,11 @@ module hce_core_ctrl
   localparam logic [CNT_W-1:0] CNT_KECCAK_LAST = CNT_W'(KECCAK_ROUNDS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_LAST = CHAIN_CNT_W'(CHAIN_STEPS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_OVERLAP = CHAIN_CNT_W'(CHAIN_STEPS - 2);
+  localparam int unsigned BANK_ROWS = 5;  // the bank as 5 x 5 lanes (Keccak rows)
+
+  if (STATE_WORDS != BANK_ROWS * BANK_ROWS) begin : gen_rows_err
+    $error("hce_core_ctrl: the parity group count assumes 5 x 5 bank lanes");
+  end
 
   function automatic hce_core_mode_e mode_of_alg(hce_alg_e alg);
     if (alg_is_keccak(alg)) begin
@@ -92,6 +102,40 @@ module hce_core_ctrl
     endcase
   endfunction
 
+  // Two or more bits set, without an adder: pairs inside each row of five bank lanes, then
+  // pairs of rows (two AND-OR levels each).
+  function automatic logic two_or_more(logic [STATE_WORDS-1:0] v);
+    logic [BANK_ROWS-1:0] row_any;
+    logic two;
+    two = 1'b0;
+    for (int unsigned r = 0; r < BANK_ROWS; r++) begin
+      row_any[r] = |v[r*BANK_ROWS+:BANK_ROWS];
+      for (int unsigned i = 0; i < BANK_ROWS; i++) begin
+        for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
+          two = two | (v[r*BANK_ROWS+i] & v[r*BANK_ROWS+j]);
+        end
+      end
+    end
+    for (int unsigned i = 0; i < BANK_ROWS; i++) begin
+      for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
+        two = two | (row_any[i] & row_any[j]);
+      end
+    end
+    return two;
+  endfunction
+
+  // Index of the lowest set bit (0 when none is set).
+  function automatic logic [STATE_IDX_W-1:0] lowest_set(logic [STATE_WORDS-1:0] v);
+    logic [STATE_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = STATE_WORDS - 1; i >= 0; i--) begin
+      if (v[i]) begin
+        idx = STATE_IDX_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
   // Registers
   logic pend_valid_q;
   logic pend_valid_d;
@@ -105,8 +149,8 @@ module hce_core_ctrl
   hce_alg_e lane0_alg_q;  // lane 1 only ever runs SHA-224/256
   logic [BLK_WORDS-1:0] rate_mask_q;
   logic [LANES-1:0] blk_mask_q;
-  logic [LANES-1:0] abort_q;
-  logic [LANES-1:0] abort_d;
+  logic [LANES-1:0] dead_q;  // lane aborted, until its next CORE_INIT
+  logic [LANES-1:0] dead_d;
   logic chain_active_q;
   logic chain_active_d;
   logic [CHAIN_CNT_W-1:0] chain_cnt_q;
@@ -119,6 +163,10 @@ module hce_core_ctrl
   logic [LANES-1:0] par_err_d;
   logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_q;
   logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_d;
+  logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_q;
+  logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_d;
+  logic [LANES-1:0] par_multi_q;
+  logic [LANES-1:0] par_multi_d;
 
   // Decode of the queued command
   hce_core_mode_e pend_mode;
@@ -142,7 +190,10 @@ module hce_core_ctrl
   logic kec_chk;
   logic dig_xfer;
   logic [STATE_WORDS-1:0] chk_lane;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] bad_grp;
   logic [PAR_GROUPS-1:0] err_half;
+  logic [LANES-1:0][STATE_WORDS-1:0] job_bad;
+  logic [LANES-1:0] job_multi;
   logic [LANES-1:0] rep_mask;
 
   // ---------------------------------------------------------------------------------------------
@@ -219,7 +270,7 @@ module hce_core_ctrl
   assign init_half_o = alg_is_sha256_family(
       pend_q.alg
   ) ? pend_q.lane_mask : {LANES{pend_q.lane_mask[0]}};
-  assign clear_o = start && op_clear;
+  assign clear_o = (start && op_clear) ? pend_q.lane_mask : '0;
   assign bb_taken_o = sha_load_o || kec_absorb;
   assign iv_alg_o = pend_q.alg;
 
@@ -313,15 +364,25 @@ module hce_core_ctrl
     end
   end
 
-  // An abort seen from the block's load through its last round drops that lane's update.
-  assign abort_d = sha_load_o ? abort_i : (abort_q | abort_i);
+  // An aborted lane's job has ended: every block until the lane's next CORE_INIT (one still
+  // queued, or one already running up to its last round) drops that lane's chaining update,
+  // and its parity errors are not reported, so a stale block of a dead job can neither change
+  // H nor end the lane's next job. An abort in the start cycle of the lane's CORE_INIT belongs
+  // to the job that the CORE_INIT starts and wins.
+  always_comb begin
+    dead_d = dead_q;
+    if (start && op_init) begin
+      dead_d = dead_q & ~pend_q.lane_mask;
+    end
+    dead_d = dead_d | abort_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_mask_q <= '0;
-      abort_q <= '0;
+      dead_q <= '0;
     end else begin
-      abort_q <= abort_d;
+      dead_q <= dead_d;
       if (sha_load_o) begin
         blk_mask_q <= pend_q.lane_mask;
       end
@@ -332,7 +393,7 @@ module hce_core_ctrl
   // Chaining update: four steps after the last round
   // ---------------------------------------------------------------------------------------------
   assign chain_start = last_sha_round;
-  assign lane_upd = blk_mask_q & ~(abort_q | abort_i);
+  assign lane_upd = blk_mask_q & ~(dead_q | abort_i);
 
   always_comb begin
     chain_active_d = chain_active_q;
@@ -419,15 +480,13 @@ module hce_core_ctrl
         chk_lane[i] = 1'b1;
       end
     end
-    for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-      err_half[h] = 1'b0;
-      for (int unsigned i = 0; i < STATE_WORDS; i++) begin
-        err_half[h] = err_half[h] || (par_bad_i[i][h] && chk_lane[i]);
-      end
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      bad_grp[i] = par_bad_i[i] & {PAR_GROUPS{chk_lane[i]}};
     end
   end
 
-  // Halves that belong to no running lane (never loaded since reset) are not reported.
+  // Halves that belong to no running lane (never loaded since reset) and lanes whose job was
+  // aborted are not reported.
   always_comb begin
     rep_mask = '0;
     if (keccak_o) begin
@@ -440,33 +499,75 @@ module hce_core_ctrl
         rep_mask = rep_mask | chain_mask_q;
       end
     end
+    rep_mask = rep_mask & ~dead_q;
+  end
+
+  // Groups of each job lane: in the SHA-224/256 mode lane l owns half l of every bank lane;
+  // otherwise lane 0 owns both halves. A group is one half of one bank lane, so two or more
+  // groups are both halves of a lane or errors in two bank lanes.
+  always_comb begin
+    for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
+      err_half[h] = 1'b0;
+      for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+        err_half[h] = err_half[h] || bad_grp[i][h];
+      end
+    end
+    job_bad   = '0;
+    job_multi = '0;
+    if (mode_q == MODE_SHA256) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+          job_bad[l][i] = bad_grp[i][l];
+        end
+        job_multi[l] = two_or_more(job_bad[l]);
+      end
+    end else begin
+      for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+        job_bad[0][i] = |bad_grp[i];
+        job_multi[0]  = job_multi[0] || (&bad_grp[i]);
+      end
+      job_multi[0] = job_multi[0] || two_or_more(job_bad[0]);
+    end
   end
 
   always_comb begin
-    par_err_d = '0;
-    par_grp_d = '0;
+    par_err_d   = '0;
+    par_grp_d   = '0;
+    par_lane_d  = '0;
+    par_multi_d = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      par_err_d[l] = (job_bad[l] != '0) && rep_mask[l];
+      if (par_err_d[l]) begin
+        par_lane_d[l]  = lowest_set(job_bad[l]);
+        par_multi_d[l] = job_multi[l];
+      end
+    end
     if (mode_q == MODE_SHA256) begin
       for (int unsigned l = 0; l < LANES; l++) begin
-        par_err_d[l] = err_half[l] && rep_mask[l];
         par_grp_d[l][l] = par_err_d[l];
       end
-    end else begin
-      par_err_d[0] = (|err_half) && rep_mask[0];
-      par_grp_d[0] = par_err_d[0] ? err_half : '0;
+    end else if (par_err_d[0]) begin
+      par_grp_d[0] = err_half;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      par_err_q <= '0;
-      par_grp_q <= '0;
+      par_err_q   <= '0;
+      par_grp_q   <= '0;
+      par_lane_q  <= '0;
+      par_multi_q <= '0;
     end else begin
-      par_err_q <= par_err_d;
-      par_grp_q <= par_grp_d;
+      par_err_q   <= par_err_d;
+      par_grp_q   <= par_grp_d;
+      par_lane_q  <= par_lane_d;
+      par_multi_q <= par_multi_d;
     end
   end
 
-  assign par_err_o = par_err_q;
-  assign par_grp_o = par_grp_q;
+  assign par_err_o   = par_err_q;
+  assign par_grp_o   = par_grp_q;
+  assign par_lane_o  = par_lane_q;
+  assign par_multi_o = par_multi_q;
 
 endmodule

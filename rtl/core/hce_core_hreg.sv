@@ -7,7 +7,7 @@
 //            without a separate load. A half whose bit in chain_upd_i is low adds zero: that
 //            lane keeps its H (lane not in the block, or aborted). CORE_INIT loads the initial
 //            value into the halves in init_half_i; restore writes one word (both halves
-//            selectable); CORE_CLEAR zeroes the registers.
+//            selectable); CORE_CLEAR zeroes the halves in its lane mask.
 // Latency  : chain_a_o / chain_e_o combinational (one carry-propagate adder each); H registered.
 // Handshake: none.
 module hce_core_hreg
@@ -31,7 +31,7 @@ module hce_core_hreg
     input  logic [STATE_IDX_W-1:0]             st_wr_idx_i,    // word index 0..7
     input  logic [      LANES-1:0]             st_wr_half_i,   // halves written
     input  logic [     WORD_W-1:0]             st_wr_data_i,   // restore data
-    input  logic                               clear_i,        // H <- 0
+    input  logic [      LANES-1:0]             clear_half_i,   // these halves of H <- 0
     // Chaining value
     output logic [    H_WORDS-1:0][WORD_W-1:0] h_o             // H0..H7
 );
@@ -84,9 +84,13 @@ module hce_core_hreg
         end
         h_we[i] = '1;
       end
-      if (clear_i) begin
-        h_d[i]  = '0;
-        h_we[i] = '1;
+      if (clear_half_i != '0) begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          if (clear_half_i[l]) begin
+            h_d[i][l*HALF_W+:HALF_W] = '0;
+          end
+        end
+        h_we[i] = clear_half_i;
       end
     end
   end

@@ -27,7 +27,7 @@ module hce_sha2_sched
     input  logic [WORD_W-1:0] var_h_i,       // working variable h
     input  logic              hkw_from_h_i,  // working variables hold this cycle: take h
     input  logic              hkw_en_i,      // load hkw_o
-    input  logic              hkw_clr_i,     // clear hkw_o (CORE_CLEAR)
+    input  logic [ LANES-1:0] hkw_clr_i,     // clear these halves of hkw_o (CORE_CLEAR)
     output logic [WORD_W-1:0] hkw_o          // registered h + K + W for the next round
 );
 
@@ -44,6 +44,7 @@ module hce_sha2_sched
   logic [WORD_W-1:0] hkw_c;
   logic [WORD_W-1:0] hkw_d;
   logic [WORD_W-1:0] hkw_q;
+  logic [LANES-1:0] hkw_we;
 
   assign split = ~mode64_i;
 
@@ -62,16 +63,22 @@ module hce_sha2_sched
   assign hkw_s = csa_sum(next_h, k_word, w0_i);
   assign hkw_c = csa_carry(next_h, k_word, w0_i, split);
 
+  // One enable per 32-bit half: a CORE_CLEAR of one lane leaves the other lane's half.
   always_comb begin
     hkw_d = add_split(hkw_s, hkw_c, split);
-    if (hkw_clr_i) begin
-      hkw_d = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      hkw_we[l] = hkw_en_i || hkw_clr_i[l];
+      if (hkw_clr_i[l]) begin
+        hkw_d[l*HALF_W+:HALF_W] = '0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hkw_en_i || hkw_clr_i) begin
-      hkw_q <= hkw_d;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (hkw_we[l]) begin
+        hkw_q[l*HALF_W+:HALF_W] <= hkw_d[l*HALF_W+:HALF_W];
+      end
     end
   end
 
