@@ -35,6 +35,8 @@
 #   abort        one lane of a lockstep pair aborted at cycle offsets 0..67 of a block while
 #                the other completes; 64-bit and Keccak jobs aborted mid-block, mid-absorb,
 #                after the reads, with output held, during output; idle-lane abort
+#   burst_abort  a lane of a pair aborted inside its open output burst while the other lane's
+#                STATUS word waits: both statuses right, no hang
 #   poison       poisoned beats (bus and ECC) on one lane of a pair, SHA-512, SHAKE, cSHAKE aux
 #   reset        reset mid-block at cycle offsets (pair, SHA-512, Keccak), under absorb and
 #                stalled output, random resets; clean jobs after each
@@ -61,7 +63,7 @@ space := $(empty) $(empty)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
-DEFAULT_TESTS   := modes xof dual abort poison reset unsupported parity perf chaos
+DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID).xml

@@ -64,7 +64,10 @@ class JobDriver:
         sha = list(self.sha)
         for ln in (0, 1):
             rec = self.recent[ln]
-            if rec is not None and cycle - rec[0] <= 2:
+            # lane_busy_o is registered: in the cycle after an acceptance it may not show the
+            # new job yet. From the second cycle on the port itself tells (an UNSUPPORTED job
+            # can be gone again then, per the cluster specification's job flow).
+            if rec is not None and cycle - rec[0] <= 1:
                 busy[ln] = 1
                 sha[ln] = int(rec[1].pairable)
         return busy, sha
