@@ -367,9 +367,12 @@ package hce_pkg;
 
   // Injection request to one protected RAM: the next write (or state-bank write) has the given
   // bits of its code word flipped. Armed until it fires; fired is reported back as a pulse.
+  // SECDED RAMs: bit_a (and bit_b when dbl) are code-word bit positions. State bank: bit_a is
+  // the bank lane (0..24), bit_b the data bit, and dbl also flips bit_b ^ 32 (the other half,
+  // so both parity groups of the lane fail).
   typedef struct packed {
     logic       arm;
-    logic       dbl;    // 1: flip bit_a and bit_b, 0: flip bit_a only
+    logic       dbl;    // SECDED: 1 flips bit_a and bit_b, 0 bit_a only; state bank: see above
     logic [7:0] bit_a;
     logic [7:0] bit_b;
   } hce_ecc_inj_t;
@@ -480,7 +483,7 @@ package hce_pkg;
     CORE_BLOCK   = 3'd1,  // compress (SHA-2) or absorb and permute (Keccak) the block buffer
     CORE_PERMUTE = 3'd2,  // Keccak-f[1600] without absorb (XOF squeeze)
     CORE_DIGEST  = 3'd3,  // copy H (SHA-2, lanes in lane_mask) or the rate lanes to squeeze
-    CORE_CLEAR   = 3'd4   // zero the state bank, H registers and block buffer
+    CORE_CLEAR   = 3'd4   // zero the state bank, H, h+K+W and block buffer halves of its lanes
   } hce_core_op_e;
 
   typedef struct packed {
