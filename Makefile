@@ -39,7 +39,8 @@ YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core formal \
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core synth-qm \
+        formal \
         clean \
         $(addprefix test-,$(SUITES))
 
@@ -134,6 +135,10 @@ elab:
 synth-core:
 	@BUILD_DIR=$(BUILD)/synth/hce_cluster bash syn/synth_unit.sh hce_cluster \
 	  rtl/core/core.f,rtl/cluster/cluster.f eclk
+
+# synth-qm: the queue manager synthesized for ASAP7 and timed at aclk 500 MHz (slow corner).
+synth-qm:
+	@BUILD_DIR=$(BUILD)/synth/hce_qm bash syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

@@ -3,7 +3,8 @@
 # a unit has clk_i, whose domain is named by HCE_UNIT_CLOCK (eclk by default).
 # Port delays: every input arrives, and every output is needed, 20 % of the period after or
 # before the edge, as for a flop-to-flop path through a neighbouring unit's boundary logic.
-# The two clocks are asynchronous: every crossing goes through the synchronizing common cells.
+# The two clocks are asynchronous: every crossing goes through the synchronizing common cells
+# and is bounded by a max delay of one destination period (see below), not cut as a false path.
 
 set eclk_period 2500
 set aclk_period 2000
@@ -27,7 +28,15 @@ proc hce_constrain_clock {name port period io_fraction} {
 if {[llength [get_ports -quiet eclk_i]] > 0} {
   create_clock -name eclk -period $eclk_period [get_ports eclk_i]
   create_clock -name aclk -period $aclk_period [get_ports aclk_i]
-  set_clock_groups -asynchronous -group [get_clocks eclk] -group [get_clocks aclk]
+  # Crossings: every path between the clocks starts at a flop of the source domain and ends
+  # at a synchronizer's first flop, at a FIFO storage read or at a request/acknowledge data
+  # register, each of which is used only after its Gray pointer or request has been
+  # synchronized. Each must arrive within one period of the destination clock (which also
+  # bounds the skew between the bits of a Gray pointer); hold is not checked across clocks.
+  set_max_delay -ignore_clock_latency -from [get_clocks aclk] -to [get_clocks eclk] $eclk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
+  set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
+  set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
   set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
   set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
   set io_ports [list]
