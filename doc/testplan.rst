@@ -7,8 +7,10 @@ Scope
 This plan covers the whole block at its top level (``hce_top``) and names one cover point for
 every use case, corner case and measured target of the requirements. Unit testbenches exist only
 for the hardest units and are described with those units. Each cover point says where it is
-closed: *implemented test <name>* when a test in ``dv/top`` exercises and checks it, *planned*
-when no test does yet. A planned point is open work, not a pass.
+closed: *implemented test <name>* when a test in ``dv/top`` exercises and checks it, *unit test
+<name> (dv/unit/<unit>)* when a unit testbench does (at that unit's ports, where the top level
+has no port that shows the point), *planned* when no test does yet. A planned point is open
+work, not a pass.
 
 Environment
 -----------
@@ -26,7 +28,8 @@ test runs in its own simulator process, so every test starts from random registe
   pause generators, and SLVERR or DECERR per beat on chosen address ranges (an erroring write
   leaves memory untouched). It checks every request against AXI4 and the port rules of the
   block (INCR, full-width beats, no 4 KiB crossing, fixed cache, prot, lock and qos values,
-  WLAST placement).
+  WLAST placement). An erroring read beat carries zero data, or (in ``test_bus_errors``) random
+  data with every byte non-zero, since AXI leaves the data of an error beat undefined.
 * ``hce_csr_agent``: cocotbext-axi ``AxiLiteMaster``; any error response on a defined register
   fails the test.
 * ``hce_driver`` (a ``uvm_driver``): acts as the host driver. It keeps a list of requests per
@@ -43,11 +46,13 @@ test runs in its own simulator process, so every test starts from random registe
   polling queue ``irq_cq_o`` may rise only within 1,000 cycles of such a record.
 * ``hce_tlm`` (``dv/model``): the transaction-level model written from the specification. It
   predicts every completion (tag, SQ index, status, output byte count, detail of DESC_INVALID
-  and DESC_BUS, reserved bits), the output bytes (through ``hce_hash_model``), DESC_INVALID
-  with its detail code from descriptor validation (every check of the queue manager's
-  specification), the bus error statuses from the memory's error map, the halt policy, the
-  interrupt expectations, the error-log record of each non-OK completion and the reset value of
-  every register. Its unit tests are ``dv/model/test_hce_tlm.py`` (pytest).
+  and DESC_BUS, reserved bits; tag 0 for DESC_BUS and DESC_ECC and for ABORTED of such a
+  descriptor, in the record and in its error-log record), the output bytes (through
+  ``hce_hash_model``), DESC_INVALID with its detail code from descriptor validation (every
+  check of the queue manager's specification), the bus error statuses from the memory's error
+  map, the halt policy, the interrupt expectations, the error-log record of each non-OK
+  completion and the reset value of every register. Its unit tests are
+  ``dv/model/test_hce_tlm.py`` (pytest).
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
   every destination), recomputes every OK digest with hashlib or pycryptodome, and a sample of
@@ -150,13 +155,26 @@ Cover points
      - queues with weights 0, 1, 2, 4 and 8 all progress (no starvation)
      - implemented test test_bulk_all_queues
    * - Q_WRR_SHARE
-     - measured share of launches per queue follows the weights
-     - planned
+     - launch shares are exact per round: for queues that stay backlogged, every round of
+       sum-of-weights launches holds exactly each queue's weight (weight 0 counts as 1), with
+       the launch and with the descriptor reads as the bottleneck (weights 1:3:8:15, a set
+       over all queues with 0 and 40, and one with 255); at the top level, with weights
+       0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each queue's completion
+       records over 12 (16) whole rounds number its weight per round within one round's
+       weight at either end, its part of the jobs in flight and two (launches are not visible
+       at the top-level ports)
+     - unit test test_qm_wrr_rounds (dv/unit/qm); implemented test test_wrr_share
    * - Q_PREFETCH_BURST
      - descriptor reads stay inside the SQ ring, never cross its end, carry at most four
        descriptors, and fetch only slots that software submitted, announced with a doorbell
        and whose job has not completed (checked on every descriptor read)
      - implemented test test_bulk_all_queues (checked in every test)
+   * - Q_DOORBELL_TO_AR
+     - an SQ_TAIL write whose AW and W are accepted together puts the new tail on the queue
+       manager's configuration port 2 cycles later, with B valid in the same cycle, for every
+       queue; the queue manager raises the descriptor AR 1 cycle after the new tail (3 cycles
+       from the doorbell handshake to AR, part of the latency budget)
+     - unit test test_csr_doorbell (dv/unit/csr), test_qm_prefetch (dv/unit/qm)
    * - Q_PREFETCH_ONE_BURST
      - contiguous descriptors fetched as one burst (efficiency, not checked)
      - planned
@@ -223,11 +241,17 @@ Cover points
      - planned
    * - UC5_DOUBLE_BIT_PER_RAM
      - double-bit injection: only the affected job fails, completion status, error-log
-       record, queue policy, other queues finish
-     - planned
+       record, queue policy, other queues finish; in the descriptor prefetch buffer the
+       descriptor completes DESC_ECC with tag 0, its exact SQ index and the buffer slot as
+       detail (at the queue manager's ports: unit test test_qm_ecc, dv/unit/qm)
+     - planned (top level)
    * - UC5_AXI_DESC_READ_ERROR
-     - SLVERR and DECERR on a descriptor read: DESC_BUS for that SQ index
-     - implemented test test_bus_errors
+     - SLVERR and DECERR on a descriptor read, on every beat, on the tag's beat only and on
+       two later beats only (SLVERR then DECERR and the reverse), the error beats carrying
+       random non-zero data: DESC_BUS with the exact SQ index, tag 0 in the record and in its
+       error-log record, detail the first non-OKAY RRESP (2 SLVERR, 3 DECERR), CQ interrupt;
+       the neighbours in the same burst unaffected
+     - implemented test test_bus_errors; unit test test_qm_bus_err (dv/unit/qm)
    * - UC5_AXI_DATA_READ_ERROR
      - SLVERR and DECERR on a source read: DATA_BUS, no output
      - implemented test test_bus_errors
@@ -246,9 +270,18 @@ Cover points
        irq_err_o) is raised
      - implemented test test_bus_errors
    * - UC5_HALT_RESTART
-     - HALT policy: the queue halts after an error, launches nothing more, and completes the
-       next descriptor after software restarts it
-     - implemented test test_bus_errors
+     - HALT policy. After a DATA_BUS job with short jobs behind it in the SQ, at most
+       DISPATCH_WINDOW - 1 of them (those launched before the failing job's completion
+       reached the queue manager) complete before the restart; once no job is in flight,
+       SQ_HEAD is the first descriptor without a completion (descriptors fetched or granted
+       but not launched stay in the SQ) and nothing completes while the queue stays halted.
+       After a DESC_BUS descriptor nothing behind it completes, not even a descriptor
+       submitted after the halt, and SQ_HEAD is the descriptor after it. After each restart
+       the held descriptors are read again and complete. At the queue manager's ports, under
+       random traffic, policies, restarts and aborts, every cycle: no job or DESC_* completion
+       of a halted queue is offered, each descriptor leaves once in SQ order, the dropped
+       ones are read again from the first one that has not left
+     - implemented test test_bus_errors; unit test test_qm_halt_random (dv/unit/qm)
    * - UC5_CONTINUE_POLICY
      - CONTINUE policy: later descriptors of the failing queue complete
      - implemented test test_bus_errors
@@ -257,15 +290,27 @@ Cover points
        error interrupt (INTR_RAW bit 16 and irq_err_o), CQ tail not moved, queue halted
      - implemented test test_bus_errors
    * - CC_PAIRED_LANE_POISON_ABORT
-     - one lane of a paired core poisoned or aborted mid-block while the other completes
-     - planned
+     - one lane of a paired core poisoned or aborted mid-block while the other completes:
+       at the core cluster's ports, one lane of a lockstep SHA-224/256 pair aborted at cycle
+       offsets 0 to 67 into a block and mid-absorb (both lanes as the victim), ABORTED with no
+       data, the other lane's digest, byte count and status checked, both lanes reused
+       afterwards; a poisoned read beat on one job of a SHA-224/256 pair submitted together
+       (DATA_BUS and DATA_ECC), the other job's digest checked (test_cluster_poison does not
+       assert that the two jobs shared the core's lanes)
+     - unit test test_cluster_abort, test_cluster_poison (dv/unit/cluster); planned (top
+       level)
    * - CC_CTX_SAVE_PARTIAL_SQUEEZE
      - a context saved after a partial squeeze
      - planned
    * - CC_PAIRED_UNEVEN_LENGTH_SPILL
      - paired lanes of different lengths, one lane's length field spilling into an extra
-       block
-     - planned
+       block: at the core cluster's ports, both lanes run k blocks in lockstep, then one
+       message ends 55 to 63 bytes past a block boundary (its length field spills) and the
+       other 0 to 55 bytes past it; checked from the core command channel that the shorter
+       job's blocks ran in lockstep, the spill lane's extra block ran alone and the shorter
+       job's status came first, both lane orientations, SHA-224 and SHA-256 mixed, besides
+       every digest
+     - unit test test_cluster_dual (dv/unit/cluster); planned (top level)
    * - CC_ZEROIZE_RACES_QUEUED_JOB
      - zeroization races a queued job that uses the slot
      - planned

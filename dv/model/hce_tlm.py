@@ -7,8 +7,13 @@ package's in-memory layouts), never from the RTL. It predicts, per submitted des
   fields (the CQ slot and phase bit follow from the order in which records arrive);
 - the bytes at the destination (digest, truncated digest or XOF output);
 - the effect of AXI errors on descriptor reads, data reads and data writes (DESC_BUS with the
-  response as detail, DATA_BUS, WRITE_BUS) and of descriptor validation (DESC_INVALID with the
-  detail code of the first failing check of the queue manager's specification);
+  first error response of the descriptor's beats as detail, DATA_BUS, WRITE_BUS) and of
+  descriptor validation (DESC_INVALID with the detail code of the first failing check of the
+  queue manager's specification);
+- the tag rule of an untrusted descriptor: a DESC_BUS or DESC_ECC completion (and an ABORTED
+  completion of such a descriptor) carries tag 0 in its record and in its error-log record,
+  with the exact SQ index, since the data of an error beat is undefined and a word with an
+  uncorrectable error is not trusted;
 - the queue's halt-or-continue policy and which records must raise the CQ interrupt (those of
   irq-flagged jobs, and every completion the queue manager writes without running the job);
 - the error-log record of every non-OK completion, and the reset value of every register.
@@ -387,7 +392,8 @@ class HceExpect:
     dst_addr: int
     dst_len: int                     # bytes the job may write at dst_addr
     out_data: Optional[bytes]        # expected bytes at dst_addr (OK only)
-    tag_checked: bool = True         # DESC_BUS: the descriptor (and its tag) never arrived
+    desc_untrusted: bool = False     # descriptor read had an error beat, or an uncorrectable
+                                     # prefetch-buffer error: its record carries tag 0
     irq: bool = False                # the record must raise the queue's CQ interrupt
     direct: bool = False             # completed by the queue manager without running the job
     detail: Optional[int] = None     # expected detail field (None: not predicted)
@@ -397,6 +403,13 @@ class HceExpect:
     msg: bytes = b""
     n: bytes = b""
     s: bytes = b""
+
+    @property
+    def record_tag(self) -> int:
+        """Tag the completion record and its error-log record must carry: the descriptor's
+        tag, or 0 for a descriptor whose words cannot be trusted (DESC_BUS, DESC_ECC and an
+        ABORTED completion of such a descriptor)."""
+        return 0 if self.desc_untrusted else self.tag
 
     def describe(self) -> str:
         return (f"q{self.queue} sq_idx={self.sq_idx} tag=0x{self.tag:08x} alg={self.alg} "
@@ -518,12 +531,18 @@ class HceTlm:
         return self._bus_resp(lo, length, write) != 0
 
     def _bus_resp(self, lo: int, length: int, write: bool) -> int:
-        """AXI response (2 SLVERR, 3 DECERR) of the first erroring range the access meets, 0
-        when it meets none."""
+        """AXI response (2 SLVERR, 3 DECERR) of the first erroring beat of the access, in
+        beat (address) order as an INCR burst returns them, 0 when no beat errs. A beat takes
+        the response of the first range that covers it."""
         bb = self.cfg.beat_bytes
-        for r in self.err_ranges:
-            if r.hits(lo, lo + length, bb, write):
-                return r.resp
+        if length <= 0:
+            return 0
+        beat = lo - lo % bb
+        while beat < lo + length:
+            for r in self.err_ranges:
+                if r.hits(beat, beat + bb, bb, write):
+                    return r.resp
+            beat += bb
         return 0
 
     # -- descriptor validation --------------------------------------------------------------
@@ -644,7 +663,7 @@ class HceTlm:
         # interrupt: the descriptor's irq flag may be unreadable.
         if desc_resp:
             exp.status = ST_DESC_BUS
-            exp.tag_checked = False   # the descriptor (and its tag) never arrived intact
+            exp.desc_untrusted = True   # AXI leaves the data of an error beat undefined
             exp.direct = True
             exp.irq = True
             exp.detail = desc_resp
@@ -682,6 +701,36 @@ class HceTlm:
         exp.halts = exp.status != ST_OK and qm.halt_policy
         return exp
 
+    def expect_desc_ecc(self, exp: HceExpect, slot: Optional[int] = None) -> None:
+        """The descriptor's prefetch-buffer word takes an uncorrectable error (an injection):
+        DESC_ECC, written by the queue manager without running the job (so it raises the CQ
+        interrupt), tag 0, detail the buffer slot (queue * PREFETCH_PER_QUEUE + i) when the
+        caller knows it. A descriptor read error outranks it."""
+        if exp.status == ST_DESC_BUS:
+            return
+        exp.status = ST_DESC_ECC
+        exp.desc_untrusted = True
+        exp.direct = True
+        exp.irq = True
+        exp.detail = slot
+        exp.out_bytes = 0
+        exp.out_data = None
+        exp.dst_len = 0
+        exp.halts = self.queues[exp.queue].halt_policy
+
+    def expect_aborted(self, exp: HceExpect) -> None:
+        """Software aborted the queue before the job reached the engine: ABORTED, detail 0,
+        no output, the CQ interrupt raised; a descriptor that could not be trusted (read error
+        or uncorrectable buffer error) keeps tag 0."""
+        exp.status = ST_ABORTED
+        exp.direct = True
+        exp.irq = True
+        exp.detail = 0
+        exp.out_bytes = 0
+        exp.out_data = None
+        exp.dst_len = 0
+        exp.halts = False   # an abort halts the queue itself; no error policy applies
+
     # -- ring bookkeeping -----------------------------------------------------------------------
     def submit(self, q: int, exp: HceExpect) -> None:
         qm = self.queues[q]
@@ -698,8 +747,9 @@ class HceTlm:
         if exp is None:
             return None, [f"q{q}: unexpected completion {cpl} (no outstanding job at that "
                           f"SQ index)"]
-        if exp.tag_checked and cpl.tag != exp.tag:
-            errs.append(f"tag 0x{cpl.tag:08x} != 0x{exp.tag:08x}")
+        if cpl.tag != exp.record_tag:
+            why = " (untrusted descriptor: tag 0)" if exp.desc_untrusted else ""
+            errs.append(f"tag 0x{cpl.tag:08x} != 0x{exp.record_tag:08x}{why}")
         if cpl.status != exp.status:
             errs.append(f"status {STATUS_NAME.get(cpl.status, hex(cpl.status))} != "
                         f"{STATUS_NAME.get(exp.status)}")
@@ -738,8 +788,9 @@ class HceTlm:
         if rec["status"] != cpl.status or rec["queue"] != exp.queue or \
                 rec["sq_idx"] != exp.sq_idx:
             errs.append("status, queue or SQ index")
-        if exp.tag_checked and rec["tag"] != exp.tag:
-            errs.append(f"tag 0x{rec['tag']:08x} != 0x{exp.tag:08x}")
+        if rec["tag"] != exp.record_tag:
+            why = " (untrusted descriptor: tag 0)" if exp.desc_untrusted else ""
+            errs.append(f"tag 0x{rec['tag']:08x} != 0x{exp.record_tag:08x}{why}")
         if rec["tag"] != cpl.tag:
             errs.append(f"tag 0x{rec['tag']:08x} differs from the record's 0x{cpl.tag:08x}")
         if cpl.status in self.ERRLOG_RAM and rec["ram"] != self.ERRLOG_RAM[cpl.status]:

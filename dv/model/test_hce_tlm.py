@@ -150,7 +150,8 @@ def test_predict_bus_errors_and_priority():
     model.add_err_range(t.HceErrRange(0x8080, 0x80C0, 2))
     d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=64, dst_addr=0x4000)
     assert model.predict(0, 2, d, rd).status == t.ST_DESC_BUS
-    assert not model.predict(0, 2, d, rd).tag_checked
+    exp = model.predict(0, 2, d, rd)
+    assert exp.desc_untrusted and exp.record_tag == 0
     assert model.predict(0, 1, d, rd).status == t.ST_OK
     assert model.predict(0, 3, d, rd).status == t.ST_OK
     model.clear_err_ranges()
@@ -354,3 +355,74 @@ def test_config_words_and_reset_values():
     assert len([n for n in regs if n.startswith("Q")]) == 8 * 12
     small = {n for n, *_ in t.CONFIGS["secure_boot"].reset_values()}
     assert "Q1.CTRL" in small and "Q2.CTRL" not in small
+
+
+def test_desc_bus_record_and_log_carry_tag_0():
+    """DESC_BUS: the record and its error-log record carry tag 0 with the exact SQ index,
+    whatever the descriptor's tag; the descriptor's own tag in the record is an error."""
+    _, rd = make_mem()
+    model = _setup()
+    model.add_err_range(t.HceErrRange(0x80C0, 0x8100, 2))  # SQ slot 3
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=8, flags=3,
+                        tag=0xDEADBEEF)
+    exp = model.predict(0, 3, d, rd)
+    assert exp.status == t.ST_DESC_BUS and exp.record_tag == 0 and exp.tag == 0xDEADBEEF
+    model.submit(0, exp)
+    good = t.HceCompletion(tag=0, sq_idx=3, status=t.ST_DESC_BUS, phase=1, detail=2)
+    e, errs = model.complete(0, good)
+    assert e is exp and errs == []
+    rec = {"status": t.ST_DESC_BUS, "ram": 0, "queue": 0, "tag": 0, "sq_idx": 3, "addr": 2}
+    assert model.errlog_mismatch(exp, good, rec) == []
+    bad_rec = dict(rec, tag=0xDEADBEEF)
+    assert any("tag" in m for m in model.errlog_mismatch(exp, good, bad_rec))
+    model.submit(0, exp)
+    wrong = t.HceCompletion(tag=0xDEADBEEF, sq_idx=3, status=t.ST_DESC_BUS, phase=1, detail=2)
+    _, errs = model.complete(0, wrong)
+    assert len(errs) == 1 and errs[0].startswith("tag 0xdeadbeef != 0x00000000")
+
+
+def test_desc_bus_detail_is_first_error_beat():
+    """The detail is the first non-OKAY RRESP of the descriptor's beats, in beat order, not
+    the first error range listed; a beat that does not hold the tag still makes the tag 0."""
+    _, rd = make_mem()
+    model = _setup()   # 128-bit beats: four per descriptor, the tag in beat 0
+    slot = 0x8000 + 2 * 64
+    model.add_err_range(t.HceErrRange(slot + 48, slot + 64, 2))  # beat 3 SLVERR
+    model.add_err_range(t.HceErrRange(slot + 32, slot + 48, 3))  # beat 2 DECERR
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=8, flags=3, tag=5)
+    exp = model.predict(0, 2, d, rd)
+    assert exp.status == t.ST_DESC_BUS and exp.detail == 3 and exp.record_tag == 0
+    assert model.predict(0, 1, d, rd).status == t.ST_OK
+    assert model.predict(0, 3, d, rd).status == t.ST_OK
+    small = t.HceTlm(t.CONFIGS["secure_boot"])  # 64-bit beats: eight, the tag in beat 1
+    small.queues[0].configure(0x8000, 0x9000, 3, 3, halt_policy=False, weight=1)
+    small.add_err_range(t.HceErrRange(slot + 56, slot + 64, 3))  # beat 7 only
+    exp = small.predict(0, 2, d, rd)
+    assert exp.status == t.ST_DESC_BUS and exp.detail == 3 and exp.record_tag == 0
+
+
+def test_desc_ecc_and_aborted_tag_rules():
+    _, rd = make_mem()
+    model = _setup(halt=True)
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=8, flags=3,
+                        tag=0x1234)
+    exp = model.predict(0, 1, d, rd)
+    model.expect_desc_ecc(exp, slot=1)
+    assert exp.status == t.ST_DESC_ECC and exp.record_tag == 0 and exp.irq and exp.direct
+    assert exp.halts and exp.detail == 1 and exp.out_data is None
+    model.submit(0, exp)
+    cpl = t.HceCompletion(tag=0x1234, sq_idx=1, status=t.ST_DESC_ECC, phase=1, detail=1)
+    _, errs = model.complete(0, cpl)
+    assert errs == ["tag 0x00001234 != 0x00000000 (untrusted descriptor: tag 0)"]
+    rec = {"status": t.ST_DESC_ECC, "ram": 1, "queue": 0, "tag": 0, "sq_idx": 1, "addr": 1}
+    cpl.tag = 0
+    assert model.errlog_mismatch(exp, cpl, rec) == []
+    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=0)) == ["RAM id 0"]
+    # ABORTED: tag 0 only for a descriptor that could not be trusted
+    model.add_err_range(t.HceErrRange(0x8080, 0x80C0, 3))   # SQ slot 2
+    untrusted = model.predict(0, 2, d, rd)
+    trusted = model.predict(0, 3, d, rd)
+    for e in (untrusted, trusted):
+        model.expect_aborted(e)
+        assert e.status == t.ST_ABORTED and e.detail == 0 and e.irq
+    assert untrusted.record_tag == 0 and trusted.record_tag == 0x1234

@@ -26,10 +26,12 @@
 #                             backpressure on all five AXI channels, reordering, interleaving
 #   test_unaligned            every source/destination byte offset, page-crossing buffers
 #   test_bus_errors           SLVERR/DECERR on descriptor, source and cSHAKE N/S reads and on
-#                             output writes beside clean traffic on the other queues; HALT,
-#                             CONTINUE, restart, error log, failed record write
+#                             output writes beside clean traffic on the other queues; DESC_BUS
+#                             tag 0 with random data on error beats; HALT window, SQ_HEAD while
+#                             halted, CONTINUE, restart, error log, failed record write
 #   test_desc_invalid         every DESC_INVALID detail code, UNSUPPORTED, interrupts
 #   test_fence                FENCE ordering
+#   test_wrr_share            WRR shares of backlogged queues with different weights
 #   test_reset_under_traffic  engine domain alone, bus domain alone and both, under traffic,
 #                             then register reset values and clean operation
 #   test_latency, test_read_util  the two measurements (also `make perf`)
@@ -53,8 +55,8 @@ ASSERT_DIR ?= $(abspath ../assert)
 MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
-                 test_desc_invalid test_fence test_reset_under_traffic test_latency \
-                 test_read_util
+                 test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
+                 test_latency test_read_util
 PERF_TESTS := test_latency test_read_util
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=

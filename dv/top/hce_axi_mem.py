@@ -12,7 +12,9 @@ backpressure on all five channels) and replaces the two request loops with:
 - optional reordering of responses across different IDs (same-ID order kept, as AXI4
   requires) and optional interleaving of R beats of different IDs;
 - SLVERR or DECERR per beat on chosen address ranges (HceErrRange), separately for reads and
-  writes; an erroring write burst leaves memory untouched;
+  writes; an erroring write burst leaves memory untouched; an erroring read beat carries zero
+  data, or random data with every byte non-zero (AXI leaves the data of an error beat
+  undefined, so the manager must not use it: a descriptor's tag field then reads non-zero);
 - checks of the manager's requests against AXI4 and the project's port rules (INCR, full
   beat size, no 4 KiB crossing, fixed cache/prot/lock/qos values, WLAST placement);
 - callbacks on every accepted write burst (the scoreboard watches CQ record writes) and
@@ -75,6 +77,7 @@ class HceAxiMem(Memory):
         self.rd_bursts = 0
         self.wr_bursts = 0
         self.rd_err_beats = 0
+        self._err_rdata_rng: Optional[random.Random] = None
         self.wr_err_bursts = 0
         self._rd_pending: List[_Burst] = []
         self._b_pending: List[tuple] = []
@@ -99,6 +102,11 @@ class HceAxiMem(Memory):
             else:
                 ch.clear_pause_generator()
                 ch.pause = False
+
+    def set_error_read_data(self, random_data: bool, seed: int = 0):
+        """Data of an erroring read beat: zero, or random with every byte in 1..255 from its
+        own generator (seeded, so the other stimulus does not change)."""
+        self._err_rdata_rng = random.Random(seed) if random_data else None
 
     @staticmethod
     def _pause_gen(p, seed):
@@ -226,6 +234,9 @@ class HceAxiMem(Memory):
             resp = b.resps[n]
             if resp:
                 data = 0
+                if self._err_rdata_rng is not None:
+                    data = int.from_bytes(bytes(self._err_rdata_rng.randint(1, 255)
+                                                for _ in range(self.beat_bytes)), "little")
                 self.rd_err_beats += 1
             else:
                 data = int.from_bytes(self.read(beat_addr, self.beat_bytes), "little")

@@ -12,6 +12,7 @@ from pyuvm import ConfigDB, uvm_test
 
 import hce_tlm as tlm
 from hce_env import HceEnv
+from hce_timing import aclk_cycles
 
 
 class HceBaseTest(uvm_test):
@@ -55,6 +56,16 @@ class HceBaseTest(uvm_test):
         await env.init_after_reset()
         env.watchdog.start(self.MAX_CYCLES, self.STALL_CYCLES)
         await env.watchdog.guard(self.body())
+        # Software may pop a record as soon as it is in memory, before its BRESP; the engine
+        # moves CQ_TAIL and frees the job only after that response, so the end-of-test state
+        # is read once every write response has been sent (up to 20,000 cycles), plus 50.
+        mem = env.mem_agent.mem
+        for _ in range(1250):
+            if not mem.pending_b:
+                break
+            await aclk_cycles(dut.aclk, 16)
+        if mem.pending_b:
+            env.sb.error(f"{len(mem.pending_b)} write responses still pending at the end")
         await ClockCycles(dut.aclk, 50)
         for e in await env.check_quiescent():
             env.sb.error(e)

@@ -231,10 +231,12 @@ class HceDriver(uvm_driver):
         sq_idx = sw.sq_tail_abs % qm.sq_size
         item.sq_idx = sq_idx
         slot = qm.sq_slot_addr(sq_idx)
-        item.err_range = None
+        item.err_ranges = []
         if item.err_kind:
-            item.err_range = self._err_range_for(item, slot, src, len(msg), dst, out_len, aux)
-            self.model.add_err_range(item.err_range)
+            item.err_ranges = self._err_ranges_for(item, slot, src, len(msg), dst, out_len,
+                                                   aux)
+            for rng in item.err_ranges:
+                self.model.add_err_range(rng)
         ma.write(slot, d.pack())
         exp = self.model.predict(q, sq_idx, d, ma.read)
         exp.item = item
@@ -252,19 +254,33 @@ class HceDriver(uvm_driver):
     def ring_doorbell(self, q: int):
         self.qs[q].doorbell.set()
 
-    def _err_range_for(self, item, slot, src, src_len, dst, out_len, aux):
+    def _err_ranges_for(self, item, slot, src, src_len, dst, out_len, aux):
         if item.err_kind == "desc":
-            return tlm.HceErrRange(slot, slot + tlm.DESC_BYTES, item.err_resp, True, False)
+            bb = self.mem.beat_bytes
+            beats = tlm.DESC_BYTES // bb
+            tag_beat = 8 // bb   # the tag is bytes 8-11 of the descriptor
+            other = 5 - item.err_resp   # SLVERR <-> DECERR
+            if item.err_desc_beats == "all":
+                plan = [(0, beats, item.err_resp)]
+            elif item.err_desc_beats == "tag_beat":
+                plan = [(tag_beat, tag_beat + 1, item.err_resp)]
+            elif item.err_desc_beats == "late_beats":
+                assert beats - 2 > tag_beat
+                plan = [(beats - 2, beats - 1, item.err_resp), (beats - 1, beats, other)]
+            else:
+                raise ValueError(item.err_desc_beats)
+            return [tlm.HceErrRange(slot + b0 * bb, slot + b1 * bb, resp, True, False)
+                    for b0, b1, resp in plan]
         if item.err_kind == "src":
             assert src_len >= 192, "a source error needs a source of 192 bytes or more"
             lo = (src + src_len // 2) & ~63
-            return tlm.HceErrRange(lo, lo + 64, item.err_resp, True, False)
+            return [tlm.HceErrRange(lo, lo + 64, item.err_resp, True, False)]
         if item.err_kind == "aux":
             assert aux, "an auxiliary-read error needs cSHAKE N or S"
-            return tlm.HceErrRange(aux, aux + len(item.n) + len(item.s), item.err_resp, True,
-                                   False)
+            return [tlm.HceErrRange(aux, aux + len(item.n) + len(item.s), item.err_resp, True,
+                                    False)]
         if item.err_kind == "dst":
-            return tlm.HceErrRange(dst, dst + out_len, item.err_resp, False, True)
+            return [tlm.HceErrRange(dst, dst + out_len, item.err_resp, False, True)]
         raise ValueError(item.err_kind)
 
     async def _doorbell_loop(self, sw: _QueueSw):

@@ -27,7 +27,11 @@ class HceJobItem(uvm_sequence_item):
         self.fence = False
         self.err_kind: Optional[str] = None  # None, 'desc', 'src', 'aux' (cSHAKE N/S), 'dst'
         self.err_resp = 2           # 2 SLVERR, 3 DECERR
-        self.err_range = None       # the HceErrRange the driver placed for err_kind
+        # 'desc' only: which beats of the descriptor read err. 'all'; 'tag_beat' (only the
+        # beat that holds the tag); 'late_beats' (the last two beats, neither holds the tag:
+        # err_resp on the first of them, the other response on the last)
+        self.err_desc_beats = "all"
+        self.err_ranges = []        # the HceErrRange objects the driver placed for err_kind
         self.desc_overrides: Dict[str, int] = {}  # raw descriptor fields (invalid cases)
         # filled by the driver
         self.tag = 0

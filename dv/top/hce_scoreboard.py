@@ -95,9 +95,10 @@ class HceScoreboard(uvm_component):
         if cpl.status != tlm.ST_OK:
             self.error_completions.append((exp, cpl))
         item = getattr(exp, "item", None)
-        if item is not None and item.err_range is not None:
-            if item.err_range in self.model.err_ranges:
-                self.model.err_ranges.remove(item.err_range)
+        if item is not None:
+            for rng in item.err_ranges:
+                if rng in self.model.err_ranges:
+                    self.model.err_ranges.remove(rng)
         self.status_count[tlm.STATUS_NAME.get(cpl.status, hex(cpl.status))] += 1
         for e in errs:
             self.error(f"{exp.describe()}: {e}  [{cpl}]")

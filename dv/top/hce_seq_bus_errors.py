@@ -1,5 +1,8 @@
 """Bus-error sequence for one queue: jobs whose descriptor read, source read, cSHAKE N/S read
-or destination write meets SLVERR or DECERR, between jobs that must finish correctly."""
+or destination write meets SLVERR or DECERR, between jobs that must finish correctly.
+Descriptor-read errors take four beat patterns: every beat (SLVERR), only the beat that holds
+the tag (DECERR), and the last two beats, which do not hold the tag, with SLVERR then DECERR
+and DECERR then SLVERR (the detail must be the first error response)."""
 
 from __future__ import annotations
 
@@ -21,7 +24,11 @@ class HceSeqBusErrors(HceSeqJobs):
         rng = self.rng
         items = []
         for kind in self.kinds:
-            for resp in self.resps:
+            if kind == "desc":
+                cases = [(2, "all"), (3, "tag_beat"), (2, "late_beats"), (3, "late_beats")]
+            else:
+                cases = [(resp, "all") for resp in self.resps]
+            for resp, beats in cases:
                 for _ in range(self.good_between):
                     items.append(make_item(rng, self.queue, rng.choice(ALGS),
                                            rng.randint(0, 1500)))
@@ -33,6 +40,7 @@ class HceSeqBusErrors(HceSeqJobs):
                     it.s = rng.randbytes(rng.randint(1, 40))
                 it.err_kind = kind
                 it.err_resp = resp
+                it.err_desc_beats = beats
                 items.append(it)
         for _ in range(self.good_between):
             items.append(make_item(rng, self.queue, rng.choice(ALGS), rng.randint(0, 1500)))

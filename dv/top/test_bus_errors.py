@@ -1,10 +1,19 @@
 """test_bus_errors: SLVERR and DECERR on descriptor reads, source and cSHAKE N/S reads and
 destination writes give DESC_BUS, DATA_BUS and WRITE_BUS completions (CONTINUE policy: later
 jobs of the queue finish), while other queues run random traffic that must finish correctly.
-Then a HALT-policy queue: an error halts it, a later descriptor does not start until software
-restarts the queue, and then completes. Every error must leave one error-log record (status,
-queue, SQ index). Last, an SLVERR on a completion-record write must be logged, raise the error
-interrupt and halt the queue."""
+Erroring read beats carry random non-zero data, and descriptor reads err on every beat, on the
+tag's beat only, or on two later beats only: a DESC_BUS record and its error-log record must
+carry tag 0 and the exact SQ index, with the first error response as detail.
+
+Then a HALT-policy queue, twice. (A) A DATA_BUS job with short jobs behind it in the SQ: the
+jobs launched before its completion reached the queue manager may run (at most
+DISPATCH_WINDOW - 1), the others stay in the SQ; once the queue holds no job in flight, SQ_HEAD
+is the first descriptor without a completion, and nothing completes while the queue stays
+halted. (B) A DESC_BUS descriptor with jobs behind it and one more submitted after the halt:
+nothing behind a direct error completion leaves, SQ_HEAD is the descriptor after it. After each
+restart the held descriptors are read again and complete. Every error must leave one error-log
+record (status, queue, SQ index, tag, detail). Last, an SLVERR on a completion-record write
+must be logged, raise the error interrupt and halt the queue."""
 
 import random
 
@@ -30,6 +39,7 @@ class test_bus_errors(HceBaseTest):
         mem.set_latency(rd=(4, 50), wr=(4, 50))
         mem.set_backpressure(0.15, 0.15, 0.15, 0.15, 0.15)
         mem.reorder = True
+        mem.set_error_read_data(True, seed=self.SEED)
         rng = random.Random(self.SEED)
         nq = self.cfg.num_queues
         for q in range(nq):
@@ -112,41 +122,120 @@ class test_bus_errors(HceBaseTest):
 
     async def halt_and_restart(self, q, rng):
         env = self.env
-        drv = env.driver
-        sb = env.sb
         # switch the (idle) queue to the HALT policy, keeping its rings and indices
         env.model.queues[q].halt_policy = True
-        await drv.enable_queue(q)
+        await env.driver.enable_queue(q)
+        # (A) an error the engine reports at completion: a window of jobs may still run
         good = make_item(rng, q, "sha256", 100)
         bad = make_item(rng, q, "sha3_256", 600)
         bad.err_kind = "src"
-        await self.run_seqs([HceSeqJobs("halt_a", items=[good, bad], rng=rng)])
-        await self.wait_done()
-        halted = False
-        for _ in range(50):
-            st = await env.csr.qread(q, tlm.QREG_STATUS)
-            if st & 1:
-                halted = True
-                break
-            await aclk_cycles(env.dut.aclk, 10)
-        if not halted:
-            sb.error(f"q{q}: HALT policy, DATA_BUS completion seen, but QREG_STATUS.halted "
-                     f"never set")
-        late = make_item(rng, q, "sha512", 300)
-        await self.run_seqs([HceSeqJobs("halt_b", items=[late], rng=rng)])
+        behind = [self._short_item(rng, q) for _ in range(4)]
+        await self.halt_case("A (DATA_BUS)", q, [good, bad] + behind, bad, [],
+                             max_behind=self.cfg.dispatch_window - 1)
+        # (B) a direct error completion: nothing behind it leaves, not even a descriptor
+        # submitted after the halt
+        bad = make_item(rng, q, "sha256", 300)
+        bad.err_kind = "desc"
+        bad.err_resp = 3
+        bad.err_desc_beats = "tag_beat"
+        behind = [self._short_item(rng, q) for _ in range(3)]
+        await self.halt_case("B (DESC_BUS)", q, [bad] + behind, bad,
+                             [self._short_item(rng, q)], max_behind=0)
+
+    @staticmethod
+    def _short_item(rng, q):
+        it = make_item(rng, q, rng.choice(("sha256", "sha512", "sha3_256", "shake128")),
+                       rng.randint(0, 200))
+        it.out_len = min(it.out_len, 64) if it.alg == "shake128" else it.out_len
+        return it
+
+    def _done(self, q, item) -> bool:
+        """The item's record has been popped and checked (its expectation left the model)."""
+        return item.expect is not None and \
+            self.env.model.queues[q].outstanding.get(item.sq_idx) is not item.expect
+
+    async def _wait_until(self, cond, limit, step=16):
+        waited = 0
+        while not cond():
+            if waited >= limit:
+                return False
+            await aclk_cycles(self.env.dut.aclk, step)
+            waited += step
+        return True
+
+    async def halt_case(self, name, q, items, bad, late, max_behind):
+        """Submit items (bad among them) on the HALT-policy queue q; after bad's error record
+        the queue must halt, at most max_behind of the items after bad may complete, SQ_HEAD
+        must name the first descriptor without a completion once no job is in flight, and
+        nothing may complete while halted (late items are submitted after the halt). Then
+        restart: every held descriptor completes."""
+        env = self.env
+        drv = env.driver
+        sb = env.sb
+        qm = env.model.queues[q]
+        sw = drv.qs[q]
+        await self.run_seqs([HceSeqJobs(f"halt_{name[0]}", items=items, rng=random.Random(1))])
         env.watchdog.paused = True
-        await aclk_cycles(env.dut.aclk, 3000)
-        env.watchdog.paused = False
-        if late.expect is None:
-            sb.error(f"q{q}: the descriptor for after the halt was never submitted")
-        elif (q, late.sq_idx) not in sb.live:
-            sb.error(f"q{q}: a descriptor submitted after the queue halted completed before "
-                     f"the restart")
+        try:
+            if not await self._wait_until(lambda: self._done(q, bad), 60_000):
+                sb.error(f"q{q} halt case {name}: the failing job never completed")
+                return
+            halted = False
+            for _ in range(100):
+                st = await env.csr.qread(q, tlm.QREG_STATUS)
+                if st & 1:
+                    halted = True
+                    break
+                await aclk_cycles(env.dut.aclk, 10)
+            if not halted:
+                sb.error(f"q{q} halt case {name}: HALT policy, error completion seen, but "
+                         f"QREG_STATUS.halted never set")
+            if late:
+                await self.run_seqs([HceSeqJobs(f"late_{name[0]}", items=late,
+                                                rng=random.Random(2))])
+                await self._wait_until(lambda: all(it.expect is not None for it in late),
+                                       5_000)
+            # jobs launched in the window finish; then nothing may move until the restart
+            st = 0
+            for _ in range(400):
+                st = await env.csr.qread(q, tlm.QREG_STATUS)
+                if not (st >> 8) & 0xFF:
+                    break
+                await aclk_cycles(env.dut.aclk, 25)
+            if (st >> 8) & 0xFF:
+                sb.error(f"q{q} halt case {name}: jobs still in flight 10,000 cycles after the "
+                         f"halt (QREG_STATUS 0x{st:08x})")
+            await aclk_cycles(env.dut.aclk, 1500)   # the consumer pops the last records
+            after = items[items.index(bad) + 1:] + late
+            done_before = [it for it in after if self._done(q, it)]
+            await aclk_cycles(env.dut.aclk, 2000)
+            moved = [it for it in after if self._done(q, it) and it not in done_before]
+            if moved:
+                sb.error(f"q{q} halt case {name}: {len(moved)} descriptors completed while the "
+                         f"queue was halted with no job in flight (sq_idx "
+                         f"{[it.sq_idx for it in moved]})")
+            if len(done_before) > max_behind or any(it in done_before for it in late):
+                sb.error(f"q{q} halt case {name}: {len(done_before)} of the descriptors behind "
+                         f"the failing one completed before the restart (sq_idx "
+                         f"{[it.sq_idx for it in done_before]}); at most {max_behind} may, and "
+                         f"none submitted after the halt")
+            pending = [it for it in items + late if not self._done(q, it)]
+            want = pending[0].sq_idx if pending else sw.doorbell_written_abs % qm.sq_size
+            head = await env.csr.qread(q, tlm.QREG_SQ_HEAD)
+            if head != want:
+                sb.error(f"q{q} halt case {name}: SQ_HEAD {head} while halted with no job in "
+                         f"flight; {want} expected (the first descriptor without a "
+                         f"completion)")
+            self.logger.info("q%d halt case %s: %d of %d behind completed before the restart, "
+                             "SQ_HEAD %d", q, name, len(done_before), len(after), head)
+        finally:
+            env.watchdog.paused = False
         await drv.restart_queue(q)
         await self.wait_done()
         st = await env.csr.qread(q, tlm.QREG_STATUS)
         if st & 1:
-            sb.error(f"q{q}: still halted after restart (QREG_STATUS 0x{st:08x})")
+            sb.error(f"q{q} halt case {name}: still halted after restart "
+                     f"(QREG_STATUS 0x{st:08x})")
 
     async def check_error_log(self):
         """Each non-OK completion leaves one error-log record with its status, queue, SQ

@@ -101,7 +101,8 @@ typedef struct {
   uint8_t ctx_slot;  /* byte 4: context slot (sessions, CHAIN/TREE midstate) */
   uint8_t key_slot;  /* byte 5: key slot (HMAC, KMAC) */
   uint16_t rsvd1;    /* bytes 6-7: zero */
-  uint32_t tag;      /* bytes 8-11: returned in the completion record */
+  uint32_t tag;      /* bytes 8-11: returned in the completion record (there 0 for
+                        DESC_BUS and DESC_ECC, whose descriptor words are not trusted) */
   uint32_t out_len;  /* bytes 12-15: output bytes, 0 = algorithm default */
   uint64_t src_addr; /* bytes 16-23: source, any alignment; bits 63:48 zero */
   uint64_t dst_addr; /* bytes 24-31: destination, any alignment; bits 63:48 zero */
@@ -118,7 +119,8 @@ typedef struct {
 
 /* Completion record: 16 bytes, one CQ entry, written by the engine in one burst. */
 typedef struct {
-  uint32_t tag;       /* bytes 0-3: the descriptor's tag */
+  uint32_t tag;       /* bytes 0-3: the descriptor's tag; 0 for DESC_BUS and DESC_ECC (and
+                         ABORTED of such a descriptor): find it by sq_idx */
   uint16_t sq_idx;    /* bytes 4-5: SQ index of the descriptor */
   uint8_t status;     /* byte 6: enum hce_status */
   uint8_t phase;      /* byte 7: [0] phase, 1 on the first pass around the CQ; [7:1] zero */
