@@ -31,15 +31,15 @@ Files
        arbitration request and refill wait, fetch enable and limit
    * - ``hce_qm_fetch``
      - prefetch: burst size and address per queue, round-robin AR issue, R capture, slot
-       pointers, per-slot RRESP and FENCE flag
+       pointers, per-slot RRESP and FENCE flag, assembly register and head of the buffer bypass
    * - ``hce_qm_desc_buf``
-     - descriptor buffer: one ``hce_ecc_ram_2p`` bank per beat, one-shot injection gate,
-       merged ECC event
+     - descriptor buffer: one ``hce_ecc_ram_2p`` bank per beat, one-shot injection gate and
+       its open flag for the bypass, merged ECC event
    * - ``hce_qm_arb``
      - weighted round-robin arbiter, exact per round (credit per queue, refill wait)
    * - ``hce_qm_launch``
-     - WRR grant against launch credits, 2-cycle buffer read, decode, launch FIFO, marks at
-       the FIFO head, job and direct-completion ports, job-id free list
+     - WRR grant against launch credits, 2-cycle buffer read or buffer bypass, decode, launch
+       FIFO, marks at the FIFO head, job and direct-completion ports, job-id free list
    * - ``hce_qm_decode``
      - descriptor validation and status priority (combinational)
    * - ``hce_qm_pkg``
@@ -76,22 +76,28 @@ may interleave. The beat is registered at the unit boundary (the AXI port mux ro
 register), then written into bank ``beat`` of the queue's fill slot; the per-queue beat
 counter marks the descriptor complete after its last beat (RLAST is not needed and is checked
 by the bound AXI checker). The first non-OKAY RRESP of the descriptor's beats and its FENCE
-flag (beat 0) are kept in flops per slot. ``desc_r_ready_o`` is always high: every beat has a
-slot.
+flag (beat 0) are kept in flops per slot. The FENCE flag of a beat 0 that came with SLVERR or
+DECERR is kept clear: AXI leaves that beat's data undefined, and the descriptor completes
+DESC_BUS without waiting for the earlier records of its queue. ``desc_r_ready_o`` is always
+high: every beat has a slot.
 
 Descriptor buffer. One SECDED RAM bank per beat (``hce_ecc_ram_2p``, NUM_QUEUES * 4 words of
 AXI_DATA_W bits), so a descriptor is written one beat per cycle and read whole in one access
-(2-cycle latency: RAM and registered correction). Injection: while ``inj_i.arm`` is high the
-first beat written takes the flip (in whichever bank) and ``inj_fired_o`` pulses; a gate keeps
-the other banks from firing on the same arm. ``evt_o`` merges the banks' events (OR of corrected
+(2-cycle latency: RAM and registered correction). Injection: while ``inj_i.arm`` is high, the
+first beat written from the cycle after arm rose takes the flip (in whichever bank) and
+``inj_fired_o`` pulses; a gate keeps the other banks from firing on the same arm. The arm is
+also registered so that the gate's open flag (armed in the previous cycle and not fired yet,
+flops only) can stop the buffer bypass without a path from the injection input into the
+grant. ``evt_o`` merges the banks' events (OR of corrected
 and of uncorrectable; address = slot * BEATS + lowest bank with an event), registered: two
 corrected words of one descriptor count as one event.
 
-Arbitration. A queue requests when it is enabled, has a buffered head descriptor and a free CQ
-reservation, no prefetch flush is pending, and either is aborting or (engine enabled, not
-halted, and for a FENCE head no earlier record pending). It waits (``wait``) when it would
-request but its head descriptor is not buffered yet while a descriptor read for it is in
-flight or its SQ holds entries not yet fetched (the fetch unit's registered ``pend`` flag).
+Arbitration. A queue requests when it is enabled, has a head descriptor (buffered, or offered by
+the buffer bypass, see Buffer bypass) and a free CQ reservation, no prefetch flush is pending,
+and either is aborting or (engine enabled, not halted, and for a FENCE head no earlier record
+pending). It waits (``wait``) when it would request but its head descriptor is not buffered yet
+while a descriptor read for it is in flight or its SQ holds entries not yet fetched (the fetch
+unit's registered ``pend`` flag).
 
 ``hce_qm_arb`` is a weighted round-robin arbiter with a credit per queue. At the start of a
 round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as 1). Each pick
@@ -108,27 +114,56 @@ grant path is the 8-input pick on registered credit flags; the credits are 8-bit
 the edge. A grant is used only while the launch stage has a credit (4 credits = the launch
 FIFO depth), so every buffer read finds a FIFO entry.
 
-Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2,
-on ``job_o`` or ``dcpl_o`` from t+3. Entries leave in grant order, so jobs of a queue start in
-SQ order and direct completions keep their place. A counted entry (granted while its queue was
-not aborting) that reaches the FIFO head and has not been offered yet follows its queue's mark
-(see HALT and abort): ABORTED (it leaves on ``dcpl_o`` with status ABORTED, detail 0), drop (it
-leaves the FIFO in that cycle without output and returns its CQ reservation) or none. Once an
-entry has been offered on ``job_o`` or ``dcpl_o`` its valid and payload are held until the
-transfer. A job leaves only with a job id: the next free id (lowest of the free list) waits in
-a register, so ``job_o`` is stable while stalled.
+Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2, on
+``job_o`` or ``dcpl_o`` from t+3; a grant of a buffer-bypass head (below) is on ``job_o`` or
+``dcpl_o`` from t+1. Entries leave in grant order, so jobs of a queue start in SQ order and
+direct completions keep their place. A counted entry (granted while its queue was not aborting)
+that reaches the FIFO head and has not been offered yet follows its queue's mark (see HALT and
+abort): ABORTED (it leaves on ``dcpl_o`` with status ABORTED, detail 0), drop (it leaves the
+FIFO in that cycle without output and returns its CQ reservation) or none. Once an entry has
+been offered on ``job_o`` or ``dcpl_o`` its valid and payload are held until the transfer. A job
+leaves only with a job id: the next free id (lowest of the free list) waits in a register, so
+``job_o`` is stable while stalled.
 ``jt_wr_*`` pulses with the job transfer. ``cw_job_free`` returns an id; a table of the queue of
 each id keeps ``inflight_o`` per queue.
+
+Buffer bypass. Beats 0 to BEATS-2 of the descriptor being written are also kept in one assembly
+register in ``hce_qm_fetch`` (BEATS-1 beat registers for all queues). The run is good while only
+beats of that descriptor arrive: a later beat of another queue would overwrite a position (its
+beat 0 starts a new run), a reset of the queue ends it, and so does any beat written while the
+injection gate is open. In the cycle of the last beat's buffer write (the cycle after the beat
+reached the unit), the descriptor is offered as its queue's head (``head_byp``) when the run is
+good, the gate is not open, the queue has no other descriptor buffered (so this slot is its
+head) and no buffer read of the launch stage is in flight. The head's FENCE flag is already in
+its slot flop (beat 0 was written earlier) and its RRESP is the one just accumulated with the
+last beat. All these conditions are flops, so the grant path only gains an AND term. A grant of
+a bypass head does not read the buffer: the descriptor (the assembly register and the last
+beat's R register, the value being written into the buffer) is decoded with side information
+indexed by the R register's queue, not by the grant, and the entry enters the launch FIFO at the
+end of the grant cycle, on ``job_o`` or ``dcpl_o`` from the next cycle. One decoder serves both
+paths; its input is the buffer data while a read completes (a flop select), else the bypass
+descriptor. As a bypass is offered only with no buffer read in flight, at most one entry reaches
+the FIFO per cycle and entries stay in grant order. The descriptor is still written into the
+buffer and its slot consumed as for any grant; a head that is not granted in the bypass cycle is
+read from the buffer later. Injection and the bypass: a descriptor any of whose beats was
+written while the injection gate was open never bypasses the buffer, so the word that takes a
+flip is always read back through the SECDED decoder (corrected and counted, or DESC_ECC);
+descriptors written while the gate is closed (no injection armed, or the armed one has fired)
+may bypass, and their buffer copies are then not read (a flip can only be injected at a write,
+so those copies are never flipped).
 
 Timing. Per aclk stage: the fetch request (a 12-bit difference, 3-bit minimums, the 8-input AR
 pick and the mux of the registered address into the AR register), the address register (48-bit
 base plus an 18-bit offset), the grant (8-input WRR pick on registered credit flags, mux of the
-head slot), the decode (OR trees of the reserved fields and 8-bit compares) between the
-registered RAM output and the FIFO, the FIFO head (an 8:1 mux of the queue marks into the port
-valids) and the CQ room flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
+head slot; the bypass adds one AND term of flops per queue to the request), the decode (OR
+trees of the reserved fields and 8-bit compares) between the registered RAM output or the
+bypass registers (a 2:1 mux selected by a flop) and the FIFO, with the FIFO write enable from
+the grant, the FIFO head (an 8:1 mux of the queue marks into the port valids) and the CQ room
+flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement) meets timing with 354 ps worst slack; the worst paths are
-the new tail through the fetch request into the fetch pointer and the AR register.
+corner, 2000 ps, before placement) meets timing with 310 ps worst slack; the worst paths are
+the ring size through the fetch request into the AR register. The grant of a bypass head
+into the launch FIFO has 412 ps slack and into the queue state 405 ps.
 
 CQ reservation
 --------------
@@ -159,8 +194,9 @@ undefined; the tag is 0 whichever beat failed, so software sees one rule), so th
 carries tag 0 and software identifies the descriptor by its SQ index, which comes from the
 queue manager's own pointer and is always exact. The error-log record of the completion carries
 the same tag 0. The decode forces the tag to 0 from the slot's RRESP flag (carried with the
-grant) and the uncorrectable flag of the buffer read, both registered; no other field of such
-an entry is used, as it never becomes a job.
+grant; for a bypass head, the RRESP accumulated up to its last beat) and the uncorrectable flag
+of the buffer read (never set for a bypass head, which is not read from the RAM); no other
+field of such an entry is used, as it never becomes a job.
 
 DESC_INVALID detail codes (the first failing check is reported):
 
@@ -252,10 +288,14 @@ HALT, restart, abort, disable
 Known limits
 ------------
 
-- Latency on the doorbell-to-completion path: 1 cycle from the new tail to the AR and 5
-  cycles from the descriptor's last R beat to ``job_o`` (R register, buffer write, grant,
-  2-cycle buffer read, launch FIFO; measured in ``test_qm_prefetch``). The launch FIFO is kept:
-  without it the decode would run into the job port and the queue state in one cycle.
+- Latency on the doorbell-to-completion path: 1 cycle from the new tail to the AR and 2
+  cycles from the descriptor's last R beat to ``job_o`` through the buffer bypass (R register;
+  buffer write, grant and decode into the launch FIFO; measured in ``test_qm_prefetch``), 5
+  cycles through the buffer (R register, buffer write, grant, 2-cycle buffer read, launch
+  FIFO). The launch FIFO register is kept: without it the decode would run into the job port
+  and the queue state in one cycle. The bypass serves a descriptor whose beats arrive in one
+  unbroken run, of a queue with nothing buffered, while no buffer read is in flight and no
+  injection is armed; otherwise the descriptor takes the buffer path.
 - The WRR round waits for a queue with credit whose descriptor is being read (see
   Arbitration), so the launch stage may idle for up to one descriptor read while only such
   queues have credit; that is the price of exact shares.
@@ -272,19 +312,24 @@ Verification
 ``tb_hce_qm`` packs the per-queue arrays) drives the queue manager with a Python
 descriptor-read responder (random AR ready and latency, in-order beats per ID with interleaving
 across IDs, SLVERR/DECERR on chosen descriptors from one beat on, often the beat that holds the
-tag, with random non-zero data on every erroring beat), an engine and completion-writer model
-and a scoreboard that checks every descriptor leaves once, in SQ order, unchanged, with the
-status, detail and tag of the specification's rules (``qm_model.py``). Tests: basic traffic,
-WRR shares, prefetch bursts, depth and latency, CQ reservation, validation (directed per detail
-code and random mutations), bus errors (a DESC_BUS completion carries tag 0 and the first error
-response as detail), ECC injection (a DESC_ECC completion carries tag 0),
-HALT/CONTINUE and restart (the scoreboard checks in every cycle that no job or DESC_*
-completion of a halted queue is offered, and accepts the refill from the SQ head after a halt),
-abort (with failing descriptor reads in the aborted backlog: their ABORTED completions carry
-tag 0), job ids and ``inflight_o``, reset under traffic, FENCE, and exact WRR rounds
-(``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40, and one with 255, each
-with the launch and with the descriptor reads as the bottleneck; every round of sum-of-weights
-launches holds exactly each queue's weight). Bound checkers (``hce_qm_bind.sv``): handshakes on
-every port, the AXI4 manager checker on the descriptor read channel, one-hot grants, grants only
-to candidates and the wait bound of the launch arbiter, launch FIFO, launch credits, job-id
-pool and each queue's launch-stage counts.
+tag, with random non-zero data on every erroring beat, optionally with chosen bits set), an
+engine and completion-writer model and a scoreboard that checks every descriptor leaves once,
+in SQ order, unchanged, with the status, detail and tag of the specification's rules
+(``qm_model.py``). Every test logs how many grants took the buffer bypass and how many a
+buffer read. Tests: basic traffic, WRR shares, prefetch bursts, depth and latency (both launch
+paths used), CQ reservation, validation (directed per detail code and random mutations), bus
+errors (a DESC_BUS completion carries tag 0 and the first error response as detail; a beat 0
+that fails with the FENCE bit set in its data is not fenced), ECC injection (a DESC_ECC
+completion carries tag 0; a single flip is counted as corrected, which fails if the flipped
+descriptor bypassed the buffer), HALT/CONTINUE and restart (the scoreboard checks in every
+cycle that no job or DESC_* completion of a halted queue is offered, and accepts the refill
+from the SQ head after a halt), abort (with failing descriptor reads in the aborted backlog:
+their ABORTED completions carry tag 0), job ids and ``inflight_o``, reset under traffic,
+FENCE, and exact WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
+with 40, and one with 255, each with the launch and with the descriptor reads as the
+bottleneck; every round of sum-of-weights launches holds exactly each queue's weight). Bound
+checkers (``hce_qm_bind.sv``): handshakes on every port, the AXI4 manager checker on the
+descriptor read channel, one-hot grants, grants only to candidates and the wait bound of the
+launch arbiter, a bypass grant only with no buffer read in flight and at most one bypass head
+(that of the R register's queue), launch FIFO, launch credits, job-id pool and each queue's
+launch-stage counts.

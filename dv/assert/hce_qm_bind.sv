@@ -4,7 +4,9 @@
 //            (INCR, full width, <= 16 beats, inside 4 KiB, R in AR order per ID; the burst
 //            attributes are the constants the port mux adds; write channels tied off);
 //            one-hot grants, grants only to candidates and bounded waiting of the launch
-//            arbiter; the launch FIFO never offered a word while full; the launch credits, the
+//            arbiter; the launch FIFO never offered a word while full; a buffer-bypass grant
+//            only with no buffer read in flight and only for the queue whose descriptor
+//            completes (at most one bypass head); the launch credits, the
 //            job-id pool and each queue's launch-stage counts stay within their bounds (an id
 //            is never handed out twice or returned twice). CSR block: the AXI4-Lite subordinate
 //            checker on s_axil, handshake checks on csr_req, csr_rsp and key_load. FIFOs, skid
@@ -165,10 +167,40 @@ bind hce_qm_launch hce_fifo_chk #(
 ) u_launch_fifo_chk (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (buf_rd_valid_i),
+    .push_i (fifo_push),
     .pop_i  (out_pop),
     .full_i (!fifo_in_ready),
     .empty_i(!out_valid)
+);
+
+// Buffer bypass: a bypass grant only while no buffer read is in flight (so at most one entry
+// reaches the FIFO input per cycle, in grant order), and only to the queue of the descriptor
+// whose last beat is being written (the queue the bypass side information is taken from).
+bind hce_qm_launch hce_onehot_chk #(
+    .N(2)
+) u_byp_order_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b0),
+    .vec_i ({byp_fire, valid_s1_q || valid_s2_q})
+);
+
+bind hce_qm_fetch hce_onehot_chk #(
+    .N(NUM_QUEUES)
+) u_byp_head_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b0),
+    .vec_i (head_byp_o)
+);
+
+bind hce_qm_fetch hce_onehot_chk #(
+    .N(1)
+) u_byp_queue_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (|head_byp_o),
+    .vec_i (head_byp_o[byp_queue_o])
 );
 
 bind hce_qm_launch hce_credit_chk #(

@@ -7,8 +7,10 @@
 //            completion (DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED). An abort also asks the
 //            engine (eng_abort_*) to end running jobs of the aborted queues; from the cycle after
 //            the abort no job of the queue leaves the launch stage.
-// Latency  : new SQ tail to AR valid 1 cycle; last R beat to job_o 5 cycles (R register,
-//            buffer write, grant, 2-cycle buffer read into the launch FIFO).
+// Latency  : new SQ tail to AR valid 1 cycle; last R beat to job_o 2 cycles when the
+//            descriptor bypasses the buffer (R register; buffer write, grant and decode from the
+//            fetch's assembly register into the launch FIFO), else 5 cycles (R register, buffer
+//            write, grant, 2-cycle buffer read into the launch FIFO).
 // Handshake: valid/ready on desc_ar, desc_r (always ready), job, dcpl and eng_abort, payload
 //            held until the transfer; jt_wr_* pulses with the job transfer; CSR and completion-
 //            writer inputs are pulses. The completion writer moves cq_tail_i no later than the
@@ -81,6 +83,7 @@ module hce_qm
   localparam int unsigned BEATS = DESC_W / AXI_DATA_W;
   localparam int unsigned BEAT_W = $clog2(BEATS);
   localparam int unsigned LAUNCH_DEPTH = 4;  // launch-stage entries (hce_qm_launch credits)
+  localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
 
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
     $error("hce_qm: NUM_QUEUES must be 1 to 8");
@@ -124,6 +127,11 @@ module hce_qm
   logic      [NUM_QUEUES-1:0]                 head_fence;
   logic      [NUM_QUEUES-1:0][           1:0] head_resp;
   logic      [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot;
+  logic                                       byp_en;
+  logic      [NUM_QUEUES-1:0]                 head_byp;
+  logic      [        QW-1:0]                 byp_queue;
+  hce_desc_t                                  byp_desc;
+  logic                                       buf_inj_open;
   logic                                       buf_wr_valid;
   logic      [    SLOT_W-1:0]                 buf_wr_slot;
   logic      [    BEAT_W-1:0]                 buf_wr_beat;
@@ -241,6 +249,10 @@ module hce_qm
       .head_fence_o   (head_fence),
       .head_resp_o    (head_resp),
       .head_slot_o    (head_slot),
+      .byp_en_i       (byp_en),
+      .head_byp_o     (head_byp),
+      .byp_queue_o    (byp_queue),
+      .byp_desc_o     (byp_desc),
       .desc_ar_valid_o(desc_ar_valid_o),
       .desc_ar_ready_i(desc_ar_ready_i),
       .desc_ar_o      (desc_ar_o),
@@ -251,7 +263,8 @@ module hce_qm
       .buf_wr_valid_o (buf_wr_valid),
       .buf_wr_slot_o  (buf_wr_slot),
       .buf_wr_beat_o  (buf_wr_beat),
-      .buf_wr_data_o  (buf_wr_data)
+      .buf_wr_data_o  (buf_wr_data),
+      .buf_inj_open_i (buf_inj_open)
   );
 
   hce_qm_desc_buf #(
@@ -272,6 +285,7 @@ module hce_qm
       .rd_uncorr_o(buf_rd_uncorr),
       .inj_i      (inj_i),
       .inj_fired_o(inj_fired_o),
+      .inj_open_o (buf_inj_open),
       .evt_o      (evt_o)
   );
 
@@ -294,6 +308,10 @@ module hce_qm
       .aborting_i         (q_aborting),
       .head_resp_i        (head_resp),
       .head_slot_i        (head_slot),
+      .head_byp_i         (head_byp),
+      .byp_queue_i        (byp_queue),
+      .byp_desc_i         (byp_desc),
+      .byp_en_o           (byp_en),
       .grant_ptr_i        (grant_ptr),
       .mark_conv_i        (q_mark_conv),
       .mark_drop_i        (q_mark_drop),

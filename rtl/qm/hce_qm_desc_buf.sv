@@ -3,12 +3,14 @@
 //            A descriptor is BEATS = 512 / AXI_DATA_W bus beats; beat b of every slot lives in
 //            bank b (one hce_ecc_ram_2p per beat), so the R channel writes one beat per cycle
 //            and the launch stage reads a whole descriptor in one access. Injection: inj_i is
-//            offered to all banks until the first beat write while armed; that write (in
-//            whichever bank) takes the flip, so one arm corrupts exactly one stored word.
-//            evt_o merges the banks' events (address = slot * BEATS + lowest bank with an
-//            event), registered.
+//            offered to all banks from the cycle after arm rose until the first beat write
+//            while armed; that write (in whichever bank) takes the flip, so one arm corrupts
+//            exactly one stored word. inj_open_o (flops only) is high in every cycle in which a
+//            beat write may take the flip, for the bypass of the launch stage. evt_o merges the
+//            banks' events (address = slot * BEATS + lowest bank with an event), registered.
 // Latency  : rd_valid_o, rd_desc_o and rd_uncorr_o 2 cycles after rd_en_i; evt_o 3 cycles.
-//            A beat written in cycle t is readable by a read issued in cycle t+1.
+//            A beat written in cycle t is readable by a read issued in cycle t+1. The
+//            injection fires at the earliest one cycle after arm rose.
 // Handshake: none; one beat write and one descriptor read per cycle, never to the same slot.
 module hce_qm_desc_buf
   import hce_pkg::*;
@@ -37,6 +39,7 @@ module hce_qm_desc_buf
     // RAS
     input  hce_ecc_inj_t                  inj_i,        // injection request
     output logic                          inj_fired_o,  // injection applied to this cycle's write
+    output logic                          inj_open_o,   // a write in this cycle may take it
     output hce_ecc_evt_t                  evt_o         // merged error event, registered
 );
 
@@ -55,31 +58,37 @@ module hce_qm_desc_buf
   logic         [BEATS-1:0]                 bank_corr;
   logic         [BEATS-1:0]                 bank_uncorr;
   hce_ecc_inj_t                             bank_inj;
+  logic                                     inj_arm_q;  // arm in the previous cycle
   logic                                     inj_used_q;
   logic                                     inj_used_d;
   hce_ecc_evt_t                             evt_q;
   hce_ecc_evt_t                             evt_d;
 
-  // One injected word per arm: the gate closes at the first beat write while armed and opens
-  // again when the CSR drops arm.
+  // One injected word per arm: the gate opens in the cycle after arm rose, closes at the first
+  // beat write while armed and opens again after the CSR drops arm. The registered arm lets
+  // inj_open_o come from flops only; a flip needs the arm of this cycle as well.
+  assign inj_open_o = inj_arm_q & ~inj_used_q;
+
   always_comb begin
     bank_inj     = inj_i;
-    bank_inj.arm = inj_i.arm & ~inj_used_q;
+    bank_inj.arm = inj_i.arm & inj_open_o;
   end
 
   always_comb begin
     inj_used_d = inj_used_q;
     if (!inj_i.arm) begin
       inj_used_d = 1'b0;
-    end else if (wr_valid_i) begin
+    end else if (bank_inj.arm && wr_valid_i) begin
       inj_used_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      inj_arm_q  <= 1'b0;
       inj_used_q <= 1'b0;
     end else begin
+      inj_arm_q  <= inj_i.arm;
       inj_used_q <= inj_used_d;
     end
   end

@@ -1,23 +1,23 @@
 // hce_qm_fetch: descriptor prefetch of the queue manager (AR issue, R capture, slot tracking).
-// Function : per queue, keeps up to PREFETCH_PER_QUEUE descriptors in flight or buffered. A
-//            queue that may fetch asks for n = min(submitted entries, free slots, entries to
-//            the ring end, entries to the 4 KiB page end) descriptors as one INCR burst of
-//            n * BEATS beats (ARID = {IDC_DESC, queue}; at most 16 beats, so with 64-bit AXI a
-//            run of four is two bursts); a round-robin arbiter picks one queue per cycle into
-//            the AR register. R beats of a queue return in order (one ID per queue), so a
-//            per-queue beat counter and fill pointer place each beat in its slot of the prefetch
-//            buffer; the first non-OKAY RRESP of a descriptor and its FENCE flag (beat 0) are
-//            kept per slot. Slots are consumed in order by the launch stage. reset_i clears a
-//            queue's slots and loads its fetch pointer from reset_ptr_i.
-// Latency  : the submitted count (fetch limit - fetch pointer) and the free slots are taken
-//            combinationally, so a new SQ tail reaches the AR register in its own cycle (AR valid
-//            one cycle later); the ring-end and page-end bounds and the address are registered from
-//            the fetch pointer (a queue is not asked again in the cycle after its issue or its
-//            reset, when they are stale). pend_o is registered. R is registered here (the port mux
-//            routes it without a register), then written into the buffer; a descriptor is reported
-//            ready in the cycle after its last beat's write.
-// Handshake: desc_ar valid/ready (registered valid and payload); desc_r_ready_o is always high
-//            (every beat has a reserved slot).
+// Function : per queue, up to PREFETCH_PER_QUEUE descriptors in flight or buffered; a queue that
+//            may fetch asks for n = min(submitted, free slots, entries to the ring end and to the
+//            4 KiB page end) descriptors as one INCR burst of n * BEATS beats (ARID = {IDC_DESC,
+//            queue}; at most 16 beats); a round-robin arbiter picks one queue per cycle into the
+//            AR register. R beats of a queue come in order (one ID per queue): a beat counter and
+//            fill pointer per queue place each beat in its buffer slot; the first non-OKAY RRESP
+//            and the FENCE flag (beat 0, clear if that beat failed) are kept per slot. Slots are
+//            consumed in order; reset_i clears a queue's slots and loads its fetch pointer from
+//            reset_ptr_i. Bypass: an assembly register keeps the beats of the descriptor being
+//            written; in its last beat's write cycle a queue with nothing buffered offers it as
+//            head (head_byp_o, byp_desc_o) if its beats came in one unbroken run, none was
+//            written while an injection could fire (buf_inj_open_i) and the launch reads are
+//            idle (byp_en_i).
+// Latency  : a new SQ tail reaches the AR register in its own cycle (AR valid one cycle later);
+//            bounds and address are registered from the fetch pointer (a queue is not asked in
+//            the cycle after its issue or reset). pend_o is registered. R is registered here,
+//            then written into the buffer; a descriptor is ready in the cycle after its last
+//            beat's write, or as a bypass head in that write's cycle.
+// Handshake: desc_ar valid/ready (registered valid and payload); desc_r_ready_o is always high.
 module hce_qm_fetch
   import hce_pkg::*;
 #(
@@ -45,6 +45,11 @@ module hce_qm_fetch
     output logic        [NUM_QUEUES-1:0]                 head_fence_o,     // head has FENCE
     output logic        [NUM_QUEUES-1:0][           1:0] head_resp_o,      // head RRESP
     output logic        [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot_o,      // head slot
+    // Bypass of the buffer for the descriptor completing in this cycle
+    input  logic                                         byp_en_i,         // launch reads idle
+    output logic        [NUM_QUEUES-1:0]                 head_byp_o,       // head from bypass
+    output logic        [        QW-1:0]                 byp_queue_o,      // its queue
+    output hce_desc_t                                    byp_desc_o,       // its descriptor
     // Descriptor reads
     output logic                                         desc_ar_valid_o,  // AR valid
     input  logic                                         desc_ar_ready_i,  // AR ready
@@ -57,7 +62,8 @@ module hce_qm_fetch
     output logic                                         buf_wr_valid_o,   // write a beat
     output logic        [    SLOT_W-1:0]                 buf_wr_slot_o,    // slot
     output logic        [    BEAT_W-1:0]                 buf_wr_beat_o,    // beat index
-    output logic        [AXI_DATA_W-1:0]                 buf_wr_data_o     // beat data
+    output logic        [AXI_DATA_W-1:0]                 buf_wr_data_o,    // beat data
+    input  logic                                         buf_inj_open_i    // write may flip
 );
 
   localparam int unsigned PF = PREFETCH_PER_QUEUE;
@@ -69,6 +75,10 @@ module hce_qm_fetch
   localparam int unsigned BURST_DESC = (MAX_BURST_BEATS / BEATS < PF) ?
                                        MAX_BURST_BEATS / BEATS : PF;
   localparam int unsigned FENCE_BIT = 8 * 2 + 3;  // descriptor byte 2 bit 3: hce_flags_t.fence
+
+  if (BEATS < 2 || BEATS * AXI_DATA_W != DESC_W) begin : gen_err_beats
+    $error("hce_qm_fetch: AXI_DATA_W must divide the descriptor into at least 2 beats");
+  end
 
   typedef logic [CNT_W-1:0] cnt_t;
 
@@ -119,6 +129,13 @@ module hce_qm_fetch
   logic                                              r_first;
   logic                                              r_last;
   logic        [           1:0]                      r_resp_cur;
+  // Bypass: beats 0 to BEATS-2 of the descriptor being written
+  logic        [     BEATS-2:0][AXI_DATA_W-1:0]      asm_data_q;
+  logic        [        QW-1:0]                      asm_queue_q;
+  logic        [        QW-1:0]                      asm_queue_d;
+  logic                                              asm_ok_q;  // one unbroken, unflipped run
+  logic                                              asm_ok_d;
+  logic        [NUM_QUEUES-1:0]                      buffered;  // descriptors in the buffer
 
   function automatic cnt_t cap_pf(logic [RING_IDX_W:0] value);
     return (value >= (RING_IDX_W + 1)'(PF)) ? cnt_t'(PF) : cnt_t'(value);
@@ -280,6 +297,61 @@ module hce_qm_fetch
   assign buf_wr_data_o  = r_data_q;
 
   // ---------------------------------------------------------------------------------------------
+  // Bypass. Beats 0 to BEATS-2 are also written into the assembly register; the run stays good
+  // while only beats of one queue's descriptor arrive (a later beat of another queue would
+  // overwrite a position; its beat 0 starts a new run) and no beat is written while an
+  // injection may fire, so a descriptor that bypasses the buffer is the value written and the
+  // word that takes a flip is always read back through the decoder. In the cycle of the last
+  // beat's write the head of a queue with nothing buffered is that descriptor: from the
+  // register and the last beat in r_data_q. Only flops feed head_byp_o (the grant path).
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    asm_queue_d = asm_queue_q;
+    asm_ok_d    = asm_ok_q;
+    if (r_valid_q) begin
+      if (r_first) begin
+        asm_queue_d = r_queue;
+        asm_ok_d    = !buf_inj_open_i;
+      end else if (r_queue != asm_queue_q || buf_inj_open_i) begin
+        asm_ok_d = 1'b0;
+      end
+    end
+    if (reset_i[asm_queue_q]) begin
+      asm_ok_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asm_queue_q <= '0;
+      asm_ok_q    <= 1'b0;
+    end else begin
+      asm_queue_q <= asm_queue_d;
+      asm_ok_q    <= asm_ok_d;
+    end
+  end
+
+  for (genvar b = 0; b < BEATS - 1; b++) begin : gen_asm
+    always_ff @(posedge clk_i) begin
+      if (r_valid_q && (r_beat == BEAT_W'(b))) begin
+        asm_data_q[b] <= r_data_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      buffered[q] = (fill_ptr_q[q] != rd_ptr_q[q]);
+      head_byp_o[q] = byp_en_i && r_valid_q && (r_queue_q == QW'(q)) &&
+                      (beat_q[q] == BEAT_W'(BEATS - 1)) && asm_ok_q && (asm_queue_q == QW'(q)) &&
+                      !buf_inj_open_i && !buffered[q];
+    end
+  end
+
+  assign byp_queue_o = r_queue_q;
+  assign byp_desc_o  = hce_desc_t'({r_data_q, asm_data_q});
+
+  // ---------------------------------------------------------------------------------------------
   // Pointer next state
   // ---------------------------------------------------------------------------------------------
   always_comb begin
@@ -316,8 +388,9 @@ module hce_qm_fetch
     if (r_valid_q) begin
       beat_d[r_queue]     = r_beat + 1'b1;
       resp_acc_d[r_queue] = r_resp_cur;
+      // AXI leaves the data of an SLVERR or DECERR beat undefined: no FENCE from it.
       if (r_first) begin
-        slot_fence_d[r_queue][r_fill_slot] = r_data_q[FENCE_BIT];
+        slot_fence_d[r_queue][r_fill_slot] = r_data_q[FENCE_BIT] && !r_resp_q[1];
       end
       if (r_last) begin
         slot_resp_d[r_queue][r_fill_slot] = r_resp_cur;
@@ -363,9 +436,10 @@ module hce_qm_fetch
     for (int q = 0; q < NUM_QUEUES; q++) begin
       logic [PF_W-1:0] head;
       head            = rd_ptr_q[q][PF_W-1:0];
-      head_valid_o[q] = (fill_ptr_q[q] != rd_ptr_q[q]);
+      head_valid_o[q] = buffered[q] || head_byp_o[q];
+      // Beat 0 of a bypassed descriptor was written earlier, so its FENCE flag is in the slot.
       head_fence_o[q] = slot_fence_q[q][head];
-      head_resp_o[q]  = slot_resp_q[q][head];
+      head_resp_o[q]  = head_byp_o[q] ? r_resp_cur : slot_resp_q[q][head];
       head_slot_o[q]  = SLOT_W'({QW'(q), head});
       fetch_busy_o[q] = (alloc_ptr_q[q] != fill_ptr_q[q]);
     end

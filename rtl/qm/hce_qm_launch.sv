@@ -2,7 +2,10 @@
 // Function : a weighted round-robin arbiter (hce_qm_arb, exact per round) grants one requesting
 //            queue per cycle while the launch stage has room; the grant reads the queue's head
 //            descriptor from the prefetch buffer, hce_qm_decode validates it and the entry
-//            enters a FIFO of OUT_DEPTH entries. Entries leave in grant order: a valid
+//            enters a FIFO of OUT_DEPTH entries. A head offered by the fetch bypass (the
+//            descriptor whose last beat is written in this cycle, only while no buffer read is
+//            in flight) is decoded from the fetch's assembly register and enters the FIFO at the
+//            end of its grant cycle, without a buffer read. Entries leave in grant order: a valid
 //            descriptor on job_o (with a job id from the free list and the job-table write in
 //            the same cycle), any other on dcpl_o. A counted entry (granted while its queue was
 //            not aborting) that reaches the FIFO head follows its queue's mark: ABORTED (sent
@@ -11,7 +14,8 @@
 //            of OUT_DEPTH, so every buffer read finds a FIFO entry. Job ids: DISPATCH_WINDOW
 //            ids, the next one held in a register until used; cw_job_free returns an id.
 // Latency  : grant in cycle t, buffer data in t+2, entry in the FIFO (and on job_o or dcpl_o)
-//            from t+3. One grant and one launch per cycle.
+//            from t+3; a bypass grant in t is on job_o or dcpl_o from t+1. One grant and one
+//            launch per cycle.
 // Handshake: job_o and dcpl_o valid/ready, valid and payload held until the transfer;
 //            jt_wr_* has no ready and pulses with the job_o transfer.
 module hce_qm_launch
@@ -36,6 +40,10 @@ module hce_qm_launch
     input  logic            [NUM_QUEUES-1:0]                 aborting_i,           // aborting
     input  logic            [NUM_QUEUES-1:0][           1:0] head_resp_i,          // head RRESP
     input  logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot_i,          // head slot
+    input  logic            [NUM_QUEUES-1:0]                 head_byp_i,           // bypass head
+    input  logic            [        QW-1:0]                 byp_queue_i,          // its queue
+    input  hce_desc_t                                        byp_desc_i,           // descriptor
+    output logic                                             byp_en_o,             // reads idle
     input  logic            [NUM_QUEUES-1:0][RING_IDX_W-1:0] grant_ptr_i,          // SQ index
     input  logic            [NUM_QUEUES-1:0]                 mark_conv_i,          // ABORTED
     input  logic            [NUM_QUEUES-1:0]                 mark_drop_i,          // drop
@@ -85,6 +93,8 @@ module hce_qm_launch
   logic          [                 QW-1:0]         arb_gnt_idx;
   logic                                            credit_ok;
   logic                                            grant_fire;
+  logic                                            byp_fire;  // grant of a bypass head
+  logic                                            rd_fire;  // grant with a buffer read
   logic          [           CREDIT_W-1:0]         credit_q;
   logic          [           CREDIT_W-1:0]         credit_d;
   // Read pipeline
@@ -93,7 +103,12 @@ module hce_qm_launch
   hce_qm_meta_t                                    meta_s1_q;
   logic                                            valid_s2_q;
   hce_qm_meta_t                                    meta_s2_q;
-  hce_qm_entry_t                                   entry_s2;
+  hce_qm_meta_t                                    meta_byp;
+  hce_desc_t                                       dec_desc;
+  hce_qm_meta_t                                    dec_meta;
+  logic                                            dec_uncorr;
+  hce_qm_entry_t                                   dec_entry;
+  logic                                            fifo_push;
   // Output FIFO
   logic                                            out_valid;
   logic                                            out_pop;
@@ -165,8 +180,24 @@ module hce_qm_launch
     meta_s0.buf_addr = 16'(head_slot_i[arb_gnt_idx]);
   end
 
-  assign buf_rd_en_o   = grant_fire;
+  // A bypass head is offered only while no buffer read is in flight, so its entry cannot meet
+  // a buffer read's entry at the FIFO input and the entries stay in grant order.
+  assign byp_en_o      = !valid_s1_q && !valid_s2_q;
+  assign byp_fire      = grant_fire && (|(arb_gnt & head_byp_i));
+  assign rd_fire       = grant_fire && !byp_fire;
+  assign buf_rd_en_o   = rd_fire;
   assign buf_rd_slot_o = head_slot_i[arb_gnt_idx];
+
+  // Side information of a bypass head: its queue comes from the fetch's R register, not from
+  // the grant, so the decode runs beside the arbitration.
+  always_comb begin
+    meta_byp          = '0;
+    meta_byp.queue    = QID_W'(byp_queue_i);
+    meta_byp.sq_idx   = 16'(grant_ptr_i[byp_queue_i]);
+    meta_byp.aborted  = aborting_i[byp_queue_i];
+    meta_byp.resp     = head_resp_i[byp_queue_i];
+    meta_byp.buf_addr = 16'(head_slot_i[byp_queue_i]);
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Side information beside the 2-cycle buffer read
@@ -177,14 +208,14 @@ module hce_qm_launch
       valid_s2_q <= 1'b0;
       credit_q   <= '0;
     end else begin
-      valid_s1_q <= grant_fire;
+      valid_s1_q <= rd_fire;
       valid_s2_q <= valid_s1_q;
       credit_q   <= credit_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_fire) begin
+    if (rd_fire) begin
       meta_s1_q <= meta_s0;
     end
     if (valid_s1_q) begin
@@ -192,15 +223,31 @@ module hce_qm_launch
     end
   end
 
+  // One decoder: the buffer read data while a read completes (valid_s2_q, a flop, so the
+  // select does not wait for the grant), else the bypass descriptor.
+  always_comb begin
+    if (valid_s2_q) begin
+      dec_desc   = buf_rd_desc_i;
+      dec_meta   = meta_s2_q;
+      dec_uncorr = buf_rd_uncorr_i;
+    end else begin
+      dec_desc   = byp_desc_i;
+      dec_meta   = meta_byp;
+      dec_uncorr = 1'b0;
+    end
+  end
+
   hce_qm_decode #(
       .NUM_CONTEXTS(NUM_CONTEXTS),
       .NUM_KEYS    (NUM_KEYS)
   ) u_decode (
-      .desc_i  (buf_rd_desc_i),
-      .meta_i  (meta_s2_q),
-      .uncorr_i(buf_rd_uncorr_i),
-      .entry_o (entry_s2)
+      .desc_i  (dec_desc),
+      .meta_i  (dec_meta),
+      .uncorr_i(dec_uncorr),
+      .entry_o (dec_entry)
   );
+
+  assign fifo_push = buf_rd_valid_i || byp_fire;
 
   // ---------------------------------------------------------------------------------------------
   // Launch FIFO and output ports
@@ -211,9 +258,9 @@ module hce_qm_launch
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (buf_rd_valid_i),
+      .in_valid_i (fifo_push),
       .in_ready_o (fifo_in_ready),
-      .in_data_i  (entry_s2),
+      .in_data_i  (dec_entry),
       .out_valid_o(out_valid),
       .out_ready_i(out_pop),
       .out_data_o (out_entry),

@@ -141,6 +141,8 @@ class QmTb:
         self.eng_enable = 1
         self.job_status = lambda q, idx: m.ST_OK
         self.check_fetch = True
+        self.err_first_beat = None  # if set, the first erroring beat of every bus error
+        self.garbage_or = {}  # beat -> bits set in the random data of an erroring beat
         # state
         self.err_entries = {}  # entry address -> {beat: resp} of the erroring beats
         self.bus_err_cpls = 0  # direct completions of descriptors whose read failed
@@ -177,6 +179,8 @@ class QmTb:
         self.on_cycle = None  # called at the start of every cycle (test actions)
         self.job_offer_log = []  # (cycle, queue) of job offers that had to wait for ready
         self.dcpl_offer_log = []  # (cycle, queue) of direct-completion offers that waited
+        self.byp_grants = 0  # launch grants served by the buffer bypass (peeked)
+        self.rd_grants = 0  # launch grants served by a buffer read (peeked)
 
     # ---------------------------------------------------------------------------------------------
     # Setup and software actions
@@ -246,6 +250,8 @@ class QmTb:
         """Erroring beats of a descriptor read: the first one (half the time the beat that holds
         the tag) has resp, each later one errs with either code at random."""
         first = self.tag_beat() if self.rng.random() < 0.5 else self.rng.randrange(self.beats)
+        if self.err_first_beat is not None:
+            first = self.err_first_beat
         errs = {first: resp}
         for b in range(first + 1, self.beats):
             if self.rng.random() < 0.5:
@@ -257,7 +263,7 @@ class QmTb:
         lsb = m.FIELDS["tag"][0] - 8 * self.beat_bytes * b
         mask = ((1 << 32) - 1) << lsb if 0 <= lsb < 8 * self.beat_bytes else 0
         while True:
-            data = self.rng.getrandbits(8 * self.beat_bytes)
+            data = self.rng.getrandbits(8 * self.beat_bytes) | self.garbage_or.get(b, 0)
             if data != 0 and (mask == 0 or data & mask):
                 return data
 
@@ -471,8 +477,11 @@ class QmTb:
             self.inj_clear_in -= 1
             if self.inj_clear_in == 0:
                 self.inj = 0
+        launch = d.u_qm.u_launch
+        self.byp_grants += int(launch.byp_fire.value)
+        self.rd_grants += int(launch.rd_fire.value)
         if self.check_prefetch:
-            grants = int(d.u_qm.u_launch.grant_o.value)
+            grants = int(launch.grant_o.value)
             for q in range(self.nq):
                 if (grants >> q) & 1:
                     self.prefetch_open[q] -= 1
@@ -612,6 +621,8 @@ class QmTb:
         self.records.append((q, c["status"], None))
 
     def check_all_done(self):
+        self.dut._log.info("launch grants: %d through the buffer bypass, %d through a buffer read",
+                           self.byp_grants, self.rd_grants)
         for qq in self.queues:
             assert qq.next_out == len(qq.subs), \
                 f"queue {qq.q}: {len(qq.subs) - qq.next_out} descriptors never left"

@@ -2,7 +2,9 @@
 CONTINUE policy, from one random beat on (often the beat that holds the tag), each erroring beat
 carrying random non-zero data. Each such descriptor completes DESC_BUS with the first error
 response as detail, tag 0 and its exact SQ index; its neighbours in the same burst are
-unaffected and the queues run to the end."""
+unaffected and the queues run to the end. Then FENCE of a failed beat: a descriptor whose beat 0
+fails with the FENCE bit set in its undefined data completes DESC_BUS without waiting for the
+record of an earlier job of its queue (its flags are unknown, so it is not fenced)."""
 
 import cocotb
 
@@ -35,3 +37,26 @@ async def test_qm_bus_err(dut):
     dut._log.info("%d DESC_BUS completions, %d with an error on the tag's beat", n_err,
                   tb.bus_err_tag_beat)
     assert not any(tb.halted(q) for q in range(tb.nq)), "a CONTINUE queue halted"
+
+    # FENCE from an erroring beat 0 is not taken: the DESC_BUS completion leaves while the earlier
+    # job of the queue is still running.
+    q = tb.nq - 1
+    qq = tb.queues[q]
+    tb.job_latency = (400, 401)
+    tb.err_first_beat = 0
+    tb.garbage_or = {0: 1 << (m.FIELDS["flags"][0] + 3)}
+    early = []
+
+    def on_output(oq, sq_idx, status):
+        if oq == q and status == m.ST_DESC_BUS:
+            early.append(qq.done < qq.next_out - 1)
+
+    tb.on_output = on_output
+    for _ in range(4):
+        launched = len(qq.outputs)
+        tb.submit(q, valid_descs(tb, 1, q << 16))
+        await tb.run_until(lambda: len(qq.outputs) > launched, 2000, "job launch")
+        tb.submit(q, valid_descs(tb, 1, q << 16), bus_err={0: tb.rng.choice([2, 3])})
+        await tb.run_until(tb.all_done, 5000, "fenced-looking DESC_BUS")
+    tb.check_all_done()
+    assert early == [True] * 4, f"DESC_BUS with FENCE in failed data waited for a record: {early}"

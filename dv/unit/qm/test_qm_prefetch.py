@@ -1,9 +1,10 @@
 """hce_qm prefetch: (1) one doorbell of four descriptors gives one burst of four (two at 64-bit
-AXI, 16-beat limit), AR valid 1 cycle after the new tail and the first job 5 cycles after
-the last beat of its descriptor; (2) a run across the ring end gives one burst per contiguous
-part; (3) a run across a 4 KiB page gives one burst per page; (4) random traffic on all queues:
-at most four descriptors per queue in flight or buffered (AR descriptors minus launch grants),
-every AR asks for the next SQ entries up to the tail, never past the ring end or a page."""
+AXI, 16-beat limit), AR valid 1 cycle after the new tail and the first job 2 cycles after
+the last beat of its descriptor (the buffer bypass); (2) a run across the ring end gives one
+burst per contiguous part; (3) a run across a 4 KiB page gives one burst per page; (4) random
+traffic on all queues: at most four descriptors per queue in flight or buffered (AR descriptors
+minus launch grants), every AR asks for the next SQ entries up to the tail, never past the ring
+end or a page, and both launch paths (buffer bypass and buffer read) are used."""
 
 import cocotb
 
@@ -43,7 +44,7 @@ async def test_qm_prefetch(dut):
     t_last = tb.r_beat_log[-4 * tb.beats + tb.beats - 1]
     t_job = tb.queues[0].outputs[0][0]
     dut._log.info("last descriptor R beat to job_o valid: %d cycles", t_job - t_last)
-    assert t_job - t_last == 5, f"last beat to job {t_job - t_last} cycles"
+    assert t_job - t_last == 2, f"last beat to job {t_job - t_last} cycles"
     tb.p_job_ready = 0.7
     # ring of 8: entries 6, 7, 0, 1
     tb.queues[0].fetch_idx = 0
@@ -73,3 +74,4 @@ async def test_qm_prefetch(dut):
     tb.check_all_done()
     dut._log.info("max in flight or buffered per queue: %s", tb.prefetch_max)
     assert max(tb.prefetch_max) == 4, "prefetch never reached four descriptors"
+    assert tb.byp_grants > 0 and tb.rd_grants > 0, "one of the two launch paths never used"
