@@ -2,14 +2,18 @@ Integration
 ===========
 
 This page is for the SoC integrator: how to compile the block, which clocks and resets it
-needs, its parameters, its ports and interrupts, and the values of the ports whose unit is not
-built in this release.
+needs, its parameters, its ports and interrupts, and the fixed values of the ports and paths
+that have no unit behind them.
 
 File lists
 ----------
 
 ``rtl/hce.f`` lists the whole design in compile order (package, technology wrappers, common
 cells, then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top).
+The top level is structural: ``hce_top`` holds ``hce_reset``, ``hce_bus_top`` (the aclk
+domain: CSR block with the RAS unit, queue manager, engine command mux, read DMA, write DMA,
+completion writer, AXI port mux), ``hce_cdc`` (every crossing) and ``hce_eng_top`` (the eclk
+domain: dispatcher, core clusters, arbiters, engine registers, RAS event collector).
 ``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter
 overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so
 ``datacenter_rot.f`` restates them. Examples::
@@ -21,7 +25,10 @@ overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT val
             select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr; stat"
 
 The protocol checkers bind into the design from ``dv/assert`` (``hce_top_bind.sv`` for the
-top level, ``hce_common_bind.sv`` for the common cells); they are for simulation only.
+top level: ``hce_top``, ``hce_bus_top``, ``hce_cdc``, ``hce_eng_top`` and ``hce_dispatcher``;
+``hce_common_bind.sv`` for the common cells; one bind file per unit for the others); they are
+for simulation only. Every bind names a module, not an instance path, so they hold for any
+instance of the block.
 
 Clocks
 ------
@@ -209,8 +216,11 @@ an interrupt. ``irq_err_o`` is high while the error bit is set and enabled; it i
 an error-log record is written. Both are levels in the aclk domain; software clears the raw
 bits with a write of ones to ``INTR_RAW``.
 
-Units not built in this release
--------------------------------
+Ports and paths without a unit
+------------------------------
+
+The block has no key store, no context store and no node-stack spill. These ports and paths
+have fixed behaviour:
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +242,8 @@ Units not built in this release
    * - spill reads and writes (AXI ID class 2)
      - never issued
      - no node-stack spill; the AXI port mux's spill clients are idle
-   * - state-bank parity injection
+   * - state-bank parity injection, injection into engine-domain RAMs
      - no effect
      - no injection path crosses to the engine domain; injection works for the read
-       reorder buffer and the descriptor buffer
+       reorder buffer and the descriptor buffer; an injection armed for another RAM id stays
+       armed

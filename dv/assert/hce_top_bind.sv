@@ -1,14 +1,14 @@
 // hce_top_bind: protocol checkers bound into the Abacus-HCE top level.
 // Function : the AXI4 manager checker on m_axi_* (with RREADY required whenever RVALID: every
-//            read client of the build accepts every beat) and the AXI4-Lite checker on
-//            s_axil_* (both in the aclk domain, on the synchronized aclk reset), the
-//            valid/ready checker on the key sideband port, and the valid/ready checker on both
-//            sides of every scalar clock-domain crossing at the ports of hce_cdc (engine
-//            commands, read commands, output words, CSR requests and responses, RAS events), on
-//            the queue manager's job and engine-abort channels into the engine command mux, and
-//            on the dispatcher's status-word channel. The per-stream read-data FIFOs are
-//            checked on both sides by the module-wide binds into hce_async_fifo
-//            (hce_common_bind), as is every FIFO of hce_cdc a second time.
+//            read client accepts every beat) and the AXI4-Lite checker on s_axil_* (both in the
+//            aclk domain, on the synchronized aclk reset), the valid/ready checker on the key
+//            sideband port, on the queue manager's job and engine-abort channels into the
+//            engine command mux (in hce_bus_top), on both sides of every scalar clock-domain
+//            crossing at the ports of hce_cdc (engine commands, read commands, output words, CSR
+//            requests and responses, RAS events) and on the dispatcher's status-word channel,
+//            and the engine front-end checker hce_disp_chk (in hce_eng_top). The per-stream
+//            read-data FIFOs are checked on both sides by the module-wide binds into
+//            hce_async_fifo (hce_common_bind), as is every FIFO of hce_cdc a second time.
 // Latency  : none (assertions only).
 // Handshake: observes only. Compile with the design and assert.f.
 
@@ -103,23 +103,23 @@ bind hce_top hce_hs_chk #(
     .data_i ({key_slot_i, key_data_i, key_len_i, key_policy_i, key_zeroize_i})
 );
 
-// Queue manager channels into the engine command mux.
+// Queue manager channels into the engine command mux (nets of the bus domain).
 
-bind hce_top hce_hs_chk #(
+bind hce_bus_top hce_hs_chk #(
     .WIDTH($bits(hce_pkg::hce_job_t))
 ) u_qm_job_hs_chk (
-    .clk_i  (aclk),
-    .rst_ni (arst_n),
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .valid_i(qm_cmd_job_valid),
     .ready_i(cmd_qm_job_ready),
     .data_i (qm_cmd_job)
 );
 
-bind hce_top hce_hs_chk #(
+bind hce_bus_top hce_hs_chk #(
     .WIDTH(NUM_QUEUES)
 ) u_qm_abort_hs_chk (
-    .clk_i  (aclk),
-    .rst_ni (arst_n),
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .valid_i(qm_cmd_abort_valid),
     .ready_i(cmd_qm_abort_ready),
     .data_i (qm_cmd_abort_mask)
@@ -257,4 +257,28 @@ bind hce_dispatcher hce_hs_chk #(
     .valid_i(sts_valid_o),
     .ready_i(sts_ready_i),
     .data_i (sts_o)
+);
+
+// Engine front end: job ids, window bookkeeping, core job offer, lane aborts, RAS event loss.
+
+bind hce_eng_top hce_disp_chk #(
+    .NUM_CORES      (NUM_CORES),
+    .DISPATCH_WINDOW(DISPATCH_WINDOW)
+) u_disp_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cmd_valid_i    (cmd_valid_i),
+    .cmd_is_job_i   (cmd_i.kind == hce_disp_pkg::ENG_CMD_JOB),
+    .cmd_job_id_i   (cmd_i.job.job_id),
+    .done_valid_i   (arb_disp_done_valid),
+    .done_job_id_i  (arb_disp_done_job_id),
+    .win_valid_i    (disp_regs_win_valid),
+    .win_endable_i  (u_dispatcher.ent_endable),
+    .win_count_i    (disp_regs_win_count),
+    .job_valid_i    (disp_cl_job_valid),
+    .job_ready_i    (cl_disp_job_ready),
+    .job_i          (disp_cl_job),
+    .lane_assigned_i(disp_regs_lane_assigned),
+    .abort_i        (disp_cl_abort),
+    .ras_drop_i     (ras_regs_drop)
 );

@@ -1,7 +1,7 @@
 // hce_disp_pkg: types and register offsets of the engine front end (dispatcher side).
 // Function : the engine command that crosses the job FIFO (a job, or an engine abort ordered
 //            behind every job sent before it), the dispatcher's job-table entry state and the
-//            byte offsets of the engine-domain registers answered by hce_eng_regs.
+//            byte offsets and fields of the engine-domain registers answered by hce_eng_regs.
 // Latency  : none (definitions only).
 // Handshake: the engine command travels valid/ready like every other payload.
 package hce_disp_pkg;
@@ -33,8 +33,7 @@ package hce_disp_pkg;
   } hce_ent_state_e;
 
   // Engine-domain registers: byte offsets from hce_pkg::ENG_REG_BASE.
-  localparam int unsigned EREG_DISP_STATUS = 'h00;  // RO [0] idle [1] issue pending
-                                                    //    [12:8] window entries in use
+  localparam int unsigned EREG_DISP_STATUS = 'h00;  // RO hce_disp_status_t
   localparam int unsigned EREG_LANE_BUSY = 'h04;  // RO bit 2c+l: lane l of core c busy
   localparam int unsigned EREG_LANE_SHA256 = 'h08;  // RO bit 2c+l: lane runs SHA-224/256
   localparam int unsigned EREG_LANE_ASSIGNED = 'h0C;  // RO bit 2c+l: dispatcher job on lane
@@ -43,5 +42,16 @@ package hce_disp_pkg;
   localparam int unsigned EREG_JOBS_IN = 'h18;  // RO jobs taken into the window; a write clears
   localparam int unsigned EREG_JOBS_DONE = 'h1C;  // RO STATUS words sent; a write clears
   localparam int unsigned EREG_JOBS_ABORTED = 'h20;  // RO jobs aborted before running; write clears
+  localparam int unsigned EREG_RAS_DROPPED = 'h24;  // RO parity events lost; write clears
+
+  // DISP_STATUS register fields.
+  typedef struct packed {
+    logic [18:0] rsvd_hi;        // [31:13] reads 0
+    logic [4:0]  win_count;      // [12:8] window entries in use
+    logic [4:0]  rsvd_lo;        // [7:3] reads 0
+    logic        bad_job_id;     // [2] a job id at or above DISPATCH_WINDOW was discarded
+    logic        issue_pending;  // [1] a job waits in the issue register
+    logic        idle;           // [0] the window is empty
+  } hce_disp_status_t;
 
 endpackage

@@ -7,7 +7,8 @@
 //            The oldest such entry goes to the lowest-numbered free core, lane 0. An abort
 //            command ends the waiting jobs of the masked queues with an ST_ABORTED status word
 //            sent by the dispatcher and pulses the cluster's abort_i for the running ones. An
-//            entry is freed when its job's STATUS word leaves the output arbiter.
+//            entry is freed when its job's STATUS word leaves the output arbiter. A job whose id
+//            is not below DISPATCH_WINDOW is taken and discarded and sets bad_job_id_o.
 // Latency  : a job that can start at once (nothing in the window eligible, a core free) is
 //            offered to the core in the cycle after it leaves the job FIFO (bypass into the
 //            issue register); otherwise after its window write and selection, from two cycles.
@@ -53,7 +54,8 @@ module hce_dispatcher
     output logic          [DISPATCH_WINDOW-1:0]            win_running_o,
     output logic          [      NUM_CORES-1:0][LANES-1:0] lane_assigned_o,
     output logic                                           job_taken_o,
-    output logic                                           job_aborted_o
+    output logic                                           job_aborted_o,
+    output logic                                           bad_job_id_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -102,6 +104,7 @@ module hce_dispatcher
   logic [DISPATCH_WINDOW-1:0] ent_waiting;
   logic [DISPATCH_WINDOW-1:0] ent_running;
   logic [DISPATCH_WINDOW-1:0] ent_need_sts;
+  logic [DISPATCH_WINDOW-1:0] ent_endable;  // its STATUS word may pass: RUN or STATUS
 
   always_comb begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
@@ -109,6 +112,7 @@ module hce_dispatcher
       ent_waiting[i]  = (ent_state_q[i] == ENT_WAIT);
       ent_running[i]  = (ent_state_q[i] == ENT_RUN);
       ent_need_sts[i] = (ent_state_q[i] == ENT_ABORT);
+      ent_endable[i]  = ent_running[i] || (ent_state_q[i] == ENT_STATUS);
     end
   end
 
@@ -120,15 +124,19 @@ module hce_dispatcher
   logic [WinIdxW-1:0] alloc_idx;
   logic               alloc;
   logic               abort_cmd;
+  logic               bad_id_drop;
   logic               alloc_ctx_user;
 
   assign cmd_is_job = (cmd_i.kind == ENG_CMD_JOB);
   assign cmd_id_in_range = (32'(cmd_i.job.job_id) < DISPATCH_WINDOW);
   assign alloc_idx = cmd_i.job.job_id[WinIdxW-1:0];
   // An entry still in use (its STATUS word not yet sent) stalls the job FIFO: the queue manager
-  // reuses a job id only after the completion record of its previous job is written.
-  assign cmd_ready_o = !cmd_is_job || (cmd_id_in_range && !ent_valid[alloc_idx]);
-  assign alloc = cmd_valid_i && cmd_ready_o && cmd_is_job;
+  // reuses a job id only after the completion record of its previous job is written. A job id
+  // at or above DISPATCH_WINDOW has no entry: the job is taken and discarded (bad_job_id_o),
+  // so it cannot block the FIFO head.
+  assign cmd_ready_o = !cmd_is_job || !cmd_id_in_range || !ent_valid[alloc_idx];
+  assign alloc = cmd_valid_i && cmd_is_job && cmd_id_in_range && !ent_valid[alloc_idx];
+  assign bad_id_drop = cmd_valid_i && cmd_is_job && !cmd_id_in_range;
   assign abort_cmd = cmd_valid_i && !cmd_is_job;
   // A job uses its context slot unless it is a one-shot job (first and last part, no squeeze);
   // CHAIN and TREE read their cached midstate from the slot.
@@ -474,14 +482,25 @@ module hce_dispatcher
   // ---------------------------------------------------------------------------------------------
   logic [WinCntW-1:0] win_count_q;
   logic               ent_freed;
+  logic               bad_job_id_q;
 
-  assign ent_freed = |(done_hit & ent_valid);
+  // Only a RUN or STATUS entry is freed by a STATUS word (the entry-state update above); a
+  // STATUS word for any other entry changes neither the entry nor the count.
+  assign ent_freed = |(done_hit & ent_endable);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_count_q <= '0;
     end else if (alloc != ent_freed) begin
       win_count_q <= alloc ? (win_count_q + 1'b1) : (win_count_q - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_job_id_q <= 1'b0;
+    end else if (bad_id_drop) begin
+      bad_job_id_q <= 1'b1;
     end
   end
 
@@ -493,5 +512,6 @@ module hce_dispatcher
   assign lane_assigned_o = lane_assigned_q;
   assign job_taken_o     = alloc;
   assign job_aborted_o   = sts_accept;
+  assign bad_job_id_o    = bad_job_id_q;
 
 endmodule

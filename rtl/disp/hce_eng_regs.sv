@@ -1,12 +1,13 @@
 // hce_eng_regs: engine-domain registers behind the CSR crossing (eclk).
 // Function : answers the CSR requests that the CSR block forwards to the engine domain. The
 //            registers at hce_pkg::ENG_REG_BASE + EREG_* show the dispatcher state (idle, issue
-//            pending, window entries in use, which job ids are held and running), the lane
-//            state of every core (busy, SHA-224/256 mode, assigned by the dispatcher) and three
-//            event counters (jobs taken, STATUS words sent, jobs aborted before they ran).
-//            Writes to a counter clear it; writes to the other registers are ignored. Any
-//            other address (including the key and context registers of this build) and any
-//            access that is not 32-bit aligned answers SLVERR.
+//            pending, discarded job id, window entries in use, which job ids are held and
+//            running), the lane state of every core (busy, SHA-224/256 mode, assigned by the
+//            dispatcher) and four event counters (jobs taken, STATUS words sent, jobs aborted
+//            before they ran, state-bank parity events lost). Writes to a counter clear it;
+//            writes to the other registers are ignored. Any other address (the key and context
+//            registers among them: no key store or context store answers them) and any access
+//            that is not 32-bit aligned answers SLVERR.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
 // Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response.
 module hce_eng_regs
@@ -15,6 +16,7 @@ module hce_eng_regs
 #(
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_RAS_SRC     = 4,
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1)
 ) (
     input  logic                                          clk_i,
@@ -35,11 +37,14 @@ module hce_eng_regs
     input  logic         [      NUM_CORES-1:0][LANES-1:0] disp_lane_assigned_i,
     input  logic                                          disp_job_taken_i,
     input  logic                                          disp_job_aborted_i,
+    input  logic                                          disp_bad_job_id_i,
     // A STATUS word has passed the output arbiter
     input  logic                                          arb_done_valid_i,
     // Cluster lane state
     input  logic         [      NUM_CORES-1:0][LANES-1:0] cl_lane_busy_i,
-    input  logic         [      NUM_CORES-1:0][LANES-1:0] cl_lane_sha256_i
+    input  logic         [      NUM_CORES-1:0][LANES-1:0] cl_lane_sha256_i,
+    // RAS events lost by the RAS event collector, one bit per source
+    input  logic         [    NUM_RAS_SRC-1:0]            ras_drop_i
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -47,6 +52,9 @@ module hce_eng_regs
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_eng_regs: DISPATCH_WINDOW must be 4..16");
+  end
+  if (NUM_RAS_SRC < 1 || NUM_RAS_SRC > 7) begin : gen_err_ras_src
+    $error("hce_eng_regs: NUM_RAS_SRC must be 1..7");
   end
 
   // The engine registers sit in one 64-byte block at ENG_REG_BASE.
@@ -63,7 +71,8 @@ module hce_eng_regs
     SEL_WIN_RUNNING,
     SEL_JOBS_IN,
     SEL_JOBS_DONE,
-    SEL_JOBS_ABORTED
+    SEL_JOBS_ABORTED,
+    SEL_RAS_DROPPED
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -89,6 +98,7 @@ module hce_eng_regs
         EREG_JOBS_IN:       sel = SEL_JOBS_IN;
         EREG_JOBS_DONE:     sel = SEL_JOBS_DONE;
         EREG_JOBS_ABORTED:  sel = SEL_JOBS_ABORTED;
+        EREG_RAS_DROPPED:   sel = SEL_RAS_DROPPED;
         default:            sel = SEL_NONE;
       endcase
     end
@@ -110,10 +120,14 @@ module hce_eng_regs
   logic        clr_jobs_in;
   logic        clr_jobs_done;
   logic        clr_jobs_aborted;
+  logic [31:0] ras_dropped_q;
+  logic [ 2:0] ras_drop_cnt;  // events lost in this cycle
+  logic        clr_ras_dropped;
 
   assign clr_jobs_in      = wr_xfer && (sel == SEL_JOBS_IN);
   assign clr_jobs_done    = wr_xfer && (sel == SEL_JOBS_DONE);
   assign clr_jobs_aborted = wr_xfer && (sel == SEL_JOBS_ABORTED);
+  assign clr_ras_dropped  = wr_xfer && (sel == SEL_RAS_DROPPED);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,17 +159,35 @@ module hce_eng_regs
     end
   end
 
+  always_comb begin
+    ras_drop_cnt = '0;
+    for (int unsigned k = 0; k < NUM_RAS_SRC; k++) begin
+      ras_drop_cnt = ras_drop_cnt + 3'(ras_drop_i[k]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_dropped_q <= '0;
+    end else if (clr_ras_dropped) begin
+      ras_dropped_q <= 32'(ras_drop_cnt);
+    end else if (ras_drop_cnt != '0) begin
+      ras_dropped_q <= ras_dropped_q + 32'(ras_drop_cnt);
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
-  logic [31:0] rdata;
-  logic [31:0] disp_status;
+  logic             [31:0] rdata;
+  hce_disp_status_t        disp_status;
 
   always_comb begin
-    disp_status       = '0;
-    disp_status[0]    = disp_idle_i;
-    disp_status[1]    = disp_issue_pending_i;
-    disp_status[12:8] = 5'(disp_win_count_i);
+    disp_status               = '0;
+    disp_status.idle          = disp_idle_i;
+    disp_status.issue_pending = disp_issue_pending_i;
+    disp_status.bad_job_id    = disp_bad_job_id_i;
+    disp_status.win_count     = 5'(disp_win_count_i);
   end
 
   always_comb begin
@@ -169,6 +201,7 @@ module hce_eng_regs
       SEL_JOBS_IN:       rdata = jobs_in_q;
       SEL_JOBS_DONE:     rdata = jobs_done_q;
       SEL_JOBS_ABORTED:  rdata = jobs_aborted_q;
+      SEL_RAS_DROPPED:   rdata = ras_dropped_q;
       default:           rdata = '0;
     endcase
   end

@@ -2,11 +2,12 @@
 // Function : grants whole bursts among the clusters' output words and the dispatcher's
 //            ST_ABORTED words. A requester keeps the grant until a DATA word with burst_end or
 //            a STATUS word transfers, so the words of two jobs never interleave inside a burst;
-//            the grant rotates round robin between bursts (requester NUM_CORES is the
-//            dispatcher). A stalled offer also keeps the grant, so the word offered to the
-//            output FIFO stays stable until it is taken; the FIFO's storage registers the
-//            granted word and its ready is a flop. Each STATUS word that passes is reported
-//            with its job id, which frees the job's entry in the dispatcher.
+//            the grant rotates round robin between bursts, past the requester whose burst
+//            started (requester NUM_CORES is the dispatcher). A stalled offer also keeps the
+//            grant, so the word offered to the output FIFO stays stable until it is taken; the
+//            FIFO's storage registers the granted word and its ready is a flop. Each STATUS
+//            word that passes is reported with its job id, which frees the job's entry in the
+//            dispatcher.
 // Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
 //            the STATUS word is taken.
 // Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
@@ -44,12 +45,11 @@ module hce_out_arb
 
   logic          [ NumReq-1:0] req;
   hce_out_word_t [ NumReq-1:0] req_word;
+  logic          [ NumReq-1:0] rr_req;
   logic          [ NumReq-1:0] arb_gnt;
   logic          [ReqIdxW-1:0] arb_idx;
-  logic                        lock_q;  // the grant is frozen on lock_idx_q
-  logic          [ReqIdxW-1:0] lock_idx_q;
+  logic          [ NumReq-1:0] lock_gnt_q;  // the grant is frozen on this requester, else zero
   logic                        in_burst_q;  // words of a burst have passed, its end has not
-  logic          [ReqIdxW-1:0] gnt_idx;
   logic                        mux_valid;
   hce_out_word_t               mux_word;
   logic                        fifo_ready;
@@ -59,44 +59,43 @@ module hce_out_arb
   assign req      = {sts_valid_i, cl_valid_i};
   assign req_word = {sts_i, cl_word_i};
 
-  // The rotating priority moves when a burst starts (its first word is taken).
+  // While the grant is frozen only the locked requester reaches the arbiter, so the arbiter's
+  // grant is the locked one; the rotating priority moves past the requester whose burst starts
+  // (its first word is taken).
+  assign rr_req   = (|lock_gnt_q) ? (req & lock_gnt_q) : req;
+
   hce_rr_arb #(
       .N(NumReq)
   ) u_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (req),
+      .req_i    (rr_req),
       .accept_i (xfer && !in_burst_q),
       .gnt_o    (arb_gnt),
       .gnt_idx_o(arb_idx)
   );
 
-  assign gnt_idx    = lock_q ? lock_idx_q : arb_idx;
-  assign mux_valid  = lock_q ? req[lock_idx_q] : (|arb_gnt);
-  assign mux_word   = req_word[gnt_idx];
-  assign xfer       = mux_valid && fifo_ready;
-  assign burst_done = (mux_word.kind == OUT_STATUS) || mux_word.burst_end;
+  assign mux_valid   = |arb_gnt;
+  assign mux_word    = req_word[arb_idx];
+  assign xfer        = mux_valid && fifo_ready;
+  assign burst_done  = (mux_word.kind == OUT_STATUS) || mux_word.burst_end;
 
-  always_comb begin
-    for (int unsigned k = 0; k < NUM_CORES; k++) begin
-      cl_ready_o[k] = fifo_ready && mux_valid && (gnt_idx == ReqIdxW'(k));
-    end
-    sts_ready_o = fifo_ready && mux_valid && (gnt_idx == ReqIdxW'(NUM_CORES));
-  end
+  assign cl_ready_o  = arb_gnt[NUM_CORES-1:0] & {NUM_CORES{fifo_ready}};
+  assign sts_ready_o = arb_gnt[NUM_CORES] && fifo_ready;
 
-  // The grant is frozen inside a burst and while an offered word waits for the output FIFO.
+  // The grant is frozen inside a burst and while an offered word waits for the output FIFO. A
+  // stalled requester that drops its valid outside a burst releases the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q     <= 1'b0;
-      lock_idx_q <= '0;
+      lock_gnt_q <= '0;
       in_burst_q <= 1'b0;
     end else if (xfer) begin
-      lock_q     <= !burst_done;
-      lock_idx_q <= gnt_idx;
+      lock_gnt_q <= burst_done ? '0 : arb_gnt;
       in_burst_q <= !burst_done;
     end else if (mux_valid) begin
-      lock_q     <= 1'b1;
-      lock_idx_q <= gnt_idx;
+      lock_gnt_q <= arb_gnt;
+    end else if (!in_burst_q) begin
+      lock_gnt_q <= '0;
     end
   end
 

@@ -2,8 +2,10 @@
 // Function : round robin among the clusters' read commands, one command per grant, into the
 //            read-command FIFO, whose storage registers the granted command. Each command
 //            carries its own stream id {core, lane}, so the order between clusters does not
-//            matter; the order within one cluster is kept. A stalled offer keeps its grant,
-//            so the command offered to the FIFO stays stable until it is taken.
+//            matter; the order within one cluster is kept. A stalled offer keeps its grant
+//            (only the held cluster may request), so the command offered to the FIFO stays
+//            stable until it is taken, and the rotating priority moves past the cluster whose
+//            command was taken.
 // Latency  : combinational into the read-command FIFO; one command per cycle.
 // Handshake: cl_* and out_* are valid/ready.
 module hce_rdcmd_arb
@@ -37,47 +39,38 @@ module hce_rdcmd_arb
     assign cl_ready_o[0] = fifo_ready;
   end else begin : gen_rr
     localparam int unsigned IdxW = $clog2(NUM_CORES);
+    logic [NUM_CORES-1:0] rr_req;
     logic [NUM_CORES-1:0] arb_gnt;
     logic [     IdxW-1:0] arb_idx;
-    logic [NUM_CORES-1:0] gnt;
-    logic [     IdxW-1:0] gnt_idx;
-    logic                 hold_q;
-    logic [     IdxW-1:0] hold_idx_q;
+    logic [NUM_CORES-1:0] hold_gnt_q;  // grant of a stalled offer, else zero
+
+    // While an offer is stalled only its cluster requests: the arbiter's own grant is the held
+    // one, nothing is pushed if that cluster drops its valid, and the priority moves past the
+    // cluster whose command is taken.
+    assign rr_req = (|hold_gnt_q) ? (cl_valid_i & hold_gnt_q) : cl_valid_i;
 
     hce_rr_arb #(
         .N(NUM_CORES)
     ) u_rr (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (cl_valid_i),
+        .req_i    (rr_req),
         .accept_i (mux_valid && fifo_ready),
         .gnt_o    (arb_gnt),
         .gnt_idx_o(arb_idx)
     );
 
-    always_comb begin
-      gnt     = arb_gnt;
-      gnt_idx = arb_idx;
-      if (hold_q) begin
-        gnt             = '0;
-        gnt[hold_idx_q] = 1'b1;
-        gnt_idx         = hold_idx_q;
-      end
-    end
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hold_q     <= 1'b0;
-        hold_idx_q <= '0;
+        hold_gnt_q <= '0;
       end else begin
-        hold_q     <= mux_valid && !fifo_ready;
-        hold_idx_q <= gnt_idx;
+        hold_gnt_q <= (mux_valid && !fifo_ready) ? arb_gnt : '0;
       end
     end
 
-    assign mux_valid  = |gnt;
-    assign mux_cmd    = cl_cmd_i[gnt_idx];
-    assign cl_ready_o = gnt & {NUM_CORES{fifo_ready}};
+    assign mux_valid  = |arb_gnt;
+    assign mux_cmd    = cl_cmd_i[arb_idx];
+    assign cl_ready_o = arb_gnt & {NUM_CORES{fifo_ready}};
   end
 
   assign fifo_ready  = out_ready_i;

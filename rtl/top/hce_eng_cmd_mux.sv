@@ -4,7 +4,8 @@
 //            dispatcher after every job launched before it and finds each of them in the
 //            window or on a core. An abort request has priority over a job offered in the
 //            same cycle (the job waits; aborts are rare). A word offered to a full FIFO stays
-//            chosen until it is taken, so the FIFO input is stable while stalled.
+//            chosen until it is taken, so the FIFO input is stable while stalled; it is offered
+//            only while its source keeps its valid high.
 // Latency  : combinational (the job FIFO registers the word).
 // Handshake: job_*, abort_* and cmd_* are valid/ready.
 module hce_eng_cmd_mux
@@ -37,8 +38,10 @@ module hce_eng_cmd_mux
   logic stall_abort_q;  // that word was an abort
   logic pick_abort;
 
+  // A stalled word keeps its source; the word is offered only while that source still offers
+  // it, so a source that dropped its valid is never pushed with a stale payload.
   assign pick_abort    = stall_q ? stall_abort_q : abort_valid_i;
-  assign cmd_valid_o   = abort_valid_i || job_valid_i;
+  assign cmd_valid_o   = pick_abort ? abort_valid_i : job_valid_i;
   assign abort_ready_o = cmd_ready_i && pick_abort;
   assign job_ready_o   = cmd_ready_i && !pick_abort;
 

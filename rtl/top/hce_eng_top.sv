@@ -72,6 +72,7 @@ module hce_eng_top
   logic          [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
   logic                                           disp_regs_job_taken;
   logic                                           disp_regs_job_aborted;
+  logic                                           disp_regs_bad_job_id;
 
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
@@ -100,7 +101,8 @@ module hce_eng_top
       .win_running_o  (disp_regs_win_running),
       .lane_assigned_o(disp_regs_lane_assigned),
       .job_taken_o    (disp_regs_job_taken),
-      .job_aborted_o  (disp_regs_job_aborted)
+      .job_aborted_o  (disp_regs_job_aborted),
+      .bad_job_id_o   (disp_regs_bad_job_id)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -179,9 +181,12 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
+  logic [NUM_CORES-1:0] ras_regs_drop;
+
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_RAS_SRC    (NUM_CORES)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -199,9 +204,11 @@ module hce_eng_top
       .disp_lane_assigned_i(disp_regs_lane_assigned),
       .disp_job_taken_i    (disp_regs_job_taken),
       .disp_job_aborted_i  (disp_regs_job_aborted),
+      .disp_bad_job_id_i   (disp_regs_bad_job_id),
       .arb_done_valid_i    (arb_disp_done_valid),
       .cl_lane_busy_i      (cl_disp_lane_busy),
-      .cl_lane_sha256_i    (cl_regs_lane_sha256)
+      .cl_lane_sha256_i    (cl_regs_lane_sha256),
+      .ras_drop_i          (ras_regs_drop)
   );
 
   hce_ras_evt_arb #(
@@ -212,7 +219,8 @@ module hce_eng_top
       .par_evt_i  (cl_ras_par_evt),
       .out_valid_o(ras_valid_o),
       .out_ready_i(ras_ready_i),
-      .out_o      (ras_o)
+      .out_o      (ras_o),
+      .drop_o     (ras_regs_drop)
   );
 
 endmodule

@@ -1,18 +1,17 @@
 // hce_top: Abacus-HCE, hash and MAC offload engine, top level.
-// Function : aclk domain: AXI4-Lite CSR block with the RAS unit, queue manager, read DMA,
-//            write DMA, completion writer and AXI port mux; eclk domain (hce_eng_top):
-//            dispatcher, core clusters, arbiters and engine registers; between them every
-//            clock-domain crossing in hce_cdc; hce_reset holds both domains in reset while
-//            either reset input is low. Defaults are the Datacenter-RoT configuration.
+// Function : aclk domain (hce_bus_top): AXI4-Lite CSR block with the RAS unit, queue manager,
+//            read DMA, write DMA, completion writer and AXI port mux; eclk domain
+//            (hce_eng_top): dispatcher, core clusters, arbiters and engine registers; between
+//            them every clock-domain crossing in hce_cdc; hce_reset holds both domains in reset
+//            while either reset input is low. Defaults are the Datacenter-RoT configuration.
+//            There is no key store or context store: key_ready_o is held 0, a CSR key load is
+//            taken and discarded, and no node-stack spill is issued on the AXI port.
 // Latency  : see the units; doorbell to completion record is set by memory latency and job.
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
 //            are levels from the CSR block.
-// Not built in this release: the key store and the context store. key_ready_o is held low,
-// a CSR key load is taken and discarded, and the spill clients of the AXI port mux are idle.
 module hce_top
   import hce_pkg::*;
   import hce_disp_pkg::*;
-  import hce_dma_pkg::*;
 #(
     parameter  int unsigned NUM_CORES          = 4,
     parameter  int unsigned NUM_QUEUES         = 8,
@@ -164,48 +163,34 @@ module hce_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // CSR block (with the RAS unit)
+  // Bus domain
   // ---------------------------------------------------------------------------------------------
-  hce_qcfg_t                       csr_qcfg               [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
-  logic          [ NUM_QUEUES-1:0] csr_qm_cq_head_wr;
-  logic          [ NUM_QUEUES-1:0] csr_qm_restart;
-  logic          [ NUM_QUEUES-1:0] csr_qm_abort;
-  logic                            csr_qm_eng_enable;
-  logic          [ RING_IDX_W-1:0] qm_csr_sq_head         [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] qm_csr_halted;
-  logic          [            7:0] qm_csr_inflight        [NUM_QUEUES];
-  logic                            qm_csr_idle;
-  logic          [ RING_IDX_W-1:0] cplw_cq_tail           [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] cplw_csr_cq_irq;
-  logic                            cplw_csr_err_rec_valid;
-  logic                            csr_cplw_err_rec_ready;
-  hce_err_rec_t                    cplw_csr_err_rec;
-  logic                            csr_cdc_req_valid;
-  logic                            cdc_csr_req_ready;
-  hce_csr_req_t                    csr_cdc_req;
-  logic                            cdc_csr_rsp_valid;
-  logic                            csr_cdc_rsp_ready;
-  hce_csr_rsp_t                    cdc_csr_rsp;
-  logic                            csr_key_load_valid;
-  logic                            key_load_discard;
-  hce_key_load_t                   csr_key_load;
-  hce_ecc_evt_t                    rdma_csr_evt;
-  hce_ecc_evt_t                    qm_csr_evt;
-  logic                            cdc_csr_ras_valid;
-  logic                            csr_cdc_ras_ready;
-  hce_ras_evt_t                    cdc_csr_ras;
-  hce_ecc_inj_t  [NUM_RAM_IDS-1:0] csr_inj;
-  logic          [  CORE_ID_W-1:0] csr_inj_core;
-  logic          [NUM_RAM_IDS-1:0] csr_inj_fired;
-  logic                            csr_scrub_en;
-  logic          [           15:0] csr_scrub_interval;
-  logic                            qm_csr_inj_fired;
-  logic                            rdma_csr_inj_fired;
+  logic                                           cmd_cdc_valid;
+  logic                                           cdc_cmd_ready;
+  hce_eng_cmd_t                                   cmd_cdc;
+  logic                                           cdc_rdma_cmd_valid;
+  logic                                           rdma_cdc_cmd_ready;
+  hce_rd_cmd_t                                    cdc_rdma_cmd;
+  logic          [NumStreams-1:0]                 rdma_cdc_rd_valid;
+  logic          [NumStreams-1:0]                 cdc_rdma_rd_ready;
+  hce_rd_meta_t  [NumStreams-1:0]                 rdma_cdc_rd_meta;
+  logic          [NumStreams-1:0][AXI_DATA_W-1:0] rdma_cdc_rd_data;
+  logic                                           cdc_wdma_out_valid;
+  logic                                           wdma_cdc_out_ready;
+  hce_out_word_t                                  cdc_wdma_out;
+  logic                                           csr_cdc_req_valid;
+  logic                                           cdc_csr_req_ready;
+  hce_csr_req_t                                   csr_cdc_req;
+  logic                                           cdc_csr_rsp_valid;
+  logic                                           csr_cdc_rsp_ready;
+  hce_csr_rsp_t                                   cdc_csr_rsp;
+  logic                                           cdc_csr_ras_valid;
+  logic                                           csr_cdc_ras_ready;
+  hce_ras_evt_t                                   cdc_csr_ras;
 
-  hce_csr #(
-      .NUM_QUEUES        (NUM_QUEUES),
+  hce_bus_top #(
       .NUM_CORES         (NUM_CORES),
+      .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
       .AXI_DATA_W        (AXI_DATA_W),
@@ -215,411 +200,17 @@ module hce_top
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
       .DISPATCH_WINDOW   (DISPATCH_WINDOW)
-  ) u_csr (
+  ) u_bus_top (
       .clk_i           (aclk),
       .rst_ni          (arst_n),
-      .s_axil_awvalid_i(s_axil_awvalid),
-      .s_axil_awready_o(s_axil_awready),
-      .s_axil_awaddr_i (s_axil_awaddr),
-      .s_axil_awprot_i (s_axil_awprot),
-      .s_axil_wvalid_i (s_axil_wvalid),
-      .s_axil_wready_o (s_axil_wready),
-      .s_axil_wdata_i  (s_axil_wdata),
-      .s_axil_wstrb_i  (s_axil_wstrb),
-      .s_axil_bvalid_o (s_axil_bvalid),
-      .s_axil_bready_i (s_axil_bready),
-      .s_axil_bresp_o  (s_axil_bresp),
-      .s_axil_arvalid_i(s_axil_arvalid),
-      .s_axil_arready_o(s_axil_arready),
-      .s_axil_araddr_i (s_axil_araddr),
-      .s_axil_arprot_i (s_axil_arprot),
-      .s_axil_rvalid_o (s_axil_rvalid),
-      .s_axil_rready_i (s_axil_rready),
-      .s_axil_rdata_o  (s_axil_rdata),
-      .s_axil_rresp_o  (s_axil_rresp),
-      .qcfg_o          (csr_qcfg),
-      .sq_tail_wr_o    (csr_qm_sq_tail_wr),
-      .cq_head_wr_o    (csr_qm_cq_head_wr),
-      .restart_o       (csr_qm_restart),
-      .abort_o         (csr_qm_abort),
-      .eng_enable_o    (csr_qm_eng_enable),
-      .sq_head_i       (qm_csr_sq_head),
-      .halted_i        (qm_csr_halted),
-      .inflight_i      (qm_csr_inflight),
-      .idle_i          (qm_csr_idle),
-      .cq_tail_i       (cplw_cq_tail),
-      .cq_irq_i        (cplw_csr_cq_irq),
-      .err_rec_valid_i (cplw_csr_err_rec_valid),
-      .err_rec_ready_o (csr_cplw_err_rec_ready),
-      .err_rec_i       (cplw_csr_err_rec),
-      .csr_req_valid_o (csr_cdc_req_valid),
-      .csr_req_ready_i (cdc_csr_req_ready),
-      .csr_req_o       (csr_cdc_req),
-      .csr_rsp_valid_i (cdc_csr_rsp_valid),
-      .csr_rsp_ready_o (csr_cdc_rsp_ready),
-      .csr_rsp_i       (cdc_csr_rsp),
-      .key_load_valid_o(csr_key_load_valid),
-      .key_load_ready_i(key_load_discard),
-      .key_load_o      (csr_key_load),
-      .irq_cq_o        (irq_cq_o),
-      .irq_err_o       (irq_err_o),
-      .rdbuf_evt_i     (rdma_csr_evt),
-      .descbuf_evt_i   (qm_csr_evt),
-      .ras_evt_valid_i (cdc_csr_ras_valid),
-      .ras_evt_ready_o (csr_cdc_ras_ready),
-      .ras_evt_i       (cdc_csr_ras),
-      .inj_o           (csr_inj),
-      .inj_core_o      (csr_inj_core),
-      .inj_fired_i     (csr_inj_fired),
-      .scrub_en_o      (csr_scrub_en),
-      .scrub_interval_o(csr_scrub_interval)
-  );
-
-  // Injection is acknowledged by the two aclk RAMs; the engine-domain RAMs and the state-bank
-  // parity have no injection path across the clock boundary in this release.
-  localparam int unsigned RamRdBuf = 32'(RAM_RD_BUF);
-  localparam int unsigned RamDescBuf = 32'(RAM_DESC_BUF);
-
-  always_comb begin
-    csr_inj_fired             = '0;
-    csr_inj_fired[RamRdBuf]   = rdma_csr_inj_fired;
-    csr_inj_fired[RamDescBuf] = qm_csr_inj_fired;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Queue manager
-  // ---------------------------------------------------------------------------------------------
-  logic                             qm_mux_desc_ar_valid;
-  logic                             mux_qm_desc_ar_ready;
-  hce_axi_ax_t                      qm_mux_desc_ar;
-  logic                             mux_qm_desc_r_valid;
-  logic                             qm_mux_desc_r_ready;
-  hce_axi_r_t                       mux_qm_desc_r;
-  logic            [AXI_DATA_W-1:0] mux_qm_desc_r_data;
-  logic                             qm_cmd_job_valid;
-  logic                             cmd_qm_job_ready;
-  hce_job_t                         qm_cmd_job;
-  logic                             qm_wdma_jt_wr_valid;
-  logic            [  JOB_ID_W-1:0] qm_wdma_jt_wr_job_id;
-  hce_jt_entry_t                    qm_wdma_jt_wr_entry;
-  logic                             qm_cplw_dcpl_valid;
-  logic                             cplw_qm_dcpl_ready;
-  hce_direct_cpl_t                  qm_cplw_dcpl;
-  logic                             cplw_qm_job_free_valid;
-  logic            [  JOB_ID_W-1:0] cplw_qm_job_free_id;
-  logic                             cplw_qm_cpl_done_valid;
-  logic            [     QID_W-1:0] cplw_qm_cpl_done_queue;
-  logic                             cplw_qm_err_valid;
-  logic            [     QID_W-1:0] cplw_qm_err_queue;
-  logic                             cplw_qm_halt_valid;
-  logic            [     QID_W-1:0] cplw_qm_halt_queue;
-  logic                             qm_cmd_abort_valid;
-  logic                             cmd_qm_abort_ready;
-  logic            [NUM_QUEUES-1:0] qm_cmd_abort_mask;
-
-  hce_qm #(
-      .NUM_QUEUES        (NUM_QUEUES),
-      .NUM_CONTEXTS      (NUM_CONTEXTS),
-      .NUM_KEYS          (NUM_KEYS),
-      .AXI_DATA_W        (AXI_DATA_W),
-      .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
-  ) u_qm (
-      .clk_i              (aclk),
-      .rst_ni             (arst_n),
-      .qcfg_i             (csr_qcfg),
-      .sq_tail_wr_i       (csr_qm_sq_tail_wr),
-      .cq_head_wr_i       (csr_qm_cq_head_wr),
-      .restart_i          (csr_qm_restart),
-      .abort_i            (csr_qm_abort),
-      .eng_enable_i       (csr_qm_eng_enable),
-      .sq_head_o          (qm_csr_sq_head),
-      .halted_o           (qm_csr_halted),
-      .inflight_o         (qm_csr_inflight),
-      .idle_o             (qm_csr_idle),
-      .desc_ar_valid_o    (qm_mux_desc_ar_valid),
-      .desc_ar_ready_i    (mux_qm_desc_ar_ready),
-      .desc_ar_o          (qm_mux_desc_ar),
-      .desc_r_valid_i     (mux_qm_desc_r_valid),
-      .desc_r_ready_o     (qm_mux_desc_r_ready),
-      .desc_r_i           (mux_qm_desc_r),
-      .desc_r_data_i      (mux_qm_desc_r_data),
-      .job_valid_o        (qm_cmd_job_valid),
-      .job_ready_i        (cmd_qm_job_ready),
-      .job_o              (qm_cmd_job),
-      .jt_wr_valid_o      (qm_wdma_jt_wr_valid),
-      .jt_wr_job_id_o     (qm_wdma_jt_wr_job_id),
-      .jt_wr_entry_o      (qm_wdma_jt_wr_entry),
-      .dcpl_valid_o       (qm_cplw_dcpl_valid),
-      .dcpl_ready_i       (cplw_qm_dcpl_ready),
-      .dcpl_o             (qm_cplw_dcpl),
-      .cw_job_free_valid_i(cplw_qm_job_free_valid),
-      .cw_job_free_id_i   (cplw_qm_job_free_id),
-      .cw_cpl_done_valid_i(cplw_qm_cpl_done_valid),
-      .cw_cpl_done_queue_i(cplw_qm_cpl_done_queue),
-      .cw_err_valid_i     (cplw_qm_err_valid),
-      .cw_err_queue_i     (cplw_qm_err_queue),
-      .cw_halt_valid_i    (cplw_qm_halt_valid),
-      .cw_halt_queue_i    (cplw_qm_halt_queue),
-      .cq_tail_i          (cplw_cq_tail),
-      .eng_abort_valid_o  (qm_cmd_abort_valid),
-      .eng_abort_ready_i  (cmd_qm_abort_ready),
-      .eng_abort_mask_o   (qm_cmd_abort_mask),
-      .evt_o              (qm_csr_evt),
-      .inj_i              (csr_inj[RamDescBuf]),
-      .inj_fired_o        (qm_csr_inj_fired)
-  );
-
-  // Launched jobs and engine aborts share the job FIFO, in the order the queue manager sent
-  // them.
-  logic         cmd_cdc_valid;
-  logic         cdc_cmd_ready;
-  hce_eng_cmd_t cmd_cdc;
-
-  hce_eng_cmd_mux #(
-      .NUM_QUEUES(NUM_QUEUES)
-  ) u_eng_cmd_mux (
-      .clk_i        (aclk),
-      .rst_ni       (arst_n),
-      .job_valid_i  (qm_cmd_job_valid),
-      .job_ready_o  (cmd_qm_job_ready),
-      .job_i        (qm_cmd_job),
-      .abort_valid_i(qm_cmd_abort_valid),
-      .abort_ready_o(cmd_qm_abort_ready),
-      .abort_mask_i (qm_cmd_abort_mask),
-      .cmd_valid_o  (cmd_cdc_valid),
-      .cmd_ready_i  (cdc_cmd_ready),
-      .cmd_o        (cmd_cdc)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Read DMA
-  // ---------------------------------------------------------------------------------------------
-  logic                                          cdc_rdma_cmd_valid;
-  logic                                          rdma_cdc_cmd_ready;
-  hce_rd_cmd_t                                   cdc_rdma_cmd;
-  logic                                          rdma_mux_ar_valid;
-  logic                                          mux_rdma_ar_ready;
-  hce_axi_ax_t                                   rdma_mux_ar;
-  logic                                          mux_rdma_r_valid;
-  logic                                          rdma_mux_r_ready;
-  hce_axi_r_t                                    mux_rdma_r;
-  logic         [AXI_DATA_W-1:0]                 mux_rdma_r_data;
-  logic         [NumStreams-1:0]                 rdma_cdc_rd_valid;
-  logic         [NumStreams-1:0]                 cdc_rdma_rd_ready;
-  hce_rd_meta_t                                  rdma_rd_meta       [NumStreams];
-  logic         [AXI_DATA_W-1:0]                 rdma_rd_data       [NumStreams];
-  hce_rd_meta_t [NumStreams-1:0]                 rdma_cdc_rd_meta;
-  logic         [NumStreams-1:0][AXI_DATA_W-1:0] rdma_cdc_rd_data;
-
-  hce_rdma #(
-      .AXI_DATA_W    (AXI_DATA_W),
-      .RD_OUTSTANDING(RD_OUTSTANDING),
-      .RD_BUF_BYTES  (RD_BUF_BYTES),
-      .NUM_CORES     (NUM_CORES)
-  ) u_rdma (
-      .clk_i      (aclk),
-      .rst_ni     (arst_n),
-      .cmd_valid_i(cdc_rdma_cmd_valid),
-      .cmd_ready_o(rdma_cdc_cmd_ready),
-      .cmd_i      (cdc_rdma_cmd),
-      .ar_valid_o (rdma_mux_ar_valid),
-      .ar_ready_i (mux_rdma_ar_ready),
-      .ar_o       (rdma_mux_ar),
-      .r_valid_i  (mux_rdma_r_valid),
-      .r_ready_o  (rdma_mux_r_ready),
-      .r_i        (mux_rdma_r),
-      .r_data_i   (mux_rdma_r_data),
-      .out_valid_o(rdma_cdc_rd_valid),
-      .out_ready_i(cdc_rdma_rd_ready),
-      .out_meta_o (rdma_rd_meta),
-      .out_data_o (rdma_rd_data),
-      .evt_o      (rdma_csr_evt),
-      .inj_i      (csr_inj[RamRdBuf]),
-      .inj_fired_o(rdma_csr_inj_fired)
-  );
-
-  for (genvar s = 0; s < NumStreams; s++) begin : gen_rd_stream
-    assign rdma_cdc_rd_meta[s] = rdma_rd_meta[s];
-    assign rdma_cdc_rd_data[s] = rdma_rd_data[s];
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Write DMA and completion writer
-  // ---------------------------------------------------------------------------------------------
-  logic                           cdc_wdma_out_valid;
-  logic                           wdma_cdc_out_ready;
-  hce_out_word_t                  cdc_wdma_out;
-  logic                           wdma_mux_aw_valid;
-  logic                           mux_wdma_aw_ready;
-  hce_axi_ax_t                    wdma_mux_aw;
-  logic                           wdma_mux_w_valid;
-  logic                           mux_wdma_w_ready;
-  logic          [AXI_DATA_W-1:0] wdma_mux_w_data;
-  logic          [     StrbW-1:0] wdma_mux_w_strb;
-  logic                           wdma_mux_w_last;
-  logic                           mux_wdma_b_valid;
-  logic                           wdma_mux_b_ready;
-  hce_axi_b_t                     mux_wdma_b;
-  logic                           wdma_cplw_job_cpl_valid;
-  logic                           cplw_wdma_job_cpl_ready;
-  hce_job_cpl_t                   wdma_cplw_job_cpl;
-  logic                           cplw_mux_aw_valid;
-  logic                           mux_cplw_aw_ready;
-  hce_axi_ax_t                    cplw_mux_aw;
-  logic                           cplw_mux_w_valid;
-  logic                           mux_cplw_w_ready;
-  logic          [AXI_DATA_W-1:0] cplw_mux_w_data;
-  logic          [     StrbW-1:0] cplw_mux_w_strb;
-  logic                           cplw_mux_w_last;
-  logic                           mux_cplw_b_valid;
-  logic                           cplw_mux_b_ready;
-  hce_axi_b_t                     mux_cplw_b;
-
-  hce_wdma #(
-      .AXI_DATA_W     (AXI_DATA_W),
-      .WR_OUTSTANDING (WR_OUTSTANDING),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
-  ) u_wdma (
-      .clk_i          (aclk),
-      .rst_ni         (arst_n),
-      .out_valid_i    (cdc_wdma_out_valid),
-      .out_ready_o    (wdma_cdc_out_ready),
-      .out_i          (cdc_wdma_out),
-      .jt_wr_valid_i  (qm_wdma_jt_wr_valid),
-      .jt_wr_job_id_i (qm_wdma_jt_wr_job_id),
-      .jt_wr_entry_i  (qm_wdma_jt_wr_entry),
-      .aw_valid_o     (wdma_mux_aw_valid),
-      .aw_ready_i     (mux_wdma_aw_ready),
-      .aw_o           (wdma_mux_aw),
-      .w_valid_o      (wdma_mux_w_valid),
-      .w_ready_i      (mux_wdma_w_ready),
-      .w_data_o       (wdma_mux_w_data),
-      .w_strb_o       (wdma_mux_w_strb),
-      .w_last_o       (wdma_mux_w_last),
-      .b_valid_i      (mux_wdma_b_valid),
-      .b_ready_o      (wdma_mux_b_ready),
-      .b_i            (mux_wdma_b),
-      .job_cpl_valid_o(wdma_cplw_job_cpl_valid),
-      .job_cpl_ready_i(cplw_wdma_job_cpl_ready),
-      .job_cpl_o      (wdma_cplw_job_cpl)
-  );
-
-  hce_cplw #(
-      .AXI_DATA_W     (AXI_DATA_W),
-      .NUM_QUEUES     (NUM_QUEUES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
-  ) u_cplw (
-      .clk_i              (aclk),
-      .rst_ni             (arst_n),
-      .job_cpl_valid_i    (wdma_cplw_job_cpl_valid),
-      .job_cpl_ready_o    (cplw_wdma_job_cpl_ready),
-      .job_cpl_i          (wdma_cplw_job_cpl),
-      .dcpl_valid_i       (qm_cplw_dcpl_valid),
-      .dcpl_ready_o       (cplw_qm_dcpl_ready),
-      .dcpl_i             (qm_cplw_dcpl),
-      .qcfg_i             (csr_qcfg),
-      .aw_valid_o         (cplw_mux_aw_valid),
-      .aw_ready_i         (mux_cplw_aw_ready),
-      .aw_o               (cplw_mux_aw),
-      .w_valid_o          (cplw_mux_w_valid),
-      .w_ready_i          (mux_cplw_w_ready),
-      .w_data_o           (cplw_mux_w_data),
-      .w_strb_o           (cplw_mux_w_strb),
-      .w_last_o           (cplw_mux_w_last),
-      .b_valid_i          (mux_cplw_b_valid),
-      .b_ready_o          (cplw_mux_b_ready),
-      .b_i                (mux_cplw_b),
-      .cq_tail_o          (cplw_cq_tail),
-      .cw_job_free_valid_o(cplw_qm_job_free_valid),
-      .cw_job_free_id_o   (cplw_qm_job_free_id),
-      .cw_cpl_done_valid_o(cplw_qm_cpl_done_valid),
-      .cw_cpl_done_queue_o(cplw_qm_cpl_done_queue),
-      .cw_err_valid_o     (cplw_qm_err_valid),
-      .cw_err_queue_o     (cplw_qm_err_queue),
-      .cw_halt_valid_o    (cplw_qm_halt_valid),
-      .cw_halt_queue_o    (cplw_qm_halt_queue),
-      .cq_irq_o           (cplw_csr_cq_irq),
-      .err_rec_valid_o    (cplw_csr_err_rec_valid),
-      .err_rec_ready_i    (csr_cplw_err_rec_ready),
-      .err_rec_o          (cplw_csr_err_rec)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // AXI port mux (the spill clients are idle: no node-stack spill in this release)
-  // ---------------------------------------------------------------------------------------------
-  hce_axi_mux #(
-      .AXI_DATA_W        (AXI_DATA_W),
-      .RD_OUTSTANDING    (RD_OUTSTANDING),
-      .WR_OUTSTANDING    (WR_OUTSTANDING),
-      .NUM_QUEUES        (NUM_QUEUES),
-      .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
-      .NUM_CORES         (NUM_CORES)
-  ) u_axi_mux (
-      .clk_i           (aclk),
-      .rst_ni          (arst_n),
-      .data_ar_valid_i (rdma_mux_ar_valid),
-      .data_ar_ready_o (mux_rdma_ar_ready),
-      .data_ar_i       (rdma_mux_ar),
-      .data_r_valid_o  (mux_rdma_r_valid),
-      .data_r_ready_i  (rdma_mux_r_ready),
-      .data_r_o        (mux_rdma_r),
-      .data_r_data_o   (mux_rdma_r_data),
-      .desc_ar_valid_i (qm_mux_desc_ar_valid),
-      .desc_ar_ready_o (mux_qm_desc_ar_ready),
-      .desc_ar_i       (qm_mux_desc_ar),
-      .desc_r_valid_o  (mux_qm_desc_r_valid),
-      .desc_r_ready_i  (qm_mux_desc_r_ready),
-      .desc_r_o        (mux_qm_desc_r),
-      .desc_r_data_o   (mux_qm_desc_r_data),
-      .spill_ar_valid_i(1'b0),
-      .spill_ar_ready_o(),
-      .spill_ar_i      ('0),
-      .spill_r_valid_o (),
-      .spill_r_ready_i (1'b1),
-      .spill_r_o       (),
-      .spill_r_data_o  (),
-      .data_aw_valid_i (wdma_mux_aw_valid),
-      .data_aw_ready_o (mux_wdma_aw_ready),
-      .data_aw_i       (wdma_mux_aw),
-      .data_w_valid_i  (wdma_mux_w_valid),
-      .data_w_ready_o  (mux_wdma_w_ready),
-      .data_w_data_i   (wdma_mux_w_data),
-      .data_w_strb_i   (wdma_mux_w_strb),
-      .data_w_last_i   (wdma_mux_w_last),
-      .data_b_valid_o  (mux_wdma_b_valid),
-      .data_b_ready_i  (wdma_mux_b_ready),
-      .data_b_o        (mux_wdma_b),
-      .cpl_aw_valid_i  (cplw_mux_aw_valid),
-      .cpl_aw_ready_o  (mux_cplw_aw_ready),
-      .cpl_aw_i        (cplw_mux_aw),
-      .cpl_w_valid_i   (cplw_mux_w_valid),
-      .cpl_w_ready_o   (mux_cplw_w_ready),
-      .cpl_w_data_i    (cplw_mux_w_data),
-      .cpl_w_strb_i    (cplw_mux_w_strb),
-      .cpl_w_last_i    (cplw_mux_w_last),
-      .cpl_b_valid_o   (mux_cplw_b_valid),
-      .cpl_b_ready_i   (cplw_mux_b_ready),
-      .cpl_b_o         (mux_cplw_b),
-      .spill_aw_valid_i(1'b0),
-      .spill_aw_ready_o(),
-      .spill_aw_i      ('0),
-      .spill_w_valid_i (1'b0),
-      .spill_w_ready_o (),
-      .spill_w_data_i  ('0),
-      .spill_w_strb_i  ('0),
-      .spill_w_last_i  (1'b0),
-      .spill_b_valid_o (),
-      .spill_b_ready_i (1'b1),
-      .spill_b_o       (),
       .m_axi_awid_o    (m_axi_awid),
       .m_axi_awaddr_o  (m_axi_awaddr),
       .m_axi_awlen_o   (m_axi_awlen),
       .m_axi_awsize_o  (m_axi_awsize),
       .m_axi_awburst_o (m_axi_awburst),
+      .m_axi_awlock_o  (m_axi_awlock),
       .m_axi_awcache_o (m_axi_awcache),
       .m_axi_awprot_o  (m_axi_awprot),
-      .m_axi_awlock_o  (m_axi_awlock),
       .m_axi_awqos_o   (m_axi_awqos),
       .m_axi_awvalid_o (m_axi_awvalid),
       .m_axi_awready_i (m_axi_awready),
@@ -637,9 +228,9 @@ module hce_top
       .m_axi_arlen_o   (m_axi_arlen),
       .m_axi_arsize_o  (m_axi_arsize),
       .m_axi_arburst_o (m_axi_arburst),
+      .m_axi_arlock_o  (m_axi_arlock),
       .m_axi_arcache_o (m_axi_arcache),
       .m_axi_arprot_o  (m_axi_arprot),
-      .m_axi_arlock_o  (m_axi_arlock),
       .m_axi_arqos_o   (m_axi_arqos),
       .m_axi_arvalid_o (m_axi_arvalid),
       .m_axi_arready_i (m_axi_arready),
@@ -648,7 +239,50 @@ module hce_top
       .m_axi_rresp_i   (m_axi_rresp),
       .m_axi_rlast_i   (m_axi_rlast),
       .m_axi_rvalid_i  (m_axi_rvalid),
-      .m_axi_rready_o  (m_axi_rready)
+      .m_axi_rready_o  (m_axi_rready),
+      .s_axil_awaddr_i (s_axil_awaddr),
+      .s_axil_awprot_i (s_axil_awprot),
+      .s_axil_awvalid_i(s_axil_awvalid),
+      .s_axil_awready_o(s_axil_awready),
+      .s_axil_wdata_i  (s_axil_wdata),
+      .s_axil_wstrb_i  (s_axil_wstrb),
+      .s_axil_wvalid_i (s_axil_wvalid),
+      .s_axil_wready_o (s_axil_wready),
+      .s_axil_bresp_o  (s_axil_bresp),
+      .s_axil_bvalid_o (s_axil_bvalid),
+      .s_axil_bready_i (s_axil_bready),
+      .s_axil_araddr_i (s_axil_araddr),
+      .s_axil_arprot_i (s_axil_arprot),
+      .s_axil_arvalid_i(s_axil_arvalid),
+      .s_axil_arready_o(s_axil_arready),
+      .s_axil_rdata_o  (s_axil_rdata),
+      .s_axil_rresp_o  (s_axil_rresp),
+      .s_axil_rvalid_o (s_axil_rvalid),
+      .s_axil_rready_i (s_axil_rready),
+      .cmd_valid_o     (cmd_cdc_valid),
+      .cmd_ready_i     (cdc_cmd_ready),
+      .cmd_o           (cmd_cdc),
+      .rd_cmd_valid_i  (cdc_rdma_cmd_valid),
+      .rd_cmd_ready_o  (rdma_cdc_cmd_ready),
+      .rd_cmd_i        (cdc_rdma_cmd),
+      .rd_valid_o      (rdma_cdc_rd_valid),
+      .rd_ready_i      (cdc_rdma_rd_ready),
+      .rd_meta_o       (rdma_cdc_rd_meta),
+      .rd_data_o       (rdma_cdc_rd_data),
+      .out_valid_i     (cdc_wdma_out_valid),
+      .out_ready_o     (wdma_cdc_out_ready),
+      .out_i           (cdc_wdma_out),
+      .csr_req_valid_o (csr_cdc_req_valid),
+      .csr_req_ready_i (cdc_csr_req_ready),
+      .csr_req_o       (csr_cdc_req),
+      .csr_rsp_valid_i (cdc_csr_rsp_valid),
+      .csr_rsp_ready_o (csr_cdc_rsp_ready),
+      .csr_rsp_i       (cdc_csr_rsp),
+      .ras_valid_i     (cdc_csr_ras_valid),
+      .ras_ready_o     (csr_cdc_ras_ready),
+      .ras_i           (cdc_csr_ras),
+      .irq_cq_o        (irq_cq_o),
+      .irq_err_o       (irq_err_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -767,10 +401,8 @@ module hce_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Key sideband port: the key store is not built; the port never takes a key. A CSR key load
-  // is taken and discarded, so later CSR writes never wait behind it.
+  // Key sideband port: no key store; the port never takes a key (key_ready_o held 0).
   // ---------------------------------------------------------------------------------------------
   assign key_ready_o = 1'b0;
-  assign key_load_discard = 1'b1;
 
 endmodule

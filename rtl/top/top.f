@@ -2,4 +2,5 @@ hce_reset.sv
 hce_eng_cmd_mux.sv
 hce_cdc.sv
 hce_eng_top.sv
+hce_bus_top.sv
 hce_top.sv
