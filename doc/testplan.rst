@@ -183,8 +183,22 @@ Cover points
        job of its queue
      - implemented test test_fence
    * - Q_ABORT
-     - software abort of a queue: pending and running jobs end ABORTED
-     - planned
+     - software abort of a busy queue (CMD bit 1) beside random traffic on the other queues:
+       before any of its jobs launched, with jobs of mixed lengths running, prefetched and in
+       the SQ (launches frozen by the engine enable so that SQ_HEAD names the jobs that left),
+       and once without the freeze; every descriptor from SQ_HEAD to the tail ends ABORTED
+       (detail 0, no output, CQ interrupt, its tag), a job that had left ends ABORTED (output
+       inside its destination allowed) or OK; the queue is halted when done, a descriptor
+       submitted after the abort does not run until the restart, then completes; one
+       error-log record per ABORTED record
+     - implemented test test_queue_abort
+   * - Q_DISABLE
+     - QREG_CTRL.enable cleared on a busy queue (frozen launches, and once unfrozen): jobs
+       that had left complete normally with their records at the CQ tail, the others never
+       complete and write nothing; the other queues keep completing meanwhile; with no job
+       in flight SQ_HEAD and CQ_TAIL read 0 and HALT is clear; SQ_TAIL and CQ_HEAD set to 0
+       and the queue enabled again on the same rings and on fresh rings, new jobs complete
+     - implemented test test_queue_disable
    * - Q_DESC_INVALID
      - one descriptor per detail code 1 to 14 (reserved fields, op and alg codes, algorithm
        not allowed for the operation, illegal flags, context and key slot, out_len beyond the
@@ -320,6 +334,13 @@ Cover points
    * - RST_ENGINE_DOMAIN_UNDER_TRAFFIC
      - eresetn alone asserted with jobs in flight on every queue
      - implemented test test_reset_under_traffic
+   * - RST_ENGINE_DOMAIN_PORT_GUARD
+     - eresetn alone with read bursts outstanding and a write burst open, the memory (not
+       reset) answering them after the reset: offered AR/AW/W stay valid and stable until
+       taken, no W beat with non-zero WSTRB for a burst accepted before the reset, every R
+       and B of the old transactions taken, no new AR (AW) before their last R (B); the bound
+       checkers clean; idle with every register at its reset value; fresh jobs correct
+     - implemented test test_ereset_port
    * - RST_BUS_DOMAIN_UNDER_TRAFFIC
      - aresetn alone asserted with jobs in flight
      - implemented test test_reset_under_traffic

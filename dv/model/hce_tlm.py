@@ -403,6 +403,9 @@ class HceExpect:
     msg: bytes = b""
     n: bytes = b""
     s: bytes = b""
+    abort_ok: bool = False           # the queue was aborted after the job had left the queue
+                                     # manager: an ABORTED record is accepted as well
+    aborted_in_engine: bool = False  # set when such a job's record came back ABORTED
 
     @property
     def record_tag(self) -> int:
@@ -731,6 +734,15 @@ class HceTlm:
         exp.dst_len = 0
         exp.halts = False   # an abort halts the queue itself; no error policy applies
 
+    def expect_abort_or_ok(self, exp: HceExpect) -> None:
+        """Software aborted the queue after the job had left the queue manager (launched to
+        the engine): the engine ends it ABORTED (detail 0), or it completes as predicted if its
+        STATUS word was already on its way. Both are accepted; an ABORTED job that was running
+        may have written part of its output inside its destination (at most the DATA words
+        already on their way when the abort reached the lane), so out_bytes and the output are
+        not predicted for it."""
+        exp.abort_ok = True
+
     # -- ring bookkeeping -----------------------------------------------------------------------
     def submit(self, q: int, exp: HceExpect) -> None:
         qm = self.queues[q]
@@ -747,6 +759,12 @@ class HceTlm:
         if exp is None:
             return None, [f"q{q}: unexpected completion {cpl} (no outstanding job at that "
                           f"SQ index)"]
+        if exp.abort_ok and cpl.status == ST_ABORTED and exp.status != ST_ABORTED:
+            exp.status = ST_ABORTED
+            exp.detail = 0
+            exp.out_bytes = None
+            exp.out_data = None
+            exp.aborted_in_engine = True
         if cpl.tag != exp.record_tag:
             why = " (untrusted descriptor: tag 0)" if exp.desc_untrusted else ""
             errs.append(f"tag 0x{cpl.tag:08x} != 0x{exp.record_tag:08x}{why}")

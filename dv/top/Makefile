@@ -34,6 +34,13 @@
 #   test_wrr_share            WRR shares of backlogged queues with different weights
 #   test_reset_under_traffic  engine domain alone, bus domain alone and both, under traffic,
 #                             then register reset values and clean operation
+#   test_queue_abort          abort of a busy queue before launch, with jobs running and
+#                             unfrozen: ABORTED/OK rule, halt, late descriptor held, restart
+#   test_queue_disable        disable of a busy queue: jobs in flight complete, the others
+#                             never do, other queues keep completing, SQ head and CQ tail 0,
+#                             re-enable on the same and on fresh rings
+#   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
+#                             answering: port guard rules, then clean operation
 #   test_latency, test_read_util  the two measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -56,6 +63,7 @@ MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
+                 test_queue_abort test_queue_disable test_ereset_port \
                  test_latency test_read_util
 PERF_TESTS := test_latency test_read_util
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))

@@ -18,7 +18,14 @@ backpressure on all five channels) and replaces the two request loops with:
 - checks of the manager's requests against AXI4 and the project's port rules (INCR, full
   beat size, no 4 KiB crossing, fixed cache/prot/lock/qos values, WLAST placement);
 - callbacks on every accepted write burst (the scoreboard watches CQ record writes) and
-  on every read burst.
+  on every read burst;
+- optionally (start_port_monitor), the view of a subordinate that is not reset with the
+  manager: a monitor of every handshake that checks that an offered AR, AW or W stays valid
+  with a stable payload until it is taken, across a reset of the manager as well; and, after
+  mark_manager_reset(), the port rules of a manager reset while this port keeps running: the
+  remaining W beats of a burst accepted (or offered) before the reset carry WSTRB 0, no new
+  AR is taken before the last R beat of every read outstanding at the reset, no new AW
+  before the B of every write outstanding at the reset.
 """
 
 from __future__ import annotations
@@ -86,6 +93,16 @@ class HceAxiMem(Memory):
         self._tasks = []
         self._seq = 0
         self._in_reset = False
+        # port monitor and manager-reset rules (start_port_monitor, mark_manager_reset)
+        self._bus = bus
+        self._mon_task = None
+        self.hs = {"ar": 0, "aw": 0, "w": 0, "rlast": 0, "b": 0}
+        self._offer = {"ar": None, "aw": None, "w": None}   # payload offered, not yet taken
+        self.mgr_reset = None       # counts at the manager's reset (dict), None before one
+        self._ar_idx = 0            # AR / AW processed by the request loops, W beats consumed
+        self._aw_idx = 0
+        self._w_idx = 0
+        self.post_reset_strobed = []  # (cycle, addr, strb) of strobed beats of old bursts
         self._start()
 
     # -- configuration ----------------------------------------------------------------------
@@ -148,6 +165,109 @@ class HceAxiMem(Memory):
         self._tasks = [cocotb.start_soon(self._ar_loop()), cocotb.start_soon(self._r_loop()),
                        cocotb.start_soon(self._aw_loop()), cocotb.start_soon(self._b_loop())]
 
+    # -- subordinate not reset with the manager ------------------------------------------------
+    _CH = {
+        "ar": ("arvalid", "arready", ("arid", "araddr", "arlen", "arsize", "arburst")),
+        "aw": ("awvalid", "awready", ("awid", "awaddr", "awlen", "awsize", "awburst")),
+        "w": ("wvalid", "wready", ("wdata", "wstrb", "wlast")),
+    }
+
+    def start_port_monitor(self):
+        """Start the handshake monitor; call it while no burst is outstanding (the request
+        loops' counters restart from 0 with it)."""
+        self.hs = {k: 0 for k in self.hs}
+        self._offer = {k: None for k in self._offer}
+        self._ar_idx = self._aw_idx = self._w_idx = 0
+        self.mgr_reset = None
+        if self._mon_task is None:
+            self._mon_task = cocotb.start_soon(self._port_monitor())
+
+    @staticmethod
+    def _val(sig) -> int:
+        try:
+            return int(sig.value)
+        except ValueError:
+            return -1
+
+    def _sig(self, ch, name):
+        return getattr(getattr(self._bus.read if ch in ("ar", "r") else self._bus.write, ch),
+                       name)
+
+    async def _port_monitor(self):
+        sigs = {}
+        for ch, (v, r, pay) in self._CH.items():
+            sigs[ch] = (self._sig(ch, v), self._sig(ch, r), [self._sig(ch, n) for n in pay])
+        rv, rr, rl = self._sig("r", "rvalid"), self._sig("r", "rready"), self._sig("r", "rlast")
+        bv, br = self._sig("b", "bvalid"), self._sig("b", "bready")
+        while True:
+            await RisingEdge(self.clock)
+            for ch, (v, r, pay) in sigs.items():
+                valid = self._val(v)
+                ready = self._val(r)
+                off = self._offer[ch]
+                if off is not None:
+                    now_pay = tuple(self._val(p) for p in pay)
+                    if valid != 1:
+                        self._violation(f"{ch.upper()}VALID dropped before its handshake "
+                                        f"(payload {off})")
+                    elif now_pay != off:
+                        self._violation(f"{ch.upper()} payload changed while VALID waited for "
+                                        f"READY: {off} -> {now_pay}")
+                if valid == 1 and ready == 1:
+                    self._on_handshake(ch)
+                    self._offer[ch] = None
+                elif valid == 1:
+                    self._offer[ch] = tuple(self._val(p) for p in pay)
+                else:
+                    self._offer[ch] = None
+            if self._val(rv) == 1 and self._val(rr) == 1 and self._val(rl) == 1:
+                self.hs["rlast"] += 1
+            if self._val(bv) == 1 and self._val(br) == 1:
+                self.hs["b"] += 1
+
+    def _on_handshake(self, ch):
+        idx = self.hs[ch]
+        self.hs[ch] += 1
+        mr = self.mgr_reset
+        if mr is None or ch == "w":
+            return
+        # a new AR (AW) of the manager after its reset, while responses of the transactions
+        # outstanding at the reset are still due: the old R (B) would be taken for the new one
+        if ch == "ar" and idx >= mr["ar"] and self.hs["rlast"] < mr["ar"]:
+            self._violation(f"AR handshake {idx} after the manager's reset while "
+                            f"{mr['ar'] - self.hs['rlast']} reads outstanding at the reset "
+                            f"have not returned their last R beat")
+        if ch == "aw" and idx >= mr["aw"] and self.hs["b"] < mr["aw"]:
+            self._violation(f"AW handshake {idx} after the manager's reset while "
+                            f"{mr['aw'] - self.hs['b']} writes outstanding at the reset have "
+                            f"not returned their B")
+
+    def mark_manager_reset(self):
+        """The manager is reset now while this port keeps running. Transactions taken or
+        offered so far are the old ones: their responses are still sent (the manager must take
+        and drop them), their remaining W beats must carry WSTRB 0, and their writes and reads
+        are no longer reported to the callbacks (their jobs were dropped)."""
+        self.mgr_reset = {
+            "cycle": self.now(),
+            "ar": self.hs["ar"] + (1 if self._offer["ar"] is not None else 0),
+            "aw": self.hs["aw"] + (1 if self._offer["aw"] is not None else 0),
+            # a W beat offered at the reset must be sent unchanged (AXI), so it counts as sent
+            # before the reset
+            "w": self.hs["w"] + (1 if self._offer["w"] is not None else 0),
+            "rd_out": self.hs["ar"] - self.hs["rlast"],
+            "wr_out": self.hs["aw"] - self.hs["b"],
+        }
+
+    def old_transactions_done(self) -> bool:
+        """After mark_manager_reset: every read and write outstanding at the reset has had its
+        last R beat and its B taken by the manager."""
+        mr = self.mgr_reset
+        return mr is None or (self.hs["rlast"] >= mr["ar"] and self.hs["b"] >= mr["aw"])
+
+    def _old(self, kind: str, idx: int) -> bool:
+        mr = self.mgr_reset
+        return mr is not None and idx < mr[kind]
+
     # -- helpers --------------------------------------------------------------------------------
     def _violation(self, msg: str) -> None:
         self.violations.append(f"cycle {self.now()}: {msg}")
@@ -195,7 +315,9 @@ class HceAxiMem(Memory):
             burst = _Burst(int(t.arid), base, length + 1, due, resps, self._seq)
             self._rd_pending.append(burst)
             self.rd_bursts += 1
-            for cb in self.read_callbacks:
+            old = self._old("ar", self._ar_idx)
+            self._ar_idx += 1
+            for cb in self.read_callbacks if not old else ():
                 cb(burst.id, addr, length + 1, self.now())
             self._rd_event.set()
 
@@ -266,9 +388,18 @@ class HceAxiMem(Memory):
             base = addr - addr % bb
             resp = 0
             writes = []
+            old = self._old("aw", self._aw_idx)
+            self._aw_idx += 1
             for n in range(length + 1):
                 w = await self.w.recv()
                 beat_addr = base + n * bb
+                w_idx = self._w_idx
+                self._w_idx += 1
+                if old and not self._old("w", w_idx) and int(w.wstrb):
+                    self.post_reset_strobed.append((self.now(), beat_addr, int(w.wstrb)))
+                    self._violation(f"W beat {n} of the burst at 0x{addr:x} (AWID 0x{awid:x}, "
+                                    f"accepted before the manager's reset) sent after the "
+                                    f"reset with WSTRB 0x{int(w.wstrb):x}: it lands in memory")
                 last = int(w.wlast)
                 if last != int(n == length):
                     self._violation(f"WLAST={last} on beat {n} of a {length + 1}-beat burst "
@@ -299,7 +430,7 @@ class HceAxiMem(Memory):
             lo = base
             hi = base + (length + 1) * bb
             self.pending_b.append((lo, hi, awid))
-            for cb in self.write_callbacks:
+            for cb in self.write_callbacks if not old else ():
                 cb(awid, writes, resp, self.now())
             due = self.now() + self.rng.randint(*self.wr_lat)
             self._seq += 1

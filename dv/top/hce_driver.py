@@ -95,12 +95,17 @@ class HceDriver(uvm_driver):
 
     async def setup_queue(self, q: int, sq_log2: int = 4, cq_log2: int = 4,
                           halt_policy: bool = False, weight: int = 1, irq_mode: bool = True,
-                          cq_hold: int = 0, enable: bool = True):
-        """Place fresh rings in memory, program the queue registers and start its software
-        tasks (doorbell writer and CQ consumer)."""
+                          cq_hold: int = 0, enable: bool = True, reuse_rings: bool = False):
+        """Place fresh rings in memory (reuse_rings: the queue's present rings, cleared),
+        program the queue registers and start its software tasks (doorbell writer and CQ
+        consumer)."""
         ma = self.mem_agent
-        sq_base = ma.alloc((1 << sq_log2) * tlm.DESC_BYTES, align=64)
-        cq_base = ma.alloc((1 << cq_log2) * tlm.CPL_BYTES, align=self.rng.choice((16, 64)))
+        if reuse_rings:
+            sq_base = self.model.queues[q].sq_base
+            cq_base = self.model.queues[q].cq_base
+        else:
+            sq_base = ma.alloc((1 << sq_log2) * tlm.DESC_BYTES, align=64)
+            cq_base = ma.alloc((1 << cq_log2) * tlm.CPL_BYTES, align=self.rng.choice((16, 64)))
         ma.fill(sq_base, (1 << sq_log2) * tlm.DESC_BYTES, 0)
         ma.fill(cq_base, (1 << cq_log2) * tlm.CPL_BYTES, 0)
         self.model.queues[q].configure(sq_base, cq_base, sq_log2, cq_log2, halt_policy, weight)

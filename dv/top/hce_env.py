@@ -35,7 +35,8 @@ class HceEnv(uvm_env):
         self.csr = HceCsrAgent("csr_agent", self)
         self.seqr = uvm_sequencer("seqr", self)
         self.driver = HceDriver("driver", self)
-        self.sb = HceScoreboard("scoreboard", self)
+        # through the factory, so that a test may override the scoreboard's type
+        self.sb = HceScoreboard.create("scoreboard", self)
         self.watchdog = HceWatchdog("watchdog", self)
 
     def connect_phase(self):
@@ -82,9 +83,11 @@ class HceEnv(uvm_env):
         dut.key_policy_i.value = 0
         dut.key_zeroize_i.value = 0
 
-    async def reset(self, domains=("a", "e"), cycles=20, on_assert=None):
+    async def reset(self, domains=("a", "e"), cycles=20, on_assert=None, mem_port=True):
         """Assert the chosen resets (asynchronously, off the clock edge), hold, release.
-        on_assert is called right after the assertion (jobs in flight are dropped there)."""
+        on_assert is called right after the assertion (jobs in flight are dropped there).
+        mem_port=False keeps the memory's port out of the reset (an interconnect that is not
+        reset): it goes on answering the bursts outstanding at the reset."""
         dut = self.dut
         mem = self.mem_agent.mem
         await Timer(self.rng.randrange(1, ACLK_PS), unit="ps")
@@ -92,7 +95,8 @@ class HceEnv(uvm_env):
             dut.aresetn.value = 0
         if "e" in domains:
             dut.eresetn.value = 0
-        mem.set_reset(True)
+        if mem_port:
+            mem.set_reset(True)
         if on_assert is not None:
             on_assert()
         await aclk_cycles(dut.aclk, cycles)
@@ -100,7 +104,8 @@ class HceEnv(uvm_env):
         dut.aresetn.value = 1
         dut.eresetn.value = 1
         await ClockCycles(dut.aclk, 2)
-        mem.set_reset(False)
+        if mem_port:
+            mem.set_reset(False)
         await ClockCycles(dut.aclk, 10)
         self.model.reset()
 
