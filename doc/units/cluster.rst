@@ -50,13 +50,17 @@ Interface
    * - ``rd_cmd_valid_o``, ``rd_cmd_ready_i``, ``rd_cmd_o``
      - ``hce_rd_cmd_t`` from a register; stream = {CORE_ID, lane}. Per job: the auxiliary
        segment (aux_len0 + aux_len1 bytes) first for cSHAKE with a non-empty N || S, then the
-       source; an empty source issues no command.
+       source; an empty source issues no command. The job's first command is on ``rd_cmd_o``
+       in the cycle after acceptance when the register is free and the other lane has no
+       command waiting for it.
    * - ``rd_valid_i``, ``rd_ready_o``, ``rd_meta_i``, ``rd_data_i`` (per lane)
      - read beats, bytes packed from byte 0; ``rd_ready_o`` depends on the sequencer's
        flops and the offered beat's side channel (poison, byte count), never on the padding
        unit (2-entry word FIFO per lane).
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
-     - ``hce_out_word_t`` from a register: per job its DATA words, then one STATUS word.
+     - ``hce_out_word_t`` from a register: per job its DATA words, then one STATUS word. The
+       first DATA word of a digest is on ``out_o`` three cycles after the core's digest copy
+       transfers (squeeze copy register, squeeze output register, output register).
    * - ``abort_i``
      - per lane, a one-cycle pulse: ends the lane's current job with ST_ABORTED.
    * - ``par_evt_o``, ``par_inj_i``
@@ -77,9 +81,9 @@ Job flow
    cycle and records the job. A job with an operation or flags this build does not run (HMAC,
    KMAC, CHAIN, TREE; any flags but first + last; the squeeze or xof flag) is accepted under
    the same lane rules and ends ST_UNSUPPORTED with no data and no read. Its STATUS word is
-   loaded into the status register in the cycle after acceptance when that register is free,
-   so ``lane_busy_o`` can be high for that one cycle only and the lane can accept its next job
-   two cycles after the unsupported one (whatever the lane rule of either job).
+   loaded into the lane's status register in the cycle after acceptance when that register is
+   free, so ``lane_busy_o`` can be high for that one cycle only and the lane can accept its
+   next job two cycles after the unsupported one (whatever the lane rule of either job).
 2. Absorb: CORE_INIT of the lane (lane mask = the lane for SHA-224/256, lane 0 otherwise), then
    CORE_BLOCK commands as blocks become ready in the buffer.
 3. Output: per chunk a CORE_DIGEST with its squeeze command (loaded together). Fixed-output
@@ -87,8 +91,9 @@ Job flow
    block, with CORE_PERMUTE before each chunk after the first (an out_len of 0, which the
    dispatcher never sends, reads as the default length). The squeeze unit holds the copy, so
    the permutation overlaps the previous chunk's drain.
-4. CORE_CLEAR (see the clear policy below), then the STATUS word once the lane's squeeze
-   commands are all done and its sequencer is idle.
+4. CORE_CLEAR (see the clear policy below), then the STATUS word into the lane's own status
+   register once the lane's squeeze commands are all done, its sequencer is idle and that
+   register is free or being taken.
 
 Commands leave from one register; lane 0's own command (INIT, DIGEST, PERMUTE, CLEAR) goes
 first, then lane 1's, then CORE_BLOCK. At most two squeeze commands per lane and four in all
@@ -154,10 +159,11 @@ lane 0's job.
 
 A parity error found on the state read of a digest copy (Keccak) must end the job before its
 first DATA word: the report reaches the controller's event register two cycles after the copy
-transfers (core report register, event register) and the kill drops the lane's squeeze words
-from then on, while the squeeze unit offers its first word of that copy three cycles after the
-transfer (copy register, reorder, output register). A shorter squeeze path, or another
-register on the report path, would let a word of a corrupted digest out.
+transfers (core report register, event register), and the kill term, combinational from that
+register, drops the lane's squeeze words from that cycle on. The squeeze unit offers its first
+word of that copy in the same cycle, two cycles after the transfer (copy register, output
+register), so that word is dropped and never reaches the output register. A shorter squeeze
+path, or another register on the report path, would let a word of a corrupted digest out.
 
 Clear policy
 ------------
@@ -175,16 +181,29 @@ its job, so nothing of its own is in the padding unit then.
 Output
 ------
 
-The output register takes a squeeze DATA word or a controller STATUS word. An open arbiter
-burst (DATA words up to ``burst_end``) is continued only by words of the same job or closed by
-that job's STATUS word, so two jobs never interleave inside a burst; a STATUS word goes first
-when both are offered. ``burst_end`` is set on STATUS words.
+The output register takes a squeeze DATA word or a STATUS word from one of the controller's
+two status registers (one per lane). An open arbiter burst (DATA words up to ``burst_end``) is
+continued only by words of the same job or closed by that job's STATUS word, so two jobs never
+interleave inside a burst; a STATUS word goes first when both are offered (lane 0's first when
+both lanes' are). ``burst_end`` is set on STATUS words.
+
+A burst stays open after a kill: the drop removes the killed job's remaining DATA words,
+including the one with ``burst_end``. Its STATUS word closes it, and nothing else can: the
+lane loads that word into its own register (the other lane's STATUS word may wait in the other
+register beside it, refused while the burst is open), and the output arbiter stays locked on
+the cluster until then. The burst's job is the one at the head of the squeeze order, so no
+other job's word is due first. Poison always comes before output and opens no burst; an abort
+or parity error of either lane at any point (before, inside or after the lane's burst, or in
+the cycle its last word is taken) leaves either a closed burst or one that the lane's own
+STATUS word closes. The other lane's DATA and STATUS words are never changed: they wait while
+the killed job's burst is open and follow it.
 
 Sequencer
 ---------
 
-Per lane, a start loads the segment flags (auxiliary, source); the shared command register
-takes the lanes round-robin. Each lane counts the commands it issued and the last beats it
+Per lane, a start loads the segment flags (auxiliary, source) and the job; the shared command
+register takes the lanes round-robin, and a start competes in its own cycle with the segment
+and job from the start itself, so its first command can load the register at once. Each lane counts the commands it issued and the last beats it
 received. A 128-bit beat is cut into its lower and upper word (upper only when the beat holds
 more than 8 bytes); bytes above the count are zeroed. A poisoned beat is accepted and not
 forwarded; the lane reports poison once and drains (accepts and drops every beat, pops its
@@ -209,16 +228,15 @@ fails on a missing report or on negative setup or hold slack.
    * - Figure
      - Value
    * - cells
-     - 69,681 (6,874 flops), area 9,253 um2
+     - 69,357 (6,873 flops), area 9,211 um2
    * - setup
-     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +437.6 ps
+     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +421.1 ps
    * - worst path
-     - ``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``u_pad.cnt_lo_q[63]``: the sequencer's
-       word FIFO output, the padding unit's lane selection and the 64-bit byte counter
-       increment
+     - ``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to ``u_pad.cnt_lo_q[124]``: the sequencer's
+       word FIFO output, the padding unit's lane selection and the byte counter increment
    * - worst endpoint per unit
-     - core +555 ps, sequencer +1,031 ps, controller +1,275 ps, squeeze +1,522 ps, output
-       register +1,637 ps
+     - core +505 ps, sequencer +908 ps, controller +1,118 ps, squeeze +1,460 ps, output
+       register +1,659 ps
    * - hold
      - worst slack +17.2 ps
 
@@ -230,11 +248,13 @@ Checks
 
 ``dv/assert/hce_cluster_chk.sv`` bound into every ``hce_cluster``: valid held and payload
 stable on the job, read-command, per-lane read-data, output, core-command, squeeze-command and
-status channels; the lane rules of job acceptance (a 64-bit or Keccak job offered on lane 0
-only, accepted only with both lanes idle; a SHA-224/256 job only beside SHA-224/256); non-zero
-read-command lengths, squeeze byte counts and core lane masks; DATA byte counts 1..8; one job
-per output burst; sequencer and padding starts together and at most one lane at a time; and
-the padding invariants listed in :doc:`padding`. The common binds check the word, block-order
+per-lane status channels, at most one status register taken per cycle; the lane rules of job
+acceptance (a 64-bit or Keccak job offered on lane 0 only, accepted only with both lanes idle;
+a SHA-224/256 job only beside SHA-224/256); non-zero read-command lengths, squeeze byte counts
+and core lane masks; DATA byte counts 1..8; one job per output burst; sequencer and padding
+starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to words 0..20 with both
+halves or to a schedule-word pair with one half; and the padding invariants listed in
+:doc:`padding`. The common binds check the word, block-order
 and squeeze-order FIFOs.
 
 Not in this build

@@ -52,9 +52,15 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
      - ``hce_core_cmd_t``; one command is queued beyond the running one, so CORE_BLOCK
        commands run back to back. ``cmd_ready_o`` is high while the queue entry is empty or is
-       being started in this cycle.
+       being started in this cycle. A command starts from the queue entry, at the earliest in
+       the cycle after it is accepted.
    * - ``bb_wr_valid_i``, ``bb_wr_i``
-     - block-buffer word writes (index 0..20, 32-bit half mask); no ready.
+     - block-buffer writes, one per cycle, no ready: a word at index 0..20 under the 32-bit
+       half mask (data bits 31:0 to the lower half, 63:32 to the upper), or a SHA-224/256
+       schedule-word pair at index ``BB_PAIR_BASE`` + k (24..31, ``hce_core_pkg``): data bits
+       31:0 to word 2k and bits 63:32 to word 2k+1, in the one half of the mask. A pair write
+       leaves the buffer as two word writes would, so a single SHA-224/256 lane is written at
+       64 bits per cycle. Indexes 21..23 are ignored.
    * - ``bb_taken_o``
      - pulse in the cycle a CORE_BLOCK captures the buffer; a write in that cycle already
        belongs to the next block.

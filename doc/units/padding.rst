@@ -40,8 +40,11 @@ Interface
      - drop lane l's job (abort, poison, parity): the lane returns to idle, its packer and
        block state are cleared and a stage-2 word of the lane is not written.
    * - ``pad_ctrl_blk_ready_o[l]``, ``pad_ctrl_blk_final_o[l]``
-     - lane l's block is complete in the buffer (final: it is the job's last block). Rises in
-       the cycle after the block's last buffer write and stays until ``ctrl_pad_taken_i[l]``.
+     - lane l's block is complete in the buffer at the end of this cycle (final: it is the
+       job's last block). Rises in the cycle of the block's last buffer write (set when stage 1
+       builds that word) and stays until ``ctrl_pad_taken_i[l]``. A CORE_BLOCK granted in that
+       cycle reaches the core through the controller's command register, so the core captures
+       the buffer after the last write has landed.
    * - ``ctrl_pad_taken_i[l]``
      - the core captured a CORE_BLOCK that held lane l's block (from ``bb_taken_o`` and the
        controller's record of the lane masks in flight).
@@ -56,7 +59,7 @@ Interface
    * - ``key_pad_valid_i``, ``key_pad_ready_o``, ``key_pad_word_i``
      - key-store prefix port (see below); tied off in this build.
    * - ``pad_core_bb_wr_valid_o``, ``pad_core_bb_wr_o``
-     - block-buffer writes (``hce_bb_wr_t``), one per cycle, no ready.
+     - block-buffer writes (``hce_bb_wr_t``), one 64-bit pad word per cycle, no ready.
 
 Buffer formats
 --------------
@@ -78,8 +81,9 @@ stage 2 writes them in the format of the core:
      - word i = byte-reversed pad word i (big-endian W_i), both halves
    * - SHA-224, SHA-256
      - 8
-     - two writes per pad word: word 2i and 2i+1 take the big-endian 32-bit values of bytes
-       0..3 and 4..7, in lane 0's half (bits 31:0) or lane 1's half (bits 63:32)
+     - one pair write per pad word (index ``BB_PAIR_BASE`` + i, see :doc:`core`): word 2i and
+       2i+1 take the big-endian 32-bit values of bytes 0..3 and 4..7, in lane 0's half
+       (bits 31:0) or lane 1's half (bits 63:32)
 
 Padding rules
 -------------
@@ -162,14 +166,18 @@ Pipeline and throughput
   work, its half is free (block not complete, no hold, no flush), its input word is there and,
   for a padding word, no counter carry is pending. The step builds one pad word or feeds the
   packer, and updates the lane's counters, word index, packer and phase.
-* Stage 2: formats and writes the pad word; SHA-224/256 words take two cycles, so stage 1
-  then steps every other cycle.
+* Stage 2: formats and writes the pad word in one cycle in every format (SHA-224/256: one
+  pair write of two 32-bit schedule words into the lane's half), so it takes a word every
+  cycle and stage 1 never waits for it. The unit fills the block buffer at 64 bits per cycle:
+  a single SHA-224/256 lane writes its 8 pad words in 8 cycles when its input has the bytes,
+  and a dual-lane pair interleaves the two lanes' words (each lane keeps its own byte counter,
+  packer and word index).
 
 After ``bb_taken_o`` in cycle t the controller's take pulse frees the lane's half; stage 1
-builds the next block's first word in t+1 and stage 2 writes it in t+2. A block of n buffer
-writes is complete in cycle t+n+1 and ready in t+n+2, long before the core finishes: Keccak
+builds the next block's first word in t+1 and stage 2 writes it in t+2. A block of n pad
+words is written in cycles t+2..t+n+1 and ready in t+n+1, long before the core finishes: Keccak
 rate blocks (at most 21 writes) within the 24-cycle permutation, SHA-512 blocks (16 writes)
-within 84 cycles, and the two lanes of a SHA-224/256 pair (2 x 16 writes, interleaved) within
+within 84 cycles, and the two lanes of a SHA-224/256 pair (2 x 8 writes, interleaved) within
 68 cycles. Measured in simulation with the core, 4 KiB messages, read data without stalls:
 SHA-512 84, SHA-256 block pair 68, SHAKE256 24 eclk per block (AXI_DATA_W 128 and 64).
 
@@ -183,7 +191,9 @@ Ordering and hazards
   Keccak job on lane 0 writes both halves, so lane 1's hold applies to it too (a killed
   lane-1 job's last block or its clear may still be in flight when lane 0 starts).
 * Flush wins over every other update of the lane in that cycle; a stage-2 word of the lane is
-  dropped, so a flushed lane never raises block ready.
+  dropped and block ready is cleared. A flush in the cycle of a block's last write can meet
+  block ready (as a flush can meet any ready block): the controller's kill of the lane makes
+  the core drop whatever it does with that block.
 * A start does not touch the lane's block state: the previous job's last block was captured
   before its digest, and a flushed job's block state is cleared by the flush.
 
@@ -191,6 +201,7 @@ Checks
 ------
 
 ``dv/assert/hce_cluster_chk.sv`` (bound by ``hce_cluster_bind.sv``) asserts: no buffer write
-into a half whose block is ready or held, a ready block stays ready until taken or flushed,
-buffer indexes within the 21 words with a non-empty half mask, and every ``bb_taken_o``
-matches an issued CORE_BLOCK.
+into a half after the cycle its block became ready, nor while it is held; no capture of a
+lane's block in the cycle of a write into its half; a ready block stays ready until taken or
+flushed; writes to words 0..20 with both halves or to a schedule-word pair with one half; and
+every ``bb_taken_o`` matches an issued CORE_BLOCK.

@@ -36,16 +36,18 @@ Operation
 ---------
 
 1. Copy: ``dig_words_i`` is registered (21 x 64 bits) when the copy register is free. The core
-   can then start its next permutation at once.
-2. Reorder: with both the copy and the command present, the copy is rewritten in one cycle in
-   output order, word w holding output bytes 8w..8w+7:
+   can then start its next permutation at once. The command register loads the byte pointer
+   (``skip``), the byte count and the burst counter when it takes the command.
+2. Output order: the copy is read through a select by the command's algorithm and lane (no
+   cycle of its own), word w holding output bytes 8w..8w+7:
 
    * SHA-2 64-bit: byte-reversed H0..H7 (big-endian bytes of each H word);
    * SHA-224/256: for the command's lane, the byte-reversed 32-bit halves of H(2w) and
      H(2w+1);
    * Keccak: lanes 0..20 unchanged (already little-endian).
 
-3. Emit: a byte pointer starts at ``skip``; each output word takes 8 bytes from the pointer
+3. Emit: with both the copy and the command present, each output word takes 8 bytes from the
+   pointer
    (two adjacent copy words and a byte shift), clears the bytes past the remaining count and
    loads the output register when it is empty or transferring. The copy and the command are
    released when the last word enters the output register, so the next copy can arrive while
@@ -54,8 +56,9 @@ Operation
 Latency and throughput
 ----------------------
 
-The first word is on ``out_o`` two cycles after both the copy and the command are present
-(reorder, output register), then one word per cycle while ``out_ready_i`` is high. A SHAKE256
+The first word is on ``out_o`` one cycle after both the copy and the command are in their
+registers (output register): two cycles after the copy transfer when the command was taken
+before or with it. Then one word per cycle while ``out_ready_i`` is high. A SHAKE256
 rate block (17 words) is emitted well within the 26-cycle PERMUTE + DIGEST period of the core.
 
 Timing
@@ -63,4 +66,6 @@ Timing
 
 Registered boundary on both sides: the copy register takes the core's digest mux directly, and
 the output word is registered. The longest internal path is the byte pointer through the
-21-to-1 word selection and the 8-to-1 byte shift into the output register.
+21-to-1 word selection of the output-order select and the 8-to-1 byte shift into the output
+register; the output-order select (three formats, driven by the command register) sits in
+front of the word selection.

@@ -3,8 +3,9 @@
 //            data, output, core-command, squeeze-command and status channels; the lane rules
 //            of job acceptance; output bursts of one job only; parity events naming a
 //            state-bank lane; and the padding invariants:
-//            no block-buffer write into a lane half whose block is complete or not yet
-//            captured by the core, every bb_taken matches an issued CORE_BLOCK, a ready block
+//            no block-buffer write into a lane half after its block is complete and before
+//            the core captured it, no capture in the cycle of a write into the block's
+//            half, every bb_taken matches an issued CORE_BLOCK, a ready block
 //            stays ready until it is taken or flushed, block indexes inside the buffer.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only. Bound into hce_cluster by hce_cluster_bind (ports connect by name
@@ -46,12 +47,13 @@ module hce_cluster_chk
     input logic          [LANES-1:0]                 ctrl_pad_hold,          // half in use
     input logic          [LANES-1:0]                 ctrl_seq_start,         // lane start
     input logic          [LANES-1:0]                 ctrl_pad_start,         // lane start
+    input logic          [LANES-1:0]                 seq_ctrl_idle,          // sequencer idle
     input logic                                      ctrl_sqz_cmd_valid,     // squeeze commands
     input logic                                      sqz_ctrl_cmd_ready,     // squeeze commands
     input hce_sqz_cmd_t                              ctrl_sqz_cmd,           // squeeze commands
-    input logic                                      ctrl_out_status_valid,  // status words
-    input logic                                      out_ctrl_status_ready,  // status words
-    input hce_out_word_t                             ctrl_out_status         // status words
+    input logic          [LANES-1:0]                 ctrl_out_status_valid,  // status words
+    input logic          [LANES-1:0]                 out_ctrl_status_ready,  // status words
+    input hce_out_word_t [LANES-1:0]                 ctrl_out_status         // status words
 );
 
   localparam int unsigned BLK_CNT_W = 3;
@@ -121,14 +123,25 @@ module hce_cluster_chk
       .data_i (ctrl_sqz_cmd)
   );
 
-  hce_hs_chk #(
-      .WIDTH($bits(hce_out_word_t))
-  ) u_status_hs (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(ctrl_out_status_valid),
-      .ready_i(out_ctrl_status_ready),
-      .data_i (ctrl_out_status)
+  for (genvar l = 0; l < LANES; l++) begin : gen_status_hs
+    hce_hs_chk #(
+        .WIDTH($bits(hce_out_word_t))
+    ) u_status_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(ctrl_out_status_valid[l]),
+        .ready_i(out_ctrl_status_ready[l]),
+        .data_i (ctrl_out_status[l])
+    );
+  end
+
+  hce_onehot_chk #(
+      .N(LANES)
+  ) u_status_ready_onehot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i (out_ctrl_status_ready)
   );
 
   hce_onehot_chk #(
@@ -211,18 +224,39 @@ module hce_cluster_chk
   // -----------------------------------------------------------------------------------------
   // Padding invariants
   // -----------------------------------------------------------------------------------------
+  // Words 0..20 (64-bit and Keccak words, both halves), or a SHA-224/256 schedule-word pair
+  // (index 24..31) of one lane's half.
   a_bb_idx :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pad_core_bb_wr_valid |-> (pad_core_bb_wr.idx < 5'(BLK_WORDS)) &&
-      (pad_core_bb_wr.half_mask != '0))
-  else $error("hce_cluster_chk: block-buffer write outside the buffer");
+      pad_core_bb_wr_valid |-> (pad_core_bb_wr.idx[4:3] == 2'b11) ?
+      (pad_core_bb_wr.half_mask inside {2'b01, 2'b10}) :
+      ((pad_core_bb_wr.idx < 5'(BLK_WORDS)) && (pad_core_bb_wr.half_mask == 2'b11)))
+  else $error("hce_cluster_chk: block-buffer write outside the buffer or with the wrong halves");
+
+  logic [LANES-1:0] blk_ready_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_ready_q <= '0;
+    end else begin
+      blk_ready_q <= pad_ctrl_blk_ready;
+    end
+  end
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane
+    // Block ready rises in the cycle of the block's last write; no write follows it until the
+    // block is captured.
     a_no_write_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pad_core_bb_wr_valid && pad_core_bb_wr.half_mask[l] |->
-        !pad_ctrl_blk_ready[l] && !ctrl_pad_hold[l])
+        !blk_ready_q[l] && !ctrl_pad_hold[l])
     else $error("hce_cluster_chk: write into a lane half whose block is not yet captured");
+
+    // The core captures a lane's block only after its last write has landed: no write into
+    // the half in the capture cycle (the next block's first write comes two cycles later).
+    a_capture_after_write :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctrl_pad_taken[l] |-> !(pad_core_bb_wr_valid && pad_core_bb_wr.half_mask[l]))
+    else $error("hce_cluster_chk: block captured in the cycle of a write into its half");
 
     a_ready_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -233,6 +267,12 @@ module hce_cluster_chk
     a_start_pair :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_seq_start[l] == ctrl_pad_start[l])
     else $error("hce_cluster_chk: sequencer and padding unit started apart");
+
+    // The sequencer's start takes part in the command arbitration of its own cycle, which is
+    // only sound on an idle lane (nothing pending, every issued command's beats in).
+    a_start_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_seq_start[l] |-> seq_ctrl_idle[l])
+    else $error("hce_cluster_chk: sequencer lane started while not idle");
   end
 
   // Every bb_taken captures an issued and not yet captured CORE_BLOCK (at most one per lane).

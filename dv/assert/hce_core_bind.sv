@@ -1,7 +1,7 @@
 // hce_core_bind: binds the unified-core and squeeze checkers.
 // Function : hce_core_chk into every hce_core (ports plus the controller's bank-source
 //            selects); handshake checkers on the squeeze unit's command, digest and output
-//            channels, a one-hot check that the squeeze never reorders while emitting.
+//            channels, a one-hot check that the squeeze never takes a command while emitting.
 // Latency  : none.
 // Handshake: observes only.
 bind hce_core hce_core_chk u_core_chk (
@@ -13,6 +13,7 @@ bind hce_core hce_core_chk u_core_chk (
     .busy_i       (busy_o),
     .bb_wr_valid_i(bb_wr_valid_i),
     .bb_wr_idx_i  (bb_wr_i.idx),
+    .bb_wr_mask_i (bb_wr_i.half_mask),
     .dig_valid_i  (dig_valid_o),
     .dig_ready_i  (dig_ready_i),
     .dig_words_i  (dig_words_o),
@@ -70,5 +71,5 @@ bind hce_squeeze hce_onehot_chk #(
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .en_i  (1'b0),
-    .vec_i ({reorder, copy_ready_q})
+    .vec_i ({cmd_take, out_load})
 );

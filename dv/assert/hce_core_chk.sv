@@ -1,10 +1,10 @@
 // hce_core_chk: protocol and select checker of the unified core (concurrent SVA, bound).
 // Function : command and digest handshakes (valid held and payload stable until ready), the
 //            save/restore port used only while the core is idle, block-buffer word indexes in
-//            range, parity reports naming a group and a bank lane (both halves in error count
-//            as two groups), and mutually exclusive state-bank sources
-//            (the window R0..R15 and the working variables R16..R23 each take at most one
-//            source per cycle).
+//            range (a schedule-word pair write in one half), parity reports naming a group
+//            and a bank lane (both halves in error count as two groups), and mutually
+//            exclusive state-bank sources (the window R0..R15 and the working variables
+//            R16..R23 each take at most one source per cycle).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_core_chk
@@ -20,6 +20,7 @@ module hce_core_chk
     // Block buffer
     input logic                                           bb_wr_valid_i,  // word write
     input logic          [          4:0]                  bb_wr_idx_i,    // word index
+    input logic          [    LANES-1:0]                  bb_wr_mask_i,   // half mask
     // Digest copy
     input logic                                           dig_valid_i,    // digest offered
     input logic                                           dig_ready_i,    // digest taken
@@ -106,11 +107,13 @@ module hce_core_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (st_rd_en_i || st_wr_en_i) |-> !busy_i)
   else $error("hce_core_chk: save/restore port used while the core is busy");
 
-  // Block-buffer writes address words 0..20.
+  // Block-buffer writes address words 0..20, or a schedule-word pair (index 24..31) of one
+  // 32-bit half.
   a_bb_idx :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bb_wr_valid_i |-> (bb_wr_idx_i < 5'(BLK_WORDS)))
-  else $error("hce_core_chk: block-buffer word index out of range");
+      bb_wr_valid_i |-> (bb_wr_idx_i < 5'(BLK_WORDS)) ||
+      ((bb_wr_idx_i[4:3] == 2'b11) && (bb_wr_mask_i inside {2'b01, 2'b10})))
+  else $error("hce_core_chk: block-buffer word index out of range, or a pair write of two halves");
 
   // A parity report names at least one 32-bit group, and a silent lane names none.
   for (genvar l = 0; l < LANES; l++) begin : gen_par

@@ -2,10 +2,11 @@
 // Function : runs the jobs of one core on its two lanes (dual-lane SHA-224/256, every other
 //            algorithm on lane 0): read commands out, read data in, digests and XOF output out
 //            as DATA words, then one STATUS word per job. The output register takes a squeeze
-//            DATA word or a controller STATUS word; an open arbiter burst (DATA words up to
-//            burst_end) is only continued by the same job's words or closed by its STATUS, so
-//            two jobs never interleave inside a burst. Words of a killed lane's squeeze
-//            commands are dropped here.
+//            DATA word or a STATUS word from the controller's register of either lane; an open
+//            arbiter burst (DATA words up to burst_end) is only continued by the same job's
+//            words or closed by its STATUS, so two jobs never interleave inside a burst. Words
+//            of a killed lane's squeeze commands are dropped here; its STATUS word still closes
+//            its open burst.
 // Latency  : out_o is registered; see the units for their own latencies.
 // Handshake: valid/ready on job, rd_cmd, rd (per lane) and out; abort_i is sampled each cycle.
 module hce_cluster
@@ -103,10 +104,10 @@ module hce_cluster
   logic                                            sqz_out_valid;
   logic                                            sqz_out_ready;
   hce_out_word_t                                   sqz_out_word;
-  // Controller -> output mux
-  logic                                            ctrl_out_status_valid;
-  logic                                            out_ctrl_status_ready;
-  hce_out_word_t                                   ctrl_out_status;
+  // Controller -> output mux, one STATUS register per lane
+  logic           [    LANES-1:0]                  ctrl_out_status_valid;
+  logic           [    LANES-1:0]                  out_ctrl_status_ready;
+  hce_out_word_t  [    LANES-1:0]                  ctrl_out_status;
 
   hce_seq #(
       .CORE_ID   (CORE_ID),
@@ -250,18 +251,28 @@ module hce_cluster
   logic                         burst_open_q;
   logic          [JOB_ID_W-1:0] burst_job_q;
   logic                         sqz_ok;
-  logic                         status_ok;
+  logic          [   LANES-1:0] status_ok;
+  logic          [   LANES-1:0] pick_status;
   logic                         pick_sqz;
-  logic                         pick_status;
+  hce_out_word_t                status_word;
 
+  // An open burst takes only words of its own job: its DATA words or its STATUS word, which
+  // closes it. Every job's STATUS word follows its last DATA word from its own lane register,
+  // so a burst whose remaining DATA words were dropped by a kill is still closed, and a STATUS
+  // word of the other lane that waits for the burst never holds up the one that closes it.
   assign out_free = !out_valid_q || out_ready_i;
   assign sqz_ok = sqz_out_valid && !ctrl_out_sqz_drop &&
       (!burst_open_q || (sqz_out_word.job_id == burst_job_q));
-  assign status_ok = ctrl_out_status_valid &&
-      (!burst_open_q || (ctrl_out_status.job_id == burst_job_q));
-  // A STATUS word goes first: it either closes its own job's burst or starts no burst.
-  assign pick_status = out_free && status_ok;
-  assign pick_sqz = out_free && sqz_ok && !status_ok;
+  for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
+    assign status_ok[l] = ctrl_out_status_valid[l] &&
+        (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
+  end
+  // A STATUS word goes first (lane 0, then lane 1): it either closes its own job's burst or
+  // starts no burst.
+  assign pick_status[0] = out_free && status_ok[0];
+  assign pick_status[1] = out_free && status_ok[1] && !status_ok[0];
+  assign pick_sqz = out_free && sqz_ok && (status_ok == '0);
+  assign status_word = status_ok[0] ? ctrl_out_status[0] : ctrl_out_status[1];
 
   assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz;
   assign out_ctrl_status_ready = pick_status;
@@ -271,12 +282,12 @@ module hce_cluster
       out_valid_q  <= 1'b0;
       burst_open_q <= 1'b0;
     end else begin
-      if (pick_status || pick_sqz) begin
+      if ((pick_status != '0) || pick_sqz) begin
         out_valid_q <= 1'b1;
       end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
       end
-      if (pick_status) begin
+      if (pick_status != '0) begin
         burst_open_q <= 1'b0;
       end else if (pick_sqz) begin
         burst_open_q <= !sqz_out_word.burst_end;
@@ -285,8 +296,8 @@ module hce_cluster
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_status) begin
-      out_word_q <= ctrl_out_status;
+    if (pick_status != '0) begin
+      out_word_q <= status_word;
     end else if (pick_sqz) begin
       out_word_q  <= sqz_out_word;
       burst_job_q <= sqz_out_word.job_id;

@@ -9,8 +9,9 @@
 //            Abort, poison and state-bank parity end only their lane's job: its read data is
 //            drained, its padding flushed, its pending squeeze words dropped.
 // Latency  : a job starts the sequencer and padding unit in its accept cycle; a kill acts one
-//            cycle after its event; every command and the status word leave from registers.
-// Handshake: valid/ready on the job, core command, squeeze command and status channels.
+//            cycle after its event; every command and each lane's status word leave from
+//            registers (one status register per lane).
+// Handshake: valid/ready on the job, core command, squeeze command and per-lane status.
 //            CORE_BLOCK issues when every absorbing lane has its block ready, or when one lane
 //            has and the core is idle (a lane that lags does not hold the other forever).
 module hce_cluster_ctrl
@@ -59,10 +60,10 @@ module hce_cluster_ctrl
     output hce_sqz_cmd_t                               ctrl_sqz_cmd_o,           // command
     input  logic                                       sqz_ctrl_done_i,          // command output
     output logic                                       ctrl_out_sqz_drop_o,      // drop its words
-    // Status words to the output mux
-    output logic                                       ctrl_out_status_valid_o,  // status offered
-    input  logic                                       out_ctrl_status_ready_i,  // status taken
-    output hce_out_word_t                              ctrl_out_status_o         // status word
+    // Status words to the output mux, one register per lane
+    output logic          [LANES-1:0]                  ctrl_out_status_valid_o,  // status offered
+    input  logic          [LANES-1:0]                  out_ctrl_status_ready_i,  // status taken
+    output hce_out_word_t [LANES-1:0]                  ctrl_out_status_o         // status words
 );
 
   typedef enum logic [2:0] {
@@ -177,11 +178,10 @@ module hce_cluster_ctrl
   logic [ORDER_COUNT_W-1:0] order_count;
 
   // Status
-  logic status_valid_q;
-  hce_out_word_t status_word_q;
+  logic [LANES-1:0] status_valid_q;
+  hce_out_word_t [LANES-1:0] status_word_q;
   logic [LANES-1:0] status_req;
   logic [LANES-1:0] status_gnt;
-  logic status_load;
 
   function automatic logic [LANES-1:0] lane_mask_of(hce_alg_e alg, int unsigned lane);
     return alg_is_sha256_family(alg) ? (LANES'(1) << lane) : LANES'(1);
@@ -635,29 +635,33 @@ module hce_cluster_ctrl
   end
 
   // -----------------------------------------------------------------------------------------
-  // Status word register: lane 0 first
+  // Status word registers, one per lane
   // -----------------------------------------------------------------------------------------
-  assign status_load = (status_req != '0) && (!status_valid_q || out_ctrl_status_ready_i);
-  assign status_gnt  = !status_load ? '0 : status_req[0] ? 2'b01 : 2'b10;
+  // Each lane loads its own register, so a STATUS word that waits for another job's burst to
+  // close never blocks the STATUS word of that burst's job (which closes it). A lane loads its
+  // register when it is free or being taken; the lane leaves its job in the load cycle.
+  for (genvar l = 0; l < LANES; l++) begin : gen_status
+    assign status_gnt[l] = status_req[l] && (!status_valid_q[l] || out_ctrl_status_ready_i[l]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      status_valid_q <= 1'b0;
-    end else if (status_load) begin
-      status_valid_q <= 1'b1;
-    end else if (out_ctrl_status_ready_i) begin
-      status_valid_q <= 1'b0;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        status_valid_q[l] <= 1'b0;
+      end else if (status_gnt[l]) begin
+        status_valid_q[l] <= 1'b1;
+      end else if (out_ctrl_status_ready_i[l]) begin
+        status_valid_q[l] <= 1'b0;
+      end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (status_load) begin
-      status_word_q           <= '0;
-      status_word_q.kind      <= OUT_STATUS;
-      status_word_q.job_id    <= job_id_q[status_gnt[1]];
-      status_word_q.burst_end <= 1'b1;
-      status_word_q.status    <= status_q[status_gnt[1]];
-      status_word_q.detail    <= detail_q[status_gnt[1]];
+    always_ff @(posedge clk_i) begin
+      if (status_gnt[l]) begin
+        status_word_q[l]           <= '0;
+        status_word_q[l].kind      <= OUT_STATUS;
+        status_word_q[l].job_id    <= job_id_q[l];
+        status_word_q[l].burst_end <= 1'b1;
+        status_word_q[l].status    <= status_q[l];
+        status_word_q[l].detail    <= detail_q[l];
+      end
     end
   end
 

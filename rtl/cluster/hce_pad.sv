@@ -5,16 +5,19 @@
 //            then Merkle-Damgard padding (0x80, zeros, 128-bit or 64-bit big-endian bit length)
 //            or sponge padding (domain suffix, zeros, final 0x80). Stage 1 builds one 64-bit
 //            pad word (message byte order) per cycle for one lane, chosen round-robin; stage 2
-//            converts it to the block-buffer format and writes it (two 32-bit writes for
-//            SHA-224/256). Each lane has its own 128-bit byte counter and byte packer.
-// Latency  : a word leaves stage 2 one cycle after stage 1 built it. A block of n words is
-//            written in n cycles (2n for SHA-224/256, lanes interleaved).
+//            converts it to the block-buffer format and writes it in one cycle (SHA-224/256:
+//            one pair write of the lane's two 32-bit schedule words). Each lane has its own
+//            128-bit byte counter and byte packer.
+// Latency  : a word is written by stage 2 one cycle after stage 1 built it. A block of n pad
+//            words is written in n cycles (lanes interleaved when both step).
 // Handshake: valid/ready on the input words and the key port. pad_ctrl_blk_ready_o[l] rises
-//            in the cycle after the last write of a lane's block (with pad_ctrl_blk_final_o
-//            for the job's last block) and stays until ctrl_pad_taken_i[l]; the lane writes
-//            nothing more until then, nor while ctrl_pad_hold_i[l] is high.
+//            in the cycle of the last write of a lane's block (with pad_ctrl_blk_final_o for
+//            the job's last block; the write lands at the end of that cycle) and stays until
+//            ctrl_pad_taken_i[l]; the lane writes nothing more until then, nor while
+//            ctrl_pad_hold_i[l] is high.
 module hce_pad
   import hce_pkg::*;
+  import hce_core_pkg::BB_PAIR_BASE;
   import hce_cluster_pkg::*;
 (
     input  logic                       clk_i,                   // eclk
@@ -178,7 +181,7 @@ module hce_pad
   hce_pad_phase_e [LANES-1:0] phase_d;
   logic [LANES-1:0] blk_full_q;  // stage 1 built the block's last word; wait for the take
   logic [LANES-1:0] blk_full_d;
-  logic [LANES-1:0] ready_q;  // stage 2 wrote the block's last word
+  logic [LANES-1:0] ready_q;  // the block's last word is written in this cycle or was before
   logic [LANES-1:0] final_q;
   logic [LANES-1:0] carry_q;  // byte counter carry into the upper 64 bits pending
   logic [LANES-1:0] carry_d;
@@ -230,21 +233,13 @@ module hce_pad
       (ctrl_pad_job_i.pfx.len1 != '0)
   );
 
-  // Stage 2
+  // Stage 2: takes a word every cycle (every format is written in one cycle)
   logic s2_valid_q;
   logic s2_lane_q;
-  logic s2_half_q;
   hce_pad_kind_e s2_kind_q;
   logic [4:0] s2_widx_q;
   logic [WORD_W-1:0] s2_word_q;
-  logic s2_blk_end_q;
-  logic s2_final_q;
-  logic s2_done;
-  logic s2_ready;
   logic s2_kill;
-
-  assign s2_done  = s2_valid_q && ((s2_kind_q != KIND_SHA256) || s2_half_q);
-  assign s2_ready = !s2_valid_q || s2_done;
 
   // ---------------------------------------------------------------------------------------------
   // Stage 1, per lane: the step this lane takes if it is selected
@@ -302,8 +297,7 @@ module hce_pad
     // A lane may step when it has work, its half of the buffer is free, its input is there,
     // and (FIN only) the byte count is final.
     assign can_go[l] = (phase_q[l] != PH_IDLE) && !blk_full_q[l] && !ctrl_pad_hold_i[l] &&
-        !ctrl_pad_flush_i[l] && in_valid && s2_ready &&
-        !((phase_q[l] == PH_FIN) && carry_q[l]);
+        !ctrl_pad_flush_i[l] && in_valid && !((phase_q[l] == PH_FIN) && carry_q[l]);
 
     // String bytes: the rest of the input word, at most the bytes left of the string.
     always_comb begin
@@ -512,11 +506,16 @@ module hce_pad
           started_q[l] <= started_d[l];
           len_ok_q[l]  <= len_ok_d[l];
         end
+        // Ready from stage 1's last word of the block: it is offered in the cycle stage 2
+        // writes that word. A CORE_BLOCK granted in that cycle enters the controller's
+        // command register at its end, so the core captures the buffer a cycle later at the
+        // earliest, when the write has landed. A flush in the write cycle drops the word and
+        // clears ready; the lane's kill also drops whatever the core does with that block.
         if (ctrl_pad_taken_i[l] || ctrl_pad_flush_i[l]) begin
           ready_q[l] <= 1'b0;
-        end else if (s2_done && s2_blk_end_q && (s2_lane_q == 1'(l)) && !s2_kill) begin
+        end else if (emit[l] && blk_end) begin
           ready_q[l] <= 1'b1;
-          final_q[l] <= s2_final_q;
+          final_q[l] <= emit_final[l];
         end
       end
     end
@@ -593,37 +592,28 @@ module hce_pad
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_half_q  <= 1'b0;
-    end else if (s2_ready) begin
-      s2_valid_q <= (emit != '0);
-      s2_half_q  <= 1'b0;
-    end else if (s2_kill) begin
-      s2_valid_q <= 1'b0;
-      s2_half_q  <= 1'b0;
     end else begin
-      s2_half_q <= 1'b1;
+      s2_valid_q <= (emit != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s2_ready && (emit != '0)) begin
-      s2_lane_q    <= sel_lane;
-      s2_kind_q    <= kind_q[sel_lane];
-      s2_widx_q    <= widx_q[sel_lane];
-      s2_word_q    <= emit_word[sel_lane];
-      s2_blk_end_q <= (widx_q[sel_lane] == last_idx_q[sel_lane]);
-      s2_final_q   <= emit_final[sel_lane];
+    if (emit != '0) begin
+      s2_lane_q <= sel_lane;
+      s2_kind_q <= kind_q[sel_lane];
+      s2_widx_q <= widx_q[sel_lane];
+      s2_word_q <= emit_word[sel_lane];
     end
   end
 
   always_comb begin
     pad_core_bb_wr_o = '0;
     case (s2_kind_q)
+      // Pad word k holds W_2k (bytes 0..3) and W_2k+1 (bytes 4..7): one pair write.
       KIND_SHA256: begin
-        pad_core_bb_wr_o.idx = {s2_widx_q[3:0], s2_half_q};
+        pad_core_bb_wr_o.idx = BB_PAIR_BASE | {2'b00, s2_widx_q[2:0]};
         pad_core_bb_wr_o.half_mask = s2_lane_q ? 2'b10 : 2'b01;
-        pad_core_bb_wr_o.data = s2_half_q ?
-            {2{bswap32(s2_word_q[63:32])}} : {2{bswap32(s2_word_q[31:0])}};
+        pad_core_bb_wr_o.data = {bswap32(s2_word_q[63:32]), bswap32(s2_word_q[31:0])};
       end
       KIND_SHA512: begin
         pad_core_bb_wr_o.idx       = s2_widx_q;

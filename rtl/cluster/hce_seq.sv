@@ -7,7 +7,8 @@
 //            segment-last flag for the padding unit. A poisoned beat is never forwarded: the
 //            lane reports poison once and drains every remaining beat of the commands it has
 //            issued; a kill from the controller does the same without the report.
-// Latency  : a start reaches rd_cmd_o in 1 cycle; a read beat reaches the padding unit 1 cycle
+// Latency  : a start reaches rd_cmd_o in 1 cycle (the command register loads from the start's
+//            job in the start cycle when it wins); a read beat reaches the padding unit 1 cycle
 //            after it is accepted (2-entry word FIFO per lane, flop outputs).
 // Handshake: valid/ready on rd_cmd, rd and the padding word streams; rd_ready_o depends on
 //            this unit's flops and the offered beat's side channel, never on the padding unit.
@@ -72,6 +73,11 @@ module hce_seq
   logic [LANES-1:0][SEG_CNT_W-1:0] lasts_q;
   logic [LANES-1:0][SEG_CNT_W-1:0] lasts_d;
 
+  // Segments and job a lane can issue from in this cycle: a start's own job, else the flops
+  logic [LANES-1:0] aux_now;
+  logic [LANES-1:0] src_now;
+  hce_seq_job_t [LANES-1:0] job_now;
+
   // Command register and its lane arbitration
   logic rd_cmd_valid_q;
   hce_rd_cmd_t rd_cmd_q;
@@ -94,8 +100,14 @@ module hce_seq
   logic [LANES-1:0] half_busy;
   logic [LANES-1:0] offer_stalled_q;
 
+  // A start takes part in the arbitration of its own cycle, so its first command can load the
+  // register at once. A lane starts only when it is idle (no segment pending, nothing issued
+  // outstanding), so the start's segments replace nothing.
   for (genvar l = 0; l < LANES; l++) begin : gen_req
-    assign cmd_req[l] = pend_aux_q[l] | pend_src_q[l];
+    assign aux_now[l] = ctrl_seq_start_i[l] ? (ctrl_seq_job_i.aux_len != '0) : pend_aux_q[l];
+    assign src_now[l] = ctrl_seq_start_i[l] ? (ctrl_seq_job_i.src_len != '0) : pend_src_q[l];
+    assign job_now[l] = ctrl_seq_start_i[l] ? ctrl_seq_job_i : job_q[l];
+    assign cmd_req[l] = aux_now[l] | src_now[l];
   end
 
   // Round-robin between the two lanes: the lane after the last granted one wins a tie.
@@ -112,23 +124,25 @@ module hce_seq
   always_comb begin
     cmd_next        = '0;
     cmd_next.stream = {CORE_IDX, cmd_gnt_lane};
-    cmd_next.job_id = job_q[cmd_gnt_lane].job_id;
-    if (pend_aux_q[cmd_gnt_lane]) begin
-      cmd_next.addr = job_q[cmd_gnt_lane].aux_addr;
-      cmd_next.len  = LEN_W'(job_q[cmd_gnt_lane].aux_len);
+    cmd_next.job_id = job_now[cmd_gnt_lane].job_id;
+    if (aux_now[cmd_gnt_lane]) begin
+      cmd_next.addr = job_now[cmd_gnt_lane].aux_addr;
+      cmd_next.len  = LEN_W'(job_now[cmd_gnt_lane].aux_len);
     end else begin
-      cmd_next.addr = job_q[cmd_gnt_lane].src_addr;
-      cmd_next.len  = job_q[cmd_gnt_lane].src_len;
+      cmd_next.addr = job_now[cmd_gnt_lane].src_addr;
+      cmd_next.len  = job_now[cmd_gnt_lane].src_len;
     end
   end
 
-  // Segment flags: set by a start, cleared when the segment's command is loaded or on a kill.
+  // Segment flags: set by a start, cleared when the segment's command is loaded (in the start
+  // cycle too) or on a kill. A kill or a poisoned beat never meets a start of the same lane:
+  // the controller starts a lane only after its job's STATUS, which waits for the drain.
   always_comb begin
-    pend_aux_d = pend_aux_q;
-    pend_src_d = pend_src_q;
+    pend_aux_d = aux_now;
+    pend_src_d = src_now;
     for (int l = 0; l < LANES; l++) begin
       if (cmd_gnt[l]) begin
-        if (pend_aux_q[l]) begin
+        if (aux_now[l]) begin
           pend_aux_d[l] = 1'b0;
         end else begin
           pend_src_d[l] = 1'b0;
@@ -137,10 +151,6 @@ module hce_seq
       if (ctrl_seq_kill_i[l] || poison_now[l]) begin
         pend_aux_d[l] = 1'b0;
         pend_src_d[l] = 1'b0;
-      end
-      if (ctrl_seq_start_i[l]) begin
-        pend_aux_d[l] = (ctrl_seq_job_i.aux_len != '0);
-        pend_src_d[l] = (ctrl_seq_job_i.src_len != '0);
       end
     end
   end
@@ -151,9 +161,6 @@ module hce_seq
     lasts_d  = lasts_q;
     drain_d  = drain_q;
     for (int l = 0; l < LANES; l++) begin
-      if (cmd_gnt[l]) begin
-        issued_d[l] = issued_q[l] + 1'b1;
-      end
       if (beat_accept[l] && rd_meta_i[l].last) begin
         lasts_d[l] = lasts_q[l] + 1'b1;
       end
@@ -164,6 +171,10 @@ module hce_seq
         issued_d[l] = '0;
         lasts_d[l]  = '0;
         drain_d[l]  = 1'b0;
+      end
+      // A command loaded in the start cycle is the job's first.
+      if (cmd_gnt[l]) begin
+        issued_d[l] = issued_d[l] + 1'b1;
       end
     end
   end

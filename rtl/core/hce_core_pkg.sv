@@ -57,6 +57,16 @@ package hce_core_pkg;
   localparam logic [ROM_ADDR_W-1:0] ROM_BASE_SHA512 = 8'd64;
   localparam logic [ROM_ADDR_W-1:0] ROM_BASE_KECCAK = 8'd144;
 
+  // ---------------------------------------------------------------------------------------------
+  // Block-buffer pair writes (SHA-224/256)
+  // ---------------------------------------------------------------------------------------------
+  // Write indexes BB_PAIR_BASE + k (k = 0..7; buffer words end at 20) address the schedule
+  // words W_2k and W_2k+1 together: data bits 31:0 go to word 2k, bits 63:32 to word 2k+1, each
+  // in the halves of half_mask (one lane). So a single SHA-224/256 lane writes 64 bits of its
+  // block per cycle, the same rate as a 64-bit or Keccak word; the buffer contents are those of
+  // two single-word writes.
+  localparam logic [4:0] BB_PAIR_BASE = 5'd24;  // index bits 4:3 = 2'b11 select a pair
+
   // Keccak rate in lanes per algorithm, as a mask over the 21 block-buffer words.
   function automatic logic [BLK_WORDS-1:0] keccak_rate_mask(hce_alg_e alg);
     logic [7:0] rate_bytes;

@@ -1,14 +1,16 @@
 // hce_squeeze: digest truncation, XOF output and byte-order conversion of one core cluster.
 // Function : takes a copy of the core's digest words (SHA-2 H0..H7, Keccak rate lanes 0..20)
 //            as soon as its copy register is free, so the core can start the next permutation
-//            at once. With the matching command it reorders the copy in one cycle into output
-//            byte order (SHA-2: big-endian bytes of H0, H1, ...; SHA-224/256: the 32-bit words
-//            of the command's lane; Keccak: little-endian bytes of lanes 0, 1, ...), then drops
-//            skip bytes and emits nbytes bytes as OUT_DATA words, byte 0 in bits 7:0, 8 bytes
-//            per word except the last. burst_end marks every OUT_BURST_WORDS-th word of a
-//            command and its last word; done_o pulses when that last word transfers.
-// Latency  : first word registered on out_o two cycles after both the copy and the command
-//            are present (reorder, then output register); then one word per cycle.
+//            at once. With the matching command it reads the copy in output byte order
+//            (SHA-2: big-endian bytes of H0, H1, ...; SHA-224/256: the 32-bit words of the
+//            command's lane; Keccak: little-endian bytes of lanes 0, 1, ...; the reorder is a
+//            select on the read side), drops skip bytes and emits nbytes bytes as OUT_DATA
+//            words, byte 0 in bits 7:0, 8 bytes per word except the last. burst_end marks every
+//            OUT_BURST_WORDS-th word of a command and its last word; done_o pulses when that
+//            last word transfers.
+// Latency  : first word registered on out_o one cycle after both the copy and the command are
+//            in their registers (two cycles after the copy transfer when the command is
+//            there); then one word per cycle.
 // Handshake: cmd, dig and out valid/ready; out_o is a registered stage that loads while empty
 //            or transferring, so out_ready_i low never loses or repeats a word.
 module hce_squeeze
@@ -54,19 +56,16 @@ module hce_squeeze
 
   // Copy register
   logic [BLK_WORDS-1:0][WORD_W-1:0] copy_q;
-  logic [BLK_WORDS-1:0][WORD_W-1:0] copy_d;
   logic [BLK_WORDS-1:0][WORD_W-1:0] copy_conv;
   logic copy_full_q;
   logic copy_full_d;
-  logic copy_ready_q;  // reordered, emitting
-  logic copy_ready_d;
   logic dig_take;
   // Command register
   hce_sqz_cmd_t cmd_q;
   logic cmd_full_q;
   logic cmd_full_d;
   logic cmd_take;
-  logic reorder;
+  logic emitting;  // copy and command present
   // Output pointer
   logic [7:0] rd_byte_q;
   logic [7:0] rd_byte_d;
@@ -96,25 +95,23 @@ module hce_squeeze
   assign cmd_take = cmd_valid_i && cmd_ready_o;
   assign dig_ready_o = !copy_full_q;
   assign dig_take = dig_valid_i && dig_ready_o;
-  assign reorder = copy_full_q && !copy_ready_q && cmd_full_q;
-  assign out_load = copy_ready_q && (!out_valid_q || out_ready_i);
+  assign emitting = copy_full_q && cmd_full_q;
+  assign out_load = emitting && (!out_valid_q || out_ready_i);
   assign word_last = (left_q <= 8'd8);
 
-  // The copy and the command are released when the command's last word enters out_o.
+  // The copy and the command are released when the command's last word enters out_o. The
+  // command register takes a command only while empty, so a take never meets an output load.
   assign copy_full_d = dig_take || (copy_full_q && !(out_load && word_last));
-  assign copy_ready_d = reorder || (copy_ready_q && !(out_load && word_last));
   assign cmd_full_d = cmd_take || (cmd_full_q && !(out_load && word_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_full_q <= 1'b0;
-      copy_ready_q <= 1'b0;
       cmd_full_q <= 1'b0;
       cmd_q <= '0;
     end else begin
-      copy_full_q  <= copy_full_d;
-      copy_ready_q <= copy_ready_d;
-      cmd_full_q   <= cmd_full_d;
+      copy_full_q <= copy_full_d;
+      cmd_full_q  <= cmd_full_d;
       if (cmd_take) begin
         cmd_q <= cmd_i;
       end
@@ -122,7 +119,8 @@ module hce_squeeze
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Reorder into output byte order (word w holds output bytes 8w..8w+7, byte 8w in bits 7:0)
+  // Copy in output byte order (word w holds output bytes 8w..8w+7, byte 8w in bits 7:0): a
+  // select by the command's algorithm and lane between the copy register and the word select
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     copy_conv = '0;
@@ -142,18 +140,9 @@ module hce_squeeze
     end
   end
 
-  always_comb begin
-    copy_d = copy_q;
-    if (dig_take) begin
-      copy_d = dig_words_i;
-    end else if (reorder) begin
-      copy_d = copy_conv;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (dig_take || reorder) begin
-      copy_q <= copy_d;
+    if (dig_take) begin
+      copy_q <= dig_words_i;
     end
   end
 
@@ -164,9 +153,9 @@ module hce_squeeze
     rd_byte_d = rd_byte_q;
     left_d = left_q;
     burst_cnt_d = burst_cnt_q;
-    if (reorder) begin
-      rd_byte_d = cmd_q.skip;
-      left_d = cmd_q.nbytes;
+    if (cmd_take) begin
+      rd_byte_d = cmd_i.skip;
+      left_d = cmd_i.nbytes;
       burst_cnt_d = '0;
     end else if (out_load) begin
       rd_byte_d = rd_byte_q + 8'd8;
@@ -198,10 +187,10 @@ module hce_squeeze
     word_hi = '0;
     for (int unsigned w = 0; w < BLK_WORDS; w++) begin
       if (word_idx == WIDX_W'(w)) begin
-        word_lo = copy_q[w];
+        word_lo = copy_conv[w];
       end
       if (word_idx + WIDX_W'(1) == WIDX_W'(w)) begin
-        word_hi = copy_q[w];
+        word_hi = copy_conv[w];
       end
     end
     word_pair = {word_hi, word_lo} >> {rd_byte_q[2:0], 3'b000};
