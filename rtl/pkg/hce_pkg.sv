@@ -495,9 +495,11 @@ package hce_pkg;
   // Block-buffer write: padding unit -> unified core, one 64-bit word per cycle.
   // Word formats: Keccak word i is rate lane i (message byte 8i in bits 7:0); SHA-512 family
   // word i is W_i (message byte 8i in bits 63:56); SHA-224/256 word i carries lane 0's W_i in
-  // bits 31:0 and lane 1's W_i in bits 63:32, each big-endian, written under half_mask.
+  // bits 31:0 and lane 1's W_i in bits 63:32, each big-endian, written under half_mask. A
+  // SHA-224/256 pair write (idx 24 + k, k = 0..7, hce_core_pkg::BB_PAIR_BASE) fills one lane's
+  // half of words 2k and 2k+1 in one cycle: data bits 31:0 go to word 2k, bits 63:32 to 2k+1.
   typedef struct packed {
-    logic [4:0]        idx;        // word 0..20
+    logic [4:0]        idx;        // word 0..20, or a SHA-224/256 pair 24..31
     logic [LANES-1:0]  half_mask;  // 2'b11 for 64-bit words; one bit per 32-bit half otherwise
     logic [WORD_W-1:0] data;
   } hce_bb_wr_t;
