@@ -5,9 +5,13 @@ The engine has one AXI4 manager port (``m_axi_*``), driven by ``hce_axi_mux``. D
 AXI_DATA_W (64 or 128), 48-bit addresses, 6-bit IDs. Every burst is INCR with full-width beats
 (AxSIZE = log2(AXI_DATA_W / 8)), beat-aligned, at most 16 beats and never across a 4 KiB
 boundary. AxCACHE = 0011, AxPROT = 000, AxLOCK = 0, AxQOS = 0. AR, AW and W leave the engine
-from registers in the mux (one cycle). R and B are routed to the clients by ID class without a
-register (each client registers what it takes), and RREADY / BREADY follow the client the
-response ID addresses; in this build RREADY is constant high.
+from registers in the mux (one cycle). R and B are routed to the clients by ID class through a
+fall-through hold register each (each client registers what it takes): RREADY and BREADY are
+the flops "hold register empty", so no port output depends on a port input in the same cycle
+(the AXI rule against combinational paths between the inputs and outputs of an interface). While
+the hold register is empty a response passes to its client in the cycle it arrives; in this
+build every read client and the write DMA always accept, so RREADY is always high and BREADY is
+low only after a completion-record response the completion writer could not take (below).
 
 ID map
 ------
@@ -57,21 +61,36 @@ Ordering rules as implemented
   so W never waits on a client's data. W reaches the port in the same cycle as its AW, or
   before it when AWREADY is low.
 * R: beats of different IDs may interleave and come in any order across IDs; beats of one ID
-  must follow AR order (AXI4). The mux routes each beat by its class, with no register that a
-  stalled client could block. Every read client reserves room for a burst before it issues the
+  must follow AR order (AXI4). The mux routes each beat by its class; a beat its client does not
+  take in its cycle waits in the hold register (RREADY low until it is taken), which only a
+  client that stalls R can cause. Every read client reserves room for a burst before it issues the
   AR and accepts every beat: the read DMA (each burst owns its reorder-buffer slot and lands in
   place) and the queue manager (each descriptor beat has its prefetch slot); a spill client must
   do the same. A descriptor beat therefore never holds up data beats behind it. The port
   checker asserts RREADY whenever RVALID is high.
-* B: routed by class without a register. The write DMA always accepts; the completion writer
-  holds B only while an error-log record is due and its register is full (then BREADY is low
-  for that response).
+* B: routed by class through the B hold register. The write DMA always accepts; the completion
+  writer refuses a response only while an error-log record is due and its error register is
+  full; that response then waits in the hold register and BREADY is low until the completion
+  writer takes it (data responses behind it wait too).
+* No combinational input-to-output path: checked on the flattened top level of both shipped
+  configurations with Yosys (``read_slang``; ``proc; flatten; opt -fast``; then
+  ``select -list i:m_axi_* %coe* o:m_axi_* %i`` and ``select -list o:m_axi_* %cie* i:m_axi_*
+  %i``, which list the port outputs reached from a port input, and the inputs reaching an
+  output, through combinational cells only): both lists are empty.
 * Data before completion: a completion record is issued only after the BRESP of every data burst
   of its job (the write DMA counts them per job), and a queue's CQ tail moves only on the
   record's own OKAY BRESP.
 * Responses: SLVERR and DECERR are treated alike. On a data read they poison the data
   (DATA_BUS); on a descriptor read DESC_BUS; on a data write the job ends WRITE_BUS; on a record
   write the queue halts. EXOKAY counts as OKAY.
+
+Reset
+-----
+
+Either reset input resets the whole port, the mux's registers and every client's tracking
+included. The port has no guard in this release that would finish the handshakes and W beats
+of transactions outstanding at a reset or drop their responses afterwards; the interconnect must
+be reset or quiesced with the engine (integration guide, Resets).
 
 Port checker
 ------------

@@ -55,7 +55,9 @@ Commands and bursts
   and fewer than RD_OUTSTANDING bursts are outstanding. The AR request goes to the port mux
   without a register (the mux registers AR at the port); while it waits for the mux, its stream
   and slot are frozen, so the request stays stable (the stream's request cannot fall while
-  nothing issues, and only an issue takes a slot). A stream with
+  nothing issues, and only an issue takes a slot). The round-robin priority moves past the
+  stream when its request is first offered, not when the mux takes it, so AR back-pressure does
+  not keep the turn with the stream that happened to wait. A stream with
   fewer than SHARE slots may take any free slot; a stream with more may take one only while more
   than SHARE slots are free; no stream holds more than STREAM_CAP. The slot is the lowest free
   one (priority encoder on flops). Each issued burst enters its stream's slot-order FIFO with its
@@ -139,22 +141,25 @@ nbytes, last, poison, bus_err) from the memory model and the command list. The A
 checker is bound on AR/R; the common-cell checkers (FIFO, credit, arbiter, handshake) are bound
 inside.
 
-===================  ========================================================================
-Test                 Checks
-===================  ========================================================================
-test_rdma_random     260 (main) / 120 (small) commands plus 6 placed across 4 KiB: data,
-                     nbytes, last, per-stream order, AR rules, outstanding bound
-test_rdma_bus_err    SLVERR/DECERR on 12 % of bursts (one beat or all): poison from the failing
-                     beat on, bus_err 1, other commands intact
-test_rdma_ecc        single-bit injections corrected (one corr event each), double-bit
-                     injections poison with bus_err 0 (one uncorr event each)
-test_rdma_hol        one stream's output stalled while it holds four 4 KiB commands: all other
-                     streams' commands complete, then the stalled stream drains correctly
-test_rdma_throughput four streams read 4 KiB each, 100-cycle memory latency, no backpressure
-===================  ========================================================================
+======================  ========================================================================
+Test                    Checks
+======================  ========================================================================
+test_rdma_random        260 (main) / 120 (small) commands plus 6 placed across 4 KiB: data,
+                        nbytes, last, per-stream order, AR rules, outstanding bound
+test_rdma_bus_err       SLVERR/DECERR on 12 % of bursts (one beat or all): poison from the failing
+                        beat on, bus_err 1, other commands intact
+test_rdma_ecc           single-bit injections corrected (one corr event each), double-bit
+                        injections poison with bus_err 0 (one uncorr event each)
+test_rdma_hol           one stream's output stalled while it holds four 4 KiB commands: all other
+                        streams' commands complete, then the stalled stream drains correctly
+test_rdma_throughput    four streams read 4 KiB each, 100-cycle memory latency, no backpressure
+test_rdma_issue_fair    two streams with a 4 KiB command each, 300-cycle memory latency, ARREADY
+                        always high and high on 25 % of cycles: while both have bursts, no
+                        stream issues more than two in a row (two tests)
+======================  ========================================================================
 
-Measured (both configurations, all five tests pass): with four streams (0, 2, 4, 6) reading
-4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of 1125
-aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.
-The Secure-boot configuration (two streams, 2 outstanding bursts of 128 bytes) reaches 0.268;
-that figure is bounded by its two outstanding bursts and has no target.
+Measured (both configurations, all seven tests of the six modules pass): with four streams (0, 2, 4,
+6) reading 4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of
+1125 aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.
+The Secure-boot configuration (two streams, 2 outstanding bursts of 128 bytes) reaches 0.270; that
+figure is bounded by its two outstanding bursts and has no target.

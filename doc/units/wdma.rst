@@ -64,15 +64,28 @@ Completion writer
 -----------------
 
 Sources: job completions from the write DMA and direct completions from the queue manager
-(DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch), round robin. A completion waits while
-its queue has a record in flight: one record per queue is written at a time (its slot is the CQ
-tail, which moves only on the record's BRESP); records of different queues overlap.
+(DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch), round robin; the priority moves past
+a source when its completion is first offered as the AW request, so a request that has to wait
+for the port mux does not keep the turn. A completion waits while its queue has a record in
+flight: one record per queue is written at a time (its slot is the CQ tail, which moves only on
+the record's BRESP); records of different queues overlap. Nothing else holds a completion back:
+in particular not the queue's enable, since a waiting completion would stop every other
+queue's completions behind it (the write DMA's completion register, the queue manager's launch
+FIFO).
 
 Record: ``hce_cpl_t`` (tag, SQ index, status, phase, out_bytes, detail; reserved bytes zero;
 out_bytes 0 for direct completions) at ``cq_base + cq_tail * 16``, AWID = {class 1, queue}, one
 beat at 128 bits, two at 64 bits (bytes 0-7, then 8-15), all strobes set. The phase bit is 1 on
 the first pass around the ring and flips whenever the tail wraps (ring size ``2^cq_log2``).
-While a queue is disabled and has no record in flight, its tail is held at 0 and its phase at 1.
+
+Disabled queues. A disabled queue keeps its tail and phase, so the records of its jobs and
+direct completions in flight are written at its CQ tail as usual (register map, queue rules),
+and CQ_TAIL shows where the last one went. When the queue is enabled again, the tail returns to
+0 and the phase to 1 once the queue has no record in flight and no record request of it is
+waiting for the port mux (an offered AW is not withdrawn); the queue takes no completion in
+that cycle and in the following address refresh, so its next record goes to entry 0 of the
+(possibly moved) ring. Software enables the queue again only once STATUS shows no job in
+flight; a completion that arrives later still lands at the tail then current.
 
 On the record's BRESP (one cycle later, as single-cycle pulses):
 
@@ -92,8 +105,9 @@ SLVERR / DECERR    cq_tail unchanged; ``cw_halt``; ``cw_cpl_done``; ``cw_job_fre
                    marker)
 =================  ==========================================================================
 
-``b_ready_o`` is low only while an error record is due and the error-record register is full
-(the port mux passes it to BREADY for class-1 responses).
+``b_ready_o`` is low only while an error record is due and the error-record register is full;
+the port mux then keeps the response in its B hold register (BREADY low) until it is taken, so
+BREADY never depends on BID or BRESP in the same cycle.
 
 Pipeline: the completion chosen by the source arbiter is the AW request itself (the port mux
 registers AW); its record address ``cq_base + tail * 16`` is kept per queue in a register (a
@@ -128,20 +142,26 @@ written; record fields, slot and phase; cq_tail after each record BRESP; cq_irq,
 cw_cpl_done, cw_err, cw_halt and error records in BRESP order and never before the BRESP; the
 AXI4 manager checker bound on the mux.
 
-=====================  ======================================================================
-Test                   Checks
-=====================  ======================================================================
-test_wdma_random       150 (main) / 60 (small) jobs, 25 % placed across 4 KiB, zero-length
-                       jobs, direct completions, rings of 4 and 8 entries wrapping
-test_wdma_write_err    SLVERR/DECERR on 10 % of data bursts: WRITE_BUS, cw_err, error record;
-                       engine statuses DATA_BUS, DATA_ECC, CTX_ECC kept and logged
-test_wdma_rec_err      20 % of record writes fail: halt, record-write error record, tail kept
-test_wdma_outstanding  BRESP latency 150-200 cycles: WR_OUTSTANDING data bursts in flight (8 in
-                       the main configuration, 2 in the small one were measured)
-test_axi_mux_read      the mux's read side: the three read clients issue bursts of their ID
-                       classes within their outstanding bounds; R out of order across IDs,
-                       interleaved, clients stalling R: every client gets exactly its class's
-                       beats in port order
-=====================  ======================================================================
+=========================  ======================================================================
+Test                       Checks
+=========================  ======================================================================
+test_wdma_random           150 (main) / 60 (small) jobs, 25 % placed across 4 KiB, zero-length
+                           jobs, direct completions, rings of 4 and 8 entries wrapping
+test_wdma_write_err        SLVERR/DECERR on 10 % of data bursts: WRITE_BUS, cw_err, error record;
+                           engine statuses DATA_BUS, DATA_ECC, CTX_ECC kept and logged
+test_wdma_rec_err          20 % of record writes fail: halt, record-write error record, tail kept
+test_wdma_outstanding      BRESP latency 150-200 cycles: WR_OUTSTANDING data bursts in flight (8 in
+                           the main configuration, 2 in the small one were measured)
+test_axi_mux_read          the mux's read side: the three read clients issue bursts of their ID
+                           classes within their outstanding bounds; R out of order across IDs,
+                           interleaved, clients stalling R: every client gets exactly its class's
+                           beats in port order
+test_wdma_queue_disable    two rounds, each disabling one queue while a job of it runs and (where
+                           possible) a record of it waits for BRESP, with a direct completion of it
+                           behind the disable: its records land at its kept CQ tail, other queues
+                           keep completing, cq_tail is kept while it is idle and disabled; then its
+                           CQ is moved and it is enabled again: records restart at entry 0, phase 1,
+                           and wrap the new ring
+=========================  ======================================================================
 
-All five tests pass in both configurations.
+All six tests pass in both configurations.

@@ -3,8 +3,9 @@
 // Function : the AXI4 manager checker on the mux's m_axi port; handshake hold and payload
 //            stability on every valid/ready port of the DMA units (commands, AR, per-stream
 //            read data, output words, AW, W, job completions, direct completions, error
-//            records). FIFOs, skid buffers, credit counters and arbiters inside the units are
-//            covered by the common-cell binds.
+//            records) and on the port mux's R and B outputs to its clients (a response a client
+//            does not take stays offered from the mux's hold register). FIFOs, skid buffers,
+//            credit counters and arbiters inside the units are covered by the common-cell binds.
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design, dv/assert/assert.f and this file.
 
@@ -166,4 +167,64 @@ bind hce_cplw hce_hs_chk #(
     .valid_i(err_rec_valid_o),
     .ready_i(err_rec_ready_i),
     .data_i (err_rec_o)
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(data_r_o) + AXI_DATA_W)
+) u_data_r_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(data_r_valid_o),
+    .ready_i(data_r_ready_i),
+    .data_i ({data_r_o, data_r_data_o})
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(desc_r_o) + AXI_DATA_W)
+) u_desc_r_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(desc_r_valid_o),
+    .ready_i(desc_r_ready_i),
+    .data_i ({desc_r_o, desc_r_data_o})
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(spill_r_o) + AXI_DATA_W)
+) u_spill_r_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(spill_r_valid_o),
+    .ready_i(spill_r_ready_i),
+    .data_i ({spill_r_o, spill_r_data_o})
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(data_b_o))
+) u_data_b_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(data_b_valid_o),
+    .ready_i(data_b_ready_i),
+    .data_i (data_b_o)
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(cpl_b_o))
+) u_cpl_b_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(cpl_b_valid_o),
+    .ready_i(cpl_b_ready_i),
+    .data_i (cpl_b_o)
+);
+
+bind hce_axi_mux hce_hs_chk #(
+    .WIDTH($bits(spill_b_o))
+) u_spill_b_hs_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(spill_b_valid_o),
+    .ready_i(spill_b_ready_i),
+    .data_i (spill_b_o)
 );

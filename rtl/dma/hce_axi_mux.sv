@@ -6,13 +6,16 @@
 //            are taken only from the client at its head (or, with the FIFO empty, the client
 //            granted in the same cycle) until WLAST, so the W beats of one burst are never
 //            interleaved with another's and follow AW order. R and B are routed by ID class
-//            (ID bits 5:4) without a register, RREADY / BREADY from the addressed client; a
+//            (ID bits 5:4) through a fall-through hold register each: RREADY / BREADY are that
+//            register's "empty" flop, and a beat its client does not take waits there; a
 //            response of the reserved class is accepted and dropped. Clients give the full ID;
 //            the mux adds ARBURST/AWBURST INCR, cache 4'b0011, prot, lock and QoS zero.
-// Latency  : 1 cycle on AR, AW and W (port registers); R and B combinational to the clients,
-//            which register them. A burst's first W beat can leave with its AW.
+// Latency  : 1 cycle on AR, AW and W (port registers); R and B combinational to the clients
+//            (which register them) while the hold register is empty. A burst's first W beat can
+//            leave with its AW.
 // Handshake: AXI valid/ready on every channel; a client's ready is high only when it is
-//            granted (AR/AW), at the W-order head (W), or addressed by the response ID (R/B).
+//            granted (AR/AW) or at the W-order head (W); a response goes to the client of its ID
+//            class (R/B). No port output depends on a port input in the same cycle.
 module hce_axi_mux
   import hce_pkg::*;
 #(
@@ -225,13 +228,37 @@ module hce_axi_mux
   assign m_axi_arqos_o   = 4'b0000;
 
   // ---------------------------------------------------------------------------------------------
-  // R: routed by ID class without a register. Every read client reserves room for a burst's
-  // beats before it issues the AR (reorder-buffer slot, prefetch slot), so its ready is high and
-  // the port's RREADY follows the addressed client. Each client registers the beat itself.
+  // R: routed by ID class through a fall-through hold register. RREADY is the flop "hold register
+  // empty", so no port input reaches a port output in the same cycle (the AXI rule against
+  // combinational paths between a manager's inputs and outputs). With the register empty a beat
+  // passes straight to the client of its ID class; a beat that client does not take in its
+  // cycle is kept in the register and offered from there, and RREADY is low until it is taken.
+  // Every read client reserves room for a burst's beats before it issues the AR (reorder-buffer
+  // slot, prefetch slot), so its ready is high and no beat is ever held in the engine; each
+  // client registers the beat itself.
   // ---------------------------------------------------------------------------------------------
+  typedef struct packed {
+    hce_axi_r_t            r;
+    logic [AXI_DATA_W-1:0] data;
+  } r_beat_t;
+
+  logic          r_hold_q;  // a beat waits in the hold register
+  r_beat_t       r_hold_beat_q;
+  r_beat_t       r_port;
+  r_beat_t       r_cur;
+  logic          r_cur_valid;
+  logic          r_cur_ready;
   hce_id_class_e r_class;
 
-  assign r_class = hce_id_class_e'(m_axi_rid_i[AXI_ID_W-1-:2]);
+  assign r_port.r.id    = m_axi_rid_i;
+  assign r_port.r.resp  = m_axi_rresp_i;
+  assign r_port.r.last  = m_axi_rlast_i;
+  assign r_port.data    = m_axi_rdata_i;
+
+  assign m_axi_rready_o = !r_hold_q;
+  assign r_cur_valid    = r_hold_q || m_axi_rvalid_i;
+  assign r_cur          = r_hold_q ? r_hold_beat_q : r_port;
+  assign r_class        = hce_id_class_e'(r_cur.r.id[AXI_ID_W-1-:2]);
 
   always_comb begin
     data_r_valid_o  = 1'b0;
@@ -239,31 +266,41 @@ module hce_axi_mux
     spill_r_valid_o = 1'b0;
     case (r_class)
       IDC_DATA: begin
-        data_r_valid_o = m_axi_rvalid_i;
-        m_axi_rready_o = data_r_ready_i;
+        data_r_valid_o = r_cur_valid;
+        r_cur_ready    = data_r_ready_i;
       end
       IDC_DESC: begin
-        desc_r_valid_o = m_axi_rvalid_i;
-        m_axi_rready_o = desc_r_ready_i;
+        desc_r_valid_o = r_cur_valid;
+        r_cur_ready    = desc_r_ready_i;
       end
       IDC_SPILL: begin
-        spill_r_valid_o = m_axi_rvalid_i;
-        m_axi_rready_o  = spill_r_ready_i;
+        spill_r_valid_o = r_cur_valid;
+        r_cur_ready     = spill_r_ready_i;
       end
-      default: m_axi_rready_o = 1'b1;
+      default: r_cur_ready = 1'b1;
     endcase
   end
 
-  always_comb begin
-    data_r_o.id   = m_axi_rid_i;
-    data_r_o.resp = m_axi_rresp_i;
-    data_r_o.last = m_axi_rlast_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_hold_q <= 1'b0;
+    end else begin
+      r_hold_q <= r_cur_valid && !r_cur_ready;
+    end
   end
-  assign desc_r_o       = data_r_o;
-  assign spill_r_o      = data_r_o;
-  assign data_r_data_o  = m_axi_rdata_i;
-  assign desc_r_data_o  = m_axi_rdata_i;
-  assign spill_r_data_o = m_axi_rdata_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!r_hold_q && m_axi_rvalid_i && !r_cur_ready) begin
+      r_hold_beat_q <= r_port;
+    end
+  end
+
+  assign data_r_o       = r_cur.r;
+  assign desc_r_o       = r_cur.r;
+  assign spill_r_o      = r_cur.r;
+  assign data_r_data_o  = r_cur.data;
+  assign desc_r_data_o  = r_cur.data;
+  assign spill_r_data_o = r_cur.data;
 
   // ---------------------------------------------------------------------------------------------
   // AW and the W-order FIFO
@@ -407,12 +444,26 @@ module hce_axi_mux
   assign m_axi_wlast_o = w_out.last;
 
   // ---------------------------------------------------------------------------------------------
-  // B: routed by ID class without a register; BREADY follows the addressed client. The write
-  // DMA always accepts; the completion writer holds B only while an error record waits.
+  // B: routed by ID class through a fall-through hold register, as R: BREADY is the flop "hold
+  // register empty", so it depends neither on BID nor on BRESP. The write DMA always accepts;
+  // the completion writer holds a response only while an error record is due and its error
+  // register is full, and that response then waits in the hold register.
   // ---------------------------------------------------------------------------------------------
+  logic          b_hold_q;  // a response waits in the hold register
+  hce_axi_b_t    b_hold_rsp_q;
+  hce_axi_b_t    b_port;
+  hce_axi_b_t    b_cur;
+  logic          b_cur_valid;
+  logic          b_cur_ready;
   hce_id_class_e b_class;
 
-  assign b_class = hce_id_class_e'(m_axi_bid_i[AXI_ID_W-1-:2]);
+  assign b_port.id      = m_axi_bid_i;
+  assign b_port.resp    = m_axi_bresp_i;
+
+  assign m_axi_bready_o = !b_hold_q;
+  assign b_cur_valid    = b_hold_q || m_axi_bvalid_i;
+  assign b_cur          = b_hold_q ? b_hold_rsp_q : b_port;
+  assign b_class        = hce_id_class_e'(b_cur.id[AXI_ID_W-1-:2]);
 
   always_comb begin
     data_b_valid_o  = 1'b0;
@@ -420,26 +471,37 @@ module hce_axi_mux
     spill_b_valid_o = 1'b0;
     case (b_class)
       IDC_DATA: begin
-        data_b_valid_o = m_axi_bvalid_i;
-        m_axi_bready_o = data_b_ready_i;
+        data_b_valid_o = b_cur_valid;
+        b_cur_ready    = data_b_ready_i;
       end
       IDC_DESC: begin
-        cpl_b_valid_o  = m_axi_bvalid_i;
-        m_axi_bready_o = cpl_b_ready_i;
+        cpl_b_valid_o = b_cur_valid;
+        b_cur_ready   = cpl_b_ready_i;
       end
       IDC_SPILL: begin
-        spill_b_valid_o = m_axi_bvalid_i;
-        m_axi_bready_o  = spill_b_ready_i;
+        spill_b_valid_o = b_cur_valid;
+        b_cur_ready     = spill_b_ready_i;
       end
-      default: m_axi_bready_o = 1'b1;
+      default: b_cur_ready = 1'b1;
     endcase
   end
 
-  always_comb begin
-    data_b_o.id   = m_axi_bid_i;
-    data_b_o.resp = m_axi_bresp_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_hold_q <= 1'b0;
+    end else begin
+      b_hold_q <= b_cur_valid && !b_cur_ready;
+    end
   end
-  assign cpl_b_o   = data_b_o;
-  assign spill_b_o = data_b_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!b_hold_q && m_axi_bvalid_i && !b_cur_ready) begin
+      b_hold_rsp_q <= b_port;
+    end
+  end
+
+  assign data_b_o  = b_cur;
+  assign cpl_b_o   = b_cur;
+  assign spill_b_o = b_cur;
 
 endmodule

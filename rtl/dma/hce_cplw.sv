@@ -8,7 +8,9 @@
 //            error-log record; SLVERR/DECERR leaves cq_tail, halts the queue (cw_halt), releases
 //            the job id and reservation and logs an error record. One record per queue is in
 //            flight (its address needs the tail after the previous BRESP); records of different
-//            queues overlap. cq_tail and the phase return to 0 and 1 while a queue is disabled.
+//            queues overlap. A disabled queue keeps cq_tail and the phase (the records of its jobs
+//            in flight land in its ring as usual); they return to 0 and 1 when it is enabled again,
+//            after its record in flight, if any, has its BRESP.
 // Latency  : a completion for a queue without a record in flight is the AW request (to the port
 //            mux, which registers it) in the cycle it is offered, its first W beat with it;
 //            BRESP to cq_tail and pulses 1 cycle; a queue's next record 2 cycles after BRESP.
@@ -65,6 +67,7 @@ module hce_cplw
 );
 
   localparam int unsigned BEAT_LOG2 = $clog2(BEAT_BYTES);
+  localparam int unsigned CPL_LOG2 = $clog2(CPL_BYTES);  // record index to byte offset
   localparam int unsigned REC_BEATS = CPL_W / AXI_DATA_W;  // 1 or 2
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam logic [15:0] DETAIL_RECORD_WRITE = 16'hFFFF;
@@ -95,30 +98,37 @@ module hce_cplw
   // ---------------------------------------------------------------------------------------------
   logic [NUM_QUEUES-1:0] busy_q;
   logic [NUM_QUEUES-1:0] addr_stale_q;  // the queue's record address is being recomputed
+  logic [NUM_QUEUES-1:0] reinit_q;  // the queue was disabled: its ring restarts at the enable
+  logic [NUM_QUEUES-1:0] reinit;  // the ring state returns to tail 0, phase 1 in this cycle
+  logic [NUM_QUEUES-1:0] q_open;  // a completion of the queue may be chosen
   logic [RING_IDX_W-1:0] tail_q[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] phase_q;
   logic [ADDR_W-1:0] rec_addr_q[NUM_QUEUES];  // cq_base + cq_tail * 16
   rec_info_t info_q[NUM_QUEUES];
 
-  logic [QIDX_W-1:0] jc_q;
-  logic [QIDX_W-1:0] dc_q;
+  logic [QIDX_W-1:0] jc_queue;
+  logic [QIDX_W-1:0] dc_queue;
   logic [1:0] src_req;
   logic [1:0] src_gnt;
   logic arb_idx;
   logic src_idx;
   logic hold_q;  // the AW request waits for aw_ready_i: its source is frozen
   logic hold_idx_q;
+  logic [QIDX_W-1:0] hold_queue_q;  // queue of the frozen request
   logic take;
-  logic [QIDX_W-1:0] sel_q;
+  logic [QIDX_W-1:0] sel_queue;
   rec_info_t sel_info;
   logic [LEN_W-1:0] sel_out_bytes;
   logic wq_ready;
 
-  assign jc_q       = QIDX_W'(job_cpl_i.cpl.queue);
-  assign dc_q       = QIDX_W'(dcpl_i.queue);
+  assign jc_queue   = QIDX_W'(job_cpl_i.cpl.queue);
+  assign dc_queue   = QIDX_W'(dcpl_i.queue);
 
-  assign src_req[0] = job_cpl_valid_i && !busy_q[jc_q] && !addr_stale_q[jc_q];
-  assign src_req[1] = dcpl_valid_i && !busy_q[dc_q] && !addr_stale_q[dc_q];
+  // A disabled queue is never closed to its completions (they would hold back every other
+  // queue's behind them in the write DMA and the queue manager); only its own record in flight,
+  // the address refresh and the ring restart at its enable close it.
+  assign src_req[0] = job_cpl_valid_i && q_open[jc_queue];
+  assign src_req[1] = dcpl_valid_i && q_open[dc_queue];
 
   hce_rr_arb #(
       .N(2)
@@ -126,7 +136,7 @@ module hce_cplw
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (src_req),
-      .accept_i (take && !hold_q),
+      .accept_i (aw_valid_o && !hold_q),
       .gnt_o    (src_gnt),
       .gnt_idx_o(arb_idx)
   );
@@ -143,17 +153,19 @@ module hce_cplw
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_q     <= 1'b0;
-      hold_idx_q <= 1'b0;
+      hold_q       <= 1'b0;
+      hold_idx_q   <= 1'b0;
+      hold_queue_q <= '0;
     end else begin
-      hold_q     <= aw_valid_o && !aw_ready_i;
-      hold_idx_q <= src_idx;
+      hold_q       <= aw_valid_o && !aw_ready_i;
+      hold_idx_q   <= src_idx;
+      hold_queue_q <= sel_queue;
     end
   end
 
   always_comb begin
     if (src_idx == 1'b0) begin
-      sel_q           = jc_q;
+      sel_queue       = jc_queue;
       sel_info.is_job = 1'b1;
       sel_info.job_id = job_cpl_i.job_id;
       sel_info.irq    = job_cpl_i.irq;
@@ -163,7 +175,7 @@ module hce_cplw
       sel_info.detail = job_cpl_i.cpl.detail;
       sel_out_bytes   = job_cpl_i.out_bytes;
     end else begin
-      sel_q           = dc_q;
+      sel_queue       = dc_queue;
       sel_info.is_job = 1'b0;
       sel_info.job_id = '0;
       // A direct completion is always an error whose descriptor may be unreadable (DESC_BUS,
@@ -196,15 +208,15 @@ module hce_cplw
     sel_rec.detail    = sel_info.detail;
     sel_rec.out_bytes = sel_out_bytes;
     sel_rec.rsvd_b7   = '0;
-    sel_rec.phase     = phase_q[sel_q];
+    sel_rec.phase     = phase_q[sel_queue];
     sel_rec.status    = sel_info.status;
     sel_rec.sq_idx    = sel_info.sq_idx;
     sel_rec.tag       = sel_info.tag;
   end
 
   always_comb begin
-    aw_o.id   = {IDC_DESC, SLOT_IDX_W'(sel_q)};
-    aw_o.addr = {rec_addr_q[sel_q][ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
+    aw_o.id   = {IDC_DESC, SLOT_IDX_W'(sel_queue)};
+    aw_o.addr = {rec_addr_q[sel_queue][ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
     aw_o.len  = AXI_LEN_W'(REC_BEATS - 1);
     aw_o.size = 3'(BEAT_LOG2);
   end
@@ -255,7 +267,7 @@ module hce_cplw
   // ---------------------------------------------------------------------------------------------
   // B: ring update, events and error records
   // ---------------------------------------------------------------------------------------------
-  logic         [QIDX_W-1:0] b_q;
+  logic         [QIDX_W-1:0] b_queue;
   rec_info_t                 b_info;
   logic                      b_ok;
   logic                      b_need_err;
@@ -263,8 +275,8 @@ module hce_cplw
   logic                      err_skid_ready;
   hce_err_rec_t              err_d;
 
-  assign b_q        = QIDX_W'(b_i.id);
-  assign b_info     = info_q[b_q];
+  assign b_queue    = QIDX_W'(b_i.id);
+  assign b_info     = info_q[b_queue];
   assign b_ok       = !b_i.resp[1];
   assign b_need_err = !b_ok || (b_info.status != ST_OK);
   assign b_ready_o  = !b_need_err || err_skid_ready;
@@ -283,7 +295,7 @@ module hce_cplw
 
   always_comb begin
     err_d.status = b_ok ? b_info.status : ST_WRITE_BUS;
-    err_d.queue  = QID_W'(b_q);
+    err_d.queue  = QID_W'(b_queue);
     err_d.sq_idx = b_info.sq_idx;
     err_d.tag    = b_info.tag;
     err_d.ram    = b_ok ? ram_of_status(b_info.status) : RAM_RD_BUF;
@@ -305,22 +317,37 @@ module hce_cplw
 
   // Per-queue ring state.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : gen_queue
-    logic                  take_q;
+    logic                  q_take;
     logic                  done;
     logic                  adv;
     logic [RING_IDX_W-1:0] last_idx;
-    logic                  idle_off;
+    logic                  q_held;
 
-    assign take_q   = take && (sel_q == QIDX_W'(q));
-    assign done     = b_fire && (b_q == QIDX_W'(q));
-    assign adv      = done && b_ok;
-    assign last_idx = RING_IDX_W'((13'h1 << qcfg_i[q].cq_log2) - 13'h1);
-    assign idle_off = !qcfg_i[q].enable && !busy_q[q];
+    assign q_take    = take && (sel_queue == QIDX_W'(q));
+    assign q_held    = hold_q && (hold_queue_q == QIDX_W'(q));
+    assign done      = b_fire && (b_queue == QIDX_W'(q));
+    assign adv       = done && b_ok;
+    assign last_idx  = RING_IDX_W'((RING_IDX_W'(1) << qcfg_i[q].cq_log2) - RING_IDX_W'(1));
+    // The restart waits for the record in flight and for an AW offer of the queue that is
+    // waiting for the port mux (an offer is not withdrawn); it then closes the queue for its
+    // cycle and the address refresh after it.
+    assign reinit[q] = qcfg_i[q].enable && reinit_q[q] && !busy_q[q] && !q_held;
+    assign q_open[q] = !busy_q[q] && !addr_stale_q[q] && !reinit[q];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reinit_q[q] <= 1'b1;
+      end else if (!qcfg_i[q].enable) begin
+        reinit_q[q] <= 1'b1;
+      end else if (reinit[q]) begin
+        reinit_q[q] <= 1'b0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         busy_q[q] <= 1'b0;
-      end else if (take_q) begin
+      end else if (q_take) begin
         busy_q[q] <= 1'b1;
       end else if (done) begin
         busy_q[q] <= 1'b0;
@@ -331,7 +358,7 @@ module hce_cplw
       if (!rst_ni) begin
         tail_q[q]  <= '0;
         phase_q[q] <= 1'b1;
-      end else if (idle_off) begin
+      end else if (reinit[q]) begin
         tail_q[q]  <= '0;
         phase_q[q] <= 1'b1;
       end else if (adv) begin
@@ -341,24 +368,25 @@ module hce_cplw
     end
 
     always_ff @(posedge clk_i) begin
-      if (take_q) begin
+      if (q_take) begin
         info_q[q] <= sel_info;
       end
     end
 
     // Record address, a 48-bit pointer add from flops, recomputed while no record is in flight;
-    // in the cycle after the tail moves the queue waits for the new address.
+    // in the cycle after the tail moves (or the ring restarts with a possibly new base) the
+    // queue waits for the new address.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         addr_stale_q[q] <= 1'b1;
       end else begin
-        addr_stale_q[q] <= adv || idle_off;
+        addr_stale_q[q] <= adv || reinit[q];
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (!busy_q[q]) begin
-        rec_addr_q[q] <= qcfg_i[q].cq_base + ADDR_W'({tail_q[q], 4'b0000});
+        rec_addr_q[q] <= qcfg_i[q].cq_base + ADDR_W'({tail_q[q], CPL_LOG2'(0)});
       end
     end
 
@@ -379,16 +407,16 @@ module hce_cplw
       cw_err_valid_o      <= b_fire && b_ok && (b_info.status != ST_OK);
       cw_halt_valid_o     <= b_fire && !b_ok;
       cq_irq_o            <= '0;
-      cq_irq_o[b_q]       <= b_fire && b_ok && b_info.irq;
+      cq_irq_o[b_queue]   <= b_fire && b_ok && b_info.irq;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (b_fire) begin
       cw_job_free_id_o    <= b_info.job_id;
-      cw_cpl_done_queue_o <= QID_W'(b_q);
-      cw_err_queue_o      <= QID_W'(b_q);
-      cw_halt_queue_o     <= QID_W'(b_q);
+      cw_cpl_done_queue_o <= QID_W'(b_queue);
+      cw_err_queue_o      <= QID_W'(b_queue);
+      cw_halt_queue_o     <= QID_W'(b_queue);
     end
   end
 

@@ -201,7 +201,7 @@ module hce_rdma
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (issue_req),
-      .accept_i (issue && !ar_hold_q),
+      .accept_i (ar_valid_o && !ar_hold_q),
       .gnt_o    (issue_gnt),
       .gnt_idx_o(arb_idx)
   );

@@ -1,10 +1,11 @@
 // hce_rdma_rel: in-order release and byte realignment of the read DMA.
 // Function : keeps each stream's reorder-buffer slots in issue order and, among the streams
 //            whose next raw beat (in the head slot) has been written and whose output has a
-//            credit, picks one per cycle round robin and reads that beat from the reorder buffer. Two cycles later
-//            (RAM cycle, registered SECDED decode) a barrel shifter combines the raw beat with
-//            the stream's previous raw beat so that output bytes are packed from byte 0, and
-//            writes the result into the stream's output buffer (the shifter's register).
+//            credit, picks one per cycle round robin and reads that beat from the reorder
+//            buffer. Two cycles later (RAM cycle, registered SECDED decode) a barrel shifter
+//            combines the raw beat with the stream's previous raw beat so that output bytes are
+//            packed from byte 0, and writes the result into the stream's output buffer (the
+//            shifter's register).
 //            Poison (bus error bit stored with the beat, or an uncorrectable ECC error) marks
 //            the output beat that holds bytes of the failing raw beat and every later beat of
 //            the command. A command with an unaligned start may need one output-only flush
