@@ -209,17 +209,21 @@ block. Offsets 0x30 to 0x3C of each block are unmapped.
        Restart once STATUS shows no job in flight: an error completion of a job launched
        before the halt (ABORTED included) applies the HALT policy again when it arrives.
 
-Queue rules: clearing CTRL.enable resets the queue's ring state in the queue manager once its
-descriptor reads have returned (SQ head 0, prefetched descriptors dropped, HALT and abort
-cleared); jobs in flight still complete. Their records, and those of descriptors that had
-already left the queue manager's arbiter, are written into the CQ as usual, at CQ_TAIL with the
-current phase, and raise the queue's interrupt as usual: the completion writer keeps CQ_TAIL
-and the phase while the queue is disabled, and no other queue waits for them. Before changing
-the ring bases or sizes or enabling the queue again, software waits until STATUS shows no job
-in flight, takes the remaining records from the CQ up to CQ_TAIL, and sets SQ_TAIL and CQ_HEAD
-to 0. Setting CTRL.enable again returns CQ_TAIL to 0 and the phase to 1 (after the BRESP of a
-record still being written, if any), so the first record of the re-enabled queue goes to CQ
-entry 0 with phase 1. Ring bases and sizes may be changed only while the queue is disabled.
+Queue rules: clearing CTRL.enable stops the queue's fetching and launching at once: no
+descriptor of the queue leaves the queue manager after it (those granted or prefetched are
+dropped without a record and stay submitted), except one already offered to the engine or the
+completion writer and waiting for it. Once the queue's descriptor reads have returned and
+nothing of it is left in the queue manager, its ring state there is reset (SQ head 0, prefetched
+descriptors dropped, HALT and abort cleared); jobs in flight still complete. Their records, and
+those of descriptors that had already left the queue manager, are written into the CQ as usual,
+at CQ_TAIL with the current phase, and raise the queue's interrupt as usual: the completion
+writer keeps CQ_TAIL and the phase while the queue is disabled, and no other queue waits for
+them. Before changing the ring bases or sizes or enabling the queue again, software waits until
+STATUS shows no job in flight, takes the remaining records from the CQ up to CQ_TAIL, and sets
+SQ_TAIL and CQ_HEAD to 0. Setting CTRL.enable again returns CQ_TAIL to 0 and the phase to 1
+(after the BRESP of a record still being written, if any), so the first record of the re-enabled
+queue goes to CQ entry 0 with phase 1. Ring bases and sizes may be changed only while the queue
+is disabled.
 
 RAS registers
 -------------

@@ -159,9 +159,9 @@ head slot; the bypass adds one AND term of flops per queue to the request), the 
 trees of the reserved fields and 8-bit compares) between the registered RAM output or the
 bypass registers (a 2:1 mux selected by a flop) and the FIFO, with the FIFO write enable from
 the grant, the FIFO head (an 8:1 mux of the queue marks into the port valids) and the CQ room
-flags (a 14-bit three-operand sum, registered). No loop searches a RAM.
+flags (a 12-bit four-operand sum modulo the ring, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement) meets timing with 310 ps worst slack; the worst paths are
+corner, 2000 ps, before placement) meets timing with 317 ps worst slack; the worst paths are
 the ring size through the fetch request into the AR register. The grant of a bypass head
 into the launch FIFO has 412 ps slack and into the queue state 405 ps.
 
@@ -176,8 +176,17 @@ may be granted only while
 
 so a completion never waits for ring space and a full CQ blocks only its own queue. The room
 is registered as two flags, room for one and room for two; in the cycle after a grant of the
-queue the second applies, so back-to-back grants are exact. The completion writer moves its
-``cq_tail`` no later than the matching ``cw_cpl_done`` pulse.
+queue the second applies, so back-to-back grants are exact.
+
+Software may take a record as soon as it is in memory, before the record's BRESP reaches the
+completion writer, and write CQ_HEAD past it; CQ_HEAD is then ahead of ``cq_tail`` by the
+records being written, which are still counted in ``resv``. The occupancy (cq_tail - cq_head
++ resv) is therefore exact modulo the CQ size and never reaches it, so it is computed modulo
+the ring: a head ahead of the tail does not read as a full CQ, and such a queue keeps its WRR
+round. The completion writer moves ``cq_tail`` in the cycle of the matching ``cw_cpl_done``
+pulse (both at the record's BRESP), one cycle before ``resv`` drops; the pulse is subtracted in
+that cycle, so the sum is exact in every cycle. Software never moves CQ_HEAD past a record that
+is not in memory.
 
 Validation and status
 ---------------------
@@ -280,10 +289,22 @@ HALT, restart, abort, disable
   goes out). ``eng_abort_*`` carries the queue's bit to the engine from the next cycle. When the
   last entry has been granted the queue is halted. An error halt while the abort runs drops
   nothing.
-- Clearing the queue's enable stops fetching and launching; once the queue's descriptor reads
-  have returned and the launch stage holds nothing of it, its ring state is reset (SQ head,
-  grant and fetch pointers 0, slots empty, HALT and abort cleared, the CQ head copy follows the
-  register). Reservations and jobs in flight are kept until they complete.
+- Clearing the queue's enable stops fetching and launching as a halt does. In the cycle the
+  register falls the queue's entries that were granted but not yet offered on ``job_o`` or
+  ``dcpl_o`` (a grant made in that cycle included) are marked to be dropped: from the next
+  cycle no descriptor of the queue leaves the queue manager, except one job or direct
+  completion that was already offered and waiting for ready in that cycle (a valid/ready offer
+  is not withdrawn). A dropped entry leaves the launch FIFO without output and returns its CQ
+  reservation. The arbiter grants nothing of a disabled queue, so no prefetched descriptor is
+  launched later, whatever the engine enable does. An abort in progress has marked all of the
+  queue's entries ABORTED, so a disable then drops nothing and they leave as ABORTED
+  completions. Once the queue's descriptor reads have returned and the launch stage holds
+  nothing of it, its ring state is reset (SQ head, grant and fetch pointers 0, slots empty,
+  HALT and abort cleared, the CQ head copy follows the register). Reservations of records still
+  to be written and jobs in flight are kept until they complete. Software that must know which
+  descriptors left freezes launches first (engine enable cleared), waits until SQ_HEAD is
+  stable and then disables the queue: no descriptor from that SQ head on leaves, except a job
+  already offered to a stalled engine (see Known limits).
 
 Known limits
 ------------
@@ -299,6 +320,11 @@ Known limits
 - The WRR round waits for a queue with credit whose descriptor is being read (see
   Arbitration), so the launch stage may idle for up to one descriptor read while only such
   queues have credit; that is the price of exact shares.
+- A disable (like a halt) lets one job already offered on ``job_o`` and waiting for ready
+  leave. That job is at the SQ head (the head counts only descriptors that have left), so
+  software that freezes the engine, reads a stable SQ_HEAD and then disables the queue may still
+  see the descriptor at that SQ_HEAD complete if the dispatcher was not taking jobs; every later
+  one is dropped.
 - A halt that drops granted descriptors reads them again from the ring; software must not
   change SQ entries between the SQ head and the tail (they are owned by the engine).
 - Jobs of an aborted queue that are already in the job FIFO when the engine receives the abort
@@ -325,9 +351,14 @@ descriptor bypassed the buffer), HALT/CONTINUE and restart (the scoreboard check
 cycle that no job or DESC_* completion of a halted queue is offered, and accepts the refill
 from the SQ head after a halt), abort (with failing descriptor reads in the aborted backlog:
 their ABORTED completions carry tag 0), job ids and ``inflight_o``, reset under traffic,
-FENCE, and exact WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
+FENCE, queue disable (``test_qm_disable``: entries granted and not offered, behind an offered
+job and with the job ids used up, are dropped, nothing leaves after the disable but a held
+offer, the ring state resets with no reservation left, and the queue runs again on a 4-entry
+CQ), and exact WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
 with 40, and one with 255, each with the launch and with the descriptor reads as the
-bottleneck; every round of sum-of-weights launches holds exactly each queue's weight). Bound
+bottleneck, and with the launch as the bottleneck while software takes each record from
+memory before its BRESP, so CQ_HEAD passes the tail; every round of sum-of-weights launches
+holds exactly each queue's weight). Bound
 checkers (``hce_qm_bind.sv``): handshakes on every port, the AXI4 manager checker on the
 descriptor read channel, one-hot grants, grants only to candidates and the wait bound of the
 launch arbiter, a bypass grant only with no buffer read in flight and at most one bypass head

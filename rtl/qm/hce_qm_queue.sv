@@ -6,10 +6,11 @@
 //            reservation, no prefetch flush is pending, and either it is aborting or the engine
 //            is enabled, the queue is not halted and a FENCE head has no earlier record pending.
 //            Launch-stage marks: an abort marks the queue's granted, not yet offered entries to
-//            complete ABORTED; an error halt marks them to be dropped, and once they have left
-//            the SQ head is where the grant pointer resumes, the prefetched descriptors are
-//            discarded and fetched again from there. Reservation: records pending + records in
-//            the CQ stay below the CQ entries - 1. While enable is low, no descriptor read is
+//            complete ABORTED; an error halt or a disable marks them to be dropped, and once
+//            they have left the SQ head is where the grant pointer resumes, the prefetched
+//            descriptors are discarded and fetched again from there. Reservation: records pending
+//            + records in the CQ (CQ_HEAD may pass the tail by records not yet acknowledged) stay
+//            below the CQ entries - 1. While enable is low, no descriptor read is
 //            outstanding and the launch stage holds nothing of the queue, the ring state is reset.
 // Latency  : request from registered state; the CQ room flags are registered and a grant in
 //            the last cycle is charged against them (room for two), so back-to-back grants of
@@ -67,7 +68,6 @@ module hce_qm_queue
 );
 
   localparam int unsigned RESV_W = RING_IDX_W + 1;
-  localparam int unsigned FREE_W = RING_IDX_W + 2;  // signed CQ room
 
   if (STAGE_DEPTH < 1) begin : gen_err_stage
     $error("hce_qm_queue: STAGE_DEPTH must be at least 1");
@@ -75,52 +75,54 @@ module hce_qm_queue
 
   typedef logic [STAGE_W-1:0] stage_t;
 
-  logic                         en_q;
-  logic        [RING_IDX_W-1:0] tail;
-  logic        [RING_IDX_W-1:0] cq_head_q;
-  logic        [RING_IDX_W-1:0] sq_head_q;
-  logic        [RING_IDX_W-1:0] sq_head_d;
-  logic        [RING_IDX_W-1:0] grant_ptr_q;
-  logic        [RING_IDX_W-1:0] grant_ptr_d;
-  logic                         halted_q;
-  logic                         halted_d;
-  logic                         aborting_q;
-  logic                         aborting_d;
-  logic        [RING_IDX_W-1:0] abort_tail_q;
-  logic        [    RESV_W-1:0] resv_q;
-  logic        [    RESV_W-1:0] resv_d;
-  logic        [           7:0] inflight_q;
-  logic        [           7:0] inflight_d;
-  logic                         room1_q;
-  logic                         room2_q;
-  logic                         grant_prev_q;
-  logic        [RING_IDX_W-1:0] sq_mask;
-  logic        [RING_IDX_W-1:0] cq_mask;
-  logic        [RING_IDX_W-1:0] cq_used;
-  logic signed [    FREE_W-1:0] cq_free;
-  logic                         room_ok;
-  logic                         fence_ok;
-  logic                         abort_done;
-  logic                         abort_start;
-  logic                         halt_err;
-  logic                         halt_set;
-  logic                         queue_reset;
+  logic                    en_q;
+  logic   [RING_IDX_W-1:0] tail;
+  logic   [RING_IDX_W-1:0] cq_head_q;
+  logic   [RING_IDX_W-1:0] sq_head_q;
+  logic   [RING_IDX_W-1:0] sq_head_d;
+  logic   [RING_IDX_W-1:0] grant_ptr_q;
+  logic   [RING_IDX_W-1:0] grant_ptr_d;
+  logic                    halted_q;
+  logic                    halted_d;
+  logic                    aborting_q;
+  logic                    aborting_d;
+  logic   [RING_IDX_W-1:0] abort_tail_q;
+  logic   [    RESV_W-1:0] resv_q;
+  logic   [    RESV_W-1:0] resv_d;
+  logic   [           7:0] inflight_q;
+  logic   [           7:0] inflight_d;
+  logic                    room1_q;
+  logic                    room2_q;
+  logic                    grant_prev_q;
+  logic   [RING_IDX_W-1:0] sq_mask;
+  logic   [RING_IDX_W-1:0] cq_mask;
+  logic   [RING_IDX_W-1:0] cq_sum;  // modulo the largest ring
+  logic   [RING_IDX_W-1:0] cq_occ;
+  logic   [RING_IDX_W-1:0] cq_free;
+  logic                    room_ok;
+  logic                    fence_ok;
+  logic                    abort_done;
+  logic                    abort_start;
+  logic                    halt_err;
+  logic                    halt_set;
+  logic                    disable_start;
+  logic                    queue_reset;
   // Launch-stage entries and marks
-  stage_t                       stage_q;  // entries of the queue in the launch stage
-  stage_t                       stage_d;
-  stage_t                       cnt_q;  // of them granted while not aborting (counted)
-  stage_t                       cnt_d;
-  stage_t                       conv_q;  // oldest counted entries to complete ABORTED
-  stage_t                       conv_pop;
-  stage_t                       conv_d;
-  stage_t                       drop_q;  // counted entries after them to be dropped
-  stage_t                       drop_pop;
-  stage_t                       drop_d;
-  stage_t                       keep;  // counted entries that are neither marked nor offered
-  logic                         drop_start;
-  logic                         flush_q;  // discard and refetch the prefetched descriptors
-  logic                         flush_d;
-  logic                         flush_now;
+  stage_t                  stage_q;  // entries of the queue in the launch stage
+  stage_t                  stage_d;
+  stage_t                  cnt_q;  // of them granted while not aborting (counted)
+  stage_t                  cnt_d;
+  stage_t                  conv_q;  // oldest counted entries to complete ABORTED
+  stage_t                  conv_pop;
+  stage_t                  conv_d;
+  stage_t                  drop_q;  // counted entries after them to be dropped
+  stage_t                  drop_pop;
+  stage_t                  drop_d;
+  stage_t                  keep;  // counted entries that are neither marked nor offered
+  logic                    drop_start;
+  logic                    flush_q;  // discard and refetch the prefetched descriptors
+  logic                    flush_d;
+  logic                    flush_now;
 
   function automatic logic [RING_IDX_W-1:0] ring_mask(logic [3:0] log2);
     return (log2 >= 4'(RING_LOG2_MAX)) ? '1 : RING_IDX_W'((1 << log2) - 1);
@@ -181,8 +183,12 @@ module hce_qm_queue
   assign abort_start = abort_i && en_q;
   assign halt_err    = (cw_err_i && qcfg_i.halt_policy) || cw_halt_i ||
                        (desc_err_i && qcfg_i.halt_policy);
+  // Clearing the enable drops like a halt: the grant of the cycle in which the register falls
+  // (en_q is still high) is in cnt_d, so it is dropped too, and no grant follows (req_o needs
+  // en_q). Only an offer already waiting for ready leaves.
+  assign disable_start = en_q && !qcfg_i.enable;
   // An abort in progress completes everything ABORTED, so a halt then drops nothing.
-  assign drop_start = halt_err && !aborting_q && !abort_start && (keep != '0);
+  assign drop_start = (halt_err || disable_start) && !aborting_q && !abort_start && (keep != '0);
 
   always_comb begin
     conv_d = conv_pop;
@@ -319,10 +325,16 @@ module hce_qm_queue
     end
   end
 
-  // Room = CQ entries - 1 - records in the CQ - records pending. The completion writer moves
-  // its tail no later than the matching cw_cpl_done pulse, so the sum never undercounts.
-  assign cq_used = (cq_tail_i - cq_head_q) & cq_mask;
-  assign cq_free = $signed({2'b00, cq_mask}) - $signed({2'b00, cq_used}) - $signed({1'b0, resv_q});
+  // Room = CQ entries - 1 - (records in the CQ + records pending). Software may take a record
+  // as soon as it is in memory, before its BRESP moves cq_tail, so CQ_HEAD can be ahead of the
+  // tail by the records being written; those are still pending (in resv_q), so the occupancy
+  // cq_tail - cq_head + resv_q is exact modulo the ring size and below it: it is taken modulo
+  // the ring, and a head ahead of the tail does not read as a full CQ. The completion writer
+  // moves its tail in the cycle of the matching cw_cpl_done pulse, one cycle before resv_q
+  // drops; the pulse is subtracted here, so the sum neither over- nor undercounts.
+  assign cq_sum  = cq_tail_i - cq_head_q + resv_q[RING_IDX_W-1:0] - RING_IDX_W'(cw_cpl_done_i);
+  assign cq_occ  = cq_sum & cq_mask;
+  assign cq_free = cq_mask - cq_occ;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -334,8 +346,8 @@ module hce_qm_queue
     end else begin
       resv_q       <= resv_d;
       inflight_q   <= inflight_d;
-      room1_q      <= (cq_free > FREE_W'(signed'(0)));
-      room2_q      <= (cq_free > FREE_W'(signed'(1)));
+      room1_q      <= (cq_free != '0);
+      room2_q      <= (cq_free > RING_IDX_W'(1));
       grant_prev_q <= grant_i;
     end
   end

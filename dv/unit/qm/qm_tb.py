@@ -86,6 +86,7 @@ class Queue:
         self.done = 0  # records written
         self.feed = []  # descriptors still to submit
         self.cq_frozen = False
+        self.cq_early = 0  # records in memory whose BRESP (tail move) is still to come
         self.fetch_idx = 0  # next SQ index the fetch must ask for
         self.outputs = []  # (cycle, status) per output
         self.abort_cut = None  # index in subs from which ABORTED is accepted
@@ -135,6 +136,9 @@ class QmTb:
         self.p_dcpl_ready = 0.7
         self.job_latency = (10, 60)
         self.p_cw = 0.8
+        # cycles from a record reaching memory (software may take it) to its BRESP, which moves
+        # cq_tail and pulses cw_cpl_done; 0: both in the cycle of the write
+        self.cw_b_delay = 0
         self.p_consume = 0.5
         self.p_doorbell = 0.3
         self.p_abort_ready = 0.5
@@ -152,6 +156,7 @@ class QmTb:
         self.r_cur = None  # (rid, burst) presenting its head beat
         self.jobs = {}  # job id -> (queue, sq_idx, done_at, status)
         self.records = []  # (queue, status, job id or None) waiting to be written
+        self.cw_flight = []  # (BRESP cycle, queue, status, job id): one per queue, in memory
         self.pending_pulses = {"sq_tail_wr_i": 0, "cq_head_wr_i": 0, "restart_i": 0,
                                "abort_i": 0}
         self.cfg_dirty = True
@@ -327,7 +332,8 @@ class QmTb:
                     batch = qq.feed[:n]
                     del qq.feed[:n]
                     self.submit(qq.q, batch)
-            used = (qq.cq_tail - qq.cq_head) & (qq.cq_size - 1)
+            # records in memory, including those whose BRESP is still to come
+            used = (qq.cq_tail + qq.cq_early - qq.cq_head) & (qq.cq_size - 1)
             if used and not qq.cq_frozen and rng.random() < self.p_consume:
                 qq.cq_head = (qq.cq_head + 1) & (qq.cq_size - 1)
                 self.cfg_dirty = True
@@ -400,11 +406,34 @@ class QmTb:
             d.cw_halt_queue_i.value = self.halt_pulse
             self.halt_events[self.halt_pulse] += 1
             self.halt_pulse = None
-        if self.records and rng.random() < self.p_cw:
+        b_due = None
+        if self.cw_b_delay:
+            # the record write in memory, then its BRESP: one record per queue in flight
+            due = [f for f in self.cw_flight if f[0] <= self.cycle]
+            if due:
+                b_due = due[0]
+                self.cw_flight.remove(b_due)
+            busy = {f[1] for f in self.cw_flight}
+            if b_due is not None:
+                busy.add(b_due[1])
+            if self.records and self.records[0][0] not in busy and rng.random() < self.p_cw:
+                q, status, jid = self.records.pop(0)
+                qq = self.queues[q]
+                used = (qq.cq_tail + qq.cq_early - qq.cq_head) & (qq.cq_size - 1)
+                assert used < qq.cq_size - 1, f"queue {q}: record written into a full CQ"
+                qq.cq_early += 1
+                self.cw_flight.append((self.cycle + self.cw_b_delay, q, status, jid))
+        elif self.records and rng.random() < self.p_cw:
             q, status, jid = self.records.pop(0)
+            b_due = (self.cycle, q, status, jid)
             qq = self.queues[q]
             used = (qq.cq_tail - qq.cq_head) & (qq.cq_size - 1)
             assert used < qq.cq_size - 1, f"queue {q}: record written into a full CQ"
+        if b_due is not None:
+            _, q, status, jid = b_due
+            qq = self.queues[q]
+            if self.cw_b_delay:
+                qq.cq_early -= 1
             qq.cq_tail = (qq.cq_tail + 1) & (qq.cq_size - 1)
             qq.done += 1
             d.cw_cpl_done_valid_i.value = 1

@@ -1,11 +1,14 @@
 """hce_qm weighted round-robin, exact per round for weights above PREFETCH_PER_QUEUE: every queue
-has far more descriptors submitted than its prefetch buffer holds. Two regimes per weight set:
+has far more descriptors submitted than its prefetch buffer holds. Three regimes per weight set:
 the job port takes one job every two descriptor read times (the launch is the bottleneck and the
 buffers stay filled), and the job port always ready (the descriptor reads are the bottleneck, so a
 heavy queue's buffer runs dry within its round and its refill must not cost it its share). Once
 the first rounds are past, the launch sequence splits into consecutive rounds of S = sum of the
 weights (0 read as 1) launches in each of which every queue has exactly its weight of launches;
-checked over the given number of rounds. Weight sets: 1:3:8:15, a set across all queues of the
+checked over the given number of rounds. A third regime takes the launch as the bottleneck with
+software taking every record from memory at once, before the completion writer's BRESP moves
+cq_tail (CQ_HEAD then passes the tail by the record being written): such a queue has CQ room and
+must not give up its round. Weight sets: 1:3:8:15, a set across all queues of the
 configuration, and one with 255."""
 
 import cocotb
@@ -15,6 +18,7 @@ from qm_tb import QmTb, valid_descs
 
 WARM_ROUNDS = 2
 ROUNDS = 6
+B_DELAY = 12  # cycles from a record in memory to its BRESP in the third regime
 
 
 def weight_sets(nq):
@@ -76,9 +80,12 @@ async def test_qm_wrr_rounds(dut):
 
     tb.on_output = on_output
     errors = []
-    for (raw, rounds), period in [(ws, p) for ws in weight_sets(tb.nq)
-                                  for p in (2 * tb.beats, 1)]:
+    for (raw, rounds), (period, b_delay) in [(ws, p) for ws in weight_sets(tb.nq)
+                                             for p in ((2 * tb.beats, 0), (1, 0),
+                                                       (2 * tb.beats, B_DELAY))]:
         tb.job_ready_period = period
+        tb.cw_b_delay = b_delay
+        tb.p_consume = 1.0 if b_delay else 0.9
         queues = list(range(len(raw)))
         weights = [max(1, w) for w in raw]
         total = sum(weights)
@@ -95,12 +102,14 @@ async def test_qm_wrr_rounds(dut):
         span = cycles[start + need - 1] - cycles[start + WARM_ROUNDS * total]
         t0, worst = exact_rounds(seq, queues, weights, rounds)
         shares = [seq.count(q) / len(seq) for q in queues]
-        dut._log.info("weights %s, job port every %d cycles: %.2f cycles per launch, shares %s,"
-                      " expected %s; %d exact rounds from offset %s", raw, period,
+        dut._log.info("weights %s, job port every %d cycles, BRESP %d cycles after the record:"
+                      " %.2f cycles per launch, shares %s, expected %s; %d exact rounds from"
+                      " offset %s", raw, period, b_delay,
                       span / (len(seq) - 1), ["%.3f" % x for x in shares],
                       ["%.3f" % (w / total) for w in weights], rounds, t0)
         if t0 is None:
-            errors.append(f"weights {raw} (job port every {period}): no {rounds} exact rounds"
+            errors.append(f"weights {raw} (job port every {period}, BRESP delay {b_delay}): no"
+                          f" {rounds} exact rounds"
                           f" (best worst deviation {worst} launches)")
         # drain, then return the rings to index 0 for the next set
         for q in queues:
