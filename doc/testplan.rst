@@ -196,7 +196,7 @@ Cover points
      - QREG_CTRL.enable cleared on a busy queue (frozen launches, and once unfrozen): jobs
        that had left complete normally with their records at the CQ tail, the others never
        complete and write nothing; the other queues keep completing meanwhile; with no job
-       in flight SQ_HEAD and CQ_TAIL read 0 and HALT is clear; SQ_TAIL and CQ_HEAD set to 0
+       in flight SQ_HEAD reads 0, CQ_TAIL is kept and HALT is clear; SQ_TAIL and CQ_HEAD set to 0
        and the queue enabled again on the same rings and on fresh rings, new jobs complete
      - implemented test test_queue_disable
    * - Q_DESC_INVALID

@@ -6,8 +6,9 @@ Rule (doc/registers.rst "Queue rules", doc/units/qm.rst "HALT, restart, abort, d
 doc/units/wdma.rst): the queue stops fetching and launching; jobs that had left the queue
 manager complete normally and their records are written at the CQ tail as usual; the others
 never complete and nothing is written for them. Once the queue's STATUS shows no job in flight
-its ring state is reset (SQ_HEAD reads 0, HALT clear) and the completion writer holds its CQ
-tail at 0 (phase 1). The other queues keep completing while it is disabled. Software then sets
+its ring state is reset (SQ_HEAD reads 0, HALT clear) and the completion writer keeps its CQ
+tail and phase (CQ_TAIL returns to 0, phase 1, when the queue is enabled again). The other
+queues keep completing while it is disabled. Software then sets
 SQ_TAIL and CQ_HEAD to 0 (rings cleared: the same rings once, fresh rings once) and enables
 the queue again, and new jobs on it complete correctly.
 
@@ -133,11 +134,18 @@ class test_queue_disable(HceBaseTest):
                 self._drop(exp)
             else:
                 self.stats["completed_after_disable"] += 1
-        for off, name in ((tlm.QREG_SQ_HEAD, "SQ_HEAD"), (tlm.QREG_CQ_TAIL, "CQ_TAIL")):
-            v = await env.csr.qread(qd, off)
-            if v:
-                sb.error(f"{what}: {name} reads {v} on the disabled queue with no job in "
-                         f"flight; 0 expected (ring state reset, CQ tail held at 0)")
+        # doc/registers.rst, queue rules: the ring state in the queue manager resets (SQ head
+        # 0); the completion writer keeps CQ_TAIL and the phase while the queue is disabled, so
+        # CQ_TAIL is where the last record went (software has taken every record by now).
+        v = await env.csr.qread(qd, tlm.QREG_SQ_HEAD)
+        if v:
+            sb.error(f"{what}: SQ_HEAD reads {v} on the disabled queue with no job in flight; "
+                     f"0 expected (ring state reset)")
+        v = await env.csr.qread(qd, tlm.QREG_CQ_TAIL)
+        exp_tail = qm.cq_head_abs % qm.cq_size
+        if v != exp_tail:
+            sb.error(f"{what}: CQ_TAIL reads {v} on the disabled queue with no job in flight; "
+                     f"{exp_tail} expected (kept while disabled)")
         st = await env.csr.qread(qd, tlm.QREG_STATUS)
         if st & 1:
             sb.error(f"{what}: QREG_STATUS 0x{st:08x}: HALT not cleared by the disable")
