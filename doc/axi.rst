@@ -87,10 +87,29 @@ Ordering rules as implemented
 Reset
 -----
 
-Either reset input resets the whole port, the mux's registers and every client's tracking
-included. The port has no guard in this release that would finish the handshakes and W beats
-of transactions outstanding at a reset or drop their responses afterwards; the interconnect must
-be reset or quiesced with the engine (integration guide, Resets).
+``aresetn`` resets the whole port: the mux's port registers and every client's tracking. An
+``eresetn`` alone resets every client (the whole aclk domain follows either reset, integration
+guide, Resets) but not the port, which the SoC interconnect, not reset, still drives. The mux's
+port registers (AR, AW and W registers, W-order FIFO with the client and AxLEN of each accepted
+AW, W beat counter, R and B hold registers, read and write outstanding counters) are reset by
+the port reset (``aresetn`` only), and the internal aclk reset sets a drain flag in the mux at
+once. While the flag is set:
+
+* no AR or AW is granted to a client; an AR or AW already offered on the port stays offered,
+  unchanged, until its handshake; an AR granted but not yet offered (in the register's skid
+  entry) is dropped;
+* the W beats still owed for every accepted AW are sent with WSTRB 0 and the WLAST its AxLEN
+  calls for, so nothing of a dropped job lands in memory after the reset; a W beat already
+  offered keeps its data and strobes until WREADY (AXI4 forbids changing it);
+* every R beat and B response is taken (RREADY and BREADY high) and dropped; no client sees it.
+
+The flag clears once no read or write is outstanding, no AR, AW or W is offered and no W beat
+is owed; only then can new transactions start, so a response never reaches a client that did
+not issue its transaction. The drain lasts as long as the slowest response outstanding at the
+reset. The AXI4 manager checker is bound on the port reset, so it checks the port across an
+engine-only reset. Known limit: an AW granted but not yet offered at the reset (the AW
+register's skid entry, filled only while AWREADY is low) is still sent after the reset, with its
+W beats carrying WSTRB 0.
 
 Port checker
 ------------

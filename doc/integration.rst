@@ -71,9 +71,19 @@ both inputs are high. Both sides of every crossing are therefore in reset togeth
 crossings require. A reset under traffic discards every job in flight and writes no
 completion for them; after it the engine is idle with every queue disabled and all
 configuration registers at their reset values. Hold a reset input low for at least two cycles
-of the slower clock while both clocks run. The AXI4 manager may have transactions
-outstanding when the reset is asserted; the memory system must drop their responses (the
-engine's AXI4 state restarts from idle).
+of the slower clock while both clocks run.
+
+The AXI4 manager port is reset by ``aresetn`` only (``hce_reset`` output ``arst_port_no``, a
+third ``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port restarts from idle,
+so the interconnect must be reset with it (or quiesced before it). With ``eresetn`` alone the
+interconnect need not be reset: the port finishes the handshakes it offered, completes the W
+bursts of accepted AWs with WSTRB 0 beats, and takes and drops the responses of every
+transaction outstanding at the reset before it issues new ones (AXI page, Reset). Hazard: the
+aclk domain's reset asserts asynchronously to aclk on ``eresetn``, so at that one aclk edge the
+port registers, which stay out of reset, take inputs that change between edges (a reset-domain
+crossing): a port register may go metastable at that edge and has the rest of the cycle to
+resolve, like the first flop of a synchronizer. Either resolved value is handled, as every
+count the guard keeps follows the port's own handshakes.
 
 Parameters
 ----------

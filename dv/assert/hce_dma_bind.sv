@@ -19,7 +19,7 @@ bind hce_axi_mux hce_axi4_mgr_chk #(
     .WR_SPILL_MAX(NUM_CORES)
 ) u_axi4_mgr_chk (
     .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
+    .rst_ni   (port_rst_ni),
     .awid_i   (m_axi_awid_o),
     .awaddr_i (m_axi_awaddr_o),
     .awlen_i  (m_axi_awlen_o),

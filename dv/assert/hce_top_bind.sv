@@ -25,7 +25,7 @@ bind hce_top hce_axi4_mgr_chk #(
     .R_ALWAYS_READY(1'b1)
 ) u_m_axi_chk (
     .clk_i    (aclk),
-    .rst_ni   (arst_n),
+    .rst_ni   (arst_port_n),
     .awid_i   (m_axi_awid),
     .awaddr_i (m_axi_awaddr),
     .awlen_i  (m_axi_awlen),

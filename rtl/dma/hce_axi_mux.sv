@@ -1,21 +1,22 @@
 // hce_axi_mux: AXI4 manager port shared by the read DMA, queue manager, write DMA, completion
-//              writer and spill paths.
-// Function : AR: round robin among the data (read DMA), descriptor (queue manager) and spill
-//            read clients. AW: round robin among the data (write DMA), completion-record and
-//            spill write clients; the granted client's index enters a W-order FIFO, and W beats
-//            are taken only from the client at its head (or, with the FIFO empty, the client
-//            granted in the same cycle) until WLAST, so the W beats of one burst are never
-//            interleaved with another's and follow AW order. R and B are routed by ID class
-//            (ID bits 5:4) through a fall-through hold register each: RREADY / BREADY are that
-//            register's "empty" flop, and a beat its client does not take waits there; a
-//            response of the reserved class is accepted and dropped. Clients give the full ID;
-//            the mux adds ARBURST/AWBURST INCR, cache 4'b0011, prot, lock and QoS zero.
+//              writer and spill paths, with the port guard for an internal reset.
+// Function : AR and AW: round robin among the data, descriptor/record and spill clients. The
+//            granted AW's client and AxLEN enter a W-order FIFO; W beats come only from the
+//            client at its head (or, with it empty, the one granted in this cycle) until WLAST,
+//            in AW order. R and B are routed by ID class (ID bits 5:4) through a fall-through
+//            hold register each (READY is its "empty" flop); the reserved class is dropped.
+//            The mux adds INCR bursts, cache 4'b0011, prot, lock and QoS zero.
+//            Port guard: port registers and outstanding counts are reset by port_rst_ni only.
+//            An internal reset (rst_ni) sets a drain flag: no AR/AW is granted, the W beats
+//            still owed for accepted AWs are sent with WSTRB 0 and the right WLAST, every R and
+//            B is taken and dropped, and an offered AR, AW or W stays offered unchanged. The
+//            flag clears once no read or write is outstanding and no W beat is owed.
 // Latency  : 1 cycle on AR, AW and W (port registers); R and B combinational to the clients
-//            (which register them) while the hold register is empty. A burst's first W beat can
-//            leave with its AW.
+//            while the hold register is empty. A burst's first W beat can leave with its AW.
 // Handshake: AXI valid/ready on every channel; a client's ready is high only when it is
-//            granted (AR/AW) or at the W-order head (W); a response goes to the client of its ID
-//            class (R/B). No port output depends on a port input in the same cycle.
+//            granted (AR/AW) or at the W-order head (W), never while draining; a response goes
+//            to the client of its ID class (R/B). No port output depends on a port input in the
+//            same cycle.
 module hce_axi_mux
   import hce_pkg::*;
 #(
@@ -29,7 +30,8 @@ module hce_axi_mux
     localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8
 ) (
     input  logic                         clk_i,             // aclk
-    input  logic                         rst_ni,            // aclk reset, active low
+    input  logic                         rst_ni,            // aclk internal reset, active low
+    input  logic                         port_rst_ni,       // port reset (aresetn), active low
     // Read client: read DMA (class IDC_DATA)
     input  logic                         data_ar_valid_i,   // burst request
     output logic                         data_ar_ready_o,   // accepted
@@ -161,11 +163,77 @@ module hce_axi_mux
     $error("hce_axi_mux: NUM_CORES must be 1..4");
   end
 
+  // Outstanding-count widths: every transaction the clients can have in flight at once.
+  localparam int unsigned RdOutMax = RD_OUTSTANDING + NUM_QUEUES * PREFETCH_PER_QUEUE + NUM_CORES;
+  localparam int unsigned WrOutMax = WR_OUTSTANDING + NUM_QUEUES + NUM_CORES;
+  localparam int unsigned RdOutW = $clog2(RdOutMax + 1);
+  localparam int unsigned WrOutW = $clog2(WrOutMax + 1);
+
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [BEAT_BYTES-1:0] strb;
     logic                  last;
   } w_beat_t;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0]  client;
+    logic [AXI_LEN_W-1:0] len;
+  } w_order_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Port guard. drain_q is set by the internal reset as soon as it is asserted, so no AR or AW
+  // is granted and no strobed W beat of a dropped job is taken from then on; the port registers
+  // (on port_rst_ni) keep what they offer. Hazard: an engine-domain reset asserts between clock
+  // edges, so at that one edge the port registers' inputs change asynchronously (a reset-domain
+  // crossing): a port register may go metastable at that edge and has the rest of the cycle to
+  // resolve. Either resolved value is handled, as the counters below count port handshakes
+  // only. The flag stays set until every response owed to a transaction issued
+  // before the reset has been taken and every owed W beat sent.
+  // ---------------------------------------------------------------------------------------------
+  logic              drain_q;
+  logic              drain_done;
+  logic [RdOutW-1:0] rd_out_q;
+  logic [WrOutW-1:0] wr_out_q;
+  logic              ar_hs;
+  logic              r_last_hs;
+  logic              aw_hs;
+  logic              b_hs;
+  logic              order_valid;
+  logic              r_hold_q;
+  logic              b_hold_q;
+  logic              w_out_valid_q;
+
+  assign ar_hs     = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_last_hs = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
+  assign aw_hs     = m_axi_awvalid_o && m_axi_awready_i;
+  assign b_hs      = m_axi_bvalid_i && m_axi_bready_o;
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      rd_out_q <= '0;
+    end else if (ar_hs != r_last_hs) begin
+      rd_out_q <= ar_hs ? rd_out_q + RdOutW'(1) : rd_out_q - RdOutW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      wr_out_q <= '0;
+    end else if (aw_hs != b_hs) begin
+      wr_out_q <= aw_hs ? wr_out_q + WrOutW'(1) : wr_out_q - WrOutW'(1);
+    end
+  end
+
+  assign drain_done = (rd_out_q == '0) && (wr_out_q == '0) && !m_axi_arvalid_o &&
+      !m_axi_awvalid_o && !order_valid && !w_out_valid_q && !r_hold_q && !b_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b1;
+    end else if (drain_q && drain_done) begin
+      drain_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // AR
@@ -179,13 +247,13 @@ module hce_axi_mux
   hce_axi_ax_t                   ar_out;
 
   assign ar_req = {spill_ar_valid_i, desc_ar_valid_i, data_ar_valid_i};
-  assign ar_go  = ar_skid_ready && (|ar_req);
+  assign ar_go  = ar_skid_ready && !drain_q && (|ar_req);
 
   hce_rr_arb #(
       .N(NUM_CLIENTS)
   ) u_ar_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (port_rst_ni),
       .req_i    (ar_req),
       .accept_i (ar_go),
       .gnt_o    (ar_gnt),
@@ -200,23 +268,59 @@ module hce_axi_mux
     endcase
   end
 
-  assign data_ar_ready_o  = ar_skid_ready && ar_gnt[0];
-  assign desc_ar_ready_o  = ar_skid_ready && ar_gnt[1];
-  assign spill_ar_ready_o = ar_skid_ready && ar_gnt[2];
+  assign data_ar_ready_o  = ar_skid_ready && !drain_q && ar_gnt[0];
+  assign desc_ar_ready_o  = ar_skid_ready && !drain_q && ar_gnt[1];
+  assign spill_ar_ready_o = ar_skid_ready && !drain_q && ar_gnt[2];
 
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_ax_t))
-  ) u_ar_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_go),
-      .in_ready_o (ar_skid_ready),
-      .in_data_i  (ar_sel),
-      .out_valid_o(m_axi_arvalid_o),
-      .out_ready_i(m_axi_arready_i),
-      .out_data_o (ar_out)
-  );
+  // AR port register: an output register and a skid register, as hce_skid_buf, except that a
+  // request in the skid register, granted but never offered on the port, is dropped while
+  // draining: it belongs to a client that was reset, and its response would come after the
+  // reset. The offered request in the output register is kept until ARREADY.
+  logic        ar_out_valid_q;
+  logic        ar_skid_valid_q;
+  hce_axi_ax_t ar_skid_q;
+  logic        ar_out_free;
+  logic        ar_out_load_skid;
+  logic        ar_out_load_in;
+  logic        ar_skid_load;
 
+  assign ar_skid_ready    = !ar_skid_valid_q;
+  assign ar_out_free      = !ar_out_valid_q || m_axi_arready_i;
+  assign ar_out_load_skid = ar_out_free && ar_skid_valid_q && !drain_q;
+  assign ar_out_load_in   = ar_out_free && !ar_skid_valid_q && ar_go;
+  assign ar_skid_load     = !ar_out_free && ar_go;
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      ar_out_valid_q  <= 1'b0;
+      ar_skid_valid_q <= 1'b0;
+    end else begin
+      if (ar_out_free) begin
+        ar_out_valid_q <= ar_out_load_skid || ar_out_load_in;
+      end
+      if (drain_q || ar_out_load_skid) begin
+        ar_skid_valid_q <= 1'b0;
+      end else if (ar_skid_load) begin
+        ar_skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_out_load_skid) begin
+      ar_out <= ar_skid_q;
+    end else if (ar_out_load_in) begin
+      ar_out <= ar_sel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_skid_load) begin
+      ar_skid_q <= ar_sel;
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_out_valid_q;
   assign m_axi_arid_o    = ar_out.id;
   assign m_axi_araddr_o  = ar_out.addr;
   assign m_axi_arlen_o   = ar_out.len;
@@ -242,7 +346,6 @@ module hce_axi_mux
     logic [AXI_DATA_W-1:0] data;
   } r_beat_t;
 
-  logic          r_hold_q;  // a beat waits in the hold register
   r_beat_t       r_hold_beat_q;
   r_beat_t       r_port;
   r_beat_t       r_cur;
@@ -260,29 +363,34 @@ module hce_axi_mux
   assign r_cur          = r_hold_q ? r_hold_beat_q : r_port;
   assign r_class        = hce_id_class_e'(r_cur.r.id[AXI_ID_W-1-:2]);
 
+  // While draining, every beat belongs to a read issued before the internal reset: it is taken
+  // and dropped, and no client sees it.
   always_comb begin
     data_r_valid_o  = 1'b0;
     desc_r_valid_o  = 1'b0;
     spill_r_valid_o = 1'b0;
-    case (r_class)
-      IDC_DATA: begin
-        data_r_valid_o = r_cur_valid;
-        r_cur_ready    = data_r_ready_i;
-      end
-      IDC_DESC: begin
-        desc_r_valid_o = r_cur_valid;
-        r_cur_ready    = desc_r_ready_i;
-      end
-      IDC_SPILL: begin
-        spill_r_valid_o = r_cur_valid;
-        r_cur_ready     = spill_r_ready_i;
-      end
-      default: r_cur_ready = 1'b1;
-    endcase
+    r_cur_ready     = 1'b1;
+    if (!drain_q) begin
+      case (r_class)
+        IDC_DATA: begin
+          data_r_valid_o = r_cur_valid;
+          r_cur_ready    = data_r_ready_i;
+        end
+        IDC_DESC: begin
+          desc_r_valid_o = r_cur_valid;
+          r_cur_ready    = desc_r_ready_i;
+        end
+        IDC_SPILL: begin
+          spill_r_valid_o = r_cur_valid;
+          r_cur_ready     = spill_r_ready_i;
+        end
+        default: r_cur_ready = 1'b1;
+      endcase
+    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       r_hold_q <= 1'b0;
     end else begin
       r_hold_q <= r_cur_valid && !r_cur_ready;
@@ -315,13 +423,13 @@ module hce_axi_mux
   hce_axi_ax_t                   aw_out;
 
   assign aw_req = {spill_aw_valid_i, cpl_aw_valid_i, data_aw_valid_i};
-  assign aw_go  = aw_skid_ready && order_ready && (|aw_req);
+  assign aw_go  = aw_skid_ready && order_ready && !drain_q && (|aw_req);
 
   hce_rr_arb #(
       .N(NUM_CLIENTS)
   ) u_aw_arb (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (port_rst_ni),
       .req_i    (aw_req),
       .accept_i (aw_go),
       .gnt_o    (aw_gnt),
@@ -336,15 +444,15 @@ module hce_axi_mux
     endcase
   end
 
-  assign data_aw_ready_o  = aw_skid_ready && order_ready && aw_gnt[0];
-  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && aw_gnt[1];
-  assign spill_aw_ready_o = aw_skid_ready && order_ready && aw_gnt[2];
+  assign data_aw_ready_o  = aw_skid_ready && order_ready && !drain_q && aw_gnt[0];
+  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && !drain_q && aw_gnt[1];
+  assign spill_aw_ready_o = aw_skid_ready && order_ready && !drain_q && aw_gnt[2];
 
   hce_skid_buf #(
       .WIDTH($bits(hce_axi_ax_t))
   ) u_aw_reg (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (port_rst_ni),
       .in_valid_i (aw_go),
       .in_ready_o (aw_skid_ready),
       .in_data_i  (aw_sel),
@@ -363,27 +471,31 @@ module hce_axi_mux
   assign m_axi_awlock_o  = 1'b0;
   assign m_axi_awqos_o   = 4'b0000;
 
-  logic                   order_valid;
-  logic    [CLIENT_W-1:0] order_head;
-  logic                   order_push;
-  logic                   order_pop;
-  logic                   w_head_valid;
-  logic    [CLIENT_W-1:0] w_head;
-  logic                   w_skid_ready;
-  logic                   w_sel_valid;
-  w_beat_t                w_sel;
-  w_beat_t                w_out;
-  logic                   w_take;
+  w_order_t                 order_in;
+  w_order_t                 order_head;
+  logic                     order_push;
+  logic                     order_pop;
+  logic                     w_head_valid;
+  logic     [ CLIENT_W-1:0] w_head;
+  logic     [AXI_LEN_W-1:0] w_head_len;
+  logic     [AXI_LEN_W-1:0] w_beat_q;  // beats of the head burst already taken
+  logic                     w_in_ready;
+  logic                     w_sel_valid;
+  w_beat_t                  w_sel;
+  logic                     w_take;
+
+  assign order_in.client = aw_idx;
+  assign order_in.len    = aw_sel.len;
 
   hce_sync_fifo #(
-      .WIDTH(CLIENT_W),
+      .WIDTH($bits(w_order_t)),
       .DEPTH(W_ORDER_DEPTH)
   ) u_order_fifo (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (port_rst_ni),
       .in_valid_i (order_push),
       .in_ready_o (order_ready),
-      .in_data_i  (aw_idx),
+      .in_data_i  (order_in),
       .out_valid_o(order_valid),
       .out_ready_i(order_pop),
       .out_data_o (order_head),
@@ -394,54 +506,102 @@ module hce_axi_mux
   // client granted in this cycle, so a burst's first beat enters the W register together with
   // its AW. A one-beat burst that completes in its grant cycle never enters the FIFO.
   assign w_head_valid = order_valid || aw_go;
-  assign w_head       = order_valid ? order_head : aw_idx;
+  assign w_head       = order_valid ? order_head.client : aw_idx;
+  assign w_head_len   = order_valid ? order_head.len : aw_sel.len;
   assign order_pop    = order_valid && w_take && w_sel.last;
   assign order_push   = aw_go && !(!order_valid && w_take && w_sel.last);
 
+  // While draining no client is at the head (its burst was dropped by the internal reset): the
+  // owed beats are filler with WSTRB 0, and WLAST comes from the beat count against AxLEN.
   always_comb begin
-    case (w_head)
-      2'd1: begin
-        w_sel_valid = cpl_w_valid_i;
-        w_sel.data  = cpl_w_data_i;
-        w_sel.strb  = cpl_w_strb_i;
-        w_sel.last  = cpl_w_last_i;
-      end
-      2'd2: begin
-        w_sel_valid = spill_w_valid_i;
-        w_sel.data  = spill_w_data_i;
-        w_sel.strb  = spill_w_strb_i;
-        w_sel.last  = spill_w_last_i;
-      end
-      default: begin
-        w_sel_valid = data_w_valid_i;
-        w_sel.data  = data_w_data_i;
-        w_sel.strb  = data_w_strb_i;
-        w_sel.last  = data_w_last_i;
-      end
-    endcase
+    w_sel_valid = data_w_valid_i;
+    w_sel.data  = data_w_data_i;
+    w_sel.strb  = data_w_strb_i;
+    w_sel.last  = data_w_last_i;
+    if (drain_q) begin
+      w_sel_valid = 1'b1;
+      w_sel.data  = '0;
+      w_sel.strb  = '0;
+      w_sel.last  = (w_beat_q == w_head_len);
+    end else if (w_head == 2'd1) begin
+      w_sel_valid = cpl_w_valid_i;
+      w_sel.data  = cpl_w_data_i;
+      w_sel.strb  = cpl_w_strb_i;
+      w_sel.last  = cpl_w_last_i;
+    end else if (w_head == 2'd2) begin
+      w_sel_valid = spill_w_valid_i;
+      w_sel.data  = spill_w_data_i;
+      w_sel.strb  = spill_w_strb_i;
+      w_sel.last  = spill_w_last_i;
+    end
   end
 
-  assign w_take          = w_head_valid && w_sel_valid && w_skid_ready;
-  assign data_w_ready_o  = w_head_valid && w_skid_ready && (w_head == 2'd0);
-  assign cpl_w_ready_o   = w_head_valid && w_skid_ready && (w_head == 2'd1);
-  assign spill_w_ready_o = w_head_valid && w_skid_ready && (w_head == 2'd2);
+  assign w_take          = w_head_valid && w_sel_valid && w_in_ready;
+  assign data_w_ready_o  = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd0);
+  assign cpl_w_ready_o   = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd1);
+  assign spill_w_ready_o = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd2);
 
-  hce_skid_buf #(
-      .WIDTH($bits(w_beat_t))
-  ) u_w_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (w_take),
-      .in_ready_o (w_skid_ready),
-      .in_data_i  (w_sel),
-      .out_valid_o(m_axi_wvalid_o),
-      .out_ready_i(m_axi_wready_i),
-      .out_data_o (w_out)
-  );
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_take) begin
+      w_beat_q <= w_sel.last ? '0 : w_beat_q + AXI_LEN_W'(1);
+    end
+  end
 
-  assign m_axi_wdata_o = w_out.data;
-  assign m_axi_wstrb_o = w_out.strb;
-  assign m_axi_wlast_o = w_out.last;
+  // W port register: an output register and a skid register, as hce_skid_buf, except that a
+  // beat moved from the skid register while draining loses its strobes: it was never offered,
+  // and its job was dropped. The offered beat in the output register is kept unchanged until
+  // WREADY.
+  logic    w_skid_valid_q;
+  w_beat_t w_skid_q;
+  w_beat_t w_out_q;
+  logic    w_out_free;
+  logic    w_out_load_skid;
+  logic    w_out_load_in;
+  logic    w_skid_load;
+
+  assign w_in_ready      = !w_skid_valid_q;
+  assign w_out_free      = !w_out_valid_q || m_axi_wready_i;
+  assign w_out_load_skid = w_out_free && w_skid_valid_q;
+  assign w_out_load_in   = w_out_free && !w_skid_valid_q && w_take;
+  assign w_skid_load     = !w_out_free && w_take;
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      w_out_valid_q  <= 1'b0;
+      w_skid_valid_q <= 1'b0;
+    end else begin
+      if (w_out_free) begin
+        w_out_valid_q <= w_skid_valid_q || w_take;
+      end
+      if (w_out_load_skid) begin
+        w_skid_valid_q <= 1'b0;
+      end else if (w_skid_load) begin
+        w_skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_out_load_skid) begin
+      w_out_q      <= w_skid_q;
+      w_out_q.strb <= drain_q ? '0 : w_skid_q.strb;
+    end else if (w_out_load_in) begin
+      w_out_q <= w_sel;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_skid_load) begin
+      w_skid_q <= w_sel;
+    end
+  end
+
+  assign m_axi_wvalid_o = w_out_valid_q;
+  assign m_axi_wdata_o  = w_out_q.data;
+  assign m_axi_wstrb_o  = w_out_q.strb;
+  assign m_axi_wlast_o  = w_out_q.last;
 
   // ---------------------------------------------------------------------------------------------
   // B: routed by ID class through a fall-through hold register, as R: BREADY is the flop "hold
@@ -449,7 +609,6 @@ module hce_axi_mux
   // the completion writer holds a response only while an error record is due and its error
   // register is full, and that response then waits in the hold register.
   // ---------------------------------------------------------------------------------------------
-  logic          b_hold_q;  // a response waits in the hold register
   hce_axi_b_t    b_hold_rsp_q;
   hce_axi_b_t    b_port;
   hce_axi_b_t    b_cur;
@@ -465,29 +624,34 @@ module hce_axi_mux
   assign b_cur          = b_hold_q ? b_hold_rsp_q : b_port;
   assign b_class        = hce_id_class_e'(b_cur.id[AXI_ID_W-1-:2]);
 
+  // While draining, every response belongs to a write issued before the internal reset: it is
+  // taken and dropped.
   always_comb begin
     data_b_valid_o  = 1'b0;
     cpl_b_valid_o   = 1'b0;
     spill_b_valid_o = 1'b0;
-    case (b_class)
-      IDC_DATA: begin
-        data_b_valid_o = b_cur_valid;
-        b_cur_ready    = data_b_ready_i;
-      end
-      IDC_DESC: begin
-        cpl_b_valid_o = b_cur_valid;
-        b_cur_ready   = cpl_b_ready_i;
-      end
-      IDC_SPILL: begin
-        spill_b_valid_o = b_cur_valid;
-        b_cur_ready     = spill_b_ready_i;
-      end
-      default: b_cur_ready = 1'b1;
-    endcase
+    b_cur_ready     = 1'b1;
+    if (!drain_q) begin
+      case (b_class)
+        IDC_DATA: begin
+          data_b_valid_o = b_cur_valid;
+          b_cur_ready    = data_b_ready_i;
+        end
+        IDC_DESC: begin
+          cpl_b_valid_o = b_cur_valid;
+          b_cur_ready   = cpl_b_ready_i;
+        end
+        IDC_SPILL: begin
+          spill_b_valid_o = b_cur_valid;
+          b_cur_ready     = spill_b_ready_i;
+        end
+        default: b_cur_ready = 1'b1;
+      endcase
+    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
       b_hold_q <= 1'b0;
     end else begin
       b_hold_q <= b_cur_valid && !b_cur_ready;

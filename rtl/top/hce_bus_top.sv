@@ -30,6 +30,8 @@ module hce_bus_top
     // aclk and the aclk-domain reset from hce_reset (active low)
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
+    // AXI4 manager port reset from hce_reset (aresetn only, active low)
+    input  logic                                           port_rst_ni,
     // AXI4 manager: write address
     output logic          [  AXI_ID_W-1:0]                 m_axi_awid_o,
     output logic          [    ADDR_W-1:0]                 m_axi_awaddr_o,
@@ -514,6 +516,7 @@ module hce_bus_top
   ) u_axi_mux (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .port_rst_ni     (port_rst_ni),
       .data_ar_valid_i (rdma_mux_ar_valid),
       .data_ar_ready_o (mux_rdma_ar_ready),
       .data_ar_i       (rdma_mux_ar),

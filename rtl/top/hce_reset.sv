@@ -1,17 +1,20 @@
 // hce_reset: reset structure of the two clock domains.
-// Function : each domain's reset is asserted asynchronously while either raw reset (aresetn
-//            or eresetn) is low and released synchronously, two clock edges of the domain
-//            after both raw resets are high. Both sides of every clock-domain crossing are
-//            therefore in reset together, which the crossings require, and a reset of either
-//            domain under traffic clears the whole block: jobs in flight are discarded and the
-//            engine comes back idle with every queue disabled.
+// Function : arst_no (aclk domain) and erst_no (eclk domain) are asserted asynchronously while
+//            either raw reset (aresetn or eresetn) is low and released synchronously, two clock
+//            edges of the domain after both raw resets are high. Both sides of every
+//            clock-domain crossing are therefore in reset together, which the crossings
+//            require, and a reset of either domain under traffic clears the whole block.
+//            arst_port_no, for the AXI4 manager port registers and the port guard in
+//            hce_axi_mux, follows aresetn only: an engine-domain reset leaves the port, which the
+//            SoC interconnect still drives, to finish its handshakes and drain its responses.
 // Latency  : assertion immediate; release after two edges of the domain's own clock.
 // Handshake: none.
 module hce_reset (
     // Bus domain
     input  logic aclk_i,
     input  logic aresetn_i,
-    output logic arst_no,
+    output logic arst_no,       // aclk domain, either raw reset
+    output logic arst_port_no,  // AXI4 manager port registers, aresetn only
     // Engine domain
     input  logic eclk_i,
     input  logic eresetn_i,
@@ -24,6 +27,14 @@ module hce_reset (
       .clk_i  (aclk_i),
       .arst_ni({eresetn_i, aresetn_i}),
       .rst_no (arst_no)
+  );
+
+  hce_rst_sync #(
+      .N_IN(1)
+  ) u_arst_port_sync (
+      .clk_i  (aclk_i),
+      .arst_ni(aresetn_i),
+      .rst_no (arst_port_no)
   );
 
   hce_rst_sync #(

@@ -150,16 +150,18 @@ module hce_top
   // ---------------------------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------------------------
-  logic arst_n;
+  logic arst_n;  // aclk domain
+  logic arst_port_n;  // AXI4 manager port registers (aresetn only)
   logic erst_n;
 
   hce_reset u_reset (
-      .aclk_i   (aclk),
-      .aresetn_i(aresetn),
-      .arst_no  (arst_n),
-      .eclk_i   (eclk),
-      .eresetn_i(eresetn),
-      .erst_no  (erst_n)
+      .aclk_i      (aclk),
+      .aresetn_i   (aresetn),
+      .arst_no     (arst_n),
+      .arst_port_no(arst_port_n),
+      .eclk_i      (eclk),
+      .eresetn_i   (eresetn),
+      .erst_no     (erst_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -203,6 +205,7 @@ module hce_top
   ) u_bus_top (
       .clk_i           (aclk),
       .rst_ni          (arst_n),
+      .port_rst_ni     (arst_port_n),
       .m_axi_awid_o    (m_axi_awid),
       .m_axi_awaddr_o  (m_axi_awaddr),
       .m_axi_awlen_o   (m_axi_awlen),
