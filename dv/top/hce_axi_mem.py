@@ -388,14 +388,14 @@ class HceAxiMem(Memory):
             base = addr - addr % bb
             resp = 0
             writes = []
-            old = self._old("aw", self._aw_idx)
+            aw_idx = self._aw_idx
             self._aw_idx += 1
             for n in range(length + 1):
                 w = await self.w.recv()
                 beat_addr = base + n * bb
                 w_idx = self._w_idx
                 self._w_idx += 1
-                if old and not self._old("w", w_idx) and int(w.wstrb):
+                if self._old("aw", aw_idx) and not self._old("w", w_idx) and int(w.wstrb):
                     self.post_reset_strobed.append((self.now(), beat_addr, int(w.wstrb)))
                     self._violation(f"W beat {n} of the burst at 0x{addr:x} (AWID 0x{awid:x}, "
                                     f"accepted before the manager's reset) sent after the "
@@ -421,6 +421,7 @@ class HceAxiMem(Memory):
                         i = j
                     else:
                         i += 1
+            old = self._old("aw", aw_idx)
             self.wr_bursts += 1
             if resp:
                 self.wr_err_bursts += 1

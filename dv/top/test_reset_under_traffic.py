@@ -34,11 +34,14 @@ class test_reset_under_traffic(HceBaseTest):
         into their rings or buffers is a stray write."""
         self.env.sb.drop_all()
         self.env.driver.forget_queues()
+        if self.e_only:
+            self.env.mem_agent.mem.mark_manager_reset()
 
     async def body(self):
         env = self.env
         rng = random.Random(self.SEED)
         mem = env.mem_agent.mem
+        mem.start_port_monitor()
         mem.set_latency(rd=(4, 40), wr=(4, 40))
         mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)
         count = 3 if self.small else 6
@@ -55,7 +58,9 @@ class test_reset_under_traffic(HceBaseTest):
                     break
                 await aclk_cycles(env.dut.aclk, 4)
             env.watchdog.paused = True
-            await env.reset(domains, cycles=rng.randint(5, 40), on_assert=self.drop_jobs)
+            self.e_only = "a" not in domains
+            await env.reset(domains, cycles=rng.randint(5, 40), on_assert=self.drop_jobs,
+                            mem_port="a" in domains)
             await aclk_cycles(env.dut.aclk, 200)
             for e in await env.check_idle_after_reset():
                 env.sb.error(f"after reset {'+'.join(domains)}: {e}")

@@ -284,6 +284,7 @@ module hce_wdma_tb
   ) u_mux (
       .clk_i           (clk_i),
       .rst_ni          (dut_rst_n),
+      .port_rst_ni     (dut_rst_n),
       .data_ar_valid_i (rc_ar_valid_i[0]),
       .data_ar_ready_o (rc_ar_ready_o[0]),
       .data_ar_i       (rc_ar[0]),
