@@ -659,6 +659,112 @@ Key sideband port
 
 The port's fields match ``hce_key_load_t``, the payload the key-load FIFO will carry.
 
+Engine channels for pairing, retry, sessions and the RAS paths
+---------------------------------------------------------------
+
+These contracts bind the dispatcher, the core clusters, the context store, the engine
+registers, the RAS event collector and the write DMA. The types are in ``hce_pkg``.
+
+Core jobs (dispatcher -> cluster)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hce_core_job_t`` carries ``lane`` (0 or 1), ``retry`` (this attempt is the one retry after a
+single-group state-bank parity error) and ``ctx_resident`` (the halves of the core that this
+lane uses still hold the job's context, saved by the previous job on that context on this core
+and lane; the cluster reads nothing from the context store and starts from its own state).
+
+Placement rule. A job of the SHA-224/256 class (algorithm SHA-224 or SHA-256 with operation
+HASH, HMAC, CHAIN or TREE) takes the free lane of a core whose other lane runs a job of that
+class before it takes a core with both lanes idle; a core with both lanes idle gives lane 0.
+Every other job takes only a core with both lanes idle, on lane 0. A lane that frees while its
+partner runs is offered the oldest eligible SHA-224/256 job at once; the cluster joins it to the
+lockstep at the partner's next block boundary. Among the free targets a job on a context prefers
+the core and lane where its context is resident.
+
+Residency (kept by the dispatcher). When a job that saves its context (see Sessions) ends with
+ST_OK on core c, lane l, that core-lane holds the context. The record is dropped when any other
+job is issued to a lane whose halves overlap it (a 64-bit or Keccak job uses both halves, a
+SHA-224/256 job the halves of its lane), when a job on the same context is issued to another
+core-lane, and when the context store reports an invalidation of the slot. The cluster keeps the
+state bank halves, the chaining values, its byte count and partial-block bytes of such a lane
+after the job (no CORE_CLEAR for a job that saved its context) until its next job.
+
+STATUS words that passed the output arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hce_out_arb.done_valid_o`` with ``done_o`` (``hce_done_t``: job id, status, detail) ->
+``hce_dispatcher.done_*_i`` and ``hce_eng_regs``; a one-cycle pulse one cycle after the word is
+taken. Status ``ST_RETRY`` sends the entry back to the window (state WAIT, ``retry`` set, every
+ordering relation kept); any other status frees it. With ``ST_OK`` and a job that saves its
+context the dispatcher records the residency.
+
+Parity retry
+~~~~~~~~~~~~
+
+A cluster lane whose attempt has ``retry`` clear and sees exactly one parity group in the whole
+attempt (one report, single group) ends the attempt with a STATUS word of status ``ST_RETRY``
+(detail: ``DET_PAR_*`` fields) and reports no parity event. Any other parity outcome (a second
+report in the same attempt, two or more groups, or any group with ``retry`` set) ends the job
+``ST_STATE_PARITY`` with the same detail and a ``par_evt_o`` pulse with ``uncorr`` set. The
+dispatcher pulses ``retry_evt_valid_o`` with ``retry_evt_o`` (``hce_ras_evt_t``:
+``RAM_STATE_BANK``, the core of the first attempt, ``corr`` set, the lane from the detail) in
+the cycle the retry is issued to a core, and the RAS event collector counts it as a corrected
+state-bank event. A lane whose job is retried or failed never saves its context.
+
+The write DMA takes an ``ST_RETRY`` STATUS word as a rewind of the job's output: the job's write
+offset and byte count go back to zero, no completion is written, the job-table entry stays, and
+the job's DATA words that follow (those of the retry) are written only after every BRESP of the
+first attempt's writes has returned, so an older write never lands after a newer one at the same
+address. A BRESP error of the first attempt is kept and the job still completes WRITE_BUS.
+
+Context store ports (cluster <-> ``hce_ctx_store``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per cluster c: ``ctx_req_valid``/``ctx_req_ready``/``ctx_req`` (``hce_ctx_req_t``, cluster to
+store) and ``ctx_rsp_valid``/``ctx_rsp`` (``hce_ctx_rsp_t``, store to cluster, no ready, one per
+READ in request order). A WRITE accepted in cycle t is in the RAM before any READ accepted in a
+cycle after t (from any port) reads that word. A save writes the slot's words and last the
+metadata word ``CTX_W_META`` with ``set_valid``; the slot is valid from that write on. A READ
+response carries ``slot_valid`` of the slot at the time of the read; a double-bit error sets
+``uncorr`` and the store invalidates the slot itself. ``CTX_OP_INVAL`` invalidates a slot. The
+cluster sends a saving job's STATUS word only after its ``set_valid`` write was accepted.
+
+Store to the rest of the engine: ``slot_valid_o[NUM_CONTEXTS-1:0]`` (levels, for
+``REG_CTX_VALID_*``), ``inval_valid_o``/``inval_slot_o`` (pulse per invalidation for any reason,
+to the dispatcher, which drops the slot's residency), ``csr_inval_valid_i``/``csr_inval_slot_i``
+(pulse from the engine registers, ``REG_CTX_INVALIDATE``), ``inj_i``/``inj_fired_o``
+(``hce_ecc_inj_t`` of ``RAM_CTX``), ``scrub_i`` (``hce_scrub_ctrl_t``) and ``evt_o``
+(``hce_ecc_evt_t`` pulses with the RAM word address) to the RAS event collector.
+
+Sessions
+~~~~~~~~
+
+* One-shot (first and last, no squeeze): no context is read or written.
+* First without last: initialize, absorb the source, save (state, 128-bit byte count,
+  partial-block bytes), STATUS ST_OK with no output.
+* Neither flag (update): restore, absorb, save; no output.
+* Last without first: restore, absorb, pad, output ``out_len`` bytes. A fixed-output algorithm
+  saves nothing (the slot keeps the context of the previous part). An XOF (SHAKE, cSHAKE) saves
+  its squeeze state: the Keccak state of the current output block and the bytes of it already
+  output (``sqz_pos``, 1..rate).
+* Squeeze (last ignored): restore a squeeze-phase context, output ``out_len`` more bytes of the
+  XOF stream from ``sqz_pos`` (permuting first when ``sqz_pos`` equals the rate), save the new
+  squeeze state.
+* A restore ends the job ST_CTX_INVALID (detail = slot, no output) when the slot is not valid,
+  its ``alg`` or ``op`` differ from the job's, a squeeze job finds an absorb-phase context, or an
+  update or last part finds a squeeze-phase context. A double-bit error in any restored word ends
+  it ST_CTX_ECC (detail = slot); the store has invalidated the slot.
+
+Engine-domain injection and scrub control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CSR block forwards every write of ``REG_INJECT``, ``REG_INJECT_BITS`` and
+``REG_SCRUB_CTRL`` over the CSR crossing as well as keeping its own copy; the engine registers
+hold the engine-side copies and drive ``hce_cluster.par_inj_i`` of the core named by the inject
+core field (``RAM_STATE_BANK``), the context store's ``inj_i`` (``RAM_CTX``) and the engine
+scrub control. Each injection fires once: the cluster reports ``par_inj_fired_o`` and the store
+``inj_fired_o``, and the engine copy of ``arm`` clears.
+
 Specified, not built
 --------------------
 

@@ -159,8 +159,18 @@ package hce_pkg;
     ST_KEY_ECC      = 8'h0D,
     ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
     ST_ABORTED      = 8'h0F,  // software abort of the queue
-    ST_UNSUPPORTED  = 8'h10   // valid descriptor for a function this build does not run
+    ST_UNSUPPORTED  = 8'h10,  // valid descriptor for a function this build does not run
+    // Engine-internal: the job's lane saw one state-bank parity group on its first attempt and
+    // runs again from its start. The STATUS word rewinds the job's output in the write DMA and
+    // sends the entry back to the dispatcher's window; it never reaches a completion record.
+    ST_RETRY        = 8'h7F
   } hce_status_e;
+
+  // Detail field of an ST_STATE_PARITY (and ST_RETRY) status word.
+  localparam int unsigned DET_PAR_GRP_LSB = 0;  // [1:0] 32-bit halves in error
+  localparam int unsigned DET_PAR_LANE_LSB = 8;  // [12:8] lowest state-bank lane in error
+  localparam int unsigned DET_PAR_SINGLE_BIT = 15;  // one parity group hit in this attempt
+  // Detail field of ST_CTX_ECC and ST_CTX_INVALID: [7:0] the context slot.
 
   // Completion record: 16 bytes, little-endian, field order from byte 15 down to byte 0.
   typedef struct packed {
@@ -251,8 +261,10 @@ package hce_pkg;
   // Core job: dispatcher -> core cluster (eclk).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    logic                 retry;         // second attempt after a single-group parity error
+    logic                 ctx_resident;  // the lane's core state holds this context: no restore
     logic [JOB_ID_W-1:0]  job_id;
-    logic [LANE_ID_W-1:0] lane;      // lane of the core that runs the job
+    logic [LANE_ID_W-1:0] lane;          // lane of the core that runs the job
     hce_op_e              op;
     hce_alg_e             alg;
     hce_flags_t           flags;
@@ -263,7 +275,7 @@ package hce_pkg;
     logic [ADDR_W-1:0]    aux_addr;
     logic [15:0]          aux_len0;
     logic [15:0]          aux_len1;
-    logic [LEN_W-1:0]     out_len;   // resolved: never 0 (the dispatcher applies the default)
+    logic [LEN_W-1:0]     out_len;       // resolved: never 0 (the dispatcher applies it)
     logic [127:0]         params;
   } hce_core_job_t;
 
@@ -361,7 +373,8 @@ package hce_pkg;
     RAM_CTX        = 4'd2,  // context store (eclk)
     RAM_KEY        = 4'd3,  // key store (eclk)
     RAM_NODE_STACK = 4'd4,  // node stacks, one per core (eclk)
-    RAM_STATE_BANK = 4'd5   // state-bank lane parity, one per core (eclk; not a RAM)
+    RAM_STATE_BANK = 4'd5,  // state-bank lane parity, one per core (eclk; not a RAM)
+    RAM_NONE       = 4'hF   // error-log records of errors that are not RAM errors
   } hce_ram_id_e;
   localparam int unsigned NUM_RAM_IDS = 6;
 
@@ -400,6 +413,69 @@ package hce_pkg;
     logic [CORE_ID_W-1:0] core;
     hce_ecc_evt_t         evt;
   } hce_ras_evt_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store: cluster <-> context store (eclk), one request port and one response port per
+  // cluster. A slot is CTX_SLOT_WORDS 64-bit words at RAM word address {slot, word}; the slot's
+  // valid bit lives in flops of the store. Requests are valid/ready; read responses come back in
+  // request order, without a ready (the cluster always takes them).
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CTX_SLOT_W = 6;  // store slot index (valid ids < NUM_CONTEXTS)
+  localparam int unsigned CTX_WIDX_W = 6;  // word index inside a slot
+  localparam int unsigned CTX_SLOT_WORDS = 1 << CTX_WIDX_W;
+  // Slot layout (word indexes).
+  localparam int unsigned CTX_W_META = 0;  // hce_ctx_meta_t, written last by a save
+  localparam int unsigned CTX_W_COUNT = 1;  // 1..2: 128-bit message byte count, low word first
+  localparam int unsigned CTX_W_STATE = 3;  // 3..27: SHA-2 H0..H7 (3..10), Keccak lanes 0..24
+  localparam int unsigned CTX_W_PART = 28;  // 28..48: partial-block words (format: cluster spec)
+  localparam int unsigned CTX_W_USED = 49;  // words 49..63 are never written
+
+  typedef enum logic [1:0] {
+    CTX_OP_READ  = 2'd0,  // read word widx of slot; one response
+    CTX_OP_WRITE = 2'd1,  // write wdata to word widx of slot; with set_valid the slot is valid
+    CTX_OP_INVAL = 2'd2   // mark the slot invalid (no RAM access)
+  } hce_ctx_op_e;
+
+  typedef struct packed {
+    hce_ctx_op_e           op;
+    logic [CTX_SLOT_W-1:0] slot;
+    logic [CTX_WIDX_W-1:0] widx;
+    logic                  set_valid;  // WRITE: the save is complete once this word is written
+    logic [WORD_W-1:0]     wdata;
+  } hce_ctx_req_t;
+
+  typedef struct packed {
+    logic [WORD_W-1:0] rdata;       // corrected word
+    logic              slot_valid;  // the slot was valid when the word was read
+    logic              corr;        // single-bit error corrected in this word
+    logic              uncorr;      // double-bit error: the store has invalidated the slot
+  } hce_ctx_rsp_t;
+
+  // Metadata word of a saved context (word CTX_W_META).
+  typedef struct packed {
+    logic [7:0] rsvd;
+    logic [7:0] key_gen;     // generation of the key slot when the session started (MACs)
+    logic [7:0] key_slot;    // key slot of an HMAC or KMAC session
+    logic [7:0] sqz_pos;     // squeeze phase: bytes of the current rate block already output
+    logic [7:0] part_bytes;  // absorb phase: bytes held in the partial-block words
+    logic [7:0] flags;       // [0] squeeze phase (XOF finished, output continues with SQUEEZE)
+    hce_op_e    op;          // operation of the session (HASH, HMAC, KMAC)
+    logic [3:0] rsvd_alg;
+    hce_alg_e   alg;         // algorithm of the session; a restore in another one fails
+  } hce_ctx_meta_t;
+
+  // Background scrub control of the SECDED RAMs (REG_SCRUB_CTRL).
+  typedef struct packed {
+    logic        enable;
+    logic [15:0] interval;  // cycles between two scrub reads of one RAM (0 reads as 1)
+  } hce_scrub_ctrl_t;
+
+  // STATUS word that passed the output arbiter: output arbiter -> dispatcher, engine registers.
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] job_id;
+    hce_status_e         status;  // ST_RETRY: the job runs again
+    logic [15:0]         detail;
+  } hce_done_t;
 
   // ---------------------------------------------------------------------------------------------
   // Register map (byte offsets in the AXI4-Lite space).

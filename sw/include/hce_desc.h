@@ -64,7 +64,9 @@ enum hce_status {
   HCE_ST_KEY_ECC = 0x0D,
   HCE_ST_STATE_PARITY = 0x0E,
   HCE_ST_ABORTED = 0x0F,
-  HCE_ST_UNSUPPORTED = 0x10
+  HCE_ST_UNSUPPORTED = 0x10,
+  /* engine-internal (a job that runs again); never in a completion record */
+  HCE_ST_RETRY = 0x7F
 };
 
 /* CHAIN parameters, descriptor bytes 48-63 */

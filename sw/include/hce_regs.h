@@ -128,7 +128,8 @@ enum hce_ram_id {
   HCE_RAM_KEY = 3,
   HCE_RAM_NODE_STACK = 4,
   HCE_RAM_STATE_BANK = 5,
-  HCE_NUM_RAM_IDS = 6
+  HCE_NUM_RAM_IDS = 6,
+  HCE_RAM_NONE = 15 /* error-log records of errors that are not RAM errors */
 };
 
 #endif /* HCE_REGS_H */

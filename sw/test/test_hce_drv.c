@@ -99,7 +99,7 @@ static pkg_entry_t pkg_table[] = {
     E(ST_WRITE_BUS), E(ST_STACK_ECC), E(ST_CTX_ECC), E(ST_CTX_INVALID), E(ST_KEY_EMPTY),
     E(ST_KEY_POLICY), E(ST_KEY_ZEROIZED), E(ST_KEY_ECC), E(ST_STATE_PARITY), E(ST_ABORTED),
     E(ST_UNSUPPORTED), E(RAM_RD_BUF), E(RAM_DESC_BUF), E(RAM_CTX), E(RAM_KEY),
-    E(RAM_NODE_STACK), E(RAM_STATE_BANK), E(NUM_RAM_IDS),
+    E(RAM_NODE_STACK), E(RAM_STATE_BANK), E(RAM_NONE), E(NUM_RAM_IDS), E(ST_RETRY),
 };
 #define PKG_N (sizeof(pkg_table) / sizeof(pkg_table[0]))
 

@@ -79,6 +79,8 @@ module hce_cluster_tb_top
   hce_ecc_evt_t                              par_evt;
   hce_ecc_inj_t                              par_inj;
 
+  assign job.retry          = 1'b0;
+  assign job.ctx_resident   = 1'b0;
   assign job.job_id         = job_job_id_i;
   assign job.lane           = job_lane_i;
   assign job.op             = hce_op_e'(job_op_i);
