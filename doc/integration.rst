@@ -85,6 +85,18 @@ crossing): a port register may go metastable at that edge and has the rest of th
 resolve, like the first flop of a synchronizer. Either resolved value is handled, as every
 count the guard keeps follows the port's own handshakes.
 
+The AXI4-Lite subordinate port is reset by ``aresetn`` only as well (``hce_csr`` input
+``port_rst_ni``, the same ``arst_port_no``); the registers behind it follow either reset. With
+``eresetn`` alone the port completes every transaction open at the reset with a normal
+handshake: a response already offered stays offered; an access accepted but not yet answered,
+a forwarded access whose response was cut by the reset, and every access that arrives while the
+registers are in reset (and for two aclk cycles after the release) answer SLVERR, reads with
+data 0, writes without effect (Register map, Accesses during an engine-domain reset). The
+AXI4-Lite manager needs no reset and no quiescing for an engine-only reset. The edge at which
+the registers' reset asserts is a reset-domain crossing for the port's registers, as for the
+AXI4 port: a port register may go metastable at that edge and resolves within the cycle; either
+value gives a legal response.
+
 Parameters
 ----------
 

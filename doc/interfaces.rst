@@ -180,13 +180,14 @@ Build status
        clusters, read-command FIFO, read DMA, read-data FIFOs, output arbiter, output FIFO,
        write DMA, completion writer, AXI port mux
      - built; every channel in the sections below
-   * - CSR crossing, engine registers, RAS log and counters, RAS event FIFO (state-bank
-       parity events), injection into the read reorder buffer and the descriptor buffer
+   * - CSR crossing, engine registers, RAS log and counters, RAS event FIFO, injection into
+       the read reorder buffer, the descriptor buffer and the state-bank parity, scrubbing of
+       the read reorder buffer and the descriptor buffer
      - built
    * - Key sideband port, CSR key load
      - ports built, no receiver: see *Key sideband port* and *Specified, not built*
    * - Key store, context store, chain and tree sequencer with node stacks and spill, RAS
-       scrubbing and engine-domain injection, dispatcher lane pairing
+       scrubbing and injection of the key store and node stacks, dispatcher lane pairing
      - specified, not built: see the last section
 
 aclk domain
@@ -400,10 +401,21 @@ The RAS unit (``hce_ras``) sits inside the CSR block; its ports appear on ``hce_
        ``RAM_RD_BUF``, ``RAM_DESC_BUF``; the other bits are 0)
      - ``[NUM_RAM_IDS-1:0]``
      - pulse
-   * - injection target core, scrub control
-     - ``hce_csr.inj_core_o`` (2), ``scrub_en_o`` (1), ``scrub_interval_o`` (16)
-     - levels
-     - no receiver in this release (engine-domain RAMs and scrubbers are not built)
+   * - scrub control
+     - ``hce_csr.scrub_o`` -> ``ctrl_i`` of the ``hce_scrub_ctl`` of the descriptor buffer and
+       of the read reorder buffer
+     - ``hce_scrub_ctrl_t`` (17)
+     - level
+   * - scrub reports
+     - the two scrubbers' ``uncorr_o``, ``uncorr_addr_o`` -> ``hce_csr.rdbuf_scrub_valid_i``,
+       ``rdbuf_scrub_addr_i``, ``descbuf_scrub_valid_i``, ``descbuf_scrub_addr_i``
+     - 1 + 16 each
+     - pulse: an uncorrectable word found by the scrubber (a no-job error-log record)
+   * - per-queue completion events
+     - ``hce_cplw.cw_cpl_done_*``, ``cw_err_*`` -> ``hce_csr.cpl_done_*_i``, ``cpl_err_*_i``
+       (beside ``hce_qm``)
+     - queue (3) with each valid
+     - pulses, no ready; counted in ``QREG_CPL_CNT`` / ``QREG_ERR_CNT``
    * - CSR key load
      - ``hce_csr.key_load_*_o`` -> ``hce_top``
      - ``hce_key_load_t`` (536)
@@ -538,12 +550,27 @@ engine registers and the RAS event collector.
      - ``hce_cluster.par_evt_o`` -> ``hce_ras_evt_arb.par_evt_i[c]``
      - ``hce_ecc_evt_t`` (18); ``addr`` is the lowest state-bank lane in error
      - registered pulse, no ready; ``corr`` for one parity group of a job lane,
-       ``uncorr`` for two or more; the collector holds one event per core and merges a
-       second one into it
+       ``uncorr`` for two or more; the collector keeps every event in a FIFO per source
    * - state-bank parity injection
-     - ``hce_cluster.par_inj_i``
-     - ``hce_ecc_inj_t`` (18)
-     - tied to 0 in ``hce_eng_top``: no injection path crosses to the engine domain
+     - ``hce_eng_regs.par_inj_o[c]`` -> ``hce_cluster.par_inj_i``;
+       ``hce_cluster.par_inj_fired_o`` -> ``hce_eng_regs.par_inj_fired_i[c]``
+     - ``hce_ecc_inj_t`` (18); 1
+     - level (``arm`` until fired); pulse
+   * - context-store events, injection, scrub, invalidation
+     - ``hce_ctx_store.evt_o`` -> ``hce_ras_evt_arb.ctx_evt_i``; store scrub reports ->
+       ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i``; ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
+       ``ctx_inval_valid_o``, ``ctx_inval_slot_o`` -> store ``inj_i``, ``scrub_i``,
+       ``csr_inval_*_i``; store ``inj_fired_o``, ``slot_valid_o`` -> ``hce_eng_regs``
+       ``ctx_inj_fired_i``, ``ctx_slot_valid_i``
+     - ``hce_ecc_evt_t``; 1 + 16; ``hce_ecc_inj_t``, ``hce_scrub_ctrl_t``, 1 + 6;
+       1, ``[NUM_CONTEXTS-1:0]``
+     - pulses and levels, no ready; nets tied to 0 in ``hce_eng_top`` where the store is not
+       built
+   * - parity retry events
+     - ``hce_dispatcher.retry_evt_valid_o``, ``retry_evt_o`` -> ``hce_ras_evt_arb``
+       ``retry_evt_valid_i``, ``retry_evt_i``
+     - ``hce_ras_evt_t`` (24)
+     - pulse, no ready; tied to 0 in ``hce_eng_top`` where the dispatcher has no retry
 
 Inside a core cluster
 ~~~~~~~~~~~~~~~~~~~~~
@@ -763,7 +790,16 @@ The CSR block forwards every write of ``REG_INJECT``, ``REG_INJECT_BITS`` and
 hold the engine-side copies and drive ``hce_cluster.par_inj_i`` of the core named by the inject
 core field (``RAM_STATE_BANK``), the context store's ``inj_i`` (``RAM_CTX``) and the engine
 scrub control. Each injection fires once: the cluster reports ``par_inj_fired_o`` and the store
-``inj_fired_o``, and the engine copy of ``arm`` clears.
+``inj_fired_o``, and the engine copy of ``arm`` clears. A read of ``REG_INJECT`` returns the
+copy of the side that holds the target: the CSR block forwards it while the target is an engine
+RAM. ``RAM_KEY`` and ``RAM_NODE_STACK`` have hooks in ``hce_eng_regs`` (``key_inj_o``,
+``stack_inj_o[c]``) and no RAM yet.
+
+The context store reports an uncorrectable word found by its own scrubber (not by a job's
+restore) on ``ctx_scrub_valid``/``ctx_scrub_addr`` to the RAS event collector (the
+``uncorr_o``/``uncorr_addr_o`` of its ``hce_scrub_ctl``); the RAS unit writes a no-job
+error-log record for it. Its ``evt_o`` reports every read, scrub reads included, for the
+counters.
 
 Specified, not built
 --------------------
@@ -789,21 +825,19 @@ already has a port for one, the port is tied off as listed.
    * - Context store (eclk)
      - save and restore between the store's SECDED RAM and each core's save/restore port
        (one 64-bit word per cycle), slot metadata, context affinity in the dispatcher
-     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; ``REG_CTX_INVALIDATE``
-       and ``REG_CTX_VALID_*`` answer SLVERR; session jobs (not first + last, or squeeze)
-       end ST_UNSUPPORTED
+     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; the engine registers
+       answer ``REG_CTX_INVALIDATE`` and ``REG_CTX_VALID_*`` from nets tied to 0 (no slot is
+       valid); session jobs (not first + last, or squeeze) end ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
        writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
      - AXI mux spill clients tied idle in ``hce_top``; CHAIN and TREE jobs end
        ST_UNSUPPORTED
-   * - RAS scrubbing and engine-domain injection
-     - scrub control and injection requests to the context store, key store, node stacks
-       and state-bank parity; their ECC events into the RAS event FIFO
-     - ``hce_csr.scrub_en_o``, ``scrub_interval_o``, ``inj_core_o`` and
-       ``inj_o[RAM_CTX]``, ``inj_o[RAM_KEY]``, ``inj_o[RAM_NODE_STACK]``,
-       ``inj_o[RAM_STATE_BANK]`` have no receiver; cluster ``par_inj_i`` tied 0; the RAS event
-       FIFO carries state-bank parity events only
+   * - RAS scrubbing and injection of the key store and node stacks
+     - scrub control and injection requests to the key store and node stacks; their ECC
+       events into the RAS event FIFO
+     - ``hce_eng_regs.key_inj_o`` and ``stack_inj_o`` not connected; no key store or node
+       stack
    * - Dispatcher lane pairing and retry
      - two SHA-224/256 jobs on one core (``job_o.lane`` = 1), refill of a free lane,
        retry once after a single-group state-bank parity error

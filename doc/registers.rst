@@ -39,8 +39,30 @@ offset at or above ``0x800`` (``ENG_REG_BASE``). One forwarded access is outstan
 the read and write paths are otherwise independent (a forwarded read does not delay local
 writes and vice versa).
 
+Registers held on both sides (``INJECT``, ``INJECT_BITS``, ``SCRUB_CTRL``): a write is sent to
+the engine-domain register block over the CSR crossing and, when its response arrives, applied
+to the CSR block's own copy in the same cycle as the write response; the response is SLVERR if
+either side answers SLVERR (neither answers SLVERR for these offsets outside a reset). Reads of
+``INJECT_BITS`` and ``SCRUB_CTRL`` are local (both copies hold the same value). A read of
+``INJECT`` returns the copy of the side that holds the injection target: it is local while
+``INJECT[3:0]`` names a bus-domain RAM (``RAM_RD_BUF``, ``RAM_DESC_BUF``) and forwarded
+otherwise, so the arm bit read is the one that the target's fired report clears.
+
 Timing: a local access answers 2 cycles after its address (and data) handshake; the block
-sustains one read and one write per cycle.
+sustains one read and one write per cycle. A forwarded access, and a write of a register held on
+both sides, answers after the crossing round trip.
+
+Accesses during an engine-domain reset
+--------------------------------------
+
+The AXI4-Lite port is reset by ``aresetn`` only; the registers behind it are reset by either
+reset (``hce_reset``). When ``eresetn`` alone is asserted, every AXI4-Lite transaction open at
+the reset completes with a normal handshake: a write response or read data that was already
+offered stays offered until taken; an access that had been accepted but not answered, and
+every access that arrives while the register reset is asserted (and for two aclk cycles after
+its release), answers **SLVERR** with read data 0 and no effect. A forwarded access whose
+request was sent before the reset answers SLVERR as well (the crossing is reset and its
+response never comes). The reset values of every register apply from the release on.
 
 Global registers
 ----------------
@@ -83,8 +105,19 @@ Global registers
    * - 0x014
      - CFG3
      - RO
-     - 0x00003006
-     - [7:0] AXI ID width (6), [15:8] address width (48)
+     - 0x00103006
+     - [7:0] AXI ID width (6), [15:8] address width (48), [23:16] error-log depth (16)
+   * - 0x018
+     - FEATURE
+     - RO
+     - build
+     - one bit per function this build runs (``hce_pkg::HCE_FEATURES``): [0] SHA-2,
+       [1] SHA-3 and SHAKE, [2] cSHAKE, [3] HMAC, [4] KMAC, [5] CHAIN, [6] TREE,
+       [7] multi-part sessions (context store), [8] key store, [9] dual-lane pairing,
+       [10] retry after a single-group parity error, [11] scrubbing of the descriptor and read
+       buffers, [12] scrubbing of the engine-domain RAMs, [13] injection into the engine-domain
+       RAMs and the state-bank parity, [14] CQ interrupt coalescing, [15] per-queue completion
+       and error counters; [31:16] read 0
    * - 0x020
      - CTRL
      - RW
@@ -101,8 +134,8 @@ Global registers
      - RW1C
      - 0x00000000
      - [NUM_QUEUES-1:0] CQ interrupt of queue q (set by the completion writer after a record
-       with the irq flag), [16] error (set when an error record reaches the error log, also
-       when it is dropped on overflow)
+       with the irq flag, subject to the queue's coalescing, see IRQ_COAL), [16] error (set in
+       the cycle a cause of ERR_CAUSE that is enabled in ERR_CAUSE_EN occurs)
    * - 0x044
      - INTR_MASK
      - RW
@@ -114,15 +147,36 @@ Global registers
      - 0x00000000
      - INTR_RAW & INTR_MASK; bit q drives ``irq_cq_o[q]``, bit 16 drives ``irq_err_o``
        (both registered, one cycle after the status)
+   * - 0x04C
+     - ERR_CAUSE
+     - RW1C
+     - 0x00000000
+     - sticky causes of the error interrupt: [0] an error-log record of a non-OK completion
+       was logged, [1] a no-job record of an uncorrectable RAM word was logged (see Error
+       log), [2] a record was dropped because the log was full. A cause sets its bit whether
+       or not it is enabled.
+   * - 0x050
+     - ERR_CAUSE_EN
+     - RW
+     - 0x00000007
+     - [2:0] causes that set INTR_RAW[16]; 1 = enabled
 
 For the Datacenter-RoT build CFG0..CFG2 read 0x10400804, 0x04081010 and 0x10401000; for the
-Secure-boot build 0x02040201, 0x04020208 and 0x04400200.
+Secure-boot build 0x02040201, 0x04020208 and 0x04400200. CFG0..CFG3 hold every configuration
+parameter of the build (``NUM_CORES``, ``NUM_QUEUES``, ``NUM_CONTEXTS``, ``NUM_KEYS``,
+``AXI_DATA_W``, ``RD_OUTSTANDING``, ``WR_OUTSTANDING``, ``PREFETCH_PER_QUEUE``,
+``RD_BUF_BYTES``, ``TREE_STACK_ENTRIES``, ``DISPATCH_WINDOW``) and the fixed widths.
+
+The error interrupt: ``irq_err_o`` is INTR_STATUS bit 16. INTR_RAW[16] is set by each
+enabled cause event (one per logged record, one per dropped record), so software that clears
+INTR_RAW[16] and then finds ERRLOG_STATUS non-empty has not lost an interrupt: the set wins
+over a clear in the same cycle.
 
 Per-queue registers
 -------------------
 
 Queue q occupies ``0x100 + q * 0x40`` to ``0x13F + q * 0x40``; offsets below are within the
-block. Offsets 0x30 to 0x3C of each block are unmapped.
+block. Offset 0x3C of each block is unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -208,6 +262,29 @@ block. Offsets 0x30 to 0x3C of each block are unmapped.
        running jobs; the queue is halted when done). Both bits may be set in one write.
        Restart once STATUS shows no job in flight: an error completion of a job launched
        before the halt (ABORTED included) applies the HALT policy again when it arrives.
+   * - 0x30
+     - IRQ_COAL
+     - RW
+     - 0x00000000
+     - CQ interrupt coalescing: [7:0] count threshold N, [31:16] timer T in aclk cycles.
+       N = 0 or 1: every completion with the irq flag sets INTR_RAW[q] (no coalescing).
+       N >= 2: such completions are counted as pending; INTR_RAW[q] is set when the pending
+       count reaches N, or, with T > 0, T cycles after the first pending completion,
+       whichever comes first; either clears the pending count and stops the timer. A write
+       of IRQ_COAL clears the pending count and the timer (pending completions are not
+       signalled; software reads the CQ after changing the setting).
+   * - 0x34
+     - CPL_CNT
+     - WC
+     - 0x00000000
+     - completion records of the queue whose write finished (any status, also a failed record
+       write); wraps at 2^32; any write clears it (an event in that cycle counts as the first)
+   * - 0x38
+     - ERR_CNT
+     - WC
+     - 0x00000000
+     - completion records of the queue with a status other than OK written successfully;
+       wraps; any write clears it (an event in that cycle counts as the first)
 
 Queue rules: clearing CTRL.enable stops the queue's fetching and launching at once: no
 descriptor of the queue leaves the queue manager after it (those granted or prefetched are
@@ -242,24 +319,28 @@ RAS registers
      - RO
      - 0x00000000
      - [7:0] records in the log (0..16), [8] overflow: a record was dropped because the log
-       was full
+       was full, [31:16] records dropped (saturates at 0xFFFF); both cleared by ERRLOG_POP
+       with bit 8
    * - 0x404
      - ERRLOG_DATA0
      - RO
      - 0x00000000
-     - head record: [7:0] status, [11:8] RAM id, [14:12] queue; 0 when the log is empty
+     - head record: [7:0] status, [11:8] RAM id (``RAM_NONE`` = 0xF for an error that is not
+       a RAM error), [14:12] queue, [15] no job (the SQ index is 0xFFFF: a RAM error that no
+       completion reports); 0 when the log is empty
    * - 0x408
      - ERRLOG_DATA1
      - RO
      - 0x00000000
      - head record: [31:0] tag (0 for DESC_BUS and DESC_ECC, and for ABORTED of such a
        descriptor: a descriptor read with SLVERR or DECERR or an uncorrectable
-       descriptor-buffer error cannot be trusted; the SQ index names it)
+       descriptor-buffer error cannot be trusted; the SQ index names it). No-job record: the
+       core for a RAM with one instance per core, else 0.
    * - 0x40C
      - ERRLOG_DATA2
      - RO
      - 0x00000000
-     - head record: [15:0] SQ index, [31:16] RAM address, slot or detail
+     - head record: [15:0] SQ index (0xFFFF: no job), [31:16] RAM address, slot or detail
    * - 0x410
      - ERRLOG_POP
      - WO
@@ -279,7 +360,12 @@ RAS registers
      - 0x00000000
      - [3:0] target RAM id, [4] double (flip bit a and bit b), [5] arm, [9:8] core (engine
        RAMs with one instance per core). Arm clears when the target reports that the flip was
-       written; a write in the same cycle wins.
+       written; a write in the same cycle wins. Held on both sides: the bus-domain copy arms
+       ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX`` and the state-bank
+       parity of the core in [9:8] (``RAM_STATE_BANK``); a read returns the copy of the side
+       that holds the target (see Forwarded ranges). ``RAM_KEY`` and ``RAM_NODE_STACK`` have
+       no RAM in this build: an injection armed for them stays armed. Any other RAM id arms
+       nothing.
    * - 0x464
      - INJECT_BITS
      - RW
@@ -289,8 +375,10 @@ RAS registers
      - SCRUB_CTRL
      - RW
      - 0x01000000
-     - [0] scrub enable, [31:16] scrub interval (eclk cycles between scrub accesses, used by
-       the engine-domain scrubbers)
+     - [0] scrub enable, [31:16] scrub interval: clock cycles of the RAM's own clock between
+       two scrub reads of one RAM (0 acts as 1). Held on both sides: the bus-domain copy drives
+       the scrubbers of the descriptor buffer and the read reorder buffer (aclk), the engine
+       copy the context store's (eclk).
 
 Key registers
 -------------
@@ -348,5 +436,31 @@ Key registers
      - --
      - context slot valid bits 63:32
 
-The forwarded registers and the engine window (0x800 and above) are defined by the engine-domain
-register block; the CSR block only carries the accesses.
+The forwarded registers and the engine window (0x800 and above) are defined by the
+engine-domain register block (Engine front end page, Engine registers); the CSR block only
+carries the accesses. ``KEY_ZEROIZE``, ``KEY_STATUS`` and ``KEY_PENDING`` answer SLVERR: there
+is no key store in this build. ``CTX_INVALIDATE`` (write with [31] set: the context store
+invalidates slot [7:0]; a slot at or above ``NUM_CONTEXTS`` answers SLVERR and does nothing;
+reads 0) and ``CTX_VALID_LO``/``CTX_VALID_HI`` (the store's slot valid bits; bits of slots at
+or above ``NUM_CONTEXTS`` read 0; writes ignored, OKAY) are answered by the engine registers.
+
+Error log
+---------
+
+The log holds one record per event; no event is folded into another. Records are written for:
+
+* every completion record with a status other than OK, from the completion writer (the job's
+  status, queue, SQ index and tag; the RAM id of an ECC or parity status, ``RAM_NONE`` for an
+  error that is not a RAM error; the detail);
+* every uncorrectable word that a scrubber finds (a no-job record): status the RAM's ECC status
+  (``DATA_ECC`` read buffer, ``DESC_ECC`` descriptor buffer, ``CTX_ECC`` context store,
+  ``KEY_ECC`` key store, ``STACK_ECC`` node stack), the RAM id, the word address, SQ index
+  0xFFFF, queue 0, tag the core for a per-core RAM, else 0.
+
+An uncorrectable error found by a job's own read (read-buffer poison, descriptor-buffer error,
+context restore, two-group state-bank parity) makes no record of its own: the job's completion
+record is its record, so such an error gives exactly one record. Corrected errors make no
+record; they are counted in CORR_CNT. With scrubbing enabled, a double-bit word that the
+scrubber reads before a job reads it gives the no-job record and, when the job reads it, the
+job's record. A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
+from the completion writer are never back-pressured.

@@ -50,6 +50,37 @@ A write the register file cannot take now (``KEY_DATA`` or ``KEY_CTRL`` while a 
 on ``key_load_o``) is held at the head of the write path until it can be applied; AXI4-Lite
 writes complete in order, so later writes wait behind it.
 
+Registers held on both sides (``INJECT``, ``INJECT_BITS``, ``SCRUB_CTRL``): a write goes out on
+``csr_req`` like a forwarded write; in the cycle its response is taken the write is also offered
+on the register port (``reg_wr_valid_o``) and the B register loads SLVERR if either the engine
+response or the local decode says so. A read of ``INJECT`` is forwarded while the RAS block's
+``inj_eng_o`` is high (the local copy names an engine RAM), else local.
+
+Engine-domain reset. The front end (skid buffers, B and R registers, forwarding state) is reset
+by ``port_rst_ni`` (``aresetn`` only); the register file and the RAS block by ``rst_ni``
+(either reset). ``rst_ni`` passes through an ``hce_sync_2ff`` (reset by ``port_rst_ni``) into
+the front end; the front end treats the register file as in reset while ``rst_ni`` is low or
+its synchronized copy is low, that is from the assertion until two cycles after the release.
+In that state:
+
+* a B or R response already offered stays offered until taken (its register is not reset);
+* the access at the head of each path, and every access that arrives, answers SLVERR (read
+  data 0) without reaching the register port, one per cycle per path;
+* a forwarded access outstanding at the reset (request offered or sent, response not yet
+  taken) answers SLVERR, and ``csr_req_valid_o`` is held low, so no request of before the reset
+  reaches the crossing after its release and no stale response is waited for (the crossing is
+  reset with the register file, and ``csr_rsp_ready_o`` is high only while a request sent after
+  the release waits).
+
+Hazard: ``rst_ni`` asserts asynchronously to aclk on ``eresetn``, so at that one aclk edge the
+front-end registers take inputs that change between edges (the register file's read data and
+decode, the crossing's ready, ``rst_ni`` itself): a reset-domain crossing. A register may go
+metastable at that edge and has the rest of the cycle to resolve, as the first flop of a
+synchronizer; either resolved value is a legal response (the access answers with the value
+before or after the reset, or SLVERR), and from the next edge on the front end's control
+follows ``rst_ni`` directly. Release is synchronous to aclk (``hce_rst_sync``) and has no such
+hazard.
+
 Register file
 -------------
 
@@ -68,27 +99,56 @@ Register file
   (zeroization is the forwarded ``KEY_ZEROIZE`` register).
 - Per-queue idle (``QREG_STATUS[1]``) is formed here: no job in flight and SQ head equal to the
   tail (masked to the ring size).
+- Interrupt coalescing per queue (``QREG_IRQ_COAL``): an 8-bit pending count and a 16-bit
+  timer per queue. A ``cq_irq_i[q]`` pulse with threshold 0 or 1 sets ``INTR_RAW[q]`` as
+  before; with threshold N >= 2 it increments the pending count, sets ``INTR_RAW[q]`` and
+  clears the count when the count reaches N, and starts the timer when the count leaves 0.
+  The timer counts down from T; reaching 1 with a non-zero count sets ``INTR_RAW[q]`` and clears
+  the count. A write of the register clears the count and the timer. The raise is one cycle
+  after the pulse (registered, as the per-CQ status bits before).
+- Per-queue counters (``QREG_CPL_CNT``, ``QREG_ERR_CNT``): 32-bit incrementers on the
+  completion writer's ``cw_cpl_done`` and ``cw_err`` pulses (``cpl_done_valid_i`` /
+  ``cpl_done_queue_i``, ``cpl_err_valid_i`` / ``cpl_err_queue_i``); a write clears; an event
+  in the clearing cycle counts as the first.
+- ``REG_FEATURE`` reads ``hce_pkg::HCE_FEATURES``; ``REG_CFG3`` carries the error-log depth.
+- Error interrupt: ``ERR_CAUSE`` bits are set by the RAS block's cause pulses
+  (``err_cause_i``: job record logged, no-job record logged, record dropped); ``INTR_RAW[16]``
+  is set in the same cycle by any pulse whose ``ERR_CAUSE_EN`` bit is set. A set wins over a
+  write-1-to-clear in the same cycle, in both registers.
 
 RAS block (hce_ras)
 -------------------
 
-- Error log: 16-entry ``hce_sync_fifo`` of ``hce_err_rec_t``. ``err_rec_ready_o`` is always
-  high so the completion writer is never stalled; a record that finds the log full is not
-  offered to the FIFO, it sets the sticky overflow flag. The head record reads through
-  ``ERRLOG_DATA0..2`` (zero when empty); ``ERRLOG_POP`` removes it, with bit 8 also clearing
-  the overflow flag.
+- Error log: 16-entry ``hce_sync_fifo`` of ``hce_err_rec_t`` (the rule of which events make
+  records is on the Register map page, Error log). Record sources: the completion writer
+  (``err_rec_*``; ``err_rec_ready_o`` is always high, so it is never stalled), the scrub
+  reports of the read reorder buffer and the descriptor buffer (``rdbuf_scrub_*``,
+  ``descbuf_scrub_*``: a pulse with the word address) and the engine's scrub reports (RAS event
+  FIFO words with neither ``corr`` nor ``uncorr`` set). The completion writer's record goes to
+  the log in the cycle it arrives; each scrub-report source has a one-entry holding register
+  that is written into the log in a cycle without a completion-writer record (fixed priority:
+  read buffer, descriptor buffer, engine). A record that finds the log full, or a scrub report
+  that finds its holding register full, is dropped: the overflow flag is set and the dropped
+  count incremented. No-job records are built here: the RAM's ECC status, RAM id, word
+  address, SQ index ``ERRLOG_NO_JOB_SQ_IDX`` (0xFFFF), queue 0, tag the core of the engine
+  event. The head record reads through ``ERRLOG_DATA0..2`` (zero when empty); ``ERRLOG_POP``
+  removes it, with bit 8 also clearing the overflow flag and the dropped count.
+- Error causes: ``err_cause_o`` pulses, registered, one cycle after a completion-writer record
+  is logged (job), a no-job record is logged (RAM) or any record is dropped (overflow).
 - Counters: per RAM id, 16-bit saturating corrected and uncorrectable counts (one register,
   low and high half). Sources: the read reorder buffer's and the descriptor buffer's
-  ``hce_ecc_evt_t`` (aclk) and the RAS event FIFO from the engine domain (``hce_ras_evt_t``,
-  always ready). Events are registered once; two sources of one RAM id in one cycle add two. A
-  write to the counter clears it (events of that cycle are dropped).
+  ``hce_ecc_evt_t`` (aclk, scrub reads included) and the counted words of the RAS event FIFO
+  from the engine domain (``hce_ras_evt_t``, always ready). Events are registered once; two
+  sources of one RAM id in one cycle add two. A write to the counter clears it (events of that
+  cycle are dropped).
 - Injection: ``inj_o[r]`` carries ``arm`` only for the RAM id selected by ``INJECT[3:0]``, with
-  the common ``dbl``, ``bit_a`` and ``bit_b``; ``inj_core_o`` selects the core for per-core
-  engine RAMs. The arm clears when the selected RAM's ``inj_fired_i`` bit pulses. The engine
-  domain receives ``inj_o`` and ``inj_core_o`` as quasi-static values through the top level's
-  crossing and returns the fired pulses.
-- ``SCRUB_CTRL`` drives ``scrub_en_o`` and ``scrub_interval_o`` (quasi-static, crossed by the
-  top level).
+  the common ``dbl``, ``bit_a`` and ``bit_b``; only ``RAM_RD_BUF`` and ``RAM_DESC_BUF`` have a
+  receiver in the bus domain. The arm clears when the selected RAM's ``inj_fired_i`` bit
+  pulses. ``inj_eng_o`` is high while ``INJECT[3:0]`` names a RAM other than those two, and
+  routes reads of ``INJECT`` to the engine copy (Front end). The engine copy is written by the
+  same writes over the CSR crossing (Engine front end page, Engine registers).
+- ``SCRUB_CTRL`` drives ``scrub_o`` (``hce_scrub_ctrl_t``, a level) to the scrubbers of the
+  read reorder buffer and the descriptor buffer, through ``hce_bus_top``.
 
 Parameters
 ----------

@@ -25,7 +25,8 @@ Files
    * - ``hce_eng_regs``
      - engine-domain registers behind the CSR crossing
    * - ``hce_ras_evt_arb``
-     - collects the clusters' state-bank parity events into the RAS event FIFO
+     - collects the engine's RAS events (state-bank parity, context store, parity retries)
+       into the RAS event FIFO
    * - ``hce_eng_top`` (rtl/top)
      - the eclk domain: the units above and the clusters
    * - ``hce_eng_cmd_mux`` (rtl/top, aclk, in ``hce_bus_top``)
@@ -173,8 +174,8 @@ Engine registers
 ----------------
 
 ``hce_eng_regs`` answers the CSR requests that the CSR block forwards over the CSR crossing,
-one at a time, with a registered response one eclk cycle after the request. Offsets are from
-``ENG_REG_BASE`` (0x800).
+one at a time, with a registered response one eclk cycle after the request. Offsets in the
+first table are from ``ENG_REG_BASE`` (0x800).
 
 .. list-table::
    :header-rows: 1
@@ -224,44 +225,99 @@ one at a time, with a registered response one eclk cycle after the request. Offs
    * - 0x24
      - RAS_DROPPED
      - RO, write clears
-     - state-bank parity events lost at a full pending count of the RAS event collector
-       (wraps; see RAS events)
+     - RAS events lost at a full source FIFO of the RAS event collector: [23:0] count
+       (saturates), [30:24] sticky, one bit per source (24 + c: state-bank parity of core c,
+       28: context store, 29: context-store scrub reports, 30: parity retries); a write clears
+       the count and every sticky bit (an event in that cycle counts as the first)
+
+The engine registers also answer these CSR offsets (absolute, forwarded by the CSR block):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits
+   * - 0x460
+     - INJECT
+     - RW
+     - engine copy: [3:0] RAM id, [4] double, [5] arm, [9:8] core; the CSR block forwards every
+       write and the reads while [3:0] names an engine RAM
+   * - 0x464
+     - INJECT_BITS
+     - RW
+     - engine copy: [7:0] bit a, [15:8] bit b
+   * - 0x468
+     - SCRUB_CTRL
+     - RW
+     - engine copy: [0] enable, [31:16] interval; drives ``scrub_o`` (``hce_scrub_ctrl_t``)
+   * - 0x544..0x54C
+     - KEY_ZEROIZE, KEY_STATUS, KEY_PENDING
+     - --
+     - SLVERR (no key store)
+   * - 0x580
+     - CTX_INVALIDATE
+     - WO
+     - a write with [31] set pulses ``ctx_inval_valid_o`` with ``ctx_inval_slot_o`` = [5:0]
+       for one cycle; a slot at or above ``NUM_CONTEXTS`` answers SLVERR and pulses nothing;
+       reads 0
+   * - 0x584
+     - CTX_VALID_LO
+     - RO
+     - ``ctx_slot_valid_i`` bits 31:0 (bits of absent slots 0)
+   * - 0x588
+     - CTX_VALID_HI
+     - RO
+     - ``ctx_slot_valid_i`` bits 63:32 (0 with 32 contexts or fewer)
 
 Writes to the read-only registers are ignored and answered OKAY. Every other forwarded
 address answers SLVERR: the rest of the engine window, any access not 32-bit aligned, and the
-key and context registers (``REG_KEY_ZEROIZE`` to ``REG_CTX_VALID_HI``): there is no key
-store or context store to answer them. An event in the cycle its counter is cleared
-counts as the counter's first.
+key registers. An event in the cycle its counter is cleared counts as the counter's first.
+
+Injection. The engine copy of INJECT arms one target: ``par_inj_o[c]`` (``hce_ecc_inj_t`` to
+cluster c's ``par_inj_i``) carries ``arm`` only while the copy names ``RAM_STATE_BANK`` and
+core c; ``ctx_inj_o`` (to the context store's ``inj_i``) only while it names ``RAM_CTX``;
+``key_inj_o`` and ``stack_inj_o[c]`` are the hooks of the key store and the node stacks, which
+this build does not have (not connected in ``hce_eng_top``; an injection armed for them stays
+armed). ``dbl``, ``bit_a`` and ``bit_b`` go to every target. The arm clears in the cycle after
+the armed target reports ``par_inj_fired_i[c]``, ``ctx_inj_fired_i``, ``key_inj_fired_i`` or
+``stack_inj_fired_i[c]``; a write of INJECT in the same cycle wins. A fired report of a target
+that is not armed is ignored. The bus-domain copy arms the descriptor buffer and the read
+buffer and is cleared by their reports; the copy of the other side keeps ``arm`` set, which is
+why the CSR block reads INJECT from the side that holds the target.
+
+Scrub control. ``scrub_o`` is the engine copy of SCRUB_CTRL, a level (``enable``,
+``interval``) to the context store's scrubber.
 
 RAS events
 ----------
 
-Each cluster reports state-bank parity events as one-cycle pulses without a ready
-(``corr``, ``uncorr`` or both, with a lane address). ``hce_ras_evt_arb`` sends them round
-robin among the cores into the RAS event FIFO as ``hce_ras_evt_t`` (``RAM_STATE_BANK``, the
-core, the event), through a skid buffer. Per core it keeps:
+``hce_ras_evt_arb`` collects the engine's RAS events and sends them into the RAS event FIFO as
+``hce_ras_evt_t``, through a skid buffer. Sources:
 
-* an offer register: the event offered to the round-robin arbiter. It changes only when it is
-  taken, so the offered payload is stable while the skid buffer is not ready; a stalled offer
-  keeps its grant the same way as in the read-command arbiter;
-* pending counters: one count of corrected and one of uncorrectable events
-  (``PEND_CNT_W`` = 4 bits each), with the lane address of the latest event counted.
+* the state-bank parity events of each cluster (``par_evt_i[c]``, one-cycle pulses without a
+  ready, ``corr``, ``uncorr`` or both, with a lane address): ``RAM_STATE_BANK``, core c;
+* the context store's ``ctx_evt_i`` (``hce_ecc_evt_t`` pulse, RAM word address):
+  ``RAM_CTX``;
+* the context store's scrub reports ``ctx_scrub_valid_i`` / ``ctx_scrub_addr_i`` (an
+  uncorrectable word found by its scrubber): ``RAM_CTX``, sent with ``corr`` and ``uncorr``
+  clear, which the RAS unit takes as a no-job error-log record and does not count (the store's
+  ``ctx_evt_i`` has counted the read);
+* the dispatcher's ``retry_evt_valid_i`` / ``retry_evt_i`` (``hce_ras_evt_t``, a corrected
+  state-bank event for each retry issued), passed on with its RAM id, core and event.
 
-A pulse goes straight into the offer register when that register is free (empty, or taken in
-this cycle) and nothing is pending; otherwise it increments the pending counts of the flags it
-carries. A free offer register loads from the pending counters before a new pulse: the loaded
-event has ``corr`` set if the corrected count is non-zero and ``uncorr`` set if the
-uncorrectable count is, and each of those counts is decremented. The RAS unit adds one per flag
-of every event it receives, so its counters see every event; what is reduced is only the lane
-address of events that waited in the pending counters (the latest one is sent; the RAS unit does
-not record it). A count that is at its maximum (15) stays there and the event is lost: the
-collector reports it on ``drop_o`` and the engine registers count it in RAS_DROPPED;
-``hce_disp_chk`` asserts that no event is lost. Reaching the maximum needs 15 more events of one
-core while its offer waits; every event ends a job lane, so the rate is far below the drain
-rate of the skid buffer and the RAS event FIFO, whose reader is always ready.
+Every event is kept: each source has its own FIFO (``hce_sync_fifo``, ``SRC_DEPTH`` = 4
+entries), and a round robin among the FIFO heads feeds the skid buffer, one event per cycle.
+A stalled offer keeps its grant (as in the read-command arbiter), so the word at the skid
+buffer input is stable until it is taken. An event that finds its source FIFO full is lost: the
+collector pulses ``drop_o`` for the source and the engine registers count it in RAS_DROPPED
+with the source's sticky bit; ``hce_disp_chk`` asserts that no event is lost. A source FIFO
+fills only when its source produces more than four events while the arbiter serves the other
+sources, up to six cycles; the RAS event FIFO's reader is always ready.
 
-Latency: two eclk cycles from a pulse to the FIFO input when the core has nothing pending
-(offer register, skid buffer).
+Latency: two eclk cycles from a pulse to the FIFO input when the arbiter is free (source FIFO,
+skid buffer).
 
 Timing
 ------
@@ -275,8 +331,8 @@ AND-OR), core choice, and the 16-to-1 one-hot mux of the 359-bit core job into t
 register; there is no adder on it. The job FIFO's head word feeds the window write directly
 (relation rows: 16 compares of a 3-bit queue and an 8-bit context; ``out_len`` zero test) and,
 through a 16-to-1 select of the entry state, its ready. Window occupancy and the event
-counters are incrementers. The RAS event collector's offer registers feed a 4-to-1 mux into the
-skid buffer; its pending counters are 4-bit up/down counters.
+counters are incrementers. The RAS event collector's source FIFO heads feed a 7-to-1 mux of a
+24-bit word into the skid buffer.
 
 Assertions
 ----------
@@ -303,5 +359,5 @@ The dispatcher does not do the following; each is listed with what it does inste
   manager, which launches a FENCE job after the earlier jobs of its queue have completed).
 * A job that ends ``ST_STATE_PARITY`` after a single-group state-bank parity error is not run
   again: the cluster's status word (with the single-group detail bit) is passed on as it is.
-* State-bank parity injection: ``par_inj_i`` of the clusters is tied off, since no injection
-  path crosses to the engine domain.
+* Key-store and node-stack injection: their hooks (``key_inj_o``, ``stack_inj_o``) are not
+  connected; there is no key store or node stack.

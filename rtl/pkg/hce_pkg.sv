@@ -407,7 +407,10 @@ package hce_pkg;
     logic [15:0]      addr;    // RAM address or slot, else detail
   } hce_err_rec_t;
 
-  // RAS event: engine domain -> RAS event FIFO (eclk -> aclk).
+  // RAS event: engine domain -> RAS event FIFO (eclk -> aclk). A word with corr or uncorr set
+  // is counted by the RAS unit. A word with neither set is a scrub report: a scrubber found an
+  // uncorrectable word at evt.addr that no job read (the RAM's own read event has counted it);
+  // the RAS unit writes a no-job error-log record for it and counts nothing.
   typedef struct packed {
     hce_ram_id_e          ram;
     logic [CORE_ID_W-1:0] core;
@@ -489,12 +492,15 @@ package hce_pkg;
   localparam int unsigned REG_CFG0 = 'h008;  // RO cores, queues, contexts, keys
   localparam int unsigned REG_CFG1 = 'h00C;  // RO data bytes, rd/wr outstanding, prefetch
   localparam int unsigned REG_CFG2 = 'h010;  // RO read buffer bytes, stack, window
-  localparam int unsigned REG_CFG3 = 'h014;  // RO AXI ID width, address width
+  localparam int unsigned REG_CFG3 = 'h014;  // RO AXI ID width, address width, log depth
+  localparam int unsigned REG_FEATURE = 'h018;  // RO HCE_FEATURES: functions this build runs
   localparam int unsigned REG_CTRL = 'h020;  // RW [0] engine enable
   localparam int unsigned REG_STATUS = 'h024;  // RO [0] idle
   localparam int unsigned REG_INTR_RAW = 'h040;  // RW1C [NUM_QUEUES-1:0] CQ, [16] error
   localparam int unsigned REG_INTR_MASK = 'h044;  // RW 1 = enabled
   localparam int unsigned REG_INTR_STATUS = 'h048;  // RO raw & mask
+  localparam int unsigned REG_ERR_CAUSE = 'h04C;  // RW1C causes of the error interrupt
+  localparam int unsigned REG_ERR_CAUSE_EN = 'h050;  // RW causes that set INTR_RAW[16]
 
   localparam int unsigned QREG_BASE = 'h100;
   localparam int unsigned QREG_STRIDE = 'h040;
@@ -510,6 +516,9 @@ package hce_pkg;
   localparam int unsigned QREG_CTRL = 'h24;  // RW [0] enable, [1] halt policy, [15:8] weight
   localparam int unsigned QREG_STATUS = 'h28;  // RO [0] halted, [1] idle, [15:8] jobs in flight
   localparam int unsigned QREG_CMD = 'h2C;  // WO [0] restart, [1] abort; reads 0
+  localparam int unsigned QREG_IRQ_COAL = 'h30;  // RW [7:0] count threshold, [31:16] timer
+  localparam int unsigned QREG_CPL_CNT = 'h34;  // RO completion records written; write clears
+  localparam int unsigned QREG_ERR_CNT = 'h38;  // RO non-OK records written; write clears
 
   localparam int unsigned REG_ERRLOG_STATUS = 'h400;  // RO [7:0] entries, [8] overflow
   localparam int unsigned REG_ERRLOG_DATA0 = 'h404;  // RO [7:0] status [11:8] ram [14:12] q
@@ -534,6 +543,39 @@ package hce_pkg;
 
   // Engine-domain window: offsets at or above ENG_REG_BASE are forwarded over the CSR crossing.
   localparam int unsigned ENG_REG_BASE = 'h800;
+
+  // REG_ERR_CAUSE bits. Each cause event sets its bit; a set bit that is enabled in
+  // REG_ERR_CAUSE_EN sets INTR_RAW[16] in the same cycle.
+  localparam int unsigned ERR_CAUSE_JOB = 0;  // error-log record of a non-OK completion logged
+  localparam int unsigned ERR_CAUSE_RAM = 1;  // no-job record of an uncorrectable RAM word logged
+  localparam int unsigned ERR_CAUSE_OVF = 2;  // a record was dropped: the error log was full
+  localparam int unsigned ERR_CAUSE_W = 3;
+
+  // Error log: depth, and the SQ index of a record that no job completion reports (an
+  // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.
+  localparam int unsigned ERRLOG_DEPTH = 16;
+  localparam logic [15:0] ERRLOG_NO_JOB_SQ_IDX = 16'hFFFF;
+
+  // REG_FEATURE bits: functions of this build. A unit that lands sets its bit in HCE_FEATURES.
+  localparam int unsigned FEAT_SHA2 = 0;  // SHA-2 hashing
+  localparam int unsigned FEAT_SHA3 = 1;  // SHA-3 and SHAKE
+  localparam int unsigned FEAT_CSHAKE = 2;  // cSHAKE
+  localparam int unsigned FEAT_HMAC = 3;
+  localparam int unsigned FEAT_KMAC = 4;
+  localparam int unsigned FEAT_CHAIN = 5;
+  localparam int unsigned FEAT_TREE = 6;
+  localparam int unsigned FEAT_SESSIONS = 7;  // multi-part sessions with the context store
+  localparam int unsigned FEAT_KEY_STORE = 8;
+  localparam int unsigned FEAT_PAIRING = 9;  // dual-lane pairing of SHA-224/256 jobs
+  localparam int unsigned FEAT_PAR_RETRY = 10;  // retry after a single-group parity error
+  localparam int unsigned FEAT_SCRUB_BUS = 11;  // scrubbing of the descriptor and read buffers
+  localparam int unsigned FEAT_SCRUB_ENG = 12;  // scrubbing of the engine-domain RAMs
+  localparam int unsigned FEAT_INJ_ENG = 13;  // injection into the engine-domain RAMs and parity
+  localparam int unsigned FEAT_IRQ_COAL = 14;  // CQ interrupt coalescing
+  localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
+  localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
+      (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_SCRUB_BUS) | (32'd1 << FEAT_INJ_ENG) |
+      (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT);
 
   // Per-queue configuration from the CSR block to the queue manager and completion writer.
   typedef struct packed {
