@@ -11,3 +11,17 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_regs.sv" -match "*_new*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ras/hce_ras.sv" -match "*_new*"
 // The counters count event kinds per RAM id; the event address and the core are not counted.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ras/hce_ras.sv" -match "*evt_q*"
+// The RAS event collector needs only the valid and ready of its source FIFOs, not their fill.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/disp/hce_ras_evt_arb.sv" -match "*'count_o'*"
+// The key store and the node stacks are not built: their injection hooks of the engine
+// registers are left open, and the context store's injection, scrub and invalidation nets have
+// no receiver.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_inj_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_inj_o'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'regs_ctx_*"
+// *_new are whole merged register images; only the implemented fields are stored.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*_new*"
+// The register decoders and the forwarding decode use word addresses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_axil.sv" -match "*'addr'*"
+// Scrub control of the bus-domain RAMs: unread until their scrubbers are connected.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_scrub'*"

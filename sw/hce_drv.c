@@ -229,6 +229,8 @@ int hce_errlog_pop(hce_dev_t *dev, hce_errlog_rec_t *rec) {
   rec->queue = (uint8_t)HCE_ERRLOG0_QUEUE(d0);
   rec->sq_idx = (uint16_t)HCE_ERRLOG2_SQ_IDX(d2);
   rec->addr = (uint16_t)HCE_ERRLOG2_ADDR(d2);
+  rec->no_job = (d0 & HCE_ERRLOG0_NO_JOB) != 0u;
+  rec->dropped = (uint16_t)HCE_ERRLOG_DROPPED(st);
   wr(dev, HCE_REG_ERRLOG_POP, rec->overflow ? HCE_ERRLOG_POP_CLR_OVF : 0u);
   return 1;
 }
@@ -240,3 +242,32 @@ uint32_t hce_intr_status(hce_dev_t *dev) { return rd(dev, HCE_REG_INTR_STATUS); 
 void hce_intr_clear(hce_dev_t *dev, uint32_t bits) { wr(dev, HCE_REG_INTR_RAW, bits); }
 
 void hce_intr_enable(hce_dev_t *dev, uint32_t bits) { wr(dev, HCE_REG_INTR_MASK, bits); }
+
+uint32_t hce_err_cause(hce_dev_t *dev) { return rd(dev, HCE_REG_ERR_CAUSE); }
+
+void hce_err_cause_clear(hce_dev_t *dev, uint32_t causes) {
+  wr(dev, HCE_REG_ERR_CAUSE, causes & HCE_ERR_CAUSE_ALL);
+}
+
+void hce_err_cause_enable(hce_dev_t *dev, uint32_t causes) {
+  wr(dev, HCE_REG_ERR_CAUSE_EN, causes & HCE_ERR_CAUSE_ALL);
+}
+
+uint32_t hce_features(hce_dev_t *dev) { return rd(dev, HCE_REG_FEATURE); }
+
+int hce_queue_irq_coalesce(hce_queue_t *q, unsigned count, unsigned timer) {
+  if (count > 0xFFu || timer > 0xFFFFu) {
+    return HCE_E_INVAL;
+  }
+  qwr(q, HCE_QREG_IRQ_COAL, HCE_IRQ_COAL(count, timer));
+  return HCE_OK;
+}
+
+void hce_queue_counters(hce_queue_t *q, hce_queue_counters_t *c, bool clear) {
+  c->completed = qrd(q, HCE_QREG_CPL_CNT);
+  c->errors = qrd(q, HCE_QREG_ERR_CNT);
+  if (clear) {
+    qwr(q, HCE_QREG_CPL_CNT, 0u);
+    qwr(q, HCE_QREG_ERR_CNT, 0u);
+  }
+}

@@ -15,28 +15,28 @@ module hce_disp_chk
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
     localparam int unsigned CoreJobW        = $bits(hce_core_job_t)
 ) (
-    input logic                                  clk_i,            // eclk
-    input logic                                  rst_ni,           // reset, active low
+    input logic                                     clk_i,            // eclk
+    input logic                                     rst_ni,           // reset, active low
     // Job FIFO head
-    input logic                                  cmd_valid_i,      // command offered
-    input logic                                  cmd_is_job_i,     // the command is a job
-    input logic [       JOB_ID_W-1:0]            cmd_job_id_i,     // its job id
+    input logic                                     cmd_valid_i,      // command offered
+    input logic                                     cmd_is_job_i,     // the command is a job
+    input logic [          JOB_ID_W-1:0]            cmd_job_id_i,     // its job id
     // STATUS words that passed the output arbiter
-    input logic                                  done_valid_i,     // STATUS word passed
-    input logic [       JOB_ID_W-1:0]            done_job_id_i,    // its job id
+    input logic                                     done_valid_i,     // STATUS word passed
+    input logic [          JOB_ID_W-1:0]            done_job_id_i,    // its job id
     // Window state
-    input logic [DISPATCH_WINDOW-1:0]            win_valid_i,      // entry holds a job
-    input logic [DISPATCH_WINDOW-1:0]            win_endable_i,    // entry RUN or STATUS
-    input logic [        WinCntW-1:0]            win_count_i,      // entries counted
+    input logic [   DISPATCH_WINDOW-1:0]            win_valid_i,      // entry holds a job
+    input logic [   DISPATCH_WINDOW-1:0]            win_endable_i,    // entry RUN or STATUS
+    input logic [           WinCntW-1:0]            win_count_i,      // entries counted
     // Core job offer
-    input logic [      NUM_CORES-1:0]            job_valid_i,      // offer per core
-    input logic [      NUM_CORES-1:0]            job_ready_i,      // taken per core
-    input logic [       CoreJobW-1:0]            job_i,            // shared payload
+    input logic [         NUM_CORES-1:0]            job_valid_i,      // offer per core
+    input logic [         NUM_CORES-1:0]            job_ready_i,      // taken per core
+    input logic [          CoreJobW-1:0]            job_i,            // shared payload
     // Lane assignment and lane abort
-    input logic [      NUM_CORES-1:0][LANES-1:0] lane_assigned_i,  // dispatcher lanes
-    input logic [      NUM_CORES-1:0][LANES-1:0] abort_i,          // lane abort pulses
+    input logic [         NUM_CORES-1:0][LANES-1:0] lane_assigned_i,  // dispatcher lanes
+    input logic [         NUM_CORES-1:0][LANES-1:0] abort_i,          // lane abort pulses
     // RAS event collector
-    input logic [      NUM_CORES-1:0]            ras_drop_i        // event lost
+    input logic [hce_pkg::MAX_CORES+2:0]            ras_drop_i        // event lost, per source
 );
 
   a_job_id_in_range :
@@ -80,6 +80,6 @@ module hce_disp_chk
 
   a_ras_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ras_drop_i == '0)
-  else $error("hce_disp_chk: RAS event lost at a full pending count");
+  else $error("hce_disp_chk: RAS event lost at a full source FIFO");
 
 endmodule

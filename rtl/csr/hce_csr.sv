@@ -5,7 +5,10 @@
 //            control, instantiated here). Responses: SLVERR for an unmapped offset (read data
 //            zero) and for a write to a read-only register (no effect); write-only registers
 //            read as zero with OKAY. Forwarded: REG_KEY_ZEROIZE..REG_CTX_VALID_HI and every
-//            offset >= ENG_REG_BASE; their response comes from the engine domain.
+//            offset >= ENG_REG_BASE; their response comes from the engine domain. INJECT,
+//            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too).
+//            The AXI4-Lite front end is reset by port_rst_ni (aresetn only), the registers by
+//            rst_ni: an access open at an engine-domain reset completes (SLVERR).
 // Latency  : local read and write 2 cycles from the address (and data) handshake to R / B;
 //            one read and one write per cycle sustained.
 // Handshake: AXI4-Lite; csr_req, key_load and ras_evt valid/ready; err_rec and ras_evt always
@@ -25,70 +28,77 @@ module hce_csr
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16
 ) (
-    input  logic                            clk_i,                         // aclk
-    input  logic                            rst_ni,                        // reset
+    input  logic                              clk_i,                              // aclk
+    input  logic                              rst_ni,                             // reset
+    input  logic                              port_rst_ni,                        // aresetn only
     // AXI4-Lite subordinate
-    input  logic                            s_axil_awvalid_i,              // AW valid
-    output logic                            s_axil_awready_o,              // AW ready
-    input  logic          [ CSR_ADDR_W-1:0] s_axil_awaddr_i,               // AW address
-    input  logic          [            2:0] s_axil_awprot_i,               // AW protection
-    input  logic                            s_axil_wvalid_i,               // W valid
-    output logic                            s_axil_wready_o,               // W ready
-    input  logic          [           31:0] s_axil_wdata_i,                // W data
-    input  logic          [            3:0] s_axil_wstrb_i,                // W strobes
-    output logic                            s_axil_bvalid_o,               // B valid
-    input  logic                            s_axil_bready_i,               // B ready
-    output logic          [            1:0] s_axil_bresp_o,                // B response
-    input  logic                            s_axil_arvalid_i,              // AR valid
-    output logic                            s_axil_arready_o,              // AR ready
-    input  logic          [ CSR_ADDR_W-1:0] s_axil_araddr_i,               // AR address
-    input  logic          [            2:0] s_axil_arprot_i,               // AR protection
-    output logic                            s_axil_rvalid_o,               // R valid
-    input  logic                            s_axil_rready_i,               // R ready
-    output logic          [           31:0] s_axil_rdata_o,                // R data
-    output logic          [            1:0] s_axil_rresp_o,                // R response
+    input  logic                              s_axil_awvalid_i,                   // AW valid
+    output logic                              s_axil_awready_o,                   // AW ready
+    input  logic            [ CSR_ADDR_W-1:0] s_axil_awaddr_i,                    // AW address
+    input  logic            [            2:0] s_axil_awprot_i,                    // AW protection
+    input  logic                              s_axil_wvalid_i,                    // W valid
+    output logic                              s_axil_wready_o,                    // W ready
+    input  logic            [           31:0] s_axil_wdata_i,                     // W data
+    input  logic            [            3:0] s_axil_wstrb_i,                     // W strobes
+    output logic                              s_axil_bvalid_o,                    // B valid
+    input  logic                              s_axil_bready_i,                    // B ready
+    output logic            [            1:0] s_axil_bresp_o,                     // B response
+    input  logic                              s_axil_arvalid_i,                   // AR valid
+    output logic                              s_axil_arready_o,                   // AR ready
+    input  logic            [ CSR_ADDR_W-1:0] s_axil_araddr_i,                    // AR address
+    input  logic            [            2:0] s_axil_arprot_i,                    // AR protection
+    output logic                              s_axil_rvalid_o,                    // R valid
+    input  logic                              s_axil_rready_i,                    // R ready
+    output logic            [           31:0] s_axil_rdata_o,                     // R data
+    output logic            [            1:0] s_axil_rresp_o,                     // R response
     // Queue manager
-    output hce_qcfg_t                       qcfg_o          [NUM_QUEUES],  // queue config
-    output logic          [ NUM_QUEUES-1:0] sq_tail_wr_o,                  // doorbell
-    output logic          [ NUM_QUEUES-1:0] cq_head_wr_o,                  // CQ head
-    output logic          [ NUM_QUEUES-1:0] restart_o,                     // restart
-    output logic          [ NUM_QUEUES-1:0] abort_o,                       // abort
-    output logic                            eng_enable_o,                  // enable
-    input  logic          [ RING_IDX_W-1:0] sq_head_i       [NUM_QUEUES],  // SQ heads
-    input  logic          [ NUM_QUEUES-1:0] halted_i,                      // halted
-    input  logic          [            7:0] inflight_i      [NUM_QUEUES],  // in flight
-    input  logic                            idle_i,                        // idle
+    output hce_qcfg_t                         qcfg_o               [NUM_QUEUES],  // queue config
+    output logic            [ NUM_QUEUES-1:0] sq_tail_wr_o,                       // doorbell
+    output logic            [ NUM_QUEUES-1:0] cq_head_wr_o,                       // CQ head
+    output logic            [ NUM_QUEUES-1:0] restart_o,                          // restart
+    output logic            [ NUM_QUEUES-1:0] abort_o,                            // abort
+    output logic                              eng_enable_o,                       // enable
+    input  logic            [ RING_IDX_W-1:0] sq_head_i            [NUM_QUEUES],  // SQ heads
+    input  logic            [ NUM_QUEUES-1:0] halted_i,                           // halted
+    input  logic            [            7:0] inflight_i           [NUM_QUEUES],  // in flight
+    input  logic                              idle_i,                             // idle
     // Completion writer
-    input  logic          [ RING_IDX_W-1:0] cq_tail_i       [NUM_QUEUES],  // CQ tails
-    input  logic          [ NUM_QUEUES-1:0] cq_irq_i,                      // CQ irq
-    input  logic                            err_rec_valid_i,               // record
-    output logic                            err_rec_ready_o,               // ready
-    input  hce_err_rec_t                    err_rec_i,                     // record
+    input  logic            [ RING_IDX_W-1:0] cq_tail_i            [NUM_QUEUES],  // CQ tails
+    input  logic            [ NUM_QUEUES-1:0] cq_irq_i,                           // CQ irq
+    input  logic                              cpl_done_valid_i,                   // record written
+    input  logic            [      QID_W-1:0] cpl_done_queue_i,                   // its queue
+    input  logic                              cpl_err_valid_i,                    // non-OK record
+    input  logic            [      QID_W-1:0] cpl_err_queue_i,                    // its queue
+    input  logic                              err_rec_valid_i,                    // record
+    output logic                              err_rec_ready_o,                    // ready
+    input  hce_err_rec_t                      err_rec_i,                          // record
     // CSR crossing
-    output logic                            csr_req_valid_o,               // request
-    input  logic                            csr_req_ready_i,               // ready
-    output hce_csr_req_t                    csr_req_o,                     // payload
-    input  logic                            csr_rsp_valid_i,               // response
-    output logic                            csr_rsp_ready_o,               // ready
-    input  hce_csr_rsp_t                    csr_rsp_i,                     // payload
+    output logic                              csr_req_valid_o,                    // request
+    input  logic                              csr_req_ready_i,                    // ready
+    output hce_csr_req_t                      csr_req_o,                          // payload
+    input  logic                              csr_rsp_valid_i,                    // response
+    output logic                              csr_rsp_ready_o,                    // ready
+    input  hce_csr_rsp_t                      csr_rsp_i,                          // payload
     // Key load
-    output logic                            key_load_valid_o,              // valid
-    input  logic                            key_load_ready_i,              // ready
-    output hce_key_load_t                   key_load_o,                    // key
+    output logic                              key_load_valid_o,                   // valid
+    input  logic                              key_load_ready_i,                   // ready
+    output hce_key_load_t                     key_load_o,                         // key
     // Interrupts
-    output logic          [ NUM_QUEUES-1:0] irq_cq_o,                      // per CQ
-    output logic                            irq_err_o,                     // error
+    output logic            [ NUM_QUEUES-1:0] irq_cq_o,                           // per CQ
+    output logic                              irq_err_o,                          // error
     // RAS
-    input  hce_ecc_evt_t                    rdbuf_evt_i,                   // RAM event
-    input  hce_ecc_evt_t                    descbuf_evt_i,                 // RAM event
-    input  logic                            ras_evt_valid_i,               // engine event
-    output logic                            ras_evt_ready_o,               // ready
-    input  hce_ras_evt_t                    ras_evt_i,                     // event
-    output hce_ecc_inj_t  [NUM_RAM_IDS-1:0] inj_o,                         // injection
-    output logic          [  CORE_ID_W-1:0] inj_core_o,                    // target core
-    input  logic          [NUM_RAM_IDS-1:0] inj_fired_i,                   // applied
-    output logic                            scrub_en_o,                    // scrub on
-    output logic          [           15:0] scrub_interval_o               // interval
+    input  hce_ecc_evt_t                      rdbuf_evt_i,                        // RAM event
+    input  hce_ecc_evt_t                      descbuf_evt_i,                      // RAM event
+    input  logic                              rdbuf_scrub_valid_i,                // scrub report
+    input  logic            [           15:0] rdbuf_scrub_addr_i,                 // word address
+    input  logic                              descbuf_scrub_valid_i,              // scrub report
+    input  logic            [           15:0] descbuf_scrub_addr_i,               // word address
+    input  logic                              ras_evt_valid_i,                    // engine event
+    output logic                              ras_evt_ready_o,                    // ready
+    input  hce_ras_evt_t                      ras_evt_i,                          // event
+    output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                              // injection
+    input  logic            [NUM_RAM_IDS-1:0] inj_fired_i,                        // applied
+    output hce_scrub_ctrl_t                   scrub_o                             // scrubbers
 );
 
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
@@ -126,29 +136,31 @@ module hce_csr
     $error("hce_csr: DISPATCH_WINDOW must be 4 to 16");
   end
 
-  logic                  reg_wr_valid;
-  logic [CSR_ADDR_W-1:0] reg_wr_addr;
-  logic [          31:0] reg_wr_data;
-  logic [           3:0] reg_wr_strb;
-  logic                  reg_wr_stall;
-  logic                  reg_wr_err;
-  logic [CSR_ADDR_W-1:0] reg_rd_addr;
-  logic [          31:0] reg_rd_data;
-  logic                  reg_rd_err;
-  logic                  regs_wr_hit;
-  logic                  regs_wr_ro;
-  logic                  regs_rd_hit;
-  logic [          31:0] regs_rd_data;
-  logic                  ras_wr_hit;
-  logic                  ras_wr_ro;
-  logic                  ras_rd_hit;
-  logic [          31:0] ras_rd_data;
-  logic                  ras_wr_valid;
-  logic                  err_irq;
+  logic                   reg_wr_valid;
+  logic [ CSR_ADDR_W-1:0] reg_wr_addr;
+  logic [           31:0] reg_wr_data;
+  logic [            3:0] reg_wr_strb;
+  logic                   reg_wr_stall;
+  logic                   reg_wr_err;
+  logic [ CSR_ADDR_W-1:0] reg_rd_addr;
+  logic [           31:0] reg_rd_data;
+  logic                   reg_rd_err;
+  logic                   regs_wr_hit;
+  logic                   regs_wr_ro;
+  logic                   regs_rd_hit;
+  logic [           31:0] regs_rd_data;
+  logic                   ras_wr_hit;
+  logic                   ras_wr_ro;
+  logic                   ras_rd_hit;
+  logic [           31:0] ras_rd_data;
+  logic                   ras_wr_valid;
+  logic [ERR_CAUSE_W-1:0] err_cause;
+  logic                   inj_eng;
 
   hce_csr_axil u_axil (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (port_rst_ni),
+      .int_rst_ni      (rst_ni),
       .s_axil_awvalid_i(s_axil_awvalid_i),
       .s_axil_awready_o(s_axil_awready_o),
       .s_axil_awaddr_i (s_axil_awaddr_i),
@@ -175,6 +187,7 @@ module hce_csr
       .reg_rd_addr_o   (reg_rd_addr),
       .reg_rd_data_i   (reg_rd_data),
       .reg_rd_err_i    (reg_rd_err),
+      .inj_eng_i       (inj_eng),
       .csr_req_valid_o (csr_req_valid_o),
       .csr_req_ready_i (csr_req_ready_i),
       .csr_req_o       (csr_req_o),
@@ -220,7 +233,11 @@ module hce_csr
       .idle_i          (idle_i),
       .cq_tail_i       (cq_tail_i),
       .cq_irq_i        (cq_irq_i),
-      .err_irq_i       (err_irq),
+      .err_cause_i     (err_cause),
+      .cpl_done_valid_i(cpl_done_valid_i),
+      .cpl_done_queue_i(cpl_done_queue_i),
+      .cpl_err_valid_i (cpl_err_valid_i),
+      .cpl_err_queue_i (cpl_err_queue_i),
       .key_load_valid_o(key_load_valid_o),
       .key_load_ready_i(key_load_ready_i),
       .key_load_o      (key_load_o),
@@ -232,31 +249,34 @@ module hce_csr
   assign ras_wr_valid = reg_wr_valid && !reg_wr_stall;
 
   hce_ras u_ras (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .wr_valid_i      (ras_wr_valid),
-      .wr_addr_i       (reg_wr_addr),
-      .wr_data_i       (reg_wr_data),
-      .wr_strb_i       (reg_wr_strb),
-      .wr_hit_o        (ras_wr_hit),
-      .wr_ro_o         (ras_wr_ro),
-      .rd_addr_i       (reg_rd_addr),
-      .rd_hit_o        (ras_rd_hit),
-      .rd_data_o       (ras_rd_data),
-      .err_rec_valid_i (err_rec_valid_i),
-      .err_rec_ready_o (err_rec_ready_o),
-      .err_rec_i       (err_rec_i),
-      .err_irq_o       (err_irq),
-      .rdbuf_evt_i     (rdbuf_evt_i),
-      .descbuf_evt_i   (descbuf_evt_i),
-      .ras_evt_valid_i (ras_evt_valid_i),
-      .ras_evt_ready_o (ras_evt_ready_o),
-      .ras_evt_i       (ras_evt_i),
-      .inj_o           (inj_o),
-      .inj_core_o      (inj_core_o),
-      .inj_fired_i     (inj_fired_i),
-      .scrub_en_o      (scrub_en_o),
-      .scrub_interval_o(scrub_interval_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .wr_valid_i           (ras_wr_valid),
+      .wr_addr_i            (reg_wr_addr),
+      .wr_data_i            (reg_wr_data),
+      .wr_strb_i            (reg_wr_strb),
+      .wr_hit_o             (ras_wr_hit),
+      .wr_ro_o              (ras_wr_ro),
+      .rd_addr_i            (reg_rd_addr),
+      .rd_hit_o             (ras_rd_hit),
+      .rd_data_o            (ras_rd_data),
+      .err_rec_valid_i      (err_rec_valid_i),
+      .err_rec_ready_o      (err_rec_ready_o),
+      .err_rec_i            (err_rec_i),
+      .err_cause_o          (err_cause),
+      .rdbuf_evt_i          (rdbuf_evt_i),
+      .descbuf_evt_i        (descbuf_evt_i),
+      .rdbuf_scrub_valid_i  (rdbuf_scrub_valid_i),
+      .rdbuf_scrub_addr_i   (rdbuf_scrub_addr_i),
+      .descbuf_scrub_valid_i(descbuf_scrub_valid_i),
+      .descbuf_scrub_addr_i (descbuf_scrub_addr_i),
+      .ras_evt_valid_i      (ras_evt_valid_i),
+      .ras_evt_ready_o      (ras_evt_ready_o),
+      .ras_evt_i            (ras_evt_i),
+      .inj_o                (inj_o),
+      .inj_eng_o            (inj_eng),
+      .inj_fired_i          (inj_fired_i),
+      .scrub_o              (scrub_o)
   );
 
   assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit) || (regs_wr_hit && regs_wr_ro) ||

@@ -3,10 +3,16 @@
 //            its address and data are both at the buffer heads and the B register is free; a
 //            read executes when the R register is free. Local registers answer in that cycle
 //            (reg_* port; reg_wr_stall_i holds a write back, e.g. a key commit while the key
-//            port is busy). Engine-domain addresses (is_fwd) go over the CSR crossing as one
-//            request at a time, shared by the two paths with alternating priority; the path
-//            waits for csr_rsp and answers SLVERR when the response has error set. Read and
-//            write paths are otherwise independent.
+//            port is busy). Engine-domain addresses go over the CSR crossing as one request at a
+//            time, shared by the two paths with alternating priority; the path waits for csr_rsp
+//            and answers SLVERR when the response has error set. Writes of the registers held on
+//            both sides (INJECT, INJECT_BITS, SCRUB_CTRL) are forwarded and applied locally in
+//            the cycle their OKAY response is taken; reads of INJECT are forwarded while
+//            inj_eng_i. The front end is reset by rst_ni (aresetn only); from the assertion of
+//            the register reset int_rst_ni to one cycle after its release every access answers
+//            SLVERR without reaching the registers, a forwarded access cut by it too, and no
+//            request is offered, so every AXI4-Lite transaction open at an engine-domain reset
+//            completes.
 // Latency  : local write: AW/W to B 2 cycles; local read: AR to R 2 cycles; one read and one
 //            write per cycle sustained. Forwarded: 2 cycles plus the crossing round trip.
 // Handshake: AXI4-Lite; csr_req valid/ready (registered valid and payload), csr_rsp valid/ready.
@@ -14,7 +20,8 @@ module hce_csr_axil
   import hce_pkg::*;
 (
     input  logic                          clk_i,             // aclk
-    input  logic                          rst_ni,            // reset, active low
+    input  logic                          rst_ni,            // port reset (aresetn only)
+    input  logic                          int_rst_ni,        // register reset (either reset)
     // AXI4-Lite subordinate
     input  logic                          s_axil_awvalid_i,  // AW valid
     output logic                          s_axil_awready_o,  // AW ready
@@ -43,6 +50,7 @@ module hce_csr_axil
     output logic         [CSR_ADDR_W-1:0] reg_rd_addr_o,     // read address
     input  logic         [          31:0] reg_rd_data_i,     // read data
     input  logic                          reg_rd_err_i,      // read answers SLVERR
+    input  logic                          inj_eng_i,         // INJECT target is engine-held
     // CSR crossing to the engine domain
     output logic                          csr_req_valid_o,   // request valid
     input  logic                          csr_req_ready_i,   // request ready
@@ -89,12 +97,47 @@ module hce_csr_axil
   logic                fwd_pick_wr;
   logic                fwd_done;
   hce_csr_req_t        csr_req_q;
+  logic                wr_is_fwd;  // the head write goes over the crossing
+  logic                wr_is_dual;  // ... and is applied locally as well
+  logic                rd_is_fwd;
+  logic                regs_rst_q;  // registers in reset, until one cycle after the release
+  logic                regs_in_rst;  // the registers behind the port are in reset
+  logic                wr_cut;  // head write answered SLVERR: registers in reset
+  logic                rd_cut;
 
   // Engine-domain addresses: the key zeroize to context-valid block, and the engine window.
   function automatic logic is_fwd(addr_t addr);
     return ((addr >= addr_t'(REG_KEY_ZEROIZE)) && (addr <= addr_t'(REG_CTX_VALID_HI + 3))) ||
            (addr >= addr_t'(ENG_REG_BASE));
   endfunction
+
+  // Registers held on both sides: the engine copy and the CSR block's copy.
+  function automatic logic is_dual(addr_t addr);
+    logic [CSR_ADDR_W-3:0] w;
+    w = addr[CSR_ADDR_W-1:2];
+    return (w == (CSR_ADDR_W - 2)'(REG_INJECT >> 2)) ||
+           (w == (CSR_ADDR_W - 2)'(REG_INJECT_BITS >> 2)) ||
+           (w == (CSR_ADDR_W - 2)'(REG_SCRUB_CTRL >> 2));
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Register reset seen from the port. regs_rst_q is set by the register reset as soon as it
+  // asserts and clears at the first edge after its release (which is synchronous to clk_i), so
+  // the front end cuts every access from the assertion until the registers and the crossing
+  // run again. Hazard: the assertion falls between clock edges, so at that one edge the port
+  // registers' inputs change asynchronously (a reset-domain crossing); a port register may go
+  // metastable at that edge and has the rest of the cycle to resolve, and either value is a
+  // legal response.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge int_rst_ni) begin
+    if (!int_rst_ni) begin
+      regs_rst_q <= 1'b1;
+    end else begin
+      regs_rst_q <= 1'b0;
+    end
+  end
+
+  assign regs_in_rst = regs_rst_q;
 
   // ---------------------------------------------------------------------------------------------
   // Input skid buffers
@@ -141,36 +184,51 @@ module hce_csr_axil
   // ---------------------------------------------------------------------------------------------
   // Path decisions
   // ---------------------------------------------------------------------------------------------
-  assign b_free          = !b_valid_q || s_axil_bready_i;
-  assign r_free          = !r_valid_q || s_axil_rready_i;
-  assign wr_pending      = aw_valid && w_valid;
-  assign wr_fwd          = wr_pending && is_fwd(aw_addr);
-  assign wr_local        = wr_pending && !is_fwd(aw_addr) && b_free && !reg_wr_stall_i;
-  assign rd_fwd          = ar_valid && is_fwd(ar_addr);
-  assign rd_local        = ar_valid && !is_fwd(ar_addr) && r_free;
+  assign b_free = !b_valid_q || s_axil_bready_i;
+  assign r_free = !r_valid_q || s_axil_rready_i;
+  assign wr_pending = aw_valid && w_valid;
+  assign wr_is_dual = is_dual(aw_addr);
+  assign wr_is_fwd = is_fwd(aw_addr) || wr_is_dual;
+  assign rd_is_fwd = is_fwd(
+      ar_addr
+  ) || (({ar_addr[CSR_ADDR_W-1:2], 2'b00} == addr_t'(REG_INJECT)) && inj_eng_i);
+  assign wr_cut = wr_pending && b_free && regs_in_rst;
+  assign rd_cut = ar_valid && r_free && regs_in_rst;
+  assign wr_fwd = wr_pending && wr_is_fwd && !regs_in_rst;
+  assign wr_local = wr_pending && !wr_is_fwd && b_free && !reg_wr_stall_i && !regs_in_rst;
+  assign rd_fwd = ar_valid && rd_is_fwd && !regs_in_rst;
+  assign rd_local = ar_valid && !rd_is_fwd && r_free && !regs_in_rst;
 
-  assign reg_wr_valid_o  = wr_pending && !is_fwd(aw_addr) && b_free;
-  assign reg_wr_addr_o   = aw_addr;
-  assign reg_wr_data_o   = w_payload[31:0];
-  assign reg_wr_strb_o   = w_payload[35:32];
-  assign reg_rd_addr_o   = ar_addr;
+  // A dual write reaches the register port in the cycle its OKAY response is taken.
+  assign reg_wr_valid_o  = (wr_pending && !wr_is_fwd && b_free && !regs_in_rst) ||
+      (fwd_done && fwd_owner_wr_q && wr_is_dual && !csr_rsp_i.error);
+  assign reg_wr_addr_o = aw_addr;
+  assign reg_wr_data_o = w_payload[31:0];
+  assign reg_wr_strb_o = w_payload[35:32];
+  assign reg_rd_addr_o = ar_addr;
 
   // ---------------------------------------------------------------------------------------------
   // Forwarding over the CSR crossing: one request outstanding
   // ---------------------------------------------------------------------------------------------
-  assign fwd_pick_wr     = wr_fwd && (!rd_fwd || !fwd_last_wr_q);
-  assign fwd_start       = (fwd_state_q == FWD_IDLE) && (wr_fwd || rd_fwd);
-  assign csr_rsp_ready_o = (fwd_state_q == FWD_RSP) && (fwd_owner_wr_q ? b_free : r_free);
-  assign fwd_done        = csr_rsp_valid_i && csr_rsp_ready_o;
+  assign fwd_pick_wr = wr_fwd && (!rd_fwd || !fwd_last_wr_q);
+  assign fwd_start = (fwd_state_q == FWD_IDLE) && (wr_fwd || rd_fwd);
+  assign csr_rsp_ready_o = (fwd_state_q == FWD_RSP) && !regs_in_rst &&
+      (fwd_owner_wr_q ? b_free : r_free);
+  assign fwd_done = csr_rsp_valid_i && csr_rsp_ready_o;
 
+  // A register reset abandons the outstanding request: the crossing is reset with the
+  // registers, so its response never comes; the owner path answers SLVERR (wr_cut, rd_cut).
   always_comb begin
     fwd_state_d = fwd_state_q;
     unique case (fwd_state_q)
       FWD_IDLE: if (fwd_start) fwd_state_d = FWD_REQ;
-      FWD_REQ:  if (csr_req_ready_i) fwd_state_d = FWD_RSP;
+      FWD_REQ:  if (csr_req_valid_o && csr_req_ready_i) fwd_state_d = FWD_RSP;
       FWD_RSP:  if (fwd_done) fwd_state_d = FWD_IDLE;
       default:  fwd_state_d = FWD_IDLE;
     endcase
+    if (regs_in_rst) begin
+      fwd_state_d = FWD_IDLE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -196,13 +254,13 @@ module hce_csr_axil
     end
   end
 
-  assign csr_req_valid_o = (fwd_state_q == FWD_REQ);
+  assign csr_req_valid_o = (fwd_state_q == FWD_REQ) && !regs_in_rst;
   assign csr_req_o       = csr_req_q;
 
   // ---------------------------------------------------------------------------------------------
   // Write response
   // ---------------------------------------------------------------------------------------------
-  assign aw_pop          = wr_local || (fwd_done && fwd_owner_wr_q);
+  assign aw_pop          = wr_local || wr_cut || (fwd_done && fwd_owner_wr_q);
   assign w_pop           = aw_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,10 +269,13 @@ module hce_csr_axil
       b_resp_q  <= AXI_RESP_OKAY;
     end else if (aw_pop) begin
       b_valid_q <= 1'b1;
-      if (wr_local) begin
+      if (wr_cut) begin
+        b_resp_q <= AXI_RESP_SLVERR;
+      end else if (wr_local) begin
         b_resp_q <= reg_wr_err_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else begin
-        b_resp_q <= csr_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        b_resp_q <= (csr_rsp_i.error || (wr_is_dual && reg_wr_err_i)) ? AXI_RESP_SLVERR :
+            AXI_RESP_OKAY;
       end
     end else if (s_axil_bready_i) begin
       b_valid_q <= 1'b0;
@@ -227,7 +288,7 @@ module hce_csr_axil
   // ---------------------------------------------------------------------------------------------
   // Read response
   // ---------------------------------------------------------------------------------------------
-  assign ar_pop = rd_local || (fwd_done && !fwd_owner_wr_q);
+  assign ar_pop = rd_local || rd_cut || (fwd_done && !fwd_owner_wr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,7 +296,9 @@ module hce_csr_axil
       r_resp_q  <= AXI_RESP_OKAY;
     end else if (ar_pop) begin
       r_valid_q <= 1'b1;
-      if (rd_local) begin
+      if (rd_cut) begin
+        r_resp_q <= AXI_RESP_SLVERR;
+      end else if (rd_local) begin
         r_resp_q <= reg_rd_err_i ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
       end else begin
         r_resp_q <= csr_rsp_i.error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
@@ -247,7 +310,7 @@ module hce_csr_axil
 
   always_ff @(posedge clk_i) begin
     if (ar_pop) begin
-      r_data_q <= rd_local ? reg_rd_data_i : csr_rsp_i.rdata;
+      r_data_q <= rd_cut ? '0 : (rd_local ? reg_rd_data_i : csr_rsp_i.rdata);
     end
   end
 

@@ -8,8 +8,10 @@
 //            KEY_DATA words collect the key (write-only); KEY_CTRL with commit offers it on
 //            key_load_o; the key words are cleared when it transfers. A key write while a load
 //            is offered is held back (wr_stall_o). Interrupts: INTR_RAW bit q is set by
-//            cq_irq_i[q], bit 16 by err_irq_i (set wins over a write-1-to-clear); irq_cq_o and
-//            irq_err_o are INTR_RAW & INTR_MASK, registered.
+//            cq_irq_i[q] through the queue's coalescing (count threshold and timer), bit 16 by an
+//            enabled ERR_CAUSE pulse (set wins over a write-1-to-clear); irq_cq_o and irq_err_o
+//            are INTR_RAW & INTR_MASK, registered. Per-queue counters of completion records and
+//            of error records (write clears); FEATURE and CFG0..3 read the build.
 // Latency  : reads combinational from flops (registered by the front end); writes at the edge.
 // Handshake: register port applies a write when wr_valid_i, hit, not read-only, not stalled;
 //            key_load valid/ready, payload held until the transfer.
@@ -28,41 +30,45 @@ module hce_csr_regs
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16
 ) (
-    input  logic                           clk_i,                         // aclk
-    input  logic                           rst_ni,                        // reset
+    input  logic                            clk_i,                         // aclk
+    input  logic                            rst_ni,                        // reset
     // Register port
-    input  logic                           wr_valid_i,                    // write offered
-    input  logic          [CSR_ADDR_W-1:0] wr_addr_i,                     // address
-    input  logic          [          31:0] wr_data_i,                     // data
-    input  logic          [           3:0] wr_strb_i,                     // strobes
-    output logic                           wr_hit_o,                      // mapped here
-    output logic                           wr_ro_o,                       // read-only
-    output logic                           wr_stall_o,                    // hold back
-    input  logic          [CSR_ADDR_W-1:0] rd_addr_i,                     // address
-    output logic                           rd_hit_o,                      // mapped here
-    output logic          [          31:0] rd_data_o,                     // data
+    input  logic                            wr_valid_i,                    // write offered
+    input  logic          [ CSR_ADDR_W-1:0] wr_addr_i,                     // address
+    input  logic          [           31:0] wr_data_i,                     // data
+    input  logic          [            3:0] wr_strb_i,                     // strobes
+    output logic                            wr_hit_o,                      // mapped here
+    output logic                            wr_ro_o,                       // read-only
+    output logic                            wr_stall_o,                    // hold back
+    input  logic          [ CSR_ADDR_W-1:0] rd_addr_i,                     // address
+    output logic                            rd_hit_o,                      // mapped here
+    output logic          [           31:0] rd_data_o,                     // data
     // Queue manager
-    output hce_qcfg_t                      qcfg_o          [NUM_QUEUES],  // queue config
-    output logic          [NUM_QUEUES-1:0] sq_tail_wr_o,                  // doorbell
-    output logic          [NUM_QUEUES-1:0] cq_head_wr_o,                  // CQ head write
-    output logic          [NUM_QUEUES-1:0] restart_o,                     // restart
-    output logic          [NUM_QUEUES-1:0] abort_o,                       // abort
-    output logic                           eng_enable_o,                  // engine enable
-    input  logic          [RING_IDX_W-1:0] sq_head_i       [NUM_QUEUES],  // SQ heads
-    input  logic          [NUM_QUEUES-1:0] halted_i,                      // halted
-    input  logic          [           7:0] inflight_i      [NUM_QUEUES],  // jobs in flight
-    input  logic                           idle_i,                        // engine idle
+    output hce_qcfg_t                       qcfg_o          [NUM_QUEUES],  // queue config
+    output logic          [ NUM_QUEUES-1:0] sq_tail_wr_o,                  // doorbell
+    output logic          [ NUM_QUEUES-1:0] cq_head_wr_o,                  // CQ head write
+    output logic          [ NUM_QUEUES-1:0] restart_o,                     // restart
+    output logic          [ NUM_QUEUES-1:0] abort_o,                       // abort
+    output logic                            eng_enable_o,                  // engine enable
+    input  logic          [ RING_IDX_W-1:0] sq_head_i       [NUM_QUEUES],  // SQ heads
+    input  logic          [ NUM_QUEUES-1:0] halted_i,                      // halted
+    input  logic          [            7:0] inflight_i      [NUM_QUEUES],  // jobs in flight
+    input  logic                            idle_i,                        // engine idle
     // Completion writer
-    input  logic          [RING_IDX_W-1:0] cq_tail_i       [NUM_QUEUES],  // CQ tails
-    input  logic          [NUM_QUEUES-1:0] cq_irq_i,                      // CQ interrupt
-    input  logic                           err_irq_i,                     // error record
+    input  logic          [ RING_IDX_W-1:0] cq_tail_i       [NUM_QUEUES],  // CQ tails
+    input  logic          [ NUM_QUEUES-1:0] cq_irq_i,                      // CQ interrupt
+    input  logic          [ERR_CAUSE_W-1:0] err_cause_i,                   // error causes
+    input  logic                            cpl_done_valid_i,              // record written
+    input  logic          [      QID_W-1:0] cpl_done_queue_i,              // its queue
+    input  logic                            cpl_err_valid_i,               // non-OK record
+    input  logic          [      QID_W-1:0] cpl_err_queue_i,               // its queue
     // Key load
-    output logic                           key_load_valid_o,              // key offered
-    input  logic                           key_load_ready_i,              // key taken
-    output hce_key_load_t                  key_load_o,                    // key
+    output logic                            key_load_valid_o,              // key offered
+    input  logic                            key_load_ready_i,              // key taken
+    output hce_key_load_t                   key_load_o,                    // key
     // Interrupts
-    output logic          [NUM_QUEUES-1:0] irq_cq_o,                      // per CQ
-    output logic                           irq_err_o                      // error
+    output logic          [ NUM_QUEUES-1:0] irq_cq_o,                      // per CQ
+    output logic                            irq_err_o                      // error
 );
 
   localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
@@ -93,6 +99,14 @@ module hce_csr_regs
   logic [           31:0]                 intr_bits;  // implemented interrupt bits
   logic [ NUM_QUEUES-1:0]                 irq_cq_q;
   logic                                   irq_err_q;
+  logic [ERR_CAUSE_W-1:0]                 err_cause_q;
+  logic [ERR_CAUSE_W-1:0]                 err_cause_en_q;
+  logic [ NUM_QUEUES-1:0]                 cq_raise;  // coalesced CQ interrupt events
+  // Per-queue coalescing and counters
+  logic [ NUM_QUEUES-1:0][           7:0] coal_thr_q;
+  logic [ NUM_QUEUES-1:0][          15:0] coal_tmr_cfg_q;
+  logic [ NUM_QUEUES-1:0][          31:0] cpl_cnt_q;
+  logic [ NUM_QUEUES-1:0][          31:0] err_cnt_q;
   // Per-queue registers
   logic [ NUM_QUEUES-1:0][          31:0] sq_base_lo_q;
   logic [ NUM_QUEUES-1:0][      HI_W-1:0] sq_base_hi_q;
@@ -145,7 +159,8 @@ module hce_csr_regs
       d.offset   = qoff & addr_t'(QREG_STRIDE - 1);
       unique case (int'(d.offset))
         QREG_SQ_BASE_LO, QREG_SQ_BASE_HI, QREG_CQ_BASE_LO, QREG_CQ_BASE_HI, QREG_SIZE,
-        QREG_SQ_TAIL, QREG_CQ_HEAD, QREG_CTRL, QREG_CMD:
+        QREG_SQ_TAIL, QREG_CQ_HEAD, QREG_CTRL, QREG_CMD, QREG_IRQ_COAL, QREG_CPL_CNT,
+        QREG_ERR_CNT:
         d.hit = 1'b1;
         QREG_SQ_HEAD, QREG_CQ_TAIL, QREG_STATUS: begin
           d.hit = 1'b1;
@@ -157,8 +172,8 @@ module hce_csr_regs
       d.hit = 1'b1;
     end else begin
       unique case (int'(a))
-        REG_CTRL, REG_INTR_RAW, REG_INTR_MASK: d.hit = 1'b1;
-        REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3, REG_STATUS,
+        REG_CTRL, REG_INTR_RAW, REG_INTR_MASK, REG_ERR_CAUSE, REG_ERR_CAUSE_EN: d.hit = 1'b1;
+        REG_ID, REG_VERSION, REG_CFG0, REG_CFG1, REG_CFG2, REG_CFG3, REG_FEATURE, REG_STATUS,
         REG_INTR_STATUS: begin
           d.hit = 1'b1;
           d.ro  = 1'b1;
@@ -198,7 +213,8 @@ module hce_csr_regs
     if (wr_apply && !wr_dec.is_queue && (wr_dec.offset == addr_t'(REG_INTR_RAW))) begin
       intr_raw_d = intr_raw_q & ~(wr_data_i & wr_mask);
     end
-    intr_raw_d = intr_raw_d | 32'(cq_irq_i) | (32'(err_irq_i) << INTR_ERR_BIT);
+    intr_raw_d = intr_raw_d | 32'(cq_raise) |
+        (32'(|(err_cause_i & err_cause_en_q)) << INTR_ERR_BIT);
     intr_raw_d = intr_raw_d & intr_bits;
   end
 
@@ -209,7 +225,17 @@ module hce_csr_regs
       intr_mask_q <= '0;
       irq_cq_q    <= '0;
       irq_err_q   <= 1'b0;
+      err_cause_q    <= '0;
+      err_cause_en_q <= '1;
     end else begin
+      // A cause event wins over a write-1-to-clear in the same cycle.
+      err_cause_q <= err_cause_q | err_cause_i;
+      if (wr_apply && !wr_dec.is_queue && (wr_dec.offset == addr_t'(REG_ERR_CAUSE))) begin
+        err_cause_q <= (err_cause_q & ~ERR_CAUSE_W'(wr_data_i & wr_mask)) | err_cause_i;
+      end
+      if (wr_apply && !wr_dec.is_queue && (wr_dec.offset == addr_t'(REG_ERR_CAUSE_EN))) begin
+        err_cause_en_q <= ERR_CAUSE_W'(merge(32'(err_cause_en_q), wr_data_i, wr_mask));
+      end
       intr_raw_q <= intr_raw_d;
       irq_cq_q   <= NUM_QUEUES'(intr_raw_q & intr_mask_q);
       irq_err_q  <= intr_raw_q[INTR_ERR_BIT] & intr_mask_q[INTR_ERR_BIT];
@@ -233,7 +259,70 @@ module hce_csr_regs
     logic        wr_q;
     logic [31:0] size_new;
     logic [31:0] ctrl_new;
+    logic [31:0] coal_new;
+    logic [ 7:0] coal_pend_q;  // completions with the irq flag not yet signalled
+    logic [15:0] coal_tmr_q;  // cycles left until the timer raises; 0 = not running
+    logic        coal_on;
+    logic        coal_wr;
+    logic        raise_cnt;
+    logic        raise_tmr;
+    logic        cpl_inc;
+    logic        err_inc;
     assign wr_q = wr_apply && wr_dec.is_queue && (wr_dec.queue == QW'(q));
+    assign coal_new = merge({coal_tmr_cfg_q[q], 8'b0, coal_thr_q[q]}, wr_data_i, wr_mask);
+    assign coal_wr = wr_q && (wr_dec.offset == addr_t'(QREG_IRQ_COAL));
+
+    // Coalescing: threshold 0 or 1 passes every CQ interrupt event straight on.
+    assign coal_on = (coal_thr_q[q] > 8'd1);
+    assign raise_cnt = cq_irq_i[q] && (!coal_on || ((coal_pend_q + 8'd1) >= coal_thr_q[q]));
+    assign raise_tmr = coal_on && (coal_pend_q != '0) && (coal_tmr_q == 16'd1);
+    assign cq_raise[q] = raise_cnt || raise_tmr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        coal_thr_q[q]     <= '0;
+        coal_tmr_cfg_q[q] <= '0;
+        coal_pend_q       <= '0;
+        coal_tmr_q        <= '0;
+      end else if (coal_wr) begin
+        coal_thr_q[q]     <= coal_new[7:0];
+        coal_tmr_cfg_q[q] <= coal_new[31:16];
+        coal_pend_q       <= '0;
+        coal_tmr_q        <= '0;
+      end else if (cq_raise[q]) begin
+        coal_pend_q <= '0;
+        coal_tmr_q  <= '0;
+      end else if (cq_irq_i[q]) begin
+        coal_pend_q <= coal_pend_q + 8'd1;
+        if (coal_pend_q == '0) begin
+          coal_tmr_q <= coal_tmr_cfg_q[q];
+        end
+      end else if (coal_tmr_q > 16'd1) begin
+        coal_tmr_q <= coal_tmr_q - 16'd1;
+      end
+    end
+
+    // Completion and error counters; a clearing write keeps the event of its own cycle.
+    assign cpl_inc = cpl_done_valid_i && (cpl_done_queue_i == QID_W'(q));
+    assign err_inc = cpl_err_valid_i && (cpl_err_queue_i == QID_W'(q));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cpl_cnt_q[q] <= '0;
+        err_cnt_q[q] <= '0;
+      end else begin
+        if (wr_q && (wr_dec.offset == addr_t'(QREG_CPL_CNT))) begin
+          cpl_cnt_q[q] <= 32'(cpl_inc);
+        end else if (cpl_inc) begin
+          cpl_cnt_q[q] <= cpl_cnt_q[q] + 32'd1;
+        end
+        if (wr_q && (wr_dec.offset == addr_t'(QREG_ERR_CNT))) begin
+          err_cnt_q[q] <= 32'(err_inc);
+        end else if (err_inc) begin
+          err_cnt_q[q] <= err_cnt_q[q] + 32'd1;
+        end
+      end
+    end
     assign size_new = merge({20'b0, cq_log2_q[q], 4'b0, sq_log2_q[q]}, wr_data_i, wr_mask);
     assign ctrl_new = merge(
         {16'b0, q_weight_q[q], 6'b0, q_halt_pol_q[q], q_en_q[q]}, wr_data_i, wr_mask
@@ -371,6 +460,9 @@ module hce_csr_regs
         QREG_CQ_HEAD:    rd_data_o = 32'(cq_head_q[q]);
         QREG_CQ_TAIL:    rd_data_o = 32'(cq_tail_i[q]);
         QREG_CTRL:       rd_data_o = {16'b0, q_weight_q[q], 6'b0, q_halt_pol_q[q], q_en_q[q]};
+        QREG_IRQ_COAL:   rd_data_o = {coal_tmr_cfg_q[q], 8'b0, coal_thr_q[q]};
+        QREG_CPL_CNT:    rd_data_o = cpl_cnt_q[q];
+        QREG_ERR_CNT:    rd_data_o = err_cnt_q[q];
         QREG_STATUS: begin
           rd_data_o = {
             16'b0,
@@ -395,7 +487,10 @@ module hce_csr_regs
         REG_CFG2: begin
           rd_data_o = {8'(DISPATCH_WINDOW), 8'(TREE_STACK_ENTRIES), 16'(RD_BUF_BYTES)};
         end
-        REG_CFG3: rd_data_o = {16'b0, 8'(ADDR_W), 8'(AXI_ID_W)};
+        REG_CFG3: rd_data_o = {8'b0, 8'(ERRLOG_DEPTH), 8'(ADDR_W), 8'(AXI_ID_W)};
+        REG_FEATURE: rd_data_o = HCE_FEATURES;
+        REG_ERR_CAUSE: rd_data_o = 32'(err_cause_q);
+        REG_ERR_CAUSE_EN: rd_data_o = 32'(err_cause_en_q);
         REG_CTRL: rd_data_o = {31'b0, ctrl_en_q};
         REG_STATUS: rd_data_o = {31'b0, idle_i};
         REG_INTR_RAW: rd_data_o = intr_raw_q;

@@ -1,50 +1,69 @@
 // hce_eng_regs: engine-domain registers behind the CSR crossing (eclk).
 // Function : answers the CSR requests that the CSR block forwards to the engine domain. The
-//            registers at hce_pkg::ENG_REG_BASE + EREG_* show the dispatcher state (idle, issue
-//            pending, discarded job id, window entries in use, which job ids are held and
-//            running), the lane state of every core (busy, SHA-224/256 mode, assigned by the
-//            dispatcher) and four event counters (jobs taken, STATUS words sent, jobs aborted
-//            before they ran, state-bank parity events lost). Writes to a counter clear it;
-//            writes to the other registers are ignored. Any other address (the key and context
-//            registers among them: no key store or context store answers them) and any access
-//            that is not 32-bit aligned answers SLVERR.
+//            block at ENG_REG_BASE + EREG_* shows the dispatcher state, the lane state of every
+//            core and four event counters (jobs taken, STATUS words sent, jobs aborted before
+//            they ran, RAS events lost, with a sticky bit per source); a write to a counter
+//            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
+//            drive the state-bank parity injection of the core in the inject core field, the
+//            context-store injection, the key-store and node-stack hooks and the engine scrub
+//            control; the arm clears when the armed target reports its flip. REG_CTX_INVALIDATE
+//            pulses an invalidation to the context store; REG_CTX_VALID_LO/HI read its slot valid
+//            bits. Any other address (the key registers among them) and any unaligned access to
+//            the block or the context registers answers SLVERR.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
-// Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response.
+// Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response;
+//            injection and scrub outputs are levels, ctx_inval_valid_o a one-cycle pulse.
 module hce_eng_regs
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_RAS_SRC     = 4,
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1)
+    parameter  int unsigned NUM_CONTEXTS    = 64,
+    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned NumRasSrc       = MAX_CORES + 3
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
     // CSR requests and responses (through the CSR crossing)
-    input  logic                                          req_valid_i,
-    output logic                                          req_ready_o,
-    input  hce_csr_req_t                                  req_i,
-    output logic                                          rsp_valid_o,
-    input  logic                                          rsp_ready_i,
-    output hce_csr_rsp_t                                  rsp_o,
+    input  logic                                             req_valid_i,
+    output logic                                             req_ready_o,
+    input  hce_csr_req_t                                     req_i,
+    output logic                                             rsp_valid_o,
+    input  logic                                             rsp_ready_i,
+    output hce_csr_rsp_t                                     rsp_o,
     // Dispatcher state and events
-    input  logic                                          disp_idle_i,
-    input  logic                                          disp_issue_pending_i,
-    input  logic         [        WinCntW-1:0]            disp_win_count_i,
-    input  logic         [DISPATCH_WINDOW-1:0]            disp_win_valid_i,
-    input  logic         [DISPATCH_WINDOW-1:0]            disp_win_running_i,
-    input  logic         [      NUM_CORES-1:0][LANES-1:0] disp_lane_assigned_i,
-    input  logic                                          disp_job_taken_i,
-    input  logic                                          disp_job_aborted_i,
-    input  logic                                          disp_bad_job_id_i,
+    input  logic                                             disp_idle_i,
+    input  logic                                             disp_issue_pending_i,
+    input  logic            [        WinCntW-1:0]            disp_win_count_i,
+    input  logic            [DISPATCH_WINDOW-1:0]            disp_win_valid_i,
+    input  logic            [DISPATCH_WINDOW-1:0]            disp_win_running_i,
+    input  logic            [      NUM_CORES-1:0][LANES-1:0] disp_lane_assigned_i,
+    input  logic                                             disp_job_taken_i,
+    input  logic                                             disp_job_aborted_i,
+    input  logic                                             disp_bad_job_id_i,
     // A STATUS word has passed the output arbiter
-    input  logic                                          arb_done_valid_i,
+    input  logic                                             arb_done_valid_i,
     // Cluster lane state
-    input  logic         [      NUM_CORES-1:0][LANES-1:0] cl_lane_busy_i,
-    input  logic         [      NUM_CORES-1:0][LANES-1:0] cl_lane_sha256_i,
+    input  logic            [      NUM_CORES-1:0][LANES-1:0] cl_lane_busy_i,
+    input  logic            [      NUM_CORES-1:0][LANES-1:0] cl_lane_sha256_i,
     // RAS events lost by the RAS event collector, one bit per source
-    input  logic         [    NUM_RAS_SRC-1:0]            ras_drop_i
+    input  logic            [      NumRasSrc-1:0]            ras_drop_i,
+    // Injection into the engine's protected state (engine copy of REG_INJECT)
+    output hce_ecc_inj_t    [      NUM_CORES-1:0]            par_inj_o,
+    input  logic            [      NUM_CORES-1:0]            par_inj_fired_i,
+    output hce_ecc_inj_t                                     ctx_inj_o,
+    input  logic                                             ctx_inj_fired_i,
+    output hce_ecc_inj_t                                     key_inj_o,
+    input  logic                                             key_inj_fired_i,
+    output hce_ecc_inj_t    [      NUM_CORES-1:0]            stack_inj_o,
+    input  logic            [      NUM_CORES-1:0]            stack_inj_fired_i,
+    // Scrub control of the engine's RAMs (engine copy of REG_SCRUB_CTRL)
+    output hce_scrub_ctrl_t                                  scrub_o,
+    // Context store: invalidation and slot valid bits
+    output logic                                             ctx_inval_valid_o,
+    output logic            [     CTX_SLOT_W-1:0]            ctx_inval_slot_o,
+    input  logic            [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -53,15 +72,15 @@ module hce_eng_regs
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_eng_regs: DISPATCH_WINDOW must be 4..16");
   end
-  if (NUM_RAS_SRC < 1 || NUM_RAS_SRC > 7) begin : gen_err_ras_src
-    $error("hce_eng_regs: NUM_RAS_SRC must be 1..7");
+  if (NUM_CONTEXTS < 4 || NUM_CONTEXTS > MAX_CONTEXTS) begin : gen_err_contexts
+    $error("hce_eng_regs: NUM_CONTEXTS must be 4..64");
   end
 
   // The engine registers sit in one 64-byte block at ENG_REG_BASE.
   localparam int unsigned OffW = 6;
   localparam logic [CSR_ADDR_W-1:0] EngBase = CSR_ADDR_W'(ENG_REG_BASE);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_DISP_STATUS,
     SEL_LANE_BUSY,
@@ -72,22 +91,43 @@ module hce_eng_regs
     SEL_JOBS_IN,
     SEL_JOBS_DONE,
     SEL_JOBS_ABORTED,
-    SEL_RAS_DROPPED
+    SEL_RAS_DROPPED,
+    SEL_INJECT,
+    SEL_INJECT_BITS,
+    SEL_SCRUB_CTRL,
+    SEL_CTX_INVALIDATE,
+    SEL_CTX_VALID_LO,
+    SEL_CTX_VALID_HI
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
   // Address decode
   // ---------------------------------------------------------------------------------------------
-  hce_ereg_sel_e            sel;
-  logic          [OffW-1:0] req_off;
-  logic                     req_in_block;
+  hce_ereg_sel_e sel;
+  logic [OffW-1:0] req_off;
+  logic req_in_block;
+  logic [CSR_ADDR_W-1:0] req_word;  // word address: the registers held on both sides ignore
+                                    // the byte offset, as the CSR block's copies do
 
   assign req_off      = req_i.addr[OffW-1:0];
   assign req_in_block = (req_i.addr[CSR_ADDR_W-1:OffW] == EngBase[CSR_ADDR_W-1:OffW]);
+  assign req_word     = {req_i.addr[CSR_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     sel = SEL_NONE;
-    if (req_in_block) begin
+    if (req_word == CSR_ADDR_W'(REG_INJECT)) begin
+      sel = SEL_INJECT;
+    end else if (req_word == CSR_ADDR_W'(REG_INJECT_BITS)) begin
+      sel = SEL_INJECT_BITS;
+    end else if (req_word == CSR_ADDR_W'(REG_SCRUB_CTRL)) begin
+      sel = SEL_SCRUB_CTRL;
+    end else if (req_i.addr == CSR_ADDR_W'(REG_CTX_INVALIDATE)) begin
+      sel = SEL_CTX_INVALIDATE;
+    end else if (req_i.addr == CSR_ADDR_W'(REG_CTX_VALID_LO)) begin
+      sel = SEL_CTX_VALID_LO;
+    end else if (req_i.addr == CSR_ADDR_W'(REG_CTX_VALID_HI)) begin
+      sel = SEL_CTX_VALID_HI;
+    end else if (req_in_block) begin
       case (32'(req_off))
         EREG_DISP_STATUS:   sel = SEL_DISP_STATUS;
         EREG_LANE_BUSY:     sel = SEL_LANE_BUSY;
@@ -114,15 +154,16 @@ module hce_eng_regs
   // ---------------------------------------------------------------------------------------------
   // Event counters: a write clears; an event in the clearing cycle counts as the first
   // ---------------------------------------------------------------------------------------------
-  logic [31:0] jobs_in_q;
-  logic [31:0] jobs_done_q;
-  logic [31:0] jobs_aborted_q;
-  logic        clr_jobs_in;
-  logic        clr_jobs_done;
-  logic        clr_jobs_aborted;
-  logic [31:0] ras_dropped_q;
-  logic [ 2:0] ras_drop_cnt;  // events lost in this cycle
-  logic        clr_ras_dropped;
+  logic [         31:0] jobs_in_q;
+  logic [         31:0] jobs_done_q;
+  logic [         31:0] jobs_aborted_q;
+  logic                 clr_jobs_in;
+  logic                 clr_jobs_done;
+  logic                 clr_jobs_aborted;
+  logic [         23:0] ras_dropped_q;
+  logic [NumRasSrc-1:0] ras_lost_q;  // sticky: a source lost an event since the last clear
+  logic [          2:0] ras_drop_cnt;  // events lost in this cycle
+  logic                 clr_ras_dropped;
 
   assign clr_jobs_in      = wr_xfer && (sel == SEL_JOBS_IN);
   assign clr_jobs_done    = wr_xfer && (sel == SEL_JOBS_DONE);
@@ -161,20 +202,169 @@ module hce_eng_regs
 
   always_comb begin
     ras_drop_cnt = '0;
-    for (int unsigned k = 0; k < NUM_RAS_SRC; k++) begin
+    for (int unsigned k = 0; k < NumRasSrc; k++) begin
       ras_drop_cnt = ras_drop_cnt + 3'(ras_drop_i[k]);
+    end
+  end
+
+  // Saturating count; a clear keeps the events of its own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_dropped_q <= '0;
+      ras_lost_q    <= '0;
+    end else if (clr_ras_dropped) begin
+      ras_dropped_q <= 24'(ras_drop_cnt);
+      ras_lost_q    <= ras_drop_i;
+    end else if (ras_drop_cnt != '0) begin
+      ras_dropped_q <= (ras_dropped_q > 24'hFF_FFF8) ? 24'hFF_FFFF :
+          ras_dropped_q + 24'(ras_drop_cnt);
+      ras_lost_q <= ras_lost_q | ras_drop_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned RamIdW = $bits(hce_ram_id_e);
+
+  logic [         31:0] wr_mask;
+  logic [   RamIdW-1:0] inj_ram_q;
+  logic                 inj_dbl_q;
+  logic                 inj_arm_q;
+  logic                 inj_arm_d;
+  logic [CORE_ID_W-1:0] inj_core_q;
+  logic [          7:0] inj_bit_a_q;
+  logic [          7:0] inj_bit_b_q;
+  logic                 scrub_en_q;
+  logic [         15:0] scrub_interval_q;
+  logic [         31:0] inject_rd;
+  logic [         31:0] inject_new;
+  logic [         31:0] inject_bits_rd;
+  logic [         31:0] inject_bits_new;
+  logic [         31:0] scrub_rd;
+  logic [         31:0] scrub_new;
+  logic                 inj_target_fired;
+  logic [MAX_CORES-1:0] par_fired_all;
+  logic [MAX_CORES-1:0] stack_fired_all;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wr_mask[8*b+:8] = {8{req_i.wstrb[b]}};
+    end
+  end
+
+  assign inject_rd       = {22'b0, 2'(inj_core_q), 2'b0, inj_arm_q, inj_dbl_q, 4'(inj_ram_q)};
+  assign inject_new      = (inject_rd & ~wr_mask) | (req_i.wdata & wr_mask);
+  assign inject_bits_rd  = {16'b0, inj_bit_b_q, inj_bit_a_q};
+  assign inject_bits_new = (inject_bits_rd & ~wr_mask) | (req_i.wdata & wr_mask);
+  assign scrub_rd        = {scrub_interval_q, 15'b0, scrub_en_q};
+  assign scrub_new       = (scrub_rd & ~wr_mask) | (req_i.wdata & wr_mask);
+  assign par_fired_all   = MAX_CORES'(par_inj_fired_i);
+  assign stack_fired_all = MAX_CORES'(stack_inj_fired_i);
+
+  // Only the armed target's report clears the arm.
+  always_comb begin
+    unique case (inj_ram_q)
+      RamIdW'(RAM_STATE_BANK): inj_target_fired = par_fired_all[inj_core_q];
+      RamIdW'(RAM_CTX):        inj_target_fired = ctx_inj_fired_i;
+      RamIdW'(RAM_KEY):        inj_target_fired = key_inj_fired_i;
+      RamIdW'(RAM_NODE_STACK): inj_target_fired = stack_fired_all[inj_core_q];
+      default:                 inj_target_fired = 1'b0;
+    endcase
+  end
+
+  // A write in the same cycle as the fired report wins.
+  always_comb begin
+    inj_arm_d = inj_arm_q;
+    if (inj_target_fired) begin
+      inj_arm_d = 1'b0;
+    end
+    if (wr_xfer && (sel == SEL_INJECT)) begin
+      inj_arm_d = inject_new[5];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ras_dropped_q <= '0;
-    end else if (clr_ras_dropped) begin
-      ras_dropped_q <= 32'(ras_drop_cnt);
-    end else if (ras_drop_cnt != '0) begin
-      ras_dropped_q <= ras_dropped_q + 32'(ras_drop_cnt);
+      inj_ram_q        <= '0;
+      inj_dbl_q        <= 1'b0;
+      inj_arm_q        <= 1'b0;
+      inj_core_q       <= '0;
+      inj_bit_a_q      <= '0;
+      inj_bit_b_q      <= '0;
+      scrub_en_q       <= 1'b0;
+      scrub_interval_q <= 16'h0100;
+    end else begin
+      inj_arm_q <= inj_arm_d;
+      if (wr_xfer && (sel == SEL_INJECT)) begin
+        inj_ram_q  <= inject_new[RamIdW-1:0];
+        inj_dbl_q  <= inject_new[4];
+        inj_core_q <= inject_new[8+:CORE_ID_W];
+      end
+      if (wr_xfer && (sel == SEL_INJECT_BITS)) begin
+        inj_bit_a_q <= inject_bits_new[7:0];
+        inj_bit_b_q <= inject_bits_new[15:8];
+      end
+      if (wr_xfer && (sel == SEL_SCRUB_CTRL)) begin
+        scrub_en_q       <= scrub_new[0];
+        scrub_interval_q <= scrub_new[31:16];
+      end
     end
   end
+
+  always_comb begin
+    hce_ecc_inj_t inj;
+    inj           = '0;
+    inj.dbl       = inj_dbl_q;
+    inj.bit_a     = inj_bit_a_q;
+    inj.bit_b     = inj_bit_b_q;
+    ctx_inj_o     = inj;
+    ctx_inj_o.arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_CTX));
+    key_inj_o     = inj;
+    key_inj_o.arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_KEY));
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      par_inj_o[c] = inj;
+      par_inj_o[c].arm   = inj_arm_q && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
+          (inj_core_q == CORE_ID_W'(c));
+      stack_inj_o[c] = inj;
+      stack_inj_o[c].arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_NODE_STACK)) &&
+          (inj_core_q == CORE_ID_W'(c));
+    end
+  end
+
+  always_comb begin
+    scrub_o          = '0;
+    scrub_o.enable   = scrub_en_q;
+    scrub_o.interval = scrub_interval_q;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Context store: invalidation pulse and slot valid bits
+  // ---------------------------------------------------------------------------------------------
+  logic                  inval_go;
+  logic                  inval_slot_ok;
+  logic                  ctx_inval_valid_q;
+  logic [CTX_SLOT_W-1:0] ctx_inval_slot_q;
+  logic [          63:0] ctx_valid_all;
+
+  assign inval_go = wr_xfer && (sel == SEL_CTX_INVALIDATE) && req_i.wstrb[3] && req_i.wdata[31];
+  assign inval_slot_ok = (req_i.wdata[7:0] < 8'(NUM_CONTEXTS));
+  assign ctx_valid_all = 64'(ctx_slot_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_inval_valid_q <= 1'b0;
+      ctx_inval_slot_q  <= '0;
+    end else begin
+      ctx_inval_valid_q <= inval_go && inval_slot_ok;
+      if (inval_go) begin
+        ctx_inval_slot_q <= req_i.wdata[CTX_SLOT_W-1:0];
+      end
+    end
+  end
+
+  assign ctx_inval_valid_o = ctx_inval_valid_q;
+  assign ctx_inval_slot_o  = ctx_inval_slot_q;
 
   // ---------------------------------------------------------------------------------------------
   // Read data and response
@@ -201,7 +391,12 @@ module hce_eng_regs
       SEL_JOBS_IN:       rdata = jobs_in_q;
       SEL_JOBS_DONE:     rdata = jobs_done_q;
       SEL_JOBS_ABORTED:  rdata = jobs_aborted_q;
-      SEL_RAS_DROPPED:   rdata = ras_dropped_q;
+      SEL_RAS_DROPPED:   rdata = {1'b0, ras_lost_q, ras_dropped_q};
+      SEL_INJECT:        rdata = inject_rd;
+      SEL_INJECT_BITS:   rdata = inject_bits_rd;
+      SEL_SCRUB_CTRL:    rdata = scrub_rd;
+      SEL_CTX_VALID_LO:  rdata = ctx_valid_all[31:0];
+      SEL_CTX_VALID_HI:  rdata = ctx_valid_all[63:32];
       default:           rdata = '0;
     endcase
   end
@@ -221,7 +416,7 @@ module hce_eng_regs
   always_ff @(posedge clk_i) begin
     if (req_xfer) begin
       rsp_q.rdata <= req_i.write ? '0 : rdata;
-      rsp_q.error <= (sel == SEL_NONE);
+      rsp_q.error <= (sel == SEL_NONE) || (inval_go && !inval_slot_ok);
     end
   end
 

@@ -1,190 +1,150 @@
 // hce_ras_evt_arb: engine-domain RAS event collector (eclk).
-// Function : the clusters report state-bank parity events as one-cycle pulses (corr and/or
-//            uncorr set) without a ready. Per core, an offer register holds the event offered to
-//            the round-robin arbiter and does not change until it is taken. An event that finds
-//            the offer register full and not being taken is counted in the core's pending
-//            counters (corrected, uncorrectable; PEND_CNT_W bits each, with the lane address of
-//            the latest such event). A free offer register loads from the pending counters first
-//            (corr and uncorr set where the count is non-zero, each of those decremented), else the
-//            new pulse, so the RAS counters receive every event; only the lane addresses of
-//            pending events are reduced to the latest one. A count at its maximum stays there and
-//            the event is reported on drop_o instead (counted by the engine registers).
-// A stalled offer keeps its grant, so the event at the skid buffer input stays stable.
-// Latency  : two cycles from a pulse to the FIFO input when its core has nothing pending
-//            (offer register, skid buffer).
-// Handshake: par_evt_i is a pulse per core; out_* is valid/ready; drop_o is a pulse per core.
+// Function : keeps every RAS event of the engine and sends it into the RAS event FIFO as
+//            hce_ras_evt_t. Sources (NumSrc = MAX_CORES + 3, fixed numbering): 0..3 the
+//            state-bank parity pulses of core c (RAM_STATE_BANK; cores >= NUM_CORES absent),
+//            4 the context store's ECC events (RAM_CTX), 5 the context store's scrub reports
+//            (RAM_CTX, corr and uncorr clear: a no-job error-log record), 6 the dispatcher's
+//            parity-retry events (passed on as they are). Each source has its own
+//            hce_sync_fifo of SRC_DEPTH entries; a round robin among the FIFO heads feeds a skid
+//            buffer. A stalled offer keeps its grant, so the word at the skid buffer input is
+//            stable until taken. An event that finds its FIFO full is lost and reported on
+//            drop_o (counted by the engine registers).
+// Latency  : two cycles from a pulse to the FIFO input when the arbiter is free (source FIFO,
+//            skid buffer).
+// Handshake: the event inputs are pulses without a ready; out_* is valid/ready; drop_o is a
+//            pulse per source.
 module hce_ras_evt_arb
   import hce_pkg::*;
 #(
-    parameter int unsigned NUM_CORES  = 4,
-    parameter int unsigned PEND_CNT_W = 4
+    parameter  int unsigned NUM_CORES = 4,
+    parameter  int unsigned SRC_DEPTH = 4,
+    localparam int unsigned NumSrc    = MAX_CORES + 3
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                         clk_i,              // eclk
+    input  logic                         rst_ni,             // reset, active low
     // State-bank parity events of the clusters
-    input  hce_ecc_evt_t [NUM_CORES-1:0] par_evt_i,
+    input  hce_ecc_evt_t [NUM_CORES-1:0] par_evt_i,          // pulse per core
+    // Context store
+    input  hce_ecc_evt_t                 ctx_evt_i,          // ECC event of a store read
+    input  logic                         ctx_scrub_valid_i,  // scrubber found an uncorr word
+    input  logic         [         15:0] ctx_scrub_addr_i,   // its RAM word address
+    // Dispatcher: a retry after a single-group parity error was issued
+    input  logic                         retry_evt_valid_i,  // pulse
+    input  hce_ras_evt_t                 retry_evt_i,        // corrected state-bank event
     // To the RAS event FIFO
-    output logic                         out_valid_o,
-    input  logic                         out_ready_i,
-    output hce_ras_evt_t                 out_o,
-    // Events lost at a full pending count
-    output logic         [NUM_CORES-1:0] drop_o
+    output logic                         out_valid_o,        // event offered
+    input  logic                         out_ready_i,        // taken
+    output hce_ras_evt_t                 out_o,              // event
+    // Events lost at a full source FIFO
+    output logic         [   NumSrc-1:0] drop_o              // pulse per source
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_ras_evt_arb: NUM_CORES must be 1..4");
   end
-  if (PEND_CNT_W < 2 || PEND_CNT_W > 8) begin : gen_err_pend_cnt_w
-    $error("hce_ras_evt_arb: PEND_CNT_W must be 2..8");
+  if (SRC_DEPTH < 2 || SRC_DEPTH > 16) begin : gen_err_src_depth
+    $error("hce_ras_evt_arb: SRC_DEPTH must be 2..16");
   end
 
   localparam int unsigned EvtW = $bits(hce_ras_evt_t);
-  localparam logic [PEND_CNT_W-1:0] PendMax = '1;
+  localparam int unsigned SrcCtx = MAX_CORES;
+  localparam int unsigned SrcCtxScrub = MAX_CORES + 1;
+  localparam int unsigned SrcRetry = MAX_CORES + 2;
+  localparam int unsigned IdxW = $clog2(NumSrc);
 
-  // Pending count after one cycle: a decrement and an increment in the same cycle cancel; a
-  // count at PendMax stays there (the event is reported on drop_o).
-  function automatic logic [PEND_CNT_W-1:0] pend_next(logic [PEND_CNT_W-1:0] cnt, logic inc,
-                                                      logic dec);
-    logic [PEND_CNT_W-1:0] next;
-    next = cnt;
-    if (dec && !inc) begin
-      next = cnt - 1'b1;
-    end else if (inc && !dec && (cnt != PendMax)) begin
-      next = cnt + 1'b1;
-    end
-    return next;
-  endfunction
-
-  logic         [NUM_CORES-1:0] off_valid_q;  // offer register full
-  hce_ecc_evt_t [NUM_CORES-1:0] off_evt_q;
-  logic         [NUM_CORES-1:0] off_take;  // the offer is taken by the skid buffer now
-  logic                         mux_valid;
-  hce_ras_evt_t                 mux_evt;
-  logic                         skid_ready;
+  logic         [NumSrc-1:0] src_push;
+  hce_ras_evt_t [NumSrc-1:0] src_evt;
+  logic         [NumSrc-1:0] src_in_ready;
+  logic         [NumSrc-1:0] head_valid;
+  logic         [NumSrc-1:0] head_pop;
+  hce_ras_evt_t [NumSrc-1:0] head_evt;
+  logic                      mux_valid;
+  hce_ras_evt_t              mux_evt;
+  logic                      skid_ready;
 
   // ---------------------------------------------------------------------------------------------
-  // Per core: offer register and pending counters
+  // Source words
   // ---------------------------------------------------------------------------------------------
-  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core
-    logic                          evt_in;
-    logic                          pend_any;
-    logic                          off_free;
-    logic                          load_pend;  // offer register loads from the pending counters
-    logic                          load_in;  // offer register loads the new pulse
-    logic                          to_pend;  // the new pulse goes to the pending counters
-    logic         [PEND_CNT_W-1:0] pend_corr_q;
-    logic         [PEND_CNT_W-1:0] pend_uncorr_q;
-    logic         [          15:0] pend_addr_q;
-    hce_ecc_evt_t                  pend_evt;
-    logic                          corr_inc;
-    logic                          corr_dec;
-    logic                          uncorr_inc;
-    logic                          uncorr_dec;
-
-    assign evt_in = par_evt_i[c].corr || par_evt_i[c].uncorr;
-    assign pend_any = (pend_corr_q != '0) || (pend_uncorr_q != '0);
-    assign off_free = !off_valid_q[c] || off_take[c];
-    assign load_pend = off_free && pend_any;
-    assign load_in = off_free && !pend_any && evt_in;
-    assign to_pend = evt_in && !load_in;
-
-    assign corr_inc = to_pend && par_evt_i[c].corr;
-    assign corr_dec = load_pend && pend_evt.corr;
-    assign uncorr_inc = to_pend && par_evt_i[c].uncorr;
-    assign uncorr_dec = load_pend && pend_evt.uncorr;
-    assign drop_o[c]  = (corr_inc && !corr_dec && (pend_corr_q == PendMax)) ||
-        (uncorr_inc && !uncorr_dec && (pend_uncorr_q == PendMax));
-
-    always_comb begin
-      pend_evt        = '0;
-      pend_evt.corr   = (pend_corr_q != '0);
-      pend_evt.uncorr = (pend_uncorr_q != '0);
-      pend_evt.addr   = pend_addr_q;
+  always_comb begin
+    src_push = '0;
+    src_evt  = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      src_push[c]     = par_evt_i[c].corr || par_evt_i[c].uncorr;
+      src_evt[c].ram  = RAM_STATE_BANK;
+      src_evt[c].core = CORE_ID_W'(c);
+      src_evt[c].evt  = par_evt_i[c];
     end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        off_valid_q[c] <= 1'b0;
-      end else if (off_free) begin
-        off_valid_q[c] <= load_pend || load_in;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (load_pend) begin
-        off_evt_q[c] <= pend_evt;
-      end else if (load_in) begin
-        off_evt_q[c] <= par_evt_i[c];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pend_corr_q   <= '0;
-        pend_uncorr_q <= '0;
-      end else begin
-        pend_corr_q   <= pend_next(pend_corr_q, corr_inc, corr_dec);
-        pend_uncorr_q <= pend_next(pend_uncorr_q, uncorr_inc, uncorr_dec);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (to_pend) begin
-        pend_addr_q <= par_evt_i[c].addr;
-      end
-    end
+    src_push[SrcCtx] = ctx_evt_i.corr || ctx_evt_i.uncorr;
+    src_evt[SrcCtx].ram = RAM_CTX;
+    src_evt[SrcCtx].evt = ctx_evt_i;
+    // A scrub report carries neither corr nor uncorr: the store's read event counted the word.
+    src_push[SrcCtxScrub] = ctx_scrub_valid_i;
+    src_evt[SrcCtxScrub].ram = RAM_CTX;
+    src_evt[SrcCtxScrub].evt.addr = ctx_scrub_addr_i;
+    // A retry event is counted, never a scrub report: push it only with a flag set.
+    src_push[SrcRetry] = retry_evt_valid_i && (retry_evt_i.evt.corr || retry_evt_i.evt.uncorr);
+    src_evt[SrcRetry] = retry_evt_i;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Round robin among the offer registers
+  // One FIFO per source
   // ---------------------------------------------------------------------------------------------
-  if (NUM_CORES == 1) begin : gen_single
-    assign mux_valid   = off_valid_q[0];
-    assign off_take[0] = off_valid_q[0] && skid_ready;
-    always_comb begin
-      mux_evt     = '0;
-      mux_evt.ram = RAM_STATE_BANK;
-      mux_evt.evt = off_evt_q[0];
-    end
-  end else begin : gen_rr
-    localparam int unsigned IdxW = $clog2(NUM_CORES);
-    logic [NUM_CORES-1:0] rr_req;
-    logic [NUM_CORES-1:0] arb_gnt;
-    logic [     IdxW-1:0] arb_idx;
-    logic [NUM_CORES-1:0] hold_gnt_q;  // grant of a stalled offer, else zero
+  for (genvar k = 0; k < NumSrc; k++) begin : gen_src
+    logic [EvtW-1:0] head_bits;
 
-    // While an offer is stalled only its core requests, so the arbiter's own grant is the held
-    // one and its priority moves past that core when the offer is taken.
-    assign rr_req = (|hold_gnt_q) ? (off_valid_q & hold_gnt_q) : off_valid_q;
-
-    hce_rr_arb #(
-        .N(NUM_CORES)
-    ) u_rr (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (rr_req),
-        .accept_i (mux_valid && skid_ready),
-        .gnt_o    (arb_gnt),
-        .gnt_idx_o(arb_idx)
+    hce_sync_fifo #(
+        .WIDTH(EvtW),
+        .DEPTH(SRC_DEPTH)
+    ) u_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (src_push[k]),
+        .in_ready_o (src_in_ready[k]),
+        .in_data_i  (src_evt[k]),
+        .out_valid_o(head_valid[k]),
+        .out_ready_i(head_pop[k]),
+        .out_data_o (head_bits),
+        .count_o    ()
     );
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_gnt_q <= '0;
-      end else begin
-        hold_gnt_q <= (mux_valid && !skid_ready) ? arb_gnt : '0;
-      end
-    end
+    assign head_evt[k] = hce_ras_evt_t'(head_bits);
+    assign drop_o[k]   = src_push[k] && !src_in_ready[k];
+  end
 
-    assign mux_valid = |arb_gnt;
-    assign off_take  = arb_gnt & {NUM_CORES{skid_ready}};
-    always_comb begin
-      mux_evt      = '0;
-      mux_evt.ram  = RAM_STATE_BANK;
-      mux_evt.core = CORE_ID_W'(arb_idx);
-      mux_evt.evt  = off_evt_q[arb_idx];
+  // ---------------------------------------------------------------------------------------------
+  // Round robin among the FIFO heads
+  // ---------------------------------------------------------------------------------------------
+  logic [NumSrc-1:0] rr_req;
+  logic [NumSrc-1:0] arb_gnt;
+  logic [  IdxW-1:0] arb_idx;
+  logic [NumSrc-1:0] hold_gnt_q;  // grant of a stalled offer, else zero
+
+  // While an offer is stalled only its source requests, so the arbiter's own grant is the held
+  // one and its priority moves past that source when the offer is taken.
+  assign rr_req = (|hold_gnt_q) ? (head_valid & hold_gnt_q) : head_valid;
+
+  hce_rr_arb #(
+      .N(NumSrc)
+  ) u_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rr_req),
+      .accept_i (mux_valid && skid_ready),
+      .gnt_o    (arb_gnt),
+      .gnt_idx_o(arb_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_gnt_q <= '0;
+    end else begin
+      hold_gnt_q <= (mux_valid && !skid_ready) ? arb_gnt : '0;
     end
   end
+
+  assign mux_valid = |arb_gnt;
+  assign head_pop  = arb_gnt & {NumSrc{skid_ready}};
+  assign mux_evt   = head_evt[arb_idx];
 
   logic [EvtW-1:0] out_bits;
 

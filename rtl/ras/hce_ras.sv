@@ -1,52 +1,60 @@
 // hce_ras: RAS registers of the CSR block (aclk): error log, ECC counters, injection, scrub.
-// Function : error log: a 16-entry FIFO of hce_err_rec_t fed by err_rec_* (always ready; a
-//            record that finds the log full is dropped and sets the overflow flag); the head
-//            record reads through ERRLOG_DATA0..2, a write to ERRLOG_POP removes it (bit 8 of
-//            the write data also clears the overflow flag). Counters: per RAM id, corrected
-//            [15:0] and uncorrectable [31:16] events, saturating, cleared by any write; fed by
-//            the aclk RAM events (read reorder buffer, descriptor buffer) and by the RAS event
-//            FIFO from the engine domain (always ready). Injection: INJECT selects the RAM id,
-//            dbl, arm and core; INJECT_BITS the two code bits; inj_o drives arm only to the
-//            selected RAM id and arm clears when that RAM reports inj_fired_i. SCRUB_CTRL is a
-//            plain register to the engine-domain scrubbers.
+// Function : error log: a 16-entry FIFO of hce_err_rec_t, one record per event. Records come
+//            from the completion writer (err_rec_*, always ready, written in the cycle they
+//            arrive) and from scrub reports (uncorrectable words no job read: the read buffer's
+//            and descriptor buffer's scrubbers, and engine RAS words with neither corr nor
+//            uncorr set), each held in a one-entry register until a cycle without a completion
+//            writer record, and built here as no-job records (SQ index ERRLOG_NO_JOB_SQ_IDX). A
+//            record that finds the log full, or a report that finds its holding register full, is
+//            dropped: overflow flag and dropped count. ERRLOG_DATA0..2 read the head record,
+//            ERRLOG_POP removes it. err_cause_o pulses per logged job record, logged no-job
+//            record and dropped record. Counters: per RAM id, corrected [15:0] and
+//            uncorrectable [31:16] events, saturating, cleared by any write. Injection: INJECT
+//            selects the RAM id, dbl, arm and core, INJECT_BITS the code bits; inj_o drives arm
+//            only to the selected RAM id, which clears it with inj_fired_i; inj_eng_o flags an
+//            engine-side target. SCRUB_CTRL drives scrub_o.
 // Latency  : register reads combinational from flops (the CSR front end registers them);
-//            writes take effect at the next edge; events are registered once before counting.
+//            writes take effect at the next edge; events are registered once before counting
+//            and logging; err_cause_o one cycle after the record reaches the log.
 // Handshake: register port: one access per cycle, write applied when wr_valid_i and hit.
 module hce_ras
   import hce_pkg::*;
 (
-    input  logic                           clk_i,            // aclk
-    input  logic                           rst_ni,           // reset, active low
+    input  logic                              clk_i,                  // aclk
+    input  logic                              rst_ni,                 // reset, active low
     // Register port from the CSR front end
-    input  logic                           wr_valid_i,       // apply a write
-    input  logic         [ CSR_ADDR_W-1:0] wr_addr_i,        // byte address
-    input  logic         [           31:0] wr_data_i,        // write data
-    input  logic         [            3:0] wr_strb_i,        // byte strobes
-    output logic                           wr_hit_o,         // address is a RAS reg
-    output logic                           wr_ro_o,          // register is read-only
-    input  logic         [ CSR_ADDR_W-1:0] rd_addr_i,        // byte address
-    output logic                           rd_hit_o,         // address is a RAS reg
-    output logic         [           31:0] rd_data_o,        // read data
+    input  logic                              wr_valid_i,             // apply a write
+    input  logic            [ CSR_ADDR_W-1:0] wr_addr_i,              // byte address
+    input  logic            [           31:0] wr_data_i,              // write data
+    input  logic            [            3:0] wr_strb_i,              // byte strobes
+    output logic                              wr_hit_o,               // address is a RAS reg
+    output logic                              wr_ro_o,                // register is read-only
+    input  logic            [ CSR_ADDR_W-1:0] rd_addr_i,              // byte address
+    output logic                              rd_hit_o,               // address is a RAS reg
+    output logic            [           31:0] rd_data_o,              // read data
     // Error records (completion writer)
-    input  logic                           err_rec_valid_i,  // record valid
-    output logic                           err_rec_ready_o,  // always ready
-    input  hce_err_rec_t                   err_rec_i,        // record
-    output logic                           err_irq_o,        // pulse: record arrived
-    // ECC events
-    input  hce_ecc_evt_t                   rdbuf_evt_i,      // read reorder buffer
-    input  hce_ecc_evt_t                   descbuf_evt_i,    // descriptor buffer
-    input  logic                           ras_evt_valid_i,  // engine-domain event
-    output logic                           ras_evt_ready_o,  // always ready
-    input  hce_ras_evt_t                   ras_evt_i,        // event
+    input  logic                              err_rec_valid_i,        // record valid
+    output logic                              err_rec_ready_o,        // always ready
+    input  hce_err_rec_t                      err_rec_i,              // record
+    output logic            [ERR_CAUSE_W-1:0] err_cause_o,            // pulses: REG_ERR_CAUSE bits
+    // ECC events and scrub reports
+    input  hce_ecc_evt_t                      rdbuf_evt_i,            // read reorder buffer
+    input  hce_ecc_evt_t                      descbuf_evt_i,          // descriptor buffer
+    input  logic                              rdbuf_scrub_valid_i,    // uncorrectable, no job
+    input  logic            [           15:0] rdbuf_scrub_addr_i,     // its word address
+    input  logic                              descbuf_scrub_valid_i,  // uncorrectable, no job
+    input  logic            [           15:0] descbuf_scrub_addr_i,   // its word address
+    input  logic                              ras_evt_valid_i,        // engine-domain event
+    output logic                              ras_evt_ready_o,        // always ready
+    input  hce_ras_evt_t                      ras_evt_i,              // event
     // Injection and scrub control
-    output hce_ecc_inj_t [NUM_RAM_IDS-1:0] inj_o,            // per RAM id
-    output logic         [  CORE_ID_W-1:0] inj_core_o,       // core of engine RAMs
-    input  logic         [NUM_RAM_IDS-1:0] inj_fired_i,      // injection applied
-    output logic                           scrub_en_o,       // scrubbing enabled
-    output logic         [           15:0] scrub_interval_o  // scrub interval
+    output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                  // per RAM id
+    output logic                              inj_eng_o,              // target held by the engine
+    input  logic            [NUM_RAM_IDS-1:0] inj_fired_i,            // injection applied
+    output hce_scrub_ctrl_t                   scrub_o                 // bus-domain scrubbers
 );
 
-  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned LOG_DEPTH = ERRLOG_DEPTH;
   localparam int unsigned LOG_CNT_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned CNT_W = 16;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
@@ -55,18 +63,41 @@ module hce_ras
   typedef logic [CSR_ADDR_W-1:0] addr_t;
 
   // Error log
-  logic                                        log_in_ready;
-  logic                                        log_out_valid;
-  logic                                        log_pop;
-  logic                                        log_push;
-  hce_err_rec_t                                log_head;
-  logic         [    LOG_CNT_W-1:0]            log_count;
-  logic                                        log_ovf_q;
-  logic                                        log_ovf_d;
-  logic                                        err_irq_q;
+  logic                           log_in_ready;
+  logic                           log_out_valid;
+  logic                           log_pop;
+  logic                           log_push;
+  hce_err_rec_t                   log_head;
+  logic         [  LOG_CNT_W-1:0] log_count;
+  logic                           log_ovf_q;
+  logic                           log_ovf_d;
+  logic         [           15:0] log_drop_q;
+  logic         [            2:0] log_drop_inc;  // records dropped this cycle
+  logic                           log_ovf_clr;
+  hce_err_rec_t                   log_in;
+  logic                           log_cw_push;  // completion-writer record logged
+  logic                           log_cw_drop;
+  logic         [ERR_CAUSE_W-1:0] err_cause_q;
+  // Scrub reports: one holding register per source (0 read buffer, 1 descriptor buffer,
+  // 2 engine), written into the log in a cycle without a completion-writer record.
+  localparam int unsigned NumRep = 3;
+  logic         [       NumRep-1:0]            rep_in;
+  hce_err_rec_t [       NumRep-1:0]            rep_rec_in;
+  logic         [       NumRep-1:0]            rep_valid_q;
+  hce_err_rec_t [       NumRep-1:0]            rep_rec_q;
+  logic         [       NumRep-1:0]            rep_sel;  // one-hot: holding register logged now
+  logic         [       NumRep-1:0]            rep_drop;
+  logic                                        rep_push;
+  hce_err_rec_t                                rep_rec_sel;
   // Counters
   hce_ecc_evt_t                                rdbuf_evt_q;
   hce_ecc_evt_t                                descbuf_evt_q;
+  logic                                        rdbuf_scrub_valid_q;
+  logic         [             15:0]            rdbuf_scrub_addr_q;
+  logic                                        descbuf_scrub_valid_q;
+  logic         [             15:0]            descbuf_scrub_addr_q;
+  logic                                        ras_evt_count_q;  // engine word is counted
+  logic                                        ras_evt_report_q;  // engine word is a scrub report
   logic                                        ras_evt_valid_q;
   hce_ras_evt_t                                ras_evt_q;
   logic         [  NUM_RAM_IDS-1:0][      1:0] corr_inc;
@@ -140,6 +171,72 @@ module hce_ras
   // ---------------------------------------------------------------------------------------------
   // Error log
   // ---------------------------------------------------------------------------------------------
+  // ECC status of a no-job record of an uncorrectable word in the given RAM.
+  function automatic hce_status_e ecc_status(hce_ram_id_e ram);
+    case (ram)
+      RAM_RD_BUF:     return ST_DATA_ECC;
+      RAM_DESC_BUF:   return ST_DESC_ECC;
+      RAM_CTX:        return ST_CTX_ECC;
+      RAM_KEY:        return ST_KEY_ECC;
+      RAM_NODE_STACK: return ST_STACK_ECC;
+      default:        return ST_STATE_PARITY;
+    endcase
+  endfunction
+
+  function automatic hce_err_rec_t no_job_rec(hce_ram_id_e ram, logic [CORE_ID_W-1:0] core,
+                                              logic [15:0] addr);
+    hce_err_rec_t rec;
+    rec        = '0;
+    rec.status = ecc_status(ram);
+    rec.sq_idx = ERRLOG_NO_JOB_SQ_IDX;
+    rec.tag    = TAG_W'(core);
+    rec.ram    = ram;
+    rec.addr   = addr;
+    return rec;
+  endfunction
+
+  always_comb begin
+    rep_in        = {ras_evt_report_q, descbuf_scrub_valid_q, rdbuf_scrub_valid_q};
+    rep_rec_in[0] = no_job_rec(RAM_RD_BUF, '0, rdbuf_scrub_addr_q);
+    rep_rec_in[1] = no_job_rec(RAM_DESC_BUF, '0, descbuf_scrub_addr_q);
+    rep_rec_in[2] = no_job_rec(ras_evt_q.ram, ras_evt_q.core, ras_evt_q.evt.addr);
+  end
+
+  // Fixed priority among the holding registers, only in a cycle without a completion-writer
+  // record, and only into a log with room (a held report waits for room).
+  always_comb begin
+    rep_sel     = '0;
+    rep_rec_sel = rep_rec_q[0];
+    if (!err_rec_valid_i && log_in_ready) begin
+      for (int k = NumRep - 1; k >= 0; k--) begin
+        if (rep_valid_q[k]) begin
+          rep_sel     = NumRep'(1) << k;
+          rep_rec_sel = rep_rec_q[k];
+        end
+      end
+    end
+  end
+
+  assign rep_push = |rep_sel;
+  assign rep_drop = rep_in & rep_valid_q & ~rep_sel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_valid_q <= '0;
+    end else begin
+      rep_valid_q <= (rep_valid_q & ~rep_sel) | rep_in;
+    end
+  end
+
+  // A report that finds its register full is dropped; one being logged now is replaced.
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumRep; k++) begin
+      if (rep_in[k] && (!rep_valid_q[k] || rep_sel[k])) begin
+        rep_rec_q[k] <= rep_rec_in[k];
+      end
+    end
+  end
+
   hce_sync_fifo #(
       .WIDTH($bits(hce_err_rec_t)),
       .DEPTH(LOG_DEPTH)
@@ -148,7 +245,7 @@ module hce_ras
       .rst_ni     (rst_ni),
       .in_valid_i (log_push),
       .in_ready_o (log_in_ready),
-      .in_data_i  (err_rec_i),
+      .in_data_i  (log_in),
       .out_valid_o(log_out_valid),
       .out_ready_i(log_pop),
       .out_data_o (log_head),
@@ -156,32 +253,47 @@ module hce_ras
   );
 
   // Never back-pressure the completion writer: a record that finds the log full is dropped
-  // (and counted by the overflow flag) instead of being offered to the full FIFO.
+  // (overflow flag and dropped count) instead of being offered to the full FIFO.
   assign err_rec_ready_o = 1'b1;
-  assign log_push        = err_rec_valid_i && log_in_ready;
+  assign log_cw_push     = err_rec_valid_i && log_in_ready;
+  assign log_cw_drop     = err_rec_valid_i && !log_in_ready;
+  assign log_push        = log_cw_push || rep_push;
+  assign log_in          = err_rec_valid_i ? err_rec_i : rep_rec_sel;
   assign log_pop         = wr_valid_i && wr_log_pop && log_out_valid;
+  assign log_ovf_clr     = wr_valid_i && wr_log_pop && wr_strb_i[1] && wr_data_i[8];
+  assign log_drop_inc    = 3'(log_cw_drop) + 3'(rep_drop[0]) + 3'(rep_drop[1]) + 3'(rep_drop[2]);
 
   always_comb begin
     log_ovf_d = log_ovf_q;
-    if (wr_valid_i && wr_log_pop && wr_strb_i[1] && wr_data_i[8]) begin
+    if (log_ovf_clr) begin
       log_ovf_d = 1'b0;
     end
-    if (err_rec_valid_i && !log_in_ready) begin
+    if (log_drop_inc != '0) begin
       log_ovf_d = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      log_ovf_q <= 1'b0;
-      err_irq_q <= 1'b0;
+      log_ovf_q   <= 1'b0;
+      log_drop_q  <= '0;
+      err_cause_q <= '0;
     end else begin
       log_ovf_q <= log_ovf_d;
-      err_irq_q <= err_rec_valid_i;
+      if (log_ovf_clr) begin
+        log_drop_q <= 16'(log_drop_inc);
+      end else if ((log_drop_inc != '0) && (log_drop_q < 16'hFFFB)) begin
+        log_drop_q <= log_drop_q + 16'(log_drop_inc);
+      end else if (log_drop_inc != '0) begin
+        log_drop_q <= 16'hFFFF;
+      end
+      err_cause_q[ERR_CAUSE_JOB] <= log_cw_push;
+      err_cause_q[ERR_CAUSE_RAM] <= rep_push;
+      err_cause_q[ERR_CAUSE_OVF] <= (log_drop_inc != '0);
     end
   end
 
-  assign err_irq_o = err_irq_q;
+  assign err_cause_o = err_cause_q;
 
   // ---------------------------------------------------------------------------------------------
   // ECC event counters
@@ -204,10 +316,33 @@ module hce_ras
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdbuf_scrub_valid_q   <= 1'b0;
+      descbuf_scrub_valid_q <= 1'b0;
+    end else begin
+      rdbuf_scrub_valid_q   <= rdbuf_scrub_valid_i;
+      descbuf_scrub_valid_q <= descbuf_scrub_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rdbuf_scrub_valid_i) begin
+      rdbuf_scrub_addr_q <= rdbuf_scrub_addr_i;
+    end
+    if (descbuf_scrub_valid_i) begin
+      descbuf_scrub_addr_q <= descbuf_scrub_addr_i;
+    end
+  end
+
+  // An engine word with neither flag set is a scrub report (hce_ras_evt_t): logged, not counted.
+  assign ras_evt_count_q  = ras_evt_valid_q && (ras_evt_q.evt.corr || ras_evt_q.evt.uncorr);
+  assign ras_evt_report_q = ras_evt_valid_q && !ras_evt_q.evt.corr && !ras_evt_q.evt.uncorr;
+
   always_comb begin
     for (int r = 0; r < NUM_RAM_IDS; r++) begin
       logic from_fifo;
-      from_fifo     = ras_evt_valid_q && (ras_evt_q.ram == hce_ram_id_e'(r));
+      from_fifo     = ras_evt_count_q && (ras_evt_q.ram == hce_ram_id_e'(r));
       corr_inc[r]   = 2'(from_fifo && ras_evt_q.evt.corr);
       uncorr_inc[r] = 2'(from_fifo && ras_evt_q.evt.uncorr);
       if (r == int'(RAM_RD_BUF)) begin
@@ -308,9 +443,14 @@ module hce_ras
     end
   end
 
-  assign inj_core_o       = inj_core_q;
-  assign scrub_en_o       = scrub_en_q;
-  assign scrub_interval_o = scrub_interval_q;
+  // RAM ids with a bus-domain receiver; every other target is held by the engine copy.
+  assign inj_eng_o = (inj_ram_q != RAM_ID_W'(RAM_RD_BUF)) && (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF));
+
+  always_comb begin
+    scrub_o          = '0;
+    scrub_o.enable   = scrub_en_q;
+    scrub_o.interval = scrub_interval_q;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Read mux
@@ -321,10 +461,11 @@ module hce_ras
     rd_hit_o  = 1'b1;
     rd_data_o = '0;
     if (a == addr_t'(REG_ERRLOG_STATUS)) begin
-      rd_data_o = {23'b0, log_ovf_q, 8'(log_count)};
+      rd_data_o = {log_drop_q, 7'b0, log_ovf_q, 8'(log_count)};
     end else if (a == addr_t'(REG_ERRLOG_DATA0)) begin
-      rd_data_o = log_out_valid ? {17'b0, 3'(log_head.queue), 4'(log_head.ram),
-                                   8'(log_head.status)} : '0;
+      rd_data_o = log_out_valid ? {16'b0, log_head.sq_idx == ERRLOG_NO_JOB_SQ_IDX,
+                                   3'(log_head.queue), 4'(log_head.ram), 8'(log_head.status)} :
+          '0;
     end else if (a == addr_t'(REG_ERRLOG_DATA1)) begin
       rd_data_o = log_out_valid ? log_head.tag : '0;
     end else if (a == addr_t'(REG_ERRLOG_DATA2)) begin

@@ -146,33 +146,45 @@ module hce_bus_top
   // ---------------------------------------------------------------------------------------------
   // CSR block (with the RAS unit)
   // ---------------------------------------------------------------------------------------------
-  hce_qcfg_t                       csr_qcfg               [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
-  logic          [ NUM_QUEUES-1:0] csr_qm_cq_head_wr;
-  logic          [ NUM_QUEUES-1:0] csr_qm_restart;
-  logic          [ NUM_QUEUES-1:0] csr_qm_abort;
-  logic                            csr_qm_eng_enable;
-  logic          [ RING_IDX_W-1:0] qm_csr_sq_head         [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] qm_csr_halted;
-  logic          [            7:0] qm_csr_inflight        [NUM_QUEUES];
-  logic                            qm_csr_idle;
-  logic          [ RING_IDX_W-1:0] cplw_cq_tail           [NUM_QUEUES];
-  logic          [ NUM_QUEUES-1:0] cplw_csr_cq_irq;
-  logic                            cplw_csr_err_rec_valid;
-  logic                            csr_cplw_err_rec_ready;
-  hce_err_rec_t                    cplw_csr_err_rec;
-  logic                            csr_key_load_valid;
-  logic                            key_load_discard;
-  hce_key_load_t                   csr_key_load;
-  hce_ecc_evt_t                    rdma_csr_evt;
-  hce_ecc_evt_t                    qm_csr_evt;
-  hce_ecc_inj_t  [NUM_RAM_IDS-1:0] csr_inj;
-  logic          [  CORE_ID_W-1:0] csr_inj_core;
-  logic          [NUM_RAM_IDS-1:0] csr_inj_fired;
-  logic                            csr_scrub_en;
-  logic          [           15:0] csr_scrub_interval;
-  logic                            qm_csr_inj_fired;
-  logic                            rdma_csr_inj_fired;
+  hce_qcfg_t                         csr_qcfg               [NUM_QUEUES];
+  logic            [ NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
+  logic            [ NUM_QUEUES-1:0] csr_qm_cq_head_wr;
+  logic            [ NUM_QUEUES-1:0] csr_qm_restart;
+  logic            [ NUM_QUEUES-1:0] csr_qm_abort;
+  logic                              csr_qm_eng_enable;
+  logic            [ RING_IDX_W-1:0] qm_csr_sq_head         [NUM_QUEUES];
+  logic            [ NUM_QUEUES-1:0] qm_csr_halted;
+  logic            [            7:0] qm_csr_inflight        [NUM_QUEUES];
+  logic                              qm_csr_idle;
+  logic            [ RING_IDX_W-1:0] cplw_cq_tail           [NUM_QUEUES];
+  logic            [ NUM_QUEUES-1:0] cplw_csr_cq_irq;
+  logic                              cplw_csr_err_rec_valid;
+  logic                              csr_cplw_err_rec_ready;
+  hce_err_rec_t                      cplw_csr_err_rec;
+  logic                              csr_key_load_valid;
+  logic                              key_load_discard;
+  hce_key_load_t                     csr_key_load;
+  hce_ecc_evt_t                      rdma_csr_evt;
+  hce_ecc_evt_t                      qm_csr_evt;
+  hce_ecc_inj_t    [NUM_RAM_IDS-1:0] csr_inj;
+  logic            [NUM_RAM_IDS-1:0] csr_inj_fired;
+  hce_scrub_ctrl_t                   csr_scrub;
+  logic                              rdma_csr_scrub_valid;
+  logic            [           15:0] rdma_csr_scrub_addr;
+  logic                              qm_csr_scrub_valid;
+  logic            [           15:0] qm_csr_scrub_addr;
+  logic                              cplw_qm_cpl_done_valid;
+  logic            [      QID_W-1:0] cplw_qm_cpl_done_queue;
+  logic                              cplw_qm_err_valid;
+  logic            [      QID_W-1:0] cplw_qm_err_queue;
+
+  // The descriptor buffer and the read reorder buffer have no scrubber yet: no scrub report.
+  assign rdma_csr_scrub_valid = 1'b0;
+  assign rdma_csr_scrub_addr  = '0;
+  assign qm_csr_scrub_valid   = 1'b0;
+  assign qm_csr_scrub_addr    = '0;
+  logic qm_csr_inj_fired;
+  logic rdma_csr_inj_fired;
 
   hce_csr #(
       .NUM_QUEUES        (NUM_QUEUES),
@@ -187,67 +199,74 @@ module hce_bus_top
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
       .DISPATCH_WINDOW   (DISPATCH_WINDOW)
   ) u_csr (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .s_axil_awvalid_i(s_axil_awvalid_i),
-      .s_axil_awready_o(s_axil_awready_o),
-      .s_axil_awaddr_i (s_axil_awaddr_i),
-      .s_axil_awprot_i (s_axil_awprot_i),
-      .s_axil_wvalid_i (s_axil_wvalid_i),
-      .s_axil_wready_o (s_axil_wready_o),
-      .s_axil_wdata_i  (s_axil_wdata_i),
-      .s_axil_wstrb_i  (s_axil_wstrb_i),
-      .s_axil_bvalid_o (s_axil_bvalid_o),
-      .s_axil_bready_i (s_axil_bready_i),
-      .s_axil_bresp_o  (s_axil_bresp_o),
-      .s_axil_arvalid_i(s_axil_arvalid_i),
-      .s_axil_arready_o(s_axil_arready_o),
-      .s_axil_araddr_i (s_axil_araddr_i),
-      .s_axil_arprot_i (s_axil_arprot_i),
-      .s_axil_rvalid_o (s_axil_rvalid_o),
-      .s_axil_rready_i (s_axil_rready_i),
-      .s_axil_rdata_o  (s_axil_rdata_o),
-      .s_axil_rresp_o  (s_axil_rresp_o),
-      .qcfg_o          (csr_qcfg),
-      .sq_tail_wr_o    (csr_qm_sq_tail_wr),
-      .cq_head_wr_o    (csr_qm_cq_head_wr),
-      .restart_o       (csr_qm_restart),
-      .abort_o         (csr_qm_abort),
-      .eng_enable_o    (csr_qm_eng_enable),
-      .sq_head_i       (qm_csr_sq_head),
-      .halted_i        (qm_csr_halted),
-      .inflight_i      (qm_csr_inflight),
-      .idle_i          (qm_csr_idle),
-      .cq_tail_i       (cplw_cq_tail),
-      .cq_irq_i        (cplw_csr_cq_irq),
-      .err_rec_valid_i (cplw_csr_err_rec_valid),
-      .err_rec_ready_o (csr_cplw_err_rec_ready),
-      .err_rec_i       (cplw_csr_err_rec),
-      .csr_req_valid_o (csr_req_valid_o),
-      .csr_req_ready_i (csr_req_ready_i),
-      .csr_req_o       (csr_req_o),
-      .csr_rsp_valid_i (csr_rsp_valid_i),
-      .csr_rsp_ready_o (csr_rsp_ready_o),
-      .csr_rsp_i       (csr_rsp_i),
-      .key_load_valid_o(csr_key_load_valid),
-      .key_load_ready_i(key_load_discard),
-      .key_load_o      (csr_key_load),
-      .irq_cq_o        (irq_cq_o),
-      .irq_err_o       (irq_err_o),
-      .rdbuf_evt_i     (rdma_csr_evt),
-      .descbuf_evt_i   (qm_csr_evt),
-      .ras_evt_valid_i (ras_valid_i),
-      .ras_evt_ready_o (ras_ready_o),
-      .ras_evt_i       (ras_i),
-      .inj_o           (csr_inj),
-      .inj_core_o      (csr_inj_core),
-      .inj_fired_i     (csr_inj_fired),
-      .scrub_en_o      (csr_scrub_en),
-      .scrub_interval_o(csr_scrub_interval)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .port_rst_ni          (port_rst_ni),
+      .s_axil_awvalid_i     (s_axil_awvalid_i),
+      .s_axil_awready_o     (s_axil_awready_o),
+      .s_axil_awaddr_i      (s_axil_awaddr_i),
+      .s_axil_awprot_i      (s_axil_awprot_i),
+      .s_axil_wvalid_i      (s_axil_wvalid_i),
+      .s_axil_wready_o      (s_axil_wready_o),
+      .s_axil_wdata_i       (s_axil_wdata_i),
+      .s_axil_wstrb_i       (s_axil_wstrb_i),
+      .s_axil_bvalid_o      (s_axil_bvalid_o),
+      .s_axil_bready_i      (s_axil_bready_i),
+      .s_axil_bresp_o       (s_axil_bresp_o),
+      .s_axil_arvalid_i     (s_axil_arvalid_i),
+      .s_axil_arready_o     (s_axil_arready_o),
+      .s_axil_araddr_i      (s_axil_araddr_i),
+      .s_axil_arprot_i      (s_axil_arprot_i),
+      .s_axil_rvalid_o      (s_axil_rvalid_o),
+      .s_axil_rready_i      (s_axil_rready_i),
+      .s_axil_rdata_o       (s_axil_rdata_o),
+      .s_axil_rresp_o       (s_axil_rresp_o),
+      .qcfg_o               (csr_qcfg),
+      .sq_tail_wr_o         (csr_qm_sq_tail_wr),
+      .cq_head_wr_o         (csr_qm_cq_head_wr),
+      .restart_o            (csr_qm_restart),
+      .abort_o              (csr_qm_abort),
+      .eng_enable_o         (csr_qm_eng_enable),
+      .sq_head_i            (qm_csr_sq_head),
+      .halted_i             (qm_csr_halted),
+      .inflight_i           (qm_csr_inflight),
+      .idle_i               (qm_csr_idle),
+      .cq_tail_i            (cplw_cq_tail),
+      .cq_irq_i             (cplw_csr_cq_irq),
+      .cpl_done_valid_i     (cplw_qm_cpl_done_valid),
+      .cpl_done_queue_i     (cplw_qm_cpl_done_queue),
+      .cpl_err_valid_i      (cplw_qm_err_valid),
+      .cpl_err_queue_i      (cplw_qm_err_queue),
+      .err_rec_valid_i      (cplw_csr_err_rec_valid),
+      .err_rec_ready_o      (csr_cplw_err_rec_ready),
+      .err_rec_i            (cplw_csr_err_rec),
+      .csr_req_valid_o      (csr_req_valid_o),
+      .csr_req_ready_i      (csr_req_ready_i),
+      .csr_req_o            (csr_req_o),
+      .csr_rsp_valid_i      (csr_rsp_valid_i),
+      .csr_rsp_ready_o      (csr_rsp_ready_o),
+      .csr_rsp_i            (csr_rsp_i),
+      .key_load_valid_o     (csr_key_load_valid),
+      .key_load_ready_i     (key_load_discard),
+      .key_load_o           (csr_key_load),
+      .irq_cq_o             (irq_cq_o),
+      .irq_err_o            (irq_err_o),
+      .rdbuf_evt_i          (rdma_csr_evt),
+      .descbuf_evt_i        (qm_csr_evt),
+      .rdbuf_scrub_valid_i  (rdma_csr_scrub_valid),
+      .rdbuf_scrub_addr_i   (rdma_csr_scrub_addr),
+      .descbuf_scrub_valid_i(qm_csr_scrub_valid),
+      .descbuf_scrub_addr_i (qm_csr_scrub_addr),
+      .ras_evt_valid_i      (ras_valid_i),
+      .ras_evt_ready_o      (ras_ready_o),
+      .ras_evt_i            (ras_i),
+      .inj_o                (csr_inj),
+      .inj_fired_i          (csr_inj_fired),
+      .scrub_o              (csr_scrub)
   );
 
-  // Only the two aclk RAMs acknowledge an injection: no injection path crosses to the engine
-  // domain, so an injection armed for any other RAM id stays armed.
+  // The bus-domain copy of REG_INJECT arms only the two aclk RAMs; the engine-domain targets
+  // are armed and acknowledged by the engine copy (hce_eng_regs).
   localparam int unsigned RamRdBuf = 32'(RAM_RD_BUF);
   localparam int unsigned RamDescBuf = 32'(RAM_DESC_BUF);
 
@@ -278,10 +297,6 @@ module hce_bus_top
   hce_direct_cpl_t                  qm_cplw_dcpl;
   logic                             cplw_qm_job_free_valid;
   logic            [  JOB_ID_W-1:0] cplw_qm_job_free_id;
-  logic                             cplw_qm_cpl_done_valid;
-  logic            [     QID_W-1:0] cplw_qm_cpl_done_queue;
-  logic                             cplw_qm_err_valid;
-  logic            [     QID_W-1:0] cplw_qm_err_queue;
   logic                             cplw_qm_halt_valid;
   logic            [     QID_W-1:0] cplw_qm_halt_queue;
   logic                             qm_cmd_abort_valid;

@@ -14,6 +14,7 @@ module hce_eng_top
     parameter  int unsigned NUM_QUEUES      = 8,
     parameter  int unsigned AXI_DATA_W      = 128,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_CONTEXTS    = 64,
     localparam int unsigned NumStreams      = 2 * NUM_CORES
 ) (
     input  logic                                           clk_i,
@@ -115,6 +116,12 @@ module hce_eng_top
   logic          [NUM_CORES-1:0] arb_cl_out_ready;
   hce_out_word_t [NUM_CORES-1:0] cl_arb_out;
   hce_ecc_evt_t  [NUM_CORES-1:0] cl_ras_par_evt;
+  hce_ecc_inj_t  [NUM_CORES-1:0] regs_cl_par_inj;
+  logic          [NUM_CORES-1:0] cl_regs_par_inj_fired;
+
+  // The clusters do not report a fired parity injection yet: the bank applies one flip per
+  // arm, and the engine copy of the arm stays set until software rewrites REG_INJECT.
+  assign cl_regs_par_inj_fired = '0;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
@@ -140,7 +147,7 @@ module hce_eng_top
         .out_o         (cl_arb_out[c]),
         .abort_i       (disp_cl_abort[c]),
         .par_evt_o     (cl_ras_par_evt[c]),
-        .par_inj_i     ('0)
+        .par_inj_i     (regs_cl_par_inj[c])
     );
   end
 
@@ -181,12 +188,34 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic [NUM_CORES-1:0] ras_regs_drop;
+  logic            [   MAX_CORES+2:0] ras_regs_drop;
+  hce_ecc_inj_t                       regs_ctx_inj;
+  logic                               ctx_regs_inj_fired;
+  hce_scrub_ctrl_t                    regs_ctx_scrub;
+  logic                               regs_ctx_inval_valid;
+  logic            [  CTX_SLOT_W-1:0] regs_ctx_inval_slot;
+  logic            [NUM_CONTEXTS-1:0] ctx_regs_slot_valid;
+  hce_ecc_evt_t                       ctx_ras_evt;
+  logic                               ctx_ras_scrub_valid;
+  logic            [            15:0] ctx_ras_scrub_addr;
+  logic                               disp_ras_retry_evt_valid;
+  hce_ras_evt_t                       disp_ras_retry_evt;
+
+  // No context store in this build: no slot is valid, no event, no fired report; its injection,
+  // scrub and invalidation nets (regs_ctx_*) have no receiver. The dispatcher sends no retry
+  // events yet. Connect these nets to hce_ctx_store and hce_dispatcher where they exist.
+  assign ctx_regs_inj_fired       = 1'b0;
+  assign ctx_regs_slot_valid      = '0;
+  assign ctx_ras_evt              = '0;
+  assign ctx_ras_scrub_valid      = 1'b0;
+  assign ctx_ras_scrub_addr       = '0;
+  assign disp_ras_retry_evt_valid = 1'b0;
+  assign disp_ras_retry_evt       = '0;
 
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_RAS_SRC    (NUM_CORES)
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -208,19 +237,36 @@ module hce_eng_top
       .arb_done_valid_i    (arb_disp_done_valid),
       .cl_lane_busy_i      (cl_disp_lane_busy),
       .cl_lane_sha256_i    (cl_regs_lane_sha256),
-      .ras_drop_i          (ras_regs_drop)
+      .ras_drop_i          (ras_regs_drop),
+      .par_inj_o           (regs_cl_par_inj),
+      .par_inj_fired_i     (cl_regs_par_inj_fired),
+      .ctx_inj_o           (regs_ctx_inj),
+      .ctx_inj_fired_i     (ctx_regs_inj_fired),
+      .key_inj_o           (),
+      .key_inj_fired_i     (1'b0),
+      .stack_inj_o         (),
+      .stack_inj_fired_i   ('0),
+      .scrub_o             (regs_ctx_scrub),
+      .ctx_inval_valid_o   (regs_ctx_inval_valid),
+      .ctx_inval_slot_o    (regs_ctx_inval_slot),
+      .ctx_slot_valid_i    (ctx_regs_slot_valid)
   );
 
   hce_ras_evt_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_ras_evt_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .par_evt_i  (cl_ras_par_evt),
-      .out_valid_o(ras_valid_o),
-      .out_ready_i(ras_ready_i),
-      .out_o      (ras_o),
-      .drop_o     (ras_regs_drop)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .par_evt_i        (cl_ras_par_evt),
+      .ctx_evt_i        (ctx_ras_evt),
+      .ctx_scrub_valid_i(ctx_ras_scrub_valid),
+      .ctx_scrub_addr_i (ctx_ras_scrub_addr),
+      .retry_evt_valid_i(disp_ras_retry_evt_valid),
+      .retry_evt_i      (disp_ras_retry_evt),
+      .out_valid_o      (ras_valid_o),
+      .out_ready_i      (ras_ready_i),
+      .out_o            (ras_o),
+      .drop_o           (ras_regs_drop)
   );
 
 endmodule

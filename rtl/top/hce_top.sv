@@ -375,7 +375,8 @@ module hce_top
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .AXI_DATA_W     (AXI_DATA_W),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_eng_top (
       .clk_i          (eclk),
       .rst_ni         (erst_n),

@@ -71,9 +71,17 @@ typedef struct {
   uint8_t queue;
   uint16_t sq_idx;
   uint16_t addr; /* RAM address or slot, else the completion's detail */
-  uint32_t tag;
+  uint32_t tag;  /* no-job record: the core of a per-core RAM, else 0 */
+  bool no_job;   /* an uncorrectable RAM word found by a scrubber; no completion reports it */
   bool overflow; /* records were dropped since the overflow flag was last cleared */
+  uint16_t dropped; /* records dropped since then (saturates at 0xFFFF) */
 } hce_errlog_rec_t;
+
+/* Per-queue completion counters */
+typedef struct {
+  uint32_t completed; /* completion records written */
+  uint32_t errors;    /* of those, records with a status other than OK */
+} hce_queue_counters_t;
 
 /* Device */
 int hce_init(hce_dev_t *dev, const hce_mmio_t *mmio);
@@ -86,6 +94,13 @@ void hce_queue_disable(hce_queue_t *q);
 uint32_t hce_queue_status(hce_queue_t *q);
 void hce_queue_restart(hce_queue_t *q);
 void hce_queue_abort(hce_queue_t *q);
+/* CQ interrupt coalescing: raise the queue's interrupt after count completions that asked for
+ * it, or timer aclk cycles after the first of them, whichever is first. count 0 or 1: every
+ * completion (the reset setting); timer 0: no timer. */
+int hce_queue_irq_coalesce(hce_queue_t *q, unsigned count, unsigned timer);
+/* Read the queue's completion counters; clear them after the read if clear is set (events
+ * between the two reads and the clears are lost to this reading only if clear is set). */
+void hce_queue_counters(hce_queue_t *q, hce_queue_counters_t *c, bool clear);
 
 /* Descriptor builders: a one-shot HASH job (flags first|last). out_len 0 selects the
  * algorithm's default length. hce_desc_cshake takes N (n_len bytes) followed by S (s_len
@@ -107,6 +122,11 @@ int hce_poll(hce_queue_t *q, hce_cpl_t *cpl);
 /* Error log and interrupts */
 int hce_errlog_pop(hce_dev_t *dev, hce_errlog_rec_t *rec);
 uint32_t hce_intr_status(hce_dev_t *dev);
+/* Causes of the error interrupt: read, clear (write-one-to-clear) and enable */
+uint32_t hce_err_cause(hce_dev_t *dev);
+void hce_err_cause_clear(hce_dev_t *dev, uint32_t causes);
+void hce_err_cause_enable(hce_dev_t *dev, uint32_t causes);
+uint32_t hce_features(hce_dev_t *dev);
 void hce_intr_clear(hce_dev_t *dev, uint32_t bits);
 void hce_intr_enable(hce_dev_t *dev, uint32_t bits);
 

@@ -18,19 +18,42 @@
 #define HCE_REG_CFG1        0x00Cu /* RO [7:0] AXI data bytes [15:8] rd outst [23:16] wr outst
                                       [31:24] prefetch per queue */
 #define HCE_REG_CFG2        0x010u /* RO [15:0] read buffer bytes [23:16] stack [31:24] window */
-#define HCE_REG_CFG3        0x014u /* RO [7:0] AXI ID width [15:8] address width */
+#define HCE_REG_CFG3        0x014u /* RO [7:0] AXI ID width [15:8] address width [23:16] log */
+#define HCE_REG_FEATURE     0x018u /* RO functions of this build, HCE_FEAT_* bits */
 #define HCE_REG_CTRL        0x020u /* RW [0] engine enable */
 #define HCE_REG_STATUS      0x024u /* RO [0] idle */
 #define HCE_REG_INTR_RAW    0x040u /* RW1C [NUM_QUEUES-1:0] CQ, [16] error */
 #define HCE_REG_INTR_MASK   0x044u /* RW 1 = enabled */
 #define HCE_REG_INTR_STATUS 0x048u /* RO raw & mask */
+#define HCE_REG_ERR_CAUSE   0x04Cu /* RW1C causes of the error interrupt, HCE_ERR_CAUSE_* */
+#define HCE_REG_ERR_CAUSE_EN 0x050u /* RW causes that set INTR_RAW[16]; reset: all */
 
 #define HCE_CFG_FIELD(v, byte) (((v) >> (8u * (byte))) & 0xFFu)
 #define HCE_CTRL_ENABLE     (1u << 0)
 #define HCE_STATUS_IDLE     (1u << 0)
 #define HCE_INTR_CQ(q)      (1u << (q))
-#define HCE_INTR_ERR        (1u << 16) /* error record logged (or dropped on overflow) */
-#define HCE_CFG3_VALUE      0x00003006u /* 6-bit AXI IDs, 48-bit addresses */
+#define HCE_INTR_ERR        (1u << 16) /* an enabled cause of HCE_REG_ERR_CAUSE occurred */
+#define HCE_CFG3_VALUE      0x00103006u /* 6-bit AXI IDs, 48-bit addresses, 16-record log */
+#define HCE_ERR_CAUSE_JOB   (1u << 0) /* record of a non-OK completion logged */
+#define HCE_ERR_CAUSE_RAM   (1u << 1) /* no-job record of an uncorrectable RAM word logged */
+#define HCE_ERR_CAUSE_OVF   (1u << 2) /* a record was dropped: the log was full */
+#define HCE_ERR_CAUSE_ALL   0x7u
+#define HCE_FEAT_SHA2       (1u << 0)
+#define HCE_FEAT_SHA3       (1u << 1) /* SHA-3 and SHAKE */
+#define HCE_FEAT_CSHAKE     (1u << 2)
+#define HCE_FEAT_HMAC       (1u << 3)
+#define HCE_FEAT_KMAC       (1u << 4)
+#define HCE_FEAT_CHAIN      (1u << 5)
+#define HCE_FEAT_TREE       (1u << 6)
+#define HCE_FEAT_SESSIONS   (1u << 7) /* multi-part sessions (context store) */
+#define HCE_FEAT_KEY_STORE  (1u << 8)
+#define HCE_FEAT_PAIRING    (1u << 9) /* dual-lane pairing of SHA-224/256 jobs */
+#define HCE_FEAT_PAR_RETRY  (1u << 10) /* retry after a single-group parity error */
+#define HCE_FEAT_SCRUB_BUS  (1u << 11) /* scrubbing of the descriptor and read buffers */
+#define HCE_FEAT_SCRUB_ENG  (1u << 12) /* scrubbing of the engine-domain RAMs */
+#define HCE_FEAT_INJ_ENG    (1u << 13) /* injection into engine RAMs and state-bank parity */
+#define HCE_FEAT_IRQ_COAL   (1u << 14) /* CQ interrupt coalescing */
+#define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 
 /* Per-queue block q at HCE_QREG(q, offset) */
 #define HCE_QREG_BASE       0x100u
@@ -49,6 +72,9 @@
 #define HCE_QREG_CTRL       0x24u /* RW [0] enable, [1] halt policy, [15:8] weight */
 #define HCE_QREG_STATUS     0x28u /* RO [0] halted, [1] idle, [15:8] jobs in flight */
 #define HCE_QREG_CMD        0x2Cu /* WO [0] restart, [1] abort; reads 0 */
+#define HCE_QREG_IRQ_COAL   0x30u /* RW [7:0] count threshold, [31:16] timer (aclk cycles) */
+#define HCE_QREG_CPL_CNT    0x34u /* WC completion records written */
+#define HCE_QREG_ERR_CNT    0x38u /* WC non-OK completion records written */
 
 #define HCE_QSIZE(sq_log2, cq_log2) (((uint32_t)(sq_log2) & 0xFu) | \
                                      (((uint32_t)(cq_log2) & 0xFu) << 8))
@@ -66,10 +92,12 @@
 #define HCE_QSIZE_RESET     0x00000202u /* 4-entry SQ and CQ */
 #define HCE_QCTRL_RESET     0x00000100u /* disabled, CONTINUE, weight 1 */
 #define HCE_QSTATUS_RESET   0x00000002u /* idle */
+#define HCE_IRQ_COAL(count, timer) (((uint32_t)(count) & 0xFFu) | \
+                                    (((uint32_t)(timer) & 0xFFFFu) << 16))
 
 /* RAS: error log, ECC counters, injection, scrubbing */
-#define HCE_REG_ERRLOG_STATUS 0x400u /* RO [7:0] entries, [8] overflow */
-#define HCE_REG_ERRLOG_DATA0  0x404u /* RO [7:0] status [11:8] RAM id [14:12] queue */
+#define HCE_REG_ERRLOG_STATUS 0x400u /* RO [7:0] entries, [8] overflow, [31:16] dropped */
+#define HCE_REG_ERRLOG_DATA0  0x404u /* RO [7:0] status [11:8] RAM [14:12] queue [15] no job */
 #define HCE_REG_ERRLOG_DATA1  0x408u /* RO tag */
 #define HCE_REG_ERRLOG_DATA2  0x40Cu /* RO [15:0] SQ index, [31:16] RAM address or slot */
 #define HCE_REG_ERRLOG_POP    0x410u /* WO any write pops the head record */
@@ -81,7 +109,11 @@
 
 #define HCE_ERRLOG_COUNT(v)     ((v) & 0xFFu)
 #define HCE_ERRLOG_OVERFLOW     (1u << 8)
-#define HCE_ERRLOG_POP_CLR_OVF  (1u << 8) /* POP write data: also clear the overflow flag */
+#define HCE_ERRLOG_DROPPED(v)   (((v) >> 16) & 0xFFFFu)
+#define HCE_ERRLOG_POP_CLR_OVF  (1u << 8) /* POP write data: also clear overflow and dropped */
+#define HCE_ERRLOG_DEPTH        16u
+#define HCE_ERRLOG_NO_JOB_SQ_IDX 0xFFFFu /* SQ index of a record no completion reports */
+#define HCE_ERRLOG0_NO_JOB      (1u << 15)
 #define HCE_ERRLOG0_STATUS(v)   ((v) & 0xFFu)
 #define HCE_ERRLOG0_RAM(v)      (((v) >> 8) & 0xFu)
 #define HCE_ERRLOG0_QUEUE(v)    (((v) >> 12) & 0x7u)

@@ -86,7 +86,9 @@ static pkg_entry_t pkg_table[] = {
     E(REG_STATUS), E(REG_INTR_RAW), E(REG_INTR_MASK), E(REG_INTR_STATUS), E(QREG_BASE),
     E(QREG_STRIDE), E(QREG_SQ_BASE_LO), E(QREG_SQ_BASE_HI), E(QREG_CQ_BASE_LO),
     E(QREG_CQ_BASE_HI), E(QREG_SIZE), E(QREG_SQ_TAIL), E(QREG_SQ_HEAD), E(QREG_CQ_HEAD),
-    E(QREG_CQ_TAIL), E(QREG_CTRL), E(QREG_STATUS), E(QREG_CMD), E(REG_ERRLOG_STATUS),
+    E(QREG_CQ_TAIL), E(QREG_CTRL), E(QREG_STATUS), E(QREG_CMD), E(QREG_IRQ_COAL),
+    E(QREG_CPL_CNT), E(QREG_ERR_CNT), E(REG_FEATURE), E(REG_ERR_CAUSE), E(REG_ERR_CAUSE_EN),
+    E(ERRLOG_DEPTH), E(ERRLOG_NO_JOB_SQ_IDX), E(REG_ERRLOG_STATUS),
     E(REG_ERRLOG_DATA0), E(REG_ERRLOG_DATA1), E(REG_ERRLOG_DATA2), E(REG_ERRLOG_POP),
     E(REG_CORR_CNT_BASE), E(REG_INJECT), E(REG_INJECT_BITS), E(REG_SCRUB_CTRL),
     E(REG_KEY_DATA_BASE), E(REG_KEY_CTRL), E(REG_KEY_ZEROIZE), E(REG_KEY_STATUS),
@@ -389,6 +391,45 @@ static void test_control(void) {
   CHECK(fake.nwr == 1 && fake.off[0] == HCE_REG_ERRLOG_POP && fake.val[0] == 0x100);
   CHECK(hce_errlog_pop(&dev, &r) == 0 && !r.overflow);
   CHECK(fake.nwr == 1); /* empty log: no pop */
+
+  /* a no-job record with dropped records */
+  fake.regs[HCE_REG_ERRLOG_STATUS / 4] = 0x00030101u;
+  fake.regs[HCE_REG_ERRLOG_DATA0 / 4] = HCE_ERRLOG0_NO_JOB | (HCE_RAM_DESC_BUF << 8) |
+                                        HCE_ST_DESC_ECC;
+  fake.regs[HCE_REG_ERRLOG_DATA1 / 4] = 0u;
+  fake.regs[HCE_REG_ERRLOG_DATA2 / 4] = 0x0012FFFFu;
+  CHECK(hce_errlog_pop(&dev, &r) == 1);
+  CHECK(r.no_job && r.sq_idx == HCE_ERRLOG_NO_JOB_SQ_IDX && r.addr == 0x12 && r.dropped == 3);
+  CHECK(r.ram == HCE_RAM_DESC_BUF && r.status == HCE_ST_DESC_ECC && r.overflow);
+}
+
+/* ---- Error causes, features, coalescing and per-queue counters ---- */
+static void test_periphery(void) {
+  setup(6, 2, 2);
+  fake.nwr = 0;
+  fake.regs[HCE_REG_ERR_CAUSE / 4] = HCE_ERR_CAUSE_RAM | HCE_ERR_CAUSE_OVF;
+  CHECK(hce_err_cause(&dev) == (HCE_ERR_CAUSE_RAM | HCE_ERR_CAUSE_OVF));
+  hce_err_cause_clear(&dev, 0xFFFFFFFFu);
+  CHECK(fake.nwr == 1 && fake.off[0] == HCE_REG_ERR_CAUSE && fake.val[0] == 0x7u);
+  hce_err_cause_enable(&dev, HCE_ERR_CAUSE_OVF);
+  CHECK(fake.off[1] == HCE_REG_ERR_CAUSE_EN && fake.val[1] == 0x4u);
+  fake.regs[HCE_REG_FEATURE / 4] = HCE_FEAT_SHA2 | HCE_FEAT_IRQ_COAL;
+  CHECK(hce_features(&dev) == (HCE_FEAT_SHA2 | HCE_FEAT_IRQ_COAL));
+  fake.nwr = 0;
+  CHECK(hce_queue_irq_coalesce(&q, 8, 1000) == HCE_OK);
+  CHECK(fake.nwr == 1 && fake.off[0] == HCE_QREG(6, HCE_QREG_IRQ_COAL));
+  CHECK(fake.val[0] == (8u | 1000u << 16));
+  CHECK(hce_queue_irq_coalesce(&q, 256, 0) == HCE_E_INVAL);
+  CHECK(hce_queue_irq_coalesce(&q, 1, 0x10000) == HCE_E_INVAL);
+  CHECK(fake.nwr == 1);
+  fake.regs[HCE_QREG(6, HCE_QREG_CPL_CNT) / 4] = 41;
+  fake.regs[HCE_QREG(6, HCE_QREG_ERR_CNT) / 4] = 2;
+  hce_queue_counters_t c;
+  hce_queue_counters(&q, &c, false);
+  CHECK(c.completed == 41 && c.errors == 2 && fake.nwr == 1);
+  hce_queue_counters(&q, &c, true);
+  CHECK(fake.nwr == 3 && fake.off[1] == HCE_QREG(6, HCE_QREG_CPL_CNT));
+  CHECK(fake.off[2] == HCE_QREG(6, HCE_QREG_ERR_CNT));
 }
 
 int main(int argc, char **argv) {
@@ -396,6 +437,7 @@ int main(int argc, char **argv) {
   test_queue_setup();
   test_desc_bytes();
   test_submit();
+  test_periphery();
   test_cq_phase();
   test_control();
   printf("%s: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);

@@ -3,11 +3,15 @@ AxiLiteMaster on the harness, idle values of every input, and the register map a
 specification (doc/registers.rst) gives it: offset, access, implemented bits, reset value."""
 
 import os
+import random
+import re
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from csr_engine import EngineModel
 
 CLK_PS = 2000
 OKAY, SLVERR = 0, 2
@@ -27,6 +31,22 @@ NUM_RAM_IDS = 6
 
 QREG_BASE, QREG_STRIDE = 0x100, 0x40
 INTR_BITS = (1 << 16) | ((1 << NQ) - 1)
+ERRLOG_DEPTH = 16
+PKG = os.path.join(os.path.dirname(__file__), "..", "..", "..", "rtl", "pkg", "hce_pkg.sv")
+
+
+def feature_value():
+    """REG_FEATURE: the bits of HCE_FEATURES named in hce_pkg (FEAT_* names, the register map's
+    bit positions checked against the specification's list)."""
+    text = open(PKG).read()
+    spec = ["SHA2", "SHA3", "CSHAKE", "HMAC", "KMAC", "CHAIN", "TREE", "SESSIONS", "KEY_STORE",
+            "PAIRING", "PAR_RETRY", "SCRUB_BUS", "SCRUB_ENG", "INJ_ENG", "IRQ_COAL",
+            "QUEUE_CNT"]
+    pos = {m.group(1): int(m.group(2)) for m in
+           re.finditer(r"FEAT_(\w+) = (\d+);", text)}
+    assert [pos[n] for n in spec] == list(range(16)), f"FEAT_* positions {pos}"
+    body = re.search(r"HCE_FEATURES =(.*?);", text, re.S).group(1)
+    return sum(1 << pos[n] for n in re.findall(r"FEAT_(\w+)", body))
 
 
 def qreg(q, off):
@@ -40,7 +60,7 @@ def cfg_values():
         0x00C: (P["AXI_DATA_W"] // 8) | P["RD_OUTSTANDING"] << 8 | P["WR_OUTSTANDING"] << 16 |
         P["PREFETCH_PER_QUEUE"] << 24,
         0x010: P["RD_BUF_BYTES"] | P["TREE_STACK_ENTRIES"] << 16 | P["DISPATCH_WINDOW"] << 24,
-        0x014: 6 | 48 << 8,
+        0x014: 6 | 48 << 8 | ERRLOG_DEPTH << 16,
     }
 
 
@@ -50,9 +70,11 @@ def register_map():
     regs = [("ID", 0x000, "RO", 0, 0x4843_4531), ("VERSION", 0x004, "RO", 0, 0x0001_0000)]
     for off, value in cfg_values().items():
         regs.append((f"CFG{(off - 8) // 4}", off, "RO", 0, value))
-    regs += [("CTRL", 0x020, "RW", 0x1, 0), ("STATUS", 0x024, "RO", 0, None),
+    regs += [("FEATURE", 0x018, "RO", 0, feature_value()),
+             ("CTRL", 0x020, "RW", 0x1, 0), ("STATUS", 0x024, "RO", 0, None),
              ("INTR_RAW", 0x040, "RW1C", INTR_BITS, 0), ("INTR_MASK", 0x044, "RW", INTR_BITS, 0),
-             ("INTR_STATUS", 0x048, "RO", 0, 0)]
+             ("INTR_STATUS", 0x048, "RO", 0, 0), ("ERR_CAUSE", 0x04C, "RW1C", 0x7, 0),
+             ("ERR_CAUSE_EN", 0x050, "RW", 0x7, 0x7)]
     for q in range(NQ):
         regs += [(f"Q{q}_SQ_BASE_LO", qreg(q, 0x00), "RW", 0xFFFF_FFC0, 0),
                  (f"Q{q}_SQ_BASE_HI", qreg(q, 0x04), "RW", 0xFFFF, 0),
@@ -65,7 +87,10 @@ def register_map():
                  (f"Q{q}_CQ_TAIL", qreg(q, 0x20), "RO", 0, 0),
                  (f"Q{q}_CTRL", qreg(q, 0x24), "RW", 0xFF03, 0x0100),
                  (f"Q{q}_STATUS", qreg(q, 0x28), "RO", 0, 0x2),
-                 (f"Q{q}_CMD", qreg(q, 0x2C), "WO", 0, 0)]
+                 (f"Q{q}_CMD", qreg(q, 0x2C), "WO", 0, 0),
+                 (f"Q{q}_IRQ_COAL", qreg(q, 0x30), "RW", 0xFFFF_00FF, 0),
+                 (f"Q{q}_CPL_CNT", qreg(q, 0x34), "WC", 0, 0),
+                 (f"Q{q}_ERR_CNT", qreg(q, 0x38), "WC", 0, 0)]
     regs += [("ERRLOG_STATUS", 0x400, "RO", 0, 0), ("ERRLOG_DATA0", 0x404, "RO", 0, 0),
              ("ERRLOG_DATA1", 0x408, "RO", 0, 0), ("ERRLOG_DATA2", 0x40C, "RO", 0, 0),
              ("ERRLOG_POP", 0x410, "WO", 0, 0)]
@@ -92,23 +117,29 @@ IDLE = {"s_axil_awprot": 0, "s_axil_arprot": 0, "sq_head_i": 0, "halted_i": 0,
         "inflight_i": 0, "idle_i": 0, "cq_tail_i": 0, "cq_irq_i": 0, "err_rec_valid_i": 0,
         "err_rec_i": 0, "csr_req_ready_i": 0, "csr_rsp_valid_i": 0, "csr_rsp_i": 0,
         "key_load_ready_i": 0, "rdbuf_evt_i": 0, "descbuf_evt_i": 0, "ras_evt_valid_i": 0,
-        "ras_evt_i": 0, "inj_fired_i": 0}
+        "ras_evt_i": 0, "inj_fired_i": 0, "cpl_done_valid_i": 0, "cpl_done_queue_i": 0,
+        "cpl_err_valid_i": 0, "cpl_err_queue_i": 0, "rdbuf_scrub_valid_i": 0,
+        "rdbuf_scrub_addr_i": 0, "descbuf_scrub_valid_i": 0, "descbuf_scrub_addr_i": 0}
 
 
 class CsrTb:
     def __init__(self, dut):
         self.dut = dut
         self.axil = None
+        self.engine = None
 
-    async def start(self, master=True):
+    async def start(self, master=True, engine=True):
+        """engine: answer the CSR crossing with an EngineModel (tests with their own responder
+        pass False)."""
         d = self.dut
         for name, value in IDLE.items():
             getattr(d, name).value = value
         d.rst_ni.value = 0
+        d.port_rst_ni.value = 0
         cocotb.start_soon(Clock(d.clk_i, CLK_PS, unit="ps").start())
         if master:
-            self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(d, "s_axil"), d.clk_i, d.rst_ni,
-                                      reset_active_level=False)
+            self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(d, "s_axil"), d.clk_i,
+                                      d.port_rst_ni, reset_active_level=False)
         else:
             for name in ("s_axil_awvalid", "s_axil_wvalid", "s_axil_arvalid", "s_axil_bready",
                          "s_axil_rready", "s_axil_awaddr", "s_axil_wdata", "s_axil_wstrb",
@@ -118,8 +149,11 @@ class CsrTb:
             await RisingEdge(d.clk_i)
         await FallingEdge(d.clk_i)
         d.rst_ni.value = 1
+        d.port_rst_ni.value = 1
         for _ in range(2):
             await RisingEdge(d.clk_i)
+        if engine:
+            self.engine = EngineModel(d, random.Random(0xE61))
 
     async def rd(self, addr):
         r = await self.axil.read(addr, 4)

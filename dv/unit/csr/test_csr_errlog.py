@@ -1,7 +1,8 @@
 """hce_csr error log: records pushed by the completion writer read back in order through
 ERRLOG_DATA0..2 with the entry count in ERRLOG_STATUS; a write to ERRLOG_POP removes the head;
-the 17th record finds the log full, is dropped and sets the overflow flag (the 16 kept records
-are intact); POP with bit 8 clears the flag; an empty log reads zero; err_rec_ready_o is high."""
+the 17th record finds the log full, is dropped, sets the overflow flag and counts one dropped
+record (the 16 kept records are intact); POP with bit 8 clears the flag and the count; an empty
+log reads zero; err_rec_ready_o is high."""
 
 import random
 
@@ -46,7 +47,7 @@ async def test_csr_errlog(dut):
     tb = CsrTb(dut)
     await tb.start()
     recs = [{"status": rng.randrange(1, 17), "queue": rng.randrange(8),
-             "sq_idx": rng.getrandbits(16), "tag": rng.getrandbits(32), "ram": rng.randrange(6),
+             "sq_idx": rng.getrandbits(12), "tag": rng.getrandbits(32), "ram": rng.randrange(6),
              "addr": rng.getrandbits(16)} for _ in range(17)]
     for rec in recs[:5]:
         await push(dut, rec)
@@ -64,10 +65,10 @@ async def test_csr_errlog(dut):
     for rec in recs:
         await push(dut, rec)
     status, _ = await tb.rd(0x400)
-    assert status == 16 | 1 << 8, f"ERRLOG_STATUS {status:#x} with overflow"
+    assert status == 16 | 1 << 8 | 1 << 16, f"ERRLOG_STATUS {status:#x} with overflow"
     for i, rec in enumerate(recs[:16]):
         await check_head(tb, rec)
         assert await tb.wr(0x410, 0x100 if i == 3 else 0) == OKAY
         status, _ = await tb.rd(0x400)
-        ovf = 0 if i >= 3 else 1 << 8
+        ovf = 0 if i >= 3 else 1 << 8 | 1 << 16
         assert status == (15 - i) | ovf, f"ERRLOG_STATUS {status:#x} after pop {i}"

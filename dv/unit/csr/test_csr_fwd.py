@@ -61,7 +61,7 @@ class Engine:
 async def test_csr_fwd(dut):
     rng = random.Random(0xC5_0007)
     tb = CsrTb(dut)
-    await tb.start()
+    await tb.start(engine=False)
     eng = Engine(dut, rng)
     for _ in range(30):
         addr = rng.choice(FWD)

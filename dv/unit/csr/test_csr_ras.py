@@ -1,9 +1,10 @@
 """hce_csr RAS registers: corrected and uncorrectable events from the read buffer, the
 descriptor buffer and the RAS event FIFO count into CORR_CNT[ram] ([15:0] corrected,
 [31:16] uncorrectable), two sources of one RAM in one cycle count two, a write clears, the
-count saturates at 0xFFFF; INJECT/INJECT_BITS drive inj_o of the selected RAM id only (with the
-core select), arm clears when that RAM reports inj_fired_i (another RAM's fired does not);
-SCRUB_CTRL drives scrub_en_o and scrub_interval_o."""
+count saturates at 0xFFFF; INJECT/INJECT_BITS drive inj_o of the selected RAM id only, arm
+clears when that RAM reports inj_fired_i (another RAM's fired does not); writes of INJECT,
+INJECT_BITS and SCRUB_CTRL go to the engine copy as well, a read of INJECT is local for a
+bus-domain target and forwarded for an engine target; SCRUB_CTRL drives scrub_o."""
 
 import random
 
@@ -93,7 +94,15 @@ async def test_csr_ras(dut):
             f = inj_field(word, r)
             assert f["arm"] == int(r == ram), f"inj_o[{r}].arm {f['arm']} (target {ram})"
             assert (f["dbl"], f["bit_a"], f["bit_b"]) == (dbl, bits & 0xFF, bits >> 8)
-        assert int(dut.inj_core_o.value) == core
+        n = len(tb.engine.log)
+        value, _ = await tb.rd(0x460)
+        want = ram | dbl << 4 | 1 << 5 | core << 8
+        assert value == want, f"INJECT {value:#x}, expected {want:#x}"
+        eng = ram not in (RAM_RD_BUF, RAM_DESC_BUF)
+        assert (len(tb.engine.log) > n) == eng, f"INJECT read forwarded: {not eng} expected"
+        assert tb.engine.regs[0x460] == want and tb.engine.regs[0x464] == bits, "engine copy"
+        if eng:
+            continue  # the engine copy's arm is cleared by the engine-domain target
         other = (ram + 1) % NUM_RAM_IDS
         await FallingEdge(dut.clk_i)
         dut.inj_fired_i.value = 1 << other
@@ -113,5 +122,5 @@ async def test_csr_ras(dut):
         value = rng.getrandbits(32)
         assert await tb.wr(0x468, value) == OKAY
         await ReadOnly()
-        assert int(dut.scrub_en_o.value) == value & 1
-        assert int(dut.scrub_interval_o.value) == value >> 16
+        assert int(dut.scrub_o.value) == (value & 1) << 16 | value >> 16, "scrub_o"
+        assert tb.engine.regs[0x468] == value & 0xFFFF_0001, "engine copy of SCRUB_CTRL"
