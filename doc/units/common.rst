@@ -189,6 +189,84 @@ DEPTH)`` (on ``hce_tech_ram_2p``):
 * Words must be written before they are read (the RAM has no reset); scrubbers and units
   initialize what they read.
 
+Background scrub controller
+---------------------------
+
+``hce_scrub_ctl #(DEPTH, DATA_W, RSP_LAT=2, INIT=0)`` sits beside one SECDED RAM built on
+``hce_ecc_ram_1p`` or ``hce_ecc_ram_2p``, in the RAM's clock domain. The owning unit gives it
+the port cycles its users leave free; the controller never stalls a user.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Function
+   * - ``ctrl_i``
+     - in
+     - ``hce_scrub_ctrl_t``: ``enable`` (off after reset in the registers), ``interval``
+       (cycles between two scrub reads; 0 reads as 1)
+   * - ``init_done_o``
+     - out
+     - 1 once the initialization sweep is written (always 1 with ``INIT`` 0)
+   * - ``rd_req_o``, ``rd_addr_o``
+     - out
+     - a scrub read of ``rd_addr_o`` is due (from flops)
+   * - ``rd_gnt_i``
+     - in
+     - the owner issues it on the RAM's read port in this cycle
+   * - ``rsp_valid_i``, ``rsp_data_i``, ``rsp_corr_i``, ``rsp_uncorr_i``
+     - in
+     - result of a scrub read, ``RSP_LAT`` cycles after its grant: the wrapper's corrected
+       data and ``evt_o.corr`` / ``evt_o.uncorr`` of that read (the wrapper's ``evt_o`` still
+       goes to RAS with the address, so each event is counted once)
+   * - ``usr_wr_en_i``, ``usr_wr_addr_i``
+     - in
+     - every user write of the RAM, to cancel stale write-backs
+   * - ``wb_req_o``, ``wb_addr_o``, ``wb_data_o``
+     - out
+     - write-back (or initialization write) offer (from flops)
+   * - ``wb_gnt_i``
+     - in
+     - the owner writes it on the RAM's write port in this cycle
+   * - ``fixed_o``
+     - out
+     - pulse: a corrected word was written back
+   * - ``uncorr_o``, ``uncorr_addr_o``
+     - out
+     - pulse: an uncorrectable word was found at ``uncorr_addr_o``; it is left as it is, so
+       its next user sees the error
+
+Function:
+
+* The controller walks the addresses 0 to ``DEPTH - 1`` in order and wraps. While ``enable`` is
+  set it offers a read; after a grant the next offer comes ``interval`` cycles later (interval
+  1: a read every cycle). A read offer is held with its address until it is granted or
+  ``enable`` drops; the walk resumes where it stopped.
+* A result with ``corr`` is queued for write-back with its corrected data. A user write to that
+  address in any cycle from the scrub read's grant up to the write-back cancels it (the user's
+  word is newer). The queue has ``RSP_LAT + 1`` entries and a read is offered only while an
+  entry is free for every read in flight, so the queue never overflows and, with the write port
+  free, reads go out every cycle. The write-back offer is the oldest live entry, held stable
+  until granted or cancelled.
+* A result with ``uncorr`` pulses ``uncorr_o`` one cycle later; nothing is written.
+* ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
+  address through the write-back slot, in order, one per granted cycle, and raises
+  ``init_done_o`` after the last. The owner holds its users off until then (a user write during
+  the sweep could be overwritten). With ``INIT`` = 0 the owner makes sure every word is written
+  before scrubbing is enabled, because the RAM has no reset.
+
+Owner rules (checked by ``hce_scrub_chk``): grant a scrub read only in a cycle in which no user
+read uses the read port and no user write writes ``rd_addr_o``; grant a write-back only in a
+cycle with no user write and no user read of ``wb_addr_o`` (the wrappers forbid a read and a
+write of one address in one cycle); route the result of exactly the granted reads to
+``rsp_valid_i``, ``RSP_LAT`` cycles after the grant.
+
+Cost: ``RSP_LAT + 1`` write-back entries of ``DATA_W`` + address bits, ``RSP_LAT`` in-flight
+address stages, one address comparator per entry and stage against the user write address. All
+outputs come from flops; the only paths from inputs are into flops.
+
 Assertions and bind file
 ------------------------
 
@@ -208,12 +286,18 @@ hce_credit_chk     Count within 0..MAX, no take at 0, no give at MAX without a t
 hce_onehot_chk     One-hot while ``en_i``, zero or one-hot otherwise.
 hce_arb_chk        Grant only to requesters, a grant whenever something requests, bounded
                    wait (accepted grants to others while a requester keeps requesting).
+hce_scrub_chk      Grants only to offers; the owner rules above; a result exactly
+                   ``RSP_LAT`` cycles after each read grant; offers held until granted
+                   (or disabled, or cancelled by a user write); addresses below ``DEPTH``;
+                   no scrub read before ``init_done_o``; ``fixed_o`` and ``uncorr_o`` only
+                   after their causes.
 =================  ======================================================================
 
 ``hce_common_bind.sv`` binds them into every instance of the common cells: FIFO checks and
 handshake checks on both sides of ``hce_sync_fifo`` and ``hce_async_fifo`` (one checker per
 clock domain), handshake checks on both sides of ``hce_skid_buf`` and ``hce_req_ack_sync``,
-``hce_credit_chk`` on ``hce_credit_cnt``, and one-hot and fairness checks on both arbiters.
+``hce_credit_chk`` on ``hce_credit_cnt``, one-hot and fairness checks on both arbiters, and
+``hce_scrub_chk`` on ``hce_scrub_ctl``.
 The input-side handshake checks also check the units that drive the cells. Compile with
 ``-F dv/assert/assert.f`` and Verilator ``--assert``.
 
@@ -266,3 +350,14 @@ Verilator with ``--assert`` and the bound checkers compiled in. Each Makefile ta
   shares; credit counter reaching both bounds; pulse synchronizer (pulse count, width and
   latency); request/acknowledge synchronizer (order, one word in flight); reset synchronizer
   (immediate assertion, release on the second edge) and ``hce_sync_2ff`` reset value and delay.
+* common_cells, ``test_scrub_ctl``: ``hce_scrub_ctl`` (``DEPTH`` 16, ``INIT`` 1) beside an
+  ``hce_ecc_ram_2p`` with the owner's slot logic in the harness. A model of the RAM (data and
+  error state of every word, from each write and the injection that fired on it) checks every
+  user and scrub read (data, ``corr``, ``uncorr``, address), every write-back (only to a word
+  that holds a single-bit error, with its correct data, so never stale), ``fixed_o`` and
+  ``uncorr_o``. Tests: the initialization sweep; the read rate at intervals 0, 1, 2 and 5 and
+  the address order; no scrub read while user reads take every cycle; repair of injected
+  single-bit errors and repeated reports of double-bit errors in an idle RAM; a user write to
+  the word at every distance 0 to 6 cycles after its scrub read cancels the write-back; 6000
+  cycles of random user reads, writes and injections with random intervals, then a full pass
+  that leaves no single-bit error.

@@ -1,7 +1,8 @@
 // hce_common_bind: binds the generic checkers into the common cells.
 // Function : FIFO overflow / underflow and exact flags (sync FIFO), handshake hold and payload
 //            stability on both sides of every FIFO, skid buffer and request/acknowledge
-//            crossing, credit bounds, one-hot and fair grants of both arbiters.
+//            crossing, credit bounds, one-hot and fair grants of both arbiters, the scrub
+//            controller and its owner's slot grants.
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design and the checkers (assert.f); the bind statements
 //            apply to every instance of the cells.
@@ -170,4 +171,28 @@ bind hce_wrr_arb hce_arb_chk #(
     .req_i   (req_i),
     .gnt_i   (gnt_o),
     .accept_i(accept_i)
+);
+
+bind hce_scrub_ctl hce_scrub_chk #(
+    .DEPTH  (DEPTH),
+    .DATA_W (DATA_W),
+    .RSP_LAT(RSP_LAT)
+) u_scrub_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .enable_i     (ctrl_i.enable),
+    .init_done_i  (init_done_o),
+    .rd_req_i     (rd_req_o),
+    .rd_addr_i    (rd_addr_o),
+    .rd_gnt_i     (rd_gnt_i),
+    .rsp_valid_i  (rsp_valid_i),
+    .rsp_uncorr_i (rsp_uncorr_i),
+    .usr_wr_en_i  (usr_wr_en_i),
+    .usr_wr_addr_i(usr_wr_addr_i),
+    .wb_req_i     (wb_req_o),
+    .wb_addr_i    (wb_addr_o),
+    .wb_data_i    (wb_data_o),
+    .wb_gnt_i     (wb_gnt_i),
+    .fixed_i      (fixed_o),
+    .uncorr_i     (uncorr_o)
 );

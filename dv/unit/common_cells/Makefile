@@ -1,6 +1,7 @@
 # Unit tests of the small common cells (cocotb, Verilator, bound checkers on): sync FIFO, skid
 # buffer, round-robin and weighted round-robin arbiters, credit counter, pulse, req/ack and reset
-# synchronizers. make BUILD_DIR=<folder>; results in $(BUILD_DIR)/results.xml.
+# synchronizers, scrub controller beside a SECDED RAM. make BUILD_DIR=<folder>; results in
+# $(BUILD_DIR)/results.xml.
 BUILD_DIR ?= $(abspath ../../../build/test/common_cells)
 ROOT := $(abspath ../../..)
 
@@ -10,7 +11,7 @@ SIM_BUILD := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
 COCOTB_TOPLEVEL := hce_common_cells_tb
 TEST_FILES := test_sync_fifo test_skid_buf test_rr_arb test_wrr_arb test_credit_cnt
-TEST_FILES += test_pulse_sync test_req_ack_sync test_rst_sync
+TEST_FILES += test_pulse_sync test_req_ack_sync test_rst_sync test_scrub_ctl
 comma := ,
 empty :=
 space := $(empty) $(empty)

@@ -32,6 +32,14 @@ IDLE = {
     "ra_dst_ready_i": 0,
     "rs_arst_ni": 0,
     "s2_d_i": 0,
+    "sc_enable_i": 0,
+    "sc_interval_i": 0,
+    "sc_rd_en_i": 0,
+    "sc_rd_addr_i": 0,
+    "sc_wr_en_i": 0,
+    "sc_wr_addr_i": 0,
+    "sc_wr_data_i": 0,
+    "sc_inj_i": 0,
 }
 
 

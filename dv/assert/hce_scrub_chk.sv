@@ -1,0 +1,107 @@
+// hce_scrub_chk: checker of hce_scrub_ctl and of the owner's side of its slots (concurrent SVA).
+// Function : grants only to offers; the owner grants no write-back in a cycle with a user
+//            write and no scrub read of the address written in that cycle; a scrub result
+//            exactly RSP_LAT cycles after each read grant; a read offer held with its address
+//            until granted or disabled; a write-back offer held with its address and data until
+//            granted or cancelled by a user write; addresses below DEPTH; no scrub read before
+//            the initialization is done; fixed_o and uncorr_o only after their causes.
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only.
+module hce_scrub_chk #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned DATA_W = 64,
+    parameter int unsigned RSP_LAT = 2,
+    localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic                  clk_i,          // RAM clock
+    input logic                  rst_ni,         // reset, active low
+    input logic                  enable_i,       // scrub enable
+    input logic                  init_done_i,    // initialization done
+    input logic                  rd_req_i,       // scrub read offer
+    input logic [RAM_ADDR_W-1:0] rd_addr_i,      // its address
+    input logic                  rd_gnt_i,       // scrub read issued
+    input logic                  rsp_valid_i,    // scrub read result
+    input logic                  rsp_uncorr_i,   // uncorrectable result
+    input logic                  usr_wr_en_i,    // user write
+    input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
+    input logic                  wb_req_i,       // write-back offer
+    input logic [RAM_ADDR_W-1:0] wb_addr_i,      // its address
+    input logic [    DATA_W-1:0] wb_data_i,      // its data
+    input logic                  wb_gnt_i,       // write-back written
+    input logic                  fixed_i,        // corrected word written back
+    input logic                  uncorr_i        // uncorrectable word found
+);
+
+  logic [RSP_LAT-1:0] gnt_sr_q;
+
+  // Read grants shifted by the result latency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gnt_sr_q <= '0;
+    end else begin
+      gnt_sr_q <= RSP_LAT'({gnt_sr_q, rd_req_i & rd_gnt_i});
+    end
+  end
+
+  a_rd_gnt_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_gnt_i |-> rd_req_i)
+  else $error("hce_scrub_chk: scrub read granted without an offer");
+
+  a_wb_gnt_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_gnt_i |-> wb_req_i)
+  else $error("hce_scrub_chk: write-back granted without an offer");
+
+  a_wb_gnt_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_gnt_i |-> !usr_wr_en_i)
+  else $error("hce_scrub_chk: write-back granted in a cycle with a user write");
+
+  a_rd_gnt_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt_i && usr_wr_en_i |-> usr_wr_addr_i != rd_addr_i)
+  else $error("hce_scrub_chk: scrub read of the address written in the same cycle");
+
+  a_rsp_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i == gnt_sr_q[RSP_LAT-1])
+  else $error("hce_scrub_chk: scrub result not %0d cycles after its read", RSP_LAT);
+
+  a_rd_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_i && !rd_gnt_i |=> (rd_req_i || !enable_i) && $stable(
+      rd_addr_i
+  ))
+  else $error("hce_scrub_chk: scrub read offer dropped or changed before its grant");
+
+  a_wb_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_req_i && !wb_gnt_i && !usr_wr_en_i |=> wb_req_i && $stable(
+      wb_addr_i
+  ) && $stable(
+      wb_data_i
+  ))
+  else $error("hce_scrub_chk: write-back offer dropped or changed before its grant");
+
+  a_rd_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_i |-> 32'(rd_addr_i) < DEPTH)
+  else $error("hce_scrub_chk: scrub read address out of range");
+
+  a_wb_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_req_i |-> 32'(wb_addr_i) < DEPTH)
+  else $error("hce_scrub_chk: write-back address out of range");
+
+  a_no_read_in_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> !rd_req_i)
+  else $error("hce_scrub_chk: scrub read offered before the initialization is done");
+
+  a_fixed_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fixed_i |-> $past(
+      wb_req_i && wb_gnt_i && init_done_i
+  ))
+  else $error("hce_scrub_chk: fixed_o without a write-back");
+
+  a_uncorr_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) uncorr_i |-> $past(
+      rsp_valid_i && rsp_uncorr_i
+  ))
+  else $error("hce_scrub_chk: uncorr_o without an uncorrectable result");
+
+endmodule
