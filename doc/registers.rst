@@ -59,7 +59,7 @@ The AXI4-Lite port is reset by ``aresetn`` only; the registers behind it are res
 reset (``hce_reset``). When ``eresetn`` alone is asserted, every AXI4-Lite transaction open at
 the reset completes with a normal handshake: a write response or read data that was already
 offered stays offered until taken; an access that had been accepted but not answered, and
-every access that arrives while the register reset is asserted (and for two aclk cycles after
+every access that arrives while the register reset is asserted (and for one aclk cycle after
 its release), answers **SLVERR** with read data 0 and no effect. A forwarded access whose
 request was sent before the reset answers SLVERR as well (the crossing is reset and its
 response never comes). The reset values of every register apply from the release on.

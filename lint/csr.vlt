@@ -23,5 +23,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'regs_ctx_*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*_new*"
 // The register decoders and the forwarding decode use word addresses.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_axil.sv" -match "*'addr'*"
-// Scrub control of the bus-domain RAMs: unread until their scrubbers are connected.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_scrub'*"
+// The descriptor buffer's scrubber reports whole slots and leaves its fixed and initialization
+// outputs open (no initialization sweep: never-written beats are tracked instead).
+lint_off -rule PINCONNECTEMPTY -file "*rtl/qm/hce_qm_desc_buf.sv" -match "*'init_done_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/qm/hce_qm_desc_buf.sv" -match "*'fixed_o'*"

@@ -58,10 +58,9 @@ response or the local decode says so. A read of ``INJECT`` is forwarded while th
 
 Engine-domain reset. The front end (skid buffers, B and R registers, forwarding state) is reset
 by ``port_rst_ni`` (``aresetn`` only); the register file and the RAS block by ``rst_ni``
-(either reset). ``rst_ni`` passes through an ``hce_sync_2ff`` (reset by ``port_rst_ni``) into
-the front end; the front end treats the register file as in reset while ``rst_ni`` is low or
-its synchronized copy is low, that is from the assertion until two cycles after the release.
-In that state:
+(either reset). One flop of the front end, set asynchronously by ``rst_ni`` and cleared at the
+first aclk edge after its release (which is synchronous to aclk, from ``hce_rst_sync``), marks
+the registers as in reset, from the assertion until one cycle after the release. In that state:
 
 * a B or R response already offered stays offered until taken (its register is not reset);
 * the access at the head of each path, and every access that arrives, answers SLVERR (read
@@ -171,5 +170,13 @@ with a random engine responder and path independence; the queue-manager interfac
 pulses; the doorbell latency (``test_csr_doorbell``: an SQ_TAIL write accepted in cycle 0 puts
 the new tail on ``qcfg_o`` with the ``sq_tail_wr_o`` pulse, and BVALID, in cycle 2; with the
 queue manager's 1 cycle from the new tail to AR valid, the doorbell write reaches the
-descriptor AR in 3 cycles). The bound ``hce_axil_chk`` checks the AXI4-Lite protocol on every
-test.
+descriptor AR in 3 cycles); no-job records of the three scrub-report sources, one record per
+source in one cycle in the specified order, error causes with their enables, a held report at
+a full log and a dropped one (``test_csr_rasrec``); coalescing by count, by timer (1, 7 and 40
+cycles), the count threshold stopping the timer and the per-queue counters
+(``test_csr_coal``); an engine-only reset with a forwarded read and write outstanding and local
+accesses across the assertion, every access completing, no request offered in the reset, reset
+values after it (``test_csr_ereset``). The engine side of the CSR crossing is a responder that
+keeps the engine copies of the registers held on both sides (``csr_engine.py``); the engine
+registers themselves are exercised only at the top level. The bound ``hce_axil_chk`` (on the
+port reset) checks the AXI4-Lite protocol on every test.

@@ -88,7 +88,14 @@ first beat written from the cycle after arm rose takes the flip (in whichever ba
 ``inj_fired_o`` pulses; a gate keeps the other banks from firing on the same arm. The arm is
 also registered so that the gate's open flag (armed in the previous cycle and not fired yet,
 flops only) can stop the buffer bypass without a path from the injection input into the
-grant. ``evt_o`` merges the banks' events (OR of corrected
+grant. Scrubbing: an ``hce_scrub_ctl`` (``scrub_i`` from the CSR block's SCRUB_CTRL) walks the
+slots; a scrub read reads all banks at one slot in a cycle without a descriptor read and
+without a beat write to that slot, and its result never reaches ``rd_valid_o``; a corrected
+slot is written back (all banks) in a cycle without a beat write, unless a beat of the slot was
+written in between; an uncorrectable slot is reported on ``scrub_uncorr_o`` with address slot *
+BEATS (a no-job error-log record). A per-bank flag per slot records beats written since reset;
+scrub-read events of never-written beats are dropped (the RAM has no reset). A write-back never
+takes an injected flip. ``evt_o`` merges the banks' events (OR of corrected
 and of uncorrectable; address = slot * BEATS + lowest bank with an event), registered: two
 corrected words of one descriptor count as one event.
 

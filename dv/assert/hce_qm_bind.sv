@@ -223,11 +223,13 @@ bind hce_qm_launch hce_credit_chk #(
     .count_i($clog2(DISPATCH_WINDOW + 1)'($countones(id_free_q) + 32'(next_id_valid_q)))
 );
 
+// The AXI4-Lite port follows the port reset (aresetn only): its transactions outlive an
+// engine-domain reset of the registers.
 bind hce_csr hce_axil_chk #(
     .ADDR_W(CSR_ADDR_W)
 ) u_axil_chk (
     .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
+    .rst_ni   (port_rst_ni),
     .awvalid_i(s_axil_awvalid_i),
     .awready_i(s_axil_awready_o),
     .awaddr_i (s_axil_awaddr_i),

@@ -69,7 +69,7 @@ bind hce_top hce_axil_chk #(
     .ADDR_W(hce_pkg::CSR_ADDR_W)
 ) u_s_axil_chk (
     .clk_i    (aclk),
-    .rst_ni   (arst_n),
+    .rst_ni   (arst_port_n),
     .awvalid_i(s_axil_awvalid),
     .awready_i(s_axil_awready),
     .awaddr_i (s_axil_awaddr),

@@ -296,6 +296,8 @@ module hce_csr_regs
         coal_pend_q <= coal_pend_q + 8'd1;
         if (coal_pend_q == '0) begin
           coal_tmr_q <= coal_tmr_cfg_q[q];
+        end else if (coal_tmr_q > 16'd1) begin
+          coal_tmr_q <= coal_tmr_q - 16'd1;  // the timer runs on through later completions
         end
       end else if (coal_tmr_q > 16'd1) begin
         coal_tmr_q <= coal_tmr_q - 16'd1;

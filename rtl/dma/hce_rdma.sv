@@ -15,6 +15,7 @@
 // Handshake: valid/ready on cmd, AR and each stream output; r_ready_o is always high (every
 //            issued burst owns its slot). Commands of length 0 are dropped (the cluster never
 //            sends them). Bytes of an output beat at and above meta.nbytes are undefined.
+//            hce_scrub_ctl scrubs the buffer in cycles without a release read or an R write.
 module hce_rdma
   import hce_pkg::*;
   import hce_dma_pkg::*;
@@ -48,7 +49,10 @@ module hce_rdma
     // RAS: reorder buffer
     output hce_ecc_evt_t evt_o,  // corrected / uncorrectable read event
     input hce_ecc_inj_t inj_i,  // error injection request
-    output logic inj_fired_o  // injection applied
+    output logic inj_fired_o,  // injection applied
+    input hce_scrub_ctrl_t scrub_i,  // background scrub control
+    output logic scrub_uncorr_o,  // the scrubber found an uncorrectable word
+    output logic [15:0] scrub_uncorr_addr_o  // its word address
 );
 
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
@@ -361,10 +365,91 @@ module hce_rdma
   // ---------------------------------------------------------------------------------------------
   // Reorder buffer and release
   // ---------------------------------------------------------------------------------------------
-  logic                  ram_rd_en;
-  logic [RAM_ADDR_W-1:0] ram_rd_addr;
-  logic                  ram_rd_valid;
-  logic [RAM_DATA_W-1:0] ram_rd_data;
+  logic                                     ram_rd_en;
+  logic         [           RAM_ADDR_W-1:0] ram_rd_addr;
+  logic                                     ram_rd_valid;
+  logic         [           RAM_DATA_W-1:0] ram_rd_data;
+  // Scrubber: reads only in cycles without a release read, writes back only in cycles without
+  // an R beat write, so it never delays traffic; its read results are not release data (the
+  // release stage consumes the RAM output only for its own reads).
+  logic                                     scr_rd_req;
+  logic         [           RAM_ADDR_W-1:0] scr_rd_addr;
+  logic                                     scr_rd_gnt;
+  logic         [                      1:0] scr_rd_pipe_q;  // scrub read 1 and 2 cycles ago
+  logic                                     scr_wb_req;
+  logic         [           RAM_ADDR_W-1:0] scr_wb_addr;
+  logic         [           RAM_DATA_W-1:0] scr_wb_data;
+  logic                                     scr_wb_gnt;
+  logic         [           RAM_ADDR_W-1:0] scr_uncorr_addr;
+  hce_ecc_inj_t                             buf_inj;
+  hce_ecc_evt_t                             buf_evt;
+  // Words written since reset: the RAM has no reset, so a scrub read of a word never written
+  // would report the power-up contents; its result is taken as clean and not reported.
+  logic         [NUM_SLOTS*BURST_BEATS-1:0] word_seen_q;
+  logic         [                      1:0] scr_seen_pipe_q;
+  logic                                     scr_rsp_seen;
+
+  assign scr_rd_gnt = scr_rd_req && !ram_rd_en && !(r_valid_q && (ram_wr_addr == scr_rd_addr));
+  assign scr_wb_gnt = scr_wb_req && !r_valid_q && !(ram_rd_en && (ram_rd_addr == scr_wb_addr));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scr_rd_pipe_q   <= '0;
+      scr_seen_pipe_q <= '0;
+      word_seen_q     <= '0;
+    end else begin
+      scr_rd_pipe_q   <= {scr_rd_pipe_q[0], scr_rd_gnt};
+      scr_seen_pipe_q <= {scr_seen_pipe_q[0], word_seen_q[scr_rd_addr]};
+      if (r_valid_q) begin
+        word_seen_q[ram_wr_addr] <= 1'b1;
+      end
+    end
+  end
+
+  assign scr_rsp_seen = scr_seen_pipe_q[1];
+
+  // Events of scrub reads of words never written are dropped; every other event goes to RAS.
+  always_comb begin
+    evt_o = buf_evt;
+    if (scr_rd_pipe_q[1] && !scr_rsp_seen) begin
+      evt_o = '0;
+    end
+  end
+
+  // A write-back never takes an injected flip: injection targets the next R beat.
+  always_comb begin
+    buf_inj     = inj_i;
+    buf_inj.arm = inj_i.arm && !scr_wb_gnt;
+  end
+
+  hce_scrub_ctl #(
+      .DEPTH  (NUM_SLOTS * BURST_BEATS),
+      .DATA_W (RAM_DATA_W),
+      .RSP_LAT(2)
+  ) u_scrub (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (scrub_i),
+      .init_done_o  (),
+      .rd_req_o     (scr_rd_req),
+      .rd_addr_o    (scr_rd_addr),
+      .rd_gnt_i     (scr_rd_gnt),
+      .rsp_valid_i  (scr_rd_pipe_q[1] && ram_rd_valid),
+      .rsp_data_i   (ram_rd_data),
+      .rsp_corr_i   (buf_evt.corr && scr_rsp_seen),
+      .rsp_uncorr_i (buf_evt.uncorr && scr_rsp_seen),
+      .usr_wr_en_i  (r_valid_q),
+      .usr_wr_addr_i(ram_wr_addr),
+      .wb_req_o     (scr_wb_req),
+      .wb_addr_o    (scr_wb_addr),
+      .wb_data_o    (scr_wb_data),
+      .wb_gnt_i     (scr_wb_gnt),
+      .fixed_o      (),
+      .uncorr_o     (scrub_uncorr_o),
+      .uncorr_addr_o(scr_uncorr_addr)
+  );
+
+  assign scrub_uncorr_addr_o = 16'(scr_uncorr_addr);
 
   hce_ecc_ram_2p #(
       .DATA_W(RAM_DATA_W),
@@ -372,16 +457,16 @@ module hce_rdma
   ) u_buf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .wr_en_i    (r_valid_q),
-      .wr_addr_i  (ram_wr_addr),
-      .wr_data_i  (ram_wr_data),
-      .rd_en_i    (ram_rd_en),
-      .rd_addr_i  (ram_rd_addr),
+      .wr_en_i    (r_valid_q || scr_wb_gnt),
+      .wr_addr_i  (r_valid_q ? ram_wr_addr : scr_wb_addr),
+      .wr_data_i  (r_valid_q ? ram_wr_data : scr_wb_data),
+      .rd_en_i    (ram_rd_en || scr_rd_gnt),
+      .rd_addr_i  (ram_rd_en ? ram_rd_addr : scr_rd_addr),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .inj_i      (inj_i),
+      .inj_i      (buf_inj),
       .inj_fired_o(inj_fired_o),
-      .evt_o      (evt_o)
+      .evt_o      (buf_evt)
   );
 
   hce_rdma_rel #(
@@ -404,7 +489,7 @@ module hce_rdma
       .ram_rd_en_o       (ram_rd_en),
       .ram_rd_addr_o     (ram_rd_addr),
       .ram_rd_data_i     (ram_rd_data),
-      .ram_rd_uncorr_i   (evt_o.uncorr),
+      .ram_rd_uncorr_i   (buf_evt.uncorr),
       .out_valid_o       (out_valid_o),
       .out_ready_i       (out_ready_i),
       .out_meta_o        (out_meta_o),

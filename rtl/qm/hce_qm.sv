@@ -76,7 +76,10 @@ module hce_qm
     // RAS: descriptor prefetch buffer
     output hce_ecc_evt_t                     evt_o,                            // event
     input  hce_ecc_inj_t                     inj_i,                            // inject
-    output logic                             inj_fired_o                       // fired
+    output logic                             inj_fired_o,                      // fired
+    input  hce_scrub_ctrl_t                  scrub_i,                          // scrub
+    output logic                             scrub_uncorr_o,                   // scrub found
+    output logic            [          15:0] scrub_uncorr_addr_o               // its word
 );
 
   localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE);
@@ -272,21 +275,24 @@ module hce_qm
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .AXI_DATA_W        (AXI_DATA_W)
   ) u_desc_buf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (buf_wr_valid),
-      .wr_slot_i  (buf_wr_slot),
-      .wr_beat_i  (buf_wr_beat),
-      .wr_data_i  (buf_wr_data),
-      .rd_en_i    (buf_rd_en),
-      .rd_slot_i  (buf_rd_slot),
-      .rd_valid_o (buf_rd_valid),
-      .rd_desc_o  (buf_rd_desc),
-      .rd_uncorr_o(buf_rd_uncorr),
-      .inj_i      (inj_i),
-      .inj_fired_o(inj_fired_o),
-      .inj_open_o (buf_inj_open),
-      .evt_o      (evt_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .wr_valid_i         (buf_wr_valid),
+      .wr_slot_i          (buf_wr_slot),
+      .wr_beat_i          (buf_wr_beat),
+      .wr_data_i          (buf_wr_data),
+      .rd_en_i            (buf_rd_en),
+      .rd_slot_i          (buf_rd_slot),
+      .rd_valid_o         (buf_rd_valid),
+      .rd_desc_o          (buf_rd_desc),
+      .rd_uncorr_o        (buf_rd_uncorr),
+      .inj_i              (inj_i),
+      .inj_fired_o        (inj_fired_o),
+      .inj_open_o         (buf_inj_open),
+      .evt_o              (evt_o),
+      .scrub_i            (scrub_i),
+      .scrub_uncorr_o     (scrub_uncorr_o),
+      .scrub_uncorr_addr_o(scrub_uncorr_addr_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -177,14 +177,8 @@ module hce_bus_top
   logic            [      QID_W-1:0] cplw_qm_cpl_done_queue;
   logic                              cplw_qm_err_valid;
   logic            [      QID_W-1:0] cplw_qm_err_queue;
-
-  // The descriptor buffer and the read reorder buffer have no scrubber yet: no scrub report.
-  assign rdma_csr_scrub_valid = 1'b0;
-  assign rdma_csr_scrub_addr  = '0;
-  assign qm_csr_scrub_valid   = 1'b0;
-  assign qm_csr_scrub_addr    = '0;
-  logic qm_csr_inj_fired;
-  logic rdma_csr_inj_fired;
+  logic                              qm_csr_inj_fired;
+  logic                              rdma_csr_inj_fired;
 
   hce_csr #(
       .NUM_QUEUES        (NUM_QUEUES),
@@ -353,7 +347,10 @@ module hce_bus_top
       .eng_abort_mask_o   (qm_cmd_abort_mask),
       .evt_o              (qm_csr_evt),
       .inj_i              (csr_inj[RamDescBuf]),
-      .inj_fired_o        (qm_csr_inj_fired)
+      .inj_fired_o        (qm_csr_inj_fired),
+      .scrub_i            (csr_scrub),
+      .scrub_uncorr_o     (qm_csr_scrub_valid),
+      .scrub_uncorr_addr_o(qm_csr_scrub_addr)
   );
 
   // Launched jobs and engine aborts share the job FIFO, in the order the queue manager sent
@@ -394,25 +391,28 @@ module hce_bus_top
       .RD_BUF_BYTES  (RD_BUF_BYTES),
       .NUM_CORES     (NUM_CORES)
   ) u_rdma (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(rd_cmd_valid_i),
-      .cmd_ready_o(rd_cmd_ready_o),
-      .cmd_i      (rd_cmd_i),
-      .ar_valid_o (rdma_mux_ar_valid),
-      .ar_ready_i (mux_rdma_ar_ready),
-      .ar_o       (rdma_mux_ar),
-      .r_valid_i  (mux_rdma_r_valid),
-      .r_ready_o  (rdma_mux_r_ready),
-      .r_i        (mux_rdma_r),
-      .r_data_i   (mux_rdma_r_data),
-      .out_valid_o(rd_valid_o),
-      .out_ready_i(rd_ready_i),
-      .out_meta_o (rdma_rd_meta),
-      .out_data_o (rdma_rd_data),
-      .evt_o      (rdma_csr_evt),
-      .inj_i      (csr_inj[RamRdBuf]),
-      .inj_fired_o(rdma_csr_inj_fired)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cmd_valid_i        (rd_cmd_valid_i),
+      .cmd_ready_o        (rd_cmd_ready_o),
+      .cmd_i              (rd_cmd_i),
+      .ar_valid_o         (rdma_mux_ar_valid),
+      .ar_ready_i         (mux_rdma_ar_ready),
+      .ar_o               (rdma_mux_ar),
+      .r_valid_i          (mux_rdma_r_valid),
+      .r_ready_o          (rdma_mux_r_ready),
+      .r_i                (mux_rdma_r),
+      .r_data_i           (mux_rdma_r_data),
+      .out_valid_o        (rd_valid_o),
+      .out_ready_i        (rd_ready_i),
+      .out_meta_o         (rdma_rd_meta),
+      .out_data_o         (rdma_rd_data),
+      .evt_o              (rdma_csr_evt),
+      .inj_i              (csr_inj[RamRdBuf]),
+      .inj_fired_o        (rdma_csr_inj_fired),
+      .scrub_i            (csr_scrub),
+      .scrub_uncorr_o     (rdma_csr_scrub_valid),
+      .scrub_uncorr_addr_o(rdma_csr_scrub_addr)
   );
 
   for (genvar s = 0; s < NumStreams; s++) begin : gen_rd_stream

@@ -11,7 +11,7 @@ COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := tb_hce_csr
 CSR_TESTS := test_csr_reset,test_csr_rw,test_csr_b2b,test_csr_irq,test_csr_errlog
 CSR_TESTS := $(CSR_TESTS),test_csr_ras,test_csr_key,test_csr_fwd,test_csr_qm_if
-CSR_TESTS := $(CSR_TESTS),test_csr_doorbell
+CSR_TESTS := $(CSR_TESTS),test_csr_doorbell,test_csr_rasrec,test_csr_coal,test_csr_ereset
 COCOTB_TEST_MODULES ?= $(CSR_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)

@@ -56,7 +56,10 @@ module tb_hce_qm
     output logic            [NUM_QUEUES-1:0]                 eng_abort_mask_o,
     output hce_ecc_evt_t                                     evt_o,
     input  hce_ecc_inj_t                                     inj_i,
-    output logic                                             inj_fired_o
+    output logic                                             inj_fired_o,
+    input  hce_scrub_ctrl_t                                  scrub_i,
+    output logic                                             scrub_uncorr_o,
+    output logic            [          15:0]                 scrub_uncorr_addr_o
 );
 
   hce_qcfg_t                  qcfg_u    [NUM_QUEUES];
@@ -121,7 +124,10 @@ module tb_hce_qm
       .eng_abort_mask_o   (eng_abort_mask_o),
       .evt_o              (evt_o),
       .inj_i              (inj_i),
-      .inj_fired_o        (inj_fired_o)
+      .inj_fired_o        (inj_fired_o),
+      .scrub_i            (scrub_i),
+      .scrub_uncorr_o     (scrub_uncorr_o),
+      .scrub_uncorr_addr_o(scrub_uncorr_addr_o)
   );
 
 endmodule

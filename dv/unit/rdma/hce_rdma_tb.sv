@@ -48,7 +48,11 @@ module hce_rdma_tb
     input  logic [                       7:0] inj_bit_b_i,
     output logic                              inj_fired_o,
     output logic                              evt_corr_o,
-    output logic                              evt_uncorr_o
+    output logic                              evt_uncorr_o,
+    input  logic                              scrub_en_i,
+    input  logic [                      15:0] scrub_interval_i,
+    output logic                              scrub_uncorr_o,
+    output logic [                      15:0] scrub_uncorr_addr_o
 );
 
   hce_rd_cmd_t                   cmd;
@@ -89,25 +93,28 @@ module hce_rdma_tb
       .RD_BUF_BYTES  (RD_BUF_BYTES),
       .NUM_CORES     (NUM_CORES)
   ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (dut_rst_n),
-      .cmd_valid_i(cmd_valid_i),
-      .cmd_ready_o(cmd_ready_o),
-      .cmd_i      (cmd),
-      .ar_valid_o (ar_valid_o),
-      .ar_ready_i (ar_ready_i),
-      .ar_o       (ar),
-      .r_valid_i  (r_valid_i),
-      .r_ready_o  (r_ready_o),
-      .r_i        (r),
-      .r_data_i   (r_data_i),
-      .out_valid_o(out_valid_o),
-      .out_ready_i(out_ready_i),
-      .out_meta_o (meta),
-      .out_data_o (data),
-      .evt_o      (evt),
-      .inj_i      (inj),
-      .inj_fired_o(inj_fired_o)
+      .clk_i              (clk_i),
+      .rst_ni             (dut_rst_n),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready_o),
+      .cmd_i              (cmd),
+      .ar_valid_o         (ar_valid_o),
+      .ar_ready_i         (ar_ready_i),
+      .ar_o               (ar),
+      .r_valid_i          (r_valid_i),
+      .r_ready_o          (r_ready_o),
+      .r_i                (r),
+      .r_data_i           (r_data_i),
+      .out_valid_o        (out_valid_o),
+      .out_ready_i        (out_ready_i),
+      .out_meta_o         (meta),
+      .out_data_o         (data),
+      .evt_o              (evt),
+      .inj_i              (inj),
+      .inj_fired_o        (inj_fired_o),
+      .scrub_i            ({scrub_en_i, scrub_interval_i}),
+      .scrub_uncorr_o     (scrub_uncorr_o),
+      .scrub_uncorr_addr_o(scrub_uncorr_addr_o)
   );
 
   assign ar_id_o         = ar.id;
