@@ -402,13 +402,14 @@ The RAS unit (``hce_ras``) sits inside the CSR block; its ports appear on ``hce_
      - ``[NUM_RAM_IDS-1:0]``
      - pulse
    * - scrub control
-     - ``hce_csr.scrub_o`` -> ``ctrl_i`` of the ``hce_scrub_ctl`` of the descriptor buffer and
-       of the read reorder buffer
+     - ``hce_csr.scrub_o`` -> ``hce_qm.scrub_i``, ``hce_rdma.scrub_i`` (the ``ctrl_i`` of the
+       ``hce_scrub_ctl`` of the descriptor buffer and of the read reorder buffer)
      - ``hce_scrub_ctrl_t`` (17)
      - level
    * - scrub reports
-     - the two scrubbers' ``uncorr_o``, ``uncorr_addr_o`` -> ``hce_csr.rdbuf_scrub_valid_i``,
-       ``rdbuf_scrub_addr_i``, ``descbuf_scrub_valid_i``, ``descbuf_scrub_addr_i``
+     - ``hce_rdma.scrub_uncorr_o``, ``scrub_uncorr_addr_o`` -> ``hce_csr.rdbuf_scrub_valid_i``,
+       ``rdbuf_scrub_addr_i``; ``hce_qm.scrub_uncorr_o``, ``scrub_uncorr_addr_o`` ->
+       ``hce_csr.descbuf_scrub_valid_i``, ``descbuf_scrub_addr_i``
      - 1 + 16 each
      - pulse: an uncorrectable word found by the scrubber (a no-job error-log record)
    * - per-queue completion events

@@ -105,8 +105,8 @@ Global registers
    * - 0x014
      - CFG3
      - RO
-     - 0x00103006
-     - [7:0] AXI ID width (6), [15:8] address width (48), [23:16] error-log depth (16)
+     - 0x00003006
+     - [7:0] AXI ID width (6), [15:8] address width (48)
    * - 0x018
      - FEATURE
      - RO

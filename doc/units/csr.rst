@@ -109,7 +109,7 @@ Register file
   completion writer's ``cw_cpl_done`` and ``cw_err`` pulses (``cpl_done_valid_i`` /
   ``cpl_done_queue_i``, ``cpl_err_valid_i`` / ``cpl_err_queue_i``); a write clears; an event
   in the clearing cycle counts as the first.
-- ``REG_FEATURE`` reads ``hce_pkg::HCE_FEATURES``; ``REG_CFG3`` carries the error-log depth.
+- ``REG_FEATURE`` reads ``hce_pkg::HCE_FEATURES``.
 - Error interrupt: ``ERR_CAUSE`` bits are set by the RAS block's cause pulses
   (``err_cause_i``: job record logged, no-job record logged, record dropped); ``INTR_RAW[16]``
   is set in the same cycle by any pulse whose ``ERR_CAUSE_EN`` bit is set. A set wins over a

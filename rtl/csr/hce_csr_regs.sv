@@ -489,7 +489,7 @@ module hce_csr_regs
         REG_CFG2: begin
           rd_data_o = {8'(DISPATCH_WINDOW), 8'(TREE_STACK_ENTRIES), 16'(RD_BUF_BYTES)};
         end
-        REG_CFG3: rd_data_o = {8'b0, 8'(ERRLOG_DEPTH), 8'(ADDR_W), 8'(AXI_ID_W)};
+        REG_CFG3: rd_data_o = {16'b0, 8'(ADDR_W), 8'(AXI_ID_W)};
         REG_FEATURE: rd_data_o = HCE_FEATURES;
         REG_ERR_CAUSE: rd_data_o = 32'(err_cause_q);
         REG_ERR_CAUSE_EN: rd_data_o = 32'(err_cause_en_q);

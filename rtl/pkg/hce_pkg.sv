@@ -492,7 +492,7 @@ package hce_pkg;
   localparam int unsigned REG_CFG0 = 'h008;  // RO cores, queues, contexts, keys
   localparam int unsigned REG_CFG1 = 'h00C;  // RO data bytes, rd/wr outstanding, prefetch
   localparam int unsigned REG_CFG2 = 'h010;  // RO read buffer bytes, stack, window
-  localparam int unsigned REG_CFG3 = 'h014;  // RO AXI ID width, address width, log depth
+  localparam int unsigned REG_CFG3 = 'h014;  // RO AXI ID width, address width
   localparam int unsigned REG_FEATURE = 'h018;  // RO HCE_FEATURES: functions this build runs
   localparam int unsigned REG_CTRL = 'h020;  // RW [0] engine enable
   localparam int unsigned REG_STATUS = 'h024;  // RO [0] idle

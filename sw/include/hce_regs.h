@@ -18,7 +18,7 @@
 #define HCE_REG_CFG1        0x00Cu /* RO [7:0] AXI data bytes [15:8] rd outst [23:16] wr outst
                                       [31:24] prefetch per queue */
 #define HCE_REG_CFG2        0x010u /* RO [15:0] read buffer bytes [23:16] stack [31:24] window */
-#define HCE_REG_CFG3        0x014u /* RO [7:0] AXI ID width [15:8] address width [23:16] log */
+#define HCE_REG_CFG3        0x014u /* RO [7:0] AXI ID width [15:8] address width */
 #define HCE_REG_FEATURE     0x018u /* RO functions of this build, HCE_FEAT_* bits */
 #define HCE_REG_CTRL        0x020u /* RW [0] engine enable */
 #define HCE_REG_STATUS      0x024u /* RO [0] idle */
@@ -33,7 +33,7 @@
 #define HCE_STATUS_IDLE     (1u << 0)
 #define HCE_INTR_CQ(q)      (1u << (q))
 #define HCE_INTR_ERR        (1u << 16) /* an enabled cause of HCE_REG_ERR_CAUSE occurred */
-#define HCE_CFG3_VALUE      0x00103006u /* 6-bit AXI IDs, 48-bit addresses, 16-record log */
+#define HCE_CFG3_VALUE      0x00003006u /* 6-bit AXI IDs, 48-bit addresses */
 #define HCE_ERR_CAUSE_JOB   (1u << 0) /* record of a non-OK completion logged */
 #define HCE_ERR_CAUSE_RAM   (1u << 1) /* no-job record of an uncorrectable RAM word logged */
 #define HCE_ERR_CAUSE_OVF   (1u << 2) /* a record was dropped: the log was full */

@@ -60,7 +60,7 @@ def cfg_values():
         0x00C: (P["AXI_DATA_W"] // 8) | P["RD_OUTSTANDING"] << 8 | P["WR_OUTSTANDING"] << 16 |
         P["PREFETCH_PER_QUEUE"] << 24,
         0x010: P["RD_BUF_BYTES"] | P["TREE_STACK_ENTRIES"] << 16 | P["DISPATCH_WINDOW"] << 24,
-        0x014: 6 | 48 << 8 | ERRLOG_DEPTH << 16,
+        0x014: 6 | 48 << 8,
     }
 
 
