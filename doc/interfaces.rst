@@ -556,7 +556,8 @@ engine registers and the RAS event collector.
      - ``hce_eng_regs.par_inj_o[c]`` -> ``hce_cluster.par_inj_i``;
        ``hce_cluster.par_inj_fired_o`` -> ``hce_eng_regs.par_inj_fired_i[c]``
      - ``hce_ecc_inj_t`` (18); 1
-     - level (``arm`` until fired); pulse
+     - level (``arm`` until fired); pulse. The cluster has no ``par_inj_fired_o`` yet: the
+       net is tied 0 in ``hce_eng_top`` (one flip per arm, the arm stays set)
    * - context-store events, injection, scrub, invalidation
      - ``hce_ctx_store.evt_o`` -> ``hce_ras_evt_arb.ctx_evt_i``; store scrub reports ->
        ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i``; ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,

@@ -361,3 +361,6 @@ The dispatcher does not do the following; each is listed with what it does inste
   again: the cluster's status word (with the single-group detail bit) is passed on as it is.
 * Key-store and node-stack injection: their hooks (``key_inj_o``, ``stack_inj_o``) are not
   connected; there is no key store or node stack.
+* The clusters do not report a fired state-bank injection yet (``par_inj_fired_i`` is tied 0
+  in ``hce_eng_top``): the state bank flips once per arm (its own gate), and the engine copy of
+  ``arm`` stays set until software writes INJECT again.

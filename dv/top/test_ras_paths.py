@@ -7,9 +7,10 @@
 2. Scrubbing of the descriptor buffer and the read reorder buffer at interval 1 under random
    traffic on every queue: every job completes correctly, no error-log record, no ECC event.
 3. A double-bit state-bank injection through the engine copy of INJECT (core 0, so the one
-   SHA-512 job submitted alone runs there; both parity groups of the lane): a read of INJECT is forwarded and shows the engine's arm; the
-   job ends STATE_PARITY with one error-log record (RAM_STATE_BANK, its queue, SQ index and tag),
-   one uncorrectable state-bank event and the job cause in ERR_CAUSE.
+   SHA-512 job submitted alone runs there; both parity groups of the lane): a read of INJECT
+   is forwarded and shows the engine's arm; the job ends STATE_PARITY with one error-log
+   record (RAM_STATE_BANK, its queue, SQ index and tag), one uncorrectable state-bank event
+   and the job cause in ERR_CAUSE.
 4. CPL_CNT and ERR_CNT of every queue equal the records the model saw written.
 """
 
