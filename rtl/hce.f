@@ -6,6 +6,7 @@
 -F csr/csr.f
 -F qm/qm.f
 -F ras/ras.f
+-F ctx/ctx.f
 -F dma/dma.f
 -F disp/disp.f
 -F top/top.f

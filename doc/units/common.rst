@@ -263,6 +263,10 @@ cycle with no user write and no user read of ``wb_addr_o`` (the wrappers forbid 
 write of one address in one cycle); route the result of exactly the granted reads to
 ``rsp_valid_i``, ``RSP_LAT`` cycles after the grant.
 
+While a write-back of address A is queued, at most ``RSP_LAT`` further addresses are read,
+so a scrub read never meets the write-back of its own address (``DEPTH`` > ``RSP_LAT`` is
+checked at elaboration).
+
 Cost: ``RSP_LAT + 1`` write-back entries of ``DATA_W`` + address bits, ``RSP_LAT`` in-flight
 address stages, one address comparator per entry and stage against the user write address. All
 outputs come from flops; the only paths from inputs are into flops.

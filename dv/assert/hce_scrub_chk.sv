@@ -1,10 +1,11 @@
 // hce_scrub_chk: checker of hce_scrub_ctl and of the owner's side of its slots (concurrent SVA).
 // Function : grants only to offers; the owner grants no write-back in a cycle with a user
-//            write and no scrub read of the address written in that cycle; a scrub result
-//            exactly RSP_LAT cycles after each read grant; a read offer held with its address
-//            until granted or disabled; a write-back offer held with its address and data until
-//            granted or cancelled by a user write; addresses below DEPTH; no scrub read before
-//            the initialization is done; fixed_o and uncorr_o only after their causes.
+//            write and no scrub read of the address written in that cycle; a scrub read and a
+//            write-back never of one address in one cycle; a scrub result exactly RSP_LAT
+//            cycles after each read grant; a read offer held with its address until granted or
+//            disabled; a write-back offer held with its address and data until granted or
+//            cancelled by a user write; addresses below DEPTH; no scrub read before the
+//            initialization is done; fixed_o and uncorr_o only after their causes.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_scrub_chk #(
@@ -59,6 +60,11 @@ module hce_scrub_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_gnt_i && usr_wr_en_i |-> usr_wr_addr_i != rd_addr_i)
   else $error("hce_scrub_chk: scrub read of the address written in the same cycle");
+
+  a_rd_wb_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_gnt_i && wb_gnt_i |-> rd_addr_i != wb_addr_i)
+  else $error("hce_scrub_chk: scrub read and write-back of one address in one cycle");
 
   a_rsp_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i == gnt_sr_q[RSP_LAT-1])

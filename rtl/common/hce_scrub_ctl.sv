@@ -67,6 +67,11 @@ module hce_scrub_ctl
   if (RSP_LAT < 1 || RSP_LAT > 4) begin : gen_err_lat
     $error("hce_scrub_ctl: RSP_LAT must be 1 to 4");
   end
+  // While a write-back of address A is queued, at most RSP_LAT later addresses are read, so a
+  // scrub read never meets the write-back of its own address when DEPTH > RSP_LAT.
+  if (DEPTH <= RSP_LAT) begin : gen_err_depth_lat
+    $error("hce_scrub_ctl: DEPTH must be greater than RSP_LAT");
+  end
 
   // Walk and interval
   logic [RAM_ADDR_W-1:0] rd_ptr_q;

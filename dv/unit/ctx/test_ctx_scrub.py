@@ -1,0 +1,134 @@
+"""Scrub in an idle store: a single-bit error injected into a saved word is found and repaired
+(one corr event for it over two full passes, then a restore reads it clean); a double-bit
+error is reported by every pass (uncorr event with its address), left in place and does not
+invalidate the slot, whose next restore reads it uncorrectable and invalidates the slot. The
+scrub is off after reset: no event while idle. User traffic while the scrub runs keeps its
+full rate (test_ctx_perf) and its data (test_ctx_random)."""
+
+import cocotb
+
+from ctx_tb import (
+    DEPTH,
+    NUM_CONTEXTS,
+    OP_READ,
+    OP_WRITE,
+    SLOT_WORDS,
+    CtxEnv,
+    Req,
+    addr_of,
+    scrub_word,
+)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_scrub_repair(dut):
+    env = CtxEnv(dut, seed=51)
+    await env.start()
+    slot = 2 % NUM_CONTEXTS
+    env.save(0, slot)
+    await env.run_until_idle()
+    env.inject_next_write(0, 33)
+    env.push(0, Req(OP_WRITE, slot, 5, 0, 0xFEED_F00D))
+    await env.run_until_idle()
+    env.inject_next_write(1, 2, 70)
+    env.push(0, Req(OP_WRITE, slot, 7, 0, 0xBAD))
+    await env.run_until_idle()
+    a5, a7 = addr_of(slot, 5), addr_of(slot, 7)
+    assert [a for _, a in env.inj_hits] == [a5, a7]
+    # Scrub off: nothing happens.
+    await env.drain(2 * DEPTH // 8 + 20)
+    assert not env.scrub_evts
+    # Two full passes at interval 1 (DEPTH reads each, every cycle free).
+    await env.step(scrub=scrub_word(1, 1))
+    await env.drain(2 * DEPTH + 20)
+    await env.step(scrub=0)
+    await env.drain(10)
+    env.scrub_on = False
+    corr = [a for _, a, c, u in env.scrub_evts if c]
+    unc = [a for _, a, c, u in env.scrub_evts if u]
+    assert corr == [a5], f"corrected scrub events {corr}"
+    assert unc == [a7, a7], f"uncorrectable scrub events {unc}"
+    assert env.valid[slot] == 1 and not env.inval_pulses, "the scrub invalidated the slot"
+    # The model takes the repair as done: a restore must read word 5 clean.
+    env.mem[a5] = (env.mem[a5][0], 0)
+    env.restore(0, slot, words=[5, 6, 7, 0])
+    await env.run_until_idle()
+    assert env.valid[slot] == 0 and [s for _, s in env.inval_pulses] == [slot]
+    env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_scrub_interval(dut):
+    """At interval 4 a pass over the RAM takes 4 x DEPTH cycles: the injected error is found
+    in the pass window and not before its address comes up."""
+    env = CtxEnv(dut, seed=52)
+    await env.start()
+    slot = NUM_CONTEXTS - 1
+    env.inject_next_write(0, 1)
+    env.push(0, Req(OP_WRITE, slot, 63, 0, 0x77))
+    await env.run_until_idle()
+    a = addr_of(slot, 63)
+    t0 = env.cycle
+    await env.step(scrub=scrub_word(1, 4))
+    while not env.scrub_evts:
+        await env.step()
+        assert env.cycle - t0 < 4 * DEPTH + 50, "scrub did not reach the word"
+    t = env.scrub_evts[0][0] - t0
+    assert env.scrub_evts[0][1] == a
+    assert 4 * (a - 8) <= t <= 4 * a + 16, f"word {a} scrubbed after {t} cycles"
+    await env.step(scrub=0)
+    await env.drain(10)
+    env.scrub_on = False
+    env.mem[a] = (env.mem[a][0], 0)
+    env.restore(0, slot, words=[63])
+    await env.run_until_idle()
+    env.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_scrub_under_traffic(dut):
+    """Scrub at interval 1 while every port reads and writes the words the scrub is about to
+    reach, a third of the writes with a single-bit injection: corrected scrub results meet user
+    writes of their word (the write-back must be dropped) and user reads in the write-back's
+    cycle. The scrub position (u_scrub.rd_ptr_q) only steers the traffic; every check is on the
+    ports and the model."""
+    env = CtxEnv(dut, seed=53)
+    rng = env.rng
+    await env.start()
+    await env.step(scrub=scrub_word(1, 1))
+    stale = 0
+    writes_at = {}
+    for n in range(12000 if DEPTH > 1024 else 6000):
+        ptr = int(dut.u_scrub.rd_ptr_q.value)
+        for p in range(env.n):
+            if env.cur[p] is None and not env.queues[p] and rng.random() < 0.6:
+                a = (ptr + rng.randint(-2, 5)) % DEPTH
+                slot, w = divmod(a, SLOT_WORDS)
+                if rng.random() < 0.5:
+                    if env.inj_plan is None and rng.random() < 0.35:
+                        env.inject_next_write(0, rng.randrange(72))
+                    env.push(p, Req(OP_WRITE, slot, w, 0, rng.getrandbits(64)))
+                else:
+                    env.push(p, Req(OP_READ, slot, w))
+        await env.step()
+        for a in env.taken_writes.get(env.cycle - 1, []):
+            writes_at.setdefault(a, []).append(env.cycle - 1)
+    await env.run_until_idle()
+    await env.step(scrub=0)
+    await env.drain(10)
+    for t, a, c, u in env.scrub_evts:
+        if c and any(t - 2 <= w <= t + 3 for w in writes_at.get(a, [])):
+            stale += 1
+    dut._log.info(
+        f"scrub events {len(env.scrub_evts)}, near a user write {stale}, injections "
+        f"{len(env.inj_hits)}, repaired seen {env.repaired}"
+    )
+    assert stale > 5, "too few corrected scrub results next to a user write"
+    # Every word the test wrote reads back right (a word whose error the scrub may have
+    # repaired is accepted with or without corr: the scrub flag of the model stays set).
+    touched = sorted(writes_at)
+    for i, a in enumerate(touched):
+        slot, w = divmod(a, SLOT_WORDS)
+        env.push(i % env.n, Req(OP_READ, slot, w))
+    await env.run_until_idle()
+    env.finish()

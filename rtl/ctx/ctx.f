@@ -1,0 +1,3 @@
+hce_ctx_arb.sv
+hce_ctx_valid.sv
+hce_ctx_store.sv
