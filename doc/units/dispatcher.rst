@@ -361,6 +361,11 @@ The dispatcher does not do the following; each is listed with what it does inste
   again: the cluster's status word (with the single-group detail bit) is passed on as it is.
 * Key-store and node-stack injection: their hooks (``key_inj_o``, ``stack_inj_o``) are not
   connected; there is no key store or node stack.
+* The context store is not connected in ``hce_eng_top`` yet: its nets (``regs_ctx_*``,
+  ``ctx_regs_*``, ``ctx_ras_evt``) are tied to 0 there, so CTX_VALID_LO/HI read 0, an
+  invalidation pulse has no receiver and a RAM_CTX injection stays armed. The store has no
+  separate report of the uncorrectable words its scrubber finds (``ctx_scrub_valid_i`` is tied
+  0): such a word is counted through ``ctx_evt_i`` but makes no no-job error-log record.
 * The clusters do not report a fired state-bank injection yet (``par_inj_fired_i`` is tied 0
   in ``hce_eng_top``): the state bank flips once per arm (its own gate), and the engine copy of
   ``arm`` stays set until software writes INJECT again.
