@@ -5,7 +5,8 @@
    CTX_INVALIDATE of a slot at or above NUM_CONTEXTS answers SLVERR, of a slot below OKAY; the
    key registers answer SLVERR; RAS_DROPPED reads 0.
 2. Scrubbing of the descriptor buffer and the read reorder buffer at interval 1 under random
-   traffic on every queue: every job completes correctly, no error-log record, no ECC event.
+   traffic on every queue: every job completes correctly, no error-log record, no ECC event;
+   then a single-bit flip in the descriptor buffer is corrected and counted, the job is OK.
 3. A double-bit state-bank injection through the engine copy of INJECT (core 0, so the one
    SHA-512 job submitted alone runs there; both parity groups of the lane): a read of INJECT
    is forwarded and shows the engine's arm; the job ends STATE_PARITY with one error-log
@@ -91,6 +92,21 @@ class test_ras_paths(HceBaseTest):
         for ram in range(tlm.NUM_RAM_IDS):
             value = await csr.read(tlm.REG_CORR_CNT_BASE + 4 * ram)
             self.check(value == 0, f"CORR_CNT[{ram}] 0x{value:08x} without an injection")
+        # a single-bit flip in the descriptor buffer with the scrubber running: corrected
+        # (by the scrubber's write-back or on the launch read), the job completes OK
+        await csr.write(REG_INJECT_BITS, rng.randrange(64))  # a data bit of any beat width
+        await csr.write(REG_INJECT, 1 | 1 << 5)  # RAM_DESC_BUF, single, arm
+        await self.run_seqs([HceSeqRandom("scrub_inj", queue=0, count=2, max_len=300,
+                                          rng=random.Random(rng.getrandbits(32)))])
+        await self.wait_done()
+        value = await csr.read(REG_INJECT)
+        self.check(value == 1, f"INJECT 0x{value:08x}: the descriptor buffer's flip not fired")
+        value = await csr.read(tlm.REG_CORR_CNT_BASE + 4 * 1)
+        self.check(value & 0xFFFF >= 1 and value >> 16 == 0,
+                   f"CORR_CNT[DESC_BUF] 0x{value:08x}: corrected events expected only")
+        await csr.write(tlm.REG_CORR_CNT_BASE + 4 * 1, 0)
+        st = await csr.read(tlm.REG_ERRLOG_STATUS)
+        self.check(st == 0, f"ERRLOG_STATUS 0x{st:08x} after a corrected flip")
         await csr.write(REG_SCRUB_CTRL, 0x0100_0000)
         # 3. state-bank injection through the engine copy
         await csr.write(REG_INJECT_BITS, 3 | 5 << 8)  # bank lane 3, bit 5 (and 37)
