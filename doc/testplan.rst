@@ -395,3 +395,33 @@ Cover points
        head has reached the doorbell, its CQ tail sits after the last record written; the
        engine is idle (no leaked reservation, job id or descriptor)
      - implemented test test_smoke (every test, in the base test)
+   * - RAS_NO_JOB_RECORD
+     - an uncorrectable word reported by a scrubber (read buffer, descriptor buffer, engine
+       scrub report) writes one no-job error-log record (ECC status, RAM id, word address,
+       SQ index 0xFFFF); reports in one cycle give one record each in order; a full log holds
+       one report per source and counts the next as dropped; error causes and their enables
+     - unit test test_csr_rasrec (dv/unit/csr)
+   * - RAS_SCRUB_BUS
+     - scrubbing of the descriptor buffer and the read reorder buffer at interval 1 under
+       traffic: no data changes, no event from never-written words, single-bit flips corrected
+       and counted, double-bit flips poison and are reported; owner rules asserted by
+       ``hce_scrub_chk``
+     - unit test test_rdma_scrub (dv/unit/rdma); implemented test test_ras_paths
+   * - RAS_ENG_INJECT
+     - REG_INJECT to the state-bank parity of a core through the engine copy: the read is
+       forwarded and shows the engine's arm, the job ends STATE_PARITY with one error-log
+       record and one uncorrectable state-bank event; context registers answer from the
+       engine registers
+     - implemented test test_ras_paths
+   * - CSR_IRQ_COALESCE
+     - per-CQ interrupt after N completions or T cycles after the first, the count stopping
+       the timer, a write dropping the pending count, other queues unaffected
+     - unit test test_csr_coal (dv/unit/csr)
+   * - CSR_QUEUE_COUNTERS
+     - CPL_CNT and ERR_CNT per queue count the completion writer's record and error pulses
+       and clear on a write; at the top level they equal the records written
+     - unit test test_csr_coal (dv/unit/csr); implemented test test_ras_paths
+   * - CSR_AXIL_ERESET
+     - an engine-only reset with forwarded and local AXI4-Lite accesses open: every access
+       completes (SLVERR in the reset), no request leaves in the reset, reset values after it
+     - unit test test_csr_ereset (dv/unit/csr); planned (top level)
