@@ -5,19 +5,13 @@ lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_dispatcher.sv" -match "*'cmd_i'*"
-// The engine registers decode the address and the write flag; write data and strobes have no
-// meaning for their read-only and clear-on-write registers.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*'req_i'*"
 // There is no key store: the sideband key port never takes a key, so its payload is unread,
 // and the bus domain discards every CSR key load, so the key-load payload is unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_top.sv" -match "*'key_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_key_load*"
-// No injection or scrub path crosses to the engine domain (there is no context store, key
-// store or node stack there, and the state-bank parity injection input is tied off), so the
-// injection controls of the engine-domain RAMs, the target core and the scrub controls are
-// unread.
+// The bus-domain copy of the injection registers arms only the two aclk RAMs; its outputs for
+// the engine-domain RAM ids are unread (the engine copy arms those).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_scrub_*"
 // The spill clients of the AXI port mux are tied idle (no node-stack spill): their outputs
 // are left open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'spill_*"
