@@ -64,7 +64,8 @@ MODEL_DIR := $(abspath ../model)
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port \
-                 test_latency test_read_util test_ras_paths
+                 test_latency test_read_util test_ras_paths \
+                 test_ereset_axil
 PERF_TESTS := test_latency test_read_util
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
