@@ -424,4 +424,6 @@ Cover points
    * - CSR_AXIL_ERESET
      - an engine-only reset with forwarded and local AXI4-Lite accesses open: every access
        completes (SLVERR in the reset), no request leaves in the reset, reset values after it
-     - unit test test_csr_ereset (dv/unit/csr); planned (top level)
+     - unit test test_csr_ereset (dv/unit/csr); implemented test test_ereset_axil (three
+       streams of local and forwarded accesses across the reset beside job traffic; a lost
+       response hangs a stream and fails the test by time-out)
