@@ -40,9 +40,10 @@ the read and write paths are otherwise independent (a forwarded read does not de
 writes and vice versa).
 
 Registers held on both sides (``INJECT``, ``INJECT_BITS``, ``SCRUB_CTRL``): a write is sent to
-the engine-domain register block over the CSR crossing and, when its response arrives, applied
-to the CSR block's own copy in the same cycle as the write response; the response is SLVERR if
-either side answers SLVERR (neither answers SLVERR for these offsets outside a reset). Reads of
+the engine-domain register block over the CSR crossing and, when its OKAY response arrives,
+applied to the CSR block's own copy in the same cycle as the write response (so both copies
+always hold the same value); the response is SLVERR if either side answers SLVERR (neither does
+for these offsets outside a reset). Reads of
 ``INJECT_BITS`` and ``SCRUB_CTRL`` are local (both copies hold the same value). A read of
 ``INJECT`` returns the copy of the side that holds the injection target: it is local while
 ``INJECT[3:0]`` names a bus-domain RAM (``RAM_RD_BUF``, ``RAM_DESC_BUF``) and forwarded
