@@ -390,7 +390,9 @@ module hce_rdma
   logic                                     scr_rsp_seen;
 
   assign scr_rd_gnt = scr_rd_req && !ram_rd_en && !(r_valid_q && (ram_wr_addr == scr_rd_addr));
-  assign scr_wb_gnt = scr_wb_req && !r_valid_q && !(ram_rd_en && (ram_rd_addr == scr_wb_addr));
+  // A write-back waits for a cycle with neither an R beat write nor a release read (no address
+  // compare on the path from the release stage into the write enable).
+  assign scr_wb_gnt = scr_wb_req && !r_valid_q && !ram_rd_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,10 +418,11 @@ module hce_rdma
     end
   end
 
-  // A write-back never takes an injected flip: injection targets the next R beat.
+  // A write-back never takes an injected flip: injection targets the next R beat. The gate
+  // uses the write-back offer (a flop), so no grant logic lies on the injection path.
   always_comb begin
     buf_inj     = inj_i;
-    buf_inj.arm = inj_i.arm && !scr_wb_gnt;
+    buf_inj.arm = inj_i.arm && !scr_wb_req;
   end
 
   hce_scrub_ctl #(

@@ -92,17 +92,20 @@ module hce_qm_desc_buf
   // inj_open_o come from flops only; a flip needs the arm of this cycle as well.
   assign inj_open_o = inj_arm_q & ~inj_used_q;
 
-  // A scrub write-back never takes the flip: injection targets the next beat write.
+  // A scrub write-back never takes the flip: injection targets the next beat write. The gate
+  // uses the write-back offer (a flop) so that no grant logic lies on the injection path.
   always_comb begin
     bank_inj     = inj_i;
-    bank_inj.arm = inj_i.arm & inj_open_o & ~scr_wb_gnt;
+    bank_inj.arm = inj_i.arm & inj_open_o & ~scr_wb_req;
   end
 
   // ---------------------------------------------------------------------------------------------
   // Scrubber slots: reads only without a descriptor read, write-backs only without a beat write
   // ---------------------------------------------------------------------------------------------
   assign scr_rd_gnt   = scr_rd_req && !rd_en_i && !(wr_valid_i && (wr_slot_i == scr_rd_addr));
-  assign scr_wb_gnt   = scr_wb_req && !wr_valid_i && !(rd_en_i && (rd_slot_i == scr_wb_addr));
+  // A write-back waits for a cycle with neither a beat write nor a descriptor read (no address
+  // compare on the path from the launch stage's read into the banks' write enables).
+  assign scr_wb_gnt   = scr_wb_req && !wr_valid_i && !rd_en_i;
   assign bank_rd_addr = rd_en_i ? rd_slot_i : scr_rd_addr;
   assign bank_wr_addr = wr_valid_i ? wr_slot_i : scr_wb_addr;
 
