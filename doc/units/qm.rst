@@ -91,8 +91,8 @@ flops only) can stop the buffer bypass without a path from the injection input i
 grant. Scrubbing: an ``hce_scrub_ctl`` (``scrub_i`` from the CSR block's SCRUB_CTRL) walks the
 slots; a scrub read reads all banks at one slot in a cycle without a descriptor read and
 without a beat write to that slot, and its result never reaches ``rd_valid_o``; a corrected
-slot is written back (all banks) in a cycle without a beat write, unless a beat of the slot was
-written in between; an uncorrectable slot is reported on ``scrub_uncorr_o`` with address slot *
+slot is written back (all banks) in a cycle with neither a beat write nor a descriptor read,
+unless a beat of the slot was written in between; an uncorrectable slot is reported on ``scrub_uncorr_o`` with address slot *
 BEATS (a no-job error-log record). A per-bank flag per slot records beats written since reset;
 scrub-read events of never-written beats are dropped (the RAM has no reset). A write-back never
 takes an injected flip. ``evt_o`` merges the banks' events (OR of corrected
