@@ -40,6 +40,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core synth-qm \
+        synth-disp \
         formal \
         clean \
         $(addprefix test-,$(SUITES))
@@ -139,6 +140,11 @@ synth-core:
 # synth-qm: the queue manager synthesized for ASAP7 and timed at aclk 500 MHz (slow corner).
 synth-qm:
 	@BUILD_DIR=$(BUILD)/synth/hce_qm bash syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk
+
+# synth-disp: the dispatcher synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
+synth-disp:
+	@BUILD_DIR=$(BUILD)/synth/hce_dispatcher bash syn/synth_unit.sh hce_dispatcher \
+	  rtl/disp/disp.f eclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

@@ -524,10 +524,11 @@ engine registers and the RAS event collector.
      - valid/ready from the cluster's output register; per job its DATA words, then one
        STATUS word; a requester keeps the grant until ``burst_end`` or a STATUS word
    * - STATUS passed
-     - ``hce_out_arb.done_valid_o``, ``done_job_id_o`` -> ``hce_dispatcher.done_*``,
+     - ``hce_out_arb.done_valid_o``, ``done_o`` -> ``hce_dispatcher.done_*``,
        ``hce_eng_regs.arb_done_valid_i``
-     - job id (4)
+     - ``hce_done_t`` (28): job id, status, detail
      - one-cycle pulse, one cycle after the STATUS word is taken; frees the job's entry
+       (``ST_RETRY``: the job runs again)
    * - dispatcher state
      - ``hce_dispatcher`` ``idle_o``, ``issue_pending_o``, ``win_count_o``,
        ``win_valid_o``, ``win_running_o``, ``lane_assigned_o``, ``job_taken_o``,

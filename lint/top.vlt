@@ -4,7 +4,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_dispatcher.sv" -match "*'cmd_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
+// The dispatcher's retry events stay open until the RAS event collector has its retry event
+// input; they are connected when the two are merged.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'disp_ras_retry_evt*"
 // The engine registers decode the address and the write flag; write data and strobes have no
 // meaning for their read-only and clear-on-write registers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*'req_i'*"

@@ -16,7 +16,17 @@ Files
      - engine command type (job or engine abort), job-table entry states, engine register
        offsets
    * - ``hce_dispatcher``
-     - job window, ordering, core assignment, engine abort
+     - the dispatcher: connects the four units below
+   * - ``hce_disp_win``
+     - job window and ordering relations, command intake, entry states, engine abort, the
+       ST_ABORTED status register, parity retry, lane aborts
+   * - ``hce_disp_sel``
+     - selection and placement: targets, eligibility, oldest-first choice, target choice,
+       bypass, pair hold
+   * - ``hce_disp_issue``
+     - issue register, lane assignment and lane class records
+   * - ``hce_disp_res``
+     - context residency records and the per-entry residency hits
    * - ``hce_rdcmd_arb``
      - round robin among the clusters' read commands into the read-command FIFO
    * - ``hce_out_arb``
@@ -66,13 +76,21 @@ an id; ``hce_disp_chk`` asserts it. Each entry holds:
        before it ran, needs a status word), STATUS (its status word is in the status register)
    * - core job
      - ``hce_core_job_t`` built when the job enters: descriptor fields, ``out_len`` resolved
-       (0 selects ``alg_digest_bytes``); the algorithm family for lane pairing is its ``alg``
+       (0 selects ``alg_digest_bytes``); ``retry`` set when its first attempt ends
+       ``ST_RETRY``; ``lane`` and ``ctx_resident`` are set when the job is issued
+   * - class bits
+     - pairing class (SHA-224/256 class), context user, saves its context, restores a context
+       (the ``hce_disp_pkg`` functions ``job_pairs``, ``job_uses_ctx``, ``job_saves_ctx``,
+       ``job_restores_ctx``, see Placement and Residency)
    * - queue
      - SQ order within the queue, engine abort
    * - context user, context slot
      - serialization of jobs on one context
    * - assigned core and lane
-     - lane abort, lane release when the job ends
+     - lane abort, lane release and residency record when the job ends; after an
+       ``ST_RETRY`` the core of the first attempt (for the retry event)
+   * - parity lane
+     - the state-bank lane of the ``ST_RETRY`` word (detail field ``DET_PAR_LANE_LSB``)
    * - abort pending
      - the job was aborted while it was being handed to a core; the lane abort follows as
        soon as the core has taken it
@@ -86,45 +104,150 @@ is allocated and the entry's column is cleared in every other row:
 * ``blk_ctx[i][j]``: ``j`` is older than ``i`` and both use the same context slot.
 
 A job uses its context slot unless it is a one-shot job (first and last part, no squeeze);
-CHAIN and TREE jobs use it for their cached midstate.
+CHAIN and TREE jobs use it for their cached midstate. A retried entry keeps its rows and columns:
+it is still older than every job that entered after it, and younger jobs of its queue that wait
+stay behind it.
 
-Selection and assignment
-------------------------
+Placement and selection
+-----------------------
 
-An entry is eligible when it waits, no older entry of its queue still waits (jobs of a queue
-start in SQ order) and no older entry on its context is in the window at all (jobs on one
-context run in order, one at a time, across all queues; the older job's context is written
-back before its STATUS word leaves the cluster). Among the eligible entries the oldest is
-chosen (one AND-OR level over the ``older`` matrix), its core job is taken through a one-hot
-AND-OR mux and loaded into the issue register together with the target core: the
-lowest-numbered core whose two lanes are idle, both by the cluster's ``lane_busy_o`` and by
-the dispatcher's own lane assignment (which covers the cycles before ``lane_busy_o`` rises
-and after the STATUS word has left). Every job runs on lane 0; the table keeps the
-algorithm, the assigned lane and the lane state needed for pairing two SHA-224/256 jobs on one
-core.
+Targets are core-lanes (target ``t = 2c + l``). A lane is free when the cluster's
+``lane_busy_o`` is low and the dispatcher has no job assigned to it (the assignment covers the
+cycles before ``lane_busy_o`` rises and after the STATUS word has left the cluster). From the
+lane state the selection forms three target sets:
 
-The issue register offers the job to one cluster (``job_valid_o`` one-hot, shared
-``job_o``) and holds it until that cluster takes it. One job is issued per cycle at most.
+* idle lane 0: lane 0 of a core whose two lanes are free;
+* idle: either lane of such a core;
+* pair target: a free lane whose partner lane is assigned to a job of the SHA-224/256 class
+  (the dispatcher's own per-lane class record, written when a job is loaded for the lane).
 
-Bypass: a job leaving the job FIFO that would be eligible at once (no older entry of its queue
-waits, no older entry on its context is in the window), while no entry in the window is
-eligible, a core is free and the issue register is free or being taken, goes straight into the
-issue register; its entry is allocated in the same cycle in state ISSUE, with the same relation
-rows as any other entry. Oldest-first order is kept, since nothing older could start in that
-cycle. The eligibility of the entering job is a compare of its queue and context against the
-window's entries (the same compare that writes its relation rows), in parallel with the
-window's own selection.
+A job of the SHA-224/256 class (``job_pairs``: algorithm SHA-224 or SHA-256 with operation
+HASH, HMAC, CHAIN or TREE) may take a pair target or an idle core; every other job only lane 0
+of an idle core. Preference, first match wins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Target
+   * - SHA-224/256 class
+     - 1. its resident core-lane, if that is a pair target; 2. the lowest pair target;
+       3. its resident core-lane, if its core is idle (this may be lane 1 of an idle core);
+       4. lane 0 of the lowest idle core
+   * - other
+     - 1. lane 0 of its resident core, if that core is idle; 2. lane 0 of the lowest idle core
+
+"Resident" is the residency hit of the entry (see Residency); a job has at most one. Pairing
+comes before an idle core, as the interface rule says, and residency decides among targets of
+the same rank. A job of another class is recorded on lane 0 only; its class bit is clear, so
+lane 1 of its core is no pair target. The cluster joins a job placed on a pair target into the
+lockstep at its partner's next block boundary; a lane that frees while its partner runs is a
+pair target in the next cycle and takes the oldest eligible SHA-224/256 job at once (refill).
+A lane whose job ends alone leaves the core's other lane running (unpairing on abort, poison,
+parity or uneven length is the cluster's: it ends only the affected lane).
+
+An entry is eligible when its order allows the start and a target for its class exists:
+
+* it waits, no older entry of its queue still waits (jobs of a queue start in SQ order), and no
+  older entry on its context is in the window at all (jobs on one context run in order, one at
+  a time, across all queues; the older job's context is written back before its STATUS word
+  leaves the cluster);
+* an idle core exists, or the entry is of the SHA-224/256 class and a pair target exists.
+
+Placeability is part of eligibility, so a 64-bit or Keccak job that waits for an idle core
+does not hold back a younger SHA-224/256 job that can pair. Among the eligible entries the
+oldest is chosen (one AND-OR level over the ``older`` matrix). Each entry's target is computed
+in parallel from its class and residency hits; the chosen entry's core job, target and
+residency bit go through one-hot AND-OR muxes into the issue register, with ``lane`` and
+``ctx_resident`` written into the core job. One job is loaded per cycle at most, so two
+SHA-224/256 jobs and an idle core take lane 0 in one cycle and lane 1 (now a pair target) in
+the next.
+
+Pair hold. A job that needs a whole core could wait for ever while SHA-224/256 jobs keep
+refilling lanes, since no core becomes idle. While an entry of the other class has its order
+satisfied and no core is idle, every SHA-224/256 job placed on a pair target is counted; at
+``PAIR_BYPASS_MAX`` (8) the pair targets are withheld, the cores drain, and the first idle core
+goes to the oldest eligible job, which is the waiting job or an older one. The count restarts
+when no such job waits or a core is idle. FENCE is not the dispatcher's: the queue manager
+launches a FENCE job only after the earlier jobs of its queue have completed.
+
+The issue register offers the job to one cluster (``job_valid_o`` one-hot, shared ``job_o``)
+and holds it until that cluster takes it. The cluster's ready follows the same lane rules,
+so an offer is taken in its first cycle unless the cluster is busy otherwise.
+
+Bypass: a job leaving the job FIFO whose order allows the start at once (no older entry of its
+queue waits, no older entry on its context is in the window) and that has a target, while no
+entry in the window is eligible and the issue register is free or being taken, goes straight
+into the issue register with the same target choice (its residency hits come from a compare of
+its context key with the records); its entry is allocated in the same cycle in state ISSUE, with
+the same relation rows as any other entry. Oldest-first order is kept, since nothing older
+could start in that cycle.
 
 Latency: a job that takes the bypass is offered to its core one eclk cycle after it leaves the
 job FIFO (in the cycle after the FIFO handshake); any other job after its window write and
 selection, two eclk cycles or more.
 
-An entry ends when its job's STATUS word passes the output arbiter (``done_valid_i``,
-``done_job_id_i``, one cycle after the word is taken): a RUN entry, or a STATUS entry whose
-``ST_ABORTED`` word was sent, becomes FREE and the lane assignment of its core is released. A
-STATUS word for an entry in any other state changes neither the entry nor the window count
-(the count decrements only for an entry that is freed); ``hce_disp_chk`` asserts that no such
-word arrives and that the count equals the number of valid entries.
+Ends and parity retry
+---------------------
+
+An entry ends when its job's STATUS word passes the output arbiter (``done_valid_i`` with
+``done_i``, ``hce_done_t``: job id, status, detail; one cycle after the word is taken):
+
+* a RUN entry with any status but ``ST_RETRY``, or a STATUS entry whose ``ST_ABORTED`` word was
+  sent, becomes FREE; a RUN entry's lane assignment is released;
+* a RUN entry with ``ST_RETRY`` goes back to WAIT with the core job's ``retry`` bit set, every
+  ordering relation kept, the window count unchanged; its lane is released, the core of the
+  attempt and the bank lane of the detail field (``DET_PAR_LANE_LSB``, 5 bits) are kept. If its
+  queue was aborted while it ran (the lane abort came too late to change the word) or is
+  aborted in that cycle, it goes to ABORT instead and ends ``ST_ABORTED``;
+* a waiting retried entry is like any waiting entry: an abort of its queue ends it
+  ``ST_ABORTED``, and it is placed by the rules above on any core.
+
+The retry event: in the first cycle a retried job is offered to a core (it was loaded into the
+issue register in the cycle before), ``retry_evt_valid_o`` pulses from a flop with
+``retry_evt_o`` (``hce_ras_evt_t``: ``RAM_STATE_BANK``, the core of the first attempt,
+``evt.corr`` = 1, ``evt.uncorr`` = 0, ``evt.addr`` = the bank lane). The RAS event collector
+counts it as a corrected state-bank event (in ``hce_eng_top`` the event waits at the nets
+``disp_ras_retry_evt_valid`` and ``disp_ras_retry_evt`` for the collector's retry input). A
+STATUS word for an entry in any other state changes neither the entry nor the window count;
+``hce_disp_chk`` asserts that no such word arrives, that ``ST_RETRY`` comes only for a running
+entry and that the count equals the number of valid entries. A retried job that ends
+``ST_RETRY`` again would run again; the cluster never sends that (the retry attempt ends
+``ST_STATE_PARITY``).
+
+Residency
+---------
+
+``hce_disp_res`` keeps one record per core-lane: valid, wide (both halves), and the context key
+``hce_res_key_t`` (slot, algorithm, operation, squeeze phase).
+
+* Write: a RUN entry whose job saves its context ends ``ST_OK`` on core c, lane l. A job saves
+  its context unless it is one-shot (first and last, no squeeze) or the last part (last, no
+  squeeze) of a fixed-output algorithm; CHAIN and TREE count as not saving; a KMAC without its
+  XOF flag has a fixed output. The record's phase is squeeze when the saving job was a squeeze
+  job or a last part (an XOF's squeeze state); a 64-bit or Keccak job's record is wide and sits
+  on lane 0.
+* Drop: when a job is loaded for a lane whose halves overlap the record (a 64-bit or Keccak job
+  uses both halves of its core, a SHA-224/256 job those of its lane; a wide record covers both);
+  when a job that uses a context slot is loaded for any lane and the record holds that slot
+  (including the job's own record on its own lane: the job changes the state, and writes a new
+  record if it ends ``ST_OK`` and saves); and on ``ctx_inval_valid_i`` / ``ctx_inval_slot_i``
+  for the slot (every invalidation of the context store; tied to 0 in ``hce_eng_top`` until the
+  store is integrated). A drop wins over a write in the same cycle.
+* Hit: a job that restores a context (``job_restores_ctx``: an update, a last part or a squeeze
+  job; not CHAIN or TREE) hits a valid record whose key equals its own (slot, algorithm,
+  operation, and squeeze phase equal to its squeeze flag). A mismatched job does not hit, so it
+  restores from the store, which ends it ``ST_CTX_INVALID`` as the Sessions rules say. When a job
+  is loaded for the core-lane of its hit, ``ctx_resident`` is set in its core job.
+
+A slot has at most one record (any job on the slot drops the others when it is issued), and a
+record becomes valid only from invalid (its lane held the saving job, whose issue dropped the old
+record). The hit bits per entry and core-lane are therefore flops: computed when the entry is
+written (its key against the records, and against a record written in the same cycle) and, for
+every entry, when a record is written (the new key against each entry's key, 16 compares); a
+dropped record masks its column at once. An invalidation that arrives after a job has been
+loaded with ``ctx_resident`` does not recall it: the job runs from the core's state, which is
+the context as the previous part left it.
 
 Engine abort
 ------------
@@ -166,8 +289,10 @@ locked one and its priority moves past the requester whose burst starts (when th
 word is taken). A locked requester may drop its valid inside a burst (nobody else is granted);
 a requester that drops its valid while stalled outside a burst releases the grant. The granted
 word goes straight into the output FIFO (its storage registers the word, its ready is a flop)
-at one word per cycle. Each STATUS word that passes is reported to the dispatcher (one cycle later)
-and counted by the engine registers.
+at one word per cycle. Each STATUS word that passes is reported one cycle later as
+``done_valid_o`` with ``done_o`` (``hce_done_t``: job id, status, detail, from a register loaded
+when the word is taken) to the dispatcher, and counted by the engine registers
+(``arb_done_valid_i``; an ``ST_RETRY`` word counts as a word that passed).
 
 Engine registers
 ----------------
@@ -267,26 +392,82 @@ Timing
 ------
 
 The outputs of the front end towards the clusters come from flops (issue register, abort
-pulses); towards the crossings the two arbiters drive the FIFO storage directly (one 5-to-1
-mux of a 98-bit word, one 4-to-1 mux of an 87-bit command, after a round-robin grant), and the
-status register, the response register and the RAS skid buffer are flops. The longest path
-is the selection: eligibility (two 16-input AND-OR reductions), oldest-first (one 16-input
-AND-OR), core choice, and the 16-to-1 one-hot mux of the 359-bit core job into the issue
-register; there is no adder on it. The job FIFO's head word feeds the window write directly
-(relation rows: 16 compares of a 3-bit queue and an 8-bit context; ``out_len`` zero test) and,
-through a 16-to-1 select of the entry state, its ready. Window occupancy and the event
-counters are incrementers. The RAS event collector's offer registers feed a 4-to-1 mux into the
-skid buffer; its pending counters are 4-bit up/down counters.
+pulses, retry event); towards the crossings the two arbiters drive the FIFO storage directly
+(one 5-to-1 mux of a 98-bit word, one 4-to-1 mux of an 87-bit command, after a round-robin
+grant), and the status register, the done register, the response register and the RAS skid
+buffer are flops.
+
+The longest path is the selection, all in one cycle from flops (entry states, relation
+matrices, lane records, residency hits, the pair hold) and the cluster's ``lane_busy_o`` into
+the issue register. Its logic levels, counted as AND-OR stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Logic
+   * - lane state
+     - free lanes (NOR2), idle cores (AND2), pair targets (AND4 with the hold), their
+       8-input OR
+   * - eligibility
+     - order (two 16-input AND-OR reductions, in parallel with the lane state) AND placeable
+       (idle core, or pair target and SHA-224/256 class)
+   * - oldest-first
+     - one 16-input AND-OR over the ``older`` matrix
+   * - target choice
+     - per entry in parallel with eligibility: residency AND target sets, a four-way
+       priority select, lowest-set-bit of 8 (prefix OR)
+   * - muxes
+     - 16-to-1 one-hot AND-OR of the 361-bit core job, the 8-bit target and the residency bit,
+       behind the fan-out buffers of the one-hot select
+
+There is no adder and no search loop on it. ``make synth-disp`` (Yosys and OpenSTA, ASAP7 RVT
+slow corner, before placement, 2500 ps, 20 % of the period as input and output delay) gives for
+the dispatcher alone 37,199 cells (7,539 flops), worst setup slack 981 ps (from
+``lane_busy_i`` through the selection to a residency valid flop), and 1,385 ps on the
+flop-to-issue-register path, whose arrival of 1,046 ps passes 20 cells: 12 logic levels and 8
+buffers of the select fan-out. No registered decision stage is needed, so the bypass keeps its
+one-cycle latency (``make -C dv/top TESTCASE=test_latency``: 309 aclk, target 320).
+
+The job FIFO's head word feeds the window write directly (relation rows: 16 compares of a 3-bit
+queue and an 8-bit context; ``out_len`` zero test; the entering job's residency compare, 8 keys
+of 21 bits) and, through a 16-to-1 select of the entry state, its ready. Residency drops compare
+the loaded job's slot with the 8 records after the selection; record writes compare one key
+with the 16 entries. Window occupancy, the pair-hold count and the event counters are
+incrementers. The RAS event collector's offer registers feed a 4-to-1 mux into the skid buffer;
+its pending counters are 4-bit up/down counters.
 
 Assertions
 ----------
 
-``hce_disp_chk`` is bound into ``hce_eng_top`` (from ``hce_top_bind.sv``). It asserts that
-every job at the job FIFO head has an id below ``DISPATCH_WINDOW``; that each STATUS word
-reported by the output arbiter names a RUN entry or a STATUS entry whose ``ST_ABORTED`` word
-was sent; that the window count equals the number of valid entries; that at most one core is
-offered a job and the offer is held with a stable payload until taken; that a lane abort goes
-only to a lane the dispatcher has assigned; and that the RAS event collector loses no event.
+``hce_disp_chk`` is bound into ``hce_eng_top`` (from ``hce_top_bind.sv``). It asserts:
+
+* every job at the job FIFO head has an id below ``DISPATCH_WINDOW``; each STATUS word reported
+  by the output arbiter names a RUN entry or a STATUS entry whose ``ST_ABORTED`` word was sent,
+  and ``ST_RETRY`` only a RUN entry; the window count equals the number of valid entries;
+* at most one core is offered a job and the offer is held with a stable payload until taken;
+* lane shadow: the checker sets a lane at each new offer (core from ``job_valid_o``, lane from
+  the job) and clears it with that job's STATUS word; the dispatcher's lane assignment must
+  equal the shadow plus the offer that starts, and no offer may go to a lane the shadow holds
+  (at most one job per lane);
+* placement, against the lane state of the cycle in which the job was chosen (the cycle before
+  its offer starts; free = not busy in the cluster and not assigned): every job's lane was
+  free; a job outside the SHA-224/256 class goes to lane 0 and lane 1 of its core was free as
+  well; a SHA-224/256-class job goes beside a lane that held a SHA-224/256-class job, or onto a
+  core whose other lane was free, on lane 0 or, only with ``ctx_resident`` set, on lane 1; it
+  takes such an idle core only when no pair target existed or the pair hold was set;
+* retry events come exactly with new offers of jobs whose ``retry`` bit is set, carry
+  ``RAM_STATE_BANK``, ``corr`` without ``uncorr``, the core of the previous attempt and the bank
+  lane of its ``ST_RETRY`` word;
+* residency: a shadow of the records (written by a saving job's ``ST_OK`` on its lane, dropped by
+  offers to overlapping lanes, by an offer of a job on the same slot, and by invalidations, all
+  applied when the offer starts) must hold the job's slot on the offered lane whenever an offer
+  has ``ctx_resident`` set. The shadow drops a record one cycle earlier than the design needs
+  to, so it also checks that no job is marked resident on a record that a job chosen one cycle
+  before has just dropped;
+* a lane abort goes only to a lane the dispatcher has assigned; the RAS event collector loses no
+  event.
+
 The handshake checkers on the ports of ``hce_cdc`` check the outputs of the three arbiters
 (stable payload while stalled), and the common-cell binds check every round-robin arbiter
 (one-hot grant, bounded wait).
@@ -296,12 +477,18 @@ Not implemented
 
 The dispatcher does not do the following; each is listed with what it does instead.
 
-* Dual-lane pairing of two SHA-224/256 jobs on one core, refilling a free lane, unpairing:
-  every job runs alone on lane 0 of a core whose two lanes are idle.
-* Context affinity: the lowest-numbered free core is chosen whatever context it holds.
 * FENCE: the dispatcher does not hold a FENCE job back (FENCE ordering is kept by the queue
   manager, which launches a FENCE job after the earlier jobs of its queue have completed).
-* A job that ends ``ST_STATE_PARITY`` after a single-group state-bank parity error is not run
-  again: the cluster's status word (with the single-group detail bit) is passed on as it is.
+* The parity retry needs the cluster's ``ST_RETRY`` words and the write DMA's rewind; until
+  both are in, a single-group parity error ends the job ``ST_STATE_PARITY`` (the cluster's
+  word with detail bit 15 is passed on as it is) and the retry path does not run end to end.
+* Residency is recorded and marked in the core job, but until the context store and the
+  cluster's save and restore are integrated no job saves a context (session jobs end
+  ``ST_UNSUPPORTED``), so no record is written in a run, and ``ctx_inval_valid_i`` is tied to 0.
+* The retry event output is not connected in ``hce_eng_top`` until the RAS event collector has
+  its retry event input.
+* The residency match does not include the key slot or key generation of an HMAC or KMAC
+  session; a resident hit skips the store's metadata check, so that check belongs to the cluster
+  or the key store for resident jobs.
 * State-bank parity injection: ``par_inj_i`` of the clusters is tied off, since no injection
   path crosses to the engine domain.

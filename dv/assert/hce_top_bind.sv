@@ -259,26 +259,34 @@ bind hce_dispatcher hce_hs_chk #(
     .data_i (sts_o)
 );
 
-// Engine front end: job ids, window bookkeeping, core job offer, lane aborts, RAS event loss.
+// Engine front end: job ids, window bookkeeping, core job offer, lane placement, retry events,
+// residency hits, lane aborts, RAS event loss.
 
 bind hce_eng_top hce_disp_chk #(
     .NUM_CORES      (NUM_CORES),
     .DISPATCH_WINDOW(DISPATCH_WINDOW)
 ) u_disp_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cmd_valid_i    (cmd_valid_i),
-    .cmd_is_job_i   (cmd_i.kind == hce_disp_pkg::ENG_CMD_JOB),
-    .cmd_job_id_i   (cmd_i.job.job_id),
-    .done_valid_i   (arb_disp_done_valid),
-    .done_job_id_i  (arb_disp_done_job_id),
-    .win_valid_i    (disp_regs_win_valid),
-    .win_endable_i  (u_dispatcher.ent_endable),
-    .win_count_i    (disp_regs_win_count),
-    .job_valid_i    (disp_cl_job_valid),
-    .job_ready_i    (cl_disp_job_ready),
-    .job_i          (disp_cl_job),
-    .lane_assigned_i(disp_regs_lane_assigned),
-    .abort_i        (disp_cl_abort),
-    .ras_drop_i     (ras_regs_drop)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cmd_valid_i      (cmd_valid_i),
+    .cmd_is_job_i     (cmd_i.kind == hce_disp_pkg::ENG_CMD_JOB),
+    .cmd_job_id_i     (cmd_i.job.job_id),
+    .done_valid_i     (arb_disp_done_valid),
+    .done_i           (arb_disp_done),
+    .win_valid_i      (disp_regs_win_valid),
+    .win_endable_i    (u_dispatcher.u_win.ent_endable),
+    .win_running_i    (disp_regs_win_running),
+    .win_count_i      (disp_regs_win_count),
+    .job_valid_i      (disp_cl_job_valid),
+    .job_ready_i      (cl_disp_job_ready),
+    .job_i            (disp_cl_job),
+    .lane_busy_i      (cl_disp_lane_busy),
+    .lane_assigned_i  (disp_regs_lane_assigned),
+    .pair_hold_i      (u_dispatcher.u_sel.pair_hold_q),
+    .abort_i          (disp_cl_abort),
+    .retry_evt_valid_i(disp_ras_retry_evt_valid),
+    .retry_evt_i      (disp_ras_retry_evt),
+    .ctx_inval_valid_i(u_dispatcher.ctx_inval_valid_i),
+    .ctx_inval_slot_i (u_dispatcher.ctx_inval_slot_i),
+    .ras_drop_i       (ras_regs_drop)
 );

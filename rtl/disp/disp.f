@@ -1,4 +1,8 @@
 hce_disp_pkg.sv
+hce_disp_win.sv
+hce_disp_sel.sv
+hce_disp_res.sv
+hce_disp_issue.sv
 hce_dispatcher.sv
 hce_rdcmd_arb.sv
 hce_out_arb.sv

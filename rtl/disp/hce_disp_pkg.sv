@@ -1,7 +1,8 @@
 // hce_disp_pkg: types and register offsets of the engine front end (dispatcher side).
 // Function : the engine command that crosses the job FIFO (a job, or an engine abort ordered
-//            behind every job sent before it), the dispatcher's job-table entry state and the
-//            byte offsets and fields of the engine-domain registers answered by hce_eng_regs.
+//            behind every job sent before it), the dispatcher's job-table entry state, its
+//            residency record, the job classes used for lane pairing, context serialization
+//            and residency, and the byte offsets and fields of the engine-domain registers.
 // Latency  : none (definitions only).
 // Handshake: the engine command travels valid/ready like every other payload.
 package hce_disp_pkg;
@@ -31,6 +32,47 @@ package hce_disp_pkg;
     ENT_ABORT  = 3'd4,  // aborted before it ran; needs a STATUS word from the dispatcher
     ENT_STATUS = 3'd5   // its ST_ABORTED word is in the dispatcher's status register
   } hce_ent_state_e;
+
+  // Context identity as the residency table compares it. A record holds the key of the context
+  // that a job saved on its core-lane (a record of a 64-bit or Keccak job sits on lane 0 and
+  // covers both halves); a job that restores a context starts from the record whose key equals
+  // its own (sqz: the job's squeeze flag, which asks for a squeeze-phase context).
+  typedef struct packed {
+    logic [7:0] slot;  // context slot
+    hce_alg_e   alg;   // algorithm and operation of the session
+    hce_op_e    op;
+    logic       sqz;   // squeeze-phase context (saved by an XOF last part or a squeeze job)
+  } hce_res_key_t;
+
+  // Pairing class: SHA-224/256 jobs of the operations that run on one 32-bit lane. Only these
+  // may share a core with another job of the class.
+  function automatic logic job_pairs(hce_op_e op, hce_alg_e alg);
+    return alg_is_sha256_family(alg) &&
+        ((op == OP_HASH) || (op == OP_HMAC) || (op == OP_CHAIN) || (op == OP_TREE));
+  endfunction
+
+  // The job holds its context slot in the window (jobs on one slot run one at a time): every
+  // job but a one-shot one; CHAIN and TREE use the slot for their cached midstate.
+  function automatic logic job_uses_ctx(hce_op_e op, logic first, logic last, logic squeeze);
+    return (op == OP_CHAIN) || (op == OP_TREE) || squeeze || !(first && last);
+  endfunction
+
+  // The job writes its context back (and the cluster keeps it in the core's state): every
+  // session part except the last part of a fixed-output algorithm. CHAIN and TREE count as not
+  // saving; a KMAC without the XOF flag has a fixed output.
+  function automatic logic job_saves_ctx(hce_op_e op, hce_alg_e alg, logic first, logic last,
+                                         logic squeeze, logic xof_flag);
+    logic xof;
+    xof = alg_is_xof(alg) && ((op != OP_KMAC) || xof_flag);
+    return (op != OP_CHAIN) && (op != OP_TREE) && !(first && last && !squeeze) &&
+        !(last && !squeeze && !xof);
+  endfunction
+
+  // The job starts from a saved context (an update, a last part or a squeeze job); only such a
+  // job may start from a resident context.
+  function automatic logic job_restores_ctx(hce_op_e op, logic first, logic squeeze);
+    return (op != OP_CHAIN) && (op != OP_TREE) && (squeeze || !first);
+  endfunction
 
   // Engine-domain registers: byte offsets from hce_pkg::ENG_REG_BASE.
   localparam int unsigned EREG_DISP_STATUS = 'h00;  // RO hce_disp_status_t

@@ -1,21 +1,19 @@
-// hce_dispatcher: engine job window and core assignment (eclk).
-// Function : takes engine commands from the job FIFO. A job enters the window entry of its
-//            job id with out_len resolved (0 selects the algorithm's default length). An
-//            entry may start when no older entry of its queue is still waiting (jobs of a
-//            queue start in SQ order) and no older entry on the same context is in the window
-//            (jobs on one context run in order, one at a time; one-shot jobs use no context).
-//            The oldest such entry goes to the lowest-numbered free core, lane 0. An abort
-//            command ends the waiting jobs of the masked queues with an ST_ABORTED status word
-//            sent by the dispatcher and pulses the cluster's abort_i for the running ones. An
-//            entry is freed when its job's STATUS word leaves the output arbiter. A job whose id
-//            is not below DISPATCH_WINDOW is taken and discarded and sets bad_job_id_o.
-// Latency  : a job that can start at once (nothing in the window eligible, a core free) is
-//            offered to the core in the cycle after it leaves the job FIFO (bypass into the
+// hce_dispatcher: engine job window, lane placement, retry and residency (eclk).
+// Function : takes engine commands from the job FIFO into the job window (hce_disp_win), where
+//            jobs of a queue start in SQ order and jobs on one context one at a time. The
+//            selection (hce_disp_sel) takes the oldest job that may start and has a target:
+//            SHA-224/256-class jobs pair on the free lane beside another such job before they
+//            take an idle core, every other job takes lane 0 of an idle core, and a job prefers
+//            the core-lane that holds its context (hce_disp_res). The issue register
+//            (hce_disp_issue) offers the job to its core. A STATUS word that passed the output
+//            arbiter frees the entry and its lane; ST_RETRY sends the job back to the window with
+//            its retry bit, and the retry pulses a corrected state-bank event.
+// Latency  : a job that can start at once (nothing in the window eligible, a target free) is
+//            offered to its core in the cycle after it leaves the job FIFO (bypass into the
 //            issue register); otherwise after its window write and selection, from two cycles.
 // Handshake: cmd_*, job_* (one valid per core, shared payload) and sts_* are valid/ready;
-//            done_* is a pulse per STATUS word; abort_o is a one-cycle pulse per lane.
-// The job table lives in flops (at most 16 entries); the ordering relations between entries
-// are kept as bit matrices written when a job enters, so selection is a few AND-OR levels.
+//            done_*, ctx_inval_* and retry_evt_* are pulses; abort_o is a one-cycle pulse per
+//            lane.
 module hce_dispatcher
   import hce_pkg::*;
   import hce_disp_pkg::*;
@@ -43,9 +41,15 @@ module hce_dispatcher
     output logic                                           sts_valid_o,
     input  logic                                           sts_ready_i,
     output hce_out_word_t                                  sts_o,
-    // STATUS words that left the output arbiter: frees the job's entry
+    // STATUS words that left the output arbiter: frees the job's entry, or retries the job
     input  logic                                           done_valid_i,
-    input  logic          [       JOB_ID_W-1:0]            done_job_id_i,
+    input  hce_done_t                                      done_i,
+    // Context-store invalidations: drop the slot's residency
+    input  logic                                           ctx_inval_valid_i,
+    input  logic          [     CTX_SLOT_W-1:0]            ctx_inval_slot_i,
+    // Corrected state-bank event of each retried job, to the RAS event collector
+    output logic                                           retry_evt_valid_o,
+    output hce_ras_evt_t                                   retry_evt_o,
     // State for the engine registers
     output logic                                           idle_o,
     output logic                                           issue_pending_o,
@@ -58,9 +62,6 @@ module hce_dispatcher
     output logic                                           bad_job_id_o
 );
 
-  // ---------------------------------------------------------------------------------------------
-  // Parameter checks
-  // ---------------------------------------------------------------------------------------------
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_dispatcher: NUM_CORES must be 1..4");
   end
@@ -71,447 +72,177 @@ module hce_dispatcher
     $error("hce_dispatcher: DISPATCH_WINDOW must be 4..16");
   end
 
-  localparam int unsigned CoreJobW = $bits(hce_core_job_t);
+  localparam int unsigned NumTgt = NUM_CORES * LANES;
   localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
 
-  // ---------------------------------------------------------------------------------------------
-  // Job table
-  // ---------------------------------------------------------------------------------------------
-  hce_ent_state_e ent_state_q[DISPATCH_WINDOW];
-  hce_ent_state_e ent_state_d[DISPATCH_WINDOW];
-  logic [DISPATCH_WINDOW-1:0] ent_abort_q;  // abort the job once it runs
-  logic [DISPATCH_WINDOW-1:0] ent_abort_d;
-  hce_core_job_t ent_job_q[DISPATCH_WINDOW];
-  logic [DISPATCH_WINDOW-1:0] ent_ctx_user_q;
-  logic [QID_W-1:0] ent_queue_q[DISPATCH_WINDOW];
-  logic [CoreIdxW-1:0] ent_core_q[DISPATCH_WINDOW];
-  logic [LANE_ID_W-1:0] ent_lane_q[DISPATCH_WINDOW];
+  // Window -> selection, residency
+  logic                                                     alloc;
+  logic          [        WinIdxW-1:0]                      alloc_idx;
+  hce_core_job_t                                            alloc_job;
+  logic                                                     alloc_ord_ok;
+  logic                                                     alloc_pairs;
+  logic          [DISPATCH_WINDOW-1:0]                      ent_ord_ok;
+  logic          [DISPATCH_WINDOW-1:0]                      ent_pairs;
+  logic          [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] older;
+  hce_core_job_t [DISPATCH_WINDOW-1:0]                      ent_job;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] release_lanes;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] rec_set;
+  hce_res_key_t                                             rec_set_key;
+  logic                                                     rec_set_wide;
+  hce_res_key_t                                             alloc_key;
+  logic                                                     alloc_restores;
+  hce_res_key_t  [DISPATCH_WINDOW-1:0]                      ent_key;
+  logic          [DISPATCH_WINDOW-1:0]                      ent_restores;
+  logic                                                     fill_ctx_user;
+  // Residency -> selection
+  logic          [DISPATCH_WINDOW-1:0][         NumTgt-1:0] ent_hit;
+  logic          [         NumTgt-1:0]                      alloc_hit;
+  // Selection -> window, issue, residency
+  logic                                                     fill;
+  logic          [DISPATCH_WINDOW-1:0]                      fill_ent;
+  logic                                                     fill_bypass;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] fill_tgt;
+  logic          [       CoreIdxW-1:0]                      fill_core;
+  logic          [      LANE_ID_W-1:0]                      fill_lane;
+  logic                                                     fill_pairs;
+  hce_core_job_t                                            fill_job;
+  // Issue -> window, selection
+  logic          [DISPATCH_WINDOW-1:0]                      accept_ent;
+  logic                                                     iss_free;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] lane_assigned;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] lane_pairs;
 
-  // Ordering relations, row i against column j:
-  //   older_q[i][j]     entry i arrived before entry j
-  //   blk_queue_q[i][j] entry j is older than i and of the same queue
-  //   blk_ctx_q[i][j]   entry j is older than i and uses the same context as i
-  // A row is written when its entry is allocated; the column of that entry is cleared in every
-  // other row at the same time, since the new job is younger than all of them.
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] older_q;
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] older_d;
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_queue_q;
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_queue_d;
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_ctx_q;
-  logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_ctx_d;
+  hce_disp_win #(
+      .NUM_CORES      (NUM_CORES),
+      .NUM_QUEUES     (NUM_QUEUES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_win (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .alloc_o          (alloc),
+      .alloc_idx_o      (alloc_idx),
+      .alloc_job_o      (alloc_job),
+      .alloc_ord_ok_o   (alloc_ord_ok),
+      .alloc_pairs_o    (alloc_pairs),
+      .alloc_key_o      (alloc_key),
+      .alloc_restores_o (alloc_restores),
+      .ent_ord_ok_o     (ent_ord_ok),
+      .ent_pairs_o      (ent_pairs),
+      .older_o          (older),
+      .ent_job_o        (ent_job),
+      .ent_key_o        (ent_key),
+      .ent_restores_o   (ent_restores),
+      .fill_ent_i       (fill_ent),
+      .fill_bypass_i    (fill_bypass),
+      .fill_core_i      (fill_core),
+      .fill_lane_i      (fill_lane),
+      .accept_ent_i     (accept_ent),
+      .done_valid_i     (done_valid_i),
+      .done_i           (done_i),
+      .release_o        (release_lanes),
+      .rec_set_o        (rec_set),
+      .rec_set_key_o    (rec_set_key),
+      .rec_set_wide_o   (rec_set_wide),
+      .abort_o          (abort_o),
+      .sts_valid_o      (sts_valid_o),
+      .sts_ready_i      (sts_ready_i),
+      .sts_o            (sts_o),
+      .retry_evt_valid_o(retry_evt_valid_o),
+      .retry_evt_o      (retry_evt_o),
+      .ent_valid_o      (win_valid_o),
+      .ent_running_o    (win_running_o),
+      .win_count_o      (win_count_o),
+      .job_taken_o      (job_taken_o),
+      .job_aborted_o    (job_aborted_o),
+      .bad_job_id_o     (bad_job_id_o)
+  );
 
-  logic [DISPATCH_WINDOW-1:0] ent_valid;
-  logic [DISPATCH_WINDOW-1:0] ent_waiting;
-  logic [DISPATCH_WINDOW-1:0] ent_running;
-  logic [DISPATCH_WINDOW-1:0] ent_need_sts;
-  logic [DISPATCH_WINDOW-1:0] ent_endable;  // its STATUS word may pass: RUN or STATUS
+  // A job that uses its context slot drops the slot's residency wherever it is issued.
+  assign fill_ctx_user = fill && job_uses_ctx(
+      fill_job.op, fill_job.flags.first, fill_job.flags.last, fill_job.flags.squeeze
+  );
 
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_valid[i]    = (ent_state_q[i] != ENT_FREE);
-      ent_waiting[i]  = (ent_state_q[i] == ENT_WAIT);
-      ent_running[i]  = (ent_state_q[i] == ENT_RUN);
-      ent_need_sts[i] = (ent_state_q[i] == ENT_ABORT);
-      ent_endable[i]  = ent_running[i] || (ent_state_q[i] == ENT_STATUS);
-    end
-  end
+  hce_disp_res #(
+      .NUM_CORES      (NUM_CORES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_res (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rec_set_i        (rec_set),
+      .rec_set_key_i    (rec_set_key),
+      .rec_set_wide_i   (rec_set_wide),
+      .fill_tgt_i       (fill_tgt),
+      .fill_pairs_i     (fill_pairs),
+      .fill_ctx_user_i  (fill_ctx_user),
+      .fill_slot_i      (fill_job.ctx_slot),
+      .ctx_inval_valid_i(ctx_inval_valid_i),
+      .ctx_inval_slot_i (ctx_inval_slot_i),
+      .alloc_i          (alloc),
+      .alloc_idx_i      (alloc_idx),
+      .alloc_key_i      (alloc_key),
+      .alloc_restores_i (alloc_restores),
+      .ent_key_i        (ent_key),
+      .ent_restores_i   (ent_restores),
+      .ent_hit_o        (ent_hit),
+      .alloc_hit_o      (alloc_hit)
+  );
 
-  // ---------------------------------------------------------------------------------------------
-  // Command intake: a job allocates the entry of its job id; an abort is taken at once
-  // ---------------------------------------------------------------------------------------------
-  logic               cmd_is_job;
-  logic               cmd_id_in_range;
-  logic [WinIdxW-1:0] alloc_idx;
-  logic               alloc;
-  logic               abort_cmd;
-  logic               bad_id_drop;
-  logic               alloc_ctx_user;
+  hce_disp_sel #(
+      .NUM_CORES      (NUM_CORES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_sel (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ent_ord_ok_i   (ent_ord_ok),
+      .ent_pairs_i    (ent_pairs),
+      .older_i        (older),
+      .ent_job_i      (ent_job),
+      .ent_hit_i      (ent_hit),
+      .alloc_i        (alloc),
+      .alloc_ord_ok_i (alloc_ord_ok),
+      .alloc_pairs_i  (alloc_pairs),
+      .alloc_job_i    (alloc_job),
+      .alloc_hit_i    (alloc_hit),
+      .lane_busy_i    (lane_busy_i),
+      .lane_assigned_i(lane_assigned),
+      .lane_pairs_i   (lane_pairs),
+      .iss_free_i     (iss_free),
+      .fill_o         (fill),
+      .fill_ent_o     (fill_ent),
+      .fill_bypass_o  (fill_bypass),
+      .fill_tgt_o     (fill_tgt),
+      .fill_core_o    (fill_core),
+      .fill_lane_o    (fill_lane),
+      .fill_pairs_o   (fill_pairs),
+      .fill_job_o     (fill_job)
+  );
 
-  assign cmd_is_job = (cmd_i.kind == ENG_CMD_JOB);
-  assign cmd_id_in_range = (32'(cmd_i.job.job_id) < DISPATCH_WINDOW);
-  assign alloc_idx = cmd_i.job.job_id[WinIdxW-1:0];
-  // An entry still in use (its STATUS word not yet sent) stalls the job FIFO: the queue manager
-  // reuses a job id only after the completion record of its previous job is written. A job id
-  // at or above DISPATCH_WINDOW has no entry: the job is taken and discarded (bad_job_id_o),
-  // so it cannot block the FIFO head.
-  assign cmd_ready_o = !cmd_is_job || !cmd_id_in_range || !ent_valid[alloc_idx];
-  assign alloc = cmd_valid_i && cmd_is_job && cmd_id_in_range && !ent_valid[alloc_idx];
-  assign bad_id_drop = cmd_valid_i && cmd_is_job && !cmd_id_in_range;
-  assign abort_cmd = cmd_valid_i && !cmd_is_job;
-  // A job uses its context slot unless it is a one-shot job (first and last part, no squeeze);
-  // CHAIN and TREE read their cached midstate from the slot.
-  assign alloc_ctx_user = (cmd_i.job.desc.op == OP_CHAIN) || (cmd_i.job.desc.op == OP_TREE) ||
-      cmd_i.job.desc.flags.squeeze || !(cmd_i.job.desc.flags.first && cmd_i.job.desc.flags.last);
+  hce_disp_issue #(
+      .NUM_CORES      (NUM_CORES),
+      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+  ) u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .fill_i         (fill),
+      .fill_core_i    (fill_core),
+      .fill_tgt_i     (fill_tgt),
+      .fill_pairs_i   (fill_pairs),
+      .fill_job_i     (fill_job),
+      .release_i      (release_lanes),
+      .job_valid_o    (job_valid_o),
+      .job_ready_i    (job_ready_i),
+      .job_o          (job_o),
+      .accept_ent_o   (accept_ent),
+      .iss_free_o     (iss_free),
+      .iss_valid_o    (issue_pending_o),
+      .lane_assigned_o(lane_assigned),
+      .lane_pairs_o   (lane_pairs)
+  );
 
-  // Core job of the entering job; out_len 0 selects the algorithm's default length.
-  hce_core_job_t alloc_job;
-  always_comb begin
-    alloc_job = '0;
-    alloc_job.job_id = cmd_i.job.job_id;
-    alloc_job.op = cmd_i.job.desc.op;
-    alloc_job.alg = cmd_i.job.desc.alg;
-    alloc_job.flags = cmd_i.job.desc.flags;
-    alloc_job.ctx_slot = cmd_i.job.desc.ctx_slot;
-    alloc_job.key_slot = cmd_i.job.desc.key_slot;
-    alloc_job.src_addr = cmd_i.job.desc.src_addr[ADDR_W-1:0];
-    alloc_job.src_len = cmd_i.job.desc.src_len;
-    alloc_job.aux_addr = cmd_i.job.desc.aux_addr[ADDR_W-1:0];
-    alloc_job.aux_len0 = cmd_i.job.desc.aux_len0;
-    alloc_job.aux_len1 = cmd_i.job.desc.aux_len1;
-    alloc_job.out_len = (cmd_i.job.desc.out_len == '0) ?
-        LEN_W'(alg_digest_bytes(cmd_i.job.desc.alg)) : cmd_i.job.desc.out_len;
-    alloc_job.params = cmd_i.job.desc.params;
-  end
-
-  // Abort hits: valid entries of a masked queue.
-  logic [DISPATCH_WINDOW-1:0] abort_hit;
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      abort_hit[i] = abort_cmd && ent_valid[i] && cmd_i.abort_mask[ent_queue_q[i]];
-    end
-  end
-
-  // Relation rows of the entry being allocated.
-  logic [DISPATCH_WINDOW-1:0] new_same_queue;
-  logic [DISPATCH_WINDOW-1:0] new_same_ctx;
-  always_comb begin
-    for (int unsigned j = 0; j < DISPATCH_WINDOW; j++) begin
-      new_same_queue[j] = ent_valid[j] && (ent_queue_q[j] == cmd_i.job.queue);
-      new_same_ctx[j]   = ent_valid[j] && ent_ctx_user_q[j] && alloc_ctx_user &&
-          (ent_job_q[j].ctx_slot == cmd_i.job.desc.ctx_slot);
-    end
-  end
-
-  always_comb begin
-    older_d     = older_q;
-    blk_queue_d = blk_queue_q;
-    blk_ctx_d   = blk_ctx_q;
-    if (alloc) begin
-      for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-        older_d[i][alloc_idx]     = ent_valid[i];
-        blk_queue_d[i][alloc_idx] = 1'b0;
-        blk_ctx_d[i][alloc_idx]   = 1'b0;
-      end
-      older_d[alloc_idx]     = '0;
-      blk_queue_d[alloc_idx] = new_same_queue;
-      blk_ctx_d[alloc_idx]   = new_same_ctx;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Selection: oldest eligible entry, lowest-numbered free core
-  // ---------------------------------------------------------------------------------------------
-  logic [DISPATCH_WINDOW-1:0] ent_eligible;
-  logic [DISPATCH_WINDOW-1:0] ent_oldest;
-
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_eligible[i] = ent_waiting[i] && !(|(blk_queue_q[i] & ent_waiting)) &&
-          !(|(blk_ctx_q[i] & ent_valid));
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_oldest[i] = ent_eligible[i];
-      for (int unsigned j = 0; j < DISPATCH_WINDOW; j++) begin
-        if (ent_eligible[j] && older_q[j][i]) ent_oldest[i] = 1'b0;
-      end
-    end
-  end
-
-  // A core is free for a lane-0 job when both its lanes are idle: every job type may take
-  // lane 0 then. The dispatcher's own assignment covers the cycles before lane_busy_i rises.
-  logic [NUM_CORES-1:0][LANES-1:0] lane_assigned_q;
-  logic [NUM_CORES-1:0][LANES-1:0] lane_assigned_d;
-  logic [NUM_CORES-1:0]            core_free;
-  logic [ CoreIdxW-1:0]            core_sel;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      core_free[c] = !(|lane_assigned_q[c]) && !(|lane_busy_i[c]);
-    end
-  end
-
-  always_comb begin
-    core_sel = '0;
-    for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      if (core_free[c]) core_sel = CoreIdxW'(c);
-    end
-  end
-
-  // One-hot AND-OR mux of the selected entry's job and its index.
-  logic          [CoreJobW-1:0] sel_job_bits;
-  logic          [ WinIdxW-1:0] sel_idx;
-  hce_core_job_t                sel_job;
-
-  always_comb begin
-    sel_job_bits = '0;
-    sel_idx      = '0;
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      sel_job_bits = sel_job_bits | (ent_job_q[i] & {CoreJobW{ent_oldest[i]}});
-      sel_idx      = sel_idx | (WinIdxW'(i) & {WinIdxW{ent_oldest[i]}});
-    end
-    sel_job      = hce_core_job_t'(sel_job_bits);
-    sel_job.lane = '0;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Issue register: one job offered to one core
-  // ---------------------------------------------------------------------------------------------
-  logic                         iss_valid_q;
-  logic          [CoreIdxW-1:0] iss_core_q;
-  logic          [ WinIdxW-1:0] iss_idx_q;
-  hce_core_job_t                iss_job_q;
-  logic                         iss_accept;
-  logic                         iss_load;
-
-  logic                         iss_free;
-  logic                         new_eligible;
-  logic                         iss_bypass;
-  logic                         iss_fill;
-  hce_core_job_t                byp_job;
-
-  assign iss_accept   = iss_valid_q && job_ready_i[iss_core_q];
-  assign iss_free     = !iss_valid_q || iss_accept;
-  assign iss_load     = (|ent_oldest) && (|core_free) && iss_free;
-
-  // Bypass: an entering job that would be eligible at once, while no entry in the window is
-  // eligible, goes straight into the issue register (the oldest-first order is kept: nothing
-  // older can start). Its entry is allocated in the same cycle, in state ISSUE.
-  assign new_eligible = !(|(new_same_queue & ent_waiting)) && !(|new_same_ctx);
-  assign iss_bypass   = alloc && new_eligible && !(|ent_eligible) && (|core_free) && iss_free;
-  assign iss_fill     = iss_load || iss_bypass;
-
-  always_comb begin
-    byp_job      = alloc_job;
-    byp_job.lane = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_valid_q <= 1'b0;
-    end else if (iss_fill || iss_accept) begin
-      iss_valid_q <= iss_fill;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (iss_fill) begin
-      iss_core_q <= core_sel;
-      iss_idx_q  <= iss_bypass ? alloc_idx : sel_idx;
-      iss_job_q  <= iss_bypass ? byp_job : sel_job;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      job_valid_o[c] = iss_valid_q && (iss_core_q == CoreIdxW'(c));
-    end
-  end
-  assign job_o = iss_job_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Status register: ST_ABORTED word of the lowest-numbered aborted entry
-  // ---------------------------------------------------------------------------------------------
-  logic               sts_valid_q;
-  logic [WinIdxW-1:0] sts_idx_q;
-  logic [WinIdxW-1:0] sts_pick_idx;
-  logic               sts_accept;
-  logic               sts_load;
-
-  always_comb begin
-    sts_pick_idx = '0;
-    for (int i = DISPATCH_WINDOW - 1; i >= 0; i--) begin
-      if (ent_need_sts[i]) sts_pick_idx = WinIdxW'(i);
-    end
-  end
-
-  assign sts_accept = sts_valid_q && sts_ready_i;
-  assign sts_load   = (|ent_need_sts) && (!sts_valid_q || sts_accept);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sts_valid_q <= 1'b0;
-    end else if (sts_load || sts_accept) begin
-      sts_valid_q <= sts_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sts_load) sts_idx_q <= sts_pick_idx;
-  end
-
-  always_comb begin
-    sts_o        = '0;
-    sts_o.kind   = OUT_STATUS;
-    sts_o.job_id = JOB_ID_W'(sts_idx_q);
-    sts_o.status = ST_ABORTED;
-  end
-  assign sts_valid_o = sts_valid_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Entry state
-  // ---------------------------------------------------------------------------------------------
-  logic [DISPATCH_WINDOW-1:0] done_hit;
-  logic [DISPATCH_WINDOW-1:0] ent_issue_now;
-  logic [DISPATCH_WINDOW-1:0] ent_accept_now;
-  logic [DISPATCH_WINDOW-1:0] ent_sts_now;
-  logic [DISPATCH_WINDOW-1:0] ent_abort_fire;
-
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      done_hit[i]       = done_valid_i && (done_job_id_i == JOB_ID_W'(i));
-      ent_issue_now[i]  = iss_load && ent_oldest[i];
-      ent_accept_now[i] = iss_accept && (iss_idx_q == WinIdxW'(i));
-      ent_sts_now[i]    = sts_load && (sts_pick_idx == WinIdxW'(i));
-      // A running job's abort is sent once, unless the job ends in this very cycle.
-      ent_abort_fire[i] = ent_running[i] && ent_abort_q[i] && !done_hit[i];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_state_d[i] = ent_state_q[i];
-      unique case (ent_state_q[i])
-        ENT_FREE: begin
-          if (alloc && (alloc_idx == WinIdxW'(i))) begin
-            ent_state_d[i] = iss_bypass ? ENT_ISSUE : ENT_WAIT;
-          end
-        end
-        ENT_WAIT: begin
-          if (ent_issue_now[i]) ent_state_d[i] = ENT_ISSUE;
-          else if (abort_hit[i]) ent_state_d[i] = ENT_ABORT;
-        end
-        ENT_ISSUE: if (ent_accept_now[i]) ent_state_d[i] = ENT_RUN;
-        ENT_RUN: if (done_hit[i]) ent_state_d[i] = ENT_FREE;
-        ENT_ABORT: if (ent_sts_now[i]) ent_state_d[i] = ENT_STATUS;
-        ENT_STATUS: if (done_hit[i]) ent_state_d[i] = ENT_FREE;
-        default: ent_state_d[i] = ENT_FREE;
-      endcase
-    end
-  end
-
-  // An abort that meets a job leaving for a core (selected now, or in the issue register) or
-  // running is held in the entry and sent once the core has taken the job.
-  always_comb begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_abort_d[i] = ent_abort_q[i];
-      if (alloc && (alloc_idx == WinIdxW'(i))) begin
-        ent_abort_d[i] = 1'b0;
-      end else if (ent_abort_fire[i]) begin
-        ent_abort_d[i] = 1'b0;
-      end else if (abort_hit[i] && (ent_issue_now[i] || (ent_state_q[i] == ENT_ISSUE) ||
-                                    ent_running[i])) begin
-        ent_abort_d[i] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) ent_state_q[i] <= ENT_FREE;
-      ent_abort_q <= '0;
-      older_q     <= '0;
-      blk_queue_q <= '0;
-      blk_ctx_q   <= '0;
-    end else begin
-      for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) ent_state_q[i] <= ent_state_d[i];
-      ent_abort_q <= ent_abort_d;
-      if (alloc) begin
-        older_q     <= older_d;
-        blk_queue_q <= blk_queue_d;
-        blk_ctx_q   <= blk_ctx_d;
-      end
-    end
-  end
-
-  // Entry payload: written when the job enters; core and lane when the job is issued.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      if (alloc && (alloc_idx == WinIdxW'(i))) begin
-        ent_job_q[i]      <= alloc_job;
-        ent_ctx_user_q[i] <= alloc_ctx_user;
-        ent_queue_q[i]    <= cmd_i.job.queue;
-      end
-      if (ent_issue_now[i] || (iss_bypass && (alloc_idx == WinIdxW'(i)))) begin
-        ent_core_q[i] <= core_sel;
-        ent_lane_q[i] <= '0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Lane assignment and lane abort
-  // ---------------------------------------------------------------------------------------------
-  logic [NUM_CORES-1:0][LANES-1:0] abort_d;
-  logic [NUM_CORES-1:0][LANES-1:0] abort_q;
-
-  always_comb begin
-    lane_assigned_d = lane_assigned_q;
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      if (done_hit[i] && ent_running[i]) begin
-        lane_assigned_d[ent_core_q[i]][ent_lane_q[i]] = 1'b0;
-      end
-    end
-    // The chosen core is free, so it is never the core of the job that ends in this cycle.
-    if (iss_fill) lane_assigned_d[core_sel][0] = 1'b1;
-  end
-
-  always_comb begin
-    abort_d = '0;
-    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      if (ent_abort_fire[i]) abort_d[ent_core_q[i]][ent_lane_q[i]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_assigned_q <= '0;
-      abort_q         <= '0;
-    end else begin
-      lane_assigned_q <= lane_assigned_d;
-      abort_q         <= abort_d;
-    end
-  end
-
-  assign abort_o = abort_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // Window occupancy and event pulses
-  // ---------------------------------------------------------------------------------------------
-  logic [WinCntW-1:0] win_count_q;
-  logic               ent_freed;
-  logic               bad_job_id_q;
-
-  // Only a RUN or STATUS entry is freed by a STATUS word (the entry-state update above); a
-  // STATUS word for any other entry changes neither the entry nor the count.
-  assign ent_freed = |(done_hit & ent_endable);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_count_q <= '0;
-    end else if (alloc != ent_freed) begin
-      win_count_q <= alloc ? (win_count_q + 1'b1) : (win_count_q - 1'b1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bad_job_id_q <= 1'b0;
-    end else if (bad_id_drop) begin
-      bad_job_id_q <= 1'b1;
-    end
-  end
-
-  assign idle_o          = !(|ent_valid);
-  assign issue_pending_o = iss_valid_q;
-  assign win_count_o     = win_count_q;
-  assign win_valid_o     = ent_valid;
-  assign win_running_o   = ent_running;
-  assign lane_assigned_o = lane_assigned_q;
-  assign job_taken_o     = alloc;
-  assign job_aborted_o   = sts_accept;
-  assign bad_job_id_o    = bad_job_id_q;
+  assign idle_o          = !(|win_valid_o);
+  assign lane_assigned_o = lane_assigned;
 
 endmodule

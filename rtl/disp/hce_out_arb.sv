@@ -6,8 +6,8 @@
 //            started (requester NUM_CORES is the dispatcher). A stalled offer also keeps the
 //            grant, so the word offered to the output FIFO stays stable until it is taken; the
 //            FIFO's storage registers the granted word and its ready is a flop. Each STATUS
-//            word that passes is reported with its job id, which frees the job's entry in the
-//            dispatcher.
+//            word that passes is reported with its job id, status and detail: the dispatcher
+//            frees the job's entry (or, on ST_RETRY, runs the job again).
 // Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
 //            the STATUS word is taken.
 // Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
@@ -33,7 +33,7 @@ module hce_out_arb
     output hce_out_word_t                 out_o,
     // A STATUS word has passed the arbiter
     output logic                          done_valid_o,
-    output logic          [ JOB_ID_W-1:0] done_job_id_o
+    output hce_done_t                     done_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -103,8 +103,8 @@ module hce_out_arb
   assign out_valid_o = mux_valid;
   assign out_o       = mux_word;
 
-  logic                done_valid_q;
-  logic [JOB_ID_W-1:0] done_job_id_q;
+  logic      done_valid_q;
+  hce_done_t done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,10 +115,14 @@ module hce_out_arb
   end
 
   always_ff @(posedge clk_i) begin
-    if (xfer) done_job_id_q <= mux_word.job_id;
+    if (xfer && (mux_word.kind == OUT_STATUS)) begin
+      done_q.job_id <= mux_word.job_id;
+      done_q.status <= mux_word.status;
+      done_q.detail <= mux_word.detail;
+    end
   end
 
-  assign done_valid_o  = done_valid_q;
-  assign done_job_id_o = done_job_id_q;
+  assign done_valid_o = done_valid_q;
+  assign done_o       = done_q;
 
 endmodule

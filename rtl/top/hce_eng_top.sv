@@ -63,7 +63,11 @@ module hce_eng_top
   logic                                           arb_disp_sts_ready;
   hce_out_word_t                                  disp_arb_sts;
   logic                                           arb_disp_done_valid;
-  logic          [       JOB_ID_W-1:0]            arb_disp_done_job_id;
+  hce_done_t                                      arb_disp_done;
+  // Retry events of the dispatcher: left open until the RAS event collector takes them (its
+  // retry event input is added with the collector's extension).
+  logic                                           disp_ras_retry_evt_valid;
+  hce_ras_evt_t                                   disp_ras_retry_evt;
   logic                                           disp_regs_idle;
   logic                                           disp_regs_issue_pending;
   logic          [        WinCntW-1:0]            disp_regs_win_count;
@@ -79,30 +83,35 @@ module hce_eng_top
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW)
   ) u_dispatcher (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .job_valid_o    (disp_cl_job_valid),
-      .job_ready_i    (cl_disp_job_ready),
-      .job_o          (disp_cl_job),
-      .lane_busy_i    (cl_disp_lane_busy),
-      .abort_o        (disp_cl_abort),
-      .sts_valid_o    (disp_arb_sts_valid),
-      .sts_ready_i    (arb_disp_sts_ready),
-      .sts_o          (disp_arb_sts),
-      .done_valid_i   (arb_disp_done_valid),
-      .done_job_id_i  (arb_disp_done_job_id),
-      .idle_o         (disp_regs_idle),
-      .issue_pending_o(disp_regs_issue_pending),
-      .win_count_o    (disp_regs_win_count),
-      .win_valid_o    (disp_regs_win_valid),
-      .win_running_o  (disp_regs_win_running),
-      .lane_assigned_o(disp_regs_lane_assigned),
-      .job_taken_o    (disp_regs_job_taken),
-      .job_aborted_o  (disp_regs_job_aborted),
-      .bad_job_id_o   (disp_regs_bad_job_id)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .job_valid_o      (disp_cl_job_valid),
+      .job_ready_i      (cl_disp_job_ready),
+      .job_o            (disp_cl_job),
+      .lane_busy_i      (cl_disp_lane_busy),
+      .abort_o          (disp_cl_abort),
+      .sts_valid_o      (disp_arb_sts_valid),
+      .sts_ready_i      (arb_disp_sts_ready),
+      .sts_o            (disp_arb_sts),
+      .done_valid_i     (arb_disp_done_valid),
+      .done_i           (arb_disp_done),
+      // No context store: no invalidations
+      .ctx_inval_valid_i(1'b0),
+      .ctx_inval_slot_i ('0),
+      .retry_evt_valid_o(disp_ras_retry_evt_valid),
+      .retry_evt_o      (disp_ras_retry_evt),
+      .idle_o           (disp_regs_idle),
+      .issue_pending_o  (disp_regs_issue_pending),
+      .win_count_o      (disp_regs_win_count),
+      .win_valid_o      (disp_regs_win_valid),
+      .win_running_o    (disp_regs_win_running),
+      .lane_assigned_o  (disp_regs_lane_assigned),
+      .job_taken_o      (disp_regs_job_taken),
+      .job_aborted_o    (disp_regs_job_aborted),
+      .bad_job_id_o     (disp_regs_bad_job_id)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -163,19 +172,19 @@ module hce_eng_top
   hce_out_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_out_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cl_valid_i   (cl_arb_out_valid),
-      .cl_ready_o   (arb_cl_out_ready),
-      .cl_word_i    (cl_arb_out),
-      .sts_valid_i  (disp_arb_sts_valid),
-      .sts_ready_o  (arb_disp_sts_ready),
-      .sts_i        (disp_arb_sts),
-      .out_valid_o  (out_valid_o),
-      .out_ready_i  (out_ready_i),
-      .out_o        (out_o),
-      .done_valid_o (arb_disp_done_valid),
-      .done_job_id_o(arb_disp_done_job_id)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cl_valid_i  (cl_arb_out_valid),
+      .cl_ready_o  (arb_cl_out_ready),
+      .cl_word_i   (cl_arb_out),
+      .sts_valid_i (disp_arb_sts_valid),
+      .sts_ready_o (arb_disp_sts_ready),
+      .sts_i       (disp_arb_sts),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .out_o       (out_o),
+      .done_valid_o(arb_disp_done_valid),
+      .done_o      (arb_disp_done)
   );
 
   // ---------------------------------------------------------------------------------------------

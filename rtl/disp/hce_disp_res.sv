@@ -1,0 +1,141 @@
+// hce_disp_res: context residency table of the dispatcher (eclk).
+// Function : one record per core-lane of the context that a job saved there (slot, algorithm,
+//            operation, phase; a 64-bit or Keccak job's record on lane 0 covers both halves).
+//            Written when such a job ends ST_OK; dropped when a job is issued to a lane whose
+//            halves overlap it, when a job on the same context is issued anywhere, and on a
+//            context-store invalidation of the slot. Keeps per window entry and core-lane a hit
+//            bit: the entry's job would start from that record (it restores a context of the
+//            same slot, algorithm, operation and phase). Hit bits are computed when the entry
+//            is written and when a record is written, so the selection reads flops only; a
+//            dropped record masks its column at once.
+// Latency  : records and hit bits change at the clock edge after the event; alloc_hit_o is
+//            combinational for the bypass.
+// Handshake: every input is a pulse or a level; no back pressure.
+module hce_disp_res
+  import hce_pkg::*;
+  import hce_disp_pkg::*;
+#(
+    parameter  int unsigned NUM_CORES       = 4,
+    parameter  int unsigned DISPATCH_WINDOW = 16,
+    localparam int unsigned NumTgt          = NUM_CORES * LANES,
+    localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW)
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Record written by a job that ended ST_OK and saved its context
+    input  logic         [      NUM_CORES-1:0][ LANES-1:0] rec_set_i,
+    input  hce_res_key_t                                   rec_set_key_i,
+    input  logic                                           rec_set_wide_i,
+    // Job loaded into the issue register: target, class, context slot if it uses one
+    input  logic         [      NUM_CORES-1:0][ LANES-1:0] fill_tgt_i,
+    input  logic                                           fill_pairs_i,
+    input  logic                                           fill_ctx_user_i,
+    input  logic         [                7:0]             fill_slot_i,
+    // Context-store invalidation of a slot
+    input  logic                                           ctx_inval_valid_i,
+    input  logic         [     CTX_SLOT_W-1:0]             ctx_inval_slot_i,
+    // Entering job
+    input  logic                                           alloc_i,
+    input  logic         [        WinIdxW-1:0]             alloc_idx_i,
+    input  hce_res_key_t                                   alloc_key_i,
+    input  logic                                           alloc_restores_i,
+    // Window entries' context keys
+    input  hce_res_key_t [DISPATCH_WINDOW-1:0]             ent_key_i,
+    input  logic         [DISPATCH_WINDOW-1:0]             ent_restores_i,
+    // Hits: window entries and the entering job
+    output logic         [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_hit_o,
+    output logic         [         NumTgt-1:0]             alloc_hit_o
+);
+
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_disp_res: NUM_CORES must be 1..4");
+  end
+  if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
+    $error("hce_disp_res: DISPATCH_WINDOW must be 4..16");
+  end
+
+  logic         [         NumTgt-1:0]             rec_valid_q;
+  logic         [         NumTgt-1:0]             rec_wide_q;
+  hce_res_key_t [         NumTgt-1:0]             rec_key_q;
+  logic         [         NumTgt-1:0]             rec_set;
+  logic         [         NumTgt-1:0]             rec_drop;
+  logic         [         NumTgt-1:0]             fill_tgt;
+  logic         [      NUM_CORES-1:0]             fill_core;
+  logic         [DISPATCH_WINDOW-1:0][NumTgt-1:0] hit_q;
+
+  assign rec_set  = rec_set_i;
+  assign fill_tgt = fill_tgt_i;
+
+  // Drops. A job issued to core c uses both halves (64-bit, Keccak) or its lane's; a record
+  // covers both halves (wide) or its lane's. A drop wins over a record written in the same
+  // cycle (an invalidation of the slot that was just saved).
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      fill_core[c] = |fill_tgt[LANES*c+:LANES];
+    end
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        rec_drop[LANES*c+l] = (fill_core[c] &&
+                               (!fill_pairs_i || rec_wide_q[LANES*c+l] || fill_tgt[LANES*c+l])) ||
+            (fill_ctx_user_i && (rec_key_q[LANES*c+l].slot == fill_slot_i)) ||
+            (ctx_inval_valid_i && (rec_key_q[LANES*c+l].slot == 8'(ctx_inval_slot_i)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+    end else begin
+      rec_valid_q <= (rec_valid_q | rec_set) & ~rec_drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      if (rec_set[t]) begin
+        rec_wide_q[t] <= rec_set_wide_i;
+        rec_key_q[t]  <= rec_set_key_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Hit bits. A record goes valid only from invalid (a lane holds a job, which dropped its
+  // record, before the job's end writes a new one), so a hit bit is recomputed whenever its
+  // column is written and is masked by the record's valid bit otherwise.
+  // ---------------------------------------------------------------------------------------------
+  hce_res_key_t [         NumTgt-1:0] key_now;  // record keys after this cycle's write
+  logic         [         NumTgt-1:0] valid_now;
+  logic         [DISPATCH_WINDOW-1:0] set_match;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      key_now[t]     = rec_set[t] ? rec_set_key_i : rec_key_q[t];
+      valid_now[t]   = rec_set[t] || rec_valid_q[t];
+      alloc_hit_o[t] = rec_valid_q[t] && alloc_restores_i && (rec_key_q[t] == alloc_key_i);
+    end
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      set_match[i] = ent_restores_i[i] && (rec_set_key_i == ent_key_i[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      for (int unsigned t = 0; t < NumTgt; t++) begin
+        if (alloc_i && (alloc_idx_i == WinIdxW'(i))) begin
+          hit_q[i][t] <= valid_now[t] && alloc_restores_i && (key_now[t] == alloc_key_i);
+        end else if (rec_set[t]) begin
+          hit_q[i][t] <= set_match[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_hit_o[i] = hit_q[i] & rec_valid_q;
+    end
+  end
+
+endmodule
