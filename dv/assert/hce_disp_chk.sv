@@ -296,6 +296,7 @@ module hce_disp_chk
   logic      [NumTgt-1:0]      res_live_p;
   logic      [NumTgt-1:0][7:0] res_slot_p;
   logic                        offer_uses_ctx;
+  logic                        res_set_drop;
   job_info_t                   done_job;
 
   assign offer_uses_ctx = job_uses_ctx(
@@ -314,7 +315,9 @@ module hce_disp_chk
       end
     end
     res_live = res_q & ~res_drop;
-    res_set  = '0;
+    // A record written in this cycle is dropped by an invalidation of its own slot.
+    res_set_drop = ctx_inval_valid_i && (done_job.ctx_slot == 8'(ctx_inval_slot_i));
+    res_set = '0;
     if (done_valid_i && job_on_q[done_i.job_id] && (done_i.status == ST_OK) && job_saves_ctx(
             done_job.op,
             done_job.alg,
@@ -332,7 +335,7 @@ module hce_disp_chk
       res_q      <= '0;
       res_live_p <= '0;
     end else begin
-      res_q      <= (res_q | res_set) & ~res_drop;
+      res_q      <= (res_q & ~res_drop) | (res_set & {NumTgt{!res_set_drop}});
       res_live_p <= res_live;
     end
   end

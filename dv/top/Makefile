@@ -41,6 +41,8 @@
 #                             re-enable on the same and on fresh rings
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
+#   test_disp_pairing         SHA-224/256 jobs among SHA-512 and SHA3 jobs on every queue: all
+#                             digests, both lanes of a core assigned at some point (pairing)
 #   test_latency, test_read_util  the two measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -63,7 +65,7 @@ MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
-                 test_queue_abort test_queue_disable test_ereset_port \
+                 test_queue_abort test_queue_disable test_ereset_port test_disp_pairing \
                  test_latency test_read_util
 PERF_TESTS := test_latency test_read_util
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))

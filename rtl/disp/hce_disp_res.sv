@@ -7,7 +7,7 @@
 //            bit: the entry's job would start from that record (it restores a context of the
 //            same slot, algorithm, operation and phase). Hit bits are computed when the entry
 //            is written and when a record is written, so the selection reads flops only; a
-//            dropped record masks its column at once.
+//            dropped record masks its column at once, an invalidation in the same cycle.
 // Latency  : records and hit bits change at the clock edge after the event; alloc_hit_o is
 //            combinational for the bypass.
 // Handshake: every input is a pulse or a level; no back pressure.
@@ -66,9 +66,25 @@ module hce_disp_res
   assign rec_set  = rec_set_i;
   assign fill_tgt = fill_tgt_i;
 
+  // Records as they are after this cycle's write; a drop compares against these, so that an
+  // invalidation of the slot that is being saved in the same cycle wins over the write.
+  hce_res_key_t [NumTgt-1:0] key_now;
+  logic         [NumTgt-1:0] wide_now;
+  logic         [NumTgt-1:0] valid_now;
+  logic         [NumTgt-1:0] inval_cur;  // invalidation of a record's slot in this cycle
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      key_now[t]   = rec_set[t] ? rec_set_key_i : rec_key_q[t];
+      wide_now[t]  = rec_set[t] ? rec_set_wide_i : rec_wide_q[t];
+      valid_now[t] = rec_set[t] || rec_valid_q[t];
+      inval_cur[t] = ctx_inval_valid_i && (rec_key_q[t].slot == 8'(ctx_inval_slot_i));
+    end
+  end
+
   // Drops. A job issued to core c uses both halves (64-bit, Keccak) or its lane's; a record
   // covers both halves (wide) or its lane's. A drop wins over a record written in the same
-  // cycle (an invalidation of the slot that was just saved).
+  // cycle.
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       fill_core[c] = |fill_tgt[LANES*c+:LANES];
@@ -76,9 +92,9 @@ module hce_disp_res
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         rec_drop[LANES*c+l] = (fill_core[c] &&
-                               (!fill_pairs_i || rec_wide_q[LANES*c+l] || fill_tgt[LANES*c+l])) ||
-            (fill_ctx_user_i && (rec_key_q[LANES*c+l].slot == fill_slot_i)) ||
-            (ctx_inval_valid_i && (rec_key_q[LANES*c+l].slot == 8'(ctx_inval_slot_i)));
+                               (!fill_pairs_i || wide_now[LANES*c+l] || fill_tgt[LANES*c+l])) ||
+            (fill_ctx_user_i && (key_now[LANES*c+l].slot == fill_slot_i)) ||
+            (ctx_inval_valid_i && (key_now[LANES*c+l].slot == 8'(ctx_inval_slot_i)));
       end
     end
   end
@@ -103,17 +119,17 @@ module hce_disp_res
   // ---------------------------------------------------------------------------------------------
   // Hit bits. A record goes valid only from invalid (a lane holds a job, which dropped its
   // record, before the job's end writes a new one), so a hit bit is recomputed whenever its
-  // column is written and is masked by the record's valid bit otherwise.
+  // column is written and is masked by the record's valid bit otherwise. An invalidation in
+  // the cycle of a decision masks the hit at once.
   // ---------------------------------------------------------------------------------------------
-  hce_res_key_t [         NumTgt-1:0] key_now;  // record keys after this cycle's write
-  logic         [         NumTgt-1:0] valid_now;
-  logic         [DISPATCH_WINDOW-1:0] set_match;
+  logic [DISPATCH_WINDOW-1:0] set_match;
+  logic [         NumTgt-1:0] rec_live;
+
+  assign rec_live = rec_valid_q & ~inval_cur;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTgt; t++) begin
-      key_now[t]     = rec_set[t] ? rec_set_key_i : rec_key_q[t];
-      valid_now[t]   = rec_set[t] || rec_valid_q[t];
-      alloc_hit_o[t] = rec_valid_q[t] && alloc_restores_i && (rec_key_q[t] == alloc_key_i);
+      alloc_hit_o[t] = rec_live[t] && alloc_restores_i && (rec_key_q[t] == alloc_key_i);
     end
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       set_match[i] = ent_restores_i[i] && (rec_set_key_i == ent_key_i[i]);
@@ -134,7 +150,7 @@ module hce_disp_res
 
   always_comb begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_hit_o[i] = hit_q[i] & rec_valid_q;
+      ent_hit_o[i] = hit_q[i] & rec_live;
     end
   end
 

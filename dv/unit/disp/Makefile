@@ -1,0 +1,45 @@
+# Unit tests of the dispatcher hce_dispatcher with the output arbiter and stand-in clusters
+# (cocotb, Verilator, hce_disp_chk on every cycle).
+#   make              both tests, Datacenter-RoT parameters (4 cores, 8 queues, window 16)
+#   make CONFIG=sb    Secure-boot parameters (1 core, 2 queues, window 4)
+# Tests:
+#   test_disp_random    random SHA-224/256, SHA-512 and SHA3 jobs on every queue, random lane
+#                       ends with ST_OK, ST_RETRY on first attempts and other statuses,
+#                       session parts on contexts, queue aborts and context invalidations:
+#                       one final STATUS word per job, SQ start order per queue, one job at a
+#                       time per context, retried jobs offered again with retry set and one
+#                       retry event each (first attempt's core, detail lane), pairing and
+#                       residency hits seen
+#   test_disp_residency session parts on one context: each later part goes to the lane that
+#                       holds the context with ctx_resident set; an invalidation or a job on
+#                       the lane drops it
+BUILD_DIR ?= $(abspath ../../../build/test/disp)
+ROOT := $(abspath ../../..)
+CONFIG ?= dc
+
+SIM ?= verilator
+TOPLEVEL_LANG ?= verilog
+SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
+COCOTB_TOPLEVEL := tb_hce_disp
+COCOTB_TEST_MODULES ?= test_disp_random,test_disp_residency
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
+export HCE_CONFIG := $(CONFIG)
+
+VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
+VERILOG_SOURCES += $(CURDIR)/tb_hce_disp.sv
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += -F $(ROOT)/rtl/disp/disp.f
+COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_disp_chk.sv
+COMPILE_ARGS += -Wno-fatal
+ifeq ($(CONFIG),sb)
+COMPILE_ARGS += -GNUM_CORES=1 -GNUM_QUEUES=2 -GDISPATCH_WINDOW=4
+endif
+EXTRA_ARGS += --assert
+
+flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
+FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f rtl/disp/disp.f dv/assert/assert.f
+CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
+CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/dv/assert/*.sv)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,298 @@
+"""Cycle-level testbench of tb_hce_disp: the queue manager's side (jobs and aborts into the job
+FIFO port), the clusters' side (when and with which status each lane's job ends), the output
+FIFO (STATUS words) and a scoreboard of the dispatcher's rules. Inputs are written after the
+falling edge, outputs are sampled in the read-only phase of the same cycle, so every handshake
+seen is the one that happens at the next rising edge."""
+
+from __future__ import annotations
+
+import os
+import random
+from dataclasses import dataclass, field
+from typing import Dict, List, Optional
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+CLK_PS = 2500
+ST_OK = 0x00
+ST_DATA_BUS = 0x04
+ST_ABORTED = 0x0F
+ST_RETRY = 0x7F
+RAM_STATE_BANK = 5
+OP_HASH = 0
+ALG = {"sha224": 0, "sha256": 1, "sha512": 3, "sha3_256": 9, "shake256": 13}
+F_FIRST, F_LAST, F_SQUEEZE = 1, 2, 4
+
+CONFIGS = {
+    "dc": dict(cores=4, queues=8, window=16),
+    "sb": dict(cores=1, queues=2, window=4),
+}
+
+
+@dataclass
+class Job:
+    seq: int
+    queue: int
+    alg: str
+    flags: int = F_FIRST | F_LAST
+    ctx: int = 0
+    job_id: int = -1
+    attempts: int = 0           # accepted attempts
+    retry_planned: bool = False
+    retry_lane: int = 0
+    retry_core: int = -1
+    pending_retry_evt: bool = False
+    end_status: Optional[int] = None
+    aborted: bool = False       # its queue was aborted after it was submitted
+    final: Optional[int] = None
+    resident_hits: int = 0
+    tgts: List[int] = field(default_factory=list)
+
+    @property
+    def pairs(self):
+        return self.alg in ("sha224", "sha256")
+
+    @property
+    def uses_ctx(self):
+        return bool(self.flags & F_SQUEEZE) or not (self.flags & F_FIRST and self.flags & F_LAST)
+
+
+class DispTb:
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        cfg = CONFIGS[os.environ.get("HCE_CONFIG", "dc")]
+        self.ncores = cfg["cores"]
+        self.nq = cfg["queues"]
+        self.window = cfg["window"]
+        self.cycle = 0
+        self.free_ids = list(range(self.window))
+        self.to_send: List[object] = []   # Job or ("abort", mask) in launch order
+        self.cur = None
+        self.jobs: List[Job] = []
+        self.by_id: Dict[int, Job] = {}
+        self.lane_end_at: Dict[int, tuple] = {}
+        self.p_retry = 0.0
+        self.p_err = 0.0
+        self.end_delay = (5, 60)
+        self.p_out_ready = 1.0
+        self.status_for = None             # optional hook: job -> status
+        self.errors: List[str] = []
+        self.pair_accepts = 0
+        self.lane1_accepts = 0
+        self.resident_accepts = 0
+        self.retry_events = 0
+        self.accepts: List[tuple] = []     # (cycle, job, tgt, resident)
+        self.inval: Optional[int] = None
+        self.trace = bool(os.environ.get("HCE_DISP_TRACE"))
+
+    # -- setup -----------------------------------------------------------------------------------
+    async def start(self):
+        d = self.dut
+        for n in ("cmd_valid_i", "cmd_abort_i", "cmd_abort_mask_i", "cmd_job_id_i", "cmd_queue_i",
+                  "cmd_op_i", "cmd_alg_i", "cmd_flags_i", "cmd_ctx_slot_i", "cmd_src_len_i",
+                  "end_valid_i", "end_tgt_i", "end_status_i", "end_detail_i",
+                  "ctx_inval_valid_i", "ctx_inval_slot_i"):
+            getattr(d, n).value = 0
+        d.out_ready_i.value = 1
+        d.rst_ni.value = 0
+        cocotb.start_soon(Clock(d.clk_i, CLK_PS, unit="ps").start())
+        for _ in range(5):
+            await RisingEdge(d.clk_i)
+        d.rst_ni.value = 1
+        await RisingEdge(d.clk_i)
+
+    def error(self, msg):
+        self.errors.append(f"cycle {self.cycle}: {msg}")
+
+    def submit(self, job: Job):
+        job.seq = len(self.jobs)
+        self.jobs.append(job)
+        self.to_send.append(job)
+
+    def abort(self, mask):
+        self.to_send.append(("abort", mask))
+
+    def all_final(self):
+        return not self.to_send and self.cur is None and all(j.final is not None for j in self.jobs)
+
+    # -- one cycle -------------------------------------------------------------------------------
+    async def step(self):
+        d = self.dut
+        await FallingEdge(d.clk_i)
+        self.cycle += 1
+        # Job FIFO head: keep the offered command until it is taken.
+        if self.cur is None and self.to_send:
+            nxt = self.to_send[0]
+            if isinstance(nxt, tuple) or self.free_ids:
+                self.to_send.pop(0)
+                if isinstance(nxt, Job):
+                    nxt.job_id = self.free_ids.pop(self.rng.randrange(len(self.free_ids)))
+                    self.by_id[nxt.job_id] = nxt
+                self.cur = nxt
+        c = self.cur
+        d.cmd_valid_i.value = int(c is not None)
+        if isinstance(c, Job):
+            d.cmd_abort_i.value = 0
+            d.cmd_job_id_i.value = c.job_id
+            d.cmd_queue_i.value = c.queue
+            d.cmd_op_i.value = OP_HASH
+            d.cmd_alg_i.value = ALG[c.alg]
+            d.cmd_flags_i.value = c.flags
+            d.cmd_ctx_slot_i.value = c.ctx
+            d.cmd_src_len_i.value = 64
+        elif c is not None:
+            d.cmd_abort_i.value = 1
+            d.cmd_abort_mask_i.value = c[1]
+        # Lane ends: one request per cycle, for a lane whose time has come.
+        busy = int(d.lane_busy_o.value)
+        ending = int(d.lane_ending_o.value)
+        ids = d.lane_job_id_o.value
+        end_v = 0
+        for t in range(2 * self.ncores):
+            lid = (int(ids) >> (4 * t)) & 0xF
+            if not (busy >> t) & 1 or (ending >> t) & 1:
+                self.lane_end_at.pop(t, None)
+                continue
+            if t not in self.lane_end_at or self.lane_end_at[t][0] != lid:
+                self.lane_end_at[t] = (lid, self.cycle + self.rng.randint(*self.end_delay))
+            if not end_v and self.cycle >= self.lane_end_at[t][1]:
+                job = self.by_id[lid]
+                st, det = self.pick_status(job, t)
+                d.end_tgt_i.value = t
+                d.end_status_i.value = st
+                d.end_detail_i.value = det
+                job.end_status = st
+                end_v = 1
+                del self.lane_end_at[t]
+        d.end_valid_i.value = end_v
+        out_ready = int(self.rng.random() < self.p_out_ready)
+        d.out_ready_i.value = out_ready
+        if self.inval is not None:
+            d.ctx_inval_valid_i.value = 1
+            d.ctx_inval_slot_i.value = self.inval
+            if self.trace:
+                self.dut._log.info("cycle %d: invalidate slot %d", self.cycle, self.inval)
+            self.inval = None
+        else:
+            d.ctx_inval_valid_i.value = 0
+        await ReadOnly()
+        self.sample(out_ready)
+
+    def pick_status(self, job: Job, tgt: int):
+        if self.status_for is not None:
+            st = self.status_for(job)
+            if st is not None:
+                return st, 0
+        if job.attempts == 1 and not job.retry_planned and self.rng.random() < self.p_retry:
+            job.retry_planned = True
+            job.retry_lane = self.rng.randrange(25)
+            job.retry_core = tgt // 2
+            return ST_RETRY, (job.retry_lane << 8) | (1 << 15) | 1
+        if self.rng.random() < self.p_err:
+            return ST_DATA_BUS, 0
+        return ST_OK, 0
+
+    def sample(self, out_ready):
+        d = self.dut
+        c = self.cur
+        if c is not None and int(d.cmd_ready_o.value):
+            if isinstance(c, tuple):
+                for j in self.jobs:
+                    if j.final is None and j.job_id >= 0 and (c[1] >> j.queue) & 1:
+                        j.aborted = True
+            self.cur = None
+        if int(d.retry_evt_valid_o.value):
+            self.retry_events += 1
+            ev = int(d.retry_evt_o.value)
+            addr = ev & 0xFFFF
+            uncorr = (ev >> 16) & 1
+            corr = (ev >> 17) & 1
+            core = (ev >> 18) & 0x3
+            ram = (ev >> 20) & 0xF
+            job = self.by_id.get(int(d.acc_job_id_o.value))
+            if job is None or not job.retry_planned or job.attempts != 1:
+                self.error(f"retry event for job id {int(d.acc_job_id_o.value)} without a retry")
+            else:
+                if (ram, corr, uncorr, core, addr) != (RAM_STATE_BANK, 1, 0, job.retry_core,
+                                                       job.retry_lane):
+                    self.error(f"retry event {(ram, corr, uncorr, core, addr)} for job "
+                               f"{job.job_id}, expected core {job.retry_core} lane "
+                               f"{job.retry_lane}")
+                job.pending_retry_evt = True
+        if int(d.acc_valid_o.value):
+            self.on_accept(int(d.acc_job_id_o.value), int(d.acc_tgt_o.value),
+                           int(d.acc_retry_o.value), int(d.acc_resident_o.value))
+        if out_ready and int(d.out_valid_o.value):
+            self.on_status(int(d.out_job_id_o.value), int(d.out_status_o.value))
+
+    def on_accept(self, jid, tgt, retry, resident):
+        job = self.by_id.get(jid)
+        if job is None or job.final is not None:
+            self.error(f"job id {jid} accepted but not in flight")
+            return
+        if retry != (job.attempts == 1):
+            self.error(f"job {jid} accepted with retry={retry} on attempt {job.attempts + 1}")
+        if retry and not job.pending_retry_evt:
+            self.error(f"retried job {jid} accepted without its retry event")
+        if job.attempts == 0:
+            for o in self.jobs:
+                if o.seq < job.seq and o.queue == job.queue and o.attempts == 0 and \
+                        o.final is None:
+                    self.error(f"job {jid} (queue {job.queue}) started before older job "
+                               f"{o.job_id} of its queue")
+        if job.uses_ctx:
+            for o in self.jobs:
+                if o.seq < job.seq and o.uses_ctx and o.ctx == job.ctx and o.final is None:
+                    self.error(f"job {jid} on context {job.ctx} started before older job "
+                               f"{o.job_id} on it ended")
+        job.attempts += 1
+        job.tgts.append(tgt)
+        if tgt & 1:
+            self.lane1_accepts += 1
+        busy = int(self.dut.lane_busy_o.value)
+        if job.pairs and (busy >> (tgt ^ 1)) & 1:
+            self.pair_accepts += 1
+        if resident:
+            self.resident_accepts += 1
+            job.resident_hits += 1
+        self.accepts.append((self.cycle, job, tgt, resident))
+        if self.trace:
+            self.dut._log.info("cycle %d: accept job %d seq %d tgt %d retry %d resident %d",
+                               self.cycle, jid, job.seq, tgt, retry, resident)
+
+    def on_status(self, jid, st):
+        job = self.by_id.get(jid)
+        if job is None or job.final is not None:
+            self.error(f"STATUS 0x{st:02x} for job id {jid}, which is not in flight")
+            return
+        if self.trace:
+            self.dut._log.info("cycle %d: STATUS job %d 0x%02x", self.cycle, jid, st)
+        if st == ST_RETRY:
+            if not job.retry_planned or job.attempts != 1:
+                self.error(f"ST_RETRY for job {jid} that was not retried")
+            return
+        if st == ST_ABORTED:
+            if not job.aborted:
+                self.error(f"job {jid} ended ST_ABORTED but its queue was not aborted")
+        elif st != job.end_status:
+            self.error(f"job {jid} ended 0x{st:02x}, its lane ended 0x{job.end_status}")
+        job.final = st
+        del self.by_id[jid]
+        self.free_ids.append(jid)
+
+    async def run_until(self, cond, limit, what):
+        for _ in range(limit):
+            await self.step()
+            if cond():
+                return
+        raise AssertionError(f"{what} not reached in {limit} cycles; "
+                             f"{sum(j.final is None for j in self.jobs)} jobs open")
+
+    def check(self):
+        for e in self.errors[:30]:
+            self.dut._log.error(e)
+        assert not self.errors, f"{len(self.errors)} errors; first: {self.errors[0]}"
