@@ -4,7 +4,7 @@ fifth of the first attempts (random bank lane) and some ST_DATA_BUS, occasional 
 context invalidations, output backpressure. Checks (disp_tb and hce_disp_chk): one final STATUS
 word per job, SQ start order per queue, one job at a time per context in order, a retried job
 offered again with retry set and exactly one retry event naming its first core and bank lane;
-pairing, lane-1 placement, retries and residency hits all occur."""
+pairing, lane-1 placement, retries and (with several cores) residency hits all occur."""
 
 import cocotb
 
@@ -58,4 +58,7 @@ async def test_disp_random(dut):
     assert tb.retry_events == retried, "retry events differ from the retried jobs that ran again"
     assert tb.pair_accepts > 0 and tb.lane1_accepts > 0, "no pairing seen"
     assert retried > 0, "no retry seen"
-    assert tb.resident_accepts > 0, "no residency hit seen"
+    # With one core nearly every job between two parts of a session takes the core and drops
+    # the residency; test_disp_residency covers the hits there.
+    if tb.ncores > 1:
+        assert tb.resident_accepts > 0, "no residency hit seen"
