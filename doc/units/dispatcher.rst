@@ -472,6 +472,45 @@ The handshake checkers on the ports of ``hce_cdc`` check the outputs of the thre
 (stable payload while stalled), and the common-cell binds check every round-robin arbiter
 (one-hot grant, bounded wait).
 
+Tests
+-----
+
+``dv/unit/disp`` (``make -C dv/unit/disp``, ``CONFIG=dc`` with 4 cores, 8 queues and window 16,
+``CONFIG=sb`` with 1 core, 2 queues and window 4; in the suite list as ``disp.dc`` and
+``disp.sb``) runs the dispatcher with the output arbiter and one stand-in cluster per core. A
+stand-in takes jobs by the cluster's lane rules, ends a lane's job when the test says so (or on a
+lane abort, ``ST_ABORTED``) and sends the STATUS word through an output register; the lane stays
+busy until the word is taken. ``hce_disp_chk`` runs in every cycle.
+
+* ``test_disp_random``: 600 jobs (200 with ``sb``) on every queue: one-shot SHA-256, SHA-224,
+  SHA-512 and SHA3-256 jobs and session parts on four contexts (SHA-256 and SHA3-256), lane ends
+  after 5 to 60 cycles with ``ST_OK``, ``ST_RETRY`` on a fifth of the first attempts (random bank
+  lane), some ``ST_DATA_BUS``, queue aborts (about one per hundred jobs), context
+  invalidations, output backpressure. The scoreboard checks one final STATUS word per job with
+  the lane's status (or ``ST_ABORTED`` after an abort of its queue), SQ start order per queue,
+  jobs on one context one at a time in order, the retried job offered again with ``retry`` set
+  after exactly one retry event naming the first attempt's core and bank lane, and that pairing,
+  lane-1 placement, retries and (with several cores) residency hits all occur. With ``dc``: 463
+  accepts beside a running SHA-224/256 job, 119 retries with 119 events, 18 resident offers.
+* ``test_disp_residency``: session parts on one context, one at a time: a later part goes to the
+  lane that holds the context with ``ctx_resident`` set; a 64-bit job on the core, an
+  invalidation, or a part that ends with an error leaves no residency; with several cores a
+  part paired on lane 1 leaves the context there and the next part takes lane 1 of the idle
+  core; a SHA3-256 session's part prefers its core over the lowest idle core; the last part of a
+  fixed-output session leaves none.
+
+Two mutations were run once by hand to see the checker fail: marking every restoring job
+resident (``a_resident_hit`` fires) and placing SHA-224/256 jobs on an idle core before a pair
+target (``a_pair_first`` fires).
+
+At the top level, ``test_disp_pairing`` (``make -C dv/top TESTCASE=test_disp_pairing``) runs
+SHA-224/256 jobs among SHA-512 and SHA3-256 jobs on up to four queues end to end, checks every
+digest, and polls LANE_ASSIGNED: both lanes of a core were assigned in 1,257 of 1,416 samples
+(``datacenter_rot``) and 1,118 of 1,569 (``secure_boot``). The rest of the top-level suite
+passes unchanged on both configurations, with the new placement checked by ``hce_disp_chk`` in
+every test. Not run: the retry path end to end (the cluster does not yet send ``ST_RETRY``, and
+the write DMA does not rewind), and residency end to end (no job saves a context yet).
+
 Not implemented
 ---------------
 
