@@ -397,9 +397,10 @@ pulses, retry event); towards the crossings the two arbiters drive the FIFO stor
 grant), and the status register, the done register, the response register and the RAS skid
 buffer are flops.
 
-The longest path is the selection, all in one cycle from flops (entry states, relation
-matrices, lane records, residency hits, the pair hold) and the cluster's ``lane_busy_o`` into
-the issue register. Its logic levels, counted as AND-OR stages:
+The deepest logic is the selection, all in one cycle from flops (entry states, relation
+matrices, lane records, residency hits, the pair hold), the cluster's ``lane_busy_o`` and the
+context store's invalidation (which masks the hits of its slot at once) into the issue
+register. Its logic levels, counted as AND-OR stages:
 
 .. list-table::
    :header-rows: 1
@@ -423,11 +424,13 @@ the issue register. Its logic levels, counted as AND-OR stages:
 
 There is no adder and no search loop on it. ``make synth-disp`` (Yosys and OpenSTA, ASAP7 RVT
 slow corner, before placement, 2500 ps, 20 % of the period as input and output delay) gives for
-the dispatcher alone 37,199 cells (7,539 flops), worst setup slack 981 ps (from
-``lane_busy_i`` through the selection to a residency valid flop), and 1,385 ps on the
-flop-to-issue-register path, whose arrival of 1,046 ps passes 20 cells: 12 logic levels and 8
-buffers of the select fan-out. No registered decision stage is needed, so the bypass keeps its
-one-cycle latency (``make -C dv/top TESTCASE=test_latency``: 309 aclk, target 320).
+the dispatcher alone 37,532 cells (7,539 flops), worst setup slack 965 ps (from the
+``ctx_inval_slot_i`` input through the hit mask, the target choice and the pair-hold count), and
+1,419 ps on the flop-to-issue-register path (from an entry state to the core job), whose
+arrival of 1,023 ps passes 21 cells: 13 logic levels and 8 buffers of the select fan-out. No
+registered decision stage is needed, so the bypass keeps its one-cycle latency
+(``make -C dv/top TESTCASE=test_latency``: 309 aclk, target 320). The figures are before
+placement (no wire load); the margin is what the routed design has to absorb.
 
 The job FIFO's head word feeds the window write directly (relation rows: 16 compares of a 3-bit
 queue and an 8-bit context; ``out_len`` zero test; the entering job's residency compare, 8 keys
