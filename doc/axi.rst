@@ -39,7 +39,8 @@ read DMA               RD_OUTSTANDING bursts (AR issued, RLAST not received)    
 queue manager          PREFETCH_PER_QUEUE descriptor bursts per queue at most     1
 spill reads            one per core                                               2
 write DMA              WR_OUTSTANDING bursts (AW issued, BRESP not received)      0
-completion writer      one record per queue                                       1
+completion writer      CPL_PER_QUEUE (4) records per queue, CPL_OUTSTANDING (8)   1
+                       in all (AW issued, BRESP not received)
 spill writes           one per core                                               2
 =====================  =========================================================  =========
 
@@ -79,7 +80,9 @@ Ordering rules as implemented
   output, through combinational cells only): both lists are empty.
 * Data before completion: a completion record is issued only after the BRESP of every data burst
   of its job (the write DMA counts them per job), and a queue's CQ tail moves only on the
-  record's own OKAY BRESP.
+  record's own OKAY BRESP. The records of one queue share one AWID (``{IDC_DESC, queue}``), so
+  their BRESPs return in issue order and the tail moves in order; records of different queues
+  and data writes complete in any order.
 * Responses: SLVERR and DECERR are treated alike. On a data read they poison the data
   (DATA_BUS); on a descriptor read DESC_BUS; on a data write the job ends WRITE_BUS; on a record
   write the queue halts. EXOKAY counts as OKAY.
@@ -87,29 +90,50 @@ Ordering rules as implemented
 Reset
 -----
 
-``aresetn`` resets the whole port: the mux's port registers and every client's tracking. An
-``eresetn`` alone resets every client (the whole aclk domain follows either reset, integration
-guide, Resets) but not the port, which the SoC interconnect, not reset, still drives. The mux's
-port registers (AR, AW and W registers, W-order FIFO with the client and AxLEN of each accepted
-AW, W beat counter, R and B hold registers, read and write outstanding counters) are reset by
-the port reset (``aresetn`` only), and the internal aclk reset sets a drain flag in the mux at
-once. While the flag is set:
+``aresetn`` resets the whole port at once: the mux's port registers, the port guard and every
+client. ``eresetn`` alone resets every client (the whole aclk domain and the eclk domain follow
+it, integration guide, Resets) but not the port, which the SoC interconnect, not reset, still
+drives; it acts as a reset request that the port guard serves before any internal reset
+asserts:
 
-* no AR or AW is granted to a client; an AR or AW already offered on the port stays offered,
-  unchanged, until its handshake; an AR granted but not yet offered (in the register's skid
-  entry) is dropped;
-* the W beats still owed for every accepted AW are sent with WSTRB 0 and the WLAST its AxLEN
-  calls for, so nothing of a dropped job lands in memory after the reset; a W beat already
-  offered keeps its data and strobes until WREADY (AXI4 forbids changing it);
-* every R beat and B response is taken (RREADY and BREADY high) and dropped; no client sees it.
+1. ``hce_reset`` samples ``eresetn`` in the aclk domain through a two-flop synchronizer
+   (``hce_sync_2ff``, on the port reset); the request reaches the port guard 2 to 3 aclk edges
+   after ``eresetn`` falls.
+2. The guard (``hce_axi_guard``, flops on the port reset only) latches the request in its stop
+   flag: from the next cycle no AR or AW is granted to a client. Everything already granted
+   finishes normally, as the clients are still running: an AR or AW in a port register (offered,
+   or granted and waiting in the skid entry) is offered until its handshake, the W beats of every
+   granted AW are taken from their client (each client holds a burst's beats before it asks for
+   AW) and sent with their strobes, and R and B still reach the clients.
+3. When no granted AW has a W beat left to take from its client (W-order FIFO empty, no burst
+   partly taken, no AW being granted), the guard sets its acknowledge flop.
+4. The acknowledge is the aclk domain's reset request in ``hce_reset``: the internal aclk reset
+   (``hce_rst_sync``) asserts right after that aclk edge, driven by a flop, so it is timed like
+   any aclk path and no port register samples a signal that the reset is changing. The eclk
+   reset synchronizer takes the internal aclk reset as an input, so the eclk domain enters reset
+   with it and both sides of every crossing are in reset together.
+5. With the internal reset asserted the mux's drain flag is set: no AR or AW is granted, every R
+   beat and B response is taken (RREADY and BREADY high) and dropped, and an AR or AW or W beat
+   already offered on the port stays offered unchanged until its handshake. No W beat is owed by a
+   client any more, so no strobe-less beat is sent. An AR or AW granted but not yet offered (skid
+   entry) at this point has been offered in step 2 already or is dropped (AR only: an AW's W
+   beats have all been taken in step 3, so its AW is sent).
+6. The acknowledge holds until the request has dropped (``eresetn`` high again, synchronized),
+   for at least one cycle. Then it and the stop flag clear, the internal aclk reset releases two
+   aclk edges later and the eclk reset two eclk edges after that. The drain flag clears once no
+   read or write issued before the reset is outstanding and nothing is offered; only then can
+   new transactions start, so a response never reaches a client that did not issue its
+   transaction.
 
-The flag clears once no read or write is outstanding, no AR, AW or W is offered and no W beat
-is owed; only then can new transactions start, so a response never reaches a client that did
-not issue its transaction. The drain lasts as long as the slowest response outstanding at the
-reset. The AXI4 manager checker is bound on the port reset, so it checks the port across an
-engine-only reset. Known limit: an AW granted but not yet offered at the reset (the AW
-register's skid entry, filled only while AWREADY is low) is still sent after the reset, with its
-W beats carrying WSTRB 0.
+Latency from ``eresetn`` falling to the internal resets asserting: 3 aclk cycles (synchronizer
+and stop flag) plus the cycles the port needs to accept the W beats owed by granted AWs, plus 1
+(acknowledge): at most 16 data beats of the write DMA (its W FIFO) and 4 record beats of the
+completion writer (two records) are owed, so with WREADY high it is at most 3 + 20 + 1 = 24 aclk
+cycles (about 48 ns); with the port stalled it lasts until the interconnect takes those beats.
+The drain after the reset lasts as long as the slowest response outstanding at the reset. A
+short ``eresetn`` pulse (at least two cycles of the slower clock) is kept by the stop flag and
+completes the whole sequence. The AXI4 manager checker is bound on the port reset, so it checks
+the port across an engine-only reset.
 
 Port checker
 ------------

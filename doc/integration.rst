@@ -65,25 +65,34 @@ Resets
 ------
 
 ``aresetn`` and ``eresetn`` are active low and may be asserted at any time, asynchronously.
-``hce_reset`` holds each domain in reset while either input is low (``hce_rst_sync`` with
-both raw resets in each domain) and releases it synchronously two edges of its own clock after
-both inputs are high. Both sides of every crossing are therefore in reset together, which the
-crossings require. A reset under traffic discards every job in flight and writes no
+``hce_reset`` holds each domain in reset while either input is low (at once for ``aresetn``;
+for ``eresetn`` after the port handshake below) and releases it synchronously two edges of its
+own clock after both inputs are high. Both sides of every crossing are therefore in reset
+together, which the crossings require. A reset under traffic discards every job in flight and writes no
 completion for them; after it the engine is idle with every queue disabled and all
 configuration registers at their reset values. Hold a reset input low for at least two cycles
 of the slower clock while both clocks run.
 
 The AXI4 manager port is reset by ``aresetn`` only (``hce_reset`` output ``arst_port_no``, a
-third ``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port restarts from idle,
-so the interconnect must be reset with it (or quiesced before it). With ``eresetn`` alone the
-interconnect need not be reset: the port finishes the handshakes it offered, completes the W
-bursts of accepted AWs with WSTRB 0 beats, and takes and drops the responses of every
-transaction outstanding at the reset before it issues new ones (AXI page, Reset). Hazard: the
-aclk domain's reset asserts asynchronously to aclk on ``eresetn``, so at that one aclk edge the
-port registers, which stay out of reset, take inputs that change between edges (a reset-domain
-crossing): a port register may go metastable at that edge and has the rest of the cycle to
-resolve, like the first flop of a synchronizer. Either resolved value is handled, as every
-count the guard keeps follows the port's own handshakes.
+third ``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port and both domains
+restart from idle at once (asynchronous assertion), so the interconnect must be reset with it
+(or quiesced before it). ``eresetn`` alone is a reset request served by the AXI port guard
+before either internal reset asserts (AXI page, Reset): ``eresetn`` is synchronized into aclk
+(``hce_sync_2ff``), the guard stops granting new transactions and lets the W bursts of granted
+AWs finish with their data, then sets its acknowledge flop; the acknowledge asserts the aclk
+domain's reset (``hce_rst_sync``, driven from that flop, so the assertion is timed like an aclk
+path and no port register samples a changing signal), and the eclk domain's reset follows the
+aclk one (its ``hce_rst_sync`` takes the internal aclk reset as an input), so both sides of every
+crossing are in reset together. The acknowledge clears once ``eresetn`` is high again
+(synchronized); each domain then leaves reset two edges of its own clock later (eclk after
+aclk). After the internal reset the port drains: it takes and drops the responses of every
+transaction outstanding at the reset before it issues new ones. Latency from ``eresetn`` low to
+both internal resets asserted: at most 24 aclk cycles with WREADY high (3 for the synchronizer
+and the stop flag, up to 20 for the owed W beats, 1 for the acknowledge); with the port stalled
+it waits for the interconnect to take the owed W beats. Consequences for the integrator: the
+engine domain does not enter reset at the ``eresetn`` edge but within that latency, aclk must
+run for ``eresetn`` to take effect (with aclk stopped, assert ``aresetn`` as well), and an
+``eresetn`` pulse of at least two cycles of the slower clock always completes the sequence.
 
 Parameters
 ----------

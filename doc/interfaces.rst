@@ -357,9 +357,9 @@ the mux.
    * - completion writer
      - ``IDC_DESC``, queue
      - ``hce_cplw.aw_*``, ``w_*``, ``b_*`` -> ``cpl_aw_*``, ``cpl_w_*``, ``cpl_b_*``
-     - as for the write DMA (one or two beats per record, all strobes set); one record per
-       queue in flight; B ready is low only while an error-log record waits for the CSR
-       block
+     - as for the write DMA (one or two beats per record, all strobes set); up to 4 records
+       per queue and 8 in all in flight; B ready is low only while an error-log record waits
+       for the CSR block
    * - spill reads and writes
      - ``IDC_SPILL``, core
      - ``spill_ar_*``, ``spill_r_*``, ``spill_aw_*``, ``spill_w_*``, ``spill_b_*``

@@ -99,20 +99,33 @@ pending). It waits (``wait``) when it would request but its head descriptor is n
 while a descriptor read for it is in flight or its SQ holds entries not yet fetched (the fetch
 unit's registered ``pend`` flag).
 
-``hce_qm_arb`` is a weighted round-robin arbiter with a credit per queue. At the start of a
-round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as 1). Each pick
-goes round-robin (from the queue after the last one granted) to the next requesting queue that
-has credit left and costs it one credit, so the grants of the queues interleave within a
-round. While no requesting queue has credit left but a waiting one has, nothing is granted and
-the round stays open until its descriptor arrives (at most one descriptor read). When neither a
-requesting nor a waiting queue has credit left, the pick is made among all requesting queues
-and starts the next round. Hence every queue that has descriptors submitted throughout a round
-gets exactly its weight of launches in it, for every weight 0 to 255 and whether or not its
-four-entry prefetch keeps up with its share; a queue that is empty, halted, disabled, without
-CQ room or held by a FENCE gives up the rest of its round and does not hold the others. The
-grant path is the 8-input pick on registered credit flags; the credits are 8-bit decrements at
-the edge. A grant is used only while the launch stage has a credit (4 credits = the launch
-FIFO depth), so every buffer read finds a FIFO entry.
+``hce_qm_arb`` is a weighted round-robin arbiter with a credit per queue; it is
+work-conserving: a grant is made in every cycle in which at least one queue requests and the
+launch stage has a credit. At the start of a round every queue's credit is loaded with its
+weight (CTRL bits 15:8, 0 read as 1). Each pick goes round-robin (from the queue after the last
+one granted) to the next requesting queue that has credit left and costs it one credit, so the
+grants of the queues interleave within a round. When no requesting queue has credit left, the
+pick is made among all requesting queues and starts the next round, whether or not a queue with
+credit left is waiting for its next descriptor: a waiting queue does not hold the round open. A
+queue that waits (``wait``) at a round start keeps its unused credit: its new credit is its
+weight plus the credit it had left, the carried part limited to its weight (so at most twice
+its weight, a 9-bit credit). A queue that neither requests nor waits at a round start (empty,
+halted, disabled, without CQ room or held by a FENCE) gives up the rest of its round, as it
+has nothing to launch.
+
+Shares. While the launch stage is the bottleneck (every queue with credit has its head
+descriptor buffered when its turn comes, so no queue waits at a round start), every round of
+sum-of-weights launches holds exactly each queue's weight, for every weight 0 to 255. A queue
+whose descriptor supply is slower than its share (its four-entry prefetch runs dry within its
+round and the read of its next descriptor is still in flight) no longer stalls the others: the
+launch stage gives the cycles to the queues that have descriptors, and the waiting queue takes
+its carried credit in the next round once its descriptors arrive. Over any run of whole rounds
+such a queue receives at least its weight per round less the credit it had left above one
+weight at each round start (none while its reads keep up with one weight per round); it never
+receives more than its weight per round plus one weight over the run. The grant path is the
+8-input pick on registered credit flags; the credits are 9-bit decrements at the edge and the
+reload a 9-bit add of flops. A grant is used only while the launch stage has a credit (4
+credits = the launch FIFO depth), so every buffer read finds a FIFO entry.
 
 Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2, on
 ``job_o`` or ``dcpl_o`` from t+3; a grant of a buffer-bypass head (below) is on ``job_o`` or
@@ -124,8 +137,19 @@ FIFO in that cycle without output and returns its CQ reservation) or none. Once 
 been offered on ``job_o`` or ``dcpl_o`` its valid and payload are held until the transfer. A job
 leaves only with a job id: the next free id (lowest of the free list) waits in a register, so
 ``job_o`` is stable while stalled.
-``jt_wr_*`` pulses with the job transfer. ``cw_job_free`` returns an id; a table of the queue of
-each id keeps ``inflight_o`` per queue.
+``jt_wr_*`` pulses with the job transfer. ``cw_job_free`` returns an id.
+
+Completions outstanding (``inflight_o``, QREG_STATUS bits 15:8). Per queue, the count of
+descriptors that have left the queue manager, as a job on ``job_o`` or as a direct completion
+(DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch) on ``dcpl_o``, whose completion
+record has not had its BRESP yet: +1 in the cycle of the transfer, -1 on the queue's
+``cw_cpl_done`` pulse (the completion writer pulses it once per record, written or failed).
+Together with the SQ head, which counts every descriptor that has left, QREG_STATUS idle
+(``inflight == 0`` and SQ head = SQ tail) is therefore set only when every submitted descriptor
+of the queue has its completion record written (or its record write failed): a direct completion
+waiting in the completion writer counts, so no record of the queue can land after software has
+seen idle. Entries still in the launch stage have not moved the SQ head and keep idle clear as
+well.
 
 Buffer bypass. Beats 0 to BEATS-2 of the descriptor being written are also kept in one assembly
 register in ``hce_qm_fetch`` (BEATS-1 beat registers for all queues). The run is good while only
@@ -317,9 +341,10 @@ Known limits
   and the queue state in one cycle. The bypass serves a descriptor whose beats arrive in one
   unbroken run, of a queue with nothing buffered, while no buffer read is in flight and no
   injection is armed; otherwise the descriptor takes the buffer path.
-- The WRR round waits for a queue with credit whose descriptor is being read (see
-  Arbitration), so the launch stage may idle for up to one descriptor read while only such
-  queues have credit; that is the price of exact shares.
+- WRR shares are exact per round only while the launch stage is the bottleneck; a queue whose
+  descriptor reads cannot keep up with its share gets what its reads supply plus its carried
+  credit (see Arbitration), in exchange for a launch stage that never idles while a queue
+  requests.
 - A disable (like a halt) lets one job already offered on ``job_o`` and waiting for ready
   leave. That job is at the SQ head (the head counts only descriptors that have left), so
   software that freezes the engine, reads a stable SQ_HEAD and then disables the queue may still

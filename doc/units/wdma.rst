@@ -15,10 +15,10 @@ Write DMA
 ---------
 
 Job table. Indexed by job id; written by the queue manager (``jt_wr_*``) when the job starts.
-Per job: queue, SQ index, tag, interrupt flag, the next destination byte (initialised to
-``dst_addr``), the output byte count, the number of closed bursts still waiting for BRESP, a
-write-error flag, and the STATUS word once it arrives. ``out_len`` is not used: the write DMA
-writes the bytes the engine sends.
+Per job: queue, SQ index, tag, interrupt flag, the start address (``dst_addr``), the next
+destination byte (initialised to ``dst_addr``), the output byte count, the number of closed
+bursts still waiting for BRESP, a write-error flag, a rewind flag, and the STATUS word once it
+arrives. ``out_len`` is not used: the write DMA writes the bytes the engine sends.
 
 Gather. The output words come straight from the output FIFO's head (its storage is the
 register; the FIFO's read side is flops and a read multiplexer). A DATA word (nbytes
@@ -49,6 +49,21 @@ whose AW it has granted, so a burst's first beat leaves together with its AW. ``
 always high; a BRESP frees its slot, decrements its job's count and, for SLVERR/DECERR, sets
 the job's write-error flag.
 
+Retry (``ST_RETRY``). A STATUS word with status ``ST_RETRY`` (the job's lane saw one
+state-bank parity group and the job runs again from its start) rewinds the job's output instead
+of ending the job: it closes the job's open burst like any STATUS word, sets the job's next
+destination byte back to its start address and its byte count to zero, and sets the rewind
+flag; the job's STATUS and completion state are not touched (no completion is sent, the
+job-table entry stays, the job id stays in use) and its write-error flag is kept, so a BRESP
+error of the first attempt still ends the job WRITE_BUS. While the rewind flag is set and any
+burst of the job (closed, issued or waiting for BRESP) is still counted, a DATA word of that
+job at the head of the output FIFO is not taken, so the word stream waits (every job's words
+behind it wait too; a retry is a rare event); the flag clears in the cycle the count is zero.
+The retry's first DATA word is therefore taken only after every BRESP of the first attempt has
+returned, and no write of the first attempt can land after a write of the retry at the same
+address. Any number of ``ST_RETRY`` words may come for a job; each rewinds it. A STATUS word
+with any other status ends the job as below (the rewind flag is irrelevant then).
+
 Job completion. A job whose STATUS word has arrived and whose count is zero, or is one with
 that burst's BRESP arriving in this cycle, is ready; one ready job per cycle (round robin) goes
 through the completion register to the completion writer with its queue, SQ index, tag,
@@ -66,64 +81,110 @@ Completion writer
 Sources: job completions from the write DMA and direct completions from the queue manager
 (DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch), round robin; the priority moves past
 a source when its completion is first offered as the AW request, so a request that has to wait
-for the port mux does not keep the turn. A completion waits while its queue has a record in
-flight: one record per queue is written at a time (its slot is the CQ tail, which moves only on
-the record's BRESP); records of different queues overlap. Nothing else holds a completion back:
-in particular not the queue's enable, since a waiting completion would stop every other
-queue's completions behind it (the write DMA's completion register, the queue manager's launch
-FIFO).
+for the port mux does not keep the turn.
+
+Records in flight. Each queue has an issue pointer (the CQ entry of its next record, with the
+phase of that pass) ahead of its CQ tail. A record takes the entry at the issue pointer when its
+AW is taken, and the pointer moves on by one in the same cycle, so records of one queue take
+their entries in the order their completions are chosen. Up to ``CPL_PER_QUEUE`` (4) records of
+one queue and ``CPL_OUTSTANDING`` (8) records in all (``hce_dma_pkg``) may wait for their
+BRESP; a completion waits only while its queue is at its limit or all 8 are in flight. AWID is
+``{IDC_DESC, queue}`` as before: the records of one queue share one ID, so the interconnect
+returns their BRESPs in issue order (AXI4 ordering for one ID), while records of different
+queues, and records and data writes, complete in any order. The CQ tail of a queue therefore
+moves by one, in order, on each record's OKAY BRESP, and after that BRESP the entries up to the
+tail are all in memory. Each record in flight keeps its completion fields in one entry of an
+8-entry record table (lowest free entry), and each queue keeps the table indexes of its records
+in flight in a 4-entry FIFO in issue order, from which its next BRESP takes its record. The
+record address of a queue is a register that advances by 16 bytes (back to ``cq_base`` at the
+ring end) when a record of the queue is taken, so the records of one queue can be taken in
+consecutive cycles. Nothing else holds a completion back: in particular not the queue's enable,
+since a waiting completion would stop every other queue's completions behind it (the write
+DMA's completion register, the queue manager's launch FIFO). The queue manager's CQ
+reservation (one entry per descriptor handed on, released at the record's BRESP) keeps the
+issue pointer from passing the CQ head.
 
 Record: ``hce_cpl_t`` (tag, SQ index, status, phase, out_bytes, detail; reserved bytes zero;
-out_bytes 0 for direct completions) at ``cq_base + cq_tail * 16``, AWID = {class 1, queue}, one
-beat at 128 bits, two at 64 bits (bytes 0-7, then 8-15), all strobes set. The phase bit is 1 on
-the first pass around the ring and flips whenever the tail wraps (ring size ``2^cq_log2``).
+out_bytes 0 for direct completions) at ``cq_base + entry * 16``, one beat at 128 bits, two at
+64 bits (bytes 0-7, then 8-15), all strobes set. The phase bit is 1 on the first pass around
+the ring and flips whenever the issue pointer wraps (ring size ``2^cq_log2``).
 
-Disabled queues. A disabled queue keeps its tail and phase, so the records of its jobs and
-direct completions in flight are written at its CQ tail as usual (register map, queue rules),
-and CQ_TAIL shows where the last one went. When the queue is enabled again, the tail returns to
-0 and the phase to 1 once the queue has no record in flight and no record request of it is
-waiting for the port mux (an offered AW is not withdrawn); the queue takes no completion in
-that cycle and in the following address refresh, so its next record goes to entry 0 of the
-(possibly moved) ring. Software enables the queue again only once STATUS shows no job in
-flight; a completion that arrives later still lands at the tail then current.
+Disabled queues. A disabled queue keeps its tail, issue pointer and phase, so the records of
+its jobs and direct completions in flight are written at its issue pointer as usual (register
+map, queue rules), and CQ_TAIL shows where the last one went once its BRESP is in. When the
+queue is enabled again, the tail and issue pointer return to 0 and the phase to 1 once the
+queue has no record in flight and no record request of it is waiting for the port mux (an
+offered AW is not withdrawn); the queue takes no completion in that cycle, so its next record
+goes to entry 0 of the (possibly moved) ring. Software enables the queue again only once
+STATUS shows no job in flight; a completion that arrives later still lands at the issue pointer
+then current.
 
 On the record's BRESP (one cycle later, as single-cycle pulses):
 
 =================  ==========================================================================
 BRESP              Effect
 =================  ==========================================================================
-OKAY / EXOKAY      cq_tail advances (wrap, phase flip); ``cq_irq_o[q]`` if the job asked for
-                   an interrupt, and always for a direct completion (its descriptor's flag may
-                   be unreadable);
-                   ``cw_cpl_done``; ``cw_job_free`` for a job; for a non-OK status ``cw_err``
-                   and an error record (status, queue, SQ index, tag, RAM from the status:
-                   DATA_ECC read buffer, DESC_ECC descriptor buffer, CTX_ECC context store,
-                   KEY_ECC key store, STACK_ECC node stack, STATE_PARITY state bank; address =
-                   detail)
-SLVERR / DECERR    cq_tail unchanged; ``cw_halt``; ``cw_cpl_done``; ``cw_job_free`` for a job;
-                   an error record with status WRITE_BUS and address 0xFFFF (the record-write
-                   marker)
+OKAY / EXOKAY      cq_tail advances (wrap); ``cq_irq_o[q]`` if the job asked for an
+                   interrupt, and always for a direct completion (its descriptor's flag may
+                   be unreadable); ``cw_cpl_done``; ``cw_job_free`` for a job; for a non-OK
+                   status ``cw_err`` and an error record of the status (table below)
+SLVERR / DECERR    the queue's CQ closes (below): cq_tail unchanged; ``cw_halt``;
+                   ``cw_cpl_done``; ``cw_job_free`` for a job; for a non-OK status the error
+                   record of the status, then a record-write error record
 =================  ==========================================================================
 
-``b_ready_o`` is low only while an error record is due and the error-record register is full;
-the port mux then keeps the response in its B hold register (BREADY low) until it is taken, so
-BREADY never depends on BID or BRESP in the same cycle.
+Record-write errors. A failed record write closes the queue's CQ until the queue is
+re-initialized (disabled and enabled again, see Disabled queues): from the failing BRESP on, no
+record of the queue is written and its CQ tail does not move. The records of the queue that were
+already issued behind the failing one (up to 3, same ID, so their BRESPs come after it) are
+handled as failed whatever their BRESP, and every later completion of the queue is taken without
+a write (one per cycle, in a cycle without a BRESP); each of them has the effects of the
+SLVERR row (``cw_halt``, ``cw_cpl_done``, ``cw_job_free``, its error record when its status is
+not OK, and a record-write error record). Entries past CQ_TAIL may then hold records of the
+current pass that were issued before the failure returned; software, which stops at the first
+entry with the old phase (the failed one's), never takes them. Recovery: software disables the
+queue, waits until STATUS shows no job in flight, clears the CQ memory, sets SQ_TAIL and CQ_HEAD
+to 0 and enables the queue (as at bring-up); QCMD restart leaves the CQ closed (the queue's
+later completions are logged, not written).
+
+Error-log records (``hce_err_rec_t``, layout unchanged): status, queue, SQ index, tag, RAM id
+and address. For the status of a completion:
+
+===================================================  =============  ========================
+Status                                               RAM id         Address
+===================================================  =============  ========================
+DATA_ECC                                             RAM_RD_BUF     detail
+DESC_ECC                                             RAM_DESC_BUF   detail (buffer slot)
+CTX_ECC                                              RAM_CTX        detail (context slot)
+KEY_ECC                                              RAM_KEY        detail
+STACK_ECC                                            RAM_NODE_STACK detail
+STATE_PARITY                                         RAM_STATE_BANK detail[12:8] (bank lane)
+every other non-OK status (DESC_INVALID, DESC_BUS,   RAM_NONE       detail
+DATA_BUS, WRITE_BUS, CTX_INVALID, KEY_EMPTY,
+KEY_POLICY, KEY_ZEROIZED, ABORTED, UNSUPPORTED)
+===================================================  =============  ========================
+
+A record-write error record has status WRITE_BUS, RAM_NONE and address 0xFFFF (the record-write
+marker), with the queue, SQ index and tag of the completion whose record was lost. A completion
+that failed itself and whose record write failed gives two records: its own, then the
+record-write error record (a data WRITE_BUS job whose record write also failed gives a WRITE_BUS
+record with its detail and then the one with 0xFFFF). ``b_ready_o`` is low while an error
+record is due and the error-record register is full, and in the cycle in which the second
+record of such a pair is written into it; the port mux then keeps the response in its B hold
+register (BREADY low) until it is taken, so BREADY never depends on BID or BRESP in the same
+cycle.
 
 Pipeline: the completion chosen by the source arbiter is the AW request itself (the port mux
-registers AW); its record address ``cq_base + tail * 16`` is kept per queue in a register (a
-48-bit pointer add from flops, recomputed while the queue has no record in flight; in the cycle
-after the tail moves the queue waits for the new address). While the request waits for the mux
-its source stays chosen. The record's first W beat is offered with its AW while no older record
-waits for its beats, and the mux takes it together with the AW; a record whose AW is taken
+registers AW); its record address is the queue's address register. While the request waits for
+the mux its source stays chosen. The record's first W beat is offered with its AW while no older
+record waits for its beats, and the mux takes it together with the AW; a record whose AW is taken
 enters a two-entry W FIFO unless its only beat left in that cycle. A job completion offered in
-cycle 0 thus has its AW and first W beat at the port in cycle 1.
+cycle 0 thus has its AW and first W beat at the port in cycle 1, and a queue's next record can
+follow in the next cycle.
 
-Not in this release: more than one record in flight per queue. The record address of a second
-record would need an issue pointer ahead of the CQ tail (BRESPs of one AWID return in order, so
-the tail can still move per BRESP); a failed record write with later records of the same queue
-already in flight then needs a defined recovery (rewind of the issue pointer on restart). The
-unit test's model places every record at the CQ tail of its BRESP time, so it checks the
-one-record rule as part of the record address.
+Rate: with a record round trip of R aclk cycles (AW to BRESP, 100-cycle memory: about 105), one
+queue completes up to 4 records per R cycles (one record per R cycles with one record in flight
+before), and all queues together up to 8 per R cycles, as long as the sources offer them.
 
 Verification
 ------------
