@@ -150,19 +150,20 @@ later completions are logged, not written).
 Error-log records (``hce_err_rec_t``, layout unchanged): status, queue, SQ index, tag, RAM id
 and address. For the status of a completion:
 
-===================================================  =============  ========================
-Status                                               RAM id         Address
-===================================================  =============  ========================
-DATA_ECC                                             RAM_RD_BUF     detail
-DESC_ECC                                             RAM_DESC_BUF   detail (buffer slot)
-CTX_ECC                                              RAM_CTX        detail (context slot)
-KEY_ECC                                              RAM_KEY        detail
-STACK_ECC                                            RAM_NODE_STACK detail
-STATE_PARITY                                         RAM_STATE_BANK detail[12:8] (bank lane)
-every other non-OK status (DESC_INVALID, DESC_BUS,   RAM_NONE       detail
-DATA_BUS, WRITE_BUS, CTX_INVALID, KEY_EMPTY,
-KEY_POLICY, KEY_ZEROIZED, ABORTED, UNSUPPORTED)
-===================================================  =============  ========================
+=================================================  ================  =====================
+Status                                             RAM id            Address
+=================================================  ================  =====================
+DATA_ECC                                           RAM_RD_BUF        detail
+DESC_ECC                                           RAM_DESC_BUF      detail (buffer slot)
+CTX_ECC                                            RAM_CTX           detail (context slot)
+KEY_ECC                                            RAM_KEY           detail
+STACK_ECC                                          RAM_NODE_STACK    detail
+STATE_PARITY                                       RAM_STATE_BANK    detail[12:8] (lane)
+every other non-OK status (DESC_INVALID,           RAM_NONE          detail
+DESC_BUS, DATA_BUS, WRITE_BUS, CTX_INVALID,
+KEY_EMPTY, KEY_POLICY, KEY_ZEROIZED, ABORTED,
+UNSUPPORTED)
+=================================================  ================  =====================
 
 A record-write error record has status WRITE_BUS, RAM_NONE and address 0xFFFF (the record-write
 marker), with the queue, SQ index and tag of the completion whose record was lost. A completion
