@@ -99,33 +99,33 @@ pending). It waits (``wait``) when it would request but its head descriptor is n
 while a descriptor read for it is in flight or its SQ holds entries not yet fetched (the fetch
 unit's registered ``pend`` flag).
 
-``hce_qm_arb`` is a weighted round-robin arbiter with a credit per queue; it is
-work-conserving: a grant is made in every cycle in which at least one queue requests and the
-launch stage has a credit. At the start of a round every queue's credit is loaded with its
-weight (CTRL bits 15:8, 0 read as 1). Each pick goes round-robin (from the queue after the last
-one granted) to the next requesting queue that has credit left and costs it one credit, so the
-grants of the queues interleave within a round. When no requesting queue has credit left, the
-pick is made among all requesting queues and starts the next round, whether or not a queue with
-credit left is waiting for its next descriptor: a waiting queue does not hold the round open. A
-queue that waits (``wait``) at a round start keeps its unused credit: its new credit is its
-weight plus the credit it had left, the carried part limited to its weight (so at most twice
-its weight, a 9-bit credit). A queue that neither requests nor waits at a round start (empty,
-halted, disabled, without CQ room or held by a FENCE) gives up the rest of its round, as it
-has nothing to launch.
+``hce_qm_arb`` is a weighted round-robin arbiter with a credit and a debt per queue. At the
+start of a round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as 1)
+less its debt, and every debt is cleared. Each pick goes round-robin (from the queue after the
+last one granted) to the next requesting queue that has credit left and costs it one credit,
+so the grants of the queues interleave within a round. When no requesting queue has credit
+left but a waiting queue has (its head descriptor is being read or still to be read), the
+waiting queue keeps its credit and the round stays open for it, but it gives up its turn: the
+pick goes round-robin to a requesting queue without credit whose debt is below its weight, and
+costs that queue one unit of debt (a launch taken from its next round). Only when no such queue
+requests is nothing granted, so the launch stage idles only while every requesting queue has
+used its weight of this round and of the next one. When neither a requesting nor a waiting
+queue has credit left, the pick is made among all requesting queues and starts the next round
+(a queue whose reload leaves no credit, as its debt was a whole weight, pays that grant as debt
+again). A queue that neither requests nor waits (empty, halted, disabled, without CQ room or
+held by a FENCE) gives up the rest of its round and does not hold the others.
 
-Shares. While the launch stage is the bottleneck (every queue with credit has its head
-descriptor buffered when its turn comes, so no queue waits at a round start), every round of
-sum-of-weights launches holds exactly each queue's weight, for every weight 0 to 255. A queue
-whose descriptor supply is slower than its share (its four-entry prefetch runs dry within its
-round and the read of its next descriptor is still in flight) no longer stalls the others: the
-launch stage gives the cycles to the queues that have descriptors, and the waiting queue takes
-its carried credit in the next round once its descriptors arrive. Over any run of whole rounds
-such a queue receives at least its weight per round less the credit it had left above one
-weight at each round start (none while its reads keep up with one weight per round); it never
-receives more than its weight per round plus one weight over the run. The grant path is the
-8-input pick on registered credit flags; the credits are 9-bit decrements at the edge and the
-reload a 9-bit add of flops. A grant is used only while the launch stage has a credit (4
-credits = the launch FIFO depth), so every buffer read finds a FIFO entry.
+Shares. Every queue that has descriptors submitted throughout gets exactly its weight per
+round: a debt is only ever the queue's own launches taken early, and it is subtracted at the
+next reload. While no queue with credit is waiting at the end of a round (the launch stage is
+the bottleneck), no debt is taken and every round of sum-of-weights launches holds exactly each
+queue's weight, for every weight 0 to 255. While a queue's descriptor reads are the bottleneck
+(its four-entry prefetch runs dry within its round), the other queues launch ahead into their
+next round instead of idling, so a window of consecutive launches holds each queue's weight per
+round to within one weight (its debt) at either end, not exactly per round. The grant path is
+the 8-input pick on registered credit and borrow flags; credits and debts are 8-bit counters
+updated at the edge. A grant is used only while the launch stage has a credit (4 credits = the
+launch FIFO depth), so every buffer read finds a FIFO entry.
 
 Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2, on
 ``job_o`` or ``dcpl_o`` from t+3; a grant of a buffer-bypass head (below) is on ``job_o`` or
@@ -341,10 +341,12 @@ Known limits
   and the queue state in one cycle. The bypass serves a descriptor whose beats arrive in one
   unbroken run, of a queue with nothing buffered, while no buffer read is in flight and no
   injection is armed; otherwise the descriptor takes the buffer path.
-- WRR shares are exact per round only while the launch stage is the bottleneck; a queue whose
-  descriptor reads cannot keep up with its share gets what its reads supply plus its carried
-  credit (see Arbitration), in exchange for a launch stage that never idles while a queue
-  requests.
+- WRR shares are exact per round only while the launch stage is the bottleneck; while a
+  queue's descriptor reads are, the others borrow up to one weight from their next round (see
+  Arbitration), so shares hold over whole rounds and to within one weight per queue over any
+  window. The launch stage still idles while a queue with credit waits and every requesting
+  queue has used its weight of this round and the next (a queue whose supply stays below its
+  share for two rounds).
 - A disable (like a halt) lets one job already offered on ``job_o`` and waiting for ready
   leave. That job is at the SQ head (the head counts only descriptors that have left), so
   software that freezes the engine, reads a stable SQ_HEAD and then disables the queue may still

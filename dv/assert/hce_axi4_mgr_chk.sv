@@ -18,7 +18,7 @@ module hce_axi4_mgr_chk #(
     parameter int unsigned RD_DESC_MAX = 32,  // queue manager: PREFETCH_PER_QUEUE per queue
     parameter int unsigned RD_SPILL_MAX = 4,  // one per core
     parameter int unsigned WR_DATA_MAX = 8,  // write DMA: WR_OUTSTANDING
-    parameter int unsigned WR_CPL_MAX = 8,  // one record per queue
+    parameter int unsigned WR_CPL_MAX = 8,  // completion records in flight
     parameter int unsigned WR_SPILL_MAX = 4,  // one per core
     parameter bit R_ALWAYS_READY = 1'b0,  // every read client accepts every beat (top level)
     localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8

@@ -15,7 +15,7 @@ bind hce_axi_mux hce_axi4_mgr_chk #(
     .RD_DESC_MAX (PREFETCH_PER_QUEUE * NUM_QUEUES),
     .RD_SPILL_MAX(NUM_CORES),
     .WR_DATA_MAX (WR_OUTSTANDING),
-    .WR_CPL_MAX  (NUM_QUEUES),
+    .WR_CPL_MAX  (CplOutMax),
     .WR_SPILL_MAX(NUM_CORES)
 ) u_axi4_mgr_chk (
     .clk_i    (clk_i),

@@ -118,9 +118,10 @@ bind hce_qm_launch hce_onehot_chk #(
     .vec_i (grant_o)
 );
 
-// The launch arbiter may hold the grant while a queue with credit waits for its descriptor, so
-// work conservation and the round-robin wait bound are checked on the candidates of each pick
-// (requesters with credit, or every requester at a round start).
+// A queue with credit that waits for its descriptor keeps the round open, and requesters without
+// credit borrow from their next round only up to one weight, so work conservation and the
+// round-robin wait bound are checked on the candidates of each pick (requesters with credit,
+// those that may borrow while a queue with credit waits, or every requester at a round start).
 bind hce_qm_arb hce_onehot_chk #(
     .N(N)
 ) u_gnt_onehot_chk (

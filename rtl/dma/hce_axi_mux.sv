@@ -6,11 +6,10 @@
 //            in AW order. R and B are routed by ID class (ID bits 5:4) through a fall-through
 //            hold register each (READY is its "empty" flop); the reserved class is dropped.
 //            The mux adds INCR bursts, cache 4'b0011, prot, lock and QoS zero.
-//            Port guard: port registers and outstanding counts are reset by port_rst_ni only.
-//            An internal reset (rst_ni) sets a drain flag: no AR/AW is granted, the W beats
-//            still owed for accepted AWs are sent with WSTRB 0 and the right WLAST, every R and
-//            B is taken and dropped, and an offered AR, AW or W stays offered unchanged. The
-//            flag clears once no read or write is outstanding and no W beat is owed.
+//            Port guard (port_rst_ni only): an engine reset request stops all grants, waits
+//            until no granted AW owes a W beat and acknowledges (port_ack_o asserts rst_ni).
+//            The internal reset sets a drain flag: no grant, every R and B taken and dropped,
+//            an offered AR, AW or W kept unchanged; it clears once nothing is outstanding.
 // Latency  : 1 cycle on AR, AW and W (port registers); R and B combinational to the clients
 //            while the hold register is empty. A burst's first W beat can leave with its AW.
 // Handshake: AXI valid/ready on every channel; a client's ready is high only when it is
@@ -23,7 +22,7 @@ module hce_axi_mux
     parameter int unsigned AXI_DATA_W = 128,
     parameter int unsigned RD_OUTSTANDING = 16,  // read-DMA bursts (class 0 reads)
     parameter int unsigned WR_OUTSTANDING = 8,  // write-DMA bursts (class 0 writes)
-    parameter int unsigned NUM_QUEUES = 8,  // one record write in flight per queue
+    parameter int unsigned NUM_QUEUES = 8,  // completion records: up to 4 per queue
     parameter int unsigned PREFETCH_PER_QUEUE = 4,  // descriptor reads per queue
     parameter int unsigned NUM_CORES = 4,  // spill reads and writes, one per core
     parameter int unsigned W_ORDER_DEPTH = 8,
@@ -32,6 +31,8 @@ module hce_axi_mux
     input  logic                         clk_i,             // aclk
     input  logic                         rst_ni,            // aclk internal reset, active low
     input  logic                         port_rst_ni,       // port reset (aresetn), active low
+    input  logic                         port_req_i,        // engine reset requested (aclk)
+    output logic                         port_ack_o,        // stopped: internal reset may assert
     // Read client: read DMA (class IDC_DATA)
     input  logic                         data_ar_valid_i,   // burst request
     output logic                         data_ar_ready_o,   // accepted
@@ -165,7 +166,11 @@ module hce_axi_mux
 
   // Outstanding-count widths: every transaction the clients can have in flight at once.
   localparam int unsigned RdOutMax = RD_OUTSTANDING + NUM_QUEUES * PREFETCH_PER_QUEUE + NUM_CORES;
-  localparam int unsigned WrOutMax = WR_OUTSTANDING + NUM_QUEUES + NUM_CORES;
+  // Completion records in flight: CPL_PER_QUEUE per queue, CPL_OUTSTANDING in all.
+  localparam int unsigned CplOutMax = (NUM_QUEUES * hce_dma_pkg::CPL_PER_QUEUE <
+                                       hce_dma_pkg::CPL_OUTSTANDING) ?
+      NUM_QUEUES * hce_dma_pkg::CPL_PER_QUEUE : hce_dma_pkg::CPL_OUTSTANDING;
+  localparam int unsigned WrOutMax = WR_OUTSTANDING + CplOutMax + NUM_CORES;
   localparam int unsigned RdOutW = $clog2(RdOutMax + 1);
   localparam int unsigned WrOutW = $clog2(WrOutMax + 1);
 
@@ -181,15 +186,33 @@ module hce_axi_mux
   } w_order_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Port guard. drain_q is set by the internal reset as soon as it is asserted, so no AR or AW
-  // is granted and no strobed W beat of a dropped job is taken from then on; the port registers
-  // (on port_rst_ni) keep what they offer. Hazard: an engine-domain reset asserts between clock
-  // edges, so at that one edge the port registers' inputs change asynchronously (a reset-domain
-  // crossing): a port register may go metastable at that edge and has the rest of the cycle to
-  // resolve. Either resolved value is handled, as the counters below count port handshakes
-  // only. The flag stays set until every response owed to a transaction issued
-  // before the reset has been taken and every owed W beat sent.
+  // Port guard. An engine reset request (port_req_i, synchronized eresetn) sets stop_q: no AR or
+  // AW is granted from the next cycle, while everything granted finishes with its clients still
+  // running (the W beats of every granted AW are buffered in its client). Once no granted AW owes
+  // a W beat (W-order FIFO empty), ack_q is set; it is the internal reset request, so rst_ni
+  // asserts right after an aclk edge, driven by a flop, and the port registers never sample a
+  // signal that the reset changes. ack_q holds until the request is gone. Both flops are on the
+  // port reset and come out of it set, so the internal reset is held until the request has been
+  // seen released. The internal reset sets drain_q: no grant, every R and B taken and dropped,
+  // offered AR, AW and W kept until their handshakes; it clears once no read or write issued
+  // before the reset is outstanding.
   // ---------------------------------------------------------------------------------------------
+  logic stop_q;
+  logic ack_q;
+  logic w_idle;
+  logic grant_en;
+  logic order_valid;
+
+  always_ff @(posedge clk_i or negedge port_rst_ni) begin
+    if (!port_rst_ni) begin
+      stop_q <= 1'b1;
+      ack_q  <= 1'b1;
+    end else begin
+      stop_q <= port_req_i || (stop_q && !(ack_q && !port_req_i));
+      ack_q  <= stop_q && (ack_q ? port_req_i : w_idle);
+    end
+  end
+
   logic              drain_q;
   logic              drain_done;
   logic [RdOutW-1:0] rd_out_q;
@@ -198,7 +221,6 @@ module hce_axi_mux
   logic              r_last_hs;
   logic              aw_hs;
   logic              b_hs;
-  logic              order_valid;
   logic              r_hold_q;
   logic              b_hold_q;
   logic              w_out_valid_q;
@@ -235,6 +257,9 @@ module hce_axi_mux
     end
   end
 
+  assign port_ack_o = ack_q;
+  assign grant_en   = !drain_q && !stop_q;
+
   // ---------------------------------------------------------------------------------------------
   // AR
   // ---------------------------------------------------------------------------------------------
@@ -247,7 +272,7 @@ module hce_axi_mux
   hce_axi_ax_t                   ar_out;
 
   assign ar_req = {spill_ar_valid_i, desc_ar_valid_i, data_ar_valid_i};
-  assign ar_go  = ar_skid_ready && !drain_q && (|ar_req);
+  assign ar_go  = ar_skid_ready && grant_en && (|ar_req);
 
   hce_rr_arb #(
       .N(NUM_CLIENTS)
@@ -268,9 +293,9 @@ module hce_axi_mux
     endcase
   end
 
-  assign data_ar_ready_o  = ar_skid_ready && !drain_q && ar_gnt[0];
-  assign desc_ar_ready_o  = ar_skid_ready && !drain_q && ar_gnt[1];
-  assign spill_ar_ready_o = ar_skid_ready && !drain_q && ar_gnt[2];
+  assign data_ar_ready_o  = ar_skid_ready && grant_en && ar_gnt[0];
+  assign desc_ar_ready_o  = ar_skid_ready && grant_en && ar_gnt[1];
+  assign spill_ar_ready_o = ar_skid_ready && grant_en && ar_gnt[2];
 
   // AR port register: an output register and a skid register, as hce_skid_buf, except that a
   // request in the skid register, granted but never offered on the port, is dropped while
@@ -423,7 +448,7 @@ module hce_axi_mux
   hce_axi_ax_t                   aw_out;
 
   assign aw_req = {spill_aw_valid_i, cpl_aw_valid_i, data_aw_valid_i};
-  assign aw_go  = aw_skid_ready && order_ready && !drain_q && (|aw_req);
+  assign aw_go  = aw_skid_ready && order_ready && grant_en && (|aw_req);
 
   hce_rr_arb #(
       .N(NUM_CLIENTS)
@@ -444,9 +469,9 @@ module hce_axi_mux
     endcase
   end
 
-  assign data_aw_ready_o  = aw_skid_ready && order_ready && !drain_q && aw_gnt[0];
-  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && !drain_q && aw_gnt[1];
-  assign spill_aw_ready_o = aw_skid_ready && order_ready && !drain_q && aw_gnt[2];
+  assign data_aw_ready_o  = aw_skid_ready && order_ready && grant_en && aw_gnt[0];
+  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && grant_en && aw_gnt[1];
+  assign spill_aw_ready_o = aw_skid_ready && order_ready && grant_en && aw_gnt[2];
 
   hce_skid_buf #(
       .WIDTH($bits(hce_axi_ax_t))
@@ -485,6 +510,7 @@ module hce_axi_mux
   logic                     w_take;
 
   assign order_in.client = aw_idx;
+  assign w_idle          = !order_valid;
   assign order_in.len    = aw_sel.len;
 
   hce_sync_fifo #(
@@ -549,10 +575,9 @@ module hce_axi_mux
     end
   end
 
-  // W port register: an output register and a skid register, as hce_skid_buf, except that a
-  // beat moved from the skid register while draining loses its strobes: it was never offered,
-  // and its job was dropped. The offered beat in the output register is kept unchanged until
-  // WREADY.
+  // W port register: an output register and a skid register, as hce_skid_buf. Every beat in
+  // them was taken from its client before an internal reset (the guard waits for the W bursts
+  // of granted AWs), so it leaves unchanged.
   logic    w_skid_valid_q;
   w_beat_t w_skid_q;
   w_beat_t w_out_q;
@@ -585,8 +610,7 @@ module hce_axi_mux
 
   always_ff @(posedge clk_i) begin
     if (w_out_load_skid) begin
-      w_out_q      <= w_skid_q;
-      w_out_q.strb <= drain_q ? '0 : w_skid_q.strb;
+      w_out_q <= w_skid_q;
     end else if (w_out_load_in) begin
       w_out_q <= w_sel;
     end

@@ -1,22 +1,23 @@
 // hce_cplw: completion writer: 16-byte completion records into the completion rings.
 // Function : takes job completions from the write DMA (sent after every data BRESP of the job)
 //            and direct completions from the queue manager, round robin, and writes each as an
-//            hce_cpl_t at cq_base + cq_tail * 16 (one beat at 128-bit data, two at 64-bit) with
-//            the queue's phase bit (1 on the first pass, flipped at every wrap). On the record's
-//            BRESP: OKAY advances cq_tail, pulses cq_irq when the job asked for it, releases the
-//            job id and the CQ reservation and, for a non-OK status, reports cw_err and an
-//            error-log record; SLVERR/DECERR leaves cq_tail, halts the queue (cw_halt), releases
-//            the job id and reservation and logs an error record. One record per queue is in
-//            flight (its address needs the tail after the previous BRESP); records of different
-//            queues overlap. A disabled queue keeps cq_tail and the phase (the records of its jobs
-//            in flight land in its ring as usual); they return to 0 and 1 when it is enabled again,
-//            after its record in flight, if any, has its BRESP.
-// Latency  : a completion for a queue without a record in flight is the AW request (to the port
-//            mux, which registers it) in the cycle it is offered, its first W beat with it;
-//            BRESP to cq_tail and pulses 1 cycle; a queue's next record 2 cycles after BRESP.
-// Handshake: valid/ready on both completion inputs, AW, W, B and err_rec; b_ready_o is low only
-//            while an error record is due and the error-record register is full. The cw_* and
-//            cq_irq_o outputs are single-cycle pulses without ready.
+//            hce_cpl_t at the queue's issue pointer (one beat at 128-bit data, two at 64-bit)
+//            with that pass's phase bit. Up to CPL_PER_QUEUE records of a queue and
+//            CPL_OUTSTANDING in all wait for their BRESP; the records of a queue share its AWID,
+//            so their BRESPs return in issue order and the CQ tail moves by one on each OKAY
+//            BRESP. On a BRESP: cq_irq when asked, job id and CQ reservation released, cw_err and
+//            an error-log record for a non-OK status. SLVERR/DECERR closes the queue's CQ until
+//            it is enabled again: the tail stays, cw_halt pulses, and every later record of the
+//            queue (issued or not) is released without a write and logged as a record-write
+//            error. A disabled queue keeps its pointers; they return to 0 (phase 1) when it is
+//            enabled again, after its records in flight have their BRESPs.
+// Latency  : a completion is the AW request (to the port mux, which registers it) in the cycle
+//            it is offered, its first W beat with it; the queue's next record can follow in the
+//            next cycle; BRESP to cq_tail and pulses 1 cycle.
+// Handshake: valid/ready on both completion inputs, AW, W, B and err_rec; b_ready_o is low while
+//            an error record is due and the error-record register is full, while the second
+//            record of a pair is pending and in a cycle that releases a completion of a closed
+//            queue. The cw_* and cq_irq_o outputs are single-cycle pulses without ready.
 module hce_cplw
   import hce_pkg::*;
   import hce_dma_pkg::*;
@@ -67,7 +68,6 @@ module hce_cplw
 );
 
   localparam int unsigned BEAT_LOG2 = $clog2(BEAT_BYTES);
-  localparam int unsigned CPL_LOG2 = $clog2(CPL_BYTES);  // record index to byte offset
   localparam int unsigned REC_BEATS = CPL_W / AXI_DATA_W;  // 1 or 2
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam logic [15:0] DETAIL_RECORD_WRITE = 16'hFFFF;
@@ -82,7 +82,10 @@ module hce_cplw
     $error("hce_cplw: DISPATCH_WINDOW must be 4..16");
   end
 
-  // Completion record in flight for one queue, kept for its BRESP.
+  localparam int unsigned TBL_N = CPL_OUTSTANDING;
+  localparam int unsigned TBL_W = $clog2(TBL_N);
+
+  // Completion record in flight, kept in the record table for its BRESP.
   typedef struct packed {
     logic                is_job;
     logic [JOB_ID_W-1:0] job_id;
@@ -94,17 +97,25 @@ module hce_cplw
   } rec_info_t;
 
   // ---------------------------------------------------------------------------------------------
-  // Stage A: source selection; the queue must have no record in flight.
+  // Source selection. A queue takes a record while it has room for one more in flight and the
+  // record table has a free entry; a closed queue's completion is released without a write.
   // ---------------------------------------------------------------------------------------------
-  logic [NUM_QUEUES-1:0] busy_q;
-  logic [NUM_QUEUES-1:0] addr_stale_q;  // the queue's record address is being recomputed
   logic [NUM_QUEUES-1:0] reinit_q;  // the queue was disabled: its ring restarts at the enable
-  logic [NUM_QUEUES-1:0] reinit;  // the ring state returns to tail 0, phase 1 in this cycle
+  logic [NUM_QUEUES-1:0] reinit;  // the ring state returns to entry 0, phase 1 in this cycle
+  logic [NUM_QUEUES-1:0] closed_q;  // a record write failed: nothing is written until reinit
+  logic [NUM_QUEUES-1:0] q_room;  // fewer than CPL_PER_QUEUE records of the queue in flight
+  logic [NUM_QUEUES-1:0] q_busy;  // a record of the queue is in flight
   logic [NUM_QUEUES-1:0] q_open;  // a completion of the queue may be chosen
-  logic [RING_IDX_W-1:0] tail_q[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] phase_q;
-  logic [ADDR_W-1:0] rec_addr_q[NUM_QUEUES];  // cq_base + cq_tail * 16
-  rec_info_t info_q[NUM_QUEUES];
+  logic [RING_IDX_W-1:0] tail_q[NUM_QUEUES];  // CQ tail: entries before it are in memory
+  logic [RING_IDX_W-1:0] iss_q[NUM_QUEUES];  // issue pointer: entry of the next record
+  logic [NUM_QUEUES-1:0] iph_q;  // phase of the entry at the issue pointer
+  logic [ADDR_W-1:0] rec_addr_q[NUM_QUEUES];  // cq_base + iss_q * 16
+  logic [TBL_W-1:0] ord_head[NUM_QUEUES];  // table entry of the queue's oldest record
+
+  logic [TBL_N-1:0] tbl_free_q;
+  rec_info_t tbl_q[TBL_N];
+  logic [TBL_W-1:0] tbl_alloc;
+  logic tbl_any_free;
 
   logic [QIDX_W-1:0] jc_queue;
   logic [QIDX_W-1:0] dc_queue;
@@ -115,20 +126,35 @@ module hce_cplw
   logic hold_q;  // the AW request waits for aw_ready_i: its source is frozen
   logic hold_idx_q;
   logic [QIDX_W-1:0] hold_queue_q;  // queue of the frozen request
-  logic take;
+  logic take;  // record AW taken
+  logic drop;  // completion of a closed queue released without a write
+  logic sel_closed;
   logic [QIDX_W-1:0] sel_queue;
   rec_info_t sel_info;
   logic [LEN_W-1:0] sel_out_bytes;
   logic wq_ready;
+  logic ev_ready;  // the event stage can take a completion release this cycle
 
-  assign jc_queue   = QIDX_W'(job_cpl_i.cpl.queue);
-  assign dc_queue   = QIDX_W'(dcpl_i.queue);
+  assign jc_queue = QIDX_W'(job_cpl_i.cpl.queue);
+  assign dc_queue = QIDX_W'(dcpl_i.queue);
+
+  always_comb begin
+    tbl_alloc = '0;
+    for (int e = TBL_N - 1; e >= 0; e--) begin
+      if (tbl_free_q[e]) begin
+        tbl_alloc = TBL_W'(e);
+      end
+    end
+  end
+
+  assign tbl_any_free = |tbl_free_q;
 
   // A disabled queue is never closed to its completions (they would hold back every other
-  // queue's behind them in the write DMA and the queue manager); only its own record in flight,
-  // the address refresh and the ring restart at its enable close it.
-  assign src_req[0] = job_cpl_valid_i && q_open[jc_queue];
-  assign src_req[1] = dcpl_valid_i && q_open[dc_queue];
+  // queue's behind them in the write DMA and the queue manager); only its limit of records in
+  // flight and the ring restart at its enable hold it.
+  assign q_open       = ~reinit & (closed_q | (q_room & {NUM_QUEUES{tbl_any_free}}));
+  assign src_req[0]   = job_cpl_valid_i && q_open[jc_queue];
+  assign src_req[1]   = dcpl_valid_i && q_open[dc_queue];
 
   hce_rr_arb #(
       .N(2)
@@ -136,20 +162,23 @@ module hce_cplw
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (src_req),
-      .accept_i (aw_valid_o && !hold_q),
+      .accept_i ((aw_valid_o && !hold_q) || drop),
       .gnt_o    (src_gnt),
       .gnt_idx_o(arb_idx)
   );
 
   // The chosen completion is the AW request itself (the port mux registers AW). While it waits,
-  // its source stays chosen: its sender holds it, and only a take makes a queue busy or fills
-  // the W FIFO, so the request and its payload stay stable.
+  // its source stays chosen: its sender holds it, and only a take uses room, a table entry or
+  // the W FIFO, so the request and its payload stay stable. An offered AW of a queue that closes
+  // meanwhile is not withdrawn; its BRESP is then handled as failed.
   assign src_idx         = hold_q ? hold_idx_q : arb_idx;
-  assign aw_valid_o      = src_req[src_idx] && wq_ready;
+  assign sel_closed      = closed_q[sel_queue];
+  assign aw_valid_o      = src_req[src_idx] && (hold_q || !sel_closed) && wq_ready;
   assign take            = aw_valid_o && aw_ready_i;
+  assign drop            = src_req[src_idx] && !hold_q && sel_closed && ev_ready;
 
-  assign job_cpl_ready_o = take && (src_idx == 1'b0);
-  assign dcpl_ready_o    = take && (src_idx == 1'b1);
+  assign job_cpl_ready_o = (take || drop) && (src_idx == 1'b0);
+  assign dcpl_ready_o    = (take || drop) && (src_idx == 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,7 +237,7 @@ module hce_cplw
     sel_rec.detail    = sel_info.detail;
     sel_rec.out_bytes = sel_out_bytes;
     sel_rec.rsvd_b7   = '0;
-    sel_rec.phase     = phase_q[sel_queue];
+    sel_rec.phase     = iph_q[sel_queue];
     sel_rec.status    = sel_info.status;
     sel_rec.sq_idx    = sel_info.sq_idx;
     sel_rec.tag       = sel_info.tag;
@@ -265,41 +294,113 @@ module hce_cplw
   end
 
   // ---------------------------------------------------------------------------------------------
-  // B: ring update, events and error records
+  // Record table: a taken record's fields wait in the lowest free entry for its BRESP.
   // ---------------------------------------------------------------------------------------------
-  logic         [QIDX_W-1:0] b_queue;
-  rec_info_t                 b_info;
-  logic                      b_ok;
-  logic                      b_need_err;
-  logic                      b_fire;
-  logic                      err_skid_ready;
-  hce_err_rec_t              err_d;
+  logic [QIDX_W-1:0] b_queue;
+  logic [ TBL_W-1:0] b_tbl;
+  logic              b_fire;
 
-  assign b_queue    = QIDX_W'(b_i.id);
-  assign b_info     = info_q[b_queue];
-  assign b_ok       = !b_i.resp[1];
-  assign b_need_err = !b_ok || (b_info.status != ST_OK);
-  assign b_ready_o  = !b_need_err || err_skid_ready;
-  assign b_fire     = b_valid_i && b_ready_o;
+  assign b_queue = QIDX_W'(b_i.id);
+  assign b_tbl   = ord_head[b_queue];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_free_q <= '1;
+    end else begin
+      if (take) begin
+        tbl_free_q[tbl_alloc] <= 1'b0;
+      end
+      if (b_fire) begin
+        tbl_free_q[b_tbl] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      tbl_q[tbl_alloc] <= sel_info;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Completion release: a record's BRESP, or a completion of a closed queue (never both in one
+  // cycle: b_ready_o is low while a closed queue's completion is released). Ring update, events
+  // and error records follow from it.
+  // ---------------------------------------------------------------------------------------------
+  logic                      ev_fire;
+  logic         [QIDX_W-1:0] ev_queue;
+  rec_info_t                 ev_info;
+  logic                      ev_written;  // the record is in memory and counts in the ring
+  logic                      ev_own;  // an error record of the completion's status is due
+  logic                      ev_need;  // at least one error record is due
+  logic                      b_ok;
+  logic                      b_need;
+  logic                      sec_pend_q;  // the record-write error record of a pair is due
+  hce_err_rec_t              sec_rec_q;
+  hce_err_rec_t              own_rec;
+  hce_err_rec_t              mark_rec;
+  logic                      err_push;
+  hce_err_rec_t              err_push_rec;
+  logic                      err_skid_ready;
 
   function automatic hce_ram_id_e ram_of_status(hce_status_e st);
     case (st)
+      ST_DATA_ECC:     return RAM_RD_BUF;
       ST_DESC_ECC:     return RAM_DESC_BUF;
       ST_CTX_ECC:      return RAM_CTX;
       ST_KEY_ECC:      return RAM_KEY;
       ST_STACK_ECC:    return RAM_NODE_STACK;
       ST_STATE_PARITY: return RAM_STATE_BANK;
-      default:         return RAM_RD_BUF;
+      default:         return RAM_NONE;
     endcase
   endfunction
 
+  // A completion needs its own error record for a non-OK status and a record-write error
+  // record when its record is not in memory; two records take two cycles of the error register.
+  assign b_ok       = !b_i.resp[1] && !closed_q[b_queue];
+  assign b_need     = !b_ok || (tbl_q[b_tbl].status != ST_OK);
+  assign ev_ready   = !sec_pend_q && err_skid_ready;
+  assign b_ready_o  = !drop && !sec_pend_q && (!b_need || err_skid_ready);
+  assign b_fire     = b_valid_i && b_ready_o;
+
+  assign ev_fire    = b_fire || drop;
+  assign ev_queue   = drop ? sel_queue : b_queue;
+  assign ev_info    = drop ? sel_info : tbl_q[b_tbl];
+  assign ev_written = !drop && b_ok;
+  assign ev_own     = (ev_info.status != ST_OK);
+  assign ev_need    = ev_own || !ev_written;
+
   always_comb begin
-    err_d.status = b_ok ? b_info.status : ST_WRITE_BUS;
-    err_d.queue  = QID_W'(b_queue);
-    err_d.sq_idx = b_info.sq_idx;
-    err_d.tag    = b_info.tag;
-    err_d.ram    = b_ok ? ram_of_status(b_info.status) : RAM_RD_BUF;
-    err_d.addr   = b_ok ? b_info.detail : DETAIL_RECORD_WRITE;
+    own_rec.status = ev_info.status;
+    own_rec.queue = QID_W'(ev_queue);
+    own_rec.sq_idx = ev_info.sq_idx;
+    own_rec.tag = ev_info.tag;
+    own_rec.ram = ram_of_status(ev_info.status);
+    own_rec.addr   = (ev_info.status == ST_STATE_PARITY) ?
+        16'(ev_info.detail[DET_PAR_LANE_LSB+:STATE_IDX_W]) : ev_info.detail;
+    mark_rec = own_rec;
+    mark_rec.status = ST_WRITE_BUS;
+    mark_rec.ram = RAM_NONE;
+    mark_rec.addr = DETAIL_RECORD_WRITE;
+  end
+
+  assign err_push     = sec_pend_q || (ev_fire && ev_need);
+  assign err_push_rec = sec_pend_q ? sec_rec_q : (ev_own ? own_rec : mark_rec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sec_pend_q <= 1'b0;
+    end else if (sec_pend_q) begin
+      sec_pend_q <= !err_skid_ready;
+    end else begin
+      sec_pend_q <= ev_fire && ev_own && !ev_written;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!sec_pend_q && ev_fire) begin
+      sec_rec_q <= mark_rec;
+    end
   end
 
   hce_skid_buf #(
@@ -307,9 +408,9 @@ module hce_cplw
   ) u_err_reg (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (b_valid_i && b_need_err),
+      .in_valid_i (err_push),
       .in_ready_o (err_skid_ready),
-      .in_data_i  (err_d),
+      .in_data_i  (err_push_rec),
       .out_valid_o(err_rec_valid_o),
       .out_ready_i(err_rec_ready_i),
       .out_data_o (err_rec_o)
@@ -318,21 +419,41 @@ module hce_cplw
   // Per-queue ring state.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : gen_queue
     logic                  q_take;
-    logic                  done;
+    logic                  q_bresp;
+    logic                  q_ev;
     logic                  adv;
+    logic                  fail;
     logic [RING_IDX_W-1:0] last_idx;
     logic                  q_held;
+    logic                  ord_valid;
 
     assign q_take    = take && (sel_queue == QIDX_W'(q));
     assign q_held    = hold_q && (hold_queue_q == QIDX_W'(q));
-    assign done      = b_fire && (b_queue == QIDX_W'(q));
-    assign adv       = done && b_ok;
+    assign q_bresp   = b_fire && (b_queue == QIDX_W'(q));
+    assign q_ev      = ev_fire && (ev_queue == QIDX_W'(q));
+    assign adv       = q_ev && ev_written;
+    assign fail      = q_bresp && b_i.resp[1];
     assign last_idx  = RING_IDX_W'((RING_IDX_W'(1) << qcfg_i[q].cq_log2) - RING_IDX_W'(1));
-    // The restart waits for the record in flight and for an AW offer of the queue that is
-    // waiting for the port mux (an offer is not withdrawn); it then closes the queue for its
-    // cycle and the address refresh after it.
-    assign reinit[q] = qcfg_i[q].enable && reinit_q[q] && !busy_q[q] && !q_held;
-    assign q_open[q] = !busy_q[q] && !addr_stale_q[q] && !reinit[q];
+    assign q_busy[q] = ord_valid;
+    // The restart waits for the records in flight and for an AW offer of the queue that is
+    // waiting for the port mux (an offer is not withdrawn); it closes the queue for its cycle.
+    assign reinit[q] = qcfg_i[q].enable && reinit_q[q] && !q_busy[q] && !q_held;
+
+    // Table entries of the queue's records in flight, in issue order (= BRESP order).
+    hce_sync_fifo #(
+        .WIDTH(TBL_W),
+        .DEPTH(CPL_PER_QUEUE)
+    ) u_ord_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (q_take),
+        .in_ready_o (q_room[q]),
+        .in_data_i  (tbl_alloc),
+        .out_valid_o(ord_valid),
+        .out_ready_i(q_bresp),
+        .out_data_o (ord_head[q]),
+        .count_o    ()
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -346,47 +467,45 @@ module hce_cplw
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        busy_q[q] <= 1'b0;
-      end else if (q_take) begin
-        busy_q[q] <= 1'b1;
-      end else if (done) begin
-        busy_q[q] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        tail_q[q]  <= '0;
-        phase_q[q] <= 1'b1;
+        closed_q[q] <= 1'b0;
       end else if (reinit[q]) begin
-        tail_q[q]  <= '0;
-        phase_q[q] <= 1'b1;
-      end else if (adv) begin
-        tail_q[q]  <= (tail_q[q] == last_idx) ? '0 : tail_q[q] + 1'b1;
-        phase_q[q] <= (tail_q[q] == last_idx) ? ~phase_q[q] : phase_q[q];
+        closed_q[q] <= 1'b0;
+      end else if (fail) begin
+        closed_q[q] <= 1'b1;
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (q_take) begin
-        info_q[q] <= sel_info;
-      end
-    end
-
-    // Record address, a 48-bit pointer add from flops, recomputed while no record is in flight;
-    // in the cycle after the tail moves (or the ring restarts with a possibly new base) the
-    // queue waits for the new address.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        addr_stale_q[q] <= 1'b1;
-      end else begin
-        addr_stale_q[q] <= adv || reinit[q];
+        tail_q[q] <= '0;
+      end else if (reinit[q]) begin
+        tail_q[q] <= '0;
+      end else if (adv) begin
+        tail_q[q] <= (tail_q[q] == last_idx) ? '0 : tail_q[q] + 1'b1;
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        iss_q[q] <= '0;
+        iph_q[q] <= 1'b1;
+      end else if (reinit[q]) begin
+        iss_q[q] <= '0;
+        iph_q[q] <= 1'b1;
+      end else if (q_take) begin
+        iss_q[q] <= (iss_q[q] == last_idx) ? '0 : iss_q[q] + 1'b1;
+        iph_q[q] <= (iss_q[q] == last_idx) ? ~iph_q[q] : iph_q[q];
+      end
+    end
+
+    // Record address of the issue pointer: loaded with the ring base at the restart and moved
+    // by one record (a 48-bit increment of a flop) at each take, so takes can be back to back.
     always_ff @(posedge clk_i) begin
-      if (!busy_q[q]) begin
-        rec_addr_q[q] <= qcfg_i[q].cq_base + ADDR_W'({tail_q[q], CPL_LOG2'(0)});
+      if (reinit[q]) begin
+        rec_addr_q[q] <= qcfg_i[q].cq_base;
+      end else if (q_take) begin
+        rec_addr_q[q] <= (iss_q[q] == last_idx) ? qcfg_i[q].cq_base :
+            rec_addr_q[q] + ADDR_W'(CPL_BYTES);
       end
     end
 
@@ -402,27 +521,28 @@ module hce_cplw
       cw_halt_valid_o     <= 1'b0;
       cq_irq_o            <= '0;
     end else begin
-      cw_job_free_valid_o <= b_fire && b_info.is_job;
-      cw_cpl_done_valid_o <= b_fire;
-      cw_err_valid_o      <= b_fire && b_ok && (b_info.status != ST_OK);
-      cw_halt_valid_o     <= b_fire && !b_ok;
+      cw_job_free_valid_o <= ev_fire && ev_info.is_job;
+      cw_cpl_done_valid_o <= ev_fire;
+      cw_err_valid_o      <= ev_fire && ev_written && ev_own;
+      cw_halt_valid_o     <= ev_fire && !ev_written;
       cq_irq_o            <= '0;
-      cq_irq_o[b_queue]   <= b_fire && b_ok && b_info.irq;
+      cq_irq_o[ev_queue]  <= ev_fire && ev_written && ev_info.irq;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_fire) begin
-      cw_job_free_id_o    <= b_info.job_id;
-      cw_cpl_done_queue_o <= QID_W'(b_queue);
-      cw_err_queue_o      <= QID_W'(b_queue);
-      cw_halt_queue_o     <= QID_W'(b_queue);
+    if (ev_fire) begin
+      cw_job_free_id_o    <= ev_info.job_id;
+      cw_cpl_done_queue_o <= QID_W'(ev_queue);
+      cw_err_queue_o      <= QID_W'(ev_queue);
+      cw_halt_queue_o     <= QID_W'(ev_queue);
     end
   end
 
   // Fields not needed here: the ring base of an SQ and the software indices belong to the queue
-  // manager; the low address bits of a 16-byte-aligned record are zero; resp[0] (EXOKAY) is OK.
+  // manager; the low address bits of a 16-byte-aligned record are zero; resp[0] (EXOKAY) is OK;
+  // q_busy is observed by the bound checker.
   logic unused_cplw;
-  assign unused_cplw = ^{b_i.resp[0], b_i.id, src_gnt};
+  assign unused_cplw = ^{b_i.resp[0], b_i.id, src_gnt, q_busy};
 
 endmodule

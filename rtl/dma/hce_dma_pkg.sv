@@ -14,6 +14,9 @@ package hce_dma_pkg;
   localparam int unsigned BEAT_OFF_W = 4;  // byte offset inside a beat (16-byte beat)
   localparam int unsigned BEAT_NB_W = 5;  // valid bytes of a beat, 1..16
   localparam int unsigned SLOT_IDX_W = 4;  // ID index field width
+  // Completion records in flight (AW issued, BRESP not received): per queue and in all.
+  localparam int unsigned CPL_PER_QUEUE = 4;
+  localparam int unsigned CPL_OUTSTANDING = 8;
 
   // One read burst of one command, from a stream splitter.
   typedef struct packed {

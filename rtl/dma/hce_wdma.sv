@@ -8,7 +8,8 @@
 //            that still wait for BRESP. A job's STATUS word is recorded without stopping the
 //            word stream; once its count is zero the job completion (status WRITE_BUS if any
 //            data BRESP failed) goes to the completion writer, so the record is written only
-//            after every data BRESP of the job.
+//            after every data BRESP of the job. An ST_RETRY STATUS word rewinds the job (pointer
+//            to its start, count 0, no completion); its next DATA word waits for those BRESPs.
 // Latency  : a word that completes a beat is in the W FIFO 1 cycle after it is taken; burst
 //            closed to AW valid 1 cycle, its first W beat offered with the AW; last BRESP to
 //            job completion valid 1 cycle (STATUS after the last BRESP: 2 cycles).
@@ -84,13 +85,18 @@ module hce_wdma
   logic          iw_ready;
   hce_out_word_t iw;
 
-  assign iw_valid    = out_valid_i;
+  // A DATA word of a job being rewound (ST_RETRY) waits at the FIFO head until every burst of
+  // the job's first attempt has its BRESP, so no older write lands after a newer one.
+  logic          retry_hold;
+
+  assign iw_valid    = out_valid_i && !retry_hold;
   assign iw          = out_i;
   assign out_ready_o = iw_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Job table
   // ---------------------------------------------------------------------------------------------
+  logic [ADDR_W-1:0] jdst_q[NUM_JOBS];  // start of the destination, for a rewind
   logic [ADDR_W-1:0] jaddr_q[NUM_JOBS];  // next destination byte
   logic [LEN_W-1:0] jbytes_q[NUM_JOBS];  // output bytes so far
   job_info_t jinfo_q[NUM_JOBS];
@@ -99,11 +105,15 @@ module hce_wdma
   logic [JCNT_W-1:0] jcnt_q[NUM_JOBS];  // closed bursts waiting for BRESP
   logic [NUM_JOBS-1:0] jwerr_q;  // a data BRESP of the job failed
   logic [NUM_JOBS-1:0] jpend_q;  // STATUS received, completion not yet sent
+  logic [NUM_JOBS-1:0] jrew_q;  // rewound by ST_RETRY: first-attempt BRESPs still due
+  logic [NUM_JOBS-1:0] jhold;  // rewound and a burst still counted: DATA words wait
 
   logic [JOB_IDX_W-1:0] iw_job;
   logic [JOB_IDX_W-1:0] jt_job;
   logic word_adv;
   logic status_valid;
+  logic status_retry;  // the STATUS word is ST_RETRY: rewind, no completion
+  logic status_final;  // any other STATUS word: the job ends
   logic close_valid;
   logic [JOB_ID_W-1:0] close_job;
 
@@ -119,8 +129,11 @@ module hce_wdma
   logic cpl_go;
   hce_job_cpl_t cpl_d;
 
-  assign iw_job = JOB_IDX_W'(iw.job_id);
-  assign jt_job = JOB_IDX_W'(jt_wr_job_id_i);
+  assign iw_job       = JOB_IDX_W'(iw.job_id);
+  assign jt_job       = JOB_IDX_W'(jt_wr_job_id_i);
+  assign status_retry = status_valid && (iw.status == ST_RETRY);
+  assign status_final = status_valid && (iw.status != ST_RETRY);
+  assign retry_hold   = (out_i.kind == OUT_DATA) && jhold[JOB_IDX_W'(out_i.job_id)];
 
   always_ff @(posedge clk_i) begin
     if (jt_wr_valid_i) begin
@@ -131,28 +144,55 @@ module hce_wdma
     end
   end
 
-  // Destination pointer and byte count: set at job start, advanced per DATA word. The start of
-  // one job and a word of another may fall in the same cycle; a job's table entry is written
-  // only while its id is free, so the two never address the same entry.
+  // Destination pointer and byte count: set at job start and at a rewind, advanced per DATA
+  // word. The start of one job and a word of another may fall in the same cycle; a job's table
+  // entry is written only while its id is free, so the two never address the same entry.
   for (genvar j = 0; j < NUM_JOBS; j++) begin : gen_jptr
     logic init;
     logic adv;
-    assign init = jt_wr_valid_i && (jt_job == JOB_IDX_W'(j));
-    assign adv  = word_adv && (iw_job == JOB_IDX_W'(j));
+    logic rewind;
+    assign init   = jt_wr_valid_i && (jt_job == JOB_IDX_W'(j));
+    assign adv    = word_adv && (iw_job == JOB_IDX_W'(j));
+    assign rewind = status_retry && (iw_job == JOB_IDX_W'(j));
+
+    always_ff @(posedge clk_i) begin
+      if (init) begin
+        jdst_q[j] <= jt_wr_entry_i.dst_addr;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (init) begin
         jaddr_q[j]  <= jt_wr_entry_i.dst_addr;
+        jbytes_q[j] <= '0;
+      end else if (rewind) begin
+        jaddr_q[j]  <= jdst_q[j];
         jbytes_q[j] <= '0;
       end else if (adv) begin
         jaddr_q[j]  <= jaddr_q[j] + ADDR_W'(iw.nbytes);
         jbytes_q[j] <= jbytes_q[j] + LEN_W'(iw.nbytes);
       end
     end
+
+    // The rewind flag holds the retry's DATA words while a burst of the first attempt is counted
+    // (the ST_RETRY word closes the open burst, counted from the next cycle on).
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        jrew_q[j] <= 1'b0;
+      end else if (init) begin
+        jrew_q[j] <= 1'b0;
+      end else if (rewind) begin
+        jrew_q[j] <= 1'b1;
+      end else if (jcnt_q[j] == '0) begin
+        jrew_q[j] <= 1'b0;
+      end
+    end
+
+    assign jhold[j] = jrew_q[j] && (jcnt_q[j] != '0);
   end
 
   always_ff @(posedge clk_i) begin
-    if (status_valid) begin
+    if (status_final) begin
       jst_q[iw_job]  <= iw.status;
       jdet_q[iw_job] <= iw.detail;
     end
@@ -162,7 +202,7 @@ module hce_wdma
     if (!rst_ni) begin
       jpend_q <= '0;
     end else begin
-      if (status_valid) begin
+      if (status_final) begin
         jpend_q[iw_job] <= 1'b1;
       end
       if (cpl_go) begin

@@ -37,7 +37,7 @@ module hce_qm
     // To the CSR block
     output logic            [RING_IDX_W-1:0] sq_head_o          [NUM_QUEUES],  // SQ head
     output logic            [NUM_QUEUES-1:0] halted_o,                         // halted
-    output logic            [           7:0] inflight_o         [NUM_QUEUES],  // jobs
+    output logic            [           7:0] inflight_o         [NUM_QUEUES],  // records due
     output logic                             idle_o,                           // idle
     // Descriptor reads (AXI port mux, class IDC_DESC)
     output logic                             desc_ar_valid_o,                  // AR valid
@@ -144,8 +144,6 @@ module hce_qm
   logic      [NUM_QUEUES-1:0]                 pop_drop;
   logic      [NUM_QUEUES-1:0]                 lock_plain;
   logic      [NUM_QUEUES-1:0]                 desc_err;
-  logic      [NUM_QUEUES-1:0]                 job_launch;
-  logic      [NUM_QUEUES-1:0]                 job_free;
   logic                                       launch_busy;
   logic                                       buf_rd_en;
   logic      [    SLOT_W-1:0]                 buf_rd_slot;
@@ -212,8 +210,6 @@ module hce_qm
         .pop_drop_i       (pop_drop[q]),
         .lock_plain_i     (lock_plain[q]),
         .desc_err_i       (desc_err[q]),
-        .job_launch_i     (job_launch[q]),
-        .job_free_i       (job_free[q]),
         .req_o            (q_req[q]),
         .wait_o           (q_wait[q]),
         .grant_ptr_o      (grant_ptr[q]),
@@ -322,8 +318,6 @@ module hce_qm
       .pop_drop_o         (pop_drop),
       .lock_plain_o       (lock_plain),
       .desc_err_o         (desc_err),
-      .job_launch_o       (job_launch),
-      .job_free_o         (job_free),
       .busy_o             (launch_busy),
       .buf_rd_en_o        (buf_rd_en),
       .buf_rd_slot_o      (buf_rd_slot),

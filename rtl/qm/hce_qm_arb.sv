@@ -1,17 +1,18 @@
-// hce_qm_arb: weighted round-robin launch arbiter of the queue manager, exact per round.
+// hce_qm_arb: weighted round-robin launch arbiter of the queue manager, work-conserving.
 // Function : each requester has a credit of weight_i accepted grants per round (weight 0 is read
 //            as 1). A grant goes round-robin to the next requester that has credit left, one
 //            grant per pick, so the grants of a round interleave; every accepted grant costs the
 //            granted requester one credit. wait_i marks a requester that is about to request
-//            (its next item is on its way): while one with credit left waits, the round stays
-//            open and nothing is granted to requesters without credit. When neither a requester
-//            nor a waiting one has credit left, the pick is made among all requesters and starts
-//            a new round: every credit is reloaded from its weight, less the grant just made.
-//            So every requester that requests or waits throughout a round gets exactly its
-//            weight of grants in it; one that does neither gives up the rest of its round.
-// Latency  : combinational from req_i and wait_i to gnt_o / gnt_idx_o (credit flags and the
-//            priority mask are flops); credits and priority move at the edge of an accepted
-//            grant.
+//            (its next item is on its way): while one with credit left waits and no requester
+//            has credit, the round stays open for it (it keeps its credit) but gives up its
+//            turn: a requester without credit is granted against its next round (a debt of at
+//            most one weight, subtracted at the next reload). When neither a requester nor a
+//            waiting one has credit left, the pick is made among all requesters and starts a
+//            new round: every credit is reloaded from its weight less its debt.
+//            So every requester that requests or waits throughout gets exactly its weight per
+//            round over whole rounds, and a grant is made whenever a requester may borrow.
+// Latency  : combinational from req_i and wait_i to gnt_o / gnt_idx_o (credit and borrow flags
+//            and the priority mask are flops); credits move at the edge of an accepted grant.
 // Handshake: accept_i is high in a cycle in which the grant was used; unused grants cost nothing.
 //            weight_i is read at each round start. gnt_idx_o is 0 when nothing is granted.
 module hce_qm_arb #(
@@ -43,6 +44,13 @@ module hce_qm_arb #(
   logic [N-1:0][WEIGHT_W-1:0] credit_base;
   logic [N-1:0]               has_credit_q;  // credit_q != 0, kept as a flop for the grant path
   logic [N-1:0]               has_credit_d;
+  logic [N-1:0][WEIGHT_W-1:0] debt_q;  // grants taken ahead of the next round
+  logic [N-1:0][WEIGHT_W-1:0] debt_d;
+  logic [N-1:0]               can_borrow_q;  // debt_q below the weight, a flop for the grant path
+  logic [N-1:0]               can_borrow_d;
+  logic [N-1:0][WEIGHT_W-1:0] weight_eff;  // weight, 0 read as 1
+  logic [N-1:0]               req_borrow;
+  logic                       borrow;
   logic [N-1:0]               req_credit;
   logic [N-1:0]               wait_credit;
   logic                       round_start;
@@ -57,8 +65,11 @@ module hce_qm_arb #(
   // ---------------------------------------------------------------------------------------------
   assign req_credit  = req_i & has_credit_q;
   assign wait_credit = wait_i & has_credit_q;
+  assign req_borrow  = req_i & ~has_credit_q & can_borrow_q;
   assign round_start = ~|{req_credit, wait_credit};
-  assign cand        = round_start ? req_i : req_credit;
+  // No requester has credit, but a waiting one has: requesters may borrow from their next round.
+  assign borrow      = ~|req_credit & (|wait_credit);
+  assign cand        = round_start ? req_i : (borrow ? req_borrow : req_credit);
 
   always_comb begin
     cand_masked   = cand & prio_mask_q;
@@ -79,29 +90,43 @@ module hce_qm_arb #(
   // ---------------------------------------------------------------------------------------------
   // Credits and priority: a round start reloads every credit; a grant costs one
   // ---------------------------------------------------------------------------------------------
-  // Credit of each requester before this cycle's grant: reloaded from the weight at a round start.
+  // Credit of each requester before this cycle's grant: reloaded at a round start from the weight
+  // less what was borrowed ahead of this round. The weight is a quasi-static register.
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
+      weight_eff[i]  = (weight_i[i] == '0) ? WEIGHT_W'(1) : weight_i[i];
       credit_base[i] = credit_q[i];
       if (round_start) begin
-        credit_base[i] = (weight_i[i] == '0) ? WEIGHT_W'(1) : weight_i[i];
+        credit_base[i] = (weight_eff[i] > debt_q[i]) ? weight_eff[i] - debt_q[i] : '0;
       end
     end
   end
 
+  // A grant costs one credit, or, for a requester without credit (borrowing, or at a round
+  // start that left it none), one more unit of debt; a round start clears every debt.
   always_comb begin
     prio_mask_d  = prio_mask_q;
     credit_d     = credit_q;
     has_credit_d = has_credit_q;
+    debt_d       = debt_q;
+    can_borrow_d = can_borrow_q;
     if (gnt_fire) begin
       prio_mask_d = ~(gnt_o | (gnt_o - 1'b1));
       for (int unsigned i = 0; i < N; i++) begin
-        if (gnt_o[i]) begin
-          credit_d[i]     = credit_base[i] - 1'b1;
-          has_credit_d[i] = (credit_base[i] != WEIGHT_W'(1));
-        end else if (round_start) begin
+        if (round_start) begin
           credit_d[i]     = credit_base[i];
-          has_credit_d[i] = 1'b1;
+          has_credit_d[i] = (credit_base[i] != '0);
+          debt_d[i]       = '0;
+          can_borrow_d[i] = 1'b1;
+        end
+        if (gnt_o[i]) begin
+          if (credit_base[i] != '0) begin
+            credit_d[i]     = credit_base[i] - 1'b1;
+            has_credit_d[i] = (credit_base[i] != WEIGHT_W'(1));
+          end else begin
+            debt_d[i]       = (round_start ? '0 : debt_q[i]) + 1'b1;
+            can_borrow_d[i] = ((round_start ? '0 : debt_q[i]) + 1'b1) < weight_eff[i];
+          end
         end
       end
     end
@@ -112,10 +137,14 @@ module hce_qm_arb #(
       prio_mask_q  <= '0;
       credit_q     <= '0;
       has_credit_q <= '0;
+      debt_q       <= '0;
+      can_borrow_q <= '0;
     end else begin
       prio_mask_q  <= prio_mask_d;
       credit_q     <= credit_d;
       has_credit_q <= has_credit_d;
+      debt_q       <= debt_d;
+      can_borrow_q <= can_borrow_d;
     end
   end
 

@@ -1,5 +1,5 @@
 // hce_qm_launch: arbitration, descriptor read, decode and launch of the queue manager.
-// Function : a weighted round-robin arbiter (hce_qm_arb, exact per round) grants one requesting
+// Function : a weighted round-robin arbiter (hce_qm_arb, work-conserving) grants one requesting
 //            queue per cycle while the launch stage has room; the grant reads the queue's head
 //            descriptor from the prefetch buffer, hce_qm_decode validates it and the entry
 //            enters a FIFO of OUT_DEPTH entries. A head offered by the fetch bypass (the
@@ -54,8 +54,6 @@ module hce_qm_launch
     output logic            [NUM_QUEUES-1:0]                 pop_drop_o,           // dropped
     output logic            [NUM_QUEUES-1:0]                 lock_plain_o,         // offered
     output logic            [NUM_QUEUES-1:0]                 desc_err_o,           // error cpl
-    output logic            [NUM_QUEUES-1:0]                 job_launch_o,         // job out
-    output logic            [NUM_QUEUES-1:0]                 job_free_o,           // job freed
     output logic                                             busy_o,               // not empty
     // Prefetch buffer read
     output logic                                             buf_rd_en_o,          // read
@@ -89,52 +87,50 @@ module hce_qm_launch
   end
 
   // Arbitration
-  logic          [         NUM_QUEUES-1:0]         arb_gnt;
-  logic          [                 QW-1:0]         arb_gnt_idx;
-  logic                                            credit_ok;
-  logic                                            grant_fire;
-  logic                                            byp_fire;  // grant of a bypass head
-  logic                                            rd_fire;  // grant with a buffer read
-  logic          [           CREDIT_W-1:0]         credit_q;
-  logic          [           CREDIT_W-1:0]         credit_d;
+  logic          [         NUM_QUEUES-1:0] arb_gnt;
+  logic          [                 QW-1:0] arb_gnt_idx;
+  logic                                    credit_ok;
+  logic                                    grant_fire;
+  logic                                    byp_fire;  // grant of a bypass head
+  logic                                    rd_fire;  // grant with a buffer read
+  logic          [           CREDIT_W-1:0] credit_q;
+  logic          [           CREDIT_W-1:0] credit_d;
   // Read pipeline
-  hce_qm_meta_t                                    meta_s0;
-  logic                                            valid_s1_q;
-  hce_qm_meta_t                                    meta_s1_q;
-  logic                                            valid_s2_q;
-  hce_qm_meta_t                                    meta_s2_q;
-  hce_qm_meta_t                                    meta_byp;
-  hce_desc_t                                       dec_desc;
-  hce_qm_meta_t                                    dec_meta;
-  logic                                            dec_uncorr;
-  hce_qm_entry_t                                   dec_entry;
-  logic                                            fifo_push;
+  hce_qm_meta_t                            meta_s0;
+  logic                                    valid_s1_q;
+  hce_qm_meta_t                            meta_s1_q;
+  logic                                    valid_s2_q;
+  hce_qm_meta_t                            meta_s2_q;
+  hce_qm_meta_t                            meta_byp;
+  hce_desc_t                               dec_desc;
+  hce_qm_meta_t                            dec_meta;
+  logic                                    dec_uncorr;
+  hce_qm_entry_t                           dec_entry;
+  logic                                    fifo_push;
   // Output FIFO
-  logic                                            out_valid;
-  logic                                            out_pop;
-  hce_qm_entry_t                                   out_entry;
-  logic                                            fifo_in_ready;
-  logic          [$clog2(OUT_DEPTH+1)-1:0]         fifo_count;
-  logic                                            job_fire;
-  logic                                            dcpl_fire;
-  logic                                            drop_fire;
+  logic                                    out_valid;
+  logic                                    out_pop;
+  hce_qm_entry_t                           out_entry;
+  logic                                    fifo_in_ready;
+  logic          [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
+  logic                                    job_fire;
+  logic                                    dcpl_fire;
+  logic                                    drop_fire;
   // FIFO head: its queue's mark, and the offer that must be kept until the transfer
-  logic          [                 QW-1:0]         head_queue;
-  logic                                            head_conv;
-  logic                                            head_drop;
-  logic                                            head_offer;
-  logic                                            head_keep_q;  // head offered, not taken
-  logic                                            head_conv_q;  // ... as ABORTED
+  logic          [                 QW-1:0] head_queue;
+  logic                                    head_conv;
+  logic                                    head_drop;
+  logic                                    head_offer;
+  logic                                    head_keep_q;  // head offered, not taken
+  logic                                    head_conv_q;  // ... as ABORTED
   // Job ids
-  logic          [                WIN-1:0]         id_free_q;  // free ids, excluding next_id_q
-  logic          [                WIN-1:0]         id_free_d;
-  logic          [           JOB_ID_W-1:0]         next_id_q;
-  logic          [           JOB_ID_W-1:0]         next_id_d;
-  logic                                            next_id_valid_q;
-  logic                                            next_id_valid_d;
-  logic          [           JOB_ID_W-1:0]         id_pick;
-  logic          [                WIN-1:0]         id_queue_we;
-  logic          [                WIN-1:0][QW-1:0] id_queue_q;
+  logic          [                WIN-1:0] id_free_q;  // free ids, excluding next_id_q
+  logic          [                WIN-1:0] id_free_d;
+  logic          [           JOB_ID_W-1:0] next_id_q;
+  logic          [           JOB_ID_W-1:0] next_id_d;
+  logic                                    next_id_valid_q;
+  logic                                    next_id_valid_d;
+  logic          [           JOB_ID_W-1:0] id_pick;
 
   // ---------------------------------------------------------------------------------------------
   // Weighted round-robin grant, issued against the launch-stage credits
@@ -323,14 +319,12 @@ module hce_qm_launch
 
   // Per-queue view of the head: what left, and a counted head held on a port without a mark.
   always_comb begin
-    job_launch_o              = '0;
     pop_o                     = '0;
     pop_counted_o             = '0;
     pop_conv_o                = '0;
     pop_drop_o                = '0;
     lock_plain_o              = '0;
     desc_err_o                = '0;
-    job_launch_o[head_queue]  = job_fire;
     pop_o[head_queue]         = out_pop;
     pop_counted_o[head_queue] = out_pop && out_entry.counted;
     pop_conv_o[head_queue]    = dcpl_fire && head_conv;
@@ -378,29 +372,6 @@ module hce_qm_launch
       id_free_q       <= id_free_d;
       next_id_q       <= next_id_d;
       next_id_valid_q <= next_id_valid_d;
-    end
-  end
-
-  // Queue of each job id, for the per-queue count of jobs in flight.
-  always_comb begin
-    id_queue_we = '0;
-    if (job_fire) begin
-      id_queue_we[next_id_q[WIN_W-1:0]] = 1'b1;
-    end
-  end
-
-  for (genvar i = 0; i < WIN; i++) begin : gen_id_queue
-    always_ff @(posedge clk_i) begin
-      if (id_queue_we[i]) begin
-        id_queue_q[i] <= out_entry.queue[QW-1:0];
-      end
-    end
-  end
-
-  always_comb begin
-    job_free_o = '0;
-    if (cw_job_free_valid_i) begin
-      job_free_o[id_queue_q[cw_job_free_id_i[WIN_W-1:0]]] = 1'b1;
     end
   end
 

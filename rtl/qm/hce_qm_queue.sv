@@ -1,7 +1,7 @@
 // hce_qm_queue: state of one queue in the queue manager.
 // Function : SQ head (next SQ index to leave the queue manager, reported to software), grant
-//            pointer (next SQ index to grant), CQ head copy, HALT, abort, CQ reservation, jobs in
-//            flight, the queue's entries in the launch stage, and the arbitration request. A
+//            pointer (next SQ index to grant), CQ head copy, HALT, abort, CQ reservation,
+//            completions outstanding, the queue's entries in the launch stage, and the arbitration request. A
 //            queue requests when it is enabled, has a buffered head descriptor and a free CQ
 //            reservation, no prefetch flush is pending, and either it is aborting or the engine
 //            is enabled, the queue is not halted and a FENCE head has no earlier record pending.
@@ -52,8 +52,6 @@ module hce_qm_queue
     input  logic                       pop_drop_i,         // it took a drop mark (no output)
     input  logic                       lock_plain_i,       // counted entry offered, unmarked
     input  logic                       desc_err_i,         // direct error completion handed on
-    input  logic                       job_launch_i,       // job of this queue left on job_o
-    input  logic                       job_free_i,         // job of this queue freed
     output logic                       req_o,              // arbitration request
     output logic                       wait_o,             // would request: head on way
     output logic      [RING_IDX_W-1:0] grant_ptr_o,        // SQ index of the next grant
@@ -63,7 +61,7 @@ module hce_qm_queue
     // Status
     output logic      [RING_IDX_W-1:0] sq_head_o,          // SQ head
     output logic                       halted_o,           // halted
-    output logic      [           7:0] inflight_o,         // jobs in flight
+    output logic      [           7:0] inflight_o,         // completions outstanding
     output logic                       idle_o              // nothing pending
 );
 
@@ -91,6 +89,7 @@ module hce_qm_queue
   logic   [    RESV_W-1:0] resv_d;
   logic   [           7:0] inflight_q;
   logic   [           7:0] inflight_d;
+  logic                    left_out;
   logic                    room1_q;
   logic                    room2_q;
   logic                    grant_prev_q;
@@ -301,7 +300,7 @@ module hce_qm_queue
   end
 
   // ---------------------------------------------------------------------------------------------
-  // CQ reservation and jobs in flight
+  // CQ reservation and completions outstanding
   // ---------------------------------------------------------------------------------------------
   // A grant takes one reservation; a written record (cw_cpl_done) or a dropped entry returns one.
   always_comb begin
@@ -316,11 +315,16 @@ module hce_qm_queue
     endcase
   end
 
+  // Completions outstanding: a descriptor that left on job_o or dcpl_o counts until its record's
+  // BRESP (cw_cpl_done, one per record, written or failed), so a direct completion waiting in
+  // the completion writer keeps the queue from reading as idle.
+  assign left_out = pop_i && !pop_drop_i;
+
   always_comb begin
     inflight_d = inflight_q;
-    if (job_launch_i && !job_free_i) begin
+    if (left_out && !cw_cpl_done_i) begin
       inflight_d = inflight_q + 1'b1;
-    end else if (job_free_i && !job_launch_i) begin
+    end else if (cw_cpl_done_i && !left_out) begin
       inflight_d = inflight_q - 1'b1;
     end
   end

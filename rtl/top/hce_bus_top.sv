@@ -32,6 +32,9 @@ module hce_bus_top
     input  logic                                           rst_ni,
     // AXI4 manager port reset from hce_reset (aresetn only, active low)
     input  logic                                           port_rst_ni,
+    // Port guard handshake with hce_reset (engine reset request, aclk)
+    input  logic                                           port_req_i,
+    output logic                                           port_ack_o,
     // AXI4 manager: write address
     output logic          [  AXI_ID_W-1:0]                 m_axi_awid_o,
     output logic          [    ADDR_W-1:0]                 m_axi_awaddr_o,
@@ -517,6 +520,8 @@ module hce_bus_top
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .port_rst_ni     (port_rst_ni),
+      .port_req_i      (port_req_i),
+      .port_ack_o      (port_ack_o),
       .data_ar_valid_i (rdma_mux_ar_valid),
       .data_ar_ready_o (mux_rdma_ar_ready),
       .data_ar_i       (rdma_mux_ar),

@@ -153,12 +153,16 @@ module hce_top
   logic arst_n;  // aclk domain
   logic arst_port_n;  // AXI4 manager port registers (aresetn only)
   logic erst_n;
+  logic rst_port_req;  // engine reset requested: the port guard stops granting
+  logic rst_port_ack;  // port guard stopped: the aclk domain enters reset
 
   hce_reset u_reset (
       .aclk_i      (aclk),
       .aresetn_i   (aresetn),
       .arst_no     (arst_n),
       .arst_port_no(arst_port_n),
+      .port_req_o  (rst_port_req),
+      .port_ack_i  (rst_port_ack),
       .eclk_i      (eclk),
       .eresetn_i   (eresetn),
       .erst_no     (erst_n)
@@ -206,6 +210,8 @@ module hce_top
       .clk_i           (aclk),
       .rst_ni          (arst_n),
       .port_rst_ni     (arst_port_n),
+      .port_req_i      (rst_port_req),
+      .port_ack_o      (rst_port_ack),
       .m_axi_awid_o    (m_axi_awid),
       .m_axi_awaddr_o  (m_axi_awaddr),
       .m_axi_awlen_o   (m_axi_awlen),

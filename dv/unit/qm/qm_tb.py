@@ -664,6 +664,14 @@ class QmTb:
     def halted(self, q):
         return (int(self.dut.halted_o.value) >> q) & 1
 
+    def model_outstanding(self, q):
+        """Completions outstanding of queue q as the specification counts them: jobs launched
+        and not freed, and direct completions handed on whose record has no BRESP yet."""
+        jobs = sum(1 for (qq, _, _, _) in self.jobs.values() if qq == q)
+        dcpls = sum(1 for r in self.records if r[0] == q and r[2] is None)
+        dcpls += sum(1 for f in self.cw_flight if f[1] == q and f[3] is None)
+        return jobs + dcpls
+
     def inflight(self, q):
         return (int(self.dut.inflight_o.value) >> (q * 8)) & 0xFF
 

@@ -70,9 +70,21 @@ async def test_qm_disable(dut):
         qq.feed = valid_descs(tb, 24, (Q << 16) | (k << 12))
         await tb.run_until(lambda: qq.next_out >= 3, 20000, f"round {k}: queue 0 running")
         if mode == "frozen":
-            tb.p_job_ready = 0.0
-            await tb.run_until(lambda: granted_not_offered(tb, Q) >= 2, 20000,
-                               f"round {k}: queue 0 entries in the launch stage")
+            # Freeze the job port until the launch FIFO holds two entries of queue 0 behind
+            # the offered head; queues without credit may take the FIFO while queue 0 waits for
+            # a descriptor (they borrow from their next round), so thaw and freeze again.
+            for _ in range(200):
+                tb.p_job_ready = 0.0
+                for _ in range(40):
+                    if granted_not_offered(tb, Q) >= 2:
+                        break
+                    await tb.step()
+                if granted_not_offered(tb, Q) >= 2:
+                    break
+                tb.p_job_ready = 1.0
+                await tb.run(tb.rng.randrange(1, 12))
+            assert granted_not_offered(tb, Q) >= 2, \
+                f"round {k}: queue 0 entries in the launch stage not reached"
             tb.eng_enable = 0
             await tb.run(60)
         elif mode == "no_ids":

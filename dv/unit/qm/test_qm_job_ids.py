@@ -1,7 +1,8 @@
 """hce_qm job ids: with long-running jobs on every queue the number of jobs in flight reaches
 DISPATCH_WINDOW and never exceeds it, no id is handed out twice (scoreboard), ids come back in
-any order, and inflight_o per queue equals the model's count of launched and not yet freed jobs
-at every sampled cycle."""
+any order, and inflight_o per queue equals the model's count of completions outstanding (jobs
+launched and not yet freed, direct completions handed on whose record has no BRESP yet) at every
+sampled cycle. Every fifth descriptor is invalid, so direct completions are counted too."""
 
 import cocotb
 
@@ -17,7 +18,10 @@ async def test_qm_job_ids(dut):
     await tb.start()
     enable_all(tb, sq_log2=5)
     for q in range(tb.nq):
-        tb.queues[q].feed = valid_descs(tb, 25, q << 16)
+        descs = valid_descs(tb, 25, q << 16)
+        for i in range(0, len(descs), 5):
+            descs[i] = dict(descs[i], rsvd0=1)
+        tb.queues[q].feed = descs
     checks = 0
     prev = None
     while not tb.all_done():
@@ -29,7 +33,7 @@ async def test_qm_job_ids(dut):
                 assert tb.inflight(q) == prev[q], \
                     f"queue {q}: inflight_o {tb.inflight(q)} != {prev[q]}"
             checks += 1
-        prev = [sum(1 for (qq, _, _, _) in tb.jobs.values() if qq == q) for q in range(tb.nq)]
+        prev = [tb.model_outstanding(q) for q in range(tb.nq)]
     tb.check_all_done()
     assert tb.max_inflight == tb.window, f"max in flight {tb.max_inflight} != {tb.window}"
     assert checks > 100

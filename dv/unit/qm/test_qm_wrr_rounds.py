@@ -1,11 +1,13 @@
-"""hce_qm weighted round-robin, exact per round for weights above PREFETCH_PER_QUEUE: every queue
-has far more descriptors submitted than its prefetch buffer holds. Three regimes per weight set:
-the job port takes one job every two descriptor read times (the launch is the bottleneck and the
-buffers stay filled), and the job port always ready (the descriptor reads are the bottleneck, so a
-heavy queue's buffer runs dry within its round and its refill must not cost it its share). Once
-the first rounds are past, the launch sequence splits into consecutive rounds of S = sum of the
-weights (0 read as 1) launches in each of which every queue has exactly its weight of launches;
-checked over the given number of rounds. A third regime takes the launch as the bottleneck with
+"""hce_qm weighted round-robin for weights above PREFETCH_PER_QUEUE: every queue has far more
+descriptors submitted than its prefetch buffer holds. Three regimes per weight set: the job port
+takes one job every two descriptor read times (the launch is the bottleneck and the buffers stay
+filled): once the first rounds are past, the launch sequence splits into consecutive rounds of
+S = sum of the weights (0 read as 1) launches in each of which every queue has exactly its
+weight of launches, checked over the given number of rounds. The job port always ready (the
+descriptor reads are the bottleneck, so a heavy queue's buffer runs dry within its round; its
+refill must not cost it its share, and the other queues borrow from their next round instead of
+idling): the window of the given number of rounds holds each queue's weight per round to within
+one weight. A third regime takes the launch as the bottleneck with
 software taking every record from memory at once, before the completion writer's BRESP moves
 cq_tail (CQ_HEAD then passes the tail by the record being written): such a queue has CQ room and
 must not give up its round. Weight sets: 1:3:8:15, a set across all queues of the
@@ -101,6 +103,19 @@ async def test_qm_wrr_rounds(dut):
         seq = launches[start + WARM_ROUNDS * total:start + need]
         span = cycles[start + need - 1] - cycles[start + WARM_ROUNDS * total]
         t0, worst = exact_rounds(seq, queues, weights, rounds)
+        if period == 1:
+            # Descriptor reads are the bottleneck: queues without credit borrow from their next
+            # round while a heavy queue waits, so the rounds are exact only over whole rounds;
+            # any window of rounds * S launches holds each queue's weight per round to within
+            # one weight (its debt) at either end.
+            t0, worst = None, None
+            for off in range(total):
+                chunk = seq[off:off + rounds * total]
+                dev = [abs(chunk.count(q) - rounds * w) for q, w in zip(queues, weights)]
+                if all(d <= w for d, w in zip(dev, weights)):
+                    t0 = off
+                    break
+                worst = max(dev) if worst is None else min(worst, max(dev))
         shares = [seq.count(q) / len(seq) for q in queues]
         dut._log.info("weights %s, job port every %d cycles, BRESP %d cycles after the record:"
                       " %.2f cycles per launch, shares %s, expected %s; %d exact rounds from"

@@ -285,6 +285,8 @@ module hce_wdma_tb
       .clk_i           (clk_i),
       .rst_ni          (dut_rst_n),
       .port_rst_ni     (dut_rst_n),
+      .port_req_i      (1'b0),
+      .port_ack_o      (),
       .data_ar_valid_i (rc_ar_valid_i[0]),
       .data_ar_ready_o (rc_ar_ready_o[0]),
       .data_ar_i       (rc_ar[0]),

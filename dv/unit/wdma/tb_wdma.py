@@ -13,9 +13,14 @@ settled values show what the next rising edge samples):
   Checks       (from the specification) bytes land at the destination with no stray strobes;
                every data burst of a job has its BRESP before the job's record is written; the
                record (tag, SQ index, status with WRITE_BUS on a failed data write, out_bytes,
-               detail, phase per ring pass) sits at cq_base + tail * 16; cq_tail advances after
-               the record's OKAY BRESP and not on a failed one; cq_irq, cw_job_free,
-               cw_cpl_done, cw_err, cw_halt and error records follow the record BRESPs in order.
+               detail, phase per ring pass) sits at cq_base + 16 * the queue's issue pointer,
+               which moves by one per record in AW order (several records of a queue in
+               flight); cq_tail advances after the record's OKAY BRESP and not on a failed one;
+               cq_irq, cw_job_free, cw_cpl_done, cw_err, cw_halt and error records (RAM id of
+               the status) follow the record BRESPs in order. A failed record write closes its
+               queue: every later completion of it (in flight or not) gives cw_job_free,
+               cw_cpl_done, cw_halt, its own error record and a record-write error record, no
+               cq_irq, no cw_err, and its cq_tail stays.
 """
 
 import os
@@ -37,9 +42,28 @@ CLK_PS = 2000
 RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
 ST_OK, ST_DESC_INVALID, ST_DATA_BUS, ST_WRITE_BUS, ST_ABORTED = 0x00, 0x01, 0x04, 0x06, 0x0F
 ST_DATA_ECC, ST_CTX_ECC = 0x05, 0x08
-RAM_RD_BUF, RAM_CTX = 0, 2
+ST_RETRY = 0x7F
+ST_DESC_ECC, ST_KEY_ECC, ST_STACK_ECC, ST_STATE_PARITY = 0x03, 0x0D, 0x07, 0x0E
+RAM_RD_BUF, RAM_DESC_BUF, RAM_CTX, RAM_KEY, RAM_NODE_STACK, RAM_STATE_BANK = 0, 1, 2, 3, 4, 5
+RAM_NONE = 0xF
+RAM_OF_STATUS = {ST_DATA_ECC: RAM_RD_BUF, ST_DESC_ECC: RAM_DESC_BUF, ST_CTX_ECC: RAM_CTX,
+                 ST_KEY_ECC: RAM_KEY, ST_STACK_ECC: RAM_NODE_STACK,
+                 ST_STATE_PARITY: RAM_STATE_BANK}
+
+
+def err_rec(status, q, sq_idx, tag, detail):
+    """Expected error-log record of a completion's own status (specification table)."""
+    addr = (detail >> 8) & 0x1F if status == ST_STATE_PARITY else detail
+    return (status, q, sq_idx, tag, RAM_OF_STATUS.get(status, RAM_NONE), addr)
+
+
+def mark_rec(q, sq_idx, tag):
+    """Expected record-write error record."""
+    return (ST_WRITE_BUS, q, sq_idx, tag, RAM_NONE, DETAIL_RECORD_WRITE)
 DETAIL_RECORD_WRITE = 0xFFFF
 OUT_BURST_WORDS = 16
+CPL_PER_QUEUE = 4  # hce_dma_pkg
+CPL_OUTSTANDING = 8
 
 
 def guard_byte(addr):
@@ -66,6 +90,9 @@ class Job:
         self.data_bursts = 0
         self.write_err = False
         self.record_seen = False
+        self.first = []             # words of a first attempt ended by ST_RETRY (other bytes)
+        self.retry_state = 0        # 0 none or done, 1 first attempt due, 2 ST_RETRY sent
+        self.retry_data_taken = False
 
     def beat_range(self):
         lo = self.dst // BB
@@ -94,6 +121,8 @@ class AxiWriteSub:
         self.max_outstanding = [0, 0, 0, 0]
         self.data_bursts = 0
         self.rec_bursts = 0
+        self.rec_out = {}            # AWID -> records in flight
+        self.max_rec_per_queue = 0
 
     def edge(self, now, s):
         env = self.env
@@ -120,6 +149,12 @@ class AxiWriteSub:
             self.max_outstanding[cls] = max(self.max_outstanding[cls], self.outstanding[cls])
             if cls == 0:
                 assert self.outstanding[0] <= WR_OUTSTANDING, "too many data writes outstanding"
+            else:
+                # completion records: CPL_PER_QUEUE per queue (one AWID), CPL_OUTSTANDING in all
+                self.rec_out[axi_id] = self.rec_out.get(axi_id, 0) + 1
+                self.max_rec_per_queue = max(self.max_rec_per_queue, self.rec_out[axi_id])
+                assert self.rec_out[axi_id] <= CPL_PER_QUEUE, "too many records of a queue"
+                assert self.outstanding[1] <= CPL_OUTSTANDING, "too many records outstanding"
             self.aw_q.append(burst)
         if s["w_valid"] and self.w_ready:
             burst = self.aw_q[0]
@@ -132,7 +167,10 @@ class AxiWriteSub:
             burst["beat"] += 1
             if burst["beat"] > burst["len"]:
                 self.aw_q.popleft()
-                self.mem.update(burst["bytes"])
+                # Data lands at its BRESP, which comes out of order across IDs: a write issued
+                # earlier can land after a later one unless the engine waits for its BRESP.
+                if burst["cls"] != 0:
+                    self.mem.update(burst["bytes"])
                 if burst["cls"] == 0:
                     job = burst["job"]
                     for a in burst["bytes"]:
@@ -155,9 +193,12 @@ class AxiWriteSub:
             burst = self.b_cur
             self.b_q[burst["id"]].popleft()
             self.outstanding[burst["cls"]] -= 1
+            if burst["cls"] == 1:
+                self.rec_out[burst["id"]] -= 1
             self.b_cur = None
             self.b_valid = 0
             if burst["cls"] == 0:
+                self.mem.update(burst["bytes"])
                 job = burst["job"]
                 job.open_bursts -= 1
                 if burst["resp"] != RESP_OKAY:
@@ -192,7 +233,10 @@ class WdmaEnv:
                         for q in range(NUM_QUEUES)]
         self.cq_log2 = [self.rng.choice([2, 3]) for _ in range(NUM_QUEUES)]
         self.tail = [0] * NUM_QUEUES
-        self.phase = [1] * NUM_QUEUES
+        self.phase = [1] * NUM_QUEUES  # phase at the issue pointer
+        self.iss = [0] * NUM_QUEUES  # issue pointer: entry of the next record write
+        self.closed_at = [None] * NUM_QUEUES  # cycle of the record-write error that closed it
+        self.closed_ev = [{"done": 0, "halt": 0, "mark": 0, "own": 0} for _ in range(NUM_QUEUES)]
         self.jobs = []
         self.beat_owner = {}          # beat index -> Job
         self.free_ids = deque(range(DISPATCH_WINDOW))
@@ -217,6 +261,8 @@ class WdmaEnv:
         self.completed = 0
         self.total = 0
         self.out_gap_p = 0.2
+        self.retries = 0
+        self.job_queues = None        # queues the jobs are spread over (None: all)
 
     # --------------------------------------------------------------------------- set-up
     async def start(self):
@@ -250,18 +296,26 @@ class WdmaEnv:
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
 
-    def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1):
+    def rand_words(self, length):
+        words = []
+        left = length
+        while left:
+            nb = 8 if self.rng.random() < 0.8 else self.rng.randint(1, 8)
+            nb = min(nb, left)
+            words.append((self.rng.getrandbits(64), nb))
+            left -= nb
+        return words
+
+    def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1, retry_p=0.0):
         for _ in range(n):
             length = length_fn(self.rng)
-            words = []
-            left = length
-            while left:
-                nb = 8 if self.rng.random() < 0.8 else self.rng.randint(1, 8)
-                nb = min(nb, left)
-                words.append((self.rng.getrandbits(64), nb))
-                left -= nb
+            words = self.rand_words(length)
             st, det = (ST_OK, 0) if status_fn is None else status_fn(self.rng)
-            self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p))
+            # A retried job first sends a prefix of other bytes and an ST_RETRY status word.
+            first = None
+            if retry_p and self.rng.random() < retry_p:
+                first = self.rand_words(self.rng.randint(0, length))
+            self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p, first))
         self.total += n
 
     def plan_direct(self, n):
@@ -286,15 +340,19 @@ class WdmaEnv:
             return
         if len(self.running) >= DISPATCH_WINDOW:
             return
-        words, st, det, irq, cross_p = self.job_plan.popleft()
+        words, st, det, irq, cross_p, first = self.job_plan.popleft()
         jid = self.free_ids.popleft()
-        q = self.rng.randrange(NUM_QUEUES)
+        q = self.rng.randrange(NUM_QUEUES) if self.job_queues is None else \
+            self.rng.choice(self.job_queues)
         length = sum(n for _, n in words)
         dst = self.next_dst
         if self.rng.random() < cross_p:
             dst = ((dst // 4096) + 1) * 4096 - self.rng.randint(1, max(1, min(length, 200)))
             dst = max(dst, self.next_dst)
         job = Job(jid, q, self.sq_idx[q], self.new_tag(), dst, words, st, det, irq)
+        if first is not None:
+            job.first = first
+            job.retry_state = 1
         self.sq_idx[q] = (self.sq_idx[q] + 1) & 0xFFFF
         lo, hi = job.beat_range()
         for b in range(lo, hi + 1):
@@ -318,13 +376,21 @@ class WdmaEnv:
         if not cands:
             return
         job = self.rng.choice(cands)
-        if job.word_pos < len(job.words):
-            n = min(self.rng.randint(1, OUT_BURST_WORDS), len(job.words) - job.word_pos)
+        words = job.first if job.retry_state == 1 else job.words
+        if job.word_pos < len(words):
+            n = min(self.rng.randint(1, OUT_BURST_WORDS), len(words) - job.word_pos)
             for k in range(n):
-                w, nb = job.words[job.word_pos + k]
+                w, nb = words[job.word_pos + k]
                 end = (k == n - 1)
                 self.word_q.append((0, job.jid, w, nb, int(end), 0, 0))
             job.word_pos += n
+        elif job.retry_state == 1:
+            # the first attempt ends with ST_RETRY; the retry sends every word from the start
+            self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, ST_RETRY,
+                                self.rng.getrandbits(16)))
+            job.retry_state = 2
+            job.word_pos = 0
+            self.retries += 1
         else:
             self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, job.status,
                                 job.detail))
@@ -337,8 +403,8 @@ class WdmaEnv:
         q = burst["id"] & 0xF
         assert q < NUM_QUEUES
         idx = (burst["addr"] - self.cq_base[q]) // 16
-        assert burst["addr"] == self.cq_base[q] + self.tail[q] * 16, (
-            f"queue {q}: record at index {idx}, expected {self.tail[q]}")
+        assert burst["addr"] == self.cq_base[q] + self.iss[q] * 16, (
+            f"queue {q}: record at index {idx}, expected {self.iss[q]}")
         tag = int.from_bytes(data[0:4], "little")
         sq_idx = int.from_bytes(data[4:6], "little")
         status = data[6]
@@ -347,6 +413,9 @@ class WdmaEnv:
         detail = int.from_bytes(data[12:14], "little")
         assert data[14:16] == b"\0\0", "reserved record bytes not zero"
         assert phase == self.phase[q], f"queue {q}: phase {phase}, expected {self.phase[q]}"
+        self.iss[q] = (self.iss[q] + 1) % (1 << self.cq_log2[q])
+        if self.iss[q] == 0:
+            self.phase[q] ^= 1
         ent = self.tag_map.get(tag)
         assert ent is not None, f"record with unknown tag {tag:#x}"
         if isinstance(ent, Job):
@@ -380,30 +449,80 @@ class WdmaEnv:
         q = burst["id"] & 0xF
         kind, ent, st = burst["ent"]
         self.last_rec_b = self.cycle
+        sq_idx = ent.sq_idx if kind == "job" else ent["sq_idx"]
+        tag = ent.tag if kind == "job" else ent["tag"]
+        detail = ent.detail if kind == "job" else ent["detail"]
+        if kind != "job":
+            ent["bresp"] = True
+        if self.closed_at[q] is not None:
+            # issued behind the failing record: handled as failed (checked with the drops)
+            if burst["resp"] != RESP_OKAY:
+                self.rec_b_err += 1
+            return
         self.exp["done"].append(q)
         if kind == "job":
             self.exp["free"].append(ent.jid)
         if burst["resp"] == RESP_OKAY:
             self.rec_b_ok += 1
             self.tail[q] = (self.tail[q] + 1) % (1 << self.cq_log2[q])
-            if self.tail[q] == 0:
-                self.phase[q] ^= 1
             # A direct completion always raises the CQ interrupt (programming model).
             if kind != "job" or ent.irq:
                 self.exp["irq"].append(q)
             if st != ST_OK:
                 self.exp["err"].append(q)
-                self.exp["rec"].append((st, q, ent.sq_idx if kind == "job" else ent["sq_idx"],
-                                        ent.tag if kind == "job" else ent["tag"],
-                                        ent.detail if kind == "job" else ent["detail"]))
+                self.exp["rec"].append(err_rec(st, q, sq_idx, tag, detail))
         else:
             self.rec_b_err += 1
+            self.closed_at[q] = self.cycle
             self.exp["halt"].append(q)
-            self.exp["rec"].append((ST_WRITE_BUS, q,
-                                    ent.sq_idx if kind == "job" else ent["sq_idx"],
-                                    ent.tag if kind == "job" else ent["tag"],
-                                    DETAIL_RECORD_WRITE))
+            if st != ST_OK:
+                self.exp["rec"].append(err_rec(st, q, sq_idx, tag, detail))
+            self.exp["rec"].append(mark_rec(q, sq_idx, tag))
         self.completed += 1
+
+    def closed_path(self, q):
+        """Events of a closed queue caused after its closing BRESP (a registered pulse is seen
+        two model cycles after the handshake that caused it)."""
+        return self.closed_at[q] is not None and self.cycle >= self.closed_at[q] + 2
+
+    def closed_event(self, kind, q, value=None):
+        """Completions of a closed queue: released without a write (or with the BRESP of a
+        record issued before the close), in an order the model does not predict; counted."""
+        ev = self.closed_ev[q]
+        if kind == "free":
+            job = value
+            assert job.queue == q and job.status_sent and job.open_bursts == 0, \
+                f"job {job.jid} of closed queue {q} released before its completion was due"
+            job.record_seen = True
+        elif kind == "done":
+            ev["done"] += 1
+            self.completed += 1
+        elif kind == "halt":
+            ev["halt"] += 1
+        elif kind == "rec":
+            st, rq, sq_idx, tag, ram, addr = value
+            ent = self.tag_map.get(tag)
+            assert ent is not None, f"error record of closed queue {q} with unknown tag {tag:#x}"
+            e_sq = ent.sq_idx if isinstance(ent, Job) else ent["sq_idx"]
+            assert rq == q and sq_idx == e_sq, f"error record {value} of closed queue {q}"
+            if value == mark_rec(q, sq_idx, tag):
+                ev["mark"] += 1
+            else:
+                e_st = (ST_WRITE_BUS if ent.write_err else ent.status) if isinstance(ent, Job) \
+                    else ent["status"]
+                e_det = ent.detail if isinstance(ent, Job) else ent["detail"]
+                assert value == err_rec(e_st, q, sq_idx, tag, e_det), \
+                    f"error record {value} of closed queue {q}, expected " \
+                    f"{err_rec(e_st, q, sq_idx, tag, e_det)}"
+                ev["own"] += 1
+        else:
+            raise AssertionError(f"{kind} event of queue {q} after its CQ closed")
+
+    def check_closed(self):
+        for q in range(NUM_QUEUES):
+            ev = self.closed_ev[q]
+            assert ev["done"] == ev["halt"] == ev["mark"], \
+                f"closed queue {q}: {ev} (one halt and one record-write record per completion)"
 
     def check_events(self):
         for k in self.got:
@@ -452,6 +571,15 @@ class WdmaEnv:
     def edge(self, s):
         self.axi.edge(self.cycle, s)
         if self.word_valid and s["out_ready"]:
+            kind, jid = self.word_q[0][0], self.word_q[0][1]
+            job = self.running.get(jid)
+            if kind == 0 and job is not None and job.retry_state == 2 and \
+                    not job.retry_data_taken:
+                # the retry's first DATA word: every write of the first attempt has its BRESP
+                job.retry_data_taken = True
+                assert job.open_bursts == 0, \
+                    f"job {jid}: retry data taken with {job.open_bursts} writes of the first" \
+                    f" attempt without BRESP"
             self.word_q.popleft()
             self.word_valid = 0
         if self.dcpl_valid and s["dcpl_ready"]:
@@ -459,24 +587,35 @@ class WdmaEnv:
             self.dcpl_cur = None
         if s["free"]:
             jid = s["free_id"]
-            self.got["free"].append(jid)
             job = self.running.pop(jid)
-            assert job.record_seen
+            if self.closed_path(job.queue):
+                self.closed_event("free", job.queue, job)
+            else:
+                self.got["free"].append(jid)
+                assert job.record_seen
             self.free_ids.append(jid)
-        if s["done"]:
-            self.got["done"].append(s["done_q"])
-        if s["err"]:
-            self.got["err"].append(s["err_q"])
-        if s["halt"]:
-            self.got["halt"].append(s["halt_q"])
+        for k in ("done", "err", "halt"):
+            if s[k]:
+                q = s[k + "_q"]
+                if self.closed_path(q):
+                    self.closed_event(k, q)
+                else:
+                    self.got[k].append(q)
         for q in range(NUM_QUEUES):
             if (s["irq"] >> q) & 1:
+                if self.closed_path(q):
+                    self.closed_event("irq", q)
                 self.got["irq"].append(q)
         if "rec" in s:
             r = s["rec"]
             rec = ((r >> 71) & 0xFF, (r >> 68) & 0x7, (r >> 52) & 0xFFFF, (r >> 20) & 0xFFFFFFFF,
-                   r & 0xFFFF)
-            self.got["rec"].append(rec)
+                   (r >> 16) & 0xF, r & 0xFFFF)
+            n = len(self.got["rec"])
+            nxt = self.exp["rec"][n] if n < len(self.exp["rec"]) else None
+            if rec != nxt and self.closed_at[rec[1]] is not None:
+                self.closed_event("rec", rec[1], rec)
+            else:
+                self.got["rec"].append(rec)
         self.check_events()
         if self.cycle - self.last_rec_b > 4:
             for q in range(NUM_QUEUES):
@@ -558,6 +697,7 @@ class WdmaEnv:
         for k in self.got:
             assert self.got[k] == self.exp[k], f"{k}: got {len(self.got[k])} events, expected " \
                                                f"{len(self.exp[k])}"
+        self.check_closed()
         for job in self.jobs:
             assert job.record_seen, f"job {job.jid} without a record"
         # no byte written outside every job's destination

@@ -96,6 +96,7 @@ class DisableEnv(WdmaEnv):
             # the ring restarts (tail 0, phase 1).
             q = self.reenable_q
             self.tail[q] = 0
+            self.iss[q] = 0
             self.phase[q] = 1
             self.reenable_at = None
 

@@ -1,12 +1,16 @@
 """SLVERR/DECERR on data write bursts: the job's record carries WRITE_BUS, cw_err and an error
-record follow the record's BRESP; engine-reported errors (DATA_BUS, DATA_ECC, CTX_ECC) keep
-their status and are logged the same way.
+record follow the record's BRESP; engine-reported errors (DATA_BUS, DATA_ECC, CTX_ECC,
+STATE_PARITY, KEY_ECC, STACK_ECC, KEY_EMPTY, ABORTED) keep their status and are logged with the
+RAM id of the status (RAM_NONE for errors that are not RAM errors; the bank lane of the detail
+for STATE_PARITY).
 """
 
 import cocotb
 
-from tb_wdma import ST_CTX_ECC, ST_DATA_BUS, ST_DATA_ECC, ST_OK, ST_WRITE_BUS, WdmaEnv, \
-    small_config
+from tb_wdma import ST_ABORTED, ST_CTX_ECC, ST_DATA_BUS, ST_DATA_ECC, ST_KEY_ECC, ST_OK, \
+    ST_STACK_ECC, ST_STATE_PARITY, ST_WRITE_BUS, WdmaEnv, small_config
+
+ST_KEY_EMPTY = 0x0A
 
 
 def length_fn(rng):
@@ -16,7 +20,8 @@ def length_fn(rng):
 def status_fn(rng):
     if rng.random() < 0.8:
         return ST_OK, 0
-    return rng.choice([ST_DATA_BUS, ST_DATA_ECC, ST_CTX_ECC]), rng.getrandbits(16)
+    return rng.choice([ST_DATA_BUS, ST_DATA_ECC, ST_CTX_ECC, ST_STATE_PARITY, ST_KEY_ECC,
+                       ST_STACK_ECC, ST_KEY_EMPTY, ST_ABORTED]), rng.getrandbits(16)
 
 
 @cocotb.test()
