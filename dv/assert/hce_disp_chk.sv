@@ -47,7 +47,7 @@ module hce_disp_chk
     input logic ctx_inval_valid_i,  // slot invalidated
     input logic [CTX_SLOT_W-1:0] ctx_inval_slot_i,  // its slot
     // RAS event collector
-    input logic [NUM_CORES-1:0] ras_drop_i  // event lost
+    input logic [hce_pkg::MAX_CORES+2:0] ras_drop_i  // event lost, per source
 );
 
   localparam int unsigned NumTgt = NUM_CORES * LANES;
@@ -109,7 +109,7 @@ module hce_disp_chk
 
   a_ras_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ras_drop_i == '0)
-  else $error("hce_disp_chk: RAS event lost at a full pending count");
+  else $error("hce_disp_chk: RAS event lost at a full source FIFO");
 
   // -----------------------------------------------------------------------------------------------
   // New offers and the lane shadow
