@@ -121,9 +121,10 @@ Payload types
      - key load or zeroize: slot, length, policy, 512 key bits
    * - ``hce_core_job_t``
      - ``hce_pkg``
-     - 359
-     - job for one lane of a core: job id, lane, operation, algorithm, flags, context and key
-       slot, source and auxiliary ranges, resolved output length, CHAIN/TREE parameters
+     - 361
+     - job for one lane of a core: retry and residency bits, job id, lane, operation,
+       algorithm, flags, context and key slot, source and auxiliary ranges, resolved output
+       length, CHAIN/TREE parameters
    * - ``hce_rd_cmd_t``
      - ``hce_pkg``
      - 87
@@ -505,7 +506,7 @@ engine registers and the RAS event collector.
    * - core jobs
      - ``hce_dispatcher.job_valid_o[c]``, ``job_ready_i[c]``, ``job_o`` ->
        ``hce_cluster`` ``c``, ``job_*``
-     - ``hce_core_job_t`` (359), one payload shared by all cores
+     - ``hce_core_job_t`` (361), one payload shared by all cores
      - valid/ready; one valid per core, at most one high; the job comes from the issue
        register and is held until the cluster takes it. The cluster's ready depends on the
        offered job's algorithm and lane.
@@ -573,7 +574,7 @@ engine registers and the RAS event collector.
      - ``hce_dispatcher.retry_evt_valid_o``, ``retry_evt_o`` -> ``hce_ras_evt_arb``
        ``retry_evt_valid_i``, ``retry_evt_i``
      - ``hce_ras_evt_t`` (24)
-     - pulse, no ready; tied to 0 in ``hce_eng_top`` where the dispatcher has no retry
+     - registered pulse, no ready, in the first cycle a retried job is offered to a core
 
 Inside a core cluster
 ~~~~~~~~~~~~~~~~~~~~~
