@@ -558,9 +558,14 @@ busy until the word is taken. ``hce_disp_chk`` runs in every cycle.
   core; a SHA3-256 session's part prefers its core over the lowest idle core; the last part of a
   fixed-output session leaves none.
 
-Two mutations were run once by hand to see the checker fail: marking every restoring job
-resident (``a_resident_hit`` fires) and placing SHA-224/256 jobs on an idle core before a pair
-target (``a_pair_first`` fires).
+* ``test_disp_starve``: a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
+  core paired and refilled gets a core while at least half of the stream is still to start
+  (``dc``: at cycle 245, with 118 of 160 SHA-256 jobs starting after it; ``sb``: 37 of 60).
+
+Three mutations were run once by hand to see the checks fail: marking every restoring job
+resident (``a_resident_hit`` fires), placing SHA-224/256 jobs on an idle core before a pair
+target (``a_pair_first`` fires), and ``PAIR_BYPASS_MAX`` = 255 (``test_disp_starve`` fails: the
+SHA-512 job starts after the whole stream).
 
 At the top level, ``test_disp_pairing`` (``make -C dv/top TESTCASE=test_disp_pairing``) runs
 SHA-224/256 jobs among SHA-512 and SHA3-256 jobs on up to four queues end to end, checks every

@@ -13,6 +13,8 @@
 #   test_disp_residency session parts on one context: each later part goes to the lane that
 #                       holds the context with ctx_resident set; an invalidation or a job on
 #                       the lane drops it
+#   test_disp_starve    a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
+#                       core paired gets a core long before the stream ends (pair hold)
 BUILD_DIR ?= $(abspath ../../../build/test/disp)
 ROOT := $(abspath ../../..)
 CONFIG ?= dc
@@ -22,7 +24,7 @@ TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := tb_hce_disp
-COCOTB_TEST_MODULES ?= test_disp_random,test_disp_residency
+COCOTB_TEST_MODULES ?= test_disp_random,test_disp_residency,test_disp_starve
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
 
