@@ -1,20 +1,26 @@
 `verilator_config
 // Core cluster (rtl/cluster) waivers, one reason each.
-// Context slot, key slot and CHAIN/TREE parameters of the job are for sessions, HMAC, KMAC,
-// CHAIN and TREE, which end ST_UNSUPPORTED in this build.
+// Key slot, the upper context-slot bits (slots are below NUM_CONTEXTS) and CHAIN/TREE
+// parameters of the job are for HMAC, KMAC, CHAIN and TREE, which end ST_UNSUPPORTED here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'job_i'*"
 // The FIFO holds at most one entry per lane (a lane never has two blocks in flight), so its
 // ready and count are never needed; the checker asserts the bound.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'blk_fifo_in_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'blk_fifo_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'blk_fifo_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'blk_fifo_count'*"
 // The order FIFO is never full: a DIGEST issues only while its count is below the depth.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'order_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'order_in_ready'*"
+// The save/restore request FIFO is filled against a credit (count plus the word being formed
+// below the depth), so it is never full when written.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'fifo_in_ready'*"
+// A corrected context word needs no action here (the store counts it).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_q'*"
+// The lane control takes only the squeeze position and the plain-cSHAKE flag of a restored
+// metadata word; the engine checked the rest.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
 // String steps do not use the segment-last flag: the recipe lengths end each string.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'in_word'*"
 // No key store is attached yet: the key prefix port is tied off and its ready unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
-// The core's save/restore port waits for the context store; its read data is unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'core_st_rd_data'*"
 // The recipe's enable and enc_rate flags choose the first step at the start and are not
 // needed in the lane registers afterwards.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'pfx'*"
@@ -23,3 +29,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'pfx'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"
 // The checker looks only at the index and halves of a block-buffer write, not its data.
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'pad_core_bb_wr'*"
+// Engine top: the context store and the engine registers' injection arm are not integrated
+// yet, so the clusters' context requests and injection-fired pulses have no receiver.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_regs_par_inj_fired'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req'*"
+// The checker uses only the lane and kind of a restore write (the data is checked by the
+// tests' digests).
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_pad_rs'*"

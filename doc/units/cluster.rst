@@ -22,7 +22,14 @@ Files
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
-     - job acceptance, lane state, core and squeeze commands, lockstep, kills, status words
+     - job acceptance, lane state (sessions, residency), kills, the parity-retry rule, status
+       words and the parity event
+   * - ``hce_cluster_issue``
+     - core-command register and grant (lane commands, lockstep CORE_BLOCK), squeeze command
+       register and order, block-order record, clear bookkeeping and the padding holds
+   * - ``hce_cluster_ctx``
+     - save/restore engine: context-store requests and responses, state, byte count and
+       partial-block words between the store, the core and the padding unit
    * - ``hce_cluster_pkg``
      - payloads between sequencer, padding unit and controller
    * - ``hce_core``, ``hce_squeeze``
@@ -63,14 +70,19 @@ Interface
        transfers (squeeze copy register, squeeze output register, output register).
    * - ``abort_i``
      - per lane, a one-cycle pulse: ends the lane's current job with ST_ABORTED.
-   * - ``par_evt_o``, ``par_inj_i``
-     - state-bank lane parity event and injection (passed to the core). The event is
-       registered, one record per cycle in which the core reports: ``corr`` when a job lane
-       saw one parity group (one 32-bit half of one state-bank lane), ``uncorr`` when a job
-       lane saw two or more (both halves of a lane, or halves of two lanes in the same
-       report); ``addr`` is the lowest state-bank lane index (0..24) in error of the first
-       reporting job lane, lane 0 first. Both flags can be set when both job lanes report in
-       the same cycle.
+   * - ``par_evt_o``, ``par_inj_i``, ``par_inj_fired_o``
+     - state-bank lane parity event, injection (passed to the core) and its fired pulse (one
+       cycle, registered, one cycle after the write that took the flip; the engine registers
+       clear their arm bit on it). The event is registered, one record (``uncorr`` set,
+       ``corr`` never) per job whose STATUS word is ST_STATE_PARITY or that saw a parity
+       report and ended with another error status, two cycles after its STATUS word is
+       loaded (lane 0 first when both load together, lane 1 one cycle later); ``addr`` is the
+       state-bank lane of the job's first report. A job that ends ST_RETRY reports no event:
+       the dispatcher counts the corrected event when it issues the retry.
+   * - ``ctx_req_valid_o``, ``ctx_req_ready_i``, ``ctx_req_o``, ``ctx_rsp_valid_i``,
+       ``ctx_rsp_i``
+     - context-store port (``hce_ctx_req_t`` / ``hce_ctx_rsp_t``, see Sessions): requests
+       from a 4-entry FIFO, one per cycle; responses without ready, one per READ, in order.
 
 Packed-array ports are declared ``[LANES-1:0]`` (lane 0 in the low bits).
 
@@ -78,8 +90,8 @@ Job flow
 --------
 
 1. Accept: the controller starts the sequencer and the padding unit of the lane in the accept
-   cycle and records the job. A job with an operation or flags this build does not run (HMAC,
-   KMAC, CHAIN, TREE; any flags but first + last; the squeeze or xof flag) is accepted under
+   cycle and records the job (a SQUEEZE job starts neither). A job with an operation or flags
+   this build does not run (HMAC, KMAC, CHAIN, TREE; the xof flag) is accepted under
    the same lane rules and ends ST_UNSUPPORTED with no data and no read. Its STATUS word is
    loaded into the lane's status register in the cycle after acceptance when that register is
    free, so ``lane_busy_o`` can be high for that one cycle only and the lane can accept its
@@ -98,6 +110,105 @@ Job flow
 Commands leave from one register; lane 0's own command (INIT, DIGEST, PERMUTE, CLEAR) goes
 first, then lane 1's, then CORE_BLOCK. At most two squeeze commands per lane and four in all
 are in flight; a 4-entry FIFO records their lanes in order.
+
+Sessions
+--------
+
+A job's flags select its part of a session (``hce_core_job_t.flags``; squeeze wins over the
+others, and first + last without squeeze is a one-shot job that neither reads nor writes a
+context):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Sequence
+   * - first, not last
+     - CORE_INIT, absorb the source (a cSHAKE prefix N || S belongs to this part only), save
+       the absorb state; STATUS ST_OK, no DATA word
+   * - update (no flag)
+     - CORE_INIT, restore, absorb, save; no DATA word
+   * - last, not first
+     - CORE_INIT, restore, absorb, pad, output ``out_len`` bytes; a fixed-output algorithm
+       saves nothing and clears; an XOF (SHAKE, cSHAKE) saves its squeeze state
+   * - squeeze
+     - CORE_INIT, restore a squeeze-phase context, output ``out_len`` bytes of the XOF stream
+       from ``sqz_pos`` (CORE_PERMUTE first when ``sqz_pos`` equals the rate; else the first
+       DIGEST's squeeze command skips ``sqz_pos`` bytes and outputs at most rate - sqz_pos),
+       save the new squeeze state. No read command.
+
+With ``ctx_resident`` set the lane skips CORE_INIT and the restore and continues from what it
+kept; the restore checks below are made against the lane's kept metadata (algorithm,
+operation, phase). Any chunk size works, zero-length and partial blocks included: the
+padding unit absorbs whole blocks only and keeps the bytes of the last partial block.
+
+Slot layout (``CTX_W_*`` in ``hce_pkg``; slot = ``ctx_slot[5:0]``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0 (``CTX_W_META``)
+     - ``hce_ctx_meta_t``: alg, op, flags bit 0 squeeze phase, flags bit 1 plain cSHAKE
+       (empty N and S: suffix 0x1F in the last part), part_bytes (absorb phase), sqz_pos
+       (squeeze phase, 1..rate), key_slot and key_gen 0
+   * - 1, 2
+     - 128-bit byte count of the padding unit (prefix and message bytes), low word first
+   * - 3..10 / 3..27
+     - SHA-2: H0..H7 (SHA-224/256: the lane's 32-bit word in bits 31:0, bits 63:32 zero, so
+       a context moves between lanes); Keccak: lanes 0..24
+   * - 28 ..
+     - partial-block words, ceil(part_bytes / 8) of them (absorb phase only): word k holds
+       bytes 8k..8k+7 of the partial block in message order (byte 8k in bits 7:0, whatever
+       the algorithm), bytes at and above part_bytes zero
+
+Partial block. The padding unit's message path goes through the lane's byte packer, so a
+message continues at any byte offset: pad words 0..w-1 of the partial block (w = part_bytes
+/ 8) sit in the core's block buffer (in the buffer format of the algorithm) and the last
+part_bytes mod 8 bytes in the packer. A save reads the buffer words through the core's save
+port (``st_rd_bb_i``: a block-buffer word, or a SHA-224/256 schedule-word pair of one half)
+and converts them to message order, and takes the packer bytes from the padding unit; a
+restore writes words 0..w-1 through the padding unit's stage 2 (which converts them to the
+buffer format) and loads the packer, the word index and the byte count.
+
+Save order: (Keccak) a parity check of the state lanes in one cycle (``st_chk_i``: lanes
+0..20 and 21..24 after a block; only 21..24 after a digest copy, which checked 0..20), then
+the state words (3..), the partial-block words (28..), the byte count (1, 2) and last the
+metadata word with ``set_valid``. A parity error from the check kills the job two cycles
+later, before the first WRITE, so a retried or failed job never writes the slot. From the
+first WRITE on the save is not stopped: an abort after it is ignored and the job ends ST_OK
+after its metadata write is accepted (the slot would otherwise hold a mix of two contexts).
+The STATUS word follows the accepted metadata write; non-final parts have no DATA word.
+
+Restore order: READ of words 0, 1, 2, the state words, then (once the metadata response is in)
+the partial-block words. Responses are registered and applied in order: metadata checked,
+byte count to the padding unit, state words to the core's ``st_wr`` port (after the job's
+CORE_INIT), partial-block words to the padding unit, and last the packer bytes, the word
+index and the cSHAKE suffix. The lane's padding is held from acceptance until the restore is
+complete, so the sequencer's read data waits in its FIFO.
+
+Status rules of a restore: the metadata word with ``slot_valid`` clear, another ``alg`` or
+``op``, the wrong phase (a squeeze job on an absorb-phase context, an update or last part on a
+squeeze-phase context) or part_bytes not below the block size ends the job ST_CTX_INVALID;
+a response with ``uncorr`` ends it ST_CTX_ECC (detail = slot for both, no DATA word). The
+first failure in response order sets the status; no READ is issued after it, the outstanding
+responses are taken and dropped, nothing more is written, and the lane clears.
+
+Port and timing. One engine per cluster serves one lane at a time (lane requests taken
+round-robin) and owns the core while it runs: it asks for the core, the command issue stops
+granting core commands, and it starts once the core is idle (no command running, queued or in
+the register), so a save or restore of one lane delays the other lane's next command by at
+most the save or restore. Requests leave from a 4-entry FIFO at one word per cycle; a core
+read is registered in the core (one cycle) and formatted in the next cycle, so every path is
+a register-to-register stage. A save of a SHA-256 context with an empty partial block is 11
+WRITEs (8 state, 2 count, metadata), Keccak 28 plus the partial words and the check cycle. A
+restore issues its reads back to back and applies each response one cycle after it arrives.
+
+Residency. A job that saved its context ends without CORE_CLEAR: the lane keeps its state
+bank halves, H, the block-buffer half, the padding unit's byte count, word index, packer and
+suffix, and the controller the context's metadata (alg, op, phase, sqz_pos, plain cSHAKE),
+until the lane's next job. Every other job clears as before.
 
 Lockstep and joining
 --------------------
@@ -140,9 +251,20 @@ sets the status:
      - ST_DATA_BUS / ST_DATA_ECC
      - 0
    * - parity
-     - ST_STATE_PARITY
-     - bits 1:0 the 32-bit halves in error, bit 15 set when one parity group was hit (the
-       dispatcher may retry the job once); the state-bank lane goes to ``par_evt_o.addr``
+     - ST_RETRY or ST_STATE_PARITY (parity-retry rule below)
+     - bits 1:0 the 32-bit halves in error (all reports of the attempt), bits 12:8 the
+       state-bank lane of the first report, bit 15 set when the attempt saw exactly one
+       report of one parity group
+   * - restore failure
+     - ST_CTX_INVALID / ST_CTX_ECC
+     - the context slot
+
+Parity-retry rule. The lane counts the parity reports of its attempt from acceptance until its
+STATUS word is loaded, including reports that arrive after the kill. At the load: an attempt
+with ``job.retry`` clear and exactly one report of one group ends ST_RETRY (no parity event;
+the write DMA rewinds the job's output and the dispatcher runs it again with ``retry`` set);
+every other attempt that saw a report ends ST_STATE_PARITY, or keeps the status of an earlier
+kill (abort, poison, restore failure), and sends one ``par_evt_o`` record with ``uncorr``.
 
 A kill flushes the lane in the padding unit, makes the sequencer stop issuing and drain every
 remaining beat of the commands it issued, pulses the core's ``abort_i`` for the lane (the core
@@ -255,11 +377,12 @@ and core lane masks; DATA byte counts 1..8; one job per output burst; sequencer 
 starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to words 0..20 with both
 halves or to a schedule-word pair with one half; and the padding invariants listed in
 :doc:`padding`. The common binds check the word, block-order
-and squeeze-order FIFOs.
+and squeeze-order FIFOs. For sessions: handshake hold on the context-store request, requests
+inside the slot layout with ``set_valid`` only on a WRITE of the metadata word, and restore
+writes into the padding unit only for a lane held for its restore (such a write is the one
+buffer write allowed into a held half).
 
 Not in this build
 -----------------
 
-Sessions (save/restore of the chaining or Keccak state, byte counts and squeeze position: the
-core's save port is tied off), HMAC and KMAC (the key port of the padding unit is tied off),
-CHAIN and TREE, and the squeeze skip offset of a saved context (always 0).
+HMAC and KMAC (the key port of the padding unit is tied off), CHAIN and TREE (UNSUPPORTED).

@@ -67,11 +67,17 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``dig_valid_o``, ``dig_ready_i``, ``dig_words_o``
      - CORE_DIGEST copy: SHA-2 H0..H7 in words 0..7 (words 8..20 zero), Keccak lanes 0..20.
        Held stable until ``dig_ready_i``.
-   * - ``st_rd_*``, ``st_wr_*``
+   * - ``st_rd_*``, ``st_wr_*``, ``st_chk_i``
      - save/restore while ``busy_o`` is low. SHA-2: index 0..7 is H0..H7 (a restore also
        writes the working variable, so the next block starts from it); Keccak: index 0..24.
        The port works in the mode of the last command; a restore follows the CORE_INIT of the
-       job's algorithm. Read data one cycle after ``st_rd_en_i``.
+       job's algorithm. Read data one cycle after ``st_rd_en_i``. With ``st_rd_bb_i`` the read
+       returns a block-buffer word (index 0..20) or, at index ``BB_PAIR_BASE`` + k, the
+       SHA-224/256 schedule-word pair of half ``st_rd_half_i`` (word 2k in bits 31:0, word
+       2k+1 in bits 63:32, the layout of the padding unit's pair write), so the cluster saves
+       a partial block. ``st_chk_i`` (Keccak): parity check of lanes 0..20 (bit 0) and 21..24
+       (bit 1) in that cycle, reported like any other read; a save read itself checks
+       nothing, so one upset is reported once.
    * - ``busy_o``
      - a command is running or queued, or a chaining update is in progress.
    * - ``abort_i``
@@ -82,8 +88,10 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
        change neither H nor the lane's next job. An abort in the start cycle of the lane's
        CORE_INIT belongs to the job that the CORE_INIT starts. Keccak has no chaining update:
        the cluster clears and re-initializes the state of an aborted Keccak job.
-   * - ``par_err_o``, ``par_grp_o``, ``par_lane_o``, ``par_multi_o``, ``par_inj_i``
-     - lane parity, see below.
+   * - ``par_err_o``, ``par_grp_o``, ``par_lane_o``, ``par_multi_o``, ``par_inj_i``,
+       ``par_inj_fired_o``
+     - lane parity, see below; ``par_inj_fired_o`` pulses (registered) in the cycle after
+       the write that stored an injected flip.
 
 Commands
 --------
@@ -237,8 +245,8 @@ and compared with the stored data. A lane is checked in the cycles in which the 
 operation consumes its value, so that one upset is counted once: the schedule window R0..R15 in
 every pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already
 entered hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak
-round; lanes 0..20 when a Keccak digest copy transfers; the addressed lane on a Keccak save
-read. Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
+round; lanes 0..20 when a Keccak digest copy transfers; the lanes named by ``st_chk_i`` (the
+cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
 lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes
 that are not running (never written since reset) and lanes aborted since their last
 CORE_INIT are not reported. The report is registered, one cycle after the read, per job lane:

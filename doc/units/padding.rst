@@ -34,8 +34,18 @@ Interface
    * - Ports
      - Behaviour
    * - ``ctrl_pad_start_i[l]``, ``ctrl_pad_job_i``
-     - start pulse of lane l with its job: algorithm, prefix recipe, empty-source flag and the
-       plain-SHAKE flag (cSHAKE with empty N and S is SHAKE, suffix 0x1F).
+     - start pulse of lane l with its job: algorithm, prefix recipe, empty-source flag, the
+       plain-SHAKE flag (cSHAKE with empty N and S is SHAKE, suffix 0x1F), ``resume`` (a
+       session part: keep the lane's byte count, partial block, word index and suffix) and
+       ``part`` (a non-final part: no padding; the lane stops after its last whole block).
+   * - ``ctx_pad_rs_valid_i``, ``ctx_pad_rs_i``
+     - restore writes of the save/restore engine (``hce_pad_rs_t``): the byte count (low,
+       high), a partial-block pad word in message order that stage 2 writes at its word
+       index in the lane's buffer format (stage 1 waits in that cycle), and last the tail:
+       word index, packer bytes and the cSHAKE suffix. Sent only while the lane is held.
+   * - ``pad_ctrl_idle_o[l]``, ``pad_ctx_sess_o[l]``
+     - lane l has nothing to write (no step left, no block waiting, no word in stage 2) /
+       its byte count, word index, packer bytes and their number, read by a save.
    * - ``ctrl_pad_flush_i[l]``
      - drop lane l's job (abort, poison, parity): the lane returns to idle, its packer and
        block state are cleared and a stage-2 word of the lane is not written.
@@ -84,6 +94,17 @@ stage 2 writes them in the format of the core:
      - one pair write per pad word (index ``BB_PAIR_BASE`` + i, see :doc:`core`): word 2i and
        2i+1 take the big-endian 32-bit values of bytes 0..3 and 4..7, in lane 0's half
        (bits 31:0) or lane 1's half (bits 63:32)
+
+Sessions
+--------
+
+Message words go through the lane's packer (as the prefix strings do): a word is emitted
+whenever the packer holds 8 bytes, so a message continues at any byte offset of the block
+(the packer holds the last 0..7 bytes of a restored partial block). After the message's last
+word a final part pads from the held bytes (the first padding word takes them); a non-final
+part stops, keeping its partial block: pad words 0..widx-1 in the buffer, the rest in the
+packer. A block completed by the last word is a normal (not final) block. An empty non-final
+part without a prefix writes nothing.
 
 Padding rules
 -------------

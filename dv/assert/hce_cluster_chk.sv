@@ -12,6 +12,7 @@
 //            to the cluster's ports and internal nets).
 module hce_cluster_chk
   import hce_pkg::*;
+  import hce_cluster_pkg::*;
 #(
     parameter int unsigned AXI_DATA_W = 128
 ) (
@@ -34,6 +35,12 @@ module hce_cluster_chk
     input logic                                      out_ready_i,            // output words
     input hce_out_word_t                             out_o,                  // output words
     input hce_ecc_evt_t                              par_evt_o,              // parity event
+    input logic                                      ctx_req_valid_o,        // context store
+    input logic                                      ctx_req_ready_i,        // context store
+    input hce_ctx_req_t                              ctx_req_o,              // context store
+    input logic                                      ctx_pad_rs_valid,       // restore write
+    input hce_pad_rs_t                               ctx_pad_rs,             // restore write
+    input logic          [LANES-1:0]                 lane_pad_wait,          // lane restoring
     // Internal nets
     input logic                                      ctrl_core_cmd_valid,    // core commands
     input logic                                      core_ctrl_cmd_ready,    // core commands
@@ -234,20 +241,46 @@ module hce_cluster_chk
   else $error("hce_cluster_chk: block-buffer write outside the buffer or with the wrong halves");
 
   logic [LANES-1:0] blk_ready_q;
+  logic rs_word_q;  // the buffer write of this cycle is a restore word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blk_ready_q <= '0;
+      rs_word_q   <= 1'b0;
     end else begin
       blk_ready_q <= pad_ctrl_blk_ready;
+      rs_word_q   <= ctx_pad_rs_valid && (ctx_pad_rs.kind == PAD_RS_WORD);
     end
   end
+
+  // Restore writes go only to a lane whose padding is held for its restore.
+  a_rs_lane_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_pad_rs_valid |-> lane_pad_wait[ctx_pad_rs.lane])
+  else $error("hce_cluster_chk: restore write into a padding lane that is not restoring");
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_ctx_req_t))
+  ) u_ctx_req_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ctx_req_valid_o),
+      .ready_i(ctx_req_ready_i),
+      .data_i (ctx_req_o)
+  );
+
+  a_ctx_req_op :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_req_valid_o |-> (ctx_req_o.op inside {CTX_OP_READ, CTX_OP_WRITE}) &&
+      (32'(ctx_req_o.widx) < CTX_W_USED) && (!ctx_req_o.set_valid ||
+      ((ctx_req_o.op == CTX_OP_WRITE) && (ctx_req_o.widx == CTX_WIDX_W'(CTX_W_META)))))
+  else $error("hce_cluster_chk: context request outside the slot layout");
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane
     // Block ready rises in the cycle of the block's last write; no write follows it until the
     // block is captured.
     a_no_write_ready :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        pad_core_bb_wr_valid && pad_core_bb_wr.half_mask[l] |->
+        pad_core_bb_wr_valid && pad_core_bb_wr.half_mask[l] && !rs_word_q |->
         !blk_ready_q[l] && !ctrl_pad_hold[l])
     else $error("hce_cluster_chk: write into a lane half whose block is not yet captured");
 

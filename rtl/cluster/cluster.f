@@ -2,4 +2,6 @@ hce_cluster_pkg.sv
 hce_seq.sv
 hce_pad.sv
 hce_cluster_ctrl.sv
+hce_cluster_issue.sv
+hce_cluster_ctx.sv
 hce_cluster.sv

@@ -8,7 +8,8 @@
 //            of a killed lane's squeeze commands are dropped here; its STATUS word still closes
 //            its open burst.
 // Latency  : out_o is registered; see the units for their own latencies.
-// Handshake: valid/ready on job, rd_cmd, rd (per lane) and out; abort_i is sampled each cycle.
+// Handshake: valid/ready on job, rd_cmd, rd (per lane), out and ctx_req; ctx_rsp has no
+//            ready (one response per READ, in request order); abort_i is sampled each cycle.
 module hce_cluster
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -16,32 +17,39 @@ module hce_cluster
     parameter int unsigned CORE_ID    = 0,
     parameter int unsigned AXI_DATA_W = 128
 ) (
-    input  logic                                      clk_i,           // eclk
-    input  logic                                      rst_ni,          // eclk reset, active low
+    input  logic                                      clk_i,            // eclk
+    input  logic                                      rst_ni,           // eclk reset, active low
     // Jobs from the dispatcher
-    input  logic                                      job_valid_i,     // job offered
-    output logic                                      job_ready_o,     // job taken
-    input  hce_core_job_t                             job_i,           // job, job_i.lane = lane
-    output logic          [LANES-1:0]                 lane_busy_o,     // lane has a job
-    output logic          [LANES-1:0]                 lane_sha256_o,   // lane runs SHA-224/256
+    input  logic                                      job_valid_i,      // job offered
+    output logic                                      job_ready_o,      // job taken
+    input  hce_core_job_t                             job_i,            // job, job_i.lane = lane
+    output logic          [LANES-1:0]                 lane_busy_o,      // lane has a job
+    output logic          [LANES-1:0]                 lane_sha256_o,    // lane runs SHA-224/256
     // Read commands
-    output logic                                      rd_cmd_valid_o,  // command offered
-    input  logic                                      rd_cmd_ready_i,  // command taken
-    output hce_rd_cmd_t                               rd_cmd_o,        // stream = {CORE_ID, lane}
+    output logic                                      rd_cmd_valid_o,   // command offered
+    input  logic                                      rd_cmd_ready_i,   // command taken
+    output hce_rd_cmd_t                               rd_cmd_o,         // stream = {CORE_ID, lane}
     // Read data, one stream per lane
-    input  logic          [LANES-1:0]                 rd_valid_i,      // beat offered
-    output logic          [LANES-1:0]                 rd_ready_o,      // beat taken
-    input  hce_rd_meta_t  [LANES-1:0]                 rd_meta_i,       // beat side channel
-    input  logic          [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,       // beat bytes, from byte 0
+    input  logic          [LANES-1:0]                 rd_valid_i,       // beat offered
+    output logic          [LANES-1:0]                 rd_ready_o,       // beat taken
+    input  hce_rd_meta_t  [LANES-1:0]                 rd_meta_i,        // beat side channel
+    input  logic          [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,        // beat bytes, from byte 0
     // Output words
-    output logic                                      out_valid_o,     // word offered
-    input  logic                                      out_ready_i,     // word taken
-    output hce_out_word_t                             out_o,           // DATA or STATUS word
+    output logic                                      out_valid_o,      // word offered
+    input  logic                                      out_ready_i,      // word taken
+    output hce_out_word_t                             out_o,            // DATA or STATUS word
     // Abort
-    input  logic          [LANES-1:0]                 abort_i,         // end the lane's job
+    input  logic          [LANES-1:0]                 abort_i,          // end the lane's job
     // State-bank parity
-    output hce_ecc_evt_t                              par_evt_o,       // parity event
-    input  hce_ecc_inj_t                              par_inj_i        // parity injection
+    output hce_ecc_evt_t                              par_evt_o,        // parity event
+    input  hce_ecc_inj_t                              par_inj_i,        // parity injection
+    output logic                                      par_inj_fired_o,  // injection applied
+    // Context store
+    output logic                                      ctx_req_valid_o,  // request offered
+    input  logic                                      ctx_req_ready_i,  // request taken
+    output hce_ctx_req_t                              ctx_req_o,        // request
+    input  logic                                      ctx_rsp_valid_i,  // READ response
+    input  hce_ctx_rsp_t                              ctx_rsp_i         // ... payload
 );
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
@@ -52,62 +60,99 @@ module hce_cluster
   end
 
   // Controller <-> sequencer
-  logic           [    LANES-1:0]                  ctrl_seq_start;
-  hce_seq_job_t                                    ctrl_seq_job;
-  logic           [    LANES-1:0]                  ctrl_seq_kill;
-  logic           [    LANES-1:0]                  seq_ctrl_idle;
-  logic           [    LANES-1:0]                  seq_ctrl_poison;
-  logic           [    LANES-1:0]                  seq_ctrl_bus_err;
+  logic              [      LANES-1:0]                  ctrl_seq_start;
+  hce_seq_job_t                                         ctrl_seq_job;
+  logic              [      LANES-1:0]                  ctrl_seq_kill;
+  logic              [      LANES-1:0]                  seq_ctrl_idle;
+  logic              [      LANES-1:0]                  seq_ctrl_poison;
+  logic              [      LANES-1:0]                  seq_ctrl_bus_err;
   // Sequencer -> padding
-  logic           [    LANES-1:0]                  seq_pad_valid;
-  logic           [    LANES-1:0]                  seq_pad_ready;
-  hce_byte_word_t [    LANES-1:0]                  seq_pad_word;
+  logic              [      LANES-1:0]                  seq_pad_valid;
+  logic              [      LANES-1:0]                  seq_pad_ready;
+  hce_byte_word_t    [      LANES-1:0]                  seq_pad_word;
   // Controller <-> padding
-  logic           [    LANES-1:0]                  ctrl_pad_start;
-  hce_pad_job_t                                    ctrl_pad_job;
-  logic           [    LANES-1:0]                  ctrl_pad_flush;
-  logic           [    LANES-1:0]                  ctrl_pad_taken;
-  logic           [    LANES-1:0]                  ctrl_pad_hold;
-  logic           [    LANES-1:0]                  pad_ctrl_blk_ready;
-  logic           [    LANES-1:0]                  pad_ctrl_blk_final;
+  logic              [      LANES-1:0]                  ctrl_pad_start;
+  hce_pad_job_t                                         ctrl_pad_job;
+  logic              [      LANES-1:0]                  ctrl_pad_flush;
+  logic              [      LANES-1:0]                  ctrl_pad_taken;
+  logic              [      LANES-1:0]                  ctrl_pad_hold;
+  logic              [      LANES-1:0]                  pad_ctrl_blk_ready;
+  logic              [      LANES-1:0]                  pad_ctrl_blk_final;
+  logic              [      LANES-1:0]                  pad_ctrl_idle;
+  hce_pad_sess_t     [      LANES-1:0]                  pad_ctx_sess;
+  // Save/restore engine <-> padding, core, lane control
+  logic                                                 ctx_pad_rs_valid;
+  hce_pad_rs_t                                          ctx_pad_rs;
+  logic                                                 ctx_core_req;
+  logic                                                 core_idle;
+  logic                                                 ctx_core_rd_en;
+  logic              [STATE_IDX_W-1:0]                  ctx_core_rd_idx;
+  logic                                                 ctx_core_rd_bb;
+  logic              [  LANE_ID_W-1:0]                  ctx_core_rd_half;
+  logic              [            1:0]                  ctx_core_chk;
+  logic                                                 ctx_core_wr_en;
+  logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
+  logic              [      LANES-1:0]                  ctx_core_wr_half;
+  logic              [     WORD_W-1:0]                  ctx_core_wr_data;
+  logic              [      LANES-1:0]                  lane_save_req;
+  logic              [      LANES-1:0]                  lane_rst_req;
+  hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
+  logic              [      LANES-1:0]                  lane_kill;
+  logic              [      LANES-1:0]                  ctx_lane_done;
+  hce_ctx_res_e                                         ctx_lane_res;
+  hce_ctx_meta_t                                        ctx_lane_meta;
+  logic              [      LANES-1:0]                  ctx_lane_lock;
+  // Lane control <-> issue
+  logic              [      LANES-1:0]                  lane_req;
+  hce_core_cmd_t     [      LANES-1:0]                  lane_cmd;
+  logic              [      LANES-1:0]                  lane_digest;
+  hce_sqz_cmd_t      [      LANES-1:0]                  lane_sqz_cmd;
+  logic              [      LANES-1:0]                  lane_gnt;
+  logic              [      LANES-1:0]                  lane_absorbing;
+  hce_alg_e          [      LANES-1:0]                  lane_alg;
+  logic              [      LANES-1:0]                  lane_drop;
+  logic              [      LANES-1:0]                  lane_blk_gnt;
+  logic              [      LANES-1:0]                  lane_untaken;
+  logic              [      LANES-1:0]                  lane_sqz_idle;
+  logic              [      LANES-1:0]                  lane_pad_wait;
   // Key-store prefix port (no key store attached in this build)
-  logic                                            key_pad_valid;
-  logic                                            key_pad_ready;
-  hce_key_word_t                                   key_pad_word;
+  logic                                                 key_pad_valid;
+  logic                                                 key_pad_ready;
+  hce_key_word_t                                        key_pad_word;
   // Padding -> core
-  logic                                            pad_core_bb_wr_valid;
-  hce_bb_wr_t                                      pad_core_bb_wr;
+  logic                                                 pad_core_bb_wr_valid;
+  hce_bb_wr_t                                           pad_core_bb_wr;
   // Controller <-> core
-  logic                                            ctrl_core_cmd_valid;
-  logic                                            core_ctrl_cmd_ready;
-  hce_core_cmd_t                                   ctrl_core_cmd;
-  logic                                            core_ctrl_bb_taken;
-  logic                                            core_ctrl_busy;
-  logic           [    LANES-1:0]                  ctrl_core_abort;
-  logic           [    LANES-1:0]                  core_ctrl_par_err;
-  logic           [    LANES-1:0][            1:0] core_ctrl_par_grp;
-  logic           [    LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane;
-  logic           [    LANES-1:0]                  core_ctrl_par_multi;
+  logic                                                 ctrl_core_cmd_valid;
+  logic                                                 core_ctrl_cmd_ready;
+  hce_core_cmd_t                                        ctrl_core_cmd;
+  logic                                                 core_ctrl_bb_taken;
+  logic                                                 core_ctrl_busy;
+  logic              [      LANES-1:0]                  ctrl_core_abort;
+  logic              [      LANES-1:0]                  core_ctrl_par_err;
+  logic              [      LANES-1:0][            1:0] core_ctrl_par_grp;
+  logic              [      LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane;
+  logic              [      LANES-1:0]                  core_ctrl_par_multi;
   // Core <-> squeeze
-  logic                                            core_sqz_dig_valid;
-  logic                                            sqz_core_dig_ready;
-  logic           [BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
-  // Save / restore port (used by the context store in a later build; idle here)
-  logic           [   WORD_W-1:0]                  core_st_rd_data;
+  logic                                                 core_sqz_dig_valid;
+  logic                                                 sqz_core_dig_ready;
+  logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
+  // Save / restore port
+  logic              [     WORD_W-1:0]                  core_st_rd_data;
   // Controller <-> squeeze
-  logic                                            ctrl_sqz_cmd_valid;
-  logic                                            sqz_ctrl_cmd_ready;
-  hce_sqz_cmd_t                                    ctrl_sqz_cmd;
-  logic                                            sqz_ctrl_done;
-  logic                                            ctrl_out_sqz_drop;
+  logic                                                 ctrl_sqz_cmd_valid;
+  logic                                                 sqz_ctrl_cmd_ready;
+  hce_sqz_cmd_t                                         ctrl_sqz_cmd;
+  logic                                                 sqz_ctrl_done;
+  logic                                                 ctrl_out_sqz_drop;
   // Squeeze -> output mux
-  logic                                            sqz_out_valid;
-  logic                                            sqz_out_ready;
-  hce_out_word_t                                   sqz_out_word;
+  logic                                                 sqz_out_valid;
+  logic                                                 sqz_out_ready;
+  hce_out_word_t                                        sqz_out_word;
   // Controller -> output mux, one STATUS register per lane
-  logic           [    LANES-1:0]                  ctrl_out_status_valid;
-  logic           [    LANES-1:0]                  out_ctrl_status_ready;
-  hce_out_word_t  [    LANES-1:0]                  ctrl_out_status;
+  logic              [      LANES-1:0]                  ctrl_out_status_valid;
+  logic              [      LANES-1:0]                  out_ctrl_status_ready;
+  hce_out_word_t     [      LANES-1:0]                  ctrl_out_status;
 
   hce_seq #(
       .CORE_ID   (CORE_ID),
@@ -149,6 +194,10 @@ module hce_cluster
       .seq_pad_valid_i       (seq_pad_valid),
       .seq_pad_ready_o       (seq_pad_ready),
       .seq_pad_word_i        (seq_pad_word),
+      .ctx_pad_rs_valid_i    (ctx_pad_rs_valid),
+      .ctx_pad_rs_i          (ctx_pad_rs),
+      .pad_ctrl_idle_o       (pad_ctrl_idle),
+      .pad_ctx_sess_o        (pad_ctx_sess),
       .key_pad_valid_i       (key_pad_valid),
       .key_pad_ready_o       (key_pad_ready),
       .key_pad_word_i        (key_pad_word),
@@ -174,29 +223,102 @@ module hce_cluster
       .ctrl_pad_start_o       (ctrl_pad_start),
       .ctrl_pad_job_o         (ctrl_pad_job),
       .ctrl_pad_flush_o       (ctrl_pad_flush),
-      .ctrl_pad_taken_o       (ctrl_pad_taken),
-      .ctrl_pad_hold_o        (ctrl_pad_hold),
-      .pad_ctrl_blk_ready_i   (pad_ctrl_blk_ready),
       .pad_ctrl_blk_final_i   (pad_ctrl_blk_final),
-      .ctrl_core_cmd_valid_o  (ctrl_core_cmd_valid),
-      .core_ctrl_cmd_ready_i  (core_ctrl_cmd_ready),
-      .ctrl_core_cmd_o        (ctrl_core_cmd),
-      .core_ctrl_bb_taken_i   (core_ctrl_bb_taken),
-      .core_ctrl_busy_i       (core_ctrl_busy),
+      .pad_ctrl_idle_i        (pad_ctrl_idle),
+      .lane_req_o             (lane_req),
+      .lane_cmd_o             (lane_cmd),
+      .lane_digest_o          (lane_digest),
+      .lane_sqz_cmd_o         (lane_sqz_cmd),
+      .lane_gnt_i             (lane_gnt),
+      .lane_absorbing_o       (lane_absorbing),
+      .lane_alg_o             (lane_alg),
+      .lane_drop_o            (lane_drop),
+      .lane_blk_gnt_i         (lane_blk_gnt),
+      .lane_untaken_i         (lane_untaken),
+      .lane_sqz_idle_i        (lane_sqz_idle),
+      .lane_pad_wait_o        (lane_pad_wait),
+      .lane_save_req_o        (lane_save_req),
+      .lane_rst_req_o         (lane_rst_req),
+      .lane_ctx_o             (lane_ctx),
+      .lane_kill_o            (lane_kill),
+      .ctx_lane_done_i        (ctx_lane_done),
+      .ctx_lane_res_i         (ctx_lane_res),
+      .ctx_lane_meta_i        (ctx_lane_meta),
+      .ctx_lane_lock_i        (ctx_lane_lock),
       .ctrl_core_abort_o      (ctrl_core_abort),
       .core_ctrl_par_err_i    (core_ctrl_par_err),
       .core_ctrl_par_grp_i    (core_ctrl_par_grp),
       .core_ctrl_par_lane_i   (core_ctrl_par_lane),
       .core_ctrl_par_multi_i  (core_ctrl_par_multi),
       .par_evt_o              (par_evt_o),
-      .ctrl_sqz_cmd_valid_o   (ctrl_sqz_cmd_valid),
-      .sqz_ctrl_cmd_ready_i   (sqz_ctrl_cmd_ready),
-      .ctrl_sqz_cmd_o         (ctrl_sqz_cmd),
-      .sqz_ctrl_done_i        (sqz_ctrl_done),
-      .ctrl_out_sqz_drop_o    (ctrl_out_sqz_drop),
       .ctrl_out_status_valid_o(ctrl_out_status_valid),
       .out_ctrl_status_ready_i(out_ctrl_status_ready),
       .ctrl_out_status_o      (ctrl_out_status)
+  );
+
+  hce_cluster_issue u_issue (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lane_req_i           (lane_req),
+      .lane_cmd_i           (lane_cmd),
+      .lane_digest_i        (lane_digest),
+      .lane_sqz_cmd_i       (lane_sqz_cmd),
+      .lane_gnt_o           (lane_gnt),
+      .lane_absorbing_i     (lane_absorbing),
+      .lane_alg_i           (lane_alg),
+      .lane_drop_i          (lane_drop),
+      .lane_blk_gnt_o       (lane_blk_gnt),
+      .lane_untaken_o       (lane_untaken),
+      .lane_sqz_idle_o      (lane_sqz_idle),
+      .lane_pad_wait_i      (lane_pad_wait),
+      .ctx_core_req_i       (ctx_core_req),
+      .core_idle_o          (core_idle),
+      .pad_blk_ready_i      (pad_ctrl_blk_ready),
+      .ctrl_pad_taken_o     (ctrl_pad_taken),
+      .ctrl_pad_hold_o      (ctrl_pad_hold),
+      .ctrl_core_cmd_valid_o(ctrl_core_cmd_valid),
+      .core_ctrl_cmd_ready_i(core_ctrl_cmd_ready),
+      .ctrl_core_cmd_o      (ctrl_core_cmd),
+      .core_ctrl_bb_taken_i (core_ctrl_bb_taken),
+      .core_ctrl_busy_i     (core_ctrl_busy),
+      .ctrl_sqz_cmd_valid_o (ctrl_sqz_cmd_valid),
+      .sqz_ctrl_cmd_ready_i (sqz_ctrl_cmd_ready),
+      .ctrl_sqz_cmd_o       (ctrl_sqz_cmd),
+      .sqz_ctrl_done_i      (sqz_ctrl_done),
+      .ctrl_out_sqz_drop_o  (ctrl_out_sqz_drop)
+  );
+
+  hce_cluster_ctx u_ctx (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lane_save_req_i   (lane_save_req),
+      .lane_rst_req_i    (lane_rst_req),
+      .lane_ctx_i        (lane_ctx),
+      .lane_kill_i       (lane_kill),
+      .ctx_lane_done_o   (ctx_lane_done),
+      .ctx_lane_res_o    (ctx_lane_res),
+      .ctx_lane_meta_o   (ctx_lane_meta),
+      .ctx_lane_lock_o   (ctx_lane_lock),
+      .ctx_core_req_o    (ctx_core_req),
+      .core_idle_i       (core_idle),
+      .ctx_core_rd_en_o  (ctx_core_rd_en),
+      .ctx_core_rd_idx_o (ctx_core_rd_idx),
+      .ctx_core_rd_bb_o  (ctx_core_rd_bb),
+      .ctx_core_rd_half_o(ctx_core_rd_half),
+      .core_ctx_rd_data_i(core_st_rd_data),
+      .ctx_core_chk_o    (ctx_core_chk),
+      .ctx_core_wr_en_o  (ctx_core_wr_en),
+      .ctx_core_wr_idx_o (ctx_core_wr_idx),
+      .ctx_core_wr_half_o(ctx_core_wr_half),
+      .ctx_core_wr_data_o(ctx_core_wr_data),
+      .pad_ctx_sess_i    (pad_ctx_sess),
+      .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
+      .ctx_pad_rs_o      (ctx_pad_rs),
+      .ctx_req_valid_o   (ctx_req_valid_o),
+      .ctx_req_ready_i   (ctx_req_ready_i),
+      .ctx_req_o         (ctx_req_o),
+      .ctx_rsp_valid_i   (ctx_rsp_valid_i),
+      .ctx_rsp_i         (ctx_rsp_i)
   );
 
   hce_core u_core (
@@ -211,20 +333,24 @@ module hce_cluster
       .dig_valid_o      (core_sqz_dig_valid),
       .dig_ready_i      (sqz_core_dig_ready),
       .dig_words_o      (core_sqz_dig_words),
-      .st_rd_en_i       (1'b0),
-      .st_rd_idx_i      ('0),
+      .st_rd_en_i       (ctx_core_rd_en),
+      .st_rd_idx_i      (ctx_core_rd_idx),
+      .st_rd_bb_i       (ctx_core_rd_bb),
+      .st_rd_half_i     (ctx_core_rd_half),
       .st_rd_data_o     (core_st_rd_data),
-      .st_wr_en_i       (1'b0),
-      .st_wr_idx_i      ('0),
-      .st_wr_half_mask_i('0),
-      .st_wr_data_i     ('0),
+      .st_chk_i         (ctx_core_chk),
+      .st_wr_en_i       (ctx_core_wr_en),
+      .st_wr_idx_i      (ctx_core_wr_idx),
+      .st_wr_half_mask_i(ctx_core_wr_half),
+      .st_wr_data_i     (ctx_core_wr_data),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
       .par_grp_o        (core_ctrl_par_grp),
       .par_lane_o       (core_ctrl_par_lane),
       .par_multi_o      (core_ctrl_par_multi),
-      .par_inj_i        (par_inj_i)
+      .par_inj_i        (par_inj_i),
+      .par_inj_fired_o  (par_inj_fired_o)
   );
 
   hce_squeeze u_squeeze (

@@ -52,8 +52,53 @@ package hce_cluster_pkg;
     hce_alg_e        alg;
     logic            xof_plain;  // cSHAKE with empty N and S: SHAKE suffix 0x1F
     logic            src_empty;  // no message bytes follow the prefix
+    logic            resume;     // keep the byte count, partial block and suffix (session)
+    logic            part;       // non-final part: absorb whole blocks, no padding
     hce_pfx_recipe_t pfx;
   } hce_pad_job_t;
+
+  // Restore write of the save/restore engine into one padding lane.
+  typedef enum logic [1:0] {
+    PAD_RS_CNT_LO = 2'd0,  // byte count bits 63:0
+    PAD_RS_CNT_HI = 2'd1,  // byte count bits 127:64
+    PAD_RS_WORD   = 2'd2,  // pad word widx (message order) through stage 2 into the buffer
+    PAD_RS_TAIL   = 2'd3   // word index, packer bytes and cSHAKE suffix
+  } hce_pad_rs_kind_e;
+
+  typedef struct packed {
+    logic [LANE_ID_W-1:0] lane;
+    hce_pad_rs_kind_e     kind;
+    logic [4:0]           widx;    // WORD: pad word index; TAIL: the lane's next word index
+    logic [2:0]           nbytes;  // TAIL: bytes in the packer
+    logic                 plain;   // TAIL: cSHAKE with empty N and S (suffix 0x1F)
+    logic [WORD_W-1:0]    data;
+  } hce_pad_rs_t;
+
+  // Session state of one padding lane, read by the save/restore engine.
+  typedef struct packed {
+    logic [127:0] cnt;     // byte count
+    logic [4:0]   widx;    // pad words of the partial block in the buffer
+    logic [2:0]   hold_n;  // bytes in the packer
+    logic [55:0]  hold;    // packer bytes, byte 0 in bits 7:0, zero above hold_n
+  } hce_pad_sess_t;
+
+  // Save or restore request of one lane to the save/restore engine (stable while requested).
+  typedef struct packed {
+    logic [CTX_SLOT_W-1:0] slot;
+    hce_alg_e              alg;
+    hce_op_e               op;
+    logic                  sqz;      // save: squeeze-phase state; restore: phase expected
+    logic [7:0]            sqz_pos;  // save, squeeze phase: bytes of the block output
+    logic                  plain;    // save: cSHAKE with empty N and S
+  } hce_ctx_lane_req_t;
+
+  // Result of a save or restore (with the done pulse).
+  typedef enum logic [1:0] {
+    CTX_RES_OK      = 2'd0,
+    CTX_RES_INVALID = 2'd1,  // restore: slot not valid, alg/op/phase mismatch
+    CTX_RES_ECC     = 2'd2,  // restore: uncorrectable word
+    CTX_RES_KILLED  = 2'd3   // save: the lane was killed before the first write
+  } hce_ctx_res_e;
 
   // Sequencer job: the read segments of one lane.
   typedef struct packed {

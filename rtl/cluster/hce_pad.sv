@@ -7,7 +7,10 @@
 //            pad word (message byte order) per cycle for one lane, chosen round-robin; stage 2
 //            converts it to the block-buffer format and writes it in one cycle (SHA-224/256:
 //            one pair write of the lane's two 32-bit schedule words). Each lane has its own
-//            128-bit byte counter and byte packer.
+//            128-bit byte counter and byte packer; message words go through the packer, so a
+//            session part continues a partial block at any byte offset, and a non-final part
+//            stops after its last whole block, keeping the partial block (buffer words and
+//            packer bytes). Restore writes load the count, packer and buffer words.
 // Latency  : a word is written by stage 2 one cycle after stage 1 built it. A block of n pad
 //            words is written in n cycles (lanes interleaved when both step).
 // Handshake: valid/ready on the input words and the key port. pad_ctrl_blk_ready_o[l] rises
@@ -34,6 +37,11 @@ module hce_pad
     input  logic           [LANES-1:0] seq_pad_valid_i,         // word offered
     output logic           [LANES-1:0] seq_pad_ready_o,         // word taken
     input  hce_byte_word_t [LANES-1:0] seq_pad_word_i,          // word
+    // Save/restore engine: restore writes, session state of each lane
+    input  logic                       ctx_pad_rs_valid_i,      // restore write
+    input  hce_pad_rs_t                ctx_pad_rs_i,            // lane, kind, data
+    output logic           [LANES-1:0] pad_ctrl_idle_o,         // lane's words all written
+    output hce_pad_sess_t  [LANES-1:0] pad_ctx_sess_o,          // count, partial block
     // Key-store prefix port (HMAC and KMAC key blocks)
     input  logic                       key_pad_valid_i,         // key word offered
     output logic                       key_pad_ready_o,         // key word taken
@@ -222,6 +230,11 @@ module hce_pad
   logic [LANES-1:0] key_take;
   logic sel_lane;
   logic rr_lane_q;
+  // Restore writes
+  logic rs_word;
+  logic [LANES-1:0] rs_tail;
+  logic [LANES-1:0] rs_cnt_lo;
+  logic [LANES-1:0] rs_cnt_hi;
 
   // First prefix step of a job without left_encode(rate).
   hce_pad_phase_e pfx_first;
@@ -333,26 +346,25 @@ module hce_pad
               (widx_q[l] != '0) ? 4'd8 : 4'd0;
           chunk = {WORD_BYTES{pfx.fill_byte}} & byte_mask(chunk_n);
         end
+        // Message words (bytes above nbytes are zero) behind the packer's held bytes.
+        PH_MSG: begin
+          chunk   = seq_pad_word_i[l].data;
+          chunk_n = seq_pad_word_i[l].nbytes;
+        end
         default: use_packer = 1'b0;
       endcase
     end
 
-    assign merged = {64'd0, hold_q[l]} | bytes_up(chunk, hold_n_q[l]);
-    assign total  = {1'b0, hold_n_q[l]} + chunk_n;
+    assign merged      = {64'd0, hold_q[l]} | bytes_up(chunk, hold_n_q[l]);
+    assign total       = {1'b0, hold_n_q[l]} + chunk_n;
 
-    // Padding word at the current index: the message bytes fin_m (fin_b of them) followed by
-    // the pad bytes. SHA-2 writes the length in the block's last one or two words when the
-    // 0x80 byte was placed before them in this block; else that block ends in zeros.
-    always_comb begin
-      fin_m       = '0;
-      fin_b       = '0;
-      fin_started = started_q[l];
-      if (phase_q[l] == PH_MSG) begin
-        fin_m       = seq_pad_word_i[l].data;
-        fin_b       = seq_pad_word_i[l].nbytes[2:0];
-        fin_started = 1'b0;
-      end
-    end
+    // Padding word at the current index: the message bytes held in the packer (fin_b of
+    // them) followed by the pad bytes. SHA-2 writes the length in the block's last one or two
+    // words when the 0x80 byte was placed before them in this block; else that block ends in
+    // zeros.
+    assign fin_m       = {8'd0, hold_q[l]};
+    assign fin_b       = hold_n_q[l];
+    assign fin_started = started_q[l];
 
     always_comb begin
       fin_word  = fin_m;
@@ -408,26 +420,17 @@ module hce_pad
         end
         PH_FILL: begin
           if (chunk_n == '0) begin
-            phase_d[l] = job_q[l].src_empty ? PH_FIN : PH_MSG;
+            phase_d[l] = !job_q[l].src_empty ? PH_MSG : job_q[l].part ? PH_IDLE : PH_FIN;
           end
         end
+        // The packer emits a word whenever it holds 8 bytes; after the last word a final
+        // part pads from the held bytes, a non-final part stops and keeps them.
         PH_MSG: begin
           seq_take[l] = 1'b1;
-          step_emit   = 1'b1;
-          if (!seq_pad_word_i[l].last || (seq_pad_word_i[l].nbytes == 4'd8)) begin
-            step_word = seq_pad_word_i[l].data;
-            cnt_inc   = 4'd8;
-            if (seq_pad_word_i[l].last) begin
-              phase_d[l]   = PH_FIN;
-              started_d[l] = 1'b0;
-            end
-          end else begin
-            step_word    = fin_word;
-            step_final   = fin_final;
-            cnt_inc      = seq_pad_word_i[l].nbytes;
-            phase_d[l]   = fin_final ? PH_IDLE : PH_FIN;
-            started_d[l] = 1'b1;
-            len_ok_d[l]  = len_fits;
+          cnt_inc     = seq_pad_word_i[l].nbytes;
+          if (seq_pad_word_i[l].last) begin
+            phase_d[l]   = job_q[l].part ? PH_IDLE : PH_FIN;
+            started_d[l] = 1'b0;
           end
         end
         PH_FIN: begin
@@ -466,6 +469,11 @@ module hce_pad
         hold_d[l]   = total[3] ? merged[119:64] : merged[55:0];
         hold_n_d[l] = total[2:0];
       end
+      // The first padding word takes the held message bytes.
+      if (go[l] && (phase_q[l] == PH_FIN) && !started_q[l]) begin
+        hold_d[l]   = '0;
+        hold_n_d[l] = '0;
+      end
       if (emit[l]) begin
         widx_d[l]     = blk_end ? '0 : widx_q[l] + 1'b1;
         blk_full_d[l] = blk_end;
@@ -496,9 +504,9 @@ module hce_pad
         if (ctrl_pad_flush_i[l]) begin
           phase_q[l] <= PH_IDLE;
         end else if (ctrl_pad_start_i[l]) begin
-          phase_q[l]   <= !ctrl_pad_job_i.pfx.enable ?
-              (ctrl_pad_job_i.src_empty ? PH_FIN : PH_MSG) :
-              ctrl_pad_job_i.pfx.enc_rate ? PH_ENC_RATE : pfx_first;
+          phase_q[l]   <= ctrl_pad_job_i.pfx.enable ?
+              (ctrl_pad_job_i.pfx.enc_rate ? PH_ENC_RATE : pfx_first) :
+              !ctrl_pad_job_i.src_empty ? PH_MSG : ctrl_pad_job_i.part ? PH_IDLE : PH_FIN;
           started_q[l] <= 1'b0;
           len_ok_q[l] <= 1'b1;
         end else if (go[l]) begin
@@ -526,7 +534,9 @@ module hce_pad
         job_q[l] <= ctrl_pad_job_i;
         kind_q[l] <= kind_of(ctrl_pad_job_i.alg);
         last_idx_q[l] <= 5'(alg_block_bytes(ctrl_pad_job_i.alg) >> 3) - 5'd1;
-        suffix_q[l] <= suffix_of(ctrl_pad_job_i.alg, ctrl_pad_job_i.xof_plain);
+        if (!ctrl_pad_job_i.resume) begin
+          suffix_q[l] <= suffix_of(ctrl_pad_job_i.alg, ctrl_pad_job_i.xof_plain);
+        end
         enc0_q[l] <= left_encode_bits(ctrl_pad_job_i.pfx.len0);
         enc1_q[l] <= left_encode_bits(ctrl_pad_job_i.pfx.len1);
         rem_q[l]      <= (ctrl_pad_job_i.pfx.len0 != '0) ? ctrl_pad_job_i.pfx.len0 :
@@ -534,10 +544,17 @@ module hce_pad
       end else if (go[l]) begin
         rem_q[l] <= rem_d[l];
       end
-      if (ctrl_pad_start_i[l] || ctrl_pad_flush_i[l]) begin
+      // A resumed session part keeps the partial block and the count of its lane; a restore
+      // loads them while the lane is held (the lane steps only after the restore).
+      if ((ctrl_pad_start_i[l] && !ctrl_pad_job_i.resume) || ctrl_pad_flush_i[l]) begin
         widx_q[l]   <= '0;
         hold_q[l]   <= '0;
         hold_n_q[l] <= '0;
+        in_off_q[l] <= '0;
+      end else if (rs_tail[l]) begin
+        widx_q[l]   <= ctx_pad_rs_i.widx;
+        hold_q[l]   <= ctx_pad_rs_i.data[55:0];
+        hold_n_q[l] <= ctx_pad_rs_i.nbytes;
         in_off_q[l] <= '0;
       end else if (go[l]) begin
         widx_q[l]   <= widx_d[l];
@@ -545,14 +562,21 @@ module hce_pad
         hold_n_q[l] <= hold_n_d[l];
         in_off_q[l] <= in_off_d[l];
       end
-      if (ctrl_pad_start_i[l]) begin
+      if (rs_tail[l] && (kind_q[l] == KIND_KECCAK)) begin
+        suffix_q[l] <= suffix_of(job_q[l].alg, ctx_pad_rs_i.plain);
+      end
+      if (ctrl_pad_start_i[l] && !ctrl_pad_job_i.resume) begin
         cnt_lo_q[l] <= '0;
         cnt_hi_q[l] <= '0;
       end else begin
-        if (cnt_en[l]) begin
+        if (rs_cnt_lo[l]) begin
+          cnt_lo_q[l] <= ctx_pad_rs_i.data;
+        end else if (cnt_en[l]) begin
           cnt_lo_q[l] <= cnt_lo_d[l];
         end
-        if (carry_q[l]) begin
+        if (rs_cnt_hi[l]) begin
+          cnt_hi_q[l] <= ctx_pad_rs_i.data;
+        end else if (carry_q[l]) begin
           cnt_hi_q[l] <= cnt_hi_q[l] + 64'd1;
         end
       end
@@ -569,8 +593,24 @@ module hce_pad
     end
   end
 
+  // A restore word takes stage 2 in its cycle: stage 1 waits.
+  assign rs_word = ctx_pad_rs_valid_i && (ctx_pad_rs_i.kind == PAD_RS_WORD);
+
   for (genvar l = 0; l < LANES; l++) begin : gen_go
-    assign go[l] = can_go[l] && (sel_lane == l);
+    assign go[l] = can_go[l] && (sel_lane == l) && !rs_word;
+    assign rs_tail[l] = ctx_pad_rs_valid_i && (ctx_pad_rs_i.kind == PAD_RS_TAIL) &&
+        (ctx_pad_rs_i.lane == LANE_ID_W'(l));
+    assign rs_cnt_lo[l] = ctx_pad_rs_valid_i && (ctx_pad_rs_i.kind == PAD_RS_CNT_LO) &&
+        (ctx_pad_rs_i.lane == LANE_ID_W'(l));
+    assign rs_cnt_hi[l] = ctx_pad_rs_valid_i && (ctx_pad_rs_i.kind == PAD_RS_CNT_HI) &&
+        (ctx_pad_rs_i.lane == LANE_ID_W'(l));
+    // Idle: no step left, no block waiting for the core, no word of the lane in stage 2.
+    assign pad_ctrl_idle_o[l] = (phase_q[l] == PH_IDLE) && !ready_q[l] &&
+        !(s2_valid_q && (s2_lane_q == l));
+    assign pad_ctx_sess_o[l].cnt = {cnt_hi_q[l], cnt_lo_q[l]};
+    assign pad_ctx_sess_o[l].widx = widx_q[l];
+    assign pad_ctx_sess_o[l].hold_n = hold_n_q[l];
+    assign pad_ctx_sess_o[l].hold = hold_q[l];
   end
 
   assign seq_pad_ready_o = go & seq_take;
@@ -593,12 +633,17 @@ module hce_pad
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
     end else begin
-      s2_valid_q <= (emit != '0);
+      s2_valid_q <= (emit != '0) || rs_word;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit != '0) begin
+    if (rs_word) begin
+      s2_lane_q <= ctx_pad_rs_i.lane;
+      s2_kind_q <= kind_q[ctx_pad_rs_i.lane];
+      s2_widx_q <= ctx_pad_rs_i.widx;
+      s2_word_q <= ctx_pad_rs_i.data;
+    end else if (emit != '0) begin
       s2_lane_q <= sel_lane;
       s2_kind_q <= kind_q[sel_lane];
       s2_widx_q <= widx_q[sel_lane];

@@ -36,8 +36,11 @@ module hce_core
     output logic [BLK_WORDS-1:0][WORD_W-1:0] dig_words_o,  // H0..H7 or lanes 0..20
     // Save/restore port (core idle only)
     input logic st_rd_en_i,  // read one word
-    input logic [STATE_IDX_W-1:0] st_rd_idx_i,  // word index
+    input logic [STATE_IDX_W-1:0] st_rd_idx_i,  // word index (block buffer: word or pair)
+    input logic st_rd_bb_i,  // read the block buffer instead of the state
+    input logic [LANE_ID_W-1:0] st_rd_half_i,  // block-buffer pair read: the 32-bit half
     output logic [WORD_W-1:0] st_rd_data_o,  // word, one cycle later
+    input logic [1:0] st_chk_i,  // Keccak save check: [0] lanes 0..20, [1] lanes 21..24
     input logic st_wr_en_i,  // write one word
     input logic [STATE_IDX_W-1:0] st_wr_idx_i,  // word index
     input logic [LANES-1:0] st_wr_half_mask_i,  // 32-bit halves written
@@ -47,7 +50,8 @@ module hce_core
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
     output logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_o,  // lowest bank lane in error
     output logic [LANES-1:0] par_multi_o,  // two or more groups in error
-    input hce_ecc_inj_t par_inj_i  // error injection
+    input hce_ecc_inj_t par_inj_i,  // error injection
+    output logic par_inj_fired_o  // the injection was applied (pulse)
 );
 
   // The lane map and the save/restore index assume the package widths below.
@@ -113,8 +117,7 @@ module hce_core
       .dig_valid_o  (dig_valid_o),
       .dig_ready_i  (dig_ready_i),
       .st_wr_en_i   (st_wr_en_i),
-      .st_rd_en_i   (st_rd_en_i),
-      .st_rd_idx_i  (st_rd_idx_i),
+      .st_chk_i     (st_chk_i),
       .st_wr_sha_o  (ctrl_st_wr_sha),
       .st_wr_kec_o  (ctrl_st_wr_kec),
       .par_bad_i    (bank_ctrl_par_bad),
@@ -215,33 +218,34 @@ module hce_core
   );
 
   hce_core_bank u_bank (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_half_i(ctrl_clear),
-      .init_kec_i  (ctrl_init_kec),
-      .kec_round_i (ctrl_kec_round),
-      .kec_state_i (keccak_bank_state),
-      .sha_load_i  (ctrl_sha_load),
-      .bb_i        (bbuf_words),
-      .sha_step_i  (ctrl_sha_step),
-      .w_new_i     (sched_bank_w_new),
-      .init_sha_i  (ctrl_init_sha),
-      .init_half_i (ctrl_init_half),
-      .iv_i        (rom_iv),
-      .sha_round_i (ctrl_sha_round),
-      .a_new_i     (round_bank_a),
-      .e_new_i     (round_bank_e),
-      .chain_step_i(ctrl_chain_step),
-      .chain_a_i   (hreg_bank_chain_a),
-      .chain_e_i   (hreg_bank_chain_e),
-      .st_wr_sha_i (ctrl_st_wr_sha),
-      .st_wr_kec_i (ctrl_st_wr_kec),
-      .st_wr_idx_i (st_wr_idx_i),
-      .st_wr_half_i(st_wr_half_mask_i),
-      .st_wr_data_i(st_wr_data_i),
-      .par_inj_i   (par_inj_i),
-      .lane_o      (bank_lane),
-      .par_bad_o   (bank_ctrl_par_bad)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_half_i   (ctrl_clear),
+      .init_kec_i     (ctrl_init_kec),
+      .kec_round_i    (ctrl_kec_round),
+      .kec_state_i    (keccak_bank_state),
+      .sha_load_i     (ctrl_sha_load),
+      .bb_i           (bbuf_words),
+      .sha_step_i     (ctrl_sha_step),
+      .w_new_i        (sched_bank_w_new),
+      .init_sha_i     (ctrl_init_sha),
+      .init_half_i    (ctrl_init_half),
+      .iv_i           (rom_iv),
+      .sha_round_i    (ctrl_sha_round),
+      .a_new_i        (round_bank_a),
+      .e_new_i        (round_bank_e),
+      .chain_step_i   (ctrl_chain_step),
+      .chain_a_i      (hreg_bank_chain_a),
+      .chain_e_i      (hreg_bank_chain_e),
+      .st_wr_sha_i    (ctrl_st_wr_sha),
+      .st_wr_kec_i    (ctrl_st_wr_kec),
+      .st_wr_idx_i    (st_wr_idx_i),
+      .st_wr_half_i   (st_wr_half_mask_i),
+      .st_wr_data_i   (st_wr_data_i),
+      .par_inj_i      (par_inj_i),
+      .par_inj_fired_o(par_inj_fired_o),
+      .lane_o         (bank_lane),
+      .par_bad_o      (bank_ctrl_par_bad)
   );
 
   // Digest copy: SHA-2 H0..H7 (words 8..20 zero), Keccak rate lanes 0..20. The squeeze unit
@@ -257,10 +261,23 @@ module hce_core
     end
   end
 
-  // Save read: SHA-2 H0..H7, Keccak lanes 0..24; registered.
+  // Save read: SHA-2 H0..H7, Keccak lanes 0..24, or a block-buffer word (index 0..20) or a
+  // SHA-224/256 schedule-word pair of one half (index BB_PAIR_BASE + k: word 2k in bits 31:0,
+  // word 2k+1 in bits 63:32, as the padding unit's pair write put them); registered.
   always_comb begin
     st_rd_data_d = '0;
-    if (ctrl_keccak) begin
+    if (st_rd_bb_i) begin
+      if (st_rd_idx_i[4:3] == BB_PAIR_BASE[4:3]) begin
+        st_rd_data_d[HALF_W-1:0] = bbuf_words[{
+          st_rd_idx_i[2:0], 1'b0
+        }][st_rd_half_i*HALF_W+:HALF_W];
+        st_rd_data_d[WORD_W-1:HALF_W] = bbuf_words[{
+          st_rd_idx_i[2:0], 1'b1
+        }][st_rd_half_i*HALF_W+:HALF_W];
+      end else if (st_rd_idx_i < STATE_IDX_W'(BLK_WORDS)) begin
+        st_rd_data_d = bbuf_words[st_rd_idx_i];
+      end
+    end else if (ctrl_keccak) begin
       if (st_rd_idx_i < STATE_IDX_W'(STATE_WORDS)) begin
         st_rd_data_d = bank_lane[st_rd_idx_i];
       end

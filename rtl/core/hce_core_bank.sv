@@ -45,6 +45,7 @@ module hce_core_bank
     input logic [WORD_W-1:0] st_wr_data_i,  // restore data
     // Parity error injection
     input hce_ecc_inj_t par_inj_i,  // lane, bit, double
+    output logic par_inj_fired_o,  // the flip was stored (pulse, one cycle after the write)
     // Read side
     output logic [STATE_WORDS-1:0][WORD_W-1:0] lane_o,  // stored lanes
     output logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_bad_o  // parity mismatch per half
@@ -152,13 +153,19 @@ module hce_core_bank
 
   assign inj_done_d = par_inj_i.arm && (inj_done_q || inj_fire);
 
+  logic inj_fired_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inj_done_q <= 1'b0;
+      inj_done_q  <= 1'b0;
+      inj_fired_q <= 1'b0;
     end else begin
-      inj_done_q <= inj_done_d;
+      inj_done_q  <= inj_done_d;
+      inj_fired_q <= inj_fire;
     end
   end
+
+  assign par_inj_fired_o = inj_fired_q;
 
   // Lane registers (datapath: no reset) with one enable per 32-bit half.
   always_ff @(posedge clk_i) begin

@@ -34,8 +34,7 @@ module hce_core_ctrl
     input logic dig_ready_i,  // squeeze took the copy
     // Save/restore port qualification
     input logic st_wr_en_i,  // restore write
-    input logic st_rd_en_i,  // save read
-    input logic [STATE_IDX_W-1:0] st_rd_idx_i,  // save read index
+    input logic [1:0] st_chk_i,  // save check: [0] lanes 0..20, [1] lanes 21..24
     output logic st_wr_sha_o,  // restore into H and a..h
     output logic st_wr_kec_o,  // restore into a lane
     // Parity
@@ -476,7 +475,8 @@ module hce_core_ctrl
       if (i < BLK_WORDS) begin
         chk_lane[i] = chk_lane[i] || (dig_xfer && keccak_o);
       end
-      if (st_rd_en_i && keccak_o && (st_rd_idx_i == STATE_IDX_W'(i))) begin
+      // Save check of a Keccak state: every lane not read since its last write, once.
+      if (keccak_o && st_chk_i[(i<BLK_WORDS)?0 : 1]) begin
         chk_lane[i] = 1'b1;
       end
     end

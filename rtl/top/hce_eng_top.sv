@@ -115,32 +115,51 @@ module hce_eng_top
   logic          [NUM_CORES-1:0] arb_cl_out_ready;
   hce_out_word_t [NUM_CORES-1:0] cl_arb_out;
   hce_ecc_evt_t  [NUM_CORES-1:0] cl_ras_par_evt;
+  logic          [NUM_CORES-1:0] cl_regs_par_inj_fired;
+  // Context-store port per core. The store is not integrated yet: requests are taken and no
+  // response comes, so a session part that restores waits for ever (one-shot jobs and first
+  // parts are unaffected).
+  logic          [NUM_CORES-1:0] cl_ctx_req_valid;
+  logic          [NUM_CORES-1:0] cl_ctx_req_ready;
+  hce_ctx_req_t  [NUM_CORES-1:0] cl_ctx_req;
+  logic          [NUM_CORES-1:0] ctx_cl_rsp_valid;
+  hce_ctx_rsp_t  [NUM_CORES-1:0] ctx_cl_rsp;
+
+  assign cl_ctx_req_ready = '1;
+  assign ctx_cl_rsp_valid = '0;
+  assign ctx_cl_rsp       = '0;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W)
     ) u_cluster (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .job_valid_i   (disp_cl_job_valid[c]),
-        .job_ready_o   (cl_disp_job_ready[c]),
-        .job_i         (disp_cl_job),
-        .lane_busy_o   (cl_disp_lane_busy[c]),
-        .lane_sha256_o (cl_regs_lane_sha256[c]),
-        .rd_cmd_valid_o(cl_arb_rd_cmd_valid[c]),
-        .rd_cmd_ready_i(arb_cl_rd_cmd_ready[c]),
-        .rd_cmd_o      (cl_arb_rd_cmd[c]),
-        .rd_valid_i    (rd_valid_i[2*c+:LANES]),
-        .rd_ready_o    (rd_ready_o[2*c+:LANES]),
-        .rd_meta_i     (rd_meta_i[2*c+:LANES]),
-        .rd_data_i     (rd_data_i[2*c+:LANES]),
-        .out_valid_o   (cl_arb_out_valid[c]),
-        .out_ready_i   (arb_cl_out_ready[c]),
-        .out_o         (cl_arb_out[c]),
-        .abort_i       (disp_cl_abort[c]),
-        .par_evt_o     (cl_ras_par_evt[c]),
-        .par_inj_i     ('0)
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (disp_cl_job_valid[c]),
+        .job_ready_o    (cl_disp_job_ready[c]),
+        .job_i          (disp_cl_job),
+        .lane_busy_o    (cl_disp_lane_busy[c]),
+        .lane_sha256_o  (cl_regs_lane_sha256[c]),
+        .rd_cmd_valid_o (cl_arb_rd_cmd_valid[c]),
+        .rd_cmd_ready_i (arb_cl_rd_cmd_ready[c]),
+        .rd_cmd_o       (cl_arb_rd_cmd[c]),
+        .rd_valid_i     (rd_valid_i[2*c+:LANES]),
+        .rd_ready_o     (rd_ready_o[2*c+:LANES]),
+        .rd_meta_i      (rd_meta_i[2*c+:LANES]),
+        .rd_data_i      (rd_data_i[2*c+:LANES]),
+        .out_valid_o    (cl_arb_out_valid[c]),
+        .out_ready_i    (arb_cl_out_ready[c]),
+        .out_o          (cl_arb_out[c]),
+        .abort_i        (disp_cl_abort[c]),
+        .par_evt_o      (cl_ras_par_evt[c]),
+        .par_inj_i      ('0),
+        .par_inj_fired_o(cl_regs_par_inj_fired[c]),
+        .ctx_req_valid_o(cl_ctx_req_valid[c]),
+        .ctx_req_ready_i(cl_ctx_req_ready[c]),
+        .ctx_req_o      (cl_ctx_req[c]),
+        .ctx_rsp_valid_i(ctx_cl_rsp_valid[c]),
+        .ctx_rsp_i      (ctx_cl_rsp[c])
     );
   end
 

@@ -40,10 +40,19 @@
 #   poison       poisoned beats (bus and ECC) on one lane of a pair, SHA-512, SHAKE, cSHAKE aux
 #   reset        reset mid-block at cycle offsets (pair, SHA-512, Keccak), under absorb and
 #                stalled output, random resets; clean jobs after each
-#   unsupported  HMAC, KMAC, CHAIN, TREE and session flags: UNSUPPORTED, no data, no read;
-#                back-to-back unsupported jobs with a SHA-256 job offered early (lane rules)
+#   unsupported  HMAC, KMAC, CHAIN, TREE and the xof flag: UNSUPPORTED, no data, no read, no
+#                context request; back-to-back unsupported jobs with a SHA-256 job offered
+#                early (lane rules)
 #   parity       injected state-bank flips (one and two groups, 64-bit, Keccak, each half of a
-#                pair): par_evt_o with the state-bank lane, STATE_PARITY of that lane's job only
+#                pair, retry clear and set): ST_RETRY (one group, first attempt, no event) or
+#                STATE_PARITY with one uncorr par_evt_o record, that lane's job only;
+#                par_inj_fired_o once per injection
+#   session      multi-part sessions against a behavioural context store (random ready and
+#                response delay, uncorrectable words): every algorithm, zero-length and
+#                partial chunks, SHA-224/256 on both lanes, cSHAKE prefix in the first part,
+#                SQUEEZE parts, residency, restore failures, random mixes with one-shot jobs
+#   retry        parity-retry rule: flips found only by the Keccak digest copy, by the save
+#                check, two reports in one attempt (the second after the kill)
 #   perf         the three throughput figures (as make perf)
 #   chaos        random aborts, poison, stalls and backpressure over short jobs of every mode
 # Only `make sweep` covers every boundary length up to 8 KiB of every mode; only `make long`
@@ -63,7 +72,8 @@ space := $(empty) $(empty)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
-DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos
+DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
+                   session retry
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID).xml

@@ -9,6 +9,7 @@ import random
 
 import hce_hash_model as model
 from cluster_job import ClusterJob
+from ctx_store import CtxStore
 from job_driver import JobDriver
 from scoreboard import Scoreboard
 from stream_responder import StreamResponder
@@ -83,7 +84,8 @@ class ProgressWatchdog:
             if not env.running:
                 env.last_accept = max(env.last_accept, cycle)
             return
-        last = max(env.resp.last_activity, env.sb.last_activity, env.last_accept)
+        last = max(env.resp.last_activity, env.sb.last_activity, env.last_accept,
+                   env.ctx.last_activity)
         if cycle - last > self.limit:
             self.fired = True
             cur = env.driver.cur
@@ -133,7 +135,7 @@ class CoreProbe:
 class ClusterEnv:
     def __init__(self, dut, seed, out_ready_prob=0.8, rd_gap_prob=0.3, cmd_ready_prob=0.8,
                  job_gap_prob=0.2, early_prob=0.1, watchdog_cycles=6_000_000, stall_limit=20_000,
-                 stall_prob=0.0, probe=False):
+                 stall_prob=0.0, probe=False, ctx_ready_prob=0.8, ctx_max_delay=6):
         self.dut = dut
         # Fixed seeds; HCE_SEED_OFFSET shifts every seed for extra regression runs.
         self.rng = random.Random(seed + int(os.environ.get("HCE_SEED_OFFSET", "0")))
@@ -152,6 +154,7 @@ class ClusterEnv:
                                                   rd_gap_prob, stall_prob))
         self.sb = self.loop.add(Scoreboard(self, self.rng, out_ready_prob))
         self.strobes = self.loop.add(Strobes(dut))
+        self.ctx = self.loop.add(CtxStore(self, self.rng, ctx_ready_prob, ctx_max_delay))
         self.wd = self.loop.add(ProgressWatchdog(self, stall_limit))
         self.probe = self.loop.add(CoreProbe(dut)) if probe else None
         self.driver.on_accept = self._accepted
@@ -165,7 +168,9 @@ class ClusterEnv:
                      "par_inj_arm_i", "par_inj_dbl_i", "par_inj_bit_a_i", "par_inj_bit_b_i",
                      "rd0_nbytes_i", "rd0_last_i", "rd0_poison_i", "rd0_bus_err_i", "rd0_data_i",
                      "rd1_nbytes_i", "rd1_last_i", "rd1_poison_i", "rd1_bus_err_i",
-                     "rd1_data_i") + JobDriver.FIELDS:
+                     "rd1_data_i", "ctx_req_ready_i", "ctx_rsp_valid_i", "ctx_rsp_rdata_i",
+                     "ctx_rsp_slot_valid_i", "ctx_rsp_corr_i",
+                     "ctx_rsp_uncorr_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()
@@ -211,8 +216,8 @@ class ClusterEnv:
         aux = job.aux()
         job.aux_addr = self._alloc(aux) if aux else 0
         job.segments = []
-        if not job.supported:
-            return  # an unsupported job ends with no read (a read command is an error)
+        if not job.supported or job.squeeze:
+            return  # an unsupported job or a squeeze part reads nothing
         if aux:
             job.segments.append((job.aux_addr, len(aux)))
         if job.msg:

@@ -3,7 +3,8 @@
 expected output word layout and the expected STATUS word; plus what the testbench saw of it."""
 
 import hce_hash_model as model
-from hce_codes import ALG_CODE, FLAG_FIRST, FLAG_LAST, OP_HASH, OUT_BURST_WORDS, ST_OK
+from hce_codes import (ALG_CODE, FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_HASH,
+                       OUT_BURST_WORDS, ST_OK)
 from ref_digest import library_digest
 
 
@@ -17,15 +18,23 @@ def resolved_out_len(alg, out_len):
     return out_len if out_len else model.digest_bytes(alg)
 
 
-def word_layout(alg, out_bytes):
+def word_layout(alg, out_bytes, first_chunk=None):
     """Expected (nbytes, burst_end) of every DATA word, from the cluster and squeeze
     specifications: one chunk of the output for a fixed-output mode, chunks of at most one rate
-    block for an XOF; in each chunk 8-byte words but the chunk's last, burst_end on every
+    block for an XOF (a squeeze part's first chunk is the rest of its saved block,
+    first_chunk bytes); in each chunk 8-byte words but the chunk's last, burst_end on every
     OUT_BURST_WORDS-th word of the chunk and on its last word."""
     chunk = model.rate_bytes(alg) if model.is_xof(alg) else out_bytes
+    sizes = []
+    left = out_bytes
+    if first_chunk is not None and left:
+        sizes.append(min(first_chunk, left))
+        left -= sizes[0]
+    while left > 0:
+        sizes.append(min(chunk, left))
+        left -= sizes[-1]
     words = []
-    for start in range(0, out_bytes, chunk):
-        size = min(chunk, out_bytes - start)
+    for size in sizes:
         nwords = (size + 7) // 8
         for w in range(nwords):
             nb = 8 if w < nwords - 1 else size - 8 * (nwords - 1)
@@ -36,7 +45,8 @@ def word_layout(alg, out_bytes):
 
 class ClusterJob:
     def __init__(self, alg, msg, out_len=None, n=b"", s=b"", op=OP_HASH,
-                 flags=FLAG_FIRST | FLAG_LAST, label=None):
+                 flags=FLAG_FIRST | FLAG_LAST, label=None, expected=None, first_chunk=None,
+                 slot=0, retry=0, resident=0, after=None):
         self.alg = alg
         self.msg = msg
         self.n = n
@@ -48,8 +58,22 @@ class ClusterJob:
         self.out_len = resolved_out_len(alg, self.out_field)
         self.label = label or f"{alg} len {len(msg)} out {self.out_field}" + \
             (f" N {len(n)} S {len(s)}" if (n or s) else "")
-        self.supported = op == OP_HASH and flags == FLAG_FIRST | FLAG_LAST
-        if self.supported:
+        self.one_shot = flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE) == FLAG_FIRST | FLAG_LAST
+        self.supported = op == OP_HASH and not flags & FLAG_XOF
+        # Session parts (sessions.py): the expected output comes from the whole session.
+        self.slot = slot
+        self.retry = retry
+        self.resident = resident
+        self.after = after  # presented only once this job has its STATUS
+        self.session = not self.one_shot
+        self.squeeze = bool(flags & FLAG_SQUEEZE)
+        self.first = bool(flags & FLAG_FIRST) and not self.squeeze
+        self.final = bool(flags & (FLAG_LAST | FLAG_SQUEEZE))
+        if expected is not None or (self.supported and not self.one_shot):
+            self.expected = expected if expected is not None else b""
+            self.out_len = len(self.expected)
+            self.layout = word_layout(alg, self.out_len, first_chunk)
+        elif self.supported:
             self.expected = model.digest(alg, msg, self.out_len, n, s)
             lib = library_digest(alg, msg, self.out_len, n, s)
             if lib != self.expected:
@@ -102,7 +126,10 @@ class ClusterJob:
         return is_pairable(self.alg)
 
     def aux(self):
-        return self.n + self.s if self.alg.startswith("cshake") else b""
+        """N || S as read: cSHAKE, first part (or one-shot) only."""
+        if not self.alg.startswith("cshake") or not self.supported:
+            return b""
+        return self.n + self.s if self.first else b""
 
     def fields(self):
         aux = self.aux()
@@ -112,7 +139,9 @@ class ClusterJob:
             "job_op_i": self.op,
             "job_alg_i": self.alg_code,
             "job_flags_i": self.flags,
-            "job_ctx_slot_i": 0,
+            "job_ctx_slot_i": self.slot,
+            "job_retry_i": self.retry,
+            "job_ctx_resident_i": self.resident,
             "job_key_slot_i": 0,
             "job_src_addr_i": self.src_addr,
             "job_src_len_i": len(self.msg),

@@ -26,6 +26,8 @@ module hce_cluster_tb_top
     input  logic [    ADDR_W-1:0] job_aux_addr_i,
     input  logic [          15:0] job_aux_len0_i,
     input  logic [          15:0] job_aux_len1_i,
+    input  logic                  job_retry_i,
+    input  logic                  job_ctx_resident_i,
     input  logic [     LEN_W-1:0] job_out_len_i,
     input  logic [         127:0] job_params_i,
     output logic [     LANES-1:0] lane_busy_o,
@@ -68,7 +70,21 @@ module hce_cluster_tb_top
     input  logic                  par_inj_arm_i,
     input  logic                  par_inj_dbl_i,
     input  logic [           7:0] par_inj_bit_a_i,
-    input  logic [           7:0] par_inj_bit_b_i
+    input  logic [           7:0] par_inj_bit_b_i,
+    output logic                  par_inj_fired_o,
+    // Context store
+    output logic                  ctx_req_valid_o,
+    input  logic                  ctx_req_ready_i,
+    output logic [           1:0] ctx_req_op_o,
+    output logic [CTX_SLOT_W-1:0] ctx_req_slot_o,
+    output logic [CTX_WIDX_W-1:0] ctx_req_widx_o,
+    output logic                  ctx_req_set_valid_o,
+    output logic [    WORD_W-1:0] ctx_req_wdata_o,
+    input  logic                  ctx_rsp_valid_i,
+    input  logic [    WORD_W-1:0] ctx_rsp_rdata_i,
+    input  logic                  ctx_rsp_slot_valid_i,
+    input  logic                  ctx_rsp_corr_i,
+    input  logic                  ctx_rsp_uncorr_i
 );
 
   hce_core_job_t                             job;
@@ -78,55 +94,67 @@ module hce_cluster_tb_top
   hce_out_word_t                             out_word;
   hce_ecc_evt_t                              par_evt;
   hce_ecc_inj_t                              par_inj;
+  hce_ctx_req_t                              ctx_req;
+  hce_ctx_rsp_t                              ctx_rsp;
 
-  assign job.retry          = 1'b0;
-  assign job.ctx_resident   = 1'b0;
-  assign job.job_id         = job_job_id_i;
-  assign job.lane           = job_lane_i;
-  assign job.op             = hce_op_e'(job_op_i);
-  assign job.alg            = hce_alg_e'(job_alg_i);
-  assign job.flags          = hce_flags_t'(job_flags_i);
-  assign job.ctx_slot       = job_ctx_slot_i;
-  assign job.key_slot       = job_key_slot_i;
-  assign job.src_addr       = job_src_addr_i;
-  assign job.src_len        = job_src_len_i;
-  assign job.aux_addr       = job_aux_addr_i;
-  assign job.aux_len0       = job_aux_len0_i;
-  assign job.aux_len1       = job_aux_len1_i;
-  assign job.out_len        = job_out_len_i;
-  assign job.params         = job_params_i;
+  assign ctx_req_op_o        = ctx_req.op;
+  assign ctx_req_slot_o      = ctx_req.slot;
+  assign ctx_req_widx_o      = ctx_req.widx;
+  assign ctx_req_set_valid_o = ctx_req.set_valid;
+  assign ctx_req_wdata_o     = ctx_req.wdata;
+  assign ctx_rsp.rdata       = ctx_rsp_rdata_i;
+  assign ctx_rsp.slot_valid  = ctx_rsp_slot_valid_i;
+  assign ctx_rsp.corr        = ctx_rsp_corr_i;
+  assign ctx_rsp.uncorr      = ctx_rsp_uncorr_i;
 
-  assign rd_cmd_stream_o    = rd_cmd.stream;
-  assign rd_cmd_job_id_o    = rd_cmd.job_id;
-  assign rd_cmd_addr_o      = rd_cmd.addr;
-  assign rd_cmd_len_o       = rd_cmd.len;
+  assign job.retry           = job_retry_i;
+  assign job.ctx_resident    = job_ctx_resident_i;
+  assign job.job_id          = job_job_id_i;
+  assign job.lane            = job_lane_i;
+  assign job.op              = hce_op_e'(job_op_i);
+  assign job.alg             = hce_alg_e'(job_alg_i);
+  assign job.flags           = hce_flags_t'(job_flags_i);
+  assign job.ctx_slot        = job_ctx_slot_i;
+  assign job.key_slot        = job_key_slot_i;
+  assign job.src_addr        = job_src_addr_i;
+  assign job.src_len         = job_src_len_i;
+  assign job.aux_addr        = job_aux_addr_i;
+  assign job.aux_len0        = job_aux_len0_i;
+  assign job.aux_len1        = job_aux_len1_i;
+  assign job.out_len         = job_out_len_i;
+  assign job.params          = job_params_i;
 
-  assign rd_meta[0].nbytes  = rd0_nbytes_i;
-  assign rd_meta[0].last    = rd0_last_i;
-  assign rd_meta[0].poison  = rd0_poison_i;
-  assign rd_meta[0].bus_err = rd0_bus_err_i;
-  assign rd_meta[1].nbytes  = rd1_nbytes_i;
-  assign rd_meta[1].last    = rd1_last_i;
-  assign rd_meta[1].poison  = rd1_poison_i;
-  assign rd_meta[1].bus_err = rd1_bus_err_i;
-  assign rd_data[0]         = rd0_data_i;
-  assign rd_data[1]         = rd1_data_i;
+  assign rd_cmd_stream_o     = rd_cmd.stream;
+  assign rd_cmd_job_id_o     = rd_cmd.job_id;
+  assign rd_cmd_addr_o       = rd_cmd.addr;
+  assign rd_cmd_len_o        = rd_cmd.len;
 
-  assign out_kind_o         = out_word.kind;
-  assign out_job_id_o       = out_word.job_id;
-  assign out_data_o         = out_word.data;
-  assign out_nbytes_o       = out_word.nbytes;
-  assign out_burst_end_o    = out_word.burst_end;
-  assign out_status_o       = out_word.status;
-  assign out_detail_o       = out_word.detail;
+  assign rd_meta[0].nbytes   = rd0_nbytes_i;
+  assign rd_meta[0].last     = rd0_last_i;
+  assign rd_meta[0].poison   = rd0_poison_i;
+  assign rd_meta[0].bus_err  = rd0_bus_err_i;
+  assign rd_meta[1].nbytes   = rd1_nbytes_i;
+  assign rd_meta[1].last     = rd1_last_i;
+  assign rd_meta[1].poison   = rd1_poison_i;
+  assign rd_meta[1].bus_err  = rd1_bus_err_i;
+  assign rd_data[0]          = rd0_data_i;
+  assign rd_data[1]          = rd1_data_i;
 
-  assign par_evt_corr_o     = par_evt.corr;
-  assign par_evt_uncorr_o   = par_evt.uncorr;
-  assign par_evt_addr_o     = par_evt.addr;
-  assign par_inj.arm        = par_inj_arm_i;
-  assign par_inj.dbl        = par_inj_dbl_i;
-  assign par_inj.bit_a      = par_inj_bit_a_i;
-  assign par_inj.bit_b      = par_inj_bit_b_i;
+  assign out_kind_o          = out_word.kind;
+  assign out_job_id_o        = out_word.job_id;
+  assign out_data_o          = out_word.data;
+  assign out_nbytes_o        = out_word.nbytes;
+  assign out_burst_end_o     = out_word.burst_end;
+  assign out_status_o        = out_word.status;
+  assign out_detail_o        = out_word.detail;
+
+  assign par_evt_corr_o      = par_evt.corr;
+  assign par_evt_uncorr_o    = par_evt.uncorr;
+  assign par_evt_addr_o      = par_evt.addr;
+  assign par_inj.arm         = par_inj_arm_i;
+  assign par_inj.dbl         = par_inj_dbl_i;
+  assign par_inj.bit_a       = par_inj_bit_a_i;
+  assign par_inj.bit_b       = par_inj_bit_b_i;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
@@ -143,26 +171,32 @@ module hce_cluster_tb_top
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_cluster (
-      .clk_i         (clk_i),
-      .rst_ni        (dut_rst_n),
-      .job_valid_i   (job_valid_i),
-      .job_ready_o   (job_ready_o),
-      .job_i         (job),
-      .lane_busy_o   (lane_busy_o),
-      .lane_sha256_o (lane_sha256_o),
-      .rd_cmd_valid_o(rd_cmd_valid_o),
-      .rd_cmd_ready_i(rd_cmd_ready_i),
-      .rd_cmd_o      (rd_cmd),
-      .rd_valid_i    (rd_valid_i),
-      .rd_ready_o    (rd_ready_o),
-      .rd_meta_i     (rd_meta),
-      .rd_data_i     (rd_data),
-      .out_valid_o   (out_valid_o),
-      .out_ready_i   (out_ready_i),
-      .out_o         (out_word),
-      .abort_i       (abort_i),
-      .par_evt_o     (par_evt),
-      .par_inj_i     (par_inj)
+      .clk_i          (clk_i),
+      .rst_ni         (dut_rst_n),
+      .job_valid_i    (job_valid_i),
+      .job_ready_o    (job_ready_o),
+      .job_i          (job),
+      .lane_busy_o    (lane_busy_o),
+      .lane_sha256_o  (lane_sha256_o),
+      .rd_cmd_valid_o (rd_cmd_valid_o),
+      .rd_cmd_ready_i (rd_cmd_ready_i),
+      .rd_cmd_o       (rd_cmd),
+      .rd_valid_i     (rd_valid_i),
+      .rd_ready_o     (rd_ready_o),
+      .rd_meta_i      (rd_meta),
+      .rd_data_i      (rd_data),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_o          (out_word),
+      .abort_i        (abort_i),
+      .par_evt_o      (par_evt),
+      .par_inj_i      (par_inj),
+      .par_inj_fired_o(par_inj_fired_o),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_o      (ctx_req),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_rsp_i      (ctx_rsp)
   );
 
 endmodule

@@ -11,7 +11,7 @@ class JobDriver:
     FIELDS = ("job_job_id_i", "job_lane_i", "job_op_i", "job_alg_i", "job_flags_i",
               "job_ctx_slot_i", "job_key_slot_i", "job_src_addr_i", "job_src_len_i",
               "job_aux_addr_i", "job_aux_len0_i", "job_aux_len1_i", "job_out_len_i",
-              "job_params_i")
+              "job_params_i", "job_retry_i", "job_ctx_resident_i")
 
     def __init__(self, env, rng, early_prob=0.1, window=4, gap_prob=0.2):
         self.env = env
@@ -83,13 +83,21 @@ class JobDriver:
         busy, sha = self._lane_state(cycle)
         if not self.free_ids:
             return None
-        cand = self.pending[:self.window]
-        head = cand[0] if cand else None
-        if head is not None and head.force_lane is not None:
+        # A session part waits for the STATUS of the part before it; session parts with a
+        # forced lane are taken in window order, other forced jobs strictly in order.
+        cand = [j for j in self.pending[:self.window] if j.after is None or
+                j.after.status is not None]
+        head = self.pending[0] if self.pending else None
+        if head is not None and head.force_lane is not None and head.after is None and \
+                not head.session:
             if head.present_early or self.legal(head, head.force_lane, busy, sha):
                 return head, head.force_lane
             return None
         for job in cand:
+            if job.force_lane is not None:
+                if self.legal(job, job.force_lane, busy, sha):
+                    return job, job.force_lane
+                continue
             lanes = [0, 1] if job.pairable and job.supported else [0]
             self.rng.shuffle(lanes)
             for lane in lanes:

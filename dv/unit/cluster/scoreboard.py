@@ -13,7 +13,8 @@ independent model agree on every expected value):
 Per burst: at most OUT_BURST_WORDS DATA words, all of one job, closed by burst_end or by that
 job's STATUS. Also: no state-bank parity event without an injection."""
 
-from hce_codes import OUT_BURST_WORDS, OUT_DATA, ST_ABORTED, ST_OK, ST_STATE_PARITY, STATUS_NAME
+from hce_codes import (OUT_BURST_WORDS, OUT_DATA, ST_ABORTED, ST_OK, ST_RETRY, ST_STATE_PARITY,
+                       STATUS_NAME)
 from tb_cycle_loop import reader
 
 
@@ -103,8 +104,8 @@ class Scoreboard:
         job.data_words += 1
         if job.first_data_cycle is None:
             job.first_data_cycle = cycle
-        if job.poison is not None or (job.exp_status != ST_OK and not job.abort_ok
-                                      and not job.parity_ok):
+        if job.poison is not None or (job.exp_status not in (ST_OK, ST_RETRY) and
+                                      not job.abort_ok and not job.parity_ok):
             if job.data_words == 1:
                 err(f"{job.label}: DATA word although the job must end "
                     f"{STATUS_NAME.get(job.exp_status)} with no output")
@@ -169,7 +170,7 @@ class Scoreboard:
                     f"{job.words_after_abort} DATA words after the abort)")
             if status == ST_OK and len(job.out) != job.out_len:
                 err(f"{job.label}: OK after abort with {len(job.out)} of {job.out_len} bytes")
-        elif job.parity_ok and status == ST_STATE_PARITY:
+        elif job.parity_ok and status in (ST_STATE_PARITY, ST_RETRY):
             pass
         elif status != job.exp_status:
             err(f"{job.label}: STATUS {name} detail {detail:#06x}, expected "
@@ -190,7 +191,8 @@ class Scoreboard:
                 err(f"{job.label}: STATUS OK before all source bytes were read "
                     f"(segment {job.read_pos}/{len(job.segments)}, beats {job.beats_sent}/"
                     f"{job.beats_total})")
-        if status not in (ST_OK, ST_ABORTED) and job.data_words:
+        # ST_RETRY may follow DATA words: the write DMA rewinds them and the retry rewrites.
+        if status not in (ST_OK, ST_ABORTED, ST_RETRY) and job.data_words:
             err(f"{job.label}: {job.data_words} DATA words before error status {name}")
         self.env.job_done(job)
         if self.on_status:

@@ -1,13 +1,13 @@
-"""Operations and session flags this build does not run yet (HMAC, KMAC, CHAIN, TREE; HASH
-with first only, last only, neither, or squeeze): STATUS UNSUPPORTED with detail 0, no DATA and
-no read command (not even for a KMAC customization string), accepted under the lane rules; the
-supported jobs around them are unaffected."""
+"""Operations and flags this build does not run (HMAC, KMAC, CHAIN, TREE; HASH with the xof
+flag, with any session flags): STATUS UNSUPPORTED with detail 0, no DATA, no read command (not
+even for a KMAC customization string) and no context request, accepted under the lane rules;
+the supported jobs around them are unaffected."""
 
 import cocotb
 
 from cluster_env import ClusterEnv
-from hce_codes import (FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, OP_CHAIN, OP_HASH, OP_HMAC,
-                       OP_KMAC, OP_TREE, ST_UNSUPPORTED)
+from hce_codes import (FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_CHAIN, OP_HASH,
+                       OP_HMAC, OP_KMAC, OP_TREE, ST_UNSUPPORTED)
 
 
 @cocotb.test()
@@ -18,8 +18,9 @@ async def test_cluster_unsupported(dut):
     both = FLAG_FIRST | FLAG_LAST
     cases = [(OP_HMAC, "sha256", both), (OP_HMAC, "sha512", both), (OP_KMAC, "cshake128", both),
              (OP_KMAC, "cshake256", both), (OP_CHAIN, "sha256", both), (OP_TREE, "sha512", both),
-             (OP_HASH, "sha256", FLAG_FIRST), (OP_HASH, "sha3_256", FLAG_LAST),
-             (OP_HASH, "sha512", 0), (OP_HASH, "shake128", FLAG_LAST | FLAG_SQUEEZE)]
+             (OP_HASH, "sha256", both | FLAG_XOF), (OP_HASH, "sha3_256", FLAG_LAST | FLAG_XOF),
+             (OP_HASH, "sha512", FLAG_XOF), (OP_HASH, "shake128", FLAG_SQUEEZE | FLAG_XOF),
+             (OP_HMAC, "sha256", FLAG_FIRST), (OP_KMAC, "cshake128", FLAG_SQUEEZE)]
     jobs = []
     for op, alg, flags in cases + [(OP_KMAC, "cshake256", both)]:
         s = b"custom" if op == OP_KMAC and alg == "cshake256" else b""
@@ -29,6 +30,8 @@ async def test_cluster_unsupported(dut):
         jobs.append(job)
         jobs.append(mk("sha256", env.rng.randrange(300)))
     await env.run(jobs, what="unsupported mix")
+    if env.ctx.log:
+        env.loop.error(f"{len(env.ctx.log)} context requests for one-shot and unsupported jobs")
     # Back-to-back unsupported jobs of 64-bit and Keccak algorithms (each needs both lanes
     # idle), then a SHA-256 job offered at once on either lane (before its lane rule holds):
     # the cluster must hold job_ready_o low until the second unsupported job's lane is idle.

@@ -56,7 +56,8 @@ class CoreEnv:
                     dut.par_inj_bit_b_i, dut.sqz_cmd_valid_i, dut.out_ready_i,
                     dut.core_cmd_op_i, dut.core_cmd_lane_mask_i, dut.core_cmd_alg_i,
                     dut.bb_wr_idx_i, dut.bb_wr_half_mask_i, dut.bb_wr_data_i,
-                    dut.st_rd_idx_i, dut.st_wr_idx_i, dut.st_wr_half_mask_i, dut.st_wr_data_i,
+                    dut.st_rd_idx_i, dut.st_rd_bb_i, dut.st_rd_half_i, dut.st_chk_i,
+                    dut.st_wr_idx_i, dut.st_wr_half_mask_i, dut.st_wr_data_i,
                     dut.sqz_cmd_job_id_i, dut.sqz_cmd_lane_i, dut.sqz_cmd_alg_i,
                     dut.sqz_cmd_skip_i, dut.sqz_cmd_nbytes_i, dut.sqz_cmd_last_i):
             sig.value = 0

@@ -23,7 +23,10 @@ module hce_core_tb_top
     // State save / restore
     input  logic                        st_rd_en_i,
     input  logic [     STATE_IDX_W-1:0] st_rd_idx_i,
+    input  logic                        st_rd_bb_i,
+    input  logic [       LANE_ID_W-1:0] st_rd_half_i,
     output logic [          WORD_W-1:0] st_rd_data_o,
+    input  logic [                 1:0] st_chk_i,
     input  logic                        st_wr_en_i,
     input  logic [     STATE_IDX_W-1:0] st_wr_idx_i,
     input  logic [           LANES-1:0] st_wr_half_mask_i,
@@ -37,6 +40,7 @@ module hce_core_tb_top
     input  logic                        par_inj_dbl_i,
     input  logic [                 7:0] par_inj_bit_a_i,
     input  logic [                 7:0] par_inj_bit_b_i,
+    output logic                        par_inj_fired_o,
     // Squeeze command
     input  logic                        sqz_cmd_valid_i,
     output logic                        sqz_cmd_ready_o,
@@ -126,7 +130,10 @@ module hce_core_tb_top
       .dig_words_o      (core_sqz_dig_words),
       .st_rd_en_i       (st_rd_en_i),
       .st_rd_idx_i      (st_rd_idx_i),
+      .st_rd_bb_i       (st_rd_bb_i),
+      .st_rd_half_i     (st_rd_half_i),
       .st_rd_data_o     (st_rd_data_o),
+      .st_chk_i         (st_chk_i),
       .st_wr_en_i       (st_wr_en_i),
       .st_wr_idx_i      (st_wr_idx_i),
       .st_wr_half_mask_i(st_wr_half_mask_i),
@@ -135,7 +142,8 @@ module hce_core_tb_top
       .abort_i          (abort_i),
       .par_err_o        (par_err_o),
       .par_grp_o        (par_grp),
-      .par_inj_i        (par_inj)
+      .par_inj_i        (par_inj),
+      .par_inj_fired_o  (par_inj_fired_o)
   );
 
   hce_squeeze u_squeeze (
