@@ -179,7 +179,9 @@ metadata word with ``set_valid``. A parity error from the check kills the job tw
 later, before the first WRITE, so a retried or failed job never writes the slot. From the
 first WRITE on the save is not stopped: an abort after it is ignored and the job ends ST_OK
 after its metadata write is accepted (the slot would otherwise hold a mix of two contexts).
-The STATUS word follows the accepted metadata write; non-final parts have no DATA word.
+The STATUS word follows the accepted metadata write; non-final parts have no DATA word. A
+squeeze-phase save (XOF last or squeeze part) starts once the part's output has drained, so an
+abort during the output still ends the part ABORTED with nothing saved.
 
 Restore order: READ of words 0, 1, 2, the state words, then (once the metadata response is in)
 the partial-block words. Responses are registered and applied in order: metadata checked,
@@ -290,7 +292,8 @@ path, or another register on the report path, would let a word of a corrupted di
 Clear policy
 ------------
 
-Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves: lane mask
+Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves, except a job
+that saved its context (residency, see Sessions): lane mask
 2'b11 for a 64-bit or Keccak job, the lane's bit for a SHA-224/256 job. The core zeroes only
 those halves of the state bank, H, the h + K + W register and the block buffer, so a
 SHA-224/256 job that ends beside a running one leaves no state behind and the running job is

@@ -432,7 +432,10 @@ module hce_cluster_ctrl
     assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&
         !kill_q[l] && !res_bad_q[l];
-    assign lane_save_req_o[l] = (ls_q[l] == LS_SAVE) && !kill_q[l];
+    // A squeeze-phase save waits until the output of the part has drained, so an abort
+    // during the output still ends the job (and the save's first write comes after the last
+    // DATA word).
+    assign lane_save_req_o[l] = (ls_q[l] == LS_SAVE) && !kill_q[l] && lane_sqz_idle_i[l];
 
     always_comb begin
       lane_ctx_o[l]         = '0;

@@ -51,6 +51,9 @@
 #                response delay, uncorrectable words): every algorithm, zero-length and
 #                partial chunks, SHA-224/256 on both lanes, cSHAKE prefix in the first part,
 #                SQUEEZE parts, residency, restore failures, random mixes with one-shot jobs
+#   session_abort aborts at random points of session parts (restore, absorb, output, save):
+#                ABORTED with nothing written or OK when past the save's first write; the
+#                session continues after the part is run again
 #   retry        parity-retry rule: flips found only by the Keccak digest copy, by the save
 #                check, two reports in one attempt (the second after the kill)
 #   perf         the three throughput figures (as make perf)
@@ -73,7 +76,7 @@ SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
-                   session retry
+                   session session_abort retry
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID).xml

@@ -66,6 +66,7 @@ class ClusterJob:
         self.resident = resident
         self.after = after  # presented only once this job has its STATUS
         self.session = not self.one_shot
+        self.first_chunk = first_chunk
         self.squeeze = bool(flags & FLAG_SQUEEZE)
         self.first = bool(flags & FLAG_FIRST) and not self.squeeze
         self.final = bool(flags & (FLAG_LAST | FLAG_SQUEEZE))

@@ -26,6 +26,7 @@ class CtxStore:
         self.words = [[0] * WORDS for _ in range(SLOTS)]
         self.uncorr = set()  # (slot, widx) answered with uncorr once read
         self.log = []
+        self.offers = []  # (cycle, op, slot) of every cycle with a request offered
         self.queue = []  # (due cycle, rdata, slot_valid, uncorr)
         self.last_activity = 0
         self._ready = None
@@ -66,6 +67,8 @@ class CtxStore:
             self._rsp_on = False
 
     def sample(self, cycle):
+        if self.r_valid():
+            self.offers.append((cycle, self.r_op(), self.r_slot()))
         if not (self._ready and self.r_valid()):
             return
         self.last_activity = cycle
