@@ -6,6 +6,8 @@
 #                             SHA-256 <= 72 per block pair, SHAKE256 <= 28 per rate block);
 #                             fails on a miss
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
+# The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
+# pairs), the Keccak save check (st_chk_i) and par_inj_fired_o.
 
 BUILD_DIR ?= $(abspath ../../../build/test/core)
 RTL_DIR   := $(abspath ../../../rtl)
@@ -18,7 +20,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
-                   perf
+                   perf save_bb
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml

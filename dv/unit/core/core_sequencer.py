@@ -10,7 +10,11 @@ Steps (tuples):
   ("abort", mask)                     abort_i = mask for one cycle
   ("inj", dbl, bit_a, bit_b)          par_inj_i.arm high for one cycle (during rounds)
   ("st_rd", idx, callback)            read the save port; callback(data) one cycle later
+  ("st_rd_bb", idx, half, callback)   read a block-buffer word or pair (st_rd_bb_i)
+  ("st_chk", mask)                    st_chk_i = mask for one cycle (Keccak save check)
   ("st_wr", idx, half_mask, data)     one save-port write
+  ("st_wr_inj", idx, data, bit)       a both-halves save-port write of lane idx with
+                                      par_inj_i armed in the same cycle (flip of bit)
   ("call", fn)                        fn(cycle), e.g. push a squeeze command or mark a time
 """
 
@@ -67,6 +71,8 @@ class CoreSequencer:
         self._w(dut.core_cmd_valid_i, 0)
         self._w(dut.bb_wr_valid_i, 0)
         self._w(dut.st_rd_en_i, 0)
+        self._w(dut.st_rd_bb_i, 0)
+        self._w(dut.st_chk_i, 0)
         self._w(dut.st_wr_en_i, 0)
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
@@ -82,6 +88,8 @@ class CoreSequencer:
         # One-cycle strobes from the previous cycle end here.
         self._w(dut.bb_wr_valid_i, 0)
         self._w(dut.st_rd_en_i, 0)
+        self._w(dut.st_rd_bb_i, 0)
+        self._w(dut.st_chk_i, 0)
         self._w(dut.st_wr_en_i, 0)
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
@@ -145,6 +153,33 @@ class CoreSequencer:
                 self._w(dut.st_rd_idx_i, idx)
                 self.pending_rd.append((cycle + 1, callback))
                 self.rd_issued += 1
+                self.cur = None
+                break
+            if kind == "st_rd_bb":
+                _, idx, half, callback = self.cur
+                self._w(dut.st_rd_en_i, 1)
+                self._w(dut.st_rd_bb_i, 1)
+                self._w(dut.st_rd_idx_i, idx)
+                self._w(dut.st_rd_half_i, half)
+                self.pending_rd.append((cycle + 1, callback))
+                self.rd_issued += 1
+                self.cur = None
+                break
+            if kind == "st_chk":
+                self._w(dut.st_chk_i, self.cur[1])
+                self.cur = None
+                break
+            if kind == "st_wr_inj":
+                _, idx, data, bit = self.cur
+                self._w(dut.st_wr_en_i, 1)
+                self._w(dut.st_wr_idx_i, idx)
+                self._w(dut.st_wr_half_mask_i, 0b11)
+                self._w(dut.st_wr_data_i, data)
+                self._w(dut.par_inj_arm_i, 1)
+                self._w(dut.par_inj_dbl_i, 0)
+                self._w(dut.par_inj_bit_a_i, idx)
+                self._w(dut.par_inj_bit_b_i, bit)
+                self.inj_fire_cycles.append(cycle)
                 self.cur = None
                 break
             if kind == "st_wr":
