@@ -22,8 +22,9 @@ Files
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
-     - job acceptance, lane state (sessions, residency), kills, the parity-retry rule, status
-       words and the parity event
+     - job acceptance, lane state (sessions, residency), kills
+   * - ``hce_cluster_status``
+     - per-lane STATUS registers, the parity-retry rule and the parity event
    * - ``hce_cluster_issue``
      - core-command register and grant (lane commands, lockstep CORE_BLOCK), squeeze command
        register and order, block-order record, clear bookkeeping and the padding holds
@@ -236,7 +237,9 @@ lane's job if the job's STATUS word is not yet loaded by then (``lane_busy_o`` f
 cycle after the load); after the job's last DATA word the event only changes the status, and
 an event that acts in the cycle the STATUS word is loaded is too late and changes nothing. An
 abort in the cycle a lane accepts a job ends that job (the lane had no other job then:
-``lane_busy_o`` was low). The kill term has no input from the output channel, so
+``lane_busy_o`` was low). A job whose save has offered its first WRITE, or whose save is
+complete, is past every kill: it ends ST_OK (see Sessions). The kill term has no input from
+the output channel, so
 ``out_ready_i`` never reaches the padding unit, the sequencer or the core. The first event
 sets the status:
 

@@ -6,13 +6,12 @@
 //            CORE_PERMUTE between XOF chunks; a squeeze part starts at the saved position),
 //            save (non-final parts, XOF squeeze state), clear, status. Core and squeeze
 //            commands go through hce_cluster_issue, saves and restores through
-//            hce_cluster_ctx. Abort, poison, state-bank parity and restore failures end only
-//            their lane's job. The parity-retry rule is applied when the STATUS word loads:
-//            one report of one group with retry clear gives ST_RETRY, any other parity outcome
-//            ST_STATE_PARITY and an uncorrectable par_evt_o record.
+//            hce_cluster_ctx, STATUS words (with the parity-retry rule) through
+//            hce_cluster_status. Abort, poison, state-bank parity and restore failures end
+//            only their lane's job.
 // Latency  : a job starts the sequencer and padding unit in its accept cycle; a kill acts one
 //            cycle after its event; each lane's status word leaves from its own register;
-//            par_evt_o is registered, one cycle after the STATUS load.
+//            par_evt_o is registered, two cycles after the STATUS load.
 // Handshake: valid/ready on the job and the per-lane status; lane requests to the issue unit
 //            and the save/restore engine are levels held until granted or done.
 module hce_cluster_ctrl
@@ -85,8 +84,6 @@ module hce_cluster_ctrl
     LS_STATUS = 3'd5   // wait for the squeeze and the sequencer, then the status word
   } hce_lane_state_e;
 
-  localparam int unsigned PAR_CNT_W = 2;  // parity reports of an attempt: 0, 1, 2 or more
-
   // Lane state
   hce_lane_state_e [LANES-1:0] ls_q;
   hce_lane_state_e [LANES-1:0] ls_d;
@@ -157,22 +154,10 @@ module hce_cluster_ctrl
   hce_status_e [LANES-1:0] kill_status;
   logic [LANES-1:0][15:0] kill_detail;
 
-  // Parity reports of the attempt
-  logic [LANES-1:0][PAR_CNT_W-1:0] par_cnt_q;
-  logic [LANES-1:0][1:0] par_acc_q;
-  logic [LANES-1:0][STATE_IDX_W-1:0] par_first_q;
-  logic [LANES-1:0] par_single_q;
-  logic [LANES-1:0] par_evt_pend_q;
-  logic [LANES-1:0] par_single;
-  logic [LANES-1:0] par_final_retry;
 
   // Status
-  logic [LANES-1:0] status_valid_q;
-  hce_out_word_t [LANES-1:0] status_word_q;
   logic [LANES-1:0] status_req;
   logic [LANES-1:0] status_gnt;
-  hce_status_e [LANES-1:0] final_status;
-  logic [LANES-1:0][15:0] final_detail;
 
   function automatic logic [LANES-1:0] lane_mask_of(hce_alg_e alg, int unsigned lane);
     return alg_is_sha256_family(alg) ? (LANES'(1) << lane) : LANES'(1);
@@ -304,75 +289,28 @@ module hce_cluster_ctrl
   assign lane_kill_o       = kill_q | kill_evt;
 
   // -----------------------------------------------------------------------------------------
-  // Parity reports of the attempt and the parity-retry rule
+  // Status words, parity-retry rule and parity event
   // -----------------------------------------------------------------------------------------
-  // Every report from acceptance until the STATUS word loads counts, including those that
-  // arrive after the kill (the core's report pipeline still holds them). The core reports per
-  // job lane, so a report never names the wrong job.
-  for (genvar l = 0; l < LANES; l++) begin : gen_par
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        par_cnt_q[l] <= '0;
-      end else if (lane_accept[l]) begin
-        par_cnt_q[l] <= '0;
-      end else if (par_err_q[l] && (ls_q[l] != LS_IDLE) && (par_cnt_q[l] != '1)) begin
-        par_cnt_q[l] <= par_cnt_q[l] + 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (lane_accept[l]) begin
-        par_acc_q[l]    <= '0;
-        par_first_q[l]  <= '0;
-        par_single_q[l] <= 1'b0;
-      end else if (par_err_q[l] && (ls_q[l] != LS_IDLE)) begin
-        par_acc_q[l] <= par_acc_q[l] | par_grp_q[l];
-        if (par_cnt_q[l] == '0) begin
-          par_first_q[l]  <= par_lane_in_q[l];
-          par_single_q[l] <= !par_multi_q[l];
-        end
-      end
-    end
-
-    assign par_single[l] = (par_cnt_q[l] == PAR_CNT_W'(1)) && par_single_q[l];
-    assign par_final_retry[l] = par_single[l] && !retry_q[l];
-
-    // Status and detail at the STATUS load.
-    always_comb begin
-      final_status[l] = status_q[l];
-      final_detail[l] = detail_q[l];
-      if (status_q[l] == ST_STATE_PARITY) begin
-        final_status[l] = par_final_retry[l] ? ST_RETRY : ST_STATE_PARITY;
-        final_detail[l] = '0;
-        final_detail[l][DET_PAR_GRP_LSB+:2] = par_acc_q[l];
-        final_detail[l][DET_PAR_LANE_LSB+:STATE_IDX_W] = par_first_q[l];
-        final_detail[l][DET_PAR_SINGLE_BIT] = par_single[l];
-      end
-    end
-
-    // One uncorrectable event per job that saw a report and does not end ST_RETRY.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        par_evt_pend_q[l] <= 1'b0;
-      end else if (status_gnt[l] && (par_cnt_q[l] != '0) && (final_status[l] != ST_RETRY)) begin
-        par_evt_pend_q[l] <= 1'b1;
-      end else if ((l == 0) || !par_evt_pend_q[0]) begin
-        par_evt_pend_q[l] <= 1'b0;
-      end
-    end
-  end
-
-  // Parity event: lane 0's record first, lane 1's in the next cycle when both are pending.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      par_evt_o <= '0;
-    end else begin
-      par_evt_o.corr <= 1'b0;
-      par_evt_o.uncorr <= par_evt_pend_q != '0;
-      par_evt_o.addr   <= par_evt_pend_q[0] ? 16'(par_first_q[0]) :
-          par_evt_pend_q[1] ? 16'(par_first_q[1]) : '0;
-    end
-  end
+  hce_cluster_status u_status (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .lane_accept_i          (lane_accept),
+      .lane_busy_i            (lane_busy_o),
+      .lane_retry_i           (retry_q),
+      .lane_job_id_i          (job_id_q),
+      .lane_status_i          (status_q),
+      .lane_detail_i          (detail_q),
+      .lane_status_req_i      (status_req),
+      .lane_status_gnt_o      (status_gnt),
+      .par_err_i              (par_err_q),
+      .par_grp_i              (par_grp_q),
+      .par_lane_i             (par_lane_in_q),
+      .par_multi_i            (par_multi_q),
+      .par_evt_o              (par_evt_o),
+      .ctrl_out_status_valid_o(ctrl_out_status_valid_o),
+      .out_ctrl_status_ready_i(out_ctrl_status_ready_i),
+      .ctrl_out_status_o      (ctrl_out_status_o)
+  );
 
   // -----------------------------------------------------------------------------------------
   // Core commands, squeeze commands and context requests of each lane
@@ -626,39 +564,5 @@ module hce_cluster_ctrl
       end
     end
   end
-
-  // -----------------------------------------------------------------------------------------
-  // Status word registers, one per lane
-  // -----------------------------------------------------------------------------------------
-  // Each lane loads its own register, so a STATUS word that waits for another job's burst to
-  // close never blocks the STATUS word of that burst's job (which closes it). A lane loads its
-  // register when it is free or being taken; the lane leaves its job in the load cycle.
-  for (genvar l = 0; l < LANES; l++) begin : gen_status
-    assign status_gnt[l] = status_req[l] && (!status_valid_q[l] || out_ctrl_status_ready_i[l]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        status_valid_q[l] <= 1'b0;
-      end else if (status_gnt[l]) begin
-        status_valid_q[l] <= 1'b1;
-      end else if (out_ctrl_status_ready_i[l]) begin
-        status_valid_q[l] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (status_gnt[l]) begin
-        status_word_q[l]           <= '0;
-        status_word_q[l].kind      <= OUT_STATUS;
-        status_word_q[l].job_id    <= job_id_q[l];
-        status_word_q[l].burst_end <= 1'b1;
-        status_word_q[l].status    <= final_status[l];
-        status_word_q[l].detail    <= final_detail[l];
-      end
-    end
-  end
-
-  assign ctrl_out_status_valid_o = status_valid_q;
-  assign ctrl_out_status_o       = status_word_q;
 
 endmodule

@@ -5,8 +5,8 @@
 //            cycle; one constant ROM serves both. A 21-word block buffer is filled by the
 //            padding unit while the current block runs. CORE_DIGEST copies H0..H7 (SHA-2) or
 //            rate lanes 0..20 (Keccak) to the squeeze unit; the save/restore port reads and
-//            writes H0..H7 or the 25 lanes while the core is idle, in the mode of the last
-//            command (a restore follows the CORE_INIT of the job's algorithm).
+//            writes H0..H7 or the 25 lanes (and reads block-buffer words, checks the Keccak
+//            lanes' parity) while the core is idle, in the mode of the last command.
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
 //            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
 //            cycles after its start (window load, pre-add), the chaining update follows.
