@@ -106,6 +106,8 @@ class JobDriver:
         if cand and self.rng.random() < self.early_prob:
             job = cand[0]
             lane = self.rng.choice([0, 1]) if job.pairable and job.supported else 0
+            if job.force_lane is not None:
+                lane = job.force_lane
             return job, lane
         return None
 

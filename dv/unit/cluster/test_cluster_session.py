@@ -10,7 +10,8 @@ nothing written by a part that fails or saves nothing, nothing read by a residen
     random lengths, lengths that end exactly on a rate boundary (the next squeeze permutes
     first) and one-byte squeezes;
   - residency: later parts with ctx_resident on the same lane (no READ), SHA-256 pairs of
-    resident sessions on both lanes, an XOF squeezed from the kept state;
+    resident sessions on both lanes, a resident lane-1 session beside one-shot jobs on lane 0,
+    an XOF squeezed from the kept state;
   - restore failures: empty slot, another algorithm, a squeeze part on an absorb context, an
     update on a squeeze context (CTX_INVALID, detail = slot), an uncorrectable word in any of
     the metadata, count, state and partial-block words (CTX_ECC, slot invalidated);
@@ -105,6 +106,17 @@ async def test_cluster_session(dut):
         b = session_parts("sha224", [rb(rng.randrange(300)) for _ in range(4)], slot=32,
                           lane=1, resident=True)
         await run_sessions(env, [a, b], "resident SHA-224/256 sessions on both lanes")
+    # A resident session on lane 1 while one-shot SHA-224/256 jobs run on lane 0 (the other
+    # halves): the kept state survives their blocks, inits and clears.
+    for _ in range(2):
+        a = session_parts("sha256", [rb(rng.randrange(300)) for _ in range(4)], slot=33,
+                          lane=1, resident=True)
+        others = []
+        for _ in range(6):
+            o = env.make_job(rng.choice(("sha224", "sha256")), rng.randrange(400))
+            o.force_lane = 0
+            others.append([o])
+        await run_sessions(env, [a] + others, "resident lane-1 session beside lane-0 jobs")
     env.summary("resident sessions")
 
     # Restore failures.
