@@ -29,9 +29,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'pfx'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"
 // The checker looks only at the index and halves of a block-buffer write, not its data.
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'pad_core_bb_wr'*"
-// Engine top: the context store and the engine registers' injection arm are not integrated
-// yet, so the clusters' context requests and injection-fired pulses have no receiver.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_regs_par_inj_fired'*"
+// Engine top: the context store is not integrated yet, so the clusters' context requests
+// have no receiver.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req'*"
 // The checker uses only the lane and kind of a restore write (the data is checked by the
