@@ -356,15 +356,18 @@ fails on a missing report or on negative setup or hold slack.
    * - Figure
      - Value
    * - cells
-     - 69,357 (6,873 flops), area 9,211 um2
+     - 88,591 (7,710 flops), area 11,319 um2 (with sessions: save/restore engine, packer on
+       the message path, block-buffer save reads; 69,357 cells and 9,211 um2 before)
    * - setup
-     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +421.1 ps
+     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +645.9 ps
    * - worst path
-     - ``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to ``u_pad.cnt_lo_q[124]``: the sequencer's
-       word FIFO output, the padding unit's lane selection and the byte counter increment
+     - ``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to the padding unit's byte counter (named
+       ``pad_ctx_sess[318]`` in the flattened netlist): the sequencer's word FIFO output,
+       the padding unit's lane selection and the byte counter increment
    * - worst endpoint per unit
-     - core +505 ps, sequencer +908 ps, controller +1,118 ps, squeeze +1,460 ps, output
-       register +1,659 ps
+     - padding counter +645.9 ps, core +667.2 ps (state-bank parity bit); the controller,
+       issue, save/restore engine, squeeze and output register endpoints are not among the
+       report's worst endpoints
    * - hold
      - worst slack +17.2 ps
 
