@@ -356,16 +356,16 @@ fails on a missing report or on negative setup or hold slack.
    * - Figure
      - Value
    * - cells
-     - 88,591 (7,710 flops), area 11,319 um2 (with sessions: save/restore engine, packer on
+     - 88,189 (7,710 flops), area 11,315 um2 (with sessions: save/restore engine, packer on
        the message path, block-buffer save reads; 69,357 cells and 9,211 um2 before)
    * - setup
-     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +645.9 ps
+     - WNS 0 ps, TNS 0 ps (no failing endpoint); worst slack +580.6 ps
    * - worst path
-     - ``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to the padding unit's byte counter (named
-       ``pad_ctx_sess[318]`` in the flattened netlist): the sequencer's word FIFO output,
+     - ``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to the padding unit's byte counter (named
+       ``pad_ctx_sess[125]`` in the flattened netlist): the sequencer's word FIFO output,
        the padding unit's lane selection and the byte counter increment
    * - worst endpoint per unit
-     - padding counter +645.9 ps, core +667.2 ps (state-bank parity bit); the controller,
+     - padding counter +580.6 ps, core +580.7 ps (state-bank parity bit); the controller,
        issue, save/restore engine, squeeze and output register endpoints are not among the
        report's worst endpoints
    * - hold

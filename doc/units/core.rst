@@ -313,6 +313,6 @@ Cycle counts, measured in simulation (Verilator) from back-to-back CORE_BLOCK co
 Synthesis: the core and the squeeze unit are synthesized and timed inside one core cluster by
 ``make synth-core`` (figures and flow in :doc:`cluster`, section Synthesis and timing). In that
 run (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has
-+667 ps of slack: the state-bank next-value select into the parity bit of the new value (bank
-lane 20); the squeeze unit's endpoints are not among the report's worst. The core and the squeeze unit alone were not
++581 ps of slack: the state-bank next-value select into the parity bit of the new value (bank
+lane 15, upper half); the squeeze unit's endpoints are not among the report's worst. The core and the squeeze unit alone were not
 synthesized with this RTL.
