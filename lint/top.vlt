@@ -24,3 +24,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'spill_*
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'rst_ni'*"
+// The engine does not wait for the context store's initialization sweep: a request before it
+// ends is simply not taken (ready low), so the done flag is left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'init_done_o'*"

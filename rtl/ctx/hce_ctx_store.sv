@@ -15,32 +15,34 @@ module hce_ctx_store
   import hce_pkg::*;
 #(
     parameter int unsigned NUM_CORES    = 4,
-    parameter int unsigned NUM_CONTEXTS = 64
+    parameter int unsigned NUM_CONTEXTS = 64,
+    localparam int unsigned DEPTH = NUM_CONTEXTS * CTX_SLOT_WORDS,
+    localparam int unsigned RAM_ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic                               clk_i,              // eclk
-    input  logic                               rst_ni,             // async reset, active low
+    input  logic                               clk_i,               // eclk
+    input  logic                               rst_ni,              // async reset, active low
     // Cluster ports
-    input  logic            [   NUM_CORES-1:0] req_valid_i,        // request offered
-    output logic            [   NUM_CORES-1:0] req_ready_o,        // request taken
-    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,              // request word
-    output logic            [   NUM_CORES-1:0] rsp_valid_o,        // READ response
-    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,              // response word
+    input  logic            [   NUM_CORES-1:0] req_valid_i,         // request offered
+    output logic            [   NUM_CORES-1:0] req_ready_o,         // request taken
+    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,               // request word
+    output logic            [   NUM_CORES-1:0] rsp_valid_o,         // READ response
+    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,               // response word
     // Slot state (dispatcher, engine registers)
-    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,       // valid bit per slot
-    output logic                               inval_valid_o,      // slot invalidated
-    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,       // its slot
-    input  logic                               csr_inval_valid_i,  // REG_CTX_INVALIDATE
-    input  logic            [    CTX_ID_W-1:0] csr_inval_slot_i,   // its slot
-    output logic                               init_done_o,        // RAM initialized
+    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,        // valid bit per slot
+    output logic                               inval_valid_o,       // slot invalidated
+    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,        // its slot
+    input  logic                               csr_inval_valid_i,   // REG_CTX_INVALIDATE
+    input  logic            [    CTX_ID_W-1:0] csr_inval_slot_i,    // its slot
+    output logic                               init_done_o,         // RAM initialized
     // RAS
-    input  hce_ecc_inj_t                       inj_i,              // RAM_CTX injection
-    output logic                               inj_fired_o,        // injection applied
-    input  hce_scrub_ctrl_t                    scrub_i,            // scrub control
-    output hce_ecc_evt_t                       evt_o               // ECC event, word address
+    input  hce_ecc_inj_t                       inj_i,               // RAM_CTX injection
+    output logic                               inj_fired_o,         // injection applied
+    input  hce_scrub_ctrl_t                    scrub_i,             // scrub control
+    output hce_ecc_evt_t                       evt_o,               // ECC event, word address
+    output logic                               scrub_uncorr_o,      // scrub found an uncorr word
+    output logic            [  RAM_ADDR_W-1:0] scrub_uncorr_addr_o  // its word address
 );
 
-  localparam int unsigned DEPTH = NUM_CONTEXTS * CTX_SLOT_WORDS;
-  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam int unsigned PORT_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned FULL_W = CTX_SLOT_W + CTX_WIDX_W;
 
@@ -195,8 +197,8 @@ module hce_ctx_store
       .wb_data_o    (sc_wb_data),
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
-      .uncorr_o     (),
-      .uncorr_addr_o()
+      .uncorr_o     (scrub_uncorr_o),
+      .uncorr_addr_o(scrub_uncorr_addr_o)
   );
 
   // ---------------------------------------------------------------------------------------------

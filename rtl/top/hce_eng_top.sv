@@ -77,6 +77,8 @@ module hce_eng_top
   logic                                           disp_regs_job_aborted;
   logic                                           disp_regs_bad_job_id;
 
+  logic                                           ctx_disp_inval_valid;
+  logic          [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
@@ -97,9 +99,8 @@ module hce_eng_top
       .sts_o            (disp_arb_sts),
       .done_valid_i     (arb_disp_done_valid),
       .done_i           (arb_disp_done),
-      // No context store: no invalidations
-      .ctx_inval_valid_i(1'b0),
-      .ctx_inval_slot_i ('0),
+      .ctx_inval_valid_i(ctx_disp_inval_valid),
+      .ctx_inval_slot_i (ctx_disp_inval_slot),
       .retry_evt_valid_o(disp_ras_retry_evt_valid),
       .retry_evt_o      (disp_ras_retry_evt),
       .idle_o           (disp_regs_idle),
@@ -134,9 +135,6 @@ module hce_eng_top
   logic          [NUM_CORES-1:0] ctx_cl_rsp_valid;
   hce_ctx_rsp_t  [NUM_CORES-1:0] ctx_cl_rsp;
 
-  assign cl_ctx_req_ready = '1;
-  assign ctx_cl_rsp_valid = '0;
-  assign ctx_cl_rsp       = '0;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
@@ -220,14 +218,38 @@ module hce_eng_top
   logic                               ctx_ras_scrub_valid;
   logic            [            15:0] ctx_ras_scrub_addr;
 
-  // No context store in this build: no slot is valid, no event, no fired report; its injection,
-  // scrub and invalidation nets (regs_ctx_*) have no receiver. Connect these nets to
-  // hce_ctx_store where it exists.
-  assign ctx_regs_inj_fired  = 1'b0;
-  assign ctx_regs_slot_valid = '0;
-  assign ctx_ras_evt         = '0;
-  assign ctx_ras_scrub_valid = 1'b0;
-  assign ctx_ras_scrub_addr  = '0;
+  // ---------------------------------------------------------------------------------------------
+  // Context store: one request and one response port per cluster
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CtxRamAddrW = $clog2(NUM_CONTEXTS * CTX_SLOT_WORDS);
+  logic [CtxRamAddrW-1:0] ctx_ras_scrub_ram_addr;
+
+  hce_ctx_store #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_ctx_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (cl_ctx_req_valid),
+      .req_ready_o        (cl_ctx_req_ready),
+      .req_i              (cl_ctx_req),
+      .rsp_valid_o        (ctx_cl_rsp_valid),
+      .rsp_o              (ctx_cl_rsp),
+      .slot_valid_o       (ctx_regs_slot_valid),
+      .inval_valid_o      (ctx_disp_inval_valid),
+      .inval_slot_o       (ctx_disp_inval_slot),
+      .csr_inval_valid_i  (regs_ctx_inval_valid),
+      .csr_inval_slot_i   (CTX_ID_W'(regs_ctx_inval_slot)),
+      .init_done_o        (),
+      .inj_i              (regs_ctx_inj),
+      .inj_fired_o        (ctx_regs_inj_fired),
+      .scrub_i            (regs_ctx_scrub),
+      .evt_o              (ctx_ras_evt),
+      .scrub_uncorr_o     (ctx_ras_scrub_valid),
+      .scrub_uncorr_addr_o(ctx_ras_scrub_ram_addr)
+  );
+
+  assign ctx_ras_scrub_addr = 16'(ctx_ras_scrub_ram_addr);
 
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
