@@ -121,9 +121,10 @@ Payload types
      - key load or zeroize: slot, length, policy, 512 key bits
    * - ``hce_core_job_t``
      - ``hce_pkg``
-     - 359
-     - job for one lane of a core: job id, lane, operation, algorithm, flags, context and key
-       slot, source and auxiliary ranges, resolved output length, CHAIN/TREE parameters
+     - 361
+     - job for one lane of a core: retry and residency bits, job id, lane, operation,
+       algorithm, flags, context and key slot, source and auxiliary ranges, resolved output
+       length, CHAIN/TREE parameters
    * - ``hce_rd_cmd_t``
      - ``hce_pkg``
      - 87
@@ -358,9 +359,9 @@ the mux.
    * - completion writer
      - ``IDC_DESC``, queue
      - ``hce_cplw.aw_*``, ``w_*``, ``b_*`` -> ``cpl_aw_*``, ``cpl_w_*``, ``cpl_b_*``
-     - as for the write DMA (one or two beats per record, all strobes set); one record per
-       queue in flight; B ready is low only while an error-log record waits for the CSR
-       block
+     - as for the write DMA (one or two beats per record, all strobes set); up to 4 records
+       per queue and 8 in all in flight; B ready is low only while an error-log record waits
+       for the CSR block
    * - spill reads and writes
      - ``IDC_SPILL``, core
      - ``spill_ar_*``, ``spill_r_*``, ``spill_aw_*``, ``spill_w_*``, ``spill_b_*``
@@ -505,7 +506,7 @@ engine registers and the RAS event collector.
    * - core jobs
      - ``hce_dispatcher.job_valid_o[c]``, ``job_ready_i[c]``, ``job_o`` ->
        ``hce_cluster`` ``c``, ``job_*``
-     - ``hce_core_job_t`` (359), one payload shared by all cores
+     - ``hce_core_job_t`` (361), one payload shared by all cores
      - valid/ready; one valid per core, at most one high; the job comes from the issue
        register and is held until the cluster takes it. The cluster's ready depends on the
        offered job's algorithm and lane.
@@ -537,10 +538,11 @@ engine registers and the RAS event collector.
      - valid/ready from the cluster's output register; per job its DATA words, then one
        STATUS word; a requester keeps the grant until ``burst_end`` or a STATUS word
    * - STATUS passed
-     - ``hce_out_arb.done_valid_o``, ``done_job_id_o`` -> ``hce_dispatcher.done_*``,
+     - ``hce_out_arb.done_valid_o``, ``done_o`` -> ``hce_dispatcher.done_*``,
        ``hce_eng_regs.arb_done_valid_i``
-     - job id (4)
+     - ``hce_done_t`` (28): job id, status, detail
      - one-cycle pulse, one cycle after the STATUS word is taken; frees the job's entry
+       (``ST_RETRY``: the job runs again)
    * - dispatcher state
      - ``hce_dispatcher`` ``idle_o``, ``issue_pending_o``, ``win_count_o``,
        ``win_valid_o``, ``win_running_o``, ``lane_assigned_o``, ``job_taken_o``,
@@ -556,23 +558,22 @@ engine registers and the RAS event collector.
      - ``hce_eng_regs.par_inj_o[c]`` -> ``hce_cluster.par_inj_i``;
        ``hce_cluster.par_inj_fired_o`` -> ``hce_eng_regs.par_inj_fired_i[c]``
      - ``hce_ecc_inj_t`` (18); 1
-     - level (``arm`` until fired); pulse. The cluster has no ``par_inj_fired_o`` yet: the
-       net is tied 0 in ``hce_eng_top`` (one flip per arm, the arm stays set)
+     - level (``arm`` until fired); pulse
    * - context-store events, injection, scrub, invalidation
      - ``hce_ctx_store.evt_o`` -> ``hce_ras_evt_arb.ctx_evt_i``; store scrub reports ->
-       ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i``; ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
+       ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i`` (``scrub_uncorr_o``,
+       ``scrub_uncorr_addr_o``); ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
        ``ctx_inval_valid_o``, ``ctx_inval_slot_o`` -> store ``inj_i``, ``scrub_i``,
        ``csr_inval_*_i``; store ``inj_fired_o``, ``slot_valid_o`` -> ``hce_eng_regs``
        ``ctx_inj_fired_i``, ``ctx_slot_valid_i``
      - ``hce_ecc_evt_t``; 1 + 16; ``hce_ecc_inj_t``, ``hce_scrub_ctrl_t``, 1 + 6;
        1, ``[NUM_CONTEXTS-1:0]``
-     - pulses and levels, no ready; nets tied to 0 in ``hce_eng_top`` where the store is not
-       built
+     - pulses and levels, no ready
    * - parity retry events
      - ``hce_dispatcher.retry_evt_valid_o``, ``retry_evt_o`` -> ``hce_ras_evt_arb``
        ``retry_evt_valid_i``, ``retry_evt_i``
      - ``hce_ras_evt_t`` (24)
-     - pulse, no ready; tied to 0 in ``hce_eng_top`` where the dispatcher has no retry
+     - registered pulse, no ready, in the first cycle a retried job is offered to a core
 
 Inside a core cluster
 ~~~~~~~~~~~~~~~~~~~~~
@@ -827,9 +828,8 @@ already has a port for one, the port is tied off as listed.
    * - Context store (eclk)
      - save and restore between the store's SECDED RAM and each core's save/restore port
        (one 64-bit word per cycle), slot metadata, context affinity in the dispatcher
-     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; the engine registers
-       answer ``REG_CTX_INVALIDATE`` and ``REG_CTX_VALID_*`` from nets tied to 0 (no slot is
-       valid); session jobs (not first + last, or squeeze) end ST_UNSUPPORTED
+     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; session jobs (not
+       first + last, or squeeze) end ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
        writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
