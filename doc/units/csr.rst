@@ -157,6 +157,16 @@ Parameters
 (512..4096), ``WR_OUTSTANDING`` (2..8), ``PREFETCH_PER_QUEUE`` (4), ``TREE_STACK_ENTRIES``
 (64), ``DISPATCH_WINDOW`` (4..16); all checked at elaboration and readable in CFG0..CFG3.
 
+Timing
+------
+
+``syn/synth_unit.sh hce_csr rtl/ras/ras.f,rtl/csr/csr.f aclk`` (Datacenter-RoT parameters,
+ASAP7 RVT slow corner, 2000 ps, before placement): 26,951 cells (4,404 flops), worst setup slack
+920 ps (forwarded response into the per-queue counters through the write of a register held on
+both sides), hold slack 37 ps. The engine registers and the RAS event collector (eclk, 2500 ps):
+1,601 cells and 1,338 ps, 3,441 cells and 1,384 ps (``syn/synth_unit.sh hce_eng_regs`` and
+``hce_ras_evt_arb`` with ``rtl/disp/disp.f eclk``). Run once; no make target.
+
 Verification
 ------------
 

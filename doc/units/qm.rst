@@ -194,7 +194,11 @@ flags (a 12-bit four-operand sum modulo the ring, registered). No loop searches 
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
 corner, 2000 ps, before placement) meets timing with 317 ps worst slack; the worst paths are
 the ring size through the fetch request into the AR register. The grant of a bypass head
-into the launch FIFO has 412 ps slack and into the queue state 405 ps.
+into the launch FIFO has 412 ps slack and into the queue state 405 ps. With the descriptor
+buffer's scrubber (``make synth-qm``, same settings): 133,757 cells, 212 ps worst slack, on the
+path from the engine enable through the launch stage's buffer read, which holds off a scrub
+write-back, into the banks' write enables and ``inj_fired_o``; the scrubber's write-back
+register (three descriptors) accounts for most of the 10,000 added cells.
 
 CQ reservation
 --------------
