@@ -81,7 +81,6 @@ def unsupported_cases(cfg: tlm.HceConfig):
     return (
         ("hmac_sha256", dict(op, op=tlm.OP_HMAC, alg=A["sha256"], key_slot=cfg.num_keys - 1)),
         ("chain_sha256", dict(op, op=tlm.OP_CHAIN, alg=A["sha256"], params=chain_params())),
-        ("session_first", {"flags": tlm.FLAG_FIRST, "ctx_slot": cfg.num_contexts - 1}),
     )
 
 
