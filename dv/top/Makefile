@@ -5,7 +5,8 @@
 #   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
 #   make CFG=secure_boot       default set on Secure-boot (shorter)
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
-#   make perf                  only the two measurements (test_latency, test_read_util)
+#   make perf                  only the measurements (test_latency, test_read_util,
+#                              test_pair_perf, and the pairing rate of test_pair_mix)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make -j2                   run tests in parallel (one simulator process per test)
@@ -41,17 +42,28 @@
 #                             re-enable on the same and on fresh rings
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
-#   test_latency, test_read_util  the two measurements (also `make perf`)
+#   test_pair_mix             random SHA-224/256 mixed with every other mode on all queues,
+#                             lane-occupancy monitor on (placement rule, refill, pairing rate)
+#   test_pair_unpair          one lane of a pair poisoned or aborted mid-block, uneven pair
+#                             lengths with the length field spilling into an extra block
+#   test_parity_retry         state-bank parity injection: single group retried and counted,
+#                             two groups STATE_PARITY with log record, HALT/CONTINUE, restart
+#   test_reliability_matrix   every injection point present (single and double), AXI errors,
+#                             policies, restart, scrubbing, error interrupt, log overflow
+#   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
 # Measurements and their rule: test_latency (64-byte SHA-256, idle engine, 20-cycle memory,
-# doorbell write handshake to the completion record's BRESP, target <= 320 aclk) and
+# doorbell write handshake to the completion record's BRESP, target <= 320 aclk),
 # test_read_util (four SHAKE256 4 KiB jobs, 100-cycle memory, valid read data on >= 75 % of
-# aclk cycles) print the figure, its target and PASS or MISS. The targets are specified at
-# Datacenter-RoT: there a MISS fails the test (the lead lists it as a known issue). On
-# Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO, and does
-# not decide the test.
+# aclk cycles) and test_pair_perf (4 KiB SHA-256 jobs with eight or more not yet started,
+# eclk per two 512-bit blocks per core from the CORE_BLOCK command handshakes counted on the
+# engine side, target <= 72) print the figure, its target and PASS or MISS. The pairing rate
+# (share of SHA-224/256 blocks run with both lanes busy) of test_pair_mix is INFO. The targets
+# are specified at Datacenter-RoT: there a MISS fails the test (the lead lists it as a known
+# issue). On Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO,
+# and does not decide the test.
 
 BUILD_DIR ?= $(abspath ../../build/test/top)
 CFG ?= datacenter_rot
@@ -64,8 +76,9 @@ MODEL_DIR := $(abspath ../model)
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port \
-                 test_latency test_read_util
-PERF_TESTS := test_latency test_read_util
+                 test_pair_mix test_pair_unpair test_parity_retry test_reliability_matrix \
+                 test_latency test_read_util test_pair_perf
+PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
@@ -145,7 +158,8 @@ export HCE_PERF_FILE := $(BUILD_DIR)/perf_$(CFG)_$(HCE_TEST).txt
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 # cocotb's Verilator flow marks every signal public (--public-flat-rw), which turns off most of
-# Verilator's optimizations; the tests use only the top-level ports (hce_top_public.vlt).
+# Verilator's optimizations; the tests use the top-level ports and the read-only engine probes
+# of the lane monitor (hce_top_public.vlt).
 COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS))
 
 .PHONY: sim-build

@@ -38,6 +38,8 @@ class HceEnv(uvm_env):
         # through the factory, so that a test may override the scoreboard's type
         self.sb = HceScoreboard.create("scoreboard", self)
         self.watchdog = HceWatchdog("watchdog", self)
+        # further checkers a test adds (objects with an errors list, e.g. the lane monitor)
+        self.extra_checkers = []
 
     def connect_phase(self):
         self.driver.seq_item_port.connect(self.seqr.seq_item_export)
@@ -169,4 +171,6 @@ class HceEnv(uvm_env):
     def collect_errors(self):
         errs = list(self.sb.errors) + list(self.driver.violations) + \
             list(self.mem_agent.mem.violations) + list(self.csr.errors)
+        for chk in self.extra_checkers:
+            errs += list(chk.errors)
         return errs

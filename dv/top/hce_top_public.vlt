@@ -3,3 +3,20 @@
 // public (instead of --public-flat-rw on every signal) keeps Verilator's optimizations on the
 // rest of the design.
 public_flat_rw -module "hce_top" -var "*"
+// Engine-side probes of the lane-occupancy monitor (hce_lane_monitor.py), read only: the job
+// FIFO head and its handshake, the core-job offers and their handshakes, each cluster's
+// lane_busy_o, the output FIFO input (STATUS words), and each cluster's core-command channel
+// (CORE_BLOCK commands and their lane mask). The monitor never drives them.
+public_flat_rd -module "hce_eng_top" -var "cmd_valid_i"
+public_flat_rd -module "hce_eng_top" -var "cmd_ready_o"
+public_flat_rd -module "hce_eng_top" -var "cmd_i"
+public_flat_rd -module "hce_eng_top" -var "out_valid_o"
+public_flat_rd -module "hce_eng_top" -var "out_ready_i"
+public_flat_rd -module "hce_eng_top" -var "out_o"
+public_flat_rd -module "hce_eng_top" -var "disp_cl_job_valid"
+public_flat_rd -module "hce_eng_top" -var "cl_disp_job_ready"
+public_flat_rd -module "hce_eng_top" -var "disp_cl_job"
+public_flat_rd -module "hce_eng_top" -var "cl_disp_lane_busy"
+public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd_valid"
+public_flat_rd -module "hce_cluster" -var "core_ctrl_cmd_ready"
+public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd"

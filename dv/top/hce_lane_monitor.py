@@ -1,0 +1,385 @@
+"""Core-lane occupancy monitor of the Abacus-HCE top level (passive, eclk).
+
+It watches engine-side probes that hce_top_public.vlt makes readable (never driven): the job
+FIFO head and its handshake into the dispatcher (hce_eng_top cmd_*), the core-job offers and
+their handshakes (disp_cl_job_valid, cl_disp_job_ready, disp_cl_job), each cluster's
+lane_busy_o (cl_disp_lane_busy), the output FIFO input (out_*: every STATUS word) and each
+cluster's core-command channel (ctrl_core_cmd_*: CORE_BLOCK commands and their lane mask).
+
+From the specification only (Unit interfaces, "Engine channels for pairing, retry, sessions
+and the RAS paths"; Dispatcher, "Selection and assignment") it keeps its own model of the
+dispatcher's window (arrival order, queue order, context order, WAIT or issued or running)
+and of the lanes (a lane is occupied from the job handshake until the job's STATUS word enters
+the output FIFO, or while lane_busy_o is high), and checks on every offer:
+
+* the target lane is free;
+* a job of the SHA-224/256 class (SHA-224 or SHA-256, any operation but KMAC) takes the free
+  lane of a core whose other lane runs a job of that class when there is one, otherwise lane 0
+  of a core with both lanes idle;
+* every other job takes lane 0 of a core with both lanes idle;
+* no older eligible job waits that also had a legal target (oldest first);
+
+and on every cycle that an eligible job with a legal target (a freed lane beside a running
+SHA-224/256 partner included) does not wait longer than REFILL_LIMIT eclk cycles while no
+offer is pending. The dispatcher decides from flops that lag the probes by up to three cycles
+(its lane release follows the STATUS word by two cycles), so an offer is legal when it is
+legal against any of the last SNAPSHOTS cycle states.
+
+Pairing rate: every CORE_BLOCK command on a core is counted; a command with both lanes in its
+mask runs two SHA-224/256 blocks paired, one with one lane whose job is of the SHA-224/256
+class runs one unpaired block. The rate is the share of SHA-224/256 blocks run paired.
+ST_RETRY STATUS words send the job back to WAIT (it keeps its age), as the specification says.
+"""
+
+from __future__ import annotations
+
+import collections
+from typing import Dict, List, Optional, Tuple
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from pyuvm import uvm_component
+
+import hce_tlm as tlm
+
+OP_KMAC = tlm.OP_KMAC
+CORE_BLOCK = 1
+ST_RETRY = 0x7F
+SNAPSHOTS = 4
+REFILL_LIMIT = 16
+
+
+def is_sha256_class(alg: int, op: int) -> bool:
+    return alg in (0, 1) and op != OP_KMAC
+
+
+class _Entry:
+    __slots__ = ("job_id", "seq", "queue", "sq_idx", "tag", "alg", "op", "flags", "ctx",
+                 "state", "core", "lane", "retries", "uses_ctx", "sha")
+
+    def __init__(self, job_id, seq, queue, sq_idx, d: tlm.HceDescriptor):
+        self.job_id = job_id
+        self.seq = seq
+        self.queue = queue
+        self.sq_idx = sq_idx
+        self.tag = d.tag
+        self.alg = d.alg
+        self.op = d.op
+        self.flags = d.flags
+        self.ctx = d.ctx_slot
+        one_shot = (d.flags & (tlm.FLAG_FIRST | tlm.FLAG_LAST | tlm.FLAG_SQUEEZE)) == \
+            (tlm.FLAG_FIRST | tlm.FLAG_LAST)
+        self.uses_ctx = d.op in (tlm.OP_CHAIN, tlm.OP_TREE) or not one_shot
+        self.sha = is_sha256_class(d.alg, d.op)
+        self.state = "wait"   # wait, issue, run, abort
+        self.core = None
+        self.lane = None
+        self.retries = 0
+
+    def __str__(self):
+        return (f"job{self.job_id}(q{self.queue} sq{self.sq_idx} tag=0x{self.tag:08x} "
+                f"{tlm.ALG_NAME.get(self.alg, self.alg)} {self.state})")
+
+
+class HceLaneMonitor(uvm_component):
+    """Passive monitor; attach(dut, cfg) then start(). Errors go to errors (the test adds
+    them to the scoreboard's)."""
+
+    def build_phase(self):
+        self.errors: List[str] = []
+        self.running = False
+        self.cycle = 0
+        self.reset_state()
+        self.paired_blocks = 0      # CORE_BLOCK commands with both lanes (two blocks each)
+        self.single_sha_blocks = 0  # CORE_BLOCK commands of one SHA-224/256 lane
+        self.other_blocks = 0
+        self.block_log: Dict[int, List[Tuple[int, int]]] = collections.defaultdict(list)
+        self.runs: Dict[int, List[dict]] = collections.defaultdict(list)   # tag -> runs
+        self.status_by_tag: Dict[int, List[int]] = collections.defaultdict(list)
+        self.offers_checked = 0
+        self.paired_offers = 0      # offers onto a core whose other lane ran SHA-224/256
+        self.max_eligible_sha = 0
+
+    def reset_state(self):
+        self.win: Dict[int, _Entry] = {}
+        self.lane_job: Dict[Tuple[int, int], Optional[_Entry]] = {}
+        self.seq = 0
+        self.offer: Optional[Tuple[int, int, int]] = None   # (core, lane, job id) offered
+        self.snaps = collections.deque(maxlen=SNAPSHOTS)
+        self.idle_wait = 0
+        self.busy_bits = 0
+
+    def attach(self, dut, cfg):
+        self.dut = dut
+        self.cfg = cfg
+        et = dut.u_eng_top
+        self.h_cmd_v = et.cmd_valid_i
+        self.h_cmd_r = et.cmd_ready_o
+        self.h_cmd = et.cmd_i
+        self.h_out_v = et.out_valid_o
+        self.h_out_r = et.out_ready_i
+        self.h_out = et.out_o
+        self.h_job_v = et.disp_cl_job_valid
+        self.h_job_r = et.cl_disp_job_ready
+        self.h_job = et.disp_cl_job
+        self.h_busy = et.cl_disp_lane_busy
+        self.h_core = []
+        for c in range(cfg.num_cores):
+            cl = et.gen_cluster[c].u_cluster
+            self.h_core.append((cl.ctrl_core_cmd_valid, cl.core_ctrl_cmd_ready,
+                                cl.ctrl_core_cmd))
+        for c in range(cfg.num_cores):
+            for lane in range(2):
+                self.lane_job[(c, lane)] = None
+
+    def start(self):
+        if not self.running:
+            self.running = True
+            cocotb.start_soon(self._run())
+
+    def stop(self):
+        self.running = False
+
+    def error(self, msg):
+        if len(self.errors) < 200:
+            self.errors.append(f"lane monitor, eclk {self.cycle}: {msg}")
+
+    # -- queries for the tests ----------------------------------------------------------------
+    def where(self, tag: int) -> Optional[Tuple[int, int]]:
+        """(core, lane) on which the job with this tag runs now, else None."""
+        for e in self.win.values():
+            if e.tag == tag and e.state == "run":
+                return e.core, e.lane
+        return None
+
+    def pairing_rate(self) -> Optional[float]:
+        tot = 2 * self.paired_blocks + self.single_sha_blocks
+        return (2 * self.paired_blocks / tot) if tot else None
+
+    def summary(self) -> str:
+        rate = self.pairing_rate()
+        rate_s = f"{100 * rate:.1f}%" if rate is not None else "n/a"
+        return (f"pairing_rate={rate_s} (SHA-224/256 blocks run paired: "
+                f"{2 * self.paired_blocks} of {2 * self.paired_blocks + self.single_sha_blocks}"
+                f"; other blocks {self.other_blocks}; offers checked {self.offers_checked}, "
+                f"onto a SHA-224/256 partner {self.paired_offers})")
+
+    # -- sampling -----------------------------------------------------------------------------
+    async def _run(self):
+        dut = self.dut
+        clk = dut.eclk
+        ncores = self.cfg.num_cores
+        while self.running:
+            await RisingEdge(clk)
+            self.cycle += 1
+            try:
+                if not int(dut.eresetn.value):
+                    self.reset_state()
+                    for c in range(ncores):
+                        for lane in range(2):
+                            self.lane_job[(c, lane)] = None
+                    continue
+                self._sample(ncores)
+            except ValueError:
+                # X or Z on a probe: only legal in reset
+                continue
+
+    def _occupied(self, c, lane, busy):
+        return self.lane_job[(c, lane)] is not None or (busy >> (2 * c + lane)) & 1
+
+    def _snapshot(self, busy):
+        """Per core: (lane 0 state, lane 1 state): None free, 'sha' a SHA-224/256 job, 'x'
+        anything else occupying it."""
+        snap = []
+        for c in range(self.cfg.num_cores):
+            st = []
+            for lane in range(2):
+                e = self.lane_job[(c, lane)]
+                if e is not None:
+                    st.append("sha" if e.sha else "x")
+                elif (busy >> (2 * c + lane)) & 1:
+                    st.append("x")
+                else:
+                    st.append(None)
+            snap.append(tuple(st))
+        eligible = self._eligible()
+        return snap, eligible
+
+    def _eligible(self) -> List[_Entry]:
+        """WAIT entries that may start now: no older entry of their queue waits, and (on a
+        context) no older entry on the same context is in the window at all; oldest first."""
+        waits = sorted((e for e in self.win.values() if e.state == "wait"), key=lambda e: e.seq)
+        out = []
+        for e in waits:
+            if any(o.seq < e.seq and o.queue == e.queue and o.state == "wait"
+                   for o in self.win.values()):
+                continue
+            if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx
+                                  for o in self.win.values()):
+                continue
+            out.append(e)
+        return out
+
+    @staticmethod
+    def _targets(sha: bool, snap) -> List[Tuple[int, int]]:
+        """Legal (core, lane) targets of a job of the class in the snapshot."""
+        if sha:
+            half = []
+            for c, (l0, l1) in enumerate(snap):
+                if l0 == "sha" and l1 is None:
+                    half.append((c, 1))
+                elif l1 == "sha" and l0 is None:
+                    half.append((c, 0))
+            if half:
+                return half
+        return [(c, 0) for c, (l0, l1) in enumerate(snap) if l0 is None and l1 is None]
+
+    def _check_offer(self, e: _Entry, core: int, lane: int) -> Optional[str]:
+        """None when the offer is legal against one of the recent snapshots, else why not
+        (against the latest)."""
+        why = None
+        for snap, eligible in reversed(self.snaps):
+            tg = self._targets(e.sha, snap)
+            if (core, lane) not in tg:
+                why = why or (f"{e} offered to core {core} lane {lane}; legal targets {tg} (lanes "
+                       f"{snap})")
+                continue
+            older = [o for o in eligible if o.seq < e.seq and o is not e and
+                     self._targets(o.sha, snap)]
+            if older:
+                why = why or (f"{e} offered to core {core} lane {lane} while the older eligible "
+                       f"{older[0]} had a free target (lanes {snap})")
+                continue
+            return None
+        return why or f"{e} offered before any snapshot"
+
+    def _sample(self, ncores):
+        busy = int(self.h_busy.value)
+        self.busy_bits = busy
+        # 1. a job (or an engine abort) enters the window
+        if int(self.h_cmd_v.value) and int(self.h_cmd_r.value):
+            w = int(self.h_cmd.value)
+            kind = (w >> 543) & 1
+            if kind == 0:
+                desc = tlm.HceDescriptor.unpack((w & ((1 << 512) - 1)).to_bytes(64, "little"))
+                sq_idx = (w >> 512) & 0xFFFF
+                queue = (w >> 528) & 0x7
+                job_id = (w >> 531) & 0xF
+                if job_id < self.cfg.dispatch_window:
+                    if job_id in self.win:
+                        self.error(f"job id {job_id} enters the window while {self.win[job_id]} "
+                                   f"holds it")
+                    self.seq += 1
+                    self.win[job_id] = _Entry(job_id, self.seq, queue, sq_idx, desc)
+            else:
+                mask = (w >> 535) & 0xFF
+                for e in self.win.values():
+                    if (mask >> e.queue) & 1 and e.state == "wait":
+                        e.state = "abort"
+        # 2. core-job offers and handshakes
+        vbits = int(self.h_job_v.value)
+        if vbits:
+            if vbits & (vbits - 1):
+                self.error(f"job offered to more than one core (job_valid 0b{vbits:b})")
+            core = vbits.bit_length() - 1
+            jw = int(self.h_job.value)
+            lane = (jw >> 354) & 1
+            job_id = (jw >> 355) & 0xF
+            e = self.win.get(job_id)
+            if self.offer != (core, lane, job_id):
+                self.offer = (core, lane, job_id)
+                self.offers_checked += 1
+                if e is None:
+                    self.error(f"job id {job_id} offered to core {core} without a window entry")
+                else:
+                    why = self._check_offer(e, core, lane)
+                    if why:
+                        self.error(f"placement rule: {why}")
+                    partner = self.lane_job[(core, 1 - lane)]
+                    if partner is not None and partner.sha and e.sha:
+                        self.paired_offers += 1
+                    e.state = "issue"
+            if (int(self.h_job_r.value) >> core) & 1:
+                if self.lane_job[(core, lane)] is not None:
+                    self.error(f"job id {job_id} taken on core {core} lane {lane}, which still "
+                               f"runs {self.lane_job[(core, lane)]}")
+                if e is not None:
+                    e.state = "run"
+                    e.core, e.lane = core, lane
+                    self.lane_job[(core, lane)] = e
+                    self.runs[e.tag].append({"core": core, "lane": lane, "start": self.cycle,
+                                             "end": None, "status": None, "queue": e.queue,
+                                             "retry": e.retries})
+                self.offer = None
+        else:
+            self.offer = None
+        # 3. STATUS words into the output FIFO
+        if int(self.h_out_v.value) and int(self.h_out_r.value):
+            ow = int(self.h_out.value)
+            if (ow >> 97) & 1:
+                job_id = (ow >> 93) & 0xF
+                status = (ow >> 16) & 0xFF
+                e = self.win.get(job_id)
+                if e is None:
+                    self.error(f"STATUS word (0x{status:02x}) for job id {job_id}, which has no "
+                               f"window entry")
+                else:
+                    if e.state == "run":
+                        self.lane_job[(e.core, e.lane)] = None
+                        if self.runs[e.tag]:
+                            r = self.runs[e.tag][-1]
+                            r["end"] = self.cycle
+                            r["status"] = status
+                    self.status_by_tag[e.tag].append(status)
+                    if status == ST_RETRY:
+                        if e.retries:
+                            self.error(f"{e}: a second ST_RETRY (one retry per job)")
+                        e.retries += 1
+                        e.state = "wait"
+                        e.core = e.lane = None
+                    else:
+                        del self.win[job_id]
+        # 4. core commands: blocks and pairing
+        for c in range(ncores):
+            hv, hr, hc = self.h_core[c]
+            if int(hv.value) and int(hr.value):
+                cmd = int(hc.value)
+                op = (cmd >> 6) & 0x7
+                mask = (cmd >> 4) & 0x3
+                if op == CORE_BLOCK:
+                    self.block_log[c].append((self.cycle, mask))
+                    if mask == 3:
+                        self.paired_blocks += 1
+                        for lane in range(2):
+                            j = self.lane_job[(c, lane)]
+                            if j is not None and not j.sha:
+                                self.error(f"core {c}: paired CORE_BLOCK while lane {lane} runs "
+                                           f"{j}")
+                    else:
+                        j = self.lane_job[(c, 1 if mask == 2 else 0)]
+                        if j is not None and j.sha:
+                            self.single_sha_blocks += 1
+                        else:
+                            self.other_blocks += 1
+        # 5. work conservation: an eligible job with a legal target and no offer pending
+        snap = self._snapshot(busy)
+        self.snaps.append(snap)
+        lanes, eligible = snap
+        nsha = sum(1 for e in eligible if e.sha)
+        self.max_eligible_sha = max(self.max_eligible_sha, nsha)
+        placeable = [e for e in eligible if self._targets(e.sha, lanes)]
+        if placeable and self.offer is None:
+            self.idle_wait += 1
+            if self.idle_wait == REFILL_LIMIT:
+                e = placeable[0]
+                self.error(f"{e} eligible with free targets {self._targets(e.sha, lanes)} "
+                           f"for {REFILL_LIMIT} eclk cycles and nothing offered (lanes {lanes})")
+        else:
+            self.idle_wait = 0
+
+    # -- counts for the perf measurement --------------------------------------------------------
+    def sha_jobs_waiting(self) -> int:
+        return sum(1 for e in self.win.values() if e.state == "wait" and e.sha)
+
+    def lanes_busy(self) -> int:
+        return sum(1 for v in self.lane_job.values() if v is not None)

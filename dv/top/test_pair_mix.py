@@ -1,0 +1,78 @@
+"""test_pair_mix: random SHA-224/256 jobs mixed with every other algorithm on every queue at
+once, the core-lane occupancy monitor on. The monitor checks the placement rule of the unit
+interfaces on every core-job offer (a SHA-224/256 job takes the free lane beside a running
+SHA-224/256 job before an idle core; every other job takes lane 0 of a core with both lanes
+idle; oldest eligible first; a freed lane beside a running partner is refilled while an
+eligible SHA-224/256 job waits) and measures the pairing rate (printed as INFO). Every digest
+is checked against the model and hashlib. Some SHA-224/256 blocks must run paired, and every
+algorithm must complete at least one OK digest. Lengths are random up to 3 KiB with a share
+around block boundaries and the length-field spill point; light backpressure."""
+
+import random
+
+import pyuvm
+
+import hce_tlm as tlm
+from hce_lane_base_test import HceLaneBaseTest
+from hce_seq_bulk import ALGS, make_item
+from hce_seq_jobs import HceSeqJobs
+
+
+@pyuvm.test()
+class test_pair_mix(HceLaneBaseTest):
+    SEED = 811
+    MAX_CYCLES = 900_000
+
+    def length(self, rng, alg):
+        bsz = tlm.BLOCK_BYTES[alg]
+        r = rng.random()
+        if r < 0.3:
+            return max(0, rng.randint(0, 12) * bsz + rng.randint(-9, 9))
+        if r < 0.45 and alg in ("sha224", "sha256"):
+            return rng.randint(0, 12) * 64 + rng.randint(55, 63)
+        return rng.randint(0, 3072)
+
+    async def main(self):
+        env = self.env
+        mem = env.mem_agent.mem
+        mem.set_latency(rd=(4, 40), wr=(4, 40))
+        mem.set_backpressure(0.05, 0.05, 0.05, 0.05, 0.05)
+        mem.reorder = True
+        rng = random.Random(self.SEED)
+        nq = self.cfg.num_queues
+        for q in range(nq):
+            await env.driver.setup_queue(q, sq_log2=rng.choice((3, 4)), cq_log2=4,
+                                         weight=rng.choice((1, 2, 4)), irq_mode=(q % 2 == 0))
+        per_queue = 5 if self.small else 9
+        others = [a for a in ALGS if a not in ("sha224", "sha256")]
+        items = []
+        for q in range(nq):
+            for i in range(per_queue):
+                if rng.random() < 0.55:
+                    alg = rng.choice(("sha224", "sha256", "sha256"))
+                else:
+                    alg = others[(q * per_queue + i) % len(others)]
+                it = make_item(rng, q, alg, self.length(rng, alg))
+                if alg in tlm.XOF_ALGS:
+                    it.out_len = min(it.out_len, 200)
+                items.append(it)
+        # every other algorithm at least once, wherever the deal left gaps
+        have = {it.alg for it in items}
+        for k, alg in enumerate(a for a in others if a not in have):
+            items.append(make_item(rng, k % nq, alg, rng.randint(0, 400)))
+        rng.shuffle(items)
+        seqs = [HceSeqJobs(f"mix{q}", items=[it for it in items if it.queue == q], rng=rng,
+                           max_gap_ns=rng.choice((0, 200)))
+                for q in range(nq)]
+        await self.run_seqs(seqs)
+        await self.wait_done()
+        sb = env.sb
+        missing = sorted({it.alg for it in items} - {a for a, n in sb.alg_count.items() if n})
+        if missing:
+            sb.error(f"no OK digest checked for {missing}")
+        mon = self.lanemon
+        if mon.paired_blocks == 0:
+            sb.error(f"no SHA-224/256 block ran paired with both lanes busy ({mon.summary()}): "
+                     f"the dispatcher does not pair")
+        self.record_perf(f"jobs={sb.completions} digests={sb.checked_digests} "
+                         f"max_eligible_sha256_waiting={mon.max_eligible_sha}")

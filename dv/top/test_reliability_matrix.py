@@ -1,0 +1,244 @@
+"""test_reliability_matrix: the reliability acceptance of the requirements, row by row, for every
+injection point the build has, plus the AXI errors, scrubbing and the error interrupt.
+
+Injection points: read reorder buffer (RAM 0) and descriptor prefetch buffer (RAM 1), armed
+with no other traffic so that the flip lands in the target job's first written beat; state-bank
+parity (RAM 5), armed into the core the lane monitor shows running the target. Context store
+(RAM 2), key store (RAM 3) and node stacks (RAM 4): the test asks the engine registers whether
+the context store answers (REG_CTX_VALID_LO) and lists every RAM it cannot exercise as not
+present (INFO lines in the perf file).
+
+Per row: a single-bit flip is corrected and counted (CORR_CNT corrected + 1) with a correct
+result and no error-log record; a double-bit flip poisons only the target (DATA_ECC for the
+read buffer, DESC_ECC with tag 0 for the descriptor buffer, STATE_PARITY for the state bank),
+with its completion status, one error-log record naming the RAM, CORR_CNT uncorrectable + 1,
+the error interrupt (raw, status, mask, output, RW1C clear) and the queue's policy: on a HALT
+queue the jobs submitted after the halt wait until software restarts the queue and then
+complete; on a CONTINUE queue later jobs complete. The same for an AXI error on a descriptor
+read (DESC_BUS), a data read (DATA_BUS) and a data write (WRITE_BUS). Random traffic on every
+other queue runs after each flip has fired and must finish correctly. Scrubbing (SCRUB_CTRL)
+must find and repair a single-bit flip in an idle engine RAM (counted, no record). Last, the
+error log is filled past its 16 records: overflow flag, the dropped record raises the error
+interrupt again, POP with bit 8 clears the flag."""
+
+import random
+
+import cocotb
+import pyuvm
+
+import hce_tlm as tlm
+from hce_lane_base_test import HceLaneBaseTest
+from hce_seq_bulk import make_item
+from hce_seq_random import HceSeqRandom
+
+
+@pyuvm.test()
+class test_reliability_matrix(HceLaneBaseTest):
+    SEED = 844
+    MAX_CYCLES = 1_200_000
+
+    async def main(self):
+        env = self.env
+        mem = env.mem_agent.mem
+        mem.set_latency(rd=(4, 30), wr=(4, 30))
+        mem.set_backpressure(0.05, 0.05, 0.05, 0.05, 0.05)
+        self.rng = rng = random.Random(self.SEED)
+        nq = self.cfg.num_queues
+        self.qh, self.qc = 0, 1
+        await env.driver.setup_queue(self.qh, sq_log2=3, cq_log2=3, halt_policy=True)
+        await env.driver.setup_queue(self.qc, sq_log2=5, cq_log2=5)
+        for q in range(2, nq):
+            await env.driver.setup_queue(q, sq_log2=3, cq_log2=3, irq_mode=q % 2 == 0)
+        await self.clear_counters()
+        self.err_first = 0
+        self.matrix = []
+        ctx_present = await self.ctx_store_present()
+        rows = [
+            ("RAM_RD_BUF single", self.qc, tlm.RAM_RD_BUF, False),
+            ("RAM_RD_BUF double HALT", self.qh, tlm.RAM_RD_BUF, True),
+            ("RAM_RD_BUF double CONTINUE", self.qc, tlm.RAM_RD_BUF, True),
+            ("RAM_DESC_BUF single", self.qc, tlm.RAM_DESC_BUF, False),
+            ("RAM_DESC_BUF double HALT", self.qh, tlm.RAM_DESC_BUF, True),
+            ("RAM_DESC_BUF double CONTINUE", self.qc, tlm.RAM_DESC_BUF, True),
+            ("RAM_STATE_BANK single", self.qc, tlm.RAM_STATE_BANK, False),
+            ("RAM_STATE_BANK double HALT", self.qh, tlm.RAM_STATE_BANK, True),
+            ("RAM_STATE_BANK double CONTINUE", self.qc, tlm.RAM_STATE_BANK, True),
+        ]
+        for name, q, ram, dbl in rows:
+            await self.ram_row(name, q, ram, dbl)
+        for name, q, kind in (("AXI desc read HALT", self.qh, "desc"),
+                              ("AXI data read HALT", self.qh, "src"),
+                              ("AXI data write HALT", self.qh, "dst"),
+                              ("AXI desc read CONTINUE", self.qc, "desc"),
+                              ("AXI data read CONTINUE", self.qc, "src"),
+                              ("AXI data write CONTINUE", self.qc, "dst")):
+            await self.axi_row(name, q, kind)
+        if ctx_present:
+            env.sb.error("the context store answers, but this test has no context-store row "
+                         "yet (RAM_CTX single, double, restore of a flipped context)")
+        for ram in (tlm.RAM_CTX, tlm.RAM_KEY, tlm.RAM_NODE_STACK):
+            if ram != tlm.RAM_CTX or not ctx_present:
+                self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in "
+                                 f"this build, not exercised INFO")
+        await self.scrub_row(ctx_present)
+        await self.overflow_row()
+        for line in self.matrix:
+            self.record_perf(f"matrix {line}")
+
+    async def ctx_store_present(self) -> bool:
+        """REG_CTX_VALID_LO answers OKAY only with a context store behind it."""
+        rsp = await self.env.csr.master.read(0x584, 4)
+        return int(rsp.resp) == 0
+
+    # -- helpers ------------------------------------------------------------------------------
+    def item(self, q, alg=None, length=None):
+        rng = self.rng
+        alg = alg or rng.choice(("sha256", "sha512", "sha3_256", "shake256", "sha384"))
+        it = make_item(rng, q, alg, length if length is not None else rng.randint(300, 1500))
+        if alg in tlm.XOF_ALGS:
+            it.out_len = rng.randint(1, 200)
+        return it
+
+    def background(self, skip_q):
+        """Random traffic on every queue but skip_q: it must finish correctly."""
+        return [cocotb.start_soon(HceSeqRandom(f"bg{q}", queue=q, count=2, max_len=1200,
+                                               rng=self.rng, max_gap_ns=300)
+                                  .start(self.env.seqr))
+                for q in range(self.cfg.num_queues) if q != skip_q and q in self.env.driver.qs]
+
+    async def finish_row(self, name, q, target, failed: bool, bg):
+        """Policy, background, counters, error log and the error interrupt of one row."""
+        env = self.env
+        if not await self.wait_until(lambda: self.done(target), 80_000):
+            env.sb.error(f"{name}: the target job never completed")
+        behind = [self.item(q, length=self.rng.randint(0, 400)) for _ in range(2)]
+        if failed and q == self.qh:
+            await self.wait_halted(q, name)
+            for it in behind:
+                await env.driver.submit(it)
+            await self.check_held_then_restart(q, behind, name)
+        else:
+            for it in behind:
+                await env.driver.submit(it)
+        for t in bg:
+            await t
+        await self.wait_done()
+        await self.check_counters(name)
+        first = self.err_first
+        self.err_first = await self.drain_log(name, self.err_first)
+        await self.check_err_irq(name, expect_set=self.err_first > first)
+        self.matrix.append(f"{name}: target {tlm.STATUS_NAME.get(target.expect.status)}")
+
+    # -- rows -----------------------------------------------------------------------------------
+    async def ram_row(self, name, q, ram, dbl):
+        env = self.env
+        drv = env.driver
+        rng = self.rng
+        await self.wait_done()
+        if ram == tlm.RAM_STATE_BANK:
+            alg = rng.choice(("sha512", "sha3_256", "sha384")) if dbl else \
+                rng.choice(("sha512", "sha3_512", "sha256"))
+            target = self.item(q, alg, 4096)
+            target.out_len = 0
+            await drv.submit(target)
+            loc = await self.wait_running(target)
+            if loc is None:
+                return
+            lanes = 25 if alg.startswith("sha3") else 24
+            bit_a = rng.randrange(lanes)
+            bit_b = rng.randrange(64) if alg != "sha256" else rng.randrange(32) + 32 * loc[1]
+            if dbl:
+                tlm.expect_poisoned(target.expect, tlm.ST_STATE_PARITY,
+                                    tlm.state_parity_detail(0b11, bit_a, False))
+            await self.inject(ram, bit_a, bit_b, dbl=dbl, core=loc[0])
+        else:
+            # no other traffic: the flip lands in the target's first written beat
+            await self.inject(ram, rng.randrange(8), rng.randrange(8, 64), dbl=dbl)
+            target = self.item(q, length=rng.randint(500, 1500))
+            await drv.submit(target)
+            if dbl and ram == tlm.RAM_RD_BUF:
+                tlm.expect_poisoned(target.expect, tlm.ST_DATA_ECC, None)
+            elif dbl:
+                env.model.expect_desc_ecc(target.expect)
+        if await self.wait_fired(name):
+            self.ras.count(ram, uncorr=1 if dbl else 0, corr=0 if dbl else 1)
+        bg = self.background(q)
+        await self.finish_row(name, q, target, dbl, bg)
+
+    async def axi_row(self, name, q, kind):
+        await self.wait_done()
+        target = self.item(q, length=self.rng.randint(300, 1200))
+        target.err_kind = kind
+        target.err_resp = self.rng.choice((2, 3))
+        if kind == "desc":
+            target.err_desc_beats = "all"
+        await self.env.driver.submit(target)
+        bg = self.background(q)
+        await self.finish_row(name, q, target, True, bg)
+
+    async def scrub_row(self, ctx_present):
+        """Scrubbing works on the engine-domain SECDED RAMs (context store, key store, node
+        stacks): a single-bit flip in an idle RAM is found, corrected, counted and written
+        back (a second scrub pass finds nothing), with no error-log record."""
+        if not ctx_present:
+            self.env.sb.error("scrubbing: no engine-domain SECDED RAM is present (context "
+                              "store, key store and node stacks are not in this build), so "
+                              "the scrub check cannot run")
+            return
+        self.env.sb.error("scrubbing: the context store answers, but the scrub row needs a "
+                          "saved context to flip (sessions) and is not written yet")
+
+    async def overflow_row(self):
+        """Fill the error log with DESC_INVALID completions on the CONTINUE queue: 16 records,
+        no overflow; the 17th is dropped, sets the overflow flag and raises the error
+        interrupt again; the 16 records pop in order; POP with bit 8 clears the flag."""
+        env = self.env
+        sb = env.sb
+        drv = env.driver
+        q = self.qc
+        await self.wait_done()
+        first = self.err_first
+        bad = []
+        for k in range(tlm.ERRLOG_DEPTH + 1):
+            it = self.item(q, "sha256", self.rng.randint(0, 100))
+            it.desc_overrides = {"rsvd0": 1 + k}
+            bad.append(it)
+        for it in bad[:tlm.ERRLOG_DEPTH]:
+            await drv.submit(it)
+        await self.wait_done()
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st != tlm.ERRLOG_DEPTH:
+            sb.error(f"error log after 16 records: ERRLOG_STATUS 0x{st:08x}, 0x10 expected")
+        await self.check_err_irq("16th record", True)
+        await drv.submit(bad[-1])
+        await self.wait_done()
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st != tlm.ERRLOG_DEPTH | 0x100:
+            sb.error(f"error log after a 17th record: ERRLOG_STATUS 0x{st:08x}, 0x110 expected "
+                     f"(16 records and the overflow flag)")
+        await self.check_err_irq("dropped 17th record", True)
+        errs = sb.error_completions[first:]
+        for k in range(tlm.ERRLOG_DEPTH):
+            d0 = await env.csr.read(tlm.REG_ERRLOG_DATA0)
+            d1 = await env.csr.read(tlm.REG_ERRLOG_DATA1)
+            d2 = await env.csr.read(tlm.REG_ERRLOG_DATA2)
+            await env.csr.write(tlm.REG_ERRLOG_POP, 1)
+            rec = tlm.HceTlm.errlog_fields(d0, d1, d2)
+            match = [(e, c) for e, c in errs if e.queue == rec["queue"] and
+                     e.sq_idx == rec["sq_idx"] and c.status == rec["status"]]
+            if not match:
+                sb.error(f"overflow row: record {k} {rec} matches no DESC_INVALID completion")
+            else:
+                for e in env.model.errlog_mismatch(match[0][0], match[0][1], rec):
+                    sb.error(f"overflow row: record {k}: {e}")
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st != 0x100:
+            sb.error(f"error log popped empty: ERRLOG_STATUS 0x{st:08x}, 0x100 expected (the "
+                     f"overflow flag stays until POP bit 8)")
+        await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st != 0:
+            sb.error(f"ERRLOG_STATUS 0x{st:08x} after POP with bit 8, 0 expected")
+        self.err_first = len(sb.error_completions)
+        self.matrix.append("error log overflow: 16 records, 17th dropped with the flag and the "
+                           "interrupt")
