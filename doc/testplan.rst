@@ -60,6 +60,31 @@ test runs in its own simulator process, so every test starts from random registe
   SHAKE) at the end of every test; a missing ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
+* ``hce_lane_monitor`` (in ``test_pair_*``, ``test_parity_retry``, ``test_reliability_matrix``):
+  a passive eclk monitor on read-only engine probes that ``hce_top_public.vlt`` names (the job
+  FIFO head and its handshake, the core-job offers ``disp_cl_job_valid``/``cl_disp_job_ready``/
+  ``disp_cl_job``, each cluster's ``lane_busy_o``, the output FIFO input, and each cluster's
+  core-command channel ``ctrl_core_cmd_*``). It keeps its own model of the dispatcher's window
+  from the specification (arrival order, SQ order per queue, context order, ST_RETRY back to
+  WAIT) and of lane occupancy (job handshake to its STATUS word, or ``lane_busy_o``), and checks
+  every offer against the placement rule of the unit interfaces: the target lane is free; a
+  SHA-224/256 job (SHA-224 or SHA-256, any operation but KMAC) takes the free lane beside a
+  running SHA-224/256 job when one exists, otherwise lane 0 of an idle core; every other job
+  takes lane 0 of a core with both lanes idle; no older eligible job with a legal target waits.
+  An offer is legal if it is legal against one of the last four cycle states (the dispatcher
+  decides from flops that lag the probes: its lane release follows the STATUS word by two
+  cycles). Every cycle, an eligible job with a legal target (a freed lane beside a running
+  partner included) may wait at most 16 eclk cycles while no offer is pending. It counts every
+  CORE_BLOCK command (lane mask 11: two SHA-224/256 blocks paired; one lane of a SHA-224/256
+  job: one unpaired block) for the pairing rate, the share of SHA-224/256 blocks run with both
+  lanes busy, printed as INFO in the perf file, and keeps the block timeline per core for
+  ``test_pair_perf``.
+* ``hce_lane_base_test``: the base test with the monitor on, and the register steps shared by
+  the reliability tests: RAS counters against ``HceRasModel`` (``dv/model``), injection with the
+  check that ``INJECT.arm`` clears (the flip was written; an injection that never fires fails),
+  the error-log drain against the error completions (status, queue, SQ index, tag, RAM id,
+  detail), the error interrupt (raw, status with the mask on and off, ``irq_err_o``, RW1C
+  clear), HALT and restart.
 * After every reset (at the start of each test and in the reset test) every register whose
   value the register map fixes is read back and compared with its reset value.
 
@@ -67,8 +92,9 @@ Running
 -------
 
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
-on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the two
-measurements; ``-j2`` runs tests in parallel. Results are one JUnit file per test
+on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
+measurements (``test_latency``, ``test_read_util``, ``test_pair_perf``, and ``test_pair_mix`` for
+the pairing rate); ``-j2`` runs tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.
@@ -78,9 +104,10 @@ configuration finishes in about 8 minutes including the Verilator build. Secure-
 shorter stimulus where a test scales with the configuration: boundary lengths for k = 0 and 1
 blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
 
-Measurements. ``test_latency`` and ``test_read_util`` print the figure, its target and PASS or
-MISS. The targets are specified at Datacenter-RoT: there a MISS fails the test, and the lead
-lists it as a known issue. On Secure-boot the figure is printed with the Datacenter-RoT target
+Measurements. ``test_latency``, ``test_read_util`` and ``test_pair_perf`` print the figure, its
+target and PASS or MISS; the pairing rate of ``test_pair_mix`` is INFO. The targets are
+specified at Datacenter-RoT: there a MISS fails the test, and the lead lists it as a known
+issue. On Secure-boot the figure is printed with the Datacenter-RoT target
 and INFO and does not decide the test. Both tests check the memory latency they rely on (20 and
 100 cycles) on the port.
 
@@ -231,8 +258,18 @@ Cover points
        spill to the scratch buffer
      - planned
    * - UC2_PAIRING_RATE
-     - dual-lane pairing rate measured
-     - planned
+     - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
+       busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on
+       4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired
+     - implemented test test_pair_mix, test_pair_perf (chain and tree jobs: planned)
+   * - DISP_PLACEMENT_RULE
+     - every core-job offer against the placement rule of the unit interfaces (free lane
+       beside a running SHA-224/256 job before an idle core, every other job on lane 0 of an
+       idle core, oldest eligible first, a freed lane refilled within 16 eclk cycles while an
+       eligible SHA-224/256 job waits), random SHA-224/256 mixed with every other mode on every
+       queue at once, every digest checked
+     - implemented test test_pair_mix (the monitor runs in every test_pair_* test,
+       test_parity_retry and test_reliability_matrix)
    * - UC3_HMAC_KMAC
      - HMAC-SHA2 and KMAC/KMACXOF against OpenSSL and cryptography, keys from the sideband
        port and the CSRs
@@ -250,15 +287,43 @@ Cover points
      - 64 interleaved sessions with random chunk sizes equal one-shot digests
      - planned
    * - UC5_SINGLE_BIT_PER_RAM
-     - single-bit injection in each protected RAM and the state-bank parity: corrected,
-       counted
-     - planned
+     - single-bit injection in each protected RAM and the state-bank parity: corrected (the
+       result is correct), counted (CORR_CNT corrected + 1), no error-log record, no error
+       interrupt. Read buffer and descriptor buffer armed with no other traffic (the flip lands
+       in the target's first written beat), the state bank into the core the lane monitor shows
+       running the target; the context store, key store and node stacks are listed as not
+       present while the build has none (INFO lines)
+     - implemented test test_reliability_matrix, test_parity_retry
    * - UC5_DOUBLE_BIT_PER_RAM
      - double-bit injection: only the affected job fails, completion status, error-log
        record, queue policy, other queues finish; in the descriptor prefetch buffer the
        descriptor completes DESC_ECC with tag 0, its exact SQ index and the buffer slot as
-       detail (at the queue manager's ports: unit test test_qm_ecc, dv/unit/qm)
-     - planned (top level)
+       detail (at the queue manager's ports: unit test test_qm_ecc, dv/unit/qm). At the top
+       level per RAM present: DATA_ECC (read buffer), DESC_ECC with tag 0 (descriptor buffer),
+       STATE_PARITY with the halves, bank lane and single-group flag as detail (state bank);
+       CORR_CNT uncorrectable + 1, one error-log record with the RAM id, the error interrupt,
+       HALT (later jobs wait for the restart, then complete) and CONTINUE (later jobs run);
+       random traffic on every other queue after the flip finishes correctly
+     - implemented test test_reliability_matrix, test_parity_retry
+   * - UC5_PARITY_RETRY
+     - a single state-bank parity group in a job lane's attempt: the lane is retried once (one
+       ST_RETRY STATUS word seen by the monitor), completes OK with the correct digest,
+       CORR_CNT[5] corrected + 1, no record. Cases: a 64-bit job; one lane of a paired
+       SHA-256 core (only that lane retried); a double flip on a paired core (one group per job
+       lane: both retried, + 2); a second flip in the retry (STATE_PARITY, the partner
+       completes); two groups in a SHA-512 job on a HALT queue and a SHA3-256 job on a CONTINUE
+       queue (STATE_PARITY, record, policy, restart)
+     - implemented test test_parity_retry
+   * - UC5_SCRUB
+     - scrubbing (SCRUB_CTRL) finds and repairs a single-bit flip in an idle engine-domain RAM:
+       counted, written back, no record. The test fails while the build has no such RAM
+       (context store, key store, node stacks)
+     - implemented test test_reliability_matrix
+   * - UC5_ERR_IRQ_OVERFLOW
+     - the error interrupt for each logged uncorrectable event (raw, status, mask, output,
+       RW1C); the log filled with 16 records, the 17th dropped with the overflow flag and the
+       interrupt raised again, the 16 records popped in order, POP bit 8 clears the flag
+     - implemented test test_reliability_matrix
    * - UC5_AXI_DESC_READ_ERROR
      - SLVERR and DECERR on a descriptor read, on every beat, on the tag's beat only and on
        two later beats only (SLVERR then DECERR and the reverse), the error beats carrying
@@ -310,9 +375,14 @@ Cover points
        data, the other lane's digest, byte count and status checked, both lanes reused
        afterwards; a poisoned read beat on one job of a SHA-224/256 pair submitted together
        (DATA_BUS and DATA_ECC), the other job's digest checked (test_cluster_poison does not
-       assert that the two jobs shared the core's lanes)
-     - unit test test_cluster_abort, test_cluster_poison (dv/unit/cluster); planned (top
-       level)
+       assert that the two jobs shared the core's lanes); at the top level two SHA-224/256 jobs
+       that the monitor shows on the two lanes of one core at the same time, one reading an
+       SLVERR or DECERR in mid-source (DATA_BUS, no output, its error-log record) or its queue
+       aborted a random time after both started (ABORTED, or OK when its STATUS word was on
+       its way), the partner's digest checked, the aborted queue restarted and both lanes used
+       by a new pair
+     - unit test test_cluster_abort, test_cluster_poison (dv/unit/cluster); implemented test
+       test_pair_unpair
    * - CC_CTX_SAVE_PARTIAL_SQUEEZE
      - a context saved after a partial squeeze
      - planned
@@ -323,8 +393,10 @@ Cover points
        other 0 to 55 bytes past it; checked from the core command channel that the shorter
        job's blocks ran in lockstep, the spill lane's extra block ran alone and the shorter
        job's status came first, both lane orientations, SHA-224 and SHA-256 mixed, besides
-       every digest
-     - unit test test_cluster_dual (dv/unit/cluster); planned (top level)
+       every digest; at the top level pairs of k blocks + 56..63 bytes (every spill offset
+       once) against k blocks + 0..55 bytes, SHA-224 and SHA-256 mixed, both submission orders,
+       the monitor showing both jobs on one core at once and paired blocks while both ran
+     - unit test test_cluster_dual (dv/unit/cluster); implemented test test_pair_unpair
    * - CC_ZEROIZE_RACES_QUEUED_JOB
      - zeroization races a queued job that uses the slot
      - planned
@@ -379,7 +451,14 @@ Cover points
        RREADY on >= 75% of aclk cycles of the data phase; MISS fails at Datacenter-RoT, INFO
        on Secure-boot (``make perf``)
      - implemented test test_read_util
-   * - PERF_SHA512_88 / PERF_SHA256_DUAL_72 / PERF_SHAKE256_28
+   * - PERF_SHA256_DUAL_72
+     - 4 KiB SHA-256 jobs on every queue with at least eight not yet started, 20-cycle memory:
+       eclk per two 512-bit blocks per core <= 72, counted on the engine side from the
+       CORE_BLOCK command handshakes of each cluster (span of a core's handshakes in the window
+       over its two-block units, a single-lane command counting one half); MISS fails at
+       Datacenter-RoT, INFO on Secure-boot (``make perf``)
+     - implemented test test_pair_perf
+   * - PERF_SHA512_88 / PERF_SHAKE256_28
      - per-core block rates measured at the top level
      - planned
    * - PERF_CHAIN_2500
