@@ -9,6 +9,8 @@
 #                              test_pair_perf, and the pairing rate of test_pair_mix)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
+#   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
+#                              times the jobs; not in the CI budget)
 #   make -j2                   run tests in parallel (one simulator process per test)
 #
 # Each test runs in its own simulator process, so each starts from its own random register
@@ -68,6 +70,7 @@
 BUILD_DIR ?= $(abspath ../../build/test/top)
 CFG ?= datacenter_rot
 SEED ?= 1
+LONG ?= 0
 
 RTL_DIR ?= $(abspath ../../rtl)
 ASSERT_DIR ?= $(abspath ../assert)
@@ -154,6 +157,7 @@ endif
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)
 export HCE_CFG := $(CFG)
 export HCE_TEST_SEED := $(TEST_SEED)
+export HCE_LONG := $(LONG)
 export HCE_PERF_FILE := $(BUILD_DIR)/perf_$(CFG)_$(HCE_TEST).txt
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -6,6 +6,8 @@ to run on a core and for every queue to go idle."""
 
 from __future__ import annotations
 
+import os
+
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
 from hce_lane_monitor import HceLaneMonitor
@@ -15,8 +17,15 @@ from hce_timing import aclk_cycles
 class HceLaneBaseTest(HceBaseTest):
     FIRE_LIMIT = 20_000   # aclk cycles for an armed injection to fire
 
+    @property
+    def long(self) -> bool:
+        """make LONG=1: the long variant of a test."""
+        return os.environ.get("HCE_LONG", "0") not in ("", "0")
+
     def build_phase(self):
         super().build_phase()
+        if self.long:
+            self.MAX_CYCLES = 4 * self.MAX_CYCLES
         self.lanemon = HceLaneMonitor("lane_monitor", self)
         self.ras = tlm.HceRasModel()
 

@@ -6,7 +6,8 @@ idle; oldest eligible first; a freed lane beside a running partner is refilled w
 eligible SHA-224/256 job waits) and measures the pairing rate (printed as INFO). Every digest
 is checked against the model and hashlib. Some SHA-224/256 blocks must run paired, and every
 algorithm must complete at least one OK digest. Lengths are random up to 3 KiB with a share
-around block boundaries and the length-field spill point; light backpressure."""
+around block boundaries and the length-field spill point; light backpressure. make LONG=1
+runs four times the jobs."""
 
 import random
 
@@ -44,6 +45,8 @@ class test_pair_mix(HceLaneBaseTest):
             await env.driver.setup_queue(q, sq_log2=rng.choice((3, 4)), cq_log2=4,
                                          weight=rng.choice((1, 2, 4)), irq_mode=(q % 2 == 0))
         per_queue = 5 if self.small else 9
+        if self.long:
+            per_queue *= 4
         others = [a for a in ALGS if a not in ("sha224", "sha256")]
         items = []
         for q in range(nq):

@@ -14,7 +14,7 @@ SHA-224 and SHA-256 mixed, both submission orders; every digest checked.
 
 For every pair the monitor must have seen the two jobs on the two lanes of one core at the
 same time, and paired CORE_BLOCK commands while both ran more than one block; its placement
-checks run throughout."""
+checks run throughout. make LONG=1 runs every spill offset four times."""
 
 import random
 
@@ -126,7 +126,7 @@ class test_pair_unpair(HceLaneBaseTest):
         env = self.env
         sb = env.sb
         orient = {0: 0, 1: 0}
-        spills = list(range(56, 64))
+        spills = list(range(56, 64)) * (4 if self.long else 1)
         rng.shuffle(spills)
         for i, d1 in enumerate(spills):
             k = rng.randint(1, 4 if self.small else 6)
