@@ -849,6 +849,13 @@ CNT_MAX = 0xFFFF
 DET_PAR_GRP_LSB = 0
 DET_PAR_LANE_LSB = 8
 DET_PAR_SINGLE_BIT = 15
+REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
+REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
+FEAT_PAIRING = 9
+FEAT_PAR_RETRY = 10
+FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers
+FEAT_SCRUB_ENG = 12          # scrubbing of the engine-domain RAMs
+FEAT_INJ_ENG = 13            # injection into the engine-domain RAMs and the state-bank parity
 
 
 def inject_word(ram: int, dbl: bool = False, arm: bool = True, core: int = 0) -> int:

@@ -30,6 +30,7 @@ import hce_tlm as tlm
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_bulk import make_item
 from hce_seq_random import HceSeqRandom
+from hce_timing import aclk_cycles
 
 
 @pyuvm.test()
@@ -53,6 +54,7 @@ class test_reliability_matrix(HceLaneBaseTest):
         self.err_first = 0
         self.matrix = []
         ctx_present = await self.ctx_store_present()
+        self.features = await self.read_features()
         rows = [
             ("RAM_RD_BUF single", self.qc, tlm.RAM_RD_BUF, False),
             ("RAM_RD_BUF double HALT", self.qh, tlm.RAM_RD_BUF, True),
@@ -80,10 +82,18 @@ class test_reliability_matrix(HceLaneBaseTest):
             if ram != tlm.RAM_CTX or not ctx_present:
                 self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in "
                                  f"this build, not exercised INFO")
-        await self.scrub_row(ctx_present)
+        await self.scrub_rows(ctx_present)
         await self.overflow_row()
         for line in self.matrix:
             self.record_perf(f"matrix {line}")
+
+    async def read_features(self):
+        """FEATURE (0x018), or None where the register map has no FEATURE register (the
+        offset answers SLVERR)."""
+        rsp = await self.env.csr.master.read(tlm.REG_FEATURE, 4)
+        if int(rsp.resp):
+            return None
+        return int.from_bytes(rsp.data, "little")
 
     async def ctx_store_present(self) -> bool:
         """REG_CTX_VALID_LO answers OKAY only with a context store behind it."""
@@ -176,17 +186,56 @@ class test_reliability_matrix(HceLaneBaseTest):
         bg = self.background(q)
         await self.finish_row(name, q, target, True, bg)
 
-    async def scrub_row(self, ctx_present):
-        """Scrubbing works on the engine-domain SECDED RAMs (context store, key store, node
-        stacks): a single-bit flip in an idle RAM is found, corrected, counted and written
-        back (a second scrub pass finds nothing), with no error-log record."""
-        if not ctx_present:
-            self.env.sb.error("scrubbing: no engine-domain SECDED RAM is present (context "
-                              "store, key store and node stacks are not in this build), so "
-                              "the scrub check cannot run")
+    async def scrub_rows(self, ctx_present):
+        """Scrubbing (SCRUB_CTRL) of the SECDED RAMs that have a scrubber: the descriptor and
+        read buffers where FEATURE bit 11 is set. A single-bit flip is injected into the only
+        word that one small job writes (no other traffic): the job's read corrects it (counted
+        once) and leaves the flipped word in the idle RAM; with scrubbing on, the scrubber
+        finds it (counted once more) and writes it back, so further passes count nothing; no
+        error-log record. The engine-domain RAMs (FEATURE bit 12) need a saved context to flip
+        and are listed as not exercised. No scrubbed RAM at all: the check cannot run and
+        fails."""
+        env = self.env
+        sb = env.sb
+        feat = self.features or 0
+        rows = []
+        if feat >> tlm.FEAT_SCRUB_BUS & 1:
+            rows = [("read buffer", tlm.RAM_RD_BUF), ("descriptor buffer", tlm.RAM_DESC_BUF)]
+        if feat >> tlm.FEAT_SCRUB_ENG & 1:
+            self.record_perf("matrix scrubbing of the engine-domain RAMs: present, not "
+                             "exercised by this test INFO")
+        if not rows:
+            sb.error(f"scrubbing: FEATURE {'absent' if self.features is None else hex(feat)}: "
+                     f"no scrubber of the descriptor or read buffer, and no engine-domain "
+                     f"SECDED RAM with one (context store, key store, node stacks), so the "
+                     f"scrub check cannot run")
             return
-        self.env.sb.error("scrubbing: the context store answers, but the scrub row needs a "
-                          "saved context to flip (sessions) and is not written yet")
+        depth = {tlm.RAM_RD_BUF: self.cfg.rd_buf_bytes // self.cfg.beat_bytes,
+                 tlm.RAM_DESC_BUF: self.cfg.num_queues * self.cfg.prefetch_per_queue}
+        interval = 4
+        for name, ram in rows:
+            await self.wait_done()
+            q = self.qc
+            await self.inject(ram, self.rng.randrange(8), 0, dbl=False)
+            # one beat of source (and the descriptor's own beats for the descriptor buffer)
+            target = self.item(q, "sha256", self.rng.randint(1, self.cfg.beat_bytes))
+            target.src_offset = 0
+            await env.driver.submit(target)
+            if await self.wait_fired(f"scrub {name}"):
+                self.ras.count(ram, corr=1)
+            await self.wait_done()
+            await self.check_counters(f"scrub {name}: the job's read")
+            await env.csr.write(tlm.REG_SCRUB_CTRL, 1 | (interval << 16))
+            # three passes over the RAM (aclk RAMs: interval cycles per word)
+            await aclk_cycles(env.dut.aclk, 3 * interval * depth[ram] + 200)
+            self.ras.count(ram, corr=1)
+            await self.check_counters(f"scrub {name}: after three scrub passes")
+            await env.csr.write(tlm.REG_SCRUB_CTRL, tlm.SCRUB_CTRL_RESET)
+            first = self.err_first
+            self.err_first = await self.drain_log(f"scrub {name}", self.err_first)
+            await self.check_err_irq(f"scrub {name}", expect_set=self.err_first > first)
+            self.matrix.append(f"scrub {name}: single-bit flip in an idle word found once and "
+                               f"repaired")
 
     async def overflow_row(self):
         """Fill the error log with DESC_INVALID completions on the CONTINUE queue: 16 records,
@@ -212,11 +261,23 @@ class test_reliability_matrix(HceLaneBaseTest):
         await self.check_err_irq("16th record", True)
         await drv.submit(bad[-1])
         await self.wait_done()
+        # the register map with FEATURE also counts the dropped records in [31:16]
+        dropped = (1 << 16) if self.features is not None else 0
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
-        if st != tlm.ERRLOG_DEPTH | 0x100:
-            sb.error(f"error log after a 17th record: ERRLOG_STATUS 0x{st:08x}, 0x110 expected "
-                     f"(16 records and the overflow flag)")
+        if st != tlm.ERRLOG_DEPTH | 0x100 | dropped:
+            sb.error(f"error log after a 17th record: ERRLOG_STATUS 0x{st:08x}, "
+                     f"0x{tlm.ERRLOG_DEPTH | 0x100 | dropped:x} expected (16 records, the "
+                     f"overflow flag{', one dropped' if dropped else ''})")
         await self.check_err_irq("dropped 17th record", True)
+        if self.features is not None:
+            cause = await env.csr.read(tlm.REG_ERR_CAUSE)
+            if cause & 0b101 != 0b101:
+                sb.error(f"ERR_CAUSE 0x{cause:08x} after logged and dropped records: bits 0 "
+                         f"(record logged) and 2 (record dropped) expected")
+            await env.csr.write(tlm.REG_ERR_CAUSE, 0x7)
+            cause = await env.csr.read(tlm.REG_ERR_CAUSE)
+            if cause & 0x7:
+                sb.error(f"ERR_CAUSE 0x{cause:08x} after its RW1C clear")
         errs = sb.error_completions[first:]
         for k in range(tlm.ERRLOG_DEPTH):
             d0 = await env.csr.read(tlm.REG_ERRLOG_DATA0)
@@ -232,9 +293,9 @@ class test_reliability_matrix(HceLaneBaseTest):
                 for e in env.model.errlog_mismatch(match[0][0], match[0][1], rec):
                     sb.error(f"overflow row: record {k}: {e}")
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
-        if st != 0x100:
-            sb.error(f"error log popped empty: ERRLOG_STATUS 0x{st:08x}, 0x100 expected (the "
-                     f"overflow flag stays until POP bit 8)")
+        if st != 0x100 | dropped:
+            sb.error(f"error log popped empty: ERRLOG_STATUS 0x{st:08x}, 0x{0x100 | dropped:x} "
+                     f"expected (the overflow flag stays until POP bit 8)")
         await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         if st != 0:
