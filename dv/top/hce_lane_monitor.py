@@ -47,6 +47,7 @@ CORE_BLOCK = 1
 ST_RETRY = 0x7F
 SNAPSHOTS = 4
 REFILL_LIMIT = 16
+REFILL_AGE = 100   # a partner running this long: the offer refills a lane freed beside it
 
 
 def is_sha256_class(alg: int, op: int) -> bool:
@@ -98,6 +99,7 @@ class HceLaneMonitor(uvm_component):
         self.status_by_tag: Dict[int, List[int]] = collections.defaultdict(list)
         self.offers_checked = 0
         self.paired_offers = 0      # offers onto a core whose other lane ran SHA-224/256
+        self.refills = 0            # of those, onto a partner that had run REFILL_AGE cycles
         self.max_eligible_sha = 0
 
     def reset_state(self):
@@ -162,7 +164,8 @@ class HceLaneMonitor(uvm_component):
         return (f"pairing_rate={rate_s} (SHA-224/256 blocks run paired: "
                 f"{2 * self.paired_blocks} of {2 * self.paired_blocks + self.single_sha_blocks}"
                 f"; other blocks {self.other_blocks}; offers checked {self.offers_checked}, "
-                f"onto a SHA-224/256 partner {self.paired_offers})")
+                f"onto a SHA-224/256 partner {self.paired_offers}, of them refills beside a "
+                f"partner running {REFILL_AGE}+ eclk {self.refills})")
 
     # -- sampling -----------------------------------------------------------------------------
     async def _run(self):
@@ -298,6 +301,9 @@ class HceLaneMonitor(uvm_component):
                     partner = self.lane_job[(core, 1 - lane)]
                     if partner is not None and partner.sha and e.sha:
                         self.paired_offers += 1
+                        runs = self.runs.get(partner.tag)
+                        if runs and self.cycle - runs[-1]["start"] >= REFILL_AGE:
+                            self.refills += 1
                     e.state = "issue"
             if (int(self.h_job_r.value) >> core) & 1:
                 if self.lane_job[(core, lane)] is not None:

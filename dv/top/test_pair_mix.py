@@ -4,8 +4,9 @@ interfaces on every core-job offer (a SHA-224/256 job takes the free lane beside
 SHA-224/256 job before an idle core; every other job takes lane 0 of a core with both lanes
 idle; oldest eligible first; a freed lane beside a running partner is refilled while an
 eligible SHA-224/256 job waits) and measures the pairing rate (printed as INFO). Every digest
-is checked against the model and hashlib. Some SHA-224/256 blocks must run paired, and every
-algorithm must complete at least one OK digest. Lengths are random up to 3 KiB with a share
+is checked against the model and hashlib. Some SHA-224/256 blocks must run paired, some lane
+must be refilled beside a partner that has run for 100 eclk cycles or more, and every algorithm
+must complete at least one OK digest. Lengths are random up to 3 KiB with a share
 around block boundaries and the length-field spill point; light backpressure. make LONG=1
 runs four times the jobs."""
 
@@ -77,5 +78,8 @@ class test_pair_mix(HceLaneBaseTest):
         if mon.paired_blocks == 0:
             sb.error(f"no SHA-224/256 block ran paired with both lanes busy ({mon.summary()}): "
                      f"the dispatcher does not pair")
+        elif mon.refills == 0:
+            sb.error(f"no lane was refilled beside a running SHA-224/256 partner "
+                     f"({mon.summary()}): the refill rule was not exercised")
         self.record_perf(f"jobs={sb.completions} digests={sb.checked_digests} "
                          f"max_eligible_sha256_waiting={mon.max_eligible_sha}")

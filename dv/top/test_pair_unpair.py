@@ -2,8 +2,9 @@
 core-lane occupancy monitor on.
 
 (A) Poison: two SHA-256 jobs submitted together on two queues of an idle engine pair on one
-core; one of them reads an SLVERR in the middle of its source (DATA_BUS, no output, one
-error-log record), the other completes with its digest.
+core; one of them reads an SLVERR (then a DECERR) in the middle of its source (DATA_BUS, no
+output, one error-log record), the other completes with its digest. Then a double-bit
+read-buffer injection armed while both lanes read: exactly one of them ends DATA_ECC.
 (B) Abort: two 4 KiB SHA-256 jobs pair on one core; once both run, and a random number of
 cycles later (mid-block), software aborts the queue of one of them (QREG_CMD abort): that job
 ends ABORTED (or OK if its STATUS word was already on its way), the other completes with its
@@ -88,6 +89,33 @@ class test_pair_unpair(HceLaneBaseTest):
             await self.wait_done()
             self.check_paired(f"poison {k}", good, bad, before)
         self.err_first = await self.drain_log("poison", self.err_first)
+        await self.case_poison_ecc(rng, qa, qb)
+
+    async def case_poison_ecc(self, rng, qa, qb):
+        """A double-bit read-buffer injection armed while both lanes of a pair read their
+        sources: the next written beat belongs to one of them, which ends DATA_ECC (no output);
+        the other completes with its digest."""
+        env = self.env
+        sb = env.sb
+        a = self.sha_item(rng, qa, "sha256", 4096)
+        b = self.sha_item(rng, qb, "sha256", 4096)
+        await self.submit_pair(a, b)
+        la = await self.wait_running(a)
+        lb = await self.wait_running(b)
+        if la is None or lb is None:
+            return
+        for it in (a, b):
+            tlm.allow_status(it.expect, tlm.ST_DATA_ECC)
+        await aclk_cycles(env.dut.aclk, rng.randint(20, 400))
+        await self.inject(tlm.RAM_RD_BUF, rng.randrange(8), rng.randrange(8, 64), dbl=True)
+        fired = await self.wait_fired("poison ecc")
+        await self.wait_done()
+        self.check_paired("poison ecc", a, b, 0)
+        sts = [it.expect.status for it in (a, b)]
+        if fired and sorted(sts) != sorted([tlm.ST_OK, tlm.ST_DATA_ECC]):
+            sb.error(f"poison ecc: one job of the pair must end DATA_ECC and the other OK; "
+                     f"got {[tlm.STATUS_NAME.get(x) for x in sts]}")
+        self.err_first = await self.drain_log("poison ecc", self.err_first)
 
     async def case_abort(self, rng, qa, qb):
         env = self.env
