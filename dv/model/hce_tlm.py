@@ -422,6 +422,151 @@ class HceExpect:
 
 
 # ------------------------------------------------------------------------------------------------
+# Reliability: RAM ids, injection words, state-bank parity detail, RAS counters and error log
+# (register map: INJECT, INJECT_BITS, CORR_CNT, ERRLOG_*; unit interfaces: parity retry)
+# ------------------------------------------------------------------------------------------------
+RAM_RD_BUF = 0
+RAM_DESC_BUF = 1
+RAM_CTX = 2
+RAM_KEY = 3
+RAM_NODE_STACK = 4
+RAM_STATE_BANK = 5
+RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
+            RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
+            RAM_STATE_BANK: "state-bank parity"}
+INJ_DBL = 1 << 4
+INJ_ARM = 1 << 5
+INJ_CORE_LSB = 8
+ERRLOG_DEPTH = 16
+CNT_MAX = 0xFFFF
+DET_PAR_GRP_LSB = 0
+DET_PAR_LANE_LSB = 8
+DET_PAR_SINGLE_BIT = 15
+REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
+REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
+FEAT_PAIRING = 9
+FEAT_PAR_RETRY = 10
+FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers
+FEAT_SCRUB_ENG = 12          # scrubbing of the engine-domain RAMs
+FEAT_INJ_ENG = 13            # injection into the engine-domain RAMs and the state-bank parity
+
+
+def inject_word(ram: int, dbl: bool = False, arm: bool = True, core: int = 0) -> int:
+    """REG_INJECT value: target RAM id, double, arm, core (per-core engine RAMs)."""
+    return (ram & 0xF) | (INJ_DBL if dbl else 0) | (INJ_ARM if arm else 0) | \
+        ((core & 0x3) << INJ_CORE_LSB)
+
+
+def inject_bits_word(bit_a: int, bit_b: int) -> int:
+    """REG_INJECT_BITS value (state bank: bit a = bank lane, bit b = data bit)."""
+    return (bit_a & 0xFF) | ((bit_b & 0xFF) << 8)
+
+
+def state_bank_groups(bit_b: int, dbl: bool) -> int:
+    """32-bit halves of the bank lane a state-bank injection flips: bit b, and bit b ^ 32 with
+    double (bit 0 the lower half, bit 1 the upper)."""
+    g = 1 << ((bit_b >> 5) & 1)
+    if dbl:
+        g |= 1 << (((bit_b ^ 32) >> 5) & 1)
+    return g
+
+
+def state_bank_job_lanes(bit_b: int, dbl: bool, paired_mode: bool) -> Dict[int, int]:
+    """Job lane -> parity groups it sees from one state-bank injection. In the SHA-224/256 mode
+    the lower half belongs to job lane 0 and the upper half to job lane 1; otherwise both belong
+    to lane 0 (core specification, lane parity)."""
+    g = state_bank_groups(bit_b, dbl)
+    if not paired_mode:
+        return {0: bin(g).count("1")}
+    out = {}
+    if g & 1:
+        out[0] = 1
+    if g & 2:
+        out[1] = 1
+    return out
+
+
+def state_parity_detail(groups: int, bank_lane: int, single: bool) -> int:
+    """Detail of ST_STATE_PARITY (and ST_RETRY): halves in error, lowest bank lane in error,
+    single-group flag."""
+    return ((groups & 0x3) << DET_PAR_GRP_LSB) | ((bank_lane & 0x1F) << DET_PAR_LANE_LSB) | \
+        ((1 if single else 0) << DET_PAR_SINGLE_BIT)
+
+
+def expect_poisoned(exp: HceExpect, status: int, detail: Optional[int] = None) -> None:
+    """The job is the victim of an uncorrectable RAM error (DATA_ECC, STATE_PARITY, ...):
+    that status, no output; the queue's policy applies."""
+    exp.status = status
+    exp.detail = detail
+    exp.out_bytes = 0
+    exp.out_data = None
+    exp.halts = exp.halts or False
+
+
+def allow_status(exp: HceExpect, *statuses: int) -> None:
+    """An injected error may hit this job or another one: each of statuses (no output) is
+    accepted besides the predicted one."""
+    exp.alt_status = tuple(statuses)
+
+
+def apply_alt_status(exp: HceExpect, cpl: HceCompletion) -> None:
+    """complete(): a record with one of the accepted alternative statuses becomes the
+    expectation (no output, detail not predicted)."""
+    if exp.alt_status and cpl.status in exp.alt_status and cpl.status != exp.status:
+        exp.status = cpl.status
+        exp.detail = None
+        exp.out_bytes = 0
+        exp.out_data = None
+
+
+class HceRasModel:
+    """Expected RAS state: per RAM id a corrected and an uncorrectable count (16 bits each,
+    saturating; a write clears both), the error log (16 records, overflow flag set when a record
+    finds it full and is dropped) and the error bit of INTR_RAW (set by every record that reaches
+    the log, also a dropped one). A retried job's single-group parity error counts as a
+    corrected state-bank event and writes no record."""
+
+    def __init__(self):
+        self.corr = [0] * NUM_RAM_IDS
+        self.uncorr = [0] * NUM_RAM_IDS
+        self.log: List[Tuple[HceExpect, HceCompletion]] = []
+        self.overflow = False
+        self.err_raw = False
+
+    def count(self, ram: int, corr: int = 0, uncorr: int = 0) -> None:
+        self.corr[ram] = min(CNT_MAX, self.corr[ram] + corr)
+        self.uncorr[ram] = min(CNT_MAX, self.uncorr[ram] + uncorr)
+
+    def clear_counter(self, ram: int) -> None:
+        self.corr[ram] = 0
+        self.uncorr[ram] = 0
+
+    def counter_word(self, ram: int) -> int:
+        return self.corr[ram] | (self.uncorr[ram] << 16)
+
+    @staticmethod
+    def counter_fields(word: int) -> Tuple[int, int]:
+        return word & 0xFFFF, (word >> 16) & 0xFFFF
+
+    def record(self, exp: HceExpect, cpl: HceCompletion) -> None:
+        """A non-OK completion: its error-log record (or the overflow flag)."""
+        self.err_raw = True
+        if len(self.log) >= ERRLOG_DEPTH:
+            self.overflow = True
+        else:
+            self.log.append((exp, cpl))
+
+    def pop(self, clear_overflow: bool = False):
+        rec = self.log.pop(0) if self.log else None
+        if clear_overflow:
+            self.overflow = False
+        return rec
+
+    def status_word(self) -> int:
+        return len(self.log) | ((1 if self.overflow else 0) << 8)
+
+
+# ------------------------------------------------------------------------------------------------
 # Per-queue ring model
 # ------------------------------------------------------------------------------------------------
 class HceQueueModel:
@@ -827,147 +972,3 @@ class HceTlm:
     def outstanding_count(self) -> int:
         return sum(len(qm.outstanding) for qm in self.queues)
 
-
-# ------------------------------------------------------------------------------------------------
-# Reliability: RAM ids, injection words, state-bank parity detail, RAS counters and error log
-# (register map: INJECT, INJECT_BITS, CORR_CNT, ERRLOG_*; unit interfaces: parity retry)
-# ------------------------------------------------------------------------------------------------
-RAM_RD_BUF = 0
-RAM_DESC_BUF = 1
-RAM_CTX = 2
-RAM_KEY = 3
-RAM_NODE_STACK = 4
-RAM_STATE_BANK = 5
-RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
-            RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
-            RAM_STATE_BANK: "state-bank parity"}
-INJ_DBL = 1 << 4
-INJ_ARM = 1 << 5
-INJ_CORE_LSB = 8
-ERRLOG_DEPTH = 16
-CNT_MAX = 0xFFFF
-DET_PAR_GRP_LSB = 0
-DET_PAR_LANE_LSB = 8
-DET_PAR_SINGLE_BIT = 15
-REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
-REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
-FEAT_PAIRING = 9
-FEAT_PAR_RETRY = 10
-FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers
-FEAT_SCRUB_ENG = 12          # scrubbing of the engine-domain RAMs
-FEAT_INJ_ENG = 13            # injection into the engine-domain RAMs and the state-bank parity
-
-
-def inject_word(ram: int, dbl: bool = False, arm: bool = True, core: int = 0) -> int:
-    """REG_INJECT value: target RAM id, double, arm, core (per-core engine RAMs)."""
-    return (ram & 0xF) | (INJ_DBL if dbl else 0) | (INJ_ARM if arm else 0) | \
-        ((core & 0x3) << INJ_CORE_LSB)
-
-
-def inject_bits_word(bit_a: int, bit_b: int) -> int:
-    """REG_INJECT_BITS value (state bank: bit a = bank lane, bit b = data bit)."""
-    return (bit_a & 0xFF) | ((bit_b & 0xFF) << 8)
-
-
-def state_bank_groups(bit_b: int, dbl: bool) -> int:
-    """32-bit halves of the bank lane a state-bank injection flips: bit b, and bit b ^ 32 with
-    double (bit 0 the lower half, bit 1 the upper)."""
-    g = 1 << ((bit_b >> 5) & 1)
-    if dbl:
-        g |= 1 << (((bit_b ^ 32) >> 5) & 1)
-    return g
-
-
-def state_bank_job_lanes(bit_b: int, dbl: bool, paired_mode: bool) -> Dict[int, int]:
-    """Job lane -> parity groups it sees from one state-bank injection. In the SHA-224/256 mode
-    the lower half belongs to job lane 0 and the upper half to job lane 1; otherwise both belong
-    to lane 0 (core specification, lane parity)."""
-    g = state_bank_groups(bit_b, dbl)
-    if not paired_mode:
-        return {0: bin(g).count("1")}
-    out = {}
-    if g & 1:
-        out[0] = 1
-    if g & 2:
-        out[1] = 1
-    return out
-
-
-def state_parity_detail(groups: int, bank_lane: int, single: bool) -> int:
-    """Detail of ST_STATE_PARITY (and ST_RETRY): halves in error, lowest bank lane in error,
-    single-group flag."""
-    return ((groups & 0x3) << DET_PAR_GRP_LSB) | ((bank_lane & 0x1F) << DET_PAR_LANE_LSB) | \
-        ((1 if single else 0) << DET_PAR_SINGLE_BIT)
-
-
-def expect_poisoned(exp: HceExpect, status: int, detail: Optional[int] = None) -> None:
-    """The job is the victim of an uncorrectable RAM error (DATA_ECC, STATE_PARITY, ...):
-    that status, no output; the queue's policy applies."""
-    exp.status = status
-    exp.detail = detail
-    exp.out_bytes = 0
-    exp.out_data = None
-    exp.halts = exp.halts or False
-
-
-def allow_status(exp: HceExpect, *statuses: int) -> None:
-    """An injected error may hit this job or another one: each of statuses (no output) is
-    accepted besides the predicted one."""
-    exp.alt_status = tuple(statuses)
-
-
-def apply_alt_status(exp: HceExpect, cpl: HceCompletion) -> None:
-    """complete(): a record with one of the accepted alternative statuses becomes the
-    expectation (no output, detail not predicted)."""
-    if exp.alt_status and cpl.status in exp.alt_status and cpl.status != exp.status:
-        exp.status = cpl.status
-        exp.detail = None
-        exp.out_bytes = 0
-        exp.out_data = None
-
-
-class HceRasModel:
-    """Expected RAS state: per RAM id a corrected and an uncorrectable count (16 bits each,
-    saturating; a write clears both), the error log (16 records, overflow flag set when a record
-    finds it full and is dropped) and the error bit of INTR_RAW (set by every record that reaches
-    the log, also a dropped one). A retried job's single-group parity error counts as a
-    corrected state-bank event and writes no record."""
-
-    def __init__(self):
-        self.corr = [0] * NUM_RAM_IDS
-        self.uncorr = [0] * NUM_RAM_IDS
-        self.log: List[Tuple[HceExpect, HceCompletion]] = []
-        self.overflow = False
-        self.err_raw = False
-
-    def count(self, ram: int, corr: int = 0, uncorr: int = 0) -> None:
-        self.corr[ram] = min(CNT_MAX, self.corr[ram] + corr)
-        self.uncorr[ram] = min(CNT_MAX, self.uncorr[ram] + uncorr)
-
-    def clear_counter(self, ram: int) -> None:
-        self.corr[ram] = 0
-        self.uncorr[ram] = 0
-
-    def counter_word(self, ram: int) -> int:
-        return self.corr[ram] | (self.uncorr[ram] << 16)
-
-    @staticmethod
-    def counter_fields(word: int) -> Tuple[int, int]:
-        return word & 0xFFFF, (word >> 16) & 0xFFFF
-
-    def record(self, exp: HceExpect, cpl: HceCompletion) -> None:
-        """A non-OK completion: its error-log record (or the overflow flag)."""
-        self.err_raw = True
-        if len(self.log) >= ERRLOG_DEPTH:
-            self.overflow = True
-        else:
-            self.log.append((exp, cpl))
-
-    def pop(self, clear_overflow: bool = False):
-        rec = self.log.pop(0) if self.log else None
-        if clear_overflow:
-            self.overflow = False
-        return rec
-
-    def status_word(self) -> int:
-        return len(self.log) | ((1 if self.overflow else 0) << 8)

@@ -207,6 +207,62 @@ def test_complete_matching_and_halt():
     assert not model.queues[0].halted
 
 
+def test_ras_injection_words_and_parity_detail():
+    assert t.inject_word(t.RAM_STATE_BANK, dbl=True, core=2) == 0x5 | 0x10 | 0x20 | 0x200
+    assert t.inject_word(t.RAM_RD_BUF) == 0x20
+    assert t.inject_bits_word(17, 40) == 17 | (40 << 8)
+    # single flip in the upper half: one group, job lane 1 in the SHA-224/256 mode
+    assert t.state_bank_groups(40, False) == 0b10
+    assert t.state_bank_job_lanes(40, False, paired_mode=True) == {1: 1}
+    assert t.state_bank_job_lanes(40, False, paired_mode=False) == {0: 1}
+    # double flip: bit b and bit b ^ 32, both halves of one bank lane
+    assert t.state_bank_groups(3, True) == 0b11
+    assert t.state_bank_job_lanes(3, True, paired_mode=False) == {0: 2}
+    assert t.state_bank_job_lanes(3, True, paired_mode=True) == {0: 1, 1: 1}
+    assert t.state_parity_detail(0b11, 7, False) == 0x0703
+    assert t.state_parity_detail(0b01, 20, True) == 0x8000 | (20 << 8) | 1
+
+
+def test_alt_status_accepts_an_unknown_victim():
+    _, rd = make_mem()
+    model = _setup(halt=False)
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=300, dst_addr=0x4000,
+                        tag=0x77)
+    exp = model.predict(0, 0, d, rd)
+    t.allow_status(exp, t.ST_DATA_ECC)
+    model.submit(0, exp)
+    bad = t.HceCompletion(tag=0x77, sq_idx=0, status=t.ST_DATA_ECC, phase=1, out_bytes=0,
+                          detail=5)
+    e, errs = model.complete(0, bad)
+    assert e is exp and errs == [] and exp.out_data is None
+    # not in the accepted set: a mismatch
+    exp2 = model.predict(0, 1, d, rd)
+    t.allow_status(exp2, t.ST_DATA_ECC)
+    model.submit(0, exp2)
+    _, errs = model.complete(0, t.HceCompletion(tag=0x77, sq_idx=1, status=t.ST_DATA_BUS,
+                                                phase=1))
+    assert errs
+
+
+def test_ras_model_counters_log_and_overflow():
+    ras = t.HceRasModel()
+    ras.count(t.RAM_STATE_BANK, corr=1)
+    ras.count(t.RAM_RD_BUF, uncorr=2)
+    assert ras.counter_word(t.RAM_STATE_BANK) == 1
+    assert ras.counter_word(t.RAM_RD_BUF) == 2 << 16
+    ras.count(t.RAM_DESC_BUF, corr=0x1_0005)
+    assert ras.counter_fields(ras.counter_word(t.RAM_DESC_BUF)) == (0xFFFF, 0)
+    ras.clear_counter(t.RAM_DESC_BUF)
+    assert ras.counter_word(t.RAM_DESC_BUF) == 0
+    for k in range(t.ERRLOG_DEPTH):
+        ras.record(k, None)
+    assert ras.status_word() == 16 and not ras.overflow
+    ras.record(99, None)
+    assert ras.status_word() == 16 | 0x100 and ras.err_raw
+    assert ras.pop(clear_overflow=True)[0] == 0
+    assert ras.status_word() == 15
+
+
 def test_cq_ring_invariants():
     model = _setup()
     qm = model.queues[0]  # CQ of 8 entries
@@ -427,58 +483,3 @@ def test_desc_ecc_and_aborted_tag_rules():
         assert e.status == t.ST_ABORTED and e.detail == 0 and e.irq
     assert untrusted.record_tag == 0 and trusted.record_tag == 0x1234
 
-
-def test_ras_injection_words_and_parity_detail():
-    assert t.inject_word(t.RAM_STATE_BANK, dbl=True, core=2) == 0x5 | 0x10 | 0x20 | 0x200
-    assert t.inject_word(t.RAM_RD_BUF) == 0x20
-    assert t.inject_bits_word(17, 40) == 17 | (40 << 8)
-    # single flip in the upper half: one group, job lane 1 in the SHA-224/256 mode
-    assert t.state_bank_groups(40, False) == 0b10
-    assert t.state_bank_job_lanes(40, False, paired_mode=True) == {1: 1}
-    assert t.state_bank_job_lanes(40, False, paired_mode=False) == {0: 1}
-    # double flip: bit b and bit b ^ 32, both halves of one bank lane
-    assert t.state_bank_groups(3, True) == 0b11
-    assert t.state_bank_job_lanes(3, True, paired_mode=False) == {0: 2}
-    assert t.state_bank_job_lanes(3, True, paired_mode=True) == {0: 1, 1: 1}
-    assert t.state_parity_detail(0b11, 7, False) == 0x0703
-    assert t.state_parity_detail(0b01, 20, True) == 0x8000 | (20 << 8) | 1
-
-
-def test_alt_status_accepts_an_unknown_victim():
-    _, rd = make_mem()
-    model = _setup(halt=False)
-    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=300, dst_addr=0x4000,
-                        tag=0x77)
-    exp = model.predict(0, 0, d, rd)
-    t.allow_status(exp, t.ST_DATA_ECC)
-    model.submit(0, exp)
-    bad = t.HceCompletion(tag=0x77, sq_idx=0, status=t.ST_DATA_ECC, phase=1, out_bytes=0,
-                          detail=5)
-    e, errs = model.complete(0, bad)
-    assert e is exp and errs == [] and exp.out_data is None
-    # not in the accepted set: a mismatch
-    exp2 = model.predict(0, 1, d, rd)
-    t.allow_status(exp2, t.ST_DATA_ECC)
-    model.submit(0, exp2)
-    _, errs = model.complete(0, t.HceCompletion(tag=0x77, sq_idx=1, status=t.ST_DATA_BUS,
-                                                phase=1))
-    assert errs
-
-
-def test_ras_model_counters_log_and_overflow():
-    ras = t.HceRasModel()
-    ras.count(t.RAM_STATE_BANK, corr=1)
-    ras.count(t.RAM_RD_BUF, uncorr=2)
-    assert ras.counter_word(t.RAM_STATE_BANK) == 1
-    assert ras.counter_word(t.RAM_RD_BUF) == 2 << 16
-    ras.count(t.RAM_DESC_BUF, corr=0x1_0005)
-    assert ras.counter_fields(ras.counter_word(t.RAM_DESC_BUF)) == (0xFFFF, 0)
-    ras.clear_counter(t.RAM_DESC_BUF)
-    assert ras.counter_word(t.RAM_DESC_BUF) == 0
-    for k in range(t.ERRLOG_DEPTH):
-        ras.record(k, None)
-    assert ras.status_word() == 16 and not ras.overflow
-    ras.record(99, None)
-    assert ras.status_word() == 16 | 0x100 and ras.err_raw
-    assert ras.pop(clear_overflow=True)[0] == 0
-    assert ras.status_word() == 15
