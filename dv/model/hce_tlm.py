@@ -398,6 +398,8 @@ class HceExpect:
     direct: bool = False             # completed by the queue manager without running the job
     detail: Optional[int] = None     # expected detail field (None: not predicted)
     halts: bool = False              # a non-OK completion on a HALT-policy queue
+    alt_status: Tuple[int, ...] = ()  # an injected RAM error whose victim is not known: one
+                                     # of these statuses (no output) is accepted as well
     desc: Optional[HceDescriptor] = None
     alg: str = ""
     msg: bytes = b""
@@ -406,8 +408,6 @@ class HceExpect:
     abort_ok: bool = False           # the queue was aborted after the job had left the queue
                                      # manager: an ABORTED record is accepted as well
     aborted_in_engine: bool = False  # set when such a job's record came back ABORTED
-    alt_status: Tuple[int, ...] = ()  # an injected RAM error whose victim is not known: one
-                                     # of these statuses (no output) is accepted as well
 
     @property
     def record_tag(self) -> int:
