@@ -13,7 +13,9 @@ digest; the aborted queue is halted, restarted, and a new pair runs on both lane
 field spills into an extra block) against k blocks plus 0..55 bytes, every spill offset once,
 SHA-224 and SHA-256 mixed, both submission orders; every digest checked.
 
-For every pair the monitor must have seen the two jobs on the two lanes of one core at the
+While the abort pair runs, the engine registers LANE_BUSY, LANE_SHA256 and LANE_ASSIGNED
+show both lanes of its core; at the end no lane is busy or assigned. For every pair the
+monitor must have seen the two jobs on the two lanes of one core at the
 same time, and paired CORE_BLOCK commands while both ran more than one block; its placement
 checks run throughout. make LONG=1 runs every spill offset four times."""
 
@@ -26,6 +28,8 @@ from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_bulk import make_item
 from hce_seq_jobs import HceSeqJobs
 from hce_timing import aclk_cycles
+
+ENG_REG_BASE = 0x800   # engine registers (Engine front end, Engine registers)
 
 
 @pyuvm.test()
@@ -130,6 +134,7 @@ class test_pair_unpair(HceLaneBaseTest):
             lb = await self.wait_running(other)
             if la is None or lb is None:
                 return
+            await self.check_lane_regs(f"abort {k}", [la, lb])
             await aclk_cycles(env.dut.aclk, rng.randint(50, 1500))
             env.model.expect_abort_or_ok(victim.expect)
             await env.csr.qwrite(victim_q, tlm.QREG_CMD, 2)
@@ -149,6 +154,26 @@ class test_pair_unpair(HceLaneBaseTest):
             await self.submit_pair(a, b)
             await self.wait_done()
         self.err_first = await self.drain_log("abort", self.err_first)
+
+    async def check_lane_regs(self, what, locs):
+        """The engine registers LANE_BUSY, LANE_SHA256 and LANE_ASSIGNED (bit 2c+l) show the
+        lanes of the running pair; at the end no lane is busy or assigned."""
+        env = self.env
+        want = 0
+        for c, lane in locs:
+            want |= 1 << (2 * c + lane)
+        for name, off in (("LANE_BUSY", 0x04), ("LANE_SHA256", 0x08), ("LANE_ASSIGNED", 0x0C)):
+            got = await env.csr.read(ENG_REG_BASE + off)
+            if got & want != want:
+                env.sb.error(f"{what}: {name} 0x{got:08x} while the pair runs on "
+                             f"(core, lane) {locs}: bits 0x{want:08x} expected")
+
+    async def check_lanes_idle(self, what):
+        env = self.env
+        for name, off in (("LANE_BUSY", 0x04), ("LANE_SHA256", 0x08), ("LANE_ASSIGNED", 0x0C)):
+            got = await env.csr.read(ENG_REG_BASE + off)
+            if got:
+                env.sb.error(f"{what}: {name} 0x{got:08x} with no job in the engine")
 
     async def case_uneven(self, rng, qa, qb):
         env = self.env
@@ -177,4 +202,5 @@ class test_pair_unpair(HceLaneBaseTest):
                              f"paired block")
         self.logger.info("uneven pairs: spill job on lane 0 %d times, on lane 1 %d times",
                          orient[0], orient[1])
+        await self.check_lanes_idle("end")
         self.record_perf(f"uneven_pairs spill_lane0={orient[0]} spill_lane1={orient[1]}")
