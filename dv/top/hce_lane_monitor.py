@@ -21,7 +21,11 @@ the output FIFO, or while lane_busy_o is high), and checks on every offer:
 
 and on every cycle that an eligible job with a legal target (a freed lane beside a running
 SHA-224/256 partner included) does not wait longer than REFILL_LIMIT eclk cycles while no
-offer is pending. The dispatcher decides from flops that lag the probes by up to three cycles
+offer is pending. Two refinements of the dispatcher page: the pair hold (while a job of the
+other class has its order satisfied and no core is idle, the SHA-224/256 jobs placed on pair
+targets are counted; from PAIR_BYPASS_MAX on, pair targets are withheld until a core is idle
+or no such job waits), and a job on a context may take lane 1 of an idle core (its resident
+core-lane). An ST_RETRY of a job whose queue was aborted while it ran ends it ST_ABORTED. The dispatcher decides from flops that lag the probes by up to three cycles
 (its lane release follows the STATUS word by two cycles), so an offer is legal when it is
 legal against any of the last SNAPSHOTS cycle states.
 
@@ -47,6 +51,7 @@ CORE_BLOCK = 1
 ST_RETRY = 0x7F
 SNAPSHOTS = 4
 REFILL_LIMIT = 16
+PAIR_BYPASS_MAX = 8   # dispatcher page, pair hold
 REFILL_AGE = 100   # a partner running this long: the offer refills a lane freed beside it
 
 
@@ -56,7 +61,7 @@ def is_sha256_class(alg: int, op: int) -> bool:
 
 class _Entry:
     __slots__ = ("job_id", "seq", "queue", "sq_idx", "tag", "alg", "op", "flags", "ctx",
-                 "state", "core", "lane", "retries", "uses_ctx", "sha")
+                 "state", "core", "lane", "retries", "uses_ctx", "sha", "aborted")
 
     def __init__(self, job_id, seq, queue, sq_idx, d: tlm.HceDescriptor):
         self.job_id = job_id
@@ -76,6 +81,7 @@ class _Entry:
         self.core = None
         self.lane = None
         self.retries = 0
+        self.aborted = False   # its queue was aborted while it was issued or running
 
     def __str__(self):
         return (f"job{self.job_id}(q{self.queue} sq{self.sq_idx} tag=0x{self.tag:08x} "
@@ -110,6 +116,8 @@ class HceLaneMonitor(uvm_component):
         self.snaps = collections.deque(maxlen=SNAPSHOTS)
         self.idle_wait = 0
         self.busy_bits = 0
+        self.hold_count = 0     # pair hold: SHA-224/256 jobs placed on pair targets
+        self.hold = False
 
     def attach(self, dut, cfg):
         self.dut = dut
@@ -206,7 +214,7 @@ class HceLaneMonitor(uvm_component):
                     st.append(None)
             snap.append(tuple(st))
         eligible = self._eligible()
-        return snap, eligible
+        return snap, eligible, self.hold
 
     def _eligible(self) -> List[_Entry]:
         """WAIT entries that may start now: no older entry of their queue waits, and (on a
@@ -224,9 +232,13 @@ class HceLaneMonitor(uvm_component):
         return out
 
     @staticmethod
-    def _targets(sha: bool, snap) -> List[Tuple[int, int]]:
-        """Legal (core, lane) targets of a job of the class in the snapshot."""
-        if sha:
+    def _targets(sha: bool, snap, hold: bool = False, uses_ctx: bool = False
+                 ) -> List[Tuple[int, int]]:
+        """Legal (core, lane) targets of a job of the class in the snapshot. With the pair
+        hold set, pair targets are withheld. A job on a context may take lane 1 of an idle core
+        (its resident core-lane, dispatcher page, placement preference 3)."""
+        idle = [c for c, (l0, l1) in enumerate(snap) if l0 is None and l1 is None]
+        if sha and not hold:
             half = []
             for c, (l0, l1) in enumerate(snap):
                 if l0 == "sha" and l1 is None:
@@ -235,20 +247,22 @@ class HceLaneMonitor(uvm_component):
                     half.append((c, 0))
             if half:
                 return half
-        return [(c, 0) for c, (l0, l1) in enumerate(snap) if l0 is None and l1 is None]
+        if sha and uses_ctx:
+            return [(c, lane) for c in idle for lane in (0, 1)]
+        return [(c, 0) for c in idle]
 
     def _check_offer(self, e: _Entry, core: int, lane: int) -> Optional[str]:
         """None when the offer is legal against one of the recent snapshots, else why not
         (against the latest)."""
         why = None
-        for snap, eligible in reversed(self.snaps):
-            tg = self._targets(e.sha, snap)
+        for snap, eligible, hold in reversed(self.snaps):
+            tg = self._targets(e.sha, snap, hold, e.uses_ctx)
             if (core, lane) not in tg:
                 why = why or (f"{e} offered to core {core} lane {lane}; legal targets {tg} (lanes "
                        f"{snap})")
                 continue
             older = [o for o in eligible if o.seq < e.seq and o is not e and
-                     self._targets(o.sha, snap)]
+                     self._targets(o.sha, snap, hold, o.uses_ctx)]
             if older:
                 why = why or (f"{e} offered to core {core} lane {lane} while the older eligible "
                        f"{older[0]} had a free target (lanes {snap})")
@@ -277,8 +291,11 @@ class HceLaneMonitor(uvm_component):
             else:
                 mask = (w >> 535) & 0xFF
                 for e in self.win.values():
-                    if (mask >> e.queue) & 1 and e.state == "wait":
-                        e.state = "abort"
+                    if (mask >> e.queue) & 1:
+                        if e.state == "wait":
+                            e.state = "abort"
+                        else:
+                            e.aborted = True
         # 2. core-job offers and handshakes
         vbits = int(self.h_job_v.value)
         if vbits:
@@ -301,6 +318,10 @@ class HceLaneMonitor(uvm_component):
                     partner = self.lane_job[(core, 1 - lane)]
                     if partner is not None and partner.sha and e.sha:
                         self.paired_offers += 1
+                        if self._hold_condition(busy):
+                            self.hold_count += 1
+                            if self.hold_count >= PAIR_BYPASS_MAX:
+                                self.hold = True
                         runs = self.runs.get(partner.tag)
                         if runs and self.cycle - runs[-1]["start"] >= REFILL_AGE:
                             self.refills += 1
@@ -341,7 +362,8 @@ class HceLaneMonitor(uvm_component):
                         if e.retries:
                             self.error(f"{e}: a second ST_RETRY (one retry per job)")
                         e.retries += 1
-                        e.state = "wait"
+                        # a retry of an aborted queue ends ST_ABORTED from the dispatcher
+                        e.state = "abort" if e.aborted else "wait"
                         e.core = e.lane = None
                     else:
                         del self.win[job_id]
@@ -368,20 +390,32 @@ class HceLaneMonitor(uvm_component):
                         else:
                             self.other_blocks += 1
         # 5. work conservation: an eligible job with a legal target and no offer pending
+        if not self._hold_condition(busy):
+            self.hold_count = 0
+            self.hold = False
         snap = self._snapshot(busy)
         self.snaps.append(snap)
-        lanes, eligible = snap
+        lanes, eligible, hold = snap
         nsha = sum(1 for e in eligible if e.sha)
         self.max_eligible_sha = max(self.max_eligible_sha, nsha)
-        placeable = [e for e in eligible if self._targets(e.sha, lanes)]
+        placeable = [e for e in eligible if self._targets(e.sha, lanes, hold, e.uses_ctx)]
         if placeable and self.offer is None:
             self.idle_wait += 1
             if self.idle_wait == REFILL_LIMIT:
                 e = placeable[0]
-                self.error(f"{e} eligible with free targets {self._targets(e.sha, lanes)} "
-                           f"for {REFILL_LIMIT} eclk cycles and nothing offered (lanes {lanes})")
+                self.error(f"{e} eligible with free targets "
+                           f"{self._targets(e.sha, lanes, hold, e.uses_ctx)} for {REFILL_LIMIT} "
+                           f"eclk cycles and nothing offered (lanes {lanes}, pair hold {hold})")
         else:
             self.idle_wait = 0
+
+    def _hold_condition(self, busy) -> bool:
+        """Pair hold counting runs while an entry of the other class has its order satisfied
+        and no core is idle (dispatcher page, pair hold)."""
+        if any(not self._occupied(c, 0, busy) and not self._occupied(c, 1, busy)
+               for c in range(self.cfg.num_cores)):
+            return False
+        return any(not e.sha for e in self._eligible())
 
     # -- counts for the perf measurement --------------------------------------------------------
     def sha_jobs_waiting(self) -> int:
