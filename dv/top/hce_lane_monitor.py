@@ -106,6 +106,7 @@ class HceLaneMonitor(uvm_component):
         self.offers_checked = 0
         self.paired_offers = 0      # offers onto a core whose other lane ran SHA-224/256
         self.refills = 0            # of those, onto a partner that had run REFILL_AGE cycles
+        self.holds = 0              # times the pair hold engaged
         self.max_eligible_sha = 0
 
     def reset_state(self):
@@ -173,7 +174,8 @@ class HceLaneMonitor(uvm_component):
                 f"{2 * self.paired_blocks} of {2 * self.paired_blocks + self.single_sha_blocks}"
                 f"; other blocks {self.other_blocks}; offers checked {self.offers_checked}, "
                 f"onto a SHA-224/256 partner {self.paired_offers}, of them refills beside a "
-                f"partner running {REFILL_AGE}+ eclk {self.refills})")
+                f"partner running {REFILL_AGE}+ eclk {self.refills}; pair hold engaged "
+                f"{self.holds} times)")
 
     # -- sampling -----------------------------------------------------------------------------
     async def _run(self):
@@ -320,8 +322,9 @@ class HceLaneMonitor(uvm_component):
                         self.paired_offers += 1
                         if self._hold_condition(busy):
                             self.hold_count += 1
-                            if self.hold_count >= PAIR_BYPASS_MAX:
+                            if self.hold_count >= PAIR_BYPASS_MAX and not self.hold:
                                 self.hold = True
+                                self.holds += 1
                         runs = self.runs.get(partner.tag)
                         if runs and self.cycle - runs[-1]["start"] >= REFILL_AGE:
                             self.refills += 1
