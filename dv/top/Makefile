@@ -80,7 +80,7 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port \
                  test_pair_mix test_pair_unpair test_parity_retry test_reliability_matrix \
-                 test_latency test_read_util test_pair_perf
+                 test_latency test_read_util test_ras_paths test_pair_perf
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=

@@ -37,7 +37,7 @@ module hce_qm
     // To the CSR block
     output logic            [RING_IDX_W-1:0] sq_head_o          [NUM_QUEUES],  // SQ head
     output logic            [NUM_QUEUES-1:0] halted_o,                         // halted
-    output logic            [           7:0] inflight_o         [NUM_QUEUES],  // jobs
+    output logic            [           7:0] inflight_o         [NUM_QUEUES],  // records due
     output logic                             idle_o,                           // idle
     // Descriptor reads (AXI port mux, class IDC_DESC)
     output logic                             desc_ar_valid_o,                  // AR valid
@@ -76,7 +76,10 @@ module hce_qm
     // RAS: descriptor prefetch buffer
     output hce_ecc_evt_t                     evt_o,                            // event
     input  hce_ecc_inj_t                     inj_i,                            // inject
-    output logic                             inj_fired_o                       // fired
+    output logic                             inj_fired_o,                      // fired
+    input  hce_scrub_ctrl_t                  scrub_i,                          // scrub
+    output logic                             scrub_uncorr_o,                   // scrub found
+    output logic            [          15:0] scrub_uncorr_addr_o               // its word
 );
 
   localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE);
@@ -144,8 +147,6 @@ module hce_qm
   logic      [NUM_QUEUES-1:0]                 pop_drop;
   logic      [NUM_QUEUES-1:0]                 lock_plain;
   logic      [NUM_QUEUES-1:0]                 desc_err;
-  logic      [NUM_QUEUES-1:0]                 job_launch;
-  logic      [NUM_QUEUES-1:0]                 job_free;
   logic                                       launch_busy;
   logic                                       buf_rd_en;
   logic      [    SLOT_W-1:0]                 buf_rd_slot;
@@ -212,8 +213,6 @@ module hce_qm
         .pop_drop_i       (pop_drop[q]),
         .lock_plain_i     (lock_plain[q]),
         .desc_err_i       (desc_err[q]),
-        .job_launch_i     (job_launch[q]),
-        .job_free_i       (job_free[q]),
         .req_o            (q_req[q]),
         .wait_o           (q_wait[q]),
         .grant_ptr_o      (grant_ptr[q]),
@@ -272,21 +271,24 @@ module hce_qm
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .AXI_DATA_W        (AXI_DATA_W)
   ) u_desc_buf (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (buf_wr_valid),
-      .wr_slot_i  (buf_wr_slot),
-      .wr_beat_i  (buf_wr_beat),
-      .wr_data_i  (buf_wr_data),
-      .rd_en_i    (buf_rd_en),
-      .rd_slot_i  (buf_rd_slot),
-      .rd_valid_o (buf_rd_valid),
-      .rd_desc_o  (buf_rd_desc),
-      .rd_uncorr_o(buf_rd_uncorr),
-      .inj_i      (inj_i),
-      .inj_fired_o(inj_fired_o),
-      .inj_open_o (buf_inj_open),
-      .evt_o      (evt_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .wr_valid_i         (buf_wr_valid),
+      .wr_slot_i          (buf_wr_slot),
+      .wr_beat_i          (buf_wr_beat),
+      .wr_data_i          (buf_wr_data),
+      .rd_en_i            (buf_rd_en),
+      .rd_slot_i          (buf_rd_slot),
+      .rd_valid_o         (buf_rd_valid),
+      .rd_desc_o          (buf_rd_desc),
+      .rd_uncorr_o        (buf_rd_uncorr),
+      .inj_i              (inj_i),
+      .inj_fired_o        (inj_fired_o),
+      .inj_open_o         (buf_inj_open),
+      .evt_o              (evt_o),
+      .scrub_i            (scrub_i),
+      .scrub_uncorr_o     (scrub_uncorr_o),
+      .scrub_uncorr_addr_o(scrub_uncorr_addr_o)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -322,8 +324,6 @@ module hce_qm
       .pop_drop_o         (pop_drop),
       .lock_plain_o       (lock_plain),
       .desc_err_o         (desc_err),
-      .job_launch_o       (job_launch),
-      .job_free_o         (job_free),
       .busy_o             (launch_busy),
       .buf_rd_en_o        (buf_rd_en),
       .buf_rd_slot_o      (buf_rd_slot),
