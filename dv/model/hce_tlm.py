@@ -214,6 +214,7 @@ class HceConfig:
         ]
         regs += [(f"CORR_CNT[{r}]", REG_CORR_CNT_BASE + 4 * r, 0xFFFFFFFF, 0)
                  for r in range(NUM_RAM_IDS)]
+        regs += ras_reset_values(self.num_queues)
         regs += [(f"KEY_DATA[{w}]", REG_KEY_DATA_BASE + 4 * w, 0xFFFFFFFF, 0)
                  for w in range(KEY_DATA_WORDS)]
         for q in range(self.num_queues):
@@ -431,6 +432,7 @@ RAM_CTX = 2
 RAM_KEY = 3
 RAM_NODE_STACK = 4
 RAM_STATE_BANK = 5
+RAM_NONE = 0xF               # error-log RAM id of an error that is not a RAM error
 RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
             RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
             RAM_STATE_BANK: "state-bank parity"}
@@ -444,11 +446,39 @@ DET_PAR_LANE_LSB = 8
 DET_PAR_SINGLE_BIT = 15
 REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
 REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
+REG_ERR_CAUSE_EN = 0x050     # causes that set INTR_RAW[16]
+ERR_CAUSE_EN_RESET = 0x7
+QREG_IRQ_COAL = 0x30
+QREG_CPL_CNT = 0x34
+QREG_ERR_CNT = 0x38
+FEATURES_ALWAYS = 0x7        # FEATURE bits every build has: SHA-2, SHA-3 and SHAKE, cSHAKE
 FEAT_PAIRING = 9
 FEAT_PAR_RETRY = 10
 FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers
 FEAT_SCRUB_ENG = 12          # scrubbing of the engine-domain RAMs
 FEAT_INJ_ENG = 13            # injection into the engine-domain RAMs and the state-bank parity
+
+
+def ras_reset_values(num_queues: int) -> List[Tuple[str, int, int, int]]:
+    """(name, offset, mask, value) of the RAS and CSR-periphery registers: FEATURE (the bits
+    every build has; the others depend on the build), ERR_CAUSE, ERR_CAUSE_EN and per queue
+    IRQ_COAL, CPL_CNT, ERR_CNT."""
+    regs = [("FEATURE", REG_FEATURE, FEATURES_ALWAYS, FEATURES_ALWAYS),
+            ("ERR_CAUSE", REG_ERR_CAUSE, 0xFFFFFFFF, 0),
+            ("ERR_CAUSE_EN", REG_ERR_CAUSE_EN, 0xFFFFFFFF, ERR_CAUSE_EN_RESET)]
+    for q in range(num_queues):
+        for name, off in (("IRQ_COAL", QREG_IRQ_COAL), ("CPL_CNT", QREG_CPL_CNT),
+                          ("ERR_CNT", QREG_ERR_CNT)):
+            regs.append((f"Q{q}.{name}", qreg(q, off), 0xFFFFFFFF, 0))
+    return regs
+
+
+def errlog_addr(cpl: "HceCompletion") -> int:
+    """Address field of the error-log record of a completion (write DMA page, error-log
+    records): the detail, except STATE_PARITY, which logs the bank lane of detail[12:8]."""
+    if cpl.status == ST_STATE_PARITY:
+        return (cpl.detail >> DET_PAR_LANE_LSB) & 0x1F
+    return cpl.detail
 
 
 def inject_word(ram: int, dbl: bool = False, arm: bool = True, core: int = 0) -> int:
@@ -945,7 +975,8 @@ class HceTlm:
     def errlog_fields(d0: int, d1: int, d2: int) -> Dict[str, int]:
         """Fields of the head error-log record from ERRLOG_DATA0..2."""
         return {"status": d0 & 0xFF, "ram": (d0 >> 8) & 0xF, "queue": (d0 >> 12) & 0x7,
-                "tag": d1, "sq_idx": d2 & 0xFFFF, "addr": (d2 >> 16) & 0xFFFF}
+                "no_job": (d0 >> 15) & 1, "tag": d1, "sq_idx": d2 & 0xFFFF,
+                "addr": (d2 >> 16) & 0xFFFF}
 
     def errlog_mismatch(self, exp: HceExpect, cpl: HceCompletion,
                         rec: Dict[str, int]) -> List[str]:
@@ -959,11 +990,15 @@ class HceTlm:
             errs.append(f"tag 0x{rec['tag']:08x} != 0x{exp.record_tag:08x}{why}")
         if rec["tag"] != cpl.tag:
             errs.append(f"tag 0x{rec['tag']:08x} differs from the record's 0x{cpl.tag:08x}")
-        if cpl.status in self.ERRLOG_RAM and rec["ram"] != self.ERRLOG_RAM[cpl.status]:
-            errs.append(f"RAM id {rec['ram']}")
-        if rec["addr"] != cpl.detail:
-            errs.append(f"address/detail 0x{rec['addr']:04x} != record detail "
-                        f"0x{cpl.detail:04x}")
+        want_ram = self.ERRLOG_RAM.get(cpl.status, RAM_NONE)
+        if rec["ram"] != want_ram:
+            errs.append(f"RAM id 0x{rec['ram']:x} != 0x{want_ram:x}")
+        if rec.get("no_job"):
+            errs.append("no-job bit set in the record of a completion")
+        want_addr = errlog_addr(cpl)
+        if rec["addr"] != want_addr:
+            errs.append(f"address/detail 0x{rec['addr']:04x} != 0x{want_addr:04x} (record "
+                        f"detail 0x{cpl.detail:04x})")
         return errs
 
     def restart(self, q: int) -> None:

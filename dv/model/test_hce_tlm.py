@@ -385,17 +385,27 @@ def test_direct_completions_raise_the_interrupt_and_carry_detail():
 
 def test_errlog_fields_and_match():
     model = _setup()
-    rec = t.HceTlm.errlog_fields(0x0000_5504, 0xCAFE0001, 0x0007_0003)
-    assert rec == {"status": 4, "ram": 5, "queue": 5, "tag": 0xCAFE0001, "sq_idx": 3,
-                   "addr": 7}
+    rec = t.HceTlm.errlog_fields(0x0000_5F04, 0xCAFE0001, 0x0007_0003)
+    assert rec == {"status": 4, "ram": t.RAM_NONE, "queue": 5, "no_job": 0, "tag": 0xCAFE0001,
+                   "sq_idx": 3, "addr": 7}
+    assert t.HceTlm.errlog_fields(0x0000_8105, 0, 0x0010_FFFF)["no_job"] == 1
     exp = t.HceExpect(queue=5, sq_idx=3, tag=0xCAFE0001, status=t.ST_DATA_BUS, out_bytes=0,
                       dst_addr=0, dst_len=0, out_data=None)
     cpl = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_BUS, detail=7)
     assert model.errlog_mismatch(exp, cpl, rec) == []
     cpl_ecc = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_ECC, detail=7)
     rec_ecc = dict(rec, status=t.ST_DATA_ECC)
-    assert model.errlog_mismatch(exp, cpl_ecc, rec_ecc) == ["RAM id 5"]
+    assert model.errlog_mismatch(exp, cpl_ecc, rec_ecc) == ["RAM id 0xf != 0x0"]
+    assert model.errlog_mismatch(exp, cpl_ecc, dict(rec_ecc, ram=t.RAM_RD_BUF)) == []
+    # an error that is not a RAM error names RAM_NONE
+    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=t.RAM_RD_BUF)) == ["RAM id 0x0 != 0xf"]
+    assert model.errlog_mismatch(exp, cpl, dict(rec, no_job=1))
     assert model.errlog_mismatch(exp, cpl, dict(rec, addr=8))
+    # STATE_PARITY logs the bank lane of detail[12:8]
+    cpl_par = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_STATE_PARITY, detail=0x1403)
+    rec_par = dict(rec, status=t.ST_STATE_PARITY, ram=t.RAM_STATE_BANK, addr=0x14)
+    assert model.errlog_mismatch(exp, cpl_par, rec_par) == []
+    assert model.errlog_mismatch(exp, cpl_par, dict(rec_par, addr=0x1403))
 
 
 def test_config_words_and_reset_values():
@@ -408,7 +418,9 @@ def test_config_words_and_reset_values():
     assert regs["Q7.SIZE"] == (0x100 + 7 * 0x40 + 0x10, 0xFFFFFFFF, 0x202)
     assert regs["Q0.CTRL"][2] == 0x100 and regs["Q3.STATUS"][2] == 0x2
     assert regs["KEY_DATA[15]"][0] == 0x53C and regs["CORR_CNT[5]"][0] == 0x434
-    assert len([n for n in regs if n.startswith("Q")]) == 8 * 12
+    assert len([n for n in regs if n.startswith("Q")]) == 8 * 15
+    assert regs["ERR_CAUSE_EN"] == (0x050, 0xFFFFFFFF, 0x7) and regs["FEATURE"][1:] == (7, 7)
+    assert regs["Q7.ERR_CNT"] == (0x100 + 7 * 0x40 + 0x38, 0xFFFFFFFF, 0)
     small = {n for n, *_ in t.CONFIGS["secure_boot"].reset_values()}
     assert "Q1.CTRL" in small and "Q2.CTRL" not in small
 
@@ -427,7 +439,8 @@ def test_desc_bus_record_and_log_carry_tag_0():
     good = t.HceCompletion(tag=0, sq_idx=3, status=t.ST_DESC_BUS, phase=1, detail=2)
     e, errs = model.complete(0, good)
     assert e is exp and errs == []
-    rec = {"status": t.ST_DESC_BUS, "ram": 0, "queue": 0, "tag": 0, "sq_idx": 3, "addr": 2}
+    rec = {"status": t.ST_DESC_BUS, "ram": t.RAM_NONE, "queue": 0, "no_job": 0, "tag": 0,
+           "sq_idx": 3, "addr": 2}
     assert model.errlog_mismatch(exp, good, rec) == []
     bad_rec = dict(rec, tag=0xDEADBEEF)
     assert any("tag" in m for m in model.errlog_mismatch(exp, good, bad_rec))
@@ -470,10 +483,11 @@ def test_desc_ecc_and_aborted_tag_rules():
     cpl = t.HceCompletion(tag=0x1234, sq_idx=1, status=t.ST_DESC_ECC, phase=1, detail=1)
     _, errs = model.complete(0, cpl)
     assert errs == ["tag 0x00001234 != 0x00000000 (untrusted descriptor: tag 0)"]
-    rec = {"status": t.ST_DESC_ECC, "ram": 1, "queue": 0, "tag": 0, "sq_idx": 1, "addr": 1}
+    rec = {"status": t.ST_DESC_ECC, "ram": 1, "queue": 0, "no_job": 0, "tag": 0, "sq_idx": 1,
+           "addr": 1}
     cpl.tag = 0
     assert model.errlog_mismatch(exp, cpl, rec) == []
-    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=0)) == ["RAM id 0"]
+    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=0)) == ["RAM id 0x0 != 0x1"]
     # ABORTED: tag 0 only for a descriptor that could not be trusted
     model.add_err_range(t.HceErrRange(0x8080, 0x80C0, 3))   # SQ slot 2
     untrusted = model.predict(0, 2, d, rd)
