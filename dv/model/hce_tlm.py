@@ -452,6 +452,7 @@ QREG_IRQ_COAL = 0x30
 QREG_CPL_CNT = 0x34
 QREG_ERR_CNT = 0x38
 FEATURES_ALWAYS = 0x7        # FEATURE bits every build has: SHA-2, SHA-3 and SHAKE, cSHAKE
+FEAT_SESSIONS = 7            # multi-part sessions with the context store
 FEAT_PAIRING = 9
 FEAT_PAR_RETRY = 10
 FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers

@@ -53,8 +53,11 @@ class test_reliability_matrix(HceLaneBaseTest):
         await self.clear_counters()
         self.err_first = 0
         self.matrix = []
-        ctx_present = await self.ctx_store_present()
         self.features = await self.read_features()
+        if self.features is not None:
+            ctx_present = bool(self.features >> tlm.FEAT_SESSIONS & 1)
+        else:
+            ctx_present = await self.ctx_store_present()
         rows = [
             ("RAM_RD_BUF single", self.qc, tlm.RAM_RD_BUF, False),
             ("RAM_RD_BUF double HALT", self.qh, tlm.RAM_RD_BUF, True),
@@ -76,8 +79,10 @@ class test_reliability_matrix(HceLaneBaseTest):
                               ("AXI data write CONTINUE", self.qc, "dst")):
             await self.axi_row(name, q, kind)
         if ctx_present:
-            env.sb.error("the context store answers, but this test has no context-store row "
-                         "yet (RAM_CTX single, double, restore of a flipped context)")
+            for name, q, dbl in (("RAM_CTX single", self.qc, False),
+                                 ("RAM_CTX double HALT", self.qh, True),
+                                 ("RAM_CTX double CONTINUE", self.qc, True)):
+                await self.ctx_row(name, q, dbl)
         for ram in (tlm.RAM_CTX, tlm.RAM_KEY, tlm.RAM_NODE_STACK):
             if ram != tlm.RAM_CTX or not ctx_present:
                 self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in "
@@ -172,6 +177,52 @@ class test_reliability_matrix(HceLaneBaseTest):
                 env.model.expect_desc_ecc(target.expect)
         if await self.wait_fired(name):
             self.ras.count(ram, uncorr=1 if dbl else 0, corr=0 if dbl else 1)
+        bg = self.background(q)
+        await self.finish_row(name, q, target, dbl, bg)
+
+    async def ctx_row(self, name, q, dbl):
+        """Context store: a session saves its first part; an update is saved with the
+        injection armed (the flip lands in the first word it writes, no other traffic); the
+        cores run one-shot SHA3-512 jobs so that no core-lane keeps the context resident; the
+        last part restores it: corrected and counted (single, correct digest) or CTX_ECC with
+        the slot as detail, the slot invalid, one record naming the context store (double)."""
+        env = self.env
+        drv = env.driver
+        rng = self.rng
+        probe = make_item(rng, q, "sha256", 1)
+        if not hasattr(env.model, "ctx") or not hasattr(probe, "session_flags"):
+            env.sb.error(f"{name}: FEATURE shows the context store, but the model or the driver "
+                         f"has no session support, so the row cannot run")
+            return
+        env.model.sessions_supported = True
+        await self.wait_done()
+        self.ctx_slot = (getattr(self, "ctx_slot", -1) + 1) % self.cfg.num_contexts
+        slot = self.ctx_slot
+
+        def part(flags, length):
+            it = make_item(rng, q, "sha256", length)
+            it.out_len = 0
+            it.session_flags = flags
+            it.ctx_slot = slot
+            return it
+        await drv.submit(part(tlm.FLAG_FIRST, rng.randint(64, 300)))
+        await self.wait_done()
+        await self.inject(tlm.RAM_CTX, rng.randrange(64), rng.randrange(64), dbl=dbl)
+        await drv.submit(part(0, rng.randint(1, 200)))
+        if await self.wait_fired(name):
+            env.model.ctx.flip(slot, double=dbl)
+            self.ras.count(tlm.RAM_CTX, uncorr=1 if dbl else 0, corr=0 if dbl else 1)
+        await self.wait_done()
+        flood = [self.item((q + 1 + i) % self.cfg.num_queues, "sha3_512", rng.randint(500, 900))
+                 for i in range(2 * self.cfg.num_cores + 1)]
+        for it in flood:
+            await drv.submit(it)
+        # every core has taken one of them (which drops any residency record) before the last
+        # part is submitted
+        await self.wait_until(lambda: all(self.lanemon.runs.get(it.tag) for it in flood),
+                              40_000)
+        target = part(tlm.FLAG_LAST, rng.randint(0, 100))
+        await drv.submit(target)
         bg = self.background(q)
         await self.finish_row(name, q, target, dbl, bg)
 
