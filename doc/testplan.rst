@@ -291,8 +291,9 @@ Cover points
        result is correct), counted (CORR_CNT corrected + 1), no error-log record, no error
        interrupt. Read buffer and descriptor buffer armed with no other traffic (the flip lands
        in the target's first written beat), the state bank into the core the lane monitor shows
-       running the target; the context store, key store and node stacks are listed as not
-       present while the build has none (INFO lines)
+       running the target; the context store when FEATURE shows sessions (the flip in the
+       first word a saved update writes, restored by the last part after every core took a
+       one-shot job); the key store and node stacks are listed as not present (INFO lines)
      - implemented test test_reliability_matrix, test_parity_retry
    * - UC5_DOUBLE_BIT_PER_RAM
      - double-bit injection: only the affected job fails, completion status, error-log
@@ -315,9 +316,12 @@ Cover points
        queue (STATE_PARITY, record, policy, restart)
      - implemented test test_parity_retry
    * - UC5_SCRUB
-     - scrubbing (SCRUB_CTRL) finds and repairs a single-bit flip in an idle engine-domain RAM:
-       counted, written back, no record. The test fails while the build has no such RAM
-       (context store, key store, node stacks)
+     - scrubbing (SCRUB_CTRL) finds and repairs a single-bit flip in an idle RAM: the flip is
+       injected into the one word a one-beat job writes (its read corrects and counts it and
+       leaves the word flipped), then three scrub passes count it once more and no further
+       (written back), no error-log record. Run for the read reorder buffer and the descriptor
+       buffer (FEATURE bit 11); the engine-domain scrubbers (FEATURE bit 12) are listed as not
+       exercised; the test fails when FEATURE shows no scrubber at all
      - implemented test test_reliability_matrix
    * - UC5_ERR_IRQ_OVERFLOW
      - the error interrupt for each logged uncorrectable event (raw, status, mask, output,
