@@ -13,6 +13,10 @@ group in the retry) ends the job STATE_PARITY (detail: halves, lowest bank lane,
 flag), one uncorrectable count, one error-log record naming the state bank, the error
 interrupt, and the queue's policy (HALT: later jobs wait for the restart; CONTINUE: they run).
 
+Flips into a paired core are armed once a paired block runs (two paired CORE_BLOCK handshakes
+seen by the monitor): a flip into lane 1's half before the lane joins is overwritten by its
+CORE_INIT and, as specified, not reported.
+
 Cases: (1) single flip in a 64-bit job (SHA-512), (2) single flip in one lane of a paired
 SHA-256 core (only that lane retried, its partner untouched), (3) double flip in a SHA-512 job
 on a HALT queue (STATE_PARITY, halt, restart), (4) double flip in a SHA3-256 job on a CONTINUE
@@ -131,7 +135,27 @@ class test_parity_retry(HceLaneBaseTest):
         if la is None or lb is None or la[0] != lb[0]:
             self.env.sb.error(f"the SHA-256 pair did not share a core ({la}, {lb})")
             return a, b, False
+        # inject only once the two lanes run in lockstep, so that the flip lands in a half that
+        # the lane's job uses (a flip into lane 1's half before it joins is overwritten by its
+        # CORE_INIT and, as specified, not reported)
+        core = la[0]
+        if not await self.wait_lockstep(core):
+            self.env.sb.error(f"the SHA-256 pair on core {core} never ran a paired block")
+            return a, b, False
         return a, b, True
+
+    async def wait_lockstep(self, core, stop=None) -> bool:
+        """Until a paired block runs on the core: two CORE_BLOCK handshakes with both lanes
+        from now on (the core queues one command beyond the one it runs, so a handshake marks
+        the start of the previous block)."""
+        mon = self.lanemon
+        since = mon.cycle
+
+        def paired():
+            log = [m for cy, m in mon.block_log.get(core, [])[-6:] if cy >= since]
+            return len(log) >= 2 and log[-1] == 3 and log[-2] == 3
+        return await self.wait_until(lambda: paired() or (stop is not None and stop()), 5_000,
+                                     step=8)
 
     async def case_single_paired(self, k):
         a, b, paired = await self.pair("sha256", self.rng.choice(("sha224", "sha256")))
@@ -218,6 +242,9 @@ class test_parity_retry(HceLaneBaseTest):
             sb.error(f"case {k}: the retry of {target} was never seen running")
             await self.wait_until(lambda: self.done(a) and self.done(b), 60_000)
             return
+        core = mon.runs[target.tag][-1]["core"]
+        if not self.done(partner):
+            await self.wait_lockstep(core, lambda: self.done(partner))
         second = await self.inject_into(f"case {k} second", target, dbl=False)
         if second is not None:
             core, lane, bit_a, bit_b = second
