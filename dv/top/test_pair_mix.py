@@ -6,7 +6,9 @@ idle; oldest eligible first; a freed lane beside a running partner is refilled w
 eligible SHA-224/256 job waits) and measures the pairing rate (printed as INFO). Every digest
 is checked against the model and hashlib. Some SHA-224/256 blocks must run paired, some lane
 must be refilled beside a partner that has run for 100 eclk cycles or more, and every algorithm
-must complete at least one OK digest. Lengths are random up to 3 KiB with a share
+must complete at least one OK digest. Last, a starvation phase: SHA-256 jobs keep every lane
+busy, a SHA-512 job waits for a whole core; the pair hold of the dispatcher page must engage and
+the SHA-512 job must start before the SHA-256 backlog is exhausted. Lengths are random up to 3 KiB with a share
 around block boundaries and the length-field spill point; light backpressure. make LONG=1
 runs four times the jobs."""
 
@@ -81,5 +83,40 @@ class test_pair_mix(HceLaneBaseTest):
         elif mon.refills == 0:
             sb.error(f"no lane was refilled beside a running SHA-224/256 partner "
                      f"({mon.summary()}): the refill rule was not exercised")
+        await self.starvation_phase(rng)
         self.record_perf(f"jobs={sb.completions} digests={sb.checked_digests} "
                          f"max_eligible_sha256_waiting={mon.max_eligible_sha}")
+
+    async def starvation_phase(self, rng):
+        """Pair hold (dispatcher page): SHA-256 jobs of random lengths keep every lane busy
+        and refilling; a SHA-512 job submitted once they run needs a whole core. The pair hold
+        must engage (the monitor models it and checks every offer against it) and the SHA-512
+        job must start while SHA-256 jobs still wait (no starvation)."""
+        env = self.env
+        sb = env.sb
+        mon = self.lanemon
+        nq = self.cfg.num_queues
+        sha_qs = list(range(max(1, nq - 1)))
+        wide_q = nq - 1
+        per_q = max(4, (6 * self.cfg.num_cores) // len(sha_qs))
+        shas = [make_item(rng, q, "sha256", rng.randint(300, 2500))
+                for q in sha_qs for _ in range(per_q)]
+        for it in shas:
+            it.out_len = 0
+        holds0 = mon.holds
+        await self.run_seqs([HceSeqJobs(f"sha{q}", items=[it for it in shas if it.queue == q])
+                             for q in sha_qs])
+        await self.wait_until(lambda: mon.lanes_busy() == 2 * self.cfg.num_cores, 20_000)
+        wide = make_item(rng, wide_q, "sha512", 1000)
+        await env.driver.submit(wide)
+        await self.wait_done()
+        start = mon.runs.get(wide.tag, [{}])[0].get("start")
+        later = [it for it in shas if mon.runs.get(it.tag) and start is not None and
+                 mon.runs[it.tag][0]["start"] > start]
+        if mon.holds == holds0:
+            sb.error(f"starvation phase: the pair hold never engaged ({mon.summary()})")
+        if not later:
+            sb.error("starvation phase: the SHA-512 job started only after every SHA-256 job "
+                     "had started (it waited out the whole backlog)")
+        self.logger.info("starvation phase: pair hold engaged %d times, %d SHA-256 jobs "
+                         "started after the SHA-512 job", mon.holds - holds0, len(later))
