@@ -106,12 +106,24 @@ class HceLaneBaseTest(HceBaseTest):
         await self.env.csr.write(tlm.REG_INJECT, 0)
         return False
 
+    async def settle_writes(self, limit: int = 20_000):
+        """Software pops a record as soon as it is in memory; its error-log record and the
+        counters follow the record's BRESP. Wait until every write response has been sent,
+        then 50 cycles."""
+        mem = self.env.mem_agent.mem
+        for _ in range(limit // 16):
+            if not mem.pending_b:
+                break
+            await aclk_cycles(self.env.dut.aclk, 16)
+        await aclk_cycles(self.env.dut.aclk, 50)
+
     async def drain_log(self, what: str, first: int) -> int:
         """Pop every error-log record and match each against the non-OK completions popped
         since index first of the scoreboard's list (status, queue, SQ index, tag, RAM id,
         detail); each of them needs exactly one record. Returns the new index."""
         env = self.env
         sb = env.sb
+        await self.settle_writes()
         errs = list(sb.error_completions[first:])
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         n = st & 0xFF

@@ -306,12 +306,14 @@ class test_reliability_matrix(HceLaneBaseTest):
         for it in bad[:tlm.ERRLOG_DEPTH]:
             await drv.submit(it)
         await self.wait_done()
+        await self.settle_writes()
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         if st != tlm.ERRLOG_DEPTH:
             sb.error(f"error log after 16 records: ERRLOG_STATUS 0x{st:08x}, 0x10 expected")
         await self.check_err_irq("16th record", True)
         await drv.submit(bad[-1])
         await self.wait_done()
+        await self.settle_writes()
         # the register map with FEATURE also counts the dropped records in [31:16]
         dropped = (1 << 16) if self.features is not None else 0
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
