@@ -52,6 +52,8 @@
 #                             two groups STATE_PARITY with log record, HALT/CONTINUE, restart
 #   test_reliability_matrix   every injection point present (single and double), AXI errors,
 #                             policies, restart, scrubbing, error interrupt, log overflow
+#   test_disp_pairing         SHA-224/256 jobs among SHA-512 and SHA3 jobs on every queue: all
+#                             digests, both lanes of a core assigned at some point (pairing)
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -78,7 +80,7 @@ MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
-                 test_queue_abort test_queue_disable test_ereset_port \
+                 test_queue_abort test_queue_disable test_ereset_port test_disp_pairing \
                  test_pair_mix test_pair_unpair test_parity_retry test_reliability_matrix \
                  test_latency test_read_util test_ras_paths test_pair_perf
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
