@@ -83,10 +83,13 @@ class test_reliability_matrix(HceLaneBaseTest):
                                  ("RAM_CTX double HALT", self.qh, True),
                                  ("RAM_CTX double CONTINUE", self.qc, True)):
                 await self.ctx_row(name, q, dbl)
-        for ram in (tlm.RAM_CTX, tlm.RAM_KEY, tlm.RAM_NODE_STACK):
-            if ram != tlm.RAM_CTX or not ctx_present:
-                self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in "
-                                 f"this build, not exercised INFO")
+        if not ctx_present:
+            self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_CTX]} (RAM {tlm.RAM_CTX}): not "
+                             f"exercised, FEATURE shows no sessions (no job saves a context) "
+                             f"INFO")
+        for ram in (tlm.RAM_KEY, tlm.RAM_NODE_STACK):
+            self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in this "
+                             f"build, not exercised INFO")
         await self.scrub_rows(ctx_present)
         await self.overflow_row()
         for line in self.matrix:
