@@ -310,7 +310,7 @@ Formal proofs
 
 ``dv/formal`` holds one SymbiYosys job per block, each on a small wrapper with immediate
 assertions, and ``run.sh``, which runs them all and fails unless every job ends in PASS. Inputs
-are free; the first cycle is in reset and reset may come again at any time. All four are
+are free; the first cycle is in reset and reset may come again at any time. All five are
 unbounded proofs by k-induction (``mode prove``). The wrappers' invariants on internal state
 (pointers, masks, turn state, storage) make the properties inductive.
 
@@ -325,11 +325,18 @@ hce_sync_fifo   (DEPTH 3, WIDTH 2) count within 0..DEPTH and equal to the occupa
                 held, and order and integrity of a freely chosen word.
 hce_credit_cnt  (MAX 5, INIT 3) count within 0..MAX, equal to a model from INIT moving by
                 give - take, ``avail_o`` = (count != 0).
+hce_scrub_ctl   (DEPTH 4, DATA_W 2, RSP_LAT 2, INIT 1) with a model of the whole RAM, free
+                user writes, scrub results carrying the word read and free corr / uncorr
+                flags, and the owner rules assumed: every write-back after the
+                initialization writes exactly the word the RAM holds (never stale data);
+                the initialization writes zero in address order with no scrub read; the
+                write-back queue never overflows.
 ==============  ========================================================================
 
-Each of these properties, except the data order and integrity of the FIFO, is also written as
-concurrent SVA in the bound checkers above and runs in every Verilator simulation. Data order
-and integrity are checked in simulation by the unit tests' scoreboards.
+Each of these properties, except the data order and integrity of the FIFO and the
+write-back data of the scrub controller, is also written as concurrent SVA in the bound
+checkers above and runs in every Verilator simulation. Those data properties are checked in
+simulation by the unit tests' scoreboards and RAM models.
 
 Unit tests
 ----------
