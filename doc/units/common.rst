@@ -212,7 +212,7 @@ the port cycles its users leave free; the controller never stalls a user.
      - 1 once the initialization sweep is written (always 1 with ``INIT`` 0)
    * - ``rd_req_o``, ``rd_addr_o``
      - out
-     - a scrub read of ``rd_addr_o`` is due (from flops)
+     - a scrub read of ``rd_addr_o`` is due (from flops and ``ctrl_i.enable``)
    * - ``rd_gnt_i``
      - in
      - the owner issues it on the RAM's read port in this cycle
@@ -269,7 +269,8 @@ checked at elaboration).
 
 Cost: ``RSP_LAT + 1`` write-back entries of ``DATA_W`` + address bits, ``RSP_LAT`` in-flight
 address stages, one address comparator per entry and stage against the user write address. All
-outputs come from flops; the only paths from inputs are into flops.
+outputs come from flops (``rd_req_o`` also from ``ctrl_i.enable``, a register bit); every
+other path from an input ends in a flop.
 
 Assertions and bind file
 ------------------------

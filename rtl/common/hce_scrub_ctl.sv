@@ -10,9 +10,9 @@
 //            write-back grant and the result. Up to one scrub read per cycle (interval 1).
 // Handshake: rd_req_o and wb_req_o are offers, taken by rd_gnt_i / wb_gnt_i when the owner has
 //            a free port cycle. rd_req_o drops when enable drops; a write-back offer is
-//            withdrawn when a user write cancels it. Both come from flops only. The owner
-//            grants no scrub read of an address written in the same cycle and no write-back of
-//            an address read by a user in the same cycle.
+//            withdrawn when a user write cancels it. Both come from flops (rd_req_o also from
+//            ctrl_i.enable). The owner grants no scrub read of an address written in the same
+//            cycle and no write-back of an address read by a user in the same cycle.
 module hce_scrub_ctl
   import hce_pkg::*;
 #(
