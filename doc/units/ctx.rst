@@ -224,7 +224,7 @@ core, 4 contexts); top level ``make test-ctx.dc test-ctx.sb``. The model in ``ct
 written from this page and the interface contract: RAM words with their error state, slot valid
 bits with the update cycles above, expected responses (data, order, latency, slot_valid, corr,
 uncorr), ``slot_valid_o`` every cycle, every ECC event, and every report (each must cover an
-invalidation at least 2 cycles old, none may stay unreported past ``NUM_CONTEXTS`` + 4
+invalidation at least 2 cycles old, none may stay unreported past ``NUM_CONTEXTS`` + 1
 cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
 
 * ``test_ctx_basic``: initialization length, all words zero and slots invalid after it, save

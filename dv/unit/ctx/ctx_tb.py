@@ -372,7 +372,7 @@ class CtxEnv:
                 self.fail(f"invalidation report of slot {s} without a cause ({ev})")
             self.inval_events[s] = [t for t in ev if t > c - INVAL_LAT]
             self.inval_pulses.append((c, s))
-        bound = NUM_CONTEXTS + INVAL_LAT + 2
+        bound = NUM_CONTEXTS + 1
         for s in range(NUM_CONTEXTS):
             if self.inval_events[s] and c - self.inval_events[s][0] > bound:
                 self.fail(f"invalidation of slot {s} in cycle {self.inval_events[s][0]} unreported")
