@@ -241,7 +241,8 @@ cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
   restore reads the word; the pass time at interval 4; the scrub under heavy traffic on the
   words it is reaching (write-backs cancelled by user writes, user reads next to write-backs).
 * ``test_ctx_inval``: INVAL from every port, a register invalidation and an uncorrectable READ
-  in one cycle; every slot invalidated on consecutive cycles; repeated invalidations; slots
+  in one cycle; every slot invalidated on consecutive cycles; a flood from every port and the
+  register that leaves all slots pending at once; repeated invalidations; slots
   that do not exist; set and clear of one slot in one cycle.
 * ``test_ctx_reset``: reset between clock edges under traffic with the scrub running, then
   initialization again and clean traffic.

@@ -1,5 +1,6 @@
 """Invalidations: INVAL from every port in one cycle together with a register invalidation and
-an uncorrectable READ (all reported, one per cycle, none lost); repeated invalidations of one
+an uncorrectable READ (all reported, one per cycle, none lost); a flood that leaves every slot
+pending at once (each reported within NUM_CONTEXTS + 1 cycles); repeated invalidations of one
 slot (merged while pending, a report after the last); a set_valid WRITE and an INVAL of one
 slot in one cycle (the clear wins); register invalidations of slots that do not exist (no
 report, no change); slot_valid_o follows every change."""
@@ -48,6 +49,18 @@ async def test_inval_burst(dut):
         await env.step(csr_slot=s)
     await env.drain()
     assert sorted(s for _, s in env.inval_pulses) == slots
+    # Flood: every port and the register invalidate a different slot in every cycle, so that
+    # all slots are pending at once; each is reported within the bound.
+    env.inval_pulses.clear()
+    k = 0
+    for cyc in range(NUM_CONTEXTS // (NUM_CORES + 1) + 2):
+        for p in range(NUM_CORES):
+            env.push(p, Req(OP_INVAL, k % NUM_CONTEXTS))
+            k += 1
+        await env.step(csr_slot=k % NUM_CONTEXTS)
+        k += 1
+    await env.run_until_idle()
+    assert {s for _, s in env.inval_pulses} == set(slots)
     # Repeated invalidations of one slot, and slots that do not exist.
     env.inval_pulses.clear()
     for k in range(6):
