@@ -23,4 +23,9 @@ COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/r
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f -Wno-fatal
 EXTRA_ARGS += --assert
 
+# Rebuild when any listed source changes (the -F lists are not seen by the simulator makefile).
+flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
+FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f dv/assert/assert.f
+CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
