@@ -58,7 +58,7 @@ Ports
      - out
      - one-cycle report of an invalidation of the slot (to the dispatcher, which drops the
        slot's residency)
-   * - ``csr_inval_valid_i``, ``csr_inval_slot_i[CTX_ID_W-1:0]``
+   * - ``csr_inval_valid_i``, ``csr_inval_slot_i[CTX_SLOT_W-1:0]``
      - in
      - pulse from the engine registers (``REG_CTX_INVALIDATE``); a slot at or above
        ``NUM_CONTEXTS`` is ignored
@@ -68,11 +68,16 @@ Ports
        after reset)
    * - ``inj_i``, ``inj_fired_o``
      - in/out
-     - ``hce_ecc_inj_t`` of ``RAM_CTX`` into the RAM wrapper; fired pulse in the cycle of the
-       RAM write that took it
+     - ``hce_ecc_inj_t`` of ``RAM_CTX``; fired pulse in the RAM cycle of the cluster WRITE that
+       took it
    * - ``scrub_i``
      - in
      - ``hce_scrub_ctrl_t`` (enable, interval), engine copy of ``REG_SCRUB_CTRL``
+   * - ``scrub_uncorr_o``, ``scrub_uncorr_addr_o[15:0]``
+     - out
+     - pulse: the scrub found an uncorrectable word at this RAM word address (to the RAS
+       event collector, ``ctx_scrub_valid_i`` / ``ctx_scrub_addr_i``, for a no-job error-log
+       record); one cycle after the scrub read's ``evt_o``
    * - ``evt_o``
      - out
      - ``hce_ecc_evt_t`` of every RAM read with a corrected or uncorrectable word, user or
@@ -161,9 +166,11 @@ once by the RAS event collector. A READ response carries the same ``corr`` / ``u
 ``uncorr`` the store invalidates the slot (see above) and the cluster ends the job
 ``ST_CTX_ECC``.
 
-The injection ``inj_i`` goes straight to the wrapper: the first RAM write after ``arm`` rose
-gets the flipped bits, whatever writes it (a cluster, a scrub write-back or the
-initialization). The engine registers clear ``arm`` on ``inj_fired_o``.
+The injection ``inj_i`` targets the next cluster WRITE after ``arm`` rose: the store masks
+``arm`` towards the wrapper in cycles in which the RAM write is a scrub write-back or an
+initialization write, and a local one-shot flop (set by ``inj_fired_o``, cleared when ``arm``
+drops) keeps a held ``arm`` from flipping a second word. ``inj_fired_o`` is high in the RAM
+cycle of that WRITE (one cycle after it was taken); the engine registers clear ``arm`` on it.
 
 Scrub and initialization
 ------------------------
@@ -180,7 +187,8 @@ Scrub and initialization
   user READ in the RAM cycle and not of the word being written; a corrected word is written
   back in a cycle without a user WRITE and not of the word being read by a user; a user WRITE
   of the word between the scrub read and its write-back cancels the write-back.
-* An uncorrectable word found by the scrub is reported (``evt_o``) and left in place; it does
+* An uncorrectable word found by the scrub is reported (``evt_o``, and ``scrub_uncorr_o`` with
+  the word address one cycle later, for a no-job error-log record) and left in place; it does
   not invalidate the slot, because the word may be one that the slot's algorithm never uses
   (a SHA-256 context uses words 3 to 10 of the state area) and would then invalidate every
   later save of the slot. A restore that reads the word reports it and invalidates the slot.
@@ -237,9 +245,11 @@ cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
 * ``test_ctx_ecc``: single-bit error corrected and counted per READ, double-bit error
   uncorrectable with the slot invalidated and reported, one injection per arm, every code bit.
 * ``test_ctx_scrub``: in an idle store a single-bit error is found once over two passes and
-  repaired, a double-bit error reported on each pass and left, the slot kept valid until a
-  restore reads the word; the pass time at interval 4; the scrub under heavy traffic on the
-  words it is reaching (write-backs cancelled by user writes, user reads next to write-backs).
+  repaired, a double-bit error reported on each pass (``evt_o`` and ``scrub_uncorr_o``, checked
+  in every cycle of every test) and left, the slot kept valid until a restore reads the word;
+  the pass time at interval 4; the scrub under heavy traffic on the words it is reaching
+  (write-backs cancelled by user writes, user reads next to write-backs); an arm held through
+  the initialization and a scrub write-back flips nothing until the next cluster WRITE.
 * ``test_ctx_inval``: INVAL from every port, a register invalidation and an uncorrectable READ
   in one cycle; every slot invalidated on consecutive cycles; a flood from every port and the
   register that leaves all slots pending at once; repeated invalidations; slots

@@ -17,26 +17,28 @@ module hce_ctx_store
     parameter int unsigned NUM_CORES    = 4,
     parameter int unsigned NUM_CONTEXTS = 64
 ) (
-    input  logic                               clk_i,              // eclk
-    input  logic                               rst_ni,             // async reset, active low
+    input  logic                               clk_i,                // eclk
+    input  logic                               rst_ni,               // async reset, active low
     // Cluster ports
-    input  logic            [   NUM_CORES-1:0] req_valid_i,        // request offered
-    output logic            [   NUM_CORES-1:0] req_ready_o,        // request taken
-    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,              // request word
-    output logic            [   NUM_CORES-1:0] rsp_valid_o,        // READ response
-    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,              // response word
+    input  logic            [   NUM_CORES-1:0] req_valid_i,          // request offered
+    output logic            [   NUM_CORES-1:0] req_ready_o,          // request taken
+    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,                // request word
+    output logic            [   NUM_CORES-1:0] rsp_valid_o,          // READ response
+    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,                // response word
     // Slot state (dispatcher, engine registers)
-    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,       // valid bit per slot
-    output logic                               inval_valid_o,      // slot invalidated
-    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,       // its slot
-    input  logic                               csr_inval_valid_i,  // REG_CTX_INVALIDATE
-    input  logic            [    CTX_ID_W-1:0] csr_inval_slot_i,   // its slot
-    output logic                               init_done_o,        // RAM initialized
+    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,         // valid bit per slot
+    output logic                               inval_valid_o,        // slot invalidated
+    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,         // its slot
+    input  logic                               csr_inval_valid_i,    // REG_CTX_INVALIDATE
+    input  logic            [  CTX_SLOT_W-1:0] csr_inval_slot_i,     // its slot
+    output logic                               init_done_o,          // RAM initialized
     // RAS
-    input  hce_ecc_inj_t                       inj_i,              // RAM_CTX injection
-    output logic                               inj_fired_o,        // injection applied
-    input  hce_scrub_ctrl_t                    scrub_i,            // scrub control
-    output hce_ecc_evt_t                       evt_o               // ECC event, word address
+    input  hce_ecc_inj_t                       inj_i,                // RAM_CTX injection
+    output logic                               inj_fired_o,          // injection applied
+    input  hce_scrub_ctrl_t                    scrub_i,              // scrub control
+    output logic                               scrub_uncorr_o,       // scrub: uncorrectable word
+    output logic            [            15:0] scrub_uncorr_addr_o,  // its word address
+    output hce_ecc_evt_t                       evt_o                 // ECC event, word address
 );
 
   localparam int unsigned DEPTH = NUM_CONTEXTS * CTX_SLOT_WORDS;
@@ -87,6 +89,9 @@ module hce_ctx_store
   logic         [RAM_ADDR_W-1:0]                 sc_wb_addr;
   logic         [    WORD_W-1:0]                 sc_wb_data;
   logic                                          sc_wb_gnt;
+  logic         [RAM_ADDR_W-1:0]                 sc_uncorr_addr;
+  hce_ecc_inj_t                                  ram_inj;
+  logic                                          inj_used_q;
   // Read tags: decode (s2) and result (s3) cycles
   logic                                          usr_v_s2_q;
   logic                                          usr_v_s3_q;
@@ -153,6 +158,24 @@ module hce_ctx_store
   assign ram_wr_addr = wr_valid_s1 ? RAM_ADDR_W'(wr_full_s1) : sc_wb_addr;
   assign ram_wr_data = wr_valid_s1 ? wr_data_s1 : sc_wb_data;
 
+  // Injection targets the next cluster WRITE: a scrub write-back or initialization write never
+  // takes it. One flip per arm: the gate closes when it fires and opens when arm drops, so the
+  // masked cycles do not re-open the wrapper's own one-shot.
+  always_comb begin
+    ram_inj     = inj_i;
+    ram_inj.arm = inj_i.arm & ~inj_used_q & ~sc_wb_gnt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+    end else if (!inj_i.arm) begin
+      inj_used_q <= 1'b0;
+    end else if (inj_fired_o) begin
+      inj_used_q <= 1'b1;
+    end
+  end
+
   hce_ecc_ram_2p #(
       .DATA_W(WORD_W),
       .DEPTH (DEPTH)
@@ -166,7 +189,7 @@ module hce_ctx_store
       .rd_addr_i  (ram_rd_addr),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .inj_i      (inj_i),
+      .inj_i      (ram_inj),
       .inj_fired_o(inj_fired_o),
       .evt_o      (ram_evt)
   );
@@ -195,9 +218,11 @@ module hce_ctx_store
       .wb_data_o    (sc_wb_data),
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
-      .uncorr_o     (),
-      .uncorr_addr_o()
+      .uncorr_o     (scrub_uncorr_o),
+      .uncorr_addr_o(sc_uncorr_addr)
   );
+
+  assign scrub_uncorr_addr_o = 16'(sc_uncorr_addr);
 
   // ---------------------------------------------------------------------------------------------
   // Slot valid bits. A user READ with an uncorrectable word invalidates its slot; a scrub read

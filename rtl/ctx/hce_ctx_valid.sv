@@ -25,7 +25,7 @@ module hce_ctx_valid
     input  logic [   NUM_CORES-1:0]                 inv_valid_i,    // INVAL ops, per port
     input  logic [   NUM_CORES-1:0][CTX_SLOT_W-1:0] inv_slot_i,     // their slots
     input  logic                                    csr_valid_i,    // register invalidation
-    input  logic [    CTX_ID_W-1:0]                 csr_slot_i,     // its slot (any value)
+    input  logic [  CTX_SLOT_W-1:0]                 csr_slot_i,     // its slot (any value)
     input  logic                                    ecc_valid_i,    // uncorrectable user read
     input  logic [  CTX_SLOT_W-1:0]                 ecc_slot_i,     // its slot
     // Read of a valid bit in the RAM cycle
@@ -58,7 +58,7 @@ module hce_ctx_valid
   always_comb begin
     for (int unsigned s = 0; s < NUM_CONTEXTS; s++) begin
       set_vec[s] = set_i & (set_slot_i == CTX_SLOT_W'(s));
-      clr_vec[s] = (csr_valid_i & (csr_slot_i == CTX_ID_W'(s))) |
+      clr_vec[s] = (csr_valid_i & (csr_slot_i == CTX_SLOT_W'(s))) |
           (ecc_valid_i & (ecc_slot_i == CTX_SLOT_W'(s)));
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         clr_vec[s] |= inv_valid_i[c] & (inv_slot_i[c] == CTX_SLOT_W'(s));

@@ -97,6 +97,8 @@ class CtxEnv:
         self.inj_hits = []  # (cycle, addr)
         self.scrub_on = False
         self.scrub_evts = []  # (cycle, addr, corr, uncorr)
+        self.scrub_unc_due = {}  # cycle -> addr of the expected scrub_uncorr_o pulse
+        self.scrub_unc_seen = []
         self.repaired = 0
         self.user_evts = 0
         self.inval_pulses = []  # (cycle, slot)
@@ -361,6 +363,18 @@ class CtxEnv:
             if not recent and st != (1 if evt_corr else 2):
                 self.fail(f"scrub event {evt:#x} on a word in state {st}")
             self.scrub_evts.append((c, evt_addr, evt_corr, evt_uncorr))
+            if evt_uncorr:
+                self.scrub_unc_due[c + 1] = evt_addr
+        # Scrub reports of uncorrectable words: one cycle after the scrub read's event.
+        su = int(dut.scrub_uncorr_o.value)
+        due = self.scrub_unc_due.pop(c, None)
+        if su != int(due is not None):
+            self.fail(f"scrub_uncorr_o {su}, expected {int(due is not None)}")
+        if su:
+            sa = int(dut.scrub_uncorr_addr_o.value)
+            if sa != due:
+                self.fail(f"scrub_uncorr_addr_o {sa} != {due}")
+            self.scrub_unc_seen.append(sa)
         # Invalidation reports.
         if int(dut.inval_valid_o.value):
             s = int(dut.inval_slot_o.value)

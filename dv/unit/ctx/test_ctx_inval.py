@@ -2,8 +2,8 @@
 an uncorrectable READ (all reported, one per cycle, none lost); a flood that leaves every slot
 pending at once (each reported within NUM_CONTEXTS + 1 cycles); repeated invalidations of one
 slot (merged while pending, a report after the last); a set_valid WRITE and an INVAL of one
-slot in one cycle (the clear wins); register invalidations of slots that do not exist (no
-report, no change); slot_valid_o follows every change."""
+slot in one cycle (the clear wins); register invalidations of slots that do not exist (slot
+index NUM_CONTEXTS to 63: no report, no change); slot_valid_o follows every change."""
 
 import cocotb
 
@@ -65,7 +65,7 @@ async def test_inval_burst(dut):
     env.inval_pulses.clear()
     for k in range(6):
         await env.step(csr_slot=0)
-    for bad in (NUM_CONTEXTS, 128, 255):
+    for bad in range(NUM_CONTEXTS, 64):
         await env.step(csr_slot=bad)
     await env.drain()
     assert 1 <= len(env.inval_pulses) <= 6 and all(s == 0 for _, s in env.inval_pulses)

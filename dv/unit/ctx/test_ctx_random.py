@@ -51,19 +51,19 @@ def fill_port(env, p, n_seq, slots):
             env.push(p, Req(OP_READ, slot, 0, gap=rng.randint(0, 20)))
 
 
-async def run_random(dut, seed, scrub, cycles):
+async def run_random(dut, seed, scrub, cycles, n_seq=400):
     env = CtxEnv(dut, seed=seed)
     rng = env.rng
     await env.start()
     slots = sorted(rng.sample(range(NUM_CONTEXTS), min(NUM_CONTEXTS, 3)))
     for p in range(NUM_CORES):
-        fill_port(env, p, 400, slots)
+        fill_port(env, p, n_seq, slots)
     scrub_val = scrub_word(1, 1) if scrub else 0
     n = 0
     while not env.idle_ports():
         csr = None
         if rng.random() < 0.01:
-            csr = rng.choice(slots + [NUM_CONTEXTS, 255])
+            csr = rng.choice(slots + [s for s in (NUM_CONTEXTS, 63) if NUM_CONTEXTS <= s < 64])
         if env.inj_plan is None and rng.random() < 0.01:
             dbl = int(rng.random() < 0.3)
             env.inject_next_write(dbl, rng.randrange(CODE_W), rng.randrange(CODE_W))
@@ -96,5 +96,6 @@ async def test_random_traffic(dut):
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_random_traffic_scrub(dut):
-    env = await run_random(dut, seed=32, scrub=True, cycles=200000)
+    # Long enough for the scrub to pass over the whole RAM at least once at interval 3.
+    env = await run_random(dut, seed=32, scrub=True, cycles=400000, n_seq=1200)
     assert len(env.scrub_evts) > 0, "the scrub found no injected error"

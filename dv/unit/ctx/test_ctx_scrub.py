@@ -16,6 +16,7 @@ from ctx_tb import (
     CtxEnv,
     Req,
     addr_of,
+    inj_word,
     scrub_word,
 )
 
@@ -48,6 +49,7 @@ async def test_scrub_repair(dut):
     unc = [a for _, a, c, u in env.scrub_evts if u]
     assert corr == [a5], f"corrected scrub events {corr}"
     assert unc == [a7, a7], f"uncorrectable scrub events {unc}"
+    assert env.scrub_unc_seen == [a7, a7], f"scrub reports {env.scrub_unc_seen}"
     assert env.valid[slot] == 1 and not env.inval_pulses, "the scrub invalidated the slot"
     # The model takes the repair as done: a restore must read word 5 clean.
     env.mem[a5] = (env.mem[a5][0], 0)
@@ -131,4 +133,45 @@ async def test_scrub_under_traffic(dut):
         slot, w = divmod(a, SLOT_WORDS)
         env.push(i % env.n, Req(OP_READ, slot, w))
     await env.run_until_idle()
+    env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_inj_not_on_writeback(dut):
+    """An arm held while the scrub writes a corrected word back (and during the
+    initialization) flips nothing until the next cluster WRITE, which takes it."""
+    env = CtxEnv(dut, seed=54)
+    dut.inj_i.value = inj_word(1, 0, 3)
+    env.inj_kind = 1
+    await env.start()
+    assert not env.inj_hits, "injection fired on an initialization write"
+    dut.inj_i.value = 0
+    await env.drain(2)
+    slot = 0
+    env.inject_next_write(0, 11)
+    env.push(0, Req(OP_WRITE, slot, 1, 0, 0x42))
+    await env.run_until_idle()
+    a = addr_of(slot, 1)
+    # Arm held from now on; the scrub repairs word 1 with a write-back.
+    env.inj_kind = 1
+    await env.step(inj=inj_word(1, 0, 20), scrub=scrub_word(1, 1))
+    n = 0
+    while not any(e[1] == a and e[2] for e in env.scrub_evts):
+        await env.step()
+        n += 1
+        assert n < 2 * DEPTH, "scrub did not reach the word"
+    await env.drain(10)
+    assert len(env.inj_hits) == 1, "injection fired on a scrub write-back"
+    env.mem[a] = (env.mem[a][0], 0)
+    # The next cluster WRITE takes the held arm.
+    env.push(0, Req(OP_WRITE, slot, 2, 0, 0x43))
+    await env.run_until_idle()
+    assert [x for _, x in env.inj_hits] == [a, addr_of(slot, 2)]
+    await env.step(inj=0, scrub=0)
+    await env.drain(10)
+    env.scrub_on = False
+    env.mem[addr_of(slot, 2)] = (0x43, 1)
+    env.restore(0, slot, words=[1, 2])
+    await env.run_until_idle()
+    assert env.user_evts == 1
     env.finish()
