@@ -24,3 +24,10 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'spill_*
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'rst_ni'*"
+// The context store's cluster-side outputs, invalidation reports and init_done have no
+// receiver until the clusters and the dispatcher get their context ports: left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'req_ready_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'rsp_valid_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'rsp_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'inval_*_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'init_done_o'*"

@@ -257,5 +257,9 @@ cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
 * ``test_ctx_reset``: reset between clock edges under traffic with the scrub running, then
   initialization again and clean traffic.
 
-Not covered: the store is not yet instantiated in ``hce_eng_top`` by this unit, so the
-cluster side of the ports is exercised only by the testbench drivers.
+Integration: ``hce_eng_top`` instantiates the store with the engine registers' injection,
+scrub control and invalidation and the RAS event collector's event and scrub-report inputs
+connected; the clusters have no save/restore port yet, so the request ports are tied idle and
+the responses, the invalidation reports (no residency in the dispatcher yet) and
+``init_done_o`` are open. The cluster side of the ports is exercised only by the unit
+testbench's drivers.

@@ -201,14 +201,35 @@ module hce_eng_top
   logic                               disp_ras_retry_evt_valid;
   hce_ras_evt_t                       disp_ras_retry_evt;
 
-  // No context store in this build: no slot is valid, no event, no fired report; its injection,
-  // scrub and invalidation nets (regs_ctx_*) have no receiver. The dispatcher sends no retry
-  // events yet. Connect these nets to hce_ctx_store and hce_dispatcher where they exist.
-  assign ctx_regs_inj_fired       = 1'b0;
-  assign ctx_regs_slot_valid      = '0;
-  assign ctx_ras_evt              = '0;
-  assign ctx_ras_scrub_valid      = 1'b0;
-  assign ctx_ras_scrub_addr       = '0;
+  // Context store. The clusters have no save/restore port yet: their request ports are tied
+  // idle and the responses, the invalidation reports (no residency in the dispatcher yet) and
+  // init_done are open. Injection, scrub, invalidation, valid bits and events are live.
+  hce_ctx_store #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_ctx_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        ('0),
+      .req_ready_o        (),
+      .req_i              ('0),
+      .rsp_valid_o        (),
+      .rsp_o              (),
+      .slot_valid_o       (ctx_regs_slot_valid),
+      .inval_valid_o      (),
+      .inval_slot_o       (),
+      .csr_inval_valid_i  (regs_ctx_inval_valid),
+      .csr_inval_slot_i   (regs_ctx_inval_slot),
+      .init_done_o        (),
+      .inj_i              (regs_ctx_inj),
+      .inj_fired_o        (ctx_regs_inj_fired),
+      .scrub_i            (regs_ctx_scrub),
+      .scrub_uncorr_o     (ctx_ras_scrub_valid),
+      .scrub_uncorr_addr_o(ctx_ras_scrub_addr),
+      .evt_o              (ctx_ras_evt)
+  );
+
+  // The dispatcher sends no retry events yet.
   assign disp_ras_retry_evt_valid = 1'b0;
   assign disp_ras_retry_evt       = '0;
 
