@@ -221,9 +221,6 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Context store: one request and one response port per cluster
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned CtxRamAddrW = $clog2(NUM_CONTEXTS * CTX_SLOT_WORDS);
-  logic [CtxRamAddrW-1:0] ctx_ras_scrub_ram_addr;
-
   hce_ctx_store #(
       .NUM_CORES   (NUM_CORES),
       .NUM_CONTEXTS(NUM_CONTEXTS)
@@ -239,17 +236,15 @@ module hce_eng_top
       .inval_valid_o      (ctx_disp_inval_valid),
       .inval_slot_o       (ctx_disp_inval_slot),
       .csr_inval_valid_i  (regs_ctx_inval_valid),
-      .csr_inval_slot_i   (CTX_ID_W'(regs_ctx_inval_slot)),
+      .csr_inval_slot_i   (regs_ctx_inval_slot),
       .init_done_o        (),
       .inj_i              (regs_ctx_inj),
       .inj_fired_o        (ctx_regs_inj_fired),
       .scrub_i            (regs_ctx_scrub),
       .evt_o              (ctx_ras_evt),
       .scrub_uncorr_o     (ctx_ras_scrub_valid),
-      .scrub_uncorr_addr_o(ctx_ras_scrub_ram_addr)
+      .scrub_uncorr_addr_o(ctx_ras_scrub_addr)
   );
-
-  assign ctx_ras_scrub_addr = 16'(ctx_ras_scrub_ram_addr);
 
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
