@@ -87,7 +87,10 @@ word was written in between; the release stage takes RAM data only for its own r
 traffic. An uncorrectable word is reported on ``scrub_uncorr_o`` / ``scrub_uncorr_addr_o`` (a
 no-job error-log record); a flag per word records words written since reset, and scrub-read
 events of never-written words are dropped (the RAM has no reset). A write-back never takes an
-injected flip.
+injected flip. ``syn/synth_unit.sh hce_rdma rtl/dma/dma.f aclk`` with the scrubber
+(Datacenter-RoT, ASAP7 RVT slow corner, 2000 ps, before placement, the buffer as flops of the
+behavioral RAM model): 251,991 cells, worst setup slack 369 ps, in the release stage's slot
+FIFOs, not on a scrub path; run once, no make target.
 
 Release and realignment
 -----------------------
