@@ -18,6 +18,7 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_lane_base_test import HceLaneBaseTest
+from hce_lane_monitor import PAIR_BYPASS_MAX
 from hce_seq_bulk import ALGS, make_item
 from hce_seq_jobs import HceSeqJobs
 
@@ -98,8 +99,11 @@ class test_pair_mix(HceLaneBaseTest):
         nq = self.cfg.num_queues
         sha_qs = list(range(max(1, nq - 1)))
         wide_q = nq - 1
-        per_q = max(4, (6 * self.cfg.num_cores) // len(sha_qs))
-        shas = [make_item(rng, q, "sha256", rng.randint(300, 2500))
+        # enough SHA-256 jobs that more than PAIR_BYPASS_MAX of them are placed on pair
+        # targets while the SHA-512 job waits
+        total = 2 * (2 * self.cfg.num_cores) + PAIR_BYPASS_MAX + 6
+        per_q = -(-total // len(sha_qs))
+        shas = [make_item(rng, q, "sha256", rng.randint(200, 1500))
                 for q in sha_qs for _ in range(per_q)]
         for it in shas:
             it.out_len = 0
