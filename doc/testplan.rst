@@ -260,14 +260,19 @@ Cover points
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on
-       4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired
+       4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired.
+       Measured by ``make -C dv/top perf`` at Datacenter-RoT: 82.8 % on the random mix of
+       ``test_pair_mix``, 97.1 % on the 4 KiB SHA-256 jobs of ``test_pair_perf``
      - implemented test test_pair_mix, test_pair_perf (chain and tree jobs: planned)
    * - DISP_PLACEMENT_RULE
      - every core-job offer against the placement rule of the unit interfaces (free lane
        beside a running SHA-224/256 job before an idle core, every other job on lane 0 of an
        idle core, oldest eligible first, a freed lane refilled within 16 eclk cycles while an
-       eligible SHA-224/256 job waits), random SHA-224/256 mixed with every other mode on every
-       queue at once, every digest checked
+       eligible SHA-224/256 job waits; the pair hold of the dispatcher page, which withholds pair
+       targets after eight pair placements while a job of the other class waits with no idle
+       core), random SHA-224/256 mixed with every other mode on every queue at once, every digest
+       checked; a starvation phase in which the pair hold must engage and a SHA-512 job must start
+       before the SHA-256 backlog ends
      - implemented test test_pair_mix (the monitor runs in every test_pair_* test,
        test_parity_retry and test_reliability_matrix)
    * - UC3_HMAC_KMAC
@@ -460,7 +465,9 @@ Cover points
        eclk per two 512-bit blocks per core <= 72, counted on the engine side from the
        CORE_BLOCK command handshakes of each cluster (span of a core's handshakes in the window
        over its two-block units, a single-lane command counting one half); MISS fails at
-       Datacenter-RoT, INFO on Secure-boot (``make perf``)
+       Datacenter-RoT, INFO on Secure-boot (``make perf``). Measured by
+       ``make -C dv/top perf``: 69.54 eclk (worst core 70.03) at Datacenter-RoT, 69.07 on
+       Secure-boot
      - implemented test test_pair_perf
    * - PERF_SHA512_88 / PERF_SHAKE256_28
      - per-core block rates measured at the top level
