@@ -74,7 +74,11 @@ test runs in its own simulator process, so every test starts from random registe
   An offer is legal if it is legal against one of the last four cycle states (the dispatcher
   decides from flops that lag the probes: its lane release follows the STATUS word by two
   cycles). Every cycle, an eligible job with a legal target (a freed lane beside a running
-  partner included) may wait at most 16 eclk cycles while no offer is pending. It counts every
+  partner included) may wait at most 16 eclk cycles while no offer is pending. It models the
+  pair hold of the dispatcher page (pair targets withheld from the eighth pair placement while a
+  job of the other class waits with its order satisfied and no core idle, until a core is idle
+  or no such job waits), lets a job on a context take lane 1 of an idle core (its resident
+  core-lane), and ends a retried job of an aborted queue ABORTED. It counts every
   CORE_BLOCK command (lane mask 11: two SHA-224/256 blocks paired; one lane of a SHA-224/256
   job: one unpaired block) for the pairing rate, the share of SHA-224/256 blocks run with both
   lanes busy, printed as INFO in the perf file, and keeps the block timeline per core for
