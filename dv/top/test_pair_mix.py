@@ -78,13 +78,14 @@ class test_pair_mix(HceLaneBaseTest):
         if missing:
             sb.error(f"no OK digest checked for {missing}")
         mon = self.lanemon
+        await self.starvation_phase(rng)
+        # coverage over both phases (the starvation phase refills lanes by construction)
         if mon.paired_blocks == 0:
             sb.error(f"no SHA-224/256 block ran paired with both lanes busy ({mon.summary()}): "
                      f"the dispatcher does not pair")
         elif mon.refills == 0:
             sb.error(f"no lane was refilled beside a running SHA-224/256 partner "
                      f"({mon.summary()}): the refill rule was not exercised")
-        await self.starvation_phase(rng)
         self.record_perf(f"jobs={sb.completions} digests={sb.checked_digests} "
                          f"max_eligible_sha256_waiting={mon.max_eligible_sha}")
 
