@@ -45,47 +45,14 @@ from cocotb.triggers import RisingEdge
 from pyuvm import uvm_component
 
 import hce_tlm as tlm
+from hce_lane_entry import HceLaneEntry
 
-OP_KMAC = tlm.OP_KMAC
 CORE_BLOCK = 1
 ST_RETRY = 0x7F
 SNAPSHOTS = 4
 REFILL_LIMIT = 16
 PAIR_BYPASS_MAX = 8   # dispatcher page, pair hold
 REFILL_AGE = 100   # a partner running this long: the offer refills a lane freed beside it
-
-
-def is_sha256_class(alg: int, op: int) -> bool:
-    return alg in (0, 1) and op != OP_KMAC
-
-
-class _Entry:
-    __slots__ = ("job_id", "seq", "queue", "sq_idx", "tag", "alg", "op", "flags", "ctx",
-                 "state", "core", "lane", "retries", "uses_ctx", "sha", "aborted")
-
-    def __init__(self, job_id, seq, queue, sq_idx, d: tlm.HceDescriptor):
-        self.job_id = job_id
-        self.seq = seq
-        self.queue = queue
-        self.sq_idx = sq_idx
-        self.tag = d.tag
-        self.alg = d.alg
-        self.op = d.op
-        self.flags = d.flags
-        self.ctx = d.ctx_slot
-        one_shot = (d.flags & (tlm.FLAG_FIRST | tlm.FLAG_LAST | tlm.FLAG_SQUEEZE)) == \
-            (tlm.FLAG_FIRST | tlm.FLAG_LAST)
-        self.uses_ctx = d.op in (tlm.OP_CHAIN, tlm.OP_TREE) or not one_shot
-        self.sha = is_sha256_class(d.alg, d.op)
-        self.state = "wait"   # wait, issue, run, abort
-        self.core = None
-        self.lane = None
-        self.retries = 0
-        self.aborted = False   # its queue was aborted while it was issued or running
-
-    def __str__(self):
-        return (f"job{self.job_id}(q{self.queue} sq{self.sq_idx} tag=0x{self.tag:08x} "
-                f"{tlm.ALG_NAME.get(self.alg, self.alg)} {self.state})")
 
 
 class HceLaneMonitor(uvm_component):
@@ -110,8 +77,8 @@ class HceLaneMonitor(uvm_component):
         self.max_eligible_sha = 0
 
     def reset_state(self):
-        self.win: Dict[int, _Entry] = {}
-        self.lane_job: Dict[Tuple[int, int], Optional[_Entry]] = {}
+        self.win: Dict[int, HceLaneEntry] = {}
+        self.lane_job: Dict[Tuple[int, int], Optional[HceLaneEntry]] = {}
         self.seq = 0
         self.offer: Optional[Tuple[int, int, int]] = None   # (core, lane, job id) offered
         self.snaps = collections.deque(maxlen=SNAPSHOTS)
@@ -218,7 +185,7 @@ class HceLaneMonitor(uvm_component):
         eligible = self._eligible()
         return snap, eligible, self.hold
 
-    def _eligible(self) -> List[_Entry]:
+    def _eligible(self) -> List[HceLaneEntry]:
         """WAIT entries that may start now: no older entry of their queue waits, and (on a
         context) no older entry on the same context is in the window at all; oldest first."""
         waits = sorted((e for e in self.win.values() if e.state == "wait"), key=lambda e: e.seq)
@@ -253,7 +220,7 @@ class HceLaneMonitor(uvm_component):
             return [(c, lane) for c in idle for lane in (0, 1)]
         return [(c, 0) for c in idle]
 
-    def _check_offer(self, e: _Entry, core: int, lane: int) -> Optional[str]:
+    def _check_offer(self, e: HceLaneEntry, core: int, lane: int) -> Optional[str]:
         """None when the offer is legal against one of the recent snapshots, else why not
         (against the latest)."""
         why = None
@@ -289,7 +256,7 @@ class HceLaneMonitor(uvm_component):
                         self.error(f"job id {job_id} enters the window while {self.win[job_id]} "
                                    f"holds it")
                     self.seq += 1
-                    self.win[job_id] = _Entry(job_id, self.seq, queue, sq_idx, desc)
+                    self.win[job_id] = HceLaneEntry(job_id, self.seq, queue, sq_idx, desc)
             else:
                 mask = (w >> 535) & 0xFF
                 for e in self.win.values():

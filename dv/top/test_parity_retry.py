@@ -37,8 +37,14 @@ from hce_seq_bulk import make_item
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_random import HceSeqRandom
 
-SHA2_LANES = 24    # bank lanes R0..R23 hold the SHA-2 window and working variables
-KECCAK_LANES = 25
+# Bank lanes a job reads after every write of them (core page, state bank and lane parity):
+# the SHA-2 working variables a..g in R16..R22, checked in every round (a schedule word written
+# late in a block may never be read before the next block load, and h in R23 has entered the
+# next pre-add as g, so most writes of those are never read and a flip there is, as specified,
+# never reported), and the Keccak rate lanes 0..20 (read by the next round or by the final
+# digest copy).
+SHA2_LANES = tuple(range(16, 23))
+KECCAK_LANES = tuple(range(21))
 
 
 @pyuvm.test()
@@ -108,7 +114,7 @@ class test_parity_retry(HceLaneBaseTest):
         if loc is None:
             return None
         core, lane = loc
-        bit_a = self.rng.randrange(lanes)
+        bit_a = self.rng.choice(lanes)
         bit_b = self.rng.randrange(32) + 32 * (lane if half is None else half)
         await self.inject(tlm.RAM_STATE_BANK, bit_a, bit_b, dbl=dbl, core=core)
         self.logger.info("%s: %s injection into core %d (job lane %d) bank lane %d bit %d",
@@ -170,7 +176,7 @@ class test_parity_retry(HceLaneBaseTest):
     async def case_double_halt(self, k):
         env = self.env
         it = self.long_item(self.rng, self.qh, "sha512")
-        bit_a = self.rng.randrange(SHA2_LANES)
+        bit_a = self.rng.choice(SHA2_LANES)
         await self.submit([it])
         loc = await self.wait_running(it)
         if loc is None:
@@ -192,7 +198,7 @@ class test_parity_retry(HceLaneBaseTest):
 
     async def case_double_continue(self, k):
         it = self.long_item(self.rng, self.qc, "sha3_256")
-        bit_a = self.rng.randrange(KECCAK_LANES)
+        bit_a = self.rng.choice(KECCAK_LANES)
         await self.submit([it])
         loc = await self.wait_running(it)
         if loc is None:

@@ -162,8 +162,9 @@ class test_reliability_matrix(HceLaneBaseTest):
             loc = await self.wait_running(target)
             if loc is None:
                 return
-            lanes = 25 if alg.startswith("sha3") else 24
-            bit_a = rng.randrange(lanes)
+            # a bank lane the job reads after every write (SHA-2 working variables a..g,
+            # Keccak rate lanes): a flip into a dead write is, as specified, never reported
+            bit_a = rng.randrange(21) if alg.startswith("sha3") else rng.randrange(16, 23)
             bit_b = rng.randrange(64) if alg != "sha256" else rng.randrange(32) + 32 * loc[1]
             if dbl:
                 tlm.expect_poisoned(target.expect, tlm.ST_STATE_PARITY,
