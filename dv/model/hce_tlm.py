@@ -406,6 +406,9 @@ class HceExpect:
     abort_ok: bool = False           # the queue was aborted after the job had left the queue
                                      # manager: an ABORTED record is accepted as well
     aborted_in_engine: bool = False  # set when such a job's record came back ABORTED
+    session_part: str = ""           # first, update, last or squeeze ("" for one-shot)
+    xof_skip: int = 0                # XOF bytes of the session's stream before this output:
+                                     # the output is bytes xof_skip.. of the one-shot XOF of msg
 
     @property
     def record_tag(self) -> int:
@@ -513,6 +516,7 @@ class HceTlm:
         self.unsupported_ops = tuple(unsupported_ops)
         self.sessions_supported = sessions_supported
         self.engine_enabled = False
+        self.ctx = HceCtxStore(cfg.num_contexts)
 
     # -- configuration ----------------------------------------------------------------------
     def reset(self) -> None:
@@ -523,6 +527,7 @@ class HceTlm:
             qm.enabled = False
             qm.halted = False
         self.engine_enabled = False
+        self.ctx.reset()
 
     def add_err_range(self, rng: HceErrRange) -> None:
         self.err_ranges.append(rng)
@@ -680,6 +685,9 @@ class HceTlm:
         elif d.op == OP_HASH and not self.sessions_supported and \
                 (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
             exp.status = ST_UNSUPPORTED
+        elif d.op == OP_HASH and \
+                (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
+            self.ctx.predict(self, exp, d, mem_read)
         else:
             n = s = b""
             is_cshake = alg.startswith("cshake")
@@ -823,3 +831,184 @@ class HceTlm:
 
     def outstanding_count(self) -> int:
         return sum(len(qm.outstanding) for qm in self.queues)
+
+
+# ------------------------------------------------------------------------------------------------
+# Multi-part sessions and the context store (interfaces specification, "Sessions")
+# ------------------------------------------------------------------------------------------------
+PHASE_ABSORB = "absorb"
+PHASE_SQUEEZE = "squeeze"
+RAM_CTX = 2                 # RAM id of the context store (CORR_CNT, INJECT, error log)
+REG_CTX_INVALIDATE = 0x580
+REG_CTX_VALID_LO = 0x584
+REG_CTX_VALID_HI = 0x588
+
+
+@dataclasses.dataclass
+class HceCtxSlot:
+    """What one context slot holds, as software can know it. The hash state is not modelled
+    as words: the slot keeps every byte absorbed so far (and N and S of a cSHAKE session), so
+    a digest is always one one-shot computation over the whole message, and the squeeze
+    position as the count of XOF bytes already output (the XOF stream is recomputed longer and
+    sliced)."""
+    valid: bool = False
+    alg: str = ""
+    op: int = OP_HASH
+    phase: str = PHASE_ABSORB
+    msg: bytes = b""
+    n: bytes = b""
+    s: bytes = b""
+    sqz_out: int = 0            # XOF bytes output so far (squeeze phase)
+    flip: Optional[str] = None  # None, "single" or "double": an injected flip in a saved word
+    unknown: bool = False       # a part ended with an error whose effect on the slot the
+                                # specification leaves open: later parts are not predicted
+
+    @property
+    def sqz_pos(self) -> int:
+        """Bytes of the current output block already output (1..rate), as the slot saves it."""
+        if self.phase != PHASE_SQUEEZE or not self.sqz_out:
+            return 0
+        rate = BLOCK_BYTES[self.alg]
+        return (self.sqz_out - 1) % rate + 1
+
+
+class HceCtxStore:
+    """Context store model: NUM_CONTEXTS slots, their valid bits and the corrected and
+    uncorrectable event counts of RAM_CTX. Session prediction (HceTlm.predict) calls
+    predict_part in the order in which the engine runs the jobs of one context: the SQ order
+    of one queue, or completion order when a session's parts are spread over queues."""
+
+    def __init__(self, num_contexts: int):
+        self.num_contexts = num_contexts
+        self.slots = [HceCtxSlot() for _ in range(num_contexts)]
+        self.corrected = 0
+        self.uncorrectable = 0
+
+    def reset(self) -> None:
+        """The engine domain's reset clears every slot's valid bit."""
+        self.slots = [HceCtxSlot() for _ in range(self.num_contexts)]
+
+    def valid_bits(self) -> int:
+        """REG_CTX_VALID_HI:LO as one integer (bit i = slot i)."""
+        return sum(1 << i for i, sl in enumerate(self.slots) if sl.valid)
+
+    def invalidate(self, slot: int) -> None:
+        """REG_CTX_INVALIDATE (or the store's own invalidation after a double-bit error)."""
+        self.slots[slot] = HceCtxSlot()
+
+    def flip(self, slot: int, double: bool) -> None:
+        """An injection fired on a word that a save wrote into slot `slot` (REG_INJECT with
+        RAM_CTX flips the next word written). The next restore of the slot from the store
+        corrects and counts a single flip, or ends CTX_ECC and invalidates the slot."""
+        assert self.slots[slot].valid, "the flip is written by a save of a valid slot"
+        self.slots[slot].flip = "double" if double else "single"
+
+    @staticmethod
+    def part_kind(flags: int) -> str:
+        """one_shot, first, update, last or squeeze (descriptor session flags)."""
+        if flags & FLAG_SQUEEZE:
+            return "squeeze"
+        first, last = bool(flags & FLAG_FIRST), bool(flags & FLAG_LAST)
+        if first and last:
+            return "one_shot"
+        if first:
+            return "first"
+        return "last" if last else "update"
+
+    def _restore(self, slot: int, alg: str, op: int, kind: str) -> Tuple[int, HceCtxSlot]:
+        """Restore checks of a part that reads its context: (status, slot state)."""
+        sl = self.slots[slot]
+        assert not sl.unknown, (f"context slot {slot}: an earlier part ended with an error "
+                                f"whose effect on the slot is not specified")
+        want_phase = PHASE_SQUEEZE if kind == "squeeze" else PHASE_ABSORB
+        if not sl.valid or sl.alg != alg or sl.op != op or sl.phase != want_phase:
+            return ST_CTX_INVALID, sl
+        if sl.flip == "double":
+            self.uncorrectable += 1
+            self.invalidate(slot)
+            return ST_CTX_ECC, self.slots[slot]
+        if sl.flip == "single":
+            self.corrected += 1
+            sl.flip = None   # corrected on the read; the save of this part rewrites the word
+        return ST_OK, sl
+
+    def predict_part(self, d: HceDescriptor, msg: bytes, n: bytes, s: bytes,
+                     out_len: int) -> Tuple[int, Optional[bytes], Optional[Tuple[int, bytes]]]:
+        """Predict a session part (not one-shot) that passed validation and whose reads
+        succeed: (status, output bytes or None, (XOF bytes skipped, whole message) for the
+        independent check). Updates the slot as the part's save does."""
+        alg = ALG_NAME[d.alg]
+        slot = d.ctx_slot
+        kind = self.part_kind(d.flags)
+        if kind == "first":
+            self.slots[slot] = HceCtxSlot(valid=True, alg=alg, op=d.op, msg=msg, n=n, s=s)
+            return ST_OK, b"", (0, msg)
+        st, sl = self._restore(slot, alg, d.op, kind)
+        if st != ST_OK:
+            return st, None, None
+        if kind == "update":
+            sl.msg = sl.msg + msg
+            return ST_OK, b"", (0, sl.msg)
+        if kind == "last":
+            whole = sl.msg + msg
+            out = model_digest(alg, whole, out_len, sl.n, sl.s)
+            if alg in XOF_ALGS:
+                # the XOF saves its squeeze state; a fixed-output algorithm saves nothing
+                sl.msg = whole
+                sl.phase = PHASE_SQUEEZE
+                sl.sqz_out = out_len
+            return ST_OK, out, (0, whole)
+        # squeeze: the XOF stream goes on from the saved position
+        skip = sl.sqz_out
+        out = model_digest(alg, sl.msg, skip + out_len, sl.n, sl.s)[skip:]
+        sl.sqz_out = skip + out_len
+        return ST_OK, out, (skip, sl.msg)
+
+    def part_failed(self, d: HceDescriptor) -> None:
+        """A part that reads or writes its context ended with a bus error: the specification
+        does not say what the slot then holds."""
+        if self.part_kind(d.flags) != "one_shot" and d.ctx_slot < self.num_contexts:
+            self.slots[d.ctx_slot].unknown = True
+
+    def predict(self, tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
+                mem_read: Callable[[int, int], bytes]) -> None:
+        """Fill exp for a valid HASH session part (not one-shot): source and auxiliary reads
+        (a squeeze part reads neither; N and S are read by the first part only), the restore
+        checks, the output and the slot update."""
+        alg = ALG_NAME[d.alg]
+        kind = self.part_kind(d.flags)
+        out_len = HceTlm.resolved_out_len(d) if kind in ("last", "squeeze") else 0
+        n = s = b""
+        aux_total = d.aux_len0 + d.aux_len1 if alg.startswith("cshake") and \
+            kind == "first" else 0
+        src_len = 0 if kind == "squeeze" else d.src_len
+        if aux_total and tlm._bus_err(d.aux_addr, aux_total, write=False):
+            exp.status = ST_DATA_BUS
+        elif src_len and tlm._bus_err(d.src_addr, src_len, write=False):
+            exp.status = ST_DATA_BUS
+        if exp.status != ST_OK:
+            self.part_failed(d)
+            return
+        msg = bytes(mem_read(d.src_addr, src_len)) if src_len else b""
+        if aux_total:
+            aux = bytes(mem_read(d.aux_addr, aux_total))
+            n, s = aux[:d.aux_len0], aux[d.aux_len0:]
+        if out_len and tlm._bus_err(d.dst_addr, out_len, write=True):
+            exp.status = ST_WRITE_BUS
+            exp.out_bytes = None
+            exp.dst_len = out_len
+            self.part_failed(d)
+            return
+        st, out, ref = self.predict_part(d, msg, n, s, out_len)
+        exp.status = st
+        exp.session_part = kind
+        if st != ST_OK:
+            exp.detail = d.ctx_slot
+            exp.out_bytes = 0
+            return
+        sl = self.slots[d.ctx_slot]
+        exp.n, exp.s = sl.n, sl.s
+        exp.xof_skip, exp.msg = ref
+        exp.out_data = out
+        exp.out_bytes = len(out)
+        exp.dst_len = len(out)

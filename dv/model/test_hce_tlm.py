@@ -426,3 +426,210 @@ def test_desc_ecc_and_aborted_tag_rules():
         model.expect_aborted(e)
         assert e.status == t.ST_ABORTED and e.detail == 0 and e.irq
     assert untrusted.record_tag == 0 and trusted.record_tag == 0x1234
+
+
+# ------------------------------------------------------------------------------------------------
+# Sessions and the context store (interfaces specification, "Sessions")
+# ------------------------------------------------------------------------------------------------
+def _ref_stream(alg, msg, length, n=b"", s=b""):
+    """One-shot digest or XOF stream from hashlib / pycryptodome."""
+    if alg.startswith("cshake") and (n or s):
+        mod = cSHAKE128 if alg == "cshake128" else cSHAKE256
+        return mod._new(msg, s, n).read(length)
+    if alg in t.XOF_ALGS:
+        return hashlib.new("shake_" + alg[-3:], msg).digest(length)
+    return hashlib.new(alg, msg).digest()[:length]
+
+
+def _session_model():
+    model = _setup()
+    model.sessions_supported = True
+    return model
+
+
+def _part(model, rd, alg, flags, slot, src=0, length=0, out_len=0, aux=0, n_len=0, s_len=0,
+          sq_idx=0):
+    d = t.HceDescriptor(alg=t.ALG_CODE[alg], flags=flags, ctx_slot=slot, src_addr=src,
+                        src_len=length, dst_addr=0xF000, out_len=out_len, aux_addr=aux,
+                        aux_len0=n_len, aux_len1=s_len, tag=0x55)
+    return model.predict(0, sq_idx, d, rd)
+
+
+F, L, SQ = t.FLAG_FIRST, t.FLAG_LAST, t.FLAG_SQUEEZE
+
+
+@pytest.mark.parametrize("alg", list(t.ALG_CODE))
+def test_session_chunks_equal_one_shot(alg):
+    mem, rd = make_mem(seed=11)
+    model = _session_model()
+    rng = random.Random(t.ALG_CODE[alg])
+    bsz = t.BLOCK_BYTES[alg]
+    for trial in range(4):
+        cuts = [0, rng.choice((0, 1, bsz - 1, bsz, bsz + 3)), rng.randint(0, 2 * bsz),
+                rng.choice((0, bsz * 2 - 5, 9))]
+        src = 0x100
+        whole = b""
+        slot = (trial * 7) % CFG.num_contexts
+        n = s = b""
+        aux = n_len = s_len = 0
+        if alg.startswith("cshake") and trial % 2:
+            n_len, s_len, aux = 3, 20, 0x8000
+            n, s = bytes(mem[aux:aux + 3]), bytes(mem[aux + 3:aux + 23])
+        for i, c in enumerate(cuts):
+            last = i == len(cuts) - 1
+            flags = (F if i == 0 else 0) | (L if last else 0)
+            olen = 0
+            if last and alg in t.XOF_ALGS:
+                olen = rng.choice((1, 100, 300))
+            exp = _part(model, rd, alg, flags, slot, src, c, olen, aux if i == 0 else 0,
+                        n_len if i == 0 else 0, s_len if i == 0 else 0)
+            whole += bytes(mem[src:src + c])
+            src += c + 5
+            assert exp.status == t.ST_OK
+            if not last:
+                assert exp.out_bytes == 0 and exp.out_data == b"" and exp.dst_len == 0
+            else:
+                want_len = olen or t.DIGEST_BYTES[alg]
+                assert exp.out_data == _ref_stream(alg, whole, want_len, n, s)
+                assert exp.out_bytes == want_len
+                assert exp.msg == whole and exp.xof_skip == 0
+        assert model.ctx.slots[slot].valid
+
+
+def test_session_fixed_last_keeps_previous_context():
+    mem, rd = make_mem(seed=3)
+    model = _session_model()
+    _part(model, rd, "sha512", F, 5, 0x100, 200)
+    a = _part(model, rd, "sha512", L, 5, 0x400, 10)
+    # the slot still holds the context before the LAST: a second LAST or an update goes on
+    # from there
+    b = _part(model, rd, "sha512", L, 5, 0x500, 33)
+    assert a.out_data == hashlib.sha512(bytes(mem[0x100:0x1C8] + mem[0x400:0x40A])).digest()
+    assert b.out_data == hashlib.sha512(bytes(mem[0x100:0x1C8] + mem[0x500:0x521])).digest()
+    sl = model.ctx.slots[5]
+    assert sl.valid and sl.phase == t.PHASE_ABSORB and sl.msg == bytes(mem[0x100:0x1C8])
+
+
+@pytest.mark.parametrize("alg", list(t.XOF_ALGS))
+def test_squeeze_resume_stream(alg):
+    mem, rd = make_mem(seed=4)
+    model = _session_model()
+    rate = t.BLOCK_BYTES[alg]
+    n_len, s_len = (4, 9) if alg.startswith("cshake") else (0, 0)
+    n, s = bytes(mem[0x9000:0x9000 + n_len]), bytes(mem[0x9000 + n_len:0x9000 + n_len + s_len])
+    _part(model, rd, alg, F, 2, 0x100, 50, aux=0x9000, n_len=n_len, s_len=s_len)
+    first = _part(model, rd, alg, L, 2, 0x300, rate + 2, out_len=rate - 1)
+    msg = bytes(mem[0x100:0x132] + mem[0x300:0x300 + rate + 2])
+    pos = rate - 1
+    assert model.ctx.slots[2].sqz_pos == rate - 1
+    assert first.out_data == _ref_stream(alg, msg, pos, n, s)
+    # squeeze lengths ending inside a block, exactly at its end (sqz_pos = rate, the next
+    # squeeze permutes first), one byte and several blocks; squeeze ignores src and last
+    for out_len, flags in ((1, SQ), (5, SQ | L), (rate - 5, SQ), (1, SQ), (3 * rate + 7, SQ)):
+        e = _part(model, rd, alg, flags, 2, 0x7000, 99, out_len=out_len)
+        assert e.status == t.ST_OK and e.xof_skip == pos
+        assert e.out_data == _ref_stream(alg, msg, pos + out_len, n, s)[pos:]
+        pos += out_len
+        assert model.ctx.slots[2].sqz_pos == (pos - 1) % rate + 1
+    assert model.ctx.slots[2].sqz_pos in range(1, rate + 1)
+    # out_len 0 selects the default length
+    e = _part(model, rd, alg, SQ, 2, out_len=0)
+    assert e.out_bytes == t.DIGEST_BYTES[alg]
+    assert e.out_data == _ref_stream(alg, msg, pos + e.out_bytes, n, s)[pos:]
+
+
+def test_ctx_invalid_cases():
+    mem, rd = make_mem()
+    model = _session_model()
+    # restore of an empty slot: update, last, squeeze
+    for flags in (0, L, SQ):
+        e = _part(model, rd, "shake128", flags, 9, 0x100, 10, out_len=4)
+        assert e.status == t.ST_CTX_INVALID and e.detail == 9 and e.out_bytes == 0
+        assert e.dst_len == 0 and e.out_data is None
+    # algorithm mismatch
+    _part(model, rd, "sha256", F, 9, 0x100, 10)
+    e = _part(model, rd, "sha224", L, 9, 0x100, 10)
+    assert e.status == t.ST_CTX_INVALID and e.detail == 9
+    # squeeze of an absorb-phase context
+    _part(model, rd, "shake256", F, 10, 0x100, 10)
+    e = _part(model, rd, "shake256", SQ, 10, out_len=8)
+    assert e.status == t.ST_CTX_INVALID and e.detail == 10
+    # update and last of a squeeze-phase context
+    _part(model, rd, "shake256", L, 10, 0x100, 10, out_len=8)
+    assert model.ctx.slots[10].phase == t.PHASE_SQUEEZE
+    for flags in (0, L):
+        e = _part(model, rd, "shake256", flags, 10, 0x100, 10, out_len=8)
+        assert e.status == t.ST_CTX_INVALID and e.detail == 10
+    # a CTX_INVALID part changes nothing: the squeeze goes on
+    e = _part(model, rd, "shake256", SQ, 10, out_len=8)
+    assert e.status == t.ST_OK and e.xof_skip == 8
+    # a new FIRST starts a fresh session on a slot in the squeeze phase
+    e = _part(model, rd, "sha3_256", F, 10, 0x100, 10)
+    assert e.status == t.ST_OK and model.ctx.slots[10].alg == "sha3_256"
+
+
+def test_ctx_halt_policy_and_errlog_ram():
+    mem, rd = make_mem()
+    model = _setup(halt=True)
+    model.sessions_supported = True
+    e = _part(model, rd, "sha256", L, 1, 0x100, 10)
+    assert e.status == t.ST_CTX_INVALID and e.halts
+    assert t.HceTlm.ERRLOG_RAM[t.ST_CTX_ECC] == t.RAM_CTX
+
+
+def test_ctx_ecc_double_and_single():
+    mem, rd = make_mem()
+    model = _session_model()
+    _part(model, rd, "sha3_512", F, 3, 0x100, 100)
+    _part(model, rd, "sha3_512", F, 4, 0x200, 100)
+    assert model.ctx.valid_bits() == (1 << 3) | (1 << 4)
+    model.ctx.flip(3, double=True)
+    e = _part(model, rd, "sha3_512", 0, 3, 0x300, 10)
+    assert e.status == t.ST_CTX_ECC and e.detail == 3 and e.out_bytes == 0
+    assert model.ctx.valid_bits() == 1 << 4 and model.ctx.uncorrectable == 1
+    e = _part(model, rd, "sha3_512", L, 3, 0x300, 10)
+    assert e.status == t.ST_CTX_INVALID
+    # single flip: corrected and counted once, the digest is right
+    model.ctx.flip(4, double=False)
+    e = _part(model, rd, "sha3_512", 0, 4, 0x300, 10)
+    assert e.status == t.ST_OK and model.ctx.corrected == 1
+    e = _part(model, rd, "sha3_512", L, 4, 0x400, 10)
+    assert e.out_data == hashlib.sha3_512(bytes(mem[0x200:0x264] + mem[0x300:0x30A] +
+                                                mem[0x400:0x40A])).digest()
+    assert model.ctx.corrected == 1
+    # software invalidation and reset
+    model.ctx.invalidate(4)
+    assert model.ctx.valid_bits() == 0
+    _part(model, rd, "sha256", F, 0, 0x100, 1)
+    model.reset()
+    assert model.ctx.valid_bits() == 0
+
+
+def test_session_descriptor_checks():
+    mem, rd = make_mem()
+    model = _session_model()
+    # context slot beyond NUM_CONTEXTS for a session part; not checked for a one-shot job
+    e = _part(model, rd, "sha256", F, CFG.num_contexts, 0x100, 4)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 9
+    e = _part(model, rd, "sha256", F | L, CFG.num_contexts, 0x100, 4)
+    assert e.status == t.ST_OK
+    # squeeze with first, squeeze of a fixed-output algorithm
+    e = _part(model, rd, "shake128", F | SQ, 0)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 8
+    e = _part(model, rd, "sha3_256", SQ, 0)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 8
+    # without session support every part is UNSUPPORTED
+    plain = _setup()
+    e = _part(plain, rd, "sha256", F, 0, 0x100, 4)
+    assert e.status == t.ST_UNSUPPORTED
+
+
+def test_session_bus_error_marks_slot_unknown():
+    mem, rd = make_mem()
+    model = _session_model()
+    _part(model, rd, "sha256", F, 6, 0x100, 10)
+    model.add_err_range(t.HceErrRange(0x2000, 0x2040, 2))
+    e = _part(model, rd, "sha256", 0, 6, 0x2000, 10)
+    assert e.status == t.ST_DATA_BUS
+    with pytest.raises(AssertionError):
+        _part(model, rd, "sha256", L, 6, 0x100, 10)
