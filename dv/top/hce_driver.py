@@ -215,6 +215,9 @@ class HceDriver(uvm_driver):
                            gap=128 if item.err_kind == "aux" else None)
             ma.write(aux, item.n + item.s)
         out_len = item.out_len or tlm.DIGEST_BYTES.get(alg, 32)
+        sflags = item.session_flags
+        if sflags is not None and not sflags & (tlm.FLAG_LAST | tlm.FLAG_SQUEEZE):
+            out_len = 0   # a FIRST or update part writes no output
         dst_base = ma.alloc(out_len + 2 * DST_GUARD, align=item.dst_align,
                             offset=(item.dst_offset - DST_GUARD) % item.dst_align)
         dst = dst_base + DST_GUARD
@@ -222,7 +225,7 @@ class HceDriver(uvm_driver):
         item.tag = self._next_tag()
         if not sw.irq_mode:
             item.irq = False  # a polling queue asks for no interrupt
-        flags = tlm.FLAG_FIRST | tlm.FLAG_LAST
+        flags = tlm.FLAG_FIRST | tlm.FLAG_LAST if sflags is None else sflags
         if item.irq:
             flags |= tlm.FLAG_IRQ
         if item.fence:
@@ -230,7 +233,7 @@ class HceDriver(uvm_driver):
         d = tlm.HceDescriptor(op=tlm.OP_HASH, alg=tlm.ALG_CODE.get(alg, 1), flags=flags,
                               tag=item.tag, out_len=item.out_len, src_addr=src, dst_addr=dst,
                               aux_addr=aux, src_len=len(msg), aux_len0=len(item.n),
-                              aux_len1=len(item.s))
+                              aux_len1=len(item.s), ctx_slot=item.ctx_slot)
         for k, v in item.desc_overrides.items():
             setattr(d, k, v(getattr(d, k)) if callable(v) else v)
         sq_idx = sw.sq_tail_abs % qm.sq_size

@@ -33,6 +33,11 @@ class HceJobItem(uvm_sequence_item):
         self.err_desc_beats = "all"
         self.err_ranges = []        # the HceErrRange objects the driver placed for err_kind
         self.desc_overrides: Dict[str, int] = {}  # raw descriptor fields (invalid cases)
+        # session part: None for a one-shot job, else the descriptor's FIRST/LAST/SQUEEZE
+        # flags (hce_tlm.FLAG_*); ctx_slot names the context. A part without output (FIRST or
+        # update) gets a destination of 0 bytes between its guard bytes.
+        self.session_flags: Optional[int] = None
+        self.ctx_slot = 0
         # filled by the driver
         self.tag = 0
         self.sq_idx = -1

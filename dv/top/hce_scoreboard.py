@@ -121,11 +121,13 @@ class HceScoreboard(uvm_component):
             if got != exp.out_data:
                 self.error(f"{exp.describe()}: output differs from the model: got "
                            f"{got.hex()} want {exp.out_data.hex()}")
-            ref = reference_digest(exp.alg, exp.msg, olen, exp.n, exp.s)
+            # a squeeze part's output is a slice of the session's one-shot XOF stream
+            skip = getattr(exp, "xof_skip", 0)
+            ref = reference_digest(exp.alg, exp.msg, skip + olen, exp.n, exp.s)[skip:]
             if got != ref:
                 self.error(f"{exp.describe()}: output differs from hashlib/pycryptodome")
             self.checked_digests += 1
-            if exp.alg in OPENSSL_NAME and exp.out_bytes:
+            if exp.alg in OPENSSL_NAME and exp.out_bytes and not skip:
                 if sum(1 for s in self.openssl_samples if s[0] == exp.alg) < \
                         self.openssl_per_alg:
                     self.openssl_samples.append((exp.alg, exp.msg, got))

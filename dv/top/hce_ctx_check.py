@@ -1,0 +1,70 @@
+"""Register checks shared by the session and context-store tests: the context valid bits
+(REG_CTX_VALID_LO/HI against the model's context store), the RAM_CTX event counter and the
+error log (one record per non-OK completion, matched field by field)."""
+
+from __future__ import annotations
+
+from typing import List, Tuple
+
+import hce_tlm as tlm
+
+
+async def read_ctx_valid(env) -> int:
+    lo = await env.csr.read(tlm.REG_CTX_VALID_LO)
+    hi = await env.csr.read(tlm.REG_CTX_VALID_HI) if env.cfg.num_contexts > 32 else 0
+    return lo | (hi << 32)
+
+
+async def check_ctx_valid(env, where: str) -> int:
+    """REG_CTX_VALID_* must equal the model's valid bits; bits at or above NUM_CONTEXTS 0."""
+    got = await read_ctx_valid(env)
+    want = env.model.ctx.valid_bits()
+    if got != want:
+        env.sb.error(f"{where}: REG_CTX_VALID 0x{got:016x}, model 0x{want:016x} (differs in "
+                     f"0x{got ^ want:016x})")
+    return got
+
+
+async def read_ctx_counts(env) -> Tuple[int, int]:
+    """(corrected, uncorrectable) of CORR_CNT[RAM_CTX] (read only; a write clears it)."""
+    v = await env.csr.read(tlm.REG_CORR_CNT_BASE + 4 * tlm.RAM_CTX)
+    return v & 0xFFFF, v >> 16
+
+
+async def check_error_log(env, errs: List[tuple], where: str) -> None:
+    """Pop every error-log record and match it to the non-OK completions errs
+    ([(expectation, record)]); each must have exactly one record with its status, queue, SQ
+    index, tag, RAM id and detail. On overflow only the records present are matched."""
+    sb = env.sb
+    st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+    entries, overflow = st & 0xFF, (st >> 8) & 1
+    if not overflow and entries != len(errs):
+        sb.error(f"{where}: error log holds {entries} records for {len(errs)} error "
+                 f"completions")
+    unmatched = list(errs)
+    for _ in range(entries):
+        d0 = await env.csr.read(tlm.REG_ERRLOG_DATA0)
+        d1 = await env.csr.read(tlm.REG_ERRLOG_DATA1)
+        d2 = await env.csr.read(tlm.REG_ERRLOG_DATA2)
+        await env.csr.write(tlm.REG_ERRLOG_POP, 1)
+        rec = tlm.HceTlm.errlog_fields(d0, d1, d2)
+        match = None
+        for k, (exp, cpl) in enumerate(unmatched):
+            if exp.queue == rec["queue"] and exp.sq_idx == rec["sq_idx"] and \
+                    cpl.status == rec["status"] and cpl.tag == rec["tag"]:
+                match = k
+                break
+        if match is None:
+            sb.error(f"{where}: error-log record {rec} matches no error completion")
+            continue
+        exp, cpl = unmatched.pop(match)
+        for e in env.model.errlog_mismatch(exp, cpl, rec):
+            sb.error(f"{where}: error-log record of {exp.describe()}: {e}")
+    if not overflow:
+        for exp, cpl in unmatched:
+            sb.error(f"{where}: no error-log record for {exp.describe()} [{cpl}]")
+    else:
+        await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
+    st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+    if st & 0xFF:
+        sb.error(f"{where}: error log not empty after popping every record (0x{st:08x})")
