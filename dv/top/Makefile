@@ -5,7 +5,7 @@
 #   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
 #   make CFG=secure_boot       default set on Secure-boot (shorter)
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
-#   make perf                  only the two measurements (test_latency, test_read_util)
+#   make perf                  only the measurements (PERF_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make -j2                   run tests in parallel (one simulator process per test)
@@ -41,6 +41,17 @@
 #                             re-enable on the same and on fresh rings
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
+#   test_sessions             64 interleaved multi-part sessions (Secure-boot 16, 4 at a time)
+#                             over every queue and algorithm, random chunks near block
+#                             boundaries, parts on one queue or spread; CTX_INVALID cases
+#   test_squeeze_resume       SHAKE/cSHAKE contexts saved after a partial squeeze, resumed by
+#                             SQUEEZE parts at every position of a rate block
+#   test_ctx_ecc              double-bit error in a context about to be restored (CTX_ECC, slot
+#                             invalid, error log, HALT), single-bit corrected and counted
+#   test_ctx_residency        resident vs restored session parts (figures, also `make perf`)
+#   test_cq_rate              completions per 1,000 aclk of one queue, records in flight, CQ
+#                             tail order (figure, also `make perf`)
+#   test_status_direct        per-queue STATUS while direct completions' records are written
 #   test_latency, test_read_util  the two measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -65,7 +76,10 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port \
                  test_latency test_read_util
+DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
+                 test_cq_rate test_status_direct
 PERF_TESTS := test_latency test_read_util
+PERF_TESTS += test_cq_rate test_ctx_residency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 

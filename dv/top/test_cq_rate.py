@@ -100,7 +100,12 @@ class test_cq_rate(HceBaseTest):
             await drv.submit(it)
         await self.wait_done()
         sampler.cancel()
-        await aclk_cycles(env.dut.aclk, 50)
+        # software pops a record once it is in memory; its BRESP comes 100 cycles later
+        for _ in range(100):
+            if len(self.rec_b) >= n:
+                break
+            await aclk_cycles(env.dut.aclk, 16)
+        await aclk_cycles(env.dut.aclk, 20)
         mon.cancel()
         self.check_records(qm, n, cq_log2)
         if len(self.rec_b) > 2 * EDGE + 2:
