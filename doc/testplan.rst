@@ -51,12 +51,22 @@ test runs in its own simulator process, so every test starts from random registe
   ``hce_hash_model``), DESC_INVALID with its detail code from descriptor validation (every
   check of the queue manager's specification), the bus error statuses from the memory's error
   map, the halt policy, the interrupt expectations, the error-log record of each non-OK
-  completion and the reset value of every register. Its unit tests are
-  ``dv/model/test_hce_tlm.py`` (pytest).
+  completion and the reset value of every register. Sessions: a context-store model
+  (``HceCtxStore``) of NUM_CONTEXTS slots (valid, algorithm, operation, absorb or squeeze
+  phase, every byte absorbed so far with N and S, the XOF bytes already output) predicts FIRST,
+  update, LAST and SQUEEZE parts as the interface specification's Sessions rules give them
+  (a fixed-output LAST saves nothing, an XOF LAST saves its squeeze position), CTX_INVALID and
+  CTX_ECC with the slot as detail, the valid bits and the RAM_CTX event counts; each output is
+  one one-shot computation over all bytes of the session (a squeeze part's output is the
+  longer XOF stream sliced at the saved position). The parts of one context are predicted in
+  the order the engine runs them: SQ order on one queue; a part on another queue is submitted
+  only after the previous part's completion. Its unit tests are ``dv/model/test_hce_tlm.py``
+  (pytest).
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
-  every destination), recomputes every OK digest with hashlib or pycryptodome, and a sample of
-  two per algorithm with the OpenSSL command line (``openssl dgst -<alg>``, ``-xoflen`` for
+  every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
+  output over all bytes of the session, a squeeze part's as a slice of the one-shot XOF
+  stream), and a sample of two per algorithm with the OpenSSL command line (``openssl dgst -<alg>``, ``-xoflen`` for
   SHAKE) at the end of every test; a missing ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
@@ -67,8 +77,8 @@ Running
 -------
 
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
-on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the two
-measurements; ``-j2`` runs tests in parallel. Results are one JUnit file per test
+on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
+measurements (``PERF_TESTS``: test_latency, test_read_util, test_cq_rate, test_ctx_residency); ``-j2`` runs tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.
@@ -247,8 +257,26 @@ Cover points
      - zeroize while a job uses the slot: KEY_ZEROIZED, no partial output
      - planned
    * - UC4_SESSIONS
-     - 64 interleaved sessions with random chunk sizes equal one-shot digests
-     - planned
+     - 64 interleaved sessions (Secure-boot: 16, four at a time on the four slots, a new FIRST
+       on a slot whose session ended) over every queue and every algorithm (SHA-2 all six,
+       SHA3-*, SHAKE, cSHAKE with empty, short and long N/S) with random chunk sizes (zero,
+       partial and whole blocks, boundaries within 9 bytes of a block or rate boundary) and
+       random truncation or XOF length on LAST; half the sessions on one queue back to back,
+       half with each part on a random queue, submitted after the previous part's completion;
+       every output against the model and one-shot hashlib/pycryptodome, FIRST and update
+       parts OK with no output and nothing written; REG_CTX_VALID against the model
+     - implemented test test_sessions
+   * - UC4_CTX_INVALID
+     - CTX_INVALID (detail = slot, no output, error-log record): update of a slot invalidated
+       through REG_CTX_INVALIDATE, LAST with another algorithm, SQUEEZE of an absorb-phase
+       context, update and LAST of a squeeze-phase context; the failing part changes nothing
+       (the session goes on); a context slot at NUM_CONTEXTS is DESC_INVALID detail 9
+     - implemented test test_sessions
+   * - UC4_RESIDENCY_PERF
+     - the latency of a session part whose context stays resident (parts back to back on an
+       idle engine) against parts interleaved over 2 * NUM_CORES + 1 contexts: both means and
+       the cycles saved per part, INFO (``make perf``)
+     - implemented test test_ctx_residency
    * - UC5_SINGLE_BIT_PER_RAM
      - single-bit injection in each protected RAM and the state-bank parity: corrected,
        counted
@@ -314,8 +342,12 @@ Cover points
      - unit test test_cluster_abort, test_cluster_poison (dv/unit/cluster); planned (top
        level)
    * - CC_CTX_SAVE_PARTIAL_SQUEEZE
-     - a context saved after a partial squeeze
-     - planned
+     - a context saved after a partial squeeze (LAST of SHAKE and cSHAKE sessions with a short
+       out_len) resumed by SQUEEZE parts: saved positions inside a rate block, one byte before
+       its end, exactly at its end, one byte past it, several blocks, out_len 0, LAST beside
+       SQUEEZE; parts on one queue and alternating between queues; the stream byte-exact
+       against the model and the sliced one-shot XOF
+     - implemented test test_squeeze_resume
    * - CC_PAIRED_UNEVEN_LENGTH_SPILL
      - paired lanes of different lengths, one lane's length field spilling into an extra
        block: at the core cluster's ports, both lanes run k blocks in lockstep, then one
@@ -329,8 +361,15 @@ Cover points
      - zeroization races a queued job that uses the slot
      - planned
    * - CC_DOUBLE_BIT_CTX_BEFORE_RESTORE
-     - a double-bit error in a context that a queued job is about to restore
-     - planned
+     - a double-bit injection (REG_INJECT, RAM_CTX) into the save of a session's update, the
+       cores then given other jobs so that no core-lane keeps the context resident, and the
+       session's LAST queued behind them on a HALT-policy queue: CTX_ECC (detail = slot, no
+       output), slot invalid in REG_CTX_VALID, one uncorrectable RAM_CTX count, error-log
+       record (RAM id 2, address = slot), the queue halted until the restart (a descriptor
+       behind it held), a later update of the slot CTX_INVALID; the other sessions (parts
+       running meanwhile) and queues complete; a single-bit injection into another session's
+       save is corrected on its restore, counted once, and its digest is right
+     - implemented test test_ctx_ecc
    * - RST_ENGINE_DOMAIN_UNDER_TRAFFIC
      - eresetn alone asserted with jobs in flight on every queue
      - implemented test test_reset_under_traffic
@@ -382,6 +421,18 @@ Cover points
    * - PERF_SHA512_88 / PERF_SHA256_DUAL_72 / PERF_SHAKE256_28
      - per-core block rates measured at the top level
      - planned
+   * - Q_CQ_RATE
+     - one queue of 64-byte SHA-256 jobs at a 100-cycle memory: completions per 1,000 aclk
+       (INFO, ``make perf``); several records of the queue in flight at once, records written
+       in CQ order, CQ_TAIL sampled during the run never moves back and never passes a record
+       without its BRESP
+     - implemented test test_cq_rate
+   * - Q_STATUS_DIRECT
+     - per-queue STATUS while the records of direct completions (DESC_INVALID, and mixed with
+       valid jobs) are being written at a 300-cycle write latency: not idle while any record
+       is outstanding; once every descriptor has left the queue manager, the jobs-in-flight
+       count covers every record still outstanding; idle with 0 at the end
+     - implemented test test_status_direct
    * - PERF_CHAIN_2500
      - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
      - planned
