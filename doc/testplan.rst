@@ -433,6 +433,38 @@ Cover points
        is outstanding; once every descriptor has left the queue manager, the jobs-in-flight
        count covers every record still outstanding; idle with 0 at the end
      - implemented test test_status_direct
+   * - Q_WRR_WORK_CONSERVING
+     - DESC_INVALID descriptors (no engine) at a 100-cycle read and 5-cycle write latency, so
+       the descriptor supply is the bottleneck: queue A (weight 1) alone, then beside queue B
+       (weight 32, its prefetch runs dry inside its round with credit left and a read in
+       flight), both backlogged; A's completion rate while B completes at least 85 % of its
+       rate alone, and the mean delay of A's descriptors from their read's last R beat to their
+       record's AW at most 16 aclk above its value alone (figures in the perf file)
+     - implemented test test_wrr_work_conserving
+   * - CSR_AXIL_ERESET
+     - eresetn alone at 0 to 30 aclk after the handshake of a forwarded read, a forwarded
+       write, eight local reads or a local write: each completes within 400 aclk, OKAY with
+       the register's value or SLVERR with data 0; a read and a write arriving while the
+       registers are in reset answer SLVERR with data 0 and no effect; reset values and OKAY
+       accesses after the release; a job end to end afterwards
+     - implemented test test_axil_ereset
+   * - CSR_ID_FEATURES
+     - ID, VERSION, CFG0..CFG3 against the build's parameters; FEATURE bits 31:16 zero, bits
+       0..2 set, bit 7 (sessions) and bits 3..6 (HMAC, KMAC, CHAIN, TREE) against the status
+       of a probe job of each (UNSUPPORTED exactly when clear), bit 8 against the KEY_STATUS
+       response, bits 14 and 15 set; FEATURE read-only
+     - implemented test test_csr_periphery
+   * - CSR_IRQ_COALESCE
+     - per-CQ coalescing on a polling queue with irq-flagged jobs, irq_cq_o watched every
+       cycle: threshold 0 and 1 raise it for every record; threshold 4 only at the 4th and
+       8th record BRESP; threshold 8 with timer 400, two records, once at the first record's
+       BRESP + 400; threshold 3 with a timer, three records together, once at the third; a
+       write of IRQ_COAL clears the pending count; the fields read back
+     - implemented test test_csr_periphery
+   * - CSR_QUEUE_COUNTERS
+     - CPL_CNT and ERR_CNT on two queues over two rounds of OK jobs and DESC_INVALID
+       descriptors: every record counted, the non-OK ones in ERR_CNT, cleared by a write
+     - implemented test test_csr_periphery
    * - PERF_CHAIN_2500
      - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
      - planned

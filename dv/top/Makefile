@@ -52,6 +52,11 @@
 #   test_cq_rate              completions per 1,000 aclk of one queue, records in flight, CQ
 #                             tail order (figure, also `make perf`)
 #   test_status_direct        per-queue STATUS while direct completions' records are written
+#   test_wrr_work_conserving  a queue waiting for descriptors with WRR credit does not hold the
+#                             launch stage (rate and arrival-to-launch delay of another queue)
+#   test_axil_ereset          AXI4-Lite accesses open at and arriving during an eresetn alone
+#   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
+#                             (count and timer), per-queue completion and error counters
 #   test_latency, test_read_util  the two measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -77,7 +82,8 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
                  test_queue_abort test_queue_disable test_ereset_port \
                  test_latency test_read_util
 DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
-                 test_cq_rate test_status_direct
+                 test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
+                 test_csr_periphery
 PERF_TESTS := test_latency test_read_util
 PERF_TESTS += test_cq_rate test_ctx_residency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
