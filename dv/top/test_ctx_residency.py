@@ -5,13 +5,16 @@ parts of several sessions interleaved one part at a time (2 * NUM_CORES + 1 cont
 core-lanes have run other jobs in between and a part restores its context from the store).
 Every part is a 128-byte SHA-512 update (both halves of a core); the latency of a part is aclk
 cycles from its doorbell write's response to its completion record's write. Printed as INFO
-(make perf): mean latency of both cases, the cycles saved per part, and the resident-hit rate
-where the engine counts hits (otherwise the line says it is not counted). Every output digest
-is checked as in every test."""
+(make perf): mean latency of both cases, the cycles saved per part, and the resident-hit rate:
+the share of restoring parts (update, LAST) that the dispatcher issued with ctx_resident set,
+read from the engine's core-job channel through the engine probes of hce_top_public.vlt (the
+line says when they are not there). Every output digest is checked as in every test."""
 
 import random
 
+import cocotb
 import pyuvm
+from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
@@ -20,6 +23,12 @@ from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
 
 ALG = "sha512"
+# hce_core_job_t bit positions (hce_pkg: params 128, out_len 32, aux_len1 16, aux_len0 16,
+# aux_addr 48, src_len 32, src_addr 48, key_slot 8, ctx_slot 8, flags 6, alg 4, op 8, lane 1,
+# job_id 4, ctx_resident 1, retry 1; the first field is the most significant)
+JOB_CTX_SLOT_LSB = 328
+JOB_FLAGS_LSB = 336
+JOB_CTX_RESIDENT_BIT = 359
 
 
 @pyuvm.test()
@@ -50,9 +59,44 @@ class test_ctx_residency(HceBaseTest):
             return None
         return rec - db
 
+    async def _job_probe(self):
+        """Each core job the dispatcher hands to a cluster (valid and ready on the engine's
+        core-job channel): its context slot, session flags and ctx_resident bit
+        (hce_core_job_t)."""
+        dut = self.env.dut
+        et = dut.u_eng_top
+        hv, hr, hj = et.disp_cl_job_valid, et.cl_disp_job_ready, et.disp_cl_job
+        while True:
+            await RisingEdge(dut.eclk)
+            v = int(hv.value) & int(hr.value)
+            if v:
+                jw = int(hj.value)
+                flags = (jw >> JOB_FLAGS_LSB) & 0x3F
+                self.issued.append(((jw >> JOB_CTX_SLOT_LSB) & 0xFF, flags,
+                                    (jw >> JOB_CTX_RESIDENT_BIT) & 1))
+
+    def _probe_start(self):
+        """The core-job channel is read through hce_top_public.vlt's engine probes; without
+        them the hit rate is not observable and the line says so."""
+        try:
+            et = self.env.dut.u_eng_top
+            int(et.disp_cl_job_valid.value)
+            int(et.disp_cl_job.value)
+        except (AttributeError, ValueError):
+            return None
+        return cocotb.start_soon(self._job_probe())
+
+    def _hits(self, first, last):
+        """(hits, restoring parts) among the jobs issued from index first to last."""
+        parts = [(s, f, r) for s, f, r in self.issued[first:last]
+                 if not f & tlm.FLAG_FIRST or f & tlm.FLAG_SQUEEZE]
+        return sum(r for _, _, r in parts), len(parts)
+
     async def body(self):
         env = self.env
         env.model.sessions_supported = True
+        self.issued = []
+        probe = self._probe_start()
         mem = env.mem_agent.mem
         mem.set_latency(rd=(20, 20), wr=(20, 20))
         mem.set_backpressure(0, 0, 0, 0, 0)
@@ -80,11 +124,13 @@ class test_ctx_residency(HceBaseTest):
             if lat is not None:
                 b2b.append(lat)
         await self._one(self._part(rng, L, 0, 5))
+        b2b_jobs = len(self.issued)
         # interleaved over 2 * NUM_CORES + 1 contexts, one part at a time
         m = min(2 * self.cfg.num_cores + 1, self.cfg.num_contexts - 1)
         slots = list(range(1, m + 1))
         for s in slots:
             await self._one(self._part(rng, F, s))
+        inter_first = len(self.issued)
         inter = []
         rounds = max(2, parts // m + 1)
         for _ in range(rounds):
@@ -94,7 +140,19 @@ class test_ctx_residency(HceBaseTest):
                     inter.append(lat)
         for s in slots:
             await self._one(self._part(rng, L, s, 3))
+        inter_jobs = len(self.issued)
         env.csr.write = orig_write
+        if probe is not None:
+            probe.cancel()
+            h1, n1 = self._hits(0, b2b_jobs)
+            h2, n2 = self._hits(inter_first, inter_jobs)
+            hit_rate = (f"back_to_back {h1}/{n1} interleaved {h2}/{n2} (restoring parts "
+                        f"issued with ctx_resident)")
+            if n1 != parts + 1:
+                env.sb.error(f"core-job probe saw {n1} restoring parts back to back, "
+                             f"{parts + 1} submitted")
+        else:
+            hit_rate = "not observable (no engine probes)"
         if not b2b or not inter:
             env.sb.error("no latency measured")
             return
@@ -104,5 +162,4 @@ class test_ctx_residency(HceBaseTest):
                          f"{mean_b2b:.1f} (n={len(b2b)}, min {min(b2b)}, max {max(b2b)}) "
                          f"interleaved_mean_aclk={mean_int:.1f} (n={len(inter)}, {m} contexts, "
                          f"min {min(inter)}, max {max(inter)}) saved_per_part_aclk="
-                         f"{mean_int - mean_b2b:.1f} resident_hit_rate=not counted by the "
-                         f"engine INFO")
+                         f"{mean_int - mean_b2b:.1f} resident_hit_rate: {hit_rate} INFO")
