@@ -176,6 +176,10 @@ class test_ctx_ecc(HceBaseTest):
             sb.error(f"error completions {[tlm.STATUS_NAME.get(c.status) for _, c in errs]}, "
                      f"CTX_ECC and CTX_INVALID expected")
         await check_error_log(env, errs, "double-bit")
+        # the CTX_INVALID part's restore may have read the flipped word again (its reads are
+        # issued back to back before the metadata answer): a new baseline for the single-bit
+        # count
+        corr1, unc1 = await read_ctx_counts(env)
 
         # ---- single-bit error in Y's context: corrected and counted -----------------------
         await self._inject(False, 17, 0)
