@@ -66,8 +66,8 @@ test runs in its own simulator process, so every test starts from random registe
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
   every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
   output over all bytes of the session, a squeeze part's as a slice of the one-shot XOF
-  stream), and a sample of two per algorithm with the OpenSSL command line (``openssl dgst -<alg>``, ``-xoflen`` for
-  SHAKE) at the end of every test; a missing ``openssl`` fails the test.
+  stream), and a sample of two per algorithm with the OpenSSL command line
+  (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
 * After every reset (at the start of each test and in the reset test) every register whose
@@ -78,7 +78,8 @@ Running
 
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
 on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
-measurements (``PERF_TESTS``: test_latency, test_read_util, test_cq_rate, test_ctx_residency); ``-j2`` runs tests in parallel. Results are one JUnit file per test
+measurements (``PERF_TESTS``: test_latency, test_read_util, test_cq_rate,
+test_ctx_residency); ``-j2`` runs tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.

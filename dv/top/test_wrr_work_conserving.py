@@ -14,8 +14,9 @@ completion rate while B completes. Phase 1 runs A alone, phase 2 A beside B. Che
 A's rate beside the waiting B is at least 85 % of its rate alone (the cycles B cannot use go to
 A), and the mean delay of A's descriptors from arrival to their record's AW is at most 16 aclk
 above its value alone (an arrived descriptor of A waits for at most the four that B has
-buffered, not for B's next read). Both are printed (perf file). The exact per-round shares, and the bounds of a supply-limited queue, are checked
-at the queue manager's ports by its unit test (rounds are not visible at the top level)."""
+buffered, not for B's next read). Both are printed (perf file). The exact per-round shares,
+and the bounds of a supply-limited queue, are checked at the queue manager's ports by its unit
+test (rounds are not visible at the top level)."""
 
 import random
 
