@@ -67,7 +67,8 @@ test runs in its own simulator process, so every test starts from random registe
   every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
   output over all bytes of the session, a squeeze part's as a slice of the one-shot XOF
   stream), and a sample of two per algorithm with the OpenSSL command line
-  (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing ``openssl`` fails the test.
+  (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing
+  ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
 * After every reset (at the start of each test and in the reset test) every register whose
