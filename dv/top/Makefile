@@ -80,7 +80,7 @@ MODEL_DIR := $(abspath ../model)
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port \
-                 test_latency test_read_util
+                 test_latency test_read_util test_ras_paths
 DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
                  test_csr_periphery
