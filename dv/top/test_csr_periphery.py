@@ -1,7 +1,7 @@
 """test_csr_periphery: the CSR block's periphery against the register map.
 
 - Identification and configuration: ID, VERSION, CFG0..CFG2 from the build's parameters, CFG3
-  (AXI ID width 6, address width 48, error-log depth 16), FEATURE bits 31:16 zero and bits
+  (AXI ID width 6, address width 48), FEATURE bits 31:16 zero and bits
   0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
   bit 7 (sessions) set exactly when a FIRST session part does not end UNSUPPORTED, bits 3 to 6
   clear exactly when HMAC, KMAC, CHAIN and TREE jobs end UNSUPPORTED, bit 8 (key store) clear
@@ -35,7 +35,6 @@ QREG_IRQ_COAL = 0x30
 QREG_CPL_CNT = 0x34
 QREG_ERR_CNT = 0x38
 REG_KEY_STATUS = 0x548
-CFG3_VALUE = 0x00103006
 FEAT_SHA2, FEAT_SHA3, FEAT_CSHAKE, FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN, FEAT_TREE = range(7)
 FEAT_SESSIONS, FEAT_KEY_STORE = 7, 8
 FEAT_IRQ_COAL, FEAT_QUEUE_CNT = 14, 15
@@ -132,8 +131,8 @@ class test_csr_periphery(HceBaseTest):
         for name, addr, want in (("ID", tlm.REG_ID, tlm.HCE_ID_VALUE),
                                  ("VERSION", tlm.REG_VERSION, tlm.HCE_VERSION_VALUE),
                                  ("CFG0", tlm.REG_CFG0, cfg0), ("CFG1", tlm.REG_CFG1, cfg1),
-                                 ("CFG2", tlm.REG_CFG2, cfg2), ("CFG3", tlm.REG_CFG3,
-                                                                CFG3_VALUE)):
+                                 ("CFG2", tlm.REG_CFG2, cfg2),
+                                 ("CFG3", tlm.REG_CFG3, tlm.HCE_CFG3_VALUE)):
             got = await env.csr.read(addr)
             if got != want:
                 sb.error(f"{name} reads 0x{got:08x}, 0x{want:08x} expected for "

@@ -1,22 +1,32 @@
-"""test_wrr_work_conserving: a queue with WRR credit that waits for its next descriptor does not
-hold the launch stage idle (queue manager, Arbitration: a grant is made in every cycle in which
-a queue requests and the launch stage has a credit; a waiting queue does not hold the round
-open and carries its unused credit).
+"""test_wrr_work_conserving: a queue with WRR credit that waits for its next descriptor, against
+the queue manager's rules (Arbitration, Shares): a waiting queue keeps its credit and the round
+stays open for it, but gives up its turn, and a requesting queue without credit launches ahead
+into its next round (one weight of debt); the launch stage idles only while every requesting
+queue has used its weight of this round and of the next one; every queue with descriptors
+submitted throughout gets exactly its weight per round, so a window of consecutive launches
+holds each queue's weight per round to within one weight at either end.
 
 Descriptors the queue manager completes itself (DESC_INVALID) keep the engine out of the
-measurement, and a 100-cycle read latency with a 5-cycle write latency makes the descriptor
-supply the bottleneck: each queue gets at most its four prefetch slots per descriptor read
-round trip. Queue A (weight 1) and queue B (weight 32, more than its prefetch can supply in a
-round, so it runs dry inside its round with credit left and a read in flight) are both
-backlogged with full SQs. Measured from the port: each descriptor's arrival (last R beat of its
-read) and its leaving the queue manager (its completion record's AW), and each queue's
-completion rate while B completes. Phase 1 runs A alone, phase 2 A beside B. Checks:
-A's rate beside the waiting B is at least 85 % of its rate alone (the cycles B cannot use go to
-A), and the mean delay of A's descriptors from arrival to their record's AW is at most 16 aclk
-above its value alone (an arrived descriptor of A waits for at most the four that B has
-buffered, not for B's next read). Both are printed (perf file). The exact per-round shares,
-and the bounds of a supply-limited queue, are checked at the queue manager's ports by its unit
-test (rounds are not visible at the top level)."""
+measurement; a 5-cycle write latency keeps the completion writer fast, so the records (their
+AW on the port) follow the launches in grant order per queue. Both queues are backlogged with
+full SQs.
+
+Phase 1 (waiting queue does not hold the launch stage): queue A (weight 4) has its descriptor
+reads answered after 10 cycles, queue B (weight 8) after 100, so B runs dry after the four
+descriptors of its prefetch, with credit left and a read in flight, twice per round. A wait of
+B is a gap of at least 60 aclk between two B records inside the steady state (while A still has
+descriptors). A must launch in some of B's waits (ahead into its next round), and between two
+waits in which it launched nothing, A must have launched at least its weight (it idles only
+after using its weight of this round and of the next one, and a reload takes the borrowed part
+back).
+
+Phase 2 (shares, supply-limited high weight): every read after 100 cycles; A (weight 1) alone,
+then beside B (weight 32, which runs dry eight times per round). Over B's steady state A's
+records number B's times 1/32 within 6 weights of A plus 2 (one weight at either end of each
+queue's share, the window cutting rounds at both ends, the completion writer's order). Printed
+as INFO (perf file): A's rate alone and beside B, B's rate, and the delay of A's descriptors
+from their read's last R beat to their record's AW. The exact per-round shares are checked at
+the queue manager's ports by its unit test (rounds are not visible at the top level)."""
 
 import random
 
@@ -30,14 +40,10 @@ from hce_job_item import HceJobItem
 from hce_timing import aclk_cycles
 
 RD_LAT = 98    # 100 cycles AR to first R beat (see test_latency)
+FAST_LAT = 10  # phase 1: queue A's descriptor reads
 WR_LAT = 3
 EDGE = 12
-MIN_RATIO = 0.85
-# A descriptor of A that has arrived is granted after at most the four descriptors B has
-# buffered (B requests only while it has a head descriptor) and the round restart; the launch
-# FIFO (four entries) and the completion writer add their own few cycles: 16 aclk of slack
-# on the mean arrival-to-record delay against A alone.
-DELAY_SLACK = 16
+GAP = 60       # aclk between two records of B that mark B waiting for its descriptors
 
 
 @pyuvm.test()
@@ -62,10 +68,17 @@ class test_wrr_work_conserving(HceBaseTest):
                     self.desc_r.setdefault(rid & 0xF, []).append(c)
 
     def _on_ar(self, rid, addr, beats, cycle):
-        """Descriptors per descriptor read burst, per queue, in issue order."""
+        """Descriptors per descriptor read burst, per queue, in issue order; in phase 1 the
+        descriptor reads of the fast queue are answered after FAST_LAT cycles (the memory model
+        has just queued the burst: its due cycle is set here)."""
         if rid >> 4 == 1:
             n = beats * self.env.mem_agent.mem.beat_bytes // tlm.DESC_BYTES
             self.desc_ar.setdefault(rid & 0xF, []).append(n)
+            if (rid & 0xF) in self.fast_queues:
+                mem = self.env.mem_agent.mem
+                burst = mem._rd_pending[-1]
+                if burst.id == rid:
+                    burst.due = cycle + FAST_LAT
 
     def _items(self, rng, q, n):
         items = []
@@ -111,6 +124,7 @@ class test_wrr_work_conserving(HceBaseTest):
         # the window: the steady state of the phase's last queue (A alone, or B beside A)
         lo = self.rec_aw[queues[-1]][EDGE]
         hi = self.rec_aw[queues[-1]][-EDGE]
+        self.window = (lo, hi)
         for q in queues:
             w = [c for c in self.rec_aw[q] if lo <= c <= hi]
             if hi - lo < 1000:
@@ -133,10 +147,49 @@ class test_wrr_work_conserving(HceBaseTest):
         mem.set_latency(rd=(RD_LAT, RD_LAT), wr=(WR_LAT, WR_LAT))
         mem.set_backpressure(0, 0, 0, 0, 0)
         rng = random.Random(self.SEED)
-        qa, qb, wb = 0, 1, 32
-        n = 140 if not self.small else 90
         drv = env.driver
         drv.poll_interval = 8
+        n = 140 if not self.small else 90
+        qa, qb = 0, 1
+        # ---- phase 1: B waits once per round, A has descriptors throughout -----------------
+        wa1, wb1 = 4, 8
+        await drv.setup_queue(qa, sq_log2=6, cq_log2=6, weight=wa1, irq_mode=False)
+        await drv.setup_queue(qb, sq_log2=6, cq_log2=6, weight=wb1, irq_mode=False)
+        self.fast_queues = {qa}
+        if await self._phase(rng, [qa, qb], n) is None:
+            return
+        self.fast_queues = set()
+        b_aw = self.rec_aw[qb]
+        a_aw = self.rec_aw[qa]
+        steady = b_aw[EDGE:-EDGE]
+        # B's waits while A still had descriptors to launch (before A's last records)
+        a_end = a_aw[-EDGE] if len(a_aw) > EDGE else 0
+        gaps = [(x, y) for x, y in zip(steady, steady[1:]) if y - x >= GAP and y < a_end]
+        idle = [(x, y) for x, y in gaps if not any(x < c < y for c in a_aw)]
+        a_in = [sum(1 for c in a_aw if x < c < y) for x, y in gaps]
+        # A launches in every wait of B until it has used its weight of this round and of the
+        # next one; a round's reload takes back what it borrowed, so between two waits in which
+        # the launch stage idled A has launched at least its weight
+        short = [(p[1], q[0], sum(1 for c in a_aw if p[1] <= c <= q[0]))
+                 for p, q in zip(idle, idle[1:])]
+        short = [s for s in short if s[2] < wa1]
+        self.record_perf(f"wrr_work_conserving phase 1 A(w={wa1}, fast reads) B(w={wb1}): "
+                         f"{len(gaps)} waits of B (>= {GAP} aclk), A records per wait "
+                         f"min {min(a_in) if a_in else '-'} max {max(a_in) if a_in else '-'}, "
+                         f"waits without an A record {len(idle)} INFO")
+        if not gaps:
+            env.sb.error(f"phase 1: q{qb} never waited {GAP} aclk between two records: the "
+                         f"case was not exercised")
+        if len(idle) == len(gaps) and gaps:
+            env.sb.error(f"phase 1: q{qa} launched in none of the {len(gaps)} waits of q{qb}: "
+                         f"the waiting queue holds the launch stage (no launch ahead into the "
+                         f"next round)")
+        for x, y, k in short[:4]:
+            env.sb.error(f"phase 1: q{qa} (weight {wa1}) launched only {k} between two waits "
+                         f"of q{qb} in which the launch stage idled (cycles {x} to {y}): it had "
+                         f"not used its weight of this round and the next")
+        # ---- phase 2: shares with a supply-limited high weight -------------------------------
+        wb = 32
         await drv.setup_queue(qa, sq_log2=6, cq_log2=6, weight=1, irq_mode=False)
         alone = await self._phase(rng, [qa], n)
         d_alone = self.delays
@@ -144,27 +197,22 @@ class test_wrr_work_conserving(HceBaseTest):
         both = await self._phase(rng, [qa, qb], n)
         if alone is None or both is None:
             return
-        ratio = both[qa] / alone[qa]
-        verdict = "PASS" if ratio >= MIN_RATIO else "FAIL"
-        self.record_perf(f"wrr_work_conserving A(w=1) alone {alone[qa]:.1f}/1000 aclk, beside "
-                         f"waiting B(w={wb}) {both[qa]:.1f}/1000 (ratio {ratio:.2f}, "
-                         f">= {MIN_RATIO} {verdict}); B {both[qb]:.1f}/1000")
-        if ratio < MIN_RATIO:
-            env.sb.error(f"q{qa} completes {both[qa]:.1f} per 1,000 aclk beside q{qb} waiting "
-                         f"for descriptors with credit, {alone[qa]:.1f} alone: the waiting "
-                         f"queue holds the launch stage (ratio {ratio:.2f} < {MIN_RATIO})")
+        lo, hi = self.window
+        n_a = sum(1 for c in self.rec_aw[qa] if lo <= c <= hi)
+        n_b = sum(1 for c in self.rec_aw[qb] if lo <= c <= hi)
+        want = n_b / wb
+        tol = 6 + 2
+        self.record_perf(f"wrr_work_conserving phase 2 A(w=1) alone {alone[qa]:.1f}/1000 aclk, "
+                         f"beside B(w={wb}, supply-limited) {both[qa]:.1f}/1000 (ratio "
+                         f"{both[qa] / alone[qa]:.2f}); B {both[qb]:.1f}/1000; in B's steady "
+                         f"state A {n_a} records, B {n_b} (A expected {want:.1f} +- {tol}) INFO")
+        if abs(n_a - want) > tol:
+            env.sb.error(f"phase 2: q{qa} (weight 1) has {n_a} records against {n_b} of q{qb} "
+                         f"(weight {wb}) in B's steady state: {want:.1f} +- {tol} expected "
+                         f"(exact shares within one weight at either end)")
         d_both = self.delays
-        if not d_alone or not d_both:
-            env.sb.error(f"q{qa}: no descriptor delay measured (alone {len(d_alone)}, beside "
-                         f"q{qb} {len(d_both)} records in the window)")
-            return
-        mean_alone = sum(d_alone) / len(d_alone)
-        mean_both = sum(d_both) / len(d_both)
-        self.record_perf(f"wrr_work_conserving q{qa} descriptor arrival to record AW: alone "
-                         f"mean {mean_alone:.1f} max {max(d_alone)}, beside q{qb} mean "
-                         f"{mean_both:.1f} max {max(d_both)} aclk (limit mean alone + "
-                         f"{DELAY_SLACK})")
-        if mean_both > mean_alone + DELAY_SLACK:
-            env.sb.error(f"q{qa}: its descriptors wait {mean_both:.1f} aclk on average from "
-                         f"arrival to their record beside q{qb} waiting with credit, "
-                         f"{mean_alone:.1f} alone (limit + {DELAY_SLACK})")
+        if d_alone and d_both:
+            self.record_perf(f"wrr_work_conserving phase 2 q{qa} descriptor arrival to record "
+                             f"AW: alone mean {sum(d_alone) / len(d_alone):.1f} max "
+                             f"{max(d_alone)}, beside q{qb} mean "
+                             f"{sum(d_both) / len(d_both):.1f} max {max(d_both)} aclk INFO")
