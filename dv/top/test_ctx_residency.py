@@ -3,7 +3,8 @@ to back on an idle engine (each part submitted after the previous completion, no
 running, so the core-lane that saved the context still holds it), against the same kind of
 parts of several sessions interleaved one part at a time (2 * NUM_CORES + 1 contexts, so their
 core-lanes have run other jobs in between and a part restores its context from the store).
-Every part is a 128-byte SHA-512 update (both halves of a core); the latency of a part is aclk
+Every part is an update of 128 bytes of SHA-512 or 77 bytes of SHA3-512 (both halves of a
+core; the SHA3-512 context is larger and keeps a partial block); the latency of a part is aclk
 cycles from its doorbell write's response to its completion record's write. Printed as INFO
 (make perf): mean latency of both cases, the cycles saved per part, and the resident-hit rate:
 the share of restoring parts (update, LAST) that the dispatcher issued with ctx_resident set,
@@ -22,7 +23,9 @@ from hce_job_item import HceJobItem
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
 
-ALG = "sha512"
+# (algorithm, chunk bytes): a SHA-512 context is 11 words plus the partial block, a SHA3-512
+# context 28 words plus the partial block; chunks that are not whole blocks keep a partial block
+ALGS = (("sha512", 128), ("sha3_512", 77))
 # hce_core_job_t bit positions (hce_pkg: params 128, out_len 32, aux_len1 16, aux_len0 16,
 # aux_addr 48, src_len 32, src_addr 48, key_slot 8, ctx_slot 8, flags 6, alg 4, op 8, lane 1,
 # job_id 4, ctx_resident 1, retry 1; the first field is the most significant)
@@ -36,10 +39,12 @@ class test_ctx_residency(HceBaseTest):
     SEED = 2606
     MAX_CYCLES = 300_000
 
-    def _part(self, rng, flags, slot, msg_len=128):
+    def _part(self, rng, flags, slot, msg_len=None):
         it = HceJobItem(f"res_{slot}_{flags}")
         it.queue = 0
-        it.alg = ALG
+        it.alg = self.alg
+        if msg_len is None:
+            msg_len = self.chunk
         it.msg = rng.randbytes(msg_len)
         it.session_flags = flags
         it.ctx_slot = slot
@@ -97,6 +102,7 @@ class test_ctx_residency(HceBaseTest):
         env.model.sessions_supported = True
         self.issued = []
         probe = self._probe_start()
+        self.probing = probe is not None
         mem = env.mem_agent.mem
         mem.set_latency(rd=(20, 20), wr=(20, 20))
         mem.set_backpressure(0, 0, 0, 0, 0)
@@ -116,18 +122,32 @@ class test_ctx_residency(HceBaseTest):
             return resp
         env.csr.write = write_hook
         parts = 12 if not self.small else 8
+        for alg, chunk in ALGS:
+            # the slots are reused: a FIRST part starts a fresh context on them
+            self.alg, self.chunk = alg, chunk
+            await self.measure(rng, parts, 0)
+        env.csr.write = orig_write
+        if probe is not None:
+            probe.cancel()
+
+    async def measure(self, rng, parts, slot0):
+        """One algorithm: back to back on slot slot0, then interleaved on the slots after it."""
+        env = self.env
+        F, L = tlm.FLAG_FIRST, tlm.FLAG_LAST
+        probe = self.probing
+        first_job = len(self.issued)
         # back to back on one context
-        await self._one(self._part(rng, F, 0))
+        await self._one(self._part(rng, F, slot0))
         b2b = []
         for _ in range(parts):
-            lat = await self._one(self._part(rng, 0, 0))
+            lat = await self._one(self._part(rng, 0, slot0))
             if lat is not None:
                 b2b.append(lat)
-        await self._one(self._part(rng, L, 0, 5))
+        await self._one(self._part(rng, L, slot0, 5))
         b2b_jobs = len(self.issued)
         # interleaved over 2 * NUM_CORES + 1 contexts, one part at a time
-        m = min(2 * self.cfg.num_cores + 1, self.cfg.num_contexts - 1)
-        slots = list(range(1, m + 1))
+        m = min(2 * self.cfg.num_cores + 1, self.cfg.num_contexts - 1 - slot0)
+        slots = [(slot0 + 1 + k) % self.cfg.num_contexts for k in range(m)]
         for s in slots:
             await self._one(self._part(rng, F, s))
         inter_first = len(self.issued)
@@ -141,10 +161,8 @@ class test_ctx_residency(HceBaseTest):
         for s in slots:
             await self._one(self._part(rng, L, s, 3))
         inter_jobs = len(self.issued)
-        env.csr.write = orig_write
-        if probe is not None:
-            probe.cancel()
-            h1, n1 = self._hits(0, b2b_jobs)
+        if probe:
+            h1, n1 = self._hits(first_job, b2b_jobs)
             h2, n2 = self._hits(inter_first, inter_jobs)
             hit_rate = (f"back_to_back {h1}/{n1} interleaved {h2}/{n2} (restoring parts "
                         f"issued with ctx_resident)")
@@ -158,8 +176,9 @@ class test_ctx_residency(HceBaseTest):
             return
         mean_b2b = sum(b2b) / len(b2b)
         mean_int = sum(inter) / len(inter)
-        self.record_perf(f"ctx_residency {ALG} 128B update parts: back_to_back_mean_aclk="
-                         f"{mean_b2b:.1f} (n={len(b2b)}, min {min(b2b)}, max {max(b2b)}) "
+        self.record_perf(f"ctx_residency {self.alg} {self.chunk}B update parts: "
+                         f"back_to_back_mean_aclk={mean_b2b:.1f} (n={len(b2b)}, "
+                         f"min {min(b2b)}, max {max(b2b)}) "
                          f"interleaved_mean_aclk={mean_int:.1f} (n={len(inter)}, {m} contexts, "
                          f"min {min(inter)}, max {max(inter)}) saved_per_part_aclk="
                          f"{mean_int - mean_b2b:.1f} resident_hit_rate: {hit_rate} INFO")
