@@ -20,7 +20,9 @@ bind hce_top hce_axi4_mgr_chk #(
     .RD_DESC_MAX   (PREFETCH_PER_QUEUE * NUM_QUEUES),
     .RD_SPILL_MAX  (NUM_CORES),
     .WR_DATA_MAX   (WR_OUTSTANDING),
-    .WR_CPL_MAX    (NUM_QUEUES),
+    // completion records in flight: CPL_PER_QUEUE per queue, CPL_OUTSTANDING in all (the
+    // smaller bound with two queues or more)
+    .WR_CPL_MAX    (hce_dma_pkg::CPL_OUTSTANDING),
     .WR_SPILL_MAX  (NUM_CORES),
     .R_ALWAYS_READY(1'b1)
 ) u_m_axi_chk (

@@ -2,12 +2,13 @@
 kept full, a fixed 100-cycle memory (read and write, no backpressure; the write latency is
 measured on the port and checked to 100 +- 1 cycles). Prints the completions per 1,000 aclk
 over the steady state (record BRESPs from the 16th to the 16th before the last) as INFO
-(make perf), and checks the record-write rules
-that a rate beyond one record per write round trip needs: several records of the queue in
-flight at once (a record AW issued before the BRESP of the queue's previous record), records
-written in CQ order (each record's slot is the next one of the ring), and CQ_TAIL moving in
-order: sampled while the jobs run it never goes back, never passes a record whose BRESP has
-not arrived, and ends after the last record."""
+(make perf). Then a batch of DESC_INVALID descriptors on the same queue (completed by the
+queue manager at once, so the engine's job rate does not space the records): several records
+of the queue in flight at once (a record AW issued before the BRESP of the queue's previous
+record), at most CPL_PER_QUEUE (4). Over both: records written in CQ order (each record's
+slot is the next one of the ring), and CQ_TAIL moving in order: sampled while the jobs run it
+never goes back, never passes a record whose BRESP has not arrived, and ends after the last
+record."""
 
 import random
 
@@ -22,6 +23,7 @@ from hce_timing import aclk_cycles
 
 MEM_LAT = 98  # 100 cycles handshake to handshake (see test_latency)
 EDGE = 16
+CPL_PER_QUEUE = 4   # completion records of one queue waiting for their BRESP (write DMA page)
 
 
 @pyuvm.test()
@@ -67,6 +69,42 @@ class test_cq_rate(HceBaseTest):
             self.tail_samples.append((c0, self.env.mem_agent.mem.now(), v))
             await aclk_cycles(self.env.dut.aclk, 7)
 
+    async def run_batch(self, items, sq_log2):
+        """Submit the items on queue 0 (the SQ filled before the first doorbell, so that the
+        queue stays backlogged), sample CQ_TAIL while they run and wait for every record's
+        BRESP."""
+        env = self.env
+        drv = env.driver
+        qm = env.model.queues[0]
+        n0 = len(self.rec_b)
+        for it in items[:(1 << sq_log2) - 2]:
+            await drv.submit(it, ring=False)
+        sampler = cocotb.start_soon(self._tail_sampler(qm))
+        drv.ring_doorbell(0)
+        for it in items[(1 << sq_log2) - 2:]:
+            await drv.submit(it)
+        await self.wait_done()
+        sampler.cancel()
+        # software pops a record once it is in memory; its BRESP comes 100 cycles later
+        for _ in range(100):
+            if len(self.rec_b) - n0 >= len(items):
+                break
+            await aclk_cycles(env.dut.aclk, 16)
+        await aclk_cycles(env.dut.aclk, 20)
+
+    def _items(self, rng, n, invalid):
+        items = []
+        for i in range(n):
+            it = HceJobItem(f"rate{i}")
+            it.queue = 0
+            it.alg = "sha256"
+            it.msg = rng.randbytes(64)
+            it.irq = False
+            if invalid:
+                it.desc_overrides = {"rsvd0": 1}   # DESC_INVALID, detail 1
+            items.append(it)
+        return items
+
     async def body(self):
         env = self.env
         mem = env.mem_agent.mem
@@ -83,40 +121,37 @@ class test_cq_rate(HceBaseTest):
         self.max_rec_open = 0
         self.tail_samples = []
         mon = cocotb.start_soon(self._monitor())
-        items = []
-        for i in range(n):
-            it = HceJobItem(f"rate{i}")
-            it.queue = 0
-            it.alg = "sha256"
-            it.msg = rng.randbytes(64)
-            it.irq = False
-            items.append(it)
-        # fill the SQ before the first doorbell so that the queue stays backlogged
-        for it in items[:(1 << sq_log2) - 2]:
-            await drv.submit(it, ring=False)
-        sampler = cocotb.start_soon(self._tail_sampler(qm))
-        drv.ring_doorbell(0)
-        for it in items[(1 << sq_log2) - 2:]:
-            await drv.submit(it)
-        await self.wait_done()
-        sampler.cancel()
-        # software pops a record once it is in memory; its BRESP comes 100 cycles later
-        for _ in range(100):
-            if len(self.rec_b) >= n:
-                break
-            await aclk_cycles(env.dut.aclk, 16)
-        await aclk_cycles(env.dut.aclk, 20)
-        mon.cancel()
-        self.check_records(qm, n, cq_log2)
+        # the rate: 64-byte SHA-256 jobs
+        await self.run_batch(self._items(rng, n, False), sq_log2)
+        max_jobs = self.max_rec_open
         if len(self.rec_b) > 2 * EDGE + 2:
             b = self.rec_b[EDGE:-EDGE]
             rate = 1000.0 * (len(b) - 1) / (b[-1] - b[0])
-            verdict = "INFO"
-            self.record_perf(f"cq_rate_sha256_64B_per_1000_aclk={rate:.1f} {verdict} "
+            self.record_perf(f"cq_rate_sha256_64B_per_1000_aclk={rate:.1f} INFO "
                              f"(one queue, 100-cycle memory, {len(b)} records) "
-                             f"max_records_in_flight={self.max_rec_open}")
+                             f"max_records_in_flight={max_jobs}")
         else:
             env.sb.error(f"only {len(self.rec_b)} record BRESPs seen for {n} jobs")
+        # records in flight: DESC_INVALID descriptors, completed by the queue manager at once
+        # (the engine's job rate does not space them), up to CPL_PER_QUEUE records of the
+        # queue waiting for their BRESP
+        self.max_rec_open = 0
+        b0 = len(self.rec_b)
+        nd = 40
+        await self.run_batch(self._items(rng, nd, True), sq_log2)
+        b = self.rec_b[b0:]
+        rate_d = 1000.0 * (len(b) - 1) / (b[-1] - b[0]) if len(b) > 1 else 0.0
+        self.record_perf(f"cq_rate_desc_invalid_per_1000_aclk={rate_d:.1f} INFO "
+                         f"max_records_in_flight={self.max_rec_open} (limit {CPL_PER_QUEUE})")
+        if self.max_rec_open < 2:
+            env.sb.error(f"direct completions: at most {self.max_rec_open} record of the "
+                         f"queue in flight at a time; several (up to {CPL_PER_QUEUE}) "
+                         f"expected")
+        if self.max_rec_open > CPL_PER_QUEUE:
+            env.sb.error(f"{self.max_rec_open} records of one queue in flight, at most "
+                         f"{CPL_PER_QUEUE}")
+        mon.cancel()
+        self.check_records(qm, n + nd, cq_log2)
         # the memory model times a write response from its W receive loop, which sees the
         # last beat up to one cycle late: 100 +- 1 from the port's last W beat to B
         if not self.wr_lat or not self.wr_lat <= {99, 100, 101}:
@@ -125,9 +160,6 @@ class test_cq_rate(HceBaseTest):
     def check_records(self, qm, n, cq_log2):
         sb = self.env.sb
         size = 1 << cq_log2
-        if self.max_rec_open < 2:
-            sb.error(f"at most {self.max_rec_open} record of the queue in flight at a time; "
-                     f"several expected")
         for k, (c, addr) in enumerate(self.rec_aw):
             want = qm.cq_base + (k % size) * tlm.CPL_BYTES
             if addr != want:
