@@ -425,9 +425,10 @@ Cover points
      - planned
    * - Q_CQ_RATE
      - one queue of 64-byte SHA-256 jobs at a 100-cycle memory: completions per 1,000 aclk
-       (INFO, ``make perf``); several records of the queue in flight at once, records written
-       in CQ order, CQ_TAIL sampled during the run never moves back and never passes a record
-       without its BRESP
+       (INFO, ``make perf``); then a burst of DESC_INVALID descriptors on the queue: two to
+       CPL_PER_QUEUE (4) records of the queue in flight at once; records written in CQ order,
+       CQ_TAIL sampled during both runs never moves back and never passes a record without
+       its BRESP
      - implemented test test_cq_rate
    * - Q_STATUS_DIRECT
      - per-queue STATUS while the records of direct completions (DESC_INVALID, and mixed with
@@ -436,12 +437,15 @@ Cover points
        count covers every record still outstanding; idle with 0 at the end
      - implemented test test_status_direct
    * - Q_WRR_WORK_CONSERVING
-     - DESC_INVALID descriptors (no engine) at a 100-cycle read and 5-cycle write latency, so
-       the descriptor supply is the bottleneck: queue A (weight 1) alone, then beside queue B
-       (weight 32, its prefetch runs dry inside its round with credit left and a read in
-       flight), both backlogged; A's completion rate while B completes at least 85 % of its
-       rate alone, and the mean delay of A's descriptors from their read's last R beat to their
-       record's AW at most 16 aclk above its value alone (figures in the perf file)
+     - DESC_INVALID descriptors (no engine), 5-cycle write latency, both queues backlogged.
+       Phase 1: queue A (weight 4, descriptor reads answered after 10 cycles) beside queue B
+       (weight 8, after 100: it runs dry twice per round with credit left and a read in
+       flight): A launches ahead into its next round in some of B's waits, and between two
+       waits in which it launched nothing A has launched at least its weight (the launch stage
+       idles only after every requesting queue used its weight of this round and the next).
+       Phase 2: A (weight 1) alone and beside B (weight 32, supply-limited): A's records in B's
+       steady state number B's / 32 within 6 weights plus 2 (exact shares within one weight at
+       either end); rates and the arrival-to-record delay of A's descriptors in the perf file
      - implemented test test_wrr_work_conserving
    * - CSR_AXIL_ERESET
      - eresetn alone at 0 to 30 aclk after the handshake of a forwarded read, a forwarded
@@ -451,10 +455,10 @@ Cover points
        accesses after the release; a job end to end afterwards
      - implemented test test_axil_ereset
    * - CSR_ID_FEATURES
-     - ID, VERSION, CFG0..CFG3 against the build's parameters; FEATURE bits 31:16 zero, bits
-       0..2 set, bit 7 (sessions) and bits 3..6 (HMAC, KMAC, CHAIN, TREE) against the status
-       of a probe job of each (UNSUPPORTED exactly when clear), bit 8 against the KEY_STATUS
-       response, bits 14 and 15 set; FEATURE read-only
+     - ID, VERSION, CFG0..CFG3 against the build's parameters and the map; FEATURE bits 31:16
+       zero, bits 0..2 set, bit 7 (sessions) and bits 3..6 (HMAC, KMAC, CHAIN, TREE) against
+       the status of a probe job of each (UNSUPPORTED exactly when clear), bit 8 against the
+       KEY_STATUS response, bits 14 and 15 set; FEATURE read-only
      - implemented test test_csr_periphery
    * - CSR_IRQ_COALESCE
      - per-CQ coalescing on a polling queue with irq-flagged jobs, irq_cq_o watched every
