@@ -839,6 +839,8 @@ class HceTlm:
 PHASE_ABSORB = "absorb"
 PHASE_SQUEEZE = "squeeze"
 RAM_CTX = 2                 # RAM id of the context store (CORR_CNT, INJECT, error log)
+REG_FEATURE = 0x018         # FEATURE: one bit per function of the build
+FEAT_SESSIONS = 7           # FEATURE bit: multi-part sessions (context store)
 REG_CTX_INVALIDATE = 0x580
 REG_CTX_VALID_LO = 0x584
 REG_CTX_VALID_HI = 0x588

@@ -68,3 +68,13 @@ async def check_error_log(env, errs: List[tuple], where: str) -> None:
     st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
     if st & 0xFF:
         sb.error(f"{where}: error log not empty after popping every record (0x{st:08x})")
+
+
+async def require_sessions(env) -> None:
+    """The session tests run on a build with multi-part sessions: FEATURE bit 7 must be set
+    (the test goes on, so that every part's status is reported as well)."""
+    feat = await env.csr.read(tlm.REG_FEATURE)
+    if not (feat >> tlm.FEAT_SESSIONS) & 1:
+        env.sb.error(f"FEATURE 0x{feat:08x}: bit {tlm.FEAT_SESSIONS} (multi-part sessions) "
+                     f"clear, the build has no context store")
+    env.model.sessions_supported = True

@@ -154,6 +154,16 @@ class HceEnv(uvm_env):
         await self.csr.write(tlm.REG_INTR_MASK,
                              ((1 << self.cfg.num_queues) - 1) | (1 << tlm.INTR_ERR_BIT))
         await self.driver.enable_engine()
+        await self.sessions_from_features()
+
+    async def sessions_from_features(self):
+        """The model predicts session parts (not one-shot jobs) as the context store runs them
+        when FEATURE bit 7 (multi-part sessions) says the build has it, else UNSUPPORTED. The
+        session tests set the model's flag themselves and check the bit."""
+        feat = await self.csr.read(tlm.REG_FEATURE)
+        self.features = feat
+        if (feat >> tlm.FEAT_SESSIONS) & 1:
+            self.model.sessions_supported = True
 
     async def wait_all_done(self, poll=64):
         """Wait until every item handed to the driver is in its SQ and has completed."""

@@ -23,7 +23,8 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
-from hce_ctx_check import check_ctx_valid, check_error_log, read_ctx_counts
+from hce_ctx_check import (check_ctx_valid, check_error_log, read_ctx_counts,
+                           require_sessions)
 from hce_job_item import HceJobItem
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import HceSeqSession, HceSessionPart, wait_completed
@@ -86,7 +87,7 @@ class test_ctx_ecc(HceBaseTest):
     async def body(self):
         env = self.env
         sb = env.sb
-        env.model.sessions_supported = True
+        await require_sessions(env)
         mem = env.mem_agent.mem
         mem.set_latency(rd=(4, 30), wr=(4, 30))
         mem.set_backpressure(0.05, 0.05, 0.05, 0.05, 0.05)

@@ -19,6 +19,7 @@ from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
+from hce_ctx_check import require_sessions
 from hce_job_item import HceJobItem
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
@@ -99,7 +100,7 @@ class test_ctx_residency(HceBaseTest):
 
     async def body(self):
         env = self.env
-        env.model.sessions_supported = True
+        await require_sessions(env)
         self.issued = []
         probe = self._probe_start()
         self.probing = probe is not None

@@ -23,7 +23,7 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
-from hce_ctx_check import check_ctx_valid, check_error_log
+from hce_ctx_check import check_ctx_valid, check_error_log, require_sessions
 from hce_job_item import HceJobItem
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import HceSeqSession, plan_session, wait_completed
@@ -52,7 +52,7 @@ class test_sessions(HceBaseTest):
 
     async def body(self):
         env = self.env
-        env.model.sessions_supported = True
+        await require_sessions(env)
         mem = env.mem_agent.mem
         mem.set_latency(rd=(4, 40), wr=(4, 40))
         mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)

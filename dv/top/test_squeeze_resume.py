@@ -14,7 +14,7 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
-from hce_ctx_check import check_ctx_valid
+from hce_ctx_check import check_ctx_valid, require_sessions
 from hce_seq_session import HceSeqSession, HceSessionPart, cshake_ns
 
 
@@ -53,7 +53,7 @@ class test_squeeze_resume(HceBaseTest):
 
     async def body(self):
         env = self.env
-        env.model.sessions_supported = True
+        await require_sessions(env)
         mem = env.mem_agent.mem
         mem.set_latency(rd=(4, 30), wr=(4, 30))
         mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)
