@@ -60,8 +60,10 @@ test runs in its own simulator process, so every test starts from random registe
   one one-shot computation over all bytes of the session (a squeeze part's output is the
   longer XOF stream sliced at the saved position). The parts of one context are predicted in
   the order the engine runs them: SQ order on one queue; a part on another queue is submitted
-  only after the previous part's completion. Its unit tests are ``dv/model/test_hce_tlm.py``
-  (pytest).
+  only after the previous part's completion. The environment reads FEATURE after every reset:
+  with bit 7 (multi-part sessions) set the model predicts session parts this way in every
+  test, else UNSUPPORTED; the session tests require the bit. Its unit tests are
+  ``dv/model/test_hce_tlm.py`` (pytest).
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
   every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
