@@ -20,7 +20,7 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 UNIT_TESTS := async_fifo common_cells core \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
-              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb
+              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -28,6 +28,7 @@ VAR_csr     := CONFIG
 VAR_rdma    := CONFIG
 VAR_wdma    := CONFIG
 VAR_ctx     := CONFIG
+VAR_disp    := CONFIG
 TOP_TESTS  := top-datacenter_rot top-secure_boot
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 suite_dir   = $(firstword $(subst ., ,$(1)))
@@ -41,6 +42,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core synth-qm \
+        synth-disp \
         formal \
         clean \
         $(addprefix test-,$(SUITES))
@@ -140,6 +142,11 @@ synth-core:
 # synth-qm: the queue manager synthesized for ASAP7 and timed at aclk 500 MHz (slow corner).
 synth-qm:
 	@BUILD_DIR=$(BUILD)/synth/hce_qm bash syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk
+
+# synth-disp: the dispatcher synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
+synth-disp:
+	@BUILD_DIR=$(BUILD)/synth/hce_dispatcher bash syn/synth_unit.sh hce_dispatcher \
+	  rtl/disp/disp.f eclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

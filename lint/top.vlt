@@ -4,7 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_dispatcher.sv" -match "*'cmd_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
 // The engine registers decode the address and the write flag; write data and strobes have no
 // meaning for their read-only and clear-on-write registers.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*'req_i'*"
@@ -24,3 +24,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'spill_*
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'rst_ni'*"
+// The engine does not wait for the context store's initialization sweep: a request before it
+// ends is simply not taken (ready low), so the done flag is left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'init_done_o'*"

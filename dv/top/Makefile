@@ -41,6 +41,8 @@
 #                             re-enable on the same and on fresh rings
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
+#   test_disp_pairing         SHA-224/256 jobs among SHA-512 and SHA3 jobs on every queue: all
+#                             digests, both lanes of a core assigned at some point (pairing)
 #   test_sessions             64 interleaved multi-part sessions (Secure-boot 16, 4 at a time)
 #                             over every queue and algorithm, random chunks near block
 #                             boundaries, parts on one queue or spread; CTX_INVALID cases
@@ -79,7 +81,7 @@ MODEL_DIR := $(abspath ../model)
 
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
-                 test_queue_abort test_queue_disable test_ereset_port \
+                 test_queue_abort test_queue_disable test_ereset_port test_disp_pairing \
                  test_latency test_read_util test_ras_paths
 DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
