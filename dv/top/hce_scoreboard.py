@@ -115,6 +115,14 @@ class HceScoreboard(uvm_component):
         if any(b != GUARD_BYTE for b in before + after):
             self.error(f"{exp.describe()}: bytes around the destination were overwritten")
         got = ma.read(dst, olen)
+        if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK and \
+                getattr(exp, "session_part", "") in ("first", "update"):
+            # a FIRST or update part writes no output, whatever destination it names
+            self.alg_count[exp.alg] += 1
+            if any(b != GUARD_BYTE for b in got):
+                self.error(f"{exp.describe()}: a {exp.session_part} session part wrote its "
+                           f"destination")
+            return
         if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK:
             self.alg_count[exp.alg] += 1
             self.ok_by_queue_alg[(exp.queue, exp.alg)] += 1
