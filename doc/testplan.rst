@@ -315,8 +315,10 @@ Cover points
      - implemented test test_sessions
    * - UC4_RESIDENCY_PERF
      - the latency of a session part whose context stays resident (parts back to back on an
-       idle engine) against parts interleaved over 2 * NUM_CORES + 1 contexts: both means and
-       the cycles saved per part, INFO (``make perf``)
+       idle engine) against parts interleaved over 2 * NUM_CORES + 1 contexts, SHA-512 and
+       SHA3-512 contexts: both means, the cycles saved per part and the resident-hit rate (the
+       ctx_resident bit of each restoring part on the engine's core-job channel, read through
+       the engine probes), INFO (``make perf``)
      - implemented test test_ctx_residency
    * - UC5_SINGLE_BIT_PER_RAM
      - single-bit injection in each protected RAM and the state-bank parity: corrected (the
