@@ -1,7 +1,11 @@
 AXI4 manager port
 =================
 
-The engine has one AXI4 manager port (``m_axi_*``), driven by ``hce_axi_mux``. Data width
+The engine has one AXI4 manager port (``m_axi_*``), driven by ``hce_axi_mux``
+(``rtl/dma/hce_axi_mux.sv``), which holds the read-channel mux ``hce_axi_rd_mux`` (AR
+arbitration and port register, R routing), the write-channel mux ``hce_axi_wr_mux`` (AW
+arbitration and port register, W-order FIFO and W port register, B routing) and the port guard
+``hce_axi_guard`` (reset handshake, outstanding counts, drain flag). Data width
 AXI_DATA_W (64 or 128), 48-bit addresses, 6-bit IDs. Every burst is INCR with full-width beats
 (AxSIZE = log2(AXI_DATA_W / 8)), beat-aligned, at most 16 beats and never across a 4 KiB
 boundary. AxCACHE = 0011, AxPROT = 000, AxLOCK = 0, AxQOS = 0. AR, AW and W leave the engine
@@ -105,8 +109,11 @@ asserts:
    or granted and waiting in the skid entry) is offered until its handshake, the W beats of every
    granted AW are taken from their client (each client holds a burst's beats before it asks for
    AW) and sent with their strobes, and R and B still reach the clients.
-3. When no granted AW has a W beat left to take from its client (W-order FIFO empty, no burst
-   partly taken, no AW being granted), the guard sets its acknowledge flop.
+3. When no granted AW has a W beat left to take from its client (W-order FIFO empty) and
+   every granted AR and AW and every W beat taken from a client is offered on the port (no skid
+   entry of the AR, AW or W port register is full), the guard sets its acknowledge flop. From
+   then on nothing that belongs to the clients is left inside the port registers except what
+   the port is already offering.
 4. The acknowledge is the aclk domain's reset request in ``hce_reset``: the internal aclk reset
    (``hce_rst_sync``) asserts right after that aclk edge, driven by a flop, so it is timed like
    any aclk path and no port register samples a signal that the reset is changing. The eclk
@@ -115,9 +122,10 @@ asserts:
 5. With the internal reset asserted the mux's drain flag is set: no AR or AW is granted, every R
    beat and B response is taken (RREADY and BREADY high) and dropped, and an AR or AW or W beat
    already offered on the port stays offered unchanged until its handshake. No W beat is owed by a
-   client any more, so no strobe-less beat is sent. An AR or AW granted but not yet offered (skid
-   entry) at this point has been offered in step 2 already or is dropped (AR only: an AW's W
-   beats have all been taken in step 3, so its AW is sent).
+   client and no AR or AW waits unoffered in a skid entry, so no strobe-less beat is sent and no
+   request is dropped (the drain keeps both rules as a safeguard: owed beats would carry WSTRB 0
+   and a skid AR would be dropped). The port rules of a reset (responses of earlier transactions
+   dropped, no new request before they are in) apply from the acknowledge on.
 6. The acknowledge holds until the request has dropped (``eresetn`` high again, synchronized),
    for at least one cycle. Then it and the stop flag clear, the internal aclk reset releases two
    aclk edges later and the eclk reset two eclk edges after that. The drain flag clears once no
@@ -126,10 +134,11 @@ asserts:
    transaction.
 
 Latency from ``eresetn`` falling to the internal resets asserting: 3 aclk cycles (synchronizer
-and stop flag) plus the cycles the port needs to accept the W beats owed by granted AWs, plus 1
-(acknowledge): at most 16 data beats of the write DMA (its W FIFO) and 4 record beats of the
-completion writer (two records) are owed, so with WREADY high it is at most 3 + 20 + 1 = 24 aclk
-cycles (about 48 ns); with the port stalled it lasts until the interconnect takes those beats.
+and stop flag) plus the cycles the port needs to take what was granted, plus 1 (acknowledge):
+at most 16 data beats of the write DMA (its W FIFO) and 4 record beats of the completion writer
+(two records) are owed, and at most one AR and one AW wait in the skid entries, so with AWREADY,
+ARREADY and WREADY high it is at most 3 + 20 + 1 = 24 aclk cycles (about 48 ns); with the port
+stalled it lasts until the interconnect takes those beats and requests.
 The drain after the reset lasts as long as the slowest response outstanding at the reset. A
 short ``eresetn`` pulse (at least two cycles of the slower clock) is kept by the stop flag and
 completes the whole sequence. The AXI4 manager checker is bound on the port reset, so it checks

@@ -78,8 +78,9 @@ third ``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port and b
 restart from idle at once (asynchronous assertion), so the interconnect must be reset with it
 (or quiesced before it). ``eresetn`` alone is a reset request served by the AXI port guard
 before either internal reset asserts (AXI page, Reset): ``eresetn`` is synchronized into aclk
-(``hce_sync_2ff``), the guard stops granting new transactions and lets the W bursts of granted
-AWs finish with their data, then sets its acknowledge flop; the acknowledge asserts the aclk
+(``hce_sync_2ff``), the guard stops granting new transactions, lets the W bursts of granted
+AWs finish with their data and waits until every granted request is offered on the port, then
+sets its acknowledge flop; the acknowledge asserts the aclk
 domain's reset (``hce_rst_sync``, driven from that flop, so the assertion is timed like an aclk
 path and no port register samples a changing signal), and the eclk domain's reset follows the
 aclk one (its ``hce_rst_sync`` takes the internal aclk reset as an input), so both sides of every
@@ -89,7 +90,10 @@ aclk). After the internal reset the port drains: it takes and drops the response
 transaction outstanding at the reset before it issues new ones. Latency from ``eresetn`` low to
 both internal resets asserted: at most 24 aclk cycles with WREADY high (3 for the synchronizer
 and the stop flag, up to 20 for the owed W beats, 1 for the acknowledge); with the port stalled
-it waits for the interconnect to take the owed W beats. Consequences for the integrator: the
+it waits for the interconnect to take the owed W beats and the requests in the skid entries.
+The port rules of a reset (responses of earlier transactions taken and dropped, no new request
+until they are in) apply from the acknowledge on; transactions granted between the ``eresetn``
+edge and the stop (at most the 3-cycle synchronizer window) are part of the earlier ones. Consequences for the integrator: the
 engine domain does not enter reset at the ``eresetn`` edge but within that latency, aclk must
 run for ``eresetn`` to take effect (with aclk stopped, assert ``aresetn`` as well), and an
 ``eresetn`` pulse of at least two cycles of the slower clock always completes the sequence.

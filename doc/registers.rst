@@ -197,8 +197,9 @@ block. Offsets 0x30 to 0x3C of each block are unmapped.
      - STATUS
      - RO
      - 0x00000002
-     - [0] halted, [1] idle (no job in flight and SQ head equal to SQ_TAIL), [15:8] jobs in
-       flight
+     - [0] halted, [1] idle (no completion outstanding and SQ head equal to SQ_TAIL), [15:8]
+       completions outstanding: descriptors that left the queue manager as a job or a direct
+       completion and whose completion record has not had its BRESP yet
    * - 0x2C
      - CMD
      - WO

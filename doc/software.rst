@@ -185,7 +185,10 @@ What happens next depends on the queue's policy:
     submitting new work. A restart issued while the abort is still running is ignored.
 
 A failed completion-record write cannot be reported in the CQ. It is logged, raises the error
-interrupt and halts the queue whatever its policy.
+interrupt and halts the queue whatever its policy. It also closes the queue's CQ: the records of
+the queue's later completions are not written but logged (status WRITE_BUS, address 0xFFFF,
+after the job's own error record), until software disables the queue, waits until it is idle,
+clears the CQ memory and enables it again with SQ_TAIL and CQ_HEAD at 0.
 
 Build and test
 --------------

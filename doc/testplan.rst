@@ -155,14 +155,19 @@ Cover points
      - queues with weights 0, 1, 2, 4 and 8 all progress (no starvation)
      - implemented test test_bulk_all_queues
    * - Q_WRR_SHARE
-     - launch shares are exact per round: for queues that stay backlogged, every round of
-       sum-of-weights launches holds exactly each queue's weight (weight 0 counts as 1), with
-       the launch and with the descriptor reads as the bottleneck (weights 1:3:8:15, a set
-       over all queues with 0 and 40, and one with 255); at the top level, with weights
-       0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each queue's completion
-       records over 12 (16) whole rounds number its weight per round within one round's
-       weight at either end, its part of the jobs in flight and two (launches are not visible
-       at the top-level ports)
+     - launch shares: for queues that stay backlogged with the launch as the bottleneck,
+       every round of sum-of-weights launches holds exactly each queue's weight (weight 0
+       counts as 1); with the descriptor reads as the bottleneck the other queues borrow up to
+       one weight from their next round while a queue with credit waits (work conservation),
+       so a window of that many rounds holds each queue's weight per round within one weight
+       (weights 1:3:8:15, a set over all queues with 0 and 40, and one with 255); at the top
+       level, with weights 0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each
+       queue's completion records over 12 (16) whole rounds number its weight per round within
+       the tolerance 2 x weight + ceil(DISPATCH_WINDOW x weight / sum of weights) + 2 (one
+       round's weight at either end, its part of the jobs in flight, reordering across cores);
+       measured exact on both configurations (the earlier 16 % shortfall of the weight-8 queue
+       was the CQ room read as full while CQ_HEAD ran ahead of the tail, see the queue
+       manager page); launches are not visible at the top-level ports
      - unit test test_qm_wrr_rounds (dv/unit/qm); implemented test test_wrr_share
    * - Q_PREFETCH_BURST
      - descriptor reads stay inside the SQ ring, never cross its end, carry at most four

@@ -310,7 +310,9 @@ HALT, restart, abort, disable
   (prefetched ones and those still in memory, fetched for their tag), ignoring halt and FENCE.
   The queue's entries that were granted but not yet offered are marked ABORTED in the abort's
   cycle, so from the next cycle no job of the queue leaves (a job already offered on ``job_o``
-  goes out). ``eng_abort_*`` carries the queue's bit to the engine from the next cycle. When the
+  goes out). ``eng_abort_*`` carries the queue's bit to the engine from the next cycle, or,
+  when a job of the queue is offered on ``job_o`` then, from the cycle after that job's
+  transfer, so the abort reaches the engine behind every job of the queue that left. When the
   last entry has been granted the queue is halted. An error halt while the abort runs drops
   nothing.
 - Clearing the queue's enable stops fetching and launching as a halt does. In the cycle the
@@ -329,6 +331,22 @@ HALT, restart, abort, disable
   descriptors left freezes launches first (engine enable cleared), waits until SQ_HEAD is
   stable and then disables the queue: no descriptor from that SQ head on leaves, except a job
   already offered to a stalled engine (see Known limits).
+
+Top-level shares. ``test_wrr_share`` (``make -C dv/top``) keeps queues of weights 0, 2, 5, 8
+(Secure-boot 0, 4) backlogged with identical one-block SHA-256 jobs and counts each queue's
+completion records over 12 (16) whole rounds after two rounds of warm-up. Its tolerance per
+queue is 2 x weight (one round's weight at either end of the window) + ceil(DISPATCH_WINDOW x
+weight / sum of weights) (its part of the jobs in flight, which complete after the window) + 2
+(reordering of completions across cores and lanes). The shortfall once seen there (the
+weight-8 queue about 16 % below its share) came from the CQ room rule before the modulo
+occupancy (CQ reservation): the test's driver takes each record from memory as soon as it
+lands and writes CQ_HEAD before the record's BRESP has moved CQ_TAIL, so CQ_HEAD ran ahead of
+the tail, the old unsigned occupancy read as a full CQ and the heavy queue gave up the rest of
+its round; a probe of the launches at the queue manager's job port showed rounds of three or
+four launches of the weight-8 queue instead of eight (25 % fewer launches over the test on the
+source before that rule, 72 of 96 records). With the modulo occupancy the test's windows hold
+exactly each queue's share on both configurations (96 of 96 and 64 of 64 records, seed 1),
+with no borrowing, since the engine, not the descriptor reads, is the bottleneck there.
 
 Known limits
 ------------
@@ -381,11 +399,15 @@ their ABORTED completions carry tag 0), job ids and ``inflight_o``, reset under 
 FENCE, queue disable (``test_qm_disable``: entries granted and not offered, behind an offered
 job and with the job ids used up, are dropped, nothing leaves after the disable but a held
 offer, the ring state resets with no reservation left, and the queue runs again on a 4-entry
-CQ), and exact WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
+CQ), and WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
 with 40, and one with 255, each with the launch and with the descriptor reads as the
 bottleneck, and with the launch as the bottleneck while software takes each record from
-memory before its BRESP, so CQ_HEAD passes the tail; every round of sum-of-weights launches
-holds exactly each queue's weight). Bound
+memory before its BRESP, so CQ_HEAD passes the tail; with the launch as the bottleneck every
+round of sum-of-weights launches holds exactly each queue's weight, with the descriptor reads
+as the bottleneck a window of that many rounds holds each queue's weight per round to within
+one weight), completions outstanding (``test_qm_job_ids``: ``inflight_o`` equals the model's
+count of jobs and direct completions without a record BRESP in every cycle, with every fifth
+descriptor invalid). Bound
 checkers (``hce_qm_bind.sv``): handshakes on every port, the AXI4 manager checker on the
 descriptor read channel, one-hot grants, grants only to candidates and the wait bound of the
 launch arbiter, a bypass grant only with no buffer read in flight and at most one bypass head

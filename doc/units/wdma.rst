@@ -193,16 +193,21 @@ Verification
 ``dv/unit/wdma`` drives the write DMA, the completion writer and the AXI port mux together
 (cocotb, Verilator with assertions, every register from a random initial value, both shipped
 configurations, fixed seeds). A Python AXI
-write subordinate on the mux's manager port applies strobes to a byte memory, with random
-AWREADY/WREADY, BRESP after a random latency, out of order across IDs, and SLVERR/DECERR on
-chosen data bursts or records. The engine model starts jobs through the job table, sends each
-job's words in arbiter bursts (random nbytes, partial words in mid-stream, random burst_end,
-interleaved across jobs) and its STATUS word, reuses job ids after ``cw_job_free``, and sends
-direct completions. Checks, from the specification: every byte at its destination and no strobe
-outside a destination or a CQ ring; no data burst of a job without BRESP when its record is
-written; record fields, slot and phase; cq_tail after each record BRESP; cq_irq, cw_job_free,
-cw_cpl_done, cw_err, cw_halt and error records in BRESP order and never before the BRESP; the
-AXI4 manager checker bound on the mux.
+write subordinate on the mux's manager port applies strobes to a byte memory (data bytes land at
+their BRESP, record bytes at their last W beat), with random AWREADY/WREADY, BRESP after a
+random latency, out of order across IDs and in order per ID, and SLVERR/DECERR on chosen data
+bursts or records; it asserts the record bounds (4 per AWID, 8 in all). The engine model starts
+jobs through the job table, sends each job's words in arbiter bursts (random nbytes, partial
+words in mid-stream, random burst_end, interleaved across jobs) and its STATUS word (for a
+retried job first a prefix of other bytes and ST_RETRY), reuses job ids after
+``cw_job_free``, and sends direct completions. Checks, from the specification: every byte at its
+destination and no strobe outside a destination or a CQ ring; no data burst of a job without
+BRESP when its record is written; record fields, entry (the queue's issue pointer) and phase;
+cq_tail after each record BRESP; cq_irq, cw_job_free, cw_cpl_done, cw_err, cw_halt and error
+records (RAM id and address of the status table) in BRESP order and never before the BRESP;
+for a closed queue, one cw_cpl_done, cw_halt and record-write error record per later completion
+and no cq_irq or cw_err; the retry's first DATA word taken only with every first-attempt write
+answered; the AXI4 manager checker bound on the mux.
 
 =========================  ======================================================================
 Test                       Checks
@@ -210,8 +215,11 @@ Test                       Checks
 test_wdma_random           150 (main) / 60 (small) jobs, 25 % placed across 4 KiB, zero-length
                            jobs, direct completions, rings of 4 and 8 entries wrapping
 test_wdma_write_err        SLVERR/DECERR on 10 % of data bursts: WRITE_BUS, cw_err, error record;
-                           engine statuses DATA_BUS, DATA_ECC, CTX_ECC kept and logged
-test_wdma_rec_err          20 % of record writes fail: halt, record-write error record, tail kept
+                           engine statuses DATA_BUS, DATA_ECC, CTX_ECC, STATE_PARITY, KEY_ECC,
+                           STACK_ECC, KEY_EMPTY, ABORTED kept and logged with their RAM ids
+test_wdma_rec_err          4 % of record writes fail: halt, the job's error record and the
+                           record-write error record, tail kept, CQ closed: every later
+                           completion of the queue released and logged without a write
 test_wdma_outstanding      BRESP latency 150-200 cycles: WR_OUTSTANDING data bursts in flight (8 in
                            the main configuration, 2 in the small one were measured)
 test_axi_mux_read          the mux's read side: the three read clients issue bursts of their ID
@@ -220,10 +228,17 @@ test_axi_mux_read          the mux's read side: the three read clients issue bur
                            beats in port order
 test_wdma_queue_disable    two rounds, each disabling one queue while a job of it runs and (where
                            possible) a record of it waits for BRESP, with a direct completion of it
-                           behind the disable: its records land at its kept CQ tail, other queues
-                           keep completing, cq_tail is kept while it is idle and disabled; then its
-                           CQ is moved and it is enabled again: records restart at entry 0, phase 1,
-                           and wrap the new ring
+                           behind the disable: its records land at its kept issue pointer, other
+                           queues keep completing, cq_tail is kept while it is idle and disabled;
+                           then its CQ is moved and it is enabled again: records restart at entry
+                           0, phase 1, and wrap the new ring
+test_wdma_retry            half of the jobs retried (ST_RETRY after a prefix of other bytes), BRESP
+                           latency 2-80 cycles, 5 % failed data bursts: destination bytes are the
+                           retry's, out_bytes the retry's count, a first-attempt error kept
+test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latency: 4 records of
+                           the queue in flight, 37.4 records per 1,000 cycles (main; one record in
+                           flight allows at most 10)
 =========================  ======================================================================
 
-All six tests pass in both configurations.
+All eight tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+``CONFIG=small``).

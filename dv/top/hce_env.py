@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 
 import hce_tlm as tlm
@@ -108,6 +108,16 @@ class HceEnv(uvm_env):
             mem.set_reset(False)
         await ClockCycles(dut.aclk, 10)
         self.model.reset()
+
+    async def mark_port_reset(self):
+        """An engine-only reset is a request that the AXI port guard serves before the block's
+        internal reset asserts (doc/axi.rst, Reset): the guard stops granting, lets everything
+        granted reach the port and acknowledges, and the internal reset follows. The port rules
+        of a manager reset (HceAxiMem.mark_manager_reset) apply from that acknowledge on."""
+        dut = self.dut
+        while not int(dut.rst_port_ack.value):
+            await RisingEdge(dut.aclk)
+        self.mem_agent.mem.mark_manager_reset()
 
     async def check_idle_after_reset(self):
         """Every register the map fixes reads its reset value (so every queue is disabled and

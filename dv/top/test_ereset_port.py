@@ -5,15 +5,18 @@ Rules: doc/integration.rst (a reset of either domain clears the whole block: job
 are dropped without completion, the engine comes back idle with every queue disabled and every
 register at its reset value), AXI4 (an offered AR, AW or W stays valid with a stable payload
 until taken; R and B only for outstanding IDs), and the port guard of the write DMA and port
-mux after an internal reset: the AR and AW handshakes already offered complete, the remaining
-W beats of accepted bursts carry WSTRB 0 (so nothing of a dropped job lands after the reset),
-R and B of every transaction outstanding at the reset are taken and dropped, and no new AR
-(AW) is granted before every R (B) of those has come in. The memory model checks all of that
+mux: eresetn is a request that the guard serves before the internal reset asserts (it stops
+granting and acknowledges once everything granted is offered on the port), so the port rules
+apply from the guard's acknowledge on: the AR and AW handshakes already offered complete, no W
+beat of an accepted burst is left to be sent with strobes (WSTRB 0 otherwise), R and B of
+every transaction outstanding at the acknowledge are taken and dropped, and no new AR (AW) is
+granted before every R (B) of those has come in. The memory model checks all of that
 on the port (HceAxiMem.start_port_monitor, mark_manager_reset) besides the bound protocol
 checkers; then a batch of fresh jobs on fresh rings must complete correctly."""
 
 import random
 
+import cocotb
 import pyuvm
 
 from hce_base_test import HceBaseTest
@@ -29,7 +32,7 @@ class test_ereset_port(HceBaseTest):
 
     def drop_jobs(self):
         env = self.env
-        env.mem_agent.mem.mark_manager_reset()
+        cocotb.start_soon(env.mark_port_reset())
         env.sb.drop_all()
         env.driver.forget_queues()
 
@@ -73,6 +76,9 @@ class test_ereset_port(HceBaseTest):
                          env.sb.completions)
         await env.reset(("e",), cycles=rng.randint(5, 30), on_assert=self.drop_jobs,
                         mem_port=False)
+        if not await wait_until(env, lambda: mem.mgr_reset is not None, 2_000):
+            env.sb.error("the port guard did not acknowledge the engine reset request")
+            return
         mr = mem.mgr_reset
         self.logger.info("at the reset: %d AR and %d AW taken or offered, %d reads and %d "
                          "writes outstanding", mr["ar"], mr["aw"], mr["rd_out"], mr["wr_out"])

@@ -7,6 +7,7 @@ bus side, as the SoC interconnect would be."""
 
 import random
 
+import cocotb
 import pyuvm
 
 from hce_base_test import HceBaseTest
@@ -35,7 +36,9 @@ class test_reset_under_traffic(HceBaseTest):
         self.env.sb.drop_all()
         self.env.driver.forget_queues()
         if self.e_only:
-            self.env.mem_agent.mem.mark_manager_reset()
+            # the port guard serves eresetn before the internal reset: the port rules apply
+            # from its acknowledge on
+            cocotb.start_soon(self.env.mark_port_reset())
 
     async def body(self):
         env = self.env

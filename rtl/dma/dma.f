@@ -6,4 +6,7 @@ hce_rdma.sv
 hce_wdma_gather.sv
 hce_wdma.sv
 hce_cplw.sv
+hce_axi_guard.sv
+hce_axi_rd_mux.sv
+hce_axi_wr_mux.sv
 hce_axi_mux.sv

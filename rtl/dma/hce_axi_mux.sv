@@ -1,5 +1,6 @@
 // hce_axi_mux: AXI4 manager port shared by the read DMA, queue manager, write DMA, completion
-//              writer and spill paths, with the port guard for an internal reset.
+//              writer and spill paths: the read-channel mux, the write-channel mux and the port
+//              guard (hce_axi_rd_mux, hce_axi_wr_mux, hce_axi_guard).
 // Function : AR and AW: round robin among the data, descriptor/record and spill clients. The
 //            granted AW's client and AxLEN enter a W-order FIFO; W beats come only from the
 //            client at its head (or, with it empty, the one granted in this cycle) until WLAST,
@@ -137,9 +138,6 @@ module hce_axi_mux
     output logic                         m_axi_rready_o     // ready
 );
 
-  localparam int unsigned NUM_CLIENTS = 3;  // index 0 data, 1 descriptor/record, 2 spill
-  localparam int unsigned CLIENT_W = 2;
-
   if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
     $error("hce_axi_mux: AXI_DATA_W must be 64 or 128");
   end
@@ -171,525 +169,157 @@ module hce_axi_mux
                                        hce_dma_pkg::CPL_OUTSTANDING) ?
       NUM_QUEUES * hce_dma_pkg::CPL_PER_QUEUE : hce_dma_pkg::CPL_OUTSTANDING;
   localparam int unsigned WrOutMax = WR_OUTSTANDING + CplOutMax + NUM_CORES;
-  localparam int unsigned RdOutW = $clog2(RdOutMax + 1);
-  localparam int unsigned WrOutW = $clog2(WrOutMax + 1);
 
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [BEAT_BYTES-1:0] strb;
-    logic                  last;
-  } w_beat_t;
-
-  typedef struct packed {
-    logic [CLIENT_W-1:0]  client;
-    logic [AXI_LEN_W-1:0] len;
-  } w_order_t;
-
-  // ---------------------------------------------------------------------------------------------
-  // Port guard. An engine reset request (port_req_i, synchronized eresetn) sets stop_q: no AR or
-  // AW is granted from the next cycle, while everything granted finishes with its clients still
-  // running (the W beats of every granted AW are buffered in its client). Once no granted AW owes
-  // a W beat (W-order FIFO empty), ack_q is set; it is the internal reset request, so rst_ni
-  // asserts right after an aclk edge, driven by a flop, and the port registers never sample a
-  // signal that the reset changes. ack_q holds until the request is gone. Both flops are on the
-  // port reset and come out of it set, so the internal reset is held until the request has been
-  // seen released. The internal reset sets drain_q: no grant, every R and B taken and dropped,
-  // offered AR, AW and W kept until their handshakes; it clears once no read or write issued
-  // before the reset is outstanding.
-  // ---------------------------------------------------------------------------------------------
-  logic stop_q;
-  logic ack_q;
-  logic w_idle;
-  logic grant_en;
+  logic grant_en;  // the guard lets AR and AW be granted
+  logic drain;  // drop responses of transactions issued before an internal reset
+  logic r_hold;
   logic order_valid;
+  logic w_out_valid;
+  logic b_hold;
+  logic ar_skid;
+  logic wr_skid;
 
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      stop_q <= 1'b1;
-      ack_q  <= 1'b1;
-    end else begin
-      stop_q <= port_req_i || (stop_q && !(ack_q && !port_req_i));
-      ack_q  <= stop_q && (ack_q ? port_req_i : w_idle);
-    end
-  end
-
-  logic              drain_q;
-  logic              drain_done;
-  logic [RdOutW-1:0] rd_out_q;
-  logic [WrOutW-1:0] wr_out_q;
-  logic              ar_hs;
-  logic              r_last_hs;
-  logic              aw_hs;
-  logic              b_hs;
-  logic              r_hold_q;
-  logic              b_hold_q;
-  logic              w_out_valid_q;
-
-  assign ar_hs     = m_axi_arvalid_o && m_axi_arready_i;
-  assign r_last_hs = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
-  assign aw_hs     = m_axi_awvalid_o && m_axi_awready_i;
-  assign b_hs      = m_axi_bvalid_i && m_axi_bready_o;
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      rd_out_q <= '0;
-    end else if (ar_hs != r_last_hs) begin
-      rd_out_q <= ar_hs ? rd_out_q + RdOutW'(1) : rd_out_q - RdOutW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      wr_out_q <= '0;
-    end else if (aw_hs != b_hs) begin
-      wr_out_q <= aw_hs ? wr_out_q + WrOutW'(1) : wr_out_q - WrOutW'(1);
-    end
-  end
-
-  assign drain_done = (rd_out_q == '0) && (wr_out_q == '0) && !m_axi_arvalid_o &&
-      !m_axi_awvalid_o && !order_valid && !w_out_valid_q && !r_hold_q && !b_hold_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q <= 1'b1;
-    end else if (drain_q && drain_done) begin
-      drain_q <= 1'b0;
-    end
-  end
-
-  assign port_ack_o = ack_q;
-  assign grant_en   = !drain_q && !stop_q;
-
-  // ---------------------------------------------------------------------------------------------
-  // AR
-  // ---------------------------------------------------------------------------------------------
-  logic        [NUM_CLIENTS-1:0] ar_req;
-  logic        [NUM_CLIENTS-1:0] ar_gnt;
-  logic        [   CLIENT_W-1:0] ar_idx;
-  logic                          ar_skid_ready;
-  logic                          ar_go;
-  hce_axi_ax_t                   ar_sel;
-  hce_axi_ax_t                   ar_out;
-
-  assign ar_req = {spill_ar_valid_i, desc_ar_valid_i, data_ar_valid_i};
-  assign ar_go  = ar_skid_ready && grant_en && (|ar_req);
-
-  hce_rr_arb #(
-      .N(NUM_CLIENTS)
-  ) u_ar_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (port_rst_ni),
-      .req_i    (ar_req),
-      .accept_i (ar_go),
-      .gnt_o    (ar_gnt),
-      .gnt_idx_o(ar_idx)
+  hce_axi_guard #(
+      .RD_OUT_MAX(RdOutMax),
+      .WR_OUT_MAX(WrOutMax)
+  ) u_guard (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .port_rst_ni    (port_rst_ni),
+      .port_req_i     (port_req_i),
+      .port_ack_o     (port_ack_o),
+      .grant_en_o     (grant_en),
+      .drain_o        (drain),
+      .m_axi_arvalid_i(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_i (m_axi_rready_o),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_awvalid_i(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_i (m_axi_bready_o),
+      .w_out_valid_i  (w_out_valid),
+      .order_valid_i  (order_valid),
+      .r_hold_i       (r_hold),
+      .b_hold_i       (b_hold),
+      .skid_i         (ar_skid || wr_skid)
   );
 
-  always_comb begin
-    case (ar_idx)
-      2'd1:    ar_sel = desc_ar_i;
-      2'd2:    ar_sel = spill_ar_i;
-      default: ar_sel = data_ar_i;
-    endcase
-  end
-
-  assign data_ar_ready_o  = ar_skid_ready && grant_en && ar_gnt[0];
-  assign desc_ar_ready_o  = ar_skid_ready && grant_en && ar_gnt[1];
-  assign spill_ar_ready_o = ar_skid_ready && grant_en && ar_gnt[2];
-
-  // AR port register: an output register and a skid register, as hce_skid_buf, except that a
-  // request in the skid register, granted but never offered on the port, is dropped while
-  // draining: it belongs to a client that was reset, and its response would come after the
-  // reset. The offered request in the output register is kept until ARREADY.
-  logic        ar_out_valid_q;
-  logic        ar_skid_valid_q;
-  hce_axi_ax_t ar_skid_q;
-  logic        ar_out_free;
-  logic        ar_out_load_skid;
-  logic        ar_out_load_in;
-  logic        ar_skid_load;
-
-  assign ar_skid_ready    = !ar_skid_valid_q;
-  assign ar_out_free      = !ar_out_valid_q || m_axi_arready_i;
-  assign ar_out_load_skid = ar_out_free && ar_skid_valid_q && !drain_q;
-  assign ar_out_load_in   = ar_out_free && !ar_skid_valid_q && ar_go;
-  assign ar_skid_load     = !ar_out_free && ar_go;
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      ar_out_valid_q  <= 1'b0;
-      ar_skid_valid_q <= 1'b0;
-    end else begin
-      if (ar_out_free) begin
-        ar_out_valid_q <= ar_out_load_skid || ar_out_load_in;
-      end
-      if (drain_q || ar_out_load_skid) begin
-        ar_skid_valid_q <= 1'b0;
-      end else if (ar_skid_load) begin
-        ar_skid_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_out_load_skid) begin
-      ar_out <= ar_skid_q;
-    end else if (ar_out_load_in) begin
-      ar_out <= ar_sel;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ar_skid_load) begin
-      ar_skid_q <= ar_sel;
-    end
-  end
-
-  assign m_axi_arvalid_o = ar_out_valid_q;
-  assign m_axi_arid_o    = ar_out.id;
-  assign m_axi_araddr_o  = ar_out.addr;
-  assign m_axi_arlen_o   = ar_out.len;
-  assign m_axi_arsize_o  = ar_out.size;
-  assign m_axi_arburst_o = AXI_BURST_INCR;
-  assign m_axi_arcache_o = 4'b0011;
-  assign m_axi_arprot_o  = 3'b000;
-  assign m_axi_arlock_o  = 1'b0;
-  assign m_axi_arqos_o   = 4'b0000;
-
-  // ---------------------------------------------------------------------------------------------
-  // R: routed by ID class through a fall-through hold register. RREADY is the flop "hold register
-  // empty", so no port input reaches a port output in the same cycle (the AXI rule against
-  // combinational paths between a manager's inputs and outputs). With the register empty a beat
-  // passes straight to the client of its ID class; a beat that client does not take in its
-  // cycle is kept in the register and offered from there, and RREADY is low until it is taken.
-  // Every read client reserves room for a burst's beats before it issues the AR (reorder-buffer
-  // slot, prefetch slot), so its ready is high and no beat is ever held in the engine; each
-  // client registers the beat itself.
-  // ---------------------------------------------------------------------------------------------
-  typedef struct packed {
-    hce_axi_r_t            r;
-    logic [AXI_DATA_W-1:0] data;
-  } r_beat_t;
-
-  r_beat_t       r_hold_beat_q;
-  r_beat_t       r_port;
-  r_beat_t       r_cur;
-  logic          r_cur_valid;
-  logic          r_cur_ready;
-  hce_id_class_e r_class;
-
-  assign r_port.r.id    = m_axi_rid_i;
-  assign r_port.r.resp  = m_axi_rresp_i;
-  assign r_port.r.last  = m_axi_rlast_i;
-  assign r_port.data    = m_axi_rdata_i;
-
-  assign m_axi_rready_o = !r_hold_q;
-  assign r_cur_valid    = r_hold_q || m_axi_rvalid_i;
-  assign r_cur          = r_hold_q ? r_hold_beat_q : r_port;
-  assign r_class        = hce_id_class_e'(r_cur.r.id[AXI_ID_W-1-:2]);
-
-  // While draining, every beat belongs to a read issued before the internal reset: it is taken
-  // and dropped, and no client sees it.
-  always_comb begin
-    data_r_valid_o  = 1'b0;
-    desc_r_valid_o  = 1'b0;
-    spill_r_valid_o = 1'b0;
-    r_cur_ready     = 1'b1;
-    if (!drain_q) begin
-      case (r_class)
-        IDC_DATA: begin
-          data_r_valid_o = r_cur_valid;
-          r_cur_ready    = data_r_ready_i;
-        end
-        IDC_DESC: begin
-          desc_r_valid_o = r_cur_valid;
-          r_cur_ready    = desc_r_ready_i;
-        end
-        IDC_SPILL: begin
-          spill_r_valid_o = r_cur_valid;
-          r_cur_ready     = spill_r_ready_i;
-        end
-        default: r_cur_ready = 1'b1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      r_hold_q <= 1'b0;
-    end else begin
-      r_hold_q <= r_cur_valid && !r_cur_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!r_hold_q && m_axi_rvalid_i && !r_cur_ready) begin
-      r_hold_beat_q <= r_port;
-    end
-  end
-
-  assign data_r_o       = r_cur.r;
-  assign desc_r_o       = r_cur.r;
-  assign spill_r_o      = r_cur.r;
-  assign data_r_data_o  = r_cur.data;
-  assign desc_r_data_o  = r_cur.data;
-  assign spill_r_data_o = r_cur.data;
-
-  // ---------------------------------------------------------------------------------------------
-  // AW and the W-order FIFO
-  // ---------------------------------------------------------------------------------------------
-  logic        [NUM_CLIENTS-1:0] aw_req;
-  logic        [NUM_CLIENTS-1:0] aw_gnt;
-  logic        [   CLIENT_W-1:0] aw_idx;
-  logic                          aw_skid_ready;
-  logic                          order_ready;
-  logic                          aw_go;
-  hce_axi_ax_t                   aw_sel;
-  hce_axi_ax_t                   aw_out;
-
-  assign aw_req = {spill_aw_valid_i, cpl_aw_valid_i, data_aw_valid_i};
-  assign aw_go  = aw_skid_ready && order_ready && grant_en && (|aw_req);
-
-  hce_rr_arb #(
-      .N(NUM_CLIENTS)
-  ) u_aw_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (port_rst_ni),
-      .req_i    (aw_req),
-      .accept_i (aw_go),
-      .gnt_o    (aw_gnt),
-      .gnt_idx_o(aw_idx)
+  hce_axi_rd_mux #(
+      .AXI_DATA_W(AXI_DATA_W)
+  ) u_rd_mux (
+      .clk_i(clk_i),
+      .port_rst_ni(port_rst_ni),
+      .grant_en_i(grant_en),
+      .drain_i(drain),
+      .r_hold_o(r_hold),
+      .ar_skid_o(ar_skid),
+      .data_ar_valid_i(data_ar_valid_i),
+      .data_ar_ready_o(data_ar_ready_o),
+      .data_ar_i(data_ar_i),
+      .data_r_valid_o(data_r_valid_o),
+      .data_r_ready_i(data_r_ready_i),
+      .data_r_o(data_r_o),
+      .data_r_data_o(data_r_data_o),
+      .desc_ar_valid_i(desc_ar_valid_i),
+      .desc_ar_ready_o(desc_ar_ready_o),
+      .desc_ar_i(desc_ar_i),
+      .desc_r_valid_o(desc_r_valid_o),
+      .desc_r_ready_i(desc_r_ready_i),
+      .desc_r_o(desc_r_o),
+      .desc_r_data_o(desc_r_data_o),
+      .spill_ar_valid_i(spill_ar_valid_i),
+      .spill_ar_ready_o(spill_ar_ready_o),
+      .spill_ar_i(spill_ar_i),
+      .spill_r_valid_o(spill_r_valid_o),
+      .spill_r_ready_i(spill_r_ready_i),
+      .spill_r_o(spill_r_o),
+      .spill_r_data_o(spill_r_data_o),
+      .m_axi_arid_o(m_axi_arid_o),
+      .m_axi_araddr_o(m_axi_araddr_o),
+      .m_axi_arlen_o(m_axi_arlen_o),
+      .m_axi_arsize_o(m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o(m_axi_arprot_o),
+      .m_axi_arlock_o(m_axi_arlock_o),
+      .m_axi_arqos_o(m_axi_arqos_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i(m_axi_rid_i),
+      .m_axi_rdata_i(m_axi_rdata_i),
+      .m_axi_rresp_i(m_axi_rresp_i),
+      .m_axi_rlast_i(m_axi_rlast_i),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o)
   );
 
-  always_comb begin
-    case (aw_idx)
-      2'd1:    aw_sel = cpl_aw_i;
-      2'd2:    aw_sel = spill_aw_i;
-      default: aw_sel = data_aw_i;
-    endcase
-  end
-
-  assign data_aw_ready_o  = aw_skid_ready && order_ready && grant_en && aw_gnt[0];
-  assign cpl_aw_ready_o   = aw_skid_ready && order_ready && grant_en && aw_gnt[1];
-  assign spill_aw_ready_o = aw_skid_ready && order_ready && grant_en && aw_gnt[2];
-
-  hce_skid_buf #(
-      .WIDTH($bits(hce_axi_ax_t))
-  ) u_aw_reg (
-      .clk_i      (clk_i),
-      .rst_ni     (port_rst_ni),
-      .in_valid_i (aw_go),
-      .in_ready_o (aw_skid_ready),
-      .in_data_i  (aw_sel),
-      .out_valid_o(m_axi_awvalid_o),
-      .out_ready_i(m_axi_awready_i),
-      .out_data_o (aw_out)
+  hce_axi_wr_mux #(
+      .AXI_DATA_W   (AXI_DATA_W),
+      .W_ORDER_DEPTH(W_ORDER_DEPTH)
+  ) u_wr_mux (
+      .clk_i(clk_i),
+      .port_rst_ni(port_rst_ni),
+      .grant_en_i(grant_en),
+      .drain_i(drain),
+      .order_valid_o(order_valid),
+      .w_out_valid_o(w_out_valid),
+      .b_hold_o(b_hold),
+      .wr_skid_o(wr_skid),
+      .data_aw_valid_i(data_aw_valid_i),
+      .data_aw_ready_o(data_aw_ready_o),
+      .data_aw_i(data_aw_i),
+      .data_w_valid_i(data_w_valid_i),
+      .data_w_ready_o(data_w_ready_o),
+      .data_w_data_i(data_w_data_i),
+      .data_w_strb_i(data_w_strb_i),
+      .data_w_last_i(data_w_last_i),
+      .data_b_valid_o(data_b_valid_o),
+      .data_b_ready_i(data_b_ready_i),
+      .data_b_o(data_b_o),
+      .cpl_aw_valid_i(cpl_aw_valid_i),
+      .cpl_aw_ready_o(cpl_aw_ready_o),
+      .cpl_aw_i(cpl_aw_i),
+      .cpl_w_valid_i(cpl_w_valid_i),
+      .cpl_w_ready_o(cpl_w_ready_o),
+      .cpl_w_data_i(cpl_w_data_i),
+      .cpl_w_strb_i(cpl_w_strb_i),
+      .cpl_w_last_i(cpl_w_last_i),
+      .cpl_b_valid_o(cpl_b_valid_o),
+      .cpl_b_ready_i(cpl_b_ready_i),
+      .cpl_b_o(cpl_b_o),
+      .spill_aw_valid_i(spill_aw_valid_i),
+      .spill_aw_ready_o(spill_aw_ready_o),
+      .spill_aw_i(spill_aw_i),
+      .spill_w_valid_i(spill_w_valid_i),
+      .spill_w_ready_o(spill_w_ready_o),
+      .spill_w_data_i(spill_w_data_i),
+      .spill_w_strb_i(spill_w_strb_i),
+      .spill_w_last_i(spill_w_last_i),
+      .spill_b_valid_o(spill_b_valid_o),
+      .spill_b_ready_i(spill_b_ready_i),
+      .spill_b_o(spill_b_o),
+      .m_axi_awid_o(m_axi_awid_o),
+      .m_axi_awaddr_o(m_axi_awaddr_o),
+      .m_axi_awlen_o(m_axi_awlen_o),
+      .m_axi_awsize_o(m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o(m_axi_awprot_o),
+      .m_axi_awlock_o(m_axi_awlock_o),
+      .m_axi_awqos_o(m_axi_awqos_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o(m_axi_wdata_o),
+      .m_axi_wstrb_o(m_axi_wstrb_o),
+      .m_axi_wlast_o(m_axi_wlast_o),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_bid_i(m_axi_bid_i),
+      .m_axi_bresp_i(m_axi_bresp_i),
+      .m_axi_bvalid_i(m_axi_bvalid_i),
+      .m_axi_bready_o(m_axi_bready_o)
   );
-
-  assign m_axi_awid_o    = aw_out.id;
-  assign m_axi_awaddr_o  = aw_out.addr;
-  assign m_axi_awlen_o   = aw_out.len;
-  assign m_axi_awsize_o  = aw_out.size;
-  assign m_axi_awburst_o = AXI_BURST_INCR;
-  assign m_axi_awcache_o = 4'b0011;
-  assign m_axi_awprot_o  = 3'b000;
-  assign m_axi_awlock_o  = 1'b0;
-  assign m_axi_awqos_o   = 4'b0000;
-
-  w_order_t                 order_in;
-  w_order_t                 order_head;
-  logic                     order_push;
-  logic                     order_pop;
-  logic                     w_head_valid;
-  logic     [ CLIENT_W-1:0] w_head;
-  logic     [AXI_LEN_W-1:0] w_head_len;
-  logic     [AXI_LEN_W-1:0] w_beat_q;  // beats of the head burst already taken
-  logic                     w_in_ready;
-  logic                     w_sel_valid;
-  w_beat_t                  w_sel;
-  logic                     w_take;
-
-  assign order_in.client = aw_idx;
-  assign w_idle          = !order_valid;
-  assign order_in.len    = aw_sel.len;
-
-  hce_sync_fifo #(
-      .WIDTH($bits(w_order_t)),
-      .DEPTH(W_ORDER_DEPTH)
-  ) u_order_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (port_rst_ni),
-      .in_valid_i (order_push),
-      .in_ready_o (order_ready),
-      .in_data_i  (order_in),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (order_head),
-      .count_o    ()
-  );
-
-  // The W head is the oldest granted AW without its WLAST; with the order FIFO empty it is the
-  // client granted in this cycle, so a burst's first beat enters the W register together with
-  // its AW. A one-beat burst that completes in its grant cycle never enters the FIFO.
-  assign w_head_valid = order_valid || aw_go;
-  assign w_head       = order_valid ? order_head.client : aw_idx;
-  assign w_head_len   = order_valid ? order_head.len : aw_sel.len;
-  assign order_pop    = order_valid && w_take && w_sel.last;
-  assign order_push   = aw_go && !(!order_valid && w_take && w_sel.last);
-
-  // While draining no client is at the head (its burst was dropped by the internal reset): the
-  // owed beats are filler with WSTRB 0, and WLAST comes from the beat count against AxLEN.
-  always_comb begin
-    w_sel_valid = data_w_valid_i;
-    w_sel.data  = data_w_data_i;
-    w_sel.strb  = data_w_strb_i;
-    w_sel.last  = data_w_last_i;
-    if (drain_q) begin
-      w_sel_valid = 1'b1;
-      w_sel.data  = '0;
-      w_sel.strb  = '0;
-      w_sel.last  = (w_beat_q == w_head_len);
-    end else if (w_head == 2'd1) begin
-      w_sel_valid = cpl_w_valid_i;
-      w_sel.data  = cpl_w_data_i;
-      w_sel.strb  = cpl_w_strb_i;
-      w_sel.last  = cpl_w_last_i;
-    end else if (w_head == 2'd2) begin
-      w_sel_valid = spill_w_valid_i;
-      w_sel.data  = spill_w_data_i;
-      w_sel.strb  = spill_w_strb_i;
-      w_sel.last  = spill_w_last_i;
-    end
-  end
-
-  assign w_take          = w_head_valid && w_sel_valid && w_in_ready;
-  assign data_w_ready_o  = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd0);
-  assign cpl_w_ready_o   = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd1);
-  assign spill_w_ready_o = w_head_valid && w_in_ready && !drain_q && (w_head == 2'd2);
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      w_beat_q <= '0;
-    end else if (w_take) begin
-      w_beat_q <= w_sel.last ? '0 : w_beat_q + AXI_LEN_W'(1);
-    end
-  end
-
-  // W port register: an output register and a skid register, as hce_skid_buf. Every beat in
-  // them was taken from its client before an internal reset (the guard waits for the W bursts
-  // of granted AWs), so it leaves unchanged.
-  logic    w_skid_valid_q;
-  w_beat_t w_skid_q;
-  w_beat_t w_out_q;
-  logic    w_out_free;
-  logic    w_out_load_skid;
-  logic    w_out_load_in;
-  logic    w_skid_load;
-
-  assign w_in_ready      = !w_skid_valid_q;
-  assign w_out_free      = !w_out_valid_q || m_axi_wready_i;
-  assign w_out_load_skid = w_out_free && w_skid_valid_q;
-  assign w_out_load_in   = w_out_free && !w_skid_valid_q && w_take;
-  assign w_skid_load     = !w_out_free && w_take;
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      w_out_valid_q  <= 1'b0;
-      w_skid_valid_q <= 1'b0;
-    end else begin
-      if (w_out_free) begin
-        w_out_valid_q <= w_skid_valid_q || w_take;
-      end
-      if (w_out_load_skid) begin
-        w_skid_valid_q <= 1'b0;
-      end else if (w_skid_load) begin
-        w_skid_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_out_load_skid) begin
-      w_out_q <= w_skid_q;
-    end else if (w_out_load_in) begin
-      w_out_q <= w_sel;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_skid_load) begin
-      w_skid_q <= w_sel;
-    end
-  end
-
-  assign m_axi_wvalid_o = w_out_valid_q;
-  assign m_axi_wdata_o  = w_out_q.data;
-  assign m_axi_wstrb_o  = w_out_q.strb;
-  assign m_axi_wlast_o  = w_out_q.last;
-
-  // ---------------------------------------------------------------------------------------------
-  // B: routed by ID class through a fall-through hold register, as R: BREADY is the flop "hold
-  // register empty", so it depends neither on BID nor on BRESP. The write DMA always accepts;
-  // the completion writer holds a response only while an error record is due and its error
-  // register is full, and that response then waits in the hold register.
-  // ---------------------------------------------------------------------------------------------
-  hce_axi_b_t    b_hold_rsp_q;
-  hce_axi_b_t    b_port;
-  hce_axi_b_t    b_cur;
-  logic          b_cur_valid;
-  logic          b_cur_ready;
-  hce_id_class_e b_class;
-
-  assign b_port.id      = m_axi_bid_i;
-  assign b_port.resp    = m_axi_bresp_i;
-
-  assign m_axi_bready_o = !b_hold_q;
-  assign b_cur_valid    = b_hold_q || m_axi_bvalid_i;
-  assign b_cur          = b_hold_q ? b_hold_rsp_q : b_port;
-  assign b_class        = hce_id_class_e'(b_cur.id[AXI_ID_W-1-:2]);
-
-  // While draining, every response belongs to a write issued before the internal reset: it is
-  // taken and dropped.
-  always_comb begin
-    data_b_valid_o  = 1'b0;
-    cpl_b_valid_o   = 1'b0;
-    spill_b_valid_o = 1'b0;
-    b_cur_ready     = 1'b1;
-    if (!drain_q) begin
-      case (b_class)
-        IDC_DATA: begin
-          data_b_valid_o = b_cur_valid;
-          b_cur_ready    = data_b_ready_i;
-        end
-        IDC_DESC: begin
-          cpl_b_valid_o = b_cur_valid;
-          b_cur_ready   = cpl_b_ready_i;
-        end
-        IDC_SPILL: begin
-          spill_b_valid_o = b_cur_valid;
-          b_cur_ready     = spill_b_ready_i;
-        end
-        default: b_cur_ready = 1'b1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      b_hold_q <= 1'b0;
-    end else begin
-      b_hold_q <= b_cur_valid && !b_cur_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!b_hold_q && m_axi_bvalid_i && !b_cur_ready) begin
-      b_hold_rsp_q <= b_port;
-    end
-  end
-
-  assign data_b_o  = b_cur;
-  assign cpl_b_o   = b_cur;
-  assign spill_b_o = b_cur;
 
 endmodule

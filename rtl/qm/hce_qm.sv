@@ -338,10 +338,15 @@ module hce_qm
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Engine abort. The abort marks the queue's launch-stage entries ABORTED in its own cycle, so
-  // every job of the queue that reaches the engine left the queue manager before the request.
+  // Engine abort. The abort marks the queue's launch-stage entries ABORTED in its own cycle; a
+  // job of the queue already offered on job_o is not withdrawn and leaves later, so the request
+  // waits until no job of an aborting queue is offered: every job of the queue that reaches the
+  // engine then left the queue manager before the request, and the abort finds it.
   // ---------------------------------------------------------------------------------------------
-  assign eng_abort_load = !eng_abort_valid_q && (abort_pend_q != '0);
+  logic abort_job_held;
+
+  assign abort_job_held = job_valid_o && abort_pend_q[QW'(job_o.queue)];
+  assign eng_abort_load = !eng_abort_valid_q && (abort_pend_q != '0) && !abort_job_held;
 
   always_comb begin
     abort_pend_d = abort_pend_q;
