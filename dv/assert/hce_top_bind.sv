@@ -20,7 +20,7 @@ bind hce_top hce_axi4_mgr_chk #(
     .RD_DESC_MAX   (PREFETCH_PER_QUEUE * NUM_QUEUES),
     .RD_SPILL_MAX  (NUM_CORES),
     .WR_DATA_MAX   (WR_OUTSTANDING),
-    .WR_CPL_MAX    (NUM_QUEUES),
+    .WR_CPL_MAX    (hce_dma_pkg::cpl_out_max(NUM_QUEUES)),
     .WR_SPILL_MAX  (NUM_CORES),
     .R_ALWAYS_READY(1'b1)
 ) u_m_axi_chk (

@@ -165,9 +165,7 @@ module hce_axi_mux
   // Outstanding-count widths: every transaction the clients can have in flight at once.
   localparam int unsigned RdOutMax = RD_OUTSTANDING + NUM_QUEUES * PREFETCH_PER_QUEUE + NUM_CORES;
   // Completion records in flight: CPL_PER_QUEUE per queue, CPL_OUTSTANDING in all.
-  localparam int unsigned CplOutMax = (NUM_QUEUES * hce_dma_pkg::CPL_PER_QUEUE <
-                                       hce_dma_pkg::CPL_OUTSTANDING) ?
-      NUM_QUEUES * hce_dma_pkg::CPL_PER_QUEUE : hce_dma_pkg::CPL_OUTSTANDING;
+  localparam int unsigned CplOutMax = hce_dma_pkg::cpl_out_max(NUM_QUEUES);
   localparam int unsigned WrOutMax = WR_OUTSTANDING + CplOutMax + NUM_CORES;
 
   logic grant_en;  // the guard lets AR and AW be granted

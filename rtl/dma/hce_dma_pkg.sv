@@ -18,6 +18,12 @@ package hce_dma_pkg;
   localparam int unsigned CPL_PER_QUEUE = 4;
   localparam int unsigned CPL_OUTSTANDING = 8;
 
+  // Completion records that can be in flight at once with num_queues queues.
+  function automatic int unsigned cpl_out_max(int unsigned num_queues);
+    return (num_queues * CPL_PER_QUEUE < CPL_OUTSTANDING) ? num_queues * CPL_PER_QUEUE :
+        CPL_OUTSTANDING;
+  endfunction
+
   // One read burst of one command, from a stream splitter.
   typedef struct packed {
     logic [ADDR_W-1:0]      addr;     // first byte of the burst (beat-aligned by the issuer)
