@@ -20,7 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_scrub_*"
 // The spill clients of the AXI port mux are tied idle (no node-stack spill): their outputs
 // are left open.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'spill_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_dma.sv" -match "*'spill_*"
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'rst_ni'*"

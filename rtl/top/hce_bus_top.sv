@@ -1,10 +1,9 @@
 // hce_bus_top: the bus clock domain of Abacus-HCE (clk_i).
-// Function : AXI4-Lite CSR block with the RAS unit, queue manager, engine command mux, read DMA,
-//            write DMA, completion writer and AXI port mux, between the AXI ports and the aclk
-//            sides of the crossings in hce_cdc. Read stream s = 2*core + lane. A CSR key load
-//            is taken at once and discarded (no key store); the spill clients of the AXI port
-//            mux are tied idle (no node-stack spill); only the read reorder buffer and the
-//            descriptor buffer acknowledge an injection.
+// Function : AXI4-Lite CSR block with the RAS unit, queue manager, engine command mux and the
+//            DMA group (hce_bus_dma: read DMA, write DMA, completion writer, AXI port mux),
+//            between the AXI ports and the aclk sides of the crossings in hce_cdc. A CSR key
+//            load is taken at once and discarded (no key store); only the read reorder buffer
+//            and the descriptor buffer acknowledge an injection of the bus-domain copy.
 // Latency  : see the units; no register of its own on any path.
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready towards the crossings;
 //            interrupts are levels from the CSR block.
@@ -376,258 +375,103 @@ module hce_bus_top
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Read DMA
+  // DMA group: read DMA, write DMA, completion writer, AXI port mux
   // ---------------------------------------------------------------------------------------------
-  logic                          rdma_mux_ar_valid;
-  logic                          mux_rdma_ar_ready;
-  hce_axi_ax_t                   rdma_mux_ar;
-  logic                          mux_rdma_r_valid;
-  logic                          rdma_mux_r_ready;
-  hce_axi_r_t                    mux_rdma_r;
-  logic         [AXI_DATA_W-1:0] mux_rdma_r_data;
-  hce_rd_meta_t                  rdma_rd_meta      [NumStreams];
-  logic         [AXI_DATA_W-1:0] rdma_rd_data      [NumStreams];
-
-  hce_rdma #(
-      .AXI_DATA_W    (AXI_DATA_W),
-      .RD_OUTSTANDING(RD_OUTSTANDING),
-      .RD_BUF_BYTES  (RD_BUF_BYTES),
-      .NUM_CORES     (NUM_CORES)
-  ) u_rdma (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .cmd_valid_i        (rd_cmd_valid_i),
-      .cmd_ready_o        (rd_cmd_ready_o),
-      .cmd_i              (rd_cmd_i),
-      .ar_valid_o         (rdma_mux_ar_valid),
-      .ar_ready_i         (mux_rdma_ar_ready),
-      .ar_o               (rdma_mux_ar),
-      .r_valid_i          (mux_rdma_r_valid),
-      .r_ready_o          (rdma_mux_r_ready),
-      .r_i                (mux_rdma_r),
-      .r_data_i           (mux_rdma_r_data),
-      .out_valid_o        (rd_valid_o),
-      .out_ready_i        (rd_ready_i),
-      .out_meta_o         (rdma_rd_meta),
-      .out_data_o         (rdma_rd_data),
-      .evt_o              (rdma_csr_evt),
-      .inj_i              (csr_inj[RamRdBuf]),
-      .inj_fired_o        (rdma_csr_inj_fired),
-      .scrub_i            (csr_scrub),
-      .scrub_uncorr_o     (rdma_csr_scrub_valid),
-      .scrub_uncorr_addr_o(rdma_csr_scrub_addr)
-  );
-
-  for (genvar s = 0; s < NumStreams; s++) begin : gen_rd_stream
-    assign rd_meta_o[s] = rdma_rd_meta[s];
-    assign rd_data_o[s] = rdma_rd_data[s];
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Write DMA and completion writer
-  // ---------------------------------------------------------------------------------------------
-  logic                          wdma_mux_aw_valid;
-  logic                          mux_wdma_aw_ready;
-  hce_axi_ax_t                   wdma_mux_aw;
-  logic                          wdma_mux_w_valid;
-  logic                          mux_wdma_w_ready;
-  logic         [AXI_DATA_W-1:0] wdma_mux_w_data;
-  logic         [     StrbW-1:0] wdma_mux_w_strb;
-  logic                          wdma_mux_w_last;
-  logic                          mux_wdma_b_valid;
-  logic                          wdma_mux_b_ready;
-  hce_axi_b_t                    mux_wdma_b;
-  logic                          wdma_cplw_job_cpl_valid;
-  logic                          cplw_wdma_job_cpl_ready;
-  hce_job_cpl_t                  wdma_cplw_job_cpl;
-  logic                          cplw_mux_aw_valid;
-  logic                          mux_cplw_aw_ready;
-  hce_axi_ax_t                   cplw_mux_aw;
-  logic                          cplw_mux_w_valid;
-  logic                          mux_cplw_w_ready;
-  logic         [AXI_DATA_W-1:0] cplw_mux_w_data;
-  logic         [     StrbW-1:0] cplw_mux_w_strb;
-  logic                          cplw_mux_w_last;
-  logic                          mux_cplw_b_valid;
-  logic                          cplw_mux_b_ready;
-  hce_axi_b_t                    mux_cplw_b;
-
-  hce_wdma #(
-      .AXI_DATA_W     (AXI_DATA_W),
-      .WR_OUTSTANDING (WR_OUTSTANDING),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
-  ) u_wdma (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .out_valid_i    (out_valid_i),
-      .out_ready_o    (out_ready_o),
-      .out_i          (out_i),
-      .jt_wr_valid_i  (qm_wdma_jt_wr_valid),
-      .jt_wr_job_id_i (qm_wdma_jt_wr_job_id),
-      .jt_wr_entry_i  (qm_wdma_jt_wr_entry),
-      .aw_valid_o     (wdma_mux_aw_valid),
-      .aw_ready_i     (mux_wdma_aw_ready),
-      .aw_o           (wdma_mux_aw),
-      .w_valid_o      (wdma_mux_w_valid),
-      .w_ready_i      (mux_wdma_w_ready),
-      .w_data_o       (wdma_mux_w_data),
-      .w_strb_o       (wdma_mux_w_strb),
-      .w_last_o       (wdma_mux_w_last),
-      .b_valid_i      (mux_wdma_b_valid),
-      .b_ready_o      (wdma_mux_b_ready),
-      .b_i            (mux_wdma_b),
-      .job_cpl_valid_o(wdma_cplw_job_cpl_valid),
-      .job_cpl_ready_i(cplw_wdma_job_cpl_ready),
-      .job_cpl_o      (wdma_cplw_job_cpl)
-  );
-
-  hce_cplw #(
-      .AXI_DATA_W     (AXI_DATA_W),
-      .NUM_QUEUES     (NUM_QUEUES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
-  ) u_cplw (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .job_cpl_valid_i    (wdma_cplw_job_cpl_valid),
-      .job_cpl_ready_o    (cplw_wdma_job_cpl_ready),
-      .job_cpl_i          (wdma_cplw_job_cpl),
-      .dcpl_valid_i       (qm_cplw_dcpl_valid),
-      .dcpl_ready_o       (cplw_qm_dcpl_ready),
-      .dcpl_i             (qm_cplw_dcpl),
-      .qcfg_i             (csr_qcfg),
-      .aw_valid_o         (cplw_mux_aw_valid),
-      .aw_ready_i         (mux_cplw_aw_ready),
-      .aw_o               (cplw_mux_aw),
-      .w_valid_o          (cplw_mux_w_valid),
-      .w_ready_i          (mux_cplw_w_ready),
-      .w_data_o           (cplw_mux_w_data),
-      .w_strb_o           (cplw_mux_w_strb),
-      .w_last_o           (cplw_mux_w_last),
-      .b_valid_i          (mux_cplw_b_valid),
-      .b_ready_o          (cplw_mux_b_ready),
-      .b_i                (mux_cplw_b),
-      .cq_tail_o          (cplw_cq_tail),
-      .cw_job_free_valid_o(cplw_qm_job_free_valid),
-      .cw_job_free_id_o   (cplw_qm_job_free_id),
-      .cw_cpl_done_valid_o(cplw_qm_cpl_done_valid),
-      .cw_cpl_done_queue_o(cplw_qm_cpl_done_queue),
-      .cw_err_valid_o     (cplw_qm_err_valid),
-      .cw_err_queue_o     (cplw_qm_err_queue),
-      .cw_halt_valid_o    (cplw_qm_halt_valid),
-      .cw_halt_queue_o    (cplw_qm_halt_queue),
-      .cq_irq_o           (cplw_csr_cq_irq),
-      .err_rec_valid_o    (cplw_csr_err_rec_valid),
-      .err_rec_ready_i    (csr_cplw_err_rec_ready),
-      .err_rec_o          (cplw_csr_err_rec)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // AXI port mux (spill clients tied idle: no node-stack spill)
-  // ---------------------------------------------------------------------------------------------
-  hce_axi_mux #(
+  hce_bus_dma #(
+      .NUM_CORES         (NUM_CORES),
+      .NUM_QUEUES        (NUM_QUEUES),
       .AXI_DATA_W        (AXI_DATA_W),
       .RD_OUTSTANDING    (RD_OUTSTANDING),
+      .RD_BUF_BYTES      (RD_BUF_BYTES),
       .WR_OUTSTANDING    (WR_OUTSTANDING),
-      .NUM_QUEUES        (NUM_QUEUES),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
-      .NUM_CORES         (NUM_CORES)
-  ) u_axi_mux (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .port_rst_ni     (port_rst_ni),
-      .port_req_i      (port_req_i),
-      .port_ack_o      (port_ack_o),
-      .data_ar_valid_i (rdma_mux_ar_valid),
-      .data_ar_ready_o (mux_rdma_ar_ready),
-      .data_ar_i       (rdma_mux_ar),
-      .data_r_valid_o  (mux_rdma_r_valid),
-      .data_r_ready_i  (rdma_mux_r_ready),
-      .data_r_o        (mux_rdma_r),
-      .data_r_data_o   (mux_rdma_r_data),
-      .desc_ar_valid_i (qm_mux_desc_ar_valid),
-      .desc_ar_ready_o (mux_qm_desc_ar_ready),
-      .desc_ar_i       (qm_mux_desc_ar),
-      .desc_r_valid_o  (mux_qm_desc_r_valid),
-      .desc_r_ready_i  (qm_mux_desc_r_ready),
-      .desc_r_o        (mux_qm_desc_r),
-      .desc_r_data_o   (mux_qm_desc_r_data),
-      .spill_ar_valid_i(1'b0),
-      .spill_ar_ready_o(),
-      .spill_ar_i      ('0),
-      .spill_r_valid_o (),
-      .spill_r_ready_i (1'b1),
-      .spill_r_o       (),
-      .spill_r_data_o  (),
-      .data_aw_valid_i (wdma_mux_aw_valid),
-      .data_aw_ready_o (mux_wdma_aw_ready),
-      .data_aw_i       (wdma_mux_aw),
-      .data_w_valid_i  (wdma_mux_w_valid),
-      .data_w_ready_o  (mux_wdma_w_ready),
-      .data_w_data_i   (wdma_mux_w_data),
-      .data_w_strb_i   (wdma_mux_w_strb),
-      .data_w_last_i   (wdma_mux_w_last),
-      .data_b_valid_o  (mux_wdma_b_valid),
-      .data_b_ready_i  (wdma_mux_b_ready),
-      .data_b_o        (mux_wdma_b),
-      .cpl_aw_valid_i  (cplw_mux_aw_valid),
-      .cpl_aw_ready_o  (mux_cplw_aw_ready),
-      .cpl_aw_i        (cplw_mux_aw),
-      .cpl_w_valid_i   (cplw_mux_w_valid),
-      .cpl_w_ready_o   (mux_cplw_w_ready),
-      .cpl_w_data_i    (cplw_mux_w_data),
-      .cpl_w_strb_i    (cplw_mux_w_strb),
-      .cpl_w_last_i    (cplw_mux_w_last),
-      .cpl_b_valid_o   (mux_cplw_b_valid),
-      .cpl_b_ready_i   (cplw_mux_b_ready),
-      .cpl_b_o         (mux_cplw_b),
-      .spill_aw_valid_i(1'b0),
-      .spill_aw_ready_o(),
-      .spill_aw_i      ('0),
-      .spill_w_valid_i (1'b0),
-      .spill_w_ready_o (),
-      .spill_w_data_i  ('0),
-      .spill_w_strb_i  ('0),
-      .spill_w_last_i  (1'b0),
-      .spill_b_valid_o (),
-      .spill_b_ready_i (1'b1),
-      .spill_b_o       (),
-      .m_axi_awid_o    (m_axi_awid_o),
-      .m_axi_awaddr_o  (m_axi_awaddr_o),
-      .m_axi_awlen_o   (m_axi_awlen_o),
-      .m_axi_awsize_o  (m_axi_awsize_o),
-      .m_axi_awburst_o (m_axi_awburst_o),
-      .m_axi_awcache_o (m_axi_awcache_o),
-      .m_axi_awprot_o  (m_axi_awprot_o),
-      .m_axi_awlock_o  (m_axi_awlock_o),
-      .m_axi_awqos_o   (m_axi_awqos_o),
-      .m_axi_awvalid_o (m_axi_awvalid_o),
-      .m_axi_awready_i (m_axi_awready_i),
-      .m_axi_wdata_o   (m_axi_wdata_o),
-      .m_axi_wstrb_o   (m_axi_wstrb_o),
-      .m_axi_wlast_o   (m_axi_wlast_o),
-      .m_axi_wvalid_o  (m_axi_wvalid_o),
-      .m_axi_wready_i  (m_axi_wready_i),
-      .m_axi_bid_i     (m_axi_bid_i),
-      .m_axi_bresp_i   (m_axi_bresp_i),
-      .m_axi_bvalid_i  (m_axi_bvalid_i),
-      .m_axi_bready_o  (m_axi_bready_o),
-      .m_axi_arid_o    (m_axi_arid_o),
-      .m_axi_araddr_o  (m_axi_araddr_o),
-      .m_axi_arlen_o   (m_axi_arlen_o),
-      .m_axi_arsize_o  (m_axi_arsize_o),
-      .m_axi_arburst_o (m_axi_arburst_o),
-      .m_axi_arcache_o (m_axi_arcache_o),
-      .m_axi_arprot_o  (m_axi_arprot_o),
-      .m_axi_arlock_o  (m_axi_arlock_o),
-      .m_axi_arqos_o   (m_axi_arqos_o),
-      .m_axi_arvalid_o (m_axi_arvalid_o),
-      .m_axi_arready_i (m_axi_arready_i),
-      .m_axi_rid_i     (m_axi_rid_i),
-      .m_axi_rdata_i   (m_axi_rdata_i),
-      .m_axi_rresp_i   (m_axi_rresp_i),
-      .m_axi_rlast_i   (m_axi_rlast_i),
-      .m_axi_rvalid_i  (m_axi_rvalid_i),
-      .m_axi_rready_o  (m_axi_rready_o)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+  ) u_dma (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .port_rst_ni(port_rst_ni),
+      .port_req_i(port_req_i),
+      .port_ack_o(port_ack_o),
+      .m_axi_awid_o(m_axi_awid_o),
+      .m_axi_awaddr_o(m_axi_awaddr_o),
+      .m_axi_awlen_o(m_axi_awlen_o),
+      .m_axi_awsize_o(m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awlock_o(m_axi_awlock_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o(m_axi_awprot_o),
+      .m_axi_awqos_o(m_axi_awqos_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o(m_axi_wdata_o),
+      .m_axi_wstrb_o(m_axi_wstrb_o),
+      .m_axi_wlast_o(m_axi_wlast_o),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_bid_i(m_axi_bid_i),
+      .m_axi_bresp_i(m_axi_bresp_i),
+      .m_axi_bvalid_i(m_axi_bvalid_i),
+      .m_axi_bready_o(m_axi_bready_o),
+      .m_axi_arid_o(m_axi_arid_o),
+      .m_axi_araddr_o(m_axi_araddr_o),
+      .m_axi_arlen_o(m_axi_arlen_o),
+      .m_axi_arsize_o(m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arlock_o(m_axi_arlock_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o(m_axi_arprot_o),
+      .m_axi_arqos_o(m_axi_arqos_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i(m_axi_rid_i),
+      .m_axi_rdata_i(m_axi_rdata_i),
+      .m_axi_rresp_i(m_axi_rresp_i),
+      .m_axi_rlast_i(m_axi_rlast_i),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o),
+      .rd_cmd_valid_i(rd_cmd_valid_i),
+      .rd_cmd_ready_o(rd_cmd_ready_o),
+      .rd_cmd_i(rd_cmd_i),
+      .rd_valid_o(rd_valid_o),
+      .rd_ready_i(rd_ready_i),
+      .rd_meta_o(rd_meta_o),
+      .rd_data_o(rd_data_o),
+      .out_valid_i(out_valid_i),
+      .out_ready_o(out_ready_o),
+      .out_i(out_i),
+      .desc_ar_valid_i(qm_mux_desc_ar_valid),
+      .desc_ar_ready_o(mux_qm_desc_ar_ready),
+      .desc_ar_i(qm_mux_desc_ar),
+      .desc_r_valid_o(mux_qm_desc_r_valid),
+      .desc_r_ready_i(qm_mux_desc_r_ready),
+      .desc_r_o(mux_qm_desc_r),
+      .desc_r_data_o(mux_qm_desc_r_data),
+      .jt_wr_valid_i(qm_wdma_jt_wr_valid),
+      .jt_wr_job_id_i(qm_wdma_jt_wr_job_id),
+      .jt_wr_entry_i(qm_wdma_jt_wr_entry),
+      .dcpl_valid_i(qm_cplw_dcpl_valid),
+      .dcpl_ready_o(cplw_qm_dcpl_ready),
+      .dcpl_i(qm_cplw_dcpl),
+      .cw_job_free_valid_o(cplw_qm_job_free_valid),
+      .cw_job_free_id_o(cplw_qm_job_free_id),
+      .cw_cpl_done_valid_o(cplw_qm_cpl_done_valid),
+      .cw_cpl_done_queue_o(cplw_qm_cpl_done_queue),
+      .cw_err_valid_o(cplw_qm_err_valid),
+      .cw_err_queue_o(cplw_qm_err_queue),
+      .cw_halt_valid_o(cplw_qm_halt_valid),
+      .cw_halt_queue_o(cplw_qm_halt_queue),
+      .qcfg_i(csr_qcfg),
+      .cq_tail_o(cplw_cq_tail),
+      .cq_irq_o(cplw_csr_cq_irq),
+      .err_rec_valid_o(cplw_csr_err_rec_valid),
+      .err_rec_ready_i(csr_cplw_err_rec_ready),
+      .err_rec_o(cplw_csr_err_rec),
+      .rdbuf_evt_o(rdma_csr_evt),
+      .rdbuf_inj_i(csr_inj[RamRdBuf]),
+      .rdbuf_inj_fired_o(rdma_csr_inj_fired),
+      .scrub_i(csr_scrub),
+      .rdbuf_scrub_valid_o(rdma_csr_scrub_valid),
+      .rdbuf_scrub_addr_o(rdma_csr_scrub_addr)
   );
 
   // A CSR key load is taken at once and discarded (no key store), so later CSR writes never
