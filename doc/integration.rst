@@ -11,8 +11,8 @@ File lists
 ``rtl/hce.f`` lists the whole design in compile order (package, technology wrappers, common
 cells, then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top).
 The top level is structural: ``hce_top`` holds ``hce_reset``, ``hce_bus_top`` (the aclk
-domain: CSR block with the RAS unit, queue manager, engine command mux, read DMA, write DMA,
-completion writer, AXI port mux), ``hce_cdc`` (every crossing) and ``hce_eng_top`` (the eclk
+domain: CSR block with the RAS unit, queue manager, engine command mux, and ``hce_bus_dma``
+with the read DMA, write DMA, completion writer and AXI port mux), ``hce_cdc`` (every crossing) and ``hce_eng_top`` (the eclk
 domain: dispatcher, core clusters, arbiters, engine registers, RAS event collector).
 ``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter
 overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so

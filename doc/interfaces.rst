@@ -29,13 +29,14 @@ Conventions
   ``hce_eng_top`` are named source_destination_meaning (``qm_cmd_job``, ``cl_arb_out``).
 * ``hce_top`` holds the reset structure, the crossings (``hce_cdc``), the engine domain
   (``hce_eng_top``) and the bus domain (``hce_bus_top``: CSR block, RAS unit, queue manager,
-  read DMA, write DMA, completion writer and AXI port mux). Where this page says that
-  ``hce_top`` ties, repacks or discards a bus-domain signal, that is done in ``hce_bus_top``.
+  and the DMA group ``hce_bus_dma`` with the read DMA, write DMA, completion writer and AXI
+  port mux). Where this page says that ``hce_top`` ties, repacks or discards a bus-domain
+  signal, that is done in ``hce_bus_top`` or, for the DMA units, in ``hce_bus_dma``.
 * Arrays of queues and streams: single-bit per-queue ports are packed vectors
   (``[NUM_QUEUES-1:0]``); multi-bit per-queue ports (``qcfg``, ``sq_head``, ``inflight``,
   ``cq_tail``) are unpacked arrays (``[NUM_QUEUES]``). The read DMA's per-stream outputs
   ``out_meta_o`` and ``out_data_o`` are unpacked arrays (``[NUM_STREAMS]``); the crossing and
-  the engine side use packed arrays (``[NUM_STREAMS-1:0]``), and ``hce_bus_top`` repacks the read
+  the engine side use packed arrays (``[NUM_STREAMS-1:0]``), and ``hce_bus_dma`` repacks the read
   DMA's outputs element by element. Per-core and per-lane ports of the engine are packed
   (``[NUM_CORES-1:0]``, ``[LANES-1:0]``, lane 0 in the low bits).
 

@@ -236,8 +236,9 @@ test_wdma_retry            half of the jobs retried (ST_RETRY after a prefix of 
                            latency 2-80 cycles, 5 % failed data bursts: destination bytes are the
                            retry's, out_bytes the retry's count, a first-attempt error kept
 test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latency: 4 records of
-                           the queue in flight, 37.4 records per 1,000 cycles (main; one record in
-                           flight allows at most 10)
+                           the queue in flight, 37.4 (main) / 30.0 (small) records per 1,000
+                           cycles, including the start and end of the run (one record in flight
+                           allows at most 10)
 =========================  ======================================================================
 
 All eight tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
