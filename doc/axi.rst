@@ -144,6 +144,12 @@ short ``eresetn`` pulse (at least two cycles of the slower clock) is kept by the
 completes the whole sequence. The AXI4 manager checker is bound on the port reset, so it checks
 the port across an engine-only reset.
 
+Verification of the reset sequence: ``test_axi_guard`` (``dv/unit/wdma``, three request points,
+the acknowledge 4 to 12 cycles after the request in the main configuration with AW and W
+stalled about half of the time) checks steps 2 to 6 at the port; the top-level
+``test_ereset_port`` and ``test_reset_under_traffic`` (``make -C dv/top``) check the port rules
+of a reset from the guard's acknowledge on, with the memory still answering.
+
 Port checker
 ------------
 

@@ -235,11 +235,16 @@ test_wdma_queue_disable    two rounds, each disabling one queue while a job of i
 test_wdma_retry            half of the jobs retried (ST_RETRY after a prefix of other bytes), BRESP
                            latency 2-80 cycles, 5 % failed data bursts: destination bytes are the
                            retry's, out_bytes the retry's count, a first-attempt error kept
+test_axi_guard (3 tests)   the port guard with the units' reset following its acknowledge (as in
+                           hce_reset): an engine reset request at a random point of traffic with
+                           AW and W stalled; no new AW after the stop but the one in the skid
+                           entry, the acknowledge only with no W beat owed, no AW after it, every
+                           owed BRESP taken, the acknowledge falls after the request
 test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latency: 4 records of
                            the queue in flight, 37.4 (main) / 30.0 (small) records per 1,000
                            cycles, including the start and end of the run (one record in flight
                            allows at most 10)
 =========================  ======================================================================
 
-All eight tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+All eleven tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
 ``CONFIG=small``).

@@ -18,6 +18,10 @@ module hce_wdma_tb
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    // Port guard: in guard mode the units' reset follows the guard's acknowledge (hce_reset)
+    input  logic                             guard_mode_i,
+    input  logic                             port_req_i,
+    output logic                             port_ack_o,
     // Output words
     input  logic                             out_valid_i,
     output logic                             out_ready_o,
@@ -208,13 +212,28 @@ module hce_wdma_tb
   // verilator lint_on LATCH
   assign dut_rst_n = rst_ni & tb_rst_seen;
 
+  // Units' reset: the port reset alone, or in guard mode also the guard's acknowledge through a
+  // reset synchronizer, as hce_reset builds the aclk-domain reset.
+  logic guard_rst_n;
+  logic unit_rst_n;
+
+  hce_rst_sync #(
+      .N_IN(2)
+  ) u_guard_rst (
+      .clk_i  (clk_i),
+      .arst_ni({!(guard_mode_i && port_ack_o), dut_rst_n}),
+      .rst_no (guard_rst_n)
+  );
+
+  assign unit_rst_n = guard_mode_i ? guard_rst_n : dut_rst_n;
+
   hce_wdma #(
       .AXI_DATA_W     (AXI_DATA_W),
       .WR_OUTSTANDING (WR_OUTSTANDING),
       .DISPATCH_WINDOW(DISPATCH_WINDOW)
   ) u_wdma (
       .clk_i          (clk_i),
-      .rst_ni         (dut_rst_n),
+      .rst_ni         (unit_rst_n),
       .out_valid_i    (out_valid_i),
       .out_ready_o    (out_ready_o),
       .out_i          (out_word),
@@ -243,7 +262,7 @@ module hce_wdma_tb
       .DISPATCH_WINDOW(DISPATCH_WINDOW)
   ) u_cplw (
       .clk_i              (clk_i),
-      .rst_ni             (dut_rst_n),
+      .rst_ni             (unit_rst_n),
       .job_cpl_valid_i    (jc_valid),
       .job_cpl_ready_o    (jc_ready),
       .job_cpl_i          (jc),
@@ -283,10 +302,10 @@ module hce_wdma_tb
       .NUM_QUEUES    (NUM_QUEUES)
   ) u_mux (
       .clk_i           (clk_i),
-      .rst_ni          (dut_rst_n),
+      .rst_ni          (unit_rst_n),
       .port_rst_ni     (dut_rst_n),
-      .port_req_i      (1'b0),
-      .port_ack_o      (),
+      .port_req_i      (port_req_i),
+      .port_ack_o      (port_ack_o),
       .data_ar_valid_i (rc_ar_valid_i[0]),
       .data_ar_ready_o (rc_ar_ready_o[0]),
       .data_ar_i       (rc_ar[0]),

@@ -263,6 +263,8 @@ class WdmaEnv:
         self.out_gap_p = 0.2
         self.retries = 0
         self.job_queues = None        # queues the jobs are spread over (None: all)
+        self.guard_mode = False       # the units' reset follows the port guard's acknowledge
+        self.frozen = False           # the units were reset: the model checks nothing more
 
     # --------------------------------------------------------------------------- set-up
     async def start(self):
@@ -275,8 +277,9 @@ class WdmaEnv:
                      "m_axi_awready_i", "m_axi_wready_i", "m_axi_bid_i", "m_axi_bresp_i",
                      "m_axi_bvalid_i", "rc_ar_valid_i", "rc_ar_id_i", "rc_ar_addr_i", "rc_ar_len_i",
                      "rc_r_ready_i", "m_axi_arready_i", "m_axi_rid_i", "m_axi_rdata_i",
-                     "m_axi_rresp_i", "m_axi_rlast_i", "m_axi_rvalid_i"):
+                     "m_axi_rresp_i", "m_axi_rlast_i", "m_axi_rvalid_i", "port_req_i"):
             getattr(dut, name).value = 0
+        dut.guard_mode_i.value = int(self.guard_mode)
         base = 0
         log2 = 0
         for q in range(NUM_QUEUES):
@@ -295,6 +298,10 @@ class WdmaEnv:
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+        if self.guard_mode:
+            # the units leave reset once the guard has seen no request (hce_reset timing)
+            for _ in range(6):
+                await FallingEdge(dut.clk_i)
 
     def rand_words(self, length):
         words = []
@@ -570,6 +577,8 @@ class WdmaEnv:
 
     def edge(self, s):
         self.axi.edge(self.cycle, s)
+        if self.frozen:
+            return
         if self.word_valid and s["out_ready"]:
             kind, jid = self.word_q[0][0], self.word_q[0][1]
             job = self.running.get(jid)
@@ -625,6 +634,12 @@ class WdmaEnv:
     def drive(self):
         dut = self.dut
         self.axi.drive(self.cycle)
+        if self.frozen:
+            dut.jt_wr_valid_i.value = 0
+            dut.out_valid_i.value = 0
+            dut.dcpl_valid_i.value = 0
+            dut.err_rec_ready_i.value = 1
+            return
         # job-table write: one cycle pulse
         if self.jt_pending is not None:
             j = self.jt_pending
