@@ -192,9 +192,12 @@ bypass registers (a 2:1 mux selected by a flop) and the FIFO, with the FIFO writ
 the grant, the FIFO head (an 8:1 mux of the queue marks into the port valids) and the CQ room
 flags (a 12-bit four-operand sum modulo the ring, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement) meets timing with 317 ps worst slack; the worst paths are
-the ring size through the fetch request into the AR register. The grant of a bypass head
-into the launch FIFO has 412 ps slack and into the queue state 405 ps.
+corner, 2000 ps, before placement; ``make synth-qm``) meets timing: with the borrowing WRR
+arbiter and the descriptor buffer's scrubber, +104 ps worst slack and 135,808 cells; the worst
+path runs from the unit input ``eng_enable_i`` (400 ps input delay) through the launch grant
+and the buffer's port sharing to ``inj_fired_o`` (400 ps output delay), and the worst path into
+a register (the same start into a descriptor-buffer word) has 281 ps. Before these two changes
+the figure was +317 ps (the ring size through the fetch request into the AR register).
 
 CQ reservation
 --------------
