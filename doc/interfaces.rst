@@ -183,13 +183,17 @@ Build status
        write DMA, completion writer, AXI port mux
      - built; every channel in the sections below
    * - CSR crossing, engine registers, RAS log and counters, RAS event FIFO, injection into
-       the read reorder buffer, the descriptor buffer and the state-bank parity, scrubbing of
-       the read reorder buffer and the descriptor buffer
+       the read reorder buffer, the descriptor buffer, the context store and the state-bank
+       parity, scrubbing of the read reorder buffer, the descriptor buffer and the context
+       store
      - built
+   * - Context store, multi-part sessions, dispatcher lane pairing, refill, context residency
+       and the parity retry
+     - built; see *Engine channels for pairing, retry, sessions and the RAS paths*
    * - Key sideband port, CSR key load
      - ports built, no receiver: see *Key sideband port* and *Specified, not built*
-   * - Key store, context store, chain and tree sequencer with node stacks and spill, RAS
-       scrubbing and injection of the key store and node stacks, dispatcher lane pairing
+   * - Key store, chain and tree sequencer with node stacks and spill, RAS scrubbing and
+       injection of the key store and node stacks
      - specified, not built: see the last section
 
 aclk domain
@@ -647,8 +651,10 @@ core and Squeeze pages describe them in full.
      - valid/ready
    * - save and restore
      - ``hce_core`` ``st_rd_*``, ``st_wr_*``
-     - ``STATE_IDX_W`` (5) index, 64-bit data, half mask
-     - tied off (enables 0): no context store in this release
+     - ``STATE_IDX_W`` (5) index, 64-bit data, half mask; block-buffer and word-pair reads
+       for a save (see :doc:`units/core`)
+     - driven by ``hce_cluster_ctx`` while it owns the idle core (save and restore of a
+       session part)
 
 Key sideband port
 -----------------
@@ -826,11 +832,6 @@ already has a port for one, the port is tied off as listed.
        ``key_pad_valid`` tied 0; ``REG_KEY_ZEROIZE``, ``REG_KEY_STATUS`` and
        ``REG_KEY_PENDING`` answer SLVERR from the engine registers; HMAC and KMAC jobs end
        ST_UNSUPPORTED
-   * - Context store (eclk)
-     - save and restore between the store's SECDED RAM and each core's save/restore port
-       (one 64-bit word per cycle), slot metadata, context affinity in the dispatcher
-     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; session jobs (not
-       first + last, or squeeze) end ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
        writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
@@ -841,8 +842,3 @@ already has a port for one, the port is tied off as listed.
        events into the RAS event FIFO
      - ``hce_eng_regs.key_inj_o`` and ``stack_inj_o`` not connected; no key store or node
        stack
-   * - Dispatcher lane pairing and retry
-     - two SHA-224/256 jobs on one core (``job_o.lane`` = 1), refill of a free lane,
-       retry once after a single-group state-bank parity error
-     - the cluster accepts lane-1 jobs, but the dispatcher sends every job on lane 0 to a
-       core with both lanes idle and passes a parity status on without retry
