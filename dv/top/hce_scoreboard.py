@@ -115,17 +115,27 @@ class HceScoreboard(uvm_component):
         if any(b != GUARD_BYTE for b in before + after):
             self.error(f"{exp.describe()}: bytes around the destination were overwritten")
         got = ma.read(dst, olen)
+        if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK and \
+                getattr(exp, "session_part", "") in ("first", "update"):
+            # a FIRST or update part writes no output, whatever destination it names
+            self.alg_count[exp.alg] += 1
+            if any(b != GUARD_BYTE for b in got):
+                self.error(f"{exp.describe()}: a {exp.session_part} session part wrote its "
+                           f"destination")
+            return
         if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK:
             self.alg_count[exp.alg] += 1
             self.ok_by_queue_alg[(exp.queue, exp.alg)] += 1
             if got != exp.out_data:
                 self.error(f"{exp.describe()}: output differs from the model: got "
                            f"{got.hex()} want {exp.out_data.hex()}")
-            ref = reference_digest(exp.alg, exp.msg, olen, exp.n, exp.s)
+            # a squeeze part's output is a slice of the session's one-shot XOF stream
+            skip = getattr(exp, "xof_skip", 0)
+            ref = reference_digest(exp.alg, exp.msg, skip + olen, exp.n, exp.s)[skip:]
             if got != ref:
                 self.error(f"{exp.describe()}: output differs from hashlib/pycryptodome")
             self.checked_digests += 1
-            if exp.alg in OPENSSL_NAME and exp.out_bytes:
+            if exp.alg in OPENSSL_NAME and exp.out_bytes and not skip:
                 if sum(1 for s in self.openssl_samples if s[0] == exp.alg) < \
                         self.openssl_per_alg:
                     self.openssl_samples.append((exp.alg, exp.msg, got))

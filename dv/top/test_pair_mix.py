@@ -18,6 +18,7 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_lane_base_test import HceLaneBaseTest
+from hce_lane_monitor import PAIR_BYPASS_MAX
 from hce_seq_bulk import ALGS, make_item
 from hce_seq_jobs import HceSeqJobs
 
@@ -77,13 +78,14 @@ class test_pair_mix(HceLaneBaseTest):
         if missing:
             sb.error(f"no OK digest checked for {missing}")
         mon = self.lanemon
+        await self.starvation_phase(rng)
+        # coverage over both phases (the starvation phase refills lanes by construction)
         if mon.paired_blocks == 0:
             sb.error(f"no SHA-224/256 block ran paired with both lanes busy ({mon.summary()}): "
                      f"the dispatcher does not pair")
         elif mon.refills == 0:
             sb.error(f"no lane was refilled beside a running SHA-224/256 partner "
                      f"({mon.summary()}): the refill rule was not exercised")
-        await self.starvation_phase(rng)
         self.record_perf(f"jobs={sb.completions} digests={sb.checked_digests} "
                          f"max_eligible_sha256_waiting={mon.max_eligible_sha}")
 
@@ -98,8 +100,11 @@ class test_pair_mix(HceLaneBaseTest):
         nq = self.cfg.num_queues
         sha_qs = list(range(max(1, nq - 1)))
         wide_q = nq - 1
-        per_q = max(4, (6 * self.cfg.num_cores) // len(sha_qs))
-        shas = [make_item(rng, q, "sha256", rng.randint(300, 2500))
+        # enough SHA-256 jobs that more than PAIR_BYPASS_MAX of them are placed on pair
+        # targets while the SHA-512 job waits
+        total = 2 * (2 * self.cfg.num_cores) + PAIR_BYPASS_MAX + 6
+        per_q = -(-total // len(sha_qs))
+        shas = [make_item(rng, q, "sha256", rng.randint(200, 1500))
                 for q in sha_qs for _ in range(per_q)]
         for it in shas:
             it.out_len = 0
