@@ -192,7 +192,12 @@ Scrub and initialization
   not invalidate the slot, because the word may be one that the slot's algorithm never uses
   (a SHA-256 context uses words 3 to 10 of the state area) and would then invalidate every
   later save of the slot. A restore that reads the word reports it and invalidates the slot.
-  Such a word is reported again on every scrub pass until a save overwrites it.
+  Such a word is reported again on every scrub pass while its slot is valid, until a save
+  overwrites it.
+* The result of a scrub read of a slot that is not valid (its valid bit at the scrub grant,
+  carried with the read) is dropped: no write-back, no ``evt_o``, no ``scrub_uncorr_o``. Such
+  words have no user until a save rewrites them, so an uncorrectable word left in a slot that a
+  restore invalidated (ST_CTX_ECC) is reported once, by that restore, and not on every pass.
 * A full pass takes ``interval`` x ``NUM_CONTEXTS`` x 64 cycles when the ports are idle.
 
 Timing

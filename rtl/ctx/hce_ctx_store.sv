@@ -97,6 +97,10 @@ module hce_ctx_store
   logic                                          usr_v_s3_q;
   logic                                          scr_v_s2_q;
   logic                                          scr_v_s3_q;
+  logic                                          scr_sv_s1;  // scrubbed slot valid at the grant
+  logic                                          scr_sv_s2_q;
+  logic                                          scr_sv_s3_q;
+  logic                                          scr_skip_s3;  // scrub result of an invalid slot
   logic         [    PORT_W-1:0]                 port_s2_q;
   logic         [    PORT_W-1:0]                 port_s3_q;
   logic         [CTX_SLOT_W-1:0]                 slot_s2_q;
@@ -209,8 +213,8 @@ module hce_ctx_store
       .rd_gnt_i     (sc_rd_gnt),
       .rsp_valid_i  (ram_rd_valid & scr_v_s3_q),
       .rsp_data_i   (ram_rd_data),
-      .rsp_corr_i   (ram_evt.corr),
-      .rsp_uncorr_i (ram_evt.uncorr),
+      .rsp_corr_i   (ram_evt.corr & ~scr_skip_s3),
+      .rsp_uncorr_i (ram_evt.uncorr & ~scr_skip_s3),
       .usr_wr_en_i  (wr_valid_s1),
       .usr_wr_addr_i(RAM_ADDR_W'(wr_full_s1)),
       .wb_req_o     (sc_wb_req),
@@ -267,6 +271,27 @@ module hce_ctx_store
     end
   end
 
+  // A scrub read of a slot that is not valid (never saved, or invalidated after an
+  // uncorrectable word) is a read of words no user will read before a save rewrites them: its
+  // result is dropped (no write-back, no event, no report), so a bad word left in an
+  // invalidated slot is not reported again on every pass.
+  if (NUM_CONTEXTS > 1) begin : gen_scr_sv
+    assign scr_sv_s1 = slot_valid_o[sc_rd_addr[RAM_ADDR_W-1:CTX_WIDX_W]];
+  end else begin : gen_scr_sv_one
+    assign scr_sv_s1 = slot_valid_o[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sc_rd_gnt) begin
+      scr_sv_s2_q <= scr_sv_s1;
+    end
+    if (scr_v_s2_q) begin
+      scr_sv_s3_q <= scr_sv_s2_q;
+    end
+  end
+
+  assign scr_skip_s3 = scr_v_s3_q & ~scr_sv_s3_q;
+
   always_ff @(posedge clk_i) begin
     if (rd_valid_s1) begin
       port_s2_q <= rd_port_s1;
@@ -308,7 +333,7 @@ module hce_ctx_store
     end
   end
 
-  assign evt_o       = ram_evt;
+  assign evt_o       = scr_skip_s3 ? '0 : ram_evt;
   assign init_done_o = sc_init_done;
 
 endmodule
