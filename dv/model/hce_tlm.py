@@ -456,6 +456,7 @@ QREG_CPL_CNT = 0x34
 QREG_ERR_CNT = 0x38
 FEATURES_ALWAYS = 0x7        # FEATURE bits every build has: SHA-2, SHA-3 and SHAKE, cSHAKE
 FEAT_SESSIONS = 7            # multi-part sessions with the context store
+CTX_SLOT_WORDS = 64          # 64-bit words per context slot (RAM word address {slot, word})
 FEAT_PAIRING = 9
 FEAT_PAR_RETRY = 10
 FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers

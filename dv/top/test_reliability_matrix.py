@@ -83,6 +83,7 @@ class test_reliability_matrix(HceLaneBaseTest):
                                  ("RAM_CTX double HALT", self.qh, True),
                                  ("RAM_CTX double CONTINUE", self.qc, True)):
                 await self.ctx_row(name, q, dbl)
+            await self.ctx_refresh()
         if not ctx_present:
             self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_CTX]} (RAM {tlm.RAM_CTX}): not "
                              f"exercised, FEATURE shows no sessions (no job saves a context) "
@@ -230,6 +231,74 @@ class test_reliability_matrix(HceLaneBaseTest):
         bg = self.background(q)
         await self.finish_row(name, q, target, dbl, bg)
 
+    def ctx_part(self, q, slot, flags, length):
+        it = make_item(self.rng, q, "sha256", length)
+        it.out_len = 0
+        it.session_flags = flags
+        it.ctx_slot = slot
+        return it
+
+    async def ctx_flood(self, q):
+        """One-shot SHA3-512 jobs until every core has taken one (no residency record
+        survives)."""
+        drv = self.env.driver
+        flood = [self.item((q + 1 + i) % self.cfg.num_queues, "sha3_512",
+                           self.rng.randint(500, 900))
+                 for i in range(2 * self.cfg.num_cores + 1)]
+        for it in flood:
+            await drv.submit(it)
+        await self.wait_until(lambda: all(self.lanemon.runs.get(it.tag) for it in flood),
+                              40_000)
+
+    async def ctx_refresh(self):
+        """The context rows leave flipped words in the store (a single flip corrected on read
+        is not written back; a double-bit slot is invalidated with its words as they are). A
+        first part saved to each slot they used writes those words again, so that the scrub
+        rows find only the flips they inject."""
+        await self.wait_done()
+        for slot in range(self.ctx_slot + 1):
+            await self.env.driver.submit(self.ctx_part(self.qc, slot, tlm.FLAG_FIRST, 64))
+        await self.wait_done()
+
+    async def ctx_scrub_row(self):
+        """Engine-domain scrubbing of the context store: a single flip in a saved update, then
+        scrubbing at interval 1 for two passes over the store: found once (corrected + 1) and
+        written back, no record; the last part then restores a clean context (no further
+        count) and gives the one-shot digest."""
+        env = self.env
+        drv = env.driver
+        rng = self.rng
+        name = "scrub context store"
+        q = self.qc
+        await self.wait_done()
+        self.ctx_slot = (self.ctx_slot + 1) % self.cfg.num_contexts
+        slot = self.ctx_slot
+        await drv.submit(self.ctx_part(q, slot, tlm.FLAG_FIRST, rng.randint(64, 300)))
+        await self.wait_done()
+        await self.inject(tlm.RAM_CTX, rng.randrange(64), 0, dbl=False)
+        await drv.submit(self.ctx_part(q, slot, 0, rng.randint(1, 200)))
+        if not await self.wait_fired(name):
+            return
+        await self.wait_done()
+        await env.csr.write(tlm.REG_SCRUB_CTRL, 1 | (1 << 16))
+        words = self.cfg.num_contexts * tlm.CTX_SLOT_WORDS
+        # two passes in eclk cycles (2.5 ns) as aclk cycles (2 ns), and margin
+        await aclk_cycles(env.dut.aclk, (2 * words * 5) // 4 + 500)
+        await env.csr.write(tlm.REG_SCRUB_CTRL, tlm.SCRUB_CTRL_RESET)
+        self.ras.count(tlm.RAM_CTX, corr=1)
+        await self.check_counters(f"{name}: after two scrub passes")
+        await self.ctx_flood(q)
+        target = self.ctx_part(q, slot, tlm.FLAG_LAST, rng.randint(0, 100))
+        await drv.submit(target)
+        await self.wait_done()
+        await self.check_counters(f"{name}: after the restore of the repaired context")
+        first = self.err_first
+        self.err_first = await self.drain_log(name, self.err_first)
+        await self.check_err_irq(name, expect_set=self.err_first > first)
+        self.matrix.append(f"{name}: single-bit flip in a saved context found once and "
+                           f"repaired, the restore is clean: target "
+                           f"{tlm.STATUS_NAME.get(target.expect.status)}")
+
     async def axi_row(self, name, q, kind):
         await self.wait_done()
         target = self.item(q, length=self.rng.randint(300, 1200))
@@ -256,9 +325,11 @@ class test_reliability_matrix(HceLaneBaseTest):
         rows = []
         if feat >> tlm.FEAT_SCRUB_BUS & 1:
             rows = [("read buffer", tlm.RAM_RD_BUF), ("descriptor buffer", tlm.RAM_DESC_BUF)]
-        if feat >> tlm.FEAT_SCRUB_ENG & 1:
+        if feat >> tlm.FEAT_SCRUB_ENG & 1 and feat >> tlm.FEAT_SESSIONS & 1:
+            await self.ctx_scrub_row()
+        elif feat >> tlm.FEAT_SCRUB_ENG & 1:
             self.record_perf("matrix scrubbing of the engine-domain RAMs: present, not "
-                             "exercised by this test INFO")
+                             "exercised (FEATURE shows no sessions) INFO")
         if not rows:
             sb.error(f"scrubbing: FEATURE {'absent' if self.features is None else hex(feat)}: "
                      f"no scrubber of the descriptor or read buffer, and no engine-domain "
