@@ -363,8 +363,13 @@ Cover points
        injected into the one word a one-beat job writes (its read corrects and counts it and
        leaves the word flipped), then three scrub passes count it once more and no further
        (written back), no error-log record. Run for the read reorder buffer and the descriptor
-       buffer (FEATURE bit 11); the engine-domain scrubbers (FEATURE bit 12) are listed as not
-       exercised; the test fails when FEATURE shows no scrubber at all
+       buffer (FEATURE bit 11), and for the context store (FEATURE bits 7 and 12: a single flip
+       in a saved update, two scrub passes at interval 1 count it once, the last part then
+       restores a clean context with no further count and the correct digest); before the
+       scrub rows every slot the context rows used is saved again, since they leave flipped
+       words in the store (a corrected read is not written back, a double-bit slot is
+       invalidated as it is), which a scrubber would otherwise report. The test fails when
+       FEATURE shows no scrubber at all
      - implemented test test_reliability_matrix
    * - UC5_ERR_IRQ_OVERFLOW
      - the error interrupt for each logged uncorrectable event (raw, status, mask, output,
