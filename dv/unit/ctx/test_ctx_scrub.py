@@ -2,8 +2,10 @@
 (one corr event for it over two full passes, then a restore reads it clean); a double-bit
 error is reported by every pass (uncorr event with its address), left in place and does not
 invalidate the slot, whose next restore reads it uncorrectable and invalidates the slot. The
-scrub is off after reset: no event while idle. User traffic while the scrub runs keeps its
-full rate (test_ctx_perf) and its data (test_ctx_random)."""
+scrub is off after reset: no event while idle. Only valid slots are scrubbed (the result of a
+scrub read of a slot that is not valid is dropped), so every test here makes its slots valid
+with a set_valid WRITE first. User traffic while the scrub runs keeps its full rate
+(test_ctx_perf) and its data (test_ctx_random)."""
 
 import cocotb
 
@@ -66,6 +68,8 @@ async def test_scrub_interval(dut):
     env = CtxEnv(dut, seed=52)
     await env.start()
     slot = NUM_CONTEXTS - 1
+    env.push(0, Req(OP_WRITE, slot, 0, 1, 0x1))
+    await env.run_until_idle()
     env.inject_next_write(0, 1)
     env.push(0, Req(OP_WRITE, slot, 63, 0, 0x77))
     await env.run_until_idle()
@@ -97,6 +101,9 @@ async def test_scrub_under_traffic(dut):
     env = CtxEnv(dut, seed=53)
     rng = env.rng
     await env.start()
+    for slot in range(NUM_CONTEXTS):
+        env.push(slot % env.n, Req(OP_WRITE, slot, 0, 1, slot))
+    await env.run_until_idle()
     await env.step(scrub=scrub_word(1, 1))
     stale = 0
     writes_at = {}
@@ -148,6 +155,8 @@ async def test_inj_not_on_writeback(dut):
     dut.inj_i.value = 0
     await env.drain(2)
     slot = 0
+    env.push(0, Req(OP_WRITE, slot, 0, 1, 0x41))
+    await env.run_until_idle()
     env.inject_next_write(0, 11)
     env.push(0, Req(OP_WRITE, slot, 1, 0, 0x42))
     await env.run_until_idle()
