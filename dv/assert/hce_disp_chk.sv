@@ -4,9 +4,10 @@
 //            job offer one-hot and held. A shadow of the lanes (set at each new offer, cleared by
 //            the job's STATUS word) must equal the dispatcher's lane assignment; placement of
 //            each new offer against the lane state of the decision cycle; retry events exactly
-//            with retried offers, naming the first attempt's core and bank lane; residency hits
-//            only on a lane whose shadow record holds the job's slot; lane aborts only on
-//            assigned lanes; no RAS event lost.
+//            with retried offers and with ST_ABORTED words of jobs whose retry never ran, naming
+//            the first attempt's core and bank lane; residency hits only on a lane whose shadow
+//            record holds the job's slot and while the slot is valid in the context store; lane
+//            aborts only on assigned lanes; no RAS event lost.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_disp_chk
@@ -15,6 +16,7 @@ module hce_disp_chk
 #(
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_CONTEXTS    = 64,
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
     localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
@@ -46,6 +48,11 @@ module hce_disp_chk
     input hce_ras_evt_t retry_evt_i,  // its payload
     input logic ctx_inval_valid_i,  // slot invalidated
     input logic [CTX_SLOT_W-1:0] ctx_inval_slot_i,  // its slot
+    input logic [NUM_CONTEXTS-1:0] ctx_slot_valid_i,  // context-store slot valid bits
+    // Dispatcher status register (ST_ABORTED words of jobs that did not run)
+    input logic sts_valid_i,  // word offered to the output arbiter
+    input logic sts_ready_i,  // word taken
+    input logic [JOB_ID_W-1:0] sts_job_id_i,  // its job id
     // RAS event collector
     input logic [hce_pkg::MAX_CORES+2:0] ras_drop_i  // event lost, per source
 );
@@ -268,19 +275,65 @@ module hce_disp_chk
   // Retry events: exactly with each new offer of a retried job, for the first attempt's core
   // and the bank lane of its ST_RETRY word
   // -----------------------------------------------------------------------------------------------
+  // A job whose first attempt ended ST_RETRY owes one retry event until its retry is offered
+  // or its ST_ABORTED word enters the dispatcher's status register (aborted while it waited for
+  // the retry, or its ST_RETRY word came after the abort).
+  logic                  sts_pend_q;  // the status register held a word not taken last cycle
+  logic                  new_sts;  // a new word in the status register
+  logic                  sts_owed;  // ... of a job that owes its retry event
+  logic                  offer_owed;  // a new offer of a retried job
+  logic [MAX_WINDOW-1:0] evt_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_pend_q <= 1'b0;
+      evt_owed_q <= '0;
+    end else begin
+      sts_pend_q <= sts_valid_i && !sts_ready_i;
+      if (done_valid_i && (done_i.status == ST_RETRY)) evt_owed_q[done_i.job_id] <= 1'b1;
+      if (new_sts) evt_owed_q[sts_job_id_i] <= 1'b0;
+      if (new_offer) evt_owed_q[job_i.job_id] <= 1'b0;
+    end
+  end
+
+  assign new_sts    = sts_valid_i && !sts_pend_q;
+  assign sts_owed   = new_sts && evt_owed_q[sts_job_id_i];
+  assign offer_owed = new_offer && job_i.retry;
+
   a_retry_evt_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retry_evt_valid_i == (new_offer && job_i.retry))
-  else $error("hce_disp_chk: retry event without a retried offer, or the reverse");
+                   retry_evt_valid_i == (offer_owed || sts_owed))
+  else $error("hce_disp_chk: retry event without a retried offer or aborted retry, or the reverse");
+
+  a_retry_evt_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(offer_owed && sts_owed))
+  else $error("hce_disp_chk: retried offer and aborted retry in one cycle (one event lost)");
+
+  a_retry_evt_offer_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_owed |-> evt_owed_q[job_i.job_id])
+  else
+    $error(
+        "hce_disp_chk: job %0d offered with retry but its first attempt did not end ST_RETRY",
+        job_i.job_id
+    );
 
   a_retry_evt_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retry_evt_valid_i |->
+                   offer_owed |->
                    (retry_evt_i.ram == RAM_STATE_BANK) && retry_evt_i.evt.corr &&
                    !retry_evt_i.evt.uncorr &&
                    (32'(retry_evt_i.core) == 32'(job_core_q[job_i.job_id])) &&
                    (retry_evt_i.evt.addr == 16'(job_par_lane_q[job_i.job_id])))
   else $error("hce_disp_chk: retry event payload of job %0d wrong", job_i.job_id);
+
+  a_retry_evt_abort_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sts_owed |->
+                   (retry_evt_i.ram == RAM_STATE_BANK) && retry_evt_i.evt.corr &&
+                   !retry_evt_i.evt.uncorr &&
+                   (32'(retry_evt_i.core) == 32'(job_core_q[sts_job_id_i])) &&
+                   (retry_evt_i.evt.addr == 16'(job_par_lane_q[sts_job_id_i])))
+  else $error("hce_disp_chk: retry event payload of aborted job %0d wrong", sts_job_id_i);
 
   // -----------------------------------------------------------------------------------------------
   // Residency shadow: a job that saves its context and ends ST_OK leaves the context on its
@@ -295,6 +348,7 @@ module hce_disp_chk
   logic      [NumTgt-1:0]      res_set;
   logic      [NumTgt-1:0]      res_live_p;
   logic      [NumTgt-1:0][7:0] res_slot_p;
+  logic      [     255:0]      slot_valid_p;  // store slot valid bits of the decision cycle
   logic                        offer_uses_ctx;
   logic                        res_set_drop;
   job_info_t                   done_job;
@@ -341,7 +395,8 @@ module hce_disp_chk
   end
 
   always_ff @(posedge clk_i) begin
-    res_slot_p <= res_slot_q;
+    res_slot_p   <= res_slot_q;
+    slot_valid_p <= 256'(ctx_slot_valid_i);
     for (int unsigned t = 0; t < NumTgt; t++) begin
       if (res_set[t]) begin
         res_slot_q[t] <= done_job.ctx_slot;
@@ -357,6 +412,18 @@ module hce_disp_chk
   else
     $error(
         "hce_disp_chk: job %0d marked resident on a lane that does not hold slot %0d",
+        job_i.job_id,
+        job_i.ctx_slot
+    );
+
+  // A context the store has invalidated is never resident, even before the store reports the
+  // invalidation (the report may lag the valid bit).
+  a_resident_slot_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   new_offer && job_i.ctx_resident |-> slot_valid_p[job_i.ctx_slot])
+  else
+    $error(
+        "hce_disp_chk: job %0d marked resident on slot %0d, which the store has not valid",
         job_i.job_id,
         job_i.ctx_slot
     );

@@ -266,7 +266,8 @@ bind hce_dispatcher hce_hs_chk #(
 
 bind hce_eng_top hce_disp_chk #(
     .NUM_CORES      (NUM_CORES),
-    .DISPATCH_WINDOW(DISPATCH_WINDOW)
+    .DISPATCH_WINDOW(DISPATCH_WINDOW),
+    .NUM_CONTEXTS   (NUM_CONTEXTS)
 ) u_disp_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -290,5 +291,9 @@ bind hce_eng_top hce_disp_chk #(
     .retry_evt_i      (disp_ras_retry_evt),
     .ctx_inval_valid_i(u_dispatcher.ctx_inval_valid_i),
     .ctx_inval_slot_i (u_dispatcher.ctx_inval_slot_i),
+    .ctx_slot_valid_i (u_dispatcher.ctx_slot_valid_i),
+    .sts_valid_i      (disp_arb_sts_valid),
+    .sts_ready_i      (arb_disp_sts_ready),
+    .sts_job_id_i     (disp_arb_sts.job_id),
     .ras_drop_i       (ras_regs_drop)
 );

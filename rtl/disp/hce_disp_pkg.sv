@@ -82,7 +82,7 @@ package hce_disp_pkg;
   localparam int unsigned EREG_WIN_VALID = 'h10;  // RO bit j: window entry of job id j used
   localparam int unsigned EREG_WIN_RUNNING = 'h14;  // RO bit j: job id j runs on a core
   localparam int unsigned EREG_JOBS_IN = 'h18;  // RO jobs taken into the window; a write clears
-  localparam int unsigned EREG_JOBS_DONE = 'h1C;  // RO STATUS words sent; a write clears
+  localparam int unsigned EREG_JOBS_DONE = 'h1C;  // RO jobs ended (no ST_RETRY); write clears
   localparam int unsigned EREG_JOBS_ABORTED = 'h20;  // RO jobs aborted before running; write clears
   localparam int unsigned EREG_RAS_DROPPED = 'h24;  // RO parity events lost; write clears
 

@@ -3,7 +3,9 @@
 //            operation, phase; a 64-bit or Keccak job's record on lane 0 covers both halves).
 //            Written when such a job ends ST_OK; dropped when a job is issued to a lane whose
 //            halves overlap it, when a job on the same context is issued anywhere, and on a
-//            context-store invalidation of the slot. Keeps per window entry and core-lane a hit
+//            context-store invalidation of the slot; a record counts only while the store's
+//            valid bit of its slot is set, and is not written for a slot whose bit is clear
+//            (the store's invalidation report may lag the bit). Keeps per entry and core-lane a hit
 //            bit: the entry's job would start from that record (it restores a context of the
 //            same slot, algorithm, operation and phase). Hit bits are computed when the entry
 //            is written and when a record is written, so the selection reads flops only; a
@@ -17,6 +19,7 @@ module hce_disp_res
 #(
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_CONTEXTS    = 64,
     localparam int unsigned NumTgt          = NUM_CORES * LANES,
     localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW)
 ) (
@@ -34,6 +37,8 @@ module hce_disp_res
     // Context-store invalidation of a slot
     input  logic                                           ctx_inval_valid_i,
     input  logic         [     CTX_SLOT_W-1:0]             ctx_inval_slot_i,
+    // Context-store slot valid bits (level): a record of a clear slot neither hits nor is kept
+    input  logic         [   NUM_CONTEXTS-1:0]             ctx_slot_valid_i,
     // Entering job
     input  logic                                           alloc_i,
     input  logic         [        WinIdxW-1:0]             alloc_idx_i,
@@ -53,6 +58,14 @@ module hce_disp_res
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_disp_res: DISPATCH_WINDOW must be 4..16");
   end
+  if (NUM_CONTEXTS < 1 || NUM_CONTEXTS > 256) begin : gen_err_contexts
+    $error("hce_disp_res: NUM_CONTEXTS must be 1..256");
+  end
+
+  // Slot valid bits widened to every 8-bit slot number (a slot at or above NUM_CONTEXTS is
+  // never valid), so that a record's slot indexes them directly.
+  logic [255:0] slot_valid_all;
+  assign slot_valid_all = 256'(ctx_slot_valid_i);
 
   logic         [         NumTgt-1:0]             rec_valid_q;
   logic         [         NumTgt-1:0]             rec_wide_q;
@@ -72,13 +85,29 @@ module hce_disp_res
   logic         [NumTgt-1:0] wide_now;
   logic         [NumTgt-1:0] valid_now;
   logic         [NumTgt-1:0] inval_cur;  // invalidation of a record's slot in this cycle
+  logic         [NumTgt-1:0] slot_clr;  // the store's valid bit of a record's slot is clear
+  logic                      set_slot_ok;  // ... of the slot of the record being written
+
+  // The store sets a slot's valid bit when a save writes its metadata, before the saving job's
+  // STATUS word leaves the cluster, and clears it at once on an invalidation, but reports the
+  // invalidation (ctx_inval_valid_i) up to tens of cycles later. A record whose slot bit is
+  // clear therefore describes a context the store no longer has: it does not hit, is dropped,
+  // and is not written. This covers an invalidation between the save and the STATUS word, and
+  // the report's lag; the pulse-based drop stays for a slot invalidated and saved again.
+  assign set_slot_ok = slot_valid_all[rec_set_key_i.slot];
 
   always_comb begin
     for (int unsigned t = 0; t < NumTgt; t++) begin
       key_now[t]   = rec_set[t] ? rec_set_key_i : rec_key_q[t];
       wide_now[t]  = rec_set[t] ? rec_set_wide_i : rec_wide_q[t];
-      valid_now[t] = rec_set[t] || rec_valid_q[t];
+      valid_now[t] = (rec_set[t] && set_slot_ok) || rec_valid_q[t];
       inval_cur[t] = ctx_inval_valid_i && (rec_key_q[t].slot == 8'(ctx_inval_slot_i));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      slot_clr[t] = !slot_valid_all[rec_key_q[t].slot];
     end
   end
 
@@ -94,7 +123,8 @@ module hce_disp_res
         rec_drop[LANES*c+l] = (fill_core[c] &&
                                (!fill_pairs_i || wide_now[LANES*c+l] || fill_tgt[LANES*c+l])) ||
             (fill_ctx_user_i && (key_now[LANES*c+l].slot == fill_slot_i)) ||
-            (ctx_inval_valid_i && (key_now[LANES*c+l].slot == 8'(ctx_inval_slot_i)));
+            (ctx_inval_valid_i && (key_now[LANES*c+l].slot == 8'(ctx_inval_slot_i))) ||
+            !slot_valid_all[key_now[LANES*c+l].slot];
       end
     end
   end
@@ -120,12 +150,12 @@ module hce_disp_res
   // Hit bits. A record goes valid only from invalid (a lane holds a job, which dropped its
   // record, before the job's end writes a new one), so a hit bit is recomputed whenever its
   // column is written and is masked by the record's valid bit otherwise. An invalidation in
-  // the cycle of a decision masks the hit at once.
+  // the cycle of a decision, or a clear slot valid bit, masks the hit at once.
   // ---------------------------------------------------------------------------------------------
   logic [DISPATCH_WINDOW-1:0] set_match;
   logic [         NumTgt-1:0] rec_live;
 
-  assign rec_live = rec_valid_q & ~inval_cur;
+  assign rec_live = rec_valid_q & ~inval_cur & ~slot_clr;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTgt; t++) begin

@@ -94,8 +94,13 @@ module hce_disp_win
   // ---------------------------------------------------------------------------------------------
   hce_ent_state_e ent_state_q[DISPATCH_WINDOW];
   hce_ent_state_e ent_state_d[DISPATCH_WINDOW];
-  logic [DISPATCH_WINDOW-1:0] ent_abort_q;  // abort the job once it runs
+  logic [DISPATCH_WINDOW-1:0] ent_abort_q;  // lane abort pulse pending (sent once it runs)
   logic [DISPATCH_WINDOW-1:0] ent_abort_d;
+  // Sticky: the job's queue was aborted after the job entered. Unlike ent_abort_q it stays set
+  // after the lane abort pulse, so an ST_RETRY word that arrives later (the cluster ignored the
+  // pulse because its STATUS word was already ST_RETRY) still ends the job ST_ABORTED.
+  logic [DISPATCH_WINDOW-1:0] ent_aborted_q;
+  logic [DISPATCH_WINDOW-1:0] ent_aborted_d;
   hce_core_job_t [DISPATCH_WINDOW-1:0] ent_job_q;
   logic [DISPATCH_WINDOW-1:0] ent_ctx_user_q;  // holds its context slot in the window
   logic [DISPATCH_WINDOW-1:0] ent_saves_q;  // writes its context back (residency on ST_OK)
@@ -281,21 +286,33 @@ module hce_disp_win
   // ---------------------------------------------------------------------------------------------
   // Status register: ST_ABORTED word of the lowest-numbered aborted entry
   // ---------------------------------------------------------------------------------------------
-  logic               sts_valid_q;
+  logic sts_valid_q;
   logic [WinIdxW-1:0] sts_idx_q;
   logic [WinIdxW-1:0] sts_pick_idx;
-  logic               sts_accept;
-  logic               sts_load;
+  logic sts_accept;
+  logic sts_load;
+
+  logic sts_pick_retry;  // the picked entry's retry is pending (its retry event is owed)
+  logic retry_fill;  // a retried entry is loaded into the issue register (retry event)
 
   always_comb begin
-    sts_pick_idx = '0;
+    sts_pick_idx   = '0;
+    sts_pick_retry = 1'b0;
     for (int i = DISPATCH_WINDOW - 1; i >= 0; i--) begin
-      if (ent_need_sts[i]) sts_pick_idx = WinIdxW'(i);
+      if (ent_need_sts[i]) begin
+        sts_pick_idx   = WinIdxW'(i);
+        sts_pick_retry = ent_job_q[i].retry;
+      end
     end
   end
 
+  // Loading the ST_ABORTED word of an entry whose retry is pending also sends its retry event
+  // (below). The event channel takes one event per cycle, so such a load waits while a retried
+  // entry is loaded into the issue register; each retried entry is loaded once, so the wait
+  // ends.
   assign sts_accept = sts_valid_q && sts_ready_i;
-  assign sts_load   = (|ent_need_sts) && (!sts_valid_q || sts_accept);
+  assign sts_load   = (|ent_need_sts) && (!sts_valid_q || sts_accept) &&
+      !(sts_pick_retry && retry_fill);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,10 +372,12 @@ module hce_disp_win
         end
         ENT_ISSUE: if (accept_ent_i[i]) ent_state_d[i] = ENT_RUN;
         ENT_RUN: begin
-          // ST_RETRY: the job runs again, unless its queue was aborted meanwhile (the lane
-          // abort came too late to change the word); then it ends ST_ABORTED from here.
+          // ST_RETRY: the job runs again, unless its queue was aborted since it entered (the
+          // lane abort, sent or pending, came too late to change the word) or is aborted now;
+          // then it ends ST_ABORTED from here. ent_abort_q alone is not enough: it clears when
+          // the pulse is sent, which may be long before the ST_RETRY word passes.
           if (done_hit[i] && done_retry) begin
-            ent_state_d[i] = (ent_abort_q[i] || abort_hit[i]) ? ENT_ABORT : ENT_WAIT;
+            ent_state_d[i] = (ent_aborted_q[i] || abort_hit[i]) ? ENT_ABORT : ENT_WAIT;
           end else if (done_hit[i]) begin
             ent_state_d[i] = ENT_FREE;
           end
@@ -383,16 +402,26 @@ module hce_disp_win
     end
   end
 
+  // The sticky aborted bit: set by an abort hit in any state, cleared only when the entry is
+  // allocated to a new job (an abort hit needs a valid entry, an allocation a free one).
+  always_comb begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_aborted_d[i] = ent_alloc_now[i] ? 1'b0 : (ent_aborted_q[i] || abort_hit[i]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) ent_state_q[i] <= ENT_FREE;
-      ent_abort_q <= '0;
-      older_q     <= '0;
-      blk_queue_q <= '0;
-      blk_ctx_q   <= '0;
+      ent_abort_q   <= '0;
+      ent_aborted_q <= '0;
+      older_q       <= '0;
+      blk_queue_q   <= '0;
+      blk_ctx_q     <= '0;
     end else begin
       for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) ent_state_q[i] <= ent_state_d[i];
-      ent_abort_q <= ent_abort_d;
+      ent_abort_q   <= ent_abort_d;
+      ent_aborted_q <= ent_aborted_d;
       if (alloc) begin
         older_q     <= older_d;
         blk_queue_q <= blk_queue_d;
@@ -471,23 +500,41 @@ module hce_disp_win
 
   // ---------------------------------------------------------------------------------------------
   // Retry event: the first cycle a retried job is offered to a core (it is loaded into the
-  // issue register in the cycle before). Core and bank lane are those of the first attempt.
+  // issue register in the cycle before), or, for a retried job aborted before its retry was
+  // issued, the first cycle its ST_ABORTED word is in the status register (the cluster sends no
+  // event for ST_RETRY, so the first attempt's upset is counted either way). The status load
+  // waits while a retry fill takes the channel, so at most one source pulses per cycle. Core
+  // and bank lane are those of the first attempt.
   // ---------------------------------------------------------------------------------------------
-  logic                        retry_fill;
+  logic                        retry_sts;  // ST_ABORTED word of a job whose retry is pending
   logic                        retry_evt_valid_q;
   logic         [CoreIdxW-1:0] retry_core;
   logic         [ParLaneW-1:0] retry_lane;
   hce_ras_evt_t                retry_evt_d;
   hce_ras_evt_t                retry_evt_q;
 
+  assign retry_sts = sts_load && sts_pick_retry;
+
+  // The entry of the event: the retried entry being filled, or the retried entry whose
+  // ST_ABORTED word is loaded; the two exclude each other (the load waits), so the select is
+  // one-hot. ent_core_q of such an ABORT entry is still that of its first attempt (it was not
+  // filled again).
+  logic [DISPATCH_WINDOW-1:0] retry_sel;
+  // retry_fill gates the status load, which selects the event entry: kept in its own block.
   always_comb begin
     retry_fill = 1'b0;
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      retry_fill = retry_fill | (fill_ent_i[i] && ent_job_q[i].retry);
+    end
+  end
+
+  always_comb begin
     retry_core = '0;
     retry_lane = '0;
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      retry_fill = retry_fill | (fill_ent_i[i] && ent_job_q[i].retry);
-      retry_core = retry_core | (ent_core_q[i] & {CoreIdxW{fill_ent_i[i]}});
-      retry_lane = retry_lane | (ent_par_lane_q[i] & {ParLaneW{fill_ent_i[i]}});
+      retry_sel[i] = (fill_ent_i[i] || ent_sts_now[i]) && ent_job_q[i].retry;
+      retry_core   = retry_core | (ent_core_q[i] & {CoreIdxW{retry_sel[i]}});
+      retry_lane   = retry_lane | (ent_par_lane_q[i] & {ParLaneW{retry_sel[i]}});
     end
   end
 
@@ -495,7 +542,7 @@ module hce_disp_win
     if (!rst_ni) begin
       retry_evt_valid_q <= 1'b0;
     end else begin
-      retry_evt_valid_q <= retry_fill;
+      retry_evt_valid_q <= retry_fill || retry_sts;
     end
   end
 
@@ -509,7 +556,7 @@ module hce_disp_win
   end
 
   always_ff @(posedge clk_i) begin
-    if (retry_fill) retry_evt_q <= retry_evt_d;
+    if (retry_fill || retry_sts) retry_evt_q <= retry_evt_d;
   end
 
   assign retry_evt_valid_o = retry_evt_valid_q;

@@ -21,6 +21,7 @@ module hce_dispatcher
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned NUM_QUEUES      = 8,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_CONTEXTS    = 64,
     localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW),
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1)
 ) (
@@ -47,6 +48,8 @@ module hce_dispatcher
     // Context-store invalidations: drop the slot's residency
     input  logic                                           ctx_inval_valid_i,
     input  logic          [     CTX_SLOT_W-1:0]            ctx_inval_slot_i,
+    // Context-store slot valid bits (level): residency counts only for a valid slot
+    input  logic          [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i,
     // Corrected state-bank event of each retried job, to the RAS event collector
     output logic                                           retry_evt_valid_o,
     output hce_ras_evt_t                                   retry_evt_o,
@@ -70,6 +73,9 @@ module hce_dispatcher
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_dispatcher: DISPATCH_WINDOW must be 4..16");
+  end
+  if (NUM_CONTEXTS < 1 || NUM_CONTEXTS > 256) begin : gen_err_contexts
+    $error("hce_dispatcher: NUM_CONTEXTS must be 1..256");
   end
 
   localparam int unsigned NumTgt = NUM_CORES * LANES;
@@ -167,7 +173,8 @@ module hce_dispatcher
 
   hce_disp_res #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_res (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -180,6 +187,7 @@ module hce_dispatcher
       .fill_slot_i      (fill_job.ctx_slot),
       .ctx_inval_valid_i(ctx_inval_valid_i),
       .ctx_inval_slot_i (ctx_inval_slot_i),
+      .ctx_slot_valid_i (ctx_slot_valid_i),
       .alloc_i          (alloc),
       .alloc_idx_i      (alloc_idx),
       .alloc_key_i      (alloc_key),

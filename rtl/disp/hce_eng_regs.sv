@@ -1,7 +1,7 @@
 // hce_eng_regs: engine-domain registers behind the CSR crossing (eclk).
 // Function : answers the CSR requests that the CSR block forwards to the engine domain. The
 //            block at ENG_REG_BASE + EREG_* shows the dispatcher state, the lane state of every
-//            core and four event counters (jobs taken, STATUS words sent, jobs aborted before
+//            core and four event counters (jobs taken, jobs ended, jobs aborted before
 //            they ran, RAS events lost, with a sticky bit per source); a write to a counter
 //            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
 //            drive the state-bank parity injection of the core in the inject core field, the
@@ -42,8 +42,9 @@ module hce_eng_regs
     input  logic                                             disp_job_taken_i,
     input  logic                                             disp_job_aborted_i,
     input  logic                                             disp_bad_job_id_i,
-    // A STATUS word has passed the output arbiter
+    // A STATUS word has passed the output arbiter, and its status (ST_RETRY ends no job)
     input  logic                                             arb_done_valid_i,
+    input  hce_status_e                                      arb_done_status_i,
     // Cluster lane state
     input  logic            [      NUM_CORES-1:0][LANES-1:0] cl_lane_busy_i,
     input  logic            [      NUM_CORES-1:0][LANES-1:0] cl_lane_sha256_i,
@@ -164,6 +165,11 @@ module hce_eng_regs
   logic [NumRasSrc-1:0] ras_lost_q;  // sticky: a source lost an event since the last clear
   logic [          2:0] ras_drop_cnt;  // events lost in this cycle
   logic                 clr_ras_dropped;
+  logic                 job_done;  // a STATUS word that ends its job passed the arbiter
+
+  // JOBS_DONE counts jobs that ended, so that it can be compared with JOBS_IN: an ST_RETRY word
+  // sends its job back to the window and is not counted.
+  assign job_done         = arb_done_valid_i && (arb_done_status_i != ST_RETRY);
 
   assign clr_jobs_in      = wr_xfer && (sel == SEL_JOBS_IN);
   assign clr_jobs_done    = wr_xfer && (sel == SEL_JOBS_DONE);
@@ -184,8 +190,8 @@ module hce_eng_regs
     if (!rst_ni) begin
       jobs_done_q <= '0;
     end else if (clr_jobs_done) begin
-      jobs_done_q <= 32'(arb_done_valid_i);
-    end else if (arb_done_valid_i) begin
+      jobs_done_q <= 32'(job_done);
+    end else if (job_done) begin
       jobs_done_q <= jobs_done_q + 32'd1;
     end
   end

@@ -79,10 +79,13 @@ module hce_eng_top
 
   logic                                           ctx_disp_inval_valid;
   logic          [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
+  // Context-store slot valid bits: to the dispatcher (residency) and the engine registers
+  logic          [   NUM_CONTEXTS-1:0]            ctx_regs_slot_valid;
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -101,6 +104,7 @@ module hce_eng_top
       .done_i           (arb_disp_done),
       .ctx_inval_valid_i(ctx_disp_inval_valid),
       .ctx_inval_slot_i (ctx_disp_inval_slot),
+      .ctx_slot_valid_i (ctx_regs_slot_valid),
       .retry_evt_valid_o(disp_ras_retry_evt_valid),
       .retry_evt_o      (disp_ras_retry_evt),
       .idle_o           (disp_regs_idle),
@@ -207,16 +211,15 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic            [   MAX_CORES+2:0] ras_regs_drop;
-  hce_ecc_inj_t                       regs_ctx_inj;
-  logic                               ctx_regs_inj_fired;
-  hce_scrub_ctrl_t                    regs_ctx_scrub;
-  logic                               regs_ctx_inval_valid;
-  logic            [  CTX_SLOT_W-1:0] regs_ctx_inval_slot;
-  logic            [NUM_CONTEXTS-1:0] ctx_regs_slot_valid;
-  hce_ecc_evt_t                       ctx_ras_evt;
-  logic                               ctx_ras_scrub_valid;
-  logic            [            15:0] ctx_ras_scrub_addr;
+  logic            [ MAX_CORES+2:0] ras_regs_drop;
+  hce_ecc_inj_t                     regs_ctx_inj;
+  logic                             ctx_regs_inj_fired;
+  hce_scrub_ctrl_t                  regs_ctx_scrub;
+  logic                             regs_ctx_inval_valid;
+  logic            [CTX_SLOT_W-1:0] regs_ctx_inval_slot;
+  hce_ecc_evt_t                     ctx_ras_evt;
+  logic                             ctx_ras_scrub_valid;
+  logic            [          15:0] ctx_ras_scrub_addr;
 
   // ---------------------------------------------------------------------------------------------
   // Context store: one request and one response port per cluster
@@ -269,6 +272,7 @@ module hce_eng_top
       .disp_job_aborted_i  (disp_regs_job_aborted),
       .disp_bad_job_id_i   (disp_regs_bad_job_id),
       .arb_done_valid_i    (arb_disp_done_valid),
+      .arb_done_status_i   (arb_disp_done.status),
       .cl_lane_busy_i      (cl_disp_lane_busy),
       .cl_lane_sha256_i    (cl_regs_lane_sha256),
       .ras_drop_i          (ras_regs_drop),

@@ -1,6 +1,6 @@
 # Unit tests of the dispatcher hce_dispatcher with the output arbiter and stand-in clusters
 # (cocotb, Verilator, hce_disp_chk on every cycle).
-#   make              both tests, Datacenter-RoT parameters (4 cores, 8 queues, window 16)
+#   make              all tests, Datacenter-RoT parameters (4 cores, 8 queues, window 16)
 #   make CONFIG=sb    Secure-boot parameters (1 core, 2 queues, window 4)
 # Tests:
 #   test_disp_random    random SHA-224/256, SHA-512 and SHA3 jobs on every queue, random lane
@@ -13,6 +13,10 @@
 #   test_disp_residency session parts on one context: each later part goes to the lane that
 #                       holds the context with ctx_resident set; an invalidation or a job on
 #                       the lane drops it
+#   test_disp_retry_abort a job whose queue is aborted while its ST_RETRY word is on its way
+#                       ends ST_ABORTED after one attempt, with one retry event
+#   test_disp_res_inval an invalidation (or a cleared slot valid bit) between a save and its
+#                       ST_OK word leaves no residency for the next part
 #   test_disp_starve    a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
 #                       core paired gets a core long before the stream ends (pair hold)
 BUILD_DIR ?= $(abspath ../../../build/test/disp)
@@ -24,7 +28,10 @@ TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := tb_hce_disp
-COCOTB_TEST_MODULES ?= test_disp_random,test_disp_residency,test_disp_starve
+DISP_TESTS := test_disp_random test_disp_residency test_disp_starve test_disp_retry_abort
+DISP_TESTS += test_disp_res_inval
+COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(DISP_TESTS)))
+comma := ,
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
 

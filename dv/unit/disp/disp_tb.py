@@ -1,6 +1,7 @@
 """Cycle-level testbench of tb_hce_disp: the queue manager's side (jobs and aborts into the job
 FIFO port), the clusters' side (when and with which status each lane's job ends), the output
-FIFO (STATUS words) and a scoreboard of the dispatcher's rules. Inputs are written after the
+FIFO (STATUS words), a model of the context store's slot valid bits (set when a job that saves
+its context ends ST_OK, cleared by an invalidation) and a scoreboard of the dispatcher's rules. Inputs are written after the
 falling edge, outputs are sampled in the read-only phase of the same cycle, so every handshake
 seen is the one that happens at the next rising edge."""
 
@@ -44,6 +45,7 @@ class Job:
     retry_lane: int = 0
     retry_core: int = -1
     pending_retry_evt: bool = False
+    retry_seen: bool = False    # its ST_RETRY word passed the output arbiter
     end_status: Optional[int] = None
     aborted: bool = False       # its queue was aborted after it was submitted
     final: Optional[int] = None
@@ -53,6 +55,13 @@ class Job:
     @property
     def pairs(self):
         return self.alg in ("sha224", "sha256")
+
+    @property
+    def saves_ctx(self):
+        # job_saves_ctx for OP_HASH: not one-shot, not the last part of a fixed-output algorithm
+        first, last, sqz = self.flags & F_FIRST, self.flags & F_LAST, self.flags & F_SQUEEZE
+        xof = self.alg == "shake256"
+        return not (first and last and not sqz) and not (last and not sqz and not xof)
 
     @property
     def uses_ctx(self):
@@ -87,6 +96,8 @@ class DispTb:
         self.retry_events = 0
         self.accepts: List[tuple] = []     # (cycle, job, tgt, resident)
         self.inval: Optional[int] = None
+        self.slot_valid = 0                # context store's slot valid bits (model)
+        self.abort_retry_events = 0        # retry events of jobs aborted before their retry
         self.trace = bool(os.environ.get("HCE_DISP_TRACE"))
 
     # -- setup -----------------------------------------------------------------------------------
@@ -95,7 +106,7 @@ class DispTb:
         for n in ("cmd_valid_i", "cmd_abort_i", "cmd_abort_mask_i", "cmd_job_id_i", "cmd_queue_i",
                   "cmd_op_i", "cmd_alg_i", "cmd_flags_i", "cmd_ctx_slot_i", "cmd_src_len_i",
                   "end_valid_i", "end_tgt_i", "end_status_i", "end_detail_i",
-                  "ctx_inval_valid_i", "ctx_inval_slot_i"):
+                  "ctx_inval_valid_i", "ctx_inval_slot_i", "ctx_slot_valid_i"):
             getattr(d, n).value = 0
         d.out_ready_i.value = 1
         d.rst_ni.value = 0
@@ -166,6 +177,9 @@ class DispTb:
                 d.end_status_i.value = st
                 d.end_detail_i.value = det
                 job.end_status = st
+                # The save's metadata write (slot valid) precedes the job's STATUS word.
+                if st == ST_OK and job.saves_ctx:
+                    self.slot_valid |= 1 << job.ctx
                 end_v = 1
                 del self.lane_end_at[t]
         d.end_valid_i.value = end_v
@@ -174,11 +188,13 @@ class DispTb:
         if self.inval is not None:
             d.ctx_inval_valid_i.value = 1
             d.ctx_inval_slot_i.value = self.inval
+            self.slot_valid &= ~(1 << self.inval)
             if self.trace:
                 self.dut._log.info("cycle %d: invalidate slot %d", self.cycle, self.inval)
             self.inval = None
         else:
             d.ctx_inval_valid_i.value = 0
+        d.ctx_slot_valid_i.value = self.slot_valid
         await ReadOnly()
         self.sample(out_ready)
 
@@ -214,8 +230,17 @@ class DispTb:
             core = (ev >> 18) & 0x3
             ram = (ev >> 20) & 0xF
             job = self.by_id.get(int(d.acc_job_id_o.value))
-            if job is None or not job.retry_planned or job.attempts != 1:
-                self.error(f"retry event for job id {int(d.acc_job_id_o.value)} without a retry")
+            if job is None or not int(d.acc_retry_o.value) or not job.retry_planned or \
+                    job.attempts != 1 or job.pending_retry_evt:
+                # Not the offer of a retry: the event of a job aborted before its retry ran
+                # (its ST_ABORTED word entered the dispatcher's status register).
+                job = next((j for j in self.jobs if j.final is None and j.retry_seen and
+                            j.aborted and j.attempts == 1 and not j.pending_retry_evt and
+                            (core, addr) == (j.retry_core, j.retry_lane)), None)
+                if job is not None:
+                    self.abort_retry_events += 1
+            if job is None:
+                self.error(f"retry event {(ram, corr, uncorr, core, addr)} without a retry")
             else:
                 if (ram, corr, uncorr, core, addr) != (RAM_STATE_BANK, 1, 0, job.retry_core,
                                                        job.retry_lane):
@@ -274,10 +299,14 @@ class DispTb:
         if st == ST_RETRY:
             if not job.retry_planned or job.attempts != 1:
                 self.error(f"ST_RETRY for job {jid} that was not retried")
+            job.retry_seen = True
             return
         if st == ST_ABORTED:
             if not job.aborted:
                 self.error(f"job {jid} ended ST_ABORTED but its queue was not aborted")
+            if job.retry_seen and job.attempts == 1 and not job.pending_retry_evt:
+                self.error(f"job {jid} aborted before its retry, the first attempt's "
+                           f"upset was not reported (no retry event)")
         elif st != job.end_status:
             self.error(f"job {jid} ended 0x{st:02x}, its lane ended 0x{job.end_status}")
         job.final = st

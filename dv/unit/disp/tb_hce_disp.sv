@@ -6,7 +6,8 @@
 //            output register; the lane is busy until that word has been taken. The command and
 //            the offered job are flat fields for the test; hce_disp_chk checks every cycle.
 // Latency  : a lane's STATUS word is offered in the cycle after its end.
-// Handshake: cmd_* and out_* valid/ready; end_valid_i and ctx_inval_valid_i are pulses.
+// Handshake: cmd_* and out_* valid/ready; end_valid_i and ctx_inval_valid_i are pulses,
+//            ctx_slot_valid_i a level.
 module tb_hce_disp
   import hce_pkg::*;
   import hce_disp_pkg::*;
@@ -14,51 +15,54 @@ module tb_hce_disp
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned NUM_QUEUES      = 8,
     parameter  int unsigned DISPATCH_WINDOW = 16,
+    parameter  int unsigned NUM_CONTEXTS    = 64,
     localparam int unsigned NumTgt          = NUM_CORES * LANES,
     localparam int unsigned TgtW            = $clog2(NumTgt)
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
     // Engine command fields
-    input  logic                                        cmd_valid_i,
-    output logic                                        cmd_ready_o,
-    input  logic                                        cmd_abort_i,
-    input  logic         [MAX_QUEUES-1:0]               cmd_abort_mask_i,
-    input  logic         [  JOB_ID_W-1:0]               cmd_job_id_i,
-    input  logic         [     QID_W-1:0]               cmd_queue_i,
-    input  logic         [           7:0]               cmd_op_i,
-    input  logic         [           3:0]               cmd_alg_i,
-    input  logic         [           5:0]               cmd_flags_i,
-    input  logic         [           7:0]               cmd_ctx_slot_i,
-    input  logic         [          31:0]               cmd_src_len_i,
+    input  logic                                          cmd_valid_i,
+    output logic                                          cmd_ready_o,
+    input  logic                                          cmd_abort_i,
+    input  logic         [  MAX_QUEUES-1:0]               cmd_abort_mask_i,
+    input  logic         [    JOB_ID_W-1:0]               cmd_job_id_i,
+    input  logic         [       QID_W-1:0]               cmd_queue_i,
+    input  logic         [             7:0]               cmd_op_i,
+    input  logic         [             3:0]               cmd_alg_i,
+    input  logic         [             5:0]               cmd_flags_i,
+    input  logic         [             7:0]               cmd_ctx_slot_i,
+    input  logic         [            31:0]               cmd_src_len_i,
     // Offer accepted by a stand-in cluster
-    output logic                                        acc_valid_o,
-    output logic         [      TgtW-1:0]               acc_tgt_o,
-    output logic         [  JOB_ID_W-1:0]               acc_job_id_o,
-    output logic                                        acc_retry_o,
-    output logic                                        acc_resident_o,
+    output logic                                          acc_valid_o,
+    output logic         [        TgtW-1:0]               acc_tgt_o,
+    output logic         [    JOB_ID_W-1:0]               acc_job_id_o,
+    output logic                                          acc_retry_o,
+    output logic                                          acc_resident_o,
     // Lane state of the stand-in clusters
-    output logic         [    NumTgt-1:0]               lane_busy_o,
-    output logic         [    NumTgt-1:0]               lane_ending_o,
-    output logic         [    NumTgt-1:0][JOB_ID_W-1:0] lane_job_id_o,
+    output logic         [      NumTgt-1:0]               lane_busy_o,
+    output logic         [      NumTgt-1:0]               lane_ending_o,
+    output logic         [      NumTgt-1:0][JOB_ID_W-1:0] lane_job_id_o,
     // End a lane's job with a status (ignored while the lane is ending or idle)
-    input  logic                                        end_valid_i,
-    input  logic         [      TgtW-1:0]               end_tgt_i,
-    input  logic         [           7:0]               end_status_i,
-    input  logic         [          15:0]               end_detail_i,
+    input  logic                                          end_valid_i,
+    input  logic         [        TgtW-1:0]               end_tgt_i,
+    input  logic         [             7:0]               end_status_i,
+    input  logic         [            15:0]               end_detail_i,
     // STATUS words out of the output arbiter
-    output logic                                        out_valid_o,
-    input  logic                                        out_ready_i,
-    output logic         [  JOB_ID_W-1:0]               out_job_id_o,
-    output logic         [           7:0]               out_status_o,
+    output logic                                          out_valid_o,
+    input  logic                                          out_ready_i,
+    output logic         [    JOB_ID_W-1:0]               out_job_id_o,
+    output logic         [             7:0]               out_status_o,
     // Retry events
-    output logic                                        retry_evt_valid_o,
-    output hce_ras_evt_t                                retry_evt_o,
+    output logic                                          retry_evt_valid_o,
+    output hce_ras_evt_t                                  retry_evt_o,
     // Context invalidations
-    input  logic                                        ctx_inval_valid_i,
-    input  logic         [CTX_SLOT_W-1:0]               ctx_inval_slot_i,
+    input  logic                                          ctx_inval_valid_i,
+    input  logic         [  CTX_SLOT_W-1:0]               ctx_inval_slot_i,
+    // Context-store slot valid bits (level, driven by the test's model of the store)
+    input  logic         [NUM_CONTEXTS-1:0]               ctx_slot_valid_i,
     // Window idle
-    output logic                                        idle_o
+    output logic                                          idle_o
 );
 
   hce_eng_cmd_t cmd;
@@ -97,7 +101,8 @@ module tb_hce_disp
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -116,6 +121,7 @@ module tb_hce_disp
       .done_i           (done),
       .ctx_inval_valid_i(ctx_inval_valid_i),
       .ctx_inval_slot_i (ctx_inval_slot_i),
+      .ctx_slot_valid_i (ctx_slot_valid_i),
       .retry_evt_valid_o(retry_evt_valid_o),
       .retry_evt_o      (retry_evt_o),
       .idle_o           (idle_o),
@@ -228,7 +234,8 @@ module tb_hce_disp
 
   hce_disp_chk #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_disp_chk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -252,6 +259,10 @@ module tb_hce_disp
       .retry_evt_i      (retry_evt_o),
       .ctx_inval_valid_i(ctx_inval_valid_i),
       .ctx_inval_slot_i (ctx_inval_slot_i),
+      .ctx_slot_valid_i (ctx_slot_valid_i),
+      .sts_valid_i      (sts_valid),
+      .sts_ready_i      (sts_ready),
+      .sts_job_id_i     (sts.job_id),
       .ras_drop_i       ('0)
   );
 
