@@ -565,7 +565,8 @@ engine registers and the RAS event collector.
        ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i``; ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
        ``ctx_inval_valid_o``, ``ctx_inval_slot_o`` -> store ``inj_i``, ``scrub_i``,
        ``csr_inval_*_i``; store ``inj_fired_o``, ``slot_valid_o`` -> ``hce_eng_regs``
-       ``ctx_inj_fired_i``, ``ctx_slot_valid_i``
+       ``ctx_inj_fired_i``, ``ctx_slot_valid_i``; ``slot_valid_o`` also ->
+       ``hce_dispatcher.ctx_slot_valid_i``
      - ``hce_ecc_evt_t``; 1 + 16; ``hce_ecc_inj_t``, ``hce_scrub_ctrl_t``, 1 + 6;
        1, ``[NUM_CONTEXTS-1:0]``
      - pulses and levels, no ready; nets tied to 0 in ``hce_eng_top`` where the store is not
@@ -574,7 +575,9 @@ engine registers and the RAS event collector.
      - ``hce_dispatcher.retry_evt_valid_o``, ``retry_evt_o`` -> ``hce_ras_evt_arb``
        ``retry_evt_valid_i``, ``retry_evt_i``
      - ``hce_ras_evt_t`` (24)
-     - registered pulse, no ready, in the first cycle a retried job is offered to a core
+     - registered pulse, no ready, in the first cycle a retried job is offered to a core, or
+       in the first cycle the ST_ABORTED word of a job aborted before its retry ran is in the
+       dispatcher's status register
 
 Inside a core cluster
 ~~~~~~~~~~~~~~~~~~~~~
@@ -739,7 +742,10 @@ report in the same attempt, two or more groups, or any group with ``retry`` set)
 ``ST_STATE_PARITY`` with the same detail and a ``par_evt_o`` pulse with ``uncorr`` set. The
 dispatcher pulses ``retry_evt_valid_o`` with ``retry_evt_o`` (``hce_ras_evt_t``:
 ``RAM_STATE_BANK``, the core of the first attempt, ``corr`` set, the lane from the detail) in
-the cycle the retry is issued to a core, and the RAS event collector counts it as a corrected
+the cycle the retry is issued to a core, or, when the job is aborted before its retry runs
+(while it waits, or because its ``ST_RETRY`` word came after the abort, which then ends it
+``ST_ABORTED``), in the cycle its ``ST_ABORTED`` word enters the dispatcher's status register;
+one event per first attempt either way. The RAS event collector counts it as a corrected
 state-bank event. A lane whose job is retried or failed never saves its context.
 
 The write DMA takes an ``ST_RETRY`` STATUS word as a rewind of the job's output: the job's write
@@ -761,7 +767,8 @@ response carries ``slot_valid`` of the slot at the time of the read; a double-bi
 cluster sends a saving job's STATUS word only after its ``set_valid`` write was accepted.
 
 Store to the rest of the engine: ``slot_valid_o[NUM_CONTEXTS-1:0]`` (levels, for
-``REG_CTX_VALID_*``), ``inval_valid_o``/``inval_slot_o`` (pulse per invalidation for any reason,
+``REG_CTX_VALID_*`` and the dispatcher, whose residency counts only for a valid slot since the
+invalidation report may come tens of cycles after the bit clears), ``inval_valid_o``/``inval_slot_o`` (pulse per invalidation for any reason,
 to the dispatcher, which drops the slot's residency), ``csr_inval_valid_i``/``csr_inval_slot_i``
 (pulse from the engine registers, ``REG_CTX_INVALIDATE``), ``inj_i``/``inj_fired_o``
 (``hce_ecc_inj_t`` of ``RAM_CTX``), ``scrub_i`` (``hce_scrub_ctrl_t``) and ``evt_o``

@@ -94,7 +94,10 @@ an id; ``hce_disp_chk`` asserts it. Each entry holds:
      - the state-bank lane of the ``ST_RETRY`` word (detail field ``DET_PAR_LANE_LSB``)
    * - abort pending
      - the job was aborted while it was being handed to a core; the lane abort follows as
-       soon as the core has taken it
+       soon as the core has taken it (clears when the pulse is sent)
+   * - aborted
+     - sticky: the job's queue was aborted after the job entered (set by an abort in any state,
+       cleared only when the entry is allocated to a new job); decides an ``ST_RETRY`` end
 
 Three bit matrices record the order between entries; each row is written when its entry
 is allocated and the entry's column is cleared in every other row:
@@ -199,15 +202,26 @@ An entry ends when its job's STATUS word passes the output arbiter (``done_valid
 * a RUN entry with ``ST_RETRY`` goes back to WAIT with the core job's ``retry`` bit set, every
   ordering relation kept, the window count unchanged; its lane is released, the core of the
   attempt and the bank lane of the detail field (``DET_PAR_LANE_LSB``, 5 bits) are kept. If its
-  queue was aborted while it ran (the lane abort came too late to change the word) or is
-  aborted in that cycle, it goes to ABORT instead and ends ``ST_ABORTED``;
+  queue was aborted at any time since the job entered (the entry's sticky aborted bit: the
+  lane abort came too late to change the word, for instance because a parity upset had already
+  ended the attempt ``ST_RETRY``) or is aborted in that cycle, it goes to ABORT instead and ends
+  ``ST_ABORTED`` without a second attempt. The abort-pending bit cannot decide this: it clears
+  when the lane abort is sent, which may be long before the ``ST_RETRY`` word passes;
 * a waiting retried entry is like any waiting entry: an abort of its queue ends it
   ``ST_ABORTED``, and it is placed by the rules above on any core.
 
 The retry event: in the first cycle a retried job is offered to a core (it was loaded into the
 issue register in the cycle before), ``retry_evt_valid_o`` pulses from a flop with
 ``retry_evt_o`` (``hce_ras_evt_t``: ``RAM_STATE_BANK``, the core of the first attempt,
-``evt.corr`` = 1, ``evt.uncorr`` = 0, ``evt.addr`` = the bank lane). The RAS event collector
+``evt.corr`` = 1, ``evt.uncorr`` = 0, ``evt.addr`` = the bank lane). A retried job that is
+aborted before its retry is issued (an ABORT entry with ``retry`` set, from WAIT or from the
+``ST_RETRY`` end above) sends the same event in the first cycle its ``ST_ABORTED`` word is in
+the status register, since the cluster sends no event for ``ST_RETRY`` and the first attempt's
+upset would otherwise go uncounted. The event flop takes one event per cycle: loading such an
+entry into the status register waits for one cycle when a retried entry is loaded into the
+issue register in the same cycle (each retried entry is loaded once, so the wait ends). The
+status-load enable thus depends on the selection's fill; it adds one gate after the selection
+(timing below not measured again). The RAS event collector
 counts it as a corrected state-bank event (``retry_evt_valid_i``, ``retry_evt_i`` of
 ``hce_ras_evt_arb``, through the nets ``disp_ras_retry_evt_valid`` and ``disp_ras_retry_evt``). A
 STATUS word for an entry in any other state changes neither the entry nor the window count;
@@ -222,7 +236,9 @@ Residency
 ``hce_disp_res`` keeps one record per core-lane: valid, wide (both halves), and the context key
 ``hce_res_key_t`` (slot, algorithm, operation, squeeze phase).
 
-* Write: a RUN entry whose job saves its context ends ``ST_OK`` on core c, lane l. A job saves
+* Write: a RUN entry whose job saves its context ends ``ST_OK`` on core c, lane l, and the
+  context store's valid bit of the slot (``ctx_slot_valid_i``, the store's ``slot_valid_o``)
+  is set. A job saves
   its context unless it is one-shot (first and last, no squeeze) or the last part (last, no
   squeeze) of a fixed-output algorithm; CHAIN and TREE count as not saving; a KMAC without its
   XOF flag has a fixed output. The record's phase is squeeze when the saving job was a squeeze
@@ -233,10 +249,11 @@ Residency
   when a job that uses a context slot is loaded for any lane and the record holds that slot
   (including the job's own record on its own lane: the job changes the state, and writes a new
   record if it ends ``ST_OK`` and saves); and on ``ctx_inval_valid_i`` / ``ctx_inval_slot_i``
-  for the slot (every invalidation of the context store; tied to 0 in ``hce_eng_top`` until the
-  store is integrated). A drop wins over a write in the same cycle.
+  for the slot (every invalidation of the context store); and whenever the store's valid bit of
+  the record's slot is clear. A drop wins over a write in the same cycle.
 * Hit: a job that restores a context (``job_restores_ctx``: an update, a last part or a squeeze
-  job; not CHAIN or TREE) hits a valid record whose key equals its own (slot, algorithm,
+  job; not CHAIN or TREE) hits a valid record, whose slot's store valid bit is set, whose key
+  equals its own (slot, algorithm,
   operation, and squeeze phase equal to its squeeze flag). A mismatched job does not hit, so it
   restores from the store, which ends it ``ST_CTX_INVALID`` as the Sessions rules say. When a job
   is loaded for the core-lane of its hit, ``ctx_resident`` is set in its core job.
@@ -246,7 +263,16 @@ record becomes valid only from invalid (its lane held the saving job, whose issu
 record). The hit bits per entry and core-lane are therefore flops: computed when the entry is
 written (its key against the records, and against a record written in the same cycle) and, for
 every entry, when a record is written (the new key against each entry's key, 16 compares); a
-dropped record masks its column at once. An invalidation that arrives after a job has been
+dropped record masks its column at once, and so do an invalidation report and a clear slot
+valid bit of the record's slot (a 64:1 select of ``ctx_slot_valid_i`` per record, from flops).
+
+The store sets a slot's valid bit with the save's metadata write, before the saving job's
+STATUS word leaves the cluster, and clears it at once on an invalidation, but reports the
+invalidation on ``ctx_inval_valid_i`` from a pending set 2 to ``NUM_CONTEXTS`` + 1 cycles
+later. The valid bit therefore closes two holes of the report alone: an invalidation between
+the save and the job's ``ST_OK`` word (the report passes before the record is written, which
+then sees the clear bit and is not written), and a job loaded with ``ctx_resident`` for a slot
+that is already invalid but not yet reported. An invalidation that arrives after a job has been
 loaded with ``ctx_resident`` does not recall it: the job runs from the core's state, which is
 the context as the previous part left it.
 
@@ -293,7 +319,8 @@ word goes straight into the output FIFO (its storage registers the word, its rea
 at one word per cycle. Each STATUS word that passes is reported one cycle later as
 ``done_valid_o`` with ``done_o`` (``hce_done_t``: job id, status, detail, from a register loaded
 when the word is taken) to the dispatcher, and counted by the engine registers
-(``arb_done_valid_i``; an ``ST_RETRY`` word counts as a word that passed).
+(``arb_done_valid_i`` with ``arb_done_status_i``; JOBS_DONE counts only words that end a job,
+not ``ST_RETRY``).
 
 Engine registers
 ----------------
@@ -342,7 +369,8 @@ first table are from ``ENG_REG_BASE`` (0x800).
    * - 0x1C
      - JOBS_DONE
      - RO, write clears
-     - STATUS words that passed the output arbiter (wraps)
+     - jobs ended: STATUS words that passed the output arbiter with a status other than
+       ``ST_RETRY`` (a retried job is counted once; wraps)
    * - 0x20
      - JOBS_ABORTED
      - RO, write clears
@@ -430,7 +458,8 @@ RAS events
   clear, which the RAS unit takes as a no-job error-log record and does not count (the store's
   ``ctx_evt_i`` has counted the read);
 * the dispatcher's ``retry_evt_valid_i`` / ``retry_evt_i`` (``hce_ras_evt_t``, a corrected
-  state-bank event for each retry issued), passed on with its RAM id, core and event.
+  state-bank event for each retry issued or aborted before it ran), passed on with its RAM id,
+  core and event.
 
 Every event is kept: each source has its own FIFO (``hce_sync_fifo``, ``SRC_DEPTH`` = 4
 entries), and a round robin among the FIFO heads feeds the skid buffer, one event per cycle.
@@ -515,15 +544,17 @@ Assertions
   well; a SHA-224/256-class job goes beside a lane that held a SHA-224/256-class job, or onto a
   core whose other lane was free, on lane 0 or, only with ``ctx_resident`` set, on lane 1; it
   takes such an idle core only when no pair target existed or the pair hold was set;
-* retry events come exactly with new offers of jobs whose ``retry`` bit is set, carry
-  ``RAM_STATE_BANK``, ``corr`` without ``uncorr``, the core of the previous attempt and the bank
-  lane of its ``ST_RETRY`` word;
+* retry events come exactly with new offers of jobs whose ``retry`` bit is set and with new
+  words in the dispatcher's status register of jobs whose ``ST_RETRY`` word passed and whose
+  retry was not offered (never both in one cycle), carry ``RAM_STATE_BANK``, ``corr`` without
+  ``uncorr``, the core of the previous attempt and the bank lane of its ``ST_RETRY`` word;
 * residency: a shadow of the records (written by a saving job's ``ST_OK`` on its lane, dropped by
   offers to overlapping lanes, by an offer of a job on the same slot, and by invalidations, all
   applied when the offer starts) must hold the job's slot on the offered lane whenever an offer
   has ``ctx_resident`` set. The shadow drops a record one cycle earlier than the design needs
   to, so it also checks that no job is marked resident on a record that a job chosen one cycle
-  before has just dropped;
+  before has just dropped; and no offer has ``ctx_resident`` set for a slot whose store valid
+  bit was clear in the decision cycle;
 * a lane abort goes only to a lane the dispatcher has assigned; the RAS event collector loses no
   event.
 
@@ -557,6 +588,18 @@ busy until the word is taken. ``hce_disp_chk`` runs in every cycle.
   part paired on lane 1 leaves the context there and the next part takes lane 1 of the idle
   core; a SHA3-256 session's part prefers its core over the lowest idle core; the last part of a
   fixed-output session leaves none.
+* ``test_disp_retry_abort``: a job ends ``ST_RETRY`` while its word is held in the stand-in
+  cluster, its queue is aborted (the lane abort is ignored, the word is fixed), then the word
+  passes: the job ends ``ST_ABORTED`` after one attempt, with exactly one retry event, sent with
+  its ``ST_ABORTED`` word.
+* ``test_disp_res_inval``: a first part on slot 7 ends ``ST_OK`` and its word is held while the
+  slot is invalidated (valid bit and report), or while only the store's valid bit clears (the
+  report lagging): the next part on slot 7 is not resident; without either it is.
+
+The bench models the store's slot valid bits (set when a saving job's lane ends ``ST_OK``,
+cleared by an invalidation), and its scoreboard also takes a retry event that comes with the
+``ST_ABORTED`` word of a job aborted after its ``ST_RETRY`` word passed, and fails such a job
+that ends without one.
 
 * ``test_disp_starve``: a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
   core paired and refilled gets a core while at least half of the stream is still to start
@@ -565,7 +608,11 @@ busy until the word is taken. ``hce_disp_chk`` runs in every cycle.
 Three mutations were run once by hand to see the checks fail: marking every restoring job
 resident (``a_resident_hit`` fires), placing SHA-224/256 jobs on an idle core before a pair
 target (``a_pair_first`` fires), and ``PAIR_BYPASS_MAX`` = 255 (``test_disp_starve`` fails: the
-SHA-512 job starts after the whole stream).
+SHA-512 job starts after the whole stream). Two more were run once by hand on the retry and
+residency fixes: deciding an ``ST_RETRY`` end from the abort-pending bit instead of the sticky
+aborted bit (``test_disp_retry_abort`` fails: two attempts, final ``ST_OK``), and removing the
+slot valid mask from the residency table (``test_disp_res_inval`` fails at
+``a_resident_slot_valid``).
 
 At the top level, ``test_disp_pairing`` (``make -C dv/top TESTCASE=test_disp_pairing``) runs
 SHA-224/256 jobs among SHA-512 and SHA3-256 jobs on up to four queues end to end, checks every

@@ -6,11 +6,13 @@
 //            their running ones. Reports per entry whether its order allows it to start. A
 //            STATUS word that passed the output arbiter frees the entry and its lane, except
 //            ST_RETRY, which sends it back to WAIT with the core job's retry bit set (relations
-//            kept); ST_OK of a job that saves its context yields a residency record.
+//            kept), or to ABORT if its queue was aborted since it entered; ST_OK of a job that
+//            saves its context yields a residency record.
 // Latency  : an entering job is in the table the cycle after its FIFO handshake; the ordering
 //            state of the entering job is combinational for the bypass into the issue register.
 // Handshake: cmd_* and sts_* are valid/ready; done_*, fill_*, accept_* and abort_o are pulses;
-//            retry_evt_* is a registered pulse in the first cycle a retried job is offered.
+//            retry_evt_* is a registered pulse in the first cycle a retried job is offered, or
+//            its ST_ABORTED word is in the status register if it was aborted before its retry.
 module hce_disp_win
   import hce_pkg::*;
   import hce_disp_pkg::*;
@@ -352,10 +354,18 @@ module hce_disp_win
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       done_hit[i]       = done_valid_i && (done_i.job_id == JOB_ID_W'(i));
       ent_alloc_now[i]  = alloc && (alloc_idx == WinIdxW'(i));
-      ent_fill_now[i]   = fill_ent_i[i] || (fill_bypass_i && ent_alloc_now[i]);
-      ent_sts_now[i]    = sts_load && (sts_pick_idx == WinIdxW'(i));
       // A running job's abort is sent once, unless the job ends in this very cycle.
       ent_abort_fire[i] = ent_running[i] && ent_abort_q[i] && !done_hit[i];
+    end
+  end
+
+  // Fill and status-load terms, in a block apart from the STATUS-word terms above: the
+  // selection's fill depends on residency hits that depend on done_hit, and one block would
+  // be a false combinational loop to the simulator.
+  always_comb begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_fill_now[i] = fill_ent_i[i] || (fill_bypass_i && ent_alloc_now[i]);
+      ent_sts_now[i]  = sts_load && (sts_pick_idx == WinIdxW'(i));
     end
   end
 

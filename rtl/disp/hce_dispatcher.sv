@@ -7,7 +7,8 @@
 //            the core-lane that holds its context (hce_disp_res). The issue register
 //            (hce_disp_issue) offers the job to its core. A STATUS word that passed the output
 //            arbiter frees the entry and its lane; ST_RETRY sends the job back to the window with
-//            its retry bit, and the retry pulses a corrected state-bank event.
+//            its retry bit, and the retry (or the abort of a job before its retry) pulses a
+//            corrected state-bank event. Residency counts only for slots valid in the store.
 // Latency  : a job that can start at once (nothing in the window eligible, a target free) is
 //            offered to its core in the cycle after it leaves the job FIFO (bypass into the
 //            issue register); otherwise after its window write and selection, from two cycles.
