@@ -5,8 +5,9 @@
 #   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
 #   make CFG=secure_boot       default set on Secure-boot (shorter)
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
-#   make perf                  only the measurements (test_latency, test_read_util,
-#                              test_pair_perf, and the pairing rate of test_pair_mix)
+#   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
+#                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
+#                              test_ctx_residency)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
@@ -54,6 +55,22 @@
 #                             policies, restart, scrubbing, error interrupt, log overflow
 #   test_disp_pairing         SHA-224/256 jobs among SHA-512 and SHA3 jobs on every queue: all
 #                             digests, both lanes of a core assigned at some point (pairing)
+#   test_sessions             64 interleaved multi-part sessions (Secure-boot 16, 4 at a time)
+#                             over every queue and algorithm, random chunks near block
+#                             boundaries, parts on one queue or spread; CTX_INVALID cases
+#   test_squeeze_resume       SHAKE/cSHAKE contexts saved after a partial squeeze, resumed by
+#                             SQUEEZE parts at every position of a rate block
+#   test_ctx_ecc              double-bit error in a context about to be restored (CTX_ECC, slot
+#                             invalid, error log, HALT), single-bit corrected and counted
+#   test_ctx_residency        resident vs restored session parts (figures, also `make perf`)
+#   test_cq_rate              completions per 1,000 aclk of one queue, records in flight, CQ
+#                             tail order (figure, also `make perf`)
+#   test_status_direct        per-queue STATUS while direct completions' records are written
+#   test_wrr_work_conserving  a queue waiting for descriptors with WRR credit does not hold the
+#                             launch stage (rate and arrival-to-launch delay of another queue)
+#   test_axil_ereset          AXI4-Lite accesses open at and arriving during an eresetn alone
+#   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
+#                             (count and timer), per-queue completion and error counters
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -82,8 +99,12 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port test_disp_pairing \
                  test_pair_mix test_pair_unpair test_parity_retry test_reliability_matrix \
-                 test_latency test_read_util test_ras_paths test_pair_perf
+                 test_latency test_read_util test_ras_paths test_pair_perf test_ereset_axil
+DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
+                 test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
+                 test_csr_periphery
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
+PERF_TESTS += test_cq_rate test_ctx_residency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
