@@ -774,7 +774,8 @@ cluster sends a saving job's STATUS word only after its ``set_valid`` write was 
 
 Store to the rest of the engine: ``slot_valid_o[NUM_CONTEXTS-1:0]`` (levels, for
 ``REG_CTX_VALID_*`` and the dispatcher, whose residency counts only for a valid slot since the
-invalidation report may come tens of cycles after the bit clears), ``inval_valid_o``/``inval_slot_o`` (pulse per invalidation for any reason,
+invalidation report may come tens of cycles after the bit clears),
+``inval_valid_o``/``inval_slot_o`` (pulse per invalidation for any reason,
 to the dispatcher, which drops the slot's residency), ``csr_inval_valid_i``/``csr_inval_slot_i``
 (pulse from the engine registers, ``REG_CTX_INVALIDATE``), ``inj_i``/``inj_fired_o``
 (``hce_ecc_inj_t`` of ``RAM_CTX``), ``scrub_i`` (``hce_scrub_ctrl_t``) and ``evt_o``

@@ -221,7 +221,7 @@ upset would otherwise go uncounted. The event flop takes one event per cycle: lo
 entry into the status register waits for one cycle when a retried entry is loaded into the
 issue register in the same cycle (each retried entry is loaded once, so the wait ends). The
 status-load enable thus depends on the selection's fill; it adds one gate after the selection
-(timing below not measured again). The RAS event collector
+(``make synth-disp``, see Timing). The RAS event collector
 counts it as a corrected state-bank event (``retry_evt_valid_i``, ``retry_evt_i`` of
 ``hce_ras_evt_arb``, through the nets ``disp_ras_retry_evt_valid`` and ``disp_ras_retry_evt``). A
 STATUS word for an entry in any other state changes neither the entry nor the window count;
@@ -509,10 +509,13 @@ register. Its logic levels, counted as AND-OR stages:
 
 There is no adder and no search loop on it. ``make synth-disp`` (Yosys and OpenSTA, ASAP7 RVT
 slow corner, before placement, 2500 ps, 20 % of the period as input and output delay) gives for
-the dispatcher alone 37,532 cells (7,539 flops), worst setup slack 965 ps (from the
-``ctx_inval_slot_i`` input through the hit mask, the target choice and the pair-hold count), and
-1,419 ps on the flop-to-issue-register path (from an entry state to the core job), whose
-arrival of 1,023 ps passes 21 cells: 13 logic levels and 8 buffers of the select fan-out. No
+the dispatcher alone 39,602 cells (7,555 flops), worst setup slack 889 ps (from the
+``ctx_slot_valid_i`` input through its 64:1 select into the hit mask, the target choice and the
+pair-hold count; in ``hce_eng_top`` that input comes straight from the store's valid flops, so
+the 20 % input delay is a margin). Before the slot valid mask and the sticky aborted bit the
+figures were 37,532 cells, 965 ps from ``ctx_inval_slot_i``, and 1,419 ps on the
+flop-to-issue-register path (from an entry state to the core job), whose arrival of 1,023 ps
+passed 21 cells: 13 logic levels and 8 buffers of the select fan-out (not looked up again). No
 registered decision stage is needed, so the bypass keeps its one-cycle latency
 (``make -C dv/top TESTCASE=test_latency``: 309 aclk, target 320). The figures are before
 placement (no wire load); the margin is what the routed design has to absorb.

@@ -1,9 +1,9 @@
 """Cycle-level testbench of tb_hce_disp: the queue manager's side (jobs and aborts into the job
 FIFO port), the clusters' side (when and with which status each lane's job ends), the output
 FIFO (STATUS words), a model of the context store's slot valid bits (set when a job that saves
-its context ends ST_OK, cleared by an invalidation) and a scoreboard of the dispatcher's rules. Inputs are written after the
-falling edge, outputs are sampled in the read-only phase of the same cycle, so every handshake
-seen is the one that happens at the next rising edge."""
+its context ends ST_OK, cleared by an invalidation) and a scoreboard of the dispatcher's rules.
+Inputs are written after the falling edge, outputs are sampled in the read-only phase of the
+same cycle, so every handshake seen is the one that happens at the next rising edge."""
 
 from __future__ import annotations
 
