@@ -615,7 +615,10 @@ SHA-512 job starts after the whole stream). Two more were run once by hand on th
 residency fixes: deciding an ``ST_RETRY`` end from the abort-pending bit instead of the sticky
 aborted bit (``test_disp_retry_abort`` fails: two attempts, final ``ST_OK``), and removing the
 slot valid mask from the residency table (``test_disp_res_inval`` fails at
-``a_resident_slot_valid``).
+``a_resident_slot_valid``), and dropping the retry event of an aborted retry
+(``test_disp_retry_abort`` fails at ``a_retry_evt_offer``). Not hit by any test: a retried
+entry aborted while it waits in WAIT (it is refilled as soon as its lane is released, being
+the oldest; it needs a pair hold or a race), which sends its event the same way.
 
 At the top level, ``test_disp_pairing`` (``make -C dv/top TESTCASE=test_disp_pairing``) runs
 SHA-224/256 jobs among SHA-512 and SHA3-256 jobs on up to four queues end to end, checks every

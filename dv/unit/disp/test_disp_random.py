@@ -52,10 +52,13 @@ async def test_disp_random(dut):
     tb.check()
     retried = sum(j.retry_planned and j.attempts == 2 for j in tb.jobs)
     dut._log.info("jobs %d, cycles %d, paired accepts %d, lane-1 accepts %d, retries %d "
-                  "(events %d), resident accepts %d, invalidations %d", len(tb.jobs), tb.cycle,
-                  tb.pair_accepts, tb.lane1_accepts, retried, tb.retry_events,
+                  "(events %d, %d of them for retries aborted before they ran), resident "
+                  "accepts %d, invalidations %d", len(tb.jobs), tb.cycle, tb.pair_accepts,
+                  tb.lane1_accepts, retried, tb.retry_events, tb.abort_retry_events,
                   tb.resident_accepts, done_inval)
-    assert tb.retry_events == retried, "retry events differ from the retried jobs that ran again"
+    # A retried job aborted before its retry ran sends its event with its ST_ABORTED word.
+    assert tb.retry_events - tb.abort_retry_events == retried, \
+        "retry events differ from the retried jobs that ran again"
     assert tb.pair_accepts > 0 and tb.lane1_accepts > 0, "no pairing seen"
     assert retried > 0, "no retry seen"
     # With one core nearly every job between two parts of a session takes the core and drops
