@@ -625,8 +625,10 @@ SHA-224/256 jobs among SHA-512 and SHA3-256 jobs on up to four queues end to end
 digest, and polls LANE_ASSIGNED: both lanes of a core were assigned in 1,257 of 1,416 samples
 (``datacenter_rot``) and 1,118 of 1,569 (``secure_boot``). The rest of the top-level suite
 passes unchanged on both configurations, with the new placement checked by ``hce_disp_chk`` in
-every test. Not run: the retry path end to end (the cluster does not yet send ``ST_RETRY``, and
-the write DMA does not rewind), and residency end to end (no job saves a context yet).
+every test. The retry path and residency run end to end in the top-level tests
+``test_parity_retry``, ``test_reliability_matrix`` (retry, rewind, counters) and
+``test_sessions``, ``test_ctx_residency`` (residency hits), written from the specification by
+the verification side; see the test plan.
 
 Not implemented
 ---------------
@@ -635,12 +637,6 @@ The dispatcher does not do the following; each is listed with what it does inste
 
 * FENCE: the dispatcher does not hold a FENCE job back (FENCE ordering is kept by the queue
   manager, which launches a FENCE job after the earlier jobs of its queue have completed).
-* The parity retry needs the cluster's ``ST_RETRY`` words and the write DMA's rewind; until
-  both are in, a single-group parity error ends the job ``ST_STATE_PARITY`` (the cluster's
-  word with detail bit 15 is passed on as it is) and the retry path does not run end to end.
-* Residency is recorded and marked in the core job, but until the context store and the
-  cluster's save and restore are integrated no job saves a context (session jobs end
-  ``ST_UNSUPPORTED``), so no record is written in a run, and ``ctx_inval_valid_i`` is tied to 0.
 * The residency match does not include the key slot or key generation of an HMAC or KMAC
   session; a resident hit skips the store's metadata check, so that check belongs to the cluster
   or the key store for resident jobs.
