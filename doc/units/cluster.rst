@@ -140,7 +140,13 @@ context):
 
 With ``ctx_resident`` set the lane skips CORE_INIT and the restore and continues from what it
 kept; the restore checks below are made against the lane's kept metadata (algorithm,
-operation, phase). Any chunk size works, zero-length and partial blocks included: the
+operation, phase, and the slot it was saved to: a resident job naming another slot ends
+ST_CTX_INVALID, detail = the job's slot, without reading the store). The kept metadata is valid
+from the save until a job is accepted that uses a half it holds: the lane's own next job, a
+64-bit or Keccak job on either lane, and, when the kept context is 64-bit or Keccak (both
+halves), a SHA-224/256 job on the other lane; a resident job after that ends ST_CTX_INVALID
+(the dispatcher's residency record rules this out; the check is defence in depth). Any chunk
+size works, zero-length and partial blocks included: the
 padding unit absorbs whole blocks only and keeps the bytes of the last partial block.
 
 Slot layout (``CTX_W_*`` in ``hce_pkg``; slot = ``ctx_slot[5:0]``):
@@ -193,7 +199,8 @@ complete, so the sequencer's read data waits in its FIFO.
 
 Status rules of a restore: the metadata word with ``slot_valid`` clear, another ``alg`` or
 ``op``, the wrong phase (a squeeze job on an absorb-phase context, an update or last part on a
-squeeze-phase context) or part_bytes not below the block size ends the job ST_CTX_INVALID;
+squeeze-phase context), part_bytes not below the block size (absorb phase) or sqz_pos outside
+1..rate (squeeze phase) ends the job ST_CTX_INVALID;
 a response with ``uncorr`` ends it ST_CTX_ECC (detail = slot for both, no DATA word). The
 first failure in response order sets the status; no READ is issued after it, the outstanding
 responses are taken and dropped, nothing more is written, and the lane clears.

@@ -261,8 +261,20 @@ CORE_INIT are not reported. The report is registered, one cycle after the read, 
 Injection: with ``par_inj_i.arm`` high, the next write of lane ``bit_a`` stores data bit
 ``bit_b`` (and ``bit_b ^ 32`` when ``dbl``) inverted while the parity is generated from the
 correct value; the injection fires once per rising arm. Since every write regenerates the
-parity, an upset is reported at the first read after it; a Keccak lane that is held and read
-by two commands (a digest copy or a save read, then the next permutation) reports it in both.
+parity, an upset is reported at the first read after it.
+
+Each stored value is reported once. A lane that is held and read by two commands (a Keccak
+digest copy or save check, then the next CORE_PERMUTE, whose round 0 starts one cycle after the
+copy and two cycles before the job's kill reaches ``abort_i``) would otherwise report one upset
+twice, which the cluster counts as two groups (ST_STATE_PARITY instead of ST_RETRY). The
+controller therefore keeps one flag per half of every bank lane: set when a check of that half
+finds a mismatch, cleared by any write of the half (``lane_we_o`` of the bank; a write in the
+same cycle wins, the value stored is a new one). A flagged half's mismatch is masked. The
+parity of every fresh value is still checked, and so is a held value that was clean when last
+checked: a later upset of it is a new error and is reported. The flag is set whatever the
+report mask says; a half is always written (CORE_INIT, block load, Keccak init or restore)
+before a new job of its lane reads it. The mask is one AND gate on the report path, after the
+parity tree.
 The H registers and the block buffer carry no parity.
 
 Timing

@@ -121,6 +121,8 @@ module hce_cluster_ctrl
   logic [LANES-1:0] cm_sqz_q;
   logic [LANES-1:0][7:0] cm_pos_q;
   logic [LANES-1:0] cm_plain_q;
+  logic [LANES-1:0][CTX_SLOT_W-1:0] cm_slot_q;  // slot the kept context was saved to
+  logic [LANES-1:0] cm_wide;  // kept context uses both halves (64-bit SHA-2 or Keccak)
   logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
   // Accept
@@ -466,9 +468,11 @@ module hce_cluster_ctrl
           rst_done_q[l] <= !job_cont || job_resident;
           kill_q[l] <= 1'b0;
           saved_q[l] <= 1'b0;
-          // A resident job continues the context kept by the lane; it must match.
+          // A resident job continues the context kept by the lane; it must match, slot
+          // included (a resident job naming another slot would continue the wrong session).
           res_bad_q[l]   <= job_resident && !(cm_valid_q[l] && (cm_alg_q[l] == job_i.alg) &&
-              (cm_op_q[l] == job_i.op) && (cm_sqz_q[l] == job_sqz));
+              (cm_op_q[l] == job_i.op) && (cm_sqz_q[l] == job_sqz) &&
+              (cm_slot_q[l] == job_i.ctx_slot[CTX_SLOT_W-1:0]));
         end else begin
           if (kill_evt[l]) begin
             kill_q[l] <= 1'b1;
@@ -486,11 +490,12 @@ module hce_cluster_ctrl
             saved_q[l] <= 1'b1;
           end
         end
-        // The kept context is valid from a save until the lane (or, for a 64-bit or Keccak
-        // job, either lane) takes its next job.
+        // The kept context is valid from a save until a job that uses any half it holds is
+        // accepted: the lane's own next job, a 64-bit or Keccak job on either lane, and for a
+        // kept 64-bit or Keccak context (both halves) also a SHA-224/256 job on the other lane.
         if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
           cm_valid_q[l] <= 1'b1;
-        end else if (lane_accept[l] || (job_accept && !job_sha256)) begin
+        end else if (lane_accept[l] || (job_accept && (!job_sha256 || cm_wide[l]))) begin
           cm_valid_q[l] <= 1'b0;
         end
         // Output chunks: PERMUTE before every chunk after the first; a squeeze part whose
@@ -561,8 +566,11 @@ module hce_cluster_ctrl
         cm_sqz_q[l]   <= save_sqz_q[l];
         cm_pos_q[l]   <= pos_q[l];
         cm_plain_q[l] <= plain_q[l];
+        cm_slot_q[l]  <= slot_q[l];
       end
     end
+
+    assign cm_wide[l] = !alg_is_sha256_family(cm_alg_q[l]);
   end
 
 endmodule

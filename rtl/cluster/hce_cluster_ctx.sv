@@ -410,8 +410,12 @@ module hce_cluster_ctx
   // -----------------------------------------------------------------------------------------
   assign r_meta = hce_ctx_meta_t'(r_q.rdata);
   assign r_blk_bytes = alg_block_bytes(lr_q.alg);
+  // The position fields are range-checked as well: an absorb state keeps fewer bytes than a
+  // block, and a squeeze state has used 1..rate bytes of its last output block (a 0 or a
+  // value beyond the rate would make the lane skip or output past the block).
   assign r_meta_bad = !r_q.slot_valid || (r_meta.alg != lr_q.alg) || (r_meta.op != lr_q.op) ||
-      (r_meta.flags[0] != lr_q.sqz) || (!lr_q.sqz && (r_meta.part_bytes >= r_blk_bytes));
+      (r_meta.flags[0] != lr_q.sqz) || (!lr_q.sqz && (r_meta.part_bytes >= r_blk_bytes)) ||
+      (lr_q.sqz && ((r_meta.sqz_pos == '0) || (r_meta.sqz_pos > r_blk_bytes)));
   // A killed lane's restore only drains its responses: the lane clears its halves once the
   // engine lets go of the core, and its padding lane was flushed.
   assign r_apply = r_valid_q && !err_q && !r_q.uncorr && !lane_kill;

@@ -93,6 +93,7 @@ module hce_core
   logic [BLK_WORDS-1:0][WORD_W-1:0] bbuf_words;
   logic [STATE_WORDS-1:0][WORD_W-1:0] bank_lane;
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] bank_ctrl_par_bad;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] bank_ctrl_lane_we;
   logic [STATE_WORDS-1:0][WORD_W-1:0] keccak_bank_state;
   logic [WORK_VARS-2:0][WORD_W-1:0] work_var;
   logic [WORD_W-1:0] round_bank_a;
@@ -121,6 +122,7 @@ module hce_core
       .st_wr_sha_o  (ctrl_st_wr_sha),
       .st_wr_kec_o  (ctrl_st_wr_kec),
       .par_bad_i    (bank_ctrl_par_bad),
+      .lane_we_i    (bank_ctrl_lane_we),
       .par_err_o    (par_err_o),
       .par_grp_o    (par_grp_o),
       .par_lane_o   (par_lane_o),
@@ -245,6 +247,7 @@ module hce_core
       .par_inj_i      (par_inj_i),
       .par_inj_fired_o(par_inj_fired_o),
       .lane_o         (bank_lane),
+      .lane_we_o      (bank_ctrl_lane_we),
       .par_bad_o      (bank_ctrl_par_bad)
   );
 

@@ -8,7 +8,8 @@
 //            value; par_bad_o compares the stored parity with the stored data, so a flop upset
 //            between write and read is seen when the lane is read. par_inj_i flips stored data
 //            bits (bit_b, and bit_b ^ 32 when dbl) on the next write of lane bit_a after arm
-//            rises; it fires once per arm.
+//            rises; it fires once per arm. lane_we_o names the halves written this cycle, so
+//            that the controller can tell a fresh value from a held one.
 // Latency  : writes take effect at the next clock edge; lane_o and par_bad_o are from flops.
 // Handshake: none; the controller guarantees that at most one source drives each lane.
 module hce_core_bank
@@ -48,6 +49,7 @@ module hce_core_bank
     output logic par_inj_fired_o,  // the flip was stored (pulse, one cycle after the write)
     // Read side
     output logic [STATE_WORDS-1:0][WORD_W-1:0] lane_o,  // stored lanes
+    output logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] lane_we_o,  // halves written this cycle
     output logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_bad_o  // parity mismatch per half
 );
 
@@ -189,5 +191,6 @@ module hce_core_bank
   end
 
   assign lane_o = lane_q;
+  assign lane_we_o = lane_we;
 
 endmodule

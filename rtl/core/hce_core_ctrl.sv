@@ -9,8 +9,9 @@
 //            addressed one cycle ahead with the mode base plus the next round index. Parity
 //            mismatches of the lanes that the running operation reads are reported per job
 //            lane, with the lowest bank lane in error and whether two or more parity groups
-//            failed. An aborted lane drops its chaining updates and parity reports until its
-//            next CORE_INIT.
+//            failed; a half whose stored value was already reported is not reported again
+//            until it is written. An aborted lane drops its chaining updates and parity
+//            reports until its next CORE_INIT.
 // Latency  : a command accepted in cycle t starts in cycle t+1 at the earliest; the parity
 //            report is registered (one cycle after the read that found the error).
 // Handshake: cmd valid/ready (ready while the queue slot is empty or is being started);
@@ -39,6 +40,7 @@ module hce_core_ctrl
     output logic st_wr_kec_o,  // restore into a lane
     // Parity
     input logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_bad_i,  // bank parity mismatches
+    input logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] lane_we_i,  // bank halves written
     output logic [LANES-1:0] par_err_o,  // error seen, per job lane
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
     output logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_o,  // lowest bank lane in error
@@ -166,6 +168,8 @@ module hce_core_ctrl
   logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_d;
   logic [LANES-1:0] par_multi_q;
   logic [LANES-1:0] par_multi_d;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_seen_q;  // mismatch reported since last write
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_seen_d;
 
   // Decode of the queued command
   hce_core_mode_e pend_mode;
@@ -481,7 +485,29 @@ module hce_core_ctrl
       end
     end
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
-      bad_grp[i] = par_bad_i[i] & {PAR_GROUPS{chk_lane[i]}};
+      bad_grp[i] = par_bad_i[i] & {PAR_GROUPS{chk_lane[i]}} & ~par_seen_q[i];
+    end
+  end
+
+  // A held value may be read by two commands before the kill of its job reaches the core: a
+  // Keccak digest copy or save check, then the next permutation's round 0 (which starts one
+  // cycle after the copy, two cycles before abort_i). A half that a check found in error is
+  // marked until its next write, and the mark masks its later mismatches, so one upset is
+  // reported once while every fresh value, and every later upset of a clean held value, is
+  // still checked. A write in the same cycle wins: the value stored is a new one. The mark
+  // is set whatever the report mask says (a half is always written before a new job of its
+  // lane reads it: CORE_INIT, block load or restore), and costs one AND on the report path.
+  always_comb begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      par_seen_d[i] = (par_seen_q[i] | bad_grp[i]) & ~lane_we_i[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_seen_q <= '0;
+    end else begin
+      par_seen_q <= par_seen_d;
     end
   end
 

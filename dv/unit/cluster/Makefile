@@ -54,8 +54,10 @@
 #   session_abort aborts at random points of session parts (restore, absorb, output, save):
 #                ABORTED with nothing written or OK when past the save's first write; the
 #                session continues after the part is run again
-#   retry        parity-retry rule: flips found only by the Keccak digest copy, by the save
-#                check, two reports in one attempt (the second after the kill)
+#   retry        parity-retry rule: flips found only by the Keccak digest copy (also with XOF
+#                output beyond one rate block, where the next PERMUTE reads the held lane
+#                again), by the save check, two reports in one attempt (the second after the
+#                kill)
 #   perf         the three throughput figures (as make perf)
 #   chaos        random aborts, poison, stalls and backpressure over short jobs of every mode
 # Only `make sweep` covers every boundary length up to 8 KiB of every mode; only `make long`

@@ -7,6 +7,10 @@ values never come from the design):
   - a flip of state lane 21..24 by the last round before an XOF LAST part's digest is found by
     the save's check: ST_RETRY after the output (rewound by the write DMA), nothing written to
     the slot; the session continues from the earlier saved part;
+  - the same digest-copy flip when the XOF output spans more than one rate block: the
+    PERMUTE queued behind the copy starts one cycle later and its round 0 reads the held lane
+    again before the kill reaches the core; the core reports the upset once, so the job still
+    ends ST_RETRY with no event (SHAKE128 one block and four blocks, SHAKE256 three blocks);
   - two single-group flips two cycles apart in one SHA-512 attempt: the second report arrives
     after the kill and still counts: ST_STATE_PARITY, detail bit 15 clear, one uncorr event
     naming the first lane;
@@ -149,6 +153,16 @@ async def test_cluster_retry(dut):
         check_ctx_traffic(env, j)
         if j.status != ST_OK:
             env.loop.error(f"{j.label}: {j.status} after the retry")
+
+    # Digest-copy flip with more output to come: the queued PERMUTE's round 0 reads the held
+    # lane again one cycle after the copy; one upset is still one report.
+    for alg, out_len, lane_idx, bit in (("shake128", 100, 5, 3), ("shake128", 400, 5, 3),
+                                        ("shake256", 300, 16, 40)):
+        victim = mk(alg, 300, out_len=out_len)
+        env.timer.arm(last_round_of_final_block, [(0, 0, lane_idx, bit)])
+        await expect(env, [victim], victim, ST_RETRY,
+                     0x8000 | (lane_idx << 8) | (1 << (bit // 32)), 0x9F03, 0,
+                     f"{alg}, {out_len}-byte output: digest-copy flip of lane {lane_idx}")
 
     # Two single-group reports in one attempt (the second after the kill).
     victim = mk("sha512", 2000)

@@ -13,8 +13,11 @@ nothing written by a part that fails or saves nothing, nothing read by a residen
     resident sessions on both lanes, a resident lane-1 session beside one-shot jobs on lane 0,
     an XOF squeezed from the kept state;
   - restore failures: empty slot, another algorithm, a squeeze part on an absorb context, an
-    update on a squeeze context (CTX_INVALID, detail = slot), an uncorrectable word in any of
-    the metadata, count, state and partial-block words (CTX_ECC, slot invalidated);
+    update on a squeeze context, a squeeze-phase context with sqz_pos 0 or beyond the rate, a
+    resident part naming another slot than the lane kept, a resident part after a SHA-224/256
+    job on the other lane overwrote the kept Keccak context's upper halves (CTX_INVALID,
+    detail = slot), an uncorrectable word in any of the metadata, count, state and
+    partial-block words (CTX_ECC, slot invalidated);
   - random sessions mixed with one-shot jobs of every mode on random slots."""
 
 import cocotb
@@ -143,6 +146,29 @@ async def test_cluster_session(dut):
                            "last part on a squeeze context"),
                    failing("shake128", FLAG_SQUEEZE, 42, ST_CTX_INVALID,
                            "resident squeeze on a lane that kept nothing", resident=1)])
+    # sqz_pos of a squeeze-phase context out of its range 1..rate (metadata bits 39:32).
+    sq = session_parts("shake256", [rb(10), rb(10)], 30, slot=44, lane=0)
+    await run_sessions(env, [sq], "squeeze-phase context for the sqz_pos checks")
+    good_meta = env.ctx.words[44][CTX_W_META]
+    for pos in (0, model.block_bytes("shake256") + 1, 255):
+        env.ctx.words[44][CTX_W_META] = (good_meta & ~(0xFF << 32)) | (pos << 32)
+        await env.run([failing("shake256", FLAG_SQUEEZE, 44, ST_CTX_INVALID,
+                               f"squeeze on a context with sqz_pos {pos}")])
+    env.ctx.words[44][CTX_W_META] = good_meta
+    # A resident part must name the slot that the lane kept.
+    sq = session_parts("shake128", [rb(10), rb(10)], 30, slot=45, lane=0)
+    await run_sessions(env, [sq], "kept squeeze-phase context of slot 45")
+    await env.run([failing("shake128", FLAG_SQUEEZE, 46, ST_CTX_INVALID,
+                           "resident squeeze naming another slot", resident=1)])
+    # A SHA-224/256 job on lane 1 overwrites the upper halves of a kept Keccak context of
+    # lane 0: a resident part after it must not continue from the bank.
+    sq = session_parts("shake128", [rb(10), rb(10)], 30, slot=45, lane=0)
+    await run_sessions(env, [sq], "kept squeeze-phase context of slot 45 again")
+    other = env.make_job("sha256", 100)
+    other.force_lane = 1
+    await env.run([other], what="SHA-256 job on lane 1 beside the kept context")
+    await env.run([failing("shake128", FLAG_SQUEEZE, 45, ST_CTX_INVALID,
+                           "resident squeeze after lane 1 used the upper halves", resident=1)])
     for widx in (CTX_W_META, CTX_W_COUNT, CTX_W_COUNT + 1, CTX_W_STATE, CTX_W_STATE + 7,
                  CTX_W_PART):
         parts = session_parts("sha256", [rb(100), rb(30)], slot=43, lane=0)
