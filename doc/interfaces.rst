@@ -29,13 +29,14 @@ Conventions
   ``hce_eng_top`` are named source_destination_meaning (``qm_cmd_job``, ``cl_arb_out``).
 * ``hce_top`` holds the reset structure, the crossings (``hce_cdc``), the engine domain
   (``hce_eng_top``) and the bus domain (``hce_bus_top``: CSR block, RAS unit, queue manager,
-  read DMA, write DMA, completion writer and AXI port mux). Where this page says that
-  ``hce_top`` ties, repacks or discards a bus-domain signal, that is done in ``hce_bus_top``.
+  and the DMA group ``hce_bus_dma`` with the read DMA, write DMA, completion writer and AXI
+  port mux). Where this page says that ``hce_top`` ties, repacks or discards a bus-domain
+  signal, that is done in ``hce_bus_top`` or, for the DMA units, in ``hce_bus_dma``.
 * Arrays of queues and streams: single-bit per-queue ports are packed vectors
   (``[NUM_QUEUES-1:0]``); multi-bit per-queue ports (``qcfg``, ``sq_head``, ``inflight``,
   ``cq_tail``) are unpacked arrays (``[NUM_QUEUES]``). The read DMA's per-stream outputs
   ``out_meta_o`` and ``out_data_o`` are unpacked arrays (``[NUM_STREAMS]``); the crossing and
-  the engine side use packed arrays (``[NUM_STREAMS-1:0]``), and ``hce_bus_top`` repacks the read
+  the engine side use packed arrays (``[NUM_STREAMS-1:0]``), and ``hce_bus_dma`` repacks the read
   DMA's outputs element by element. Per-core and per-lane ports of the engine are packed
   (``[NUM_CORES-1:0]``, ``[LANES-1:0]``, lane 0 in the low bits).
 
@@ -182,13 +183,17 @@ Build status
        write DMA, completion writer, AXI port mux
      - built; every channel in the sections below
    * - CSR crossing, engine registers, RAS log and counters, RAS event FIFO, injection into
-       the read reorder buffer, the descriptor buffer and the state-bank parity, scrubbing of
-       the read reorder buffer and the descriptor buffer
+       the read reorder buffer, the descriptor buffer, the context store and the state-bank
+       parity, scrubbing of the read reorder buffer, the descriptor buffer and the context
+       store
      - built
+   * - Context store, multi-part sessions, dispatcher lane pairing, refill, context residency
+       and the parity retry
+     - built; see *Engine channels for pairing, retry, sessions and the RAS paths*
    * - Key sideband port, CSR key load
      - ports built, no receiver: see *Key sideband port* and *Specified, not built*
-   * - Key store, context store, chain and tree sequencer with node stacks and spill, RAS
-       scrubbing and injection of the key store and node stacks, dispatcher lane pairing
+   * - Key store, chain and tree sequencer with node stacks and spill, RAS scrubbing and
+       injection of the key store and node stacks
      - specified, not built: see the last section
 
 aclk domain
@@ -558,18 +563,17 @@ engine registers and the RAS event collector.
      - ``hce_eng_regs.par_inj_o[c]`` -> ``hce_cluster.par_inj_i``;
        ``hce_cluster.par_inj_fired_o`` -> ``hce_eng_regs.par_inj_fired_i[c]``
      - ``hce_ecc_inj_t`` (18); 1
-     - level (``arm`` until fired); pulse. The cluster has no ``par_inj_fired_o`` yet: the
-       net is tied 0 in ``hce_eng_top`` (one flip per arm, the arm stays set)
+     - level (``arm`` until fired); pulse
    * - context-store events, injection, scrub, invalidation
      - ``hce_ctx_store.evt_o`` -> ``hce_ras_evt_arb.ctx_evt_i``; store scrub reports ->
-       ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i``; ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
+       ``ctx_scrub_valid_i``, ``ctx_scrub_addr_i`` (``scrub_uncorr_o``,
+       ``scrub_uncorr_addr_o``); ``hce_eng_regs.ctx_inj_o``, ``scrub_o``,
        ``ctx_inval_valid_o``, ``ctx_inval_slot_o`` -> store ``inj_i``, ``scrub_i``,
        ``csr_inval_*_i``; store ``inj_fired_o``, ``slot_valid_o`` -> ``hce_eng_regs``
        ``ctx_inj_fired_i``, ``ctx_slot_valid_i``
      - ``hce_ecc_evt_t``; 1 + 16; ``hce_ecc_inj_t``, ``hce_scrub_ctrl_t``, 1 + 6;
        1, ``[NUM_CONTEXTS-1:0]``
-     - pulses and levels, no ready; nets tied to 0 in ``hce_eng_top`` where the store is not
-       built
+     - pulses and levels, no ready
    * - parity retry events
      - ``hce_dispatcher.retry_evt_valid_o``, ``retry_evt_o`` -> ``hce_ras_evt_arb``
        ``retry_evt_valid_i``, ``retry_evt_i``
@@ -647,8 +651,10 @@ core and Squeeze pages describe them in full.
      - valid/ready
    * - save and restore
      - ``hce_core`` ``st_rd_*``, ``st_wr_*``
-     - ``STATE_IDX_W`` (5) index, 64-bit data, half mask
-     - tied off (enables 0): no context store in this release
+     - ``STATE_IDX_W`` (5) index, 64-bit data, half mask; block-buffer and word-pair reads
+       for a save (see :doc:`units/core`)
+     - driven by ``hce_cluster_ctx`` while it owns the idle core (save and restore of a
+       session part)
 
 Key sideband port
 -----------------
@@ -826,12 +832,6 @@ already has a port for one, the port is tied off as listed.
        ``key_pad_valid`` tied 0; ``REG_KEY_ZEROIZE``, ``REG_KEY_STATUS`` and
        ``REG_KEY_PENDING`` answer SLVERR from the engine registers; HMAC and KMAC jobs end
        ST_UNSUPPORTED
-   * - Context store (eclk)
-     - save and restore between the store's SECDED RAM and each core's save/restore port
-       (one 64-bit word per cycle), slot metadata, context affinity in the dispatcher
-     - core ``st_rd_en_i`` and ``st_wr_en_i`` tied 0 in the cluster; the engine registers
-       answer ``REG_CTX_INVALIDATE`` and ``REG_CTX_VALID_*`` from nets tied to 0 (no slot is
-       valid); session jobs (not first + last, or squeeze) end ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
        writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
@@ -842,8 +842,3 @@ already has a port for one, the port is tied off as listed.
        events into the RAS event FIFO
      - ``hce_eng_regs.key_inj_o`` and ``stack_inj_o`` not connected; no key store or node
        stack
-   * - Dispatcher lane pairing and retry
-     - two SHA-224/256 jobs on one core (``job_o.lane`` = 1), refill of a free lane,
-       retry once after a single-group state-bank parity error
-     - the cluster accepts lane-1 jobs, but the dispatcher sends every job on lane 0 to a
-       core with both lanes idle and passes a parity status on without retry

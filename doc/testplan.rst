@@ -51,13 +51,26 @@ test runs in its own simulator process, so every test starts from random registe
   ``hce_hash_model``), DESC_INVALID with its detail code from descriptor validation (every
   check of the queue manager's specification), the bus error statuses from the memory's error
   map, the halt policy, the interrupt expectations, the error-log record of each non-OK
-  completion and the reset value of every register. Its unit tests are
+  completion and the reset value of every register. Sessions: a context-store model
+  (``HceCtxStore``) of NUM_CONTEXTS slots (valid, algorithm, operation, absorb or squeeze
+  phase, every byte absorbed so far with N and S, the XOF bytes already output) predicts FIRST,
+  update, LAST and SQUEEZE parts as the interface specification's Sessions rules give them
+  (a fixed-output LAST saves nothing, an XOF LAST saves its squeeze position), CTX_INVALID and
+  CTX_ECC with the slot as detail, the valid bits and the RAM_CTX event counts; each output is
+  one one-shot computation over all bytes of the session (a squeeze part's output is the
+  longer XOF stream sliced at the saved position). The parts of one context are predicted in
+  the order the engine runs them: SQ order on one queue; a part on another queue is submitted
+  only after the previous part's completion. The environment reads FEATURE after every reset:
+  with bit 7 (multi-part sessions) set the model predicts session parts this way in every
+  test, else UNSUPPORTED; the session tests require the bit. Its unit tests are
   ``dv/model/test_hce_tlm.py`` (pytest).
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
-  every destination), recomputes every OK digest with hashlib or pycryptodome, and a sample of
-  two per algorithm with the OpenSSL command line (``openssl dgst -<alg>``, ``-xoflen`` for
-  SHAKE) at the end of every test; a missing ``openssl`` fails the test.
+  every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
+  output over all bytes of the session, a squeeze part's as a slice of the one-shot XOF
+  stream), and a sample of two per algorithm with the OpenSSL command line
+  (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing
+  ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
 * ``hce_lane_monitor`` (in ``test_pair_*``, ``test_parity_retry``, ``test_reliability_matrix``):
@@ -74,7 +87,11 @@ test runs in its own simulator process, so every test starts from random registe
   An offer is legal if it is legal against one of the last four cycle states (the dispatcher
   decides from flops that lag the probes: its lane release follows the STATUS word by two
   cycles). Every cycle, an eligible job with a legal target (a freed lane beside a running
-  partner included) may wait at most 16 eclk cycles while no offer is pending. It counts every
+  partner included) may wait at most 16 eclk cycles while no offer is pending. It models the
+  pair hold of the dispatcher page (pair targets withheld from the eighth pair placement while a
+  job of the other class waits with its order satisfied and no core idle, until a core is idle
+  or no such job waits), lets a job on a context take lane 1 of an idle core (its resident
+  core-lane), and ends a retried job of an aborted queue ABORTED. It counts every
   CORE_BLOCK command (lane mask 11: two SHA-224/256 blocks paired; one lane of a SHA-224/256
   job: one unpaired block) for the pairing rate, the share of SHA-224/256 blocks run with both
   lanes busy, printed as INFO in the perf file, and keeps the block timeline per core for
@@ -93,8 +110,9 @@ Running
 
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
 on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
-measurements (``test_latency``, ``test_read_util``, ``test_pair_perf``, and ``test_pair_mix`` for
-the pairing rate); ``-j2`` runs tests in parallel. Results are one JUnit file per test
+measurements (``PERF_TESTS``: ``test_latency``, ``test_read_util``, ``test_pair_perf``,
+``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``); ``-j2`` runs
+tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.
@@ -182,14 +200,19 @@ Cover points
      - queues with weights 0, 1, 2, 4 and 8 all progress (no starvation)
      - implemented test test_bulk_all_queues
    * - Q_WRR_SHARE
-     - launch shares are exact per round: for queues that stay backlogged, every round of
-       sum-of-weights launches holds exactly each queue's weight (weight 0 counts as 1), with
-       the launch and with the descriptor reads as the bottleneck (weights 1:3:8:15, a set
-       over all queues with 0 and 40, and one with 255); at the top level, with weights
-       0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each queue's completion
-       records over 12 (16) whole rounds number its weight per round within one round's
-       weight at either end, its part of the jobs in flight and two (launches are not visible
-       at the top-level ports)
+     - launch shares: for queues that stay backlogged with the launch as the bottleneck,
+       every round of sum-of-weights launches holds exactly each queue's weight (weight 0
+       counts as 1); with the descriptor reads as the bottleneck the other queues borrow up to
+       one weight from their next round while a queue with credit waits (work conservation),
+       so a window of that many rounds holds each queue's weight per round within one weight
+       (weights 1:3:8:15, a set over all queues with 0 and 40, and one with 255); at the top
+       level, with weights 0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each
+       queue's completion records over 12 (16) whole rounds number its weight per round within
+       the tolerance 2 x weight + ceil(DISPATCH_WINDOW x weight / sum of weights) + 2 (one
+       round's weight at either end, its part of the jobs in flight, reordering across cores);
+       measured exact on both configurations (the earlier 16 % shortfall of the weight-8 queue
+       was the CQ room read as full while CQ_HEAD ran ahead of the tail, see the queue
+       manager page); launches are not visible at the top-level ports
      - unit test test_qm_wrr_rounds (dv/unit/qm); implemented test test_wrr_share
    * - Q_PREFETCH_BURST
      - descriptor reads stay inside the SQ ring, never cross its end, carry at most four
@@ -260,14 +283,19 @@ Cover points
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on
-       4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired
+       4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired.
+       Measured by ``make -C dv/top perf`` at Datacenter-RoT: 82.8 % on the random mix of
+       ``test_pair_mix``, 97.1 % on the 4 KiB SHA-256 jobs of ``test_pair_perf``
      - implemented test test_pair_mix, test_pair_perf (chain and tree jobs: planned)
    * - DISP_PLACEMENT_RULE
      - every core-job offer against the placement rule of the unit interfaces (free lane
        beside a running SHA-224/256 job before an idle core, every other job on lane 0 of an
        idle core, oldest eligible first, a freed lane refilled within 16 eclk cycles while an
-       eligible SHA-224/256 job waits), random SHA-224/256 mixed with every other mode on every
-       queue at once, every digest checked
+       eligible SHA-224/256 job waits; the pair hold of the dispatcher page, which withholds pair
+       targets after eight pair placements while a job of the other class waits with no idle
+       core), random SHA-224/256 mixed with every other mode on every queue at once, every digest
+       checked; a starvation phase in which the pair hold must engage and a SHA-512 job must start
+       before the SHA-256 backlog ends
      - implemented test test_pair_mix (the monitor runs in every test_pair_* test,
        test_parity_retry and test_reliability_matrix)
    * - UC3_HMAC_KMAC
@@ -284,8 +312,28 @@ Cover points
      - zeroize while a job uses the slot: KEY_ZEROIZED, no partial output
      - planned
    * - UC4_SESSIONS
-     - 64 interleaved sessions with random chunk sizes equal one-shot digests
-     - planned
+     - 64 interleaved sessions (Secure-boot: 16, four at a time on the four slots, a new FIRST
+       on a slot whose session ended) over every queue and every algorithm (SHA-2 all six,
+       SHA3-*, SHAKE, cSHAKE with empty, short and long N/S) with random chunk sizes (zero,
+       partial and whole blocks, boundaries within 9 bytes of a block or rate boundary) and
+       random truncation or XOF length on LAST; half the sessions on one queue back to back,
+       half with each part on a random queue, submitted after the previous part's completion;
+       every output against the model and one-shot hashlib/pycryptodome, FIRST and update
+       parts OK with no output and nothing written; REG_CTX_VALID against the model
+     - implemented test test_sessions
+   * - UC4_CTX_INVALID
+     - CTX_INVALID (detail = slot, no output, error-log record): update of a slot invalidated
+       through REG_CTX_INVALIDATE, LAST with another algorithm, SQUEEZE of an absorb-phase
+       context, update and LAST of a squeeze-phase context; the failing part changes nothing
+       (the session goes on); a context slot at NUM_CONTEXTS is DESC_INVALID detail 9
+     - implemented test test_sessions
+   * - UC4_RESIDENCY_PERF
+     - the latency of a session part whose context stays resident (parts back to back on an
+       idle engine) against parts interleaved over 2 * NUM_CORES + 1 contexts, SHA-512 and
+       SHA3-512 contexts: both means, the cycles saved per part and the resident-hit rate (the
+       ctx_resident bit of each restoring part on the engine's core-job channel, read through
+       the engine probes), INFO (``make perf``)
+     - implemented test test_ctx_residency
    * - UC5_SINGLE_BIT_PER_RAM
      - single-bit injection in each protected RAM and the state-bank parity: corrected (the
        result is correct), counted (CORR_CNT corrected + 1), no error-log record, no error
@@ -388,8 +436,12 @@ Cover points
      - unit test test_cluster_abort, test_cluster_poison (dv/unit/cluster); implemented test
        test_pair_unpair
    * - CC_CTX_SAVE_PARTIAL_SQUEEZE
-     - a context saved after a partial squeeze
-     - planned
+     - a context saved after a partial squeeze (LAST of SHAKE and cSHAKE sessions with a short
+       out_len) resumed by SQUEEZE parts: saved positions inside a rate block, one byte before
+       its end, exactly at its end, one byte past it, several blocks, out_len 0, LAST beside
+       SQUEEZE; parts on one queue and alternating between queues; the stream byte-exact
+       against the model and the sliced one-shot XOF
+     - implemented test test_squeeze_resume
    * - CC_PAIRED_UNEVEN_LENGTH_SPILL
      - paired lanes of different lengths, one lane's length field spilling into an extra
        block: at the core cluster's ports, both lanes run k blocks in lockstep, then one
@@ -405,8 +457,15 @@ Cover points
      - zeroization races a queued job that uses the slot
      - planned
    * - CC_DOUBLE_BIT_CTX_BEFORE_RESTORE
-     - a double-bit error in a context that a queued job is about to restore
-     - planned
+     - a double-bit injection (REG_INJECT, RAM_CTX) into the save of a session's update, the
+       cores then given other jobs so that no core-lane keeps the context resident, and the
+       session's LAST queued behind them on a HALT-policy queue: CTX_ECC (detail = slot, no
+       output), slot invalid in REG_CTX_VALID, one uncorrectable RAM_CTX count, error-log
+       record (RAM id 2, address = slot), the queue halted until the restart (a descriptor
+       behind it held), a later update of the slot CTX_INVALID; the other sessions (parts
+       running meanwhile) and queues complete; a single-bit injection into another session's
+       save is corrected on its restore, counted once, and its digest is right
+     - implemented test test_ctx_ecc
    * - RST_ENGINE_DOMAIN_UNDER_TRAFFIC
      - eresetn alone asserted with jobs in flight on every queue
      - implemented test test_reset_under_traffic
@@ -460,11 +519,61 @@ Cover points
        eclk per two 512-bit blocks per core <= 72, counted on the engine side from the
        CORE_BLOCK command handshakes of each cluster (span of a core's handshakes in the window
        over its two-block units, a single-lane command counting one half); MISS fails at
-       Datacenter-RoT, INFO on Secure-boot (``make perf``)
+       Datacenter-RoT, INFO on Secure-boot (``make perf``). Measured by
+       ``make -C dv/top perf``: 69.54 eclk (worst core 70.03) at Datacenter-RoT, 69.07 on
+       Secure-boot
      - implemented test test_pair_perf
    * - PERF_SHA512_88 / PERF_SHAKE256_28
      - per-core block rates measured at the top level
      - planned
+   * - Q_CQ_RATE
+     - one queue of 64-byte SHA-256 jobs at a 100-cycle memory: completions per 1,000 aclk
+       (INFO, ``make perf``); then a burst of DESC_INVALID descriptors on the queue: two to
+       CPL_PER_QUEUE (4) records of the queue in flight at once; records written in CQ order,
+       CQ_TAIL sampled during both runs never moves back and never passes a record without
+       its BRESP
+     - implemented test test_cq_rate
+   * - Q_STATUS_DIRECT
+     - per-queue STATUS while the records of direct completions (DESC_INVALID, and mixed with
+       valid jobs) are being written at a 300-cycle write latency: not idle while any record
+       is outstanding; once every descriptor has left the queue manager, the jobs-in-flight
+       count covers every record still outstanding; idle with 0 at the end
+     - implemented test test_status_direct
+   * - Q_WRR_WORK_CONSERVING
+     - DESC_INVALID descriptors (no engine), 5-cycle write latency, both queues backlogged.
+       Phase 1: queue A (weight 4, descriptor reads answered after 10 cycles) beside queue B
+       (weight 8, after 100: it runs dry twice per round with credit left and a read in
+       flight): A launches ahead into its next round in some of B's waits, and between two
+       waits in which it launched nothing A has launched at least its weight (the launch stage
+       idles only after every requesting queue used its weight of this round and the next).
+       Phase 2: A (weight 1) alone and beside B (weight 32, supply-limited): A's records in B's
+       steady state number B's / 32 within 6 weights plus 2 (exact shares within one weight at
+       either end); rates and the arrival-to-record delay of A's descriptors in the perf file
+     - implemented test test_wrr_work_conserving
+   * - CSR_AXIL_ERESET
+     - eresetn alone at 0 to 30 aclk after the handshake of a forwarded read, a forwarded
+       write, eight local reads or a local write: each completes within 400 aclk, OKAY with
+       the register's value or SLVERR with data 0; a read and a write arriving while the
+       registers are in reset answer SLVERR with data 0 and no effect; reset values and OKAY
+       accesses after the release; a job end to end afterwards
+     - implemented test test_axil_ereset
+   * - CSR_ID_FEATURES
+     - ID, VERSION, CFG0..CFG3 against the build's parameters and the map; FEATURE bits 31:16
+       zero, bits 0..2 set, bit 7 (sessions) and bits 3..6 (HMAC, KMAC, CHAIN, TREE) against
+       the status of a probe job of each (UNSUPPORTED exactly when clear), bit 8 against the
+       KEY_STATUS response, bits 14 and 15 set; FEATURE read-only
+     - implemented test test_csr_periphery
+   * - CSR_IRQ_COALESCE
+     - per-CQ coalescing on a polling queue with irq-flagged jobs, irq_cq_o watched every
+       cycle: threshold 0 and 1 raise it for every record; threshold 4 only at the 4th and
+       8th record BRESP; threshold 8 with timer 400, two records, once at the first record's
+       BRESP + 400; threshold 3 with a timer, three records together, once at the third; a
+       write of IRQ_COAL clears the pending count; the fields read back
+     - implemented test test_csr_periphery
+   * - CSR_QUEUE_COUNTERS
+     - CPL_CNT and ERR_CNT on two queues over two rounds of OK jobs and DESC_INVALID
+       descriptors: every record counted, the non-OK ones in ERR_CNT, cleared by a write
+     - implemented test test_csr_periphery
    * - PERF_CHAIN_2500
      - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
      - planned
@@ -478,3 +587,35 @@ Cover points
        head has reached the doorbell, its CQ tail sits after the last record written; the
        engine is idle (no leaked reservation, job id or descriptor)
      - implemented test test_smoke (every test, in the base test)
+   * - RAS_NO_JOB_RECORD
+     - an uncorrectable word reported by a scrubber (read buffer, descriptor buffer, engine
+       scrub report) writes one no-job error-log record (ECC status, RAM id, word address,
+       SQ index 0xFFFF); reports in one cycle give one record each in order; a full log holds
+       one report per source and counts the next as dropped; error causes and their enables
+     - unit test test_csr_rasrec (dv/unit/csr)
+   * - RAS_SCRUB_BUS
+     - scrubbing of the descriptor buffer and the read reorder buffer at interval 1 under
+       traffic: no data changes, no event from never-written words, single-bit flips corrected
+       and counted, double-bit flips poison and are reported; owner rules asserted by
+       ``hce_scrub_chk``
+     - unit test test_rdma_scrub (dv/unit/rdma); implemented test test_ras_paths
+   * - RAS_ENG_INJECT
+     - REG_INJECT to the state-bank parity of a core through the engine copy: the read is
+       forwarded and shows the engine's arm, the job ends STATE_PARITY with one error-log
+       record and one uncorrectable state-bank event; context registers answer from the
+       engine registers
+     - implemented test test_ras_paths
+   * - CSR_IRQ_COALESCE
+     - per-CQ interrupt after N completions or T cycles after the first, the count stopping
+       the timer, a write dropping the pending count, other queues unaffected
+     - unit test test_csr_coal (dv/unit/csr)
+   * - CSR_QUEUE_COUNTERS
+     - CPL_CNT and ERR_CNT per queue count the completion writer's record and error pulses
+       and clear on a write; at the top level they equal the records written
+     - unit test test_csr_coal (dv/unit/csr); implemented test test_ras_paths
+   * - CSR_AXIL_ERESET
+     - an engine-only reset with forwarded and local AXI4-Lite accesses open: every access
+       completes (SLVERR in the reset), no request leaves in the reset, reset values after it
+     - unit test test_csr_ereset (dv/unit/csr); implemented test test_ereset_axil (three
+       streams of local and forwarded accesses across the reset beside job traffic; a lost
+       response hangs a stream and fails the test by time-out)

@@ -9,7 +9,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 
 import hce_tlm as tlm
@@ -111,6 +111,16 @@ class HceEnv(uvm_env):
         await ClockCycles(dut.aclk, 10)
         self.model.reset()
 
+    async def mark_port_reset(self):
+        """An engine-only reset is a request that the AXI port guard serves before the block's
+        internal reset asserts (doc/axi.rst, Reset): the guard stops granting, lets everything
+        granted reach the port and acknowledges, and the internal reset follows. The port rules
+        of a manager reset (HceAxiMem.mark_manager_reset) apply from that acknowledge on."""
+        dut = self.dut
+        while not int(dut.rst_port_ack.value):
+            await RisingEdge(dut.aclk)
+        self.mem_agent.mem.mark_manager_reset()
+
     async def check_idle_after_reset(self):
         """Every register the map fixes reads its reset value (so every queue is disabled and
         not halted, the engine idle, interrupts masked and clear, the error log empty): the
@@ -156,6 +166,16 @@ class HceEnv(uvm_env):
         await self.csr.write(tlm.REG_INTR_MASK,
                              ((1 << self.cfg.num_queues) - 1) | (1 << tlm.INTR_ERR_BIT))
         await self.driver.enable_engine()
+        await self.sessions_from_features()
+
+    async def sessions_from_features(self):
+        """The model predicts session parts (not one-shot jobs) as the context store runs them
+        when FEATURE bit 7 (multi-part sessions) says the build has it, else UNSUPPORTED. The
+        session tests set the model's flag themselves and check the bit."""
+        feat = await self.csr.read(tlm.REG_FEATURE)
+        self.features = feat
+        if (feat >> tlm.FEAT_SESSIONS) & 1:
+            self.model.sessions_supported = True
 
     async def wait_all_done(self, poll=64):
         """Wait until every item handed to the driver is in its SQ and has completed."""
