@@ -277,6 +277,10 @@ with ``job.retry`` clear and exactly one report of one group ends ST_RETRY (no p
 the write DMA rewinds the job's output and the dispatcher runs it again with ``retry`` set);
 every other attempt that saw a report ends ST_STATE_PARITY, or keeps the status of an earlier
 kill (abort, poison, restore failure), and sends one ``par_evt_o`` record with ``uncorr``.
+The core reports each stored upset once (core page, "Lane parity"): when an XOF output spans
+more than one rate block, the digest copy and the round 0 of the CORE_PERMUTE queued behind it
+both read the held lanes before the kill reaches the core, and count as one report
+(``test_cluster_retry`` runs SHAKE128 with one and four output blocks, SHAKE256 with three).
 
 A kill flushes the lane in the padding unit, makes the sequencer stop issuing and drain every
 remaining beat of the commands it issued, pulses the core's ``abort_i`` for the lane (the core
