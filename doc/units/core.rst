@@ -274,7 +274,9 @@ parity of every fresh value is still checked, and so is a held value that was cl
 checked: a later upset of it is a new error and is reported. The flag is set whatever the
 report mask says; a half is always written (CORE_INIT, block load, Keccak init or restore)
 before a new job of its lane reads it. The mask is one AND gate on the report path, after the
-parity tree.
+parity tree. ``test_core_save_bb`` checks one report for a held lane read by two save checks and
+a CORE_PERMUTE, and a new report after a rewrite; ``test_cluster_retry`` the retry status of a
+digest-copy flip with more than one output block.
 The H registers and the block buffer carry no parity.
 
 Timing

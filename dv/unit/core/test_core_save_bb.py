@@ -1,7 +1,9 @@
 """Save port extensions for sessions: block-buffer words read back through st_rd_bb_i as the
 padding unit wrote them (64-bit words at 0..20, SHA-224/256 schedule-word pairs of one half at
 BB_PAIR_BASE + k); the Keccak save check st_chk_i reports a flipped lane only in the group of
-lanes it names (0..20 or 21..24), once, with the lane index; a save read checks nothing;
+lanes it names (0..20 or 21..24), once, with the lane index; a held lane read again (a second
+check, then the round 0 of a CORE_PERMUTE) does not report the same upset again, while a rewrite
+clears that mark (a new flip is reported); a save read checks nothing;
 par_inj_fired_o pulses once per injection, one cycle after the write that stored the flip."""
 
 import cocotb
@@ -98,6 +100,40 @@ async def test_core_save_bb(dut):
             err(f"lane {lane_idx}: {len(fired.cycles) - f0} par_inj_fired_o pulses")
         env.seq.add(("st_wr", lane_idx, 0b11, st[lane_idx]))  # rewrite: parity good again
         await env.drain()
+    # One upset of a held lane, read by two checks and the next permutation's round 0: one
+    # report (the cluster would count a second one as a second group).
+    start = len(env.par.events)
+    env.seq.add(("st_wr_inj", 5, st[5], 3))
+    env.seq.add(("delay", 3))
+    env.seq.add(("st_chk", 0b01))
+    env.seq.add(("delay", 4))
+    env.seq.add(("st_chk", 0b11))
+    env.seq.add(("delay", 4))
+    env.permute()
+    env.seq.add(("wait_idle",))
+    env.seq.add(("delay", 4))
+    await env.drain()
+    ev = env.par.events[start:]
+    if len(ev) != 1 or ev[0][1] != 1 or ev[0][2] != 0b01:
+        err(f"held lane 5 read three times: reports {ev}, expected one of lane 0, group 0b01")
+    # A write clears the mark: a flip of the rewritten value is a new upset and is reported.
+    for i in range(25):
+        env.seq.add(("st_wr", i, 0b11, st[i]))
+    for rnd in range(2):
+        start = len(env.par.events)
+        env.seq.add(("st_wr_inj", 7, st[7], 45))
+        env.seq.add(("delay", 3))
+        env.seq.add(("st_chk", 0b01))
+        env.seq.add(("delay", 4))
+        env.seq.add(("st_chk", 0b01))
+        env.seq.add(("delay", 4))
+        await env.drain()
+        ev = env.par.events[start:]
+        if len(ev) != 1 or ev[0][1] != 1 or ev[0][2] != 0b10:
+            err(f"lane 7, flip {rnd} after a rewrite: reports {ev}, expected one of lane 0, "
+                f"group 0b10")
+    env.seq.add(("st_wr", 7, 0b11, st[7]))
+    await env.drain()
     env.par.allow = False
     env.clear()
     env.seq.add(("wait_idle",))
