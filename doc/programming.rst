@@ -64,24 +64,24 @@ must be zero.
 
 Algorithms:
 
-=====  ============  ===============  =============  ==================================
+=====  ============  ================  =============  ==================================
 Code   Algorithm     Block/rate bytes  Default bytes  Output length
-=====  ============  ===============  =============  ==================================
-0      SHA-224       64               28             1..28 (truncation)
-1      SHA-256       64               32             1..32
-2      SHA-384       128              48             1..48
-3      SHA-512       128              64             1..64
-4      SHA-512/224   128              28             1..28
-5      SHA-512/256   128              32             1..32
-8      SHA3-224      144              28             1..28
-9      SHA3-256      136              32             1..32
-10     SHA3-384      104              48             1..48
-11     SHA3-512      72               64             1..64
-12     SHAKE128      168              32             any
-13     SHAKE256      136              64             any
-14     cSHAKE128     168              32             any
-15     cSHAKE256     136              64             any
-=====  ============  ===============  =============  ==================================
+=====  ============  ================  =============  ==================================
+0      SHA-224       64                28             1..28 (truncation)
+1      SHA-256       64                32             1..32
+2      SHA-384       128               48             1..48
+3      SHA-512       128               64             1..64
+4      SHA-512/224   128               28             1..28
+5      SHA-512/256   128               32             1..32
+8      SHA3-224      144               28             1..28
+9      SHA3-256      136               32             1..32
+10     SHA3-384      104               48             1..48
+11     SHA3-512      72                64             1..64
+12     SHAKE128      168               32             any
+13     SHAKE256      136               64             any
+14     cSHAKE128     168               32             any
+15     cSHAKE256     136               64             any
+=====  ============  ================  =============  ==================================
 
 Operations and the algorithms they accept: HASH takes every algorithm; HMAC takes the six SHA-2
 algorithms; KMAC takes cSHAKE128 (KMAC128) and cSHAKE256 (KMAC256); CHAIN and TREE take every

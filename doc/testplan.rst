@@ -314,7 +314,7 @@ Cover points
    * - UC4_SESSIONS
      - 64 interleaved sessions (Secure-boot: 16, four at a time on the four slots, a new FIRST
        on a slot whose session ended) over every queue and every algorithm (SHA-2 all six,
-       SHA3-*, SHAKE, cSHAKE with empty, short and long N/S) with random chunk sizes (zero,
+       SHA-3, SHAKE, cSHAKE with empty, short and long N/S) with random chunk sizes (zero,
        partial and whole blocks, boundaries within 9 bytes of a block or rate boundary) and
        random truncation or XOF length on LAST; half the sessions on one queue back to back,
        half with each part on a random queue, submitted after the previous part's completion;
