@@ -1,4 +1,5 @@
-# Abacus-HCE build: lint, test, elab (per-landing CI), synth-core (unit synthesis report).
+# Abacus-HCE build: lint, test, elab (per-landing CI), synth (top-level synthesis report),
+# synth-core and synth-qm (unit synthesis reports).
 # Every target writes only under $(BUILD). A missing tool or report fails the target.
 
 BUILD    ?= $(CURDIR)/build
@@ -39,8 +40,8 @@ YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth-core synth-qm \
-        formal \
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
+        synth-qm formal \
         clean \
         $(addprefix test-,$(SUITES))
 
@@ -130,8 +131,14 @@ elab:
 	done; echo "elab: $(words $(CFGS)) configurations clean"
 
 # ------------------------------------------------------------------------------------------------
+# synth: the whole hce_top (Datacenter-RoT) synthesized for ASAP7 and timed at aclk 500 MHz and
+# eclk 400 MHz (slow corner); RAM wrappers as macros, each unit kept as its own module.
 # synth-core: one core cluster synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
 # ------------------------------------------------------------------------------------------------
+synth:
+	@BUILD_DIR=$(BUILD)/synth/hce_top bash syn/synth_unit.sh hce_top \
+	  rtl/hce.f,rtl/cfg/datacenter_rot.f top
+
 synth-core:
 	@BUILD_DIR=$(BUILD)/synth/hce_cluster bash syn/synth_unit.sh hce_cluster \
 	  rtl/core/core.f,rtl/cluster/cluster.f eclk

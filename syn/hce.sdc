@@ -1,6 +1,6 @@
 # Abacus-HCE timing constraints (ASAP7 units: picoseconds).
-# eclk 400 MHz (2500 ps), aclk 500 MHz (2000 ps). The top level has ports aclk_i and eclk_i;
-# a unit has clk_i, whose domain is named by HCE_UNIT_CLOCK (eclk by default).
+# eclk 400 MHz (2500 ps), aclk 500 MHz (2000 ps). The top level has ports aclk and eclk; a
+# unit has clk_i, whose domain is named by HCE_UNIT_CLOCK (eclk by default).
 # Port delays: every input arrives, and every output is needed, 20 % of the period after or
 # before the edge, as for a flop-to-flop path through a neighbouring unit's boundary logic.
 # The two clocks are asynchronous: every crossing goes through the synchronizing common cells
@@ -25,9 +25,9 @@ proc hce_constrain_clock {name port period io_fraction} {
   set_output_delay $io_delay -clock $name [all_outputs]
 }
 
-if {[llength [get_ports -quiet eclk_i]] > 0} {
-  create_clock -name eclk -period $eclk_period [get_ports eclk_i]
-  create_clock -name aclk -period $aclk_period [get_ports aclk_i]
+if {[llength [get_ports -quiet eclk]] > 0} {
+  create_clock -name eclk -period $eclk_period [get_ports eclk]
+  create_clock -name aclk -period $aclk_period [get_ports aclk]
   # Crossings: every path between the clocks starts at a flop of the source domain and ends
   # at a synchronizer's first flop, at a FIFO storage read or at a request/acknowledge data
   # register, each of which is used only after its Gray pointer or request has been
@@ -42,7 +42,7 @@ if {[llength [get_ports -quiet eclk_i]] > 0} {
   set io_ports [list]
   foreach p [all_inputs] {
     set n [get_full_name $p]
-    if {$n ne "eclk_i" && $n ne "aclk_i"} {
+    if {$n ne "eclk" && $n ne "aclk"} {
       lappend io_ports $p
     }
   }
