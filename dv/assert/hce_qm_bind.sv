@@ -118,9 +118,10 @@ bind hce_qm_launch hce_onehot_chk #(
     .vec_i (grant_o)
 );
 
-// The launch arbiter may hold the grant while a queue with credit waits for its descriptor, so
-// work conservation and the round-robin wait bound are checked on the candidates of each pick
-// (requesters with credit, or every requester at a round start).
+// A queue with credit that waits for its descriptor keeps the round open, and requesters without
+// credit borrow from their next round only up to one weight, so work conservation and the
+// round-robin wait bound are checked on the candidates of each pick (requesters with credit,
+// those that may borrow while a queue with credit waits, or every requester at a round start).
 bind hce_qm_arb hce_onehot_chk #(
     .N(N)
 ) u_gnt_onehot_chk (
@@ -223,11 +224,13 @@ bind hce_qm_launch hce_credit_chk #(
     .count_i($clog2(DISPATCH_WINDOW + 1)'($countones(id_free_q) + 32'(next_id_valid_q)))
 );
 
+// The AXI4-Lite port follows the port reset (aresetn only): its transactions outlive an
+// engine-domain reset of the registers.
 bind hce_csr hce_axil_chk #(
     .ADDR_W(CSR_ADDR_W)
 ) u_axil_chk (
     .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
+    .rst_ni   (port_rst_ni),
     .awvalid_i(s_axil_awvalid_i),
     .awready_i(s_axil_awready_o),
     .awaddr_i (s_axil_awaddr_i),
