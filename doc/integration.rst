@@ -278,3 +278,74 @@ have fixed behaviour:
      - no injection path crosses to the engine domain; injection works for the read
        reorder buffer and the descriptor buffer; an injection armed for another RAM id stays
        armed
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the whole ``hce_top`` with the Datacenter-RoT parameters
+(``rtl/hce.f`` and ``rtl/cfg/datacenter_rot.f``) for ASAP7 and times it with OpenSTA at the
+RVT slow corner (``SS`` libraries), before placement: ideal clocks, no wire load, data pins
+only. It needs ``FLOW_HOME`` (the OpenROAD flow with the ASAP7 platform), Yosys with
+``read_slang`` and ``sta``, and writes everything to ``$(BUILD)/synth/hce_top``. The script is
+``syn/synth_unit.sh hce_top rtl/hce.f,rtl/cfg/datacenter_rot.f top`` with ``syn/synth.tcl``,
+``syn/sta.tcl`` and ``syn/hce.sdc``; ``make synth-core`` and ``make synth-qm`` run the same
+scripts on one unit. The target prints the cells (total, flops, per unit), the worst setup
+slack, TNS and worst path per clock and the worst hold slack, and fails on a missing or empty
+report, an OpenSTA error, a missing figure, or negative setup or hold slack.
+``SYN_STA_ONLY=1`` times the netlist of the previous run again without synthesizing it.
+
+Flow. Yosys elaborates with slang (``--keep-hierarchy``), then runs the steps of the
+reference flow with ``SYNTH_ARGS = -noabc``: coarse synthesis without ABC, Kogge-Stone carry
+look-ahead, flop mapping to the sequential library, ABC speed mapping for the clock period,
+tie cells. Each unit is kept as its own module (``keep_hierarchy``) and flattened inside:
+the four core clusters, dispatcher, engine registers, output, read-command and RAS-event
+arbiters (eclk; ABC maps them for 2,500 ps), queue manager, read DMA, write DMA, completion
+writer, AXI port mux, CSR block with the RAS unit, engine command mux, ``hce_cdc`` and
+``hce_reset`` (ABC maps them and the top-level glue for 2,000 ps). Optimization does not
+cross a unit boundary; the timing does, as OpenSTA reads the hierarchical netlist. ABC maps
+the design in two processes (the clusters other than cluster 3; cluster 3 with everything
+else) on a checkpoint of the coarse netlist, and a last step joins them.
+
+RAM macros. Every ``hce_tech_ram_1p`` and ``hce_tech_ram_2p`` instance is kept as a black box
+(slang ``--blackboxed-module``) and renamed after its kind and size,
+``hce_tech_ram_2p_<depth>x<width>``; ``syn/synth.tcl`` writes one liberty cell per size to
+``ram/`` in the build folder and lists the instances in ``ram/macros.rpt``. The liberty cell
+has the interface timing of the platform's fakeram and fakeregfile models: 218 ps from the
+clock to read data, 50 ps setup and 50 ps hold on every input, 5 fF per input, 25 fF on the
+clock, read-data transition 9 ps to 227 ps over 5 fF to 500 fF, 157 ps minimum period, and
+0.042 um2 per bit (the fakeram7 density). The platform has no macro of the wrapper sizes
+(and its fakeram is one-port without write mask), so the stub stands in for the macro the
+integrator generates: paths into and out of a RAM are timed as to and from a real macro, not
+left as unconstrained boundaries. The platform gives one set of fakeram figures; they are used
+unchanged at the slow corner.
+
+Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clocks
+     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty 2 %
+       of the period (40 ps, 50 ps)
+     - the requirements' frequencies; the uncertainty stands for jitter and skew before
+       clock-tree synthesis
+   * - port delays
+     - every input and output except the clocks: 400 ps (20 % of the aclk period) against
+       ``aclk``
+     - every top-level port (AXI4, AXI4-Lite, key sideband, interrupts) is in the aclk domain;
+       the neighbour's flop-to-port logic takes the rest of its cycle
+   * - crossings
+     - ``set_max_delay -ignore_clock_latency`` of one destination period (2,500 ps aclk to
+       eclk, 2,000 ps eclk to aclk); no hold check between the clocks
+     - the clocks are asynchronous and every crossing goes through ``hce_cdc`` (synchronizer
+       cells, Gray-pointer FIFOs, request/acknowledge registers); bounding the paths instead of
+       cutting them keeps the FIFO storage reads, the request/acknowledge data and the Gray
+       pointer bits within one destination cycle, which the synchronization relies on (this
+       is stricter than the false path on synchronizer inputs listed under Clocks)
+   * - resets
+     - false paths from ``aresetn`` and ``eresetn`` and through the outputs of ``u_reset``
+     - before placement the reset nets are unbuffered (one net drives every flop of its
+       domain); recovery and removal are timed after reset-tree buffering in the layout flow

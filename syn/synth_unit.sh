@@ -106,6 +106,10 @@ done
 if grep -E "^Error" "$out/sta.log" > /dev/null; then
   fail "OpenSTA reported an error (see $out/sta.log)"
 fi
+# Top level: an unclocked flop, an unconstrained endpoint or a port without a delay fails.
+if [ "$clock" = top ] && [ "$(wc -l < "$out/check_sta.rpt")" -gt 1 ]; then
+  fail "constraint check found problems (see $out/check_sta.rpt)"
+fi
 value() { awk -v k="$1" 'index($0, k) == 1 { print $NF; exit }' "$out/summary.rpt"; }
 tns=$(value "tns max")
 wns=$(value "wns max")
@@ -137,7 +141,11 @@ if [ "$clock" = top ]; then
 else
   echo "synth_unit.sh: $top, $clock $period ps, ASAP7 RVT slow corner, before placement"
 fi
-echo "  cells      : $cells ($flops flops), $macros RAM macros, area $area um2 (macros included)"
+if [ "$macros" -gt 0 ]; then
+  echo "  cells      : $cells ($flops flops), $macros RAM macros, area $area um2 (macros included)"
+else
+  echo "  cells      : $cells ($flops flops), area $area um2"
+fi
 echo "  setup      : WNS $wns ps, TNS $tns ps, worst slack $setup ps"
 echo "  worst path : $start -> $end, slack $path_slack ps"
 echo "  hold       : worst slack $hold ps"
