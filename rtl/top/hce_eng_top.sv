@@ -64,7 +64,9 @@ module hce_eng_top
   logic                                           arb_disp_sts_ready;
   hce_out_word_t                                  disp_arb_sts;
   logic                                           arb_disp_done_valid;
-  logic          [       JOB_ID_W-1:0]            arb_disp_done_job_id;
+  hce_done_t                                      arb_disp_done;
+  logic                                           disp_ras_retry_evt_valid;
+  hce_ras_evt_t                                   disp_ras_retry_evt;
   logic                                           disp_regs_idle;
   logic                                           disp_regs_issue_pending;
   logic          [        WinCntW-1:0]            disp_regs_win_count;
@@ -75,35 +77,41 @@ module hce_eng_top
   logic                                           disp_regs_job_aborted;
   logic                                           disp_regs_bad_job_id;
 
+  logic                                           ctx_disp_inval_valid;
+  logic          [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW)
   ) u_dispatcher (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cmd_valid_i    (cmd_valid_i),
-      .cmd_ready_o    (cmd_ready_o),
-      .cmd_i          (cmd_i),
-      .job_valid_o    (disp_cl_job_valid),
-      .job_ready_i    (cl_disp_job_ready),
-      .job_o          (disp_cl_job),
-      .lane_busy_i    (cl_disp_lane_busy),
-      .abort_o        (disp_cl_abort),
-      .sts_valid_o    (disp_arb_sts_valid),
-      .sts_ready_i    (arb_disp_sts_ready),
-      .sts_o          (disp_arb_sts),
-      .done_valid_i   (arb_disp_done_valid),
-      .done_job_id_i  (arb_disp_done_job_id),
-      .idle_o         (disp_regs_idle),
-      .issue_pending_o(disp_regs_issue_pending),
-      .win_count_o    (disp_regs_win_count),
-      .win_valid_o    (disp_regs_win_valid),
-      .win_running_o  (disp_regs_win_running),
-      .lane_assigned_o(disp_regs_lane_assigned),
-      .job_taken_o    (disp_regs_job_taken),
-      .job_aborted_o  (disp_regs_job_aborted),
-      .bad_job_id_o   (disp_regs_bad_job_id)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_i            (cmd_i),
+      .job_valid_o      (disp_cl_job_valid),
+      .job_ready_i      (cl_disp_job_ready),
+      .job_o            (disp_cl_job),
+      .lane_busy_i      (cl_disp_lane_busy),
+      .abort_o          (disp_cl_abort),
+      .sts_valid_o      (disp_arb_sts_valid),
+      .sts_ready_i      (arb_disp_sts_ready),
+      .sts_o            (disp_arb_sts),
+      .done_valid_i     (arb_disp_done_valid),
+      .done_i           (arb_disp_done),
+      .ctx_inval_valid_i(ctx_disp_inval_valid),
+      .ctx_inval_slot_i (ctx_disp_inval_slot),
+      .retry_evt_valid_o(disp_ras_retry_evt_valid),
+      .retry_evt_o      (disp_ras_retry_evt),
+      .idle_o           (disp_regs_idle),
+      .issue_pending_o  (disp_regs_issue_pending),
+      .win_count_o      (disp_regs_win_count),
+      .win_valid_o      (disp_regs_win_valid),
+      .win_running_o    (disp_regs_win_running),
+      .lane_assigned_o  (disp_regs_lane_assigned),
+      .job_taken_o      (disp_regs_job_taken),
+      .job_aborted_o    (disp_regs_job_aborted),
+      .bad_job_id_o     (disp_regs_bad_job_id)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -118,36 +126,47 @@ module hce_eng_top
   hce_ecc_evt_t  [NUM_CORES-1:0] cl_ras_par_evt;
   hce_ecc_inj_t  [NUM_CORES-1:0] regs_cl_par_inj;
   logic          [NUM_CORES-1:0] cl_regs_par_inj_fired;
+  // Context-store port per core. The store is not integrated yet: requests are taken and no
+  // response comes, so a session part that restores waits for ever (one-shot jobs and first
+  // parts are unaffected).
+  logic          [NUM_CORES-1:0] cl_ctx_req_valid;
+  logic          [NUM_CORES-1:0] cl_ctx_req_ready;
+  hce_ctx_req_t  [NUM_CORES-1:0] cl_ctx_req;
+  logic          [NUM_CORES-1:0] ctx_cl_rsp_valid;
+  hce_ctx_rsp_t  [NUM_CORES-1:0] ctx_cl_rsp;
 
-  // The clusters do not report a fired parity injection yet: the bank applies one flip per
-  // arm, and the engine copy of the arm stays set until software rewrites REG_INJECT.
-  assign cl_regs_par_inj_fired = '0;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W)
     ) u_cluster (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .job_valid_i   (disp_cl_job_valid[c]),
-        .job_ready_o   (cl_disp_job_ready[c]),
-        .job_i         (disp_cl_job),
-        .lane_busy_o   (cl_disp_lane_busy[c]),
-        .lane_sha256_o (cl_regs_lane_sha256[c]),
-        .rd_cmd_valid_o(cl_arb_rd_cmd_valid[c]),
-        .rd_cmd_ready_i(arb_cl_rd_cmd_ready[c]),
-        .rd_cmd_o      (cl_arb_rd_cmd[c]),
-        .rd_valid_i    (rd_valid_i[2*c+:LANES]),
-        .rd_ready_o    (rd_ready_o[2*c+:LANES]),
-        .rd_meta_i     (rd_meta_i[2*c+:LANES]),
-        .rd_data_i     (rd_data_i[2*c+:LANES]),
-        .out_valid_o   (cl_arb_out_valid[c]),
-        .out_ready_i   (arb_cl_out_ready[c]),
-        .out_o         (cl_arb_out[c]),
-        .abort_i       (disp_cl_abort[c]),
-        .par_evt_o     (cl_ras_par_evt[c]),
-        .par_inj_i     (regs_cl_par_inj[c])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (disp_cl_job_valid[c]),
+        .job_ready_o    (cl_disp_job_ready[c]),
+        .job_i          (disp_cl_job),
+        .lane_busy_o    (cl_disp_lane_busy[c]),
+        .lane_sha256_o  (cl_regs_lane_sha256[c]),
+        .rd_cmd_valid_o (cl_arb_rd_cmd_valid[c]),
+        .rd_cmd_ready_i (arb_cl_rd_cmd_ready[c]),
+        .rd_cmd_o       (cl_arb_rd_cmd[c]),
+        .rd_valid_i     (rd_valid_i[2*c+:LANES]),
+        .rd_ready_o     (rd_ready_o[2*c+:LANES]),
+        .rd_meta_i      (rd_meta_i[2*c+:LANES]),
+        .rd_data_i      (rd_data_i[2*c+:LANES]),
+        .out_valid_o    (cl_arb_out_valid[c]),
+        .out_ready_i    (arb_cl_out_ready[c]),
+        .out_o          (cl_arb_out[c]),
+        .abort_i        (disp_cl_abort[c]),
+        .par_evt_o      (cl_ras_par_evt[c]),
+        .par_inj_i      (regs_cl_par_inj[c]),
+        .par_inj_fired_o(cl_regs_par_inj_fired[c]),
+        .ctx_req_valid_o(cl_ctx_req_valid[c]),
+        .ctx_req_ready_i(cl_ctx_req_ready[c]),
+        .ctx_req_o      (cl_ctx_req[c]),
+        .ctx_rsp_valid_i(ctx_cl_rsp_valid[c]),
+        .ctx_rsp_i      (ctx_cl_rsp[c])
     );
   end
 
@@ -170,19 +189,19 @@ module hce_eng_top
   hce_out_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_out_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cl_valid_i   (cl_arb_out_valid),
-      .cl_ready_o   (arb_cl_out_ready),
-      .cl_word_i    (cl_arb_out),
-      .sts_valid_i  (disp_arb_sts_valid),
-      .sts_ready_o  (arb_disp_sts_ready),
-      .sts_i        (disp_arb_sts),
-      .out_valid_o  (out_valid_o),
-      .out_ready_i  (out_ready_i),
-      .out_o        (out_o),
-      .done_valid_o (arb_disp_done_valid),
-      .done_job_id_o(arb_disp_done_job_id)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cl_valid_i  (cl_arb_out_valid),
+      .cl_ready_o  (arb_cl_out_ready),
+      .cl_word_i   (cl_arb_out),
+      .sts_valid_i (disp_arb_sts_valid),
+      .sts_ready_o (arb_disp_sts_ready),
+      .sts_i       (disp_arb_sts),
+      .out_valid_o (out_valid_o),
+      .out_ready_i (out_ready_i),
+      .out_o       (out_o),
+      .done_valid_o(arb_disp_done_valid),
+      .done_o      (arb_disp_done)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -198,19 +217,39 @@ module hce_eng_top
   hce_ecc_evt_t                       ctx_ras_evt;
   logic                               ctx_ras_scrub_valid;
   logic            [            15:0] ctx_ras_scrub_addr;
-  logic                               disp_ras_retry_evt_valid;
-  hce_ras_evt_t                       disp_ras_retry_evt;
 
-  // No context store in this build: no slot is valid, no event, no fired report; its injection,
-  // scrub and invalidation nets (regs_ctx_*) have no receiver. The dispatcher sends no retry
-  // events yet. Connect these nets to hce_ctx_store and hce_dispatcher where they exist.
-  assign ctx_regs_inj_fired       = 1'b0;
-  assign ctx_regs_slot_valid      = '0;
-  assign ctx_ras_evt              = '0;
-  assign ctx_ras_scrub_valid      = 1'b0;
-  assign ctx_ras_scrub_addr       = '0;
-  assign disp_ras_retry_evt_valid = 1'b0;
-  assign disp_ras_retry_evt       = '0;
+  // ---------------------------------------------------------------------------------------------
+  // Context store: one request and one response port per cluster
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CtxRamAddrW = $clog2(NUM_CONTEXTS * CTX_SLOT_WORDS);
+  logic [CtxRamAddrW-1:0] ctx_ras_scrub_ram_addr;
+
+  hce_ctx_store #(
+      .NUM_CORES   (NUM_CORES),
+      .NUM_CONTEXTS(NUM_CONTEXTS)
+  ) u_ctx_store (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .req_valid_i        (cl_ctx_req_valid),
+      .req_ready_o        (cl_ctx_req_ready),
+      .req_i              (cl_ctx_req),
+      .rsp_valid_o        (ctx_cl_rsp_valid),
+      .rsp_o              (ctx_cl_rsp),
+      .slot_valid_o       (ctx_regs_slot_valid),
+      .inval_valid_o      (ctx_disp_inval_valid),
+      .inval_slot_o       (ctx_disp_inval_slot),
+      .csr_inval_valid_i  (regs_ctx_inval_valid),
+      .csr_inval_slot_i   (CTX_ID_W'(regs_ctx_inval_slot)),
+      .init_done_o        (),
+      .inj_i              (regs_ctx_inj),
+      .inj_fired_o        (ctx_regs_inj_fired),
+      .scrub_i            (regs_ctx_scrub),
+      .evt_o              (ctx_ras_evt),
+      .scrub_uncorr_o     (ctx_ras_scrub_valid),
+      .scrub_uncorr_addr_o(ctx_ras_scrub_ram_addr)
+  );
+
+  assign ctx_ras_scrub_addr = 16'(ctx_ras_scrub_ram_addr);
 
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
