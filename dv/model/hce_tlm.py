@@ -214,6 +214,7 @@ class HceConfig:
         ]
         regs += [(f"CORR_CNT[{r}]", REG_CORR_CNT_BASE + 4 * r, 0xFFFFFFFF, 0)
                  for r in range(NUM_RAM_IDS)]
+        regs += ras_reset_values(self.num_queues)
         regs += [(f"KEY_DATA[{w}]", REG_KEY_DATA_BASE + 4 * w, 0xFFFFFFFF, 0)
                  for w in range(KEY_DATA_WORDS)]
         for q in range(self.num_queues):
@@ -398,6 +399,8 @@ class HceExpect:
     direct: bool = False             # completed by the queue manager without running the job
     detail: Optional[int] = None     # expected detail field (None: not predicted)
     halts: bool = False              # a non-OK completion on a HALT-policy queue
+    alt_status: Tuple[int, ...] = ()  # an injected RAM error whose victim is not known: one
+                                     # of these statuses (no output) is accepted as well
     desc: Optional[HceDescriptor] = None
     alg: str = ""
     msg: bytes = b""
@@ -406,6 +409,9 @@ class HceExpect:
     abort_ok: bool = False           # the queue was aborted after the job had left the queue
                                      # manager: an ABORTED record is accepted as well
     aborted_in_engine: bool = False  # set when such a job's record came back ABORTED
+    session_part: str = ""           # first, update, last or squeeze ("" for one-shot)
+    xof_skip: int = 0                # XOF bytes of the session's stream before this output:
+                                     # the output is bytes xof_skip.. of the one-shot XOF of msg
 
     @property
     def record_tag(self) -> int:
@@ -417,6 +423,181 @@ class HceExpect:
     def describe(self) -> str:
         return (f"q{self.queue} sq_idx={self.sq_idx} tag=0x{self.tag:08x} alg={self.alg} "
                 f"len={len(self.msg)} expect={STATUS_NAME.get(self.status)}")
+
+
+# ------------------------------------------------------------------------------------------------
+# Reliability: RAM ids, injection words, state-bank parity detail, RAS counters and error log
+# (register map: INJECT, INJECT_BITS, CORR_CNT, ERRLOG_*; unit interfaces: parity retry)
+# ------------------------------------------------------------------------------------------------
+RAM_RD_BUF = 0
+RAM_DESC_BUF = 1
+RAM_CTX = 2
+RAM_KEY = 3
+RAM_NODE_STACK = 4
+RAM_STATE_BANK = 5
+RAM_NONE = 0xF               # error-log RAM id of an error that is not a RAM error
+RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
+            RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
+            RAM_STATE_BANK: "state-bank parity"}
+INJ_DBL = 1 << 4
+INJ_ARM = 1 << 5
+INJ_CORE_LSB = 8
+ERRLOG_DEPTH = 16
+CNT_MAX = 0xFFFF
+DET_PAR_GRP_LSB = 0
+DET_PAR_LANE_LSB = 8
+DET_PAR_SINGLE_BIT = 15
+REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
+REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
+REG_ERR_CAUSE_EN = 0x050     # causes that set INTR_RAW[16]
+ERR_CAUSE_EN_RESET = 0x7
+QREG_IRQ_COAL = 0x30
+QREG_CPL_CNT = 0x34
+QREG_ERR_CNT = 0x38
+FEATURES_ALWAYS = 0x7        # FEATURE bits every build has: SHA-2, SHA-3 and SHAKE, cSHAKE
+FEAT_SESSIONS = 7            # multi-part sessions with the context store
+FEAT_PAIRING = 9
+FEAT_PAR_RETRY = 10
+FEAT_SCRUB_BUS = 11          # scrubbing of the descriptor and read buffers
+FEAT_SCRUB_ENG = 12          # scrubbing of the engine-domain RAMs
+FEAT_INJ_ENG = 13            # injection into the engine-domain RAMs and the state-bank parity
+
+
+def ras_reset_values(num_queues: int) -> List[Tuple[str, int, int, int]]:
+    """(name, offset, mask, value) of the RAS and CSR-periphery registers: FEATURE (the bits
+    every build has; the others depend on the build), ERR_CAUSE, ERR_CAUSE_EN and per queue
+    IRQ_COAL, CPL_CNT, ERR_CNT."""
+    regs = [("FEATURE", REG_FEATURE, FEATURES_ALWAYS, FEATURES_ALWAYS),
+            ("ERR_CAUSE", REG_ERR_CAUSE, 0xFFFFFFFF, 0),
+            ("ERR_CAUSE_EN", REG_ERR_CAUSE_EN, 0xFFFFFFFF, ERR_CAUSE_EN_RESET)]
+    for q in range(num_queues):
+        for name, off in (("IRQ_COAL", QREG_IRQ_COAL), ("CPL_CNT", QREG_CPL_CNT),
+                          ("ERR_CNT", QREG_ERR_CNT)):
+            regs.append((f"Q{q}.{name}", qreg(q, off), 0xFFFFFFFF, 0))
+    return regs
+
+
+def errlog_addr(cpl: "HceCompletion") -> int:
+    """Address field of the error-log record of a completion (write DMA page, error-log
+    records): the detail, except STATE_PARITY, which logs the bank lane of detail[12:8]."""
+    if cpl.status == ST_STATE_PARITY:
+        return (cpl.detail >> DET_PAR_LANE_LSB) & 0x1F
+    return cpl.detail
+
+
+def inject_word(ram: int, dbl: bool = False, arm: bool = True, core: int = 0) -> int:
+    """REG_INJECT value: target RAM id, double, arm, core (per-core engine RAMs)."""
+    return (ram & 0xF) | (INJ_DBL if dbl else 0) | (INJ_ARM if arm else 0) | \
+        ((core & 0x3) << INJ_CORE_LSB)
+
+
+def inject_bits_word(bit_a: int, bit_b: int) -> int:
+    """REG_INJECT_BITS value (state bank: bit a = bank lane, bit b = data bit)."""
+    return (bit_a & 0xFF) | ((bit_b & 0xFF) << 8)
+
+
+def state_bank_groups(bit_b: int, dbl: bool) -> int:
+    """32-bit halves of the bank lane a state-bank injection flips: bit b, and bit b ^ 32 with
+    double (bit 0 the lower half, bit 1 the upper)."""
+    g = 1 << ((bit_b >> 5) & 1)
+    if dbl:
+        g |= 1 << (((bit_b ^ 32) >> 5) & 1)
+    return g
+
+
+def state_bank_job_lanes(bit_b: int, dbl: bool, paired_mode: bool) -> Dict[int, int]:
+    """Job lane -> parity groups it sees from one state-bank injection. In the SHA-224/256 mode
+    the lower half belongs to job lane 0 and the upper half to job lane 1; otherwise both belong
+    to lane 0 (core specification, lane parity)."""
+    g = state_bank_groups(bit_b, dbl)
+    if not paired_mode:
+        return {0: bin(g).count("1")}
+    out = {}
+    if g & 1:
+        out[0] = 1
+    if g & 2:
+        out[1] = 1
+    return out
+
+
+def state_parity_detail(groups: int, bank_lane: int, single: bool) -> int:
+    """Detail of ST_STATE_PARITY (and ST_RETRY): halves in error, lowest bank lane in error,
+    single-group flag."""
+    return ((groups & 0x3) << DET_PAR_GRP_LSB) | ((bank_lane & 0x1F) << DET_PAR_LANE_LSB) | \
+        ((1 if single else 0) << DET_PAR_SINGLE_BIT)
+
+
+def expect_poisoned(exp: HceExpect, status: int, detail: Optional[int] = None) -> None:
+    """The job is the victim of an uncorrectable RAM error (DATA_ECC, STATE_PARITY, ...):
+    that status, no output; the queue's policy applies."""
+    exp.status = status
+    exp.detail = detail
+    exp.out_bytes = 0
+    exp.out_data = None
+    exp.halts = exp.halts or False
+
+
+def allow_status(exp: HceExpect, *statuses: int) -> None:
+    """An injected error may hit this job or another one: each of statuses (no output) is
+    accepted besides the predicted one."""
+    exp.alt_status = tuple(statuses)
+
+
+def apply_alt_status(exp: HceExpect, cpl: HceCompletion) -> None:
+    """complete(): a record with one of the accepted alternative statuses becomes the
+    expectation (no output, detail not predicted)."""
+    if exp.alt_status and cpl.status in exp.alt_status and cpl.status != exp.status:
+        exp.status = cpl.status
+        exp.detail = None
+        exp.out_bytes = 0
+        exp.out_data = None
+
+
+class HceRasModel:
+    """Expected RAS state: per RAM id a corrected and an uncorrectable count (16 bits each,
+    saturating; a write clears both), the error log (16 records, overflow flag set when a record
+    finds it full and is dropped) and the error bit of INTR_RAW (set by every record that reaches
+    the log, also a dropped one). A retried job's single-group parity error counts as a
+    corrected state-bank event and writes no record."""
+
+    def __init__(self):
+        self.corr = [0] * NUM_RAM_IDS
+        self.uncorr = [0] * NUM_RAM_IDS
+        self.log: List[Tuple[HceExpect, HceCompletion]] = []
+        self.overflow = False
+        self.err_raw = False
+
+    def count(self, ram: int, corr: int = 0, uncorr: int = 0) -> None:
+        self.corr[ram] = min(CNT_MAX, self.corr[ram] + corr)
+        self.uncorr[ram] = min(CNT_MAX, self.uncorr[ram] + uncorr)
+
+    def clear_counter(self, ram: int) -> None:
+        self.corr[ram] = 0
+        self.uncorr[ram] = 0
+
+    def counter_word(self, ram: int) -> int:
+        return self.corr[ram] | (self.uncorr[ram] << 16)
+
+    @staticmethod
+    def counter_fields(word: int) -> Tuple[int, int]:
+        return word & 0xFFFF, (word >> 16) & 0xFFFF
+
+    def record(self, exp: HceExpect, cpl: HceCompletion) -> None:
+        """A non-OK completion: its error-log record (or the overflow flag)."""
+        self.err_raw = True
+        if len(self.log) >= ERRLOG_DEPTH:
+            self.overflow = True
+        else:
+            self.log.append((exp, cpl))
+
+    def pop(self, clear_overflow: bool = False):
+        rec = self.log.pop(0) if self.log else None
+        if clear_overflow:
+            self.overflow = False
+        return rec
+
+    def status_word(self) -> int:
+        return len(self.log) | ((1 if self.overflow else 0) << 8)
 
 
 # ------------------------------------------------------------------------------------------------
@@ -513,6 +694,7 @@ class HceTlm:
         self.unsupported_ops = tuple(unsupported_ops)
         self.sessions_supported = sessions_supported
         self.engine_enabled = False
+        self.ctx = HceCtxStore(cfg.num_contexts)
 
     # -- configuration ----------------------------------------------------------------------
     def reset(self) -> None:
@@ -523,6 +705,7 @@ class HceTlm:
             qm.enabled = False
             qm.halted = False
         self.engine_enabled = False
+        self.ctx.reset()
 
     def add_err_range(self, rng: HceErrRange) -> None:
         self.err_ranges.append(rng)
@@ -680,6 +863,9 @@ class HceTlm:
         elif d.op == OP_HASH and not self.sessions_supported and \
                 (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
             exp.status = ST_UNSUPPORTED
+        elif d.op == OP_HASH and \
+                (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
+            self.ctx.predict(self, exp, d, mem_read)
         else:
             n = s = b""
             is_cshake = alg.startswith("cshake")
@@ -759,6 +945,7 @@ class HceTlm:
         if exp is None:
             return None, [f"q{q}: unexpected completion {cpl} (no outstanding job at that "
                           f"SQ index)"]
+        apply_alt_status(exp, cpl)
         if exp.abort_ok and cpl.status == ST_ABORTED and exp.status != ST_ABORTED:
             exp.status = ST_ABORTED
             exp.detail = 0
@@ -797,7 +984,8 @@ class HceTlm:
     def errlog_fields(d0: int, d1: int, d2: int) -> Dict[str, int]:
         """Fields of the head error-log record from ERRLOG_DATA0..2."""
         return {"status": d0 & 0xFF, "ram": (d0 >> 8) & 0xF, "queue": (d0 >> 12) & 0x7,
-                "tag": d1, "sq_idx": d2 & 0xFFFF, "addr": (d2 >> 16) & 0xFFFF}
+                "no_job": (d0 >> 15) & 1, "tag": d1, "sq_idx": d2 & 0xFFFF,
+                "addr": (d2 >> 16) & 0xFFFF}
 
     def errlog_mismatch(self, exp: HceExpect, cpl: HceCompletion,
                         rec: Dict[str, int]) -> List[str]:
@@ -811,11 +999,15 @@ class HceTlm:
             errs.append(f"tag 0x{rec['tag']:08x} != 0x{exp.record_tag:08x}{why}")
         if rec["tag"] != cpl.tag:
             errs.append(f"tag 0x{rec['tag']:08x} differs from the record's 0x{cpl.tag:08x}")
-        if cpl.status in self.ERRLOG_RAM and rec["ram"] != self.ERRLOG_RAM[cpl.status]:
-            errs.append(f"RAM id {rec['ram']}")
-        if rec["addr"] != cpl.detail:
-            errs.append(f"address/detail 0x{rec['addr']:04x} != record detail "
-                        f"0x{cpl.detail:04x}")
+        want_ram = self.ERRLOG_RAM.get(cpl.status, RAM_NONE)
+        if rec["ram"] != want_ram:
+            errs.append(f"RAM id 0x{rec['ram']:x} != 0x{want_ram:x}")
+        if rec.get("no_job"):
+            errs.append("no-job bit set in the record of a completion")
+        want_addr = errlog_addr(cpl)
+        if rec["addr"] != want_addr:
+            errs.append(f"address/detail 0x{rec['addr']:04x} != 0x{want_addr:04x} (record "
+                        f"detail 0x{cpl.detail:04x})")
         return errs
 
     def restart(self, q: int) -> None:
@@ -823,3 +1015,183 @@ class HceTlm:
 
     def outstanding_count(self) -> int:
         return sum(len(qm.outstanding) for qm in self.queues)
+
+
+# ------------------------------------------------------------------------------------------------
+# Multi-part sessions and the context store (interfaces specification, "Sessions")
+# ------------------------------------------------------------------------------------------------
+PHASE_ABSORB = "absorb"
+PHASE_SQUEEZE = "squeeze"
+REG_CTX_INVALIDATE = 0x580
+REG_CTX_VALID_LO = 0x584
+REG_CTX_VALID_HI = 0x588
+
+
+@dataclasses.dataclass
+class HceCtxSlot:
+    """What one context slot holds, as software can know it. The hash state is not modelled
+    as words: the slot keeps every byte absorbed so far (and N and S of a cSHAKE session), so
+    a digest is always one one-shot computation over the whole message, and the squeeze
+    position as the count of XOF bytes already output (the XOF stream is recomputed longer and
+    sliced)."""
+    valid: bool = False
+    alg: str = ""
+    op: int = OP_HASH
+    phase: str = PHASE_ABSORB
+    msg: bytes = b""
+    n: bytes = b""
+    s: bytes = b""
+    sqz_out: int = 0            # XOF bytes output so far (squeeze phase)
+    flip: Optional[str] = None  # None, "single" or "double": an injected flip in a saved word
+    unknown: bool = False       # a part ended with an error whose effect on the slot the
+                                # specification leaves open: later parts are not predicted
+
+    @property
+    def sqz_pos(self) -> int:
+        """Bytes of the current output block already output (1..rate), as the slot saves it."""
+        if self.phase != PHASE_SQUEEZE or not self.sqz_out:
+            return 0
+        rate = BLOCK_BYTES[self.alg]
+        return (self.sqz_out - 1) % rate + 1
+
+
+class HceCtxStore:
+    """Context store model: NUM_CONTEXTS slots, their valid bits and the corrected and
+    uncorrectable event counts of RAM_CTX. Session prediction (HceTlm.predict) calls
+    predict_part in the order in which the engine runs the jobs of one context: the SQ order
+    of one queue, or completion order when a session's parts are spread over queues."""
+
+    def __init__(self, num_contexts: int):
+        self.num_contexts = num_contexts
+        self.slots = [HceCtxSlot() for _ in range(num_contexts)]
+        self.corrected = 0
+        self.uncorrectable = 0
+
+    def reset(self) -> None:
+        """The engine domain's reset clears every slot's valid bit."""
+        self.slots = [HceCtxSlot() for _ in range(self.num_contexts)]
+
+    def valid_bits(self) -> int:
+        """REG_CTX_VALID_HI:LO as one integer (bit i = slot i)."""
+        return sum(1 << i for i, sl in enumerate(self.slots) if sl.valid)
+
+    def invalidate(self, slot: int) -> None:
+        """REG_CTX_INVALIDATE (or the store's own invalidation after a double-bit error)."""
+        self.slots[slot] = HceCtxSlot()
+
+    def flip(self, slot: int, double: bool) -> None:
+        """An injection fired on a word that a save wrote into slot `slot` (REG_INJECT with
+        RAM_CTX flips the next word written). The next restore of the slot from the store
+        corrects and counts a single flip, or ends CTX_ECC and invalidates the slot."""
+        assert self.slots[slot].valid, "the flip is written by a save of a valid slot"
+        self.slots[slot].flip = "double" if double else "single"
+
+    @staticmethod
+    def part_kind(flags: int) -> str:
+        """one_shot, first, update, last or squeeze (descriptor session flags)."""
+        if flags & FLAG_SQUEEZE:
+            return "squeeze"
+        first, last = bool(flags & FLAG_FIRST), bool(flags & FLAG_LAST)
+        if first and last:
+            return "one_shot"
+        if first:
+            return "first"
+        return "last" if last else "update"
+
+    def _restore(self, slot: int, alg: str, op: int, kind: str) -> Tuple[int, HceCtxSlot]:
+        """Restore checks of a part that reads its context: (status, slot state)."""
+        sl = self.slots[slot]
+        assert not sl.unknown, (f"context slot {slot}: an earlier part ended with an error "
+                                f"whose effect on the slot is not specified")
+        want_phase = PHASE_SQUEEZE if kind == "squeeze" else PHASE_ABSORB
+        if not sl.valid or sl.alg != alg or sl.op != op or sl.phase != want_phase:
+            return ST_CTX_INVALID, sl
+        if sl.flip == "double":
+            self.uncorrectable += 1
+            self.invalidate(slot)
+            return ST_CTX_ECC, self.slots[slot]
+        if sl.flip == "single":
+            self.corrected += 1
+            sl.flip = None   # corrected on the read; the save of this part rewrites the word
+        return ST_OK, sl
+
+    def predict_part(self, d: HceDescriptor, msg: bytes, n: bytes, s: bytes,
+                     out_len: int) -> Tuple[int, Optional[bytes], Optional[Tuple[int, bytes]]]:
+        """Predict a session part (not one-shot) that passed validation and whose reads
+        succeed: (status, output bytes or None, (XOF bytes skipped, whole message) for the
+        independent check). Updates the slot as the part's save does."""
+        alg = ALG_NAME[d.alg]
+        slot = d.ctx_slot
+        kind = self.part_kind(d.flags)
+        if kind == "first":
+            self.slots[slot] = HceCtxSlot(valid=True, alg=alg, op=d.op, msg=msg, n=n, s=s)
+            return ST_OK, b"", (0, msg)
+        st, sl = self._restore(slot, alg, d.op, kind)
+        if st != ST_OK:
+            return st, None, None
+        if kind == "update":
+            sl.msg = sl.msg + msg
+            return ST_OK, b"", (0, sl.msg)
+        if kind == "last":
+            whole = sl.msg + msg
+            out = model_digest(alg, whole, out_len, sl.n, sl.s)
+            if alg in XOF_ALGS:
+                # the XOF saves its squeeze state; a fixed-output algorithm saves nothing
+                sl.msg = whole
+                sl.phase = PHASE_SQUEEZE
+                sl.sqz_out = out_len
+            return ST_OK, out, (0, whole)
+        # squeeze: the XOF stream goes on from the saved position
+        skip = sl.sqz_out
+        out = model_digest(alg, sl.msg, skip + out_len, sl.n, sl.s)[skip:]
+        sl.sqz_out = skip + out_len
+        return ST_OK, out, (skip, sl.msg)
+
+    def part_failed(self, d: HceDescriptor) -> None:
+        """A part that reads or writes its context ended with a bus error: the specification
+        does not say what the slot then holds."""
+        if self.part_kind(d.flags) != "one_shot" and d.ctx_slot < self.num_contexts:
+            self.slots[d.ctx_slot].unknown = True
+
+    def predict(self, tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
+                mem_read: Callable[[int, int], bytes]) -> None:
+        """Fill exp for a valid HASH session part (not one-shot): source and auxiliary reads
+        (a squeeze part reads neither; N and S are read by the first part only), the restore
+        checks, the output and the slot update."""
+        alg = ALG_NAME[d.alg]
+        kind = self.part_kind(d.flags)
+        out_len = HceTlm.resolved_out_len(d) if kind in ("last", "squeeze") else 0
+        n = s = b""
+        aux_total = d.aux_len0 + d.aux_len1 if alg.startswith("cshake") and \
+            kind == "first" else 0
+        src_len = 0 if kind == "squeeze" else d.src_len
+        if aux_total and tlm._bus_err(d.aux_addr, aux_total, write=False):
+            exp.status = ST_DATA_BUS
+        elif src_len and tlm._bus_err(d.src_addr, src_len, write=False):
+            exp.status = ST_DATA_BUS
+        if exp.status != ST_OK:
+            self.part_failed(d)
+            return
+        msg = bytes(mem_read(d.src_addr, src_len)) if src_len else b""
+        if aux_total:
+            aux = bytes(mem_read(d.aux_addr, aux_total))
+            n, s = aux[:d.aux_len0], aux[d.aux_len0:]
+        if out_len and tlm._bus_err(d.dst_addr, out_len, write=True):
+            exp.status = ST_WRITE_BUS
+            exp.out_bytes = None
+            exp.dst_len = out_len
+            self.part_failed(d)
+            return
+        st, out, ref = self.predict_part(d, msg, n, s, out_len)
+        exp.status = st
+        exp.session_part = kind
+        if st != ST_OK:
+            exp.detail = d.ctx_slot
+            exp.out_bytes = 0
+            return
+        sl = self.slots[d.ctx_slot]
+        exp.n, exp.s = sl.n, sl.s
+        exp.xof_skip, exp.msg = ref
+        exp.out_data = out
+        exp.out_bytes = len(out)
+        exp.dst_len = len(out)

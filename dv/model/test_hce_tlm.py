@@ -207,6 +207,62 @@ def test_complete_matching_and_halt():
     assert not model.queues[0].halted
 
 
+def test_ras_injection_words_and_parity_detail():
+    assert t.inject_word(t.RAM_STATE_BANK, dbl=True, core=2) == 0x5 | 0x10 | 0x20 | 0x200
+    assert t.inject_word(t.RAM_RD_BUF) == 0x20
+    assert t.inject_bits_word(17, 40) == 17 | (40 << 8)
+    # single flip in the upper half: one group, job lane 1 in the SHA-224/256 mode
+    assert t.state_bank_groups(40, False) == 0b10
+    assert t.state_bank_job_lanes(40, False, paired_mode=True) == {1: 1}
+    assert t.state_bank_job_lanes(40, False, paired_mode=False) == {0: 1}
+    # double flip: bit b and bit b ^ 32, both halves of one bank lane
+    assert t.state_bank_groups(3, True) == 0b11
+    assert t.state_bank_job_lanes(3, True, paired_mode=False) == {0: 2}
+    assert t.state_bank_job_lanes(3, True, paired_mode=True) == {0: 1, 1: 1}
+    assert t.state_parity_detail(0b11, 7, False) == 0x0703
+    assert t.state_parity_detail(0b01, 20, True) == 0x8000 | (20 << 8) | 1
+
+
+def test_alt_status_accepts_an_unknown_victim():
+    _, rd = make_mem()
+    model = _setup(halt=False)
+    d = t.HceDescriptor(alg=t.ALG_CODE["sha256"], src_addr=0x100, src_len=300, dst_addr=0x4000,
+                        tag=0x77)
+    exp = model.predict(0, 0, d, rd)
+    t.allow_status(exp, t.ST_DATA_ECC)
+    model.submit(0, exp)
+    bad = t.HceCompletion(tag=0x77, sq_idx=0, status=t.ST_DATA_ECC, phase=1, out_bytes=0,
+                          detail=5)
+    e, errs = model.complete(0, bad)
+    assert e is exp and errs == [] and exp.out_data is None
+    # not in the accepted set: a mismatch
+    exp2 = model.predict(0, 1, d, rd)
+    t.allow_status(exp2, t.ST_DATA_ECC)
+    model.submit(0, exp2)
+    _, errs = model.complete(0, t.HceCompletion(tag=0x77, sq_idx=1, status=t.ST_DATA_BUS,
+                                                phase=1))
+    assert errs
+
+
+def test_ras_model_counters_log_and_overflow():
+    ras = t.HceRasModel()
+    ras.count(t.RAM_STATE_BANK, corr=1)
+    ras.count(t.RAM_RD_BUF, uncorr=2)
+    assert ras.counter_word(t.RAM_STATE_BANK) == 1
+    assert ras.counter_word(t.RAM_RD_BUF) == 2 << 16
+    ras.count(t.RAM_DESC_BUF, corr=0x1_0005)
+    assert ras.counter_fields(ras.counter_word(t.RAM_DESC_BUF)) == (0xFFFF, 0)
+    ras.clear_counter(t.RAM_DESC_BUF)
+    assert ras.counter_word(t.RAM_DESC_BUF) == 0
+    for k in range(t.ERRLOG_DEPTH):
+        ras.record(k, None)
+    assert ras.status_word() == 16 and not ras.overflow
+    ras.record(99, None)
+    assert ras.status_word() == 16 | 0x100 and ras.err_raw
+    assert ras.pop(clear_overflow=True)[0] == 0
+    assert ras.status_word() == 15
+
+
 def test_cq_ring_invariants():
     model = _setup()
     qm = model.queues[0]  # CQ of 8 entries
@@ -329,17 +385,27 @@ def test_direct_completions_raise_the_interrupt_and_carry_detail():
 
 def test_errlog_fields_and_match():
     model = _setup()
-    rec = t.HceTlm.errlog_fields(0x0000_5504, 0xCAFE0001, 0x0007_0003)
-    assert rec == {"status": 4, "ram": 5, "queue": 5, "tag": 0xCAFE0001, "sq_idx": 3,
-                   "addr": 7}
+    rec = t.HceTlm.errlog_fields(0x0000_5F04, 0xCAFE0001, 0x0007_0003)
+    assert rec == {"status": 4, "ram": t.RAM_NONE, "queue": 5, "no_job": 0, "tag": 0xCAFE0001,
+                   "sq_idx": 3, "addr": 7}
+    assert t.HceTlm.errlog_fields(0x0000_8105, 0, 0x0010_FFFF)["no_job"] == 1
     exp = t.HceExpect(queue=5, sq_idx=3, tag=0xCAFE0001, status=t.ST_DATA_BUS, out_bytes=0,
                       dst_addr=0, dst_len=0, out_data=None)
     cpl = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_BUS, detail=7)
     assert model.errlog_mismatch(exp, cpl, rec) == []
     cpl_ecc = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_DATA_ECC, detail=7)
     rec_ecc = dict(rec, status=t.ST_DATA_ECC)
-    assert model.errlog_mismatch(exp, cpl_ecc, rec_ecc) == ["RAM id 5"]
+    assert model.errlog_mismatch(exp, cpl_ecc, rec_ecc) == ["RAM id 0xf != 0x0"]
+    assert model.errlog_mismatch(exp, cpl_ecc, dict(rec_ecc, ram=t.RAM_RD_BUF)) == []
+    # an error that is not a RAM error names RAM_NONE
+    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=t.RAM_RD_BUF)) == ["RAM id 0x0 != 0xf"]
+    assert model.errlog_mismatch(exp, cpl, dict(rec, no_job=1))
     assert model.errlog_mismatch(exp, cpl, dict(rec, addr=8))
+    # STATE_PARITY logs the bank lane of detail[12:8]
+    cpl_par = t.HceCompletion(tag=0xCAFE0001, sq_idx=3, status=t.ST_STATE_PARITY, detail=0x1403)
+    rec_par = dict(rec, status=t.ST_STATE_PARITY, ram=t.RAM_STATE_BANK, addr=0x14)
+    assert model.errlog_mismatch(exp, cpl_par, rec_par) == []
+    assert model.errlog_mismatch(exp, cpl_par, dict(rec_par, addr=0x1403))
 
 
 def test_config_words_and_reset_values():
@@ -352,7 +418,9 @@ def test_config_words_and_reset_values():
     assert regs["Q7.SIZE"] == (0x100 + 7 * 0x40 + 0x10, 0xFFFFFFFF, 0x202)
     assert regs["Q0.CTRL"][2] == 0x100 and regs["Q3.STATUS"][2] == 0x2
     assert regs["KEY_DATA[15]"][0] == 0x53C and regs["CORR_CNT[5]"][0] == 0x434
-    assert len([n for n in regs if n.startswith("Q")]) == 8 * 12
+    assert len([n for n in regs if n.startswith("Q")]) == 8 * 15
+    assert regs["ERR_CAUSE_EN"] == (0x050, 0xFFFFFFFF, 0x7) and regs["FEATURE"][1:] == (7, 7)
+    assert regs["Q7.ERR_CNT"] == (0x100 + 7 * 0x40 + 0x38, 0xFFFFFFFF, 0)
     small = {n for n, *_ in t.CONFIGS["secure_boot"].reset_values()}
     assert "Q1.CTRL" in small and "Q2.CTRL" not in small
 
@@ -371,7 +439,8 @@ def test_desc_bus_record_and_log_carry_tag_0():
     good = t.HceCompletion(tag=0, sq_idx=3, status=t.ST_DESC_BUS, phase=1, detail=2)
     e, errs = model.complete(0, good)
     assert e is exp and errs == []
-    rec = {"status": t.ST_DESC_BUS, "ram": 0, "queue": 0, "tag": 0, "sq_idx": 3, "addr": 2}
+    rec = {"status": t.ST_DESC_BUS, "ram": t.RAM_NONE, "queue": 0, "no_job": 0, "tag": 0,
+           "sq_idx": 3, "addr": 2}
     assert model.errlog_mismatch(exp, good, rec) == []
     bad_rec = dict(rec, tag=0xDEADBEEF)
     assert any("tag" in m for m in model.errlog_mismatch(exp, good, bad_rec))
@@ -414,10 +483,11 @@ def test_desc_ecc_and_aborted_tag_rules():
     cpl = t.HceCompletion(tag=0x1234, sq_idx=1, status=t.ST_DESC_ECC, phase=1, detail=1)
     _, errs = model.complete(0, cpl)
     assert errs == ["tag 0x00001234 != 0x00000000 (untrusted descriptor: tag 0)"]
-    rec = {"status": t.ST_DESC_ECC, "ram": 1, "queue": 0, "tag": 0, "sq_idx": 1, "addr": 1}
+    rec = {"status": t.ST_DESC_ECC, "ram": 1, "queue": 0, "no_job": 0, "tag": 0, "sq_idx": 1,
+           "addr": 1}
     cpl.tag = 0
     assert model.errlog_mismatch(exp, cpl, rec) == []
-    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=0)) == ["RAM id 0"]
+    assert model.errlog_mismatch(exp, cpl, dict(rec, ram=0)) == ["RAM id 0x0 != 0x1"]
     # ABORTED: tag 0 only for a descriptor that could not be trusted
     model.add_err_range(t.HceErrRange(0x8080, 0x80C0, 3))   # SQ slot 2
     untrusted = model.predict(0, 2, d, rd)
@@ -426,3 +496,210 @@ def test_desc_ecc_and_aborted_tag_rules():
         model.expect_aborted(e)
         assert e.status == t.ST_ABORTED and e.detail == 0 and e.irq
     assert untrusted.record_tag == 0 and trusted.record_tag == 0x1234
+
+
+# ------------------------------------------------------------------------------------------------
+# Sessions and the context store (interfaces specification, "Sessions")
+# ------------------------------------------------------------------------------------------------
+def _ref_stream(alg, msg, length, n=b"", s=b""):
+    """One-shot digest or XOF stream from hashlib / pycryptodome."""
+    if alg.startswith("cshake") and (n or s):
+        mod = cSHAKE128 if alg == "cshake128" else cSHAKE256
+        return mod._new(msg, s, n).read(length)
+    if alg in t.XOF_ALGS:
+        return hashlib.new("shake_" + alg[-3:], msg).digest(length)
+    return hashlib.new(alg, msg).digest()[:length]
+
+
+def _session_model():
+    model = _setup()
+    model.sessions_supported = True
+    return model
+
+
+def _part(model, rd, alg, flags, slot, src=0, length=0, out_len=0, aux=0, n_len=0, s_len=0,
+          sq_idx=0):
+    d = t.HceDescriptor(alg=t.ALG_CODE[alg], flags=flags, ctx_slot=slot, src_addr=src,
+                        src_len=length, dst_addr=0xF000, out_len=out_len, aux_addr=aux,
+                        aux_len0=n_len, aux_len1=s_len, tag=0x55)
+    return model.predict(0, sq_idx, d, rd)
+
+
+F, L, SQ = t.FLAG_FIRST, t.FLAG_LAST, t.FLAG_SQUEEZE
+
+
+@pytest.mark.parametrize("alg", list(t.ALG_CODE))
+def test_session_chunks_equal_one_shot(alg):
+    mem, rd = make_mem(seed=11)
+    model = _session_model()
+    rng = random.Random(t.ALG_CODE[alg])
+    bsz = t.BLOCK_BYTES[alg]
+    for trial in range(4):
+        cuts = [0, rng.choice((0, 1, bsz - 1, bsz, bsz + 3)), rng.randint(0, 2 * bsz),
+                rng.choice((0, bsz * 2 - 5, 9))]
+        src = 0x100
+        whole = b""
+        slot = (trial * 7) % CFG.num_contexts
+        n = s = b""
+        aux = n_len = s_len = 0
+        if alg.startswith("cshake") and trial % 2:
+            n_len, s_len, aux = 3, 20, 0x8000
+            n, s = bytes(mem[aux:aux + 3]), bytes(mem[aux + 3:aux + 23])
+        for i, c in enumerate(cuts):
+            last = i == len(cuts) - 1
+            flags = (F if i == 0 else 0) | (L if last else 0)
+            olen = 0
+            if last and alg in t.XOF_ALGS:
+                olen = rng.choice((1, 100, 300))
+            exp = _part(model, rd, alg, flags, slot, src, c, olen, aux if i == 0 else 0,
+                        n_len if i == 0 else 0, s_len if i == 0 else 0)
+            whole += bytes(mem[src:src + c])
+            src += c + 5
+            assert exp.status == t.ST_OK
+            if not last:
+                assert exp.out_bytes == 0 and exp.out_data == b"" and exp.dst_len == 0
+            else:
+                want_len = olen or t.DIGEST_BYTES[alg]
+                assert exp.out_data == _ref_stream(alg, whole, want_len, n, s)
+                assert exp.out_bytes == want_len
+                assert exp.msg == whole and exp.xof_skip == 0
+        assert model.ctx.slots[slot].valid
+
+
+def test_session_fixed_last_keeps_previous_context():
+    mem, rd = make_mem(seed=3)
+    model = _session_model()
+    _part(model, rd, "sha512", F, 5, 0x100, 200)
+    a = _part(model, rd, "sha512", L, 5, 0x400, 10)
+    # the slot still holds the context before the LAST: a second LAST or an update goes on
+    # from there
+    b = _part(model, rd, "sha512", L, 5, 0x500, 33)
+    assert a.out_data == hashlib.sha512(bytes(mem[0x100:0x1C8] + mem[0x400:0x40A])).digest()
+    assert b.out_data == hashlib.sha512(bytes(mem[0x100:0x1C8] + mem[0x500:0x521])).digest()
+    sl = model.ctx.slots[5]
+    assert sl.valid and sl.phase == t.PHASE_ABSORB and sl.msg == bytes(mem[0x100:0x1C8])
+
+
+@pytest.mark.parametrize("alg", list(t.XOF_ALGS))
+def test_squeeze_resume_stream(alg):
+    mem, rd = make_mem(seed=4)
+    model = _session_model()
+    rate = t.BLOCK_BYTES[alg]
+    n_len, s_len = (4, 9) if alg.startswith("cshake") else (0, 0)
+    n, s = bytes(mem[0x9000:0x9000 + n_len]), bytes(mem[0x9000 + n_len:0x9000 + n_len + s_len])
+    _part(model, rd, alg, F, 2, 0x100, 50, aux=0x9000, n_len=n_len, s_len=s_len)
+    first = _part(model, rd, alg, L, 2, 0x300, rate + 2, out_len=rate - 1)
+    msg = bytes(mem[0x100:0x132] + mem[0x300:0x300 + rate + 2])
+    pos = rate - 1
+    assert model.ctx.slots[2].sqz_pos == rate - 1
+    assert first.out_data == _ref_stream(alg, msg, pos, n, s)
+    # squeeze lengths ending inside a block, exactly at its end (sqz_pos = rate, the next
+    # squeeze permutes first), one byte and several blocks; squeeze ignores src and last
+    for out_len, flags in ((1, SQ), (5, SQ | L), (rate - 5, SQ), (1, SQ), (3 * rate + 7, SQ)):
+        e = _part(model, rd, alg, flags, 2, 0x7000, 99, out_len=out_len)
+        assert e.status == t.ST_OK and e.xof_skip == pos
+        assert e.out_data == _ref_stream(alg, msg, pos + out_len, n, s)[pos:]
+        pos += out_len
+        assert model.ctx.slots[2].sqz_pos == (pos - 1) % rate + 1
+    assert model.ctx.slots[2].sqz_pos in range(1, rate + 1)
+    # out_len 0 selects the default length
+    e = _part(model, rd, alg, SQ, 2, out_len=0)
+    assert e.out_bytes == t.DIGEST_BYTES[alg]
+    assert e.out_data == _ref_stream(alg, msg, pos + e.out_bytes, n, s)[pos:]
+
+
+def test_ctx_invalid_cases():
+    mem, rd = make_mem()
+    model = _session_model()
+    # restore of an empty slot: update, last, squeeze
+    for flags in (0, L, SQ):
+        e = _part(model, rd, "shake128", flags, 9, 0x100, 10, out_len=4)
+        assert e.status == t.ST_CTX_INVALID and e.detail == 9 and e.out_bytes == 0
+        assert e.dst_len == 0 and e.out_data is None
+    # algorithm mismatch
+    _part(model, rd, "sha256", F, 9, 0x100, 10)
+    e = _part(model, rd, "sha224", L, 9, 0x100, 10)
+    assert e.status == t.ST_CTX_INVALID and e.detail == 9
+    # squeeze of an absorb-phase context
+    _part(model, rd, "shake256", F, 10, 0x100, 10)
+    e = _part(model, rd, "shake256", SQ, 10, out_len=8)
+    assert e.status == t.ST_CTX_INVALID and e.detail == 10
+    # update and last of a squeeze-phase context
+    _part(model, rd, "shake256", L, 10, 0x100, 10, out_len=8)
+    assert model.ctx.slots[10].phase == t.PHASE_SQUEEZE
+    for flags in (0, L):
+        e = _part(model, rd, "shake256", flags, 10, 0x100, 10, out_len=8)
+        assert e.status == t.ST_CTX_INVALID and e.detail == 10
+    # a CTX_INVALID part changes nothing: the squeeze goes on
+    e = _part(model, rd, "shake256", SQ, 10, out_len=8)
+    assert e.status == t.ST_OK and e.xof_skip == 8
+    # a new FIRST starts a fresh session on a slot in the squeeze phase
+    e = _part(model, rd, "sha3_256", F, 10, 0x100, 10)
+    assert e.status == t.ST_OK and model.ctx.slots[10].alg == "sha3_256"
+
+
+def test_ctx_halt_policy_and_errlog_ram():
+    mem, rd = make_mem()
+    model = _setup(halt=True)
+    model.sessions_supported = True
+    e = _part(model, rd, "sha256", L, 1, 0x100, 10)
+    assert e.status == t.ST_CTX_INVALID and e.halts
+    assert t.HceTlm.ERRLOG_RAM[t.ST_CTX_ECC] == t.RAM_CTX
+
+
+def test_ctx_ecc_double_and_single():
+    mem, rd = make_mem()
+    model = _session_model()
+    _part(model, rd, "sha3_512", F, 3, 0x100, 100)
+    _part(model, rd, "sha3_512", F, 4, 0x200, 100)
+    assert model.ctx.valid_bits() == (1 << 3) | (1 << 4)
+    model.ctx.flip(3, double=True)
+    e = _part(model, rd, "sha3_512", 0, 3, 0x300, 10)
+    assert e.status == t.ST_CTX_ECC and e.detail == 3 and e.out_bytes == 0
+    assert model.ctx.valid_bits() == 1 << 4 and model.ctx.uncorrectable == 1
+    e = _part(model, rd, "sha3_512", L, 3, 0x300, 10)
+    assert e.status == t.ST_CTX_INVALID
+    # single flip: corrected and counted once, the digest is right
+    model.ctx.flip(4, double=False)
+    e = _part(model, rd, "sha3_512", 0, 4, 0x300, 10)
+    assert e.status == t.ST_OK and model.ctx.corrected == 1
+    e = _part(model, rd, "sha3_512", L, 4, 0x400, 10)
+    assert e.out_data == hashlib.sha3_512(bytes(mem[0x200:0x264] + mem[0x300:0x30A] +
+                                                mem[0x400:0x40A])).digest()
+    assert model.ctx.corrected == 1
+    # software invalidation and reset
+    model.ctx.invalidate(4)
+    assert model.ctx.valid_bits() == 0
+    _part(model, rd, "sha256", F, 0, 0x100, 1)
+    model.reset()
+    assert model.ctx.valid_bits() == 0
+
+
+def test_session_descriptor_checks():
+    mem, rd = make_mem()
+    model = _session_model()
+    # context slot beyond NUM_CONTEXTS for a session part; not checked for a one-shot job
+    e = _part(model, rd, "sha256", F, CFG.num_contexts, 0x100, 4)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 9
+    e = _part(model, rd, "sha256", F | L, CFG.num_contexts, 0x100, 4)
+    assert e.status == t.ST_OK
+    # squeeze with first, squeeze of a fixed-output algorithm
+    e = _part(model, rd, "shake128", F | SQ, 0)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 8
+    e = _part(model, rd, "sha3_256", SQ, 0)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 8
+    # without session support every part is UNSUPPORTED
+    plain = _setup()
+    e = _part(plain, rd, "sha256", F, 0, 0x100, 4)
+    assert e.status == t.ST_UNSUPPORTED
+
+
+def test_session_bus_error_marks_slot_unknown():
+    mem, rd = make_mem()
+    model = _session_model()
+    _part(model, rd, "sha256", F, 6, 0x100, 10)
+    model.add_err_range(t.HceErrRange(0x2000, 0x2040, 2))
+    e = _part(model, rd, "sha256", 0, 6, 0x2000, 10)
+    assert e.status == t.ST_DATA_BUS
+    with pytest.raises(AssertionError):
+        _part(model, rd, "sha256", L, 6, 0x100, 10)

@@ -5,9 +5,13 @@
 #   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
 #   make CFG=secure_boot       default set on Secure-boot (shorter)
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
-#   make perf                  only the two measurements (test_latency, test_read_util)
+#   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
+#                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
+#                              test_ctx_residency)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
+#   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
+#                              times the jobs; not in the CI budget)
 #   make -j2                   run tests in parallel (one simulator process per test)
 #
 # Each test runs in its own simulator process, so each starts from its own random register
@@ -41,23 +45,51 @@
 #                             re-enable on the same and on fresh rings
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
+#   test_pair_mix             random SHA-224/256 mixed with every other mode on all queues,
+#                             lane-occupancy monitor on (placement rule, refill, pairing rate)
+#   test_pair_unpair          one lane of a pair poisoned or aborted mid-block, uneven pair
+#                             lengths with the length field spilling into an extra block
+#   test_parity_retry         state-bank parity injection: single group retried and counted,
+#                             two groups STATE_PARITY with log record, HALT/CONTINUE, restart
+#   test_reliability_matrix   every injection point present (single and double), AXI errors,
+#                             policies, restart, scrubbing, error interrupt, log overflow
 #   test_disp_pairing         SHA-224/256 jobs among SHA-512 and SHA3 jobs on every queue: all
 #                             digests, both lanes of a core assigned at some point (pairing)
-#   test_latency, test_read_util  the two measurements (also `make perf`)
+#   test_sessions             64 interleaved multi-part sessions (Secure-boot 16, 4 at a time)
+#                             over every queue and algorithm, random chunks near block
+#                             boundaries, parts on one queue or spread; CTX_INVALID cases
+#   test_squeeze_resume       SHAKE/cSHAKE contexts saved after a partial squeeze, resumed by
+#                             SQUEEZE parts at every position of a rate block
+#   test_ctx_ecc              double-bit error in a context about to be restored (CTX_ECC, slot
+#                             invalid, error log, HALT), single-bit corrected and counted
+#   test_ctx_residency        resident vs restored session parts (figures, also `make perf`)
+#   test_cq_rate              completions per 1,000 aclk of one queue, records in flight, CQ
+#                             tail order (figure, also `make perf`)
+#   test_status_direct        per-queue STATUS while direct completions' records are written
+#   test_wrr_work_conserving  a queue waiting for descriptors with WRR credit does not hold the
+#                             launch stage (rate and arrival-to-launch delay of another queue)
+#   test_axil_ereset          AXI4-Lite accesses open at and arriving during an eresetn alone
+#   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
+#                             (count and timer), per-queue completion and error counters
+#   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
 # Measurements and their rule: test_latency (64-byte SHA-256, idle engine, 20-cycle memory,
-# doorbell write handshake to the completion record's BRESP, target <= 320 aclk) and
+# doorbell write handshake to the completion record's BRESP, target <= 320 aclk),
 # test_read_util (four SHAKE256 4 KiB jobs, 100-cycle memory, valid read data on >= 75 % of
-# aclk cycles) print the figure, its target and PASS or MISS. The targets are specified at
-# Datacenter-RoT: there a MISS fails the test (the lead lists it as a known issue). On
-# Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO, and does
-# not decide the test.
+# aclk cycles) and test_pair_perf (4 KiB SHA-256 jobs with eight or more not yet started,
+# eclk per two 512-bit blocks per core from the CORE_BLOCK command handshakes counted on the
+# engine side, target <= 72) print the figure, its target and PASS or MISS. The pairing rate
+# (share of SHA-224/256 blocks run with both lanes busy) of test_pair_mix is INFO. The targets
+# are specified at Datacenter-RoT: there a MISS fails the test (the lead lists it as a known
+# issue). On Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO,
+# and does not decide the test.
 
 BUILD_DIR ?= $(abspath ../../build/test/top)
 CFG ?= datacenter_rot
 SEED ?= 1
+LONG ?= 0
 
 RTL_DIR ?= $(abspath ../../rtl)
 ASSERT_DIR ?= $(abspath ../assert)
@@ -66,8 +98,13 @@ MODEL_DIR := $(abspath ../model)
 DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors \
                  test_desc_invalid test_fence test_wrr_share test_reset_under_traffic \
                  test_queue_abort test_queue_disable test_ereset_port test_disp_pairing \
-                 test_latency test_read_util test_ras_paths
-PERF_TESTS := test_latency test_read_util
+                 test_pair_mix test_pair_unpair test_parity_retry test_reliability_matrix \
+                 test_latency test_read_util test_ras_paths test_pair_perf test_ereset_axil
+DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
+                 test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
+                 test_csr_periphery
+PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
+PERF_TESTS += test_cq_rate test_ctx_residency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
@@ -143,11 +180,13 @@ endif
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)
 export HCE_CFG := $(CFG)
 export HCE_TEST_SEED := $(TEST_SEED)
+export HCE_LONG := $(LONG)
 export HCE_PERF_FILE := $(BUILD_DIR)/perf_$(CFG)_$(HCE_TEST).txt
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 # cocotb's Verilator flow marks every signal public (--public-flat-rw), which turns off most of
-# Verilator's optimizations; the tests use only the top-level ports (hce_top_public.vlt).
+# Verilator's optimizations; the tests use the top-level ports and the read-only engine probes
+# of the lane monitor (hce_top_public.vlt).
 COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS))
 
 .PHONY: sim-build

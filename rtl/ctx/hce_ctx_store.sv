@@ -15,34 +15,34 @@ module hce_ctx_store
   import hce_pkg::*;
 #(
     parameter int unsigned NUM_CORES    = 4,
-    parameter int unsigned NUM_CONTEXTS = 64,
-    localparam int unsigned DEPTH = NUM_CONTEXTS * CTX_SLOT_WORDS,
-    localparam int unsigned RAM_ADDR_W = $clog2(DEPTH)
+    parameter int unsigned NUM_CONTEXTS = 64
 ) (
-    input  logic                               clk_i,               // eclk
-    input  logic                               rst_ni,              // async reset, active low
+    input  logic                               clk_i,                // eclk
+    input  logic                               rst_ni,               // async reset, active low
     // Cluster ports
-    input  logic            [   NUM_CORES-1:0] req_valid_i,         // request offered
-    output logic            [   NUM_CORES-1:0] req_ready_o,         // request taken
-    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,               // request word
-    output logic            [   NUM_CORES-1:0] rsp_valid_o,         // READ response
-    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,               // response word
+    input  logic            [   NUM_CORES-1:0] req_valid_i,          // request offered
+    output logic            [   NUM_CORES-1:0] req_ready_o,          // request taken
+    input  hce_ctx_req_t    [   NUM_CORES-1:0] req_i,                // request word
+    output logic            [   NUM_CORES-1:0] rsp_valid_o,          // READ response
+    output hce_ctx_rsp_t    [   NUM_CORES-1:0] rsp_o,                // response word
     // Slot state (dispatcher, engine registers)
-    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,        // valid bit per slot
-    output logic                               inval_valid_o,       // slot invalidated
-    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,        // its slot
-    input  logic                               csr_inval_valid_i,   // REG_CTX_INVALIDATE
-    input  logic            [    CTX_ID_W-1:0] csr_inval_slot_i,    // its slot
-    output logic                               init_done_o,         // RAM initialized
+    output logic            [NUM_CONTEXTS-1:0] slot_valid_o,         // valid bit per slot
+    output logic                               inval_valid_o,        // slot invalidated
+    output logic            [  CTX_SLOT_W-1:0] inval_slot_o,         // its slot
+    input  logic                               csr_inval_valid_i,    // REG_CTX_INVALIDATE
+    input  logic            [  CTX_SLOT_W-1:0] csr_inval_slot_i,     // its slot
+    output logic                               init_done_o,          // RAM initialized
     // RAS
-    input  hce_ecc_inj_t                       inj_i,               // RAM_CTX injection
-    output logic                               inj_fired_o,         // injection applied
-    input  hce_scrub_ctrl_t                    scrub_i,             // scrub control
-    output hce_ecc_evt_t                       evt_o,               // ECC event, word address
-    output logic                               scrub_uncorr_o,      // scrub found an uncorr word
-    output logic            [  RAM_ADDR_W-1:0] scrub_uncorr_addr_o  // its word address
+    input  hce_ecc_inj_t                       inj_i,                // RAM_CTX injection
+    output logic                               inj_fired_o,          // injection applied
+    input  hce_scrub_ctrl_t                    scrub_i,              // scrub control
+    output logic                               scrub_uncorr_o,       // scrub: uncorrectable word
+    output logic            [            15:0] scrub_uncorr_addr_o,  // its word address
+    output hce_ecc_evt_t                       evt_o                 // ECC event, word address
 );
 
+  localparam int unsigned DEPTH = NUM_CONTEXTS * CTX_SLOT_WORDS;
+  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam int unsigned PORT_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned FULL_W = CTX_SLOT_W + CTX_WIDX_W;
 
@@ -89,11 +89,18 @@ module hce_ctx_store
   logic         [RAM_ADDR_W-1:0]                 sc_wb_addr;
   logic         [    WORD_W-1:0]                 sc_wb_data;
   logic                                          sc_wb_gnt;
+  logic         [RAM_ADDR_W-1:0]                 sc_uncorr_addr;
+  hce_ecc_inj_t                                  ram_inj;
+  logic                                          inj_used_q;
   // Read tags: decode (s2) and result (s3) cycles
   logic                                          usr_v_s2_q;
   logic                                          usr_v_s3_q;
   logic                                          scr_v_s2_q;
   logic                                          scr_v_s3_q;
+  logic                                          scr_sv_s1;  // scrubbed slot valid at the grant
+  logic                                          scr_sv_s2_q;
+  logic                                          scr_sv_s3_q;
+  logic                                          scr_skip_s3;  // scrub result of an invalid slot
   logic         [    PORT_W-1:0]                 port_s2_q;
   logic         [    PORT_W-1:0]                 port_s3_q;
   logic         [CTX_SLOT_W-1:0]                 slot_s2_q;
@@ -155,6 +162,24 @@ module hce_ctx_store
   assign ram_wr_addr = wr_valid_s1 ? RAM_ADDR_W'(wr_full_s1) : sc_wb_addr;
   assign ram_wr_data = wr_valid_s1 ? wr_data_s1 : sc_wb_data;
 
+  // Injection targets the next cluster WRITE: a scrub write-back or initialization write never
+  // takes it. One flip per arm: the gate closes when it fires and opens when arm drops, so the
+  // masked cycles do not re-open the wrapper's own one-shot.
+  always_comb begin
+    ram_inj     = inj_i;
+    ram_inj.arm = inj_i.arm & ~inj_used_q & ~sc_wb_gnt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+    end else if (!inj_i.arm) begin
+      inj_used_q <= 1'b0;
+    end else if (inj_fired_o) begin
+      inj_used_q <= 1'b1;
+    end
+  end
+
   hce_ecc_ram_2p #(
       .DATA_W(WORD_W),
       .DEPTH (DEPTH)
@@ -168,7 +193,7 @@ module hce_ctx_store
       .rd_addr_i  (ram_rd_addr),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .inj_i      (inj_i),
+      .inj_i      (ram_inj),
       .inj_fired_o(inj_fired_o),
       .evt_o      (ram_evt)
   );
@@ -188,8 +213,8 @@ module hce_ctx_store
       .rd_gnt_i     (sc_rd_gnt),
       .rsp_valid_i  (ram_rd_valid & scr_v_s3_q),
       .rsp_data_i   (ram_rd_data),
-      .rsp_corr_i   (ram_evt.corr),
-      .rsp_uncorr_i (ram_evt.uncorr),
+      .rsp_corr_i   (ram_evt.corr & ~scr_skip_s3),
+      .rsp_uncorr_i (ram_evt.uncorr & ~scr_skip_s3),
       .usr_wr_en_i  (wr_valid_s1),
       .usr_wr_addr_i(RAM_ADDR_W'(wr_full_s1)),
       .wb_req_o     (sc_wb_req),
@@ -198,8 +223,10 @@ module hce_ctx_store
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scrub_uncorr_addr_o)
+      .uncorr_addr_o(sc_uncorr_addr)
   );
+
+  assign scrub_uncorr_addr_o = 16'(sc_uncorr_addr);
 
   // ---------------------------------------------------------------------------------------------
   // Slot valid bits. A user READ with an uncorrectable word invalidates its slot; a scrub read
@@ -244,6 +271,27 @@ module hce_ctx_store
     end
   end
 
+  // A scrub read of a slot that is not valid (never saved, or invalidated after an
+  // uncorrectable word) is a read of words no user will read before a save rewrites them: its
+  // result is dropped (no write-back, no event, no report), so a bad word left in an
+  // invalidated slot is not reported again on every pass.
+  if (NUM_CONTEXTS > 1) begin : gen_scr_sv
+    assign scr_sv_s1 = slot_valid_o[sc_rd_addr[RAM_ADDR_W-1:CTX_WIDX_W]];
+  end else begin : gen_scr_sv_one
+    assign scr_sv_s1 = slot_valid_o[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sc_rd_gnt) begin
+      scr_sv_s2_q <= scr_sv_s1;
+    end
+    if (scr_v_s2_q) begin
+      scr_sv_s3_q <= scr_sv_s2_q;
+    end
+  end
+
+  assign scr_skip_s3 = scr_v_s3_q & ~scr_sv_s3_q;
+
   always_ff @(posedge clk_i) begin
     if (rd_valid_s1) begin
       port_s2_q <= rd_port_s1;
@@ -285,7 +333,7 @@ module hce_ctx_store
     end
   end
 
-  assign evt_o       = ram_evt;
+  assign evt_o       = scr_skip_s3 ? '0 : ram_evt;
   assign init_done_o = sc_init_done;
 
 endmodule
