@@ -350,6 +350,59 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
        pointer bits within one destination cycle, which the synchronization relies on (this
        is stricter than the false path on synchronizer inputs listed under Clocks)
    * - resets
-     - false paths from ``aresetn`` and ``eresetn`` and through the outputs of ``u_reset``
+     - false paths from ``aresetn`` and ``eresetn`` and from the output flops of the reset
+       synchronizers in ``u_reset`` (``arst_no``, ``arst_port_no``, ``erst_no``)
      - before placement the reset nets are unbuffered (one net drives every flop of its
        domain); recovery and removal are timed after reset-tree buffering in the layout flow
+   * - constraint check
+     - ``check_setup``: no unclocked flop, unconstrained endpoint or port without a delay,
+       except the first flop of the synchronizer of ``eresetn`` (the reset request to the port
+       guard), whose only input path starts at a reset port
+     - a missing constraint would hide a path; an asynchronous input into a synchronizer has
+       nothing to time
+
+Figures of ``make synth`` (the design with the context store, sessions and the dispatcher's
+pairing; before the bus domain was split into ``hce_bus_dma``). Cells are ASAP7 standard
+cells; the six RAM macros are counted apart. Per unit, cells and flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - whole block
+     - 669,998 cells (85,269 flops), area 103,689 um2 with the macros
+   * - RAM macros
+     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_2p_256x138`` (read
+       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
+   * - per unit
+     - cluster 88,661 to 88,895 each (7,710 flops), read DMA 70,107 (12,259), ``hce_cdc``
+       66,064 (12,540), queue manager 47,528 (6,769), dispatcher 37,819 (7,539), write DMA
+       36,476 (6,463), CSR block with RAS 26,899 (4,404), completion writer 11,673 (1,821),
+       context store 6,557 (902), AXI port mux 5,272 (821), RAS event collector 3,375,
+       engine registers 1,558, output arbiter 735, engine command mux 621, read-command
+       arbiter 291, reset 19, top-level glue 3
+   * - eclk setup
+     - worst slack +249 ps, TNS 0: cluster sequencer word FIFO to the padding unit's session
+       register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
+   * - aclk setup
+     - worst slack -331 ps, TNS -13,974 ps, all failing endpoints in the queue manager's
+       queue counters (``gen_queue[*].u_queue.conv_q``, ``drop_q``): the path runs from the
+       launch FIFO head through the direct-completion channel to the completion writer, its
+       AW request through the AXI port mux's arbitration, back as ``dcpl_ready`` to the
+       queue manager (one combinational path through three units)
+   * - crossings
+     - worst slack +752 ps (output FIFO storage read into the write DMA)
+   * - hold
+     - worst slack +17 ps (eclk, synchronizer), +27 ps (aclk)
+   * - run
+     - 42 minutes, 2.0 GB peak per Yosys process
+
+The target fails on the aclk paths above. On the design before the context store and the
+bus-domain changes the same target measured 548,141 cells (75,364 flops), aclk +24 ps on the
+same path and eclk +300 ps. The fix is a register slice (``hce_skid_buf``) on the
+direct-completion channel between the queue manager and the completion writer, which leaves
+the queue manager's side with registered valid, data and ready; it is not made yet. The
+figures are from one run of the target before placement; ``make synth-core`` and
+``make synth-qm`` were not run again after the scripts gained the top-level mode (their
+unit-mode steps are unchanged).

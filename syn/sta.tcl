@@ -22,11 +22,12 @@ set reset_ports [get_ports -quiet {rst_ni *rst_ni *resetn*}]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
-# At the top level the domain resets are the outputs of the reset synchronizers in u_reset:
-# the same unbuffered nets, so their paths are not timed here either.
-set reset_pins [get_pins -quiet {u_reset/*rst*_no}]
-if {[llength $reset_pins] > 0} {
-  set_false_path -through $reset_pins
+# At the top level the domain resets are the output flops of the reset synchronizers in
+# u_reset: the same unbuffered nets, so their paths are not timed here either (this includes
+# arst_no into the eclk reset synchronizer, a reset of the other domain).
+set reset_flops [get_cells -quiet {u_reset/arst_no$* u_reset/arst_port_no$* u_reset/erst_no$*}]
+if {[llength $reset_flops] > 0} {
+  set_false_path -from $reset_flops
 }
 report_checks -path_delay max -group_path_count 5 -sort_by_slack -format full_clock_expanded \
   -fields {slew cap input_pins} -digits 1 > $out_dir/timing_max.rpt

@@ -106,8 +106,11 @@ done
 if grep -E "^Error" "$out/sta.log" > /dev/null; then
   fail "OpenSTA reported an error (see $out/sta.log)"
 fi
-# Top level: an unclocked flop, an unconstrained endpoint or a port without a delay fails.
-if [ "$clock" = top ] && [ "$(wc -l < "$out/check_sta.rpt")" -gt 1 ]; then
+# Top level: an unclocked flop, an unconstrained endpoint or a port without a delay fails,
+# except the first flop of a synchronizer (its input is asynchronous, as eresetn into the
+# reset request synchronizer: its only path starts at a reset port, which is not timed).
+if [ "$clock" = top ] && awk 'NR > 1 && /^ / && !/u_sync_cell\.sync_meta_q[^ ]*\/D$/ { bad = 1 }
+    END { exit !bad }' "$out/check_sta.rpt"; then
   fail "constraint check found problems (see $out/check_sta.rpt)"
 fi
 value() { awk -v k="$1" 'index($0, k) == 1 { print $NF; exit }' "$out/summary.rpt"; }
