@@ -400,9 +400,13 @@ cells; the six RAM macros are counted apart. Per unit, cells and flops:
 
 The target fails on the aclk paths above. On the design before the context store and the
 bus-domain changes the same target measured 548,141 cells (75,364 flops), aclk +24 ps on the
-same path and eclk +300 ps. The fix is a register slice (``hce_skid_buf``) on the
-direct-completion channel between the queue manager and the completion writer, which leaves
-the queue manager's side with registered valid, data and ready; it is not made yet. The
-figures are from one run of the target before placement; ``make synth-core`` and
+same path and eclk +300 ps. The fix is in ``hce_bus_dma``: a register slice
+(``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel between the queue manager
+and the completion writer gives the queue manager registered ready and the writer registered
+valid and data (one cycle more on direct completions, full rate). ``make synth`` was not run
+again with it; ``hce_bus_top`` alone, synthesized with the same steps, units and RAM macros
+at aclk (``syn/synth_unit.sh hce_bus_top`` with the unit file lists), went from -113 ps on
+this path to +458 ps worst slack (+502 ps worst flop-to-flop path; 199,275 cells). The figures
+above are from one run of the target before placement; ``make synth-core`` and
 ``make synth-qm`` were not run again after the scripts gained the top-level mode (their
 unit-mode steps are unchanged).

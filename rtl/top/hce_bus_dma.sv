@@ -242,6 +242,30 @@ module hce_bus_dma
       .job_cpl_o      (wdma_cplw_job_cpl)
   );
 
+  // Direct completions pass a register slice before the completion writer. The writer's
+  // dcpl_ready depends on the AXI port mux's AW arbitration, which depends on the AW request
+  // the writer builds from the direct completion: without the slice one combinational path
+  // runs from the queue manager's launch FIFO through the writer and the mux back to the queue
+  // manager's counters, longer than the aclk period at the slow corner. The slice gives the
+  // queue manager registered ready and the writer registered valid and data, at one cycle of
+  // latency on direct completions only.
+  logic            dreg_cplw_dcpl_valid;
+  logic            cplw_dreg_dcpl_ready;
+  hce_direct_cpl_t dreg_cplw_dcpl;
+
+  hce_skid_buf #(
+      .WIDTH($bits(hce_direct_cpl_t))
+  ) u_dcpl_reg (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (dcpl_valid_i),
+      .in_ready_o (dcpl_ready_o),
+      .in_data_i  (dcpl_i),
+      .out_valid_o(dreg_cplw_dcpl_valid),
+      .out_ready_i(cplw_dreg_dcpl_ready),
+      .out_data_o (dreg_cplw_dcpl)
+  );
+
   hce_cplw #(
       .AXI_DATA_W     (AXI_DATA_W),
       .NUM_QUEUES     (NUM_QUEUES),
@@ -252,9 +276,9 @@ module hce_bus_dma
       .job_cpl_valid_i    (wdma_cplw_job_cpl_valid),
       .job_cpl_ready_o    (cplw_wdma_job_cpl_ready),
       .job_cpl_i          (wdma_cplw_job_cpl),
-      .dcpl_valid_i       (dcpl_valid_i),
-      .dcpl_ready_o       (dcpl_ready_o),
-      .dcpl_i             (dcpl_i),
+      .dcpl_valid_i       (dreg_cplw_dcpl_valid),
+      .dcpl_ready_o       (cplw_dreg_dcpl_ready),
+      .dcpl_i             (dreg_cplw_dcpl),
       .qcfg_i             (qcfg_i),
       .aw_valid_o         (cplw_mux_aw_valid),
       .aw_ready_i         (mux_cplw_aw_ready),
