@@ -82,6 +82,11 @@ Sources: job completions from the write DMA and direct completions from the queu
 (DESC_INVALID, DESC_BUS, DESC_ECC, ABORTED before launch), round robin; the priority moves past
 a source when its completion is first offered as the AW request, so a request that has to wait
 for the port mux does not keep the turn.
+In ``hce_bus_dma`` the direct completions pass a register slice (``hce_skid_buf``
+``u_dcpl_reg``) before the writer: the writer's ready follows the port mux's AW arbitration of
+the request it builds from the completion, and without the slice that path ran from the queue
+manager's launch FIFO back to its queue counters in one cycle. The slice costs one cycle on a
+direct completion and keeps one per cycle.
 
 Records in flight. Each queue has an issue pointer (the CQ entry of its next record, with the
 phase of that pass) ahead of its CQ tail. A record takes the entry at the issue pointer when its
