@@ -282,3 +282,131 @@ have fixed behaviour:
      - no injection path crosses to the engine domain; injection works for the read
        reorder buffer and the descriptor buffer; an injection armed for another RAM id stays
        armed
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the whole ``hce_top`` with the Datacenter-RoT parameters
+(``rtl/hce.f`` and ``rtl/cfg/datacenter_rot.f``) for ASAP7 and times it with OpenSTA at the
+RVT slow corner (``SS`` libraries), before placement: ideal clocks, no wire load, data pins
+only. It needs ``FLOW_HOME`` (the OpenROAD flow with the ASAP7 platform), Yosys with
+``read_slang`` and ``sta``, and writes everything to ``$(BUILD)/synth/hce_top``. The script is
+``syn/synth_unit.sh hce_top rtl/hce.f,rtl/cfg/datacenter_rot.f top`` with ``syn/synth.tcl``,
+``syn/sta.tcl`` and ``syn/hce.sdc``; ``make synth-core`` and ``make synth-qm`` run the same
+scripts on one unit. The target prints the cells (total, flops, per unit), the worst setup
+slack, TNS and worst path per clock and the worst hold slack, and fails on a missing or empty
+report, an OpenSTA error, a missing figure, or negative setup or hold slack.
+``SYN_STA_ONLY=1`` times the netlist of the previous run again without synthesizing it.
+
+Flow. Yosys elaborates with slang (``--keep-hierarchy``), then runs the steps of the
+reference flow with ``SYNTH_ARGS = -noabc``: coarse synthesis without ABC, Kogge-Stone carry
+look-ahead, flop mapping to the sequential library, ABC speed mapping for the clock period,
+tie cells. Each unit is kept as its own module (``keep_hierarchy``) and flattened inside:
+the four core clusters, dispatcher, engine registers, output, read-command and RAS-event
+arbiters (eclk; ABC maps them for 2,500 ps), queue manager, read DMA, write DMA, completion
+writer, AXI port mux, CSR block with the RAS unit, engine command mux, ``hce_cdc`` and
+``hce_reset`` (ABC maps them and the top-level glue for 2,000 ps). Optimization does not
+cross a unit boundary; the timing does, as OpenSTA reads the hierarchical netlist. ABC maps
+the design in two processes (the clusters other than cluster 3; cluster 3 with everything
+else) on a checkpoint of the coarse netlist, and a last step joins them.
+
+RAM macros. Every ``hce_tech_ram_1p`` and ``hce_tech_ram_2p`` instance is kept as a black box
+(slang ``--blackboxed-module``) and renamed after its kind and size,
+``hce_tech_ram_2p_<depth>x<width>``; ``syn/synth.tcl`` writes one liberty cell per size to
+``ram/`` in the build folder and lists the instances in ``ram/macros.rpt``. The liberty cell
+has the interface timing of the platform's fakeram and fakeregfile models: 218 ps from the
+clock to read data, 50 ps setup and 50 ps hold on every input, 5 fF per input, 25 fF on the
+clock, read-data transition 9 ps to 227 ps over 5 fF to 500 fF, 157 ps minimum period, and
+0.042 um2 per bit (the fakeram7 density). The platform has no macro of the wrapper sizes
+(and its fakeram is one-port without write mask), so the stub stands in for the macro the
+integrator generates: paths into and out of a RAM are timed as to and from a real macro, not
+left as unconstrained boundaries. The platform gives one set of fakeram figures; they are used
+unchanged at the slow corner.
+
+Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clocks
+     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty 2 %
+       of the period (40 ps, 50 ps)
+     - the requirements' frequencies; the uncertainty stands for jitter and skew before
+       clock-tree synthesis
+   * - port delays
+     - every input and output except the clocks: 400 ps (20 % of the aclk period) against
+       ``aclk``
+     - every top-level port (AXI4, AXI4-Lite, key sideband, interrupts) is in the aclk domain;
+       the neighbour's flop-to-port logic takes the rest of its cycle
+   * - crossings
+     - ``set_max_delay -ignore_clock_latency`` of one destination period (2,500 ps aclk to
+       eclk, 2,000 ps eclk to aclk); no hold check between the clocks
+     - the clocks are asynchronous and every crossing goes through ``hce_cdc`` (synchronizer
+       cells, Gray-pointer FIFOs, request/acknowledge registers); bounding the paths instead of
+       cutting them keeps the FIFO storage reads, the request/acknowledge data and the Gray
+       pointer bits within one destination cycle, which the synchronization relies on (this
+       is stricter than the false path on synchronizer inputs listed under Clocks)
+   * - resets
+     - false paths from ``aresetn`` and ``eresetn`` and from the output flops of the reset
+       synchronizers in ``u_reset`` (``arst_no``, ``arst_port_no``, ``erst_no``)
+     - before placement the reset nets are unbuffered (one net drives every flop of its
+       domain); recovery and removal are timed after reset-tree buffering in the layout flow
+   * - constraint check
+     - ``check_setup``: no unclocked flop, unconstrained endpoint or port without a delay,
+       except the first flop of the synchronizer of ``eresetn`` (the reset request to the port
+       guard), whose only input path starts at a reset port
+     - a missing constraint would hide a path; an asynchronous input into a synchronizer has
+       nothing to time
+
+Figures of ``make synth`` (the design with the context store, sessions and the dispatcher's
+pairing; before the bus domain was split into ``hce_bus_dma``). Cells are ASAP7 standard
+cells; the six RAM macros are counted apart. Per unit, cells and flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - whole block
+     - 669,998 cells (85,269 flops), area 103,689 um2 with the macros
+   * - RAM macros
+     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_2p_256x138`` (read
+       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
+   * - per unit
+     - cluster 88,661 to 88,895 each (7,710 flops), read DMA 70,107 (12,259), ``hce_cdc``
+       66,064 (12,540), queue manager 47,528 (6,769), dispatcher 37,819 (7,539), write DMA
+       36,476 (6,463), CSR block with RAS 26,899 (4,404), completion writer 11,673 (1,821),
+       context store 6,557 (902), AXI port mux 5,272 (821), RAS event collector 3,375,
+       engine registers 1,558, output arbiter 735, engine command mux 621, read-command
+       arbiter 291, reset 19, top-level glue 3
+   * - eclk setup
+     - worst slack +249 ps, TNS 0: cluster sequencer word FIFO to the padding unit's session
+       register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
+   * - aclk setup
+     - worst slack -331 ps, TNS -13,974 ps, all failing endpoints in the queue manager's
+       queue counters (``gen_queue[*].u_queue.conv_q``, ``drop_q``): the path runs from the
+       launch FIFO head through the direct-completion channel to the completion writer, its
+       AW request through the AXI port mux's arbitration, back as ``dcpl_ready`` to the
+       queue manager (one combinational path through three units)
+   * - crossings
+     - worst slack +752 ps (output FIFO storage read into the write DMA)
+   * - hold
+     - worst slack +17 ps (eclk, synchronizer), +27 ps (aclk)
+   * - run
+     - 42 minutes, 2.0 GB peak per Yosys process
+
+The target fails on the aclk paths above. On the design before the context store and the
+bus-domain changes the same target measured 548,141 cells (75,364 flops), aclk +24 ps on the
+same path and eclk +300 ps. The fix is in ``hce_bus_dma``: a register slice
+(``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel between the queue manager
+and the completion writer gives the queue manager registered ready and the writer registered
+valid and data (one cycle more on direct completions, full rate). ``make synth`` was not run
+again with it; ``hce_bus_top`` alone, synthesized with the same steps, units and RAM macros
+at aclk (``syn/synth_unit.sh hce_bus_top`` with the unit file lists), went from -113 ps on
+this path to +458 ps worst slack (+502 ps worst flop-to-flop path; 199,275 cells). The figures
+above are from one run of the target before placement; ``make synth-core`` and
+``make synth-qm`` were not run again after the scripts gained the top-level mode (their
+unit-mode steps are unchanged).
