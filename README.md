@@ -1,8 +1,9 @@
 # Abacus-HCE
 
 Abacus-HCE is a hash offload engine in SystemVerilog for security subsystems: SHA-2, SHA-3,
-SHAKE and cSHAKE on up to four unified SHA-2/Keccak cores, fed by descriptor queues in memory
-over a 128-bit (or 64-bit) AXI4 manager and programmed over an AXI4-Lite subordinate. This
+SHAKE and cSHAKE, one-shot or as multi-part sessions with saved contexts, on up to four unified
+SHA-2/Keccak cores with dual-lane SHA-256, fed by descriptor queues in memory over a 128-bit
+(or 64-bit) AXI4 manager and programmed over an AXI4-Lite subordinate. This
 README lists only what runs on main; the specification in `doc/` (reStructuredText, start at
 `doc/index.rst`) describes the whole block, including the parts listed under known issues.
 
@@ -35,8 +36,12 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
                               | core jobs            |            |              |
                +--------------v----------------------+------------v--------------+-----+
                | core cluster x NUM_CORES:  sequencer -> padding -> unified core ->     |
-               |                            squeeze and output                         |
-               +-----------------------------------------------------------------------+
+               |                            squeeze and output; save/restore engine    |
+               +-------------------------------------+---------------------------------+
+                                                     | one port per cluster
+                                     +---------------v------------------+
+                                     | context store (SECDED, scrubbed)  |
+                                     +----------------------------------+
 ```
 
 ## Features on main
@@ -45,6 +50,21 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
   SHA3-224, SHA3-256, SHA3-384, SHA3-512, SHAKE128 and SHAKE256 at their default lengths;
   SHAKE128/256 and cSHAKE128/256 with any output length (re-permutation overlapped with the
   output drain).
+- Multi-part sessions (first, update, last, squeeze) for every algorithm with any chunk size:
+  the SHA-2 chaining state or the 1600-bit Keccak state, the 128-bit byte count, the
+  partial-block bytes and the squeeze position are saved to and restored from the context
+  store; a completed part's context is always in the store; CTX_INVALID and CTX_ECC statuses.
+  Each core keeps its last saved context resident, and the dispatcher sends the next part of
+  that session to it (no restore).
+- Context store: NUM_CONTEXTS slots of 64 words in one SECDED 1R1W RAM, word-by-word round
+  robin between the clusters on each port (a save and a restore run at once), slot valid bits,
+  invalidation by software or by an uncorrectable word, zero-initialized after reset.
+- Dispatcher: job window with per-queue SQ start order and per-context serialization; dual-lane
+  pairing of SHA-224/256 jobs (a free lane beside a running SHA-224/256 job is taken first and
+  refilled at once), unpairing on abort, poison, parity or uneven length with the partner
+  unaffected, a pair hold so a job that needs a whole core is not starved; a job whose lane saw
+  one state-bank parity group is retried once from its start (output rewound in the write DMA,
+  no record for the first attempt, counted as corrected when the retry issues).
 - Unified core per cluster: one 25x64-bit state bank with two parity bits per lane, a 21x64
   block buffer filled during the rounds, SHA-2 one round per cycle with carry-save trees and
   adders split at bit 32 (two SHA-224/256 lanes in lockstep), Keccak-f[1600] one round per
@@ -52,19 +72,32 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 - Padding and framing unit: Merkle-Damgard padding with the 128-bit length, sponge padding with
   the domain suffix, SP 800-185 left_encode, right_encode, encode_string and bytepad; any byte
   count and start offset; both lanes of a dual-lane pair with independent counters.
-- Queue manager: up to 8 SQ/CQ rings in memory, doorbells, weighted round-robin, prefetch of 4
-  descriptors per queue into a SECDED buffer, validation (DESC_INVALID), CQ slot reserved
-  before launch, phase bit, per-queue enable, halt-or-continue policy, restart and abort.
+- Queue manager: up to 8 SQ/CQ rings in memory, doorbells, weighted round-robin (a queue
+  waiting for its next descriptor keeps its credit and gives up its turn; others borrow up to
+  one weight from their next round), prefetch of 4 descriptors per queue into a SECDED buffer,
+  validation (DESC_INVALID), CQ slot reserved before launch, phase bit, per-queue enable,
+  halt-or-continue policy, restart and abort.
 - Read DMA: up to 16 outstanding 16-beat INCR bursts against free reorder-buffer slots (SECDED
   RAM, slot index in ARID), out-of-order data, in-order release per stream, realignment,
   per-stream credits, poison on SLVERR, DECERR or a double-bit buffer error.
 - Write DMA and completion writer: byte strobes for unaligned destinations, 4 KiB splits, up to
-  8 outstanding writes, completion record only after every data BRESP, CQ tail and interrupt
-  after the record's BRESP; AXI port mux with whole-burst W arbitration.
-- CSR block (AXI4-Lite, back-to-back accesses), interrupt raw/status/mask per CQ and an error
-  interrupt, RAS error log, correctable counters and SECDED injection registers.
+  8 outstanding writes, completion record only after every data BRESP, up to 4 records of one
+  queue (8 in all) in flight with the CQ tail moved in order after each record's BRESP; AXI
+  port mux with whole-burst W arbitration.
+- RAS: one error-log record per event (the RAM field names the RAM or RAM_NONE; a failed record
+  write is logged beside the job's own status), correctable and uncorrectable counters per RAM,
+  one- or two-bit injection from the CSRs into the read reorder buffer, the descriptor buffer,
+  the context store and the state-bank parity of any core (across the CSR crossing), background
+  scrubbing of those three SECDED RAMs in free port cycles with a programmable interval (off by
+  default), error causes with enables for the error interrupt, log overflow.
+- CSR block (AXI4-Lite, back-to-back accesses; an access open at an engine-only reset
+  completes, with SLVERR), interrupt raw/status/mask per CQ with coalescing (count threshold
+  and timer), per-queue completed-job and error counters, ID, version, configuration and
+  feature registers.
 - aclk/eclk crossings through Gray-pointer asynchronous FIFOs and request/acknowledge
-  handshakes; reset of either domain holds both sides of every crossing in reset.
+  handshakes; reset of either domain holds both sides of every crossing in reset; an
+  engine-only reset is a request that the AXI4 port guard acknowledges once it has stopped
+  granting and owes no W beat.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -77,94 +110,108 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 | outstanding reads / read buffer | 16 / 4 KiB | 2 / 512 bytes |
 | outstanding writes | 8 | 2 |
 | dispatcher window | 16 | 4 |
-| contexts / key slots (parameters; stores not built) | 64 / 16 | 4 / 2 |
+| contexts | 64 | 4 |
+| key slots (parameter; key store not built) | 16 | 2 |
 
 ## Build and test
 
 The test command is `make ci` (lint, test, elab). `bash .ci/run` installs the Python packages
 of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, slang, Yosys with
-read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`,
-`make synth-core` (one core cluster, Yosys for ASAP7 and OpenSTA, needs `FLOW_HOME` with the
-ASAP7 platform), `make -C dv/unit/<unit>` for one unit testbench, `make -C dv/top` for the
-top-level pyuvm tests (`CFG=secure_boot` for the small configuration).
+read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
+`make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
+both clocks, about 42 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
+`make synth-disp` (one unit), all Yosys for ASAP7 and OpenSTA, needing `FLOW_HOME` with the
+ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, FIFO, credit counter and
+scrub controller); `make -C dv/unit/<unit>` for one unit testbench; `make -C dv/top` for the
+top-level pyuvm tests (`CFG=secure_boot` for the small configuration, `make -C dv/top perf`
+for the measurements).
 
 ## Measured results
 
 Measured in simulation (Verilator) or by synthesis before placement; each figure names the
-make target that measured it. Targets are the requirements' figures at Datacenter-RoT.
+make target that measured it. Targets are the requirements' figures at Datacenter-RoT; a
+figure without a requirement is printed by its test as INFO.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| SHA-512, eclk per 1024-bit block, 4 KiB messages | <= 88 | 84.0 | `make -C dv/unit/cluster perf` |
-| dual-lane SHA-256, eclk per two 512-bit blocks, 4 KiB messages | <= 72 | 68.05 | `make -C dv/unit/cluster perf` |
-| SHAKE256, eclk per 1088-bit block, 4 KiB messages | <= 28 | 24.0 | `make -C dv/unit/cluster perf` |
-| 64-byte SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 320 | 309 (Secure-boot: 316) | `make -C dv/top perf` |
-| aclk cycles with valid read data, four SHAKE256 4 KiB jobs, 100-cycle memory | >= 75 % | 100 % over the data phase (91.1 % from the first AR) | `make -C dv/top perf` |
-| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +421 ps / 69,357 cells | `make synth-core` |
-| queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +317 ps / 123,690 cells | `make synth-qm` |
+| SHA-512, eclk per 1024-bit block, 4 KiB messages, one cluster | <= 88 | 84.0 | `make -C dv/unit/cluster perf` |
+| dual-lane SHA-256, eclk per two 512-bit blocks, 4 KiB messages, one cluster | <= 72 | 68.06 | `make -C dv/unit/cluster perf` |
+| SHAKE256, eclk per 1088-bit block, 4 KiB messages, one cluster | <= 28 | 24.0 | `make -C dv/unit/cluster perf` |
+| dual-lane SHA-256 at the top level, eclk per two 512-bit blocks per core, 40 queued 4 KiB SHA-256 jobs (eight or more eligible) | <= 72 | 69.68 (worst core 70.02; Secure-boot 69.07) | `make -C dv/top perf` (`test_pair_perf`) |
+| pairing rate: share of SHA-224/256 blocks run with both lanes busy | INFO | 96.8 % (40 SHA-256 jobs), 81.0 % (random mix with every algorithm) | `make -C dv/top perf` (`test_pair_perf`, `test_pair_mix`) |
+| 64-byte SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 320 | 309 (Secure-boot: 316) | `make -C dv/top perf` (`test_latency`) |
+| aclk cycles with valid read data, four SHAKE256 4 KiB jobs, 100-cycle memory | >= 75 % | 100 % over the data phase (91.1 % from the first AR) | `make -C dv/top perf` (`test_read_util`) |
+| completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
+| resident-context hits and aclk saved per session part | INFO | back to back 13 of 13 hits, interleaved 0 of 27; SHA3-512 77-byte parts 166.7 vs 182.6 aclk (15.9 saved), SHA-512 128-byte parts 0.1 saved (the restore hides behind the source read) | `make -C dv/top perf` (`test_ctx_residency`) |
+| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells | `make synth-core` |
+| queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
+| dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
+SYNTHTOPROW
 
-The throughput figures are the mean interval between block starts over every block of a 4 KiB
-job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`, gives
-the same 84 / 68 / 24). The dual-lane figure is measured on one cluster: the dispatcher does
-not pair jobs yet (see known issues). Synthesis is Yosys with the slang frontend and `-noabc`
-into the ASAP7 cells, timed with OpenSTA before placement (ideal clocks, no wire load, data
-pins only); no placement, routing or fast-corner run was made.
+The cluster throughput figures are the mean interval between block starts over every block of
+a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
+gives the same 84 / 68 / 24). The top-level dual-lane figure counts the CORE_BLOCK handshakes
+of each core in eclk while eight or more submitted jobs have not started. Synthesis is Yosys
+with the slang frontend and `-noabc` into the ASAP7 cells, timed with OpenSTA before placement
+(ideal clocks, no wire load, data pins only); no placement, routing or fast-corner run was
+made.
 
 ## Known issues
 
-Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and
-do not fail `make ci`.
+Tests that fail on main are listed in `dv/known_failures.txt` (none today); they stay in the
+suite and do not fail `make ci`.
 
 Not built yet (descriptors that need them complete `UNSUPPORTED`, with no read and no write):
 - HMAC, KMAC, CHAIN and TREE operations; the chain and tree sequencer, node stacks and spill.
-- Multi-part sessions and the context store (any flags other than a one-shot job, SQUEEZE).
 - Key store: the sideband key port holds `key_ready_o` at 0 and CSR key loads are discarded;
-  key policy, zeroization and KEY_* statuses are specified only.
-- RAS scrubbing and the engine-domain injection path: injection into the state-bank parity
-  is not connected at the top level (an armed engine-domain injection never fires).
-- Dispatcher lane pairing, context affinity and the retry of a job after a single-group
-  state-bank parity error: every job runs on lane 0 of a core at the top level, so the
-  dual-lane figure is measured in the cluster unit testbench only; a single-group parity error
-  ends the job STATE_PARITY while the RAS counter counts it as corrected.
+  key policy, zeroization and KEY_* statuses are specified only; the key-store and node-stack
+  injection and scrub hooks of the engine registers have no RAM. The reliability matrix lists
+  those two injection points as not present.
+- The residency match of the dispatcher and the cluster does not include a key slot or key
+  generation (needed once HMAC and KMAC sessions exist).
 
 Measured misses and weaknesses:
-- Reset of the engine domain alone (`eresetn`): the AXI4 manager port registers and the port
-  guard of the AXI port mux follow `aresetn` only and drain the transactions outstanding at the
-  reset (`test_ereset_port`). At the aclk edge where the internal reset asserts, the port
-  registers sample client signals that the asynchronous reset is changing (a reset-domain
-  crossing with the rest of that cycle to resolve); an AW granted but not yet offered at that
-  edge is still sent, with strobe-less W beats. The AXI4-Lite port is not guarded: an
-  AXI4-Lite transaction open at an engine-only reset is dropped.
-- The per-queue STATUS "no job in flight" does not count direct completions (DESC_INVALID,
-  DESC_BUS, DESC_ECC, ABORTED before launch) still in the queue manager's launch stage, so
-  software that re-enables a queue as soon as STATUS shows idle could see such a record land
-  in the new ring.
-- Error-log records of errors that are not RAM errors name the read buffer as their RAM; a
-  failed completion-record write logs WRITE_BUS and loses the job's own error status.
-- RAS events that wait in the engine's event collector are counted but keep only the lane
-  address of the latest one.
-- The completion writer writes one record per queue at a time (its slot is the CQ tail, which
-  moves on the record's BRESP); a busy queue's completions can delay other queues'.
-- Weighted round-robin: exact per round of sum-of-weights launches in the queue-manager unit
-  test; at the top level (`test_wrr_share`) the shares are within the test's tolerance only
-  (a weight-8 queue received about 16 % fewer launches than its share over the measured
-  window; the cause was not analysed). A queue with credit that waits for its next descriptor
-  holds the round open, so the launch stage can idle for up to one descriptor read.
-- State-bank parity: two groups hit in different cycles of one job are reported as one group;
-  when both job lanes report in the same cycle only lane 0's bank lane is in the event address.
-- Cluster testbench gaps: no committed test injects a state-bank parity flip that is only
-  found when the digest is copied for output (checked once with a scratch test), and the
-  scoreboard treats DATA before a STATE_PARITY status as an error, which is stricter than the
-  specification for a parity error on a later XOF output chunk.
+- Weighted round-robin is only partly work-conserving: a queue waiting for its next descriptor
+  keeps its credit and its round open, and the others borrow at most one weight from their next
+  round; after that the launch stage idles. A weight-1 queue beside a supply-limited weight-32
+  queue falls from 37.7 to 1.0 completions per 1,000 aclk (`test_wrr_work_conserving` prints
+  the figures). The top-level share shortfall of the previous release had its cause in the CQ
+  room count (fixed); shares are now exact per round (`test_wrr_share`: 96 of 96 for weight 8).
+- Engine-only reset (`eresetn`): a request that the AXI4 port guard acknowledges; it needs aclk
+  running, the engine domain enters reset after the handshake (up to 24 aclk with the port
+  ready), and there is no time-out if the interconnect never takes owed W beats. AXI4-Lite: the
+  edge where the internal reset asserts is still a reset-domain crossing for the AXI4-Lite port
+  registers, and an access whose B or R register stays occupied for the whole reset window runs
+  normally after the release instead of answering SLVERR.
+- A failed completion-record write closes that queue's CQ until the queue is disabled and
+  enabled again (a restart does not reopen it); later completions of the queue are logged and
+  not written.
+- A retried job's first DATA word waits at the head of the output FIFO until every BRESP of the
+  first attempt is back, which holds back other jobs' words for that time.
+- While a cluster saves or restores one lane's context, the other lane's next core command
+  waits (up to about 50 eclk per part). After reset the context store takes no request for
+  NUM_CONTEXTS x 64 eclk (4,096 at Datacenter-RoT) while its RAM is zeroed.
+- The core cluster grew from 69,357 to 88,335 cells with the session paths (`make
+  synth-core`); the growth was not analysed.
+- Scrubbing: a double-bit word that a scrubber finds before a job reads it gives two error-log
+  records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
+  bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
+  covers scrubbing under traffic with a test of its own.
+- State-bank parity: when both job lanes of a cluster report in the same cycle, the event
+  carries one bank lane (not re-checked since the event collector was rebuilt).
+- Test gaps: no unit bench for the engine registers or the engine RAS event collector (RAS_DROPPED
+  is never provoked, JOBS_DONE has no test); a retried job aborted while it waits for its retry
+  is not reached by any test; sessions with bus errors, HMAC/KMAC sessions and the operation
+  mismatch of CTX_INVALID are not tested at the top level.
 - The complete cluster length sweep (every length within 9 bytes of every block or rate
   boundary up to 8 KiB in every mode, `make -C dv/unit/cluster sweep`, about three hours) is
   not in CI; CI runs a deterministic sample of it, and the sweep to 2 KiB passed once.
-- Timing: only one core cluster and the queue manager have make targets; the other aclk units
-  were synthesized once each with `syn/synth_unit.sh` (all met 2.0 ns before placement) and
-  the whole top level was not synthesized. No placement, routing, fast corner or hold-after-CTS
-  figures exist.
+- Timing: only the figures above have make targets; the whole-top synthesis is described under
+  `make synth` (SYNTHNOTE). No placement, routing, fast corner or hold-after-CTS figures exist.
 - Later sign-off targets of the requirements are not in the build yet: coverage (90 % lines
   and branches and the test plan's cover points), formal in CI (`make formal` proves the
-  arbiters, synchronous FIFO and credit counter but is not part of `make ci`), the 30 mutants,
-  `make pnr` and `make synth` of the main configuration.
-- Documentation is reStructuredText checked with docutils; no Sphinx build was run.
+  arbiters, synchronous FIFO, credit counter and scrub controller but is not part of `make
+  ci`), the 30 mutants and `make pnr`.
+- Documentation is reStructuredText; docutils 0.19 parses every page without an error or a
+  warning apart from Sphinx's `toctree` directive and `doc` role. No Sphinx build was run, and
+  no make target runs the docutils check.
