@@ -361,9 +361,9 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` (the design with the context store, sessions and the dispatcher's
-pairing; before the bus domain was split into ``hce_bus_dma``). Cells are ASAP7 standard
-cells; the six RAM macros are counted apart. Per unit, cells and flops:
+Figures of ``make synth`` on the design of this release (context store, sessions, pairing,
+retry, RAS paths, the bus domain split into ``hce_bus_dma`` and the register slice below),
+before placement. Cells are ASAP7 standard cells; the six RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -371,42 +371,33 @@ cells; the six RAM macros are counted apart. Per unit, cells and flops:
    * - Figure
      - Value
    * - whole block
-     - 669,998 cells (85,269 flops), area 103,689 um2 with the macros
+     - 673,604 cells (85,672 flops), area 104,162 um2 with the macros
    * - RAM macros
      - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_2p_256x138`` (read
        reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
-   * - per unit
-     - cluster 88,661 to 88,895 each (7,710 flops), read DMA 70,107 (12,259), ``hce_cdc``
-       66,064 (12,540), queue manager 47,528 (6,769), dispatcher 37,819 (7,539), write DMA
-       36,476 (6,463), CSR block with RAS 26,899 (4,404), completion writer 11,673 (1,821),
-       context store 6,557 (902), AXI port mux 5,272 (821), RAS event collector 3,375,
+   * - per unit (cells)
+     - cluster 87,923 to 89,490 each, read DMA 69,810, ``hce_cdc`` 65,982, queue manager
+       47,255, dispatcher 40,047, write DMA 36,824, CSR block with RAS 26,849, completion
+       writer 11,791, context store 6,711, AXI port mux 5,282, RAS event collector 3,370,
        engine registers 1,558, output arbiter 735, engine command mux 621, read-command
-       arbiter 291, reset 19, top-level glue 3
-   * - eclk setup
-     - worst slack +249 ps, TNS 0: cluster sequencer word FIFO to the padding unit's session
-       register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
+       arbiter 291, reset 19, top-level glue 663
    * - aclk setup
-     - worst slack -331 ps, TNS -13,974 ps, all failing endpoints in the queue manager's
-       queue counters (``gen_queue[*].u_queue.conv_q``, ``drop_q``): the path runs from the
-       launch FIFO head through the direct-completion channel to the completion writer, its
-       AW request through the AXI port mux's arbitration, back as ``dcpl_ready`` to the
-       queue manager (one combinational path through three units)
-   * - crossings
-     - worst slack +752 ps (output FIFO storage read into the write DMA)
+     - worst slack +367 ps, TNS 0: the completion writer's hold register into the write DMA's
+       job-completion output (``u_cplw/hold_q`` to ``u_wdma/job_cpl_o[110]``)
+   * - eclk setup
+     - worst slack +386 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
+       session register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
    * - hold
      - worst slack +17 ps (eclk, synchronizer), +27 ps (aclk)
    * - run
-     - 42 minutes, 2.0 GB peak per Yosys process
+     - about 40 minutes, 2.0 GB peak per Yosys process
 
-The target fails on the aclk paths above. On the design before the context store and the
-bus-domain changes the same target measured 548,141 cells (75,364 flops), aclk +24 ps on the
-same path and eclk +300 ps. The fix is in ``hce_bus_dma``: a register slice
-(``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel between the queue manager
-and the completion writer gives the queue manager registered ready and the writer registered
-valid and data (one cycle more on direct completions, full rate). ``make synth`` was not run
-again with it; ``hce_bus_top`` alone, synthesized with the same steps, units and RAM macros
-at aclk (``syn/synth_unit.sh hce_bus_top`` with the unit file lists), went from -113 ps on
-this path to +458 ps worst slack (+502 ps worst flop-to-flop path; 199,275 cells). The figures
-above are from one run of the target before placement; ``make synth-core`` and
-``make synth-qm`` were not run again after the scripts gained the top-level mode (their
-unit-mode steps are unchanged).
+An earlier run of the target, on the design before the register slice, missed aclk by -331 ps
+(TNS -13,974 ps), all failing endpoints in the queue manager's queue counters: the path ran
+from the launch FIFO head through the direct-completion channel to the completion writer, its
+AW request through the AXI port mux's arbitration, and back as ``dcpl_ready`` to the queue
+manager, one combinational path through three units. The fix is in ``hce_bus_dma``: a register
+slice (``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel gives the queue manager
+a registered ready and the writer a registered valid and data (one cycle more on direct
+completions, full rate). On the design before the context store and the bus-domain changes the
+target measured 548,141 cells (75,364 flops), aclk +24 ps and eclk +300 ps.

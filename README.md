@@ -146,7 +146,7 @@ figure without a requirement is printed by its test as INFO.
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells | `make synth-core` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
-SYNTHTOPROW
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +367 ps, eclk +386 ps, hold +27 / +17 ps; 673,604 cells (85,672 flops) and 6 RAM macros, 104,162 um2 | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
@@ -197,8 +197,6 @@ Measured misses and weaknesses:
   records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
   bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
   covers scrubbing under traffic with a test of its own.
-- State-bank parity: when both job lanes of a cluster report in the same cycle, the event
-  carries one bank lane (not re-checked since the event collector was rebuilt).
 - Test gaps: no unit bench for the engine registers or the engine RAS event collector (RAS_DROPPED
   is never provoked, JOBS_DONE has no test); a retried job aborted while it waits for its retry
   is not reached by any test; sessions with bus errors, HMAC/KMAC sessions and the operation
@@ -206,8 +204,11 @@ Measured misses and weaknesses:
 - The complete cluster length sweep (every length within 9 bytes of every block or rate
   boundary up to 8 KiB in every mode, `make -C dv/unit/cluster sweep`, about three hours) is
   not in CI; CI runs a deterministic sample of it, and the sweep to 2 KiB passed once.
-- Timing: only the figures above have make targets; the whole-top synthesis is described under
-  `make synth` (SYNTHNOTE). No placement, routing, fast corner or hold-after-CTS figures exist.
+- Timing: all figures are before placement; `make synth` keeps every unit as its own module
+  (optimization does not cross unit boundaries) and times the RAM macros with the platform's
+  fakeram figures; its worst paths are the completion writer's hold register into the write
+  DMA's job completion (aclk) and a cluster's word FIFO into the padding unit's session state
+  (eclk). No placement, routing, fast corner or hold-after-CTS figures exist.
 - Later sign-off targets of the requirements are not in the build yet: coverage (90 % lines
   and branches and the test plan's cover points), formal in CI (`make formal` proves the
   arbiters, synchronous FIFO, credit counter and scrub controller but is not part of `make
