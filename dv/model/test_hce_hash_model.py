@@ -1,7 +1,7 @@
 """Cross-check of the hash reference model against hashlib, pycryptodome and cryptography.
 
 Lengths: random 0..600 bytes and every length within 9 bytes of each block/rate boundary up to
-three blocks. Fixed seeds. Run: /work/venv/bin/python -m pytest dv/model -q
+three blocks. Fixed seeds. Run: python3 -m pytest dv/model -q
 """
 
 import hashlib

@@ -2,7 +2,7 @@
 
 Expected values are typed from the specification (byte offsets of the descriptor and the
 completion record) or come from hashlib / pycryptodome. Run:
-/work/venv/bin/python -m pytest dv/model -q
+python3 -m pytest dv/model -q
 """
 
 import hashlib
