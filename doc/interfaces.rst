@@ -850,3 +850,283 @@ already has a port for one, the port is tied off as listed.
        events into the RAS event FIFO
      - ``hce_eng_regs.key_inj_o`` and ``stack_inj_o`` not connected; no key store or node
        stack
+
+Chain, tree, key and MAC channels
+---------------------------------
+
+These contracts bind the units that build CHAIN, TREE, HMAC, KMAC and the key store: the cluster
+controller, the chain sequencer (``hce_cts_chain``), the tree sequencer (``hce_cts_tree``), the
+sequencer, the padding unit, the save/restore engine, the unified core, the squeeze unit, the
+key store (``rtl/key``), the key-load path, the engine registers, the write and read DMAs and the
+queue manager's decode. Types are in ``hce_pkg`` and ``hce_cluster_pkg``. Where a unit page says
+more, it refines this section and may not contradict it.
+
+Descriptor rules
+~~~~~~~~~~~~~~~~
+
+Checked by the queue manager's decode (a failure is ``DESC_INVALID`` with the field's detail);
+everything here not listed as a decode check is the engine's behaviour.
+
+CHAIN (``hce_chain_params_t``; flags first and last set, squeeze clear; every algorithm except
+cSHAKE):
+
+* decode: steps 1..255; ctr_width 1..4; ``ctr_off0 + ctr_width <= aux_len0``; ctr_off1 = 0xFF
+  or ``ctr_off1 + ctr_width <= aux_len0``; fb_len 1..``alg_digest_bytes(alg)`` and
+  ``fb_off + fb_len <= aux_len0``; template length aux_len0 >= 1 and one block with its padding:
+  ``aux_len0 <= block - 9`` (SHA-224/256), ``block - 17`` (SHA-384/512 family), ``rate - 1``
+  (SHA-3, SHAKE); aux_len1 = 0, src_len = 0, rsvd and rsvd_hi zero; ctx_slot < NUM_CONTEXTS.
+* The midstate is the context in ctx_slot: valid, absorb phase, op HASH, the job's algorithm,
+  part_bytes 0; anything else ends the job CTX_INVALID (a double-bit word CTX_ECC, detail =
+  slot). Its byte count P is the prefix length. Software makes it with a HASH job with first
+  set and last clear over the prefix (P a multiple of the block size, P = 0 allowed: the
+  initial state).
+* Step i = 0..steps-1 hashes ``prefix || T_i`` (P + aux_len0 bytes; the padding unit pads it
+  as one message whose first P bytes are in the midstate). T_0 is the template with the
+  counter patched; T_i (i >= 1) is the template with bytes fb_off..fb_off+fb_len-1 replaced by
+  the first fb_len bytes of step i-1's output and then the counter patched. The counter value
+  ``(ctr_start + i) mod 2^(8 ctr_width)`` is written big-endian in ctr_width bytes at ctr_off0
+  and, unless 0xFF, at ctr_off1; counter bytes win over feedback bytes where they overlap.
+* Output of a step: the digest (fixed-output modes) or the XOF stream (SHAKE). Steps before
+  the last produce fb_len bytes; the last step writes out_len bytes (0: the default length;
+  fixed-output modes at most the digest) to dst_addr. out_bytes in the completion = out_len.
+
+TREE (``hce_tree_params_t``; flags first and last set, squeeze clear; every algorithm except
+cSHAKE):
+
+* decode: leaf_count 1..4096; node_len 1..``alg_digest_bytes(alg)``; src_len = leaf_count *
+  node_len; ``child_off + 2 node_len <= aux_len0``; height_off = 0xFF or ``height_off <
+  aux_len0``; index_off = 0xFF or ``index_off + 4 <= aux_len0``; template aux_len0 >= 1 and
+  at most two blocks with the padding (``2 block - 9`` SHA-224/256, ``2 block - 17`` SHA-384/512
+  family) or one rate block (``rate - 1``, SHA-3 and SHAKE); out_len 0 or node_len;
+  aux_len1 = 0; scratch_addr 64-byte aligned (bits 5:0 zero) and below 2^48; rsvd zero.
+* Midstate as for CHAIN. Leaves: leaf j is bytes ``j node_len .. (j+1) node_len - 1`` of the
+  source. A node hashes ``prefix || T`` where T is the template with the left child at
+  child_off, the right child at child_off + node_len, the height byte at height_off and the
+  32-bit big-endian index at index_off; its value is the first node_len bytes of the output.
+* Shape: RFC 6962 section 2.1 (left-balanced): for n leaves, MTH(D[0:n]) = node(MTH(D[0:k]),
+  MTH(D[k:n])) with k the largest power of two below n; a single leaf is its own value (no
+  hash). A node whose left subtree covers leaves a .. a + 2^h - 1 has height h + 1 and index
+  ``a >> (h + 1)``. The root (node_len bytes) is written to dst_addr; leaf_count = 1 writes
+  leaf 0 unchanged. out_bytes = node_len.
+* The engine evaluates the tree with a stack in leaf order (push a leaf; while the two top
+  entries have the same height, replace them by their parent; at the end fold the stack from
+  the top): at most ceil(log2(leaf_count)) + 1 live entries.
+* Spill: the job's on-chip limit is the smallest non-zero of stack_limit, the core's
+  EREG_TREE_LIMIT field and the lane's share of the node stack (TREE_STACK_ENTRIES / 2 = 32
+  entries), and at least 2. A push that finds the limit reached first writes the oldest
+  on-chip entry (stack depth d, counted from the bottom of the whole stack) to ``scratch_addr
+  + 64 d`` (a spill burst), and an entry needed back is read from there (a spill read).
+
+HMAC (alg SHA-2, key_slot < NUM_KEYS): H((K || 0..) xor opad || H((K || 0..) xor ipad || m))
+of FIPS 198-1 with the key of the slot (0..64 bytes; no key is longer than a block of any
+SHA-2 variant, so none is hashed first); out_len 0 = the digest length, at most the digest.
+Sessions: the first part frames the ipad block, the last part runs the outer pass; update and
+squeeze parts as HASH (squeeze is invalid: HMAC is fixed-output).
+
+KMAC (alg cSHAKE128 = KMAC128, cSHAKE256 = KMAC256; flag xof = KMACXOF): SP 800-185
+section 4.3 with N = "KMAC", S = the auxiliary buffer (aux_len1 bytes; aux_len0 must be 0), the
+slot's key, L = 8 out_len bits (right_encode(0) for KMACXOF), out_len 0 = 32 (KMAC128) or 64
+(KMAC256) bytes, any length otherwise. Sessions as cSHAKE: the prefixes in the first part,
+right_encode(L) in the last part; KMACXOF squeeze parts continue the output.
+
+Key store (eclk)
+~~~~~~~~~~~~~~~~
+
+``hce_key_store`` with parameters ``NUM_KEYS`` (2..16) and ``NUM_CORES``. NUM_KEYS slots of
+``KEY_SLOT_WORDS`` 64-bit words in one SECDED RAM (``hce_ecc_ram_1p``, word address {slot,
+word}); per slot in flops: valid, len (0..64), policy (``hce_key_policy_t``), generation (8
+bits, wraps), pending (a zeroize or a load waits for holders to drain). Holders: one register
+per (core, lane) with a valid bit and the slot; the user count of a slot is the number of
+holders naming it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Ports
+     - Behaviour
+   * - ``load_valid_i``, ``load_ready_o``, ``load_i``
+     - ``hce_key_load_t`` from the key-load FIFO. A load or zeroize of a slot with no holder
+       is carried out at once: zeroize writes the slot's words to zero, clears valid, len and
+       policy; a load writes the key words (bytes at and above len zero), len, policy, valid.
+       A slot with holders becomes pending: new ACQUIREs answer ST_KEY_ZEROIZED,
+       ``key_kill_o`` is raised to every holder of the slot, and the operation is carried out
+       when the last holder has released. Every load and zeroize bumps the generation, so a
+       saved session context made with the old key fails its restore. ``load_ready_o`` is low
+       while an operation waits (loads behind it wait in the FIFO). A slot index at or above
+       NUM_KEYS is dropped (the CSR block answers SLVERR before; the sideband port's is
+       dropped and counted nowhere).
+   * - ``req_valid_i[c]``, ``req_ready_o[c]``, ``req_i[c]``
+     - ``hce_key_req_t`` per cluster, taken round-robin, one per cycle in all. ACQUIRE checks
+       valid (ST_KEY_EMPTY), pending (ST_KEY_ZEROIZED) and the policy (ST_KEY_POLICY: HMAC with
+       SHA-224/256 needs ``hmac_sha256``, with the SHA-384/512 family ``hmac_sha512``; KMAC128
+       ``kmac128``; KMAC256 ``kmac256``) in that order and, with ST_OK, sets the lane's holder
+       register. FETCH streams the slot's key (``hce_key_beat_t``). RELEASE clears the holder.
+   * - ``rsp_valid_o[c]``, ``rsp_o[c]``
+     - ``hce_key_rsp_t``, one per ACQUIRE, in order, no ready.
+   * - ``beat_valid_o[c]``, ``beat_ready_i[c]``, ``beat_o[c]``
+     - key beats of a FETCH, one FETCH streaming at a time per cluster; a beat whose word had
+       a double-bit error has ``err`` set, and the store invalidates the slot (valid cleared,
+       the generation bumped; holders keep running until they release).
+   * - ``key_kill_o[c][l]``
+     - level: the holder (c, l) holds a pending slot; its job ends ST_KEY_ZEROIZED (the
+       cluster then sends RELEASE).
+   * - ``slot_valid_o``, ``slot_pending_o``
+     - per slot, to the engine registers (``KEY_STATUS``, ``KEY_PENDING``).
+   * - ``inj_i``, ``inj_fired_o``, ``evt_o``, ``scrub_i``, ``scrub_valid_o``,
+       ``scrub_addr_o``
+     - SECDED injection, read event (``RAM_KEY``), scrub control and the scrubber's no-job
+       report, as the context store's; the scrubber skips words of invalid slots.
+
+Ordering of loads: the CSR key load (KEY_CTRL commit and KEY_ZEROIZE both go through the CSR
+block's one staging register) and the sideband port are taken round-robin by the key-load
+arbiter in aclk in front of the key-load FIFO (``hce_async_fifo``, a -> e), so neither source
+starves the other; each source's operations reach the store in its own order. A CSR write to
+KEY_DATA, KEY_CTRL or KEY_ZEROIZE waits while the staging register holds an operation not yet
+taken. KEY_STATUS and KEY_PENDING are engine registers (forwarded); KEY_DATA reads 0.
+
+Key use in the cluster. Each HMAC or KMAC job (every part) sends ACQUIRE at acceptance; a
+non-OK answer ends the job with that status before any core command or output (no DATA word).
+With ST_OK the lane holds the slot until its final CORE_DIGEST is granted (a job with output)
+or its STATUS word is loaded (first and update parts), and then sends RELEASE; a kill also
+ends the hold (RELEASE after the kill). ``key_kill_o`` of the lane acts as a kill with
+ST_KEY_ZEROIZED while the lane holds the slot; a beat with ``err`` as a kill with ST_KEY_ECC.
+So a zeroize that lands while the job waits in a queue or in the dispatcher window gives
+ST_KEY_EMPTY (or ST_KEY_ZEROIZED while other holders drain), and one that lands mid-block or
+during the outer pass gives ST_KEY_ZEROIZED; in every case no destination byte is written.
+FETCH is sent before each key prefix (ipad block, opad block, KMAC key block). A session
+context of an HMAC or KMAC job carries key_slot and the generation of the ACQUIRE answer; its
+restore checks both (``hce_ctx_lane_req_t.key_chk``): a mismatch is CTX_INVALID.
+
+Cluster ports added
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Ports of ``hce_cluster``
+     - Behaviour
+   * - ``key_req_valid_o``, ``key_req_ready_i``, ``key_req_o``; ``key_rsp_valid_i``,
+       ``key_rsp_i``; ``key_beat_valid_i``, ``key_beat_ready_o``, ``key_beat_i``;
+       ``key_kill_i[LANES]``
+     - key store port (above)
+   * - ``tree_limit_i[7:0]``
+     - the core's EREG_TREE_LIMIT field (0 = no CSR limit)
+   * - ``stack_inj_i``, ``stack_inj_fired_o``, ``stack_evt_o``, ``stack_scrub_i``,
+       ``stack_scrub_valid_o``, ``stack_scrub_addr_o[15:0]``
+     - node stack RAS points (``RAM_NODE_STACK``, the core field is the cluster's CORE_ID), as
+       the context store's
+   * - ``out_o``
+     - also carries spill bursts (``hce_out_word_t.spill``) of the tree sequencer
+   * - ``rd_cmd_o``
+     - also carries the tree sequencer's leaf reads and spill reads (``spill``,
+       ``spill_seq``)
+
+Inside the cluster
+~~~~~~~~~~~~~~~~~~
+
+Lane rules: CHAIN and HMAC jobs follow their algorithm (SHA-224/256 on either lane, paired
+like HASH); a TREE job of any algorithm runs on lane 0 with both lanes idle (the dispatcher
+does not pair TREE; ``hce_disp_pkg::job_pairs`` excludes it). KMAC runs on lane 0 (Keccak).
+
+Controller <-> chain and tree sequencers, per lane l (the cluster connects lane l of both;
+the controller talks to the one of the lane's job: ``hce_cts_chain`` for CHAIN and the HMAC
+outer message, ``hce_cts_tree`` for TREE, lane 0 only):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Behaviour
+   * - ``ctrl_cts_start_i[l]``, ``ctrl_cts_job_i`` (``hce_cts_job_t``)
+     - start pulse in the accept cycle of a CHAIN, TREE or HMAC job (HMAC: only a job whose
+       part is final, which has an outer pass)
+   * - ``ctrl_cts_kill_i[l]``
+     - the lane's job ended (kill or end): drop everything of the job; outstanding reads are
+       drained by the sequencer, a spill burst already started is finished (its words are
+       dropped by the cluster's output mux after a kill, as squeeze words are)
+   * - ``cts_ctrl_pass_valid_o[l]``, ``ctrl_cts_pass_ready_i[l]``, ``cts_ctrl_pass_o[l]``
+       (``hce_cts_pass_t``)
+     - CHAIN and TREE passes (see the type); HMAC uses none (the controller runs its two
+       passes itself)
+   * - ``cts_ctrl_done_o[l]``
+     - TREE with one leaf: no pass; the sequencer has sent the root's DATA words on its own
+       output port; the controller ends the job (STATUS) once they are out
+   * - ``cts_pad_valid_o[l]``, ``cts_pad_ready_i[l]``, ``cts_pad_word_o[l]``
+       (``hce_byte_word_t``)
+     - the pass's message (template with patches, or the HMAC inner digest), msg_len bytes,
+       last on the final word; the cluster feeds the padding unit's lane input from the
+       sequencer (hce_seq) or from here, as the controller selects per pass
+   * - ``seq_cts_valid_i[l]``, ``seq_cts_ready_o[l]``, ``seq_cts_word_i[l]``
+     - read words of the lane (template, leaves, spill reads) when the sequencer job has
+       ``to_cts``
+   * - ``cts_seq_cmd_valid_o[l]``, ``cts_seq_cmd_ready_i[l]``, ``cts_seq_cmd_o[l]``
+       (``hce_cts_rd_t``)
+     - tree only: leaf and spill reads issued through the lane's sequencer
+   * - ``fb_valid_i[l]``, ``fb_ready_o[l]``, ``fb_word_i`` (``hce_out_word_t``, DATA)
+     - squeeze words of fb commands (``hce_squeeze.out_fb_o``), fb_bytes bytes per pass
+   * - ``cts_out_valid_o``, ``cts_out_ready_i``, ``cts_out_o`` (``hce_out_word_t``)
+     - tree only: spill bursts and the one-leaf root; whole bursts, never inside another
+       burst (the output mux grants a burst start only when no burst is open)
+   * - ``cts_ctrl_err_o[l]``, ``cts_ctrl_err_status_o[l]``, ``cts_ctrl_err_detail_o[l]``
+     - the sequencer found an error (tree: ST_STACK_ECC, detail = stack word address); the
+       controller kills the lane with it (poison on a leaf or spill read comes through the
+       sequencer's poison report: DATA_BUS / DATA_ECC)
+   * - ``cts_ctrl_idle_o[l]``
+     - nothing of a job in flight (no read outstanding, no spill burst unfinished); the STATUS
+       word waits for it
+
+Pass sequence in the controller (CHAIN, TREE). Accept: ACQUIRE none; the sequencer job reads
+the template (aux_addr, aux_len0, ``to_cts``; src_len 0); the cts starts. Each pass taken from
+``cts_ctrl_pass_o``: CORE_INIT (``mid`` for PASS_INIT_MID), the restore for PASS_INIT_RESTORE
+(``hce_ctx_lane_req_t.mid`` = 1, op OP_HASH), padding start (``rebase`` for PASS_INIT_MID,
+message from the cts, src_empty 0), blocks, then one DIGEST: ``fb`` with fb_bytes for a
+non-final pass, the job's output for the last. SHA-2 passes after the first use PASS_INIT_MID;
+Keccak passes use PASS_INIT_RESTORE every time (the Keccak midstate is not kept on chip: 25
+words and the count are read again from the context store per pass). A pass's CORE_CLEAR is
+not sent between passes (the next CORE_INIT overwrites the lanes); the job's last pass clears.
+
+HMAC in the controller: inner pass as a HASH part with ``mac`` = PAD_MAC_IPAD when the part is
+first (with FETCH), message from the sequencer; a final part's inner DIGEST squeezes the
+digest (fb, alg_digest_bytes) to ``hce_cts_chain`` (which echoes it as the outer message);
+outer pass: CORE_INIT (IV), FETCH, padding start with ``mac`` = PAD_MAC_OPAD and the message
+from the cts (digest bytes), final DIGEST of out_len bytes.
+
+Core midstate. ``hce_core`` adds ``st_wr_mid_i``: a state write (SHA-2 index 0..7) with it
+set also writes the lane halves' midstate register M (8 x 64 bits, SHA-224/256 per 32-bit
+half); CORE_INIT with ``mid`` loads H and the working variables from M. Keccak has no M.
+
+Squeeze feedback. ``hce_squeeze`` adds ``out_fb_o`` (the fb bit of the command of the word on
+``out_o``); the cluster's output mux routes those words to ``fb_*`` of the lane's sequencer
+(by the word's lane, ``hce_sqz_cmd_t.lane``: ``out_lane_o``) instead of the output register.
+
+Sequencer. ``hce_seq`` job field ``to_cts`` sends the lane's words to ``seq_cts_*``; it takes
+``cts_seq_cmd_*`` commands of the lane and issues them through its command register after the
+job's own segments, with their ``spill`` and ``spill_seq`` fields; poison and drain as for its
+own commands.
+
+Spill bus path
+~~~~~~~~~~~~~~
+
+``hce_out_word_t.spill``/``spill_hdr``: see ``hce_pkg``. The output arbiter grants a spill
+burst like any burst. The write DMA writes it at the header's address with AWID {IDC_SPILL,
+core}, strobes all ones, 64 bytes (one AXI burst, never across 4 KiB as the address is 64-byte
+aligned), counts its BRESP in the job's outstanding writes (an error BRESP ends the job
+WRITE_BUS), and keeps per core ``spill_done_cnt`` (8 bits) of spill BRESPs taken. The read DMA
+holds a command with ``spill`` until ``spill_seq_ok(spill_done_cnt[core], spill_seq)``; the tree
+sequencer gives each spilled entry the number of spill bursts its core had issued up to and
+including that entry's burst (wrapping at 256). A retried TREE job (ST_RETRY) rewrites its
+spill entries; the write DMA's rewind does not apply to spill bursts.
+
+Engine registers added
+~~~~~~~~~~~~~~~~~~~~~~
+
+``EREG_TREE_LIMIT`` (ENG_REG_BASE + 0x28, RW, reset 0): [8c+7:8c] the node-stack limit of core
+c. ``KEY_STATUS`` (0x548) and ``KEY_PENDING`` (0x54C): the key store's slot valid and pending
+bits, read through the engine registers. ``REG_INJECT`` with ram ``RAM_KEY`` or
+``RAM_NODE_STACK`` (core field) arms the key store's or that core's node-stack injection;
+``REG_SCRUB_CTRL`` drives their scrubbers too. The RAS event collector takes the key store's
+and every node stack's events and scrub reports (``RAM_KEY``, ``RAM_NODE_STACK`` with the
+core).

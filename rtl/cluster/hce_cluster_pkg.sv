@@ -47,14 +47,33 @@ package hce_cluster_pkg;
     logic [7:0]   fill_byte;  // fill up to the block boundary
   } hce_pfx_recipe_t;
 
+  // MAC framing of a padding job (the key bytes come from the key port, key_len of them).
+  typedef enum logic [1:0] {
+    PAD_MAC_NONE = 2'd0,
+    PAD_MAC_IPAD = 2'd1,  // HMAC inner pass: (K || 0..) xor 0x36.., one block, then the message
+    PAD_MAC_OPAD = 2'd2,  // HMAC outer pass: (K || 0..) xor 0x5C.., one block, then the message
+    PAD_MAC_KMAC = 2'd3   // KMAC: bytepad(encode_string("KMAC") || encode_string(S), rate),
+                          // S = the auxiliary segment (aux_len1 bytes), then
+                          // bytepad(encode_string(K), rate), then the message
+  } hce_pad_mac_e;
+
   // Padding job: written into the padding unit's lane registers by a start pulse.
   typedef struct packed {
-    hce_alg_e        alg;
-    logic            xof_plain;  // cSHAKE with empty N and S: SHAKE suffix 0x1F
-    logic            src_empty;  // no message bytes follow the prefix
-    logic            resume;     // keep the byte count, partial block and suffix (session)
-    logic            part;       // non-final part: absorb whole blocks, no padding
-    hce_pfx_recipe_t pfx;
+    hce_alg_e               alg;
+    logic                   xof_plain;  // cSHAKE with empty N and S: SHAKE suffix 0x1F
+    logic                   src_empty;  // no message bytes follow the prefix
+    logic                   resume;     // keep the byte count, partial block and suffix (session)
+    logic                   part;       // non-final part: absorb whole blocks, no padding
+    hce_pfx_recipe_t        pfx;        // cSHAKE prefix (with mac = PAD_MAC_NONE)
+    hce_pad_mac_e           mac;        // HMAC or KMAC prefix of this pass (first part only)
+    logic [KEY_BYTES_W-1:0] key_len;    // mac: key bytes on the key port
+    logic [15:0]            s_len;      // PAD_MAC_KMAC: customization string bytes
+    logic                   kmac_tail;  // final KMAC part: right_encode(kmac_l) after the
+                                        // message, then the cSHAKE padding (suffix 0x04)
+    logic [LEN_W+2:0]       kmac_l;     // L in bits (8 * out_len; 0 for KMACXOF)
+    logic                   rebase;     // start from the lane's base byte count (the count of
+                                        // its last PAD_RS_CNT restore), empty partial block:
+                                        // a CHAIN or TREE pass after the first, SHA-2 midstate
   } hce_pad_job_t;
 
   // Restore write of the save/restore engine into one padding lane.
@@ -86,10 +105,16 @@ package hce_cluster_pkg;
   typedef struct packed {
     logic [CTX_SLOT_W-1:0] slot;
     hce_alg_e              alg;
-    hce_op_e               op;
-    logic                  sqz;      // save: squeeze-phase state; restore: phase expected
-    logic [7:0]            sqz_pos;  // save, squeeze phase: bytes of the block output
-    logic                  plain;    // save: cSHAKE with empty N and S
+    hce_op_e               op;        // restore: op expected (OP_HASH for a midstate)
+    logic                  sqz;       // save: squeeze-phase state; restore: phase expected
+    logic [7:0]            sqz_pos;   // save, squeeze phase: bytes of the block output
+    logic                  plain;     // save: cSHAKE with empty N and S
+    logic                  mid;       // restore of a CHAIN/TREE midstate: part_bytes must be 0
+                                      // (else CTX_RES_INVALID); SHA-2 state words also written
+                                      // into the core's midstate register (st_wr_mid)
+    logic [7:0]            key_slot;  // save: metadata key_slot; restore (MAC): expected
+    logic [7:0]            key_gen;   // save: metadata key_gen; restore (MAC): expected
+    logic                  key_chk;   // restore: compare key_slot and key_gen (HMAC, KMAC)
   } hce_ctx_lane_req_t;
 
   // Result of a save or restore (with the done pulse).
@@ -107,6 +132,56 @@ package hce_cluster_pkg;
     logic [16:0]         aux_len;   // aux_len0 + aux_len1; 0 = no auxiliary read
     logic [ADDR_W-1:0]   src_addr;
     logic [LEN_W-1:0]    src_len;   // 0 = no source read
+    logic                to_cts;    // CHAIN, TREE: every word goes to the chain and tree
+                                    // sequencer (seq_cts_*), none to the padding unit
   } hce_seq_job_t;
+
+  // Read command of the tree sequencer, issued through the lane's sequencer (leaf reads and
+  // spill fills); the sequencer adds the stream and job id. Its beats come back on the lane's
+  // word stream to the tree sequencer in command order, after those of earlier commands.
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;        // bytes, 1..64
+    logic              spill;      // fill from the scratch buffer (see hce_rd_cmd_t)
+    logic [7:0]        spill_seq;
+  } hce_cts_rd_t;
+
+  // ---------------------------------------------------------------------------------------------
+  // Chain and tree sequencer (hce_cts_chain for CHAIN and the HMAC outer message, hce_cts_tree
+  // for TREE) <-> cluster controller, one set per lane.
+  // ---------------------------------------------------------------------------------------------
+  // Job of the sequencer, with the start pulse in the controller's accept cycle.
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] job_id;
+    hce_op_e             op;            // OP_CHAIN, OP_TREE, or OP_HMAC (outer-pass message)
+    hce_alg_e            alg;
+    logic [15:0]         tmpl_len;      // CHAIN, TREE: template bytes (aux_len0)
+    logic [127:0]        params;        // hce_chain_params_t / hce_tree_params_t
+    logic [ADDR_W-1:0]   src_addr;      // TREE: leaves
+    logic [LEN_W-1:0]    out_len;       // resolved output length of the job
+    logic [7:0]          digest_bytes;  // alg_digest_bytes(alg)
+    logic [7:0]          block_bytes;   // alg_block_bytes(alg)
+  } hce_cts_job_t;
+
+  // How a pass starts.
+  typedef enum logic [1:0] {
+    PASS_INIT_IV      = 2'd0,  // CORE_INIT, byte count 0 (HMAC outer pass)
+    PASS_INIT_RESTORE = 2'd1,  // CORE_INIT, restore of the midstate context (mid = 1)
+    PASS_INIT_MID     = 2'd2   // SHA-2: CORE_INIT with mid = 1 and a rebase padding start
+  } hce_pass_init_e;
+
+  // One pass (a chain step or a tree node): sequencer -> controller, valid/ready. The
+  // controller starts the pass when it takes the descriptor: CORE_INIT (and the restore), the
+  // padding start with the sequencer's message (msg_len bytes on cts_pad_*), the final block,
+  // then one DIGEST: a non-final pass squeezes fb_bytes bytes to the sequencer (fb = 1), the
+  // final pass outputs the job's out_len bytes as DATA words. The next pass descriptor is
+  // taken only after the previous pass's feedback has been delivered (the sequencer holds
+  // pass_valid low until it has what it needs).
+  typedef struct packed {
+    hce_pass_init_e init;
+    logic           last;      // final pass: output out_len bytes, then the job ends
+    logic [7:0]     fb_bytes;  // non-final pass: bytes squeezed back (1..64)
+    logic [15:0]    msg_len;   // message bytes of the pass (>= 1)
+  } hce_cts_pass_t;
 
 endpackage

@@ -85,6 +85,8 @@ package hce_disp_pkg;
   localparam int unsigned EREG_JOBS_DONE = 'h1C;  // RO jobs ended (no ST_RETRY); write clears
   localparam int unsigned EREG_JOBS_ABORTED = 'h20;  // RO jobs aborted before running; write clears
   localparam int unsigned EREG_RAS_DROPPED = 'h24;  // RO parity events lost; write clears
+  localparam int unsigned EREG_TREE_LIMIT = 'h28;  // RW [8c+7:8c] node-stack limit of core c
+                                                   //    (live entries on chip, 0 = stack size)
 
   // DISP_STATUS register fields.
   typedef struct packed {

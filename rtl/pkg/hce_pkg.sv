@@ -115,25 +115,29 @@ package hce_pkg;
   } hce_desc_t;
 
   // CHAIN parameters (descriptor bytes 48-63), from byte 63 down to byte 48.
+  // The cached prefix midstate is the absorb-phase context in ctx_slot (saved by a HASH part
+  // with first set and last clear, a whole number of blocks, no partial-block bytes); its byte
+  // count is the prefix length that the padding of every step implies.
   typedef struct packed {
-    logic [31:0] prefix_len;  // bytes 60-63: bytes hashed into the cached midstate
-    logic [31:0] ctr_start;   // bytes 56-59: counter value of the first step
-    logic [15:0] rsvd;        // bytes 54-55: reserved, zero
-    logic [7:0]  fb_len;      // byte 53: bytes of the previous output patched per step
-    logic [7:0]  fb_off;      // byte 52: byte offset of the previous output in the template
-    logic [7:0]  ctr_width;   // byte 51: counter width in bytes, 1 to 4, big-endian
-    logic [7:0]  ctr_off1;    // byte 50: second counter offset, 8'hFF = unused
-    logic [7:0]  ctr_off0;    // byte 49: first counter offset
-    logic [7:0]  steps;       // byte 48: number of steps, 1 to 255
+    logic [31:0] rsvd_hi;    // bytes 60-63: reserved, zero
+    logic [31:0] ctr_start;  // bytes 56-59: counter value of the first step
+    logic [15:0] rsvd;       // bytes 54-55: reserved, zero
+    logic [7:0]  fb_len;     // byte 53: bytes of the previous output patched per step, >= 1
+    logic [7:0]  fb_off;     // byte 52: byte offset of the previous output in the template
+    logic [7:0]  ctr_width;  // byte 51: counter width in bytes, 1 to 4, big-endian
+    logic [7:0]  ctr_off1;   // byte 50: second counter offset, 8'hFF = unused
+    logic [7:0]  ctr_off0;   // byte 49: first counter offset
+    logic [7:0]  steps;      // byte 48: number of steps, 1 to 255
   } hce_chain_params_t;
 
-  // TREE parameters (descriptor bytes 48-63), from byte 63 down to byte 48.
+  // TREE parameters (descriptor bytes 48-63), from byte 63 down to byte 48. The leaves are
+  // leaf_count * node_len bytes at src_addr; the midstate is the context in ctx_slot (as CHAIN).
   typedef struct packed {
-    logic [63:0] scratch_addr;  // bytes 56-63: spill buffer for node-stack overflow
+    logic [63:0] scratch_addr;  // bytes 56-63: spill buffer, 64-byte aligned, 64 bytes per entry
     logic [7:0]  stack_limit;   // byte 55: live entries kept on chip, 0 = stack size
-    logic [7:0]  node_len;      // byte 54: node output length in bytes (truncation)
-    logic [7:0]  index_off;     // byte 53: offset of the 32-bit node index in the template
-    logic [7:0]  height_off;    // byte 52: offset of the 8-bit node height in the template
+    logic [7:0]  node_len;      // byte 54: node (and leaf) length in bytes, 1..digest bytes
+    logic [7:0]  index_off;     // byte 53: offset of the 32-bit node index, 8'hFF = unused
+    logic [7:0]  height_off;    // byte 52: offset of the 8-bit node height, 8'hFF = unused
     logic [7:0]  child_off;     // byte 51: offset of the two children in the template
     logic [7:0]  rsvd;          // byte 50: reserved, zero
     logic [15:0] leaf_count;    // bytes 48-49: 1 to 4096
@@ -286,11 +290,17 @@ package hce_pkg;
   // command order, packed from byte 0 of each beat (realigned), last set on the final beat of
   // every command.
   // ---------------------------------------------------------------------------------------------
+  // A spill read (node-stack fill from the scratch buffer) carries the core's spill-write
+  // sequence number of the entry it reads back: the read DMA holds the command until the write
+  // DMA has taken the BRESP of that many spill bursts of the core (spill_seq_ok below), so the
+  // read never overtakes the write of the same bytes.
   typedef struct packed {
-    logic [STREAM_W-1:0] stream;  // {core, lane}
+    logic [STREAM_W-1:0] stream;     // {core, lane}
     logic [JOB_ID_W-1:0] job_id;
     logic [ADDR_W-1:0]   addr;
-    logic [LEN_W-1:0]    len;     // bytes, >= 1
+    logic [LEN_W-1:0]    len;        // bytes, >= 1
+    logic                spill;      // node-stack fill from the scratch buffer
+    logic [7:0]          spill_seq;  // spill: spill bursts of the core that must be complete
   } hce_rd_cmd_t;
 
   // Read-data beat side channel: read DMA -> read-data FIFO of one stream (aclk -> eclk).
@@ -315,15 +325,31 @@ package hce_pkg;
     OUT_STATUS = 1'b1
   } hce_out_kind_e;
 
+  // Spill burst (node-stack overflow of a TREE job): one header word (DATA, spill and
+  // spill_hdr set, data[ADDR_W-1:0] = the 64-byte aligned scratch address) and then
+  // SPILL_BURST_WORDS DATA words with spill set (nbytes 8), burst_end on the last; it is one
+  // arbiter burst. The write DMA writes it with ID {IDC_SPILL, core} (so the BRESPs of one
+  // core's spill bursts return in order), counts it in the job's outstanding writes (the
+  // completion waits for it; an error BRESP ends the job WRITE_BUS) and not in out_bytes.
+  localparam int unsigned SPILL_BURST_WORDS = 8;  // one 64-byte node-stack entry
+
   typedef struct packed {
     hce_out_kind_e       kind;
     logic [JOB_ID_W-1:0] job_id;
     logic [WORD_W-1:0]   data;       // DATA: output bytes, byte 0 in bits 7:0
     logic [3:0]          nbytes;     // DATA: 1..8 valid bytes
     logic                burst_end;  // DATA: last word of an arbiter burst
+    logic                spill;      // DATA: word of a spill burst (header or data)
+    logic                spill_hdr;  // DATA with spill: the header, data = scratch address
     hce_status_e         status;     // STATUS: job status
     logic [15:0]         detail;     // STATUS: error detail
   } hce_out_word_t;
+
+  // Spill-read ordering: the write DMA counts the completed spill bursts of each core (8 bits,
+  // wrapping); a spill read with sequence number n may issue once (done - n) mod 256 < 128.
+  function automatic logic spill_seq_ok(logic [7:0] done_cnt, logic [7:0] seq);
+    return ((done_cnt - seq) & 8'h80) == 8'h00;
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // CSR bridge to the engine domain: CSR block -> (aclk -> eclk) -> engine registers, and back.
@@ -352,6 +378,49 @@ package hce_pkg;
     logic [7:0]             policy;   // hce_key_policy_t bits
     logic [KEY_W-1:0]       key;      // byte 0 in bits 7:0
   } hce_key_load_t;
+
+  // Key store request: core cluster -> key store (eclk), one port per cluster, valid/ready.
+  //   ACQUIRE: check the slot for the job (op, alg) and, when the answer is ST_OK, make the
+  //            (core, lane) a holder of the slot; one hce_key_rsp_t answers it.
+  //   FETCH  : stream the held slot's key bytes to the lane (hce_key_beat_t), no response.
+  //   RELEASE: the lane is no longer a holder (its last key use is done, or its job ended).
+  typedef enum logic [1:0] {
+    KEY_REQ_ACQUIRE = 2'd0,
+    KEY_REQ_FETCH   = 2'd1,
+    KEY_REQ_RELEASE = 2'd2
+  } hce_key_req_op_e;
+
+  typedef struct packed {
+    hce_key_req_op_e      op;
+    logic [LANE_ID_W-1:0] lane;
+    logic [KEY_ID_W-1:0]  slot;  // < NUM_KEYS (the queue manager checks it)
+    hce_op_e              jop;   // ACQUIRE: the job's operation (HMAC, KMAC)
+    hce_alg_e             alg;   // ACQUIRE: the job's algorithm
+  } hce_key_req_t;
+
+  // Answer to an ACQUIRE (no ready: the cluster always takes it), in request order per port.
+  // status: ST_OK, ST_KEY_EMPTY (slot not valid), ST_KEY_ZEROIZED (a zeroize or a load of the
+  // slot is pending), ST_KEY_POLICY (the policy forbids op/alg). Checked in that order.
+  typedef struct packed {
+    logic [LANE_ID_W-1:0]   lane;
+    hce_status_e            status;
+    logic [KEY_BYTES_W-1:0] len;     // key length 0..64 (ST_OK)
+    logic [7:0]             gen;     // slot generation (ST_OK): saved in, and checked against, the
+                                     // metadata of an HMAC or KMAC session context
+  } hce_key_rsp_t;
+
+  // Key bytes of a FETCH: ceil(len / 8) beats (none for an empty key), byte 0 in bits 7:0,
+  // bytes at and above nbytes zero, valid/ready. err: this beat's RAM word had a double-bit
+  // error (the store has invalidated the slot): the lane ends its job ST_KEY_ECC.
+  typedef struct packed {
+    logic [LANE_ID_W-1:0] lane;
+    logic [WORD_W-1:0]    data;
+    logic [3:0]           nbytes;  // 1..8
+    logic                 last;
+    logic                 err;
+  } hce_key_beat_t;
+
+  localparam int unsigned KEY_SLOT_WORDS = KEY_W / WORD_W;  // 8 RAM words per slot
 
   // Key-slot policy: which operations may use the slot.
   typedef struct packed {
@@ -533,7 +602,7 @@ package hce_pkg;
   localparam int unsigned REG_KEY_DATA_BASE = 'h500;  // WO 16 words of key; read as zero
   localparam int unsigned REG_KEY_CTRL = 'h540;  // WO [7:0] slot [14:8] len [23:16] policy
                                                  //    [31] commit
-  localparam int unsigned REG_KEY_ZEROIZE = 'h544;  // WO [7:0] slot [31] go
+  localparam int unsigned REG_KEY_ZEROIZE = 'h544;  // WO [7:0] slot [31] go (key-load path)
   localparam int unsigned REG_KEY_STATUS = 'h548;  // RO [15:0] slot valid
   localparam int unsigned REG_KEY_PENDING = 'h54C;  // RO [15:0] zeroize pending
 
@@ -609,6 +678,9 @@ package hce_pkg;
     hce_core_op_e     op;
     logic [LANES-1:0] lane_mask;  // bit 0 = lower 32-bit lane (and every 64-bit mode)
     hce_alg_e         alg;        // CORE_INIT: algorithm of the lanes in lane_mask
+    logic             mid;        // CORE_INIT, SHA-2: H and a..h take the lanes' midstate
+                                  // register M (written by st_wr with st_wr_mid_i) instead of
+                                  // the initial value; ignored in Keccak modes
   } hce_core_cmd_t;
 
   // Block-buffer write: padding unit -> unified core, one 64-bit word per cycle.
@@ -631,6 +703,8 @@ package hce_pkg;
     logic [7:0]           skip;    // bytes of this copy already output (squeeze position)
     logic [7:0]           nbytes;  // bytes to output from this copy after skip, >= 1
     logic                 last;    // final chunk of the job's output
+    logic                 fb;      // feedback: the words go to the chain and tree sequencer
+                                   // (sqz out_fb_o), never to the output register
   } hce_sqz_cmd_t;
 
   // State save / restore word index: SHA-2 uses 0..7 (H0..H7, per lane for SHA-224/256),
