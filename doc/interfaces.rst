@@ -912,8 +912,8 @@ cSHAKE):
   entries have the same height, replace them by their parent; at the end fold the stack from
   the top): at most ceil(log2(leaf_count)) + 1 live entries.
 * Spill: the job's on-chip limit is the smallest non-zero of stack_limit, the core's
-  EREG_TREE_LIMIT field and the lane's share of the node stack (TREE_STACK_ENTRIES / 2 = 32
-  entries), and at least 2. A push that finds the limit reached first writes the oldest
+  EREG_TREE_LIMIT field and TREE_STACK_ENTRIES (the tree runs on lane 0 and has the core's
+  whole node stack), and at least 2. A push that finds the limit reached first writes the oldest
   on-chip entry (stack depth d, counted from the bottom of the whole stack) to ``scratch_addr
   + 64 d`` (a spill burst), and an entry needed back is read from there (a spill read).
 
