@@ -1110,7 +1110,9 @@ own commands.
 Spill bus path
 ~~~~~~~~~~~~~~
 
-``hce_out_word_t.spill``/``spill_hdr``: see ``hce_pkg``. The output arbiter grants a spill
+``hce_out_word_t.spill``/``spill_hdr``: see ``hce_pkg``; the header's data bits
+``[ADDR_W+CORE_ID_W-1:ADDR_W]`` carry the core (the tree sequencer's CORE_ID), the bits above
+are zero. The output arbiter grants a spill
 burst like any burst. The write DMA writes it at the header's address with AWID {IDC_SPILL,
 core}, strobes all ones, 64 bytes (one AXI burst, never across 4 KiB as the address is 64-byte
 aligned), counts its BRESP in the job's outstanding writes (an error BRESP ends the job

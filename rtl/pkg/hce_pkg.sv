@@ -326,7 +326,8 @@ package hce_pkg;
   } hce_out_kind_e;
 
   // Spill burst (node-stack overflow of a TREE job): one header word (DATA, spill and
-  // spill_hdr set, data[ADDR_W-1:0] = the 64-byte aligned scratch address) and then
+  // spill_hdr set, data[ADDR_W-1:0] = the 64-byte aligned scratch address, data[ADDR_W+1:
+  // ADDR_W] = the core, bits above zero) and then
   // SPILL_BURST_WORDS DATA words with spill set (nbytes 8), burst_end on the last; it is one
   // arbiter burst. The write DMA writes it with ID {IDC_SPILL, core} (so the BRESPs of one
   // core's spill bursts return in order), counts it in the job's outstanding writes (the
