@@ -536,3 +536,54 @@ def hmac(alg: str, key: bytes, msg: bytes) -> bytes:
     ipad = bytes(k ^ 0x36 for k in key)
     opad = bytes(k ^ 0x5C for k in key)
     return sha2(alg, opad + sha2(alg, ipad + msg))
+
+
+# ------------------------------------------------------------------------------------------------
+# Keyed MACs as the engine runs them (descriptor semantics of HMAC and KMAC jobs)
+# ------------------------------------------------------------------------------------------------
+KEY_MAX_BYTES = 64  # the key store's slot size: no key is longer than a SHA-2 block
+
+
+def hmac_key_blocks(alg: str, key: bytes) -> tuple:
+    """(K0 xor ipad, K0 xor opad) of FIPS 198-1 for a key of at most one block: the two key
+    prefix blocks the padding unit frames in front of the inner and outer messages."""
+    bsz = block_bytes(alg)
+    if len(key) > bsz:
+        raise ValueError("hmac_key_blocks: key longer than the block")
+    k0 = key + bytes(bsz - len(key))
+    return bytes(k ^ 0x36 for k in k0), bytes(k ^ 0x5C for k in k0)
+
+
+def hmac_job(alg: str, key: bytes, msg: bytes, out_len: int = 0) -> bytes:
+    """Output of an HMAC job: HMAC(K, m) over the SHA-2 alg with a key of 0..64 bytes,
+    truncated to out_len bytes (0: the digest length), computed from the two key blocks."""
+    if not is_sha2(alg):
+        raise ValueError("HMAC jobs run over SHA-2 only")
+    if len(key) > KEY_MAX_BYTES:
+        raise ValueError("key slots hold at most 64 bytes")
+    dlen = DIGEST_BYTES[alg]
+    if out_len == 0:
+        out_len = dlen
+    if not 1 <= out_len <= dlen:
+        raise ValueError(f"{alg}: HMAC out_len {out_len} outside 1..{dlen}")
+    ipad, opad = hmac_key_blocks(alg, key)
+    return sha2(alg, opad + sha2(alg, ipad + msg))[:out_len]
+
+
+def kmac_job(alg: str, key: bytes, msg: bytes, s: bytes = b"", out_len: int = 0,
+             xof: bool = False, skip: int = 0) -> bytes:
+    """Output of a KMAC job: alg cshake128 (KMAC128) or cshake256 (KMAC256), S the
+    customization string, out_len 0 = 32 or 64 bytes, xof = KMACXOF (L = 0). skip: bytes of
+    the KMACXOF stream already output by earlier parts (a session's squeeze parts)."""
+    bits = {"cshake128": 128, "cshake256": 256}.get(alg)
+    if bits is None:
+        raise ValueError("KMAC jobs run over cSHAKE128 or cSHAKE256 only")
+    if len(key) > KEY_MAX_BYTES:
+        raise ValueError("key slots hold at most 64 bytes")
+    if out_len == 0:
+        out_len = DIGEST_BYTES[alg]
+    if skip and not xof:
+        raise ValueError("only a KMACXOF stream continues")
+    if not xof:
+        return kmac(bits, key, msg, s, out_len)
+    return kmac(bits, key, msg, s, skip + out_len, xof=True)[skip:]

@@ -412,6 +412,9 @@ class HceExpect:
     session_part: str = ""           # first, update, last or squeeze ("" for one-shot)
     xof_skip: int = 0                # XOF bytes of the session's stream before this output:
                                      # the output is bytes xof_skip.. of the one-shot XOF of msg
+    op: int = OP_HASH                # descriptor operation
+    mac_key: Optional[bytes] = None  # HMAC and KMAC: the key the output is computed with
+    xof: bool = False                # KMACXOF
 
     @property
     def record_tag(self) -> int:
@@ -696,6 +699,7 @@ class HceTlm:
         self.sessions_supported = sessions_supported
         self.engine_enabled = False
         self.ctx = HceCtxStore(cfg.num_contexts)
+        self.keys = HceKeyStore(cfg.num_keys)
 
     # -- configuration ----------------------------------------------------------------------
     def reset(self) -> None:
@@ -707,6 +711,7 @@ class HceTlm:
             qm.halted = False
         self.engine_enabled = False
         self.ctx.reset()
+        self.keys.reset()
 
     def add_err_range(self, rng: HceErrRange) -> None:
         self.err_ranges.append(rng)
@@ -844,7 +849,7 @@ class HceTlm:
         out_len = self.resolved_out_len(d) if alg else 0
         exp = HceExpect(queue=q, sq_idx=sq_idx, tag=d.tag, status=ST_OK, out_bytes=0,
                         dst_addr=d.dst_addr, dst_len=0, out_data=None,
-                        irq=bool(d.flags & FLAG_IRQ), desc=d, alg=alg)
+                        irq=bool(d.flags & FLAG_IRQ), desc=d, alg=alg, op=d.op)
         desc_resp = self._bus_resp(desc_addr, DESC_BYTES, write=False)
         # A completion the queue manager writes without running the job always raises the CQ
         # interrupt: the descriptor's irq flag may be unreadable.
@@ -861,6 +866,8 @@ class HceTlm:
             exp.detail = self.invalid_detail(d)
         elif d.op in self.unsupported_ops:
             exp.status = ST_UNSUPPORTED
+        elif d.op in (OP_HMAC, OP_KMAC):
+            predict_mac(self, exp, d, mem_read)
         elif d.op == OP_HASH and not self.sessions_supported and \
                 (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
             exp.status = ST_UNSUPPORTED
@@ -1044,6 +1051,10 @@ class HceCtxSlot:
     s: bytes = b""
     sqz_out: int = 0            # XOF bytes output so far (squeeze phase)
     flip: Optional[str] = None  # None, "single" or "double": an injected flip in a saved word
+    key_slot: int = 0           # HMAC and KMAC sessions: the key slot and its generation at
+    key_gen: int = 0            # the first part's ACQUIRE (checked by every later restore)
+    key: bytes = b""            # the key of that generation (for the expected output)
+    xof: bool = False           # KMACXOF session
     unknown: bool = False       # a part ended with an error whose effect on the slot the
                                 # specification leaves open: later parts are not predicted
 
@@ -1196,3 +1207,330 @@ class HceCtxStore:
         exp.out_data = out
         exp.out_bytes = len(out)
         exp.dst_len = len(out)
+
+
+# ------------------------------------------------------------------------------------------------
+# Key store and keyed MACs (interfaces specification, "Chain, tree, key and MAC channels":
+# Descriptor rules HMAC and KMAC, Key store, Ordering of loads, Key use in the cluster; register
+# map, key registers)
+# ------------------------------------------------------------------------------------------------
+REG_KEY_CTRL = 0x540
+REG_KEY_ZEROIZE = 0x544
+REG_KEY_STATUS = 0x548
+REG_KEY_PENDING = 0x54C
+KEY_CTRL_COMMIT = 1 << 31
+KEY_ZEROIZE_GO = 1 << 31
+KEY_MAX_BYTES = 64
+KEY_SLOT_WORDS = 8           # 64-bit RAM words per slot
+KEY_GEN_MASK = 0xFF          # the slot generation has 8 bits and wraps
+# hce_key_policy_t bits
+POL_SIDEBAND = 1 << 0        # informational: loaded over the sideband port
+POL_HMAC_SHA256 = 1 << 2     # HMAC with SHA-224 or SHA-256
+POL_HMAC_SHA512 = 1 << 3     # HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
+POL_KMAC128 = 1 << 4
+POL_KMAC256 = 1 << 5
+POL_ALL = POL_HMAC_SHA256 | POL_HMAC_SHA512 | POL_KMAC128 | POL_KMAC256
+FEAT_HMAC = 3
+FEAT_KMAC = 4
+FEAT_KEY_STORE = 8
+
+
+def key_ctrl_word(slot: int, length: int, policy: int, commit: bool = True) -> int:
+    """KEY_CTRL: [7:0] slot, [14:8] length, [23:16] policy, [31] commit."""
+    return (slot & 0xFF) | ((length & 0x7F) << 8) | ((policy & 0xFF) << 16) | \
+        (KEY_CTRL_COMMIT if commit else 0)
+
+
+def key_zeroize_word(slot: int) -> int:
+    """KEY_ZEROIZE: [7:0] slot, [31] go."""
+    return (slot & 0xFF) | KEY_ZEROIZE_GO
+
+
+def key_data_words(key: bytes) -> List[int]:
+    """KEY_DATA[0..15]: key bytes 4w..4w+3, byte 4w in bits 7:0; bytes past the key zero."""
+    assert len(key) <= KEY_MAX_BYTES
+    padded = key + bytes(KEY_MAX_BYTES - len(key))
+    return [int.from_bytes(padded[4 * w:4 * w + 4], "little") for w in range(16)]
+
+
+def policy_needed(op: int, alg: str) -> int:
+    """The policy bit an ACQUIRE of (op, alg) needs."""
+    if op == OP_HMAC:
+        return POL_HMAC_SHA256 if alg in ("sha224", "sha256") else POL_HMAC_SHA512
+    if op == OP_KMAC:
+        return POL_KMAC128 if alg == "cshake128" else POL_KMAC256
+    raise ValueError("only HMAC and KMAC use keys")
+
+
+def mac_fetches(op: int, kind: str) -> int:
+    """FETCHes of the slot's key by one job part: one before each key prefix (HMAC ipad in the
+    first part, opad in the last; the KMAC key block in the first part)."""
+    if op == OP_HMAC:
+        return {"one_shot": 2, "first": 1, "update": 0, "last": 1}[kind]
+    return 1 if kind in ("one_shot", "first") else 0
+
+
+@dataclasses.dataclass
+class HceKeySlot:
+    valid: bool = False
+    key: bytes = b""
+    policy: int = 0
+    gen: int = 0
+    pending: List[tuple] = dataclasses.field(default_factory=list)  # ops waiting for holders
+    holders: set = dataclasses.field(default_factory=set)
+    flip: Optional[str] = None   # None, "single" or "double": an injected flip in a key word
+
+    @property
+    def length(self) -> int:
+        return len(self.key)
+
+
+class HceKeyStore:
+    """Key store model: per slot valid, key (len = its length), policy, 8-bit generation,
+    the load or zeroize operations pending while the slot has holders, the holders, and an
+    injected SECDED flip; the RAM_KEY corrected and uncorrectable event counts.
+
+    A load or zeroize of a slot without holders is carried out at once and bumps the
+    generation; with holders it is pending: ACQUIREs answer KEY_ZEROIZED, the holders are
+    killed (their jobs end KEY_ZEROIZED), and the operation runs when the last holder
+    released. ACQUIRE checks valid (KEY_EMPTY), pending (KEY_ZEROIZED) and the policy
+    (KEY_POLICY) in that order. A FETCH that reads a word with a double-bit flip ends the job
+    KEY_ECC and invalidates the slot (generation bumped); a single-bit flip is corrected and
+    counted on every FETCH that reads it (the key of an injected slot is 64 bytes in the tests,
+    so every FETCH reads every word)."""
+
+    def __init__(self, num_keys: int):
+        self.num_keys = num_keys
+        self.reset()
+
+    def reset(self) -> None:
+        """The engine domain's reset clears every slot (valid, len, policy, holders)."""
+        self.slots = [HceKeySlot() for _ in range(self.num_keys)]
+        self.corrected = 0
+        self.uncorrectable = 0
+
+    # -- loads and zeroize ------------------------------------------------------------------
+    def _apply(self, sl: HceKeySlot, op: tuple) -> None:
+        if op[0] == "load":
+            sl.valid, sl.key, sl.policy = True, op[1], op[2]
+        else:
+            sl.valid, sl.key, sl.policy = False, b"", 0
+        sl.gen = (sl.gen + 1) & KEY_GEN_MASK
+        sl.flip = None   # every word of the slot is written again
+
+    def _op(self, slot: int, op: tuple) -> str:
+        if slot >= self.num_keys:
+            return "dropped"
+        sl = self.slots[slot]
+        if sl.holders or sl.pending:
+            sl.pending.append(op)
+            return "pending"
+        self._apply(sl, op)
+        return "done"
+
+    def load(self, slot: int, key: bytes, policy: int) -> str:
+        """A key load reaches the store: 'done', 'pending' (holders) or 'dropped' (slot at or
+        above NUM_KEYS)."""
+        assert len(key) <= KEY_MAX_BYTES
+        return self._op(slot, ("load", bytes(key), policy & 0xFF))
+
+    def zeroize(self, slot: int) -> str:
+        return self._op(slot, ("zeroize",))
+
+    # -- job side ---------------------------------------------------------------------------
+    def check(self, slot: int, op: int, alg: str) -> int:
+        """The status an ACQUIRE of (op, alg) gets now."""
+        sl = self.slots[slot]
+        if not sl.valid:
+            return ST_KEY_EMPTY
+        if sl.pending:
+            return ST_KEY_ZEROIZED
+        if not sl.policy & policy_needed(op, alg):
+            return ST_KEY_POLICY
+        return ST_OK
+
+    def acquire(self, slot: int, op: int, alg: str, holder) -> Tuple[int, int]:
+        """(status, generation); with ST_OK the holder (a core-lane) holds the slot."""
+        st = self.check(slot, op, alg)
+        if st == ST_OK:
+            self.slots[slot].holders.add(holder)
+        return st, self.slots[slot].gen
+
+    def release(self, slot: int, holder) -> None:
+        sl = self.slots[slot]
+        sl.holders.discard(holder)
+        if not sl.holders:
+            while sl.pending:
+                self._apply(sl, sl.pending.pop(0))
+
+    def killed(self, slot: int) -> bool:
+        """Holders of the slot are being killed (a pending operation)."""
+        return bool(self.slots[slot].pending and self.slots[slot].holders)
+
+    def flip(self, slot: int, double: bool) -> None:
+        """A RAM_KEY injection fired on a word of the last load of the slot."""
+        assert self.slots[slot].valid, "the injection lands in a word a load wrote"
+        self.slots[slot].flip = "double" if double else "single"
+
+    def fetch(self, slot: int) -> int:
+        """A FETCH of the slot's key: ST_OK or ST_KEY_ECC (the slot is then invalid)."""
+        sl = self.slots[slot]
+        if sl.flip == "double":
+            self.uncorrectable += 1
+            sl.valid, sl.key, sl.policy, sl.flip = False, b"", 0, None
+            sl.gen = (sl.gen + 1) & KEY_GEN_MASK
+            return ST_KEY_ECC
+        if sl.flip == "single":
+            self.corrected += 1
+        return ST_OK
+
+    # -- registers --------------------------------------------------------------------------
+    def status_bits(self) -> int:
+        """KEY_STATUS: slot valid bits."""
+        return sum(1 << i for i, sl in enumerate(self.slots) if sl.valid)
+
+    def pending_bits(self) -> int:
+        """KEY_PENDING: a load or zeroize waits for the slot's holders."""
+        return sum(1 << i for i, sl in enumerate(self.slots) if sl.pending)
+
+
+def _mac_reads(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor, kind: str,
+               mem_read: Callable[[int, int], bytes]) -> Optional[Tuple[bytes, bytes]]:
+    """Source and S reads of a MAC part: (message chunk, S) or None after a DATA_BUS. S (KMAC,
+    aux_len1 bytes at aux_addr) is read by a one-shot job and a first part only."""
+    s_len = d.aux_len1 if d.op == OP_KMAC and kind in ("one_shot", "first") else 0
+    src_len = 0 if kind == "squeeze" else d.src_len
+    if s_len and tlm._bus_err(d.aux_addr, s_len, write=False):
+        exp.status = ST_DATA_BUS
+        return None
+    if src_len and tlm._bus_err(d.src_addr, src_len, write=False):
+        exp.status = ST_DATA_BUS
+        return None
+    msg = bytes(mem_read(d.src_addr, src_len)) if src_len else b""
+    s = bytes(mem_read(d.aux_addr, s_len)) if s_len else b""
+    return msg, s
+
+
+def _mac_fail(exp: HceExpect, status: int, detail: Optional[int] = None) -> None:
+    exp.status = status
+    exp.detail = detail
+    exp.out_bytes = 0
+    exp.out_data = None
+    exp.dst_len = 0
+
+
+def predict_mac(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
+                mem_read: Callable[[int, int], bytes]) -> None:
+    """Fill exp for a valid HMAC or KMAC descriptor (one-shot or a session part), with the key
+    store as it stands when the job is accepted by a core (no holder of its slot is killed while
+    it runs: the race tests set those expectations themselves).
+
+    Order of the outcomes: the ACQUIRE answer (KEY_EMPTY, KEY_ZEROIZED, KEY_POLICY; detail not
+    predicted), the source and S reads (DATA_BUS), the restore of a later part (CTX_INVALID on
+    a slot, algorithm, operation, phase, key slot or key generation mismatch, detail = slot;
+    CTX_ECC), the FETCHes (KEY_ECC on a double-bit flip; a single-bit flip is counted per
+    FETCH), the destination write (WRITE_BUS). Sessions: HMAC saves at the first and update
+    parts and nothing at the last (fixed output); KMAC as cSHAKE, KMACXOF saves its squeeze
+    state at the last part and squeeze parts continue the stream."""
+    alg = ALG_NAME[d.alg]
+    kind = HceCtxStore.part_kind(d.flags)
+    xof = bool(d.flags & FLAG_XOF) and d.op == OP_KMAC
+    exp.op = d.op
+    exp.xof = xof
+    exp.session_part = "" if kind == "one_shot" else kind
+    keys = tlm.keys
+    st = keys.check(d.key_slot, d.op, alg)
+    if st != ST_OK:
+        _mac_fail(exp, st)
+        return
+    ksl = keys.slots[d.key_slot]
+    gen, key = ksl.gen, ksl.key
+    if kind != "one_shot" and not tlm.sessions_supported:
+        _mac_fail(exp, ST_UNSUPPORTED)
+        return
+    reads = _mac_reads(tlm, exp, d, kind, mem_read)
+    if reads is None:
+        tlm.ctx.part_failed(d)
+        return
+    msg, s = reads
+    out_len = HceTlm.resolved_out_len(d) if kind in ("one_shot", "last", "squeeze") else 0
+    ctx = tlm.ctx
+    sl = None
+    if kind in ("update", "last", "squeeze"):
+        cst, sl = ctx._restore(d.ctx_slot, alg, d.op, kind)
+        if cst == ST_OK and (sl.key_slot != d.key_slot or sl.key_gen != gen):
+            cst = ST_CTX_INVALID
+        if cst != ST_OK:
+            _mac_fail(exp, cst, d.ctx_slot)
+            return
+        if xof != sl.xof and kind in ("last", "squeeze"):
+            # the parts of one session carry the same xof flag in the tests
+            raise AssertionError("KMAC session parts with different xof flags")
+    for _ in range(mac_fetches(d.op, kind)):
+        if keys.fetch(d.key_slot) == ST_KEY_ECC:
+            _mac_fail(exp, ST_KEY_ECC)
+            return
+    if out_len and tlm._bus_err(d.dst_addr, out_len, write=True):
+        exp.status = ST_WRITE_BUS
+        exp.out_bytes = None
+        exp.dst_len = out_len
+        ctx.part_failed(d)
+        return
+    # the output and the slot update
+    skip = 0
+    if kind == "one_shot":
+        whole, s_all = msg, s
+    elif kind == "first":
+        ctx.slots[d.ctx_slot] = HceCtxSlot(valid=True, alg=alg, op=d.op, msg=msg, s=s,
+                                           key_slot=d.key_slot, key_gen=gen, key=key, xof=xof)
+        whole, s_all = msg, s
+    elif kind == "update":
+        sl.msg = sl.msg + msg
+        whole, s_all = sl.msg, sl.s
+    elif kind == "last":
+        whole, s_all = sl.msg + msg, sl.s
+        if d.op == OP_KMAC:
+            sl.msg = whole
+            if xof:
+                sl.phase = PHASE_SQUEEZE
+                sl.sqz_out = out_len
+            else:
+                # the specification does not say what a KMAC (not XOF) last part saves
+                sl.unknown = True
+    else:  # squeeze
+        whole, s_all = sl.msg, sl.s
+        skip = sl.sqz_out
+        sl.sqz_out = skip + out_len
+    exp.msg, exp.s, exp.mac_key, exp.xof_skip = whole, s_all, key, skip
+    if kind in ("first", "update"):
+        exp.out_data = b""
+        exp.out_bytes = 0
+        exp.dst_len = 0
+        return
+    if d.op == OP_HMAC:
+        out = _mac_hmac(alg, key, whole, out_len)
+    else:
+        out = _mac_kmac(alg, key, whole, s_all, out_len, xof, skip)
+    exp.out_data = out
+    exp.out_bytes = out_len
+    exp.dst_len = out_len
+
+
+def _mac_hmac(alg: str, key: bytes, msg: bytes, out_len: int) -> bytes:
+    if _hash_model is not None:
+        return _hash_model.hmac_job(alg, key, msg, out_len)
+    import hmac as _hmac  # pragma: no cover - fallback behind the same call
+    import hashlib
+    return _hmac.new(key, msg, lambda: hashlib.new(alg)).digest()[:out_len]
+
+
+def _mac_kmac(alg: str, key: bytes, msg: bytes, s: bytes, out_len: int, xof: bool,
+              skip: int) -> bytes:
+    if _hash_model is not None:
+        return _hash_model.kmac_job(alg, key, msg, s, out_len, xof, skip)
+    from Crypto.Hash import cSHAKE128, cSHAKE256  # pragma: no cover - fallback
+    from Crypto.Hash.cSHAKE128 import _bytepad, _encode_str, _right_encode
+    rate = BLOCK_BYTES[alg]
+    new_x = _bytepad(_encode_str(key), rate) + msg + _right_encode(0 if xof else 8 * out_len)
+    mod = cSHAKE128 if alg == "cshake128" else cSHAKE256
+    return mod._new(new_x, s, b"KMAC").read(skip + out_len)[skip:]
