@@ -230,10 +230,13 @@ class HceDriver(uvm_driver):
             flags |= tlm.FLAG_IRQ
         if item.fence:
             flags |= tlm.FLAG_FENCE
-        d = tlm.HceDescriptor(op=tlm.OP_HASH, alg=tlm.ALG_CODE.get(alg, 1), flags=flags,
+        if item.xof:
+            flags |= tlm.FLAG_XOF
+        d = tlm.HceDescriptor(op=item.op, alg=tlm.ALG_CODE.get(alg, 1), flags=flags,
                               tag=item.tag, out_len=item.out_len, src_addr=src, dst_addr=dst,
                               aux_addr=aux, src_len=len(msg), aux_len0=len(item.n),
-                              aux_len1=len(item.s), ctx_slot=item.ctx_slot)
+                              aux_len1=len(item.s), ctx_slot=item.ctx_slot,
+                              key_slot=item.key_slot)
         for k, v in item.desc_overrides.items():
             setattr(d, k, v(getattr(d, k)) if callable(v) else v)
         sq_idx = sw.sq_tail_abs % qm.sq_size

@@ -38,11 +38,18 @@ class HceJobItem(uvm_sequence_item):
         # update) gets a destination of 0 bytes between its guard bytes.
         self.session_flags: Optional[int] = None
         self.ctx_slot = 0
+        # operation (hce_tlm.OP_*): HMAC and KMAC take the key of key_slot; xof = KMACXOF. A
+        # KMAC job's customization string S is `s` (aux_len1 bytes; `n` stays empty)
+        self.op = 0
+        self.key_slot = 0
+        self.xof = False
         # filled by the driver
         self.tag = 0
         self.sq_idx = -1
         self.expect = None
 
     def __str__(self):
-        return (f"job(q{self.queue} {self.alg} len={len(self.msg)} out_len={self.out_len} "
-                f"src+{self.src_offset} dst+{self.dst_offset} err={self.err_kind})")
+        opname = ("", "HMAC ", "KMAC ", "CHAIN ", "TREE ")[self.op] if self.op < 5 else "?"
+        return (f"job(q{self.queue} {opname}{self.alg} len={len(self.msg)} "
+                f"out_len={self.out_len} src+{self.src_offset} dst+{self.dst_offset} "
+                f"err={self.err_kind})")

@@ -341,9 +341,12 @@ class HceLaneMonitor(uvm_component):
         for c in range(ncores):
             hv, hr, hc = self.h_core[c]
             if int(hv.value) and int(hr.value):
+                # hce_core_cmd_t: op (3 bits) and lane_mask (2 bits) are its leading fields;
+                # fields after them (alg, mid) may grow, so decode from the top
                 cmd = int(hc.value)
-                op = (cmd >> 6) & 0x7
-                mask = (cmd >> 4) & 0x3
+                width = len(hc)
+                op = (cmd >> (width - 3)) & 0x7
+                mask = (cmd >> (width - 5)) & 0x3
                 if op == CORE_BLOCK:
                     self.block_log[c].append((self.cycle, mask))
                     if mask == 3:

@@ -5,7 +5,8 @@ For every completion record that software pops it checks, against the reference 
 and reserved bits; then the destination buffer in memory: the expected output for OK jobs,
 untouched for jobs that must write nothing, and the guard bytes around it in every case.
 Independently of the model, every OK digest is recomputed with hashlib (SHA-2, SHA-3, SHAKE)
-or pycryptodome (cSHAKE), and a sample is recomputed with the OpenSSL command line.
+or pycryptodome (cSHAKE), every HMAC with cryptography and every KMAC with pycryptodome
+(hce_mac_ref), and a sample of each is recomputed with the OpenSSL command line.
 """
 
 from __future__ import annotations
@@ -20,6 +21,7 @@ from Crypto.Hash import cSHAKE128, cSHAKE256
 from pyuvm import uvm_component
 
 import hce_tlm as tlm
+from hce_mac_ref import openssl_check_macs, openssl_mac_cmd, reference_mac
 from hce_mem_agent import GUARD_BYTE
 
 OPENSSL_NAME = {
@@ -60,6 +62,9 @@ class HceScoreboard(uvm_component):
         self.completions = 0
         self.completion_log = []   # (q, sq_idx, status, cycle)
         self.error_completions = []  # (expectation, record) of every non-OK completion
+        self.checked_macs = 0              # HMAC and KMAC outputs checked
+        self.mac_samples = []              # (expectation, output) for `openssl mac`
+        self.mac_sample_count = Counter()  # (op, alg) -> samples taken
 
     def attach(self, model, mem_agent):
         self.model = model
@@ -131,6 +136,17 @@ class HceScoreboard(uvm_component):
                            f"{got.hex()} want {exp.out_data.hex()}")
             # a squeeze part's output is a slice of the session's one-shot XOF stream
             skip = getattr(exp, "xof_skip", 0)
+            if getattr(exp, "op", tlm.OP_HASH) in (tlm.OP_HMAC, tlm.OP_KMAC):
+                self.checked_digests += 1
+                self.checked_macs += 1
+                if got != reference_mac(exp, olen):
+                    self.error(f"{exp.describe()}: MAC differs from cryptography/pycryptodome")
+                key = (exp.op, exp.alg)
+                if self.mac_sample_count[key] < self.openssl_per_alg and \
+                        openssl_mac_cmd("openssl", exp, olen) is not None:
+                    self.mac_sample_count[key] += 1
+                    self.mac_samples.append((exp, got))
+                return
             ref = reference_digest(exp.alg, exp.msg, skip + olen, exp.n, exp.s)[skip:]
             if got != ref:
                 self.error(f"{exp.describe()}: output differs from hashlib/pycryptodome")
@@ -164,7 +180,7 @@ class HceScoreboard(uvm_component):
             if res.stdout[:len(got)] != got:
                 self.error(f"{alg} len {len(msg)}: output differs from openssl dgst")
             done += 1
-        return done
+        return done + openssl_check_macs(self.mac_samples, self.error)
 
     def final_errors(self) -> List[str]:
         return list(self.errors)
