@@ -714,7 +714,7 @@ lane uses still hold the job's context, saved by the previous job on that contex
 and lane; the cluster reads nothing from the context store and starts from its own state).
 
 Placement rule. A job of the SHA-224/256 class (algorithm SHA-224 or SHA-256 with operation
-HASH, HMAC, CHAIN or TREE) takes the free lane of a core whose other lane runs a job of that
+HASH, HMAC or CHAIN) takes the free lane of a core whose other lane runs a job of that
 class before it takes a core with both lanes idle; a core with both lanes idle gives lane 0.
 Every other job takes only a core with both lanes idle, on lane 0. A lane that frees while its
 partner runs is offered the oldest eligible SHA-224/256 job at once; the cluster joins it to the

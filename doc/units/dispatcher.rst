@@ -105,10 +105,14 @@ is allocated and the entry's column is cleared in every other row:
 * ``older[i][j]``: entry ``i`` arrived before entry ``j`` (arrival order is the order the queue
   manager launched the jobs, which is SQ order within each queue);
 * ``blk_queue[i][j]``: ``j`` is older than ``i`` and of the same queue;
-* ``blk_ctx[i][j]``: ``j`` is older than ``i`` and both use the same context slot.
+* ``blk_ctx[i][j]``: ``j`` is older than ``i``, both use the same context slot and at least
+  one of them writes it.
 
 A job uses its context slot unless it is a one-shot job (first and last part, no squeeze);
-CHAIN and TREE jobs use it for their cached midstate. A retried entry keeps its rows and columns:
+CHAIN and TREE jobs use it for their cached midstate and only read it (``job_reads_ctx_only``):
+two such jobs on one slot do not block each other, so many chains or trees with one cached
+midstate run at once, while a session part on that slot waits for every older reader and every
+younger reader waits for it. A retried entry keeps its rows and columns:
 it is still older than every job that entered after it, and younger jobs of its queue that wait
 stay behind it.
 
@@ -126,8 +130,8 @@ lane state the selection forms three target sets:
   (the dispatcher's own per-lane class record, written when a job is loaded for the lane).
 
 A job of the SHA-224/256 class (``job_pairs``: algorithm SHA-224 or SHA-256 with operation
-HASH, HMAC, CHAIN or TREE) may take a pair target or an idle core; every other job only lane 0
-of an idle core. Preference, first match wins:
+HASH, HMAC or CHAIN) may take a pair target or an idle core; every other job, TREE of every
+algorithm included (a tree owns its core's node stack), only lane 0 of an idle core. Preference, first match wins:
 
 .. list-table::
    :header-rows: 1

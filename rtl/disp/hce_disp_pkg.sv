@@ -45,10 +45,17 @@ package hce_disp_pkg;
   } hce_res_key_t;
 
   // Pairing class: SHA-224/256 jobs of the operations that run on one 32-bit lane. Only these
-  // may share a core with another job of the class.
+  // may share a core with another job of the class. A TREE job owns its core (lane 0, both
+  // lanes idle): the core's node stack serves one tree.
   function automatic logic job_pairs(hce_op_e op, hce_alg_e alg);
-    return alg_is_sha256_family(alg) &&
-        ((op == OP_HASH) || (op == OP_HMAC) || (op == OP_CHAIN) || (op == OP_TREE));
+    return alg_is_sha256_family(alg) && ((op == OP_HASH) || (op == OP_HMAC) || (op == OP_CHAIN));
+  endfunction
+
+  // The job only reads its context slot (the cached midstate of CHAIN and TREE): such jobs on
+  // one slot may run at the same time; a job that writes the slot waits for them and they for
+  // it.
+  function automatic logic job_reads_ctx_only(hce_op_e op);
+    return (op == OP_CHAIN) || (op == OP_TREE);
   endfunction
 
   // The job holds its context slot in the window (jobs on one slot run one at a time): every

@@ -105,6 +105,7 @@ module hce_disp_win
   logic [DISPATCH_WINDOW-1:0] ent_aborted_d;
   hce_core_job_t [DISPATCH_WINDOW-1:0] ent_job_q;
   logic [DISPATCH_WINDOW-1:0] ent_ctx_user_q;  // holds its context slot in the window
+  logic [DISPATCH_WINDOW-1:0] ent_ctx_rdonly_q;  // ... and only reads it (CHAIN, TREE)
   logic [DISPATCH_WINDOW-1:0] ent_saves_q;  // writes its context back (residency on ST_OK)
   logic [DISPATCH_WINDOW-1:0] ent_pairs_q;  // SHA-224/256 class
   logic [DISPATCH_WINDOW-1:0] ent_restores_q;  // starts from a saved context
@@ -155,6 +156,7 @@ module hce_disp_win
   logic               abort_cmd;
   logic               bad_id_drop;
   logic               alloc_ctx_user;
+  logic               alloc_ctx_rdonly;
   logic               alloc_saves;
   logic               alloc_pairs;
   logic               alloc_restores;
@@ -176,6 +178,7 @@ module hce_disp_win
       cmd_i.job.desc.flags.last,
       cmd_i.job.desc.flags.squeeze
   );
+  assign alloc_ctx_rdonly = job_reads_ctx_only(cmd_i.job.desc.op);
   assign alloc_saves = job_saves_ctx(
       cmd_i.job.desc.op,
       cmd_i.job.desc.alg,
@@ -224,7 +227,9 @@ module hce_disp_win
   always_comb begin
     for (int unsigned j = 0; j < DISPATCH_WINDOW; j++) begin
       new_same_queue[j] = ent_valid[j] && (ent_queue_q[j] == cmd_i.job.queue);
+      // Two readers of one slot do not block each other.
       new_same_ctx[j]   = ent_valid[j] && ent_ctx_user_q[j] && alloc_ctx_user &&
+          !(ent_ctx_rdonly_q[j] && alloc_ctx_rdonly) &&
           (ent_job_q[j].ctx_slot == cmd_i.job.desc.ctx_slot);
     end
   end
@@ -445,12 +450,13 @@ module hce_disp_win
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       if (ent_alloc_now[i]) begin
-        ent_job_q[i]      <= alloc_job;
-        ent_ctx_user_q[i] <= alloc_ctx_user;
-        ent_saves_q[i]    <= alloc_saves;
-        ent_pairs_q[i]    <= alloc_pairs;
-        ent_restores_q[i] <= alloc_restores;
-        ent_queue_q[i]    <= cmd_i.job.queue;
+        ent_job_q[i]        <= alloc_job;
+        ent_ctx_user_q[i]   <= alloc_ctx_user;
+        ent_ctx_rdonly_q[i] <= alloc_ctx_rdonly;
+        ent_saves_q[i]      <= alloc_saves;
+        ent_pairs_q[i]      <= alloc_pairs;
+        ent_restores_q[i]   <= alloc_restores;
+        ent_queue_q[i]      <= cmd_i.job.queue;
       end else if (done_hit[i] && ent_running[i] && done_retry) begin
         ent_job_q[i].retry <= 1'b1;
         ent_par_lane_q[i]  <= done_i.detail[DET_PAR_LANE_LSB+:ParLaneW];

@@ -23,6 +23,8 @@ ST_ABORTED = 0x0F
 ST_RETRY = 0x7F
 RAM_STATE_BANK = 5
 OP_HASH = 0
+OP_CHAIN = 3
+OP_TREE = 4
 ALG = {"sha224": 0, "sha256": 1, "sha512": 3, "sha3_256": 9, "shake256": 13}
 F_FIRST, F_LAST, F_SQUEEZE = 1, 2, 4
 
@@ -51,21 +53,30 @@ class Job:
     final: Optional[int] = None
     resident_hits: int = 0
     tgts: List[int] = field(default_factory=list)
+    op: int = OP_HASH
 
     @property
     def pairs(self):
-        return self.alg in ("sha224", "sha256")
+        # job_pairs: a TREE job owns its core
+        return self.alg in ("sha224", "sha256") and self.op != OP_TREE
+
+    @property
+    def reads_ctx_only(self):
+        return self.op in (OP_CHAIN, OP_TREE)
 
     @property
     def saves_ctx(self):
         # job_saves_ctx for OP_HASH: not one-shot, not the last part of a fixed-output algorithm
+        if self.reads_ctx_only:
+            return False
         first, last, sqz = self.flags & F_FIRST, self.flags & F_LAST, self.flags & F_SQUEEZE
         xof = self.alg == "shake256"
         return not (first and last and not sqz) and not (last and not sqz and not xof)
 
     @property
     def uses_ctx(self):
-        return bool(self.flags & F_SQUEEZE) or not (self.flags & F_FIRST and self.flags & F_LAST)
+        return self.reads_ctx_only or bool(self.flags & F_SQUEEZE) or \
+            not (self.flags & F_FIRST and self.flags & F_LAST)
 
 
 class DispTb:
@@ -95,6 +106,7 @@ class DispTb:
         self.resident_accepts = 0
         self.retry_events = 0
         self.accepts: List[tuple] = []     # (cycle, job, tgt, resident)
+        self.last_on: Dict[int, Job] = {}  # last job accepted on each target
         self.inval: Optional[int] = None
         self.slot_valid = 0                # context store's slot valid bits (model)
         self.abort_retry_events = 0        # retry events of jobs aborted before their retry
@@ -150,7 +162,7 @@ class DispTb:
             d.cmd_abort_i.value = 0
             d.cmd_job_id_i.value = c.job_id
             d.cmd_queue_i.value = c.queue
-            d.cmd_op_i.value = OP_HASH
+            d.cmd_op_i.value = c.op
             d.cmd_alg_i.value = ALG[c.alg]
             d.cmd_flags_i.value = c.flags
             d.cmd_ctx_slot_i.value = c.ctx
@@ -271,7 +283,8 @@ class DispTb:
                                f"{o.job_id} of its queue")
         if job.uses_ctx:
             for o in self.jobs:
-                if o.seq < job.seq and o.uses_ctx and o.ctx == job.ctx and o.final is None:
+                if o.seq < job.seq and o.uses_ctx and o.ctx == job.ctx and o.final is None \
+                        and not (o.reads_ctx_only and job.reads_ctx_only):
                     self.error(f"job {jid} on context {job.ctx} started before older job "
                                f"{o.job_id} on it ended")
         job.attempts += 1
@@ -281,6 +294,14 @@ class DispTb:
         busy = int(self.dut.lane_busy_o.value)
         if job.pairs and (busy >> (tgt ^ 1)) & 1:
             self.pair_accepts += 1
+        if not job.pairs and (tgt & 1):
+            self.error(f"job {jid} outside the pairing class accepted on lane 1")
+        partner = self.last_on.get(tgt ^ 1)
+        if (busy >> (tgt ^ 1)) & 1 and partner is not None and \
+                not (job.pairs and partner.pairs):
+            self.error(f"job {jid} accepted beside job {partner.job_id}, which it may not "
+                       f"share a core with")
+        self.last_on[tgt] = job
         if resident:
             self.resident_accepts += 1
             job.resident_hits += 1
