@@ -71,6 +71,24 @@ test runs in its own simulator process, so every test starts from random registe
   stream), and a sample of two per algorithm with the OpenSSL command line
   (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing
   ``openssl`` fails the test.
+* Keys and MACs (``hce_mac_base_test`` and the ``test_hmac``, ``test_kmac``,
+  ``test_mac_sessions``, ``test_key_*`` and ``test_hmac_latency`` tests): ``hce_key_agent``
+  drives the sideband key port as the SoC key manager would (valid held with a stable payload
+  until ``key_ready_o``, operations back to back, random filler in the key bytes at and above the
+  length and on the idle port; an operation not taken within 20,000 cycles fails the test, with
+  valid kept high as the protocol requires); ``hce_key_csr`` loads over KEY_DATA and KEY_CTRL
+  (random filler above the length), zeroizes over KEY_ZEROIZE and reads KEY_STATUS,
+  KEY_PENDING and the KEY_DATA read-back. The model's key store (``HceKeyStore`` in
+  ``hce_tlm``) keeps per slot valid, key, policy, the 8-bit generation, pending operations and
+  holders and an injected SECDED flip, and predicts every HMAC and KMAC job, one-shot and
+  session parts (ACQUIRE statuses in the specification's order, restore checks with the key
+  slot and generation, FETCH counts for the key-store ECC counters); a load or zeroize updates
+  it once KEY_STATUS and KEY_PENDING show it landed. The scoreboard recomputes every HMAC with
+  cryptography and every KMAC with pycryptodome (``hce_mac_ref``), and a sample of two per
+  operation and algorithm with ``openssl mac``. The MAC tests require FEATURE bits 3, 4 and 8
+  (HMAC, KMAC, key store) and predict the MAC jobs whatever the bits say, so that on a build
+  without them each job's status is reported. The model's unit tests are
+  ``dv/model/test_hce_mac_model.py``.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
 * ``hce_lane_monitor`` (in ``test_pair_*``, ``test_parity_retry``, ``test_reliability_matrix``):
@@ -111,7 +129,8 @@ Running
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
 on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
 measurements (``PERF_TESTS``: ``test_latency``, ``test_read_util``, ``test_pair_perf``,
-``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``); ``-j2`` runs
+``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``,
+``test_hmac_latency``); ``-j2`` runs
 tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
@@ -299,18 +318,60 @@ Cover points
      - implemented test test_pair_mix (the monitor runs in every test_pair_* test,
        test_parity_retry and test_reliability_matrix)
    * - UC3_HMAC_KMAC
-     - HMAC-SHA2 and KMAC/KMACXOF against OpenSSL and cryptography, keys from the sideband
-       port and the CSRs
-     - planned
+     - HMAC over all six SHA-2 with keys of 0, 1, 55, 56, 63, 64 and random bytes loaded over
+       the CSRs and the sideband port (random filler above the length, which must not be used),
+       messages of 0 and 1 byte, within 9 bytes of k = 1, 2 blocks, at the padding limits, random
+       to 8 KiB, random truncation, on every queue, SHA-224/256 jobs paired (some CORE_BLOCK with
+       both lanes, some HMAC job on lane 1); KMAC128/256 and KMACXOF with S of 0..300 bytes
+       (around the bytepad spill into a second rate block), keys of 0..64 bytes, output lengths
+       1, 32, 64, the rate, one past it and several rate blocks; every output against the model
+       (``hce_hash_model.hmac_job``/``kmac_job``), cryptography or pycryptodome, and a sample per
+       algorithm against ``openssl mac`` (HMAC, KMAC with keys of 4 bytes or more)
+     - implemented test test_hmac, test_kmac
    * - UC3_KEY_READBACK_ZERO
-     - key registers read as zero
-     - planned
+     - KEY_DATA reads zero before a commit, after it, after jobs and at the end of the key tests
+     - implemented test test_key_status (also test_hmac, test_kmac, test_key_load_mix)
    * - UC3_KEY_POLICY_EMPTY
-     - policy mismatch and empty slot give KEY_POLICY and KEY_EMPTY, no output
-     - planned
+     - KEY_EMPTY on a slot never loaded and on a zeroized one (HMAC and KMAC); KEY_POLICY for
+       each policy bit (hmac_sha256 for SHA-224/256, hmac_sha512 for the SHA-384/512 family,
+       kmac128, kmac256) with every other bit set, and OK with the bit alone; no output, one
+       error-log record each
+     - implemented test test_key_status
    * - UC3_ZEROIZE_MID_JOB
-     - zeroize while a job uses the slot: KEY_ZEROIZED, no partial output
-     - planned
+     - a sideband zeroize while an 8 KiB HMAC-SHA-512 job holds the slot: KEY_ZEROIZED, no
+       destination byte written, the slot empty and not pending after the job released it
+     - implemented test test_key_status, test_key_zeroize_race
+   * - UC3_KEY_ECC
+     - REG_INJECT (RAM_KEY) armed before a 64-byte key load: double-bit, the next HMAC job
+       KEY_ECC with no output, slot invalid in KEY_STATUS, one uncorrectable key-store count,
+       error-log record (RAM id 3), the next job KEY_EMPTY; single-bit, corrected on every FETCH
+       and counted (KMAC one, HMAC two), both MACs correct
+     - implemented test test_key_status
+   * - UC3_CTX_INVALID_AFTER_ZEROIZE
+     - an HMAC and a KMAC session whose key slot is zeroized after the FIRST part: reloaded
+       with the same key, the later parts end CTX_INVALID (the generation changed, detail = the
+       context slot); not reloaded, KEY_EMPTY
+     - implemented test test_key_status
+   * - UC3_KEY_SLOT_RANGE
+     - KEY_CTRL commit and KEY_ZEROIZE of slot NUM_KEYS answer SLVERR and change nothing; a
+       sideband load of that slot is taken and dropped; a descriptor key slot at NUM_KEYS is
+       DESC_INVALID (detail 10)
+     - implemented test test_key_status
+   * - UC3_KEY_LOAD_MIX
+     - CSR and sideband loads and zeroizes at the same time (each source on its own slots,
+       two to four operations per slot back to back, new keys, lengths and policies) while
+       HMAC and KMAC jobs run on every queue on the other slots; the next round's jobs on the
+       rewritten slots show that each slot holds its source's last operation (MACs, KEY_EMPTY,
+       KEY_POLICY); KEY_STATUS and KEY_PENDING against the model after every round
+     - implemented test test_key_load_mix
+   * - UC4_MAC_SESSIONS
+     - 32 interleaved HMAC and KMAC sessions (Secure-boot: 8 on the four slots) over every
+       queue: HMAC over all six SHA-2, KMAC128/256 and KMACXOF with SQUEEZE parts after the
+       LAST, random chunks near block and rate boundaries, parts on one queue or spread; every
+       output against the model and cryptography/pycryptodome over the whole message; then
+       CTX_INVALID for another key slot than the session's, another algorithm, an HMAC part on a
+       HASH session and the reverse, and a KMAC update of a squeeze-phase KMACXOF session
+     - implemented test test_mac_sessions
    * - UC4_SESSIONS
      - 64 interleaved sessions (Secure-boot: 16, four at a time on the four slots, a new FIRST
        on a slot whose session ended) over every queue and every algorithm (SHA-2 all six,
@@ -459,8 +520,17 @@ Cover points
        the monitor showing both jobs on one core at once and paired blocks while both ran
      - unit test test_cluster_dual (dv/unit/cluster); implemented test test_pair_unpair
    * - CC_ZEROIZE_RACES_QUEUED_JOB
-     - zeroization races a queued job that uses the slot
-     - planned
+     - a zeroize (CSR and sideband) of the slot of a queued MAC job, landing while the job
+       waits in its queue (engine disabled): KEY_EMPTY; while it waits in the dispatcher window
+       (every core busy, the monitor showing the job in the window after the zeroize landed):
+       KEY_EMPTY; mid-block (HMAC-SHA-256 and KMAC256, after ten CORE_BLOCK commands of the
+       job's lane on the core-command probe): KEY_ZEROIZED, also on one lane of a paired core
+       while the other lane's HMAC job on another slot completes correctly; during the outer
+       pass (the job lane's first CORE_INIT after its inner CORE_DIGEST): KEY_ZEROIZED. Each:
+       no destination byte changed (guard pattern in and around the destination, which is no
+       live buffer for the write monitor), one error-log record, the slot empty and not pending
+       afterwards and usable again
+     - implemented test test_key_zeroize_race
    * - CC_DOUBLE_BIT_CTX_BEFORE_RESTORE
      - a double-bit injection (REG_INJECT, RAM_CTX) into the save of a session's update, the
        cores then given other jobs so that no core-lane keeps the context resident, and the
@@ -514,6 +584,12 @@ Cover points
        cycle of the record's last W beat and each step against the budget are printed too);
        worst of three runs; MISS fails at Datacenter-RoT, INFO on Secure-boot (``make perf``)
      - implemented test test_latency
+   * - PERF_HMAC_LATENCY
+     - 64-byte HMAC-SHA-256 (key in slot 0), idle engine, 20-cycle memory (checked on the
+       port), doorbell write handshake to the record's BRESP, worst of three runs, with the
+       timeline of port events; the requirements give no HMAC target, so the figure is INFO
+       (``make perf``)
+     - implemented test test_hmac_latency
    * - PERF_READ_UTIL_75
      - four concurrent SHAKE256 4 KiB jobs, 100-cycle memory (checked on the port): RVALID &&
        RREADY on >= 75% of aclk cycles of the data phase; MISS fails at Datacenter-RoT, INFO

@@ -7,7 +7,8 @@
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
-#                              test_ctx_residency)
+#                              test_ctx_residency, test_hmac_latency)
+#   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
@@ -72,6 +73,19 @@
 #   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
 #                             (count and timer), per-queue completion and error counters
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
+# Keyed-MAC and key-store tests (MAC_TESTS, `make mac`; they join the default set once they pass
+# on main):
+#   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
+#                             boundary and random lengths to 8 KiB, truncation, paired lanes
+#   test_kmac                 KMAC128/256 and KMACXOF, S 0..300 bytes, outputs past one rate
+#   test_mac_sessions         interleaved multi-part HMAC, KMAC and KMACXOF sessions, CTX_INVALID
+#   test_key_status           KEY_EMPTY, KEY_POLICY per policy bit, KEY_ZEROIZED, KEY_ECC
+#                             (single and double injection), read-back zero, CTX_INVALID after a
+#                             zeroize between parts, slot NUM_KEYS
+#   test_key_zeroize_race     zeroize in the queue, in the dispatcher window, mid-block and in
+#                             the outer pass; no destination byte written
+#   test_key_load_mix         CSR and sideband loads at once beside MAC traffic on every queue
+#   test_hmac_latency         64-byte HMAC-SHA-256 latency (INFO, no target; also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
@@ -104,7 +118,10 @@ DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residen
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
                  test_csr_periphery
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
-PERF_TESTS += test_cq_rate test_ctx_residency
+PERF_TESTS += test_cq_rate test_ctx_residency test_hmac_latency
+# Keyed MACs and the key store; each joins DEFAULT_TESTS once it passes on main.
+MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
+             test_key_load_mix test_hmac_latency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
@@ -116,13 +133,16 @@ ifeq ($(HCE_SIM),)
 # Outer level: build once, then one simulator process per test.
 # ------------------------------------------------------------------------------------------------
 .DEFAULT_GOAL := test
-.PHONY: test perf build
+.PHONY: test perf mac build
 
 test: $(addprefix run-,$(TESTS))
 	@$(MAKE) --no-print-directory summary SUMMARY_TESTS="$(TESTS)"
 
 perf: $(addprefix run-,$(PERF_TESTS))
 	@$(MAKE) --no-print-directory summary SUMMARY_TESTS="$(PERF_TESTS)"
+
+mac: $(addprefix run-,$(MAC_TESTS))
+	@$(MAKE) --no-print-directory summary SUMMARY_TESTS="$(MAC_TESTS)"
 
 build:
 	@mkdir -p $(BUILD_DIR)

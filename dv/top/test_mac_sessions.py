@@ -24,7 +24,7 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_ctx_check import check_ctx_valid, check_error_log
-from hce_mac_base_test import KMAC_ALGS, SHA2, HceMacBaseTest
+from hce_mac_base_test import HceMacBaseTest
 from hce_seq_mac_session import HceSeqMacSession
 from hce_seq_session import plan_session
 
@@ -68,8 +68,12 @@ class test_mac_sessions(HceMacBaseTest):
         kmac_slots = [k for k in range(nk) if pol[k] & tlm.POL_KMAC128]
         nsess = 8 if self.small else 32
         chains = {s: [] for s in range(min(nctx, nsess))}
-        kinds = [("hmac", a) for a in SHA2] + [("kmac", a) for a in KMAC_ALGS] + \
-            [("kmacxof", a) for a in KMAC_ALGS]
+        # every kind in the first ten sessions (Secure-boot's eight: both KMACXOF and the
+        # main SHA-2 among them)
+        kinds = [("hmac", "sha256"), ("kmacxof", "cshake256"), ("kmac", "cshake128"),
+                 ("hmac", "sha512"), ("kmacxof", "cshake128"), ("hmac", "sha224"),
+                 ("kmac", "cshake256"), ("hmac", "sha384"), ("hmac", "sha512_224"),
+                 ("hmac", "sha512_256")]
         order = kinds * (nsess // len(kinds) + 1)
         rng.shuffle(order)
         order = kinds[:nsess] + order[:max(0, nsess - len(kinds))]
