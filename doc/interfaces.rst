@@ -996,7 +996,10 @@ ST_KEY_EMPTY (or ST_KEY_ZEROIZED while other holders drain), and one that lands 
 during the outer pass gives ST_KEY_ZEROIZED; in every case no destination byte is written.
 FETCH is sent before each key prefix (ipad block, opad block, KMAC key block). A session
 context of an HMAC or KMAC job carries key_slot and the generation of the ACQUIRE answer; its
-restore checks both (``hce_ctx_lane_req_t.key_chk``): a mismatch is CTX_INVALID.
+restore checks both (``hce_ctx_lane_req_t.key_chk``): a mismatch is CTX_INVALID. A part that
+finds its context resident (``ctx_resident``, no restore) is checked the same way against the key
+slot and generation the lane kept from the part that saved it, so a context derived from a key
+that was zeroized or loaded again since fails on the resident path as well.
 
 Cluster ports added
 ~~~~~~~~~~~~~~~~~~~
