@@ -350,7 +350,8 @@ Cover points
    * - UC3_CTX_INVALID_AFTER_ZEROIZE
      - an HMAC and a KMAC session whose key slot is zeroized after the FIRST part: reloaded
        with the same key, the later parts end CTX_INVALID (the generation changed, detail = the
-       context slot); not reloaded, KEY_EMPTY
+       context slot), with the context resident on its core-lane and with it restored from the
+       store (every core given other jobs in between); not reloaded, KEY_EMPTY
      - implemented test test_key_status
    * - UC3_KEY_SLOT_RANGE
      - KEY_CTRL commit and KEY_ZEROIZE of slot NUM_KEYS answer SLVERR and change nothing; a

@@ -13,9 +13,10 @@
   counts one, a one-shot HMAC (ipad and opad FETCH) two more, both with correct MACs.
 * Read-back: KEY_DATA reads 0 before a commit, after it and after jobs.
 * CTX_INVALID after a zeroize between session parts: an HMAC and a KMAC session whose key slot
-  is zeroized after the FIRST part and loaded again with the same key: the next part ends
-  CTX_INVALID (detail = context slot; the generation changed); without the reload it ends
-  KEY_EMPTY.
+  is zeroized after the FIRST part and loaded again with the same key: the next parts end
+  CTX_INVALID (detail = context slot; the generation changed), once with the context still
+  resident on its core-lane and once restored from the store (every core given other jobs in
+  between); without the reload they end KEY_EMPTY.
 * Slot indexes at NUM_KEYS: KEY_CTRL commit and KEY_ZEROIZE answer SLVERR and change nothing;
   a sideband load of such a slot is taken and dropped; a descriptor key slot at NUM_KEYS is
   DESC_INVALID (detail 10).
@@ -157,13 +158,24 @@ class test_key_status(HceMacBaseTest):
                          f"{self.ras.corr[tlm.RAM_KEY]}")
         return await self.drain_log("single-bit key word", first)
 
+    def flood(self, rng):
+        """One-shot SHA3-512 jobs (a whole core each), more than one per core, so that no
+        core-lane keeps a session context resident and the next part restores it from the
+        store."""
+        nq = self.cfg.num_queues
+        return [self.mac_item(i % nq, tlm.OP_HASH, "sha3_512", 0, rng.randbytes(600),
+                              name=f"flood{i}") for i in range(2 * self.cfg.num_cores + 1)]
+
     async def zeroize_between_parts(self, rng, first):
+        """The FIRST part's context stays resident on its core-lane unless other jobs take the
+        cores: both paths (resident, restored from the store) must fail a context whose key
+        generation changed."""
         F, L = tlm.FLAG_FIRST, tlm.FLAG_LAST
         nk = self.cfg.num_keys
         cases = ((tlm.OP_HMAC, "sha256", 0, 0), (tlm.OP_KMAC, "cshake128", 1 % nk, 1))
         for op, alg, kslot, cslot in cases:
             key = self.random_key(rng)
-            for reload in (True, False):
+            for reload, flood in ((True, False), (True, True), (False, False)):
                 await self.load_key(kslot, key, tlm.POL_ALL)
                 s = b"cust" if op == tlm.OP_KMAC else b""
                 a = self.mac_item(0, op, alg, kslot, rng.randbytes(100), s=s, flags=F,
@@ -172,6 +184,8 @@ class test_key_status(HceMacBaseTest):
                 await self.zeroize_key(kslot, via=rng.choice(("csr", "sideband")))
                 if reload:
                     await self.load_key(kslot, key, tlm.POL_ALL)
+                if flood:
+                    await self.run_items(self.flood(rng))
                 b = self.mac_item(0, op, alg, kslot, rng.randbytes(30), flags=0, ctx_slot=cslot,
                                   name="part_update")
                 c = self.mac_item(0, op, alg, kslot, rng.randbytes(3), flags=L, ctx_slot=cslot,
@@ -183,7 +197,8 @@ class test_key_status(HceMacBaseTest):
                         self.env.sb.error(f"zeroize between parts: the model predicts "
                                           f"{tlm.STATUS_NAME.get(it.expect.status)} for {it}, "
                                           f"{tlm.STATUS_NAME.get(want)} expected")
-        return await self.drain_log("zeroize between session parts", first)
+            first = await self.drain_log(f"zeroize between session parts ({alg})", first)
+        return first
 
     async def slot_range(self, rng, first):
         env = self.env
