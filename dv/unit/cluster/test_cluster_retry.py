@@ -18,7 +18,7 @@ values never come from the design):
 
 import cocotb
 
-from cluster_env import ClusterEnv
+from cluster_env import ClusterEnv, CoreProbe
 from hce_codes import CORE_DIGEST, ST_OK, ST_RETRY, ST_STATE_PARITY
 from sessions import check_ctx_traffic, session_parts
 from tb_cycle_loop import reader
@@ -77,7 +77,7 @@ class InjTimer:
             self.fired += 1
         if self.cond is not None and self.start is None and \
                 self.cond(self.r_phase(), self.r_cnt(),
-                          self.r_pend() >> 6 & 7 if self.r_pend_valid() else None):
+                          self.r_pend() >> CoreProbe.OP_LSB & 7 if self.r_pend_valid() else None):
             self.cond = None
             self.start = cycle + 1
 
