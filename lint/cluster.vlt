@@ -21,6 +21,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'in_word'*"
 // No key store is attached yet: the key prefix port is tied off and its ready unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
+// The key-store, tree-limit and node-stack ports of the cluster are idle until the key use
+// and the tree sequencer are wired inside it: their inputs are unread, and the engine top
+// leaves the idle outputs open and ties the inputs to their idle values.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_*_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'tree_limit_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'stack_*_i'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
 // The recipe's enable and enc_rate flags choose the first step at the start and are not
 // needed in the lane registers afterwards.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'pfx'*"

@@ -96,6 +96,14 @@ module hce_cluster_tb_top
   hce_ecc_inj_t                              par_inj;
   hce_ctx_req_t                              ctx_req;
   hce_ctx_rsp_t                              ctx_rsp;
+  // Key-store and node-stack ports: idle in this bench.
+  logic                                      key_req_valid;
+  hce_key_req_t                              key_req;
+  logic                                      key_beat_ready;
+  logic                                      stack_inj_fired;
+  hce_ecc_evt_t                              stack_evt;
+  logic                                      stack_scrub_valid;
+  logic          [     15:0]                 stack_scrub_addr;
 
   assign ctx_req_op_o        = ctx_req.op;
   assign ctx_req_slot_o      = ctx_req.slot;
@@ -171,32 +179,48 @@ module hce_cluster_tb_top
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_cluster (
-      .clk_i          (clk_i),
-      .rst_ni         (dut_rst_n),
-      .job_valid_i    (job_valid_i),
-      .job_ready_o    (job_ready_o),
-      .job_i          (job),
-      .lane_busy_o    (lane_busy_o),
-      .lane_sha256_o  (lane_sha256_o),
-      .rd_cmd_valid_o (rd_cmd_valid_o),
-      .rd_cmd_ready_i (rd_cmd_ready_i),
-      .rd_cmd_o       (rd_cmd),
-      .rd_valid_i     (rd_valid_i),
-      .rd_ready_o     (rd_ready_o),
-      .rd_meta_i      (rd_meta),
-      .rd_data_i      (rd_data),
-      .out_valid_o    (out_valid_o),
-      .out_ready_i    (out_ready_i),
-      .out_o          (out_word),
-      .abort_i        (abort_i),
-      .par_evt_o      (par_evt),
-      .par_inj_i      (par_inj),
-      .par_inj_fired_o(par_inj_fired_o),
-      .ctx_req_valid_o(ctx_req_valid_o),
-      .ctx_req_ready_i(ctx_req_ready_i),
-      .ctx_req_o      (ctx_req),
-      .ctx_rsp_valid_i(ctx_rsp_valid_i),
-      .ctx_rsp_i      (ctx_rsp)
+      .clk_i              (clk_i),
+      .rst_ni             (dut_rst_n),
+      .job_valid_i        (job_valid_i),
+      .job_ready_o        (job_ready_o),
+      .job_i              (job),
+      .lane_busy_o        (lane_busy_o),
+      .lane_sha256_o      (lane_sha256_o),
+      .rd_cmd_valid_o     (rd_cmd_valid_o),
+      .rd_cmd_ready_i     (rd_cmd_ready_i),
+      .rd_cmd_o           (rd_cmd),
+      .rd_valid_i         (rd_valid_i),
+      .rd_ready_o         (rd_ready_o),
+      .rd_meta_i          (rd_meta),
+      .rd_data_i          (rd_data),
+      .out_valid_o        (out_valid_o),
+      .out_ready_i        (out_ready_i),
+      .out_o              (out_word),
+      .abort_i            (abort_i),
+      .par_evt_o          (par_evt),
+      .par_inj_i          (par_inj),
+      .par_inj_fired_o    (par_inj_fired_o),
+      .ctx_req_valid_o    (ctx_req_valid_o),
+      .ctx_req_ready_i    (ctx_req_ready_i),
+      .ctx_req_o          (ctx_req),
+      .ctx_rsp_valid_i    (ctx_rsp_valid_i),
+      .ctx_rsp_i          (ctx_rsp),
+      .key_req_valid_o    (key_req_valid),
+      .key_req_ready_i    (1'b1),
+      .key_req_o          (key_req),
+      .key_rsp_valid_i    (1'b0),
+      .key_rsp_i          ('0),
+      .key_beat_valid_i   (1'b0),
+      .key_beat_ready_o   (key_beat_ready),
+      .key_beat_i         ('0),
+      .key_kill_i         ('0),
+      .tree_limit_i       ('0),
+      .stack_inj_i        ('0),
+      .stack_inj_fired_o  (stack_inj_fired),
+      .stack_evt_o        (stack_evt),
+      .stack_scrub_i      ('0),
+      .stack_scrub_valid_o(stack_scrub_valid),
+      .stack_scrub_addr_o (stack_scrub_addr)
   );
 
 endmodule
