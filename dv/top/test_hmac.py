@@ -8,8 +8,10 @@ padding fits the inner and outer block (block - 9 / - 17), random lengths up to 
 8 KiB; random truncation (out_len 1..digest) or the default length; random source and
 destination offsets; AXI backpressure and reordering. Every MAC is checked against the model,
 against cryptography, and a sample against `openssl mac`; the guard bytes around every
-destination must stay. The SHA-224/256 jobs are submitted together so that the dispatcher pairs
-them: some CORE_BLOCK commands must run both lanes, and some HMAC job must run on lane 1.
+destination must stay. Four jobs meet AXI errors (SLVERR and DECERR on a source read: DATA_BUS,
+no output; on the output write: WRITE_BUS). The SHA-224/256 jobs are submitted together so that
+the dispatcher pairs them: some CORE_BLOCK commands must run both lanes, and some HMAC job must
+run on lane 1.
 Then KEY_STATUS shows every slot valid, KEY_PENDING none, and KEY_DATA reads zero."""
 
 import random
@@ -67,6 +69,16 @@ class test_hmac(HceMacBaseTest):
         # a long 8 KiB job and one with the 64-byte key on an empty message
         items.append(self.mac_item(0, tlm.OP_HMAC, "sha512", nk - 1, rng.randbytes(8192),
                                    name="hmac_sha512_8k"))
+        # AXI errors on an HMAC source read and output write: DATA_BUS (no output) and
+        # WRITE_BUS (the queues have the CONTINUE policy)
+        errs = []
+        for kind, resp, alg in (("src", 2, "sha256"), ("src", 3, "sha384"), ("dst", 2, "sha224"),
+                                ("dst", 3, "sha512")):
+            it = self.mac_item(rng.randrange(nq), tlm.OP_HMAC, alg, rng.randrange(nk),
+                               rng.randbytes(rng.randint(300, 900)), name=f"hmac_err_{kind}")
+            it.err_kind, it.err_resp = kind, resp
+            errs.append(it)
+        items += errs
         # SHA-224/256 first and together, so that pairs form; the others after them
         sha = [it for it in items if it.alg in ("sha224", "sha256")]
         rest = [it for it in items if it not in sha]
@@ -75,11 +87,14 @@ class test_hmac(HceMacBaseTest):
         await self.run_items(sha + rest)
         await self.wait_done()
         sb = env.sb
-        want = len(items)
+        want = len(items) - len(errs)
         ok = sb.status_count.get("OK", 0)
         if ok != want or sb.checked_macs != want:
             sb.error(f"{ok} OK completions and {sb.checked_macs} MACs checked for {want} HMAC "
                      f"jobs")
+        bus = sb.status_count.get("DATA_BUS", 0) + sb.status_count.get("WRITE_BUS", 0)
+        if bus != len(errs):
+            sb.error(f"{bus} DATA_BUS/WRITE_BUS completions for {len(errs)} jobs with AXI errors")
         mon = self.lanemon
         lane1 = [it for it in sha if any(r["lane"] == 1 for r in mon.runs.get(it.tag, []))]
         if mon.paired_blocks == 0 or not lane1:
