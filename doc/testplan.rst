@@ -326,7 +326,8 @@ Cover points
        (around the bytepad spill into a second rate block), keys of 0..64 bytes, output lengths
        1, 32, 64, the rate, one past it and several rate blocks; every output against the model
        (``hce_hash_model.hmac_job``/``kmac_job``), cryptography or pycryptodome, and a sample per
-       algorithm against ``openssl mac`` (HMAC, KMAC with keys of 4 bytes or more)
+       algorithm against ``openssl mac`` (HMAC, KMAC with keys of 4 bytes or more); SLVERR and
+       DECERR on an HMAC source read (DATA_BUS, no output) and output write (WRITE_BUS)
      - implemented test test_hmac, test_kmac
    * - UC3_KEY_READBACK_ZERO
      - KEY_DATA reads zero before a commit, after it, after jobs and at the end of the key tests
