@@ -96,6 +96,7 @@ class HceKeyAgent(uvm_component):
         return op
 
     def load(self, slot: int, key: bytes, policy: int) -> HceKeyOp:
+        assert 1 <= len(key) <= 64, "the sideband port carries keys of 1..64 bytes"
         return self.submit(HceKeyOp(slot, key, policy))
 
     def zeroize(self, slot: int) -> HceKeyOp:

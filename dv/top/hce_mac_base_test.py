@@ -65,8 +65,11 @@ class HceMacBaseTest(HceLaneBaseTest):
     async def load_key(self, slot: int, key: bytes, policy: int = tlm.POL_ALL,
                        via: str = "csr", wait: bool = True) -> None:
         """Load a key over the CSRs or the sideband port and, with wait, until the store has
-        it (KEY_STATUS); then the model's slot holds it. The slot must have no holder."""
+        it (KEY_STATUS); then the model's slot holds it. The slot must have no holder. An empty
+        key goes over the CSRs (the sideband port carries keys of 1..64 bytes)."""
         was_valid = self.keys.slots[slot].valid
+        if via == "sideband" and not key:
+            via = "csr"   # the sideband port carries keys of 1..64 bytes
         if via == "csr":
             await self.keycsr.load(slot, key, policy)
         else:

@@ -137,13 +137,16 @@ class test_key_load_mix(HceMacBaseTest):
         if sb_slots == csr_slots:
             # one slot in the group (Secure-boot): both sources take turns on it
             csr_ops = self.plan(csr_slots)
-            sb_ops = self.plan(sb_slots)
+            sb_ops = [(k, kind, key or self.rng.randbytes(1), pol)
+                      for k, kind, key, pol in self.plan(sb_slots)]
             await self.run_csr(csr_ops)
             await aclk_cycles(self.env.dut.aclk, 300)
             await self.run_sideband(sb_ops)
         else:
             csr_ops = self.plan(csr_slots)
-            sb_ops = [(k, kind, key, pol | (tlm.POL_SIDEBAND if kind == "load" else 0))
+            # the sideband port carries keys of 1..64 bytes
+            sb_ops = [(k, kind, key or self.rng.randbytes(1),
+                       pol | (tlm.POL_SIDEBAND if kind == "load" else 0))
                       for k, kind, key, pol in self.plan(sb_slots)]
             t = cocotb.start_soon(self.run_csr(csr_ops))
             await self.run_sideband(sb_ops)

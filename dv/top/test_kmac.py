@@ -50,7 +50,7 @@ class test_kmac(HceMacBaseTest):
         for k in range(nk):
             key = rng.randbytes(KEY_LENS[k] if k < len(KEY_LENS) else rng.randrange(65))
             await self.load_key(k, key, tlm.POL_KMAC128 | tlm.POL_KMAC256,
-                                via="sideband" if k % 2 == 0 else "csr")
+                                via="csr" if k % 2 == 0 else "sideband")
         items = []
         for alg in KMAC_ALGS:
             rate = tlm.BLOCK_BYTES[alg]
