@@ -73,8 +73,9 @@ test runs in its own simulator process, so every test starts from random registe
   ``openssl`` fails the test.
 * Keys and MACs (``hce_mac_base_test`` and the ``test_hmac``, ``test_kmac``,
   ``test_mac_sessions``, ``test_key_*`` and ``test_hmac_latency`` tests): ``hce_key_agent``
-  drives the sideband key port as the SoC key manager would (valid held with a stable payload
-  until ``key_ready_o``, operations back to back, random filler in the key bytes at and above the
+  drives the sideband key port as the SoC key manager would (keys of 1..64 bytes, the port's
+  range; an empty key goes over the CSRs; valid held with a stable payload until
+  ``key_ready_o``, operations back to back, random filler in the key bytes at and above the
   length and on the idle port; an operation not taken within 20,000 cycles fails the test, with
   valid kept high as the protocol requires); ``hce_key_csr`` loads over KEY_DATA and KEY_CTRL
   (random filler above the length), zeroizes over KEY_ZEROIZE and reads KEY_STATUS,
