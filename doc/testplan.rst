@@ -72,7 +72,7 @@ test runs in its own simulator process, so every test starts from random registe
   (``openssl dgst -<alg>``, ``-xoflen`` for SHAKE) at the end of every test; a missing
   ``openssl`` fails the test.
 * Keys and MACs (``hce_mac_base_test`` and the ``test_hmac``, ``test_kmac``,
-  ``test_mac_sessions``, ``test_key_*`` and ``test_hmac_latency`` tests): ``hce_key_agent``
+  ``test_mac_sessions``, ``test_key_*`` and ``test_hmac_latency`` tests): ``hce_sideband_agent``
   drives the sideband key port as the SoC key manager would (keys of 1..64 bytes, the port's
   range; an empty key goes over the CSRs; valid held with a stable payload until
   ``key_ready_o``, operations back to back, random filler in the key bytes at and above the

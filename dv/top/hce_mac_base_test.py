@@ -14,7 +14,7 @@ from typing import Optional
 
 import hce_tlm as tlm
 from hce_job_item import HceJobItem
-from hce_key_agent import HceKeyAgent
+from hce_sideband_agent import HceSidebandAgent
 from hce_key_csr import HceKeyCsr
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
@@ -32,7 +32,7 @@ class HceMacBaseTest(HceLaneBaseTest):
 
     def build_phase(self):
         super().build_phase()
-        self.key_agent = HceKeyAgent("key_agent", self)
+        self.key_agent = HceSidebandAgent("sideband_agent", self)
 
     async def body(self):
         env = self.env

@@ -21,7 +21,7 @@ from cocotb.triggers import Event, RisingEdge
 from pyuvm import uvm_component
 
 
-class HceKeyOp:
+class HceSidebandOp:
     """One sideband operation; done is set in the cycle it transfers (taken is False when it
     timed out)."""
 
@@ -39,19 +39,19 @@ class HceKeyOp:
         return f"sideband {what} slot {self.slot}"
 
 
-class HceKeyAgent(uvm_component):
+class HceSidebandAgent(uvm_component):
 
     def build_phase(self):
         self.dut = None
         self.rng = random.Random(0)
-        self.queue: List[HceKeyOp] = []
+        self.queue: List[HceSidebandOp] = []
         self.kick = Event()
         self.errors: List[str] = []
-        self.taken: List[HceKeyOp] = []
+        self.taken: List[HceSidebandOp] = []
         self.timeout = 20_000
         self.now = None
         self.task = None
-        self.stuck: Optional[HceKeyOp] = None   # an operation past its time-out, still offered
+        self.stuck: Optional[HceSidebandOp] = None   # an operation past its time-out, still offered
 
     def attach(self, dut, rng: random.Random, now):
         """now(): the aclk cycle counter used for time stamps."""
@@ -70,7 +70,7 @@ class HceKeyAgent(uvm_component):
         d.key_policy_i.value = self.rng.randrange(256)
         d.key_zeroize_i.value = self.rng.randrange(2)
 
-    def _drive(self, op: HceKeyOp):
+    def _drive(self, op: HceSidebandOp):
         d = self.dut
         n = len(op.key)
         filler = self.rng.getrandbits(512)
@@ -86,7 +86,7 @@ class HceKeyAgent(uvm_component):
         d.key_zeroize_i.value = 1 if op.zeroize else 0
         d.key_valid_i.value = 1
 
-    def submit(self, op: HceKeyOp) -> HceKeyOp:
+    def submit(self, op: HceSidebandOp) -> HceSidebandOp:
         if self.stuck is not None:
             self.errors.append(f"{op}: not offered, the port is still offering {self.stuck}")
             op.done.set()
@@ -95,12 +95,12 @@ class HceKeyAgent(uvm_component):
         self.kick.set()
         return op
 
-    def load(self, slot: int, key: bytes, policy: int) -> HceKeyOp:
+    def load(self, slot: int, key: bytes, policy: int) -> HceSidebandOp:
         assert 1 <= len(key) <= 64, "the sideband port carries keys of 1..64 bytes"
-        return self.submit(HceKeyOp(slot, key, policy))
+        return self.submit(HceSidebandOp(slot, key, policy))
 
-    def zeroize(self, slot: int) -> HceKeyOp:
-        return self.submit(HceKeyOp(slot, zeroize=True))
+    def zeroize(self, slot: int) -> HceSidebandOp:
+        return self.submit(HceSidebandOp(slot, zeroize=True))
 
     async def _run(self):
         clk = self.dut.aclk
