@@ -210,6 +210,10 @@ module hce_disp_win
     alloc_job.aux_len1 = cmd_i.job.desc.aux_len1;
     alloc_job.out_len = (cmd_i.job.desc.out_len == '0) ?
         LEN_W'(alg_digest_bytes(cmd_i.job.desc.alg)) : cmd_i.job.desc.out_len;
+    // A TREE job writes its root: node_len bytes (out_len is 0 or node_len).
+    if (cmd_i.job.desc.op == OP_TREE) begin
+      alloc_job.out_len = LEN_W'(hce_tree_params_t'(cmd_i.job.desc.params).node_len);
+    end
     alloc_job.params = cmd_i.job.desc.params;
   end
 
