@@ -195,6 +195,8 @@ module hce_disp_win
   // Core job of the entering job; out_len 0 selects the algorithm's default length. Lane,
   // retry and residency are set when the job is issued.
   hce_core_job_t alloc_job;
+  hce_tree_params_t alloc_tree_prm;
+  assign alloc_tree_prm = hce_tree_params_t'(cmd_i.job.desc.params);
   always_comb begin
     alloc_job = '0;
     alloc_job.job_id = cmd_i.job.job_id;
@@ -212,7 +214,7 @@ module hce_disp_win
         LEN_W'(alg_digest_bytes(cmd_i.job.desc.alg)) : cmd_i.job.desc.out_len;
     // A TREE job writes its root: node_len bytes (out_len is 0 or node_len).
     if (cmd_i.job.desc.op == OP_TREE) begin
-      alloc_job.out_len = LEN_W'(hce_tree_params_t'(cmd_i.job.desc.params).node_len);
+      alloc_job.out_len = LEN_W'(alloc_tree_prm.node_len);
     end
     alloc_job.params = cmd_i.job.desc.params;
   end
