@@ -5,6 +5,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
+// The typed view of a TREE job's parameters serves only its node length (the resolved output
+// length); the other fields travel in the core job's params.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'alloc_tree_prm'*"
 // There is no key store: the sideband key port never takes a key, so its payload is unread,
 // and the bus domain discards every CSR key load, so the key-load payload is unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_top.sv" -match "*'key_*"
