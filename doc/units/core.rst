@@ -25,7 +25,8 @@ Files
    * - ``hce_core_bank``
      - 25 x 64-bit state bank, next-value selection, lane parity, parity injection
    * - ``hce_core_hreg``
-     - SHA-2 chaining value H0..H7 and the two chaining-update adders
+     - SHA-2 chaining value H0..H7, the midstate register M0..M7 and the two
+       chaining-update adders
    * - ``hce_core_bbuf``
      - 21 x 64-bit block buffer written by the padding unit
    * - ``hce_sha2_round``
@@ -77,7 +78,8 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
        2k+1 in bits 63:32, the layout of the padding unit's pair write), so the cluster saves
        a partial block. ``st_chk_i`` (Keccak): parity check of lanes 0..20 (bit 0) and 21..24
        (bit 1) in that cycle, reported like any other read; a save read itself checks
-       nothing, so one upset is reported once.
+       nothing, so one upset is reported once. ``st_wr_mid_i`` (SHA-2, with ``st_wr_en_i``):
+       the word is also written into the midstate register M (see Midstate).
    * - ``busy_o``
      - a command is running or queued, or a chaining update is in progress.
    * - ``abort_i``
@@ -105,8 +107,9 @@ Commands
    * - CORE_INIT
      - 1
      - lanes in ``lane_mask`` take ``alg``. SHA-2: H and a..h of those lanes take the initial
-       value (32-bit values in the lane's half, 64-bit values in both halves); Keccak: all 25
-       lanes zero, rate taken from ``alg``.
+       value (32-bit values in the lane's half, 64-bit values in both halves), or with ``mid``
+       the midstate register M of those halves; Keccak: all 25 lanes zero, rate taken from
+       ``alg`` (``mid`` is ignored).
    * - CORE_BLOCK
      - SHA-2 rounds + 4, Keccak 24
      - compress (SHA-2) or absorb and permute (Keccak) the block buffer.
@@ -118,7 +121,7 @@ Commands
      - offers the digest copy until the squeeze unit takes it.
    * - CORE_CLEAR
      - 1
-     - zeroes the halves in ``lane_mask`` of the state bank (with their parity), H, the
+     - zeroes the halves in ``lane_mask`` of the state bank (with their parity), H, M, the
        h + K + W register and the block buffer (2'b11: all of it); a block-buffer write into
        those halves in the same cycle is lost, a write into the other half lands.
 
@@ -237,6 +240,31 @@ between, the start waits one cycle for the mode switch. The SHA-2 initial values
 section 5.3, including the SHA-512/t values) are a separate combinational table in the same
 module, since CORE_INIT loads all eight words in one cycle.
 
+Midstate
+--------
+
+A chain step or tree node hashes ``prefix || T`` from the prefix's cached chaining value. The
+core keeps that value in the midstate register M: eight 64-bit words beside H0..H7
+(``hce_core_hreg``), each in two 32-bit halves with their own write enables, so the two
+SHA-224/256 lanes hold two midstates in their halves. M is written only by a restore write
+with ``st_wr_mid_i`` (the save/restore engine sets it for a midstate restore, with
+``hce_ctx_lane_req_t.mid``), which writes H, the working variable and M in the same cycle, and
+zeroed by CORE_CLEAR of its halves. A chaining update, a CORE_INIT and a restore write without
+``st_wr_mid_i`` leave it alone. A SHA-2 CORE_INIT with ``mid`` loads H and a..h of its halves
+from M instead of the initial-value table: the start value of H and of a..h is one 2:1 select
+of M and the table, on the same path as the table (registered pre-add and bank inputs after
+it). So the first pass of a chain restores the midstate once and every later pass starts from
+M with CORE_INIT alone; a Keccak midstate is not kept (25 words; the cluster restores it from
+the context store for every pass).
+
+``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
+for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
+``mid`` and the step's blocks (the padding counts the prefix) and compares every digest with
+hashlib over ``prefix || message``; it checks that a restore write without ``st_wr_mid_i``, an
+IV job in between and the chaining updates leave M alone, that two lanes in lockstep start from
+their own midstates, that CORE_CLEAR of one half zeroes that half of M only, and that a Keccak
+CORE_INIT ignores ``mid``.
+
 Lane parity
 -----------
 
@@ -277,7 +305,7 @@ before a new job of its lane reads it. The mask is one AND gate on the report pa
 parity tree. ``test_core_save_bb`` checks one report for a held lane read by two save checks and
 a CORE_PERMUTE, and a new report after a rewrite; ``test_cluster_retry`` the retry status of a
 digest-copy flip with more than one output block.
-The H registers and the block buffer carry no parity.
+The H and M registers and the block buffer carry no parity.
 
 Timing
 ------

@@ -17,7 +17,8 @@ Interface
    * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
      - ``hce_sqz_cmd_t``: job id, lane (SHA-224/256: which 32-bit half holds the digest),
        algorithm, ``skip`` (bytes of this copy already output), ``nbytes`` (bytes to output,
-       at least 1, ``skip + nbytes`` within the copy), ``last``. One command per copy.
+       at least 1, ``skip + nbytes`` within the copy), ``last``, ``fb``. One command per
+       copy.
    * - ``dig_valid_i``, ``dig_ready_o``, ``dig_words_i``
      - the core's digest copy. ``dig_ready_o`` is high whenever the copy register is free,
        independent of the command channel, so the cluster may send the command before or
@@ -26,6 +27,12 @@ Interface
      - ``hce_out_word_t`` OUT_DATA words, byte 0 in bits 7:0, 8 bytes each except the last of
        a command; ``burst_end`` on every ``OUT_BURST_WORDS``-th word of a command and on its
        last word; status ST_OK, detail 0.
+   * - ``out_fb_o``, ``out_lane_o``
+     - the ``fb`` bit and the ``lane`` field of the command of the word on ``out_o``,
+       registered with it: the cluster's output mux sends a word with ``out_fb_o`` set to the
+       feedback port of lane ``out_lane_o``'s chain sequencer (a chain step's output, the
+       HMAC inner digest) instead of the output register. The words themselves are the same
+       as without ``fb``.
    * - ``done_o``
      - pulse in the cycle the last word of a command transfers.
 
@@ -69,3 +76,10 @@ the output word is registered. The longest internal path is the byte pointer thr
 21-to-1 word selection of the output-order select and the 8-to-1 byte shift into the output
 register; the output-order select (three formats, driven by the command register) sits in
 front of the word selection.
+
+Verification
+------------
+
+dv/unit/core checks every output word of every squeeze command (bytes, byte count,
+``burst_end``, ``done_o``) and, since feedback, ``out_fb_o`` and ``out_lane_o`` against the
+command's ``fb`` bit (random in a quarter of the commands) and lane.

@@ -94,6 +94,7 @@ module hce_cluster
   logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
   logic              [      LANES-1:0]                  ctx_core_wr_half;
   logic              [     WORD_W-1:0]                  ctx_core_wr_data;
+  logic                                                 ctx_core_wr_mid;
   logic              [      LANES-1:0]                  lane_save_req;
   logic              [      LANES-1:0]                  lane_rst_req;
   hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
@@ -149,6 +150,8 @@ module hce_cluster
   logic                                                 sqz_out_valid;
   logic                                                 sqz_out_ready;
   hce_out_word_t                                        sqz_out_word;
+  logic                                                 sqz_out_fb;
+  logic              [  LANE_ID_W-1:0]                  sqz_out_lane;
   // Controller -> output mux, one STATUS register per lane
   logic              [      LANES-1:0]                  ctrl_out_status_valid;
   logic              [      LANES-1:0]                  out_ctrl_status_ready;
@@ -311,6 +314,7 @@ module hce_cluster
       .ctx_core_wr_idx_o (ctx_core_wr_idx),
       .ctx_core_wr_half_o(ctx_core_wr_half),
       .ctx_core_wr_data_o(ctx_core_wr_data),
+      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .pad_ctx_sess_i    (pad_ctx_sess),
       .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
       .ctx_pad_rs_o      (ctx_pad_rs),
@@ -343,6 +347,7 @@ module hce_cluster
       .st_wr_idx_i      (ctx_core_wr_idx),
       .st_wr_half_mask_i(ctx_core_wr_half),
       .st_wr_data_i     (ctx_core_wr_data),
+      .st_wr_mid_i      (ctx_core_wr_mid),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
@@ -365,6 +370,8 @@ module hce_cluster
       .out_valid_o(sqz_out_valid),
       .out_ready_i(sqz_out_ready),
       .out_o      (sqz_out_word),
+      .out_fb_o   (sqz_out_fb),
+      .out_lane_o (sqz_out_lane),
       .done_o     (sqz_ctrl_done)
   );
 

@@ -10,8 +10,10 @@
 //            Restore: READs of the metadata, the count, the state and (once the metadata is
 //            in) the partial-block words; each response is registered and applied in order:
 //            metadata check, count and partial words to the padding unit, state words to the
-//            core's restore port, and last the packer bytes and word index. The first failure
-//            (metadata check, uncorrectable word) stops the reads; the rest are drained.
+//            core's restore port (a chain or tree midstate with ctx_core_wr_mid_o), and last
+//            the packer bytes and word index. The first failure (metadata check, with the key
+//            slot and generation for key_chk and part_bytes 0 for a midstate; uncorrectable
+//            word) stops the reads; the rest are drained. A save stores the key fields.
 // Latency  : one request per cycle from a 4-entry FIFO; a core read is registered in the
 //            core and formatted one cycle later; a response is applied one cycle after it.
 // Handshake: ctx_req valid/ready; ctx_rsp valid only (one per READ, in request order); lane
@@ -45,6 +47,7 @@ module hce_cluster_ctx
     output logic              [STATE_IDX_W-1:0] ctx_core_wr_idx_o,   // ... index
     output logic              [      LANES-1:0] ctx_core_wr_half_o,  // ... halves
     output logic              [     WORD_W-1:0] ctx_core_wr_data_o,  // ... data
+    output logic                                ctx_core_wr_mid_o,   // ... into M too
     // Padding unit
     input  hce_pad_sess_t     [      LANES-1:0] pad_ctx_sess_i,      // count, partial
     output logic                                ctx_pad_rs_valid_o,  // restore write
@@ -328,6 +331,8 @@ module hce_cluster_ctx
     meta.flags      = {6'd0, lr_q.plain, lr_q.sqz};
     meta.part_bytes = lr_q.sqz ? 8'd0 : {sess.widx, sess.hold_n};
     meta.sqz_pos    = lr_q.sqz ? lr_q.sqz_pos : 8'd0;
+    meta.key_slot   = lr_q.key_slot;
+    meta.key_gen    = lr_q.key_gen;
     b_req           = '0;
     b_req.op        = save_q ? CTX_OP_WRITE : CTX_OP_READ;
     b_req.slot      = lr_q.slot;
@@ -413,9 +418,13 @@ module hce_cluster_ctx
   // The position fields are range-checked as well: an absorb state keeps fewer bytes than a
   // block, and a squeeze state has used 1..rate bytes of its last output block (a 0 or a
   // value beyond the rate would make the lane skip or output past the block).
+  // A chain or tree midstate holds whole blocks only (the padding rebases on its count), and a
+  // MAC session's context names the key slot and the generation it was made with.
   assign r_meta_bad = !r_q.slot_valid || (r_meta.alg != lr_q.alg) || (r_meta.op != lr_q.op) ||
       (r_meta.flags[0] != lr_q.sqz) || (!lr_q.sqz && (r_meta.part_bytes >= r_blk_bytes)) ||
-      (lr_q.sqz && ((r_meta.sqz_pos == '0) || (r_meta.sqz_pos > r_blk_bytes)));
+      (lr_q.sqz && ((r_meta.sqz_pos == '0) || (r_meta.sqz_pos > r_blk_bytes))) ||
+      (lr_q.mid && (r_meta.part_bytes != '0)) ||
+      (lr_q.key_chk && ((r_meta.key_slot != lr_q.key_slot) || (r_meta.key_gen != lr_q.key_gen)));
   // A killed lane's restore only drains its responses: the lane clears its halves once the
   // engine lets go of the core, and its padding lane was flushed.
   assign r_apply = r_valid_q && !err_q && !r_q.uncorr && !lane_kill;
@@ -492,6 +501,7 @@ module hce_cluster_ctx
   assign ctx_core_wr_idx_o  = ridx_q;
   assign ctx_core_wr_half_o = sha256 ? (LANES'(1) << lane_q) : '1;
   assign ctx_core_wr_data_o = sha256 ? {2{r_q.rdata[HALF_W-1:0]}} : r_q.rdata;
+  assign ctx_core_wr_mid_o  = lr_q.mid && !keccak;
 
   always_comb begin
     ctx_pad_rs_valid_o  = 1'b0;

@@ -6,7 +6,9 @@
 //            padding unit while the current block runs. CORE_DIGEST copies H0..H7 (SHA-2) or
 //            rate lanes 0..20 (Keccak) to the squeeze unit; the save/restore port reads and
 //            writes H0..H7 or the 25 lanes (and reads block-buffer words, checks the Keccak
-//            lanes' parity) while the core is idle, in the mode of the last command.
+//            lanes' parity) while the core is idle, in the mode of the last command; a SHA-2
+//            restore write with st_wr_mid_i also loads the midstate register M, from which a
+//            CORE_INIT with mid starts H and a..h (chain and tree steps).
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
 //            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
 //            cycles after its start (window load, pre-add), the chaining update follows.
@@ -45,6 +47,7 @@ module hce_core
     input logic [STATE_IDX_W-1:0] st_wr_idx_i,  // word index
     input logic [LANES-1:0] st_wr_half_mask_i,  // 32-bit halves written
     input logic [WORD_W-1:0] st_wr_data_i,  // word
+    input logic st_wr_mid_i,  // SHA-2: write the midstate register M too
     // State-bank parity
     output logic [LANES-1:0] par_err_o,  // error seen (pulse)
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
@@ -74,6 +77,7 @@ module hce_core
   logic [LANES-1:0] ctrl_clear;
   logic ctrl_init_sha;
   logic ctrl_init_kec;
+  logic ctrl_init_mid;
   logic [LANES-1:0] ctrl_init_half;
   logic ctrl_sha_load;
   logic ctrl_sha_step;
@@ -103,6 +107,7 @@ module hce_core
   logic [WORD_W-1:0] hreg_bank_chain_a;
   logic [WORD_W-1:0] hreg_bank_chain_e;
   logic [H_WORDS-1:0][WORD_W-1:0] hreg_h;
+  logic [H_WORDS-1:0][WORD_W-1:0] hreg_bank_init;
   logic [WORD_W-1:0] st_rd_data_d;
   logic [WORD_W-1:0] st_rd_data_q;
 
@@ -135,6 +140,7 @@ module hce_core
       .clear_o      (ctrl_clear),
       .init_sha_o   (ctrl_init_sha),
       .init_kec_o   (ctrl_init_kec),
+      .init_mid_o   (ctrl_init_mid),
       .init_half_o  (ctrl_init_half),
       .sha_load_o   (ctrl_sha_load),
       .sha_step_o   (ctrl_sha_step),
@@ -209,9 +215,12 @@ module hce_core
       .chain_a_o    (hreg_bank_chain_a),
       .chain_e_o    (hreg_bank_chain_e),
       .init_i       (ctrl_init_sha),
+      .init_mid_i   (ctrl_init_mid),
       .init_half_i  (ctrl_init_half),
       .iv_i         (rom_iv),
+      .init_o       (hreg_bank_init),
       .st_wr_i      (ctrl_st_wr_sha),
+      .st_wr_mid_i  (st_wr_mid_i),
       .st_wr_idx_i  (st_wr_idx_i),
       .st_wr_half_i (st_wr_half_mask_i),
       .st_wr_data_i (st_wr_data_i),
@@ -232,7 +241,7 @@ module hce_core
       .w_new_i        (sched_bank_w_new),
       .init_sha_i     (ctrl_init_sha),
       .init_half_i    (ctrl_init_half),
-      .iv_i           (rom_iv),
+      .iv_i           (hreg_bank_init),
       .sha_round_i    (ctrl_sha_round),
       .a_new_i        (round_bank_a),
       .e_new_i        (round_bank_e),

@@ -7,7 +7,8 @@
 //            select on the read side), drops skip bytes and emits nbytes bytes as OUT_DATA
 //            words, byte 0 in bits 7:0, 8 bytes per word except the last. burst_end marks every
 //            OUT_BURST_WORDS-th word of a command and its last word; done_o pulses when that
-//            last word transfers.
+//            last word transfers. out_fb_o and out_lane_o give the fb bit and the lane of the
+//            command of the word on out_o (feedback words go to the chain and tree sequencer).
 // Latency  : first word registered on out_o one cycle after both the copy and the command are
 //            in their registers (two cycles after the copy transfer when the command is
 //            there); then one word per cycle.
@@ -30,6 +31,8 @@ module hce_squeeze
     output logic                                      out_valid_o,  // output word valid
     input  logic                                      out_ready_i,  // output word taken
     output hce_out_word_t                             out_o,        // DATA word
+    output logic                                      out_fb_o,     // ... of an fb command
+    output logic          [LANE_ID_W-1:0]             out_lane_o,   // ... command's lane
     output logic                                      done_o        // last word of a command taken
 );
 
@@ -87,6 +90,8 @@ module hce_squeeze
   hce_out_word_t out_q;
   hce_out_word_t out_d;
   logic out_last_q;
+  logic out_fb_q;
+  logic [LANE_ID_W-1:0] out_lane_q;
 
   // ---------------------------------------------------------------------------------------------
   // Command and copy handshakes
@@ -216,10 +221,14 @@ module hce_squeeze
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_last_q  <= 1'b0;
+      out_fb_q    <= 1'b0;
+      out_lane_q  <= '0;
     end else begin
       out_valid_q <= out_valid_d;
       if (out_load) begin
         out_last_q <= word_last;
+        out_fb_q   <= cmd_q.fb;
+        out_lane_q <= cmd_q.lane;
       end
     end
   end
@@ -232,6 +241,8 @@ module hce_squeeze
 
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
+  assign out_fb_o = out_fb_q;
+  assign out_lane_o = out_lane_q;
   assign done_o = out_valid_q && out_ready_i && out_last_q;
 
 endmodule

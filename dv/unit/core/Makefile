@@ -7,7 +7,8 @@
 #                             fails on a miss
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
 # The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
-# pairs), the Keccak save check (st_chk_i) and par_inj_fired_o.
+# pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; and midstate: the midstate
+# register M (st_wr_mid_i, CORE_INIT with mid) under chain-step and tree-node passes.
 
 BUILD_DIR ?= $(abspath ../../../build/test/core)
 RTL_DIR   := $(abspath ../../../rtl)
@@ -20,7 +21,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
-                   perf save_bb
+                   perf save_bb midstate
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml

@@ -29,6 +29,9 @@ class CoreEnv:
         self.dut = dut
         # Fixed seeds; HCE_SEED_OFFSET shifts every seed for extra regression runs.
         self.rng = random.Random(seed + int(os.environ.get("HCE_SEED_OFFSET", "0")))
+        # The squeeze commands' fb bits draw from their own generator, so the stimulus of
+        # every other draw stays that of the fixed seed.
+        self.fb_rng = random.Random(seed + 1 + int(os.environ.get("HCE_SEED_OFFSET", "0")))
         self.loop = CycleLoop(dut, dut.clk_i, dut.rst_ni, watchdog_cycles=watchdog_cycles)
         self.seq = self.loop.add(CoreSequencer(self.loop, dut, self.rng, cmd_gap))
         self.sqz = self.loop.add(VRSource(
@@ -40,6 +43,7 @@ class CoreEnv:
                 "skip": dut.sqz_cmd_skip_i,
                 "nbytes": dut.sqz_cmd_nbytes_i,
                 "last": dut.sqz_cmd_last_i,
+                "fb": dut.sqz_cmd_fb_i,
             }, self.rng, sqz_gap, "sqz"))
         self.sb = self.loop.add(SqzScoreboard(self.loop, dut, self.rng, ready_prob))
         self.par = self.loop.add(ParityMonitor(self.loop, dut))
@@ -59,7 +63,8 @@ class CoreEnv:
                     dut.st_rd_idx_i, dut.st_rd_bb_i, dut.st_rd_half_i, dut.st_chk_i,
                     dut.st_wr_idx_i, dut.st_wr_half_mask_i, dut.st_wr_data_i,
                     dut.sqz_cmd_job_id_i, dut.sqz_cmd_lane_i, dut.sqz_cmd_alg_i,
-                    dut.sqz_cmd_skip_i, dut.sqz_cmd_nbytes_i, dut.sqz_cmd_last_i):
+                    dut.sqz_cmd_skip_i, dut.sqz_cmd_nbytes_i, dut.sqz_cmd_last_i,
+                    dut.core_cmd_mid_i, dut.st_wr_mid_i, dut.sqz_cmd_fb_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await self.loop.start()
@@ -88,11 +93,11 @@ class CoreEnv:
         self.loop.check()
 
     # ---- primitive steps ---------------------------------------------------------------------
-    def cmd(self, op, mask, alg="sha256"):
-        self.seq.add(("cmd", op, mask, ALG_CODE[alg]))
+    def cmd(self, op, mask, alg="sha256", mid=0):
+        self.seq.add(("cmd", op, mask, ALG_CODE[alg], mid))
 
-    def init(self, alg, mask):
-        self.cmd(CORE_INIT, mask, alg)
+    def init(self, alg, mask, mid=0):
+        self.cmd(CORE_INIT, mask, alg, mid)
 
     def clear(self):
         """CORE_CLEAR zeroes the block buffer too, so no block word is written before it has
@@ -148,11 +153,15 @@ class CoreEnv:
         self.cmd(CORE_BLOCK, mask, alg)
         self.blocks_issued += 1
 
-    def squeeze(self, label, job_id, lane, alg, skip, nbytes, last, expected, dig_check=None):
-        """Issue CORE_DIGEST and the matching squeeze command, in random order."""
+    def squeeze(self, label, job_id, lane, alg, skip, nbytes, last, expected, dig_check=None,
+                fb=None):
+        """Issue CORE_DIGEST and the matching squeeze command, in random order. fb: the
+        command's feedback bit (random when None: the words are the same either way)."""
         job_id %= 16
+        if fb is None:
+            fb = int(self.fb_rng.random() < 0.25)
         item = {"job_id": job_id, "lane": lane, "alg": ALG_CODE[alg], "skip": skip,
-                "nbytes": nbytes, "last": int(last)}
+                "nbytes": nbytes, "last": int(last), "fb": fb}
         push = ("call", lambda cycle, it=item: self.sqz.push(it))
         mask = 0b01 if model.is_keccak(alg) or model.sha2_word_bits(alg) == 64 else 1 << lane
         digest = ("cmd", CORE_DIGEST, mask, ALG_CODE[alg])
@@ -163,7 +172,7 @@ class CoreEnv:
             self.seq.add(digest)
             self.seq.add(push)
         self.sb.expect_dig(label, dig_check)
-        self.sb.expect_chunk(label, job_id, expected)
+        self.sb.expect_chunk(label, job_id, expected, fb, lane)
 
     # ---- digest-copy checks ------------------------------------------------------------------
     @staticmethod

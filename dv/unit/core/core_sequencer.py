@@ -3,7 +3,8 @@ abort, parity-injection and state save/restore ports, one step at a time.
 
 Steps (tuples):
   ("bb", idx, half_mask, data)        one block-buffer word write (one cycle)
-  ("cmd", op, lane_mask, alg_code)    one core command, held until cmd_ready_o
+  ("cmd", op, lane_mask, alg_code[, mid])  one core command, held until cmd_ready_o (mid:
+                                      CORE_INIT from the midstate register)
   ("wait_taken", count)               wait until bb_taken_o has pulsed `count` times since reset
   ("wait_idle",)                      wait until busy_o is low
   ("delay", cycles)
@@ -12,7 +13,8 @@ Steps (tuples):
   ("st_rd", idx, callback)            read the save port; callback(data) one cycle later
   ("st_rd_bb", idx, half, callback)   read a block-buffer word or pair (st_rd_bb_i)
   ("st_chk", mask)                    st_chk_i = mask for one cycle (Keccak save check)
-  ("st_wr", idx, half_mask, data)     one save-port write
+  ("st_wr", idx, half_mask, data[, mid])  one save-port write (mid: st_wr_mid_i, the
+                                      midstate register M is written too)
   ("st_wr_inj", idx, data, bit)       a both-halves save-port write of lane idx with
                                       par_inj_i armed in the same cycle (flip of bit)
   ("call", fn)                        fn(cycle), e.g. push a squeeze command or mark a time
@@ -113,7 +115,9 @@ class CoreSequencer:
                 if not self._cmd_valid:
                     if self.cmd_gap_prob and self.rng.random() < self.cmd_gap_prob:
                         break
-                    _, op, mask, alg = self.cur
+                    op, mask, alg = self.cur[1:4]
+                    mid = self.cur[4] if len(self.cur) > 4 else 0
+                    self._w(dut.core_cmd_mid_i, mid)
                     self._w(dut.core_cmd_op_i, op)
                     self._w(dut.core_cmd_lane_mask_i, mask)
                     self._w(dut.core_cmd_alg_i, alg)
@@ -183,8 +187,10 @@ class CoreSequencer:
                 self.cur = None
                 break
             if kind == "st_wr":
-                _, idx, mask, data = self.cur
+                idx, mask, data = self.cur[1:4]
+                mid = self.cur[4] if len(self.cur) > 4 else 0
                 self._w(dut.st_wr_en_i, 1)
+                self._w(dut.st_wr_mid_i, mid)
                 self._w(dut.st_wr_idx_i, idx)
                 self._w(dut.st_wr_half_mask_i, mask)
                 self._w(dut.st_wr_data_i, data)

@@ -14,6 +14,7 @@ module hce_core_tb_top
     input  logic [                 2:0] core_cmd_op_i,
     input  logic [           LANES-1:0] core_cmd_lane_mask_i,
     input  logic [                 3:0] core_cmd_alg_i,
+    input  logic                        core_cmd_mid_i,
     // Block-buffer writes
     input  logic                        bb_wr_valid_i,
     input  logic [                 4:0] bb_wr_idx_i,
@@ -31,6 +32,7 @@ module hce_core_tb_top
     input  logic [     STATE_IDX_W-1:0] st_wr_idx_i,
     input  logic [           LANES-1:0] st_wr_half_mask_i,
     input  logic [          WORD_W-1:0] st_wr_data_i,
+    input  logic                        st_wr_mid_i,
     // Status, abort and parity
     output logic                        busy_o,
     input  logic [           LANES-1:0] abort_i,
@@ -50,6 +52,7 @@ module hce_core_tb_top
     input  logic [                 7:0] sqz_cmd_skip_i,
     input  logic [                 7:0] sqz_cmd_nbytes_i,
     input  logic                        sqz_cmd_last_i,
+    input  logic                        sqz_cmd_fb_i,
     // Output words
     output logic                        out_valid_o,
     input  logic                        out_ready_i,
@@ -61,6 +64,8 @@ module hce_core_tb_top
     output logic [                 7:0] out_status_o,
     output logic [                15:0] out_detail_o,
     output logic                        done_o,
+    output logic                        out_fb_o,
+    output logic [       LANE_ID_W-1:0] out_lane_o,
     // Digest copy (monitor only)
     output logic                        dig_valid_o,
     output logic                        dig_ready_o,
@@ -78,6 +83,7 @@ module hce_core_tb_top
   assign core_cmd.op        = hce_core_op_e'(core_cmd_op_i);
   assign core_cmd.lane_mask = core_cmd_lane_mask_i;
   assign core_cmd.alg       = hce_alg_e'(core_cmd_alg_i);
+  assign core_cmd.mid       = core_cmd_mid_i;
 
   assign bb_wr.idx          = bb_wr_idx_i;
   assign bb_wr.half_mask    = bb_wr_half_mask_i;
@@ -94,6 +100,7 @@ module hce_core_tb_top
   assign sqz_cmd.skip       = sqz_cmd_skip_i;
   assign sqz_cmd.nbytes     = sqz_cmd_nbytes_i;
   assign sqz_cmd.last       = sqz_cmd_last_i;
+  assign sqz_cmd.fb         = sqz_cmd_fb_i;
 
   assign out_kind_o         = out_word.kind;
   assign out_job_id_o       = out_word.job_id;
@@ -138,6 +145,7 @@ module hce_core_tb_top
       .st_wr_idx_i      (st_wr_idx_i),
       .st_wr_half_mask_i(st_wr_half_mask_i),
       .st_wr_data_i     (st_wr_data_i),
+      .st_wr_mid_i      (st_wr_mid_i),
       .busy_o           (busy_o),
       .abort_i          (abort_i),
       .par_err_o        (par_err_o),
@@ -158,6 +166,8 @@ module hce_core_tb_top
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_word),
+      .out_fb_o   (out_fb_o),
+      .out_lane_o (out_lane_o),
       .done_o     (done_o)
   );
 

@@ -3,7 +3,8 @@ and the digest-copy monitor.
 
 Expected output is a list of chunks, one per squeeze command, in command order: the job id and
 the exact bytes. Every DATA word is checked: kind, job id, nbytes (8 except the chunk's last
-word), the valid bytes (byte 0 in bits 7:0), burst_end (set on the 16th word of a burst and on
+word), the valid bytes (byte 0 in bits 7:0), out_fb_o and out_lane_o (the fb bit and lane of
+the chunk's command), burst_end (set on the 16th word of a burst and on
 the last word of each command, nowhere else) and done_o (high exactly when a command's last
 word transfers).
 """
@@ -30,10 +31,10 @@ class SqzScoreboard:
         self.out_cycles = []
         self._ready = None
 
-    def expect_chunk(self, label, job_id, data):
+    def expect_chunk(self, label, job_id, data, fb=0, lane=0):
         if not data:
             raise ValueError("a squeeze command outputs at least one byte")
-        self.chunks.append((label, job_id, bytes(data)))
+        self.chunks.append((label, job_id, bytes(data), fb, lane))
 
     def expect_dig(self, label, check):
         """check(words: list of 21 ints) -> None or an error string."""
@@ -71,9 +72,9 @@ class SqzScoreboard:
                 if not self.chunks:
                     err(f"unexpected output word data={int(dut.out_data_o.value):#x}")
                     return
-                label, job_id, data = self.chunks.popleft()
-                self.cur = [label, job_id, data, 0]
-            label, job_id, data, off = self.cur
+                label, job_id, data, fb, lane = self.chunks.popleft()
+                self.cur = [label, job_id, data, 0, fb, lane]
+            label, job_id, data, off, fb, lane = self.cur
             widx = off // 8
             kind = int(dut.out_kind_o.value)
             if kind != OUT_DATA:
@@ -81,6 +82,11 @@ class SqzScoreboard:
             got_id = int(dut.out_job_id_o.value)
             if got_id != job_id:
                 err(f"{label} word {widx}: job_id {got_id}, expected {job_id}")
+            got_fb = int(dut.out_fb_o.value)
+            got_lane = int(dut.out_lane_o.value)
+            if (got_fb, got_lane) != (fb, lane):
+                err(f"{label} word {widx}: out_fb_o {got_fb} out_lane_o {got_lane}, expected "
+                    f"{fb} {lane}")
             exp_n = min(8, len(data) - off)
             got_n = int(dut.out_nbytes_o.value)
             if got_n != exp_n:
