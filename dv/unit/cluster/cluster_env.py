@@ -104,7 +104,7 @@ class CoreProbe:
     lane_mask) and every bb_taken cycle. Observation only; expected values never come from
     here."""
 
-    # hce_core_cmd_t packed: op [8:6], lane_mask [5:4], alg [3:0]
+    # hce_core_cmd_t packed: op [9:7], lane_mask [6:5], alg [4:1], mid [0]
     def __init__(self, dut):
         top = dut.u_cluster
         self.r_valid = reader(top.ctrl_core_cmd_valid)
@@ -125,7 +125,7 @@ class CoreProbe:
             self.taken.append(cycle)
         if self.r_valid() and self.r_ready():
             cmd = self.r_cmd()
-            self.cmds.append((cycle, cmd >> 6 & 7, cmd >> 4 & 3))
+            self.cmds.append((cycle, cmd >> 7 & 7, cmd >> 5 & 3))
 
     def blocks_since(self, start_cycle):
         """(cycle, lane_mask) of the CORE_BLOCK commands issued from start_cycle on."""

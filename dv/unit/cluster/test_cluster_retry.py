@@ -77,7 +77,7 @@ class InjTimer:
             self.fired += 1
         if self.cond is not None and self.start is None and \
                 self.cond(self.r_phase(), self.r_cnt(),
-                          self.r_pend() >> 6 & 7 if self.r_pend_valid() else None):
+                          self.r_pend() >> 7 & 7 if self.r_pend_valid() else None):
             self.cond = None
             self.start = cycle + 1
 
