@@ -40,3 +40,12 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_
 // this cluster does not instantiate yet (no fb squeeze command is issued).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_fb'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_lane'*"
+// Chain sequencer: the job's leaf address, output length, block size and job id serve the tree
+// sequencer and the controller; the reserved parameter bytes are checked by the decode; the
+// template words are zero above their byte count (the template length sets the message); a
+// feedback word is a DATA word whose kind, job id, burst and status fields the output mux has
+// already used to route it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'ctrl_cts_job_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'prm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'seq_cts_word_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'fb_word_i'*"

@@ -6,3 +6,4 @@ hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
 hce_cluster.sv
+hce_cts_chain.sv

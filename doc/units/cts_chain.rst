@@ -1,0 +1,195 @@
+Chain sequencer (hce_cts_chain)
+===============================
+
+One per cluster lane, eclk domain. It runs the message side of a CHAIN job (the
+hash-based-signature inner loop of the requirements: one hash iterated up to 255 times over a
+caller-supplied one-block template with a step counter and the previous step's output patched
+in) and echoes the inner digest of an HMAC job as the message of its outer pass. The cluster
+controller runs the passes on the core (CORE_INIT, the midstate restore, the padding start, the
+blocks and one DIGEST per pass); this unit supplies the pass descriptors, the message of every
+pass and takes the feedback. The contract is the section "Chain, tree, key and MAC channels"
+of :doc:`../interfaces` (Descriptor rules / CHAIN, Inside the cluster); this page refines it.
+
+Parameter ``TMPL_WORDS`` sets the template buffer: 21 words on lane 0 (the SHAKE128 rate: every
+template of every algorithm, ``rate - 1`` bytes at most) and 8 on lane 1, which runs only
+SHA-224/256 (templates of up to ``64 - 9`` bytes, digests of 32). It is checked at elaboration
+(at least 8 words for a 64-byte HMAC digest, at most 32 so that byte positions fit 8 bits).
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port group
+     - Behaviour
+   * - ``ctrl_cts_start_i``, ``ctrl_cts_job_i`` (``hce_cts_job_t``)
+     - start pulse in the controller's accept cycle of a CHAIN job, or of an HMAC job whose
+       part is final. Uses ``op``, ``alg``, ``tmpl_len``, ``params``
+       (``hce_chain_params_t``) and ``digest_bytes``.
+   * - ``ctrl_cts_kill_i``
+     - the lane's job ended (kill or end): everything of the job is dropped, the offered pass
+       and message word are lowered without a transfer, and the unit is idle in the next
+       cycle. A start in the cycle of a kill starts the next job.
+   * - ``seq_cts_valid_i``, ``seq_cts_ready_o``, ``seq_cts_word_i``
+     - template words from the lane's sequencer (job with ``to_cts``): bytes packed from
+       byte 0, zero above ``nbytes``, ``last`` on the final word. Ready only while the
+       template loads.
+   * - ``cts_ctrl_pass_valid_o``, ``ctrl_cts_pass_ready_i``, ``cts_ctrl_pass_o``
+     - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0 and for every
+       step of a Keccak algorithm, PASS_INIT_MID for the SHA-2 steps after the first;
+       ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len.
+       Offered only once the previous step's feedback is in the buffer.
+   * - ``cts_pad_valid_o``, ``cts_pad_ready_i``, ``cts_pad_word_o``
+     - the message of the pass taken last (CHAIN: T_i, ``msg_len`` bytes; HMAC: the digest,
+       ``digest_bytes`` bytes), 8 bytes per word, ``nbytes`` = ``msg_len`` mod 8 (or 8) and
+       ``last`` on the final word, zero above ``nbytes``.
+   * - ``fb_valid_i``, ``fb_ready_o``, ``fb_word_i``
+     - squeeze DATA words of the lane's fb commands (bytes from byte 0, ``nbytes`` valid):
+       fb_len bytes after a non-final CHAIN step, ``digest_bytes`` for HMAC. ``fb_ready_o``
+       is always high: words that arrive after a kill, or when none is due, are taken and
+       dropped, so the squeeze unit never stalls on this port.
+   * - ``cts_ctrl_idle_o``
+     - no job, or the job's last pass taken and its whole message transferred.
+
+Operation
+---------
+
+CHAIN. The start loads the job fields and the counter (``ctr_start``), and the template words
+fill the buffer from word 0. Once the last template word is in, pass 0 is offered. When the
+controller takes pass i, the unit streams T_i: word w of the buffer, each byte at position
+p = 8w + b replaced by counter byte p - ctr_off0 when 0 <= p - ctr_off0 < ctr_width, and by
+counter byte p - ctr_off1 when ctr_off1 is not 0xFF and 0 <= p - ctr_off1 < ctr_width;
+counter byte k is byte ``ctr_width - 1 - k`` of ``(ctr_start + i) mod 2^(8 ctr_width)``
+(big-endian). Where the two counter ranges overlap, ctr_off1's bytes are used (the contract
+writes the counter at ctr_off0 and then at ctr_off1). The patch is applied to the outgoing word
+only, so the buffer holds only the template and the feedback, and counter bytes win over
+feedback bytes as the contract requires. The counter steps after the pass's last word.
+
+After a non-final pass the squeeze unit feeds back the first fb_len bytes of the step's output
+(the controller's fb DIGEST). Feedback word j covers template bytes fb_off + 8j .. fb_off +
+8j + 7: the word is shifted left by ``fb_off mod 8`` bytes into a 128-bit window with a 16-bit
+byte-enable mask (the word's ``nbytes``, clipped to the bytes still due), and the two halves
+are written into buffer words ``fb_off / 8 + j`` and the next one with their byte enables. So
+T_(i+1) is the template with bytes fb_off .. fb_off + fb_len - 1 replaced by step i's output
+(the template bytes outside that range never change), then patched with counter i + 1. When
+the last feedback byte has arrived the next pass is offered. The last pass takes no feedback;
+the job is done once its message has been sent.
+
+HMAC outer message. The start (op OP_HMAC) waits for the inner digest: ``digest_bytes`` bytes
+of feedback at offset 0, without a counter. Once they are in the buffer the digest is streamed
+once as the outer pass's message, whenever the padding unit takes it. No pass descriptor is
+offered (the controller runs the inner and outer passes itself).
+
+Kill. The state returns to idle, the output register and the pending feedback write are
+dropped; the buffer keeps stale bytes, which no later job reads: a CHAIN job writes its whole
+template before its first pass, an HMAC job its whole digest, and bytes past a message's
+length are never sent (the output clears the bytes at and above ``nbytes``).
+
+Microarchitecture
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Function
+   * - State
+     - IDLE, LOAD (template words), OFFER (pass descriptor), SEND (message words), FB
+       (feedback words); the count of passes still to run after the current one, pass 0
+       flag, HMAC and Keccak flags. Reset asynchronously.
+   * - Template buffer
+     - ``TMPL_WORDS`` x 64-bit flops with one enable per byte; written by a template word
+       (whole word at the load pointer) or by the write stage of a feedback word (two words,
+       byte enables). The bound checker asserts that the two never write in one cycle.
+   * - Feedback rotate stage
+     - registers the rotated 128-bit window, the 16-bit byte enables and the two word
+       indexes of an arriving feedback word: an 8-to-1 byte shift by the constant
+       ``fb_off mod 8``, one stage.
+   * - Feedback write stage
+     - the next cycle: index decode and byte-enable merge into the buffer flops.
+   * - Message output stage
+     - the buffer word at the read pointer (a ``TMPL_WORDS``-to-1 word select), the counter
+       patch (per byte two 9-bit subtractions against the counter offsets, a compare with
+       ``ctr_width`` and a 4-to-1 select of the registered big-endian counter bytes) and the
+       byte count into the output register, one stage. A word is loaded while the output
+       register is empty or transferring, and not while a feedback write is pending (so a
+       pass never reads a byte before its feedback is in).
+   * - Counter
+     - ``ctr_q`` (32 bits) and its four big-endian bytes for the job's width, registered
+       whenever no message is being sent: the count changes after a pass's last word and the
+       next pass starts at least two cycles later.
+
+Latency and throughput
+----------------------
+
+A taken pass's first message word is on ``cts_pad_word_o`` two cycles after the take, then
+one word per cycle while ``cts_pad_ready_i`` is high (a SHA-256 template of 55 bytes: 7
+words). A feedback word is in the buffer two cycles after it is taken, and the next pass is
+offered in the cycle after the last feedback word, so from the last feedback word to the next
+pass's first message word takes three cycles at the earliest. The template load takes one word
+per cycle.
+
+Timing
+------
+
+eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one stage each,
+with registered inputs (feedback word, counter bytes, offsets) and registered outputs (rotated
+window, message word). ``syn/synth_unit.sh hce_cts_chain rtl/cluster/cluster.f eclk`` (Yosys
+for ASAP7 RVT, slow corner, OpenSTA, before placement, ``TMPL_WORDS`` = 21): 13,934 cells
+(1,721 flops), worst setup slack +1,534 ps (``cts_pad_ready_i`` through the output load and the
+last-word compare into the counter), worst hold slack +28 ps. The lane-1 configuration
+(``TMPL_WORDS`` = 8) was not synthesized.
+
+Verification
+------------
+
+dv/unit/cts_chain (cocotb, Verilator, assertions on, random initial state), run as
+``make -C dv/unit/cts_chain`` (lane 0, ``TMPL_WORDS=21``) and with ``TMPL_WORDS=8`` (lane 1,
+SHA-224/256 only); CI suites ``cts_chain.21`` and ``cts_chain.8``. A stand-in for the
+controller, the padding unit and the squeeze unit takes the passes and message words under
+random ready and sends the feedback after a random latency with random gaps; every pass
+descriptor and every message word (bytes, byte count, last flag, zero bytes) is compared with
+a model written from the contract (``chain_model.py``), whose step outputs, and so the
+feedback, come from hashlib / pycryptodome over ``prefix || T_i``. It also checks that no pass
+or message word is offered when none is due, that ``fb_ready_o`` stays high, and that
+``cts_ctrl_idle_o`` is low while a job is in flight and high in the cycle after its last
+message word. The bound checker ``hce_cts_chain_chk`` asserts the handshakes (held until taken
+except at a kill), nothing offered after a kill, the message word format and the buffer's
+one-writer rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - test_cts_chain_random
+     - 60 random jobs (SHA-256, SHA-512 and SHAKE256 most often, every other algorithm too),
+       random template lengths, counters of width 1..4 at one or two offsets, feedback of
+       1..digest bytes at random offsets (overlaps included), step counts 1, 2, 3 and random.
+   * - test_cts_chain_offsets
+     - SHA-256, SHA-512 and SHAKE256 templates of the longest length: feedback at every
+       offset for lengths 1, 8, 13 and the digest; the counter at every offset with every
+       width; two counters one byte apart inside the feedback; counter and feedback on the
+       last byte; a one-byte template.
+   * - test_cts_chain_steps
+     - steps 1, 2 and 255 for each of the three algorithms, the counter wrapping at its width.
+   * - test_cts_chain_hmac
+     - the outer message of every SHA-2 algorithm, with chain jobs in between.
+   * - test_cts_chain_kill
+     - 40 kills at random points (template load, pass offered, message, feedback, HMAC
+       waiting), each followed by a clean job.
+
+Results of this release: ``TMPL_WORDS=21`` 5 tests pass (random: 60 jobs, 446 passes;
+offsets: 1,554 jobs; steps: 774 passes); ``TMPL_WORDS=8`` 5 tests pass. Three one-line faults
+were run against the bench (counter ranges applied in the other order, the counter not
+stepped, the feedback write not dropped at a kill): the first two fail the tests; the third
+survives and is equivalent (the stale write lands in a buffer that the next job overwrites
+before it reads it, and never in the cycle of a template write).
+
+Not built in this release: the cluster does not instantiate the unit yet (the controller's
+pass sequence, the output mux's feedback routing and the ``to_cts`` template path are the
+cluster's); no CHAIN or HMAC job runs at the cluster or top level.

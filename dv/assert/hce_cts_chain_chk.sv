@@ -1,0 +1,89 @@
+// hce_cts_chain_chk: protocol checker of the chain sequencer of one lane (concurrent SVA).
+// Function : the pass descriptor and the message word are held stable until taken, except
+//            that a kill lowers both (nothing is offered in the cycle after a kill); a message
+//            word has 1..8 bytes, 8 unless it is the last, and zero bytes above its count;
+//            fb_ready_o is always high; the template buffer takes a template word or a
+//            feedback write, never both in one cycle; no message word is loaded while a
+//            feedback write is pending (so a pass never sends stale feedback bytes).
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only.
+module hce_cts_chain_chk
+  import hce_pkg::*;
+  import hce_cluster_pkg::*;
+(
+    input logic           clk_i,         // eclk
+    input logic           rst_ni,        // eclk reset, active low
+    input logic           kill_i,        // lane's job ended
+    // Pass descriptors
+    input logic           pass_valid_i,  // pass offered
+    input logic           pass_ready_i,  // pass taken
+    input hce_cts_pass_t  pass_i,        // pass
+    // Message words
+    input logic           pad_valid_i,   // word offered
+    input logic           pad_ready_i,   // word taken
+    input hce_byte_word_t pad_word_i,    // word
+    // Feedback
+    input logic           fb_ready_i,    // feedback taken
+    // Internal selects
+    input logic           ld_take_i,     // template word written into the buffer
+    input logic           fb_wr_i,       // feedback write into the buffer
+    input logic           out_load_i     // message word loaded from the buffer
+);
+
+  a_pass_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_valid_i && !pass_ready_i && !kill_i |=> pass_valid_i && $stable(
+      pass_i
+  ))
+  else $error("hce_cts_chain_chk: pass descriptor dropped or changed before it was taken");
+
+  a_pad_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pad_valid_i && !pad_ready_i && !kill_i |=> pad_valid_i && $stable(
+      pad_word_i
+  ))
+  else $error("hce_cts_chain_chk: message word dropped or changed before it was taken");
+
+  a_kill_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_i |=> !pass_valid_i && !pad_valid_i)
+  else $error("hce_cts_chain_chk: a pass or message word offered after a kill");
+
+  a_pad_nbytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pad_valid_i |-> (pad_word_i.nbytes >= 4'd1) && (pad_word_i.nbytes <= 4'd8) &&
+      (pad_word_i.last || (pad_word_i.nbytes == 4'd8)))
+  else $error("hce_cts_chain_chk: message word byte count out of range");
+
+  a_pad_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pad_valid_i && (pad_word_i.nbytes < 4'd8) |->
+      ((pad_word_i.data >> {pad_word_i.nbytes[2:0], 3'b000}) == '0))
+  else $error("hce_cts_chain_chk: message bytes above the byte count not zero");
+
+  a_pass_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_valid_i |-> pass_i.msg_len != '0)
+  else $error("hce_cts_chain_chk: pass with an empty message");
+
+  a_fb_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fb_ready_i)
+  else $error("hce_cts_chain_chk: feedback not taken");
+
+  hce_onehot_chk #(
+      .N(2)
+  ) u_buf_src_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i ({ld_take_i, fb_wr_i})
+  );
+
+  hce_onehot_chk #(
+      .N(2)
+  ) u_buf_rd_chk (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i ({out_load_i, fb_wr_i})
+  );
+
+endmodule

@@ -1,0 +1,399 @@
+// hce_cts_chain: chain sequencer of one cluster lane (CHAIN steps and the HMAC outer message).
+// Function : CHAIN: takes the template (tmpl_len bytes, from the lane's sequencer) into the
+//            template buffer, then offers one pass descriptor per step. After the controller
+//            takes pass i it streams T_i: the buffer with the counter ctr_start + i written
+//            big-endian at ctr_off0 and, unless 0xFF, ctr_off1 (patched on the outgoing word,
+//            so the counter wins over feedback bytes; ctr_off1 is written after ctr_off0).
+//            A non-final pass's feedback words (fb_len bytes) are rotated to fb_off and
+//            written into the buffer with byte enables; then pass i+1 is offered. OP_HMAC:
+//            no template and no pass: the inner digest (digest_bytes of feedback) is taken
+//            into the buffer and streamed once as the outer pass's message.
+// Latency  : a taken pass's first message word is on cts_pad_word_o two cycles later, then
+//            one word per cycle; a feedback word is in the buffer two cycles after it is
+//            taken; the next pass is offered the cycle after the last feedback word.
+// Handshake: seq_cts, cts_ctrl_pass, cts_pad and fb are valid/ready; fb_ready_o is always
+//            high (words after a kill are taken and dropped). ctrl_cts_kill_i drops the job
+//            and lowers the offered pass and message word without a transfer; a start in the
+//            cycle of a kill belongs to the next job. cts_ctrl_idle_o: no job, or the last
+//            pass taken and its message sent.
+module hce_cts_chain
+  import hce_pkg::*;
+  import hce_cluster_pkg::*;
+#(
+    parameter int unsigned TMPL_WORDS = BLK_WORDS  // template buffer words (21 or 8)
+) (
+    input  logic           clk_i,                  // eclk
+    input  logic           rst_ni,                 // eclk reset, active low
+    // Controller: job and kill
+    input  logic           ctrl_cts_start_i,       // job accepted (pulse)
+    input  hce_cts_job_t   ctrl_cts_job_i,         // ... its fields
+    input  logic           ctrl_cts_kill_i,        // lane's job ended: drop it
+    // Template words from the lane's sequencer
+    input  logic           seq_cts_valid_i,        // word offered
+    output logic           seq_cts_ready_o,        // word taken
+    input  hce_byte_word_t seq_cts_word_i,         // bytes from byte 0, last on the final word
+    // Pass descriptors to the controller
+    output logic           cts_ctrl_pass_valid_o,  // pass offered
+    input  logic           ctrl_cts_pass_ready_i,  // pass taken
+    output hce_cts_pass_t  cts_ctrl_pass_o,        // init, last, fb_bytes, msg_len
+    // Message words to the padding unit
+    output logic           cts_pad_valid_o,        // word offered
+    input  logic           cts_pad_ready_i,        // word taken
+    output hce_byte_word_t cts_pad_word_o,         // bytes from byte 0, last on the final word
+    // Squeeze feedback
+    input  logic           fb_valid_i,             // DATA word of an fb command offered
+    output logic           fb_ready_o,             // word taken
+    input  hce_out_word_t  fb_word_i,              // bytes from byte 0
+    // Status
+    output logic           cts_ctrl_idle_o         // nothing of a job in flight
+);
+
+  localparam int unsigned WIDX_W = $clog2(TMPL_WORDS + 1);
+  localparam int unsigned POS_W = 8;  // byte position in the template
+  localparam int unsigned CTR_BYTES = 4;
+
+  if ((TMPL_WORDS < WORD_BYTES) || (TMPL_WORDS * WORD_BYTES > (1 << POS_W))) begin : gen_err_tw
+    $error("hce_cts_chain: TMPL_WORDS must hold a 64-byte digest and stay within 256 bytes");
+  end
+
+  typedef enum logic [2:0] {
+    S_IDLE  = 3'd0,  // no job, or the job's last message loaded
+    S_LOAD  = 3'd1,  // template words into the buffer
+    S_OFFER = 3'd2,  // pass descriptor offered
+    S_SEND  = 3'd3,  // message words of the pass into the output register
+    S_FB    = 3'd4   // feedback words of the pass (HMAC: the inner digest) into the buffer
+  } hce_cts_state_e;
+
+  hce_chain_params_t prm;
+  // Control
+  hce_cts_state_e st_q;
+  hce_cts_state_e st_d;
+  logic hmac_q;
+  logic keccak_q;
+  logic first_q;  // pass 0 not yet taken
+  logic [7:0] left_q;  // passes after the current one
+  // Job fields (loaded by the start pulse)
+  logic [15:0] msg_len_q;
+  logic [WIDX_W-1:0] nw_last_q;  // index of the message's last word
+  logic [3:0] last_nb_q;  // bytes of that word
+  logic [POS_W-1:0] ctr_off0_q;
+  logic [POS_W-1:0] ctr_off1_q;
+  logic [2:0] ctr_w_q;  // 0: no counter (HMAC)
+  logic ctr1_en_q;
+  logic [POS_W-1:0] fb_off_q;
+  logic [7:0] fb_len_q;
+  logic [31:0] ctr_q;
+  logic [CTR_BYTES-1:0][7:0] ctr_be_q;  // counter bytes, big-endian
+  logic [CTR_BYTES-1:0][7:0] ctr_be_d;
+  // Template buffer
+  logic [TMPL_WORDS-1:0][WORD_W-1:0] buf_q;
+  logic [TMPL_WORDS-1:0][WORD_W-1:0] buf_d;
+  logic [TMPL_WORDS-1:0][WORD_BYTES-1:0] buf_be;
+  logic [WIDX_W-1:0] ld_w_q;
+  logic ld_take;
+  // Feedback capture: rotate stage and write stage
+  logic fb_take;
+  logic [7:0] fb_left_q;
+  logic [WIDX_W-1:0] fb_w_q;
+  logic [WORD_BYTES-1:0] fb_mask;
+  logic [2*WORD_W-1:0] fb_rot;
+  logic [2*WORD_BYTES-1:0] fb_be;
+  logic fb_end;
+  logic wr_valid_q;
+  logic [2*WORD_W-1:0] wr_data_q;
+  logic [2*WORD_BYTES-1:0] wr_be_q;
+  logic [WIDX_W-1:0] wr_w0_q;
+  logic [WIDX_W-1:0] wr_w1_q;
+  // Message output
+  logic [WIDX_W-1:0] rd_w_q;
+  logic rd_last;
+  logic out_load;
+  logic out_valid_q;
+  hce_byte_word_t out_q;
+  hce_byte_word_t out_d;
+  logic [WORD_W-1:0] rd_word;
+  logic pass_take;
+
+  assign prm = hce_chain_params_t'(ctrl_cts_job_i.params);
+
+  // -----------------------------------------------------------------------------------------
+  // Job state
+  // -----------------------------------------------------------------------------------------
+  assign ld_take = seq_cts_valid_i && seq_cts_ready_o;
+  assign pass_take = cts_ctrl_pass_valid_o && ctrl_cts_pass_ready_i;
+  assign fb_take = fb_valid_i && (st_q == S_FB);
+  assign fb_end = fb_take && (8'(fb_word_i.nbytes) >= fb_left_q);
+  assign rd_last = (rd_w_q == nw_last_q);
+
+  always_comb begin
+    st_d = st_q;
+    unique case (st_q)
+      S_LOAD: begin
+        if (ld_take && seq_cts_word_i.last) begin
+          st_d = S_OFFER;
+        end
+      end
+      S_OFFER: begin
+        if (pass_take) begin
+          st_d = S_SEND;
+        end
+      end
+      S_SEND: begin
+        if (out_load && rd_last) begin
+          st_d = (hmac_q || (left_q == '0)) ? S_IDLE : S_FB;
+        end
+      end
+      S_FB: begin
+        if (fb_end) begin
+          st_d = hmac_q ? S_SEND : S_OFFER;
+        end
+      end
+      default: st_d = S_IDLE;
+    endcase
+    if (ctrl_cts_kill_i) begin
+      st_d = S_IDLE;
+    end
+    if (ctrl_cts_start_i) begin
+      st_d = (ctrl_cts_job_i.op == OP_HMAC) ? S_FB : S_LOAD;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q     <= S_IDLE;
+      hmac_q   <= 1'b0;
+      keccak_q <= 1'b0;
+      first_q  <= 1'b0;
+      left_q   <= '0;
+    end else begin
+      st_q <= st_d;
+      if (ctrl_cts_start_i) begin
+        hmac_q   <= (ctrl_cts_job_i.op == OP_HMAC);
+        keccak_q <= alg_is_keccak(ctrl_cts_job_i.alg);
+        first_q  <= 1'b1;
+        left_q   <= (ctrl_cts_job_i.op == OP_HMAC) ? 8'd0 : (prm.steps - 8'd1);
+      end else begin
+        if (pass_take) begin
+          first_q <= 1'b0;
+        end
+        // The count drops when the next pass is ready to be offered, so a pass and the
+        // message that follows it see the same count.
+        if (fb_end && !hmac_q) begin
+          left_q <= left_q - 8'd1;
+        end
+      end
+    end
+  end
+
+  // Job fields. An HMAC job's message is the digest at offset 0, without a counter.
+  always_ff @(posedge clk_i) begin
+    if (ctrl_cts_start_i) begin
+      if (ctrl_cts_job_i.op == OP_HMAC) begin
+        msg_len_q <= 16'(ctrl_cts_job_i.digest_bytes);
+        nw_last_q <= WIDX_W'((ctrl_cts_job_i.digest_bytes - 8'd1) >> 3);
+        last_nb_q <= {(ctrl_cts_job_i.digest_bytes[2:0] == 3'd0), ctrl_cts_job_i.digest_bytes[2:0]};
+        ctr_w_q <= 3'd0;
+        ctr1_en_q <= 1'b0;
+        fb_off_q <= '0;
+        fb_len_q <= ctrl_cts_job_i.digest_bytes;
+      end else begin
+        msg_len_q <= ctrl_cts_job_i.tmpl_len;
+        nw_last_q <= WIDX_W'((ctrl_cts_job_i.tmpl_len - 16'd1) >> 3);
+        last_nb_q <= {(ctrl_cts_job_i.tmpl_len[2:0] == 3'd0), ctrl_cts_job_i.tmpl_len[2:0]};
+        ctr_w_q   <= prm.ctr_width[2:0];
+        ctr1_en_q <= (prm.ctr_off1 != 8'hFF);
+        fb_off_q  <= prm.fb_off;
+        fb_len_q  <= prm.fb_len;
+      end
+      ctr_off0_q <= prm.ctr_off0;
+      ctr_off1_q <= prm.ctr_off1;
+    end
+  end
+
+  // Byte k of the counter written big-endian in ctr_w_q bytes is counter byte ctr_w_q - 1 - k.
+  always_comb begin
+    logic [1:0] sel;
+    for (int unsigned k = 0; k < CTR_BYTES; k++) begin
+      sel = ctr_w_q[1:0] - 2'd1 - 2'(k);
+      ctr_be_d[k] = ctr_q[8*sel+:8];
+    end
+  end
+
+  // Step counter: ctr_start for pass 0, one more after each pass's message. Its big-endian
+  // bytes are registered while no message is sent (a pass is always offered at least one
+  // cycle after the count changes), so the patch reads them from flops.
+  always_ff @(posedge clk_i) begin
+    if (ctrl_cts_start_i) begin
+      ctr_q <= prm.ctr_start;
+    end else if (out_load && rd_last) begin
+      ctr_q <= ctr_q + 32'd1;
+    end
+    if (st_q != S_SEND) begin
+      ctr_be_q <= ctr_be_d;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Template load and feedback capture into the buffer
+  // -----------------------------------------------------------------------------------------
+  assign seq_cts_ready_o = (st_q == S_LOAD);
+  assign fb_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_w_q <= '0;
+    end else if (ctrl_cts_start_i) begin
+      ld_w_q <= '0;
+    end else if (ld_take) begin
+      ld_w_q <= ld_w_q + WIDX_W'(1);
+    end
+  end
+
+  // Rotate stage: feedback word j goes to template bytes fb_off + 8j .. fb_off + 8j + 7, that
+  // is the upper bytes of buffer word fb_off / 8 + j and the lower bytes of the next one.
+  always_comb begin
+    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+      fb_mask[b] = (4'(b) < fb_word_i.nbytes) && (8'(b) < fb_left_q);
+    end
+    fb_rot = {{WORD_W{1'b0}}, fb_word_i.data} << {fb_off_q[2:0], 3'b000};
+    fb_be  = {{WORD_BYTES{1'b0}}, fb_mask} << fb_off_q[2:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+      fb_left_q  <= '0;
+      fb_w_q     <= '0;
+    end else begin
+      wr_valid_q <= fb_take && !ctrl_cts_kill_i && !ctrl_cts_start_i;
+      if (ctrl_cts_start_i || (pass_take && (left_q != '0))) begin
+        fb_left_q <= (ctrl_cts_start_i && (ctrl_cts_job_i.op == OP_HMAC)) ?
+            ctrl_cts_job_i.digest_bytes : (ctrl_cts_start_i ? prm.fb_len : fb_len_q);
+        fb_w_q    <= (ctrl_cts_start_i && (ctrl_cts_job_i.op == OP_HMAC)) ? '0 :
+            WIDX_W'((ctrl_cts_start_i ? prm.fb_off : fb_off_q) >> 3);
+      end else if (fb_take) begin
+        fb_left_q <= fb_end ? 8'd0 : (fb_left_q - 8'd8);
+        fb_w_q    <= fb_w_q + WIDX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fb_take) begin
+      wr_data_q <= fb_rot;
+      wr_be_q   <= fb_be;
+      wr_w0_q   <= fb_w_q;
+      wr_w1_q   <= fb_w_q + WIDX_W'(1);
+    end
+  end
+
+  // Write stage: a template word, or the two buffer words of one rotated feedback word.
+  always_comb begin
+    for (int unsigned w = 0; w < TMPL_WORDS; w++) begin
+      buf_d[w]  = buf_q[w];
+      buf_be[w] = '0;
+      if (ld_take && (ld_w_q == WIDX_W'(w))) begin
+        buf_d[w]  = seq_cts_word_i.data;
+        buf_be[w] = '1;
+      end
+      if (wr_valid_q && (wr_w0_q == WIDX_W'(w))) begin
+        buf_d[w]  = wr_data_q[WORD_W-1:0];
+        buf_be[w] = wr_be_q[WORD_BYTES-1:0];
+      end
+      if (wr_valid_q && (wr_w1_q == WIDX_W'(w))) begin
+        buf_d[w]  = wr_data_q[2*WORD_W-1:WORD_W];
+        buf_be[w] = wr_be_q[2*WORD_BYTES-1:WORD_BYTES];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned w = 0; w < TMPL_WORDS; w++) begin
+      for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+        if (buf_be[w][b]) begin
+          buf_q[w][8*b+:8] <= buf_d[w][8*b+:8];
+        end
+      end
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Message output: buffer word, counter patch and byte count in one stage
+  // -----------------------------------------------------------------------------------------
+  // A word is loaded only once the last feedback write is in the buffer.
+  assign out_load = (st_q == S_SEND) && !wr_valid_q && (!out_valid_q || cts_pad_ready_i);
+
+  always_comb begin
+    logic [POS_W:0] pos;
+    logic [POS_W:0] d0;
+    logic [POS_W:0] d1;
+    rd_word = '0;
+    for (int unsigned w = 0; w < TMPL_WORDS; w++) begin
+      if (rd_w_q == WIDX_W'(w)) begin
+        rd_word = buf_q[w];
+      end
+    end
+    out_d        = '0;
+    out_d.nbytes = rd_last ? last_nb_q : 4'd8;
+    out_d.last   = rd_last;
+    for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+      pos = ((POS_W + 1)'(rd_w_q) << 3) | (POS_W + 1)'(b);
+      d0 = pos - {1'b0, ctr_off0_q};
+      d1 = pos - {1'b0, ctr_off1_q};
+      out_d.data[8*b+:8] = rd_word[8*b+:8];
+      if (d0 < (POS_W + 1)'(ctr_w_q)) begin
+        out_d.data[8*b+:8] = ctr_be_q[d0[1:0]];
+      end
+      if (ctr1_en_q && (d1 < (POS_W + 1)'(ctr_w_q))) begin
+        out_d.data[8*b+:8] = ctr_be_q[d1[1:0]];
+      end
+      if (4'(b) >= out_d.nbytes) begin
+        out_d.data[8*b+:8] = 8'h00;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_w_q      <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (ctrl_cts_start_i || pass_take || (st_q == S_FB)) begin
+        rd_w_q <= '0;
+      end else if (out_load) begin
+        rd_w_q <= rd_w_q + WIDX_W'(1);
+      end
+      if (ctrl_cts_kill_i) begin
+        out_valid_q <= 1'b0;
+      end else if (out_load) begin
+        out_valid_q <= 1'b1;
+      end else if (cts_pad_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q <= out_d;
+    end
+  end
+
+  assign cts_pad_valid_o = out_valid_q;
+  assign cts_pad_word_o  = out_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Pass descriptor
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    cts_ctrl_pass_o          = '0;
+    cts_ctrl_pass_o.init     = (keccak_q || first_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    cts_ctrl_pass_o.last     = (left_q == '0);
+    cts_ctrl_pass_o.fb_bytes = fb_len_q;
+    cts_ctrl_pass_o.msg_len  = msg_len_q;
+  end
+
+  assign cts_ctrl_pass_valid_o = (st_q == S_OFFER);
+  assign cts_ctrl_idle_o = (st_q == S_IDLE) && !out_valid_q;
+
+endmodule
