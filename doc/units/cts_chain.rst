@@ -70,8 +70,9 @@ feedback bytes as the contract requires. The counter steps after the pass's last
 After a non-final pass the squeeze unit feeds back the first fb_len bytes of the step's output
 (the controller's fb DIGEST). Feedback word j covers template bytes fb_off + 8j .. fb_off +
 8j + 7: the word is shifted left by ``fb_off mod 8`` bytes into a 128-bit window with a 16-bit
-byte-enable mask (the word's ``nbytes``, clipped to the bytes still due), and the two halves
-are written into buffer words ``fb_off / 8 + j`` and the next one with their byte enables. So
+byte-enable mask (the word's ``nbytes``; the squeeze unit sends exactly fb_len bytes), and the
+two halves are written into buffer words ``fb_off / 8 + j`` and the next one with their byte
+enables, in the cycle the word arrives. So
 T_(i+1) is the template with bytes fb_off .. fb_off + fb_len - 1 replaced by step i's output
 (the template bytes outside that range never change), then patched with counter i + 1. When
 the last feedback byte has arrived the next pass is offered. The last pass takes no feedback;
@@ -82,7 +83,7 @@ of feedback at offset 0, without a counter. Once they are in the buffer the dige
 once as the outer pass's message, whenever the padding unit takes it. No pass descriptor is
 offered (the controller runs the inner and outer passes itself).
 
-Kill. The state returns to idle, the output register and the pending feedback write are
+Kill. The state returns to idle, the output register and a feedback word of the kill cycle are
 dropped; the buffer keeps stale bytes, which no later job reads: a CHAIN job writes its whole
 template before its first pass, an HMAC job its whole digest, and bytes past a message's
 length are never sent (the output clears the bytes at and above ``nbytes``).
@@ -102,21 +103,22 @@ Microarchitecture
        flag, HMAC and Keccak flags. Reset asynchronously.
    * - Template buffer
      - ``TMPL_WORDS`` x 64-bit flops with one enable per byte; written by a template word
-       (whole word at the load pointer) or by the write stage of a feedback word (two words,
-       byte enables). The bound checker asserts that the two never write in one cycle.
-   * - Feedback rotate stage
-     - registers the rotated 128-bit window, the 16-bit byte enables and the two word
-       indexes of an arriving feedback word: an 8-to-1 byte shift by the constant
-       ``fb_off mod 8``, one stage.
-   * - Feedback write stage
-     - the next cycle: index decode and byte-enable merge into the buffer flops.
+       (whole word at the load pointer) or by a feedback word (two words, byte enables). The
+       bound checker asserts that the two never write in one cycle.
+   * - Feedback stage
+     - an arriving feedback word is shifted by the job's constant ``fb_off mod 8`` (an 8-to-1
+       byte select per byte into a 128-bit window with 16 byte enables), its two buffer words
+       are selected by index compares against the registered feedback word pointer, and the
+       bytes are merged into the buffer flops: one stage from the port (the squeeze unit's
+       output register) into the buffer.
    * - Message output stage
      - the buffer word at the read pointer (a ``TMPL_WORDS``-to-1 word select), the counter
        patch (per byte two 9-bit subtractions against the counter offsets, a compare with
        ``ctr_width`` and a 4-to-1 select of the registered big-endian counter bytes) and the
-       byte count into the output register, one stage. A word is loaded while the output
-       register is empty or transferring, and not while a feedback write is pending (so a
-       pass never reads a byte before its feedback is in).
+       byte count into the output register, one stage. The first word of a pass loads in the
+       cycle the controller takes the pass (a pass is offered only once its feedback and
+       counter bytes are in), the others while the output register is empty or transferring;
+       the bound checker asserts that no word loads in a cycle that writes feedback.
    * - Counter
      - ``ctr_q`` (32 bits) and its four big-endian bytes for the job's width, registered
        whenever no message is being sent: the count changes after a pass's last word and the
@@ -125,23 +127,32 @@ Microarchitecture
 Latency and throughput
 ----------------------
 
-A taken pass's first message word is on ``cts_pad_word_o`` two cycles after the take, then
+A taken pass's first message word is on ``cts_pad_word_o`` in the cycle after the take, then
 one word per cycle while ``cts_pad_ready_i`` is high (a SHA-256 template of 55 bytes: 7
-words). A feedback word is in the buffer two cycles after it is taken, and the next pass is
-offered in the cycle after the last feedback word, so from the last feedback word to the next
-pass's first message word takes three cycles at the earliest. The template load takes one word
-per cycle.
+words). A feedback word is in the buffer at the end of the cycle it is taken, and the next pass
+is offered in the cycle after the last feedback word, so from the last feedback word to the
+next pass's first message word takes two cycles when the controller takes the pass at once.
+The template load takes one word per cycle. ``test_cts_chain_latency`` measures both figures
+(1 and 2 cycles) with every ready high.
+
+For the chains target of the requirements (16 SHA-256 chains of 15 steps in 2,500 eclk on 8
+lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the digest copy,
+the fb squeeze, these 2 cycles, the controller's pass start and the message (7 words) through
+the padding unit into the block buffer before the next CORE_BLOCK; only the cluster-level test
+can measure it, and none has run yet.
 
 Timing
 ------
 
 eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one stage each,
-with registered inputs (feedback word, counter bytes, offsets) and registered outputs (rotated
-window, message word). ``syn/synth_unit.sh hce_cts_chain rtl/cluster/cluster.f eclk`` (Yosys
-for ASAP7 RVT, slow corner, OpenSTA, before placement, ``TMPL_WORDS`` = 21): 13,934 cells
-(1,721 flops), worst setup slack +1,534 ps (``cts_pad_ready_i`` through the output load and the
-last-word compare into the counter), worst hold slack +28 ps. The lane-1 configuration
-(``TMPL_WORDS`` = 8) was not synthesized.
+with registered controls (feedback pointer, shift amount, counter bytes, offsets) and
+registered outputs (buffer, message word). ``syn/synth_unit.sh hce_cts_chain
+rtl/cluster/cluster.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement,
+``TMPL_WORDS`` = 21, every port delayed by 20 % of the period): 13,270 cells (1,575
+flops), worst setup slack +1,454 ps (``ctrl_cts_kill_i`` through the feedback write enable into
+a buffer byte), worst hold slack +28 ps. The lane-1 configuration (``TMPL_WORDS`` = 8) was not
+synthesized. Inside the cluster the feedback port and the pass ready come through the output mux
+and the controller; their paths are the cluster's synthesis run's.
 
 Verification
 ------------
@@ -182,13 +193,20 @@ one-writer rule.
    * - test_cts_chain_kill
      - 40 kills at random points (template load, pass offered, message, feedback, HMAC
        waiting), each followed by a clean job.
+   * - test_cts_chain_latency
+     - 15-step chains with every ready high: pass take to first word 1 cycle, last feedback
+       word to the next first word 2 cycles.
 
-Results of this release: ``TMPL_WORDS=21`` 5 tests pass (random: 60 jobs, 446 passes;
-offsets: 1,554 jobs; steps: 774 passes); ``TMPL_WORDS=8`` 5 tests pass. Three one-line faults
-were run against the bench (counter ranges applied in the other order, the counter not
-stepped, the feedback write not dropped at a kill): the first two fail the tests; the third
-survives and is equivalent (the stale write lands in a buffer that the next job overwrites
-before it reads it, and never in the cycle of a template write).
+Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 373 passes;
+offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills);
+``TMPL_WORDS=8`` 6 tests pass (random: 334 passes; offsets: 647 jobs; steps: 516 passes).
+One-line faults run against the whole set: the counter ranges applied in the other order
+(4 tests fail) and the counter not stepped (6 fail) are caught; the feedback write not dropped
+in a kill cycle survives and is equivalent (the write lands in a buffer that every later job
+overwrites before it reads it: a CHAIN job loads its whole template, an HMAC job its whole
+digest, and no later job starts in that cycle). A clip of the feedback byte enables to the
+bytes still due also survived (the squeeze unit sends exactly fb_len bytes) and was removed
+from the RTL.
 
 Not built in this release: the cluster does not instantiate the unit yet (the controller's
 pass sequence, the output mux's feedback routing and the ``to_cts`` template path are the

@@ -15,6 +15,6 @@ bind hce_cts_chain hce_cts_chain_chk u_cts_chain_chk (
     .pad_word_i  (cts_pad_word_o),
     .fb_ready_i  (fb_ready_o),
     .ld_take_i   (ld_take),
-    .fb_wr_i     (wr_valid_q),
+    .fb_wr_i     (fb_wr),
     .out_load_i  (out_load)
 );

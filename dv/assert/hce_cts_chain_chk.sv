@@ -3,8 +3,8 @@
 //            that a kill lowers both (nothing is offered in the cycle after a kill); a message
 //            word has 1..8 bytes, 8 unless it is the last, and zero bytes above its count;
 //            fb_ready_o is always high; the template buffer takes a template word or a
-//            feedback write, never both in one cycle; no message word is loaded while a
-//            feedback write is pending (so a pass never sends stale feedback bytes).
+//            feedback write, never both in one cycle; no message word is loaded in a cycle that
+//            writes feedback (a pass never sends a byte before its feedback is in).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_chain_chk

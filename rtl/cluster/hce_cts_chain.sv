@@ -8,9 +8,9 @@
 //            written into the buffer with byte enables; then pass i+1 is offered. OP_HMAC:
 //            no template and no pass: the inner digest (digest_bytes of feedback) is taken
 //            into the buffer and streamed once as the outer pass's message.
-// Latency  : a taken pass's first message word is on cts_pad_word_o two cycles later, then
-//            one word per cycle; a feedback word is in the buffer two cycles after it is
-//            taken; the next pass is offered the cycle after the last feedback word.
+// Latency  : a taken pass's first message word is on cts_pad_word_o in the next cycle, then
+//            one word per cycle; a feedback word is written into the buffer in the cycle it is
+//            taken, and the next pass is offered in the cycle after the last one.
 // Handshake: seq_cts, cts_ctrl_pass, cts_pad and fb are valid/ready; fb_ready_o is always
 //            high (words after a kill are taken and dropped). ctrl_cts_kill_i drops the job
 //            and lowers the offered pass and message word without a transfer; a start in the
@@ -99,11 +99,8 @@ module hce_cts_chain
   logic [2*WORD_W-1:0] fb_rot;
   logic [2*WORD_BYTES-1:0] fb_be;
   logic fb_end;
-  logic wr_valid_q;
-  logic [2*WORD_W-1:0] wr_data_q;
-  logic [2*WORD_BYTES-1:0] wr_be_q;
-  logic [WIDX_W-1:0] wr_w0_q;
-  logic [WIDX_W-1:0] wr_w1_q;
+  logic fb_wr;
+  logic [WIDX_W-1:0] fb_w1;
   // Message output
   logic [WIDX_W-1:0] rd_w_q;
   logic rd_last;
@@ -133,14 +130,12 @@ module hce_cts_chain
           st_d = S_OFFER;
         end
       end
-      S_OFFER: begin
-        if (pass_take) begin
-          st_d = S_SEND;
-        end
-      end
-      S_SEND: begin
+      // The pass's first word loads in the take cycle: a one-word message is sent at once.
+      S_OFFER, S_SEND: begin
         if (out_load && rd_last) begin
           st_d = (hmac_q || (left_q == '0)) ? S_IDLE : S_FB;
+        end else if (pass_take) begin
+          st_d = S_SEND;
         end
       end
       S_FB: begin
@@ -249,23 +244,27 @@ module hce_cts_chain
     end
   end
 
-  // Rotate stage: feedback word j goes to template bytes fb_off + 8j .. fb_off + 8j + 7, that
-  // is the upper bytes of buffer word fb_off / 8 + j and the lower bytes of the next one.
+  // Feedback word j goes to template bytes fb_off + 8j .. fb_off + 8j + 7: the upper bytes of
+  // buffer word fb_off / 8 + j and the lower bytes of the next one. The word is shifted by the
+  // job's constant fb_off mod 8 into a 128-bit window with byte enables (the word's bytes: the
+  // squeeze unit sends exactly fb_bytes bytes), and both halves are written in the cycle the
+  // word arrives: a byte shift, an index compare and the byte-enable merge, one stage.
   always_comb begin
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
-      fb_mask[b] = (4'(b) < fb_word_i.nbytes) && (8'(b) < fb_left_q);
+      fb_mask[b] = (4'(b) < fb_word_i.nbytes);
     end
     fb_rot = {{WORD_W{1'b0}}, fb_word_i.data} << {fb_off_q[2:0], 3'b000};
     fb_be  = {{WORD_BYTES{1'b0}}, fb_mask} << fb_off_q[2:0];
   end
 
+  assign fb_wr = fb_take && !ctrl_cts_kill_i;
+  assign fb_w1 = fb_w_q + WIDX_W'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_valid_q <= 1'b0;
-      fb_left_q  <= '0;
-      fb_w_q     <= '0;
+      fb_left_q <= '0;
+      fb_w_q    <= '0;
     end else begin
-      wr_valid_q <= fb_take && !ctrl_cts_kill_i && !ctrl_cts_start_i;
       if (ctrl_cts_start_i || (pass_take && (left_q != '0))) begin
         fb_left_q <= (ctrl_cts_start_i && (ctrl_cts_job_i.op == OP_HMAC)) ?
             ctrl_cts_job_i.digest_bytes : (ctrl_cts_start_i ? prm.fb_len : fb_len_q);
@@ -273,21 +272,12 @@ module hce_cts_chain
             WIDX_W'((ctrl_cts_start_i ? prm.fb_off : fb_off_q) >> 3);
       end else if (fb_take) begin
         fb_left_q <= fb_end ? 8'd0 : (fb_left_q - 8'd8);
-        fb_w_q    <= fb_w_q + WIDX_W'(1);
+        fb_w_q    <= fb_w1;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (fb_take) begin
-      wr_data_q <= fb_rot;
-      wr_be_q   <= fb_be;
-      wr_w0_q   <= fb_w_q;
-      wr_w1_q   <= fb_w_q + WIDX_W'(1);
-    end
-  end
-
-  // Write stage: a template word, or the two buffer words of one rotated feedback word.
+  // Buffer writes: a template word, or the two buffer words of one shifted feedback word.
   always_comb begin
     for (int unsigned w = 0; w < TMPL_WORDS; w++) begin
       buf_d[w]  = buf_q[w];
@@ -296,13 +286,13 @@ module hce_cts_chain
         buf_d[w]  = seq_cts_word_i.data;
         buf_be[w] = '1;
       end
-      if (wr_valid_q && (wr_w0_q == WIDX_W'(w))) begin
-        buf_d[w]  = wr_data_q[WORD_W-1:0];
-        buf_be[w] = wr_be_q[WORD_BYTES-1:0];
+      if (fb_wr && (fb_w_q == WIDX_W'(w))) begin
+        buf_d[w]  = fb_rot[WORD_W-1:0];
+        buf_be[w] = fb_be[WORD_BYTES-1:0];
       end
-      if (wr_valid_q && (wr_w1_q == WIDX_W'(w))) begin
-        buf_d[w]  = wr_data_q[2*WORD_W-1:WORD_W];
-        buf_be[w] = wr_be_q[2*WORD_BYTES-1:WORD_BYTES];
+      if (fb_wr && (fb_w1 == WIDX_W'(w))) begin
+        buf_d[w]  = fb_rot[2*WORD_W-1:WORD_W];
+        buf_be[w] = fb_be[2*WORD_BYTES-1:WORD_BYTES];
       end
     end
   end
@@ -320,8 +310,9 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   // Message output: buffer word, counter patch and byte count in one stage
   // -----------------------------------------------------------------------------------------
-  // A word is loaded only once the last feedback write is in the buffer.
-  assign out_load = (st_q == S_SEND) && !wr_valid_q && (!out_valid_q || cts_pad_ready_i);
+  // The first word of a pass loads in the cycle the controller takes the pass: the buffer and
+  // the counter bytes are complete whenever a pass is offered.
+  assign out_load = ((st_q == S_SEND) || pass_take) && (!out_valid_q || cts_pad_ready_i);
 
   always_comb begin
     logic [POS_W:0] pos;
@@ -358,7 +349,7 @@ module hce_cts_chain
       rd_w_q      <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (ctrl_cts_start_i || pass_take || (st_q == S_FB)) begin
+      if (ctrl_cts_start_i || (st_q == S_FB)) begin
         rd_w_q <= '0;
       end else if (out_load) begin
         rd_w_q <= rd_w_q + WIDX_W'(1);

@@ -22,7 +22,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 # With TMPL_WORDS=8 every test limits itself to SHA-224/256 (HCE_TMPL_WORDS below).
-DEFAULT_TESTS   := random offsets steps hmac kill
+DEFAULT_TESTS   := random offsets steps hmac kill latency
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cts_chain_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_$(TMPL_WORDS)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(TMPL_WORDS).xml

@@ -42,6 +42,10 @@ class CtsCtrlModel:
         self.words = 0
         self.started_cycle = None
         self.kill_cycle = None
+        self.lat_take_word = []  # cycles from a pass take to its first message word
+        self.lat_fb_word = []  # cycles from a pass's last feedback word to the next first word
+        self._take_cycle = None
+        self._fb_end_cycle = None
         self._out = {}
 
     def _w(self, sig, val):
@@ -143,6 +147,7 @@ class CtsCtrlModel:
             else:
                 self.fb_cur = None
                 if self.phase == PH_FB and not self.fb_words and not self.stale_fb:
+                    self._fb_end_cycle = cycle
                     if job.hmac:
                         self.phase = PH_MSG
                     else:
@@ -159,6 +164,7 @@ class CtsCtrlModel:
             if got != exp:
                 err(f"{label} pass {self.step}: descriptor {got}, expected {exp}")
             self.passes += 1
+            self._take_cycle = cycle
             self.phase = PH_MSG
             self.msg = bytearray()
             self.msg_words = 0
@@ -179,6 +185,13 @@ class CtsCtrlModel:
         nb = int(dut.pad_nbytes_o.value)
         last = int(dut.pad_last_o.value)
         what = f"{label} step {self.step} word {self.msg_words}"
+        if self.msg_words == 0:
+            if self._take_cycle is not None:
+                self.lat_take_word.append(cycle - self._take_cycle)
+            if self._fb_end_cycle is not None:
+                self.lat_fb_word.append(cycle - self._fb_end_cycle)
+            self._take_cycle = None
+            self._fb_end_cycle = None
         if nb != exp_n or last != exp_last:
             err(f"{what}: nbytes {nb} last {last}, expected {exp_n} {exp_last}")
         if nb < 8 and data >> (8 * nb):
