@@ -275,7 +275,10 @@ Cover points
    * - UC2_CHAIN
      - chain jobs for SHA-256, SHA-512 and SHAKE256 with random templates, counter offsets
        and widths, feedback, up to 255 steps
-     - planned
+     - unit test test_cts_chain_random, test_cts_chain_offsets, test_cts_chain_steps
+       (dv/unit/cts_chain: every pass descriptor and message of the chain sequencer against
+       the contract model), test_core_midstate (dv/unit/core: passes from the midstate
+       register), test_sr_mid (dv/unit/cluster_ctx: midstate restore); end to end planned
    * - UC2_TREE
      - tree jobs up to 4,096 leaves, non-power-of-two counts (RFC 6962 shape), node stack
        spill to the scratch buffer
