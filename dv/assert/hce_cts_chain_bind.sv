@@ -1,11 +1,18 @@
 // hce_cts_chain_bind: binds the chain sequencer's checker into every hce_cts_chain.
-// Function : hce_cts_chain_chk on the pass, message and feedback channels and on the template
-//            buffer's write and read selects.
+// Function : hce_cts_chain_chk on the job, pass, message and feedback channels and on the
+//            template buffer's write and read selects.
 // Latency  : none.
 // Handshake: observes only.
-bind hce_cts_chain hce_cts_chain_chk u_cts_chain_chk (
+bind hce_cts_chain hce_cts_chain_chk #(
+    .TMPL_WORDS(TMPL_WORDS)
+) u_cts_chain_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .start_i     (ctrl_cts_start_i),
+    .hmac_i      (ctrl_cts_job_i.op == hce_pkg::OP_HMAC),
+    .tmpl_len_i  (ctrl_cts_job_i.tmpl_len),
+    .steps_i     (ctrl_cts_job_i.params[7:0]),
+    .digest_i    (ctrl_cts_job_i.digest_bytes),
     .kill_i      (ctrl_cts_kill_i),
     .pass_valid_i(cts_ctrl_pass_valid_o),
     .pass_ready_i(ctrl_cts_pass_ready_i),

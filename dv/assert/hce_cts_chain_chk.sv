@@ -1,7 +1,10 @@
 // hce_cts_chain_chk: protocol checker of the chain sequencer of one lane (concurrent SVA).
-// Function : the pass descriptor and the message word are held stable until taken, except
-//            that a kill lowers both (nothing is offered in the cycle after a kill); a message
-//            word has 1..8 bytes, 8 unless it is the last, and zero bytes above its count;
+// Function : a started job fits the template buffer (CHAIN: 1..8 TMPL_WORDS template bytes
+//            and 1..255 steps; HMAC: a digest of at most 8 TMPL_WORDS bytes, the decode's and
+//            the lane rules' guarantee); the pass descriptor and the message word are held
+//            stable until taken, except that a kill lowers both (nothing is offered in the
+//            cycle after a kill); a message word has 1..8 bytes, 8 unless it is the last, and
+//            zero bytes above its count;
 //            fb_ready_o is always high; the template buffer takes a template word or a
 //            feedback write, never both in one cycle; no message word is loaded in a cycle that
 //            writes feedback (a pass never sends a byte before its feedback is in).
@@ -10,25 +13,40 @@
 module hce_cts_chain_chk
   import hce_pkg::*;
   import hce_cluster_pkg::*;
-(
-    input logic           clk_i,         // eclk
-    input logic           rst_ni,        // eclk reset, active low
-    input logic           kill_i,        // lane's job ended
+#(
+    parameter int unsigned TMPL_WORDS = BLK_WORDS  // template buffer words of the lane
+) (
+    input logic                  clk_i,         // eclk
+    input logic                  rst_ni,        // eclk reset, active low
+    input logic                  start_i,       // job accepted
+    input logic                  hmac_i,        // ... an HMAC outer message
+    input logic           [15:0] tmpl_len_i,    // ... template bytes (CHAIN)
+    input logic           [ 7:0] steps_i,       // ... steps (CHAIN)
+    input logic           [ 7:0] digest_i,      // ... digest bytes (HMAC)
+    input logic                  kill_i,        // lane's job ended
     // Pass descriptors
-    input logic           pass_valid_i,  // pass offered
-    input logic           pass_ready_i,  // pass taken
-    input hce_cts_pass_t  pass_i,        // pass
+    input logic                  pass_valid_i,  // pass offered
+    input logic                  pass_ready_i,  // pass taken
+    input hce_cts_pass_t         pass_i,        // pass
     // Message words
-    input logic           pad_valid_i,   // word offered
-    input logic           pad_ready_i,   // word taken
-    input hce_byte_word_t pad_word_i,    // word
+    input logic                  pad_valid_i,   // word offered
+    input logic                  pad_ready_i,   // word taken
+    input hce_byte_word_t        pad_word_i,    // word
     // Feedback
-    input logic           fb_ready_i,    // feedback taken
+    input logic                  fb_ready_i,    // feedback taken
     // Internal selects
-    input logic           ld_take_i,     // template word written into the buffer
-    input logic           fb_wr_i,       // feedback write into the buffer
-    input logic           out_load_i     // message word loaded from the buffer
+    input logic                  ld_take_i,     // template word written into the buffer
+    input logic                  fb_wr_i,       // feedback write into the buffer
+    input logic                  out_load_i     // message word loaded from the buffer
 );
+
+  localparam int unsigned TMPL_BYTES = TMPL_WORDS * WORD_BYTES;
+
+  a_job_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> hmac_i ? (32'(digest_i) <= TMPL_BYTES) :
+      ((tmpl_len_i != '0) && (32'(tmpl_len_i) <= TMPL_BYTES) && (steps_i != '0)))
+  else $error("hce_cts_chain_chk: job does not fit the template buffer");
 
   a_pass_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
