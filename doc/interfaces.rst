@@ -1046,8 +1046,10 @@ outer message, ``hce_cts_tree`` for TREE, lane 0 only):
        part is final, which has an outer pass)
    * - ``ctrl_cts_kill_i[l]``
      - the lane's job ended (kill or end): drop everything of the job; outstanding reads are
-       drained by the sequencer, a spill burst already started is finished (its words are
-       dropped by the cluster's output mux after a kill, as squeeze words are)
+       drained by the sequencer; a spill burst already started is finished and the cluster's
+       output mux passes it whole to the write DMA (it is never dropped, so the core's spill
+       count and the write DMA's spill_done_cnt stay equal); squeeze words of the killed job,
+       feedback words included, are dropped
    * - ``cts_ctrl_pass_valid_o[l]``, ``ctrl_cts_pass_ready_i[l]``, ``cts_ctrl_pass_o[l]``
        (``hce_cts_pass_t``)
      - CHAIN and TREE passes (see the type); HMAC uses none (the controller runs its two
