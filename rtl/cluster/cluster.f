@@ -1,5 +1,10 @@
 hce_cluster_pkg.sv
 hce_seq.sv
+hce_cts_tree_stack.sv
+hce_cts_tree_msg.sv
+hce_cts_tree_out.sv
+hce_cts_tree_rd.sv
+hce_cts_tree.sv
 hce_pad.sv
 hce_cluster_status.sv
 hce_cluster_ctrl.sv

@@ -1,0 +1,172 @@
+// hce_cts_tree_chk: checker of the tree sequencer (concurrent SVA).
+// Function : handshakes (pass, message, read-command channels held with a stable payload until
+//            taken or the job is killed; output bursts held always, also across a kill), the
+//            word stream and, outside a feedback, the feedback port always taken; stack depth
+//            bounds (live entries within the 16-deep map and at most 13, spilled entries below
+//            the depth, on-chip entries within the limit); spill ordering (a fill reads back a
+//            spilled entry whose burst has been started: its sequence number is at most the
+//            core's spill count); slot reservations only of free slots; burst and message
+//            starts only on an idle sub-unit; no user read and write of one RAM word in one
+//            cycle; one error report per job.
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only.
+module hce_cts_tree_chk
+  import hce_pkg::*;
+  import hce_cluster_pkg::*;
+#(
+    parameter  int unsigned STACK_ENTRIES = 64,
+    localparam int unsigned SLOT_W        = $clog2(STACK_ENTRIES),
+    localparam int unsigned RAM_ADDR_W    = SLOT_W + 3
+) (
+    input logic                               clk_i,                  // eclk
+    input logic                               rst_ni,                 // reset, active low
+    input logic                               ctrl_cts_start_i,       // job start
+    input logic                               ctrl_cts_kill_i,        // job kill
+    input logic                               cts_ctrl_pass_valid_o,  // pass offered
+    input logic                               ctrl_cts_pass_ready_i,  // pass taken
+    input hce_cts_pass_t                      cts_ctrl_pass_o,        // pass
+    input logic                               cts_pad_valid_o,        // message word offered
+    input logic                               cts_pad_ready_i,        // message word taken
+    input hce_byte_word_t                     cts_pad_word_o,         // message word
+    input logic                               cts_seq_cmd_valid_o,    // read command offered
+    input logic                               cts_seq_cmd_ready_i,    // read command taken
+    input hce_cts_rd_t                        cts_seq_cmd_o,          // read command
+    input logic                               cts_out_valid_o,        // output word offered
+    input logic                               cts_out_ready_i,        // output word taken
+    input hce_out_word_t                      cts_out_o,              // output word
+    input logic                               seq_cts_ready_o,        // word stream ready
+    input logic                               cts_ctrl_err_o,         // error report
+    input logic                               cts_ctrl_idle_o,        // idle
+    input logic           [              4:0] depth_q,                // live entries
+    input logic           [              4:0] spilled_q,              // spilled entries
+    input logic           [         SLOT_W:0] limit_q,                // on-chip limit
+    input logic           [              7:0] spill_cnt_q,            // spill bursts started
+    input logic                               fill_ack,               // fill command loaded
+    input logic           [              7:0] fill_seq,               // its sequence number
+    input logic           [STACK_ENTRIES-1:0] free_q,                 // free slots
+    input logic           [       SLOT_W-1:0] free_first,             // slot reserved
+    input logic                               ctl_alloc,              // fill reservation
+    input logic                               leaf_alloc_gnt,         // leaf reservation
+    input logic                               out_start,              // burst start
+    input logic                               out_busy,               // burst running
+    input logic                               do_pass,                // pass taken
+    input logic                               msg_busy,               // message running
+    input logic                               ram_usr_rd,             // user read of the RAM
+    input logic           [   RAM_ADDR_W-1:0] ram_usr_rd_addr,        // its address
+    input logic                               ram_usr_wr,             // user write of the RAM
+    input logic           [   RAM_ADDR_W-1:0] ram_usr_wr_addr,        // its address
+    input logic                               err_sent_q              // error reported in this job
+);
+
+  // Channels that a kill may drop: valid held and payload stable unless the job is killed.
+  a_pass_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cts_ctrl_pass_valid_o && !ctrl_cts_pass_ready_i && !ctrl_cts_kill_i |=>
+      cts_ctrl_pass_valid_o && $stable(
+      cts_ctrl_pass_o
+  ))
+  else $error("hce_cts_tree_chk: pass dropped or changed while stalled");
+
+  a_pad_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cts_pad_valid_o && !cts_pad_ready_i && !ctrl_cts_kill_i |=>
+      cts_pad_valid_o && $stable(
+      cts_pad_word_o
+  ))
+  else $error("hce_cts_tree_chk: message word dropped or changed while stalled");
+
+  a_cmd_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cts_seq_cmd_valid_o && !cts_seq_cmd_ready_i && !ctrl_cts_kill_i |=>
+      cts_seq_cmd_valid_o && $stable(
+      cts_seq_cmd_o
+  ))
+  else $error("hce_cts_tree_chk: read command dropped or changed while stalled");
+
+  // Output bursts are finished across a kill.
+  hce_hs_chk #(
+      .WIDTH($bits(hce_out_word_t))
+  ) u_out_hs_chk (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cts_out_valid_o),
+      .ready_i(cts_out_ready_i),
+      .data_i (cts_out_o)
+  );
+
+  a_seq_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_cts_ready_o)
+  else $error("hce_cts_tree_chk: the lane's word stream must always be taken");
+
+  a_cmd_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cts_seq_cmd_valid_o |-> (cts_seq_cmd_o.len >= 1) && (cts_seq_cmd_o.len <= 64))
+  else $error("hce_cts_tree_chk: read command length outside 1..64");
+
+  a_pad_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cts_pad_valid_o |-> (cts_pad_word_o.nbytes >= 1) && (cts_pad_word_o.nbytes <= 8) &&
+      (cts_pad_word_o.last || (cts_pad_word_o.nbytes == 4'd8)))
+  else $error("hce_cts_tree_chk: message word byte count");
+
+  // Stack depth bounds.
+  a_depth_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) depth_q <= 5'd13)
+  else $error("hce_cts_tree_chk: more than 13 live entries");
+
+  a_spilled_below :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (depth_q != 5'd0) |-> (spilled_q < depth_q))
+  else $error("hce_cts_tree_chk: the top entry is spilled");
+
+  a_onchip_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (depth_q >= spilled_q) |-> ((SLOT_W + 1)'(depth_q - spilled_q) <= limit_q))
+  else $error("hce_cts_tree_chk: on-chip entries above the limit");
+
+  // Spill ordering: the entry read back was spilled by a burst already started.
+  a_fill_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ack |-> spill_seq_ok(
+      spill_cnt_q, fill_seq
+  ))
+  else $error("hce_cts_tree_chk: spill read of a burst not started");
+
+  a_fill_spilled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ack |-> (spilled_q != 5'd0))
+  else $error("hce_cts_tree_chk: spill read with no spilled entry");
+
+  // Slot reservations.
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (ctl_alloc || leaf_alloc_gnt) |-> free_q[free_first])
+  else $error("hce_cts_tree_chk: reservation of a slot in use");
+
+  a_alloc_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ctl_alloc && leaf_alloc_gnt))
+  else $error("hce_cts_tree_chk: two reservations in one cycle");
+
+  // Sub-unit starts.
+  a_out_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_start |-> !out_busy)
+  else $error("hce_cts_tree_chk: burst started while one runs");
+
+  a_msg_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) do_pass |-> !msg_busy)
+  else $error("hce_cts_tree_chk: message started while one runs");
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_cts_start_i |-> cts_ctrl_idle_o)
+  else $error("hce_cts_tree_chk: job started while the tree sequencer is not idle");
+
+  // RAM: slot reservations keep user reads and writes apart.
+  a_ram_rw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(ram_usr_rd && ram_usr_wr && (ram_usr_rd_addr == ram_usr_wr_addr)))
+  else $error("hce_cts_tree_chk: user read and write of one RAM word in one cycle");
+
+  // One error report per job.
+  a_err_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cts_ctrl_err_o |-> !err_sent_q)
+  else $error("hce_cts_tree_chk: second error report in one job");
+
+endmodule

@@ -1,0 +1,40 @@
+# Unit tests of the tree sequencer hce_cts_tree (cocotb, Verilator, bound checkers on), with
+# Python models of the lane's sequencer, the core and the write DMA around it.
+#   make                  default set: sizes, spill, ecc, kill, perf
+#   make COCOTB_TEST_MODULES=test_tree_spill   one test
+# The 4,096-leaf SHA-256 tree runs once (test_tree_perf), with the core latency model of
+# tree_env.py; it prints the eclk-per-node figure.
+BUILD_DIR ?= $(abspath ../../../build/test/cts_tree)
+ROOT := $(abspath ../../..)
+CORE_ID ?= 0
+
+SIM ?= verilator
+TOPLEVEL_LANG ?= verilog
+SIM_BUILD := $(BUILD_DIR)/sim_build_c$(CORE_ID)
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_c$(CORE_ID).xml
+COCOTB_TOPLEVEL := hce_cts_tree
+TREE_RTL := hce_cluster_pkg.sv hce_cts_tree_stack.sv hce_cts_tree_msg.sv hce_cts_tree_out.sv \
+            hce_cts_tree_rd.sv hce_cts_tree.sv
+TREE_TESTS := test_tree_sizes,test_tree_algs,test_tree_spill,test_tree_ecc,test_tree_kill
+TREE_TESTS := $(TREE_TESTS),test_tree_perf
+COCOTB_TEST_MODULES ?= $(TREE_TESTS)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/unit/core:$(PYTHONPATH)
+export BUILD_DIR
+
+VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
+VERILOG_SOURCES += $(ROOT)/lint/tree.vlt
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += $(addprefix $(ROOT)/rtl/cluster/,$(TREE_RTL)) -F $(ROOT)/dv/assert/assert.f
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_cts_tree_chk.sv $(ROOT)/dv/assert/hce_cts_tree_bind.sv
+COMPILE_ARGS += -GCORE_ID=$(CORE_ID)
+COMPILE_ARGS += --x-assign unique --x-initial unique
+EXTRA_ARGS += --assert
+# Every register and RAM word starts from a random value (fixed seed).
+SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+5
+
+flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
+FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f dv/assert/assert.f
+CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
+CUSTOM_COMPILE_DEPS += $(addprefix $(ROOT)/rtl/cluster/,$(TREE_RTL)) $(wildcard $(ROOT)/dv/assert/*.sv)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
