@@ -357,8 +357,15 @@ module hce_cts_tree
         state_d = ST_IDLE;
       end
     endcase
-    if (job_err && (state_q != ST_IDLE)) begin
-      state_d = ST_HALT;
+    // After an error report no new step starts; a pass already offered stays offered until
+    // it is taken or the kill comes.
+    if ((job_err || err_sent_q) && !ctrl_cts_start_i && (state_d != ST_IDLE) &&
+        (state_d != ST_PASS) && (state_q != ST_PASS)) begin
+      state_d   = ST_HALT;
+      do_push   = 1'b0;
+      do_spill  = 1'b0;
+      out_start = 1'b0;
+      out_root  = 1'b0;
     end
     if (ctrl_cts_kill_i) begin
       state_d = ST_IDLE;

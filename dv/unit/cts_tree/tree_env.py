@@ -289,7 +289,8 @@ class SeqModel:
         if not valid:
             return
         if not self.cmd_ready:
-            self.last_cmd = cmd
+            if not self.env.kill_cycle(cycle):
+                self.last_cmd = cmd
             return
         spill_seq = cmd & 0xFF
         spill = (cmd >> 8) & 1
@@ -424,7 +425,7 @@ class CoreModel:
             loop.error("pass offered with no job")
         if pvalid and self.pass_ready and self.job is not None:
             self._take_pass(cycle, pword)
-        elif pvalid:
+        elif pvalid and not killed:
             self.last_pass = pword
         dvalid = self.r_pad_valid()
         dword = self.r_pad() if dvalid else None
@@ -437,7 +438,8 @@ class CoreModel:
         elif dvalid:
             if self.cur_pass is None and not killed and self.job is not None:
                 loop.error("message word offered outside a pass")
-            self.last_pad = dword
+            if not killed:
+                self.last_pad = dword
 
     def _take_pass(self, cycle, v):
         loop = self.env.loop
@@ -538,7 +540,6 @@ class OutModel:
         self.job = job
         self.root = bytearray()
         self.root_done = False
-        self.spills = 0
         self.spill_addrs = {}
         self.fill_checks = {}
 
@@ -640,6 +641,7 @@ class Ras:
         self.r_scrub_addr = reader(dut.stack_scrub_addr_o)
         self.inj = None
         self.armed = False
+        self.disarm = False
         self.fired = []
         self.corr = []
         self.uncorr = []
@@ -656,6 +658,9 @@ class Ras:
 
     def drive(self, cycle):
         self.s_scrub.value = self.scrub
+        if self.disarm:
+            self.s_inj.value = 0
+            self.disarm = False
         if self.inj is not None and not self.armed:
             self.s_inj.value = self.inj
             self.armed = True
@@ -665,7 +670,7 @@ class Ras:
             self.fired.append(cycle)
             self.armed = False
             self.inj = None
-            self.s_inj.value = 0
+            self.disarm = True
         evt = self.r_evt()
         if evt >> 17:
             self.corr.append((cycle, evt & 0xFFFF))
