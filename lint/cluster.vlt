@@ -36,3 +36,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req
 // The checker uses only the lane and kind of a restore write (the data is checked by the
 // tests' digests).
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_pad_rs'*"
+// No chain or tree sequencer is attached to the cluster yet: the sequencer's chain and tree
+// word streams and command ready have no receiver.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'seq_cts_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_seq_cmd_ready'*"

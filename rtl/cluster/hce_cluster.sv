@@ -62,6 +62,12 @@ module hce_cluster
   // Controller <-> sequencer
   logic              [      LANES-1:0]                  ctrl_seq_start;
   hce_seq_job_t                                         ctrl_seq_job;
+  logic              [      LANES-1:0]                  seq_cts_valid;
+  logic              [      LANES-1:0]                  seq_cts_ready;
+  hce_byte_word_t    [      LANES-1:0]                  seq_cts_word;
+  logic              [      LANES-1:0]                  cts_seq_cmd_valid;
+  logic              [      LANES-1:0]                  cts_seq_cmd_ready;
+  hce_cts_rd_t       [      LANES-1:0]                  cts_seq_cmd;
   logic              [      LANES-1:0]                  ctrl_seq_kill;
   logic              [      LANES-1:0]                  seq_ctrl_idle;
   logic              [      LANES-1:0]                  seq_ctrl_poison;
@@ -158,28 +164,40 @@ module hce_cluster
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_seq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctrl_seq_start_i  (ctrl_seq_start),
-      .ctrl_seq_job_i    (ctrl_seq_job),
-      .ctrl_seq_kill_i   (ctrl_seq_kill),
-      .seq_ctrl_idle_o   (seq_ctrl_idle),
-      .seq_ctrl_poison_o (seq_ctrl_poison),
-      .seq_ctrl_bus_err_o(seq_ctrl_bus_err),
-      .rd_cmd_valid_o    (rd_cmd_valid_o),
-      .rd_cmd_ready_i    (rd_cmd_ready_i),
-      .rd_cmd_o          (rd_cmd_o),
-      .rd_valid_i        (rd_valid_i),
-      .rd_ready_o        (rd_ready_o),
-      .rd_meta_i         (rd_meta_i),
-      .rd_data_i         (rd_data_i),
-      .seq_pad_valid_o   (seq_pad_valid),
-      .seq_pad_ready_i   (seq_pad_ready),
-      .seq_pad_word_o    (seq_pad_word)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_seq_start_i   (ctrl_seq_start),
+      .ctrl_seq_job_i     (ctrl_seq_job),
+      .ctrl_seq_kill_i    (ctrl_seq_kill),
+      .seq_ctrl_idle_o    (seq_ctrl_idle),
+      .seq_ctrl_poison_o  (seq_ctrl_poison),
+      .seq_ctrl_bus_err_o (seq_ctrl_bus_err),
+      .rd_cmd_valid_o     (rd_cmd_valid_o),
+      .rd_cmd_ready_i     (rd_cmd_ready_i),
+      .rd_cmd_o           (rd_cmd_o),
+      .rd_valid_i         (rd_valid_i),
+      .rd_ready_o         (rd_ready_o),
+      .rd_meta_i          (rd_meta_i),
+      .rd_data_i          (rd_data_i),
+      .seq_pad_valid_o    (seq_pad_valid),
+      .seq_pad_ready_i    (seq_pad_ready),
+      .seq_pad_word_o     (seq_pad_word),
+      .seq_cts_valid_o    (seq_cts_valid),
+      .seq_cts_ready_i    (seq_cts_ready),
+      .seq_cts_word_o     (seq_cts_word),
+      .cts_seq_cmd_valid_i(cts_seq_cmd_valid),
+      .cts_seq_cmd_ready_o(cts_seq_cmd_ready),
+      .cts_seq_cmd_i      (cts_seq_cmd)
   );
 
-  assign key_pad_valid = 1'b0;
-  assign key_pad_word  = '0;
+  // No chain or tree sequencer is attached yet: the controller never sets to_cts, so the
+  // lanes' chain and tree word streams and command ports are idle.
+  assign seq_cts_ready     = '1;
+  assign cts_seq_cmd_valid = '0;
+  assign cts_seq_cmd       = '0;
+
+  assign key_pad_valid     = 1'b0;
+  assign key_pad_word      = '0;
 
   hce_pad u_pad (
       .clk_i                 (clk_i),

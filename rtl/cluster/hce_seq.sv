@@ -1,18 +1,22 @@
 // hce_seq: input sequencer of one core cluster (read commands and read-data front end).
 // Function : per lane, on a start pulse, issues the job's read commands through one shared
-//            command register: the auxiliary segment first (cSHAKE N || S, when its length is
-//            not zero), then the source segment (none when the source is empty). The lanes
-//            share the register round-robin. Each lane's read stream (AXI_DATA_W = 64 or 128,
-//            bytes packed from byte 0) is cut into 64-bit words with a byte count and a
-//            segment-last flag for the padding unit. A poisoned beat is never forwarded: the
-//            lane reports poison once and drains every remaining beat of the commands it has
-//            issued; a kill from the controller does the same without the report.
+//            command register: the auxiliary segment first (cSHAKE N || S, template), then the
+//            source segment (none when empty), then, for a job with to_cts, the chain and tree
+//            sequencer's commands of the lane (leaf and spill reads, their spill fields kept).
+//            The lanes share the register round-robin. Each lane's read stream (AXI_DATA_W =
+//            64 or 128, bytes packed from byte 0) is cut into 64-bit words with a byte count
+//            and a segment-last flag, for the padding unit or (to_cts) the chain and tree
+//            sequencer. A poisoned beat is never forwarded: the lane reports poison once and
+//            drains every remaining beat of the commands it has issued, taking and dropping
+//            the lane's further chain and tree commands; a kill does the same, no report.
 // Latency  : a start reaches rd_cmd_o in 1 cycle (the command register loads from the start's
-//            job in the start cycle when it wins); a read beat reaches the padding unit 1 cycle
-//            after it is accepted (2-entry word FIFO per lane, flop outputs).
-// Handshake: valid/ready on rd_cmd, rd and the padding word streams; rd_ready_o depends on
-//            this unit's flops and the offered beat's side channel, never on the padding unit.
-//            seq_ctrl_idle_o: the lane has no command to issue, no beat due, no word buffered.
+//            job in the start cycle when it wins); a read beat reaches the padding unit or the
+//            chain and tree sequencer 1 cycle after it is accepted (2-entry word FIFO per lane,
+//            flop outputs).
+// Handshake: valid/ready on rd_cmd, rd, the word streams and the chain and tree commands;
+//            rd_ready_o depends on this unit's flops and the offered beat's side channel, never
+//            on the word consumers. seq_ctrl_idle_o: the lane has no command to issue, no beat
+//            due, no word buffered.
 module hce_seq
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -41,13 +45,23 @@ module hce_seq
     // Word streams to the padding unit
     output logic [LANES-1:0] seq_pad_valid_o,  // word offered
     input logic [LANES-1:0] seq_pad_ready_i,  // word taken
-    output hce_byte_word_t [LANES-1:0] seq_pad_word_o  // word
+    output hce_byte_word_t [LANES-1:0] seq_pad_word_o,  // word
+    // Word streams to the chain and tree sequencers (jobs with to_cts)
+    output logic [LANES-1:0] seq_cts_valid_o,  // word offered
+    input logic [LANES-1:0] seq_cts_ready_i,  // word taken
+    output hce_byte_word_t [LANES-1:0] seq_cts_word_o,  // word
+    // Read commands of the chain and tree sequencers
+    input logic [LANES-1:0] cts_seq_cmd_valid_i,  // command offered
+    output logic [LANES-1:0] cts_seq_cmd_ready_o,  // command taken (or dropped in a drain)
+    input hce_cts_rd_t [LANES-1:0] cts_seq_cmd_i  // command
 );
 
   localparam int unsigned WORD_FIFO_DEPTH = 2;
   localparam int unsigned WORD_FIFO_CNT_W = $clog2(WORD_FIFO_DEPTH + 1);
   localparam int unsigned BYTE_WORD_W = $bits(hce_byte_word_t);
-  localparam int unsigned SEG_CNT_W = 2;  // at most two segments per job
+  // Commands issued and not complete per lane: two segments, or the chain and tree sequencer's
+  // reads (it keeps at most LEAF_AHEAD + 1 outstanding).
+  localparam int unsigned SEG_CNT_W = 4;
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
     $error("hce_seq: CORE_ID must be below MAX_CORES");
@@ -68,6 +82,7 @@ module hce_seq
   logic [LANES-1:0] pend_src_d;
   logic [LANES-1:0] drain_q;
   logic [LANES-1:0] drain_d;
+  logic [LANES-1:0] to_cts_q;
   logic [LANES-1:0][SEG_CNT_W-1:0] issued_q;
   logic [LANES-1:0][SEG_CNT_W-1:0] issued_d;
   logic [LANES-1:0][SEG_CNT_W-1:0] lasts_q;
@@ -76,6 +91,7 @@ module hce_seq
   // Segments and job a lane can issue from in this cycle: a start's own job, else the flops
   logic [LANES-1:0] aux_now;
   logic [LANES-1:0] src_now;
+  logic [LANES-1:0] cts_now;
   hce_seq_job_t [LANES-1:0] job_now;
 
   // Command register and its lane arbitration
@@ -107,7 +123,11 @@ module hce_seq
     assign aux_now[l] = ctrl_seq_start_i[l] ? (ctrl_seq_job_i.aux_len != '0) : pend_aux_q[l];
     assign src_now[l] = ctrl_seq_start_i[l] ? (ctrl_seq_job_i.src_len != '0) : pend_src_q[l];
     assign job_now[l] = ctrl_seq_start_i[l] ? ctrl_seq_job_i : job_q[l];
-    assign cmd_req[l] = aux_now[l] | src_now[l];
+    // A chain or tree command waits behind the job's own segments; a drain drops it.
+    assign cts_now[l] = cts_seq_cmd_valid_i[l] & to_cts_q[l] & ~ctrl_seq_start_i[l] &
+        ~aux_now[l] & ~src_now[l] & ~drain_q[l];
+    assign cmd_req[l] = aux_now[l] | src_now[l] | cts_now[l];
+    assign cts_seq_cmd_ready_o[l] = (cmd_gnt[l] & cts_now[l]) | drain_q[l];
   end
 
   // Round-robin between the two lanes: the lane after the last granted one wins a tie.
@@ -128,9 +148,14 @@ module hce_seq
     if (aux_now[cmd_gnt_lane]) begin
       cmd_next.addr = job_now[cmd_gnt_lane].aux_addr;
       cmd_next.len  = LEN_W'(job_now[cmd_gnt_lane].aux_len);
-    end else begin
+    end else if (src_now[cmd_gnt_lane]) begin
       cmd_next.addr = job_now[cmd_gnt_lane].src_addr;
       cmd_next.len  = job_now[cmd_gnt_lane].src_len;
+    end else begin
+      cmd_next.addr      = cts_seq_cmd_i[cmd_gnt_lane].addr;
+      cmd_next.len       = cts_seq_cmd_i[cmd_gnt_lane].len;
+      cmd_next.spill     = cts_seq_cmd_i[cmd_gnt_lane].spill;
+      cmd_next.spill_seq = cts_seq_cmd_i[cmd_gnt_lane].spill_seq;
     end
   end
 
@@ -144,7 +169,7 @@ module hce_seq
       if (cmd_gnt[l]) begin
         if (aux_now[l]) begin
           pend_aux_d[l] = 1'b0;
-        end else begin
+        end else if (src_now[l]) begin
           pend_src_d[l] = 1'b0;
         end
       end
@@ -184,6 +209,7 @@ module hce_seq
       pend_aux_q     <= '0;
       pend_src_q     <= '0;
       drain_q        <= '0;
+      to_cts_q       <= '0;
       issued_q       <= '0;
       lasts_q        <= '0;
       rd_cmd_valid_q <= 1'b0;
@@ -192,8 +218,13 @@ module hce_seq
       pend_aux_q <= pend_aux_d;
       pend_src_q <= pend_src_d;
       drain_q    <= drain_d;
-      issued_q   <= issued_d;
-      lasts_q    <= lasts_d;
+      for (int l = 0; l < LANES; l++) begin
+        if (ctrl_seq_start_i[l]) begin
+          to_cts_q[l] <= ctrl_seq_job_i.to_cts;
+        end
+      end
+      issued_q <= issued_d;
+      lasts_q  <= lasts_d;
       if (rd_cmd_load) begin
         rd_cmd_valid_q <= 1'b1;
         rr_lane_q      <= cmd_gnt_lane;
@@ -305,9 +336,13 @@ module hce_seq
         .count_o    (fifo_count[l])
     );
 
-    // Drained words are popped here and never offered to the padding unit.
-    assign fifo_out_ready[l] = drain_q[l] || seq_pad_ready_i[l];
-    assign seq_pad_valid_o[l] = fifo_out_valid[l] && !drain_q[l];
+    // Drained words are popped here and never offered. A to_cts job's words go to the chain
+    // and tree sequencer only.
+    assign fifo_out_ready[l] = drain_q[l] ||
+        (to_cts_q[l] ? seq_cts_ready_i[l] : seq_pad_ready_i[l]);
+    assign seq_pad_valid_o[l] = fifo_out_valid[l] && !drain_q[l] && !to_cts_q[l];
+    assign seq_cts_valid_o[l] = fifo_out_valid[l] && !drain_q[l] && to_cts_q[l];
+    assign seq_cts_word_o[l] = seq_pad_word_o[l];
 
     assign seq_ctrl_poison_o[l] = poison_now[l];
     assign seq_ctrl_bus_err_o[l] = rd_meta_i[l].bus_err;
