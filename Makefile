@@ -21,7 +21,8 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 UNIT_TESTS := async_fifo common_cells core \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
-              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb
+              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb \
+              cts_tree.tree cts_tree.seq
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -30,6 +31,7 @@ VAR_rdma    := CONFIG
 VAR_wdma    := CONFIG
 VAR_ctx     := CONFIG
 VAR_disp    := CONFIG
+VAR_cts_tree := TB
 TOP_TESTS  := top-datacenter_rot top-secure_boot
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 suite_dir   = $(firstword $(subst ., ,$(1)))

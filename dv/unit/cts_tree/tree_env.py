@@ -681,16 +681,18 @@ class Ras:
 
 
 class TreeEnv:
-    def __init__(self, dut, seed=1, watchdog_cycles=3_000_000):
+    def __init__(self, dut, seed=1, watchdog_cycles=3_000_000, ctl_cls=JobCtl,
+                 seq_cls=SeqModel):
         self.dut = dut
         self.rng = random.Random(seed)
         self.loop = CycleLoop(dut, dut.clk_i, dut.rst_ni, watchdog_cycles=watchdog_cycles)
-        self.ctl = self.loop.add(JobCtl(self))
-        self.seq = self.loop.add(SeqModel(self))
+        self.ctl = self.loop.add(ctl_cls(self))
+        self.seq = self.loop.add(seq_cls(self))
         self.core = self.loop.add(CoreModel(self))
         self.out = self.loop.add(OutModel(self))
         self.ras = self.loop.add(Ras(self))
         self.kill_cycles = set()
+        self.last_job = None
         dut.tree_limit_i.value = 0
 
     def kill_cycle(self, cycle):
@@ -715,6 +717,7 @@ class TreeEnv:
         cycles from the start to the root."""
         self.dut.tree_limit_i.value = tree_limit
         await self.wait_idle()
+        self.last_job = job
         self.seq.start(job)
         self.core.start(job)
         self.out.start(job)
