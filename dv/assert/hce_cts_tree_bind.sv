@@ -10,6 +10,7 @@ bind hce_cts_tree hce_cts_tree_chk #(
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .ctrl_cts_start_i     (ctrl_cts_start_i),
+    .ctrl_cts_job_i       (ctrl_cts_job_i),
     .ctrl_cts_kill_i      (ctrl_cts_kill_i),
     .cts_ctrl_pass_valid_o(cts_ctrl_pass_valid_o),
     .ctrl_cts_pass_ready_i(ctrl_cts_pass_ready_i),

@@ -1,6 +1,7 @@
 // hce_cts_tree_chk: checker of the tree sequencer (concurrent SVA).
-// Function : handshakes (pass, message, read-command channels held with a stable payload until
-//            taken or the job is killed; output bursts held always, also across a kill), the
+// Function : the job's fields inside the decode rules at its start; handshakes (pass,
+//            message, read-command channels held with a stable payload until taken or the
+//            job is killed; output bursts held always, also across a kill), the
 //            word stream and, outside a feedback, the feedback port always taken; stack depth
 //            bounds (live entries within the 16-deep map and at most 13, spilled entries below
 //            the depth, on-chip entries within the limit); spill ordering (a fill reads back a
@@ -21,6 +22,7 @@ module hce_cts_tree_chk
     input logic                               clk_i,                  // eclk
     input logic                               rst_ni,                 // reset, active low
     input logic                               ctrl_cts_start_i,       // job start
+    input hce_cts_job_t                       ctrl_cts_job_i,         // its fields
     input logic                               ctrl_cts_kill_i,        // job kill
     input logic                               cts_ctrl_pass_valid_o,  // pass offered
     input logic                               ctrl_cts_pass_ready_i,  // pass taken
@@ -57,6 +59,20 @@ module hce_cts_tree_chk
     input logic           [   RAM_ADDR_W-1:0] ram_usr_wr_addr,        // its address
     input logic                               err_sent_q              // error reported in this job
 );
+
+  // The decode rules the unit relies on: 1..4,096 leaves, node_len 1..64, a template of
+  // 1..255 bytes holding both children.
+  hce_tree_params_t start_tp;
+  assign start_tp = hce_tree_params_t'(ctrl_cts_job_i.params);
+
+  a_job_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_cts_start_i |-> (start_tp.leaf_count >= 16'd1) &&
+      (start_tp.leaf_count <= 16'(TREE_LEAVES_MAX)) && (start_tp.node_len >= 8'd1) &&
+      (start_tp.node_len <= 8'd64) && (ctrl_cts_job_i.tmpl_len >= 16'd1) &&
+      (ctrl_cts_job_i.tmpl_len <= 16'd255) &&
+      (16'(start_tp.child_off) + 16'(2 * start_tp.node_len) <= ctrl_cts_job_i.tmpl_len))
+  else $error("hce_cts_tree_chk: TREE job outside the decode rules");
 
   // Channels that a kill may drop: valid held and payload stable unless the job is killed.
   a_pass_held :
