@@ -270,9 +270,54 @@ written independently of the stack evaluation.
        still arriving after some; idle, bursts finished, the next job right
    * - ``test_tree_perf``
      - the two throughput figures above
+   * - ``test_tree_seq`` (``TB=seq``)
+     - ``hce_seq`` and ``hce_cts_tree`` together (``hce_cts_tree_tb_top``, lane 0 connected
+       as in the cluster) with a read-DMA model: the template segment and the tree reads
+       through the sequencer's command register (stream, job id, spill fields checked), no
+       word to the padding unit; trees of 1 to 33 leaves with SHA-256, SHA-512, SHAKE256 and
+       spill; bus and ECC poison in the template, a leaf read and a read after a spill,
+       answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>``: 6 tests, all passing, about 40 s.
-Not run: synthesis and timing of this unit (no figure; the child aligner's 16-byte shift, the
-merge stage's byte masks and the 64-bit free-slot priority encoder are the widest logic
-between flops); the cluster and top-level integration (the cluster does not instantiate the
-unit yet).
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (6 tests) and ``make -C dv/unit/cts_tree
+BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 40 s and 1 s of simulation; in
+``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
+(both widths) passes with the sequencer change. Not run: the cluster and top-level
+integration (the cluster does not instantiate the unit yet).
+
+Synthesis and timing
+--------------------
+
+``syn/synth_unit.sh hce_cts_tree rtl/cluster/cluster.f,rtl/core/core.f eclk`` with
+``SYN_RAM_MACROS=1`` (the node-stack RAM kept as one macro), defaults CORE_ID 0 and
+STACK_ENTRIES 64, OpenSTA at the ASAP7 RVT slow corner before placement, eclk 2,500 ps, 500 ps
+on every input and output (the flow of ``make synth-core``; there is no make target of its own):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 26,639 (4,457 flops: the 32-word template buffer is 2,048 of them), one RAM macro
+       (512 x 72), area 5,177 um2 with the macro
+   * - setup
+     - WNS 0 ps, TNS 0 ps; worst slack +1,034 ps (``seq_cts_valid_i`` to
+       ``stack_inj_fired_o``, an input-to-output path through the injection gate)
+   * - worst register endpoints
+     - +1,220 ps (leaf queue count), +1,225 ps (leaf address accumulator), +1,228 ps (pushed
+       leaf counter), +1,231 ps (stack map), all from the input ports
+   * - hold
+     - worst slack +17.2 ps
+
+Not measured: timing after placement and routing, the fast corner.
+
+Sequencer changes
+-----------------
+
+``hce_seq`` serves the tree sequencer (the sequencer section of :doc:`cluster` describes the
+unit): the job field ``to_cts`` (registered per lane at the start) sends the lane's words to
+``seq_cts_*`` instead of the padding unit; ``cts_seq_cmd_*`` commands of the lane join the
+round-robin of the command register once the job's own segments are issued, with their
+``spill`` and ``spill_seq`` fields, and count as issued commands (the outstanding count is 4
+bits wide); while the lane drains (kill or poison) they are taken and dropped. A job with
+``to_cts`` 0 behaves as before.

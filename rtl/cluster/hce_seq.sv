@@ -127,7 +127,7 @@ module hce_seq
     assign cts_now[l] = cts_seq_cmd_valid_i[l] & to_cts_q[l] & ~ctrl_seq_start_i[l] &
         ~aux_now[l] & ~src_now[l] & ~drain_q[l];
     assign cmd_req[l] = aux_now[l] | src_now[l] | cts_now[l];
-    assign cts_seq_cmd_ready_o[l] = (cmd_gnt[l] & cts_now[l]) | drain_q[l];
+    assign cts_seq_cmd_ready_o[l] = (cmd_gnt[l] & cts_now[l]) | (drain_q[l] & ~ctrl_seq_start_i[l]);
   end
 
   // Round-robin between the two lanes: the lane after the last granted one wins a tie.
