@@ -268,6 +268,9 @@ written independently of the stack evaluation.
    * - ``test_tree_kill``
      - 24 kills at random points of jobs of 2 to 40 leaves with and without spill, feedback
        still arriving after some; idle, bursts finished, the next job right
+   * - ``test_tree_random``
+     - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
+       prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
    * - ``test_tree_perf``
      - the two throughput figures above
    * - ``test_tree_seq`` (``TB=seq``)
@@ -278,8 +281,8 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (6 tests) and ``make -C dv/unit/cts_tree
-BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 40 s and 1 s of simulation; in
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (7 tests) and ``make -C dv/unit/cts_tree
+BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level
 integration (the cluster does not instantiate the unit yet).
