@@ -83,6 +83,9 @@ stack from the top. With ``n`` leaves there are ``n - 1`` passes and at most
   height = left height + 1, index = left first leaf >> (left height + 1) (a shift), so the
   fold's nodes get the contract's height and index: their left subtree is always a whole
   power-of-two subtree.
+* After a pass's feedback the next step is decided with it: when the parent combines at once
+  with the on-chip entry below it, the pass is offered in the next cycle; every other step
+  goes through the one-cycle decision.
 * Pass descriptor: ``init`` = ``PASS_INIT_RESTORE`` for the first pass and every pass of a
   Keccak algorithm, ``PASS_INIT_MID`` otherwise; ``last`` when every leaf is pushed and the
   depth is 2; ``fb_bytes`` = node_len; ``msg_len`` = the template length. A pass is offered
@@ -208,17 +211,20 @@ core; the cluster-level and top-level figures are not measured here.
      - core model per node
      - added by the tree sequencer
    * - 4,096 leaves, SHA-256, node_len 16, 54-byte template (one block per node)
-     - 93.1
+     - 92.6
      - 76.0
-     - 17.1
+     - 16.6
    * - 1,024 leaves, SHA-256, node_len 32, 65-byte template (two blocks per node)
-     - 165.0
+     - 164.5
      - 144.0
-     - 21.0
+     - 20.5
 
-The added cycles per node are the feedback words and their write, the stack steps (one cycle
-per push and decision), the child reads and the message words themselves (the core model
-counts its latency from the last message word). Lane 1 idles during a tree; running
+The added cycles per node are the feedback words (2 at node_len 16) and their write, the stack
+steps (a pass that combines the new parent is offered 2 cycles after the last feedback word;
+leaf pushes take one cycle each), the 6 cycles from a pass taken to its first message word
+when the children start in word 0 (RAM read, result register, child FIFO, aligner, output
+register), and the message words themselves (7 at 54 bytes; the core model counts its latency
+from the last one). Lane 1 idles during a tree; running
 independent nodes on it is the way to hide these cycles.
 
 Checks

@@ -140,6 +140,8 @@ module hce_cts_tree
   logic [DEPTH_W-1:0] top_idx;
   logic [DEPTH_W-1:0] below_idx;
   logic [DEPTH_W-1:0] spill_idx;
+  logic [DEPTH_W-1:0] third_idx;
+  logic fb_pass_next;
   logic two_up;
   logic combine;
   logic need_fill;
@@ -261,18 +263,24 @@ module hce_cts_tree
   // ---------------------------------------------------------------------------------------------
   // Stack decision: the top two entries (depth - 1, depth - 2) and the oldest on-chip entry
   // ---------------------------------------------------------------------------------------------
-  assign top_idx     = DEPTH_W'(depth_q - D_W'(1));
-  assign below_idx   = DEPTH_W'(depth_q - D_W'(2));
-  assign spill_idx   = DEPTH_W'(spilled_q);
-  assign two_up      = depth_q >= D_W'(2);
+  assign top_idx = DEPTH_W'(depth_q - D_W'(1));
+  assign below_idx = DEPTH_W'(depth_q - D_W'(2));
+  assign spill_idx = DEPTH_W'(spilled_q);
+  assign two_up = depth_q >= D_W'(2);
   assign leaves_left = pushed_q != leaf_count_q;
-  assign combine     = two_up & ((map_height_q[top_idx] == map_height_q[below_idx]) | ~leaves_left);
-  assign need_fill   = spilled_q > D_W'(below_idx);
-  assign at_limit    = LIMIT_W'(depth_q - spilled_q) == limit_q;
-  assign pass_last   = ~leaves_left & (depth_q == D_W'(2));
+  assign combine = two_up & ((map_height_q[top_idx] == map_height_q[below_idx]) | ~leaves_left);
+  assign need_fill = spilled_q > D_W'(below_idx);
+  // The step after a feedback, decided with it: the parent (depth - 2, height left + 1)
+  // combines at once with the entry below it (depth - 3) when their heights match or every
+  // leaf is pushed, and that entry is on chip; else the next step is decided in ST_RUN.
+  assign third_idx = DEPTH_W'(depth_q - D_W'(3));
+  assign fb_pass_next = (depth_q >= D_W'(3)) & (spilled_q <= D_W'(third_idx)) &
+      ((map_height_q[third_idx] == (left_height + 4'd1)) | ~leaves_left);
+  assign at_limit = LIMIT_W'(depth_q - spilled_q) == limit_q;
+  assign pass_last = ~leaves_left & (depth_q == D_W'(2));
   assign left_height = map_height_q[below_idx];
-  assign left_start  = map_start_q[below_idx];
-  assign node_index  = 32'(left_start >> (left_height + 4'd1));
+  assign left_start = map_start_q[below_idx];
+  assign node_index = 32'(left_start >> (left_height + 4'd1));
 
   always_comb begin
     state_d      = state_q;
@@ -335,7 +343,7 @@ module hce_cts_tree
       ST_FB: begin
         if (b_wr_gnt && (fb_wr_w_q == node_last_w)) begin
           do_fb_done = 1'b1;
-          state_d    = ST_RUN;
+          state_d    = fb_pass_next ? ST_PASS : ST_RUN;
         end
       end
       ST_ROOT: begin
@@ -360,7 +368,7 @@ module hce_cts_tree
     // After an error report no new step starts; a pass already offered stays offered until
     // it is taken or the kill comes.
     if ((job_err || err_sent_q) && !ctrl_cts_start_i && (state_d != ST_IDLE) &&
-        (state_d != ST_PASS) && (state_q != ST_PASS)) begin
+        (state_q != ST_PASS)) begin
       state_d   = ST_HALT;
       do_push   = 1'b0;
       do_spill  = 1'b0;
