@@ -121,7 +121,8 @@ Pass message
 ------------
 
 On a pass start the message builder reads the left child's words and then the right child's
-(ceil(node_len / 8) each) from the RAM against a 4-word FIFO credit, masks each child's last
+(ceil(node_len / 8) each) from the RAM, the first in the start cycle, against a 4-word FIFO
+credit (a result goes straight to the aligner when the FIFO is empty), masks each child's last
 word to its byte count, and packs both into one byte stream that starts at the byte phase of
 child_off (the child aligner: a 16-byte holding register; a word leaves with 8 bytes, or with
 the rest once every child word is in). The merge stage takes template word w and replaces the
@@ -130,7 +131,7 @@ byte, then the four index bytes (the big-endian index shifted once per pass to t
 of index_off, over two words): where the fields overlap, the index wins over the height and
 the height over the children. Message words leave through an output register at one word per
 cycle; the first word needing child bytes comes 4 cycles after the start, template words
-before it earlier.
+before it from the next cycle.
 
 Spill and fill
 --------------
@@ -211,19 +212,19 @@ core; the cluster-level and top-level figures are not measured here.
      - core model per node
      - added by the tree sequencer
    * - 4,096 leaves, SHA-256, node_len 16, 54-byte template (one block per node)
-     - 92.6
+     - 90.6
      - 76.0
-     - 16.6
+     - 14.6
    * - 1,024 leaves, SHA-256, node_len 32, 65-byte template (two blocks per node)
-     - 164.5
+     - 162.5
      - 144.0
-     - 20.5
+     - 18.5
 
 The added cycles per node are the feedback words (2 at node_len 16) and their write, the stack
 steps (a pass that combines the new parent is offered 2 cycles after the last feedback word;
-leaf pushes take one cycle each), the 6 cycles from a pass taken to its first message word
-when the children start in word 0 (RAM read, result register, child FIFO, aligner, output
-register), and the message words themselves (7 at 54 bytes; the core model counts its latency
+leaf pushes take one cycle each), the 4 cycles from a pass taken to its first message word
+when the children start in word 0 (RAM read in the take cycle, result register, aligner,
+output register), and the message words themselves (7 at 54 bytes; the core model counts its latency
 from the last one). Lane 1 idles during a tree; running
 independent nodes on it is the way to hide these cycles.
 

@@ -6,8 +6,10 @@
 //            big-endian index at index_off patched in (index over height over children), one
 //            word per cycle, msg_len bytes, last on the final word. The right child's slot is
 //            freed once its last read is issued (the left slot takes the pass's feedback).
-// Latency  : first message word 4 cycles after the start (RAM read, result register, child
-//            FIFO, output register); then one word per cycle while the padding unit takes.
+// Latency  : a word with child bytes leaves 4 cycles after the start at the earliest (RAM read
+//            in the start cycle, result register, aligner, output register; the child FIFO
+//            holds only results the aligner cannot take yet), template words before it from
+//            the cycle after the start; then one word per cycle while the padding unit takes.
 // Handshake: valid/ready on pad_*; RAM reads request/grant against a child FIFO credit, so a
 //            result always has room. err_o pulses on a child word with a double-bit error.
 //            kill_i drops the message; busy_o stays high until every read result is back.
@@ -101,9 +103,12 @@ module hce_cts_tree_msg
   logic [2:0] inflight_q;
   logic [2:0] inflight_d;
   logic credit_ok;
+  logic rd_first;
   // Result side
   logic [WIDX_W-1:0] ret_w_q;
   logic cf_in_valid;
+  logic ret_valid;
+  logic [CWORD_W-1:0] in_word;
   logic [CWORD_W-1:0] cf_in_data;
   logic cf_out_valid;
   logic cf_out_ready;
@@ -191,8 +196,11 @@ module hce_cts_tree_msg
   // (results in flight plus words stored below the depth)
   // ---------------------------------------------------------------------------------------------
   assign credit_ok = ({1'b0, inflight_q} + 4'(cf_count)) < 4'(CHILD_FIFO_DEPTH);
-  assign rd_req_o  = rd_active_q & credit_ok;
-  assign rd_addr_o = {(rd_side_q ? right_q : left_q), rd_w_q};
+  // The left child's first word is read in the start cycle itself (the FIFO is empty then).
+  assign rd_first = start_i & ~kill_i;
+  assign rd_req_o = rd_first | (rd_active_q & credit_ok);
+  assign rd_addr_o = rd_first ? {left_slot_i, WIDX_W'(0)} :
+      {(rd_side_q ? right_q : left_q), rd_w_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +213,13 @@ module hce_cts_tree_msg
       rd_active_q <= 1'b1;
       rd_side_q   <= 1'b0;
       rd_w_q      <= '0;
+      if (rd_gnt_i) begin
+        if (node_last_w == '0) begin
+          rd_side_q <= 1'b1;
+        end else begin
+          rd_w_q <= WIDX_W'(1);
+        end
+      end
     end else if (rd_gnt_i) begin
       if (rd_w_q == node_last_w) begin
         rd_w_q    <= '0;
@@ -220,7 +235,7 @@ module hce_cts_tree_msg
 
   // The right child's last read frees its slot; a new owner writes it two cycles later at the
   // earliest, after this read has taken the word.
-  assign free_valid_o = rd_gnt_i & rd_side_q & (rd_w_q == node_last_w) & ~kill_i;
+  assign free_valid_o = rd_gnt_i & ~start_i & rd_side_q & (rd_w_q == node_last_w) & ~kill_i;
   assign free_slot_o  = right_q;
 
   always_comb begin
@@ -271,7 +286,10 @@ module hce_cts_tree_msg
     end
   end
 
-  assign cf_in_valid = rd_valid_i & active_q;
+  // A result goes straight to the aligner when the FIFO is empty and the aligner takes it;
+  // otherwise it waits in the FIFO behind the words before it.
+  assign ret_valid   = rd_valid_i & active_q;
+  assign cf_in_valid = ret_valid & ~(al_accept & ~cf_out_valid);
   assign cf_in_data  = {ret_bytes, rd_data_i & ret_mask};
 
   hce_sync_fifo #(
@@ -300,10 +318,11 @@ module hce_cts_tree_msg
   assign all_in       = (consumed_q == ({1'b0, node_last_w, 1'b1} + 5'd1));
   assign al_valid     = active_q & ((cnt_q >= 5'd8) | (all_in & (cnt_q != 5'd0)));
   assign cnt_emit     = al_take ? ((cnt_q >= 5'd8) ? (cnt_q - 5'd8) : 5'd0) : cnt_q;
-  assign in_bytes     = cf_out_data[WORD_W-1:0];
-  assign in_n         = cf_out_data[CWORD_W-1:WORD_W];
-  assign al_accept    = active_q & cf_out_valid & ~all_in & (cnt_emit <= 5'd8);
-  assign cf_out_ready = al_accept | ~active_q;
+  assign in_word      = cf_out_valid ? cf_out_data : cf_in_data;
+  assign in_bytes     = in_word[WORD_W-1:0];
+  assign in_n         = in_word[CWORD_W-1:WORD_W];
+  assign al_accept    = active_q & (cf_out_valid | ret_valid) & ~all_in & (cnt_emit <= 5'd8);
+  assign cf_out_ready = (al_accept & cf_out_valid) | ~active_q;
 
   always_comb begin
     hold_d = al_take ? {64'd0, hold_q[127:64]} : hold_q;
