@@ -308,15 +308,14 @@ on every input and output (the flow of ``make synth-core``; there is no make tar
    * - Figure
      - Value
    * - cells
-     - 26,697 (4,457 flops: the 32-word template buffer is 2,048 of them), one RAM macro
-       (512 x 72), area 5,192 um2 with the macro
+     - 26,985 (4,457 flops: the 32-word template buffer is 2,048 of them), one RAM macro
+       (512 x 72), area 5,214 um2 with the macro
    * - setup
-     - WNS 0 ps, TNS 0 ps; worst slack +1,070 ps (``seq_cts_valid_i`` to
+     - WNS 0 ps, TNS 0 ps; worst slack +1,038 ps (``seq_cts_valid_i`` to
        ``stack_inj_fired_o``, an input-to-output path through the injection gate)
    * - worst register endpoints
-     - +1,224 ps (the scrubber's address, through the scrub read grant), +1,245 ps (pushed
-       leaf counter), +1,268 ps (scrub write-back), +1,273 ps (RAM read address), all from
-       the input ports (500 ps input delay)
+     - +1,255 ps (the RAM's write data: a sequencer word through the write-port mux and the
+       SECDED encoder), from the input ports (500 ps input delay)
    * - hold
      - worst slack +17.2 ps
 
