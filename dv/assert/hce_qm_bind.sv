@@ -118,10 +118,10 @@ bind hce_qm_launch hce_onehot_chk #(
     .vec_i (grant_o)
 );
 
-// A queue with credit that waits for its descriptor keeps the round open, and requesters without
-// credit borrow from their next round only up to one weight, so work conservation and the
-// round-robin wait bound are checked on the candidates of each pick (requesters with credit,
-// those that may borrow while a queue with credit waits, or every requester at a round start).
+// The round-robin wait bound holds among the candidates of each pick (requesters with credit,
+// or every requester at a round start); on the request port the arbiter is work-conserving (a
+// grant in every cycle with a request) and a requester waits at most for the rest of the round
+// (the others' weights) and one round-robin pass of the next.
 bind hce_qm_arb hce_onehot_chk #(
     .N(N)
 ) u_gnt_onehot_chk (
@@ -138,6 +138,17 @@ bind hce_qm_arb hce_arb_chk #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .req_i   (cand),
+    .gnt_i   (gnt_o),
+    .accept_i(accept_i)
+);
+
+bind hce_qm_arb hce_arb_chk #(
+    .N       (N),
+    .MAX_WAIT(N * (1 << WEIGHT_W))
+) u_arb_req_chk (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (req_i),
     .gnt_i   (gnt_o),
     .accept_i(accept_i)
 );

@@ -113,7 +113,6 @@ module hce_qm
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] grant_ptr;
   // Queue state
   logic      [NUM_QUEUES-1:0]                 q_req;
-  logic      [NUM_QUEUES-1:0]                 q_wait;
   logic      [NUM_QUEUES-1:0]                 q_fetch_en;
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] q_fetch_limit;
   logic      [NUM_QUEUES-1:0]                 q_fetch_reset;
@@ -125,7 +124,6 @@ module hce_qm
   logic      [NUM_QUEUES-1:0][           7:0] q_weight;
   // Fetch
   logic      [NUM_QUEUES-1:0]                 fetch_busy;
-  logic      [NUM_QUEUES-1:0]                 fetch_pend;
   logic      [NUM_QUEUES-1:0]                 head_valid;
   logic      [NUM_QUEUES-1:0]                 head_fence;
   logic      [NUM_QUEUES-1:0][           1:0] head_resp;
@@ -201,7 +199,6 @@ module hce_qm
         .fetch_busy_i     (fetch_busy[q]),
         .head_valid_i     (head_valid[q]),
         .head_fence_i     (head_fence[q]),
-        .pend_i           (fetch_pend[q]),
         .fetch_en_o       (q_fetch_en[q]),
         .fetch_limit_o    (q_fetch_limit[q]),
         .fetch_reset_o    (q_fetch_reset[q]),
@@ -214,7 +211,6 @@ module hce_qm
         .lock_plain_i     (lock_plain[q]),
         .desc_err_i       (desc_err[q]),
         .req_o            (q_req[q]),
-        .wait_o           (q_wait[q]),
         .grant_ptr_o      (grant_ptr[q]),
         .aborting_o       (q_aborting[q]),
         .mark_conv_o      (q_mark_conv[q]),
@@ -242,7 +238,6 @@ module hce_qm
       .reset_i        (q_fetch_reset),
       .reset_ptr_i    (q_fetch_reset_ptr),
       .fetch_busy_o   (fetch_busy),
-      .pend_o         (fetch_pend),
       .consume_i      (grant),
       .head_valid_o   (head_valid),
       .head_fence_o   (head_fence),
@@ -306,7 +301,6 @@ module hce_qm
       .rst_ni             (rst_ni),
       .weight_i           (q_weight),
       .req_i              (q_req),
-      .wait_i             (q_wait),
       .aborting_i         (q_aborting),
       .head_resp_i        (head_resp),
       .head_slot_i        (head_slot),

@@ -2,17 +2,15 @@
 // Function : each requester has a credit of weight_i accepted grants per round (weight 0 is read
 //            as 1). A grant goes round-robin to the next requester that has credit left, one
 //            grant per pick, so the grants of a round interleave; every accepted grant costs the
-//            granted requester one credit. wait_i marks a requester that is about to request
-//            (its next item is on its way): while one with credit left waits and no requester
-//            has credit, the round stays open for it (it keeps its credit) but gives up its
-//            turn: a requester without credit is granted against its next round (a debt of at
-//            most one weight, subtracted at the next reload). When neither a requester nor a
-//            waiting one has credit left, the pick is made among all requesters and starts a
-//            new round: every credit is reloaded from its weight less its debt.
-//            So every requester that requests or waits throughout gets exactly its weight per
-//            round over whole rounds, and a grant is made whenever a requester may borrow.
-// Latency  : combinational from req_i and wait_i to gnt_o / gnt_idx_o (credit and borrow flags
-//            and the priority mask are flops); credits move at the edge of an accepted grant.
+//            granted requester one credit. A round ends as soon as no requester has credit
+//            left: a queue without a request (no eligible descriptor or no CQ slot) never holds
+//            a round open, and the pick that ends the round is made among all requesters and
+//            starts the next one, in which every credit is reloaded from its weight (unused
+//            credit is dropped, never carried). So a grant is made in every cycle with a
+//            request, and every requester that requests throughout gets exactly its weight per
+//            round.
+// Latency  : combinational from req_i to gnt_o / gnt_idx_o (credit flags and the priority mask
+//            are flops); credits move at the edge of an accepted grant.
 // Handshake: accept_i is high in a cycle in which the grant was used; unused grants cost nothing.
 //            weight_i is read at each round start. gnt_idx_o is 0 when nothing is granted.
 module hce_qm_arb #(
@@ -23,7 +21,6 @@ module hce_qm_arb #(
     input  logic                           clk_i,     // clock
     input  logic                           rst_ni,    // asynchronous reset, active low
     input  logic [    N-1:0]               req_i,     // requests
-    input  logic [    N-1:0]               wait_i,    // about to request (not with req_i)
     input  logic [    N-1:0][WEIGHT_W-1:0] weight_i,  // grants per round (0 = 1)
     input  logic                           accept_i,  // the grant of this cycle is used
     output logic [    N-1:0]               gnt_o,     // grant, one-hot or zero
@@ -44,15 +41,8 @@ module hce_qm_arb #(
   logic [N-1:0][WEIGHT_W-1:0] credit_base;
   logic [N-1:0]               has_credit_q;  // credit_q != 0, kept as a flop for the grant path
   logic [N-1:0]               has_credit_d;
-  logic [N-1:0][WEIGHT_W-1:0] debt_q;  // grants taken ahead of the next round
-  logic [N-1:0][WEIGHT_W-1:0] debt_d;
-  logic [N-1:0]               can_borrow_q;  // debt_q below the weight, a flop for the grant path
-  logic [N-1:0]               can_borrow_d;
   logic [N-1:0][WEIGHT_W-1:0] weight_eff;  // weight, 0 read as 1
-  logic [N-1:0]               req_borrow;
-  logic                       borrow;
   logic [N-1:0]               req_credit;
-  logic [N-1:0]               wait_credit;
   logic                       round_start;
   logic [N-1:0]               cand;
   logic [N-1:0]               cand_masked;
@@ -64,12 +54,8 @@ module hce_qm_arb #(
   // Pick: round-robin among requesters with credit, or among all requesters at a round start
   // ---------------------------------------------------------------------------------------------
   assign req_credit  = req_i & has_credit_q;
-  assign wait_credit = wait_i & has_credit_q;
-  assign req_borrow  = req_i & ~has_credit_q & can_borrow_q;
-  assign round_start = ~|{req_credit, wait_credit};
-  // No requester has credit, but a waiting one has: requesters may borrow from their next round.
-  assign borrow      = ~|req_credit & (|wait_credit);
-  assign cand        = round_start ? req_i : (borrow ? req_borrow : req_credit);
+  assign round_start = ~|req_credit;
+  assign cand        = round_start ? req_i : req_credit;
 
   always_comb begin
     cand_masked   = cand & prio_mask_q;
@@ -90,43 +76,29 @@ module hce_qm_arb #(
   // ---------------------------------------------------------------------------------------------
   // Credits and priority: a round start reloads every credit; a grant costs one
   // ---------------------------------------------------------------------------------------------
-  // Credit of each requester before this cycle's grant: reloaded at a round start from the weight
-  // less what was borrowed ahead of this round. The weight is a quasi-static register.
+  // Credit of each requester before this cycle's grant; the weight is a quasi-static register.
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
       weight_eff[i]  = (weight_i[i] == '0) ? WEIGHT_W'(1) : weight_i[i];
-      credit_base[i] = credit_q[i];
-      if (round_start) begin
-        credit_base[i] = (weight_eff[i] > debt_q[i]) ? weight_eff[i] - debt_q[i] : '0;
-      end
+      credit_base[i] = round_start ? weight_eff[i] : credit_q[i];
     end
   end
 
-  // A grant costs one credit, or, for a requester without credit (borrowing, or at a round
-  // start that left it none), one more unit of debt; a round start clears every debt.
+  // A round starts only at an accepted grant: a cycle without one leaves the credits, so an
+  // unused grant costs nothing. The granted requester always has credit_base >= 1.
   always_comb begin
     prio_mask_d  = prio_mask_q;
     credit_d     = credit_q;
     has_credit_d = has_credit_q;
-    debt_d       = debt_q;
-    can_borrow_d = can_borrow_q;
     if (gnt_fire) begin
       prio_mask_d = ~(gnt_o | (gnt_o - 1'b1));
       for (int unsigned i = 0; i < N; i++) begin
-        if (round_start) begin
-          credit_d[i]     = credit_base[i];
-          has_credit_d[i] = (credit_base[i] != '0);
-          debt_d[i]       = '0;
-          can_borrow_d[i] = 1'b1;
-        end
         if (gnt_o[i]) begin
-          if (credit_base[i] != '0) begin
-            credit_d[i]     = credit_base[i] - 1'b1;
-            has_credit_d[i] = (credit_base[i] != WEIGHT_W'(1));
-          end else begin
-            debt_d[i]       = (round_start ? '0 : debt_q[i]) + 1'b1;
-            can_borrow_d[i] = ((round_start ? '0 : debt_q[i]) + 1'b1) < weight_eff[i];
-          end
+          credit_d[i]     = credit_base[i] - 1'b1;
+          has_credit_d[i] = (credit_base[i] != WEIGHT_W'(1));
+        end else if (round_start) begin
+          credit_d[i]     = credit_base[i];
+          has_credit_d[i] = 1'b1;
         end
       end
     end
@@ -137,14 +109,10 @@ module hce_qm_arb #(
       prio_mask_q  <= '0;
       credit_q     <= '0;
       has_credit_q <= '0;
-      debt_q       <= '0;
-      can_borrow_q <= '0;
     end else begin
       prio_mask_q  <= prio_mask_d;
       credit_q     <= credit_d;
       has_credit_q <= has_credit_d;
-      debt_q       <= debt_d;
-      can_borrow_q <= can_borrow_d;
     end
   end
 

@@ -14,7 +14,7 @@
 //            idle (byp_en_i).
 // Latency  : a new SQ tail reaches the AR register in its own cycle (AR valid one cycle later);
 //            bounds and address are registered from the fetch pointer (a queue is not asked in
-//            the cycle after its issue or reset). pend_o is registered. R is registered here,
+//            the cycle after its issue or reset). R is registered here,
 //            then written into the buffer; a descriptor is ready in the cycle after its last
 //            beat's write, or as a bypass head in that write's cycle.
 // Handshake: desc_ar valid/ready (registered valid and payload); desc_r_ready_o is always high.
@@ -38,7 +38,6 @@ module hce_qm_fetch
     input  logic        [NUM_QUEUES-1:0]                 reset_i,          // clear state
     input  logic        [NUM_QUEUES-1:0][RING_IDX_W-1:0] reset_ptr_i,      // pointer after it
     output logic        [NUM_QUEUES-1:0]                 fetch_busy_o,     // reads in flight
-    output logic        [NUM_QUEUES-1:0]                 pend_o,           // more to come
     // Buffered descriptors, head of each queue
     input  logic        [NUM_QUEUES-1:0]                 consume_i,        // head taken
     output logic        [NUM_QUEUES-1:0]                 head_valid_o,     // head buffered
@@ -108,8 +107,6 @@ module hce_qm_fetch
   logic        [NUM_QUEUES-1:0][    ADDR_W-1:0]      fetch_addr_d;
   logic        [NUM_QUEUES-1:0]                      issued_q;  // issued or reset last cycle
   logic        [NUM_QUEUES-1:0]                      fetch_want;
-  logic        [NUM_QUEUES-1:0]                      submitted;  // entries not yet fetched
-  logic        [NUM_QUEUES-1:0]                      pend_q;
   // AR arbitration and register
   logic        [NUM_QUEUES-1:0]                      ar_gnt;
   logic        [        QW-1:0]                      ar_gnt_idx;
@@ -182,24 +179,17 @@ module hce_qm_fetch
       avail = (fetch_limit_i[q] - fetch_ptr_q[q]) & ring_mask(qcfg_i[q].sq_log2);
       space = cnt_t'(PF) - (alloc_ptr_q[q] - rd_ptr_q[q]);
       fetch_n[q] = min_cnt(min_cnt(cap_pf({1'b0, avail}), bound_q[q]), min_cnt(space, BURST_CAP));
-      submitted[q] = (avail != '0);
       fetch_want[q] = fetch_en_i[q] && !reset_i[q] && (fetch_n[q] != '0) && !issued_q[q];
     end
   end
 
-  // A descriptor beyond the buffered ones is in flight or submitted (registered; a descriptor
-  // that completes its fill in the meantime is buffered, so a stale 1 is never seen alone).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bound_q <= '0;
-      pend_q  <= '0;
     end else begin
       bound_q <= bound_d;
-      pend_q  <= submitted | fetch_busy_o;
     end
   end
-
-  assign pend_o = pend_q;
 
   always_ff @(posedge clk_i) begin
     fetch_addr_q <= fetch_addr_d;

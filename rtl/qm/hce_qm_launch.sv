@@ -36,7 +36,6 @@ module hce_qm_launch
     // Queue state
     input  logic            [NUM_QUEUES-1:0][           7:0] weight_i,             // WRR weight
     input  logic            [NUM_QUEUES-1:0]                 req_i,                // requests
-    input  logic            [NUM_QUEUES-1:0]                 wait_i,               // refilling
     input  logic            [NUM_QUEUES-1:0]                 aborting_i,           // aborting
     input  logic            [NUM_QUEUES-1:0][           1:0] head_resp_i,          // head RRESP
     input  logic            [NUM_QUEUES-1:0][    SLOT_W-1:0] head_slot_i,          // head slot
@@ -143,7 +142,6 @@ module hce_qm_launch
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (req_i),
-        .wait_i   (wait_i),
         .weight_i (weight_i),
         .accept_i (grant_fire),
         .gnt_o    (arb_gnt),

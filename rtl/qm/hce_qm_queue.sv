@@ -39,7 +39,6 @@ module hce_qm_queue
     input  logic                       fetch_busy_i,       // descriptor reads in flight
     input  logic                       head_valid_i,       // head descriptor buffered
     input  logic                       head_fence_i,       // head descriptor has FENCE
-    input  logic                       pend_i,             // more descriptors to come
     output logic                       fetch_en_o,         // fetch allowed
     output logic      [RING_IDX_W-1:0] fetch_limit_o,      // fetch up to this SQ index
     output logic                       fetch_reset_o,      // reset the prefetch state
@@ -53,7 +52,6 @@ module hce_qm_queue
     input  logic                       lock_plain_i,       // counted entry offered, unmarked
     input  logic                       desc_err_i,         // direct error completion handed on
     output logic                       req_o,              // arbitration request
-    output logic                       wait_o,             // would request: head on way
     output logic      [RING_IDX_W-1:0] grant_ptr_o,        // SQ index of the next grant
     output logic                       aborting_o,         // abort in progress
     output logic                       mark_conv_o,        // next counted entry: ABORTED
@@ -363,11 +361,6 @@ module hce_qm_queue
   assign fence_ok = !head_fence_i || (resv_q == '0);
   assign req_o = en_q && head_valid_i && room_ok && !flush_q &&
                  (aborting_q || (eng_enable_i && !halted_q && fence_ok));
-
-  // A queue whose next descriptor is being read or is still to be read keeps its WRR round
-  // open, so its share does not depend on the refill keeping up within the round.
-  assign wait_o = en_q && !head_valid_i && pend_i && room_ok && !flush_q &&
-                  (aborting_q || (eng_enable_i && !halted_q));
 
   assign fetch_en_o = en_q && (eng_enable_i || aborting_q) && !flush_q;
   assign fetch_limit_o = aborting_q ? abort_tail_q : tail;

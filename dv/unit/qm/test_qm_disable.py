@@ -8,7 +8,8 @@ Once its reads have returned and the launch stage holds nothing of it, the queue
 is reset (SQ head 0, HALT clear) and its reservations are only those of records still to be
 written. Three rounds on queue 0 while the other queues run traffic: the engine frozen and the
 job port stalled (the launch FIFO full behind an offered head, as software freezes before a
-disable), the job ids used up (the head is not offered, so it is dropped too), and a plain
+disable), the job ids used up (the head is not offered, so it is dropped too; the other queues
+drain before this round and run again from its disable on), and a plain
 disable under traffic. After each round software rewinds the rings, enables the queue again
 with a CQ of 4 entries (a lost reservation would block it) and new jobs complete."""
 
@@ -88,6 +89,15 @@ async def test_qm_disable(dut):
             tb.eng_enable = 0
             await tb.run(60)
         elif mode == "no_ids":
+            # The other queues drain first: the work-conserving arbiter lets them fill the
+            # launch stage whenever queue 0 waits for a descriptor, and with every id held the
+            # stage would stay full of their entries.
+            for q in range(1, tb.nq):
+                tb.queues[q].feed = []
+            await tb.run_until(lambda: all(x.done == len(x.subs) for x in tb.queues[1:]),
+                               20000, f"round {k}: other queues drained")
+            # enough of queue 0 to use up every id and leave entries in the launch stage
+            qq.feed += valid_descs(tb, tb.window + 8, (Q << 16) | (k << 12) | 0x800)
             tb.job_latency = (3000, 3001)
             tb.p_job_ready = 1.0
             await tb.run_until(lambda: len(tb.jobs) >= tb.window and
@@ -96,6 +106,9 @@ async def test_qm_disable(dut):
             await tb.run(60)
         else:
             await tb.run(tb.rng.randrange(5, 40))
+        if mode == "no_ids":
+            for q in range(1, tb.nq):
+                tb.queues[q].feed = valid_descs(tb, 60, (q << 16) | 0x8000)
         head = tb.sq_head(Q)
         left_before = qq.next_out
         qq.feed = []
