@@ -12,8 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_key_lo
 // The bus-domain copy of the injection registers arms only the two aclk RAMs; its outputs for
 // the engine-domain RAM ids are unread (the engine copy arms those).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"
-// The spill clients of the AXI port mux are tied idle (no node-stack spill): their outputs
-// are left open.
+// The spill AR and AW clients of the AXI port mux are tied idle (spill bursts leave through the
+// write DMA's client, spill reads through the read DMA): their outputs are left open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_dma.sv" -match "*'spill_*"
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"

@@ -16,7 +16,7 @@ bind hce_axi_mux hce_axi4_mgr_chk #(
     .RD_SPILL_MAX(NUM_CORES),
     .WR_DATA_MAX (WR_OUTSTANDING),
     .WR_CPL_MAX  (CplOutMax),
-    .WR_SPILL_MAX(NUM_CORES)
+    .WR_SPILL_MAX(NUM_CORES * hce_dma_pkg::SPILL_PER_CORE)
 ) u_axi4_mgr_chk (
     .clk_i    (clk_i),
     .rst_ni   (port_rst_ni),
@@ -117,6 +117,16 @@ bind hce_wdma hce_hs_chk #(
     .valid_i(w_valid_o),
     .ready_i(w_ready_i),
     .data_i ({w_data_o, w_strb_o, w_last_o})
+);
+
+// The port mux routes one B per cycle: a data and a spill BRESP never arrive together.
+bind hce_wdma hce_onehot_chk #(
+    .N(2)
+) u_b_mutex_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b0),
+    .vec_i ({spill_b_valid_i, b_valid_i})
 );
 
 bind hce_wdma hce_hs_chk #(

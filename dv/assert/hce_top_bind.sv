@@ -21,7 +21,7 @@ bind hce_top hce_axi4_mgr_chk #(
     .RD_SPILL_MAX  (NUM_CORES),
     .WR_DATA_MAX   (WR_OUTSTANDING),
     .WR_CPL_MAX    (hce_dma_pkg::cpl_out_max(NUM_QUEUES)),
-    .WR_SPILL_MAX  (NUM_CORES),
+    .WR_SPILL_MAX  (NUM_CORES * hce_dma_pkg::SPILL_PER_CORE),
     .R_ALWAYS_READY(1'b1)
 ) u_m_axi_chk (
     .clk_i    (aclk),

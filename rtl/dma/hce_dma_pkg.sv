@@ -1,8 +1,9 @@
 // hce_dma_pkg: payloads internal to the read DMA, write DMA and completion writer.
 // Function : the burst descriptor that a read-DMA stream splitter hands to the issue arbiter,
 //            the reorder-buffer slot entry that the release pipeline keeps per stream in issue
-//            order, the closed write burst and the job completion passed from the write DMA to
-//            the completion writer. Field widths cover the widest configuration (128-bit AXI).
+//            order, the closed write burst (data or spill) and the job completion passed from
+//            the write DMA to the completion writer. Field widths cover the widest
+//            configuration (128-bit AXI).
 // Latency  : none (definitions only).
 // Handshake: none.
 package hce_dma_pkg;
@@ -44,11 +45,17 @@ package hce_dma_pkg;
     logic [BEAT_NB_W-1:0]   tail_nb;
   } hce_rdma_slot_t;
 
+  // Spill bursts of one core in flight (AW issued, BRESP not received). One AXI ID per core, so
+  // their BRESPs return in order and a FIFO of job ids per core maps each BRESP to its job.
+  localparam int unsigned SPILL_PER_CORE = 2;
+
   // Closed write burst: its beats are all in the W FIFO, its AW is still to be issued.
   typedef struct packed {
-    logic [ADDR_W-1:0]      addr;  // beat-aligned start address
-    logic [BURST_LEN_W-1:0] len;   // beats - 1
-    logic [JOB_ID_W-1:0]    job;   // job the data belongs to
+    logic [ADDR_W-1:0]      addr;   // beat-aligned start address
+    logic [BURST_LEN_W-1:0] len;    // beats - 1
+    logic [JOB_ID_W-1:0]    job;    // job the data belongs to
+    logic                   spill;  // a spill burst: AWID {IDC_SPILL, core}, no write slot
+    logic [CORE_ID_W-1:0]   core;   // spill: the core of the node stack
   } hce_wdma_burst_t;
 
   // Job completion from the write DMA to the completion writer: the job's STATUS word arrived

@@ -8,7 +8,8 @@
 //            land in place in any order; slots are released in issue order per stream, each
 //            beat as soon as it is written (no wait for RLAST), realigned so that bytes are
 //            packed from byte 0, with poison on SLVERR / DECERR (bus_err 1) or an uncorrectable
-//            buffer error (bus_err 0).
+//            buffer error (bus_err 0). A spill read waits in its stream's queue until
+//            spill_seq_ok(spill_done_cnt_i[core], spill_seq) (hce_rdma_split).
 // Latency  : command taken in cycle 0, AR valid (unregistered, to the port mux) in cycle 2; an
 //            R beat of a stream's head slot taken in cycle 0 gives its output beat in cycle 4.
 //            One R beat and one output beat per cycle.
@@ -32,6 +33,8 @@ module hce_rdma
     input logic cmd_valid_i,  // command offered
     output logic cmd_ready_o,  // command taken
     input hce_rd_cmd_t cmd_i,  // command
+    // Spill BRESPs taken per core, from the write DMA (spill-read ordering)
+    input logic [NUM_CORES-1:0][7:0] spill_done_cnt_i,  // wraps at 256
     // AXI read address to the port mux (class IDC_DATA, index = slot)
     output logic ar_valid_o,  // burst request
     input logic ar_ready_i,  // burst accepted
@@ -149,6 +152,9 @@ module hce_rdma
         .cmd_ready_o  (split_cmd_ready[s]),
         .cmd_addr_i   (cmd_q.addr),
         .cmd_end_i    (cmd_q_end),
+        .cmd_spill_i  (cmd_q.spill),
+        .cmd_seq_i    (cmd_q.spill_seq),
+        .spill_done_i (spill_done_cnt_i[s>>1]),
         .burst_valid_o(burst_valid[s]),
         .burst_take_i (burst_take[s]),
         .burst_o      (burst[s])

@@ -4,7 +4,10 @@
 //            128-bit data, 128 bytes at 64-bit), so no burst is longer than 16 beats and none
 //            crosses a 4 KiB boundary. The first and last bursts of a command may be short.
 //            Each burst carries the command's realignment data (start offset, flush beat and
-//            final-beat byte count) for the release pipeline.
+//            final-beat byte count) for the release pipeline. A spill read (node-stack fill)
+//            is not loaded before spill_seq_ok(spill_done_i, its spill_seq): it waits at the
+//            head of this stream's queue, and the stream's later commands wait behind it (the
+//            stream's order); other streams' queues go on.
 // Latency  : a command offered to an idle splitter with an empty FIFO is loaded at once (it
 //            bypasses the FIFO) and offers its first burst in the next cycle; one burst per
 //            cycle while burst_take_i is high.
@@ -24,6 +27,10 @@ module hce_rdma_split
     output logic                         cmd_ready_o,    // command FIFO not full
     input  logic            [ADDR_W-1:0] cmd_addr_i,     // first byte address
     input  logic            [ADDR_W-1:0] cmd_end_i,      // last byte address (addr + len - 1)
+    input  logic                         cmd_spill_i,    // spill read: wait for its spill write
+    input  logic            [       7:0] cmd_seq_i,      // spill bursts that must be complete
+    // Spill BRESPs taken for this stream's core (write DMA)
+    input  logic            [       7:0] spill_done_i,   // wraps at 256
     // Bursts to the issue arbiter
     output logic                         burst_valid_o,  // a burst is ready
     input  logic                         burst_take_i,   // the burst was issued
@@ -42,12 +49,15 @@ module hce_rdma_split
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [ADDR_W-1:0] last;
+    logic              spill;
+    logic [7:0]        seq;
   } cmd_entry_t;
 
   cmd_entry_t                      cmd_in;
   cmd_entry_t                      fifo_head;
   cmd_entry_t                      head;  // next command: the FIFO head, or the input if empty
   logic                            head_valid;
+  logic                            head_ok;  // not a spill read, or its spill write is done
   logic                            fifo_valid;
   logic                            fifo_push;
   logic                            fifo_pop;
@@ -77,11 +87,15 @@ module hce_rdma_split
   // entering the FIFO when the splitter can load; otherwise it is queued. Order is kept because
   // the input is used only while the FIFO is empty.
   // ---------------------------------------------------------------------------------------------
-  assign cmd_in.addr = cmd_addr_i;
-  assign cmd_in.last = cmd_end_i;
-  assign head        = fifo_valid ? fifo_head : cmd_in;
-  assign head_valid  = fifo_valid || cmd_valid_i;
-  assign fifo_push   = cmd_valid_i && (fifo_valid || !load);
+  assign cmd_in.addr  = cmd_addr_i;
+  assign cmd_in.last  = cmd_end_i;
+  assign cmd_in.spill = cmd_spill_i;
+  assign cmd_in.seq   = cmd_seq_i;
+  assign head         = fifo_valid ? fifo_head : cmd_in;
+  assign head_valid   = fifo_valid || cmd_valid_i;
+  // spill_done_i only counts up, so a head once released stays released until it is loaded.
+  assign head_ok      = !head.spill || spill_seq_ok(spill_done_i, head.seq);
+  assign fifo_push    = cmd_valid_i && (fifo_valid || !load);
 
   hce_sync_fifo #(
       .WIDTH($bits(cmd_entry_t)),
@@ -132,7 +146,7 @@ module hce_rdma_split
   assign burst_valid_o = act_q;
 
   // Load the next command when idle or when the active command's last burst is taken.
-  assign load          = head_valid && (!act_q || (burst_take_i && blk_is_last));
+  assign load          = head_valid && head_ok && (!act_q || (burst_take_i && blk_is_last));
   assign fifo_pop      = load && fifo_valid;
 
   always_comb begin

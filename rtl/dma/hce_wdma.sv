@@ -3,19 +3,19 @@
 //            holds each job's destination pointer, output byte count and completion fields.
 //            DATA words are gathered into beats with strobes at the destination alignment and
 //            closed into bursts of up to 16 beats inside one 16-beat-aligned block (so never
-//            across 4 KiB). A closed burst takes a free write slot (AWID index) and is issued;
-//            at most WR_OUTSTANDING bursts wait for BRESP. Each job counts its closed bursts
-//            that still wait for BRESP. A job's STATUS word is recorded without stopping the
-//            word stream; once its count is zero the job completion (status WRITE_BUS if any
-//            data BRESP failed) goes to the completion writer, so the record is written only
-//            after every data BRESP of the job. An ST_RETRY STATUS word rewinds the job (pointer
-//            to its start, count 0, no completion); its next DATA word waits for those BRESPs.
+//            across 4 KiB); a closed burst takes a free write slot (AWID index), at most
+//            WR_OUTSTANDING wait for BRESP. A spill burst (header, 8 words) is written at the
+//            header's address with AWID {IDC_SPILL, core}, SPILL_PER_CORE per core in flight,
+//            outside the job's pointer and byte count; spill_done_cnt_o counts its BRESPs per
+//            core. Each job counts its closed bursts (data and spill) that wait for BRESP; after
+//            its STATUS word and a zero count the job completion (WRITE_BUS if a BRESP failed)
+//            goes to the completion writer. ST_RETRY rewinds the job's pointer (not spills).
 // Latency  : a word that completes a beat is in the W FIFO 1 cycle after it is taken; burst
 //            closed to AW valid 1 cycle, its first W beat offered with the AW; last BRESP to
 //            job completion valid 1 cycle (STATUS after the last BRESP: 2 cycles).
 // Handshake: valid/ready on words, AW, W, B and the job completion; W beats are offered only
-//            for bursts whose AW has been issued, in AW order, WLAST on beat len. b_ready_o is
-//            always high. jt_wr_valid_i has no ready.
+//            for bursts whose AW has been issued, in AW order, WLAST on beat len. b_ready_o
+//            and spill_b_ready_o are always high (one B per cycle). jt_wr_valid_i: no ready.
 module hce_wdma
   import hce_pkg::*;
   import hce_dma_pkg::*;
@@ -23,6 +23,7 @@ module hce_wdma
     parameter int unsigned AXI_DATA_W = 128,
     parameter int unsigned WR_OUTSTANDING = 8,
     parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CORES = 4,
     localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8
 ) (
     input logic clk_i,  // aclk
@@ -35,7 +36,7 @@ module hce_wdma
     input logic jt_wr_valid_i,  // a job starts
     input logic [JOB_ID_W-1:0] jt_wr_job_id_i,  // its job id
     input hce_jt_entry_t jt_wr_entry_i,  // its completion fields and destination
-    // AXI write, data class (index = write slot)
+    // AXI write, data class (index = write slot) and spill class (index = core)
     output logic aw_valid_o,  // burst request
     input logic aw_ready_i,  // burst accepted
     output hce_axi_ax_t aw_o,  // burst
@@ -47,6 +48,11 @@ module hce_wdma
     input logic b_valid_i,  // write response
     output logic b_ready_o,  // always ready
     input hce_axi_b_t b_i,  // id, resp
+    input logic spill_b_valid_i,  // spill write response (class IDC_SPILL)
+    output logic spill_b_ready_o,  // taken unless a data response is taken
+    input hce_axi_b_t spill_b_i,  // id (index = core), resp
+    // Spill BRESPs taken per core, to the read DMA's spill-read ordering
+    output logic [NUM_CORES-1:0][7:0] spill_done_cnt_o,  // wraps at 256
     // Job completions to the completion writer
     output logic job_cpl_valid_o,  // a job is complete
     input logic job_cpl_ready_i,  // completion taken
@@ -59,7 +65,8 @@ module hce_wdma
   localparam int unsigned WSLOT_W = (WR_OUTSTANDING > 1) ? $clog2(WR_OUTSTANDING) : 1;
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned W_DEPTH = BURST_BEATS;
-  localparam int unsigned JCNT_W = $clog2(AW_DEPTH + 2 + WR_OUTSTANDING + 1);
+  localparam int unsigned SPILL_MAX = NUM_CORES * SPILL_PER_CORE;
+  localparam int unsigned JCNT_W = $clog2(AW_DEPTH + 2 + WR_OUTSTANDING + SPILL_MAX + 1);
 
   if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
     $error("hce_wdma: AXI_DATA_W must be 64 or 128");
@@ -69,6 +76,9 @@ module hce_wdma
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_wdma: DISPATCH_WINDOW must be 4..16");
+  end
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_wdma: NUM_CORES must be 1..4");
   end
 
   typedef struct packed {
@@ -117,10 +127,18 @@ module hce_wdma
   logic close_valid;
   logic [JOB_ID_W-1:0] close_job;
 
-  logic b_fire;
+  logic b_fire;  // a data or spill BRESP is taken
+  logic data_b_fire;
+  logic spill_b_fire;
   logic [WSLOT_W-1:0] b_slot;
   logic [JOB_ID_W-1:0] b_job;
   logic b_err;
+
+  // Spill pointer: the address and core of the spill burst being received
+  logic [ADDR_W-1:0] spill_addr_q;
+  logic [CORE_ID_W-1:0] spill_core_q;
+  logic hdr_take;
+  logic [ADDR_W-1:0] word_addr;
 
   logic [NUM_JOBS-1:0] cpl_req;
   logic [NUM_JOBS-1:0] cpl_gnt;
@@ -152,7 +170,7 @@ module hce_wdma
     logic adv;
     logic rewind;
     assign init   = jt_wr_valid_i && (jt_job == JOB_IDX_W'(j));
-    assign adv    = word_adv && (iw_job == JOB_IDX_W'(j));
+    assign adv    = word_adv && !iw.spill && (iw_job == JOB_IDX_W'(j));
     assign rewind = status_retry && (iw_job == JOB_IDX_W'(j));
 
     always_ff @(posedge clk_i) begin
@@ -190,6 +208,20 @@ module hce_wdma
 
     assign jhold[j] = jrew_q[j] && (jcnt_q[j] != '0);
   end
+
+  // A spill header sets the spill pointer; its words advance it. Spill bytes never move the
+  // job's pointer or byte count, and a rewind leaves the pointer alone (a retried job sends a
+  // new header before each spill burst).
+  always_ff @(posedge clk_i) begin
+    if (hdr_take) begin
+      spill_addr_q <= iw.data[ADDR_W-1:0];
+      spill_core_q <= iw.data[ADDR_W+:CORE_ID_W];
+    end else if (word_adv && iw.spill) begin
+      spill_addr_q <= spill_addr_q + ADDR_W'(iw.nbytes);
+    end
+  end
+
+  assign word_addr = iw.spill ? spill_addr_q : jaddr_q[iw_job];
 
   always_ff @(posedge clk_i) begin
     if (status_final) begin
@@ -260,9 +292,11 @@ module hce_wdma
       .word_valid_i  (iw_valid),
       .word_ready_o  (iw_ready),
       .word_i        (iw),
-      .job_addr_i    (jaddr_q[iw_job]),
+      .job_addr_i    (word_addr),
+      .spill_core_i  (spill_core_q),
       .word_adv_o    (word_adv),
       .status_valid_o(status_valid),
+      .hdr_valid_o   (hdr_take),
       .close_valid_o (close_valid),
       .close_job_o   (close_job),
       .wb_valid_o    (wb_valid),
@@ -277,16 +311,25 @@ module hce_wdma
   // ---------------------------------------------------------------------------------------------
   // Write slots and AW. The closed-burst FIFO's head is the AW request itself; its slot is the
   // lowest free one, frozen while the request waits for aw_ready_i so the AW payload stays
-  // stable (only an issue takes a slot, so the frozen slot stays free).
+  // stable (only an issue takes a slot, so the frozen slot stays free). A spill burst takes no
+  // slot but room in its core's spill FIFO (only its issue fills that FIFO, so the room stays).
   // ---------------------------------------------------------------------------------------------
+  logic [NUM_CORES-1:0] spill_room;  // the core's spill FIFO has room
+  logic [NUM_CORES-1:0] spill_pend;  // the core has a spill burst waiting for BRESP
+  logic [JOB_ID_W-1:0] spill_job_head[NUM_CORES];  // job of the core's oldest spill burst
+  logic [NUM_CORES-1:0] bq_core_oh;  // core of the spill burst at the AW request
+  logic [NUM_CORES-1:0] sb_core_oh;  // core of the spill BRESP
+  logic [JOB_ID_W-1:0] sb_job;
+  logic [7:0] spill_done_q[NUM_CORES];
+  logic aw_room;
   logic [WR_OUTSTANDING-1:0] wslot_free_q;
-  logic [      JOB_ID_W-1:0] wslot_job_q     [WR_OUTSTANDING];
-  logic [       WSLOT_W-1:0] low_slot;
-  logic [       WSLOT_W-1:0] alloc_slot;
-  logic                      slot_hold_q;
-  logic [       WSLOT_W-1:0] slot_hold_idx_q;
-  logic                      aw_issue;
-  logic                      wlen_ready;
+  logic [JOB_ID_W-1:0] wslot_job_q[WR_OUTSTANDING];
+  logic [WSLOT_W-1:0] low_slot;
+  logic [WSLOT_W-1:0] alloc_slot;
+  logic slot_hold_q;
+  logic [WSLOT_W-1:0] slot_hold_idx_q;
+  logic aw_issue;
+  logic wlen_ready;
 
   always_comb begin
     low_slot = '0;
@@ -297,13 +340,21 @@ module hce_wdma
     end
   end
 
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      bq_core_oh[c] = (32'(bq.core) == c);
+      sb_core_oh[c] = (32'(spill_b_i.id[CORE_ID_W-1:0]) == c);
+    end
+  end
+
   assign alloc_slot = slot_hold_q ? slot_hold_idx_q : low_slot;
-  assign aw_valid_o = bq_valid && (|wslot_free_q) && wlen_ready;
+  assign aw_room    = bq.spill ? (|(spill_room & bq_core_oh)) : (|wslot_free_q);
+  assign aw_valid_o = bq_valid && aw_room && wlen_ready;
   assign aw_issue   = aw_valid_o && aw_ready_i;
   assign bq_ready   = aw_issue;
 
   always_comb begin
-    aw_o.id   = {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
+    aw_o.id   = bq.spill ? {IDC_SPILL, SLOT_IDX_W'(bq.core)} : {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
     aw_o.addr = bq.addr;
     aw_o.len  = AXI_LEN_W'(bq.len);
     aw_o.size = 3'(BEAT_LOG2);
@@ -323,18 +374,60 @@ module hce_wdma
     if (!rst_ni) begin
       wslot_free_q <= '1;
     end else begin
-      if (aw_issue) begin
+      if (aw_issue && !bq.spill) begin
         wslot_free_q[alloc_slot] <= 1'b0;
       end
-      if (b_fire) begin
+      if (data_b_fire) begin
         wslot_free_q[b_slot] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_issue) begin
+    if (aw_issue && !bq.spill) begin
       wslot_job_q[alloc_slot] <= bq.job;
+    end
+  end
+
+  // Spill bursts in flight per core, oldest first (their BRESPs return in AW order: one ID per
+  // core), and the count of their BRESPs taken (OKAY or not: an error ends the job WRITE_BUS,
+  // and a spill read waiting for the count must still be released).
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_spill
+    logic push;
+    logic pop;
+    assign push = aw_issue && bq.spill && bq_core_oh[c];
+    assign pop  = spill_b_fire && sb_core_oh[c];
+
+    hce_sync_fifo #(
+        .WIDTH(JOB_ID_W),
+        .DEPTH(SPILL_PER_CORE)
+    ) u_spill_job_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (push),
+        .in_ready_o (spill_room[c]),
+        .in_data_i  (bq.job),
+        .out_valid_o(spill_pend[c]),
+        .out_ready_i(pop),
+        .out_data_o (spill_job_head[c]),
+        .count_o    ()
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        spill_done_q[c] <= '0;
+      end else if (pop) begin
+        spill_done_q[c] <= spill_done_q[c] + 1'b1;
+      end
+    end
+
+    assign spill_done_cnt_o[c] = spill_done_q[c];
+  end
+
+  always_comb begin
+    sb_job = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      sb_job |= sb_core_oh[c] ? spill_job_head[c] : '0;
     end
   end
 
@@ -388,11 +481,18 @@ module hce_wdma
   // ---------------------------------------------------------------------------------------------
   // B
   // ---------------------------------------------------------------------------------------------
-  assign b_ready_o = 1'b1;
-  assign b_fire    = b_valid_i;
-  assign b_slot    = b_i.id[WSLOT_W-1:0];
-  assign b_job     = wslot_job_q[b_slot];
-  assign b_err     = b_i.resp[1];
+  // The port mux routes one B at a time from one hold register, so a data and a spill BRESP
+  // never arrive in one cycle (a bound checker asserts it) and the job counters take one BRESP
+  // per cycle. Both ports are always ready, so no ready depends on a valid. A spill BRESP of a
+  // core without a spill burst in flight is taken and ignored.
+  assign b_ready_o       = 1'b1;
+  assign spill_b_ready_o = 1'b1;
+  assign data_b_fire     = b_valid_i;
+  assign spill_b_fire    = spill_b_valid_i && !b_valid_i && (|(spill_pend & sb_core_oh));
+  assign b_fire          = data_b_fire || spill_b_fire;
+  assign b_slot          = b_i.id[WSLOT_W-1:0];
+  assign b_job           = data_b_fire ? wslot_job_q[b_slot] : sb_job;
+  assign b_err           = data_b_fire ? b_i.resp[1] : spill_b_i.resp[1];
 
   // ---------------------------------------------------------------------------------------------
   // Job completion: STATUS received and no burst of the job waiting for BRESP.
@@ -451,6 +551,7 @@ module hce_wdma
   // out_len field (the engine's concern: the write DMA writes what the engine sends).
   logic unused_wdma;
   assign unused_wdma = ^{cpl_gnt, b_i.resp[0], b_i.id, jt_wr_entry_i.out_len, jt_wr_job_id_i,
-                        close_job, b_job};
+                        close_job, b_job, spill_b_i.resp[0], spill_b_i.id,
+                        iw.data[WORD_W-1:ADDR_W+CORE_ID_W]};
 
 endmodule

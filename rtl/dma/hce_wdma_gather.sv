@@ -3,16 +3,20 @@
 //            and merged into a beat accumulator; a beat is written into the W FIFO with its
 //            strobes when it is complete. A write burst holds consecutive beats of one job
 //            inside one 16-beat-aligned block (so at most 16 beats, never across 4 KiB) and is
-//            closed at the block end, at a word with burst_end, at a STATUS word or when a word
-//            of another job arrives; then its AW request (address, length, job) is queued. AW
+//            closed at the block end, at a word with burst_end, at a STATUS word, at a spill
+//            header or when a word of another job or of the other kind (spill or not) arrives;
+//            then its AW request (address, length, job, spill, core) is queued. A spill header
+//            carries no bytes: it is consumed like a STATUS word (the caller takes its address
+//            and core), and the words of the spill burst follow at that address. AW
 //            is therefore issued only when all of its W beats are buffered, so the W channel
 //            never waits for data that sits behind another job's words.
 // Latency  : a word that completes a beat is in the W FIFO in the next cycle. One word per
 //            cycle, except one extra cycle when a closing word leaves a partial second beat and
 //            when a word of another job arrives while a burst is open.
 // Handshake: word_valid_i/word_ready_o; job_addr_i is the current destination address of the
-//            word's job (from the job table), advanced by the caller on word_adv_o. W beats and
-//            closed bursts leave through FIFOs (valid/ready).
+//            word's job (from the job table, or the spill pointer for a spill word), advanced
+//            by the caller on word_adv_o; spill_core_i is the core of the current spill burst.
+//            W beats and closed bursts leave through FIFOs (valid/ready).
 module hce_wdma_gather
   import hce_pkg::*;
   import hce_dma_pkg::*;
@@ -28,10 +32,12 @@ module hce_wdma_gather
     input logic word_valid_i,  // word offered
     output logic word_ready_o,  // word consumed
     input hce_out_word_t word_i,  // DATA or STATUS word
-    input logic [ADDR_W-1:0] job_addr_i,  // next destination byte of word_i's job
+    input logic [ADDR_W-1:0] job_addr_i,  // next destination byte of word_i (job or spill)
+    input logic [CORE_ID_W-1:0] spill_core_i,  // core of the spill burst of word_i
     output logic word_adv_o,  // a DATA word was consumed (advance job)
     // Job status and burst accounting
     output logic status_valid_o,  // a STATUS word was consumed
+    output logic hdr_valid_o,  // a spill header was consumed
     output logic close_valid_o,  // a burst was closed (one more BRESP due)
     output logic [JOB_ID_W-1:0] close_job_o,  // its job
     // W beats
@@ -68,11 +74,14 @@ module hce_wdma_gather
   logic   [       CNT_W-1:0] bcnt_q;  // beats of the open burst already in the W FIFO
   logic   [      ADDR_W-1:0] baddr_q;  // beat-aligned start of the open burst
   logic   [    JOB_ID_W-1:0] bjob_q;  // job of the open burst
+  logic                      bspill_q;  // the open burst is a spill burst
+  logic   [   CORE_ID_W-1:0] bcore_q;  // its core
   logic                      flush_pend_q;  // the partial beat must close the burst next cycle
 
   logic                      open;
   logic                      room;
   logic                      is_data;
+  logic                      is_hdr;
   logic                      other_job;
   logic   [   BEAT_LOG2-1:0] pos;
   logic   [         POS_W:0] end_pos;
@@ -88,7 +97,7 @@ module hce_wdma_gather
 
   // Actions of this cycle.
   logic                      do_flush;  // close with the partial beat, no word consumed
-  logic                      do_status;  // STATUS word: close the open burst, record status
+  logic                      do_status;  // STATUS word or spill header: close the open burst
   logic                      do_switch;  // word of another job: close, keep the word
   logic                      do_word;  // DATA word merged
   logic                      push;
@@ -98,8 +107,9 @@ module hce_wdma_gather
   logic   [      ADDR_W-1:0] next_beat_addr;
 
   assign open      = (bcnt_q != '0) || (|acc_strb_q);
-  assign is_data   = (word_i.kind == OUT_DATA);
-  assign other_job = open && (bjob_q != word_i.job_id);
+  assign is_data   = (word_i.kind == OUT_DATA) && !word_i.spill_hdr;
+  assign is_hdr    = (word_i.kind == OUT_DATA) && word_i.spill_hdr;
+  assign other_job = open && ((bjob_q != word_i.job_id) || (bspill_q != word_i.spill));
 
   // Bytes of a word beyond nbytes are undefined; they are cleared so that the OR-merge into the
   // beat accumulator keeps the bytes of the neighbouring words.
@@ -148,7 +158,8 @@ module hce_wdma_gather
 
   assign word_ready_o   = do_status || do_word;
   assign word_adv_o     = do_word;
-  assign status_valid_o = do_status;
+  assign status_valid_o = do_status && !is_hdr;
+  assign hdr_valid_o    = do_status && is_hdr;
 
   // W push and burst close.
   always_comb begin
@@ -206,11 +217,15 @@ module hce_wdma_gather
   // block and carries bytes into the next one.
   always_ff @(posedge clk_i) begin
     if (do_word && close && straddles) begin
-      baddr_q <= next_beat_addr;
-      bjob_q  <= word_i.job_id;
+      baddr_q  <= next_beat_addr;
+      bjob_q   <= word_i.job_id;
+      bspill_q <= word_i.spill;
+      bcore_q  <= spill_core_i;
     end else if (do_word && !open) begin
-      baddr_q <= {job_addr_i[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
-      bjob_q  <= word_i.job_id;
+      baddr_q  <= {job_addr_i[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)};
+      bjob_q   <= word_i.job_id;
+      bspill_q <= word_i.spill;
+      bcore_q  <= spill_core_i;
     end
   end
 
@@ -239,9 +254,11 @@ module hce_wdma_gather
   assign wb_strb_o = wb_out.strb;
 
   always_comb begin
-    bq_in.addr = (!open && do_word) ? {job_addr_i[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)} : baddr_q;
-    bq_in.len  = BURST_LEN_W'(close_beats - 1'b1);
-    bq_in.job  = close_job_o;
+    bq_in.addr  = (!open && do_word) ? {job_addr_i[ADDR_W-1:BEAT_LOG2], BEAT_LOG2'(0)} : baddr_q;
+    bq_in.len   = BURST_LEN_W'(close_beats - 1'b1);
+    bq_in.job   = close_job_o;
+    bq_in.spill = open ? bspill_q : word_i.spill;
+    bq_in.core  = open ? bcore_q : spill_core_i;
   end
 
   hce_sync_fifo #(

@@ -4,8 +4,11 @@
 //            its data (repacked into the packed per-stream ports of the crossing); the write DMA
 //            takes output words and the queue manager's job-table writes; the completion writer
 //            takes job and direct completions and reports to the queue manager and CSR block;
-//            the AXI port mux joins their AXI clients (spill clients tied idle: no node-stack
-//            spill) onto the AXI4 manager port and serves the engine reset request.
+//            the AXI port mux joins their AXI clients onto the AXI4 manager port and serves the
+//            engine reset request. Spill bursts leave through the write DMA's client (AWID class
+//            IDC_SPILL, their B routed back to it) and spill reads through the read DMA, which
+//            holds each until the write DMA's per-core spill_done_cnt allows it; the mux's own
+//            spill clients are tied idle.
 // Latency  : see the units; no register of its own on any path.
 // Handshake: AXI4 on m_axi_*, valid/ready on every channel, pulses on the cw_* events and
 //            cq_irq_o; port_req_i / port_ack_o as in hce_reset.
@@ -139,15 +142,16 @@ module hce_bus_dma
   // ---------------------------------------------------------------------------------------------
   // Read DMA
   // ---------------------------------------------------------------------------------------------
-  logic                          rdma_mux_ar_valid;
-  logic                          mux_rdma_ar_ready;
-  hce_axi_ax_t                   rdma_mux_ar;
-  logic                          mux_rdma_r_valid;
-  logic                          rdma_mux_r_ready;
-  hce_axi_r_t                    mux_rdma_r;
-  logic         [AXI_DATA_W-1:0] mux_rdma_r_data;
-  hce_rd_meta_t                  rdma_rd_meta      [NumStreams];
-  logic         [AXI_DATA_W-1:0] rdma_rd_data      [NumStreams];
+  logic                               rdma_mux_ar_valid;
+  logic                               mux_rdma_ar_ready;
+  hce_axi_ax_t                        rdma_mux_ar;
+  logic                               mux_rdma_r_valid;
+  logic                               rdma_mux_r_ready;
+  hce_axi_r_t                         mux_rdma_r;
+  logic         [AXI_DATA_W-1:0]      mux_rdma_r_data;
+  hce_rd_meta_t                       rdma_rd_meta             [NumStreams];
+  logic         [ NUM_CORES-1:0][7:0] wdma_rdma_spill_done_cnt;
+  logic         [AXI_DATA_W-1:0]      rdma_rd_data             [NumStreams];
 
   hce_rdma #(
       .AXI_DATA_W    (AXI_DATA_W),
@@ -160,6 +164,7 @@ module hce_bus_dma
       .cmd_valid_i        (rd_cmd_valid_i),
       .cmd_ready_o        (rd_cmd_ready_o),
       .cmd_i              (rd_cmd_i),
+      .spill_done_cnt_i   (wdma_rdma_spill_done_cnt),
       .ar_valid_o         (rdma_mux_ar_valid),
       .ar_ready_i         (mux_rdma_ar_ready),
       .ar_o               (rdma_mux_ar),
@@ -198,6 +203,9 @@ module hce_bus_dma
   logic                          mux_wdma_b_valid;
   logic                          wdma_mux_b_ready;
   hce_axi_b_t                    mux_wdma_b;
+  logic                          mux_wdma_spill_b_valid;
+  logic                          wdma_mux_spill_b_ready;
+  hce_axi_b_t                    mux_wdma_spill_b;
   logic                          wdma_cplw_job_cpl_valid;
   logic                          cplw_wdma_job_cpl_ready;
   hce_job_cpl_t                  wdma_cplw_job_cpl;
@@ -216,30 +224,35 @@ module hce_bus_dma
   hce_wdma #(
       .AXI_DATA_W     (AXI_DATA_W),
       .WR_OUTSTANDING (WR_OUTSTANDING),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CORES      (NUM_CORES)
   ) u_wdma (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .out_valid_i    (out_valid_i),
-      .out_ready_o    (out_ready_o),
-      .out_i          (out_i),
-      .jt_wr_valid_i  (jt_wr_valid_i),
-      .jt_wr_job_id_i (jt_wr_job_id_i),
-      .jt_wr_entry_i  (jt_wr_entry_i),
-      .aw_valid_o     (wdma_mux_aw_valid),
-      .aw_ready_i     (mux_wdma_aw_ready),
-      .aw_o           (wdma_mux_aw),
-      .w_valid_o      (wdma_mux_w_valid),
-      .w_ready_i      (mux_wdma_w_ready),
-      .w_data_o       (wdma_mux_w_data),
-      .w_strb_o       (wdma_mux_w_strb),
-      .w_last_o       (wdma_mux_w_last),
-      .b_valid_i      (mux_wdma_b_valid),
-      .b_ready_o      (wdma_mux_b_ready),
-      .b_i            (mux_wdma_b),
-      .job_cpl_valid_o(wdma_cplw_job_cpl_valid),
-      .job_cpl_ready_i(cplw_wdma_job_cpl_ready),
-      .job_cpl_o      (wdma_cplw_job_cpl)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .out_valid_i     (out_valid_i),
+      .out_ready_o     (out_ready_o),
+      .out_i           (out_i),
+      .jt_wr_valid_i   (jt_wr_valid_i),
+      .jt_wr_job_id_i  (jt_wr_job_id_i),
+      .jt_wr_entry_i   (jt_wr_entry_i),
+      .aw_valid_o      (wdma_mux_aw_valid),
+      .aw_ready_i      (mux_wdma_aw_ready),
+      .aw_o            (wdma_mux_aw),
+      .w_valid_o       (wdma_mux_w_valid),
+      .w_ready_i       (mux_wdma_w_ready),
+      .w_data_o        (wdma_mux_w_data),
+      .w_strb_o        (wdma_mux_w_strb),
+      .w_last_o        (wdma_mux_w_last),
+      .b_valid_i       (mux_wdma_b_valid),
+      .b_ready_o       (wdma_mux_b_ready),
+      .b_i             (mux_wdma_b),
+      .spill_b_valid_i (mux_wdma_spill_b_valid),
+      .spill_b_ready_o (wdma_mux_spill_b_ready),
+      .spill_b_i       (mux_wdma_spill_b),
+      .spill_done_cnt_o(wdma_rdma_spill_done_cnt),
+      .job_cpl_valid_o (wdma_cplw_job_cpl_valid),
+      .job_cpl_ready_i (cplw_wdma_job_cpl_ready),
+      .job_cpl_o       (wdma_cplw_job_cpl)
   );
 
   // Direct completions pass a register slice before the completion writer. The writer's
@@ -307,7 +320,7 @@ module hce_bus_dma
   );
 
   // ---------------------------------------------------------------------------------------------
-  // AXI port mux (spill clients tied idle: no node-stack spill)
+  // AXI port mux (spill AR and AW clients tied idle; spill B goes to the write DMA)
   // ---------------------------------------------------------------------------------------------
   hce_axi_mux #(
       .AXI_DATA_W        (AXI_DATA_W),
@@ -373,9 +386,9 @@ module hce_bus_dma
       .spill_w_data_i  ('0),
       .spill_w_strb_i  ('0),
       .spill_w_last_i  (1'b0),
-      .spill_b_valid_o (),
-      .spill_b_ready_i (1'b1),
-      .spill_b_o       (),
+      .spill_b_valid_o (mux_wdma_spill_b_valid),
+      .spill_b_ready_i (wdma_mux_spill_b_ready),
+      .spill_b_o       (mux_wdma_spill_b),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),

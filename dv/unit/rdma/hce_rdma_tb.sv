@@ -22,6 +22,10 @@ module hce_rdma_tb
     input  logic [              STREAM_W-1:0] cmd_stream_i,
     input  logic [                ADDR_W-1:0] cmd_addr_i,
     input  logic [                 LEN_W-1:0] cmd_len_i,
+    input  logic                              cmd_spill_i,
+    input  logic [                       7:0] cmd_spill_seq_i,
+    // Spill BRESPs taken per core (core c in slice c), as the write DMA counts them
+    input  logic [           NUM_CORES*8-1:0] spill_done_cnt_i,
     // AR
     output logic                              ar_valid_o,
     input  logic                              ar_ready_i,
@@ -64,17 +68,19 @@ module hce_rdma_tb
   hce_ecc_evt_t                  evt;
   logic                          unused_evt_addr;
 
-  assign cmd.stream = cmd_stream_i;
-  assign cmd.job_id = '0;
-  assign cmd.addr   = cmd_addr_i;
-  assign cmd.len    = cmd_len_i;
-  assign r.id       = r_id_i;
-  assign r.resp     = r_resp_i;
-  assign r.last     = r_last_i;
-  assign inj.arm    = inj_arm_i;
-  assign inj.dbl    = inj_dbl_i;
-  assign inj.bit_a  = inj_bit_a_i;
-  assign inj.bit_b  = inj_bit_b_i;
+  assign cmd.stream    = cmd_stream_i;
+  assign cmd.job_id    = '0;
+  assign cmd.addr      = cmd_addr_i;
+  assign cmd.len       = cmd_len_i;
+  assign cmd.spill     = cmd_spill_i;
+  assign cmd.spill_seq = cmd_spill_seq_i;
+  assign r.id          = r_id_i;
+  assign r.resp        = r_resp_i;
+  assign r.last        = r_last_i;
+  assign inj.arm       = inj_arm_i;
+  assign inj.dbl       = inj_dbl_i;
+  assign inj.bit_a     = inj_bit_a_i;
+  assign inj.bit_b     = inj_bit_b_i;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
@@ -98,6 +104,7 @@ module hce_rdma_tb
       .cmd_valid_i        (cmd_valid_i),
       .cmd_ready_o        (cmd_ready_o),
       .cmd_i              (cmd),
+      .spill_done_cnt_i   (spill_done_cnt_i),
       .ar_valid_o         (ar_valid_o),
       .ar_ready_i         (ar_ready_i),
       .ar_o               (ar),

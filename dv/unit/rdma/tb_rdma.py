@@ -7,7 +7,8 @@ transfer):
   AxiReadSub    AXI4 read subordinate: accepts AR with random ARREADY, answers each burst after a
                 random latency, out of order across IDs (in order per ID), interleaving beats of
                 different IDs, with RVALID gaps and SLVERR/DECERR on chosen beats.
-  CmdDriver     pushes read commands in a given order with random valid gaps.
+  CmdDriver     pushes read commands in a given order with random valid gaps; a command is
+                (stream, addr, len) or (stream, addr, len, spill, spill_seq).
   Scoreboard    per stream: expected output beats computed from the specification (bytes packed
                 from byte 0, nbytes, last, poison from the first failing raw beat onwards, with
                 bus_err telling a bus error from an uncorrectable buffer error).
@@ -186,10 +187,13 @@ class CmdDriver:
         if self.valid:
             return
         if self.cmds and self.rng.random() >= self.gap_p:
-            stream, addr, length = self.cmds[0]
+            stream, addr, length = self.cmds[0][:3]
+            spill, seq = self.cmds[0][3:5] if len(self.cmds[0]) > 3 else (0, 0)
             self.dut.cmd_stream_i.value = stream
             self.dut.cmd_addr_i.value = addr
             self.dut.cmd_len_i.value = length
+            self.dut.cmd_spill_i.value = spill
+            self.dut.cmd_spill_seq_i.value = seq
             self.valid = 1
         self.dut.cmd_valid_i.value = self.valid
 
@@ -281,7 +285,8 @@ class RdmaEnv:
 
     async def start(self):
         dut = self.dut
-        for name in ("cmd_valid_i", "cmd_stream_i", "cmd_addr_i", "cmd_len_i", "ar_ready_i",
+        for name in ("cmd_valid_i", "cmd_stream_i", "cmd_addr_i", "cmd_len_i", "cmd_spill_i",
+                     "cmd_spill_seq_i", "spill_done_cnt_i", "ar_ready_i",
                      "r_valid_i", "r_id_i", "r_resp_i", "r_last_i", "r_data_i", "out_ready_i",
                      "inj_arm_i", "inj_dbl_i", "inj_bit_a_i", "inj_bit_b_i"):
             getattr(dut, name).value = 0
@@ -342,7 +347,7 @@ class RdmaEnv:
             before = len(self.drv.accepted)
             self.drv.edge(s)
             if len(self.drv.accepted) != before:
-                self.sb.add(*self.drv.accepted[-1])
+                self.sb.add(*self.drv.accepted[-1][:3])
         if s["out_hs"]:
             mask = (1 << AXI_DATA_W) - 1
             for st in range(NUM_STREAMS):

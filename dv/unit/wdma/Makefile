@@ -34,7 +34,7 @@ COCOTB_RESULTS_FILE := $(BUILD_DIR)/$(CONFIG)/results.xml
 COCOTB_TOPLEVEL := hce_wdma_tb
 WDMA_TESTS := test_wdma_random,test_wdma_write_err,test_wdma_rec_err,test_wdma_outstanding
 WDMA_TESTS := $(WDMA_TESTS),test_axi_mux_read,test_wdma_queue_disable,test_wdma_retry
-WDMA_TESTS := $(WDMA_TESTS),test_wdma_cpl_rate,test_axi_guard
+WDMA_TESTS := $(WDMA_TESTS),test_wdma_cpl_rate,test_axi_guard,test_wdma_spill
 COCOTB_TEST_MODULES ?= $(WDMA_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 

@@ -1,6 +1,8 @@
 // hce_wdma_tb: cocotb harness of the write path (write DMA, completion writer, AXI port mux).
 // Function : hce_wdma feeds the mux's data write client, hce_cplw its completion client; the
-//            spill write client is idle; the three read clients are driven by the testbench.
+//            spill write client is idle (spill bursts leave on the data client with class
+//            IDC_SPILL IDs, their B comes back through the mux's spill B port); the three read
+//            clients are driven by the testbench.
 //            Payload structs and per-queue arrays are flat vectors for the Python testbench.
 //            The mux carries the bound AXI4 manager checker.
 // Latency  : none added.
@@ -30,8 +32,12 @@ module hce_wdma_tb
     input  logic [               WORD_W-1:0] out_data_i,
     input  logic [                      3:0] out_nbytes_i,
     input  logic                             out_burst_end_i,
+    input  logic                             out_spill_i,
+    input  logic                             out_spill_hdr_i,
     input  logic [                      7:0] out_status_i,
     input  logic [                     15:0] out_detail_i,
+    // Spill BRESPs taken per core (core c in slice c)
+    output logic [          MAX_CORES*8-1:0] spill_done_cnt_o,
     // Job table write
     input  logic                             jt_wr_valid_i,
     input  logic [             JOB_ID_W-1:0] jt_wr_job_id_i,
@@ -144,6 +150,8 @@ module hce_wdma_tb
   assign out_word.data      = out_data_i;
   assign out_word.nbytes    = out_nbytes_i;
   assign out_word.burst_end = out_burst_end_i;
+  assign out_word.spill     = out_spill_i;
+  assign out_word.spill_hdr = out_spill_hdr_i;
   assign out_word.status    = hce_status_e'(out_status_i);
   assign out_word.detail    = out_detail_i;
 
@@ -171,40 +179,45 @@ module hce_wdma_tb
   end
 
   assign err_rec_o = err_rec;
+  assign spill_done_cnt_o = spill_done_cnt;
 
   // Write DMA <-> mux data client
-  logic                          d_aw_valid;
-  logic                          d_aw_ready;
-  hce_axi_ax_t                   d_aw;
-  logic                          d_w_valid;
-  logic                          d_w_ready;
-  logic         [AXI_DATA_W-1:0] d_w_data;
-  logic         [BEAT_BYTES-1:0] d_w_strb;
-  logic                          d_w_last;
-  logic                          d_b_valid;
-  logic                          d_b_ready;
-  hce_axi_b_t                    d_b;
+  logic                               d_aw_valid;
+  logic                               d_aw_ready;
+  hce_axi_ax_t                        d_aw;
+  logic                               d_w_valid;
+  logic                               d_w_ready;
+  logic         [AXI_DATA_W-1:0]      d_w_data;
+  logic         [BEAT_BYTES-1:0]      d_w_strb;
+  logic                               d_w_last;
+  logic                               d_b_valid;
+  logic                               d_b_ready;
+  hce_axi_b_t                         d_b;
+  logic                               s_b_valid;
+  logic                               s_b_ready;
+  hce_axi_b_t                         s_b;
+  logic         [ MAX_CORES-1:0][7:0] spill_done_cnt;
   // Completion writer <-> mux completion client
-  logic                          c_aw_valid;
-  logic                          c_aw_ready;
-  hce_axi_ax_t                   c_aw;
-  logic                          c_w_valid;
-  logic                          c_w_ready;
-  logic         [AXI_DATA_W-1:0] c_w_data;
-  logic         [BEAT_BYTES-1:0] c_w_strb;
-  logic                          c_w_last;
-  logic                          c_b_valid;
-  logic                          c_b_ready;
-  hce_axi_b_t                    c_b;
+  logic                               c_aw_valid;
+  logic                               c_aw_ready;
+  hce_axi_ax_t                        c_aw;
+  logic                               c_w_valid;
+  logic                               c_w_ready;
+  logic         [AXI_DATA_W-1:0]      c_w_data;
+  logic         [BEAT_BYTES-1:0]      c_w_strb;
+  logic                               c_w_last;
+  logic                               c_b_valid;
+  logic                               c_b_ready;
+  hce_axi_b_t                         c_b;
   // Write DMA -> completion writer
-  logic                          jc_valid;
-  logic                          jc_ready;
-  hce_job_cpl_t                  jc;
+  logic                               jc_valid;
+  logic                               jc_ready;
+  hce_job_cpl_t                       jc;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
-  logic                          tb_rst_seen;
-  logic                          dut_rst_n;
+  logic                               tb_rst_seen;
+  logic                               dut_rst_n;
   initial tb_rst_seen = 1'b0;
   // A set-only flag of the testbench, not design logic.
   // verilator lint_off LATCH
@@ -230,30 +243,35 @@ module hce_wdma_tb
   hce_wdma #(
       .AXI_DATA_W     (AXI_DATA_W),
       .WR_OUTSTANDING (WR_OUTSTANDING),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .NUM_CORES      (MAX_CORES)
   ) u_wdma (
-      .clk_i          (clk_i),
-      .rst_ni         (unit_rst_n),
-      .out_valid_i    (out_valid_i),
-      .out_ready_o    (out_ready_o),
-      .out_i          (out_word),
-      .jt_wr_valid_i  (jt_wr_valid_i),
-      .jt_wr_job_id_i (jt_wr_job_id_i),
-      .jt_wr_entry_i  (jt_entry),
-      .aw_valid_o     (d_aw_valid),
-      .aw_ready_i     (d_aw_ready),
-      .aw_o           (d_aw),
-      .w_valid_o      (d_w_valid),
-      .w_ready_i      (d_w_ready),
-      .w_data_o       (d_w_data),
-      .w_strb_o       (d_w_strb),
-      .w_last_o       (d_w_last),
-      .b_valid_i      (d_b_valid),
-      .b_ready_o      (d_b_ready),
-      .b_i            (d_b),
-      .job_cpl_valid_o(jc_valid),
-      .job_cpl_ready_i(jc_ready),
-      .job_cpl_o      (jc)
+      .clk_i           (clk_i),
+      .rst_ni          (unit_rst_n),
+      .out_valid_i     (out_valid_i),
+      .out_ready_o     (out_ready_o),
+      .out_i           (out_word),
+      .jt_wr_valid_i   (jt_wr_valid_i),
+      .jt_wr_job_id_i  (jt_wr_job_id_i),
+      .jt_wr_entry_i   (jt_entry),
+      .aw_valid_o      (d_aw_valid),
+      .aw_ready_i      (d_aw_ready),
+      .aw_o            (d_aw),
+      .w_valid_o       (d_w_valid),
+      .w_ready_i       (d_w_ready),
+      .w_data_o        (d_w_data),
+      .w_strb_o        (d_w_strb),
+      .w_last_o        (d_w_last),
+      .b_valid_i       (d_b_valid),
+      .b_ready_o       (d_b_ready),
+      .b_i             (d_b),
+      .spill_b_valid_i (s_b_valid),
+      .spill_b_ready_o (s_b_ready),
+      .spill_b_i       (s_b),
+      .spill_done_cnt_o(spill_done_cnt),
+      .job_cpl_valid_o (jc_valid),
+      .job_cpl_ready_i (jc_ready),
+      .job_cpl_o       (jc)
   );
 
   hce_cplw #(
@@ -357,9 +375,9 @@ module hce_wdma_tb
       .spill_w_data_i  ('0),
       .spill_w_strb_i  ('0),
       .spill_w_last_i  (1'b0),
-      .spill_b_valid_o (),
-      .spill_b_ready_i (1'b1),
-      .spill_b_o       (),
+      .spill_b_valid_o (s_b_valid),
+      .spill_b_ready_i (s_b_ready),
+      .spill_b_o       (s_b),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),

@@ -10,7 +10,16 @@ settled values show what the next rising edge samples):
                16 words (random nbytes, partial words mid-stream, burst_end) interleaved across
                jobs like the output arbiter, then its STATUS word; reuses job ids after
                cw_job_free. Also sends direct completions.
+               Some jobs also send spill bursts (header word with the 64-byte aligned scratch
+               address and the core, then 8 spill words, burst_end on the last) between their
+               data bursts, on random cores.
   Checks       (from the specification) bytes land at the destination with no stray strobes;
+               a spill burst is one AW at its header's address with AWID {IDC_SPILL, core},
+               64 bytes, all strobes, at most SPILL_PER_CORE per core in flight, its bytes
+               exactly the burst's words; its BRESP counts in the job's writes (the record
+               waits for it, an error BRESP gives WRITE_BUS), its bytes never in out_bytes or
+               at the destination; spill_done_cnt_o of each core counts the spill BRESPs taken
+               (never ahead of the port's, equal at the end);
                every data burst of a job has its BRESP before the job's record is written; the
                record (tag, SQ index, status with WRITE_BUS on a failed data write, out_bytes,
                detail, phase per ring pass) sits at cq_base + 16 * the queue's issue pointer,
@@ -64,6 +73,10 @@ DETAIL_RECORD_WRITE = 0xFFFF
 OUT_BURST_WORDS = 16
 CPL_PER_QUEUE = 4  # hce_dma_pkg
 CPL_OUTSTANDING = 8
+SPILL_PER_CORE = 2  # hce_dma_pkg
+SPILL_BYTES = 64
+NUM_SPILL_CORES = 4
+SCRATCH_BASE = 0x0000_3000_0000
 
 
 def guard_byte(addr):
@@ -93,6 +106,8 @@ class Job:
         self.first = []             # words of a first attempt ended by ST_RETRY (other bytes)
         self.retry_state = 0        # 0 none or done, 1 first attempt due, 2 ST_RETRY sent
         self.retry_data_taken = False
+        self.spills = []            # planned spill bursts: (core, scratch address, 8 words)
+        self.spill_pos = 0
 
     def beat_range(self):
         lo = self.dst // BB
@@ -102,7 +117,7 @@ class Job:
 
 class AxiWriteSub:
     def __init__(self, env, aw_ready_p=0.8, w_ready_p=0.8, lat=(2, 40), data_err_p=0.0,
-                 rec_err_p=0.0):
+                 rec_err_p=0.0, spill_err_p=0.0):
         self.env = env
         self.rng = env.rng
         self.aw_ready_p = aw_ready_p
@@ -110,6 +125,11 @@ class AxiWriteSub:
         self.lat = lat
         self.data_err_p = data_err_p
         self.rec_err_p = rec_err_p
+        self.spill_err_p = spill_err_p
+        self.spill_out = [0] * NUM_SPILL_CORES   # spill bursts in flight per core
+        self.spill_b = [0] * NUM_SPILL_CORES     # spill BRESPs given per core
+        self.spill_bursts = 0
+        self.spill_errs = 0
         self.mem = {}
         self.aw_q = deque()          # bursts waiting for W beats
         self.b_q = {}                # id -> deque of bursts waiting for B
@@ -129,7 +149,7 @@ class AxiWriteSub:
         if s["aw_valid"] and self.aw_ready:
             axi_id, addr, length, size = s["aw_id"], s["aw_addr"], s["aw_len"], s["aw_size"]
             cls = axi_id >> 4
-            assert cls in (0, 1), f"AWID {axi_id:#x} of an unexpected class"
+            assert cls in (0, 1, 2), f"AWID {axi_id:#x} of an unexpected class"
             assert size == BB.bit_length() - 1 and length <= 15 and addr % BB == 0
             assert addr % 4096 + (length + 1) * BB <= 4096, f"AW {addr:#x} crosses 4 KiB"
             burst = {"id": axi_id, "cls": cls, "addr": addr, "len": length, "beat": 0,
@@ -143,13 +163,27 @@ class AxiWriteSub:
                 job.open_bursts += 1
                 job.data_bursts += 1
                 self.data_bursts += 1
+            elif cls == 2:
+                core = axi_id & 0xF
+                assert core < NUM_SPILL_CORES, f"spill AWID {axi_id:#x}"
+                assert env.spill_exp[core], f"spill AW of core {core} without a spill burst"
+                job, sp_addr, words = env.spill_exp[core].popleft()
+                assert addr == sp_addr and (length + 1) * BB == SPILL_BYTES, (
+                    f"spill AW at {addr:#x} len {length}, expected {sp_addr:#x}, 64 bytes")
+                burst["job"] = job
+                burst["spill"] = b"".join(w.to_bytes(8, "little") for w in words)
+                job.open_bursts += 1
+                self.spill_out[core] += 1
+                self.spill_bursts += 1
+                assert self.spill_out[core] <= SPILL_PER_CORE, \
+                    f"core {core}: more than {SPILL_PER_CORE} spill bursts in flight"
             else:
                 self.rec_bursts += 1
             self.outstanding[cls] += 1
             self.max_outstanding[cls] = max(self.max_outstanding[cls], self.outstanding[cls])
             if cls == 0:
                 assert self.outstanding[0] <= WR_OUTSTANDING, "too many data writes outstanding"
-            else:
+            elif cls == 1:
                 # completion records: CPL_PER_QUEUE per queue (one AWID), CPL_OUTSTANDING in all
                 self.rec_out[axi_id] = self.rec_out.get(axi_id, 0) + 1
                 self.max_rec_per_queue = max(self.max_rec_per_queue, self.rec_out[axi_id])
@@ -169,7 +203,7 @@ class AxiWriteSub:
                 self.aw_q.popleft()
                 # Data lands at its BRESP, which comes out of order across IDs: a write issued
                 # earlier can land after a later one unless the engine waits for its BRESP.
-                if burst["cls"] != 0:
+                if burst["cls"] == 1:
                     self.mem.update(burst["bytes"])
                 if burst["cls"] == 0:
                     job = burst["job"]
@@ -179,6 +213,14 @@ class AxiWriteSub:
                             f"{len(job.data)}, burst {burst['addr']:#x} len {burst['len']} words "
                             f"{[n for _, n in job.words]} bytes {sorted(burst['bytes'])}")
                     err_p = self.data_err_p
+                elif burst["cls"] == 2:
+                    sb = burst["spill"]
+                    got = bytes(burst["bytes"].get(burst["addr"] + i, -1) & 0xFF
+                                for i in range(SPILL_BYTES))
+                    assert len(burst["bytes"]) == SPILL_BYTES and got == sb, (
+                        f"spill burst at {burst['addr']:#x}: {len(burst['bytes'])} strobed "
+                        f"bytes, data {'ok' if got == sb else 'differs'}")
+                    err_p = self.spill_err_p
                 else:
                     env.record_written(burst)
                     err_p = self.rec_err_p
@@ -197,8 +239,16 @@ class AxiWriteSub:
                 self.rec_out[burst["id"]] -= 1
             self.b_cur = None
             self.b_valid = 0
-            if burst["cls"] == 0:
-                self.mem.update(burst["bytes"])
+            if burst["cls"] in (0, 2):
+                if burst["cls"] == 0:
+                    self.mem.update(burst["bytes"])
+                else:
+                    core = burst["id"] & 0xF
+                    self.spill_out[core] -= 1
+                    self.spill_b[core] += 1
+                    env.spill_mem.update(burst["bytes"])
+                    if burst["resp"] != RESP_OKAY:
+                        self.spill_errs += 1
                 job = burst["job"]
                 job.open_bursts -= 1
                 if burst["resp"] != RESP_OKAY:
@@ -265,12 +315,17 @@ class WdmaEnv:
         self.job_queues = None        # queues the jobs are spread over (None: all)
         self.guard_mode = False       # the units' reset follows the port guard's acknowledge
         self.frozen = False           # the units were reset: the model checks nothing more
+        self.spill_exp = [deque() for _ in range(NUM_SPILL_CORES)]  # headers taken, no AW yet
+        self.spill_mem = {}
+        self.spill_done = [0] * NUM_SPILL_CORES  # last spill_done_cnt_o seen per core
+        self.next_scratch = SCRATCH_BASE
 
     # --------------------------------------------------------------------------- set-up
     async def start(self):
         dut = self.dut
         for name in ("out_valid_i", "out_kind_i", "out_job_i", "out_data_i", "out_nbytes_i",
-                     "out_burst_end_i", "out_status_i", "out_detail_i", "jt_wr_valid_i",
+                     "out_burst_end_i", "out_spill_i", "out_spill_hdr_i", "out_status_i",
+                     "out_detail_i", "jt_wr_valid_i",
                      "jt_wr_job_id_i", "jt_queue_i", "jt_sq_idx_i", "jt_tag_i", "jt_dst_i",
                      "jt_out_len_i", "jt_irq_i", "dcpl_valid_i", "dcpl_queue_i", "dcpl_sq_idx_i",
                      "dcpl_tag_i", "dcpl_status_i", "dcpl_detail_i", "err_rec_ready_i",
@@ -313,7 +368,8 @@ class WdmaEnv:
             left -= nb
         return words
 
-    def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1, retry_p=0.0):
+    def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1, retry_p=0.0,
+                  spill_p=0.0, spill_max=4):
         for _ in range(n):
             length = length_fn(self.rng)
             words = self.rand_words(length)
@@ -322,7 +378,17 @@ class WdmaEnv:
             first = None
             if retry_p and self.rng.random() < retry_p:
                 first = self.rand_words(self.rng.randint(0, length))
-            self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p, first))
+            spills = []
+            if first is None and spill_p and self.rng.random() < spill_p:
+                for _ in range(self.rng.randint(1, spill_max)):
+                    # scratch entries 64-byte aligned, sometimes the last entry of a 4 KiB page
+                    if self.rng.random() < 0.2:
+                        self.next_scratch = (self.next_scratch // 4096 + 1) * 4096 - SPILL_BYTES
+                    spills.append((self.rng.randrange(NUM_SPILL_CORES), self.next_scratch,
+                                   [self.rng.getrandbits(64) for _ in range(8)]))
+                    self.next_scratch += SPILL_BYTES * self.rng.randint(1, 3)
+            self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p, first,
+                                  spills))
         self.total += n
 
     def plan_direct(self, n):
@@ -347,7 +413,7 @@ class WdmaEnv:
             return
         if len(self.running) >= DISPATCH_WINDOW:
             return
-        words, st, det, irq, cross_p, first = self.job_plan.popleft()
+        words, st, det, irq, cross_p, first, spills = self.job_plan.popleft()
         jid = self.free_ids.popleft()
         q = self.rng.randrange(NUM_QUEUES) if self.job_queues is None else \
             self.rng.choice(self.job_queues)
@@ -360,6 +426,7 @@ class WdmaEnv:
         if first is not None:
             job.first = first
             job.retry_state = 1
+        job.spills = spills
         self.sq_idx[q] = (self.sq_idx[q] + 1) & 0xFFFF
         lo, hi = job.beat_range()
         for b in range(lo, hi + 1):
@@ -384,23 +451,32 @@ class WdmaEnv:
             return
         job = self.rng.choice(cands)
         words = job.first if job.retry_state == 1 else job.words
-        if job.word_pos < len(words):
+        if job.spill_pos < len(job.spills) and \
+                (job.word_pos >= len(words) or self.rng.random() < 0.4):
+            # a spill burst between the job's data bursts (one arbiter burst)
+            core, addr, sw = job.spills[job.spill_pos]
+            job.spill_pos += 1
+            self.word_q.append((0, job.jid, addr | (core << ADDR_W), 8, 0, 0, 0, 1, 1,
+                                (core, addr, sw)))
+            for k, w in enumerate(sw):
+                self.word_q.append((0, job.jid, w, 8, int(k == 7), 0, 0, 1, 0, None))
+        elif job.word_pos < len(words):
             n = min(self.rng.randint(1, OUT_BURST_WORDS), len(words) - job.word_pos)
             for k in range(n):
                 w, nb = words[job.word_pos + k]
                 end = (k == n - 1)
-                self.word_q.append((0, job.jid, w, nb, int(end), 0, 0))
+                self.word_q.append((0, job.jid, w, nb, int(end), 0, 0, 0, 0, None))
             job.word_pos += n
         elif job.retry_state == 1:
             # the first attempt ends with ST_RETRY; the retry sends every word from the start
             self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, ST_RETRY,
-                                self.rng.getrandbits(16)))
+                                self.rng.getrandbits(16), 0, 0, None))
             job.retry_state = 2
             job.word_pos = 0
             self.retries += 1
         else:
             self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, job.status,
-                                job.detail))
+                                job.detail, 0, 0, None))
             job.status_sent = True
 
     # --------------------------------------------------------------------------- checks
@@ -552,6 +628,7 @@ class WdmaEnv:
             "halt": int(dut.cw_halt_valid_o.value),
             "irq": int(dut.cq_irq_o.value),
             "rec_valid": int(dut.err_rec_valid_o.value),
+            "spill_done": int(dut.spill_done_cnt_o.value),
         }
         if s["aw_valid"]:
             s["aw_id"] = int(dut.m_axi_awid_o.value)
@@ -589,6 +666,10 @@ class WdmaEnv:
                 assert job.open_bursts == 0, \
                     f"job {jid}: retry data taken with {job.open_bursts} writes of the first" \
                     f" attempt without BRESP"
+            hdr = self.word_q[0][9]
+            if hdr is not None:
+                core, addr, sw = hdr
+                self.spill_exp[core].append((job, addr, sw))
             self.word_q.popleft()
             self.word_valid = 0
         if self.dcpl_valid and s["dcpl_ready"]:
@@ -626,6 +707,14 @@ class WdmaEnv:
             else:
                 self.got["rec"].append(rec)
         self.check_events()
+        for c in range(NUM_SPILL_CORES):
+            cnt = (s["spill_done"] >> (8 * c)) & 0xFF
+            ahead = (self.axi.spill_b[c] - cnt) & 0xFF
+            assert cnt == self.spill_done[c] or cnt == (self.spill_done[c] + 1) & 0xFF, \
+                f"core {c}: spill_done_cnt_o jumped from {self.spill_done[c]} to {cnt}"
+            assert ahead < 4, f"core {c}: spill_done_cnt_o {cnt} against " \
+                              f"{self.axi.spill_b[c]} spill BRESPs on the port"
+            self.spill_done[c] = cnt
         if self.cycle - self.last_rec_b > 4:
             for q in range(NUM_QUEUES):
                 t = (s["tail"] >> (q * RING_IDX_W)) & ((1 << RING_IDX_W) - 1)
@@ -659,7 +748,9 @@ class WdmaEnv:
         if not self.word_valid:
             self.refill_words()
             if self.word_q and self.rng.random() >= self.out_gap_p:
-                kind, jid, data, nb, end, st, det = self.word_q[0]
+                kind, jid, data, nb, end, st, det, sp, hdr, _ = self.word_q[0]
+                dut.out_spill_i.value = sp
+                dut.out_spill_hdr_i.value = hdr
                 dut.out_kind_i.value = kind
                 dut.out_job_i.value = jid
                 dut.out_data_i.value = data
@@ -713,6 +804,11 @@ class WdmaEnv:
             assert self.got[k] == self.exp[k], f"{k}: got {len(self.got[k])} events, expected " \
                                                f"{len(self.exp[k])}"
         self.check_closed()
+        for c in range(NUM_SPILL_CORES):
+            assert self.spill_done[c] == self.axi.spill_b[c] & 0xFF, \
+                f"core {c}: spill_done_cnt_o {self.spill_done[c]} at the end, " \
+                f"{self.axi.spill_b[c]} spill BRESPs"
+            assert not self.spill_exp[c], f"core {c}: spill burst without its AW"
         for job in self.jobs:
             assert job.record_seen, f"job {job.jid} without a record"
         # no byte written outside every job's destination
