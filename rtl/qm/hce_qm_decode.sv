@@ -7,8 +7,10 @@
 //            (HASH any, HMAC SHA-2 only, KMAC cSHAKE128/256 only, CHAIN and TREE no cSHAKE);
 //            flags legal; ctx_slot < NUM_CONTEXTS where a context is used; key_slot < NUM_KEYS
 //            for HMAC and KMAC; out_len within the digest size of fixed-output modes;
-//            addresses below 2^ADDR_W; parameter bytes zero except for CHAIN and TREE, and
-//            CHAIN/TREE parameters in range. With a bus or uncorrectable error the tag is 0.
+//            addresses below 2^ADDR_W; parameter bytes zero except for CHAIN and TREE; the
+//            CHAIN and TREE rules of the specification (parameters, offsets inside the template,
+//            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero. With
+//            a bus or uncorrectable error the tag is 0.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
@@ -38,10 +40,17 @@ module hce_qm_decode
   logic              [ 7:0] digest_bytes;
   logic                     out_len_bad;
   logic                     addr_bad;
+  logic              [ 7:0] chain_tmpl_max;  // template bytes of one block with its padding
+  logic              [ 7:0] tree_tmpl_max;  // two blocks (SHA-2) or one rate block (Keccak)
+  logic              [19:0] tree_src_len;  // leaf_count * node_len (in range: 4096 x 64)
   logic                     chain_bad;
+  logic                     chain_len_bad;
+  logic                     chain_off_bad;
   logic                     tree_bad;
+  logic                     tree_len_bad;
+  logic                     tree_off_bad;
   logic                     params_bad;
-  logic              [14:1] fail;  // fail[i]: check with detail code i failed
+  logic              [15:1] fail;  // fail[i]: check with detail code i failed
   hce_qm_detail_e           detail;
 
   assign chain_params  = hce_chain_params_t'(desc_i.params);
@@ -85,11 +94,54 @@ module hce_qm_decode
                     (desc_i.dst_addr[63-:HI_ADDR_W] != '0) ||
                     (desc_i.aux_addr[63-:HI_ADDR_W] != '0);
 
-  assign chain_bad = (chain_params.rsvd != '0) || (chain_params.steps == '0) ||
-                     (chain_params.ctr_width == '0) || (chain_params.ctr_width > 8'd4);
+  // Template limits: one block less the padding's 0x80 byte and length field (8 bytes for
+  // SHA-224/256, 16 for the SHA-512 family), or one rate block less the sponge padding byte.
+  always_comb begin
+    if (alg_is_keccak(desc_i.alg)) begin
+      chain_tmpl_max = alg_block_bytes(desc_i.alg) - 8'd1;
+      tree_tmpl_max  = alg_block_bytes(desc_i.alg) - 8'd1;
+    end else if (alg_is_sha256_family(desc_i.alg)) begin
+      chain_tmpl_max = 8'd55;
+      tree_tmpl_max  = 8'd119;
+    end else begin
+      chain_tmpl_max = 8'd111;
+      tree_tmpl_max  = 8'd239;
+    end
+  end
+
+  // CHAIN: counter, second counter and feedback bytes inside the template.
+  assign chain_off_bad = ((17'(chain_params.ctr_off0) + 17'(chain_params.ctr_width)) >
+                          17'(desc_i.aux_len0)) ||
+                         ((chain_params.ctr_off1 != 8'hFF) &&
+                          ((17'(chain_params.ctr_off1) + 17'(chain_params.ctr_width)) >
+                           17'(desc_i.aux_len0))) ||
+                         ((17'(chain_params.fb_off) + 17'(chain_params.fb_len)) >
+                          17'(desc_i.aux_len0));
+  assign chain_len_bad = (desc_i.aux_len0 == '0) || (desc_i.aux_len0 > 16'(chain_tmpl_max)) ||
+                         (desc_i.aux_len1 != '0) || (desc_i.src_len != '0);
+  assign chain_bad = (chain_params.rsvd != '0) || (chain_params.rsvd_hi != '0) ||
+                     (chain_params.steps == '0) || (chain_params.ctr_width == '0) ||
+                     (chain_params.ctr_width > 8'd4) || (chain_params.fb_len == '0) ||
+                     (chain_params.fb_len > digest_bytes) || chain_off_bad || chain_len_bad;
+
+  // TREE: the source holds exactly the leaves; children, height and index inside the template.
+  // The product is exact whenever leaf_count and node_len are in range (else the check fails
+  // on them anyway): a 13 x 7-bit multiply from the decode's registered input.
+  assign tree_src_len = 20'(tree_params.leaf_count[12:0]) * 20'(tree_params.node_len[6:0]);
+  assign tree_off_bad = ((17'(tree_params.child_off) + 17'({tree_params.node_len, 1'b0})) >
+                         17'(desc_i.aux_len0)) ||
+                        ((tree_params.height_off != 8'hFF) &&
+                         (16'(tree_params.height_off) >= desc_i.aux_len0)) ||
+                        ((tree_params.index_off != 8'hFF) &&
+                         ((17'(tree_params.index_off) + 17'd4) > 17'(desc_i.aux_len0)));
+  assign tree_len_bad = (desc_i.aux_len0 == '0) || (desc_i.aux_len0 > 16'(tree_tmpl_max)) ||
+                        (desc_i.aux_len1 != '0) || (desc_i.src_len != 32'(tree_src_len)) ||
+                        ((desc_i.out_len != '0) && (desc_i.out_len != 32'(tree_params.node_len)));
   assign tree_bad = (tree_params.rsvd != '0) || (tree_params.leaf_count == '0) ||
                     (tree_params.leaf_count > 16'(TREE_LEAVES_MAX)) ||
-                    (tree_params.scratch_addr[63-:HI_ADDR_W] != '0);
+                    (tree_params.node_len == '0) || (tree_params.node_len > digest_bytes) ||
+                    (tree_params.scratch_addr[63-:HI_ADDR_W] != '0) ||
+                    (tree_params.scratch_addr[5:0] != '0) || tree_off_bad || tree_len_bad;
   always_comb begin
     unique case (desc_i.op)
       OP_CHAIN: params_bad = chain_bad;
@@ -113,12 +165,13 @@ module hce_qm_decode
     fail[QM_DET_ADDR]          = addr_bad;
     fail[QM_DET_PARAMS_SET]    = !op_chain_tree && (desc_i.params != '0);
     fail[QM_DET_PARAMS]        = params_bad;
+    fail[QM_DET_AUX_LEN]       = (desc_i.op == OP_KMAC) && (desc_i.aux_len0 != '0);
   end
 
   // Lowest failing check.
   always_comb begin
     detail = QM_DET_NONE;
-    for (int i = 14; i >= 1; i--) begin
+    for (int i = 15; i >= 1; i--) begin
       if (fail[i]) begin
         detail = hce_qm_detail_e'(16'(i));
       end
@@ -132,6 +185,10 @@ module hce_qm_decode
     entry_o.sq_idx  = meta_i.sq_idx;
     entry_o.desc    = desc_i;
     entry_o.out_len = (desc_i.out_len == '0) ? LEN_W'(digest_bytes) : desc_i.out_len;
+    // A TREE job writes its root: node_len bytes.
+    if (desc_i.op == OP_TREE) begin
+      entry_o.out_len = LEN_W'(tree_params.node_len);
+    end
     // The tag of a descriptor that came with SLVERR or DECERR (AXI leaves the data of such
     // beats undefined) or has an uncorrectable buffer error is unknown: its completion
     // (DESC_BUS, DESC_ECC, or ABORTED) carries tag 0 and is identified by its SQ index.

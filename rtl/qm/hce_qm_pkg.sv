@@ -24,7 +24,8 @@ package hce_qm_pkg;
     QM_DET_OUT_LEN       = 16'd11,  // out_len above the digest size of a fixed-output mode
     QM_DET_ADDR          = 16'd12,  // source, destination or auxiliary address >= 2^ADDR_W
     QM_DET_PARAMS_SET    = 16'd13,  // parameter bytes 48-63 not zero for HASH, HMAC, KMAC
-    QM_DET_PARAMS        = 16'd14   // CHAIN or TREE parameters out of range
+    QM_DET_PARAMS        = 16'd14,  // CHAIN or TREE parameters, lengths or template out of range
+    QM_DET_AUX_LEN       = 16'd15   // KMAC with aux_len0 not zero (S is aux_len1 bytes)
   } hce_qm_detail_e;
 
   // Side information of a granted descriptor, carried beside the buffer read.

@@ -34,6 +34,7 @@ DET_OUT_LEN = 11
 DET_ADDR = 12
 DET_PARAMS_SET = 13
 DET_PARAMS = 14
+DET_AUX_LEN = 15
 
 # Flag bits (descriptor byte 2).
 F_FIRST, F_LAST, F_SQUEEZE, F_FENCE, F_IRQ, F_XOF = (1 << i for i in range(6))
@@ -48,7 +49,7 @@ FIELDS = {
 }
 CHAIN = {"steps": (0, 8), "ctr_off0": (8, 8), "ctr_off1": (16, 8), "ctr_width": (24, 8),
          "fb_off": (32, 8), "fb_len": (40, 8), "rsvd": (48, 16), "ctr_start": (64, 32),
-         "prefix_len": (96, 32)}
+         "rsvd_hi": (96, 32)}
 TREE = {"leaf_count": (0, 16), "rsvd": (16, 8), "child_off": (24, 8), "height_off": (32, 8),
         "index_off": (40, 8), "node_len": (48, 8), "stack_limit": (56, 8),
         "scratch_addr": (64, 64)}
@@ -69,6 +70,43 @@ def unpack(layout, word):
 
 def desc_bytes(desc):
     return pack(FIELDS, desc).to_bytes(64, "little")
+
+
+BLOCK = {0: 64, 1: 64, 2: 128, 3: 128, 4: 128, 5: 128, 8: 144, 9: 136, 10: 104, 11: 72,
+         12: 168, 13: 136, 14: 168, 15: 136}
+
+
+def template_max(alg, tree):
+    """Largest template: one block (CHAIN) or two blocks (TREE) with the padding's 0x80 byte
+    and length field (8 bytes SHA-224/256, 16 the SHA-512 family), one rate block less the
+    sponge padding byte (SHA-3, SHAKE)."""
+    blocks = 2 if tree else 1
+    if alg in (0, 1):
+        return blocks * 64 - 9
+    if alg in SHA2_ALGS:
+        return blocks * 128 - 17
+    return BLOCK.get(alg, 1) - 1
+
+
+def chain_bad(d, c):
+    alg, t = d["alg"], d["aux_len0"]
+    w = c["ctr_width"]
+    return (c["rsvd"] != 0 or c["rsvd_hi"] != 0 or c["steps"] == 0 or not 1 <= w <= 4 or
+            c["ctr_off0"] + w > t or (c["ctr_off1"] != 0xFF and c["ctr_off1"] + w > t) or
+            not 1 <= c["fb_len"] <= DIGEST.get(alg, 0) or c["fb_off"] + c["fb_len"] > t or
+            not 1 <= t <= template_max(alg, False) or d["aux_len1"] != 0 or d["src_len"] != 0)
+
+
+def tree_bad(d, t):
+    alg, n, tl = d["alg"], t["node_len"], d["aux_len0"]
+    return (t["rsvd"] != 0 or not 1 <= t["leaf_count"] <= 4096 or
+            not 1 <= n <= DIGEST.get(alg, 0) or d["src_len"] != t["leaf_count"] * n or
+            t["child_off"] + 2 * n > tl or
+            (t["height_off"] != 0xFF and t["height_off"] >= tl) or
+            (t["index_off"] != 0xFF and t["index_off"] + 4 > tl) or
+            not 1 <= tl <= template_max(alg, True) or d["out_len"] not in (0, n) or
+            d["aux_len1"] != 0 or t["scratch_addr"] % 64 != 0 or
+            (t["scratch_addr"] >> ADDR_W) != 0)
 
 
 def expected(desc, num_contexts, num_keys):
@@ -95,11 +133,9 @@ def expected(desc, num_contexts, num_keys):
     params_bad = False
     if op == OP_CHAIN:
         c = unpack(CHAIN, d["params"])
-        params_bad = c["rsvd"] != 0 or c["steps"] == 0 or not 1 <= c["ctr_width"] <= 4
+        params_bad = chain_bad(d, c)
     elif op == OP_TREE:
-        t = unpack(TREE, d["params"])
-        params_bad = t["rsvd"] != 0 or not 1 <= t["leaf_count"] <= 4096 or \
-            hi(t["scratch_addr"]) != 0
+        params_bad = tree_bad(d, unpack(TREE, d["params"]))
     checks = [
         (DET_RSVD_BYTE3, d["rsvd0"] != 0),
         (DET_RSVD_BYTES6_7, d["rsvd1"] != 0),
@@ -115,6 +151,7 @@ def expected(desc, num_contexts, num_keys):
         (DET_ADDR, any(hi(d[a]) != 0 for a in ("src_addr", "dst_addr", "aux_addr"))),
         (DET_PARAMS_SET, not chain_tree and d["params"] != 0),
         (DET_PARAMS, params_bad),
+        (DET_AUX_LEN, op == OP_KMAC and d["aux_len0"] != 0),
     ]
     for code, bad in checks:
         if bad:
@@ -123,6 +160,8 @@ def expected(desc, num_contexts, num_keys):
 
 
 def resolved_out_len(desc):
+    if desc.get("op", 0) == OP_TREE:
+        return unpack(TREE, desc.get("params", 0))["node_len"]
     out_len = desc.get("out_len", 0)
     return out_len if out_len else DIGEST.get(desc.get("alg", 0), 0)
 
@@ -152,18 +191,31 @@ def random_valid(rng: random.Random, num_contexts, num_keys, tag):
          "aux_len0": rng.getrandbits(16), "aux_len1": rng.getrandbits(16)}
     fixed = op != OP_KMAC and alg not in XOF_ALGS
     d["out_len"] = rng.randrange(DIGEST[alg] + 1) if fixed else rng.getrandbits(32)
+    if op == OP_KMAC:
+        d["aux_len0"] = 0
     if op == OP_CHAIN:
-        d["params"] = pack(CHAIN, {"steps": rng.randrange(1, 256), "ctr_width": rng.randrange(1, 5),
-                                   "ctr_off0": rng.getrandbits(8), "ctr_off1": rng.getrandbits(8),
-                                   "fb_off": rng.getrandbits(8), "fb_len": rng.getrandbits(8),
-                                   "ctr_start": rng.getrandbits(32),
-                                   "prefix_len": rng.getrandbits(32)})
+        tl = rng.randrange(8, template_max(alg, False) + 1)
+        w = rng.randrange(1, 5)
+        fb_len = rng.randrange(1, min(DIGEST[alg], tl) + 1)
+        d["aux_len0"], d["aux_len1"], d["src_len"] = tl, 0, 0
+        d["params"] = pack(CHAIN, {"steps": rng.randrange(1, 256), "ctr_width": w,
+                                   "ctr_off0": rng.randrange(tl - w + 1),
+                                   "ctr_off1": rng.choice([0xFF, rng.randrange(tl - w + 1)]),
+                                   "fb_off": rng.randrange(tl - fb_len + 1), "fb_len": fb_len,
+                                   "ctr_start": rng.getrandbits(32)})
     elif op == OP_TREE:
-        d["params"] = pack(TREE, {"leaf_count": rng.randrange(1, 4097),
-                                  "child_off": rng.getrandbits(8),
-                                  "height_off": rng.getrandbits(8), "index_off": rng.getrandbits(8),
-                                  "node_len": rng.getrandbits(8), "stack_limit": rng.getrandbits(8),
-                                  "scratch_addr": rng.getrandbits(ADDR_W)})
+        tmax = template_max(alg, True)
+        n = rng.randrange(1, min(DIGEST[alg], (tmax - 4) // 2) + 1)
+        tl = rng.randrange(2 * n + 4, tmax + 1)
+        leaves = rng.randrange(1, 4097)
+        d["aux_len0"], d["aux_len1"], d["src_len"] = tl, 0, leaves * n
+        d["out_len"] = rng.choice([0, n])
+        d["params"] = pack(TREE, {"leaf_count": leaves,
+                                  "child_off": rng.randrange(tl - 2 * n + 1),
+                                  "height_off": rng.choice([0xFF, rng.randrange(tl)]),
+                                  "index_off": rng.choice([0xFF, rng.randrange(tl - 3)]),
+                                  "node_len": n, "stack_limit": rng.getrandbits(8),
+                                  "scratch_addr": rng.getrandbits(ADDR_W - 6) << 6})
     assert expected(d, num_contexts, num_keys) == (ST_OK, 0), d
     return d
 
@@ -171,7 +223,7 @@ def random_valid(rng: random.Random, num_contexts, num_keys, tag):
 def random_mutation(rng: random.Random, d):
     """One random change that may or may not break the descriptor."""
     d = dict(d)
-    kind = rng.randrange(14)
+    kind = rng.randrange(16)
     if kind == 0:
         d["rsvd0"] = rng.randrange(1, 256)
     elif kind == 1:
@@ -198,6 +250,16 @@ def random_mutation(rng: random.Random, d):
         d["params"] = rng.getrandbits(128) if rng.random() < 0.5 else 1 << rng.randrange(128)
     elif kind == 12:
         d["op"] = rng.randrange(5)
+    elif kind == 13:
+        # a length near its limit: the CHAIN/TREE template, leaf and KMAC rules
+        f = rng.choice(["src_len", "aux_len0", "aux_len1"])
+        d[f] = max(0, min((1 << FIELDS[f][1]) - 1, d.get(f, 0) + rng.choice([-1, 1, 2])))
+    elif kind == 14:
+        # one parameter byte moved by one (offsets, widths, lengths at their bounds)
+        b = rng.randrange(16)
+        old = (d.get("params", 0) >> (8 * b)) & 0xFF
+        new = (old + rng.choice([-1, 1])) & 0xFF
+        d["params"] = d.get("params", 0) ^ ((old ^ new) << (8 * b))
     else:
         d["flags"] = d.get("flags", 0) ^ (1 << rng.randrange(6))
     return d
