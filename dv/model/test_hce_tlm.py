@@ -294,6 +294,10 @@ def test_reset_drops_outstanding():
 
 CHAIN_OK = bytes([5, 0, 0xFF, 4, 8, 32, 0, 0]) + bytes(8)
 TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
+# Lengths that make CHAIN_OK and TREE_OK valid: a 40-byte template (counter at 0, feedback at
+# 8..39); eight 32-byte leaves and a 69-byte template (children 0..63, height 64, index 65..68).
+CHAIN_LEN = {"aux_len0": 40}
+TREE_LEN = {"aux_len0": 69, "src_len": 256}
 
 
 @pytest.mark.parametrize("fields,code", [
@@ -301,13 +305,13 @@ TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
     ({"op": 7}, 5), ({"alg": 6}, 6),
     ({"op": t.OP_HMAC, "alg": t.ALG_CODE["sha3_256"]}, 7),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["shake256"]}, 7),
-    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK}, 7),
+    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK, **TREE_LEN}, 7),
     ({"flags": t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF}, 8),
     ({"alg": t.ALG_CODE["shake256"], "flags": t.FLAG_FIRST | t.FLAG_SQUEEZE}, 8),
     ({"alg": t.ALG_CODE["sha3_256"], "flags": t.FLAG_SQUEEZE}, 8),
-    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK}, 8),
+    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK, **CHAIN_LEN}, 8),
     ({"flags": t.FLAG_LAST, "ctx_slot": 64}, 9),
-    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK}, 9),
+    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK, **TREE_LEN}, 9),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "key_slot": 16}, 10),
     ({"out_len": 33}, 11), ({"op": t.OP_HMAC, "out_len": 33}, 11),
     ({"src_addr": 1 << 48}, 12), ({"aux_addr": 1 << 63}, 12),
@@ -320,6 +324,18 @@ TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
     ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:]}, 14),
     ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:]}, 14),
     ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little")}, 14),
+    # CHAIN and TREE rules of the descriptor rules, each broken alone
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK}, 14),                        # no template
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 39}, 14),       # feedback outside
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 56}, 14),       # 56 > 64 - 9
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 40, "src_len": 1}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:12] + b"\x01" + CHAIN_OK[13:], **CHAIN_LEN}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:5] + b"\x21" + CHAIN_OK[6:], "aux_len0": 48}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK, "aux_len0": 69, "src_len": 255}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK, "aux_len0": 68, "src_len": 256}, 14),  # index
+    ({"op": t.OP_TREE, "params": TREE_OK, "out_len": 16, **TREE_LEN}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (0x1010).to_bytes(8, "little"), **TREE_LEN}, 14),
+    ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "aux_len0": 4}, 15),
 ])
 def test_validation_detail_codes(fields, code):
     """One failing check per descriptor: its detail code (the queue manager's table)."""
@@ -345,8 +361,13 @@ def test_validation_accepts_other_operations():
         t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake256"], key_slot=0, out_len=1000,
                         flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF),
         t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["shake256"], ctx_slot=63,
-                        params=CHAIN_OK),
-        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK),
+                        params=CHAIN_OK, **CHAIN_LEN),
+        t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["sha256"], params=CHAIN_OK,
+                        aux_len0=55),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK, **TREE_LEN),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha256"], params=TREE_OK, out_len=32,
+                        aux_len0=119, src_len=256),
+        t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake128"], key_slot=0, aux_len1=9),
         t.HceDescriptor(alg=t.ALG_CODE["shake128"], flags=t.FLAG_SQUEEZE, ctx_slot=63),
         t.HceDescriptor(alg=t.ALG_CODE["sha384"], flags=0, ctx_slot=63),
     ]

@@ -1,10 +1,13 @@
 """Descriptor-validation sequence: at least one descriptor per DESC_INVALID detail code of the
 queue manager's specification (reserved bytes and bits, op and alg codes, algorithm not allowed
 for the operation, illegal flags, context and key slots out of range, out_len beyond a fixed
-digest, address bits above bit 47, params where none are allowed, CHAIN and TREE parameters),
-each with exactly one failing check, between valid jobs that must complete normally. Valid
+digest, address bits above bit 47, params where none are allowed, CHAIN and TREE parameters,
+and each CHAIN, TREE and KMAC rule of the descriptor rules: counter, feedback, child, height and
+index offsets inside the template, the template size with its padding, the leaves filling the
+source, out_len of a TREE, the scratch alignment, unused lengths zero, KMAC aux_len0 zero), each
+with exactly one failing check, between valid jobs that must complete normally. Valid
 descriptors for functions this build does not run yet (HMAC, CHAIN, a session part) expect
-UNSUPPORTED."""
+UNSUPPORTED; the expected status and detail of every descriptor come from the model."""
 
 from __future__ import annotations
 
@@ -17,16 +20,34 @@ A = tlm.ALG_CODE
 
 
 def chain_params(steps=5, ctr_off0=0, ctr_off1=0xFF, width=4, fb_off=8, fb_len=32,
-                 rsvd=0) -> bytes:
+                 rsvd=0, rsvd_hi=0) -> bytes:
     """hce_chain_params_t, bytes 48..63 of the descriptor."""
     return bytes([steps, ctr_off0, ctr_off1, width, fb_off, fb_len]) + \
-        rsvd.to_bytes(2, "little") + (1).to_bytes(4, "little") + (64).to_bytes(4, "little")
+        rsvd.to_bytes(2, "little") + (1).to_bytes(4, "little") + rsvd_hi.to_bytes(4, "little")
 
 
-def tree_params(leaves=8, rsvd=0, scratch=0x1000) -> bytes:
+def chain_desc(aux_len0=40, src_len=0, aux_len1=0, **params) -> dict:
+    """CHAIN descriptor fields: a 40-byte template (counter at 0, feedback at 8..39), no
+    source; valid for every algorithm but cSHAKE unless a field or parameter is overridden."""
+    return {"op": tlm.OP_CHAIN, "params": chain_params(**params), "aux_len0": aux_len0,
+            "src_len": src_len, "aux_len1": aux_len1}
+
+
+def tree_params(leaves=8, rsvd=0, scratch=0x1000, child_off=0, height_off=64, index_off=65,
+                node_len=32) -> bytes:
     """hce_tree_params_t, bytes 48..63 of the descriptor."""
-    return leaves.to_bytes(2, "little") + bytes([rsvd, 0, 64, 65, 32, 0]) + \
+    return leaves.to_bytes(2, "little") + \
+        bytes([rsvd, child_off, height_off, index_off, node_len, 0]) + \
         scratch.to_bytes(8, "little")
+
+
+def tree_desc(leaves=8, node_len=32, src_len=None, aux_len0=69, out_len=0, aux_len1=0,
+              **params) -> dict:
+    """TREE descriptor fields: eight 32-byte leaves, a 69-byte template (children at 0..63,
+    height at 64, index at 65..68); valid for SHA-256 and wider unless overridden."""
+    return {"op": tlm.OP_TREE, "params": tree_params(leaves=leaves, node_len=node_len, **params),
+            "src_len": leaves * node_len if src_len is None else src_len,
+            "aux_len0": aux_len0, "out_len": out_len, "aux_len1": aux_len1}
 
 
 def invalid_cases(cfg: tlm.HceConfig):
@@ -44,16 +65,16 @@ def invalid_cases(cfg: tlm.HceConfig):
         ("alg7", {"alg": 7}),
         ("hmac_sha3", dict(op, op=tlm.OP_HMAC, alg=A["sha3_256"])),
         ("kmac_sha256", dict(op, op=tlm.OP_KMAC, alg=A["sha256"])),
-        ("chain_cshake", dict(op, op=tlm.OP_CHAIN, alg=A["cshake128"], params=chain_params())),
+        ("chain_cshake", dict(op, alg=A["cshake128"], **chain_desc())),
         ("xof_on_hash", {"flags": ONE_SHOT | tlm.FLAG_XOF}),
         ("squeeze_with_first", dict(op, alg=A["shake128"],
                                     flags=tlm.FLAG_FIRST | tlm.FLAG_SQUEEZE)),
         ("squeeze_sha256", dict(op, alg=A["sha256"], flags=tlm.FLAG_SQUEEZE)),
-        ("chain_not_one_shot", dict(op, op=tlm.OP_CHAIN, alg=A["sha256"],
-                                    flags=tlm.FLAG_FIRST, params=chain_params())),
+        ("chain_not_one_shot", dict(op, alg=A["sha256"], flags=tlm.FLAG_FIRST,
+                                    **chain_desc())),
         ("ctx_slot_session", {"flags": tlm.FLAG_FIRST, "ctx_slot": cfg.num_contexts}),
-        ("ctx_slot_chain", dict(op, op=tlm.OP_CHAIN, alg=A["sha256"], params=chain_params(),
-                                ctx_slot=cfg.num_contexts)),
+        ("ctx_slot_chain", dict(op, alg=A["sha256"], ctx_slot=cfg.num_contexts,
+                                **chain_desc())),
         ("key_slot_hmac", dict(op, op=tlm.OP_HMAC, alg=A["sha256"], key_slot=cfg.num_keys)),
         ("out_len_hmac", dict(op=tlm.OP_HMAC, alg=A["sha256"], out_len=33)),
         ("src_addr_bit48", {"src_addr": lambda a: a | (1 << 48)}),
@@ -61,17 +82,42 @@ def invalid_cases(cfg: tlm.HceConfig):
         ("aux_addr_bit50", {"aux_addr": lambda a: a | (1 << 50)}),
         ("params_hash", {"params": bytes(15) + b"\x01"}),
         ("params_hmac", dict(op, op=tlm.OP_HMAC, alg=A["sha256"], params=b"\x80" + bytes(15))),
-        ("chain_steps0", dict(op, op=tlm.OP_CHAIN, alg=A["sha256"],
-                              params=chain_params(steps=0))),
-        ("chain_width5", dict(op, op=tlm.OP_CHAIN, alg=A["sha512"],
-                              params=chain_params(width=5))),
-        ("chain_rsvd", dict(op, op=tlm.OP_CHAIN, alg=A["shake256"],
-                            params=chain_params(rsvd=0x0100))),
-        ("tree_leaves0", dict(op, op=tlm.OP_TREE, alg=A["sha256"], params=tree_params(0))),
-        ("tree_leaves4097", dict(op, op=tlm.OP_TREE, alg=A["sha256"],
-                                 params=tree_params(4097))),
-        ("tree_scratch_bit48", dict(op, op=tlm.OP_TREE, alg=A["sha512"],
-                                    params=tree_params(scratch=1 << 48))),
+        ("chain_steps0", dict(op, alg=A["sha256"], **chain_desc(steps=0))),
+        ("chain_width5", dict(op, alg=A["sha512"], **chain_desc(width=5))),
+        ("chain_rsvd", dict(op, alg=A["shake256"], **chain_desc(rsvd=0x0100))),
+        ("chain_rsvd_hi", dict(op, alg=A["sha256"], **chain_desc(rsvd_hi=64))),
+        ("chain_no_template", dict(op, alg=A["sha256"],
+                                   **chain_desc(aux_len0=0, width=1, fb_off=0, fb_len=1))),
+        ("chain_template_56", dict(op, alg=A["sha256"], **chain_desc(aux_len0=56))),
+        ("chain_template_112", dict(op, alg=A["sha512"], **chain_desc(aux_len0=112))),
+        ("chain_template_136", dict(op, alg=A["shake256"], **chain_desc(aux_len0=136))),
+        ("chain_ctr_outside", dict(op, alg=A["sha256"], **chain_desc(ctr_off0=37))),
+        ("chain_ctr1_outside", dict(op, alg=A["sha256"], **chain_desc(ctr_off1=37))),
+        ("chain_fb_outside", dict(op, alg=A["sha256"], **chain_desc(aux_len0=39))),
+        ("chain_fb_len0", dict(op, alg=A["sha256"], **chain_desc(fb_len=0))),
+        ("chain_fb_beyond_digest", dict(op, alg=A["sha224"], **chain_desc(fb_len=29,
+                                                                          aux_len0=48))),
+        ("chain_src_len", dict(op, alg=A["sha256"], **chain_desc(src_len=1))),
+        ("chain_aux_len1", dict(op, alg=A["sha256"], **chain_desc(aux_len1=1))),
+        ("tree_leaves0", dict(op, alg=A["sha256"], **tree_desc(leaves=0))),
+        ("tree_leaves4097", dict(op, alg=A["sha256"], **tree_desc(leaves=4097))),
+        ("tree_scratch_bit48", dict(op, alg=A["sha512"], **tree_desc(scratch=1 << 48))),
+        ("tree_scratch_unaligned", dict(op, alg=A["sha256"], **tree_desc(scratch=0x1020))),
+        ("tree_src_len", dict(op, alg=A["sha256"], **tree_desc(src_len=255))),
+        ("tree_node_len0", dict(op, alg=A["sha256"], **tree_desc(node_len=0))),
+        ("tree_node_beyond_digest", dict(op, alg=A["sha224"], **tree_desc(node_len=29,
+                                                                          aux_len0=80))),
+        ("tree_children_outside", dict(op, alg=A["sha256"], **tree_desc(child_off=6))),
+        ("tree_height_outside", dict(op, alg=A["sha256"], **tree_desc(height_off=69,
+                                                                      aux_len0=69))),
+        ("tree_index_outside", dict(op, alg=A["sha256"], **tree_desc(aux_len0=68,
+                                                                     height_off=0xFF))),
+        ("tree_template_120", dict(op, alg=A["sha256"], **tree_desc(aux_len0=120))),
+        ("tree_template_136", dict(op, alg=A["sha3_256"], **tree_desc(aux_len0=136))),
+        ("tree_out_len", dict(op, alg=A["sha256"], **tree_desc(out_len=16))),
+        ("tree_aux_len1", dict(op, alg=A["sha256"], **tree_desc(aux_len1=3))),
+        ("kmac_aux_len0", dict(op, op=tlm.OP_KMAC, alg=A["cshake128"], key_slot=0,
+                               aux_len0=4)),
     )
 
 
@@ -80,7 +126,7 @@ def unsupported_cases(cfg: tlm.HceConfig):
     op = {"out_len": 0}
     return (
         ("hmac_sha256", dict(op, op=tlm.OP_HMAC, alg=A["sha256"], key_slot=cfg.num_keys - 1)),
-        ("chain_sha256", dict(op, op=tlm.OP_CHAIN, alg=A["sha256"], params=chain_params())),
+        ("chain_sha256", dict(op, alg=A["sha256"], **chain_desc())),
     )
 
 
