@@ -6,7 +6,9 @@ still has jobs waiting) the completion records of each queue must number its wei
 within one round's weight at either end of the window plus the jobs that may be in flight
 (DISPATCH_WINDOW shared by weight) and two for the reordering of completions across cores and
 lanes. The exact share of every round is checked at the queue manager's ports by its unit test;
-the top level has no port that shows a launch."""
+the top level has no port that shows a launch. Each queue has jobs for eight rounds beyond the
+window, so it stays backlogged through it although the work-conserving arbiter lets it launch
+ahead while the other queues' rings are still being filled."""
 
 import math
 import random
@@ -18,7 +20,10 @@ from hce_seq_bulk import make_item
 from hce_seq_jobs import HceSeqJobs
 
 WARM_ROUNDS = 2
-SPARE_ROUNDS = 4
+# Jobs beyond the window: the arbiter is work-conserving, so while the heavier queues' SQs are
+# still being filled at the start a light queue launches ahead, and it must still have jobs
+# waiting at the end of the window.
+SPARE_ROUNDS = 8
 
 
 @pyuvm.test()

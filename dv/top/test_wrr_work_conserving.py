@@ -1,32 +1,28 @@
-"""test_wrr_work_conserving: a queue with WRR credit that waits for its next descriptor, against
-the queue manager's rules (Arbitration, Shares): a waiting queue keeps its credit and the round
-stays open for it, but gives up its turn, and a requesting queue without credit launches ahead
-into its next round (one weight of debt); the launch stage idles only while every requesting
-queue has used its weight of this round and of the next one; every queue with descriptors
-submitted throughout gets exactly its weight per round, so a window of consecutive launches
-holds each queue's weight per round to within one weight at either end.
+"""test_wrr_work_conserving: the queue manager's weighted round-robin is work-conserving (the
+queue manager's rules, Arbitration): a queue without an eligible descriptor (or without a CQ
+slot) never holds a round, its unused credit is dropped when the round ends, so a queue with a
+descriptor is never kept waiting for one that has none, and a supply-limited queue keeps its
+own rate beside a supply-limited queue of any weight.
 
 Descriptors the queue manager completes itself (DESC_INVALID) keep the engine out of the
 measurement; a 5-cycle write latency keeps the completion writer fast, so the records (their
 AW on the port) follow the launches in grant order per queue. Both queues are backlogged with
 full SQs.
 
-Phase 1 (waiting queue does not hold the launch stage): queue A (weight 4) has its descriptor
+Phase 1 (a waiting queue does not hold the launch stage): queue A (weight 4) has its descriptor
 reads answered after 10 cycles, queue B (weight 8) after 100, so B runs dry after the four
-descriptors of its prefetch, with credit left and a read in flight, twice per round. A wait of
-B is a gap of at least 60 aclk between two B records inside the steady state (while A still has
-descriptors). A must launch in some of B's waits (ahead into its next round), and between two
-waits in which it launched nothing, A must have launched at least its weight (it idles only
-after using its weight of this round and of the next one, and a reload takes the borrowed part
-back).
+descriptors of its prefetch, with credit left and a read in flight. A wait of B is a gap of at
+least 60 aclk between two B records inside the steady state (while A still has descriptors);
+A must launch in every one of them.
 
-Phase 2 (shares, supply-limited high weight): every read after 100 cycles; A (weight 1) alone,
-then beside B (weight 32, which runs dry eight times per round). Over B's steady state A's
-records number B's times 1/32 within 6 weights of A plus 2 (one weight at either end of each
-queue's share, the window cutting rounds at both ends, the completion writer's order). Printed
-as INFO (perf file): A's rate alone and beside B, B's rate, and the delay of A's descriptors
-from their read's last R beat to their record's AW. The exact per-round shares are checked at
-the queue manager's ports by its unit test (rounds are not visible at the top level)."""
+Phase 2 (supply-limited queues keep their rate): every read after 100 cycles; A (weight 1)
+alone, then beside B (weight 32, which runs dry many times per round). Over B's steady state
+A's record rate beside B must be at least 90 % of its rate alone (the figure of the test plan;
+the launch stage is never the bottleneck here, so only the shared descriptor-read and record
+ports may cost A anything). Printed as INFO (perf file): A's rate alone and beside B, their
+ratio, B's rate, and the delay of A's descriptors from their read's last R beat to their
+record's AW. Shares among backlogged queues are checked by test_wrr_share and, per round, by
+the queue manager's unit test."""
 
 import random
 
@@ -44,6 +40,7 @@ FAST_LAT = 10  # phase 1: queue A's descriptor reads
 WR_LAT = 3
 EDGE = 12
 GAP = 60       # aclk between two records of B that mark B waiting for its descriptors
+MIN_RATIO = 0.90  # phase 2: A's rate beside B over its rate alone (test plan target)
 
 
 @pyuvm.test()
@@ -151,7 +148,7 @@ class test_wrr_work_conserving(HceBaseTest):
         drv.poll_interval = 8
         n = 140 if not self.small else 90
         qa, qb = 0, 1
-        # ---- phase 1: B waits once per round, A has descriptors throughout -----------------
+        # ---- phase 1: B runs dry with credit left, A has descriptors throughout -------------
         wa1, wb1 = 4, 8
         await drv.setup_queue(qa, sq_log2=6, cq_log2=6, weight=wa1, irq_mode=False)
         await drv.setup_queue(qb, sq_log2=6, cq_log2=6, weight=wb1, irq_mode=False)
@@ -167,12 +164,6 @@ class test_wrr_work_conserving(HceBaseTest):
         gaps = [(x, y) for x, y in zip(steady, steady[1:]) if y - x >= GAP and y < a_end]
         idle = [(x, y) for x, y in gaps if not any(x < c < y for c in a_aw)]
         a_in = [sum(1 for c in a_aw if x < c < y) for x, y in gaps]
-        # A launches in every wait of B until it has used its weight of this round and of the
-        # next one; a round's reload takes back what it borrowed, so between two waits in which
-        # the launch stage idled A has launched at least its weight
-        short = [(p[1], q[0], sum(1 for c in a_aw if p[1] <= c <= q[0]))
-                 for p, q in zip(idle, idle[1:])]
-        short = [s for s in short if s[2] < wa1]
         self.record_perf(f"wrr_work_conserving phase 1 A(w={wa1}, fast reads) B(w={wb1}): "
                          f"{len(gaps)} waits of B (>= {GAP} aclk), A records per wait "
                          f"min {min(a_in) if a_in else '-'} max {max(a_in) if a_in else '-'}, "
@@ -180,15 +171,10 @@ class test_wrr_work_conserving(HceBaseTest):
         if not gaps:
             env.sb.error(f"phase 1: q{qb} never waited {GAP} aclk between two records: the "
                          f"case was not exercised")
-        if len(idle) == len(gaps) and gaps:
-            env.sb.error(f"phase 1: q{qa} launched in none of the {len(gaps)} waits of q{qb}: "
-                         f"the waiting queue holds the launch stage (no launch ahead into the "
-                         f"next round)")
-        for x, y, k in short[:4]:
-            env.sb.error(f"phase 1: q{qa} (weight {wa1}) launched only {k} between two waits "
-                         f"of q{qb} in which the launch stage idled (cycles {x} to {y}): it had "
-                         f"not used its weight of this round and the next")
-        # ---- phase 2: shares with a supply-limited high weight -------------------------------
+        for x, y in idle[:4]:
+            env.sb.error(f"phase 1: q{qa} launched nothing while q{qb} waited for its "
+                         f"descriptors (cycles {x} to {y}): the waiting queue held the round")
+        # ---- phase 2: rate of a supply-limited queue beside a supply-limited high weight -----
         wb = 32
         await drv.setup_queue(qa, sq_log2=6, cq_log2=6, weight=1, irq_mode=False)
         alone = await self._phase(rng, [qa], n)
@@ -200,16 +186,16 @@ class test_wrr_work_conserving(HceBaseTest):
         lo, hi = self.window
         n_a = sum(1 for c in self.rec_aw[qa] if lo <= c <= hi)
         n_b = sum(1 for c in self.rec_aw[qb] if lo <= c <= hi)
-        want = n_b / wb
-        tol = 6 + 2
+        ratio = both[qa] / alone[qa]
         self.record_perf(f"wrr_work_conserving phase 2 A(w=1) alone {alone[qa]:.1f}/1000 aclk, "
                          f"beside B(w={wb}, supply-limited) {both[qa]:.1f}/1000 (ratio "
-                         f"{both[qa] / alone[qa]:.2f}); B {both[qb]:.1f}/1000; in B's steady "
-                         f"state A {n_a} records, B {n_b} (A expected {want:.1f} +- {tol}) INFO")
-        if abs(n_a - want) > tol:
-            env.sb.error(f"phase 2: q{qa} (weight 1) has {n_a} records against {n_b} of q{qb} "
-                         f"(weight {wb}) in B's steady state: {want:.1f} +- {tol} expected "
-                         f"(exact shares within one weight at either end)")
+                         f"{ratio:.2f}, target >= {MIN_RATIO:.2f}); B {both[qb]:.1f}/1000; in "
+                         f"B's steady state A {n_a} records, B {n_b}")
+        if ratio < MIN_RATIO:
+            env.sb.error(f"phase 2: q{qa} (weight 1) completes {both[qa]:.1f} records per 1,000 "
+                         f"aclk beside q{qb} (weight {wb}, supply-limited) against "
+                         f"{alone[qa]:.1f} alone (ratio {ratio:.2f}, at least {MIN_RATIO:.2f} "
+                         f"expected: a supply-limited queue keeps its own rate)")
         d_both = self.delays
         if d_alone and d_both:
             self.record_perf(f"wrr_work_conserving phase 2 q{qa} descriptor arrival to record "
