@@ -91,13 +91,86 @@ and S empty is SHAKE.
 
 CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
 the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and
-length of the previous step's output patched into the template, the first counter value, and the
-prefix length already absorbed into the cached midstate (for the length field of the padding).
+length of the previous step's output patched into the template, the first counter value; bytes
+54-55 and 60-63 are reserved (zero). The prefix length is the byte count of the cached midstate.
 
 TREE parameters (``hce_tree_params_t``): leaf count 1..4096, the offsets of the children, the
-node height and the node index in the template, the node output length, an on-chip stack limit
-and the scratch buffer address for node-stack spill. Leaf counts that are not a power of two give
-the left-balanced tree of RFC 6962 section 2.1.
+node height and the node index in the template, the node (and leaf) length, an on-chip stack
+limit and the scratch buffer address for node-stack spill. Leaf counts that are not a power of
+two give the left-balanced tree of RFC 6962 section 2.1.
+
+Descriptor rules
+----------------
+
+The queue manager checks the rules marked "decode" before the job starts (a failure completes
+``DESC_INVALID`` with the detail code of the queue-manager page: 14 for the CHAIN and TREE
+rules, 15 for KMAC aux_len0, 11 for out_len above the digest); the rest is the engine's
+behaviour.
+
+CHAIN (flags first and last set, squeeze clear; every algorithm except cSHAKE):
+
+* decode: steps 1..255; ctr_width 1..4; ``ctr_off0 + ctr_width <= aux_len0``; ctr_off1 = 0xFF
+  or ``ctr_off1 + ctr_width <= aux_len0``; fb_len 1..digest bytes of the algorithm and
+  ``fb_off + fb_len <= aux_len0``; the template (aux_len0 bytes at aux_addr) is at least one
+  byte and fits one block with its padding: ``aux_len0 <= block - 9`` (SHA-224/256: 55),
+  ``block - 17`` (SHA-384/512 family: 111), ``rate - 1`` (SHA-3, SHAKE); aux_len1 = 0,
+  src_len = 0, reserved bytes zero; ctx_slot < NUM_CONTEXTS.
+* The midstate is the context in ctx_slot: valid, absorb phase, op HASH, the job's algorithm,
+  no partial-block bytes; anything else ends the job CTX_INVALID (a double-bit word CTX_ECC,
+  detail = slot). Its byte count P is the prefix length. Software makes it with a HASH job
+  with first set and last clear over the prefix (P a multiple of the block size; P = 0, the
+  initial state, is allowed).
+* Step i = 0..steps-1 hashes ``prefix || T_i`` (P + aux_len0 bytes, padded as one message whose
+  first P bytes are in the midstate). T_0 is the template with the counter patched; T_i
+  (i >= 1) is the template with bytes fb_off..fb_off+fb_len-1 replaced by the first fb_len
+  bytes of step i-1's output and then the counter patched. The counter value
+  ``(ctr_start + i) mod 2^(8 ctr_width)`` is written big-endian in ctr_width bytes at ctr_off0
+  and, unless 0xFF, at ctr_off1; counter bytes win over feedback bytes where they overlap.
+* Output: the digest (fixed-output modes) or the XOF stream (SHAKE). Steps before the last
+  produce fb_len bytes; the last step writes out_len bytes (0: the default length;
+  fixed-output modes at most the digest) to dst_addr. out_bytes = out_len.
+
+TREE (flags first and last set, squeeze clear; every algorithm except cSHAKE):
+
+* decode: leaf_count 1..4096; node_len 1..digest bytes; ``src_len = leaf_count * node_len``;
+  ``child_off + 2 node_len <= aux_len0``; height_off = 0xFF or ``height_off < aux_len0``;
+  index_off = 0xFF or ``index_off + 4 <= aux_len0``; the template is at least one byte and at
+  most two blocks with the padding (``2 block - 9`` SHA-224/256: 119, ``2 block - 17``
+  SHA-384/512 family: 239) or one rate block (``rate - 1``, SHA-3 and SHAKE); out_len 0 or
+  node_len; aux_len1 = 0; scratch_addr 64-byte aligned (bits 5:0 zero) and below 2^48;
+  reserved byte 50 zero.
+* Midstate as for CHAIN. Leaf j is bytes ``j node_len .. (j+1) node_len - 1`` of the source.
+  A node hashes ``prefix || T`` where T is the template with the left child at child_off, the
+  right child at child_off + node_len, the height byte at height_off and the 32-bit big-endian
+  index at index_off; its value is the first node_len bytes of the output.
+* Shape: RFC 6962 section 2.1 (left-balanced): for n leaves, MTH(D[0:n]) = node(MTH(D[0:k]),
+  MTH(D[k:n])) with k the largest power of two below n; a single leaf is its own value (no
+  hash). A node whose left subtree covers leaves a .. a + 2^h - 1 has height h + 1 and index
+  ``a >> (h + 1)``. The root (node_len bytes) is written to dst_addr; leaf_count = 1 writes
+  leaf 0 unchanged. out_bytes = node_len.
+* The engine evaluates the tree with a stack in leaf order (push a leaf; while the two top
+  entries have the same height, replace them by their parent; at the end fold the stack from
+  the top): at most ceil(log2(leaf_count)) + 1 live entries.
+* Spill: the job's on-chip limit is the smallest non-zero of stack_limit, the core's
+  EREG_TREE_LIMIT field and TREE_STACK_ENTRIES (the tree runs on lane 0 and has the core's
+  whole node stack), and at least 2. A push that finds the limit reached first writes the
+  oldest on-chip entry (stack depth d, counted from the bottom of the whole stack) to
+  ``scratch_addr + 64 d`` (a 64-byte spill burst), and an entry needed back is read from there.
+  The scratch buffer must hold 64 bytes per entry up to the deepest spilled one and belongs to
+  the engine while the job runs; an error on a spill write ends the job WRITE_BUS, on a spill
+  read DATA_BUS (or DATA_ECC).
+
+HMAC (alg SHA-2, key_slot < NUM_KEYS): H((K || 0..) xor opad || H((K || 0..) xor ipad || m))
+of FIPS 198-1 with the key of the slot (0..64 bytes; no key is longer than a block of any SHA-2
+variant, so none is hashed first); out_len 0 = the digest length, at most the digest (decode).
+Sessions: the first part frames the ipad block, the last part runs the outer pass; update parts
+as HASH; squeeze is invalid (decode: HMAC is fixed-output).
+
+KMAC (alg cSHAKE128 = KMAC128, cSHAKE256 = KMAC256; flag xof = KMACXOF): SP 800-185 section
+4.3 with N = "KMAC", S = the auxiliary buffer (aux_len1 bytes; decode: aux_len0 must be 0), the
+slot's key, L = 8 out_len bits (right_encode(0) for KMACXOF), out_len 0 = 32 (KMAC128) or 64
+(KMAC256) bytes, any length otherwise. Sessions as cSHAKE: the prefixes in the first part,
+right_encode(L) in the last part; KMACXOF squeeze parts continue the output.
 
 Completion record
 -----------------

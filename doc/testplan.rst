@@ -202,9 +202,9 @@ Cover points
    * - Q_WRR_SHARE
      - launch shares: for queues that stay backlogged with the launch as the bottleneck,
        every round of sum-of-weights launches holds exactly each queue's weight (weight 0
-       counts as 1); with the descriptor reads as the bottleneck the other queues borrow up to
-       one weight from their next round while a queue with credit waits (work conservation),
-       so a window of that many rounds holds each queue's weight per round within one weight
+       counts as 1); with the descriptor reads as the bottleneck the arbiter is
+       work-conserving (a queue without a head holds no round, its unused credit is dropped),
+       so the shares follow the supply and every queue has at least one launch per round
        (weights 1:3:8:15, a set over all queues with 0 and 40, and one with 255); at the top
        level, with weights 0, 2, 5, 8 (Secure-boot 0, 4) and identical backlogged jobs, each
        queue's completion records over 12 (16) whole rounds number its weight per round within
@@ -250,12 +250,18 @@ Cover points
        and the queue enabled again on the same rings and on fresh rings, new jobs complete
      - implemented test test_queue_disable
    * - Q_DESC_INVALID
-     - one descriptor per detail code 1 to 14 (reserved fields, op and alg codes, algorithm
+     - one descriptor per detail code 1 to 15 (reserved fields, op and alg codes, algorithm
        not allowed for the operation, illegal flags, context and key slot, out_len beyond the
        digest, address above bit 47, params where none are allowed, CHAIN and TREE
-       parameters), each with one failing check: DESC_INVALID with its detail code, no data
-       read or write
-     - implemented test test_desc_invalid
+       parameters, KMAC aux_len0) and one per CHAIN and TREE descriptor rule (counter,
+       second counter and feedback inside the template, feedback length, template size with
+       its padding per block size, src_len and aux_len1 zero for CHAIN, leaves filling the
+       source, node length, children, height and index inside the template, TREE out_len,
+       scratch alignment), each with one failing check: DESC_INVALID with its detail code
+       from the model, no data read or write; at the unit, the same rules with accepted
+       descriptors at every bound and random valid CHAIN and TREE descriptors with length and
+       parameter-byte mutations
+     - implemented test test_desc_invalid; unit test test_qm_invalid (dv/unit/qm)
    * - Q_UNSUPPORTED
      - valid descriptors for functions this build does not run (HMAC, CHAIN, a session part):
        UNSUPPORTED, no output
@@ -545,16 +551,33 @@ Cover points
        count covers every record still outstanding; idle with 0 at the end
      - implemented test test_status_direct
    * - Q_WRR_WORK_CONSERVING
-     - DESC_INVALID descriptors (no engine), 5-cycle write latency, both queues backlogged.
-       Phase 1: queue A (weight 4, descriptor reads answered after 10 cycles) beside queue B
-       (weight 8, after 100: it runs dry twice per round with credit left and a read in
-       flight): A launches ahead into its next round in some of B's waits, and between two
-       waits in which it launched nothing A has launched at least its weight (the launch stage
-       idles only after every requesting queue used its weight of this round and the next).
-       Phase 2: A (weight 1) alone and beside B (weight 32, supply-limited): A's records in B's
-       steady state number B's / 32 within 6 weights plus 2 (exact shares within one weight at
-       either end); rates and the arrival-to-record delay of A's descriptors in the perf file
+     - DESC_INVALID descriptors (no engine), 5-cycle write latency, both queues backlogged;
+       the rule: a queue without an eligible descriptor (or CQ slot) never holds a round and
+       its unused credit is dropped at the round's end. Phase 1: queue A (weight 4, descriptor
+       reads answered after 10 cycles) beside queue B (weight 8, after 100: it runs dry with
+       credit left and a read in flight): A launches in every wait of B (a gap of 60 aclk or
+       more between two B records while A has descriptors). Phase 2: A (weight 1) alone and
+       beside B (weight 32, supply-limited): A's record rate beside B is at least 90 % of its
+       rate alone (target of this plan; before the work-conserving arbiter A fell from 37.7
+       to 1.0 records per 1,000 aclk there); rates, their ratio and the arrival-to-record
+       delay of A's descriptors in the perf file. Measured at Datacenter-RoT by ``make -C
+       dv/top TESTCASE=test_wrr_work_conserving``: A 37.7 alone, 37.4 beside B (ratio 0.99),
+       B 37.7 records per 1,000 aclk; phase 1: A launched in both waits of B (20 records each)
      - implemented test test_wrr_work_conserving
+   * - DMA_SPILL_WRITE
+     - spill bursts (header and eight words) between data bursts of their jobs, on every
+       core, with AW/W backpressure and random BRESP latency, OKAY and SLVERR/DECERR: one AW
+       at the header's address with AWID {IDC_SPILL, core}, 64 bytes, every strobe, the
+       burst's bytes, at most two per core in flight; the job's record after its spill
+       BRESPs, WRITE_BUS after a failed one; spill bytes never at the destination or in
+       out_bytes; spill_done_cnt per core equal to the spill BRESPs taken
+     - unit test test_wdma_spill (dv/unit/wdma); end to end with the tree sequencer: planned
+   * - DMA_SPILL_READ_ORDER
+     - spill reads held until the write DMA's count of the core's spill BRESPs reaches their
+       sequence number (spill_seq_ok, wrapping past 255): no AR before, the stream's later
+       commands wait behind them, other streams' commands do not wait, a core's spill reads
+       issue in order, data through the normal read path
+     - unit test test_rdma_spill (dv/unit/rdma); end to end with the tree sequencer: planned
    * - CSR_AXIL_ERESET
      - eresetn alone at 0 to 30 aclk after the handshake of a forwarded read, a forwarded
        write, eight local reads or a local write: each completes within 400 aclk, OKAY with

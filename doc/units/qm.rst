@@ -28,7 +28,7 @@ Files
    * - ``hce_qm_queue``
      - state of one queue: SQ head, grant pointer, CQ head copy, HALT, abort, CQ reservation,
        jobs in flight, launch-stage entries and their ABORTED and drop marks, prefetch flush,
-       arbitration request and refill wait, fetch enable and limit
+       arbitration request, fetch enable and limit
    * - ``hce_qm_fetch``
      - prefetch: burst size and address per queue, round-robin AR issue, R capture, slot
        pointers, per-slot RRESP and FENCE flag, assembly register and head of the buffer bypass
@@ -36,7 +36,8 @@ Files
      - descriptor buffer: one ``hce_ecc_ram_2p`` bank per beat, one-shot injection gate and
        its open flag for the bypass, merged ECC event
    * - ``hce_qm_arb``
-     - weighted round-robin arbiter, exact per round (credit per queue, refill wait)
+     - weighted round-robin arbiter, work-conserving (credit per queue, dropped at the end of
+       a round)
    * - ``hce_qm_launch``
      - WRR grant against launch credits, 2-cycle buffer read or buffer bypass, decode, launch
        FIFO, marks at the FIFO head, job and direct-completion ports, job-id free list
@@ -102,37 +103,36 @@ corrected words of one descriptor count as one event.
 Arbitration. A queue requests when it is enabled, has a head descriptor (buffered, or offered by
 the buffer bypass, see Buffer bypass) and a free CQ reservation, no prefetch flush is pending,
 and either is aborting or (engine enabled, not halted, and for a FENCE head no earlier record
-pending). It waits (``wait``) when it would request but its head descriptor is not buffered yet
-while a descriptor read for it is in flight or its SQ holds entries not yet fetched (the fetch
-unit's registered ``pend`` flag).
+pending).
 
-``hce_qm_arb`` is a weighted round-robin arbiter with a credit and a debt per queue. At the
-start of a round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as 1)
-less its debt, and every debt is cleared. Each pick goes round-robin (from the queue after the
-last one granted) to the next requesting queue that has credit left and costs it one credit,
-so the grants of the queues interleave within a round. When no requesting queue has credit
-left but a waiting queue has (its head descriptor is being read or still to be read), the
-waiting queue keeps its credit and the round stays open for it, but it gives up its turn: the
-pick goes round-robin to a requesting queue without credit whose debt is below its weight, and
-costs that queue one unit of debt (a launch taken from its next round). Only when no such queue
-requests is nothing granted, so the launch stage idles only while every requesting queue has
-used its weight of this round and of the next one. When neither a requesting nor a waiting
-queue has credit left, the pick is made among all requesting queues and starts the next round
-(a queue whose reload leaves no credit, as its debt was a whole weight, pays that grant as debt
-again). A queue that neither requests nor waits (empty, halted, disabled, without CQ room or
-held by a FENCE) gives up the rest of its round and does not hold the others.
+``hce_qm_arb`` is a work-conserving weighted round-robin arbiter with a credit per queue. At
+the start of a round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as
+1). Each pick goes round-robin (from the queue after the last one granted) to the next
+requesting queue that has credit left and costs it one credit, so the grants of the queues
+interleave within a round. The round ends as soon as no requesting queue has credit left: a
+queue without a request (no eligible head descriptor, no CQ room, empty, halted, disabled or
+held by a FENCE) never holds a round open, whatever credit it has. The pick that ends a round
+is made among all requesting queues and starts the next one; the reload sets every credit to
+its weight, so credit a queue did not use is dropped, never carried into the next round. So a
+grant is made in every cycle in which a queue requests and the launch stage has a credit (the
+bound checker asserts it on the arbiter's request port), and no queue waits for another that
+has nothing to launch.
 
-Shares. Every queue that has descriptors submitted throughout gets exactly its weight per
-round: a debt is only ever the queue's own launches taken early, and it is subtracted at the
-next reload. While no queue with credit is waiting at the end of a round (the launch stage is
-the bottleneck), no debt is taken and every round of sum-of-weights launches holds exactly each
-queue's weight, for every weight 0 to 255. While a queue's descriptor reads are the bottleneck
-(its four-entry prefetch runs dry within its round), the other queues launch ahead into their
-next round instead of idling, so a window of consecutive launches holds each queue's weight per
-round to within one weight (its debt) at either end, not exactly per round. The grant path is
-the 8-input pick on registered credit and borrow flags; credits and debts are 8-bit counters
-updated at the edge. A grant is used only while the launch stage has a credit (4 credits = the
-launch FIFO depth), so every buffer read finds a FIFO entry.
+Shares. Among queues that request throughout (backlogged: the launch stage is the bottleneck
+and every prefetch buffer stays filled), every round of sum-of-weights launches holds exactly
+each queue's weight, for every weight 0 to 255 (``test_qm_wrr_rounds``; at the top level
+``test_wrr_share`` with the tolerance given there). A queue whose descriptor reads are its
+bottleneck (its four-entry prefetch runs dry within its round) launches what it has and gives
+up the rest of its round; the others go on, so each supply-limited queue keeps the rate its
+supply allows beside queues of any weight (``test_wrr_work_conserving``: a weight-1 queue keeps
+at least 90 % of its rate alone beside a supply-limited weight-32 queue; measured 37.4 against
+37.7 records per 1,000 aclk at Datacenter-RoT, ``make -C dv/top
+TESTCASE=test_wrr_work_conserving``) and shares between
+supply-limited queues follow their supply, not their weights. A queue waits at most for the
+rest of the round (the others' weights) plus one round-robin pass. The grant path is the 8-input
+pick on registered credit flags; credits are 8-bit counters updated at the edge. A grant is
+used only while the launch stage has a credit (4 credits = the launch FIFO depth), so every
+buffer read finds a FIFO entry.
 
 Launch. Grant in cycle t, buffer data in t+2, decode into the launch FIFO at the end of t+2, on
 ``job_o`` or ``dcpl_o`` from t+3; a grant of a buffer-bypass head (below) is on ``job_o`` or
@@ -189,11 +189,14 @@ base plus an 18-bit offset), the grant (8-input WRR pick on registered credit fl
 head slot; the bypass adds one AND term of flops per queue to the request), the decode (OR
 trees of the reserved fields and 8-bit compares) between the registered RAM output or the
 bypass registers (a 2:1 mux selected by a flop) and the FIFO, with the FIFO write enable from
-the grant, the FIFO head (an 8:1 mux of the queue marks into the port valids) and the CQ room
+the grant (the TREE source-length check adds a 13 x 7-bit multiply and a 32-bit compare to the
+decode, in parallel with its other checks; not timed since, see Known limits), the FIFO head
+(an 8:1 mux of the queue marks into the port valids) and the CQ room
 flags (a 12-bit four-operand sum modulo the ring, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement; ``make synth-qm``) meets timing: with the borrowing WRR
-arbiter and the descriptor buffer's scrubber, +104 ps worst slack and 135,808 cells; the worst
+corner, 2000 ps, before placement; ``make synth-qm``) met timing with the borrowing WRR
+arbiter (replaced since by the work-conserving one, whose grant path is that path less the
+borrow term) and the descriptor buffer's scrubber: +104 ps worst slack and 135,808 cells; the worst
 path runs from the unit input ``eng_enable_i`` (400 ps input delay) through the launch grant
 and the buffer's port sharing to ``inj_fired_o`` (400 ps output delay), and the worst path into
 a register (the same start into a descriptor-buffer word) has 281 ps. Before these two changes
@@ -282,11 +285,27 @@ DESC_INVALID detail codes (the first failing check is reported):
    * - 13
      - parameter bytes 48-63 not zero for HASH, HMAC or KMAC
    * - 14
-     - CHAIN: reserved bytes 54-55 not zero, steps 0, counter width not 1..4; TREE: reserved
-       byte 50 not zero, leaf count not 1..4096, scratch address at or above 2^48
+     - a CHAIN or TREE rule of the descriptor rules (programming page) broken. CHAIN: steps
+       0; counter width not 1..4; ``ctr_off0 + ctr_width`` above the template length
+       aux_len0, or ``ctr_off1`` not 0xFF and ``ctr_off1 + ctr_width`` above it; fb_len not
+       1..digest bytes, or ``fb_off + fb_len`` above aux_len0; aux_len0 0 or above one block
+       with its padding (55 for SHA-224/256, 111 for the SHA-512 family, rate - 1 for SHA-3
+       and SHAKE); aux_len1 or src_len not zero; reserved bytes 54-55 or 60-63 not zero.
+       TREE: leaf count not 1..4096; node_len not 1..digest bytes; src_len not leaf count x
+       node_len; ``child_off + 2 node_len`` above aux_len0; height_off not 0xFF and not below
+       aux_len0; index_off not 0xFF and ``index_off + 4`` above aux_len0; aux_len0 0 or above
+       two blocks with the padding (119 for SHA-224/256, 239 for the SHA-512 family) or one
+       rate block less one (SHA-3, SHAKE); out_len neither 0 nor node_len; aux_len1 not zero;
+       scratch address not 64-byte aligned or at or above 2^48; reserved byte 50 not zero
+   * - 15
+     - KMAC with aux_len0 not zero (the customization string S is aux_len1 bytes; N is the
+       fixed "KMAC")
+
+The TREE product ``leaf_count x node_len`` is a 13 x 7-bit multiply in the decode (exact for
+every leaf count and node length in range; out of range, the check fails on them anyway).
 
 The job-table entry carries the resolved output length (0 -> the digest size of the algorithm,
-as the dispatcher resolves it).
+as the dispatcher resolves it; node_len for TREE, the root's length).
 
 HALT, restart, abort, disable
 -----------------------------
@@ -369,12 +388,10 @@ Known limits
   and the queue state in one cycle. The bypass serves a descriptor whose beats arrive in one
   unbroken run, of a queue with nothing buffered, while no buffer read is in flight and no
   injection is armed; otherwise the descriptor takes the buffer path.
-- WRR shares are exact per round only while the launch stage is the bottleneck; while a
-  queue's descriptor reads are, the others borrow up to one weight from their next round (see
-  Arbitration), so shares hold over whole rounds and to within one weight per queue over any
-  window. The launch stage still idles while a queue with credit waits and every requesting
-  queue has used its weight of this round and the next (a queue whose supply stays below its
-  share for two rounds).
+- WRR shares are the weights only among backlogged queues: a queue whose descriptor reads
+  cannot keep its prefetch filled gets what its supply allows and drops the rest of its
+  round's credit (work conservation, see Arbitration), so a heavy queue with a slow memory
+  gets less than its weight while others have descriptors.
 - A disable (like a halt) lets one job already offered on ``job_o`` and waiting for ready
   leave. That job is at the SQ head (the head counts only descriptors that have left), so
   software that freezes the engine, reads a stable SQ_HEAD and then disables the queue may still
@@ -385,6 +402,9 @@ Known limits
 - Jobs of an aborted queue that are already in the job FIFO when the engine receives the abort
   are not covered by the abort message unless the dispatcher applies it to later arrivals.
 - Two corrected words of one descriptor read count as one corrected event.
+- ``make synth-qm`` was not run after the work-conserving arbiter and the CHAIN/TREE decode
+  rules (the 13 x 7-bit multiply of the TREE source-length check is the new deepest term of
+  the decode); the figure above is of the earlier logic.
 
 Verification
 ------------
@@ -409,17 +429,19 @@ their ABORTED completions carry tag 0), job ids and ``inflight_o``, reset under 
 FENCE, queue disable (``test_qm_disable``: entries granted and not offered, behind an offered
 job and with the job ids used up, are dropped, nothing leaves after the disable but a held
 offer, the ring state resets with no reservation left, and the queue runs again on a 4-entry
-CQ), and WRR rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues
-with 40, and one with 255, each with the launch and with the descriptor reads as the
-bottleneck, and with the launch as the bottleneck while software takes each record from
-memory before its BRESP, so CQ_HEAD passes the tail; with the launch as the bottleneck every
-round of sum-of-weights launches holds exactly each queue's weight, with the descriptor reads
-as the bottleneck a window of that many rounds holds each queue's weight per round to within
-one weight), completions outstanding (``test_qm_job_ids``: ``inflight_o`` equals the model's
+CQ; in the round with the job ids used up the other queues drain first, as the
+work-conserving arbiter would otherwise fill the launch stage with their entries), and WRR
+rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40, and one with
+255, each with the launch and with the descriptor reads as the bottleneck, and with the launch
+as the bottleneck while software takes each record from memory before its BRESP, so CQ_HEAD
+passes the tail; with the launch as the bottleneck every round of sum-of-weights launches holds
+exactly each queue's weight; with the descriptor reads as the bottleneck the shares follow the
+supply and every queue has at least one launch per round), completions outstanding (``test_qm_job_ids``: ``inflight_o`` equals the model's
 count of jobs and direct completions without a record BRESP in every cycle, with every fifth
 descriptor invalid). Bound
 checkers (``hce_qm_bind.sv``): handshakes on every port, the AXI4 manager checker on the
 descriptor read channel, one-hot grants, grants only to candidates and the wait bound of the
 launch arbiter, a bypass grant only with no buffer read in flight and at most one bypass head
 (that of the R register's queue), launch FIFO, launch credits, job-id pool and each queue's
-launch-stage counts.
+launch-stage counts; on the arbiter's request port, a grant in every cycle with a request and
+a wait of at most N x 2^8 grants to others.

@@ -70,6 +70,24 @@ takes commands in arrival order: a command for a stream whose command FIFO is fu
 holds the commands behind it. The FIFO holds 4 commands beyond the active one, which covers the
 commands a cluster lane issues per job.
 
+Spill reads
+-----------
+
+A command with ``spill`` (a TREE job's node-stack fill from its scratch buffer) carries
+``spill_seq``, the number of spill bursts its core had issued up to and including the burst
+that wrote the entry (wrapping at 256). The write DMA counts the spill BRESPs it has taken per
+core (``spill_done_cnt_i[core]``, 8 bits, wrapping). The splitter does not load a spill read
+until ``spill_seq_ok(spill_done_cnt_i[core], spill_seq)`` ((done - seq) mod 256 below 128), so
+the read never overtakes the write of the same bytes. The rule: the command waits at the head
+of its stream's command FIFO; the stream's later commands wait behind it (a stream's commands
+are served in order, as its data must return in order); other streams' FIFOs and splitters go
+on, and the shared command input waits for it only when that stream's FIFO is full, as for any
+command. The count only moves forward, so a head once released stays released until it is
+loaded. A released spill read is an ordinary command: class 0 IDs, a reorder-buffer slot,
+realignment, and poison on SLVERR/DECERR (the job ends DATA_BUS) or an uncorrectable buffer
+error (DATA_ECC). The check is an 8-bit subtraction from flops (the count is a register of the
+write DMA) into the splitter's load enable.
+
 R path and reorder buffer
 -------------------------
 
@@ -167,9 +185,17 @@ test_rdma_throughput    four streams read 4 KiB each, 100-cycle memory latency, 
 test_rdma_issue_fair    two streams with a 4 KiB command each, 300-cycle memory latency, ARREADY
                         always high and high on 25 % of cycles: while both have bursts, no
                         stream issues more than two in a row (two tests)
+test_rdma_spill         every core's lane-0 stream gets three spill reads (sequence numbers
+                        0xFE, 0xFF, 0x00 of its core: the count wraps) and a plain read behind
+                        them, the lane-1 streams plain reads only; the spill counts stand
+                        still until every lane-1 command is done (no spill AR and no lane-0
+                        output meanwhile), then step at random intervals: each spill read's
+                        first AR comes after the count allowed it, a core's spill reads issue
+                        in order, every beat matches memory
 ======================  ========================================================================
 
-Measured (both configurations, all seven tests of the six modules pass): with four streams (0, 2, 4,
+Measured (both configurations, all nine tests of the eight modules pass; ``make -C
+dv/unit/rdma``): with four streams (0, 2, 4,
 6) reading 4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of
 1125 aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.
 The Secure-boot configuration (two streams, 2 outstanding bursts of 128 bytes) reaches 0.270; that

@@ -9,7 +9,8 @@ completion writer when a job's output is safely in memory; ``hce_cplw`` (aclk) w
 in ``hce_dma_pkg.sv`` (``hce_wdma_burst_t``, ``hce_job_cpl_t``).
 
 Parameters (checked at elaboration): AXI_DATA_W (64, 128), WR_OUTSTANDING (2..8),
-DISPATCH_WINDOW (4..16, the job-table size), NUM_QUEUES (1..8, completion writer).
+DISPATCH_WINDOW (4..16, the job-table size), NUM_CORES (1..4, spill bursts; write DMA),
+NUM_QUEUES (1..8, completion writer).
 
 Write DMA
 ---------
@@ -48,6 +49,31 @@ there is none, to the closed burst at the AW request; the mux takes W beats only
 whose AW it has granted, so a burst's first beat leaves together with its AW. ``b_ready_o`` is
 always high; a BRESP frees its slot, decrements its job's count and, for SLVERR/DECERR, sets
 the job's write-error flag.
+
+Spill bursts. A TREE job's node-stack overflow reaches the write DMA as one arbiter burst of
+a header word (DATA with ``spill`` and ``spill_hdr``: data[47:0] the 64-byte aligned scratch
+address, data[49:48] the core) and ``SPILL_BURST_WORDS`` (8) DATA words with ``spill``, 8
+bytes each, ``burst_end`` on the last. The header carries no bytes: the gather consumes it like
+a STATUS word (closing any open burst) and the write DMA loads the spill pointer (address and
+core) from it; each spill word is placed at the spill pointer instead of the job's destination
+pointer and advances the spill pointer only, so spill bytes never move the job's destination
+cursor and are not in out_bytes. An open burst is also closed when the spill flag changes, so a
+closed burst is all spill or all data; a spill burst is 64 bytes at a 64-byte aligned address,
+so it is one burst (4 beats at 128 bits, 8 at 64) that never crosses a 16-beat block or 4 KiB,
+with every strobe set. Its AW carries AWID {IDC_SPILL, core} and takes no write slot; instead
+it needs room in its core's spill FIFO (``SPILL_PER_CORE`` = 2 job ids, ``hce_dma_pkg``), which
+its issue fills, so at most two spill bursts per core are in flight (the AXI checker's bound is
+NUM_CORES x SPILL_PER_CORE for class 2). While it waits for that room the closed-burst FIFO
+waits behind it (spill bursts are rare: one per push past the node-stack limit). A spill burst
+counts in its job's outstanding bursts like a data burst, so the job's completion waits for its
+BRESP, and a SLVERR/DECERR sets the job's write-error flag (the job ends WRITE_BUS). The port
+mux routes a B of class IDC_SPILL to the write DMA's spill B port; as one AXI ID per core
+returns its BRESPs in AW order, the head of the core's spill FIFO names the job. The BRESP,
+OKAY or not, also increments the core's 8-bit ``spill_done_cnt_o`` (wrapping), which the read
+DMA uses to hold spill reads (``spill_seq_ok``). The mux routes one B per cycle from one hold
+register, so the data and the spill B port are never valid together (a bound checker asserts
+it); both are always ready. A rewind (below) does not touch the spill pointer or the count: a
+retried TREE job sends a new header before each spill burst it rewrites.
 
 Retry (``ST_RETRY``). A STATUS word with status ``ST_RETRY`` (the job's lane saw one
 state-bank parity group and the job runs again from its start) rewinds the job's output instead
@@ -212,7 +238,12 @@ cq_tail after each record BRESP; cq_irq, cw_job_free, cw_cpl_done, cw_err, cw_ha
 records (RAM id and address of the status table) in BRESP order and never before the BRESP;
 for a closed queue, one cw_cpl_done, cw_halt and record-write error record per later completion
 and no cq_irq or cw_err; the retry's first DATA word taken only with every first-attempt write
-answered; the AXI4 manager checker bound on the mux.
+answered; spill bursts (from jobs that send them between their data bursts, on random cores):
+one AW at the header's address with AWID {IDC_SPILL, core}, 64 bytes, every strobe, the
+burst's bytes, at most two per core in flight, the job's record only after the spill BRESPs,
+WRITE_BUS after a failed one, spill bytes never at the destination or in out_bytes, and
+``spill_done_cnt_o`` per core never ahead of the spill BRESPs given and equal to them at the
+end; the AXI4 manager checker bound on the mux.
 
 =========================  ======================================================================
 Test                       Checks
@@ -249,7 +280,12 @@ test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latenc
                            the queue in flight, 37.4 (main) / 30.0 (small) records per 1,000
                            cycles, including the start and end of the run (one record in flight
                            allows at most 10)
+test_wdma_spill (2 tests)  60 % of the jobs send one to four spill bursts between their data
+                           bursts (100 jobs main, 40 small, cores 0-3, some scratch entries at
+                           the end of a 4 KiB page), AW/W backpressure, BRESP latency 2-60;
+                           first all OKAY, then SLVERR/DECERR on 15 % of the spill and 5 % of the
+                           data bursts (the jobs with a failed write end WRITE_BUS)
 =========================  ======================================================================
 
-All eleven tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+All thirteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
 ``CONFIG=small``).
