@@ -311,7 +311,7 @@ Formal proofs
 
 ``dv/formal`` holds one SymbiYosys job per block, each on a small wrapper with immediate
 assertions, and ``run.sh``, which runs them all and fails unless every job ends in PASS. Inputs
-are free; the first cycle is in reset and reset may come again at any time. All five are
+are free; the first cycle is in reset and reset may come again at any time. All six are
 unbounded proofs by k-induction (``mode prove``). The wrappers' invariants on internal state
 (pointers, masks, turn state, storage) make the properties inductive.
 
@@ -321,6 +321,11 @@ Block           Properties proved
 hce_rr_arb      (N 5) grant zero or one-hot, only to requesters, present whenever
                 something requests, index matches the grant, wait <= N - 1 accepted grants.
 hce_wrr_arb     (N 4, WEIGHT_W 2) the same, with wait <= (N - 1) x 3 accepted grants.
+hce_qm_arb      (N 3, WEIGHT_W 2; the queue manager's launch arbiter) grant zero or one-hot,
+                only to requesters, present whenever something requests (work
+                conservation), index matches, a requester with credit wins over every
+                requester without, credit flags equal to (credit != 0); the wait bound
+                is checked in simulation only (``hce_arb_chk`` on the request port).
 hce_sync_fifo   (DEPTH 3, WIDTH 2) count within 0..DEPTH and equal to the occupancy model,
                 ``in_ready_o`` = not full, ``out_valid_o`` = not empty, a stalled output
                 held, and order and integrity of a freely chosen word.

@@ -116,7 +116,8 @@ is made among all requesting queues and starts the next one; the reload sets eve
 its weight, so credit a queue did not use is dropped, never carried into the next round. So a
 grant is made in every cycle in which a queue requests and the launch stage has a credit (the
 bound checker asserts it on the arbiter's request port), and no queue waits for another that
-has nothing to launch.
+has nothing to launch. ``dv/formal/hce_qm_arb`` proves the grant properties and work
+conservation by k-induction (``dv/formal/run.sh``).
 
 Shares. Among queues that request throughout (backlogged: the launch stage is the bottleneck
 and every prefetch buffer stays filled), every round of sum-of-weights launches holds exactly
