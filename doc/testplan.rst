@@ -562,7 +562,8 @@ Cover points
        to 1.0 records per 1,000 aclk there); rates, their ratio and the arrival-to-record
        delay of A's descriptors in the perf file. Measured at Datacenter-RoT by ``make -C
        dv/top TESTCASE=test_wrr_work_conserving``: A 37.7 alone, 37.4 beside B (ratio 0.99),
-       B 37.7 records per 1,000 aclk; phase 1: A launched in both waits of B (20 records each)
+       B 37.7 records per 1,000 aclk; phase 1: A launched in both waits of B (20 records
+       each); on Secure-boot (``CFG=secure_boot``) 37.4 alone, 35.7 beside B (ratio 0.96)
      - implemented test test_wrr_work_conserving
    * - DMA_SPILL_WRITE
      - spill bursts (header and eight words) between data bursts of their jobs, on every

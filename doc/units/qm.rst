@@ -127,8 +127,8 @@ bottleneck (its four-entry prefetch runs dry within its round) launches what it 
 up the rest of its round; the others go on, so each supply-limited queue keeps the rate its
 supply allows beside queues of any weight (``test_wrr_work_conserving``: a weight-1 queue keeps
 at least 90 % of its rate alone beside a supply-limited weight-32 queue; measured 37.4 against
-37.7 records per 1,000 aclk at Datacenter-RoT, ``make -C dv/top
-TESTCASE=test_wrr_work_conserving``) and shares between
+37.7 records per 1,000 aclk at Datacenter-RoT and 35.7 against 37.4 on Secure-boot, ``make -C
+dv/top TESTCASE=test_wrr_work_conserving``) and shares between
 supply-limited queues follow their supply, not their weights. A queue waits at most for the
 rest of the round (the others' weights) plus one round-robin pass. The grant path is the 8-input
 pick on registered credit flags; credits are 8-bit counters updated at the edge. A grant is
