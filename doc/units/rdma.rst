@@ -192,9 +192,16 @@ test_rdma_spill         every core's lane-0 stream gets three spill reads (seque
                         output meanwhile), then step at random intervals: each spill read's
                         first AR comes after the count allowed it, a core's spill reads issue
                         in order, every beat matches memory
+test_rdma_spill_random  spill reads (random streams, older entries too, counts from 0xF0 so they
+                        wrap) mixed into random plain reads on every stream, AR, R and output
+                        backpressure, counts stepping at random times: the same AR rule for every
+                        spill read, every beat checked
 ======================  ========================================================================
 
-Measured (both configurations, all nine tests of the eight modules pass; ``make -C
+The spill tests fail with the hold removed from the splitter's load (mutation run on a copy of
+the source, not kept).
+
+Measured (both configurations, all ten tests of the eight modules pass; ``make -C
 dv/unit/rdma``): with four streams (0, 2, 4,
 6) reading 4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of
 1125 aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.

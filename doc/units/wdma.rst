@@ -288,4 +288,7 @@ test_wdma_spill (2 tests)  60 % of the jobs send one to four spill bursts betwee
 =========================  ======================================================================
 
 All thirteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
-``CONFIG=small``).
+``CONFIG=small``). ``test_wdma_spill`` fails on each of these one-line faults (mutation runs on
+a copy of the source, not kept): spill words advancing the job's destination pointer, a spill
+BRESP error not reaching the job's status, ``spill_done_cnt`` counting only OKAY responses, and
+a spill AW issued without room in its core's spill FIFO.
