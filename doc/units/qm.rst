@@ -191,17 +191,17 @@ head slot; the bypass adds one AND term of flops per queue to the request), the 
 trees of the reserved fields and 8-bit compares) between the registered RAM output or the
 bypass registers (a 2:1 mux selected by a flop) and the FIFO, with the FIFO write enable from
 the grant (the TREE source-length check adds a 13 x 7-bit multiply and a 32-bit compare to the
-decode, in parallel with its other checks; not timed since, see Known limits), the FIFO head
+decode, in parallel with its other checks), the FIFO head
 (an 8:1 mux of the queue marks into the port valids) and the CQ room
 flags (a 12-bit four-operand sum modulo the ring, registered). No loop searches a RAM.
 ``syn/synth_unit.sh hce_qm rtl/qm/qm.f aclk`` (Datacenter-RoT parameters, ASAP7 RVT slow
-corner, 2000 ps, before placement; ``make synth-qm``) met timing with the borrowing WRR
-arbiter (replaced since by the work-conserving one, whose grant path is that path less the
-borrow term) and the descriptor buffer's scrubber: +104 ps worst slack and 135,808 cells; the worst
-path runs from the unit input ``eng_enable_i`` (400 ps input delay) through the launch grant
-and the buffer's port sharing to ``inj_fired_o`` (400 ps output delay), and the worst path into
-a register (the same start into a descriptor-buffer word) has 281 ps. Before these two changes
-the figure was +317 ps (the ring size through the fetch request into the AR register).
+corner, 2000 ps, before placement; ``make synth-qm``) meets timing with the work-conserving
+arbiter and the CHAIN/TREE decode rules: +189 ps worst slack, 135,719 cells (24,773 flops); the
+worst path runs from the unit input ``eng_enable_i`` (400 ps input delay) through the launch
+grant and the buffer's port sharing to ``inj_fired_o`` (400 ps output delay); the worst path
+into a register (the ring size through the fetch request into the AR register) has +314 ps, and
+no decode path (with the TREE multiply) is among the worst endpoints. With the borrowing WRR
+arbiter and the earlier decode the figures were +104 ps and 135,808 cells.
 
 CQ reservation
 --------------
@@ -403,9 +403,6 @@ Known limits
 - Jobs of an aborted queue that are already in the job FIFO when the engine receives the abort
   are not covered by the abort message unless the dispatcher applies it to later arrivals.
 - Two corrected words of one descriptor read count as one corrected event.
-- ``make synth-qm`` was not run after the work-conserving arbiter and the CHAIN/TREE decode
-  rules (the 13 x 7-bit multiply of the TREE source-length check is the new deepest term of
-  the decode); the figure above is of the earlier logic.
 
 Verification
 ------------
