@@ -370,7 +370,10 @@ the mux.
    * - spill reads and writes
      - ``IDC_SPILL``, core
      - ``spill_ar_*``, ``spill_r_*``, ``spill_aw_*``, ``spill_w_*``, ``spill_b_*``
-     - tied idle in ``hce_top`` (valid 0, ready 1): no node-stack spill in this release
+     - AR/R and AW/W tied idle in ``hce_bus_dma`` (valid 0, ready 1): spill bursts leave on
+       the write DMA's data client with AWID {``IDC_SPILL``, core} and their B comes back on
+       ``spill_b_*`` to ``hce_wdma.spill_b_*``; spill reads are class 0 reads of the read DMA
+       (see Spill bus path)
 
 CSR block: RAS and key ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
