@@ -287,7 +287,7 @@ Write DMA and completion writer
      - Handshake
    * - output words
      - output FIFO (``hce_cdc.a_out_*``) -> ``hce_wdma.out_*``
-     - ``hce_out_word_t`` (98)
+     - ``hce_out_word_t`` (100)
      - valid/ready
    * - job completion
      - ``hce_wdma.job_cpl_*_o`` -> ``hce_cplw.job_cpl_*_i``
@@ -320,8 +320,13 @@ Read DMA
      - Handshake
    * - read commands
      - read-command FIFO (``hce_cdc.a_rd_cmd_*``) -> ``hce_rdma.cmd_*``
-     - ``hce_rd_cmd_t`` (87)
+     - ``hce_rd_cmd_t`` (96)
      - valid/ready
+   * - spill BRESP count
+     - ``hce_wdma.spill_done_cnt_o`` -> ``hce_rdma.spill_done_cnt_i`` (in ``hce_bus_dma``)
+     - ``[NUM_CORES-1:0][7:0]``
+     - level, a register of the write DMA; wraps at 256; a spill read waits until
+       ``spill_seq_ok`` of its core's count
    * - read data per stream
      - ``hce_rdma.out_valid_o[s]``, ``out_ready_i[s]``, ``out_meta_o[s]``, ``out_data_o[s]``
        -> read-data FIFO ``s`` (``hce_cdc.a_rd_*``)
