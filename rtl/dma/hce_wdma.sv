@@ -49,7 +49,7 @@ module hce_wdma
     output logic b_ready_o,  // always ready
     input hce_axi_b_t b_i,  // id, resp
     input logic spill_b_valid_i,  // spill write response (class IDC_SPILL)
-    output logic spill_b_ready_o,  // taken unless a data response is taken
+    output logic spill_b_ready_o,  // always ready
     input hce_axi_b_t spill_b_i,  // id (index = core), resp
     // Spill BRESPs taken per core, to the read DMA's spill-read ordering
     output logic [NUM_CORES-1:0][7:0] spill_done_cnt_o,  // wraps at 256
