@@ -125,7 +125,8 @@ CHAIN (flags first and last set, squeeze clear; every algorithm except cSHAKE):
   (i >= 1) is the template with bytes fb_off..fb_off+fb_len-1 replaced by the first fb_len
   bytes of step i-1's output and then the counter patched. The counter value
   ``(ctr_start + i) mod 2^(8 ctr_width)`` is written big-endian in ctr_width bytes at ctr_off0
-  and, unless 0xFF, at ctr_off1; counter bytes win over feedback bytes where they overlap.
+  and, unless 0xFF, at ctr_off1, in that order (where the two ranges overlap, the bytes written
+  at ctr_off1 stand); counter bytes win over feedback bytes where they overlap.
 * Output: the digest (fixed-output modes) or the XOF stream (SHAKE). Steps before the last
   produce fb_len bytes; the last step writes out_len bytes (0: the default length;
   fixed-output modes at most the digest) to dst_addr. out_bytes = out_len.
