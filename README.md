@@ -72,9 +72,9 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 - Padding and framing unit: Merkle-Damgard padding with the 128-bit length, sponge padding with
   the domain suffix, SP 800-185 left_encode, right_encode, encode_string and bytepad; any byte
   count and start offset; both lanes of a dual-lane pair with independent counters.
-- Queue manager: up to 8 SQ/CQ rings in memory, doorbells, weighted round-robin (a queue
-  waiting for its next descriptor keeps its credit and gives up its turn; others borrow up to
-  one weight from their next round), prefetch of 4 descriptors per queue into a SECDED buffer,
+- Queue manager: up to 8 SQ/CQ rings in memory, doorbells, work-conserving weighted
+  round-robin (a queue without an eligible descriptor never holds a round; unused credit is
+  dropped), prefetch of 4 descriptors per queue into a SECDED buffer,
   validation (DESC_INVALID), CQ slot reserved before launch, phase bit, per-queue enable,
   halt-or-continue policy, restart and abort.
 - Read DMA: up to 16 outstanding 16-beat INCR bursts against free reorder-buffer slots (SECDED
@@ -171,12 +171,10 @@ Not built yet (descriptors that need them complete `UNSUPPORTED`, with no read a
   generation (needed once HMAC and KMAC sessions exist).
 
 Measured misses and weaknesses:
-- Weighted round-robin is only partly work-conserving: a queue waiting for its next descriptor
-  keeps its credit and its round open, and the others borrow at most one weight from their next
-  round; after that the launch stage idles. A weight-1 queue beside a supply-limited weight-32
-  queue falls from 37.7 to 1.0 completions per 1,000 aclk (`test_wrr_work_conserving` prints
-  the figures). The top-level share shortfall of the previous release had its cause in the CQ
-  room count (fixed); shares are now exact per round (`test_wrr_share`: 96 of 96 for weight 8).
+- Weighted round-robin shares are the weights only among backlogged queues (`test_wrr_share`:
+  96 of 96 for weight 8); a supply-limited queue gets what its descriptor reads allow and drops
+  the rest of its round (work conservation: a weight-1 queue beside a supply-limited weight-32
+  queue keeps 37.4 of its 37.7 completions per 1,000 aclk, `test_wrr_work_conserving`).
 - Engine-only reset (`eresetn`): a request that the AXI4 port guard acknowledges; it needs aclk
   running, the engine domain enters reset after the handshake (up to 24 aclk with the port
   ready), and there is no time-out if the interconnect never takes owed W beats. AXI4-Lite: the
