@@ -73,12 +73,13 @@ OKAY or not, also increments the core's 8-bit ``spill_done_cnt_o`` (wrapping), w
 DMA uses to hold spill reads (``spill_seq_ok``). The mux routes one B per cycle from one hold
 register, so the data and the spill B port are never valid together (a bound checker asserts
 it); both are always ready. A rewind (below) does not touch the spill pointer or the count: a
-retried TREE job sends a new header before each spill burst it rewrites. Hazard for the
-sender: the count moves only for a burst that was written, so every spill burst the tree
-sequencer numbers must reach the write DMA with its words; a header followed by fewer words
-and the job's STATUS word (a burst cut short) is written with the bytes it has and counted, but
-a header alone, or a burst dropped whole after a kill, writes nothing and is never counted, and
-a later spill read of that core numbered past it would wait for ever.
+retried TREE job sends a new header before each spill burst it rewrites. The count moves only
+for a burst that was written, so it stays equal to the tree sequencer's spill numbering only
+because a started spill burst always reaches the write DMA whole, after a kill too (the
+contract's rule for the cluster's output mux); a burst cut short by its job's STATUS word
+would be written with the bytes it has and counted, but a header alone, or a burst dropped
+whole, writes nothing and is never counted, and a later spill read of that core numbered past
+it would wait for ever.
 
 Retry (``ST_RETRY``). A STATUS word with status ``ST_RETRY`` (the job's lane saw one
 state-bank parity group and the job runs again from its start) rewinds the job's output instead
