@@ -1,5 +1,10 @@
 hce_cluster_pkg.sv
+hce_pad_pkg.sv
 hce_seq.sv
+hce_pad_cnt.sv
+hce_pad_fin.sv
+hce_pad_lane.sv
+hce_pad_wr.sv
 hce_pad.sv
 hce_cluster_status.sv
 hce_cluster_ctrl.sv
