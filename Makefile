@@ -1,5 +1,5 @@
 # Abacus-HCE build: lint, test, elab (per-landing CI), synth (top-level synthesis report),
-# synth-core and synth-qm (unit synthesis reports).
+# synth-core, synth-pad and synth-qm (unit synthesis reports).
 # Every target writes only under $(BUILD). A missing tool or report fails the target.
 
 BUILD    ?= $(CURDIR)/build
@@ -18,7 +18,7 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 # configuration variable VAR_<dir> set to <value>), top-<cfg> for the top-level environment,
 # model for the reference-model self-check, sw for the driver's host test. Each suite leaves at
 # least one results*.xml under $(BUILD)/test/<suite>/.
-UNIT_TESTS := async_fifo common_cells core \
+UNIT_TESTS := async_fifo common_cells core pad \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb
@@ -43,7 +43,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
-        synth-qm synth-disp formal \
+        synth-pad synth-qm synth-disp formal \
         clean \
         $(addprefix test-,$(SUITES))
 
@@ -143,6 +143,12 @@ synth:
 
 synth-core:
 	@BUILD_DIR=$(BUILD)/synth/hce_cluster bash syn/synth_unit.sh hce_cluster \
+	  rtl/core/core.f,rtl/cluster/cluster.f eclk
+
+# synth-pad: the padding unit alone synthesized for ASAP7 and timed at eclk 400 MHz (slow
+# corner), its key port included (hce_cluster ties it off until the key store is attached).
+synth-pad:
+	@BUILD_DIR=$(BUILD)/synth/hce_pad bash syn/synth_unit.sh hce_pad \
 	  rtl/core/core.f,rtl/cluster/cluster.f eclk
 
 # synth-qm: the queue manager synthesized for ASAP7 and timed at aclk 500 MHz (slow corner).

@@ -17,15 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_
 // The lane control takes only the squeeze position and the plain-cSHAKE flag of a restored
 // metadata word; the engine checked the rest.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
-// String steps do not use the segment-last flag: the recipe lengths end each string.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad_lane.sv" -match "*'in_word'*"
-// The padding top decodes the lane and kind of a restore write; the lane takes the rest.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad_lane.sv" -match "*'rs_i'*"
 // No key store is attached yet: the key prefix port is tied off and its ready unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
-// The recipe's enable flag chooses the first step at the start and is not needed in the lane
-// registers afterwards.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad_lane.sv" -match "*'rcp_q'*"
 // The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
 // asynchronous reset; only when the checker is compiled in.
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"

@@ -8,8 +8,9 @@ its own job registers, 128-bit byte counter and byte packer. The organisation fo
 "SHARMONY: Composing SHA-2 and SHA-3 Hardware for Crypto-Agile PQC" (TCHES 2026), section 3.3:
 one byte-oriented 64-bit streaming padding engine for SHA-2, SHA-3 and SHAKE that decides
 whether the padding fits the current block or continues in another one. This unit adds the
-SP 800-185 encodings (left_encode, encode_string, bytepad) for cSHAKE, the HMAC and KMAC key
-block port, and a second lane.
+SP 800-185 encodings (left_encode, right_encode, encode_string, bytepad) for cSHAKE and KMAC,
+the HMAC and KMAC key blocks from the key port, a base count for CHAIN and TREE passes, and a
+second lane.
 
 Files
 -----
@@ -20,10 +21,27 @@ Files
    * - File
      - Content
    * - ``rtl/cluster/hce_pad.sv``
-     - the unit
+     - the unit's top: one ``hce_pad_lane`` per lane, lane selection, restore-write decode,
+       stage-2 input select
+   * - ``rtl/cluster/hce_pad_lane.sv``
+     - stage 1 of one lane: job and recipe registers, phase steps, byte packer, block state
+   * - ``rtl/cluster/hce_pad_fin.sv``
+     - the padding word of a lane at its word index (Merkle-Damgard or sponge), combinational
+   * - ``rtl/cluster/hce_pad_cnt.sv``
+     - the lane's 128-bit byte counter and its base register (rebase)
+   * - ``rtl/cluster/hce_pad_wr.sv``
+     - stage 2: block-buffer format and write
+   * - ``rtl/cluster/hce_pad_pkg.sv``
+     - lane phases, buffer formats, the SP 800-185 encodings, the prefix recipes of cSHAKE,
+       HMAC and KMAC, the byte moves of the packer
    * - ``rtl/cluster/hce_cluster_pkg.sv``
      - ``hce_byte_word_t`` (input word), ``hce_key_word_t`` (key port word),
-       ``hce_pfx_recipe_t`` (prefix recipe), ``hce_pad_job_t`` (padding job)
+       ``hce_pfx_recipe_t`` (prefix recipe), ``hce_pad_mac_e``, ``hce_pad_job_t`` (padding
+       job), ``hce_pad_rs_t`` and ``hce_pad_sess_t`` (restore writes, session state)
+   * - ``dv/assert/hce_pad_chk.sv``, ``dv/assert/hce_pad_bind.sv``
+     - the unit's port checker, bound into every ``hce_pad``
+   * - ``dv/unit/pad``
+     - the unit bench (see Verification)
 
 Interface
 ---------
@@ -34,10 +52,11 @@ Interface
    * - Ports
      - Behaviour
    * - ``ctrl_pad_start_i[l]``, ``ctrl_pad_job_i``
-     - start pulse of lane l with its job: algorithm, prefix recipe, empty-source flag, the
-       plain-SHAKE flag (cSHAKE with empty N and S is SHAKE, suffix 0x1F), ``resume`` (a
-       session part: keep the lane's byte count, partial block, word index and suffix) and
-       ``part`` (a non-final part: no padding; the lane stops after its last whole block).
+     - start pulse of lane l with its job (one lane per cycle; the lane is idle): algorithm,
+       cSHAKE prefix recipe, empty-source flag, the plain-SHAKE flag (cSHAKE with empty N and
+       S is SHAKE, suffix 0x1F), ``resume`` (a session part: keep the lane's byte count,
+       partial block, word index and suffix), ``part`` (a non-final part: no padding; the lane
+       stops after its last whole block), and the MAC and rebase fields below.
    * - ``ctx_pad_rs_valid_i``, ``ctx_pad_rs_i``
      - restore writes of the save/restore engine (``hce_pad_rs_t``): the byte count (low,
        high), a partial-block pad word in message order that stage 2 writes at its word
@@ -67,9 +86,39 @@ Interface
        (8 on every word but a segment's last) and the segment-last flag; bytes above the count
        are zero.
    * - ``key_pad_valid_i``, ``key_pad_ready_o``, ``key_pad_word_i``
-     - key-store prefix port (see below); tied off in this build.
+     - key-store prefix port (see Key-store port); ``hce_cluster`` ties it off until the key
+       store is attached.
    * - ``pad_core_bb_wr_valid_o``, ``pad_core_bb_wr_o``
      - block-buffer writes (``hce_bb_wr_t``), one 64-bit pad word per cycle, no ready.
+
+Job fields
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``mac``
+     - ``PAD_MAC_NONE``: the cSHAKE recipe ``pfx`` (enabled by ``pfx.enable``).
+       ``PAD_MAC_IPAD`` / ``PAD_MAC_OPAD``: one block of (K || 0..) xor 0x36.. / 0x5C.. before
+       the message (block 64 or 128 bytes). ``PAD_MAC_KMAC``: bytepad(encode_string("KMAC")
+       || encode_string(S), rate), then bytepad(encode_string(K), rate), then the message.
+       ``pfx`` is not used when ``mac`` is set. First parts only (``resume`` = 0).
+   * - ``key_len``
+     - K: key_len bytes (0..64) from the key port, 8 per word but the last; 0 sends no word
+   * - ``s_len``
+     - KMAC: S is the first s_len bytes of the lane's input, delivered as their own segment
+       before the message segment (0: no S segment)
+   * - ``kmac_tail``, ``kmac_l``
+     - after the message, right_encode(kmac_l) (kmac_l up to 35 bits: L = 8 out_len for a
+       32-bit out_len, 0 for KMACXOF), then the cSHAKE padding (suffix 0x04). One-shot KMAC
+       sets it with ``mac`` = KMAC; a KMAC session sets it in its final part (``resume`` = 1)
+   * - ``rebase``
+     - the byte count starts at the lane's base (the value of its last ``PAD_RS_CNT_LO`` /
+       ``PAD_RS_CNT_HI`` restore writes), word index 0, empty packer: a CHAIN or TREE pass
+       after the first, from the SHA-2 midstate the core keeps. ``resume`` is not needed
+       with it (rebase wins for the count and the partial block)
 
 Buffer formats
 --------------
@@ -104,16 +153,18 @@ whenever the packer holds 8 bytes, so a message continues at any byte offset of 
 word a final part pads from the held bytes (the first padding word takes them); a non-final
 part stops, keeping its partial block: pad words 0..widx-1 in the buffer, the rest in the
 packer. A block completed by the last word is a normal (not final) block. An empty non-final
-part without a prefix writes nothing.
+part without a prefix writes nothing. HMAC and KMAC sessions frame their prefix blocks in the
+first part; a KMAC session's final part (``resume``, ``kmac_tail``) adds right_encode(L)
+after its message through the packer, at any byte offset.
 
 Padding rules
 -------------
 
-The message bytes are counted (all bytes written before the padding, so a future HMAC key
-block counts too) in a 128-bit counter per lane: a 64-bit adder per cycle with the carry into
-the upper 64 bits registered; the padding step that writes the length waits for a pending
-carry. Let b be the byte count of the message's last word (0..7 bytes in the word that carries
-the first pad byte).
+The message bytes are counted (all bytes written before the padding: prefix blocks, HMAC key block,
+message, right_encode(L)) in a 128-bit counter per lane (``hce_pad_cnt``): a 64-bit adder per cycle
+with the carry into the upper 64 bits registered; the padding step that writes the length waits for
+a pending carry. Let b be the byte count of the message's last word (0..7 bytes in the word that
+carries the first pad byte).
 
 * Merkle-Damgard (FIPS 180-4, section 5.1): byte 0x80 after the message, zeros, and the
   message length in bits, big-endian, in the block's last 16 bytes (SHA-384/512 family, 128-bit
@@ -145,40 +196,66 @@ A prefix is framed from a recipe (``hce_pfx_recipe_t``):
    * - Use
      - Recipe
      - Source
-   * - cSHAKE (this build)
+   * - cSHAKE (``mac`` none, ``pfx`` from the controller)
      - all three encodings, string0 = N (aux_len0 bytes), string1 = S (aux_len1 bytes),
        X = F = 0: bytepad(encode_string(N) || encode_string(S), rate) (SP 800-185, sections
        2.3 and 3.3)
      - auxiliary read (N || S in one segment; the unit splits it at aux_len0)
-   * - KMAC key block (next build)
-     - left_encode(rate), left_encode(8 len0), string0 = K, no string1, X = F = 0:
-       bytepad(encode_string(K), rate) (SP 800-185, section 4.3)
-     - key port
-   * - HMAC inner / outer key block (next build)
+   * - HMAC inner / outer key block
      - no encodings, string0 = K, X = F = 0x36 (ipad) or 0x5C (opad): (K || 0...) xor ipad /
-       opad, one block (FIPS 198-1, section 4)
+       opad, one block (FIPS 198-1, section 4). An empty key fills one whole block with F.
+     - key port
+   * - KMAC, first group
+     - left_encode(rate), chunk 0 = left_encode(32) || "KMAC" (encode_string(N) as one 6-byte
+       chunk, no string 0), left_encode(8 s_len), string1 = S, X = F = 0:
+       bytepad(encode_string("KMAC") || encode_string(S), rate) (SP 800-185, section 4.3)
+     - auxiliary segment (s_len bytes)
+   * - KMAC, second group
+     - left_encode(rate), left_encode(8 key_len), string0 = K, X = F = 0:
+       bytepad(encode_string(K), rate)
      - key port
 
-left_encode of 8 len for len up to 65535 has one to three value bytes (2 to 4 bytes in all);
-the encodings are formed in the start cycle from the lengths, so the string steps need no
-arithmetic beyond a 16-bit down counter. Each step offers a chunk of 0..8 bytes to the lane's
-packer (7 bytes of holding register): the packer emits a pad word whenever it holds 8 bytes.
-A string step takes the rest of the current input word (from the byte offset already used) up
-to the bytes left of the string; a word that holds the end of N and the start of S is used by
-both string steps. The fill step completes the packer's word with F bytes and writes F words
-up to the block boundary; the message then starts word-aligned in a new block.
+The lane registers the recipe of its current group (``hce_pfx_recipe_t``) and the encoding
+chunks at the start, from the job fields, so the steps read registers only. A KMAC job's first
+fill step, once the block is complete, loads the second group's recipe and left_encode(8
+key_len) and returns to left_encode(rate); the group switch costs one step cycle without a
+write. left_encode of 8 len for len up to 65535 has one to three value bytes (2 to 4 bytes in
+all), right_encode of L up to 35 bits one to five (2 to 6 bytes): every chunk fits the packer
+(at most 8 bytes per step). A string step needs no arithmetic beyond a 16-bit down counter.
+Each step offers a chunk of 0..8 bytes to the lane's packer (7 bytes of holding register): the
+packer emits a pad word whenever it holds 8 bytes. A string step takes the rest of the current
+input word (from the byte offset already used) up to the bytes left of the string; a word that
+holds the end of N and the start of S is used by both string steps. The fill step completes the
+packer's word with F bytes and writes F words up to the block boundary; the message then starts
+word-aligned in a new block.
 
-Key-store port (next build): ``key_pad_word_i`` is an ``hce_byte_word_t`` with the lane that
-asked for the key. While a lane is in a string step of a recipe with ``src = PFX_SRC_KEY``, it
-takes key words of its own lane from this port instead of the sequencer; the key store sends
-exactly len0 bytes (8 per word but the last). The controller will set the recipe from the job
-(HMAC: ipad block before the message, and for the outer pass the opad block before the inner
-digest; KMAC: the key block after the bytepad(encode_string("KMAC") || encode_string(S))
-prefix, which needs one more recipe step or a second prefix pass, and right_encode(L) after the
-message, which needs the tail of the message path to go through the packer). These extensions
-are not built; the port is tied off in ``hce_cluster``. The key-port recipes themselves were run
-by the designer on the unit alone (HMAC-SHA-224/256/512 ipad and opad blocks and the KMAC256 key
-block, keys of 1 to 64 bytes, both lanes taking key words); no committed test covers them yet.
+KMAC tail. After the message's last word a final part with ``kmac_tail`` takes one tail step:
+right_encode(kmac_l), formed at the start into a register, goes into the packer behind the held
+message bytes (a word is emitted when they reach 8), then the sponge padding starts from the
+packer with the cSHAKE suffix 0x04. The tail bytes are counted like message bytes.
+
+Key-store port. ``key_pad_word_i`` is an ``hce_byte_word_t`` with the lane that asked for the
+key. While a lane is in a string step of a recipe with ``src = PFX_SRC_KEY``, it takes key words
+of its own lane from this port instead of the sequencer; the key store sends exactly key_len
+bytes (8 per word but the last). A word of the other lane waits on the port: the key store
+streams one FETCH at a time per cluster, and the controller sends FETCH before each key prefix
+(ipad block, opad block, KMAC key block), so a KMAC job's key words wait on the port while its
+first group runs (KMAC owns the core, so no other lane needs the port then). ``hce_cluster``
+ties the port off until the key store is attached.
+
+Byte counter and rebase
+-----------------------
+
+``hce_pad_cnt`` keeps the count (two 64-bit registers, the carry into the high word registered)
+and a 128-bit base register per lane. The restore writes ``PAD_RS_CNT_LO`` and
+``PAD_RS_CNT_HI`` load the count and the base together. A start clears the count (``resume``
+= 0), keeps it (``resume`` = 1), or loads the base (``rebase``), which also clears the word
+index and the packer. The first pass of a CHAIN or TREE job restores the midstate context (its
+count P, a multiple of the block) while the lane is held; every later SHA-2 pass starts with
+``rebase`` and frames its message as the bytes after P, so its length field is
+8 (P + msg_len) however many bytes the previous pass added. A start without ``rebase`` leaves the
+base for the next rebase. The base registers have no reset: a rebase start is sent only after a
+restore of the lane.
 
 Pipeline and throughput
 -----------------------
@@ -218,6 +295,36 @@ Ordering and hazards
 * A start does not touch the lane's block state: the previous job's last block was captured
   before its digest, and a flushed job's block state is cleared by the flush.
 
+Timing
+------
+
+``make synth-pad`` synthesizes the unit alone with ``syn/synth_unit.sh`` (Yosys with the slang
+frontend, ABC at the clock period, OpenSTA at the ASAP7 RVT slow corner before placement, ideal
+clocks, eclk 2500 ps, 50 ps uncertainty, 500 ps delay on every input and output), with the key
+port live (inside ``hce_cluster`` it is tied off, so ``make synth-core`` does not time it):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 10,351 (1,128 flops), area 1,346 um2 (before the split and the MAC framing: 8,846 cells,
+       762 flops, 1,099 um2; the flops added are the two 128-bit base registers, the
+       right_encode registers and the wider encoding chunks)
+   * - setup
+     - WNS 0 ps, TNS 0 ps; worst slack +967.5 ps, ``key_pad_word_i`` to ``seq_pad_ready_o``
+       (the port's input and output delays, 1,000 ps, are in the path; +913.4 ps before)
+   * - worst register endpoint
+     - +1,032 ps: the byte counter (``pad_ctx_sess_o`` bits); the stage-2 word register from
+       the key port and the message input +1,050 ps
+   * - hold
+     - worst slack +39.1 ps
+
+The key port and the message input reach the block-buffer write only through the stage-2
+register, as before; the recipe, encoding and tail chunks are registers. Not measured: timing
+after placement and routing, and the fast corner.
+
 Checks
 ------
 
@@ -226,3 +333,68 @@ into a half after the cycle its block became ready, nor while it is held; no cap
 lane's block in the cycle of a write into its half; a ready block stays ready until taken or
 flushed; writes to words 0..20 with both halves or to a schedule-word pair with one half; and
 every ``bb_taken_o`` matches an issued CORE_BLOCK.
+
+``dv/assert/hce_pad_chk.sv`` (bound into every ``hce_pad`` by ``hce_pad_bind.sv``) asserts at
+the unit's ports: ready only with valid on each lane's word stream and on the key port; at most
+one lane start per cycle, and only on an idle lane; block final stable while the block waits;
+block ready held until taken or flushed; no write of a lane (a pair write into its half, or a
+64-bit write for lane 0) from a step made while it was held or after its block became ready,
+restore words excepted; writes within the buffer formats.
+
+Verification
+------------
+
+``dv/unit/pad`` (cocotb, Verilator, assertions on with ``hce_pad_chk``, random initial state)
+drives starts, message words, key words, holds, takes and restore writes, with random gaps on
+the message and key inputs, random holds and random take delays. A model of the core's block
+buffer captures the writes; at each take the lane's block is turned back into message-order
+bytes, and the whole padded stream of a job is compared with the framing written in Python from
+FIPS 180-4 section 5.1, FIPS 202 sections 5.1 and 6, SP 800-185 sections 2.3, 3.3 and 4.3 and
+FIPS 198-1 section 4 (``pad_frames.py``), with the final flag on the last block only. The
+blocks are also hashed with the reference model's compression functions and compared with
+hashlib, hmac and pycryptodome (KMAC, or its cSHAKE with N = "KMAC" for keys shorter than its
+KMAC takes, for L = 0 and for L of five value bytes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``test_pad_sha2``
+     - the six SHA-2 functions, every length within 9 bytes of a block boundary and of the
+       length-field spill point for 0..2 blocks, random lengths, SHA-224/256 on both lanes;
+       24 dual-lane pairs (636 jobs)
+   * - ``test_pad_keccak``
+     - SHA3-*, SHAKE*, cSHAKE* with random N and S (plain SHAKE suffix for empty N and S),
+       every length within 9 bytes of a rate boundary for 0..2 blocks; N and S over several
+       blocks (418 jobs)
+   * - ``test_pad_hmac``
+     - inner and outer passes for the six SHA-2 functions, keys of 0, 1, 55, 56, 63, 64 bytes
+       and random, both lanes for SHA-224/256; the outer digest against hmac; dual-lane pairs
+       (96 runs)
+   * - ``test_pad_kmac``
+     - KMAC128 and KMAC256: S of 0..300 bytes (including the length that ends the first group
+       on the rate), keys of 0..64 bytes, messages of 0..2 blocks with every length within 9
+       bytes of a rate boundary, L of 0, 8, 256, 2^32, 8 (2^32 - 1) and random; KMAC sessions
+       (116 jobs)
+   * - ``test_pad_rebase``
+     - a restored base count P (0..3 blocks, near 2^61 for SHA-224/256, just below 2^64 for the
+       SHA-512 family so the count carries during the pass), then rebase passes, a plain start
+       in between, both lanes with their own bases; digests from the prefix midstate against
+       hashlib (256 passes)
+   * - ``test_pad_session``
+     - 2 to 4 parts per session, every algorithm, cSHAKE and HMAC prefixes in the first part,
+       resident or restored (another job on the lane, the buffer overwritten, sometimes a
+       flush, then count, partial-block words and tail from restore writes); the session state
+       after each non-final part checked (96 sessions)
+   * - ``test_pad_flush``
+     - flushes at random points of HASH, HMAC and KMAC jobs and of one lane of a pair; no write
+       of the lane after the flush, idle after it, the next job and the other lane right
+
+Run for this page: ``make -C dv/unit/pad``: 7 tests, 7 pass. ``make -C dv/unit/cluster`` at
+AXI_DATA_W 128 gives the same results, cycle for cycle, before and after the split (11 of 14
+pass; ``test_cluster_dual``, ``test_cluster_abort`` and ``test_cluster_retry`` fail before the
+split as well: their bench decodes the core command and squeeze command words, which the
+contract widened). Not run: the cluster suite at AXI_DATA_W 64, the top-level tests (the
+controller does not yet send HMAC, KMAC or rebase jobs, so the new framing runs only in the
+unit bench).

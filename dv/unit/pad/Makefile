@@ -29,7 +29,7 @@ space := $(empty) $(empty)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_pad_tb_top
-DEFAULT_TESTS   := sha2
+DEFAULT_TESTS   := sha2 keccak hmac kmac rebase session flush
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_pad_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml

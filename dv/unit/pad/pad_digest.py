@@ -53,9 +53,11 @@ def keccak_reference(alg, msg, out_len, n=b"", s=b""):
 
 def kmac_reference(alg, key, msg, s, l_bits, out_len):
     """KMAC of SP 800-185 section 4.3: pycryptodome's KMAC where it accepts the parameters
-    (key of 16 bytes or more, L = 8 * out_len with out_len >= 8), else its cSHAKE with
+    (KMAC128 keys of 16 bytes or more, KMAC256 keys of 32 or more, L = 8 * out_len with
+    out_len >= 8), else its cSHAKE with
     N = "KMAC" over newX = bytepad(encode_string(K), rate) || X || right_encode(L)."""
-    if len(key) >= 16 and l_bits == 8 * out_len and out_len >= 8:
+    min_key = 16 if alg == "cshake128" else 32
+    if len(key) >= min_key and l_bits == 8 * out_len and out_len >= 8:
         mod = KMAC128 if alg == "cshake128" else KMAC256
         return mod.new(key=key, data=msg, mac_len=out_len, custom=s).digest()
     new_x = bytepad(encode_string(key), KECCAK_RATE[alg]) + msg + right_encode(l_bits)

@@ -60,6 +60,9 @@ class PadEnv:
         self.ready_cycle = [None, None]
         self.ready_final = [0, 0]
         self.flush_req = [False, False]
+        self.start_cycle = [0, 0]
+        self.dead = [False, False]  # flushed and not started since
+        self.check_dead = False
         self.flushed_prev = [False, False]
         self.writes = 0
 
@@ -142,6 +145,8 @@ class PadEnv:
             start = 1 << job.lane
             self.active[job.lane] = job
             self.done[job.lane] = False
+            self.start_cycle[job.lane] = cycle
+            self.dead[job.lane] = False
             self.seq_q[job.lane].extend(job.seq_words())
             self.key_q[job.lane].extend(job.key_words())
         d.start_i.value = start
@@ -159,6 +164,7 @@ class PadEnv:
                 self.take_at[lane] = None
                 self.ready_cycle[lane] = None
                 self.done[lane] = True
+                self.dead[lane] = True
         d.flush_i.value = flush
         self.flushed_prev = [bool((flush >> lane) & 1) for lane in range(2)]
         # Take of a ready block
@@ -259,6 +265,17 @@ class PadEnv:
                     self.take_at[lane] = cycle + 1 + self.rng.randint(0, self.take_max)
             elif not bit:
                 err(f"lane {lane}: block ready dropped before the take")
+        # A non-final part is done when its inputs are used up and the lane is idle.
+        idle = rd["idle_o"]()
+        for lane in range(2):
+            job = self.active[lane]
+            if (job is not None and job.part and not self.done[lane] and
+                    cycle > self.start_cycle[lane] and (idle >> lane) & 1 and
+                    not self.seq_q[lane] and self.seq_cur[lane] is None and
+                    not self.key_q[lane] and
+                    (self.key_cur is None or self.key_cur[0] != lane) and
+                    self.take_at[lane] is None):
+                self.done[lane] = True
         self.hold_prev = list(self.hold)
         self.rs_word_prev = self.rs_word_now
 
@@ -271,6 +288,8 @@ class PadEnv:
         else:
             self.loop.error(f"block-buffer write with half mask {mask}")
             return
+        if self.dead[owner] and self.check_dead:
+            self.loop.error(f"lane {owner}: write to word {idx} after its flush")
         if self.ready_cycle[owner] is not None and cycle > self.ready_cycle[owner]:
             self.loop.error(f"lane {owner}: write to word {idx} after its block was ready")
         if self.hold_prev[owner] and not self.rs_word_prev:

@@ -46,7 +46,8 @@ async def test_pad_sha2(dut):
         jobs = []
         for lane in (0, 1):
             alg = rng.choice(("sha224", "sha256"))
-            n = rng.choice((rng.randrange(0, 200), rng.randrange(50, 70), 55 + 64 * rng.randrange(3)))
+            n = rng.choice((rng.randrange(0, 200), rng.randrange(50, 70),
+                            55 + 64 * rng.randrange(3)))
             jobs.append(PadJob(lane=lane, alg=alg, msg=rng.randbytes(n)))
         for job in (jobs if i % 2 else jobs[::-1]):
             env.start(job)

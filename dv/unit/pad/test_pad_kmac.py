@@ -1,0 +1,87 @@
+"""KMAC framing (SP 800-185 sections 2.3 and 4.3) on lane 0: bytepad(encode_string("KMAC") ||
+encode_string(S), rate), S from the auxiliary segment; bytepad(encode_string(K), rate), K from
+the key port; the message; right_encode(L); cSHAKE padding. KMAC128 and KMAC256 with S of
+0..300 bytes (also where the first group ends exactly on the rate), keys of 0..64 bytes,
+messages of 0..2 blocks with every length within 9 bytes of a rate boundary, L = 0 (KMACXOF),
+8, 256, 2^32 and 8 (2^32 - 1) bits; KMAC sessions (prefixes in a non-final first part,
+right_encode in the resumed final part). Streams are compared byte by byte; outputs, absorbed
+and squeezed by the model's Keccak-f, with pycryptodome's KMAC (or its cSHAKE with N = "KMAC"
+where its KMAC does not take the key length or L)."""
+
+import cocotb
+
+from pad_bench import check_equal, check_stream, near_boundaries, start_bench
+from pad_digest import keccak_blocks_output, kmac_reference, split_blocks
+from pad_frames import KECCAK_RATE, kmac_prefix, kmac_stream
+from pad_job import PadJob, kmac_job
+
+# L = 8 * out_len with a 32-bit out_len: at most 8 * (2^32 - 1), a 35-bit value with five
+# value bytes (2^32 is the smallest L with five); 2^35 itself is not a KMAC length here.
+L_VALUES = (0, 8, 256, 1 << 32, 8 * ((1 << 32) - 1))
+
+
+def out_len_of(l_bits):
+    return l_bits // 8 if 0 < l_bits <= 512 else 64
+
+
+def check_kmac(loop, job, key, s, msg, l_bits):
+    rate = KECCAK_RATE[job.alg]
+    exp = kmac_stream(job.alg, key, s, msg, l_bits)
+    if check_stream(loop, job, exp):
+        n = out_len_of(l_bits)
+        out = keccak_blocks_output(job.alg, split_blocks(job.stream(), rate), n)
+        check_equal(loop, f"{job.describe()}: KMAC output", out,
+                    kmac_reference(job.alg, key, msg, s, l_bits, n))
+
+
+@cocotb.test()
+async def test_pad_kmac(dut):
+    loop, env, rng = await start_bench(dut, seed=404, seq_gap=0.25, key_gap=0.3,
+                                       hold_rate=0.05, take_max=4)
+    count = 0
+    for alg in ("cshake128", "cshake256"):
+        rate = KECCAK_RATE[alg]
+        first_full = rate - 11  # S that ends the first group on the rate (3-byte length)
+        s_lens = [0, 1, 3, 4, 5, 8, 31, 32, first_full - 1, first_full, first_full + 1,
+                  rate, 300, None]
+        key_lens = [0, 1, 7, 8, 9, 16, 31, 32, 55, 63, 64, None]
+        for i, ln in enumerate(near_boundaries(rate, 2)):
+            sl = s_lens[i % len(s_lens)]
+            kl = key_lens[(i // 2) % len(key_lens)]
+            s = rng.randbytes(rng.randrange(0, 301) if sl is None else sl)
+            key = rng.randbytes(rng.randrange(0, 65) if kl is None else kl)
+            l_bits = L_VALUES[i % len(L_VALUES)] if i % 5 else 8 * rng.randrange(1, 65)
+            msg = rng.randbytes(ln)
+            job = kmac_job(0, alg, msg, key, s, l_bits)
+            env.start(job)
+            await env.wait_done(job)
+            check_kmac(loop, job, key, s, msg, l_bits)
+            count += 1
+        # Sessions: the prefixes in a non-final first part, right_encode in the final part
+        for k in range(10):
+            s = rng.randbytes(rng.choice((0, 5, first_full, rng.randrange(0, 301))))
+            key = rng.randbytes(rng.choice((0, 16, 64, rng.randrange(0, 65))))
+            l_bits = L_VALUES[k % len(L_VALUES)]
+            m1 = rng.randbytes(rng.choice((0, rate - 1, rate, rate + 3, rng.randrange(400))))
+            m2 = rng.randbytes(rng.choice((0, 1, 7, rng.randrange(300))))
+            first = kmac_job(0, alg, m1, key, s, l_bits, tail=False)
+            first.part = True
+            env.start(first)
+            await env.wait_done(first)
+            body = kmac_prefix(alg, key, s) + m1
+            whole = len(body) - len(body) % rate
+            check_stream(loop, first, body[:whole], final_part=False)
+            last = PadJob(lane=0, alg=alg, msg=m2, resume=True, kmac_tail=True, kmac_l=l_bits)
+            env.start(last)
+            await env.wait_done(last)
+            exp = kmac_stream(alg, key, s, m1 + m2, l_bits)
+            joined = PadJob(lane=0, alg=alg, name=f"KMAC session {last.describe()}")
+            joined.blocks = first.blocks + last.blocks
+            if check_stream(loop, joined, exp):
+                n = out_len_of(l_bits)
+                out = keccak_blocks_output(alg, split_blocks(joined.stream(), rate), n)
+                check_equal(loop, f"{joined.describe()}: KMAC output", out,
+                            kmac_reference(alg, key, m1 + m2, s, l_bits, n))
+            count += 1
+    loop.log.info("%d KMAC jobs, %d buffer writes", count, env.writes)
+    loop.check()
