@@ -19,6 +19,14 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
 // No key store is attached yet: the key prefix port is tied off and its ready unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
+// The key-store, tree-limit and node-stack ports of the cluster are idle until the key use
+// and the tree sequencer are wired inside it: their inputs are unread, and the engine top
+// leaves the idle outputs open and ties the inputs to their idle values.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_*_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'tree_limit_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'stack_*_i'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
 // The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
 // asynchronous reset; only when the checker is compiled in.
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"
