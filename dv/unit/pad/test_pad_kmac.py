@@ -3,10 +3,10 @@ encode_string(S), rate), S from the auxiliary segment; bytepad(encode_string(K),
 the key port; the message; right_encode(L); cSHAKE padding. KMAC128 and KMAC256 with S of
 0..300 bytes (also where the first group ends exactly on the rate), keys of 0..64 bytes,
 messages of 0..2 blocks with every length within 9 bytes of a rate boundary, L = 0 (KMACXOF),
-8, 256, 2^32 and 8 (2^32 - 1) bits; KMAC sessions (prefixes in a non-final first part,
-right_encode in the resumed final part). Streams are compared byte by byte; outputs, absorbed
-and squeezed by the model's Keccak-f, with pycryptodome's KMAC (or its cSHAKE with N = "KMAC"
-where its KMAC does not take the key length or L)."""
+8, 256, 2^32 and 8 (2^32 - 1) bits (and L with 1 to 5 value bytes); KMAC sessions (prefixes in
+a non-final first part, right_encode in the resumed final part). Streams are compared byte by
+byte; outputs, absorbed and squeezed by the model's Keccak-f, with pycryptodome's KMAC (or its
+cSHAKE with N = "KMAC" where its KMAC does not take the key length or L)."""
 
 import cocotb
 
@@ -16,8 +16,10 @@ from pad_frames import KECCAK_RATE, kmac_prefix, kmac_stream
 from pad_job import PadJob, kmac_job
 
 # L = 8 * out_len with a 32-bit out_len: at most 8 * (2^32 - 1), a 35-bit value with five
-# value bytes (2^32 is the smallest L with five); 2^35 itself is not a KMAC length here.
-L_VALUES = (0, 8, 256, 1 << 32, 8 * ((1 << 32) - 1))
+# value bytes (2^32 is the smallest L with five); 2^35 itself is not a KMAC length here. The
+# list has right_encode values of one to five value bytes, each at its smallest and largest.
+L_VALUES = (0, 8, 256, 1 << 32, 8 * ((1 << 32) - 1), 248, 1 << 16, (1 << 24) - 8, 1 << 24,
+            (1 << 32) - 8)
 
 
 def out_len_of(l_bits):
@@ -50,7 +52,7 @@ async def test_pad_kmac(dut):
             kl = key_lens[(i // 2) % len(key_lens)]
             s = rng.randbytes(rng.randrange(0, 301) if sl is None else sl)
             key = rng.randbytes(rng.randrange(0, 65) if kl is None else kl)
-            l_bits = L_VALUES[i % len(L_VALUES)] if i % 5 else 8 * rng.randrange(1, 65)
+            l_bits = L_VALUES[i % len(L_VALUES)] if i % 7 else 8 * rng.randrange(1, 65)
             msg = rng.randbytes(ln)
             job = kmac_job(0, alg, msg, key, s, l_bits)
             env.start(job)
