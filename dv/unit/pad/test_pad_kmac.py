@@ -12,23 +12,27 @@ import cocotb
 
 from pad_bench import check_equal, check_stream, near_boundaries, start_bench
 from pad_digest import keccak_blocks_output, kmac_reference, split_blocks
-from pad_frames import KECCAK_RATE, kmac_prefix, kmac_stream
+from pad_frames import KECCAK_RATE, kmac_prefix, kmac_stream, right_encode
 from pad_job import PadJob, kmac_job
 
 # L = 8 * out_len with a 32-bit out_len: at most 8 * (2^32 - 1), a 35-bit value with five
 # value bytes (2^32 is the smallest L with five); 2^35 itself is not a KMAC length here. The
-# list has right_encode values of one to five value bytes, each at its smallest and largest.
+# list has right_encode values of one to five value bytes, each at its smallest and largest
+# and with only the top bit of its leading byte set.
 L_VALUES = (0, 8, 256, 1 << 32, 8 * ((1 << 32) - 1), 248, 1 << 16, (1 << 24) - 8, 1 << 24,
-            (1 << 32) - 8)
+            (1 << 32) - 8, 1 << 15, 1 << 23, 1 << 31)
 
 
 def out_len_of(l_bits):
     return l_bits // 8 if 0 < l_bits <= 512 else 64
 
 
-def check_kmac(loop, job, key, s, msg, l_bits):
+def check_kmac(loop, env, job, key, s, msg, l_bits):
     rate = KECCAK_RATE[job.alg]
     exp = kmac_stream(job.alg, key, s, msg, l_bits)
+    # the count holds every byte before the padding: prefixes, message, right_encode(L)
+    want = len(kmac_prefix(job.alg, key, s)) + len(msg) + len(right_encode(l_bits))
+    check_equal(loop, f"{job.describe()}: byte count", env.sess(job.lane)["cnt"], want)
     if check_stream(loop, job, exp):
         n = out_len_of(l_bits)
         out = keccak_blocks_output(job.alg, split_blocks(job.stream(), rate), n)
@@ -57,7 +61,7 @@ async def test_pad_kmac(dut):
             job = kmac_job(0, alg, msg, key, s, l_bits)
             env.start(job)
             await env.wait_done(job)
-            check_kmac(loop, job, key, s, msg, l_bits)
+            check_kmac(loop, env, job, key, s, msg, l_bits)
             count += 1
         # Sessions: the prefixes in a non-final first part, right_encode in the final part
         for k in range(10):

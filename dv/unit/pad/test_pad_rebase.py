@@ -1,10 +1,12 @@
 """Rebase starts (CHAIN and TREE passes after the first, SHA-2 midstate): the first pass takes
 the prefix count P from restore writes (resumed start, lane held), the following passes start
 with rebase and count from P again, whatever the previous pass added; a plain start counts from
-0 and leaves the base alone; a new restore replaces the base. P of 0..3 blocks is checked with
+0 and leaves the base alone, and a rebase after a non-final part starts a new block (word index
+and packer cleared); a new restore replaces the base. P of 0..3 blocks is checked with
 the digest of prefix || message (model compression from the prefix midstate, hashlib); P near
-2^61 (SHA-224/256) and just below 2^64 (SHA-512 family, the count carries into its high word
-during the pass) by the length field only."""
+2^61 (SHA-224/256), just below 2^64 (SHA-512 family, the count carries into its high word
+during the pass) and above 2^64 (SHA-512 family, high word restored) by the length field
+only."""
 
 import cocotb
 
@@ -52,7 +54,9 @@ async def test_pad_rebase(dut):
         lanes = (0, 1) if b == 64 else (0,)
         big = (1 << 61) - 4 * b if b == 64 else (1 << 64) - 2 * b
         for lane in lanes:
-            for k, base in enumerate((0, b, 2 * b, 3 * b, big)):
+            # SHA-512 family: also a base whose high word is set (128-bit length field)
+            bases = (0, b, 2 * b, 3 * b, big) + (() if b == 64 else ((1 << 64) + 3 * b,))
+            for k, base in enumerate(bases):
                 prefix = rng.randbytes(base) if base < (1 << 20) else None
                 first = PadJob(lane=lane, alg=alg, msg=rng.randbytes(rng.randrange(1, 3 * b)),
                                resume=True)
@@ -62,9 +66,15 @@ async def test_pad_rebase(dut):
                     job = PadJob(lane=lane, alg=alg, msg=rng.randbytes(n), rebase=True)
                     await pass_job(loop, env, job, base, prefix)
                     count += 1
-                # a plain start counts from 0; the base stays for the next rebase
-                plain = PadJob(lane=lane, alg=alg, msg=rng.randbytes(rng.randrange(0, 2 * b)))
-                await pass_job(loop, env, plain, 0, b"")
+                # a plain start counts from 0 (here a non-final part that leaves a partial block
+                # and packer bytes behind); the base stays for the next rebase, which starts
+                # a new block
+                plain = PadJob(lane=lane, alg=alg, part=True,
+                               msg=rng.randbytes(rng.randrange(1, 3 * b) | 1))
+                env.start(plain)
+                await env.wait_done(plain)
+                whole = len(plain.msg) - len(plain.msg) % b
+                check_stream(loop, plain, plain.msg[:whole], final_part=False)
                 job = PadJob(lane=lane, alg=alg, msg=rng.randbytes(rng.randrange(1, 2 * b)),
                              rebase=True)
                 await pass_job(loop, env, job, base, prefix)
