@@ -457,10 +457,12 @@ module hce_pad_lane
       hold_n_q <= hold_n_d;
       in_off_q <= in_off_d;
     end
+    // KMAC always pads with the cSHAKE suffix: the plain-SHAKE flag is ignored with a MAC
+    // prefix and, in a restored final part, with the KMAC tail.
     if (start_i && !job_i.resume) begin
       suffix_q <= suffix_of(job_i.alg, job_i.xof_plain && (job_i.mac == PAD_MAC_NONE));
     end else if (rs_tail_i && (kind_q == KIND_KECCAK)) begin
-      suffix_q <= suffix_of(alg_q, rs_i.plain);
+      suffix_q <= suffix_of(alg_q, rs_i.plain && !kmac_tail_q);
     end
   end
 

@@ -4,15 +4,17 @@ the key port; the message; right_encode(L); cSHAKE padding. KMAC128 and KMAC256 
 0..300 bytes (also where the first group ends exactly on the rate), keys of 0..64 bytes,
 messages of 0..2 blocks with every length within 9 bytes of a rate boundary, L = 0 (KMACXOF),
 8, 256, 2^32 and 8 (2^32 - 1) bits (and L with 1 to 5 value bytes); KMAC sessions (prefixes in
-a non-final first part, right_encode in the resumed final part). Streams are compared byte by
-byte; outputs, absorbed and squeezed by the model's Keccak-f, with pycryptodome's KMAC (or its
-cSHAKE with N = "KMAC" where its KMAC does not take the key length or L)."""
+a non-final first part, right_encode in the resumed final part, resident or restored). Streams
+are compared byte by byte; outputs, absorbed and squeezed by the model's Keccak-f, with
+pycryptodome's KMAC (or its cSHAKE with N = "KMAC" where its KMAC does not take the key length
+or L)."""
 
 import cocotb
 
 from pad_bench import check_equal, check_stream, near_boundaries, start_bench
 from pad_digest import keccak_blocks_output, kmac_reference, split_blocks
 from pad_frames import KECCAK_RATE, kmac_prefix, kmac_stream, right_encode
+from pad_env import RS_CNT_HI, RS_CNT_LO, RS_TAIL, RS_WORD
 from pad_job import PadJob, kmac_job
 
 # L = 8 * out_len with a 32-bit out_len: at most 8 * (2^32 - 1), a 35-bit value with five
@@ -59,6 +61,8 @@ async def test_pad_kmac(dut):
             l_bits = L_VALUES[i % len(L_VALUES)] if i % 7 else 8 * rng.randrange(1, 65)
             msg = rng.randbytes(ln)
             job = kmac_job(0, alg, msg, key, s, l_bits)
+            # a plain-SHAKE flag (as for a cSHAKE with an empty auxiliary segment) is ignored
+            job.xof_plain = not s and bool((i // len(s_lens)) & 1)
             env.start(job)
             await env.wait_done(job)
             check_kmac(loop, env, job, key, s, msg, l_bits)
@@ -78,7 +82,28 @@ async def test_pad_kmac(dut):
             whole = len(body) - len(body) % rate
             check_stream(loop, first, body[:whole], final_part=False)
             last = PadJob(lane=0, alg=alg, msg=m2, resume=True, kmac_tail=True, kmac_l=l_bits)
-            env.start(last)
+            if k & 1:
+                # restored: another job on the lane, the buffer overwritten, then the count,
+                # the partial-block words and the tail (a plain-SHAKE flag in the tail is
+                # ignored by a KMAC final part)
+                st = env.sess(0)
+                words = env.partial_words(first, st["widx"])
+                other = PadJob(lane=0, alg="sha3_256", msg=rng.randbytes(rng.randrange(200)))
+                env.start(other)
+                await env.wait_done(other)
+                env.clear_buffer()
+                env.hold_force[0] = True
+                env.start(last)
+                env.restore(0, RS_CNT_LO, st["cnt"] & ((1 << 64) - 1))
+                env.restore(0, RS_CNT_HI, st["cnt"] >> 64)
+                for w, word in enumerate(words):
+                    env.restore(0, RS_WORD, int.from_bytes(word, "little"), widx=w)
+                env.restore(0, RS_TAIL, st["hold"], widx=st["widx"], nbytes=st["hold_n"],
+                            plain=int(not s))
+                await env.wait_restored()
+                env.hold_force[0] = False
+            else:
+                env.start(last)
             await env.wait_done(last)
             exp = kmac_stream(alg, key, s, m1 + m2, l_bits)
             joined = PadJob(lane=0, alg=alg, name=f"KMAC session {last.describe()}")

@@ -2,7 +2,7 @@
 the prefix count P from restore writes (resumed start, lane held), the following passes start
 with rebase and count from P again, whatever the previous pass added; a plain start counts from
 0 and leaves the base alone, and a rebase after a non-final part starts a new block (word index
-and packer cleared); a new restore replaces the base. P of 0..3 blocks is checked with
+and packer cleared, with or without resume); a new restore replaces the base. P of 0..3 blocks is checked with
 the digest of prefix || message (model compression from the prefix midstate, hashlib); P near
 2^61 (SHA-224/256), just below 2^64 (SHA-512 family, the count carries into its high word
 during the pass) and above 2^64 (SHA-512 family, high word restored) by the length field
@@ -61,9 +61,10 @@ async def test_pad_rebase(dut):
                 first = PadJob(lane=lane, alg=alg, msg=rng.randbytes(rng.randrange(1, 3 * b)),
                                resume=True)
                 await pass_job(loop, env, first, base, prefix, first=True, tail=bool(k & 1))
-                for _ in range(3):
+                for j in range(3):
                     n = rng.choice((1, b - 9, b - 8, b, 2 * b + 5, rng.randrange(1, 3 * b)))
-                    job = PadJob(lane=lane, alg=alg, msg=rng.randbytes(n), rebase=True)
+                    job = PadJob(lane=lane, alg=alg, msg=rng.randbytes(n), rebase=True,
+                                 resume=bool(j & 1))
                     await pass_job(loop, env, job, base, prefix)
                     count += 1
                 # a plain start counts from 0 (here a non-final part that leaves a partial block
@@ -76,7 +77,7 @@ async def test_pad_rebase(dut):
                 whole = len(plain.msg) - len(plain.msg) % b
                 check_stream(loop, plain, plain.msg[:whole], final_part=False)
                 job = PadJob(lane=lane, alg=alg, msg=rng.randbytes(rng.randrange(1, 2 * b)),
-                             rebase=True)
+                             rebase=True, resume=bool(k & 1))
                 await pass_job(loop, env, job, base, prefix)
                 count += 3
     # Both lanes of a pair with their own bases

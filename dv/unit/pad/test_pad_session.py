@@ -1,12 +1,12 @@
-"""Multi-part sessions on one lane: non-final parts absorb whole blocks and keep the partial
-block (buffer words and packer bytes), resumed parts continue at any byte offset. Each session
-runs either resident (the lane keeps its state) or restored: another job runs on the lane and
-the buffer is overwritten in between (sometimes after a flush), and the resumed part gets the
+"""Multi-part sessions on one lane: non-final parts absorb whole blocks and keep the partial block
+(buffer words and packer bytes), resumed parts continue at any byte offset. Each session runs
+either resident (the lane keeps its state) or restored: another job runs on the lane and the
+buffer is overwritten in between (sometimes after a flush), and the resumed part gets the
 count, the partial-block words, and the tail (word index, packer, plain-SHAKE flag) from
-restore writes while held. Every algorithm, cSHAKE with its prefix and HMAC with its ipad
-block in the first part, empty and partial chunks; the session state read after each
-non-final part is checked against the byte count, and the concatenated blocks against the
-framing of the whole message."""
+restore writes while held, for SHA-224/256 mostly while the other lane runs a job of its own.
+Every algorithm, cSHAKE with its prefix and HMAC with its ipad block in the first part, empty
+and partial chunks; the session state read after each non-final part is checked against the
+byte count, and the concatenated blocks against the framing of the whole message."""
 
 import cocotb
 
@@ -63,6 +63,13 @@ async def run_session(loop, env, rng, lane, alg, restore):
                 env.flush(lane)
                 await env.loop.cycles(2)
             env.clear_buffer()
+            # SHA-224/256: the other lane runs a job of its own through the restore (stage 2
+            # takes the restore words between its writes)
+            beside = None
+            if alg in ("sha224", "sha256") and rng.random() < 0.7:
+                beside = PadJob(lane=lane ^ 1, alg=rng.choice(("sha224", "sha256")),
+                                msg=rng.randbytes(rng.randrange(100, 600)))
+                env.start(beside)
             env.hold_force[lane] = True
             env.start(job)
             st, words = saved
@@ -75,8 +82,12 @@ async def run_session(loop, env, rng, lane, alg, restore):
             await env.wait_restored()
             env.hold_force[lane] = False
         else:
+            beside = None
             env.start(job)
         await env.wait_done(job)
+        if beside is not None:
+            await env.wait_done(beside)
+            check_stream(loop, beside, md_pad(beside.alg, beside.msg, len(beside.msg)))
         blocks += job.blocks
         done += chunk
         if not last:
