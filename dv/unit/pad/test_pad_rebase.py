@@ -1,12 +1,12 @@
-"""Rebase starts (CHAIN and TREE passes after the first, SHA-2 midstate): the first pass takes
-the prefix count P from restore writes (resumed start, lane held), the following passes start
-with rebase and count from P again, whatever the previous pass added; a plain start counts from
-0 and leaves the base alone, and a rebase after a non-final part starts a new block (word index
-and packer cleared, with or without resume); a new restore replaces the base. P of 0..3 blocks is checked with
-the digest of prefix || message (model compression from the prefix midstate, hashlib); P near
-2^61 (SHA-224/256), just below 2^64 (SHA-512 family, the count carries into its high word
-during the pass) and above 2^64 (SHA-512 family, high word restored) by the length field
-only."""
+"""Rebase starts (CHAIN and TREE passes after the first, SHA-2 midstate): the first pass takes the
+prefix count P from restore writes (resumed start, lane held), the following passes start with
+rebase and count from P again, whatever the previous pass added; a plain start counts from 0
+and leaves the base alone, and a rebase after a non-final part starts a new block (word index
+and packer cleared, with or without resume); a new restore replaces the base. P of 0..3 blocks
+is checked with the digest of prefix || message (model compression from the prefix midstate,
+hashlib); P near 2^61 (SHA-224/256), just below 2^64 (SHA-512 family, the count carries into
+its high word during the pass) and above 2^64 (SHA-512 family, high word restored) by the
+length field only."""
 
 import cocotb
 
