@@ -113,7 +113,9 @@ Job fields
    * - ``kmac_tail``, ``kmac_l``
      - after the message, right_encode(kmac_l) (kmac_l up to 35 bits: L = 8 out_len for a
        32-bit out_len, 0 for KMACXOF), then the cSHAKE padding (suffix 0x04). One-shot KMAC
-       sets it with ``mac`` = KMAC; a KMAC session sets it in its final part (``resume`` = 1)
+       sets it with ``mac`` = KMAC; a KMAC session sets it in its final part (``resume`` = 1).
+       A KMAC job always pads with 0x04: the plain-SHAKE flag is ignored with ``mac`` set and,
+       in a final part with ``kmac_tail``, in the restored tail
    * - ``rebase``
      - the byte count starts at the lane's base (the value of its last ``PAD_RS_CNT_LO`` /
        ``PAD_RS_CNT_HI`` restore writes), word index 0, empty packer: a CHAIN or TREE pass
@@ -375,26 +377,36 @@ KMAC takes, for L = 0 and for L of five value bytes).
    * - ``test_pad_kmac``
      - KMAC128 and KMAC256: S of 0..300 bytes (including the length that ends the first group
        on the rate), keys of 0..64 bytes, messages of 0..2 blocks with every length within 9
-       bytes of a rate boundary, L of 0, 8, 256, 2^32, 8 (2^32 - 1) and random; KMAC sessions
-       (116 jobs)
+       bytes of a rate boundary, L of 0, 8, 256, 2^32, 8 (2^32 - 1) and random, and L of one
+       to five value bytes at their smallest, largest and leading-bit-only values (2^32 x 8 =
+       2^35 does not fit ``kmac_l``: L = 8 out_len with a 32-bit out_len is at most
+       8 (2^32 - 1)); the byte count after each job; plain-SHAKE flags on KMAC starts and
+       restored tails (ignored); KMAC sessions, resident or restored (116 jobs)
    * - ``test_pad_rebase``
      - a restored base count P (0..3 blocks, near 2^61 for SHA-224/256, just below 2^64 for the
-       SHA-512 family so the count carries during the pass), then rebase passes, a plain start
-       in between, both lanes with their own bases; digests from the prefix midstate against
-       hashlib (256 passes)
+       SHA-512 family so the count carries during the pass, above 2^64 with the high word
+       restored), then rebase passes with and without ``resume``, a non-final plain part in
+       between (a rebase then starts a new block), both lanes with their own bases; digests
+       from the prefix midstate against hashlib (280 passes)
    * - ``test_pad_session``
      - 2 to 4 parts per session, every algorithm, cSHAKE and HMAC prefixes in the first part,
        resident or restored (another job on the lane, the buffer overwritten, sometimes a
-       flush, then count, partial-block words and tail from restore writes); the session state
-       after each non-final part checked (96 sessions)
+       flush, then count, partial-block words and tail from restore writes, for SHA-224/256
+       mostly while the other lane runs a job); the session state after each non-final part
+       checked (96 sessions)
    * - ``test_pad_flush``
      - flushes at random points of HASH, HMAC and KMAC jobs and of one lane of a pair; no write
        of the lane after the flush, idle after it, the next job and the other lane right
 
-Run for this page: ``make -C dv/unit/pad``: 7 tests, 7 pass. ``make -C dv/unit/cluster`` at
-AXI_DATA_W 128 gives the same results, cycle for cycle, before and after the split (11 of 14
-pass; ``test_cluster_dual``, ``test_cluster_abort`` and ``test_cluster_retry`` fail before the
-split as well: their bench decodes the core command and squeeze command words, which the
-contract widened). Not run: the cluster suite at AXI_DATA_W 64, the top-level tests (the
-controller does not yet send HMAC, KMAC or rebase jobs, so the new framing runs only in the
-unit bench).
+Run for this page: ``make -C dv/unit/pad``: 7 tests, 7 pass (about 15 s of simulation after
+the build). ``make -C dv/unit/cluster`` at AXI_DATA_W 128 and 64, with ``hce_pad_chk`` bound as
+well: 14 of 14 pass at each width. Before the split the cluster suite gave the same results
+cycle for cycle (same simulated time of every test). Sixteen one-line faults in the padding
+RTL (the opad byte, the empty-key fill, the rebase count, the base high word, the KMAC tail
+step, its byte count and right_encode length select, the key group switch and its encoding,
+the key-lane match, the rebase partial-block clear, the restore-word priority over stage 1,
+the KMAC suffix guards, the length-fit compare), each applied to a copy and run against this
+suite, all fail at least one test; five of them needed the checks added for them (base high
+word, tail count, right_encode leading bit, rebase with resume, restore beside a running
+lane). Not run: the top-level tests (the controller does not yet send HMAC, KMAC or rebase
+jobs, so the new framing runs only in the unit bench).
