@@ -293,7 +293,9 @@ Ordering and hazards
 * Flush wins over every other update of the lane in that cycle; a stage-2 word of the lane is
   dropped and block ready is cleared. A flush in the cycle of a block's last write can meet
   block ready (as a flush can meet any ready block): the controller's kill of the lane makes
-  the core drop whatever it does with that block.
+  the core drop whatever it does with that block. A flushed lane takes no more words: the
+  rest of its message segment and of its key FETCH (key words tagged with the lane) are
+  drained by the sequencer and the cluster, not by this unit.
 * A start does not touch the lane's block state: the previous job's last block was captured
   before its digest, and a flushed job's block state is cleared by the flush.
 
