@@ -885,7 +885,8 @@ cSHAKE):
   counter patched; T_i (i >= 1) is the template with bytes fb_off..fb_off+fb_len-1 replaced by
   the first fb_len bytes of step i-1's output and then the counter patched. The counter value
   ``(ctr_start + i) mod 2^(8 ctr_width)`` is written big-endian in ctr_width bytes at ctr_off0
-  and, unless 0xFF, at ctr_off1; counter bytes win over feedback bytes where they overlap.
+  and, unless 0xFF, at ctr_off1, in that order (where the two ranges overlap, the bytes written
+  at ctr_off1 stand); counter bytes win over feedback bytes where they overlap.
 * Output of a step: the digest (fixed-output modes) or the XOF stream (SHAKE). Steps before
   the last produce fb_len bytes; the last step writes out_len bytes (0: the default length;
   fixed-output modes at most the digest) to dst_addr. out_bytes in the completion = out_len.
@@ -1045,8 +1046,10 @@ outer message, ``hce_cts_tree`` for TREE, lane 0 only):
        part is final, which has an outer pass)
    * - ``ctrl_cts_kill_i[l]``
      - the lane's job ended (kill or end): drop everything of the job; outstanding reads are
-       drained by the sequencer, a spill burst already started is finished (its words are
-       dropped by the cluster's output mux after a kill, as squeeze words are)
+       drained by the sequencer; a spill burst already started is finished and the cluster's
+       output mux passes it whole to the write DMA (it is never dropped, so the core's spill
+       count and the write DMA's spill_done_cnt stay equal); squeeze words of the killed job,
+       feedback words included, are dropped
    * - ``cts_ctrl_pass_valid_o[l]``, ``ctrl_cts_pass_ready_i[l]``, ``cts_ctrl_pass_o[l]``
        (``hce_cts_pass_t``)
      - CHAIN and TREE passes (see the type); HMAC uses none (the controller runs its two
