@@ -325,6 +325,11 @@ port live (inside ``hce_cluster`` it is tied off, so ``make synth-core`` does no
    * - hold
      - worst slack +39.1 ps
 
+``make synth-core`` (the whole cluster, key port tied off) with this unit: 88,562 cells (7,772
+flops), WNS 0 ps, worst slack +555.8 ps on the path the cluster page names (the sequencer's word
+FIFO to the byte counter's low word: the counter's input select gained the rebase and tail
+terms), hold +17.2 ps.
+
 The key port and the message input reach the block-buffer write only through the stage-2
 register, as before; the recipe, encoding and tail chunks are registers. Not measured: timing
 after placement and routing, and the fast corner.
