@@ -415,5 +415,6 @@ the key-lane match, the rebase partial-block clear, the restore-word priority ov
 the KMAC suffix guards, the length-fit compare), each applied to a copy and run against this
 suite, all fail at least one test; five of them needed the checks added for them (base high
 word, tail count, right_encode leading bit, rebase with resume, restore beside a running
-lane). Not run: the top-level tests (the controller does not yet send HMAC, KMAC or rebase
-jobs, so the new framing runs only in the unit bench).
+lane). ``make -C dv/top`` on both configurations with ``hce_pad_chk`` bound in every cluster:
+30 of 30 tests pass on each. The controller does not yet send HMAC, KMAC or rebase jobs, so the
+new framing runs only in the unit bench; at the top level it is not exercised yet.
