@@ -5,6 +5,11 @@ hce_pad_cnt.sv
 hce_pad_fin.sv
 hce_pad_lane.sv
 hce_pad_wr.sv
+hce_cts_tree_stack.sv
+hce_cts_tree_msg.sv
+hce_cts_tree_out.sv
+hce_cts_tree_rd.sv
+hce_cts_tree.sv
 hce_pad.sv
 hce_cluster_status.sv
 hce_cluster_ctrl.sv
