@@ -224,19 +224,29 @@ package hce_pad_pkg;
   endfunction
 
   function automatic hce_pad_kind_e kind_of(hce_alg_e alg);
+    hce_pad_kind_e kind;
     if (alg_is_keccak(alg)) begin
-      return KIND_KECCAK;
+      kind = KIND_KECCAK;
+    end else if (alg_is_sha256_family(alg)) begin
+      kind = KIND_SHA256;
+    end else begin
+      kind = KIND_SHA512;
     end
-    return alg_is_sha256_family(alg) ? KIND_SHA256 : KIND_SHA512;
+    return kind;
   endfunction
 
   // Keccak domain suffix with the first pad bit: SHA-3 0x06, SHAKE 0x1F, cSHAKE and KMAC 0x04
   // (a cSHAKE with empty N and S is SHAKE).
   function automatic logic [7:0] suffix_of(hce_alg_e alg, logic xof_plain);
+    logic [7:0] suffix;
     if ((alg == ALG_SHAKE128) || (alg == ALG_SHAKE256) || xof_plain) begin
-      return 8'h1F;
+      suffix = 8'h1F;
+    end else if ((alg == ALG_CSHAKE128) || (alg == ALG_CSHAKE256)) begin
+      suffix = 8'h04;
+    end else begin
+      suffix = 8'h06;
     end
-    return ((alg == ALG_CSHAKE128) || (alg == ALG_CSHAKE256)) ? 8'h04 : 8'h06;
+    return suffix;
   endfunction
 
 endpackage

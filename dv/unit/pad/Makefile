@@ -5,6 +5,9 @@
 #   make                                  default test set
 #   make COCOTB_TEST_FILTER=test_pad_kmac one test
 #   make BUILD_DIR=...                    put the simulator build and results elsewhere
+#   make RTL_COV=1 BUILD_DIR=...          also line, branch and toggle coverage (separate build
+#                                         folder): coverage.dat and verilator_coverage's
+#                                         annotation (annotate/) in BUILD_DIR
 # Default set:
 #   sha2     SHA-2 framing on both lanes, lengths near block and length-field boundaries,
 #            dual-lane pairs
@@ -50,10 +53,23 @@ COMPILE_ARGS += -F $(RTL_DIR)/cluster/cluster.f
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
 SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+5
-CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/core/hce_core_pkg.sv $(RTL_DIR)/cluster/*.sv $(RTL_DIR)/*/*.f \
-                         $(DV_DIR)/assert/hce_pad_*.sv)
+RTL_COV ?= 0
+ifeq ($(RTL_COV),1)
+EXTRA_ARGS += --coverage-line --coverage-toggle
+SIM_ARGS   += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/core/hce_core_pkg.sv \
+                         $(RTL_DIR)/cluster/*.sv $(RTL_DIR)/*/*.f $(DV_DIR)/assert/hce_pad_*.sv)
 
 export BUILD_DIR
 export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPATH)
+
+.DEFAULT_GOAL := all
+.PHONY: all
+all: sim
+ifeq ($(RTL_COV),1)
+	rm -rf $(BUILD_DIR)/annotate
+	verilator_coverage --annotate $(BUILD_DIR)/annotate $(BUILD_DIR)/coverage.dat
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

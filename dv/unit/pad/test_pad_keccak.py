@@ -1,8 +1,8 @@
-"""Sponge framing (FIPS 202 sections 5.1 and 6, SP 800-185 section 3.3) on lane 0: SHA3-*,
-SHAKE*, cSHAKE* with random N and S (empty N and S: plain SHAKE suffix), every message
-length within 9 bytes of a rate boundary for 0..2 blocks, random lengths; each stream is
-compared byte by byte and its output, absorbed and squeezed by the model's Keccak-f, with
-hashlib and pycryptodome."""
+"""Sponge framing (FIPS 202 sections 5.1 and 6, SP 800-185 section 3.3) on lane 0: SHA3-*, SHAKE*,
+cSHAKE* with random N and S (empty N and S: plain SHAKE suffix), every message length within 9
+bytes of a rate boundary for 0..2 blocks, random lengths; N and S of 8 KiB and more (three-byte
+length encodings); each stream is compared byte by byte and its output, absorbed and squeezed
+by the model's Keccak-f, with hashlib and pycryptodome."""
 
 import cocotb
 
@@ -48,7 +48,8 @@ async def test_pad_keccak(dut):
             count += 1
     # N and S that span several blocks
     for alg in ("cshake128", "cshake256"):
-        for ln_n, ln_s in ((0, 300), (200, 0), (150, 170), (1, 600)):
+        # 8192 bytes and more: three-byte left_encode (8 len >= 2^16)
+        for ln_n, ln_s in ((0, 300), (200, 0), (150, 170), (1, 600), (8191, 8192), (0, 9000)):
             n, s = rng.randbytes(ln_n), rng.randbytes(ln_s)
             job = cshake_job(0, alg, rng.randbytes(rng.randrange(0, 400)), n, s)
             env.start(job)

@@ -1,13 +1,13 @@
 """KMAC framing (SP 800-185 sections 2.3 and 4.3) on lane 0: bytepad(encode_string("KMAC") ||
 encode_string(S), rate), S from the auxiliary segment; bytepad(encode_string(K), rate), K from
 the key port; the message; right_encode(L); cSHAKE padding. KMAC128 and KMAC256 with S of
-0..300 bytes (also where the first group ends exactly on the rate), keys of 0..64 bytes,
-messages of 0..2 blocks with every length within 9 bytes of a rate boundary, L = 0 (KMACXOF),
-8, 256, 2^32 and 8 (2^32 - 1) bits (and L with 1 to 5 value bytes); KMAC sessions (prefixes in
-a non-final first part, right_encode in the resumed final part, resident or restored). Streams
-are compared byte by byte; outputs, absorbed and squeezed by the model's Keccak-f, with
-pycryptodome's KMAC (or its cSHAKE with N = "KMAC" where its KMAC does not take the key length
-or L)."""
+0..300 bytes (also where the first group ends exactly on the rate) and of 8 KiB and more, keys
+of 0..64 bytes, messages of 0..2 blocks with every length within 9 bytes of a rate boundary, L
+= 0 (KMACXOF), 8, 256, 2^32 and 8 (2^32 - 1) bits (and L with 1 to 5 value bytes); KMAC
+sessions (prefixes in a non-final first part, right_encode in the resumed final part, resident
+or restored). Streams are compared byte by byte; outputs, absorbed and squeezed by the model's
+Keccak-f, with pycryptodome's KMAC (or its cSHAKE with N = "KMAC" where its KMAC does not take
+the key length or L)."""
 
 import cocotb
 
@@ -66,6 +66,16 @@ async def test_pad_kmac(dut):
             env.start(job)
             await env.wait_done(job)
             check_kmac(loop, env, job, key, s, msg, l_bits)
+            count += 1
+        # S of 8 KiB and more: three-byte left_encode of its length
+        for sl in (8191, 8192, 9000):
+            s = rng.randbytes(sl)
+            key = rng.randbytes(rng.randrange(0, 65))
+            msg = rng.randbytes(rng.randrange(0, 3 * rate))
+            job = kmac_job(0, alg, msg, key, s, 256)
+            env.start(job)
+            await env.wait_done(job, max_cycles=200_000)
+            check_kmac(loop, env, job, key, s, msg, 256)
             count += 1
         # Sessions: the prefixes in a non-final first part, right_encode in the final part
         for k in range(10):
