@@ -376,7 +376,7 @@ KMAC takes, for L = 0 and for L of five value bytes).
    * - ``test_pad_keccak``
      - SHA3-*, SHAKE*, cSHAKE* with random N and S (plain SHAKE suffix for empty N and S),
        every length within 9 bytes of a rate boundary for 0..2 blocks; N and S over several
-       blocks (418 jobs)
+       blocks, and of 8 KiB and more (422 jobs)
    * - ``test_pad_hmac``
      - inner and outer passes for the six SHA-2 functions, keys of 0, 1, 55, 56, 63, 64 bytes
        and random, both lanes for SHA-224/256; the outer digest against hmac; dual-lane pairs
@@ -388,7 +388,8 @@ KMAC takes, for L = 0 and for L of five value bytes).
        to five value bytes at their smallest, largest and leading-bit-only values (2^32 x 8 =
        2^35 does not fit ``kmac_l``: L = 8 out_len with a 32-bit out_len is at most
        8 (2^32 - 1)); the byte count after each job; plain-SHAKE flags on KMAC starts and
-       restored tails (ignored); KMAC sessions, resident or restored (116 jobs)
+       restored tails (ignored); S of 8 KiB and more; KMAC sessions, resident or restored
+       (122 jobs)
    * - ``test_pad_rebase``
      - a restored base count P (0..3 blocks, near 2^61 for SHA-224/256, just below 2^64 for the
        SHA-512 family so the count carries during the pass, above 2^64 with the high word
@@ -405,16 +406,22 @@ KMAC takes, for L = 0 and for L of five value bytes).
      - flushes at random points of HASH, HMAC and KMAC jobs and of one lane of a pair; no write
        of the lane after the flush, idle after it, the next job and the other lane right
 
-Run for this page: ``make -C dv/unit/pad``: 7 tests, 7 pass (about 15 s of simulation after
-the build). ``make -C dv/unit/cluster`` at AXI_DATA_W 128 and 64, with ``hce_pad_chk`` bound as
-well: 14 of 14 pass at each width. Before the split the cluster suite gave the same results
-cycle for cycle (same simulated time of every test). Sixteen one-line faults in the padding
-RTL (the opad byte, the empty-key fill, the rebase count, the base high word, the KMAC tail
-step, its byte count and right_encode length select, the key group switch and its encoding,
-the key-lane match, the rebase partial-block clear, the restore-word priority over stage 1,
-the KMAC suffix guards, the length-fit compare), each applied to a copy and run against this
-suite, all fail at least one test; five of them needed the checks added for them (base high
-word, tail count, right_encode leading bit, rebase with resume, restore beside a running
-lane). ``make -C dv/top`` on both configurations with ``hce_pad_chk`` bound in every cluster:
-30 of 30 tests pass on each. The controller does not yet send HMAC, KMAC or rebase jobs, so the
-new framing runs only in the unit bench; at the top level it is not exercised yet.
+Run for this page: ``make -C dv/unit/pad``: 7 tests, 7 pass (about 15 s of simulation after the
+build). ``make -C dv/unit/cluster`` at AXI_DATA_W 128 and 64, with ``hce_pad_chk`` bound as well: 14
+of 14 pass at each width. Before the split the cluster suite gave the same results cycle for cycle
+(same simulated time of every test). Sixteen one-line faults in the padding RTL (the opad byte, the
+empty-key fill, the rebase count, the base high word, the KMAC tail step, its byte count and
+right_encode length select, the key group switch and its encoding, the key-lane match, the rebase
+partial-block clear, the restore-word priority over stage 1, the KMAC suffix guards, the length-fit
+compare), each applied to a copy and run against this suite, all fail at least one test; five of
+them needed the checks added for them (base high word, tail count, right_encode leading bit, rebase
+with resume, restore beside a running lane). ``make -C dv/unit/pad RTL_COV=1`` (Verilator line,
+branch and toggle coverage, verilator_coverage's annotation): every line and branch of
+``hce_pad*.sv`` is hit, per source line with the two lane instances merged; in lane 1's instance the
+Keccak and KMAC branches are not (the lane rules give lane 1 SHA-224/256 jobs only), and the
+remaining misses of the summary (line 70.1 %, branch 94.8 %, toggle 96.1 % over all compiled files)
+are functions of the shared packages that the unit does not call. The counter's high-word increment
+is hit twice (the rebase bases that carry). ``make -C dv/top`` on both configurations with
+``hce_pad_chk`` bound in every cluster: 30 of 30 tests pass on each. The controller does not yet
+send HMAC, KMAC or rebase jobs, so the new framing runs only in the unit bench; at the top level it
+is not exercised yet.
