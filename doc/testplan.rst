@@ -142,6 +142,21 @@ configuration finishes in about 8 minutes including the Verilator build. Secure-
 shorter stimulus where a test scales with the configuration: boundary lengths for k = 0 and 1
 blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
 
+Keyed MACs and the key store. ``make -C dv/top mac`` runs ``MAC_TESTS`` (``test_hmac``,
+``test_kmac``, ``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race``,
+``test_key_load_mix``, ``test_hmac_latency``); each joins the default set once it passes on main
+and is listed in ``dv/known_failures.txt`` until then. What was run: on this branch's main (no
+key store, no MAC paths) every one of them fails as the specification predicts for such a
+build (HMAC and KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the
+sideband port never ready); with the key store, the cluster's key use and MAC passes and the
+padding unit's MAC framing merged and FEATURE bits 3 and 4 set, all seven pass on both
+configurations, and a key store whose holders are never killed fails ``test_key_status`` and
+``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the
+key length passes every MAC test: the key beats and the padding unit use only the key's
+length, so no top-level result shows those bytes (the key store's unit bench checks them).
+``test_hmac_latency`` measured 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the
+64-byte HMAC-SHA-256 job; it has no target (INFO).
+
 Measurements. ``test_latency``, ``test_read_util`` and ``test_pair_perf`` print the figure, its
 target and PASS or MISS; the pairing rate of ``test_pair_mix`` is INFO. The targets are
 specified at Datacenter-RoT: there a MISS fails the test, and the lead lists it as a known
