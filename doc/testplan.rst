@@ -153,7 +153,7 @@ padding unit's MAC framing merged and FEATURE bits 3 and 4 set, all seven pass o
 configurations, and a key store whose holders are never killed fails ``test_key_status`` and
 ``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the
 key length passes every MAC test: the key beats and the padding unit use only the key's
-length, so no top-level result shows those bytes (the key store's unit bench checks them).
+length, so no top-level result shows those bytes (only a bench at the key store's ports can).
 ``test_hmac_latency`` measured 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the
 64-byte HMAC-SHA-256 job; it has no target (INFO).
 
