@@ -114,6 +114,15 @@ read) is a command of node_len bytes at ``scratch_addr + 64 d`` with ``spill`` s
 entry's spill sequence number; it goes first at the command register. Because every leaf read
 ahead of it has room reserved, a fill queued behind leaf reads always gets its data.
 
+The read DMA releases a spill read while ``(done - spill_seq) mod 256 < 128``. In a deep tree
+at a small limit the left subtree's entry waits in the scratch buffer while the right subtree
+spills and fills many times (800 leaves at limit 2: 143 later bursts; 4,096 leaves at limit 2:
+1,023), so its own number would fall out of the 8-bit window and the read would be held for
+ever. When the core's count is 128 or more past the entry's number (``(count - number) mod
+256 >= 128``), the fill carries the current count instead: the entry's own burst is long
+complete (a handful of bursts are in flight at most), and the read waits only for the bursts
+still in flight.
+
 No read is issued before the node-stack RAM has been zeroed after reset (512 cycles at 64
 entries): a job started earlier waits for it; its template is taken into flops meanwhile.
 
@@ -267,6 +276,10 @@ written independently of the stack evaluation.
      - limits 2, 3 and 4 from stack_limit, tree_limit_i or both, a limit of 1 taken as 2,
        trees of 5 to 100 leaves, slow BRESPs and slow spill reads; burst layout, scratch
        addresses, sequence numbers, as many fills as spills
+   * - ``test_tree_spill_wrap``
+     - an 800-leaf SHA-256 tree at limit 2 (399 spills): a fill whose entry is 143 bursts old
+       carries the core's current count and is released; root, counts and every fill's
+       sequence number checked
    * - ``test_tree_ecc``
      - one-bit injection into a leaf and a feedback word (corrected, root right); two-bit
        injection found by a pass read, a spill-burst read and the root read (one error,
@@ -288,7 +301,7 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (7 tests) and ``make -C dv/unit/cts_tree
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (8 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level

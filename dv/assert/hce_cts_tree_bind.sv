@@ -32,7 +32,7 @@ bind hce_cts_tree hce_cts_tree_chk #(
     .limit_q              (limit_q),
     .spill_cnt_q          (spill_cnt_q),
     .fill_ack             (fill_ack),
-    .fill_seq             (map_seq_q[below_idx]),
+    .fill_seq             (fill_seq),
     .free_q               (free_q),
     .free_first           (free_first),
     .ctl_alloc            (ctl_alloc),

@@ -132,6 +132,7 @@ module hce_cts_tree
   logic [11:0] map_start_q[DEPTH_MAX];
   logic [7:0] map_seq_q[DEPTH_MAX];
   logic [7:0] spill_cnt_q;
+  logic [7:0] fill_seq;
   logic [SLOT_W-1:0] fill_slot_q;
   logic [SLOT_W-1:0] fb_slot_q;
   logic err_sent_q;
@@ -456,6 +457,15 @@ module hce_cts_tree
     end
   end
 
+  // Sequence number of a fill. The read DMA releases a spill read while (done - seq) mod 256 is
+  // below 128, so an entry spilled 128 or more bursts ago (a deep tree at a small limit: its
+  // left subtree waits in the scratch buffer while the right one spills and fills) would be
+  // held for ever behind its own number. Its burst is long complete (far fewer than 128 bursts
+  // are in flight), so its read carries the current count instead: it waits at most for the
+  // bursts still in flight.
+  assign fill_seq = (((spill_cnt_q - map_seq_q[below_idx]) & 8'h80) != 8'h00) ? spill_cnt_q :
+      map_seq_q[below_idx];
+
   // ---------------------------------------------------------------------------------------------
   // Pass descriptor
   // ---------------------------------------------------------------------------------------------
@@ -535,7 +545,7 @@ module hce_cts_tree
       .alloc_slot_i(free_first),
       .fill_req_i  (fill_req),
       .fill_addr_i (fill_addr),
-      .fill_seq_i  (map_seq_q[below_idx]),
+      .fill_seq_i  (fill_seq),
       .fill_slot_i (free_first),
       .fill_ack_o  (fill_ack),
       .fill_done_o (fill_done),

@@ -549,7 +549,14 @@ class OutModel:
             # The burst is still held in the tree sequencer: checked when its header comes.
             self.fill_checks[addr] = seq
         elif want != seq:
-            self.env.loop.error(f"spill read of {addr:#x}: spill_seq {seq}, burst number {want}")
+            # An entry whose burst is 128 or more bursts back falls out of the read DMA's
+            # 8-bit window: its read carries the core's spill count (the bursts the tree
+            # sequencer has started; the last one may not have shown its header yet).
+            old = ((seq - want) & 0xFF) >= 128
+            now = ((seq - self.issued) & 0xFF) in (0, 1)
+            if not (old and now):
+                self.env.loop.error(f"spill read of {addr:#x}: spill_seq {seq}, "
+                                    f"burst number {want}, bursts issued {self.issued}")
 
     def drive(self, cycle):
         while self.bresp and self.bresp[0][0] <= cycle:
