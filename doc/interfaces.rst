@@ -1130,8 +1130,11 @@ aligned), counts its BRESP in the job's outstanding writes (an error BRESP ends 
 WRITE_BUS), and keeps per core ``spill_done_cnt`` (8 bits) of spill BRESPs taken. The read DMA
 holds a command with ``spill`` until ``spill_seq_ok(spill_done_cnt[core], spill_seq)``; the tree
 sequencer gives each spilled entry the number of spill bursts its core had issued up to and
-including that entry's burst (wrapping at 256). A retried TREE job (ST_RETRY) rewrites its
-spill entries; the write DMA's rewind does not apply to spill bursts.
+including that entry's burst (wrapping at 256); a spill read of an entry whose number the core's
+count has passed by 128 or more (``(count - number) mod 256 >= 128``, a deep tree at a small
+limit) carries the core's current count instead, as its own number would never pass
+``spill_seq_ok`` again. A retried TREE job (ST_RETRY) rewrites its spill entries; the write
+DMA's rewind does not apply to spill bursts.
 
 Engine registers added
 ~~~~~~~~~~~~~~~~~~~~~~
