@@ -163,7 +163,8 @@ fill's last word. Only pushes spill and only combines fill, so a burst is always
 before its entry's fill, and one burst runs at a time.
 
 Spill sequence and kills: a burst started before a kill is finished and counted in the core's
-sequence. The write DMA's ``spill_done_cnt`` stays in step only if every started burst reaches
+sequence; no burst starts in the kill cycle itself (the spill step and the burst start are
+dropped with the job), so a burst never begins after its job ended. The write DMA's ``spill_done_cnt`` stays in step only if every started burst reaches
 it whole; the output mux must therefore pass a started spill burst on to the write DMA (or the
 write DMA count it) even after the job's kill, else later fills of that core wait for a BRESP
 that never comes.
@@ -288,6 +289,10 @@ written independently of the stack evaluation.
    * - ``test_tree_kill``
      - 24 kills at random points of jobs of 2 to 40 leaves with and without spill, feedback
        still arriving after some; idle, bursts finished, the next job right
+   * - ``test_tree_kill_spill``
+     - 8 jobs at limit 2 killed in the very cycle a spill burst would start: no burst of the
+       killed job starts in or after the kill cycle, the spill count equals the bursts seen,
+       the next job right
    * - ``test_tree_random``
      - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
        prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
@@ -301,7 +306,7 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (8 tests) and ``make -C dv/unit/cts_tree
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (9 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level

@@ -376,8 +376,13 @@ module hce_cts_tree
       out_start = 1'b0;
       out_root  = 1'b0;
     end
+    // A kill drops the job at once: no output burst starts in its cycle (a spill burst would be
+    // counted in the core's spill sequence after its job ended).
     if (ctrl_cts_kill_i) begin
-      state_d = ST_IDLE;
+      state_d   = ST_IDLE;
+      do_spill  = 1'b0;
+      out_start = 1'b0;
+      out_root  = 1'b0;
     end
   end
 

@@ -5,7 +5,7 @@
 //            the last; the slot is freed once its last read is issued. The root of a one-leaf
 //            tree is the leaf's node_len bytes as DATA words (byte count on the final word,
 //            burst_end on it), then done_o. A burst once started is always finished, also after
-//            a kill (the cluster's output mux drops the words of a killed job).
+//            a kill (the cluster's output mux passes a started spill burst whole).
 // Latency  : first word on out_o 1 cycle after the start (spill header) or 3 cycles (root);
 //            then one word per cycle while the output mux takes them.
 // Handshake: start_i only while busy_o is low. out_* valid/ready, payload from flops and the
