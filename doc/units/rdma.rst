@@ -24,14 +24,14 @@ Derived: ``NUM_SLOTS = min(16, RD_BUF_BYTES / (16 * BB))`` slots of 16 beats (th
 ARID index, 4 bits); ``SHARE = max(1, NUM_SLOTS / NUM_STREAMS)``; ``STREAM_CAP =
 max(SHARE, NUM_SLOTS / 2)``. Datacenter-RoT: 16 slots, SHARE 2, STREAM_CAP 8. Secure-boot:
 4 slots (2 may be outstanding), SHARE 2, STREAM_CAP 2. A buffer larger than 16 slots is not
-used beyond 16 slots. Fixed: command FIFO depth 4 per stream, output buffer depth 4 per stream.
+used beyond 16 slots. Fixed: command FIFO depth 5 per stream, output buffer depth 4 per stream.
 
 Data path
 ---------
 
 ::
 
-   cmd --> [skid] --> end = addr+len-1 --> stream FIFOs (4) --> splitters --> RR issue --> AR
+   cmd --> [skid] --> end = addr+len-1 --> stream FIFOs (5) --> splitters --> RR issue --> AR
                        (bypassed when empty) ----------------^        | slot, burst entry
    R --> [reg] --> buffer write {slot, beat}            per-stream slot-order FIFOs
                      |                                             |
@@ -67,8 +67,11 @@ No stream blocks another inside the read DMA: a stream whose output is stalled k
 STREAM_CAP slots (leaving at least SHARE free while others ask) and releases nothing, while
 other streams keep issuing and releasing. The one shared resource is the command input, which
 takes commands in arrival order: a command for a stream whose command FIFO is full waits and
-holds the commands behind it. The FIFO holds 4 commands beyond the active one, which covers the
-commands a cluster lane issues per job.
+holds the commands behind it. The FIFO holds 5 commands beyond the active one, which covers the
+commands a cluster lane issues per job, also with a spill read held at its head: the tree
+sequencer keeps at most one fill and four leaf reads (its LEAF_AHEAD) outstanding, and may issue
+all four leaves after the fill, so a held spill read never fills its stream's FIFO and the
+shared input never waits for a spill write.
 
 Spill reads
 -----------
@@ -196,12 +199,16 @@ test_rdma_spill_random  spill reads (random streams, older entries too, counts f
                         wrap) mixed into random plain reads on every stream, AR, R and output
                         backpressure, counts stepping at random times: the same AR rule for every
                         spill read, every beat checked
+test_rdma_spill_deep    every core's lane-0 stream gets one spill read held for its write and four
+                        plain reads behind it (a tree lane's most), the lane-1 streams plain reads:
+                        every lane-1 command completes while the spill reads are held (with a
+                        4-deep stream FIFO the fifth command blocked the shared command input)
 ======================  ========================================================================
 
 The spill tests fail with the hold removed from the splitter's load (mutation run on a copy of
 the source, not kept).
 
-Measured (both configurations, all ten tests of the eight modules pass; ``make -C
+Measured (both configurations, all eleven tests of the nine modules pass; ``make -C
 dv/unit/rdma``): with four streams (0, 2, 4,
 6) reading 4 KiB each from a memory with 100-cycle latency, RVALID && RREADY was high on 1024 of
 1125 aclk cycles from the first AR to the last R beat (0.910) in the Datacenter-RoT configuration.

@@ -67,7 +67,10 @@ module hce_rdma
   localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned SHARE = (NUM_SLOTS / NUM_STREAMS > 1) ? NUM_SLOTS / NUM_STREAMS : 1;
   localparam int unsigned STREAM_CAP = (NUM_SLOTS / 2 > SHARE) ? NUM_SLOTS / 2 : SHARE;
-  localparam int unsigned CMD_DEPTH = 4;
+  // A stream's command FIFO holds a held spill read and the four leaf reads that a tree lane
+  // may issue behind it (LEAF_AHEAD of hce_cts_tree_rd), so a held spill read never fills it
+  // and the shared command input never waits for a spill write.
+  localparam int unsigned CMD_DEPTH = 5;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned RAM_ADDR_W = SLOT_W + BURST_LEN_W;
   localparam int unsigned RAM_DATA_W = AXI_DATA_W + 1;

@@ -33,6 +33,7 @@ COCOTB_RESULTS_FILE := $(BUILD_DIR)/$(CONFIG)/results.xml
 COCOTB_TOPLEVEL := hce_rdma_tb
 RDMA_TESTS := test_rdma_random,test_rdma_bus_err,test_rdma_ecc,test_rdma_hol,test_rdma_throughput
 RDMA_TESTS := $(RDMA_TESTS),test_rdma_issue_fair,test_rdma_scrub,test_rdma_spill
+RDMA_TESTS := $(RDMA_TESTS),test_rdma_spill_deep
 COCOTB_TEST_MODULES ?= $(RDMA_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
