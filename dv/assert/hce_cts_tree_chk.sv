@@ -140,12 +140,13 @@ module hce_cts_tree_chk
       (depth_q >= spilled_q) |-> ((SLOT_W + 1)'(depth_q - spilled_q) <= limit_q))
   else $error("hce_cts_tree_chk: on-chip entries above the limit");
 
-  // Spill ordering: the entry read back was spilled by a burst already started.
+  // Spill ordering: the entry read back was spilled by a burst already started, and the
+  // number lies in the read DMA's window (else the read would be held for ever).
   a_fill_seq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ack |-> spill_seq_ok(
       spill_cnt_q, fill_seq
   ))
-  else $error("hce_cts_tree_chk: spill read of a burst not started");
+  else $error("hce_cts_tree_chk: spill read of a burst not started or outside the window");
 
   a_fill_spilled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill_ack |-> (spilled_q != 5'd0))
@@ -162,6 +163,11 @@ module hce_cts_tree_chk
   else $error("hce_cts_tree_chk: two reservations in one cycle");
 
   // Sub-unit starts.
+  // A kill drops the job at once: no output burst starts in its cycle.
+  a_out_start_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_cts_kill_i |-> !out_start)
+  else $error("hce_cts_tree_chk: output burst started in a kill cycle");
+
   a_out_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_start |-> !out_busy)
   else $error("hce_cts_tree_chk: burst started while one runs");
