@@ -146,8 +146,11 @@ Spill and fill
 --------------
 
 The limit is the smallest non-zero of the descriptor's stack_limit, ``tree_limit_i`` (sampled
-at the start) and ``STACK_ENTRIES``, and at least 2. A leaf push that finds as many on-chip
-entries as the limit first starts a spill burst of the oldest on-chip entry (depth d):
+at the start) and ``STACK_ENTRIES``, and at least 2; the 8-bit limits are compared in full
+(9 bits), so a limit of 65 to 255 is the stack size and not its low ``SLOT_W + 1`` bits (130
+is not 2, and a tree that fits on chip writes nothing to its scratch buffer). A leaf push that
+finds as many on-chip entries as the limit first starts a spill burst of the oldest on-chip
+entry (depth d):
 
 * header: DATA, spill and spill_hdr set, ``data[ADDR_W-1:0] = scratch_addr + 64 d``,
   ``data[ADDR_W+1:ADDR_W]`` = CORE_ID, bits above zero; then 8 DATA words with spill set,
@@ -164,10 +167,10 @@ before its entry's fill, and one burst runs at a time.
 
 Spill sequence and kills: a burst started before a kill is finished and counted in the core's
 sequence; no burst starts in the kill cycle itself (the spill step and the burst start are
-dropped with the job), so a burst never begins after its job ended. The write DMA's ``spill_done_cnt`` stays in step only if every started burst reaches
-it whole; the output mux must therefore pass a started spill burst on to the write DMA (or the
-write DMA count it) even after the job's kill, else later fills of that core wait for a BRESP
-that never comes.
+dropped with the job), so a burst never begins after its job ended. The write DMA's
+``spill_done_cnt`` stays in step only if every started burst reaches it whole; the output mux
+must therefore pass a started spill burst on to the write DMA (or the write DMA count it) even
+after the job's kill, else later fills of that core wait for a BRESP that never comes.
 
 One-leaf tree
 -------------
@@ -281,6 +284,10 @@ written independently of the stack evaluation.
      - an 800-leaf SHA-256 tree at limit 2 (399 spills): a fill whose entry is 143 bursts old
        carries the core's current count and is released; root, counts and every fill's
        sequence number checked
+   * - ``test_tree_limit_wide``
+     - stack_limit and tree_limit_i of 65 to 255 (bit 7 set among them) alone, together and
+       with a small other limit: no spill burst while the tree fits the 64-entry stack, spill
+       when the small limit stands
    * - ``test_tree_ecc``
      - one-bit injection into a leaf and a feedback word (corrected, root right); two-bit
        injection found by a pass read, a spill-burst read and the root read (one error,
@@ -306,7 +313,7 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (9 tests) and ``make -C dv/unit/cts_tree
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (10 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level

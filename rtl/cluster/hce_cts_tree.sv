@@ -233,12 +233,14 @@ module hce_cts_tree
   // Job registers. The on-chip limit is the smallest non-zero of the descriptor's stack_limit,
   // the core's tree_limit and STACK_ENTRIES, and at least 2.
   // ---------------------------------------------------------------------------------------------
+  // The compares are 9 bits wide: a limit of 128 to 255 must not lose bit 7 to the LIMIT_W
+  // bits of a 64-entry stack (130 would read as 2). A limit taken is below limit_d, so it fits.
   always_comb begin
     limit_d = LIMIT_W'(STACK_ENTRIES);
-    if ((tree_limit_i != 8'd0) && (LIMIT_W'(tree_limit_i) < limit_d)) begin
+    if ((tree_limit_i != 8'd0) && ({1'b0, tree_limit_i} < 9'(limit_d))) begin
       limit_d = LIMIT_W'(tree_limit_i);
     end
-    if ((tp.stack_limit != 8'd0) && (LIMIT_W'(tp.stack_limit) < limit_d)) begin
+    if ((tp.stack_limit != 8'd0) && ({1'b0, tp.stack_limit} < 9'(limit_d))) begin
       limit_d = LIMIT_W'(tp.stack_limit);
     end
     if (limit_d < LIMIT_W'(2)) begin
