@@ -111,7 +111,8 @@ events of never-written words are dropped (the RAM has no reset). A write-back n
 injected flip. ``syn/synth_unit.sh hce_rdma rtl/dma/dma.f aclk`` with the scrubber
 (Datacenter-RoT, ASAP7 RVT slow corner, 2000 ps, before placement, the buffer as flops of the
 behavioral RAM model): 251,991 cells, worst setup slack 369 ps, in the release stage's slot
-FIFOs, not on a scrub path; run once, no make target.
+FIFOs, not on a scrub path; run once, no make target, with the 4-deep stream command FIFOs
+(not rerun since they hold 5: about 840 more flops at Datacenter-RoT).
 
 Release and realignment
 -----------------------
