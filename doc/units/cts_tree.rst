@@ -208,6 +208,12 @@ the feedback port; a burst started is finished. ``cts_ctrl_idle_o``: no job step
 message word or child read in flight, no command offered or outstanding in the return order,
 no feedback buffered and no burst running.
 
+A start comes only while the sequencer is idle (the checker asserts it). The controller pulses
+the kill when a lane's job ends and may accept the lane's next TREE job in the same cycle, so a
+start in a kill cycle belongs to the new job and wins over the kill in the stack controller,
+the job flag and the read scheduler (the chain sequencer's rule as well); being idle, the
+sequencer holds nothing of the ended job that the kill would still have to drop.
+
 Throughput
 ----------
 
@@ -300,6 +306,9 @@ written independently of the stack evaluation.
      - 8 jobs at limit 2 killed in the very cycle a spill burst would start: no burst of the
        killed job starts in or after the kill cycle, the spill count equals the bursts seen,
        the next job right
+   * - ``test_tree_start_kill``
+     - 10 jobs of 1 to 24 leaves (with and without spill, SHA-256 and SHAKE256), each started
+       in the cycle of the previous job's end kill: every root right, idle after each
    * - ``test_tree_random``
      - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
        prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
@@ -313,7 +322,7 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (10 tests) and ``make -C dv/unit/cts_tree
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level

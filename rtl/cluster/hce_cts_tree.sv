@@ -15,9 +15,9 @@
 // Handshake: valid/ready on every channel; pass_valid rises only once the previous pass's
 //            feedback is written. seq_cts_ready_o and, outside a pass's feedback, fb_ready_o
 //            are always high. cts_ctrl_err_o pulses once per job (ST_STACK_ECC, RAM word
-//            address); the job then waits for its kill. A kill drops the job at once; an
-//            output burst already started is finished. No job is started before the RAM has
-//            been zeroed after reset (the leaf reads wait for it).
+//            address); the job then waits for its kill. A kill drops the job at once (a burst
+//            started is finished); a start (only while idle) in a kill cycle is the next job's.
+//            Leaf reads wait until the RAM has been zeroed after reset.
 module hce_cts_tree
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -385,6 +385,11 @@ module hce_cts_tree
       do_spill  = 1'b0;
       out_start = 1'b0;
       out_root  = 1'b0;
+    end
+    // A start in the cycle of a kill (the previous job's end) belongs to the next job: the
+    // sequencer is idle then, so nothing of the ended job is left to drop.
+    if (ctrl_cts_start_i) begin
+      state_d = ST_RUN;
     end
   end
 
@@ -761,11 +766,11 @@ module hce_cts_tree
     if (!rst_ni) begin
       err_sent_q <= 1'b0;
       job_q      <= 1'b0;
-    end else if (ctrl_cts_kill_i) begin
-      job_q <= 1'b0;
     end else if (ctrl_cts_start_i) begin
       err_sent_q <= 1'b0;
       job_q      <= 1'b1;
+    end else if (ctrl_cts_kill_i) begin
+      job_q <= 1'b0;
     end else if (job_err) begin
       err_sent_q <= 1'b1;
     end

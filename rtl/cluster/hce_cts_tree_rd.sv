@@ -11,7 +11,8 @@
 //            written to the node stack in the cycle it arrives.
 // Handshake: cts_seq_cmd valid/ready from the command register; the word stream is always
 //            taken (words of no job are dropped). fill_req_i is held until fill_ack_o.
-//            A kill drops the command offered, stops issuing and drops the words that follow.
+//            A kill drops the command offered, stops issuing and drops the words that follow;
+//            a start (only while idle) in the cycle of a kill starts the next job.
 module hce_cts_tree_rd
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -154,11 +155,11 @@ module hce_cts_tree_rd
     if (!rst_ni) begin
       active_q <= 1'b0;
       issued_q <= '0;
-    end else if (kill_i) begin
-      active_q <= 1'b0;
     end else if (start_i) begin
       active_q <= 1'b1;
       issued_q <= '0;
+    end else if (kill_i) begin
+      active_q <= 1'b0;
     end else if (leaf_load) begin
       issued_q <= issued_q + 1'b1;
     end

@@ -30,7 +30,7 @@ COCOTB_TOPLEVEL := hce_cts_tree
 TB_TOP :=
 TREE_TESTS := test_tree_sizes,test_tree_algs,test_tree_spill,test_tree_ecc,test_tree_kill
 TREE_TESTS := $(TREE_TESTS),test_tree_random,test_tree_perf,test_tree_spill_wrap
-TREE_TESTS := $(TREE_TESTS),test_tree_kill_spill,test_tree_limit_wide
+TREE_TESTS := $(TREE_TESTS),test_tree_kill_spill,test_tree_limit_wide,test_tree_start_kill
 endif
 COCOTB_TEST_MODULES ?= $(TREE_TESTS)
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/unit/core:$(PYTHONPATH)
