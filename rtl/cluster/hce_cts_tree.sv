@@ -71,6 +71,8 @@ module hce_cts_tree
 
   localparam int unsigned NODE_WORDS = SPILL_BURST_WORDS;
   localparam int unsigned TMPL_WORDS = 32;
+  // Leaf reads ahead of the pushes. The read DMA's stream command FIFO (5 deep) holds a fill
+  // held for its spill write with this many leaf reads behind it; raise both together.
   localparam int unsigned LEAF_AHEAD = 4;
   localparam int unsigned SLOT_W = $clog2(STACK_ENTRIES);
   localparam int unsigned WIDX_W = $clog2(NODE_WORDS);
