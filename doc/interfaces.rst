@@ -916,7 +916,8 @@ cSHAKE):
   MTH(D[k:n])) with k the largest power of two below n; a single leaf is its own value (no
   hash). A node whose left subtree covers leaves a .. a + 2^h - 1 has height h + 1 and index
   ``a >> (h + 1)``. The root (node_len bytes) is written to dst_addr; leaf_count = 1 writes
-  leaf 0 unchanged. out_bytes = node_len.
+  leaf 0 unchanged (no pass: the context is not read, so a one-leaf TREE makes no midstate
+  check). out_bytes = node_len.
 * The engine evaluates the tree with a stack in leaf order (push a leaf; while the two top
   entries have the same height, replace them by their parent; at the end fold the stack from
   the top): at most ceil(log2(leaf_count)) + 1 live entries.
