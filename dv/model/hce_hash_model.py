@@ -536,3 +536,114 @@ def hmac(alg: str, key: bytes, msg: bytes) -> bytes:
     ipad = bytes(k ^ 0x36 for k in key)
     opad = bytes(k ^ 0x5C for k in key)
     return sha2(alg, opad + sha2(alg, ipad + msg))
+
+
+# ------------------------------------------------------------------------------------------------
+# CHAIN and TREE jobs (unit interfaces, "Chain, tree, key and MAC channels", Descriptor rules)
+# ------------------------------------------------------------------------------------------------
+CTR_OFF_UNUSED = 0xFF   # ctr_off1, height_off, index_off: field not used
+
+
+def chain_counter(ctr_start: int, step: int, ctr_width: int) -> bytes:
+    """Counter bytes of a step: (ctr_start + step) mod 2^(8 ctr_width), big-endian."""
+    return ((ctr_start + step) % (1 << (8 * ctr_width))).to_bytes(ctr_width, "big")
+
+
+def chain_template(template: bytes, step: int, prev: Optional[bytes], ctr_off0: int,
+                   ctr_off1: int, ctr_width: int, ctr_start: int, fb_off: int) -> bytes:
+    """T_step: the template with, for step >= 1, the previous step's first fb_len output bytes
+    (prev) at fb_off, then the counter at ctr_off0 and, unless 0xFF, at ctr_off1 (counter bytes
+    win where they overlap the feedback)."""
+    t = bytearray(template)
+    if step and prev:
+        t[fb_off:fb_off + len(prev)] = prev
+    ctr = chain_counter(ctr_start, step, ctr_width)
+    t[ctr_off0:ctr_off0 + ctr_width] = ctr
+    if ctr_off1 != CTR_OFF_UNUSED:
+        t[ctr_off1:ctr_off1 + ctr_width] = ctr
+    if len(t) != len(template):
+        raise ValueError("a patch runs past the template")
+    return bytes(t)
+
+
+def chain(alg: str, prefix: bytes, template: bytes, steps: int, ctr_off0: int, ctr_off1: int,
+          ctr_width: int, ctr_start: int, fb_off: int, fb_len: int,
+          out_len: int = 0) -> List[tuple]:
+    """Every step of a CHAIN job: a list of (T_i, message prefix || T_i, output). Steps before
+    the last output fb_len bytes (the part fed back), the last one out_len bytes (0: the
+    algorithm's default length). The job's result is the last step's output."""
+    if not 1 <= steps <= 255:
+        raise ValueError("steps 1..255")
+    out = []
+    prev = None
+    for i in range(steps):
+        t = chain_template(template, i, prev, ctr_off0, ctr_off1, ctr_width, ctr_start, fb_off)
+        msg = prefix + t
+        n = fb_len if i < steps - 1 else (out_len or DIGEST_BYTES[alg])
+        value = digest(alg, msg, n)
+        out.append((t, msg, value))
+        prev = value[:fb_len] if i < steps - 1 else None
+    return out
+
+
+def tree_node_template(template: bytes, left: bytes, right: bytes, child_off: int,
+                       height_off: int, index_off: int, height: int, index: int) -> bytes:
+    """T of one node: the template with the left child at child_off, the right child after it,
+    the height byte at height_off and the 32-bit big-endian index at index_off (each unless
+    0xFF). The fields are written in that order, so a later field wins an overlap."""
+    t = bytearray(template)
+    t[child_off:child_off + len(left)] = left
+    t[child_off + len(left):child_off + len(left) + len(right)] = right
+    if height_off != CTR_OFF_UNUSED:
+        t[height_off] = height & 0xFF
+    if index_off != CTR_OFF_UNUSED:
+        t[index_off:index_off + 4] = (index & 0xFFFFFFFF).to_bytes(4, "big")
+    if len(t) != len(template):
+        raise ValueError("a field runs past the template")
+    return bytes(t)
+
+
+def tree(alg: str, prefix: bytes, template: bytes, leaves: List[bytes], child_off: int,
+         height_off: int, index_off: int, node_len: int, trace: Optional[list] = None) -> bytes:
+    """Root of a TREE job, evaluated with the engine's stack in leaf order: push a leaf; while
+    the two top entries have the same height, replace them by their parent; at the end fold
+    the stack from the top. An entry is (value, h, a): a subtree whose left part is a perfect
+    subtree of 2^h leaves starting at leaf a; a node over a left subtree (h, a) has height h + 1
+    and index a >> (h + 1). A single leaf is its own value. trace, when given, receives one
+    (node template, message, height, index, value) per node in evaluation order."""
+    if not leaves:
+        raise ValueError("at least one leaf")
+    stack = []
+
+    def node(left, right):
+        lv, lh, la = left
+        height = lh + 1
+        index = la >> height
+        t = tree_node_template(template, lv, right[0], child_off, height_off, index_off,
+                               height, index)
+        msg = prefix + t
+        value = digest(alg, msg, node_len)
+        if trace is not None:
+            trace.append((t, msg, height, index, value))
+        return value
+
+    for j, leaf in enumerate(leaves):
+        if len(leaf) != node_len:
+            raise ValueError("every leaf is node_len bytes")
+        stack.append((bytes(leaf), 0, j))
+        while len(stack) >= 2 and stack[-1][1] == stack[-2][1]:
+            right = stack.pop()
+            left = stack.pop()
+            stack.append((node(left, right), left[1] + 1, left[2]))
+    while len(stack) >= 2:
+        right = stack.pop()
+        left = stack.pop()
+        # the folded entry keeps the left subtree's shape for the next fold's height and index
+        stack.append((node(left, right), left[1], left[2]))
+    return stack[0][0]
+
+
+def tree_stack_depths(leaf_count: int) -> List[int]:
+    """Whole-stack size right after each push of the stack evaluation (leaf j: popcount(j) + 1
+    entries before the merges)."""
+    return [bin(j).count("1") + 1 for j in range(leaf_count)]

@@ -412,6 +412,11 @@ class HceExpect:
     session_part: str = ""           # first, update, last or squeeze ("" for one-shot)
     xof_skip: int = 0                # XOF bytes of the session's stream before this output:
                                      # the output is bytes xof_skip.. of the one-shot XOF of msg
+    # CHAIN and TREE: every hash the job computes, as (message prefix || T, output bytes,
+    # output), for the independent check of each step or node; None for other operations
+    hash_steps: Optional[List[Tuple[bytes, int, bytes]]] = None
+    scratch: Tuple[int, int] = (0, 0)   # TREE: byte range spill bursts may write
+    spill_must: int = 0              # TREE: stack depths 0..spill_must-1 are spilled for sure
 
     @property
     def record_tag(self) -> int:
@@ -550,7 +555,8 @@ def apply_alt_status(exp: HceExpect, cpl: HceCompletion) -> None:
     if exp.alt_status and cpl.status in exp.alt_status and cpl.status != exp.status:
         exp.status = cpl.status
         exp.detail = None
-        exp.out_bytes = 0
+        # a WRITE_BUS job may have written part of its output (count not predicted)
+        exp.out_bytes = None if cpl.status == ST_WRITE_BUS else 0
         exp.out_data = None
 
 
@@ -806,16 +812,10 @@ class HceTlm:
                 break
         if op_ok and d.op in (OP_HASH, OP_HMAC, OP_KMAC) and any(d.params):
             fails.append((self.DETAIL_PARAMS, "params on a HASH, HMAC or KMAC"))
-        if d.op == OP_CHAIN:
-            p = d.params
-            if p[6] or p[7] or p[0] == 0 or not 1 <= p[3] <= 4:
-                fails.append((self.DETAIL_OP_PARAMS, "chain parameters"))
-        if d.op == OP_TREE:
-            p = d.params
-            leaves = p[0] | (p[1] << 8)
-            scratch = int.from_bytes(p[8:16], "little")
-            if p[2] or not 1 <= leaves <= TREE_LEAVES_MAX or scratch >> ADDR_W:
-                fails.append((self.DETAIL_OP_PARAMS, "tree parameters"))
+        if d.op in (OP_CHAIN, OP_TREE):
+            why = cts_param_failures(d)
+            if why:
+                fails.append((self.DETAIL_OP_PARAMS, "; ".join(why)))
         return fails
 
     def validate(self, d: HceDescriptor) -> Optional[str]:
@@ -861,6 +861,8 @@ class HceTlm:
             exp.detail = self.invalid_detail(d)
         elif d.op in self.unsupported_ops:
             exp.status = ST_UNSUPPORTED
+        elif d.op in (OP_CHAIN, OP_TREE):
+            predict_cts(self, exp, d, mem_read)
         elif d.op == OP_HASH and not self.sessions_supported and \
                 (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
             exp.status = ST_UNSUPPORTED
@@ -1196,3 +1198,246 @@ class HceCtxStore:
         exp.out_data = out
         exp.out_bytes = len(out)
         exp.dst_len = len(out)
+
+
+# ------------------------------------------------------------------------------------------------
+# CHAIN and TREE jobs (unit interfaces, "Chain, tree, key and MAC channels": Descriptor rules)
+# ------------------------------------------------------------------------------------------------
+FIELD_UNUSED = 0xFF          # ctr_off1, height_off, index_off: the field is not used
+SPILL_ENTRY_BYTES = 64       # one node-stack entry in the scratch buffer
+REG_ENG_BASE = 0x800
+EREG_TREE_LIMIT = REG_ENG_BASE + 0x28   # [8c+7:8c] node-stack limit of core c, 0 = none
+FEAT_CHAIN = 5
+FEAT_TREE = 6
+TREE_MAX_TEMPLATE_BLOCKS = 2  # SHA-2 TREE templates: up to two blocks with the padding
+
+
+@dataclasses.dataclass
+class HceChainParams:
+    """hce_chain_params_t, descriptor bytes 48-63."""
+    steps: int = 1
+    ctr_off0: int = 0
+    ctr_off1: int = FIELD_UNUSED
+    ctr_width: int = 4
+    fb_off: int = 4
+    fb_len: int = 1
+    ctr_start: int = 0
+    rsvd: int = 0
+    rsvd_hi: int = 0
+
+    def pack(self) -> bytes:
+        return struct.pack("<BBBBBBHII", self.steps & 0xFF, self.ctr_off0 & 0xFF,
+                           self.ctr_off1 & 0xFF, self.ctr_width & 0xFF, self.fb_off & 0xFF,
+                           self.fb_len & 0xFF, self.rsvd & 0xFFFF, self.ctr_start & 0xFFFFFFFF,
+                           self.rsvd_hi & 0xFFFFFFFF)
+
+    @classmethod
+    def unpack(cls, b: bytes) -> "HceChainParams":
+        f = struct.unpack("<BBBBBBHII", bytes(b))
+        return cls(steps=f[0], ctr_off0=f[1], ctr_off1=f[2], ctr_width=f[3], fb_off=f[4],
+                   fb_len=f[5], rsvd=f[6], ctr_start=f[7], rsvd_hi=f[8])
+
+
+@dataclasses.dataclass
+class HceTreeParams:
+    """hce_tree_params_t, descriptor bytes 48-63."""
+    leaf_count: int = 1
+    child_off: int = 0
+    height_off: int = FIELD_UNUSED
+    index_off: int = FIELD_UNUSED
+    node_len: int = 32
+    stack_limit: int = 0
+    scratch_addr: int = 0
+    rsvd: int = 0
+
+    def pack(self) -> bytes:
+        return struct.pack("<HBBBBBBQ", self.leaf_count & 0xFFFF, self.rsvd & 0xFF,
+                           self.child_off & 0xFF, self.height_off & 0xFF, self.index_off & 0xFF,
+                           self.node_len & 0xFF, self.stack_limit & 0xFF,
+                           self.scratch_addr & (2**64 - 1))
+
+    @classmethod
+    def unpack(cls, b: bytes) -> "HceTreeParams":
+        f = struct.unpack("<HBBBBBBQ", bytes(b))
+        return cls(leaf_count=f[0], rsvd=f[1], child_off=f[2], height_off=f[3], index_off=f[4],
+                   node_len=f[5], stack_limit=f[6], scratch_addr=f[7])
+
+
+def cts_template_max(op: int, alg: str) -> int:
+    """Largest template (aux_len0) of a CHAIN or TREE job: one block with its padding for
+    CHAIN (block - 9 for SHA-224/256, block - 17 for the SHA-384/512 family, rate - 1 for SHA-3
+    and SHAKE); TREE allows two SHA-2 blocks (2 block - 9, 2 block - 17) or one rate block."""
+    bsz = BLOCK_BYTES[alg]
+    if alg not in SHA2_ALGS:
+        return bsz - 1
+    blocks = TREE_MAX_TEMPLATE_BLOCKS if op == OP_TREE else 1
+    return blocks * bsz - (9 if bsz == 64 else 17)
+
+
+def cts_param_failures(d: HceDescriptor) -> List[str]:
+    """Every failing CHAIN or TREE decode rule of the contract (detail DETAIL_OP_PARAMS); rules
+    that depend on the algorithm are applied to the algorithms CHAIN and TREE accept."""
+    why: List[str] = []
+    alg = ALG_NAME.get(d.alg)
+    alg_ok = alg is not None and alg not in ("cshake128", "cshake256")
+    tl = d.aux_len0
+    if d.aux_len1:
+        why.append("aux_len1 not 0")
+    if tl < 1:
+        why.append("empty template")
+    elif alg_ok and tl > cts_template_max(d.op, alg):
+        why.append(f"template {tl} bytes beyond {cts_template_max(d.op, alg)}")
+    if d.op == OP_CHAIN:
+        p = HceChainParams.unpack(d.params)
+        if p.rsvd or p.rsvd_hi:
+            why.append("reserved chain parameter bytes")
+        if not 1 <= p.steps <= 255:
+            why.append("steps not 1..255")
+        if not 1 <= p.ctr_width <= 4:
+            why.append("counter width not 1..4")
+        else:
+            if p.ctr_off0 + p.ctr_width > tl:
+                why.append("counter 0 past the template")
+            if p.ctr_off1 != FIELD_UNUSED and p.ctr_off1 + p.ctr_width > tl:
+                why.append("counter 1 past the template")
+        if p.fb_len < 1 or (alg_ok and p.fb_len > DIGEST_BYTES[alg]):
+            why.append("fb_len not 1..digest bytes")
+        if p.fb_off + p.fb_len > tl:
+            why.append("feedback past the template")
+        if d.src_len:
+            why.append("src_len not 0")
+    else:
+        p = HceTreeParams.unpack(d.params)
+        if p.rsvd:
+            why.append("reserved tree parameter byte")
+        if not 1 <= p.leaf_count <= TREE_LEAVES_MAX:
+            why.append("leaf count not 1..4096")
+        if p.node_len < 1 or (alg_ok and p.node_len > DIGEST_BYTES[alg]):
+            why.append("node_len not 1..digest bytes")
+        if d.src_len != p.leaf_count * p.node_len:
+            why.append("src_len not leaf_count * node_len")
+        if p.child_off + 2 * p.node_len > tl:
+            why.append("children past the template")
+        if p.height_off != FIELD_UNUSED and p.height_off >= tl:
+            why.append("height past the template")
+        if p.index_off != FIELD_UNUSED and p.index_off + 4 > tl:
+            why.append("index past the template")
+        if d.out_len not in (0, p.node_len):
+            why.append("out_len not 0 or node_len")
+        if p.scratch_addr % SPILL_ENTRY_BYTES or p.scratch_addr >> ADDR_W:
+            why.append("scratch address not 64-byte aligned below 2^48")
+    return why
+
+
+def tree_onchip_limit(stack_limit: int, tree_limit: int, stack_entries: int) -> int:
+    """Live entries a TREE job keeps on chip: the smallest non-zero of the descriptor's
+    stack_limit, the core's EREG_TREE_LIMIT field and TREE_STACK_ENTRIES, at least 2."""
+    return max(2, min(v for v in (stack_limit, tree_limit, stack_entries) if v))
+
+
+def tree_spill_plan(leaf_count: int, limit: int) -> Tuple[int, int]:
+    """(s_max, must): the largest whole-stack size right after a push, and the number of bottom
+    stack depths that are certainly written to the scratch buffer (a push that finds `limit`
+    entries on chip spills the oldest, so with s entries at most `limit` are on chip and the
+    bottom s - limit are in the scratch buffer). Each spilled entry is a child of a later node,
+    so each of those depths is also read back."""
+    s_max = max(_hash_depths(leaf_count))
+    return s_max, max(0, s_max - limit)
+
+
+def _hash_depths(leaf_count: int) -> List[int]:
+    if _hash_model is not None:
+        return _hash_model.tree_stack_depths(leaf_count)
+    return [bin(j).count("1") + 1 for j in range(leaf_count)]
+
+
+def cts_midstate(tlm: "HceTlm", d: HceDescriptor, alg: str) -> Tuple[int, bytes]:
+    """Restore checks of a CHAIN or TREE midstate: (status, prefix). The slot must be valid, in
+    the absorb phase, of op HASH and the job's algorithm, with no partial-block bytes. A CHAIN
+    or TREE job saves nothing, so a single-bit flip stays in the slot (counted per restore)."""
+    store = tlm.ctx
+    sl = store.slots[d.ctx_slot]
+    assert not sl.unknown, f"context slot {d.ctx_slot}: state not specified after an error"
+    if not sl.valid or sl.op != OP_HASH or sl.alg != alg or sl.phase != PHASE_ABSORB or \
+            len(sl.msg) % BLOCK_BYTES[alg]:
+        return ST_CTX_INVALID, b""
+    if sl.flip == "double":
+        store.uncorrectable += 1
+        store.invalidate(d.ctx_slot)
+        return ST_CTX_ECC, b""
+    if sl.flip == "single":
+        store.corrected += 1
+    return ST_OK, sl.msg
+
+
+def _err_hits(tlm: "HceTlm", lo: int, length: int, write: bool) -> bool:
+    return tlm._bus_err(lo, length, write)
+
+
+def predict_cts(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
+                mem_read: Callable[[int, int], bytes]) -> None:
+    """Fill exp for a valid CHAIN or TREE descriptor: template and leaf reads, the midstate,
+    spill bursts and reads (TREE), every hash of the job and the output."""
+    alg = ALG_NAME[d.alg]
+    tree = d.op == OP_TREE
+    reasons = []   # (status, certain)
+    if _err_hits(tlm, d.aux_addr, d.aux_len0, write=False):
+        reasons.append((ST_DATA_BUS, True))
+    if tree and d.src_len and _err_hits(tlm, d.src_addr, d.src_len, write=False):
+        reasons.append((ST_DATA_BUS, True))
+    st, prefix = cts_midstate(tlm, d, alg)
+    if st != ST_OK:
+        reasons.append((st, True))
+    if tree:
+        p = HceTreeParams.unpack(d.params)
+        limits = getattr(tlm, "tree_limits", None) or [0] * tlm.cfg.num_cores
+        lim_hi = max(tree_onchip_limit(p.stack_limit, lim, tlm.cfg.tree_stack_entries)
+                     for lim in limits)
+        s_max, must = tree_spill_plan(p.leaf_count, lim_hi)
+        exp.scratch = (p.scratch_addr, p.scratch_addr + SPILL_ENTRY_BYTES * s_max)
+        exp.spill_must = must
+        for depth in range(max(0, s_max - 2)):
+            a = p.scratch_addr + SPILL_ENTRY_BYTES * depth
+            if _err_hits(tlm, a, SPILL_ENTRY_BYTES, write=True):
+                reasons.append((ST_WRITE_BUS, depth < must))
+            if _err_hits(tlm, a, SPILL_ENTRY_BYTES, write=False):
+                reasons.append((ST_DATA_BUS, depth < must))
+        out_len = p.node_len
+    else:
+        out_len = HceTlm.resolved_out_len(d)
+    exp.dst_len = out_len
+    if _err_hits(tlm, d.dst_addr, out_len, write=True):
+        reasons.append((ST_WRITE_BUS, True))
+    certain = [s for s, c in reasons if c]
+    if certain:
+        exp.status = certain[0]
+        exp.detail = d.ctx_slot if exp.status in (ST_CTX_INVALID, ST_CTX_ECC) else None
+        others = tuple(s for s, _ in reasons if s != exp.status)
+        if others:
+            allow_status(exp, *others)
+        exp.out_bytes = None if exp.status == ST_WRITE_BUS else 0
+        if exp.status != ST_WRITE_BUS:
+            exp.dst_len = 0 if exp.status != ST_OK else exp.dst_len
+        return
+    maybe = tuple(s for s, _ in reasons)
+    template = bytes(mem_read(d.aux_addr, d.aux_len0))
+    if tree:
+        leaves_raw = bytes(mem_read(d.src_addr, d.src_len))
+        leaves = [leaves_raw[j * p.node_len:(j + 1) * p.node_len]
+                  for j in range(p.leaf_count)]
+        trace: list = []
+        root = _hash_model.tree(alg, prefix, template, leaves, p.child_off, p.height_off,
+                                p.index_off, p.node_len, trace)
+        exp.hash_steps = [(m, p.node_len, v) for _t, m, _h, _i, v in trace]
+        exp.out_data = root
+    else:
+        c = HceChainParams.unpack(d.params)
+        steps = _hash_model.chain(alg, prefix, template, c.steps, c.ctr_off0, c.ctr_off1,
+                                  c.ctr_width, c.ctr_start, c.fb_off, c.fb_len, out_len)
+        exp.hash_steps = [(m, len(v), v) for _t, m, v in steps]
+        exp.out_data = steps[-1][2]
+    exp.out_bytes = out_len
+    exp.msg = prefix + template
+    if maybe:
+        # an error on a spill entry that may or may not be spilled: accepted, not required
+        allow_status(exp, *sorted(set(maybe)))

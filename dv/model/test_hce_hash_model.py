@@ -246,3 +246,145 @@ def test_zero_length_output():
     assert m.digest("shake128", b"abc", 0) == b""
     assert m.digest("shake256", b"abc") == hashlib.shake_256(b"abc").digest(64)
     assert m.digest("shake128", b"abc") == hashlib.shake_128(b"abc").digest(32)
+
+
+# ------------------------------------------------------------------------------------------------
+# CHAIN and TREE (unit interfaces, "Chain, tree, key and MAC channels", Descriptor rules)
+# ------------------------------------------------------------------------------------------------
+CTS_ALGS = ("sha256", "sha512", "shake256", "sha224", "sha512_256", "sha3_256", "shake128")
+
+
+def _template_max(alg: str, tree: bool = False) -> int:
+    bsz = m.block_bytes(alg)
+    if not m.is_sha2(alg):
+        return bsz - 1
+    return (2 if tree else 1) * bsz - (9 if bsz == 64 else 17)
+
+
+def _prefix(rng, alg, blocks):
+    return rng.randbytes(blocks * m.block_bytes(alg))
+
+
+@pytest.mark.parametrize("alg", CTS_ALGS)
+def test_chain_step_by_step_against_hashlib(alg):
+    """Each step hashes prefix || T_i with hashlib; T_i is rebuilt here from the template by
+    the contract's patch order (feedback, then the counter at one or two offsets)."""
+    rng = random.Random(hash(alg) & 0xFFFF)
+    dlen = m.DIGEST_BYTES[alg]
+    for trial in range(12):
+        tl = rng.randint(8, _template_max(alg))
+        template = rng.randbytes(tl)
+        width = rng.randint(1, 4)
+        off0 = rng.randint(0, tl - width)
+        off1 = 0xFF if trial % 2 else rng.randint(0, tl - width)
+        fb_len = rng.randint(1, min(dlen, tl))
+        fb_off = rng.randint(0, tl - fb_len)
+        steps = (1, 2, 255, rng.randint(3, 40))[trial % 4]
+        start = rng.choice((0, 1, (1 << (8 * width)) - 2, rng.randrange(1 << 32)))
+        out_len = 0 if trial % 3 else rng.randint(1, dlen if not m.is_xof(alg) else 300)
+        prefix = _prefix(rng, alg, trial % 3)
+        got = m.chain(alg, prefix, template, steps, off0, off1, width, start, fb_off, fb_len,
+                      out_len)
+        assert len(got) == steps
+        prev = None
+        for i, (t_i, msg, value) in enumerate(got):
+            want_t = bytearray(template)
+            if i:
+                want_t[fb_off:fb_off + fb_len] = prev
+            ctr = ((start + i) % (1 << (8 * width))).to_bytes(width, "big")
+            for off in (off0, off1):
+                if off != 0xFF:
+                    want_t[off:off + width] = ctr
+            assert t_i == bytes(want_t)
+            assert msg == prefix + t_i
+            n = fb_len if i < steps - 1 else (out_len or dlen)
+            assert value == ref_hashlib(alg, msg, n), (alg, trial, i)
+            prev = value[:fb_len]
+
+
+def test_chain_counter_wins_over_feedback_and_wraps():
+    template = bytes(range(16))
+    got = m.chain("sha256", b"", template, 3, 2, 0xFF, 1, 0xFE, 0, 8)
+    # step 0 writes 0xFE at byte 2; step 1 wraps to 0xFF, step 2 to 0x00 (one-byte counter)
+    assert [t[2] for t, _, _ in got] == [0xFE, 0xFF, 0x00]
+    # feedback covers bytes 0..7 from step 1 on, but byte 2 keeps the counter
+    fb = hashlib.sha256(got[0][1]).digest()[:8]
+    assert got[1][0][:2] == fb[:2] and got[1][0][3:8] == fb[3:8]
+    with pytest.raises(ValueError):
+        m.chain_template(template, 0, None, 15, 0xFF, 2, 0, 0)
+
+
+def _rfc6962(alg, prefix, template, leaves, a, child_off, height_off, index_off, node_len):
+    """Independent recursive evaluation: MTH(D[a:a+n]) = node(MTH(D[a:a+k]), MTH(D[a+k:a+n]))
+    with k the largest power of two below n; the node over a left subtree of 2^h leaves from
+    leaf a has height h + 1 and index a >> (h + 1); one leaf is its own value."""
+    n = len(leaves)
+    if n == 1:
+        return leaves[0]
+    k = 1
+    while 2 * k < n:
+        k *= 2
+    h = k.bit_length() - 1
+    left = _rfc6962(alg, prefix, template, leaves[:k], a, child_off, height_off, index_off,
+                    node_len)
+    right = _rfc6962(alg, prefix, template, leaves[k:], a + k, child_off, height_off,
+                     index_off, node_len)
+    t = bytearray(template)
+    t[child_off:child_off + 2 * node_len] = left + right
+    if height_off != 0xFF:
+        t[height_off] = h + 1
+    if index_off != 0xFF:
+        t[index_off:index_off + 4] = (a >> (h + 1)).to_bytes(4, "big")
+    return ref_hashlib(alg, prefix + bytes(t), node_len)
+
+
+@pytest.mark.parametrize("alg", ("sha256", "sha512", "shake256", "sha3_512"))
+def test_tree_against_recursive_rfc6962(alg):
+    rng = random.Random(len(alg) * 77)
+    dlen = m.DIGEST_BYTES[alg]
+    counts = (1, 2, 3, 4, 5, 7, 8, 9, 16, 31, 33, 64, 100)
+    for trial, n in enumerate(counts):
+        tmax = _template_max(alg, tree=True)
+        fit = min(dlen, (tmax - 5) // 2)
+        node_len = rng.choice([x for x in (16, 24, 32, 64, rng.randint(1, fit)) if x <= fit])
+        tl = rng.randint(2 * node_len + 5, tmax)
+        template = rng.randbytes(tl)
+        child_off = rng.randint(0, tl - 2 * node_len)
+        height_off = 0xFF if trial % 4 == 3 else rng.randint(0, tl - 1)
+        index_off = 0xFF if trial % 5 == 4 else rng.randint(0, tl - 4)
+        prefix = _prefix(rng, alg, trial % 3)
+        leaves = [rng.randbytes(node_len) for _ in range(n)]
+        trace = []
+        root = m.tree(alg, prefix, template, leaves, child_off, height_off, index_off,
+                      node_len, trace)
+        want = _rfc6962(alg, prefix, template, leaves, 0, child_off, height_off, index_off,
+                        node_len)
+        assert root == want, (alg, n)
+        assert len(trace) == n - 1
+        for _t, msg, _h, _i, value in trace:
+            assert value == ref_hashlib(alg, msg, node_len)
+
+
+def test_tree_heights_and_indexes_of_a_small_tree():
+    """Five leaves: nodes (0,1) h1 i0, (2,3) h1 i1, (01,23) h2 i0, then the fold (0123, 4) with
+    a left subtree of four leaves from leaf 0: h3 i0 (RFC 6962 left-balanced shape)."""
+    template = bytes(2 * 4 + 5)
+    trace = []
+    leaves = [bytes([j]) * 4 for j in range(5)]
+    m.tree("sha256", b"", template, leaves, 0, 8, 9, 4, trace)
+    assert [(h, i) for _t, _m, h, i, _v in trace] == [(1, 0), (1, 1), (2, 0), (3, 0)]
+    trace = []
+    m.tree("sha256", b"", template, [bytes([j]) * 4 for j in range(7)], 0, 8, 9, 4, trace)
+    # 0-1, 2-3, (01,23), 4-5, then folds: (45, 6) h2 i1, (0123, 456) h3 i0
+    assert [(h, i) for _t, _m, h, i, _v in trace] == [(1, 0), (1, 1), (2, 0), (1, 2), (2, 1),
+                                                       (3, 0)]
+
+
+def test_tree_4096_leaves_once():
+    rng = random.Random(4096)
+    leaves = [rng.randbytes(32) for _ in range(4096)]
+    template = rng.randbytes(80)
+    prefix = rng.randbytes(64)
+    root = m.tree("sha256", prefix, template, leaves, 8, 0, 72, 32)
+    assert root == _rfc6962("sha256", prefix, template, leaves, 0, 8, 0, 72, 32)
+    assert max(m.tree_stack_depths(4096)) == 13   # ceil(log2 4096) + 1 live entries

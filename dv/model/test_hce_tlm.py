@@ -294,6 +294,10 @@ def test_reset_drops_outstanding():
 
 CHAIN_OK = bytes([5, 0, 0xFF, 4, 8, 32, 0, 0]) + bytes(8)
 TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
+# Template and source lengths the CHAIN and TREE decode rules need for CHAIN_OK and TREE_OK
+# (feedback at 8..39; children at 0..63, height at 64, index at 65..68, 8 leaves of 32 bytes).
+CHAIN_LENS = {"aux_len0": 40}
+TREE_LENS = {"aux_len0": 69, "src_len": 256}
 
 
 @pytest.mark.parametrize("fields,code", [
@@ -301,25 +305,26 @@ TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
     ({"op": 7}, 5), ({"alg": 6}, 6),
     ({"op": t.OP_HMAC, "alg": t.ALG_CODE["sha3_256"]}, 7),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["shake256"]}, 7),
-    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK}, 7),
+    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK, **TREE_LENS}, 7),
     ({"flags": t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF}, 8),
     ({"alg": t.ALG_CODE["shake256"], "flags": t.FLAG_FIRST | t.FLAG_SQUEEZE}, 8),
     ({"alg": t.ALG_CODE["sha3_256"], "flags": t.FLAG_SQUEEZE}, 8),
-    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK}, 8),
+    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK, **CHAIN_LENS}, 8),
     ({"flags": t.FLAG_LAST, "ctx_slot": 64}, 9),
-    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK}, 9),
+    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK, **TREE_LENS}, 9),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "key_slot": 16}, 10),
     ({"out_len": 33}, 11), ({"op": t.OP_HMAC, "out_len": 33}, 11),
     ({"src_addr": 1 << 48}, 12), ({"aux_addr": 1 << 63}, 12),
     ({"params": bytes(15) + b"\x01"}, 13),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake256"], "params": b"\x01" + bytes(15)}, 13),
     ({"op": t.OP_CHAIN, "params": bytes(16)}, 14),
-    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:3] + b"\x05" + CHAIN_OK[4:]}, 14),
-    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:6] + b"\x01" + CHAIN_OK[7:]}, 14),
-    ({"op": t.OP_TREE, "params": bytes(2) + TREE_OK[2:]}, 14),
-    ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:]}, 14),
-    ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:]}, 14),
-    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little")}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:3] + b"\x05" + CHAIN_OK[4:], **CHAIN_LENS}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:6] + b"\x01" + CHAIN_OK[7:], **CHAIN_LENS}, 14),
+    ({"op": t.OP_TREE, "params": bytes(2) + TREE_OK[2:], **TREE_LENS}, 14),
+    ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:], **TREE_LENS}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:], **TREE_LENS}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little"), **TREE_LENS},
+     14),
 ])
 def test_validation_detail_codes(fields, code):
     """One failing check per descriptor: its detail code (the queue manager's table)."""
@@ -345,8 +350,8 @@ def test_validation_accepts_other_operations():
         t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake256"], key_slot=0, out_len=1000,
                         flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF),
         t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["shake256"], ctx_slot=63,
-                        params=CHAIN_OK),
-        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK),
+                        params=CHAIN_OK, **CHAIN_LENS),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK, **TREE_LENS),
         t.HceDescriptor(alg=t.ALG_CODE["shake128"], flags=t.FLAG_SQUEEZE, ctx_slot=63),
         t.HceDescriptor(alg=t.ALG_CODE["sha384"], flags=0, ctx_slot=63),
     ]
@@ -703,3 +708,293 @@ def test_session_bus_error_marks_slot_unknown():
     assert e.status == t.ST_DATA_BUS
     with pytest.raises(AssertionError):
         _part(model, rd, "sha256", L, 6, 0x100, 10)
+
+
+# ------------------------------------------------------------------------------------------------
+# CHAIN and TREE (unit interfaces, "Chain, tree, key and MAC channels": Descriptor rules)
+# ------------------------------------------------------------------------------------------------
+def _cts_model(halt=False):
+    model = _setup(halt=halt)
+    model.sessions_supported = True
+    model.unsupported_ops = (t.OP_HMAC, t.OP_KMAC)
+    return model
+
+
+def _midstate(model, rd, alg, slot, src, blocks):
+    """A HASH part with first set and last clear over a prefix of whole blocks."""
+    e = _part(model, rd, alg, F, slot, src, blocks * t.BLOCK_BYTES[alg])
+    assert e.status == t.ST_OK
+    return bytes(rd(src, blocks * t.BLOCK_BYTES[alg]))
+
+
+def _chain_desc(alg, slot, aux, tl, cp, out_len=0, dst=0xF000):
+    return t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE[alg], ctx_slot=slot, aux_addr=aux,
+                           aux_len0=tl, dst_addr=dst, out_len=out_len, tag=0x77,
+                           params=cp.pack())
+
+
+def _tree_desc(alg, slot, aux, tl, src, tp, out_len=0, dst=0xF000):
+    return t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE[alg], ctx_slot=slot, aux_addr=aux,
+                           aux_len0=tl, src_addr=src, src_len=tp.leaf_count * tp.node_len,
+                           dst_addr=dst, out_len=out_len, tag=0x78, params=tp.pack())
+
+
+def test_cts_params_byte_layout():
+    cp = t.HceChainParams(steps=255, ctr_off0=1, ctr_off1=2, ctr_width=3, fb_off=4, fb_len=5,
+                          ctr_start=0x0A0B0C0D)
+    b = cp.pack()
+    assert b == bytes([255, 1, 2, 3, 4, 5, 0, 0, 0x0D, 0x0C, 0x0B, 0x0A, 0, 0, 0, 0])
+    assert t.HceChainParams.unpack(b) == cp
+    tp = t.HceTreeParams(leaf_count=4096, child_off=7, height_off=8, index_off=9, node_len=24,
+                         stack_limit=3, scratch_addr=0x1234_5678_9AC0)
+    b = tp.pack()
+    assert b[:8] == bytes([0x00, 0x10, 0, 7, 8, 9, 24, 3])
+    assert b[8:] == (0x1234_5678_9AC0).to_bytes(8, "little")
+    assert t.HceTreeParams.unpack(b) == tp
+
+
+def test_chain_prediction_step_by_step():
+    mem, rd = make_mem(seed=21)
+    model = _cts_model()
+    rng = random.Random(21)
+    for k, (alg, blocks) in enumerate((("sha256", 0), ("sha256", 2), ("sha512", 1),
+                                       ("shake256", 2), ("sha3_384", 1), ("sha224", 1))):
+        prefix = _midstate(model, rd, alg, k, 0x1000 * (k + 1), blocks)
+        tl = t.cts_template_max(t.OP_CHAIN, alg)
+        dlen = t.DIGEST_BYTES[alg]
+        cp = t.HceChainParams(steps=rng.choice((1, 2, 17)), ctr_off0=tl - 4, ctr_off1=0,
+                              ctr_width=rng.randint(1, 4), fb_off=1, fb_len=dlen - 1,
+                              ctr_start=rng.randrange(1 << 32))
+        out_len = 100 if alg == "shake256" else 0
+        e = model.predict(0, k, _chain_desc(alg, k, 0x9000, tl, cp, out_len), rd)
+        assert e.status == t.ST_OK, t.STATUS_NAME[e.status]
+        assert e.out_bytes == (out_len or dlen) and e.dst_len == e.out_bytes
+        assert len(e.hash_steps) == cp.steps
+        tmpl = bytes(rd(0x9000, tl))
+        prev = None
+        for i, (msg, n, value) in enumerate(e.hash_steps):
+            want = bytearray(tmpl)
+            if i:
+                want[1:dlen] = prev
+            ctr = ((cp.ctr_start + i) % (1 << (8 * cp.ctr_width))).to_bytes(cp.ctr_width, "big")
+            want[tl - 4:tl - 4 + cp.ctr_width] = ctr
+            want[0:cp.ctr_width] = ctr
+            assert msg == prefix + bytes(want)
+            assert value == _ref_stream(alg, msg, n)
+            prev = value[:dlen - 1]
+        assert e.out_data == e.hash_steps[-1][2]
+        # a CHAIN job saves nothing: the midstate serves the next job unchanged
+        assert model.ctx.slots[k].msg == prefix
+
+
+def test_tree_prediction_root_and_spill_plan():
+    mem, rd = make_mem(seed=22)
+    model = _cts_model()
+    prefix = _midstate(model, rd, "sha256", 5, 0x100, 1)
+    tp = t.HceTreeParams(leaf_count=33, child_off=3, height_off=0, index_off=68, node_len=32,
+                         scratch_addr=0xC000)
+    e = model.predict(0, 1, _tree_desc("sha256", 5, 0x9000, 72, 0x2000, tp), rd)
+    assert e.status == t.ST_OK and e.out_bytes == 32 and e.dst_len == 32
+    leaves = [bytes(rd(0x2000 + 32 * j, 32)) for j in range(33)]
+    tmpl = bytes(rd(0x9000, 72))
+    assert e.out_data == t._hash_model.tree("sha256", prefix, tmpl, leaves, 3, 0, 68, 32)
+    assert len(e.hash_steps) == 32
+    assert all(v == hashlib.sha256(msg).digest() for msg, _n, v in e.hash_steps)
+    # 33 leaves: at most 6 live entries (leaf 31 pushed onto heights 4..0)
+    assert e.scratch == (0xC000, 0xC000 + 64 * 6) and e.spill_must == 0
+    # the limit: smallest non-zero of stack_limit, EREG_TREE_LIMIT and the stack, at least 2
+    assert t.tree_onchip_limit(0, 0, 64) == 64
+    assert t.tree_onchip_limit(5, 3, 64) == 3
+    assert t.tree_onchip_limit(1, 0, 64) == 2
+    assert t.tree_onchip_limit(0, 9, 64) == 9
+    assert t.tree_spill_plan(4096, 2) == (13, 11)
+    assert t.tree_spill_plan(3, 2) == (2, 0)
+    tp.stack_limit = 2
+    e = model.predict(0, 2, _tree_desc("sha256", 5, 0x9000, 72, 0x2000, tp), rd)
+    assert e.spill_must == 4 and e.status == t.ST_OK
+    # one leaf: the leaf itself, no hash
+    tp1 = t.HceTreeParams(leaf_count=1, child_off=0, node_len=16, scratch_addr=0xC000)
+    e = model.predict(0, 3, _tree_desc("sha256", 5, 0x9000, 32, 0x2000, tp1, out_len=16), rd)
+    assert e.status == t.ST_OK and e.out_data == bytes(rd(0x2000, 16)) and e.hash_steps == []
+
+
+def test_tree_spill_bus_errors():
+    mem, rd = make_mem(seed=23)
+    model = _cts_model()
+    _midstate(model, rd, "sha512", 0, 0x100, 0)
+    tp = t.HceTreeParams(leaf_count=64, child_off=0, node_len=64, stack_limit=2,
+                         scratch_addr=0xC000)
+    d = _tree_desc("sha512", 0, 0x9000, 140, 0x2000, tp)
+    # the bottom entry (depth 0) is spilled for sure: an error on its write is WRITE_BUS ...
+    rng_w = t.HceErrRange(0xC000, 0xC040, 2, on_read=False, on_write=True)
+    model.add_err_range(rng_w)
+    e = model.predict(0, 1, d, rd)
+    assert e.status == t.ST_WRITE_BUS and e.out_bytes is None
+    model.clear_err_ranges()
+    # ... and on its read back DATA_BUS, no output
+    model.add_err_range(t.HceErrRange(0xC000, 0xC040, 3, on_read=True, on_write=False))
+    e = model.predict(0, 2, d, rd)
+    assert e.status == t.ST_DATA_BUS and e.out_bytes == 0 and e.dst_len == 0
+    model.clear_err_ranges()
+    # a depth that may or may not spill (limit 2 of 7 live entries: depths 0..4 spill for
+    # sure; an error above them is accepted, not required)
+    model.add_err_range(t.HceErrRange(0xC000 + 64 * 4, 0xC000 + 64 * 5, 2, True, True))
+    e = model.predict(0, 3, d, rd)
+    assert e.status == t.ST_WRITE_BUS
+    model.clear_err_ranges()
+    tp.stack_limit = 4
+    d = _tree_desc("sha512", 0, 0x9000, 140, 0x2000, tp)
+    model.add_err_range(t.HceErrRange(0xC000 + 64 * 4, 0xC000 + 64 * 5, 2, True, True))
+    e = model.predict(0, 4, d, rd)
+    assert e.status == t.ST_OK and set(e.alt_status) == {t.ST_DATA_BUS, t.ST_WRITE_BUS}
+    model.clear_err_ranges()
+    # leaf and template reads
+    model.add_err_range(t.HceErrRange(0x2000 + 64 * 10, 0x2000 + 64 * 11, 2, True, False))
+    assert model.predict(0, 5, d, rd).status == t.ST_DATA_BUS
+    model.clear_err_ranges()
+    model.add_err_range(t.HceErrRange(0x9000, 0x9010, 2, True, False))
+    assert model.predict(0, 6, d, rd).status == t.ST_DATA_BUS
+    model.clear_err_ranges()
+    model.add_err_range(t.HceErrRange(0xF000, 0xF040, 2, False, True))
+    assert model.predict(0, 7, d, rd).status == t.ST_WRITE_BUS
+
+
+def test_cts_midstate_ctx_invalid_and_ecc():
+    mem, rd = make_mem(seed=24)
+    model = _cts_model()
+    tl = 40
+    cp = t.HceChainParams(steps=3, ctr_off0=0, ctr_width=4, fb_off=4, fb_len=32)
+    tp = t.HceTreeParams(leaf_count=4, child_off=0, node_len=16, scratch_addr=0xC000)
+    # empty slot
+    for d in (_chain_desc("sha256", 7, 0x9000, tl, cp),
+              _tree_desc("sha256", 7, 0x9000, tl, 0x2000, tp)):
+        e = model.predict(0, 0, d, rd)
+        assert e.status == t.ST_CTX_INVALID and e.detail == 7 and e.out_bytes == 0
+        assert e.dst_len == 0 and e.out_data is None
+    # partial-block prefix (part_bytes not 0)
+    _part(model, rd, "sha256", F, 7, 0x100, 65)
+    assert model.predict(0, 0, _chain_desc("sha256", 7, 0x9000, tl, cp), rd).status == \
+        t.ST_CTX_INVALID
+    # wrong algorithm, and a finished (squeeze-phase) context
+    _midstate(model, rd, "sha512", 8, 0x100, 1)
+    assert model.predict(0, 0, _chain_desc("sha256", 8, 0x9000, tl, cp), rd).status == \
+        t.ST_CTX_INVALID
+    _part(model, rd, "shake256", F, 9, 0x100, 136)
+    _part(model, rd, "shake256", L, 9, 0x100, 0, out_len=4)
+    assert model.predict(0, 0, _chain_desc("shake256", 9, 0x9000, tl, cp), rd).status == \
+        t.ST_CTX_INVALID
+    # a double-bit word: CTX_ECC, slot invalidated; a single bit: corrected, counted
+    _midstate(model, rd, "sha256", 10, 0x100, 1)
+    model.ctx.flip(10, double=True)
+    e = model.predict(0, 0, _chain_desc("sha256", 10, 0x9000, tl, cp), rd)
+    assert e.status == t.ST_CTX_ECC and e.detail == 10 and not model.ctx.slots[10].valid
+    _midstate(model, rd, "sha256", 11, 0x100, 1)
+    model.ctx.flip(11, double=False)
+    e = model.predict(0, 0, _chain_desc("sha256", 11, 0x9000, tl, cp), rd)
+    assert e.status == t.ST_OK and model.ctx.corrected == 1
+
+
+def _cts_ok_desc(op):
+    cp = t.HceChainParams(steps=2, ctr_off0=0, ctr_off1=0xFF, ctr_width=4, fb_off=4,
+                          fb_len=32)
+    tp = t.HceTreeParams(leaf_count=8, child_off=0, height_off=64, index_off=65, node_len=32,
+                         scratch_addr=0x1000)
+    if op == t.OP_CHAIN:
+        return _chain_desc("sha256", 0, 0x9000, 40, cp)
+    return _tree_desc("sha256", 0, 0x9000, 69, 0x2000, tp)
+
+
+def _with(d, **kw):
+    d = t.HceDescriptor.unpack(d.pack())
+    for k, v in kw.items():
+        setattr(d, k, v)
+    return d
+
+
+def _with_params(d, cls, **kw):
+    p = cls.unpack(d.params)
+    for k, v in kw.items():
+        setattr(p, k, v)
+    return _with(d, params=p.pack())
+
+
+@pytest.mark.parametrize("change,why", [
+    ({"steps": 0}, "steps"), ({"ctr_width": 0}, "width"), ({"ctr_width": 5}, "width"),
+    ({"ctr_off0": 37}, "counter 0"), ({"ctr_off1": 37}, "counter 1"), ({"fb_len": 0}, "fb_len"),
+    ({"fb_len": 33}, "fb_len"), ({"fb_off": 9}, "feedback"), ({"rsvd": 1}, "reserved"),
+    ({"rsvd_hi": 1 << 31}, "reserved"),
+])
+def test_chain_decode_rules(change, why):
+    model = _cts_model()
+    d = _with_params(_cts_ok_desc(t.OP_CHAIN), t.HceChainParams, **change)
+    fails = model.invalid_checks(d)
+    assert [c for c, _ in fails] == [t.HceTlm.DETAIL_OP_PARAMS]
+    assert why in fails[0][1]
+
+
+@pytest.mark.parametrize("change,why", [
+    ({"leaf_count": 0}, "leaf count"), ({"leaf_count": 4097}, "leaf count"),
+    ({"node_len": 0}, "node_len"), ({"node_len": 33}, "node_len"),
+    ({"child_off": 6}, "children"), ({"height_off": 69}, "height"),
+    ({"index_off": 66}, "index"), ({"scratch_addr": 0x1020}, "scratch"),
+    ({"scratch_addr": 1 << 48}, "scratch"), ({"rsvd": 1}, "reserved"),
+])
+def test_tree_decode_rules(change, why):
+    model = _cts_model()
+    d = _with_params(_cts_ok_desc(t.OP_TREE), t.HceTreeParams, **change)
+    p = t.HceTreeParams.unpack(d.params)
+    d.src_len = p.leaf_count * p.node_len   # keep the source rule out of the way
+    fails = model.invalid_checks(d)
+    assert [c for c, _ in fails] == [t.HceTlm.DETAIL_OP_PARAMS]
+    assert why in fails[0][1]
+
+
+def test_cts_decode_template_and_lengths():
+    model = _cts_model()
+    assert model.invalid_checks(_cts_ok_desc(t.OP_CHAIN)) == []
+    assert model.invalid_checks(_cts_ok_desc(t.OP_TREE)) == []
+    limits = {"sha224": (55, 119), "sha256": (55, 119), "sha384": (111, 239),
+              "sha512": (111, 239), "sha512_224": (111, 239), "sha512_256": (111, 239),
+              "sha3_224": (143, 143), "sha3_256": (135, 135), "sha3_384": (103, 103),
+              "sha3_512": (71, 71), "shake128": (167, 167), "shake256": (135, 135)}
+    for alg, (chain_max, tree_max) in limits.items():
+        assert t.cts_template_max(t.OP_CHAIN, alg) == chain_max
+        assert t.cts_template_max(t.OP_TREE, alg) == tree_max
+        c = _with(_cts_ok_desc(t.OP_CHAIN), alg=t.ALG_CODE[alg], aux_len0=chain_max)
+        c = _with_params(c, t.HceChainParams, fb_len=min(32, t.DIGEST_BYTES[alg]))
+        assert model.invalid_checks(c) == [], alg
+        c.aux_len0 = chain_max + 1
+        assert [x for x, _ in model.invalid_checks(c)] == [14], alg
+        tr = _with(_cts_ok_desc(t.OP_TREE), alg=t.ALG_CODE[alg], aux_len0=tree_max)
+        tr = _with_params(tr, t.HceTreeParams, node_len=16, height_off=0xFF, index_off=0xFF)
+        tr.src_len = 8 * 16
+        assert model.invalid_checks(tr) == [], alg
+        tr.aux_len0 = tree_max + 1
+        assert [x for x, _ in model.invalid_checks(tr)] == [14], alg
+    chain_ok, tree_ok = _cts_ok_desc(t.OP_CHAIN), _cts_ok_desc(t.OP_TREE)
+    for bad in (_with(chain_ok, aux_len0=0), _with(chain_ok, aux_len1=1),
+                _with(chain_ok, src_len=1), _with(tree_ok, src_len=255),
+                _with(tree_ok, aux_len1=2), _with(tree_ok, out_len=16)):
+        assert [x for x, _ in model.invalid_checks(bad)] == [14], bad
+    # out_len: TREE 0 or node_len; CHAIN at most the digest (the fixed-output rule, detail 11)
+    assert model.invalid_checks(_with(tree_ok, out_len=32)) == []
+    assert [x for x, _ in model.invalid_checks(_with(chain_ok, out_len=33))] == [11]
+    shake = _with(chain_ok, alg=t.ALG_CODE["shake256"], out_len=5000)
+    assert model.invalid_checks(shake) == []
+    # flags one-shot, context slot in range, no cSHAKE
+    assert [x for x, _ in model.invalid_checks(_with(tree_ok, flags=F))] == [8]
+    assert [x for x, _ in model.invalid_checks(_with(chain_ok, flags=F | L | SQ))] == [8]
+    assert [x for x, _ in model.invalid_checks(_with(chain_ok, ctx_slot=64))] == [9]
+    assert [x for x, _ in model.invalid_checks(_with(tree_ok,
+                                                     alg=t.ALG_CODE["cshake128"]))] == [7]
+    # a descriptor that fails decode is DESC_INVALID with detail 14, no read issued
+    mem, rd = make_mem()
+    e = model.predict(0, 0, _with(tree_ok, src_len=1), rd)
+    assert e.status == t.ST_DESC_INVALID and e.detail == 14 and e.direct and e.irq
+
+
+def test_cts_unsupported_without_the_feature():
+    mem, rd = make_mem()
+    model = _setup()
+    for op in (t.OP_CHAIN, t.OP_TREE):
+        assert model.predict(0, 0, _cts_ok_desc(op), rd).status == t.ST_UNSUPPORTED
