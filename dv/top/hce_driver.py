@@ -448,6 +448,15 @@ class HceDriver(uvm_driver):
         for exp in self.sb.live_expectations():
             if exp.dst_len and exp.dst_addr <= a and a + len(d) <= exp.dst_addr + exp.dst_len:
                 return
+            lo, hi = getattr(exp, "scratch", (0, 0))
+            if lo <= a and a + len(d) <= hi:
+                # a TREE job's spill burst: one 64-byte entry, ID {IDC_SPILL, core}
+                if a % tlm.SPILL_ENTRY_BYTES or len(d) != tlm.SPILL_ENTRY_BYTES or \
+                        (awid >> 4) != 2:
+                    self.violations.append(f"spill write at 0x{a:x} len {len(d)} awid "
+                                           f"0x{awid:x}: one aligned 64-byte entry with ID "
+                                           f"class 2 expected")
+                return
         self.violations.append(f"stray write at 0x{a:x} len {len(d)} awid 0x{awid:x} (outside "
                                f"every live destination buffer and CQ ring)")
 
@@ -470,6 +479,12 @@ class HceDriver(uvm_driver):
                     self.violations.append(f"q{q}: record of sq_idx {cpl.sq_idx} written before "
                                            f"the BRESP of its data write at 0x{lo:x}")
                     break
+        sc_lo, sc_hi = getattr(exp, "scratch", (0, 0)) if exp is not None else (0, 0)
+        for lo, hi, bid in self.mem.pending_b if sc_hi > sc_lo else ():
+            if lo < sc_hi and sc_lo < hi:
+                self.violations.append(f"q{q}: record of sq_idx {cpl.sq_idx} written before "
+                                       f"the BRESP of its spill write at 0x{lo:x}")
+                break
         self.record_write_cycle[(q, cpl.sq_idx, cpl.tag)] = cycle
         sw = self.qs.get(q)
         if sw is not None and exp is not None and exp.irq:

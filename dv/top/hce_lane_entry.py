@@ -9,8 +9,9 @@ import hce_tlm as tlm
 
 def is_sha256_class(alg: int, op: int) -> bool:
     """SHA-224/256 class of the placement rule: SHA-224 or SHA-256 with any operation but
-    KMAC."""
-    return alg in (0, 1) and op != tlm.OP_KMAC
+    KMAC and TREE (a TREE job runs on lane 0 of a core with both lanes idle and is never
+    paired)."""
+    return alg in (0, 1) and op not in (tlm.OP_KMAC, tlm.OP_TREE)
 
 
 class HceLaneEntry:

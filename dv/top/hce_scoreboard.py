@@ -129,6 +129,13 @@ class HceScoreboard(uvm_component):
             if got != exp.out_data:
                 self.error(f"{exp.describe()}: output differs from the model: got "
                            f"{got.hex()} want {exp.out_data.hex()}")
+            steps = getattr(exp, "hash_steps", None)
+            if steps is not None:
+                # CHAIN and TREE: every step or node of the model against hashlib, and the
+                # output against the model's last one (a single-leaf tree has no hash)
+                self._check_hash_steps(exp, steps)
+                self.checked_digests += 1
+                return
             # a squeeze part's output is a slice of the session's one-shot XOF stream
             skip = getattr(exp, "xof_skip", 0)
             ref = reference_digest(exp.alg, exp.msg, skip + olen, exp.n, exp.s)[skip:]
@@ -145,6 +152,16 @@ class HceScoreboard(uvm_component):
             if any(b != GUARD_BYTE for b in got):
                 self.error(f"{exp.describe()}: destination written by a job that ended "
                            f"{tlm.STATUS_NAME.get(cpl.status)}")
+
+    def _check_hash_steps(self, exp, steps):
+        """Each hash of a CHAIN or TREE job recomputed with hashlib from the model's message
+        (prefix || patched template); the last one is the job's output."""
+        for i, (msg, nbytes, value) in enumerate(steps):
+            if reference_digest(exp.alg, msg, nbytes) != value:
+                self.error(f"{exp.describe()}: model step {i} differs from hashlib")
+                return
+        if steps and steps[-1][2][:len(exp.out_data)] != exp.out_data:
+            self.error(f"{exp.describe()}: the model's output is not its last step's")
 
     def openssl_check(self) -> int:
         """Recompute the sampled digests with `openssl dgst`; returns the number checked."""
