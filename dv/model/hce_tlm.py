@@ -1341,7 +1341,7 @@ def tree_spill_plan(leaf_count: int, limit: int) -> Tuple[int, int]:
     entries on chip spills the oldest, so with s entries at most `limit` are on chip and the
     bottom s - limit are in the scratch buffer). Each spilled entry is a child of a later node,
     so each of those depths is also read back."""
-    s_max = max(_hash_depths(leaf_count))
+    s_max = max(_hash_depths(leaf_count) or [1])
     return s_max, max(0, s_max - limit)
 
 

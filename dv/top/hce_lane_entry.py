@@ -18,7 +18,8 @@ class HceLaneEntry:
     """Built from the descriptor of a job as it enters the dispatcher's window."""
 
     __slots__ = ("job_id", "seq", "queue", "sq_idx", "tag", "alg", "op", "flags", "ctx",
-                 "state", "core", "lane", "retries", "uses_ctx", "sha", "aborted")
+                 "state", "core", "lane", "retries", "uses_ctx", "sha", "aborted",
+                 "reads_ctx_only")
 
     def __init__(self, job_id, seq, queue, sq_idx, d: tlm.HceDescriptor):
         self.job_id = job_id
@@ -33,6 +34,9 @@ class HceLaneEntry:
         one_shot = (d.flags & (tlm.FLAG_FIRST | tlm.FLAG_LAST | tlm.FLAG_SQUEEZE)) == \
             (tlm.FLAG_FIRST | tlm.FLAG_LAST)
         self.uses_ctx = d.op in (tlm.OP_CHAIN, tlm.OP_TREE) or not one_shot
+        # CHAIN and TREE jobs only read their midstate: two of them on one slot do not wait
+        # for each other (dispatcher page, blk_ctx)
+        self.reads_ctx_only = d.op in (tlm.OP_CHAIN, tlm.OP_TREE)
         self.sha = is_sha256_class(d.alg, d.op)
         self.state = "wait"   # wait, issue, run, abort
         self.core = None

@@ -48,6 +48,14 @@ import hce_tlm as tlm
 from hce_lane_entry import HceLaneEntry
 
 CORE_BLOCK = 1
+# Bit positions in the packed hce_out_word_t (kind, job_id, data[63:0], nbytes[3:0], burst_end,
+# spill, spill_hdr, status[7:0], detail[15:0], from the top) and hce_core_cmd_t (op[2:0],
+# lane_mask[1:0], alg[3:0], mid) of hce_pkg.
+OUT_STATUS_LSB = 16
+OUT_JOB_ID_LSB = 16 + 8 + 2 + 1 + 4 + 64
+OUT_KIND_LSB = OUT_JOB_ID_LSB + 4
+CMD_MASK_LSB = 1 + 4
+CMD_OP_LSB = CMD_MASK_LSB + 2
 ST_RETRY = 0x7F
 SNAPSHOTS = 4
 REFILL_LIMIT = 16
@@ -187,14 +195,16 @@ class HceLaneMonitor(uvm_component):
 
     def _eligible(self) -> List[HceLaneEntry]:
         """WAIT entries that may start now: no older entry of their queue waits, and (on a
-        context) no older entry on the same context is in the window at all; oldest first."""
+        context) no older entry on the same context is in the window at all, unless both only
+        read it (CHAIN and TREE midstates); oldest first."""
         waits = sorted((e for e in self.win.values() if e.state == "wait"), key=lambda e: e.seq)
         out = []
         for e in waits:
             if any(o.seq < e.seq and o.queue == e.queue and o.state == "wait"
                    for o in self.win.values()):
                 continue
-            if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx
+            if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx and
+                                  not (o.reads_ctx_only and e.reads_ctx_only)
                                   for o in self.win.values()):
                 continue
             out.append(e)
@@ -313,9 +323,9 @@ class HceLaneMonitor(uvm_component):
         # 3. STATUS words into the output FIFO
         if int(self.h_out_v.value) and int(self.h_out_r.value):
             ow = int(self.h_out.value)
-            if (ow >> 97) & 1:
-                job_id = (ow >> 93) & 0xF
-                status = (ow >> 16) & 0xFF
+            if (ow >> OUT_KIND_LSB) & 1:
+                job_id = (ow >> OUT_JOB_ID_LSB) & 0xF
+                status = (ow >> OUT_STATUS_LSB) & 0xFF
                 e = self.win.get(job_id)
                 if e is None:
                     self.error(f"STATUS word (0x{status:02x}) for job id {job_id}, which has no "
@@ -342,8 +352,8 @@ class HceLaneMonitor(uvm_component):
             hv, hr, hc = self.h_core[c]
             if int(hv.value) and int(hr.value):
                 cmd = int(hc.value)
-                op = (cmd >> 6) & 0x7
-                mask = (cmd >> 4) & 0x3
+                op = (cmd >> CMD_OP_LSB) & 0x7
+                mask = (cmd >> CMD_MASK_LSB) & 0x3
                 if op == CORE_BLOCK:
                     self.block_log[c].append((self.cycle, mask))
                     if mask == 3:
