@@ -62,8 +62,20 @@ test runs in its own simulator process, so every test starts from random registe
   the order the engine runs them: SQ order on one queue; a part on another queue is submitted
   only after the previous part's completion. The environment reads FEATURE after every reset:
   with bit 7 (multi-part sessions) set the model predicts session parts this way in every
-  test, else UNSUPPORTED; the session tests require the bit. Its unit tests are
-  ``dv/model/test_hce_tlm.py`` (pytest).
+  test, else UNSUPPORTED; the session tests require the bit. CHAIN and TREE (the contract's
+  Descriptor rules): the decode rules (detail 14 for the parameter rules), the midstate restore
+  checks against the context-store model (valid, absorb phase, op HASH, the job's algorithm,
+  no partial-block bytes; a CHAIN or TREE job saves nothing), every step's patched template
+  T_i (feedback, then the counter; the counter wins) and its output, the tree's root by the
+  contract's stack evaluation (``hce_hash_model.tree``) with each node's message, height and
+  index, and the spill plan (the on-chip limit, the stack depths a limit certainly spills, the
+  scratch range) with the statuses of bus errors on spill writes (WRITE_BUS) and reads
+  (DATA_BUS); an error on a depth that may or may not spill is accepted, not required. The
+  CHAIN and TREE tests require FEATURE bit 5 or 6. Its unit tests are
+  ``dv/model/test_hce_tlm.py`` and ``dv/model/test_hce_hash_model.py`` (pytest).
+* ``hce_driver`` and CHAIN/TREE: a TREE job's spill bursts are legal only inside its scratch
+  range, as aligned 64-byte writes with ID class 2, and its completion record only after every
+  spill BRESP.
 * ``hce_scoreboard``: matches each popped record to its prediction, checks the destination
   bytes (exact output for OK, untouched for a job that must write nothing, guard bytes around
   every destination), recomputes every OK digest with hashlib or pycryptodome (a session's
@@ -73,7 +85,8 @@ test runs in its own simulator process, so every test starts from random registe
   ``openssl`` fails the test.
 * ``hce_watchdog``: fails the test on an aclk-cycle budget and on a hang (no completion for a
   set number of cycles while jobs are outstanding).
-* ``hce_lane_monitor`` (in ``test_pair_*``, ``test_parity_retry``, ``test_reliability_matrix``):
+* ``hce_lane_monitor`` (in ``test_pair_*``, ``test_parity_retry``, ``test_reliability_matrix``,
+  ``test_tree_stack_ecc``, ``test_chain_perf``, ``test_tree_perf``):
   a passive eclk monitor on read-only engine probes that ``hce_top_public.vlt`` names (the job
   FIFO head and its handshake, the core-job offers ``disp_cl_job_valid``/``cl_disp_job_ready``/
   ``disp_cl_job``, each cluster's ``lane_busy_o``, the output FIFO input, and each cluster's
@@ -81,7 +94,7 @@ test runs in its own simulator process, so every test starts from random registe
   from the specification (arrival order, SQ order per queue, context order, ST_RETRY back to
   WAIT) and of lane occupancy (job handshake to its STATUS word, or ``lane_busy_o``), and checks
   every offer against the placement rule of the unit interfaces: the target lane is free; a
-  SHA-224/256 job (SHA-224 or SHA-256, any operation but KMAC) takes the free lane beside a
+  SHA-224/256 job (SHA-224 or SHA-256, any operation but KMAC and TREE) takes the free lane beside a
   running SHA-224/256 job when one exists, otherwise lane 0 of an idle core; every other job
   takes lane 0 of a core with both lanes idle; no older eligible job with a legal target waits.
   An offer is legal if it is legal against one of the last four cycle states (the dispatcher
@@ -90,7 +103,8 @@ test runs in its own simulator process, so every test starts from random registe
   partner included) may wait at most 16 eclk cycles while no offer is pending. It models the
   pair hold of the dispatcher page (pair targets withheld from the eighth pair placement while a
   job of the other class waits with its order satisfied and no core idle, until a core is idle
-  or no such job waits), lets a job on a context take lane 1 of an idle core (its resident
+  or no such job waits), lets CHAIN and TREE jobs on one context slot run together (they only
+  read it), lets a job on a context take lane 1 of an idle core (its resident
   core-lane), and ends a retried job of an aborted queue ABORTED. It counts every
   CORE_BLOCK command (lane mask 11: two SHA-224/256 blocks paired; one lane of a SHA-224/256
   job: one unpaired block) for the pairing rate, the share of SHA-224/256 blocks run with both
@@ -111,7 +125,8 @@ Running
 ``make -C dv/top`` runs the default set on Datacenter-RoT, ``make -C dv/top CFG=secure_boot``
 on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
 measurements (``PERF_TESTS``: ``test_latency``, ``test_read_util``, ``test_pair_perf``,
-``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``); ``-j2`` runs
+``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``,
+``test_chain_perf``, ``test_tree_perf``); ``-j2`` runs
 tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and
@@ -273,20 +288,83 @@ Cover points
      - rings and buffers above 4 GiB (region chosen per seed up to bit 46)
      - implemented test test_smoke, test_bulk_all_queues (by seed)
    * - UC2_CHAIN
-     - chain jobs for SHA-256, SHA-512 and SHAKE256 with random templates, counter offsets
-       and widths, feedback, up to 255 steps
-     - planned
+     - CHAIN jobs on every queue at once under random latency, reordering and backpressure on
+       all five AXI channels: midstates of 0, 1 and 2 prefix blocks made by HASH parts (first
+       set, last clear), several chains per midstate; random templates (1 byte up to one block
+       with its padding), counter widths 1 to 4 at one or two offsets, feedback of 1 to digest
+       bytes anywhere (overlapping the counter: the counter wins), first counter values near
+       the wrap, steps 1, 2, random and 255 (SHA-256 and SHAKE256 once each), last-step
+       output lengths 0, truncated or any XOF length; SHA-256, SHA-512, SHAKE256 with every
+       prefix length and every other algorithm CHAIN accepts once (Secure-boot: three of
+       them). Each output against the model, each step recomputed with hashlib from the
+       model's message prefix || T_i. Not checked: the pass sequence inside the cluster (the
+       chain sequencer's unit bench does), the number of context-store reads per step
+     - implemented test test_chain (model: test_chain_step_by_step_against_hashlib,
+       test_chain_prediction_step_by_step in dv/model)
    * - UC2_TREE
-     - tree jobs up to 4,096 leaves, non-power-of-two counts (RFC 6962 shape), node stack
-       spill to the scratch buffer
-     - planned
+     - TREE jobs on every queue at once under random latency and backpressure: leaf counts 1,
+       2, 3, 4, 5, 7, 8, 9, 16, 31, 33, 64, 100, 255 (Secure-boot 1, 2, 3, 5, 8, 33, 64) and
+       the 4,096-leaf tree of test_tree_perf; node lengths 16, 24, 32 and 64 on SHA-256,
+       SHA-512 and SHAKE256 (64 where the digest has it); midstates of 0 to 2 prefix blocks;
+       children, height byte and 32-bit index at random offsets of a random-length template
+       (height and index unused now and then, overlaps allowed: the later field wins); out_len
+       0 or node_len; random source and destination offsets. The root against the model (the
+       stack evaluation of the contract, itself checked against an independent recursive RFC
+       6962 evaluation in dv/model), every node against hashlib; the one-leaf root is the leaf.
+       Not checked here: spill (UC2_TREE_SPILL), lane 1 of the tree's core
+     - implemented test test_tree, test_tree_perf (model: test_tree_against_recursive_rfc6962,
+       test_tree_heights_and_indexes_of_a_small_tree, test_tree_4096_leaves_once)
+   * - UC2_TREE_SPILL
+     - the on-chip limit (smallest non-zero of stack_limit, EREG_TREE_LIMIT of the core and
+       TREE_STACK_ENTRIES, at least 2): EREG_TREE_LIMIT 3 on every core with stack_limit 0, 1,
+       2 and 5, then EREG_TREE_LIMIT 0 with stack_limit 2 and 4, trees of 33 to 255 leaves on
+       SHA-256, SHA-512 and SHAKE256; every stack depth the limit forces out is written at
+       scratch_addr + 64 d (one aligned 64-byte burst, ID class 2, only inside the job's
+       scratch range), every scratch read comes after that entry's write and its BRESP (the
+       spill-read ordering), every spilled job reads back, the completion record comes after
+       every spill BRESP, roots and nodes checked; the register reads back. Not checked: the
+       exact number of spill bursts (the refill policy is the sequencer's), spill entry
+       contents
+     - implemented test test_tree_spill
+   * - UC2_TREE_SPILL_BUS
+     - SLVERR on the spill write of the bottom entry: WRITE_BUS, one error-log record, HALT
+       queue halts, a job behind it waits in the SQ (SQ_HEAD on it), completes after the
+       restart; SLVERR on its spill read: DATA_BUS, no output, the next job of that CONTINUE
+       queue completes; trees on the other queues finish meanwhile
+     - implemented test test_tree_spill
+   * - RAS_STACK_ECC
+     - REG_INJECT with RAM_NODE_STACK and the core field, each core armed in turn with trees
+       run one at a time until the flip fires: one bit corrected (root right, CORR_CNT[4]
+       corrected >= 1, no uncorrectable event, no record); two bits: STACK_ECC, no output,
+       error-log record with RAM_NODE_STACK and the detail (stack word address) as address,
+       one uncorrectable event, HALT and restart. Not checked: the detail's value (the RAM
+       address layout is the sequencer's), scrubbing of the node stacks
+     - implemented test test_tree_stack_ecc
+   * - CTS_CTX_INVALID
+     - CHAIN and TREE jobs on a slot never written, a slot invalidated by REG_CTX_INVALIDATE,
+       a midstate of another algorithm (SHA-512 for SHA-256, SHA3-256 for SHAKE256), a prefix
+       with partial-block bytes, a finished SHAKE256 session (squeeze phase), and a one-leaf
+       TREE on an empty slot (the contract's midstate rule covers it): CTX_INVALID, detail =
+       slot, no output, one error-log record each; the good midstate serves later jobs;
+       REG_CTX_VALID against the model
+     - implemented test test_cts_ctx_invalid
+   * - CTS_DESC_INVALID
+     - one descriptor per CHAIN and TREE decode rule of the contract (steps, counter width and
+       offsets, feedback, fb_len, template size per algorithm family, aux_len1, src_len,
+       reserved bytes, leaf count, node_len, children, height and index offsets, out_len,
+       scratch alignment and range; detail 14), out_len beyond the digest (11), flags (8),
+       context slot (9), cSHAKE (7): DESC_INVALID with its detail, no read of the template or
+       leaves, no write; valid CHAIN and TREE jobs after them complete
+     - implemented test test_cts_desc_invalid (model: test_chain_decode_rules,
+       test_tree_decode_rules, test_cts_decode_template_and_lengths)
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on
        4 KiB SHA-256 jobs; ``test_pair_mix`` also requires that some blocks ran paired.
        Measured by ``make -C dv/top perf`` at Datacenter-RoT: 82.8 % on the random mix of
        ``test_pair_mix``, 97.1 % on the 4 KiB SHA-256 jobs of ``test_pair_perf``
-     - implemented test test_pair_mix, test_pair_perf (chain and tree jobs: planned)
+     - implemented test test_pair_mix, test_pair_perf; tree jobs: test_tree_perf (dual-lane
+       share of the tree's blocks); chain jobs: test_chain_perf (lanes used)
    * - DISP_PLACEMENT_RULE
      - every core-job offer against the placement rule of the unit interfaces (free lane
        beside a running SHA-224/256 job before an idle core, every other job on lane 0 of an
@@ -580,8 +658,17 @@ Cover points
        descriptors: every record counted, the non-OK ones in ERR_CNT, cleared by a write
      - implemented test test_csr_periphery
    * - PERF_CHAIN_2500
-     - 16 SHA-256 chains of 15 steps with cached midstate in <= 2,500 eclk
-     - planned
+     - 16 SHA-256 chains of 15 steps from one cached midstate (one context slot, all queued
+       with the engine disabled, then enabled), one SHA-256 block per step, 20-cycle memory:
+       engine-side eclk from the first CHAIN job's dispatch to the last chain's STATUS word
+       (lane monitor), target <= 2,500 at Datacenter-RoT (a miss fails the test; Secure-boot
+       INFO)
+     - implemented test test_chain_perf (``make -C dv/top perf``)
+   * - PERF_TREE_4096
+     - one 4,096-leaf SHA-256 tree (Secure-boot 1,024), 32-byte nodes, one-block prefix: eclk
+       per node from the job's dispatch to its STATUS word, and the dual-lane share of the
+       tree's CORE_BLOCK commands on its core (INFO; the requirements state no target)
+     - implemented test test_tree_perf (``make -C dv/top perf``)
    * - CSR_RESET_VALUES
      - after every reset, every register the map fixes: identification, version and
        configuration words of the build, control, status, interrupt, RAS, injection and scrub

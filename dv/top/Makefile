@@ -7,7 +7,7 @@
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
-#                              test_ctx_residency)
+#                              test_ctx_residency, test_chain_perf, test_tree_perf)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
@@ -72,6 +72,18 @@
 #   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
 #                             (count and timer), per-queue completion and error counters
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
+# Not yet in the default set (they need the chain and tree sequencers; dv/known_failures.txt):
+#   test_chain                CHAIN jobs on every queue: random templates, counters, feedback,
+#                             1..255 steps, midstates of 0..2 blocks, many algorithms
+#   test_tree                 TREE jobs on every queue: leaf counts 1..255, node lengths 16..64
+#   test_tree_spill           node-stack limits (EREG_TREE_LIMIT, stack_limit) forcing spill,
+#                             spill ordering, SLVERR on a spill write (WRITE_BUS) and read
+#                             (DATA_BUS), HALT/CONTINUE
+#   test_tree_stack_ecc       node-stack injection: single corrected, double STACK_ECC
+#   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
+#   test_cts_desc_invalid     CHAIN/TREE decode rules (DESC_INVALID details)
+#   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
+#   test_tree_perf            4,096-leaf SHA-256 tree: eclk per node, dual-lane share (INFO)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
@@ -104,7 +116,7 @@ DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residen
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
                  test_csr_periphery
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
-PERF_TESTS += test_cq_rate test_ctx_residency
+PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
