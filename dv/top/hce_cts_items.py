@@ -146,3 +146,16 @@ def random_tree(rng: random.Random, alg: str, leaf_count: int,
     tp = tlm.HceTreeParams(leaf_count=leaf_count, child_off=child_off, height_off=height_off,
                            index_off=index_off, node_len=node_len)
     return rng.randbytes(tl), tp
+
+
+def completed_status(env, item: HceJobItem) -> Optional[int]:
+    """Status of the item's completion record as it arrived (the scoreboard keeps every non-OK
+    record), None while the record has not been popped. The expectation's status is the
+    prediction; an accepted alternative (allow_status) replaces it when it arrives."""
+    exp = item.expect
+    if exp is None or env.sb.live.get((item.queue, item.sq_idx)) is exp:
+        return None
+    for e, cpl in env.sb.error_completions:
+        if e is exp:
+            return cpl.status
+    return tlm.ST_OK

@@ -19,7 +19,7 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import chain_item, midstate_item, require_cts
+from hce_cts_items import chain_item, completed_status, midstate_item, require_cts
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
@@ -65,6 +65,13 @@ class test_chain_perf(HceLaneBaseTest):
                                           for sw in env.driver.qs.values()), 5_000)
         await env.driver.enable_engine(True)
         await self.wait_done()
+        bad = [it for it in items if completed_status(env, it) != tlm.ST_OK]
+        if bad:
+            self.record_perf(f"chains_{CHAINS}x{STEPS}_sha256_eclk=none target<={LIMIT} "
+                             f"{'INFO' if self.small else 'MISS'} ({len(bad)} of {CHAINS} "
+                             f"chains did not complete OK)")
+            sb.error(f"chain rate: {len(bad)} of {CHAINS} chains did not complete OK, no figure")
+            return
         mon = self.lanemon
         runs = [mon.runs.get(it.tag) for it in items]
         if not all(runs) or any(r[-1]["end"] is None for r in runs):

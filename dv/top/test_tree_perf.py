@@ -14,7 +14,7 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import midstate_item, require_cts, tree_item
+from hce_cts_items import completed_status, midstate_item, require_cts, tree_item
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
@@ -47,6 +47,12 @@ class test_tree_perf(HceLaneBaseTest):
         await self.run_seqs([HceSeqJobs("tree", items=[it], rng=rng)])
         await wait_completed(env, it)
         await self.wait_done()
+        st = completed_status(env, it)
+        if st != tlm.ST_OK:
+            self.record_perf(f"tree_{n}_leaves_sha256_eclk_per_node=none INFO (the TREE job "
+                             f"ended {tlm.STATUS_NAME.get(st)})")
+            sb.error("tree rate: the TREE job did not complete OK, no figure")
+            return
         mon = self.lanemon
         runs = mon.runs.get(it.tag)
         if not runs or runs[-1]["end"] is None:

@@ -23,7 +23,8 @@ import pyuvm
 
 import hce_tlm as tlm
 from hce_ctx_check import check_error_log
-from hce_cts_items import midstate_item, random_tree, require_cts, tree_item
+from hce_cts_items import (completed_status, midstate_item, random_tree, require_cts,
+                           tree_item)
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
@@ -55,9 +56,9 @@ class test_tree_stack_ecc(HceLaneBaseTest):
         # ---- 1. one bit: corrected and counted -----------------------------------------------
         victim = await self._fire(self.cq, dbl=False)
         if victim is not None:
-            if victim.expect.status != tlm.ST_OK:
+            if completed_status(env, victim) != tlm.ST_OK:
                 sb.error(f"single-bit: {victim} ended "
-                         f"{tlm.STATUS_NAME.get(victim.expect.status)}, OK expected")
+                         f"{tlm.STATUS_NAME.get(completed_status(env, victim))}, OK expected")
             corr, unc = await self.read_counter(tlm.RAM_NODE_STACK)
             if corr < 1 or unc:
                 sb.error(f"single-bit: CORR_CNT[RAM_NODE_STACK] corrected {corr}, "
@@ -69,10 +70,13 @@ class test_tree_stack_ecc(HceLaneBaseTest):
 
         # ---- 2. two bits: STACK_ECC, record, HALT and restart --------------------------------
         victim = await self._fire(self.hq, dbl=True)
-        if victim is not None:
-            if victim.expect.status != tlm.ST_STACK_ECC:
+        if victim is None:
+            await self.wait_done()
+        else:
+            if completed_status(env, victim) != tlm.ST_STACK_ECC:
                 sb.error(f"double-bit: {victim} ended "
-                         f"{tlm.STATUS_NAME.get(victim.expect.status)}, STACK_ECC expected")
+                         f"{tlm.STATUS_NAME.get(completed_status(env, victim))}, STACK_ECC "
+                         f"expected")
             corr, unc = await self.read_counter(tlm.RAM_NODE_STACK)
             if unc != 1:
                 sb.error(f"double-bit: CORR_CNT[RAM_NODE_STACK] uncorrectable {unc}, 1 "
@@ -128,13 +132,17 @@ class test_tree_stack_ecc(HceLaneBaseTest):
                 await wait_completed(env, it)
                 v = await env.csr.read(tlm.REG_INJECT)
                 if not v & tlm.INJ_ARM:
-                    if not dbl and it.expect.status != tlm.ST_OK:
+                    if not dbl and completed_status(env, it) != tlm.ST_OK:
                         sb.error(f"single-bit flip: {it} ended "
-                                 f"{tlm.STATUS_NAME.get(it.expect.status)}")
+                                 f"{tlm.STATUS_NAME.get(completed_status(env, it))}")
                     return it
-                if it.expect.status != tlm.ST_OK:
-                    sb.error(f"{it}: {tlm.STATUS_NAME.get(it.expect.status)} while the "
+                if completed_status(env, it) != tlm.ST_OK:
+                    sb.error(f"{it}: {tlm.STATUS_NAME.get(completed_status(env, it))} while the "
                              f"injection had not fired")
+                    await env.csr.write(tlm.REG_INJECT, 0)
+                    if (await env.csr.qread(q, tlm.QREG_STATUS)) & 1:
+                        await env.driver.restart_queue(q)
+                    return None
         sb.error(f"node-stack injection ({'double' if dbl else 'single'}) never fired on any "
                  f"core (INJECT 0x{v:08x})")
         await env.csr.write(tlm.REG_INJECT, 0)
