@@ -10,16 +10,18 @@ first counter value (near the wrap of its width now and then), 1, 2 or random st
 once for SHA-256 and once for SHAKE256), and the last step's output length 0, a truncation or
 any XOF length. Algorithms: SHA-256, SHA-512 and SHAKE256 with each prefix length, and every
 other algorithm CHAIN accepts once. Random memory latency and backpressure on all five AXI
-channels. Expected outputs from the model, each step recomputed with hashlib
-(prefix || T_i); FIRST parts write nothing. Secure-boot: two queues, fewer chains."""
+channels. The lane monitor checks every placement (a SHA-224/256 CHAIN pairs like HASH;
+chains on one midstate run together). Expected outputs from the model, each step recomputed
+with hashlib (prefix || T_i); FIRST parts write nothing. Secure-boot: two queues, fewer
+chains."""
 
 import random
 
 import pyuvm
 
 import hce_tlm as tlm
-from hce_base_test import HceBaseTest
 from hce_cts_items import chain_item, midstate_item, random_chain, require_cts
+from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 
 MAIN_ALGS = ("sha256", "sha512", "shake256")
@@ -28,12 +30,12 @@ OTHER_ALGS = ("sha224", "sha384", "sha512_224", "sha512_256", "sha3_224", "sha3_
 
 
 @pyuvm.test()
-class test_chain(HceBaseTest):
+class test_chain(HceLaneBaseTest):
     SEED = 3301
     MAX_CYCLES = 1_200_000
     STALL_CYCLES = 80_000
 
-    async def body(self):
+    async def main(self):
         env = self.env
         await require_cts(env, tlm.OP_CHAIN)
         mem = env.mem_agent.mem

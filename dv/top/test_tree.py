@@ -9,7 +9,9 @@ parts (first set, last clear) on the same queue, templates of random length with
 height byte and 32-bit index at random offsets (height and index unused now and then),
 out_len 0 or node_len, random buffer offsets. No limit is set (stack_limit 0, EREG_TREE_LIMIT
 0): these trees stay on chip. Random memory latency and backpressure on all five AXI
-channels. The root is checked against the model, every node against hashlib. The 4,096-leaf
+channels. The lane monitor checks every placement (a TREE job takes lane 0 of a core with
+both lanes idle, never a pair). The root is checked against the model, every node against
+hashlib. The 4,096-leaf
 tree is test_tree_perf's (one 4,096-leaf tree in the default set). Secure-boot: two queues,
 fewer trees."""
 
@@ -18,8 +20,8 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_base_test import HceBaseTest
 from hce_cts_items import midstate_item, random_tree, require_cts, tree_item
+from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 
 ALGS = ("sha256", "sha512", "shake256")
@@ -28,12 +30,12 @@ NODE_LENS = (16, 24, 32, 64)
 
 
 @pyuvm.test()
-class test_tree(HceBaseTest):
+class test_tree(HceLaneBaseTest):
     SEED = 4401
     MAX_CYCLES = 1_500_000
     STALL_CYCLES = 100_000
 
-    async def body(self):
+    async def main(self):
         env = self.env
         await require_cts(env, tlm.OP_TREE)
         mem = env.mem_agent.mem
