@@ -71,7 +71,9 @@ test runs in its own simulator process, so every test starts from random registe
   index, and the spill plan (the on-chip limit, the stack depths a limit certainly spills, the
   scratch range) with the statuses of bus errors on spill writes (WRITE_BUS) and reads
   (DATA_BUS); an error on a depth that may or may not spill is accepted, not required. The
-  CHAIN and TREE tests require FEATURE bit 5 or 6. Its unit tests are
+  CHAIN and TREE tests require FEATURE bit 5 or 6. The decode rules are read twice (the
+  queue manager's checks and a rule list with reasons) and the two readings are compared on
+  random descriptor mutations (``test_cts_decode_two_readings_agree``). Its unit tests are
   ``dv/model/test_hce_tlm.py`` and ``dv/model/test_hce_hash_model.py`` (pytest).
 * ``hce_driver`` and CHAIN/TREE: a TREE job's spill bursts are legal only inside its scratch
   range, as aligned 64-byte writes with ID class 2, and its completion record only after every
@@ -348,15 +350,6 @@ Cover points
        slot, no output, one error-log record each; the good midstate serves later jobs;
        REG_CTX_VALID against the model
      - implemented test test_cts_ctx_invalid
-   * - CTS_DESC_INVALID
-     - one descriptor per CHAIN and TREE decode rule of the contract (steps, counter width and
-       offsets, feedback, fb_len, template size per algorithm family, aux_len1, src_len,
-       reserved bytes, leaf count, node_len, children, height and index offsets, out_len,
-       scratch alignment and range; detail 14), out_len beyond the digest (11), flags (8),
-       context slot (9), cSHAKE (7): DESC_INVALID with its detail, no read of the template or
-       leaves, no write; valid CHAIN and TREE jobs after them complete
-     - implemented test test_cts_desc_invalid (model: test_chain_decode_rules,
-       test_tree_decode_rules, test_cts_decode_template_and_lengths)
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on

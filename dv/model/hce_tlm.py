@@ -754,6 +754,7 @@ class HceTlm:
     DETAIL_ADDR = 12
     DETAIL_PARAMS = 13
     DETAIL_OP_PARAMS = 14
+    DETAIL_AUX_LEN = 15
 
     def invalid_checks(self, d: HceDescriptor) -> List[Tuple[int, str]]:
         """Every failing validation check as (detail code, reason), in check order; empty for
@@ -812,11 +813,58 @@ class HceTlm:
                 break
         if op_ok and d.op in (OP_HASH, OP_HMAC, OP_KMAC) and any(d.params):
             fails.append((self.DETAIL_PARAMS, "params on a HASH, HMAC or KMAC"))
-        if d.op in (OP_CHAIN, OP_TREE):
-            why = cts_param_failures(d)
-            if why:
-                fails.append((self.DETAIL_OP_PARAMS, "; ".join(why)))
+        if d.op == OP_CHAIN and self._chain_bad(d, alg):
+            fails.append((self.DETAIL_OP_PARAMS, "chain parameters"))
+        if d.op == OP_TREE and self._tree_bad(d, alg):
+            fails.append((self.DETAIL_OP_PARAMS, "tree parameters"))
+        if d.op == OP_KMAC and d.aux_len0:
+            fails.append((self.DETAIL_AUX_LEN, "KMAC with aux_len0 (S is aux_len1 bytes)"))
         return fails
+
+    @staticmethod
+    def _template_max(alg: Optional[str], blocks: int) -> int:
+        """Template bytes that fit the given blocks with their padding (descriptor rules):
+        0x80 and an 8-byte (SHA-224/256) or 16-byte (SHA-512 family) length for SHA-2; one
+        rate block less the sponge padding byte for SHA-3 and SHAKE."""
+        if alg is None:
+            return 0
+        if alg in ("sha224", "sha256"):
+            return blocks * 64 - 9
+        if alg in SHA2_ALGS:
+            return blocks * 128 - 17
+        return BLOCK_BYTES[alg] - 1
+
+    def _chain_bad(self, d: HceDescriptor, alg: Optional[str]) -> bool:
+        """CHAIN descriptor rules: steps, counter width and offsets, feedback bytes and the
+        one-block template inside it; no source, no second auxiliary part, reserved zero."""
+        p = d.params
+        steps, off0, off1, width, fb_off, fb_len = p[0], p[1], p[2], p[3], p[4], p[5]
+        t = d.aux_len0
+        digest = DIGEST_BYTES.get(alg, 0) if alg else 0
+        return (steps == 0 or not 1 <= width <= 4 or off0 + width > t or
+                (off1 != 0xFF and off1 + width > t) or not 1 <= fb_len <= digest or
+                fb_off + fb_len > t or not 1 <= t <= self._template_max(alg, 1) or
+                d.aux_len1 != 0 or d.src_len != 0 or any(p[6:8]) or any(p[12:16]))
+
+    def _tree_bad(self, d: HceDescriptor, alg: Optional[str]) -> bool:
+        """TREE descriptor rules: leaf count, node length, the source holding the leaves,
+        children, height and index inside the template of up to two blocks (one rate block),
+        out_len 0 or node_len, the scratch buffer 64-byte aligned below 2^48, reserved zero."""
+        p = d.params
+        leaves = p[0] | (p[1] << 8)
+        child_off, height_off, index_off, node_len = p[3], p[4], p[5], p[6]
+        scratch = int.from_bytes(p[8:16], "little")
+        t = d.aux_len0
+        digest = DIGEST_BYTES.get(alg, 0) if alg else 0
+        blocks = 1 if alg not in SHA2_ALGS else 2
+        return (p[2] != 0 or not 1 <= leaves <= TREE_LEAVES_MAX or
+                not 1 <= node_len <= digest or d.src_len != leaves * node_len or
+                child_off + 2 * node_len > t or
+                (height_off != 0xFF and height_off >= t) or
+                (index_off != 0xFF and index_off + 4 > t) or
+                not 1 <= t <= self._template_max(alg, blocks) or
+                d.out_len not in (0, node_len) or d.aux_len1 != 0 or
+                scratch % 64 != 0 or scratch >> ADDR_W != 0)
 
     def validate(self, d: HceDescriptor) -> Optional[str]:
         """None when the descriptor is well formed, else the reason for DESC_INVALID."""

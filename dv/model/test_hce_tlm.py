@@ -294,10 +294,10 @@ def test_reset_drops_outstanding():
 
 CHAIN_OK = bytes([5, 0, 0xFF, 4, 8, 32, 0, 0]) + bytes(8)
 TREE_OK = bytes([8, 0, 0, 0, 64, 65, 32, 0]) + (0x1000).to_bytes(8, "little")
-# Template and source lengths the CHAIN and TREE decode rules need for CHAIN_OK and TREE_OK
-# (feedback at 8..39; children at 0..63, height at 64, index at 65..68, 8 leaves of 32 bytes).
-CHAIN_LENS = {"aux_len0": 40}
-TREE_LENS = {"aux_len0": 69, "src_len": 256}
+# Lengths that make CHAIN_OK and TREE_OK valid: a 40-byte template (counter at 0, feedback at
+# 8..39); eight 32-byte leaves and a 69-byte template (children 0..63, height 64, index 65..68).
+CHAIN_LEN = {"aux_len0": 40}
+TREE_LEN = {"aux_len0": 69, "src_len": 256}
 
 
 @pytest.mark.parametrize("fields,code", [
@@ -305,26 +305,37 @@ TREE_LENS = {"aux_len0": 69, "src_len": 256}
     ({"op": 7}, 5), ({"alg": 6}, 6),
     ({"op": t.OP_HMAC, "alg": t.ALG_CODE["sha3_256"]}, 7),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["shake256"]}, 7),
-    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK, **TREE_LENS}, 7),
+    ({"op": t.OP_TREE, "alg": t.ALG_CODE["cshake256"], "params": TREE_OK, **TREE_LEN}, 7),
     ({"flags": t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF}, 8),
     ({"alg": t.ALG_CODE["shake256"], "flags": t.FLAG_FIRST | t.FLAG_SQUEEZE}, 8),
     ({"alg": t.ALG_CODE["sha3_256"], "flags": t.FLAG_SQUEEZE}, 8),
-    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK, **CHAIN_LENS}, 8),
+    ({"op": t.OP_CHAIN, "flags": t.FLAG_LAST, "params": CHAIN_OK, **CHAIN_LEN}, 8),
     ({"flags": t.FLAG_LAST, "ctx_slot": 64}, 9),
-    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK, **TREE_LENS}, 9),
+    ({"op": t.OP_TREE, "ctx_slot": 200, "params": TREE_OK, **TREE_LEN}, 9),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "key_slot": 16}, 10),
     ({"out_len": 33}, 11), ({"op": t.OP_HMAC, "out_len": 33}, 11),
     ({"src_addr": 1 << 48}, 12), ({"aux_addr": 1 << 63}, 12),
     ({"params": bytes(15) + b"\x01"}, 13),
     ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake256"], "params": b"\x01" + bytes(15)}, 13),
     ({"op": t.OP_CHAIN, "params": bytes(16)}, 14),
-    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:3] + b"\x05" + CHAIN_OK[4:], **CHAIN_LENS}, 14),
-    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:6] + b"\x01" + CHAIN_OK[7:], **CHAIN_LENS}, 14),
-    ({"op": t.OP_TREE, "params": bytes(2) + TREE_OK[2:], **TREE_LENS}, 14),
-    ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:], **TREE_LENS}, 14),
-    ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:], **TREE_LENS}, 14),
-    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little"), **TREE_LENS},
-     14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:3] + b"\x05" + CHAIN_OK[4:]}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:6] + b"\x01" + CHAIN_OK[7:]}, 14),
+    ({"op": t.OP_TREE, "params": bytes(2) + TREE_OK[2:]}, 14),
+    ({"op": t.OP_TREE, "params": (4097).to_bytes(2, "little") + TREE_OK[2:]}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:2] + b"\x01" + TREE_OK[3:]}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (1 << 48).to_bytes(8, "little")}, 14),
+    # CHAIN and TREE rules of the descriptor rules, each broken alone
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK}, 14),                        # no template
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 39}, 14),       # feedback outside
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 56}, 14),       # 56 > 64 - 9
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK, "aux_len0": 40, "src_len": 1}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:12] + b"\x01" + CHAIN_OK[13:], **CHAIN_LEN}, 14),
+    ({"op": t.OP_CHAIN, "params": CHAIN_OK[:5] + b"\x21" + CHAIN_OK[6:], "aux_len0": 48}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK, "aux_len0": 69, "src_len": 255}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK, "aux_len0": 68, "src_len": 256}, 14),  # index
+    ({"op": t.OP_TREE, "params": TREE_OK, "out_len": 16, **TREE_LEN}, 14),
+    ({"op": t.OP_TREE, "params": TREE_OK[:8] + (0x1010).to_bytes(8, "little"), **TREE_LEN}, 14),
+    ({"op": t.OP_KMAC, "alg": t.ALG_CODE["cshake128"], "aux_len0": 4}, 15),
 ])
 def test_validation_detail_codes(fields, code):
     """One failing check per descriptor: its detail code (the queue manager's table)."""
@@ -350,8 +361,13 @@ def test_validation_accepts_other_operations():
         t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake256"], key_slot=0, out_len=1000,
                         flags=t.FLAG_FIRST | t.FLAG_LAST | t.FLAG_XOF),
         t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["shake256"], ctx_slot=63,
-                        params=CHAIN_OK, **CHAIN_LENS),
-        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK, **TREE_LENS),
+                        params=CHAIN_OK, **CHAIN_LEN),
+        t.HceDescriptor(op=t.OP_CHAIN, alg=t.ALG_CODE["sha256"], params=CHAIN_OK,
+                        aux_len0=55),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha512"], params=TREE_OK, **TREE_LEN),
+        t.HceDescriptor(op=t.OP_TREE, alg=t.ALG_CODE["sha256"], params=TREE_OK, out_len=32,
+                        aux_len0=119, src_len=256),
+        t.HceDescriptor(op=t.OP_KMAC, alg=t.ALG_CODE["cshake128"], key_slot=0, aux_len1=9),
         t.HceDescriptor(alg=t.ALG_CODE["shake128"], flags=t.FLAG_SQUEEZE, ctx_slot=63),
         t.HceDescriptor(alg=t.ALG_CODE["sha384"], flags=0, ctx_slot=63),
     ]
@@ -927,9 +943,8 @@ def _with_params(d, cls, **kw):
 def test_chain_decode_rules(change, why):
     model = _cts_model()
     d = _with_params(_cts_ok_desc(t.OP_CHAIN), t.HceChainParams, **change)
-    fails = model.invalid_checks(d)
-    assert [c for c, _ in fails] == [t.HceTlm.DETAIL_OP_PARAMS]
-    assert why in fails[0][1]
+    assert [c for c, _ in model.invalid_checks(d)] == [t.HceTlm.DETAIL_OP_PARAMS]
+    assert any(why in r for r in t.cts_param_failures(d))
 
 
 @pytest.mark.parametrize("change,why", [
@@ -944,9 +959,8 @@ def test_tree_decode_rules(change, why):
     d = _with_params(_cts_ok_desc(t.OP_TREE), t.HceTreeParams, **change)
     p = t.HceTreeParams.unpack(d.params)
     d.src_len = p.leaf_count * p.node_len   # keep the source rule out of the way
-    fails = model.invalid_checks(d)
-    assert [c for c, _ in fails] == [t.HceTlm.DETAIL_OP_PARAMS]
-    assert why in fails[0][1]
+    assert [c for c, _ in model.invalid_checks(d)] == [t.HceTlm.DETAIL_OP_PARAMS]
+    assert any(why in r for r in t.cts_param_failures(d))
 
 
 def test_cts_decode_template_and_lengths():
@@ -998,3 +1012,30 @@ def test_cts_unsupported_without_the_feature():
     model = _setup()
     for op in (t.OP_CHAIN, t.OP_TREE):
         assert model.predict(0, 0, _cts_ok_desc(op), rd).status == t.ST_UNSUPPORTED
+
+
+@pytest.mark.parametrize("op", (t.OP_CHAIN, t.OP_TREE))
+def test_cts_decode_two_readings_agree(op):
+    """The model's decode (invalid_checks, detail 14) and the rule list of cts_param_failures,
+    two readings of the same contract text, agree on random mutations of valid descriptors."""
+    model = _cts_model()
+    rng = random.Random(op)
+    fields = ("aux_len0", "aux_len1", "src_len", "out_len")
+    for _ in range(3000):
+        alg = rng.choice([a for a in t.ALG_CODE if not a.startswith("cshake")])
+        d = _with(_cts_ok_desc(op), alg=t.ALG_CODE[alg])
+        p = bytearray(d.params)
+        for _k in range(rng.randint(1, 2)):
+            if rng.random() < 0.6:
+                i = rng.randrange(16)
+                p[i] = rng.choice((0, 1, 0xFF, rng.randrange(256), p[i] + 1 & 0xFF,
+                                   p[i] - 1 & 0xFF))
+            else:
+                f = rng.choice(fields)
+                setattr(d, f, max(0, getattr(d, f) + rng.choice((-1, 1, -8, 8, 64, 200))))
+        d.params = bytes(p)
+        codes = [c for c, _ in model.invalid_checks(d)]
+        fails = t.cts_param_failures(d)
+        assert (t.HceTlm.DETAIL_OP_PARAMS in codes) == bool(fails) or \
+            (t.HceTlm.DETAIL_OUT_LEN in codes and fails == ["out_len not 0 or node_len"]), \
+            (d, codes, fails)

@@ -81,7 +81,6 @@
 #                             (DATA_BUS), HALT/CONTINUE
 #   test_tree_stack_ecc       node-stack injection: single corrected, double STACK_ECC
 #   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
-#   test_cts_desc_invalid     CHAIN/TREE decode rules (DESC_INVALID details)
 #   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
 #   test_tree_perf            4,096-leaf SHA-256 tree: eclk per node, dual-lane share (INFO)
 # Every test checks the reset value of every register after reset and the idle state at its
