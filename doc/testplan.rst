@@ -302,7 +302,11 @@ Cover points
        model's message prefix || T_i. Not checked: the pass sequence inside the cluster (the
        chain sequencer's unit bench does), the number of context-store reads per step
      - implemented test test_chain (model: test_chain_step_by_step_against_hashlib,
-       test_chain_prediction_step_by_step in dv/model)
+       test_chain_prediction_step_by_step in dv/model); unit test test_cts_chain_random,
+       test_cts_chain_offsets, test_cts_chain_steps (dv/unit/cts_chain: every pass descriptor
+       and message of the chain sequencer against the contract model), test_core_midstate
+       (dv/unit/core: passes from the midstate register), test_sr_mid (dv/unit/cluster_ctx:
+       midstate restore)
    * - UC2_TREE
      - TREE jobs on every queue at once under random latency and backpressure: leaf counts 1,
        2, 3, 4, 5, 7, 8, 9, 16, 31, 33, 64, 100, 255 (Secure-boot 1, 2, 3, 5, 8, 33, 64) and
