@@ -287,7 +287,7 @@ Write DMA and completion writer
      - Handshake
    * - output words
      - output FIFO (``hce_cdc.a_out_*``) -> ``hce_wdma.out_*``
-     - ``hce_out_word_t`` (98)
+     - ``hce_out_word_t`` (100)
      - valid/ready
    * - job completion
      - ``hce_wdma.job_cpl_*_o`` -> ``hce_cplw.job_cpl_*_i``
@@ -320,8 +320,13 @@ Read DMA
      - Handshake
    * - read commands
      - read-command FIFO (``hce_cdc.a_rd_cmd_*``) -> ``hce_rdma.cmd_*``
-     - ``hce_rd_cmd_t`` (87)
+     - ``hce_rd_cmd_t`` (96)
      - valid/ready
+   * - spill BRESP count
+     - ``hce_wdma.spill_done_cnt_o`` -> ``hce_rdma.spill_done_cnt_i`` (in ``hce_bus_dma``)
+     - ``[NUM_CORES-1:0][7:0]``
+     - level, a register of the write DMA; wraps at 256; a spill read waits until
+       ``spill_seq_ok`` of its core's count
    * - read data per stream
      - ``hce_rdma.out_valid_o[s]``, ``out_ready_i[s]``, ``out_meta_o[s]``, ``out_data_o[s]``
        -> read-data FIFO ``s`` (``hce_cdc.a_rd_*``)
@@ -370,7 +375,10 @@ the mux.
    * - spill reads and writes
      - ``IDC_SPILL``, core
      - ``spill_ar_*``, ``spill_r_*``, ``spill_aw_*``, ``spill_w_*``, ``spill_b_*``
-     - tied idle in ``hce_top`` (valid 0, ready 1): no node-stack spill in this release
+     - AR/R and AW/W tied idle in ``hce_bus_dma`` (valid 0, ready 1): spill bursts leave on
+       the write DMA's data client with AWID {``IDC_SPILL``, core} and their B comes back on
+       ``spill_b_*`` to ``hce_wdma.spill_b_*``; spill reads are class 0 reads of the read DMA
+       (see Spill bus path)
 
 CSR block: RAS and key ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1046,8 +1054,10 @@ outer message, ``hce_cts_tree`` for TREE, lane 0 only):
        part is final, which has an outer pass)
    * - ``ctrl_cts_kill_i[l]``
      - the lane's job ended (kill or end): drop everything of the job; outstanding reads are
-       drained by the sequencer, a spill burst already started is finished (its words are
-       dropped by the cluster's output mux after a kill, as squeeze words are)
+       drained by the sequencer; a spill burst already started is finished and the cluster's
+       output mux passes it whole to the write DMA (it is never dropped, so the core's spill
+       count and the write DMA's spill_done_cnt stay equal); squeeze words of the killed job,
+       feedback words included, are dropped
    * - ``cts_ctrl_pass_valid_o[l]``, ``ctrl_cts_pass_ready_i[l]``, ``cts_ctrl_pass_o[l]``
        (``hce_cts_pass_t``)
      - CHAIN and TREE passes (see the type); HMAC uses none (the controller runs its two
