@@ -159,3 +159,24 @@ def completed_status(env, item: HceJobItem) -> Optional[int]:
         if e is exp:
             return cpl.status
     return tlm.ST_OK
+
+
+def log_cts_results(test, items) -> None:
+    """One INFO line per CHAIN or TREE item: operation, algorithm, prefix bytes, template
+    bytes, parameters, output length, the status that arrived and whether the destination
+    holds the model's output (a failing job's line names the parameters to reproduce it)."""
+    env = test.env
+    for it in items:
+        op = it.desc_overrides.get("op")
+        exp = it.expect
+        if op not in (tlm.OP_CHAIN, tlm.OP_TREE) or exp is None:
+            continue
+        st = completed_status(env, it)
+        got = env.mem_agent.read(exp.dst_addr, len(exp.out_data)) if exp.out_data else b""
+        same = "match" if exp.out_data and got == exp.out_data else "DIFFER"
+        prefix = len(exp.msg) - len(it.n)
+        test.logger.info("%s q%d sq%d %s prefix=%d template=%d %s out_len=%d status=%s %s",
+                         "CHAIN" if op == tlm.OP_CHAIN else "TREE", it.queue, it.sq_idx,
+                         it.alg, prefix, len(it.n), getattr(it, "cts_params", None),
+                         it.out_len, tlm.STATUS_NAME.get(st, st),
+                         same if st == tlm.ST_OK else "")

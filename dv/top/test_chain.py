@@ -20,7 +20,8 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import chain_item, midstate_item, random_chain, require_cts
+from hce_cts_items import (chain_item, log_cts_results, midstate_item, random_chain,
+                           require_cts)
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 
@@ -82,6 +83,7 @@ class test_chain(HceLaneBaseTest):
         await self.run_seqs([HceSeqJobs(f"chain_q{q}", items=items[q], rng=rng, max_gap_ns=200)
                              for q in range(nq) if items[q]])
         await self.wait_done()
+        log_cts_results(self, [it for lst in items.values() for it in lst])
         chains_ok = sum(1 for lst in items.values() for it in lst
                         if it.expect is not None and it.expect.hash_steps is not None)
         self.logger.info("%d CHAIN jobs, %d predicted and checked step by step", self.count,

@@ -20,7 +20,8 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import midstate_item, random_tree, require_cts, tree_item
+from hce_cts_items import (log_cts_results, midstate_item, random_tree, require_cts,
+                           tree_item)
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 
@@ -87,6 +88,7 @@ class test_tree(HceLaneBaseTest):
         await self.run_seqs([HceSeqJobs(f"tree_q{q}", items=items[q], rng=rng, max_gap_ns=200)
                              for q in range(nq) if items[q]])
         await self.wait_done()
+        log_cts_results(self, [it for lst in items.values() for it in lst])
         ok = sum(1 for lst in items.values() for it in lst
                  if it.desc_overrides.get("op") == tlm.OP_TREE and it.expect is not None and
                  it.expect.hash_steps is not None)
