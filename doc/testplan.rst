@@ -355,9 +355,9 @@ Cover points
    * - CTS_CTX_INVALID
      - CHAIN and TREE jobs on a slot never written, a slot invalidated by REG_CTX_INVALIDATE,
        a midstate of another algorithm (SHA-512 for SHA-256, SHA3-256 for SHAKE256), a prefix
-       with partial-block bytes, a finished SHAKE256 session (squeeze phase), and a one-leaf
-       TREE on an empty slot (the contract's midstate rule covers it): CTX_INVALID, detail =
-       slot, no output, one error-log record each; the good midstate serves later jobs;
+       with partial-block bytes, a finished SHAKE256 session (squeeze phase): CTX_INVALID,
+       detail = slot, no output, one error-log record each; a one-leaf TREE on an empty slot
+       reads no context and completes OK with the leaf; the good midstate serves later jobs;
        REG_CTX_VALID against the model
      - implemented test test_cts_ctx_invalid
    * - UC2_PAIRING_RATE

@@ -1400,7 +1400,8 @@ def _hash_depths(leaf_count: int) -> List[int]:
 
 
 def cts_midstate(tlm: "HceTlm", d: HceDescriptor, alg: str) -> Tuple[int, bytes]:
-    """Restore checks of a CHAIN or TREE midstate: (status, prefix). The slot must be valid, in
+    """Restore checks of a CHAIN or TREE midstate (not made by a one-leaf TREE, which reads no
+    context): (status, prefix). The slot must be valid, in
     the absorb phase, of op HASH and the job's algorithm, with no partial-block bytes. A CHAIN
     or TREE job saves nothing, so a single-bit flip stays in the slot (counted per restore)."""
     store = tlm.ctx
@@ -1433,7 +1434,9 @@ def predict_cts(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
         reasons.append((ST_DATA_BUS, True))
     if tree and d.src_len and _err_hits(tlm, d.src_addr, d.src_len, write=False):
         reasons.append((ST_DATA_BUS, True))
-    st, prefix = cts_midstate(tlm, d, alg)
+    one_leaf = tree and HceTreeParams.unpack(d.params).leaf_count == 1
+    # a one-leaf TREE runs no pass: its context is not read, so it makes no midstate check
+    st, prefix = cts_midstate(tlm, d, alg) if not one_leaf else (ST_OK, b"")
     if st != ST_OK:
         reasons.append((st, True))
     if tree:

@@ -887,6 +887,10 @@ def test_cts_midstate_ctx_invalid_and_ecc():
         e = model.predict(0, 0, d, rd)
         assert e.status == t.ST_CTX_INVALID and e.detail == 7 and e.out_bytes == 0
         assert e.dst_len == 0 and e.out_data is None
+    # a one-leaf TREE reads no context: no midstate check, the leaf is the root
+    tp1 = t.HceTreeParams(leaf_count=1, child_off=0, node_len=16, scratch_addr=0xC000)
+    e = model.predict(0, 0, _tree_desc("sha256", 7, 0x9000, tl, 0x2000, tp1, out_len=16), rd)
+    assert e.status == t.ST_OK and e.out_data == bytes(rd(0x2000, 16))
     # partial-block prefix (part_bytes not 0)
     _part(model, rd, "sha256", F, 7, 0x100, 65)
     assert model.predict(0, 0, _chain_desc("sha256", 7, 0x9000, tl, cp), rd).status == \

@@ -5,10 +5,11 @@ tree, key and MAC channels": Descriptor rules, "Midstate as for CHAIN").
 Cases, for CHAIN and for TREE: a slot never written (no midstate), a slot invalidated through
 REG_CTX_INVALIDATE, a midstate of another algorithm (SHA-512 prefix for a SHA-256 job, SHA3-256
 prefix for a SHAKE256 job), a prefix with partial-block bytes (65 bytes of SHA-256), a finished
-SHAKE256 session (last part done: the squeeze phase), and a one-leaf TREE on an empty slot (the
-contract's midstate rule covers it). Between the failing jobs, good jobs on valid midstates of
-the same queue complete OK, and a CTX_INVALID job changes nothing: the same slot serves a
-correct job afterwards. On a CONTINUE queue; REG_CTX_VALID matches the model at the end."""
+SHAKE256 session (last part done: the squeeze phase). A one-leaf TREE on an empty slot reads no
+context: it completes OK with the leaf as root. Between the failing jobs, good jobs on valid
+midstates of the same queue complete OK, and a CTX_INVALID job changes nothing: the same slot
+serves a correct job afterwards. On a CONTINUE queue; REG_CTX_VALID matches the model at the
+end."""
 
 import random
 
@@ -74,13 +75,12 @@ class test_cts_ctx_invalid(HceBaseTest):
         fin.ctx_slot = partial
         items.append(fin)
         items += self._both(q, "shake256", partial, bad)
-        # one leaf on an empty slot
+        # one leaf on an empty slot: no pass, no context read, OK with the leaf
         await self._run(items)
         await env.csr.write(tlm.REG_CTX_INVALIDATE, (1 << 31) | empty)
         env.model.ctx.invalidate(empty)
         template, tp = random_tree(rng, "sha256", 1, 32)
         one = tree_item(env, q, "sha256", empty, template, rng.randbytes(32), tp, rng=rng)
-        bad.append(one)
         # the good midstate still serves (a CTX_INVALID job changes nothing)
         items = [one] + self._both(q, "sha256", good, [])
         await self._run(items)
