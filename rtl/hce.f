@@ -7,6 +7,7 @@
 -F qm/qm.f
 -F ras/ras.f
 -F ctx/ctx.f
+-F key/key.f
 -F dma/dma.f
 -F disp/disp.f
 -F top/top.f

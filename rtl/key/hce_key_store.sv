@@ -1,0 +1,352 @@
+// hce_key_store: write-only key slots of the engine (eclk), one SECDED single-port RAM.
+// Function : NUM_KEYS slots of KEY_SLOT_WORDS 64-bit words at RAM address {slot, word}. Loads
+//            and zeroizes from the key-load FIFO (hce_key_load), slot metadata, holders and the
+//            ACQUIRE check (hce_key_slots), FETCH streams (hce_key_fetch), background scrub in
+//            free RAM cycles (hce_scrub_ctl), which also zeroes the RAM after reset. Cluster
+//            requests are taken round-robin, one per cycle in all; a FETCH of a cluster whose
+//            previous FETCH still streams waits. RAM port priority: load writes, FETCH reads,
+//            scrub write-backs, scrub reads. Injection flips bits of the next load or zeroize
+//            write; scrub results of invalid slots are dropped. No port returns key bits
+//            anywhere but to the lane that holds the slot.
+// Latency  : ACQUIRE taken in t, answer in t + 1; FETCH taken in t, first beat in t + 4 at
+//            the earliest, then one beat per cycle per cluster (shared RAM port). After reset no
+//            request or load is taken for NUM_KEYS * KEY_SLOT_WORDS cycles (initialization).
+// Handshake: load_* and req_* valid/ready (ready combinational from the arbiter); rsp_*
+//            without ready, one per ACQUIRE in order; beat_* valid/ready; kills are levels.
+module hce_key_store
+  import hce_pkg::*;
+#(
+    parameter int unsigned NUM_KEYS  = 16,
+    parameter int unsigned NUM_CORES = 4
+) (
+    input  logic                                       clk_i,           // eclk
+    input  logic                                       rst_ni,          // reset, active low
+    // Key-load FIFO (sideband port and CSR key load)
+    input  logic                                       load_valid_i,    // operation offered
+    output logic                                       load_ready_o,    // operation taken
+    input  hce_key_load_t                              load_i,          // operation
+    // Cluster requests
+    input  logic            [NUM_CORES-1:0]            req_valid_i,     // request offered
+    output logic            [NUM_CORES-1:0]            req_ready_o,     // request taken
+    input  hce_key_req_t    [NUM_CORES-1:0]            req_i,           // request
+    output logic            [NUM_CORES-1:0]            rsp_valid_o,     // ACQUIRE answer
+    output hce_key_rsp_t    [NUM_CORES-1:0]            rsp_o,           // answer
+    output logic            [NUM_CORES-1:0]            beat_valid_o,    // FETCH beat offered
+    input  logic            [NUM_CORES-1:0]            beat_ready_i,    // beat taken
+    output hce_key_beat_t   [NUM_CORES-1:0]            beat_o,          // beat
+    output logic            [NUM_CORES-1:0][LANES-1:0] key_kill_o,      // holder of a pending slot
+    // Slot state (engine registers)
+    output logic            [ NUM_KEYS-1:0]            slot_valid_o,    // KEY_STATUS
+    output logic            [ NUM_KEYS-1:0]            slot_pending_o,  // KEY_PENDING
+    output logic                                       init_done_o,     // RAM initialized
+    // RAS
+    input  hce_ecc_inj_t                               inj_i,           // RAM_KEY injection
+    output logic                                       inj_fired_o,     // injection applied
+    input  hce_scrub_ctrl_t                            scrub_i,         // scrub control
+    output logic                                       scrub_valid_o,   // scrub: uncorr word
+    output logic            [         15:0]            scrub_addr_o,    // its word address
+    output hce_ecc_evt_t                               evt_o            // ECC event
+);
+
+  localparam int unsigned SlotW = $clog2(NUM_KEYS);
+  localparam int unsigned RamAddrW = SlotW + 3;
+  localparam int unsigned Depth = NUM_KEYS * KEY_SLOT_WORDS;
+  localparam int unsigned PortW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+
+  if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
+    $error("hce_key_store: NUM_KEYS must be 2..16");
+  end
+  if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
+    $error("hce_key_store: NUM_CORES must be 1..4");
+  end
+  if (KEY_SLOT_WORDS != 8) begin : gen_err_slot_words
+    $error("hce_key_store: a slot must be 8 words");
+  end
+
+  logic                                      sc_init_done;
+  // Requests
+  logic         [  NUM_CORES-1:0]            req_elig;
+  logic         [  NUM_CORES-1:0]            req_gnt;
+  logic         [      PortW-1:0]            req_idx;
+  logic                                      req_take;
+  hce_key_req_t                              req_sel;
+  logic                                      fetch_ok;
+  logic         [KEY_BYTES_W-1:0]            fetch_len;
+  // Streams
+  logic         [  NUM_CORES-1:0]            fe_active;
+  logic         [  NUM_CORES-1:0][SlotW-1:0] fe_slot;
+  logic                                      fe_rd_req;
+  logic         [   RamAddrW-1:0]            fe_rd_addr;
+  logic                                      fe_rd_gnt;
+  logic                                      fe_ecc_inval;
+  logic         [      SlotW-1:0]            fe_ecc_slot;
+  // Operations
+  logic         [   NUM_KEYS-1:0]            op_pending;
+  logic         [      SlotW-1:0]            op_slot;
+  logic                                      op_held;
+  logic                                      op_streamed;
+  logic                                      op_wr;
+  logic         [   RamAddrW-1:0]            op_wr_addr;
+  logic         [     WORD_W-1:0]            op_wr_data;
+  logic                                      op_done;
+  logic                                      op_done_zeroize;
+  logic         [KEY_BYTES_W-1:0]            op_done_len;
+  logic         [            7:0]            op_done_policy;
+  // RAM
+  logic                                      ram_req;
+  logic                                      ram_we;
+  logic         [   RamAddrW-1:0]            ram_addr;
+  logic         [     WORD_W-1:0]            ram_wdata;
+  logic                                      ram_rvalid;
+  logic         [     WORD_W-1:0]            ram_rdata;
+  hce_ecc_evt_t                              ram_evt;
+  hce_ecc_inj_t                              ram_inj;
+  logic                                      inj_used_q;
+  // Scrub
+  logic                                      sc_rd_req;
+  logic         [   RamAddrW-1:0]            sc_rd_addr;
+  logic                                      sc_rd_gnt;
+  logic                                      sc_wb_req;
+  logic         [   RamAddrW-1:0]            sc_wb_addr;
+  logic         [     WORD_W-1:0]            sc_wb_data;
+  logic                                      sc_wb_gnt;
+  logic         [   RamAddrW-1:0]            sc_uncorr_addr;
+  logic                                      scr_v_s1_q;
+  logic                                      scr_v_s2_q;
+  logic                                      scr_sv_s1_q;
+  logic                                      scr_sv_s2_q;
+  logic                                      scr_skip_s2;
+
+  // ---------------------------------------------------------------------------------------------
+  // Cluster requests: round robin, one per cycle. A FETCH waits while its cluster streams.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      req_elig[c] = req_valid_i[c] && sc_init_done &&
+          !((req_i[c].op == KEY_REQ_FETCH) && fe_active[c]);
+    end
+  end
+
+  hce_rr_arb #(
+      .N(NUM_CORES)
+  ) u_req_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req_elig),
+      .accept_i (1'b1),
+      .gnt_o    (req_gnt),
+      .gnt_idx_o(req_idx)
+  );
+
+  assign req_ready_o = req_gnt;
+  assign req_take    = |req_gnt;
+  assign req_sel     = req_i[req_idx];
+
+  hce_key_slots #(
+      .NUM_KEYS (NUM_KEYS),
+      .NUM_CORES(NUM_CORES)
+  ) u_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_take_i  (req_take),
+      .req_port_i  (req_idx),
+      .req_i       (req_sel),
+      .rsp_valid_o (rsp_valid_o),
+      .rsp_o       (rsp_o),
+      .fetch_ok_o  (fetch_ok),
+      .fetch_len_o (fetch_len),
+      .pending_i   (op_pending),
+      .op_slot_i   (op_slot),
+      .op_held_o   (op_held),
+      .op_done_i   (op_done),
+      .op_zeroize_i(op_done_zeroize),
+      .op_len_i    (op_done_len),
+      .op_policy_i (op_done_policy),
+      .ecc_inval_i (fe_ecc_inval),
+      .ecc_slot_i  (fe_ecc_slot),
+      .slot_valid_o(slot_valid_o),
+      .key_kill_o  (key_kill_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // FETCH streams
+  // ---------------------------------------------------------------------------------------------
+  logic [KEY_BYTES_W-1:0] fetch_len_cap;
+
+  assign fetch_len_cap = (fetch_len > KEY_BYTES_W'(KEY_W / 8)) ? KEY_BYTES_W'(KEY_W / 8) :
+      fetch_len;
+
+  hce_key_fetch #(
+      .NUM_KEYS (NUM_KEYS),
+      .NUM_CORES(NUM_CORES)
+  ) u_fetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (req_take && (req_sel.op == KEY_REQ_FETCH)),
+      .start_port_i (req_idx),
+      .start_lane_i (req_sel.lane),
+      .start_slot_i (req_sel.slot[SlotW-1:0]),
+      .start_len_i  (fetch_len_cap),
+      .start_blind_i(!fetch_ok),
+      .active_o     (fe_active),
+      .active_slot_o(fe_slot),
+      .rd_req_o     (fe_rd_req),
+      .rd_addr_o    (fe_rd_addr),
+      .rd_gnt_i     (fe_rd_gnt),
+      .rd_valid_i   (ram_rvalid),
+      .rd_data_i    (ram_rdata),
+      .rd_uncorr_i  (ram_evt.uncorr),
+      .ecc_inval_o  (fe_ecc_inval),
+      .ecc_slot_o   (fe_ecc_slot),
+      .beat_valid_o (beat_valid_o),
+      .beat_ready_i (beat_ready_i),
+      .beat_o       (beat_o)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Loads and zeroizes. An operation writes its slot only when no lane holds it and no stream
+  // reads it, so a FETCH never returns a mix of two keys.
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    op_streamed = 1'b0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      op_streamed |= fe_active[c] && (fe_slot[c] == op_slot);
+    end
+  end
+
+  hce_key_load #(
+      .NUM_KEYS(NUM_KEYS)
+  ) u_load (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .en_i          (sc_init_done),
+      .load_valid_i  (load_valid_i),
+      .load_ready_o  (load_ready_o),
+      .load_i        (load_i),
+      .pending_o     (op_pending),
+      .op_slot_o     (op_slot),
+      .op_busy_i     (op_held || op_streamed),
+      .wr_en_o       (op_wr),
+      .wr_addr_o     (op_wr_addr),
+      .wr_data_o     (op_wr_data),
+      .done_o        (op_done),
+      .done_zeroize_o(op_done_zeroize),
+      .done_len_o    (op_done_len),
+      .done_policy_o (op_done_policy)
+  );
+
+  assign slot_pending_o = op_pending;
+
+  // ---------------------------------------------------------------------------------------------
+  // RAM port: load writes, then FETCH reads, then scrub write-backs, then scrub reads. The
+  // initialization writes come through the write-back slot while no other user is allowed.
+  // ---------------------------------------------------------------------------------------------
+  assign fe_rd_gnt = fe_rd_req && !op_wr;
+  assign sc_wb_gnt = sc_wb_req && !op_wr && !fe_rd_req;
+  assign sc_rd_gnt = sc_rd_req && !op_wr && !fe_rd_req && !sc_wb_req;
+
+  assign ram_req   = op_wr || fe_rd_req || sc_wb_req || sc_rd_req;
+  assign ram_we    = op_wr || (!fe_rd_req && sc_wb_req);
+  always_comb begin
+    if (op_wr) begin
+      ram_addr = op_wr_addr;
+    end else if (fe_rd_req) begin
+      ram_addr = fe_rd_addr;
+    end else if (sc_wb_req) begin
+      ram_addr = sc_wb_addr;
+    end else begin
+      ram_addr = sc_rd_addr;
+    end
+  end
+  assign ram_wdata = op_wr ? op_wr_data : sc_wb_data;
+
+  // Injection targets the next load or zeroize write; a scrub write-back or initialization
+  // write never takes it. One flip per arm, as in the context store.
+  always_comb begin
+    ram_inj     = inj_i;
+    ram_inj.arm = inj_i.arm && !inj_used_q && op_wr;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+    end else if (!inj_i.arm) begin
+      inj_used_q <= 1'b0;
+    end else if (inj_fired_o) begin
+      inj_used_q <= 1'b1;
+    end
+  end
+
+  hce_ecc_ram_1p #(
+      .DATA_W(WORD_W),
+      .DEPTH (Depth)
+  ) u_ram (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (ram_req),
+      .we_i       (ram_we),
+      .addr_i     (ram_addr),
+      .wdata_i    (ram_wdata),
+      .rvalid_o   (ram_rvalid),
+      .rdata_o    (ram_rdata),
+      .inj_i      (ram_inj),
+      .inj_fired_o(inj_fired_o),
+      .evt_o      (ram_evt)
+  );
+
+  hce_scrub_ctl #(
+      .DEPTH  (Depth),
+      .DATA_W (WORD_W),
+      .RSP_LAT(2),
+      .INIT   (1'b1)
+  ) u_scrub (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .ctrl_i       (scrub_i),
+      .init_done_o  (sc_init_done),
+      .rd_req_o     (sc_rd_req),
+      .rd_addr_o    (sc_rd_addr),
+      .rd_gnt_i     (sc_rd_gnt),
+      .rsp_valid_i  (ram_rvalid && scr_v_s2_q),
+      .rsp_data_i   (ram_rdata),
+      .rsp_corr_i   (ram_evt.corr && !scr_skip_s2),
+      .rsp_uncorr_i (ram_evt.uncorr && !scr_skip_s2),
+      .usr_wr_en_i  (op_wr),
+      .usr_wr_addr_i(op_wr_addr),
+      .wb_req_o     (sc_wb_req),
+      .wb_addr_o    (sc_wb_addr),
+      .wb_data_o    (sc_wb_data),
+      .wb_gnt_i     (sc_wb_gnt),
+      .fixed_o      (),
+      .uncorr_o     (scrub_valid_o),
+      .uncorr_addr_o(sc_uncorr_addr)
+  );
+
+  assign scrub_addr_o = 16'(sc_uncorr_addr);
+
+  // A scrub read of a slot that holds no key is dropped (no write-back, no event, no report):
+  // its words are rewritten before any FETCH can read them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scr_v_s1_q <= 1'b0;
+      scr_v_s2_q <= 1'b0;
+    end else begin
+      scr_v_s1_q <= sc_rd_gnt;
+      scr_v_s2_q <= scr_v_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sc_rd_gnt) begin
+      scr_sv_s1_q <= slot_valid_o[sc_rd_addr[RamAddrW-1:3]];
+    end
+    if (scr_v_s1_q) begin
+      scr_sv_s2_q <= scr_sv_s1_q;
+    end
+  end
+
+  assign scr_skip_s2 = scr_v_s2_q && !scr_sv_s2_q;
+  assign evt_o       = scr_skip_s2 ? '0 : ram_evt;
+  assign init_done_o = sc_init_done;
+
+endmodule
