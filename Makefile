@@ -21,7 +21,7 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 UNIT_TESTS := async_fifo common_cells core \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
-              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb
+              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb disp.dc disp.sb
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -29,6 +29,7 @@ VAR_csr     := CONFIG
 VAR_rdma    := CONFIG
 VAR_wdma    := CONFIG
 VAR_ctx     := CONFIG
+VAR_key     := CONFIG
 VAR_disp    := CONFIG
 TOP_TESTS  := top-datacenter_rot top-secure_boot
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)

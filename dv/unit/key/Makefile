@@ -1,0 +1,44 @@
+# Unit tests of the key store hce_key_store (cocotb, Verilator, bound checkers on).
+# CONFIG=dc: Datacenter-RoT parameters (4 cores, 16 keys); CONFIG=sb: Secure-boot parameters
+# (1 core, 2 keys). make BUILD_DIR=<folder> CONFIG=<dc|sb>.
+BUILD_DIR ?= $(abspath ../../../build/test/key)
+ROOT := $(abspath ../../..)
+CONFIG ?= dc
+
+ifeq ($(CONFIG),sb)
+HCE_NUM_CORES := 1
+HCE_NUM_KEYS := 2
+else
+HCE_NUM_CORES := 4
+HCE_NUM_KEYS := 16
+endif
+export HCE_NUM_CORES HCE_NUM_KEYS
+
+SIM ?= verilator
+TOPLEVEL_LANG ?= verilog
+SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
+COCOTB_TOPLEVEL := hce_key_tb
+KEY_TESTS := test_key_basic,test_key_zeroize,test_key_ecc,test_key_scrub,test_key_clusters
+KEY_TESTS := $(KEY_TESTS),test_key_reset,test_key_perf
+COCOTB_TEST_MODULES ?= $(KEY_TESTS)
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+
+VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
+VERILOG_SOURCES += $(ROOT)/lint/key.vlt $(CURDIR)/hce_key_tb.sv
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += -F $(ROOT)/rtl/key/key.f -F $(ROOT)/dv/assert/assert.f
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_key_chk.sv $(ROOT)/dv/assert/hce_key_bind.sv
+COMPILE_ARGS += -GNUM_CORES=$(HCE_NUM_CORES) -GNUM_KEYS=$(HCE_NUM_KEYS)
+COMPILE_ARGS += --x-assign unique --x-initial unique
+EXTRA_ARGS += --assert
+# Every register and RAM word starts from a random value (fixed seed).
+SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+11
+
+# Rebuild when any listed source changes (the -F lists are not seen by the simulator makefile).
+flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
+FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f rtl/key/key.f dv/assert/assert.f
+CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
+CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/dv/assert/*.sv)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,539 @@
+"""Environment of the key-store unit tests: port drivers, a reference model written from the
+interface contract (doc/interfaces.rst, "Key store") and the unit page (doc/units/key.rst),
+and a per-cycle checker.
+
+Timing rules the model follows (unit page): after reset nothing is taken until init_done_o.
+An operation is at the FIFO head in the first cycle h with load_valid_i high while the engine
+is idle (the cycle after the previous operation was taken at the earliest); an operation on a
+slot at or above NUM_KEYS is taken in h and changes nothing. Otherwise the slot is pending in
+cycles h + 1 .. t, where t is the cycle the entry is taken; t >= h + 9, the slot has no holder
+in t - 8 .. t, and t = f + 8 exactly when no FETCH stream of the slot is outstanding, f being
+the first cycle >= h + 1 without a holder. Slot valid, len, policy and generation change in
+t + 1. An ACQUIRE taken in cycle a is answered in a + 1 from the state of cycle a; with ST_OK
+the lane holds the slot from a + 1; a RELEASE taken in a frees it from a + 1. key_kill_o of a
+lane is high exactly while it holds a pending slot. A FETCH taken in a streams ceil(len / 8)
+beats of the slot's key when the lane holds the slot and it is valid and not pending in a,
+else beats of zero; beats of one cluster come in FETCH order.
+
+Conventions: inputs are driven after the falling edge; at ReadOnly the combinational outputs
+(req_ready_o, load_ready_o) show what the next rising edge samples.
+"""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+
+NUM_KEYS = int(os.environ.get("HCE_NUM_KEYS", "16"))
+NUM_CORES = int(os.environ.get("HCE_NUM_CORES", "4"))
+LANES = 2
+SLOT_WORDS = 8
+DEPTH = NUM_KEYS * SLOT_WORDS
+CODE_W = 72
+CLK_PS = 2500
+
+REQ_ACQUIRE, REQ_FETCH, REQ_RELEASE = 0, 1, 2
+OP_HASH, OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE = 0, 1, 2, 3, 4
+ALG_SHA224, ALG_SHA256, ALG_SHA384, ALG_SHA512, ALG_SHA512_224, ALG_SHA512_256 = range(6)
+ALG_SHA3_256, ALG_SHAKE128, ALG_CSHAKE128, ALG_CSHAKE256 = 9, 12, 14, 15
+ST_OK, ST_KEY_EMPTY, ST_KEY_POLICY, ST_KEY_ZEROIZED = 0x00, 0x0A, 0x0B, 0x0C
+
+POL_SIDEBAND, POL_HMAC256, POL_HMAC512, POL_KMAC128, POL_KMAC256 = 1, 4, 8, 16, 32
+POL_ALL = POL_HMAC256 | POL_HMAC512 | POL_KMAC128 | POL_KMAC256
+
+REQ_W = 2 + 1 + 8 + 8 + 4
+RSP_W = 1 + 8 + 7 + 8
+BEAT_W = 1 + 64 + 4 + 1 + 1
+
+
+def pack_load(zeroize, slot, length, policy, key):
+    return (zeroize << 535) | (slot << 527) | (length << 520) | (policy << 512) | key
+
+
+def pack_req(op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256):
+    return (op << 21) | (lane << 20) | (slot << 12) | (jop << 4) | alg
+
+
+def inj_word(arm, dbl=0, bit_a=0, bit_b=0):
+    return (arm << 17) | (dbl << 16) | (bit_a << 8) | bit_b
+
+
+def scrub_word(enable, interval):
+    return (enable << 16) | (interval & 0xFFFF)
+
+
+def policy_ok(policy, jop, alg):
+    """The policy table of the contract."""
+    if jop == OP_HMAC:
+        if alg in (ALG_SHA224, ALG_SHA256):
+            return bool(policy & POL_HMAC256)
+        if alg in (ALG_SHA384, ALG_SHA512, ALG_SHA512_224, ALG_SHA512_256):
+            return bool(policy & POL_HMAC512)
+        return False
+    if jop == OP_KMAC:
+        if alg == ALG_CSHAKE128:
+            return bool(policy & POL_KMAC128)
+        if alg == ALG_CSHAKE256:
+            return bool(policy & POL_KMAC256)
+    return False
+
+
+def key_words(key, length):
+    """The eight RAM words of a key of length bytes (bytes at and above length zero)."""
+    length = min(length, 64)
+    masked = key & ((1 << (8 * length)) - 1)
+    return [(masked >> (64 * w)) & (2**64 - 1) for w in range(SLOT_WORDS)]
+
+
+class Slot:
+    def __init__(self):
+        self.valid = 0
+        self.len = 0
+        self.policy = 0
+        self.gen = 0
+        self.words = [0] * SLOT_WORDS
+
+
+class Op:
+    def __init__(self, zeroize, slot, length=0, policy=0, key=0, gap=0):
+        self.zeroize = zeroize
+        self.slot = slot
+        self.len = length
+        self.policy = policy
+        self.key = key
+        self.gap = gap
+        self.head = None
+        self.taken = None
+
+    def word(self):
+        return pack_load(self.zeroize, self.slot, self.len, self.policy, self.key)
+
+
+class Req:
+    def __init__(self, op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0):
+        self.op = op
+        self.lane = lane
+        self.slot = slot
+        self.jop = jop
+        self.alg = alg
+        self.gap = gap
+        self.offered = None
+        self.taken = None
+        self.status = None
+
+    def word(self):
+        return pack_req(self.op, self.lane, self.slot, self.jop, self.alg)
+
+
+class KeyEnv:
+    def __init__(self, dut, seed=1, beat_ready=1.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.n = NUM_CORES
+        self.cycle = 0
+        self.beat_ready = beat_ready
+        self.slots = [Slot() for _ in range(NUM_KEYS)]
+        self.ram_err = [0] * DEPTH  # 0 clean, 1 single-bit, 2 double-bit error
+        self.holders = {}  # (port, lane) -> slot
+        self.hold_upd = []  # holder changes applied at the next cycle
+        self.loads = []
+        self.op = None
+        self.last_take = -10
+        self.reqs = [[] for _ in range(self.n)]
+        self.cur = [None] * self.n
+        self.gap = [0] * self.n
+        self.expect_rsp = {}  # cycle -> (port, lane, status, len, gen)
+        self.expect_beats = [[] for _ in range(self.n)]  # (lane, data, nbytes, last, err, addr)
+        self.streams = [[] for _ in range(self.n)]  # slots of FETCHes with beats left
+        self.responses = []
+        self.beats_seen = [0] * self.n
+        self.kill_seen = set()
+        self.inj_fired = []
+        self.events = []  # (cycle, corr, uncorr, addr)
+        self.scrub_reports = []
+        self.fuzzy_valid = set()  # slots whose valid bit may move with a pending error beat
+        self.free_since = None
+        self.done_ops = []
+        self.max_wait = 0
+        self.errors = 0
+
+    # ---------------------------------------------------------------------------------------------
+    # Start and reset
+    # ---------------------------------------------------------------------------------------------
+    def drive_idle(self):
+        dut = self.dut
+        dut.load_valid_i.value = 0
+        dut.load_i.value = 0
+        dut.req_valid_i.value = 0
+        dut.req_i.value = 0
+        dut.beat_ready_i.value = 0
+        dut.inj_i.value = 0
+        dut.scrub_i.value = 0
+
+    async def start(self):
+        dut = self.dut
+        self.drive_idle()
+        dut.rst_ni.value = 0
+        dut.clk_i.value = 0
+        # Reset is applied before the first clock edge, so no checker samples random state.
+        await Timer(CLK_PS, unit="ps")
+        cocotb.start_soon(Clock(dut.clk_i, CLK_PS, unit="ps").start())
+        for _ in range(4):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await self.wait_init()
+
+    async def wait_init(self):
+        dut = self.dut
+        n = 0
+        while True:
+            await ReadOnly()
+            if int(dut.init_done_o.value):
+                break
+            if int(dut.slot_valid_o.value) or int(dut.slot_pending_o.value):
+                self.fail("slot state not reset")
+            if int(dut.key_kill_o.value) or int(dut.rsp_valid_o.value):
+                self.fail("kill or response during the initialization")
+            await RisingEdge(dut.clk_i)
+            n += 1
+            assert n <= DEPTH + 8, "initialization does not end"
+        assert n >= DEPTH, f"initialization took {n} cycles for {DEPTH} words"
+        self.init_cycles = n
+        await RisingEdge(dut.clk_i)
+
+    async def reset(self, cycles=3):
+        """Asserts rst_ni between two edges and drops every sequence and model state."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        await Timer(CLK_PS // 4, unit="ps")
+        dut.rst_ni.value = 0
+        self.drive_idle()
+        seed = self.rng.getrandbits(32)
+        self.__init__(dut, seed=seed, beat_ready=self.beat_ready)
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await self.wait_init()
+
+    # ---------------------------------------------------------------------------------------------
+    # Sequences
+    # ---------------------------------------------------------------------------------------------
+    def load(self, slot, key=None, length=None, policy=POL_ALL, gap=0):
+        key = self.rng.getrandbits(512) if key is None else key
+        length = self.rng.randint(0, 64) if length is None else length
+        op = Op(0, slot, length, policy, key, gap)
+        self.loads.append(op)
+        return op
+
+    def zeroize(self, slot, gap=0, junk=True):
+        # The key and length fields of a zeroize are ignored: fill them to prove it.
+        key = self.rng.getrandbits(512) if junk else 0
+        op = Op(1, slot, 64 if junk else 0, 0xFF if junk else 0, key, gap)
+        self.loads.append(op)
+        return op
+
+    def push(self, port, req):
+        if self.cur[port] is None and not self.reqs[port]:
+            self.gap[port] = req.gap
+        self.reqs[port].append(req)
+        return req
+
+    def acquire(self, port, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0):
+        return self.push(port, Req(REQ_ACQUIRE, lane, slot, jop, alg, gap))
+
+    def fetch(self, port, lane, slot, gap=0):
+        return self.push(port, Req(REQ_FETCH, lane, slot, gap=gap))
+
+    def release(self, port, lane, slot=0, gap=0):
+        return self.push(port, Req(REQ_RELEASE, lane, slot, gap=gap))
+
+    def idle(self):
+        return (not self.loads and all(not q for q in self.reqs) and
+                all(c is None for c in self.cur) and all(not b for b in self.expect_beats) and
+                not self.expect_rsp)
+
+    # ---------------------------------------------------------------------------------------------
+    # One cycle
+    # ---------------------------------------------------------------------------------------------
+    def fail(self, msg):
+        raise AssertionError(f"cycle {self.cycle}: {msg}")
+
+    async def step(self, inj=None, scrub=None):
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        # Load port: the head entry is offered until taken.
+        if self.loads and self.loads[0].gap > 0 and self.loads[0].head is None:
+            self.loads[0].gap -= 1
+            dut.load_valid_i.value = 0
+        elif self.loads:
+            dut.load_valid_i.value = 1
+            dut.load_i.value = self.loads[0].word()
+        else:
+            dut.load_valid_i.value = 0
+        valid = 0
+        word = 0
+        for p in range(self.n):
+            if self.cur[p] is None and self.reqs[p]:
+                if self.gap[p] > 0:
+                    self.gap[p] -= 1
+                else:
+                    self.cur[p] = self.reqs[p].pop(0)
+                    self.gap[p] = self.reqs[p][0].gap if self.reqs[p] else 0
+                    self.cur[p].offered = self.cycle
+            if self.cur[p] is not None:
+                valid |= 1 << p
+                word |= self.cur[p].word() << (p * REQ_W)
+        dut.req_valid_i.value = valid
+        dut.req_i.value = word
+        ready = 0
+        for p in range(self.n):
+            if self.rng.random() < self.beat_ready:
+                ready |= 1 << p
+        dut.beat_ready_i.value = ready
+        if inj is not None:
+            dut.inj_i.value = inj
+        if scrub is not None:
+            dut.scrub_i.value = scrub
+        await ReadOnly()
+        self.check(ready)
+        await RisingEdge(dut.clk_i)
+        self.cycle += 1
+
+    def pending_slot(self, c):
+        op = self.op
+        if op is not None and op.slot < NUM_KEYS and c > op.head:
+            return op.slot
+        return None
+
+    def check(self, beat_ready):
+        dut = self.dut
+        c = self.cycle
+        # Holder changes of the previous cycle take effect now.
+        for key, value in self.hold_upd:
+            if value is None:
+                self.holders.pop(key, None)
+            else:
+                self.holders[key] = value
+        self.hold_upd = []
+        # The operation at the head.
+        if self.op is None and self.loads and self.loads[0].head is None and \
+                int(dut.load_valid_i.value) and c > self.last_take:
+            self.op = self.loads[0]
+            self.op.head = c
+            self.free_since = None
+            self.stream_seen = self.op.slot < NUM_KEYS and self.streams_of(self.op.slot)
+        pend = self.pending_slot(c)
+        if pend is not None and self.free_since is None and \
+                pend not in self.holders.values():
+            self.free_since = c
+        # Slot state outputs.
+        exp_pend = 0 if pend is None else 1 << pend
+        got_pend = int(dut.slot_pending_o.value)
+        if got_pend != exp_pend:
+            self.fail(f"slot_pending_o {got_pend:#x} != {exp_pend:#x}")
+        got_valid = int(dut.slot_valid_o.value)
+        for s in range(NUM_KEYS):
+            if s not in self.fuzzy_valid and ((got_valid >> s) & 1) != self.slots[s].valid:
+                self.fail(f"slot_valid_o {got_valid:#x}: slot {s} expected "
+                          f"{self.slots[s].valid}")
+        kill = int(dut.key_kill_o.value)
+        for p in range(self.n):
+            for lane in range(LANES):
+                exp = int(pend is not None and self.holders.get((p, lane)) == pend)
+                got = (kill >> (p * LANES + lane)) & 1
+                if got != exp:
+                    self.fail(f"key_kill_o[{p}][{lane}] {got}, expected {exp}")
+                if got:
+                    self.kill_seen.add((p, lane))
+        # Responses due now.
+        self.check_rsp(c)
+        # Requests taken.
+        ready = int(dut.req_ready_o.value)
+        valid = int(dut.req_valid_i.value)
+        if ready & ~valid:
+            self.fail(f"req_ready_o {ready:#x} without valid {valid:#x}")
+        if bin(ready).count("1") > 1:
+            self.fail(f"two requests taken in one cycle ({ready:#x})")
+        for p in range(self.n):
+            r = self.cur[p]
+            if r is None:
+                continue
+            if (ready >> p) & 1:
+                self.take_req(p, r, c, pend)
+                self.cur[p] = None
+                self.max_wait = max(self.max_wait, c - r.offered)
+            elif r.op != REQ_FETCH and c - r.offered >= self.n:
+                self.fail(f"port {p} waited {c - r.offered} cycles for a non-FETCH request")
+        # Load taken: the slot changes in the next cycle, after this cycle's requests.
+        if int(dut.load_valid_i.value) and int(dut.load_ready_o.value):
+            self.take_load(c)
+        # Beats.
+        bv = int(dut.beat_valid_o.value)
+        beats = int(dut.beat_o.value)
+        for p in range(self.n):
+            if not (bv >> p) & 1 or not (beat_ready >> p) & 1:
+                continue
+            b = (beats >> (p * BEAT_W)) & ((1 << BEAT_W) - 1)
+            lane, data = b >> 70, (b >> 6) & (2**64 - 1)
+            nbytes, last, err = (b >> 2) & 0xF, (b >> 1) & 1, b & 1
+            if not self.expect_beats[p]:
+                self.fail(f"cluster {p}: beat without a FETCH ({b:#x})")
+            e_lane, e_data, e_nb, e_last, e_err, addr, slot, blind = self.expect_beats[p].pop(0)
+            if e_err == 1 and not blind:
+                e_err = 0  # corrected
+            if (lane, nbytes, last) != (e_lane, e_nb, e_last):
+                self.fail(f"cluster {p}: beat lane/nbytes/last {(lane, nbytes, last)} != "
+                          f"{(e_lane, e_nb, e_last)}")
+            if err != int(e_err == 2):
+                self.fail(f"cluster {p}: beat err {err}, RAM word {addr} error kind {e_err}")
+            if not err and data != e_data:
+                self.fail(f"cluster {p}: beat data {data:#018x} != {e_data:#018x}")
+            if err:
+                # The store invalidated the slot and bumped its generation.
+                s = self.slots[slot]
+                s.valid = 0
+                s.gen = (s.gen + 1) & 0xFF
+                self.fuzzy_valid.discard(slot)
+            if last:
+                self.streams[p].pop(0)
+            self.beats_seen[p] += 1
+        # ECC events and scrub reports.
+        evt = int(dut.evt_o.value)
+        corr, unc, addr = (evt >> 17) & 1, (evt >> 16) & 1, evt & 0xFFFF
+        if corr or unc:
+            if addr >= DEPTH or self.ram_err[addr] != (1 if corr else 2):
+                self.fail(f"ECC event {evt:#x} on a word in state "
+                          f"{self.ram_err[addr] if addr < DEPTH else None}")
+            self.events.append((c, corr, unc, addr))
+        if int(dut.scrub_valid_o.value):
+            sa = int(dut.scrub_addr_o.value)
+            if sa >= DEPTH or self.ram_err[sa] != 2:
+                self.fail(f"scrub report of word {sa} without a double-bit error")
+            if not self.slots[sa // SLOT_WORDS].valid:
+                self.fail(f"scrub report of word {sa} of an invalid slot")
+            self.scrub_reports.append((c, sa))
+        if int(dut.inj_fired_o.value):
+            self.inj_fired.append(c)
+
+    def check_rsp(self, c):
+        dut = self.dut
+        rv = int(dut.rsp_valid_o.value)
+        e = self.expect_rsp.pop(c, None)
+        if e is None:
+            if rv:
+                self.fail(f"response without an ACQUIRE ({rv:#x})")
+            return
+        p, lane, status, length, gen, req = e
+        if rv != 1 << p:
+            self.fail(f"response on {rv:#x}, expected cluster {p}")
+        r = (int(dut.rsp_o.value) >> (p * RSP_W)) & ((1 << RSP_W) - 1)
+        got = (r >> 23, (r >> 15) & 0xFF, (r >> 8) & 0x7F, r & 0xFF)
+        exp = (lane, status, length if status == ST_OK else got[2],
+               gen if status == ST_OK else got[3])
+        if got != exp:
+            self.fail(f"ACQUIRE answer (lane, status, len, gen) {got} != {exp}")
+        req.status = status
+        self.responses.append((c, p, status))
+
+    def take_load(self, c):
+        op = self.loads.pop(0)
+        if op is not self.op:
+            self.fail("load taken before it was at the head")
+        self.last_take = c
+        self.op = None
+        op.taken = c
+        if op.slot >= NUM_KEYS:
+            if c != op.head:
+                self.fail(f"operation on slot {op.slot} not dropped at once")
+            return
+        if c < op.head + 9:
+            self.fail(f"operation taken {c - op.head} cycles after it reached the head")
+        if op.slot in self.holders.values():
+            self.fail(f"operation on slot {op.slot} done while a lane holds it")
+        if self.free_since is None:
+            self.fail("operation done while the slot never was free")
+        if not self.streams_of(op.slot) and self.free_since is not None and \
+                c != self.free_since + 8 and not self.stream_seen:
+            self.fail(f"operation taken {c - self.free_since} cycles after its slot was free")
+        s = self.slots[op.slot]
+        s.valid = 0 if op.zeroize else 1
+        s.len = 0 if op.zeroize else min(op.len, 64)
+        s.policy = 0 if op.zeroize else op.policy
+        s.gen = (s.gen + 1) & 0xFF
+        s.words = [0] * SLOT_WORDS if op.zeroize else key_words(op.key, op.len)
+        base = op.slot * SLOT_WORDS
+        for w in range(SLOT_WORDS):
+            self.ram_err[base + w] = 0
+        for f in self.inj_fired:
+            if c - 7 <= f <= c:
+                self.ram_err[base + 7 - (c - f)] = self.inj_kind
+        self.done_ops.append(op)
+        self.stream_seen = False
+
+    stream_seen = False
+    inj_kind = 1
+
+    def streams_of(self, slot):
+        return any(slot in st for st in self.streams)
+
+    def take_req(self, p, r, c, pend):
+        r.taken = c
+        in_range = r.slot < NUM_KEYS
+        s = self.slots[r.slot] if in_range else None
+        if r.op == REQ_ACQUIRE:
+            if not in_range or not s.valid:
+                st = ST_KEY_EMPTY
+            elif pend == r.slot:
+                st = ST_KEY_ZEROIZED
+            elif not policy_ok(s.policy, r.jop, r.alg):
+                st = ST_KEY_POLICY
+            else:
+                st = ST_OK
+            self.expect_rsp[c + 1] = (p, r.lane, st, s.len if s else 0, s.gen if s else 0, r)
+            if st == ST_OK:
+                self.hold_upd.append(((p, r.lane), r.slot))
+        elif r.op == REQ_RELEASE:
+            self.hold_upd.append(((p, r.lane), None))
+        else:
+            right = (in_range and self.holders.get((p, r.lane)) == r.slot and s.valid and
+                     pend != r.slot)
+            length = min(s.len, 64) if in_range else 0
+            nw = (length + 7) // 8
+            if nw:
+                self.streams[p].append(r.slot)
+                if self.op is not None and self.op.slot == r.slot:
+                    self.stream_seen = True
+            for w in range(nw):
+                nb = min(8, length - 8 * w)
+                data = s.words[w] & ((1 << (8 * nb)) - 1) if right else 0
+                addr = r.slot * SLOT_WORDS + w
+                err = self.ram_err[addr] if right else 0
+                if err == 2:
+                    self.fuzzy_valid.add(r.slot)
+                self.expect_beats[p].append((r.lane, data, nb, int(w == nw - 1), err, addr,
+                                             r.slot, not right))
+
+    async def run_until_idle(self, limit=20000, **kw):
+        n = 0
+        while not self.idle():
+            await self.step(**kw)
+            n += 1
+            if n > limit:
+                self.fail(f"watchdog: sequences did not finish (loads {len(self.loads)}, "
+                          f"beats {[len(b) for b in self.expect_beats]})")
+        await self.drain(4)
+
+    async def drain(self, cycles=4, **kw):
+        for _ in range(cycles):
+            await self.step(**kw)
+
+    def finish(self):
+        if self.expect_rsp:
+            self.fail(f"responses missing: {sorted(self.expect_rsp)}")
+        for p in range(self.n):
+            if self.expect_beats[p]:
+                self.fail(f"cluster {p}: {len(self.expect_beats[p])} beats missing")

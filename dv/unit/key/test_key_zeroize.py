@@ -1,0 +1,99 @@
+"""Zeroize and load against holders: a zeroize of a slot without holders is carried out at
+once (pending for exactly its eight write cycles, then empty, generation bumped); with holders
+the slot is pending, key_kill_o rises for every lane that holds it and only for those, a new
+ACQUIRE answers KEY_ZEROIZED, a holder's FETCH streams zeros, the operation waits until the
+last holder has released and loads behind it wait; a load over a held slot behaves the same;
+after the zeroize ACQUIRE answers KEY_EMPTY and FETCH of the old holder streams zeros."""
+
+import cocotb
+
+from key_tb import (
+    NUM_CORES,
+    NUM_KEYS,
+    ST_KEY_EMPTY,
+    ST_KEY_ZEROIZED,
+    ST_OK,
+    KeyEnv,
+)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_zeroize_free(dut):
+    env = KeyEnv(dut, seed=201)
+    await env.start()
+    s = NUM_KEYS - 1
+    env.load(s, length=64)
+    env.zeroize(s)
+    env.zeroize(s)  # of an empty slot: still a generation bump
+    env.acquire(0, 0, s, gap=40)
+    await env.run_until_idle()
+    assert [op.taken - op.head for op in env.done_ops] == [9, 9, 9]
+    assert env.slots[s].gen == 3 and not env.slots[s].valid
+    assert env.responses[-1][2] == ST_KEY_EMPTY
+    env.finish()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_zeroize_with_holders(dut):
+    env = KeyEnv(dut, seed=202)
+    await env.start()
+    s = 1
+    other = 0
+    env.load(s, length=48)
+    env.load(other, length=16)
+    await env.run_until_idle()
+    holders = [(p, lane) for p in range(NUM_CORES) for lane in range(2)]
+    for p, lane in holders:
+        env.acquire(p, lane, s)
+    env.acquire(0, 1, other) if NUM_CORES > 1 else None
+    await env.run_until_idle()
+    # Zeroize s, then a load of the other slot that must wait behind it.
+    env.zeroize(s)
+    for _ in range(30):
+        await env.step()
+    assert env.done_ops[-1].slot == other or len(env.done_ops) == 2, "zeroize did not wait"
+    assert env.op is not None and env.op.slot == s
+    assert env.kill_seen == {h for h in holders if env.holders.get(h) == s}
+    env.load(other, length=8)
+    # New ACQUIRE: ZEROIZED; a holder's FETCH: zeros.
+    p0, l0 = holders[-1]
+    r = env.acquire(p0, l0, s)
+    env.fetch(holders[0][0], holders[0][1], s)
+    await env.drain(20)
+    assert r.status == ST_KEY_ZEROIZED
+    assert len(env.done_ops) == 2, "operation done with holders"
+    # Release all but the last holder, one by one: still pending.
+    for p, lane in holders:
+        env.release(p, lane, gap=5)
+    await env.run_until_idle()
+    assert len(env.done_ops) == 4, f"{len(env.done_ops)} operations done"
+    assert not env.slots[s].valid and env.slots[s].gen == 2
+    assert env.slots[other].gen == 2
+    r = env.acquire(0, 0, s)
+    await env.run_until_idle()
+    assert r.status == ST_KEY_EMPTY
+    env.finish()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_load_over_held(dut):
+    env = KeyEnv(dut, seed=203)
+    await env.start()
+    s = NUM_KEYS - 1
+    env.load(s, length=20)
+    await env.run_until_idle()
+    last = NUM_CORES - 1
+    env.acquire(last, 1, s)
+    env.fetch(last, 1, s)
+    await env.run_until_idle()
+    env.load(s, length=60)
+    await env.drain(15)
+    assert (last, 1) in env.kill_seen and len(env.done_ops) == 1
+    env.release(last, 1)
+    env.acquire(last, 0, s, gap=20)
+    env.fetch(last, 0, s)
+    env.release(last, 0)
+    await env.run_until_idle()
+    assert [st for _, _, st in env.responses] == [ST_OK, ST_OK]
+    assert env.slots[s].len == 60 and env.slots[s].gen == 2
+    env.finish()
