@@ -211,8 +211,8 @@ Ports
      - in
      - 8 (``KEY_ID_W``)
      - key slot; the port has the package's fixed slot width in every configuration (as the
-       key-load payload and ``REG_KEY_CTRL``); slots at or above ``NUM_KEYS`` are refused by
-       the key store
+       key-load payload and ``REG_KEY_CTRL``); an offer naming a slot at or above
+       ``NUM_KEYS`` is taken at once and dropped
    * - ``key_data_i``
      - in
      - 512
@@ -220,11 +220,11 @@ Ports
    * - ``key_len_i``
      - in
      - 7
-     - key length in bytes, 1..64
+     - key length in bytes, 0..64 (more is taken as 64); ignored for a zeroize
    * - ``key_policy_i``
      - in
      - 8
-     - ``hce_key_policy_t``
+     - ``hce_key_policy_t``; bit 0 (``sideband``) is set by the block for every sideband load
    * - ``key_zeroize_i``
      - in
      - 1
@@ -242,6 +242,22 @@ The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1
 read or completion record write, 2 node-stack spill), bits [3:0] the index within the class.
 All bursts are INCR with the full data width and never cross a 4 KiB boundary.
 
+Key sideband port
+-----------------
+
+The SoC key manager offers one operation at a time: ``key_valid_i`` with slot, key, length,
+policy and ``key_zeroize_i``, held until ``key_ready_o`` is high at an aclk edge (the key
+manager may clear its copy then). The key-load arbiter takes the sideband port and the CSR
+staging register (``KEY_CTRL`` commit, ``KEY_ZEROIZE``) in round robin into the key-load FIFO
+(4 entries, aclk to eclk), so neither source starves the other and each source's operations
+reach the key store in their own order. ``key_ready_o`` is therefore low while the FIFO is full
+or the CSR staging register has the turn; the FIFO fills while the key store waits for the jobs
+that hold the slot of the operation at its head (Key store page). An offer for a slot at or
+above ``NUM_KEYS`` is taken in its cycle and changes nothing. Software sees the result in
+``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The key bits of an operation
+stay in its FIFO entry until a later operation overwrites it (a zeroize writes zero key bits);
+an integrator who needs them gone after a load follows it with a zeroize of an unused slot.
+
 Interrupts
 ----------
 
@@ -254,8 +270,7 @@ bits with a write of ones to ``INTR_RAW``.
 Ports and paths without a unit
 ------------------------------
 
-The block has no key store, no context store and no node-stack spill. These ports and paths
-have fixed behaviour:
+The block has no node-stack spill yet. These ports and paths have fixed behaviour:
 
 .. list-table::
    :header-rows: 1
@@ -263,17 +278,6 @@ have fixed behaviour:
    * - Port or path
      - Value
      - Reason
-   * - ``key_ready_o``
-     - held 0
-     - no key store: a sideband key offer is never taken; ``key_slot_i``, ``key_data_i``,
-       ``key_len_i``, ``key_policy_i`` and ``key_zeroize_i`` are ignored
-   * - CSR key load (``REG_KEY_DATA_BASE``, ``REG_KEY_CTRL``)
-     - discarded
-     - the top level takes the CSR block's key-load request at once and discards it, so key
-       writes complete and never hold back later CSR writes; no slot becomes valid
-   * - key and context registers (``REG_KEY_ZEROIZE`` .. ``REG_CTX_VALID_HI``)
-     - SLVERR
-     - forwarded to the engine registers, which answer SLVERR for them
    * - spill reads and writes (AXI ID class 2)
      - never issued
      - no node-stack spill; the AXI port mux's spill clients are idle

@@ -423,11 +423,18 @@ The RAS unit (``hce_ras``) sits inside the CSR block; its ports appear on ``hce_
        (beside ``hce_qm``)
      - queue (3) with each valid
      - pulses, no ready; counted in ``QREG_CPL_CNT`` / ``QREG_ERR_CNT``
-   * - CSR key load
-     - ``hce_csr.key_load_*_o`` -> ``hce_top``
+   * - CSR key load and zeroize
+     - ``hce_csr.key_load_*_o`` (staging register) -> ``hce_key_load_arb.csr_*``
      - ``hce_key_load_t`` (536)
-     - valid/ready; ``hce_top`` ties ``key_load_ready_i`` high and discards the key, so a
-       key commit completes and never holds back later CSR writes
+     - valid/ready; the staging register holds one operation until the arbiter takes it
+   * - sideband key port
+     - ``hce_top`` ``key_*_i`` -> ``hce_key_load_arb.sb_*`` (in ``hce_bus_top``)
+     - ``hce_key_load_t`` (536)
+     - valid/ready; ``key_ready_o`` is the arbiter's ``sb_ready_o``
+   * - key-load FIFO input
+     - ``hce_key_load_arb.fifo_*`` -> ``hce_cdc.a_key_*``
+     - ``hce_key_load_t`` (536)
+     - valid/ready; round robin of the two sources, stalled grant held
    * - interrupts
      - ``hce_csr.irq_cq_o``, ``irq_err_o`` -> ``hce_top`` outputs
      - ``[NUM_QUEUES-1:0]``, 1
@@ -485,11 +492,16 @@ holds both domains in reset while either reset input is low, as the crossings re
      - ``hce_ras_evt_arb.out_*`` -> ``hce_csr.ras_evt_*``
      - ``hce_ras_evt_t`` (24)
      - ``hce_async_fifo``, 4
+   * - key-load FIFO
+     - a -> e
+     - ``hce_key_load_arb.fifo_*`` -> ``hce_key_store.load_*``
+     - ``hce_key_load_t`` (536): loads and zeroizes
+     - ``hce_async_fifo``, 4
 
 The engine abort has no crossing of its own: it travels in the job FIFO as an
-``hce_eng_cmd_t`` of kind ABORT. The key-load FIFO of the architecture is not built (see the
-last section). The CSR block forwards ``REG_KEY_ZEROIZE`` to ``REG_CTX_VALID_HI`` and every
-offset at or above ``ENG_REG_BASE`` over the CSR crossing, one access at a time.
+``hce_eng_cmd_t`` of kind ABORT. The CSR block forwards ``REG_KEY_STATUS`` to
+``REG_CTX_VALID_HI`` and every offset at or above ``ENG_REG_BASE`` over the CSR crossing, one
+access at a time; ``REG_KEY_ZEROIZE`` is a CSR-block register (the key staging register).
 
 eclk domain
 -----------
@@ -675,29 +687,30 @@ Key sideband port
    * - ``key_valid_i``, ``key_ready_o``
      - in, out
      - 1, 1
-     - ``key_ready_o`` is held 0: a key offer is never taken
+     - valid/ready; ``key_ready_o`` from the key-load arbiter (round robin with the CSR
+       staging register)
    * - ``key_slot_i``
      - in
      - 8 (``KEY_ID_W``)
-     - ignored
+     - slot; an offer of a slot at or above ``NUM_KEYS`` is taken and dropped
    * - ``key_data_i``
      - in
      - 512 (``KEY_W``)
-     - ignored; byte 0 in bits 7:0
+     - key, byte 0 in bits 7:0
    * - ``key_len_i``
      - in
      - 7 (``KEY_BYTES_W``)
-     - ignored; 1..64 bytes
+     - 0..64 bytes (more is taken as 64)
    * - ``key_policy_i``
      - in
      - 8
-     - ignored; ``hce_key_policy_t``
+     - ``hce_key_policy_t``; bit 0 (``sideband``) is set by the arbiter
    * - ``key_zeroize_i``
      - in
      - 1
-     - ignored; zeroize the slot instead of loading it
+     - zeroize the slot instead of loading it
 
-The port's fields match ``hce_key_load_t``, the payload the key-load FIFO will carry.
+The port's fields map onto ``hce_key_load_t``, the payload of the key-load FIFO.
 
 Engine channels for pairing, retry, sessions and the RAS paths
 ---------------------------------------------------------------
@@ -811,7 +824,9 @@ scrub control. Each injection fires once: the cluster reports ``par_inj_fired_o`
 ``inj_fired_o``, and the engine copy of ``arm`` clears. A read of ``REG_INJECT`` returns the
 copy of the side that holds the target: the CSR block forwards it while the target is an engine
 RAM. ``RAM_KEY`` and ``RAM_NODE_STACK`` have hooks in ``hce_eng_regs`` (``key_inj_o``,
-``stack_inj_o[c]``) and no RAM yet.
+``stack_inj_o[c]``); the key store's ``inj_i`` / ``inj_fired_o`` are connected to
+``key_inj_o`` / ``key_inj_fired_i``, the node-stack hook has no RAM yet. The engine scrub control
+drives the context store's and the key store's scrubbers.
 
 The context store reports an uncorrectable word found by its own scrubber (not by a job's
 restore) on ``ctx_scrub_valid``/``ctx_scrub_addr`` to the RAS event collector (the
@@ -832,24 +847,23 @@ already has a port for one, the port is tied off as listed.
    * - Unit
      - Specified channels
      - RTL today
-   * - Key store (eclk)
-     - key-load FIFO (a -> e, ``hce_key_load_t``) fed by the CSR key load and the sideband
-       port; key words to each padding unit (``hce_key_word_t``); policy check, user counts
-       and zeroization at job start and end; slot valid and zeroize-pending registers
-     - sideband ``key_ready_o`` held 0; CSR key load discarded in ``hce_top``; cluster
-       ``key_pad_valid`` tied 0; ``REG_KEY_ZEROIZE``, ``REG_KEY_STATUS`` and
-       ``REG_KEY_PENDING`` answer SLVERR from the engine registers; HMAC and KMAC jobs end
+   * - Key store (eclk), cluster side
+     - ACQUIRE, FETCH and RELEASE per cluster, key beats to each padding unit, kills
+     - the key store, the key-load path and ``KEY_STATUS`` / ``KEY_PENDING`` are built (Key
+       store page); ``hce_eng_top`` ties the clusters' request ports idle (no request, so no
+       holder and no beat) until the clusters have their key ports; HMAC and KMAC jobs end
        ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
        writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
      - AXI mux spill clients tied idle in ``hce_top``; CHAIN and TREE jobs end
        ST_UNSUPPORTED
-   * - RAS scrubbing and injection of the key store and node stacks
-     - scrub control and injection requests to the key store and node stacks; their ECC
-       events into the RAS event FIFO
-     - ``hce_eng_regs.key_inj_o`` and ``stack_inj_o`` not connected; no key store or node
-       stack
+   * - RAS scrubbing and injection of the node stacks
+     - scrub control and injection requests to the node stacks; their ECC events into the RAS
+       event FIFO
+     - ``hce_eng_regs.stack_inj_o`` not connected; the RAS event collector's node-stack
+       sources (``stack_evt_i``, ``stack_scrub_*``) tied 0 in ``hce_eng_top``; the key store's
+       are connected
 
 Chain, tree, key and MAC channels
 ---------------------------------

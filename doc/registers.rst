@@ -33,7 +33,7 @@ Access types and responses
 An offset that is neither a register below nor forwarded answers **SLVERR** (reads return 0,
 writes have no effect). Per-queue blocks of queues at or above ``NUM_QUEUES`` are unmapped.
 
-Forwarded ranges: ``0x544`` to ``0x58B`` (``KEY_ZEROIZE``, ``KEY_STATUS``, ``KEY_PENDING``,
+Forwarded ranges: ``0x548`` to ``0x58B`` (``KEY_STATUS``, ``KEY_PENDING``,
 ``CTX_INVALIDATE``, ``CTX_VALID_LO``, ``CTX_VALID_HI`` and the words between them) and every
 offset at or above ``0x800`` (``ENG_REG_BASE``). One forwarded access is outstanding at a time;
 the read and write paths are otherwise independent (a forwarded read does not delay local
@@ -380,10 +380,18 @@ RAS registers
      - [0] scrub enable, [31:16] scrub interval: clock cycles of the RAM's own clock between
        two scrub reads of one RAM (0 acts as 1). Held on both sides: the bus-domain copy drives
        the scrubbers of the descriptor buffer and the read reorder buffer (aclk), the engine
-       copy the context store's (eclk).
+       copy those of the context store and the key store (eclk).
 
 Key registers
 -------------
+
+Keys are write-only. ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE`` fill one staging register in
+the CSR block; it holds one operation until the key-load arbiter, which alternates between it
+and the sideband key port, has passed it to the key-load FIFO towards the key store. While the
+staging register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE``
+wait (their write response is delayed, later writes queue behind them; reads go on). An
+operation changes its slot once no job holds the slot (Key store page): ``KEY_PENDING`` shows
+the wait, ``KEY_STATUS`` the result.
 
 .. list-table::
    :header-rows: 1
@@ -403,25 +411,30 @@ Key registers
      - KEY_CTRL
      - WO
      - --
-     - [7:0] slot, [14:8] length in bytes, [23:16] policy (``hce_key_policy_t``), [31] commit.
-       A write with commit offers the key to the key store; KEY_DATA is cleared when the key
-       store takes it. While a key is offered, writes to KEY_DATA and KEY_CTRL wait (their
-       write response is delayed; later writes queue behind them).
+     - [7:0] slot, [14:8] length in bytes (0..64; more is taken as 64), [23:16] policy
+       (``hce_key_policy_t``: [2] HMAC SHA-224/256, [3] HMAC SHA-384/512 family, [4] KMAC128,
+       [5] KMAC256; [0] is set by the hardware for sideband loads and cleared for CSR loads),
+       [31] commit. A write with commit stages the load in the key staging register, which
+       offers it to the key-load FIFO; KEY_DATA is cleared when the load is taken. A commit
+       naming a slot at or above ``NUM_KEYS`` answers SLVERR and stages nothing.
    * - 0x544
      - KEY_ZEROIZE
-     - FWD
+     - WO
      - --
-     - [7:0] slot, [31] go
+     - [7:0] slot, [31] go. A write with go stages a zeroize of the slot in the same staging
+       register (no key bits; the collected KEY_DATA words stay). A slot at or above
+       ``NUM_KEYS`` answers SLVERR and stages nothing.
    * - 0x548
      - KEY_STATUS
      - FWD
      - --
-     - [15:0] slot valid
+     - [15:0] slot valid: the slot holds a key (bits of absent slots 0)
    * - 0x54C
      - KEY_PENDING
      - FWD
      - --
-     - [15:0] zeroize pending
+     - [15:0] a load or zeroize of the slot waits for the jobs that hold the slot, or is being
+       written (at most one bit set)
    * - 0x580
      - CTX_INVALIDATE
      - FWD
@@ -440,8 +453,8 @@ Key registers
 
 The forwarded registers and the engine window (0x800 and above) are defined by the
 engine-domain register block (Engine front end page, Engine registers); the CSR block only
-carries the accesses. ``KEY_ZEROIZE``, ``KEY_STATUS`` and ``KEY_PENDING`` answer SLVERR: there
-is no key store in this build. ``CTX_INVALIDATE`` (write with [31] set: the context store
+carries the accesses. ``KEY_STATUS`` and ``KEY_PENDING`` read the key store's slot valid and
+pending bits (writes ignored, OKAY). ``CTX_INVALIDATE`` (write with [31] set: the context store
 invalidates slot [7:0]; a slot at or above ``NUM_CONTEXTS`` answers SLVERR and does nothing;
 reads 0) and ``CTX_VALID_LO``/``CTX_VALID_HI`` (the store's slot valid bits; bits of slots at
 or above ``NUM_CONTEXTS`` read 0; writes ignored, OKAY) are answered by the engine registers.

@@ -5,10 +5,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
-// There is no key store: the sideband key port never takes a key, so its payload is unread,
-// and the bus domain discards every CSR key load, so the key-load payload is unread.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_top.sv" -match "*'key_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_key_load*"
+// The clusters of this build have no key-store port and no node-stack limit input: the key
+// store's answers, beats and kills and the EREG_TREE_LIMIT fields have no reader yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'key_cl_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'regs_cl_tree_limit'*"
 // The bus-domain copy of the injection registers arms only the two aclk RAMs; its outputs for
 // the engine-domain RAM ids are unread (the engine copy arms those).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"
@@ -18,6 +18,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_dma.sv" -match "*'spill_*
 // With a single core the read-command arbiter is a straight connection and has no state.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'clk_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_rdcmd_arb.sv" -match "*'rst_ni'*"
-// The engine does not wait for the context store's initialization sweep: a request before it
-// ends is simply not taken (ready low), so the done flag is left open.
+// The engine does not wait for the context store's or the key store's initialization sweep:
+// a request or key load before it ends is simply not taken (ready low), so the done flag is
+// left open.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'init_done_o'*"

@@ -271,3 +271,46 @@ void hce_queue_counters(hce_queue_t *q, hce_queue_counters_t *c, bool clear) {
     qwr(q, HCE_QREG_ERR_CNT, 0u);
   }
 }
+
+int hce_key_load(hce_dev_t *dev, unsigned slot, const uint8_t *key, unsigned len,
+                 uint32_t policy) {
+  if ((slot >= dev->num_keys) || (len > 64u) || ((key == NULL) && (len != 0u)) ||
+      (policy > 0xFFu)) {
+    return HCE_E_INVAL;
+  }
+  for (unsigned w = 0; w < 16u; w++) {
+    uint32_t v = 0;
+    for (unsigned b = 0; b < 4u; b++) {
+      unsigned i = 4u * w + b;
+      if (i < len) {
+        v |= (uint32_t)key[i] << (8u * b);
+      }
+    }
+    wr(dev, HCE_REG_KEY_DATA(w), v);
+  }
+  wr(dev, HCE_REG_KEY_CTRL, (uint32_t)slot | ((uint32_t)len << 8) | (policy << 16) |
+                                HCE_KEY_COMMIT);
+  return HCE_OK;
+}
+
+int hce_key_zeroize(hce_dev_t *dev, unsigned slot) {
+  if (slot >= dev->num_keys) {
+    return HCE_E_INVAL;
+  }
+  wr(dev, HCE_REG_KEY_ZEROIZE, (uint32_t)slot | HCE_KEY_GO);
+  return HCE_OK;
+}
+
+uint32_t hce_key_status(hce_dev_t *dev) { return rd(dev, HCE_REG_KEY_STATUS); }
+
+uint32_t hce_key_pending(hce_dev_t *dev) { return rd(dev, HCE_REG_KEY_PENDING); }
+
+int hce_tree_limit_set(hce_dev_t *dev, unsigned core, uint8_t limit) {
+  if (core >= dev->num_cores) {
+    return HCE_E_INVAL;
+  }
+  uint32_t v = rd(dev, HCE_EREG_TREE_LIMIT);
+  v = (v & ~(0xFFu << (8u * core))) | ((uint32_t)limit << (8u * core));
+  wr(dev, HCE_EREG_TREE_LIMIT, v);
+  return HCE_OK;
+}

@@ -380,8 +380,14 @@ first table are from ``ENG_REG_BASE`` (0x800).
      - RO, write clears
      - RAS events lost at a full source FIFO of the RAS event collector: [23:0] count
        (saturates), [30:24] sticky, one bit per source (24 + c: state-bank parity of core c,
-       28: context store, 29: context-store scrub reports, 30: parity retries); a write clears
-       the count and every sticky bit (an event in that cycle counts as the first)
+       28: context store, 29: context-store scrub reports, 30: parity retries), [31] sticky
+       for any key-store or node-stack source; a write clears the count and every sticky bit
+       (an event in that cycle counts as the first)
+   * - 0x28
+     - TREE_LIMIT
+     - RW
+     - [8c+7:8c]: node-stack limit of core c's TREE jobs (0: no register limit; bytes of
+       absent cores read 0, their writes are ignored); to cluster c's ``tree_limit_i``
 
 The engine registers also answer these CSR offsets (absolute, forwarded by the CSR block):
 
@@ -405,10 +411,14 @@ The engine registers also answer these CSR offsets (absolute, forwarded by the C
      - SCRUB_CTRL
      - RW
      - engine copy: [0] enable, [31:16] interval; drives ``scrub_o`` (``hce_scrub_ctrl_t``)
-   * - 0x544..0x54C
-     - KEY_ZEROIZE, KEY_STATUS, KEY_PENDING
-     - --
-     - SLVERR (no key store)
+   * - 0x548
+     - KEY_STATUS
+     - RO
+     - ``key_slot_valid_i`` (the key store's slot valid bits; bits of absent slots 0)
+   * - 0x54C
+     - KEY_PENDING
+     - RO
+     - ``key_slot_pending_i`` (a load or zeroize of the slot waits or is being written)
    * - 0x580
      - CTX_INVALIDATE
      - WO
@@ -425,15 +435,15 @@ The engine registers also answer these CSR offsets (absolute, forwarded by the C
      - ``ctx_slot_valid_i`` bits 63:32 (0 with 32 contexts or fewer)
 
 Writes to the read-only registers are ignored and answered OKAY. Every other forwarded
-address answers SLVERR: the rest of the engine window, any access not 32-bit aligned, and the
-key registers. An event in the cycle its counter is cleared counts as the counter's first.
+address answers SLVERR: the rest of the engine window and any access not 32-bit aligned
+(``KEY_ZEROIZE`` is a CSR-block register and never reaches the engine). An event in the cycle its counter is cleared counts as the counter's first.
 
 Injection. The engine copy of INJECT arms one target: ``par_inj_o[c]`` (``hce_ecc_inj_t`` to
 cluster c's ``par_inj_i``) carries ``arm`` only while the copy names ``RAM_STATE_BANK`` and
 core c; ``ctx_inj_o`` (to the context store's ``inj_i``) only while it names ``RAM_CTX``;
-``key_inj_o`` and ``stack_inj_o[c]`` are the hooks of the key store and the node stacks, which
-this build does not have (not connected in ``hce_eng_top``; an injection armed for them stays
-armed). ``dbl``, ``bit_a`` and ``bit_b`` go to every target. The arm clears in the cycle after
+``key_inj_o`` to the key store's ``inj_i`` only while it names ``RAM_KEY``; ``stack_inj_o[c]``
+is the hook of the node stacks, which this build does not have (not connected in
+``hce_eng_top``; an injection armed for them stays armed). ``dbl``, ``bit_a`` and ``bit_b`` go to every target. The arm clears in the cycle after
 the armed target reports ``par_inj_fired_i[c]``, ``ctx_inj_fired_i``, ``key_inj_fired_i`` or
 ``stack_inj_fired_i[c]``; a write of INJECT in the same cycle wins. A fired report of a target
 that is not armed is ignored. The bus-domain copy arms the descriptor buffer and the read
@@ -441,7 +451,7 @@ buffer and is cleared by their reports; the copy of the other side keeps ``arm``
 why the CSR block reads INJECT from the side that holds the target.
 
 Scrub control. ``scrub_o`` is the engine copy of SCRUB_CTRL, a level (``enable``,
-``interval``) to the context store's scrubber.
+``interval``) to the scrubbers of the context store and the key store.
 
 RAS events
 ----------
@@ -459,7 +469,15 @@ RAS events
   ``ctx_evt_i`` has counted the read);
 * the dispatcher's ``retry_evt_valid_i`` / ``retry_evt_i`` (``hce_ras_evt_t``, a corrected
   state-bank event for each retry issued or aborted before it ran), passed on with its RAM id,
-  core and event.
+  core and event;
+* the key store's ``key_evt_i`` (``RAM_KEY``, RAM word address) and its scrub reports
+  ``key_scrub_valid_i`` / ``key_scrub_addr_i`` (``RAM_KEY``, no flag: a no-job record);
+* each core's node-stack events ``stack_evt_i[c]`` and scrub reports ``stack_scrub_*[c]``
+  (``RAM_NODE_STACK``, core c); tied 0 in ``hce_eng_top`` until the clusters have node stacks.
+
+Sources are numbered 0..3 state-bank parity of core c, 4 context store, 5 its scrub reports,
+6 parity retries, 7 key store, 8 its scrub reports, 9..12 node stack of core c, 13..16 their
+scrub reports (``3 * MAX_CORES + 5`` sources, one ``drop_o`` bit each).
 
 Every event is kept: each source has its own FIFO (``hce_sync_fifo``, ``SRC_DEPTH`` = 4
 entries), and a round robin among the FIFO heads feeds the skid buffer, one event per cycle.

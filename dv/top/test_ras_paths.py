@@ -2,8 +2,9 @@
 
 1. Registers: FEATURE names SHA-2, SHA-3/SHAKE, cSHAKE, coalescing and the queue counters;
    ERR_CAUSE_EN resets to every cause; CTX_VALID_LO/HI read 0 (no context is valid);
-   CTX_INVALIDATE of a slot at or above NUM_CONTEXTS answers SLVERR, of a slot below OKAY; the
-   key registers answer SLVERR; RAS_DROPPED reads 0.
+   CTX_INVALIDATE of a slot at or above NUM_CONTEXTS answers SLVERR, of a slot below OKAY;
+   KEY_STATUS and KEY_PENDING read 0 with OKAY when FEATURE names the key store (bit 8) and
+   answer SLVERR when it does not; RAS_DROPPED reads 0.
 2. Scrubbing of the descriptor buffer and the read reorder buffer at interval 1 under random
    traffic on every queue: every job completes correctly, no error-log record, no ECC event;
    then a single-bit flip in the descriptor buffer is corrected and counted, the job is OK.
@@ -28,6 +29,8 @@ REG_FEATURE, REG_ERR_CAUSE, REG_ERR_CAUSE_EN = 0x018, 0x04C, 0x050
 REG_INJECT, REG_INJECT_BITS, REG_SCRUB_CTRL = 0x460, 0x464, 0x468
 REG_CTX_INVALIDATE, REG_CTX_VALID_LO, REG_CTX_VALID_HI = 0x580, 0x584, 0x588
 REG_KEY_STATUS = 0x548
+REG_KEY_PENDING = 0x54C
+FEAT_KEY_STORE = 8
 EREG_RAS_DROPPED = 0x824
 QREG_CPL_CNT, QREG_ERR_CNT = 0x34, 0x38
 RAM_STATE_BANK = 5
@@ -71,8 +74,13 @@ class test_ras_paths(HceBaseTest):
         self.check(resp == SLVERR, f"CTX_INVALIDATE of slot NUM_CONTEXTS answered {resp}")
         _, resp = await self.raw(REG_CTX_INVALIDATE, 1 << 31 | (cfg.num_contexts - 1))
         self.check(resp == OKAY, f"CTX_INVALIDATE of the last slot answered {resp}")
-        _, resp = await self.raw(REG_KEY_STATUS)
-        self.check(resp == SLVERR, f"KEY_STATUS answered {resp} without a key store")
+        for reg in (REG_KEY_STATUS, REG_KEY_PENDING):
+            value, resp = await self.raw(reg)
+            if feat >> FEAT_KEY_STORE & 1:
+                self.check((value, resp) == (0, OKAY),
+                           f"0x{reg:03x}: 0x{value:08x} resp {resp} after reset")
+            else:
+                self.check(resp == SLVERR, f"0x{reg:03x} answered {resp} without a key store")
         self.check(await csr.read(EREG_RAS_DROPPED) == 0, "RAS_DROPPED not 0")
         # 2. scrubbing under traffic
         await csr.write(REG_SCRUB_CTRL, 1 | 1 << 16)

@@ -32,6 +32,8 @@ from hce_seq_bulk import make_item
 from hce_seq_random import HceSeqRandom
 from hce_timing import aclk_cycles
 
+FEAT_KEY_STORE = 8  # FEATURE bit: the key store is built
+
 
 @pyuvm.test()
 class test_reliability_matrix(HceLaneBaseTest):
@@ -88,9 +90,15 @@ class test_reliability_matrix(HceLaneBaseTest):
             self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_CTX]} (RAM {tlm.RAM_CTX}): not "
                              f"exercised, FEATURE shows no sessions (no job saves a context) "
                              f"INFO")
-        for ram in (tlm.RAM_KEY, tlm.RAM_NODE_STACK):
-            self.record_perf(f"matrix {tlm.RAM_NAME[ram]} (RAM {ram}): not present in this "
-                             f"build, not exercised INFO")
+        if (self.features or 0) >> FEAT_KEY_STORE & 1:
+            self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_KEY]} (RAM {tlm.RAM_KEY}): present; "
+                             f"no job of this build reads a key, so no job row; its injection "
+                             f"and scrub rows are in test_key_load INFO")
+        else:
+            self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_KEY]} (RAM {tlm.RAM_KEY}): not "
+                             f"present in this build, not exercised INFO")
+        self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_NODE_STACK]} (RAM "
+                         f"{tlm.RAM_NODE_STACK}): not present in this build, not exercised INFO")
         await self.scrub_rows(ctx_present)
         await self.overflow_row()
         for line in self.matrix:

@@ -4,7 +4,8 @@
 //            key-load registers) and hce_ras (error log, ECC counters, injection, scrub
 //            control, instantiated here). Responses: SLVERR for an unmapped offset (read data
 //            zero) and for a write to a read-only register (no effect); write-only registers
-//            read as zero with OKAY. Forwarded: REG_KEY_ZEROIZE..REG_CTX_VALID_HI and every
+//            read as zero with OKAY; a key commit or zeroize of a slot at or above NUM_KEYS
+//            answers SLVERR. Forwarded: REG_KEY_STATUS..REG_CTX_VALID_HI and every
 //            offset >= ENG_REG_BASE; their response comes from the engine domain. INJECT,
 //            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too).
 //            The AXI4-Lite front end is reset by port_rst_ni (aresetn only), the registers by
@@ -147,6 +148,7 @@ module hce_csr
   logic                   reg_rd_err;
   logic                   regs_wr_hit;
   logic                   regs_wr_ro;
+  logic                   regs_wr_err;
   logic                   regs_rd_hit;
   logic [           31:0] regs_rd_data;
   logic                   ras_wr_hit;
@@ -218,6 +220,7 @@ module hce_csr
       .wr_hit_o        (regs_wr_hit),
       .wr_ro_o         (regs_wr_ro),
       .wr_stall_o      (reg_wr_stall),
+      .wr_err_o        (regs_wr_err),
       .rd_addr_i       (reg_rd_addr),
       .rd_hit_o        (regs_rd_hit),
       .rd_data_o       (regs_rd_data),
@@ -280,7 +283,7 @@ module hce_csr
   );
 
   assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit) || (regs_wr_hit && regs_wr_ro) ||
-                       (ras_wr_hit && ras_wr_ro);
+                       (ras_wr_hit && ras_wr_ro) || regs_wr_err;
   assign reg_rd_err = !(regs_rd_hit || ras_rd_hit);
   assign reg_rd_data = regs_rd_hit ? regs_rd_data : ras_rd_data;
 

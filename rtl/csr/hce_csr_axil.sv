@@ -105,9 +105,9 @@ module hce_csr_axil
   logic                wr_cut;  // head write answered SLVERR: registers in reset
   logic                rd_cut;
 
-  // Engine-domain addresses: the key zeroize to context-valid block, and the engine window.
+  // Engine-domain addresses: the key status to context-valid block, and the engine window.
   function automatic logic is_fwd(addr_t addr);
-    return ((addr >= addr_t'(REG_KEY_ZEROIZE)) && (addr <= addr_t'(REG_CTX_VALID_HI + 3))) ||
+    return ((addr >= addr_t'(REG_KEY_STATUS)) && (addr <= addr_t'(REG_CTX_VALID_HI + 3))) ||
            (addr >= addr_t'(ENG_REG_BASE));
   endfunction
 

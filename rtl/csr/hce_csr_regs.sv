@@ -5,9 +5,12 @@
 //            registers read as zero. SQ_TAIL and CQ_HEAD writes pulse sq_tail_wr_o /
 //            cq_head_wr_o in the cycle the new value is on qcfg_o; CMD writes pulse restart_o /
 //            abort_o. QREG_SIZE fields saturate to the legal ring sizes (log2 2..12). Key load:
-//            KEY_DATA words collect the key (write-only); KEY_CTRL with commit offers it on
-//            key_load_o; the key words are cleared when it transfers. A key write while a load
-//            is offered is held back (wr_stall_o). Interrupts: INTR_RAW bit q is set by
+//            KEY_DATA words collect the key (write-only); KEY_CTRL with commit, or KEY_ZEROIZE
+//            with go, stages one operation in the staging register and offers it on key_load_o
+//            (a zeroize carries no key bits); the key words are cleared when a load transfers.
+//            A commit or go naming a slot at or above NUM_KEYS stages nothing and answers
+//            SLVERR (wr_err_o). A key write while an operation is offered is held back
+//            (wr_stall_o). Interrupts: INTR_RAW bit q is set by
 //            cq_irq_i[q] through the queue's coalescing (count threshold and timer), bit 16 by an
 //            enabled ERR_CAUSE pulse (set wins over a write-1-to-clear); irq_cq_o and irq_err_o
 //            are INTR_RAW & INTR_MASK, registered. Per-queue counters of completion records and
@@ -40,6 +43,7 @@ module hce_csr_regs
     output logic                            wr_hit_o,                      // mapped here
     output logic                            wr_ro_o,                       // read-only
     output logic                            wr_stall_o,                    // hold back
+    output logic                            wr_err_o,                      // SLVERR
     input  logic          [ CSR_ADDR_W-1:0] rd_addr_i,                     // address
     output logic                            rd_hit_o,                      // mapped here
     output logic          [           31:0] rd_data_o,                     // data
@@ -126,13 +130,17 @@ module hce_csr_regs
   // Key load
   logic [  KEY_WORDS-1:0][          31:0] key_data_q;
   logic                                   key_valid_q;
+  logic                                   key_zeroize_q;
   logic [   KEY_ID_W-1:0]                 key_slot_q;
   logic [KEY_BYTES_W-1:0]                 key_len_q;
   logic [            7:0]                 key_policy_q;
   logic                                   key_fire;
   logic                                   wr_key_data;
   logic                                   wr_key_ctrl;
+  logic                                   wr_key_zeroize;
   logic                                   key_commit;
+  logic                                   key_zero_go;
+  logic                                   key_slot_ok;
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [31:0] mask);
     return (old & ~mask) | (data & mask);
@@ -168,7 +176,7 @@ module hce_csr_regs
         end
         default: d.hit = 1'b0;
       endcase
-    end else if ((a >= addr_t'(REG_KEY_DATA_BASE)) && (a <= addr_t'(REG_KEY_CTRL))) begin
+    end else if ((a >= addr_t'(REG_KEY_DATA_BASE)) && (a <= addr_t'(REG_KEY_ZEROIZE))) begin
       d.hit = 1'b1;
     end else begin
       unique case (int'(a))
@@ -193,9 +201,15 @@ module hce_csr_regs
   assign wr_key_data = !wr_dec.is_queue && (wr_dec.offset >= addr_t'(REG_KEY_DATA_BASE)) &&
                        (wr_dec.offset < addr_t'(REG_KEY_CTRL));
   assign wr_key_ctrl = !wr_dec.is_queue && (wr_dec.offset == addr_t'(REG_KEY_CTRL));
-  assign wr_stall_o = wr_valid_i && key_valid_q && (wr_key_data || wr_key_ctrl);
+  assign wr_key_zeroize = !wr_dec.is_queue && (wr_dec.offset == addr_t'(REG_KEY_ZEROIZE));
+  assign wr_stall_o = wr_valid_i && key_valid_q && (wr_key_data || wr_key_ctrl || wr_key_zeroize);
   assign wr_apply = wr_valid_i && wr_dec.hit && !wr_dec.ro && !wr_stall_o;
-  assign key_commit = wr_apply && wr_key_ctrl && wr_strb_i[3] && wr_data_i[31];
+  // A commit or go of a slot the build does not have stages nothing and answers SLVERR.
+  assign key_slot_ok = (wr_data_i[7:0] < 8'(NUM_KEYS));
+  assign key_commit = wr_apply && wr_key_ctrl && wr_strb_i[3] && wr_data_i[31] && key_slot_ok;
+  assign key_zero_go = wr_apply && wr_key_zeroize && wr_strb_i[3] && wr_data_i[31] && key_slot_ok;
+  assign wr_err_o = wr_apply && (wr_key_ctrl || wr_key_zeroize) && wr_strb_i[3] &&
+      wr_data_i[31] && !key_slot_ok;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -400,40 +414,46 @@ module hce_csr_regs
   assign abort_o      = abort_q;
 
   // ---------------------------------------------------------------------------------------------
-  // Key load: collect, commit, clear after the transfer
+  // Key load and zeroize: one staging register; collect, commit or go, clear after a load
+  // transfers. The key words stay collected across a zeroize (it carries no key bits), so a
+  // zeroize between KEY_DATA writes and their commit does not lose them.
   // ---------------------------------------------------------------------------------------------
   assign key_fire     = key_valid_q && key_load_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_valid_q  <= 1'b0;
-      key_data_q   <= '0;
-      key_slot_q   <= '0;
-      key_len_q    <= '0;
-      key_policy_q <= '0;
+      key_valid_q   <= 1'b0;
+      key_zeroize_q <= 1'b0;
+      key_data_q    <= '0;
+      key_slot_q    <= '0;
+      key_len_q     <= '0;
+      key_policy_q  <= '0;
     end else begin
       if (key_fire) begin
         key_valid_q <= 1'b0;
-        key_data_q  <= '0;
+        if (!key_zeroize_q) begin
+          key_data_q <= '0;
+        end
       end else if (wr_apply && wr_key_data) begin
         key_data_q[wr_dec.offset[5:2]] <= merge(key_data_q[wr_dec.offset[5:2]], wr_data_i, wr_mask);
       end
-      if (key_commit) begin
-        key_valid_q  <= 1'b1;
-        key_slot_q   <= wr_data_i[7:0];
-        key_len_q    <= wr_data_i[14:8];
-        key_policy_q <= wr_data_i[23:16];
+      if (key_commit || key_zero_go) begin
+        key_valid_q   <= 1'b1;
+        key_zeroize_q <= key_zero_go;
+        key_slot_q    <= wr_data_i[7:0];
+        key_len_q     <= key_zero_go ? '0 : wr_data_i[14:8];
+        key_policy_q  <= key_zero_go ? '0 : wr_data_i[23:16];
       end
     end
   end
 
   always_comb begin
     key_load_o         = '0;
-    key_load_o.zeroize = 1'b0;
+    key_load_o.zeroize = key_zeroize_q;
     key_load_o.slot    = key_slot_q;
     key_load_o.len     = key_len_q;
     key_load_o.policy  = key_policy_q;
-    key_load_o.key     = key_data_q;
+    key_load_o.key     = key_zeroize_q ? '0 : key_data_q;
   end
 
   assign key_load_valid_o = key_valid_q;

@@ -5,11 +5,13 @@
 //            they ran, RAS events lost, with a sticky bit per source); a write to a counter
 //            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
 //            drive the state-bank parity injection of the core in the inject core field, the
-//            context-store injection, the key-store and node-stack hooks and the engine scrub
-//            control; the arm clears when the armed target reports its flip. REG_CTX_INVALIDATE
-//            pulses an invalidation to the context store; REG_CTX_VALID_LO/HI read its slot valid
-//            bits. Any other address (the key registers among them) and any unaligned access to
-//            the block or the context registers answers SLVERR.
+//            context-store injection, the key-store and node-stack injection and the engine
+//            scrub control; the arm clears when the armed target reports its flip.
+//            REG_CTX_INVALIDATE pulses an invalidation to the context store; REG_CTX_VALID_LO/HI
+//            read its slot valid bits; REG_KEY_STATUS and REG_KEY_PENDING read the key store's
+//            slot valid and pending bits; EREG_TREE_LIMIT holds the node-stack limit of every
+//            core. Any other address and any unaligned access to the block, the context or the
+//            key registers answers SLVERR.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
 // Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response;
 //            injection and scrub outputs are levels, ctx_inval_valid_o a one-cycle pulse.
@@ -20,8 +22,9 @@ module hce_eng_regs
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
     parameter  int unsigned NUM_CONTEXTS    = 64,
+    parameter  int unsigned NUM_KEYS        = 16,
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned NumRasSrc       = MAX_CORES + 3
+    localparam int unsigned NumRasSrc       = 3 * MAX_CORES + 5
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -64,7 +67,12 @@ module hce_eng_regs
     // Context store: invalidation and slot valid bits
     output logic                                             ctx_inval_valid_o,
     output logic            [     CTX_SLOT_W-1:0]            ctx_inval_slot_o,
-    input  logic            [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i
+    input  logic            [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i,
+    // Key store slot state
+    input  logic            [       NUM_KEYS-1:0]            key_slot_valid_i,
+    input  logic            [       NUM_KEYS-1:0]            key_slot_pending_i,
+    // Node-stack limit per core (EREG_TREE_LIMIT)
+    output logic            [      NUM_CORES-1:0][      7:0] tree_limit_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -75,6 +83,9 @@ module hce_eng_regs
   end
   if (NUM_CONTEXTS < 4 || NUM_CONTEXTS > MAX_CONTEXTS) begin : gen_err_contexts
     $error("hce_eng_regs: NUM_CONTEXTS must be 4..64");
+  end
+  if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
+    $error("hce_eng_regs: NUM_KEYS must be 2..16");
   end
 
   // The engine registers sit in one 64-byte block at ENG_REG_BASE.
@@ -98,7 +109,10 @@ module hce_eng_regs
     SEL_SCRUB_CTRL,
     SEL_CTX_INVALIDATE,
     SEL_CTX_VALID_LO,
-    SEL_CTX_VALID_HI
+    SEL_CTX_VALID_HI,
+    SEL_KEY_STATUS,
+    SEL_KEY_PENDING,
+    SEL_TREE_LIMIT
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -128,6 +142,10 @@ module hce_eng_regs
       sel = SEL_CTX_VALID_LO;
     end else if (req_i.addr == CSR_ADDR_W'(REG_CTX_VALID_HI)) begin
       sel = SEL_CTX_VALID_HI;
+    end else if (req_i.addr == CSR_ADDR_W'(REG_KEY_STATUS)) begin
+      sel = SEL_KEY_STATUS;
+    end else if (req_i.addr == CSR_ADDR_W'(REG_KEY_PENDING)) begin
+      sel = SEL_KEY_PENDING;
     end else if (req_in_block) begin
       case (32'(req_off))
         EREG_DISP_STATUS:   sel = SEL_DISP_STATUS;
@@ -140,6 +158,7 @@ module hce_eng_regs
         EREG_JOBS_DONE:     sel = SEL_JOBS_DONE;
         EREG_JOBS_ABORTED:  sel = SEL_JOBS_ABORTED;
         EREG_RAS_DROPPED:   sel = SEL_RAS_DROPPED;
+        EREG_TREE_LIMIT:    sel = SEL_TREE_LIMIT;
         default:            sel = SEL_NONE;
       endcase
     end
@@ -163,7 +182,8 @@ module hce_eng_regs
   logic                 clr_jobs_aborted;
   logic [         23:0] ras_dropped_q;
   logic [NumRasSrc-1:0] ras_lost_q;  // sticky: a source lost an event since the last clear
-  logic [          2:0] ras_drop_cnt;  // events lost in this cycle
+  logic [          4:0] ras_drop_cnt;  // events lost in this cycle
+  logic [         24:0] ras_dropped_sum;
   logic                 clr_ras_dropped;
   logic                 job_done;  // a STATUS word that ends its job passed the arbiter
 
@@ -209,9 +229,11 @@ module hce_eng_regs
   always_comb begin
     ras_drop_cnt = '0;
     for (int unsigned k = 0; k < NumRasSrc; k++) begin
-      ras_drop_cnt = ras_drop_cnt + 3'(ras_drop_i[k]);
+      ras_drop_cnt = ras_drop_cnt + 5'(ras_drop_i[k]);
     end
   end
+
+  assign ras_dropped_sum = 25'(ras_dropped_q) + 25'(ras_drop_cnt);
 
   // Saturating count; a clear keeps the events of its own cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,8 +244,7 @@ module hce_eng_regs
       ras_dropped_q <= 24'(ras_drop_cnt);
       ras_lost_q    <= ras_drop_i;
     end else if (ras_drop_cnt != '0) begin
-      ras_dropped_q <= (ras_dropped_q > 24'hFF_FFF8) ? 24'hFF_FFFF :
-          ras_dropped_q + 24'(ras_drop_cnt);
+      ras_dropped_q <= ras_dropped_sum[24] ? 24'hFF_FFFF : ras_dropped_sum[23:0];
       ras_lost_q <= ras_lost_q | ras_drop_i;
     end
   end
@@ -373,6 +394,25 @@ module hce_eng_regs
   assign ctx_inval_slot_o  = ctx_inval_slot_q;
 
   // ---------------------------------------------------------------------------------------------
+  // Node-stack limit per core: byte c of EREG_TREE_LIMIT (bytes of absent cores read 0)
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_CORES-1:0][7:0] tree_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_limit_q <= '0;
+    end else if (wr_xfer && (sel == SEL_TREE_LIMIT)) begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (req_i.wstrb[c]) begin
+          tree_limit_q[c] <= req_i.wdata[8*c+:8];
+        end
+      end
+    end
+  end
+
+  assign tree_limit_o = tree_limit_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
   logic             [31:0] rdata;
@@ -388,22 +428,28 @@ module hce_eng_regs
 
   always_comb begin
     unique case (sel)
-      SEL_DISP_STATUS:   rdata = disp_status;
-      SEL_LANE_BUSY:     rdata = 32'(cl_lane_busy_i);
-      SEL_LANE_SHA256:   rdata = 32'(cl_lane_sha256_i);
+      SEL_DISP_STATUS: rdata = disp_status;
+      SEL_LANE_BUSY: rdata = 32'(cl_lane_busy_i);
+      SEL_LANE_SHA256: rdata = 32'(cl_lane_sha256_i);
       SEL_LANE_ASSIGNED: rdata = 32'(disp_lane_assigned_i);
-      SEL_WIN_VALID:     rdata = 32'(disp_win_valid_i);
-      SEL_WIN_RUNNING:   rdata = 32'(disp_win_running_i);
-      SEL_JOBS_IN:       rdata = jobs_in_q;
-      SEL_JOBS_DONE:     rdata = jobs_done_q;
-      SEL_JOBS_ABORTED:  rdata = jobs_aborted_q;
-      SEL_RAS_DROPPED:   rdata = {1'b0, ras_lost_q, ras_dropped_q};
-      SEL_INJECT:        rdata = inject_rd;
-      SEL_INJECT_BITS:   rdata = inject_bits_rd;
-      SEL_SCRUB_CTRL:    rdata = scrub_rd;
-      SEL_CTX_VALID_LO:  rdata = ctx_valid_all[31:0];
-      SEL_CTX_VALID_HI:  rdata = ctx_valid_all[63:32];
-      default:           rdata = '0;
+      SEL_WIN_VALID: rdata = 32'(disp_win_valid_i);
+      SEL_WIN_RUNNING: rdata = 32'(disp_win_running_i);
+      SEL_JOBS_IN: rdata = jobs_in_q;
+      SEL_JOBS_DONE: rdata = jobs_done_q;
+      SEL_JOBS_ABORTED: rdata = jobs_aborted_q;
+      // Sticky bits 30:24 name the first seven sources one by one; bit 31 is any key-store or
+      // node-stack source.
+      SEL_RAS_DROPPED:
+      rdata = {|ras_lost_q[NumRasSrc-1:MAX_CORES+3], ras_lost_q[MAX_CORES+2:0], ras_dropped_q};
+      SEL_INJECT: rdata = inject_rd;
+      SEL_INJECT_BITS: rdata = inject_bits_rd;
+      SEL_SCRUB_CTRL: rdata = scrub_rd;
+      SEL_CTX_VALID_LO: rdata = ctx_valid_all[31:0];
+      SEL_CTX_VALID_HI: rdata = ctx_valid_all[63:32];
+      SEL_KEY_STATUS: rdata = 32'(key_slot_valid_i);
+      SEL_KEY_PENDING: rdata = 32'(key_slot_pending_i);
+      SEL_TREE_LIMIT: rdata = 32'(tree_limit_q);
+      default: rdata = '0;
     endcase
   end
 

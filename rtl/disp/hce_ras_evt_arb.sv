@@ -1,10 +1,12 @@
 // hce_ras_evt_arb: engine-domain RAS event collector (eclk).
 // Function : keeps every RAS event of the engine and sends it into the RAS event FIFO as
-//            hce_ras_evt_t. Sources (NumSrc = MAX_CORES + 3, fixed numbering): 0..3 the
+//            hce_ras_evt_t. Sources (NumSrc = 3 * MAX_CORES + 5, fixed numbering): 0..3 the
 //            state-bank parity pulses of core c (RAM_STATE_BANK; cores >= NUM_CORES absent),
 //            4 the context store's ECC events (RAM_CTX), 5 the context store's scrub reports
 //            (RAM_CTX, corr and uncorr clear: a no-job error-log record), 6 the dispatcher's
-//            parity-retry events (passed on as they are). Each source has its own
+//            parity-retry events (passed on as they are), 7 the key store's ECC events and 8
+//            its scrub reports (RAM_KEY), 9..12 the node-stack ECC events and 13..16 the
+//            node-stack scrub reports of core c (RAM_NODE_STACK). Each source has its own
 //            hce_sync_fifo of SRC_DEPTH entries; a round robin among the FIFO heads feeds a skid
 //            buffer. A stalled offer keeps its grant, so the word at the skid buffer input is
 //            stable until taken. An event that finds its FIFO full is lost and reported on
@@ -18,25 +20,33 @@ module hce_ras_evt_arb
 #(
     parameter  int unsigned NUM_CORES = 4,
     parameter  int unsigned SRC_DEPTH = 4,
-    localparam int unsigned NumSrc    = MAX_CORES + 3
+    localparam int unsigned NumSrc    = 3 * MAX_CORES + 5
 ) (
-    input  logic                         clk_i,              // eclk
-    input  logic                         rst_ni,             // reset, active low
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // reset, active low
     // State-bank parity events of the clusters
-    input  hce_ecc_evt_t [NUM_CORES-1:0] par_evt_i,          // pulse per core
+    input hce_ecc_evt_t [NUM_CORES-1:0] par_evt_i,  // pulse per core
     // Context store
-    input  hce_ecc_evt_t                 ctx_evt_i,          // ECC event of a store read
-    input  logic                         ctx_scrub_valid_i,  // scrubber found an uncorr word
-    input  logic         [         15:0] ctx_scrub_addr_i,   // its RAM word address
+    input hce_ecc_evt_t ctx_evt_i,  // ECC event of a store read
+    input logic ctx_scrub_valid_i,  // scrubber found an uncorr word
+    input logic [15:0] ctx_scrub_addr_i,  // its RAM word address
     // Dispatcher: a retry after a single-group parity error was issued
-    input  logic                         retry_evt_valid_i,  // pulse
-    input  hce_ras_evt_t                 retry_evt_i,        // corrected state-bank event
+    input logic retry_evt_valid_i,  // pulse
+    input hce_ras_evt_t retry_evt_i,  // corrected state-bank event
+    // Key store
+    input hce_ecc_evt_t key_evt_i,  // ECC event of a key RAM read
+    input logic key_scrub_valid_i,  // scrubber found an uncorr word
+    input logic [15:0] key_scrub_addr_i,  // its RAM word address
+    // Node stacks of the clusters
+    input hce_ecc_evt_t [NUM_CORES-1:0] stack_evt_i,  // ECC event per core
+    input logic [NUM_CORES-1:0] stack_scrub_valid_i,  // scrub report per core
+    input logic [NUM_CORES-1:0][15:0] stack_scrub_addr_i,  // its word address
     // To the RAS event FIFO
-    output logic                         out_valid_o,        // event offered
-    input  logic                         out_ready_i,        // taken
-    output hce_ras_evt_t                 out_o,              // event
+    output logic out_valid_o,  // event offered
+    input logic out_ready_i,  // taken
+    output hce_ras_evt_t out_o,  // event
     // Events lost at a full source FIFO
-    output logic         [   NumSrc-1:0] drop_o              // pulse per source
+    output logic [NumSrc-1:0] drop_o  // pulse per source
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -50,6 +60,10 @@ module hce_ras_evt_arb
   localparam int unsigned SrcCtx = MAX_CORES;
   localparam int unsigned SrcCtxScrub = MAX_CORES + 1;
   localparam int unsigned SrcRetry = MAX_CORES + 2;
+  localparam int unsigned SrcKey = MAX_CORES + 3;
+  localparam int unsigned SrcKeyScrub = MAX_CORES + 4;
+  localparam int unsigned SrcStack = MAX_CORES + 5;
+  localparam int unsigned SrcStackScrub = 2 * MAX_CORES + 5;
   localparam int unsigned IdxW = $clog2(NumSrc);
 
   logic         [NumSrc-1:0] src_push;
@@ -84,6 +98,22 @@ module hce_ras_evt_arb
     // A retry event is counted, never a scrub report: push it only with a flag set.
     src_push[SrcRetry] = retry_evt_valid_i && (retry_evt_i.evt.corr || retry_evt_i.evt.uncorr);
     src_evt[SrcRetry] = retry_evt_i;
+    src_push[SrcKey] = key_evt_i.corr || key_evt_i.uncorr;
+    src_evt[SrcKey].ram = RAM_KEY;
+    src_evt[SrcKey].evt = key_evt_i;
+    src_push[SrcKeyScrub] = key_scrub_valid_i;
+    src_evt[SrcKeyScrub].ram = RAM_KEY;
+    src_evt[SrcKeyScrub].evt.addr = key_scrub_addr_i;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      src_push[SrcStack+c]              = stack_evt_i[c].corr || stack_evt_i[c].uncorr;
+      src_evt[SrcStack+c].ram           = RAM_NODE_STACK;
+      src_evt[SrcStack+c].core          = CORE_ID_W'(c);
+      src_evt[SrcStack+c].evt           = stack_evt_i[c];
+      src_push[SrcStackScrub+c]         = stack_scrub_valid_i[c];
+      src_evt[SrcStackScrub+c].ram      = RAM_NODE_STACK;
+      src_evt[SrcStackScrub+c].core     = CORE_ID_W'(c);
+      src_evt[SrcStackScrub+c].evt.addr = stack_scrub_addr_i[c];
+    end
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -1,10 +1,12 @@
 // hce_bus_top: the bus clock domain of Abacus-HCE (clk_i).
 // Function : AXI4-Lite CSR block with the RAS unit, queue manager, engine command mux and the
 //            DMA group (hce_bus_dma: read DMA, write DMA, completion writer, AXI port mux),
-//            between the AXI ports and the aclk sides of the crossings in hce_cdc. A CSR key
-//            load is taken at once and discarded (no key store); only the read reorder buffer
-//            and the descriptor buffer acknowledge an injection of the bus-domain copy.
-// Latency  : see the units; no register of its own on any path.
+//            between the AXI ports and the aclk sides of the crossings in hce_cdc. The key-load
+//            arbiter (hce_key_load_arb) takes the sideband key port and the CSR staging
+//            register round-robin into the key-load FIFO; only the read reorder buffer and the
+//            descriptor buffer acknowledge an injection of the bus-domain copy.
+// Latency  : see the units; no register of its own on any path (the key-load arbiter is
+//            combinational).
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready towards the crossings;
 //            interrupts are levels from the CSR block.
 module hce_bus_top
@@ -120,6 +122,13 @@ module hce_bus_top
     input  logic                                           csr_rsp_valid_i,
     output logic                                           csr_rsp_ready_o,
     input  hce_csr_rsp_t                                   csr_rsp_i,
+    // Key sideband port (fields of hce_key_load_t) and the key-load FIFO
+    input  logic                                           key_sb_valid_i,
+    output logic                                           key_sb_ready_o,
+    input  hce_key_load_t                                  key_sb_i,
+    output logic                                           key_load_valid_o,
+    input  logic                                           key_load_ready_i,
+    output hce_key_load_t                                  key_load_o,
     // RAS events from the RAS event FIFO
     input  logic                                           ras_valid_i,
     output logic                                           ras_ready_o,
@@ -164,7 +173,7 @@ module hce_bus_top
   logic                              csr_cplw_err_rec_ready;
   hce_err_rec_t                      cplw_csr_err_rec;
   logic                              csr_key_load_valid;
-  logic                              key_load_discard;
+  logic                              arb_csr_key_ready;
   hce_key_load_t                     csr_key_load;
   hce_ecc_evt_t                      rdma_csr_evt;
   hce_ecc_evt_t                      qm_csr_evt;
@@ -243,7 +252,7 @@ module hce_bus_top
       .csr_rsp_ready_o      (csr_rsp_ready_o),
       .csr_rsp_i            (csr_rsp_i),
       .key_load_valid_o     (csr_key_load_valid),
-      .key_load_ready_i     (key_load_discard),
+      .key_load_ready_i     (arb_csr_key_ready),
       .key_load_o           (csr_key_load),
       .irq_cq_o             (irq_cq_o),
       .irq_err_o            (irq_err_o),
@@ -474,8 +483,23 @@ module hce_bus_top
       .rdbuf_scrub_addr_o(rdma_csr_scrub_addr)
   );
 
-  // A CSR key load is taken at once and discarded (no key store), so later CSR writes never
-  // wait behind it.
-  assign key_load_discard = 1'b1;
+  // ---------------------------------------------------------------------------------------------
+  // Key-load arbiter: sideband port and CSR staging register into the key-load FIFO
+  // ---------------------------------------------------------------------------------------------
+  hce_key_load_arb #(
+      .NUM_KEYS(NUM_KEYS)
+  ) u_key_load_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sb_valid_i  (key_sb_valid_i),
+      .sb_ready_o  (key_sb_ready_o),
+      .sb_i        (key_sb_i),
+      .csr_valid_i (csr_key_load_valid),
+      .csr_ready_o (arb_csr_key_ready),
+      .csr_i       (csr_key_load),
+      .fifo_valid_o(key_load_valid_o),
+      .fifo_ready_i(key_load_ready_i),
+      .fifo_o      (key_load_o)
+  );
 
 endmodule

@@ -1,7 +1,9 @@
 // hce_cdc: every clock-domain crossing of Abacus-HCE, built from the common cells only.
 // Function : a->e: engine commands (jobs and engine aborts, hce_async_fifo depth 4), read data
 //            of each stream {core, lane} (meta and data, hce_async_fifo depth 8 per stream),
-//            CSR requests (hce_req_ack_sync). e->a: read commands (hce_async_fifo depth 4),
+//            CSR requests (hce_req_ack_sync), key loads and zeroizes (hce_async_fifo depth 4;
+//            an entry's key bits stay in its storage until a later operation overwrites it).
+//            e->a: read commands (hce_async_fifo depth 4),
 //            output words (hce_async_fifo depth 8: one word per eclk cycle), CSR responses
 //            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). No other signal crosses.
 // Latency  : 3 to 4 cycles of the reading clock per FIFO word; a CSR request and its response
@@ -57,6 +59,13 @@ module hce_cdc
     output logic                                           e_csr_req_valid_o,
     input  logic                                           e_csr_req_ready_i,
     output hce_csr_req_t                                   e_csr_req_o,
+    // Key loads and zeroizes: key-load arbiter (aclk) -> key store (eclk)
+    input  logic                                           a_key_valid_i,
+    output logic                                           a_key_ready_o,
+    input  hce_key_load_t                                  a_key_i,
+    output logic                                           e_key_valid_o,
+    input  logic                                           e_key_ready_i,
+    output hce_key_load_t                                  e_key_o,
     // CSR responses: engine registers (eclk) -> CSR block (aclk)
     input  logic                                           e_csr_rsp_valid_i,
     output logic                                           e_csr_rsp_ready_o,
@@ -87,6 +96,7 @@ module hce_cdc
   localparam int unsigned ReqW = $bits(hce_csr_req_t);
   localparam int unsigned RspW = $bits(hce_csr_rsp_t);
   localparam int unsigned RasW = $bits(hce_ras_evt_t);
+  localparam int unsigned KeyW = $bits(hce_key_load_t);
 
   // Jobs arrive at most one per few hundred cycles per core; four entries cover the
   // synchronizer round trip so that back-to-back launches are not throttled.
@@ -96,6 +106,9 @@ module hce_cdc
   localparam int unsigned RdDataDepth = 8;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned RasDepth = 4;
+  // Key operations come one at a time from software or the key manager; the smallest FIFO
+  // (four entries) keeps the fewest key copies in flight.
+  localparam int unsigned KeyDepth = 4;
 
   // ---------------------------------------------------------------------------------------------
   // a -> e
@@ -161,6 +174,26 @@ module hce_cdc
   );
 
   assign e_csr_req_o = hce_csr_req_t'(e_csr_req_bits);
+
+  logic [KeyW-1:0] e_key_bits;
+
+  hce_async_fifo #(
+      .WIDTH(KeyW),
+      .DEPTH(KeyDepth)
+  ) u_key_fifo (
+      .wr_clk_i  (aclk_i),
+      .wr_rst_ni (arst_ni),
+      .wr_valid_i(a_key_valid_i),
+      .wr_ready_o(a_key_ready_o),
+      .wr_data_i (a_key_i),
+      .rd_clk_i  (eclk_i),
+      .rd_rst_ni (erst_ni),
+      .rd_valid_o(e_key_valid_o),
+      .rd_ready_i(e_key_ready_i),
+      .rd_data_o (e_key_bits)
+  );
+
+  assign e_key_o = hce_key_load_t'(e_key_bits);
 
   // ---------------------------------------------------------------------------------------------
   // e -> a

@@ -1,7 +1,8 @@
 // hce_eng_top: the engine clock domain of Abacus-HCE (eclk).
 // Function : the dispatcher with its job window, one core cluster per core, the read-command
-//            arbiter, the output arbiter, the engine registers and the RAS event collector,
-//            between the engine sides of the crossings in hce_cdc. Read stream s = 2*core +
+//            arbiter, the output arbiter, the context store, the key store, the engine
+//            registers and the RAS event collector, between the engine sides of the crossings
+//            in hce_cdc. Read stream s = 2*core +
 //            lane feeds lane `lane` of cluster `core`.
 // Latency  : see the units; a job leaving the job FIFO is offered to a cluster in the next
 //            cycle on an idle engine (dispatcher bypass), else two cycles or more later.
@@ -15,6 +16,7 @@ module hce_eng_top
     parameter  int unsigned AXI_DATA_W      = 128,
     parameter  int unsigned DISPATCH_WINDOW = 16,
     parameter  int unsigned NUM_CONTEXTS    = 64,
+    parameter  int unsigned NUM_KEYS        = 16,
     localparam int unsigned NumStreams      = 2 * NUM_CORES
 ) (
     input  logic                                           clk_i,
@@ -43,6 +45,10 @@ module hce_eng_top
     output logic                                           csr_rsp_valid_o,
     input  logic                                           csr_rsp_ready_i,
     output hce_csr_rsp_t                                   csr_rsp_o,
+    // Key loads and zeroizes from the key-load FIFO
+    input  logic                                           key_valid_i,
+    output logic                                           key_ready_o,
+    input  hce_key_load_t                                  key_i,
     // RAS events to the RAS event FIFO
     output logic                                           ras_valid_o,
     input  logic                                           ras_ready_i,
@@ -121,23 +127,38 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Core clusters
   // ---------------------------------------------------------------------------------------------
-  logic          [NUM_CORES-1:0] cl_arb_rd_cmd_valid;
-  logic          [NUM_CORES-1:0] arb_cl_rd_cmd_ready;
-  hce_rd_cmd_t   [NUM_CORES-1:0] cl_arb_rd_cmd;
-  logic          [NUM_CORES-1:0] cl_arb_out_valid;
-  logic          [NUM_CORES-1:0] arb_cl_out_ready;
-  hce_out_word_t [NUM_CORES-1:0] cl_arb_out;
-  hce_ecc_evt_t  [NUM_CORES-1:0] cl_ras_par_evt;
-  hce_ecc_inj_t  [NUM_CORES-1:0] regs_cl_par_inj;
-  logic          [NUM_CORES-1:0] cl_regs_par_inj_fired;
+  logic          [NUM_CORES-1:0]            cl_arb_rd_cmd_valid;
+  logic          [NUM_CORES-1:0]            arb_cl_rd_cmd_ready;
+  hce_rd_cmd_t   [NUM_CORES-1:0]            cl_arb_rd_cmd;
+  logic          [NUM_CORES-1:0]            cl_arb_out_valid;
+  logic          [NUM_CORES-1:0]            arb_cl_out_ready;
+  hce_out_word_t [NUM_CORES-1:0]            cl_arb_out;
+  hce_ecc_evt_t  [NUM_CORES-1:0]            cl_ras_par_evt;
+  hce_ecc_inj_t  [NUM_CORES-1:0]            regs_cl_par_inj;
+  logic          [NUM_CORES-1:0]            cl_regs_par_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
   // parts are unaffected).
-  logic          [NUM_CORES-1:0] cl_ctx_req_valid;
-  logic          [NUM_CORES-1:0] cl_ctx_req_ready;
-  hce_ctx_req_t  [NUM_CORES-1:0] cl_ctx_req;
-  logic          [NUM_CORES-1:0] ctx_cl_rsp_valid;
-  hce_ctx_rsp_t  [NUM_CORES-1:0] ctx_cl_rsp;
+  logic          [NUM_CORES-1:0]            cl_ctx_req_valid;
+  logic          [NUM_CORES-1:0]            cl_ctx_req_ready;
+  hce_ctx_req_t  [NUM_CORES-1:0]            cl_ctx_req;
+  logic          [NUM_CORES-1:0]            ctx_cl_rsp_valid;
+  hce_ctx_rsp_t  [NUM_CORES-1:0]            ctx_cl_rsp;
+  // Key-store port per core. The clusters do not request keys yet: no request is offered,
+  // so no lane becomes a holder and no beat is streamed.
+  logic          [NUM_CORES-1:0]            cl_key_req_valid;
+  logic          [NUM_CORES-1:0]            key_cl_req_ready;
+  hce_key_req_t  [NUM_CORES-1:0]            cl_key_req;
+  logic          [NUM_CORES-1:0]            key_cl_rsp_valid;
+  hce_key_rsp_t  [NUM_CORES-1:0]            key_cl_rsp;
+  logic          [NUM_CORES-1:0]            key_cl_beat_valid;
+  logic          [NUM_CORES-1:0]            cl_key_beat_ready;
+  hce_key_beat_t [NUM_CORES-1:0]            key_cl_beat;
+  logic          [NUM_CORES-1:0][LANES-1:0] key_cl_kill;
+
+  assign cl_key_req_valid  = '0;
+  assign cl_key_req        = '0;
+  assign cl_key_beat_ready = '1;
 
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
@@ -211,15 +232,65 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic            [ MAX_CORES+2:0] ras_regs_drop;
-  hce_ecc_inj_t                     regs_ctx_inj;
-  logic                             ctx_regs_inj_fired;
-  hce_scrub_ctrl_t                  regs_ctx_scrub;
-  logic                             regs_ctx_inval_valid;
-  logic            [CTX_SLOT_W-1:0] regs_ctx_inval_slot;
-  hce_ecc_evt_t                     ctx_ras_evt;
-  logic                             ctx_ras_scrub_valid;
-  logic            [          15:0] ctx_ras_scrub_addr;
+  logic            [3*MAX_CORES+4:0]       ras_regs_drop;
+  hce_ecc_inj_t                            regs_ctx_inj;
+  logic                                    ctx_regs_inj_fired;
+  hce_scrub_ctrl_t                         regs_ctx_scrub;
+  logic                                    regs_ctx_inval_valid;
+  logic            [ CTX_SLOT_W-1:0]       regs_ctx_inval_slot;
+  hce_ecc_evt_t                            ctx_ras_evt;
+  logic                                    ctx_ras_scrub_valid;
+  logic            [           15:0]       ctx_ras_scrub_addr;
+  hce_ecc_inj_t                            regs_key_inj;
+  logic                                    key_regs_inj_fired;
+  logic            [   NUM_KEYS-1:0]       key_regs_slot_valid;
+  logic            [   NUM_KEYS-1:0]       key_regs_slot_pending;
+  hce_ecc_evt_t                            key_ras_evt;
+  logic                                    key_ras_scrub_valid;
+  logic            [           15:0]       key_ras_scrub_addr;
+  logic            [  NUM_CORES-1:0][ 7:0] regs_cl_tree_limit;
+  // Node stacks: not in the clusters yet; no event, no report, no fired injection.
+  hce_ecc_evt_t    [  NUM_CORES-1:0]       cl_ras_stack_evt;
+  logic            [  NUM_CORES-1:0]       cl_ras_stack_scrub_valid;
+  logic            [  NUM_CORES-1:0][15:0] cl_ras_stack_scrub_addr;
+  logic            [  NUM_CORES-1:0]       cl_regs_stack_inj_fired;
+
+  assign cl_ras_stack_evt         = '0;
+  assign cl_ras_stack_scrub_valid = '0;
+  assign cl_ras_stack_scrub_addr  = '0;
+  assign cl_regs_stack_inj_fired  = '0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Key store: one request, answer and beat port per cluster
+  // ---------------------------------------------------------------------------------------------
+  hce_key_store #(
+      .NUM_KEYS (NUM_KEYS),
+      .NUM_CORES(NUM_CORES)
+  ) u_key_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_valid_i  (key_valid_i),
+      .load_ready_o  (key_ready_o),
+      .load_i        (key_i),
+      .req_valid_i   (cl_key_req_valid),
+      .req_ready_o   (key_cl_req_ready),
+      .req_i         (cl_key_req),
+      .rsp_valid_o   (key_cl_rsp_valid),
+      .rsp_o         (key_cl_rsp),
+      .beat_valid_o  (key_cl_beat_valid),
+      .beat_ready_i  (cl_key_beat_ready),
+      .beat_o        (key_cl_beat),
+      .key_kill_o    (key_cl_kill),
+      .slot_valid_o  (key_regs_slot_valid),
+      .slot_pending_o(key_regs_slot_pending),
+      .init_done_o   (),
+      .inj_i         (regs_key_inj),
+      .inj_fired_o   (key_regs_inj_fired),
+      .scrub_i       (regs_ctx_scrub),
+      .scrub_valid_o (key_ras_scrub_valid),
+      .scrub_addr_o  (key_ras_scrub_addr),
+      .evt_o         (key_ras_evt)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Context store: one request and one response port per cluster
@@ -252,7 +323,8 @@ module hce_eng_top
   hce_eng_regs #(
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .NUM_KEYS       (NUM_KEYS)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -280,31 +352,40 @@ module hce_eng_top
       .par_inj_fired_i     (cl_regs_par_inj_fired),
       .ctx_inj_o           (regs_ctx_inj),
       .ctx_inj_fired_i     (ctx_regs_inj_fired),
-      .key_inj_o           (),
-      .key_inj_fired_i     (1'b0),
+      .key_inj_o           (regs_key_inj),
+      .key_inj_fired_i     (key_regs_inj_fired),
       .stack_inj_o         (),
-      .stack_inj_fired_i   ('0),
+      .stack_inj_fired_i   (cl_regs_stack_inj_fired),
       .scrub_o             (regs_ctx_scrub),
       .ctx_inval_valid_o   (regs_ctx_inval_valid),
       .ctx_inval_slot_o    (regs_ctx_inval_slot),
-      .ctx_slot_valid_i    (ctx_regs_slot_valid)
+      .ctx_slot_valid_i    (ctx_regs_slot_valid),
+      .key_slot_valid_i    (key_regs_slot_valid),
+      .key_slot_pending_i  (key_regs_slot_pending),
+      .tree_limit_o        (regs_cl_tree_limit)
   );
 
   hce_ras_evt_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_ras_evt_arb (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .par_evt_i        (cl_ras_par_evt),
-      .ctx_evt_i        (ctx_ras_evt),
-      .ctx_scrub_valid_i(ctx_ras_scrub_valid),
-      .ctx_scrub_addr_i (ctx_ras_scrub_addr),
-      .retry_evt_valid_i(disp_ras_retry_evt_valid),
-      .retry_evt_i      (disp_ras_retry_evt),
-      .out_valid_o      (ras_valid_o),
-      .out_ready_i      (ras_ready_i),
-      .out_o            (ras_o),
-      .drop_o           (ras_regs_drop)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .par_evt_i          (cl_ras_par_evt),
+      .ctx_evt_i          (ctx_ras_evt),
+      .ctx_scrub_valid_i  (ctx_ras_scrub_valid),
+      .ctx_scrub_addr_i   (ctx_ras_scrub_addr),
+      .retry_evt_valid_i  (disp_ras_retry_evt_valid),
+      .retry_evt_i        (disp_ras_retry_evt),
+      .key_evt_i          (key_ras_evt),
+      .key_scrub_valid_i  (key_ras_scrub_valid),
+      .key_scrub_addr_i   (key_ras_scrub_addr),
+      .stack_evt_i        (cl_ras_stack_evt),
+      .stack_scrub_valid_i(cl_ras_stack_scrub_valid),
+      .stack_scrub_addr_i (cl_ras_stack_scrub_addr),
+      .out_valid_o        (ras_valid_o),
+      .out_ready_i        (ras_ready_i),
+      .out_o              (ras_o),
+      .drop_o             (ras_regs_drop)
   );
 
 endmodule

@@ -4,8 +4,10 @@
 //            (hce_eng_top): dispatcher, core clusters, arbiters and engine registers; between
 //            them every clock-domain crossing in hce_cdc; hce_reset holds both domains in reset
 //            while either reset input is low. Defaults are the Datacenter-RoT configuration.
-//            There is no key store or context store: key_ready_o is held 0, a CSR key load is
-//            taken and discarded, and no node-stack spill is issued on the AXI port.
+//            The key sideband port feeds the key-load arbiter in hce_bus_top (its fields map
+//            onto hce_key_load_t); the key-load FIFO carries its operations and the CSR key
+//            loads to the key store in hce_eng_top. No node-stack spill is issued on the AXI
+//            port.
 // Latency  : see the units; doorbell to completion record is set by memory latency and job.
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
 //            are levels from the CSR block.
@@ -193,6 +195,20 @@ module hce_top
   logic                                           cdc_csr_ras_valid;
   logic                                           csr_cdc_ras_ready;
   hce_ras_evt_t                                   cdc_csr_ras;
+  hce_key_load_t                                  key_sb;
+  logic                                           bus_cdc_key_valid;
+  logic                                           cdc_bus_key_ready;
+  hce_key_load_t                                  bus_cdc_key;
+
+  // Sideband port fields onto the key-load payload.
+  always_comb begin
+    key_sb         = '0;
+    key_sb.zeroize = key_zeroize_i;
+    key_sb.slot    = key_slot_i;
+    key_sb.len     = key_len_i;
+    key_sb.policy  = key_policy_i;
+    key_sb.key     = key_data_i;
+  end
 
   hce_bus_top #(
       .NUM_CORES         (NUM_CORES),
@@ -287,6 +303,12 @@ module hce_top
       .csr_rsp_valid_i (cdc_csr_rsp_valid),
       .csr_rsp_ready_o (csr_cdc_rsp_ready),
       .csr_rsp_i       (cdc_csr_rsp),
+      .key_sb_valid_i  (key_valid_i),
+      .key_sb_ready_o  (key_ready_o),
+      .key_sb_i        (key_sb),
+      .key_load_valid_o(bus_cdc_key_valid),
+      .key_load_ready_i(cdc_bus_key_ready),
+      .key_load_o      (bus_cdc_key),
       .ras_valid_i     (cdc_csr_ras_valid),
       .ras_ready_o     (csr_cdc_ras_ready),
       .ras_i           (cdc_csr_ras),
@@ -319,6 +341,9 @@ module hce_top
   logic                                           eng_cdc_ras_valid;
   logic                                           cdc_eng_ras_ready;
   hce_ras_evt_t                                   eng_cdc_ras;
+  logic                                           cdc_eng_key_valid;
+  logic                                           eng_cdc_key_ready;
+  hce_key_load_t                                  cdc_eng_key;
 
   hce_cdc #(
       .NUM_CORES (NUM_CORES),
@@ -360,6 +385,12 @@ module hce_top
       .e_csr_req_valid_o(cdc_eng_csr_req_valid),
       .e_csr_req_ready_i(eng_cdc_csr_req_ready),
       .e_csr_req_o      (cdc_eng_csr_req),
+      .a_key_valid_i    (bus_cdc_key_valid),
+      .a_key_ready_o    (cdc_bus_key_ready),
+      .a_key_i          (bus_cdc_key),
+      .e_key_valid_o    (cdc_eng_key_valid),
+      .e_key_ready_i    (eng_cdc_key_ready),
+      .e_key_o          (cdc_eng_key),
       .e_csr_rsp_valid_i(eng_cdc_csr_rsp_valid),
       .e_csr_rsp_ready_o(cdc_eng_csr_rsp_ready),
       .e_csr_rsp_i      (eng_cdc_csr_rsp),
@@ -382,7 +413,8 @@ module hce_top
       .NUM_QUEUES     (NUM_QUEUES),
       .AXI_DATA_W     (AXI_DATA_W),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .NUM_KEYS       (NUM_KEYS)
   ) u_eng_top (
       .clk_i          (eclk),
       .rst_ni         (erst_n),
@@ -405,14 +437,12 @@ module hce_top
       .csr_rsp_valid_o(eng_cdc_csr_rsp_valid),
       .csr_rsp_ready_i(cdc_eng_csr_rsp_ready),
       .csr_rsp_o      (eng_cdc_csr_rsp),
+      .key_valid_i    (cdc_eng_key_valid),
+      .key_ready_o    (eng_cdc_key_ready),
+      .key_i          (cdc_eng_key),
       .ras_valid_o    (eng_cdc_ras_valid),
       .ras_ready_i    (cdc_eng_ras_ready),
       .ras_o          (eng_cdc_ras)
   );
-
-  // ---------------------------------------------------------------------------------------------
-  // Key sideband port: no key store; the port never takes a key (key_ready_o held 0).
-  // ---------------------------------------------------------------------------------------------
-  assign key_ready_o = 1'b0;
 
 endmodule

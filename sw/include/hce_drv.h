@@ -130,4 +130,17 @@ uint32_t hce_features(hce_dev_t *dev);
 void hce_intr_clear(hce_dev_t *dev, uint32_t bits);
 void hce_intr_enable(hce_dev_t *dev, uint32_t bits);
 
+/* Key slots. A load writes the 16 KEY_DATA words (len bytes of key, the rest zero) and commits
+ * it with the policy (HCE_KEY_POL_* bits); a zeroize clears the slot. Both go through one
+ * staging register: a later key write waits in the bus until the key store has taken the
+ * operation. The slot changes once every job that holds it has ended (KEY_PENDING shows the
+ * wait); poll hce_key_status for the result. Keys are never readable. */
+int hce_key_load(hce_dev_t *dev, unsigned slot, const uint8_t *key, unsigned len,
+                 uint32_t policy);
+int hce_key_zeroize(hce_dev_t *dev, unsigned slot);
+uint32_t hce_key_status(hce_dev_t *dev);  /* bit s: slot s holds a key */
+uint32_t hce_key_pending(hce_dev_t *dev); /* bit s: a load or zeroize of slot s waits */
+/* Node-stack limit of a core's TREE jobs (0: no register limit). */
+int hce_tree_limit_set(hce_dev_t *dev, unsigned core, uint8_t limit);
+
 #endif /* HCE_DRV_H */

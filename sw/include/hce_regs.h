@@ -132,9 +132,9 @@
 #define HCE_REG_KEY_DATA_BASE 0x500u /* WO 16 words, key byte 4i+j in word i bits 8j+7:8j */
 #define HCE_REG_KEY_DATA(i)   (HCE_REG_KEY_DATA_BASE + 4u * (uint32_t)(i))
 #define HCE_REG_KEY_CTRL      0x540u /* WO [7:0] slot [14:8] len [23:16] policy [31] commit */
-#define HCE_REG_KEY_ZEROIZE   0x544u /* WO [7:0] slot [31] go (engine domain) */
+#define HCE_REG_KEY_ZEROIZE   0x544u /* WO [7:0] slot [31] go (same staging as KEY_CTRL) */
 #define HCE_REG_KEY_STATUS    0x548u /* RO [15:0] slot valid */
-#define HCE_REG_KEY_PENDING   0x54Cu /* RO [15:0] zeroize pending */
+#define HCE_REG_KEY_PENDING   0x54Cu /* RO [15:0] load or zeroize pending */
 #define HCE_KEY_COMMIT        (1u << 31)
 #define HCE_KEY_GO            (1u << 31)
 #define HCE_KEY_POL_SIDEBAND  (1u << 0) /* informational: loaded over the sideband port */
@@ -151,6 +151,10 @@
 
 /* Offsets at or above this are engine-domain registers, forwarded over the CSR crossing */
 #define HCE_ENG_REG_BASE 0x800u
+
+/* Engine registers (ENG_REG_BASE + offset) */
+#define HCE_EREG_RAS_DROPPED (HCE_ENG_REG_BASE + 0x24u) /* RO lost RAS events; write clears */
+#define HCE_EREG_TREE_LIMIT  (HCE_ENG_REG_BASE + 0x28u) /* RW [8c+7:8c] stack limit, core c */
 
 /* RAM identifiers (error log and counters) */
 enum hce_ram_id {

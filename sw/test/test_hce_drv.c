@@ -432,6 +432,44 @@ static void test_periphery(void) {
   CHECK(fake.off[2] == HCE_QREG(6, HCE_QREG_ERR_CNT));
 }
 
+/* Key load, zeroize and status, and the node-stack limit. */
+static void test_keys(void) {
+  fake_reset();
+  uint8_t key[37];
+  for (unsigned i = 0; i < sizeof(key); i++) key[i] = (uint8_t)(0xA0u + i);
+  CHECK(hce_key_load(&dev, 15, key, sizeof(key), HCE_KEY_POL_HMAC256 | HCE_KEY_POL_KMAC256) ==
+        HCE_OK);
+  CHECK(fake.nwr == 17);
+  for (unsigned w = 0; w < 16 && w < fake.nwr; w++) {
+    uint32_t want = 0;
+    for (unsigned b = 0; b < 4; b++) {
+      unsigned i = 4 * w + b;
+      if (i < sizeof(key)) want |= (uint32_t)key[i] << (8 * b);
+    }
+    CHECK(fake.off[w] == 0x500 + 4 * w && fake.val[w] == want);
+  }
+  CHECK(fake.off[16] == 0x540 && fake.val[16] == (15u | 37u << 8 | 0x24u << 16 | 1u << 31));
+  fake.nwr = 0;
+  CHECK(hce_key_load(&dev, 16, key, 8, 0) == HCE_E_INVAL);
+  CHECK(hce_key_load(&dev, 0, key, 65, 0) == HCE_E_INVAL);
+  CHECK(hce_key_load(&dev, 0, NULL, 8, 0) == HCE_E_INVAL);
+  CHECK(hce_key_zeroize(&dev, 16) == HCE_E_INVAL);
+  CHECK(fake.nwr == 0);
+  CHECK(hce_key_load(&dev, 0, NULL, 0, HCE_KEY_POL_HMAC512) == HCE_OK);
+  CHECK(fake.nwr == 17 && fake.val[0] == 0 && fake.val[16] == (0x08u << 16 | 1u << 31));
+  fake.nwr = 0;
+  CHECK(hce_key_zeroize(&dev, 3) == HCE_OK);
+  CHECK(fake.nwr == 1 && fake.off[0] == 0x544 && fake.val[0] == (3u | 1u << 31));
+  fake.regs[HCE_REG_KEY_STATUS / 4] = 0x8001;
+  fake.regs[HCE_REG_KEY_PENDING / 4] = 0x0008;
+  CHECK(hce_key_status(&dev) == 0x8001 && hce_key_pending(&dev) == 0x0008);
+  fake.regs[HCE_EREG_TREE_LIMIT / 4] = 0x11223344u;
+  CHECK(hce_tree_limit_set(&dev, 2, 0x05) == HCE_OK);
+  CHECK(fake.regs[HCE_EREG_TREE_LIMIT / 4] == 0x11053344u);
+  CHECK(hce_tree_limit_set(&dev, 4, 1) == HCE_E_INVAL);
+  CHECK(HCE_EREG_TREE_LIMIT == 0x828u);
+}
+
 int main(int argc, char **argv) {
   test_pkg_values(argc > 1 ? argv[1] : NULL);
   test_queue_setup();
@@ -440,6 +478,7 @@ int main(int argc, char **argv) {
   test_periphery();
   test_cq_phase();
   test_control();
+  test_keys();
   printf("%s: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

@@ -101,11 +101,12 @@ def register_map():
     for w in range(16):
         regs.append((f"KEY_DATA{w}", 0x500 + 4 * w, "WO", 0, 0))
     regs.append(("KEY_CTRL", 0x540, "WO", 0, 0))
+    regs.append(("KEY_ZEROIZE", 0x544, "WO", 0, 0))
     return regs
 
 
 def is_forwarded(addr):
-    return 0x544 <= addr <= 0x588 or addr >= 0x800
+    return 0x548 <= addr <= 0x588 or addr >= 0x800
 
 
 def unmapped_offsets():

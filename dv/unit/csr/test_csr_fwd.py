@@ -1,4 +1,4 @@
-"""hce_csr forwarding: every access to REG_KEY_ZEROIZE..REG_CTX_VALID_HI and to offsets at or
+"""hce_csr forwarding: every access to REG_KEY_STATUS..REG_CTX_VALID_HI and to offsets at or
 above ENG_REG_BASE goes out on csr_req with its address, direction, data and strobes, one at a
 time, and answers with csr_rsp's data (reads) and SLVERR when error is set; the responder stalls
 both channels at random. While a forwarded read waits, local writes complete; while a forwarded
@@ -11,7 +11,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from csr_tb import OKAY, SLVERR, CsrTb, qreg
 
-FWD = [0x544, 0x548, 0x54C, 0x580, 0x584, 0x588, 0x800, 0x804, 0xFFC, 0x3FFC]
+FWD = [0x548, 0x54C, 0x580, 0x584, 0x588, 0x800, 0x804, 0xFFC, 0x3FFC]
 
 
 class Engine:

@@ -9,7 +9,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
-from csr_tb import OKAY, CsrTb
+from csr_tb import OKAY, SLVERR, P, CsrTb
 
 
 def key_load(dut):
@@ -29,7 +29,8 @@ async def test_csr_key(dut):
             assert await tb.wr(0x500 + 4 * w, value) == OKAY
             got, resp = await tb.rd(0x500 + 4 * w)
             assert (got, resp) == (0, OKAY), "key data readable"
-        slot, length, policy = rng.randrange(16), rng.randrange(1, 65), rng.getrandbits(8)
+        slot = rng.randrange(P["NUM_KEYS"])
+        length, policy = rng.randrange(1, 65), rng.getrandbits(8)
         assert await tb.wr(0x540, slot | length << 8 | policy << 16) == OKAY  # no commit
         await ClockCycles(dut.clk_i, 3)
         assert int(dut.key_load_valid_o.value) == 0, "key offered without commit"
@@ -64,3 +65,65 @@ async def test_csr_key(dut):
         dut.key_load_ready_i.value = 1
         await FallingEdge(dut.clk_i)
         dut.key_load_ready_i.value = 0
+
+
+def staged(dut):
+    return int(dut.key_load_valid_o.value)
+
+
+async def take(dut):
+    await FallingEdge(dut.clk_i)
+    dut.key_load_ready_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.key_load_ready_i.value = 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_csr_key_zeroize(dut):
+    """KEY_ZEROIZE goes through the staging register of KEY_CTRL: a write with go offers
+    zeroize 1 with the slot and no key bits (the collected KEY_DATA words stay for a later
+    commit); without go nothing is offered; while an operation is offered KEY_ZEROIZE waits like
+    KEY_DATA and KEY_CTRL; a commit or go naming a slot at or above NUM_KEYS answers SLVERR and
+    stages nothing; KEY_ZEROIZE is local (never on csr_req) and reads zero."""
+    nkeys = P["NUM_KEYS"]
+    rng = random.Random(0xC5_0007)
+    tb = CsrTb(dut)
+    await tb.start()
+    words = [rng.getrandbits(32) for _ in range(16)]
+    for w, value in enumerate(words):
+        assert await tb.wr(0x500 + 4 * w, value) == OKAY
+    # Without go: nothing.
+    assert await tb.wr(0x544, nkeys - 1) == OKAY
+    await ClockCycles(dut.clk_i, 3)
+    assert staged(dut) == 0, "zeroize staged without go"
+    # Out-of-range slots: SLVERR, nothing staged.
+    for slot in (nkeys, 0xFF):
+        assert await tb.wr(0x544, slot | 1 << 31) == SLVERR, "zeroize of a missing slot"
+        assert await tb.wr(0x540, slot | 32 << 8 | 1 << 31) == SLVERR, "commit of a missing slot"
+        await ClockCycles(dut.clk_i, 2)
+        assert staged(dut) == 0, "operation staged for a missing slot"
+    got, resp = await tb.rd(0x544)
+    assert (got, resp) == (0, OKAY), "KEY_ZEROIZE read"
+    # Zeroize with go.
+    slot = rng.randrange(nkeys)
+    assert await tb.wr(0x544, slot | 1 << 31) == OKAY
+    await ReadOnly()
+    assert staged(dut) == 1
+    assert key_load(dut) == {"zeroize": 1, "slot": slot, "len": 0, "policy": 0, "key": 0}
+    # A second zeroize and a commit wait behind it.
+    t1 = cocotb.start_soon(tb.wr(0x544, (slot ^ 1) % nkeys | 1 << 31))
+    await ClockCycles(dut.clk_i, 15)
+    assert not t1.done(), "zeroize completed while an operation was offered"
+    await take(dut)
+    assert await t1 == OKAY
+    await ReadOnly()
+    assert key_load(dut)["zeroize"] == 1 and key_load(dut)["slot"] == (slot ^ 1) % nkeys
+    await take(dut)
+    # The key words survived both zeroizes.
+    assert await tb.wr(0x540, slot | 64 << 8 | 0x24 << 16 | 1 << 31) == OKAY
+    await ReadOnly()
+    want = sum(v << (32 * i) for i, v in enumerate(words))
+    assert key_load(dut) == {"zeroize": 0, "slot": slot, "len": 64, "policy": 0x24, "key": want}
+    await take(dut)
+    await ClockCycles(dut.clk_i, 2)
+    assert staged(dut) == 0

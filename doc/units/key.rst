@@ -1,0 +1,268 @@
+Key store (hce_key_store) and the key-load path
+===============================================
+
+The key store (eclk) keeps ``NUM_KEYS`` write-only key slots of up to 64 bytes in one
+SECDED-protected single-port RAM, with each slot's valid bit, length, policy and generation in
+flops. It takes loads and zeroizes from the key-load FIFO, checks each HMAC or KMAC job's
+ACQUIRE against the slot's state and policy, streams the key to the lane that holds the slot
+(FETCH), counts holders per slot, and waits for them to drain before it changes a slot. The
+contract with the clusters and the rest of the engine is :doc:`../interfaces`, section "Chain,
+tree, key and MAC channels" (Key store, Ordering of loads, Key use in the cluster); the payloads
+(``hce_key_load_t``, ``hce_key_req_t``, ``hce_key_rsp_t``, ``hce_key_beat_t``,
+``hce_key_policy_t``) are in ``hce_pkg``.
+
+Parameters: ``NUM_KEYS`` (2 to 16) and ``NUM_CORES`` (1 to 4), checked at elaboration.
+Datacenter-RoT: 16 and 4 (RAM of 128 words); Secure-boot: 2 and 1 (16 words).
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hce_key_store``
+     - top level: cluster request arbiter, RAM port priority, RAM (``hce_ecc_ram_1p``), scrub
+       controller (``hce_scrub_ctl``), injection gate, scrub tags
+   * - ``hce_key_slots``
+     - slot metadata, holder registers, the ACQUIRE check and answer register, kills
+   * - ``hce_key_fetch``
+     - FETCH streams (one per cluster), their round robin on the RAM read, beat FIFOs
+   * - ``hce_key_load``
+     - load and zeroize engine: pending slot, wait for holders, the eight slot writes
+   * - ``hce_key_load_arb`` (``rtl/csr``, aclk)
+     - round robin of the sideband port and the CSR staging register into the key-load FIFO
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 60
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - eclk and its asynchronous reset (active low)
+   * - ``load_valid_i``, ``load_ready_o``, ``load_i``
+     - in/out/in
+     - ``hce_key_load_t`` at the head of the key-load FIFO (first-word fall-through)
+   * - ``req_valid_i[c]``, ``req_ready_o[c]``, ``req_i[c]``
+     - in/out/in
+     - per cluster: ``hce_key_req_t`` (ACQUIRE, FETCH, RELEASE with lane, slot, job op and
+       algorithm)
+   * - ``rsp_valid_o[c]``, ``rsp_o[c]``
+     - out
+     - per cluster: ``hce_key_rsp_t`` (lane, status, len, gen), one per ACQUIRE, no ready
+   * - ``beat_valid_o[c]``, ``beat_ready_i[c]``, ``beat_o[c]``
+     - out/in/out
+     - per cluster: ``hce_key_beat_t`` of a FETCH (lane, data, nbytes, last, err)
+   * - ``key_kill_o[c][l]``
+     - out
+     - level: lane l of core c holds a pending slot
+   * - ``slot_valid_o``, ``slot_pending_o``
+     - out
+     - per slot: holds a key (``KEY_STATUS``); a load or zeroize waits or runs
+       (``KEY_PENDING``)
+   * - ``init_done_o``
+     - out
+     - the RAM is initialized (low for ``NUM_KEYS`` x 8 cycles after reset)
+   * - ``inj_i``, ``inj_fired_o``
+     - in/out
+     - ``hce_ecc_inj_t`` of ``RAM_KEY``; fired in the cycle of the load or zeroize write that
+       took it
+   * - ``scrub_i``
+     - in
+     - ``hce_scrub_ctrl_t``, engine copy of ``REG_SCRUB_CTRL``
+   * - ``scrub_valid_o``, ``scrub_addr_o[15:0]``
+     - out
+     - the scrubber found an uncorrectable word at this RAM word address (no-job record)
+   * - ``evt_o``
+     - out
+     - ``hce_ecc_evt_t`` of every RAM read with a corrected or uncorrectable word (FETCH and
+       scrub reads), RAM word address ``{slot, word}``
+
+Slots and holders
+-----------------
+
+Per slot: ``valid``, ``len`` (0..64), ``policy`` (8 bits), ``gen`` (8 bits, wraps). All reset to
+zero. Per (core, lane): a holder register (valid, slot). A slot's user count is the number of
+holder registers that name it; it is never stored, so it cannot drift from the holders.
+
+Requests are taken round-robin over the clusters (``hce_rr_arb``), one per cycle in all; a
+FETCH of a cluster whose previous FETCH still streams is not eligible, so that cluster's later
+requests wait behind it (one FETCH streaming per cluster). ``req_ready_o`` is the combinational
+grant; the requester must not make ``req_valid_i`` depend on it.
+
+* ACQUIRE taken in cycle t: the answer is registered and on ``rsp_*`` in t + 1. Status, in this
+  order: ``ST_KEY_EMPTY`` (slot not valid, or a slot at or above ``NUM_KEYS``),
+  ``ST_KEY_ZEROIZED`` (the slot is pending), ``ST_KEY_POLICY`` (see the table), ``ST_OK`` with
+  the slot's len and gen; with ``ST_OK`` the lane holds the slot from t + 1.
+* RELEASE taken in t: the lane holds nothing from t + 1 (whatever slot it names).
+* FETCH taken in t: a stream of ceil(len / 8) beats of the slot (none for an empty key). The
+  beats carry the key only if the lane holds the slot and the slot is valid and not pending in
+  t; otherwise every beat carries zero data (the lane will be killed or has no right to the
+  key). Bytes at and above ``nbytes`` are zero in every beat.
+
+Policy table (``hce_key_policy_t``; the ``sideband`` bit and the reserved bits grant nothing):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job op and algorithm
+     - Policy bit needed
+   * - HMAC with SHA-224 or SHA-256
+     - ``hmac_sha256``
+   * - HMAC with SHA-384, SHA-512, SHA-512/224 or SHA-512/256
+     - ``hmac_sha512``
+   * - KMAC with cSHAKE128 (KMAC128)
+     - ``kmac128``
+   * - KMAC with cSHAKE256 (KMAC256)
+     - ``kmac256``
+   * - any other op or algorithm
+     - none (always ``ST_KEY_POLICY``)
+
+Loads and zeroizes
+------------------
+
+``hce_key_load`` takes the key-load FIFO's operations one at a time. An operation whose slot is
+at or above ``NUM_KEYS`` is taken in the cycle it reaches the engine (h) and changes nothing.
+Otherwise:
+
+1. From h + 1 the slot is pending: ACQUIREs answer ``ST_KEY_ZEROIZED``, every lane that holds
+   the slot sees ``key_kill_o`` (its job ends ``ST_KEY_ZEROIZED``, the cluster sends RELEASE),
+   and FETCHes stream zeros. An ACQUIRE taken in h itself saw the slot free and becomes a
+   holder, which the wait below then covers.
+2. The engine waits while any lane holds the slot or a FETCH stream of the slot is active (a
+   stream is active until its last read has returned). Loads of other slots wait behind it in
+   the FIFO (``load_ready_o`` low).
+3. In the first cycle f without either it writes the slot's eight words in f + 1 .. f + 8 (RAM
+   port priority over everything else): the key with the bytes at and above len zero, or zero
+   for a zeroize. The FIFO entry is taken in the last write cycle (f + 8).
+4. In f + 9 the slot shows the new state: a load sets valid, len (a len above 64 is taken as
+   64), policy; a zeroize clears all three; both bump the generation, so a session context
+   made with the old key fails its restore (``key_chk``). Pending ends.
+
+An operation on a free slot is therefore taken 9 cycles after it reached the head. The engine
+never copies the key into a register: the words are written straight from the FIFO's head entry,
+which stays at the head until the last write. The copies of a key that exist are the CSR
+staging register (cleared when the key-load arbiter takes it; the sideband source keeps its own
+copy), the key-load FIFO entry (its storage keeps the bits until a later operation overwrites
+the entry: a zeroize overwrites an entry with zero key bits) and the slot's RAM words (cleared by
+a zeroize). No port of the store, of the engine registers or of the CSR block returns key bits;
+``KEY_DATA`` reads 0.
+
+ECC, injection and scrub
+------------------------
+
+The RAM is an ``hce_ecc_ram_1p`` of ``NUM_KEYS`` x 8 words of 64 bits (Hsiao (72,64)), address
+``{slot, word}``, read data two cycles after the read. Port priority per cycle: load or zeroize
+write, FETCH read, scrub write-back (and the initialization writes), scrub read.
+
+* A FETCH read with a corrected word: the beat carries the corrected data; ``evt_o`` reports
+  it. With an uncorrectable word: the beat has ``err`` set (data zero), ``evt_o`` reports it, and
+  the store invalidates the slot (valid cleared, generation bumped) when the read returns; the
+  holders keep their hold until they release, and their clusters end the job ``ST_KEY_ECC``.
+* The injection targets the next load or zeroize write after ``arm`` rose (the first word of
+  the operation): ``arm`` is masked towards the wrapper in every other cycle, and a one-shot flop
+  keeps a held ``arm`` from flipping a second word. Scrub write-backs and initialization writes
+  never take it.
+* ``hce_scrub_ctl`` with ``INIT`` 1 writes zero to every word after reset (the store takes no
+  request and no load until ``init_done_o``), then, with ``scrub_i.enable``, reads one word every
+  ``interval`` cycles in free RAM cycles, writes corrected words back (a load write of the word
+  in between cancels the write-back) and reports an uncorrectable word on ``scrub_valid_o`` /
+  ``scrub_addr_o`` (and ``evt_o``) on every pass, leaving it in place. The result of a scrub read
+  of a slot that holds no key (valid bit at the grant) is dropped: no write-back, no event, no
+  report, since a load rewrites all its words before any FETCH can read them.
+
+Key-load path (aclk)
+--------------------
+
+* CSR block (``hce_csr_regs``): ``KEY_DATA`` collects 16 words; ``KEY_CTRL`` with commit and
+  ``KEY_ZEROIZE`` with go both fill the one staging register (a zeroize carries zero key bits
+  and len and policy zero; the collected ``KEY_DATA`` words stay for a later commit). While the
+  staging register holds an operation not yet taken, writes to ``KEY_DATA``, ``KEY_CTRL`` and
+  ``KEY_ZEROIZE`` wait (their write response is delayed). A commit or go naming a slot at or
+  above ``NUM_KEYS`` stages nothing and answers SLVERR. ``KEY_DATA`` words are cleared when a
+  load is taken.
+* ``hce_key_load_arb``: round robin between the sideband port and the staging register (a
+  stalled offer keeps its grant, so the FIFO input is stable), so neither source starves the
+  other and each source's operations keep their order. The policy's ``sideband`` bit is set for
+  a sideband operation and cleared for a CSR one. A sideband offer naming a slot at or above
+  ``NUM_KEYS`` is taken at once and dropped. Combinational from the sources to the FIFO input.
+* ``hce_cdc``: the key-load FIFO, ``hce_async_fifo`` of 4 entries a -> e (the smallest depth the
+  cell allows).
+
+Latency from a CSR commit's write response to ``KEY_STATUS`` on an idle store: the FIFO
+crossing (2 to 3 eclk), 9 eclk in the store, then a forwarded read of ``KEY_STATUS``.
+
+Timing
+------
+
+Paths at eclk 400 MHz (not synthesized by a unit target in this release):
+
+* request: ``req_valid_i`` and ``req_i.op`` of all ports -> 4-input round robin -> select of the
+  granted request -> slot decode and 16:1 metadata selects -> policy and status -> answer
+  register and holder write enables.
+* load write: FIFO head (flop storage, 4:1 entry select) -> 8:1 word select by the write index
+  -> byte mask compare with len -> SECDED encoder -> RAM inputs.
+* FETCH: stream registers -> round robin -> RAM address; RAM output decoded and registered by
+  the wrapper -> byte mask -> beat FIFO.
+* kills: holder registers -> 16:1 select of the pending bit -> ``key_kill_o``.
+
+Checker
+-------
+
+``dv/assert/hce_key_chk.sv``, bound by ``hce_key_bind.sv`` into every ``hce_key_store``: the
+load port and every request port hold a stalled offer with a stable word; request ops are
+defined; exactly one answer per ACQUIRE, one cycle after it; every beat port holds a stalled
+beat; request grants and pending slots one-hot or zero; at most one RAM user per cycle; nothing
+taken before ``init_done_o``; a kill only while a slot is pending. ``hce_fifo_chk`` and
+``hce_scrub_chk`` (common bind) check the beat FIFOs and the scrub slots.
+
+Unit test
+---------
+
+``dv/unit/key`` (cocotb, Verilator, checkers bound, every flop and RAM word starting from a
+random value, harness ``hce_key_tb.sv``): ``make -C dv/unit/key CONFIG=dc`` (4 cores, 16 keys)
+or ``CONFIG=sb`` (1 core, 2 keys); top level ``make test-key.dc test-key.sb``. The model in
+``key_tb.py`` is written from this page and the contract and checks in every cycle:
+``slot_pending_o`` (pending exactly from h + 1 to the take), ``slot_valid_o``, every
+``key_kill_o`` bit, every answer (cycle, lane, status, len, gen), every beat (order per cluster,
+lane, data, nbytes, last, err), every ECC event and scrub report against the RAM words' error
+state, the take cycle of every operation (no earlier than h + 9, never while a lane holds the
+slot, exactly f + 8 when no FETCH stream of the slot was outstanding) and that a non-FETCH
+request waits fewer than ``NUM_CORES`` cycles.
+
+* ``test_key_basic``: loads of every slot with lengths 0, 1, 7, 8, 9, 31, 32, 33, 63, 64 and
+  ACQUIRE, FETCH, RELEASE from every cluster; generations; a length above 64; the policy table
+  for eight policies and 14 op/algorithm pairs; FETCH without a hold and after a RELEASE
+  (zeros); loads and ACQUIREs of slots at or above ``NUM_KEYS``.
+* ``test_key_zeroize``: zeroize of a free slot (9 cycles); zeroize of a slot held by every lane
+  with a load of another slot queued behind it (kills only for the holders, ``ST_KEY_ZEROIZED``
+  answers, zero FETCH, completion only after the last RELEASE); a load over a held slot.
+* ``test_key_ecc``: single-bit flip corrected on three FETCHes (one event each), double-bit flip
+  (``err`` beat, slot invalid, generation bumped, the holder keeps its hold, next ACQUIRE
+  ``ST_KEY_EMPTY``), one flip per held arm over three loads, every code-word bit position.
+* ``test_key_scrub``: single-bit flip found once and repaired, double-bit flip reported on every
+  pass, a zeroized slot's double-bit word skipped.
+* ``test_key_clusters``: 40 random loads and zeroizes (random policies, lengths up to 70, some
+  slots out of range) against 25 random ACQUIRE/FETCH/RELEASE rounds per cluster and lane with
+  FETCHes by the wrong lane, at beat ready 100 %, 50 % and 20 %, with a reset between.
+* ``test_key_reset``: reset between clock edges with holders, streams and a zeroize in flight.
+* ``test_key_perf``: a 64-byte key's 8 beats in 8 consecutive cycles, the first 4 cycles after
+  the FETCH; all clusters fetching at once get 8 x ``NUM_CORES`` beats in at most 8 x
+  ``NUM_CORES`` + 6 cycles (measured 36 cycles for 32 beats at Datacenter-RoT).
+
+Integration
+-----------
+
+``hce_eng_top`` instantiates the store with the key-load FIFO, the engine registers
+(``KEY_STATUS``, ``KEY_PENDING``, ``key_inj_o``, ``key_inj_fired_i``, scrub control) and the RAS
+event collector (``key_evt_i``, ``key_scrub_*``). The top-level test ``test_key_load`` loads
+and zeroizes over the CSRs and the sideband port (both at once), checks ``KEY_STATUS``,
+``KEY_PENDING``, read-back zero and SLVERR for missing slots, and the scrub of a single- and a
+double-bit flip (counter, no-job record with RAM id 3).

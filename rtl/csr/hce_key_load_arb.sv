@@ -1,0 +1,85 @@
+// hce_key_load_arb: key-load arbiter in front of the key-load FIFO (aclk).
+// Function : round robin between the sideband key port (source 0) and the CSR block's staging
+//            register (source 1), so neither starves the other and each source's operations
+//            keep their order. The policy's sideband bit is set for a sideband operation and
+//            cleared for a CSR one. A sideband offer naming a slot at or above NUM_KEYS is
+//            taken and dropped (the CSR block refuses such a slot before it stages it). A
+//            stalled offer keeps its grant, so the FIFO input is stable until taken. No
+//            register holds a key: the FIFO is written from the selected source.
+// Latency  : combinational from the sources to the FIFO input; a drop is taken in its cycle.
+// Handshake: valid/ready on every port; a source's ready is its grant with the FIFO's ready.
+module hce_key_load_arb
+  import hce_pkg::*;
+#(
+    parameter int unsigned NUM_KEYS = 16
+) (
+    input  logic          clk_i,         // aclk
+    input  logic          rst_ni,        // reset, active low
+    // Sideband key port
+    input  logic          sb_valid_i,    // operation offered
+    output logic          sb_ready_o,    // taken
+    input  hce_key_load_t sb_i,          // operation
+    // CSR staging register
+    input  logic          csr_valid_i,   // operation offered
+    output logic          csr_ready_o,   // taken
+    input  hce_key_load_t csr_i,         // operation
+    // Key-load FIFO
+    output logic          fifo_valid_o,  // operation offered
+    input  logic          fifo_ready_i,  // taken
+    output hce_key_load_t fifo_o         // operation
+);
+
+  if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
+    $error("hce_key_load_arb: NUM_KEYS must be 2..16");
+  end
+
+  localparam int unsigned SrcSb = 0;
+  localparam int unsigned SrcCsr = 1;
+
+  logic                sb_drop;
+  logic          [1:0] req;
+  logic          [1:0] rr_req;
+  logic          [1:0] gnt;
+  logic                gnt_idx;
+  logic          [1:0] hold_gnt_q;
+  logic                xfer;
+  hce_key_load_t       sel;
+
+  assign sb_drop = sb_valid_i && (sb_i.slot >= KEY_ID_W'(NUM_KEYS));
+  assign req     = {csr_valid_i, sb_valid_i && !sb_drop};
+
+  // While an offer is stalled only its source requests, so the grant and the FIFO input hold.
+  assign rr_req  = (|hold_gnt_q) ? (req & hold_gnt_q) : req;
+
+  hce_rr_arb #(
+      .N(2)
+  ) u_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rr_req),
+      .accept_i (xfer),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx)
+  );
+
+  assign xfer = (|gnt) && fifo_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_gnt_q <= '0;
+    end else begin
+      hold_gnt_q <= ((|gnt) && !fifo_ready_i) ? gnt : '0;
+    end
+  end
+
+  always_comb begin
+    sel           = gnt_idx ? csr_i : sb_i;
+    sel.policy[0] = !gnt_idx;  // hce_key_policy_t.sideband
+  end
+
+  assign fifo_valid_o = |gnt;
+  assign fifo_o       = sel;
+  assign sb_ready_o   = sb_drop || (gnt[SrcSb] && fifo_ready_i);
+  assign csr_ready_o  = gnt[SrcCsr] && fifo_ready_i;
+
+endmodule
