@@ -71,6 +71,9 @@
 #   test_axil_ereset          AXI4-Lite accesses open at and arriving during an eresetn alone
 #   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
 #                             (count and timer), per-queue completion and error counters
+#   test_key_load             key loads and zeroizes over the CSRs and the sideband port (both
+#                             at once), KEY_STATUS, KEY_PENDING, read-back zero, SLVERR for
+#                             missing slots, scrub of single- and double-bit key-store flips
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
@@ -102,7 +105,7 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
                  test_latency test_read_util test_ras_paths test_pair_perf test_ereset_axil
 DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
-                 test_csr_periphery
+                 test_csr_periphery test_key_load
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
