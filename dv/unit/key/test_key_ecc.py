@@ -54,6 +54,8 @@ async def test_single_and_double(dut):
     assert not env.slots[s].valid and env.slots[s].gen == gen + 1
     assert [u for _, _, u, _ in env.events][-1] == 1
     assert env.holders.get((p, 1)) == s, "hold ended by the error"
+    # A FETCH without the right to the key reads the bad word too: zero beats, no err.
+    env.fetch(p, 0, s)
     env.acquire(0, 0, s)
     env.release(p, 1)
     await env.run_until_idle()

@@ -1,9 +1,10 @@
-"""Zeroize and load against holders: a zeroize of a slot without holders is carried out at
-once (pending for exactly its eight write cycles, then empty, generation bumped); with holders
+"""Zeroize and load against holders and streams: a zeroize of a slot without holders is carried
+out at once (pending for its nine cycles, then empty, generation bumped); with holders
 the slot is pending, key_kill_o rises for every lane that holds it and only for those, a new
 ACQUIRE answers KEY_ZEROIZED, a holder's FETCH streams zeros, the operation waits until the
 last holder has released and loads behind it wait; a load over a held slot behaves the same;
-after the zeroize ACQUIRE answers KEY_EMPTY and FETCH of the old holder streams zeros."""
+after the zeroize ACQUIRE answers KEY_EMPTY and FETCH of the old holder streams zeros; a load
+waits for a stalled FETCH stream of its slot; a zeroize leaves zero in every word of the slot."""
 
 import cocotb
 
@@ -96,4 +97,55 @@ async def test_load_over_held(dut):
     await env.run_until_idle()
     assert [st for _, _, st in env.responses] == [ST_OK, ST_OK]
     assert env.slots[s].len == 60 and env.slots[s].gen == 2
+    env.finish()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_load_waits_for_stream(dut):
+    """A holder FETCHes a 64-byte key with its beats stalled and RELEASEs at once; a load of the
+    slot queued meanwhile must not write the slot while the stream still reads it: every beat
+    carries the old key, and the load completes only after the stream's reads."""
+    env = KeyEnv(dut, seed=204, beat_ready=0.0)
+    await env.start()
+    s = NUM_KEYS - 1
+    p = NUM_CORES - 1
+    env.load(s, length=64)
+    await env.run_until_idle()
+    env.acquire(p, 0, s)
+    env.fetch(p, 0, s)
+    env.release(p, 0)
+    await env.drain(6)
+    op = env.load(s, length=64)
+    await env.drain(40)
+    assert op.taken is None, "load written while a FETCH stream of the slot was stalled"
+    env.beat_ready = 1.0
+    await env.run_until_idle()
+    assert op.taken is not None and env.beats_seen[p] == 8
+    env.finish()
+
+
+def ram_word(dut, addr):
+    """Code word of the key RAM (white-box: the technology model's array)."""
+    return int(dut.u_store.u_ram.u_ram.mem_q[addr].value)
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_zeroize_clears_ram(dut):
+    """A zeroize leaves no key bit in the RAM: after a load of a 64-byte key and a zeroize whose
+    key field is full of ones, every code word of the slot is zero (the SECDED code of zero);
+    a short load leaves the words above its length zero."""
+    env = KeyEnv(dut, seed=205)
+    await env.start()
+    s = NUM_KEYS - 1
+    env.load(s, key=(1 << 512) - 1, length=64)
+    await env.run_until_idle()
+    assert all(ram_word(dut, 8 * s + w) != 0 for w in range(8))
+    op = env.zeroize(s)
+    op.key = (1 << 512) - 1
+    await env.run_until_idle()
+    assert [ram_word(dut, 8 * s + w) for w in range(8)] == [0] * 8, "key bits left after zeroize"
+    env.load(s, key=(1 << 512) - 1, length=13)
+    await env.run_until_idle()
+    assert ram_word(dut, 8 * s + 1) & ((1 << 64) - 1) != 0
+    assert [ram_word(dut, 8 * s + w) for w in range(2, 8)] == [0] * 6, "bytes above len kept"
     env.finish()
