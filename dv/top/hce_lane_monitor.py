@@ -313,8 +313,8 @@ class HceLaneMonitor(uvm_component):
         # 3. STATUS words into the output FIFO
         if int(self.h_out_v.value) and int(self.h_out_r.value):
             ow = int(self.h_out.value)
-            if (ow >> 97) & 1:
-                job_id = (ow >> 93) & 0xF
+            if (ow >> 99) & 1:  # hce_out_word_t: kind 99, job_id 98:95, status 23:16
+                job_id = (ow >> 95) & 0xF
                 status = (ow >> 16) & 0xFF
                 e = self.win.get(job_id)
                 if e is None:
@@ -342,8 +342,8 @@ class HceLaneMonitor(uvm_component):
             hv, hr, hc = self.h_core[c]
             if int(hv.value) and int(hr.value):
                 cmd = int(hc.value)
-                op = (cmd >> 6) & 0x7
-                mask = (cmd >> 4) & 0x3
+                op = (cmd >> 7) & 0x7
+                mask = (cmd >> 5) & 0x3
                 if op == CORE_BLOCK:
                     self.block_log[c].append((self.cycle, mask))
                     if mask == 3:
