@@ -304,7 +304,16 @@ Cover points
      - planned
    * - UC3_KEY_READBACK_ZERO
      - key registers read as zero
-     - planned
+     - implemented test test_key_load (KEY_DATA, KEY_CTRL, KEY_ZEROIZE after loads)
+   * - UC3_KEY_LOAD_PATH
+     - loads and zeroizes over the CSRs and the sideband port, both at once (round robin, each
+       source in order), KEY_STATUS and KEY_PENDING, SLVERR for a CSR commit or zeroize of a
+       missing slot, a sideband offer of a missing slot taken and dropped
+     - implemented test test_key_load; unit tests dv/unit/key, dv/unit/csr test_csr_key
+   * - UC3_KEY_STORE_UNIT
+     - ACQUIRE statuses and the policy table, FETCH beats, holders, kills, zeroize and load
+       waiting for holders, generation, ECC and scrub of the key store against a cycle model
+     - implemented unit tests dv/unit/key (Key store page)
    * - UC3_KEY_POLICY_EMPTY
      - policy mismatch and empty slot give KEY_POLICY and KEY_EMPTY, no output
      - planned
@@ -341,7 +350,8 @@ Cover points
        in the target's first written beat), the state bank into the core the lane monitor shows
        running the target; the context store when FEATURE shows sessions (the flip in the
        first word a saved update writes, restored by the last part after every core took a
-       one-shot job); the key store and node stacks are listed as not present (INFO lines)
+       one-shot job); the node stacks are listed as not present and the key store (no job reads
+       a key yet) as exercised by test_key_load's scrub rows (INFO lines)
      - implemented test test_reliability_matrix, test_parity_retry
    * - UC5_DOUBLE_BIT_PER_RAM
      - double-bit injection: only the affected job fails, completion status, error-log

@@ -111,7 +111,7 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 | outstanding writes | 8 | 2 |
 | dispatcher window | 16 | 4 |
 | contexts | 64 | 4 |
-| key slots (parameter; key store not built) | 16 | 2 |
+| key slots | 16 | 2 |
 
 ## Build and test
 
@@ -163,10 +163,11 @@ suite and do not fail `make ci`.
 
 Not built yet (descriptors that need them complete `UNSUPPORTED`, with no read and no write):
 - HMAC, KMAC, CHAIN and TREE operations; the chain and tree sequencer, node stacks and spill.
-- Key store: the sideband key port holds `key_ready_o` at 0 and CSR key loads are discarded;
-  key policy, zeroization and KEY_* statuses are specified only; the key-store and node-stack
-  injection and scrub hooks of the engine registers have no RAM. The reliability matrix lists
-  those two injection points as not present.
+- Key store: built (loads and zeroizes over the CSRs and the sideband port, KEY_STATUS,
+  KEY_PENDING, SECDED with injection and scrub), but no job uses it yet: the clusters send no
+  ACQUIRE, so no key reaches a padding unit. The node-stack injection and scrub hooks have no
+  RAM; the reliability matrix lists the node stacks as not present and the key store as
+  exercised by `test_key_load` (scrub rows only, no job row).
 - The residency match of the dispatcher and the cluster does not include a key slot or key
   generation (needed once HMAC and KMAC sessions exist).
 
