@@ -13,8 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ras/hce_ras.sv" -match "*_new*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ras/hce_ras.sv" -match "*evt_q*"
 // The RAS event collector needs only the valid and ready of its source FIFOs, not their fill.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/disp/hce_ras_evt_arb.sv" -match "*'count_o'*"
-// The node stacks are not built: their injection hook of the engine registers is left open.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_inj_o'*"
 // *_new are whole merged register images; only the implemented fields are stored.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_eng_regs.sv" -match "*_new*"
 // The register decoders and the forwarding decode use word addresses.

@@ -5,10 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
-// The clusters of this build have no key-store port and no node-stack limit input: the key
-// store's answers, beats and kills and the EREG_TREE_LIMIT fields have no reader yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'key_cl_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'regs_cl_tree_limit'*"
 // The bus-domain copy of the injection registers arms only the two aclk RAMs; its outputs for
 // the engine-domain RAM ids are unread (the engine copy arms those).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"

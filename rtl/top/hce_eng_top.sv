@@ -127,38 +127,42 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Core clusters
   // ---------------------------------------------------------------------------------------------
-  logic          [NUM_CORES-1:0]            cl_arb_rd_cmd_valid;
-  logic          [NUM_CORES-1:0]            arb_cl_rd_cmd_ready;
-  hce_rd_cmd_t   [NUM_CORES-1:0]            cl_arb_rd_cmd;
-  logic          [NUM_CORES-1:0]            cl_arb_out_valid;
-  logic          [NUM_CORES-1:0]            arb_cl_out_ready;
-  hce_out_word_t [NUM_CORES-1:0]            cl_arb_out;
-  hce_ecc_evt_t  [NUM_CORES-1:0]            cl_ras_par_evt;
-  hce_ecc_inj_t  [NUM_CORES-1:0]            regs_cl_par_inj;
-  logic          [NUM_CORES-1:0]            cl_regs_par_inj_fired;
+  logic            [NUM_CORES-1:0]            cl_arb_rd_cmd_valid;
+  logic            [NUM_CORES-1:0]            arb_cl_rd_cmd_ready;
+  hce_rd_cmd_t     [NUM_CORES-1:0]            cl_arb_rd_cmd;
+  logic            [NUM_CORES-1:0]            cl_arb_out_valid;
+  logic            [NUM_CORES-1:0]            arb_cl_out_ready;
+  hce_out_word_t   [NUM_CORES-1:0]            cl_arb_out;
+  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_par_evt;
+  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_par_inj;
+  logic            [NUM_CORES-1:0]            cl_regs_par_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
   // parts are unaffected).
-  logic          [NUM_CORES-1:0]            cl_ctx_req_valid;
-  logic          [NUM_CORES-1:0]            cl_ctx_req_ready;
-  hce_ctx_req_t  [NUM_CORES-1:0]            cl_ctx_req;
-  logic          [NUM_CORES-1:0]            ctx_cl_rsp_valid;
-  hce_ctx_rsp_t  [NUM_CORES-1:0]            ctx_cl_rsp;
-  // Key-store port per core. The clusters do not request keys yet: no request is offered,
-  // so no lane becomes a holder and no beat is streamed.
-  logic          [NUM_CORES-1:0]            cl_key_req_valid;
-  logic          [NUM_CORES-1:0]            key_cl_req_ready;
-  hce_key_req_t  [NUM_CORES-1:0]            cl_key_req;
-  logic          [NUM_CORES-1:0]            key_cl_rsp_valid;
-  hce_key_rsp_t  [NUM_CORES-1:0]            key_cl_rsp;
-  logic          [NUM_CORES-1:0]            key_cl_beat_valid;
-  logic          [NUM_CORES-1:0]            cl_key_beat_ready;
-  hce_key_beat_t [NUM_CORES-1:0]            key_cl_beat;
-  logic          [NUM_CORES-1:0][LANES-1:0] key_cl_kill;
-
-  assign cl_key_req_valid  = '0;
-  assign cl_key_req        = '0;
-  assign cl_key_beat_ready = '1;
+  logic            [NUM_CORES-1:0]            cl_ctx_req_valid;
+  logic            [NUM_CORES-1:0]            cl_ctx_req_ready;
+  hce_ctx_req_t    [NUM_CORES-1:0]            cl_ctx_req;
+  logic            [NUM_CORES-1:0]            ctx_cl_rsp_valid;
+  hce_ctx_rsp_t    [NUM_CORES-1:0]            ctx_cl_rsp;
+  // Key-store port per core (ACQUIRE, FETCH, RELEASE; answers, key beats, kills per lane).
+  logic            [NUM_CORES-1:0]            cl_key_req_valid;
+  logic            [NUM_CORES-1:0]            key_cl_req_ready;
+  hce_key_req_t    [NUM_CORES-1:0]            cl_key_req;
+  logic            [NUM_CORES-1:0]            key_cl_rsp_valid;
+  hce_key_rsp_t    [NUM_CORES-1:0]            key_cl_rsp;
+  logic            [NUM_CORES-1:0]            key_cl_beat_valid;
+  logic            [NUM_CORES-1:0]            cl_key_beat_ready;
+  hce_key_beat_t   [NUM_CORES-1:0]            key_cl_beat;
+  logic            [NUM_CORES-1:0][LANES-1:0] key_cl_kill;
+  // Node-stack limit, RAS points and scrub control of the clusters (engine registers and RAS
+  // event collector); the engine copy of REG_SCRUB_CTRL drives every engine-domain scrubber.
+  logic            [NUM_CORES-1:0][      7:0] regs_cl_tree_limit;
+  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_stack_inj;
+  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_stack_evt;
+  logic            [NUM_CORES-1:0]            cl_ras_stack_scrub_valid;
+  logic            [NUM_CORES-1:0][     15:0] cl_ras_stack_scrub_addr;
+  logic            [NUM_CORES-1:0]            cl_regs_stack_inj_fired;
+  hce_scrub_ctrl_t                            regs_ctx_scrub;
 
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
@@ -192,22 +196,22 @@ module hce_eng_top
         .ctx_req_o          (cl_ctx_req[c]),
         .ctx_rsp_valid_i    (ctx_cl_rsp_valid[c]),
         .ctx_rsp_i          (ctx_cl_rsp[c]),
-        .key_req_valid_o    (),
-        .key_req_ready_i    (1'b1),
-        .key_req_o          (),
-        .key_rsp_valid_i    (1'b0),
-        .key_rsp_i          ('0),
-        .key_beat_valid_i   (1'b0),
-        .key_beat_ready_o   (),
-        .key_beat_i         ('0),
-        .key_kill_i         ('0),
-        .tree_limit_i       ('0),
-        .stack_inj_i        ('0),
-        .stack_inj_fired_o  (),
-        .stack_evt_o        (),
-        .stack_scrub_i      ('0),
-        .stack_scrub_valid_o(),
-        .stack_scrub_addr_o ()
+        .key_req_valid_o    (cl_key_req_valid[c]),
+        .key_req_ready_i    (key_cl_req_ready[c]),
+        .key_req_o          (cl_key_req[c]),
+        .key_rsp_valid_i    (key_cl_rsp_valid[c]),
+        .key_rsp_i          (key_cl_rsp[c]),
+        .key_beat_valid_i   (key_cl_beat_valid[c]),
+        .key_beat_ready_o   (cl_key_beat_ready[c]),
+        .key_beat_i         (key_cl_beat[c]),
+        .key_kill_i         (key_cl_kill[c]),
+        .tree_limit_i       (regs_cl_tree_limit[c]),
+        .stack_inj_i        (regs_cl_stack_inj[c]),
+        .stack_inj_fired_o  (cl_regs_stack_inj_fired[c]),
+        .stack_evt_o        (cl_ras_stack_evt[c]),
+        .stack_scrub_i      (regs_ctx_scrub),
+        .stack_scrub_valid_o(cl_ras_stack_scrub_valid[c]),
+        .stack_scrub_addr_o (cl_ras_stack_scrub_addr[c])
     );
   end
 
@@ -248,33 +252,21 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic            [3*MAX_CORES+4:0]       ras_regs_drop;
-  hce_ecc_inj_t                            regs_ctx_inj;
-  logic                                    ctx_regs_inj_fired;
-  hce_scrub_ctrl_t                         regs_ctx_scrub;
-  logic                                    regs_ctx_inval_valid;
-  logic            [ CTX_SLOT_W-1:0]       regs_ctx_inval_slot;
-  hce_ecc_evt_t                            ctx_ras_evt;
-  logic                                    ctx_ras_scrub_valid;
-  logic            [           15:0]       ctx_ras_scrub_addr;
-  hce_ecc_inj_t                            regs_key_inj;
-  logic                                    key_regs_inj_fired;
-  logic            [   NUM_KEYS-1:0]       key_regs_slot_valid;
-  logic            [   NUM_KEYS-1:0]       key_regs_slot_pending;
-  hce_ecc_evt_t                            key_ras_evt;
-  logic                                    key_ras_scrub_valid;
-  logic            [           15:0]       key_ras_scrub_addr;
-  logic            [  NUM_CORES-1:0][ 7:0] regs_cl_tree_limit;
-  // Node stacks: not in the clusters yet; no event, no report, no fired injection.
-  hce_ecc_evt_t    [  NUM_CORES-1:0]       cl_ras_stack_evt;
-  logic            [  NUM_CORES-1:0]       cl_ras_stack_scrub_valid;
-  logic            [  NUM_CORES-1:0][15:0] cl_ras_stack_scrub_addr;
-  logic            [  NUM_CORES-1:0]       cl_regs_stack_inj_fired;
-
-  assign cl_ras_stack_evt         = '0;
-  assign cl_ras_stack_scrub_valid = '0;
-  assign cl_ras_stack_scrub_addr  = '0;
-  assign cl_regs_stack_inj_fired  = '0;
+  logic         [3*MAX_CORES+4:0] ras_regs_drop;
+  hce_ecc_inj_t                   regs_ctx_inj;
+  logic                           ctx_regs_inj_fired;
+  logic                           regs_ctx_inval_valid;
+  logic         [ CTX_SLOT_W-1:0] regs_ctx_inval_slot;
+  hce_ecc_evt_t                   ctx_ras_evt;
+  logic                           ctx_ras_scrub_valid;
+  logic         [           15:0] ctx_ras_scrub_addr;
+  hce_ecc_inj_t                   regs_key_inj;
+  logic                           key_regs_inj_fired;
+  logic         [   NUM_KEYS-1:0] key_regs_slot_valid;
+  logic         [   NUM_KEYS-1:0] key_regs_slot_pending;
+  hce_ecc_evt_t                   key_ras_evt;
+  logic                           key_ras_scrub_valid;
+  logic         [           15:0] key_ras_scrub_addr;
 
   // ---------------------------------------------------------------------------------------------
   // Key store: one request, answer and beat port per cluster
@@ -370,7 +362,7 @@ module hce_eng_top
       .ctx_inj_fired_i     (ctx_regs_inj_fired),
       .key_inj_o           (regs_key_inj),
       .key_inj_fired_i     (key_regs_inj_fired),
-      .stack_inj_o         (),
+      .stack_inj_o         (regs_cl_stack_inj),
       .stack_inj_fired_i   (cl_regs_stack_inj_fired),
       .scrub_o             (regs_ctx_scrub),
       .ctx_inval_valid_o   (regs_ctx_inval_valid),
