@@ -825,8 +825,9 @@ scrub control. Each injection fires once: the cluster reports ``par_inj_fired_o`
 copy of the side that holds the target: the CSR block forwards it while the target is an engine
 RAM. ``RAM_KEY`` and ``RAM_NODE_STACK`` have hooks in ``hce_eng_regs`` (``key_inj_o``,
 ``stack_inj_o[c]``); the key store's ``inj_i`` / ``inj_fired_o`` are connected to
-``key_inj_o`` / ``key_inj_fired_i``, the node-stack hook has no RAM yet. The engine scrub control
-drives the context store's and the key store's scrubbers.
+``key_inj_o`` / ``key_inj_fired_i`` and ``stack_inj_o[c]`` to cluster c's ``stack_inj_i``
+(no node-stack RAM behind it yet). The engine scrub control drives the scrubbers of the context
+store, the key store and every cluster (``stack_scrub_i``).
 
 The context store reports an uncorrectable word found by its own scrubber (not by a job's
 restore) on ``ctx_scrub_valid``/``ctx_scrub_addr`` to the RAS event collector (the
@@ -850,8 +851,8 @@ already has a port for one, the port is tied off as listed.
    * - Key store (eclk), cluster side
      - ACQUIRE, FETCH and RELEASE per cluster, key beats to each padding unit, kills
      - the key store, the key-load path and ``KEY_STATUS`` / ``KEY_PENDING`` are built (Key
-       store page); ``hce_eng_top`` ties the clusters' request ports idle (no request, so no
-       holder and no beat) until the clusters have their key ports; HMAC and KMAC jobs end
+       store page) and ``hce_eng_top`` connects every cluster's key ports to it; the clusters
+       keep those ports idle (no request, so no holder and no beat) and HMAC and KMAC jobs end
        ST_UNSUPPORTED
    * - Chain and tree sequencer (eclk)
      - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
@@ -861,9 +862,10 @@ already has a port for one, the port is tied off as listed.
    * - RAS scrubbing and injection of the node stacks
      - scrub control and injection requests to the node stacks; their ECC events into the RAS
        event FIFO
-     - ``hce_eng_regs.stack_inj_o`` not connected; the RAS event collector's node-stack
-       sources (``stack_evt_i``, ``stack_scrub_*``) tied 0 in ``hce_eng_top``; the key store's
-       are connected
+     - ``hce_eng_regs.stack_inj_o``, the scrub control and the RAS event collector's
+       node-stack sources (``stack_evt_i``, ``stack_scrub_*``) are connected to every
+       cluster's node-stack RAS ports, which the clusters keep idle (no node stack yet); the
+       key store's are connected and work
 
 Chain, tree, key and MAC channels
 ---------------------------------

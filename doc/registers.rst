@@ -453,8 +453,11 @@ the wait, ``KEY_STATUS`` the result.
 
 The forwarded registers and the engine window (0x800 and above) are defined by the
 engine-domain register block (Engine front end page, Engine registers); the CSR block only
-carries the accesses. ``KEY_STATUS`` and ``KEY_PENDING`` read the key store's slot valid and
-pending bits (writes ignored, OKAY). ``CTX_INVALIDATE`` (write with [31] set: the context store
+carries the accesses. Among them ``TREE_LIMIT`` (``0x828``, RW, reset 0): byte c is the
+node-stack limit of core c's TREE jobs (0: no register limit; the job's limit is the smallest
+non-zero of the descriptor's stack_limit, this byte and ``TREE_STACK_ENTRIES``, and at least 2).
+``KEY_STATUS`` and ``KEY_PENDING`` read the key store's slot valid and pending bits (writes
+ignored, OKAY). ``CTX_INVALIDATE`` (write with [31] set: the context store
 invalidates slot [7:0]; a slot at or above ``NUM_CONTEXTS`` answers SLVERR and does nothing;
 reads 0) and ``CTX_VALID_LO``/``CTX_VALID_HI`` (the store's slot valid bits; bits of slots at
 or above ``NUM_CONTEXTS`` read 0; writes ignored, OKAY) are answered by the engine registers.

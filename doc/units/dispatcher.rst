@@ -440,14 +440,16 @@ The engine registers also answer these CSR offsets (absolute, forwarded by the C
 
 Writes to the read-only registers are ignored and answered OKAY. Every other forwarded
 address answers SLVERR: the rest of the engine window and any access not 32-bit aligned
-(``KEY_ZEROIZE`` is a CSR-block register and never reaches the engine). An event in the cycle its counter is cleared counts as the counter's first.
+(``KEY_ZEROIZE`` is a CSR-block register and never reaches the engine). An event in the cycle its
+counter is cleared counts as the counter's first.
 
 Injection. The engine copy of INJECT arms one target: ``par_inj_o[c]`` (``hce_ecc_inj_t`` to
 cluster c's ``par_inj_i``) carries ``arm`` only while the copy names ``RAM_STATE_BANK`` and
 core c; ``ctx_inj_o`` (to the context store's ``inj_i``) only while it names ``RAM_CTX``;
 ``key_inj_o`` to the key store's ``inj_i`` only while it names ``RAM_KEY``; ``stack_inj_o[c]``
-is the hook of the node stacks, which this build does not have (not connected in
-``hce_eng_top``; an injection armed for them stays armed). ``dbl``, ``bit_a`` and ``bit_b`` go to every target. The arm clears in the cycle after
+to cluster c's ``stack_inj_i`` only while it names ``RAM_NODE_STACK`` and core c (an injection
+armed there stays armed until the cluster's node stack reports it). ``dbl``, ``bit_a`` and
+``bit_b`` go to every target. The arm clears in the cycle after
 the armed target reports ``par_inj_fired_i[c]``, ``ctx_inj_fired_i``, ``key_inj_fired_i`` or
 ``stack_inj_fired_i[c]``; a write of INJECT in the same cycle wins. A fired report of a target
 that is not armed is ignored. The bus-domain copy arms the descriptor buffer and the read
@@ -455,7 +457,8 @@ buffer and is cleared by their reports; the copy of the other side keeps ``arm``
 why the CSR block reads INJECT from the side that holds the target.
 
 Scrub control. ``scrub_o`` is the engine copy of SCRUB_CTRL, a level (``enable``,
-``interval``) to the scrubbers of the context store and the key store.
+``interval``) to the scrubbers of the context store, the key store and the clusters' node
+stacks.
 
 RAS events
 ----------
@@ -477,7 +480,7 @@ RAS events
 * the key store's ``key_evt_i`` (``RAM_KEY``, RAM word address) and its scrub reports
   ``key_scrub_valid_i`` / ``key_scrub_addr_i`` (``RAM_KEY``, no flag: a no-job record);
 * each core's node-stack events ``stack_evt_i[c]`` and scrub reports ``stack_scrub_*[c]``
-  (``RAM_NODE_STACK``, core c); tied 0 in ``hce_eng_top`` until the clusters have node stacks.
+  (``RAM_NODE_STACK``, core c), from the clusters' ``stack_evt_o`` and ``stack_scrub_*_o``.
 
 Sources are numbered 0..3 state-bank parity of core c, 4 context store, 5 its scrub reports,
 6 parity retries, 7 key store, 8 its scrub reports, 9..12 node stack of core c, 13..16 their

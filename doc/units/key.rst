@@ -260,9 +260,13 @@ request waits fewer than ``NUM_CORES`` cycles.
 Integration
 -----------
 
-``hce_eng_top`` instantiates the store with the key-load FIFO, the engine registers
+``hce_eng_top`` instantiates the store with the key-load FIFO, every cluster's key ports
+(``key_req_*``, ``key_rsp_*``, ``key_beat_*``, ``key_kill_i``), the engine registers
 (``KEY_STATUS``, ``KEY_PENDING``, ``key_inj_o``, ``key_inj_fired_i``, scrub control) and the RAS
-event collector (``key_evt_i``, ``key_scrub_*``). The top-level test ``test_key_load`` loads
+event collector (``key_evt_i``, ``key_scrub_*``). The clusters of this release keep their key
+ports idle, so at the top level no lane holds a slot and no key leaves the store; the request,
+answer, beat and kill paths are exercised by the unit bench only. The top-level test
+``test_key_load`` loads
 and zeroizes over the CSRs and the sideband port (both at once), checks ``KEY_STATUS``,
 ``KEY_PENDING``, read-back zero and SLVERR for missing slots, and the scrub of a single- and a
 double-bit flip (counter, no-job record with RAM id 3).
