@@ -15,7 +15,9 @@ port (the key store's use by HMAC and KMAC jobs is the MAC tests' subject).
    first word; the scrubber finds it (CORR_CNT[RAM_KEY] corrected + 1, no error-log record) and
    repairs it (later passes count nothing). A double-bit flip in a loaded slot is found by the
    scrubber: CORR_CNT uncorrectable + 1 per pass, a no-job error-log record with RAM id 3 and
-   the word address; zeroizing the slot stops the reports."""
+   the word address; zeroizing the slot stops the reports.
+6. TREE_LIMIT (engine register 0x828, added with the key store's engine registers): reset 0,
+   a byte per core read back, bytes of absent cores 0, byte-strobe writes."""
 
 import random
 
@@ -33,6 +35,7 @@ REG_KEY_CTRL = 0x540
 REG_KEY_ZEROIZE = 0x544
 REG_KEY_STATUS = 0x548
 REG_KEY_PENDING = 0x54C
+EREG_TREE_LIMIT = 0x828
 FEAT_KEY_STORE = 8
 INJ_DOUBLE = 1 << 4
 INJ_ARM = 1 << 5
@@ -156,6 +159,24 @@ class test_key_load(HceBaseTest):
                          f"{len(csr_ops)} CSR operations, both sources at once INFO")
         # 5. SECDED and scrub
         await self.ecc_rows(rng, port)
+        # 6. TREE_LIMIT
+        await self.tree_limit(rng)
+
+    async def tree_limit(self, rng):
+        csr = self.env.csr
+        nc = self.cfg.num_cores
+        mask = (1 << (8 * nc)) - 1
+        v, resp = await self.raw_rd(EREG_TREE_LIMIT)
+        self.check((v, resp) == (0, OKAY), f"TREE_LIMIT after reset 0x{v:08x} resp {resp}")
+        for value in (0xFFFF_FFFF, rng.getrandbits(32), 0):
+            await csr.write(EREG_TREE_LIMIT, value)
+            got = await csr.read(EREG_TREE_LIMIT)
+            self.check(got == value & mask, f"TREE_LIMIT wrote 0x{value:08x}, read 0x{got:08x}")
+        await csr.write(EREG_TREE_LIMIT, 0x0403_0201)
+        await csr.master.write(EREG_TREE_LIMIT, bytes([0x55]))  # byte 0 only (wstrb 0001)
+        got = await csr.read(EREG_TREE_LIMIT)
+        self.check(got == 0x0403_0255 & mask, f"TREE_LIMIT byte write: 0x{got:08x}")
+        await csr.write(EREG_TREE_LIMIT, 0)
 
     async def corr_cnt(self):
         v = await self.env.csr.read(tlm.REG_CORR_CNT_BASE + 4 * tlm.RAM_KEY)
