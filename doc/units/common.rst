@@ -334,6 +334,9 @@ hce_scrub_ctl   (DEPTH 4, DATA_W 2, RSP_LAT 2, INIT 1) with a model of the whole
                 write-back queue never overflows.
 ==============  ========================================================================
 
+``hce_key_load_arb`` (CSR block) has its proof beside these (``hce_key_load_arb.sby``; Key
+store page).
+
 Each of these properties, except the data order and integrity of the FIFO and the
 write-back data of the scrub controller, is also written as concurrent SVA in the bound
 checkers above and runs in every Verilator simulation. Those data properties are checked in

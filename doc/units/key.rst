@@ -223,6 +223,18 @@ beat; request grants and pending slots one-hot or zero; at most one RAM user per
 taken before ``init_done_o``; a kill only while a slot is pending. ``hce_fifo_chk`` and
 ``hce_scrub_chk`` (common bind) check the beat FIFOs and the scrub slots.
 
+Formal proof of the key-load arbiter
+------------------------------------
+
+``dv/formal/hce_key_load_arb.sby`` (``make formal``) proves by k-induction, with both sources
+free but keeping a stalled offer and the FIFO's ready free: the FIFO is offered an operation
+exactly when a source offers one it may take; a stalled FIFO offer keeps valid and payload; one
+source per transfer; a sideband offer of a missing slot is taken at once and never reaches the
+FIFO; a taken operation is the FIFO's word with the ``sideband`` policy bit naming its source;
+a source that holds its offer waits for at most one transfer of the other. The same
+properties, but the wait bound, are concurrent SVA in ``dv/assert/hce_key_load_arb_chk.sv``
+(bound by ``hce_key_load_arb_bind.sv``) and run in every top-level simulation.
+
 Unit test
 ---------
 
