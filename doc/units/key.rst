@@ -212,6 +212,11 @@ Paths at eclk 400 MHz (not synthesized by a unit target in this release):
 * FETCH: stream registers -> round robin -> RAM address; RAM output decoded and registered by
   the wrapper -> byte mask -> beat FIFO.
 * kills: holder registers -> 16:1 select of the pending bit -> ``key_kill_o``.
+* aclk, key-load arbiter: ``key_valid_i`` and the 8-bit slot compare -> 2-input round robin
+  -> ``key_ready_o`` (a combinational path from the top-level inputs to ``key_ready_o`` of a few
+  gates; the port delays leave 60 % of the aclk period for it) and the 2:1 select of the 536-bit
+  payload into the FIFO's storage. The port is not registered, so the block keeps no extra copy
+  of a sideband key.
 
 Checker
 -------
