@@ -5,6 +5,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/disp/hce_disp_pkg.sv"
 // The dispatcher forwards only the engine's descriptor fields: tag, SQ index and destination
 // stay with the aclk job table, the reserved fields were checked zero by the queue manager.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'cmd_i'*"
+// The typed view of a TREE job's parameters serves only its node length (the resolved output
+// length); the other fields travel in the core job's params.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/disp/hce_disp_win.sv" -match "*'alloc_tree_prm'*"
 // The bus-domain copy of the injection registers arms only the two aclk RAMs; its outputs for
 // the engine-domain RAM ids are unread (the engine copy arms those).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_bus_top.sv" -match "*'csr_inj*"
