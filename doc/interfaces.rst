@@ -594,6 +594,26 @@ engine registers and the RAS event collector.
      - registered pulse, no ready, in the first cycle a retried job is offered to a core, or
        in the first cycle the ST_ABORTED word of a job aborted before its retry ran is in the
        dispatcher's status register
+   * - key store ports per cluster
+     - ``hce_cluster.key_req_*`` <-> ``hce_key_store.req_*[c]``, ``rsp_*[c]``, ``beat_*[c]``;
+       ``hce_key_store.key_kill_o[c]`` -> ``hce_cluster.key_kill_i``
+     - ``hce_key_req_t`` (23), ``hce_key_rsp_t`` (24), ``hce_key_beat_t`` (71), ``[LANES]``
+     - valid/ready (requests, beats); answers and kills without ready
+   * - key-store state, events, injection, scrub
+     - ``hce_key_store.slot_valid_o``, ``slot_pending_o`` -> ``hce_eng_regs.key_slot_*_i``;
+       ``evt_o``, ``scrub_valid_o``, ``scrub_addr_o`` -> ``hce_ras_evt_arb.key_*_i``;
+       ``hce_eng_regs.key_inj_o``, ``scrub_o`` -> store ``inj_i``, ``scrub_i``; store
+       ``inj_fired_o`` -> ``hce_eng_regs.key_inj_fired_i``
+     - ``[NUM_KEYS-1:0]`` each; ``hce_ecc_evt_t``, 1 + 16; ``hce_ecc_inj_t``,
+       ``hce_scrub_ctrl_t``; 1
+     - levels and pulses, no ready
+   * - node-stack limit and RAS points per cluster
+     - ``hce_eng_regs.tree_limit_o[c]``, ``stack_inj_o[c]``, ``scrub_o`` ->
+       ``hce_cluster.tree_limit_i``, ``stack_inj_i``, ``stack_scrub_i``;
+       ``hce_cluster.stack_inj_fired_o``, ``stack_evt_o``, ``stack_scrub_*_o`` ->
+       ``hce_eng_regs.stack_inj_fired_i[c]``, ``hce_ras_evt_arb.stack_*_i[c]``
+     - 8; ``hce_ecc_inj_t``, ``hce_scrub_ctrl_t``; 1, ``hce_ecc_evt_t``, 1 + 16
+     - levels and pulses, no ready
 
 Inside a core cluster
 ~~~~~~~~~~~~~~~~~~~~~
