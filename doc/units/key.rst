@@ -287,3 +287,17 @@ answer, beat and kill paths are exercised by the unit bench only. The top-level 
 and zeroizes over the CSRs and the sideband port (both at once), checks ``KEY_STATUS``,
 ``KEY_PENDING``, read-back zero and SLVERR for missing slots, and the scrub of a single- and a
 double-bit flip (counter, no-job record with RAM id 3).
+
+What was run
+------------
+
+On this release: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests each, all pass;
+``make test-key.dc test-key.sb``), ``make test-csr.dc test-csr.sb`` (14 each, pass),
+``make test-sw`` (pass), ``make formal`` (six proofs, the key-load arbiter's among them, pass),
+``make elab`` (both configurations clean), the Verilator -Wall and slang lint of both
+configurations and of every key-store module alone, and the top-level default set of
+``make -C dv/top`` on Datacenter-RoT (31 tests with ``test_key_load``, all pass). Not run: a
+synthesis or timing run of the key store (there is no unit synthesis target for it; the paths
+above are the design's estimate), and no top-level test exercises ACQUIRE, FETCH, RELEASE or
+the kills, because the clusters of this release do not send key requests.
+
