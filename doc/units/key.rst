@@ -296,7 +296,8 @@ On this release: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests e
 ``make test-sw`` (pass), ``make formal`` (six proofs, the key-load arbiter's among them, pass),
 ``make elab`` (both configurations clean), the Verilator -Wall and slang lint of both
 configurations and of every key-store module alone, and the top-level default set of
-``make -C dv/top`` on Datacenter-RoT (31 tests with ``test_key_load``, all pass). Not run: a
+``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests each with ``test_key_load``, all
+pass). Not run: a
 synthesis or timing run of the key store (there is no unit synthesis target for it; the paths
 above are the design's estimate), and no top-level test exercises ACQUIRE, FETCH, RELEASE or
 the kills, because the clusters of this release do not send key requests.
