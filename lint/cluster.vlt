@@ -57,3 +57,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'ctrl
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'prm'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'seq_cts_word_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'fb_word_i'*"
+// No chain or tree sequencer is attached to the cluster yet: the sequencer's chain and tree
+// word streams and command ready have no receiver.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'seq_cts_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_seq_cmd_ready'*"
