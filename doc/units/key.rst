@@ -293,12 +293,13 @@ What was run
 
 On this release: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests each, all pass;
 ``make test-key.dc test-key.sb``), ``make test-csr.dc test-csr.sb`` (14 each, pass),
-``make test-sw`` (pass), ``make formal`` (six proofs, the key-load arbiter's among them, pass),
-``make elab`` (both configurations clean), the Verilator -Wall and slang lint of both
-configurations and of every key-store module alone, and the top-level default set of
-``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests each with ``test_key_load``, all
-pass). Not run: a
-synthesis or timing run of the key store (there is no unit synthesis target for it; the paths
-above are the design's estimate), and no top-level test exercises ACQUIRE, FETCH, RELEASE or
-the kills, because the clusters of this release do not send key requests.
+``make test-sw`` (pass), ``make formal`` (every proof, the key-load arbiter's among them,
+passes), ``make elab`` (both configurations clean), ``make lint`` (clean), and the top-level
+default set of ``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests each with
+``test_key_load``, all pass; after the last merge of this unit, ``test_smoke``,
+``test_key_load``, ``test_csr_periphery``, ``test_ras_paths`` and ``test_reliability_matrix``
+were run again on both, pass). Not run: a synthesis or timing run of the key store (there is
+no unit synthesis target for it; the paths above are the design's estimate), and no top-level
+test exercises ACQUIRE, FETCH, RELEASE or the kills, because the clusters of this release do
+not send key requests.
 
