@@ -47,7 +47,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
-        synth-qm synth-disp formal \
+        synth-qm synth-disp synth-key formal \
         clean \
         $(addprefix test-,$(SUITES))
 
@@ -157,6 +157,12 @@ synth-qm:
 synth-disp:
 	@BUILD_DIR=$(BUILD)/synth/hce_dispatcher bash syn/synth_unit.sh hce_dispatcher \
 	  rtl/disp/disp.f eclk
+
+# synth-key: the key store synthesized for ASAP7 and timed at eclk 400 MHz (slow corner); its
+# RAM wrapper is synthesized as flops here (no macro in a unit run).
+synth-key:
+	@BUILD_DIR=$(BUILD)/synth/hce_key_store bash syn/synth_unit.sh hce_key_store \
+	  rtl/key/key.f eclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

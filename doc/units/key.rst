@@ -202,7 +202,11 @@ crossing (2 to 3 eclk), 9 eclk in the store, then a forwarded read of ``KEY_STAT
 Timing
 ------
 
-Paths at eclk 400 MHz (not synthesized by a unit target in this release):
+``make synth-key`` (Yosys for ASAP7, OpenSTA at the RVT slow corner, before placement, port
+delays 20 % of the period): 57,460 cells with 11,347 flops (9,216 of them the RAM model's
+words, which a unit run synthesizes as flops instead of the 128 x 72 macro), worst setup slack
++1,082 ps at the 2,500 ps eclk period (worst path from ``req_valid_i`` through the request
+arbiter and the FETCH start into a stream register), worst hold slack +21.8 ps. Paths:
 
 * request: ``req_valid_i`` and ``req_i.op`` of all ports -> 4-input round robin -> select of the
   granted request -> slot decode and 16:1 metadata selects -> policy and status -> answer
@@ -294,12 +298,12 @@ What was run
 On this release: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests each, all pass;
 ``make test-key.dc test-key.sb``), ``make test-csr.dc test-csr.sb`` (14 each, pass),
 ``make test-sw`` (pass), ``make formal`` (every proof, the key-load arbiter's among them,
-passes), ``make elab`` (both configurations clean), ``make lint`` (clean), and the top-level
+passes), ``make elab`` (both configurations clean), ``make lint`` (clean), ``make synth-key``
+(figures under Timing), and the top-level
 default set of ``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests each with
 ``test_key_load``, all pass; after the last merge of this unit, ``test_smoke``,
 ``test_key_load``, ``test_csr_periphery``, ``test_ras_paths`` and ``test_reliability_matrix``
-were run again on both, pass). Not run: a synthesis or timing run of the key store (there is
-no unit synthesis target for it; the paths above are the design's estimate), and no top-level
-test exercises ACQUIRE, FETCH, RELEASE or the kills, because the clusters of this release do
-not send key requests.
+were run again on both, pass). Not run: the key store within ``make synth`` (the top-level
+synthesis), and no top-level test exercises ACQUIRE, FETCH, RELEASE or the kills, because the
+clusters of this release do not send key requests.
 

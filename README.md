@@ -120,7 +120,7 @@ of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, sl
 read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
 `make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
 both clocks, about 42 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
-`make synth-disp` (one unit), all Yosys for ASAP7 and OpenSTA, needing `FLOW_HOME` with the
+`make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing `FLOW_HOME` with the
 ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
 them, FIFO, credit counter and scrub controller); `make -C dv/unit/<unit>` for one unit
 testbench; `make -C dv/top` for the top-level pyuvm tests (`CFG=secure_boot` for the small
@@ -146,6 +146,8 @@ figure without a requirement is printed by its test as INFO.
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells | `make synth-core` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
+| key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
+| key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +367 ps, eclk +386 ps, hold +27 / +17 ps; 673,604 cells (85,672 flops) and 6 RAM macros, 104,162 um2 | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
