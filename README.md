@@ -120,8 +120,8 @@ of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, sl
 read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
 `make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
 both clocks, about 42 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
-`make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing `FLOW_HOME` with the
-ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
+`make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing
+`FLOW_HOME` with the ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
 them, FIFO, credit counter and scrub controller); `make -C dv/unit/<unit>` for one unit
 testbench; `make -C dv/top` for the top-level pyuvm tests (`CFG=secure_boot` for the small
 configuration, `make -C dv/top perf` for the measurements).
