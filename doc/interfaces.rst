@@ -1012,7 +1012,12 @@ holders naming it.
    * - ``beat_valid_o[c]``, ``beat_ready_i[c]``, ``beat_o[c]``
      - key beats of a FETCH, one FETCH streaming at a time per cluster; a beat whose word had
        a double-bit error has ``err`` set, and the store invalidates the slot (valid cleared,
-       the generation bumped; holders keep running until they release).
+       the generation bumped; holders keep running until they release). The cluster takes
+       every beat of each FETCH it sent, also after a kill or a RELEASE of the lane (it drops
+       them): a load or zeroize of the slot waits until the slot's streams have read their
+       words, so a stream left untaken would hold up the key-load FIFO. A FETCH by a lane that
+       does not hold the slot, or of a pending or invalid slot, streams its beats with zero
+       data.
    * - ``key_kill_o[c][l]``
      - level: the holder (c, l) holds a pending slot; its job ends ST_KEY_ZEROIZED (the
        cluster then sends RELEASE).
