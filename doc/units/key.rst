@@ -105,7 +105,9 @@ grant; the requester must not make ``req_valid_i`` depend on it.
 * FETCH taken in t: a stream of ceil(len / 8) beats of the slot (none for an empty key). The
   beats carry the key only if the lane holds the slot and the slot is valid and not pending in
   t; otherwise every beat carries zero data (the lane will be killed or has no right to the
-  key). Bytes at and above ``nbytes`` are zero in every beat.
+  key). Bytes at and above ``nbytes`` are zero in every beat. The cluster takes every beat of
+  a FETCH it sent, also after a kill or its RELEASE (contract): a load or zeroize of the slot
+  waits for the slot's streams, so an untaken stream would hold up the key-load FIFO.
 
 Policy table (``hce_key_policy_t``; the ``sideband`` bit and the reserved bits grant nothing):
 
