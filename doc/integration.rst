@@ -365,9 +365,10 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` on the design of this release (context store, sessions, pairing,
-retry, RAS paths, the bus domain split into ``hce_bus_dma`` and the register slice below),
-before placement. Cells are ASAP7 standard cells; the six RAM macros are counted apart.
+Figures of ``make synth`` on the design of this release (context store, key store and
+key-load path, sessions, pairing, retry, RAS paths, the chain and tree sequencers of main, the
+bus domain split into ``hce_bus_dma`` and the register slice below), before placement. Cells
+are ASAP7 standard cells; the seven RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -375,26 +376,31 @@ before placement. Cells are ASAP7 standard cells; the six RAM macros are counted
    * - Figure
      - Value
    * - whole block
-     - 673,604 cells (85,672 flops), area 104,162 um2 with the macros
+     - 711,180 cells (91,248 flops), area 109,428 um2 with the macros
    * - RAM macros
-     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_2p_256x138`` (read
-       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
+     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_1p_128x72`` (key store),
+       ``hce_tech_ram_2p_256x138`` (read reorder buffer), 4 x ``hce_tech_ram_2p_32x137``
+       (descriptor buffer)
    * - per unit (cells)
-     - cluster 87,923 to 89,490 each, read DMA 69,810, ``hce_cdc`` 65,982, queue manager
-       47,255, dispatcher 40,047, write DMA 36,824, CSR block with RAS 26,849, completion
-       writer 11,791, context store 6,711, AXI port mux 5,282, RAS event collector 3,370,
-       engine registers 1,558, output arbiter 735, engine command mux 621, read-command
-       arbiter 291, reset 19, top-level glue 663
+     - cluster 88,819 to 89,705 each, ``hce_cdc`` 76,834 (with the key-load FIFO), read DMA
+       71,769, queue manager 47,812, write DMA 40,123, dispatcher 40,018, CSR block with RAS
+       27,396, key store 13,823, completion writer 11,747, RAS event collector 7,747, context
+       store 6,685, AXI port mux 5,283, top-level glue 1,864 (the key-load arbiter among it),
+       engine registers 1,762, output arbiter 745, engine command mux 621, read-command arbiter
+       312, reset 19
    * - aclk setup
-     - worst slack +367 ps, TNS 0: the completion writer's hold register into the write DMA's
-       job-completion output (``u_cplw/hold_q`` to ``u_wdma/job_cpl_o[110]``)
+     - worst slack +386 ps, TNS 0: ``m_axi_bid[0]`` into the write DMA's job-completion output
+       (``u_wdma/job_cpl_o[16]``)
    * - eclk setup
-     - worst slack +386 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
-       session register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
+     - worst slack +466 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
+       session register (``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[319]``)
    * - hold
-     - worst slack +17 ps (eclk, synchronizer), +27 ps (aclk)
+     - worst slack +17 ps (eclk), +27 ps (aclk)
    * - run
-     - about 40 minutes, 2.0 GB peak per Yosys process
+     - about 36 minutes
+
+The previous run of the target, before the key store, measured 673,604 cells (85,672 flops)
+and six RAM macros, aclk +367 ps and eclk +386 ps.
 
 An earlier run of the target, on the design before the register slice, missed aclk by -331 ps
 (TNS -13,974 ps), all failing endpoints in the queue manager's queue counters: the path ran

@@ -31,8 +31,8 @@ export SYN_TOP=$top SYN_OUT_DIR=$out SYN_LIBS="${libs# }" SYN_PERIOD_PS=$period
 if [ "$clock" = top ]; then
   # Units kept as hierarchy (one cell count each; boundaries are not optimized across); those
   # of the engine domain are mapped by ABC for the eclk period, the rest for aclk.
-  eclk_mods='hce_cluster$* hce_dispatcher$* hce_ctx_store$* hce_eng_regs$* hce_out_arb$*
-    hce_rdcmd_arb$* hce_ras_evt_arb$*'
+  eclk_mods='hce_cluster$* hce_dispatcher$* hce_ctx_store$* hce_key_store$* hce_eng_regs$*
+    hce_out_arb$* hce_rdcmd_arb$* hce_ras_evt_arb$*'
   aclk_mods='hce_qm$* hce_rdma$* hce_wdma$* hce_cplw$* hce_axi_mux$* hce_csr$*
     hce_eng_cmd_mux$* hce_cdc$* hce_reset$*'
   export SYN_RAM_MACROS=1 SYN_ECLK_PERIOD_PS=2500

@@ -148,7 +148,7 @@ figure without a requirement is printed by its test as INFO.
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
-| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +367 ps, eclk +386 ps, hold +27 / +17 ps; 673,604 cells (85,672 flops) and 6 RAM macros, 104,162 um2 | `make synth` |
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +386 ps, eclk +466 ps, hold +27 / +17 ps; 711,180 cells (91,248 flops) and 7 RAM macros, 109,428 um2 | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
