@@ -17,8 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_
 // The lane control takes only the squeeze position and the plain-cSHAKE flag of a restored
 // metadata word; the engine checked the rest.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
-// String steps do not use the segment-last flag: the recipe lengths end each string.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'in_word'*"
 // No key store is attached yet: the key prefix port is tied off and its ready unused.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
 // The key-store, tree-limit and node-stack ports of the cluster are idle until the key use
@@ -29,9 +27,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'tree_l
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'stack_*_i'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
-// The recipe's enable and enc_rate flags choose the first step at the start and are not
-// needed in the lane registers afterwards.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'pfx'*"
 // The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
 // asynchronous reset; only when the checker is compiled in.
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"

@@ -114,6 +114,15 @@ read) is a command of node_len bytes at ``scratch_addr + 64 d`` with ``spill`` s
 entry's spill sequence number; it goes first at the command register. Because every leaf read
 ahead of it has room reserved, a fill queued behind leaf reads always gets its data.
 
+The read DMA releases a spill read while ``(done - spill_seq) mod 256 < 128``. In a deep tree
+at a small limit the left subtree's entry waits in the scratch buffer while the right subtree
+spills and fills many times (800 leaves at limit 2: 143 later bursts; 4,096 leaves at limit 2:
+1,023), so its own number would fall out of the 8-bit window and the read would be held for
+ever. When the core's count is 128 or more past the entry's number (``(count - number) mod
+256 >= 128``), the fill carries the current count instead: the entry's own burst is long
+complete (a handful of bursts are in flight at most), and the read waits only for the bursts
+still in flight.
+
 No read is issued before the node-stack RAM has been zeroed after reset (512 cycles at 64
 entries): a job started earlier waits for it; its template is taken into flops meanwhile.
 
@@ -137,8 +146,11 @@ Spill and fill
 --------------
 
 The limit is the smallest non-zero of the descriptor's stack_limit, ``tree_limit_i`` (sampled
-at the start) and ``STACK_ENTRIES``, and at least 2. A leaf push that finds as many on-chip
-entries as the limit first starts a spill burst of the oldest on-chip entry (depth d):
+at the start) and ``STACK_ENTRIES``, and at least 2; the 8-bit limits are compared in full
+(9 bits), so a limit of 65 to 255 is the stack size and not its low ``SLOT_W + 1`` bits (130
+is not 2, and a tree that fits on chip writes nothing to its scratch buffer). A leaf push that
+finds as many on-chip entries as the limit first starts a spill burst of the oldest on-chip
+entry (depth d):
 
 * header: DATA, spill and spill_hdr set, ``data[ADDR_W-1:0] = scratch_addr + 64 d``,
   ``data[ADDR_W+1:ADDR_W]`` = CORE_ID, bits above zero; then 8 DATA words with spill set,
@@ -154,10 +166,11 @@ fill's last word. Only pushes spill and only combines fill, so a burst is always
 before its entry's fill, and one burst runs at a time.
 
 Spill sequence and kills: a burst started before a kill is finished and counted in the core's
-sequence. The write DMA's ``spill_done_cnt`` stays in step only if every started burst reaches
-it whole; the output mux must therefore pass a started spill burst on to the write DMA (or the
-write DMA count it) even after the job's kill, else later fills of that core wait for a BRESP
-that never comes.
+sequence; no burst starts in the kill cycle itself (the spill step and the burst start are
+dropped with the job), so a burst never begins after its job ended. The write DMA's
+``spill_done_cnt`` stays in step only if every started burst reaches it whole; the output mux
+must therefore pass a started spill burst on to the write DMA (or the write DMA count it) even
+after the job's kill, else later fills of that core wait for a BRESP that never comes.
 
 One-leaf tree
 -------------
@@ -194,6 +207,12 @@ offered and the feedback expected, and takes and drops every later word of the l
 the feedback port; a burst started is finished. ``cts_ctrl_idle_o``: no job step running, no
 message word or child read in flight, no command offered or outstanding in the return order,
 no feedback buffered and no burst running.
+
+A start comes only while the sequencer is idle (the checker asserts it). The controller pulses
+the kill when a lane's job ends and may accept the lane's next TREE job in the same cycle, so a
+start in a kill cycle belongs to the new job and wins over the kill in the stack controller,
+the job flag and the read scheduler (the chain sequencer's rule as well); being idle, the
+sequencer holds nothing of the ended job that the kill would still have to drop.
 
 Throughput
 ----------
@@ -267,6 +286,14 @@ written independently of the stack evaluation.
      - limits 2, 3 and 4 from stack_limit, tree_limit_i or both, a limit of 1 taken as 2,
        trees of 5 to 100 leaves, slow BRESPs and slow spill reads; burst layout, scratch
        addresses, sequence numbers, as many fills as spills
+   * - ``test_tree_spill_wrap``
+     - an 800-leaf SHA-256 tree at limit 2 (399 spills): a fill whose entry is 143 bursts old
+       carries the core's current count and is released; root, counts and every fill's
+       sequence number checked
+   * - ``test_tree_limit_wide``
+     - stack_limit and tree_limit_i of 65 to 255 (bit 7 set among them) alone, together and
+       with a small other limit: no spill burst while the tree fits the 64-entry stack, spill
+       when the small limit stands
    * - ``test_tree_ecc``
      - one-bit injection into a leaf and a feedback word (corrected, root right); two-bit
        injection found by a pass read, a spill-burst read and the root read (one error,
@@ -275,6 +302,13 @@ written independently of the stack evaluation.
    * - ``test_tree_kill``
      - 24 kills at random points of jobs of 2 to 40 leaves with and without spill, feedback
        still arriving after some; idle, bursts finished, the next job right
+   * - ``test_tree_kill_spill``
+     - 8 jobs at limit 2 killed in the very cycle a spill burst would start: no burst of the
+       killed job starts in or after the kill cycle, the spill count equals the bursts seen,
+       the next job right
+   * - ``test_tree_start_kill``
+     - 10 jobs of 1 to 24 leaves (with and without spill, SHA-256 and SHAKE256), each started
+       in the cycle of the previous job's end kill: every root right, idle after each
    * - ``test_tree_random``
      - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
        prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
@@ -288,7 +322,7 @@ written independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (7 tests) and ``make -C dv/unit/cts_tree
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
 (both widths) passes with the sequencer change. Not run: the cluster and top-level

@@ -15,9 +15,9 @@
 // Handshake: valid/ready on every channel; pass_valid rises only once the previous pass's
 //            feedback is written. seq_cts_ready_o and, outside a pass's feedback, fb_ready_o
 //            are always high. cts_ctrl_err_o pulses once per job (ST_STACK_ECC, RAM word
-//            address); the job then waits for its kill. A kill drops the job at once; an
-//            output burst already started is finished. No job is started before the RAM has
-//            been zeroed after reset (the leaf reads wait for it).
+//            address); the job then waits for its kill. A kill drops the job at once (a burst
+//            started is finished); a start (only while idle) in a kill cycle is the next job's.
+//            Leaf reads wait until the RAM has been zeroed after reset.
 module hce_cts_tree
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -71,6 +71,8 @@ module hce_cts_tree
 
   localparam int unsigned NODE_WORDS = SPILL_BURST_WORDS;
   localparam int unsigned TMPL_WORDS = 32;
+  // Leaf reads ahead of the pushes. The read DMA's stream command FIFO (5 deep) holds a fill
+  // held for its spill write with this many leaf reads behind it; raise both together.
   localparam int unsigned LEAF_AHEAD = 4;
   localparam int unsigned SLOT_W = $clog2(STACK_ENTRIES);
   localparam int unsigned WIDX_W = $clog2(NODE_WORDS);
@@ -132,6 +134,7 @@ module hce_cts_tree
   logic [11:0] map_start_q[DEPTH_MAX];
   logic [7:0] map_seq_q[DEPTH_MAX];
   logic [7:0] spill_cnt_q;
+  logic [7:0] fill_seq;
   logic [SLOT_W-1:0] fill_slot_q;
   logic [SLOT_W-1:0] fb_slot_q;
   logic err_sent_q;
@@ -232,12 +235,14 @@ module hce_cts_tree
   // Job registers. The on-chip limit is the smallest non-zero of the descriptor's stack_limit,
   // the core's tree_limit and STACK_ENTRIES, and at least 2.
   // ---------------------------------------------------------------------------------------------
+  // The compares are 9 bits wide: a limit of 128 to 255 must not lose bit 7 to the LIMIT_W
+  // bits of a 64-entry stack (130 would read as 2). A limit taken is below limit_d, so it fits.
   always_comb begin
     limit_d = LIMIT_W'(STACK_ENTRIES);
-    if ((tree_limit_i != 8'd0) && (LIMIT_W'(tree_limit_i) < limit_d)) begin
+    if ((tree_limit_i != 8'd0) && ({1'b0, tree_limit_i} < 9'(limit_d))) begin
       limit_d = LIMIT_W'(tree_limit_i);
     end
-    if ((tp.stack_limit != 8'd0) && (LIMIT_W'(tp.stack_limit) < limit_d)) begin
+    if ((tp.stack_limit != 8'd0) && ({1'b0, tp.stack_limit} < 9'(limit_d))) begin
       limit_d = LIMIT_W'(tp.stack_limit);
     end
     if (limit_d < LIMIT_W'(2)) begin
@@ -375,8 +380,18 @@ module hce_cts_tree
       out_start = 1'b0;
       out_root  = 1'b0;
     end
+    // A kill drops the job at once: no output burst starts in its cycle (a spill burst would be
+    // counted in the core's spill sequence after its job ended).
     if (ctrl_cts_kill_i) begin
-      state_d = ST_IDLE;
+      state_d   = ST_IDLE;
+      do_spill  = 1'b0;
+      out_start = 1'b0;
+      out_root  = 1'b0;
+    end
+    // A start in the cycle of a kill (the previous job's end) belongs to the next job: the
+    // sequencer is idle then, so nothing of the ended job is left to drop.
+    if (ctrl_cts_start_i) begin
+      state_d = ST_RUN;
     end
   end
 
@@ -455,6 +470,15 @@ module hce_cts_tree
       spill_cnt_q <= spill_cnt_q + 8'd1;
     end
   end
+
+  // Sequence number of a fill. The read DMA releases a spill read while (done - seq) mod 256 is
+  // below 128, so an entry spilled 128 or more bursts ago (a deep tree at a small limit: its
+  // left subtree waits in the scratch buffer while the right one spills and fills) would be
+  // held for ever behind its own number. Its burst is long complete (far fewer than 128 bursts
+  // are in flight), so its read carries the current count instead: it waits at most for the
+  // bursts still in flight.
+  assign fill_seq = (((spill_cnt_q - map_seq_q[below_idx]) & 8'h80) != 8'h00) ? spill_cnt_q :
+      map_seq_q[below_idx];
 
   // ---------------------------------------------------------------------------------------------
   // Pass descriptor
@@ -535,7 +559,7 @@ module hce_cts_tree
       .alloc_slot_i(free_first),
       .fill_req_i  (fill_req),
       .fill_addr_i (fill_addr),
-      .fill_seq_i  (map_seq_q[below_idx]),
+      .fill_seq_i  (fill_seq),
       .fill_slot_i (free_first),
       .fill_ack_o  (fill_ack),
       .fill_done_o (fill_done),
@@ -744,11 +768,11 @@ module hce_cts_tree
     if (!rst_ni) begin
       err_sent_q <= 1'b0;
       job_q      <= 1'b0;
-    end else if (ctrl_cts_kill_i) begin
-      job_q <= 1'b0;
     end else if (ctrl_cts_start_i) begin
       err_sent_q <= 1'b0;
       job_q      <= 1'b1;
+    end else if (ctrl_cts_kill_i) begin
+      job_q <= 1'b0;
     end else if (job_err) begin
       err_sent_q <= 1'b1;
     end
