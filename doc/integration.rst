@@ -367,8 +367,9 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
 
 Figures of ``make synth`` on the design of this release (context store, key store and
 key-load path, sessions, pairing, retry, RAS paths, the chain and tree sequencers of main, the
-bus domain split into ``hce_bus_dma`` and the register slice below), before placement. Cells
-are ASAP7 standard cells; the seven RAM macros are counted apart.
+bus domain split into ``hce_bus_dma`` and the register slice below; measured before the
+padding unit was split into its sub-modules, which this run does not include), before
+placement. Cells are ASAP7 standard cells; the seven RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
