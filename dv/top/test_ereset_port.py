@@ -31,8 +31,16 @@ class test_ereset_port(HceBaseTest):
     MAX_CYCLES = 500_000
 
     def drop_jobs(self):
+        cocotb.start_soon(self.drop_at_ack())
+
+    async def drop_at_ack(self):
+        """The jobs are dropped at the guard's acknowledge, where the internal reset asserts,
+        and not at eresetn: until then the port takes what was granted before the request, so
+        a write burst whose AW was taken before eresetn may complete with its data (doc/axi.rst,
+        Reset, step 2) and is checked against its job's buffer. Writes reported after the
+        acknowledge belong to transactions issued after it and must go to live buffers."""
         env = self.env
-        cocotb.start_soon(env.mark_port_reset())
+        await env.mark_port_reset()
         env.sb.drop_all()
         env.driver.forget_queues()
 

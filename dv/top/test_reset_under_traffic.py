@@ -31,14 +31,20 @@ class test_reset_under_traffic(HceBaseTest):
         await self.run_seqs(seqs)
 
     def drop_jobs(self):
-        """At the reset's assertion: jobs in flight get no completion, and any later write
-        into their rings or buffers is a stray write."""
+        """At the internal reset: jobs in flight get no completion, and any later write into
+        their rings or buffers is a stray write."""
+        if self.e_only:
+            # the port guard serves eresetn before the internal reset: what was granted before
+            # the request still reaches memory, and the port rules apply from its acknowledge on
+            cocotb.start_soon(self.drop_at_ack())
+        else:
+            self.env.sb.drop_all()
+            self.env.driver.forget_queues()
+
+    async def drop_at_ack(self):
+        await self.env.mark_port_reset()
         self.env.sb.drop_all()
         self.env.driver.forget_queues()
-        if self.e_only:
-            # the port guard serves eresetn before the internal reset: the port rules apply
-            # from its acknowledge on
-            cocotb.start_soon(self.env.mark_port_reset())
 
     async def body(self):
         env = self.env
