@@ -148,7 +148,10 @@ Verification of the reset sequence: ``test_axi_guard`` (``dv/unit/wdma``, three 
 the acknowledge 4 to 12 cycles after the request in the main configuration with AW and W
 stalled about half of the time) checks steps 2 to 6 at the port; the top-level
 ``test_ereset_port`` and ``test_reset_under_traffic`` (``make -C dv/top``) check the port rules
-of a reset from the guard's acknowledge on, with the memory still answering.
+of a reset from the guard's acknowledge on, with the memory still answering. Both drop the
+jobs in flight at the acknowledge, not at ``eresetn``: a write burst granted before the request
+may still complete with its data in between (step 2) and is checked against its job's buffer;
+any write issued after the acknowledge must go to a live buffer or ring.
 
 Port checker
 ------------
