@@ -21,8 +21,8 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
 UNIT_TESTS := async_fifo common_cells core pad \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
-              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb disp.dc disp.sb \
-              cts_chain.21 cts_chain.8 cluster_ctx cts_tree.tree cts_tree.seq
+              rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
+              disp.dc disp.sb cts_chain.21 cts_chain.8 cluster_ctx cts_tree.tree cts_tree.seq
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -30,6 +30,7 @@ VAR_csr     := CONFIG
 VAR_rdma    := CONFIG
 VAR_wdma    := CONFIG
 VAR_ctx     := CONFIG
+VAR_key     := CONFIG
 VAR_disp    := CONFIG
 VAR_cts_chain := TMPL_WORDS
 VAR_cts_tree := TB
@@ -46,7 +47,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
-        synth-pad synth-qm synth-disp formal \
+        synth-pad synth-qm synth-disp synth-key formal \
         clean \
         $(addprefix test-,$(SUITES))
 
@@ -162,6 +163,12 @@ synth-qm:
 synth-disp:
 	@BUILD_DIR=$(BUILD)/synth/hce_dispatcher bash syn/synth_unit.sh hce_dispatcher \
 	  rtl/disp/disp.f eclk
+
+# synth-key: the key store synthesized for ASAP7 and timed at eclk 400 MHz (slow corner); its
+# RAM wrapper is synthesized as flops here (no macro in a unit run).
+synth-key:
+	@BUILD_DIR=$(BUILD)/synth/hce_key_store bash syn/synth_unit.sh hce_key_store \
+	  rtl/key/key.f eclk
 
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal

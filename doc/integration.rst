@@ -211,8 +211,8 @@ Ports
      - in
      - 8 (``KEY_ID_W``)
      - key slot; the port has the package's fixed slot width in every configuration (as the
-       key-load payload and ``REG_KEY_CTRL``); slots at or above ``NUM_KEYS`` are refused by
-       the key store
+       key-load payload and ``REG_KEY_CTRL``); an offer naming a slot at or above
+       ``NUM_KEYS`` is taken at once and dropped
    * - ``key_data_i``
      - in
      - 512
@@ -220,11 +220,11 @@ Ports
    * - ``key_len_i``
      - in
      - 7
-     - key length in bytes, 1..64
+     - key length in bytes, 0..64 (more is taken as 64); ignored for a zeroize
    * - ``key_policy_i``
      - in
      - 8
-     - ``hce_key_policy_t``
+     - ``hce_key_policy_t``; bit 0 (``sideband``) is set by the block for every sideband load
    * - ``key_zeroize_i``
      - in
      - 1
@@ -242,6 +242,22 @@ The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1
 read or completion record write, 2 node-stack spill), bits [3:0] the index within the class.
 All bursts are INCR with the full data width and never cross a 4 KiB boundary.
 
+Key sideband port
+-----------------
+
+The SoC key manager offers one operation at a time: ``key_valid_i`` with slot, key, length,
+policy and ``key_zeroize_i``, held until ``key_ready_o`` is high at an aclk edge (the key
+manager may clear its copy then). The key-load arbiter takes the sideband port and the CSR
+staging register (``KEY_CTRL`` commit, ``KEY_ZEROIZE``) in round robin into the key-load FIFO
+(4 entries, aclk to eclk), so neither source starves the other and each source's operations
+reach the key store in their own order. ``key_ready_o`` is therefore low while the FIFO is full
+or the CSR staging register has the turn; the FIFO fills while the key store waits for the jobs
+that hold the slot of the operation at its head (Key store page). An offer for a slot at or
+above ``NUM_KEYS`` is taken in its cycle and changes nothing. Software sees the result in
+``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The key bits of an operation
+stay in its FIFO entry until a later operation overwrites it (a zeroize writes zero key bits);
+an integrator who needs them gone after a load follows it with a zeroize of an unused slot.
+
 Interrupts
 ----------
 
@@ -254,8 +270,7 @@ bits with a write of ones to ``INTR_RAW``.
 Ports and paths without a unit
 ------------------------------
 
-The block has no key store, no context store and no node-stack spill. These ports and paths
-have fixed behaviour:
+The block has no node-stack spill yet. These ports and paths have fixed behaviour:
 
 .. list-table::
    :header-rows: 1
@@ -263,17 +278,6 @@ have fixed behaviour:
    * - Port or path
      - Value
      - Reason
-   * - ``key_ready_o``
-     - held 0
-     - no key store: a sideband key offer is never taken; ``key_slot_i``, ``key_data_i``,
-       ``key_len_i``, ``key_policy_i`` and ``key_zeroize_i`` are ignored
-   * - CSR key load (``REG_KEY_DATA_BASE``, ``REG_KEY_CTRL``)
-     - discarded
-     - the top level takes the CSR block's key-load request at once and discards it, so key
-       writes complete and never hold back later CSR writes; no slot becomes valid
-   * - key and context registers (``REG_KEY_ZEROIZE`` .. ``REG_CTX_VALID_HI``)
-     - SLVERR
-     - forwarded to the engine registers, which answer SLVERR for them
    * - spill reads and writes (AXI ID class 2)
      - never issued
      - no node-stack spill; the AXI port mux's spill clients are idle
@@ -361,9 +365,11 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` on the design of this release (context store, sessions, pairing,
-retry, RAS paths, the bus domain split into ``hce_bus_dma`` and the register slice below),
-before placement. Cells are ASAP7 standard cells; the six RAM macros are counted apart.
+Figures of ``make synth`` on the design of this release (context store, key store and
+key-load path, sessions, pairing, retry, RAS paths, the chain and tree sequencers of main, the
+bus domain split into ``hce_bus_dma`` and the register slice below; measured before the
+padding unit was split into its sub-modules, which this run does not include), before
+placement. Cells are ASAP7 standard cells; the seven RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -371,26 +377,31 @@ before placement. Cells are ASAP7 standard cells; the six RAM macros are counted
    * - Figure
      - Value
    * - whole block
-     - 673,604 cells (85,672 flops), area 104,162 um2 with the macros
+     - 711,180 cells (91,248 flops), area 109,428 um2 with the macros
    * - RAM macros
-     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_2p_256x138`` (read
-       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
+     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_1p_128x72`` (key store),
+       ``hce_tech_ram_2p_256x138`` (read reorder buffer), 4 x ``hce_tech_ram_2p_32x137``
+       (descriptor buffer)
    * - per unit (cells)
-     - cluster 87,923 to 89,490 each, read DMA 69,810, ``hce_cdc`` 65,982, queue manager
-       47,255, dispatcher 40,047, write DMA 36,824, CSR block with RAS 26,849, completion
-       writer 11,791, context store 6,711, AXI port mux 5,282, RAS event collector 3,370,
-       engine registers 1,558, output arbiter 735, engine command mux 621, read-command
-       arbiter 291, reset 19, top-level glue 663
+     - cluster 88,819 to 89,705 each, ``hce_cdc`` 76,834 (with the key-load FIFO), read DMA
+       71,769, queue manager 47,812, write DMA 40,123, dispatcher 40,018, CSR block with RAS
+       27,396, key store 13,823, completion writer 11,747, RAS event collector 7,747, context
+       store 6,685, AXI port mux 5,283, top-level glue 1,864 (the key-load arbiter among it),
+       engine registers 1,762, output arbiter 745, engine command mux 621, read-command arbiter
+       312, reset 19
    * - aclk setup
-     - worst slack +367 ps, TNS 0: the completion writer's hold register into the write DMA's
-       job-completion output (``u_cplw/hold_q`` to ``u_wdma/job_cpl_o[110]``)
+     - worst slack +386 ps, TNS 0: ``m_axi_bid[0]`` into the write DMA's job-completion output
+       (``u_wdma/job_cpl_o[16]``)
    * - eclk setup
-     - worst slack +386 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
-       session register (``u_seq.gen_lane[0].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[127]``)
+     - worst slack +466 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
+       session register (``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[319]``)
    * - hold
-     - worst slack +17 ps (eclk, synchronizer), +27 ps (aclk)
+     - worst slack +17 ps (eclk), +27 ps (aclk)
    * - run
-     - about 40 minutes, 2.0 GB peak per Yosys process
+     - about 36 minutes
+
+The previous run of the target, before the key store, measured 673,604 cells (85,672 flops)
+and six RAM macros, aclk +367 ps and eclk +386 ps.
 
 An earlier run of the target, on the design before the register slice, missed aclk by -331 ps
 (TNS -13,974 ps), all failing endpoints in the queue manager's queue counters: the path ran

@@ -195,14 +195,16 @@ class HceLaneMonitor(uvm_component):
 
     def _eligible(self) -> List[HceLaneEntry]:
         """WAIT entries that may start now: no older entry of their queue waits, and (on a
-        context) no older entry on the same context is in the window at all; oldest first."""
+        context) no older entry on the same context is in the window at all, unless both only
+        read it (CHAIN and TREE midstates); oldest first."""
         waits = sorted((e for e in self.win.values() if e.state == "wait"), key=lambda e: e.seq)
         out = []
         for e in waits:
             if any(o.seq < e.seq and o.queue == e.queue and o.state == "wait"
                    for o in self.win.values()):
                 continue
-            if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx
+            if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx and
+                                  not (o.reads_ctx_only and e.reads_ctx_only)
                                   for o in self.win.values()):
                 continue
             out.append(e)

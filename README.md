@@ -111,7 +111,7 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 | outstanding writes | 8 | 2 |
 | dispatcher window | 16 | 4 |
 | contexts | 64 | 4 |
-| key slots (parameter; key store not built) | 16 | 2 |
+| key slots | 16 | 2 |
 
 ## Build and test
 
@@ -120,11 +120,11 @@ of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, sl
 read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
 `make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
 both clocks, about 42 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
-`make synth-disp` (one unit), all Yosys for ASAP7 and OpenSTA, needing `FLOW_HOME` with the
-ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, FIFO, credit counter and
-scrub controller); `make -C dv/unit/<unit>` for one unit testbench; `make -C dv/top` for the
-top-level pyuvm tests (`CFG=secure_boot` for the small configuration, `make -C dv/top perf`
-for the measurements).
+`make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing
+`FLOW_HOME` with the ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
+them, FIFO, credit counter and scrub controller); `make -C dv/unit/<unit>` for one unit
+testbench; `make -C dv/top` for the top-level pyuvm tests (`CFG=secure_boot` for the small
+configuration, `make -C dv/top perf` for the measurements).
 
 ## Measured results
 
@@ -146,7 +146,9 @@ figure without a requirement is printed by its test as INFO.
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells | `make synth-core` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
-| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +367 ps, eclk +386 ps, hold +27 / +17 ps; 673,604 cells (85,672 flops) and 6 RAM macros, 104,162 um2 | `make synth` |
+| key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
+| key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +386 ps, eclk +466 ps, hold +27 / +17 ps; 711,180 cells (91,248 flops) and 7 RAM macros, 109,428 um2 | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
@@ -163,10 +165,11 @@ suite and do not fail `make ci`.
 
 Not built yet (descriptors that need them complete `UNSUPPORTED`, with no read and no write):
 - HMAC, KMAC, CHAIN and TREE operations; the chain and tree sequencer, node stacks and spill.
-- Key store: the sideband key port holds `key_ready_o` at 0 and CSR key loads are discarded;
-  key policy, zeroization and KEY_* statuses are specified only; the key-store and node-stack
-  injection and scrub hooks of the engine registers have no RAM. The reliability matrix lists
-  those two injection points as not present.
+- Key store: built (loads and zeroizes over the CSRs and the sideband port, KEY_STATUS,
+  KEY_PENDING, SECDED with injection and scrub), but no job uses it yet: the clusters send no
+  ACQUIRE, so no key reaches a padding unit. The node-stack injection and scrub hooks have no
+  RAM; the reliability matrix lists the node stacks as not present and the key store as
+  exercised by `test_key_load` (scrub rows only, no job row).
 - The residency match of the dispatcher and the cluster does not include a key slot or key
   generation (needed once HMAC and KMAC sessions exist).
 
