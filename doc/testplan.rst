@@ -161,12 +161,13 @@ blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
 Keyed MACs and the key store. ``make -C dv/top mac`` runs ``MAC_TESTS`` (``test_hmac``,
 ``test_kmac``, ``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race``,
 ``test_key_load_mix``, ``test_hmac_latency``); each joins the default set once it passes on main
-and is listed in ``dv/known_failures.txt`` until then. What was run: on this branch's main (no
-key store, no MAC paths) every one of them fails as the specification predicts for such a
-build (HMAC and KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the
-sideband port never ready); with the key store, the cluster's key use and MAC passes and the
-padding unit's MAC framing merged and FEATURE bits 3 and 4 set, all seven pass on both
-configurations, and a key store whose holders are never killed fails ``test_key_status`` and
+and is listed in ``dv/known_failures.txt`` until then. What was run: before the key store
+was built every one of them failed as the specification predicts for such a build (HMAC and
+KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the sideband port never
+ready); with the key store and the key-load path built (main ce80478) the key loads over both
+paths land and read back as specified while HMAC and KMAC jobs still end UNSUPPORTED (FEATURE
+bits 3 and 4 clear), so all seven fail there; in a trial build with the cluster's key use and
+MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations, and a key store whose holders are never killed fails ``test_key_status`` and
 ``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the
 key length passes every MAC test: the key beats and the padding unit use only the key's
 length, so no top-level result shows those bytes (only a bench at the key store's ports can).
