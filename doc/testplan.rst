@@ -167,7 +167,8 @@ KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the sideband
 ready); with the key store and the key-load path built (main ce80478) the key loads over both
 paths land and read back as specified while HMAC and KMAC jobs still end UNSUPPORTED (FEATURE
 bits 3 and 4 clear), so all seven fail there; in a trial build with the cluster's key use and
-MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations, and a key store whose holders are never killed fails ``test_key_status`` and
+MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations, and a
+key store whose holders are never killed fails ``test_key_status`` and
 ``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the
 key length passes every MAC test: the key beats and the padding unit use only the key's
 length, so no top-level result shows those bytes (only a bench at the key store's ports can).
