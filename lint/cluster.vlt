@@ -3,6 +3,15 @@
 // Key slot, the upper context-slot bits (slots are below NUM_CONTEXTS) and CHAIN/TREE
 // parameters of the job are for HMAC, KMAC, CHAIN and TREE, which end ST_UNSUPPORTED here.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'job_i'*"
+// The job decode reads only the fields that select the job's flow and its start descriptors;
+// the slots, fence and interrupt flags are the lane control's and the dispatcher's.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'job_i'*"
+// The chain and tree sequencers are not attached yet (FEAT_CHAIN, FEAT_TREE and FEAT_HMAC are
+// clear): the controller's channels to them have no receiver.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'ctrl_cts_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_pad_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'fb_cts_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_out_ready'*"
 // The FIFO holds at most one entry per lane (a lane never has two blocks in flight), so its
 // ready and count are never needed; the checker asserts the bound.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'blk_fifo_in_ready'*"
@@ -19,12 +28,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
 // String steps do not use the segment-last flag: the recipe lengths end each string.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_pad.sv" -match "*'in_word'*"
-// No key store is attached yet: the key prefix port is tied off and its ready unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
 // The key-store, tree-limit and node-stack ports of the cluster are idle until the key use
 // and the tree sequencer are wired inside it: their inputs are unread, and the engine top
 // leaves the idle outputs open and ties the inputs to their idle values.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_*_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'tree_limit_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'stack_*_i'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"

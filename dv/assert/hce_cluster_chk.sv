@@ -16,51 +16,79 @@ module hce_cluster_chk
 #(
     parameter int unsigned AXI_DATA_W = 128
 ) (
-    input logic                                      clk_i,                  // eclk
-    input logic                                      rst_ni,                 // active low
+    input logic                                       clk_i,                  // eclk
+    input logic                                       rst_ni,                 // active low
     // Cluster ports
-    input logic                                      job_valid_i,            // job channel
-    input logic                                      job_ready_o,            // job channel
-    input hce_core_job_t                             job_i,                  // job channel
-    input logic          [LANES-1:0]                 lane_busy_o,            // lane has a job
-    input logic          [LANES-1:0]                 lane_sha256_o,          // lane runs SHA-256
-    input logic                                      rd_cmd_valid_o,         // read commands
-    input logic                                      rd_cmd_ready_i,         // read commands
-    input hce_rd_cmd_t                               rd_cmd_o,               // read commands
-    input logic          [LANES-1:0]                 rd_valid_i,             // read data
-    input logic          [LANES-1:0]                 rd_ready_o,             // read data
-    input hce_rd_meta_t  [LANES-1:0]                 rd_meta_i,              // read data
-    input logic          [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,              // read data
-    input logic                                      out_valid_o,            // output words
-    input logic                                      out_ready_i,            // output words
-    input hce_out_word_t                             out_o,                  // output words
-    input hce_ecc_evt_t                              par_evt_o,              // parity event
-    input logic                                      ctx_req_valid_o,        // context store
-    input logic                                      ctx_req_ready_i,        // context store
-    input hce_ctx_req_t                              ctx_req_o,              // context store
-    input logic                                      ctx_pad_rs_valid,       // restore write
-    input hce_pad_rs_t                               ctx_pad_rs,             // restore write
-    input logic          [LANES-1:0]                 lane_pad_wait,          // lane restoring
+    input logic                                       job_valid_i,            // job channel
+    input logic                                       job_ready_o,            // job channel
+    input hce_core_job_t                              job_i,                  // job channel
+    input logic           [LANES-1:0]                 lane_busy_o,            // lane has a job
+    input logic           [LANES-1:0]                 lane_sha256_o,          // lane runs SHA-256
+    input logic                                       rd_cmd_valid_o,         // read commands
+    input logic                                       rd_cmd_ready_i,         // read commands
+    input hce_rd_cmd_t                                rd_cmd_o,               // read commands
+    input logic           [LANES-1:0]                 rd_valid_i,             // read data
+    input logic           [LANES-1:0]                 rd_ready_o,             // read data
+    input hce_rd_meta_t   [LANES-1:0]                 rd_meta_i,              // read data
+    input logic           [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,              // read data
+    input logic                                       out_valid_o,            // output words
+    input logic                                       out_ready_i,            // output words
+    input hce_out_word_t                              out_o,                  // output words
+    input hce_ecc_evt_t                               par_evt_o,              // parity event
+    input logic                                       ctx_req_valid_o,        // context store
+    input logic                                       ctx_req_ready_i,        // context store
+    input hce_ctx_req_t                               ctx_req_o,              // context store
+    input logic                                       ctx_pad_rs_valid,       // restore write
+    input hce_pad_rs_t                                ctx_pad_rs,             // restore write
+    input logic           [LANES-1:0]                 lane_pad_wait,          // lane restoring
     // Internal nets
-    input logic                                      ctrl_core_cmd_valid,    // core commands
-    input logic                                      core_ctrl_cmd_ready,    // core commands
-    input hce_core_cmd_t                             ctrl_core_cmd,          // core commands
-    input logic                                      core_ctrl_bb_taken,     // buffer captured
-    input logic                                      pad_core_bb_wr_valid,   // buffer write
-    input hce_bb_wr_t                                pad_core_bb_wr,         // buffer write
-    input logic          [LANES-1:0]                 pad_ctrl_blk_ready,     // block complete
-    input logic          [LANES-1:0]                 ctrl_pad_taken,         // block captured
-    input logic          [LANES-1:0]                 ctrl_pad_flush,         // lane flushed
-    input logic          [LANES-1:0]                 ctrl_pad_hold,          // half in use
-    input logic          [LANES-1:0]                 ctrl_seq_start,         // lane start
-    input logic          [LANES-1:0]                 ctrl_pad_start,         // lane start
-    input logic          [LANES-1:0]                 seq_ctrl_idle,          // sequencer idle
-    input logic                                      ctrl_sqz_cmd_valid,     // squeeze commands
-    input logic                                      sqz_ctrl_cmd_ready,     // squeeze commands
-    input hce_sqz_cmd_t                              ctrl_sqz_cmd,           // squeeze commands
-    input logic          [LANES-1:0]                 ctrl_out_status_valid,  // status words
-    input logic          [LANES-1:0]                 out_ctrl_status_ready,  // status words
-    input hce_out_word_t [LANES-1:0]                 ctrl_out_status         // status words
+    input logic                                       ctrl_core_cmd_valid,    // core commands
+    input logic                                       core_ctrl_cmd_ready,    // core commands
+    input hce_core_cmd_t                              ctrl_core_cmd,          // core commands
+    input logic                                       core_ctrl_bb_taken,     // buffer captured
+    input logic                                       pad_core_bb_wr_valid,   // buffer write
+    input hce_bb_wr_t                                 pad_core_bb_wr,         // buffer write
+    input logic           [LANES-1:0]                 pad_ctrl_blk_ready,     // block complete
+    input logic           [LANES-1:0]                 ctrl_pad_taken,         // block captured
+    input logic           [LANES-1:0]                 ctrl_pad_flush,         // lane flushed
+    input logic           [LANES-1:0]                 ctrl_pad_hold,          // half in use
+    input logic           [LANES-1:0]                 ctrl_seq_start,         // lane start
+    input logic           [LANES-1:0]                 ctrl_pad_start,         // lane start
+    input logic           [LANES-1:0]                 seq_ctrl_idle,          // sequencer idle
+    input logic                                       ctrl_sqz_cmd_valid,     // squeeze commands
+    input logic                                       sqz_ctrl_cmd_ready,     // squeeze commands
+    input hce_sqz_cmd_t                               ctrl_sqz_cmd,           // squeeze commands
+    input logic           [LANES-1:0]                 ctrl_out_status_valid,  // status words
+    input logic           [LANES-1:0]                 out_ctrl_status_ready,  // status words
+    input hce_out_word_t  [LANES-1:0]                 ctrl_out_status,        // status words
+    // Key-store port and key words
+    input logic                                       key_req_valid_o,        // key requests
+    input logic                                       key_req_ready_i,        // key requests
+    input hce_key_req_t                               key_req_o,              // key requests
+    input logic                                       key_beat_valid_i,       // key beats
+    input logic                                       key_beat_ready_o,       // key beats
+    input hce_key_beat_t                              key_beat_i,             // key beats
+    input logic                                       key_pad_valid,          // key words
+    input logic                                       key_pad_ready,          // key words
+    input hce_key_word_t                              key_pad_word,           // key words
+    // Chain and tree sequencer channels
+    input logic           [LANES-1:0]                 cts_ctrl_pass_valid,    // pass descriptors
+    input logic           [LANES-1:0]                 ctrl_cts_pass_ready,    // pass descriptors
+    input hce_cts_pass_t  [LANES-1:0]                 cts_ctrl_pass,          // pass descriptors
+    input logic           [LANES-1:0]                 cts_pad_valid,          // pass messages
+    input logic           [LANES-1:0]                 cts_pad_ready,          // pass messages
+    input hce_byte_word_t [LANES-1:0]                 cts_pad_word,           // pass messages
+    input logic           [LANES-1:0]                 fb_cts_valid,           // feedback words
+    input logic           [LANES-1:0]                 cts_fb_ready,           // feedback words
+    input hce_out_word_t                              sqz_out_word,           // feedback words
+    input logic                                       cts_out_valid,          // tree output
+    input logic                                       cts_out_ready,          // tree output
+    input hce_out_word_t                              cts_out_word,           // tree output
+    input logic           [LANES-1:0]                 ctrl_pad_src_cts,       // message source
+    // Output register sources
+    input logic           [LANES-1:0]                 pick_status,            // STATUS taken
+    input logic                                       pick_sqz,               // squeeze word
+    input logic                                       pick_cts                // tree word
 );
 
   localparam int unsigned BLK_CNT_W = 3;
@@ -166,7 +194,8 @@ module hce_cluster_chk
   logic job_xfer;
   logic job_sha256;
   assign job_xfer   = job_valid_i && job_ready_o;
-  assign job_sha256 = alg_is_sha256_family(job_i.alg);
+  // The pairing class: SHA-224/256 HASH, HMAC and CHAIN jobs (a TREE job has the whole core).
+  assign job_sha256 = alg_is_sha256_family(job_i.alg) && (job_i.op != OP_TREE);
 
   a_job_wide_lane0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -297,9 +326,59 @@ module hce_cluster_chk
         pad_ctrl_blk_ready[l])
     else $error("hce_cluster_chk: block ready dropped before it was taken");
 
+    // A HASH part starts its sequencer and padding unit together; every other padding start
+    // (MAC after the key answer, HMAC outer pass, CHAIN/TREE pass) is one of a running job.
     a_start_pair :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_seq_start[l] == ctrl_pad_start[l])
-    else $error("hce_cluster_chk: sequencer and padding unit started apart");
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctrl_seq_start[l] && (job_i.op == OP_HASH) |-> ctrl_pad_start[l])
+    else $error("hce_cluster_chk: HASH part started its sequencer without its padding");
+
+    a_start_late :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ctrl_pad_start[l] && !ctrl_seq_start[l] |-> lane_busy_o[l])
+    else $error("hce_cluster_chk: padding start on a lane without a job");
+
+    // Chain and tree sequencer channels of the lane.
+    hce_hs_chk #(
+        .WIDTH($bits(hce_cts_pass_t))
+    ) u_pass_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cts_ctrl_pass_valid[l]),
+        .ready_i(ctrl_cts_pass_ready[l]),
+        .data_i (cts_ctrl_pass[l])
+    );
+
+    hce_hs_chk #(
+        .WIDTH($bits(hce_byte_word_t))
+    ) u_cts_pad_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(cts_pad_valid[l]),
+        .ready_i(cts_pad_ready[l]),
+        .data_i (cts_pad_word[l])
+    );
+
+    hce_hs_chk #(
+        .WIDTH($bits(hce_out_word_t))
+    ) u_fb_hs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(fb_cts_valid[l]),
+        .ready_i(cts_fb_ready[l]),
+        .data_i (sqz_out_word)
+    );
+
+    // The padding unit takes the cts's words only on a lane that selects them.
+    a_cts_pad_sel :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_pad_valid[l] && cts_pad_ready[l] |-> ctrl_pad_src_cts[l])
+    else $error("hce_cluster_chk: cts message word taken by a lane that selects the sequencer");
+
+    a_pass_msg_len :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_ctrl_pass_valid[l] |-> cts_ctrl_pass[l].msg_len != '0)
+    else $error("hce_cluster_chk: pass descriptor with an empty message");
 
     // The sequencer's start takes part in the command arbitration of its own cycle, which is
     // only sound on an idle lane (nothing pending, every issued command's beats in).
@@ -329,5 +408,70 @@ module hce_cluster_chk
   a_blocks_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) blk_issued_q <= BLK_CNT_W'(LANES))
   else $error("hce_cluster_chk: more CORE_BLOCKs in flight than lanes");
+
+  // -----------------------------------------------------------------------------------------
+  // Key-store port, key words, tree output and the output register's source select
+  // -----------------------------------------------------------------------------------------
+  hce_hs_chk #(
+      .WIDTH($bits(hce_key_req_t))
+  ) u_key_req_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(key_req_valid_o),
+      .ready_i(key_req_ready_i),
+      .data_i (key_req_o)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_key_beat_t))
+  ) u_key_beat_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(key_beat_valid_i),
+      .ready_i(key_beat_ready_o),
+      .data_i (key_beat_i)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_key_word_t))
+  ) u_key_pad_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(key_pad_valid),
+      .ready_i(key_pad_ready),
+      .data_i (key_pad_word)
+  );
+
+  hce_hs_chk #(
+      .WIDTH($bits(hce_out_word_t))
+  ) u_cts_out_hs (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cts_out_valid),
+      .ready_i(cts_out_ready),
+      .data_i (cts_out_word)
+  );
+
+  // A key request names a lane of the core; a key word reaches the padding unit only for a
+  // lane with a job.
+  a_key_pad_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_pad_valid |-> lane_busy_o[key_pad_word.lane])
+  else $error("hce_cluster_chk: key word for a lane without a job");
+
+  a_key_beat_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      key_beat_valid_i |-> (key_beat_i.nbytes >= 4'd1) && (key_beat_i.nbytes <= 4'd8))
+  else $error("hce_cluster_chk: key beat with a byte count outside 1..8");
+
+  // One source loads the output register per cycle.
+  hce_onehot_chk #(
+      .N(LANES + 2)
+  ) u_out_src_onehot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .en_i  (1'b0),
+      .vec_i ({pick_cts, pick_sqz, pick_status})
+  );
 
 endmodule

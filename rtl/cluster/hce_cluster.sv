@@ -15,7 +15,8 @@ module hce_cluster
   import hce_cluster_pkg::*;
 #(
     parameter int unsigned CORE_ID    = 0,
-    parameter int unsigned AXI_DATA_W = 128
+    parameter int unsigned AXI_DATA_W = 128,
+    parameter logic [31:0] FEATURES   = HCE_FEATURES  // FEAT_* bits: functions run
 ) (
     input  logic                                        clk_i,                // eclk
     input  logic                                        rst_ni,               // eclk reset, low
@@ -134,10 +135,49 @@ module hce_cluster
   logic              [      LANES-1:0]                  lane_untaken;
   logic              [      LANES-1:0]                  lane_sqz_idle;
   logic              [      LANES-1:0]                  lane_pad_wait;
-  // Key-store prefix port (no key store attached in this build)
+  // Key-store port <-> lane control, key words to the padding unit
+  logic              [      LANES-1:0]                  ctrl_key_acquire;
+  logic              [   KEY_ID_W-1:0]                  ctrl_key_slot;
+  hce_op_e                                              ctrl_key_jop;
+  hce_alg_e                                             ctrl_key_alg;
+  logic              [      LANES-1:0]                  ctrl_key_fetch;
+  logic              [      LANES-1:0]                  ctrl_key_end;
+  logic              [      LANES-1:0]                  key_ctrl_rsp_valid;
+  hce_status_e       [      LANES-1:0]                  key_ctrl_rsp_status;
+  logic              [      LANES-1:0][KEY_BYTES_W-1:0] key_ctrl_rsp_len;
+  logic              [      LANES-1:0][            7:0] key_ctrl_rsp_gen;
+  logic              [      LANES-1:0]                  key_ctrl_zeroized;
+  logic              [      LANES-1:0]                  key_ctrl_ecc;
+  logic              [      LANES-1:0]                  key_ctrl_idle;
   logic                                                 key_pad_valid;
   logic                                                 key_pad_ready;
   hce_key_word_t                                        key_pad_word;
+  // Padding unit message input: the sequencer's or the chain and tree sequencer's words
+  logic              [      LANES-1:0]                  ctrl_pad_src_cts;
+  logic              [      LANES-1:0]                  msg_pad_valid;
+  logic              [      LANES-1:0]                  pad_msg_ready;
+  hce_byte_word_t    [      LANES-1:0]                  msg_pad_word;
+  // Controller <-> chain and tree sequencer (of the lane's job)
+  logic              [      LANES-1:0]                  ctrl_cts_start;
+  hce_cts_job_t                                         ctrl_cts_job;
+  logic              [      LANES-1:0]                  ctrl_cts_kill;
+  logic              [      LANES-1:0]                  ctrl_cts_tree;
+  logic              [      LANES-1:0]                  cts_ctrl_pass_valid;
+  logic              [      LANES-1:0]                  ctrl_cts_pass_ready;
+  hce_cts_pass_t     [      LANES-1:0]                  cts_ctrl_pass;
+  logic              [      LANES-1:0]                  cts_ctrl_done;
+  logic              [      LANES-1:0]                  cts_ctrl_err;
+  hce_status_e       [      LANES-1:0]                  cts_ctrl_err_status;
+  logic              [      LANES-1:0][           15:0] cts_ctrl_err_detail;
+  logic              [      LANES-1:0]                  cts_ctrl_idle;
+  logic              [      LANES-1:0]                  cts_pad_valid;
+  logic              [      LANES-1:0]                  cts_pad_ready;
+  hce_byte_word_t    [      LANES-1:0]                  cts_pad_word;
+  logic              [      LANES-1:0]                  fb_cts_valid;
+  logic              [      LANES-1:0]                  cts_fb_ready;
+  logic                                                 cts_out_valid;
+  logic                                                 cts_out_ready;
+  hce_out_word_t                                        cts_out_word;
   // Padding -> core
   logic                                                 pad_core_bb_wr_valid;
   hce_bb_wr_t                                           pad_core_bb_wr;
@@ -168,6 +208,8 @@ module hce_cluster
   logic                                                 sqz_out_valid;
   logic                                                 sqz_out_ready;
   hce_out_word_t                                        sqz_out_word;
+  logic                                                 sqz_out_fb;
+  logic              [  LANE_ID_W-1:0]                  sqz_out_lane;
   // Controller -> output mux, one STATUS register per lane
   logic              [      LANES-1:0]                  ctrl_out_status_valid;
   logic              [      LANES-1:0]                  out_ctrl_status_ready;
@@ -197,17 +239,73 @@ module hce_cluster
       .seq_pad_word_o    (seq_pad_word)
   );
 
-  assign key_pad_valid       = 1'b0;
-  assign key_pad_word        = '0;
+  // -----------------------------------------------------------------------------------------
+  // Key-store port: requests of both lanes, answers, key words to the padding unit
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_key u_key (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lane_acquire_i  (ctrl_key_acquire),
+      .lane_slot_i     (ctrl_key_slot),
+      .lane_jop_i      (ctrl_key_jop),
+      .lane_alg_i      (ctrl_key_alg),
+      .lane_fetch_i    (ctrl_key_fetch),
+      .lane_end_i      (ctrl_key_end),
+      .lane_kill_i     (lane_kill),
+      .key_rsp_valid_o (key_ctrl_rsp_valid),
+      .key_rsp_status_o(key_ctrl_rsp_status),
+      .key_rsp_len_o   (key_ctrl_rsp_len),
+      .key_rsp_gen_o   (key_ctrl_rsp_gen),
+      .key_zeroized_o  (key_ctrl_zeroized),
+      .key_ecc_o       (key_ctrl_ecc),
+      .key_idle_o      (key_ctrl_idle),
+      .key_req_valid_o (key_req_valid_o),
+      .key_req_ready_i (key_req_ready_i),
+      .key_req_o       (key_req_o),
+      .key_rsp_valid_i (key_rsp_valid_i),
+      .key_rsp_i       (key_rsp_i),
+      .key_beat_valid_i(key_beat_valid_i),
+      .key_beat_ready_o(key_beat_ready_o),
+      .key_beat_i      (key_beat_i),
+      .key_kill_i      (key_kill_i),
+      .key_pad_valid_o (key_pad_valid),
+      .key_pad_ready_i (key_pad_ready),
+      .key_pad_word_o  (key_pad_word)
+  );
 
-  // Key store and node stack ports: idle until the key use and the tree sequencer are wired.
-  assign key_req_valid_o     = 1'b0;
-  assign key_req_o           = '0;
-  assign key_beat_ready_o    = 1'b1;
+  // -----------------------------------------------------------------------------------------
+  // Chain and tree sequencers: not attached in this build (FEAT_CHAIN, FEAT_TREE and FEAT_HMAC
+  // clear), their channels idle.
+  // -----------------------------------------------------------------------------------------
+  assign cts_ctrl_pass_valid = '0;
+  assign cts_ctrl_pass       = '0;
+  assign cts_ctrl_done       = '0;
+  assign cts_ctrl_err        = '0;
+  assign cts_ctrl_err_status = {LANES{ST_OK}};
+  assign cts_ctrl_err_detail = '0;
+  assign cts_ctrl_idle       = '1;
+  assign cts_pad_valid       = '0;
+  assign cts_pad_word        = '0;
+  assign cts_fb_ready        = '1;
+  assign cts_out_valid       = 1'b0;
+  assign cts_out_word        = '0;
+  assign sqz_out_fb          = 1'b0;
+  assign sqz_out_lane        = '0;
+
+  // Node stack RAS points: no node stack in this build.
   assign stack_inj_fired_o   = 1'b0;
   assign stack_evt_o         = '0;
   assign stack_scrub_valid_o = 1'b0;
   assign stack_scrub_addr_o  = '0;
+
+  // The padding unit's message input of each lane: the sequencer's words, or the chain and
+  // tree sequencer's (CHAIN/TREE passes, HMAC outer pass), as the lane control selects.
+  for (genvar l = 0; l < LANES; l++) begin : gen_msg
+    assign msg_pad_valid[l] = ctrl_pad_src_cts[l] ? cts_pad_valid[l] : seq_pad_valid[l];
+    assign msg_pad_word[l]  = ctrl_pad_src_cts[l] ? cts_pad_word[l] : seq_pad_word[l];
+    assign seq_pad_ready[l] = !ctrl_pad_src_cts[l] && pad_msg_ready[l];
+    assign cts_pad_ready[l] = ctrl_pad_src_cts[l] && pad_msg_ready[l];
+  end
 
   hce_pad u_pad (
       .clk_i                 (clk_i),
@@ -219,9 +317,9 @@ module hce_cluster
       .ctrl_pad_hold_i       (ctrl_pad_hold),
       .pad_ctrl_blk_ready_o  (pad_ctrl_blk_ready),
       .pad_ctrl_blk_final_o  (pad_ctrl_blk_final),
-      .seq_pad_valid_i       (seq_pad_valid),
-      .seq_pad_ready_o       (seq_pad_ready),
-      .seq_pad_word_i        (seq_pad_word),
+      .seq_pad_valid_i       (msg_pad_valid),
+      .seq_pad_ready_o       (pad_msg_ready),
+      .seq_pad_word_i        (msg_pad_word),
       .ctx_pad_rs_valid_i    (ctx_pad_rs_valid),
       .ctx_pad_rs_i          (ctx_pad_rs),
       .pad_ctrl_idle_o       (pad_ctrl_idle),
@@ -233,7 +331,9 @@ module hce_cluster
       .pad_core_bb_wr_o      (pad_core_bb_wr)
   );
 
-  hce_cluster_ctrl u_ctrl (
+  hce_cluster_ctrl #(
+      .FEATURES(FEATURES)
+  ) u_ctrl (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .job_valid_i            (job_valid_i),
@@ -251,8 +351,34 @@ module hce_cluster
       .ctrl_pad_start_o       (ctrl_pad_start),
       .ctrl_pad_job_o         (ctrl_pad_job),
       .ctrl_pad_flush_o       (ctrl_pad_flush),
+      .ctrl_pad_src_cts_o     (ctrl_pad_src_cts),
       .pad_ctrl_blk_final_i   (pad_ctrl_blk_final),
       .pad_ctrl_idle_i        (pad_ctrl_idle),
+      .ctrl_cts_start_o       (ctrl_cts_start),
+      .ctrl_cts_job_o         (ctrl_cts_job),
+      .ctrl_cts_kill_o        (ctrl_cts_kill),
+      .ctrl_cts_tree_o        (ctrl_cts_tree),
+      .cts_ctrl_pass_valid_i  (cts_ctrl_pass_valid),
+      .ctrl_cts_pass_ready_o  (ctrl_cts_pass_ready),
+      .cts_ctrl_pass_i        (cts_ctrl_pass),
+      .cts_ctrl_done_i        (cts_ctrl_done),
+      .cts_ctrl_err_i         (cts_ctrl_err),
+      .cts_ctrl_err_status_i  (cts_ctrl_err_status),
+      .cts_ctrl_err_detail_i  (cts_ctrl_err_detail),
+      .cts_ctrl_idle_i        (cts_ctrl_idle),
+      .ctrl_key_acquire_o     (ctrl_key_acquire),
+      .ctrl_key_slot_o        (ctrl_key_slot),
+      .ctrl_key_jop_o         (ctrl_key_jop),
+      .ctrl_key_alg_o         (ctrl_key_alg),
+      .ctrl_key_fetch_o       (ctrl_key_fetch),
+      .ctrl_key_end_o         (ctrl_key_end),
+      .key_ctrl_rsp_valid_i   (key_ctrl_rsp_valid),
+      .key_ctrl_rsp_status_i  (key_ctrl_rsp_status),
+      .key_ctrl_rsp_len_i     (key_ctrl_rsp_len),
+      .key_ctrl_rsp_gen_i     (key_ctrl_rsp_gen),
+      .key_ctrl_zeroized_i    (key_ctrl_zeroized),
+      .key_ctrl_ecc_i         (key_ctrl_ecc),
+      .key_ctrl_idle_i        (key_ctrl_idle),
       .lane_req_o             (lane_req),
       .lane_cmd_o             (lane_cmd),
       .lane_digest_o          (lane_digest),
@@ -399,36 +525,62 @@ module hce_cluster
   // -----------------------------------------------------------------------------------------
   // Output mux and register
   // -----------------------------------------------------------------------------------------
+  // Sources: the squeeze unit's DATA words (feedback words go to the lane's chain and tree
+  // sequencer instead), the tree sequencer's spill bursts and one-leaf root, and the two STATUS
+  // registers. An open burst takes only words of its own job and source, or its job's STATUS
+  // word, which closes it. Every job's STATUS word follows its last DATA word from its own lane
+  // register, so a burst whose remaining DATA words were dropped by a kill is still closed, and
+  // a STATUS word of the other lane that waits for the burst never holds up the one that
+  // closes it.
+  typedef enum logic {
+    OUT_SRC_SQZ = 1'b0,
+    OUT_SRC_CTS = 1'b1
+  } hce_out_src_e;
+
   logic                         out_valid_q;
   hce_out_word_t                out_word_q;
   logic                         out_free;
   logic                         burst_open_q;
   logic          [JOB_ID_W-1:0] burst_job_q;
+  hce_out_src_e                 burst_src_q;
+  logic                         sqz_data;
   logic                         sqz_ok;
+  logic                         cts_drop;
+  logic                         cts_ok;
   logic          [   LANES-1:0] status_ok;
   logic          [   LANES-1:0] pick_status;
   logic                         pick_sqz;
+  logic                         pick_cts;
   hce_out_word_t                status_word;
 
-  // An open burst takes only words of its own job: its DATA words or its STATUS word, which
-  // closes it. Every job's STATUS word follows its last DATA word from its own lane register,
-  // so a burst whose remaining DATA words were dropped by a kill is still closed, and a STATUS
-  // word of the other lane that waits for the burst never holds up the one that closes it.
   assign out_free = !out_valid_q || out_ready_i;
-  assign sqz_ok = sqz_out_valid && !ctrl_out_sqz_drop &&
-      (!burst_open_q || (sqz_out_word.job_id == burst_job_q));
+  assign sqz_data = sqz_out_valid && !sqz_out_fb && !ctrl_out_sqz_drop;
+  assign sqz_ok = sqz_data &&
+      (!burst_open_q || ((burst_src_q == OUT_SRC_SQZ) && (sqz_out_word.job_id == burst_job_q)));
+  // The tree sequencer runs on lane 0 only; a killed job's words are dropped.
+  assign cts_drop = cts_out_valid && lane_drop[0];
+  assign cts_ok = cts_out_valid && !cts_drop && (!burst_open_q || (burst_src_q == OUT_SRC_CTS));
   for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
     assign status_ok[l] = ctrl_out_status_valid[l] &&
         (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
   end
   // A STATUS word goes first (lane 0, then lane 1): it either closes its own job's burst or
-  // starts no burst.
+  // starts no burst; then the tree sequencer's burst, then the squeeze word.
   assign pick_status[0] = out_free && status_ok[0];
   assign pick_status[1] = out_free && status_ok[1] && !status_ok[0];
-  assign pick_sqz = out_free && sqz_ok && (status_ok == '0);
+  assign pick_cts = out_free && cts_ok && (status_ok == '0);
+  assign pick_sqz = out_free && sqz_ok && (status_ok == '0) && !cts_ok;
   assign status_word = status_ok[0] ? ctrl_out_status[0] : ctrl_out_status[1];
 
-  assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz;
+  // Feedback words go to the chain or tree sequencer of their lane (the squeeze command's).
+  for (genvar l = 0; l < LANES; l++) begin : gen_fb
+    assign fb_cts_valid[l] = sqz_out_valid && sqz_out_fb && !ctrl_out_sqz_drop &&
+        (sqz_out_lane == LANE_ID_W'(l));
+  end
+
+  assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz ||
+      (sqz_out_fb && cts_fb_ready[sqz_out_lane]);
+  assign cts_out_ready = cts_drop || pick_cts;
   assign out_ctrl_status_ready = pick_status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -436,13 +588,15 @@ module hce_cluster
       out_valid_q  <= 1'b0;
       burst_open_q <= 1'b0;
     end else begin
-      if ((pick_status != '0) || pick_sqz) begin
+      if ((pick_status != '0) || pick_sqz || pick_cts) begin
         out_valid_q <= 1'b1;
       end else if (out_ready_i) begin
         out_valid_q <= 1'b0;
       end
       if (pick_status != '0) begin
         burst_open_q <= 1'b0;
+      end else if (pick_cts) begin
+        burst_open_q <= !cts_out_word.burst_end;
       end else if (pick_sqz) begin
         burst_open_q <= !sqz_out_word.burst_end;
       end
@@ -452,9 +606,14 @@ module hce_cluster
   always_ff @(posedge clk_i) begin
     if (pick_status != '0) begin
       out_word_q <= status_word;
+    end else if (pick_cts) begin
+      out_word_q  <= cts_out_word;
+      burst_job_q <= cts_out_word.job_id;
+      burst_src_q <= OUT_SRC_CTS;
     end else if (pick_sqz) begin
       out_word_q  <= sqz_out_word;
       burst_job_q <= sqz_out_word.job_id;
+      burst_src_q <= OUT_SRC_SQZ;
     end
   end
 

@@ -1,97 +1,164 @@
 // hce_cluster_ctrl: lane control of one core cluster (two lanes).
-// Function : accepts jobs per lane (SHA-224/256 on either lane, two in lockstep; every other
-//            algorithm on lane 0 with both lanes idle), starts the sequencer and the padding
-//            unit, and runs each lane's job through its states: absorb (CORE_INIT, restore of a
-//            session context, blocks), output (per chunk a DIGEST with its squeeze command,
-//            CORE_PERMUTE between XOF chunks; a squeeze part starts at the saved position),
-//            save (non-final parts, XOF squeeze state), clear, status. Core and squeeze
-//            commands go through hce_cluster_issue, saves and restores through
-//            hce_cluster_ctx, STATUS words (with the parity-retry rule) through
-//            hce_cluster_status. Abort, poison, state-bank parity and restore failures end
-//            only their lane's job.
-// Latency  : a job starts the sequencer and padding unit in its accept cycle; a kill acts one
-//            cycle after its event; each lane's status word leaves from its own register;
-//            par_evt_o is registered, two cycles after the STATUS load.
-// Handshake: valid/ready on the job and the per-lane status; lane requests to the issue unit
-//            and the save/restore engine are levels held until granted or done.
+// Function : accepts jobs per lane (hce_cluster_dec gives the lane rule), starts the sequencer,
+//            the padding unit and the chain and tree sequencer, and runs each lane's job as a
+//            series of passes: a pass is CORE_INIT (IV, restore of a session context or of a
+//            CHAIN/TREE midstate, or the SHA-2 midstate register), blocks, then its DIGESTs:
+//            output chunks (CORE_PERMUTE between XOF chunks) or one feedback DIGEST whose words
+//            go back to the chain and tree sequencer. HASH has one pass; HMAC and KMAC wait for
+//            the key store's answer first (the padding starts with the key length), and a final
+//            HMAC part runs the outer pass on its inner digest; CHAIN and TREE take their
+//            passes from the chain and tree sequencer. Then save (non-final parts, XOF squeeze
+//            state), clear, status. Core and squeeze commands go through hce_cluster_issue,
+//            saves and restores through hce_cluster_ctx, STATUS words through
+//            hce_cluster_status, kill events through hce_cluster_kill, key requests through
+//            hce_cluster_key. Every event ends only its lane's job.
+// Latency  : a HASH job starts the sequencer and padding unit in its accept cycle; a later
+//            padding start (MAC answer, HMAC outer pass, CHAIN/TREE pass) in the cycle its lane
+//            is ready, one lane per cycle and before an accept; a kill acts in the cycle its
+//            registered event is present.
+// Handshake: valid/ready on the job, the per-lane status and the pass descriptors; lane
+//            requests to the issue unit and the save/restore engine are levels held until
+//            granted or done.
 module hce_cluster_ctrl
   import hce_pkg::*;
   import hce_cluster_pkg::*;
-(
-    input logic clk_i,  // eclk
-    input logic rst_ni,  // active low
+#(
+    parameter logic [31:0] FEATURES = HCE_FEATURES  // FEAT_* bits: functions this build runs
+) (
+    input  logic                                              clk_i,                    // eclk
+    input  logic                                              rst_ni,                   // low
     // Jobs from the dispatcher
-    input logic job_valid_i,  // offered
-    output logic job_ready_o,  // taken
-    input hce_core_job_t job_i,  // job
-    output logic [LANES-1:0] lane_busy_o,  // has a job
-    output logic [LANES-1:0] lane_sha256_o,  // SHA-224/256
-    input logic [LANES-1:0] abort_i,  // ABORTED
+    input  logic                                              job_valid_i,              // offered
+    output logic                                              job_ready_o,              // taken
+    input  hce_core_job_t                                     job_i,                    // job
+    output logic              [   LANES-1:0]                  lane_busy_o,              // has job
+    output logic              [   LANES-1:0]                  lane_sha256_o,            // pairable
+    input  logic              [   LANES-1:0]                  abort_i,                  // ABORTED
     // Sequencer
-    output logic [LANES-1:0] ctrl_seq_start_o,  // lane starts
-    output hce_seq_job_t ctrl_seq_job_o,  // segments
-    output logic [LANES-1:0] ctrl_seq_kill_o,  // stop, drain
-    input logic [LANES-1:0] seq_ctrl_idle_i,  // lane quiet
-    input logic [LANES-1:0] seq_ctrl_poison_i,  // poisoned
-    input logic [LANES-1:0] seq_ctrl_bus_err_i,  // ... bus
+    output logic              [   LANES-1:0]                  ctrl_seq_start_o,         // starts
+    output hce_seq_job_t                                      ctrl_seq_job_o,           // segments
+    output logic              [   LANES-1:0]                  ctrl_seq_kill_o,          // drain
+    input  logic              [   LANES-1:0]                  seq_ctrl_idle_i,          // quiet
+    input  logic              [   LANES-1:0]                  seq_ctrl_poison_i,        // poisoned
+    input  logic              [   LANES-1:0]                  seq_ctrl_bus_err_i,       // ... bus
     // Padding unit
-    output logic [LANES-1:0] ctrl_pad_start_o,  // lane starts
-    output hce_pad_job_t ctrl_pad_job_o,  // framing
-    output logic [LANES-1:0] ctrl_pad_flush_o,  // drop job
-    input logic [LANES-1:0] pad_ctrl_blk_final_i,  // last block
-    input logic [LANES-1:0] pad_ctrl_idle_i,  // all written
+    output logic              [   LANES-1:0]                  ctrl_pad_start_o,         // starts
+    output hce_pad_job_t                                      ctrl_pad_job_o,           // framing
+    output logic              [   LANES-1:0]                  ctrl_pad_flush_o,         // drop job
+    output logic              [   LANES-1:0]                  ctrl_pad_src_cts_o,       // msg: cts
+    input  logic              [   LANES-1:0]                  pad_ctrl_blk_final_i,     // last blk
+    input  logic              [   LANES-1:0]                  pad_ctrl_idle_i,          // written
+    // Chain and tree sequencer
+    output logic              [   LANES-1:0]                  ctrl_cts_start_o,         // starts
+    output hce_cts_job_t                                      ctrl_cts_job_o,           // its job
+    output logic              [   LANES-1:0]                  ctrl_cts_kill_o,          // job ends
+    output logic              [   LANES-1:0]                  ctrl_cts_tree_o,          // tree's
+    input  logic              [   LANES-1:0]                  cts_ctrl_pass_valid_i,    // pass
+    output logic              [   LANES-1:0]                  ctrl_cts_pass_ready_o,    // taken
+    input  hce_cts_pass_t     [   LANES-1:0]                  cts_ctrl_pass_i,          // ... it
+    input  logic              [   LANES-1:0]                  cts_ctrl_done_i,          // 1 leaf
+    input  logic              [   LANES-1:0]                  cts_ctrl_err_i,           // error
+    input  hce_status_e       [   LANES-1:0]                  cts_ctrl_err_status_i,    // ... st
+    input  logic              [   LANES-1:0][           15:0] cts_ctrl_err_detail_i,    // ... det
+    input  logic              [   LANES-1:0]                  cts_ctrl_idle_i,          // quiet
+    // Key-store port
+    output logic              [   LANES-1:0]                  ctrl_key_acquire_o,       // ACQUIRE
+    output logic              [KEY_ID_W-1:0]                  ctrl_key_slot_o,          // ... slot
+    output hce_op_e                                           ctrl_key_jop_o,           // ... op
+    output hce_alg_e                                          ctrl_key_alg_o,           // ... alg
+    output logic              [   LANES-1:0]                  ctrl_key_fetch_o,         // FETCH
+    output logic              [   LANES-1:0]                  ctrl_key_end_o,           // use over
+    input  logic              [   LANES-1:0]                  key_ctrl_rsp_valid_i,     // answer
+    input  hce_status_e       [   LANES-1:0]                  key_ctrl_rsp_status_i,    // ... st
+    input  logic              [   LANES-1:0][KEY_BYTES_W-1:0] key_ctrl_rsp_len_i,       // ... len
+    input  logic              [   LANES-1:0][            7:0] key_ctrl_rsp_gen_i,       // ... gen
+    input  logic              [   LANES-1:0]                  key_ctrl_zeroized_i,      // zeroize
+    input  logic              [   LANES-1:0]                  key_ctrl_ecc_i,           // key ECC
+    input  logic              [   LANES-1:0]                  key_ctrl_idle_i,          // quiet
     // Issue unit
-    output logic [LANES-1:0] lane_req_o,  // command
-    output hce_core_cmd_t [LANES-1:0] lane_cmd_o,  // ... it
-    output logic [LANES-1:0] lane_digest_o,  // ... DIGEST
-    output hce_sqz_cmd_t [LANES-1:0] lane_sqz_cmd_o,  // ... squeeze
-    input logic [LANES-1:0] lane_gnt_i,  // granted
-    output logic [LANES-1:0] lane_absorbing_o,  // takes blocks
-    output hce_alg_e [LANES-1:0] lane_alg_o,  // algorithm
-    output logic [LANES-1:0] lane_drop_o,  // killed
-    input logic [LANES-1:0] lane_blk_gnt_i,  // in a block
-    input logic [LANES-1:0] lane_untaken_i,  // not captured
-    input logic [LANES-1:0] lane_sqz_idle_i,  // squeeze done
-    output logic [LANES-1:0] lane_pad_wait_o,  // hold padding
+    output logic              [   LANES-1:0]                  lane_req_o,               // command
+    output hce_core_cmd_t     [   LANES-1:0]                  lane_cmd_o,               // ... it
+    output logic              [   LANES-1:0]                  lane_digest_o,            // DIGEST
+    output hce_sqz_cmd_t      [   LANES-1:0]                  lane_sqz_cmd_o,           // squeeze
+    input  logic              [   LANES-1:0]                  lane_gnt_i,               // granted
+    output logic              [   LANES-1:0]                  lane_absorbing_o,         // blocks
+    output hce_alg_e          [   LANES-1:0]                  lane_alg_o,               // alg
+    output logic              [   LANES-1:0]                  lane_drop_o,              // killed
+    input  logic              [   LANES-1:0]                  lane_blk_gnt_i,           // in block
+    input  logic              [   LANES-1:0]                  lane_untaken_i,           // not cap.
+    input  logic              [   LANES-1:0]                  lane_sqz_idle_i,          // sqz done
+    output logic              [   LANES-1:0]                  lane_pad_wait_o,          // hold pad
     // Save/restore engine
-    output logic [LANES-1:0] lane_save_req_o,  // save
-    output logic [LANES-1:0] lane_rst_req_o,  // restore
-    output hce_ctx_lane_req_t [LANES-1:0] lane_ctx_o,  // its fields
-    output logic [LANES-1:0] lane_kill_o,  // killed
-    input logic [LANES-1:0] ctx_lane_done_i,  // finished
-    input hce_ctx_res_e ctx_lane_res_i,  // ... result
-    input hce_ctx_meta_t ctx_lane_meta_i,  // ... meta
-    input logic [LANES-1:0] ctx_lane_lock_i,  // save locked
+    output logic              [   LANES-1:0]                  lane_save_req_o,          // save
+    output logic              [   LANES-1:0]                  lane_rst_req_o,           // restore
+    output hce_ctx_lane_req_t [   LANES-1:0]                  lane_ctx_o,               // fields
+    output logic              [   LANES-1:0]                  lane_kill_o,              // killed
+    input  logic              [   LANES-1:0]                  ctx_lane_done_i,          // finished
+    input  hce_ctx_res_e                                      ctx_lane_res_i,           // result
+    input  hce_ctx_meta_t                                     ctx_lane_meta_i,          // meta
+    input  logic              [   LANES-1:0]                  ctx_lane_lock_i,          // locked
     // Core parity reports and the parity event
-    output logic [LANES-1:0] ctrl_core_abort_o,  // drop update
-    input logic [LANES-1:0] core_ctrl_par_err_i,  // parity error
-    input logic [LANES-1:0][1:0] core_ctrl_par_grp_i,  // ... halves
-    input logic [LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane_i,  // ... bank lane
-    input logic [LANES-1:0] core_ctrl_par_multi_i,  // ... multi
-    output hce_ecc_evt_t par_evt_o,  // parity event
+    output logic              [   LANES-1:0]                  ctrl_core_abort_o,        // drop upd
+    input  logic              [   LANES-1:0]                  core_ctrl_par_err_i,      // parity
+    input  logic              [   LANES-1:0][            1:0] core_ctrl_par_grp_i,      // halves
+    input  logic              [   LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane_i,     // lane
+    input  logic              [   LANES-1:0]                  core_ctrl_par_multi_i,    // multi
+    output hce_ecc_evt_t                                      par_evt_o,                // event
     // Status words to the output mux, one register per lane
-    output logic [LANES-1:0] ctrl_out_status_valid_o,  // offered
-    input logic [LANES-1:0] out_ctrl_status_ready_i,  // taken
-    output hce_out_word_t [LANES-1:0] ctrl_out_status_o  // words
+    output logic              [   LANES-1:0]                  ctrl_out_status_valid_o,  // offered
+    input  logic              [   LANES-1:0]                  out_ctrl_status_ready_i,  // taken
+    output hce_out_word_t     [   LANES-1:0]                  ctrl_out_status_o         // words
 );
 
   typedef enum logic [2:0] {
     LS_IDLE   = 3'd0,
-    LS_ABSORB = 3'd1,  // INIT, restore, then blocks until the final (or the part's last) one
-    LS_OUTPUT = 3'd2,  // DIGEST / PERMUTE per output chunk
-    LS_SAVE   = 3'd3,  // save of the session context
-    LS_CLEAR  = 3'd4,  // CORE_CLEAR of the lane
-    LS_STATUS = 3'd5   // wait for the squeeze and the sequencer, then the status word
+    LS_START  = 3'd1,  // wait for the key answer, then start the padding (MAC, HMAC outer)
+    LS_PASS   = 3'd2,  // CHAIN/TREE: wait for the next pass descriptor
+    LS_ABSORB = 3'd3,  // INIT, restore, then blocks until the final (or the part's last) one
+    LS_OUTPUT = 3'd4,  // DIGEST / PERMUTE per output chunk, or the pass's feedback DIGEST
+    LS_SAVE   = 3'd5,  // save of the session context
+    LS_CLEAR  = 3'd6,  // CORE_CLEAR of the lane
+    LS_STATUS = 3'd7   // wait for the squeeze, sequencers and key port, then the status word
   } hce_lane_state_e;
+
+  // Job decode
+  logic [LANE_ID_W-1:0] dec_lane;
+  logic dec_pairs;
+  logic dec_supported;
+  logic dec_sqz;
+  logic dec_part;
+  logic dec_cont;
+  logic dec_first;
+  logic dec_mac;
+  logic dec_kmac;
+  logic dec_pass;
+  logic dec_tree;
+  logic dec_cts;
+  logic dec_outer;
+  logic dec_plain;
+  logic dec_save_sqz;
+  logic [LEN_W-1:0] dec_out_len;
+  logic dec_seq_start;
+  hce_seq_job_t dec_seq_job;
+  logic dec_pad_start;
+  hce_pad_job_t dec_pad_job;
+  hce_cts_job_t dec_cts_job;
+  logic job_other;
+  logic job_resident;
+  logic job_accept;
+  logic [LANES-1:0] lane_accept;
 
   // Lane state
   hce_lane_state_e [LANES-1:0] ls_q;
   hce_lane_state_e [LANES-1:0] ls_d;
-  logic [LANES-1:0] init_done_q;
+  logic [LANES-1:0] init_done_q;  // the pass's CORE_INIT is granted (or the lane is resident)
+  logic [LANES-1:0] dirty_q;  // the job wrote the lane's halves: clear after a kill
   logic [LANES-1:0] rst_done_q;  // restore complete (or none needed)
   logic [LANES-1:0] need_permute_q;
   logic [LANES-1:0] kill_q;
   logic [LANES-1:0] saved_q;  // the job's context is saved: the job completes
+  logic [LANES-1:0] key_wait_q;  // the key store's answer is due
+  logic [LANES-1:0] done_q;  // one-leaf TREE: the chain and tree sequencer sent the root
   hce_status_e [LANES-1:0] status_q;
   logic [LANES-1:0][15:0] detail_q;
 
@@ -105,14 +172,35 @@ module hce_cluster_ctrl
   logic [LANES-1:0] sqz_job_q;  // squeeze part: restore a squeeze-phase context
   logic [LANES-1:0] save_sqz_q;  // save the squeeze state after the output
   logic [LANES-1:0] plain_q;  // cSHAKE with empty N and S
+  logic [LANES-1:0] cont_q;  // continues a saved context
+  logic [LANES-1:0] first_q;  // MAC part that frames the key prefix
+  logic [LANES-1:0] mac_q;  // HMAC or KMAC
+  logic [LANES-1:0] kmac_q;
+  logic [LANES-1:0] xof_q;  // KMACXOF
+  logic [LANES-1:0] pass_q;  // CHAIN or TREE
+  logic [LANES-1:0] tree_q;
+  logic [LANES-1:0] cts_q;  // the job uses the chain and tree sequencer
+  logic [LANES-1:0] outer_q;  // HMAC: the lane starts the outer pass
+  logic [LANES-1:0] src_empty_q;
+  logic [LANES-1:0] src_cts_q;  // the padding unit takes the lane's message from the cts
+  logic [LANES-1:0][15:0] s_len_q;  // KMAC: customization string bytes
+  logic [LANES-1:0][KEY_ID_W-1:0] key_slot_q;
+  logic [LANES-1:0][KEY_BYTES_W-1:0] key_len_q;
+  logic [LANES-1:0][7:0] key_gen_q;
+  logic [LANES-1:0][LEN_W-1:0] out_len_q;
   logic [LANES-1:0][LEN_W-1:0] out_rem_q;
   logic [LANES-1:0][7:0] rate_q;
   logic [LANES-1:0][7:0] skip_q;  // bytes of the current block already output
   logic [LANES-1:0][7:0] avail_q;  // rate - skip
   logic [LANES-1:0][7:0] pos_q;  // squeeze position after the last DIGEST
+  // Current pass
+  logic [LANES-1:0] mid_q;  // CORE_INIT from the SHA-2 midstate register
+  logic [LANES-1:0] fb_pass_q;  // the pass's DIGEST feeds back to the cts
+  logic [LANES-1:0][7:0] fb_len_q;  // ... bytes
   logic [LANES-1:0] rem_more;
   logic [LANES-1:0][LEN_W-1:0] rem_after;
   logic [LANES-1:0][7:0] chunk_bytes;
+  logic [LANES-1:0] final_gnt;  // the job's last output DIGEST is granted
 
   // Kept context of a lane (residency)
   logic [LANES-1:0] cm_valid_q;
@@ -122,40 +210,33 @@ module hce_cluster_ctrl
   logic [LANES-1:0][7:0] cm_pos_q;
   logic [LANES-1:0] cm_plain_q;
   logic [LANES-1:0][CTX_SLOT_W-1:0] cm_slot_q;  // slot the kept context was saved to
+  logic [LANES-1:0][KEY_ID_W-1:0] cm_key_slot_q;
+  logic [LANES-1:0][7:0] cm_key_gen_q;
   logic [LANES-1:0] cm_wide;  // kept context uses both halves (64-bit SHA-2 or Keccak)
   logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
-  // Accept
-  logic job_sha256;
-  logic job_lane;
-  logic job_other;
-  logic job_supported;
-  logic job_is_cshake;
-  logic job_sqz;
-  logic job_part;
-  logic job_cont;  // continues a saved context (restore or resident)
-  logic job_resident;
-  logic job_plain;
-  logic [16:0] job_aux_len;
-  logic [LEN_W-1:0] job_digest_len;
-  logic [LEN_W-1:0] job_out_len;
-  logic job_xof;
-  logic job_accept;
-  logic [LANES-1:0] lane_accept;
+  // Padding starts after the accept cycle
+  logic [LANES-1:0] start_want;
+  logic [LANES-1:0] pass_want;
+  logic [LANES-1:0] late_want;
+  logic [LANES-1:0] late_gnt;
+  logic [LANES-1:0] start_gnt;
+  logic [LANES-1:0] pass_gnt;
+  logic late_busy;
+  hce_pad_job_t [LANES-1:0] late_job;
 
   // Kill
-  logic [LANES-1:0] abort_q;
-  logic [LANES-1:0] poison_q;
-  logic [LANES-1:0] bus_err_q;
-  logic [LANES-1:0] par_err_q;
-  logic [LANES-1:0][1:0] par_grp_q;
-  logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_in_q;
-  logic [LANES-1:0] par_multi_q;
   logic [LANES-1:0] ctx_err;
-  logic [LANES-1:0] kill_evt;
+  hce_status_e [LANES-1:0] ctx_status;
+  logic [LANES-1:0][15:0] ctx_detail;
+  logic [LANES-1:0] kill_req;
   hce_status_e [LANES-1:0] kill_status;
   logic [LANES-1:0][15:0] kill_detail;
-
+  logic [LANES-1:0] kill_evt;
+  logic [LANES-1:0] par_err_q;
+  logic [LANES-1:0][1:0] par_grp_q;
+  logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_q;
+  logic [LANES-1:0] par_multi_q;
 
   // Status
   logic [LANES-1:0] status_req;
@@ -166,122 +247,163 @@ module hce_cluster_ctrl
   endfunction
 
   // -----------------------------------------------------------------------------------------
-  // Accept: lane rules of the interface; unsupported jobs get a status only
+  // Accept
   // -----------------------------------------------------------------------------------------
-  assign job_sha256 = alg_is_sha256_family(job_i.alg);
-  assign job_lane = job_sha256 ? job_i.lane : 1'b0;
-  assign job_other = !job_lane;
-  assign job_is_cshake = (job_i.alg == ALG_CSHAKE128) || (job_i.alg == ALG_CSHAKE256);
-  assign job_supported = (job_i.op == OP_HASH) && alg_valid(job_i.alg) && !job_i.flags.xof;
-  // Session part: squeeze wins; first + last is a one-shot job (no context).
-  assign job_sqz = job_i.flags.squeeze;
-  assign job_part = !job_sqz && !job_i.flags.last;
-  assign job_cont = job_sqz || !job_i.flags.first;
-  assign job_resident = job_cont && job_i.ctx_resident;
-  // The N || S prefix belongs to the first part only.
-  assign job_aux_len = (job_is_cshake && !job_cont) ?
-      (17'(job_i.aux_len0) + 17'(job_i.aux_len1)) : '0;
-  assign job_plain = job_is_cshake && (job_aux_len == '0);
+  hce_cluster_dec #(
+      .FEATURES(FEATURES)
+  ) u_dec (
+      .job_i          (job_i),
+      .dec_lane_o     (dec_lane),
+      .dec_pairs_o    (dec_pairs),
+      .dec_supported_o(dec_supported),
+      .dec_sqz_o      (dec_sqz),
+      .dec_part_o     (dec_part),
+      .dec_cont_o     (dec_cont),
+      .dec_first_o    (dec_first),
+      .dec_mac_o      (dec_mac),
+      .dec_kmac_o     (dec_kmac),
+      .dec_pass_o     (dec_pass),
+      .dec_tree_o     (dec_tree),
+      .dec_cts_o      (dec_cts),
+      .dec_outer_o    (dec_outer),
+      .dec_plain_o    (dec_plain),
+      .dec_save_sqz_o (dec_save_sqz),
+      .dec_out_len_o  (dec_out_len),
+      .dec_seq_start_o(dec_seq_start),
+      .dec_seq_job_o  (dec_seq_job),
+      .dec_pad_start_o(dec_pad_start),
+      .dec_pad_job_o  (dec_pad_job),
+      .dec_cts_job_o  (dec_cts_job)
+  );
 
-  // Output length: 0 (never sent by the dispatcher) reads as the default; fixed-output modes
-  // never output more than their digest.
-  assign job_digest_len = LEN_W'(alg_digest_bytes(job_i.alg));
-  assign job_xof = alg_is_xof(job_i.alg);
-  assign job_out_len = ((job_i.out_len == '0) || (!job_xof && (job_i.out_len > job_digest_len))) ?
-      job_digest_len : job_i.out_len;
+  assign job_other = !dec_lane;
+  assign job_resident = dec_cont && job_i.ctx_resident;
 
-  assign job_ready_o = (ls_q[job_lane] == LS_IDLE) &&
-      ((ls_q[job_other] == LS_IDLE) || (job_sha256 && lane_sha256_o[job_other]));
+  // A padding start of a running lane goes before a HASH job's start in the accept cycle: the
+  // padding unit takes one start per cycle.
+  assign job_ready_o = (ls_q[dec_lane] == LS_IDLE) &&
+      ((ls_q[job_other] == LS_IDLE) || (dec_pairs && lane_sha256_o[job_other])) &&
+      !(dec_pad_start && dec_supported && late_busy);
   assign job_accept = job_valid_i && job_ready_o;
-  assign lane_accept = job_accept ? (LANES'(1) << job_lane) : '0;
+  assign lane_accept = job_accept ? (LANES'(1) << dec_lane) : '0;
 
-  // A squeeze part reads no data and frames nothing.
-  assign ctrl_seq_start_o = (job_supported && !job_sqz) ? lane_accept : '0;
-  assign ctrl_pad_start_o = (job_supported && !job_sqz) ? lane_accept : '0;
-
-  always_comb begin
-    ctrl_seq_job_o          = '0;
-    ctrl_seq_job_o.job_id   = job_i.job_id;
-    ctrl_seq_job_o.aux_addr = job_i.aux_addr;
-    ctrl_seq_job_o.aux_len  = job_aux_len;
-    ctrl_seq_job_o.src_addr = job_i.src_addr;
-    ctrl_seq_job_o.src_len  = job_i.src_len;
-  end
-
-  always_comb begin
-    ctrl_pad_job_o              = '0;
-    ctrl_pad_job_o.alg          = job_i.alg;
-    ctrl_pad_job_o.xof_plain    = job_plain;
-    ctrl_pad_job_o.src_empty    = (job_i.src_len == '0);
-    ctrl_pad_job_o.resume       = job_cont;
-    ctrl_pad_job_o.part         = job_part;
-    ctrl_pad_job_o.pfx.enable   = job_is_cshake && (job_aux_len != '0);
-    ctrl_pad_job_o.pfx.enc_rate = 1'b1;
-    ctrl_pad_job_o.pfx.enc0     = 1'b1;
-    ctrl_pad_job_o.pfx.enc1     = 1'b1;
-    ctrl_pad_job_o.pfx.len0     = job_i.aux_len0;
-    ctrl_pad_job_o.pfx.len1     = job_i.aux_len1;
-    ctrl_pad_job_o.pfx.src      = PFX_SRC_AUX;
-  end
+  assign ctrl_seq_start_o = dec_seq_start ? lane_accept : '0;
+  assign ctrl_seq_job_o = dec_seq_job;
+  assign ctrl_cts_start_o = (dec_supported && dec_cts) ? lane_accept : '0;
+  assign ctrl_cts_job_o = dec_cts_job;
+  assign ctrl_key_acquire_o = (dec_supported && dec_mac) ? lane_accept : '0;
+  assign ctrl_key_slot_o = job_i.key_slot;
+  assign ctrl_key_jop_o = job_i.op;
+  assign ctrl_key_alg_o = job_i.alg;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane_out
-    assign lane_busy_o[l]   = (ls_q[l] != LS_IDLE);
-    assign lane_sha256_o[l] = (ls_q[l] != LS_IDLE) && alg_is_sha256_family(alg_q[l]);
+    assign lane_busy_o[l] = (ls_q[l] != LS_IDLE);
+    assign lane_sha256_o[l] = (ls_q[l] != LS_IDLE) && alg_is_sha256_family(
+        alg_q[l]
+    ) && !tree_q[l] && !kmac_q[l];
   end
 
   // -----------------------------------------------------------------------------------------
-  // Kill events: abort, poison, parity, restore failure (the first one sets the status)
+  // Padding starts of running lanes: after the key answer (MAC), the HMAC outer pass and each
+  // CHAIN/TREE pass. The lane's previous block must be captured and its words all written.
   // -----------------------------------------------------------------------------------------
-  // Kill inputs are registered: they fan out to the sequencer, padding unit and core. A
-  // poisoned beat is never forwarded, so the job cannot finish in the cycle this costs. An
-  // abort in the cycle a lane accepts a job ends that job: the lane had no other job left
-  // (lane_busy_o was low).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_q       <= '0;
-      poison_q      <= '0;
-      bus_err_q     <= '0;
-      par_err_q     <= '0;
-      par_grp_q     <= '0;
-      par_lane_in_q <= '0;
-      par_multi_q   <= '0;
-    end else begin
-      abort_q       <= abort_i;
-      poison_q      <= seq_ctrl_poison_i;
-      bus_err_q     <= seq_ctrl_bus_err_i;
-      par_err_q     <= core_ctrl_par_err_i;
-      par_grp_q     <= core_ctrl_par_grp_i;
-      par_lane_in_q <= core_ctrl_par_lane_i;
-      par_multi_q   <= core_ctrl_par_multi_i;
+  for (genvar l = 0; l < LANES; l++) begin : gen_late
+    assign start_want[l] = (ls_q[l] == LS_START) && !kill_q[l] && !key_wait_q[l] &&
+        !sqz_job_q[l] && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
+    assign pass_want[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
+        pad_ctrl_idle_i[l] && !lane_untaken_i[l];
+
+    always_comb begin
+      late_job[l]         = '0;
+      late_job[l].alg     = alg_q[l];
+      late_job[l].key_len = key_len_q[l];
+      late_job[l].s_len   = s_len_q[l];
+      late_job[l].kmac_l  = xof_q[l] ? '0 : {out_len_q[l], 3'b000};
+      if (ls_q[l] == LS_PASS) begin
+        late_job[l].rebase = (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
+      end else if (outer_q[l]) begin
+        // HMAC outer pass: opad block, then the inner digest from the cts.
+        late_job[l].mac = PAD_MAC_OPAD;
+      end else begin
+        late_job[l].src_empty = src_empty_q[l];
+        late_job[l].resume    = cont_q[l];
+        late_job[l].part      = part_q[l];
+        late_job[l].kmac_tail = kmac_q[l] && !part_q[l];
+        if (first_q[l]) begin
+          late_job[l].mac = kmac_q[l] ? PAD_MAC_KMAC : PAD_MAC_IPAD;
+        end
+      end
     end
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : gen_kill
+  // Lane 0 first: the lowest lane that wants a start.
+  assign late_want = start_want | pass_want;
+  assign late_busy = (late_want != '0);
+  assign late_gnt = late_want & (~late_want + LANES'(1));
+  assign start_gnt = late_gnt & start_want;
+  assign pass_gnt = late_gnt & pass_want;
+  assign ctrl_cts_pass_ready_o = pass_gnt;
+
+  assign ctrl_pad_start_o = late_busy ? late_gnt : (dec_pad_start ? lane_accept : '0);
+  assign ctrl_pad_job_o = late_gnt[0] ? late_job[0] : late_gnt[1] ? late_job[1] : dec_pad_job;
+  assign ctrl_pad_src_cts_o = src_cts_q;
+  assign ctrl_cts_tree_o = tree_q;
+
+  // FETCH before each key prefix: the first MAC part's ipad or KMAC block, the outer opad.
+  for (genvar l = 0; l < LANES; l++) begin : gen_fetch
+    assign ctrl_key_fetch_o[l] = start_gnt[l] && (late_job[l].mac != PAD_MAC_NONE);
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Kill events (the first one sets the status)
+  // -----------------------------------------------------------------------------------------
+  for (genvar l = 0; l < LANES; l++) begin : gen_ctx_err
     // A restore that failed, or a resident job whose kept context does not match.
     assign ctx_err[l] = (ls_q[l] == LS_ABSORB) && (res_bad_q[l] || (ctx_lane_done_i[l] &&
         !rst_done_q[l] && (ctx_lane_res_i != CTX_RES_OK)));
+    assign ctx_status[l] = (!res_bad_q[l] && (ctx_lane_res_i == CTX_RES_ECC)) ? ST_CTX_ECC :
+        ST_CTX_INVALID;
+    assign ctx_detail[l] = 16'(slot_q[l]);
+  end
 
-    // An event ends the job until its STATUS word is loaded; after the job's last DATA word it
-    // only changes the status. One registered in the cycle the STATUS word is loaded comes too
-    // late. A save past its first write is not stopped (the slot would hold two contexts), and
-    // a saved job completes. The term has no input from the output channel, so out_ready_i
-    // never reaches the padding unit, the sequencer or the core through a kill.
+  hce_cluster_kill u_kill (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .abort_i              (abort_i),
+      .seq_ctrl_poison_i    (seq_ctrl_poison_i),
+      .seq_ctrl_bus_err_i   (seq_ctrl_bus_err_i),
+      .core_ctrl_par_err_i  (core_ctrl_par_err_i),
+      .core_ctrl_par_grp_i  (core_ctrl_par_grp_i),
+      .core_ctrl_par_lane_i (core_ctrl_par_lane_i),
+      .core_ctrl_par_multi_i(core_ctrl_par_multi_i),
+      .cts_ctrl_err_i       (cts_ctrl_err_i),
+      .cts_ctrl_err_status_i(cts_ctrl_err_status_i),
+      .cts_ctrl_err_detail_i(cts_ctrl_err_detail_i),
+      .key_rsp_valid_i      (key_ctrl_rsp_valid_i),
+      .key_rsp_status_i     (key_ctrl_rsp_status_i),
+      .key_zeroized_i       (key_ctrl_zeroized_i),
+      .key_ecc_i            (key_ctrl_ecc_i),
+      .lane_ctx_err_i       (ctx_err),
+      .lane_ctx_status_i    (ctx_status),
+      .lane_ctx_detail_i    (ctx_detail),
+      .kill_req_o           (kill_req),
+      .kill_status_o        (kill_status),
+      .kill_detail_o        (kill_detail),
+      .par_err_o            (par_err_q),
+      .par_grp_o            (par_grp_q),
+      .par_lane_o           (par_lane_q),
+      .par_multi_o          (par_multi_q)
+  );
+
+  // An event ends the job until its STATUS word is loaded; after the job's last DATA word it
+  // only changes the status. One registered in the cycle the STATUS word is loaded comes too
+  // late. A save past its first write is not stopped (the slot would hold two contexts), and
+  // a saved job completes. The term has no input from the output channel, so out_ready_i
+  // never reaches the padding unit, the sequencer or the core through a kill. An abort in the
+  // cycle a lane accepts a job ends that job: the lane had no other job left.
+  for (genvar l = 0; l < LANES; l++) begin : gen_kill
     assign kill_evt[l] = !kill_q[l] && (ls_q[l] != LS_IDLE) && !saved_q[l] &&
-        !ctx_lane_lock_i[l] && (abort_q[l] || poison_q[l] || par_err_q[l] || ctx_err[l]);
-
-    always_comb begin
-      kill_status[l] = ST_ABORTED;
-      kill_detail[l] = '0;
-      if (par_err_q[l]) begin
-        kill_status[l] = ST_STATE_PARITY;  // ST_RETRY or ST_STATE_PARITY at the status load
-      end else if (ctx_err[l]) begin
-        kill_status[l] = (!res_bad_q[l] && (ctx_lane_res_i == CTX_RES_ECC)) ? ST_CTX_ECC :
-            ST_CTX_INVALID;
-        kill_detail[l] = 16'(slot_q[l]);
-      end else if (poison_q[l]) begin
-        kill_status[l] = bus_err_q[l] ? ST_DATA_BUS : ST_DATA_ECC;
-      end
-    end
+        !ctx_lane_lock_i[l] && kill_req[l];
   end
 
   assign ctrl_seq_kill_o   = kill_evt;
@@ -289,6 +411,8 @@ module hce_cluster_ctrl
   assign ctrl_core_abort_o = kill_evt;
   assign lane_drop_o       = kill_q | kill_evt;
   assign lane_kill_o       = kill_q | kill_evt;
+  // The chain and tree sequencer drops the job on a kill and at its end.
+  assign ctrl_cts_kill_o   = (kill_evt | status_gnt) & cts_q;
 
   // -----------------------------------------------------------------------------------------
   // Status words, parity-retry rule and parity event
@@ -306,7 +430,7 @@ module hce_cluster_ctrl
       .lane_status_gnt_o      (status_gnt),
       .par_err_i              (par_err_q),
       .par_grp_i              (par_grp_q),
-      .par_lane_i             (par_lane_in_q),
+      .par_lane_i             (par_lane_q),
       .par_multi_i            (par_multi_q),
       .par_evt_o              (par_evt_o),
       .ctrl_out_status_valid_o(ctrl_out_status_valid_o),
@@ -328,6 +452,7 @@ module hce_cluster_ctrl
         LS_ABSORB: begin
           lane_req_o[l]    = !init_done_q[l] && !kill_q[l];
           lane_cmd_o[l].op = CORE_INIT;
+          lane_cmd_o[l].mid = mid_q[l];
         end
         LS_OUTPUT: begin
           lane_req_o[l] = !kill_q[l];
@@ -351,10 +476,14 @@ module hce_cluster_ctrl
       endcase
     end
 
-    // Squeeze command of a DIGEST: one chunk of at most the rest of the current block.
-    assign rem_more[l]    = (out_rem_q[l] > LEN_W'(avail_q[l]));
-    assign rem_after[l]   = out_rem_q[l] - LEN_W'(avail_q[l]);
-    assign chunk_bytes[l] = rem_more[l] ? avail_q[l] : out_rem_q[l][7:0];
+    // Squeeze command of a DIGEST: a feedback DIGEST squeezes fb_len bytes back to the chain
+    // and tree sequencer; an output DIGEST one chunk of at most the rest of the block.
+    assign rem_more[l] = !fb_pass_q[l] && (out_rem_q[l] > LEN_W'(avail_q[l]));
+    assign rem_after[l] = out_rem_q[l] - LEN_W'(avail_q[l]);
+    assign chunk_bytes[l] = fb_pass_q[l] ? fb_len_q[l] :
+        rem_more[l] ? avail_q[l] : out_rem_q[l][7:0];
+    assign final_gnt[l]   = (ls_q[l] == LS_OUTPUT) && lane_gnt_i[l] && lane_digest_o[l] &&
+        !rem_more[l] && !fb_pass_q[l];
 
     always_comb begin
       lane_sqz_cmd_o[l]        = '0;
@@ -363,7 +492,8 @@ module hce_cluster_ctrl
       lane_sqz_cmd_o[l].alg    = alg_q[l];
       lane_sqz_cmd_o[l].skip   = skip_q[l];
       lane_sqz_cmd_o[l].nbytes = chunk_bytes[l];
-      lane_sqz_cmd_o[l].last   = !rem_more[l];
+      lane_sqz_cmd_o[l].last   = !rem_more[l] && !fb_pass_q[l];
+      lane_sqz_cmd_o[l].fb     = fb_pass_q[l];
     end
 
     assign lane_absorbing_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && rst_done_q[l] &&
@@ -377,15 +507,25 @@ module hce_cluster_ctrl
     // DATA word).
     assign lane_save_req_o[l] = (ls_q[l] == LS_SAVE) && !kill_q[l] && lane_sqz_idle_i[l];
 
+    // A CHAIN/TREE midstate is an absorb-phase HASH context; a MAC context carries the key
+    // slot and the generation of the ACQUIRE answer.
     always_comb begin
-      lane_ctx_o[l]         = '0;
-      lane_ctx_o[l].slot    = slot_q[l];
-      lane_ctx_o[l].alg     = alg_q[l];
-      lane_ctx_o[l].op      = op_q[l];
-      lane_ctx_o[l].sqz     = (ls_q[l] == LS_SAVE) ? save_sqz_q[l] : sqz_job_q[l];
-      lane_ctx_o[l].sqz_pos = pos_q[l];
-      lane_ctx_o[l].plain   = plain_q[l];
+      lane_ctx_o[l]          = '0;
+      lane_ctx_o[l].slot     = slot_q[l];
+      lane_ctx_o[l].alg      = alg_q[l];
+      lane_ctx_o[l].op       = pass_q[l] ? OP_HASH : op_q[l];
+      lane_ctx_o[l].sqz      = (ls_q[l] == LS_SAVE) ? save_sqz_q[l] : sqz_job_q[l];
+      lane_ctx_o[l].sqz_pos  = pos_q[l];
+      lane_ctx_o[l].plain    = plain_q[l];
+      lane_ctx_o[l].mid      = pass_q[l];
+      lane_ctx_o[l].key_slot = key_slot_q[l];
+      lane_ctx_o[l].key_gen  = key_gen_q[l];
+      lane_ctx_o[l].key_chk  = mac_q[l];
     end
+
+    // The key is held until the job's last output DIGEST is granted, or its STATUS.
+    assign ctrl_key_end_o[l] = mac_q[l] && (final_gnt[l] ||
+        ((ls_d[l] == LS_STATUS) && (ls_q[l] != LS_STATUS)));
   end
 
   // -----------------------------------------------------------------------------------------
@@ -394,6 +534,8 @@ module hce_cluster_ctrl
   logic [LANES-1:0] rst_ok;
   logic [LANES-1:0] part_end;
   logic [LANES-1:0] to_output;
+  logic [LANES-1:0] key_ok;
+  logic [LANES-1:0] key_res_bad;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_next
     assign rst_ok[l] = ctx_lane_done_i[l] && (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
@@ -403,10 +545,27 @@ module hce_cluster_ctrl
     assign part_end[l] = part_q[l] && init_done_q[l] && rst_done_q[l] && pad_ctrl_idle_i[l] &&
         !lane_untaken_i[l];
     assign to_output[l] = sqz_job_q[l] && init_done_q[l] && rst_done_q[l];
+    assign key_ok[l] = key_ctrl_rsp_valid_i[l] && (key_ctrl_rsp_status_i[l] == ST_OK);
+    // A resident MAC part continues a kept context made with the same key.
+    assign key_res_bad[l] = init_done_q[l] && cont_q[l] && ((cm_key_slot_q[l] != key_slot_q[l]) ||
+        (cm_key_gen_q[l] != key_ctrl_rsp_gen_i[l]));
 
     always_comb begin
       ls_d[l] = ls_q[l];
       case (ls_q[l])
+        LS_START: begin
+          // A MAC squeeze part frames nothing: it goes on once the key is held.
+          if (sqz_job_q[l] ? (!key_wait_q[l] && !kill_q[l]) : start_gnt[l]) begin
+            ls_d[l] = LS_ABSORB;
+          end
+        end
+        LS_PASS: begin
+          if (pass_gnt[l]) begin
+            ls_d[l] = LS_ABSORB;
+          end else if (done_q[l]) begin
+            ls_d[l] = LS_STATUS;
+          end
+        end
         LS_ABSORB: begin
           if (to_output[l]) begin
             ls_d[l] = LS_OUTPUT;
@@ -417,7 +576,9 @@ module hce_cluster_ctrl
           end
         end
         LS_OUTPUT: begin
-          if (lane_gnt_i[l] && lane_digest_o[l] && !rem_more[l]) begin
+          if (lane_gnt_i[l] && lane_digest_o[l] && fb_pass_q[l]) begin
+            ls_d[l] = pass_q[l] ? LS_PASS : LS_START;
+          end else if (final_gnt[l]) begin
             ls_d[l] = save_sqz_q[l] ? LS_SAVE : LS_CLEAR;
           end
         end
@@ -438,13 +599,14 @@ module hce_cluster_ctrl
         end
         default: begin
           if (lane_accept[l]) begin
-            ls_d[l] = job_supported ? LS_ABSORB : LS_STATUS;
+            ls_d[l] = !dec_supported ? LS_STATUS : dec_mac ? LS_START :
+                dec_pass ? LS_PASS : LS_ABSORB;
           end
         end
       endcase
-      // A kill skips the rest of the job; the halves are cleared if the lane was initialized.
+      // A kill skips the rest of the job; the halves are cleared if the job wrote them.
       if (kill_evt[l] && (ls_q[l] != LS_STATUS)) begin
-        ls_d[l] = (init_done_q[l] || lane_gnt_i[l]) ? LS_CLEAR : LS_STATUS;
+        ls_d[l] = (dirty_q[l] || lane_gnt_i[l]) ? LS_CLEAR : LS_STATUS;
         if ((ls_q[l] == LS_CLEAR) && lane_gnt_i[l]) begin
           ls_d[l] = LS_STATUS;
         end
@@ -455,23 +617,31 @@ module hce_cluster_ctrl
       if (!rst_ni) begin
         ls_q[l]           <= LS_IDLE;
         init_done_q[l]    <= 1'b0;
+        dirty_q[l]        <= 1'b0;
         rst_done_q[l]     <= 1'b0;
         need_permute_q[l] <= 1'b0;
         kill_q[l]         <= 1'b0;
         saved_q[l]        <= 1'b0;
         res_bad_q[l]      <= 1'b0;
         cm_valid_q[l]     <= 1'b0;
+        key_wait_q[l]     <= 1'b0;
+        done_q[l]         <= 1'b0;
+        outer_q[l]        <= 1'b0;
       end else begin
         ls_q[l] <= ls_d[l];
         if (lane_accept[l]) begin
           init_done_q[l] <= job_resident;
-          rst_done_q[l] <= !job_cont || job_resident;
+          dirty_q[l] <= job_resident;
+          rst_done_q[l] <= !dec_cont || job_resident;
           kill_q[l] <= 1'b0;
           saved_q[l] <= 1'b0;
+          key_wait_q[l] <= dec_supported && dec_mac;
+          done_q[l] <= 1'b0;
+          outer_q[l] <= 1'b0;
           // A resident job continues the context kept by the lane; it must match, slot
           // included (a resident job naming another slot would continue the wrong session).
           res_bad_q[l]   <= job_resident && !(cm_valid_q[l] && (cm_alg_q[l] == job_i.alg) &&
-              (cm_op_q[l] == job_i.op) && (cm_sqz_q[l] == job_sqz) &&
+              (cm_op_q[l] == job_i.op) && (cm_sqz_q[l] == dec_sqz) &&
               (cm_slot_q[l] == job_i.ctx_slot[CTX_SLOT_W-1:0]));
         end else begin
           if (kill_evt[l]) begin
@@ -479,12 +649,34 @@ module hce_cluster_ctrl
           end
           if ((ls_q[l] == LS_ABSORB) && lane_gnt_i[l]) begin
             init_done_q[l] <= 1'b1;
+            dirty_q[l]     <= 1'b1;
           end
           if (rst_ok[l]) begin
             rst_done_q[l] <= 1'b1;
           end
           if (kill_evt[l]) begin
             res_bad_q[l] <= 1'b0;
+          end else if (key_ok[l] && key_res_bad[l]) begin
+            res_bad_q[l] <= 1'b1;
+          end
+          if (key_ctrl_rsp_valid_i[l]) begin
+            key_wait_q[l] <= 1'b0;
+          end
+          if ((ls_q[l] == LS_PASS) && cts_ctrl_done_i[l]) begin
+            done_q[l] <= 1'b1;
+          end
+          // Each pass starts with its own CORE_INIT (and restore when asked).
+          if (pass_gnt[l]) begin
+            init_done_q[l] <= 1'b0;
+            rst_done_q[l]  <= (cts_ctrl_pass_i[l].init != PASS_INIT_RESTORE);
+          end
+          // The HMAC outer pass starts from the initial value.
+          if ((ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START)) begin
+            init_done_q[l] <= 1'b0;
+            rst_done_q[l]  <= 1'b1;
+            outer_q[l]     <= 1'b1;
+          end else if (start_gnt[l]) begin
+            outer_q[l] <= 1'b0;
           end
           if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
             saved_q[l] <= 1'b1;
@@ -495,7 +687,7 @@ module hce_cluster_ctrl
         // kept 64-bit or Keccak context (both halves) also a SHA-224/256 job on the other lane.
         if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
           cm_valid_q[l] <= 1'b1;
-        end else if (lane_accept[l] || (job_accept && (!job_sha256 || cm_wide[l]))) begin
+        end else if (lane_accept[l] || (job_accept && (!dec_pairs || cm_wide[l]))) begin
           cm_valid_q[l] <= 1'b0;
         end
         // Output chunks: PERMUTE before every chunk after the first; a squeeze part whose
@@ -508,33 +700,67 @@ module hce_cluster_ctrl
       end
     end
 
-    assign status_req[l] = (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l] && seq_ctrl_idle_i[l];
+    assign status_req[l] = (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l] && seq_ctrl_idle_i[l] &&
+        key_ctrl_idle_i[l] && (!cts_q[l] || cts_ctrl_idle_i[l]);
   end
 
-  // Job fields, the output position and the status of each lane.
+  // Job fields, the current pass, the output position and the status of each lane.
   for (genvar l = 0; l < LANES; l++) begin : gen_job
     always_ff @(posedge clk_i) begin
       if (lane_accept[l]) begin
-        job_id_q[l]   <= job_i.job_id;
-        alg_q[l]      <= job_i.alg;
-        op_q[l]       <= job_i.op;
-        slot_q[l]     <= job_i.ctx_slot[CTX_SLOT_W-1:0];
-        retry_q[l]    <= job_i.retry;
-        part_q[l]     <= job_part;
-        sqz_job_q[l]  <= job_sqz;
-        save_sqz_q[l] <= job_xof && job_cont && (job_sqz || job_i.flags.last);
-        plain_q[l]    <= job_resident ? cm_plain_q[l] : job_plain;
-        rate_q[l]     <= alg_block_bytes(job_i.alg);
-        avail_q[l]    <= alg_block_bytes(job_i.alg);
-        skip_q[l]     <= job_resident ? cm_pos_q[l] : 8'd0;
-        pos_q[l]      <= '0;
-        out_rem_q[l]  <= job_out_len;
-        status_q[l]   <= job_supported ? ST_OK : ST_UNSUPPORTED;
-        detail_q[l]   <= '0;
+        job_id_q[l]    <= job_i.job_id;
+        alg_q[l]       <= job_i.alg;
+        op_q[l]        <= job_i.op;
+        slot_q[l]      <= job_i.ctx_slot[CTX_SLOT_W-1:0];
+        retry_q[l]     <= job_i.retry;
+        part_q[l]      <= dec_part;
+        sqz_job_q[l]   <= dec_sqz;
+        save_sqz_q[l]  <= dec_save_sqz;
+        plain_q[l]     <= job_resident ? cm_plain_q[l] : dec_plain;
+        cont_q[l]      <= dec_cont;
+        first_q[l]     <= dec_first && dec_mac;
+        mac_q[l]       <= dec_supported && dec_mac;
+        kmac_q[l]      <= dec_kmac;
+        xof_q[l]       <= job_i.flags.xof;
+        pass_q[l]      <= dec_pass;
+        tree_q[l]      <= dec_tree;
+        cts_q[l]       <= dec_supported && dec_cts;
+        src_empty_q[l] <= (job_i.src_len == '0);
+        src_cts_q[l]   <= dec_pass;
+        s_len_q[l]     <= job_i.aux_len1;
+        key_slot_q[l]  <= job_i.key_slot;
+        out_len_q[l]   <= dec_out_len;
+        rate_q[l]      <= alg_block_bytes(job_i.alg);
+        avail_q[l]     <= alg_block_bytes(job_i.alg);
+        skip_q[l]      <= job_resident ? cm_pos_q[l] : 8'd0;
+        pos_q[l]       <= '0;
+        out_rem_q[l]   <= dec_out_len;
+        mid_q[l]       <= 1'b0;
+        fb_pass_q[l]   <= dec_outer;
+        fb_len_q[l]    <= alg_digest_bytes(job_i.alg);
+        status_q[l]    <= dec_supported ? ST_OK : ST_UNSUPPORTED;
+        detail_q[l]    <= '0;
       end else begin
-        if (rst_ok[l]) begin
+        if (key_ok[l]) begin
+          key_len_q[l] <= key_ctrl_rsp_len_i[l];
+          key_gen_q[l] <= key_ctrl_rsp_gen_i[l];
+        end
+        if (rst_ok[l] && !pass_q[l]) begin
           plain_q[l] <= ctx_lane_meta_i.flags[1];
           skip_q[l]  <= ctx_lane_meta_i.sqz_pos;
+        end
+        // A pass taken from the chain and tree sequencer.
+        if (pass_gnt[l]) begin
+          mid_q[l]     <= (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
+          fb_pass_q[l] <= !cts_ctrl_pass_i[l].last;
+          fb_len_q[l]  <= cts_ctrl_pass_i[l].fb_bytes;
+        end
+        // The HMAC outer pass: message from the cts, output DIGEST.
+        if (start_gnt[l] && outer_q[l]) begin
+          src_cts_q[l] <= 1'b1;
+        end
+        if ((ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START)) begin
+          fb_pass_q[l] <= 1'b0;
         end
         // Entering the output of a squeeze part: the rest of the saved block, or (used up)
         // a whole block after the permutation.
@@ -545,7 +771,7 @@ module hce_cluster_ctrl
             avail_q[l] <= rate_q[l] - skip_q[l];
           end
         end
-        if (lane_gnt_i[l] && lane_digest_o[l] && (ls_q[l] == LS_OUTPUT)) begin
+        if (lane_gnt_i[l] && lane_digest_o[l] && (ls_q[l] == LS_OUTPUT) && !fb_pass_q[l]) begin
           out_rem_q[l] <= rem_after[l];
           pos_q[l]     <= skip_q[l] + chunk_bytes[l];
           skip_q[l]    <= '0;
@@ -561,12 +787,14 @@ module hce_cluster_ctrl
     // Kept context: metadata of the last save (or restore) of the lane.
     always_ff @(posedge clk_i) begin
       if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
-        cm_alg_q[l]   <= alg_q[l];
-        cm_op_q[l]    <= op_q[l];
-        cm_sqz_q[l]   <= save_sqz_q[l];
-        cm_pos_q[l]   <= pos_q[l];
-        cm_plain_q[l] <= plain_q[l];
-        cm_slot_q[l]  <= slot_q[l];
+        cm_alg_q[l]      <= alg_q[l];
+        cm_op_q[l]       <= op_q[l];
+        cm_sqz_q[l]      <= save_sqz_q[l];
+        cm_pos_q[l]      <= pos_q[l];
+        cm_plain_q[l]    <= plain_q[l];
+        cm_slot_q[l]     <= slot_q[l];
+        cm_key_slot_q[l] <= key_slot_q[l];
+        cm_key_gen_q[l]  <= key_gen_q[l];
       end
     end
 

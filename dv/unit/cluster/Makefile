@@ -80,8 +80,12 @@ COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
                    session session_abort retry
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
-SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)
-COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID).xml
+# FEATURES (hex, hce_pkg FEAT_* bits) overrides the functions the cluster runs; empty: the
+# package's HCE_FEATURES.
+FEATURES   ?=
+FEAT_TAG   := $(if $(FEATURES),_f$(FEATURES))
+SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG)
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG).xml
 
 # Bound checkers written by the designers, when present (USE_BINDS=0 leaves them out).
 USE_BINDS ?= 1
@@ -101,6 +105,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
 COMPILE_ARGS += -F $(CORE_F)
 COMPILE_ARGS += -F $(CLUSTER_F)
 COMPILE_ARGS += -GCORE_ID=$(CORE_ID) -GAXI_DATA_W=$(AXI_DATA_W)
+COMPILE_ARGS += $(if $(FEATURES),-GFEATURES=$(shell printf %d 0x$(FEATURES)))
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
 SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+11
@@ -110,13 +115,14 @@ CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/tech/*.sv $(RTL
 
 export BUILD_DIR
 export HCE_CORE_ID := $(CORE_ID)
+export HCE_FEATURES := $(FEATURES)
 export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPATH)
 
 .DEFAULT_GOAL := sim
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
-.PHONY: both perf sweep long
+.PHONY: both perf sweep long keys
 both:
 	$(MAKE) AXI_DATA_W=128
 	$(MAKE) AXI_DATA_W=64
@@ -135,6 +141,15 @@ SWEEP_TAG := $(subst $(comma),_,$(if $(HCE_SWEEP_ALGS),_$(HCE_SWEEP_ALGS)))
 sweep:
 	$(MAKE) COCOTB_TEST_MODULES=test_cluster_sweep \
 	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_sweep_w$(AXI_DATA_W)_c$(CORE_ID)$(SWEEP_TAG).xml
+
+# Functions beyond HASH (HMAC, KMAC, CHAIN, TREE and the key store): the cluster built with
+# every FEAT_* bit set, their tests.
+FULL_FEATURES := ffff
+FULL_TESTS    := key_status
+
+keys:
+	$(MAKE) FEATURES=$(FULL_FEATURES) \
+	  COCOTB_TEST_MODULES=$(subst $(space),$(comma),$(addprefix test_cluster_,$(FULL_TESTS)))
 
 long:
 	$(MAKE) COCOTB_TEST_MODULES=test_cluster_long \

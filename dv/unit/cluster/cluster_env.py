@@ -7,10 +7,12 @@ read command, read beat, job or output word has moved for stall_limit cycles."""
 import os
 import random
 
+import cluster_job
 import hce_hash_model as model
 from cluster_job import ClusterJob
 from ctx_store import CtxStore
 from job_driver import JobDriver
+from key_store import KeyStore
 from scoreboard import Scoreboard
 from stream_responder import StreamResponder
 from tb_cycle_loop import CycleLoop, reader
@@ -85,7 +87,7 @@ class ProgressWatchdog:
                 env.last_accept = max(env.last_accept, cycle)
             return
         last = max(env.resp.last_activity, env.sb.last_activity, env.last_accept,
-                   env.ctx.last_activity)
+                   env.ctx.last_activity, env.keys.last_activity)
         if cycle - last > self.limit:
             self.fired = True
             cur = env.driver.cur
@@ -137,7 +139,8 @@ class CoreProbe:
 class ClusterEnv:
     def __init__(self, dut, seed, out_ready_prob=0.8, rd_gap_prob=0.3, cmd_ready_prob=0.8,
                  job_gap_prob=0.2, early_prob=0.1, watchdog_cycles=6_000_000, stall_limit=20_000,
-                 stall_prob=0.0, probe=False, ctx_ready_prob=0.8, ctx_max_delay=6):
+                 stall_prob=0.0, probe=False, ctx_ready_prob=0.8, ctx_max_delay=6,
+                 key_ready_prob=0.8):
         self.dut = dut
         # Fixed seeds; HCE_SEED_OFFSET shifts every seed for extra regression runs.
         self.rng = random.Random(seed + int(os.environ.get("HCE_SEED_OFFSET", "0")))
@@ -157,6 +160,7 @@ class ClusterEnv:
         self.sb = self.loop.add(Scoreboard(self, self.rng, out_ready_prob))
         self.strobes = self.loop.add(Strobes(dut))
         self.ctx = self.loop.add(CtxStore(self, self.rng, ctx_ready_prob, ctx_max_delay))
+        self.keys = self.loop.add(KeyStore(self, self.rng, key_ready_prob))
         self.wd = self.loop.add(ProgressWatchdog(self, stall_limit))
         self.probe = self.loop.add(CoreProbe(dut)) if probe else None
         self.driver.on_accept = self._accepted
@@ -171,12 +175,16 @@ class ClusterEnv:
                      "rd0_nbytes_i", "rd0_last_i", "rd0_poison_i", "rd0_bus_err_i", "rd0_data_i",
                      "rd1_nbytes_i", "rd1_last_i", "rd1_poison_i", "rd1_bus_err_i",
                      "rd1_data_i", "ctx_req_ready_i", "ctx_rsp_valid_i", "ctx_rsp_rdata_i",
-                     "ctx_rsp_slot_valid_i", "ctx_rsp_corr_i",
-                     "ctx_rsp_uncorr_i") + JobDriver.FIELDS:
+                     "ctx_rsp_slot_valid_i", "ctx_rsp_corr_i", "ctx_rsp_uncorr_i",
+                     "key_req_ready_i", "key_rsp_valid_i", "key_rsp_lane_i", "key_rsp_status_i",
+                     "key_rsp_len_i", "key_rsp_gen_i", "key_beat_valid_i", "key_beat_lane_i",
+                     "key_beat_data_i", "key_beat_nbytes_i", "key_beat_last_i",
+                     "key_beat_err_i", "key_kill_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()
         await self.reset()
+        cluster_job.FEATURES = int(dut.features_o.value)
 
     async def reset(self, cycles=5, mid_cycle=False):
         pending = list(self.driver.pending) + ([self.driver.cur] if self.driver.cur else [])

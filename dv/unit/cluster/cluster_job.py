@@ -3,13 +3,40 @@
 expected output word layout and the expected STATUS word; plus what the testbench saw of it."""
 
 import hce_hash_model as model
-from hce_codes import (ALG_CODE, FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_HASH,
-                       OUT_BURST_WORDS, ST_OK)
+from hce_codes import (ALG_CODE, FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_CHAIN,
+                       OP_HASH, OP_HMAC, OP_KMAC, OP_TREE, OUT_BURST_WORDS, ST_OK)
+from mac_ref import mac_digest
 from ref_digest import library_digest
 
+# FEAT_* bits of hce_pkg and the bits the cluster under test was built with (set by the
+# environment from the bench's features_o port).
+FEAT_HMAC = 1 << 3
+FEAT_KMAC = 1 << 4
+FEAT_CHAIN = 1 << 5
+FEAT_TREE = 1 << 6
+FEATURES = 0
 
-def is_pairable(alg):
-    return alg in ("sha224", "sha256")
+
+def is_pairable(alg, op=OP_HASH):
+    return alg in ("sha224", "sha256") and op in (OP_HASH, OP_HMAC, OP_CHAIN)
+
+
+def runs(op, alg, flags):
+    """The cluster runs the job (else it ends UNSUPPORTED): the cluster specification's job
+    decode with the build's features."""
+    xof = bool(flags & FLAG_XOF)
+    cshake = alg.startswith("cshake")
+    if op == OP_HASH:
+        return not xof
+    if op == OP_HMAC:
+        return bool(FEATURES & FEAT_HMAC) and model.is_sha2(alg) and not xof and \
+            not flags & FLAG_SQUEEZE
+    if op == OP_KMAC:
+        return bool(FEATURES & FEAT_KMAC) and cshake
+    if op in (OP_CHAIN, OP_TREE):
+        feat = FEAT_TREE if op == OP_TREE else FEAT_CHAIN
+        return bool(FEATURES & feat) and not cshake and not xof
+    return False
 
 
 def resolved_out_len(alg, out_len):
@@ -46,7 +73,7 @@ def word_layout(alg, out_bytes, first_chunk=None):
 class ClusterJob:
     def __init__(self, alg, msg, out_len=None, n=b"", s=b"", op=OP_HASH,
                  flags=FLAG_FIRST | FLAG_LAST, label=None, expected=None, first_chunk=None,
-                 slot=0, retry=0, resident=0, after=None):
+                 slot=0, retry=0, resident=0, after=None, key=None, key_slot=0):
         self.alg = alg
         self.msg = msg
         self.n = n
@@ -59,7 +86,10 @@ class ClusterJob:
         self.label = label or f"{alg} len {len(msg)} out {self.out_field}" + \
             (f" N {len(n)} S {len(s)}" if (n or s) else "")
         self.one_shot = flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE) == FLAG_FIRST | FLAG_LAST
-        self.supported = op == OP_HASH and not flags & FLAG_XOF
+        self.supported = runs(op, alg, flags)
+        self.mac = op in (OP_HMAC, OP_KMAC)
+        self.key = key  # the slot's key as loaded (None: no key expected)
+        self.key_slot = key_slot
         # Session parts (sessions.py): the expected output comes from the whole session.
         self.slot = slot
         self.retry = retry
@@ -74,6 +104,12 @@ class ClusterJob:
             self.expected = expected if expected is not None else b""
             self.out_len = len(self.expected)
             self.layout = word_layout(alg, self.out_len, first_chunk)
+        elif self.supported and self.mac:
+            # HMAC from Python's hmac module, KMAC from pycryptodome (KMACXOF from the model's
+            # cSHAKE, checked against pycryptodome's KMAC construction in mac_digest).
+            self.expected = mac_digest(op, alg, key or b"", msg, self.out_len, s,
+                                       bool(flags & FLAG_XOF)) if key is not None else b""
+            self.layout = word_layout(alg, self.out_len)
         elif self.supported:
             self.expected = model.digest(alg, msg, self.out_len, n, s)
             lib = library_digest(alg, msg, self.out_len, n, s)
@@ -124,11 +160,13 @@ class ClusterJob:
 
     @property
     def pairable(self):
-        return is_pairable(self.alg)
+        return is_pairable(self.alg, self.op)
 
     def aux(self):
-        """N || S as read: cSHAKE, first part (or one-shot) only."""
-        if not self.alg.startswith("cshake") or not self.supported:
+        """The auxiliary segment as read, first part (or one-shot) only: N || S of cSHAKE, S of
+        KMAC."""
+        if not self.alg.startswith("cshake") or not self.supported or \
+                self.op not in (OP_HASH, OP_KMAC):
             return b""
         return self.n + self.s if self.first else b""
 
@@ -143,7 +181,7 @@ class ClusterJob:
             "job_ctx_slot_i": self.slot,
             "job_retry_i": self.retry,
             "job_ctx_resident_i": self.resident,
-            "job_key_slot_i": 0,
+            "job_key_slot_i": self.key_slot,
             "job_src_addr_i": self.src_addr,
             "job_src_len_i": len(self.msg),
             "job_aux_addr_i": self.aux_addr,

@@ -1,90 +1,115 @@
 // hce_cluster_tb_top: unit-test harness of one core cluster.
 // Function : instantiates hce_cluster and brings every struct field of its job, read-command,
-//            read-data, output and parity ports out as a flat port for the cocotb testbench.
+//            read-data, output, parity, context-store and key-store ports out as a flat port
+//            for the cocotb testbench; FEATURES selects the functions the cluster runs.
 // Latency  : none added (wires only).
 // Handshake: job, read-command, read-data (per lane) and output channels are valid/ready.
 module hce_cluster_tb_top
   import hce_pkg::*;
 #(
     parameter int unsigned CORE_ID    = 0,
-    parameter int unsigned AXI_DATA_W = 128
+    parameter int unsigned AXI_DATA_W = 128,
+    parameter logic [31:0] FEATURES   = HCE_FEATURES
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
     // Job
-    input  logic                  job_valid_i,
-    output logic                  job_ready_o,
-    input  logic [  JOB_ID_W-1:0] job_job_id_i,
-    input  logic [ LANE_ID_W-1:0] job_lane_i,
-    input  logic [           7:0] job_op_i,
-    input  logic [           3:0] job_alg_i,
-    input  logic [           5:0] job_flags_i,
-    input  logic [           7:0] job_ctx_slot_i,
-    input  logic [           7:0] job_key_slot_i,
-    input  logic [    ADDR_W-1:0] job_src_addr_i,
-    input  logic [     LEN_W-1:0] job_src_len_i,
-    input  logic [    ADDR_W-1:0] job_aux_addr_i,
-    input  logic [          15:0] job_aux_len0_i,
-    input  logic [          15:0] job_aux_len1_i,
-    input  logic                  job_retry_i,
-    input  logic                  job_ctx_resident_i,
-    input  logic [     LEN_W-1:0] job_out_len_i,
-    input  logic [         127:0] job_params_i,
-    output logic [     LANES-1:0] lane_busy_o,
-    output logic [     LANES-1:0] lane_sha256_o,
+    input  logic                   job_valid_i,
+    output logic                   job_ready_o,
+    input  logic [   JOB_ID_W-1:0] job_job_id_i,
+    input  logic [  LANE_ID_W-1:0] job_lane_i,
+    input  logic [            7:0] job_op_i,
+    input  logic [            3:0] job_alg_i,
+    input  logic [            5:0] job_flags_i,
+    input  logic [            7:0] job_ctx_slot_i,
+    input  logic [            7:0] job_key_slot_i,
+    input  logic [     ADDR_W-1:0] job_src_addr_i,
+    input  logic [      LEN_W-1:0] job_src_len_i,
+    input  logic [     ADDR_W-1:0] job_aux_addr_i,
+    input  logic [           15:0] job_aux_len0_i,
+    input  logic [           15:0] job_aux_len1_i,
+    input  logic                   job_retry_i,
+    input  logic                   job_ctx_resident_i,
+    input  logic [      LEN_W-1:0] job_out_len_i,
+    input  logic [          127:0] job_params_i,
+    output logic [      LANES-1:0] lane_busy_o,
+    output logic [      LANES-1:0] lane_sha256_o,
     // Read commands
-    output logic                  rd_cmd_valid_o,
-    input  logic                  rd_cmd_ready_i,
-    output logic [  STREAM_W-1:0] rd_cmd_stream_o,
-    output logic [  JOB_ID_W-1:0] rd_cmd_job_id_o,
-    output logic [    ADDR_W-1:0] rd_cmd_addr_o,
-    output logic [     LEN_W-1:0] rd_cmd_len_o,
+    output logic                   rd_cmd_valid_o,
+    input  logic                   rd_cmd_ready_i,
+    output logic [   STREAM_W-1:0] rd_cmd_stream_o,
+    output logic [   JOB_ID_W-1:0] rd_cmd_job_id_o,
+    output logic [     ADDR_W-1:0] rd_cmd_addr_o,
+    output logic [      LEN_W-1:0] rd_cmd_len_o,
     // Read data, lane 0 and lane 1
-    input  logic [     LANES-1:0] rd_valid_i,
-    output logic [     LANES-1:0] rd_ready_o,
-    input  logic [           4:0] rd0_nbytes_i,
-    input  logic                  rd0_last_i,
-    input  logic                  rd0_poison_i,
-    input  logic                  rd0_bus_err_i,
-    input  logic [AXI_DATA_W-1:0] rd0_data_i,
-    input  logic [           4:0] rd1_nbytes_i,
-    input  logic                  rd1_last_i,
-    input  logic                  rd1_poison_i,
-    input  logic                  rd1_bus_err_i,
-    input  logic [AXI_DATA_W-1:0] rd1_data_i,
+    input  logic [      LANES-1:0] rd_valid_i,
+    output logic [      LANES-1:0] rd_ready_o,
+    input  logic [            4:0] rd0_nbytes_i,
+    input  logic                   rd0_last_i,
+    input  logic                   rd0_poison_i,
+    input  logic                   rd0_bus_err_i,
+    input  logic [ AXI_DATA_W-1:0] rd0_data_i,
+    input  logic [            4:0] rd1_nbytes_i,
+    input  logic                   rd1_last_i,
+    input  logic                   rd1_poison_i,
+    input  logic                   rd1_bus_err_i,
+    input  logic [ AXI_DATA_W-1:0] rd1_data_i,
     // Output words
-    output logic                  out_valid_o,
-    input  logic                  out_ready_i,
-    output logic                  out_kind_o,
-    output logic [  JOB_ID_W-1:0] out_job_id_o,
-    output logic [    WORD_W-1:0] out_data_o,
-    output logic [           3:0] out_nbytes_o,
-    output logic                  out_burst_end_o,
-    output logic [           7:0] out_status_o,
-    output logic [          15:0] out_detail_o,
+    output logic                   out_valid_o,
+    input  logic                   out_ready_i,
+    output logic                   out_kind_o,
+    output logic [   JOB_ID_W-1:0] out_job_id_o,
+    output logic [     WORD_W-1:0] out_data_o,
+    output logic [            3:0] out_nbytes_o,
+    output logic                   out_burst_end_o,
+    output logic [            7:0] out_status_o,
+    output logic [           15:0] out_detail_o,
     // Abort and parity
-    input  logic [     LANES-1:0] abort_i,
-    output logic                  par_evt_corr_o,
-    output logic                  par_evt_uncorr_o,
-    output logic [          15:0] par_evt_addr_o,
-    input  logic                  par_inj_arm_i,
-    input  logic                  par_inj_dbl_i,
-    input  logic [           7:0] par_inj_bit_a_i,
-    input  logic [           7:0] par_inj_bit_b_i,
-    output logic                  par_inj_fired_o,
+    input  logic [      LANES-1:0] abort_i,
+    output logic                   par_evt_corr_o,
+    output logic                   par_evt_uncorr_o,
+    output logic [           15:0] par_evt_addr_o,
+    input  logic                   par_inj_arm_i,
+    input  logic                   par_inj_dbl_i,
+    input  logic [            7:0] par_inj_bit_a_i,
+    input  logic [            7:0] par_inj_bit_b_i,
+    output logic                   par_inj_fired_o,
     // Context store
-    output logic                  ctx_req_valid_o,
-    input  logic                  ctx_req_ready_i,
-    output logic [           1:0] ctx_req_op_o,
-    output logic [CTX_SLOT_W-1:0] ctx_req_slot_o,
-    output logic [CTX_WIDX_W-1:0] ctx_req_widx_o,
-    output logic                  ctx_req_set_valid_o,
-    output logic [    WORD_W-1:0] ctx_req_wdata_o,
-    input  logic                  ctx_rsp_valid_i,
-    input  logic [    WORD_W-1:0] ctx_rsp_rdata_i,
-    input  logic                  ctx_rsp_slot_valid_i,
-    input  logic                  ctx_rsp_corr_i,
-    input  logic                  ctx_rsp_uncorr_i
+    output logic                   ctx_req_valid_o,
+    input  logic                   ctx_req_ready_i,
+    output logic [            1:0] ctx_req_op_o,
+    output logic [ CTX_SLOT_W-1:0] ctx_req_slot_o,
+    output logic [ CTX_WIDX_W-1:0] ctx_req_widx_o,
+    output logic                   ctx_req_set_valid_o,
+    output logic [     WORD_W-1:0] ctx_req_wdata_o,
+    input  logic                   ctx_rsp_valid_i,
+    input  logic [     WORD_W-1:0] ctx_rsp_rdata_i,
+    input  logic                   ctx_rsp_slot_valid_i,
+    input  logic                   ctx_rsp_corr_i,
+    input  logic                   ctx_rsp_uncorr_i,
+    // Key store
+    output logic                   key_req_valid_o,
+    input  logic                   key_req_ready_i,
+    output logic [            1:0] key_req_op_o,
+    output logic [  LANE_ID_W-1:0] key_req_lane_o,
+    output logic [   KEY_ID_W-1:0] key_req_slot_o,
+    output logic [            7:0] key_req_jop_o,
+    output logic [            3:0] key_req_alg_o,
+    input  logic                   key_rsp_valid_i,
+    input  logic [  LANE_ID_W-1:0] key_rsp_lane_i,
+    input  logic [            7:0] key_rsp_status_i,
+    input  logic [KEY_BYTES_W-1:0] key_rsp_len_i,
+    input  logic [            7:0] key_rsp_gen_i,
+    input  logic                   key_beat_valid_i,
+    output logic                   key_beat_ready_o,
+    input  logic [  LANE_ID_W-1:0] key_beat_lane_i,
+    input  logic [     WORD_W-1:0] key_beat_data_i,
+    input  logic [            3:0] key_beat_nbytes_i,
+    input  logic                   key_beat_last_i,
+    input  logic                   key_beat_err_i,
+    input  logic [      LANES-1:0] key_kill_i,
+    // Configuration: the FEAT_* bits the cluster was built with
+    output logic [           31:0] features_o
 );
 
   hce_core_job_t                             job;
@@ -96,14 +121,30 @@ module hce_cluster_tb_top
   hce_ecc_inj_t                              par_inj;
   hce_ctx_req_t                              ctx_req;
   hce_ctx_rsp_t                              ctx_rsp;
-  // Key-store and node-stack ports: idle in this bench.
-  logic                                      key_req_valid;
   hce_key_req_t                              key_req;
-  logic                                      key_beat_ready;
+  hce_key_rsp_t                              key_rsp;
+  hce_key_beat_t                             key_beat;
+  // Node-stack ports: idle in this bench.
   logic                                      stack_inj_fired;
   hce_ecc_evt_t                              stack_evt;
   logic                                      stack_scrub_valid;
   logic          [     15:0]                 stack_scrub_addr;
+
+  assign features_o          = FEATURES;
+  assign key_req_op_o        = key_req.op;
+  assign key_req_lane_o      = key_req.lane;
+  assign key_req_slot_o      = key_req.slot;
+  assign key_req_jop_o       = key_req.jop;
+  assign key_req_alg_o       = key_req.alg;
+  assign key_rsp.lane        = key_rsp_lane_i;
+  assign key_rsp.status      = hce_status_e'(key_rsp_status_i);
+  assign key_rsp.len         = key_rsp_len_i;
+  assign key_rsp.gen         = key_rsp_gen_i;
+  assign key_beat.lane       = key_beat_lane_i;
+  assign key_beat.data       = key_beat_data_i;
+  assign key_beat.nbytes     = key_beat_nbytes_i;
+  assign key_beat.last       = key_beat_last_i;
+  assign key_beat.err        = key_beat_err_i;
 
   assign ctx_req_op_o        = ctx_req.op;
   assign ctx_req_slot_o      = ctx_req.slot;
@@ -177,7 +218,8 @@ module hce_cluster_tb_top
 
   hce_cluster #(
       .CORE_ID   (CORE_ID),
-      .AXI_DATA_W(AXI_DATA_W)
+      .AXI_DATA_W(AXI_DATA_W),
+      .FEATURES  (FEATURES)
   ) u_cluster (
       .clk_i              (clk_i),
       .rst_ni             (dut_rst_n),
@@ -205,15 +247,15 @@ module hce_cluster_tb_top
       .ctx_req_o          (ctx_req),
       .ctx_rsp_valid_i    (ctx_rsp_valid_i),
       .ctx_rsp_i          (ctx_rsp),
-      .key_req_valid_o    (key_req_valid),
-      .key_req_ready_i    (1'b1),
+      .key_req_valid_o    (key_req_valid_o),
+      .key_req_ready_i    (key_req_ready_i),
       .key_req_o          (key_req),
-      .key_rsp_valid_i    (1'b0),
-      .key_rsp_i          ('0),
-      .key_beat_valid_i   (1'b0),
-      .key_beat_ready_o   (key_beat_ready),
-      .key_beat_i         ('0),
-      .key_kill_i         ('0),
+      .key_rsp_valid_i    (key_rsp_valid_i),
+      .key_rsp_i          (key_rsp),
+      .key_beat_valid_i   (key_beat_valid_i),
+      .key_beat_ready_o   (key_beat_ready_o),
+      .key_beat_i         (key_beat),
+      .key_kill_i         (key_kill_i),
       .tree_limit_i       ('0),
       .stack_inj_i        ('0),
       .stack_inj_fired_o  (stack_inj_fired),
