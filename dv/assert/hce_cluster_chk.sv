@@ -85,6 +85,8 @@ module hce_cluster_chk
     input logic                                       cts_out_ready,          // tree output
     input hce_out_word_t                              cts_out_word,           // tree output
     input logic           [LANES-1:0]                 ctrl_pad_src_cts,       // message source
+    input logic           [LANES-1:0]                 ctrl_cts_kill,          // cts job ends
+    input logic           [LANES-1:0]                 lane_drop,              // lane killed
     // Output register sources
     input logic           [LANES-1:0]                 pick_status,            // STATUS taken
     input logic                                       pick_sqz,               // squeeze word
@@ -338,12 +340,19 @@ module hce_cluster_chk
         ctrl_pad_start[l] && !ctrl_seq_start[l] |-> lane_busy_o[l])
     else $error("hce_cluster_chk: padding start on a lane without a job");
 
-    // Chain and tree sequencer channels of the lane.
+    // Chain and tree sequencer channels of the lane. A kill lowers the offered pass, message
+    // and feedback words without a transfer (interface contract): the hold checks skip the
+    // cycle of the lane's kill.
+    logic cts_hs_rst_n;
+    logic fb_hs_rst_n;
+    assign cts_hs_rst_n = rst_ni && !ctrl_cts_kill[l];
+    assign fb_hs_rst_n  = rst_ni && !lane_drop[l];
+
     hce_hs_chk #(
         .WIDTH($bits(hce_cts_pass_t))
     ) u_pass_hs (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (cts_hs_rst_n),
         .valid_i(cts_ctrl_pass_valid[l]),
         .ready_i(ctrl_cts_pass_ready[l]),
         .data_i (cts_ctrl_pass[l])
@@ -353,7 +362,7 @@ module hce_cluster_chk
         .WIDTH($bits(hce_byte_word_t))
     ) u_cts_pad_hs (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (cts_hs_rst_n),
         .valid_i(cts_pad_valid[l]),
         .ready_i(cts_pad_ready[l]),
         .data_i (cts_pad_word[l])
@@ -363,7 +372,7 @@ module hce_cluster_chk
         .WIDTH($bits(hce_out_word_t))
     ) u_fb_hs (
         .clk_i  (clk_i),
-        .rst_ni (rst_ni),
+        .rst_ni (fb_hs_rst_n),
         .valid_i(fb_cts_valid[l]),
         .ready_i(cts_fb_ready[l]),
         .data_i (sqz_out_word)
@@ -432,11 +441,15 @@ module hce_cluster_chk
       .data_i (key_beat_i)
   );
 
+  // Key words of a lane that is killed are dropped instead of offered.
+  logic key_pad_hs_rst_n;
+  assign key_pad_hs_rst_n = rst_ni && (ctrl_pad_flush == '0);
+
   hce_hs_chk #(
       .WIDTH($bits(hce_key_word_t))
   ) u_key_pad_hs (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .rst_ni (key_pad_hs_rst_n),
       .valid_i(key_pad_valid),
       .ready_i(key_pad_ready),
       .data_i (key_pad_word)

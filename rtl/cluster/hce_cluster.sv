@@ -129,6 +129,8 @@ module hce_cluster
   hce_sqz_cmd_t      [      LANES-1:0]                  lane_sqz_cmd;
   logic              [      LANES-1:0]                  lane_gnt;
   logic              [      LANES-1:0]                  lane_absorbing;
+  logic              [      LANES-1:0]                  lane_joining;
+  logic              [      LANES-1:0]                  lane_waits;
   hce_alg_e          [      LANES-1:0]                  lane_alg;
   logic              [      LANES-1:0]                  lane_drop;
   logic              [      LANES-1:0]                  lane_blk_gnt;
@@ -385,6 +387,8 @@ module hce_cluster
       .lane_sqz_cmd_o         (lane_sqz_cmd),
       .lane_gnt_i             (lane_gnt),
       .lane_absorbing_o       (lane_absorbing),
+      .lane_joining_o         (lane_joining),
+      .lane_waits_o           (lane_waits),
       .lane_alg_o             (lane_alg),
       .lane_drop_o            (lane_drop),
       .lane_blk_gnt_i         (lane_blk_gnt),
@@ -419,6 +423,8 @@ module hce_cluster
       .lane_sqz_cmd_i       (lane_sqz_cmd),
       .lane_gnt_o           (lane_gnt),
       .lane_absorbing_i     (lane_absorbing),
+      .lane_joining_i       (lane_joining),
+      .lane_waits_i         (lane_waits),
       .lane_alg_i           (lane_alg),
       .lane_drop_i          (lane_drop),
       .lane_blk_gnt_o       (lane_blk_gnt),

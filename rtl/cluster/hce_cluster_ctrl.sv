@@ -82,6 +82,8 @@ module hce_cluster_ctrl
     output hce_sqz_cmd_t      [   LANES-1:0]                  lane_sqz_cmd_o,           // squeeze
     input  logic              [   LANES-1:0]                  lane_gnt_i,               // granted
     output logic              [   LANES-1:0]                  lane_absorbing_o,         // blocks
+    output logic              [   LANES-1:0]                  lane_joining_o,           // next pass
+    output logic              [   LANES-1:0]                  lane_waits_o,             // may wait
     output hce_alg_e          [   LANES-1:0]                  lane_alg_o,               // alg
     output logic              [   LANES-1:0]                  lane_drop_o,              // killed
     input  logic              [   LANES-1:0]                  lane_blk_gnt_i,           // in block
@@ -498,6 +500,12 @@ module hce_cluster_ctrl
 
     assign lane_absorbing_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && rst_done_q[l] &&
         !kill_q[l] && !sqz_job_q[l];
+    // Between two passes of a CHAIN/TREE job or before the HMAC outer pass: the lane's next
+    // block comes soon (the issue unit holds the other lane's block a little for it).
+    assign lane_joining_o[l] = !kill_q[l] && (((ls_q[l] == LS_OUTPUT) && fb_pass_q[l]) ||
+        (ls_q[l] == LS_PASS) || ((ls_q[l] == LS_START) && outer_q[l]) ||
+        ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
+    assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
     assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&

@@ -23,6 +23,8 @@ module hce_cluster_issue
     input  hce_sqz_cmd_t  [LANES-1:0] lane_sqz_cmd_i,         // ... its squeeze command
     output logic          [LANES-1:0] lane_gnt_o,             // own command granted
     input  logic          [LANES-1:0] lane_absorbing_i,       // lane takes blocks
+    input  logic          [LANES-1:0] lane_joining_i,         // lane's next pass comes
+    input  logic          [LANES-1:0] lane_waits_i,           // lane's block may wait
     input  hce_alg_e      [LANES-1:0] lane_alg_i,             // lane's algorithm
     input  logic          [LANES-1:0] lane_drop_i,            // lane killed: drop words
     output logic          [LANES-1:0] lane_blk_gnt_o,         // lane in a granted block
@@ -50,6 +52,11 @@ module hce_cluster_issue
     output logic                      ctrl_out_sqz_drop_o     // drop its words
 );
 
+  // A ready block of a CHAIN/TREE pass waits at most this many idle-core cycles for the other
+  // lane's next pass (CHAIN steps, HMAC outer pass), so the two lanes' passes issue together:
+  // more than a SHA-256 block and its feedback, so two chains that drifted apart realign.
+  localparam int unsigned JOIN_WAIT = 128;
+  localparam int unsigned JOIN_CNT_W = $clog2(JOIN_WAIT + 1);
   localparam int unsigned SQZ_OUT_W = 2;  // squeeze commands in flight per lane: 0..2
   localparam logic [SQZ_OUT_W-1:0] SQZ_OUT_MAX = 2'd2;
   localparam int unsigned ORDER_DEPTH = 4;  // squeeze commands in flight, both lanes
@@ -63,6 +70,10 @@ module hce_cluster_issue
   logic [LANES-1:0] req;
   logic [LANES-1:0] blk_rdy;
   logic core_idle;
+  logic join_hold;
+  logic [JOIN_CNT_W-1:0] join_cnt_q;
+  logic join_done;
+  logic join_wait;
   logic block_req;
   hce_core_cmd_t block_cmd;
   logic core_cmd_valid_q;
@@ -106,10 +117,29 @@ module hce_cluster_issue
     assign blk_rdy[l] = lane_absorbing_i[l] && pad_blk_ready_i[l] && !untaken_q[l];
   end
 
-  // Lockstep: all absorbing lanes together, or whatever is ready when the core would idle.
-  assign core_idle   = !core_ctrl_busy_i && !core_cmd_valid_q && !core_xfer_q;
-  assign block_req   = (blk_rdy != '0) && ((blk_rdy == lane_absorbing_i) || core_idle);
+  // Lockstep: all absorbing lanes together, or whatever is ready when the core would idle. A
+  // ready CHAIN/TREE pass waits up to JOIN_WAIT idle cycles for the other lane when that lane
+  // absorbs (its block not ready yet) or starts its next pass: the two lanes of a pair of
+  // CHAIN jobs then finish each step together (the second lane's feedback and padding come a
+  // few cycles after the first's, its first pass's restore after the first lane's). Every
+  // other block goes as before (a HASH job never waits for a chain).
+  assign core_idle = !core_ctrl_busy_i && !core_cmd_valid_q && !core_xfer_q;
+  assign join_hold = ((lane_joining_i | lane_absorbing_i) & ~blk_rdy) != '0;
+  assign join_wait = (blk_rdy & ~lane_waits_i) == '0;
+  assign join_done = (join_cnt_q == JOIN_CNT_W'(JOIN_WAIT));
+  assign block_req   = (blk_rdy != '0) && ((blk_rdy == (lane_absorbing_i | lane_joining_i)) ||
+      (core_idle && (!join_hold || !join_wait || join_done)));
   assign core_idle_o = core_idle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_cnt_q <= '0;
+    end else if ((blk_rdy == '0) || !join_hold || block_gnt) begin
+      join_cnt_q <= '0;
+    end else if (core_idle && !join_done) begin
+      join_cnt_q <= join_cnt_q + 1'b1;
+    end
+  end
 
   always_comb begin
     block_cmd           = '0;

@@ -15,6 +15,12 @@
 #                             make sweep per mode list: they share the simulator build and
 #                             must not rebuild it at once
 #   make long                 long fields (beyond 64 KiB); not in CI
+#   make full                 the cluster built with every FEAT_* bit (HMAC, KMAC, CHAIN, TREE):
+#                             key_status (failing ACQUIREs, abort before the answer, zeroize
+#                             while held), mac (HMAC-SHA2 and KMAC/KMACXOF against hmac and
+#                             pycryptodome, both lanes), chain (every algorithm, both lanes,
+#                             the lockstep figure in cluster_chain_perf_w<W>.txt, aborts), tree
+#                             (every algorithm, 1 to 200 leaves without spill, aborts)
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
 #
 # Default set (CI runs it at AXI_DATA_W=128 and 64), every test with a cycle watchdog and a
@@ -122,7 +128,7 @@ export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPAT
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
-.PHONY: both perf sweep long keys
+.PHONY: both perf sweep long full
 both:
 	$(MAKE) AXI_DATA_W=128
 	$(MAKE) AXI_DATA_W=64
@@ -145,9 +151,9 @@ sweep:
 # Functions beyond HASH (HMAC, KMAC, CHAIN, TREE and the key store): the cluster built with
 # every FEAT_* bit set, their tests.
 FULL_FEATURES := ffff
-FULL_TESTS    := key_status
+FULL_TESTS    := key_status mac chain tree
 
-keys:
+full:
 	$(MAKE) FEATURES=$(FULL_FEATURES) \
 	  COCOTB_TEST_MODULES=$(subst $(space),$(comma),$(addprefix test_cluster_,$(FULL_TESTS)))
 

@@ -73,7 +73,8 @@ def word_layout(alg, out_bytes, first_chunk=None):
 class ClusterJob:
     def __init__(self, alg, msg, out_len=None, n=b"", s=b"", op=OP_HASH,
                  flags=FLAG_FIRST | FLAG_LAST, label=None, expected=None, first_chunk=None,
-                 slot=0, retry=0, resident=0, after=None, key=None, key_slot=0):
+                 slot=0, retry=0, resident=0, after=None, key=None, key_slot=0, tmpl=b"",
+                 params=0):
         self.alg = alg
         self.msg = msg
         self.n = n
@@ -90,6 +91,9 @@ class ClusterJob:
         self.mac = op in (OP_HMAC, OP_KMAC)
         self.key = key  # the slot's key as loaded (None: no key expected)
         self.key_slot = key_slot
+        self.pass_job = op in (OP_CHAIN, OP_TREE)
+        self.tmpl = tmpl  # CHAIN, TREE: the template (auxiliary buffer)
+        self.params = params
         # Session parts (sessions.py): the expected output comes from the whole session.
         self.slot = slot
         self.retry = retry
@@ -165,6 +169,8 @@ class ClusterJob:
     def aux(self):
         """The auxiliary segment as read, first part (or one-shot) only: N || S of cSHAKE, S of
         KMAC."""
+        if self.pass_job and self.supported:
+            return self.tmpl
         if not self.alg.startswith("cshake") or not self.supported or \
                 self.op not in (OP_HASH, OP_KMAC):
             return b""
@@ -185,10 +191,10 @@ class ClusterJob:
             "job_src_addr_i": self.src_addr,
             "job_src_len_i": len(self.msg),
             "job_aux_addr_i": self.aux_addr,
-            "job_aux_len0_i": len(self.n) if aux else 0,
-            "job_aux_len1_i": len(self.s) if aux else 0,
+            "job_aux_len0_i": len(self.tmpl) if self.pass_job else len(self.n) if aux else 0,
+            "job_aux_len1_i": 0 if self.pass_job else len(self.s) if aux else 0,
             "job_out_len_i": self.out_field,
-            "job_params_i": 0,
+            "job_params_i": self.params,
         }
 
     def reads_complete(self):

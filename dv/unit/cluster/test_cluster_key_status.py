@@ -4,7 +4,7 @@ KEY_ZEROIZED for a pending slot) ends the job with that status, before any core 
 no DATA word, no FETCH, no RELEASE and no context request; an abort while the answer is due
 ends the job ABORTED and an OK answer that arrives after it is released; a zeroize of the held
 slot (key_kill_i) ends the job KEY_ZEROIZED with the hold released. Runs with the HMAC and KMAC
-functions in the build (make keys); HASH jobs on the other lane are unaffected."""
+functions in the build (make full); HASH jobs on the other lane are unaffected."""
 
 import cocotb
 
@@ -25,8 +25,9 @@ def check_keys(env, jobs, what):
             continue
         acq = [e for e in ks.log if e[1] == KEY_REQ_ACQUIRE and e[0] >= job.accept_cycle and
                e[0] <= job.status_cycle and e[2] == job.lane]
-        if len(acq) != 1:
-            env.loop.error(f"{job.label}: {len(acq)} ACQUIREs between acceptance and STATUS")
+        # The lane's next job may send its ACQUIRE before this job's STATUS word leaves.
+        if not acq:
+            env.loop.error(f"{job.label}: no ACQUIRE between acceptance and STATUS")
             continue
         _, _, lane, slot, jop, alg = acq[0]
         if slot != job.key_slot or jop != job.op or alg != ALG_CODE[job.alg]:
@@ -40,7 +41,7 @@ async def test_cluster_key_status(dut):
     await env.start()
     feats = int(dut.features_o.value)
     if not feats & FEAT_HMAC or not feats & FEAT_KMAC:
-        env.loop.fatal("build without HMAC and KMAC: run make keys")
+        env.loop.fatal("build without HMAC and KMAC: run make full")
     ks = env.keys
     mk = env.make_job
     ks.load(1, env.rng.randbytes(32), POL_ALL)

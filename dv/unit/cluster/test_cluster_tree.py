@@ -1,0 +1,85 @@
+"""TREE jobs through the cluster (the interface contract, "Descriptor rules" and "Pass sequence
+in the controller"): the prefix midstate is made by a HASH part with first set and last clear
+over P bytes; the TREE job on that slot reduces leaf_count leaves (the source) with the
+template to the root of the left-balanced tree of RFC 6962 section 2.1. Expected roots from
+hashlib / pycryptodome over prefix || T (chain_tree_ref). Every algorithm but cSHAKE, random
+templates with the children, height and index at random offsets (or none), node lengths up to
+the digest, 1 to 200 leaves (a single leaf is its own root, sent by the tree sequencer), the
+on-chip stack large enough that nothing spills; a TREE job runs on lane 0 with lane 1 idle.
+An abort mid-tree ends it ABORTED with no output and the next tree is right."""
+
+import cocotb
+import hce_hash_model as model
+
+from chain_tree_ref import tree_params, tree_root
+from cluster_env import ClusterEnv
+from cluster_job import FEAT_TREE, ClusterJob
+from hce_codes import FLAG_FIRST, FLAG_LAST, OP_TREE, ST_ABORTED
+
+ALGS = ("sha256", "sha224", "sha512", "sha384", "sha512_224", "sha3_256", "sha3_384",
+        "shake128", "shake256")
+
+
+def max_template(alg):
+    bsz = model.block_bytes(alg)
+    if model.is_keccak(alg):
+        return bsz - 1
+    return 2 * bsz - (9 if bsz == 64 else 17)
+
+
+def make_tree(env, alg, slot, leaves=None, node_len=None, label=None):
+    rng = env.rng
+    bsz = model.block_bytes(alg)
+    prefix = rng.randbytes(rng.randrange(3) * bsz)
+    digest = model.digest_bytes(alg)
+    nl = node_len or rng.choice((digest, rng.randrange(1, digest + 1)))
+    tmax = max_template(alg)
+    tlen = rng.randrange(min(2 * nl + 5, tmax), tmax + 1)
+    tmpl = rng.randbytes(tlen)
+    child_off = rng.randrange(tlen - 2 * nl + 1)
+    height_off = 0xFF if rng.random() < 0.3 else rng.randrange(tlen)
+    index_off = 0xFF if rng.random() < 0.3 or tlen < 4 else rng.randrange(tlen - 3)
+    n = leaves or rng.randrange(1, 201)
+    leaf_list = [rng.randbytes(nl) for _ in range(n)]
+    root = tree_root(alg, prefix, tmpl, leaf_list, nl, child_off, height_off, index_off)
+    tag = label or f"TREE {alg} P {len(prefix)} T {tlen} leaves {n} node {nl} child " \
+        f"{child_off} height {height_off} index {index_off}"
+    pre = ClusterJob(alg, prefix, 0, flags=FLAG_FIRST, expected=b"", slot=slot,
+                     label=f"{tag}: prefix")
+    job = ClusterJob(alg, b"".join(leaf_list), nl, op=OP_TREE, flags=FLAG_FIRST | FLAG_LAST,
+                     expected=root, slot=slot, tmpl=tmpl, after=pre, label=tag,
+                     params=tree_params(n, child_off, height_off, index_off, nl))
+    return pre, job
+
+
+@cocotb.test()
+async def test_cluster_tree(dut):
+    env = ClusterEnv(dut, seed=5501, watchdog_cycles=6_000_000)
+    await env.start()
+    if not int(dut.features_o.value) & FEAT_TREE:
+        env.loop.fatal("build without TREE: run make full")
+    rng = env.rng
+    for i, alg in enumerate(ALGS):
+        for k, n in enumerate((1, 2, 3, None)):
+            pre, job = make_tree(env, alg, slot=(4 * i + k) % 64, leaves=n)
+            await env.run([pre, job], what=job.label)
+    # Powers of two and one past them, mixed with HASH jobs on the other lane.
+    jobs = []
+    for i, n in enumerate((4, 5, 8, 9, 16, 17, 31, 32, 33, 64, 65)):
+        pre, job = make_tree(env, rng.choice(ALGS), slot=40 + i, leaves=n)
+        jobs += [pre, job, env.make_job(rng.choice(("sha256", "sha224")), rng.randrange(300))]
+    await env.run(jobs, what="tree sizes around powers of two")
+    for i, alg in enumerate(("sha256", "sha512", "shake256")):
+        pre, job = make_tree(env, alg, slot=56 + i, leaves=150)
+        await env.run([pre], what=f"{job.label}: prefix")
+        job.exp_status = ST_ABORTED
+        env.submit([job])
+        await env.loop.wait_for(lambda job=job: job.accept_cycle is not None, 10_000,
+                                "tree accepted")
+        await env.loop.cycles(500 + 211 * i)
+        env.abort(0)
+        await env.loop.wait_for(env.all_done, 200_000, "aborted tree")
+        pre2, job2 = make_tree(env, alg, slot=60 + i)
+        await env.run([pre2, job2], what=f"{job2.label} after an abort")
+    env.summary("tree")
+    env.finish()
