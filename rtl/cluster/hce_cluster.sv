@@ -114,6 +114,7 @@ module hce_cluster
   logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
   logic              [      LANES-1:0]                  ctx_core_wr_half;
   logic              [     WORD_W-1:0]                  ctx_core_wr_data;
+  logic                                                 ctx_core_wr_mid;
   logic              [      LANES-1:0]                  lane_save_req;
   logic              [      LANES-1:0]                  lane_rst_req;
   hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
@@ -471,6 +472,7 @@ module hce_cluster
       .ctx_core_wr_idx_o (ctx_core_wr_idx),
       .ctx_core_wr_half_o(ctx_core_wr_half),
       .ctx_core_wr_data_o(ctx_core_wr_data),
+      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .pad_ctx_sess_i    (pad_ctx_sess),
       .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
       .ctx_pad_rs_o      (ctx_pad_rs),
@@ -503,6 +505,7 @@ module hce_cluster
       .st_wr_idx_i      (ctx_core_wr_idx),
       .st_wr_half_mask_i(ctx_core_wr_half),
       .st_wr_data_i     (ctx_core_wr_data),
+      .st_wr_mid_i      (ctx_core_wr_mid),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
@@ -525,6 +528,8 @@ module hce_cluster
       .out_valid_o(sqz_out_valid),
       .out_ready_i(sqz_out_ready),
       .out_o      (sqz_out_word),
+      .out_fb_o   (sqz_out_fb),
+      .out_lane_o (sqz_out_lane),
       .done_o     (sqz_ctrl_done)
   );
 
