@@ -50,10 +50,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req
 // The checker uses only the lane and kind of a restore write (the data is checked by the
 // tests' digests).
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_pad_rs'*"
-// The squeeze unit's feedback bit and lane select the chain sequencer's feedback port, which
-// this cluster does not instantiate yet (no fb squeeze command is issued).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_fb'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_lane'*"
 // Chain sequencer: the job's leaf address, output length, block size and job id serve the tree
 // sequencer and the controller; the reserved parameter bytes are checked by the decode; the
 // template words are zero above their byte count (the template length sets the message); a

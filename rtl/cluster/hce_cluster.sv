@@ -292,8 +292,6 @@ module hce_cluster
   assign cts_fb_ready        = '1;
   assign cts_out_valid       = 1'b0;
   assign cts_out_word        = '0;
-  assign sqz_out_fb          = 1'b0;
-  assign sqz_out_lane        = '0;
 
   // Node stack RAS points: no node stack in this build.
   assign stack_inj_fired_o   = 1'b0;

@@ -18,9 +18,11 @@
 #   make full                 the cluster built with every FEAT_* bit (HMAC, KMAC, CHAIN, TREE):
 #                             key_status (failing ACQUIREs, abort before the answer, zeroize
 #                             while held), mac (HMAC-SHA2 and KMAC/KMACXOF against hmac and
-#                             pycryptodome, both lanes), chain (every algorithm, both lanes,
-#                             the lockstep figure in cluster_chain_perf_w<W>.txt, aborts), tree
-#                             (every algorithm, 1 to 200 leaves without spill, aborts)
+#                             pycryptodome, both lanes), mac_session (HMAC and KMAC session
+#                             parts, KMACXOF squeeze parts, a key reloaded between parts),
+#                             chain (every algorithm, both lanes, the lockstep figure in
+#                             cluster_chain_perf_w<W>.txt, aborts), tree (every algorithm, 1
+#                             to 200 leaves, spills at on-chip limits of 2 to 5, aborts)
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
 #
 # Default set (CI runs it at AXI_DATA_W=128 and 64), every test with a cycle watchdog and a
@@ -151,7 +153,7 @@ sweep:
 # Functions beyond HASH (HMAC, KMAC, CHAIN, TREE and the key store): the cluster built with
 # every FEAT_* bit set, their tests.
 FULL_FEATURES := ffff
-FULL_TESTS    := key_status mac chain tree
+FULL_TESTS    := key_status mac mac_session chain tree
 
 full:
 	$(MAKE) FEATURES=$(FULL_FEATURES) \

@@ -179,7 +179,7 @@ class ClusterEnv:
                      "key_req_ready_i", "key_rsp_valid_i", "key_rsp_lane_i", "key_rsp_status_i",
                      "key_rsp_len_i", "key_rsp_gen_i", "key_beat_valid_i", "key_beat_lane_i",
                      "key_beat_data_i", "key_beat_nbytes_i", "key_beat_last_i",
-                     "key_beat_err_i", "key_kill_i") + JobDriver.FIELDS:
+                     "key_beat_err_i", "key_kill_i", "tree_limit_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()
@@ -213,6 +213,11 @@ class ClusterEnv:
         self.mem[start:start + size] = data
         self.alloc = start + size
         return MEM_BASE + start
+
+    def scratch(self, entries):
+        """A 64-byte aligned scratch buffer of entries node-stack entries (TREE spill)."""
+        addr = self._alloc(bytes(64 * entries + 64))
+        return (addr + 63) & ~63
 
     def mem_read(self, addr, length):
         off = addr - MEM_BASE

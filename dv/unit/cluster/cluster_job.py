@@ -147,6 +147,8 @@ class ClusterJob:
         self.beats_sent = 0
         self.beats_total = 0
         self.out = bytearray()
+        self.spill_words = 0     # words of the tree sequencer's spill bursts
+        self.spill_reads = 0
         self.data_words = 0
         self.status = None
         self.detail = None

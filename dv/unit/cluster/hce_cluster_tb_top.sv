@@ -41,6 +41,8 @@ module hce_cluster_tb_top
     output logic [   JOB_ID_W-1:0] rd_cmd_job_id_o,
     output logic [     ADDR_W-1:0] rd_cmd_addr_o,
     output logic [      LEN_W-1:0] rd_cmd_len_o,
+    output logic                   rd_cmd_spill_o,
+    output logic [            7:0] rd_cmd_spill_seq_o,
     // Read data, lane 0 and lane 1
     input  logic [      LANES-1:0] rd_valid_i,
     output logic [      LANES-1:0] rd_ready_o,
@@ -62,6 +64,8 @@ module hce_cluster_tb_top
     output logic [     WORD_W-1:0] out_data_o,
     output logic [            3:0] out_nbytes_o,
     output logic                   out_burst_end_o,
+    output logic                   out_spill_o,
+    output logic                   out_spill_hdr_o,
     output logic [            7:0] out_status_o,
     output logic [           15:0] out_detail_o,
     // Abort and parity
@@ -109,6 +113,7 @@ module hce_cluster_tb_top
     input  logic                   key_beat_err_i,
     input  logic [      LANES-1:0] key_kill_i,
     // Configuration: the FEAT_* bits the cluster was built with
+    input  logic [            7:0] tree_limit_i,
     output logic [           31:0] features_o
 );
 
@@ -177,6 +182,8 @@ module hce_cluster_tb_top
   assign rd_cmd_job_id_o     = rd_cmd.job_id;
   assign rd_cmd_addr_o       = rd_cmd.addr;
   assign rd_cmd_len_o        = rd_cmd.len;
+  assign rd_cmd_spill_o      = rd_cmd.spill;
+  assign rd_cmd_spill_seq_o  = rd_cmd.spill_seq;
 
   assign rd_meta[0].nbytes   = rd0_nbytes_i;
   assign rd_meta[0].last     = rd0_last_i;
@@ -194,6 +201,8 @@ module hce_cluster_tb_top
   assign out_data_o          = out_word.data;
   assign out_nbytes_o        = out_word.nbytes;
   assign out_burst_end_o     = out_word.burst_end;
+  assign out_spill_o         = out_word.spill;
+  assign out_spill_hdr_o     = out_word.spill_hdr;
   assign out_status_o        = out_word.status;
   assign out_detail_o        = out_word.detail;
 
@@ -256,7 +265,7 @@ module hce_cluster_tb_top
       .key_beat_ready_o   (key_beat_ready_o),
       .key_beat_i         (key_beat),
       .key_kill_i         (key_kill_i),
-      .tree_limit_i       ('0),
+      .tree_limit_i       (tree_limit_i),
       .stack_inj_i        ('0),
       .stack_inj_fired_o  (stack_inj_fired),
       .stack_evt_o        (stack_evt),

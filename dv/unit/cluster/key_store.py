@@ -65,6 +65,7 @@ class KeyStore:
         self._rsp_on = False
         self._kill = None
         self.on_acquire = None  # test hook: (cycle, lane, slot, status) of every ACQUIRE
+        self.on_fetch = None  # test hook: (cycle, lane, slot) of every FETCH
         self.r_valid = reader(dut.key_req_valid_o)
         self.r_op = reader(dut.key_req_op_o)
         self.r_lane = reader(dut.key_req_lane_o)
@@ -225,6 +226,8 @@ class KeyStore:
                 s.gen = (s.gen + 1) & 0xFF
             if beats:
                 self.fetches.append([lane, slot, beats])
+            if self.on_fetch:
+                self.on_fetch(cycle, lane, slot)
         elif op == KEY_REQ_RELEASE:
             if self.hold[lane] != slot:
                 self.loop.error(f"RELEASE of slot {slot} by lane {lane}, which holds "

@@ -17,6 +17,9 @@ from hce_codes import (OUT_BURST_WORDS, OUT_DATA, ST_ABORTED, ST_OK, ST_RETRY, S
                        STATUS_NAME)
 from tb_cycle_loop import reader
 
+MEM_BASE = 0x7A5_0000_0000  # cluster_env's test memory
+SPILL_BURST_WORDS = 8
+
 
 class Scoreboard:
     # DATA words that may still transfer after abort_i: the one already presented on out_o
@@ -47,6 +50,11 @@ class Scoreboard:
         self.r_data = reader(dut.out_data_o)
         self.r_nbytes = reader(dut.out_nbytes_o)
         self.r_burst_end = reader(dut.out_burst_end_o)
+        self.r_spill = reader(dut.out_spill_o)
+        self.r_spill_hdr = reader(dut.out_spill_hdr_o)
+        self.spill_addr = None  # scratch address of the open spill burst
+        self.spill_words = 0
+        self.spill_bursts = 0  # spill bursts completed (the write DMA's spill_done_cnt)
         self.r_status = reader(dut.out_status_o)
         self.r_detail = reader(dut.out_detail_o)
 
@@ -90,10 +98,50 @@ class Scoreboard:
                 f"{self.burst_job} ({self.burst_words} words, no burst_end yet)")
             self.burst_job = None
             self.burst_words = 0
-        if kind == OUT_DATA:
+        if kind == OUT_DATA and self.r_spill():
+            self._spill(job, cycle)
+        elif kind == OUT_DATA:
             self._data(job, cycle)
         else:
             self._status(job, cycle)
+
+    def _spill(self, job, cycle):
+        """A spill burst (hce_pkg): a header with the 64-byte aligned scratch address and the
+        core, then SPILL_BURST_WORDS words of 8 bytes, burst_end on the last; written into the
+        test memory as the write DMA would."""
+        err = self.loop.error
+        data = self.r_data()
+        end = self.r_burst_end()
+        if self.r_spill_hdr():
+            if self.spill_addr is not None:
+                err(f"{job.label}: spill header inside an open spill burst")
+            addr = data & ((1 << 48) - 1)
+            core = data >> 48
+            if addr & 63 or core != self.env.core_id:
+                err(f"{job.label}: spill header address {addr:#x} core {core}")
+            if end:
+                err(f"{job.label}: spill header with burst_end")
+            self.spill_addr = addr
+            self.spill_words = 0
+            self.burst_job = job.job_id
+            return
+        if self.spill_addr is None:
+            err(f"{job.label}: spill data word without a header")
+            return
+        if self.r_nbytes() != 8:
+            err(f"{job.label}: spill data word with {self.r_nbytes()} bytes")
+        off = self.spill_addr - MEM_BASE + 8 * self.spill_words
+        self.env.mem[off:off + 8] = data.to_bytes(8, "little")
+        self.spill_words += 1
+        last = self.spill_words == SPILL_BURST_WORDS
+        if bool(end) != last:
+            err(f"{job.label}: spill data word {self.spill_words} burst_end {end}")
+        if last or end:
+            self.spill_addr = None
+            self.spill_bursts += 1
+            self.burst_job = None
+            self.burst_words = 0
+        job.spill_words += 1
 
     def _data(self, job, cycle):
         err = self.loop.error
@@ -153,6 +201,7 @@ class Scoreboard:
         self.statuses += 1
         self.burst_job = None
         self.burst_words = 0
+        self.spill_addr = None  # a STATUS word closes a killed job's spill burst
         name = STATUS_NAME.get(status, hex(status))
         if not burst_end:
             err(f"{job.label}: STATUS word without burst_end")

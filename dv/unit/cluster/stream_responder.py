@@ -44,6 +44,8 @@ class StreamResponder:
         self.r_cmd_job_id = reader(d.rd_cmd_job_id_o)
         self.r_cmd_addr = reader(d.rd_cmd_addr_o)
         self.r_cmd_len = reader(d.rd_cmd_len_o)
+        self.r_cmd_spill = reader(d.rd_cmd_spill_o)
+        self.r_cmd_spill_seq = reader(d.rd_cmd_spill_seq_o)
 
     def _w(self, sig, val):
         key = id(sig)
@@ -61,9 +63,20 @@ class StreamResponder:
         self._w(self.s_cmd_ready, 0)
         self._cmd_ready = 0
 
+    def _spill_held(self):
+        """A spill read waits, as the read DMA holds it, until the write DMA has the BRESPs of
+        spill_seq spill bursts of the core (hce_pkg spill_seq_ok): here, until the scoreboard
+        has taken that many spill bursts."""
+        if not self.r_cmd_valid() or not self.r_cmd_spill():
+            return False
+        done = self.env.sb.spill_bursts & 0xFF
+        return ((done - self.r_cmd_spill_seq()) & 0x80) != 0
+
     def drive(self, cycle):
         p = self.cmd_ready_prob
         self._cmd_ready = 1 if p >= 1.0 or self.rng.random() < p else 0
+        if self._spill_held():
+            self._cmd_ready = 0
         self._w(self.s_cmd_ready, self._cmd_ready)
         valid = 0
         for ln in (0, 1):
@@ -123,6 +136,13 @@ class StreamResponder:
         if length < 1:
             err(f"{job.label}: read command with len {length}")
             return
+        if self.r_cmd_spill():
+            # A fill of a spilled entry from the scratch buffer (TREE), not a job segment.
+            if not job.pass_job or length > 64 or addr & 63:
+                err(f"{job.label}: spill read addr {addr:#x} len {length}")
+            job.spill_reads += 1
+            self._queue_beats(job, lane, addr, length)
+            return
         if job.reads_complete():
             err(f"{job.label}: read command addr {addr:#x} len {length} beyond the job's "
                 f"buffers")
@@ -138,6 +158,9 @@ class StreamResponder:
         if job.read_off == seg_len:
             job.read_pos += 1
             job.read_off = 0
+        self._queue_beats(job, lane, addr, length)
+
+    def _queue_beats(self, job, lane, addr, length):
         data = self.env.mem_read(addr, length)
         bb = self.beat_bytes
         for off in range(0, length, bb):

@@ -3,7 +3,8 @@ the cluster"): an ACQUIRE per job at acceptance; a non-OK answer (KEY_EMPTY, KEY
 KEY_ZEROIZED for a pending slot) ends the job with that status, before any core command, with
 no DATA word, no FETCH, no RELEASE and no context request; an abort while the answer is due
 ends the job ABORTED and an OK answer that arrives after it is released; a zeroize of the held
-slot (key_kill_i) ends the job KEY_ZEROIZED with the hold released. Runs with the HMAC and KMAC
+slot (key_kill_i) ends the job KEY_ZEROIZED with the hold released, also mid-block and during
+the HMAC outer pass (after its opad FETCH), with no DATA word. Runs with the HMAC and KMAC
 functions in the build (make full); HASH jobs on the other lane are unaffected."""
 
 import cocotb
@@ -127,6 +128,29 @@ async def test_cluster_key_status(dut):
             env.loop.error(f"{job.label}: key requests {ops}")
         if ks.slots[6].valid or ks.slots[6].gen == gen:
             env.loop.error(f"{job.label}: the slot was not cleared after the release")
+    # Zeroize mid-block and during the HMAC outer pass (its opad FETCH): KEY_ZEROIZED, no DATA.
+    for i, alg in enumerate(("sha256", "sha512", "sha224", "sha384")):
+        ks.load(7, env.rng.randbytes(20 + 10 * i), POL_ALL)
+        job = mk(alg, 1500 + 300 * i, op=OP_HMAC, key_slot=7, key=ks.slots[7].key,
+                 label=f"HMAC zeroize {'in the outer pass' if i % 2 else 'mid-block'} {i}")
+        job.exp_status = ST_KEY_ZEROIZED
+        fetches = []
+
+        def fhook(cycle, lane, slot, env=env, fetches=fetches, outer=i % 2):
+            fetches.append(cycle)
+            if outer and len(fetches) == 2:
+                env.keys.zeroize(slot)
+        ks.on_fetch = fhook
+        env.submit([job])
+        if not i % 2:
+            await env.loop.wait_for(lambda job=job: job.accept_cycle is not None, 10_000,
+                                    "HMAC accepted")
+            await env.loop.cycles(400 + 50 * i)
+            ks.zeroize(7)
+        await env.loop.wait_for(env.all_done, 100_000, job.label)
+        ks.on_fetch = None
+        if i % 2 and len(fetches) != 2:
+            env.loop.error(f"{job.label}: {len(fetches)} FETCHes, expected 2")
     check_keys(env, [], "end")
     env.summary("key status")
     env.finish()

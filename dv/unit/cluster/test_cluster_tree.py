@@ -5,8 +5,12 @@ template to the root of the left-balanced tree of RFC 6962 section 2.1. Expected
 hashlib / pycryptodome over prefix || T (chain_tree_ref). Every algorithm but cSHAKE, random
 templates with the children, height and index at random offsets (or none), node lengths up to
 the digest, 1 to 200 leaves (a single leaf is its own root, sent by the tree sequencer), the
-on-chip stack large enough that nothing spills; a TREE job runs on lane 0 with lane 1 idle.
-An abort mid-tree ends it ABORTED with no output and the next tree is right."""
+on-chip stack large enough that nothing spills; then on-chip limits of 2 to 5 entries
+(stack_limit or tree_limit_i) so that entries spill through the output register (whole
+bursts, written into the test memory as the write DMA would) and return as spill reads (held,
+as the read DMA holds them, until that many spill bursts are out). A TREE job runs on lane 0
+with lane 1 idle. An abort mid-tree (with and without spills) ends it ABORTED with no output
+and the next tree is right."""
 
 import cocotb
 import hce_hash_model as model
@@ -27,7 +31,7 @@ def max_template(alg):
     return 2 * bsz - (9 if bsz == 64 else 17)
 
 
-def make_tree(env, alg, slot, leaves=None, node_len=None, label=None):
+def make_tree(env, alg, slot, leaves=None, node_len=None, label=None, stack_limit=0):
     rng = env.rng
     bsz = model.block_bytes(alg)
     prefix = rng.randbytes(rng.randrange(3) * bsz)
@@ -43,12 +47,14 @@ def make_tree(env, alg, slot, leaves=None, node_len=None, label=None):
     leaf_list = [rng.randbytes(nl) for _ in range(n)]
     root = tree_root(alg, prefix, tmpl, leaf_list, nl, child_off, height_off, index_off)
     tag = label or f"TREE {alg} P {len(prefix)} T {tlen} leaves {n} node {nl} child " \
-        f"{child_off} height {height_off} index {index_off}"
+        f"{child_off} height {height_off} index {index_off} limit {stack_limit}"
+    scratch = env.scratch(16)
     pre = ClusterJob(alg, prefix, 0, flags=FLAG_FIRST, expected=b"", slot=slot,
                      label=f"{tag}: prefix")
     job = ClusterJob(alg, b"".join(leaf_list), nl, op=OP_TREE, flags=FLAG_FIRST | FLAG_LAST,
                      expected=root, slot=slot, tmpl=tmpl, after=pre, label=tag,
-                     params=tree_params(n, child_off, height_off, index_off, nl))
+                     params=tree_params(n, child_off, height_off, index_off, nl, stack_limit,
+                                        scratch))
     return pre, job
 
 
@@ -69,8 +75,21 @@ async def test_cluster_tree(dut):
         pre, job = make_tree(env, rng.choice(ALGS), slot=40 + i, leaves=n)
         jobs += [pre, job, env.make_job(rng.choice(("sha256", "sha224")), rng.randrange(300))]
     await env.run(jobs, what="tree sizes around powers of two")
+    # Spill: an on-chip limit of 2 to 4 entries (the descriptor's stack_limit, or the core's
+    # EREG_TREE_LIMIT), so the oldest entries go to the scratch buffer as spill bursts through
+    # the output register and come back as spill reads.
+    for i, (lim, reg) in enumerate(((2, 0), (3, 0), (4, 0), (0, 2), (0, 3), (5, 3))):
+        alg = ALGS[i % len(ALGS)]
+        dut.tree_limit_i.value = reg
+        pre, job = make_tree(env, alg, slot=20 + i, leaves=rng.randrange(40, 160),
+                             stack_limit=lim)
+        await env.run([pre, job], what=job.label)
+        if not job.spill_words or not job.spill_reads:
+            env.loop.error(f"{job.label}: {job.spill_words} spill words, {job.spill_reads} "
+                           f"spill reads (the limit should make it spill)")
+    dut.tree_limit_i.value = 0
     for i, alg in enumerate(("sha256", "sha512", "shake256")):
-        pre, job = make_tree(env, alg, slot=56 + i, leaves=150)
+        pre, job = make_tree(env, alg, slot=56 + i, leaves=150, stack_limit=(0, 3, 2)[i])
         await env.run([pre], what=f"{job.label}: prefix")
         job.exp_status = ST_ABORTED
         env.submit([job])
