@@ -261,7 +261,9 @@ module hce_cluster_key
       end
     end
 
-    assign key_idle_o[l] = !acq_q[l] && !wait_q[l] && !hold_q[l] && !fetch_q[l] && !beats_q[l];
+    // Idle once the lane's last request (its RELEASE) has been taken by the key store.
+    assign key_idle_o[l] = !acq_q[l] && !wait_q[l] && !hold_q[l] && !fetch_q[l] &&
+        !beats_q[l] && !(req_valid_q && (req_q.lane == LANE_ID_W'(l)));
   end
 
   assign key_zeroized_o = zeroized_q;
