@@ -554,7 +554,6 @@ module hce_cluster
   hce_out_src_e                 burst_src_q;
   logic                         sqz_data;
   logic                         sqz_ok;
-  logic                         cts_drop;
   logic                         cts_ok;
   logic          [   LANES-1:0] status_ok;
   logic          [   LANES-1:0] pick_status;
@@ -566,9 +565,9 @@ module hce_cluster
   assign sqz_data = sqz_out_valid && !sqz_out_fb && !ctrl_out_sqz_drop;
   assign sqz_ok = sqz_data &&
       (!burst_open_q || ((burst_src_q == OUT_SRC_SQZ) && (sqz_out_word.job_id == burst_job_q)));
-  // The tree sequencer runs on lane 0 only; a killed job's words are dropped.
-  assign cts_drop = cts_out_valid && lane_drop[0];
-  assign cts_ok = cts_out_valid && !cts_drop && (!burst_open_q || (burst_src_q == OUT_SRC_CTS));
+  // The tree sequencer's words are never dropped: a spill burst it has started is passed
+  // whole even after a kill, so its spill count and the write DMA's stay equal.
+  assign cts_ok = cts_out_valid && (!burst_open_q || (burst_src_q == OUT_SRC_CTS));
   for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
     assign status_ok[l] = ctrl_out_status_valid[l] &&
         (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
@@ -589,7 +588,7 @@ module hce_cluster
 
   assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz ||
       (sqz_out_fb && cts_fb_ready[sqz_out_lane]);
-  assign cts_out_ready = cts_drop || pick_cts;
+  assign cts_out_ready = pick_cts;
   assign out_ctrl_status_ready = pick_status;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
