@@ -405,4 +405,9 @@ buffer write allowed into a held half).
 Not in this build
 -----------------
 
+* ``HCE_FEATURES`` has FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN and FEAT_TREE clear, so the engine
+  (which instantiates the cluster with the package's features) ends those jobs UNSUPPORTED;
+  ``make full`` builds the cluster with them. HMAC and KMAC digests need the padding unit's
+  MAC framing and the key store in the engine.
+
 HMAC and KMAC (the key port of the padding unit is tied off), CHAIN and TREE (UNSUPPORTED).

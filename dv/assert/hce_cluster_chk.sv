@@ -86,11 +86,7 @@ module hce_cluster_chk
     input hce_out_word_t                              cts_out_word,           // tree output
     input logic           [LANES-1:0]                 ctrl_pad_src_cts,       // message source
     input logic           [LANES-1:0]                 ctrl_cts_kill,          // cts job ends
-    input logic           [LANES-1:0]                 lane_drop,              // lane killed
-    // Output register sources
-    input logic           [LANES-1:0]                 pick_status,            // STATUS taken
-    input logic                                       pick_sqz,               // squeeze word
-    input logic                                       pick_cts                // tree word
+    input logic           [LANES-1:0]                 lane_drop               // lane killed
 );
 
   localparam int unsigned BLK_CNT_W = 3;
@@ -476,15 +472,5 @@ module hce_cluster_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_beat_valid_i |-> (key_beat_i.nbytes >= 4'd1) && (key_beat_i.nbytes <= 4'd8))
   else $error("hce_cluster_chk: key beat with a byte count outside 1..8");
-
-  // One source loads the output register per cycle.
-  hce_onehot_chk #(
-      .N(LANES + 2)
-  ) u_out_src_onehot (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b0),
-      .vec_i ({pick_cts, pick_sqz, pick_status})
-  );
 
 endmodule

@@ -14,9 +14,10 @@ module hce_cluster
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
-    parameter int unsigned CORE_ID    = 0,
-    parameter int unsigned AXI_DATA_W = 128,
-    parameter logic [31:0] FEATURES   = HCE_FEATURES  // FEAT_* bits: functions run
+    parameter int unsigned        CORE_ID       = 0,
+    parameter int unsigned        AXI_DATA_W    = 128,
+    parameter logic        [31:0] FEATURES      = HCE_FEATURES,  // FEAT_* bits: functions run
+    parameter int unsigned        STACK_ENTRIES = 64             // node-stack entries (TREE)
 ) (
     input  logic                                        clk_i,                // eclk
     input  logic                                        rst_ni,               // eclk reset, low
@@ -90,6 +91,13 @@ module hce_cluster
   logic              [      LANES-1:0]                  seq_pad_valid;
   logic              [      LANES-1:0]                  seq_pad_ready;
   hce_byte_word_t    [      LANES-1:0]                  seq_pad_word;
+  // Sequencer <-> chain and tree sequencers
+  logic              [      LANES-1:0]                  seq_cts_valid;
+  logic              [      LANES-1:0]                  seq_cts_ready;
+  hce_byte_word_t    [      LANES-1:0]                  seq_cts_word;
+  logic              [      LANES-1:0]                  cts_seq_cmd_valid;
+  logic              [      LANES-1:0]                  cts_seq_cmd_ready;
+  hce_cts_rd_t       [      LANES-1:0]                  cts_seq_cmd;
   // Controller <-> padding
   logic              [      LANES-1:0]                  ctrl_pad_start;
   hce_pad_job_t                                         ctrl_pad_job;
@@ -111,10 +119,10 @@ module hce_cluster
   logic              [  LANE_ID_W-1:0]                  ctx_core_rd_half;
   logic              [            1:0]                  ctx_core_chk;
   logic                                                 ctx_core_wr_en;
+  logic                                                 ctx_core_wr_mid;
   logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
   logic              [      LANES-1:0]                  ctx_core_wr_half;
   logic              [     WORD_W-1:0]                  ctx_core_wr_data;
-  logic                                                 ctx_core_wr_mid;
   logic              [      LANES-1:0]                  lane_save_req;
   logic              [      LANES-1:0]                  lane_rst_req;
   hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
@@ -222,24 +230,30 @@ module hce_cluster
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_seq (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctrl_seq_start_i  (ctrl_seq_start),
-      .ctrl_seq_job_i    (ctrl_seq_job),
-      .ctrl_seq_kill_i   (ctrl_seq_kill),
-      .seq_ctrl_idle_o   (seq_ctrl_idle),
-      .seq_ctrl_poison_o (seq_ctrl_poison),
-      .seq_ctrl_bus_err_o(seq_ctrl_bus_err),
-      .rd_cmd_valid_o    (rd_cmd_valid_o),
-      .rd_cmd_ready_i    (rd_cmd_ready_i),
-      .rd_cmd_o          (rd_cmd_o),
-      .rd_valid_i        (rd_valid_i),
-      .rd_ready_o        (rd_ready_o),
-      .rd_meta_i         (rd_meta_i),
-      .rd_data_i         (rd_data_i),
-      .seq_pad_valid_o   (seq_pad_valid),
-      .seq_pad_ready_i   (seq_pad_ready),
-      .seq_pad_word_o    (seq_pad_word)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctrl_seq_start_i   (ctrl_seq_start),
+      .ctrl_seq_job_i     (ctrl_seq_job),
+      .ctrl_seq_kill_i    (ctrl_seq_kill),
+      .seq_ctrl_idle_o    (seq_ctrl_idle),
+      .seq_ctrl_poison_o  (seq_ctrl_poison),
+      .seq_ctrl_bus_err_o (seq_ctrl_bus_err),
+      .rd_cmd_valid_o     (rd_cmd_valid_o),
+      .rd_cmd_ready_i     (rd_cmd_ready_i),
+      .rd_cmd_o           (rd_cmd_o),
+      .rd_valid_i         (rd_valid_i),
+      .rd_ready_o         (rd_ready_o),
+      .rd_meta_i          (rd_meta_i),
+      .rd_data_i          (rd_data_i),
+      .seq_pad_valid_o    (seq_pad_valid),
+      .seq_pad_ready_i    (seq_pad_ready),
+      .seq_pad_word_o     (seq_pad_word),
+      .seq_cts_valid_o    (seq_cts_valid),
+      .seq_cts_ready_i    (seq_cts_ready),
+      .seq_cts_word_o     (seq_cts_word),
+      .cts_seq_cmd_valid_i(cts_seq_cmd_valid),
+      .cts_seq_cmd_ready_o(cts_seq_cmd_ready),
+      .cts_seq_cmd_i      (cts_seq_cmd)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -277,27 +291,144 @@ module hce_cluster
   );
 
   // -----------------------------------------------------------------------------------------
-  // Chain and tree sequencers: not attached in this build (FEAT_CHAIN, FEAT_TREE and FEAT_HMAC
-  // clear), their channels idle.
+  // Chain and tree sequencers: a chain sequencer per lane (CHAIN, HMAC outer message; lane 1
+  // holds SHA-224/256 templates only), the tree sequencer on lane 0. The lane's channels go to
+  // the one of its job (the lane control's tree select; a start by the accepted job's op).
   // -----------------------------------------------------------------------------------------
-  assign cts_ctrl_pass_valid = '0;
-  assign cts_ctrl_pass       = '0;
-  assign cts_ctrl_done       = '0;
-  assign cts_ctrl_err        = '0;
-  assign cts_ctrl_err_status = {LANES{ST_OK}};
-  assign cts_ctrl_err_detail = '0;
-  assign cts_ctrl_idle       = '1;
-  assign cts_pad_valid       = '0;
-  assign cts_pad_word        = '0;
-  assign cts_fb_ready        = '1;
-  assign cts_out_valid       = 1'b0;
-  assign cts_out_word        = '0;
+  logic           [LANES-1:0] tree_sel;
+  logic           [LANES-1:0] ch_start;
+  logic           [LANES-1:0] ch_kill;
+  logic           [LANES-1:0] ch_seq_valid;
+  logic           [LANES-1:0] ch_seq_ready;
+  logic           [LANES-1:0] ch_pass_valid;
+  logic           [LANES-1:0] ch_pass_ready;
+  hce_cts_pass_t  [LANES-1:0] ch_pass;
+  logic           [LANES-1:0] ch_pad_valid;
+  logic           [LANES-1:0] ch_pad_ready;
+  hce_byte_word_t [LANES-1:0] ch_pad_word;
+  logic           [LANES-1:0] ch_fb_valid;
+  logic           [LANES-1:0] ch_fb_ready;
+  logic           [LANES-1:0] ch_idle;
+  logic                       tr_start;
+  logic                       tr_kill;
+  logic                       tr_seq_valid;
+  logic                       tr_seq_ready;
+  logic                       tr_pass_valid;
+  logic                       tr_pass_ready;
+  hce_cts_pass_t              tr_pass;
+  logic                       tr_done;
+  logic                       tr_err;
+  hce_status_e                tr_err_status;
+  logic           [     15:0] tr_err_detail;
+  logic                       tr_idle;
+  logic                       tr_pad_valid;
+  logic                       tr_pad_ready;
+  hce_byte_word_t             tr_pad_word;
+  logic                       tr_fb_valid;
+  logic                       tr_fb_ready;
 
-  // Node stack RAS points: no node stack in this build.
-  assign stack_inj_fired_o   = 1'b0;
-  assign stack_evt_o         = '0;
-  assign stack_scrub_valid_o = 1'b0;
-  assign stack_scrub_addr_o  = '0;
+  assign tree_sel = ctrl_cts_tree & LANES'(1);
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_chain
+    assign ch_start[l]      = ctrl_cts_start[l] && (ctrl_cts_job.op != OP_TREE);
+    assign ch_kill[l]       = ctrl_cts_kill[l] && !tree_sel[l];
+    assign ch_seq_valid[l]  = seq_cts_valid[l] && !tree_sel[l];
+    assign ch_pass_ready[l] = ctrl_cts_pass_ready[l] && !tree_sel[l];
+    assign ch_pad_ready[l]  = cts_pad_ready[l] && !tree_sel[l];
+    assign ch_fb_valid[l]   = fb_cts_valid[l] && !tree_sel[l];
+
+    hce_cts_chain #(
+        .TMPL_WORDS((l == 0) ? BLK_WORDS : 8)
+    ) u_cts_chain (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .ctrl_cts_start_i     (ch_start[l]),
+        .ctrl_cts_job_i       (ctrl_cts_job),
+        .ctrl_cts_kill_i      (ch_kill[l]),
+        .seq_cts_valid_i      (ch_seq_valid[l]),
+        .seq_cts_ready_o      (ch_seq_ready[l]),
+        .seq_cts_word_i       (seq_cts_word[l]),
+        .cts_ctrl_pass_valid_o(ch_pass_valid[l]),
+        .ctrl_cts_pass_ready_i(ch_pass_ready[l]),
+        .cts_ctrl_pass_o      (ch_pass[l]),
+        .cts_pad_valid_o      (ch_pad_valid[l]),
+        .cts_pad_ready_i      (ch_pad_ready[l]),
+        .cts_pad_word_o       (ch_pad_word[l]),
+        .fb_valid_i           (ch_fb_valid[l]),
+        .fb_ready_o           (ch_fb_ready[l]),
+        .fb_word_i            (sqz_out_word),
+        .cts_ctrl_idle_o      (ch_idle[l])
+    );
+  end
+
+  assign tr_start      = ctrl_cts_start[0] && (ctrl_cts_job.op == OP_TREE);
+  assign tr_kill       = ctrl_cts_kill[0] && tree_sel[0];
+  assign tr_seq_valid  = seq_cts_valid[0] && tree_sel[0];
+  assign tr_pass_ready = ctrl_cts_pass_ready[0] && tree_sel[0];
+  assign tr_pad_ready  = cts_pad_ready[0] && tree_sel[0];
+  assign tr_fb_valid   = fb_cts_valid[0] && tree_sel[0];
+
+  hce_cts_tree #(
+      .CORE_ID      (CORE_ID),
+      .STACK_ENTRIES(STACK_ENTRIES)
+  ) u_cts_tree (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ctrl_cts_start_i     (tr_start),
+      .ctrl_cts_job_i       (ctrl_cts_job),
+      .ctrl_cts_kill_i      (tr_kill),
+      .tree_limit_i         (tree_limit_i),
+      .cts_ctrl_pass_valid_o(tr_pass_valid),
+      .ctrl_cts_pass_ready_i(tr_pass_ready),
+      .cts_ctrl_pass_o      (tr_pass),
+      .cts_ctrl_done_o      (tr_done),
+      .cts_ctrl_err_o       (tr_err),
+      .cts_ctrl_err_status_o(tr_err_status),
+      .cts_ctrl_err_detail_o(tr_err_detail),
+      .cts_ctrl_idle_o      (tr_idle),
+      .seq_cts_valid_i      (tr_seq_valid),
+      .seq_cts_ready_o      (tr_seq_ready),
+      .seq_cts_word_i       (seq_cts_word[0]),
+      .cts_seq_cmd_valid_o  (cts_seq_cmd_valid[0]),
+      .cts_seq_cmd_ready_i  (cts_seq_cmd_ready[0]),
+      .cts_seq_cmd_o        (cts_seq_cmd[0]),
+      .cts_pad_valid_o      (tr_pad_valid),
+      .cts_pad_ready_i      (tr_pad_ready),
+      .cts_pad_word_o       (tr_pad_word),
+      .fb_valid_i           (tr_fb_valid),
+      .fb_ready_o           (tr_fb_ready),
+      .fb_word_i            (sqz_out_word),
+      .cts_out_valid_o      (cts_out_valid),
+      .cts_out_ready_i      (cts_out_ready),
+      .cts_out_o            (cts_out_word),
+      .stack_inj_i          (stack_inj_i),
+      .stack_inj_fired_o    (stack_inj_fired_o),
+      .stack_evt_o          (stack_evt_o),
+      .stack_scrub_i        (stack_scrub_i),
+      .stack_scrub_valid_o  (stack_scrub_valid_o),
+      .stack_scrub_addr_o   (stack_scrub_addr_o)
+  );
+
+  // Lane 1 has no tree sequencer: it issues no read command of its own.
+  for (genvar l = 1; l < LANES; l++) begin : gen_no_tree
+    assign cts_seq_cmd_valid[l] = 1'b0;
+    assign cts_seq_cmd[l]       = '0;
+  end
+
+  // The lane's channels from the sequencer of its job.
+  for (genvar l = 0; l < LANES; l++) begin : gen_cts_mux
+    assign cts_ctrl_pass_valid[l] = tree_sel[l] ? tr_pass_valid : ch_pass_valid[l];
+    assign cts_ctrl_pass[l]       = tree_sel[l] ? tr_pass : ch_pass[l];
+    assign cts_ctrl_done[l]       = tree_sel[l] && tr_done;
+    assign cts_ctrl_err[l]        = tree_sel[l] && tr_err;
+    assign cts_ctrl_err_status[l] = tr_err_status;
+    assign cts_ctrl_err_detail[l] = tr_err_detail;
+    assign cts_ctrl_idle[l]       = tree_sel[l] ? tr_idle : ch_idle[l];
+    assign cts_pad_valid[l]       = tree_sel[l] ? tr_pad_valid : ch_pad_valid[l];
+    assign cts_pad_word[l]        = tree_sel[l] ? tr_pad_word : ch_pad_word[l];
+    assign cts_fb_ready[l]        = tree_sel[l] ? tr_fb_ready : ch_fb_ready[l];
+    assign seq_cts_ready[l]       = tree_sel[l] ? tr_seq_ready : ch_seq_ready[l];
+  end
 
   // The padding unit's message input of each lane: the sequencer's words, or the chain and
   // tree sequencer's (CHAIN/TREE passes, HMAC outer pass), as the lane control selects.
@@ -467,10 +598,10 @@ module hce_cluster
       .core_ctx_rd_data_i(core_st_rd_data),
       .ctx_core_chk_o    (ctx_core_chk),
       .ctx_core_wr_en_o  (ctx_core_wr_en),
+      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .ctx_core_wr_idx_o (ctx_core_wr_idx),
       .ctx_core_wr_half_o(ctx_core_wr_half),
       .ctx_core_wr_data_o(ctx_core_wr_data),
-      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .pad_ctx_sess_i    (pad_ctx_sess),
       .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
       .ctx_pad_rs_o      (ctx_pad_rs),
@@ -500,10 +631,10 @@ module hce_cluster
       .st_rd_data_o     (core_st_rd_data),
       .st_chk_i         (ctx_core_chk),
       .st_wr_en_i       (ctx_core_wr_en),
+      .st_wr_mid_i      (ctx_core_wr_mid),
       .st_wr_idx_i      (ctx_core_wr_idx),
       .st_wr_half_mask_i(ctx_core_wr_half),
       .st_wr_data_i     (ctx_core_wr_data),
-      .st_wr_mid_i      (ctx_core_wr_mid),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
@@ -534,98 +665,26 @@ module hce_cluster
   // -----------------------------------------------------------------------------------------
   // Output mux and register
   // -----------------------------------------------------------------------------------------
-  // Sources: the squeeze unit's DATA words (feedback words go to the lane's chain and tree
-  // sequencer instead), the tree sequencer's spill bursts and one-leaf root, and the two STATUS
-  // registers. An open burst takes only words of its own job and source, or its job's STATUS
-  // word, which closes it. Every job's STATUS word follows its last DATA word from its own lane
-  // register, so a burst whose remaining DATA words were dropped by a kill is still closed, and
-  // a STATUS word of the other lane that waits for the burst never holds up the one that
-  // closes it.
-  typedef enum logic {
-    OUT_SRC_SQZ = 1'b0,
-    OUT_SRC_CTS = 1'b1
-  } hce_out_src_e;
-
-  logic                         out_valid_q;
-  hce_out_word_t                out_word_q;
-  logic                         out_free;
-  logic                         burst_open_q;
-  logic          [JOB_ID_W-1:0] burst_job_q;
-  hce_out_src_e                 burst_src_q;
-  logic                         sqz_data;
-  logic                         sqz_ok;
-  logic                         cts_ok;
-  logic          [   LANES-1:0] status_ok;
-  logic          [   LANES-1:0] pick_status;
-  logic                         pick_sqz;
-  logic                         pick_cts;
-  hce_out_word_t                status_word;
-
-  assign out_free = !out_valid_q || out_ready_i;
-  assign sqz_data = sqz_out_valid && !sqz_out_fb && !ctrl_out_sqz_drop;
-  assign sqz_ok = sqz_data &&
-      (!burst_open_q || ((burst_src_q == OUT_SRC_SQZ) && (sqz_out_word.job_id == burst_job_q)));
-  // The tree sequencer's words are never dropped: a spill burst it has started is passed
-  // whole even after a kill, so its spill count and the write DMA's stay equal.
-  assign cts_ok = cts_out_valid && (!burst_open_q || (burst_src_q == OUT_SRC_CTS));
-  for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
-    assign status_ok[l] = ctrl_out_status_valid[l] &&
-        (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
-  end
-  // A STATUS word goes first (lane 0, then lane 1): it either closes its own job's burst or
-  // starts no burst; then the tree sequencer's burst, then the squeeze word.
-  assign pick_status[0] = out_free && status_ok[0];
-  assign pick_status[1] = out_free && status_ok[1] && !status_ok[0];
-  assign pick_cts = out_free && cts_ok && (status_ok == '0);
-  assign pick_sqz = out_free && sqz_ok && (status_ok == '0) && !cts_ok;
-  assign status_word = status_ok[0] ? ctrl_out_status[0] : ctrl_out_status[1];
-
-  // Feedback words go to the chain or tree sequencer of their lane (the squeeze command's).
-  for (genvar l = 0; l < LANES; l++) begin : gen_fb
-    assign fb_cts_valid[l] = sqz_out_valid && sqz_out_fb && !ctrl_out_sqz_drop &&
-        (sqz_out_lane == LANE_ID_W'(l));
-  end
-
-  assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz ||
-      (sqz_out_fb && cts_fb_ready[sqz_out_lane]);
-  assign cts_out_ready = pick_cts;
-  assign out_ctrl_status_ready = pick_status;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      burst_open_q <= 1'b0;
-    end else begin
-      if ((pick_status != '0) || pick_sqz || pick_cts) begin
-        out_valid_q <= 1'b1;
-      end else if (out_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      if (pick_status != '0) begin
-        burst_open_q <= 1'b0;
-      end else if (pick_cts) begin
-        burst_open_q <= !cts_out_word.burst_end;
-      end else if (pick_sqz) begin
-        burst_open_q <= !sqz_out_word.burst_end;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick_status != '0) begin
-      out_word_q <= status_word;
-    end else if (pick_cts) begin
-      out_word_q  <= cts_out_word;
-      burst_job_q <= cts_out_word.job_id;
-      burst_src_q <= OUT_SRC_CTS;
-    end else if (pick_sqz) begin
-      out_word_q  <= sqz_out_word;
-      burst_job_q <= sqz_out_word.job_id;
-      burst_src_q <= OUT_SRC_SQZ;
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_o       = out_word_q;
+  hce_cluster_out u_out (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sqz_out_valid        (sqz_out_valid),
+      .sqz_out_ready        (sqz_out_ready),
+      .sqz_out_word         (sqz_out_word),
+      .sqz_out_fb           (sqz_out_fb),
+      .sqz_out_lane         (sqz_out_lane),
+      .ctrl_out_sqz_drop    (ctrl_out_sqz_drop),
+      .fb_cts_valid         (fb_cts_valid),
+      .cts_fb_ready         (cts_fb_ready),
+      .cts_out_valid        (cts_out_valid),
+      .cts_out_ready        (cts_out_ready),
+      .cts_out_word         (cts_out_word),
+      .ctrl_out_status_valid(ctrl_out_status_valid),
+      .out_ctrl_status_ready(out_ctrl_status_ready),
+      .ctrl_out_status      (ctrl_out_status),
+      .out_valid_o          (out_valid_o),
+      .out_ready_i          (out_ready_i),
+      .out_o                (out_o)
+  );
 
 endmodule
