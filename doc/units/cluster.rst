@@ -2,9 +2,11 @@ Core cluster (hce_cluster)
 ==========================
 
 One core cluster per unified core, in the eclk domain: the input sequencer, the padding unit,
-the cluster controller, the unified core and the squeeze unit, and the output register that
-carries the cluster's DATA and STATUS words to the output arbiter. A cluster runs one 64-bit
-SHA-2 or Keccak job on lane 0, or up to two SHA-224/256 jobs, one per lane, in lockstep.
+the cluster controller, the key-store port, the chain sequencers (one per lane) and the tree
+sequencer (lane 0), the unified core and the squeeze unit, and the output register that
+carries the cluster's DATA and STATUS words (and the tree sequencer's spill bursts) to the
+output arbiter. A cluster runs one 64-bit SHA-2 or Keccak job, or a TREE job, on lane 0, or up
+to two SHA-224/256 HASH, HMAC or CHAIN jobs, one per lane, in lockstep.
 
 Files
 -----
@@ -15,19 +17,35 @@ Files
    * - Module
      - Function
    * - ``hce_cluster``
-     - top level: instances, key-port tie-off, output mux and register
+     - top level: instances, the padding unit's message select (sequencer or chain and tree
+       sequencer per lane), the chain/tree channel select per lane
+   * - ``hce_cluster_out``
+     - output mux and register: squeeze, tree sequencer and the two STATUS registers; feedback
+       words to the lanes' chain and tree sequencers; drop of a killed job's squeeze words
    * - ``hce_seq``
      - read commands per lane (auxiliary, then source), read beats to 64-bit words, poison
        detection and drain
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
-     - job acceptance, lane state (sessions, residency), kills
+     - job acceptance, lane state per pass (sessions, residency, MAC, HMAC outer pass,
+       CHAIN/TREE passes), padding starts after the accept cycle, kills
+   * - ``hce_cluster_dec``
+     - job decode: lane rule, functions of the build (``FEATURES``), session part, start
+       descriptors of the sequencer, padding unit and chain and tree sequencer
+   * - ``hce_cluster_kill``
+     - kill events of both lanes and their status priority
+   * - ``hce_cluster_key``
+     - key-store port: ACQUIRE, FETCH and RELEASE of both lanes from one request register,
+       answers, key beats to the padding unit, zeroize and key-ECC kills
    * - ``hce_cluster_status``
      - per-lane STATUS registers, the parity-retry rule and the parity event
    * - ``hce_cluster_issue``
-     - core-command register and grant (lane commands, lockstep CORE_BLOCK), squeeze command
-       register and order, block-order record, clear bookkeeping and the padding holds
+     - core-command register and grant (lane commands, lockstep CORE_BLOCK, the join wait of
+       CHAIN/TREE passes), squeeze command register and order, block-order record, clear
+       bookkeeping and the padding holds
+   * - ``hce_cts_chain``, ``hce_cts_tree``
+     - chain sequencer of a lane and tree sequencer of lane 0 (see their pages)
    * - ``hce_cluster_ctx``
      - save/restore engine: context-store requests and responses, state, byte count and
        partial-block words between the store, the core and the padding unit
@@ -37,7 +55,10 @@ Files
      - unified core and squeeze unit (see :doc:`core` and :doc:`squeeze`)
 
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
-128), both checked at elaboration.
+128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
+function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN`` or ``FEAT_TREE`` bit clear ends
+ST_UNSUPPORTED, as REG_FEATURE tells software; ``STACK_ENTRIES`` (64): the tree sequencer's
+node stack (checked there).
 
 Interface
 ---------
@@ -84,15 +105,28 @@ Interface
        ``ctx_rsp_i``
      - context-store port (``hce_ctx_req_t`` / ``hce_ctx_rsp_t``, see Sessions): requests
        from a 4-entry FIFO, one per cycle; responses without ready, one per READ, in order.
+   * - ``key_req_valid_o``, ``key_req_ready_i``, ``key_req_o``, ``key_rsp_valid_i``,
+       ``key_rsp_i``, ``key_beat_valid_i``, ``key_beat_ready_o``, ``key_beat_i``,
+       ``key_kill_i``
+     - key-store port (see Keys): requests from one register, both lanes round-robin; the
+       answer without ready, registered; beats to the padding unit by their lane, or taken and
+       dropped (a killed lane's, a beat with ``err``); ``key_kill_i`` per lane.
+   * - ``tree_limit_i``
+     - the core's EREG_TREE_LIMIT field, to the tree sequencer.
+   * - ``stack_inj_i``, ``stack_inj_fired_o``, ``stack_evt_o``, ``stack_scrub_i``,
+       ``stack_scrub_valid_o``, ``stack_scrub_addr_o``
+     - the tree sequencer's node-stack RAS points (``RAM_NODE_STACK``).
 
 Packed-array ports are declared ``[LANES-1:0]`` (lane 0 in the low bits).
 
 Job flow
 --------
 
-1. Accept: the controller starts the sequencer and the padding unit of the lane in the accept
-   cycle and records the job (a SQUEEZE job starts neither). A job with an operation or flags
-   this build does not run (HMAC, KMAC, CHAIN, TREE; the xof flag) is accepted under
+1. Accept: the controller starts the sequencer of the lane in the accept cycle (a SQUEEZE job
+   starts nothing), and the padding unit for a HASH part; an HMAC or KMAC job sends its
+   ACQUIRE, a CHAIN, TREE or final HMAC part starts its chain or tree sequencer. A job with an
+   operation or flags this build does not run (a function whose FEAT_* bit is clear, the xof
+   flag outside KMAC, cSHAKE under HMAC, CHAIN or TREE, an HMAC squeeze part) is accepted under
    the same lane rules and ends ST_UNSUPPORTED with no data and no read. Its STATUS word is
    loaded into the lane's status register in the cycle after acceptance when that register is
    free, so ``lane_busy_o`` can be high for that one cycle only and the lane can accept its
@@ -111,6 +145,79 @@ Job flow
 Commands leave from one register; lane 0's own command (INIT, DIGEST, PERMUTE, CLEAR) goes
 first, then lane 1's, then CORE_BLOCK. At most two squeeze commands per lane and four in all
 are in flight; a 4-entry FIFO records their lanes in order.
+
+Lane rules. HASH, HMAC and CHAIN jobs of SHA-224/256 take the job's lane and pair (the other
+lane idle or running one of them); every other job, TREE and KMAC included, takes lane 0 with
+both lanes idle (``lane_sha256_o`` is low for a TREE job, so nothing joins it).
+
+Padding starts after the accept cycle. The padding unit takes one start per cycle. A lane
+starts its padding later (for a MAC part once the key store has answered, for the HMAC outer
+pass, for each CHAIN/TREE pass) in the first cycle its padding lane is idle and its last block
+captured, lane 0 first; in that cycle ``job_ready_o`` is low for a HASH job (whose start would
+collide), so a running lane's start never waits for an accept.
+
+Passes
+------
+
+A pass is CORE_INIT, an optional restore, the padding start, the blocks and one DIGEST; the
+lane control runs them in order (states START / PASS, ABSORB, OUTPUT):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Passes
+   * - HASH part
+     - one: INIT (restore of a session context), padding started at acceptance, output or save
+   * - HMAC part
+     - after the ACQUIRE answer: INIT, restore (update and last parts, ``key_chk``), padding
+       start with ``mac`` = PAD_MAC_IPAD and ``key_len`` of the answer (first part only, with
+       FETCH), message from the sequencer. A first or update part saves (with ``key_slot`` and
+       the answer's generation). A last part's inner DIGEST squeezes ``alg_digest_bytes`` with
+       ``fb`` to the lane's chain sequencer (started with op OP_HMAC at acceptance); then the
+       outer pass: INIT from the initial value, FETCH, padding start with PAD_MAC_OPAD, message
+       from the chain sequencer (the digest), final DIGEST of ``out_len`` bytes
+   * - KMAC part
+     - after the ACQUIRE answer: INIT, restore (``key_chk``), padding start with
+       PAD_MAC_KMAC, ``s_len`` = aux_len1 and ``key_len`` (first part: the sequencer reads S
+       as its auxiliary segment, FETCH before the key block), ``kmac_tail`` with ``kmac_l`` =
+       8 out_len (0 with the xof flag) in the final part; output as cSHAKE XOF chunks; KMACXOF
+       last and squeeze parts save the squeeze state (KMAC without xof saves none)
+   * - CHAIN, TREE
+     - the sequencer reads the template (aux_len0 at aux_addr, ``to_cts``, no source read; the
+       tree sequencer reads the leaves itself); per pass descriptor taken from
+       ``cts_ctrl_pass_o``: INIT (``mid`` for PASS_INIT_MID), the midstate restore for
+       PASS_INIT_RESTORE (``hce_ctx_lane_req_t.mid``, op OP_HASH), padding start (``rebase``
+       for PASS_INIT_MID, message from the chain or tree sequencer), blocks, one DIGEST: ``fb``
+       with ``fb_bytes`` before the last pass, the job's output chunks in the last. No CORE_CLEAR
+       between passes; the job clears after its last pass. A one-leaf TREE takes no pass: the
+       tree sequencer sends the root (``cts_ctrl_done_o``) and the job ends without a core
+       command
+
+The STATUS word also waits for the lane's key port (no request pending, no answer due, no
+FETCH beat outstanding, the hold released) and for the chain or tree sequencer of a job that
+used one (``cts_ctrl_idle_o``); ``ctrl_cts_kill_i`` pulses at a kill and at the STATUS load.
+
+Keys
+----
+
+Each HMAC or KMAC part sends ACQUIRE (slot, op, alg) at acceptance; the lane waits for the
+answer before its CORE_INIT. A non-OK answer ends the job with that status (KEY_EMPTY,
+KEY_POLICY, KEY_ZEROIZED) before any core command: no DATA word, no FETCH, no RELEASE. With
+ST_OK the lane holds the slot until its last output DIGEST is granted (a part with output) or
+it enters the STATUS state (first and update parts, after the save), then sends RELEASE; a
+kill also ends the hold: RELEASE once the answer is in (an OK answer that arrives after an
+abort is released) and the lane's FETCH beats have passed. FETCH goes in the cycle of the
+padding start of each key prefix (ipad, opad, KMAC key block); a second FETCH of the lane waits
+for the first one's last beat. ``key_kill_i`` of a holding lane before the end of its hold is a
+kill with ST_KEY_ZEROIZED, a beat with ``err`` a kill with ST_KEY_ECC (both registered, one
+cycle). Requests leave from one register: a lane with a request takes it round-robin with the
+other lane. A resident MAC part (``ctx_resident``) also compares the slot and the answer's
+generation with the kept context's (CTX_INVALID on a mismatch).
+
+Key beats go to the padding unit's key port with their lane; the beats of a killed lane and
+a beat with ``err`` are taken and dropped, so a flushed padding lane never stalls the key
+store.
 
 Sessions
 --------
@@ -235,6 +342,18 @@ A record of the lane masks of issued blocks (one entry per lane at most) turns e
 Measured in simulation with the core (4 KiB messages, no stalls): two SHA-256 jobs of equal
 length stay in lockstep for every block, 68 eclk per block pair.
 
+Join wait. A lane that runs CHAIN/TREE passes is in the lockstep set also between two passes
+and before the HMAC outer pass (``lane_joining``): its next block comes once its feedback, the
+chain sequencer's message and its padding are through, a few cycles after the other lane's.
+A ready block of a CHAIN/TREE lane waits for the other lane (absorbing with its block not yet
+ready, or joining) for at most JOIN_WAIT = 128 idle-core cycles (more than a SHA-256 block
+and its feedback, so two chains that drifted apart realign at the next step); a HASH job's
+block never waits. ``make full`` (``test_cluster_chain``) measures two SHA-256 chains of 15
+steps on one core: every CORE_BLOCK carries both lanes, 100 eclk per paired step (block 70,
+digest copy, feedback of both lanes through the squeeze unit, the chain sequencers' messages
+and the padding of both lanes' 16 schedule-word pairs 26). The architecture budget is 72 eclk
+per paired step; it is missed (see Not in this build).
+
 Kills: abort, poison, parity
 ----------------------------
 
@@ -248,7 +367,8 @@ abort in the cycle a lane accepts a job ends that job (the lane had no other job
 complete, is past every kill: it ends ST_OK (see Sessions). The kill term has no input from
 the output channel, so
 ``out_ready_i`` never reaches the padding unit, the sequencer or the core. The first event
-sets the status:
+sets the status; events of one cycle by priority parity, restore, chain/tree sequencer, key,
+poison, abort:
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +390,12 @@ sets the status:
    * - restore failure
      - ST_CTX_INVALID / ST_CTX_ECC
      - the context slot
+   * - chain or tree sequencer error
+     - its status (ST_STACK_ECC)
+     - its detail (node-stack word address)
+   * - key answer not OK; ``key_kill_i`` while holding; key beat with ``err``
+     - the answer's status; ST_KEY_ZEROIZED; ST_KEY_ECC
+     - 0
 
 Parity-retry rule. The lane counts the parity reports of its attempt from acceptance until its
 STATUS word is loaded, including reports that arrive after the kill. At the load: an attempt
@@ -320,10 +446,16 @@ its job, so nothing of its own is in the padding unit then.
 Output
 ------
 
-The output register takes a squeeze DATA word or a STATUS word from one of the controller's
-two status registers (one per lane). An open arbiter burst (DATA words up to ``burst_end``) is
-continued only by words of the same job or closed by that job's STATUS word, so two jobs never
-interleave inside a burst; a STATUS word goes first when both are offered (lane 0's first when
+The output register takes a squeeze DATA word, a word of the tree sequencer (spill bursts,
+the one-leaf root) or a STATUS word from one of the controller's two status registers (one
+per lane); a one-hot select. Squeeze words of ``fb`` commands go to the chain or tree
+sequencer of their lane (``out_lane_o``) and never to the output register; the words of a
+killed lane's squeeze commands (feedback words included) are dropped. The tree sequencer's
+words are never dropped: a spill burst it has started after a kill is passed whole, so the
+core's spill count and the write DMA's ``spill_done_cnt`` stay equal, and the job's STATUS
+word, which waits for ``cts_ctrl_idle_o``, follows it. An open arbiter burst (DATA words up to ``burst_end``) is
+continued only by words of the same job and source (squeeze or tree sequencer) or closed by
+that job's STATUS word, so two jobs or sources never interleave inside a burst; a STATUS word goes first when both are offered (lane 0's first when
 both lanes' are). ``burst_end`` is set on STATUS words.
 
 A burst stays open after a kill: the drop removes the killed job's remaining DATA words,
@@ -402,12 +534,39 @@ inside the slot layout with ``set_valid`` only on a WRITE of the metadata word, 
 writes into the padding unit only for a lane held for its restore (such a write is the one
 buffer write allowed into a held half).
 
+Key, pass and output channels: handshake hold on the key request, the key beats and the key
+words to the padding unit (a kill may lower a key word), on each lane's pass descriptors,
+pass message words and feedback words (a lane's kill may lower them, as the contract allows)
+and on the tree sequencer's output words; key beats of 1..8 bytes; key words only for a lane
+with a job; pass descriptors with a non-empty message; the padding unit takes a chain or tree
+sequencer's word only on a lane that selects it; a HASH part starts its sequencer and padding
+unit together, and a later padding start belongs to a running lane; one source loads the
+output register per cycle (one-hot select of the two STATUS registers, the squeeze unit and
+the tree sequencer); the lane rules with TREE outside the pairing class.
+
+Verification
+------------
+
+``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
+functions; ``make -C dv/unit/cluster full`` builds the cluster with every FEAT_* bit and runs
+``test_cluster_key_status``, ``test_cluster_mac``, ``test_cluster_mac_session``,
+``test_cluster_chain`` and ``test_cluster_tree`` (the latter with spills and a double-bit
+node-stack flip through ``stack_inj_i``; expected values from Python's hmac, hashlib
+and pycryptodome; the key-store model ``key_store.py`` is written from the interface contract;
+spill bursts are written into the test memory as the write DMA writes them and spill reads are
+held until that many spill bursts are out, as the read DMA holds them).
+
 Not in this build
 -----------------
 
 * ``HCE_FEATURES`` has FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN and FEAT_TREE clear, so the engine
   (which instantiates the cluster with the package's features) ends those jobs UNSUPPORTED;
-  ``make full`` builds the cluster with them. HMAC and KMAC digests need the padding unit's
-  MAC framing and the key store in the engine.
+  ``make full`` builds the cluster with them. HMAC and KMAC digests and CHAIN/TREE midstates
+  of a non-empty prefix need the padding unit's MAC framing and base count, and the engine
+  needs the key store.
 
-HMAC and KMAC (the key port of the padding unit is tied off), CHAIN and TREE (UNSUPPORTED).
+* The lockstep figure misses the architecture budget: 100 eclk per paired SHA-256 CHAIN step
+  against 72 (``make full``); the top-level target (16 chains of 15 steps in 2,500 eclk) is
+  not met with it.
+* Residency (``ctx_resident``) of HMAC and KMAC session parts is checked (slot and
+  generation) but not run in the cluster bench.

@@ -1,15 +1,16 @@
-// hce_cluster: one core cluster: sequencer, padding unit, controller, unified core, squeeze.
-// Function : runs the jobs of one core on its two lanes (dual-lane SHA-224/256, every other
-//            algorithm on lane 0): read commands out, read data in, digests and XOF output out
-//            as DATA words, then one STATUS word per job. The output register takes a squeeze
-//            DATA word or a STATUS word from the controller's register of either lane; an open
-//            arbiter burst (DATA words up to burst_end) is only continued by the same job's
-//            words or closed by its STATUS, so two jobs never interleave inside a burst. Words
-//            of a killed lane's squeeze commands are dropped here; its STATUS word still closes
-//            its open burst.
+// hce_cluster: one core cluster: sequencer, padding unit, controller, key-store port, chain
+//            sequencers (one per lane), tree sequencer (lane 0), unified core, squeeze, output.
+// Function : runs the jobs of one core on its two lanes (SHA-224/256 HASH, HMAC and CHAIN on
+//            either lane, in lockstep; every other job on lane 0): HASH, HMAC, KMAC, CHAIN and
+//            TREE, sessions included. Read commands out, read data in, key requests out and key
+//            beats in, digests and XOF output out as DATA words (plus the tree sequencer's spill
+//            bursts), then one STATUS word per job (hce_cluster_out). Each lane's padding
+//            message comes from the sequencer or from the chain/tree sequencer of its job;
+//            squeeze words of feedback DIGESTs go back to that sequencer.
 // Latency  : out_o is registered; see the units for their own latencies.
-// Handshake: valid/ready on job, rd_cmd, rd (per lane), out and ctx_req; ctx_rsp has no
-//            ready (one response per READ, in request order); abort_i is sampled each cycle.
+// Handshake: valid/ready on job, rd_cmd, rd (per lane), out, ctx_req, key_req and key_beat;
+//            ctx_rsp and key_rsp have no ready (one response per READ / ACQUIRE, in request
+//            order); abort_i and key_kill_i are sampled each cycle.
 module hce_cluster
   import hce_pkg::*;
   import hce_cluster_pkg::*;

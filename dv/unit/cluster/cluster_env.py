@@ -179,7 +179,8 @@ class ClusterEnv:
                      "key_req_ready_i", "key_rsp_valid_i", "key_rsp_lane_i", "key_rsp_status_i",
                      "key_rsp_len_i", "key_rsp_gen_i", "key_beat_valid_i", "key_beat_lane_i",
                      "key_beat_data_i", "key_beat_nbytes_i", "key_beat_last_i",
-                     "key_beat_err_i", "key_kill_i", "tree_limit_i") + JobDriver.FIELDS:
+                     "key_beat_err_i", "key_kill_i", "tree_limit_i", "stack_inj_arm_i",
+                     "stack_inj_dbl_i", "stack_inj_bit_a_i", "stack_inj_bit_b_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()

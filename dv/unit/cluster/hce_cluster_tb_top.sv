@@ -114,6 +114,11 @@ module hce_cluster_tb_top
     input  logic [      LANES-1:0] key_kill_i,
     // Configuration: the FEAT_* bits the cluster was built with
     input  logic [            7:0] tree_limit_i,
+    input  logic                   stack_inj_arm_i,
+    input  logic                   stack_inj_dbl_i,
+    input  logic [            7:0] stack_inj_bit_a_i,
+    input  logic [            7:0] stack_inj_bit_b_i,
+    output logic                   stack_inj_fired_o,
     output logic [           31:0] features_o
 );
 
@@ -130,12 +135,16 @@ module hce_cluster_tb_top
   hce_key_rsp_t                              key_rsp;
   hce_key_beat_t                             key_beat;
   // Node-stack ports: idle in this bench.
-  logic                                      stack_inj_fired;
+  hce_ecc_inj_t                              stack_inj;
   hce_ecc_evt_t                              stack_evt;
   logic                                      stack_scrub_valid;
   logic          [     15:0]                 stack_scrub_addr;
 
   assign features_o          = FEATURES;
+  assign stack_inj.arm       = stack_inj_arm_i;
+  assign stack_inj.dbl       = stack_inj_dbl_i;
+  assign stack_inj.bit_a     = stack_inj_bit_a_i;
+  assign stack_inj.bit_b     = stack_inj_bit_b_i;
   assign key_req_op_o        = key_req.op;
   assign key_req_lane_o      = key_req.lane;
   assign key_req_slot_o      = key_req.slot;
@@ -266,8 +275,8 @@ module hce_cluster_tb_top
       .key_beat_i         (key_beat),
       .key_kill_i         (key_kill_i),
       .tree_limit_i       (tree_limit_i),
-      .stack_inj_i        ('0),
-      .stack_inj_fired_o  (stack_inj_fired),
+      .stack_inj_i        (stack_inj),
+      .stack_inj_fired_o  (stack_inj_fired_o),
       .stack_evt_o        (stack_evt),
       .stack_scrub_i      ('0),
       .stack_scrub_valid_o(stack_scrub_valid),

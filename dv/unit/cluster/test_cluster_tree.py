@@ -9,8 +9,8 @@ on-chip stack large enough that nothing spills; then on-chip limits of 2 to 5 en
 (stack_limit or tree_limit_i) so that entries spill through the output register (whole
 bursts, written into the test memory as the write DMA would) and return as spill reads (held,
 as the read DMA holds them, until that many spill bursts are out). A TREE job runs on lane 0
-with lane 1 idle. An abort mid-tree (with and without spills) ends it ABORTED with no output
-and the next tree is right."""
+with lane 1 idle. An abort mid-tree (with and without spills) ends it ABORTED with no output,
+a double-bit node-stack flip ends it STACK_ECC with no output, and the next tree is right."""
 
 import cocotb
 import hce_hash_model as model
@@ -18,6 +18,7 @@ import hce_hash_model as model
 from chain_tree_ref import tree_params, tree_root
 from cluster_env import ClusterEnv
 from cluster_job import FEAT_TREE, ClusterJob
+from cluster_codes import ST_STACK_ECC
 from hce_codes import FLAG_FIRST, FLAG_LAST, OP_TREE, ST_ABORTED
 
 ALGS = ("sha256", "sha224", "sha512", "sha384", "sha512_224", "sha3_256", "sha3_384",
@@ -100,5 +101,27 @@ async def test_cluster_tree(dut):
         await env.loop.wait_for(env.all_done, 200_000, "aborted tree")
         pre2, job2 = make_tree(env, alg, slot=60 + i)
         await env.run([pre2, job2], what=f"{job2.label} after an abort")
+    # A double-bit flip in a node-stack word (stack_inj_i): the tree sequencer reports
+    # STACK_ECC (detail: the RAM word address) through cts_ctrl_err_o; the controller ends the
+    # job with it, no DATA word; the next tree is right.
+    for i, alg in enumerate(("sha256", "sha3_256")):
+        pre, job = make_tree(env, alg, slot=62 + i, leaves=120)
+        await env.run([pre], what=f"{job.label}: prefix")
+        job.exp_status = ST_STACK_ECC
+        job.detail_mask = 0
+        env.submit([job])
+        await env.loop.wait_for(lambda job=job: job.accept_cycle is not None, 10_000,
+                                "tree accepted")
+        await env.loop.cycles(200 + 100 * i)
+        dut.stack_inj_dbl_i.value = 1
+        dut.stack_inj_bit_a_i.value = 3
+        dut.stack_inj_bit_b_i.value = 17
+        dut.stack_inj_arm_i.value = 1
+        await env.loop.wait_for(lambda: int(dut.stack_inj_fired_o.value) == 1, 20_000,
+                                "node-stack injection fired")
+        dut.stack_inj_arm_i.value = 0
+        await env.loop.wait_for(env.all_done, 200_000, job.label)
+        pre2, job2 = make_tree(env, alg, slot=60 + i)
+        await env.run([pre2, job2], what=f"{job2.label} after a node-stack error")
     env.summary("tree")
     env.finish()
