@@ -4,13 +4,14 @@ KEY_ZEROIZED for a pending slot) ends the job with that status, before any core 
 no DATA word, no FETCH, no RELEASE and no context request; an abort while the answer is due
 ends the job ABORTED and an OK answer that arrives after it is released; a zeroize of the held
 slot (key_kill_i) ends the job KEY_ZEROIZED with the hold released, also mid-block and during
-the HMAC outer pass (after its opad FETCH), with no DATA word. Runs with the HMAC and KMAC
+the HMAC outer pass (after its opad FETCH), with no DATA word; a key beat with err ends the job
+KEY_ECC (and the invalidated slot answers KEY_EMPTY next). Runs with the HMAC and KMAC
 functions in the build (make full); HASH jobs on the other lane are unaffected."""
 
 import cocotb
 
-from cluster_codes import (KEY_REQ_ACQUIRE, KEY_REQ_FETCH, KEY_REQ_RELEASE, ST_KEY_EMPTY,
-                           ST_KEY_POLICY, ST_KEY_ZEROIZED)
+from cluster_codes import (KEY_REQ_ACQUIRE, KEY_REQ_FETCH, KEY_REQ_RELEASE, ST_KEY_ECC,
+                           ST_KEY_EMPTY, ST_KEY_POLICY, ST_KEY_ZEROIZED)
 from cluster_env import ClusterEnv
 from cluster_job import FEAT_HMAC, FEAT_KMAC
 from hce_codes import ALG_CODE, OP_HMAC, OP_KMAC, ST_ABORTED
@@ -151,6 +152,18 @@ async def test_cluster_key_status(dut):
         ks.on_fetch = None
         if i % 2 and len(fetches) != 2:
             env.loop.error(f"{job.label}: {len(fetches)} FETCHes, expected 2")
+    # An uncorrectable key word (the FETCH beat with err): KEY_ECC, no DATA; the store has
+    # invalidated the slot, so the next job on it ends KEY_EMPTY.
+    for i, (op, alg) in enumerate(((OP_HMAC, "sha256"), (OP_KMAC, "cshake256"),
+                                   (OP_HMAC, "sha512"))):
+        ks.load(8, env.rng.randbytes(40), POL_ALL)
+        ks.slots[8].ecc_word = i % 3
+        job = mk(alg, 300, op=op, key_slot=8, label=f"key ECC in word {i % 3} {alg}")
+        job.exp_status = ST_KEY_ECC
+        await env.run([job], what=job.label)
+        job2 = mk(alg, 50, op=op, key_slot=8, label=f"after key ECC {alg}")
+        job2.exp_status = ST_KEY_EMPTY
+        await env.run([job2], what=job2.label)
     check_keys(env, [], "end")
     env.summary("key status")
     env.finish()
