@@ -549,7 +549,8 @@ Verification
 
 ``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
 functions; ``make -C dv/unit/cluster full`` builds the cluster with every FEAT_* bit and runs
-``test_cluster_key_status``, ``test_cluster_mac``, ``test_cluster_mac_session``,
+``test_cluster_key_status``, ``test_cluster_mac``, ``test_cluster_mac_session`` (resident
+parts included),
 ``test_cluster_chain`` and ``test_cluster_tree`` (the latter with spills and a double-bit
 node-stack flip through ``stack_inj_i``; expected values from Python's hmac, hashlib
 and pycryptodome; the key-store model ``key_store.py`` is written from the interface contract;
@@ -568,5 +569,3 @@ Not in this build
 * The lockstep figure misses the architecture budget: 100 eclk per paired SHA-256 CHAIN step
   against 72 (``make full``); the top-level target (16 chains of 15 steps in 2,500 eclk) is
   not met with it.
-* Residency (``ctx_resident``) of HMAC and KMAC session parts is checked (slot and
-  generation) but not run in the cluster bench.

@@ -4,7 +4,8 @@ FIRST part (the ipad block or the KMAC prefixes), update parts and a LAST part (
 pass, the KMAC right_encode(L)); KMACXOF continues with SQUEEZE parts. Every part sends
 ACQUIRE; the context carries the key slot and the answer's generation and every restore checks
 them, so a key reloaded between two parts ends the next part CTX_INVALID (detail = context
-slot) without output. Expected values: the whole message through hmac / pycryptodome
+slot) without output, also for a resident part (ctx_resident, compared with the kept context).
+Expected values: the whole message through hmac / pycryptodome
 (mac_ref); the KMACXOF parts are consecutive slices of one output stream. Runs with the HMAC
 and KMAC functions in the build (make full)."""
 
@@ -13,13 +14,13 @@ import hce_hash_model as model
 
 from cluster_env import ClusterEnv
 from cluster_job import FEAT_HMAC, FEAT_KMAC, ClusterJob
-from hce_codes import (FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_HMAC, OP_KMAC,
-                       ST_CTX_INVALID)
+from hce_codes import (CTX_OP_READ, FLAG_FIRST, FLAG_LAST, FLAG_SQUEEZE, FLAG_XOF, OP_HMAC,
+                       OP_KMAC, ST_CTX_INVALID)
 from mac_ref import kmac_model, mac_digest
 
 
 def mac_parts(op, alg, key, slot, key_slot, chunks, out_len, s=b"", xof=False, sqz_lens=(),
-              lane=None, label=None):
+              lane=None, label=None, resident=False):
     full = b"".join(chunks)
     xf = FLAG_XOF if xof else 0
     if op == OP_HMAC:
@@ -40,6 +41,7 @@ def mac_parts(op, alg, key, slot, key_slot, chunks, out_len, s=b"", xof=False, s
         job = ClusterJob(alg, chunk, out_len if last else 0, s=s if first else b"", op=op,
                          flags=flags, expected=stream[:out_len] if last else b"", slot=slot,
                          key=key, key_slot=key_slot, after=prev,
+                         resident=int(resident and not first),
                          label=f"{tag} part {i}{' last' if last else ''}")
         job.force_lane = lane
         parts.append(job)
@@ -50,7 +52,7 @@ def mac_parts(op, alg, key, slot, key_slot, chunks, out_len, s=b"", xof=False, s
         job = ClusterJob(alg, b"", ln, op=op, flags=FLAG_SQUEEZE | xf,
                          expected=stream[pos:pos + ln], first_chunk=rate - pos % rate,
                          slot=slot, key=key, key_slot=key_slot, after=prev,
-                         label=f"{tag} squeeze {k} at {pos}")
+                         resident=int(resident), label=f"{tag} squeeze {k} at {pos}")
         job.force_lane = lane
         parts.append(job)
         prev = job
@@ -107,5 +109,30 @@ async def test_cluster_mac_session(dut):
         parts[1].exp_status = ST_CTX_INVALID
         parts[1].exp_detail = slot
         await env.run([parts[1]], what=f"{parts[1].label} after the reload")
+    # Resident parts (ctx_resident): the lane continues the context it kept, no restore; the
+    # kept key slot and generation must match the answer's, so a reload between two resident
+    # parts ends the next one CTX_INVALID.
+    # One session at a time: the lane keeps only its last context.
+    jobs = []
+    for i, (op, alg) in enumerate(((OP_HMAC, "sha256"), (OP_HMAC, "sha384"),
+                                   (OP_KMAC, "cshake256"))):
+        sess = mac_parts(op, alg, keys[i], slot=30 + i, key_slot=i, chunks=chunks(3),
+                         out_len=32, lane=0, resident=True,
+                         xof=op == OP_KMAC, sqz_lens=(50,) if op == OP_KMAC else ())
+        await env.run(sess, what=f"resident {sess[0].label}")
+        jobs += sess[1:]
+    for job in jobs:
+        reads = [e for e in env.ctx.log if job.accept_cycle <= e[0] <= job.status_cycle and
+                 e[1] == CTX_OP_READ and e[2] == job.slot]
+        if job.resident and reads:
+            env.loop.error(f"{job.label}: resident part read {len(reads)} context words")
+    parts = mac_parts(OP_HMAC, "sha256", keys[1], slot=40, key_slot=1, chunks=chunks(3),
+                      out_len=32, lane=0, resident=True)
+    await env.run(parts[:1], what="resident HMAC before the reload")
+    ks.load(1, keys[1])
+    parts[1].after = None
+    parts[1].exp_status = ST_CTX_INVALID
+    parts[1].exp_detail = 40
+    await env.run([parts[1]], what="resident HMAC after the reload")
     env.summary("mac sessions")
     env.finish()
