@@ -548,7 +548,8 @@ Verification
 ------------
 
 ``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
-functions; ``make -C dv/unit/cluster full`` builds the cluster with every FEAT_* bit and runs
+functions (``test_cluster_chain`` and ``test_cluster_tree`` included);
+``make -C dv/unit/cluster full`` builds the cluster with every FEAT_* bit and runs
 ``test_cluster_key_status``, ``test_cluster_mac``, ``test_cluster_mac_session`` (resident
 parts included),
 ``test_cluster_chain`` and ``test_cluster_tree`` (the latter with spills and a double-bit
@@ -560,11 +561,10 @@ held until that many spill bursts are out, as the read DMA holds them).
 Not in this build
 -----------------
 
-* ``HCE_FEATURES`` has FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN and FEAT_TREE clear, so the engine
-  (which instantiates the cluster with the package's features) ends those jobs UNSUPPORTED;
-  ``make full`` builds the cluster with them. HMAC and KMAC digests and CHAIN/TREE midstates
-  of a non-empty prefix need the padding unit's MAC framing and base count, and the engine
-  needs the key store.
+* ``HCE_FEATURES`` has FEAT_CHAIN and FEAT_TREE set and FEAT_HMAC and FEAT_KMAC clear: the
+  engine (which instantiates the cluster with the package's features) ends HMAC and KMAC
+  jobs UNSUPPORTED until the key store answers the clusters' key ports in the engine;
+  ``make full`` builds the cluster with every function.
 
 * The lockstep figure misses the architecture budget: 100 eclk per paired SHA-256 CHAIN step
   against 72 (``make full``); the top-level target (16 chains of 15 steps in 2,500 eclk) is
