@@ -348,11 +348,11 @@ chain sequencer's message and its padding are through, a few cycles after the ot
 A ready block of a CHAIN/TREE lane waits for the other lane (absorbing with its block not yet
 ready, or joining) for at most JOIN_WAIT = 128 idle-core cycles (more than a SHA-256 block
 and its feedback, so two chains that drifted apart realign at the next step); a HASH job's
-block never waits. ``make full`` (``test_cluster_chain``) measures two SHA-256 chains of 15
-steps on one core: every CORE_BLOCK carries both lanes, 100 eclk per paired step (block 70,
-digest copy, feedback of both lanes through the squeeze unit, the chain sequencers' messages
-and the padding of both lanes' 16 schedule-word pairs 26). The architecture budget is 72 eclk
-per paired step; it is missed (see Not in this build).
+block never waits. ``make -C dv/unit/cluster`` (``test_cluster_chain``) measures two SHA-256
+chains of 15 steps on one core: every CORE_BLOCK carries both lanes, 98.1 eclk per paired step
+(block 70; digest copy, feedback of both lanes through the squeeze unit, the chain sequencers'
+messages and the padding of both lanes' 16 schedule-word pairs about 26). The architecture
+budget is 72 eclk per paired step; it is missed (see Not in this build).
 
 Kills: abort, poison, parity
 ----------------------------
@@ -453,10 +453,11 @@ sequencer of their lane (``out_lane_o``) and never to the output register; the w
 killed lane's squeeze commands (feedback words included) are dropped. The tree sequencer's
 words are never dropped: a spill burst it has started after a kill is passed whole, so the
 core's spill count and the write DMA's ``spill_done_cnt`` stay equal, and the job's STATUS
-word, which waits for ``cts_ctrl_idle_o``, follows it. An open arbiter burst (DATA words up to ``burst_end``) is
-continued only by words of the same job and source (squeeze or tree sequencer) or closed by
-that job's STATUS word, so two jobs or sources never interleave inside a burst; a STATUS word goes first when both are offered (lane 0's first when
-both lanes' are). ``burst_end`` is set on STATUS words.
+word, which waits for ``cts_ctrl_idle_o``, follows it. An open arbiter burst (DATA words up
+to ``burst_end``) is continued only by words of the same job and source (squeeze or tree
+sequencer) or closed by that job's STATUS word, so two jobs or sources never interleave inside
+a burst; a STATUS word goes first when both are offered (lane 0's first when both lanes' are).
+``burst_end`` is set on STATUS words.
 
 A burst stays open after a kill: the drop removes the killed job's remaining DATA words,
 including the one with ``burst_end``. Its STATUS word closes it, and nothing else can: the
@@ -566,6 +567,6 @@ Not in this build
   jobs UNSUPPORTED until the key store answers the clusters' key ports in the engine;
   ``make full`` builds the cluster with every function.
 
-* The lockstep figure misses the architecture budget: 100 eclk per paired SHA-256 CHAIN step
-  against 72 (``make full``); the top-level target (16 chains of 15 steps in 2,500 eclk) is
-  not met with it.
+* The lockstep figure misses the architecture budget: 98.1 eclk per paired SHA-256 CHAIN step
+  against 72 (``make -C dv/unit/cluster``, ``test_cluster_chain``); the top-level target (16
+  chains of 15 steps in 2,500 eclk) is not met with it.
