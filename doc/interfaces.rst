@@ -916,7 +916,8 @@ cSHAKE):
   MTH(D[k:n])) with k the largest power of two below n; a single leaf is its own value (no
   hash). A node whose left subtree covers leaves a .. a + 2^h - 1 has height h + 1 and index
   ``a >> (h + 1)``. The root (node_len bytes) is written to dst_addr; leaf_count = 1 writes
-  leaf 0 unchanged. out_bytes = node_len.
+  leaf 0 unchanged (no pass: the context is not read, so a one-leaf TREE makes no midstate
+  check). out_bytes = node_len.
 * The engine evaluates the tree with a stack in leaf order (push a leaf; while the two top
   entries have the same height, replace them by their parent; at the end fold the stack from
   the top): at most ceil(log2(leaf_count)) + 1 live entries.
@@ -1130,8 +1131,11 @@ aligned), counts its BRESP in the job's outstanding writes (an error BRESP ends 
 WRITE_BUS), and keeps per core ``spill_done_cnt`` (8 bits) of spill BRESPs taken. The read DMA
 holds a command with ``spill`` until ``spill_seq_ok(spill_done_cnt[core], spill_seq)``; the tree
 sequencer gives each spilled entry the number of spill bursts its core had issued up to and
-including that entry's burst (wrapping at 256). A retried TREE job (ST_RETRY) rewrites its
-spill entries; the write DMA's rewind does not apply to spill bursts.
+including that entry's burst (wrapping at 256); a spill read of an entry whose number the core's
+count has passed by 128 or more (``(count - number) mod 256 >= 128``, a deep tree at a small
+limit) carries the core's current count instead, as its own number would never pass
+``spill_seq_ok`` again. A retried TREE job (ST_RETRY) rewrites its spill entries; the write
+DMA's rewind does not apply to spill bursts.
 
 Engine registers added
 ~~~~~~~~~~~~~~~~~~~~~~
