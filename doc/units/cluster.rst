@@ -557,7 +557,11 @@ parts included),
 node-stack flip through ``stack_inj_i``; expected values from Python's hmac, hashlib
 and pycryptodome; the key-store model ``key_store.py`` is written from the interface contract;
 spill bursts are written into the test memory as the write DMA writes them and spill reads are
-held until that many spill bursts are out, as the read DMA holds them).
+held until that many spill bursts are out, as the read DMA holds them). At the top level
+(``make -C dv/top CFG=datacenter_rot``) test_smoke, test_csr_periphery, test_sessions,
+test_pair_mix, test_parity_retry, test_reset_under_traffic and test_ctx_residency pass with
+this cluster and FEAT_CHAIN and FEAT_TREE set; the top-level CHAIN, TREE, HMAC and KMAC tests
+are not on this branch.
 
 Not in this build
 -----------------
