@@ -515,6 +515,15 @@ fails on a missing report or on negative setup or hold slack.
    * - hold
      - worst slack +17.2 ps
 
+The figures above were measured before the key port, the chain and tree sequencers and the
+MAC, CHAIN and TREE passes were added; ``make synth-core`` was not run on this release (a run
+of the whole cluster, node stack included, did not finish within the session). The new and
+changed controller modules were synthesized on their own with the same script and settings
+(``BUILD_DIR=... bash syn/synth_unit.sh <module> rtl/core/core.f,rtl/cluster/cluster.f eclk``):
+``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job);
+``hce_cluster_issue`` 472 cells, +1,205.1 ps; ``hce_cluster_key`` 534 cells, +1,349.8 ps;
+``hce_cluster_out`` 861 cells, +1,191.7 ps; no negative setup or hold slack.
+
 No path needs a pipeline stage at 400 MHz. Not measured: timing after placement and routing,
 the fast corner, and the AXI_DATA_W 64 build.
 
