@@ -517,7 +517,7 @@ fails on a missing report or on negative setup or hold slack.
 
 The figures above were measured before the key port, the chain and tree sequencers and the
 MAC, CHAIN and TREE passes were added; ``make synth-core`` was not run on this release (a run
-of the whole cluster, node stack included, did not finish within the session). The new and
+of the whole cluster, node stack included, was stopped after 15 minutes in ABC). The new and
 changed controller modules were synthesized on their own with the same script and settings
 (``BUILD_DIR=... bash syn/synth_unit.sh <module> rtl/core/core.f,rtl/cluster/cluster.f eclk``):
 ``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job);
