@@ -644,8 +644,9 @@ package hce_pkg;
   localparam int unsigned FEAT_IRQ_COAL = 14;  // CQ interrupt coalescing
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
-      (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) |
-      (32'd1 << FEAT_SESSIONS) | (32'd1 << FEAT_KEY_STORE) | (32'd1 << FEAT_PAIRING) |
+      (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
+      (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |
+      (32'd1 << FEAT_KEY_STORE) | (32'd1 << FEAT_PAIRING) |
       (32'd1 << FEAT_PAR_RETRY) | (32'd1 << FEAT_SCRUB_BUS) | (32'd1 << FEAT_SCRUB_ENG) |
       (32'd1 << FEAT_INJ_ENG) | (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT);
 
