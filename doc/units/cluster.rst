@@ -558,7 +558,9 @@ Verification
 ------------
 
 ``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
-functions (``test_cluster_chain`` and ``test_cluster_tree`` included);
+functions, every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (``test_cluster_key_status``,
+``test_cluster_mac``, ``test_cluster_mac_session``, ``test_cluster_chain`` and
+``test_cluster_tree`` included);
 ``make -C dv/unit/cluster full`` builds the cluster with every FEAT_* bit and runs
 ``test_cluster_key_status``, ``test_cluster_mac``, ``test_cluster_mac_session`` (resident
 parts included),
@@ -567,18 +569,15 @@ node-stack flip through ``stack_inj_i``; expected values from Python's hmac, has
 and pycryptodome; the key-store model ``key_store.py`` is written from the interface contract;
 spill bursts are written into the test memory as the write DMA writes them and spill reads are
 held until that many spill bursts are out, as the read DMA holds them). At the top level
-(``make -C dv/top CFG=datacenter_rot``) test_smoke, test_csr_periphery, test_sessions,
-test_pair_mix, test_parity_retry, test_reset_under_traffic and test_ctx_residency pass with
-this cluster and FEAT_CHAIN and FEAT_TREE set; the top-level CHAIN, TREE, HMAC and KMAC tests
-are not on this branch.
+(``make -C dv/top CFG=datacenter_rot``) test_smoke, test_csr_periphery, test_chain, test_tree
+and test_key_load pass with this cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE
+set (test_sessions, test_pair_mix, test_parity_retry, test_reset_under_traffic and
+test_ctx_residency passed with FEAT_CHAIN and FEAT_TREE set); test_chain_perf measures 3,177
+eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). The Secure-boot
+configuration's top-level tests and the top-level HMAC and KMAC tests were not run with it.
 
 Not in this build
 -----------------
-
-* ``HCE_FEATURES`` has FEAT_CHAIN and FEAT_TREE set and FEAT_HMAC and FEAT_KMAC clear: the
-  engine (which instantiates the cluster with the package's features) ends HMAC and KMAC
-  jobs UNSUPPORTED until the key store answers the clusters' key ports in the engine;
-  ``make full`` builds the cluster with every function.
 
 * The lockstep figure misses the architecture budget: 98.1 eclk per paired SHA-256 CHAIN step
   against 72 (``make -C dv/unit/cluster``, ``test_cluster_chain``); the top-level target (16

@@ -68,6 +68,8 @@
 #                kill)
 #   perf         the three throughput figures (as make perf)
 #   chaos        random aborts, poison, stalls and backpressure over short jobs of every mode
+#   key_status, mac, mac_session  HMAC and KMAC (the package has FEAT_HMAC, FEAT_KMAC): see
+#                make full
 #   chain        CHAIN jobs (the package has FEAT_CHAIN): see make full
 #   tree         TREE jobs (the package has FEAT_TREE): see make full
 # Only `make sweep` covers every boundary length up to 8 KiB of every mode; only `make long`
@@ -88,7 +90,7 @@ SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
-                   session session_abort retry chain tree
+                   session session_abort retry chain tree key_status mac mac_session
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 # FEATURES (hex, hce_pkg FEAT_* bits) overrides the functions the cluster runs; empty: the
 # package's HCE_FEATURES.
