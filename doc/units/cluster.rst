@@ -574,8 +574,9 @@ test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid and test_key_load pas
 cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (test_sessions, test_pair_mix,
 test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with FEAT_CHAIN and
 FEAT_TREE set); test_chain_perf measures 3,177
-eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). The Secure-boot
-configuration's top-level tests and the top-level HMAC and KMAC tests were not run with it.
+eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
+(``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
+the top-level HMAC and KMAC tests were not run with it.
 
 Not in this build
 -----------------
