@@ -1,8 +1,12 @@
 `verilator_config
 // Core cluster (rtl/cluster) waivers, one reason each.
-// Key slot, the upper context-slot bits (slots are below NUM_CONTEXTS) and CHAIN/TREE
-// parameters of the job are for HMAC, KMAC, CHAIN and TREE, which end ST_UNSUPPORTED here.
+// The lane control reads the job fields of its own flow; the CHAIN/TREE parameters go to the
+// chain and tree sequencers through the job decode, and the upper context-slot bits are zero
+// (slots are below NUM_CONTEXTS).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'job_i'*"
+// The job decode reads only the fields that select the job's flow and its start descriptors;
+// the slots, fence and interrupt flags are the lane control's and the dispatcher's.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'job_i'*"
 // The FIFO holds at most one entry per lane (a lane never has two blocks in flight), so its
 // ready and count are never needed; the checker asserts the bound.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'blk_fifo_in_ready'*"
@@ -17,16 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_
 // The lane control takes only the squeeze position and the plain-cSHAKE flag of a restored
 // metadata word; the engine checked the rest.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
-// No key store is attached yet: the key prefix port is tied off and its ready unused.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_pad_ready'*"
-// The key-store, tree-limit and node-stack ports of the cluster are idle until the key use
-// and the tree sequencer are wired inside it: their inputs are unread, and the engine top
-// leaves the idle outputs open and ties the inputs to their idle values.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'key_*_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'tree_limit_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'stack_*_i'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
 // The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
 // asynchronous reset; only when the checker is compiled in.
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"
@@ -39,10 +33,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req
 // The checker uses only the lane and kind of a restore write (the data is checked by the
 // tests' digests).
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_pad_rs'*"
-// The squeeze unit's feedback bit and lane select the chain sequencer's feedback port, which
-// this cluster does not instantiate yet (no fb squeeze command is issued).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_fb'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'sqz_out_lane'*"
 // Chain sequencer: the job's leaf address, output length, block size and job id serve the tree
 // sequencer and the controller; the reserved parameter bytes are checked by the decode; the
 // template words are zero above their byte count (the template length sets the message); a
@@ -52,7 +42,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'ctrl
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'prm'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'seq_cts_word_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'fb_word_i'*"
-// No chain or tree sequencer is attached to the cluster yet: the sequencer's chain and tree
-// word streams and command ready have no receiver.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'seq_cts_*'*"
+// Lane 1 has no tree sequencer, so the sequencer's command ready of lane 1 has no receiver.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_seq_cmd_ready'*"
+// The engine top leaves the clusters' key-store and node-stack outputs open until the key
+// store and the RAS event collector take them.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"

@@ -16,3 +16,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree.sv" -match "*'ctrl_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree.sv" -match "*'tp'*"
 // A feedback word is a DATA word of the lane's own job: only its bytes and byte count matter.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree.sv" -match "*'fb_word_i'*"
+// The tree sequencer's checker looks only at the job fields and parameters it asserts on (the
+// decode rules the unit relies on); it is elaborated wherever the cluster instantiates the
+// tree sequencer.
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cts_tree_chk.sv" -match "*'ctrl_cts_job_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cts_tree_chk.sv" -match "*'start_tp'*"

@@ -132,9 +132,13 @@ DEFAULT_TESTS := test_smoke test_bulk_all_queues test_unaligned test_bus_errors 
 DEFAULT_TESTS += test_sessions test_squeeze_resume test_ctx_ecc test_ctx_residency \
                  test_cq_rate test_status_direct test_wrr_work_conserving test_axil_ereset \
                  test_csr_periphery test_key_load
+DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_cts_ctx_invalid \
+                 test_chain_perf test_tree_perf
+DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
+                 test_key_load_mix test_hmac_latency
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
-# Keyed MACs and the key store; each joins DEFAULT_TESTS once it passes on main.
+# Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))

@@ -11,9 +11,13 @@ hce_cts_tree_out.sv
 hce_cts_tree_rd.sv
 hce_cts_tree.sv
 hce_pad.sv
+hce_cts_chain.sv
 hce_cluster_status.sv
+hce_cluster_dec.sv
+hce_cluster_kill.sv
+hce_cluster_key.sv
 hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
+hce_cluster_out.sv
 hce_cluster.sv
-hce_cts_chain.sv

@@ -1,21 +1,24 @@
-// hce_cluster: one core cluster: sequencer, padding unit, controller, unified core, squeeze.
-// Function : runs the jobs of one core on its two lanes (dual-lane SHA-224/256, every other
-//            algorithm on lane 0): read commands out, read data in, digests and XOF output out
-//            as DATA words, then one STATUS word per job. The output register takes a squeeze
-//            DATA word or a STATUS word from the controller's register of either lane; an open
-//            arbiter burst (DATA words up to burst_end) is only continued by the same job's
-//            words or closed by its STATUS, so two jobs never interleave inside a burst. Words
-//            of a killed lane's squeeze commands are dropped here; its STATUS word still closes
-//            its open burst.
+// hce_cluster: one core cluster: sequencer, padding unit, controller, key-store port, chain
+//            sequencers (one per lane), tree sequencer (lane 0), unified core, squeeze, output.
+// Function : runs the jobs of one core on its two lanes (SHA-224/256 HASH, HMAC and CHAIN on
+//            either lane, in lockstep; every other job on lane 0): HASH, HMAC, KMAC, CHAIN and
+//            TREE, sessions included. Read commands out, read data in, key requests out and key
+//            beats in, digests and XOF output out as DATA words (plus the tree sequencer's spill
+//            bursts), then one STATUS word per job (hce_cluster_out). Each lane's padding
+//            message comes from the sequencer or from the chain/tree sequencer of its job;
+//            squeeze words of feedback DIGESTs go back to that sequencer.
 // Latency  : out_o is registered; see the units for their own latencies.
-// Handshake: valid/ready on job, rd_cmd, rd (per lane), out and ctx_req; ctx_rsp has no
-//            ready (one response per READ, in request order); abort_i is sampled each cycle.
+// Handshake: valid/ready on job, rd_cmd, rd (per lane), out, ctx_req, key_req and key_beat;
+//            ctx_rsp and key_rsp have no ready (one response per READ / ACQUIRE, in request
+//            order); abort_i and key_kill_i are sampled each cycle.
 module hce_cluster
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
-    parameter int unsigned CORE_ID    = 0,
-    parameter int unsigned AXI_DATA_W = 128
+    parameter int unsigned        CORE_ID       = 0,
+    parameter int unsigned        AXI_DATA_W    = 128,
+    parameter logic        [31:0] FEATURES      = HCE_FEATURES,  // FEAT_* bits: functions run
+    parameter int unsigned        STACK_ENTRIES = 64             // node-stack entries (TREE)
 ) (
     input  logic                                        clk_i,                // eclk
     input  logic                                        rst_ni,               // eclk reset, low
@@ -81,12 +84,6 @@ module hce_cluster
   // Controller <-> sequencer
   logic              [      LANES-1:0]                  ctrl_seq_start;
   hce_seq_job_t                                         ctrl_seq_job;
-  logic              [      LANES-1:0]                  seq_cts_valid;
-  logic              [      LANES-1:0]                  seq_cts_ready;
-  hce_byte_word_t    [      LANES-1:0]                  seq_cts_word;
-  logic              [      LANES-1:0]                  cts_seq_cmd_valid;
-  logic              [      LANES-1:0]                  cts_seq_cmd_ready;
-  hce_cts_rd_t       [      LANES-1:0]                  cts_seq_cmd;
   logic              [      LANES-1:0]                  ctrl_seq_kill;
   logic              [      LANES-1:0]                  seq_ctrl_idle;
   logic              [      LANES-1:0]                  seq_ctrl_poison;
@@ -95,6 +92,13 @@ module hce_cluster
   logic              [      LANES-1:0]                  seq_pad_valid;
   logic              [      LANES-1:0]                  seq_pad_ready;
   hce_byte_word_t    [      LANES-1:0]                  seq_pad_word;
+  // Sequencer <-> chain and tree sequencers
+  logic              [      LANES-1:0]                  seq_cts_valid;
+  logic              [      LANES-1:0]                  seq_cts_ready;
+  hce_byte_word_t    [      LANES-1:0]                  seq_cts_word;
+  logic              [      LANES-1:0]                  cts_seq_cmd_valid;
+  logic              [      LANES-1:0]                  cts_seq_cmd_ready;
+  hce_cts_rd_t       [      LANES-1:0]                  cts_seq_cmd;
   // Controller <-> padding
   logic              [      LANES-1:0]                  ctrl_pad_start;
   hce_pad_job_t                                         ctrl_pad_job;
@@ -116,10 +120,10 @@ module hce_cluster
   logic              [  LANE_ID_W-1:0]                  ctx_core_rd_half;
   logic              [            1:0]                  ctx_core_chk;
   logic                                                 ctx_core_wr_en;
+  logic                                                 ctx_core_wr_mid;
   logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
   logic              [      LANES-1:0]                  ctx_core_wr_half;
   logic              [     WORD_W-1:0]                  ctx_core_wr_data;
-  logic                                                 ctx_core_wr_mid;
   logic              [      LANES-1:0]                  lane_save_req;
   logic              [      LANES-1:0]                  lane_rst_req;
   hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
@@ -135,16 +139,57 @@ module hce_cluster
   hce_sqz_cmd_t      [      LANES-1:0]                  lane_sqz_cmd;
   logic              [      LANES-1:0]                  lane_gnt;
   logic              [      LANES-1:0]                  lane_absorbing;
+  logic              [      LANES-1:0]                  lane_joining;
+  logic              [      LANES-1:0]                  lane_waits;
   hce_alg_e          [      LANES-1:0]                  lane_alg;
   logic              [      LANES-1:0]                  lane_drop;
   logic              [      LANES-1:0]                  lane_blk_gnt;
   logic              [      LANES-1:0]                  lane_untaken;
   logic              [      LANES-1:0]                  lane_sqz_idle;
   logic              [      LANES-1:0]                  lane_pad_wait;
-  // Key-store prefix port (no key store attached in this build)
+  // Key-store port <-> lane control, key words to the padding unit
+  logic              [      LANES-1:0]                  ctrl_key_acquire;
+  logic              [   KEY_ID_W-1:0]                  ctrl_key_slot;
+  hce_op_e                                              ctrl_key_jop;
+  hce_alg_e                                             ctrl_key_alg;
+  logic              [      LANES-1:0]                  ctrl_key_fetch;
+  logic              [      LANES-1:0]                  ctrl_key_end;
+  logic              [      LANES-1:0]                  key_ctrl_rsp_valid;
+  hce_status_e       [      LANES-1:0]                  key_ctrl_rsp_status;
+  logic              [      LANES-1:0][KEY_BYTES_W-1:0] key_ctrl_rsp_len;
+  logic              [      LANES-1:0][            7:0] key_ctrl_rsp_gen;
+  logic              [      LANES-1:0]                  key_ctrl_zeroized;
+  logic              [      LANES-1:0]                  key_ctrl_ecc;
+  logic              [      LANES-1:0]                  key_ctrl_idle;
   logic                                                 key_pad_valid;
   logic                                                 key_pad_ready;
   hce_key_word_t                                        key_pad_word;
+  // Padding unit message input: the sequencer's or the chain and tree sequencer's words
+  logic              [      LANES-1:0]                  ctrl_pad_src_cts;
+  logic              [      LANES-1:0]                  msg_pad_valid;
+  logic              [      LANES-1:0]                  pad_msg_ready;
+  hce_byte_word_t    [      LANES-1:0]                  msg_pad_word;
+  // Controller <-> chain and tree sequencer (of the lane's job)
+  logic              [      LANES-1:0]                  ctrl_cts_start;
+  hce_cts_job_t                                         ctrl_cts_job;
+  logic              [      LANES-1:0]                  ctrl_cts_kill;
+  logic              [      LANES-1:0]                  ctrl_cts_tree;
+  logic              [      LANES-1:0]                  cts_ctrl_pass_valid;
+  logic              [      LANES-1:0]                  ctrl_cts_pass_ready;
+  hce_cts_pass_t     [      LANES-1:0]                  cts_ctrl_pass;
+  logic              [      LANES-1:0]                  cts_ctrl_done;
+  logic              [      LANES-1:0]                  cts_ctrl_err;
+  hce_status_e       [      LANES-1:0]                  cts_ctrl_err_status;
+  logic              [      LANES-1:0][           15:0] cts_ctrl_err_detail;
+  logic              [      LANES-1:0]                  cts_ctrl_idle;
+  logic              [      LANES-1:0]                  cts_pad_valid;
+  logic              [      LANES-1:0]                  cts_pad_ready;
+  hce_byte_word_t    [      LANES-1:0]                  cts_pad_word;
+  logic              [      LANES-1:0]                  fb_cts_valid;
+  logic              [      LANES-1:0]                  cts_fb_ready;
+  logic                                                 cts_out_valid;
+  logic                                                 cts_out_ready;
+  hce_out_word_t                                        cts_out_word;
   // Padding -> core
   logic                                                 pad_core_bb_wr_valid;
   hce_bb_wr_t                                           pad_core_bb_wr;
@@ -212,23 +257,188 @@ module hce_cluster
       .cts_seq_cmd_i      (cts_seq_cmd)
   );
 
-  // No chain or tree sequencer is attached yet: the controller never sets to_cts, so the
-  // lanes' chain and tree word streams and command ports are idle.
-  assign seq_cts_ready       = '1;
-  assign cts_seq_cmd_valid   = '0;
-  assign cts_seq_cmd         = '0;
+  // -----------------------------------------------------------------------------------------
+  // Key-store port: requests of both lanes, answers, key words to the padding unit
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_key u_key (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lane_acquire_i  (ctrl_key_acquire),
+      .lane_slot_i     (ctrl_key_slot),
+      .lane_jop_i      (ctrl_key_jop),
+      .lane_alg_i      (ctrl_key_alg),
+      .lane_fetch_i    (ctrl_key_fetch),
+      .lane_end_i      (ctrl_key_end),
+      .lane_kill_i     (lane_kill),
+      .key_rsp_valid_o (key_ctrl_rsp_valid),
+      .key_rsp_status_o(key_ctrl_rsp_status),
+      .key_rsp_len_o   (key_ctrl_rsp_len),
+      .key_rsp_gen_o   (key_ctrl_rsp_gen),
+      .key_zeroized_o  (key_ctrl_zeroized),
+      .key_ecc_o       (key_ctrl_ecc),
+      .key_idle_o      (key_ctrl_idle),
+      .key_req_valid_o (key_req_valid_o),
+      .key_req_ready_i (key_req_ready_i),
+      .key_req_o       (key_req_o),
+      .key_rsp_valid_i (key_rsp_valid_i),
+      .key_rsp_i       (key_rsp_i),
+      .key_beat_valid_i(key_beat_valid_i),
+      .key_beat_ready_o(key_beat_ready_o),
+      .key_beat_i      (key_beat_i),
+      .key_kill_i      (key_kill_i),
+      .key_pad_valid_o (key_pad_valid),
+      .key_pad_ready_i (key_pad_ready),
+      .key_pad_word_o  (key_pad_word)
+  );
 
-  assign key_pad_valid       = 1'b0;
-  assign key_pad_word        = '0;
+  // -----------------------------------------------------------------------------------------
+  // Chain and tree sequencers: a chain sequencer per lane (CHAIN, HMAC outer message; lane 1
+  // holds SHA-224/256 templates only), the tree sequencer on lane 0. The lane's channels go to
+  // the one of its job (the lane control's tree select; a start by the accepted job's op).
+  // -----------------------------------------------------------------------------------------
+  logic           [LANES-1:0] tree_sel;
+  logic           [LANES-1:0] ch_start;
+  logic           [LANES-1:0] ch_kill;
+  logic           [LANES-1:0] ch_seq_valid;
+  logic           [LANES-1:0] ch_seq_ready;
+  logic           [LANES-1:0] ch_pass_valid;
+  logic           [LANES-1:0] ch_pass_ready;
+  hce_cts_pass_t  [LANES-1:0] ch_pass;
+  logic           [LANES-1:0] ch_pad_valid;
+  logic           [LANES-1:0] ch_pad_ready;
+  hce_byte_word_t [LANES-1:0] ch_pad_word;
+  logic           [LANES-1:0] ch_fb_valid;
+  logic           [LANES-1:0] ch_fb_ready;
+  logic           [LANES-1:0] ch_idle;
+  logic                       tr_start;
+  logic                       tr_kill;
+  logic                       tr_seq_valid;
+  logic                       tr_seq_ready;
+  logic                       tr_pass_valid;
+  logic                       tr_pass_ready;
+  hce_cts_pass_t              tr_pass;
+  logic                       tr_done;
+  logic                       tr_err;
+  hce_status_e                tr_err_status;
+  logic           [     15:0] tr_err_detail;
+  logic                       tr_idle;
+  logic                       tr_pad_valid;
+  logic                       tr_pad_ready;
+  hce_byte_word_t             tr_pad_word;
+  logic                       tr_fb_valid;
+  logic                       tr_fb_ready;
 
-  // Key store and node stack ports: idle until the key use and the tree sequencer are wired.
-  assign key_req_valid_o     = 1'b0;
-  assign key_req_o           = '0;
-  assign key_beat_ready_o    = 1'b1;
-  assign stack_inj_fired_o   = 1'b0;
-  assign stack_evt_o         = '0;
-  assign stack_scrub_valid_o = 1'b0;
-  assign stack_scrub_addr_o  = '0;
+  assign tree_sel = ctrl_cts_tree & LANES'(1);
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_chain
+    assign ch_start[l]      = ctrl_cts_start[l] && (ctrl_cts_job.op != OP_TREE);
+    assign ch_kill[l]       = ctrl_cts_kill[l] && !tree_sel[l];
+    assign ch_seq_valid[l]  = seq_cts_valid[l] && !tree_sel[l];
+    assign ch_pass_ready[l] = ctrl_cts_pass_ready[l] && !tree_sel[l];
+    assign ch_pad_ready[l]  = cts_pad_ready[l] && !tree_sel[l];
+    assign ch_fb_valid[l]   = fb_cts_valid[l] && !tree_sel[l];
+
+    hce_cts_chain #(
+        .TMPL_WORDS((l == 0) ? BLK_WORDS : 8)
+    ) u_cts_chain (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .ctrl_cts_start_i     (ch_start[l]),
+        .ctrl_cts_job_i       (ctrl_cts_job),
+        .ctrl_cts_kill_i      (ch_kill[l]),
+        .seq_cts_valid_i      (ch_seq_valid[l]),
+        .seq_cts_ready_o      (ch_seq_ready[l]),
+        .seq_cts_word_i       (seq_cts_word[l]),
+        .cts_ctrl_pass_valid_o(ch_pass_valid[l]),
+        .ctrl_cts_pass_ready_i(ch_pass_ready[l]),
+        .cts_ctrl_pass_o      (ch_pass[l]),
+        .cts_pad_valid_o      (ch_pad_valid[l]),
+        .cts_pad_ready_i      (ch_pad_ready[l]),
+        .cts_pad_word_o       (ch_pad_word[l]),
+        .fb_valid_i           (ch_fb_valid[l]),
+        .fb_ready_o           (ch_fb_ready[l]),
+        .fb_word_i            (sqz_out_word),
+        .cts_ctrl_idle_o      (ch_idle[l])
+    );
+  end
+
+  assign tr_start      = ctrl_cts_start[0] && (ctrl_cts_job.op == OP_TREE);
+  assign tr_kill       = ctrl_cts_kill[0] && tree_sel[0];
+  assign tr_seq_valid  = seq_cts_valid[0] && tree_sel[0];
+  assign tr_pass_ready = ctrl_cts_pass_ready[0] && tree_sel[0];
+  assign tr_pad_ready  = cts_pad_ready[0] && tree_sel[0];
+  assign tr_fb_valid   = fb_cts_valid[0] && tree_sel[0];
+
+  hce_cts_tree #(
+      .CORE_ID      (CORE_ID),
+      .STACK_ENTRIES(STACK_ENTRIES)
+  ) u_cts_tree (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ctrl_cts_start_i     (tr_start),
+      .ctrl_cts_job_i       (ctrl_cts_job),
+      .ctrl_cts_kill_i      (tr_kill),
+      .tree_limit_i         (tree_limit_i),
+      .cts_ctrl_pass_valid_o(tr_pass_valid),
+      .ctrl_cts_pass_ready_i(tr_pass_ready),
+      .cts_ctrl_pass_o      (tr_pass),
+      .cts_ctrl_done_o      (tr_done),
+      .cts_ctrl_err_o       (tr_err),
+      .cts_ctrl_err_status_o(tr_err_status),
+      .cts_ctrl_err_detail_o(tr_err_detail),
+      .cts_ctrl_idle_o      (tr_idle),
+      .seq_cts_valid_i      (tr_seq_valid),
+      .seq_cts_ready_o      (tr_seq_ready),
+      .seq_cts_word_i       (seq_cts_word[0]),
+      .cts_seq_cmd_valid_o  (cts_seq_cmd_valid[0]),
+      .cts_seq_cmd_ready_i  (cts_seq_cmd_ready[0]),
+      .cts_seq_cmd_o        (cts_seq_cmd[0]),
+      .cts_pad_valid_o      (tr_pad_valid),
+      .cts_pad_ready_i      (tr_pad_ready),
+      .cts_pad_word_o       (tr_pad_word),
+      .fb_valid_i           (tr_fb_valid),
+      .fb_ready_o           (tr_fb_ready),
+      .fb_word_i            (sqz_out_word),
+      .cts_out_valid_o      (cts_out_valid),
+      .cts_out_ready_i      (cts_out_ready),
+      .cts_out_o            (cts_out_word),
+      .stack_inj_i          (stack_inj_i),
+      .stack_inj_fired_o    (stack_inj_fired_o),
+      .stack_evt_o          (stack_evt_o),
+      .stack_scrub_i        (stack_scrub_i),
+      .stack_scrub_valid_o  (stack_scrub_valid_o),
+      .stack_scrub_addr_o   (stack_scrub_addr_o)
+  );
+
+  // Lane 1 has no tree sequencer: it issues no read command of its own.
+  for (genvar l = 1; l < LANES; l++) begin : gen_no_tree
+    assign cts_seq_cmd_valid[l] = 1'b0;
+    assign cts_seq_cmd[l]       = '0;
+  end
+
+  // The lane's channels from the sequencer of its job.
+  for (genvar l = 0; l < LANES; l++) begin : gen_cts_mux
+    assign cts_ctrl_pass_valid[l] = tree_sel[l] ? tr_pass_valid : ch_pass_valid[l];
+    assign cts_ctrl_pass[l]       = tree_sel[l] ? tr_pass : ch_pass[l];
+    assign cts_ctrl_done[l]       = tree_sel[l] && tr_done;
+    assign cts_ctrl_err[l]        = tree_sel[l] && tr_err;
+    assign cts_ctrl_err_status[l] = tr_err_status;
+    assign cts_ctrl_err_detail[l] = tr_err_detail;
+    assign cts_ctrl_idle[l]       = tree_sel[l] ? tr_idle : ch_idle[l];
+    assign cts_pad_valid[l]       = tree_sel[l] ? tr_pad_valid : ch_pad_valid[l];
+    assign cts_pad_word[l]        = tree_sel[l] ? tr_pad_word : ch_pad_word[l];
+    assign cts_fb_ready[l]        = tree_sel[l] ? tr_fb_ready : ch_fb_ready[l];
+    assign seq_cts_ready[l]       = tree_sel[l] ? tr_seq_ready : ch_seq_ready[l];
+  end
+
+  // The padding unit's message input of each lane: the sequencer's words, or the chain and
+  // tree sequencer's (CHAIN/TREE passes, HMAC outer pass), as the lane control selects.
+  for (genvar l = 0; l < LANES; l++) begin : gen_msg
+    assign msg_pad_valid[l] = ctrl_pad_src_cts[l] ? cts_pad_valid[l] : seq_pad_valid[l];
+    assign msg_pad_word[l]  = ctrl_pad_src_cts[l] ? cts_pad_word[l] : seq_pad_word[l];
+    assign seq_pad_ready[l] = !ctrl_pad_src_cts[l] && pad_msg_ready[l];
+    assign cts_pad_ready[l] = ctrl_pad_src_cts[l] && pad_msg_ready[l];
+  end
 
   hce_pad u_pad (
       .clk_i                 (clk_i),
@@ -240,9 +450,9 @@ module hce_cluster
       .ctrl_pad_hold_i       (ctrl_pad_hold),
       .pad_ctrl_blk_ready_o  (pad_ctrl_blk_ready),
       .pad_ctrl_blk_final_o  (pad_ctrl_blk_final),
-      .seq_pad_valid_i       (seq_pad_valid),
-      .seq_pad_ready_o       (seq_pad_ready),
-      .seq_pad_word_i        (seq_pad_word),
+      .seq_pad_valid_i       (msg_pad_valid),
+      .seq_pad_ready_o       (pad_msg_ready),
+      .seq_pad_word_i        (msg_pad_word),
       .ctx_pad_rs_valid_i    (ctx_pad_rs_valid),
       .ctx_pad_rs_i          (ctx_pad_rs),
       .pad_ctrl_idle_o       (pad_ctrl_idle),
@@ -254,7 +464,9 @@ module hce_cluster
       .pad_core_bb_wr_o      (pad_core_bb_wr)
   );
 
-  hce_cluster_ctrl u_ctrl (
+  hce_cluster_ctrl #(
+      .FEATURES(FEATURES)
+  ) u_ctrl (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .job_valid_i            (job_valid_i),
@@ -272,14 +484,42 @@ module hce_cluster
       .ctrl_pad_start_o       (ctrl_pad_start),
       .ctrl_pad_job_o         (ctrl_pad_job),
       .ctrl_pad_flush_o       (ctrl_pad_flush),
+      .ctrl_pad_src_cts_o     (ctrl_pad_src_cts),
       .pad_ctrl_blk_final_i   (pad_ctrl_blk_final),
       .pad_ctrl_idle_i        (pad_ctrl_idle),
+      .ctrl_cts_start_o       (ctrl_cts_start),
+      .ctrl_cts_job_o         (ctrl_cts_job),
+      .ctrl_cts_kill_o        (ctrl_cts_kill),
+      .ctrl_cts_tree_o        (ctrl_cts_tree),
+      .cts_ctrl_pass_valid_i  (cts_ctrl_pass_valid),
+      .ctrl_cts_pass_ready_o  (ctrl_cts_pass_ready),
+      .cts_ctrl_pass_i        (cts_ctrl_pass),
+      .cts_ctrl_done_i        (cts_ctrl_done),
+      .cts_ctrl_err_i         (cts_ctrl_err),
+      .cts_ctrl_err_status_i  (cts_ctrl_err_status),
+      .cts_ctrl_err_detail_i  (cts_ctrl_err_detail),
+      .cts_ctrl_idle_i        (cts_ctrl_idle),
+      .ctrl_key_acquire_o     (ctrl_key_acquire),
+      .ctrl_key_slot_o        (ctrl_key_slot),
+      .ctrl_key_jop_o         (ctrl_key_jop),
+      .ctrl_key_alg_o         (ctrl_key_alg),
+      .ctrl_key_fetch_o       (ctrl_key_fetch),
+      .ctrl_key_end_o         (ctrl_key_end),
+      .key_ctrl_rsp_valid_i   (key_ctrl_rsp_valid),
+      .key_ctrl_rsp_status_i  (key_ctrl_rsp_status),
+      .key_ctrl_rsp_len_i     (key_ctrl_rsp_len),
+      .key_ctrl_rsp_gen_i     (key_ctrl_rsp_gen),
+      .key_ctrl_zeroized_i    (key_ctrl_zeroized),
+      .key_ctrl_ecc_i         (key_ctrl_ecc),
+      .key_ctrl_idle_i        (key_ctrl_idle),
       .lane_req_o             (lane_req),
       .lane_cmd_o             (lane_cmd),
       .lane_digest_o          (lane_digest),
       .lane_sqz_cmd_o         (lane_sqz_cmd),
       .lane_gnt_i             (lane_gnt),
       .lane_absorbing_o       (lane_absorbing),
+      .lane_joining_o         (lane_joining),
+      .lane_waits_o           (lane_waits),
       .lane_alg_o             (lane_alg),
       .lane_drop_o            (lane_drop),
       .lane_blk_gnt_i         (lane_blk_gnt),
@@ -314,6 +554,8 @@ module hce_cluster
       .lane_sqz_cmd_i       (lane_sqz_cmd),
       .lane_gnt_o           (lane_gnt),
       .lane_absorbing_i     (lane_absorbing),
+      .lane_joining_i       (lane_joining),
+      .lane_waits_i         (lane_waits),
       .lane_alg_i           (lane_alg),
       .lane_drop_i          (lane_drop),
       .lane_blk_gnt_o       (lane_blk_gnt),
@@ -357,10 +599,10 @@ module hce_cluster
       .core_ctx_rd_data_i(core_st_rd_data),
       .ctx_core_chk_o    (ctx_core_chk),
       .ctx_core_wr_en_o  (ctx_core_wr_en),
+      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .ctx_core_wr_idx_o (ctx_core_wr_idx),
       .ctx_core_wr_half_o(ctx_core_wr_half),
       .ctx_core_wr_data_o(ctx_core_wr_data),
-      .ctx_core_wr_mid_o (ctx_core_wr_mid),
       .pad_ctx_sess_i    (pad_ctx_sess),
       .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
       .ctx_pad_rs_o      (ctx_pad_rs),
@@ -390,10 +632,10 @@ module hce_cluster
       .st_rd_data_o     (core_st_rd_data),
       .st_chk_i         (ctx_core_chk),
       .st_wr_en_i       (ctx_core_wr_en),
+      .st_wr_mid_i      (ctx_core_wr_mid),
       .st_wr_idx_i      (ctx_core_wr_idx),
       .st_wr_half_mask_i(ctx_core_wr_half),
       .st_wr_data_i     (ctx_core_wr_data),
-      .st_wr_mid_i      (ctx_core_wr_mid),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
       .par_err_o        (core_ctrl_par_err),
@@ -424,66 +666,26 @@ module hce_cluster
   // -----------------------------------------------------------------------------------------
   // Output mux and register
   // -----------------------------------------------------------------------------------------
-  logic                         out_valid_q;
-  hce_out_word_t                out_word_q;
-  logic                         out_free;
-  logic                         burst_open_q;
-  logic          [JOB_ID_W-1:0] burst_job_q;
-  logic                         sqz_ok;
-  logic          [   LANES-1:0] status_ok;
-  logic          [   LANES-1:0] pick_status;
-  logic                         pick_sqz;
-  hce_out_word_t                status_word;
-
-  // An open burst takes only words of its own job: its DATA words or its STATUS word, which
-  // closes it. Every job's STATUS word follows its last DATA word from its own lane register,
-  // so a burst whose remaining DATA words were dropped by a kill is still closed, and a STATUS
-  // word of the other lane that waits for the burst never holds up the one that closes it.
-  assign out_free = !out_valid_q || out_ready_i;
-  assign sqz_ok = sqz_out_valid && !ctrl_out_sqz_drop &&
-      (!burst_open_q || (sqz_out_word.job_id == burst_job_q));
-  for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
-    assign status_ok[l] = ctrl_out_status_valid[l] &&
-        (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
-  end
-  // A STATUS word goes first (lane 0, then lane 1): it either closes its own job's burst or
-  // starts no burst.
-  assign pick_status[0] = out_free && status_ok[0];
-  assign pick_status[1] = out_free && status_ok[1] && !status_ok[0];
-  assign pick_sqz = out_free && sqz_ok && (status_ok == '0);
-  assign status_word = status_ok[0] ? ctrl_out_status[0] : ctrl_out_status[1];
-
-  assign sqz_out_ready = ctrl_out_sqz_drop || pick_sqz;
-  assign out_ctrl_status_ready = pick_status;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      burst_open_q <= 1'b0;
-    end else begin
-      if ((pick_status != '0) || pick_sqz) begin
-        out_valid_q <= 1'b1;
-      end else if (out_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      if (pick_status != '0) begin
-        burst_open_q <= 1'b0;
-      end else if (pick_sqz) begin
-        burst_open_q <= !sqz_out_word.burst_end;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick_status != '0) begin
-      out_word_q <= status_word;
-    end else if (pick_sqz) begin
-      out_word_q  <= sqz_out_word;
-      burst_job_q <= sqz_out_word.job_id;
-    end
-  end
-
-  assign out_valid_o = out_valid_q;
-  assign out_o       = out_word_q;
+  hce_cluster_out u_out (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .sqz_out_valid        (sqz_out_valid),
+      .sqz_out_ready        (sqz_out_ready),
+      .sqz_out_word         (sqz_out_word),
+      .sqz_out_fb           (sqz_out_fb),
+      .sqz_out_lane         (sqz_out_lane),
+      .ctrl_out_sqz_drop    (ctrl_out_sqz_drop),
+      .fb_cts_valid         (fb_cts_valid),
+      .cts_fb_ready         (cts_fb_ready),
+      .cts_out_valid        (cts_out_valid),
+      .cts_out_ready        (cts_out_ready),
+      .cts_out_word         (cts_out_word),
+      .ctrl_out_status_valid(ctrl_out_status_valid),
+      .out_ctrl_status_ready(out_ctrl_status_ready),
+      .ctrl_out_status      (ctrl_out_status),
+      .out_valid_o          (out_valid_o),
+      .out_ready_i          (out_ready_i),
+      .out_o                (out_o)
+  );
 
 endmodule

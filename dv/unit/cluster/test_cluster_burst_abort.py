@@ -13,7 +13,7 @@ from hce_codes import ST_ABORTED
 
 class Trigger:
     def __init__(self, env):
-        top = env.dut.u_cluster
+        top = env.dut.u_cluster.u_out  # the output mux and register
         self.env = env
         self.r_open = reader(top.burst_open_q)
         self.r_bjob = reader(top.burst_job_q)
