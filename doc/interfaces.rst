@@ -1106,7 +1106,10 @@ outer message, ``hce_cts_tree`` for TREE, lane 0 only):
    * - ``cts_ctrl_pass_valid_o[l]``, ``ctrl_cts_pass_ready_i[l]``, ``cts_ctrl_pass_o[l]``
        (``hce_cts_pass_t``)
      - CHAIN and TREE passes (see the type); HMAC uses none (the controller runs its two
-       passes itself)
+       passes itself). The next pass may be offered once the previous pass's message has been
+       sent; the controller takes it only after that pass's DIGEST grant, and the sequencer
+       holds back every message word that depends on feedback not yet delivered (the pass's
+       CORE_INIT, restore and padding start overlap the squeeze of the feedback)
    * - ``cts_ctrl_done_o[l]``
      - TREE with one leaf: no pass; the sequencer has sent the root's DATA words on its own
        output port; the controller ends the job (STATUS) once they are out

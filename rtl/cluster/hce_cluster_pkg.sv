@@ -174,9 +174,11 @@ package hce_cluster_pkg;
   // controller starts the pass when it takes the descriptor: CORE_INIT (and the restore), the
   // padding start with the sequencer's message (msg_len bytes on cts_pad_*), the final block,
   // then one DIGEST: a non-final pass squeezes fb_bytes bytes to the sequencer (fb = 1), the
-  // final pass outputs the job's out_len bytes as DATA words. The next pass descriptor is
-  // taken only after the previous pass's feedback has been delivered (the sequencer holds
-  // pass_valid low until it has what it needs).
+  // final pass outputs the job's out_len bytes as DATA words. The sequencer may offer the
+  // next pass descriptor once the previous pass's message has been sent; the controller takes
+  // it only after that pass's DIGEST has been granted, so its feedback words may still be
+  // arriving: the sequencer holds back every message word that depends on them (and holds
+  // pass_valid low until it has what it needs to offer).
   typedef struct packed {
     hce_pass_init_e init;
     logic           last;      // final pass: output out_len bytes, then the job ends
