@@ -40,11 +40,15 @@ Interface
      - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0 and for every
        step of a Keccak algorithm, PASS_INIT_MID for the SHA-2 steps after the first;
        ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len.
-       Offered only once the previous step's feedback is in the buffer.
+       Offered once the previous step's message has been sent (its last word transferred),
+       while that step's feedback may still be due; the controller takes it only after the
+       previous step's DIGEST grant.
    * - ``cts_pad_valid_o``, ``cts_pad_ready_i``, ``cts_pad_word_o``
      - the message of the pass taken last (CHAIN: T_i, ``msg_len`` bytes; HMAC: the digest,
        ``digest_bytes`` bytes), 8 bytes per word, ``nbytes`` = ``msg_len`` mod 8 (or 8) and
-       ``last`` on the final word, zero above ``nbytes``.
+       ``last`` on the final word, zero above ``nbytes``. While the previous step's
+       feedback is due, the words before the first word with feedback bytes (word
+       ``fb_off / 8``) go out; that word, and the last word, wait until it is in.
    * - ``fb_valid_i``, ``fb_ready_o``, ``fb_word_i``
      - squeeze DATA words of the lane's fb commands (bytes from byte 0, ``nbytes`` valid):
        fb_len bytes after a non-final CHAIN step, ``digest_bytes`` for HMAC. ``fb_ready_o``
@@ -74,9 +78,19 @@ byte-enable mask (the word's ``nbytes``; the squeeze unit sends exactly fb_len b
 two halves are written into buffer words ``fb_off / 8 + j`` and the next one with their byte
 enables, in the cycle the word arrives. So
 T_(i+1) is the template with bytes fb_off .. fb_off + fb_len - 1 replaced by step i's output
-(the template bytes outside that range never change), then patched with counter i + 1. When
-the last feedback byte has arrived the next pass is offered. The last pass takes no feedback;
-the job is done once its message has been sent.
+(the template bytes outside that range never change), then patched with counter i + 1.
+
+Pass i + 1 is offered as soon as T_i has been sent, without waiting for step i's feedback:
+the controller takes it at step i's DIGEST grant and starts CORE_INIT with the midstate and
+the padding start while the squeeze unit copies the digest and sends the feedback. A flag set
+by T_i's last word and cleared by the last feedback byte (or a kill) marks the feedback as
+due; while it is set, T_(i+1) streams its words before word ``fb_off / 8`` (bytes no feedback
+byte of step i can change) and holds at that word. Buffer words from ``fb_off / 8`` on are
+written only by the feedback, so a word sent before it reads final bytes; the held word loads
+in the cycle after the last feedback write. The last word is held as well, so a pass's message
+never ends before the previous feedback is in and the feedback pointers, reloaded by each
+non-final pass's last word, never move while a feedback is being written. The last pass takes
+no feedback; the job is done once its message has been sent.
 
 HMAC outer message. The start (op OP_HMAC) waits for the inner digest: ``digest_bytes`` bytes
 of feedback at offset 0, without a counter. Once they are in the buffer the digest is streamed
@@ -98,9 +112,10 @@ Microarchitecture
    * - Part
      - Function
    * - State
-     - IDLE, LOAD (template words), OFFER (pass descriptor), SEND (message words), FB
-       (feedback words); the count of passes still to run after the current one, pass 0
-       flag, HMAC and Keccak flags. Reset asynchronously.
+     - IDLE, LOAD (template words), OFFER (pass descriptor), SEND (message words), FB (HMAC:
+       the inner digest before the message); the count of passes still to run after the
+       current one, pass 0 flag, HMAC and Keccak flags, the feedback-due flag. Reset
+       asynchronously.
    * - Template buffer
      - ``TMPL_WORDS`` x 64-bit flops with one enable per byte; written by a template word
        (whole word at the load pointer) or by a feedback word (two words, byte enables). The
@@ -116,30 +131,34 @@ Microarchitecture
        patch (per byte two 9-bit subtractions against the counter offsets, a compare with
        ``ctr_width`` and a 4-to-1 select of the registered big-endian counter bytes) and the
        byte count into the output register, one stage. The first word of a pass loads in the
-       cycle the controller takes the pass (a pass is offered only once its feedback and
-       counter bytes are in), the others while the output register is empty or transferring;
-       the bound checker asserts that no word loads in a cycle that writes feedback.
+       cycle the controller takes the pass (a pass is offered only once its counter bytes are
+       registered), the others while the output register is empty or transferring; the hold
+       is the registered feedback-due flag and a compare of the registered read pointer with
+       ``fb_off / 8``. The bound checker asserts that no word from ``fb_off / 8`` on loads in
+       a cycle that writes feedback.
    * - Counter
      - ``ctr_q`` (32 bits) and its four big-endian bytes for the job's width, registered
-       whenever no message is being sent: the count changes after a pass's last word and the
-       next pass starts at least two cycles later.
+       whenever no message is being sent: the count changes after a pass's last word loads,
+       and the next pass is not offered in the cycle after (so at least two cycles later).
 
 Latency and throughput
 ----------------------
 
 A taken pass's first message word is on ``cts_pad_word_o`` in the cycle after the take, then
 one word per cycle while ``cts_pad_ready_i`` is high (a SHA-256 template of 55 bytes: 7
-words). A feedback word is in the buffer at the end of the cycle it is taken, and the next pass
-is offered in the cycle after the last feedback word, so from the last feedback word to the
-next pass's first message word takes two cycles when the controller takes the pass at once.
-The template load takes one word per cycle. ``test_cts_chain_latency`` measures both figures
-(1 and 2 cycles) with every ready high.
+words). The next pass is offered two cycles after the previous pass's last word loads (once
+that word has transferred). A feedback word is in the buffer at the end of the cycle it is
+taken; a word held for the feedback is on the port two cycles after the last feedback word.
+The template load takes one word per cycle. ``test_cts_chain_latency`` checks with every
+ready high that every message word comes in the earliest cycle these rules allow, and that
+both the overlap and the hold occur.
 
 For the chains target of the requirements (16 SHA-256 chains of 15 steps in 2,500 eclk on 8
-lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the digest copy,
-the fb squeeze, these 2 cycles, the controller's pass start and the message (7 words) through
-the padding unit into the block buffer before the next CORE_BLOCK; only the cluster-level test
-can measure it, and none has run yet.
+lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the controller's
+pass start (now overlapping the digest copy and the fb squeeze), the feedback words and the
+held words through the padding unit into the block buffer before the next CORE_BLOCK; the
+figure is measured by ``make -C dv/top TESTCASE=test_chain_perf``
+(``perf_datacenter_rot_test_chain_perf.txt``).
 
 Timing
 ------
@@ -148,7 +167,8 @@ eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one s
 with registered controls (feedback pointer, shift amount, counter bytes, offsets) and
 registered outputs (buffer, message word). ``syn/synth_unit.sh hce_cts_chain
 rtl/cluster/cluster.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement,
-``TMPL_WORDS`` = 21, every port delayed by 20 % of the period): 13,270 cells (1,575
+``TMPL_WORDS`` = 21, every port delayed by 20 % of the period; run before the feedback hold
+was added, not run again since): 13,270 cells (1,575
 flops), worst setup slack +1,454 ps (``ctrl_cts_kill_i`` through the feedback write enable into
 a buffer byte), worst hold slack +28 ps. The lane-1 configuration (``TMPL_WORDS`` = 8), run
 once through a wrapper module that sets the parameter (the script takes no parameters; the
@@ -162,7 +182,8 @@ dv/unit/cts_chain (cocotb, Verilator, assertions on, random initial state), run 
 ``make -C dv/unit/cts_chain`` (lane 0, ``TMPL_WORDS=21``) and with ``TMPL_WORDS=8`` (lane 1,
 SHA-224/256 only); CI suites ``cts_chain.21`` and ``cts_chain.8``. A stand-in for the
 controller, the padding unit and the squeeze unit takes the passes and message words under
-random ready and sends the feedback after a random latency with random gaps; every pass
+random ready and sends the feedback after a random latency with random gaps, taking the next
+pass while that feedback is still due (earlier than the controller does); every pass
 descriptor and every message word (bytes, byte count, last flag, zero bytes) is compared with
 a model written from the contract (``chain_model.py``), whose step outputs, and so the
 feedback, come from hashlib / pycryptodome over ``prefix || T_i``. It also checks that no pass
@@ -195,12 +216,16 @@ one-writer rule.
      - 40 kills at random points (template load, pass offered, message, feedback, HMAC
        waiting), each followed by a clean job.
    * - test_cts_chain_latency
-     - 15-step chains with every ready high: pass take to first word 1 cycle, last feedback
-       word to the next first word 2 cycles.
+     - 15-step chains with every ready high (one with feedback at byte 24 and a fixed
+       12-cycle feedback delay): every word in the earliest cycle (take + 1, previous word +
+       1, a held word last feedback word + 2); words sent while feedback is due and words
+       held both occur.
 
-Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 373 passes;
-offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills);
-``TMPL_WORDS=8`` 6 tests pass (random: 334 passes; offsets: 647 jobs; steps: 516 passes).
+Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 passes;
+offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency:
+675 words, 434 held, 98 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random:
+341 passes; offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early).
+The fault runs below were made before the pass was offered ahead of the feedback.
 One-line faults run against the whole set: the counter ranges applied in the other order
 (4 tests fail) and the counter not stepped (6 fail) are caught; the feedback write not dropped
 in a kill cycle survives and is equivalent (the write lands in a buffer that every later job

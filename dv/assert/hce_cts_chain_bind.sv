@@ -23,5 +23,6 @@ bind hce_cts_chain hce_cts_chain_chk #(
     .fb_ready_i  (fb_ready_o),
     .ld_take_i   (ld_take),
     .fb_wr_i     (fb_wr),
-    .out_load_i  (out_load)
+    .out_load_i  (out_load),
+    .out_fbw_i   (out_fbw)
 );

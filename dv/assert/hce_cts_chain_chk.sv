@@ -6,8 +6,9 @@
 //            cycle after a kill); a message word has 1..8 bytes, 8 unless it is the last, and
 //            zero bytes above its count;
 //            fb_ready_o is always high; the template buffer takes a template word or a
-//            feedback write, never both in one cycle; no message word is loaded in a cycle that
-//            writes feedback (a pass never sends a byte before its feedback is in).
+//            feedback write, never both in one cycle; no message word at or past the first
+//            feedback word is loaded in a cycle that writes feedback (a pass never sends a
+//            feedback byte before the previous pass's feedback is in).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_chain_chk
@@ -37,7 +38,8 @@ module hce_cts_chain_chk
     // Internal selects
     input logic                  ld_take_i,     // template word written into the buffer
     input logic                  fb_wr_i,       // feedback write into the buffer
-    input logic                  out_load_i     // message word loaded from the buffer
+    input logic                  out_load_i,    // message word loaded from the buffer
+    input logic                  out_fbw_i      // ... at or past the first feedback word
 );
 
   localparam int unsigned TMPL_BYTES = TMPL_WORDS * WORD_BYTES;
@@ -101,7 +103,7 @@ module hce_cts_chain_chk
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b0),
-      .vec_i ({out_load_i, fb_wr_i})
+      .vec_i ({out_load_i && out_fbw_i, fb_wr_i})
   );
 
 endmodule

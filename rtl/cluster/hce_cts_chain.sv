@@ -4,13 +4,15 @@
 //            takes pass i it streams T_i: the buffer with the counter ctr_start + i written
 //            big-endian at ctr_off0 and, unless 0xFF, ctr_off1 (patched on the outgoing word,
 //            so the counter wins over feedback bytes; ctr_off1 is written after ctr_off0).
-//            A non-final pass's feedback words (fb_len bytes) are rotated to fb_off and
-//            written into the buffer with byte enables; then pass i+1 is offered. OP_HMAC:
-//            no template and no pass: the inner digest (digest_bytes of feedback) is taken
-//            into the buffer and streamed once as the outer pass's message.
-// Latency  : a taken pass's first message word is on cts_pad_word_o in the next cycle, then
-//            one word per cycle; a feedback word is written into the buffer in the cycle it is
-//            taken, and the next pass is offered in the cycle after the last one.
+//            Pass i+1 is offered once pass i's message is sent; pass i's feedback words
+//            (fb_len bytes) are rotated to fb_off and written into the buffer with byte
+//            enables, and T_{i+1} holds at its first word with feedback bytes (or its last
+//            word) until they are in. OP_HMAC: no template and no pass: the inner digest
+//            (digest_bytes of feedback) is taken into the buffer and streamed once.
+// Latency  : pass i+1 offered once T_i's last word has transferred (two cycles after it
+//            loads at the earliest); a taken pass's first word is on cts_pad_word_o in the
+//            next cycle, then one per cycle; a feedback word is written in the cycle it is
+//            taken, and a held word loads in the cycle after the last one.
 // Handshake: seq_cts, cts_ctrl_pass, cts_pad and fb are valid/ready; fb_ready_o is always
 //            high (words after a kill are taken and dropped). ctrl_cts_kill_i drops the job
 //            and lowers the offered pass and message word without a transfer; a start in the
@@ -101,6 +103,9 @@ module hce_cts_chain
   logic fb_end;
   logic fb_wr;
   logic [WIDX_W-1:0] fb_w1;
+  logic fb_pend_q;  // feedback of the previous pass (HMAC: the inner digest) not yet all in
+  logic fb_arm;  // a non-final pass's last message word loads: its feedback is due
+  logic [WIDX_W-1:0] fb_w0;  // first buffer word with feedback bytes
   // Message output
   logic [WIDX_W-1:0] rd_w_q;
   logic rd_last;
@@ -110,6 +115,9 @@ module hce_cts_chain
   hce_byte_word_t out_d;
   logic [WORD_W-1:0] rd_word;
   logic pass_take;
+  logic out_fbw;  // the next message word is at or past the first feedback word
+  logic out_hold;  // the next message word waits for the feedback
+  logic ctr_new_q;  // the counter changed in the previous cycle
 
   assign prm = hce_chain_params_t'(ctrl_cts_job_i.params);
 
@@ -118,9 +126,10 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   assign ld_take = seq_cts_valid_i && seq_cts_ready_o;
   assign pass_take = cts_ctrl_pass_valid_o && ctrl_cts_pass_ready_i;
-  assign fb_take = fb_valid_i && (st_q == S_FB);
+  assign fb_take = fb_valid_i && fb_pend_q;
   assign fb_end = fb_take && (8'(fb_word_i.nbytes) >= fb_left_q);
   assign rd_last = (rd_w_q == nw_last_q);
+  assign fb_arm = out_load && rd_last && !hmac_q && (left_q != '0);
 
   always_comb begin
     st_d = st_q;
@@ -131,16 +140,18 @@ module hce_cts_chain
         end
       end
       // The pass's first word loads in the take cycle: a one-word message is sent at once.
+      // The next pass is offered once the message is sent; its feedback words may still come.
       S_OFFER, S_SEND: begin
         if (out_load && rd_last) begin
-          st_d = (hmac_q || (left_q == '0)) ? S_IDLE : S_FB;
+          st_d = (hmac_q || (left_q == '0)) ? S_IDLE : S_OFFER;
         end else if (pass_take) begin
           st_d = S_SEND;
         end
       end
+      // HMAC only: the inner digest is in before the message starts.
       S_FB: begin
         if (fb_end) begin
-          st_d = hmac_q ? S_SEND : S_OFFER;
+          st_d = S_SEND;
         end
       end
       default: st_d = S_IDLE;
@@ -171,9 +182,9 @@ module hce_cts_chain
         if (pass_take) begin
           first_q <= 1'b0;
         end
-        // The count drops when the next pass is ready to be offered, so a pass and the
-        // message that follows it see the same count.
-        if (fb_end && !hmac_q) begin
+        // The count drops when the next pass is offered, so a pass and the message that
+        // follows it see the same count.
+        if (fb_arm) begin
           left_q <= left_q - 8'd1;
         end
       end
@@ -215,8 +226,16 @@ module hce_cts_chain
   end
 
   // Step counter: ctr_start for pass 0, one more after each pass's message. Its big-endian
-  // bytes are registered while no message is sent (a pass is always offered at least one
-  // cycle after the count changes), so the patch reads them from flops.
+  // bytes are registered while no message is sent, and a pass is offered from the second
+  // cycle after the count changes, so the patch reads them from flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_new_q <= 1'b0;
+    end else begin
+      ctr_new_q <= out_load && rd_last;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (ctrl_cts_start_i) begin
       ctr_q <= prm.ctr_start;
@@ -260,12 +279,26 @@ module hce_cts_chain
   assign fb_wr = fb_take && !ctrl_cts_kill_i;
   assign fb_w1 = fb_w_q + WIDX_W'(1);
 
+  // Feedback of a pass is due from its last message word until its last byte is written; the
+  // next pass's message holds at its first feedback word (and at its last word) meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_pend_q <= 1'b0;
+    end else if (ctrl_cts_start_i) begin
+      fb_pend_q <= (ctrl_cts_job_i.op == OP_HMAC);
+    end else if (ctrl_cts_kill_i || fb_end) begin
+      fb_pend_q <= 1'b0;
+    end else if (fb_arm) begin
+      fb_pend_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fb_left_q <= '0;
       fb_w_q    <= '0;
     end else begin
-      if (ctrl_cts_start_i || (pass_take && (left_q != '0))) begin
+      if (ctrl_cts_start_i || fb_arm) begin
         fb_left_q <= (ctrl_cts_start_i && (ctrl_cts_job_i.op == OP_HMAC)) ?
             ctrl_cts_job_i.digest_bytes : (ctrl_cts_start_i ? prm.fb_len : fb_len_q);
         fb_w_q    <= (ctrl_cts_start_i && (ctrl_cts_job_i.op == OP_HMAC)) ? '0 :
@@ -310,9 +343,15 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   // Message output: buffer word, counter patch and byte count in one stage
   // -----------------------------------------------------------------------------------------
-  // The first word of a pass loads in the cycle the controller takes the pass: the buffer and
-  // the counter bytes are complete whenever a pass is offered.
-  assign out_load = ((st_q == S_SEND) || pass_take) && (!out_valid_q || cts_pad_ready_i);
+  // The first word of a pass loads in the cycle the controller takes the pass: the counter
+  // bytes are complete whenever a pass is offered. While the previous pass's feedback is due,
+  // the words before the first feedback word go out; that word (or the last one) waits until
+  // the cycle after the last feedback byte is written.
+  assign fb_w0 = WIDX_W'(fb_off_q >> 3);
+  assign out_fbw = (rd_w_q >= fb_w0);
+  assign out_hold = fb_pend_q && (out_fbw || rd_last);
+  assign out_load = ((st_q == S_SEND) || pass_take) && (!out_valid_q || cts_pad_ready_i) &&
+      !out_hold;
 
   always_comb begin
     logic [POS_W:0] pos;
@@ -349,7 +388,7 @@ module hce_cts_chain
       rd_w_q      <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (ctrl_cts_start_i || (st_q == S_FB)) begin
+      if (ctrl_cts_start_i || (st_q == S_FB) || (out_load && rd_last)) begin
         rd_w_q <= '0;
       end else if (out_load) begin
         rd_w_q <= rd_w_q + WIDX_W'(1);
@@ -384,7 +423,9 @@ module hce_cts_chain
     cts_ctrl_pass_o.msg_len  = msg_len_q;
   end
 
-  assign cts_ctrl_pass_valid_o = (st_q == S_OFFER);
+  // In OFFER the output register holds at most the previous pass's last word: the next pass
+  // is offered once that word has been taken.
+  assign cts_ctrl_pass_valid_o = (st_q == S_OFFER) && !ctr_new_q && !out_valid_q;
   assign cts_ctrl_idle_o = (st_q == S_IDLE) && !out_valid_q;
 
 endmodule

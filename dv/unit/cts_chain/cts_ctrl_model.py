@@ -1,10 +1,16 @@
 """Stand-in for the cluster controller, the padding unit and the squeeze unit around the chain
 sequencer of one lane: takes the pass descriptors (random ready) and checks them, consumes and
-checks every message word (random backpressure), and after a non-final pass (or, for HMAC, at
-once) sends the feedback words of the squeeze model after a random latency with random gaps.
-Also checks that no pass is offered and no message word is valid when none is due, that
-fb_ready_o is always high, and that cts_ctrl_idle_o is low while a job is in flight and high
-otherwise (high in the cycle after the last message word transferred)."""
+checks every message word (random backpressure), and after a non-final pass's message (or, for
+HMAC, at once) sends the feedback words of the squeeze model after a random latency with random
+gaps. The next pass may be offered and taken while that feedback is still due (earlier than the
+cluster controller, which takes it only after the DIGEST grant); its words from the first one
+with feedback bytes on must wait for the feedback. Also checks that no pass is offered and no
+message word is valid when none is due, that fb_ready_o is always high, and that
+cts_ctrl_idle_o is low while a job is in flight and high otherwise (high in the cycle after
+the last message word transferred). For the latency test it records, per message word, the
+cycles beyond the earliest it can be on the port: the cycle after the pass take (word 0), the
+cycle after the previous word, and for a word from the first feedback word on (or the last
+word) while feedback was due at the take, two cycles after the last feedback word."""
 
 from collections import deque
 
@@ -13,8 +19,7 @@ from chain_model import squeeze_words
 PH_IDLE = "idle"
 PH_PASS = "pass"  # a pass descriptor is due
 PH_MSG = "msg"  # the pass's message words are due
-PH_FB_WAIT = "fb_wait"  # the pass is hashed: feedback latency
-PH_FB = "fb"  # feedback words being sent
+PH_FB_WAIT = "fb_wait"  # HMAC: the inner digest due
 PH_DONE = "done"  # last message word transferred: idle due
 
 
@@ -35,17 +40,22 @@ class CtsCtrlModel:
         self.msg_words = 0
         self.fb_words = deque()
         self.fb_cur = None
+        self.fb_cur_stale = False  # fb_cur is a word of a killed job
         self.fb_wait = 0
+        self.fb_active = False  # feedback words of the current job due
         self.stale_fb = deque()  # feedback of a killed job, still sent
         self.jobs_done = 0
         self.passes = 0
         self.words = 0
         self.started_cycle = None
         self.kill_cycle = None
-        self.lat_take_word = []  # cycles from a pass take to its first message word
-        self.lat_fb_word = []  # cycles from a pass's last feedback word to the next first word
+        self.lat_slack = []  # per message word: cycles beyond the earliest cycle it may come
+        self.held_words = 0  # words that waited for the previous pass's feedback
+        self.early_words = 0  # words sent while the previous pass's feedback was due
         self._take_cycle = None
         self._fb_end_cycle = None
+        self._fb_due_at_take = False
+        self._prev_word_cycle = None
         self._out = {}
 
     def _w(self, sig, val):
@@ -60,8 +70,14 @@ class CtsCtrlModel:
         self.msg = bytearray()
         self.msg_words = 0
         self.started_cycle = cycle
+        self.fb_active = False
+        self._fb_end_cycle = None
         if job.hmac:
             self._fb_schedule(job.fbs[0])
+            self.phase = PH_FB_WAIT
+            self._take_cycle = None
+            self._fb_due_at_take = True
+            self._prev_word_cycle = None
         else:
             self.phase = PH_PASS
 
@@ -76,11 +92,12 @@ class CtsCtrlModel:
         self.stale_fb.extend(self.fb_words)
         self.fb_cur = None
         self.fb_words.clear()
+        self.fb_active = False
         self.job = None
         self.phase = PH_IDLE
 
     def busy(self):
-        return self.phase not in (PH_IDLE, PH_DONE)
+        return self.phase not in (PH_IDLE, PH_DONE) or self.fb_active
 
     def idle(self):
         return self.phase in (PH_IDLE, PH_DONE) and not self.stale_fb and self.fb_cur is None
@@ -88,7 +105,8 @@ class CtsCtrlModel:
     def _fb_schedule(self, data):
         self.fb_words = deque(squeeze_words(data))
         self.fb_wait = self.rng.randint(*self.fb_latency)
-        self.phase = PH_FB_WAIT
+        self.fb_active = True
+        self._fb_end_cycle = None
 
     # ---- loop hooks ------------------------------------------------------------------------
     def reset(self):
@@ -97,6 +115,7 @@ class CtsCtrlModel:
         self.fb_words.clear()
         self.stale_fb.clear()
         self.fb_cur = None
+        self.fb_active = False
         self._out = {}
         self._w(self.dut.pass_ready_i, 0)
         self._w(self.dut.pad_ready_i, 0)
@@ -107,15 +126,16 @@ class CtsCtrlModel:
         if cycle != self.kill_cycle:
             self._w(dut.pass_ready_i, int(self.rng.random() < self.pass_ready_prob))
             self._w(dut.pad_ready_i, int(self.rng.random() < self.pad_ready_prob))
-        if self.phase == PH_FB_WAIT:
+        fb_go = False
+        if self.fb_active:
             if self.fb_wait > 0:
                 self.fb_wait -= 1
             else:
-                self.phase = PH_FB
+                fb_go = True
         if self.fb_cur is None:
-            src = self.stale_fb if self.stale_fb else (
-                self.fb_words if self.phase == PH_FB else None)
+            src = self.stale_fb if self.stale_fb else (self.fb_words if fb_go else None)
             if src and not (self.fb_gap and self.rng.random() < self.fb_gap):
+                self.fb_cur_stale = src is self.stale_fb
                 self.fb_cur = src.popleft()
                 self._w(dut.fb_data_i, self.fb_cur[0])
                 self._w(dut.fb_nbytes_i, self.fb_cur[1])
@@ -145,14 +165,13 @@ class CtsCtrlModel:
             if not int(dut.fb_ready_o.value):
                 err(f"{label}: fb_ready_o low")
             else:
+                stale = self.fb_cur_stale or not self.fb_active
                 self.fb_cur = None
-                if self.phase == PH_FB and not self.fb_words and not self.stale_fb:
+                if not stale and not self.fb_words:
+                    self.fb_active = False
                     self._fb_end_cycle = cycle
                     if job.hmac:
                         self.phase = PH_MSG
-                    else:
-                        self.step += 1
-                        self.phase = PH_PASS
         # Pass descriptors.
         if pass_valid and self.phase != PH_PASS:
             err(f"{label}: pass offered in phase {self.phase} of step {self.step}")
@@ -165,6 +184,9 @@ class CtsCtrlModel:
                 err(f"{label} pass {self.step}: descriptor {got}, expected {exp}")
             self.passes += 1
             self._take_cycle = cycle
+            # Feedback that ended in this cycle still holds the pass's feedback words.
+            self._fb_due_at_take = self.fb_active or self._fb_end_cycle == cycle
+            self._prev_word_cycle = None
             self.phase = PH_MSG
             self.msg = bytearray()
             self.msg_words = 0
@@ -185,13 +207,22 @@ class CtsCtrlModel:
         nb = int(dut.pad_nbytes_o.value)
         last = int(dut.pad_last_o.value)
         what = f"{label} step {self.step} word {self.msg_words}"
-        if self.msg_words == 0:
-            if self._take_cycle is not None:
-                self.lat_take_word.append(cycle - self._take_cycle)
-            if self._fb_end_cycle is not None:
-                self.lat_fb_word.append(cycle - self._fb_end_cycle)
-            self._take_cycle = None
-            self._fb_end_cycle = None
+        k = self.msg_words
+        fb_word = job.hmac or k >= job.p["fb_off"] // 8 or exp_last
+        held = self._fb_due_at_take and fb_word
+        if held and self.fb_active:
+            err(f"{what}: sent before the previous pass's feedback is in")
+        if self.fb_active:
+            self.early_words += 1
+        earliest = self._prev_word_cycle + 1 if k else (
+            self._take_cycle + 1 if self._take_cycle is not None else None)
+        if held and self._fb_end_cycle is not None:
+            self.held_words += 1
+            earliest = self._fb_end_cycle + 2 if earliest is None else max(
+                earliest, self._fb_end_cycle + 2)
+        if earliest is not None:
+            self.lat_slack.append(cycle - earliest)
+        self._prev_word_cycle = cycle
         if nb != exp_n or last != exp_last:
             err(f"{what}: nbytes {nb} last {last}, expected {exp_n} {exp_last}")
         if nb < 8 and data >> (8 * nb):
@@ -208,3 +239,5 @@ class CtsCtrlModel:
                 self.jobs_done += 1
             else:
                 self._fb_schedule(job.fbs[self.step])
+                self.step += 1
+                self.phase = PH_PASS

@@ -1,15 +1,16 @@
-"""Latency with every ready high and no feedback delay: the first message word of a pass is
-offered in the cycle after the controller takes the pass, and the next pass's first word two
-cycles after the previous pass's last feedback word (the pass descriptor in between); one word
-per cycle. SHA-256 chains (the chains target of the requirements) and SHA-512, SHAKE256."""
+"""Latency with every ready high and no feedback delay (one job: a fixed delay): the first
+message word of a pass is offered in the cycle after the controller takes the pass, then one
+word per cycle; the next pass is offered while the previous pass's feedback is still due, its
+words before the first feedback word go at once, and that word (or the last word) is offered
+two cycles after the last feedback word. Every word is checked to come in the earliest cycle
+these rules allow, and both the overlap (words sent while feedback is due) and the hold are
+checked to occur. SHA-256 chains (the chains target of the requirements, one with the feedback
+from word 3 on) and SHA-512, SHAKE256."""
 
 import cocotb
 
 from cts_env import CtsEnv
 from cts_job import CtsJob, max_template, random_params
-
-TAKE_TO_WORD = 1  # cycles, pass take to its first message word (the word is on the port)
-FB_TO_WORD = 2  # cycles, last feedback word to the next pass's first message word
 
 
 @cocotb.test()
@@ -23,14 +24,21 @@ async def test_cts_chain_latency(dut):
         tl = max_template(alg)
         await env.run_job(CtsJob(k, alg, rng.randbytes(tl),
                                  random_params(rng, alg, tl, steps=15)))
+    # Feedback from word 3 on (the hash-based-signature layout: a prefix before the chain
+    # value) 12 cycles after the message: words 0..2 of the next pass go while it is due.
+    env.ctrl.fb_latency = (12, 12)
+    tl = max_template("sha256")
+    await env.run_job(CtsJob(len(algs), "sha256", rng.randbytes(tl),
+                             random_params(rng, "sha256", tl, steps=15, fb_off=24, fb_len=16)))
     await env.wait_quiet()
     c = env.ctrl
-    env.log.info("latency: pass take to first word %s cycles, last feedback word to next first "
-                 "word %s cycles", sorted(set(c.lat_take_word)), sorted(set(c.lat_fb_word)))
-    if set(c.lat_take_word) != {TAKE_TO_WORD}:
-        env.loop.error(f"pass take to first word: {sorted(set(c.lat_take_word))} cycles, "
-                       f"expected {TAKE_TO_WORD}")
-    if set(c.lat_fb_word) != {FB_TO_WORD}:
-        env.loop.error(f"last feedback word to next first word: {sorted(set(c.lat_fb_word))} "
-                       f"cycles, expected {FB_TO_WORD}")
+    slack = sorted(set(c.lat_slack))
+    env.log.info("latency: cycles beyond the earliest per word %s over %d words; %d words "
+                 "held for feedback, %d sent while feedback was due", slack, len(c.lat_slack),
+                 c.held_words, c.early_words)
+    if slack != [0]:
+        env.loop.error(f"message words later than the earliest cycle: {slack}")
+    if c.held_words == 0 or c.early_words == 0:
+        env.loop.error(f"held {c.held_words} and early {c.early_words} words: the overlap "
+                       "was not exercised")
     env.finish()
