@@ -225,7 +225,10 @@ Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 pa
 offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency:
 675 words, 434 held, 98 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random:
 341 passes; offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early).
-The fault runs below were made before the pass was offered ahead of the feedback.
+Two one-line faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are
+caught by all 6 tests: the hold only at the last word, and the hold one word late (from word
+``fb_off / 8 + 1``). The other fault runs were made before the pass was offered ahead of the
+feedback.
 One-line faults run against the whole set: the counter ranges applied in the other order
 (4 tests fail) and the counter not stepped (6 fail) are caught; the feedback write not dropped
 in a kill cycle survives and is equivalent (the write lands in a buffer that every later job
