@@ -349,11 +349,14 @@ block of a CHAIN/TREE lane waits for the other lane (absorbing with its block no
 joining) for at most JOIN_WAIT = 128 idle-core cycles (more than a SHA-256 block and its
 feedback, so two chains that drifted apart realign at the next step); a HASH job's block never
 waits. ``make -C dv/unit/cluster`` (``test_cluster_chain``) measures two SHA-256 chains of 15
-steps on one core: every CORE_BLOCK carries both lanes, 96.2 eclk per paired step (block 70;
-digest copy, feedback of both lanes through the squeeze unit, the chain sequencers' messages
-from the first feedback word on and the padding of both lanes' 16 schedule-word pairs the
-remaining 26; the pass start, CORE_INIT and the message words before the feedback overlap the
-feedback). The architecture budget is 72 eclk per paired step; it is missed (see Not in this
+steps on one core: every CORE_BLOCK carries both lanes, 92.9 eclk per paired step at
+AXI_DATA_W=128 and 98.7 at 64 (block 70; digest copy, feedback of both lanes through the squeeze
+unit, the chain sequencers' messages from the first feedback word on and the padding of both
+lanes' 16 schedule-word pairs the rest; the pass start, CORE_INIT and the message words
+before the feedback overlap the feedback). The two perf chains' template length, counter and
+feedback offsets are drawn from the bench's random stream after the earlier tests, so they, and
+the figure, move whenever an RTL change moves a cycle; the top-level test_chain_perf has a fixed
+workload. The architecture budget is 72 eclk per paired step; it is missed (see Not in this
 build).
 
 Kills: abort, poison, parity
@@ -575,7 +578,7 @@ held until that many spill bursts are out, as the read DMA holds them). At the t
 test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid and test_key_load pass with this
 cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (test_sessions, test_pair_mix,
 test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with FEAT_CHAIN and
-FEAT_TREE set); test_chain_perf measures 3,065
+FEAT_TREE set); test_chain_perf measures 3,037
 eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
 (``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
 the top-level HMAC and KMAC tests were not run with it.
@@ -583,6 +586,6 @@ the top-level HMAC and KMAC tests were not run with it.
 Not in this build
 -----------------
 
-* The lockstep figure misses the architecture budget: 96.2 eclk per paired SHA-256 CHAIN step
+* The lockstep figure misses the architecture budget: 92.9 eclk per paired SHA-256 CHAIN step
   against 72 (``make -C dv/unit/cluster``, ``test_cluster_chain``); the top-level target (16
   chains of 15 steps in 2,500 eclk) is not met with it.

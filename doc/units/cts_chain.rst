@@ -87,7 +87,8 @@ by T_i's last word and cleared by the last feedback byte (or a kill) marks the f
 due; while it is set, T_(i+1) streams its words before word ``fb_off / 8`` (bytes no feedback
 byte of step i can change) and holds at that word. Buffer words from ``fb_off / 8`` on are
 written only by the feedback, so a word sent before it reads final bytes; the held word loads
-in the cycle after the last feedback write. The last word is held as well, so a pass's message
+in the cycle of the last feedback word, the bytes that word writes taken from the buffer's
+write data (a bypass in front of the word select). The last word is held as well, so a pass's message
 never ends before the previous feedback is in and the feedback pointers, reloaded by each
 non-final pass's last word, never move while a feedback is being written. The last pass takes
 no feedback; the job is done once its message has been sent.
@@ -134,8 +135,12 @@ Microarchitecture
        cycle the controller takes the pass (a pass is offered only once its counter bytes are
        registered), the others while the output register is empty or transferring; the hold
        is the registered feedback-due flag and a compare of the registered read pointer with
-       ``fb_off / 8``. The bound checker asserts that no word from ``fb_off / 8`` on loads in
-       a cycle that writes feedback.
+       ``fb_off / 8``, released by the last feedback word; the word select reads each byte
+       from the buffer's write data where that byte is written in the same cycle (the feedback
+       rotate and byte-enable merge in front of the word select, still one stage from the
+       squeeze unit's output register). The bound checker asserts that no word from
+       ``fb_off / 8`` on loads in a cycle that writes feedback other than the last feedback
+       word.
    * - Counter
      - ``ctr_q`` (32 bits) and its four big-endian bytes for the job's width, registered
        whenever no message is being sent: the count changes after a pass's last word loads,
@@ -148,7 +153,8 @@ A taken pass's first message word is on ``cts_pad_word_o`` in the cycle after th
 one word per cycle while ``cts_pad_ready_i`` is high (a SHA-256 template of 55 bytes: 7
 words). The next pass is offered two cycles after the previous pass's last word loads (once
 that word has transferred). A feedback word is in the buffer at the end of the cycle it is
-taken; a word held for the feedback is on the port two cycles after the last feedback word.
+taken; a word held for the feedback is on the port in the cycle after the last feedback word
+(the HMAC message: two cycles after).
 The template load takes one word per cycle. ``test_cts_chain_latency`` checks with every
 ready high that every message word comes in the earliest cycle these rules allow, and that
 both the overlap and the hold occur.
@@ -167,9 +173,10 @@ eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one s
 with registered controls (feedback pointer, shift amount, counter bytes, offsets) and
 registered outputs (buffer, message word). ``syn/synth_unit.sh hce_cts_chain
 rtl/cluster/cluster.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement,
-``TMPL_WORDS`` = 21, every port delayed by 20 % of the period), with the feedback hold:
-13,633 cells (1,577 flops), worst setup slack +1,447 ps (``ctrl_cts_kill_i`` through the
-feedback write enable into a buffer byte), worst hold slack +50 ps. The lane-1 configuration
+``TMPL_WORDS`` = 21, every port delayed by 20 % of the period), with the feedback hold and
+its bypass: 14,456 cells (1,577 flops), worst setup slack +1,268 ps (``fb_word_i`` through the
+rotate, the bypass, the word select and the counter patch into ``cts_pad_word_o``), worst
+hold slack +48 ps. The lane-1 configuration
 (``TMPL_WORDS`` = 8), run once before the feedback hold was added through a wrapper module
 that sets the parameter (the script takes no parameters; the wrapper is not part of the
 project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps; not run again. Inside the cluster
@@ -219,16 +226,16 @@ one-writer rule.
    * - test_cts_chain_latency
      - 15-step chains with every ready high (one with feedback at byte 24 and a fixed
        12-cycle feedback delay): every word in the earliest cycle (take + 1, previous word +
-       1, a held word last feedback word + 2); words sent while feedback is due and words
+       1, a held word last feedback word + 1); words sent while feedback is due and words
        held both occur.
 
 Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 passes;
 offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency:
-675 words, 434 held, 98 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random:
+675 words, 378 held, 126 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random:
 341 passes; offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early).
 Two one-line faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are
 caught by all 6 tests: the hold only at the last word, and the hold one word late (from word
-``fb_off / 8 + 1``). The other fault runs were made before the pass was offered ahead of the
+``fb_off / 8 + 1``); they were run before the bypass was added. The other fault runs were made before the pass was offered ahead of the
 feedback.
 One-line faults run against the whole set: the counter ranges applied in the other order
 (4 tests fail) and the counter not stepped (6 fail) are caught; the feedback write not dropped

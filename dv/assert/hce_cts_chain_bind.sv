@@ -24,5 +24,6 @@ bind hce_cts_chain hce_cts_chain_chk #(
     .ld_take_i   (ld_take),
     .fb_wr_i     (fb_wr),
     .out_load_i  (out_load),
-    .out_fbw_i   (out_fbw)
+    .out_fbw_i   (out_fbw),
+    .fb_end_i    (fb_end)
 );

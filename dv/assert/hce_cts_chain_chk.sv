@@ -7,8 +7,8 @@
 //            zero bytes above its count;
 //            fb_ready_o is always high; the template buffer takes a template word or a
 //            feedback write, never both in one cycle; no message word at or past the first
-//            feedback word is loaded in a cycle that writes feedback (a pass never sends a
-//            feedback byte before the previous pass's feedback is in).
+//            feedback word is loaded in a cycle that writes feedback other than the last
+//            feedback word (whose bytes the loaded word bypasses from the write data).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_chain_chk
@@ -39,7 +39,8 @@ module hce_cts_chain_chk
     input logic                  ld_take_i,     // template word written into the buffer
     input logic                  fb_wr_i,       // feedback write into the buffer
     input logic                  out_load_i,    // message word loaded from the buffer
-    input logic                  out_fbw_i      // ... at or past the first feedback word
+    input logic                  out_fbw_i,     // ... at or past the first feedback word
+    input logic                  fb_end_i       // last feedback word of the pass taken
 );
 
   localparam int unsigned TMPL_BYTES = TMPL_WORDS * WORD_BYTES;
@@ -103,7 +104,7 @@ module hce_cts_chain_chk
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .en_i  (1'b0),
-      .vec_i ({out_load_i && out_fbw_i, fb_wr_i})
+      .vec_i ({out_load_i && out_fbw_i && !fb_end_i, fb_wr_i})
   );
 
 endmodule

@@ -12,7 +12,7 @@
 // Latency  : pass i+1 offered once T_i's last word has transferred (two cycles after it
 //            loads at the earliest); a taken pass's first word is on cts_pad_word_o in the
 //            next cycle, then one per cycle; a feedback word is written in the cycle it is
-//            taken, and a held word loads in the cycle after the last one.
+//            taken, and a held word loads in the cycle of the last one.
 // Handshake: seq_cts, cts_ctrl_pass, cts_pad and fb are valid/ready; fb_ready_o is always
 //            high (words after a kill are taken and dropped). ctrl_cts_kill_i drops the job
 //            and lowers the offered pass and message word without a transfer; a start in the
@@ -286,10 +286,12 @@ module hce_cts_chain
       fb_pend_q <= 1'b0;
     end else if (ctrl_cts_start_i) begin
       fb_pend_q <= (ctrl_cts_job_i.op == OP_HMAC);
-    end else if (ctrl_cts_kill_i || fb_end) begin
+    end else if (ctrl_cts_kill_i) begin
       fb_pend_q <= 1'b0;
     end else if (fb_arm) begin
       fb_pend_q <= 1'b1;
+    end else if (fb_end) begin
+      fb_pend_q <= 1'b0;
     end
   end
 
@@ -345,11 +347,12 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   // The first word of a pass loads in the cycle the controller takes the pass: the counter
   // bytes are complete whenever a pass is offered. While the previous pass's feedback is due,
-  // the words before the first feedback word go out; that word (or the last one) waits until
-  // the cycle after the last feedback byte is written.
+  // the words before the first feedback word go out; that word (or the last one) waits for
+  // the last feedback word and loads in its cycle, with the bytes being written bypassed
+  // from the buffer's write data.
   assign fb_w0 = WIDX_W'(fb_off_q >> 3);
   assign out_fbw = (rd_w_q >= fb_w0);
-  assign out_hold = fb_pend_q && (out_fbw || rd_last);
+  assign out_hold = fb_pend_q && !fb_end && (out_fbw || rd_last);
   assign out_load = ((st_q == S_SEND) || pass_take) && (!out_valid_q || cts_pad_ready_i) &&
       !out_hold;
 
@@ -360,7 +363,9 @@ module hce_cts_chain
     rd_word = '0;
     for (int unsigned w = 0; w < TMPL_WORDS; w++) begin
       if (rd_w_q == WIDX_W'(w)) begin
-        rd_word = buf_q[w];
+        for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+          rd_word[8*b+:8] = buf_be[w][b] ? buf_d[w][8*b+:8] : buf_q[w][8*b+:8];
+        end
       end
     end
     out_d        = '0;

@@ -10,7 +10,8 @@ cts_ctrl_idle_o is low while a job is in flight and high otherwise (high in the 
 the last message word transferred). For the latency test it records, per message word, the
 cycles beyond the earliest it can be on the port: the cycle after the pass take (word 0), the
 cycle after the previous word, and for a word from the first feedback word on (or the last
-word) while feedback was due at the take, two cycles after the last feedback word."""
+word) while feedback was due at the take, the cycle after the last feedback word (HMAC: two
+cycles after)."""
 
 from collections import deque
 
@@ -218,8 +219,10 @@ class CtsCtrlModel:
             self._take_cycle + 1 if self._take_cycle is not None else None)
         if held and self._fb_end_cycle is not None:
             self.held_words += 1
-            earliest = self._fb_end_cycle + 2 if earliest is None else max(
-                earliest, self._fb_end_cycle + 2)
+            # A CHAIN word loads in the last feedback word's cycle; the HMAC message starts
+            # in the cycle after it.
+            fb_next = self._fb_end_cycle + (2 if job.hmac else 1)
+            earliest = fb_next if earliest is None else max(earliest, fb_next)
         if earliest is not None:
             self.lat_slack.append(cycle - earliest)
         self._prev_word_cycle = cycle

@@ -2,7 +2,7 @@
 message word of a pass is offered in the cycle after the controller takes the pass, then one
 word per cycle; the next pass is offered while the previous pass's feedback is still due, its
 words before the first feedback word go at once, and that word (or the last word) is offered
-two cycles after the last feedback word. Every word is checked to come in the earliest cycle
+in the cycle after the last feedback word. Every word is checked to come in the earliest cycle
 these rules allow, and both the overlap (words sent while feedback is due) and the hold are
 checked to occur. SHA-256 chains (the chains target of the requirements, one with the feedback
 from word 3 on) and SHA-512, SHAKE256."""
