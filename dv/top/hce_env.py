@@ -170,12 +170,18 @@ class HceEnv(uvm_env):
 
     async def sessions_from_features(self):
         """The model predicts session parts (not one-shot jobs) as the context store runs them
-        when FEATURE bit 7 (multi-part sessions) says the build has it, else UNSUPPORTED. The
-        session tests set the model's flag themselves and check the bit."""
+        when FEATURE bit 7 (multi-part sessions) says the build has it, else UNSUPPORTED; and
+        HMAC, KMAC, CHAIN and TREE jobs as the engine runs them when their FEATURE bit is set,
+        else UNSUPPORTED. The session, MAC and chain/tree tests also check the bits they need."""
         feat = await self.csr.read(tlm.REG_FEATURE)
         self.features = feat
         if (feat >> tlm.FEAT_SESSIONS) & 1:
             self.model.sessions_supported = True
+        op_bits = ((tlm.OP_HMAC, tlm.FEAT_HMAC), (tlm.OP_KMAC, tlm.FEAT_KMAC),
+                   (tlm.OP_CHAIN, tlm.FEAT_CHAIN), (tlm.OP_TREE, tlm.FEAT_TREE))
+        self.model.unsupported_ops = tuple(
+            op for op in self.model.unsupported_ops
+            if not any(o == op and (feat >> bit) & 1 for o, bit in op_bits))
 
     async def wait_all_done(self, poll=64):
         """Wait until every item handed to the driver is in its SQ and has completed."""

@@ -5,9 +5,9 @@ digest, address bits above bit 47, params where none are allowed, CHAIN and TREE
 and each CHAIN, TREE and KMAC rule of the descriptor rules: counter, feedback, child, height and
 index offsets inside the template, the template size with its padding, the leaves filling the
 source, out_len of a TREE, the scratch alignment, unused lengths zero, KMAC aux_len0 zero), each
-with exactly one failing check, between valid jobs that must complete normally. Valid
-descriptors for functions this build does not run yet (HMAC, CHAIN, a session part) expect
-UNSUPPORTED; the expected status and detail of every descriptor come from the model."""
+with exactly one failing check, between valid jobs that must complete normally, and valid
+HMAC and CHAIN descriptors (UNSUPPORTED on a build without the function, else KEY_EMPTY and
+CTX_INVALID here); the expected status and detail of every descriptor come from the model."""
 
 from __future__ import annotations
 
@@ -122,7 +122,9 @@ def invalid_cases(cfg: tlm.HceConfig):
 
 
 def unsupported_cases(cfg: tlm.HceConfig):
-    """Valid descriptors for functions this build does not run yet: UNSUPPORTED."""
+    """Valid HMAC and CHAIN descriptors beside the invalid ones: UNSUPPORTED on a build whose
+    FEATURE register lacks the function, else the status the model predicts for them here
+    (KEY_EMPTY: no key is loaded; CTX_INVALID: the slot holds no midstate)."""
     op = {"out_len": 0}
     return (
         ("hmac_sha256", dict(op, op=tlm.OP_HMAC, alg=A["sha256"], key_slot=cfg.num_keys - 1)),
