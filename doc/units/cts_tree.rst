@@ -24,8 +24,12 @@ Files
    * - Module
      - Function
    * - ``hce_cts_tree``
-     - top level: job registers and limit, stack controller (stack map, depth, spilled
-       entries, next step), pass descriptor, slot pool, feedback path, error and idle
+     - top level: job registers and limit, pass descriptor, slot pool (free bitmap, lowest
+       free slot first), feedback path, error and idle, the sub-units and their wiring
+   * - ``hce_cts_tree_ctl``
+     - stack controller: stack map per depth (slot, height, first leaf, spill sequence),
+       depth, spilled and pushed counts, next-step decision (push, spill, fill, pass, root),
+       the core's spill count and each fill's sequence number
    * - ``hce_cts_tree_rd``
      - leaf and fill read scheduler: leaf address accumulator, slot reservation, command
        register, return order, routing of the lane's words (template, leaves, fills)

@@ -1,6 +1,7 @@
 // hce_cts_tree_bind: binds hce_cts_tree_chk into every hce_cts_tree.
-// Function : the checker on the tree sequencer's ports and on its stack controller, slot pool
-//            and node-stack port signals (connected by name).
+// Function : the checker on the tree sequencer's ports, slot pool and sub-unit handshakes,
+//            on its stack controller's depth and spill counts (u_ctl) and on the node stack's
+//            user ports (u_stack).
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design, assert.f and hce_cts_tree_chk.sv.
 
@@ -27,10 +28,10 @@ bind hce_cts_tree hce_cts_tree_chk #(
     .seq_cts_ready_o      (seq_cts_ready_o),
     .cts_ctrl_err_o       (cts_ctrl_err_o),
     .cts_ctrl_idle_o      (cts_ctrl_idle_o),
-    .depth_q              (depth_q),
-    .spilled_q            (spilled_q),
+    .depth_q              (u_ctl.depth_q),
+    .spilled_q            (u_ctl.spilled_q),
     .limit_q              (limit_q),
-    .spill_cnt_q          (spill_cnt_q),
+    .spill_cnt_q          (u_ctl.spill_cnt_q),
     .fill_ack             (fill_ack),
     .fill_seq             (fill_seq),
     .free_q               (free_q),

@@ -9,6 +9,7 @@ hce_cts_tree_stack.sv
 hce_cts_tree_msg.sv
 hce_cts_tree_out.sv
 hce_cts_tree_rd.sv
+hce_cts_tree_ctl.sv
 hce_cts_tree.sv
 hce_pad.sv
 hce_cts_chain.sv

@@ -1,15 +1,15 @@
-// hce_cts_tree: TREE sequencer of lane 0 of a core cluster (stack controller and top level).
+// hce_cts_tree: TREE sequencer of lane 0 of a core cluster (top level).
 // Function : evaluates a left-balanced tree (RFC 6962 section 2.1) with a node stack in leaf
 //            order: push a leaf; while the two top entries have equal heights, combine them
 //            in a pass; after the last leaf, fold the stack from the top. Each pass is
 //            offered to the controller; its message (template with the children, height and
 //            index) comes from hce_cts_tree_msg, its feedback (node_len bytes) is written into
 //            the left child's slot and becomes the parent. Entries live in node-stack slots
-//            (hce_cts_tree_stack) found through a flop map per stack depth; slots come from a
-//            free bitmap. A push at the on-chip limit first spills the oldest on-chip entry
-//            (hce_cts_tree_out); a spilled left child is filled back by a spill read before its
-//            pass (hce_cts_tree_rd, which also prefetches the leaves). One leaf: the leaf goes
-//            out on cts_out as the root, then cts_ctrl_done_o.
+//            (hce_cts_tree_stack) found through the stack controller's map per stack depth
+//            (hce_cts_tree_ctl); slots come from a free bitmap here. A push at the on-chip
+//            limit first spills the oldest on-chip entry (hce_cts_tree_out); a spilled left
+//            child is filled back by a spill read before its pass (hce_cts_tree_rd, which also
+//            prefetches the leaves). One leaf: it goes out on cts_out as root, then done.
 // Latency  : a pass is offered 2 cycles after its last feedback word is taken (write, then
 //            the stack decision); a leaf push takes one cycle.
 // Handshake: valid/ready on every channel; pass_valid rises only once the previous pass's
@@ -79,10 +79,7 @@ module hce_cts_tree
   localparam int unsigned RAM_ADDR_W = SLOT_W + WIDX_W;
   localparam int unsigned TIDX_W = $clog2(TMPL_WORDS);
   localparam int unsigned LEAF_W = $clog2(TREE_LEAVES_MAX + 1);
-  // Live entries of a tree of TREE_LEAVES_MAX leaves: ceil(log2) + 1 = 13, in a 16-deep map.
-  localparam int unsigned DEPTH_MAX = 16;
-  localparam int unsigned DEPTH_W = $clog2(DEPTH_MAX);
-  localparam int unsigned D_W = DEPTH_W + 1;
+  localparam int unsigned DEPTH_W = 4;  // stack depth index of hce_cts_tree_ctl
   localparam int unsigned LIMIT_W = SLOT_W + 1;
   localparam int unsigned FB_FIFO_W = WORD_W;
 
@@ -95,19 +92,6 @@ module hce_cts_tree
   begin : gen_err_entries
     $error("hce_cts_tree: STACK_ENTRIES must be a power of two, 32 to 256");
   end
-
-  typedef enum logic [3:0] {
-    ST_IDLE,   // no job
-    ST_RUN,    // next stack step
-    ST_SPILL,  // start the spill burst of the oldest on-chip entry
-    ST_FILL,   // fill read of a spilled left child: command
-    ST_FILLW,  // fill read: wait for its words
-    ST_PASS,   // pass offered
-    ST_FB,     // feedback of the pass being written
-    ST_ROOT,   // one leaf: start the root output
-    ST_ROOTW,  // one leaf: root output running
-    ST_HALT    // error reported: wait for the kill
-  } state_e;
 
   // Job registers
   hce_tree_params_t tp;
@@ -122,44 +106,27 @@ module hce_cts_tree
   logic [ADDR_W-1:0] scratch_q;
   logic [LIMIT_W-1:0] limit_q;
   logic [LIMIT_W-1:0] limit_d;
-  // Stack state
-  state_e state_q;
-  state_e state_d;
-  logic [D_W-1:0] depth_q;
-  logic [D_W-1:0] spilled_q;
-  logic [LEAF_W-1:0] pushed_q;
-  logic first_q;
-  logic [SLOT_W-1:0] map_slot_q[DEPTH_MAX];
-  logic [3:0] map_height_q[DEPTH_MAX];
-  logic [11:0] map_start_q[DEPTH_MAX];
-  logic [7:0] map_seq_q[DEPTH_MAX];
-  logic [7:0] spill_cnt_q;
+  // Stack controller
+  logic ctl_idle;
+  logic ctl_halt;
+  logic do_push;
+  logic do_pass;
+  logic ctl_fill_req;
+  logic [DEPTH_W-1:0] fill_depth;
   logic [7:0] fill_seq;
-  logic [SLOT_W-1:0] fill_slot_q;
+  logic pass_req;
+  logic pass_first;
+  logic pass_last;
+  logic [SLOT_W-1:0] left_slot;
+  logic [SLOT_W-1:0] right_slot;
+  logic [7:0] node_height;
+  logic [31:0] node_index;
+  logic fb_active;
+  logic fb_done;
+  logic [DEPTH_W-1:0] out_depth;
   logic [SLOT_W-1:0] fb_slot_q;
   logic err_sent_q;
   logic job_q;
-  // Decision inputs
-  logic [DEPTH_W-1:0] top_idx;
-  logic [DEPTH_W-1:0] below_idx;
-  logic [DEPTH_W-1:0] spill_idx;
-  logic [DEPTH_W-1:0] third_idx;
-  logic fb_pass_next;
-  logic two_up;
-  logic combine;
-  logic need_fill;
-  logic at_limit;
-  logic leaves_left;
-  logic pass_last;
-  logic [3:0] left_height;
-  logic [11:0] left_start;
-  logic [31:0] node_index;
-  // Step strobes
-  logic do_push;
-  logic do_spill;
-  logic do_pass;
-  logic do_fb_done;
-  logic do_fill_done;
   logic job_err;
   // Slot pool
   logic [STACK_ENTRIES-1:0] free_q;
@@ -266,233 +233,67 @@ module hce_cts_tree
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stack decision: the top two entries (depth - 1, depth - 2) and the oldest on-chip entry
+  // Stack controller
   // ---------------------------------------------------------------------------------------------
-  assign top_idx = DEPTH_W'(depth_q - D_W'(1));
-  assign below_idx = DEPTH_W'(depth_q - D_W'(2));
-  assign spill_idx = DEPTH_W'(spilled_q);
-  assign two_up = depth_q >= D_W'(2);
-  assign leaves_left = pushed_q != leaf_count_q;
-  assign combine = two_up & ((map_height_q[top_idx] == map_height_q[below_idx]) | ~leaves_left);
-  assign need_fill = spilled_q > D_W'(below_idx);
-  // The step after a feedback, decided with it: the parent (depth - 2, height left + 1)
-  // combines at once with the entry below it (depth - 3) when their heights match or every
-  // leaf is pushed, and that entry is on chip; else the next step is decided in ST_RUN.
-  assign third_idx = DEPTH_W'(depth_q - D_W'(3));
-  assign fb_pass_next = (depth_q >= D_W'(3)) & (spilled_q <= D_W'(third_idx)) &
-      ((map_height_q[third_idx] == (left_height + 4'd1)) | ~leaves_left);
-  assign at_limit = LIMIT_W'(depth_q - spilled_q) == limit_q;
-  assign pass_last = ~leaves_left & (depth_q == D_W'(2));
-  assign left_height = map_height_q[below_idx];
-  assign left_start = map_start_q[below_idx];
-  assign node_index = 32'(left_start >> (left_height + 4'd1));
+  // No new step after an error report.
+  assign ctl_halt = job_err | err_sent_q;
+  // The last feedback word of the pass is written this cycle.
+  assign fb_done  = b_wr_gnt & (fb_wr_w_q == node_last_w);
 
-  always_comb begin
-    state_d      = state_q;
-    do_push      = 1'b0;
-    do_spill     = 1'b0;
-    do_pass      = 1'b0;
-    do_fb_done   = 1'b0;
-    do_fill_done = 1'b0;
-    out_start    = 1'b0;
-    out_root     = 1'b0;
-    case (state_q)
-      ST_IDLE: begin
-        if (ctrl_cts_start_i) begin
-          state_d = ST_RUN;
-        end
-      end
-      ST_RUN: begin
-        if (combine) begin
-          if (need_fill) begin
-            state_d = ST_FILL;
-          end else if (tmpl_done) begin
-            state_d = ST_PASS;
-          end
-        end else if (leaves_left) begin
-          if (leaf_ready) begin
-            if (at_limit) begin
-              state_d = ST_SPILL;
-            end else begin
-              do_push = 1'b1;
-            end
-          end
-        end else if (depth_q == D_W'(1)) begin
-          state_d = ST_ROOT;
-        end
-      end
-      ST_SPILL: begin
-        if (!out_busy) begin
-          do_spill  = 1'b1;
-          out_start = 1'b1;
-          state_d   = ST_RUN;
-        end
-      end
-      ST_FILL: begin
-        if (fill_ack) begin
-          state_d = ST_FILLW;
-        end
-      end
-      ST_FILLW: begin
-        if (fill_done) begin
-          do_fill_done = 1'b1;
-          state_d      = ST_RUN;
-        end
-      end
-      ST_PASS: begin
-        if (cts_ctrl_pass_valid_o && ctrl_cts_pass_ready_i) begin
-          do_pass = 1'b1;
-          state_d = pass_last ? ST_IDLE : ST_FB;
-        end
-      end
-      ST_FB: begin
-        if (b_wr_gnt && (fb_wr_w_q == node_last_w)) begin
-          do_fb_done = 1'b1;
-          state_d    = fb_pass_next ? ST_PASS : ST_RUN;
-        end
-      end
-      ST_ROOT: begin
-        if (!out_busy) begin
-          out_start = 1'b1;
-          out_root  = 1'b1;
-          state_d   = ST_ROOTW;
-        end
-      end
-      ST_ROOTW: begin
-        if (out_done) begin
-          state_d = ST_IDLE;
-        end
-      end
-      ST_HALT: begin
-        state_d = ST_HALT;
-      end
-      default: begin
-        state_d = ST_IDLE;
-      end
-    endcase
-    // After an error report no new step starts; a pass already offered stays offered until
-    // it is taken or the kill comes.
-    if ((job_err || err_sent_q) && !ctrl_cts_start_i && (state_d != ST_IDLE) &&
-        (state_q != ST_PASS)) begin
-      state_d   = ST_HALT;
-      do_push   = 1'b0;
-      do_spill  = 1'b0;
-      out_start = 1'b0;
-      out_root  = 1'b0;
-    end
-    // A kill drops the job at once: no output burst starts in its cycle (a spill burst would be
-    // counted in the core's spill sequence after its job ended).
-    if (ctrl_cts_kill_i) begin
-      state_d   = ST_IDLE;
-      do_spill  = 1'b0;
-      out_start = 1'b0;
-      out_root  = 1'b0;
-    end
-    // A start in the cycle of a kill (the previous job's end) belongs to the next job: the
-    // sequencer is idle then, so nothing of the ended job is left to drop.
-    if (ctrl_cts_start_i) begin
-      state_d = ST_RUN;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= ST_IDLE;
-    end else begin
-      state_q <= state_d;
-    end
-  end
-
-  // Depth, spilled entries, pushed leaves. A pass leaves the depth alone; its feedback
-  // replaces the two children by the parent (depth - 1). A spill moves the oldest on-chip
-  // entry out; a fill brings the left child of the next pass back.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      depth_q   <= '0;
-      spilled_q <= '0;
-      pushed_q  <= '0;
-      first_q   <= 1'b0;
-    end else if (ctrl_cts_start_i) begin
-      depth_q   <= '0;
-      spilled_q <= '0;
-      pushed_q  <= '0;
-      first_q   <= 1'b1;
-    end else begin
-      if (do_push) begin
-        depth_q  <= depth_q + D_W'(1);
-        pushed_q <= pushed_q + 1'b1;
-      end
-      if (do_fb_done) begin
-        depth_q <= depth_q - D_W'(1);
-      end
-      if (do_spill) begin
-        spilled_q <= spilled_q + D_W'(1);
-      end
-      if (do_fill_done) begin
-        spilled_q <= D_W'(below_idx);
-      end
-      if (do_pass) begin
-        first_q <= 1'b0;
-      end
-    end
-  end
-
-  // Stack map (datapath flops: every entry is written by its push before it is read).
-  always_ff @(posedge clk_i) begin
-    if (do_push) begin
-      map_slot_q[DEPTH_W'(depth_q)]   <= leaf_slot;
-      map_height_q[DEPTH_W'(depth_q)] <= 4'd0;
-      map_start_q[DEPTH_W'(depth_q)]  <= 12'(pushed_q);
-    end
-    if (do_fb_done) begin
-      map_height_q[below_idx] <= left_height + 4'd1;
-    end
-    if (do_spill) begin
-      map_seq_q[spill_idx] <= spill_cnt_q + 8'd1;
-    end
-    if (do_fill_done) begin
-      map_slot_q[below_idx] <= fill_slot_q;
-    end
-    if (do_pass) begin
-      fb_slot_q <= map_slot_q[below_idx];
-    end
-    if (fill_ack) begin
-      fill_slot_q <= free_first;
-    end
-  end
-
-  // The core's spill sequence: spill bursts issued since reset, wrapping (the write DMA counts
-  // their BRESPs the same way).
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      spill_cnt_q <= '0;
-    end else if (do_spill) begin
-      spill_cnt_q <= spill_cnt_q + 8'd1;
-    end
-  end
-
-  // Sequence number of a fill. The read DMA releases a spill read while (done - seq) mod 256 is
-  // below 128, so an entry spilled 128 or more bursts ago (a deep tree at a small limit: its
-  // left subtree waits in the scratch buffer while the right one spills and fills) would be
-  // held for ever behind its own number. Its burst is long complete (far fewer than 128 bursts
-  // are in flight), so its read carries the current count instead: it waits at most for the
-  // bursts still in flight.
-  assign fill_seq = (((spill_cnt_q - map_seq_q[below_idx]) & 8'h80) != 8'h00) ? spill_cnt_q :
-      map_seq_q[below_idx];
+  hce_cts_tree_ctl #(
+      .STACK_ENTRIES(STACK_ENTRIES)
+  ) u_ctl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (ctrl_cts_start_i),
+      .kill_i      (ctrl_cts_kill_i),
+      .halt_i      (ctl_halt),
+      .leaf_count_i(leaf_count_q),
+      .limit_i     (limit_q),
+      .idle_o      (ctl_idle),
+      .done_o      (cts_ctrl_done_o),
+      .tmpl_done_i (tmpl_done),
+      .leaf_ready_i(leaf_ready),
+      .leaf_slot_i (leaf_slot),
+      .push_o      (do_push),
+      .fill_req_o  (ctl_fill_req),
+      .fill_depth_o(fill_depth),
+      .fill_seq_o  (fill_seq),
+      .fill_ack_i  (fill_ack),
+      .fill_slot_i (free_first),
+      .fill_done_i (fill_done),
+      .pass_req_o  (pass_req),
+      .pass_taken_i(do_pass),
+      .pass_first_o(pass_first),
+      .pass_last_o (pass_last),
+      .left_slot_o (left_slot),
+      .right_slot_o(right_slot),
+      .height_o    (node_height),
+      .index_o     (node_index),
+      .fb_active_o (fb_active),
+      .fb_done_i   (fb_done),
+      .out_start_o (out_start),
+      .out_root_o  (out_root),
+      .out_slot_o  (out_slot),
+      .out_depth_o (out_depth),
+      .out_busy_i  (out_busy),
+      .out_done_i  (out_done)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Pass descriptor
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     cts_ctrl_pass_o          = '0;
-    cts_ctrl_pass_o.init     = (first_q || keccak_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    cts_ctrl_pass_o.init     = (pass_first || keccak_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
     cts_ctrl_pass_o.last     = pass_last;
     cts_ctrl_pass_o.fb_bytes = node_len_q;
     cts_ctrl_pass_o.msg_len  = 16'(tmpl_len_q);
   end
 
   // The previous message has left (its feedback came back) before a pass is offered.
-  assign cts_ctrl_pass_valid_o = (state_q == ST_PASS) & ~msg_busy;
+  assign cts_ctrl_pass_valid_o = pass_req & ~msg_busy;
+  assign do_pass = cts_ctrl_pass_valid_o & ctrl_cts_pass_ready_i;
 
   // ---------------------------------------------------------------------------------------------
   // Slot pool: free bitmap, lowest free slot first. The stack controller's fill slot wins
@@ -508,7 +309,7 @@ module hce_cts_tree
   end
 
   assign free_any       = free_q != '0;
-  assign fill_req       = (state_q == ST_FILL) & free_any;
+  assign fill_req       = ctl_fill_req & free_any;
   assign ctl_alloc      = fill_ack;
   assign leaf_alloc_gnt = leaf_alloc_req & free_any & ~ctl_alloc;
 
@@ -581,7 +382,7 @@ module hce_cts_tree
   );
 
   // A spilled entry at depth d sits at scratch_addr + 64 d.
-  assign fill_addr = scratch_q + ADDR_W'({below_idx, 6'b00_0000});
+  assign fill_addr = scratch_q + ADDR_W'({fill_depth, 6'b00_0000});
   assign seq_cts_ready_o = 1'b1;
 
   // ---------------------------------------------------------------------------------------------
@@ -632,12 +433,19 @@ module hce_cts_tree
       .in_ready_o (fbf_in_ready),
       .in_data_i  (fbf_in_data),
       .out_valid_o(fbf_out_valid),
-      .out_ready_i(b_wr_gnt | (state_q != ST_FB)),
+      .out_ready_i(b_wr_gnt | ~fb_active),
       .out_data_o (fbf_out_data),
       .count_o    (fbf_count)
   );
 
-  assign b_wr_req  = fbf_out_valid & (state_q == ST_FB);
+  // The left child's slot takes the parent (datapath flop, loaded with each pass).
+  always_ff @(posedge clk_i) begin
+    if (do_pass) begin
+      fb_slot_q <= left_slot;
+    end
+  end
+
+  assign b_wr_req  = fbf_out_valid & fb_active;
   assign b_wr_addr = {fb_slot_q, fb_wr_w_q};
   assign b_wr_data = fbf_out_data;
 
@@ -696,9 +504,9 @@ module hce_cts_tree
       .tmpl_idx_i  (tmpl_idx),
       .tmpl_data_i (tmpl_data),
       .start_i     (do_pass),
-      .left_slot_i (map_slot_q[below_idx]),
-      .right_slot_i(map_slot_q[top_idx]),
-      .height_i    (8'(left_height) + 8'd1),
+      .left_slot_i (left_slot),
+      .right_slot_i(right_slot),
+      .height_i    (node_height),
       .index_i     (node_index),
       .kill_i      (ctrl_cts_kill_i),
       .busy_o      (msg_busy),
@@ -721,8 +529,7 @@ module hce_cts_tree
   // ---------------------------------------------------------------------------------------------
   // Output bursts
   // ---------------------------------------------------------------------------------------------
-  assign out_slot = out_root ? map_slot_q[0] : map_slot_q[spill_idx];
-  assign out_addr = scratch_q + ADDR_W'({spill_idx, 6'b00_0000});
+  assign out_addr = scratch_q + ADDR_W'({out_depth, 6'b00_0000});
 
   hce_cts_tree_out #(
       .CORE_ID      (CORE_ID),
@@ -755,8 +562,6 @@ module hce_cts_tree
       .err_addr_o  (out_err_addr)
   );
 
-  assign cts_ctrl_done_o = out_done & (state_q == ST_ROOTW) & ~ctrl_cts_kill_i;
-
   // ---------------------------------------------------------------------------------------------
   // Errors and idle
   // ---------------------------------------------------------------------------------------------
@@ -782,7 +587,6 @@ module hce_cts_tree
   assign cts_ctrl_err_status_o = ST_STACK_ECC;
   assign cts_ctrl_err_detail_o = msg_err ? msg_err_addr : out_err_addr;
 
-  assign cts_ctrl_idle_o = (state_q == ST_IDLE) & ~msg_busy & ~out_busy & ~rd_busy &
-      (fbf_count == '0);
+  assign cts_ctrl_idle_o = ctl_idle & ~msg_busy & ~out_busy & ~rd_busy & (fbf_count == '0);
 
 endmodule

@@ -19,7 +19,7 @@ TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(TB)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(TB)_c$(CORE_ID).xml
 TREE_RTL := hce_cluster_pkg.sv hce_cts_tree_stack.sv hce_cts_tree_msg.sv hce_cts_tree_out.sv \
-            hce_cts_tree_rd.sv hce_cts_tree.sv
+            hce_cts_tree_rd.sv hce_cts_tree_ctl.sv hce_cts_tree.sv
 ifeq ($(TB),seq)
 COCOTB_TOPLEVEL := hce_cts_tree_tb_top
 TREE_RTL := hce_cluster_pkg.sv hce_seq.sv $(filter-out hce_cluster_pkg.sv,$(TREE_RTL))

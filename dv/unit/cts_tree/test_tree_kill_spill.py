@@ -23,8 +23,8 @@ class SpillKillArm:
     def __init__(self, env):
         self.env = env
         dut = env.dut
-        self.state_q = dut.state_q
-        self.state_d = dut.state_d
+        self.state_q = dut.u_ctl.state_q
+        self.state_d = dut.u_ctl.state_d
         self.out_busy = dut.out_busy
         self.skip = 0
         self.armed = False
@@ -80,8 +80,8 @@ async def test_tree_kill_spill(dut):
         if env.out.spills != spills_at_kill:
             loop.error(f"job {i}: {env.out.spills - spills_at_kill} spill burst(s) started "
                        f"in or after the kill cycle")
-        if int(dut.spill_cnt_q.value) != env.out.issued:
-            loop.error(f"job {i}: spill count {int(dut.spill_cnt_q.value)}, "
+        if int(dut.u_ctl.spill_cnt_q.value) != env.out.issued:
+            loop.error(f"job {i}: spill count {int(dut.u_ctl.spill_cnt_q.value)}, "
                        f"bursts seen {env.out.issued}")
         spec = random_spec(rng, ALG_SHA256, rng.randint(5, 20), node_len=24)
         await env.run_job(TreeJob(spec, job_id=(i + 1) & 0xF, stack_limit=2))
