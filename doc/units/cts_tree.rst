@@ -329,7 +329,11 @@ written independently of the stack evaluation.
 Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
-(both widths) passes with the sequencer change. Not run: the cluster and top-level
+(both widths) passes with the sequencer change. After the stack controller was split out into
+``hce_cts_tree_ctl`` (no change of behaviour): ``make lint``, ``make elab``, both runs above
+with the same simulated times per test as before, ``dv/unit/cluster`` (AXI_DATA_W=128, 19
+tests) and the top-level ``test_tree``, ``test_tree_spill`` and ``test_tree_stack_ecc``
+(datacenter_rot) pass; the synthesis figures below were not measured again after it. Not run: the cluster and top-level
 integration (the cluster does not instantiate the unit yet).
 
 Synthesis and timing

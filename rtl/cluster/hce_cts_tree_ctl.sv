@@ -39,7 +39,7 @@ module hce_cts_tree_ctl
     input  logic [ SLOT_W-1:0] leaf_slot_i,   // its slot
     output logic               push_o,        // it is pushed
     // Fill read of a spilled left child
-    output logic               fill_req_o,    // fill read wanted
+    output logic               fill_req_o,    // fill read wanted (issued with a free slot)
     output logic [DEPTH_W-1:0] fill_depth_o,  // its stack depth (scratch offset)
     output logic [        7:0] fill_seq_o,    // spill sequence of its burst
     input  logic               fill_ack_i,    // fill command loaded
