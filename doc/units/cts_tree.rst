@@ -24,8 +24,12 @@ Files
    * - Module
      - Function
    * - ``hce_cts_tree``
-     - top level: job registers and limit, stack controller (stack map, depth, spilled
-       entries, next step), pass descriptor, slot pool, feedback path, error and idle
+     - top level: job registers and limit, pass descriptor, slot pool (free bitmap, lowest
+       free slot first), feedback path, error and idle, the sub-units and their wiring
+   * - ``hce_cts_tree_ctl``
+     - stack controller: stack map per depth (slot, height, first leaf, spill sequence),
+       depth, spilled and pushed counts, next-step decision (push, spill, fill, pass, root),
+       the core's spill count and each fill's sequence number
    * - ``hce_cts_tree_rd``
      - leaf and fill read scheduler: leaf address accumulator, slot reservation, command
        register, return order, routing of the lane's words (template, leaves, fills)
@@ -325,7 +329,11 @@ written independently of the stack evaluation.
 Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
 ``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
-(both widths) passes with the sequencer change. Not run: the cluster and top-level
+(both widths) passes with the sequencer change. After the stack controller was split out into
+``hce_cts_tree_ctl`` (no change of behaviour): ``make lint``, ``make elab``, both runs above
+with the same simulated times per test as before, ``dv/unit/cluster`` (AXI_DATA_W=128, 19
+tests) and the top-level ``test_tree``, ``test_tree_spill`` and ``test_tree_stack_ecc``
+(datacenter_rot) pass; the synthesis figures below were not measured again after it. Not run: the cluster and top-level
 integration (the cluster does not instantiate the unit yet).
 
 Synthesis and timing
