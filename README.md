@@ -1,11 +1,13 @@
 # Abacus-HCE
 
-Abacus-HCE is a hash offload engine in SystemVerilog for security subsystems: SHA-2, SHA-3,
-SHAKE and cSHAKE, one-shot or as multi-part sessions with saved contexts, on up to four unified
-SHA-2/Keccak cores with dual-lane SHA-256, fed by descriptor queues in memory over a 128-bit
-(or 64-bit) AXI4 manager and programmed over an AXI4-Lite subordinate. This
-README lists only what runs on main; the specification in `doc/` (reStructuredText, start at
-`doc/index.rst`) describes the whole block, including the parts listed under known issues.
+Abacus-HCE is a hash and MAC offload engine in SystemVerilog for security subsystems: SHA-2,
+SHA-3, SHAKE, cSHAKE, HMAC-SHA2, KMAC and KMACXOF, one-shot or as multi-part sessions with saved
+contexts, CHAIN and TREE jobs for hash-based signatures, on up to four unified SHA-2/Keccak
+cores with dual-lane SHA-256, fed by descriptor queues in memory over a 128-bit (or 64-bit)
+AXI4 manager, programmed over an AXI4-Lite subordinate, with write-only key slots loaded over
+the CSRs or a sideband port. This README lists only what runs on main; the specification in
+`doc/` (reStructuredText, start at `doc/index.rst`) describes the whole block, including the
+parts listed under known issues.
 
 ## Block diagram
 
@@ -25,23 +27,24 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
          | +--------+---------+    |                 +----+-----+  |  +--------^--------+
          |          | job          |                      | per    |           |
  ========|==========|==============|======================|stream==|===========|==========
- async   | CSR req/rsp  job FIFO   (key-load FIFO)  read-cmd FIFO  read-data FIFOs  output FIFO
+ async   | CSR req/rsp  job FIFO   key-load FIFO    read-cmd FIFO  read-data FIFOs  output FIFO
  FIFOs   |          |              |                 ^            |              |
  ========|==========|==============|=================|============|==============|==========
  eclk  +-v-------+  |              |                 |            |              |
-       | engine  |  v              v            +----+----+       |       +------+------+
+       | engine  |  v              key store    +----+----+       |       +------+------+
        | regs    | +----------------------+     | read-cmd|       |       | output      |
        +---------+ | Dispatcher, window   |     | arbiter |       |       | arbiter     |
                    +----------+-----------+     +----^----+       |       +------^------+
                               | core jobs            |            |              |
                +--------------v----------------------+------------v--------------+-----+
                | core cluster x NUM_CORES:  sequencer -> padding -> unified core ->     |
-               |                            squeeze and output; save/restore engine    |
-               +-------------------------------------+---------------------------------+
-                                                     | one port per cluster
-                                     +---------------v------------------+
-                                     | context store (SECDED, scrubbed)  |
-                                     +----------------------------------+
+               |                            squeeze and output; save/restore engine;   |
+               |                            chain and tree sequencers, node stack      |
+               +------------------+------------------+-----------------------------+---+
+                                  | one port per cluster                 | one port per cluster
+                 +----------------v-----------------+   +----------------v-----------------+
+                 | context store (SECDED, scrubbed) |   | key store (SECDED, scrubbed)     |
+                 +----------------------------------+   +----------------------------------+
 ```
 
 ## Features on main
@@ -59,7 +62,8 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 - Context store: NUM_CONTEXTS slots of 64 words in one SECDED 1R1W RAM, word-by-word round
   robin between the clusters on each port (a save and a restore run at once), slot valid bits,
   invalidation by software or by an uncorrectable word, zero-initialized after reset.
-- Dispatcher: job window with per-queue SQ start order and per-context serialization; dual-lane
+- Dispatcher: job window with per-queue SQ start order and per-context serialization (jobs that
+  only read a context, CHAIN and TREE midstates, share it); dual-lane
   pairing of SHA-224/256 jobs (a free lane beside a running SHA-224/256 job is taken first and
   refilled at once), unpairing on abort, poison, parity or uneven length with the partner
   unaffected, a pair hold so a job that needs a whole core is not starved; a job whose lane saw
@@ -70,8 +74,10 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
   adders split at bit 32 (two SHA-224/256 lanes in lockstep), Keccak-f[1600] one round per
   cycle, one constant ROM, chaining update on a serial load path.
 - Padding and framing unit: Merkle-Damgard padding with the 128-bit length, sponge padding with
-  the domain suffix, SP 800-185 left_encode, right_encode, encode_string and bytepad; any byte
-  count and start offset; both lanes of a dual-lane pair with independent counters.
+  the domain suffix, SP 800-185 left_encode, right_encode, encode_string and bytepad, the HMAC
+  ipad and opad blocks and the KMAC prefixes from the key store and right_encode(L) after the
+  message; any byte count and start offset; both lanes of a dual-lane pair with independent
+  counters.
 - Queue manager: up to 8 SQ/CQ rings in memory, doorbells, work-conserving weighted
   round-robin (a queue without an eligible descriptor never holds a round; unused credit is
   dropped), prefetch of 4 descriptors per queue into a SECDED buffer,
@@ -87,9 +93,10 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
 - RAS: one error-log record per event (the RAM field names the RAM or RAM_NONE; a failed record
   write is logged beside the job's own status), correctable and uncorrectable counters per RAM,
   one- or two-bit injection from the CSRs into the read reorder buffer, the descriptor buffer,
-  the context store and the state-bank parity of any core (across the CSR crossing), background
-  scrubbing of those three SECDED RAMs in free port cycles with a programmable interval (off by
-  default), error causes with enables for the error interrupt, log overflow.
+  the context store, the key store, the node stack of any core and the state-bank parity of any
+  core (across the CSR crossing), background scrubbing of those five SECDED RAMs in free port
+  cycles with a programmable interval (off by default), error causes with enables for the error
+  interrupt, log overflow.
 - CSR block (AXI4-Lite, back-to-back accesses; an access open at an engine-only reset
   completes, with SLVERR), interrupt raw/status/mask per CQ with coalescing (count threshold
   and timer), per-queue completed-job and error counters, ID, version, configuration and
@@ -98,6 +105,30 @@ README lists only what runs on main; the specification in `doc/` (reStructuredTe
   handshakes; reset of either domain holds both sides of every crossing in reset; an
   engine-only reset is a request that the AXI4 port guard acknowledges once it has stopped
   granting and owes no W beat.
+- CHAIN jobs: up to 255 steps of one hash (every algorithm but cSHAKE) over a one-block
+  template read once per job, with the step counter written big-endian at up to two offsets and
+  the previous step's truncated output fed back at its offset inside the cluster (no memory
+  round trip); every step starts from a cached prefix midstate (a context slot, restored once
+  per job; SHA-2 steps reload it from a midstate register in the core); two SHA-256 chains pair
+  on one core in lockstep; many chains on one midstate run at once (the dispatcher lets jobs
+  that only read a context share it).
+- TREE jobs: up to 4,096 leaves reduced pairwise to a root with a template of up to two blocks,
+  the children, height and index patched in, the left-balanced shape of RFC 6962 section 2.1;
+  live nodes in a 64-entry SECDED node stack per core (injection, correctable events, scrub,
+  STACK_ECC); past the descriptor's or the per-core CSR limit the oldest entries spill to the
+  scratch buffer through the write DMA and return through the read DMA, the read held until the
+  write's BRESP (WRITE_BUS / DATA_BUS on an AXI error).
+- HMAC for the six SHA-2 digests (ipad and opad blocks framed from the key store, the outer pass
+  chained inside the cluster on the inner digest) and KMAC128/256 and KMACXOF128/256 with a
+  customization string and any output length; both also as multi-part sessions (the context
+  records the key slot and generation); HMAC-SHA-224/256 jobs pair like other SHA-256 jobs.
+- Key store: NUM_KEYS write-only slots of up to 64 bytes in SECDED RAM (injection, correctable
+  events, scrub), with length, policy (HMAC-SHA-256, HMAC-SHA-512, KMAC128, KMAC256) and a
+  generation; loads and zeroizes over the CSRs and the sideband port, taken round-robin into the
+  key-load FIFO; a zeroize (or a load) of a slot in use refuses new users, ends its holders'
+  jobs KEY_ZEROIZED with no output, waits for them and bumps the generation, so a session
+  context made with the old key fails its restore; KEY_EMPTY, KEY_POLICY, KEY_ECC; key
+  registers read zero.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -160,24 +191,39 @@ made.
 
 ## Known issues
 
-Tests that fail on main are listed in `dv/known_failures.txt` (none today); they stay in the
-suite and do not fail `make ci`.
+Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
+not fail `make ci`. Today: `test_chain_perf` at Datacenter-RoT (the chain target, below).
 
-Not built yet (descriptors that need them complete `UNSUPPORTED`, with no read and no write):
-- HMAC, KMAC, CHAIN and TREE operations; the chain and tree sequencer, node stacks and spill.
-- Key store: built (loads and zeroizes over the CSRs and the sideband port, KEY_STATUS,
-  KEY_PENDING, SECDED with injection and scrub), but no job uses it yet: the clusters send no
-  ACQUIRE, so no key reaches a padding unit. The node-stack injection and scrub hooks have no
-  RAM; the reliability matrix lists the node stacks as not present and the key store as
-  exercised by `test_key_load` (scrub rows only, no job row).
-- The residency match of the dispatcher and the cluster does not include a key slot or key
-  generation (needed once HMAC and KMAC sessions exist).
+Not built yet:
+- A TREE job runs on lane 0 of its core only: the architecture's second lane working on
+  independent nodes of the same tree is not built (dual-lane share 0 % in `test_tree_perf`;
+  the core's lane 1 stays idle while a tree runs, as a TREE job owns its core).
+- Keccak CHAIN and TREE passes restore the midstate from the context store on every pass (25
+  state words, the byte count and the metadata); only SHA-2 passes reload it from the core's
+  midstate register without a context-store read.
 
 Measured misses and weaknesses:
-- Weighted round-robin shares are the weights only among backlogged queues (`test_wrr_share`:
-  96 of 96 for weight 8); a supply-limited queue gets what its descriptor reads allow and drops
-  the rest of its round (work conservation: a weight-1 queue beside a supply-limited weight-32
-  queue keeps 37.4 of its 37.7 completions per 1,000 aclk, `test_wrr_work_conserving`).
+- Chain target missed: 16 SHA-256 chains of 15 steps with one cached midstate take CHAIN_FIG
+  eclk against the requirement's 2,500 (`make -C dv/top perf`, `test_chain_perf`), CHAIN_STEP
+  eclk per step per lane with 99.6 % of the blocks paired, against the architecture's budget of
+  72 eclk per paired step. Per step, beyond the 68-cycle paired block: the digest copy and the
+  feedback of both lanes through the squeeze unit, the pass hand-over and the padding unit's
+  16 cycles of block-buffer writes for the two lanes, none of which can overlap the block,
+  because the next step's block depends on this step's digest. CHAIN_ATTEMPTS
+- The RAS of the chain path: the core's 512-bit midstate register has no parity, so an upset in
+  it corrupts every later step of the job unseen (the state bank's lanes carry parity).
+- Spill: at most two spill bursts per core are in flight in the write DMA, and a spill AW that
+  waits for room holds the write DMA's later AWs. The node-stack scrubber also reads free
+  entries, so a double-bit word left by a killed job gives a no-job error-log record.
+- Key store: a load or zeroize that waits for the holders of its slot holds every later load
+  and zeroize behind it (one operation at a time, as specified); a KMAC job fetches its key
+  when its padding starts, so the key beats (and a load of that slot) wait while the
+  customization string is read; key bytes stay in a key-load FIFO entry until a later load
+  overwrites it; the sideband port's `key_ready_o` depends combinationally on `key_valid_i` and
+  the slot index (a few gates). KEY_PENDING is not observable at the top level in the tests
+  (a pending slot with no holder lasts about 9 eclk).
+- A CHAIN lane whose partner lane runs a HASH job waits up to 128 idle core cycles for it at a
+  block boundary (the join wait that keeps two chains in lockstep).
 - Engine-only reset (`eresetn`): a request that the AXI4 port guard acknowledges; it needs aclk
   running, the engine domain enters reset after the handshake (up to 24 aclk with the port
   ready), and there is no time-out if the interconnect never takes owed W beats. AXI4-Lite: the
@@ -199,9 +245,14 @@ Measured misses and weaknesses:
   bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
   covers scrubbing under traffic with a test of its own.
 - Test gaps: no unit bench for the engine registers or the engine RAS event collector (RAS_DROPPED
-  is never provoked, JOBS_DONE has no test); a retried job aborted while it waits for its retry
-  is not reached by any test; sessions with bus errors, HMAC/KMAC sessions and the operation
-  mismatch of CTX_INVALID are not tested at the top level.
+  is never provoked, JOBS_DONE has no test, nor RAS_DROPPED's bit of the key-store and
+  node-stack sources); a retried job aborted while it waits for its retry is not reached by any
+  test; sessions with bus errors and the operation mismatch of CTX_INVALID are not tested at
+  the top level; the CHAIN/TREE tests do not check a spill entry's bytes, the exact number of
+  spill bursts, the exact word address in a STACK_ECC detail or the context-store reads per
+  pass, and no test injects into a context that holds a CHAIN/TREE midstate; the KEY_* statuses'
+  detail field is not specified and not checked; the error-log drain of the lane tests pops one
+  record too many after an overflow (the overflow itself is reported as an error first).
 - The complete cluster length sweep (every length within 9 bytes of every block or rate
   boundary up to 8 KiB in every mode, `make -C dv/unit/cluster sweep`, about three hours) is
   not in CI; CI runs a deterministic sample of it, and the sweep to 2 KiB passed once.
