@@ -30,7 +30,7 @@ Block diagram
            | +--------+---------+    |                 +----+-----+  |  | table           |
            |          | job          |                      | per    |  +--------^--------+
    ========|==========|==============|======================|stream==|===========|==========
-   async   | CSR req/rsp  job FIFO  (key-load FIFO) read-cmd FIFO  read-data FIFOs  output FIFO
+   async   | CSR req/rsp  job FIFO  key-load FIFO  read-cmd FIFO  read-data FIFOs  output FIFO
    FIFOs   |          |              |                 ^            |              |
    ========|==========|==============|=================|============|==============|==========
    eclk  +-v-------+  |              |                 |            |              |
@@ -82,11 +82,13 @@ output FIFO                e -> a     ``hce_out_word_t``                     hce
 CSR request                a -> e     ``hce_csr_req_t``                      hce_req_ack_sync
 CSR response               e -> a     ``hce_csr_rsp_t``                      hce_req_ack_sync
 RAS event FIFO             e -> a     ``hce_ras_evt_t``                      hce_async_fifo
+key-load FIFO              a -> e     ``hce_key_load_t``: a key load or      hce_async_fifo
+                                      zeroize
 =========================  =========  =====================================  ================
 
-The key-load FIFO (a -> e) belongs to the key store and is not built in this
-release: CSR key loads are discarded and the sideband port holds ready low (see
-:doc:`integration`).
+The key-load FIFO carries to the key store the operations that the key-load arbiter
+(``hce_key_load_arb``, aclk) takes round robin from the CSR staging register and the sideband
+port (see :doc:`integration`).
 
 The read-data crossing is one FIFO per stream rather than one per core: the padding unit of a
 dual-lane core consumes its two lanes independently, and a shared FIFO would let a stalled lane

@@ -12,7 +12,8 @@ File lists
 cells, then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top).
 The top level is structural: ``hce_top`` holds ``hce_reset``, ``hce_bus_top`` (the aclk
 domain: CSR block with the RAS unit, queue manager, engine command mux, and ``hce_bus_dma``
-with the read DMA, write DMA, completion writer and AXI port mux), ``hce_cdc`` (every crossing) and ``hce_eng_top`` (the eclk
+with the read DMA, write DMA, completion writer and AXI port mux), ``hce_cdc`` (every crossing) and
+``hce_eng_top`` (the eclk
 domain: dispatcher, core clusters, arbiters, engine registers, RAS event collector).
 ``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter
 overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so
@@ -68,7 +69,8 @@ Resets
 ``hce_reset`` holds each domain in reset while either input is low (at once for ``aresetn``;
 for ``eresetn`` after the port handshake below) and releases it synchronously two edges of its
 own clock after both inputs are high. Both sides of every crossing are therefore in reset
-together, which the crossings require. A reset under traffic discards every job in flight and writes no
+together, which the crossings require. A reset under traffic discards every job in flight and writes
+no
 completion for them; after it the engine is idle with every queue disabled and all
 configuration registers at their reset values. Hold a reset input low for at least two cycles
 of the slower clock while both clocks run.
@@ -93,7 +95,8 @@ and the stop flag, up to 20 for the owed W beats, 1 for the acknowledge); with t
 it waits for the interconnect to take the owed W beats and the requests in the skid entries.
 The port rules of a reset (responses of earlier transactions taken and dropped, no new request
 until they are in) apply from the acknowledge on; transactions granted between the ``eresetn``
-edge and the stop (at most the 3-cycle synchronizer window) are part of the earlier ones. Consequences for the integrator: the
+edge and the stop (at most the 3-cycle synchronizer window) are part of the earlier ones.
+Consequences for the integrator: the
 engine domain does not enter reset at the ``eresetn`` edge but within that latency, aclk must
 run for ``eresetn`` to take effect (with aclk stopped, assert ``aresetn`` as well), and an
 ``eresetn`` pulse of at least two cycles of the slower clock always completes the sequence.
@@ -270,22 +273,13 @@ bits with a write of ones to ``INTR_RAW``.
 Ports and paths without a unit
 ------------------------------
 
-The block has no node-stack spill yet. These ports and paths have fixed behaviour:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Port or path
-     - Value
-     - Reason
-   * - spill reads and writes (AXI ID class 2)
-     - never issued
-     - no node-stack spill; the AXI port mux's spill clients are idle
-   * - state-bank parity injection, injection into engine-domain RAMs
-     - no effect
-     - no injection path crosses to the engine domain; injection works for the read
-       reorder buffer and the descriptor buffer; an injection armed for another RAM id stays
-       armed
+Every port and path of the block has its unit. Node-stack spill writes leave through the write
+DMA (AWID class 2, index = core) and spill reads through the read DMA, which holds each until
+the write DMA has the BRESPs of the spill writes before it; the AXI port mux's own spill
+clients are tied idle in ``hce_bus_dma``. Injection reaches every RAM id: the read reorder
+buffer and the descriptor buffer in the bus domain, the state banks, the context store, the key
+store and the node stacks through the CSR crossing and the engine registers
+(:doc:`interfaces`, *Engine-domain injection and scrub control*).
 
 Synthesis and timing
 --------------------
@@ -365,11 +359,12 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` on the design of this release (context store, key store and
-key-load path, sessions, pairing, retry, RAS paths, the chain and tree sequencers of main, the
-bus domain split into ``hce_bus_dma`` and the register slice below; measured before the
-padding unit was split into its sub-modules, which this run does not include), before
-placement. Cells are ASAP7 standard cells; the seven RAM macros are counted apart.
+Figures of ``make synth`` on an earlier design (context store, key store and key-load path,
+sessions, pairing, retry, RAS paths, the bus domain split into ``hce_bus_dma`` and the register
+slice below), before placement. The run was made before the padding unit was split into its
+sub-modules and before the clusters instantiated the chain and tree sequencers and gained the
+key use and the MAC passes; none of these is in it, and the design of this release has not been
+synthesized since. Cells are ASAP7 standard cells; the seven RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1

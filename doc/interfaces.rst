@@ -3,9 +3,9 @@ Unit interfaces
 
 This page lists every channel between the units of Abacus-HCE as the RTL builds it: which unit
 drives it, its payload type and width, its clock domain and, where it leaves its domain, the
-crossing it goes through. The last section lists the channels that the architecture specifies
-but this release does not build; no channel below exists only on paper. Each unit page gives
-the behaviour behind its ports; the Integration page gives the top-level ports.
+crossing it goes through. The section *Specified, not built* lists what the architecture
+specifies and this release does not build; no channel below exists only on paper. Each unit
+page gives the behaviour behind its ports; the Integration page gives the top-level ports.
 
 Conventions
 -----------
@@ -190,11 +190,13 @@ Build status
    * - Context store, multi-part sessions, dispatcher lane pairing, refill, context residency
        and the parity retry
      - built; see *Engine channels for pairing, retry, sessions and the RAS paths*
-   * - Key sideband port, CSR key load
-     - ports built, no receiver: see *Key sideband port* and *Specified, not built*
-   * - Key store, chain and tree sequencer with node stacks and spill, RAS scrubbing and
-       injection of the key store and node stacks
-     - specified, not built: see the last section
+   * - Key sideband port, CSR key load, key-load arbiter and FIFO, key store, the clusters'
+       key use (HMAC, KMAC, KMACXOF)
+     - built; see *Key sideband port* and *Chain, tree, key and MAC channels*
+   * - Chain sequencer per lane, tree sequencer on lane 0 with its node stack and spill, RAS
+       scrubbing and injection of the key store and node stacks
+     - built; see *Chain, tree, key and MAC channels*; what is still not built is in
+       *Specified, not built*
 
 aclk domain
 -----------
@@ -659,9 +661,10 @@ core and Squeeze pages describe them in full.
      - ``hce_pad_job_t`` (59); ``[LANES-1:0]`` each
      - pulses and levels, no ready
    * - key prefix words
-     - key store -> ``hce_pad.key_pad_*``
+     - key store beats (``key_beat_*``) -> ``hce_cluster_key`` -> ``hce_pad.key_pad_*``
      - ``hce_key_word_t`` (70)
-     - valid/ready; tied off (valid 0) in this release
+     - valid/ready; ``hce_cluster_key`` passes the key store's beats to the padding unit and
+       drops those of a killed lane and those marked in error
    * - block-buffer writes
      - ``hce_pad.pad_core_bb_wr_*`` -> ``hce_core.bb_wr_*``
      - ``hce_bb_wr_t`` (71)
@@ -854,8 +857,8 @@ copy of the side that holds the target: the CSR block forwards it while the targ
 RAM. ``RAM_KEY`` and ``RAM_NODE_STACK`` have hooks in ``hce_eng_regs`` (``key_inj_o``,
 ``stack_inj_o[c]``); the key store's ``inj_i`` / ``inj_fired_o`` are connected to
 ``key_inj_o`` / ``key_inj_fired_i`` and ``stack_inj_o[c]`` to cluster c's ``stack_inj_i``
-(no node-stack RAM behind it yet). The engine scrub control drives the scrubbers of the context
-store, the key store and every cluster (``stack_scrub_i``).
+(the node-stack RAM of its tree sequencer). The engine scrub control drives the scrubbers of
+the context store, the key store and every cluster (``stack_scrub_i``).
 
 The context store reports an uncorrectable word found by its own scrubber (not by a job's
 restore) on ``ctx_scrub_valid``/``ctx_scrub_addr`` to the RAS event collector (the
@@ -866,34 +869,21 @@ counters.
 Specified, not built
 --------------------
 
-The architecture specifies the channels below; this release has none of them. Where the RTL
-already has a port for one, the port is tied off as listed.
+The key store, the clusters' key use, the chain and tree sequencers, the node stacks with their
+spill and their RAS scrubbing and injection are built (see the previous sections and the next
+one). What the architecture specifies and this release does not build:
 
 .. list-table::
    :header-rows: 1
    :widths: 22 40 38
 
    * - Unit
-     - Specified channels
+     - Specified
      - RTL today
-   * - Key store (eclk), cluster side
-     - ACQUIRE, FETCH and RELEASE per cluster, key beats to each padding unit, kills
-     - the key store, the key-load path and ``KEY_STATUS`` / ``KEY_PENDING`` are built (Key
-       store page) and ``hce_eng_top`` connects every cluster's key ports to it; the clusters
-       keep those ports idle (no request, so no holder and no beat) and HMAC and KMAC jobs end
-       ST_UNSUPPORTED
-   * - Chain and tree sequencer (eclk)
-     - template patching, midstate reuse, node stack per core (SECDED RAM), spill reads and
-       writes through the AXI port mux (``IDC_SPILL``, index = core), in-flight pairing
-     - AXI mux spill clients tied idle in ``hce_top``; CHAIN and TREE jobs end
-       ST_UNSUPPORTED
-   * - RAS scrubbing and injection of the node stacks
-     - scrub control and injection requests to the node stacks; their ECC events into the RAS
-       event FIFO
-     - ``hce_eng_regs.stack_inj_o``, the scrub control and the RAS event collector's
-       node-stack sources (``stack_evt_i``, ``stack_scrub_*``) are connected to every
-       cluster's node-stack RAS ports, which the clusters keep idle (no node stack yet); the
-       key store's are connected and work
+   * - Tree sequencer (eclk)
+     - both lanes of a SHA-256 core busy with independent nodes of one tree
+     - a TREE job runs on lane 0 with the core's other lane idle; every pass of a tree goes
+       through lane 0, one after the other (Tree sequencer page)
 
 Chain, tree, key and MAC channels
 ---------------------------------

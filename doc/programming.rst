@@ -228,7 +228,9 @@ Code    Name             Cause and effect
 0x0D    KEY_ECC          double-bit error in the key slot; slot invalidated
 0x0E    STATE_PARITY     parity errors in two or more groups of a lane, or again on retry
 0x0F    ABORTED          software aborted the queue
-0x10    UNSUPPORTED      a valid descriptor for a function this build does not run yet
+0x10    UNSUPPORTED      a valid descriptor for a function whose REG_FEATURE bit is clear in
+                         the build; this release sets every function bit, so none of its
+                         functions answers it
 ======  ===============  =================================================================
 
 A completion that the queue manager writes without running the job (DESC_INVALID, DESC_BUS,

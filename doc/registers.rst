@@ -363,11 +363,10 @@ RAS registers
      - [3:0] target RAM id, [4] double (flip bit a and bit b), [5] arm, [9:8] core (engine
        RAMs with one instance per core). Arm clears when the target reports that the flip was
        written; a write in the same cycle wins. Held on both sides: the bus-domain copy arms
-       ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX`` and the state-bank
-       parity of the core in [9:8] (``RAM_STATE_BANK``); a read returns the copy of the side
-       that holds the target (see Forwarded ranges). ``RAM_KEY`` and ``RAM_NODE_STACK`` have
-       no RAM in this build: an injection armed for them stays armed. Any other RAM id arms
-       nothing.
+       ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX``, ``RAM_KEY``, the
+       state-bank parity of the core in [9:8] (``RAM_STATE_BANK``) and the node stack of that
+       core (``RAM_NODE_STACK``); a read returns the copy of the side that holds the target
+       (see Forwarded ranges). Any other RAM id arms nothing.
    * - 0x464
      - INJECT_BITS
      - RW
@@ -380,7 +379,7 @@ RAS registers
      - [0] scrub enable, [31:16] scrub interval: clock cycles of the RAM's own clock between
        two scrub reads of one RAM (0 acts as 1). Held on both sides: the bus-domain copy drives
        the scrubbers of the descriptor buffer and the read reorder buffer (aclk), the engine
-       copy those of the context store and the key store (eclk).
+       copy those of the context store, the key store and every core's node stack (eclk).
 
 Key registers
 -------------

@@ -160,20 +160,21 @@ blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
 
 Keyed MACs and the key store. ``make -C dv/top mac`` runs ``MAC_TESTS`` (``test_hmac``,
 ``test_kmac``, ``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race``,
-``test_key_load_mix``, ``test_hmac_latency``); each joins the default set once it passes on main
-and is listed in ``dv/known_failures.txt`` until then. What was run: before the key store
-was built every one of them failed as the specification predicts for such a build (HMAC and
-KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the sideband port never
-ready); with the key store and the key-load path built (main ce80478) the key loads over both
-paths land and read back as specified while HMAC and KMAC jobs still end UNSUPPORTED (FEATURE
-bits 3 and 4 clear), so all seven fail there; in a trial build with the cluster's key use and
-MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations, and a
-key store whose holders are never killed fails ``test_key_status`` and
-``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the
-key length passes every MAC test: the key beats and the padding unit use only the key's
-length, so no top-level result shows those bytes (only a bench at the key store's ports can).
-``test_hmac_latency`` measured 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the
-64-byte HMAC-SHA-256 job; it has no target (INFO).
+``test_key_load_mix``, ``test_hmac_latency``); all seven are in the default set (on both
+configurations in ``make ci``) since the cluster's key use and MAC passes were merged and
+FEATURE bits 3 and 4 set, and none is listed in ``dv/known_failures.txt``. What was run: before
+the key store was built every one of them failed as the specification predicts for such a build
+(HMAC and KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the sideband port
+never ready); with the key store and the key-load path built (main ce80478) the key loads over
+both paths land and read back as specified while HMAC and KMAC jobs still end UNSUPPORTED
+(FEATURE bits 3 and 4 clear), so all seven fail there; in a trial build with the cluster's key
+use and MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations,
+and a key store whose holders are never killed fails ``test_key_status`` and
+``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the key
+length passes every MAC test: the key beats and the padding unit use only the key's length, so
+no top-level result shows those bytes (only a bench at the key store's ports can).
+``test_hmac_latency`` measured 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the 64-byte
+HMAC-SHA-256 job; it has no target (INFO).
 
 Measurements. ``test_latency``, ``test_read_util`` and ``test_pair_perf`` print the figure, its
 target and PASS or MISS; the pairing rate of ``test_pair_mix`` is INFO. The targets are
@@ -316,8 +317,10 @@ Cover points
        parameter-byte mutations
      - implemented test test_desc_invalid; unit test test_qm_invalid (dv/unit/qm)
    * - Q_UNSUPPORTED
-     - valid descriptors for functions this build does not run (HMAC, CHAIN, a session part):
-       UNSUPPORTED, no output
+     - valid HMAC and CHAIN descriptors beside the invalid ones: UNSUPPORTED, no output, on a
+       build whose FEATURE bit of the function is clear; this release sets every function bit,
+       so the test expects the model's status instead (KEY_EMPTY with no key loaded,
+       CTX_INVALID with no midstate in the slot)
      - implemented test test_desc_invalid
    * - Q_IRQ_PER_CQ
      - irq_cq_o of a queue rises within 400 cycles of the record of an irq-flagged job or of
@@ -754,13 +757,19 @@ Cover points
        burst's bytes, at most two per core in flight; the job's record after its spill
        BRESPs, WRITE_BUS after a failed one; spill bytes never at the destination or in
        out_bytes; spill_done_cnt per core equal to the spill BRESPs taken
-     - unit test test_wdma_spill (dv/unit/wdma); end to end with the tree sequencer: planned
+     - unit test test_wdma_spill (dv/unit/wdma); end to end with the tree sequencer:
+       implemented test test_tree_spill (in the default set on both configurations: every
+       spill write one 64-byte burst with ID class 2 inside the job's scratch range, WRITE_BUS
+       after an SLVERR on a spill write)
    * - DMA_SPILL_READ_ORDER
      - spill reads held until the write DMA's count of the core's spill BRESPs reaches their
        sequence number (spill_seq_ok, wrapping past 255): no AR before, the stream's later
        commands wait behind them, other streams' commands do not wait, a core's spill reads
        issue in order, data through the normal read path
-     - unit test test_rdma_spill (dv/unit/rdma); end to end with the tree sequencer: planned
+     - unit test test_rdma_spill (dv/unit/rdma); end to end with the tree sequencer:
+       implemented test test_tree_spill (in the default set on both configurations: every read
+       of a scratch entry after the write of that entry and its BRESP, DATA_BUS after an SLVERR
+       on a spill read)
    * - CSR_AXIL_ERESET
      - eresetn alone at 0 to 30 aclk after the handshake of a forwarded read, a forwarded
        write, eight local reads or a local write: each completes within 400 aclk, OKAY with

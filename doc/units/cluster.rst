@@ -57,7 +57,9 @@ Files
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
 128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
 function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN`` or ``FEAT_TREE`` bit clear ends
-ST_UNSUPPORTED, as REG_FEATURE tells software; ``STACK_ENTRIES`` (64): the tree sequencer's
+ST_UNSUPPORTED, as REG_FEATURE tells software (``hce_eng_top`` keeps the default, which sets
+all four bits, so every cluster of this build runs HMAC, KMAC, CHAIN and TREE jobs);
+``STACK_ENTRIES`` (64): the tree sequencer's
 node stack (checked there).
 
 Interface
@@ -475,7 +477,8 @@ Sequencer
 
 Per lane, a start loads the segment flags (auxiliary, source) and the job; the shared command
 register takes the lanes round-robin, and a start competes in its own cycle with the segment
-and job from the start itself, so its first command can load the register at once. Each lane counts the commands it issued and the last beats it
+and job from the start itself, so its first command can load the register at once. Each lane counts
+the commands it issued and the last beats it
 received. A 128-bit beat is cut into its lower and upper word (upper only when the beat holds
 more than 8 bytes); bytes above the count are zeroed. A poisoned beat is accepted and not
 forwarded; the lane reports poison once and drains (accepts and drops every beat, pops its
@@ -536,7 +539,8 @@ per-lane status channels, at most one status register taken per cycle; the lane 
 acceptance (a 64-bit or Keccak job offered on lane 0 only, accepted only with both lanes idle;
 a SHA-224/256 job only beside SHA-224/256); non-zero read-command lengths, squeeze byte counts
 and core lane masks; DATA byte counts 1..8; one job per output burst; sequencer and padding
-starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to words 0..20 with both
+starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to
+words 0..20 with both
 halves or to a schedule-word pair with one half; and the padding invariants listed in
 :doc:`padding`. The common binds check the word, block-order
 and squeeze-order FIFOs. For sessions: handshake hold on the context-store request, requests
@@ -575,8 +579,12 @@ cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (test_sessions, t
 test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with FEAT_CHAIN and
 FEAT_TREE set); test_chain_perf measures 3,177
 eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
-(``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
-the top-level HMAC and KMAC tests were not run with it.
+(``CFG=secure_boot``) test_chain and test_tree pass. Since this cluster was merged, the
+top-level default set (``dv/top/Makefile``, run by ``make ci`` on both configurations) includes
+test_chain, test_tree, test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid,
+test_chain_perf, test_tree_perf, test_hmac, test_kmac, test_mac_sessions, test_key_status,
+test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load; of these only
+test_chain_perf at Datacenter-RoT is listed in ``dv/known_failures.txt`` (the miss above).
 
 Not in this build
 -----------------

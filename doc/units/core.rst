@@ -274,7 +274,8 @@ operation consumes its value, so that one upset is counted once: the schedule wi
 every pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already
 entered hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak
 round; lanes 0..20 when a Keccak digest copy transfers; the lanes named by ``st_chk_i`` (the
-cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
+cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half
+belongs to
 lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes
 that are not running (never written since reset) and lanes aborted since their last
 CORE_INIT are not reported. The report is registered, one cycle after the read, per job lane:
@@ -354,7 +355,9 @@ Cycle counts, measured in simulation (Verilator) from back-to-back CORE_BLOCK co
 
 Synthesis: the core and the squeeze unit are synthesized and timed inside one core cluster by
 ``make synth-core`` (figures and flow in :doc:`cluster`, section Synthesis and timing). In that
-run (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has
+run, made before the cluster gained the chain and tree sequencers, the key use and the MAC
+passes (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has
 +581 ps of slack: the state-bank next-value select into the parity bit of the new value (bank
-lane 15, upper half); the squeeze unit's endpoints are not among the report's worst. The core and the squeeze unit alone were not
+lane 15, upper half); the squeeze unit's endpoints are not among the report's worst. The core and
+the squeeze unit alone were not
 synthesized with this RTL.

@@ -138,8 +138,10 @@ The template load takes one word per cycle. ``test_cts_chain_latency`` measures 
 For the chains target of the requirements (16 SHA-256 chains of 15 steps in 2,500 eclk on 8
 lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the digest copy,
 the fb squeeze, these 2 cycles, the controller's pass start and the message (7 words) through
-the padding unit into the block buffer before the next CORE_BLOCK; only the cluster-level test
-can measure it, and none has run yet.
+the padding unit into the block buffer before the next CORE_BLOCK. The cluster-level test
+measures it: 98.1 eclk per paired SHA-256 step (``test_cluster_chain``, see :doc:`cluster`),
+and ``test_chain_perf`` at the top level measures 3,177 eclk for the 16 chains at
+Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.txt``).
 
 Timing
 ------
@@ -152,8 +154,10 @@ rtl/cluster/cluster.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before 
 flops), worst setup slack +1,454 ps (``ctrl_cts_kill_i`` through the feedback write enable into
 a buffer byte), worst hold slack +28 ps. The lane-1 configuration (``TMPL_WORDS`` = 8), run
 once through a wrapper module that sets the parameter (the script takes no parameters; the
-wrapper is not part of the project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps. Inside the cluster the feedback port and the pass ready come through the output mux
-and the controller; their paths are the cluster's synthesis run's.
+wrapper is not part of the project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps. Inside the
+cluster the feedback port and the pass ready come through the output mux
+and the controller; their paths are the cluster's synthesis run's, and ``make synth-core`` has
+not been run since the cluster instantiated the unit (see :doc:`cluster`).
 
 Verification
 ------------
@@ -209,6 +213,11 @@ digest, and no later job starts in that cycle). A clip of the feedback byte enab
 bytes still due also survived (the squeeze unit sends exactly fb_len bytes) and was removed
 from the RTL.
 
-Not built in this release: the cluster does not instantiate the unit yet (the controller's
-pass sequence, the output mux's feedback routing and the ``to_cts`` template path are the
-cluster's); no CHAIN or HMAC job runs at the cluster or top level.
+In the cluster: ``hce_cluster`` instantiates one unit per lane (lane 0 with ``TMPL_WORDS`` =
+``BLK_WORDS``, lane 1 with 8, SHA-224/256 templates only); the controller's pass sequence, the
+output mux's feedback routing and the ``to_cts`` template path are the cluster's (see
+:doc:`cluster`). CHAIN and HMAC jobs run at the cluster level (``make -C dv/unit/cluster``,
+``test_cluster_chain``, ``test_cluster_mac``) and at the top level in the default set
+(``test_chain``, ``test_cts_ctx_invalid``, ``test_chain_perf``, ``test_hmac``,
+``test_mac_sessions``) on both configurations; ``test_chain_perf`` misses its target at
+Datacenter-RoT and is listed in ``dv/known_failures.txt``.

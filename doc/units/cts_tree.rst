@@ -333,8 +333,10 @@ BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulat
 ``hce_cts_tree_ctl`` (no change of behaviour): ``make lint``, ``make elab``, both runs above
 with the same simulated times per test as before, ``dv/unit/cluster`` (AXI_DATA_W=128, 19
 tests) and the top-level ``test_tree``, ``test_tree_spill`` and ``test_tree_stack_ecc``
-(datacenter_rot) pass; the synthesis figures below were not measured again after it. Not run: the cluster and top-level
-integration (the cluster does not instantiate the unit yet).
+(datacenter_rot) pass; the synthesis figures below were not measured again after it. The
+cluster instantiates the unit on lane 0 (``hce_cluster``, ``u_cts_tree``); the top-level
+default set runs ``test_tree``, ``test_tree_spill``, ``test_tree_stack_ecc``,
+``test_cts_ctx_invalid`` and ``test_tree_perf`` on both configurations.
 
 Synthesis and timing
 --------------------

@@ -264,7 +264,8 @@ cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
 
 Integration: ``hce_eng_top`` instantiates the store with the engine registers' injection,
 scrub control and invalidation and the RAS event collector's event and scrub-report inputs
-connected; the clusters have no save/restore port yet, so the request ports are tied idle and
-the responses, the invalidation reports (no residency in the dispatcher yet) and
-``init_done_o`` are open. The cluster side of the ports is exercised only by the unit
-testbench's drivers.
+connected; every cluster's ``ctx_req_*`` and ``ctx_rsp_*`` ports are connected to the store's
+request and response port of its core, the invalidation reports go to the dispatcher's
+residency (``ctx_inval_*_i``), and ``init_done_o`` is open. At the top level the sessions,
+context-residency and context-ECC tests and the CHAIN and TREE midstate restores use these
+ports.

@@ -131,7 +131,8 @@ lane state the selection forms three target sets:
 
 A job of the SHA-224/256 class (``job_pairs``: algorithm SHA-224 or SHA-256 with operation
 HASH, HMAC or CHAIN) may take a pair target or an idle core; every other job, TREE of every
-algorithm included (a tree owns its core's node stack), only lane 0 of an idle core. Preference, first match wins:
+algorithm included (a tree owns its core's node stack), only lane 0 of an idle core. Preference,
+first match wins:
 
 .. list-table::
    :header-rows: 1
@@ -665,5 +666,3 @@ The dispatcher does not do the following; each is listed with what it does inste
 * The residency match does not include the key slot or key generation of an HMAC or KMAC
   session; a resident hit skips the store's metadata check, so that check belongs to the cluster
   or the key store for resident jobs.
-* Key-store and node-stack injection: their hooks (``key_inj_o``, ``stack_inj_o``) are not
-  connected; there is no key store or node stack.

@@ -286,9 +286,9 @@ Integration
 ``hce_eng_top`` instantiates the store with the key-load FIFO, every cluster's key ports
 (``key_req_*``, ``key_rsp_*``, ``key_beat_*``, ``key_kill_i``), the engine registers
 (``KEY_STATUS``, ``KEY_PENDING``, ``key_inj_o``, ``key_inj_fired_i``, scrub control) and the RAS
-event collector (``key_evt_i``, ``key_scrub_*``). The clusters of this release keep their key
-ports idle, so at the top level no lane holds a slot and no key leaves the store; the request,
-answer, beat and kill paths are exercised by the unit bench only. The top-level test
+event collector (``key_evt_i``, ``key_scrub_*``). Each cluster's ``hce_cluster_key`` sends
+ACQUIRE at a MAC job's acceptance, FETCH per key prefix and RELEASE after the hold, passes the
+beats to the padding unit and takes the kills (:doc:`cluster`). The top-level test
 ``test_key_load`` loads
 and zeroizes over the CSRs and the sideband port (both at once), checks ``KEY_STATUS``,
 ``KEY_PENDING``, read-back zero and SLVERR for missing slots, and the scrub of a single- and a
@@ -306,6 +306,8 @@ default set of ``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests
 ``test_key_load``, all pass; after the last merge of this unit, ``test_smoke``,
 ``test_key_load``, ``test_csr_periphery``, ``test_ras_paths`` and ``test_reliability_matrix``
 were run again on both, pass). Not run: the key store within ``make synth`` (the top-level
-synthesis), and no top-level test exercises ACQUIRE, FETCH, RELEASE or the kills, because the
-clusters of this release do not send key requests.
+synthesis). Since then the clusters send key requests, and the top-level default set runs
+ACQUIRE, FETCH, RELEASE and the kills on both configurations in ``test_hmac``, ``test_kmac``,
+``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race`` and
+``test_key_load_mix``; the runs listed above were made before that.
 

@@ -86,8 +86,8 @@ Interface
        (8 on every word but a segment's last) and the segment-last flag; bytes above the count
        are zero.
    * - ``key_pad_valid_i``, ``key_pad_ready_o``, ``key_pad_word_i``
-     - key-store prefix port (see Key-store port); ``hce_cluster`` ties it off until the key
-       store is attached.
+     - key-store prefix port (see Key-store port); in ``hce_cluster`` driven by
+       ``hce_cluster_key`` with the key store's beats.
    * - ``pad_core_bb_wr_valid_o``, ``pad_core_bb_wr_o``
      - block-buffer writes (``hce_bb_wr_t``), one 64-bit pad word per cycle, no ready.
 
@@ -242,8 +242,8 @@ of its own lane from this port instead of the sequencer; the key store sends exa
 bytes (8 per word but the last). A word of the other lane waits on the port: the key store
 streams one FETCH at a time per cluster, and the controller sends FETCH before each key prefix
 (ipad block, opad block, KMAC key block), so a KMAC job's key words wait on the port while its
-first group runs (KMAC owns the core, so no other lane needs the port then). ``hce_cluster``
-ties the port off until the key store is attached.
+first group runs (KMAC owns the core, so no other lane needs the port then). In
+``hce_cluster`` the port is driven by ``hce_cluster_key``, which passes the key store's beats.
 
 Byte counter and rebase
 -----------------------
@@ -305,7 +305,8 @@ Timing
 ``make synth-pad`` synthesizes the unit alone with ``syn/synth_unit.sh`` (Yosys with the slang
 frontend, ABC at the clock period, OpenSTA at the ASAP7 RVT slow corner before placement, ideal
 clocks, eclk 2500 ps, 50 ps uncertainty, 500 ps delay on every input and output), with the key
-port live (inside ``hce_cluster`` it is tied off, so ``make synth-core`` does not time it):
+port live (the ``make synth-core`` run below predates the cluster's key use and had the port
+tied off; ``hce_cluster`` now drives it from ``hce_cluster_key``):
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +326,8 @@ port live (inside ``hce_cluster`` it is tied off, so ``make synth-core`` does no
    * - hold
      - worst slack +39.1 ps
 
-``make synth-core`` (the whole cluster, key port tied off) with this unit: 88,562 cells (7,772
+``make synth-core`` (the whole cluster, measured before the cluster drove the key port, which
+was then tied off) with this unit: 88,562 cells (7,772
 flops), WNS 0 ps, worst slack +555.8 ps on the path the cluster page names (the sequencer's word
 FIFO to the byte counter's low word: the counter's input select gained the rebase and tail
 terms), hold +17.2 ps.
@@ -422,6 +424,8 @@ Keccak and KMAC branches are not (the lane rules give lane 1 SHA-224/256 jobs on
 remaining misses of the summary (line 70.1 %, branch 94.8 %, toggle 96.1 % over all compiled files)
 are functions of the shared packages that the unit does not call. The counter's high-word increment
 is hit twice (the rebase bases that carry). ``make -C dv/top`` on both configurations with
-``hce_pad_chk`` bound in every cluster: 30 of 30 tests pass on each. The controller does not yet
-send HMAC, KMAC or rebase jobs, so the new framing runs only in the unit bench; at the top level it
-is not exercised yet.
+``hce_pad_chk`` bound in every cluster: 30 of 30 tests pass on each; at that time the controller
+sent no HMAC, KMAC or rebase job, so the framing ran only in the unit bench. The controller now
+sends them (MAC framing for HMAC and KMAC, rebase for CHAIN and TREE passes), and the top-level
+default set runs them in ``test_hmac``, ``test_kmac``, ``test_mac_sessions``, ``test_chain``
+and ``test_tree`` on both configurations.

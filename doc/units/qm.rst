@@ -434,7 +434,8 @@ rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40,
 as the bottleneck while software takes each record from memory before its BRESP, so CQ_HEAD
 passes the tail; with the launch as the bottleneck every round of sum-of-weights launches holds
 exactly each queue's weight; with the descriptor reads as the bottleneck the shares follow the
-supply and every queue has at least one launch per round), completions outstanding (``test_qm_job_ids``: ``inflight_o`` equals the model's
+supply and every queue has at least one launch per round), completions outstanding
+(``test_qm_job_ids``: ``inflight_o`` equals the model's
 count of jobs and direct completions without a record BRESP in every cycle, with every fifth
 descriptor invalid). Bound
 checkers (``hce_qm_bind.sv``): handshakes on every port, the AXI4 manager checker on the

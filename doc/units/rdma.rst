@@ -104,7 +104,8 @@ error is corrected on read and reported on ``evt_o.corr``; a double-bit error se
 Scrubbing: an ``hce_scrub_ctl`` (``scrub_i`` from the CSR block's SCRUB_CTRL) reads the buffer in
 cycles without a release read (and not the word an R beat writes in that cycle) and writes a
 corrected word back in a cycle with neither an R beat write nor a release read, unless that
-word was written in between; the release stage takes RAM data only for its own reads, so scrubbing never delays
+word was written in between; the release stage takes RAM data only for its own reads, so scrubbing
+never delays
 traffic. An uncorrectable word is reported on ``scrub_uncorr_o`` / ``scrub_uncorr_addr_o`` (a
 no-job error-log record); a flag per word records words written since reset, and scrub-read
 events of never-written words are dropped (the RAM has no reset). A write-back never takes an
