@@ -8,16 +8,15 @@ that have no unit behind them.
 File lists
 ----------
 
-``rtl/hce.f`` lists the whole design in compile order (package, technology wrappers, common
-cells, then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top).
-The top level is structural: ``hce_top`` holds ``hce_reset``, ``hce_bus_top`` (the aclk
-domain: CSR block with the RAS unit, queue manager, engine command mux, and ``hce_bus_dma``
-with the read DMA, write DMA, completion writer and AXI port mux), ``hce_cdc`` (every crossing) and
-``hce_eng_top`` (the eclk
+``rtl/hce.f`` lists the whole design in compile order (package, technology wrappers, common cells,
+then the units: core, cluster, CSR, queue manager, RAS, DMA, engine front end, top). The top level
+is structural: ``hce_top`` holds ``hce_reset``, ``hce_bus_top`` (the aclk domain: CSR block with
+the RAS unit, queue manager, engine command mux, and ``hce_bus_dma`` with the read DMA, write DMA,
+completion writer and AXI port mux), ``hce_cdc`` (every crossing) and ``hce_eng_top`` (the eclk
 domain: dispatcher, core clusters, arbiters, engine registers, RAS event collector).
-``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter
-overrides of ``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so
-``datacenter_rot.f`` restates them. Examples::
+``rtl/cfg/datacenter_rot.f`` and ``rtl/cfg/secure_boot.f`` hold only ``-G`` parameter overrides of
+``hce_top``; the defaults of ``hce_top`` are the Datacenter-RoT values, so ``datacenter_rot.f``
+restates them. Examples::
 
   verilator --lint-only -Wall lint/*.vlt -F rtl/hce.f -F rtl/cfg/secure_boot.f --top-module hce_top
   slang -F rtl/hce.f -F rtl/cfg/secure_boot.f --top hce_top
@@ -66,40 +65,38 @@ Resets
 ------
 
 ``aresetn`` and ``eresetn`` are active low and may be asserted at any time, asynchronously.
-``hce_reset`` holds each domain in reset while either input is low (at once for ``aresetn``;
-for ``eresetn`` after the port handshake below) and releases it synchronously two edges of its
-own clock after both inputs are high. Both sides of every crossing are therefore in reset
-together, which the crossings require. A reset under traffic discards every job in flight and writes
-no
-completion for them; after it the engine is idle with every queue disabled and all
-configuration registers at their reset values. Hold a reset input low for at least two cycles
-of the slower clock while both clocks run.
+``hce_reset`` holds each domain in reset while either input is low (at once for ``aresetn``; for
+``eresetn`` after the port handshake below) and releases it synchronously two edges of its own
+clock after both inputs are high. Both sides of every crossing are therefore in reset together,
+which the crossings require. A reset under traffic discards every job in flight and writes no
+completion for them; after it the engine is idle with every queue disabled and all configuration
+registers at their reset values. Hold a reset input low for at least two cycles of the slower
+clock while both clocks run.
 
-The AXI4 manager port is reset by ``aresetn`` only (``hce_reset`` output ``arst_port_no``, a
-third ``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port and both domains
-restart from idle at once (asynchronous assertion), so the interconnect must be reset with it
-(or quiesced before it). ``eresetn`` alone is a reset request served by the AXI port guard
-before either internal reset asserts (AXI page, Reset): ``eresetn`` is synchronized into aclk
-(``hce_sync_2ff``), the guard stops granting new transactions, lets the W bursts of granted
-AWs finish with their data and waits until every granted request is offered on the port, then
-sets its acknowledge flop; the acknowledge asserts the aclk
-domain's reset (``hce_rst_sync``, driven from that flop, so the assertion is timed like an aclk
-path and no port register samples a changing signal), and the eclk domain's reset follows the
-aclk one (its ``hce_rst_sync`` takes the internal aclk reset as an input), so both sides of every
-crossing are in reset together. The acknowledge clears once ``eresetn`` is high again
-(synchronized); each domain then leaves reset two edges of its own clock later (eclk after
-aclk). After the internal reset the port drains: it takes and drops the responses of every
-transaction outstanding at the reset before it issues new ones. Latency from ``eresetn`` low to
-both internal resets asserted: at most 24 aclk cycles with WREADY high (3 for the synchronizer
-and the stop flag, up to 20 for the owed W beats, 1 for the acknowledge); with the port stalled
-it waits for the interconnect to take the owed W beats and the requests in the skid entries.
-The port rules of a reset (responses of earlier transactions taken and dropped, no new request
-until they are in) apply from the acknowledge on; transactions granted between the ``eresetn``
-edge and the stop (at most the 3-cycle synchronizer window) are part of the earlier ones.
-Consequences for the integrator: the
-engine domain does not enter reset at the ``eresetn`` edge but within that latency, aclk must
-run for ``eresetn`` to take effect (with aclk stopped, assert ``aresetn`` as well), and an
-``eresetn`` pulse of at least two cycles of the slower clock always completes the sequence.
+The AXI4 manager port is reset by ``aresetn`` only (``hce_reset`` output ``arst_port_no``, a third
+``hce_rst_sync`` on ``aresetn``). With ``aresetn`` asserted the port and both domains restart from
+idle at once (asynchronous assertion), so the interconnect must be reset with it (or quiesced
+before it). ``eresetn`` alone is a reset request served by the AXI port guard before either
+internal reset asserts (AXI page, Reset): ``eresetn`` is synchronized into aclk
+(``hce_sync_2ff``), the guard stops granting new transactions, lets the W bursts of granted AWs
+finish with their data and waits until every granted request is offered on the port, then sets its
+acknowledge flop; the acknowledge asserts the aclk domain's reset (``hce_rst_sync``, driven from
+that flop, so the assertion is timed like an aclk path and no port register samples a changing
+signal), and the eclk domain's reset follows the aclk one (its ``hce_rst_sync`` takes the internal
+aclk reset as an input), so both sides of every crossing are in reset together. The acknowledge
+clears once ``eresetn`` is high again (synchronized); each domain then leaves reset two edges of
+its own clock later (eclk after aclk). After the internal reset the port drains: it takes and
+drops the responses of every transaction outstanding at the reset before it issues new ones.
+Latency from ``eresetn`` low to both internal resets asserted: at most 24 aclk cycles with WREADY
+high (3 for the synchronizer and the stop flag, up to 20 for the owed W beats, 1 for the
+acknowledge); with the port stalled it waits for the interconnect to take the owed W beats and the
+requests in the skid entries. The port rules of a reset (responses of earlier transactions taken
+and dropped, no new request until they are in) apply from the acknowledge on; transactions granted
+between the ``eresetn`` edge and the stop (at most the 3-cycle synchronizer window) are part of
+the earlier ones. Consequences for the integrator: the engine domain does not enter reset at the
+``eresetn`` edge but within that latency, aclk must run for ``eresetn`` to take effect (with aclk
+stopped, assert ``aresetn`` as well), and an ``eresetn`` pulse of at least two cycles of the
+slower clock always completes the sequence.
 
 The AXI4-Lite subordinate port is reset by ``aresetn`` only as well (``hce_csr`` input
 ``port_rst_ni``, the same ``arst_port_no``); the registers behind it follow either reset. With

@@ -269,16 +269,15 @@ Lane parity
 -----------
 
 Each bank lane carries two parity bits, one per 32-bit half, generated from every written value
-and compared with the stored data. A lane is checked in the cycles in which the running
-operation consumes its value, so that one upset is counted once: the schedule window R0..R15 in
-every pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already
-entered hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak
-round; lanes 0..20 when a Keccak digest copy transfers; the lanes named by ``st_chk_i`` (the
-cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half
-belongs to
-lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes
-that are not running (never written since reset) and lanes aborted since their last
-CORE_INIT are not reported. The report is registered, one cycle after the read, per job lane:
+and compared with the stored data. A lane is checked in the cycles in which the running operation
+consumes its value, so that one upset is counted once: the schedule window R0..R15 in every
+pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already entered
+hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak round;
+lanes 0..20 when a Keccak digest copy transfers; the lanes named by ``st_chk_i`` (the cluster's
+save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
+lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes that
+are not running (never written since reset) and lanes aborted since their last CORE_INIT are not
+reported. The report is registered, one cycle after the read, per job lane:
 
 * ``par_err_o[l]``: a pulse, a group of job lane l failed;
 * ``par_grp_o[l]``: the 32-bit halves in error (bit 0 lower, bit 1 upper);
@@ -355,9 +354,8 @@ Cycle counts, measured in simulation (Verilator) from back-to-back CORE_BLOCK co
 
 Synthesis: the core and the squeeze unit are synthesized and timed inside one core cluster by
 ``make synth-core`` (figures and flow in :doc:`cluster`, section Synthesis and timing). In that
-run, made before the cluster gained the chain and tree sequencers, the key use and the MAC
-passes (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has
-+581 ps of slack: the state-bank next-value select into the parity bit of the new value (bank
-lane 15, upper half); the squeeze unit's endpoints are not among the report's worst. The core and
-the squeeze unit alone were not
-synthesized with this RTL.
+run, made before the cluster gained the chain and tree sequencers, the key use and the MAC passes
+(eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has +581
+ps of slack: the state-bank next-value select into the parity bit of the new value (bank lane 15,
+upper half); the squeeze unit's endpoints are not among the report's worst. The core and the
+squeeze unit alone were not synthesized with this RTL.

@@ -146,18 +146,17 @@ Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.t
 Timing
 ------
 
-eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one stage each,
-with registered controls (feedback pointer, shift amount, counter bytes, offsets) and
-registered outputs (buffer, message word). ``syn/synth_unit.sh hce_cts_chain
-rtl/cluster/cluster.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement,
-``TMPL_WORDS`` = 21, every port delayed by 20 % of the period): 13,270 cells (1,575
-flops), worst setup slack +1,454 ps (``ctrl_cts_kill_i`` through the feedback write enable into
-a buffer byte), worst hold slack +28 ps. The lane-1 configuration (``TMPL_WORDS`` = 8), run
-once through a wrapper module that sets the parameter (the script takes no parameters; the
-wrapper is not part of the project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps. Inside the
-cluster the feedback port and the pass ready come through the output mux
-and the controller; their paths are the cluster's synthesis run's, and ``make synth-core`` has
-not been run since the cluster instantiated the unit (see :doc:`cluster`).
+eclk 2.5 ns at the ASAP7 slow corner. The rotate and the counter patch are one stage each, with
+registered controls (feedback pointer, shift amount, counter bytes, offsets) and registered
+outputs (buffer, message word). ``syn/synth_unit.sh hce_cts_chain rtl/cluster/cluster.f eclk``
+(Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement, ``TMPL_WORDS`` = 21, every port
+delayed by 20 % of the period): 13,270 cells (1,575 flops), worst setup slack +1,454 ps
+(``ctrl_cts_kill_i`` through the feedback write enable into a buffer byte), worst hold slack +28
+ps. The lane-1 configuration (``TMPL_WORDS`` = 8), run once through a wrapper module that sets the
+parameter (the script takes no parameters; the wrapper is not part of the project): 6,288 cells
+(738 flops), +1,474 ps, hold +28 ps. Inside the cluster the feedback port and the pass ready come
+through the output mux and the controller; their paths are the cluster's synthesis run's, and
+``make synth-core`` has not been run since the cluster instantiated the unit (see :doc:`cluster`).
 
 Verification
 ------------

@@ -203,8 +203,10 @@ Scrub and initialization
 Timing
 ------
 
-Paths at eclk 400 MHz (not synthesized in this release; there is no synthesis target for the
-store):
+Paths at eclk 400 MHz (there is no synthesis target for the store alone; the ``make synth`` run
+of the whole block on the Integration page, made before the clusters gained the chain and tree
+sequencers and the key use, includes it with 6,685 cells and names none of its paths as a
+worst path):
 
 * ready: ``req_valid_i`` and ``req_i.op`` of all ports -> op decode -> 4-input round-robin
   arbiter -> ``req_ready_o`` and the one-hot select of the granted word into the RAM-cycle

@@ -297,17 +297,17 @@ double-bit flip (counter, no-job record with RAM id 3).
 What was run
 ------------
 
-On this release: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests each, all pass;
-``make test-key.dc test-key.sb``), ``make test-csr.dc test-csr.sb`` (14 each, pass),
-``make test-sw`` (pass), ``make formal`` (every proof, the key-load arbiter's among them,
-passes), ``make elab`` (both configurations clean), ``make lint`` (clean), ``make synth-key``
-(figures under Timing), and the top-level
-default set of ``make -C dv/top`` on Datacenter-RoT and on Secure-boot (31 tests each with
-``test_key_load``, all pass; after the last merge of this unit, ``test_smoke``,
-``test_key_load``, ``test_csr_periphery``, ``test_ras_paths`` and ``test_reliability_matrix``
-were run again on both, pass). Not run: the key store within ``make synth`` (the top-level
-synthesis). Since then the clusters send key requests, and the top-level default set runs
-ACQUIRE, FETCH, RELEASE and the kills on both configurations in ``test_hmac``, ``test_kmac``,
-``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race`` and
-``test_key_load_mix``; the runs listed above were made before that.
+When the key store was merged: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (14 tests each,
+all pass; ``make test-key.dc test-key.sb``), ``make test-csr.dc test-csr.sb`` (14 each, pass),
+``make test-sw`` (pass), ``make formal`` (every proof, the key-load arbiter's among them, passes),
+``make elab`` (both configurations clean), ``make lint`` (clean), ``make synth-key`` (figures
+under Timing), and the top-level default set of ``make -C dv/top`` on Datacenter-RoT and on
+Secure-boot (31 tests each with ``test_key_load``, all pass; after the last merge of this unit,
+``test_smoke``, ``test_key_load``, ``test_csr_periphery``, ``test_ras_paths`` and
+``test_reliability_matrix`` were run again on both, pass). A later ``make synth`` run of the whole
+block includes the key store (13,823 cells; Integration page), made before the clusters' key use
+was added. Since then the clusters send key requests, and the top-level default set runs ACQUIRE,
+FETCH, RELEASE and the kills on both configurations in ``test_hmac``, ``test_kmac``,
+``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race`` and ``test_key_load_mix``;
+the runs listed above were made before that.
 
