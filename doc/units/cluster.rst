@@ -479,7 +479,8 @@ Per lane, a start loads the segment flags (auxiliary, source) and the job; the s
 register takes the lanes round-robin, and a start competes in its own cycle with the segment
 and job from the start itself, so its first command can load the register at once. Each lane counts
 the commands it issued and the last beats it received. A 128-bit beat is cut into its lower and
-upper word (upper only when the beat holds more than 8 bytes); bytes above the count are zeroed. A poisoned beat is accepted and not
+upper word (upper only when the beat holds more than 8 bytes); bytes above the count are zeroed. A
+poisoned beat is accepted and not
 forwarded; the lane reports poison once and drains (accepts and drops every beat, pops its
 word FIFO) until the last beat of every issued command is in. A word already offered to a
 full FIFO stays offered until taken, then is dropped by the drain, so the FIFO handshake is
@@ -540,7 +541,8 @@ a SHA-224/256 job only beside SHA-224/256); non-zero read-command lengths, squee
 and core lane masks; DATA byte counts 1..8; one job per output burst; sequencer and padding
 starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to
 words 0..20 with both halves or to a schedule-word pair with one half; and the padding invariants
-listed in :doc:`padding`. The common binds check the word, block-order and squeeze-order FIFOs. For sessions: handshake hold on the context-store request, requests
+listed in :doc:`padding`. The common binds check the word, block-order and squeeze-order FIFOs. For
+sessions: handshake hold on the context-store request, requests
 inside the slot layout with ``set_valid`` only on a WRITE of the metadata word, and restore
 writes into the padding unit only for a lane held for its restore (such a write is the one
 buffer write allowed into a held half).
