@@ -28,7 +28,9 @@ Class  Reads                                Writes
 0      read DMA, index = reorder-buffer     write DMA data, index = write slot
        slot (0..15)                         (0..WR_OUTSTANDING-1)
 1      descriptor reads, index = queue      completion records, index = queue
-2      spill reads, index = core            spill writes, index = core
+2      none: spill reads are class 0 reads  spill writes of the write DMA,
+       of the read DMA; a response is       index = core
+       accepted and dropped
 3      reserved: never issued; a response   reserved: never issued; a response is
        is accepted and dropped              accepted and dropped
 =====  ===================================  ==========================================
@@ -41,11 +43,12 @@ Client                 Bound                                                    
 =====================  =========================================================  =========
 read DMA               RD_OUTSTANDING bursts (AR issued, RLAST not received)      0
 queue manager          PREFETCH_PER_QUEUE descriptor bursts per queue at most     1
-spill reads            one per core                                               2
+spill reads            within the read DMA's bound (ordinary read commands)       0
 write DMA              WR_OUTSTANDING bursts (AW issued, BRESP not received)      0
 completion writer      CPL_PER_QUEUE (4) records per queue, CPL_OUTSTANDING (8)   1
                        in all (AW issued, BRESP not received)
-spill writes           one per core                                               2
+spill writes           SPILL_PER_CORE (2) per core, issued by the write DMA       2
+                       beside its WR_OUTSTANDING data bursts
 =====================  =========================================================  =========
 
 Each client enforces its own bound; the bound AXI4 manager checker (``hce_axi4_mgr_chk``)
@@ -54,9 +57,10 @@ checks them per class with the mux's parameters.
 Ordering rules as implemented
 -----------------------------
 
-* AR: round robin among the read DMA, the queue manager and the spill reads; AW: round robin
-  among the write DMA, the completion writer and the spill writes. A granted request is held in
-  the mux register until the port takes it.
+* AR: round robin among the read DMA (spill reads included) and the queue manager; AW: round
+  robin among the write DMA (spill writes included) and the completion writer. The mux's own
+  spill clients are tied idle in ``hce_bus_dma``. A granted request is held in the mux register
+  until the port takes it.
 * W: the index of each granted AW client enters a W-order FIFO (8 entries; AW waits when it is
   full). W beats are taken only from the client at its head until WLAST or, while the FIFO is
   empty, from the client granted AW in the same cycle (a one-beat burst that completes in its
@@ -70,8 +74,7 @@ Ordering rules as implemented
   take in its cycle waits in the hold register (RREADY low until it is taken), which only a
   client that stalls R can cause. Every read client reserves room for a burst before it issues the
   AR and accepts every beat: the read DMA (each burst owns its reorder-buffer slot and lands in
-  place) and the queue manager (each descriptor beat has its prefetch slot); a spill client must
-  do the same. A descriptor beat therefore never holds up data beats behind it. The port
+  place) and the queue manager (each descriptor beat has its prefetch slot). A descriptor beat therefore never holds up data beats behind it. The port
   checker asserts RREADY whenever RVALID is high.
 * B: routed by class through the B hold register. The write DMA always accepts; the completion
   writer refuses a response only while an error-log record is due and its error register is

@@ -239,7 +239,8 @@ Ports
      - error interrupt (aclk, level)
 
 The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1 descriptor
-read or completion record write, 2 node-stack spill), bits [3:0] the index within the class.
+read or completion record write, 2 node-stack spill write; spill reads are class 0 reads of the
+read DMA), bits [3:0] the index within the class.
 All bursts are INCR with the full data width and never cross a 4 KiB boundary.
 
 Key sideband port
