@@ -74,8 +74,9 @@ Ordering rules as implemented
   take in its cycle waits in the hold register (RREADY low until it is taken), which only a
   client that stalls R can cause. Every read client reserves room for a burst before it issues the
   AR and accepts every beat: the read DMA (each burst owns its reorder-buffer slot and lands in
-  place) and the queue manager (each descriptor beat has its prefetch slot). A descriptor beat therefore never holds up data beats behind it. The port
-  checker asserts RREADY whenever RVALID is high.
+  place) and the queue manager (each descriptor beat has its prefetch slot). A descriptor beat
+  therefore never holds up data beats behind it. The port checker asserts RREADY whenever RVALID
+  is high.
 * B: routed by class through the B hold register. The write DMA always accepts; the completion
   writer refuses a response only while an error-log record is due and its error register is
   full; that response then waits in the hold register and BREADY is low until the completion
