@@ -165,16 +165,16 @@ configurations in ``make ci``) since the cluster's key use and MAC passes were m
 FEATURE bits 3 and 4 set, and none is listed in ``dv/known_failures.txt``. What was run: before
 the key store was built every one of them failed as the specification predicts for such a build
 (HMAC and KMAC jobs UNSUPPORTED, KEY_STATUS and KEY_PENDING answering SLVERR, the sideband port
-never ready); with the key store and the key-load path built (main ce80478) the key loads over
-both paths land and read back as specified while HMAC and KMAC jobs still end UNSUPPORTED
-(FEATURE bits 3 and 4 clear), so all seven fail there; in a trial build with the cluster's key
-use and MAC passes added and FEATURE bits 3 and 4 set, all seven pass on both configurations,
-and a key store whose holders are never killed fails ``test_key_status`` and
+never ready); with the key store and the key-load path built but not yet used by the clusters
+the key loads over both paths landed and read back as specified while HMAC and KMAC jobs still
+ended UNSUPPORTED; with the cluster's key use and MAC passes (the integrated build) all seven
+pass on both configurations in ``make ci``, and a key store whose holders are never killed fails
+``test_key_status`` and
 ``test_key_zeroize_race``. A load path that does not clear the slot's bytes at and above the key
 length passes every MAC test: the key beats and the padding unit use only the key's length, so
 no top-level result shows those bytes (only a bench at the key store's ports can).
-``test_hmac_latency`` measured 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the 64-byte
-HMAC-SHA-256 job; it has no target (INFO).
+``test_hmac_latency`` measures 547 aclk (Datacenter-RoT) and 554 (Secure-boot) for the 64-byte
+HMAC-SHA-256 job in ``make ci`` on the integrated build; it has no target (INFO).
 
 Measurements. ``test_latency``, ``test_read_util`` and ``test_pair_perf`` print the figure, its
 target and PASS or MISS; the pairing rate of ``test_pair_mix`` is INFO. The targets are

@@ -88,8 +88,7 @@
 #   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
 #   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
 #   test_tree_perf            4,096-leaf SHA-256 tree: eclk per node, dual-lane share (INFO)
-# Keyed-MAC and key-store tests (MAC_TESTS, `make mac`; they join the default set once they pass
-# on main):
+# Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
 #   test_kmac                 KMAC128/256 and KMACXOF, S 0..300 bytes, outputs past one rate

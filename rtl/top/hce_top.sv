@@ -6,8 +6,8 @@
 //            while either reset input is low. Defaults are the Datacenter-RoT configuration.
 //            The key sideband port feeds the key-load arbiter in hce_bus_top (its fields map
 //            onto hce_key_load_t); the key-load FIFO carries its operations and the CSR key
-//            loads to the key store in hce_eng_top. No node-stack spill is issued on the AXI
-//            port.
+//            loads to the key store in hce_eng_top. Node-stack spill bursts of the tree
+//            sequencers leave through the write DMA and return through the read DMA.
 // Latency  : see the units; doorbell to completion record is set by memory latency and job.
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
 //            are levels from the CSR block.
