@@ -18,9 +18,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_issue.sv" -match "*'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'fifo_in_ready'*"
 // A corrected context word needs no action here (the store counts it).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctx.sv" -match "*'r_q'*"
-// The lane control takes only the squeeze position and the plain-cSHAKE flag of a restored
+// The lane fields take only the squeeze position and the plain-cSHAKE flag of a restored
 // metadata word; the engine checked the rest.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'ctx_lane_meta_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_lane.sv" -match "*'ctx_lane_meta_i'*"
+// The lane fields load only the job fields they hold (id, function, slots, lengths, xof flag);
+// the decode, the lane control and the dispatcher read the others, and the upper
+// context-slot bits are zero (slots are below NUM_CONTEXTS).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_lane.sv" -match "*'job_i'*"
 // The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
 // asynchronous reset; only when the checker is compiled in.
 lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"

@@ -16,6 +16,7 @@ hce_cluster_status.sv
 hce_cluster_dec.sv
 hce_cluster_kill.sv
 hce_cluster_key.sv
+hce_cluster_lane.sv
 hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv

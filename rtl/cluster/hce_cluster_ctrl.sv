@@ -5,20 +5,19 @@
 //            CHAIN/TREE midstate, or the SHA-2 midstate register), blocks, then its DIGESTs:
 //            output chunks (CORE_PERMUTE between XOF chunks) or one feedback DIGEST whose words
 //            go back to the chain and tree sequencer. HASH has one pass; HMAC and KMAC wait for
-//            the key store's answer first (the padding starts with the key length), and a final
-//            HMAC part runs the outer pass on its inner digest; CHAIN and TREE take their
-//            passes from the chain and tree sequencer. Then save (non-final parts, XOF squeeze
-//            state), clear, status. Core and squeeze commands go through hce_cluster_issue,
-//            saves and restores through hce_cluster_ctx, STATUS words through
-//            hce_cluster_status, kill events through hce_cluster_kill, key requests through
-//            hce_cluster_key. Every event ends only its lane's job.
+//            the key store's answer first, a final HMAC part runs the outer pass on its inner
+//            digest; CHAIN and TREE take their passes from the chain and tree sequencer. Then
+//            save (non-final parts, XOF squeeze state), clear, status. Job fields and output
+//            position in hce_cluster_lane; commands through hce_cluster_issue, saves and
+//            restores through hce_cluster_ctx, STATUS words through hce_cluster_status, kill
+//            events through hce_cluster_kill, keys through hce_cluster_key. Every event ends
+//            only its lane's job.
 // Latency  : a HASH job starts the sequencer and padding unit in its accept cycle; a later
 //            padding start (MAC answer, HMAC outer pass, CHAIN/TREE pass) in the cycle its lane
 //            is ready, one lane per cycle and before an accept; a kill acts in the cycle its
 //            registered event is present.
 // Handshake: valid/ready on the job, the per-lane status and the pass descriptors; lane
-//            requests to the issue unit and the save/restore engine are levels held until
-//            granted or done.
+//            requests to the issue unit and save/restore engine are held until granted or done.
 module hce_cluster_ctrl
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -164,56 +163,37 @@ module hce_cluster_ctrl
   hce_status_e [LANES-1:0] status_q;
   logic [LANES-1:0][15:0] detail_q;
 
-  // Job fields (datapath, loaded on accept)
+  // Job fields and output position (hce_cluster_lane)
   logic [LANES-1:0][JOB_ID_W-1:0] job_id_q;
   hce_alg_e [LANES-1:0] alg_q;
-  hce_op_e [LANES-1:0] op_q;
   logic [LANES-1:0][CTX_SLOT_W-1:0] slot_q;
   logic [LANES-1:0] retry_q;
   logic [LANES-1:0] part_q;  // non-final part: save the absorb state
   logic [LANES-1:0] sqz_job_q;  // squeeze part: restore a squeeze-phase context
   logic [LANES-1:0] save_sqz_q;  // save the squeeze state after the output
-  logic [LANES-1:0] plain_q;  // cSHAKE with empty N and S
-  logic [LANES-1:0] cont_q;  // continues a saved context
-  logic [LANES-1:0] first_q;  // MAC part that frames the key prefix
   logic [LANES-1:0] mac_q;  // HMAC or KMAC
   logic [LANES-1:0] kmac_q;
-  logic [LANES-1:0] xof_q;  // KMACXOF
   logic [LANES-1:0] pass_q;  // CHAIN or TREE
   logic [LANES-1:0] tree_q;
   logic [LANES-1:0] cts_q;  // the job uses the chain and tree sequencer
   logic [LANES-1:0] outer_q;  // HMAC: the lane starts the outer pass
-  logic [LANES-1:0] src_empty_q;
   logic [LANES-1:0] src_cts_q;  // the padding unit takes the lane's message from the cts
-  logic [LANES-1:0][15:0] s_len_q;  // KMAC: customization string bytes
-  logic [LANES-1:0][KEY_ID_W-1:0] key_slot_q;
-  logic [LANES-1:0][KEY_BYTES_W-1:0] key_len_q;
-  logic [LANES-1:0][7:0] key_gen_q;
-  logic [LANES-1:0][LEN_W-1:0] out_len_q;
-  logic [LANES-1:0][LEN_W-1:0] out_rem_q;
-  logic [LANES-1:0][7:0] rate_q;
-  logic [LANES-1:0][7:0] skip_q;  // bytes of the current block already output
-  logic [LANES-1:0][7:0] avail_q;  // rate - skip
-  logic [LANES-1:0][7:0] pos_q;  // squeeze position after the last DIGEST
-  // Current pass
   logic [LANES-1:0] mid_q;  // CORE_INIT from the SHA-2 midstate register
   logic [LANES-1:0] fb_pass_q;  // the pass's DIGEST feeds back to the cts
-  logic [LANES-1:0][7:0] fb_len_q;  // ... bytes
+  logic [LANES-1:0] sqz_used;  // squeeze part: the saved block is used up
   logic [LANES-1:0] rem_more;
-  logic [LANES-1:0][LEN_W-1:0] rem_after;
-  logic [LANES-1:0][7:0] chunk_bytes;
   logic [LANES-1:0] final_gnt;  // the job's last output DIGEST is granted
+  logic [LANES-1:0] digest_gnt;  // an output or feedback DIGEST is granted
+  logic [LANES-1:0] to_outer;  // the lane goes to the HMAC outer pass
+  logic [LANES-1:0] save_ok;  // the lane's save is complete
+  logic [LANES-1:0] out_begin;  // the lane enters its output
+  logic [LANES-1:0] in_pass;
+  logic [LANES-1:0] in_save;
 
   // Kept context of a lane (residency)
   logic [LANES-1:0] cm_valid_q;
-  hce_alg_e [LANES-1:0] cm_alg_q;
-  hce_op_e [LANES-1:0] cm_op_q;
-  logic [LANES-1:0] cm_sqz_q;
-  logic [LANES-1:0][7:0] cm_pos_q;
-  logic [LANES-1:0] cm_plain_q;
-  logic [LANES-1:0][CTX_SLOT_W-1:0] cm_slot_q;  // slot the kept context was saved to
-  logic [LANES-1:0][KEY_ID_W-1:0] cm_key_slot_q;
-  logic [LANES-1:0][7:0] cm_key_gen_q;
+  logic [LANES-1:0] cm_match;  // the accepted job fits the kept context
+  logic [LANES-1:0] cm_key_bad;  // a resident MAC part names another key
   logic [LANES-1:0] cm_wide;  // kept context uses both halves (64-bit SHA-2 or Keccak)
   logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
@@ -225,7 +205,7 @@ module hce_cluster_ctrl
   logic [LANES-1:0] start_gnt;
   logic [LANES-1:0] pass_gnt;
   logic late_busy;
-  hce_pad_job_t [LANES-1:0] late_job;
+  hce_pad_job_t [LANES-1:0] late_job;  // framing of the lane's later start
 
   // Kill
   logic [LANES-1:0] ctx_err;
@@ -314,28 +294,6 @@ module hce_cluster_ctrl
         !sqz_job_q[l] && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
     assign pass_want[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
         pad_ctrl_idle_i[l] && !lane_untaken_i[l];
-
-    always_comb begin
-      late_job[l]         = '0;
-      late_job[l].alg     = alg_q[l];
-      late_job[l].key_len = key_len_q[l];
-      late_job[l].s_len   = s_len_q[l];
-      late_job[l].kmac_l  = xof_q[l] ? '0 : {out_len_q[l], 3'b000};
-      if (ls_q[l] == LS_PASS) begin
-        late_job[l].rebase = (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
-      end else if (outer_q[l]) begin
-        // HMAC outer pass: opad block, then the inner digest from the cts.
-        late_job[l].mac = PAD_MAC_OPAD;
-      end else begin
-        late_job[l].src_empty = src_empty_q[l];
-        late_job[l].resume    = cont_q[l];
-        late_job[l].part      = part_q[l];
-        late_job[l].kmac_tail = kmac_q[l] && !part_q[l];
-        if (first_q[l]) begin
-          late_job[l].mac = kmac_q[l] ? PAD_MAC_KMAC : PAD_MAC_IPAD;
-        end
-      end
-    end
   end
 
   // Lane 0 first: the lowest lane that wants a start.
@@ -478,25 +436,7 @@ module hce_cluster_ctrl
       endcase
     end
 
-    // Squeeze command of a DIGEST: a feedback DIGEST squeezes fb_len bytes back to the chain
-    // and tree sequencer; an output DIGEST one chunk of at most the rest of the block.
-    assign rem_more[l] = !fb_pass_q[l] && (out_rem_q[l] > LEN_W'(avail_q[l]));
-    assign rem_after[l] = out_rem_q[l] - LEN_W'(avail_q[l]);
-    assign chunk_bytes[l] = fb_pass_q[l] ? fb_len_q[l] :
-        rem_more[l] ? avail_q[l] : out_rem_q[l][7:0];
-    assign final_gnt[l]   = (ls_q[l] == LS_OUTPUT) && lane_gnt_i[l] && lane_digest_o[l] &&
-        !rem_more[l] && !fb_pass_q[l];
-
-    always_comb begin
-      lane_sqz_cmd_o[l]        = '0;
-      lane_sqz_cmd_o[l].job_id = job_id_q[l];
-      lane_sqz_cmd_o[l].lane   = LANE_ID_W'(l);
-      lane_sqz_cmd_o[l].alg    = alg_q[l];
-      lane_sqz_cmd_o[l].skip   = skip_q[l];
-      lane_sqz_cmd_o[l].nbytes = chunk_bytes[l];
-      lane_sqz_cmd_o[l].last   = !rem_more[l] && !fb_pass_q[l];
-      lane_sqz_cmd_o[l].fb     = fb_pass_q[l];
-    end
+    assign digest_gnt[l] = (ls_q[l] == LS_OUTPUT) && lane_gnt_i[l] && lane_digest_o[l];
 
     assign lane_absorbing_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && rst_done_q[l] &&
         !kill_q[l] && !sqz_job_q[l];
@@ -515,21 +455,11 @@ module hce_cluster_ctrl
     // DATA word).
     assign lane_save_req_o[l] = (ls_q[l] == LS_SAVE) && !kill_q[l] && lane_sqz_idle_i[l];
 
-    // A CHAIN/TREE midstate is an absorb-phase HASH context; a MAC context carries the key
-    // slot and the generation of the ACQUIRE answer.
-    always_comb begin
-      lane_ctx_o[l]          = '0;
-      lane_ctx_o[l].slot     = slot_q[l];
-      lane_ctx_o[l].alg      = alg_q[l];
-      lane_ctx_o[l].op       = pass_q[l] ? OP_HASH : op_q[l];
-      lane_ctx_o[l].sqz      = (ls_q[l] == LS_SAVE) ? save_sqz_q[l] : sqz_job_q[l];
-      lane_ctx_o[l].sqz_pos  = pos_q[l];
-      lane_ctx_o[l].plain    = plain_q[l];
-      lane_ctx_o[l].mid      = pass_q[l];
-      lane_ctx_o[l].key_slot = key_slot_q[l];
-      lane_ctx_o[l].key_gen  = key_gen_q[l];
-      lane_ctx_o[l].key_chk  = mac_q[l];
-    end
+    assign in_pass[l] = (ls_q[l] == LS_PASS);
+    assign in_save[l] = (ls_q[l] == LS_SAVE);
+    assign to_outer[l] = (ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START);
+    assign out_begin[l] = (ls_q[l] == LS_ABSORB) && (ls_d[l] == LS_OUTPUT);
+    assign save_ok[l] = in_save[l] && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK);
 
     // The key is held until the job's last output DIGEST is granted, or its STATUS.
     assign ctrl_key_end_o[l] = mac_q[l] && (final_gnt[l] ||
@@ -543,7 +473,6 @@ module hce_cluster_ctrl
   logic [LANES-1:0] part_end;
   logic [LANES-1:0] to_output;
   logic [LANES-1:0] key_ok;
-  logic [LANES-1:0] key_res_bad;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_next
     assign rst_ok[l] = ctx_lane_done_i[l] && (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
@@ -554,9 +483,6 @@ module hce_cluster_ctrl
         !lane_untaken_i[l];
     assign to_output[l] = sqz_job_q[l] && init_done_q[l] && rst_done_q[l];
     assign key_ok[l] = key_ctrl_rsp_valid_i[l] && (key_ctrl_rsp_status_i[l] == ST_OK);
-    // A resident MAC part continues a kept context made with the same key.
-    assign key_res_bad[l] = init_done_q[l] && cont_q[l] && ((cm_key_slot_q[l] != key_slot_q[l]) ||
-        (cm_key_gen_q[l] != key_ctrl_rsp_gen_i[l]));
 
     always_comb begin
       ls_d[l] = ls_q[l];
@@ -646,11 +572,7 @@ module hce_cluster_ctrl
           key_wait_q[l] <= dec_supported && dec_mac;
           done_q[l] <= 1'b0;
           outer_q[l] <= 1'b0;
-          // A resident job continues the context kept by the lane; it must match, slot
-          // included (a resident job naming another slot would continue the wrong session).
-          res_bad_q[l]   <= job_resident && !(cm_valid_q[l] && (cm_alg_q[l] == job_i.alg) &&
-              (cm_op_q[l] == job_i.op) && (cm_sqz_q[l] == dec_sqz) &&
-              (cm_slot_q[l] == job_i.ctx_slot[CTX_SLOT_W-1:0]));
+          res_bad_q[l] <= job_resident && !(cm_valid_q[l] && cm_match[l]);
         end else begin
           if (kill_evt[l]) begin
             kill_q[l] <= 1'b1;
@@ -664,7 +586,7 @@ module hce_cluster_ctrl
           end
           if (kill_evt[l]) begin
             res_bad_q[l] <= 1'b0;
-          end else if (key_ok[l] && key_res_bad[l]) begin
+          end else if (key_ok[l] && cm_key_bad[l]) begin
             res_bad_q[l] <= 1'b1;
           end
           if (key_ctrl_rsp_valid_i[l]) begin
@@ -679,29 +601,29 @@ module hce_cluster_ctrl
             rst_done_q[l]  <= (cts_ctrl_pass_i[l].init != PASS_INIT_RESTORE);
           end
           // The HMAC outer pass starts from the initial value.
-          if ((ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START)) begin
+          if (to_outer[l]) begin
             init_done_q[l] <= 1'b0;
             rst_done_q[l]  <= 1'b1;
             outer_q[l]     <= 1'b1;
           end else if (start_gnt[l]) begin
             outer_q[l] <= 1'b0;
           end
-          if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
+          if (save_ok[l]) begin
             saved_q[l] <= 1'b1;
           end
         end
         // The kept context is valid from a save until a job that uses any half it holds is
         // accepted: the lane's own next job, a 64-bit or Keccak job on either lane, and for a
         // kept 64-bit or Keccak context (both halves) also a SHA-224/256 job on the other lane.
-        if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
+        if (save_ok[l]) begin
           cm_valid_q[l] <= 1'b1;
         end else if (lane_accept[l] || (job_accept && (!dec_pairs || cm_wide[l]))) begin
           cm_valid_q[l] <= 1'b0;
         end
         // Output chunks: PERMUTE before every chunk after the first; a squeeze part whose
         // saved block is used up (sqz_pos = rate) permutes first.
-        if ((ls_q[l] == LS_ABSORB) && (ls_d[l] == LS_OUTPUT)) begin
-          need_permute_q[l] <= sqz_job_q[l] && (skip_q[l] == rate_q[l]);
+        if (out_begin[l]) begin
+          need_permute_q[l] <= sqz_job_q[l] && sqz_used[l];
         end else if ((ls_q[l] == LS_OUTPUT) && lane_gnt_i[l]) begin
           need_permute_q[l] <= lane_digest_o[l] && rem_more[l];
         end
@@ -712,101 +634,81 @@ module hce_cluster_ctrl
         key_ctrl_idle_i[l] && (!cts_q[l] || cts_ctrl_idle_i[l]);
   end
 
-  // Job fields, the current pass, the output position and the status of each lane.
-  for (genvar l = 0; l < LANES; l++) begin : gen_job
+  // Status and retry bit of each lane.
+  for (genvar l = 0; l < LANES; l++) begin : gen_status
     always_ff @(posedge clk_i) begin
       if (lane_accept[l]) begin
-        job_id_q[l]    <= job_i.job_id;
-        alg_q[l]       <= job_i.alg;
-        op_q[l]        <= job_i.op;
-        slot_q[l]      <= job_i.ctx_slot[CTX_SLOT_W-1:0];
-        retry_q[l]     <= job_i.retry;
-        part_q[l]      <= dec_part;
-        sqz_job_q[l]   <= dec_sqz;
-        save_sqz_q[l]  <= dec_save_sqz;
-        plain_q[l]     <= job_resident ? cm_plain_q[l] : dec_plain;
-        cont_q[l]      <= dec_cont;
-        first_q[l]     <= dec_first && dec_mac;
-        mac_q[l]       <= dec_supported && dec_mac;
-        kmac_q[l]      <= dec_kmac;
-        xof_q[l]       <= job_i.flags.xof;
-        pass_q[l]      <= dec_pass;
-        tree_q[l]      <= dec_tree;
-        cts_q[l]       <= dec_supported && dec_cts;
-        src_empty_q[l] <= (job_i.src_len == '0);
-        src_cts_q[l]   <= dec_pass;
-        s_len_q[l]     <= job_i.aux_len1;
-        key_slot_q[l]  <= job_i.key_slot;
-        out_len_q[l]   <= dec_out_len;
-        rate_q[l]      <= alg_block_bytes(job_i.alg);
-        avail_q[l]     <= alg_block_bytes(job_i.alg);
-        skip_q[l]      <= job_resident ? cm_pos_q[l] : 8'd0;
-        pos_q[l]       <= '0;
-        out_rem_q[l]   <= dec_out_len;
-        mid_q[l]       <= 1'b0;
-        fb_pass_q[l]   <= dec_outer;
-        fb_len_q[l]    <= alg_digest_bytes(job_i.alg);
-        status_q[l]    <= dec_supported ? ST_OK : ST_UNSUPPORTED;
-        detail_q[l]    <= '0;
-      end else begin
-        if (key_ok[l]) begin
-          key_len_q[l] <= key_ctrl_rsp_len_i[l];
-          key_gen_q[l] <= key_ctrl_rsp_gen_i[l];
-        end
-        if (rst_ok[l] && !pass_q[l]) begin
-          plain_q[l] <= ctx_lane_meta_i.flags[1];
-          skip_q[l]  <= ctx_lane_meta_i.sqz_pos;
-        end
-        // A pass taken from the chain and tree sequencer.
-        if (pass_gnt[l]) begin
-          mid_q[l]     <= (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
-          fb_pass_q[l] <= !cts_ctrl_pass_i[l].last;
-          fb_len_q[l]  <= cts_ctrl_pass_i[l].fb_bytes;
-        end
-        // The HMAC outer pass: message from the cts, output DIGEST.
-        if (start_gnt[l] && outer_q[l]) begin
-          src_cts_q[l] <= 1'b1;
-        end
-        if ((ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START)) begin
-          fb_pass_q[l] <= 1'b0;
-        end
-        // Entering the output of a squeeze part: the rest of the saved block, or (used up)
-        // a whole block after the permutation.
-        if ((ls_q[l] == LS_ABSORB) && (ls_d[l] == LS_OUTPUT) && sqz_job_q[l]) begin
-          if (skip_q[l] == rate_q[l]) begin
-            skip_q[l] <= '0;
-          end else begin
-            avail_q[l] <= rate_q[l] - skip_q[l];
-          end
-        end
-        if (lane_gnt_i[l] && lane_digest_o[l] && (ls_q[l] == LS_OUTPUT) && !fb_pass_q[l]) begin
-          out_rem_q[l] <= rem_after[l];
-          pos_q[l]     <= skip_q[l] + chunk_bytes[l];
-          skip_q[l]    <= '0;
-          avail_q[l]   <= rate_q[l];
-        end
-        if (kill_evt[l]) begin
-          status_q[l] <= kill_status[l];
-          detail_q[l] <= kill_detail[l];
-        end
+        retry_q[l]  <= job_i.retry;
+        status_q[l] <= dec_supported ? ST_OK : ST_UNSUPPORTED;
+        detail_q[l] <= '0;
+      end else if (kill_evt[l]) begin
+        status_q[l] <= kill_status[l];
+        detail_q[l] <= kill_detail[l];
       end
     end
-
-    // Kept context: metadata of the last save (or restore) of the lane.
-    always_ff @(posedge clk_i) begin
-      if ((ls_q[l] == LS_SAVE) && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
-        cm_alg_q[l]      <= alg_q[l];
-        cm_op_q[l]       <= op_q[l];
-        cm_sqz_q[l]      <= save_sqz_q[l];
-        cm_pos_q[l]      <= pos_q[l];
-        cm_plain_q[l]    <= plain_q[l];
-        cm_slot_q[l]     <= slot_q[l];
-        cm_key_slot_q[l] <= key_slot_q[l];
-        cm_key_gen_q[l]  <= key_gen_q[l];
-      end
-    end
-
-    assign cm_wide[l] = !alg_is_sha256_family(cm_alg_q[l]);
   end
+
+  // -----------------------------------------------------------------------------------------
+  // Job fields, current pass, output position and kept-context metadata
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_lane u_lane (
+      .clk_i             (clk_i),
+      .lane_accept_i     (lane_accept),
+      .job_i             (job_i),
+      .job_resident_i    (job_resident),
+      .dec_supported_i   (dec_supported),
+      .dec_sqz_i         (dec_sqz),
+      .dec_part_i        (dec_part),
+      .dec_cont_i        (dec_cont),
+      .dec_first_i       (dec_first),
+      .dec_mac_i         (dec_mac),
+      .dec_kmac_i        (dec_kmac),
+      .dec_pass_i        (dec_pass),
+      .dec_tree_i        (dec_tree),
+      .dec_cts_i         (dec_cts),
+      .dec_outer_i       (dec_outer),
+      .dec_plain_i       (dec_plain),
+      .dec_save_sqz_i    (dec_save_sqz),
+      .dec_out_len_i     (dec_out_len),
+      .lane_in_pass_i    (in_pass),
+      .lane_in_save_i    (in_save),
+      .lane_init_done_i  (init_done_q),
+      .lane_outer_i      (outer_q),
+      .lane_to_output_i  (out_begin),
+      .lane_to_outer_i   (to_outer),
+      .lane_digest_gnt_i (digest_gnt),
+      .lane_start_gnt_i  (start_gnt),
+      .lane_pass_gnt_i   (pass_gnt),
+      .lane_rst_ok_i     (rst_ok),
+      .lane_save_ok_i    (save_ok),
+      .cts_ctrl_pass_i   (cts_ctrl_pass_i),
+      .key_ok_i          (key_ok),
+      .key_ctrl_rsp_len_i(key_ctrl_rsp_len_i),
+      .key_ctrl_rsp_gen_i(key_ctrl_rsp_gen_i),
+      .ctx_lane_meta_i   (ctx_lane_meta_i),
+      .job_id_o          (job_id_q),
+      .job_alg_o         (alg_q),
+      .job_slot_o        (slot_q),
+      .job_part_o        (part_q),
+      .job_sqz_o         (sqz_job_q),
+      .job_save_sqz_o    (save_sqz_q),
+      .job_mac_o         (mac_q),
+      .job_kmac_o        (kmac_q),
+      .job_pass_o        (pass_q),
+      .job_tree_o        (tree_q),
+      .job_cts_o         (cts_q),
+      .job_src_cts_o     (src_cts_q),
+      .job_mid_o         (mid_q),
+      .job_fb_pass_o     (fb_pass_q),
+      .pos_used_o        (sqz_used),
+      .pos_more_o        (rem_more),
+      .pos_final_gnt_o   (final_gnt),
+      .lane_sqz_cmd_o    (lane_sqz_cmd_o),
+      .late_job_o        (late_job),
+      .lane_ctx_o        (lane_ctx_o),
+      .cm_match_o        (cm_match),
+      .cm_key_bad_o      (cm_key_bad),
+      .cm_wide_o         (cm_wide)
+  );
 
 endmodule
