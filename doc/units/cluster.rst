@@ -29,7 +29,13 @@ Files
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
      - job acceptance, lane state per pass (sessions, residency, MAC, HMAC outer pass,
-       CHAIN/TREE passes), padding starts after the accept cycle, kills
+       CHAIN/TREE passes), padding starts after the accept cycle, kills, core-command and
+       save/restore requests of the lanes
+   * - ``hce_cluster_lane``
+     - job fields of both lanes (loaded on accept), the current pass, the output position
+       (bytes left, squeeze skip and position), the kept context's metadata and its residency
+       and key compares; the padding job of a lane's later start, the squeeze command and the
+       save/restore fields
    * - ``hce_cluster_dec``
      - job decode: lane rule, functions of the build (``FEATURES``), session part, start
        descriptors of the sequencer, padding unit and chain and tree sequencer
@@ -520,7 +526,8 @@ MAC, CHAIN and TREE passes were added; ``make synth-core`` was not run on this r
 of the whole cluster, node stack included, was stopped after 15 minutes in ABC). The new and
 changed controller modules were synthesized on their own with the same script and settings
 (``BUILD_DIR=... bash syn/synth_unit.sh <module> rtl/core/core.f,rtl/cluster/cluster.f eclk``):
-``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job);
+``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job; measured
+before its job fields moved into ``hce_cluster_lane``, which it instantiates);
 ``hce_cluster_issue`` 472 cells, +1,205.1 ps; ``hce_cluster_key`` 534 cells, +1,349.8 ps;
 ``hce_cluster_out`` 861 cells, +1,191.7 ps; no negative setup or hold slack.
 
