@@ -36,9 +36,9 @@ module hce_cluster_lane
     input  logic              [LANES-1:0]                  lane_in_pass_i,      // LS_PASS
     input  logic              [LANES-1:0]                  lane_in_save_i,      // LS_SAVE
     input  logic              [LANES-1:0]                  lane_init_done_i,    // INIT granted
-    input  logic              [LANES-1:0]                  lane_outer_i,        // outer next
-    input  logic              [LANES-1:0]                  lane_to_output_i,    // output now
-    input  logic              [LANES-1:0]                  lane_to_outer_i,     // outer next
+    input  logic              [LANES-1:0]                  lane_outer_i,        // outer due
+    input  logic              [LANES-1:0]                  lane_to_output_i,    // to output
+    input  logic              [LANES-1:0]                  lane_to_outer_i,     // to outer
     input  logic              [LANES-1:0]                  lane_digest_gnt_i,   // DIGEST
     input  logic              [LANES-1:0]                  lane_start_gnt_i,    // pad start
     input  logic              [LANES-1:0]                  lane_pass_gnt_i,     // pass taken
