@@ -583,7 +583,10 @@ test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with F
 FEAT_TREE set); test_chain_perf measures 3,177
 eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
 (``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
-the top-level HMAC and KMAC tests were not run with it.
+the top-level HMAC and KMAC tests were not run with it. After ``hce_cluster_lane`` was split
+out of ``hce_cluster_ctrl``, the default set (19 tests at each of ``AXI_DATA_W=128`` and 64)
+and, on Datacenter-RoT, test_smoke, test_chain, test_hmac, test_kmac, test_sessions and
+test_pair_unpair passed with the same simulated time per test as before the split.
 
 Not in this build
 -----------------
