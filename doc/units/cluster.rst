@@ -564,6 +564,11 @@ the tree sequencer); the lane rules with TREE outside the pairing class.
 Verification
 ------------
 
+After ``hce_cluster_lane`` was split out of ``hce_cluster_ctrl``, the default set (19 tests at
+each of ``AXI_DATA_W=128`` and 64) and, on Datacenter-RoT, test_smoke, test_chain, test_hmac,
+test_kmac, test_sessions and test_pair_unpair passed with the same simulated time per test as
+before the split.
+
 ``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
 functions, every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (``test_cluster_key_status``,
 ``test_cluster_mac``, ``test_cluster_mac_session``, ``test_cluster_chain`` and
@@ -583,10 +588,7 @@ test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with F
 FEAT_TREE set); test_chain_perf measures 3,177
 eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
 (``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
-the top-level HMAC and KMAC tests were not run with it. After ``hce_cluster_lane`` was split
-out of ``hce_cluster_ctrl``, the default set (19 tests at each of ``AXI_DATA_W=128`` and 64)
-and, on Datacenter-RoT, test_smoke, test_chain, test_hmac, test_kmac, test_sessions and
-test_pair_unpair passed with the same simulated time per test as before the split.
+the top-level HMAC and KMAC tests were not run with it.
 
 Not in this build
 -----------------
