@@ -29,7 +29,13 @@ Files
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
      - job acceptance, lane state per pass (sessions, residency, MAC, HMAC outer pass,
-       CHAIN/TREE passes), padding starts after the accept cycle, kills
+       CHAIN/TREE passes), padding starts after the accept cycle, kills, core-command and
+       save/restore requests of the lanes
+   * - ``hce_cluster_lane``
+     - job fields of both lanes (loaded on accept), the current pass, the output position
+       (bytes left, squeeze skip and position), the kept context's metadata and its residency
+       and key compares; the padding job of a lane's later start, the squeeze command and the
+       save/restore fields
    * - ``hce_cluster_dec``
      - job decode: lane rule, functions of the build (``FEATURES``), session part, start
        descriptors of the sequencer, padding unit and chain and tree sequencer
@@ -57,7 +63,9 @@ Files
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
 128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
 function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN`` or ``FEAT_TREE`` bit clear ends
-ST_UNSUPPORTED, as REG_FEATURE tells software; ``STACK_ENTRIES`` (64): the tree sequencer's
+ST_UNSUPPORTED, as REG_FEATURE tells software (``hce_eng_top`` keeps the default, which sets
+all four bits, so every cluster of this build runs HMAC, KMAC, CHAIN and TREE jobs);
+``STACK_ENTRIES`` (64): the tree sequencer's
 node stack (checked there).
 
 Interface
@@ -480,9 +488,10 @@ Sequencer
 
 Per lane, a start loads the segment flags (auxiliary, source) and the job; the shared command
 register takes the lanes round-robin, and a start competes in its own cycle with the segment
-and job from the start itself, so its first command can load the register at once. Each lane counts the commands it issued and the last beats it
-received. A 128-bit beat is cut into its lower and upper word (upper only when the beat holds
-more than 8 bytes); bytes above the count are zeroed. A poisoned beat is accepted and not
+and job from the start itself, so its first command can load the register at once. Each lane counts
+the commands it issued and the last beats it received. A 128-bit beat is cut into its lower and
+upper word (upper only when the beat holds more than 8 bytes); bytes above the count are zeroed. A
+poisoned beat is accepted and not
 forwarded; the lane reports poison once and drains (accepts and drops every beat, pops its
 word FIFO) until the last beat of every issued command is in. A word already offered to a
 full FIFO stays offered until taken, then is dropped by the drain, so the FIFO handshake is
@@ -525,7 +534,8 @@ MAC, CHAIN and TREE passes were added; ``make synth-core`` was not run on this r
 of the whole cluster, node stack included, was stopped after 15 minutes in ABC). The new and
 changed controller modules were synthesized on their own with the same script and settings
 (``BUILD_DIR=... bash syn/synth_unit.sh <module> rtl/core/core.f,rtl/cluster/cluster.f eclk``):
-``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job);
+``hce_cluster_ctrl`` 4,375 cells, worst slack +763.9 ps (job port to the padding job; measured
+before its job fields moved into ``hce_cluster_lane``, which it instantiates);
 ``hce_cluster_issue`` 472 cells, +1,205.1 ps; ``hce_cluster_key`` 534 cells, +1,349.8 ps;
 ``hce_cluster_out`` 861 cells, +1,191.7 ps; no negative setup or hold slack.
 
@@ -541,10 +551,10 @@ per-lane status channels, at most one status register taken per cycle; the lane 
 acceptance (a 64-bit or Keccak job offered on lane 0 only, accepted only with both lanes idle;
 a SHA-224/256 job only beside SHA-224/256); non-zero read-command lengths, squeeze byte counts
 and core lane masks; DATA byte counts 1..8; one job per output burst; sequencer and padding
-starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to words 0..20 with both
-halves or to a schedule-word pair with one half; and the padding invariants listed in
-:doc:`padding`. The common binds check the word, block-order
-and squeeze-order FIFOs. For sessions: handshake hold on the context-store request, requests
+starts together, on an idle sequencer lane, and at most one lane at a time; block-buffer writes to
+words 0..20 with both halves or to a schedule-word pair with one half; and the padding invariants
+listed in :doc:`padding`. The common binds check the word, block-order and squeeze-order FIFOs. For
+sessions: handshake hold on the context-store request, requests
 inside the slot layout with ``set_valid`` only on a WRITE of the metadata word, and restore
 writes into the padding unit only for a lane held for its restore (such a write is the one
 buffer write allowed into a held half).
@@ -561,6 +571,11 @@ the tree sequencer); the lane rules with TREE outside the pairing class.
 
 Verification
 ------------
+
+After ``hce_cluster_lane`` was split out of ``hce_cluster_ctrl``, the default set (19 tests at
+each of ``AXI_DATA_W=128`` and 64) and, on Datacenter-RoT, test_smoke, test_chain, test_hmac,
+test_kmac, test_sessions and test_pair_unpair passed with the same simulated time per test as
+before the split.
 
 ``make -C dv/unit/cluster`` (CI, both widths) runs the default set with the package's
 functions, every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (``test_cluster_key_status``,
@@ -580,8 +595,12 @@ cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (test_sessions, t
 test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with FEAT_CHAIN and
 FEAT_TREE set); test_chain_perf measures 3,037
 eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
-(``CFG=secure_boot``) test_chain and test_tree pass; the other Secure-boot top-level tests and
-the top-level HMAC and KMAC tests were not run with it.
+(``CFG=secure_boot``) test_chain and test_tree pass. Since this cluster was merged, the
+top-level default set (``dv/top/Makefile``, run by ``make ci`` on both configurations) includes
+test_chain, test_tree, test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid,
+test_chain_perf, test_tree_perf, test_hmac, test_kmac, test_mac_sessions, test_key_status,
+test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load; of these only
+test_chain_perf at Datacenter-RoT is listed in ``dv/known_failures.txt`` (the miss above).
 
 Not in this build
 -----------------

@@ -80,18 +80,18 @@ enables, in the cycle the word arrives. So
 T_(i+1) is the template with bytes fb_off .. fb_off + fb_len - 1 replaced by step i's output
 (the template bytes outside that range never change), then patched with counter i + 1.
 
-Pass i + 1 is offered as soon as T_i has been sent, without waiting for step i's feedback:
-the controller takes it at step i's DIGEST grant and starts CORE_INIT with the midstate and
-the padding start while the squeeze unit copies the digest and sends the feedback. A flag set
-by T_i's last word and cleared by the last feedback byte (or a kill) marks the feedback as
-due; while it is set, T_(i+1) streams its words before word ``fb_off / 8`` (bytes no feedback
-byte of step i can change) and holds at that word. Buffer words from ``fb_off / 8`` on are
-written only by the feedback, so a word sent before it reads final bytes; the held word loads
-in the cycle of the last feedback word, the bytes that word writes taken from the buffer's
-write data (a bypass in front of the word select). The last word is held as well, so a pass's message
-never ends before the previous feedback is in and the feedback pointers, reloaded by each
-non-final pass's last word, never move while a feedback is being written. The last pass takes
-no feedback; the job is done once its message has been sent.
+Pass i + 1 is offered as soon as T_i has been sent, without waiting for step i's feedback: the
+controller takes it at step i's DIGEST grant and starts CORE_INIT with the midstate and the
+padding start while the squeeze unit copies the digest and sends the feedback. A flag set by
+T_i's last word and cleared by the last feedback byte (or a kill) marks the feedback as due;
+while it is set, T_(i+1) streams its words before word ``fb_off / 8`` (bytes no feedback byte of
+step i can change) and holds at that word. The feedback never writes a buffer word before
+``fb_off / 8``, so a word sent before it reads final bytes; the held word loads in the cycle of
+the last feedback word, the bytes that word writes taken from the buffer's write data (a bypass
+in front of the word select). The last word is held as well, so a pass's message never ends
+before the previous feedback is in and the feedback pointers, reloaded by each non-final pass's
+last word, never move while a feedback is being written. The last pass takes no feedback; the
+job is done once its message has been sent.
 
 HMAC outer message. The start (op OP_HMAC) waits for the inner digest: ``digest_bytes`` bytes
 of feedback at offset 0, without a counter. Once they are in the buffer the digest is streamed
@@ -162,9 +162,11 @@ both the overlap and the hold occur.
 For the chains target of the requirements (16 SHA-256 chains of 15 steps in 2,500 eclk on 8
 lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the controller's
 pass start (now overlapping the digest copy and the fb squeeze), the feedback words and the
-held words through the padding unit into the block buffer before the next CORE_BLOCK; the
-figure is measured by ``make -C dv/top TESTCASE=test_chain_perf``
-(``perf_datacenter_rot_test_chain_perf.txt``).
+held words through the padding unit into the block buffer before the next CORE_BLOCK. The
+cluster-level test measures it per paired SHA-256 step (``test_cluster_chain``, see
+:doc:`cluster`), and ``make -C dv/top TESTCASE=test_chain_perf``
+(``perf_datacenter_rot_test_chain_perf.txt``) measures 3,037 eclk for the 16 chains at
+Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.txt``).
 
 Timing
 ------
@@ -181,7 +183,8 @@ hold slack +48 ps. The lane-1 configuration
 that sets the parameter (the script takes no parameters; the wrapper is not part of the
 project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps; not run again. Inside the cluster
 the feedback port and the pass ready come through the output mux and the controller; their
-paths are the cluster's synthesis run's.
+paths are the cluster's synthesis run's, and ``make synth-core`` has not been run since the
+cluster instantiated the unit (see :doc:`cluster`).
 
 Verification
 ------------
@@ -229,22 +232,26 @@ one-writer rule.
        1, a held word last feedback word + 1); words sent while feedback is due and words
        held both occur.
 
-Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 passes;
-offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency:
-675 words, 378 held, 126 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random:
-341 passes; offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early).
-Two one-line faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are
-caught by all 6 tests: the hold only at the last word, and the hold one word late (from word
-``fb_off / 8 + 1``); they were run before the bypass was added. The other fault runs were made before the pass was offered ahead of the
-feedback.
-One-line faults run against the whole set: the counter ranges applied in the other order
-(4 tests fail) and the counter not stepped (6 fail) are caught; the feedback write not dropped
-in a kill cycle survives and is equivalent (the write lands in a buffer that every later job
-overwrites before it reads it: a CHAIN job loads its whole template, an HMAC job its whole
-digest, and no later job starts in that cycle). A clip of the feedback byte enables to the
-bytes still due also survived (the squeeze unit sends exactly fb_len bytes) and was removed
-from the RTL.
+Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 passes; offsets:
+1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency: 675 words,
+378 held, 126 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random: 341 passes;
+offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early). Two one-line
+faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are caught by all 6
+tests: the hold only at the last word, and the hold one word late (from word ``fb_off / 8 +
+1``); they were run before the bypass was added. The other fault runs were made before the pass
+was offered ahead of the feedback. One-line faults run against the whole set: the counter ranges
+applied in the other order (4 tests fail) and the counter not stepped (6 fail) are caught; the
+feedback write not dropped in a kill cycle survives and is equivalent (the write lands in a
+buffer that every later job overwrites before it reads it: a CHAIN job loads its whole template,
+an HMAC job its whole digest, and no later job starts in that cycle). A clip of the feedback
+byte enables to the bytes still due also survived (the squeeze unit sends exactly fb_len bytes)
+and was removed from the RTL.
 
-Not built in this release: the cluster does not instantiate the unit yet (the controller's
-pass sequence, the output mux's feedback routing and the ``to_cts`` template path are the
-cluster's); no CHAIN or HMAC job runs at the cluster or top level.
+In the cluster: ``hce_cluster`` instantiates one unit per lane (lane 0 with ``TMPL_WORDS`` =
+``BLK_WORDS``, lane 1 with 8, SHA-224/256 templates only); the controller's pass sequence, the
+output mux's feedback routing and the ``to_cts`` template path are the cluster's (see
+:doc:`cluster`). CHAIN and HMAC jobs run at the cluster level (``make -C dv/unit/cluster``,
+``test_cluster_chain``, ``test_cluster_mac``) and at the top level in the default set
+(``test_chain``, ``test_cts_ctx_invalid``, ``test_chain_perf``, ``test_hmac``,
+``test_mac_sessions``) on both configurations; ``test_chain_perf`` misses its target at
+Datacenter-RoT and is listed in ``dv/known_failures.txt``.

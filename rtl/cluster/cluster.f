@@ -9,6 +9,7 @@ hce_cts_tree_stack.sv
 hce_cts_tree_msg.sv
 hce_cts_tree_out.sv
 hce_cts_tree_rd.sv
+hce_cts_tree_ctl.sv
 hce_cts_tree.sv
 hce_pad.sv
 hce_cts_chain.sv
@@ -16,6 +17,7 @@ hce_cluster_status.sv
 hce_cluster_dec.sv
 hce_cluster_kill.sv
 hce_cluster_key.sv
+hce_cluster_lane.sv
 hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
