@@ -168,8 +168,8 @@ figure without a requirement is printed by its test as INFO.
 | SHA-512, eclk per 1024-bit block, 4 KiB messages, one cluster | <= 88 | 84.0 | `make -C dv/unit/cluster perf` |
 | dual-lane SHA-256, eclk per two 512-bit blocks, 4 KiB messages, one cluster | <= 72 | 68.06 | `make -C dv/unit/cluster perf` |
 | SHAKE256, eclk per 1088-bit block, 4 KiB messages, one cluster | <= 28 | 24.0 | `make -C dv/unit/cluster perf` |
-| dual-lane SHA-256 at the top level, eclk per two 512-bit blocks per core, 40 queued 4 KiB SHA-256 jobs (eight or more eligible) | <= 72 | 69.68 (worst core 70.02; Secure-boot 69.07) | `make -C dv/top perf` (`test_pair_perf`) |
-| pairing rate: share of SHA-224/256 blocks run with both lanes busy | INFO | 96.8 % (40 SHA-256 jobs), 81.0 % (random mix with every algorithm) | `make -C dv/top perf` (`test_pair_perf`, `test_pair_mix`) |
+| dual-lane SHA-256 at the top level, eclk per two 512-bit blocks per core, 40 queued 4 KiB SHA-256 jobs (eight or more eligible) | <= 72 | 69.79 (worst core 70.24) | `make -C dv/top perf` (`test_pair_perf`) |
+| pairing rate: share of SHA-224/256 blocks run with both lanes busy | INFO | 96.7 % (40 SHA-256 jobs), 81.0 % (random mix with every algorithm), 80.4 % (HMAC jobs) | `make -C dv/top perf` (`test_pair_perf`, `test_pair_mix`); `make -C dv/top TESTCASE=test_hmac` |
 | 64-byte SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 320 | 309 (Secure-boot: 316) | `make -C dv/top perf` (`test_latency`) |
 | aclk cycles with valid read data, four SHAKE256 4 KiB jobs, 100-cycle memory | >= 75 % | 100 % over the data phase (91.1 % from the first AR) | `make -C dv/top perf` (`test_read_util`) |
 | completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
@@ -179,6 +179,9 @@ figure without a requirement is printed by its test as INFO.
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
+| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 3,037 MISS (101.2 per step per lane, 8 lanes, 99.6 % of the blocks paired) | `make -C dv/top perf` (`test_chain_perf`) |
+| 4,096-leaf SHA-256 tree (two-block node template), eclk per node; dual-lane share | INFO | 160.5 per node (80.2 per block); 0 % (a tree runs on lane 0) | `make -C dv/top perf` (`test_tree_perf`) |
+| 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +386 ps, eclk +466 ps, hold +27 / +17 ps; 711,180 cells (91,248 flops) and 7 RAM macros, 109,428 um2 | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
@@ -203,13 +206,16 @@ Not built yet:
   midstate register without a context-store read.
 
 Measured misses and weaknesses:
-- Chain target missed: 16 SHA-256 chains of 15 steps with one cached midstate take CHAIN_FIG
-  eclk against the requirement's 2,500 (`make -C dv/top perf`, `test_chain_perf`), CHAIN_STEP
+- Chain target missed: 16 SHA-256 chains of 15 steps with one cached midstate take 3,037
+  eclk against the requirement's 2,500 (`make -C dv/top perf`, `test_chain_perf`), 101.2
   eclk per step per lane with 99.6 % of the blocks paired, against the architecture's budget of
   72 eclk per paired step. Per step, beyond the 68-cycle paired block: the digest copy and the
   feedback of both lanes through the squeeze unit, the pass hand-over and the padding unit's
   16 cycles of block-buffer writes for the two lanes, none of which can overlap the block,
-  because the next step's block depends on this step's digest. CHAIN_ATTEMPTS
+  because the next step's block depends on this step's digest. Two attempts were made: the
+  first design (3,177 eclk) and an early offer of the next pass with only the words that carry
+  feedback bytes held back (3,037); what is left is the squeeze unit's feedback of the two
+  lanes one after the other and the padding unit's one-lane-per-cycle block-buffer writes.
 - The RAS of the chain path: the core's 512-bit midstate register has no parity, so an upset in
   it corrupts every later step of the job unseen (the state bank's lanes carry parity).
 - Spill: at most two spill bursts per core are in flight in the write DMA, and a spill AW that
