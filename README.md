@@ -150,7 +150,7 @@ The test command is `make ci` (lint, test, elab). `bash .ci/run` installs the Py
 of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, slang, Yosys with
 read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
 `make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
-both clocks, about 42 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
+both clocks, about 45 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
 `make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing
 `FLOW_HOME` with the ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
 them, FIFO, credit counter and scrub controller); `make -C dv/unit/<unit>` for one unit
@@ -174,7 +174,7 @@ figure without a requirement is printed by its test as INFO.
 | aclk cycles with valid read data, four SHAKE256 4 KiB jobs, 100-cycle memory | >= 75 % | 100 % over the data phase (91.1 % from the first AR) | `make -C dv/top perf` (`test_read_util`) |
 | completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
 | resident-context hits and aclk saved per session part | INFO | back to back 13 of 13 hits, interleaved 0 of 27; SHA3-512 77-byte parts 166.7 vs 182.6 aclk (15.9 saved), SHA-512 128-byte parts 0.1 saved (the restore hides behind the source read) | `make -C dv/top perf` (`test_ctx_residency`) |
-| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells | `make synth-core` |
+| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run; `make synth` gives 140,393 to 141,913 cells per cluster now) | `make synth-core` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
@@ -182,7 +182,7 @@ figure without a requirement is printed by its test as INFO.
 | 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 3,037 MISS (101.2 per step per lane, 8 lanes, 99.6 % of the blocks paired) | `make -C dv/top perf` (`test_chain_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; dual-lane share | INFO | 160.5 per node (80.2 per block); 0 % (a tree runs on lane 0) | `make -C dv/top perf` (`test_tree_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
-| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +386 ps, eclk +466 ps, hold +27 / +17 ps; 711,180 cells (91,248 flops) and 7 RAM macros, 109,428 um2 | `make synth` |
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +433 ps, eclk +90 ps, hold +27 / +17 ps; 922,141 cells (124,280 flops) and 11 RAM macros, 144,152 um2 (measured on the integrated design before the two module splits and the chain sequencer's early pass offer landed) | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
@@ -245,7 +245,11 @@ Measured misses and weaknesses:
   waits (up to about 50 eclk per part). After reset the context store takes no request for
   NUM_CONTEXTS x 64 eclk (4,096 at Datacenter-RoT) while its RAM is zeroed.
 - The core cluster grew from 69,357 to 88,335 cells with the session paths (`make
-  synth-core`); the growth was not analysed.
+  synth-core`) and to about 141,000 cells with the chain and tree sequencers (two template
+  buffers, the tree's 256-byte template buffer and stack map), the key port and the MAC passes
+  (`make synth`); the growth was not analysed unit by unit, and `make synth-core` was not re-run.
+  The whole top level meets eclk by +90 ps only: its worst path runs from the key store's beat
+  FIFO through the cluster's key port into the padding unit's byte counter.
 - Scrubbing: a double-bit word that a scrubber finds before a job reads it gives two error-log
   records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
   bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
@@ -264,9 +268,8 @@ Measured misses and weaknesses:
   not in CI; CI runs a deterministic sample of it, and the sweep to 2 KiB passed once.
 - Timing: all figures are before placement; `make synth` keeps every unit as its own module
   (optimization does not cross unit boundaries) and times the RAM macros with the platform's
-  fakeram figures; its worst paths are the completion writer's hold register into the write
-  DMA's job completion (aclk) and a cluster's word FIFO into the padding unit's session state
-  (eclk). No placement, routing, fast corner or hold-after-CTS figures exist.
+  fakeram figures; its worst paths are an AXI BID input into the write DMA's job completion
+  (aclk) and the key store's beat FIFO into a padding unit's byte counter (eclk). No placement, routing, fast corner or hold-after-CTS figures exist.
 - Later sign-off targets of the requirements are not in the build yet: coverage (90 % lines
   and branches and the test plan's cover points), formal in CI (`make formal` proves the
   arbiters, synchronous FIFO, credit counter and scrub controller but is not part of `make
