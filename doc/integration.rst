@@ -357,12 +357,13 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` on an earlier design (context store, key store and key-load path,
-sessions, pairing, retry, RAS paths, the bus domain split into ``hce_bus_dma`` and the register
-slice below), before placement. The run was made before the padding unit was split into its
-sub-modules and before the clusters instantiated the chain and tree sequencers and gained the
-key use and the MAC passes; none of these is in it, and the design of this release has not been
-synthesized since. Cells are ASAP7 standard cells; the seven RAM macros are counted apart.
+Figures of ``make synth`` on the integrated design of this release (every function: the chain
+and tree sequencers with the node stacks, the key store and the clusters' key use, the MAC
+passes, the split padding unit), before placement. The run was made before the two later
+module splits (``hce_cluster_lane`` out of the cluster controller, ``hce_cts_tree_ctl`` out of
+the tree sequencer; the same logic) and the chain sequencer's early pass offer (about 1,200
+cells more in each chain sequencer in its unit run) landed; those are not in it. Cells are
+ASAP7 standard cells; the eleven RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -370,28 +371,32 @@ synthesized since. Cells are ASAP7 standard cells; the seven RAM macros are coun
    * - Figure
      - Value
    * - whole block
-     - 711,180 cells (91,248 flops), area 109,428 um2 with the macros
+     - 922,141 cells (124,280 flops), area 144,152 um2 with the macros
    * - RAM macros
      - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_1p_128x72`` (key store),
-       ``hce_tech_ram_2p_256x138`` (read reorder buffer), 4 x ``hce_tech_ram_2p_32x137``
-       (descriptor buffer)
+       4 x ``hce_tech_ram_2p_512x72`` (node stacks), ``hce_tech_ram_2p_256x138`` (read
+       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
    * - per unit (cells)
-     - cluster 88,819 to 89,705 each, ``hce_cdc`` 76,834 (with the key-load FIFO), read DMA
-       71,769, queue manager 47,812, write DMA 40,123, dispatcher 40,018, CSR block with RAS
-       27,396, key store 13,823, completion writer 11,747, RAS event collector 7,747, context
-       store 6,685, AXI port mux 5,283, top-level glue 1,864 (the key-load arbiter among it),
-       engine registers 1,762, output arbiter 745, engine command mux 621, read-command arbiter
-       312, reset 19
+     - cluster 140,393 to 141,913 each, ``hce_cdc`` 76,834, read DMA 76,069, queue manager
+       47,624, dispatcher 39,984, write DMA 39,892, CSR block with RAS 27,514, key store 13,850,
+       completion writer 11,682, RAS event collector 7,629, context store 6,689, AXI port mux
+       5,352, top-level glue 1,864, engine registers 1,762, output arbiter 745, engine command
+       mux 621, read-command arbiter 312, reset 19
    * - aclk setup
-     - worst slack +386 ps, TNS 0: ``m_axi_bid[0]`` into the write DMA's job-completion output
-       (``u_wdma/job_cpl_o[16]``)
+     - worst slack +433 ps, TNS 0: ``m_axi_bid[0]`` into the write DMA's job-completion output
+       (``u_wdma/job_cpl_o[23]``)
    * - eclk setup
-     - worst slack +466 ps, TNS 0: a cluster's sequencer word FIFO into the padding unit's
-       session register (``u_seq.gen_lane[1].u_word_fifo.rd_ptr_q`` to ``pad_ctx_sess[319]``)
+     - worst slack +90 ps, TNS 0: the key store's beat FIFO through a cluster's key port into
+       the padding unit's byte counter (``u_key_store/u_fetch.gen_stream[0].u_beat_fifo.rd_ptr_q``
+       to ``gen_cluster[0].u_cluster/pad_ctx_sess[319]``)
    * - hold
      - worst slack +17 ps (eclk), +27 ps (aclk)
    * - run
-     - about 36 minutes
+     - about 44 minutes
+
+The previous run of the target, before the chain and tree sequencers and the MAC passes were in
+the clusters, measured 711,180 cells (91,248 flops) and seven RAM macros, aclk +386 ps and eclk
++466 ps (clusters 88,819 to 89,705 cells each).
 
 The previous run of the target, before the key store, measured 673,604 cells (85,672 flops)
 and six RAM macros, aclk +367 ps and eclk +386 ps.
