@@ -79,8 +79,6 @@ module hce_cts_tree_stack
   logic         [RAM_ADDR_W-1:0] ram_wr_addr;
   logic         [    WORD_W-1:0] ram_wr_data;
   hce_ecc_evt_t                  ram_evt;
-  hce_ecc_inj_t                  ram_inj;
-  logic                          inj_used_q;
   logic                          sc_init_done;
   logic                          sc_rd_req;
   logic         [RAM_ADDR_W-1:0] sc_rd_addr;
@@ -123,21 +121,7 @@ module hce_cts_tree_stack
   assign ram_wr_data = usr_wr ? usr_wr_data : sc_wb_data;
 
   // Injection targets the next user write: a scrub write-back or initialization write never
-  // takes it. One flip per arm: the gate closes when it fires and opens when arm drops.
-  always_comb begin
-    ram_inj     = inj_i;
-    ram_inj.arm = inj_i.arm & ~inj_used_q & ~sc_wb_gnt;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_used_q <= 1'b0;
-    end else if (!inj_i.arm) begin
-      inj_used_q <= 1'b0;
-    end else if (inj_fired_o) begin
-      inj_used_q <= 1'b1;
-    end
-  end
+  // takes it (the wrapper's inj_skip_i); one flip per arm (the wrapper's one-shot).
 
   // ---------------------------------------------------------------------------------------------
   // RAM and scrubber
@@ -155,7 +139,8 @@ module hce_cts_tree_stack
       .rd_addr_i  (ram_rd_addr),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .inj_i      (ram_inj),
+      .inj_i      (inj_i),
+      .inj_skip_i (sc_wb_gnt),
       .inj_fired_o(inj_fired_o),
       .evt_o      (ram_evt)
   );

@@ -5,7 +5,9 @@
 //            cycle rd_valid_o is high. Injection: while inj_i.arm is high, the first write
 //            after it rose has code bit inj_i.bit_a (and inj_i.bit_b when inj_i.dbl) inverted,
 //            and inj_fired_o is high in that write's cycle; the injection then waits for arm
-//            to go low before it can fire again. Bit indexes >= CODE_W flip nothing.
+//            to go low before it can fire again. A write with inj_skip_i (the owner's scrub
+//            write-back or initialization write) never takes it. Bit indexes >= CODE_W flip
+//            nothing.
 // Latency  : rdata_o, rvalid_o and evt_o 2 cycles after a read request (RAM cycle, registered
 //            decode). A write is visible to a read in the next cycle or later.
 // Handshake: none; one access (read or write) per cycle. Words must be written before they are
@@ -28,6 +30,7 @@ module hce_ecc_ram_1p
     output logic         [    DATA_W-1:0] rdata_o,      // corrected read data
     // Error injection and events
     input  hce_ecc_inj_t                  inj_i,        // injection request
+    input  logic                          inj_skip_i,   // this cycle's write takes no injection
     output logic                          inj_fired_o,  // injection applied to this cycle's write
     output hce_ecc_evt_t                  evt_o         // error event of the read on rd_data_o
 );
@@ -78,7 +81,7 @@ module hce_ecc_ram_1p
       .code_o(wr_code)
   );
 
-  assign inj_fire = inj_i.arm & ~inj_done_q & wr_en;
+  assign inj_fire = inj_i.arm & ~inj_done_q & wr_en & ~inj_skip_i;
 
   always_comb begin
     for (int unsigned b = 0; b < CODE_W; b++) begin

@@ -5,7 +5,9 @@
 //            cycle rd_valid_o is high. Injection: while inj_i.arm is high, the first write
 //            after it rose has code bit inj_i.bit_a (and inj_i.bit_b when inj_i.dbl) inverted,
 //            and inj_fired_o is high in that write's cycle; the injection then waits for arm
-//            to go low before it can fire again. Bit indexes >= CODE_W flip nothing.
+//            to go low before it can fire again. A write with inj_skip_i (the owner's scrub
+//            write-back or initialization write) never takes it. Bit indexes >= CODE_W flip
+//            nothing.
 // Latency  : read data, rd_valid_o and evt_o 2 cycles after rd_en_i (RAM cycle, registered
 //            decode). A write is visible to a read issued in the next cycle or later.
 // Handshake: none; a read and a write may be issued every cycle, not to the same address in the
@@ -30,6 +32,7 @@ module hce_ecc_ram_2p
     output logic         [    DATA_W-1:0] rd_data_o,    // corrected read data
     // Error injection and events
     input  hce_ecc_inj_t                  inj_i,        // injection request
+    input  logic                          inj_skip_i,   // this cycle's write takes no injection
     output logic                          inj_fired_o,  // injection applied to this cycle's write
     output hce_ecc_evt_t                  evt_o         // error event of the read on rd_data_o
 );
@@ -75,7 +78,7 @@ module hce_ecc_ram_2p
       .code_o(wr_code)
   );
 
-  assign inj_fire = inj_i.arm & ~inj_done_q & wr_en_i;
+  assign inj_fire = inj_i.arm & ~inj_done_q & wr_en_i & ~inj_skip_i;
 
   always_comb begin
     for (int unsigned b = 0; b < CODE_W; b++) begin

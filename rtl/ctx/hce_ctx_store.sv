@@ -90,8 +90,6 @@ module hce_ctx_store
   logic         [    WORD_W-1:0]                 sc_wb_data;
   logic                                          sc_wb_gnt;
   logic         [RAM_ADDR_W-1:0]                 sc_uncorr_addr;
-  hce_ecc_inj_t                                  ram_inj;
-  logic                                          inj_used_q;
   // Read tags: decode (s2) and result (s3) cycles
   logic                                          usr_v_s2_q;
   logic                                          usr_v_s3_q;
@@ -163,23 +161,7 @@ module hce_ctx_store
   assign ram_wr_data = wr_valid_s1 ? wr_data_s1 : sc_wb_data;
 
   // Injection targets the next cluster WRITE: a scrub write-back or initialization write never
-  // takes it. One flip per arm: the gate closes when it fires and opens when arm drops, so the
-  // masked cycles do not re-open the wrapper's own one-shot.
-  always_comb begin
-    ram_inj     = inj_i;
-    ram_inj.arm = inj_i.arm & ~inj_used_q & ~sc_wb_gnt;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_used_q <= 1'b0;
-    end else if (!inj_i.arm) begin
-      inj_used_q <= 1'b0;
-    end else if (inj_fired_o) begin
-      inj_used_q <= 1'b1;
-    end
-  end
-
+  // takes it (the wrapper's inj_skip_i); one flip per arm (the wrapper's one-shot).
   hce_ecc_ram_2p #(
       .DATA_W(WORD_W),
       .DEPTH (DEPTH)
@@ -193,7 +175,8 @@ module hce_ctx_store
       .rd_addr_i  (ram_rd_addr),
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
-      .inj_i      (ram_inj),
+      .inj_i      (inj_i),
+      .inj_skip_i (sc_wb_gnt),
       .inj_fired_o(inj_fired_o),
       .evt_o      (ram_evt)
   );

@@ -477,6 +477,7 @@ module hce_rdma
       .rd_valid_o (ram_rd_valid),
       .rd_data_o  (ram_rd_data),
       .inj_i      (buf_inj),
+      .inj_skip_i (1'b0),
       .inj_fired_o(inj_fired_o),
       .evt_o      (buf_evt)
   );

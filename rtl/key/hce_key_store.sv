@@ -100,8 +100,6 @@ module hce_key_store
   logic                                      ram_rvalid;
   logic         [     WORD_W-1:0]            ram_rdata;
   hce_ecc_evt_t                              ram_evt;
-  hce_ecc_inj_t                              ram_inj;
-  logic                                      inj_used_q;
   // Scrub
   logic                                      sc_rd_req;
   logic         [   RamAddrW-1:0]            sc_rd_addr;
@@ -261,21 +259,7 @@ module hce_key_store
   assign ram_wdata = op_wr ? op_wr_data : sc_wb_data;
 
   // Injection targets the next load or zeroize write; a scrub write-back or initialization
-  // write never takes it. One flip per arm, as in the context store.
-  always_comb begin
-    ram_inj     = inj_i;
-    ram_inj.arm = inj_i.arm && !inj_used_q && op_wr;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_used_q <= 1'b0;
-    end else if (!inj_i.arm) begin
-      inj_used_q <= 1'b0;
-    end else if (inj_fired_o) begin
-      inj_used_q <= 1'b1;
-    end
-  end
+  // write never takes it (the wrapper's inj_skip_i); one flip per arm (the wrapper's one-shot).
 
   hce_ecc_ram_1p #(
       .DATA_W(WORD_W),
@@ -289,7 +273,8 @@ module hce_key_store
       .wdata_i    (ram_wdata),
       .rvalid_o   (ram_rvalid),
       .rdata_o    (ram_rdata),
-      .inj_i      (ram_inj),
+      .inj_i      (inj_i),
+      .inj_skip_i (!op_wr),
       .inj_fired_o(inj_fired_o),
       .evt_o      (ram_evt)
   );

@@ -196,6 +196,7 @@ module hce_qm_desc_buf
         .rd_valid_o (bank_rd_valid[b]),
         .rd_data_o  (bank_rd_data[b]),
         .inj_i      (bank_inj),
+        .inj_skip_i (1'b0),
         .inj_fired_o(bank_fired[b]),
         .evt_o      (bank_evt[b])
     );

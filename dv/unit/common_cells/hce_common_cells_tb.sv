@@ -262,6 +262,7 @@ module hce_common_cells_tb #(
       .rd_valid_o (sc_ram_rd_valid),
       .rd_data_o  (sc_ram_rd_data),
       .inj_i      (sc_inj_i),
+      .inj_skip_i (1'b0),
       .inj_fired_o(sc_inj_fired_o),
       .evt_o      (sc_evt_o)
   );

@@ -47,6 +47,7 @@ class EccRam:
             d.req_i.value = 0
             d.we_i.value = 0
         d.inj_i.value = 0
+        d.inj_skip_i.value = 0
 
     async def step(self, wr=None, rd=None, inj=None):
         """One cycle: wr=(addr, data), rd=addr, inj=(arm, dbl, bit_a, bit_b). Returns fired."""
