@@ -54,11 +54,13 @@ package hce_pkg;
   // Operations, algorithms and flags (descriptor byte 0, 1, 2)
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [7:0] {
-    OP_HASH  = 8'd0,  // SHA-2, SHA-3, SHAKE, cSHAKE over the source buffer
-    OP_HMAC  = 8'd1,  // HMAC over a SHA-2 algorithm, key from a key slot
-    OP_KMAC  = 8'd2,  // KMAC128/256 (alg CSHAKE128/256), key from a key slot
-    OP_CHAIN = 8'd3,  // iterated hash over a patched one-block template
-    OP_TREE  = 8'd4   // pairwise reduction of leaves to a root
+    OP_HASH   = 8'd0,  // SHA-2, SHA-3, SHAKE, cSHAKE over the source buffer
+    OP_HMAC   = 8'd1,  // HMAC over a SHA-2 algorithm, key from a key slot
+    OP_KMAC   = 8'd2,  // KMAC128/256 (alg CSHAKE128/256), key from a key slot
+    OP_CHAIN  = 8'd3,  // iterated hash over a patched one-block template
+    OP_TREE   = 8'd4,  // pairwise reduction of leaves to a root
+    OP_SAMPLE = 8'd5   // rejection sampling of SHAKE output into coefficients below a modulus
+                       // (next release; DESC_INVALID until FEAT_SAMPLE is set)
   } hce_op_e;
 
   // bit 3 set: Keccak family. SHA-2 algorithms 0-5, Keccak algorithms 8-15.
@@ -142,6 +144,29 @@ package hce_pkg;
     logic [7:0]  rsvd;          // byte 50: reserved, zero
     logic [15:0] leaf_count;    // bytes 48-49: 1 to 4096
   } hce_tree_params_t;
+
+  // SAMPLE parameters (descriptor bytes 48-63), from byte 63 down to byte 48. The seed is the
+  // source buffer; alg is ALG_SHAKE128 or ALG_SHAKE256; out_len must equal
+  // coef_count * coef_bytes. Candidates of group_bits bits are taken least significant bit
+  // first from the XOF byte stream, masked to width_bits bits, and kept while below modulus.
+  typedef struct packed {
+    logic [55:0] rsvd;        // bytes 57-63: reserved, zero
+    logic [7:0]  coef_fmt;    // byte 56: [2:0] coefficient bytes (2 or 4), [5:4] value map
+                              // (hce_sample_map_e), other bits reserved, zero
+    logic [31:0] modulus;     // bytes 52-55: q, 1 <= q <= 2^width_bits
+    logic [7:0]  width_bits;  // byte 51: w, 1 <= w <= group_bits
+    logic [7:0]  group_bits;  // byte 50: g, one of 4, 8, 12, 16, 24
+    logic [15:0] coef_count;  // bytes 48-49: N, 1 to SAMPLE_COEF_MAX
+  } hce_sample_params_t;
+  localparam int unsigned SAMPLE_COEF_MAX = 1024;
+
+  // SAMPLE value map (coef_fmt[5:4]): the kept candidate as it is, or the half-byte maps of
+  // FIPS 204 RejBoundedPoly (eta - z for eta 4, eta - (z mod 5) for eta 2, by constant table).
+  typedef enum logic [1:0] {
+    SAMPLE_MAP_NONE = 2'd0,
+    SAMPLE_MAP_ETA2 = 2'd1,
+    SAMPLE_MAP_ETA4 = 2'd2
+  } hce_sample_map_e;
 
   // ---------------------------------------------------------------------------------------------
   // Completion status and record
@@ -444,6 +469,7 @@ package hce_pkg;
     RAM_KEY        = 4'd3,  // key store (eclk)
     RAM_NODE_STACK = 4'd4,  // node stacks, one per core (eclk)
     RAM_STATE_BANK = 4'd5,  // state-bank lane parity, one per core (eclk; not a RAM)
+    RAM_MIDSTATE   = 4'd6,  // CHAIN/TREE midstate storage parity, one per core (eclk)
     RAM_NONE       = 4'hF   // error-log records of errors that are not RAM errors
   } hce_ram_id_e;
   localparam int unsigned NUM_RAM_IDS = 6;
@@ -643,6 +669,8 @@ package hce_pkg;
   localparam int unsigned FEAT_INJ_ENG = 13;  // injection into the engine-domain RAMs and parity
   localparam int unsigned FEAT_IRQ_COAL = 14;  // CQ interrupt coalescing
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
+  localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
+  localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |

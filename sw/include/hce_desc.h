@@ -15,7 +15,8 @@ enum hce_op {
   HCE_OP_HMAC = 0x01,
   HCE_OP_KMAC = 0x02, /* alg CSHAKE128 = KMAC128, CSHAKE256 = KMAC256 */
   HCE_OP_CHAIN = 0x03,
-  HCE_OP_TREE = 0x04
+  HCE_OP_TREE = 0x04,
+  HCE_OP_SAMPLE = 0x05 /* next release: rejection sampling; DESC_INVALID until built */
 };
 
 /* Algorithm, descriptor byte 1 bits 3:0. Bit 3 set: Keccak family. 6 and 7 are invalid. */

@@ -54,6 +54,8 @@
 #define HCE_FEAT_INJ_ENG    (1u << 13) /* injection into engine RAMs and state-bank parity */
 #define HCE_FEAT_IRQ_COAL   (1u << 14) /* CQ interrupt coalescing */
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
+#define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
+#define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
 
 /* Per-queue block q at HCE_QREG(q, offset) */
 #define HCE_QREG_BASE       0x100u
@@ -164,6 +166,7 @@ enum hce_ram_id {
   HCE_RAM_KEY = 3,
   HCE_RAM_NODE_STACK = 4,
   HCE_RAM_STATE_BANK = 5,
+  HCE_RAM_MIDSTATE = 6, /* CHAIN/TREE midstate parity, one per core */
   HCE_NUM_RAM_IDS = 6,
   HCE_RAM_NONE = 15 /* error-log records of errors that are not RAM errors */
 };
