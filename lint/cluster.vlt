@@ -52,3 +52,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_se
 // store and the RAS event collector take them.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
+// The sampler takes the parameter fields it runs on; the reserved bytes and reserved format
+// bits are checked zero by the queue manager's decode.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_sampler.sv" -match "*'params_i'*"

@@ -22,4 +22,6 @@ hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
 hce_cluster_out.sv
+hce_sampler_pack.sv
+hce_sampler.sv
 hce_cluster.sv

@@ -1,0 +1,70 @@
+// hce_sampler_chk: protocol checker and cover points of the rejection sampler.
+// Function : output channel: a stalled word is held (valid and payload) unless the lane is
+//            killed; a burst once started has its next word offered in every cycle up to its
+//            burst_end (it never waits for input); DATA words of 2..8 bytes, even counts; the
+//            input is always taken once N are kept or after a kill. Cover points: candidates kept
+//            per squeeze word, 0 to the maximum of each group size (16, 8, 6, 4, 3).
+// Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
+// Handshake: observes only (bound with .* to the sampler's ports and stage signals).
+module hce_sampler_chk
+  import hce_pkg::*;
+(
+    input logic          clk_i,        // eclk
+    input logic          rst_ni,       // eclk reset, active low
+    input logic          kill_i,       // lane killed
+    input logic          full_o,       // N kept
+    input logic          killed_q,     // job killed
+    input logic          in_valid_i,   // squeeze word offered
+    input logic          in_ready_o,   // ... taken
+    input logic          out_valid_o,  // DATA word offered
+    input logic          out_ready_i,  // ... taken
+    input hce_out_word_t out_o,        // ... payload
+    input logic          s2_valid_q,   // compare row valid
+    input logic          s2_adv,       // ... moves on
+    input logic [    4:0] word_cnt,    // ... kept candidates of the word
+    input logic [    2:0] grp_q        // group size code (4, 8, 12, 16, 24)
+);
+
+  a_out_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i && !kill_i |=> out_valid_o || kill_i)
+  else $error("hce_sampler_chk: output word dropped before the transfer");
+
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && !out_ready_i && !kill_i |=> kill_i || $stable(out_o))
+  else $error("hce_sampler_chk: output word changed before the transfer");
+
+  // A started burst never waits for input: its next word is there in the next cycle.
+  a_burst_dense :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o && out_ready_i && !out_o.burst_end |=> out_valid_o || kill_i)
+  else $error("hce_sampler_chk: burst interrupted");
+
+  a_nbytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> (out_o.nbytes >= 4'd2) && (out_o.nbytes <= 4'd8) && !out_o.nbytes[0] &&
+                      (out_o.kind == OUT_DATA))
+  else $error("hce_sampler_chk: output word byte count out of range");
+
+  a_drain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (full_o || killed_q || kill_i) |-> in_ready_o)
+  else $error("hce_sampler_chk: input refused after N kept or after a kill");
+
+  // Kept candidates per word, per group size.
+  localparam int unsigned GRPS = 5;
+  localparam int unsigned MAX_KEPT[GRPS] = '{16, 8, 6, 4, 3};
+  for (genvar g = 0; g < GRPS; g++) begin : gen_cov_grp
+    for (genvar n = 0; n <= MAX_KEPT[g]; n++) begin : gen_cov_cnt
+      c_kept :
+      cover property (@(posedge clk_i) disable iff (!rst_ni)
+          s2_valid_q && s2_adv && (grp_q == 3'(g)) && (word_cnt == 5'(n)));
+    end
+  end
+
+  // Unused here: the input valid (the input has no sender-side rule for the sampler).
+  logic unused_in_valid;
+  assign unused_in_valid = in_valid_i;
+
+endmodule
