@@ -125,7 +125,7 @@ Payload types
      - 361
      - job for one lane of a core: retry and residency bits, job id, lane, operation,
        algorithm, flags, context and key slot, source and auxiliary ranges, resolved output
-       length, CHAIN/TREE parameters
+       length, CHAIN/TREE/SAMPLE parameters
    * - ``hce_rd_cmd_t``
      - ``hce_pkg``
      - 87
@@ -952,6 +952,27 @@ cSHAKE):
   whole node stack), and at least 2. A push that finds the limit reached first writes the oldest
   on-chip entry (stack depth d, counted from the bottom of the whole stack) to ``scratch_addr
   + 64 d`` (a spill burst), and an entry needed back is read from there (a spill read).
+
+SAMPLE (``hce_sample_params_t``; alg SHAKE128 or SHAKE256; flags first and last set, squeeze
+and xof clear; FEAT_SAMPLE):
+
+* decode: group_bits g in {4, 8, 12, 16, 24}; width_bits w 1..g; modulus q 1..2^w;
+  coef_count N 1..SAMPLE_COEF_MAX (1,024); coef_fmt[2:0] (bytes per coefficient) 2 or 4, 2 only
+  with q <= 2^16; coef_fmt[5:4] (map) SAMPLE_MAP_NONE, SAMPLE_MAP_ETA2 with g = w = 4 and
+  q = 15, or SAMPLE_MAP_ETA4 with g = w = 4 and q = 9; coef_fmt[3] and [7:6] and bytes 57-63
+  zero; aux_len0 = aux_len1 = 0 (detail 14); out_len = N x coefficient bytes (detail 11);
+  another algorithm detail 7, other flags detail 8. In a build without FEAT_SAMPLE op 5 is an
+  unknown operation (detail 5).
+* The seed is the source (src_len bytes). Candidate k is bits ``k g .. k g + g - 1`` of
+  SHAKE(seed), least significant bit of byte 0 first, ANDed with 2^w - 1; a candidate below q
+  is kept. The first N kept candidates, mapped (ETA2: 2 - (z mod 5); ETA4: 4 - z, two's
+  complement), are written as N little-endian coefficients of 2 or 4 bytes to dst_addr.
+  out_bytes = N x coefficient bytes.
+* Inside the cluster (see the cluster and sampler pages): a one-shot SHAKE job with an
+  unbounded output on lane 0; the squeeze words go through the cluster's rejection sampler,
+  whose coefficient words take their place at the output mux; the lane stops issuing PERMUTE
+  and DIGEST once the sampler holds N (``full_o``), and the STATUS word follows the sampler's
+  last word. A kill writes at most a prefix of the output (programming page, "SAMPLE jobs").
 
 HMAC (alg SHA-2, key_slot < NUM_KEYS): H((K || 0..) xor opad || H((K || 0..) xor ipad || m))
 of FIPS 198-1 with the key of the slot (0..64 bytes; no key is longer than a block of any

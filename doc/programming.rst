@@ -31,7 +31,8 @@ job completes ``DESC_INVALID``.
 =========  ======  ============  ==========================================================
 Bytes      Bits    Field         Meaning
 =========  ======  ============  ==========================================================
-0          8       op            0 HASH, 1 HMAC, 2 KMAC, 3 CHAIN, 4 TREE; others invalid
+0          8       op            0 HASH, 1 HMAC, 2 KMAC, 3 CHAIN, 4 TREE, 5 SAMPLE; others
+                                 invalid
 1 [3:0]    4       alg           algorithm, table below
 1 [7:4]    4       reserved      zero
 2 [0]      1       first         first part of a session: initialize the state
@@ -54,7 +55,7 @@ Bytes      Bits    Field         Meaning
 40-43      32      src_len       source bytes
 44-45      16      aux_len0      cSHAKE function-name bytes (N); CHAIN/TREE template bytes
 46-47      16      aux_len1      customization-string bytes (S) of cSHAKE and KMAC
-48-63      128     params        CHAIN or TREE parameters; zero for other operations
+48-63      128     params        CHAIN, TREE or SAMPLE parameters; zero for others
 =========  ======  ============  ==========================================================
 
 Session flags: a one-shot job has first and last set. first without last starts a session,
@@ -98,6 +99,22 @@ TREE parameters (``hce_tree_params_t``): leaf count 1..4096, the offsets of the 
 node height and the node index in the template, the node (and leaf) length, an on-chip stack
 limit and the scratch buffer address for node-stack spill. Leaf counts that are not a power of
 two give the left-balanced tree of RFC 6962 section 2.1.
+
+SAMPLE parameters (``hce_sample_params_t``):
+
+=========  ======  ============  ==========================================================
+Bytes      Bits    Field         Meaning
+=========  ======  ============  ==========================================================
+48-49      16      coef_count    N, coefficients written, 1..1024
+50         8       group_bits    g, bits per candidate: 4, 8, 12, 16 or 24
+51         8       width_bits    w, candidate bits kept after the mask, 1..g
+52-55      32      modulus       q, a candidate is kept when below q, 1..2^w
+56 [2:0]   3       coef_bytes    bytes per coefficient: 2 or 4
+56 [3]     1       reserved      zero
+56 [5:4]   2       map           value map: 0 none, 1 ETA2, 2 ETA4 (3 invalid)
+56 [7:6]   2       reserved      zero
+57-63      56      reserved      zero
+=========  ======  ============  ==========================================================
 
 Descriptor rules
 ----------------
@@ -172,6 +189,51 @@ KMAC (alg cSHAKE128 = KMAC128, cSHAKE256 = KMAC256; flag xof = KMACXOF): SP 800-
 slot's key, L = 8 out_len bits (right_encode(0) for KMACXOF), out_len 0 = 32 (KMAC128) or 64
 (KMAC256) bytes, any length otherwise. Sessions as cSHAKE: the prefixes in the first part,
 right_encode(L) in the last part; KMACXOF squeeze parts continue the output.
+
+SAMPLE jobs
+-----------
+
+SAMPLE (alg SHAKE128 or SHAKE256; flags first and last set, squeeze and xof clear):
+
+* decode (detail 7 for another algorithm, 8 for other flags, 11 for out_len, 14 for the
+  rest): g in {4, 8, 12, 16, 24}; ``1 <= w <= g``; ``1 <= q <= 2^w``; ``1 <= N <= 1024``;
+  coef_bytes 2 or 4, and 2 only with ``q <= 2^16`` (every kept value fits); map 0, or map 1
+  (ETA2) with g = w = 4 and q = 15, or map 2 (ETA4) with g = w = 4 and q = 9; reserved bits
+  and bytes zero; ``aux_len0 = aux_len1 = 0``; ``out_len = N x coef_bytes`` exactly. ctx_slot
+  and key_slot are not used. A build without FEAT_SAMPLE (REG_FEATURE bit 16) answers op 5
+  with DESC_INVALID detail 5 (unknown operation).
+* Function: the seed is the source buffer (src_len bytes, any length, 0 included; for example
+  rho || j || i, 34 bytes). The job computes the XOF stream ``SHAKE(seed)`` and reads it as a
+  bit string, least significant bit of byte 0 first; candidate k is bits ``k g .. k g + g - 1``
+  of it (a 12-bit candidate spans a byte and a half, a 24-bit one three bytes), ANDed with
+  ``2^w - 1``. A candidate z below q is kept, the others are dropped. The first N kept
+  candidates are the output, in stream order.
+* Value map: with map 0 the coefficient is z; with map 1 it is ``2 - (z mod 5)`` (z < 15),
+  with map 2 ``4 - z`` (z < 9): the CoeffFromHalfByte maps of FIPS 204 (RejBoundedPoly),
+  applied by a constant table.
+* Output: N coefficients of coef_bytes bytes each, little-endian, at dst_addr (any alignment);
+  a mapped value is written in two's complement (-1 is ``0xFFFF`` or ``0xFFFFFFFF``).
+  out_bytes = N x coef_bytes.
+* The XOF is squeezed one rate block at a time; no block after the one that holds the N-th
+  kept candidate is needed. The engine may have started up to two blocks beyond it; their
+  bytes are never written.
+* The standards' samplers are these settings: ML-KEM SampleNTT (FIPS 203): SHAKE128, g = w =
+  12, q = 3329, N = 256, 2 bytes; ML-DSA RejNTTPoly (FIPS 204): SHAKE128, g = 24, w = 23,
+  q = 8380417, N = 256, 4 bytes; ML-DSA RejBoundedPoly (FIPS 204): SHAKE256, g = w = 4, q = 15
+  with map 1 (eta = 2) or q = 9 with map 2 (eta = 4), N = 256, 2 or 4 bytes. The seed is the
+  standard's (rho || j || i for SampleNTT, rho || s || r for RejNTTPoly, rho' || r for
+  RejBoundedPoly, in the standard's byte order).
+* Errors: a bus or ECC error on the seed read ends the job DATA_BUS or DATA_ECC with no output
+  (the whole seed is absorbed before the first output word). A state-bank parity error in one
+  group is retried from the start (the write DMA rewinds the output; the retry writes the same
+  bytes); two groups, or a repeat in the retry, end the job STATE_PARITY. A write error ends it
+  WRITE_BUS and may leave part of the output written.
+* Abort and kill: a job that ends ABORTED (or STATE_PARITY) may have written a prefix of its
+  output: the coefficient words that left the cluster before the kill reached it (after the
+  abort reaches the cluster at most two more 8-byte words, the one in the cluster's output
+  register and the one loaded in that cycle), each holding the bytes the job writes there when
+  it completes. No byte past that prefix, and none past N x coef_bytes, is written. The prefix
+  may be empty.
 
 Completion record
 -----------------

@@ -118,7 +118,8 @@ Global registers
        [10] retry after a single-group parity error, [11] scrubbing of the descriptor and read
        buffers, [12] scrubbing of the engine-domain RAMs, [13] injection into the engine-domain
        RAMs and the state-bank parity, [14] CQ interrupt coalescing, [15] per-queue completion
-       and error counters; [31:16] read 0
+       and error counters, [16] SAMPLE jobs (rejection sampling; without it op 5 is
+       DESC_INVALID); [31:17] read 0
    * - 0x020
      - CTRL
      - RW

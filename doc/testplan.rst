@@ -848,3 +848,44 @@ Cover points
      - unit test test_csr_ereset (dv/unit/csr); implemented test test_ereset_axil (three
        streams of local and forwarded accesses across the reset beside job traffic; a lost
        response hangs a stream and fails the test by time-out)
+   * - SAMPLE_STANDARDS
+     - ML-KEM SampleNTT, ML-DSA RejNTTPoly and RejBoundedPoly (eta 2 and 4, with the value map)
+       on random seeds: every coefficient equals the standard's algorithm (FIPS 203, FIPS 204,
+       written byte by byte as there, hashlib's SHAKE)
+     - unit test test_sampler_standards (dv/unit/sampler); model test
+       test_hce_sample_model (dv/model); implemented tests test_sample, test_sample_perf
+   * - SAMPLE_EDGES
+     - every g with w = 1, w = g and q = 1 (w <= 8), q = 2^w; N ending exactly at a rate-block
+       end and one before (mid-word); N = 1 and N = 1,024; both XOFs and both sizes
+     - unit test test_sampler_edges (dv/unit/sampler); implemented test test_sample (random
+       sets with w and q at their edges)
+   * - SAMPLE_KEPT_PER_WORD
+     - cover points: candidates kept per squeeze word, every count from 0 to the maximum of
+       each g (16, 8, 6, 4, 3): the checker's ``c_kept`` cover properties and the bench's own
+       bins, which must all be hit
+     - unit test test_sampler_cover_kept_counts (dv/unit/sampler)
+   * - SAMPLE_BACKPRESSURE
+     - output stalls up to 90 % and input gaps: no word lost, repeated or reordered; a started
+       output burst is never interrupted (``a_burst_dense``)
+     - unit test test_sampler_backpressure (dv/unit/sampler); implemented test test_sample
+       (AXI backpressure on all five channels)
+   * - SAMPLE_MIXED
+     - SAMPLE jobs beside bulk hash and XOF jobs on every queue at once, both configurations
+     - implemented test test_sample
+   * - SAMPLE_DESC_INVALID
+     - DESC_INVALID with its detail for every bad SAMPLE parameter (algorithm, flags, out_len,
+       w, q, N, g, coefficient size, map and its g, w, q, reserved bits and bytes, auxiliary
+       lengths), between valid SAMPLE jobs
+     - implemented test test_sample_invalid
+   * - SAMPLE_ERRORS
+     - SLVERR and DECERR on the seed read (DATA_BUS, no output), a write error (WRITE_BUS), a
+       single state-bank parity flip (one retry, OK, one corrected count) and a double flip
+       (STATE_PARITY, log record), an abort mid-job (only a prefix of the coefficients
+       written), restart
+     - unit test test_sampler_kill (dv/unit/sampler); implemented test test_sample_errors
+   * - SAMPLE_RATE
+     - target: one SHAKE128 rate block per at most 28 eclk per core while sampling (ML-KEM
+       SampleNTT and ML-DSA RejNTTPoly, N = 1,024); INFO: eclk and aclk of one ML-KEM-768 and
+       one ML-DSA-65 matrix A over every queue, eclk per polynomial per core
+     - unit test test_sampler_throughput (dv/unit/sampler); implemented test
+       test_sample_perf (``make -C dv/top perf``)

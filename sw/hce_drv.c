@@ -146,6 +146,42 @@ int hce_desc_cshake(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t src,
   return HCE_OK;
 }
 
+/* The SAMPLE descriptor rules of the programming page ("SAMPLE jobs"). */
+static bool sample_params_ok(unsigned n, unsigned g, unsigned w, uint32_t q, unsigned cb,
+                             enum hce_sample_map map) {
+  if ((g != 4u) && (g != 8u) && (g != 12u) && (g != 16u) && (g != 24u)) return false;
+  if ((w == 0u) || (w > g) || (q == 0u) || (q > (1u << w))) return false;
+  if ((n == 0u) || (n > HCE_SAMPLE_COEF_MAX)) return false;
+  if ((cb != 2u) && (cb != 4u)) return false;
+  if ((cb == 2u) && (q > 0x10000u)) return false;
+  switch (map) {
+    case HCE_SAMPLE_MAP_NONE: return true;
+    case HCE_SAMPLE_MAP_ETA2: return (g == 4u) && (w == 4u) && (q == 15u);
+    case HCE_SAMPLE_MAP_ETA4: return (g == 4u) && (w == 4u) && (q == 9u);
+    default: return false;
+  }
+}
+
+int hce_desc_sample(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t seed,
+                    uint32_t seed_len, uint64_t dst, unsigned n, unsigned g, unsigned w,
+                    uint32_t q, unsigned coef_bytes, enum hce_sample_map map) {
+  if (((alg != HCE_ALG_SHAKE128) && (alg != HCE_ALG_SHAKE256)) ||
+      !sample_params_ok(n, g, w, q, coef_bytes, map)) {
+    return HCE_E_INVAL;
+  }
+  int rc = hce_desc_hash(d, alg, tag, seed, seed_len, dst, (uint32_t)(n * coef_bytes));
+  if (rc != HCE_OK) {
+    return rc;
+  }
+  d->op = HCE_OP_SAMPLE;
+  d->params.sample.coef_count = hce_le16((uint16_t)n);
+  d->params.sample.group_bits = (uint8_t)g;
+  d->params.sample.width_bits = (uint8_t)w;
+  d->params.sample.modulus = hce_le32(q);
+  d->params.sample.coef_fmt = (uint8_t)(coef_bytes | ((unsigned)map << 4));
+  return HCE_OK;
+}
+
 int hce_desc_session(hce_desc_t *d, uint8_t ctx_slot, uint8_t session) {
   const uint8_t session_bits = HCE_FLAG_FIRST | HCE_FLAG_LAST | HCE_FLAG_SQUEEZE;
   if ((d == NULL) || ((session & ~session_bits) != 0u) ||

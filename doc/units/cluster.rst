@@ -59,6 +59,9 @@ Files
      - payloads between sequencer, padding unit and controller
    * - ``hce_core``, ``hce_squeeze``
      - unified core and squeeze unit (see :doc:`core` and :doc:`squeeze`)
+   * - ``hce_sampler``, ``hce_sampler_pack``
+     - rejection sampler of SAMPLE jobs, between the squeeze unit and the output mux (see
+       :doc:`sampler`)
 
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
 128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
@@ -441,6 +444,44 @@ register, drops the lane's squeeze words from that cycle on. The squeeze unit of
 word of that copy in the same cycle, two cycles after the transfer (copy register, output
 register), so that word is dropped and never reaches the output register. A shorter squeeze
 path, or another register on the report path, would let a word of a corrupted digest out.
+
+SAMPLE jobs
+-----------
+
+A SAMPLE job (FEAT_SAMPLE) runs as a one-shot SHAKE128 or SHAKE256 HASH job on lane 0 with
+both lanes idle (the Keccak lane rule): the decode starts the sequencer (the seed is the
+source) and the padding unit in the accept cycle, the lane absorbs the seed and enters the
+output state with an unbounded output length, so every DIGEST is a whole rate block
+(``skip`` 0, ``nbytes`` = rate) with a CORE_PERMUTE before every chunk after the first. A
+SAMPLE job whose algorithm or flags this build does not run ends ST_UNSUPPORTED like any other
+(the queue manager's decode lets none through).
+
+Where the sampler sits: ``hce_cluster`` starts the sampler (``start_i``, with the job's id
+and ``params``) in the accept cycle of a SAMPLE job and ends it (``end_i``) when lane 0's
+STATUS word is loaded into the output register. While it is active, the squeeze unit's words
+go to the sampler (the squeeze unit's ``out_ready_i`` is the sampler's ``in_ready_o``) and the
+sampler's words take the squeeze words' place at the output mux (``out_fb_o`` low, lane 0), so
+the output register, its burst rule and the kill drop treat them as squeeze words.
+
+Stop: the sampler's ``full_o`` (N kept, registered) goes to the controller as
+``smp_ctrl_full_i``. In LS_OUTPUT the lane then requests no further PERMUTE or DIGEST
+(``lane_req_o`` low, so nothing is granted in that cycle) and goes to LS_CLEAR. A command
+granted before (at most one PERMUTE and one DIGEST, and at most two squeeze commands in
+flight) runs to its end; its words are taken and dropped by the sampler, so the squeeze unit
+and the core drain normally. The STATUS word waits, beside the usual conditions, for the
+sampler's ``idle_o`` (its last coefficient word has left; ANDed into lane 0's
+``lane_sqz_idle``), so it follows the job's last DATA word.
+
+Kill: ``kill_i`` of the sampler is lane 0's ``lane_kill_o`` (the kill event and the kill
+state). The sampler masks its output word in the kill cycle and drops everything held, so the
+kill rule above (at most two DATA words after ``abort_i``) applies to SAMPLE jobs unchanged
+and the words written are a prefix of the job's output. A parity retry restarts the job from
+its accept (the write DMA rewinds its output).
+
+Edits for SAMPLE outside the sampler, each a delimited block: ``hce_cluster_dec`` (SAMPLE
+decode: supported, padding start, unbounded output length), ``hce_cluster_ctrl``
+(``smp_ctrl_full_i``: the LS_OUTPUT request gate and the LS_OUTPUT to LS_CLEAR step) and
+``hce_cluster`` (the sampler instance, the squeeze/sampler select and the idle term).
 
 Clear policy
 ------------

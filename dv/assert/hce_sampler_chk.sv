@@ -9,20 +9,20 @@
 module hce_sampler_chk
   import hce_pkg::*;
 (
-    input logic          clk_i,        // eclk
-    input logic          rst_ni,       // eclk reset, active low
-    input logic          kill_i,       // lane killed
-    input logic          full_o,       // N kept
-    input logic          killed_q,     // job killed
-    input logic          in_valid_i,   // squeeze word offered
-    input logic          in_ready_o,   // ... taken
-    input logic          out_valid_o,  // DATA word offered
-    input logic          out_ready_i,  // ... taken
-    input hce_out_word_t out_o,        // ... payload
-    input logic          s2_valid_q,   // compare row valid
-    input logic          s2_adv,       // ... moves on
-    input logic [    4:0] word_cnt,    // ... kept candidates of the word
-    input logic [    2:0] grp_q        // group size code (4, 8, 12, 16, 24)
+    input logic                clk_i,        // eclk
+    input logic                rst_ni,       // eclk reset, active low
+    input logic                kill_i,       // lane killed
+    input logic                full_o,       // N kept
+    input logic                killed_q,     // job killed
+    input logic                in_valid_i,   // squeeze word offered
+    input logic                in_ready_o,   // ... taken
+    input logic                out_valid_o,  // DATA word offered
+    input logic                out_ready_i,  // ... taken
+    input hce_out_word_t       out_o,        // ... payload
+    input logic                s2_valid_q,   // compare row valid
+    input logic                s2_adv,       // ... moves on
+    input logic          [4:0] word_cnt,     // ... kept candidates of the word
+    input logic          [2:0] grp_q         // group size code (4, 8, 12, 16, 24)
 );
 
   a_out_held :
@@ -32,7 +32,9 @@ module hce_sampler_chk
 
   a_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o && !out_ready_i && !kill_i |=> kill_i || $stable(out_o))
+      out_valid_o && !out_ready_i && !kill_i |=> kill_i || $stable(
+      out_o
+  ))
   else $error("hce_sampler_chk: output word changed before the transfer");
 
   // A started burst never waits for input: its next word is there in the next cycle.

@@ -41,7 +41,7 @@ except ImportError:  # pragma: no cover - fallback behind the same call
 # ------------------------------------------------------------------------------------------------
 # Encodings (shared package: hce_op_e, hce_alg_e, hce_flags_t, hce_status_e, register map)
 # ------------------------------------------------------------------------------------------------
-OP_HASH, OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE = range(5)
+OP_HASH, OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE, OP_SAMPLE = range(6)
 
 ALG_CODE = {
     "sha224": 0, "sha256": 1, "sha384": 2, "sha512": 3, "sha512_224": 4, "sha512_256": 5,
@@ -694,8 +694,9 @@ class HceQueueModel:
 class HceTlm:
     """Reference model: predicts one completion per descriptor and checks ring invariants."""
 
-    def __init__(self, cfg: HceConfig, unsupported_ops=(OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE),
-                 sessions_supported: bool = False):
+    def __init__(self, cfg: HceConfig,
+                 unsupported_ops=(OP_HMAC, OP_KMAC, OP_CHAIN, OP_TREE, OP_SAMPLE),
+                 sessions_supported: bool = False, sample_built: bool = True):
         self.cfg = cfg
         self.queues = [HceQueueModel(q) for q in range(cfg.num_queues)]
         for qm in self.queues:
@@ -703,6 +704,9 @@ class HceTlm:
         self.err_ranges: List[HceErrRange] = []
         self.unsupported_ops = tuple(unsupported_ops)
         self.sessions_supported = sessions_supported
+        # The queue manager accepts SAMPLE descriptors in a build with FEAT_SAMPLE (else the
+        # operation is unknown, DESC_INVALID); the engine then runs them.
+        self.sample_built = sample_built
         self.engine_enabled = False
         self.ctx = HceCtxStore(cfg.num_contexts)
         self.keys = HceKeyStore(cfg.num_keys)
@@ -765,7 +769,7 @@ class HceTlm:
         """Every failing validation check as (detail code, reason), in check order; empty for
         a well-formed descriptor."""
         fails: List[Tuple[int, str]] = []
-        op_ok = d.op <= OP_TREE
+        op_ok = d.op <= OP_TREE or (d.op == OP_SAMPLE and self.sample_built)
         alg = ALG_NAME.get(d.alg)
         one_shot = (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) == \
             (FLAG_FIRST | FLAG_LAST)
@@ -788,6 +792,8 @@ class HceTlm:
                 fails.append((self.DETAIL_ALG_FOR_OP, "KMAC without cSHAKE128/256"))
             if d.op in (OP_CHAIN, OP_TREE) and alg in ("cshake128", "cshake256"):
                 fails.append((self.DETAIL_ALG_FOR_OP, "CHAIN/TREE over cSHAKE"))
+            if d.op == OP_SAMPLE and alg not in ("shake128", "shake256"):
+                fails.append((self.DETAIL_ALG_FOR_OP, "SAMPLE without SHAKE128/256"))
         if op_ok:
             bad_flags = False
             if d.op != OP_KMAC and d.flags & FLAG_XOF:
@@ -799,7 +805,7 @@ class HceTlm:
                     (d.op == OP_KMAC and d.flags & FLAG_XOF)
                 if not xof_alg:
                     bad_flags = True
-            if d.op in (OP_CHAIN, OP_TREE) and not one_shot:
+            if d.op in (OP_CHAIN, OP_TREE, OP_SAMPLE) and not one_shot:
                 bad_flags = True
             if bad_flags:
                 fails.append((self.DETAIL_FLAGS, "illegal flags"))
@@ -812,6 +818,8 @@ class HceTlm:
             if alg is not None and d.op != OP_KMAC and alg not in XOF_ALGS and \
                     d.out_len > DIGEST_BYTES[alg]:
                 fails.append((self.DETAIL_OUT_LEN, "out_len beyond the digest length"))
+            if d.op == OP_SAMPLE and d.out_len != sample_out_len(d):
+                fails.append((self.DETAIL_OUT_LEN, "SAMPLE out_len not N x coefficient bytes"))
         for name in ("src_addr", "dst_addr", "aux_addr"):
             if getattr(d, name) >> ADDR_W:
                 fails.append((self.DETAIL_ADDR, f"{name} above {ADDR_W} bits"))
@@ -822,6 +830,8 @@ class HceTlm:
             fails.append((self.DETAIL_OP_PARAMS, "chain parameters"))
         if d.op == OP_TREE and self._tree_bad(d, alg):
             fails.append((self.DETAIL_OP_PARAMS, "tree parameters"))
+        if op_ok and d.op == OP_SAMPLE and sample_params_bad(d, alg):
+            fails.append((self.DETAIL_OP_PARAMS, "sample parameters"))
         if d.op == OP_KMAC and d.aux_len0:
             fails.append((self.DETAIL_AUX_LEN, "KMAC with aux_len0 (S is aux_len1 bytes)"))
         return fails
@@ -918,6 +928,8 @@ class HceTlm:
             predict_mac(self, exp, d, mem_read)
         elif d.op in (OP_CHAIN, OP_TREE):
             predict_cts(self, exp, d, mem_read)
+        elif d.op == OP_SAMPLE:
+            predict_sample(self, exp, d, mem_read)
         elif d.op == OP_HASH and not self.sessions_supported and \
                 (d.flags & (FLAG_FIRST | FLAG_LAST | FLAG_SQUEEZE)) != (FLAG_FIRST | FLAG_LAST):
             exp.status = ST_UNSUPPORTED
@@ -1827,3 +1839,78 @@ def predict_cts(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
     if maybe:
         # an error on a spill entry that may or may not be spilled: accepted, not required
         allow_status(exp, *sorted(set(maybe)))
+
+
+# ------------------------------------------------------------------------------------------------
+# SAMPLE jobs (programming page, "SAMPLE jobs"): the seed is the source buffer, the output N
+# coefficients of the XOF stream kept below q (hce_sample_model)
+# ------------------------------------------------------------------------------------------------
+FEAT_SAMPLE = 16
+
+try:
+    import hce_sample_model as _sample_model
+except ImportError:  # pragma: no cover - the model lives beside this file
+    _sample_model = None
+
+
+@dataclasses.dataclass
+class HceSampleParams:
+    """hce_sample_params_t, descriptor bytes 48-63."""
+    coef_count: int = 256
+    group_bits: int = 12
+    width_bits: int = 12
+    modulus: int = 3329
+    coef_bytes: int = 2
+    coef_map: int = 0
+    fmt_rsvd: int = 0
+    rsvd: int = 0
+
+    def pack(self) -> bytes:
+        fmt = (self.coef_bytes & 0x7) | ((self.coef_map & 0x3) << 4) | self.fmt_rsvd
+        return (self.coef_count.to_bytes(2, "little") +
+                bytes([self.group_bits & 0xFF, self.width_bits & 0xFF]) +
+                (self.modulus & 0xFFFFFFFF).to_bytes(4, "little") + bytes([fmt & 0xFF]) +
+                self.rsvd.to_bytes(7, "little"))
+
+    @classmethod
+    def unpack(cls, p: bytes) -> "HceSampleParams":
+        return cls(coef_count=p[0] | (p[1] << 8), group_bits=p[2], width_bits=p[3],
+                   modulus=int.from_bytes(p[4:8], "little"), coef_bytes=p[8] & 0x7,
+                   coef_map=(p[8] >> 4) & 0x3, fmt_rsvd=p[8] & 0xC8,
+                   rsvd=int.from_bytes(p[9:16], "little"))
+
+
+def sample_out_len(d: HceDescriptor) -> int:
+    sp = HceSampleParams.unpack(d.params)
+    return sp.coef_count * sp.coef_bytes if sp.coef_bytes in (2, 4) else -1
+
+
+def sample_params_bad(d: HceDescriptor, alg: Optional[str]) -> bool:
+    """The SAMPLE parameter rules (and no auxiliary buffer)."""
+    sp = HceSampleParams.unpack(d.params)
+    return d.aux_len0 != 0 or d.aux_len1 != 0 or _sample_model.params_bad(
+        "shake128", sp.group_bits, sp.width_bits, sp.modulus, sp.coef_count, sp.coef_bytes,
+        sp.coef_map, sp.fmt_rsvd, sp.rsvd)
+
+
+def predict_sample(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
+                   mem_read: Callable[[int, int], bytes]) -> None:
+    """A valid SAMPLE job: DATA_BUS on a seed read error, WRITE_BUS on an output write error,
+    else the N coefficients."""
+    sp = HceSampleParams.unpack(d.params)
+    alg = ALG_NAME[d.alg]
+    out_len = sp.coef_count * sp.coef_bytes
+    if d.src_len and tlm._bus_err(d.src_addr, d.src_len, write=False):
+        exp.status = ST_DATA_BUS
+        return
+    seed = bytes(mem_read(d.src_addr, d.src_len)) if d.src_len else b""
+    exp.msg = seed
+    exp.dst_len = out_len
+    if tlm._bus_err(d.dst_addr, out_len, write=True):
+        exp.status = ST_WRITE_BUS
+        exp.out_bytes = None
+        return
+    exp.out_data = _sample_model.sample_bytes(alg, seed, sp.group_bits, sp.width_bits,
+                                              sp.modulus, sp.coef_count, sp.coef_bytes,
+                                              sp.coef_map)
+    exp.out_bytes = out_len

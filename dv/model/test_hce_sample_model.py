@@ -59,3 +59,34 @@ def test_params_word_layout():
     b = w.to_bytes(16, "little")
     assert b[0:2] == (256).to_bytes(2, "little") and b[2] == 12 and b[3] == 12
     assert b[4:8] == (3329).to_bytes(4, "little") and b[8] == 2 and b[9:] == bytes(7)
+
+
+def test_tlm_sample_validation_and_prediction():
+    import hce_tlm as t
+    tl = t.HceTlm(t.CONFIGS["datacenter_rot"], unsupported_ops=())
+    sp = t.HceSampleParams(coef_count=256, group_bits=12, width_bits=12, modulus=3329,
+                           coef_bytes=2)
+    seed = bytes(range(34))
+    mem = bytearray(4096)
+    mem[0x100:0x100 + 34] = seed
+
+    def desc(**kw):
+        base = dict(op=t.OP_SAMPLE, alg=t.ALG_CODE["shake128"], flags=t.FLAG_FIRST | t.FLAG_LAST,
+                    out_len=512, src_addr=0x100, src_len=34, dst_addr=0x800, params=sp.pack())
+        base.update(kw)
+        return t.HceDescriptor(**base)
+
+    assert tl.invalid_detail(desc()) is None
+    assert tl.invalid_detail(desc(alg=t.ALG_CODE["sha3_256"])) == tl.DETAIL_ALG_FOR_OP
+    assert tl.invalid_detail(desc(flags=t.FLAG_FIRST)) == tl.DETAIL_FLAGS
+    assert tl.invalid_detail(desc(out_len=510)) == tl.DETAIL_OUT_LEN
+    assert tl.invalid_detail(desc(aux_len1=1)) == tl.DETAIL_OP_PARAMS
+    bad = t.HceSampleParams(coef_count=256, group_bits=12, width_bits=13, modulus=3329,
+                            coef_bytes=2)
+    assert tl.invalid_detail(desc(params=bad.pack())) == tl.DETAIL_OP_PARAMS
+    tl.sample_built = False
+    assert tl.invalid_detail(desc()) == tl.DETAIL_OP
+    tl.sample_built = True
+    tl.queues[0].configure(0x10000, 0x20000, 4, 4, False, 1)
+    exp = tl.predict(0, 0, desc(), lambda a, n: mem[a:a + n])
+    assert exp.status == t.ST_OK and exp.out_data == m.pack(m.sample_ntt(seed), 2)

@@ -100,6 +100,15 @@
 #                             the outer pass; no destination byte written
 #   test_key_load_mix         CSR and sideband loads at once beside MAC traffic on every queue
 #   test_hmac_latency         64-byte HMAC-SHA-256 latency (INFO, no target; also `make perf`)
+# SAMPLE (rejection sampling) tests (in the default set):
+#   test_sample               SAMPLE jobs (ML-KEM, ML-DSA and random parameter sets) mixed with
+#                             bulk jobs on every queue, backpressure, reordering
+#   test_sample_invalid       DESC_INVALID for every bad SAMPLE parameter, between valid jobs
+#   test_sample_errors        seed read SLVERR/DECERR (DATA_BUS), output write error
+#                             (WRITE_BUS), state-bank parity single (retried) and double
+#                             (STATE_PARITY), abort mid-job (only a prefix written), restart
+#   test_sample_perf          eclk per SHAKE128 block while sampling (target <= 28), ML-KEM-768
+#                             and ML-DSA-65 matrix A in eclk and aclk, eclk per polynomial
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
@@ -135,8 +144,10 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
                  test_chain_perf test_tree_perf
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
+DEFAULT_TESTS += test_sample test_sample_invalid test_sample_errors test_sample_perf
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
+PERF_TESTS += test_sample_perf
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency

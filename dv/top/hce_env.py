@@ -178,7 +178,10 @@ class HceEnv(uvm_env):
         if (feat >> tlm.FEAT_SESSIONS) & 1:
             self.model.sessions_supported = True
         op_bits = ((tlm.OP_HMAC, tlm.FEAT_HMAC), (tlm.OP_KMAC, tlm.FEAT_KMAC),
-                   (tlm.OP_CHAIN, tlm.FEAT_CHAIN), (tlm.OP_TREE, tlm.FEAT_TREE))
+                   (tlm.OP_CHAIN, tlm.FEAT_CHAIN), (tlm.OP_TREE, tlm.FEAT_TREE),
+                   (tlm.OP_SAMPLE, tlm.FEAT_SAMPLE))
+        # SAMPLE: without the bit the queue manager does not know the operation.
+        self.model.sample_built = bool((feat >> tlm.FEAT_SAMPLE) & 1)
         self.model.unsupported_ops = tuple(
             op for op in self.model.unsupported_ops
             if not any(o == op and (feat >> bit) & 1 for o, bit in op_bits))

@@ -59,7 +59,7 @@ def invalid_cases(cfg: tlm.HceConfig):
         ("flags_rsvd6", {"flags_rsvd": 0x1}),
         ("flags_rsvd7", {"flags_rsvd": 0x2}),
         ("alg_rsvd", {"alg_rsvd": 0x8}),
-        ("op5", {"op": 5}),
+        ("op6", {"op": 6}),
         ("op255", {"op": 0xFF}),
         ("alg6", {"alg": 6}),
         ("alg7", {"alg": 7}),

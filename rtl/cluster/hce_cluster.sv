@@ -6,7 +6,8 @@
 //            beats in, digests and XOF output out as DATA words (plus the tree sequencer's spill
 //            bursts), then one STATUS word per job (hce_cluster_out). Each lane's padding
 //            message comes from the sequencer or from the chain/tree sequencer of its job;
-//            squeeze words of feedback DIGESTs go back to that sequencer.
+//            squeeze words of feedback DIGESTs go back to that sequencer. SAMPLE jobs send the
+//            XOF words through the rejection sampler (hce_sampler), which writes coefficients.
 // Latency  : out_o is registered; see the units for their own latencies.
 // Handshake: valid/ready on job, rd_cmd, rd (per lane), out, ctx_req, key_req and key_beat;
 //            ctx_rsp and key_rsp have no ready (one response per READ / ACQUIRE, in request
@@ -222,6 +223,22 @@ module hce_cluster
   hce_out_word_t                                        sqz_out_word;
   logic                                                 sqz_out_fb;
   logic              [  LANE_ID_W-1:0]                  sqz_out_lane;
+  // Squeeze unit -> rejection sampler (SAMPLE jobs) -> output mux
+  logic                                                 sqz_raw_valid;
+  logic                                                 sqz_raw_ready;
+  hce_out_word_t                                        sqz_raw_word;
+  logic                                                 sqz_raw_fb;
+  logic              [  LANE_ID_W-1:0]                  sqz_raw_lane;
+  logic                                                 smp_start;
+  logic                                                 smp_end;
+  logic                                                 smp_active;
+  logic                                                 smp_full;
+  logic                                                 smp_idle;
+  logic                                                 smp_in_ready;
+  logic                                                 smp_out_valid;
+  hce_out_word_t                                        smp_out_word;
+  logic              [      LANES-1:0]                  smp_ctrl_full;
+  logic              [      LANES-1:0]                  ctrl_sqz_idle;
   // Controller -> output mux, one STATUS register per lane
   logic              [      LANES-1:0]                  ctrl_out_status_valid;
   logic              [      LANES-1:0]                  out_ctrl_status_ready;
@@ -524,7 +541,7 @@ module hce_cluster
       .lane_drop_o            (lane_drop),
       .lane_blk_gnt_i         (lane_blk_gnt),
       .lane_untaken_i         (lane_untaken),
-      .lane_sqz_idle_i        (lane_sqz_idle),
+      .lane_sqz_idle_i        (ctrl_sqz_idle),
       .lane_pad_wait_o        (lane_pad_wait),
       .lane_save_req_o        (lane_save_req),
       .lane_rst_req_o         (lane_rst_req),
@@ -542,7 +559,8 @@ module hce_cluster
       .par_evt_o              (par_evt_o),
       .ctrl_out_status_valid_o(ctrl_out_status_valid),
       .out_ctrl_status_ready_i(out_ctrl_status_ready),
-      .ctrl_out_status_o      (ctrl_out_status)
+      .ctrl_out_status_o      (ctrl_out_status),
+      .smp_ctrl_full_i        (smp_ctrl_full)
   );
 
   hce_cluster_issue u_issue (
@@ -655,13 +673,53 @@ module hce_cluster
       .dig_valid_i(core_sqz_dig_valid),
       .dig_ready_o(sqz_core_dig_ready),
       .dig_words_i(core_sqz_dig_words),
-      .out_valid_o(sqz_out_valid),
-      .out_ready_i(sqz_out_ready),
-      .out_o      (sqz_out_word),
-      .out_fb_o   (sqz_out_fb),
-      .out_lane_o (sqz_out_lane),
+      .out_valid_o(sqz_raw_valid),
+      .out_ready_i(sqz_raw_ready),
+      .out_o      (sqz_raw_word),
+      .out_fb_o   (sqz_raw_fb),
+      .out_lane_o (sqz_raw_lane),
       .done_o     (sqz_ctrl_done)
   );
+
+  // -----------------------------------------------------------------------------------------
+  // Rejection sampler (SAMPLE jobs, lane 0 with both lanes idle): from the job's acceptance to
+  // its STATUS word every squeeze word goes to the sampler, and the sampler's coefficient
+  // words take the squeeze words' place at the output mux. The sampler takes every word
+  // without waiting on the output path while it has room; see the sampler's page.
+  // -----------------------------------------------------------------------------------------
+
+  assign smp_start = job_valid_i && job_ready_o && (job_i.op == OP_SAMPLE);
+  assign smp_end   = ctrl_out_status_valid[0] && out_ctrl_status_ready[0];
+
+  hce_sampler u_sampler (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (smp_start),
+      .job_id_i   (job_i.job_id),
+      .params_i   (hce_sample_params_t'(job_i.params)),
+      .end_i      (smp_end),
+      .kill_i     (lane_kill[0]),
+      .active_o   (smp_active),
+      .full_o     (smp_full),
+      .idle_o     (smp_idle),
+      .in_valid_i (sqz_raw_valid && smp_active),
+      .in_ready_o (smp_in_ready),
+      .in_data_i  (sqz_raw_word.data),
+      .out_valid_o(smp_out_valid),
+      .out_ready_i(sqz_out_ready),
+      .out_o      (smp_out_word)
+  );
+
+  assign sqz_out_valid = smp_active ? smp_out_valid : sqz_raw_valid;
+  assign sqz_out_word  = smp_active ? smp_out_word : sqz_raw_word;
+  assign sqz_out_fb    = !smp_active && sqz_raw_fb;
+  assign sqz_out_lane  = smp_active ? '0 : sqz_raw_lane;
+  assign sqz_raw_ready = smp_active ? smp_in_ready : sqz_out_ready;
+  // The lane's status also waits for the sampler's last coefficient word.
+  for (genvar l = 0; l < LANES; l++) begin : gen_smp_lane
+    assign smp_ctrl_full[l] = (l == 0) && smp_full;
+    assign ctrl_sqz_idle[l] = lane_sqz_idle[l] && ((l != 0) || smp_idle);
+  end
 
   // -----------------------------------------------------------------------------------------
   // Output mux and register

@@ -108,7 +108,9 @@ module hce_cluster_ctrl
     // Status words to the output mux, one register per lane
     output logic              [   LANES-1:0]                  ctrl_out_status_valid_o,  // offered
     input  logic              [   LANES-1:0]                  out_ctrl_status_ready_i,  // taken
-    output hce_out_word_t     [   LANES-1:0]                  ctrl_out_status_o         // words
+    output hce_out_word_t     [   LANES-1:0]                  ctrl_out_status_o,        // words
+    // Rejection sampler (SAMPLE jobs): N coefficients kept, no further output chunk
+    input  logic              [   LANES-1:0]                  smp_ctrl_full_i           // stop
 );
 
   typedef enum logic [2:0] {
@@ -415,7 +417,8 @@ module hce_cluster_ctrl
           lane_cmd_o[l].mid = mid_q[l];
         end
         LS_OUTPUT: begin
-          lane_req_o[l] = !kill_q[l];
+          // SAMPLE: once the sampler has N coefficients, no further PERMUTE or DIGEST.
+          lane_req_o[l] = !kill_q[l] && !smp_ctrl_full_i[l];
           if (need_permute_q[l]) begin
             lane_cmd_o[l].op = CORE_PERMUTE;
           end else begin
@@ -514,6 +517,9 @@ module hce_cluster_ctrl
             ls_d[l] = pass_q[l] ? LS_PASS : LS_START;
           end else if (final_gnt[l]) begin
             ls_d[l] = save_sqz_q[l] ? LS_SAVE : LS_CLEAR;
+          end else if (smp_ctrl_full_i[l]) begin
+            // SAMPLE: the chunks already issued drain into the sampler; the status waits.
+            ls_d[l] = LS_CLEAR;
           end
         end
         LS_SAVE: begin

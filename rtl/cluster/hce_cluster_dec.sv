@@ -6,7 +6,8 @@
 //            output length, and the descriptors started in the accept cycle: the sequencer job
 //            (cSHAKE N || S or KMAC S, then the source; the template of CHAIN and TREE to the
 //            chain and tree sequencer), the padding job of a HASH part and the chain and tree
-//            sequencer job.
+//            sequencer job. A SAMPLE job runs as a one-shot SHAKE job with an unbounded output
+//            (the sampler ends it).
 // Latency  : none (combinational).
 // Handshake: none.
 module hce_cluster_dec
@@ -54,8 +55,12 @@ module hce_cluster_dec
   logic [     16:0] aux_len;
   logic [LEN_W-1:0] digest_len;
   logic             xof_alg;
+  // SAMPLE: a one-shot SHAKE128/256 job whose XOF output goes to the sampler.
+  logic             op_sample;
+  logic             run_sample;
 
   assign op_hash = (job_i.op == OP_HASH);
+  assign op_sample = (job_i.op == OP_SAMPLE);
   assign hmac = (job_i.op == OP_HMAC);
   assign dec_kmac_o = (job_i.op == OP_KMAC);
   assign dec_tree_o = (job_i.op == OP_TREE);
@@ -80,7 +85,12 @@ module hce_cluster_dec
   assign run_kmac = dec_kmac_o && FEATURES[FEAT_KMAC] && is_cshake;
   assign run_pass = !is_cshake && !job_i.flags.xof && (dec_tree_o ? FEATURES[FEAT_TREE] :
       FEATURES[FEAT_CHAIN]);
-  assign dec_supported_o = alg_ok && (run_hash || run_hmac || run_kmac || (dec_pass_o && run_pass));
+  // SAMPLE runs as a one-shot SHAKE job (first and last, no squeeze or xof flag).
+  assign run_sample = op_sample && FEATURES[FEAT_SAMPLE] &&
+      ((job_i.alg == ALG_SHAKE128) || (job_i.alg == ALG_SHAKE256)) && !job_i.flags.xof &&
+      job_i.flags.first && job_i.flags.last && !job_i.flags.squeeze;
+  assign dec_supported_o = alg_ok && (run_hash || run_hmac || run_kmac ||
+      (dec_pass_o && run_pass) || run_sample);
 
   // Session part: squeeze wins; first + last is a one-shot job (no context). A CHAIN or TREE
   // job is always one-shot.
@@ -108,7 +118,9 @@ module hce_cluster_dec
   // Output length: 0 (never sent by the dispatcher) reads as the default; fixed-output modes
   // never output more than their digest.
   assign digest_len = LEN_W'(alg_digest_bytes(job_i.alg));
-  assign dec_out_len_o = ((job_i.out_len == '0) || (!xof_alg && (job_i.out_len > digest_len))) ?
+  // SAMPLE squeezes until the sampler has N coefficients: the XOF length is unbounded here.
+  assign dec_out_len_o = op_sample ? '1 :
+      ((job_i.out_len == '0) || (!xof_alg && (job_i.out_len > digest_len))) ?
       digest_len : job_i.out_len;
   // KMAC without the xof flag has nothing to continue: only KMACXOF saves its squeeze state.
   assign dec_save_sqz_o = xof_alg && cont && (sqz || job_i.flags.last) &&
@@ -120,7 +132,7 @@ module hce_cluster_dec
   // A squeeze part reads no data and frames nothing. A MAC part starts its padding once the
   // key store has answered (the key length frames the prefix); a CHAIN or TREE job per pass.
   assign dec_seq_start_o = dec_supported_o && !sqz;
-  assign dec_pad_start_o = dec_supported_o && !sqz && op_hash;
+  assign dec_pad_start_o = dec_supported_o && !sqz && (op_hash || op_sample);
 
   always_comb begin
     dec_seq_job_o          = '0;

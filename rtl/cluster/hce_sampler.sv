@@ -17,25 +17,25 @@
 module hce_sampler
   import hce_pkg::*;
 (
-    input  logic                                clk_i,       // eclk
-    input  logic                                rst_ni,      // eclk reset, active low
+    input  logic                              clk_i,        // eclk
+    input  logic                              rst_ni,       // eclk reset, active low
     // Job
-    input  logic                                start_i,     // SAMPLE job accepted
-    input  logic               [JOB_ID_W-1:0]   job_id_i,    // ... its job id
-    input  hce_sample_params_t                  params_i,    // ... its parameters
-    input  logic                                end_i,       // job's STATUS word loaded
-    input  logic                                kill_i,      // lane killed: flush, drop
-    output logic                                active_o,    // squeeze words come here
-    output logic                                full_o,      // N kept: stop squeezing
-    output logic                                idle_o,      // nothing held or due out
+    input  logic                              start_i,      // SAMPLE job accepted
+    input  logic               [JOB_ID_W-1:0] job_id_i,     // ... its job id
+    input  hce_sample_params_t                params_i,     // ... its parameters
+    input  logic                              end_i,        // job's STATUS word loaded
+    input  logic                              kill_i,       // lane killed: flush, drop
+    output logic                              active_o,     // squeeze words come here
+    output logic                              full_o,       // N kept: stop squeezing
+    output logic                              idle_o,       // nothing held or due out
     // Squeeze words
-    input  logic                                in_valid_i,  // squeeze word offered
-    output logic                                in_ready_o,  // ... taken
-    input  logic               [  WORD_W-1:0]   in_data_i,   // 8 XOF bytes, byte 0 in 7:0
+    input  logic                              in_valid_i,   // squeeze word offered
+    output logic                              in_ready_o,   // ... taken
+    input  logic               [  WORD_W-1:0] in_data_i,    // 8 XOF bytes, byte 0 in 7:0
     // Output words
-    output logic                                out_valid_o,  // DATA word offered
-    input  logic                                out_ready_i,  // ... taken
-    output hce_out_word_t                       out_o         // coefficients, little-endian
+    output logic                              out_valid_o,  // DATA word offered
+    input  logic                              out_ready_i,  // ... taken
+    output hce_out_word_t                     out_o         // coefficients, little-endian
 );
 
   localparam int unsigned CANDS = 16;  // candidates of one word at most (g = 4)
@@ -80,11 +80,11 @@ module hce_sampler
 
   function automatic int unsigned cut_step(hce_smp_cut_e cut);
     case (cut)
-      CUT_G4:                         return 4;
-      CUT_G8:                         return 8;
-      CUT_G16:                        return 16;
+      CUT_G4:                          return 4;
+      CUT_G8:                          return 8;
+      CUT_G16:                         return 16;
       CUT_G12_0, CUT_G12_1, CUT_G12_2: return 12;
-      default:                        return 24;
+      default:                         return 24;
     endcase
   endfunction
 
@@ -124,18 +124,18 @@ module hce_sampler
   // ---------------------------------------------------------------------------------------------
   // Job registers (loaded at start)
   // ---------------------------------------------------------------------------------------------
-  logic                         active_q;
-  logic                         killed_q;
-  logic         [ JOB_ID_W-1:0] job_id_q;
-  hce_smp_grp_e                 grp_q;
-  logic         [   CAND_W-1:0] mask_q;  // 2^w - 1 (and the group's own bits)
-  logic         [   CAND_W:0]   q_q;  // modulus, 1..2^24
-  logic         [   COEF_W-1:0] coef_n_q;
-  logic                         coef4_q;  // 4-byte coefficients
-  hce_sample_map_e              map_q;
-  hce_smp_grp_e                 grp_d;
-  logic         [   CAND_W-1:0] mask_d;
-  logic         [          4:0] w_clip;
+  logic                           active_q;
+  logic                           killed_q;
+  logic            [JOB_ID_W-1:0] job_id_q;
+  hce_smp_grp_e                   grp_q;
+  logic            [  CAND_W-1:0] mask_q;  // 2^w - 1 (and the group's own bits)
+  logic            [    CAND_W:0] q_q;  // modulus, 1..2^24
+  logic            [  COEF_W-1:0] coef_n_q;
+  logic                           coef4_q;  // 4-byte coefficients
+  hce_sample_map_e                map_q;
+  hce_smp_grp_e                   grp_d;
+  logic            [  CAND_W-1:0] mask_d;
+  logic            [         4:0] w_clip;
 
   always_comb begin
     case (params_i.group_bits)
@@ -192,16 +192,16 @@ module hce_sampler
   // Pipeline handshake: stage 1 (input word), stage 2 (compare row), stage 3 (compacted group,
   // offered to the packer). Words are dropped at the input once N are kept or after a kill.
   // ---------------------------------------------------------------------------------------------
-  logic                   s1_valid_q;
-  logic                   s2_valid_q;
-  logic                   s3_valid_q;
-  logic                   s3_ready;  // packer takes the group
-  logic                   s2_adv;
-  logic                   s1_adv;
-  logic                   in_take;
-  logic                   discard;
-  logic                   full_q;
-  logic                   flush;
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s3_ready;  // packer takes the group
+  logic s2_adv;
+  logic s1_adv;
+  logic in_take;
+  logic discard;
+  logic full_q;
+  logic flush;
 
   assign flush    = kill_i || killed_q || start_i;
   assign discard  = full_q || killed_q || kill_i || !active_q;
@@ -261,11 +261,11 @@ module hce_sampler
 
   // Candidates: fixed bit selects per cut (a 9-way select per candidate), then the mask and
   // one row of 16 parallel compares against q.
-  logic [EXT_W-1:0]              s1_ext;
-  logic [CANDS-1:0][CAND_W-1:0]  cand;
-  logic [CANDS-1:0]              cand_keep;
-  logic [CANDS-1:0][CAND_W-1:0]  cand_val;
-  logic [CNT_W-1:0]              cand_cnt;
+  logic [EXT_W-1:0]             s1_ext;
+  logic [CANDS-1:0][CAND_W-1:0] cand;
+  logic [CANDS-1:0]             cand_keep;
+  logic [CANDS-1:0][CAND_W-1:0] cand_val;
+  logic [CNT_W-1:0]             cand_cnt;
 
   assign s1_ext   = {{CAND_W{1'b0}}, s1_word_q, s1_carry_q};
   assign cand_cnt = cut_count(s1_cut_q);
@@ -275,22 +275,22 @@ module hce_sampler
       cand[k] = '0;
       for (int unsigned c = 0; c <= 8; c++) begin
         if (s1_cut_q == hce_smp_cut_e'(c)) begin
-          cand[k] = s1_ext[cut_base(hce_smp_cut_e'(c)) + k * cut_step(hce_smp_cut_e'(c))+:CAND_W];
+          cand[k] = s1_ext[cut_base(hce_smp_cut_e'(c))+k*cut_step(hce_smp_cut_e'(c))+:CAND_W];
         end
       end
       cand[k] = cand[k] & mask_q;
       cand_keep[k] = (CNT_W'(k) < cand_cnt) && ({1'b0, cand[k]} < q_q);
-      cand_val[k] = (map_q == SAMPLE_MAP_NONE) ? cand[k] :
-          {{(CAND_W - 4) {1'b0}}, eta_map(map_q, cand[k][3:0])};
+      cand_val[k] = (map_q == SAMPLE_MAP_NONE) ?
+          cand[k] : {{(CAND_W - 4) {1'b0}}, eta_map(map_q, cand[k][3:0])};
     end
   end
 
   // ---------------------------------------------------------------------------------------------
   // Stage 2: compare row register; truncation at N and compaction
   // ---------------------------------------------------------------------------------------------
-  logic [CANDS-1:0]             s2_keep_q;
-  logic [CANDS-1:0][CAND_W-1:0] s2_val_q;
-  logic [COEF_W-1:0]            rem_q;  // coefficients still to keep
+  logic [ CANDS-1:0]             s2_keep_q;
+  logic [ CANDS-1:0][CAND_W-1:0] s2_val_q;
+  logic [COEF_W-1:0]             rem_q;  // coefficients still to keep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,15 +311,15 @@ module hce_sampler
 
   // Exclusive prefix counts of the kept flags: kept before candidate k (truncation at the
   // remaining count) and rejected before k (the compaction shift of candidate k).
-  logic [CANDS-1:0][CNT_W-1:0]  kept_before;
-  logic [CANDS-1:0][CNT_W-1:0]  shift_amt;
-  logic [CANDS-1:0]             keep_t;
-  logic [CNT_W-1:0]             keep_cnt;
+  logic [CANDS-1:0][CNT_W-1:0] kept_before;
+  logic [CANDS-1:0][CNT_W-1:0] shift_amt;
+  logic [CANDS-1:0]            keep_t;
+  logic [CNT_W-1:0]            keep_cnt;
 
   // Two levels: counts of the four 4-candidate groups and their prefix, then the prefix
   // inside a group (at most three flags), so no count ripples through all 16 flags.
-  logic [3:0][2:0]       quad_cnt;
-  logic [3:0][CNT_W-1:0] quad_pre;
+  logic [      3:0][      2:0] quad_cnt;
+  logic [      3:0][CNT_W-1:0] quad_pre;
 
   always_comb begin
     for (int unsigned g = 0; g < 4; g++) begin
@@ -361,7 +361,7 @@ module hce_sampler
   } hce_smp_elem_t;
 
   hce_smp_elem_t [4:0][CANDS-1:0] net;
-  logic [CANDS-1:0][CAND_W-1:0]   cmp_val;
+  logic [CANDS-1:0][CAND_W-1:0] cmp_val;
 
   always_comb begin
     for (int unsigned k = 0; k < CANDS; k++) begin
@@ -430,22 +430,22 @@ module hce_sampler
   logic idle_pack;
 
   hce_sampler_pack u_pack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_i),
-      .flush_i     (flush),
-      .job_id_i    (job_id_q),
-      .coef_n_i    (coef_n_q),
-      .coef4_i     (coef4_q),
-      .signed_i    (map_q != SAMPLE_MAP_NONE),
-      .grp_valid_i (s3_valid_q),
-      .grp_ready_o (s3_ready),
-      .grp_cnt_i   (s3_cnt_q),
-      .grp_val_i   (s3_val_q),
-      .out_valid_o (out_valid_o),
-      .out_ready_i (out_ready_i),
-      .out_o       (out_o),
-      .empty_o     (idle_pack)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .flush_i    (flush),
+      .job_id_i   (job_id_q),
+      .coef_n_i   (coef_n_q),
+      .coef4_i    (coef4_q),
+      .signed_i   (map_q != SAMPLE_MAP_NONE),
+      .grp_valid_i(s3_valid_q),
+      .grp_ready_o(s3_ready),
+      .grp_cnt_i  (s3_cnt_q),
+      .grp_val_i  (s3_val_q),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_o      (out_o),
+      .empty_o    (idle_pack)
   );
 
   assign active_o = active_q;

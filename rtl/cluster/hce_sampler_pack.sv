@@ -15,32 +15,32 @@
 module hce_sampler_pack
   import hce_pkg::*;
 #(
-    parameter int unsigned SLOTS       = 48,  // 16-bit slots held
-    parameter int unsigned BURST_WORDS = 4,   // output words per burst
-    localparam int unsigned CANDS      = 16,
-    localparam int unsigned CAND_W     = 24,
-    localparam int unsigned CNT_W      = $clog2(CANDS + 1),
-    localparam int unsigned COEF_W     = $clog2(SAMPLE_COEF_MAX + 1)
+    parameter  int unsigned SLOTS       = 48,                          // 16-bit slots held
+    parameter  int unsigned BURST_WORDS = 4,                           // output words per burst
+    localparam int unsigned CANDS       = 16,
+    localparam int unsigned CAND_W      = 24,
+    localparam int unsigned CNT_W       = $clog2(CANDS + 1),
+    localparam int unsigned COEF_W      = $clog2(SAMPLE_COEF_MAX + 1)
 ) (
-    input  logic                                clk_i,        // eclk
-    input  logic                                rst_ni,       // eclk reset, active low
+    input  logic                                     clk_i,        // eclk
+    input  logic                                     rst_ni,       // eclk reset, active low
     // Job
-    input  logic                                start_i,      // job start
-    input  logic                                flush_i,      // drop everything held
-    input  logic          [JOB_ID_W-1:0]        job_id_i,     // job of the words
-    input  logic          [  COEF_W-1:0]        coef_n_i,     // N
-    input  logic                                coef4_i,      // 4-byte coefficients
-    input  logic                                signed_i,     // eta map: 4-bit signed values
+    input  logic                                     start_i,      // job start
+    input  logic                                     flush_i,      // drop everything held
+    input  logic          [JOB_ID_W-1:0]             job_id_i,     // job of the words
+    input  logic          [  COEF_W-1:0]             coef_n_i,     // N
+    input  logic                                     coef4_i,      // 4-byte coefficients
+    input  logic                                     signed_i,     // eta map: 4-bit signed values
     // Compacted groups
-    input  logic                                grp_valid_i,  // group offered
-    output logic                                grp_ready_o,  // ... taken
-    input  logic          [   CNT_W-1:0]        grp_cnt_i,    // kept candidates, 1..16
-    input  logic          [   CANDS-1:0][CAND_W-1:0] grp_val_i,  // ... from index 0, zero above
+    input  logic                                     grp_valid_i,  // group offered
+    output logic                                     grp_ready_o,  // ... taken
+    input  logic          [   CNT_W-1:0]             grp_cnt_i,    // kept candidates, 1..16
+    input  logic          [   CANDS-1:0][CAND_W-1:0] grp_val_i,    // ... from index 0, zero above
     // Output words
-    output logic                                out_valid_o,  // DATA word offered
-    input  logic                                out_ready_i,  // ... taken
-    output hce_out_word_t                       out_o,        // coefficients
-    output logic                                empty_o       // no slot held
+    output logic                                     out_valid_o,  // DATA word offered
+    input  logic                                     out_ready_i,  // ... taken
+    output hce_out_word_t                            out_o,        // coefficients
+    output logic                                     empty_o       // no slot held
 );
 
   localparam int unsigned SLOT_W = 16;
@@ -62,7 +62,7 @@ module hce_sampler_pack
 
   // Group slots: coefficient i in slot i (2 bytes) or slots 2i, 2i+1 (4 bytes), zero above.
   logic [GRP_SLOTS-1:0][SLOT_W-1:0] grp_slots;
-  logic [PTR_W-1:0]                 grp_nslots;
+  logic [    PTR_W-1:0]             grp_nslots;
 
   always_comb begin
     grp_slots = '0;
@@ -80,25 +80,25 @@ module hce_sampler_pack
   end
 
   // Slot register and its fill
-  logic [SLOTS-1:0][SLOT_W-1:0] slot_q;
-  logic [SLOTS-1:0][SLOT_W-1:0] slot_ins;
-  logic [SLOTS-1:0][SLOT_W-1:0] slot_d;
-  logic [SLOTS*SLOT_W-1:0]      grp_shift;
-  logic [PTR_W-1:0]             fill_q;
-  logic [PTR_W-1:0]             fill_d;
-  logic [COEF_W-1:0]            in_cnt_q;  // coefficients taken into the register
-  logic [COEF_W-1:0]            in_cnt_d;
-  logic                         all_in_q;  // all N coefficients taken
-  logic                         burst_open_q;
-  logic [BCNT_W-1:0]            bcnt_q;
-  logic                         grp_take;
-  logic                         word_avail;
-  logic                         start_ok;
-  logic                         word_last;
-  logic                         out_take;
-  logic [3:0]                   word_nbytes;
-  logic                         word_burst_end;
-  logic [WORD_W-1:0]            word_data;
+  logic [       SLOTS-1:0][SLOT_W-1:0] slot_q;
+  logic [       SLOTS-1:0][SLOT_W-1:0] slot_ins;
+  logic [       SLOTS-1:0][SLOT_W-1:0] slot_d;
+  logic [SLOTS*SLOT_W-1:0]             grp_shift;
+  logic [       PTR_W-1:0]             fill_q;
+  logic [       PTR_W-1:0]             fill_d;
+  logic [      COEF_W-1:0]             in_cnt_q;  // coefficients taken into the register
+  logic [      COEF_W-1:0]             in_cnt_d;
+  logic                                all_in_q;  // all N coefficients taken
+  logic                                burst_open_q;
+  logic [      BCNT_W-1:0]             bcnt_q;
+  logic                                grp_take;
+  logic                                word_avail;
+  logic                                start_ok;
+  logic                                word_last;
+  logic                                out_take;
+  logic [             3:0]             word_nbytes;
+  logic                                word_burst_end;
+  logic [      WORD_W-1:0]             word_data;
 
   assign grp_ready_o = ((PTR_W + 1)'(fill_q) + (PTR_W + 1)'(grp_nslots)) <= (PTR_W + 1)'(SLOTS);
   assign grp_take = grp_valid_i && grp_ready_o && !flush_i;

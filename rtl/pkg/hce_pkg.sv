@@ -60,7 +60,7 @@ package hce_pkg;
     OP_CHAIN  = 8'd3,  // iterated hash over a patched one-block template
     OP_TREE   = 8'd4,  // pairwise reduction of leaves to a root
     OP_SAMPLE = 8'd5   // rejection sampling of SHAKE output into coefficients below a modulus
-                       // (next release; DESC_INVALID until FEAT_SAMPLE is set)
+                       // (DESC_INVALID in a build without FEAT_SAMPLE)
   } hce_op_e;
 
   // bit 3 set: Keccak family. SHA-2 algorithms 0-5, Keccak algorithms 8-15.
@@ -147,8 +147,9 @@ package hce_pkg;
 
   // SAMPLE parameters (descriptor bytes 48-63), from byte 63 down to byte 48. The seed is the
   // source buffer; alg is ALG_SHAKE128 or ALG_SHAKE256; out_len must equal
-  // coef_count * coef_bytes. Candidates of group_bits bits are taken least significant bit
-  // first from the XOF byte stream, masked to width_bits bits, and kept while below modulus.
+  // coef_count * coef_bytes; flags first and last (one-shot); aux lengths zero. Candidates of
+  // group_bits bits are taken least significant bit first from the XOF byte stream, masked to
+  // width_bits bits, and kept while below modulus. 2-byte coefficients need modulus <= 2^16.
   typedef struct packed {
     logic [55:0] rsvd;        // bytes 57-63: reserved, zero
     logic [7:0]  coef_fmt;    // byte 56: [2:0] coefficient bytes (2 or 4), [5:4] value map
@@ -161,7 +162,8 @@ package hce_pkg;
   localparam int unsigned SAMPLE_COEF_MAX = 1024;
 
   // SAMPLE value map (coef_fmt[5:4]): the kept candidate as it is, or the half-byte maps of
-  // FIPS 204 RejBoundedPoly (eta - z for eta 4, eta - (z mod 5) for eta 2, by constant table).
+  // FIPS 204 RejBoundedPoly (eta - z for eta 4, eta - (z mod 5) for eta 2, by constant table),
+  // written as two's-complement coefficients; ETA2 needs g = w = 4, q = 15, ETA4 q = 9.
   typedef enum logic [1:0] {
     SAMPLE_MAP_NONE = 2'd0,
     SAMPLE_MAP_ETA2 = 2'd1,
@@ -676,7 +678,8 @@ package hce_pkg;
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |
       (32'd1 << FEAT_KEY_STORE) | (32'd1 << FEAT_PAIRING) |
       (32'd1 << FEAT_PAR_RETRY) | (32'd1 << FEAT_SCRUB_BUS) | (32'd1 << FEAT_SCRUB_ENG) |
-      (32'd1 << FEAT_INJ_ENG) | (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT);
+      (32'd1 << FEAT_INJ_ENG) | (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT) |
+      (32'd1 << FEAT_SAMPLE);
 
   // Per-queue configuration from the CSR block to the queue manager and completion writer.
   typedef struct packed {

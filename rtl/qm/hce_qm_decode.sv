@@ -9,8 +9,10 @@
 //            for HMAC and KMAC; out_len within the digest size of fixed-output modes;
 //            addresses below 2^ADDR_W; parameter bytes zero except for CHAIN and TREE; the
 //            CHAIN and TREE rules of the specification (parameters, offsets inside the template,
-//            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero. With
-//            a bus or uncorrectable error the tag is 0.
+//            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero; the
+//            SAMPLE rules (SHAKE128/256, one-shot, no auxiliary buffer, the sampling parameters
+//            and out_len = N x coefficient bytes). With a bus or uncorrectable error the tag
+//            is 0.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
@@ -25,6 +27,17 @@ module hce_qm_decode
     input  logic          uncorr_i,  // uncorrectable error in any word of the descriptor
     output hce_qm_entry_t entry_o    // decoded launch entry
 );
+
+  // SAMPLE (a block of its own below)
+  hce_sample_params_t        sample_params;
+  logic                      op_sample;
+  logic                      op_known;
+  logic                      sample_alg_bad;
+  logic                      sample_flags_bad;
+  logic                      sample_bad;
+  logic                      sample_len_bad;
+  logic               [24:0] sample_q_max;  // 2^w for a valid w (1..24)
+  logic               [12:0] sample_out_len;  // N x coefficient bytes (N < 2^11, shift only)
 
   localparam int unsigned HI_ADDR_W = 64 - ADDR_W;  // descriptor address bits above ADDR_W
 
@@ -66,6 +79,7 @@ module hce_qm_decode
       OP_KMAC: alg_ok_for_op = (desc_i.alg == ALG_CSHAKE128) || (desc_i.alg == ALG_CSHAKE256);
       OP_CHAIN, OP_TREE:
       alg_ok_for_op = (desc_i.alg != ALG_CSHAKE128) && (desc_i.alg != ALG_CSHAKE256);
+      OP_SAMPLE: alg_ok_for_op = !sample_alg_bad;
       default: alg_ok_for_op = 1'b1;
     endcase
   end
@@ -78,7 +92,7 @@ module hce_qm_decode
   assign flags_bad = (desc_i.flags.xof && (desc_i.op != OP_KMAC)) ||
                      (desc_i.flags.squeeze && (desc_i.flags.first || !xof_capable)) ||
                      (op_chain_tree && !(desc_i.flags.first && desc_i.flags.last &&
-                                         !desc_i.flags.squeeze));
+                                         !desc_i.flags.squeeze)) || sample_flags_bad;
 
   // A context is used by every session part that is not one-shot, by a squeeze, and by CHAIN
   // and TREE (cached prefix midstate).
@@ -87,8 +101,9 @@ module hce_qm_decode
 
   // Fixed-output modes: everything except XOF algorithms and KMAC (whose L is out_len).
   assign fixed_output = (desc_i.op != OP_KMAC) && !alg_is_xof(desc_i.alg);
-  assign out_len_bad  = fixed_output &&
-                        ((desc_i.out_len[LEN_W-1:8] != '0) || (desc_i.out_len[7:0] > digest_bytes));
+  assign out_len_bad  = (fixed_output &&
+                         ((desc_i.out_len[LEN_W-1:8] != '0) ||
+                          (desc_i.out_len[7:0] > digest_bytes))) || sample_len_bad;
 
   assign addr_bad = (desc_i.src_addr[63-:HI_ADDR_W] != '0) ||
                     (desc_i.dst_addr[63-:HI_ADDR_W] != '0) ||
@@ -142,11 +157,80 @@ module hce_qm_decode
                     (tree_params.node_len == '0) || (tree_params.node_len > digest_bytes) ||
                     (tree_params.scratch_addr[63-:HI_ADDR_W] != '0) ||
                     (tree_params.scratch_addr[5:0] != '0) || tree_off_bad || tree_len_bad;
+  // ---------------------------------------------------------------------------------------------
+  // SAMPLE: a one-shot SHAKE128/256 job (first and last, no squeeze, context and key slots
+  // unused), seed in the source buffer, no auxiliary buffer. Parameters: g in {4, 8, 12, 16,
+  // 24}, 1 <= w <= g, 1 <= q <= 2^w, 1 <= N <= SAMPLE_COEF_MAX, 2 or 4 coefficient bytes (2
+  // only with q <= 2^16), map NONE, or ETA2 / ETA4 with g = w = 4 and q = 15 / 9; reserved
+  // bytes and format bits zero. out_len must be N x coefficient bytes (QM_DET_OUT_LEN).
+  // Accepted only in a build with FEAT_SAMPLE; else the operation is unknown (QM_DET_OP).
+  // ---------------------------------------------------------------------------------------------
+  assign sample_params = hce_sample_params_t'(desc_i.params);
+  assign op_sample = (desc_i.op == OP_SAMPLE) && HCE_FEATURES[FEAT_SAMPLE];
+  assign op_known = (desc_i.op <= OP_TREE) || op_sample;
+  assign sample_alg_bad = (desc_i.alg != ALG_SHAKE128) && (desc_i.alg != ALG_SHAKE256);
+  assign sample_flags_bad = op_sample &&
+      !(desc_i.flags.first && desc_i.flags.last && !desc_i.flags.squeeze);
+  // 2^w as a one-hot vector (w checked to 1..24 beside it).
+  always_comb begin
+    sample_q_max = '0;
+    for (int unsigned b = 1; b <= 24; b++) begin
+      if (sample_params.width_bits == 8'(b)) begin
+        sample_q_max[b] = 1'b1;
+      end
+    end
+  end
+  assign sample_out_len = (sample_params.coef_fmt[2:0] == 3'd4) ?
+      {sample_params.coef_count[10:0], 2'b00} : {1'b0, sample_params.coef_count[10:0], 1'b0};
+  assign sample_len_bad = op_sample && (desc_i.out_len != 32'(sample_out_len));
+  always_comb begin
+    sample_bad = 1'b0;
+    if ((sample_params.rsvd != '0) || (sample_params.coef_fmt[7:6] != '0) ||
+        (sample_params.coef_fmt[3] != 1'b0)) begin
+      sample_bad = 1'b1;
+    end
+    if (!(sample_params.group_bits inside {8'd4, 8'd8, 8'd12, 8'd16, 8'd24}) ||
+        (sample_params.width_bits == '0) ||
+        (sample_params.width_bits > sample_params.group_bits)) begin
+      sample_bad = 1'b1;
+    end
+    if ((sample_params.modulus == '0) || (sample_params.modulus > 32'(sample_q_max))) begin
+      sample_bad = 1'b1;
+    end
+    if ((sample_params.coef_count == '0) || (sample_params.coef_count > 16'(SAMPLE_COEF_MAX))) begin
+      sample_bad = 1'b1;
+    end
+    unique case (sample_params.coef_fmt[2:0])
+      3'd2: if (sample_params.modulus > 32'h0001_0000) sample_bad = 1'b1;
+      3'd4: ;
+      default: sample_bad = 1'b1;
+    endcase
+    unique case (sample_params.coef_fmt[5:4])
+      SAMPLE_MAP_NONE: ;
+      SAMPLE_MAP_ETA2:
+      if ((sample_params.group_bits != 8'd4) || (sample_params.width_bits != 8'd4) ||
+          (sample_params.modulus != 32'd15)) begin
+        sample_bad = 1'b1;
+      end
+      SAMPLE_MAP_ETA4:
+      if ((sample_params.group_bits != 8'd4) || (sample_params.width_bits != 8'd4) ||
+          (sample_params.modulus != 32'd9)) begin
+        sample_bad = 1'b1;
+      end
+      default: sample_bad = 1'b1;
+    endcase
+    // No auxiliary buffer.
+    if ((desc_i.aux_len0 != '0) || (desc_i.aux_len1 != '0)) begin
+      sample_bad = 1'b1;
+    end
+  end
+
   always_comb begin
     unique case (desc_i.op)
-      OP_CHAIN: params_bad = chain_bad;
-      OP_TREE:  params_bad = tree_bad;
-      default:  params_bad = 1'b0;
+      OP_CHAIN:  params_bad = chain_bad;
+      OP_TREE:   params_bad = tree_bad;
+      OP_SAMPLE: params_bad = op_sample && sample_bad;
+      default:   params_bad = 1'b0;
     endcase
   end
 
@@ -155,7 +239,7 @@ module hce_qm_decode
     fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
     fail[QM_DET_RSVD_FLAGS]    = desc_i.flags_rsvd != '0;
     fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
-    fail[QM_DET_OP]            = desc_i.op > OP_TREE;
+    fail[QM_DET_OP]            = !op_known;
     fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);
     fail[QM_DET_ALG_FOR_OP]    = !alg_ok_for_op;
     fail[QM_DET_FLAGS]         = flags_bad;
@@ -163,7 +247,7 @@ module hce_qm_decode
     fail[QM_DET_KEY_SLOT]      = op_keyed && (desc_i.key_slot >= 8'(NUM_KEYS));
     fail[QM_DET_OUT_LEN]       = out_len_bad;
     fail[QM_DET_ADDR]          = addr_bad;
-    fail[QM_DET_PARAMS_SET]    = !op_chain_tree && (desc_i.params != '0);
+    fail[QM_DET_PARAMS_SET]    = !op_chain_tree && !op_sample && (desc_i.params != '0);
     fail[QM_DET_PARAMS]        = params_bad;
     fail[QM_DET_AUX_LEN]       = (desc_i.op == OP_KMAC) && (desc_i.aux_len0 != '0);
   end

@@ -16,7 +16,7 @@ enum hce_op {
   HCE_OP_KMAC = 0x02, /* alg CSHAKE128 = KMAC128, CSHAKE256 = KMAC256 */
   HCE_OP_CHAIN = 0x03,
   HCE_OP_TREE = 0x04,
-  HCE_OP_SAMPLE = 0x05 /* next release: rejection sampling; DESC_INVALID until built */
+  HCE_OP_SAMPLE = 0x05 /* rejection sampling (HCE_FEAT_SAMPLE; DESC_INVALID without it) */
 };
 
 /* Algorithm, descriptor byte 1 bits 3:0. Bit 3 set: Keccak family. 6 and 7 are invalid. */
@@ -95,6 +95,26 @@ typedef struct {
   uint64_t scratch_addr; /* bytes 56-63: node-stack spill buffer (LE) */
 } hce_tree_params_t;
 
+/* SAMPLE parameters, descriptor bytes 48-63: N coefficients of the SHAKE stream, candidates of
+ * group_bits bits least significant bit first, masked to width_bits, kept while below modulus */
+typedef struct {
+  uint16_t coef_count; /* bytes 48-49: N, 1..1024 (LE) */
+  uint8_t group_bits;  /* byte 50: g, 4, 8, 12, 16 or 24 */
+  uint8_t width_bits;  /* byte 51: w, 1..g */
+  uint32_t modulus;    /* bytes 52-55: q, 1..2^w (LE); at most 2^16 with 2-byte coefficients */
+  uint8_t coef_fmt;    /* byte 56: [2:0] coefficient bytes 2 or 4, [5:4] enum hce_sample_map */
+  uint8_t rsvd[7];     /* bytes 57-63: zero */
+} hce_sample_params_t;
+
+/* SAMPLE value map (coef_fmt[5:4]): FIPS 204 CoeffFromHalfByte, two's-complement output */
+enum hce_sample_map {
+  HCE_SAMPLE_MAP_NONE = 0, /* the kept candidate */
+  HCE_SAMPLE_MAP_ETA2 = 1, /* 2 - (z mod 5); needs g = w = 4, q = 15 */
+  HCE_SAMPLE_MAP_ETA4 = 2  /* 4 - z; needs g = w = 4, q = 9 */
+};
+
+#define HCE_SAMPLE_COEF_MAX 1024u
+
 /* Descriptor: 64 bytes, one SQ entry. Reserved fields must be zero (else DESC_INVALID). */
 typedef struct {
   uint8_t op;        /* byte 0: enum hce_op */
@@ -117,6 +137,7 @@ typedef struct {
     uint8_t raw[16];
     hce_chain_params_t chain;
     hce_tree_params_t tree;
+    hce_sample_params_t sample;
   } params; /* bytes 48-63: zero for HASH, HMAC, KMAC */
 } hce_desc_t;
 
@@ -136,6 +157,9 @@ typedef struct {
 
 _Static_assert(sizeof(hce_chain_params_t) == 16, "chain params are 16 bytes");
 _Static_assert(sizeof(hce_tree_params_t) == 16, "tree params are 16 bytes");
+_Static_assert(sizeof(hce_sample_params_t) == 16, "sample params are 16 bytes");
+_Static_assert(offsetof(hce_sample_params_t, modulus) == 4, "modulus at byte 52");
+_Static_assert(offsetof(hce_sample_params_t, coef_fmt) == 8, "coef_fmt at byte 56");
 _Static_assert(sizeof(hce_desc_t) == 64, "descriptor is 64 bytes");
 _Static_assert(offsetof(hce_desc_t, tag) == 8, "tag at byte 8");
 _Static_assert(offsetof(hce_desc_t, src_addr) == 16, "src_addr at byte 16");

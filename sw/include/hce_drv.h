@@ -110,6 +110,14 @@ int hce_desc_hash(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t src,
 int hce_desc_cshake(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t src,
                     uint32_t src_len, uint64_t dst, uint32_t out_len, uint64_t ns_addr,
                     uint16_t n_len, uint16_t s_len);
+/* SAMPLE job: N coefficients (coef_bytes 2 or 4, little-endian) of SHAKE128/256(seed) to dst,
+ * candidates of g bits masked to w bits and kept while below q, value map enum
+ * hce_sample_map. Checks the descriptor rules (HCE_E_INVAL on a violation); out_len is set to
+ * N x coef_bytes. ML-KEM SampleNTT: SHAKE128, g = w = 12, q = 3329, N = 256, 2 bytes;
+ * ML-DSA RejNTTPoly: SHAKE128, g = 24, w = 23, q = 8380417, 4 bytes. */
+int hce_desc_sample(hce_desc_t *d, enum hce_alg alg, uint32_t tag, uint64_t seed,
+                    uint32_t seed_len, uint64_t dst, unsigned n, unsigned g, unsigned w,
+                    uint32_t q, unsigned coef_bytes, enum hce_sample_map map);
 /* Turn a built descriptor into a session part: session is HCE_FLAG_FIRST (init), 0 (update),
  * HCE_FLAG_LAST (final), HCE_FLAG_FIRST | HCE_FLAG_LAST or HCE_FLAG_SQUEEZE. */
 int hce_desc_session(hce_desc_t *d, uint8_t ctx_slot, uint8_t session);

@@ -470,6 +470,32 @@ static void test_keys(void) {
   CHECK(HCE_EREG_TREE_LIMIT == 0x828u);
 }
 
+/* SAMPLE descriptor builder: the byte image and the rules. */
+static void test_desc_sample(void) {
+  hce_desc_t d;
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE128, 7, 0x1000, 34, 0x2000, 256, 12, 12, 3329, 2,
+                        HCE_SAMPLE_MAP_NONE) == HCE_OK);
+  const uint8_t *b = (const uint8_t *)&d;
+  CHECK(b[0] == HCE_OP_SAMPLE && b[1] == HCE_ALG_SHAKE128 && b[2] == 0x03);
+  CHECK(b[12] == 0x00 && b[13] == 0x02); /* out_len 512 */
+  CHECK(b[48] == 0x00 && b[49] == 0x01 && b[50] == 12 && b[51] == 12);
+  CHECK(b[52] == 0x01 && b[53] == 0x0D && b[54] == 0 && b[55] == 0 && b[56] == 0x02);
+  for (unsigned i = 57; i < 64; i++) CHECK(b[i] == 0);
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE256, 0, 0, 66, 0, 256, 4, 4, 15, 4,
+                        HCE_SAMPLE_MAP_ETA2) == HCE_OK);
+  CHECK(b[56] == 0x14);
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE128, 0, 0, 34, 0, 256, 24, 23, 8380417u, 2,
+                        HCE_SAMPLE_MAP_NONE) == HCE_E_INVAL); /* 2-byte, q > 2^16 */
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHA3_256, 0, 0, 34, 0, 256, 12, 12, 3329, 2,
+                        HCE_SAMPLE_MAP_NONE) == HCE_E_INVAL);
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE128, 0, 0, 34, 0, 1025, 12, 12, 3329, 2,
+                        HCE_SAMPLE_MAP_NONE) == HCE_E_INVAL);
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE128, 0, 0, 34, 0, 256, 10, 10, 1000, 2,
+                        HCE_SAMPLE_MAP_NONE) == HCE_E_INVAL);
+  CHECK(hce_desc_sample(&d, HCE_ALG_SHAKE256, 0, 0, 34, 0, 256, 4, 4, 9, 2,
+                        HCE_SAMPLE_MAP_ETA2) == HCE_E_INVAL);
+}
+
 int main(int argc, char **argv) {
   test_pkg_values(argc > 1 ? argv[1] : NULL);
   test_queue_setup();
@@ -479,6 +505,7 @@ int main(int argc, char **argv) {
   test_cq_phase();
   test_control();
   test_keys();
+  test_desc_sample();
   printf("%s: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
   return failures ? 1 : 0;
 }

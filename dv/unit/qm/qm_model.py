@@ -141,7 +141,9 @@ def expected(desc, num_contexts, num_keys):
         (DET_RSVD_BYTES6_7, d["rsvd1"] != 0),
         (DET_RSVD_FLAGS, d["flags_rsvd"] != 0),
         (DET_RSVD_ALG, d["alg_rsvd"] != 0),
-        (DET_OP, op > OP_TREE),
+        # op 5 (SAMPLE) is known in this build; the bench never sends it (its rules are
+        # checked at the top level, test_sample_invalid)
+        (DET_OP, op > OP_TREE and op != 5),
         (DET_ALG, alg in (6, 7)),
         (DET_ALG_FOR_OP, not alg_ok),
         (DET_FLAGS, flags_bad),
@@ -233,7 +235,7 @@ def random_mutation(rng: random.Random, d):
     elif kind == 3:
         d["alg_rsvd"] = rng.randrange(1, 16)
     elif kind == 4:
-        d["op"] = rng.randrange(5, 256)
+        d["op"] = rng.randrange(6, 256)
     elif kind == 5:
         d["alg"] = rng.randrange(16)
     elif kind == 6:

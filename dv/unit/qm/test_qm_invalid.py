@@ -32,7 +32,7 @@ def directed_cases(tb):
         dict(base, rsvd1=0x8000),
         dict(base, flags_rsvd=2),
         dict(base, alg_rsvd=8),
-        dict(base, op=5),
+        dict(base, op=6),
         dict(base, alg=6),
         dict(base, op=m.OP_HMAC, alg=9),
         dict(base, op=m.OP_KMAC, alg=13),
