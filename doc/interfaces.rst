@@ -960,7 +960,8 @@ and xof clear; FEAT_SAMPLE):
   coef_count N 1..SAMPLE_COEF_MAX (1,024); coef_fmt[2:0] (bytes per coefficient) 2 or 4, 2 only
   with q <= 2^16; coef_fmt[5:4] (map) SAMPLE_MAP_NONE, SAMPLE_MAP_ETA2 with g = w = 4 and
   q = 15, or SAMPLE_MAP_ETA4 with g = w = 4 and q = 9; coef_fmt[3] and [7:6] and bytes 57-63
-  zero; aux_len0 = aux_len1 = 0 (detail 14); out_len = N x coefficient bytes (detail 11);
+  zero; aux_len0 = aux_len1 = 0 (detail 14); out_len = N x coefficient bytes (detail 11, for
+  a size of 2 or 4);
   another algorithm detail 7, other flags detail 8. In a build without FEAT_SAMPLE op 5 is an
   unknown operation (detail 5).
 * The seed is the source (src_len bytes). Candidate k is bits ``k g .. k g + g - 1`` of

@@ -199,7 +199,8 @@ SAMPLE (alg SHAKE128 or SHAKE256; flags first and last set, squeeze and xof clea
   rest): g in {4, 8, 12, 16, 24}; ``1 <= w <= g``; ``1 <= q <= 2^w``; ``1 <= N <= 1024``;
   coef_bytes 2 or 4, and 2 only with ``q <= 2^16`` (every kept value fits); map 0, or map 1
   (ETA2) with g = w = 4 and q = 15, or map 2 (ETA4) with g = w = 4 and q = 9; reserved bits
-  and bytes zero; ``aux_len0 = aux_len1 = 0``; ``out_len = N x coef_bytes`` exactly. ctx_slot
+  and bytes zero; ``aux_len0 = aux_len1 = 0``; ``out_len = N x coef_bytes`` exactly (checked
+  when coef_bytes is 2 or 4; another size fails the parameter rule, detail 14). ctx_slot
   and key_slot are not used. A build without FEAT_SAMPLE (REG_FEATURE bit 16) answers op 5
   with DESC_INVALID detail 5 (unknown operation).
 * Function: the seed is the source buffer (src_len bytes, any length, 0 included; for example

@@ -104,6 +104,13 @@ The builders behave as follows:
 * ``hce_desc_session(&d, ctx_slot, session)`` turns a descriptor into a session part:
   ``HCE_FLAG_FIRST`` starts a session, 0 is an update, ``HCE_FLAG_LAST`` finishes it, and
   ``HCE_FLAG_SQUEEZE`` alone continues the XOF output of a finished session.
+* ``hce_desc_sample(&d, alg, tag, seed, seed_len, dst, n, g, w, q, coef_bytes, map)`` builds
+  a SAMPLE job (``params.sample``, ``hce_sample_params_t``): N coefficients of 2 or 4 bytes
+  from SHAKE128 or SHAKE256 of the seed, with ``out_len = n * coef_bytes``; it returns
+  ``HCE_E_INVAL`` for any parameter the descriptor rules refuse (programming page, "SAMPLE
+  jobs"), so such a descriptor never reaches the ring. ML-KEM SampleNTT is
+  ``hce_desc_sample(&d, HCE_ALG_SHAKE128, tag, rho_j_i, 34, dst, 256, 12, 12, 3329, 2,
+  HCE_SAMPLE_MAP_NONE)``.
 * For CHAIN and TREE jobs, software sets ``op`` and fills ``params.chain`` or ``params.tree``
   (``hce_chain_params_t``, ``hce_tree_params_t``). Store their multi-byte fields through
   ``hce_le16/32/64``.

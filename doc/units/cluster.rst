@@ -65,8 +65,8 @@ Files
 
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
 128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
-function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN`` or ``FEAT_TREE`` bit clear ends
-ST_UNSUPPORTED, as REG_FEATURE tells software (``hce_eng_top`` keeps the default, which sets
+function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN``, ``FEAT_TREE`` or
+``FEAT_SAMPLE`` bit clear ends ST_UNSUPPORTED, as REG_FEATURE tells software (``hce_eng_top`` keeps the default, which sets
 all four bits, so every cluster of this build runs HMAC, KMAC, CHAIN and TREE jobs);
 ``STACK_ENTRIES`` (64): the tree sequencer's
 node stack (checked there).

@@ -52,7 +52,7 @@ Interface
        registers only; it is high while full, killed or inactive (the words are dropped).
    * - ``out_valid_o``, ``out_ready_i``, ``out_o``
      - ``hce_out_word_t`` OUT_DATA words of the job id: 8 bytes each except the job's last
-       (2 to 8 bytes, even), ``burst_end`` on every fourth word of a burst and on the last.
+       (2 to 8 bytes, even), ``burst_end`` on every eighth word of a burst and on the last.
 
 Candidates per squeeze word
 ---------------------------
@@ -122,18 +122,21 @@ Output packing (``hce_sampler_pack``)
 
 Each coefficient is one 16-bit slot (2 bytes) or two (4 bytes, low half first); a mapped value
 is sign-extended from 4 bits. A group of k coefficients is 1 to 32 slots. The slot register
-holds SLOTS = 48 slots and a fill count: a group is appended behind the held slots (the group
+holds SLOTS = 64 slots and a fill count: a group is appended behind the held slots (the group
 shifted up by the fill, in slot steps, and selected per slot above the fill) when
-``fill + slots <= 48``, a compare of registers only. An output word is slots 0..3; when it
+``fill + slots <= 64``, a compare of registers only. An output word is slots 0..3; when it
 transfers the register moves down four slots in the same cycle as an append.
 
-Bursts: a burst of BURST_WORDS = 4 words (32 bytes) starts only when its four words are held
-(fill >= 16), or, at the end of the job, once all N coefficients are in; so a burst never
-waits for input, the output arbiter is never locked on a waiting cluster, and the write DMA
-gets a whole burst. ``burst_end`` marks the fourth word and the job's last word. Deadlock
-freedom: a group that does not fit leaves ``fill > 48 - 32 = 16`` slots, a whole burst, so the
-output can always move; the parameter check at elaboration is
-``SLOTS >= 4 BURST_WORDS + 32 - 1``.
+Bursts: a burst of BURST_WORDS = 8 words (64 bytes, four beats of the 128-bit AXI port)
+starts only when its eight words are held (fill >= 32), or, at the end of the job, once all N
+coefficients are in; so a burst never waits for input, the output arbiter is never locked on
+a waiting cluster, and the write DMA gets a whole burst. ``burst_end`` marks the eighth word
+and the job's last word. Deadlock freedom: a group that does not fit leaves
+``fill > 64 - 32 = 32`` slots, a whole burst, so the output can always move; the parameter
+check at elaboration is ``SLOTS >= 4 BURST_WORDS + 32 - 1``. With 4-word bursts and 48 slots
+(2,137 cells fewer) the unit bench and ``test_sample_perf`` measured the same rates and matrix
+figures (1,152 and 5,872 aclk against 1,168 and 5,904); the 8-word bursts are kept for
+64-byte write bursts (half the AXI write transactions of 32-byte ones).
 
 Stop condition: N coefficients are kept at stage 3 (``full_o``), and the packer's last word
 leaves once all N are in (``word_last``: all in and at most four slots held; its byte count is
@@ -162,7 +165,7 @@ Every stage starts and ends at registers. Stage 2 holds one compare row: a 9-way
 AND mask and a 25-bit magnitude compare per candidate, in parallel. Stage 3 holds the prefix
 counts (3-bit adds of four flags, two 5-bit adds of their prefix, then at most three 1-bit
 adds), an 11-bit compare per flag against ``rem`` and the four select levels of the
-compaction network; the 11-bit ``rem`` update is one subtract. The packer's append is a 48-slot
+compaction network; the 11-bit ``rem`` update is one subtract. The packer's append is a 64-slot
 barrel shift (six levels) and a per-slot select, then a four-slot shift selected by
 ``out_ready_i``, which reaches only that last select level. ``in_ready_o`` comes from the
 stages' valid bits and the packer's fit compare; it does not depend on ``out_ready_i``, so no
@@ -178,13 +181,14 @@ frontend, ABC at the clock period, OpenSTA at the ASAP7 RVT slow corner before p
    * - Figure
      - Value
    * - cells
-     - 18,580 (1,717 flops), area 2,263 um2
+     - 20,717 (1,975 flops), area 2,528 um2
    * - setup
-     - WNS 0 ps, TNS 0 ps; worst slack +1,223 ps (``start_i`` to ``out_valid_o``, a port
-       to port path through the flush term, inside the 500 ps port budgets)
-   * - worst register endpoint
-     - ``u_pack.all_in_q``, +1,354 ps (1,060 ps of logic: the group count into the
-       coefficient counter and its compare with N)
+     - WNS 0 ps, TNS 0 ps; worst slack +1,248 ps (``coef4_q`` to ``in_ready_o``: the fit
+       compare of the packer into the output port, inside its 500 ps output budget)
+   * - worst endpoints
+     - all output ports (``in_ready_o``, ``out_o``); every register endpoint has more slack
+       than the listed ones (with 4-word bursts and 48 slots: 18,580 cells, worst register
+       endpoint ``u_pack.all_in_q`` +1,354 ps)
    * - hold
      - worst slack +37.3 ps
 

@@ -818,7 +818,7 @@ class HceTlm:
             if alg is not None and d.op != OP_KMAC and alg not in XOF_ALGS and \
                     d.out_len > DIGEST_BYTES[alg]:
                 fails.append((self.DETAIL_OUT_LEN, "out_len beyond the digest length"))
-            if d.op == OP_SAMPLE and d.out_len != sample_out_len(d):
+            if d.op == OP_SAMPLE and sample_out_len(d) >= 0 and d.out_len != sample_out_len(d):
                 fails.append((self.DETAIL_OUT_LEN, "SAMPLE out_len not N x coefficient bytes"))
         for name in ("src_addr", "dst_addr", "aux_addr"):
             if getattr(d, name) >> ADDR_W:
@@ -1914,3 +1914,5 @@ def predict_sample(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
                                               sp.modulus, sp.coef_count, sp.coef_bytes,
                                               sp.coef_map)
     exp.out_bytes = out_len
+    # kept for a killed job (ABORTED, STATE_PARITY): it may have written a prefix of it
+    exp.sample_data = exp.out_data

@@ -20,6 +20,7 @@ from typing import Dict, List
 from Crypto.Hash import cSHAKE128, cSHAKE256
 from pyuvm import uvm_component
 
+import hce_sample_model as sm
 import hce_tlm as tlm
 from hce_mac_ref import openssl_check_macs, openssl_mac_cmd, reference_mac
 from hce_mem_agent import GUARD_BYTE
@@ -134,6 +135,12 @@ class HceScoreboard(uvm_component):
             if got != exp.out_data:
                 self.error(f"{exp.describe()}: output differs from the model: got "
                            f"{got.hex()} want {exp.out_data.hex()}")
+            if getattr(exp, "op", tlm.OP_HASH) == tlm.OP_SAMPLE:
+                # SAMPLE: the model's coefficients; for a standard's parameter set also the
+                # standard's sampler as FIPS 203 / FIPS 204 write it
+                self._check_sample_standard(exp, got)
+                self.checked_digests += 1
+                return
             steps = getattr(exp, "hash_steps", None)
             if steps is not None:
                 # CHAIN and TREE: every step or node of the model against hashlib, and the
@@ -164,10 +171,35 @@ class HceScoreboard(uvm_component):
                     self.openssl_samples.append((exp.alg, exp.msg, got))
         elif exp.status == tlm.ST_WRITE_BUS:
             pass  # partial writes inside the destination are allowed
+        elif getattr(exp, "op", tlm.OP_HASH) == tlm.OP_SAMPLE and \
+                cpl.status in (tlm.ST_ABORTED, tlm.ST_STATE_PARITY):
+            # a killed SAMPLE job may have written a prefix of its coefficients, nothing else
+            data = getattr(exp, "sample_data", b"") or b""
+            k = 0
+            while k < min(len(got), len(data)) and got[k] == data[k]:
+                k += 1
+            if any(b != GUARD_BYTE for b in got[k:]):
+                self.error(f"{exp.describe()}: a SAMPLE job that ended "
+                           f"{tlm.STATUS_NAME.get(cpl.status)} wrote more than a prefix of its "
+                           f"coefficients ({k} bytes match)")
         else:
             if any(b != GUARD_BYTE for b in got):
                 self.error(f"{exp.describe()}: destination written by a job that ended "
                            f"{tlm.STATUS_NAME.get(cpl.status)}")
+
+    def _check_sample_standard(self, exp, got):
+        sp = tlm.HceSampleParams.unpack(exp.desc.params)
+        key = (exp.alg, sp.group_bits, sp.width_bits, sp.modulus, sp.coef_count, sp.coef_map)
+        ref = None
+        if key == ("shake128", 12, 12, sm.ML_KEM_Q, 256, sm.MAP_NONE):
+            ref = sm.sample_ntt(exp.msg)
+        elif key == ("shake128", 24, 23, sm.ML_DSA_Q, 256, sm.MAP_NONE):
+            ref = sm.rej_ntt_poly(exp.msg)
+        elif key in (("shake256", 4, 4, 15, 256, sm.MAP_ETA2), ("shake256", 4, 4, 9, 256,
+                                                                sm.MAP_ETA4)):
+            ref = sm.rej_bounded_poly(exp.msg, 2 if sp.coef_map == sm.MAP_ETA2 else 4)
+        if ref is not None and got != sm.pack(ref, sp.coef_bytes):
+            self.error(f"{exp.describe()}: coefficients differ from the standard's sampler")
 
     def _check_hash_steps(self, exp, steps):
         """Each hash of a CHAIN or TREE job recomputed with hashlib from the model's message

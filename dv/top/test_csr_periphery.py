@@ -1,7 +1,7 @@
 """test_csr_periphery: the CSR block's periphery against the register map.
 
 - Identification and configuration: ID, VERSION, CFG0..CFG2 from the build's parameters, CFG3
-  (AXI ID width 6, address width 48), FEATURE bits 31:16 zero and bits
+  (AXI ID width 6, address width 48), FEATURE bits 31:17 zero (bit 16 is SAMPLE) and bits
   0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
   bit 7 (sessions) set exactly when a FIRST session part does not end UNSUPPORTED, bits 3 to 6
   clear exactly when HMAC, KMAC, CHAIN and TREE jobs end UNSUPPORTED, bit 8 (key store) clear
@@ -138,8 +138,8 @@ class test_csr_periphery(HceBaseTest):
                 sb.error(f"{name} reads 0x{got:08x}, 0x{want:08x} expected for "
                          f"{self.cfg.name}")
         feat = await env.csr.read(REG_FEATURE)
-        if feat >> 16:
-            sb.error(f"FEATURE 0x{feat:08x}: bits 31:16 not 0")
+        if feat >> 17:
+            sb.error(f"FEATURE 0x{feat:08x}: bits 31:17 not 0")
         for bit, name in ((FEAT_SHA2, "SHA-2"), (FEAT_SHA3, "SHA-3/SHAKE"),
                           (FEAT_CSHAKE, "cSHAKE")):
             if not (feat >> bit) & 1:

@@ -40,8 +40,6 @@ class test_sample_perf(HceLaneBaseTest):
         dut = self.env.dut
         et = dut.u_eng_top
         cls = [et.gen_cluster[c].u_cluster for c in range(self.cfg.num_cores)]
-        self.eclk = 0
-        self.digests = {c: [] for c in range(self.cfg.num_cores)}
         while True:
             await RisingEdge(dut.eclk)
             self.eclk += 1
@@ -64,6 +62,8 @@ class test_sample_perf(HceLaneBaseTest):
         nq = self.cfg.num_queues
         for q in range(nq):
             await env.driver.setup_queue(q, sq_log2=5, cq_log2=5, irq_mode=False)
+        self.eclk = 0
+        self.digests = {c: [] for c in range(self.cfg.num_cores)}
         cocotb.start_soon(self.digest_watch())
         verdict_fail = []
         for name, sset in (("sample_ntt", ML_KEM_SAMPLE_NTT), ("rej_ntt_poly", ML_DSA_REJ_NTT)):

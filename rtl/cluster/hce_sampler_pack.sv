@@ -15,8 +15,8 @@
 module hce_sampler_pack
   import hce_pkg::*;
 #(
-    parameter  int unsigned SLOTS       = 48,                          // 16-bit slots held
-    parameter  int unsigned BURST_WORDS = 4,                           // output words per burst
+    parameter  int unsigned SLOTS       = 64,                          // 16-bit slots held
+    parameter  int unsigned BURST_WORDS = 8,                           // output words per burst
     localparam int unsigned CANDS       = 16,
     localparam int unsigned CAND_W      = 24,
     localparam int unsigned CNT_W       = $clog2(CANDS + 1),

@@ -182,7 +182,9 @@ module hce_qm_decode
   end
   assign sample_out_len = (sample_params.coef_fmt[2:0] == 3'd4) ?
       {sample_params.coef_count[10:0], 2'b00} : {1'b0, sample_params.coef_count[10:0], 1'b0};
-  assign sample_len_bad = op_sample && (desc_i.out_len != 32'(sample_out_len));
+  // Checked for a valid coefficient size only (another size fails the parameter rule).
+  assign sample_len_bad = op_sample && (desc_i.out_len != 32'(sample_out_len)) &&
+      ((sample_params.coef_fmt[2:0] == 3'd2) || (sample_params.coef_fmt[2:0] == 3'd4));
   always_comb begin
     sample_bad = 1'b0;
     if ((sample_params.rsvd != '0) || (sample_params.coef_fmt[7:6] != '0) ||
