@@ -147,7 +147,8 @@ Running
 on Secure-boot, ``TESTCASE=<test module>`` one test, ``make -C dv/top perf`` only the
 measurements (``PERF_TESTS``: ``test_latency``, ``test_read_util``, ``test_pair_perf``,
 ``test_pair_mix`` for the pairing rate, ``test_cq_rate``, ``test_ctx_residency``,
-``test_chain_perf``, ``test_tree_perf``, ``test_hmac_latency``); ``-j2`` runs
+``test_chain_perf``, ``test_tree_perf``, ``test_hmac_latency``, ``test_sample_perf``);
+``-j2`` runs
 tests in parallel. Results are one JUnit file per test
 (``results_<cfg>_<test>.xml`` in the build folder); a test whose simulator leaves no results
 gets a failing one. Measured figures are printed in the test log and in the summary, and

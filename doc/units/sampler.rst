@@ -158,6 +158,39 @@ no refused input word for either, at N = 256 and 1,024. Small groups with 4-byte
 input then waits for the packer, which back-pressures the squeeze unit's output register, the
 squeeze unit's copy and, through the digest handshake, the core (no word is lost).
 
+Measured at the top level (``make -C dv/top perf``, ``test_sample_perf``; 20-cycle memory, no
+backpressure; eclk between the first and last CORE_DIGEST handshake of the job's core per
+block):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Datacenter-RoT
+     - Secure-boot (INFO)
+   * - SHAKE128 block while sampling, ML-KEM SampleNTT, N = 1,024, 2-byte (target <= 28)
+     - 26.00 eclk, PASS
+     - 30.58 eclk
+   * - SHAKE128 block while sampling, ML-DSA RejNTTPoly, N = 1,024, 4-byte (target <= 28)
+     - 27.47 eclk, PASS
+     - 39.89 eclk
+   * - ML-KEM-768 matrix A (9 SampleNTT polynomials, every queue), INFO
+     - 1,168 aclk, 935 eclk; 329.1 eclk per polynomial per core (4 cores)
+     - 2,192 aclk, 1,753 eclk; 183.8 eclk per polynomial (1 core)
+   * - ML-DSA-65 matrix A (30 RejNTTPoly polynomials, every queue), INFO
+     - 5,904 aclk, 4,723 eclk; 594.0 eclk per polynomial per core (4 cores)
+     - 10,208 aclk, 8,167 eclk; 266.2 eclk per polynomial (1 core)
+
+Per core, the XOF rate holds while sampling (26 eclk is the core's PERMUTE and DIGEST period).
+Across four cores the matrix runs look bound by the shared output path (one 64-bit word per
+aclk into the write DMA: 30 KiB of ML-DSA coefficients need at least 3,840 aclk of the 5,904
+measured): a polynomial's run from dispatch to STATUS is 266 eclk on the single Secure-boot
+core and 594 eclk on each of four Datacenter-RoT cores. This is read from the figures; no
+breakdown of the output path's occupancy was measured. On Secure-boot the write path (64-bit AXI, two outstanding writes) takes the
+coefficients more slowly than one core makes them, the output back-pressures the sampler and,
+through it, the squeeze unit; the figure is INFO there (the target is specified at
+Datacenter-RoT).
+
 Timing (eclk 2.5 ns)
 --------------------
 
@@ -212,7 +245,10 @@ Checks
 held (valid and payload) unless killed; a started burst offers its next word in every cycle
 up to its ``burst_end``; output words of 2 to 8 bytes, even, OUT_DATA; the input is always
 taken once full or killed. Cover points: candidates kept per word, 0 to the maximum of each g
-(17 + 9 + 7 + 5 + 4 = 42 points, ``c_kept``).
+(17 + 9 + 7 + 5 + 4 = 42 points, ``c_kept``). Verilator 5.052 folds the generated cover
+properties into one coverage point (``coverage.dat`` of the unit bench: 12,320 hits in all),
+so the per-count bins are decided by the bench's own bins, sampled on the same stage signals
+(``test_sampler_cover_kept_counts`` fails on an empty bin).
 
 Verification
 ------------

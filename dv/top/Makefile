@@ -8,7 +8,7 @@
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
 #                              test_ctx_residency, test_chain_perf, test_tree_perf,
-#                              test_hmac_latency)
+#                              test_hmac_latency, test_sample_perf)
 #   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)

@@ -1,7 +1,8 @@
 """test_sample_errors: the error paths of SAMPLE jobs beside clean traffic on the other queues.
 
 Cases: (1) SLVERR and DECERR on the seed read: DATA_BUS, nothing written, an error-log record;
-(2) SLVERR on the coefficient writes: WRITE_BUS; (3) a single state-bank parity flip into the
+(1b) a single- and a double-bit read-buffer flip in the seed (corrected, or DATA_ECC with no
+output); (2) SLVERR on the coefficient writes: WRITE_BUS; (3) a single state-bank parity flip into the
 core running a long SAMPLE job (ML-DSA RejNTTPoly, N = 1,024, about 19 SHAKE128 blocks): the
 job is retried once (one ST_RETRY STATUS word) and completes OK with the model's coefficients,
 one corrected state-bank count; (4) a double flip: STATE_PARITY, one uncorrectable count, one
@@ -49,10 +50,12 @@ class test_sample_errors(HceLaneBaseTest):
             await env.driver.setup_queue(q, sq_log2=3, cq_log2=3, irq_mode=q % 2 == 0)
         await self.clear_counters()
         self.err_first = 0
-        cases = (self.case_seed_bus, self.case_write_bus, self.case_parity_single,
-                 self.case_parity_double, self.case_abort)
+        cases = (self.case_seed_bus, self.case_seed_ecc, self.case_write_bus,
+                 self.case_parity_single, self.case_parity_double, self.case_abort)
         for k, case in enumerate(cases):
-            bg = [cocotb.start_soon(HceSeqRandom(f"bg{k}_{q}", queue=q, count=3, max_len=1200,
+            # the read-buffer flip must land in the SAMPLE job's seed: no other traffic then
+            quiet = case == self.case_seed_ecc
+            bg = [] if quiet else [cocotb.start_soon(HceSeqRandom(f"bg{k}_{q}", queue=q, count=3, max_len=1200,
                                                  rng=self.rng, max_gap_ns=400,
                                                  algs=("sha256", "sha3_256", "shake128",
                                                        "sha512")).start(env.seqr))
@@ -91,6 +94,23 @@ class test_sample_errors(HceLaneBaseTest):
                 self.env.sb.error(f"case {k}: the model predicts "
                                   f"{tlm.STATUS_NAME.get(it.expect.status)} for a seed read "
                                   f"error, DATA_BUS expected")
+
+    async def case_seed_ecc(self, k):
+        """A read-buffer flip armed with no other traffic lands in the next SAMPLE job's seed:
+        single-bit corrected and counted (the job completes OK), double-bit poison (DATA_ECC,
+        no output, one uncorrectable count and a log record)."""
+        for dbl in (False, True):
+            await self.wait_done()
+            await self.inject(tlm.RAM_RD_BUF, self.rng.randrange(8), self.rng.randrange(8, 64),
+                              dbl=dbl)
+            it = sample_item(self.qc, "shake128", self.rng.randbytes(self.rng.randint(500, 1500)),
+                             12, 12, sm.ML_KEM_Q, 256, 2, rng=self.rng)
+            await self.submit([it])
+            if dbl:
+                tlm.expect_poisoned(it.expect, tlm.ST_DATA_ECC, None)
+            if await self.wait_fired(f"case {k} {'double' if dbl else 'single'}"):
+                self.ras.count(tlm.RAM_RD_BUF, uncorr=1 if dbl else 0, corr=0 if dbl else 1)
+            await self.wait_until(lambda: self.done(it), 60_000)
 
     async def case_write_bus(self, k):
         it = standard_item(self.qc, ML_KEM_SAMPLE_NTT, self.rng)
@@ -133,6 +153,9 @@ class test_sample_errors(HceLaneBaseTest):
         bit_a = self.rng.choice(KECCAK_LANES)
         tlm.expect_poisoned(it.expect, tlm.ST_STATE_PARITY,
                             tlm.state_parity_detail(0b11, bit_a, False))
+        # a killed SAMPLE job may have written a prefix of its coefficients (the scoreboard
+        # checks the bytes): its out_bytes is not predicted
+        it.expect.out_bytes = None
         await self.inject(tlm.RAM_STATE_BANK, bit_a, self.rng.randrange(64), dbl=True,
                           core=loc[0])
         if await self.wait_fired(f"case {k}"):
