@@ -643,6 +643,12 @@ test_chain_perf, test_tree_perf, test_hmac, test_kmac, test_mac_sessions, test_k
 test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load; of these only
 test_chain_perf at Datacenter-RoT is listed in ``dv/known_failures.txt`` (the miss above).
 
+With the rejection sampler in the cluster: the default set of ``make -C dv/unit/cluster``
+(19 tests at ``AXI_DATA_W=128`` and 64) passes; SAMPLE jobs themselves are tested at the top
+level (``test_sample``, ``test_sample_invalid``, ``test_sample_errors``, ``test_sample_perf``,
+both configurations, all passing) and the sampler alone in ``dv/unit/sampler``; the cluster
+bench has no SAMPLE test of its own.
+
 Not in this build
 -----------------
 
