@@ -10,7 +10,10 @@ AXI_DATA_W (64 or 128), 48-bit addresses, 6-bit IDs. Every burst is INCR with fu
 (AxSIZE = log2(AXI_DATA_W / 8)), beat-aligned, at most 16 beats and never across a 4 KiB
 boundary. AxCACHE = 0011, AxPROT = 000, AxLOCK = 0, AxQOS = 0. AR, AW and W leave the engine
 from registers in the mux (one cycle). R and B are routed to the clients by ID class through a
-fall-through hold register each (each client registers what it takes): RREADY and BREADY are
+fall-through hold register each, one response-router cell (``hce_axi_rsp_route``, parameterized
+by the payload width: the R beat with its data, or the B response; the ID in the payload's top
+bits, its class in the top two) instantiated once in each mux (each client registers what it
+takes): RREADY and BREADY are
 the flops "hold register empty", so no port output depends on a port input in the same cycle
 (the AXI rule against combinational paths between the inputs and outputs of an interface). While
 the hold register is empty a response passes to its client in the cycle it arrives; in this

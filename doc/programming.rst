@@ -238,5 +238,22 @@ DESC_ECC, and ABORTED before the job reached the engine) always raises the CQ in
 descriptor's irq flag may be unreadable.
 
 A single state-bank parity error in one group is corrected by retrying the lane's job once
-from its start and is counted as a corrected event. A failed completion-record write is logged,
-raises the error interrupt and halts the queue.
+from its start and is counted as a corrected event; other jobs' output is not held back while
+the retry waits for its first attempt's writes. A failed completion-record write is logged
+(status WRITE_BUS, address 0xFFFF), raises the error interrupt and halts the queue, and it
+closes the queue's CQ: no record of the queue is written and CQ_TAIL stays at the failed
+record's entry; every completion of the queue released meanwhile (the records already issued
+behind the failed one, up to three, and every later one) is lost from the CQ and has its own
+record-write error-log record (queue, SQ index, tag). Recovery:
+
+1. Wait until the queue's STATUS shows no completion outstanding (bits 15:8 zero).
+2. Take the records up to CQ_TAIL as usual, and the lost completions from the error log.
+3. Write the CQ entries CQ_TAIL to CQ_TAIL + 3 (modulo the ring size) with the phase bit
+   opposite to the one expected there next: the failed record's entry and the entries of the
+   records issued behind it may hold bytes of the current pass that no BRESP confirmed.
+4. Write CQ_HEAD = CQ_TAIL, then QCMD restart. The restart ends the HALT and reopens the CQ:
+   the next record of the queue goes to CQ_TAIL with the phase of that entry's pass (the phase
+   software expects there), and the ring continues from there.
+
+Disabling and enabling the queue (as at bring-up) also reopens the CQ, at entry 0 with phase
+1.

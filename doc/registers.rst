@@ -59,9 +59,10 @@ Accesses during an engine-domain reset
 The AXI4-Lite port is reset by ``aresetn`` only; the registers behind it are reset by either
 reset (``hce_reset``). When ``eresetn`` alone is asserted, every AXI4-Lite transaction open at
 the reset completes with a normal handshake: a write response or read data that was already
-offered stays offered until taken; an access that had been accepted but not answered, and
-every access that arrives while the register reset is asserted (and for one aclk cycle after
-its release), answers **SLVERR** with read data 0 and no effect. A forwarded access whose
+offered stays offered until taken; an access that had been accepted but not answered (also one
+that waits behind a B or R response the manager does not take for the whole reset), and every
+access that arrives from the cycle the register reset asserts to three aclk cycles after its
+release, answers **SLVERR** with read data 0 and no effect. A forwarded access whose
 request was sent before the reset answers SLVERR as well (the crossing is reset and its
 response never comes). The reset values of every register apply from the release on.
 
@@ -259,7 +260,9 @@ block. Offset 0x3C of each block is unmapped.
      - CMD
      - WO
      - --
-     - [0] restart (leave HALT; ignored while an abort is in progress), [1] abort (complete
+     - [0] restart (leave HALT; ignored while an abort is in progress; also reopens a CQ that a
+       failed record write closed, at CQ_TAIL with that entry's phase: completion writer,
+       Record-write errors), [1] abort (complete
        every queued and prefetched descriptor ABORTED and ask the engine to end the queue's
        running jobs; the queue is halted when done). Both bits may be set in one write.
        Restart once STATUS shows no job in flight: an error completion of a job launched

@@ -25,15 +25,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_lane.sv" -match "*'c
 // the decode, the lane control and the dispatcher read the others, and the upper
 // context-slot bits are zero (slots are below NUM_CONTEXTS).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_lane.sv" -match "*'job_i'*"
-// The bound checker samples rst_ni in 'disable iff' (a synchronous use) beside the flops'
-// asynchronous reset; only when the checker is compiled in.
-lint_off -rule SYNCASYNCNET -file "*rtl/cluster/hce_cluster.sv" -match "*'rst_ni'*"
 // The checker looks only at the index and halves of a block-buffer write, not its data.
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'pad_core_bb_wr'*"
-// Engine top: the context store is not integrated yet, so the clusters' context requests
-// have no receiver.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/hce_eng_top.sv" -match "*'cl_ctx_req'*"
 // The checker uses only the lane and kind of a restore write (the data is checked by the
 // tests' digests).
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'ctx_pad_rs'*"
@@ -48,7 +41,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'seq_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_chain.sv" -match "*'fb_word_i'*"
 // Lane 1 has no tree sequencer, so the sequencer's command ready of lane 1 has no receiver.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_seq_cmd_ready'*"
-// The engine top leaves the clusters' key-store and node-stack outputs open until the key
-// store and the RAS event collector take them.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"

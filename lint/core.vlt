@@ -8,6 +8,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hce_core_pkg.sv" -match "*'sum'*"
 // hce_squeeze: the command's last flag is bookkeeping for the cluster; every command ends its
 // output with burst_end and done_o whether or not it is the job's last.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/core/hce_squeeze.sv" -match "*'cmd_q'*"
-// The bound checkers sample rst_ni in disable iff; the RTL uses it only as an async reset.
-lint_off -rule SYNCASYNCNET -file "*rtl/core/hce_core.sv"
-lint_off -rule SYNCASYNCNET -file "*rtl/core/hce_squeeze.sv"

@@ -21,3 +21,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_axil.sv" -match "*'addr'*"
 // outputs open (no initialization sweep: never-written beats are tracked instead).
 lint_off -rule PINCONNECTEMPTY -file "*rtl/qm/hce_qm_desc_buf.sv" -match "*'init_done_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/qm/hce_qm_desc_buf.sv" -match "*'fixed_o'*"
+// The AXI4-Lite front end observes the aclk-domain register reset (hce_reset's arst_no) as data
+// through the two-flop synchronizer of the common cells, so that the port never samples that
+// reset's asynchronous edge: the reset is used asynchronously by the registers and
+// synchronously by that synchronizer, both intended.
+lint_off -rule SYNCASYNCNET -file "*rtl/tech/hce_tech_sync_cell.sv" -match "*u_arst_sync.u_sync_cell.sync_out_q'*"
+// The same reset seen as the rst_ni input when hce_bus_top or hce_csr is linted alone.
+lint_off -rule SYNCASYNCNET -file "*rtl/top/hce_bus_top.sv" -match "*'rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/csr/hce_csr.sv" -match "*'rst_ni'*"

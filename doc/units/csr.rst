@@ -58,9 +58,14 @@ response or the local decode says so. A read of ``INJECT`` is forwarded while th
 
 Engine-domain reset. The front end (skid buffers, B and R registers, forwarding state) is reset
 by ``port_rst_ni`` (``aresetn`` only); the register file and the RAS block by ``rst_ni``
-(either reset). One flop of the front end, set asynchronously by ``rst_ni`` and cleared at the
-first aclk edge after its release (which is synchronous to aclk, from ``hce_rst_sync``), marks
-the registers as in reset, from the assertion until one cycle after the release. In that state:
+(either reset). The front end never samples ``rst_ni``'s asynchronous edge. ``hce_reset``
+asserts the aclk-domain reset just after the aclk edge at which the AXI4 port guard's
+acknowledge flop rises (``rst_ack_i``, ``port_ack_o`` of ``hce_bus_dma``), so the cut window
+opens with ``rst_ack_i`` itself, a synchronous signal: from that edge on no front-end register
+takes a value from the register file, the RAS block or the crossing. ``rst_ni`` is observed only
+through the two-flop synchronizer of the common cells (``hce_sync_2ff``); the window closes at
+the third aclk edge after the release of ``rst_ni``, once the synchronized reset has been seen
+asserted and released. An ``aresetn`` resets the front end into the window. In the window:
 
 * a B or R response already offered stays offered until taken (its register is not reset);
 * the access at the head of each path, and every access that arrives, answers SLVERR (read
@@ -69,16 +74,16 @@ the registers as in reset, from the assertion until one cycle after the release.
   taken) answers SLVERR, and ``csr_req_valid_o`` is held low, so no request of before the reset
   reaches the crossing after its release and no stale response is waited for (the crossing is
   reset with the register file, and ``csr_rsp_ready_o`` is high only while a request sent after
-  the release waits).
+  the window waits).
 
-Hazard: ``rst_ni`` asserts asynchronously to aclk on ``eresetn``, so at that one aclk edge the
-front-end registers take inputs that change between edges (the register file's read data and
-decode, the crossing's ready, ``rst_ni`` itself): a reset-domain crossing. A register may go
-metastable at that edge and has the rest of the cycle to resolve, as the first flop of a
-synchronizer; either resolved value is a legal response (the access answers with the value
-before or after the reset, or SLVERR), and from the next edge on the front end's control
-follows ``rst_ni`` directly. Release is synchronous to aclk (``hce_rst_sync``) and has no such
-hazard.
+Accesses that wait for an occupied B or R register. An access accepted into a skid buffer while
+its path's B or R register holds a response that the manager does not take (BREADY or RREADY
+low) cannot be answered in the window. At the last cycle of the window the front end counts the
+AW and AR entries held in its skid buffers (two per path at most, the ones accepted in that
+cycle included); that many heads of each path answer SLVERR after the window, whenever their B
+or R register becomes free, without reaching the registers or the crossing. So every access
+whose AW or AR was accepted before the window closed answers either with the response it got
+before the reset or SLVERR, never with a register access after the release.
 
 Register file
 -------------

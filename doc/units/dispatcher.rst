@@ -327,6 +327,15 @@ when the word is taken) to the dispatcher, and counted by the engine registers
 (``arb_done_valid_i`` with ``arb_done_status_i``; JOBS_DONE counts only words that end a job,
 not ``ST_RETRY``).
 
+Retry hold. When a job's ``ST_RETRY`` word is taken, the arbiter sets the job's wait flag (one
+flop per job id); it clears when the job's bit of ``rew_tgl_i`` changes. That bit is the write
+DMA's rewind-done toggle, synchronized to eclk bit by bit in ``hce_cdc``: the write DMA toggles
+it once per ``ST_RETRY``, after it has taken that word and every BRESP of the job's first attempt
+has returned, so the change seen is always the one of this retry. While the flag is set, a
+cluster whose offered word is a DATA word of that job does not request (its valid is masked
+before the round-robin arbiter); the retry's words wait in their cluster, STATUS words and every
+other requester's words pass, and the output FIFO's head is never a word that cannot be taken.
+
 Engine registers
 ----------------
 

@@ -333,9 +333,11 @@ HALT, restart, abort, disable
   port and waiting for ready in the cycle the halt took effect, since a valid/ready offer is
   not withdrawn.
 - Restart resumes with the SQ head (the first descriptor that has not left). A restart during
-  an abort is ignored. An error completion of a job launched before the halt (ABORTED included)
-  that arrives after the restart applies the HALT policy again, so software restarts once no job
-  is in flight.
+  an abort is ignored here. The same pulse goes to the completion writer, which reopens a CQ
+  closed by a failed record write (also during an abort) at CQ_TAIL with the phase of that
+  entry's pass (write DMA page, Record-write errors). An error completion of a job launched
+  before the halt (ABORTED included) that arrives after the restart applies the HALT policy
+  again, so software restarts once no job is in flight.
 - Abort: every descriptor from the SQ head up to the tail seen at the abort completes ABORTED
   (prefetched ones and those still in memory, fetched for their tag), ignoring halt and FENCE.
   The queue's entries that were granted but not yet offered are marked ABORTED in the abort's

@@ -61,11 +61,20 @@ cursor and are not in out_bytes. An open burst is also closed when the spill fla
 closed burst is all spill or all data; a spill burst is 64 bytes at a 64-byte aligned address,
 so it is one burst (4 beats at 128 bits, 8 at 64) that never crosses a 16-beat block or 4 KiB,
 with every strobe set. Its AW carries AWID {IDC_SPILL, core} and takes no write slot; instead
-it needs room in its core's spill FIFO (``SPILL_PER_CORE`` = 2 job ids, ``hce_dma_pkg``), which
-its issue fills, so at most two spill bursts per core are in flight (the AXI checker's bound is
-NUM_CORES x SPILL_PER_CORE for class 2). While it waits for that room the closed-burst FIFO
-waits behind it (spill bursts are rare: one per push past the node-stack limit). A spill burst
-counts in its job's outstanding bursts like a data burst, so the job's completion waits for its
+it needs room in its core's spill FIFO (``SPILL_PER_CORE`` = 4 job ids, ``hce_dma_pkg``), which
+its issue fills, so up to four spill bursts per core are in flight (the AXI checker's bound is
+NUM_CORES x SPILL_PER_CORE for class 2). A spill burst that reaches the head of the closed-burst
+FIFO while its core has no room does not hold the bursts behind it: once every issued burst has
+sent its W beats (the W FIFO's head is then its first beat) it leaves the closed-burst FIFO and
+its beats move, one per cycle (4 at 128 bits, 8 at 64), into the spill park (its AW fields and
+its beats); no AW issues from the closed-burst FIFO during those cycles. The parked burst is the
+AW request as soon as its core has room, before the closed-burst head (it is older, and a
+later spill burst of the same core needs the same room), except while the head's own AW request
+waits for AWREADY (an offer is not withdrawn); its beats then leave from the park in AW order,
+all strobes set. The park holds one burst: a second spill burst without room while it is
+occupied waits at the head of the closed-burst FIFO, and the bursts behind it wait too. A spill
+burst counts in its job's outstanding bursts like a data burst, so the job's completion waits
+for its
 BRESP, and a SLVERR/DECERR sets the job's write-error flag (the job ends WRITE_BUS). The port
 mux routes a B of class IDC_SPILL to the write DMA's spill B port; as one AXI ID per core
 returns its BRESPs in AW order, the head of the core's spill FIFO names the job. The BRESP,
@@ -88,12 +97,20 @@ destination byte back to its start address and its byte count to zero, and sets 
 flag; the job's STATUS and completion state are not touched (no completion is sent, the
 job-table entry stays, the job id stays in use) and its write-error flag is kept, so a BRESP
 error of the first attempt still ends the job WRITE_BUS. While the rewind flag is set and any
-burst of the job (closed, issued or waiting for BRESP) is still counted, a DATA word of that
-job at the head of the output FIFO is not taken, so the word stream waits (every job's words
-behind it wait too; a retry is a rare event); the flag clears in the cycle the count is zero.
-The retry's first DATA word is therefore taken only after every BRESP of the first attempt has
-returned, and no write of the first attempt can land after a write of the retry at the same
-address. Any number of ``ST_RETRY`` words may come for a job; each rewinds it. A STATUS word
+burst of the job (closed, issued or waiting for BRESP) is still counted, the retry's DATA words
+must not be written; the flag clears in the cycle the count is zero, and in that cycle the
+job's bit of ``rew_done_tgl_o`` (one flop per job id) toggles: exactly one toggle per
+``ST_RETRY``. The crossing carries the toggles to the engine bit by bit (``hce_cdc``, two-flop
+synchronizers), and the output arbiter (``hce_out_arb``) grants no DATA word of a job from its
+``ST_RETRY`` word until that job's toggle has changed; the retry's words wait in their cluster
+and every other job's words pass to the output FIFO. As a safeguard the write DMA also does not
+take a DATA word of a job whose rewind flag is set while a burst of it is counted (it waits at
+the output FIFO's head); with the arbiter's hold that case does not occur. The retry's first
+DATA word is therefore taken only after every BRESP of the first attempt has returned, and no
+write of the first attempt can land after a write of the retry at the same address. The hold
+adds the crossing's delay (about 3 eclk) after the last first-attempt BRESP to a retry whose
+first word is ready by then; ``test_retry_pass`` measures it. Any number of ``ST_RETRY`` words
+may come for a job; each rewinds it. A STATUS word
 with any other status ends the job as below (the rewind flag is irrelevant then).
 
 Job completion. A job whose STATUS word has arrived and whose count is zero, or is one with
@@ -170,19 +187,34 @@ SLVERR / DECERR    the queue's CQ closes (below): cq_tail unchanged; ``cw_halt``
                    record of the status, then a record-write error record
 =================  ==========================================================================
 
-Record-write errors. A failed record write closes the queue's CQ until the queue is
-re-initialized (disabled and enabled again, see Disabled queues): from the failing BRESP on, no
-record of the queue is written and its CQ tail does not move. The records of the queue that were
-already issued behind the failing one (up to 3, same ID, so their BRESPs come after it) are
-handled as failed whatever their BRESP, and every later completion of the queue is taken without
-a write (one per cycle, in a cycle without a BRESP); each of them has the effects of the
-SLVERR row (``cw_halt``, ``cw_cpl_done``, ``cw_job_free``, its error record when its status is
-not OK, and a record-write error record). Entries past CQ_TAIL may then hold records of the
-current pass that were issued before the failure returned; software, which stops at the first
-entry with the old phase (the failed one's), never takes them. Recovery: software disables the
-queue, waits until STATUS shows no job in flight, clears the CQ memory, sets SQ_TAIL and CQ_HEAD
-to 0 and enables the queue (as at bring-up); QCMD restart leaves the CQ closed (the queue's
-later completions are logged, not written).
+Record-write errors. A failed record write closes the queue's CQ until a QCMD restart reopens
+it, or until the queue is re-initialized (disabled and enabled again, see Disabled queues): from
+the failing BRESP on, no record of the queue is written and its CQ tail does not move. The
+records of the queue that were already issued behind the failing one (up to 3, same ID, so their
+BRESPs come after it) are handled as failed whatever their BRESP, and every later completion of
+the queue is taken without a write (one per cycle, in a cycle without a BRESP); each of them has
+the effects of the SLVERR row (``cw_halt``, ``cw_cpl_done``, ``cw_job_free``, its error record
+when its status is not OK, and a record-write error record). Entries past CQ_TAIL may then hold
+records of the current pass that were issued before the failure returned; software, which stops
+at the first entry with the old phase (the failed one's), never takes them.
+
+Reopen at a restart. A QCMD restart (``restart_i``, the same pulse that ends the queue
+manager's HALT) of a queue whose CQ is closed when the restart is written reopens the CQ once
+the queue has no record in flight and no record request of it is waiting for the port mux (the
+records in flight are still handled as failed): the issue pointer returns to CQ_TAIL, the entry
+of the failed record, with the phase of that entry's pass (the tail's phase: 1 on the first pass,
+flipping each time the tail wraps), and the record address to ``cq_base + 16 x CQ_TAIL``; the
+queue takes no completion in that cycle. CQ_TAIL is unchanged by the reopen; the next record of
+the queue is written at CQ_TAIL with that phase, and the records after it follow as usual. A
+restart written while the CQ is open does nothing here (a failure whose BRESP is still on its
+way closes the CQ afterwards and halts the queue again, so software restarts again). A ring
+restart (an enable) that is pending wins over the reopen. The completions released while the CQ
+was closed are not written again: each has its record-write error record. Software recovery
+(programming guide): take the records up to CQ_TAIL, write the entries CQ_TAIL to CQ_TAIL + 3
+(modulo the ring size) with the phase bit opposite to the one it expects there next, since the
+failed record's entry and up to three records issued behind it may hold bytes of the current
+pass, set CQ_HEAD to CQ_TAIL, then write QCMD restart. Disabling and enabling the queue (as at
+bring-up) also reopens the CQ, at entry 0 with phase 1.
 
 Error-log records (``hce_err_rec_t``, layout unchanged): status, queue, SQ index, tag, RAM id
 and address. For the status of a completion:
@@ -246,8 +278,9 @@ for a closed queue, one cw_cpl_done, cw_halt and record-write error record per l
 and no cq_irq or cw_err; the retry's first DATA word taken only with every first-attempt write
 answered; spill bursts (from jobs that send them between their data bursts, on random cores):
 one AW at the header's address with AWID {IDC_SPILL, core}, 64 bytes, every strobe, the
-burst's bytes, at most two per core in flight, the job's record only after the spill BRESPs,
-WRITE_BUS after a failed one, spill bytes never at the destination or in out_bytes, and
+burst's bytes, at most SPILL_PER_CORE (4) per core in flight, the job's record only after the
+spill BRESPs, WRITE_BUS after a failed one, spill bytes never at the destination or in
+out_bytes, and
 ``spill_done_cnt_o`` per core never ahead of the spill BRESPs given and equal to them at the
 end; the AXI4 manager checker bound on the mux.
 
@@ -286,14 +319,18 @@ test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latenc
                            the queue in flight, 37.4 (main) / 30.0 (small) records per 1,000
                            cycles, including the start and end of the run (one record in flight
                            allows at most 10)
-test_wdma_spill (2 tests)  60 % of the jobs send one to four spill bursts between their data
+test_wdma_spill (3 tests)  60 % of the jobs send one to four spill bursts between their data
                            bursts (100 jobs main, 40 small, cores 0-3, some scratch entries at
                            the end of a 4 KiB page), AW/W backpressure, BRESP latency 2-60;
                            first all OKAY, then SLVERR/DECERR on 15 % of the spill and 5 % of the
-                           data bursts (the jobs with a failed write end WRITE_BUS)
+                           data bursts (the jobs with a failed write end WRITE_BUS); third
+                           (``test_wdma_spill_park``): up to ten spill bursts per job, BRESP
+                           latency 150-220: a core's room runs out, more than two spill bursts of
+                           a core in flight (4 seen), and data AWs issued while a spill burst
+                           waits in the park (42 in the main configuration)
 =========================  ======================================================================
 
-All thirteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+All fourteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
 ``CONFIG=small``). ``test_wdma_spill`` fails on each of these one-line faults (mutation runs on
 a copy of the source, not kept): spill words advancing the job's destination pointer, a spill
 BRESP error not reaching the job's status, ``spill_done_cnt`` counting only OKAY responses, and

@@ -1232,21 +1232,25 @@ class HceCtxStore:
         elif src_len and tlm._bus_err(d.src_addr, src_len, write=False):
             exp.status = ST_DATA_BUS
         if exp.status != ST_OK:
-            self.part_failed(d)
+            # The part is killed before its save starts (every source beat comes before the
+            # save): its slot keeps what it held, valid or not (programming guide, Sessions).
+            exp.session_part = kind
             return
         msg = bytes(mem_read(d.src_addr, src_len)) if src_len else b""
         if aux_total:
             aux = bytes(mem_read(d.aux_addr, aux_total))
             n, s = aux[:d.aux_len0], aux[d.aux_len0:]
-        if out_len and tlm._bus_err(d.dst_addr, out_len, write=True):
+        wbus = bool(out_len) and tlm._bus_err(d.dst_addr, out_len, write=True)
+        st, out, ref = self.predict_part(d, msg, n, s, out_len)
+        exp.session_part = kind
+        if wbus and st == ST_OK:
+            # Only the output write failed: the part ran to its end, so its slot update stands
+            # (a fixed-output last saves nothing, an XOF saves its squeeze state).
             exp.status = ST_WRITE_BUS
             exp.out_bytes = None
             exp.dst_len = out_len
-            self.part_failed(d)
             return
-        st, out, ref = self.predict_part(d, msg, n, s, out_len)
         exp.status = st
-        exp.session_part = kind
         if st != ST_OK:
             exp.detail = d.ctx_slot
             exp.out_bytes = 0

@@ -715,15 +715,18 @@ def test_session_descriptor_checks():
     assert e.status == t.ST_UNSUPPORTED
 
 
-def test_session_bus_error_marks_slot_unknown():
+def test_session_bus_error_keeps_slot():
+    """A part killed by a source-read error saves nothing: the slot keeps the first part's
+    context, so the last part's digest covers the first and the last part only."""
     mem, rd = make_mem()
     model = _session_model()
     _part(model, rd, "sha256", F, 6, 0x100, 10)
     model.add_err_range(t.HceErrRange(0x2000, 0x2040, 2))
     e = _part(model, rd, "sha256", 0, 6, 0x2000, 10)
     assert e.status == t.ST_DATA_BUS
-    with pytest.raises(AssertionError):
-        _part(model, rd, "sha256", L, 6, 0x100, 10)
+    e = _part(model, rd, "sha256", L, 6, 0x100, 10)
+    assert e.status == t.ST_OK
+    assert e.out_data == hashlib.sha256(bytes(rd(0x100, 10)) * 2).digest()
 
 
 # ------------------------------------------------------------------------------------------------

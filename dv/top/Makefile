@@ -71,6 +71,15 @@
 #   test_wrr_work_conserving  a queue waiting for descriptors with WRR credit does not hold the
 #                             launch stage (rate and arrival-to-launch delay of another queue)
 #   test_axil_ereset          AXI4-Lite accesses open at and arriving during an eresetn alone
+#   test_cq_reopen            SLVERR on a record write with records in flight behind it: CQ
+#                             closed, tail kept, every lost completion logged; the recovery,
+#                             restart, then correct records from CQ_TAIL twice around the ring
+#   test_retry_pass           parity retry of a long SHAKE256 job with its first attempt's
+#                             writes outstanding: other jobs' output words pass while the retry
+#                             waits (longest wait and retry hold as INFO)
+#   test_session_bus_errors   session parts with failed source reads (first, update, a first on
+#                             a slot holding a context) and destination writes (fixed-output
+#                             and XOF last): what the slot keeps, the parts after them
 #   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
 #                             (count and timer), per-queue completion and error counters
 #   test_key_load             key loads and zeroizes over the CSRs and the sideband port (both
@@ -135,6 +144,9 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
                  test_chain_perf test_tree_perf
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
+DEFAULT_TESTS += test_cq_reopen
+DEFAULT_TESTS += test_retry_pass
+DEFAULT_TESTS += test_session_bus_errors
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 # Keyed MACs and the key store (make mac runs only these).

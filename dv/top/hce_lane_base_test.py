@@ -127,9 +127,9 @@ class HceLaneBaseTest(HceBaseTest):
         errs = list(sb.error_completions[first:])
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         n = st & 0xFF
-        if (st >> 8) & 1:
+        overflow = (st >> 8) & 1
+        if overflow:
             sb.error(f"{what}: error log overflow (ERRLOG_STATUS 0x{st:08x})")
-            await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
         if n != len(errs):
             sb.error(f"{what}: error log holds {n} records for {len(errs)} error completions "
                      f"({[tlm.STATUS_NAME.get(c.status) for _, c in errs]})")
@@ -153,6 +153,13 @@ class HceLaneBaseTest(HceBaseTest):
                 sb.error(f"{what}: error-log record of {exp.describe()}: {e}")
         for exp, cpl in errs:
             sb.error(f"{what}: no error-log record for {exp.describe()} [{cpl}]")
+        if overflow:
+            # Any write of ERRLOG_POP removes the head record; the overflow flag is cleared
+            # once the log is empty, so this write removes no record.
+            st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+            if st & 0xFF:
+                sb.error(f"{what}: error log not empty after the drain (0x{st:08x})")
+            await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
         return len(sb.error_completions)
 
     async def check_err_irq(self, what: str, expect_set: bool):

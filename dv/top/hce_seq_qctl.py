@@ -127,7 +127,6 @@ async def drain_error_log(env, first: int, what: str):
     if (st >> 8) & 1:
         sb.error(f"{what}: error log overflowed (ERRLOG_STATUS 0x{st:08x}, {len(errs)} error "
                  f"completions since the last drain)")
-        await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
     elif entries != len(errs):
         sb.error(f"{what}: error log holds {entries} records for {len(errs)} error completions")
     for _ in range(entries):
@@ -151,4 +150,8 @@ async def drain_error_log(env, first: int, what: str):
     if not (st >> 8) & 1:
         for exp, cpl in errs:
             sb.error(f"{what}: no error-log record for {exp.describe()} [{cpl}]")
+    else:
+        # Any write of ERRLOG_POP removes the head record: the overflow flag is cleared only
+        # once every record has been popped, so that this write removes none.
+        await env.csr.write(tlm.REG_ERRLOG_POP, 1 << 8)
     return len(sb.error_completions)

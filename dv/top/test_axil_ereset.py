@@ -14,7 +14,14 @@ write (JOBS_IN, write clears), a burst of eight local ID reads, and a write of I
 the reset is held, a read of ID and a write of INTR_MASK arrive: SLVERR, data 0. Every access
 must complete within 400 aclk; OKAY reads return the register's value (ID) and SLVERR reads 0;
 after the release every register reads its reset value (INTR_MASK included: the writes during
-the reset had no effect) and accesses answer OKAY again; then a job runs end to end."""
+the reset had no effect) and accesses answer OKAY again.
+
+Last, the B and R channels held busy (BREADY and RREADY low) across a whole reset: a write of
+INTR_MASK and a read of ID are answered before the reset and wait in the B and R registers, a
+second write of INTR_MASK and a read of INTR_MASK wait behind them in the port. After the release
+(and 30 aclk more) the channels are opened: the first two keep OKAY (ID's value), the two held
+behind them answer SLVERR (read data 0) and INTR_MASK keeps its reset value. Then a job runs end
+to end."""
 
 import random
 
@@ -131,6 +138,45 @@ class test_axil_ereset(HceBaseTest):
             env.sb.error(f"{self.trial}: ID after the reset answered {got}")
         await env.init_after_reset()
 
+    async def _busy_trial(self):
+        """B and R registers occupied through the whole engine-only reset."""
+        env = self.env
+        dut = env.dut
+        sb = env.sb
+        m = env.csr.master
+        self.trial = "busy trial (BREADY and RREADY low across the reset)"
+        bch = m.write_if.b_channel
+        rch = m.read_if.r_channel
+        bch.pause = True
+        rch.pause = True
+        w1 = cocotb.start_soon(self._access("w", tlm.REG_INTR_MASK, 0x5))
+        r1 = cocotb.start_soon(self._access("r", tlm.REG_ID))
+        await aclk_cycles(dut.aclk, 20)
+        if not int(dut.s_axil_bvalid.value) or not int(dut.s_axil_rvalid.value):
+            sb.error(f"{self.trial}: B or R register not occupied before the reset")
+        w2 = cocotb.start_soon(self._access("w", tlm.REG_INTR_MASK, 0x3))
+        r2 = cocotb.start_soon(self._access("r", tlm.REG_INTR_MASK))
+        await aclk_cycles(dut.aclk, 20)
+        await Timer(self.rng.randrange(1, ACLK_PS), unit="ps")
+        dut.eresetn.value = 0
+        await aclk_cycles(dut.aclk, 60)
+        await Timer(self.rng.randrange(1, ACLK_PS), unit="ps")
+        dut.eresetn.value = 1
+        await aclk_cycles(dut.aclk, 60)
+        bch.pause = False
+        rch.pause = False
+        got = [await t for t in (w1, r1, w2, r2)]
+        want = [(0, None), (0, tlm.HCE_ID_VALUE), (2, None), (2, 0)]
+        names = ("INTR_MASK write answered before the reset", "ID read answered before the reset",
+                 "INTR_MASK write held behind B", "INTR_MASK read held behind R")
+        for name, g, w in zip(names, got, want):
+            if g is None:
+                self._hang(f"{self.trial}: {name} did not complete in {TIMEOUT} aclk")
+            if g != w:
+                sb.error(f"{self.trial}: {name}: resp/data {g}, {w} expected")
+        self.logger.info("%s: %s", self.trial, got)
+        await self._after()
+
     async def body(self):
         env = self.env
         self.rng = random.Random(self.SEED)
@@ -160,6 +206,7 @@ class test_axil_ereset(HceBaseTest):
             outcomes.append(f"{kind}@{off}:{'/'.join(kinds)}")
             await self._after()
         self.logger.info("outcomes: %s", ", ".join(outcomes))
+        await self._busy_trial()
         env.watchdog.paused = False
         # clean operation afterwards
         await env.driver.setup_queue(0, irq_mode=True)

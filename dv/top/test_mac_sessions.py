@@ -16,7 +16,8 @@ REG_CTX_VALID matches the model afterwards.
 Directed restore checks follow (CTX_INVALID, detail = slot, no output): an HMAC update that
 names another key slot than its session, an HMAC update of a HASH session, a HASH update of an
 HMAC session, an HMAC LAST with another SHA-2 than the session's and a KMAC update of a
-KMACXOF session in its squeeze phase; each session goes on afterwards."""
+KMACXOF session in its squeeze phase; each session goes on afterwards. Last, a KMAC update of a
+cSHAKE128 HASH session (the same algorithm code, only the operation differs): CTX_INVALID."""
 
 import random
 
@@ -151,7 +152,16 @@ class test_mac_sessions(HceMacBaseTest):
                                   s=s, xof=True, out_len=o, ctx_slot=c, name=f"dir_kmac_{f}")
                     for f, s, o in ((F, b"S", 0), (L, b"", 50), (0, b"", 0), (SQ, b"", 20))]
         want += 1
-        await self.run_items([hash_first, upd] + km_items)
+        # a KMAC update of a cSHAKE128 HASH session: the same algorithm code, only the
+        # operation differs
+        d = 3 % nctx
+        cs_first = self.mac_item(0, tlm.OP_HASH, "cshake128", 0, rng.randbytes(40), flags=F,
+                                 ctx_slot=d, name="dir_cshake_first")
+        cs_first.n, cs_first.s = b"", b"S"
+        km_on_cs = self.mac_item(0, tlm.OP_KMAC, "cshake128", km, rng.randbytes(6), flags=0,
+                                 ctx_slot=d, name="dir_kmac_on_cshake")
+        want += 1
+        await self.run_items([hash_first, upd] + km_items + [cs_first, km_on_cs])
         errs = env.sb.error_completions[errs_before:]
         got = sum(1 for _, cpl in errs if cpl.status == tlm.ST_CTX_INVALID)
         if got != want or len(errs) != want:

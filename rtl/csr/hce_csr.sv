@@ -9,7 +9,9 @@
 //            offset >= ENG_REG_BASE; their response comes from the engine domain. INJECT,
 //            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too).
 //            The AXI4-Lite front end is reset by port_rst_ni (aresetn only), the registers by
-//            rst_ni: an access open at an engine-domain reset completes (SLVERR).
+//            rst_ni: an access open at an engine-domain reset completes (SLVERR); the front end
+//            sees that reset through rst_ack_i (the port guard's acknowledge, after whose edge
+//            rst_ni asserts) and a synchronizer, never through rst_ni's asynchronous edge.
 // Latency  : local read and write 2 cycles from the address (and data) handshake to R / B;
 //            one read and one write per cycle sustained.
 // Handshake: AXI4-Lite; csr_req, key_load and ras_evt valid/ready; err_rec and ras_evt always
@@ -32,6 +34,7 @@ module hce_csr
     input  logic                              clk_i,                              // aclk
     input  logic                              rst_ni,                             // reset
     input  logic                              port_rst_ni,                        // aresetn only
+    input  logic                              rst_ack_i,                          // eng. reset ack
     // AXI4-Lite subordinate
     input  logic                              s_axil_awvalid_i,                   // AW valid
     output logic                              s_axil_awready_o,                   // AW ready
@@ -163,6 +166,7 @@ module hce_csr
       .clk_i           (clk_i),
       .rst_ni          (port_rst_ni),
       .int_rst_ni      (rst_ni),
+      .rst_ack_i       (rst_ack_i),
       .s_axil_awvalid_i(s_axil_awvalid_i),
       .s_axil_awready_o(s_axil_awready_o),
       .s_axil_awaddr_i (s_axil_awaddr_i),

@@ -8,11 +8,14 @@
 //            and answers SLVERR when the response has error set. Writes of the registers held on
 //            both sides (INJECT, INJECT_BITS, SCRUB_CTRL) are forwarded and applied locally in
 //            the cycle their OKAY response is taken; reads of INJECT are forwarded while
-//            inj_eng_i. The front end is reset by rst_ni (aresetn only); from the assertion of
-//            the register reset int_rst_ni to one cycle after its release every access answers
-//            SLVERR without reaching the registers, a forwarded access cut by it too, and no
-//            request is offered, so every AXI4-Lite transaction open at an engine-domain reset
-//            completes.
+//            inj_eng_i. The front end is reset by rst_ni (aresetn only). An engine-only reset
+//            is seen through synchronous signals only: the cut window opens with rst_ack_i (the
+//            port guard's acknowledge flop, after whose edge the register reset int_rst_ni
+//            asserts) and closes three cycles after the release of int_rst_ni, seen through a
+//            two-flop synchronizer. Every access whose AW or AR was taken before the window
+//            closes (held in a skid buffer, its B or R register occupied meanwhile, or
+//            forwarded and cut) answers SLVERR without reaching the registers or the crossing;
+//            no request is offered in the window.
 // Latency  : local write: AW/W to B 2 cycles; local read: AR to R 2 cycles; one read and one
 //            write per cycle sustained. Forwarded: 2 cycles plus the crossing round trip.
 // Handshake: AXI4-Lite; csr_req valid/ready (registered valid and payload), csr_rsp valid/ready.
@@ -22,6 +25,7 @@ module hce_csr_axil
     input  logic                          clk_i,             // aclk
     input  logic                          rst_ni,            // port reset (aresetn only)
     input  logic                          int_rst_ni,        // register reset (either reset)
+    input  logic                          rst_ack_i,         // engine reset acknowledged
     // AXI4-Lite subordinate
     input  logic                          s_axil_awvalid_i,  // AW valid
     output logic                          s_axil_awready_o,  // AW ready
@@ -100,9 +104,19 @@ module hce_csr_axil
   logic                wr_is_fwd;  // the head write goes over the crossing
   logic                wr_is_dual;  // ... and is applied locally as well
   logic                rd_is_fwd;
-  logic                regs_rst_q;  // registers in reset, until one cycle after the release
-  logic                regs_in_rst;  // the registers behind the port are in reset
-  logic                wr_cut;  // head write answered SLVERR: registers in reset
+  logic                regs_run_s;  // register reset released, synchronized to clk_i
+  logic                cut_q;  // cut window, from the cycle after the acknowledge
+  logic                rst_seen_q;  // the window has seen the register reset asserted
+  logic                cut;  // cut window: the registers are in reset or about to be
+  logic         [ 1:0] aw_occ_q;  // writes held in the AW skid buffer
+  logic         [ 1:0] aw_occ_d;
+  logic         [ 1:0] aw_doom_q;  // of them, taken before the end of the window
+  logic         [ 1:0] ar_occ_q;  // reads held in the AR skid buffer
+  logic         [ 1:0] ar_occ_d;
+  logic         [ 1:0] ar_doom_q;
+  logic                wr_doomed;  // the head write answers SLVERR
+  logic                rd_doomed;  // the head read answers SLVERR
+  logic                wr_cut;  // head write answered SLVERR
   logic                rd_cut;
 
   // Engine-domain addresses: the key status to context-valid block, and the engine window.
@@ -121,23 +135,67 @@ module hce_csr_axil
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Register reset seen from the port. regs_rst_q is set by the register reset as soon as it
-  // asserts and clears at the first edge after its release (which is synchronous to clk_i), so
-  // the front end cuts every access from the assertion until the registers and the crossing
-  // run again. Hazard: the assertion falls between clock edges, so at that one edge the port
-  // registers' inputs change asynchronously (a reset-domain crossing); a port register may go
-  // metastable at that edge and has the rest of the cycle to resolve, and either value is a
-  // legal response.
+  // Register reset seen from the port. The register reset asserts asynchronously just after the
+  // clock edge at which the port guard's acknowledge flop rises, so no port register may take
+  // a value from the registers or the crossing from that edge on. The window therefore opens
+  // with rst_ack_i itself (a flop output of this clock), and the asynchronous reset is only
+  // observed through the two-flop synchronizer: it closes once the synchronized register reset
+  // has been seen asserted and then released, three cycles after the release. An aresetn
+  // resets the front end into the window (both resets assert together).
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge int_rst_ni) begin
-    if (!int_rst_ni) begin
-      regs_rst_q <= 1'b1;
+  hce_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_regs_run_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (int_rst_ni),
+      .q_o   (regs_run_s)
+  );
+
+  assign cut = rst_ack_i || cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q      <= 1'b1;
+      rst_seen_q <= 1'b1;
     end else begin
-      regs_rst_q <= 1'b0;
+      cut_q <= rst_ack_i || (cut_q && !(rst_seen_q && regs_run_s));
+      if (!cut) begin
+        rst_seen_q <= 1'b0;
+      end else if (!regs_run_s) begin
+        rst_seen_q <= 1'b1;
+      end
     end
   end
 
-  assign regs_in_rst = regs_rst_q;
+  // Accesses taken before the window closes: at its end every AW and AR held in the skid
+  // buffers is counted as doomed, and the next that many heads answer SLVERR, so an access that
+  // waited for its B or R register through the whole window does not run after the release.
+  assign aw_occ_d = aw_occ_q + 2'(s_axil_awvalid_i && s_axil_awready_o) - 2'(aw_pop);
+  assign ar_occ_d = ar_occ_q + 2'(s_axil_arvalid_i && s_axil_arready_o) - 2'(ar_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_occ_q  <= '0;
+      ar_occ_q  <= '0;
+      aw_doom_q <= '0;
+      ar_doom_q <= '0;
+    end else begin
+      aw_occ_q <= aw_occ_d;
+      ar_occ_q <= ar_occ_d;
+      if (cut) begin
+        aw_doom_q <= aw_occ_d;
+        ar_doom_q <= ar_occ_d;
+      end else begin
+        aw_doom_q <= aw_doom_q - 2'(aw_pop && (aw_doom_q != '0));
+        ar_doom_q <= ar_doom_q - 2'(ar_pop && (ar_doom_q != '0));
+      end
+    end
+  end
+
+  assign wr_doomed = cut || (aw_doom_q != '0);
+  assign rd_doomed = cut || (ar_doom_q != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Input skid buffers
@@ -192,15 +250,15 @@ module hce_csr_axil
   assign rd_is_fwd = is_fwd(
       ar_addr
   ) || (({ar_addr[CSR_ADDR_W-1:2], 2'b00} == addr_t'(REG_INJECT)) && inj_eng_i);
-  assign wr_cut = wr_pending && b_free && regs_in_rst;
-  assign rd_cut = ar_valid && r_free && regs_in_rst;
-  assign wr_fwd = wr_pending && wr_is_fwd && !regs_in_rst;
-  assign wr_local = wr_pending && !wr_is_fwd && b_free && !reg_wr_stall_i && !regs_in_rst;
-  assign rd_fwd = ar_valid && rd_is_fwd && !regs_in_rst;
-  assign rd_local = ar_valid && !rd_is_fwd && r_free && !regs_in_rst;
+  assign wr_cut = wr_pending && b_free && wr_doomed;
+  assign rd_cut = ar_valid && r_free && rd_doomed;
+  assign wr_fwd = wr_pending && wr_is_fwd && !wr_doomed;
+  assign wr_local = wr_pending && !wr_is_fwd && b_free && !reg_wr_stall_i && !wr_doomed;
+  assign rd_fwd = ar_valid && rd_is_fwd && !rd_doomed;
+  assign rd_local = ar_valid && !rd_is_fwd && r_free && !rd_doomed;
 
   // A dual write reaches the register port in the cycle its OKAY response is taken.
-  assign reg_wr_valid_o  = (wr_pending && !wr_is_fwd && b_free && !regs_in_rst) ||
+  assign reg_wr_valid_o  = (wr_pending && !wr_is_fwd && b_free && !wr_doomed) ||
       (fwd_done && fwd_owner_wr_q && wr_is_dual && !csr_rsp_i.error);
   assign reg_wr_addr_o = aw_addr;
   assign reg_wr_data_o = w_payload[31:0];
@@ -212,8 +270,7 @@ module hce_csr_axil
   // ---------------------------------------------------------------------------------------------
   assign fwd_pick_wr = wr_fwd && (!rd_fwd || !fwd_last_wr_q);
   assign fwd_start = (fwd_state_q == FWD_IDLE) && (wr_fwd || rd_fwd);
-  assign csr_rsp_ready_o = (fwd_state_q == FWD_RSP) && !regs_in_rst &&
-      (fwd_owner_wr_q ? b_free : r_free);
+  assign csr_rsp_ready_o = (fwd_state_q == FWD_RSP) && !cut && (fwd_owner_wr_q ? b_free : r_free);
   assign fwd_done = csr_rsp_valid_i && csr_rsp_ready_o;
 
   // A register reset abandons the outstanding request: the crossing is reset with the
@@ -226,7 +283,7 @@ module hce_csr_axil
       FWD_RSP:  if (fwd_done) fwd_state_d = FWD_IDLE;
       default:  fwd_state_d = FWD_IDLE;
     endcase
-    if (regs_in_rst) begin
+    if (cut) begin
       fwd_state_d = FWD_IDLE;
     end
   end
@@ -254,7 +311,7 @@ module hce_csr_axil
     end
   end
 
-  assign csr_req_valid_o = (fwd_state_q == FWD_REQ) && !regs_in_rst;
+  assign csr_req_valid_o = (fwd_state_q == FWD_REQ) && !cut;
   assign csr_req_o       = csr_req_q;
 
   // ---------------------------------------------------------------------------------------------

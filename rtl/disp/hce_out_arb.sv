@@ -7,7 +7,10 @@
 //            grant, so the word offered to the output FIFO stays stable until it is taken; the
 //            FIFO's storage registers the granted word and its ready is a flop. Each STATUS
 //            word that passes is reported with its job id, status and detail: the dispatcher
-//            frees the job's entry (or, on ST_RETRY, runs the job again).
+//            frees the job's entry (or, on ST_RETRY, runs the job again). Retry hold: from
+//            its ST_RETRY word on, a job's DATA words are not granted until the write DMA has
+//            every BRESP of the first attempt (its rewind-done toggle rew_tgl_i[job] changes),
+//            so the retry's words wait in their cluster and other requesters' words pass.
 // Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
 //            the STATUS word is taken.
 // Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
@@ -17,23 +20,25 @@ module hce_out_arb
 #(
     parameter int unsigned NUM_CORES = 4
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Output words of the clusters
-    input  logic          [NUM_CORES-1:0] cl_valid_i,
-    output logic          [NUM_CORES-1:0] cl_ready_o,
-    input  hce_out_word_t [NUM_CORES-1:0] cl_word_i,
+    input  logic          [ NUM_CORES-1:0] cl_valid_i,
+    output logic          [ NUM_CORES-1:0] cl_ready_o,
+    input  hce_out_word_t [ NUM_CORES-1:0] cl_word_i,
     // ST_ABORTED words of the dispatcher
-    input  logic                          sts_valid_i,
-    output logic                          sts_ready_o,
-    input  hce_out_word_t                 sts_i,
+    input  logic                           sts_valid_i,
+    output logic                           sts_ready_o,
+    input  hce_out_word_t                  sts_i,
     // To the output FIFO
-    output logic                          out_valid_o,
-    input  logic                          out_ready_i,
-    output hce_out_word_t                 out_o,
+    output logic                           out_valid_o,
+    input  logic                           out_ready_i,
+    output hce_out_word_t                  out_o,
+    // Rewind-done toggles of the write DMA per job id (synchronized to clk_i)
+    input  logic          [MAX_WINDOW-1:0] rew_tgl_i,
     // A STATUS word has passed the arbiter
-    output logic                          done_valid_o,
-    output hce_done_t                     done_o
+    output logic                           done_valid_o,
+    output hce_done_t                      done_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -43,20 +48,54 @@ module hce_out_arb
   localparam int unsigned NumReq = NUM_CORES + 1;
   localparam int unsigned ReqIdxW = $clog2(NumReq);
 
-  logic          [ NumReq-1:0] req;
-  hce_out_word_t [ NumReq-1:0] req_word;
-  logic          [ NumReq-1:0] rr_req;
-  logic          [ NumReq-1:0] arb_gnt;
-  logic          [ReqIdxW-1:0] arb_idx;
-  logic          [ NumReq-1:0] lock_gnt_q;  // the grant is frozen on this requester, else zero
-  logic                        in_burst_q;  // words of a burst have passed, its end has not
-  logic                        mux_valid;
-  hce_out_word_t               mux_word;
-  logic                        fifo_ready;
-  logic                        xfer;
-  logic                        burst_done;
+  logic          [    NumReq-1:0] req;
+  hce_out_word_t [    NumReq-1:0] req_word;
+  logic          [    NumReq-1:0] rr_req;
+  logic          [    NumReq-1:0] arb_gnt;
+  logic          [   ReqIdxW-1:0] arb_idx;
+  logic          [    NumReq-1:0] lock_gnt_q;  // the grant is frozen on this requester, else zero
+  logic                           in_burst_q;  // words of a burst have passed, its end has not
+  logic                           mux_valid;
+  hce_out_word_t                  mux_word;
+  logic                           fifo_ready;
+  logic                           xfer;
+  logic                           burst_done;
 
-  assign req      = {sts_valid_i, cl_valid_i};
+  // ---------------------------------------------------------------------------------------------
+  // Retry hold. rew_wait_q[j] is set when job j's ST_RETRY word is taken and cleared when its
+  // rewind-done toggle changes; the write DMA toggles once per ST_RETRY, after it has taken
+  // that word (the output FIFO delivers it first), so the toggle of this rewind is never seen
+  // before the word has passed. A cluster whose offered word is a DATA word of a waiting job does
+  // not request; its STATUS words and every other requester are unaffected.
+  // ---------------------------------------------------------------------------------------------
+  logic          [MAX_WINDOW-1:0] rew_wait_q;
+  logic          [MAX_WINDOW-1:0] rew_seen_q;  // last rewind-done toggle values seen
+  logic          [ NUM_CORES-1:0] cl_held;
+  logic                           retry_take;
+
+  assign retry_take = xfer && (mux_word.kind == OUT_STATUS) && (mux_word.status == ST_RETRY);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rew_wait_q <= '0;
+      rew_seen_q <= '0;
+    end else begin
+      rew_seen_q <= rew_tgl_i;
+      for (int j = 0; j < MAX_WINDOW; j++) begin
+        if (retry_take && (mux_word.job_id == JOB_ID_W'(j))) begin
+          rew_wait_q[j] <= 1'b1;
+        end else if (rew_tgl_i[j] != rew_seen_q[j]) begin
+          rew_wait_q[j] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_held
+    assign cl_held[c] = (cl_word_i[c].kind == OUT_DATA) && rew_wait_q[cl_word_i[c].job_id];
+  end
+
+  assign req      = {sts_valid_i, cl_valid_i & ~cl_held};
   assign req_word = {sts_i, cl_word_i};
 
   // While the grant is frozen only the locked requester reaches the arbiter, so the arbiter's

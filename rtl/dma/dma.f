@@ -7,6 +7,7 @@ hce_wdma_gather.sv
 hce_wdma.sv
 hce_cplw.sv
 hce_axi_guard.sv
+hce_axi_rsp_route.sv
 hce_axi_rd_mux.sv
 hce_axi_wr_mux.sv
 hce_axi_mux.sv

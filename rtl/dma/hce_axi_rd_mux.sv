@@ -3,9 +3,9 @@
 // Function : AR: round robin among the read DMA, the queue manager and the spill reads while
 //            grant_en_i; the granted request waits in the AR port register (output and skid
 //            entry) until ARREADY. While drain_i the skid entry, granted but never offered, is
-//            dropped. R: routed by ID class (ID bits 5:4) through a fall-through hold register;
-//            RREADY is the flop "hold register empty"; while drain_i every beat is taken and
-//            dropped; the reserved class is dropped. Fixed INCR, cache 4'b0011, prot, lock, QoS.
+//            dropped. R: routed by ID class (ID bits 5:4) by hce_axi_rsp_route (fall-through
+//            hold register, RREADY its flop "empty"; while drain_i every beat is taken and
+//            dropped; the reserved class is dropped). Fixed INCR, cache 4'b0011, prot, lock, QoS.
 // Latency  : AR 1 cycle (port register); R combinational to the client while the hold register
 //            is empty.
 // Handshake: AXI valid/ready; a client's AR ready is high only when it is granted; no port output
@@ -74,7 +74,7 @@ module hce_axi_rd_mux
     $error("hce_axi_rd_mux: AXI_DATA_W must be 64 or 128");
   end
 
-  logic                          r_hold_q;
+  logic                          r_hold;
 
   // ---------------------------------------------------------------------------------------------
   // AR
@@ -173,84 +173,50 @@ module hce_axi_rd_mux
   assign m_axi_arqos_o   = 4'b0000;
 
   // ---------------------------------------------------------------------------------------------
-  // R: routed by ID class through a fall-through hold register. RREADY is the flop "hold register
-  // empty", so no port input reaches a port output in the same cycle (the AXI rule against
-  // combinational paths between a manager's inputs and outputs). With the register empty a beat
-  // passes straight to the client of its ID class; a beat that client does not take in its
-  // cycle is kept in the register and offered from there, and RREADY is low until it is taken.
-  // Every read client reserves room for a burst's beats before it issues the AR (reorder-buffer
-  // slot, prefetch slot), so its ready is high and no beat is ever held in the engine; each
-  // client registers the beat itself.
+  // R: routed by ID class through the response router's fall-through hold register (RREADY is
+  // its flop "hold register empty"). Every read client reserves room for a burst's beats before
+  // it issues the AR (reorder-buffer slot, prefetch slot), so its ready is high and no beat is
+  // ever held in the engine; each client registers the beat itself.
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
     hce_axi_r_t            r;
     logic [AXI_DATA_W-1:0] data;
   } r_beat_t;
 
-  r_beat_t       r_hold_beat_q;
   r_beat_t       r_port;
   r_beat_t       r_cur;
-  logic          r_cur_valid;
-  logic          r_cur_ready;
-  hce_id_class_e r_class;
+  logic    [2:0] r_cl_valid;
 
-  assign r_port.r.id    = m_axi_rid_i;
-  assign r_port.r.resp  = m_axi_rresp_i;
-  assign r_port.r.last  = m_axi_rlast_i;
-  assign r_port.data    = m_axi_rdata_i;
+  assign r_port.r.id   = m_axi_rid_i;
+  assign r_port.r.resp = m_axi_rresp_i;
+  assign r_port.r.last = m_axi_rlast_i;
+  assign r_port.data   = m_axi_rdata_i;
 
-  assign m_axi_rready_o = !r_hold_q;
-  assign r_cur_valid    = r_hold_q || m_axi_rvalid_i;
-  assign r_cur          = r_hold_q ? r_hold_beat_q : r_port;
-  assign r_class        = hce_id_class_e'(r_cur.r.id[AXI_ID_W-1-:2]);
+  hce_axi_rsp_route #(
+      .WIDTH($bits(r_beat_t))
+  ) u_r_route (
+      .clk_i       (clk_i),
+      .rst_ni      (port_rst_ni),
+      .drain_i     (drain_i),
+      .port_valid_i(m_axi_rvalid_i),
+      .port_ready_o(m_axi_rready_o),
+      .port_data_i (r_port),
+      .hold_o      (r_hold),
+      .cl_valid_o  (r_cl_valid),
+      .cl_ready_i  ({spill_r_ready_i, desc_r_ready_i, data_r_ready_i}),
+      .cl_data_o   (r_cur)
+  );
 
-  // While draining, every beat belongs to a read issued before the internal reset: it is taken
-  // and dropped, and no client sees it.
-  always_comb begin
-    data_r_valid_o  = 1'b0;
-    desc_r_valid_o  = 1'b0;
-    spill_r_valid_o = 1'b0;
-    r_cur_ready     = 1'b1;
-    if (!drain_i) begin
-      case (r_class)
-        IDC_DATA: begin
-          data_r_valid_o = r_cur_valid;
-          r_cur_ready    = data_r_ready_i;
-        end
-        IDC_DESC: begin
-          desc_r_valid_o = r_cur_valid;
-          r_cur_ready    = desc_r_ready_i;
-        end
-        IDC_SPILL: begin
-          spill_r_valid_o = r_cur_valid;
-          r_cur_ready     = spill_r_ready_i;
-        end
-        default: r_cur_ready = 1'b1;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      r_hold_q <= 1'b0;
-    end else begin
-      r_hold_q <= r_cur_valid && !r_cur_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!r_hold_q && m_axi_rvalid_i && !r_cur_ready) begin
-      r_hold_beat_q <= r_port;
-    end
-  end
-
-  assign data_r_o       = r_cur.r;
-  assign desc_r_o       = r_cur.r;
-  assign spill_r_o      = r_cur.r;
-  assign data_r_data_o  = r_cur.data;
-  assign desc_r_data_o  = r_cur.data;
-  assign spill_r_data_o = r_cur.data;
-  assign r_hold_o       = r_hold_q;
-  assign ar_skid_o      = ar_skid_valid_q;
+  assign data_r_valid_o  = r_cl_valid[0];
+  assign desc_r_valid_o  = r_cl_valid[1];
+  assign spill_r_valid_o = r_cl_valid[2];
+  assign data_r_o        = r_cur.r;
+  assign desc_r_o        = r_cur.r;
+  assign spill_r_o       = r_cur.r;
+  assign data_r_data_o   = r_cur.data;
+  assign desc_r_data_o   = r_cur.data;
+  assign spill_r_data_o  = r_cur.data;
+  assign r_hold_o        = r_hold;
+  assign ar_skid_o       = ar_skid_valid_q;
 
 endmodule

@@ -3,9 +3,9 @@
 // Function : AW: round robin among the write DMA, the completion writer and the spill writes
 //            while grant_en_i; the granted AW's client and AxLEN enter a W-order FIFO, and W
 //            beats come only from the client at its head (or, with it empty, the one granted in
-//            this cycle) until WLAST, in AW order. B: routed by ID class through a fall-through
-//            hold register (BREADY is its "empty" flop); while drain_i every response is taken
-//            and dropped, and W beats still owed are sent with WSTRB 0 (the port guard lets no
+//            this cycle) until WLAST, in AW order. B: routed by ID class by hce_axi_rsp_route
+//            (fall-through hold register, BREADY its "empty" flop); while drain_i every response
+//            is taken and dropped, and W beats still owed are sent with WSTRB 0 (the port guard lets no
 //            internal reset assert while a granted AW owes a beat, so this is a safeguard).
 // Latency  : AW and W 1 cycle (port registers); a burst's first W beat can leave with its AW;
 //            B combinational to the client while the hold register is empty.
@@ -112,7 +112,7 @@ module hce_axi_wr_mux
 
   logic                          order_valid;
   logic                          w_out_valid_q;
-  logic                          b_hold_q;
+  logic                          b_hold;
 
   // ---------------------------------------------------------------------------------------------
   // AW and the W-order FIFO
@@ -306,74 +306,43 @@ module hce_axi_wr_mux
   assign m_axi_wlast_o  = w_out_q.last;
 
   // ---------------------------------------------------------------------------------------------
-  // B: routed by ID class through a fall-through hold register, as R: BREADY is the flop "hold
-  // register empty", so it depends neither on BID nor on BRESP. The write DMA always accepts;
-  // the completion writer holds a response only while an error record is due and its error
-  // register is full, and that response then waits in the hold register.
+  // B: routed by ID class through the response router's fall-through hold register, as R: BREADY
+  // is its flop "hold register empty", so it depends neither on BID nor on BRESP. The write DMA
+  // always accepts; the completion writer holds a response only while an error record is due
+  // and its error register is full, and that response then waits in the hold register.
   // ---------------------------------------------------------------------------------------------
-  hce_axi_b_t    b_hold_rsp_q;
-  hce_axi_b_t    b_port;
-  hce_axi_b_t    b_cur;
-  logic          b_cur_valid;
-  logic          b_cur_ready;
-  hce_id_class_e b_class;
+  hce_axi_b_t       b_port;
+  hce_axi_b_t       b_cur;
+  logic       [2:0] b_cl_valid;
 
-  assign b_port.id      = m_axi_bid_i;
-  assign b_port.resp    = m_axi_bresp_i;
+  assign b_port.id   = m_axi_bid_i;
+  assign b_port.resp = m_axi_bresp_i;
 
-  assign m_axi_bready_o = !b_hold_q;
-  assign b_cur_valid    = b_hold_q || m_axi_bvalid_i;
-  assign b_cur          = b_hold_q ? b_hold_rsp_q : b_port;
-  assign b_class        = hce_id_class_e'(b_cur.id[AXI_ID_W-1-:2]);
+  hce_axi_rsp_route #(
+      .WIDTH($bits(hce_axi_b_t))
+  ) u_b_route (
+      .clk_i       (clk_i),
+      .rst_ni      (port_rst_ni),
+      .drain_i     (drain_i),
+      .port_valid_i(m_axi_bvalid_i),
+      .port_ready_o(m_axi_bready_o),
+      .port_data_i (b_port),
+      .hold_o      (b_hold),
+      .cl_valid_o  (b_cl_valid),
+      .cl_ready_i  ({spill_b_ready_i, cpl_b_ready_i, data_b_ready_i}),
+      .cl_data_o   (b_cur)
+  );
 
-  // While draining, every response belongs to a write issued before the internal reset: it is
-  // taken and dropped.
-  always_comb begin
-    data_b_valid_o  = 1'b0;
-    cpl_b_valid_o   = 1'b0;
-    spill_b_valid_o = 1'b0;
-    b_cur_ready     = 1'b1;
-    if (!drain_i) begin
-      case (b_class)
-        IDC_DATA: begin
-          data_b_valid_o = b_cur_valid;
-          b_cur_ready    = data_b_ready_i;
-        end
-        IDC_DESC: begin
-          cpl_b_valid_o = b_cur_valid;
-          b_cur_ready   = cpl_b_ready_i;
-        end
-        IDC_SPILL: begin
-          spill_b_valid_o = b_cur_valid;
-          b_cur_ready     = spill_b_ready_i;
-        end
-        default: b_cur_ready = 1'b1;
-      endcase
-    end
-  end
+  assign data_b_valid_o  = b_cl_valid[0];
+  assign cpl_b_valid_o   = b_cl_valid[1];
+  assign spill_b_valid_o = b_cl_valid[2];
+  assign data_b_o        = b_cur;
+  assign cpl_b_o         = b_cur;
+  assign spill_b_o       = b_cur;
 
-  always_ff @(posedge clk_i or negedge port_rst_ni) begin
-    if (!port_rst_ni) begin
-      b_hold_q <= 1'b0;
-    end else begin
-      b_hold_q <= b_cur_valid && !b_cur_ready;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!b_hold_q && m_axi_bvalid_i && !b_cur_ready) begin
-      b_hold_rsp_q <= b_port;
-    end
-  end
-
-  assign data_b_o      = b_cur;
-  assign cpl_b_o       = b_cur;
-  assign spill_b_o     = b_cur;
-
-
-  assign order_valid_o = order_valid;
-  assign w_out_valid_o = w_out_valid_q;
-  assign b_hold_o      = b_hold_q;
-  assign wr_skid_o     = !aw_skid_ready || w_skid_valid_q;
+  assign order_valid_o   = order_valid;
+  assign w_out_valid_o   = w_out_valid_q;
+  assign b_hold_o        = b_hold;
+  assign wr_skid_o       = !aw_skid_ready || w_skid_valid_q;
 
 endmodule

@@ -6,11 +6,11 @@
 //            CPL_OUTSTANDING in all wait for their BRESP; the records of a queue share its AWID,
 //            so their BRESPs return in issue order and the CQ tail moves by one on each OKAY
 //            BRESP. On a BRESP: cq_irq when asked, job id and CQ reservation released, cw_err and
-//            an error-log record for a non-OK status. SLVERR/DECERR closes the queue's CQ until
-//            it is enabled again: the tail stays, cw_halt pulses, and every later record of the
-//            queue (issued or not) is released without a write and logged as a record-write
-//            error. A disabled queue keeps its pointers; they return to 0 (phase 1) when it is
-//            enabled again, after its records in flight have their BRESPs.
+//            an error-log record for a non-OK status. SLVERR/DECERR closes the queue's CQ: the
+//            tail stays, cw_halt pulses, and every later record of the queue (issued or not) is
+//            released without a write and logged as a record-write error. A QCMD restart
+//            (restart_i) reopens it at the tail with the tail's phase, a re-enable at entry 0
+//            with phase 1, each once the queue's records in flight have their BRESPs.
 // Latency  : a completion is the AW request (to the port mux, which registers it) in the cycle
 //            it is offered, its first W beat with it; the queue's next record can follow in the
 //            next cycle; BRESP to cq_tail and pulses 1 cycle.
@@ -38,6 +38,7 @@ module hce_cplw
     input hce_direct_cpl_t dcpl_i,  // completion
     // Queue configuration
     input hce_qcfg_t qcfg_i[NUM_QUEUES],  // cq_base, cq_log2, enable
+    input logic [NUM_QUEUES-1:0] restart_i,  // QCMD restart pulse: reopen a closed CQ
     // AXI write, completion class (index = queue)
     output logic aw_valid_o,  // record write request
     input logic aw_ready_i,  // accepted
@@ -102,7 +103,10 @@ module hce_cplw
   // ---------------------------------------------------------------------------------------------
   logic [NUM_QUEUES-1:0] reinit_q;  // the queue was disabled: its ring restarts at the enable
   logic [NUM_QUEUES-1:0] reinit;  // the ring state returns to entry 0, phase 1 in this cycle
-  logic [NUM_QUEUES-1:0] closed_q;  // a record write failed: nothing is written until reinit
+  logic [NUM_QUEUES-1:0] closed_q;  // a record write failed: nothing is written until reopened
+  logic [NUM_QUEUES-1:0] reopen_q;  // a restart of the closed queue waits for its BRESPs
+  logic [NUM_QUEUES-1:0] reopen;  // the issue pointer returns to the tail in this cycle
+  logic [NUM_QUEUES-1:0] tph_q;  // phase of the entry at the tail
   logic [NUM_QUEUES-1:0] q_room;  // fewer than CPL_PER_QUEUE records of the queue in flight
   logic [NUM_QUEUES-1:0] q_busy;  // a record of the queue is in flight
   logic [NUM_QUEUES-1:0] q_open;  // a completion of the queue may be chosen
@@ -152,7 +156,7 @@ module hce_cplw
   // A disabled queue is never closed to its completions (they would hold back every other
   // queue's behind them in the write DMA and the queue manager); only its limit of records in
   // flight and the ring restart at its enable hold it.
-  assign q_open       = ~reinit & (closed_q | (q_room & {NUM_QUEUES{tbl_any_free}}));
+  assign q_open       = ~reinit & ~reopen & (closed_q | (q_room & {NUM_QUEUES{tbl_any_free}}));
   assign src_req[0]   = job_cpl_valid_i && q_open[jc_queue];
   assign src_req[1]   = dcpl_valid_i && q_open[dc_queue];
 
@@ -435,9 +439,13 @@ module hce_cplw
     assign fail      = q_bresp && b_i.resp[1];
     assign last_idx  = RING_IDX_W'((RING_IDX_W'(1) << qcfg_i[q].cq_log2) - RING_IDX_W'(1));
     assign q_busy[q] = ord_valid;
-    // The restart waits for the records in flight and for an AW offer of the queue that is
-    // waiting for the port mux (an offer is not withdrawn); it closes the queue for its cycle.
+    // The ring restart at an enable and the reopen of a closed CQ at a QCMD restart wait for
+    // the records in flight (they are all handled as failed while the CQ is closed, so none of
+    // them moves the tail afterwards) and for an AW offer of the queue that is waiting for the
+    // port mux (an offer is not withdrawn); either closes the queue for its cycle. The ring
+    // restart wins: it also ends a pending reopen.
     assign reinit[q] = qcfg_i[q].enable && reinit_q[q] && !q_busy[q] && !q_held;
+    assign reopen[q] = reopen_q[q] && !reinit_q[q] && !q_busy[q] && !q_held;
 
     // Table entries of the queue's records in flight, in issue order (= BRESP order).
     hce_sync_fifo #(
@@ -465,26 +473,41 @@ module hce_cplw
       end
     end
 
+    // A restart reopens only a CQ that is closed when it is written; a failure whose BRESP is
+    // still on its way closes the CQ afterwards and needs a restart of its own (the failure
+    // halts the queue, so software restarts again).
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         closed_q[q] <= 1'b0;
-      end else if (reinit[q]) begin
+        reopen_q[q] <= 1'b0;
+      end else if (reinit[q] || reopen[q]) begin
         closed_q[q] <= 1'b0;
-      end else if (fail) begin
-        closed_q[q] <= 1'b1;
+        reopen_q[q] <= 1'b0;
+      end else begin
+        if (fail) begin
+          closed_q[q] <= 1'b1;
+        end
+        if (restart_i[q] && closed_q[q]) begin
+          reopen_q[q] <= 1'b1;
+        end
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         tail_q[q] <= '0;
+        tph_q[q]  <= 1'b1;
       end else if (reinit[q]) begin
         tail_q[q] <= '0;
+        tph_q[q]  <= 1'b1;
       end else if (adv) begin
         tail_q[q] <= (tail_q[q] == last_idx) ? '0 : tail_q[q] + 1'b1;
+        tph_q[q]  <= (tail_q[q] == last_idx) ? ~tph_q[q] : tph_q[q];
       end
     end
 
+    // The issue pointer runs ahead of the tail by the records in flight; a reopen, which has
+    // none in flight, sets it back to the tail (the failed record's entry) and its phase.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         iss_q[q] <= '0;
@@ -492,17 +515,23 @@ module hce_cplw
       end else if (reinit[q]) begin
         iss_q[q] <= '0;
         iph_q[q] <= 1'b1;
+      end else if (reopen[q]) begin
+        iss_q[q] <= tail_q[q];
+        iph_q[q] <= tph_q[q];
       end else if (q_take) begin
         iss_q[q] <= (iss_q[q] == last_idx) ? '0 : iss_q[q] + 1'b1;
         iph_q[q] <= (iss_q[q] == last_idx) ? ~iph_q[q] : iph_q[q];
       end
     end
 
-    // Record address of the issue pointer: loaded with the ring base at the restart and moved
-    // by one record (a 48-bit increment of a flop) at each take, so takes can be back to back.
+    // Record address of the issue pointer: loaded with the ring base at the ring restart, with
+    // the tail's entry address at a reopen (one 48-bit add, rare), and moved by one record (a
+    // 48-bit increment of a flop) at each take, so takes can be back to back.
     always_ff @(posedge clk_i) begin
       if (reinit[q]) begin
         rec_addr_q[q] <= qcfg_i[q].cq_base;
+      end else if (reopen[q]) begin
+        rec_addr_q[q] <= qcfg_i[q].cq_base + (ADDR_W'(tail_q[q]) << $clog2(CPL_BYTES));
       end else if (q_take) begin
         rec_addr_q[q] <= (iss_q[q] == last_idx) ? qcfg_i[q].cq_base :
             rec_addr_q[q] + ADDR_W'(CPL_BYTES);

@@ -47,7 +47,7 @@ package hce_dma_pkg;
 
   // Spill bursts of one core in flight (AW issued, BRESP not received). One AXI ID per core, so
   // their BRESPs return in order and a FIFO of job ids per core maps each BRESP to its job.
-  localparam int unsigned SPILL_PER_CORE = 2;
+  localparam int unsigned SPILL_PER_CORE = 4;
 
   // Closed write burst: its beats are all in the W FIFO, its AW is still to be issued.
   typedef struct packed {

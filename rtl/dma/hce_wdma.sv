@@ -6,10 +6,14 @@
 //            across 4 KiB); a closed burst takes a free write slot (AWID index), at most
 //            WR_OUTSTANDING wait for BRESP. A spill burst (header, 8 words) is written at the
 //            header's address with AWID {IDC_SPILL, core}, SPILL_PER_CORE per core in flight,
-//            outside the job's pointer and byte count; spill_done_cnt_o counts its BRESPs per
-//            core. Each job counts its closed bursts (data and spill) that wait for BRESP; after
+//            outside the job's pointer and byte count; one that waits for its core's room is
+//            moved with its beats into the spill park, so later AWs pass it; spill_done_cnt_o
+//            counts its BRESPs per core. Each job counts its closed bursts (data and spill) that wait for BRESP; after
 //            its STATUS word and a zero count the job completion (WRITE_BUS if a BRESP failed)
-//            goes to the completion writer. ST_RETRY rewinds the job's pointer (not spills).
+//            goes to the completion writer. ST_RETRY rewinds the job's pointer (not spills);
+//            once every burst of the first attempt has its BRESP the job's bit of
+//            rew_done_tgl_o toggles (the output arbiter holds the retry's DATA words until
+//            then, so they never wait at the output FIFO's head).
 // Latency  : a word that completes a beat is in the W FIFO 1 cycle after it is taken; burst
 //            closed to AW valid 1 cycle, its first W beat offered with the AW; last BRESP to
 //            job completion valid 1 cycle (STATUS after the last BRESP: 2 cycles).
@@ -53,6 +57,8 @@ module hce_wdma
     input hce_axi_b_t spill_b_i,  // id (index = core), resp
     // Spill BRESPs taken per core, to the read DMA's spill-read ordering
     output logic [NUM_CORES-1:0][7:0] spill_done_cnt_o,  // wraps at 256
+    // Rewind done: toggles once per ST_RETRY of a job when its first attempt's BRESPs are in
+    output logic [MAX_WINDOW-1:0] rew_done_tgl_o,  // index = job id, to the engine (crossing)
     // Job completions to the completion writer
     output logic job_cpl_valid_o,  // a job is complete
     input logic job_cpl_ready_i,  // completion taken
@@ -96,7 +102,9 @@ module hce_wdma
   hce_out_word_t iw;
 
   // A DATA word of a job being rewound (ST_RETRY) waits at the FIFO head until every burst of
-  // the job's first attempt has its BRESP, so no older write lands after a newer one.
+  // the job's first attempt has its BRESP, so no older write lands after a newer one. The
+  // output arbiter sends no DATA word of a rewound job before rew_done_tgl_o has toggled, so
+  // this hold is a safeguard that does not act (no word of another job waits behind it).
   logic          retry_hold;
 
   assign iw_valid    = out_valid_i && !retry_hold;
@@ -207,6 +215,22 @@ module hce_wdma
     end
 
     assign jhold[j] = jrew_q[j] && (jcnt_q[j] != '0);
+
+    // One toggle per rewind, in the cycle the rewind flag falls (a flop, so the engine side
+    // synchronizes it bit by bit).
+    logic rew_done_tgl_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rew_done_tgl_q <= 1'b0;
+      end else if (jrew_q[j] && (init || (!rewind && (jcnt_q[j] == '0)))) begin
+        rew_done_tgl_q <= !rew_done_tgl_q;
+      end
+    end
+    assign rew_done_tgl_o[j] = rew_done_tgl_q;
+  end
+
+  if (NUM_JOBS < MAX_WINDOW) begin : gen_rew_tie
+    assign rew_done_tgl_o[MAX_WINDOW-1:NUM_JOBS] = '0;
   end
 
   // A spill header sets the spill pointer; its words advance it. Spill bytes never move the
@@ -317,11 +341,28 @@ module hce_wdma
   logic [NUM_CORES-1:0] spill_room;  // the core's spill FIFO has room
   logic [NUM_CORES-1:0] spill_pend;  // the core has a spill burst waiting for BRESP
   logic [JOB_ID_W-1:0] spill_job_head[NUM_CORES];  // job of the core's oldest spill burst
-  logic [NUM_CORES-1:0] bq_core_oh;  // core of the spill burst at the AW request
+  logic [NUM_CORES-1:0] bq_core_oh;  // core of the spill burst at the closed-burst head
+  logic [NUM_CORES-1:0] aw_core_oh;  // core of the spill burst at the AW request
+  logic [NUM_CORES-1:0] park_core_oh;  // core of the parked spill burst
   logic [NUM_CORES-1:0] sb_core_oh;  // core of the spill BRESP
   logic [JOB_ID_W-1:0] sb_job;
   logic [7:0] spill_done_q[NUM_CORES];
-  logic aw_room;
+  logic bq_room;  // the closed-burst head has its write slot or spill room
+  logic bq_offer;  // the closed-burst head is the AW request
+  hce_wdma_burst_t aw_sel;  // the AW request: the parked spill burst or the closed-burst head
+  // Spill park: one spill burst that waits for its core's room, with its beats.
+  localparam int unsigned SPILL_BEATS = SPILL_BURST_WORDS * 8 / BEAT_BYTES;
+  localparam int unsigned PARK_CNT_W = $clog2(SPILL_BEATS + 1);
+  logic park_valid_q;  // a spill burst is parked
+  logic [PARK_CNT_W-1:0] park_cnt_q;  // its beats moved into the park so far
+  hce_wdma_burst_t park_q;
+  logic [AXI_DATA_W-1:0] park_data_q[SPILL_BEATS];
+  logic park_full;  // every beat is in the park
+  logic park_filling;  // the park takes the beats at the W FIFO head
+  logic park_start;  // the closed-burst head moves into the park
+  logic park_load;  // a beat moves from the W FIFO into the park
+  logic aw_from_park;  // the AW request is the parked burst
+  logic wlen_valid;  // an issued burst still owes W beats (length FIFO not empty)
   logic [WR_OUTSTANDING-1:0] wslot_free_q;
   logic [JOB_ID_W-1:0] wslot_job_q[WR_OUTSTANDING];
   logic [WSLOT_W-1:0] low_slot;
@@ -342,31 +383,82 @@ module hce_wdma
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      bq_core_oh[c] = (32'(bq.core) == c);
-      sb_core_oh[c] = (32'(spill_b_i.id[CORE_ID_W-1:0]) == c);
+      bq_core_oh[c]   = (32'(bq.core) == c);
+      aw_core_oh[c]   = (32'(aw_sel.core) == c);
+      park_core_oh[c] = (32'(park_q.core) == c);
+      sb_core_oh[c]   = (32'(spill_b_i.id[CORE_ID_W-1:0]) == c);
     end
   end
 
+  // Spill park. A spill burst at the closed-burst head whose core has no room would hold every
+  // later AW; instead, once every issued burst has sent its beats (so the W FIFO's head is the
+  // spill burst's first beat), it leaves the closed-burst FIFO and its SPILL_BEATS beats move
+  // into the park, one per cycle, while no AW issues from the FIFO. The parked burst is the AW
+  // request as soon as its core has room, before the closed-burst head (it is older; a spill
+  // burst of the same core behind it needs the same room), unless the head's AW request is
+  // waiting for aw_ready_i (an offer is not withdrawn); its beats then leave from the park in
+  // AW order. A second spill burst without room while the park is occupied waits at the head.
+  assign park_full = (park_cnt_q == PARK_CNT_W'(SPILL_BEATS));
+  assign park_filling = park_valid_q && !park_full;
+  assign bq_room = bq.spill ? (|(spill_room & bq_core_oh)) : (|wslot_free_q);
+  assign park_start = bq_valid && bq.spill && !bq_room && !park_valid_q && !wlen_valid;
+  assign park_load = park_filling && wb_valid;
+  assign aw_from_park = park_valid_q && park_full && (|(spill_room & park_core_oh)) && !slot_hold_q;
+  assign bq_offer = bq_valid && bq_room && !park_filling && !aw_from_park && wlen_ready;
+  assign aw_sel = aw_from_park ? park_q : bq;
+
   assign alloc_slot = slot_hold_q ? slot_hold_idx_q : low_slot;
-  assign aw_room    = bq.spill ? (|(spill_room & bq_core_oh)) : (|wslot_free_q);
-  assign aw_valid_o = bq_valid && aw_room && wlen_ready;
-  assign aw_issue   = aw_valid_o && aw_ready_i;
-  assign bq_ready   = aw_issue;
+  assign aw_valid_o = bq_offer || (aw_from_park && wlen_ready);
+  assign aw_issue = aw_valid_o && aw_ready_i;
+  assign bq_ready = (aw_issue && !aw_from_park) || park_start;
 
   always_comb begin
-    aw_o.id   = bq.spill ? {IDC_SPILL, SLOT_IDX_W'(bq.core)} : {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
-    aw_o.addr = bq.addr;
-    aw_o.len  = AXI_LEN_W'(bq.len);
+    aw_o.id   = aw_sel.spill ? {IDC_SPILL, SLOT_IDX_W'(aw_sel.core)} :
+        {IDC_DATA, SLOT_IDX_W'(alloc_slot)};
+    aw_o.addr = aw_sel.addr;
+    aw_o.len = AXI_LEN_W'(aw_sel.len);
     aw_o.size = 3'(BEAT_LOG2);
   end
 
+  // slot_hold_q: the closed-burst head's AW request waits for aw_ready_i (its slot is frozen).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_hold_q     <= 1'b0;
       slot_hold_idx_q <= '0;
     end else begin
-      slot_hold_q     <= aw_valid_o && !aw_ready_i;
+      slot_hold_q     <= bq_offer && !aw_ready_i;
       slot_hold_idx_q <= alloc_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_cnt_q   <= '0;
+    end else if (park_start) begin
+      park_valid_q <= 1'b1;
+      park_cnt_q   <= '0;
+    end else begin
+      if (aw_issue && aw_from_park) begin
+        park_valid_q <= 1'b0;
+      end
+      if (park_load) begin
+        park_cnt_q <= park_cnt_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_start) begin
+      park_q <= bq;
+    end
+  end
+
+  for (genvar k = 0; k < SPILL_BEATS; k++) begin : gen_park_beat
+    always_ff @(posedge clk_i) begin
+      if (park_load && (park_cnt_q == PARK_CNT_W'(k))) begin
+        park_data_q[k] <= wb_data;
+      end
     end
   end
 
@@ -374,7 +466,7 @@ module hce_wdma
     if (!rst_ni) begin
       wslot_free_q <= '1;
     end else begin
-      if (aw_issue && !bq.spill) begin
+      if (aw_issue && !aw_sel.spill) begin
         wslot_free_q[alloc_slot] <= 1'b0;
       end
       if (data_b_fire) begin
@@ -384,8 +476,8 @@ module hce_wdma
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_issue && !bq.spill) begin
-      wslot_job_q[alloc_slot] <= bq.job;
+    if (aw_issue && !aw_sel.spill) begin
+      wslot_job_q[alloc_slot] <= aw_sel.job;
     end
   end
 
@@ -395,7 +487,7 @@ module hce_wdma
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_spill
     logic push;
     logic pop;
-    assign push = aw_issue && bq.spill && bq_core_oh[c];
+    assign push = aw_issue && aw_sel.spill && aw_core_oh[c];
     assign pop  = spill_b_fire && sb_core_oh[c];
 
     hce_sync_fifo #(
@@ -406,7 +498,7 @@ module hce_wdma
         .rst_ni     (rst_ni),
         .in_valid_i (push),
         .in_ready_o (spill_room[c]),
-        .in_data_i  (bq.job),
+        .in_data_i  (aw_sel.job),
         .out_valid_o(spill_pend[c]),
         .out_ready_i(pop),
         .out_data_o (spill_job_head[c]),
@@ -436,39 +528,46 @@ module hce_wdma
   // issued burst whose beats are not all sent (the length FIFO's head) or, with none, to the
   // closed burst at the AW request, whose first beat may then leave with its AW (the mux takes
   // W only from a client whose AW it has granted). A one-beat burst that completes in its AW
-  // cycle never enters the length FIFO.
+  // cycle never enters the length FIFO. A parked spill burst always enters it, marked, and its
+  // beats come from the park.
   // ---------------------------------------------------------------------------------------------
-  logic                   wlen_valid;
+  logic                   wlen_park;  // the head burst's beats are in the park
   logic [BURST_LEN_W-1:0] wlen_head;
   logic [BURST_LEN_W-1:0] wlen_cur;
   logic [BURST_LEN_W-1:0] wbeat_q;
   logic                   w_fire;
   logic                   wlen_push;
 
-  assign wlen_push = aw_issue && !(!wlen_valid && w_fire && w_last_o);
+  assign wlen_push = aw_issue && (aw_from_park || !(!wlen_valid && w_fire && w_last_o));
 
+  // Spill bursts issue one per core ID and data bursts one per write slot, so at most
+  // WR_OUTSTANDING + SPILL_MAX bursts owe beats; the FIFO's ready holds AWs beyond its depth.
   hce_sync_fifo #(
-      .WIDTH(BURST_LEN_W),
+      .WIDTH(1 + BURST_LEN_W),
       .DEPTH(WR_OUTSTANDING)
   ) u_wlen_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (wlen_push),
       .in_ready_o (wlen_ready),
-      .in_data_i  (bq.len),
+      .in_data_i  ({aw_from_park, aw_sel.len}),
       .out_valid_o(wlen_valid),
       .out_ready_i(w_fire && w_last_o && wlen_valid),
-      .out_data_o (wlen_head),
+      .out_data_o ({wlen_park, wlen_head}),
       .count_o    ()
   );
 
-  assign wlen_cur  = wlen_valid ? wlen_head : bq.len;
-  assign w_valid_o = wb_valid && (wlen_valid || bq_valid);
-  assign w_data_o  = wb_data;
-  assign w_strb_o  = wb_strb;
-  assign w_last_o  = (wbeat_q == wlen_cur);
-  assign w_fire    = w_valid_o && w_ready_i;
-  assign wb_ready  = w_fire;
+  // The W FIFO's head belongs to a parked burst only while the park fills (then nothing is
+  // offered on W: every issued burst has sent its beats).
+  assign wlen_cur = wlen_valid ? wlen_head : bq.len;
+  assign w_valid_o = wlen_valid ? (wlen_park || wb_valid) : (bq_offer && wb_valid);
+  assign w_data_o = (wlen_valid && wlen_park) ? park_data_q[wbeat_q[$clog2(
+      SPILL_BEATS
+  )-1:0]] : wb_data;
+  assign w_strb_o = (wlen_valid && wlen_park) ? '1 : wb_strb;
+  assign w_last_o = (wbeat_q == wlen_cur);
+  assign w_fire = w_valid_o && w_ready_i;
+  assign wb_ready = (w_fire && !(wlen_valid && wlen_park)) || park_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

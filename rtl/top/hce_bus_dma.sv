@@ -89,6 +89,7 @@ module hce_bus_dma
     input  logic                                             out_valid_i,
     output logic                                             out_ready_o,
     input  hce_out_word_t                                    out_i,
+    output logic            [MAX_WINDOW-1:0]                 rew_done_tgl_o,
     // Queue manager: descriptor reads
     input  logic                                             desc_ar_valid_i,
     output logic                                             desc_ar_ready_o,
@@ -115,6 +116,7 @@ module hce_bus_dma
     output logic            [     QID_W-1:0]                 cw_halt_queue_o,
     // CSR block: queue configuration, CQ tails, interrupts and the error log
     input  hce_qcfg_t                                        qcfg_i             [NUM_QUEUES],
+    input  logic            [NUM_QUEUES-1:0]                 q_restart_i,
     output logic            [RING_IDX_W-1:0]                 cq_tail_o          [NUM_QUEUES],
     output logic            [NUM_QUEUES-1:0]                 cq_irq_o,
     output logic                                             err_rec_valid_o,
@@ -250,6 +252,7 @@ module hce_bus_dma
       .spill_b_ready_o (wdma_mux_spill_b_ready),
       .spill_b_i       (mux_wdma_spill_b),
       .spill_done_cnt_o(wdma_rdma_spill_done_cnt),
+      .rew_done_tgl_o  (rew_done_tgl_o),
       .job_cpl_valid_o (wdma_cplw_job_cpl_valid),
       .job_cpl_ready_i (cplw_wdma_job_cpl_ready),
       .job_cpl_o       (wdma_cplw_job_cpl)
@@ -293,6 +296,7 @@ module hce_bus_dma
       .dcpl_ready_o       (cplw_dreg_dcpl_ready),
       .dcpl_i             (dreg_cplw_dcpl),
       .qcfg_i             (qcfg_i),
+      .restart_i          (q_restart_i),
       .aw_valid_o         (cplw_mux_aw_valid),
       .aw_ready_i         (mux_cplw_aw_ready),
       .aw_o               (cplw_mux_aw),

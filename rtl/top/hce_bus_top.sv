@@ -115,6 +115,8 @@ module hce_bus_top
     input  logic                                           out_valid_i,
     output logic                                           out_ready_o,
     input  hce_out_word_t                                  out_i,
+    // Rewind done toggles of the write DMA, to the output arbiter through the crossing
+    output logic          [MAX_WINDOW-1:0]                 rew_done_tgl_o,
     // CSR requests and responses through the CSR crossing
     output logic                                           csr_req_valid_o,
     input  logic                                           csr_req_ready_i,
@@ -207,6 +209,7 @@ module hce_bus_top
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .port_rst_ni          (port_rst_ni),
+      .rst_ack_i            (port_ack_o),
       .s_axil_awvalid_i     (s_axil_awvalid_i),
       .s_axil_awready_o     (s_axil_awready_o),
       .s_axil_awaddr_i      (s_axil_awaddr_i),
@@ -448,6 +451,7 @@ module hce_bus_top
       .out_valid_i(out_valid_i),
       .out_ready_o(out_ready_o),
       .out_i(out_i),
+      .rew_done_tgl_o(rew_done_tgl_o),
       .desc_ar_valid_i(qm_mux_desc_ar_valid),
       .desc_ar_ready_o(mux_qm_desc_ar_ready),
       .desc_ar_i(qm_mux_desc_ar),
@@ -470,6 +474,7 @@ module hce_bus_top
       .cw_halt_valid_o(cplw_qm_halt_valid),
       .cw_halt_queue_o(cplw_qm_halt_queue),
       .qcfg_i(csr_qcfg),
+      .q_restart_i(csr_qm_restart),
       .cq_tail_o(cplw_cq_tail),
       .cq_irq_o(cplw_csr_cq_irq),
       .err_rec_valid_o(cplw_csr_err_rec_valid),

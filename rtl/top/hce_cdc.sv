@@ -5,7 +5,9 @@
 //            an entry's key bits stay in its storage until a later operation overwrites it).
 //            e->a: read commands (hce_async_fifo depth 4),
 //            output words (hce_async_fifo depth 8: one word per eclk cycle), CSR responses
-//            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). No other signal crosses.
+//            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). a->e levels: the write
+//            DMA's rewind-done toggles, one per job id, each bit through hce_sync_2ff (each
+//            bit is a flop of its own and means one thing). No other signal crosses.
 // Latency  : 3 to 4 cycles of the reading clock per FIFO word; a CSR request and its response
 //            take 3 to 4 cycles of the receiving clock per direction.
 // Handshake: valid/ready on every port. Both resets must be asserted together (hce_reset).
@@ -52,6 +54,9 @@ module hce_cdc
     output logic                                           a_out_valid_o,
     input  logic                                           a_out_ready_i,
     output hce_out_word_t                                  a_out_o,
+    // Rewind-done toggles: write DMA (aclk) -> output arbiter (eclk), one bit per job id
+    input  logic          [MAX_WINDOW-1:0]                 a_rew_tgl_i,
+    output logic          [MAX_WINDOW-1:0]                 e_rew_tgl_o,
     // CSR requests: CSR block (aclk) -> engine registers (eclk)
     input  logic                                           a_csr_req_valid_i,
     output logic                                           a_csr_req_ready_o,
@@ -237,6 +242,15 @@ module hce_cdc
   );
 
   assign a_out_o = hce_out_word_t'(a_out_bits);
+
+  hce_sync_2ff #(
+      .WIDTH(MAX_WINDOW)
+  ) u_rew_tgl_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_rew_tgl_i),
+      .q_o   (e_rew_tgl_o)
+  );
 
   logic [RspW-1:0] a_csr_rsp_bits;
 

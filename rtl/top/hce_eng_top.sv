@@ -38,6 +38,8 @@ module hce_eng_top
     output logic                                           out_valid_o,
     input  logic                                           out_ready_i,
     output hce_out_word_t                                  out_o,
+    // Rewind-done toggles of the write DMA, per job id (synchronized to eclk)
+    input  logic          [MAX_WINDOW-1:0]                 rew_done_tgl_i,
     // CSR requests and responses through the CSR crossing
     input  logic                                           csr_req_valid_i,
     output logic                                           csr_req_ready_o,
@@ -245,6 +247,7 @@ module hce_eng_top
       .out_valid_o (out_valid_o),
       .out_ready_i (out_ready_i),
       .out_o       (out_o),
+      .rew_tgl_i   (rew_done_tgl_i),
       .done_valid_o(arb_disp_done_valid),
       .done_o      (arb_disp_done)
   );

@@ -186,6 +186,8 @@ module hce_top
   logic                                           cdc_wdma_out_valid;
   logic                                           wdma_cdc_out_ready;
   hce_out_word_t                                  cdc_wdma_out;
+  logic          [MAX_WINDOW-1:0]                 wdma_cdc_rew_tgl;  // rewind done, aclk
+  logic          [MAX_WINDOW-1:0]                 cdc_eng_rew_tgl;  // the same in eclk
   logic                                           csr_cdc_req_valid;
   logic                                           cdc_csr_req_ready;
   hce_csr_req_t                                   csr_cdc_req;
@@ -297,6 +299,7 @@ module hce_top
       .out_valid_i     (cdc_wdma_out_valid),
       .out_ready_o     (wdma_cdc_out_ready),
       .out_i           (cdc_wdma_out),
+      .rew_done_tgl_o  (wdma_cdc_rew_tgl),
       .csr_req_valid_o (csr_cdc_req_valid),
       .csr_req_ready_i (cdc_csr_req_ready),
       .csr_req_o       (csr_cdc_req),
@@ -379,6 +382,8 @@ module hce_top
       .a_out_valid_o    (cdc_wdma_out_valid),
       .a_out_ready_i    (wdma_cdc_out_ready),
       .a_out_o          (cdc_wdma_out),
+      .a_rew_tgl_i      (wdma_cdc_rew_tgl),
+      .e_rew_tgl_o      (cdc_eng_rew_tgl),
       .a_csr_req_valid_i(csr_cdc_req_valid),
       .a_csr_req_ready_o(cdc_csr_req_ready),
       .a_csr_req_i      (csr_cdc_req),
@@ -431,6 +436,7 @@ module hce_top
       .out_valid_o    (eng_cdc_out_valid),
       .out_ready_i    (cdc_eng_out_ready),
       .out_o          (eng_cdc_out),
+      .rew_done_tgl_i (cdc_eng_rew_tgl),
       .csr_req_valid_i(cdc_eng_csr_req_valid),
       .csr_req_ready_o(eng_cdc_csr_req_ready),
       .csr_req_i      (cdc_eng_csr_req),

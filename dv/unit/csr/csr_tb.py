@@ -137,6 +137,7 @@ class CsrTb:
             getattr(d, name).value = value
         d.rst_ni.value = 0
         d.port_rst_ni.value = 0
+        d.rst_ack_i.value = 0
         cocotb.start_soon(Clock(d.clk_i, CLK_PS, unit="ps").start())
         if master:
             self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(d, "s_axil"), d.clk_i,
@@ -151,7 +152,8 @@ class CsrTb:
         await FallingEdge(d.clk_i)
         d.rst_ni.value = 1
         d.port_rst_ni.value = 1
-        for _ in range(2):
+        # the front end answers SLVERR until three cycles after the register reset's release
+        for _ in range(4):
             await RisingEdge(d.clk_i)
         if engine:
             self.engine = EngineModel(d, random.Random(0xE61))

@@ -23,6 +23,7 @@ module tb_hce_csr
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  logic                                              port_rst_ni,
+    input  logic                                              rst_ack_i,
     // AXI4-Lite
     input  logic                                              s_axil_awvalid,
     output logic                                              s_axil_awready,
@@ -122,6 +123,7 @@ module tb_hce_csr
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .port_rst_ni          (port_rst_ni),
+      .rst_ack_i            (rst_ack_i),
       .s_axil_awvalid_i     (s_axil_awvalid),
       .s_axil_awready_o     (s_axil_awready),
       .s_axil_awaddr_i      (s_axil_awaddr),

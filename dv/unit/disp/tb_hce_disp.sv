@@ -211,6 +211,18 @@ module tb_hce_disp
   assign acc_retry_o    = job.retry;
   assign acc_resident_o = job.ctx_resident;
 
+  // The write DMA's rewind-done toggle, modelled as immediate: a job's bit toggles in the cycle
+  // after its ST_RETRY word leaves (no first-attempt write is outstanding in this bench).
+  logic [MAX_WINDOW-1:0] rew_tgl_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rew_tgl_q <= '0;
+    end else if (out_valid_o && out_ready_i && (out_word.kind == OUT_STATUS) &&
+                 (out_word.status == ST_RETRY)) begin
+      rew_tgl_q[out_word.job_id] <= !rew_tgl_q[out_word.job_id];
+    end
+  end
+
   hce_out_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_out_arb (
@@ -225,6 +237,7 @@ module tb_hce_disp
       .out_valid_o (out_valid_o),
       .out_ready_i (out_ready_i),
       .out_o       (out_word),
+      .rew_tgl_i   (rew_tgl_q),
       .done_valid_o(done_valid),
       .done_o      (done)
   );

@@ -38,6 +38,7 @@ module hce_wdma_tb
     input  logic [                     15:0] out_detail_i,
     // Spill BRESPs taken per core (core c in slice c)
     output logic [          MAX_CORES*8-1:0] spill_done_cnt_o,
+    output logic [           MAX_WINDOW-1:0] rew_done_tgl_o,
     // Job table write
     input  logic                             jt_wr_valid_i,
     input  logic [             JOB_ID_W-1:0] jt_wr_job_id_i,
@@ -59,6 +60,7 @@ module hce_wdma_tb
     input  logic [    NUM_QUEUES*ADDR_W-1:0] cq_base_i,
     input  logic [         NUM_QUEUES*4-1:0] cq_log2_i,
     input  logic [           NUM_QUEUES-1:0] q_enable_i,
+    input  logic [           NUM_QUEUES-1:0] q_restart_i,
     // Ring state and events
     output logic [NUM_QUEUES*RING_IDX_W-1:0] cq_tail_o,
     output logic                             cw_job_free_valid_o,
@@ -269,6 +271,7 @@ module hce_wdma_tb
       .spill_b_ready_o (s_b_ready),
       .spill_b_i       (s_b),
       .spill_done_cnt_o(spill_done_cnt),
+      .rew_done_tgl_o  (rew_done_tgl_o),
       .job_cpl_valid_o (jc_valid),
       .job_cpl_ready_i (jc_ready),
       .job_cpl_o       (jc)
@@ -288,6 +291,7 @@ module hce_wdma_tb
       .dcpl_ready_o       (dcpl_ready_o),
       .dcpl_i             (dcpl),
       .qcfg_i             (qcfg),
+      .restart_i          (q_restart_i),
       .aw_valid_o         (c_aw_valid),
       .aw_ready_i         (c_aw_ready),
       .aw_o               (c_aw),

@@ -73,7 +73,7 @@ DETAIL_RECORD_WRITE = 0xFFFF
 OUT_BURST_WORDS = 16
 CPL_PER_QUEUE = 4  # hce_dma_pkg
 CPL_OUTSTANDING = 8
-SPILL_PER_CORE = 2  # hce_dma_pkg
+SPILL_PER_CORE = 4  # hce_dma_pkg
 SPILL_BYTES = 64
 NUM_SPILL_CORES = 4
 SCRATCH_BASE = 0x0000_3000_0000
@@ -315,6 +315,8 @@ class WdmaEnv:
         self.job_queues = None        # queues the jobs are spread over (None: all)
         self.guard_mode = False       # the units' reset follows the port guard's acknowledge
         self.frozen = False           # the units were reset: the model checks nothing more
+        self.rew_prev = 0             # rew_done_tgl_o in the cycle before
+        self.rew_toggles = 0          # toggles seen (one per ST_RETRY)
         self.spill_exp = [deque() for _ in range(NUM_SPILL_CORES)]  # headers taken, no AW yet
         self.spill_mem = {}
         self.spill_done = [0] * NUM_SPILL_CORES  # last spill_done_cnt_o seen per core
@@ -343,6 +345,7 @@ class WdmaEnv:
         dut.cq_base_i.value = base
         dut.cq_log2_i.value = log2
         dut.q_enable_i.value = (1 << NUM_QUEUES) - 1
+        dut.q_restart_i.value = 0
         # Reset is low before the first clock edge, so that no checker samples the random
         # initial state outside reset.
         dut.rst_ni.value = 0
@@ -650,12 +653,27 @@ class WdmaEnv:
         if s["rec_valid"] and self.err_ready:
             s["rec"] = int(dut.err_rec_o.value)
         s["tail"] = int(dut.cq_tail_o.value)
+        s["rew"] = int(dut.rew_done_tgl_o.value)
         return s
 
     def edge(self, s):
         self.axi.edge(self.cycle, s)
         if self.frozen:
             return
+        # Rewind done: one toggle per ST_RETRY, once every write of the first attempt has its
+        # BRESP (the engine sends the retry's words only after it).
+        ch, self.rew_prev = s["rew"] ^ self.rew_prev, s["rew"]
+        for jid in range(32):
+            if not (ch >> jid) & 1:
+                continue
+            job = self.running.get(jid)
+            assert job is not None and job.retry_state == 2 and \
+                not getattr(job, "rew_toggled", False), \
+                f"job {jid}: rewind-done toggle without an ST_RETRY waiting for it"
+            assert job.open_bursts == 0, \
+                f"job {jid}: rewind-done toggle with {job.open_bursts} writes without BRESP"
+            job.rew_toggled = True
+            self.rew_toggles += 1
         if self.word_valid and s["out_ready"]:
             kind, jid = self.word_q[0][0], self.word_q[0][1]
             job = self.running.get(jid)

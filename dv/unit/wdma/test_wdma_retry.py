@@ -5,7 +5,8 @@ first-attempt write that landed after a retry write at the same address would le
 every destination must hold exactly the retry's bytes when the record is written, out_bytes is
 the retry's byte count, each job has one record, and the retry's first DATA word is taken only
 once every write of the first attempt has its BRESP. SLVERR/DECERR on 5 % of data bursts: an
-error of the first attempt is kept (the job completes WRITE_BUS).
+error of the first attempt is kept (the job completes WRITE_BUS). rew_done_tgl_o toggles the
+job's bit exactly once per ST_RETRY, only with every write of the first attempt answered.
 """
 
 import cocotb
@@ -28,3 +29,5 @@ async def test_wdma_retry(dut):
     dut._log.info("jobs %d, retried %d, with a failed data write %d, cycles %d", len(env.jobs),
                   env.retries, wbus, env.cycle)
     assert env.retries > 10
+    assert env.rew_toggles == env.retries, \
+        f"{env.rew_toggles} rewind-done toggles for {env.retries} ST_RETRY words"
