@@ -62,6 +62,18 @@ neither flag is an update, last without first finishes it; squeeze (with last cl
 the output of a finished XOF session from its saved squeeze position. Address bits above bit 47
 must be zero.
 
+Sessions after a bus error. A part whose source or cSHAKE N/S read answers SLVERR or DECERR
+ends DATA_BUS and writes nothing to its context slot (the engine ends it before its save
+starts, as every source beat comes before the save): the slot keeps what it held, the context
+of the session's previous part, or, for a first part, whatever the slot held before (nothing, or
+an earlier session's context). Software may send the failed part again. A last or squeeze part
+whose destination write fails ends WRITE_BUS but has run to its end: a fixed-output last saves
+nothing (the slot keeps the absorb context, so the last part may be sent again), and an XOF
+last or squeeze part saves its squeeze state, so the next squeeze part continues after the
+bytes of the failed output. ``test_session_bus_errors`` checks the source-read cases (first,
+update, and a first on a slot holding a context) and both destination-write cases; an N/S read
+error in a session is not tested.
+
 Algorithms:
 
 =====  ============  ================  =============  ==================================

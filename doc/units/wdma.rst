@@ -327,7 +327,7 @@ test_wdma_spill (3 tests)  60 % of the jobs send one to four spill bursts betwee
                            (``test_wdma_spill_park``): up to ten spill bursts per job, BRESP
                            latency 150-220: a core's room runs out, more than two spill bursts of
                            a core in flight (4 seen), and data AWs issued while a spill burst
-                           waits in the park (42 in the main configuration)
+                           waits in the park (42 in the main configuration, 1 in the small)
 =========================  ======================================================================
 
 All fourteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and

@@ -164,6 +164,8 @@ class HceScoreboard(uvm_component):
                     self.openssl_samples.append((exp.alg, exp.msg, got))
         elif exp.status == tlm.ST_WRITE_BUS:
             pass  # partial writes inside the destination are allowed
+        elif getattr(exp, "aborted_in_engine", False):
+            pass  # a job aborted while it ran may have written part of its output (model)
         else:
             if any(b != GUARD_BYTE for b in got):
                 self.error(f"{exp.describe()}: destination written by a job that ended "

@@ -15,7 +15,11 @@ corrected state-bank count and every other job's result are checked as usual. On
 hold; the figures are printed and only the correct results are checked there. Figures (INFO):
 the longest wait of another job's word during the retry's hold (ST_RETRY to its first DATA
 word), the hold itself, and the other jobs' words that passed during it. Every queue polls and no
-job asks for an interrupt (a record's BRESP takes longer than the driver's interrupt rule)."""
+job asks for an interrupt (a record's BRESP takes longer than the driver's interrupt rule).
+
+Then a second long SHAKE256 job is retried the same way and its queue is aborted (QCMD abort)
+while the retry waits: it ends ABORTED after its ST_RETRY, the first attempt's upset counts as
+one corrected state-bank event, the queue halts, and after the restart a job of it completes."""
 
 import random
 
@@ -167,4 +171,57 @@ class test_retry_pass(HceLaneBaseTest):
         if probe.other_in_window == 0 and self.cfg.num_cores > 1:
             sb.error("no word of another job passed while the retry waited: the case did not "
                      "test the hold")
-        await self.drain_log("retry", 0)
+        first = await self.drain_log("retry", 0)
+        probe.task.cancel()
+        await self.abort_in_hold(rng, qa, first)
+
+    async def abort_in_hold(self, rng, qa, first):
+        """A retried job whose queue is aborted while its retry waits for the first attempt's
+        BRESPs ends ABORTED; the first attempt's upset is still one corrected state-bank
+        event; the queue halts and runs again after the restart."""
+        env = self.env
+        sb = env.sb
+        probe = _OutProbe(env.dut)
+        a = make_item(rng, qa, "shake256", 80)
+        a.out_len = 4000 if not self.small else 1500
+        a.irq = False
+        await self.run_seqs([HceSeqJobs("retry_abort", items=[a], rng=rng)])
+        loc = await self.wait_running(a)
+        if loc is None:
+            return
+        jid = None
+        for j, e in self.lanemon.win.items():
+            if e.tag == a.tag:
+                jid = j
+        if not await self.wait_until(lambda: jid in probe.first_data_seen, 40_000, step=4):
+            sb.error(f"{a}: no output word seen")
+            return
+        await self.inject(tlm.RAM_STATE_BANK, rng.choice(KECCAK_LANES), rng.randrange(64),
+                          dbl=False, core=loc[0])
+        if await self.wait_fired("retry-abort flip"):
+            self.ras.count(tlm.RAM_STATE_BANK, corr=1)
+        if not await self.wait_until(lambda: probe.retry_at is not None, 40_000, step=2):
+            sb.error(f"{a}: no ST_RETRY after the flip")
+            return
+        env.model.expect_abort_or_ok(a.expect)
+        await env.csr.qwrite(qa, tlm.QREG_CMD, 2)
+        held = probe.first_data_at is None
+        await self.wait_until(lambda: self.done(a), 60_000)
+        st = list(self.lanemon.status_by_tag.get(a.tag, []))
+        self.logger.info("abort while the retry waits: abort written %s the hold ended, "
+                         "STATUS words %s", "before" if held else "after",
+                         [hex(x) for x in st])
+        if not held:
+            sb.error("the abort reached the queue only after the retry's hold ended: the case "
+                     "did not run")
+        if ST_RETRY not in st or st[-1:] != [tlm.ST_ABORTED]:
+            sb.error(f"{a}: STATUS words {[hex(x) for x in st]}; ST_RETRY, then ABORTED "
+                     f"expected")
+        await self.wait_halted(qa, "retry abort")
+        await env.driver.restart_queue(qa)
+        after = make_item(rng, qa, "sha256", 300)
+        after.irq = False
+        await self.run_seqs([HceSeqJobs("after_abort", items=[after], rng=rng)])
+        await self.wait_done()
+        await self.check_counters("retry abort")
+        await self.drain_log("retry abort", first)
