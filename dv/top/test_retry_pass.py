@@ -7,15 +7,19 @@ so its first attempt ends ST_RETRY with many output bursts still waiting for the
 retry's DATA words must wait for those BRESPs (no older write lands after a newer one) and must
 not hold the output FIFO meanwhile: short jobs on another queue, running on the other cores,
 keep sending their output. The test samples the output FIFO's input (the engine side) every
-eclk cycle: from the ST_RETRY word to the retry's first DATA word (the hold), the longest wait
-of another job's word for the FIFO must stay well below the hold, and other jobs' words must
-have passed in that window. The retried job's digest, its single ST_RETRY, the one
+eclk cycle: from the ST_RETRY word until the write DMA has every BRESP of the first attempt
+(the window in which a retry word at the FIFO's head would block it), the longest wait of
+another job's word for the FIFO must stay well below the write latency, and other jobs' words
+must have passed in that window. The retried job's digest, its single ST_RETRY, the one
 corrected state-bank count and every other job's result are checked as usual. On Secure-boot
 (one core) the retried job holds the only core, so no other job's word can pass during the
 hold; the figures are printed and only the correct results are checked there. Figures (INFO):
-the longest wait of another job's word during the retry's hold (ST_RETRY to its first DATA
-word), the hold itself, and the other jobs' words that passed during it. Every queue polls and no
-job asks for an interrupt (a record's BRESP takes longer than the driver's interrupt rule).
+the longest wait of another job's word from the ST_RETRY word until the write DMA has every
+BRESP of the first attempt (the job's rewind-done toggle, seen on hce_top's eclk-side net), that
+time, the retry's hold (ST_RETRY to its first DATA word), and the other jobs' words that passed
+meanwhile. Every queue polls and no job asks for an interrupt (a record's BRESP takes longer
+than the driver's interrupt rule). With the arbiter's hold removed (the write DMA's own hold at
+the FIFO head, the former behaviour; a copy of the source, not kept) the test fails.
 
 Then a second long SHAKE256 job is retried the same way and its queue is aborted (QCMD abort)
 while the retry waits: it ends ABORTED after its ST_RETRY, the first attempt's upset counts as
@@ -48,6 +52,9 @@ class _OutProbe:
         self.r = et.out_ready_i
         self.o = et.out_o
         self.clk = dut.eclk
+        self.tgl = dut.cdc_eng_rew_tgl   # rewind-done toggles, synchronized to eclk
+        self.tgl_prev = None
+        self.rew_done_at = None     # cycle the retried job's toggle changed (BRESPs back)
         self.cycle = 0
         self.wait = 0
         self.retry_job = None
@@ -63,19 +70,30 @@ class _OutProbe:
         while True:
             await RisingEdge(self.clk)
             self.cycle += 1
+            tgl = int(self.tgl.value)
+            if self.retry_job is not None and self.rew_done_at is None and \
+                    self.tgl_prev is not None and ((tgl ^ self.tgl_prev) >> self.retry_job) & 1:
+                self.rew_done_at = self.cycle
+            self.tgl_prev = tgl
             if not int(self.v.value):
                 self.wait = 0
                 continue
             w = int(self.o.value)
             job = (w >> OUT_JOB_ID_LSB) & 0xF
             status = (w >> OUT_KIND_LSB) & 1
+            # the window: from the ST_RETRY word until the write DMA has every BRESP of the
+            # first attempt (its rewind-done toggle), the time a word of the retry could wait;
+            # a word of another job offered in it counts with its wait so far, taken or not
+            in_window = self.retry_at is not None and self.rew_done_at is None
+            other = job != self.retry_job and in_window
             if not int(self.r.value):
                 self.wait += 1
+                if other:
+                    self.max_other_wait = max(self.max_other_wait, self.wait)
                 continue
             waited = self.wait
             self.wait = 0
-            in_window = self.retry_at is not None and self.first_data_at is None
-            if job != self.retry_job and in_window:
+            if other:
                 self.max_other_wait = max(self.max_other_wait, waited)
                 self.other_in_window += 1
             if not status:
@@ -159,7 +177,12 @@ class test_retry_pass(HceLaneBaseTest):
             sb.error(f"{a}: the retry's output words were not seen at the output FIFO")
             return
         hold = probe.first_data_at - probe.retry_at
-        self.record_perf(f"retry hold {hold} eclk (ST_RETRY to the retry's first DATA word), "
+        if probe.rew_done_at is None:
+            sb.error(f"{a}: the rewind-done toggle of the retried job was not seen")
+            return
+        bresp = probe.rew_done_at - probe.retry_at
+        self.record_perf(f"first-attempt BRESPs back {bresp} eclk after ST_RETRY, "
+                         f"retry hold {hold} eclk (ST_RETRY to the retry's first DATA word), "
                          f"{probe.other_in_window} words of other jobs passed meanwhile, "
                          f"longest wait of another job's word {probe.max_other_wait} eclk "
                          f"(write latency {wr_lat[0]}-{wr_lat[1]} aclk) INFO")
@@ -169,8 +192,8 @@ class test_retry_pass(HceLaneBaseTest):
                      f"BRESPs (at most {STALL_LIMIT} expected)")
         # Secure-boot has one core: the retried job holds it, so no other job runs meanwhile
         if probe.other_in_window == 0 and self.cfg.num_cores > 1:
-            sb.error("no word of another job passed while the retry waited: the case did not "
-                     "test the hold")
+            sb.error("no word of another job passed while the retry waited (they were held back,"
+                     " or none was ready: the case did not test the hold)")
         first = await self.drain_log("retry", 0)
         probe.task.cancel()
         await self.abort_in_hold(rng, qa, first)
