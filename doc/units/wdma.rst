@@ -292,9 +292,11 @@ test_wdma_random           150 (main) / 60 (small) jobs, 25 % placed across 4 Ki
 test_wdma_write_err        SLVERR/DECERR on 10 % of data bursts: WRITE_BUS, cw_err, error record;
                            engine statuses DATA_BUS, DATA_ECC, CTX_ECC, STATE_PARITY, KEY_ECC,
                            STACK_ECC, KEY_EMPTY, ABORTED kept and logged with their RAM ids
-test_wdma_rec_err          4 % of record writes fail: halt, the job's error record and the
+test_wdma_rec_err (2)      4 % of record writes fail: halt, the job's error record and the
                            record-write error record, tail kept, CQ closed: every later
                            completion of the queue released and logged without a write
+                           (2): then a QCMD restart of every closed queue and more jobs:
+                           records from cq_tail on with the tail's phase, cq_tail follows
 test_wdma_outstanding      BRESP latency 150-200 cycles: WR_OUTSTANDING data bursts in flight (8 in
                            the main configuration, 2 in the small one were measured)
 test_axi_mux_read          the mux's read side: the three read clients issue bursts of their ID
@@ -330,7 +332,7 @@ test_wdma_spill (3 tests)  60 % of the jobs send one to four spill bursts betwee
                            waits in the park (42 in the main configuration, 1 in the small)
 =========================  ======================================================================
 
-All fourteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+All fifteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
 ``CONFIG=small``). ``test_wdma_spill`` fails on each of these one-line faults (mutation runs on
 a copy of the source, not kept): spill words advancing the job's destination pointer, a spill
 BRESP error not reaching the job's status, ``spill_done_cnt`` counting only OKAY responses, and

@@ -283,6 +283,8 @@ class WdmaEnv:
                         for q in range(NUM_QUEUES)]
         self.cq_log2 = [self.rng.choice([2, 3]) for _ in range(NUM_QUEUES)]
         self.tail = [0] * NUM_QUEUES
+        self.tail_phase = [1] * NUM_QUEUES  # phase of the entry at the tail
+        self.rec_ok_q = [0] * NUM_QUEUES  # records written with OKAY, per queue
         self.phase = [1] * NUM_QUEUES  # phase at the issue pointer
         self.iss = [0] * NUM_QUEUES  # issue pointer: entry of the next record write
         self.closed_at = [None] * NUM_QUEUES  # cycle of the record-write error that closed it
@@ -550,7 +552,10 @@ class WdmaEnv:
             self.exp["free"].append(ent.jid)
         if burst["resp"] == RESP_OKAY:
             self.rec_b_ok += 1
+            self.rec_ok_q[q] += 1
             self.tail[q] = (self.tail[q] + 1) % (1 << self.cq_log2[q])
+            if self.tail[q] == 0:
+                self.tail_phase[q] ^= 1
             # A direct completion always raises the CQ interrupt (programming model).
             if kind != "job" or ent.irq:
                 self.exp["irq"].append(q)
@@ -565,6 +570,13 @@ class WdmaEnv:
                 self.exp["rec"].append(err_rec(st, q, sq_idx, tag, detail))
             self.exp["rec"].append(mark_rec(q, sq_idx, tag))
         self.completed += 1
+
+    def reopen(self, q):
+        """A QCMD restart of a closed queue with nothing of it in flight: its CQ reopens at the
+        tail with the tail's phase."""
+        self.closed_at[q] = None
+        self.iss[q] = self.tail[q]
+        self.phase[q] = self.tail_phase[q]
 
     def closed_path(self, q):
         """Events of a closed queue caused after its closing BRESP (a registered pulse is seen
