@@ -182,6 +182,8 @@ class HceScoreboard(uvm_component):
                 self.error(f"{exp.describe()}: a SAMPLE job that ended "
                            f"{tlm.STATUS_NAME.get(cpl.status)} wrote more than a prefix of its "
                            f"coefficients ({k} bytes match)")
+        elif getattr(exp, "aborted_in_engine", False):
+            pass  # a job aborted while it ran may have written part of its output (model)
         else:
             if any(b != GUARD_BYTE for b in got):
                 self.error(f"{exp.describe()}: destination written by a job that ended "
