@@ -251,9 +251,12 @@ policy and ``key_zeroize_i``, held until ``key_ready_o`` is high at an aclk edge
 manager may clear its copy then). The key-load arbiter takes the sideband port and the CSR
 staging register (``KEY_CTRL`` commit, ``KEY_ZEROIZE``) in round robin into the key-load FIFO
 (4 entries, aclk to eclk), so neither source starves the other and each source's operations
-reach the key store in their own order. ``key_ready_o`` is therefore low while the FIFO is full
-or the CSR staging register has the turn; the FIFO fills while the key store waits for the jobs
-that hold the slot of the operation at its head (Key store page). An offer for a slot at or
+reach the key store in their own order. ``key_ready_o`` is a flop: the arbiter's sideband input
+register is empty (high again in the aclk cycle after the register's operation entered the
+FIFO, so one sideband operation per two aclk cycles at most); no combinational path runs from
+``key_valid_i`` to it. It stays low while the FIFO is full or the CSR staging register has the
+turn; the key store sets aside an operation that waits for the jobs holding its slot, so the
+FIFO fills only behind a second operation of such a slot (Key store page). An offer for a slot at or
 above ``NUM_KEYS`` is taken in its cycle and changes nothing. Software sees the result in
 ``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The key bits of an operation
 stay in its FIFO entry until a later operation overwrites it (a zeroize writes zero key bits);

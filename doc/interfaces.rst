@@ -718,8 +718,9 @@ Key sideband port
    * - ``key_valid_i``, ``key_ready_o``
      - in, out
      - 1, 1
-     - valid/ready; ``key_ready_o`` from the key-load arbiter (round robin with the CSR
-       staging register)
+     - valid/ready; ``key_ready_o`` is a flop (the key-load arbiter's sideband input
+       register is empty), with no combinational path from ``key_valid_i``; round robin
+       with the CSR staging register behind that register
    * - ``key_slot_i``
      - in
      - 8 (``KEY_ID_W``)
@@ -1024,7 +1025,10 @@ block's one staging register) and the sideband port are taken round-robin by the
 arbiter in aclk in front of the key-load FIFO (``hce_async_fifo``, a -> e), so neither source
 starves the other; each source's operations reach the store in its own order. A CSR write to
 KEY_DATA, KEY_CTRL or KEY_ZEROIZE waits while the staging register holds an operation not yet
-taken. KEY_STATUS and KEY_PENDING are engine registers (forwarded); KEY_DATA reads 0.
+taken. In the key store each slot keeps its operations' order, and an operation that waits for
+the holders of its slot is set aside (zeroize: a bit per slot; load: one parked-load register)
+so that operations on other slots go on. KEY_STATUS and KEY_PENDING are engine registers
+(forwarded); KEY_DATA reads 0.
 
 Key use in the cluster. Each HMAC or KMAC job (every part) sends ACQUIRE at acceptance; a
 non-OK answer ends the job with that status before any core command or output (no DATA word).
@@ -1035,7 +1039,9 @@ ST_KEY_ZEROIZED while the lane holds the slot; a beat with ``err`` as a kill wit
 So a zeroize that lands while the job waits in a queue or in the dispatcher window gives
 ST_KEY_EMPTY (or ST_KEY_ZEROIZED while other holders drain), and one that lands mid-block or
 during the outer pass gives ST_KEY_ZEROIZED; in every case no destination byte is written.
-FETCH is sent before each key prefix (ipad block, opad block, KMAC key block). A session
+FETCH is sent before each key prefix: at the padding start of the ipad and the opad block,
+and for KMAC once the padding unit fills the last block of the first group (N and S), so no
+key beat, and no stream of the slot, waits while the customization string is read. A session
 context of an HMAC or KMAC job carries key_slot and the generation of the ACQUIRE answer; its
 restore checks both (``hce_ctx_lane_req_t.key_chk``): a mismatch is CTX_INVALID. A part that
 finds its context resident (``ctx_resident``, no restore) is checked the same way against the key

@@ -366,7 +366,8 @@ RAS registers
        ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX``, ``RAM_KEY``, the
        state-bank parity of the core in [9:8] (``RAM_STATE_BANK``) and the node stack of that
        core (``RAM_NODE_STACK``); a read returns the copy of the side that holds the target
-       (see Forwarded ranges). Any other RAM id arms nothing.
+       (see Forwarded ranges). Any other RAM id arms nothing. Both copies are the one
+       register block ``hce_inj_regs`` (with SCRUB_CTRL), instantiated in each domain.
    * - 0x464
      - INJECT_BITS
      - RW

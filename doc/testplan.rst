@@ -160,7 +160,8 @@ blocks (k = 0, 1, 2 at Datacenter-RoT) and fewer random jobs.
 
 Keyed MACs and the key store. ``make -C dv/top mac`` runs ``MAC_TESTS`` (``test_hmac``,
 ``test_kmac``, ``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race``,
-``test_key_load_mix``, ``test_hmac_latency``); all seven are in the default set (on both
+``test_key_load_mix``, ``test_hmac_latency``, ``test_key_hygiene``); all eight are in the
+default set (on both
 configurations in ``make ci``) since the cluster's key use and MAC passes were merged and
 FEATURE bits 3 and 4 set, and none is listed in ``dv/known_failures.txt``. What was run: before
 the key store was built every one of them failed as the specification predicts for such a build
@@ -444,6 +445,18 @@ Cover points
      - ACQUIRE statuses and the policy table, FETCH beats, holders, kills, zeroize and load
        waiting for holders, generation, ECC and scrub of the key store against a cycle model
      - implemented unit tests dv/unit/key (Key store page)
+   * - UC3_KEY_HYGIENE
+     - after HMAC and KMAC jobs (KMAC with a 300-byte S) the CSR staging register, the
+       sideband input register, the key-load FIFO storage, the parked-load register, the beat
+       FIFOs and the clusters' beat buffers hold zero (white-box probes), and hold key bytes
+       while beats flow; KEY_PENDING read as set during a burst of eight loads of one slot; a
+       zeroize of a held slot with one of another slot behind it; the KEY_* detail field 0
+     - implemented test test_key_hygiene; unit test dv/unit/key test_key_nonblock
+   * - UC3_KEY_NONBLOCK
+     - a load or zeroize waiting for the holders of its slot does not hold operations on other
+       slots (written in their 9 cycles), a second operation of the waiting slot keeps its
+       order
+     - implemented unit test dv/unit/key test_key_nonblock, test_key_zeroize
    * - UC3_KEY_POLICY_EMPTY
      - KEY_EMPTY on a slot never loaded and on a zeroized one (HMAC and KMAC); KEY_POLICY for
        each policy bit (hmac_sha256 for SHA-224/256, hmac_sha512 for the SHA-384/512 family,
@@ -509,6 +522,20 @@ Cover points
        ctx_resident bit of each restoring part on the engine's core-job channel, read through
        the engine probes), INFO (``make perf``)
      - implemented test test_ctx_residency
+   * - UC2_CTX_EARLY
+     - sessions saved and restored from the first cycles after reset while the context store
+       is zeroed slot by slot: the first save completes before the sweep ends
+     - implemented test test_ctx_early; unit test dv/unit/ctx test_ctx_early
+   * - UC2_CTX_DUAL_LANE
+     - interleaved SHA-256 sessions over both lanes of the cores, every part restored and saved;
+       eclk per part (INFO); the save/restore engine holds the core only for its core reads
+       and writes
+     - implemented test test_ctx_dual_lane; unit test dv/unit/cluster_ctx test_sr_hold
+   * - UC4_RAS_DROPPED
+     - RAS_DROPPED from every source of the engine RAS event collector (state bank, context
+       store and its scrub, retry, key store and its scrub, node stack and its scrub), its
+       sticky bits and clear; JOBS_DONE, JOBS_IN, JOBS_ABORTED
+     - implemented unit tests dv/unit/eng_regs
    * - UC5_SINGLE_BIT_PER_RAM
      - single-bit injection in each protected RAM and the state-bank parity: corrected (the
        result is correct), counted (CORR_CNT corrected + 1), no error-log record, no error

@@ -216,16 +216,20 @@ ST_OK the lane holds the slot until its last output DIGEST is granted (a part wi
 it enters the STATUS state (first and update parts, after the save), then sends RELEASE; a
 kill also ends the hold: RELEASE once the answer is in (an OK answer that arrives after an
 abort is released) and the lane's FETCH beats have passed. FETCH goes in the cycle of the
-padding start of each key prefix (ipad, opad, KMAC key block); a second FETCH of the lane waits
-for the first one's last beat. ``key_kill_i`` of a holding lane before the end of its hold is a
+padding start of the ipad and opad blocks; a KMAC lane's FETCH waits for the padding unit's
+``pad_key_due_o`` (its first group, N and S, is filling its last block), so the key's beats and
+the store's stream of the slot do not wait while the customization string is read; a second
+FETCH of the lane waits for the first one's last beat. ``key_kill_i`` of a holding lane before the end of its hold is a
 kill with ST_KEY_ZEROIZED, a beat with ``err`` a kill with ST_KEY_ECC (both registered, one
 cycle). Requests leave from one register: a lane with a request takes it round-robin with the
 other lane. A resident MAC part (``ctx_resident``) also compares the slot and the answer's
 generation with the kept context's (CTX_INVALID on a mismatch).
 
-Key beats go to the padding unit's key port with their lane; the beats of a killed lane and
-a beat with ``err`` are taken and dropped, so a flushed padding lane never stalls the key
-store.
+Key beats pass a two-entry beat buffer (registered valid, data and ready on both sides, so the
+key store's beat FIFO and the padding unit's counters are in different timing paths; one
+cycle of latency; full rate) to the padding unit's key port with their lane; the beats of a
+killed lane and a beat with ``err`` are taken at the buffer head and dropped, so a flushed
+padding lane never stalls the key store. A buffer entry is zeroed in the edge its beat leaves.
 
 Sessions
 --------
@@ -321,10 +325,19 @@ first failure in response order sets the status; no READ is issued after it, the
 responses are taken and dropped, nothing more is written, and the lane clears.
 
 Port and timing. One engine per cluster serves one lane at a time (lane requests taken
-round-robin) and owns the core while it runs: it asks for the core, the command issue stops
-granting core commands, and it starts once the core is idle (no command running, queued or in
-the register), so a save or restore of one lane delays the other lane's next command by at
-most the save or restore. Requests leave from a 4-entry FIFO at one word per cycle; a core
+round-robin) and holds the core (``ctx_core_req_o``: the command issue grants no core command)
+only while it uses the core's save or restore port. A save asks for the core at its start,
+begins once the core is idle (no command running, queued or in the register) and lets it go
+once its last state or block-buffer read has been formatted; its packer, count and metadata
+WRITEs and their wait for the store run beside the other lane's commands. A restore issues its
+metadata and count READs at once, asks for the core when its state READs are next, issues them
+once the core is idle and lets the core go when the last state word is written (or it stops at
+a failure or a kill); the partial-block and packer words go to the padding unit afterwards,
+beside the other lane's commands. So the other lane's next command waits for the core part of
+a save or restore only: ``test_sr_hold`` (``make -C dv/unit/cluster_ctx``, random core drain
+of 0 to 6 cycles, store model with 4 cycles of delay and 80 % ready) measured the core held 10
+to 12 of 18 to 22 cycles of a SHA-256 save and 21 to 22 of 34 to 35 of a restore, 14 of 24 and
+24 of 33 for SHA-512, 38 of 48 and 39 of 48 for SHA3-256 (before: the whole operation). Requests leave from a 4-entry FIFO at one word per cycle; a core
 read is registered in the core (one cycle) and formatted in the next cycle, so every path is
 a register-to-register stage. A save of a SHA-256 context with an empty partial block is 11
 WRITEs (8 state, 2 count, metadata), Keccak 28 plus the partial words and the check cycle. A

@@ -192,7 +192,7 @@ DEPTH)`` (on ``hce_tech_ram_2p``):
 Background scrub controller
 ---------------------------
 
-``hce_scrub_ctl #(DEPTH, DATA_W, RSP_LAT=2, INIT=0)`` sits beside one SECDED RAM built on
+``hce_scrub_ctl #(DEPTH, DATA_W, RSP_LAT=2, INIT=0, PARTS=1)`` sits beside one SECDED RAM built on
 ``hce_ecc_ram_1p`` or ``hce_ecc_ram_2p``, in the RAM's clock domain. The owning unit gives it
 the port cycles its users leave free; the controller never stalls a user.
 
@@ -216,11 +216,20 @@ the port cycles its users leave free; the controller never stalls a user.
    * - ``rd_gnt_i``
      - in
      - the owner issues it on the RAM's read port in this cycle
-   * - ``rsp_valid_i``, ``rsp_data_i``, ``rsp_corr_i``, ``rsp_uncorr_i``
+   * - ``rd_live_i[PARTS]``
      - in
-     - result of a scrub read, ``RSP_LAT`` cycles after its grant: the wrapper's corrected
-       data and ``evt_o.corr`` / ``evt_o.uncorr`` of that read (the wrapper's ``evt_o`` still
-       goes to RAS with the address, so each event is counted once)
+     - with the grant: which parts of the word hold live content (a word, or a bank of a
+       multi-bank word, that some user will read before it is rewritten)
+   * - ``rsp_valid_i``, ``rsp_data_i``, ``rsp_corr_i[PARTS]``, ``rsp_uncorr_i[PARTS]``
+     - in
+     - the RAM's read result (user or scrub), ``RSP_LAT`` cycles after the read: the
+       wrapper's corrected data and ``evt_o.corr`` / ``evt_o.uncorr`` per part
+   * - ``rsp_scrub_o``, ``rsp_live_o[PARTS]``
+     - out
+     - tag of this cycle's result: it is the scrub read granted ``RSP_LAT`` cycles ago, with
+       the live parts given at its grant. The owner drops the wrapper's ``evt_o`` of a scrub
+       result without a live part (else the event goes to RAS, so each is counted once) and
+       keeps its user read path from taking a scrub result
    * - ``usr_wr_en_i``, ``usr_wr_addr_i``
      - in
      - every user write of the RAM, to cancel stale write-backs
@@ -244,13 +253,20 @@ Function:
   set it offers a read; after a grant the next offer comes ``interval`` cycles later (interval
   1: a read every cycle). A read offer is held with its address until it is granted or
   ``enable`` drops; the walk resumes where it stopped.
-* A result with ``corr`` is queued for write-back with its corrected data. A user write to that
+* The live parts given at the grant travel with the read (one flop per part and stage); the
+  owner keeps only the per-word or per-slot state that says what is live (slot valid bits of
+  the context and key stores, written-since-reset bits of the read reorder buffer and the
+  descriptor buffer banks, the node stack's allocated slots of an open job), not a copy of the
+  read pipeline. A result is judged on its live parts only: ``corr`` and ``uncorr`` of a part
+  without live content are ignored, so such a word is neither written back nor reported.
+* A result with ``corr`` in a live part (and none with ``uncorr``) is queued for write-back with its corrected data. A user write to that
   address in any cycle from the scrub read's grant up to the write-back cancels it (the user's
   word is newer). The queue has ``RSP_LAT + 1`` entries and a read is offered only while an
   entry is free for every read in flight, so the queue never overflows and, with the write port
   free, reads go out every cycle. The write-back offer is the oldest live entry, held stable
   until granted or cancelled.
-* A result with ``uncorr`` pulses ``uncorr_o`` one cycle later; nothing is written.
+* A result with ``uncorr`` in a live part pulses ``uncorr_o`` one cycle later; nothing is
+  written.
 * ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
   address through the write-back slot, in order, one per granted cycle, and raises
   ``init_done_o`` after the last. The owner holds its users off until then (a user write during
@@ -260,8 +276,33 @@ Function:
 Owner rules (checked by ``hce_scrub_chk``): grant a scrub read only in a cycle in which no user
 read uses the read port and no user write writes ``rd_addr_o``; grant a write-back only in a
 cycle with no user write and no user read of ``wb_addr_o`` (the wrappers forbid a read and a
-write of one address in one cycle); route the result of exactly the granted reads to
-``rsp_valid_i``, ``RSP_LAT`` cycles after the grant.
+write of one address in one cycle); a RAM result on ``rsp_valid_i`` ``RSP_LAT`` cycles after
+every grant; ``rd_live_i`` valid in the grant cycle.
+
+Owners and their live-content input:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Owner
+     - ``PARTS``
+     - ``rd_live_i``
+   * - read reorder buffer (``hce_rdma``)
+     - 1
+     - the word was written since reset
+   * - descriptor buffer (``hce_qm_desc_buf``)
+     - 8 (beats)
+     - each beat bank's word was written since reset
+   * - context store (``hce_ctx_store``)
+     - 1
+     - the slot's valid bit
+   * - key store (``hce_key_store``)
+     - 1
+     - the slot's valid bit
+   * - node stack (``hce_cts_tree_stack``)
+     - 1
+     - the slot is allocated by the open TREE job (``slot_live_i``: not free, job open), so
+       free entries, and every entry once a job was killed, are skipped
 
 While a write-back of address A is queued, at most ``RSP_LAT`` further addresses are read,
 so a scrub read never meets the write-back of its own address (``DEPTH`` > ``RSP_LAT`` is
@@ -291,11 +332,13 @@ hce_credit_chk     Count within 0..MAX, no take at 0, no give at MAX without a t
 hce_onehot_chk     One-hot while ``en_i``, zero or one-hot otherwise.
 hce_arb_chk        Grant only to requesters, a grant whenever something requests, bounded
                    wait (accepted grants to others while a requester keeps requesting).
-hce_scrub_chk      Grants only to offers; the owner rules above; a result exactly
-                   ``RSP_LAT`` cycles after each read grant; offers held until granted
-                   (or disabled, or cancelled by a user write); addresses below ``DEPTH``;
-                   no scrub read before ``init_done_o``; ``fixed_o`` and ``uncorr_o`` only
-                   after their causes.
+hce_scrub_chk      Grants only to offers; the owner rules above; a RAM result
+                   ``RSP_LAT`` cycles after each read grant, tagged ``rsp_scrub_o`` then
+                   with the grant's live parts on ``rsp_live_o``; offers held until
+                   granted (or disabled, or cancelled by a user write); addresses below
+                   ``DEPTH``; no scrub read before ``init_done_o``; ``fixed_o`` and
+                   ``uncorr_o`` only after their causes, ``uncorr_o`` only for a live part
+                   in error, no write-back queued without a corrected live part.
 =================  ======================================================================
 
 ``hce_common_bind.sv`` binds them into every instance of the common cells: FIFO checks and
@@ -336,7 +379,9 @@ hce_scrub_ctl   (DEPTH 4, DATA_W 2, RSP_LAT 2, INIT 1) with a model of the whole
                 flags, and the owner rules assumed: every write-back after the
                 initialization writes exactly the word the RAM holds (never stale data);
                 the initialization writes zero in address order with no scrub read; the
-                write-back queue never overflows.
+                write-back queue never overflows; a free live bit given with each grant
+                comes out with its result, and a result that was not live queues no
+                write-back and gives no ``uncorr_o``.
 ==============  ========================================================================
 
 ``hce_key_load_arb`` (CSR block) has its proof beside these (``hce_key_load_arb.sby``; Key

@@ -64,8 +64,8 @@ Ports
        ``NUM_CONTEXTS`` is ignored
    * - ``init_done_o``
      - out
-     - the RAM is initialized and requests are taken (low for ``NUM_CONTEXTS`` x 64 cycles
-       after reset)
+     - every slot has been zeroed since reset (the sweep has ended); requests are taken
+       from the first cycle after reset regardless
    * - ``inj_i``, ``inj_fired_o``
      - in/out
      - ``hce_ecc_inj_t`` of ``RAM_CTX``; fired pulse in the RAM cycle of the cluster WRITE that
@@ -168,21 +168,37 @@ once by the RAS event collector. A READ response carries the same ``corr`` / ``u
 
 The injection ``inj_i`` targets the next cluster WRITE after ``arm`` rose: the store masks
 ``arm`` towards the wrapper in cycles in which the RAM write is a scrub write-back or an
-initialization write, and a local one-shot flop (set by ``inj_fired_o``, cleared when ``arm``
+sweep write, and a local one-shot flop (set by ``inj_fired_o``, cleared when ``arm``
 drops) keeps a held ``arm`` from flipping a second word. ``inj_fired_o`` is high in the RAM
 cycle of that WRITE (one cycle after it was taken); the engine registers clear ``arm`` on it.
 
-Scrub and initialization
-------------------------
+Sweep after reset and scrub
+---------------------------
+
+``hce_ctx_sweep`` zeroes the RAM after reset slot by slot, beside the traffic, and the store
+takes requests from the first cycle after reset:
+
+* Every slot starts not clean. The sweep writes zero to the 64 words of one slot in cycles
+  without a cluster WRITE in the RAM cycle (the write port is the only resource it takes), then
+  marks the slot clean and takes the next: the lowest slot that a cluster WRITE is waiting for,
+  else the lowest slot not yet clean. In an idle store it ends after ``NUM_CONTEXTS`` x 64
+  cycles (4096 in Datacenter-RoT, 256 in Secure-boot), when ``init_done_o`` rises.
+* A cluster WRITE is granted only for a clean slot, so a save never shares a slot with words
+  from before the reset; the first WRITE of a slot not yet clean waits for the rest of the slot
+  being swept, the slots other clusters' WRITEs wait for at a lower index, and its own 64
+  words: at most (``NUM_CORES`` + 1) x 64 write-port cycles free of cluster WRITEs
+  (``test_ctx_early`` measured 437 cycles with four ports each saving while the others wrote).
+* A READ of a slot not yet clean is answered with zero data and ``slot_valid`` 0 without a RAM
+  access (the slot was never saved since the reset, so it is not valid), with no ECC event.
+  So no word is read before it was written, unused words (49 to 63 of every slot) included, and
+  neither a restore of an empty slot nor the scrub (a slot not clean is not valid) meets random
+  RAM contents. The sweep never writes a clean slot and a cluster WRITE never names a slot not
+  yet clean, so neither meets a RAM READ of the word it writes; a scrub read is not granted on
+  the word being swept.
 
 ``hce_scrub_ctl`` (see :doc:`common`) with ``DEPTH`` = ``NUM_CONTEXTS`` x 64, ``RSP_LAT`` 2 and
-``INIT`` 1:
+``INIT`` 0:
 
-* After reset it writes zero to every word (one per cycle; 4096 cycles in Datacenter-RoT,
-  10.24 us at 400 MHz; 256 in Secure-boot) and the store takes no request until
-  ``init_done_o``. So no word is ever read before it was written, unused words (49 to 63 of
-  every slot) included, and neither a restore of an empty slot nor the scrub meets random
-  RAM contents.
 * With ``scrub_i.enable`` it reads one word every ``interval`` cycles in a cycle without a
   user READ in the RAM cycle and not of the word being written; a corrected word is written
   back in a cycle without a user WRITE and not of the word being read by a user; a user WRITE
@@ -226,7 +242,8 @@ Checker
 ``dv/assert/hce_ctx_chk.sv``, bound by ``hce_ctx_bind.sv`` into every ``hce_ctx_store``:
 per port a stalled request is held with a stable word (``hce_hs_chk``), ops are defined and
 slots exist, exactly one response per READ taken, 3 cycles after it (so the response count
-equals the READs taken); no request taken before ``init_done_o``; read and write grants
+equals the READs taken); a WRITE taken only for a clean slot, and ``init_done_o`` only with
+every slot clean; read and write grants
 one-hot or zero; never a RAM read and write of one address in one cycle; reports name an
 existing slot. ``hce_scrub_chk`` (common bind) checks the store's scrub slot grants.
 
@@ -240,7 +257,9 @@ written from this page and the interface contract: RAM words with their error st
 bits with the update cycles above, expected responses (data, order, latency, slot_valid, corr,
 uncorr), ``slot_valid_o`` every cycle, every ECC event, and every report (each must cover an
 invalidation at least 2 cycles old, none may stay unreported past ``NUM_CONTEXTS`` + 1
-cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
+cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles, but a WRITE before
+``init_done_o``, which may wait for the sweep (bounded by 2 x (``NUM_CORES`` + 1) x 64 cycles
+in the model).
 
 * ``test_ctx_basic``: initialization length, all words zero and slots invalid after it, save
   and restore from every port; READs one cycle before, in the same cycle as and one cycle after
@@ -263,11 +282,17 @@ cycles). Every request must be taken within ``NUM_CORES`` - 1 cycles.
   that do not exist; set and clear of one slot in one cycle.
 * ``test_ctx_reset``: reset between clock edges under traffic with the scrub running, then
   initialization again and clean traffic.
+* ``test_ctx_early``: from the first cycle after reset every port restores a slot not yet swept
+  (zero, ``slot_valid`` 0, no event) and saves one of the last slots; the saves complete long
+  before the sweep ends (INFO: 612 cycles for the four saves, longest WRITE wait 437 cycles at
+  Datacenter-RoT), read back, and after the sweep every other slot reads zero.
 
 Integration: ``hce_eng_top`` instantiates the store with the engine registers' injection,
 scrub control and invalidation and the RAS event collector's event and scrub-report inputs
 connected; every cluster's ``ctx_req_*`` and ``ctx_rsp_*`` ports are connected to the store's
 request and response port of its core, the invalidation reports go to the dispatcher's
-residency (``ctx_inval_*_i``), and ``init_done_o`` is open. At the top level the sessions,
+residency (``ctx_inval_*_i``), and ``init_done_o`` is open. ``test_ctx_early`` (top level)
+resets both domains and saves one session per core at once: its first save completes before
+the sweep ends. At the top level the sessions,
 context-residency and context-ECC tests and the CHAIN and TREE midstate restores use these
 ports.

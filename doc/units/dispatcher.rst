@@ -444,6 +444,12 @@ address answers SLVERR: the rest of the engine window and any access not 32-bit 
 (``KEY_ZEROIZE`` is a CSR-block register and never reaches the engine). An event in the cycle its
 counter is cleared counts as the counter's first.
 
+The engine copies of INJECT, INJECT_BITS and SCRUB_CTRL are one ``hce_inj_regs`` (``rtl/common``),
+the same register block that the CSR block's RAS unit (``hce_ras``) instantiates for the bus
+domain; it takes the RAM id count as the parameter ``NUM_IDS`` (an id at or above it arms
+nothing), and each domain decodes the armed RAM id to its own targets and gives the block the
+armed target's fired report.
+
 Injection. The engine copy of INJECT arms one target: ``par_inj_o[c]`` (``hce_ecc_inj_t`` to
 cluster c's ``par_inj_i``) carries ``arm`` only while the copy names ``RAM_STATE_BANK`` and
 core c; ``ctx_inj_o`` (to the context store's ``inj_i``) only while it names ``RAM_CTX``;
@@ -498,6 +504,18 @@ sources, up to six cycles; the RAS event FIFO's reader is always ready.
 
 Latency: two eclk cycles from a pulse to the FIFO input when the arbiter is free (source FIFO,
 skid buffer).
+
+Unit bench of the engine registers and the RAS event collector: ``dv/unit/eng_regs``
+(``make -C dv/unit/eng_regs CONFIG=dc`` or ``CONFIG=sb``; harness ``hce_eng_regs_tb.sv``
+connects the collector's ``drop_o`` to the registers' ``ras_drop_i`` as ``hce_eng_top`` does).
+``test_eng_ras_dropped``: with the collector's output held, every source of the build (state
+bank per core, context store and its scrub reports, parity retries, key store and its scrub
+reports, node stack and its scrub reports per core) gets ``SRC_DEPTH`` + 2 events back to back;
+exactly two are lost on that source's ``drop_o``, RAS_DROPPED reads the count and the source's
+sticky bit (bit 31 for the key store and the node stacks), a write clears it; once the output
+runs, every kept word comes out per source in order with its RAM id, core, flags and address.
+``test_eng_jobs``: JOBS_DONE against random STATUS words (``ST_RETRY`` not counted), its clear,
+JOBS_IN and JOBS_ABORTED.
 
 Timing
 ------

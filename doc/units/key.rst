@@ -5,7 +5,8 @@ The key store (eclk) keeps ``NUM_KEYS`` write-only key slots of up to 64 bytes i
 SECDED-protected single-port RAM, with each slot's valid bit, length, policy and generation in
 flops. It takes loads and zeroizes from the key-load FIFO, checks each HMAC or KMAC job's
 ACQUIRE against the slot's state and policy, streams the key to the lane that holds the slot
-(FETCH), counts holders per slot, and waits for them to drain before it changes a slot. The
+(FETCH), counts holders per slot, and waits for them to drain before it changes a slot; an
+operation that waits for its slot is set aside so that operations on other slots go on. The
 contract with the clusters and the rest of the engine is :doc:`../interfaces`, section "Chain,
 tree, key and MAC channels" (Key store, Ordering of loads, Key use in the cluster); the payloads
 (``hce_key_load_t``, ``hce_key_req_t``, ``hce_key_rsp_t``, ``hce_key_beat_t``,
@@ -29,10 +30,14 @@ Files
      - slot metadata, holder registers, the ACQUIRE check and answer register, kills
    * - ``hce_key_fetch``
      - FETCH streams (one per cluster), their round robin on the RAM read, beat FIFOs
+   * - ``hce_key_beat_fifo``
+     - beat FIFO of one stream (4 entries, each zeroed when its beat is taken)
    * - ``hce_key_load``
-     - load and zeroize engine: pending slot, wait for holders, the eight slot writes
+     - load and zeroize engine: pending slots, waiting-zeroize bits and the parked-load
+       register, the eight slot writes
    * - ``hce_key_load_arb`` (``rtl/csr``, aclk)
-     - round robin of the sideband port and the CSR staging register into the key-load FIFO
+     - sideband input register, round robin of it and the CSR staging register into the
+       key-load FIFO
 
 Ports
 -----
@@ -130,32 +135,47 @@ Policy table (``hce_key_policy_t``; the ``sideband`` bit and the reserved bits g
 Loads and zeroizes
 ------------------
 
-``hce_key_load`` takes the key-load FIFO's operations one at a time. An operation whose slot is
-at or above ``NUM_KEYS`` is taken in the cycle it reaches the engine (h) and changes nothing.
-Otherwise:
+``hce_key_load`` takes the key-load FIFO's operations in order. An operation whose slot is at
+or above ``NUM_KEYS`` is taken in the cycle it reaches the head and changes nothing. Otherwise
+the head is decoded in the first cycle h in which it is at the head, no other head is decoded
+and its slot has no set-aside operation (see below), and:
 
 1. From h + 1 the slot is pending: ACQUIREs answer ``ST_KEY_ZEROIZED``, every lane that holds
    the slot sees ``key_kill_o`` (its job ends ``ST_KEY_ZEROIZED``, the cluster sends RELEASE),
-   and FETCHes stream zeros. An ACQUIRE taken in h itself saw the slot free and becomes a
-   holder, which the wait below then covers.
-2. The engine waits while any lane holds the slot or a FETCH stream of the slot is active (a
-   stream is active until its last read has returned). Loads of other slots wait behind it in
-   the FIFO (``load_ready_o`` low).
-3. In the first cycle f without either it writes the slot's eight words in f + 1 .. f + 8 (RAM
-   port priority over everything else): the key with the bytes at and above len zero, or zero
-   for a zeroize. The FIFO entry is taken in the last write cycle (f + 8).
-4. In f + 9 the slot shows the new state: a load sets valid, len (a len above 64 is taken as
-   64), policy; a zeroize clears all three; both bump the generation, so a session context
-   made with the old key fails its restore (``key_chk``). Pending ends.
+   and FETCHes stream zeros. An ACQUIRE taken before h + 1 is a holder by then, and none is
+   granted afterwards.
+2. In h + 1 and later, the slot is busy while a lane holds it or a FETCH stream of the slot is
+   active (a stream is active until its last read has returned). A busy slot's operation is set
+   aside and taken from the FIFO (``load_ready_o``): a zeroize sets the slot's waiting-zeroize
+   bit (it carries no key bits), a load moves into the parked-load register (one entry: key,
+   len, policy and slot). A load that finds the register occupied stays at the head, pending.
+3. Writes: the write engine writes one operation's eight words at a time, in the cycles after
+   it starts (RAM port priority over everything else): the key with the bytes at and above len
+   zero, or zero for a zeroize. When idle it starts, in this order, the parked load, the lowest
+   waiting zeroize, the decoded head, each only when its slot is not busy. A head operation is
+   taken in its last write cycle; a set-aside one was taken when it was set aside.
+4. In the cycle after the last write the slot shows the new state: a load sets valid, len (a
+   len above 64 is taken as 64), policy; a zeroize clears all three; both bump the generation,
+   so a session context made with the old key fails its restore (``key_chk``). Pending ends
+   unless another operation of the slot waits.
 
-An operation on a free slot is therefore taken 9 cycles after it reached the head. The engine
-never copies the key into a register: the words are written straight from the FIFO's head entry,
-which stays at the head until the last write. The copies of a key that exist are the CSR
-staging register (cleared when the key-load arbiter takes it; the sideband source keeps its own
-copy), the key-load FIFO entry (its storage keeps the bits until a later operation overwrites
-the entry: a zeroize overwrites an entry with zero key bits) and the slot's RAM words (cleared by
-a zeroize). No port of the store, of the engine registers or of the CSR block returns key bits;
-``KEY_DATA`` reads 0.
+Order per slot: an operation on a slot that has a set-aside operation stays at the head until
+that operation is written, so each slot sees its operations in FIFO order; operations on other
+slots go on past a set-aside one. What still holds the FIFO: a second operation on a slot whose
+operation waits for holders, and a second load that must wait while the parked-load register is
+occupied; both wait for a holder's kill and RELEASE (a few cycles), never for a job to end.
+
+An operation on a free slot is therefore taken 9 cycles after it was decoded. The copies of a
+key that exist, and when each is cleared: the CSR staging register (cleared when the key-load
+arbiter takes it), the key-load arbiter's sideband input register (zeroed in the edge the FIFO
+takes it), the key-load FIFO entry (``hce_async_fifo`` with ``CLEAR``: zeroed by the write
+domain once the synchronized read pointer has passed it, a few aclk cycles after the store took
+the operation), the parked-load register (zeroed in the edge of its last write), the slot's RAM
+words (cleared by a zeroize), the FETCH beat FIFO entries (zeroed in the edge their beat is
+taken) and the cluster's two-entry beat buffer (zeroed in the edge the padding unit takes or
+drops the beat). The RAM wrapper's decode register holds the last word read until the next read.
+No port of the store, of the engine registers or of the CSR block returns key bits; ``KEY_DATA``
+reads 0.
 
 ECC, injection and scrub
 ------------------------
@@ -190,13 +210,18 @@ Key-load path (aclk)
   ``KEY_ZEROIZE`` wait (their write response is delayed). A commit or go naming a slot at or
   above ``NUM_KEYS`` stages nothing and answers SLVERR. ``KEY_DATA`` words are cleared when a
   load is taken.
-* ``hce_key_load_arb``: round robin between the sideband port and the staging register (a
-  stalled offer keeps its grant, so the FIFO input is stable), so neither source starves the
-  other and each source's operations keep their order. The policy's ``sideband`` bit is set for
-  a sideband operation and cleared for a CSR one. A sideband offer naming a slot at or above
-  ``NUM_KEYS`` is taken at once and dropped. Combinational from the sources to the FIFO input.
+* ``hce_key_load_arb``: the sideband port enters a one-entry input register (``key_ready_o``
+  is its empty flag, a flop: no combinational path from ``key_valid_i`` or the payload to it;
+  one sideband operation per two aclk cycles). A sideband offer naming a slot at or above
+  ``NUM_KEYS`` is taken and dropped before the register. Round robin between the register and
+  the staging register (a stalled offer keeps its grant, so the FIFO input is stable), so
+  neither source starves the other and each source's operations keep their order. The policy's
+  ``sideband`` bit is set for a sideband operation and cleared for a CSR one. The register is
+  zeroed in the edge the FIFO takes its operation.
 * ``hce_cdc``: the key-load FIFO, ``hce_async_fifo`` of 4 entries a -> e (the smallest depth the
-  cell allows).
+  cell allows) with ``CLEAR``: the write domain zeroes each entry once the synchronized read
+  pointer has passed it, one entry per aclk cycle, and counts free space from that clear
+  pointer.
 
 Latency from a CSR commit's write response to ``KEY_STATUS`` on an idle store: the FIFO
 crossing (2 to 3 eclk), 9 eclk in the store, then a forwarded read of ``KEY_STATUS``.
@@ -205,10 +230,12 @@ Timing
 ------
 
 ``make synth-key`` (Yosys for ASAP7, OpenSTA at the RVT slow corner, before placement, port
-delays 20 % of the period): 57,460 cells with 11,347 flops (9,216 of them the RAM model's
-words, which a unit run synthesizes as flops instead of the 128 x 72 macro), worst setup slack
-+1,082 ps at the 2,500 ps eclk period (worst path from ``req_valid_i`` through the request
-arbiter and the FETCH start into a stream register), worst hold slack +21.8 ps. Paths:
+delays 20 % of the period): 58,052 cells with 11,887 flops (9,216 of them the RAM model's
+words, which a unit run synthesizes as flops instead of the 128 x 72 macro; the parked-load
+register and the waiting-zeroize bits are about 540 flops of the rest), worst setup slack
++1,085 ps at the 2,500 ps eclk period (worst path from ``req_i`` through the request arbiter
+and the ACQUIRE check into a holder register), worst hold slack +21.8 ps (before the
+non-blocking load engine: 57,460 cells, 11,347 flops, +1,082 ps). Paths:
 
 * request: ``req_valid_i`` and ``req_i.op`` of all ports -> 4-input round robin -> select of the
   granted request -> slot decode and 16:1 metadata selects -> policy and status -> answer
@@ -218,11 +245,14 @@ arbiter and the FETCH start into a stream register), worst hold slack +21.8 ps. 
 * FETCH: stream registers -> round robin -> RAM address; RAM output decoded and registered by
   the wrapper -> byte mask -> beat FIFO.
 * kills: holder registers -> 16:1 select of the pending bit -> ``key_kill_o``.
-* aclk, key-load arbiter: ``key_valid_i`` and the 8-bit slot compare -> 2-input round robin
-  -> ``key_ready_o`` (a combinational path from the top-level inputs to ``key_ready_o`` of a few
-  gates; the port delays leave 60 % of the aclk period for it) and the 2:1 select of the 536-bit
-  payload into the FIFO's storage. The port is not registered, so the block keeps no extra copy
-  of a sideband key.
+* aclk, key-load arbiter: ``key_valid_i`` and the 8-bit slot compare -> input register enable;
+  ``key_ready_o`` is a flop. Input register -> 2-input round robin -> 2:1 select of the 536-bit
+  payload into the FIFO's storage.
+* Key beats into the cluster: the key store's beat FIFO output (4:1 entry select) ends at the
+  cluster's beat buffer (``hce_cluster_key``, two entries, registered valid, data and ready);
+  the padding unit's key port starts at that buffer's head register. Before the buffer, the
+  worst eclk path of ``make synth`` ran from the beat FIFO's read pointer through the cluster's
+  key port into the padding unit's byte counter (+90 ps).
 
 Checker
 -------
@@ -230,21 +260,23 @@ Checker
 ``dv/assert/hce_key_chk.sv``, bound by ``hce_key_bind.sv`` into every ``hce_key_store``: the
 load port and every request port hold a stalled offer with a stable word; request ops are
 defined; exactly one answer per ACQUIRE, one cycle after it; every beat port holds a stalled
-beat; request grants and pending slots one-hot or zero; at most one RAM user per cycle; nothing
-taken before ``init_done_o``; a kill only while a slot is pending. ``hce_fifo_chk`` and
-``hce_scrub_chk`` (common bind) check the beat FIFOs and the scrub slots.
+beat; request grants one-hot or zero; a load or zeroize writes a slot only while it is pending
+and no lane holds it; at most one RAM user per cycle; nothing taken before ``init_done_o``; a
+kill only while a slot is pending. ``hce_scrub_chk`` (common bind) checks the scrub slots.
 
 Formal proof of the key-load arbiter
 ------------------------------------
 
 ``dv/formal/hce_key_load_arb.sby`` (``make formal``) proves by k-induction, with both sources
-free but keeping a stalled offer and the FIFO's ready free: the FIFO is offered an operation
-exactly when a source offers one it may take; a stalled FIFO offer keeps valid and payload; one
-source per transfer; a sideband offer of a missing slot is taken at once and never reaches the
-FIFO; a taken operation is the FIFO's word with the ``sideband`` policy bit naming its source;
-a source that holds its offer waits for at most one transfer of the other. The same
-properties, but the wait bound, are concurrent SVA in ``dv/assert/hce_key_load_arb_chk.sv``
-(bound by ``hce_key_load_arb_bind.sv``) and run in every top-level simulation.
+free but keeping a stalled offer and the FIFO's ready free: ``sb_ready_o`` is the input
+register's empty flag; an accepted sideband operation of an existing slot is in the register in
+the next cycle, one of a missing slot never enters it; the register is zero while empty; the
+FIFO is offered an operation exactly when the register or the CSR source has one; a stalled FIFO
+offer keeps valid and payload; one source per transfer; a taken operation is the FIFO's word
+with the ``sideband`` policy bit naming its source; a source that holds its offer waits for at
+most one transfer of the other. The same properties, but the wait bound, are concurrent SVA in
+``dv/assert/hce_key_load_arb_chk.sv`` (bound by ``hce_key_load_arb_bind.sv``) and run in every
+top-level simulation.
 
 Unit test
 ---------
@@ -253,20 +285,27 @@ Unit test
 random value, harness ``hce_key_tb.sv``): ``make -C dv/unit/key CONFIG=dc`` (4 cores, 16 keys)
 or ``CONFIG=sb`` (1 core, 2 keys); top level ``make test-key.dc test-key.sb``. The model in
 ``key_tb.py`` is written from this page and the contract and checks in every cycle:
-``slot_pending_o`` (pending exactly from h + 1 to the take), ``slot_valid_o``, every
-``key_kill_o`` bit, every answer (cycle, lane, status, len, gen), every beat (order per cluster,
-lane, data, nbytes, last, err), every ECC event and scrub report against the RAM words' error
-state, the take cycle of every operation (no earlier than h + 9, never while a lane holds the
-slot, exactly f + 8 when no FETCH stream of the slot was outstanding) and that a non-FETCH
-request waits fewer than ``NUM_CORES`` cycles.
+``slot_pending_o`` (every slot with a decoded, set-aside or written operation), ``slot_valid_o``,
+every ``key_kill_o`` bit, every answer (cycle, lane, status, len, gen), every beat (order per
+cluster, lane, data, nbytes, last, err), every ECC event and scrub report against the RAM words'
+error state, ``load_ready_o`` in every cycle against the load engine's rules above (decode, set
+aside, write order), the end of every write (never while a lane held the slot) and that a
+non-FETCH request waits fewer than ``NUM_CORES`` cycles. The model takes the load engine's busy
+input from the design (white-box) and checks it against its own holders and streams.
 
 * ``test_key_basic``: loads of every slot with lengths 0, 1, 7, 8, 9, 31, 32, 33, 63, 64 and
   ACQUIRE, FETCH, RELEASE from every cluster; generations; a length above 64; the policy table
   for eight policies and 14 op/algorithm pairs; FETCH without a hold and after a RELEASE
   (zeros); loads and ACQUIREs of slots at or above ``NUM_KEYS``.
 * ``test_key_zeroize``: zeroize of a free slot (9 cycles); zeroize of a slot held by every lane
-  with a load of another slot queued behind it (kills only for the holders, ``ST_KEY_ZEROIZED``
-  answers, zero FETCH, completion only after the last RELEASE); a load over a held slot.
+  with a load of a free slot queued behind it, which is written in its 9 cycles while the
+  zeroize waits (kills only for the holders, ``ST_KEY_ZEROIZED`` answers, zero FETCH,
+  completion only after the last RELEASE); a load over a held slot.
+* ``test_key_nonblock``: a parked load of a held slot with a zeroize and a load of another slot
+  written past it (9 cycles each); a second load of the waiting slot kept at the head; the slot
+  ends with the later key; zeroizes of two held slots both waiting with a load of a third slot
+  past them; the parked-load register and every beat FIFO entry read zero after use
+  (white-box), and hold key bytes while beats are stalled.
 * ``test_key_ecc``: single-bit flip corrected on three FETCHes (one event each), double-bit flip
   (``err`` beat, slot invalid, generation bumped, the holder keeps its hold, next ACQUIRE
   ``ST_KEY_EMPTY``), one flip per held arm over three loads, every code-word bit position.

@@ -240,9 +240,10 @@ Key-store port. ``key_pad_word_i`` is an ``hce_byte_word_t`` with the lane that 
 key. While a lane is in a string step of a recipe with ``src = PFX_SRC_KEY``, it takes key words
 of its own lane from this port instead of the sequencer; the key store sends exactly key_len
 bytes (8 per word but the last). A word of the other lane waits on the port: the key store
-streams one FETCH at a time per cluster, and the controller sends FETCH before each key prefix
-(ipad block, opad block, KMAC key block), so a KMAC job's key words wait on the port while its
-first group runs (KMAC owns the core, so no other lane needs the port then). In
+streams one FETCH at a time per cluster; the controller sends FETCH at the start of the ipad and
+opad blocks, and for KMAC when the lane raises ``key_due_o`` (``pad_key_due_o``: the first group,
+N and S, is in its fill step), so a KMAC job's key words arrive while the first group's last
+block is filled and never wait on the port while S is read. In
 ``hce_cluster`` the port is driven by ``hce_cluster_key``, which passes the key store's beats.
 
 Byte counter and rebase
@@ -314,17 +315,25 @@ tied off; ``hce_cluster`` now drives it from ``hce_cluster_key``):
    * - Figure
      - Value
    * - cells
-     - 10,351 (1,128 flops), area 1,346 um2 (before the split and the MAC framing: 8,846 cells,
-       762 flops, 1,099 um2; the flops added are the two 128-bit base registers, the
-       right_encode registers and the wider encoding chunks)
+     - 10,470 (1,128 flops), area 1,355 um2, with the KMAC ``key_due_o`` (before: 10,351 cells;
+       before the split and the MAC framing: 8,846 cells, 762 flops, 1,099 um2; the flops
+       added are the two 128-bit base registers, the right_encode registers and the wider
+       encoding chunks)
    * - setup
-     - WNS 0 ps, TNS 0 ps; worst slack +967.5 ps, ``key_pad_word_i`` to ``seq_pad_ready_o``
-       (the port's input and output delays, 1,000 ps, are in the path; +913.4 ps before)
+     - WNS 0 ps, TNS 0 ps; worst slack +902.4 ps, ``key_pad_word_i`` to ``key_pad_ready_o``
+       (a port-to-port path: the port's input and output delays, 1,000 ps, are in it; +967.5
+       ps before)
    * - worst register endpoint
-     - +1,032 ps: the byte counter (``pad_ctx_sess_o`` bits); the stage-2 word register from
-       the key port and the message input +1,050 ps
+     - +1,033 ps: the byte counter (``pad_ctx_sess_o`` bits) from the key port with its 500 ps
+       input delay; the stage-2 word register +1,037 ps
    * - hold
-     - worst slack +39.1 ps
+     - worst slack +31.2 ps
+
+In the cluster the key port is driven from ``hce_cluster_key``'s beat buffer head register and
+the kill level (a few gates), which is less than the 500 ps input delay of this run; the key
+store's beat FIFO ends at that buffer. So the worst eclk path of ``make synth`` (+90 ps, from
+the beat FIFO's read pointer through the cluster's key port into the byte counter) is cut in
+two register-to-register paths; ``make synth`` itself was not run again.
 
 ``make synth-core`` (the whole cluster, measured before the cluster drove the key port, which
 was then tied off) with this unit: 88,562 cells (7,772

@@ -176,7 +176,8 @@ bind hce_wrr_arb hce_arb_chk #(
 bind hce_scrub_ctl hce_scrub_chk #(
     .DEPTH  (DEPTH),
     .DATA_W (DATA_W),
-    .RSP_LAT(RSP_LAT)
+    .RSP_LAT(RSP_LAT),
+    .PARTS  (PARTS)
 ) u_scrub_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -186,7 +187,12 @@ bind hce_scrub_ctl hce_scrub_chk #(
     .rd_addr_i    (rd_addr_o),
     .rd_gnt_i     (rd_gnt_i),
     .rsp_valid_i  (rsp_valid_i),
+    .rsp_corr_i   (rsp_corr_i),
     .rsp_uncorr_i (rsp_uncorr_i),
+    .rd_live_i    (rd_live_i),
+    .rsp_scrub_i  (rsp_scrub_o),
+    .rsp_live_i   (rsp_live_o),
+    .res_fix_i    (res_fix),
     .usr_wr_en_i  (usr_wr_en_i),
     .usr_wr_addr_i(usr_wr_addr_i),
     .wb_req_i     (wb_req_o),

@@ -16,6 +16,7 @@ bind hce_ctx_store hce_ctx_chk #(
     .req_i        (req_i),
     .rsp_valid_i  (rsp_valid_o),
     .init_done_i  (init_done_o),
+    .clean_i      (sw_clean),
     .rd_gnt_i     (u_arb.rd_gnt),
     .wr_gnt_i     (u_arb.wr_gnt),
     .ram_rd_en_i  (ram_rd_en),

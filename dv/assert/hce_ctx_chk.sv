@@ -1,10 +1,10 @@
 // hce_ctx_chk: checker of the context store and of its requesters (concurrent SVA).
 // Function : per port: a stalled request is held with a stable word, ops are READ, WRITE or
 //            INVAL, slots exist; exactly one response per READ taken, 3 cycles after it was
-//            taken (so the response count equals the READs taken, in order); no request taken
-//            before the RAM is initialized. Store: read and write grants one-hot or zero, never
-//            a read and a write of one RAM address in one cycle, invalidation reports name an
-//            existing slot.
+//            taken (so the response count equals the READs taken, in order); a WRITE taken only
+//            for a slot the sweep after reset has zeroed. Store: read and write grants one-hot
+//            or zero, never a read and a write of one RAM address in one cycle, invalidation
+//            reports name an existing slot.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_ctx_chk
@@ -15,21 +15,22 @@ module hce_ctx_chk
     parameter  int unsigned RAM_ADDR_W   = 12,
     localparam int unsigned REQ_W        = $bits(hce_ctx_req_t)
 ) (
-    input logic                          clk_i,          // eclk
-    input logic                          rst_ni,         // reset, active low
-    input logic         [ NUM_CORES-1:0] req_valid_i,    // request offered
-    input logic         [ NUM_CORES-1:0] req_ready_i,    // request taken
-    input hce_ctx_req_t [ NUM_CORES-1:0] req_i,          // request word
-    input logic         [ NUM_CORES-1:0] rsp_valid_i,    // READ response
-    input logic                          init_done_i,    // RAM initialized
-    input logic         [ NUM_CORES-1:0] rd_gnt_i,       // read-port grant
-    input logic         [ NUM_CORES-1:0] wr_gnt_i,       // write-port grant
-    input logic                          ram_rd_en_i,    // RAM read
-    input logic         [RAM_ADDR_W-1:0] ram_rd_addr_i,  // its address
-    input logic                          ram_wr_en_i,    // RAM write
-    input logic         [RAM_ADDR_W-1:0] ram_wr_addr_i,  // its address
-    input logic                          inval_valid_i,  // invalidation report
-    input logic         [CTX_SLOT_W-1:0] inval_slot_i    // its slot
+    input logic                            clk_i,          // eclk
+    input logic                            rst_ni,         // reset, active low
+    input logic         [   NUM_CORES-1:0] req_valid_i,    // request offered
+    input logic         [   NUM_CORES-1:0] req_ready_i,    // request taken
+    input hce_ctx_req_t [   NUM_CORES-1:0] req_i,          // request word
+    input logic         [   NUM_CORES-1:0] rsp_valid_i,    // READ response
+    input logic                            init_done_i,    // RAM initialized
+    input logic         [NUM_CONTEXTS-1:0] clean_i,        // slot swept since reset
+    input logic         [   NUM_CORES-1:0] rd_gnt_i,       // read-port grant
+    input logic         [   NUM_CORES-1:0] wr_gnt_i,       // write-port grant
+    input logic                            ram_rd_en_i,    // RAM read
+    input logic         [  RAM_ADDR_W-1:0] ram_rd_addr_i,  // its address
+    input logic                            ram_wr_en_i,    // RAM write
+    input logic         [  RAM_ADDR_W-1:0] ram_wr_addr_i,  // its address
+    input logic                            inval_valid_i,  // invalidation report
+    input logic         [  CTX_SLOT_W-1:0] inval_slot_i    // its slot
 );
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_port
@@ -69,9 +70,19 @@ module hce_ctx_chk
     else $error("hce_ctx_chk: port %0d response not 3 cycles after its READ", c);
   end
 
-  a_no_take_in_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i |-> req_ready_i == '0)
-  else $error("hce_ctx_chk: request taken before the RAM is initialized");
+  localparam int unsigned SlotIdxW = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_wr_clean
+    a_write_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && req_ready_i[c] && (req_i[c].op == CTX_OP_WRITE) &&
+        (int'(req_i[c].slot) < int'(NUM_CONTEXTS)) |-> clean_i[SlotIdxW'(req_i[c].slot)])
+    else $error("hce_ctx_chk: port %0d WRITE taken before its slot was swept", c);
+  end
+
+  a_init_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) init_done_i |-> (&clean_i))
+  else $error("hce_ctx_chk: initialization reported done with a slot not swept");
 
   a_rd_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rd_gnt_i))

@@ -23,5 +23,8 @@ bind hce_key_store hce_key_chk #(
     .key_kill_i    (key_kill_o),
     .slot_pending_i(slot_pending_o),
     .init_done_i   (init_done_o),
+    .op_wr_i       (op_wr),
+    .op_wr_slot_i  (op_wr_addr[RamAddrW-1:3]),
+    .slot_held_i   (slot_held),
     .ram_users_i   ({op_wr, fe_rd_gnt, sc_wb_gnt, sc_rd_gnt})
 );

@@ -1,9 +1,10 @@
 // hce_key_chk: checker of the key store and of its requesters (concurrent SVA).
 // Function : the load port and every cluster request port hold a stalled offer with a stable
 //            word; request ops are ACQUIRE, FETCH or RELEASE; exactly one answer per ACQUIRE,
-//            one cycle after it was taken; beat ports hold a stalled beat; request grants and
-//            the pending slots are one-hot or zero; at most one RAM user per cycle; nothing is
-//            taken before the RAM is initialized; a kill only while a slot is pending.
+//            one cycle after it was taken; beat ports hold a stalled beat; request grants are
+//            one-hot or zero; a slot is written only while pending and not held; at most one
+//            RAM user per cycle; nothing is taken before the RAM is initialized; a kill only
+//            while a slot is pending.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_key_chk
@@ -13,7 +14,8 @@ module hce_key_chk
     parameter  int unsigned NUM_CORES = 4,
     localparam int unsigned LoadW     = $bits(hce_key_load_t),
     localparam int unsigned ReqW      = $bits(hce_key_req_t),
-    localparam int unsigned BeatW     = $bits(hce_key_beat_t)
+    localparam int unsigned BeatW     = $bits(hce_key_beat_t),
+    localparam int unsigned SlotW     = $clog2(NUM_KEYS)
 ) (
     input logic                                     clk_i,           // eclk
     input logic                                     rst_ni,          // reset, active low
@@ -30,6 +32,9 @@ module hce_key_chk
     input logic          [NUM_CORES-1:0][LANES-1:0] key_kill_i,      // kills
     input logic          [ NUM_KEYS-1:0]            slot_pending_i,  // pending slots
     input logic                                     init_done_i,     // RAM initialized
+    input logic                                     op_wr_i,         // load/zeroize write
+    input logic          [    SlotW-1:0]            op_wr_slot_i,    // its slot
+    input logic          [ NUM_KEYS-1:0]            slot_held_i,     // slot held
     input logic          [          3:0]            ram_users_i      // op write, FETCH read,
                                                                      // scrub write-back, read
 );
@@ -93,9 +98,12 @@ module hce_key_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(req_ready_i))
   else $error("hce_key_chk: two requests taken in one cycle");
 
-  a_pending_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(slot_pending_i))
-  else $error("hce_key_chk: more than one slot pending");
+  // A load or zeroize writes a slot only while it is pending and has no holder (a FETCH of a
+  // lane that is no holder may start meanwhile: it streams zeros).
+  a_write_free_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_wr_i |-> slot_pending_i[op_wr_slot_i] && !slot_held_i[op_wr_slot_i])
+  else $error("hce_key_chk: slot written while pending is low or while a lane holds it");
 
   a_ram_users_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ram_users_i))

@@ -6,15 +6,18 @@
 bind hce_key_load_arb hce_key_load_arb_chk #(
     .NUM_KEYS(NUM_KEYS)
 ) u_key_load_arb_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .sb_valid_i  (sb_valid_i),
-    .sb_ready_i  (sb_ready_o),
-    .sb_i        (sb_i),
-    .csr_valid_i (csr_valid_i),
-    .csr_ready_i (csr_ready_o),
-    .csr_i       (csr_i),
-    .fifo_valid_i(fifo_valid_o),
-    .fifo_ready_i(fifo_ready_i),
-    .fifo_i      (fifo_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .sb_valid_i    (sb_valid_i),
+    .sb_ready_i    (sb_ready_o),
+    .sb_i          (sb_i),
+    .sb_reg_valid_i(sb_reg_valid_q),
+    .sb_reg_i      (sb_reg_q),
+    .sb_out_i      (sb_out),
+    .csr_valid_i   (csr_valid_i),
+    .csr_ready_i   (csr_ready_o),
+    .csr_i         (csr_i),
+    .fifo_valid_i  (fifo_valid_o),
+    .fifo_ready_i  (fifo_ready_i),
+    .fifo_i        (fifo_o)
 );

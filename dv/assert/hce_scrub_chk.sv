@@ -1,17 +1,21 @@
 // hce_scrub_chk: checker of hce_scrub_ctl and of the owner's side of its slots (concurrent SVA).
 // Function : grants only to offers; the owner grants no write-back in a cycle with a user
 //            write and no scrub read of the address written in that cycle; a scrub read and a
-//            write-back never of one address in one cycle; a scrub result exactly RSP_LAT
-//            cycles after each read grant; a read offer held with its address until granted or
+//            write-back never of one address in one cycle; a RAM result RSP_LAT cycles after
+//            each read grant, tagged rsp_scrub_o exactly then, with the live parts of the
+//            grant on rsp_live_o; a read offer held with its address until granted or
 //            disabled; a write-back offer held with its address and data until granted or
 //            cancelled by a user write; addresses below DEPTH; no scrub read before the
-//            initialization is done; fixed_o and uncorr_o only after their causes.
+//            initialization is done; fixed_o and uncorr_o only after their causes, uncorr_o only
+//            for an uncorrectable live part; a result without a live part in error queues no
+//            write-back.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_scrub_chk #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned DATA_W = 64,
     parameter int unsigned RSP_LAT = 2,
+    parameter int unsigned PARTS = 1,
     localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                  clk_i,          // RAM clock
@@ -21,8 +25,13 @@ module hce_scrub_chk #(
     input logic                  rd_req_i,       // scrub read offer
     input logic [RAM_ADDR_W-1:0] rd_addr_i,      // its address
     input logic                  rd_gnt_i,       // scrub read issued
-    input logic                  rsp_valid_i,    // scrub read result
-    input logic                  rsp_uncorr_i,   // uncorrectable result
+    input logic                  rsp_valid_i,    // RAM read result
+    input logic [     PARTS-1:0] rsp_corr_i,     // corrected parts
+    input logic [     PARTS-1:0] rsp_uncorr_i,   // uncorrectable parts
+    input logic [     PARTS-1:0] rd_live_i,      // live parts at the grant
+    input logic                  rsp_scrub_i,    // the result is a scrub read's
+    input logic [     PARTS-1:0] rsp_live_i,     // ... its live parts
+    input logic                  res_fix_i,      // a write-back is queued
     input logic                  usr_wr_en_i,    // user write
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
     input logic                  wb_req_i,       // write-back offer
@@ -67,8 +76,32 @@ module hce_scrub_chk #(
   else $error("hce_scrub_chk: scrub read and write-back of one address in one cycle");
 
   a_rsp_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i == gnt_sr_q[RSP_LAT-1])
-  else $error("hce_scrub_chk: scrub result not %0d cycles after its read", RSP_LAT);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_sr_q[RSP_LAT-1] |-> rsp_valid_i)
+  else $error("hce_scrub_chk: no RAM result %0d cycles after a scrub read", RSP_LAT);
+
+  a_rsp_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_scrub_i == gnt_sr_q[RSP_LAT-1])
+  else $error("hce_scrub_chk: rsp_scrub_o not %0d cycles after the scrub read", RSP_LAT);
+
+  // The live parts sampled at the grant come out with the result.
+  logic [PARTS-1:0] live_sr_q[RSP_LAT];
+
+  always_ff @(posedge clk_i) begin
+    live_sr_q[0] <= rd_live_i;
+    for (int unsigned k = 1; k < RSP_LAT; k++) begin
+      live_sr_q[k] <= live_sr_q[k-1];
+    end
+  end
+
+  a_rsp_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_scrub_i |-> rsp_live_i == live_sr_q[RSP_LAT-1])
+  else $error("hce_scrub_chk: rsp_live_o is not the live mask of the read's grant");
+
+  a_dead_no_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_fix_i |-> rsp_valid_i && rsp_scrub_i && ((rsp_corr_i & rsp_live_i) != '0))
+  else $error("hce_scrub_chk: write-back queued for a result without a corrected live part");
 
   a_rd_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -106,7 +139,7 @@ module hce_scrub_chk #(
 
   a_uncorr_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uncorr_i |-> $past(
-      rsp_valid_i && rsp_uncorr_i
+      rsp_valid_i && rsp_scrub_i && ((rsp_uncorr_i & rsp_live_i) != '0)
   ))
   else $error("hce_scrub_chk: uncorr_o without an uncorrectable result");
 

@@ -1,12 +1,14 @@
 // hce_key_load_arb_formal: SymbiYosys wrapper of hce_key_load_arb (immediate assertions only).
 // Function : both sources are free inputs that keep a stalled offer (valid and payload held
 //            until ready); the FIFO's ready is free; reset in the first cycle and at any time.
-//            Properties (also in hce_key_load_arb_chk, bound in simulation): the FIFO is offered
-//            an operation exactly when a source offers one it may take (work conserving); a
-//            stalled FIFO offer keeps valid and payload; one source per transfer; a sideband
-//            offer of a missing slot is taken at once and never reaches the FIFO; the payload
-//            is the granted source's with the sideband policy bit telling the source; a source
-//            that holds its offer waits for at most one transfer of the other source.
+//            Properties (also in hce_key_load_arb_chk, bound in simulation): sb_ready is the
+//            input register's empty flag; an accepted sideband operation of an existing slot is
+//            in the register in the next cycle, one of a missing slot never enters it; the
+//            register is zero while empty; the FIFO is offered an operation exactly when the
+//            register or the CSR source has one (work conserving); a stalled FIFO offer keeps
+//            valid and payload; one source per transfer; the payload is the granted source's
+//            with the sideband policy bit telling the source; a source that holds its offer
+//            waits for at most one transfer of the other source.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_key_load_arb_formal
@@ -81,21 +83,26 @@ module hce_key_load_arb_formal
     end
   end
 
-  logic                sb_drop;
-  logic                sb_take;
+  logic                sb_load;
+  logic                sb_out;
   hce_key_load_t       sb_tagged;
   hce_key_load_t       csr_tagged;
-  logic          [1:0] wait_sb_q;  // CSR transfers while the sideband offer waits
+  logic                load_q;
+  logic          [1:0] wait_sb_q;  // CSR transfers while the register's offer waits
   logic          [1:0] wait_csr_q;  // sideband transfers while the CSR offer waits
 
-  assign sb_drop = sb_valid_i && (sb_i.slot >= KEY_ID_W'(NUM_KEYS));
-  assign sb_take = sb_ready && !sb_drop;
+  assign sb_load = sb_valid_i && sb_ready && (sb_i.slot < KEY_ID_W'(NUM_KEYS));
+  assign sb_out  = u_dut.sb_out;
 
   always_comb begin
-    sb_tagged            = sb_i;
+    sb_tagged            = u_dut.sb_reg_q;
     sb_tagged.policy[0]  = 1'b1;
     csr_tagged           = csr_i;
     csr_tagged.policy[0] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_q <= sb_load;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,14 +110,14 @@ module hce_key_load_arb_formal
       wait_sb_q  <= '0;
       wait_csr_q <= '0;
     end else begin
-      if (!sb_valid_i || sb_drop || sb_ready) begin
+      if (!u_dut.sb_reg_valid_q || sb_out) begin
         wait_sb_q <= '0;
       end else if (csr_ready) begin
         wait_sb_q <= wait_sb_q + 2'd1;
       end
       if (!csr_valid_i || csr_ready) begin
         wait_csr_q <= '0;
-      end else if (sb_take) begin
+      end else if (sb_out) begin
         wait_csr_q <= wait_csr_q + 2'd1;
       end
     end
@@ -118,10 +125,12 @@ module hce_key_load_arb_formal
 
   always_comb begin
     if (rst_ni && !init_q) begin
-      assert (fifo_valid == ((sb_valid_i && !sb_drop) || csr_valid_i));
-      assert (!(sb_take && csr_ready));
-      assert (!sb_drop || sb_ready);
-      assert (!sb_take || (fifo_valid && fifo_ready_i && (fifo == sb_tagged)));
+      assert (sb_ready == !u_dut.sb_reg_valid_q);
+      assert (!u_dut.sb_reg_valid_q || (u_dut.sb_reg_q.slot < KEY_ID_W'(NUM_KEYS)));
+      assert (u_dut.sb_reg_valid_q || (u_dut.sb_reg_q == '0));
+      assert (fifo_valid == (u_dut.sb_reg_valid_q || csr_valid_i));
+      assert (!(sb_out && csr_ready));
+      assert (!sb_out || (fifo_valid && fifo_ready_i && (fifo == sb_tagged)));
       assert (!csr_ready || (fifo_valid && fifo_ready_i && (fifo == csr_tagged)));
       assert (!fifo_valid || (fifo == sb_tagged) || (fifo == csr_tagged));
       assert (wait_sb_q <= 2'd1);
@@ -129,10 +138,13 @@ module hce_key_load_arb_formal
       // Inductive strengthening: a held grant is one-hot and belongs to the source that was
       // stalled; a waiting source has the arbiter's priority after one transfer of the other.
       assert ((u_dut.hold_gnt_q & (u_dut.hold_gnt_q - 2'd1)) == '0);
-      assert (!prev_q || !u_dut.hold_gnt_q[0] || sb_stall_q);
+      assert (!u_dut.hold_gnt_q[0] || u_dut.sb_reg_valid_q);
       assert (!prev_q || !u_dut.hold_gnt_q[1] || csr_stall_q);
       assert ((wait_csr_q == '0) || ((u_dut.u_rr.prio_mask_q == 2'b10) && !u_dut.hold_gnt_q[0]));
       assert ((wait_sb_q == '0) || ((u_dut.u_rr.prio_mask_q == 2'b00) && !u_dut.hold_gnt_q[1]));
+    end
+    if (rst_ni && prev_q && load_q) begin
+      assert (u_dut.sb_reg_valid_q && (u_dut.sb_reg_q == sb_q));
     end
     if (rst_ni && prev_q && fifo_stall_q) begin
       assert (fifo_valid && (fifo == fifo_q));

@@ -7,8 +7,10 @@
 //            and at any later time. Properties: a write-back (after the initialization) writes
 //            exactly the word the RAM holds, so it never brings back stale data; the
 //            initialization writes zero to the addresses in order; no scrub read during it;
-//            the write-back queue never overflows. Invariants on the reads in flight and the
-//            queue entries make the proof inductive.
+//            the write-back queue never overflows; the free live bit given with each grant
+//            comes out with its result (rsp_scrub_o, rsp_live_o); a result whose word was not
+//            live queues no write-back and gives no uncorr_o. Invariants on the reads in
+//            flight and the queue entries make the proof inductive.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_scrub_ctl_formal
@@ -27,6 +29,7 @@ module hce_scrub_ctl_formal
     input logic                  wb_gnt_i,
     input logic                  corr_i,
     input logic                  uncorr_i,
+    input logic                  live_i,
     input logic                  usr_wr_en_i,
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,
     input logic [    DATA_W-1:0] usr_wr_data_i
@@ -50,6 +53,10 @@ module hce_scrub_ctl_formal
   logic            [RAM_ADDR_W-1:0] env_addr_q    [RSP_LAT];
   logic            [    DATA_W-1:0] env_data_q    [RSP_LAT];
   logic            [RAM_ADDR_W-1:0] init_addr_q;
+  logic            [   RSP_LAT-1:0] env_live_q;
+  logic                             rsp_scrub;
+  logic                             rsp_live;
+  logic                             res_dead_q;
 
   assign ctrl.enable   = enable_i;
   assign ctrl.interval = 16'(interval_i);
@@ -67,10 +74,13 @@ module hce_scrub_ctl_formal
       .rd_req_o     (rd_req),
       .rd_addr_o    (rd_addr),
       .rd_gnt_i     (rd_gnt_i),
+      .rd_live_i    (live_i),
       .rsp_valid_i  (env_v_q[RSP_LAT-1]),
       .rsp_data_i   (env_data_q[RSP_LAT-1]),
       .rsp_corr_i   (corr_i),
       .rsp_uncorr_i (uncorr_i),
+      .rsp_scrub_o  (rsp_scrub),
+      .rsp_live_o   (rsp_live),
       .usr_wr_en_i  (usr_wr_en_i),
       .usr_wr_addr_i(usr_wr_addr_i),
       .wb_req_o     (wb_req),
@@ -82,8 +92,11 @@ module hce_scrub_ctl_formal
       .uncorr_addr_o(uncorr_addr)
   );
 
+  logic prev_q;
+
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
+    prev_q <= rst_ni && !init_q;
   end
 
   // Environment: reset first; the owner's rules.
@@ -115,6 +128,8 @@ module hce_scrub_ctl_formal
   end
 
   always_ff @(posedge clk_i) begin
+    env_live_q    <= RSP_LAT'({env_live_q, live_i});
+    res_dead_q    <= env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1];
     env_addr_q[0] <= rd_addr;
     env_data_q[0] <= mem_q[rd_addr];
     for (int unsigned k = 1; k < RSP_LAT; k++) begin
@@ -167,6 +182,22 @@ module hce_scrub_ctl_formal
         assert (u_dut.wb_cnt_q == '0 && u_dut.fl_vld_q == '0);
       end
       assert (32'(u_dut.rd_ptr_q) < DEPTH);
+      // The live bit travels with its read; a dead result is neither repaired nor reported.
+      assert (rsp_scrub == env_v_q[RSP_LAT-1]);
+      for (int unsigned k = 0; k < RSP_LAT; k++) begin
+        if (env_v_q[k]) begin
+          assert (u_dut.fl_live_q[k] == env_live_q[k]);
+        end
+      end
+      if (rsp_scrub) begin
+        assert (rsp_live == env_live_q[RSP_LAT-1]);
+      end
+      if (env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1]) begin
+        assert (!u_dut.res_fix);
+      end
+      if (prev_q && res_dead_q) begin
+        assert (!uncorr);
+      end
       assert (init_addr_q == u_dut.init_ptr_q);
     end
   end

@@ -85,6 +85,9 @@ ST_KEY_EMPTY = 0x0A
 ST_KEY_POLICY = 0x0B
 ST_KEY_ZEROIZED = 0x0C
 ST_KEY_ECC = 0x0D
+# Detail field of the KEY_* statuses (programming guide, completion record): always 0; the key
+# slot is the descriptor's key_slot, and a KEY_ECC word address is in the error-log record.
+KEY_STATUS_DETAIL = 0
 ST_STATE_PARITY = 0x0E
 ST_ABORTED = 0x0F
 ST_UNSUPPORTED = 0x10
@@ -1491,7 +1494,8 @@ def predict_mac(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
     keys = tlm.keys
     st = keys.check(d.key_slot, d.op, alg)
     if st != ST_OK:
-        _mac_fail(exp, st)
+        # KEY_EMPTY, KEY_ZEROIZED, KEY_POLICY: detail 0 (the slot is the descriptor's)
+        _mac_fail(exp, st, KEY_STATUS_DETAIL)
         return
     ksl = keys.slots[d.key_slot]
     gen, key = ksl.gen, ksl.key
@@ -1518,7 +1522,7 @@ def predict_mac(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
             raise AssertionError("KMAC session parts with different xof flags")
     for _ in range(mac_fetches(d.op, kind)):
         if keys.fetch(d.key_slot) == ST_KEY_ECC:
-            _mac_fail(exp, ST_KEY_ECC)
+            _mac_fail(exp, ST_KEY_ECC, KEY_STATUS_DETAIL)
             return
     if out_len and tlm._bus_err(d.dst_addr, out_len, write=True):
         exp.status = ST_WRITE_BUS

@@ -100,6 +100,13 @@
 #                             the outer pass; no destination byte written
 #   test_key_load_mix         CSR and sideband loads at once beside MAC traffic on every queue
 #   test_hmac_latency         64-byte HMAC-SHA-256 latency (INFO, no target; also `make perf`)
+#   test_key_hygiene          no key byte left in the staging, sideband, key-load FIFO, parked,
+#                             beat FIFO or beat buffer registers after use (white-box probes);
+#                             KEY_PENDING seen during a load burst; zeroize of a held slot
+#   test_ctx_early            sessions saved and restored while the context store is still
+#                             zeroed after reset (first save before the sweep ends)
+#   test_ctx_dual_lane        interleaved SHA-256 sessions over both lanes, every part
+#                             restored and saved: eclk per part (INFO, also `make perf`)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
@@ -135,11 +142,15 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
                  test_chain_perf test_tree_perf
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
+DEFAULT_TESTS += test_key_hygiene
+DEFAULT_TESTS += test_ctx_early test_ctx_dual_lane
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
+PERF_TESTS += test_ctx_dual_lane
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency
+MAC_TESTS += test_key_hygiene
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 

@@ -20,3 +20,18 @@ public_flat_rd -module "hce_eng_top" -var "cl_disp_lane_busy"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd_valid"
 public_flat_rd -module "hce_cluster" -var "core_ctrl_cmd_ready"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd"
+// Key hygiene probes of test_key_hygiene, read only: every register that carries key bytes on
+// their way from the CSR block or the sideband port to the padding unit (staging register,
+// sideband input register, key-load FIFO storage, parked-load register, beat FIFOs, the
+// cluster's beat buffer).
+public_flat_rd -module "hce_csr_regs" -var "key_data_q"
+public_flat_rd -module "hce_key_load_arb" -var "sb_reg_q"
+public_flat_rd -module "hce_async_fifo" -var "mem_q"
+public_flat_rd -module "hce_key_load" -var "park_key_q"
+public_flat_rd -module "hce_key_beat_fifo" -var "mem_q"
+public_flat_rd -module "hce_cluster_key" -var "bh_q"
+public_flat_rd -module "hce_cluster_key" -var "bs_q"
+// Context-store probes of test_ctx_early, read only: the sweep after reset and the slot valid
+// bits.
+public_flat_rd -module "hce_ctx_sweep" -var "done_q"
+public_flat_rd -module "hce_ctx_store" -var "slot_valid_o"

@@ -117,7 +117,7 @@ class test_key_status(HceMacBaseTest):
         if self.done(it):
             env.sb.error("KEY_ZEROIZED case: the 8 KiB HMAC job finished before the zeroize")
         it.expect.status = tlm.ST_KEY_ZEROIZED
-        tlm.expect_poisoned(it.expect, tlm.ST_KEY_ZEROIZED)
+        tlm.expect_poisoned(it.expect, tlm.ST_KEY_ZEROIZED, tlm.KEY_STATUS_DETAIL)
         it.expect.dst_len = 0
         op = self.key_agent.zeroize(slot)
         await op.done.wait()

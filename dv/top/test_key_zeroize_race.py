@@ -35,8 +35,9 @@ CORE_DIGEST = 3
 
 
 def expect_killed(item, status):
-    """The job ends with status and writes nothing (its destination is no live buffer)."""
-    tlm.expect_poisoned(item.expect, status)
+    """The job ends with status, detail 0, and writes nothing (its destination is no live
+    buffer)."""
+    tlm.expect_poisoned(item.expect, status, tlm.KEY_STATUS_DETAIL)
     item.expect.dst_len = 0
 
 

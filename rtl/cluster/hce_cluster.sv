@@ -163,6 +163,7 @@ module hce_cluster
   logic              [      LANES-1:0]                  key_ctrl_idle;
   logic                                                 key_pad_valid;
   logic                                                 key_pad_ready;
+  logic              [      LANES-1:0]                  pad_key_due;
   hce_key_word_t                                        key_pad_word;
   // Padding unit message input: the sequencer's or the chain and tree sequencer's words
   logic              [      LANES-1:0]                  ctrl_pad_src_cts;
@@ -268,6 +269,7 @@ module hce_cluster
       .lane_jop_i      (ctrl_key_jop),
       .lane_alg_i      (ctrl_key_alg),
       .lane_fetch_i    (ctrl_key_fetch),
+      .lane_key_due_i  (pad_key_due),
       .lane_end_i      (ctrl_key_end),
       .lane_kill_i     (lane_kill),
       .key_rsp_valid_o (key_ctrl_rsp_valid),
@@ -459,6 +461,7 @@ module hce_cluster
       .pad_ctx_sess_o        (pad_ctx_sess),
       .key_pad_valid_i       (key_pad_valid),
       .key_pad_ready_o       (key_pad_ready),
+      .pad_key_due_o         (pad_key_due),
       .key_pad_word_i        (key_pad_word),
       .pad_core_bb_wr_valid_o(pad_core_bb_wr_valid),
       .pad_core_bb_wr_o      (pad_core_bb_wr)

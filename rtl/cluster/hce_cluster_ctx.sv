@@ -1,7 +1,11 @@
 // hce_cluster_ctx: save/restore engine of one core cluster (context-store port).
 // Function : serves one lane's save or restore at a time (round-robin between the lanes'
-//            requests). It asks for the core and starts once the core has drained; while it
-//            runs no core command is issued. Save: (Keccak) one parity check of the state,
+//            requests). It holds the core (ctx_core_req_o: no core command is issued) only
+//            while it uses the core's ports: a save from the request until its last state or
+//            block-buffer read has been formatted, a restore from its state READs (issued once
+//            the core has drained) until its last state word is written or it stops. The
+//            count, metadata, partial-block and packer words move while the other lane's core
+//            commands run. Save: (Keccak) one parity check of the state,
 //            then the state words (core save port), the partial-block words (block buffer
 //            through the save port, converted to message byte order, then the packer bytes of
 //            the padding unit), the byte count and last the metadata word with set_valid; the
@@ -15,7 +19,10 @@
 //            slot and generation for key_chk and part_bytes 0 for a midstate; uncorrectable
 //            word) stops the reads; the rest are drained. A save stores the key fields.
 // Latency  : one request per cycle from a 4-entry FIFO; a core read is registered in the
-//            core and formatted one cycle later; a response is applied one cycle after it.
+//            core and formatted one cycle later; a response is applied one cycle after it. The
+//            core is held for n_state (+ partial-block words) + 2 cycles of a save after it
+//            drained, and n_state + 4 cycles of a restore once the READs reach the store
+//            without wait.
 // Handshake: ctx_req valid/ready; ctx_rsp valid only (one per READ, in request order); lane
 //            requests are levels held until the done pulse (a killed lane may drop its own).
 module hce_cluster_ctx
@@ -178,9 +185,11 @@ module hce_cluster_ctx
       rr_q   <= 1'b0;
     end else begin
       unique case (st_q)
+        // A save waits for the core; a restore starts its READs at once (its state READs wait
+        // for the core, see a_wait).
         E_IDLE: begin
           if (pick) begin
-            st_q   <= E_WAIT;
+            st_q   <= lane_save_req_i[pick_lane] ? E_WAIT : E_RUN;
             lane_q <= pick_lane;
             save_q <= lane_save_req_i[pick_lane];
             rr_q   <= !pick_lane;
@@ -216,7 +225,52 @@ module hce_cluster_ctx
     end
   end
 
-  assign ctx_core_req_o = (st_q != E_IDLE);
+  // Core hold. Save: from E_WAIT until the last core read (state or block-buffer word) has
+  // been formatted in stage B (the core's read register is used one cycle after the read).
+  // Restore: from the cycle its metadata and count READs are out (stage A at the state words)
+  // until the last state word is written, the READs stop or the lane is killed; its state
+  // READs are issued only once the core has drained (core_own_q), so every state response
+  // finds the core free.
+  logic core_own_q;
+  logic core_seg_a;  // stage A still has a core read to issue
+  logic core_seg_b;  // stage B formats a core read
+  logic rs_state_done_q;  // restore: last state word written, or stopped
+  logic rs_hold_q;  // restore: stage A has reached the state READs
+  logic core_hold;
+
+  assign core_seg_a = (seg_q == SEG_STATE) || (seg_q == SEG_PART);
+  assign core_seg_b = b_valid_q && ((b_seg_q == SEG_STATE) || (b_seg_q == SEG_PART));
+  assign core_hold = save_q ?
+      ((st_q == E_WAIT) || (st_q == E_CHK) || (((st_q == E_RUN) || (st_q == E_FIN)) &&
+       ((core_seg_a && !issue_done_q && !killed_q) || core_seg_b))) :
+      (((st_q == E_RUN) || (st_q == E_FIN)) && (rs_hold_q || (seg_q == SEG_STATE)) &&
+       !rs_state_done_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_own_q      <= 1'b0;
+      rs_state_done_q <= 1'b0;
+      rs_hold_q       <= 1'b0;
+    end else if (pick) begin
+      core_own_q      <= 1'b0;
+      rs_state_done_q <= 1'b0;
+      rs_hold_q       <= 1'b0;
+    end else begin
+      if ((st_q == E_RUN) && (seg_q == SEG_STATE)) begin
+        rs_hold_q <= 1'b1;
+      end
+      if (core_hold && core_idle_i) begin
+        core_own_q <= 1'b1;
+      end
+      if (!save_q && ((r_apply && (rseg_q == SEG_STATE) && (ridx_q == n_state - 5'd1)) ||
+                      err_q || lane_kill || (issue_done_q && (pend_q == '0) && !r_valid_q &&
+                                             !b_valid_q && (fifo_count == '0)))) begin
+        rs_state_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ctx_core_req_o = core_hold;
   assign ctx_core_chk_o = (st_q == E_CHK) ? (lr_q.sqz ? 2'b10 : 2'b11) : 2'b00;
   assign ctx_lane_done_o = (st_q == E_DONE) ? (LANES'(1) << lane_q) : '0;
   assign ctx_lane_res_o = save_q ? (killed_q ? CTX_RES_KILLED : CTX_RES_OK) : res_q;
@@ -270,7 +324,8 @@ module hce_cluster_ctx
   // A restore issues its partial-block READs only once the metadata is in (their number
   // comes from it) and stops at the first failure.
   logic a_wait;
-  assign a_wait = !save_q && (seg_q == SEG_PART) && (!meta_in_q || err_q || (rs_nwords_q == '0));
+  assign a_wait = !save_q && (((seg_q == SEG_PART) && (!meta_in_q || err_q ||
+      (rs_nwords_q == '0))) || ((seg_q == SEG_STATE) && !core_own_q));
   // Issue stops for a save killed before its first write, and for a restore at its first
   // failure or when the lane is killed (the READs already issued are still answered).
   logic a_stop;

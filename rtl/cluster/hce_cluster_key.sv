@@ -4,15 +4,20 @@
 //            or the job was killed, then only once the ACQUIRE answer is in and the lane's
 //            FETCH beats have passed). One request register serves both lanes, round-robin
 //            between lanes with a request; a lane's requests leave in its own order (ACQUIRE,
-//            FETCH, RELEASE). Answers come back in request order, tagged with the lane, and are
-//            registered. Key beats go to the padding unit's key port by their lane; beats of a
-//            killed lane, and a beat with err, are taken and dropped. A zeroize of a held slot
-//            (key_kill_i) and a beat with err are kill events of the lane.
+//            FETCH, RELEASE); a KMAC lane's FETCH waits for lane_key_due_i, so its key beats
+//            (and the slot's stream) do not wait in the cluster while the customization string
+//            is read. Answers come back in request order, tagged with the lane, and are
+//            registered. Key beats pass a two-entry beat buffer (registered valid, data and
+//            ready on both sides; an entry is zeroed when it is taken) to the padding unit's
+//            key port by their lane; beats of a killed lane, and a beat with err, are taken at
+//            the buffer head and dropped. A zeroize of a held slot (key_kill_i) and a beat with
+//            err are kill events of the lane.
 // Latency  : a request is on key_req_o in the cycle after its event at the earliest; an
-//            answer reaches the lane control one cycle after key_rsp_valid_i; kill events are
-//            registered (one cycle).
-// Handshake: valid/ready on the request register and the key beats (ready from the padding
-//            unit or the drop); the answer has no ready.
+//            answer reaches the lane control one cycle after key_rsp_valid_i; a key beat is
+//            offered to the padding unit one cycle after it is taken from the key store; kill
+//            events are registered (one cycle).
+// Handshake: valid/ready on the request register and the key beats; key_beat_ready_o is a
+//            flop (the buffer's second entry is free); the answer has no ready.
 module hce_cluster_key
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -25,6 +30,7 @@ module hce_cluster_key
     input hce_op_e lane_jop_i,  // ... its operation
     input hce_alg_e lane_alg_i,  // ... its algorithm
     input logic [LANES-1:0] lane_fetch_i,  // key prefix starts
+    input logic [LANES-1:0] lane_key_due_i,  // KMAC: padding reaches the key group
     input logic [LANES-1:0] lane_end_i,  // key use is over
     input logic [LANES-1:0] lane_kill_i,  // job killed (level)
     output logic [LANES-1:0] key_rsp_valid_o,  // answer (pulse)
@@ -59,6 +65,7 @@ module hce_cluster_key
   logic [LANES-1:0] fetch_q;
   logic [LANES-1:0] beats_q;
   logic [LANES-1:0] ended_q;
+  logic [LANES-1:0] due_q;  // KMAC: the padding unit is at the key group
   logic [LANES-1:0][KEY_ID_W-1:0] slot_q;
   hce_op_e [LANES-1:0] jop_q;
   hce_alg_e [LANES-1:0] alg_q;
@@ -94,7 +101,8 @@ module hce_cluster_key
     // after the lane's FETCH beats, so the store never streams a key to a released lane.
     assign rel_want[l] = hold_q[l] && (ended_q[l] || lane_kill_i[l]) && !fetch_q[l] && !beats_q[l];
     // A FETCH waits for the previous one's beats (HMAC fetches twice).
-    assign want[l] = acq_q[l] || (fetch_q[l] && !beats_q[l] && !lane_kill_i[l]) || rel_want[l];
+    assign want[l] = acq_q[l] || (fetch_q[l] && !beats_q[l] && !lane_kill_i[l] &&
+        ((jop_q[l] != OP_KMAC) || due_q[l] || lane_key_due_i[l])) || rel_want[l];
   end
 
   assign req_free = !req_valid_q || key_req_ready_i;
@@ -186,20 +194,57 @@ module hce_cluster_key
     assign key_rsp_gen_o[l]    = rsp_gen_q;
   end
 
+  // Beat buffer: head entry (bh) offered to the padding unit, skid entry (bs) filled only while
+  // the head is held. The key store sees a registered ready and the padding unit a registered
+  // beat, so no combinational path runs from the key store's beat FIFO into the padding unit's
+  // counters. An entry that empties is zeroed in the same edge: no key byte stays in the
+  // buffer after it has been passed on.
+  logic          bh_valid_q;
+  hce_key_beat_t bh_q;
+  logic          bs_valid_q;
+  hce_key_beat_t bs_q;
+  logic          bh_load;
+  logic          bs_load;
+  logic          beat_in_xfer;
+  logic          beat_out_xfer;
+
+  assign key_beat_ready_o = !bs_valid_q;
+  assign beat_in_xfer     = key_beat_valid_i && !bs_valid_q;
+  assign bh_load          = !bh_valid_q || beat_out_xfer;
+  assign bs_load          = bs_valid_q ? bh_load : (beat_in_xfer && !bh_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bh_valid_q <= 1'b0;
+      bs_valid_q <= 1'b0;
+      bh_q       <= '0;
+      bs_q       <= '0;
+    end else begin
+      if (bh_load) begin
+        bh_valid_q <= bs_valid_q || beat_in_xfer;
+        bh_q       <= bs_valid_q ? bs_q : (beat_in_xfer ? key_beat_i : '0);
+      end
+      if (bs_load) begin
+        bs_valid_q <= !bs_valid_q;
+        bs_q       <= bs_valid_q ? '0 : key_beat_i;
+      end
+    end
+  end
+
   // A killed lane's beats, and a beat whose word was uncorrectable, never reach the padding
   // unit: the lane's padding is flushed by the kill, so it would never take them.
-  assign beat_lane = LANES'(1) << key_beat_i.lane;
-  assign beat_drop = key_beat_i.err || ((lane_kill_i & beat_lane) != '0);
-  assign key_pad_valid_o = key_beat_valid_i && !beat_drop;
-  assign key_beat_ready_o = beat_drop || key_pad_ready_i;
-  assign beat_xfer = key_beat_valid_i && key_beat_ready_o;
+  assign beat_lane = LANES'(1) << bh_q.lane;
+  assign beat_drop = bh_q.err || ((lane_kill_i & beat_lane) != '0);
+  assign key_pad_valid_o = bh_valid_q && !beat_drop;
+  assign beat_out_xfer = bh_valid_q && (beat_drop || key_pad_ready_i);
+  assign beat_xfer = beat_out_xfer;
 
   always_comb begin
     key_pad_word_o             = '0;
-    key_pad_word_o.lane        = key_beat_i.lane;
-    key_pad_word_o.word.data   = key_beat_i.data;
-    key_pad_word_o.word.nbytes = key_beat_i.nbytes;
-    key_pad_word_o.word.last   = key_beat_i.last;
+    key_pad_word_o.lane        = bh_q.lane;
+    key_pad_word_o.word.data   = bh_q.data;
+    key_pad_word_o.word.nbytes = bh_q.nbytes;
+    key_pad_word_o.word.last   = bh_q.last;
   end
 
   // -----------------------------------------------------------------------------------------
@@ -214,6 +259,7 @@ module hce_cluster_key
         fetch_q[l]    <= 1'b0;
         beats_q[l]    <= 1'b0;
         ended_q[l]    <= 1'b0;
+        due_q[l]      <= 1'b0;
         zeroized_q[l] <= 1'b0;
         ecc_q[l]      <= 1'b0;
       end else begin
@@ -233,6 +279,11 @@ module hce_cluster_key
         if (lane_end_i[l]) begin
           ended_q[l] <= 1'b1;
         end
+        if (lane_acquire_i[l] || sent_fetch[l] || lane_kill_i[l]) begin
+          due_q[l] <= 1'b0;
+        end else if (lane_key_due_i[l]) begin
+          due_q[l] <= 1'b1;
+        end
         // A kill cancels a FETCH not yet sent.
         if (lane_fetch_i[l]) begin
           fetch_q[l] <= 1'b1;
@@ -242,11 +293,11 @@ module hce_cluster_key
         // An empty key streams no beat.
         if (sent_fetch[l]) begin
           beats_q[l] <= (len_q[l] != '0);
-        end else if (beat_xfer && beat_lane[l] && key_beat_i.last) begin
+        end else if (beat_xfer && beat_lane[l] && bh_q.last) begin
           beats_q[l] <= 1'b0;
         end
         zeroized_q[l] <= hold_q[l] && !ended_q[l] && key_kill_i[l];
-        ecc_q[l] <= beat_xfer && beat_lane[l] && key_beat_i.err;
+        ecc_q[l] <= beat_xfer && beat_lane[l] && bh_q.err;
       end
     end
 

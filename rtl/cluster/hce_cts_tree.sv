@@ -481,6 +481,7 @@ module hce_cts_tree
       .inj_fired_o  (stack_inj_fired_o),
       .evt_o        (stack_evt_o),
       .scrub_i      (stack_scrub_i),
+      .slot_live_i  (~free_q & {STACK_ENTRIES{job_q}}),
       .scrub_valid_o(stack_scrub_valid_o),
       .scrub_addr_o (stack_scrub_addr_o)
   );

@@ -5,7 +5,9 @@
 //            scrubber. Read port: pass message reads, then output-burst reads (spill bursts,
 //            the one-leaf root), then the scrubber. Injection flips bits of the next user
 //            write only; the scrubber zeroes the RAM after reset and then scrubs in free port
-//            cycles; evt_o reports every read with a corrected or uncorrectable word.
+//            cycles, skipping the words of slots that are not live (slot_live_i at the grant:
+//            free, or no job open), whose results give no write-back, event or report; evt_o
+//            reports every other read with a corrected or uncorrectable word.
 // Latency  : read result (corrected, registered) 2 cycles after the grant, tagged with its
 //            requester; a write is seen by every read granted in a later cycle. No user
 //            access before init_done_o (STACK_ENTRIES * NODE_WORDS cycles after reset).
@@ -20,40 +22,41 @@ module hce_cts_tree_stack
     localparam int unsigned RAM_DEPTH = STACK_ENTRIES * NODE_WORDS,
     localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH)
 ) (
-    input  logic                             clk_i,          // eclk
-    input  logic                             rst_ni,         // async reset, active low
+    input  logic                                clk_i,          // eclk
+    input  logic                                rst_ni,         // async reset, active low
     // Write port A: sequencer read data (never refused)
-    input  logic                             a_wr_en_i,      // write this cycle
-    input  logic            [RAM_ADDR_W-1:0] a_wr_addr_i,    // word address
-    input  logic            [    WORD_W-1:0] a_wr_data_i,    // word
+    input  logic                                a_wr_en_i,      // write this cycle
+    input  logic            [   RAM_ADDR_W-1:0] a_wr_addr_i,    // word address
+    input  logic            [       WORD_W-1:0] a_wr_data_i,    // word
     // Write port B: feedback words
-    input  logic                             b_wr_req_i,     // write request
-    input  logic            [RAM_ADDR_W-1:0] b_wr_addr_i,    // word address
-    input  logic            [    WORD_W-1:0] b_wr_data_i,    // word
-    output logic                             b_wr_gnt_o,     // written this cycle
+    input  logic                                b_wr_req_i,     // write request
+    input  logic            [   RAM_ADDR_W-1:0] b_wr_addr_i,    // word address
+    input  logic            [       WORD_W-1:0] b_wr_data_i,    // word
+    output logic                                b_wr_gnt_o,     // written this cycle
     // Read port M: pass message
-    input  logic                             m_rd_req_i,     // read request
-    input  logic            [RAM_ADDR_W-1:0] m_rd_addr_i,    // word address
-    output logic                             m_rd_gnt_o,     // read issued this cycle
+    input  logic                                m_rd_req_i,     // read request
+    input  logic            [   RAM_ADDR_W-1:0] m_rd_addr_i,    // word address
+    output logic                                m_rd_gnt_o,     // read issued this cycle
     // Read port O: output bursts
-    input  logic                             o_rd_req_i,     // read request
-    input  logic            [RAM_ADDR_W-1:0] o_rd_addr_i,    // word address
-    output logic                             o_rd_gnt_o,     // read issued this cycle
+    input  logic                                o_rd_req_i,     // read request
+    input  logic            [   RAM_ADDR_W-1:0] o_rd_addr_i,    // word address
+    output logic                                o_rd_gnt_o,     // read issued this cycle
     // Read results, 2 cycles after the grant
-    output logic                             m_rd_valid_o,   // result of a port M read
-    output logic                             o_rd_valid_o,   // result of a port O read
-    output logic            [    WORD_W-1:0] rd_data_o,      // corrected word
-    output logic                             rd_uncorr_o,    // double-bit error in it
-    output logic            [          15:0] rd_addr_o,      // its RAM word address
+    output logic                                m_rd_valid_o,   // result of a port M read
+    output logic                                o_rd_valid_o,   // result of a port O read
+    output logic            [       WORD_W-1:0] rd_data_o,      // corrected word
+    output logic                                rd_uncorr_o,    // double-bit error in it
+    output logic            [             15:0] rd_addr_o,      // its RAM word address
     // Status
-    output logic                             init_done_o,    // RAM zeroed after reset
+    output logic                                init_done_o,    // RAM zeroed after reset
     // RAS
-    input  hce_ecc_inj_t                     inj_i,          // RAM_NODE_STACK injection
-    output logic                             inj_fired_o,    // injection applied
-    output hce_ecc_evt_t                     evt_o,          // ECC event of a read
-    input  hce_scrub_ctrl_t                  scrub_i,        // scrub control
-    output logic                             scrub_valid_o,  // scrub: uncorrectable word
-    output logic            [          15:0] scrub_addr_o    // its word address
+    input  hce_ecc_inj_t                        inj_i,          // RAM_NODE_STACK injection
+    output logic                                inj_fired_o,    // injection applied
+    output hce_ecc_evt_t                        evt_o,          // ECC event of a read
+    input  hce_scrub_ctrl_t                     scrub_i,        // scrub control
+    input  logic            [STACK_ENTRIES-1:0] slot_live_i,    // slot holds a node of the job
+    output logic                                scrub_valid_o,  // scrub: uncorrectable word
+    output logic            [             15:0] scrub_addr_o    // its word address
 );
 
   if (STACK_ENTRIES < 2) begin : gen_err_entries
@@ -61,6 +64,9 @@ module hce_cts_tree_stack
   end
   if (RAM_DEPTH != (1 << RAM_ADDR_W)) begin : gen_err_pow2
     $error("hce_cts_tree_stack: STACK_ENTRIES * NODE_WORDS must be a power of two");
+  end
+  if ((NODE_WORDS & (NODE_WORDS - 1)) != 0) begin : gen_err_node_words
+    $error("hce_cts_tree_stack: NODE_WORDS must be a power of two");
   end
   if (RAM_ADDR_W > 16) begin : gen_err_addr_w
     $error("hce_cts_tree_stack: the RAM word address must fit 16 bits");
@@ -93,8 +99,8 @@ module hce_cts_tree_stack
   logic                          m_s2_q;
   logic                          o_s1_q;
   logic                          o_s2_q;
-  logic                          sc_s1_q;
-  logic                          sc_s2_q;
+  logic                          sc_rsp_scrub;
+  logic                          sc_rsp_live;
 
   // ---------------------------------------------------------------------------------------------
   // Port arbitration
@@ -158,10 +164,13 @@ module hce_cts_tree_stack
       .rd_req_o     (sc_rd_req),
       .rd_addr_o    (sc_rd_addr),
       .rd_gnt_i     (sc_rd_gnt),
-      .rsp_valid_i  (ram_rd_valid & sc_s2_q),
+      .rd_live_i    (slot_live_i[sc_rd_addr[RAM_ADDR_W-1:$clog2(NODE_WORDS)]]),
+      .rsp_valid_i  (ram_rd_valid),
       .rsp_data_i   (ram_rd_data),
       .rsp_corr_i   (ram_evt.corr),
       .rsp_uncorr_i (ram_evt.uncorr),
+      .rsp_scrub_o  (sc_rsp_scrub),
+      .rsp_live_o   (sc_rsp_live),
       .usr_wr_en_i  (usr_wr),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (sc_wb_req),
@@ -180,19 +189,15 @@ module hce_cts_tree_stack
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_s1_q  <= 1'b0;
-      m_s2_q  <= 1'b0;
-      o_s1_q  <= 1'b0;
-      o_s2_q  <= 1'b0;
-      sc_s1_q <= 1'b0;
-      sc_s2_q <= 1'b0;
+      m_s1_q <= 1'b0;
+      m_s2_q <= 1'b0;
+      o_s1_q <= 1'b0;
+      o_s2_q <= 1'b0;
     end else begin
-      m_s1_q  <= m_rd_gnt_o;
-      m_s2_q  <= m_s1_q;
-      o_s1_q  <= o_rd_gnt_o;
-      o_s2_q  <= o_s1_q;
-      sc_s1_q <= sc_rd_gnt;
-      sc_s2_q <= sc_s1_q;
+      m_s1_q <= m_rd_gnt_o;
+      m_s2_q <= m_s1_q;
+      o_s1_q <= o_rd_gnt_o;
+      o_s2_q <= o_s1_q;
     end
   end
 
@@ -202,6 +207,7 @@ module hce_cts_tree_stack
   assign rd_uncorr_o  = ram_evt.uncorr;
   assign rd_addr_o    = ram_evt.addr;
   assign init_done_o  = sc_init_done;
-  assign evt_o        = ram_evt;
+  // The event of a scrub read of a slot that was not live is dropped with its result.
+  assign evt_o        = (sc_rsp_scrub && !sc_rsp_live) ? '0 : ram_evt;
 
 endmodule

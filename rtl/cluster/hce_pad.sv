@@ -44,6 +44,7 @@ module hce_pad
     // Key-store prefix port (HMAC and KMAC key blocks)
     input  logic                       key_pad_valid_i,         // key word offered
     output logic                       key_pad_ready_o,         // key word taken
+    output logic           [LANES-1:0] pad_key_due_o,           // KMAC key group next
     input  hce_key_word_t              key_pad_word_i,          // key word, lane tag
     // Block-buffer writes to the core
     output logic                       pad_core_bb_wr_valid_o,  // write
@@ -100,6 +101,7 @@ module hce_pad
         .key_valid_i(key_pad_valid_i),
         .key_word_i (key_pad_word_i),
         .key_take_o (key_take[l]),
+        .key_due_o  (pad_key_due_o[l]),
         .rs_tail_i  (rs_tail[l]),
         .rs_cnt_lo_i(rs_cnt_lo[l]),
         .rs_cnt_hi_i(rs_cnt_hi[l]),

@@ -42,6 +42,7 @@ module hce_pad_lane
     input  logic                        key_valid_i,  // key word offered (any lane)
     input  hce_key_word_t               key_word_i,   // key word, lane tag
     output logic                        key_take_o,   // the step uses the word up
+    output logic                        key_due_o,    // KMAC: the key group comes next
     // Restore writes of this lane
     input  logic                        rs_tail_i,    // word index, packer, suffix
     input  logic                        rs_cnt_lo_i,  // byte count bits 63:0
@@ -471,6 +472,9 @@ module hce_pad_lane
   assign blk_final_o   = final_q;
   assign seq_take_o    = seq_take;
   assign key_take_o    = key_take;
+  // The KMAC key is fetched only once the first group (N and S) is filling its last block, so
+  // no key beat waits in the cluster while the customization string is read.
+  assign key_due_o     = more_q && (phase_q == PH_FILL);
   assign emit_word_o   = step_word;
   assign widx_o        = widx_q;
   assign kind_o        = kind_q;

@@ -14,3 +14,4 @@ hce_secded_dec.sv
 hce_ecc_ram_1p.sv
 hce_ecc_ram_2p.sv
 hce_scrub_ctl.sv
+hce_inj_regs.sv

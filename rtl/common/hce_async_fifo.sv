@@ -4,15 +4,21 @@
 //            Gray pointer crosses through hce_sync_2ff. Full and empty compare the local Gray
 //            pointer flop with the synchronizer's output flop (a few XOR gates after flops), so
 //            each side moves one word per cycle while not full / not empty; the flags are
-//            pessimistic only by the synchronizer delay.
+//            pessimistic only by the synchronizer delay. CLEAR: the write domain zeroes each
+//            entry once the synchronized read pointer has passed it (one entry per wr_clk_i
+//            cycle), and full is taken against that clear pointer, so no word stays in the
+//            storage after it has been read (for key material); the storage is zero after the
+//            write-domain reset.
 // Latency  : write to rd_valid_o 2 to 3 rd_clk_i cycles; read to wr_ready_o 2 to 3 wr_clk_i
-//            cycles. First-word fall-through: rd_data_o is the head entry while rd_valid_o.
+//            cycles (CLEAR: one more per entry cleared). First-word fall-through: rd_data_o is
+//            the head entry while rd_valid_o.
 // Handshake: valid/ready on both sides. DEPTH is a power of two >= 4; DEPTH 8 sustains one word
 //            per cycle of the slower clock at any clock ratio. Both resets must be asserted
 //            together (the crossing has no state that survives a one-sided reset).
 module hce_async_fifo #(
     parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 8
+    parameter int unsigned DEPTH = 8,
+    parameter bit          CLEAR = 1'b0
 ) (
     // Write domain
     input  logic             wr_clk_i,    // write clock
@@ -66,8 +72,59 @@ module hce_async_fifo #(
   // ---------------------------------------------------------------------------------------------
   // Write domain
   // ---------------------------------------------------------------------------------------------
-  // Full when the write pointer is one lap ahead of the synchronized read pointer.
-  assign wr_full    = (wr_gray_q == {~wr_rd_gray_sync[PTR_W-1-:2], wr_rd_gray_sync[PTR_W-3:0]});
+  // Free-space reference: the synchronized read pointer, or with CLEAR the clear pointer that
+  // follows it. An entry between the clear pointer and the synchronized read pointer has been
+  // read and is zeroed before a write may reuse it, so a clear and a write never name one
+  // entry.
+  logic [PTR_W-1:0] wr_free_gray;
+
+  if (CLEAR) begin : gen_clear
+    logic [PTR_W-1:0] clr_bin_q;
+    logic [PTR_W-1:0] clr_gray_q;
+
+    assign wr_free_gray = clr_gray_q;
+
+    always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+      if (!wr_rst_ni) begin
+        clr_bin_q  <= '0;
+        clr_gray_q <= '0;
+      end else if (clr_gray_q != wr_rd_gray_sync) begin
+        clr_bin_q  <= clr_bin_q + PTR_W'(1);
+        clr_gray_q <= bin_to_gray(clr_bin_q + PTR_W'(1));
+      end
+    end
+
+    // A write and a clear name different entries (see above). The storage is also zeroed by
+    // the write-domain reset, so it never holds a word that was not written since.
+    always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
+      if (!wr_rst_ni) begin
+        for (int unsigned e = 0; e < DEPTH; e++) begin
+          mem_q[e] <= '0;
+        end
+      end else begin
+        for (int unsigned e = 0; e < DEPTH; e++) begin
+          if (wr_push && (wr_bin_q[ADDR_W-1:0] == ADDR_W'(e))) begin
+            mem_q[e] <= wr_data_i;
+          end else if ((clr_gray_q != wr_rd_gray_sync) &&
+                       (clr_bin_q[ADDR_W-1:0] == ADDR_W'(e))) begin
+            mem_q[e] <= '0;
+          end
+        end
+      end
+    end
+  end else begin : gen_no_clear
+    assign wr_free_gray = wr_rd_gray_sync;
+
+    always_ff @(posedge wr_clk_i) begin
+      if (wr_push) begin
+        mem_q[wr_bin_q[ADDR_W-1:0]] <= wr_data_i;
+      end
+    end
+  end
+
+  // Full when the write pointer is one lap ahead of the free-space reference, which in Gray
+  // code means the two top bits differ and the rest are equal.
+  assign wr_full    = (wr_gray_q == {~wr_free_gray[PTR_W-1-:2], wr_free_gray[PTR_W-3:0]});
   assign wr_ready_o = ~wr_full;
   assign wr_push    = wr_valid_i & ~wr_full;
 
@@ -76,8 +133,6 @@ module hce_async_fifo #(
     wr_gray_d = bin_to_gray(wr_bin_d);
   end
 
-  // Full: the next write pointer is one lap ahead of the synchronized read pointer, which in
-  // Gray code means the two top bits differ and the rest are equal.
   always_ff @(posedge wr_clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
       wr_bin_q  <= '0;
@@ -85,12 +140,6 @@ module hce_async_fifo #(
     end else begin
       wr_bin_q  <= wr_bin_d;
       wr_gray_q <= wr_gray_d;
-    end
-  end
-
-  always_ff @(posedge wr_clk_i) begin
-    if (wr_push) begin
-      mem_q[wr_bin_q[ADDR_W-1:0]] <= wr_data_i;
     end
   end
 

@@ -3,8 +3,12 @@
 //            cycles (0 reads as 1) while ctrl_i.enable is set. A corrected read result is
 //            written back (wb_*) unless a user write to that address came between the scrub
 //            read and the write-back; an uncorrectable one is reported (uncorr_o) and left in
-//            place. With INIT = 1 it first writes zero to every address through the write-back
-//            port after reset (init_done_o low until the last one is granted).
+//            place. rd_live_i (one bit per PARTS part of the word) tells, with the grant, which
+//            parts hold live content; it is carried with the read, and a result is judged on
+//            its live parts only (no write-back, no report without a live part in error);
+//            rsp_scrub_o / rsp_live_o give the owner the tag of the result in its cycle. With
+//            INIT = 1 it first writes zero to every address through the write-back port after
+//            reset (init_done_o low until the last one is granted).
 // Latency  : the read result is expected RSP_LAT cycles after rd_gnt_i; a write-back is
 //            offered the cycle after its result; fixed_o and uncorr_o pulse one cycle after the
 //            write-back grant and the result. Up to one scrub read per cycle (interval 1).
@@ -20,6 +24,7 @@ module hce_scrub_ctl
     parameter int unsigned DATA_W = 64,
     parameter int unsigned RSP_LAT = 2,
     parameter bit INIT = 1'b0,
+    parameter int unsigned PARTS = 1,
     localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                             clk_i,          // RAM clock
@@ -31,11 +36,14 @@ module hce_scrub_ctl
     output logic                             rd_req_o,       // a scrub read is due
     output logic            [RAM_ADDR_W-1:0] rd_addr_o,      // its address
     input  logic                             rd_gnt_i,       // issued in this cycle
-    // Decoded result of a scrub read, RSP_LAT cycles after its grant
-    input  logic                             rsp_valid_i,    // result of a scrub read
+    input  logic            [     PARTS-1:0] rd_live_i,      // with the grant: live parts
+    // Decoded result of a RAM read; taken RSP_LAT cycles after a scrub grant
+    input  logic                             rsp_valid_i,    // RAM read result
     input  logic            [    DATA_W-1:0] rsp_data_i,     // corrected data
-    input  logic                             rsp_corr_i,     // single-bit error corrected
-    input  logic                             rsp_uncorr_i,   // uncorrectable error
+    input  logic            [     PARTS-1:0] rsp_corr_i,     // single-bit error, per part
+    input  logic            [     PARTS-1:0] rsp_uncorr_i,   // uncorrectable error, per part
+    output logic                             rsp_scrub_o,    // this cycle's result is a scrub's
+    output logic            [     PARTS-1:0] rsp_live_o,     // ... its live parts
     // User writes on the RAM's write port
     input  logic                             usr_wr_en_i,    // a user write in this cycle
     input  logic            [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
@@ -64,6 +72,9 @@ module hce_scrub_ctl
   if (DATA_W < 1) begin : gen_err_data_w
     $error("hce_scrub_ctl: DATA_W must be at least 1");
   end
+  if (PARTS < 1) begin : gen_err_parts
+    $error("hce_scrub_ctl: PARTS must be at least 1");
+  end
   if (RSP_LAT < 1 || RSP_LAT > 4) begin : gen_err_lat
     $error("hce_scrub_ctl: RSP_LAT must be 1 to 4");
   end
@@ -85,15 +96,19 @@ module hce_scrub_ctl
   logic [   RSP_LAT-1:0] fl_vld_d;
   logic [   RSP_LAT-1:0] fl_stale_q;
   logic [   RSP_LAT-1:0] fl_stale_d;
-  logic [RAM_ADDR_W-1:0] fl_addr_q     [RSP_LAT];
+  logic [RAM_ADDR_W-1:0] fl_addr_q                                                      [RSP_LAT];
+  logic [     PARTS-1:0] fl_live_q                                                      [RSP_LAT];
   logic                  res_stale;
   logic                  res_fix;
+  logic                  res_corr;  // a live part was corrected
+  logic                  res_uncorr;  // a live part is uncorrectable
+  logic                  res_scrub;  // this cycle's result is the oldest read in flight
   // Write-back queue (oldest first); an entry cancelled by a user write stays allocated,
   // not alive, until it reaches the head
   logic [      WB_N-1:0] wb_vld_q;
   logic [      WB_N-1:0] wb_vld_d;
-  logic [RAM_ADDR_W-1:0] wb_addr_q     [   WB_N];
-  logic [    DATA_W-1:0] wb_data_q     [   WB_N];
+  logic [RAM_ADDR_W-1:0] wb_addr_q                                                      [   WB_N];
+  logic [    DATA_W-1:0] wb_data_q                                                      [   WB_N];
   logic [  WB_IDX_W-1:0] wb_wr_q;
   logic [  WB_IDX_W-1:0] wb_wr_d;
   logic [  WB_IDX_W-1:0] wb_rd_q;
@@ -169,18 +184,26 @@ module hce_scrub_ctl
   always_ff @(posedge clk_i) begin
     if (rd_take) begin
       fl_addr_q[0] <= rd_ptr_q;
+      fl_live_q[0] <= rd_live_i;
     end
     for (int unsigned k = 1; k < RSP_LAT; k++) begin
       if (fl_vld_q[k-1]) begin
         fl_addr_q[k] <= fl_addr_q[k-1];
+        fl_live_q[k] <= fl_live_q[k-1];
       end
     end
   end
 
+  // The result is judged on the parts that were live at the grant: a part without live content
+  // is rewritten before any user reads it, so its errors are neither repaired nor reported.
+  assign res_scrub = rsp_valid_i & fl_vld_q[RSP_LAT-1];
+  assign res_corr = |(rsp_corr_i & fl_live_q[RSP_LAT-1]);
+  assign res_uncorr = |(rsp_uncorr_i & fl_live_q[RSP_LAT-1]);
+
   // The result arrives with the last stage; a user write in that same cycle also cancels.
   assign res_stale = fl_stale_q[RSP_LAT-1] |
       (usr_wr_en_i & (usr_wr_addr_i == fl_addr_q[RSP_LAT-1]));
-  assign res_fix = rsp_valid_i & fl_vld_q[RSP_LAT-1] & rsp_corr_i & ~rsp_uncorr_i & ~res_stale;
+  assign res_fix = res_scrub & res_corr & ~res_uncorr & ~res_stale;
 
   // ---------------------------------------------------------------------------------------------
   // Write-back queue. The head is offered while it is alive, so an offer stays stable until it
@@ -287,16 +310,18 @@ module hce_scrub_ctl
       rd_ptr_q <= rd_ptr_d;
       wait_q   <= wait_d;
       fixed_q  <= wb_gnt_i & ~init_q & (wb_cnt_q != '0) & wb_head;
-      uncorr_q <= rsp_valid_i & fl_vld_q[RSP_LAT-1] & rsp_uncorr_i;
+      uncorr_q <= res_scrub & res_uncorr;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_valid_i && fl_vld_q[RSP_LAT-1] && rsp_uncorr_i) begin
+    if (res_scrub && res_uncorr) begin
       uncorr_addr_q <= fl_addr_q[RSP_LAT-1];
     end
   end
 
+  assign rsp_scrub_o   = fl_vld_q[RSP_LAT-1];
+  assign rsp_live_o    = fl_live_q[RSP_LAT-1];
   assign fixed_o       = fixed_q;
   assign uncorr_o      = uncorr_q;
   assign uncorr_addr_o = uncorr_addr_q;

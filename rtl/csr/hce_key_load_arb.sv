@@ -1,13 +1,18 @@
 // hce_key_load_arb: key-load arbiter in front of the key-load FIFO (aclk).
-// Function : round robin between the sideband key port (source 0) and the CSR block's staging
-//            register (source 1), so neither starves the other and each source's operations
-//            keep their order. The policy's sideband bit is set for a sideband operation and
-//            cleared for a CSR one. A sideband offer naming a slot at or above NUM_KEYS is
-//            taken and dropped (the CSR block refuses such a slot before it stages it). A
-//            stalled offer keeps its grant, so the FIFO input is stable until taken. No
-//            register holds a key: the FIFO is written from the selected source.
-// Latency  : combinational from the sources to the FIFO input; a drop is taken in its cycle.
-// Handshake: valid/ready on every port; a source's ready is its grant with the FIFO's ready.
+// Function : the sideband key port enters through a one-entry input register; round robin
+//            between that register (source 0) and the CSR block's staging register (source 1),
+//            so neither starves the other and each source's operations keep their order. The
+//            policy's sideband bit is set for a sideband operation and cleared for a CSR one. A
+//            sideband offer naming a slot at or above NUM_KEYS is taken and dropped before the
+//            register (the CSR block refuses such a slot before it stages it). A stalled offer
+//            keeps its grant, so the FIFO input is stable until taken. The input register is
+//            zeroed in the edge that hands its operation to the FIFO: no key byte stays in it.
+// Latency  : a sideband operation taken in cycle t is offered to the FIFO in t + 1; sb_ready_o
+//            is high again in the cycle after the FIFO took it (one operation per two cycles);
+//            combinational from the CSR source to the FIFO input; a drop is taken in its cycle.
+// Handshake: valid/ready on every port. sb_ready_o is a flop (the input register is empty), so
+//            no combinational path runs from sb_valid_i or sb_i to it; csr_ready_o is the
+//            CSR grant with the FIFO's ready.
 module hce_key_load_arb
   import hce_pkg::*;
 #(
@@ -36,20 +41,48 @@ module hce_key_load_arb
   localparam int unsigned SrcSb = 0;
   localparam int unsigned SrcCsr = 1;
 
+  logic                sb_reg_valid_q;
+  hce_key_load_t       sb_reg_q;
+  logic                sb_take;
   logic                sb_drop;
+  logic                sb_load;
   logic          [1:0] req;
   logic          [1:0] rr_req;
   logic          [1:0] gnt;
   logic                gnt_idx;
   logic          [1:0] hold_gnt_q;
   logic                xfer;
+  logic                sb_out;
   hce_key_load_t       sel;
 
-  assign sb_drop = sb_valid_i && (sb_i.slot >= KEY_ID_W'(NUM_KEYS));
-  assign req     = {csr_valid_i, sb_valid_i && !sb_drop};
+  // ---------------------------------------------------------------------------------------------
+  // Sideband input register
+  // ---------------------------------------------------------------------------------------------
+  assign sb_ready_o = !sb_reg_valid_q;
+  assign sb_take    = sb_valid_i && !sb_reg_valid_q;
+  assign sb_drop    = sb_i.slot >= KEY_ID_W'(NUM_KEYS);
+  assign sb_load    = sb_take && !sb_drop;
+  assign sb_out     = gnt[SrcSb] && fifo_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sb_reg_valid_q <= 1'b0;
+      sb_reg_q       <= '0;
+    end else begin
+      if (sb_load || sb_out) begin
+        sb_reg_valid_q <= sb_load;
+        sb_reg_q       <= sb_load ? sb_i : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Arbiter
+  // ---------------------------------------------------------------------------------------------
+  assign req    = {csr_valid_i, sb_reg_valid_q};
 
   // While an offer is stalled only its source requests, so the grant and the FIFO input hold.
-  assign rr_req  = (|hold_gnt_q) ? (req & hold_gnt_q) : req;
+  assign rr_req = (|hold_gnt_q) ? (req & hold_gnt_q) : req;
 
   hce_rr_arb #(
       .N(2)
@@ -73,13 +106,12 @@ module hce_key_load_arb
   end
 
   always_comb begin
-    sel           = gnt_idx ? csr_i : sb_i;
+    sel           = gnt_idx ? csr_i : sb_reg_q;
     sel.policy[0] = !gnt_idx;  // hce_key_policy_t.sideband
   end
 
   assign fifo_valid_o = |gnt;
   assign fifo_o       = sel;
-  assign sb_ready_o   = sb_drop || (gnt[SrcSb] && fifo_ready_i);
   assign csr_ready_o  = gnt[SrcCsr] && fifo_ready_i;
 
 endmodule

@@ -7,10 +7,11 @@
 //            dropped) so that no request reaches another slot's words.
 // Latency  : request taken in cycle t (valid && ready), its RAM cycle is t + 1.
 // Handshake: req_ready_o[c] is the grant of the port's op: it depends combinationally on
-//            req_valid_i and req_i.op of every port (and en_i), on nothing else; requesters
-//            must not make req_valid_i depend on req_ready_o. No request is taken while en_i
-//            is low. A request taken is never held back after it was taken: reads and writes
-//            reach the RAM in the cycle after they are taken.
+//            req_valid_i and req_i.op of every port (and en_i, wr_ok_i), on nothing else;
+//            requesters must not make req_valid_i depend on req_ready_o. No request is taken
+//            while en_i is low, and no WRITE of a port whose wr_ok_i is low. A request taken is
+//            never held back after it was taken: reads and writes reach the RAM in the cycle
+//            after they are taken.
 module hce_ctx_arb
   import hce_pkg::*;
 #(
@@ -21,6 +22,7 @@ module hce_ctx_arb
     input logic clk_i,  // eclk
     input logic rst_ni,  // async reset, active low
     input logic en_i,  // the store takes requests
+    input logic [NUM_CORES-1:0] wr_ok_i,  // the port's WRITE may be taken (slot swept)
     // Cluster request ports
     input logic [NUM_CORES-1:0] req_valid_i,  // request offered
     output logic [NUM_CORES-1:0] req_ready_o,  // request taken
@@ -88,7 +90,7 @@ module hce_ctx_arb
   end
 
   assign rd_req = {NUM_CORES{en_i}} & req_valid_i & is_rd;
-  assign wr_req = {NUM_CORES{en_i}} & req_valid_i & is_wr;
+  assign wr_req = {NUM_CORES{en_i}} & req_valid_i & is_wr & wr_ok_i;
 
   hce_rr_arb #(
       .N(NUM_CORES)

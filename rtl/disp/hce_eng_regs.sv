@@ -4,7 +4,8 @@
 //            core and four event counters (jobs taken, jobs ended, jobs aborted before
 //            they ran, RAS events lost, with a sticky bit per source); a write to a counter
 //            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
-//            drive the state-bank parity injection of the core in the inject core field, the
+//            (hce_inj_regs, the block the CSR block's RAS unit instantiates as well) drive the
+//            state-bank parity injection of the core in the inject core field, the
 //            context-store injection, the key-store and node-stack injection and the engine
 //            scrub control; the arm clears when the armed target reports its flip.
 //            REG_CTX_INVALIDATE pulses an invalidation to the context store; REG_CTX_VALID_LO/HI
@@ -256,20 +257,14 @@ module hce_eng_regs
 
   logic [         31:0] wr_mask;
   logic [   RamIdW-1:0] inj_ram_q;
+  logic                 inj_arm;
   logic                 inj_dbl_q;
-  logic                 inj_arm_q;
-  logic                 inj_arm_d;
   logic [CORE_ID_W-1:0] inj_core_q;
   logic [          7:0] inj_bit_a_q;
   logic [          7:0] inj_bit_b_q;
-  logic                 scrub_en_q;
-  logic [         15:0] scrub_interval_q;
   logic [         31:0] inject_rd;
-  logic [         31:0] inject_new;
   logic [         31:0] inject_bits_rd;
-  logic [         31:0] inject_bits_new;
   logic [         31:0] scrub_rd;
-  logic [         31:0] scrub_new;
   logic                 inj_target_fired;
   logic [MAX_CORES-1:0] par_fired_all;
   logic [MAX_CORES-1:0] stack_fired_all;
@@ -280,12 +275,7 @@ module hce_eng_regs
     end
   end
 
-  assign inject_rd       = {22'b0, 2'(inj_core_q), 2'b0, inj_arm_q, inj_dbl_q, 4'(inj_ram_q)};
-  assign inject_new      = (inject_rd & ~wr_mask) | (req_i.wdata & wr_mask);
-  assign inject_bits_rd  = {16'b0, inj_bit_b_q, inj_bit_a_q};
-  assign inject_bits_new = (inject_bits_rd & ~wr_mask) | (req_i.wdata & wr_mask);
-  assign scrub_rd        = {scrub_interval_q, 15'b0, scrub_en_q};
-  assign scrub_new       = (scrub_rd & ~wr_mask) | (req_i.wdata & wr_mask);
+  assign inj_core_q      = inject_rd[8+:CORE_ID_W];
   assign par_fired_all   = MAX_CORES'(par_inj_fired_i);
   assign stack_fired_all = MAX_CORES'(stack_inj_fired_i);
 
@@ -300,44 +290,27 @@ module hce_eng_regs
     endcase
   end
 
-  // A write in the same cycle as the fired report wins.
-  always_comb begin
-    inj_arm_d = inj_arm_q;
-    if (inj_target_fired) begin
-      inj_arm_d = 1'b0;
-    end
-    if (wr_xfer && (sel == SEL_INJECT)) begin
-      inj_arm_d = inject_new[5];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_ram_q        <= '0;
-      inj_dbl_q        <= 1'b0;
-      inj_arm_q        <= 1'b0;
-      inj_core_q       <= '0;
-      inj_bit_a_q      <= '0;
-      inj_bit_b_q      <= '0;
-      scrub_en_q       <= 1'b0;
-      scrub_interval_q <= 16'h0100;
-    end else begin
-      inj_arm_q <= inj_arm_d;
-      if (wr_xfer && (sel == SEL_INJECT)) begin
-        inj_ram_q  <= inject_new[RamIdW-1:0];
-        inj_dbl_q  <= inject_new[4];
-        inj_core_q <= inject_new[8+:CORE_ID_W];
-      end
-      if (wr_xfer && (sel == SEL_INJECT_BITS)) begin
-        inj_bit_a_q <= inject_bits_new[7:0];
-        inj_bit_b_q <= inject_bits_new[15:8];
-      end
-      if (wr_xfer && (sel == SEL_SCRUB_CTRL)) begin
-        scrub_en_q       <= scrub_new[0];
-        scrub_interval_q <= scrub_new[31:16];
-      end
-    end
-  end
+  hce_inj_regs #(
+      .NUM_IDS(NUM_RAM_IDS)
+  ) u_inj_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_inject_i(wr_xfer && (sel == SEL_INJECT)),
+      .wr_bits_i  (wr_xfer && (sel == SEL_INJECT_BITS)),
+      .wr_scrub_i (wr_xfer && (sel == SEL_SCRUB_CTRL)),
+      .wdata_i    (req_i.wdata),
+      .wmask_i    (wr_mask),
+      .arm_clr_i  (inj_target_fired),
+      .inject_rd_o(inject_rd),
+      .bits_rd_o  (inject_bits_rd),
+      .scrub_rd_o (scrub_rd),
+      .ram_o      (inj_ram_q),
+      .arm_o      (inj_arm),
+      .dbl_o      (inj_dbl_q),
+      .bit_a_o    (inj_bit_a_q),
+      .bit_b_o    (inj_bit_b_q),
+      .scrub_o    (scrub_o)
+  );
 
   always_comb begin
     hce_ecc_inj_t inj;
@@ -346,23 +319,17 @@ module hce_eng_regs
     inj.bit_a     = inj_bit_a_q;
     inj.bit_b     = inj_bit_b_q;
     ctx_inj_o     = inj;
-    ctx_inj_o.arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_CTX));
+    ctx_inj_o.arm = inj_arm && (inj_ram_q == RamIdW'(RAM_CTX));
     key_inj_o     = inj;
-    key_inj_o.arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_KEY));
+    key_inj_o.arm = inj_arm && (inj_ram_q == RamIdW'(RAM_KEY));
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       par_inj_o[c] = inj;
-      par_inj_o[c].arm   = inj_arm_q && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
+      par_inj_o[c].arm   = inj_arm && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
           (inj_core_q == CORE_ID_W'(c));
       stack_inj_o[c] = inj;
-      stack_inj_o[c].arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_NODE_STACK)) &&
+      stack_inj_o[c].arm = inj_arm && (inj_ram_q == RamIdW'(RAM_NODE_STACK)) &&
           (inj_core_q == CORE_ID_W'(c));
     end
-  end
-
-  always_comb begin
-    scrub_o          = '0;
-    scrub_o.enable   = scrub_en_q;
-    scrub_o.interval = scrub_interval_q;
   end
 
   // ---------------------------------------------------------------------------------------------

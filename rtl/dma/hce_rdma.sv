@@ -384,7 +384,7 @@ module hce_rdma
   logic                                     scr_rd_req;
   logic         [           RAM_ADDR_W-1:0] scr_rd_addr;
   logic                                     scr_rd_gnt;
-  logic         [                      1:0] scr_rd_pipe_q;  // scrub read 1 and 2 cycles ago
+  logic                                     scr_rsp_scrub;  // this result is a scrub read's
   logic                                     scr_wb_req;
   logic         [           RAM_ADDR_W-1:0] scr_wb_addr;
   logic         [           RAM_DATA_W-1:0] scr_wb_data;
@@ -395,7 +395,6 @@ module hce_rdma
   // Words written since reset: the RAM has no reset, so a scrub read of a word never written
   // would report the power-up contents; its result is taken as clean and not reported.
   logic         [NUM_SLOTS*BURST_BEATS-1:0] word_seen_q;
-  logic         [                      1:0] scr_seen_pipe_q;
   logic                                     scr_rsp_seen;
 
   assign scr_rd_gnt = scr_rd_req && !ram_rd_en && !(r_valid_q && (ram_wr_addr == scr_rd_addr));
@@ -405,24 +404,20 @@ module hce_rdma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scr_rd_pipe_q   <= '0;
-      scr_seen_pipe_q <= '0;
-      word_seen_q     <= '0;
+      word_seen_q <= '0;
     end else begin
-      scr_rd_pipe_q   <= {scr_rd_pipe_q[0], scr_rd_gnt};
-      scr_seen_pipe_q <= {scr_seen_pipe_q[0], word_seen_q[scr_rd_addr]};
       if (r_valid_q) begin
         word_seen_q[ram_wr_addr] <= 1'b1;
       end
     end
   end
 
-  assign scr_rsp_seen = scr_seen_pipe_q[1];
+
 
   // Events of scrub reads of words never written are dropped; every other event goes to RAS.
   always_comb begin
     evt_o = buf_evt;
-    if (scr_rd_pipe_q[1] && !scr_rsp_seen) begin
+    if (scr_rsp_scrub && !scr_rsp_seen) begin
       evt_o = '0;
     end
   end
@@ -446,10 +441,13 @@ module hce_rdma
       .rd_req_o     (scr_rd_req),
       .rd_addr_o    (scr_rd_addr),
       .rd_gnt_i     (scr_rd_gnt),
-      .rsp_valid_i  (scr_rd_pipe_q[1] && ram_rd_valid),
+      .rd_live_i    (word_seen_q[scr_rd_addr]),
+      .rsp_valid_i  (ram_rd_valid),
       .rsp_data_i   (ram_rd_data),
-      .rsp_corr_i   (buf_evt.corr && scr_rsp_seen),
-      .rsp_uncorr_i (buf_evt.uncorr && scr_rsp_seen),
+      .rsp_corr_i   (buf_evt.corr),
+      .rsp_uncorr_i (buf_evt.uncorr),
+      .rsp_scrub_o  (scr_rsp_scrub),
+      .rsp_live_o   (scr_rsp_seen),
       .usr_wr_en_i  (r_valid_q),
       .usr_wr_addr_i(ram_wr_addr),
       .wb_req_o     (scr_wb_req),

@@ -4,10 +4,11 @@
 //            round-robin, one read per cycle in all, and each issues only while its beat FIFO
 //            has room for the reads in flight. A read result becomes a hce_key_beat_t (bytes at
 //            and above nbytes masked to zero, last on the final word, err on an uncorrectable
-//            word) in the cluster's beat FIFO. A stream without the right to the key (blind)
-//            reads nothing into its beats: they carry zero. An uncorrectable word of a stream
-//            with the right pulses ecc_inval_o for its slot. A stream stays active until its
-//            last read has returned.
+//            word) in the cluster's beat FIFO (hce_key_beat_fifo, whose entries are zeroed
+//            as beats leave). A stream without the right to the key (blind) reads nothing into
+//            its beats: they carry zero. An uncorrectable word of a stream with the right
+//            pulses ecc_inval_o for its slot. A stream stays active until its last read has
+//            returned.
 // Latency  : FETCH taken in cycle t, first read in t + 1 at the earliest, beat on beat_*_o in
 //            t + 4 (RAM cycle, registered decode, FIFO).
 // Handshake: rd_req_o is an offer, rd_gnt_i takes it; beat_* valid/ready per cluster.
@@ -58,7 +59,6 @@ module hce_key_fetch
   // let a stream read back to back while its cluster takes one beat per cycle.
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned CntW = $clog2(FifoDepth + 1);
-  localparam int unsigned BeatW = $bits(hce_key_beat_t);
 
   // Stream state
   logic [NUM_CORES-1:0]                  act_q;
@@ -198,7 +198,6 @@ module hce_key_fetch
     // Beat of a returning read: bytes at and above nbytes are zero, a blind stream's are all
     // zero. The credit check at issue keeps the FIFO from overflowing.
     hce_key_beat_t beat_in;
-    logic [BeatW-1:0] beat_bits;
 
     always_comb begin
       beat_in        = '0;
@@ -212,22 +211,18 @@ module hce_key_fetch
       end
     end
 
-    hce_sync_fifo #(
-        .WIDTH(BeatW),
+    hce_key_beat_fifo #(
         .DEPTH(FifoDepth)
     ) u_beat_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ret_c),
-        .in_ready_o (),
-        .in_data_i  (beat_in),
+        .in_i       (beat_in),
         .out_valid_o(beat_valid_o[c]),
         .out_ready_i(beat_ready_i[c]),
-        .out_data_o (beat_bits),
+        .out_o      (beat_o[c]),
         .count_o    (fifo_cnt[c])
     );
-
-    assign beat_o[c] = hce_key_beat_t'(beat_bits);
   end
 
   assign active_o      = act_q;

@@ -1,16 +1,24 @@
 // hce_key_load: load and zeroize engine of the key store (eclk).
-// Function : takes the operations of the key-load FIFO one at a time. An operation on a slot at
-//            or above NUM_KEYS is taken and dropped. Otherwise the slot is pending from the
-//            cycle after the operation reached the FIFO head (new ACQUIREs are refused, holders
-//            are killed); once the slot has no holder and no FETCH stream reads it, the eight
-//            words of the slot are written from the FIFO head (the key with bytes at and above
-//            len zero, or zero for a zeroize) and the entry is taken with the last word, when
-//            done_o updates the slot's metadata. The key is never copied into a register: the
-//            words come straight from the FIFO entry, which stays at the head until then.
-// Latency  : an operation on a free slot: pending one cycle after it is at the head, eight
-//            write cycles, taken in the last of them; the next operation starts a cycle later.
-// Handshake: load_* valid/ready (ready only in the last write cycle or for a dropped entry);
-//            the RAM write port is granted every cycle wr_en_o is high.
+// Function : takes the operations of the key-load FIFO in order. An operation on a slot at or
+//            above NUM_KEYS is taken and dropped. Otherwise its slot is pending from the cycle
+//            after it reached the FIFO head (new ACQUIREs are refused, holders are killed), and
+//            one cycle later it is either written, when its slot has no holder and no FETCH
+//            stream, or set aside so that later operations on other slots go on: a zeroize as
+//            the slot's waiting-zeroize bit (no key bits), a load into the one parked-load
+//            register. A set-aside operation is written once its slot is free. A write fills the
+//            slot's eight words (the key with bytes at and above len zero, or zero) and ends
+//            with done_o, which updates the slot's metadata. Order per slot: an operation on a
+//            slot that has a set-aside operation stays at the head until that one is written,
+//            as does a second load that must wait while the parked-load register is occupied.
+//            The parked-load register is zeroed when its write ends; a FIFO entry is taken in
+//            the last write of its words (the FIFO zeroes it after use).
+// Latency  : an operation on a free slot: pending one cycle after it is at the head, written in
+//            the next eight cycles, taken in the last. Write order: parked load, waiting
+//            zeroizes (lowest slot first), FIFO head; a set-aside operation is written from the
+//            cycle its slot has no holder and no stream.
+// Handshake: load_* valid/ready (ready in the last write of a head operation, for a dropped
+//            entry or when the operation is set aside); the RAM write port is granted every
+//            cycle wr_en_o is high.
 module hce_key_load
   import hce_pkg::*;
 #(
@@ -27,14 +35,14 @@ module hce_key_load
     input  hce_key_load_t                   load_i,          // the operation
     // Slot state
     output logic          [   NUM_KEYS-1:0] pending_o,       // slot waits for its operation
-    output logic          [      SlotW-1:0] op_slot_o,       // slot of the operation
-    input  logic                            op_busy_i,       // slot has holders or a stream
+    input  logic          [   NUM_KEYS-1:0] busy_i,          // slot has holders or a stream
     // RAM write port (highest priority)
     output logic                            wr_en_o,         // write in this cycle
     output logic          [   RamAddrW-1:0] wr_addr_o,       // word address
     output logic          [     WORD_W-1:0] wr_data_o,       // word
     // End of the operation
     output logic                            done_o,          // metadata update
+    output logic          [      SlotW-1:0] done_slot_o,     // its slot
     output logic                            done_zeroize_o,  // zeroize (else load)
     output logic          [KEY_BYTES_W-1:0] done_len_o,      // load: key bytes
     output logic          [            7:0] done_policy_o    // load: policy
@@ -45,44 +53,109 @@ module hce_key_load
   end
 
   typedef enum logic [1:0] {
-    OP_IDLE  = 2'd0,  // no operation at the head, or it is being decoded
-    OP_WAIT  = 2'd1,  // slot pending: waiting for holders and streams to drain
-    OP_WRITE = 2'd2   // writing the slot's words
-  } op_state_e;
+    SRC_HEAD = 2'd0,  // the FIFO head
+    SRC_PARK = 2'd1,  // the parked-load register
+    SRC_ZERO = 2'd2   // a waiting zeroize
+  } src_e;
 
-  op_state_e             state_q;
-  op_state_e             state_d;
-  logic      [SlotW-1:0] slot_q;
-  logic      [      2:0] widx_q;
-  logic                  slot_in;
-  logic                  drop;
-  logic                  last_wr;
+  // Head stage
+  logic                   head_in;  // head names an existing slot
+  logic [      SlotW-1:0] head_slot;
+  logic                   head_pend_q;  // the head's slot is pending (decoded a cycle ago)
+  logic [      SlotW-1:0] head_slot_q;
+  logic                   head_blocked;  // the head's slot has a set-aside operation
+  logic                   drop;
+  logic                   head_free;
+  logic                   head_wr;
+  logic                   set_zero;
+  logic                   set_park;
+  // Set-aside operations
+  logic [   NUM_KEYS-1:0] zwait_q;
+  logic                   park_valid_q;
+  logic [      SlotW-1:0] park_slot_q;
+  logic [KEY_BYTES_W-1:0] park_len_q;
+  logic [            7:0] park_policy_q;
+  logic [      KEY_W-1:0] park_key_q;
+  logic [   NUM_KEYS-1:0] park_mask;
+  logic [   NUM_KEYS-1:0] wait_mask;
+  logic [   NUM_KEYS-1:0] zero_elig;
+  logic [      SlotW-1:0] zero_slot;
+  logic                   park_go;
+  logic                   zero_go;
+  logic                   head_go;
+  // Write engine
+  logic                   wr_q;
+  src_e                   src_q;
+  logic [      SlotW-1:0] wr_slot_q;
+  logic [            2:0] widx_q;
+  logic                   last_wr;
 
-  assign slot_in = (load_i.slot < KEY_ID_W'(NUM_KEYS));
-  assign drop    = (state_q == OP_IDLE) && en_i && load_valid_i && !slot_in;
-  assign last_wr = (state_q == OP_WRITE) && (widx_q == 3'd7);
+  assign head_in = (load_i.slot < KEY_ID_W'(NUM_KEYS));
+  assign head_slot = load_i.slot[SlotW-1:0];
+  assign park_mask = park_valid_q ? (NUM_KEYS'(1) << park_slot_q) : '0;
+  assign wait_mask = zwait_q | park_mask;
+  assign head_blocked = wait_mask[head_slot];
+  assign drop = en_i && load_valid_i && !head_in;
+  assign last_wr = wr_q && (widx_q == 3'd7);
 
+  // The head's slot is pending from the cycle after the head was decoded; an ACQUIRE taken
+  // before that cycle is a holder in busy_i by then, and none is granted afterwards, so a slot
+  // that is pending and not busy stays free until its write.
+  // A FETCH of a lane that holds no key may start a stream of the slot during the head's own
+  // writes (it streams zeros); the head being written is never set aside.
+  assign head_wr = wr_q && (src_q == SRC_HEAD);
+  assign head_free = head_pend_q && !busy_i[head_slot_q];
+  assign set_zero = head_pend_q && !head_wr && busy_i[head_slot_q] && load_i.zeroize;
+  assign set_park  = head_pend_q && !head_wr && busy_i[head_slot_q] && !load_i.zeroize &&
+      !park_valid_q;
+
+  // Next write when the engine is idle: parked load, waiting zeroizes, head.
   always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      OP_IDLE:  if (en_i && load_valid_i && slot_in) state_d = OP_WAIT;
-      OP_WAIT:  if (!op_busy_i) state_d = OP_WRITE;
-      OP_WRITE: if (last_wr) state_d = OP_IDLE;
-      default:  state_d = OP_IDLE;
-    endcase
+    zero_elig = zwait_q & ~park_mask & ~busy_i;
+    zero_slot = '0;
+    for (int s = NUM_KEYS - 1; s >= 0; s--) begin
+      if (zero_elig[s]) begin
+        zero_slot = SlotW'(s);
+      end
+    end
   end
+
+  assign park_go = !wr_q && park_valid_q && !busy_i[park_slot_q];
+  assign zero_go = !wr_q && !park_go && (zero_elig != '0);
+  assign head_go = !wr_q && !park_go && !zero_go && head_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= OP_IDLE;
-      slot_q  <= '0;
-      widx_q  <= '0;
+      head_pend_q <= 1'b0;
+      head_slot_q <= '0;
+      zwait_q     <= '0;
+      wr_q        <= 1'b0;
+      src_q       <= SRC_HEAD;
+      wr_slot_q   <= '0;
+      widx_q      <= '0;
     end else begin
-      state_q <= state_d;
-      if ((state_q == OP_IDLE) && (state_d == OP_WAIT)) begin
-        slot_q <= load_i.slot[SlotW-1:0];
+      // Head stage: decode, then write or set aside; the entry leaves with load_ready_o.
+      if (load_ready_o) begin
+        head_pend_q <= 1'b0;
+      end else if (en_i && load_valid_i && head_in && !head_blocked && !head_pend_q) begin
+        head_pend_q <= 1'b1;
+        head_slot_q <= head_slot;
       end
-      if (state_q != OP_WRITE) begin
+      for (int unsigned s = 0; s < NUM_KEYS; s++) begin
+        if (set_zero && (head_slot_q == SlotW'(s))) begin
+          zwait_q[s] <= 1'b1;
+        end else if (last_wr && (src_q == SRC_ZERO) && (wr_slot_q == SlotW'(s))) begin
+          zwait_q[s] <= 1'b0;
+        end
+      end
+      if (park_go || zero_go || head_go) begin
+        wr_q      <= 1'b1;
+        src_q     <= park_go ? SRC_PARK : (zero_go ? SRC_ZERO : SRC_HEAD);
+        wr_slot_q <= park_go ? park_slot_q : (zero_go ? zero_slot : head_slot_q);
+      end else if (last_wr) begin
+        wr_q <= 1'b0;
+      end
+      if (!wr_q) begin
         widx_q <= '0;
       end else begin
         widx_q <= widx_q + 3'd1;
@@ -90,38 +163,84 @@ module hce_key_load
     end
   end
 
-  // The slot stays pending through the writes, so no ACQUIRE sees a half-written key.
-  always_comb begin
-    pending_o = '0;
-    if (state_q != OP_IDLE) begin
-      pending_o[slot_q] = 1'b1;
+  // Parked load: the key is held here only until its write ends, then zeroed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q  <= 1'b0;
+      park_slot_q   <= '0;
+      park_len_q    <= '0;
+      park_policy_q <= '0;
+      park_key_q    <= '0;
+    end else if (set_park || (last_wr && (src_q == SRC_PARK))) begin
+      park_valid_q  <= set_park;
+      park_slot_q   <= set_park ? head_slot_q : '0;
+      park_len_q    <= set_park ? load_i.len : '0;
+      park_policy_q <= set_park ? load_i.policy : '0;
+      park_key_q    <= set_park ? load_i.key : '0;
     end
   end
 
-  assign op_slot_o = slot_q;
+  // A slot stays pending through its writes, so no ACQUIRE sees a half-written key.
+  always_comb begin
+    pending_o = wait_mask;
+    if (head_pend_q) begin
+      pending_o[head_slot_q] = 1'b1;
+    end
+    if (wr_q) begin
+      pending_o[wr_slot_q] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Write words: key word widx with bytes at and above len masked, zero for a zeroize
   // ---------------------------------------------------------------------------------------------
-  logic [WORD_W-1:0] key_word;
+  logic                   src_zeroize;
+  logic [KEY_BYTES_W-1:0] src_len;
+  logic [            7:0] src_policy;
+  logic [     WORD_W-1:0] src_word;
+  logic [     WORD_W-1:0] key_word;
 
   always_comb begin
-    key_word = load_i.key[WORD_W*widx_q+:WORD_W];
+    unique case (src_q)
+      SRC_PARK: begin
+        src_zeroize = 1'b0;
+        src_len     = park_len_q;
+        src_policy  = park_policy_q;
+        src_word    = park_key_q[WORD_W*widx_q+:WORD_W];
+      end
+      SRC_ZERO: begin
+        src_zeroize = 1'b1;
+        src_len     = '0;
+        src_policy  = '0;
+        src_word    = '0;
+      end
+      default: begin
+        src_zeroize = load_i.zeroize;
+        src_len     = load_i.len;
+        src_policy  = load_i.policy;
+        src_word    = load_i.key[WORD_W*widx_q+:WORD_W];
+      end
+    endcase
+  end
+
+  always_comb begin
+    key_word = src_word;
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
-      if (load_i.zeroize || ({1'b0, widx_q, 3'(b)} >= load_i.len)) begin
+      if (src_zeroize || ({1'b0, widx_q, 3'(b)} >= src_len)) begin
         key_word[8*b+:8] = 8'h00;
       end
     end
   end
 
-  assign wr_en_o        = (state_q == OP_WRITE);
-  assign wr_addr_o      = {slot_q, widx_q};
+  assign wr_en_o        = wr_q;
+  assign wr_addr_o      = {wr_slot_q, widx_q};
   assign wr_data_o      = key_word;
 
-  assign load_ready_o   = last_wr || drop;
+  assign load_ready_o   = (last_wr && (src_q == SRC_HEAD)) || drop || set_zero || set_park;
   assign done_o         = last_wr;
-  assign done_zeroize_o = load_i.zeroize;
-  assign done_len_o     = load_i.len;
-  assign done_policy_o  = load_i.policy;
+  assign done_slot_o    = wr_slot_q;
+  assign done_zeroize_o = src_zeroize;
+  assign done_len_o     = src_len;
+  assign done_policy_o  = src_policy;
 
 endmodule

@@ -30,9 +30,9 @@ module hce_key_slots
     output logic         [KEY_BYTES_W-1:0]            fetch_len_o,   // key bytes of the slot
     // Load and zeroize engine
     input  logic         [   NUM_KEYS-1:0]            pending_i,     // slot pending
-    input  logic         [      SlotW-1:0]            op_slot_i,     // slot of the operation
-    output logic                                      op_held_o,     // op slot has a holder
+    output logic         [   NUM_KEYS-1:0]            slot_held_o,   // slot has a holder
     input  logic                                      op_done_i,     // operation finished
+    input  logic         [      SlotW-1:0]            op_slot_i,     // its slot
     input  logic                                      op_zeroize_i,  // it was a zeroize
     input  logic         [KEY_BYTES_W-1:0]            op_len_i,      // load: key bytes
     input  logic         [            7:0]            op_policy_i,   // load: policy
@@ -176,9 +176,11 @@ module hce_key_slots
   end
 
   always_comb begin
-    op_held_o = 1'b0;
+    slot_held_o = '0;
     for (int unsigned h = 0; h < NumHolders; h++) begin
-      op_held_o |= hold_q[h] && (hold_slot_q[h] == op_slot_i);
+      if (hold_q[h]) begin
+        slot_held_o[hold_slot_q[h]] = 1'b1;
+      end
     end
   end
 

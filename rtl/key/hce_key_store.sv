@@ -83,8 +83,8 @@ module hce_key_store
   // Operations
   logic         [   NUM_KEYS-1:0]            op_pending;
   logic         [      SlotW-1:0]            op_slot;
-  logic                                      op_held;
-  logic                                      op_streamed;
+  logic         [   NUM_KEYS-1:0]            slot_held;
+  logic         [   NUM_KEYS-1:0]            slot_streamed;
   logic                                      op_wr;
   logic         [   RamAddrW-1:0]            op_wr_addr;
   logic         [     WORD_W-1:0]            op_wr_data;
@@ -109,11 +109,9 @@ module hce_key_store
   logic         [     WORD_W-1:0]            sc_wb_data;
   logic                                      sc_wb_gnt;
   logic         [   RamAddrW-1:0]            sc_uncorr_addr;
-  logic                                      scr_v_s1_q;
-  logic                                      scr_v_s2_q;
-  logic                                      scr_sv_s1_q;
-  logic                                      scr_sv_s2_q;
-  logic                                      scr_skip_s2;
+  logic                                      sc_rsp_scrub;
+  logic                                      sc_rsp_live;
+  logic                                      scr_skip;
 
   // ---------------------------------------------------------------------------------------------
   // Cluster requests: round robin, one per cycle. A FETCH waits while its cluster streams.
@@ -154,9 +152,9 @@ module hce_key_store
       .fetch_ok_o  (fetch_ok),
       .fetch_len_o (fetch_len),
       .pending_i   (op_pending),
-      .op_slot_i   (op_slot),
-      .op_held_o   (op_held),
+      .slot_held_o (slot_held),
       .op_done_i   (op_done),
+      .op_slot_i   (op_slot),
       .op_zeroize_i(op_done_zeroize),
       .op_len_i    (op_done_len),
       .op_policy_i (op_done_policy),
@@ -203,12 +201,15 @@ module hce_key_store
 
   // ---------------------------------------------------------------------------------------------
   // Loads and zeroizes. An operation writes its slot only when no lane holds it and no stream
-  // reads it, so a FETCH never returns a mix of two keys.
+  // reads it, so a FETCH never returns a mix of two keys; one waiting for its slot is set aside
+  // so that operations on other slots go on.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    op_streamed = 1'b0;
+    slot_streamed = '0;
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      op_streamed |= fe_active[c] && (fe_slot[c] == op_slot);
+      if (fe_active[c]) begin
+        slot_streamed[fe_slot[c]] = 1'b1;
+      end
     end
   end
 
@@ -222,12 +223,12 @@ module hce_key_store
       .load_ready_o  (load_ready_o),
       .load_i        (load_i),
       .pending_o     (op_pending),
-      .op_slot_o     (op_slot),
-      .op_busy_i     (op_held || op_streamed),
+      .busy_i        (slot_held | slot_streamed),
       .wr_en_o       (op_wr),
       .wr_addr_o     (op_wr_addr),
       .wr_data_o     (op_wr_data),
       .done_o        (op_done),
+      .done_slot_o   (op_slot),
       .done_zeroize_o(op_done_zeroize),
       .done_len_o    (op_done_len),
       .done_policy_o (op_done_policy)
@@ -292,10 +293,13 @@ module hce_key_store
       .rd_req_o     (sc_rd_req),
       .rd_addr_o    (sc_rd_addr),
       .rd_gnt_i     (sc_rd_gnt),
-      .rsp_valid_i  (ram_rvalid && scr_v_s2_q),
+      .rd_live_i    (slot_valid_o[sc_rd_addr[RamAddrW-1:3]]),
+      .rsp_valid_i  (ram_rvalid),
       .rsp_data_i   (ram_rdata),
-      .rsp_corr_i   (ram_evt.corr && !scr_skip_s2),
-      .rsp_uncorr_i (ram_evt.uncorr && !scr_skip_s2),
+      .rsp_corr_i   (ram_evt.corr),
+      .rsp_uncorr_i (ram_evt.uncorr),
+      .rsp_scrub_o  (sc_rsp_scrub),
+      .rsp_live_o   (sc_rsp_live),
       .usr_wr_en_i  (op_wr),
       .usr_wr_addr_i(op_wr_addr),
       .wb_req_o     (sc_wb_req),
@@ -309,29 +313,11 @@ module hce_key_store
 
   assign scrub_addr_o = 16'(sc_uncorr_addr);
 
-  // A scrub read of a slot that holds no key is dropped (no write-back, no event, no report):
-  // its words are rewritten before any FETCH can read them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scr_v_s1_q <= 1'b0;
-      scr_v_s2_q <= 1'b0;
-    end else begin
-      scr_v_s1_q <= sc_rd_gnt;
-      scr_v_s2_q <= scr_v_s1_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sc_rd_gnt) begin
-      scr_sv_s1_q <= slot_valid_o[sc_rd_addr[RamAddrW-1:3]];
-    end
-    if (scr_v_s1_q) begin
-      scr_sv_s2_q <= scr_sv_s1_q;
-    end
-  end
-
-  assign scr_skip_s2 = scr_v_s2_q && !scr_sv_s2_q;
-  assign evt_o       = scr_skip_s2 ? '0 : ram_evt;
+  // A scrub read of a slot that holds no key (its valid bit at the grant, carried with the read
+  // by the scrub controller) is dropped: no write-back, no event, no report; its words are
+  // rewritten before any FETCH can read them.
+  assign scr_skip = sc_rsp_scrub && !sc_rsp_live;
+  assign evt_o    = scr_skip ? '0 : ram_evt;
   assign init_done_o = sc_init_done;
 
 endmodule

@@ -74,15 +74,15 @@ module hce_qm_desc_buf
   logic                                      scr_rd_req;
   logic         [SLOT_W-1:0]                 scr_rd_addr;
   logic                                      scr_rd_gnt;
-  logic         [       1:0]                 scr_rd_pipe_q;  // scrub read 1 and 2 cycles ago
+  logic                                      scr_rsp_scrub;  // this result is a scrub read's
   logic                                      scr_wb_req;
   logic         [SLOT_W-1:0]                 scr_wb_addr;
   logic         [ BEATS-1:0][AXI_DATA_W-1:0] scr_wb_data;
   logic                                      scr_wb_gnt;
   logic         [SLOT_W-1:0]                 scr_uncorr_slot;
   logic         [ BEATS-1:0][     DEPTH-1:0] beat_seen_q;
-  logic         [ BEATS-1:0]                 scr_seen_s1_q;
-  logic         [ BEATS-1:0]                 scr_seen_s2_q;
+  logic         [ BEATS-1:0]                 scr_live;  // beats written since reset, at the grant
+  logic         [ BEATS-1:0]                 scr_rsp_live;
   logic         [ BEATS-1:0]                 bank_keep;  // bank event of a user or seen read
   logic         [SLOT_W-1:0]                 bank_rd_addr;
   logic         [SLOT_W-1:0]                 bank_wr_addr;
@@ -111,15 +111,9 @@ module hce_qm_desc_buf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scr_rd_pipe_q <= '0;
-      scr_seen_s1_q <= '0;
-      scr_seen_s2_q <= '0;
-      beat_seen_q   <= '0;
+      beat_seen_q <= '0;
     end else begin
-      scr_rd_pipe_q <= {scr_rd_pipe_q[0], scr_rd_gnt};
-      scr_seen_s2_q <= scr_seen_s1_q;
       for (int b = 0; b < BEATS; b++) begin
-        scr_seen_s1_q[b] <= beat_seen_q[b][scr_rd_addr];
         if (wr_valid_i && (wr_beat_i == BEAT_W'(b))) begin
           beat_seen_q[b][wr_slot_i] <= 1'b1;
         end
@@ -127,12 +121,20 @@ module hce_qm_desc_buf
     end
   end
 
-  assign bank_keep = scr_rd_pipe_q[1] ? scr_seen_s2_q : '1;
+  always_comb begin
+    for (int b = 0; b < BEATS; b++) begin
+      scr_live[b] = beat_seen_q[b][scr_rd_addr];
+    end
+  end
+
+  // A bank's event counts unless it is a scrub result of a beat never written since reset.
+  assign bank_keep = scr_rsp_scrub ? scr_rsp_live : '1;
 
   hce_scrub_ctl #(
       .DEPTH  (DEPTH),
       .DATA_W (DESC_W),
-      .RSP_LAT(2)
+      .RSP_LAT(2),
+      .PARTS  (BEATS)
   ) u_scrub (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -141,10 +143,13 @@ module hce_qm_desc_buf
       .rd_req_o     (scr_rd_req),
       .rd_addr_o    (scr_rd_addr),
       .rd_gnt_i     (scr_rd_gnt),
-      .rsp_valid_i  (scr_rd_pipe_q[1] && (&bank_rd_valid)),
+      .rd_live_i    (scr_live),
+      .rsp_valid_i  (&bank_rd_valid),
       .rsp_data_i   (bank_rd_data),
-      .rsp_corr_i   (|(bank_corr & bank_keep)),
-      .rsp_uncorr_i (|(bank_uncorr & bank_keep)),
+      .rsp_corr_i   (bank_corr),
+      .rsp_uncorr_i (bank_uncorr),
+      .rsp_scrub_o  (scr_rsp_scrub),
+      .rsp_live_o   (scr_rsp_live),
       .usr_wr_en_i  (wr_valid_i),
       .usr_wr_addr_i(wr_slot_i),
       .wb_req_o     (scr_wb_req),
@@ -203,9 +208,9 @@ module hce_qm_desc_buf
   end
 
   // Banks are read in lockstep; a scrub read's result is not the launch stage's.
-  assign rd_valid_o  = (&bank_rd_valid) && !scr_rd_pipe_q[1];
+  assign rd_valid_o  = (&bank_rd_valid) && !scr_rsp_scrub;
   assign rd_desc_o   = hce_desc_t'(bank_rd_data);
-  assign rd_uncorr_o = (|bank_uncorr) && !scr_rd_pipe_q[1];
+  assign rd_uncorr_o = (|bank_uncorr) && !scr_rsp_scrub;
   assign inj_fired_o = |bank_fired;
 
   // Merged event: corrected or uncorrectable in any bank; the address names the lowest bank.

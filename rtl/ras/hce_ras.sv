@@ -110,14 +110,6 @@ module hce_ras
   logic         [(1<<RAM_ID_W)-1:0]            inj_fired_all;  // fired, indexed by any RAM id value
   // Injection and scrub
   logic         [     RAM_ID_W-1:0]            inj_ram_q;
-  logic                                        inj_dbl_q;
-  logic                                        inj_arm_q;
-  logic                                        inj_arm_d;
-  logic         [    CORE_ID_W-1:0]            inj_core_q;
-  logic         [              7:0]            inj_bit_a_q;
-  logic         [              7:0]            inj_bit_b_q;
-  logic                                        scrub_en_q;
-  logic         [             15:0]            scrub_interval_q;
   // Register decode
   logic                                        wr_log_status;
   logic                                        wr_log_data;
@@ -128,11 +120,8 @@ module hce_ras
   logic                                        wr_scrub;
   logic         [             31:0]            wr_mask;
   logic         [             31:0]            inject_rd;
-  logic         [             31:0]            inject_new;
   logic         [             31:0]            inject_bits_rd;
-  logic         [             31:0]            inject_bits_new;
   logic         [             31:0]            scrub_rd;
-  logic         [             31:0]            scrub_new;
 
   function automatic logic is_cnt_addr(addr_t addr);
     return (addr >= addr_t'(REG_CORR_CNT_BASE)) &&
@@ -384,73 +373,48 @@ module hce_ras
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Injection and scrub registers
+  // Injection and scrub registers (the same block as the engine copy in hce_eng_regs)
   // ---------------------------------------------------------------------------------------------
-  assign inject_rd = {22'b0, 2'(inj_core_q), 2'b0, inj_arm_q, inj_dbl_q, 4'(inj_ram_q)};
-  assign inject_new = (inject_rd & ~wr_mask) | (wr_data_i & wr_mask);
-  assign inject_bits_rd = {16'b0, inj_bit_b_q, inj_bit_a_q};
-  assign inject_bits_new = (inject_bits_rd & ~wr_mask) | (wr_data_i & wr_mask);
-  assign scrub_rd = {scrub_interval_q, 15'b0, scrub_en_q};
-  assign scrub_new = (scrub_rd & ~wr_mask) | (wr_data_i & wr_mask);
+  logic       inj_arm;
+  logic       inj_dbl;
+  logic [7:0] inj_bit_a;
+  logic [7:0] inj_bit_b;
 
   assign inj_fired_all = (1 << RAM_ID_W)'(inj_fired_i);
 
-  // The arm clears when the selected RAM reports the flip; a write in the same cycle wins.
-  always_comb begin
-    inj_arm_d = inj_arm_q;
-    if (inj_fired_all[inj_ram_q]) begin
-      inj_arm_d = 1'b0;
-    end
-    if (wr_valid_i && wr_inject) begin
-      inj_arm_d = inject_new[5];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_ram_q        <= '0;
-      inj_dbl_q        <= 1'b0;
-      inj_arm_q        <= 1'b0;
-      inj_core_q       <= '0;
-      inj_bit_a_q      <= '0;
-      inj_bit_b_q      <= '0;
-      scrub_en_q       <= 1'b0;
-      scrub_interval_q <= 16'h0100;
-    end else begin
-      inj_arm_q <= inj_arm_d;
-      if (wr_valid_i && wr_inject) begin
-        inj_ram_q  <= inject_new[RAM_ID_W-1:0];
-        inj_dbl_q  <= inject_new[4];
-        inj_core_q <= inject_new[8+:CORE_ID_W];
-      end
-      if (wr_valid_i && wr_inject_bits) begin
-        inj_bit_a_q <= inject_bits_new[7:0];
-        inj_bit_b_q <= inject_bits_new[15:8];
-      end
-      if (wr_valid_i && wr_scrub) begin
-        scrub_en_q       <= scrub_new[0];
-        scrub_interval_q <= scrub_new[31:16];
-      end
-    end
-  end
+  hce_inj_regs #(
+      .NUM_IDS(NUM_RAM_IDS)
+  ) u_inj_regs (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .wr_inject_i(wr_valid_i && wr_inject),
+      .wr_bits_i  (wr_valid_i && wr_inject_bits),
+      .wr_scrub_i (wr_valid_i && wr_scrub),
+      .wdata_i    (wr_data_i),
+      .wmask_i    (wr_mask),
+      .arm_clr_i  (inj_fired_all[inj_ram_q]),
+      .inject_rd_o(inject_rd),
+      .bits_rd_o  (inject_bits_rd),
+      .scrub_rd_o (scrub_rd),
+      .ram_o      (inj_ram_q),
+      .arm_o      (inj_arm),
+      .dbl_o      (inj_dbl),
+      .bit_a_o    (inj_bit_a),
+      .bit_b_o    (inj_bit_b),
+      .scrub_o    (scrub_o)
+  );
 
   always_comb begin
     for (int r = 0; r < NUM_RAM_IDS; r++) begin
-      inj_o[r].arm   = inj_arm_q && (inj_ram_q == RAM_ID_W'(r));
-      inj_o[r].dbl   = inj_dbl_q;
-      inj_o[r].bit_a = inj_bit_a_q;
-      inj_o[r].bit_b = inj_bit_b_q;
+      inj_o[r].arm   = inj_arm && (inj_ram_q == RAM_ID_W'(r));
+      inj_o[r].dbl   = inj_dbl;
+      inj_o[r].bit_a = inj_bit_a;
+      inj_o[r].bit_b = inj_bit_b;
     end
   end
 
   // RAM ids with a bus-domain receiver; every other target is held by the engine copy.
   assign inj_eng_o = (inj_ram_q != RAM_ID_W'(RAM_RD_BUF)) && (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF));
-
-  always_comb begin
-    scrub_o          = '0;
-    scrub_o.enable   = scrub_en_q;
-    scrub_o.interval = scrub_interval_q;
-  end
 
   // ---------------------------------------------------------------------------------------------
   // Read mux

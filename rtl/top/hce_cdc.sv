@@ -1,8 +1,8 @@
 // hce_cdc: every clock-domain crossing of Abacus-HCE, built from the common cells only.
 // Function : a->e: engine commands (jobs and engine aborts, hce_async_fifo depth 4), read data
 //            of each stream {core, lane} (meta and data, hce_async_fifo depth 8 per stream),
-//            CSR requests (hce_req_ack_sync), key loads and zeroizes (hce_async_fifo depth 4;
-//            an entry's key bits stay in its storage until a later operation overwrites it).
+//            CSR requests (hce_req_ack_sync), key loads and zeroizes (hce_async_fifo depth 4
+//            with CLEAR: an entry is zeroed once the key store has taken its operation).
 //            e->a: read commands (hce_async_fifo depth 4),
 //            output words (hce_async_fifo depth 8: one word per eclk cycle), CSR responses
 //            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). No other signal crosses.
@@ -179,7 +179,8 @@ module hce_cdc
 
   hce_async_fifo #(
       .WIDTH(KeyW),
-      .DEPTH(KeyDepth)
+      .DEPTH(KeyDepth),
+      .CLEAR(1'b1)
   ) u_key_fifo (
       .wr_clk_i  (aclk_i),
       .wr_rst_ni (arst_ni),

@@ -13,7 +13,7 @@ DV_DIR    := $(abspath ../..)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_ctx_tb_top
-COCOTB_TEST_MODULES ?= test_sr_mid,test_sr_key
+COCOTB_TEST_MODULES ?= test_sr_mid,test_sr_key,test_sr_hold
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
 

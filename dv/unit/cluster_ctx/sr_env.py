@@ -1,7 +1,10 @@
 """Environment of the hce_cluster_ctx unit test: the cycle loop and the behavioural context
 store of the cluster bench, a core model on the save/restore port (a save read returns a known
 word one cycle later; every restore write is logged with its midstate flag), and run() that
-holds one lane's save or restore request until the done pulse and returns its result."""
+holds one lane's save or restore request until the done pulse and returns its result. The core
+model drains for a random 0..6 cycles after the engine asks for it (core_idle_i low), and the
+checker requires every save read and restore write to fall in a stretch of core_req_o that has
+seen core_idle_i; the cycles the core is held per operation are recorded (hold_cycles)."""
 
 import os
 import random
@@ -45,6 +48,12 @@ class SrEnv:
         self.r_pad_v = reader(dut.pad_rs_valid_o)
         self.r_pad_k = reader(dut.pad_rs_kind_o)
         self._rd_next = None
+        self.r_core_req = reader(dut.core_req_o)
+        self.drain_left = 0
+        self.req_prev = 0
+        self.owned = False
+        self.hold = 0
+        self.hold_cycles = []
 
     # ---- loop hooks ----------------------------------------------------------------------
     def reset(self):
@@ -54,11 +63,28 @@ class SrEnv:
         self.dut.core_idle_i.value = 1
 
     def drive(self, cycle):
+        self.dut.core_idle_i.value = int(self.drain_left == 0)
         if self._rd_next is not None:
             self.dut.core_rd_data_i.value = self._rd_next
             self._rd_next = None
 
     def sample(self, cycle):
+        req = self.r_core_req()
+        idle = self.drain_left == 0
+        if req and self.drain_left:
+            self.drain_left -= 1
+        if req:
+            self.hold += 1
+            self.owned = self.owned or idle
+        else:
+            if self.req_prev:
+                self.hold_cycles.append(self.hold)
+            self.hold = 0
+            self.owned = False
+            self.drain_left = self.rng.randint(0, 6)  # the core's state when asked next
+        self.req_prev = req
+        if (self.r_rd_en() or self.r_wr_en()) and not (req and self.owned):
+            self.loop.error("core port used while the engine does not hold a drained core")
         if self.r_rd_en():
             idx = self.r_rd_idx()
             self._rd_next = 0 if self.r_rd_bb() else self.state[idx % 25]

@@ -3,7 +3,8 @@ corrected (root right, one corrected event at the word's address); a two-bit inj
 leaf word read for a pass, into a node read for a spill burst (limit 2) and into the one-leaf
 root ends the job with one cts_ctrl_err_o, ST_STACK_ECC and the RAM word address of the
 uncorrectable event; after the kill the next job is right. The scrubber (enabled at the end)
-reports the uncorrectable word left in the RAM and corrects a one-bit word."""
+skips the free entries, so the uncorrectable word the killed job left gives neither an event
+nor a report, and jobs run right with the scrub on."""
 
 import cocotb
 
@@ -96,15 +97,17 @@ async def test_tree_ecc(dut):
     for n in (2, 13):
         await env.run_job(TreeJob(random_spec(rng, ALG_SHA256, n), job_id=5))
 
-    # Scrub: a two-bit word left in the RAM by a killed job is reported with its address.
+    # Scrub: a two-bit word left in the RAM by a killed job is not reported: after the kill no
+    # slot is live, so the scrubber skips every entry (no event, no report) for two passes.
     spec = random_spec(rng, ALG_SHA256, 3, node_len=32)
-    detail = await expect_error(env, TreeJob(spec, job_id=6), lambda: True, what="scrub setup")
+    await expect_error(env, TreeJob(spec, job_id=6), lambda: True, what="scrub setup")
     s0 = len(env.ras.scrub_reports)
+    u0 = len(env.ras.uncorr)
     env.ras.scrub = (1 << 16) | 1
-    await loop.wait_for(lambda: len(env.ras.scrub_reports) > s0, 4000, "scrub report")
-    got = env.ras.scrub_reports[s0][1]
-    if got != detail:
-        loop.error(f"scrub report at {got:#x}, the uncorrectable word is at {detail:#x}")
+    await loop.cycles(2 * 64 * 8 + 40)
+    if len(env.ras.scrub_reports) != s0 or len(env.ras.uncorr) != u0:
+        loop.error(f"scrub of the free entries after a kill: reports "
+                   f"{env.ras.scrub_reports[s0:]}, uncorrectable events {env.ras.uncorr[u0:]}")
     env.ras.scrub = 0
     # With the scrub on, jobs keep running right.
     env.ras.scrub = (1 << 16) | 3

@@ -20,7 +20,7 @@ SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_ctx_store
 CTX_TESTS := test_ctx_basic,test_ctx_perf,test_ctx_random,test_ctx_ecc,test_ctx_scrub
-CTX_TESTS := $(CTX_TESTS),test_ctx_inval,test_ctx_reset
+CTX_TESTS := $(CTX_TESTS),test_ctx_inval,test_ctx_reset,test_ctx_early
 COCOTB_TEST_MODULES ?= $(CTX_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 

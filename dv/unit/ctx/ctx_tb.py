@@ -11,6 +11,12 @@ is the value after the updates of its RAM cycle. Every invalidation is reported 
 inval_valid_o no earlier than 2 cycles after its update cycle; a report covers all earlier
 invalidations of its slot, and none may stay unreported.
 
+After reset requests are taken at once (the RAM is zeroed slot by slot beside them): a READ
+of a slot not yet swept reads zero with slot_valid 0, and a WRITE may wait until its slot is
+swept, for at most (NUM_CORES + 1) * 64 write-port cycles free of other WRITEs (the slot being
+swept and the slots other ports wait for), bounded here by twice that, only while init_done_o
+is low.
+
 Conventions: inputs are driven after the falling edge; at ReadOnly the combinational outputs
 (req_ready_o) show what the next rising edge samples.
 """
@@ -106,6 +112,8 @@ class CtxEnv:
         self.reads_taken = [0] * self.n
         self.taken = [0] * self.n
         self.max_wait = 0
+        self.max_write_wait_init = 0
+        self.init_done = True
         self.bypass_reads = 0
         self.errors = []
         self.init_cycles = None
@@ -115,7 +123,7 @@ class CtxEnv:
     # ---------------------------------------------------------------------------------------------
     # Start, reset, initialization
     # ---------------------------------------------------------------------------------------------
-    async def start(self):
+    async def start(self, wait_init=True):
         dut = self.dut
         dut.req_valid_i.value = 0
         dut.req_i.value = 0
@@ -129,6 +137,9 @@ class CtxEnv:
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
+        if not wait_init:
+            self.init_done = False
+            return
         n = 0
         while True:
             await ReadOnly()
@@ -239,6 +250,8 @@ class CtxEnv:
         dut = self.dut
         c = self.cycle
         ready = int(dut.req_ready_o.value)
+        if int(dut.init_done_o.value):
+            self.init_done = True
         # Injection fired in this cycle: it hit the RAM write of this cycle, which is the user
         # WRITE taken in the previous cycle (the tests arm it with the scrub off).
         if int(dut.inj_fired_o.value):
@@ -259,6 +272,10 @@ class CtxEnv:
                 self.max_wait = max(self.max_wait, c - r.offered)
                 self.cur[p] = None
                 self.taken[p] += 1
+            elif r is not None and r.op == OP_WRITE and not self.init_done:
+                self.max_write_wait_init = max(self.max_write_wait_init, c - r.offered)
+                if c - r.offered >= 2 * (self.n + 1) * SLOT_WORDS:
+                    self.fail(f"port {p}: WRITE waited {c - r.offered} cycles after reset")
             elif r is not None and c - r.offered >= self.n:
                 self.fail(f"port {p} waited {c - r.offered} cycles")
         wr_now = set()

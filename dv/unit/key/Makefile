@@ -20,7 +20,7 @@ SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_key_tb
 KEY_TESTS := test_key_basic,test_key_zeroize,test_key_ecc,test_key_scrub,test_key_clusters
-KEY_TESTS := $(KEY_TESTS),test_key_reset,test_key_perf
+KEY_TESTS := $(KEY_TESTS),test_key_reset,test_key_perf,test_key_nonblock
 COCOTB_TEST_MODULES ?= $(KEY_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 

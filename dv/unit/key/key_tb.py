@@ -3,17 +3,22 @@ interface contract (doc/interfaces.rst, "Key store") and the unit page (doc/unit
 and a per-cycle checker.
 
 Timing rules the model follows (unit page): after reset nothing is taken until init_done_o.
-An operation is at the FIFO head in the first cycle h with load_valid_i high while the engine
-is idle (the cycle after the previous operation was taken at the earliest); an operation on a
-slot at or above NUM_KEYS is taken in h and changes nothing. Otherwise the slot is pending in
-cycles h + 1 .. t, where t is the cycle the entry is taken; t >= h + 9, the slot has no holder
-in t - 8 .. t, and t = f + 8 exactly when no FETCH stream of the slot is outstanding, f being
-the first cycle >= h + 1 without a holder. Slot valid, len, policy and generation change in
-t + 1. An ACQUIRE taken in cycle a is answered in a + 1 from the state of cycle a; with ST_OK
-the lane holds the slot from a + 1; a RELEASE taken in a frees it from a + 1. key_kill_o of a
-lane is high exactly while it holds a pending slot. A FETCH taken in a streams ceil(len / 8)
-beats of the slot's key when the lane holds the slot and it is valid and not pending in a,
-else beats of zero; beats of one cluster come in FETCH order.
+Load engine: an operation at the FIFO head on a slot at or above NUM_KEYS is taken at once and
+changes nothing. An operation on an existing slot is decoded in the first cycle h it is at the
+head while its slot has no set-aside operation and no other head is decoded; its slot is pending
+from h + 1. In each later cycle, with b = "the slot has a holder or a FETCH stream" (observed on
+the load engine's busy input and checked against the model's holders and streams): not b and the
+write engine idle and no set-aside operation eligible -> written in the next eight cycles,
+taken in the last; b and a zeroize -> set aside (waiting-zeroize bit), taken; b and a load with
+the parked-load register free -> parked, taken; else it stays. The idle write engine takes, in
+this order, the parked load, then the lowest waiting zeroize, then the head, each only when its
+slot is not busy. A slot is pending while it has a decoded, set-aside or written operation. Slot
+valid, len, policy and generation change in the cycle after the last write. An ACQUIRE taken in
+cycle a is answered in a + 1 from the state of cycle a; with ST_OK the lane holds the slot from
+a + 1; a RELEASE taken in a frees it from a + 1. key_kill_o of a lane is high exactly while it
+holds a pending slot. A FETCH taken in a streams ceil(len / 8) beats of the slot's key when the
+lane holds the slot and it is valid and not pending in a, else beats of zero; beats of one
+cluster come in FETCH order.
 
 Conventions: inputs are driven after the falling edge; at ReadOnly the combinational outputs
 (req_ready_o, load_ready_o) show what the next rising edge samples.
@@ -104,8 +109,9 @@ class Op:
         self.policy = policy
         self.key = key
         self.gap = gap
-        self.head = None
-        self.taken = None
+        self.head = None  # cycle decoded
+        self.left = None  # cycle taken from the FIFO
+        self.taken = None  # cycle of its last write
 
     def word(self):
         return pack_load(self.zeroize, self.slot, self.len, self.policy, self.key)
@@ -139,8 +145,13 @@ class KeyEnv:
         self.holders = {}  # (port, lane) -> slot
         self.hold_upd = []  # holder changes applied at the next cycle
         self.loads = []
-        self.op = None
-        self.last_take = -10
+        # Load engine model
+        self.head_op = None  # decoded head
+        self.zwait = {}  # slot -> waiting zeroize op
+        self.park = None  # parked load op
+        self.wr = None  # (op, src, slot, first write cycle)
+        self.last_held = {}  # slot -> last cycle it had a holder
+        self.busy = 0
         self.reqs = [[] for _ in range(self.n)]
         self.cur = [None] * self.n
         self.gap = [0] * self.n
@@ -154,7 +165,6 @@ class KeyEnv:
         self.events = []  # (cycle, corr, uncorr, addr)
         self.scrub_reports = []
         self.fuzzy_valid = set()  # slots whose valid bit may move with a pending error beat
-        self.free_since = None
         self.done_ops = []
         self.max_wait = 0
         self.errors = 0
@@ -252,7 +262,8 @@ class KeyEnv:
         return self.push(port, Req(REQ_RELEASE, lane, slot, gap=gap))
 
     def idle(self):
-        return (not self.loads and all(not q for q in self.reqs) and
+        return (not self.loads and self.wr is None and self.park is None and not self.zwait and
+                all(not q for q in self.reqs) and
                 all(c is None for c in self.cur) and all(not b for b in self.expect_beats) and
                 not self.expect_rsp)
 
@@ -303,11 +314,55 @@ class KeyEnv:
         await RisingEdge(dut.clk_i)
         self.cycle += 1
 
-    def pending_slot(self, c):
-        op = self.op
-        if op is not None and op.slot < NUM_KEYS and c > op.head:
-            return op.slot
-        return None
+    def pending_set(self):
+        pend = set(self.zwait)
+        if self.park is not None:
+            pend.add(self.park.slot)
+        if self.head_op is not None:
+            pend.add(self.head_op.slot)
+        if self.wr is not None:
+            pend.add(self.wr[2])
+        return pend
+
+    def engine(self, c):
+        """Load engine of cycle c: expected load_ready_o and the state of cycle c + 1."""
+        head = self.loads[0] if self.loads and self.loads[0].gap <= 0 and \
+            int(self.dut.load_valid_i.value) else None
+        busy = self.busy
+        ready = False
+        done = None
+        if head is not None and head.slot >= NUM_KEYS:
+            return True, None, head, None
+        nxt_head = self.head_op
+        wr = self.wr
+        # Set aside the decoded head whose slot is busy.
+        h = self.head_op
+        set_aside = None
+        if h is not None and (busy >> h.slot) & 1 and not (wr is not None and wr[1] == "head"):
+            if h.zeroize:
+                set_aside = "zero"
+            elif self.park is None:
+                set_aside = "park"
+        # Write engine.
+        if wr is not None:
+            op, src, slot, first = wr
+            if c - first == 7:
+                done = wr
+                if src == "head":
+                    ready = True
+        else:
+            if self.park is not None and not (busy >> self.park.slot) & 1:
+                wr = (self.park, "park", self.park.slot, c + 1)
+            else:
+                park_slot = self.park.slot if self.park is not None else None
+                elig = [z for z in sorted(self.zwait) if z != park_slot and not (busy >> z) & 1]
+                if elig:
+                    wr = (self.zwait[elig[0]], "zero", elig[0], c + 1)
+                elif h is not None and not (busy >> h.slot) & 1:
+                    wr = (h, "head", h.slot, c + 1)
+        if set_aside is not None:
+            ready = True
+        return ready, set_aside, head, (wr, done)
 
     def check(self, beat_ready):
         dut = self.dut
@@ -319,19 +374,21 @@ class KeyEnv:
             else:
                 self.holders[key] = value
         self.hold_upd = []
-        # The operation at the head.
-        if self.op is None and self.loads and self.loads[0].head is None and \
-                int(dut.load_valid_i.value) and c > self.last_take:
-            self.op = self.loads[0]
-            self.op.head = c
-            self.free_since = None
-            self.stream_seen = self.op.slot < NUM_KEYS and self.streams_of(self.op.slot)
-        pend = self.pending_slot(c)
-        if pend is not None and self.free_since is None and \
-                pend not in self.holders.values():
-            self.free_since = c
+        # Load engine: the busy input is checked against the model's holders and streams.
+        self.busy = int(dut.u_store.u_load.busy_i.value)
+        for sl in range(NUM_KEYS):
+            held = sl in self.holders.values()
+            if held:
+                self.last_held[sl] = c
+            b = (self.busy >> sl) & 1
+            if held and not b:
+                self.fail(f"slot {sl} has a holder but is not busy")
+            if b and not held and not self.streams_of(sl):
+                self.fail(f"slot {sl} busy without a holder or a stream")
+        pend_set = self.pending_set()
+        pend = pend_set
         # Slot state outputs.
-        exp_pend = 0 if pend is None else 1 << pend
+        exp_pend = sum(1 << sl for sl in pend_set)
         got_pend = int(dut.slot_pending_o.value)
         if got_pend != exp_pend:
             self.fail(f"slot_pending_o {got_pend:#x} != {exp_pend:#x}")
@@ -343,7 +400,7 @@ class KeyEnv:
         kill = int(dut.key_kill_o.value)
         for p in range(self.n):
             for lane in range(LANES):
-                exp = int(pend is not None and self.holders.get((p, lane)) == pend)
+                exp = int(self.holders.get((p, lane), -1) in pend_set)
                 got = (kill >> (p * LANES + lane)) & 1
                 if got != exp:
                     self.fail(f"key_kill_o[{p}][{lane}] {got}, expected {exp}")
@@ -368,9 +425,8 @@ class KeyEnv:
                 self.max_wait = max(self.max_wait, c - r.offered)
             elif r.op != REQ_FETCH and c - r.offered >= self.n:
                 self.fail(f"port {p} waited {c - r.offered} cycles for a non-FETCH request")
-        # Load taken: the slot changes in the next cycle, after this cycle's requests.
-        if int(dut.load_valid_i.value) and int(dut.load_ready_o.value):
-            self.take_load(c)
+        # Load engine: the slot changes in the next cycle, after this cycle's requests.
+        self.step_engine(c)
         # Beats.
         bv = int(dut.beat_valid_o.value)
         beats = int(dut.beat_o.value)
@@ -439,42 +495,69 @@ class KeyEnv:
         req.status = status
         self.responses.append((c, p, status))
 
-    def take_load(self, c):
-        op = self.loads.pop(0)
-        if op is not self.op:
-            self.fail("load taken before it was at the head")
-        self.last_take = c
-        self.op = None
-        op.taken = c
-        if op.slot >= NUM_KEYS:
-            if c != op.head:
-                self.fail(f"operation on slot {op.slot} not dropped at once")
+    def step_engine(self, c):
+        dut = self.dut
+        exp_ready, set_aside, head, upd = self.engine(c)
+        got_ready = int(dut.load_valid_i.value) and int(dut.load_ready_o.value)
+        if bool(got_ready) != bool(exp_ready):
+            self.fail(f"load_ready_o {got_ready}, expected {int(exp_ready)} (head "
+                      f"{head and (head.zeroize, head.slot)}, decoded "
+                      f"{self.head_op and self.head_op.slot}, set aside {set_aside}, busy "
+                      f"{self.busy:#x}, park {self.park and self.park.slot}, waiting zeroizes "
+                      f"{sorted(self.zwait)}, write {self.wr and self.wr[1:]})")
+        if upd is None:
+            # Dropped operation of a missing slot.
+            op = self.loads.pop(0)
+            op.left = op.taken = c
             return
-        if c < op.head + 9:
-            self.fail(f"operation taken {c - op.head} cycles after it reached the head")
-        if op.slot in self.holders.values():
-            self.fail(f"operation on slot {op.slot} done while a lane holds it")
-        if self.free_since is None:
-            self.fail("operation done while the slot never was free")
-        if not self.streams_of(op.slot) and self.free_since is not None and \
-                c != self.free_since + 8 and not self.stream_seen:
-            self.fail(f"operation taken {c - self.free_since} cycles after its slot was free")
-        s = self.slots[op.slot]
+        wr, done = upd
+        # The head is decoded against this cycle's set-aside operations.
+        blocked = head is not None and (head.slot in self.zwait or (
+            self.park is not None and self.park.slot == head.slot))
+        if done is not None:
+            self.write_done(c, done)
+            wr = None if wr is done else wr
+        if set_aside is not None:
+            op = self.head_op
+            if set_aside == "zero":
+                self.zwait[op.slot] = op
+            else:
+                self.park = op
+        if exp_ready:
+            op = self.loads.pop(0)
+            if op is not self.head_op:
+                self.fail("operation taken before it was decoded")
+            op.left = c
+            self.head_op = None
+        self.wr = wr
+        # Decode of the head for the next cycle.
+        if self.head_op is None and head is not None and not exp_ready and not blocked:
+            self.head_op = head
+            head.head = c
+
+    def write_done(self, c, wr):
+        op, src, slot, first = wr
+        op.taken = c
+        if self.last_held.get(slot, -100) >= first - 1:
+            self.fail(f"operation on slot {slot} written while a lane held it")
+        if src == "zero":
+            del self.zwait[slot]
+        elif src == "park":
+            self.park = None
+        s = self.slots[slot]
         s.valid = 0 if op.zeroize else 1
         s.len = 0 if op.zeroize else min(op.len, 64)
         s.policy = 0 if op.zeroize else op.policy
         s.gen = (s.gen + 1) & 0xFF
         s.words = [0] * SLOT_WORDS if op.zeroize else key_words(op.key, op.len)
-        base = op.slot * SLOT_WORDS
+        base = slot * SLOT_WORDS
         for w in range(SLOT_WORDS):
             self.ram_err[base + w] = 0
         for f in self.inj_fired:
             if c - 7 <= f <= c:
                 self.ram_err[base + 7 - (c - f)] = self.inj_kind
         self.done_ops.append(op)
-        self.stream_seen = False
 
-    stream_seen = False
     inj_kind = 1
 
     def streams_of(self, slot):
@@ -487,7 +570,7 @@ class KeyEnv:
         if r.op == REQ_ACQUIRE:
             if not in_range or not s.valid:
                 st = ST_KEY_EMPTY
-            elif pend == r.slot:
+            elif r.slot in pend:
                 st = ST_KEY_ZEROIZED
             elif not policy_ok(s.policy, r.jop, r.alg):
                 st = ST_KEY_POLICY
@@ -500,13 +583,11 @@ class KeyEnv:
             self.hold_upd.append(((p, r.lane), None))
         else:
             right = (in_range and self.holders.get((p, r.lane)) == r.slot and s.valid and
-                     pend != r.slot)
+                     r.slot not in pend)
             length = min(s.len, 64) if in_range else 0
             nw = (length + 7) // 8
             if nw:
                 self.streams[p].append(r.slot)
-                if self.op is not None and self.op.slot == r.slot:
-                    self.stream_seen = True
             for w in range(nw):
                 nb = min(8, length - 8 * w)
                 data = s.words[w] & ((1 << (8 * nb)) - 1) if right else 0

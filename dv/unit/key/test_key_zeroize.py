@@ -2,7 +2,8 @@
 out at once (pending for its nine cycles, then empty, generation bumped); with holders
 the slot is pending, key_kill_o rises for every lane that holds it and only for those, a new
 ACQUIRE answers KEY_ZEROIZED, a holder's FETCH streams zeros, the operation waits until the
-last holder has released and loads behind it wait; a load over a held slot behaves the same;
+last holder has released while a load of another slot goes past it; a load over a held slot
+behaves the same;
 after the zeroize ACQUIRE answers KEY_EMPTY and FETCH of the old holder streams zeros; a load
 waits for a stalled FETCH stream of its slot; a zeroize leaves zero in every word of the slot."""
 
@@ -48,28 +49,31 @@ async def test_zeroize_with_holders(dut):
         env.acquire(p, lane, s)
     env.acquire(0, 1, other) if NUM_CORES > 1 else None
     await env.run_until_idle()
-    # Zeroize s, then a load of the other slot that must wait behind it.
+    # Zeroize s: set aside while s has holders; a later load of the other slot goes past it.
     env.zeroize(s)
     for _ in range(30):
         await env.step()
-    assert env.done_ops[-1].slot == other or len(env.done_ops) == 2, "zeroize did not wait"
-    assert env.op is not None and env.op.slot == s
+    assert len(env.done_ops) == 2, "zeroize done with holders"
+    assert s in env.zwait and s in env.pending_set(), "zeroize not waiting for its slot"
     assert env.kill_seen == {h for h in holders if env.holders.get(h) == s}
-    env.load(other, length=8)
+    free = 2 if NUM_KEYS > 2 else other  # a slot without a holder
+    op = env.load(free, length=8)
     # New ACQUIRE: ZEROIZED; a holder's FETCH: zeros.
     p0, l0 = holders[-1]
     r = env.acquire(p0, l0, s)
     env.fetch(holders[0][0], holders[0][1], s)
     await env.drain(20)
     assert r.status == ST_KEY_ZEROIZED
-    assert len(env.done_ops) == 2, "operation done with holders"
+    assert len(env.done_ops) == 3 and env.done_ops[-1] is op, \
+        "load of another slot held behind the waiting zeroize"
+    assert op.taken - op.head == 9
     # Release all but the last holder, one by one: still pending.
     for p, lane in holders:
         env.release(p, lane, gap=5)
     await env.run_until_idle()
     assert len(env.done_ops) == 4, f"{len(env.done_ops)} operations done"
     assert not env.slots[s].valid and env.slots[s].gen == 2
-    assert env.slots[other].gen == 2
+    assert env.slots[free].gen == (2 if free == other else 1)
     r = env.acquire(0, 0, s)
     await env.run_until_idle()
     assert r.status == ST_KEY_EMPTY
