@@ -350,3 +350,13 @@ FETCH, RELEASE and the kills on both configurations in ``test_hmac``, ``test_kma
 ``test_mac_sessions``, ``test_key_status``, ``test_key_zeroize_race`` and ``test_key_load_mix``;
 the runs listed above were made before that.
 
+With the non-blocking load engine, the beat buffers, the sideband input register and the
+clearing key-load FIFO: ``make -C dv/unit/key CONFIG=dc`` and ``CONFIG=sb`` (17 tests each,
+pass), ``dv/formal/hce_key_load_arb.sby`` (pass), ``make lint``, ``make elab`` (clean),
+``make synth-key`` and ``make synth-pad`` (figures above), and on Datacenter-RoT and Secure-boot
+``test_smoke``, ``test_key_load``, ``test_hmac``, ``test_kmac``, ``test_mac_sessions``,
+``test_key_status``, ``test_key_zeroize_race``, ``test_key_load_mix`` and the new
+``test_key_hygiene`` (key bytes left in none of the registers after use; KEY_PENDING seen in
+8 of 12 reads during a burst of eight loads of one slot at Datacenter-RoT); all pass. The
+whole default set and ``make synth`` were not run.
+

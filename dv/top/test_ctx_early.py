@@ -4,7 +4,13 @@ SHA-256 session per core (FIRST then LAST, on the highest context slots, the one
 reaches last) is submitted at once. A probe on the store (hce_top_public.vlt) gives the eclk
 cycle after the reset release at which the first slot became valid (a save completed) and the
 one at which the sweep ended; the first must come before the second (the figures are printed as
-INFO). Every digest is checked by the scoreboard, and every slot not used reads invalid."""
+INFO). Every digest is checked by the scoreboard, and every slot not used reads invalid. With
+fewer than 16 contexts (Secure-boot: 4 slots, 256 eclk of sweep) the sweep ends before software
+can get a job to the store; there the order of the two figures is printed, not checked (the
+unit bench dv/unit/ctx test_ctx_early covers requests during the sweep on both
+configurations)."""
+
+SHORT_SWEEP = 16 * 64  # eclk: a sweep shorter than this ends before any software request
 
 import random
 
@@ -39,7 +45,7 @@ class test_ctx_early(HceBaseTest):
 
         async def watch():
             n = 0
-            while "done" not in marks:
+            while "done" not in marks or "valid" not in marks:
                 await RisingEdge(dut.eclk)
                 n += 1
                 if int(dut.eresetn.value) == 0 or int(dut.aresetn.value) == 0:
@@ -48,7 +54,7 @@ class test_ctx_early(HceBaseTest):
                     continue
                 if "valid" not in marks and int(valid.value):
                     marks["valid"] = n
-                if int(sweep_done.value):
+                if "done" not in marks and int(sweep_done.value):
                     marks["done"] = n
         env.watchdog.paused = True
         w = cocotb.start_soon(watch())
@@ -67,7 +73,7 @@ class test_ctx_early(HceBaseTest):
         await self.run_seqs(seqs)
         await self.wait_done()
         for _ in range(200_000):
-            if "done" in marks:
+            if "done" in marks and "valid" in marks:
                 break
             await RisingEdge(dut.eclk)
         w.cancel()
@@ -76,7 +82,13 @@ class test_ctx_early(HceBaseTest):
                          "%d slots ended after %s eclk", first, nctx, done)
         if first is None or done is None:
             env.sb.error(f"no save seen ({first}) or the sweep never ended ({done})")
-        elif first >= done:
+        elif first >= done and nctx * 64 >= SHORT_SWEEP:
             env.sb.error(f"the first save completed after the sweep ({first} >= {done} eclk): "
                          f"the case of a request during the sweep did not run")
+        elif first >= done:
+            # Secure-boot: 4 slots are swept in 256 eclk, before software can have set up a
+            # queue and a job reached the store; the unit bench covers requests in the sweep.
+            self.logger.info("INFO: the sweep of %d slots (%d eclk) ends before the first "
+                             "request can reach the store; not reachable from software here",
+                             nctx, done)
         await check_ctx_valid(env, "after the early sessions")
