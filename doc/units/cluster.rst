@@ -337,7 +337,15 @@ beside the other lane's commands. So the other lane's next command waits for the
 a save or restore only: ``test_sr_hold`` (``make -C dv/unit/cluster_ctx``, random core drain
 of 0 to 6 cycles, store model with 4 cycles of delay and 80 % ready) measured the core held 10
 to 12 of 18 to 22 cycles of a SHA-256 save and 21 to 22 of 34 to 35 of a restore, 14 of 24 and
-24 of 33 for SHA-512, 38 of 48 and 39 of 48 for SHA3-256 (before: the whole operation). Requests leave from a 4-entry FIFO at one word per cycle; a core
+24 of 33 for SHA-512, 38 of 48 and 39 of 48 for SHA3-256 (before: the whole operation). At the
+top level, ``test_ctx_dual_lane`` (``make -C dv/top perf``; interleaved SHA-256 sessions over
+both lanes, every part restored and saved) measured, before and after the change: Secure-boot
+(4 sessions, 24 parts, one core) 178.1 and 176.0 eclk per part; Datacenter-RoT (18 sessions,
+108 parts, 4 cores) 46.5 and 47.2 eclk per part (185.8 and 188.7 per part per core). The
+figure does not improve: the core the engine now leaves earlier is taken by the other lane's
+single-lane blocks, so fewer blocks run paired (pairing rate 31.0 % before, 20.7 % after at
+Datacenter-RoT; 19.2 % and 11.5 % at Secure-boot), and a part's latency is dominated by its
+source read and the store's word rate, not by the core wait. Requests leave from a 4-entry FIFO at one word per cycle; a core
 read is registered in the core (one cycle) and formatted in the next cycle, so every path is
 a register-to-register stage. A save of a SHA-256 context with an empty partial block is 11
 WRITEs (8 state, 2 count, metadata), Keccak 28 plus the partial words and the check cycle. A
