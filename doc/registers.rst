@@ -353,9 +353,11 @@ RAS registers
      - CORR_CNT[r]
      - WC
      - 0x00000000
-     - RAM id r = 0..5 (read buffer, descriptor buffer, context store, key store, node stacks,
-       state-bank parity): [15:0] corrected events, [31:16] uncorrectable events; both
-       saturate at 0xFFFF; any write clears both
+     - RAM id r = 0..6 (read buffer, descriptor buffer, context store, key store, node stacks,
+       state-bank parity, midstate parity): [15:0] corrected events, [31:16] uncorrectable
+       events; both saturate at 0xFFFF; any write clears both. Midstate: a corrected event is
+       a reload of the midstate from the context store, an uncorrectable one a job ended
+       STATE_PARITY by the midstate check (cluster page, Midstate check)
    * - 0x460
      - INJECT
      - RW
@@ -364,14 +366,20 @@ RAS registers
        RAMs with one instance per core). Arm clears when the target reports that the flip was
        written; a write in the same cycle wins. Held on both sides: the bus-domain copy arms
        ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX``, ``RAM_KEY``, the
-       state-bank parity of the core in [9:8] (``RAM_STATE_BANK``) and the node stack of that
-       core (``RAM_NODE_STACK``); a read returns the copy of the side that holds the target
+       state-bank parity of the core in [9:8] (``RAM_STATE_BANK``), the midstate store of that
+       core (``RAM_MIDSTATE``) and the node stack of that core (``RAM_NODE_STACK``); a read returns the copy of the side that holds the target
        (see Forwarded ranges). Any other RAM id arms nothing.
    * - 0x464
      - INJECT_BITS
      - RW
      - 0x00000000
-     - [7:0] bit a, [15:8] bit b: code-word bit indexes (state bank: bit a = lane, bit b = bit)
+     - [7:0] bit a, [15:8] bit b: code-word bit indexes. State bank (``RAM_STATE_BANK``): bit
+       a = bank lane 0..24, bit b = data bit 0..63, flipped on the lane's next write. Midstate
+       (``RAM_MIDSTATE``): bit a = midstate word 0..24 (SHA-2 M0..M7 are words 0..7, a
+       Keccak midstate lane x + 5y is word x + 5y), bit b = data bit 0..63, flipped on the
+       word's next write (a midstate restore); a flip into the half a SHA-224/256 write does
+       not store is lost. For both, double also flips bit b ^ 32, so both parity groups (32-bit
+       halves) of the lane or word fail
    * - 0x468
      - SCRUB_CTRL
      - RW

@@ -46,6 +46,9 @@ Files
        answers, key beats to the padding unit, zeroize and key-ECC kills
    * - ``hce_cluster_status``
      - per-lane STATUS registers, the parity-retry rule and the parity event
+   * - ``hce_cluster_mid``
+     - midstate check of PASS_INIT_MID passes: reload from the context store, or the
+       STATE_PARITY end, and the midstate event
    * - ``hce_cluster_issue``
      - core-command register and grant (lane commands, lockstep CORE_BLOCK, the join wait of
        CHAIN/TREE passes), squeeze command register and order, block-order record, clear
@@ -109,6 +112,10 @@ Interface
        loaded (lane 0 first when both load together, lane 1 one cycle later); ``addr`` is the
        state-bank lane of the job's first report. A job that ends ST_RETRY reports no event:
        the dispatcher counts the corrected event when it issues the retry.
+   * - ``mid_evt_o``, ``mid_inj_i``, ``mid_inj_fired_o``
+     - midstate parity event (registered, ``corr`` for a reload, ``uncorr`` for a
+       STATE_PARITY end, ``addr`` the midstate word; Midstate check), injection into the
+       core's midstate store and its fired pulse (as ``par_inj_*``).
    * - ``ctx_req_valid_o``, ``ctx_req_ready_i``, ``ctx_req_o``, ``ctx_rsp_valid_i``,
        ``ctx_rsp_i``
      - context-store port (``hce_ctx_req_t`` / ``hce_ctx_rsp_t``, see Sessions): requests
@@ -194,9 +201,10 @@ lane control runs them in order (states START / PASS, ABSORB, OUTPUT):
    * - CHAIN, TREE
      - the sequencer reads the template (aux_len0 at aux_addr, ``to_cts``, no source read; the
        tree sequencer reads the leaves itself); per pass descriptor taken from
-       ``cts_ctrl_pass_o``: INIT (``mid`` for PASS_INIT_MID), the midstate restore for
-       PASS_INIT_RESTORE (``hce_ctx_lane_req_t.mid``, op OP_HASH), padding start (``rebase``
-       for PASS_INIT_MID, message from the chain or tree sequencer), blocks, one DIGEST: ``fb``
+       ``cts_ctrl_pass_o``: INIT (``mid`` for PASS_INIT_MID, SHA-2 and Keccak), the midstate
+       restore for PASS_INIT_RESTORE (``hce_ctx_lane_req_t.mid``, op OP_HASH; it also writes
+       the core's midstate store), padding start (``rebase`` for PASS_INIT_MID, message from
+       the chain or tree sequencer), blocks, one DIGEST: ``fb``
        with ``fb_bytes`` before the last pass, the job's output chunks in the last. No CORE_CLEAR
        between passes; the job clears after its last pass. A one-leaf TREE takes no pass: the
        tree sequencer sends the root (``cts_ctrl_done_o``) and the job ends without a core
@@ -367,6 +375,38 @@ the figure, move whenever an RTL change moves a cycle; the top-level test_chain_
 workload. The architecture budget is 72 eclk per paired step; it is missed (see Not in this
 build).
 
+Midstate check
+--------------
+
+Only the first pass of a CHAIN or TREE job reads its midstate from the context store
+(PASS_INIT_RESTORE); every later pass (PASS_INIT_MID, SHA-2 and Keccak) starts from the core's
+midstate store with CORE_INIT alone, so a job reads the store's slot once (one metadata, two
+count and 8 or 25 state READs). A reload adds one such restore.
+
+When a lane would take a PASS_INIT_MID descriptor (``hce_cluster_mid``), it looks at the core's
+registered midstate parity report of the lane (core page, Midstate):
+
+* clean: the pass runs as offered;
+* one group in error and no reload yet in this job: the lane takes the pass as
+  PASS_INIT_RESTORE: CORE_INIT without ``mid``, the padding start without ``rebase``, then the
+  midstate restore from the context store, which rewrites the midstate store, the state and
+  the padding lane's count. Nothing of the step had started, so the step runs once, from the
+  reloaded midstate. ``mid_evt_o`` sends one ``corr`` event (address: the word in error),
+  counted in CORR_CNT[RAM_MIDSTATE];
+* two or more groups in error, or a second midstate error in the same job (one reload was
+  already spent): the lane does not take the pass; the job ends ST_STATE_PARITY (kill priority
+  of a restore failure; never ST_RETRY, whatever the parity-retry rule counts), detail bits
+  1:0 the halves in error, bits 12:8 the lowest word in error, bit 14 (``DET_PAR_MID_BIT``)
+  set: the midstate, not the state bank. ``mid_evt_o`` sends one ``uncorr`` event. The
+  completion's error-log record names RAM_MIDSTATE with the word as its address.
+
+The report is read in the cycle the pass is taken; the midstate changes only in the lane's own
+restore and CORE_CLEAR, both done before that cycle. An upset between the check and the
+CORE_INIT's read reaches the state bank with the stored parity bit and is reported by the
+bank's lane parity on the step's first read of that lane: the state-bank parity rule applies
+(one group: ST_RETRY, the dispatcher runs the job again). The events of the two lanes leave
+``mid_evt_o`` lane 0 first, one per cycle.
+
 Kills: abort, poison, parity
 ----------------------------
 
@@ -403,6 +443,9 @@ poison, abort:
    * - restore failure
      - ST_CTX_INVALID / ST_CTX_ECC
      - the context slot
+   * - midstate parity (Midstate check)
+     - ST_STATE_PARITY
+     - bits 1:0 halves, bits 12:8 midstate word, bit 14 set
    * - chain or tree sequencer error
      - its status (ST_STACK_ECC)
      - its detail (node-stack word address)

@@ -25,8 +25,12 @@ Files
    * - ``hce_core_bank``
      - 25 x 64-bit state bank, next-value selection, lane parity, parity injection
    * - ``hce_core_hreg``
-     - SHA-2 chaining value H0..H7, the midstate register M0..M7 and the two
-       chaining-update adders
+     - SHA-2 chaining value H0..H7 and the two chaining-update adders; the start value of a
+       CORE_INIT (initial value or midstate)
+   * - ``hce_core_mid``
+     - midstate store: 25 x 64-bit words with two parity bits each (SHA-2 M0..M7 in words
+       0..7, a Keccak midstate in words 0..24), its parity check per job lane and its
+       injection
    * - ``hce_core_bbuf``
      - 21 x 64-bit block buffer written by the padding unit
    * - ``hce_sha2_round``
@@ -78,8 +82,8 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
        2k+1 in bits 63:32, the layout of the padding unit's pair write), so the cluster saves
        a partial block. ``st_chk_i`` (Keccak): parity check of lanes 0..20 (bit 0) and 21..24
        (bit 1) in that cycle, reported like any other read; a save read itself checks
-       nothing, so one upset is reported once. ``st_wr_mid_i`` (SHA-2, with ``st_wr_en_i``):
-       the word is also written into the midstate register M (see Midstate).
+       nothing, so one upset is reported once. ``st_wr_mid_i`` (with ``st_wr_en_i``, SHA-2 and
+       Keccak): the word is also written into the midstate store (see Midstate).
    * - ``busy_o``
      - a command is running or queued, or a chaining update is in progress.
    * - ``abort_i``
@@ -94,6 +98,9 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
        ``par_inj_fired_o``
      - lane parity, see below; ``par_inj_fired_o`` pulses (registered) in the cycle after
        the write that stored an injected flip.
+   * - ``mid_bad_o``, ``mid_multi_o``, ``mid_grp_o``, ``mid_word_o``, ``mid_inj_i``,
+       ``mid_inj_fired_o``
+     - midstate parity per job lane (registered levels) and its injection, see Midstate.
 
 Commands
 --------
@@ -108,8 +115,9 @@ Commands
      - 1
      - lanes in ``lane_mask`` take ``alg``. SHA-2: H and a..h of those lanes take the initial
        value (32-bit values in the lane's half, 64-bit values in both halves), or with ``mid``
-       the midstate register M of those halves; Keccak: all 25 lanes zero, rate taken from
-       ``alg`` (``mid`` is ignored).
+       the midstate words 0..7 of those halves; Keccak: all 25 lanes zero, or with ``mid`` the
+       25 midstate words; rate taken from ``alg``. With ``mid`` the bank takes the stored
+       parity bits of the midstate with the values (see Midstate).
    * - CORE_BLOCK
      - SHA-2 rounds + 4, Keccak 24
      - compress (SHA-2) or absorb and permute (Keccak) the block buffer.
@@ -243,27 +251,59 @@ module, since CORE_INIT loads all eight words in one cycle.
 Midstate
 --------
 
-A chain step or tree node hashes ``prefix || T`` from the prefix's cached chaining value. The
-core keeps that value in the midstate register M: eight 64-bit words beside H0..H7
-(``hce_core_hreg``), each in two 32-bit halves with their own write enables, so the two
-SHA-224/256 lanes hold two midstates in their halves. M is written only by a restore write
-with ``st_wr_mid_i`` (the save/restore engine sets it for a midstate restore, with
-``hce_ctx_lane_req_t.mid``), which writes H, the working variable and M in the same cycle, and
-zeroed by CORE_CLEAR of its halves. A chaining update, a CORE_INIT and a restore write without
-``st_wr_mid_i`` leave it alone. A SHA-2 CORE_INIT with ``mid`` loads H and a..h of its halves
-from M instead of the initial-value table: the start value of H and of a..h is one 2:1 select
-of M and the table, on the same path as the table (registered pre-add and bank inputs after
-it). So the first pass of a chain restores the midstate once and every later pass starts from
-M with CORE_INIT alone; a Keccak midstate is not kept (25 words; the cluster restores it from
-the context store for every pass).
+A chain step or tree node hashes ``prefix || T`` from the prefix's cached state. The core keeps
+that state in the midstate store ``hce_core_mid`` beside the state bank: 25 words of 64 bits,
+each in two 32-bit halves with their own write enables and one parity bit per half (50 parity
+groups, as the bank's lanes). A SHA-2 midstate M0..M7 uses words 0..7 (the two SHA-224/256
+lanes keep two midstates in the halves of those words); a Keccak midstate uses all 25 words.
+One store serves both: a Keccak or 64-bit SHA-2 job holds the whole core, so no SHA-224/256
+midstate of the other lane can be live beside it.
+
+Writes. The store is written only by a restore write with ``st_wr_mid_i`` (the save/restore
+engine sets it for a midstate restore, ``hce_ctx_lane_req_t.mid``, SHA-2 and Keccak alike),
+which writes the bank (SHA-2: H and the working variable; Keccak: the lane) and the midstate
+word in the same cycle, and by CORE_CLEAR of its halves (every word). Parity is generated from
+the written value. The write also records what the store holds (SHA-224/256 halves, 64-bit
+SHA-2 or Keccak) from the core's mode: the restore follows the pass's CORE_INIT, which set the
+mode. A chaining update, a Keccak round, a CORE_INIT and a restore write without
+``st_wr_mid_i`` leave the store alone.
+
+Start of a pass. A CORE_INIT with ``mid`` loads, in one cycle, H and a..h of its halves from
+words 0..7 (SHA-2: the start value is one 2:1 select of the store and the initial-value table,
+on the same path as the table) or all 25 bank lanes from the 25 words (Keccak: the select sits
+on the CORE_INIT input of the bank's next-value mux, not on the round path). The bank lanes
+loaded from the store take the store's parity bits, not parity generated from the value: an
+upset of a midstate word that happened after the cluster's check (below) is still a parity
+mismatch in the bank and is reported on the first read of that lane by the step (Lane parity).
+So the first pass of a chain or tree restores the midstate once and every later pass starts
+from the store with CORE_INIT alone, for SHA-2 and Keccak.
+
+Parity check. Every cycle the store compares the parity of each stored half with its parity
+bit and reports per job lane, registered (``mid_bad_o``, ``mid_multi_o``, ``mid_grp_o``,
+``mid_word_o``): for a SHA-224/256 store lane l owns half l of words 0..7; for a 64-bit SHA-2
+store lane 0 owns both halves of words 0..7; for a Keccak store lane 0 owns both halves of all
+25 words. ``mid_multi_o`` is two or more groups in error (both halves of a word, or two
+words), ``mid_word_o`` the lowest word in error, ``mid_grp_o`` the halves in error. The report
+is a level, valid one cycle after the last write; the cluster reads it before it starts a
+pass from the store (cluster page, "Midstate check").
+
+Injection. ``mid_inj_i`` (``hce_ecc_inj_t``, the engine copy of INJECT with ``RAM_MIDSTATE``
+and the core field) flips stored data bits on the next write of word ``bit_a`` (0..24) after
+arm rises: bit ``bit_b`` (0..63), and with ``dbl`` also bit ``bit_b ^ 32`` (the other half, so
+both parity groups of the word fail). It fires once per arm; ``mid_inj_fired_o`` pulses in the
+cycle after the write. A flip into a half that the write does not store (the other lane's half
+of a SHA-224/256 write) is lost, and the injection still counts as fired. The parity stored
+with the word is that of the value before the flip.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
 ``mid`` and the step's blocks (the padding counts the prefix) and compares every digest with
 hashlib over ``prefix || message``; it checks that a restore write without ``st_wr_mid_i``, an
 IV job in between and the chaining updates leave M alone, that two lanes in lockstep start from
-their own midstates, that CORE_CLEAR of one half zeroes that half of M only, and that a Keccak
-CORE_INIT ignores ``mid``.
+their own midstates and that CORE_CLEAR of one half zeroes that half of M only; for SHA3-256 and
+SHAKE256 it restores a Keccak midstate of one and two rate blocks and runs passes of CORE_INIT
+with ``mid`` and one block, checked against hashlib. The midstate parity (check, injection,
+parity carried into the bank) is tested at the top level (``test_midstate_parity``).
 
 Lane parity
 -----------

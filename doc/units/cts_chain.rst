@@ -37,8 +37,10 @@ Interface
        byte 0, zero above ``nbytes``, ``last`` on the final word. Ready only while the
        template loads.
    * - ``cts_ctrl_pass_valid_o``, ``ctrl_cts_pass_ready_i``, ``cts_ctrl_pass_o``
-     - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0 and for every
-       step of a Keccak algorithm, PASS_INIT_MID for the SHA-2 steps after the first;
+     - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0, PASS_INIT_MID
+       for every later step (SHA-2 and Keccak: the core's midstate store holds the restored
+       midstate; the cluster turns a PASS_INIT_MID into a restore when that store fails its
+       parity check, cluster page, Midstate check);
        ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len.
        Offered once the previous step's message has been sent (its last word transferred),
        while that step's feedback may still be due; the controller takes it only after the

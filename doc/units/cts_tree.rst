@@ -90,8 +90,8 @@ stack from the top. With ``n`` leaves there are ``n - 1`` passes and at most
 * After a pass's feedback the next step is decided with it: when the parent combines at once
   with the on-chip entry below it, the pass is offered in the next cycle; every other step
   goes through the one-cycle decision.
-* Pass descriptor: ``init`` = ``PASS_INIT_RESTORE`` for the first pass and every pass of a
-  Keccak algorithm, ``PASS_INIT_MID`` otherwise; ``last`` when every leaf is pushed and the
+* Pass descriptor: ``init`` = ``PASS_INIT_RESTORE`` for the first pass, ``PASS_INIT_MID``
+  otherwise (SHA-2 and Keccak; cluster page, Midstate check); ``last`` when every leaf is pushed and the
   depth is 2; ``fb_bytes`` = node_len; ``msg_len`` = the template length. A pass is offered
   only once the previous pass's feedback is written (the contract's order) and the previous
   message has left.
