@@ -386,7 +386,7 @@ first table are from ``ENG_REG_BASE`` (0x800).
      - RAS events lost at a full source FIFO of the RAS event collector: [23:0] count
        (saturates), [30:24] sticky, one bit per source (24 + c: state-bank parity of core c,
        28: context store, 29: context-store scrub reports, 30: parity retries), [31] sticky
-       for any key-store or node-stack source; a write clears the count and every sticky bit
+       for any key-store, node-stack or midstate source; a write clears the count and every sticky bit
        (an event in that cycle counts as the first)
    * - 0x28
      - TREE_LIMIT
@@ -485,7 +485,8 @@ RAS events
 
 Sources are numbered 0..3 state-bank parity of core c, 4 context store, 5 its scrub reports,
 6 parity retries, 7 key store, 8 its scrub reports, 9..12 node stack of core c, 13..16 their
-scrub reports (``3 * MAX_CORES + 5`` sources, one ``drop_o`` bit each).
+scrub reports, 17..20 midstate parity events of core c (RAM_MIDSTATE; ``4 * MAX_CORES + 5``
+sources, one ``drop_o`` bit each).
 
 Every event is kept: each source has its own FIFO (``hce_sync_fifo``, ``SRC_DEPTH`` = 4
 entries), and a round robin among the FIFO heads feeds the skid buffer, one event per cycle.

@@ -4,46 +4,57 @@
 //            range (a schedule-word pair write in one half), parity reports naming a group
 //            and a bank lane (both halves in error count as two groups), and mutually
 //            exclusive state-bank sources (the window R0..R15 and the working variables
-//            R16..R23 each take at most one source per cycle).
+//            R16..R23 each take at most one source per cycle); midstate reports naming a group
+//            and a word like the parity reports, a CORE_INIT with mid loading every lane it
+//            writes from the midstate store.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_core_chk
   import hce_pkg::*;
 (
-    input logic                                           clk_i,          // eclk
-    input logic                                           rst_ni,         // eclk reset, active low
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // eclk reset, active low
     // Command
-    input logic                                           cmd_valid_i,    // command offered
-    input logic                                           cmd_ready_i,    // command accepted
-    input hce_core_cmd_t                                  cmd_i,          // command
-    input logic                                           busy_i,         // core busy
+    input logic cmd_valid_i,  // command offered
+    input logic cmd_ready_i,  // command accepted
+    input hce_core_cmd_t cmd_i,  // command
+    input logic busy_i,  // core busy
     // Block buffer
-    input logic                                           bb_wr_valid_i,  // word write
-    input logic          [          4:0]                  bb_wr_idx_i,    // word index
-    input logic          [    LANES-1:0]                  bb_wr_mask_i,   // half mask
+    input logic bb_wr_valid_i,  // word write
+    input logic [4:0] bb_wr_idx_i,  // word index
+    input logic [LANES-1:0] bb_wr_mask_i,  // half mask
     // Digest copy
-    input logic                                           dig_valid_i,    // digest offered
-    input logic                                           dig_ready_i,    // digest taken
-    input logic          [BLK_WORDS-1:0][     WORD_W-1:0] dig_words_i,    // digest words
+    input logic dig_valid_i,  // digest offered
+    input logic dig_ready_i,  // digest taken
+    input logic [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,  // digest words
     // Save/restore
-    input logic                                           st_rd_en_i,     // save read
-    input logic                                           st_wr_en_i,     // restore write
+    input logic st_rd_en_i,  // save read
+    input logic st_wr_en_i,  // restore write
     // Parity
-    input logic          [    LANES-1:0]                  par_err_i,      // parity report
-    input logic          [    LANES-1:0][            1:0] par_grp_i,      // groups in error
-    input logic          [    LANES-1:0][STATE_IDX_W-1:0] par_lane_i,     // lowest lane in error
-    input logic          [    LANES-1:0]                  par_multi_i,    // two or more groups
+    input logic [LANES-1:0] par_err_i,  // parity report
+    input logic [LANES-1:0][1:0] par_grp_i,  // groups in error
+    input logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_i,  // lowest lane in error
+    input logic [LANES-1:0] par_multi_i,  // two or more groups
+    // Midstate parity
+    input logic [LANES-1:0] mid_bad_i,  // midstate error
+    input logic [LANES-1:0][1:0] mid_grp_i,  // groups in error
+    input logic [LANES-1:0][STATE_IDX_W-1:0] mid_word_i,  // lowest word
+    input logic [LANES-1:0] mid_multi_i,  // two or more groups
+    input logic init_mid_i,  // CORE_INIT with mid
+    input logic par_inj_fired_i,  // bank flip stored
+    input logic [STATE_WORDS-1:0][WORD_W-1:0] bank_lane_i,  // bank lanes
+    input logic [STATE_WORDS-1:0][WORD_W-1:0] mid_words_i,  // midstate words
     // State-bank sources
-    input logic                                           clear_i,        // CORE_CLEAR
-    input logic                                           init_sha_i,     // SHA-2 IV load
-    input logic                                           init_kec_i,     // Keccak zero
-    input logic                                           st_wr_sha_i,    // restore into a..h
-    input logic                                           st_wr_kec_i,    // restore into a lane
-    input logic                                           sha_load_i,     // window load
-    input logic                                           sha_step_i,     // window shift
-    input logic                                           sha_round_i,    // SHA-2 round
-    input logic                                           chain_step_i,   // chaining step
-    input logic                                           kec_round_i     // Keccak round
+    input logic clear_i,  // CORE_CLEAR
+    input logic init_sha_i,  // SHA-2 IV load
+    input logic init_kec_i,  // Keccak zero
+    input logic st_wr_sha_i,  // restore into a..h
+    input logic st_wr_kec_i,  // restore into a lane
+    input logic sha_load_i,  // window load
+    input logic sha_step_i,  // window shift
+    input logic sha_round_i,  // SHA-2 round
+    input logic chain_step_i,  // chaining step
+    input logic kec_round_i  // Keccak round
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -135,6 +146,33 @@ module hce_core_chk
         (par_grp_i[l] == 2'b11) |-> par_multi_i[l])
     else $error("hce_core_chk: both halves in error not reported as two groups");
   end
+
+  // A midstate report names at least one group and a word of the store; a silent lane names
+  // neither.
+  for (genvar l = 0; l < LANES; l++) begin : gen_mid
+    a_mid_grp :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) mid_bad_i[l] == (mid_grp_i[l] != 2'b00))
+    else $error("hce_core_chk: midstate report and group bits disagree");
+
+    a_mid_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mid_bad_i[l] ? (mid_word_i[l] < STATE_IDX_W'(STATE_WORDS)) : (mid_word_i[l] == '0))
+    else $error("hce_core_chk: midstate report names no word, or a silent lane names one");
+
+    a_mid_multi :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!mid_multi_i[l] || mid_bad_i[l]) && ((mid_grp_i[l] != 2'b11) || mid_multi_i[l]))
+    else $error("hce_core_chk: midstate multi-group flag inconsistent with its groups");
+  end
+
+  // A Keccak CORE_INIT with mid loads every lane from the store (SHA-2: a..h through the IV
+  // path, checked by the unit benches' digests); a state-bank injection may take that write.
+  a_mid_kec_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (init_mid_i && init_kec_i) |=> (bank_lane_i == $past(
+      mid_words_i
+  )) || par_inj_fired_i)
+  else $error("hce_core_chk: Keccak CORE_INIT with mid did not load the midstate");
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.
   a_kec_sha_excl :

@@ -54,7 +54,7 @@ module hce_disp_chk
     input logic sts_ready_i,  // word taken
     input logic [JOB_ID_W-1:0] sts_job_id_i,  // its job id
     // RAS event collector
-    input logic [3*hce_pkg::MAX_CORES+4:0] ras_drop_i  // event lost, per source
+    input logic [4*hce_pkg::MAX_CORES+4:0] ras_drop_i  // event lost, per source
 );
 
   localparam int unsigned NumTgt = NUM_CORES * LANES;

@@ -134,7 +134,7 @@ REG_ERRLOG_DATA1 = 0x408
 REG_ERRLOG_DATA2 = 0x40C
 REG_ERRLOG_POP = 0x410
 REG_CORR_CNT_BASE = 0x420
-NUM_RAM_IDS = 6
+NUM_RAM_IDS = 7
 REG_INJECT = 0x460
 REG_INJECT_BITS = 0x464
 REG_SCRUB_CTRL = 0x468
@@ -443,10 +443,11 @@ RAM_CTX = 2
 RAM_KEY = 3
 RAM_NODE_STACK = 4
 RAM_STATE_BANK = 5
+RAM_MIDSTATE = 6             # CHAIN/TREE midstate store parity, one per core
 RAM_NONE = 0xF               # error-log RAM id of an error that is not a RAM error
 RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
             RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
-            RAM_STATE_BANK: "state-bank parity"}
+            RAM_STATE_BANK: "state-bank parity", RAM_MIDSTATE: "midstate parity"}
 INJ_DBL = 1 << 4
 INJ_ARM = 1 << 5
 INJ_CORE_LSB = 8
@@ -455,6 +456,7 @@ CNT_MAX = 0xFFFF
 DET_PAR_GRP_LSB = 0
 DET_PAR_LANE_LSB = 8
 DET_PAR_SINGLE_BIT = 15
+DET_PAR_MID_BIT = 14         # STATE_PARITY from the midstate check, not the state bank
 REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
 REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
 REG_ERR_CAUSE_EN = 0x050     # causes that set INTR_RAW[16]
@@ -1058,6 +1060,8 @@ class HceTlm:
         if rec["tag"] != cpl.tag:
             errs.append(f"tag 0x{rec['tag']:08x} differs from the record's 0x{cpl.tag:08x}")
         want_ram = self.ERRLOG_RAM.get(cpl.status, RAM_NONE)
+        if cpl.status == ST_STATE_PARITY and (cpl.detail >> DET_PAR_MID_BIT) & 1:
+            want_ram = RAM_MIDSTATE
         if rec["ram"] != want_ram:
             errs.append(f"RAM id 0x{rec['ram']:x} != 0x{want_ram:x}")
         if rec.get("no_job"):

@@ -47,6 +47,10 @@ module hce_cluster
     output hce_ecc_evt_t                                par_evt_o,            // parity event
     input  hce_ecc_inj_t                                par_inj_i,            // parity injection
     output logic                                        par_inj_fired_o,      // injection applied
+    // Midstate parity
+    output hce_ecc_evt_t                                mid_evt_o,            // midstate event
+    input  hce_ecc_inj_t                                mid_inj_i,            // its injection
+    output logic                                        mid_inj_fired_o,      // injection applied
     // Context store
     output logic                                        ctx_req_valid_o,      // request offered
     input  logic                                        ctx_req_ready_i,      // request taken
@@ -204,6 +208,10 @@ module hce_cluster
   logic              [      LANES-1:0][            1:0] core_ctrl_par_grp;
   logic              [      LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane;
   logic              [      LANES-1:0]                  core_ctrl_par_multi;
+  logic              [      LANES-1:0]                  core_ctrl_mid_bad;
+  logic              [      LANES-1:0]                  core_ctrl_mid_multi;
+  logic              [      LANES-1:0][            1:0] core_ctrl_mid_grp;
+  logic              [      LANES-1:0][STATE_IDX_W-1:0] core_ctrl_mid_word;
   // Core <-> squeeze
   logic                                                 core_sqz_dig_valid;
   logic                                                 sqz_core_dig_ready;
@@ -540,6 +548,11 @@ module hce_cluster
       .core_ctrl_par_lane_i   (core_ctrl_par_lane),
       .core_ctrl_par_multi_i  (core_ctrl_par_multi),
       .par_evt_o              (par_evt_o),
+      .core_ctrl_mid_bad_i    (core_ctrl_mid_bad),
+      .core_ctrl_mid_multi_i  (core_ctrl_mid_multi),
+      .core_ctrl_mid_grp_i    (core_ctrl_mid_grp),
+      .core_ctrl_mid_word_i   (core_ctrl_mid_word),
+      .mid_evt_o              (mid_evt_o),
       .ctrl_out_status_valid_o(ctrl_out_status_valid),
       .out_ctrl_status_ready_i(out_ctrl_status_ready),
       .ctrl_out_status_o      (ctrl_out_status)
@@ -643,7 +656,13 @@ module hce_cluster
       .par_lane_o       (core_ctrl_par_lane),
       .par_multi_o      (core_ctrl_par_multi),
       .par_inj_i        (par_inj_i),
-      .par_inj_fired_o  (par_inj_fired_o)
+      .par_inj_fired_o  (par_inj_fired_o),
+      .mid_bad_o        (core_ctrl_mid_bad),
+      .mid_multi_o      (core_ctrl_mid_multi),
+      .mid_grp_o        (core_ctrl_mid_grp),
+      .mid_word_o       (core_ctrl_mid_word),
+      .mid_inj_i        (mid_inj_i),
+      .mid_inj_fired_o  (mid_inj_fired_o)
   );
 
   hce_squeeze u_squeeze (

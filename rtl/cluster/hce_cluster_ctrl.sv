@@ -2,7 +2,7 @@
 // Function : accepts jobs per lane (hce_cluster_dec gives the lane rule), starts the sequencer,
 //            the padding unit and the chain and tree sequencer, and runs each lane's job as a
 //            series of passes: a pass is CORE_INIT (IV, restore of a session context or of a
-//            CHAIN/TREE midstate, or the SHA-2 midstate register), blocks, then its DIGESTs:
+//            CHAIN/TREE midstate, or the core's midstate store), blocks, then its DIGESTs:
 //            output chunks (CORE_PERMUTE between XOF chunks) or one feedback DIGEST whose words
 //            go back to the chain and tree sequencer. HASH has one pass; HMAC and KMAC wait for
 //            the key store's answer first, a final HMAC part runs the outer pass on its inner
@@ -105,6 +105,12 @@ module hce_cluster_ctrl
     input  logic              [   LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane_i,     // lane
     input  logic              [   LANES-1:0]                  core_ctrl_par_multi_i,    // multi
     output hce_ecc_evt_t                                      par_evt_o,                // event
+    // Core midstate parity report (registered levels) and the midstate event
+    input  logic              [   LANES-1:0]                  core_ctrl_mid_bad_i,      // error
+    input  logic              [   LANES-1:0]                  core_ctrl_mid_multi_i,    // 2+ grp
+    input  logic              [   LANES-1:0][            1:0] core_ctrl_mid_grp_i,      // halves
+    input  logic              [   LANES-1:0][STATE_IDX_W-1:0] core_ctrl_mid_word_i,     // word
+    output hce_ecc_evt_t                                      mid_evt_o,                // event
     // Status words to the output mux, one register per lane
     output logic              [   LANES-1:0]                  ctrl_out_status_valid_o,  // offered
     input  logic              [   LANES-1:0]                  out_ctrl_status_ready_i,  // taken
@@ -178,7 +184,7 @@ module hce_cluster_ctrl
   logic [LANES-1:0] cts_q;  // the job uses the chain and tree sequencer
   logic [LANES-1:0] outer_q;  // HMAC: the lane starts the outer pass
   logic [LANES-1:0] src_cts_q;  // the padding unit takes the lane's message from the cts
-  logic [LANES-1:0] mid_q;  // CORE_INIT from the SHA-2 midstate register
+  logic [LANES-1:0] mid_q;  // CORE_INIT from the midstate store
   logic [LANES-1:0] fb_pass_q;  // the pass's DIGEST feeds back to the cts
   logic [LANES-1:0] sqz_used;  // squeeze part: the saved block is used up
   logic [LANES-1:0] rem_more;
@@ -293,7 +299,7 @@ module hce_cluster_ctrl
     assign start_want[l] = (ls_q[l] == LS_START) && !kill_q[l] && !key_wait_q[l] &&
         !sqz_job_q[l] && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
     assign pass_want[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
-        pad_ctrl_idle_i[l] && !lane_untaken_i[l];
+        pad_ctrl_idle_i[l] && !lane_untaken_i[l] && !mid_kill[l];
   end
 
   // Lane 0 first: the lowest lane that wants a start.
@@ -315,15 +321,54 @@ module hce_cluster_ctrl
   end
 
   // -----------------------------------------------------------------------------------------
+  // Midstate check of PASS_INIT_MID passes: a pass whose midstate fails its parity check once
+  // is taken as a restore pass (pass_eff); a second failure or two groups end the job.
+  // -----------------------------------------------------------------------------------------
+  logic [LANES-1:0] pass_mid;
+  logic [LANES-1:0] mid_reload;
+  logic [LANES-1:0] mid_kill;
+  logic [LANES-1:0][15:0] mid_detail;
+  hce_cts_pass_t [LANES-1:0] pass_eff;
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_mid
+    assign pass_mid[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
+        (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
+    always_comb begin
+      pass_eff[l] = cts_ctrl_pass_i[l];
+      if (mid_reload[l]) begin
+        pass_eff[l].init = PASS_INIT_RESTORE;
+      end
+    end
+  end
+
+  hce_cluster_mid u_mid (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lane_accept_i   (lane_accept),
+      .lane_pass_mid_i (pass_mid),
+      .lane_pass_gnt_i (pass_gnt),
+      .lane_kill_evt_i (kill_evt),
+      .core_mid_bad_i  (core_ctrl_mid_bad_i),
+      .core_mid_multi_i(core_ctrl_mid_multi_i),
+      .core_mid_grp_i  (core_ctrl_mid_grp_i),
+      .core_mid_word_i (core_ctrl_mid_word_i),
+      .reload_o        (mid_reload),
+      .kill_o          (mid_kill),
+      .detail_o        (mid_detail),
+      .mid_evt_o       (mid_evt_o)
+  );
+
+  // -----------------------------------------------------------------------------------------
   // Kill events (the first one sets the status)
   // -----------------------------------------------------------------------------------------
   for (genvar l = 0; l < LANES; l++) begin : gen_ctx_err
     // A restore that failed, or a resident job whose kept context does not match.
-    assign ctx_err[l] = (ls_q[l] == LS_ABSORB) && (res_bad_q[l] || (ctx_lane_done_i[l] &&
-        !rst_done_q[l] && (ctx_lane_res_i != CTX_RES_OK)));
-    assign ctx_status[l] = (!res_bad_q[l] && (ctx_lane_res_i == CTX_RES_ECC)) ? ST_CTX_ECC :
-        ST_CTX_INVALID;
-    assign ctx_detail[l] = 16'(slot_q[l]);
+    // A midstate that fails its check ends the job in LS_PASS with the same priority.
+    assign ctx_err[l] = mid_kill[l] || ((ls_q[l] == LS_ABSORB) && (res_bad_q[l] ||
+        (ctx_lane_done_i[l] && !rst_done_q[l] && (ctx_lane_res_i != CTX_RES_OK))));
+    assign ctx_status[l] = mid_kill[l] ? ST_STATE_PARITY :
+        (!res_bad_q[l] && (ctx_lane_res_i == CTX_RES_ECC)) ? ST_CTX_ECC : ST_CTX_INVALID;
+    assign ctx_detail[l] = mid_kill[l] ? mid_detail[l] : 16'(slot_q[l]);
   end
 
   hce_cluster_kill u_kill (
@@ -598,7 +643,7 @@ module hce_cluster_ctrl
           // Each pass starts with its own CORE_INIT (and restore when asked).
           if (pass_gnt[l]) begin
             init_done_q[l] <= 1'b0;
-            rst_done_q[l]  <= (cts_ctrl_pass_i[l].init != PASS_INIT_RESTORE);
+            rst_done_q[l]  <= (pass_eff[l].init != PASS_INIT_RESTORE);
           end
           // The HMAC outer pass starts from the initial value.
           if (to_outer[l]) begin
@@ -681,7 +726,7 @@ module hce_cluster_ctrl
       .lane_pass_gnt_i   (pass_gnt),
       .lane_rst_ok_i     (rst_ok),
       .lane_save_ok_i    (save_ok),
-      .cts_ctrl_pass_i   (cts_ctrl_pass_i),
+      .cts_ctrl_pass_i   (pass_eff),
       .key_ok_i          (key_ok),
       .key_ctrl_rsp_len_i(key_ctrl_rsp_len_i),
       .key_ctrl_rsp_gen_i(key_ctrl_rsp_gen_i),

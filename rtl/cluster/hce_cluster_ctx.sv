@@ -501,7 +501,7 @@ module hce_cluster_ctx
   assign ctx_core_wr_idx_o  = ridx_q;
   assign ctx_core_wr_half_o = sha256 ? (LANES'(1) << lane_q) : '1;
   assign ctx_core_wr_data_o = sha256 ? {2{r_q.rdata[HALF_W-1:0]}} : r_q.rdata;
-  assign ctx_core_wr_mid_o  = lr_q.mid && !keccak;
+  assign ctx_core_wr_mid_o  = lr_q.mid;
 
   always_comb begin
     ctx_pad_rs_valid_o  = 1'b0;

@@ -111,7 +111,7 @@ module hce_cluster_lane
   logic [LANES-1:0][7:0] avail_q;  // rate - skip
   logic [LANES-1:0][7:0] pos_q;  // squeeze position after the last DIGEST
   // Current pass
-  logic [LANES-1:0] mid_q;  // CORE_INIT from the SHA-2 midstate register
+  logic [LANES-1:0] mid_q;  // CORE_INIT from the midstate store
   logic [LANES-1:0] fb_pass_q;  // the pass's DIGEST feeds back to the cts
   logic [LANES-1:0][7:0] fb_len_q;  // ... bytes
   logic [LANES-1:0] rem_more;

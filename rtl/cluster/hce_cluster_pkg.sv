@@ -73,7 +73,7 @@ package hce_cluster_pkg;
     logic [LEN_W+2:0]       kmac_l;     // L in bits (8 * out_len; 0 for KMACXOF)
     logic                   rebase;     // start from the lane's base byte count (the count of
                                         // its last PAD_RS_CNT restore), empty partial block:
-                                        // a CHAIN or TREE pass after the first, SHA-2 midstate
+                                        // a CHAIN or TREE pass after the first (midstate store)
   } hce_pad_job_t;
 
   // Restore write of the save/restore engine into one padding lane.
@@ -110,8 +110,8 @@ package hce_cluster_pkg;
     logic [7:0]            sqz_pos;   // save, squeeze phase: bytes of the block output
     logic                  plain;     // save: cSHAKE with empty N and S
     logic                  mid;       // restore of a CHAIN/TREE midstate: part_bytes must be 0
-                                      // (else CTX_RES_INVALID); SHA-2 state words also written
-                                      // into the core's midstate register (st_wr_mid)
+                                      // (else CTX_RES_INVALID); the state words are also
+                                      // written into the core's midstate store (st_wr_mid)
     logic [7:0]            key_slot;  // save: metadata key_slot; restore (MAC): expected
     logic [7:0]            key_gen;   // save: metadata key_gen; restore (MAC): expected
     logic                  key_chk;   // restore: compare key_slot and key_gen (HMAC, KMAC)
@@ -167,7 +167,7 @@ package hce_cluster_pkg;
   typedef enum logic [1:0] {
     PASS_INIT_IV      = 2'd0,  // CORE_INIT, byte count 0 (HMAC outer pass)
     PASS_INIT_RESTORE = 2'd1,  // CORE_INIT, restore of the midstate context (mid = 1)
-    PASS_INIT_MID     = 2'd2   // SHA-2: CORE_INIT with mid = 1 and a rebase padding start
+    PASS_INIT_MID     = 2'd2   // CORE_INIT with mid = 1 and a rebase padding start
   } hce_pass_init_e;
 
   // One pass (a chain step or a tree node): sequencer -> controller, valid/ready. The

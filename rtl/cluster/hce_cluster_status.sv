@@ -91,7 +91,8 @@ module hce_cluster_status
     always_comb begin
       final_status[l] = lane_status_i[l];
       final_detail[l] = lane_detail_i[l];
-      if (lane_status_i[l] == ST_STATE_PARITY) begin
+      // A midstate end (DET_PAR_MID_BIT, hce_cluster_mid) keeps its own status and detail.
+      if ((lane_status_i[l] == ST_STATE_PARITY) && !lane_detail_i[l][DET_PAR_MID_BIT]) begin
         final_status[l] = par_final_retry[l] ? ST_RETRY : ST_STATE_PARITY;
         final_detail[l] = '0;
         final_detail[l][DET_PAR_GRP_LSB+:2] = par_acc_q[l];

@@ -71,7 +71,6 @@ module hce_cts_chain
   hce_cts_state_e st_q;
   hce_cts_state_e st_d;
   logic hmac_q;
-  logic keccak_q;
   logic first_q;  // pass 0 not yet taken
   logic [7:0] left_q;  // passes after the current one
   // Job fields (loaded by the start pulse)
@@ -166,18 +165,16 @@ module hce_cts_chain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_q     <= S_IDLE;
-      hmac_q   <= 1'b0;
-      keccak_q <= 1'b0;
-      first_q  <= 1'b0;
-      left_q   <= '0;
+      st_q    <= S_IDLE;
+      hmac_q  <= 1'b0;
+      first_q <= 1'b0;
+      left_q  <= '0;
     end else begin
       st_q <= st_d;
       if (ctrl_cts_start_i) begin
-        hmac_q   <= (ctrl_cts_job_i.op == OP_HMAC);
-        keccak_q <= alg_is_keccak(ctrl_cts_job_i.alg);
-        first_q  <= 1'b1;
-        left_q   <= (ctrl_cts_job_i.op == OP_HMAC) ? 8'd0 : (prm.steps - 8'd1);
+        hmac_q  <= (ctrl_cts_job_i.op == OP_HMAC);
+        first_q <= 1'b1;
+        left_q  <= (ctrl_cts_job_i.op == OP_HMAC) ? 8'd0 : (prm.steps - 8'd1);
       end else begin
         if (pass_take) begin
           first_q <= 1'b0;
@@ -422,7 +419,7 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   always_comb begin
     cts_ctrl_pass_o          = '0;
-    cts_ctrl_pass_o.init     = (keccak_q || first_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    cts_ctrl_pass_o.init     = first_q ? PASS_INIT_RESTORE : PASS_INIT_MID;
     cts_ctrl_pass_o.last     = (left_q == '0);
     cts_ctrl_pass_o.fb_bytes = fb_len_q;
     cts_ctrl_pass_o.msg_len  = msg_len_q;

@@ -96,7 +96,6 @@ module hce_cts_tree
   // Job registers
   hce_tree_params_t tp;
   logic [JOB_ID_W-1:0] job_id_q;
-  logic keccak_q;
   logic [7:0] tmpl_len_q;
   logic [7:0] node_len_q;
   logic [7:0] child_off_q;
@@ -220,7 +219,6 @@ module hce_cts_tree
   always_ff @(posedge clk_i) begin
     if (ctrl_cts_start_i) begin
       job_id_q     <= ctrl_cts_job_i.job_id;
-      keccak_q     <= alg_is_keccak(ctrl_cts_job_i.alg);
       tmpl_len_q   <= ctrl_cts_job_i.tmpl_len[7:0];
       node_len_q   <= tp.node_len;
       child_off_q  <= tp.child_off;
@@ -285,7 +283,7 @@ module hce_cts_tree
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     cts_ctrl_pass_o          = '0;
-    cts_ctrl_pass_o.init     = (pass_first || keccak_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    cts_ctrl_pass_o.init     = pass_first ? PASS_INIT_RESTORE : PASS_INIT_MID;
     cts_ctrl_pass_o.last     = pass_last;
     cts_ctrl_pass_o.fb_bytes = node_len_q;
     cts_ctrl_pass_o.msg_len  = 16'(tmpl_len_q);

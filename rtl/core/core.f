@@ -3,6 +3,7 @@ hce_core_rom.sv
 hce_core_bbuf.sv
 hce_core_bank.sv
 hce_core_hreg.sv
+hce_core_mid.sv
 hce_core_ctrl.sv
 hce_sha2_round.sv
 hce_sha2_sched.sv

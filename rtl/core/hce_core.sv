@@ -6,14 +6,16 @@
 //            padding unit while the current block runs. CORE_DIGEST copies H0..H7 (SHA-2) or
 //            rate lanes 0..20 (Keccak) to the squeeze unit; the save/restore port reads and
 //            writes H0..H7 or the 25 lanes (and reads block-buffer words, checks the Keccak
-//            lanes' parity) while the core is idle, in the mode of the last command; a SHA-2
-//            restore write with st_wr_mid_i also loads the midstate register M, from which a
-//            CORE_INIT with mid starts H and a..h (chain and tree steps).
+//            lanes' parity) while the core is idle, in the mode of the last command; a restore
+//            write with st_wr_mid_i also loads the midstate store (parity per half, checked
+//            per job lane on mid_*_o), from which a CORE_INIT with mid starts H and a..h or
+//            the 25 Keccak lanes in one cycle (chain and tree steps).
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
 //            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
 //            cycles after its start (window load, pre-add), the chaining update follows.
 //            st_rd_data_o one cycle after st_rd_en_i; the parity report (par_err_o with its
-//            groups, lowest bank lane and multi-group flag) one cycle after the read.
+//            groups, lowest bank lane and multi-group flag) one cycle after the read; the
+//            midstate report is a registered level, valid one cycle after a write.
 // Handshake: cmd and dig valid/ready; bb_wr has no ready (the padding unit writes the next
 //            block only after bb_taken_o); abort_i, bb_taken_o, par_err_o are pulses.
 module hce_core
@@ -47,14 +49,21 @@ module hce_core
     input logic [STATE_IDX_W-1:0] st_wr_idx_i,  // word index
     input logic [LANES-1:0] st_wr_half_mask_i,  // 32-bit halves written
     input logic [WORD_W-1:0] st_wr_data_i,  // word
-    input logic st_wr_mid_i,  // SHA-2: write the midstate register M too
+    input logic st_wr_mid_i,  // write the midstate store too (SHA-2 and Keccak)
     // State-bank parity
     output logic [LANES-1:0] par_err_o,  // error seen (pulse)
     output logic [LANES-1:0][PAR_GROUPS-1:0] par_grp_o,  // halves in error
     output logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_o,  // lowest bank lane in error
     output logic [LANES-1:0] par_multi_o,  // two or more groups in error
     input hce_ecc_inj_t par_inj_i,  // error injection
-    output logic par_inj_fired_o  // the injection was applied (pulse)
+    output logic par_inj_fired_o,  // the injection was applied (pulse)
+    // Midstate parity (registered levels, per job lane)
+    output logic [LANES-1:0] mid_bad_o,  // a group of the lane's midstate in error
+    output logic [LANES-1:0] mid_multi_o,  // two or more groups
+    output logic [LANES-1:0][PAR_GROUPS-1:0] mid_grp_o,  // halves in error
+    output logic [LANES-1:0][STATE_IDX_W-1:0] mid_word_o,  // lowest word in error
+    input hce_ecc_inj_t mid_inj_i,  // midstate error injection
+    output logic mid_inj_fired_o  // the injection was applied (pulse)
 );
 
   // The lane map and the save/restore index assume the package widths below.
@@ -108,6 +117,8 @@ module hce_core
   logic [WORD_W-1:0] hreg_bank_chain_e;
   logic [H_WORDS-1:0][WORD_W-1:0] hreg_h;
   logic [H_WORDS-1:0][WORD_W-1:0] hreg_bank_init;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] mid_words;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] mid_bank_par;
   logic [WORD_W-1:0] st_rd_data_d;
   logic [WORD_W-1:0] st_rd_data_q;
 
@@ -218,9 +229,9 @@ module hce_core
       .init_mid_i   (ctrl_init_mid),
       .init_half_i  (ctrl_init_half),
       .iv_i         (rom_iv),
+      .mid_i        (mid_words[H_WORDS-1:0]),
       .init_o       (hreg_bank_init),
       .st_wr_i      (ctrl_st_wr_sha),
-      .st_wr_mid_i  (st_wr_mid_i),
       .st_wr_idx_i  (st_wr_idx_i),
       .st_wr_half_i (st_wr_half_mask_i),
       .st_wr_data_i (st_wr_data_i),
@@ -233,6 +244,9 @@ module hce_core
       .rst_ni         (rst_ni),
       .clear_half_i   (ctrl_clear),
       .init_kec_i     (ctrl_init_kec),
+      .init_mid_i     (ctrl_init_mid),
+      .mid_i          (mid_words),
+      .mid_par_i      (mid_bank_par),
       .kec_round_i    (ctrl_kec_round),
       .kec_state_i    (keccak_bank_state),
       .sha_load_i     (ctrl_sha_load),
@@ -258,6 +272,27 @@ module hce_core
       .lane_o         (bank_lane),
       .lane_we_o      (bank_ctrl_lane_we),
       .par_bad_o      (bank_ctrl_par_bad)
+  );
+
+  // Midstate store: written with the restore port when st_wr_mid_i is set (the core is idle).
+  hce_core_mid u_mid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_i        (st_wr_en_i && st_wr_mid_i),
+      .wr_idx_i    (st_wr_idx_i),
+      .wr_half_i   (st_wr_half_mask_i),
+      .wr_data_i   (st_wr_data_i),
+      .mode64_i    (ctrl_mode64),
+      .keccak_i    (ctrl_keccak),
+      .clear_half_i(ctrl_clear),
+      .words_o     (mid_words),
+      .par_o       (mid_bank_par),
+      .bad_o       (mid_bad_o),
+      .multi_o     (mid_multi_o),
+      .grp_o       (mid_grp_o),
+      .word_o      (mid_word_o),
+      .inj_i       (mid_inj_i),
+      .inj_fired_o (mid_inj_fired_o)
   );
 
   // Digest copy: SHA-2 H0..H7 (words 8..20 zero), Keccak rate lanes 0..20. The squeeze unit

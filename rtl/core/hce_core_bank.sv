@@ -5,7 +5,9 @@
 //            half from the mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load,
 //            schedule shift, SHA-2 round, chaining step, Keccak round, restore) and keeps two
 //            parity bits per lane, one per 32-bit half. Parity is generated from the written
-//            value; par_bad_o compares the stored parity with the stored data, so a flop upset
+//            value, except for a CORE_INIT with mid: the lanes it loads from the midstate store
+//            take the store's parity bits, so an upset of a stored midstate word stays a
+//            mismatch (SHA-2: a..h, Keccak: all lanes); par_bad_o compares the stored parity with the stored data, so a flop upset
 //            between write and read is seen when the lane is read. par_inj_i flips stored data
 //            bits (bit_b, and bit_b ^ 32 when dbl) on the next write of lane bit_a after arm
 //            rises; it fires once per arm. lane_we_o names the halves written this cycle, so
@@ -20,7 +22,10 @@ module hce_core_bank
     input logic rst_ni,  // injection control only
     // Whole-bank operations
     input logic [LANES-1:0] clear_half_i,  // CORE_CLEAR: these halves of all lanes <- 0
-    input logic init_kec_i,  // Keccak init: lanes <- 0
+    input logic init_kec_i,  // Keccak init: lanes <- 0 (with init_mid_i: the midstate)
+    input logic init_mid_i,  // CORE_INIT from the midstate store
+    input logic [STATE_WORDS-1:0][WORD_W-1:0] mid_i,  // midstate words (Keccak init)
+    input logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] mid_par_i,  // their stored parity bits
     input logic kec_round_i,  // lanes <- Keccak round
     input logic [STATE_WORDS-1:0][WORD_W-1:0] kec_state_i,  // Keccak round output
     // SHA-2 schedule window R0..R15
@@ -58,6 +63,8 @@ module hce_core_bank
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] lane_we;
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_q;
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_d;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_init;  // parity loaded with a midstate
+  logic [STATE_WORDS-1:0] par_from_mid;
   logic [STATE_WORDS-1:0][WORD_W-1:0] lane_store;
   logic [STATE_WORDS-1:0] inj_hit;
   logic [WORD_W-1:0] inj_mask;
@@ -85,7 +92,7 @@ module hce_core_bank
         lane_we[i] = st_wr_half_i;
       end
       if (init_kec_i) begin
-        lane_d[i]  = '0;
+        lane_d[i]  = init_mid_i ? mid_i[i] : '0;
         lane_we[i] = '1;
       end
       if (clear_half_i != '0) begin
@@ -130,11 +137,21 @@ module hce_core_bank
     end
   end
 
-  // Parity generated from the value written (before any injected flip).
+  // Parity generated from the value written (before any injected flip); a CORE_INIT with mid
+  // copies the midstate's stored parity instead (SHA-2: a..h from words 0..7 through the IV
+  // path, Keccak: lane i from word i). The select is a control decode, off the round path.
   always_comb begin
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      par_from_mid[i] = init_mid_i && init_kec_i;
+      par_init[i] = mid_par_i[i];
+      if ((i >= WORK_BASE) && (i < WORK_BASE + WORK_VARS)) begin
+        if (init_mid_i && init_sha_i) begin
+          par_from_mid[i] = 1'b1;
+          par_init[i] = mid_par_i[i-WORK_BASE];
+        end
+      end
       for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-        par_d[i][h] = ^lane_d[i][h*HALF_W+:HALF_W];
+        par_d[i][h] = par_from_mid[i] ? par_init[i][h] : ^lane_d[i][h*HALF_W+:HALF_W];
       end
     end
   end

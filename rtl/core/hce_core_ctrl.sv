@@ -5,8 +5,8 @@
 //            pre-add cycles, so back-to-back blocks take rounds + 4 cycles. A Keccak block
 //            absorbs and runs round 0 in its start cycle and rounds 1..23 after it (24 cycles
 //            per block). CORE_INIT and CORE_CLEAR (of the halves in its lane mask) take one
-//            cycle (a SHA-2 CORE_INIT with mid loads the midstate register instead of the
-//            IV); CORE_DIGEST offers the copy until the squeeze takes it. The constant ROM is
+//            cycle (a CORE_INIT with mid loads the midstate store instead of the IV or the
+//            zero Keccak state); CORE_DIGEST offers the copy until the squeeze takes it. The constant ROM is
 //            addressed one cycle ahead with the mode base plus the next round index. Parity
 //            mismatches of the lanes that the running operation reads are reported per job
 //            lane, with the lowest bank lane in error and whether two or more parity groups
@@ -55,7 +55,7 @@ module hce_core_ctrl
     output logic [LANES-1:0] clear_o,  // CORE_CLEAR: halves zeroed
     output logic init_sha_o,  // SHA-2 CORE_INIT
     output logic init_kec_o,  // Keccak CORE_INIT
-    output logic init_mid_o,  // SHA-2 CORE_INIT from the midstate
+    output logic init_mid_o,  // CORE_INIT from the midstate store (SHA-2 or Keccak)
     output logic [LANES-1:0] init_half_o,  // halves loading the IV
     output logic sha_load_o,  // window <- block buffer
     output logic sha_step_o,  // window shift, hkw load
@@ -272,7 +272,7 @@ module hce_core_ctrl
   assign kec_absorb = start && op_block && pend_kec;
   assign init_sha_o = start && op_init && !alg_is_keccak(pend_q.alg);
   assign init_kec_o = start && op_init && alg_is_keccak(pend_q.alg);
-  assign init_mid_o = init_sha_o && pend_q.mid;
+  assign init_mid_o = start && op_init && pend_q.mid;
   assign init_half_o = alg_is_sha256_family(
       pend_q.alg
   ) ? pend_q.lane_mask : {LANES{pend_q.lane_mask[0]}};

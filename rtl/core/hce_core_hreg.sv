@@ -1,4 +1,4 @@
-// hce_core_hreg: SHA-2 chaining value H0..H7, midstate register M0..M7, chaining adders.
+// hce_core_hreg: SHA-2 chaining value H0..H7, chaining adders, CORE_INIT start value.
 // Function : H0..H3 and H4..H7 form two four-word rings on a serial load path. In each of the
 //            four chaining steps after the last round, the a-side adder forms H3 + d and the
 //            e-side adder H7 + h; the sums enter H0 and H4 (the rings rotate) and, through the
@@ -6,11 +6,11 @@
 //            steps H0..H7 and a..h both hold the new chaining value, so the next block starts
 //            without a separate load. A half whose bit in chain_upd_i is low adds zero: that
 //            lane keeps its H (lane not in the block, or aborted). CORE_INIT loads the initial
-//            value, or with init_mid_i the midstate M, into the halves in init_half_i (init_o
-//            gives the same value to a..h); restore writes one word (both halves selectable),
-//            and with st_wr_mid_i the same word of M; CORE_CLEAR zeroes the halves of H and M.
-// Latency  : chain_a_o / chain_e_o combinational (one carry-propagate adder each); H and M
-//            registered; init_o is a 2:1 select of M and the IV.
+//            value, or with init_mid_i the midstate words mid_i (hce_core_mid), into the halves
+//            in init_half_i (init_o gives the same value to a..h); restore writes one word
+//            (both halves selectable); CORE_CLEAR zeroes the halves of H.
+// Latency  : chain_a_o / chain_e_o combinational (one carry-propagate adder each); H
+//            registered; init_o is a 2:1 select of the midstate and the IV.
 // Handshake: none.
 module hce_core_hreg
   import hce_pkg::*;
@@ -27,12 +27,12 @@ module hce_core_hreg
     output logic [     WORD_W-1:0]             chain_e_o,      // H7 + h, into H4 and e
     // Initial value, restore and clear
     input  logic                               init_i,         // H <- IV in init_half_i halves
-    input  logic                               init_mid_i,     // ... from M instead of the IV
+    input  logic                               init_mid_i,     // ... from mid_i instead
     input  logic [      LANES-1:0]             init_half_i,    // halves that load the IV
     input  logic [    H_WORDS-1:0][WORD_W-1:0] iv_i,           // initial hash value
-    output logic [    H_WORDS-1:0][WORD_W-1:0] init_o,         // IV or M, for a..h
+    input  logic [    H_WORDS-1:0][WORD_W-1:0] mid_i,          // midstate words 0..7
+    output logic [    H_WORDS-1:0][WORD_W-1:0] init_o,         // IV or midstate, for a..h
     input  logic                               st_wr_i,        // restore one word
-    input  logic                               st_wr_mid_i,    // ... into M as well
     input  logic [STATE_IDX_W-1:0]             st_wr_idx_i,    // word index 0..7
     input  logic [      LANES-1:0]             st_wr_half_i,   // halves written
     input  logic [     WORD_W-1:0]             st_wr_data_i,   // restore data
@@ -47,12 +47,9 @@ module hce_core_hreg
   logic [H_WORDS-1:0][WORD_W-1:0] h_d;
   logic [H_WORDS-1:0][LANES-1:0] h_we;
   logic [WORD_W-1:0] upd_mask;
-  logic [H_WORDS-1:0][WORD_W-1:0] m_q;
-  logic [H_WORDS-1:0][WORD_W-1:0] m_d;
-  logic [H_WORDS-1:0][LANES-1:0] m_we;
 
   // Start value of a CORE_INIT: the midstate of a chain or tree step, else the IV.
-  assign init_o = init_mid_i ? m_q : iv_i;
+  assign init_o = init_mid_i ? mid_i : iv_i;
 
   // Per-half update mask: a kept half adds zero.
   always_comb begin
@@ -106,31 +103,11 @@ module hce_core_hreg
     end
   end
 
-  // Midstate: written only by a restore with st_wr_mid_i and cleared with H; a chaining update
-  // or CORE_INIT never changes it, so every chain or tree step starts from the same prefix.
-  always_comb begin
-    for (int unsigned i = 0; i < H_WORDS; i++) begin
-      m_d[i]  = m_q[i];
-      m_we[i] = '0;
-      if (st_wr_i && st_wr_mid_i && (st_wr_idx_i == STATE_IDX_W'(i))) begin
-        m_d[i]  = st_wr_data_i;
-        m_we[i] = st_wr_half_i;
-      end
-      if (clear_half_i != '0) begin
-        m_d[i]  = '0;
-        m_we[i] = clear_half_i;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < H_WORDS; i++) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         if (h_we[i][l]) begin
           h_q[i][l*HALF_W+:HALF_W] <= h_d[i][l*HALF_W+:HALF_W];
-        end
-        if (m_we[i][l]) begin
-          m_q[i][l*HALF_W+:HALF_W] <= m_d[i][l*HALF_W+:HALF_W];
         end
       end
     end

@@ -4,9 +4,9 @@
 //            core and four event counters (jobs taken, jobs ended, jobs aborted before
 //            they ran, RAS events lost, with a sticky bit per source); a write to a counter
 //            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
-//            drive the state-bank parity injection of the core in the inject core field, the
-//            context-store injection, the key-store and node-stack injection and the engine
-//            scrub control; the arm clears when the armed target reports its flip.
+//            drive the state-bank parity and midstate injection of the core in the inject core
+//            field, the context-store injection, the key-store and node-stack injection and the
+//            engine scrub control; the arm clears when the armed target reports its flip.
 //            REG_CTX_INVALIDATE pulses an invalidation to the context store; REG_CTX_VALID_LO/HI
 //            read its slot valid bits; REG_KEY_STATUS and REG_KEY_PENDING read the key store's
 //            slot valid and pending bits; EREG_TREE_LIMIT holds the node-stack limit of every
@@ -24,7 +24,7 @@ module hce_eng_regs
     parameter  int unsigned NUM_CONTEXTS    = 64,
     parameter  int unsigned NUM_KEYS        = 16,
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned NumRasSrc       = 3 * MAX_CORES + 5
+    localparam int unsigned NumRasSrc       = 4 * MAX_CORES + 5
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -56,6 +56,8 @@ module hce_eng_regs
     // Injection into the engine's protected state (engine copy of REG_INJECT)
     output hce_ecc_inj_t    [      NUM_CORES-1:0]            par_inj_o,
     input  logic            [      NUM_CORES-1:0]            par_inj_fired_i,
+    output hce_ecc_inj_t    [      NUM_CORES-1:0]            mid_inj_o,
+    input  logic            [      NUM_CORES-1:0]            mid_inj_fired_i,
     output hce_ecc_inj_t                                     ctx_inj_o,
     input  logic                                             ctx_inj_fired_i,
     output hce_ecc_inj_t                                     key_inj_o,
@@ -273,6 +275,7 @@ module hce_eng_regs
   logic                 inj_target_fired;
   logic [MAX_CORES-1:0] par_fired_all;
   logic [MAX_CORES-1:0] stack_fired_all;
+  logic [MAX_CORES-1:0] mid_fired_all;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -288,6 +291,7 @@ module hce_eng_regs
   assign scrub_new       = (scrub_rd & ~wr_mask) | (req_i.wdata & wr_mask);
   assign par_fired_all   = MAX_CORES'(par_inj_fired_i);
   assign stack_fired_all = MAX_CORES'(stack_inj_fired_i);
+  assign mid_fired_all   = MAX_CORES'(mid_inj_fired_i);
 
   // Only the armed target's report clears the arm.
   always_comb begin
@@ -296,6 +300,7 @@ module hce_eng_regs
       RamIdW'(RAM_CTX):        inj_target_fired = ctx_inj_fired_i;
       RamIdW'(RAM_KEY):        inj_target_fired = key_inj_fired_i;
       RamIdW'(RAM_NODE_STACK): inj_target_fired = stack_fired_all[inj_core_q];
+      RamIdW'(RAM_MIDSTATE):   inj_target_fired = mid_fired_all[inj_core_q];
       default:                 inj_target_fired = 1'b0;
     endcase
   end
@@ -352,6 +357,9 @@ module hce_eng_regs
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       par_inj_o[c] = inj;
       par_inj_o[c].arm   = inj_arm_q && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
+          (inj_core_q == CORE_ID_W'(c));
+      mid_inj_o[c] = inj;
+      mid_inj_o[c].arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_MIDSTATE)) &&
           (inj_core_q == CORE_ID_W'(c));
       stack_inj_o[c] = inj;
       stack_inj_o[c].arm = inj_arm_q && (inj_ram_q == RamIdW'(RAM_NODE_STACK)) &&
@@ -437,8 +445,8 @@ module hce_eng_regs
       SEL_JOBS_IN: rdata = jobs_in_q;
       SEL_JOBS_DONE: rdata = jobs_done_q;
       SEL_JOBS_ABORTED: rdata = jobs_aborted_q;
-      // Sticky bits 30:24 name the first seven sources one by one; bit 31 is any key-store or
-      // node-stack source.
+      // Sticky bits 30:24 name the first seven sources one by one; bit 31 is any key-store,
+      // node-stack or midstate source.
       SEL_RAS_DROPPED:
       rdata = {|ras_lost_q[NumRasSrc-1:MAX_CORES+3], ras_lost_q[MAX_CORES+2:0], ras_dropped_q};
       SEL_INJECT: rdata = inject_rd;

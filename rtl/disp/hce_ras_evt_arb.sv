@@ -1,12 +1,13 @@
 // hce_ras_evt_arb: engine-domain RAS event collector (eclk).
 // Function : keeps every RAS event of the engine and sends it into the RAS event FIFO as
-//            hce_ras_evt_t. Sources (NumSrc = 3 * MAX_CORES + 5, fixed numbering): 0..3 the
+//            hce_ras_evt_t. Sources (NumSrc = 4 * MAX_CORES + 5, fixed numbering): 0..3 the
 //            state-bank parity pulses of core c (RAM_STATE_BANK; cores >= NUM_CORES absent),
 //            4 the context store's ECC events (RAM_CTX), 5 the context store's scrub reports
 //            (RAM_CTX, corr and uncorr clear: a no-job error-log record), 6 the dispatcher's
 //            parity-retry events (passed on as they are), 7 the key store's ECC events and 8
 //            its scrub reports (RAM_KEY), 9..12 the node-stack ECC events and 13..16 the
-//            node-stack scrub reports of core c (RAM_NODE_STACK). Each source has its own
+//            node-stack scrub reports of core c (RAM_NODE_STACK), 17..20 the midstate parity
+//            events of core c (RAM_MIDSTATE). Each source has its own
 //            hce_sync_fifo of SRC_DEPTH entries; a round robin among the FIFO heads feeds a skid
 //            buffer. A stalled offer keeps its grant, so the word at the skid buffer input is
 //            stable until taken. An event that finds its FIFO full is lost and reported on
@@ -20,7 +21,7 @@ module hce_ras_evt_arb
 #(
     parameter  int unsigned NUM_CORES = 4,
     parameter  int unsigned SRC_DEPTH = 4,
-    localparam int unsigned NumSrc    = 3 * MAX_CORES + 5
+    localparam int unsigned NumSrc    = 4 * MAX_CORES + 5
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // reset, active low
@@ -41,6 +42,8 @@ module hce_ras_evt_arb
     input hce_ecc_evt_t [NUM_CORES-1:0] stack_evt_i,  // ECC event per core
     input logic [NUM_CORES-1:0] stack_scrub_valid_i,  // scrub report per core
     input logic [NUM_CORES-1:0][15:0] stack_scrub_addr_i,  // its word address
+    // Midstate parity events of the clusters
+    input hce_ecc_evt_t [NUM_CORES-1:0] mid_evt_i,  // pulse per core
     // To the RAS event FIFO
     output logic out_valid_o,  // event offered
     input logic out_ready_i,  // taken
@@ -64,6 +67,7 @@ module hce_ras_evt_arb
   localparam int unsigned SrcKeyScrub = MAX_CORES + 4;
   localparam int unsigned SrcStack = MAX_CORES + 5;
   localparam int unsigned SrcStackScrub = 2 * MAX_CORES + 5;
+  localparam int unsigned SrcMid = 3 * MAX_CORES + 5;
   localparam int unsigned IdxW = $clog2(NumSrc);
 
   logic         [NumSrc-1:0] src_push;
@@ -113,6 +117,10 @@ module hce_ras_evt_arb
       src_evt[SrcStackScrub+c].ram      = RAM_NODE_STACK;
       src_evt[SrcStackScrub+c].core     = CORE_ID_W'(c);
       src_evt[SrcStackScrub+c].evt.addr = stack_scrub_addr_i[c];
+      src_push[SrcMid+c]                = mid_evt_i[c].corr || mid_evt_i[c].uncorr;
+      src_evt[SrcMid+c].ram             = RAM_MIDSTATE;
+      src_evt[SrcMid+c].core            = CORE_ID_W'(c);
+      src_evt[SrcMid+c].evt             = mid_evt_i[c];
     end
   end
 

@@ -376,6 +376,10 @@ module hce_cplw
     own_rec.sq_idx = ev_info.sq_idx;
     own_rec.tag = ev_info.tag;
     own_rec.ram = ram_of_status(ev_info.status);
+    // A STATE_PARITY end by the cluster's midstate check names the midstate store.
+    if ((ev_info.status == ST_STATE_PARITY) && ev_info.detail[DET_PAR_MID_BIT]) begin
+      own_rec.ram = RAM_MIDSTATE;
+    end
     own_rec.addr   = (ev_info.status == ST_STATE_PARITY) ?
         16'(ev_info.detail[DET_PAR_LANE_LSB+:STATE_IDX_W]) : ev_info.detail;
     mark_rec = own_rec;

@@ -199,6 +199,7 @@ package hce_pkg;
   localparam int unsigned DET_PAR_GRP_LSB = 0;  // [1:0] 32-bit halves in error
   localparam int unsigned DET_PAR_LANE_LSB = 8;  // [12:8] lowest state-bank lane in error
   localparam int unsigned DET_PAR_SINGLE_BIT = 15;  // one parity group hit in this attempt
+  localparam int unsigned DET_PAR_MID_BIT = 14;  // the midstate store, not the state bank
   // Detail field of ST_CTX_ECC and ST_CTX_INVALID: [7:0] the context slot.
 
   // Completion record: 16 bytes, little-endian, field order from byte 15 down to byte 0.
@@ -472,7 +473,7 @@ package hce_pkg;
     RAM_MIDSTATE   = 4'd6,  // CHAIN/TREE midstate storage parity, one per core (eclk)
     RAM_NONE       = 4'hF   // error-log records of errors that are not RAM errors
   } hce_ram_id_e;
-  localparam int unsigned NUM_RAM_IDS = 6;
+  localparam int unsigned NUM_RAM_IDS = 7;
 
   // Injection request to one protected RAM: the next write (or state-bank write) has the given
   // bits of its code word flipped. Armed until it fires; fired is reported back as a pulse.

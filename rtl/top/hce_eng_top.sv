@@ -136,6 +136,9 @@ module hce_eng_top
   hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_par_evt;
   hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_par_inj;
   logic            [NUM_CORES-1:0]            cl_regs_par_inj_fired;
+  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_mid_evt;
+  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_mid_inj;
+  logic            [NUM_CORES-1:0]            cl_regs_mid_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
   // parts are unaffected).
@@ -191,6 +194,9 @@ module hce_eng_top
         .par_evt_o          (cl_ras_par_evt[c]),
         .par_inj_i          (regs_cl_par_inj[c]),
         .par_inj_fired_o    (cl_regs_par_inj_fired[c]),
+        .mid_evt_o          (cl_ras_mid_evt[c]),
+        .mid_inj_i          (regs_cl_mid_inj[c]),
+        .mid_inj_fired_o    (cl_regs_mid_inj_fired[c]),
         .ctx_req_valid_o    (cl_ctx_req_valid[c]),
         .ctx_req_ready_i    (cl_ctx_req_ready[c]),
         .ctx_req_o          (cl_ctx_req[c]),
@@ -252,7 +258,7 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic         [3*MAX_CORES+4:0] ras_regs_drop;
+  logic         [4*MAX_CORES+4:0] ras_regs_drop;
   hce_ecc_inj_t                   regs_ctx_inj;
   logic                           ctx_regs_inj_fired;
   logic                           regs_ctx_inval_valid;
@@ -358,6 +364,8 @@ module hce_eng_top
       .ras_drop_i          (ras_regs_drop),
       .par_inj_o           (regs_cl_par_inj),
       .par_inj_fired_i     (cl_regs_par_inj_fired),
+      .mid_inj_o           (regs_cl_mid_inj),
+      .mid_inj_fired_i     (cl_regs_mid_inj_fired),
       .ctx_inj_o           (regs_ctx_inj),
       .ctx_inj_fired_i     (ctx_regs_inj_fired),
       .key_inj_o           (regs_key_inj),
@@ -390,6 +398,7 @@ module hce_eng_top
       .stack_evt_i        (cl_ras_stack_evt),
       .stack_scrub_valid_i(cl_ras_stack_scrub_valid),
       .stack_scrub_addr_i (cl_ras_stack_scrub_addr),
+      .mid_evt_i          (cl_ras_mid_evt),
       .out_valid_o        (ras_valid_o),
       .out_ready_i        (ras_ready_i),
       .out_o              (ras_o),

@@ -167,7 +167,7 @@ enum hce_ram_id {
   HCE_RAM_NODE_STACK = 4,
   HCE_RAM_STATE_BANK = 5,
   HCE_RAM_MIDSTATE = 6, /* CHAIN/TREE midstate parity, one per core */
-  HCE_NUM_RAM_IDS = 6,
+  HCE_NUM_RAM_IDS = 7,
   HCE_RAM_NONE = 15 /* error-log records of errors that are not RAM errors */
 };
 

@@ -151,7 +151,13 @@ module hce_core_tb_top
       .par_err_o        (par_err_o),
       .par_grp_o        (par_grp),
       .par_inj_i        (par_inj),
-      .par_inj_fired_o  (par_inj_fired_o)
+      .par_inj_fired_o  (par_inj_fired_o),
+      .mid_bad_o        (),
+      .mid_multi_o      (),
+      .mid_grp_o        (),
+      .mid_word_o       (),
+      .mid_inj_i        ('0),
+      .mid_inj_fired_o  ()
   );
 
   hce_squeeze u_squeeze (
