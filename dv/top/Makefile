@@ -136,6 +136,8 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
 DEFAULT_TESTS += test_chain_shake_perf
+DEFAULT_TESTS += test_midstate_parity
+DEFAULT_TESTS += test_cts_ctx_reads
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_chain_shake_perf
@@ -214,7 +216,7 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # rebuild the model under each other.
 ifeq ($(HCE_SIM),build)
 CUSTOM_COMPILE_DEPS := $(shell find $(RTL_DIR) $(ASSERT_DIR) -name '*.sv' -o -name '*.f' \
-                         2>/dev/null)
+                         2>/dev/null) $(CURDIR)/hce_top_public.vlt
 endif
 
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)

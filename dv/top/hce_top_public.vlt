@@ -20,3 +20,8 @@ public_flat_rd -module "hce_eng_top" -var "cl_disp_lane_busy"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd_valid"
 public_flat_rd -module "hce_cluster" -var "core_ctrl_cmd_ready"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd"
+// Context-store request ports of the clusters (hce_midstate.HceCtxReadMonitor: READs and
+// restores per core), read only.
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_valid"
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_ready"
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req"

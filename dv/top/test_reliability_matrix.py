@@ -3,14 +3,18 @@ injection point the build has, plus the AXI errors, scrubbing and the error inte
 
 Injection points: read reorder buffer (RAM 0) and descriptor prefetch buffer (RAM 1), armed
 with no other traffic so that the flip lands in the target job's first written beat; state-bank
-parity (RAM 5), armed into the core the lane monitor shows running the target. Context store
-(RAM 2), key store (RAM 3) and node stacks (RAM 4): the test asks the engine registers whether
-the context store answers (REG_CTX_VALID_LO) and lists every RAM it cannot exercise as not
-present (INFO lines in the perf file).
+parity (RAM 5), armed into the core the lane monitor shows running the target; midstate
+parity (RAM 6), armed into the one core that long SHA-512 jobs leave free, the target a CHAIN
+job from a midstate saved just before (the flip lands on its first restore; single: the next
+pass reloads the midstate from the context store, double: STATE_PARITY with the midstate
+detail). Context store (RAM 2), key store (RAM 3) and node stacks (RAM 4): the test asks the
+engine registers whether the context store answers (REG_CTX_VALID_LO) and lists every RAM it
+cannot exercise as not present (INFO lines in the perf file).
 
 Per row: a single-bit flip is corrected and counted (CORR_CNT corrected + 1) with a correct
 result and no error-log record; a double-bit flip poisons only the target (DATA_ECC for the
-read buffer, DESC_ECC with tag 0 for the descriptor buffer, STATE_PARITY for the state bank),
+read buffer, DESC_ECC with tag 0 for the descriptor buffer, STATE_PARITY for the state bank
+and the midstate),
 with its completion status, one error-log record naming the RAM, CORR_CNT uncorrectable + 1,
 the error interrupt (raw, status, mask, output, RW1C clear) and the queue's policy: on a HALT
 queue the jobs submitted after the halt wait until software restarts the queue and then
@@ -27,7 +31,9 @@ import cocotb
 import pyuvm
 
 import hce_tlm as tlm
+from hce_cts_items import chain_item, midstate_item, random_chain, require_cts
 from hce_lane_base_test import HceLaneBaseTest
+from hce_midstate import hold_other_cores, mid_detail
 from hce_seq_bulk import make_item
 from hce_seq_random import HceSeqRandom
 from hce_timing import aclk_cycles
@@ -85,6 +91,15 @@ class test_reliability_matrix(HceLaneBaseTest):
                                  ("RAM_CTX double HALT", self.qh, True),
                                  ("RAM_CTX double CONTINUE", self.qc, True)):
                 await self.ctx_row(name, q, dbl)
+            if (self.features or 0) >> tlm.FEAT_CHAIN & 1:
+                for name, q, dbl in (("RAM_MIDSTATE single", self.qc, False),
+                                     ("RAM_MIDSTATE double HALT", self.qh, True),
+                                     ("RAM_MIDSTATE double CONTINUE", self.qc, True)):
+                    await self.mid_row(name, q, dbl)
+            else:
+                self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_MIDSTATE]} (RAM "
+                                 f"{tlm.RAM_MIDSTATE}): not exercised, FEATURE shows no CHAIN "
+                                 f"jobs INFO")
             await self.ctx_refresh()
         if not ctx_present:
             self.record_perf(f"matrix {tlm.RAM_NAME[tlm.RAM_CTX]} (RAM {tlm.RAM_CTX}): not "
@@ -236,6 +251,40 @@ class test_reliability_matrix(HceLaneBaseTest):
                               40_000)
         target = part(tlm.FLAG_LAST, rng.randint(0, 100))
         await drv.submit(target)
+        bg = self.background(q)
+        await self.finish_row(name, q, target, dbl, bg)
+
+    async def mid_row(self, name, q, dbl):
+        """Midstate store: a one-block midstate is saved (SHA-512 or SHAKE256); long SHA-512
+        jobs hold every core but one; the injection is armed into that core; a CHAIN job of 3..8
+        steps restores the midstate there (the flip lands on its word). Single: the next pass
+        reloads it from the context store, correct output, corrected + 1, no record. Double:
+        STATE_PARITY (halves 11, the word, DET_PAR_MID_BIT), no output, one record naming
+        RAM_MIDSTATE, uncorrectable + 1."""
+        env = self.env
+        rng = self.rng
+        await self.wait_done()
+        env.model.sessions_supported = True
+        await require_cts(env, tlm.OP_CHAIN)
+        self.ctx_slot = (getattr(self, "ctx_slot", -1) + 1) % self.cfg.num_contexts
+        slot = self.ctx_slot
+        alg = rng.choice(("sha512", "shake256"))
+        await env.driver.submit(midstate_item(q, alg, slot,
+                                              rng.randbytes(tlm.BLOCK_BYTES[alg])))
+        await self.wait_done()
+        others = [x for x in range(self.cfg.num_queues) if x != q] or [q]
+        core, fillers = await hold_other_cores(self, rng, others)
+        if core is None:
+            return
+        word = rng.randrange(25 if alg == "shake256" else 8)
+        await self.inject(tlm.RAM_MIDSTATE, word, rng.randrange(64), dbl=dbl, core=core)
+        template, cp, out_len = random_chain(rng, alg, steps=rng.randint(3, 8))
+        target = chain_item(q, alg, slot, template, cp, out_len, rng=rng)
+        await env.driver.submit(target)
+        if dbl:
+            tlm.expect_poisoned(target.expect, tlm.ST_STATE_PARITY, mid_detail(0b11, word))
+        if await self.wait_fired(name):
+            self.ras.count(tlm.RAM_MIDSTATE, uncorr=1 if dbl else 0, corr=0 if dbl else 1)
         bg = self.background(q)
         await self.finish_row(name, q, target, dbl, bg)
 
