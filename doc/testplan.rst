@@ -344,14 +344,15 @@ Cover points
        output lengths 0, truncated or any XOF length; SHA-256, SHA-512, SHAKE256 with every
        prefix length and every other algorithm CHAIN accepts once (Secure-boot: three of
        them). Each output against the model, each step recomputed with hashlib from the
-       model's message prefix || T_i. Not checked: the pass sequence inside the cluster (the
-       chain sequencer's unit bench does), the number of context-store reads per step
+       model's message prefix || T_i. Not checked here: the pass sequence inside the cluster
+       (the chain sequencer's unit bench does); the context-store reads per job are counted
+       by test_cts_ctx_reads (CTS_CTX_READS)
      - implemented test test_chain (model: test_chain_step_by_step_against_hashlib,
        test_chain_prediction_step_by_step in dv/model); unit test test_cts_chain_random,
        test_cts_chain_offsets, test_cts_chain_steps (dv/unit/cts_chain: every pass descriptor
        and message of the chain sequencer against the contract model), test_core_midstate
-       (dv/unit/core: passes from the midstate register), test_sr_mid (dv/unit/cluster_ctx:
-       midstate restore)
+       (dv/unit/core: SHA-2 and Keccak passes from the midstate store), test_sr_mid
+       (dv/unit/cluster_ctx: midstate restore)
    * - UC2_TREE
      - TREE jobs on every queue at once under random latency and backpressure: leaf counts 1,
        2, 3, 4, 5, 7, 8, 9, 16, 31, 33, 64, 100, 255 (Secure-boot 1, 2, 3, 5, 8, 33, 64) and
@@ -399,6 +400,31 @@ Cover points
        reads no context and completes OK with the leaf; the good midstate serves later jobs;
        REG_CTX_VALID against the model
      - implemented test test_cts_ctx_invalid
+   * - CTS_CTX_READS
+     - the context-store READ requests of every cluster counted on the engine-side request
+       ports over CHAIN and TREE jobs run alone (SHA-256, SHA-512, SHA3-256, SHAKE256; 2 to 9
+       steps, 3 to 12 leaves): one restore per job, 11 READs for SHA-2 and 28 for Keccak,
+       whatever the number of passes; a RAM_CTX single flip in the saved midstate context
+       (SHAKE256 and SHA-256): corrected, one corrected event per CHAIN and TREE job (not per
+       pass), outputs right; a double flip: CTX_ECC, detail = slot, record naming the context
+       store, slot invalid, a later CHAIN job on the slot CTX_INVALID
+     - implemented test test_cts_ctx_reads
+   * - RAS_MIDSTATE_PARITY
+     - REG_INJECT with RAM_MIDSTATE into the one core that long SHA-512 jobs leave free, the
+       flip landing on the target's first midstate restore: single (SHA-256 CHAIN, SHA-512
+       CHAIN, SHAKE256 CHAIN in a Keccak-only word, SHA3-256 TREE, SHA-256 TREE with a double):
+       the next pass reloads the midstate (two restores counted on the request ports), the
+       output is right, CORR_CNT[6] corrected + 1, no record; a flip into the half that a
+       SHA-224/256 write does not store: nothing happens (one restore, no count); double
+       (SHA-512 and SHAKE256 CHAIN): STATE_PARITY, detail halves 11, the word and bit 14, no
+       output, record naming RAM_MIDSTATE with the word, uncorrectable + 1. The reliability
+       matrix adds the single and double rows with HALT and CONTINUE. At unit level
+       (test_core_mid_parity, dv/unit/core): the store's report per job lane (groups, word,
+       multi), a lost flip, a clean restore clearing it, CORE_CLEAR, and the parity carried
+       into the state bank by CORE_INIT with mid (the bank reports the flipped lane). Not
+       checked: a second midstate error in the same job after a reload (the injection cannot
+       be re-armed from the CSRs within one step)
+     - implemented test test_midstate_parity, test_reliability_matrix, test_core_mid_parity
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on

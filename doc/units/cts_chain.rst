@@ -170,6 +170,13 @@ cluster-level test measures it per paired SHA-256 step (``test_cluster_chain``, 
 (``perf_datacenter_rot_test_chain_perf.txt``) measures 3,037 eclk for the 16 chains at
 Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.txt``).
 
+SHAKE256 chains (INFO, no target): ``make -C dv/top perf`` runs ``test_chain_shake_perf``
+(``perf_datacenter_rot_test_chain_shake_perf.txt``): eight chains of 15 steps from one cached
+one-block midstate, one 136-byte rate block per step, 20-cycle memory, on the four cores of
+Datacenter-RoT. Every Keccak step restored its 25-lane midstate from the context store before
+the midstate store held it: 3,756 eclk, 125.2 eclk per step per lane. With every step after
+the first started from the core's midstate store: 1,789 eclk, 59.6 eclk per step per lane.
+
 Timing
 ------
 

@@ -8,7 +8,7 @@
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
 #                              test_ctx_residency, test_chain_perf, test_tree_perf,
-#                              test_hmac_latency)
+#                              test_hmac_latency, test_chain_shake_perf)
 #   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
@@ -77,6 +77,12 @@
 #                             at once), KEY_STATUS, KEY_PENDING, read-back zero, SLVERR for
 #                             missing slots, scrub of single- and double-bit key-store flips
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
+#   test_chain_shake_perf     eight SHAKE256 chains of 15 steps from one midstate (INFO figure,
+#                             also `make perf`)
+#   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
+#                             context store, double ends STATE_PARITY; record, counters
+#   test_cts_ctx_reads        context-store reads per CHAIN/TREE job (one restore); RAM_CTX
+#                             single and double flips in a midstate context
 # Not yet in the default set (they need the chain and tree sequencers; dv/known_failures.txt):
 #   test_chain                CHAIN jobs on every queue: random templates, counters, feedback,
 #                             1..255 steps, midstates of 0..2 blocks, many algorithms

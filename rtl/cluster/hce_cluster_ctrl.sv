@@ -213,6 +213,13 @@ module hce_cluster_ctrl
   logic late_busy;
   hce_pad_job_t [LANES-1:0] late_job;  // framing of the lane's later start
 
+  // Midstate check (hce_cluster_mid)
+  logic [LANES-1:0] pass_mid;  // a PASS_INIT_MID descriptor is offered to the lane
+  logic [LANES-1:0] mid_reload;  // ... taken as a restore pass
+  logic [LANES-1:0] mid_kill;  // ... ends the job STATE_PARITY
+  logic [LANES-1:0][15:0] mid_detail;
+  hce_cts_pass_t [LANES-1:0] pass_eff;  // the descriptor as the lane takes it
+
   // Kill
   logic [LANES-1:0] ctx_err;
   hce_status_e [LANES-1:0] ctx_status;
@@ -324,12 +331,6 @@ module hce_cluster_ctrl
   // Midstate check of PASS_INIT_MID passes: a pass whose midstate fails its parity check once
   // is taken as a restore pass (pass_eff); a second failure or two groups end the job.
   // -----------------------------------------------------------------------------------------
-  logic [LANES-1:0] pass_mid;
-  logic [LANES-1:0] mid_reload;
-  logic [LANES-1:0] mid_kill;
-  logic [LANES-1:0][15:0] mid_detail;
-  hce_cts_pass_t [LANES-1:0] pass_eff;
-
   for (genvar l = 0; l < LANES; l++) begin : gen_mid
     assign pass_mid[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
         (cts_ctrl_pass_i[l].init == PASS_INIT_MID);

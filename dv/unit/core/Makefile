@@ -7,8 +7,9 @@
 #                             fails on a miss
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
 # The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
-# pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; and midstate: the midstate
-# register M (st_wr_mid_i, CORE_INIT with mid) under chain-step and tree-node passes.
+# pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; midstate: the midstate store
+# (st_wr_mid_i, CORE_INIT with mid, SHA-2 and Keccak) under chain-step and tree-node passes;
+# mid_parity: its parity report, injection and the parity carried into the state bank.
 
 BUILD_DIR ?= $(abspath ../../../build/test/core)
 RTL_DIR   := $(abspath ../../../rtl)
@@ -21,7 +22,7 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
-                   perf save_bb midstate
+                   perf save_bb midstate mid_parity
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml

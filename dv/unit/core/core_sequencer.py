@@ -17,6 +17,9 @@ Steps (tuples):
                                       midstate register M is written too)
   ("st_wr_inj", idx, data, bit)       a both-halves save-port write of lane idx with
                                       par_inj_i armed in the same cycle (flip of bit)
+  ("st_wr_mid_inj", idx, mask, data, dbl, bit)  a midstate restore write (st_wr_mid_i) with
+                                      mid_inj_i armed for word idx, data bit bit (and bit ^ 32
+                                      with dbl) in the same cycle
   ("call", fn)                        fn(cycle), e.g. push a squeeze command or mark a time
 """
 
@@ -78,6 +81,7 @@ class CoreSequencer:
         self._w(dut.st_wr_en_i, 0)
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
+        self._w(dut.mid_inj_arm_i, 0)
         self._cmd_valid = 0
         self._flush()
 
@@ -95,6 +99,7 @@ class CoreSequencer:
         self._w(dut.st_wr_en_i, 0)
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
+        self._w(dut.mid_inj_arm_i, 0)
         if not self._cmd_valid:
             self._w(dut.core_cmd_valid_i, 0)
         while True:
@@ -184,6 +189,19 @@ class CoreSequencer:
                 self._w(dut.par_inj_bit_a_i, idx)
                 self._w(dut.par_inj_bit_b_i, bit)
                 self.inj_fire_cycles.append(cycle)
+                self.cur = None
+                break
+            if kind == "st_wr_mid_inj":
+                _, idx, mask, data, dbl, bit = self.cur
+                self._w(dut.st_wr_en_i, 1)
+                self._w(dut.st_wr_mid_i, 1)
+                self._w(dut.st_wr_idx_i, idx)
+                self._w(dut.st_wr_half_mask_i, mask)
+                self._w(dut.st_wr_data_i, data)
+                self._w(dut.mid_inj_arm_i, 1)
+                self._w(dut.mid_inj_dbl_i, dbl)
+                self._w(dut.mid_inj_bit_a_i, idx)
+                self._w(dut.mid_inj_bit_b_i, bit)
                 self.cur = None
                 break
             if kind == "st_wr":

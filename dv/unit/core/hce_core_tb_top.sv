@@ -6,79 +6,92 @@
 module hce_core_tb_top
   import hce_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Core command
-    input  logic                        core_cmd_valid_i,
-    output logic                        core_cmd_ready_o,
-    input  logic [                 2:0] core_cmd_op_i,
-    input  logic [           LANES-1:0] core_cmd_lane_mask_i,
-    input  logic [                 3:0] core_cmd_alg_i,
-    input  logic                        core_cmd_mid_i,
+    input  logic                         core_cmd_valid_i,
+    output logic                         core_cmd_ready_o,
+    input  logic [                  2:0] core_cmd_op_i,
+    input  logic [            LANES-1:0] core_cmd_lane_mask_i,
+    input  logic [                  3:0] core_cmd_alg_i,
+    input  logic                         core_cmd_mid_i,
     // Block-buffer writes
-    input  logic                        bb_wr_valid_i,
-    input  logic [                 4:0] bb_wr_idx_i,
-    input  logic [           LANES-1:0] bb_wr_half_mask_i,
-    input  logic [          WORD_W-1:0] bb_wr_data_i,
-    output logic                        bb_taken_o,
+    input  logic                         bb_wr_valid_i,
+    input  logic [                  4:0] bb_wr_idx_i,
+    input  logic [            LANES-1:0] bb_wr_half_mask_i,
+    input  logic [           WORD_W-1:0] bb_wr_data_i,
+    output logic                         bb_taken_o,
     // State save / restore
-    input  logic                        st_rd_en_i,
-    input  logic [     STATE_IDX_W-1:0] st_rd_idx_i,
-    input  logic                        st_rd_bb_i,
-    input  logic [       LANE_ID_W-1:0] st_rd_half_i,
-    output logic [          WORD_W-1:0] st_rd_data_o,
-    input  logic [                 1:0] st_chk_i,
-    input  logic                        st_wr_en_i,
-    input  logic [     STATE_IDX_W-1:0] st_wr_idx_i,
-    input  logic [           LANES-1:0] st_wr_half_mask_i,
-    input  logic [          WORD_W-1:0] st_wr_data_i,
-    input  logic                        st_wr_mid_i,
+    input  logic                         st_rd_en_i,
+    input  logic [      STATE_IDX_W-1:0] st_rd_idx_i,
+    input  logic                         st_rd_bb_i,
+    input  logic [        LANE_ID_W-1:0] st_rd_half_i,
+    output logic [           WORD_W-1:0] st_rd_data_o,
+    input  logic [                  1:0] st_chk_i,
+    input  logic                         st_wr_en_i,
+    input  logic [      STATE_IDX_W-1:0] st_wr_idx_i,
+    input  logic [            LANES-1:0] st_wr_half_mask_i,
+    input  logic [           WORD_W-1:0] st_wr_data_i,
+    input  logic                         st_wr_mid_i,
     // Status, abort and parity
-    output logic                        busy_o,
-    input  logic [           LANES-1:0] abort_i,
-    output logic [           LANES-1:0] par_err_o,
-    output logic [         2*LANES-1:0] par_grp_o,
-    input  logic                        par_inj_arm_i,
-    input  logic                        par_inj_dbl_i,
-    input  logic [                 7:0] par_inj_bit_a_i,
-    input  logic [                 7:0] par_inj_bit_b_i,
-    output logic                        par_inj_fired_o,
+    output logic                         busy_o,
+    input  logic [            LANES-1:0] abort_i,
+    output logic [            LANES-1:0] par_err_o,
+    output logic [          2*LANES-1:0] par_grp_o,
+    input  logic                         par_inj_arm_i,
+    input  logic                         par_inj_dbl_i,
+    input  logic [                  7:0] par_inj_bit_a_i,
+    input  logic [                  7:0] par_inj_bit_b_i,
+    output logic                         par_inj_fired_o,
+    // Midstate parity report and injection
+    output logic [            LANES-1:0] mid_bad_o,
+    output logic [            LANES-1:0] mid_multi_o,
+    output logic [          2*LANES-1:0] mid_grp_o,
+    output logic [LANES*STATE_IDX_W-1:0] mid_word_o,
+    input  logic                         mid_inj_arm_i,
+    input  logic                         mid_inj_dbl_i,
+    input  logic [                  7:0] mid_inj_bit_a_i,
+    input  logic [                  7:0] mid_inj_bit_b_i,
+    output logic                         mid_inj_fired_o,
     // Squeeze command
-    input  logic                        sqz_cmd_valid_i,
-    output logic                        sqz_cmd_ready_o,
-    input  logic [        JOB_ID_W-1:0] sqz_cmd_job_id_i,
-    input  logic [       LANE_ID_W-1:0] sqz_cmd_lane_i,
-    input  logic [                 3:0] sqz_cmd_alg_i,
-    input  logic [                 7:0] sqz_cmd_skip_i,
-    input  logic [                 7:0] sqz_cmd_nbytes_i,
-    input  logic                        sqz_cmd_last_i,
-    input  logic                        sqz_cmd_fb_i,
+    input  logic                         sqz_cmd_valid_i,
+    output logic                         sqz_cmd_ready_o,
+    input  logic [         JOB_ID_W-1:0] sqz_cmd_job_id_i,
+    input  logic [        LANE_ID_W-1:0] sqz_cmd_lane_i,
+    input  logic [                  3:0] sqz_cmd_alg_i,
+    input  logic [                  7:0] sqz_cmd_skip_i,
+    input  logic [                  7:0] sqz_cmd_nbytes_i,
+    input  logic                         sqz_cmd_last_i,
+    input  logic                         sqz_cmd_fb_i,
     // Output words
-    output logic                        out_valid_o,
-    input  logic                        out_ready_i,
-    output logic                        out_kind_o,
-    output logic [        JOB_ID_W-1:0] out_job_id_o,
-    output logic [          WORD_W-1:0] out_data_o,
-    output logic [                 3:0] out_nbytes_o,
-    output logic                        out_burst_end_o,
-    output logic [                 7:0] out_status_o,
-    output logic [                15:0] out_detail_o,
-    output logic                        done_o,
-    output logic                        out_fb_o,
-    output logic [       LANE_ID_W-1:0] out_lane_o,
+    output logic                         out_valid_o,
+    input  logic                         out_ready_i,
+    output logic                         out_kind_o,
+    output logic [         JOB_ID_W-1:0] out_job_id_o,
+    output logic [           WORD_W-1:0] out_data_o,
+    output logic [                  3:0] out_nbytes_o,
+    output logic                         out_burst_end_o,
+    output logic [                  7:0] out_status_o,
+    output logic [                 15:0] out_detail_o,
+    output logic                         done_o,
+    output logic                         out_fb_o,
+    output logic [        LANE_ID_W-1:0] out_lane_o,
     // Digest copy (monitor only)
-    output logic                        dig_valid_o,
-    output logic                        dig_ready_o,
-    output logic [BLK_WORDS*WORD_W-1:0] dig_words_o
+    output logic                         dig_valid_o,
+    output logic                         dig_ready_o,
+    output logic [ BLK_WORDS*WORD_W-1:0] dig_words_o
 );
 
-  hce_core_cmd_t                             core_cmd;
-  hce_bb_wr_t                                bb_wr;
-  hce_ecc_inj_t                              par_inj;
-  hce_sqz_cmd_t                              sqz_cmd;
-  hce_out_word_t                             out_word;
-  logic          [    LANES-1:0][       1:0] par_grp;
-  logic          [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_words;
+  hce_core_cmd_t                                  core_cmd;
+  hce_bb_wr_t                                     bb_wr;
+  hce_ecc_inj_t                                   par_inj;
+  hce_ecc_inj_t                                   mid_inj;
+  logic          [    LANES-1:0][            1:0] mid_grp;
+  logic          [    LANES-1:0][STATE_IDX_W-1:0] mid_word;
+  hce_sqz_cmd_t                                   sqz_cmd;
+  hce_out_word_t                                  out_word;
+  logic          [    LANES-1:0][            1:0] par_grp;
+  logic          [BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
 
   assign core_cmd.op        = hce_core_op_e'(core_cmd_op_i);
   assign core_cmd.lane_mask = core_cmd_lane_mask_i;
@@ -93,6 +106,13 @@ module hce_core_tb_top
   assign par_inj.dbl        = par_inj_dbl_i;
   assign par_inj.bit_a      = par_inj_bit_a_i;
   assign par_inj.bit_b      = par_inj_bit_b_i;
+
+  assign mid_inj.arm        = mid_inj_arm_i;
+  assign mid_inj.dbl        = mid_inj_dbl_i;
+  assign mid_inj.bit_a      = mid_inj_bit_a_i;
+  assign mid_inj.bit_b      = mid_inj_bit_b_i;
+  assign mid_grp_o          = mid_grp;
+  assign mid_word_o         = mid_word;
 
   assign sqz_cmd.job_id     = sqz_cmd_job_id_i;
   assign sqz_cmd.lane       = sqz_cmd_lane_i;
@@ -152,12 +172,12 @@ module hce_core_tb_top
       .par_grp_o        (par_grp),
       .par_inj_i        (par_inj),
       .par_inj_fired_o  (par_inj_fired_o),
-      .mid_bad_o        (),
-      .mid_multi_o      (),
-      .mid_grp_o        (),
-      .mid_word_o       (),
-      .mid_inj_i        ('0),
-      .mid_inj_fired_o  ()
+      .mid_bad_o        (mid_bad_o),
+      .mid_multi_o      (mid_multi_o),
+      .mid_grp_o        (mid_grp),
+      .mid_word_o       (mid_word),
+      .mid_inj_i        (mid_inj),
+      .mid_inj_fired_o  (mid_inj_fired_o)
   );
 
   hce_squeeze u_squeeze (

@@ -2,7 +2,8 @@
 CORE_INIT mid + CORE_BLOCK passes (a chain or tree step each), every digest against hashlib
 of prefix || step message; a chaining update, CORE_INIT without mid and a restore write
 without st_wr_mid_i leave M alone; the two SHA-224/256 lanes keep their own M (dual-lane
-passes from two prefixes); CORE_CLEAR of a half zeroes M of that half; Keccak ignores mid."""
+passes from two prefixes); CORE_CLEAR of a half zeroes M of that half; a Keccak midstate
+(25 words) restored the same way starts Keccak passes of CORE_INIT with mid."""
 
 import cocotb
 
@@ -171,16 +172,39 @@ async def test_core_midstate(dut):
     for i in range(8):
         read_lane_expect(env, i, 0, "SHA-512 M after CORE_CLEAR", 0, 64)
     await env.drain()
-    # Keccak: CORE_INIT with mid is a plain init (zero state).
+    # Keccak: a midstate of one or two rate blocks restored with st_wr_mid_i (after a Keccak
+    # CORE_INIT, which sets the mode), then passes of CORE_INIT with mid and the step's blocks;
+    # an IV job in between leaves the store alone.
     for alg in ("sha3_256", "shake256"):
-        msg = rng.randbytes(rng.randrange(300))
-        env.seq.add(("cmd", CORE_INIT, 0b01, ALG_CODE[alg], 1))
-        blocks = model.keccak_blocks(alg, msg)
-        for blk in blocks:
-            env.block(alg, {0: blk})
-        exp = library_digest(alg, msg, model.digest_bytes(alg))
-        env.squeeze(f"{alg} CORE_INIT with mid", job, 0, alg, 0, len(exp), True, exp)
-        job += 1
-        await env.drain()
+        rate = model.RATE_BYTES[alg]
+        for nblk in (1, 2):
+            prefix = rng.randbytes(nblk * rate)
+            state = model.keccak_absorb([0] * 25, [prefix[i:i + rate]
+                                                   for i in range(0, len(prefix), rate)])
+            env.seq.add(("cmd", CORE_INIT, 0b01, ALG_CODE[alg], 0))
+            env.seq.add(("wait_idle",))
+            for i in range(25):
+                env.seq.add(("st_wr", i, 0b11, state[i], 1))
+            for k in range(3):
+                msg = rng.randbytes(rng.randrange(2 * rate))
+                env.seq.add(("cmd", CORE_INIT, 0b01, ALG_CODE[alg], 1))
+                for blk in model.keccak_blocks(alg, prefix + msg)[nblk:]:
+                    env.block(alg, {0: blk})
+                exp = library_digest(alg, prefix + msg, model.digest_bytes(alg))
+                env.squeeze(f"{alg} pass {k} from a {nblk}-block Keccak midstate", job, 0, alg,
+                            0, len(exp), True, exp)
+                job += 1
+                passes += 1
+                if k == 1:
+                    # a plain Keccak job between passes: CORE_INIT without mid starts from zero
+                    plain = rng.randbytes(rng.randrange(300))
+                    env.seq.add(("cmd", CORE_INIT, 0b01, ALG_CODE[alg], 0))
+                    for blk in model.keccak_blocks(alg, plain):
+                        env.block(alg, {0: blk})
+                    exp = library_digest(alg, plain, model.digest_bytes(alg))
+                    env.squeeze(f"{alg} IV job between midstate passes", job, 0, alg, 0,
+                                len(exp), True, exp)
+                    job += 1
+            await env.drain()
     env.log.info("midstate: %d passes from a restored midstate, %d jobs", passes, job)
     env.finish()
