@@ -2,7 +2,8 @@
 OP_HASH context of the job's algorithm with part_bytes 0. SHA-2 (both SHA-224/256 lanes and
 the 64-bit family): CTX_RES_OK, the eight state words written into the core with
 ctx_core_wr_mid_o set (in the lane's half for SHA-224/256), the count to the padding lane;
-Keccak: the 25 lanes with ctx_core_wr_mid_o clear. part_bytes not 0: CTX_RES_INVALID and no
+Keccak: the 25 lanes, also with ctx_core_wr_mid_o set (the core's midstate store holds both
+families). part_bytes not 0: CTX_RES_INVALID and no
 core write; the same context without mid still restores (old behaviour). Restores without mid
 never set ctx_core_wr_mid_o."""
 
@@ -36,7 +37,7 @@ async def test_sr_mid(dut):
         if [w[0] for w in writes] != list(range(n)):
             err(f"{alg} lane {lane}: restore wrote indexes {[w[0] for w in writes]}")
         for idx, half, data, mid in writes:
-            exp_mid = 0 if keccak else 1
+            exp_mid = 1
             if mid != exp_mid:
                 err(f"{alg} lane {lane} word {idx}: ctx_core_wr_mid_o {mid}, expected {exp_mid}")
             if alg in ("sha224", "sha256"):

@@ -56,7 +56,8 @@ class CtsJob:
         }
 
     def expected_pass(self, i):
-        init = PASS_INIT_RESTORE if (i == 0 or self.keccak) else PASS_INIT_MID
+        # every step after the first starts from the core's midstate store (SHA-2 and Keccak)
+        init = PASS_INIT_RESTORE if i == 0 else PASS_INIT_MID
         return {"init": init, "last": int(i == self.steps - 1), "fb_bytes": self.p["fb_len"],
                 "msg_len": len(self.tmpl)}
 

@@ -1,8 +1,9 @@
 """SHA-256, SHA-512 and SHAKE256 block sizes: node_len 16, 24, 32 and 64 (up to the digest),
 templates up to the longest the decode allows (two SHA-512 blocks minus the padding, one
 SHAKE256 rate minus one), random child, height and index offsets, overlapping height and index
-offsets, prefixes of zero and one block; 1 to 33 leaves. Keccak passes all restore the midstate,
-SHA-2 passes after the first use it (checked on every pass descriptor)."""
+offsets, prefixes of zero and one block; 1 to 33 leaves. The first pass restores the midstate,
+every later pass (SHA-2 and Keccak) starts from the core's midstate store (checked on every pass
+descriptor)."""
 
 import cocotb
 

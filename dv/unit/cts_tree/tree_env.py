@@ -23,7 +23,7 @@ tree_model, idle after the job.
 import random
 
 from tb_cycle_loop import CycleLoop, reader
-from tree_model import DIGEST, NO_OFF, TreeSpec, blocks_of, is_keccak
+from tree_model import DIGEST, NO_OFF, TreeSpec, blocks_of
 
 CORE_ID = 0
 MASK64 = (1 << 64) - 1
@@ -448,8 +448,8 @@ class CoreModel:
         fb_bytes = (v >> 16) & 0xFF
         last = (v >> 24) & 1
         init = (v >> 25) & 3
-        want_init = PASS_INIT_RESTORE if (self.passes == 0 or is_keccak(s.alg)) \
-            else PASS_INIT_MID
+        # every pass after the first starts from the core's midstate store (SHA-2 and Keccak)
+        want_init = PASS_INIT_RESTORE if self.passes == 0 else PASS_INIT_MID
         if init != want_init:
             loop.error(f"pass {self.passes}: init {init}, expected {want_init}")
         if msg_len != len(s.template):
