@@ -421,10 +421,14 @@ Cover points
        matrix adds the single and double rows with HALT and CONTINUE. At unit level
        (test_core_mid_parity, dv/unit/core): the store's report per job lane (groups, word,
        multi), a lost flip, a clean restore clearing it, CORE_CLEAR, and the parity carried
-       into the state bank by CORE_INIT with mid (the bank reports the flipped lane). Not
-       checked: a second midstate error in the same job after a reload (the injection cannot
-       be re-armed from the CSRs within one step)
-     - implemented test test_midstate_parity, test_reliability_matrix, test_core_mid_parity
+       into the state bank by CORE_INIT with mid (the bank reports the flipped lane); through
+       the cluster (test_cluster_mid_parity, dv/unit/cluster, the injection held armed until it
+       fires): a reload, a second error in the same job landing on the reload (STATE_PARITY,
+       detail with bit 14, records corr then uncorr), two groups, a SHA-224/256 lane-1 double
+       (a reload), a clean chain without a record. At the top level a second error in one job
+       is not placed (the CSRs cannot re-arm the injection within one step)
+     - implemented test test_midstate_parity, test_reliability_matrix, test_core_mid_parity,
+       test_cluster_mid_parity
    * - UC2_PAIRING_RATE
      - dual-lane pairing rate measured: the share of SHA-224/256 blocks run with both lanes
        busy, from the CORE_BLOCK commands (INFO in the perf file) on a random mix and on

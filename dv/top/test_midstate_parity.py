@@ -22,8 +22,8 @@ Rows: SHA-256 CHAIN single, SHA-256 CHAIN with the flip in the other half, SHA-5
 and double, SHAKE256 CHAIN single (a word above 7, Keccak only) and double, SHA3-256 TREE single,
 SHA-256 TREE double. The other cores' jobs and later jobs complete correctly; the counters are
 checked after every row. A second midstate error in the same job (after one reload) cannot be
-placed from the CSRs in time (the reload follows the first fire within one step) and is not
-exercised here."""
+placed from the CSRs in time (the reload follows the first fire within one step): the cluster
+unit bench places it (test_cluster_mid_parity)."""
 
 import random
 

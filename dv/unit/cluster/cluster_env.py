@@ -180,7 +180,9 @@ class ClusterEnv:
                      "key_rsp_len_i", "key_rsp_gen_i", "key_beat_valid_i", "key_beat_lane_i",
                      "key_beat_data_i", "key_beat_nbytes_i", "key_beat_last_i",
                      "key_beat_err_i", "key_kill_i", "tree_limit_i", "stack_inj_arm_i",
-                     "stack_inj_dbl_i", "stack_inj_bit_a_i", "stack_inj_bit_b_i") + JobDriver.FIELDS:
+                     "stack_inj_dbl_i", "stack_inj_bit_a_i", "stack_inj_bit_b_i",
+                     "mid_inj_arm_i", "mid_inj_dbl_i", "mid_inj_bit_a_i",
+                     "mid_inj_bit_b_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()

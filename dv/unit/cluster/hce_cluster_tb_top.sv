@@ -78,6 +78,14 @@ module hce_cluster_tb_top
     input  logic [            7:0] par_inj_bit_a_i,
     input  logic [            7:0] par_inj_bit_b_i,
     output logic                   par_inj_fired_o,
+    output logic                   mid_evt_corr_o,
+    output logic                   mid_evt_uncorr_o,
+    output logic [           15:0] mid_evt_addr_o,
+    input  logic                   mid_inj_arm_i,
+    input  logic                   mid_inj_dbl_i,
+    input  logic [            7:0] mid_inj_bit_a_i,
+    input  logic [            7:0] mid_inj_bit_b_i,
+    output logic                   mid_inj_fired_o,
     // Context store
     output logic                   ctx_req_valid_o,
     input  logic                   ctx_req_ready_i,
@@ -129,6 +137,8 @@ module hce_cluster_tb_top
   hce_out_word_t                             out_word;
   hce_ecc_evt_t                              par_evt;
   hce_ecc_inj_t                              par_inj;
+  hce_ecc_evt_t                              mid_evt;
+  hce_ecc_inj_t                              mid_inj;
   hce_ctx_req_t                              ctx_req;
   hce_ctx_rsp_t                              ctx_rsp;
   hce_key_req_t                              key_req;
@@ -222,6 +232,13 @@ module hce_cluster_tb_top
   assign par_inj.dbl         = par_inj_dbl_i;
   assign par_inj.bit_a       = par_inj_bit_a_i;
   assign par_inj.bit_b       = par_inj_bit_b_i;
+  assign mid_evt_corr_o      = mid_evt.corr;
+  assign mid_evt_uncorr_o    = mid_evt.uncorr;
+  assign mid_evt_addr_o      = mid_evt.addr;
+  assign mid_inj.arm         = mid_inj_arm_i;
+  assign mid_inj.dbl         = mid_inj_dbl_i;
+  assign mid_inj.bit_a       = mid_inj_bit_a_i;
+  assign mid_inj.bit_b       = mid_inj_bit_b_i;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
@@ -260,9 +277,9 @@ module hce_cluster_tb_top
       .par_evt_o          (par_evt),
       .par_inj_i          (par_inj),
       .par_inj_fired_o    (par_inj_fired_o),
-      .mid_evt_o          (),
-      .mid_inj_i          ('0),
-      .mid_inj_fired_o    (),
+      .mid_evt_o          (mid_evt),
+      .mid_inj_i          (mid_inj),
+      .mid_inj_fired_o    (mid_inj_fired_o),
       .ctx_req_valid_o    (ctx_req_valid_o),
       .ctx_req_ready_i    (ctx_req_ready_i),
       .ctx_req_o          (ctx_req),
