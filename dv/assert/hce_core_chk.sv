@@ -12,49 +12,49 @@
 module hce_core_chk
   import hce_pkg::*;
 (
-    input logic clk_i,  // eclk
-    input logic rst_ni,  // eclk reset, active low
+    input logic                                             clk_i,          // eclk
+    input logic                                             rst_ni,         // reset, active low
     // Command
-    input logic cmd_valid_i,  // command offered
-    input logic cmd_ready_i,  // command accepted
-    input hce_core_cmd_t cmd_i,  // command
-    input logic busy_i,  // core busy
+    input logic                                             cmd_valid_i,    // command offered
+    input logic                                             cmd_ready_i,    // command accepted
+    input hce_core_cmd_t                                    cmd_i,          // command
+    input logic                                             busy_i,         // core busy
     // Block buffer
-    input logic bb_wr_valid_i,  // word write
-    input logic [4:0] bb_wr_idx_i,  // word index
-    input logic [LANES-1:0] bb_wr_mask_i,  // half mask
+    input logic                                             bb_wr_valid_i,  // word write
+    input logic          [            4:0]                  bb_wr_idx_i,    // word index
+    input logic          [      LANES-1:0]                  bb_wr_mask_i,   // half mask
     // Digest copy
-    input logic dig_valid_i,  // digest offered
-    input logic dig_ready_i,  // digest taken
-    input logic [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,  // digest words
+    input logic                                             dig_valid_i,    // digest offered
+    input logic                                             dig_ready_i,    // digest taken
+    input logic          [  BLK_WORDS-1:0][     WORD_W-1:0] dig_words_i,    // digest words
     // Save/restore
-    input logic st_rd_en_i,  // save read
-    input logic st_wr_en_i,  // restore write
+    input logic                                             st_rd_en_i,     // save read
+    input logic                                             st_wr_en_i,     // restore write
     // Parity
-    input logic [LANES-1:0] par_err_i,  // parity report
-    input logic [LANES-1:0][1:0] par_grp_i,  // groups in error
-    input logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_i,  // lowest lane in error
-    input logic [LANES-1:0] par_multi_i,  // two or more groups
+    input logic          [      LANES-1:0]                  par_err_i,      // parity report
+    input logic          [      LANES-1:0][            1:0] par_grp_i,      // groups in error
+    input logic          [      LANES-1:0][STATE_IDX_W-1:0] par_lane_i,     // lowest lane in error
+    input logic          [      LANES-1:0]                  par_multi_i,    // two or more groups
     // Midstate parity
-    input logic [LANES-1:0] mid_bad_i,  // midstate error
-    input logic [LANES-1:0][1:0] mid_grp_i,  // groups in error
-    input logic [LANES-1:0][STATE_IDX_W-1:0] mid_word_i,  // lowest word
-    input logic [LANES-1:0] mid_multi_i,  // two or more groups
-    input logic init_mid_i,  // CORE_INIT with mid
-    input logic par_inj_fired_i,  // bank flip stored
-    input logic [STATE_WORDS-1:0][WORD_W-1:0] bank_lane_i,  // bank lanes
-    input logic [STATE_WORDS-1:0][WORD_W-1:0] mid_words_i,  // midstate words
+    input logic          [      LANES-1:0]                  mid_bad_i,      // midstate error
+    input logic          [      LANES-1:0][            1:0] mid_grp_i,      // groups in error
+    input logic          [      LANES-1:0][STATE_IDX_W-1:0] mid_word_i,     // lowest word
+    input logic          [      LANES-1:0]                  mid_multi_i,    // two or more groups
+    input logic                                             init_mid_i,     // CORE_INIT with mid
+    input logic                                             bank_inj_i,     // bank flip stored
+    input logic          [STATE_WORDS-1:0][     WORD_W-1:0] bank_lane_i,    // bank lanes
+    input logic          [STATE_WORDS-1:0][     WORD_W-1:0] mid_words_i,    // midstate words
     // State-bank sources
-    input logic clear_i,  // CORE_CLEAR
-    input logic init_sha_i,  // SHA-2 IV load
-    input logic init_kec_i,  // Keccak zero
-    input logic st_wr_sha_i,  // restore into a..h
-    input logic st_wr_kec_i,  // restore into a lane
-    input logic sha_load_i,  // window load
-    input logic sha_step_i,  // window shift
-    input logic sha_round_i,  // SHA-2 round
-    input logic chain_step_i,  // chaining step
-    input logic kec_round_i  // Keccak round
+    input logic                                             clear_i,        // CORE_CLEAR
+    input logic                                             init_sha_i,     // SHA-2 IV load
+    input logic                                             init_kec_i,     // Keccak zero
+    input logic                                             st_wr_sha_i,    // restore into a..h
+    input logic                                             st_wr_kec_i,    // restore into a lane
+    input logic                                             sha_load_i,     // window load
+    input logic                                             sha_step_i,     // window shift
+    input logic                                             sha_round_i,    // SHA-2 round
+    input logic                                             chain_step_i,   // chaining step
+    input logic                                             kec_round_i     // Keccak round
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -171,7 +171,7 @@ module hce_core_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (init_mid_i && init_kec_i) |=> (bank_lane_i == $past(
       mid_words_i
-  )) || par_inj_fired_i)
+  )) || bank_inj_i)
   else $error("hce_core_chk: Keccak CORE_INIT with mid did not load the midstate");
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.
