@@ -397,5 +397,15 @@ Synthesis: the core and the squeeze unit are synthesized and timed inside one co
 run, made before the cluster gained the chain and tree sequencers, the key use and the MAC passes
 (eclk 2500 ps, ASAP7 RVT slow corner, before placement) the core's worst setup endpoint has +581
 ps of slack: the state-bank next-value select into the parity bit of the new value (bank lane 15,
-upper half); the squeeze unit's endpoints are not among the report's worst. The core and the
-squeeze unit alone were not synthesized with this RTL.
+upper half); the squeeze unit's endpoints are not among the report's worst.
+
+The core alone (``BUILD_DIR=... bash syn/synth_unit.sh hce_core rtl/core/core.f eclk``, eclk
+2500 ps, ASAP7 RVT slow corner, before placement): with the midstate store 80,449 cells (5,500
+flops), area 10,048 um2, WNS 0, worst setup slack +651.7 ps (``u_ctrl.phase_q`` to the h + K +
+W register; the state-bank parity bits, now behind the midstate parity select, at +652.9 ps),
+worst hold slack +28.8 ps. The same script on the core with the 512-bit midstate register M
+and no parity (the design before the store): 67,554 cells (4,341 flops), 8,294 um2, worst
+setup slack +666.0 ps (restore index to a bank parity bit). The store costs 12,895 cells,
+1,159 flops and 1,754 um2 per core (+21 % of the core; four cores: 7,014 um2): 1,650 data and
+parity flops with their enables replace M's 512, the check's 50 parity trees, the bank's
+Keccak CORE_INIT select. The squeeze unit alone was not synthesized with this RTL.
