@@ -37,8 +37,10 @@ Interface
        byte 0, zero above ``nbytes``, ``last`` on the final word. Ready only while the
        template loads.
    * - ``cts_ctrl_pass_valid_o``, ``ctrl_cts_pass_ready_i``, ``cts_ctrl_pass_o``
-     - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0 and for every
-       step of a Keccak algorithm, PASS_INIT_MID for the SHA-2 steps after the first;
+     - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0, PASS_INIT_MID
+       for every later step (SHA-2 and Keccak: the core's midstate store holds the restored
+       midstate; the cluster turns a PASS_INIT_MID into a restore when that store fails its
+       parity check, cluster page, Midstate check);
        ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len.
        Offered once the previous step's message has been sent (its last word transferred),
        while that step's feedback may still be due; the controller takes it only after the
@@ -167,6 +169,13 @@ cluster-level test measures it per paired SHA-256 step (``test_cluster_chain``, 
 :doc:`cluster`), and ``make -C dv/top TESTCASE=test_chain_perf``
 (``perf_datacenter_rot_test_chain_perf.txt``) measures 3,037 eclk for the 16 chains at
 Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.txt``).
+
+SHAKE256 chains (INFO, no target): ``make -C dv/top perf`` runs ``test_chain_shake_perf``
+(``perf_datacenter_rot_test_chain_shake_perf.txt``): eight chains of 15 steps from one cached
+one-block midstate, one 136-byte rate block per step, 20-cycle memory, on the four cores of
+Datacenter-RoT. Every Keccak step restored its 25-lane midstate from the context store before
+the midstate store held it: 3,756 eclk, 125.2 eclk per step per lane. With every step after
+the first started from the core's midstate store: 1,789 eclk, 59.6 eclk per step per lane.
 
 Timing
 ------

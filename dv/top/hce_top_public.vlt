@@ -35,3 +35,8 @@ public_flat_rd -module "hce_cluster_key" -var "bs_q"
 // bits.
 public_flat_rd -module "hce_ctx_sweep" -var "done_q"
 public_flat_rd -module "hce_ctx_store" -var "slot_valid_o"
+// Context-store request ports of the clusters (hce_midstate.HceCtxReadMonitor: READs and
+// restores per core), read only.
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_valid"
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_ready"
+public_flat_rd -module "hce_eng_top" -var "cl_ctx_req"
