@@ -52,3 +52,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_se
 // store and the RAS event collector take them.
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
+// The job decode reads only the leaf count of the TREE parameters (the lane rule of a tree).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'tree_prm'*"

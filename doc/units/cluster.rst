@@ -3,10 +3,12 @@ Core cluster (hce_cluster)
 
 One core cluster per unified core, in the eclk domain: the input sequencer, the padding unit,
 the cluster controller, the key-store port, the chain sequencers (one per lane) and the tree
-sequencer (lane 0), the unified core and the squeeze unit, and the output register that
-carries the cluster's DATA and STATUS words (and the tree sequencer's spill bursts) to the
-output arbiter. A cluster runs one 64-bit SHA-2 or Keccak job, or a TREE job, on lane 0, or up
-to two SHA-224/256 HASH, HMAC or CHAIN jobs, one per lane, in lockstep.
+sequencer (lane 0, and lane 1 for a paired tree), the unified core and the squeeze unit, and
+the output register that carries the cluster's DATA and STATUS words (and the tree sequencer's
+spill bursts) to the output arbiter. A cluster runs one 64-bit SHA-2 or Keccak job, or a
+SHA-384/512 or Keccak TREE job, on lane 0; one SHA-224/256 TREE job of ``TREE_PAIR_LEAVES``
+leaves or more on both lanes (a paired tree); or up to two SHA-224/256 HASH, HMAC, CHAIN or
+small TREE jobs, one per lane (a TREE on lane 0), in lockstep.
 
 Files
 -----
@@ -155,8 +157,22 @@ first, then lane 1's, then CORE_BLOCK. At most two squeeze commands per lane and
 are in flight; a 4-entry FIFO records their lanes in order.
 
 Lane rules. HASH, HMAC and CHAIN jobs of SHA-224/256 take the job's lane and pair (the other
-lane idle or running one of them); every other job, TREE and KMAC included, takes lane 0 with
-both lanes idle (``lane_sha256_o`` is low for a TREE job, so nothing joins it).
+lane idle or running one of them). A SHA-224/256 TREE of fewer than ``TREE_PAIR_LEAVES`` leaves
+takes lane 0 and pairs the same way (``lane_sha256_o`` is high for it). A SHA-224/256 TREE of
+``TREE_PAIR_LEAVES`` leaves or more takes both lanes with both idle (``hce_cluster_dec``'s
+``dec_tree_pair_o``; ``lane_sha256_o`` is low on both lanes while it runs); every other job,
+other TREE jobs and KMAC included, takes lane 0 with both lanes idle.
+
+Paired tree (lane control). The job is accepted on both lanes in one cycle (``lane_accept``
+has both bits, the sequencer, key and padding starts go to lane 0 only); lane 0 owns the job,
+lane 1 is its partner (``partner_q``). The tree sequencer's start on lane 1 is its pair flag.
+The partner runs the passes offered on its own channel (INIT, the midstate restore on its
+first pass, blocks, feedback DIGEST) and starts no sequencer job. Kill events of the two lanes
+are joined: either lane's event ends both, the owner's STATUS carries the owner's event, else
+the partner's (``kill_req_j``). When the tree sequencer gives lane 1 ``cts_ctrl_done_o[1]``
+(the root pass is on lane 0), the partner clears its half and leaves without a STATUS word
+(``status_end``). A TREE lane in LS_PASS counts as joining only while ``cts_ctrl_join_i`` says
+a pass for it is due (see Join wait).
 
 Padding starts after the accept cycle. The padding unit takes one start per cycle. A lane
 starts its padding later (for a MAC part once the key store has answered, for the HMAC outer
@@ -351,7 +367,9 @@ Measured in simulation with the core (4 KiB messages, no stalls): two SHA-256 jo
 length stay in lockstep for every block, 68 eclk per block pair.
 
 Join wait. A lane that runs CHAIN/TREE passes is in the lockstep set also between two passes and
-before the HMAC outer pass (``lane_joining``): its next block comes once its feedback, the chain
+before the HMAC outer pass (``lane_joining``; a TREE lane between passes only while the tree
+sequencer has a pass due for it, ``cts_ctrl_join_i``, so the other lane's blocks of a tree's
+single-lane stretches, such as the fold, do not wait): its next block comes once its feedback, the chain
 sequencer's message and its padding are through, a few cycles after the other lane's. A ready
 block of a CHAIN/TREE lane waits for the other lane (absorbing with its block not yet ready, or
 joining) for at most JOIN_WAIT = 128 idle-core cycles (more than a SHA-256 block and its

@@ -11,9 +11,12 @@ controller, the sequencer, the squeeze unit and the output mux is in :doc:`../in
 section "Chain, tree, key and MAC channels" (Descriptor rules / TREE, Inside the cluster,
 Spill bus path); the types are in ``hce_pkg`` and ``hce_cluster_pkg``.
 
-A tree runs on lane 0 only, with the core's other lane idle. The architecture's aim of keeping
-both lanes of a SHA-256 core busy with independent nodes of one tree is not built in this
-release: every pass of a tree goes through lane 0, one after the other.
+A tree runs on lane 0, and a SHA-224/256 tree of ``TREE_PAIR_LEAVES`` (8) leaves or more on
+both lanes of its core (a *paired* tree): the stack controller keeps two independent nodes of
+the tree in flight, one per lane, so the core runs their blocks together as one dual-lane
+CORE_BLOCK. A smaller SHA-224/256 tree runs on lane 0 alone and leaves lane 1 to a
+SHA-224/256 job; every other tree (SHA-384/512, SHA3, SHAKE) has the whole core, as before.
+Section "Pairing" below gives the schedule, the lane join and the dispatcher rule.
 
 Files
 -----
@@ -24,18 +27,21 @@ Files
    * - Module
      - Function
    * - ``hce_cts_tree``
-     - top level: job registers and limit, pass descriptor, slot pool (free bitmap, lowest
-       free slot first), feedback path, error and idle, the sub-units and their wiring
+     - top level: job registers, limit and stack cap, pass descriptors per lane, slot pool
+       (free bitmap, lowest free slot first), the template RAM (32 x 64, ``hce_tech_ram_2p``)
+       and its read-port share, the feedback path of both lanes, the message read-port share,
+       error and idle, the sub-units and their wiring
    * - ``hce_cts_tree_ctl``
-     - stack controller: stack map per depth (slot, height, first leaf, spill sequence),
-       depth, spilled and pushed counts, next-step decision (push, spill, fill, pass, root),
-       the core's spill count and each fill's sequence number
+     - stack controller: stack map per depth (slot, height, first leaf, spill sequence,
+       pending lane), depth, spilled and pushed counts, next-step decision (combine on a free
+       lane, push, spill, fill, root), one pass offer register per lane, the core's spill
+       count and each fill's sequence number
    * - ``hce_cts_tree_rd``
      - leaf and fill read scheduler: leaf address accumulator, slot reservation, command
        register, return order, routing of the lane's words (template, leaves, fills)
    * - ``hce_cts_tree_msg``
-     - template buffer (32 words) and pass-message builder: child reads, child aligner,
-       merge of template, children, height and index
+     - pass-message builder of one lane (two instances): template-word reads one word ahead,
+       child reads, child aligner, merge of template, children, height and index
    * - ``hce_cts_tree_out``
      - output bursts: spill bursts (header and 8 words) and the one-leaf root
    * - ``hce_cts_tree_stack``
@@ -50,23 +56,28 @@ bytes, one spill burst), 512 words at 64 entries.
 Ports
 -----
 
-As fixed by the contract: ``ctrl_cts_start_i``, ``ctrl_cts_job_i`` (``hce_cts_job_t``),
-``ctrl_cts_kill_i``, ``tree_limit_i``; the pass channel ``cts_ctrl_pass_*``
-(``hce_cts_pass_t``); ``cts_ctrl_done_o``; the lane's word stream ``seq_cts_*``; the read
-commands ``cts_seq_cmd_*`` (``hce_cts_rd_t``); the pass message ``cts_pad_*``; the feedback
-``fb_*`` (``hce_out_word_t`` DATA words); the output words ``cts_out_*`` (spill bursts and the
-one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
+As fixed by the contract, widened to both lanes: ``ctrl_cts_start_i`` with
+``ctrl_cts_pair_i`` (the job runs on both lanes), ``ctrl_cts_job_i`` (``hce_cts_job_t``),
+``ctrl_cts_kill_i`` (lane 0's), ``tree_limit_i``; per lane the pass channel
+``cts_ctrl_pass_*[l]`` (``hce_cts_pass_t``), ``cts_ctrl_join_o[l]`` (a pass of the lane is
+due), the pass message ``cts_pad_*[l]`` and the feedback valid/ready ``fb_*[l]`` (one shared
+``fb_word_i``, ``hce_out_word_t`` DATA words); ``cts_ctrl_done_o`` (bit 0: the one-leaf root
+is sent; bit 1: lane 1 gets no further pass); lane 0's word stream ``seq_cts_*`` and read
+commands ``cts_seq_cmd_*`` (``hce_cts_rd_t``); the output words ``cts_out_*`` (spill bursts
+and the one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
 ``cts_ctrl_err_detail_o``; ``cts_ctrl_idle_o``; the node-stack RAS points ``stack_inj_i``,
 ``stack_inj_fired_o``, ``stack_evt_o``, ``stack_scrub_i``, ``stack_scrub_valid_o``,
 ``stack_scrub_addr_o``. Signal-level rules of this unit:
 
 * ``seq_cts_ready_o`` is always high: every word of the lane is taken (words of no job are
-  dropped). ``fb_ready_o`` is high outside a pass's feedback (words are dropped there) and
-  follows a 2-word feedback FIFO during it.
+  dropped). ``fb_ready_o[l]`` is high outside lane ``l``'s feedback (words are dropped there)
+  and follows the 2-word feedback FIFO during it; a word is offered to the FIFO only while it
+  has room, so a killed lane's word dropped by the squeeze path leaves no offer behind.
 * ``cts_ctrl_err_o`` is a one-cycle pulse, at most one per job, with status ``ST_STACK_ECC``
   and the RAM word address ``{slot, word}`` of the uncorrectable word as detail.
-* ``cts_ctrl_done_o`` pulses in the cycle the root's last DATA word of a one-leaf tree is
-  taken.
+* ``cts_ctrl_done_o[0]`` pulses in the cycle the root's last DATA word of a one-leaf tree is
+  taken; ``cts_ctrl_done_o[1]`` is high from the decision of a paired tree's root pass to
+  the job's end.
 * A kill drops ``cts_ctrl_pass_valid_o``, ``cts_pad_valid_o`` and ``cts_seq_cmd_valid_o`` in
   the cycle after it (the sequencer takes a command offered in the kill cycle and drains its
   data); an output burst that has been started is finished whole on ``cts_out``.
@@ -74,35 +85,99 @@ one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
 Stack evaluation
 ----------------
 
-The controller steps through the contract's evaluation one step per cycle: push a leaf; while
-the two top entries have equal heights, combine them; once every leaf is pushed, fold the
-stack from the top. With ``n`` leaves there are ``n - 1`` passes and at most
-``ceil(log2 n) + 1`` live entries (13 at 4,096 leaves); the stack map has 16 places.
+The controller decides one step per cycle over the stack map. With ``n`` leaves there are
+``n - 1`` passes; the canonical stack has at most ``ceil(log2 n) + 1`` entries (13 at 4,096
+leaves) and the stack cap below keeps every job within it; the map has 16 places.
 
 * Stack map (flops, one place per stack depth): the entry's slot in the node-stack RAM, its
-  height (a leaf 0), the first leaf it covers, and, once spilled, the spill sequence number of
-  its burst. Depth, spilled entries and pushed leaves are counters; the entries below the
-  spilled count are in the scratch buffer, the others on chip.
-* A combine of the entries at depths ``d - 2`` (left) and ``d - 1`` (right) is one pass:
-  height = left height + 1, index = left first leaf >> (left height + 1) (a shift), so the
-  fold's nodes get the contract's height and index: their left subtree is always a whole
-  power-of-two subtree.
-* After a pass's feedback the next step is decided with it: when the parent combines at once
-  with the on-chip entry below it, the pass is offered in the next cycle; every other step
-  goes through the one-cycle decision.
-* Pass descriptor: ``init`` = ``PASS_INIT_RESTORE`` for the first pass and every pass of a
-  Keccak algorithm, ``PASS_INIT_MID`` otherwise; ``last`` when every leaf is pushed and the
-  depth is 2; ``fb_bytes`` = node_len; ``msg_len`` = the template length. A pass is offered
-  only once the previous pass's feedback is written (the contract's order) and the previous
-  message has left.
-* The feedback (node_len bytes, bytes above each word's count zeroed) is written into the
-  left child's slot: by then the core has taken the whole message, so every read of that slot
-  has been issued. The parent then replaces both children (depth - 1). The right child's slot
-  goes back to the pool after its last read.
+  height (a leaf 0), the first leaf it covers, once spilled the spill sequence number of its
+  burst, and a pending flag with the lane of the pass that computes it. Depth, spilled
+  entries and pushed leaves are counters; the entries below the spilled count are in the
+  scratch buffer, the others on chip.
+* Combine: the lowest depth ``i`` whose entries ``i`` and ``i + 1`` are both finished (not
+  pending), of equal height ``h``, with bit ``h`` of the left entry's first leaf zero, and
+  with the right entry on chip. Such a pair is a whole aligned subtree of ``2^(h+1)`` leaves,
+  and every aligned subtree inside ``[0, n)`` is a node of the RFC 6962 tree whatever ``n``
+  is (the largest power of two below ``n`` is a multiple of the subtree size), so combining it
+  at any time keeps the left-balanced shape. Once every leaf is pushed and nothing is pending,
+  and no such pair is left, the stack holds the binary decomposition of ``n`` and the fold
+  combines the top two entries until one is left. Both give the contract's height (left
+  height + 1) and index (left first leaf >> (left height + 1), a shift).
+* A combine is decided in one step: the parent takes the left child's place at once, pending,
+  with the left child's slot (its feedback goes there) and the chosen lane; the entries above
+  the right child move down one place (a shift of the flop map); depth - 1. The right child's
+  slot goes back to the pool after its last message read. The lane's last feedback word
+  clears the pending flag of the entry tagged with that lane (found by the tag, since the
+  entries move); the next decision sees it in the following cycle.
+* Push: when no pair can combine and leaves are left, the next leaf is pushed, whether a lane
+  is free or not, so the next pair is ready when a lane's feedback comes back; pushes stop at
+  the stack cap, the largest stack of the one-lane evaluation of the job's leaf count (1 +
+  the most ones in a leaf index below ``n``: 13 at 4,096 leaves), so a spilled entry's depth,
+  and with it its scratch address, stays inside the caller's buffer of 64 bytes per entry of
+  that evaluation. At the on-chip limit the oldest on-chip entry is spilled first, but only
+  while no parent is pending: a pending parent's feedback may make a combine that frees room,
+  and an entry spilled just before it would be combined would come straight back. A fill
+  may hold one entry above the limit until its combine (a right child that was pending while
+  leaves were pushed above it gets its spilled sibling back at the limit).
+* Lanes: a pass goes to the lowest free lane (no pass offered, no feedback outstanding); lane
+  1 only in a paired job. The root pass (every leaf pushed, depth 2) goes to lane 0, so the
+  root's DATA words and the job's STATUS word leave through the same lane; lane 1 then gets
+  ``cts_ctrl_done_o[1]`` (no pass left).
+* Pass descriptor per lane: ``init`` = ``PASS_INIT_RESTORE`` for the lane's first pass (the
+  midstate register of the core is per half: each lane restores its own) and every pass of a
+  Keccak algorithm, ``PASS_INIT_MID`` otherwise; ``last`` on the root pass; ``fb_bytes`` =
+  node_len; ``msg_len`` = the template length. A lane's pass is offered once its previous
+  message has left and its previous feedback is written.
 * Slot pool: a free bitmap of ``STACK_ENTRIES`` bits, the lowest free slot taken first (a
   priority encoder over flops, no RAM search); a fill reservation wins over a leaf
-  reservation in the same cycle. At most 13 live entries, 4 prefetched leaves and one fill are
-  held at once, so 32 slots never run out and no reservation waits for a slot being freed.
+  reservation in the same cycle. At most 13 live entries, 4 prefetched leaves and one fill
+  are held at once, so 32 slots never run out.
+
+Pairing
+-------
+
+Scheduling. In steady state both lanes hold a pass: leaf pairs and finished siblings are
+combined on whichever lane comes free first, and pushes prepare the next pair meanwhile. The
+two lanes' feedbacks come one after the other through the squeeze unit (lane 0's words, then
+lane 1's), so lane 1's next pass starts a few cycles after lane 0's; the issue unit holds
+lane 0's ready block for lane 1's (below) and the two blocks run as one CORE_BLOCK with both
+lanes in its mask. Independent nodes of one height in different subtrees pair the same way,
+as do a leaf pair and a higher node. Only the fold's last nodes (at most ``popcount(n) - 1``
+of them, 0 for a power of two) and the highest levels of the tree, where fewer than two nodes
+are ready, run on one lane.
+
+Stack writes. The node-stack RAM keeps its one write port: the lane's read words first
+(always granted), then feedback words. The squeeze unit sends one command's words at a time,
+so one 2-word FIFO with the lane of each word takes both lanes' feedback; a write counter
+walks each node's words and a per-lane slot register (the pass's left child) gives the
+address. The FIFO's ready is the only stall of the feedback port; the core is never held.
+
+Message builders. Each lane has its own ``hce_cts_tree_msg`` (child reads, child FIFO,
+aligner, merge, output register). Both read the one template RAM (see Pass message) and share
+the node-stack RAM's message read port, lane 0 first; the read
+result returns to the lane that was granted (a lane tag through the two RAM stages). The
+builder's child-FIFO credit covers its own reads only, so a lane that loses the port keeps
+its request.
+
+Lane join (cluster controller). A paired TREE is accepted on both lanes in one cycle (both
+lanes idle; lane 0 is the owner, lane 1 the partner). The tree sequencer gets the pair flag
+with the start (lane 1's start bit). The partner takes passes from its own channel and runs
+them as lane 0 does (INIT, restore on its first pass, blocks, feedback DIGEST); it starts no
+sequencer job and sends no STATUS word. An event of either lane (kill, abort, parity, the
+tree's ST_STACK_ECC, which goes to lane 0) ends both lanes; the owner's STATUS carries the
+owner's event, else the partner's. When lane 1 gets ``cts_ctrl_done_o[1]`` it clears its
+half (CORE_CLEAR) and goes idle. ``cts_ctrl_join_o[l]`` tells the lane control that lane
+``l``'s next pass is due (offered, feedback expected or being written, or in the decision
+cycle after it); a TREE lane waiting for a pass counts as joining only then, so the other
+lane's ready block waits for it only while a pass is coming, and goes alone once the tree has
+nothing for that lane (the fold, a small tree's top levels).
+
+Dispatcher rule. A SHA-224/256 TREE job of fewer than ``TREE_PAIR_LEAVES`` leaves is of the
+pairing class and runs on lane 0: it may start beside a SHA-224/256 job on lane 1, and lane 1
+beside it is a pair target for such jobs. A larger one, and every other TREE job, takes lane 0
+of an idle core (a whole core). TREE targets are lane 0 only, so a tree never sits beside
+another tree (the core has one node stack and one tree sequencer): a second TREE job waits for
+a core.
 
 Leaf and fill reads
 -------------------
@@ -112,7 +187,7 @@ per leaf at ``src_addr + j node_len``, the address kept in an accumulator (one a
 read is issued only with a slot reserved for it and fewer than ``LEAF_AHEAD`` (4) leaves read
 ahead of their push, so the words that come back are always taken and written into their slot
 at once. The lane's words arrive in command order: first the template (the sequencer job's
-own segment), written into the template buffer, then each command's words, routed by a
+own segment), written into the template RAM, then each command's words, routed by a
 return-order queue (command kind and slot) to the command's slot, word by word. A fill (spill
 read) is a command of node_len bytes at ``scratch_addr + 64 d`` with ``spill`` set and the
 entry's spill sequence number; it goes first at the command register. Because every leaf read
@@ -145,6 +220,16 @@ of index_off, over two words): where the fields overlap, the index wins over the
 the height over the children. Message words leave through an output register at one word per
 cycle; the first word needing child bytes comes 4 cycles after the start, template words
 before it from the next cycle.
+
+Template RAM. The job's template (up to 32 words) is written by the read scheduler into one
+``hce_tech_ram_2p`` of 32 x 64 bits (the RAM wrapper; a register-file macro in a layout)
+before any pass starts, and read by both lanes' builders through its one read port, lane 0
+first. A builder asks for word 0 in its start cycle and for word ``w + 1`` in the cycle word
+``w`` leaves, so a granted read arrives just when the merge needs it (one word per cycle, the
+first in the cycle after the start as before); a builder that loses the port to the other
+lane asks again while its word is missing and holds a word that arrives before its merge in a
+64-bit register. Nothing reads a template word in the cycle it is written: a pass waits for the
+whole template.
 
 Spill and fill
 --------------

@@ -130,9 +130,23 @@ lane state the selection forms three target sets:
   (the dispatcher's own per-lane class record, written when a job is loaded for the lane).
 
 A job of the SHA-224/256 class (``job_pairs``: algorithm SHA-224 or SHA-256 with operation
-HASH, HMAC or CHAIN) may take a pair target or an idle core; every other job, TREE of every
-algorithm included (a tree owns its core's node stack), only lane 0 of an idle core. Preference,
-first match wins:
+HASH, HMAC or CHAIN; ``job_tree_small``: a SHA-224/256 TREE of fewer than ``TREE_PAIR_LEAVES``
+(8) leaves) may take a pair target or an idle core; every other job only lane 0 of an idle
+core. TREE jobs:
+
+* every TREE job runs on lane 0 (its core's node stack and tree sequencer are there): its
+  target sets are masked to the lane-0 targets, for the eligibility as well as the choice, so
+  a tree never takes lane 1 and never sits beside another tree;
+* a small SHA-224/256 tree is of the pairing class: it may start on lane 0 beside a
+  SHA-224/256 job on lane 1, and lane 1 beside it is a pair target;
+* a SHA-224/256 tree of ``TREE_PAIR_LEAVES`` leaves or more takes lane 0 of an idle core with
+  its class bit clear, so lane 1 stays unassigned and is no pair target: the cluster runs the
+  tree on both lanes (paired tree, :doc:`cts_tree`, "Pairing"; lane 1's ``lane_busy_o`` is
+  high while it runs);
+* every other TREE (SHA-384/512, SHA3, SHAKE) takes lane 0 of an idle core as before.
+
+A second TREE job waits for a core with lane 0 free under these rules. Preference, first
+match wins:
 
 .. list-table::
    :header-rows: 1

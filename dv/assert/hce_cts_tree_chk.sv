@@ -1,14 +1,15 @@
 // hce_cts_tree_chk: checker of the tree sequencer (concurrent SVA).
 // Function : the job's fields inside the decode rules at its start; handshakes (pass,
 //            message, read-command channels held with a stable payload until taken or the
-//            job is killed; output bursts held always, also across a kill), the
-//            word stream and, outside a feedback, the feedback port always taken; stack depth
-//            bounds (live entries within the 16-deep map and at most 13, spilled entries below
-//            the depth, on-chip entries within the limit); spill ordering (a fill reads back a
-//            spilled entry whose burst has been started: its sequence number is at most the
-//            core's spill count); slot reservations only of free slots; burst and message
-//            starts only on an idle sub-unit; no user read and write of one RAM word in one
-//            cycle; one error report per job.
+//            job is killed; output bursts held always, also across a kill), the word stream
+//            and, outside a feedback, the feedback port always taken; per lane for the pass
+//            and message channels, the root pass on lane 0 only; stack depth bounds (live
+//            entries at most 13, spilled entries below the depth, on-chip entries within the
+//            limit, one more during a fill); spill ordering (a fill reads back a spilled entry
+//            whose burst has been started: its sequence number is at most the core's spill
+//            count); slot reservations only of free slots; burst and message starts only on
+//            an idle sub-unit; no user read and write of one RAM word in one cycle; one error
+//            report per job.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_tree_chk
@@ -24,12 +25,12 @@ module hce_cts_tree_chk
     input logic                               ctrl_cts_start_i,       // job start
     input hce_cts_job_t                       ctrl_cts_job_i,         // its fields
     input logic                               ctrl_cts_kill_i,        // job kill
-    input logic                               cts_ctrl_pass_valid_o,  // pass offered
-    input logic                               ctrl_cts_pass_ready_i,  // pass taken
-    input hce_cts_pass_t                      cts_ctrl_pass_o,        // pass
-    input logic                               cts_pad_valid_o,        // message word offered
-    input logic                               cts_pad_ready_i,        // message word taken
-    input hce_byte_word_t                     cts_pad_word_o,         // message word
+    input logic           [        LANES-1:0] cts_ctrl_pass_valid_o,  // pass offered
+    input logic           [        LANES-1:0] ctrl_cts_pass_ready_i,  // pass taken
+    input hce_cts_pass_t  [        LANES-1:0] cts_ctrl_pass_o,        // pass
+    input logic           [        LANES-1:0] cts_pad_valid_o,        // message word offered
+    input logic           [        LANES-1:0] cts_pad_ready_i,        // message word taken
+    input hce_byte_word_t [        LANES-1:0] cts_pad_word_o,         // message word
     input logic                               cts_seq_cmd_valid_o,    // read command offered
     input logic                               cts_seq_cmd_ready_i,    // read command taken
     input hce_cts_rd_t                        cts_seq_cmd_o,          // read command
@@ -51,8 +52,8 @@ module hce_cts_tree_chk
     input logic                               leaf_alloc_gnt,         // leaf reservation
     input logic                               out_start,              // burst start
     input logic                               out_busy,               // burst running
-    input logic                               do_pass,                // pass taken
-    input logic                               msg_busy,               // message running
+    input logic           [        LANES-1:0] do_pass,                // pass taken
+    input logic           [        LANES-1:0] msg_busy,               // message running
     input logic                               ram_usr_rd,             // user read of the RAM
     input logic           [   RAM_ADDR_W-1:0] ram_usr_rd_addr,        // its address
     input logic                               ram_usr_wr,             // user write of the RAM
@@ -75,21 +76,40 @@ module hce_cts_tree_chk
   else $error("hce_cts_tree_chk: TREE job outside the decode rules");
 
   // Channels that a kill may drop: valid held and payload stable unless the job is killed.
-  a_pass_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cts_ctrl_pass_valid_o && !ctrl_cts_pass_ready_i && !ctrl_cts_kill_i |=>
-      cts_ctrl_pass_valid_o && $stable(
-      cts_ctrl_pass_o
-  ))
-  else $error("hce_cts_tree_chk: pass dropped or changed while stalled");
+  for (genvar l = 0; l < LANES; l++) begin : gen_lane
+    a_pass_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_ctrl_pass_valid_o[l] && !ctrl_cts_pass_ready_i[l] && !ctrl_cts_kill_i |=>
+        cts_ctrl_pass_valid_o[l] && $stable(
+        cts_ctrl_pass_o[l]
+    ))
+    else $error("hce_cts_tree_chk: pass dropped or changed while stalled");
 
-  a_pad_held :
+    a_pad_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_pad_valid_o[l] && !cts_pad_ready_i[l] && !ctrl_cts_kill_i |=>
+        cts_pad_valid_o[l] && $stable(
+        cts_pad_word_o[l]
+    ))
+    else $error("hce_cts_tree_chk: message word dropped or changed while stalled");
+
+    a_pad_bytes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_pad_valid_o[l] |-> (cts_pad_word_o[l].nbytes >= 1) &&
+        (cts_pad_word_o[l].nbytes <= 8) &&
+        (cts_pad_word_o[l].last || (cts_pad_word_o[l].nbytes == 4'd8)))
+    else $error("hce_cts_tree_chk: message word byte count");
+
+    a_msg_start_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) do_pass[l] |-> !msg_busy[l])
+    else $error("hce_cts_tree_chk: message started while one runs");
+  end
+
+  // The root pass runs on lane 0 (its DIGEST goes out before lane 0's STATUS word).
+  a_root_lane0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cts_pad_valid_o && !cts_pad_ready_i && !ctrl_cts_kill_i |=>
-      cts_pad_valid_o && $stable(
-      cts_pad_word_o
-  ))
-  else $error("hce_cts_tree_chk: message word dropped or changed while stalled");
+      cts_ctrl_pass_valid_o[1] |-> !cts_ctrl_pass_o[1].last)
+  else $error("hce_cts_tree_chk: root pass offered on lane 1");
 
   a_cmd_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -119,13 +139,8 @@ module hce_cts_tree_chk
       cts_seq_cmd_valid_o |-> (cts_seq_cmd_o.len >= 1) && (cts_seq_cmd_o.len <= 64))
   else $error("hce_cts_tree_chk: read command length outside 1..64");
 
-  a_pad_bytes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cts_pad_valid_o |-> (cts_pad_word_o.nbytes >= 1) && (cts_pad_word_o.nbytes <= 8) &&
-      (cts_pad_word_o.last || (cts_pad_word_o.nbytes == 4'd8)))
-  else $error("hce_cts_tree_chk: message word byte count");
-
   // Stack depth bounds.
+  // Pushes stop at the one-lane evaluation's largest stack (13 at 4,096 leaves).
   a_depth_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) depth_q <= 5'd13)
   else $error("hce_cts_tree_chk: more than 13 live entries");
@@ -135,10 +150,12 @@ module hce_cts_tree_chk
       (depth_q != 5'd0) |-> (spilled_q < depth_q))
   else $error("hce_cts_tree_chk: the top entry is spilled");
 
+  // A fill may bring one entry above the limit back until its combine (a right child that was
+  // pending while leaves were pushed above it has its spilled sibling filled at the limit).
   a_onchip_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (depth_q >= spilled_q) |-> ((SLOT_W + 1)'(depth_q - spilled_q) <= limit_q))
-  else $error("hce_cts_tree_chk: on-chip entries above the limit");
+      (depth_q >= spilled_q) |-> ((SLOT_W + 1)'(depth_q - spilled_q) <= limit_q + 1'b1))
+  else $error("hce_cts_tree_chk: on-chip entries more than one above the limit");
 
   // Spill ordering: the entry read back was spilled by a burst already started, and the
   // number lies in the read DMA's window (else the read would be held for ever).
@@ -171,10 +188,6 @@ module hce_cts_tree_chk
   a_out_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_start |-> !out_busy)
   else $error("hce_cts_tree_chk: burst started while one runs");
-
-  a_msg_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) do_pass |-> !msg_busy)
-  else $error("hce_cts_tree_chk: message started while one runs");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_cts_start_i |-> cts_ctrl_idle_o)

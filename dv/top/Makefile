@@ -87,7 +87,12 @@
 #   test_tree_stack_ecc       node-stack injection: single corrected, double STACK_ECC
 #   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
 #   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
-#   test_tree_perf            4,096-leaf SHA-256 tree: eclk per node, dual-lane share (INFO)
+#   test_tree_perf            4,096-leaf SHA-256 paired trees (two- and one-block nodes): eclk
+#                             per node and dual-lane share, both checked for the two-block one
+#   test_tree_pair_random     SHA-224/256 trees of 1..4,096 leaves under pairing, HASH beside
+#   test_tree_pair_spill      paired trees at limit 2 and 3: spill-entry bytes, burst count
+#   test_tree_pair_ecc        node-stack injection on paired trees: exact word address, middle
+#   test_tree_pair_kill       queue abort in the middle of a paired tree, restart, other queue
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
@@ -135,6 +140,7 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
                  test_chain_perf test_tree_perf
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
+DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc test_tree_pair_kill
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 # Keyed MACs and the key store (make mac runs only these).

@@ -7,11 +7,18 @@ from __future__ import annotations
 import hce_tlm as tlm
 
 
-def is_sha256_class(alg: int, op: int) -> bool:
+# A SHA-224/256 TREE job of fewer leaves is of the pairing class (lane 0 only); a larger one
+# takes a whole core and runs on both lanes (dispatcher page, "TREE jobs").
+TREE_PAIR_LEAVES = 8
+
+
+def is_sha256_class(alg: int, op: int, leaf_count: int = 0) -> bool:
     """SHA-224/256 class of the placement rule: SHA-224 or SHA-256 with any operation but
-    KMAC and TREE (a TREE job runs on lane 0 of a core with both lanes idle and is never
-    paired)."""
-    return alg in (0, 1) and op not in (tlm.OP_KMAC, tlm.OP_TREE)
+    KMAC, and TREE only below TREE_PAIR_LEAVES leaves (such a tree runs on lane 0 and may be
+    paired; a larger TREE job takes lane 0 of a core with both lanes idle)."""
+    if op == tlm.OP_TREE:
+        return alg in (0, 1) and leaf_count < TREE_PAIR_LEAVES
+    return alg in (0, 1) and op != tlm.OP_KMAC
 
 
 class HceLaneEntry:
@@ -19,7 +26,7 @@ class HceLaneEntry:
 
     __slots__ = ("job_id", "seq", "queue", "sq_idx", "tag", "alg", "op", "flags", "ctx",
                  "state", "core", "lane", "retries", "uses_ctx", "sha", "aborted",
-                 "reads_ctx_only")
+                 "reads_ctx_only", "lane0", "tree_pair")
 
     def __init__(self, job_id, seq, queue, sq_idx, d: tlm.HceDescriptor):
         self.job_id = job_id
@@ -37,7 +44,12 @@ class HceLaneEntry:
         # CHAIN and TREE jobs only read their midstate: two of them on one slot do not wait
         # for each other (dispatcher page, blk_ctx)
         self.reads_ctx_only = d.op in (tlm.OP_CHAIN, tlm.OP_TREE)
-        self.sha = is_sha256_class(d.alg, d.op)
+        leaves = tlm.HceTreeParams.unpack(d.params).leaf_count if d.op == tlm.OP_TREE else 0
+        self.sha = is_sha256_class(d.alg, d.op, leaves)
+        self.lane0 = d.op == tlm.OP_TREE   # a TREE job runs on lane 0 only
+        # a SHA-224/256 TREE of TREE_PAIR_LEAVES or more runs on both lanes of its core
+        self.tree_pair = d.op == tlm.OP_TREE and d.alg in (0, 1) and \
+            leaves >= TREE_PAIR_LEAVES
         self.state = "wait"   # wait, issue, run, abort
         self.core = None
         self.lane = None

@@ -30,8 +30,9 @@ core-lane). An ST_RETRY of a job whose queue was aborted while it ran ends it ST
 legal against any of the last SNAPSHOTS cycle states.
 
 Pairing rate: every CORE_BLOCK command on a core is counted; a command with both lanes in its
-mask runs two SHA-224/256 blocks paired, one with one lane whose job is of the SHA-224/256
-class runs one unpaired block. The rate is the share of SHA-224/256 blocks run paired.
+mask runs two SHA-224/256 blocks paired (two jobs of the class, or the two lanes of one paired
+SHA-224/256 TREE job), one with one lane whose job is of the SHA-224/256 class or a paired
+tree runs one unpaired block. The rate is the share of SHA-224/256 blocks run paired.
 ST_RETRY STATUS words send the job back to WAIT (it keeps its age), as the specification says.
 """
 
@@ -211,22 +212,23 @@ class HceLaneMonitor(uvm_component):
         return out
 
     @staticmethod
-    def _targets(sha: bool, snap, hold: bool = False, uses_ctx: bool = False
-                 ) -> List[Tuple[int, int]]:
+    def _targets(sha: bool, snap, hold: bool = False, uses_ctx: bool = False,
+                 lane0: bool = False) -> List[Tuple[int, int]]:
         """Legal (core, lane) targets of a job of the class in the snapshot. With the pair
         hold set, pair targets are withheld. A job on a context may take lane 1 of an idle core
-        (its resident core-lane, dispatcher page, placement preference 3)."""
+        (its resident core-lane, dispatcher page, placement preference 3). A TREE job (lane0)
+        takes lane 0 only."""
         idle = [c for c, (l0, l1) in enumerate(snap) if l0 is None and l1 is None]
         if sha and not hold:
             half = []
             for c, (l0, l1) in enumerate(snap):
-                if l0 == "sha" and l1 is None:
+                if l0 == "sha" and l1 is None and not lane0:
                     half.append((c, 1))
                 elif l1 == "sha" and l0 is None:
                     half.append((c, 0))
             if half:
                 return half
-        if sha and uses_ctx:
+        if sha and uses_ctx and not lane0:
             return [(c, lane) for c in idle for lane in (0, 1)]
         return [(c, 0) for c in idle]
 
@@ -235,13 +237,13 @@ class HceLaneMonitor(uvm_component):
         (against the latest)."""
         why = None
         for snap, eligible, hold in reversed(self.snaps):
-            tg = self._targets(e.sha, snap, hold, e.uses_ctx)
+            tg = self._targets(e.sha, snap, hold, e.uses_ctx, e.lane0)
             if (core, lane) not in tg:
                 why = why or (f"{e} offered to core {core} lane {lane}; legal targets {tg} (lanes "
                        f"{snap})")
                 continue
             older = [o for o in eligible if o.seq < e.seq and o is not e and
-                     self._targets(o.sha, snap, hold, o.uses_ctx)]
+                     self._targets(o.sha, snap, hold, o.uses_ctx, o.lane0)]
             if older:
                 why = why or (f"{e} offered to core {core} lane {lane} while the older eligible "
                        f"{older[0]} had a free target (lanes {snap})")
@@ -360,12 +362,12 @@ class HceLaneMonitor(uvm_component):
                         self.paired_blocks += 1
                         for lane in range(2):
                             j = self.lane_job[(c, lane)]
-                            if j is not None and not j.sha:
+                            if j is not None and not (j.sha or j.tree_pair):
                                 self.error(f"core {c}: paired CORE_BLOCK while lane {lane} runs "
                                            f"{j}")
                     else:
                         j = self.lane_job[(c, 1 if mask == 2 else 0)]
-                        if j is not None and j.sha:
+                        if j is not None and (j.sha or j.tree_pair):
                             self.single_sha_blocks += 1
                         else:
                             self.other_blocks += 1
@@ -378,13 +380,14 @@ class HceLaneMonitor(uvm_component):
         lanes, eligible, hold = snap
         nsha = sum(1 for e in eligible if e.sha)
         self.max_eligible_sha = max(self.max_eligible_sha, nsha)
-        placeable = [e for e in eligible if self._targets(e.sha, lanes, hold, e.uses_ctx)]
+        placeable = [e for e in eligible
+                     if self._targets(e.sha, lanes, hold, e.uses_ctx, e.lane0)]
         if placeable and self.offer is None:
             self.idle_wait += 1
             if self.idle_wait == REFILL_LIMIT:
                 e = placeable[0]
-                self.error(f"{e} eligible with free targets "
-                           f"{self._targets(e.sha, lanes, hold, e.uses_ctx)} for {REFILL_LIMIT} "
+                tg = self._targets(e.sha, lanes, hold, e.uses_ctx, e.lane0)
+                self.error(f"{e} eligible with free targets {tg} for {REFILL_LIMIT} "
                            f"eclk cycles and nothing offered (lanes {lanes}, pair hold {hold})")
         else:
             self.idle_wait = 0

@@ -11,8 +11,8 @@ core). Every core is armed in turn until the flip fires.
    the read path) and CORR_CNT[RAM_NODE_STACK] counts at least one corrected event, no
    uncorrectable one; no error-log record.
 2. Two bits (HALT queue): the job ends STACK_ECC with no output, its error-log record names
-   RAM_NODE_STACK with the stack word address as address (= the record's detail, below the
-   stack's word count), the uncorrectable count goes up by one, the queue halts (a job behind
+   RAM_NODE_STACK with the stack word address as address (= the record's detail: exactly 0,
+   leaf 0's first word in slot 0, the first word the job writes), the uncorrectable count goes up by one, the queue halts (a job behind
    it stays in the SQ) and completes after the restart. Jobs before the firing one, and after
    it, complete OK.
 Secure-boot: one core, the same steps."""
@@ -98,10 +98,15 @@ class test_tree_stack_ecc(HceLaneBaseTest):
             sb.error(f"error completions {[tlm.STATUS_NAME.get(c.status) for _, c in errs]}, "
                      f"one STACK_ECC expected")
         words = self.cfg.tree_stack_entries * tlm.SPILL_ENTRY_BYTES // 8
+        # The flip lands on the first word the job writes into the node stack: leaf 0's first
+        # word, in slot 0 (the lowest free slot), word address 0.
         for _, c in errs:
             if c.status == tlm.ST_STACK_ECC and c.detail >= words:
                 sb.error(f"STACK_ECC detail 0x{c.detail:04x} is no node-stack word address "
                          f"(the stack has {words} words)")
+            elif c.status == tlm.ST_STACK_ECC and c.detail != 0:
+                sb.error(f"STACK_ECC detail 0x{c.detail:04x}: the flipped word is leaf 0's "
+                         f"first word at address 0")
         await check_error_log(env, errs, "node-stack double-bit")
 
     def _tree(self, q, n=None):

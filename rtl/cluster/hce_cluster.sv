@@ -182,6 +182,7 @@ module hce_cluster
   hce_status_e       [      LANES-1:0]                  cts_ctrl_err_status;
   logic              [      LANES-1:0][           15:0] cts_ctrl_err_detail;
   logic              [      LANES-1:0]                  cts_ctrl_idle;
+  logic              [      LANES-1:0]                  cts_ctrl_join;
   logic              [      LANES-1:0]                  cts_pad_valid;
   logic              [      LANES-1:0]                  cts_pad_ready;
   hce_byte_word_t    [      LANES-1:0]                  cts_pad_word;
@@ -293,8 +294,12 @@ module hce_cluster
 
   // -----------------------------------------------------------------------------------------
   // Chain and tree sequencers: a chain sequencer per lane (CHAIN, HMAC outer message; lane 1
-  // holds SHA-224/256 templates only), the tree sequencer on lane 0. The lane's channels go to
-  // the one of its job (the lane control's tree select; a start by the accepted job's op).
+  // holds SHA-224/256 templates only), the tree sequencer on lane 0 and, for a paired TREE job,
+  // on lane 1 too. The lane's channels go to the one of its job (the lane control's tree
+  // select; a start by the accepted job's op). A paired TREE job is started on both lanes in
+  // one cycle (the lane control accepts it on both): lane 1's start bit is the pair flag.
+  // Lane 0 owns the job: its kill, error, idle and word stream; lane 1 has pass, message and
+  // feedback channels only.
   // -----------------------------------------------------------------------------------------
   logic           [LANES-1:0] tree_sel;
   logic           [LANES-1:0] ch_start;
@@ -311,24 +316,26 @@ module hce_cluster
   logic           [LANES-1:0] ch_fb_ready;
   logic           [LANES-1:0] ch_idle;
   logic                       tr_start;
+  logic                       tr_pair;
   logic                       tr_kill;
   logic                       tr_seq_valid;
   logic                       tr_seq_ready;
-  logic                       tr_pass_valid;
-  logic                       tr_pass_ready;
-  hce_cts_pass_t              tr_pass;
-  logic                       tr_done;
+  logic           [LANES-1:0] tr_pass_valid;
+  logic           [LANES-1:0] tr_pass_ready;
+  hce_cts_pass_t  [LANES-1:0] tr_pass;
+  logic           [LANES-1:0] tr_join;
+  logic           [LANES-1:0] tr_done;
   logic                       tr_err;
   hce_status_e                tr_err_status;
   logic           [     15:0] tr_err_detail;
   logic                       tr_idle;
-  logic                       tr_pad_valid;
-  logic                       tr_pad_ready;
-  hce_byte_word_t             tr_pad_word;
-  logic                       tr_fb_valid;
-  logic                       tr_fb_ready;
+  logic           [LANES-1:0] tr_pad_valid;
+  logic           [LANES-1:0] tr_pad_ready;
+  hce_byte_word_t [LANES-1:0] tr_pad_word;
+  logic           [LANES-1:0] tr_fb_valid;
+  logic           [LANES-1:0] tr_fb_ready;
 
-  assign tree_sel = ctrl_cts_tree & LANES'(1);
+  assign tree_sel = ctrl_cts_tree;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_chain
     assign ch_start[l]      = ctrl_cts_start[l] && (ctrl_cts_job.op != OP_TREE);
@@ -363,11 +370,12 @@ module hce_cluster
   end
 
   assign tr_start      = ctrl_cts_start[0] && (ctrl_cts_job.op == OP_TREE);
+  assign tr_pair       = ctrl_cts_start[1] && (ctrl_cts_job.op == OP_TREE);
   assign tr_kill       = ctrl_cts_kill[0] && tree_sel[0];
   assign tr_seq_valid  = seq_cts_valid[0] && tree_sel[0];
-  assign tr_pass_ready = ctrl_cts_pass_ready[0] && tree_sel[0];
-  assign tr_pad_ready  = cts_pad_ready[0] && tree_sel[0];
-  assign tr_fb_valid   = fb_cts_valid[0] && tree_sel[0];
+  assign tr_pass_ready = ctrl_cts_pass_ready & tree_sel;
+  assign tr_pad_ready  = cts_pad_ready & tree_sel;
+  assign tr_fb_valid   = fb_cts_valid & tree_sel;
 
   hce_cts_tree #(
       .CORE_ID      (CORE_ID),
@@ -376,12 +384,14 @@ module hce_cluster
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .ctrl_cts_start_i     (tr_start),
+      .ctrl_cts_pair_i      (tr_pair),
       .ctrl_cts_job_i       (ctrl_cts_job),
       .ctrl_cts_kill_i      (tr_kill),
       .tree_limit_i         (tree_limit_i),
       .cts_ctrl_pass_valid_o(tr_pass_valid),
       .ctrl_cts_pass_ready_i(tr_pass_ready),
       .cts_ctrl_pass_o      (tr_pass),
+      .cts_ctrl_join_o      (tr_join),
       .cts_ctrl_done_o      (tr_done),
       .cts_ctrl_err_o       (tr_err),
       .cts_ctrl_err_status_o(tr_err_status),
@@ -410,25 +420,27 @@ module hce_cluster
       .stack_scrub_addr_o   (stack_scrub_addr_o)
   );
 
-  // Lane 1 has no tree sequencer: it issues no read command of its own.
+  // Lane 1 issues no read command of its own: a paired tree reads through lane 0.
   for (genvar l = 1; l < LANES; l++) begin : gen_no_tree
     assign cts_seq_cmd_valid[l] = 1'b0;
     assign cts_seq_cmd[l]       = '0;
   end
 
-  // The lane's channels from the sequencer of its job.
+  // The lane's channels from the sequencer of its job. Only lane 0 (the owner) takes the
+  // tree's error; lane 1's done is the end of its passes in a paired tree.
   for (genvar l = 0; l < LANES; l++) begin : gen_cts_mux
-    assign cts_ctrl_pass_valid[l] = tree_sel[l] ? tr_pass_valid : ch_pass_valid[l];
-    assign cts_ctrl_pass[l]       = tree_sel[l] ? tr_pass : ch_pass[l];
-    assign cts_ctrl_done[l]       = tree_sel[l] && tr_done;
-    assign cts_ctrl_err[l]        = tree_sel[l] && tr_err;
+    assign cts_ctrl_pass_valid[l] = tree_sel[l] ? tr_pass_valid[l] : ch_pass_valid[l];
+    assign cts_ctrl_pass[l]       = tree_sel[l] ? tr_pass[l] : ch_pass[l];
+    assign cts_ctrl_join[l]       = tree_sel[l] ? tr_join[l] : 1'b1;
+    assign cts_ctrl_done[l]       = tree_sel[l] && tr_done[l];
+    assign cts_ctrl_err[l]        = tree_sel[l] && tr_err && (l == 0);
     assign cts_ctrl_err_status[l] = tr_err_status;
     assign cts_ctrl_err_detail[l] = tr_err_detail;
     assign cts_ctrl_idle[l]       = tree_sel[l] ? tr_idle : ch_idle[l];
-    assign cts_pad_valid[l]       = tree_sel[l] ? tr_pad_valid : ch_pad_valid[l];
-    assign cts_pad_word[l]        = tree_sel[l] ? tr_pad_word : ch_pad_word[l];
-    assign cts_fb_ready[l]        = tree_sel[l] ? tr_fb_ready : ch_fb_ready[l];
-    assign seq_cts_ready[l]       = tree_sel[l] ? tr_seq_ready : ch_seq_ready[l];
+    assign cts_pad_valid[l]       = tree_sel[l] ? tr_pad_valid[l] : ch_pad_valid[l];
+    assign cts_pad_word[l]        = tree_sel[l] ? tr_pad_word[l] : ch_pad_word[l];
+    assign cts_fb_ready[l]        = tree_sel[l] ? tr_fb_ready[l] : ch_fb_ready[l];
+    assign seq_cts_ready[l]       = (tree_sel[l] && (l == 0)) ? tr_seq_ready : ch_seq_ready[l];
   end
 
   // The padding unit's message input of each lane: the sequencer's words, or the chain and
@@ -499,6 +511,7 @@ module hce_cluster
       .cts_ctrl_err_status_i  (cts_ctrl_err_status),
       .cts_ctrl_err_detail_i  (cts_ctrl_err_detail),
       .cts_ctrl_idle_i        (cts_ctrl_idle),
+      .cts_ctrl_join_i        (cts_ctrl_join),
       .ctrl_key_acquire_o     (ctrl_key_acquire),
       .ctrl_key_slot_o        (ctrl_key_slot),
       .ctrl_key_jop_o         (ctrl_key_jop),

@@ -60,6 +60,7 @@ module hce_cluster_ctrl
     input  hce_status_e       [   LANES-1:0]                  cts_ctrl_err_status_i,    // ... st
     input  logic              [   LANES-1:0][           15:0] cts_ctrl_err_detail_i,    // ... det
     input  logic              [   LANES-1:0]                  cts_ctrl_idle_i,          // quiet
+    input  logic              [   LANES-1:0]                  cts_ctrl_join_i,          // pass due
     // Key-store port
     output logic              [   LANES-1:0]                  ctrl_key_acquire_o,       // ACQUIRE
     output logic              [KEY_ID_W-1:0]                  ctrl_key_slot_o,          // ... slot
@@ -125,6 +126,7 @@ module hce_cluster_ctrl
   // Job decode
   logic [LANE_ID_W-1:0] dec_lane;
   logic dec_pairs;
+  logic dec_tree_pair;
   logic dec_supported;
   logic dec_sqz;
   logic dec_part;
@@ -148,6 +150,15 @@ module hce_cluster_ctrl
   logic job_resident;
   logic job_accept;
   logic [LANES-1:0] lane_accept;
+  logic [LANES-1:0] own_accept;  // the job's own lane (a paired tree's lane 0)
+  // Paired TREE (both lanes run nodes of one tree): lane 0 owns the job (sequencer, status
+  // word, kill); lane 1 is its partner, accepted with it, ending with it, sending no status.
+  logic [LANES-1:0] partner_q;
+  logic [LANES-1:0] tpair_q;  // the lane runs a paired tree (owner or partner)
+  logic [LANES-1:0] kill_req_j;  // kill requests joined across a paired tree's lanes
+  hce_status_e [LANES-1:0] kill_status_j;
+  logic [LANES-1:0][15:0] kill_detail_j;
+  logic [LANES-1:0] status_end;  // the lane leaves LS_STATUS
 
   // Lane state
   hce_lane_state_e [LANES-1:0] ls_q;
@@ -237,6 +248,7 @@ module hce_cluster_ctrl
       .job_i          (job_i),
       .dec_lane_o     (dec_lane),
       .dec_pairs_o    (dec_pairs),
+      .dec_tree_pair_o(dec_tree_pair),
       .dec_supported_o(dec_supported),
       .dec_sqz_o      (dec_sqz),
       .dec_part_o     (dec_part),
@@ -267,13 +279,17 @@ module hce_cluster_ctrl
       ((ls_q[job_other] == LS_IDLE) || (dec_pairs && lane_sha256_o[job_other])) &&
       !(dec_pad_start && dec_supported && late_busy);
   assign job_accept = job_valid_i && job_ready_o;
-  assign lane_accept = job_accept ? (LANES'(1) << dec_lane) : '0;
+  assign own_accept = job_accept ? (LANES'(1) << dec_lane) : '0;
+  // A paired tree is accepted on both lanes (dec_lane is 0 for a TREE; both lanes are idle).
+  assign lane_accept = own_accept |
+      ((job_accept && dec_supported && dec_tree_pair) ? LANES'(2) : '0);
 
-  assign ctrl_seq_start_o = dec_seq_start ? lane_accept : '0;
+  assign ctrl_seq_start_o = dec_seq_start ? own_accept : '0;
   assign ctrl_seq_job_o = dec_seq_job;
+  // Lane 1's start bit of a TREE job tells the tree sequencer that the job is paired.
   assign ctrl_cts_start_o = (dec_supported && dec_cts) ? lane_accept : '0;
   assign ctrl_cts_job_o = dec_cts_job;
-  assign ctrl_key_acquire_o = (dec_supported && dec_mac) ? lane_accept : '0;
+  assign ctrl_key_acquire_o = (dec_supported && dec_mac) ? own_accept : '0;
   assign ctrl_key_slot_o = job_i.key_slot;
   assign ctrl_key_jop_o = job_i.op;
   assign ctrl_key_alg_o = job_i.alg;
@@ -282,7 +298,7 @@ module hce_cluster_ctrl
     assign lane_busy_o[l] = (ls_q[l] != LS_IDLE);
     assign lane_sha256_o[l] = (ls_q[l] != LS_IDLE) && alg_is_sha256_family(
         alg_q[l]
-    ) && !tree_q[l] && !kmac_q[l];
+    ) && !tpair_q[l] && !kmac_q[l];
   end
 
   // -----------------------------------------------------------------------------------------
@@ -304,7 +320,7 @@ module hce_cluster_ctrl
   assign pass_gnt = late_gnt & pass_want;
   assign ctrl_cts_pass_ready_o = pass_gnt;
 
-  assign ctrl_pad_start_o = late_busy ? late_gnt : (dec_pad_start ? lane_accept : '0);
+  assign ctrl_pad_start_o = late_busy ? late_gnt : (dec_pad_start ? own_accept : '0);
   assign ctrl_pad_job_o = late_gnt[0] ? late_job[0] : late_gnt[1] ? late_job[1] : dec_pad_job;
   assign ctrl_pad_src_cts_o = src_cts_q;
   assign ctrl_cts_tree_o = tree_q;
@@ -361,9 +377,24 @@ module hce_cluster_ctrl
   // a saved job completes. The term has no input from the output channel, so out_ready_i
   // never reaches the padding unit, the sequencer or the core through a kill. An abort in the
   // cycle a lane accepts a job ends that job: the lane had no other job left.
+  // A paired tree's lanes end together: an event of either lane ends both, with the owner's
+  // status if it has one, else the partner's (a parity error in lane 1's half, say).
+  always_comb begin
+    kill_req_j    = kill_req;
+    kill_status_j = kill_status;
+    kill_detail_j = kill_detail;
+    if (partner_q[1] && (ls_q[1] != LS_IDLE)) begin
+      kill_req_j = {LANES{kill_req != '0}};
+      if (!kill_req[0]) begin
+        kill_status_j[0] = kill_status[1];
+        kill_detail_j[0] = kill_detail[1];
+      end
+    end
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : gen_kill
     assign kill_evt[l] = !kill_q[l] && (ls_q[l] != LS_IDLE) && !saved_q[l] &&
-        !ctx_lane_lock_i[l] && kill_req[l];
+        !ctx_lane_lock_i[l] && kill_req_j[l];
   end
 
   assign ctrl_seq_kill_o   = kill_evt;
@@ -372,7 +403,7 @@ module hce_cluster_ctrl
   assign lane_drop_o       = kill_q | kill_evt;
   assign lane_kill_o       = kill_q | kill_evt;
   // The chain and tree sequencer drops the job on a kill and at its end.
-  assign ctrl_cts_kill_o   = (kill_evt | status_gnt) & cts_q;
+  assign ctrl_cts_kill_o   = (kill_evt | status_end) & cts_q;
 
   // -----------------------------------------------------------------------------------------
   // Status words, parity-retry rule and parity event
@@ -442,8 +473,10 @@ module hce_cluster_ctrl
         !kill_q[l] && !sqz_job_q[l];
     // Between two passes of a CHAIN/TREE job or before the HMAC outer pass: the lane's next
     // block comes soon (the issue unit holds the other lane's block a little for it).
+    // A TREE lane waiting for a pass joins only while the tree sequencer has one due for it.
     assign lane_joining_o[l] = !kill_q[l] && (((ls_q[l] == LS_OUTPUT) && fb_pass_q[l]) ||
-        (ls_q[l] == LS_PASS) || ((ls_q[l] == LS_START) && outer_q[l]) ||
+        ((ls_q[l] == LS_PASS) && (!tree_q[l] || cts_ctrl_join_i[l])) ||
+        ((ls_q[l] == LS_START) && outer_q[l]) ||
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
@@ -494,10 +527,11 @@ module hce_cluster_ctrl
           end
         end
         LS_PASS: begin
+          // A partner's passes are over: it clears its half and ends without a status word.
           if (pass_gnt[l]) begin
             ls_d[l] = LS_ABSORB;
           end else if (done_q[l]) begin
-            ls_d[l] = LS_STATUS;
+            ls_d[l] = (partner_q[l] && dirty_q[l]) ? LS_CLEAR : LS_STATUS;
           end
         end
         LS_ABSORB: begin
@@ -527,7 +561,7 @@ module hce_cluster_ctrl
           end
         end
         LS_STATUS: begin
-          if (status_gnt[l]) begin
+          if (status_end[l]) begin
             ls_d[l] = LS_IDLE;
           end
         end
@@ -561,6 +595,8 @@ module hce_cluster_ctrl
         key_wait_q[l]     <= 1'b0;
         done_q[l]         <= 1'b0;
         outer_q[l]        <= 1'b0;
+        tpair_q[l]        <= 1'b0;
+        partner_q[l]      <= 1'b0;
       end else begin
         ls_q[l] <= ls_d[l];
         if (lane_accept[l]) begin
@@ -572,6 +608,8 @@ module hce_cluster_ctrl
           key_wait_q[l] <= dec_supported && dec_mac;
           done_q[l] <= 1'b0;
           outer_q[l] <= 1'b0;
+          tpair_q[l] <= dec_supported && dec_tree_pair;
+          partner_q[l] <= dec_supported && dec_tree_pair && (l != 0);
           res_bad_q[l] <= job_resident && !(cm_valid_q[l] && cm_match[l]);
         end else begin
           if (kill_evt[l]) begin
@@ -630,8 +668,12 @@ module hce_cluster_ctrl
       end
     end
 
-    assign status_req[l] = (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l] && seq_ctrl_idle_i[l] &&
-        key_ctrl_idle_i[l] && (!cts_q[l] || cts_ctrl_idle_i[l]);
+    // A partner sends no status word: it leaves once its squeeze commands are out (the owner
+    // waits for the tree sequencer).
+    assign status_req[l] = (ls_q[l] == LS_STATUS) && !partner_q[l] && lane_sqz_idle_i[l] &&
+        seq_ctrl_idle_i[l] && key_ctrl_idle_i[l] && (!cts_q[l] || cts_ctrl_idle_i[l]);
+    assign status_end[l] = status_gnt[l] ||
+        (partner_q[l] && (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l]);
   end
 
   // Status and retry bit of each lane.
@@ -642,8 +684,8 @@ module hce_cluster_ctrl
         status_q[l] <= dec_supported ? ST_OK : ST_UNSUPPORTED;
         detail_q[l] <= '0;
       end else if (kill_evt[l]) begin
-        status_q[l] <= kill_status[l];
-        detail_q[l] <= kill_detail[l];
+        status_q[l] <= kill_status_j[l];
+        detail_q[l] <= kill_detail_j[l];
       end
     end
   end

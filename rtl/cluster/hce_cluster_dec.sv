@@ -1,7 +1,8 @@
 // hce_cluster_dec: job decode of one core cluster (combinational).
 // Function : from the offered core job: the lane rule (SHA-224/256 HASH, HMAC and CHAIN on the
-//            job's lane and pairable; TREE, KMAC and every other job on lane 0 with both lanes
-//            idle), whether this build runs it, its session part, the kind of its passes (HASH,
+//            job's lane and pairable; a SHA-224/256 TREE of fewer than TREE_PAIR_LEAVES leaves
+//            on lane 0 and pairable; a larger one on both lanes (paired tree); KMAC and every
+//            other job on lane 0 with both lanes idle), whether this build runs it, its session part, the kind of its passes (HASH,
 //            MAC with a key, CHAIN or TREE through the chain and tree sequencer), the resolved
 //            output length, and the descriptors started in the accept cycle: the sequencer job
 //            (cSHAKE N || S or KMAC S, then the source; the template of CHAIN and TREE to the
@@ -18,6 +19,7 @@ module hce_cluster_dec
     input  hce_core_job_t                 job_i,            // offered job
     output logic          [LANE_ID_W-1:0] dec_lane_o,       // lane that runs it
     output logic                          dec_pairs_o,      // SHA-224/256 beside another
+    output logic                          dec_tree_pair_o,  // TREE on both lanes
     output logic                          dec_supported_o,  // this build runs it
     output logic                          dec_sqz_o,        // squeeze part
     output logic                          dec_part_o,       // non-final part: save absorb
@@ -67,9 +69,16 @@ module hce_cluster_dec
   assign alg_ok = alg_valid(job_i.alg);
   assign keccak = alg_is_keccak(job_i.alg);
 
-  // TREE has the whole core (both lanes, the whole node stack); KMAC is Keccak.
-  assign dec_pairs_o = sha256 && !dec_tree_o && !dec_kmac_o;
-  assign dec_lane_o = dec_pairs_o ? job_i.lane : '0;
+  // A TREE runs on lane 0 (the node stack and the tree's reads are there). A SHA-224/256 tree
+  // of TREE_PAIR_LEAVES or more takes lane 1 too (two nodes at once); a smaller one leaves
+  // lane 1 to a SHA-224/256 job. Other TREE jobs and KMAC have the whole core.
+  hce_tree_params_t tree_prm;
+  logic tree_small;
+  assign tree_prm = hce_tree_params_t'(job_i.params);
+  assign tree_small = (tree_prm.leaf_count < 16'(TREE_PAIR_LEAVES));
+  assign dec_tree_pair_o = dec_tree_o && sha256 && !tree_small;
+  assign dec_pairs_o = sha256 && !dec_kmac_o && (!dec_tree_o || tree_small);
+  assign dec_lane_o = (dec_pairs_o && !dec_tree_o) ? job_i.lane : '0;
 
   // The xof flag belongs to KMAC only; HMAC is fixed-output (no squeeze part) over SHA-2;
   // KMAC is cSHAKE; CHAIN and TREE run every algorithm but cSHAKE. A function whose FEAT_*

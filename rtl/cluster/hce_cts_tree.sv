@@ -1,23 +1,22 @@
-// hce_cts_tree: TREE sequencer of lane 0 of a core cluster (top level).
+// hce_cts_tree: TREE sequencer of a core cluster (top level), on lane 0 or on both lanes.
 // Function : evaluates a left-balanced tree (RFC 6962 section 2.1) with a node stack in leaf
-//            order: push a leaf; while the two top entries have equal heights, combine them
-//            in a pass; after the last leaf, fold the stack from the top. Each pass is
-//            offered to the controller; its message (template with the children, height and
-//            index) comes from hce_cts_tree_msg, its feedback (node_len bytes) is written into
-//            the left child's slot and becomes the parent. Entries live in node-stack slots
-//            (hce_cts_tree_stack) found through the stack controller's map per stack depth
-//            (hce_cts_tree_ctl); slots come from a free bitmap here. A push at the on-chip
-//            limit first spills the oldest on-chip entry (hce_cts_tree_out); a spilled left
-//            child is filled back by a spill read before its pass (hce_cts_tree_rd, which also
+//            order. The stack controller (hce_cts_tree_ctl) combines finished sibling entries
+//            in passes and folds the stack after the last leaf; a paired job (pair_i at the
+//            start: both lanes of a SHA-224/256 core) runs two independent nodes at once, one
+//            per lane, each with its own pass channel, message builder (hce_cts_tree_msg) and
+//            feedback. Both builders read the one template RAM here; the feedback of either
+//            lane is written into its pass's left-child slot and becomes the parent. Entries
+//            live in node-stack slots (hce_cts_tree_stack) from a free bitmap here; a push at
+//            the on-chip limit first spills the oldest on-chip entry (hce_cts_tree_out); a
+//            spilled left child is filled back before its pass (hce_cts_tree_rd, which also
 //            prefetches the leaves). One leaf: it goes out on cts_out as root, then done.
-// Latency  : a pass is offered 2 cycles after its last feedback word is taken (write, then
-//            the stack decision); a leaf push takes one cycle.
-// Handshake: valid/ready on every channel; pass_valid rises only once the previous pass's
-//            feedback is written. seq_cts_ready_o and, outside a pass's feedback, fb_ready_o
-//            are always high. cts_ctrl_err_o pulses once per job (ST_STACK_ECC, RAM word
-//            address); the job then waits for its kill. A kill drops the job at once (a burst
-//            started is finished); a start (only while idle) in a kill cycle is the next job's.
-//            Leaf reads wait until the RAM has been zeroed after reset.
+// Latency  : a pass is offered 2 cycles after the feedback that makes it possible; a push or a
+//            decision takes one cycle. The root pass runs on lane 0.
+// Handshake: valid/ready on every channel. seq_cts_ready_o and, outside a lane's feedback,
+//            fb_ready_o are always high. cts_ctrl_err_o pulses once per job (ST_STACK_ECC, RAM
+//            word address); the job then waits for its kill. A kill (lane 0's) drops the job at
+//            once (a burst started is finished); a start (only while idle) in a kill cycle is the
+//            next job's. Leaf reads wait until the RAM has been zeroed after reset.
 module hce_cts_tree
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -25,48 +24,51 @@ module hce_cts_tree
     parameter int unsigned CORE_ID       = 0,
     parameter int unsigned STACK_ENTRIES = 64
 ) (
-    input  logic                   clk_i,                  // eclk
-    input  logic                   rst_ni,                 // async reset, active low
+    input  logic                        clk_i,                  // eclk
+    input  logic                        rst_ni,                 // async reset, active low
     // Controller
-    input  logic                   ctrl_cts_start_i,       // TREE job accepted
-    input  hce_cts_job_t           ctrl_cts_job_i,         // its parameters
-    input  logic                   ctrl_cts_kill_i,        // job ended: drop it
-    input  logic            [ 7:0] tree_limit_i,           // EREG_TREE_LIMIT of the core
-    output logic                   cts_ctrl_pass_valid_o,  // pass offered
-    input  logic                   ctrl_cts_pass_ready_i,  // pass taken
-    output hce_cts_pass_t          cts_ctrl_pass_o,        // pass
-    output logic                   cts_ctrl_done_o,        // pulse: one-leaf root sent
-    output logic                   cts_ctrl_err_o,         // pulse: stack error
-    output hce_status_e            cts_ctrl_err_status_o,  // its status
-    output logic            [15:0] cts_ctrl_err_detail_o,  // its detail (RAM word address)
-    output logic                   cts_ctrl_idle_o,        // nothing of a job in flight
-    // Lane word stream from the sequencer (template, leaves, fills)
-    input  logic                   seq_cts_valid_i,        // word offered
-    output logic                   seq_cts_ready_o,        // word taken (always)
-    input  hce_byte_word_t         seq_cts_word_i,         // word
-    // Read commands through the sequencer
-    output logic                   cts_seq_cmd_valid_o,    // command offered
-    input  logic                   cts_seq_cmd_ready_i,    // command taken
-    output hce_cts_rd_t            cts_seq_cmd_o,          // command
-    // Pass message to the padding unit
-    output logic                   cts_pad_valid_o,        // word offered
-    input  logic                   cts_pad_ready_i,        // word taken
-    output hce_byte_word_t         cts_pad_word_o,         // word
-    // Feedback from the squeeze unit
-    input  logic                   fb_valid_i,             // word offered
-    output logic                   fb_ready_o,             // word taken
-    input  hce_out_word_t          fb_word_i,              // DATA word
+    input  logic                        ctrl_cts_start_i,       // TREE job accepted
+    input  logic                        ctrl_cts_pair_i,        // ... on both lanes
+    input  hce_cts_job_t                ctrl_cts_job_i,         // its parameters
+    input  logic                        ctrl_cts_kill_i,        // job ended: drop it
+    input  logic            [      7:0] tree_limit_i,           // EREG_TREE_LIMIT
+    output logic            [LANES-1:0] cts_ctrl_pass_valid_o,  // pass offered
+    input  logic            [LANES-1:0] ctrl_cts_pass_ready_i,  // pass taken
+    output hce_cts_pass_t   [LANES-1:0] cts_ctrl_pass_o,        // pass
+    output logic            [LANES-1:0] cts_ctrl_join_o,        // a pass of the lane due
+    output logic            [LANES-1:0] cts_ctrl_done_o,        // 0: one-leaf root sent
+                                                                // 1: no pass left
+    output logic                        cts_ctrl_err_o,         // pulse: stack error
+    output hce_status_e                 cts_ctrl_err_status_o,  // its status
+    output logic            [     15:0] cts_ctrl_err_detail_o,  // RAM word address
+    output logic                        cts_ctrl_idle_o,        // nothing in flight
+    // Lane 0 word stream from the sequencer (template, leaves, fills)
+    input  logic                        seq_cts_valid_i,        // word offered
+    output logic                        seq_cts_ready_o,        // word taken (always)
+    input  hce_byte_word_t              seq_cts_word_i,         // word
+    // Read commands through lane 0's sequencer
+    output logic                        cts_seq_cmd_valid_o,    // command offered
+    input  logic                        cts_seq_cmd_ready_i,    // command taken
+    output hce_cts_rd_t                 cts_seq_cmd_o,          // command
+    // Pass messages to the padding unit, per lane
+    output logic            [LANES-1:0] cts_pad_valid_o,        // word offered
+    input  logic            [LANES-1:0] cts_pad_ready_i,        // word taken
+    output hce_byte_word_t  [LANES-1:0] cts_pad_word_o,         // word
+    // Feedback from the squeeze unit, per lane
+    input  logic            [LANES-1:0] fb_valid_i,             // word offered
+    output logic            [LANES-1:0] fb_ready_o,             // word taken
+    input  hce_out_word_t               fb_word_i,              // DATA word
     // Output words (spill bursts, one-leaf root)
-    output logic                   cts_out_valid_o,        // word offered
-    input  logic                   cts_out_ready_i,        // word taken
-    output hce_out_word_t          cts_out_o,              // word
+    output logic                        cts_out_valid_o,        // word offered
+    input  logic                        cts_out_ready_i,        // word taken
+    output hce_out_word_t               cts_out_o,              // word
     // Node-stack RAS
-    input  hce_ecc_inj_t           stack_inj_i,            // injection request
-    output logic                   stack_inj_fired_o,      // injection applied
-    output hce_ecc_evt_t           stack_evt_o,            // ECC event of a read
-    input  hce_scrub_ctrl_t        stack_scrub_i,          // scrub control
-    output logic                   stack_scrub_valid_o,    // scrub: uncorrectable word
-    output logic            [15:0] stack_scrub_addr_o      // its word address
+    input  hce_ecc_inj_t                stack_inj_i,            // injection request
+    output logic                        stack_inj_fired_o,      // injection applied
+    output hce_ecc_evt_t                stack_evt_o,            // ECC event of a read
+    input  hce_scrub_ctrl_t             stack_scrub_i,          // scrub control
+    output logic                        stack_scrub_valid_o,    // scrub: bad word
+    output logic            [     15:0] stack_scrub_addr_o      // its word address
 );
 
   localparam int unsigned NODE_WORDS = SPILL_BURST_WORDS;
@@ -81,7 +83,7 @@ module hce_cts_tree
   localparam int unsigned LEAF_W = $clog2(TREE_LEAVES_MAX + 1);
   localparam int unsigned DEPTH_W = 4;  // stack depth index of hce_cts_tree_ctl
   localparam int unsigned LIMIT_W = SLOT_W + 1;
-  localparam int unsigned FB_FIFO_W = WORD_W;
+  localparam int unsigned FB_FIFO_W = WORD_W + 1;  // word and its lane
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
     $error("hce_cts_tree: CORE_ID must be below MAX_CORES");
@@ -91,6 +93,9 @@ module hce_cts_tree
   if (STACK_ENTRIES < 32 || STACK_ENTRIES > 256 || (1 << SLOT_W) != STACK_ENTRIES)
   begin : gen_err_entries
     $error("hce_cts_tree: STACK_ENTRIES must be a power of two, 32 to 256");
+  end
+  if (LANES != 2) begin : gen_err_lanes
+    $error("hce_cts_tree: two lanes per core");
   end
 
   // Job registers
@@ -106,25 +111,30 @@ module hce_cts_tree
   logic [ADDR_W-1:0] scratch_q;
   logic [LIMIT_W-1:0] limit_q;
   logic [LIMIT_W-1:0] limit_d;
+  logic [DEPTH_W:0] cap_q;
+  logic [DEPTH_W:0] cap_d;
+  logic [11:0] leaf_last;
+  logic [3:0] leaf_pop;
+  logic [3:0] leaf_msb;
   // Stack controller
   logic ctl_idle;
   logic ctl_halt;
   logic do_push;
-  logic do_pass;
+  logic [LANES-1:0] do_pass;
   logic ctl_fill_req;
   logic [DEPTH_W-1:0] fill_depth;
   logic [7:0] fill_seq;
-  logic pass_req;
-  logic pass_first;
-  logic pass_last;
-  logic [SLOT_W-1:0] left_slot;
-  logic [SLOT_W-1:0] right_slot;
-  logic [7:0] node_height;
-  logic [31:0] node_index;
-  logic fb_active;
-  logic fb_done;
+  logic [LANES-1:0] pass_req;
+  logic [LANES-1:0] pass_first;
+  logic [LANES-1:0] pass_last;
+  logic [LANES-1:0][SLOT_W-1:0] left_slot;
+  logic [LANES-1:0][SLOT_W-1:0] right_slot;
+  logic [LANES-1:0][7:0] node_height;
+  logic [LANES-1:0][31:0] node_index;
+  logic ctl_end;
+  logic [LANES-1:0] fb_done;
+  logic ctl_done;
   logic [DEPTH_W-1:0] out_depth;
-  logic [SLOT_W-1:0] fb_slot_q;
   logic err_sent_q;
   logic job_q;
   logic job_err;
@@ -167,11 +177,22 @@ module hce_cts_tree
   logic [WORD_W-1:0] rd_data;
   logic rd_uncorr;
   logic [15:0] rd_addr;
-  logic msg_busy;
-  logic msg_free_valid;
-  logic [SLOT_W-1:0] msg_free_slot;
-  logic msg_err;
-  logic [15:0] msg_err_addr;
+  // Per-lane message builders and their read-port share
+  logic [LANES-1:0] msg_busy;
+  logic [LANES-1:0] msg_free_valid;
+  logic [LANES-1:0][SLOT_W-1:0] msg_free_slot;
+  logic [LANES-1:0] msg_err;
+  logic [LANES-1:0][15:0] msg_err_addr;
+  logic [LANES-1:0] mr_req;
+  logic [LANES-1:0][RAM_ADDR_W-1:0] mr_addr;
+  logic [LANES-1:0] mr_gnt;
+  logic [LANES-1:0] mr_valid;
+  logic [LANES-1:0] mt_req;
+  logic [LANES-1:0][TIDX_W-1:0] mt_idx;
+  logic [LANES-1:0] mt_gnt;
+  logic [WORD_W-1:0] mt_data;
+  logic m_lane_s1_q;
+  logic m_lane_s2_q;
   logic out_start;
   logic out_root;
   logic [SLOT_W-1:0] out_slot;
@@ -183,17 +204,23 @@ module hce_cts_tree
   logic out_err;
   logic [15:0] out_err_addr;
   // Feedback path
-  logic fb_expect_q;
-  logic [WIDX_W-1:0] fb_in_w_q;
+  logic [LANES-1:0] fb_expect_q;
+  logic [LANES-1:0][WIDX_W-1:0] fb_in_w_q;
+  logic [LANES-1:0][SLOT_W-1:0] fb_slot_q;
+  logic [LANES-1:0] fb_take;
+  logic fb_lane;
   logic [WIDX_W-1:0] fb_wr_w_q;
   logic fbf_in_valid;
   logic fbf_in_ready;
   logic [FB_FIFO_W-1:0] fbf_in_data;
   logic fbf_out_valid;
+  logic fbf_out_ready;
   logic [FB_FIFO_W-1:0] fbf_out_data;
+  logic fbf_out_lane;
   logic [1:0] fbf_count;
   logic [WORD_W-1:0] fb_mask;
   logic [WIDX_W-1:0] node_last_w;
+  logic [LANES-1:0] fb_done_q;
 
   assign tp = hce_tree_params_t'(ctrl_cts_job_i.params);
   assign node_last_w = WIDX_W'((node_len_q - 8'd1) >> 3);
@@ -217,8 +244,28 @@ module hce_cts_tree
     end
   end
 
+  // Stack cap: the largest stack of the one-lane evaluation, 1 + the most ones of a leaf index
+  // j < n: popcount(n - 1), or (n - 1)'s bit length - 1 when that is more (a popcount and a
+  // leading-one position of 12 bits, once per job).
+  assign leaf_last = 12'(tp.leaf_count - 16'd1);
+  always_comb begin
+    leaf_pop = '0;
+    leaf_msb = '0;
+    for (int unsigned b = 0; b < 12; b++) begin
+      leaf_pop = leaf_pop + 4'(leaf_last[b]);
+      if (leaf_last[b]) begin
+        leaf_msb = 4'(b);
+      end
+    end
+    cap_d = (DEPTH_W + 1)'(leaf_pop) + (DEPTH_W + 1)'(1);
+    if (leaf_msb > leaf_pop) begin
+      cap_d = (DEPTH_W + 1)'(leaf_msb) + (DEPTH_W + 1)'(1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (ctrl_cts_start_i) begin
+      cap_q        <= cap_d;
       job_id_q     <= ctrl_cts_job_i.job_id;
       keccak_q     <= alg_is_keccak(ctrl_cts_job_i.alg);
       tmpl_len_q   <= ctrl_cts_job_i.tmpl_len[7:0];
@@ -237,8 +284,6 @@ module hce_cts_tree
   // ---------------------------------------------------------------------------------------------
   // No new step after an error report.
   assign ctl_halt = job_err | err_sent_q;
-  // The last feedback word of the pass is written this cycle.
-  assign fb_done  = b_wr_gnt & (fb_wr_w_q == node_last_w);
 
   hce_cts_tree_ctl #(
       .STACK_ENTRIES(STACK_ENTRIES)
@@ -246,12 +291,14 @@ module hce_cts_tree
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (ctrl_cts_start_i),
+      .pair_i      (ctrl_cts_pair_i),
       .kill_i      (ctrl_cts_kill_i),
       .halt_i      (ctl_halt),
       .leaf_count_i(leaf_count_q),
       .limit_i     (limit_q),
+      .depth_cap_i (cap_q),
       .idle_o      (ctl_idle),
-      .done_o      (cts_ctrl_done_o),
+      .done_o      (ctl_done),
       .tmpl_done_i (tmpl_done),
       .leaf_ready_i(leaf_ready),
       .leaf_slot_i (leaf_slot),
@@ -270,7 +317,7 @@ module hce_cts_tree
       .right_slot_o(right_slot),
       .height_o    (node_height),
       .index_o     (node_index),
-      .fb_active_o (fb_active),
+      .end_o       (ctl_end),
       .fb_done_i   (fb_done),
       .out_start_o (out_start),
       .out_root_o  (out_root),
@@ -281,19 +328,38 @@ module hce_cts_tree
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Pass descriptor
+  // Pass descriptors. Each lane's first pass restores the midstate into its own half of the
+  // core (the midstate register is per half); a Keccak tree restores on every pass.
   // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    cts_ctrl_pass_o          = '0;
-    cts_ctrl_pass_o.init     = (pass_first || keccak_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
-    cts_ctrl_pass_o.last     = pass_last;
-    cts_ctrl_pass_o.fb_bytes = node_len_q;
-    cts_ctrl_pass_o.msg_len  = 16'(tmpl_len_q);
+  for (genvar l = 0; l < LANES; l++) begin : gen_pass
+    always_comb begin
+      cts_ctrl_pass_o[l]          = '0;
+      cts_ctrl_pass_o[l].init     = (pass_first[l] || keccak_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+      cts_ctrl_pass_o[l].last     = pass_last[l];
+      cts_ctrl_pass_o[l].fb_bytes = node_len_q;
+      cts_ctrl_pass_o[l].msg_len  = 16'(tmpl_len_q);
+    end
+
+    // The lane's previous message has left (its feedback came back) before a pass is offered.
+    assign cts_ctrl_pass_valid_o[l] = pass_req[l] & ~msg_busy[l];
+    assign do_pass[l] = cts_ctrl_pass_valid_o[l] & ctrl_cts_pass_ready_i[l];
   end
 
-  // The previous message has left (its feedback came back) before a pass is offered.
-  assign cts_ctrl_pass_valid_o = pass_req & ~msg_busy;
-  assign do_pass = cts_ctrl_pass_valid_o & ctrl_cts_pass_ready_i;
+  // A lane's next pass is due while one is offered, its feedback is expected or being written,
+  // or in the cycle after (the decision): the issue unit then holds the other lane's block
+  // for it. Once the lane has no pass in sight, the other lane's blocks go alone.
+  assign cts_ctrl_join_o = (pass_req | fb_expect_q | fb_done_q |
+      (fbf_out_valid ? (LANES'(1) << fbf_out_lane) : '0)) & {LANES{job_q}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_done_q <= '0;
+    end else begin
+      fb_done_q <= fb_done;
+    end
+  end
+
+  assign cts_ctrl_done_o = {ctl_end, ctl_done};
 
   // ---------------------------------------------------------------------------------------------
   // Slot pool: free bitmap, lowest free slot first. The stack controller's fill slot wins
@@ -315,8 +381,10 @@ module hce_cts_tree
 
   always_comb begin
     free_d = free_q;
-    if (msg_free_valid) begin
-      free_d[msg_free_slot] = 1'b1;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (msg_free_valid[l]) begin
+        free_d[msg_free_slot[l]] = 1'b1;
+      end
     end
     if (out_free_valid) begin
       free_d[out_free_slot] = 1'b1;
@@ -386,39 +454,64 @@ module hce_cts_tree
   assign seq_cts_ready_o = 1'b1;
 
   // ---------------------------------------------------------------------------------------------
-  // Feedback: the pass's node_len bytes into the left child's slot (its reads are done: the
-  // core cannot finish before the last message word)
+  // Template RAM (TMPL_WORDS x 64, behind the RAM wrapper): written before any pass of the job
+  // starts, read by both lanes' builders one word ahead of their merge, lane 0 first. A word
+  // is never read in the cycle it is written (a pass waits for the whole template).
   // ---------------------------------------------------------------------------------------------
+  assign mt_gnt = {mt_req[1] & ~mt_req[0], mt_req[0]};
+
+  hce_tech_ram_2p #(
+      .WIDTH(WORD_W),
+      .DEPTH(TMPL_WORDS)
+  ) u_tmpl_ram (
+      .clk_i    (clk_i),
+      .wr_en_i  (tmpl_wr),
+      .wr_addr_i(tmpl_idx),
+      .wr_data_i(tmpl_data),
+      .rd_en_i  (mt_req != '0),
+      .rd_addr_i(mt_req[0] ? mt_idx[0] : mt_idx[1]),
+      .rd_data_o(mt_data)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Feedback: each lane's node_len bytes into the left child's slot of its pass (its reads are
+  // done: the core cannot finish before the last message word). The squeeze unit sends one
+  // command's words at a time, so one FIFO with the lane of each word serves both lanes.
+  // ---------------------------------------------------------------------------------------------
+  assign fb_lane = fb_valid_i[1] & fb_expect_q[1];
+
   always_comb begin
     for (int b = 0; b < WORD_BYTES; b++) begin
       fb_mask[8*b+:8] = (4'(b) < fb_word_i.nbytes) ? 8'hFF : 8'h00;
     end
   end
 
-  assign fbf_in_valid = fb_valid_i & fb_expect_q;
-  assign fbf_in_data  = fb_word_i.data & fb_mask;
-  assign fb_ready_o   = fb_expect_q ? fbf_in_ready : 1'b1;
+  assign fb_take      = fb_valid_i & fb_expect_q & {LANES{fbf_in_ready}};
+  // Offered to the FIFO only with room (its ready is a flop): the squeeze drops a killed
+  // lane's word, which must not leave a FIFO offer behind.
+  assign fbf_in_valid = ((fb_valid_i & fb_expect_q) != '0) & fbf_in_ready;
+  assign fbf_in_data  = {fb_lane, fb_word_i.data & fb_mask};
+  for (genvar l = 0; l < LANES; l++) begin : gen_fb_ready
+    assign fb_ready_o[l] = fb_expect_q[l] ? fbf_in_ready : 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fb_expect_q <= 1'b0;
+      fb_expect_q <= '0;
       fb_in_w_q   <= '0;
-      fb_wr_w_q   <= '0;
-    end else if (ctrl_cts_kill_i) begin
-      fb_expect_q <= 1'b0;
     end else begin
-      if (do_pass && !pass_last) begin
-        fb_expect_q <= 1'b1;
-        fb_in_w_q   <= '0;
-        fb_wr_w_q   <= '0;
-      end else if (fbf_in_valid && fbf_in_ready) begin
-        fb_in_w_q <= fb_in_w_q + 1'b1;
-        if (fb_in_w_q == node_last_w) begin
-          fb_expect_q <= 1'b0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (ctrl_cts_kill_i) begin
+          fb_expect_q[l] <= 1'b0;
+        end else if (do_pass[l] && !pass_last[l]) begin
+          fb_expect_q[l] <= 1'b1;
+          fb_in_w_q[l]   <= '0;
+        end else if (fb_take[l]) begin
+          fb_in_w_q[l] <= fb_in_w_q[l] + 1'b1;
+          if (fb_in_w_q[l] == node_last_w) begin
+            fb_expect_q[l] <= 1'b0;
+          end
         end
-      end
-      if (b_wr_gnt) begin
-        fb_wr_w_q <= fb_wr_w_q + 1'b1;
       end
     end
   end
@@ -433,21 +526,39 @@ module hce_cts_tree
       .in_ready_o (fbf_in_ready),
       .in_data_i  (fbf_in_data),
       .out_valid_o(fbf_out_valid),
-      .out_ready_i(b_wr_gnt | ~fb_active),
+      .out_ready_i(fbf_out_ready),
       .out_data_o (fbf_out_data),
       .count_o    (fbf_count)
   );
 
-  // The left child's slot takes the parent (datapath flop, loaded with each pass).
-  always_ff @(posedge clk_i) begin
-    if (do_pass) begin
-      fb_slot_q <= left_slot;
+  // Words left over from a killed job drain without a write.
+  assign fbf_out_lane  = fbf_out_data[WORD_W];
+  assign fbf_out_ready = b_wr_gnt | ~job_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fb_wr_w_q <= '0;
+    end else if (ctrl_cts_start_i) begin
+      fb_wr_w_q <= '0;
+    end else if (b_wr_gnt) begin
+      fb_wr_w_q <= (fb_wr_w_q == node_last_w) ? '0 : (fb_wr_w_q + 1'b1);
     end
   end
 
-  assign b_wr_req  = fbf_out_valid & fb_active;
-  assign b_wr_addr = {fb_slot_q, fb_wr_w_q};
-  assign b_wr_data = fbf_out_data;
+  // The left child's slot takes the parent (datapath flops, loaded with each pass).
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (do_pass[l]) begin
+        fb_slot_q[l] <= left_slot[l];
+      end
+    end
+  end
+
+  assign b_wr_req  = fbf_out_valid & job_q;
+  assign b_wr_addr = {fb_slot_q[fbf_out_lane], fb_wr_w_q};
+  assign b_wr_data = fbf_out_data[WORD_W-1:0];
+  // The last feedback word of a lane's pass is written this cycle.
+  assign fb_done   = (b_wr_gnt && (fb_wr_w_q == node_last_w)) ? (LANES'(1) << fbf_out_lane) : '0;
 
   // ---------------------------------------------------------------------------------------------
   // Node stack
@@ -486,45 +597,64 @@ module hce_cts_tree
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Pass message
+  // Pass messages, one builder per lane. The message read port goes to lane 0 first; the
+  // result comes back 2 cycles after the grant to the lane that was granted.
   // ---------------------------------------------------------------------------------------------
-  hce_cts_tree_msg #(
-      .STACK_ENTRIES(STACK_ENTRIES),
-      .NODE_WORDS   (NODE_WORDS),
-      .TMPL_WORDS   (TMPL_WORDS)
-  ) u_msg (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .tmpl_len_i  (tmpl_len_q),
-      .child_off_i (child_off_q),
-      .height_off_i(height_off_q),
-      .index_off_i (index_off_q),
-      .node_len_i  (node_len_q),
-      .tmpl_wr_i   (tmpl_wr),
-      .tmpl_idx_i  (tmpl_idx),
-      .tmpl_data_i (tmpl_data),
-      .start_i     (do_pass),
-      .left_slot_i (left_slot),
-      .right_slot_i(right_slot),
-      .height_i    (node_height),
-      .index_i     (node_index),
-      .kill_i      (ctrl_cts_kill_i),
-      .busy_o      (msg_busy),
-      .rd_req_o    (m_rd_req),
-      .rd_addr_o   (m_rd_addr),
-      .rd_gnt_i    (m_rd_gnt),
-      .rd_valid_i  (m_rd_valid),
-      .rd_data_i   (rd_data),
-      .rd_uncorr_i (rd_uncorr),
-      .rd_addr_i   (rd_addr),
-      .free_valid_o(msg_free_valid),
-      .free_slot_o (msg_free_slot),
-      .pad_valid_o (cts_pad_valid_o),
-      .pad_ready_i (cts_pad_ready_i),
-      .pad_word_o  (cts_pad_word_o),
-      .err_o       (msg_err),
-      .err_addr_o  (msg_err_addr)
-  );
+  assign m_rd_req  = mr_req != '0;
+  assign m_rd_addr = mr_req[0] ? mr_addr[0] : mr_addr[1];
+  assign mr_gnt    = {mr_req[1] & ~mr_req[0] & m_rd_gnt, mr_req[0] & m_rd_gnt};
+  assign mr_valid  = m_rd_valid ? {m_lane_s2_q, ~m_lane_s2_q} : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_lane_s1_q <= 1'b0;
+      m_lane_s2_q <= 1'b0;
+    end else begin
+      m_lane_s1_q <= mr_gnt[1];
+      m_lane_s2_q <= m_lane_s1_q;
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_msg
+    hce_cts_tree_msg #(
+        .STACK_ENTRIES(STACK_ENTRIES),
+        .NODE_WORDS   (NODE_WORDS),
+        .TMPL_WORDS   (TMPL_WORDS)
+    ) u_msg (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .tmpl_len_i  (tmpl_len_q),
+        .child_off_i (child_off_q),
+        .height_off_i(height_off_q),
+        .index_off_i (index_off_q),
+        .node_len_i  (node_len_q),
+        .tmpl_req_o  (mt_req[l]),
+        .tmpl_idx_o  (mt_idx[l]),
+        .tmpl_gnt_i  (mt_gnt[l]),
+        .tmpl_data_i (mt_data),
+        .start_i     (do_pass[l]),
+        .left_slot_i (left_slot[l]),
+        .right_slot_i(right_slot[l]),
+        .height_i    (node_height[l]),
+        .index_i     (node_index[l]),
+        .kill_i      (ctrl_cts_kill_i),
+        .busy_o      (msg_busy[l]),
+        .rd_req_o    (mr_req[l]),
+        .rd_addr_o   (mr_addr[l]),
+        .rd_gnt_i    (mr_gnt[l]),
+        .rd_valid_i  (mr_valid[l]),
+        .rd_data_i   (rd_data),
+        .rd_uncorr_i (rd_uncorr),
+        .rd_addr_i   (rd_addr),
+        .free_valid_o(msg_free_valid[l]),
+        .free_slot_o (msg_free_slot[l]),
+        .pad_valid_o (cts_pad_valid_o[l]),
+        .pad_ready_i (cts_pad_ready_i[l]),
+        .pad_word_o  (cts_pad_word_o[l]),
+        .err_o       (msg_err[l]),
+        .err_addr_o  (msg_err_addr[l])
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Output bursts
@@ -566,8 +696,9 @@ module hce_cts_tree
   // Errors and idle
   // ---------------------------------------------------------------------------------------------
   // A job is open from its start to its kill: the last pass's message may still be read after
-  // the stack controller went idle, and its error is reported too.
-  assign job_err = (msg_err | out_err) & ~err_sent_q & job_q & ~ctrl_cts_kill_i;
+  // the stack controller went idle, and its error is reported too. Of two reports in one
+  // cycle, lane 0's builder wins, then lane 1's, then the output burst.
+  assign job_err = ((msg_err != '0) | out_err) & ~err_sent_q & job_q & ~ctrl_cts_kill_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -585,8 +716,10 @@ module hce_cts_tree
 
   assign cts_ctrl_err_o = job_err;
   assign cts_ctrl_err_status_o = ST_STACK_ECC;
-  assign cts_ctrl_err_detail_o = msg_err ? msg_err_addr : out_err_addr;
+  assign cts_ctrl_err_detail_o = msg_err[0] ? msg_err_addr[0] : msg_err[1] ? msg_err_addr[1] :
+      out_err_addr;
 
-  assign cts_ctrl_idle_o = ctl_idle & ~msg_busy & ~out_busy & ~rd_busy & (fbf_count == '0);
+  assign cts_ctrl_idle_o = ctl_idle & (msg_busy == '0) & ~out_busy & ~rd_busy &
+      (fbf_count == '0) & (fb_expect_q == '0);
 
 endmodule

@@ -1,6 +1,6 @@
-// hce_cts_tree_msg: template buffer and pass-message builder of the tree sequencer.
-// Function : holds the job's template (TMPL_WORDS 64-bit words, byte 0 in bits 7:0). A pass
-//            start reads the left and then the right child (node_len bytes each) from the node
+// hce_cts_tree_msg: pass-message builder of one lane of the tree sequencer.
+// Function : reads the job's template (TMPL_WORDS 64-bit words, byte 0 in bits 7:0) from the
+//            tree sequencer's shared template RAM, one word ahead of the merge. A pass start reads the left and then the right child (node_len bytes each) from the node
 //            stack, packs them into one byte stream aligned to child_off, and sends the
 //            template words with the children, the height byte at height_off and the 32-bit
 //            big-endian index at index_off patched in (index over height over children), one
@@ -33,10 +33,11 @@ module hce_cts_tree_msg
     input  logic           [           7:0] height_off_i,  // offset of the height, FF = none
     input  logic           [           7:0] index_off_i,   // offset of the index, FF = none
     input  logic           [           7:0] node_len_i,    // node bytes, 1..8*NODE_WORDS
-    // Template writes
-    input  logic                            tmpl_wr_i,     // write a template word
-    input  logic           [    TIDX_W-1:0] tmpl_idx_i,    // its index
-    input  logic           [    WORD_W-1:0] tmpl_data_i,   // its bytes
+    // Template RAM read (shared: request/grant, data the cycle after the grant)
+    output logic                            tmpl_req_o,    // read request
+    output logic           [    TIDX_W-1:0] tmpl_idx_o,    // its word index
+    input  logic                            tmpl_gnt_i,    // read issued
+    input  logic           [    WORD_W-1:0] tmpl_data_i,   // word, the cycle after the grant
     // Pass start
     input  logic                            start_i,       // a pass starts (message idle)
     input  logic           [    SLOT_W-1:0] left_slot_i,   // left child
@@ -85,9 +86,6 @@ module hce_cts_tree_msg
   logic [4:0] cw_last;  // last message word with child bytes
   logic [2:0] node_last_w;  // index of a child's final word
   logic [3:0] node_tail;  // bytes in a child's final word
-
-  // Template buffer
-  logic [WORD_W-1:0] tmpl_q[TMPL_WORDS];
 
   // Pass registers
   logic [SLOT_W-1:0] left_q;
@@ -140,6 +138,12 @@ module hce_cts_tree_msg
   hce_byte_word_t pad_word_q;
   logic pad_valid_q;
   logic [WORD_W-1:0] merged;
+  // Template word of the current message word: held, or arriving from the RAM this cycle
+  logic tw_valid_q;
+  logic tw_pend_q;
+  logic tw_have;
+  logic [WORD_W-1:0] tw_q;
+  logic [WORD_W-1:0] tw_cur;
 
   // ---------------------------------------------------------------------------------------------
   // Job constants
@@ -153,15 +157,6 @@ module hce_cts_tree_msg
     cw_last     = 5'((c_end - 9'd1) >> 3);
     node_last_w = 3'((node_len_i - 8'd1) >> 3);
     node_tail   = (node_len_i[2:0] == 3'd0) ? 4'd8 : {1'b0, node_len_i[2:0]};
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Template buffer (datapath flops, written before any pass starts)
-  // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge clk_i) begin
-    if (tmpl_wr_i) begin
-      tmpl_q[tmpl_idx_i] <= tmpl_data_i;
-    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -361,6 +356,38 @@ module hce_cts_tree_msg
   // ---------------------------------------------------------------------------------------------
   assign need_child = (mw_q >= cw_first) & (mw_q <= cw_last);
 
+  // Template words: the word of the message word in mw_q is requested at the start (word 0)
+  // and in the cycle its predecessor leaves, so a granted read keeps one word per cycle; a
+  // read not granted is asked again while the word is missing.
+  assign tw_have = tw_valid_q | tw_pend_q;
+  assign tw_cur = tw_pend_q ? tmpl_data_i : tw_q;
+  assign tmpl_req_o = (start_i & ~kill_i) |
+      (active_q & ~kill_i & (out_load ? (mw_q != msg_last_w) : ~tw_have));
+  assign tmpl_idx_o = start_i ? '0 : TIDX_W'(out_load ? (mw_q + 5'd1) : mw_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tw_valid_q <= 1'b0;
+      tw_pend_q  <= 1'b0;
+    end else if (kill_i) begin
+      tw_valid_q <= 1'b0;
+      tw_pend_q  <= 1'b0;
+    end else begin
+      tw_pend_q <= tmpl_gnt_i;
+      if (start_i || out_load) begin
+        tw_valid_q <= 1'b0;
+      end else if (tw_pend_q) begin
+        tw_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tw_pend_q) begin
+      tw_q <= tmpl_data_i;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < WORD_BYTES; b++) begin
       child_mask[b] = need_child &
@@ -370,7 +397,7 @@ module hce_cts_tree_msg
   end
 
   always_comb begin
-    merged = tmpl_q[TIDX_W'(mw_q)];
+    merged = tw_cur;
     for (int b = 0; b < WORD_BYTES; b++) begin
       if (child_mask[b]) begin
         merged[8*b+:8] = hold_q[8*b+:8];
@@ -397,7 +424,7 @@ module hce_cts_tree_msg
   end
 
   assign out_free = ~pad_valid_q | pad_ready_i;
-  assign out_load = active_q & out_free & (~need_child | al_valid);
+  assign out_load = active_q & out_free & tw_have & (~need_child | al_valid);
   assign al_take  = out_load & need_child;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -428,6 +455,6 @@ module hce_cts_tree_msg
 
   assign pad_valid_o = pad_valid_q;
   assign pad_word_o  = pad_word_q;
-  assign busy_o      = active_q | pad_valid_q | (inflight_q != '0) | cf_out_valid;
+  assign busy_o      = active_q | pad_valid_q | (inflight_q != '0) | cf_out_valid | tw_pend_q;
 
 endmodule

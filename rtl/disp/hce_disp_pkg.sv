@@ -51,6 +51,15 @@ package hce_disp_pkg;
     return alg_is_sha256_family(alg) && ((op == OP_HASH) || (op == OP_HMAC) || (op == OP_CHAIN));
   endfunction
 
+  // A SHA-224/256 TREE job of fewer than TREE_PAIR_LEAVES leaves runs on lane 0 alone and is of
+  // the pairing class: it may start beside a job of the class on lane 1, and lane 1 beside it
+  // is a pair target. A larger one takes a whole core and runs its nodes on both lanes. Every
+  // TREE job runs on lane 0 (the core's node stack and tree sequencer are there), so a tree
+  // never sits beside another tree.
+  function automatic logic job_tree_small(hce_op_e op, hce_alg_e alg, logic [15:0] leaf_count);
+    return (op == OP_TREE) && alg_is_sha256_family(alg) && (leaf_count < 16'(TREE_PAIR_LEAVES));
+  endfunction
+
   // The job only reads its context slot (the cached midstate of CHAIN and TREE): such jobs on
   // one slot may run at the same time; a job that writes the slot waits for them and they for
   // it.

@@ -110,6 +110,16 @@ module hce_disp_sel
   assign any_idle = |core_idle;
   assign any_pair = |tgt_pair;
 
+  // A TREE job takes lane 0 only: its targets are masked to the lane-0 ones.
+  logic [NumTgt-1:0] tgt_lane0;
+  logic              any_pair0;
+  always_comb begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      tgt_lane0[t] = (t[0] == 1'b0);
+    end
+  end
+  assign any_pair0 = |(tgt_pair & tgt_lane0);
+
   // Target of a job of the given class with the given residency hits.
   function automatic logic [NumTgt-1:0] pick_tgt(logic pairs, logic [NumTgt-1:0] hit,
                                                  logic [NumTgt-1:0] pair, logic [NumTgt-1:0] idle,
@@ -137,11 +147,23 @@ module hce_disp_sel
   logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_tgt;
   logic [DISPATCH_WINDOW-1:0]             ent_res;
 
+  logic [DISPATCH_WINDOW-1:0]             ent_tree;
+  logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_mask;
+
   always_comb begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
-      ent_elig[i] = ent_ord_ok_i[i] && (any_idle || (ent_pairs_i[i] && any_pair));
-      ent_tgt[i]  = pick_tgt(ent_pairs_i[i], ent_hit_i[i], tgt_pair, tgt_idle, tgt_idle0);
-      ent_res[i]  = |(ent_tgt[i] & ent_hit_i[i]);
+      ent_tree[i] = (ent_job_i[i].op == OP_TREE);
+      ent_mask[i] = ent_tree[i] ? tgt_lane0 : '1;
+      ent_elig[i] = ent_ord_ok_i[i] && (any_idle ||
+          (ent_pairs_i[i] && (ent_tree[i] ? any_pair0 : any_pair)));
+      ent_tgt[i] = pick_tgt(
+        ent_pairs_i[i],
+        ent_hit_i[i] & ent_mask[i],
+        tgt_pair & ent_mask[i],
+        tgt_idle & ent_mask[i],
+        tgt_idle0
+      );
+      ent_res[i] = |(ent_tgt[i] & ent_hit_i[i]);
     end
   end
 
@@ -182,11 +204,23 @@ module hce_disp_sel
   logic [NumTgt-1:0] byp_tgt;
   logic              byp_res;
 
+  logic              alloc_tree;
+  logic [NumTgt-1:0] alloc_mask;
+
+  assign alloc_tree = (alloc_job_i.op == OP_TREE);
+  assign alloc_mask = alloc_tree ? tgt_lane0 : '1;
   assign win_any = |ent_elig;
-  assign byp_tgt = pick_tgt(alloc_pairs_i, alloc_hit_i, tgt_pair, tgt_idle, tgt_idle0);
+  assign byp_tgt = pick_tgt(
+      alloc_pairs_i,
+      alloc_hit_i & alloc_mask,
+      tgt_pair & alloc_mask,
+      tgt_idle & alloc_mask,
+      tgt_idle0
+  );
   assign byp_res = |(byp_tgt & alloc_hit_i);
-  assign byp = alloc_i && alloc_ord_ok_i && (any_idle || (alloc_pairs_i && any_pair)) &&
-      !win_any && iss_free_i;
+  assign byp = alloc_i && alloc_ord_ok_i &&
+      (any_idle || (alloc_pairs_i && (alloc_tree ? any_pair0 : any_pair))) && !win_any &&
+      iss_free_i;
 
   logic          [NumTgt-1:0] tgt;
   hce_core_job_t              job;

@@ -49,6 +49,9 @@ package hce_pkg;
   localparam int unsigned RING_IDX_W = RING_LOG2_MAX;  // ring index width (SQ and CQ)
   localparam int unsigned CHAIN_STEPS_MAX = 255;
   localparam int unsigned TREE_LEAVES_MAX = 4096;
+  // A SHA-224/256 TREE job of at least this many leaves runs on both lanes of its core (the
+  // dispatcher gives it a whole core); a smaller one runs on lane 0 beside another job.
+  localparam int unsigned TREE_PAIR_LEAVES = 8;
 
   // ---------------------------------------------------------------------------------------------
   // Operations, algorithms and flags (descriptor byte 0, 1, 2)

@@ -17,6 +17,7 @@ module hce_cts_tree_tb_top
     // Controller
     input  logic                             ctrl_start_i,           // lane-0 TREE job start
     input  hce_seq_job_t                     ctrl_seq_job_i,         // its read segments
+    input  logic                             ctrl_cts_pair_i,        // ... on both lanes
     input  hce_cts_job_t                     ctrl_cts_job_i,         // its tree fields
     input  logic                             ctrl_kill_i,            // lane-0 kill
     input  logic            [           7:0] tree_limit_i,           // node-stack limit
@@ -24,10 +25,11 @@ module hce_cts_tree_tb_top
     output logic                             seq_ctrl_poison_o,      // poisoned beat
     output logic                             seq_ctrl_bus_err_o,     // with poison: bus error
     output logic                             seq_pad_valid_o,        // a word for the padding unit
-    output logic                             cts_ctrl_pass_valid_o,  // pass offered
-    input  logic                             ctrl_cts_pass_ready_i,  // pass taken
-    output hce_cts_pass_t                    cts_ctrl_pass_o,        // pass
-    output logic                             cts_ctrl_done_o,        // one-leaf root sent
+    output logic            [     LANES-1:0] cts_ctrl_pass_valid_o,  // pass offered
+    input  logic            [     LANES-1:0] ctrl_cts_pass_ready_i,  // pass taken
+    output hce_cts_pass_t   [     LANES-1:0] cts_ctrl_pass_o,        // pass
+    output logic            [     LANES-1:0] cts_ctrl_join_o,        // a pass due
+    output logic            [     LANES-1:0] cts_ctrl_done_o,        // root sent / lane 1 end
     output logic                             cts_ctrl_err_o,         // stack error
     output hce_status_e                      cts_ctrl_err_status_o,  // its status
     output logic            [          15:0] cts_ctrl_err_detail_o,  // its detail
@@ -41,11 +43,11 @@ module hce_cts_tree_tb_top
     input  hce_rd_meta_t                     rd_meta_i,              // beat side channel
     input  logic            [AXI_DATA_W-1:0] rd_data_i,              // beat bytes
     // Pass message, feedback, output words
-    output logic                             cts_pad_valid_o,        // message word offered
-    input  logic                             cts_pad_ready_i,        // message word taken
-    output hce_byte_word_t                   cts_pad_word_o,         // message word
-    input  logic                             fb_valid_i,             // feedback word offered
-    output logic                             fb_ready_o,             // feedback word taken
+    output logic            [     LANES-1:0] cts_pad_valid_o,        // message word offered
+    input  logic            [     LANES-1:0] cts_pad_ready_i,        // message word taken
+    output hce_byte_word_t  [     LANES-1:0] cts_pad_word_o,         // message word
+    input  logic            [     LANES-1:0] fb_valid_i,             // feedback word offered
+    output logic            [     LANES-1:0] fb_ready_o,             // feedback word taken
     input  hce_out_word_t                    fb_word_i,              // feedback word
     output logic                             cts_out_valid_o,        // output word offered
     input  logic                             cts_out_ready_i,        // output word taken
@@ -125,12 +127,14 @@ module hce_cts_tree_tb_top
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .ctrl_cts_start_i     (ctrl_start_i),
+      .ctrl_cts_pair_i      (ctrl_cts_pair_i),
       .ctrl_cts_job_i       (ctrl_cts_job_i),
       .ctrl_cts_kill_i      (ctrl_kill_i),
       .tree_limit_i         (tree_limit_i),
       .cts_ctrl_pass_valid_o(cts_ctrl_pass_valid_o),
       .ctrl_cts_pass_ready_i(ctrl_cts_pass_ready_i),
       .cts_ctrl_pass_o      (cts_ctrl_pass_o),
+      .cts_ctrl_join_o      (cts_ctrl_join_o),
       .cts_ctrl_done_o      (cts_ctrl_done_o),
       .cts_ctrl_err_o       (cts_ctrl_err_o),
       .cts_ctrl_err_status_o(cts_ctrl_err_status_o),

@@ -1,6 +1,7 @@
 """Node-stack SECDED: a one-bit injection into a leaf word and into a feedback word is
 corrected (root right, one corrected event at the word's address); a two-bit injection into a
-leaf word read for a pass, into a node read for a spill burst (limit 2) and into the one-leaf
+leaf word read for a pass (of a paired tree: one read by lane 0's message builder, one by
+lane 1's, each with its exact word address as detail), into a node read for a spill burst (limit 2) and into the one-leaf
 root ends the job with one cts_ctrl_err_o, ST_STACK_ECC and the RAM word address of the
 uncorrectable event; after the kill the next job is right. The scrubber (enabled at the end)
 reports the uncorrectable word left in the RAM and corrects a one-bit word."""
@@ -11,9 +12,10 @@ from tree_env import ST_STACK_ECC, TreeEnv, TreeJob, random_spec
 from tree_model import ALG_SHA256
 
 
-async def expect_error(env, job, arm_when, tree_limit=0, what=""):
-    """Start job, arm a two-bit injection when arm_when() holds, wait for the error report,
-    check it, kill, then check the next job."""
+async def expect_error(env, job, arm_when, tree_limit=0, what="", after_arm=None, want=None):
+    """Start job, arm a two-bit injection when arm_when() holds (then call after_arm), wait
+    for the error report, check it (detail want when given), kill, then check the next
+    job."""
     loop = env.loop
     env.dut.tree_limit_i.value = tree_limit
     await env.wait_idle()
@@ -29,6 +31,9 @@ async def expect_error(env, job, arm_when, tree_limit=0, what=""):
     # Two equal positions would flip nothing: use distinct bits.
     a = env.rng.randrange(71)
     env.ras.arm(1, a, a + 1)
+    if after_arm is not None:
+        await loop.cycles(2)
+        after_arm()
     await loop.wait_for(lambda: len(env.ctl.errs) > e0, 40000, f"error report ({what})")
     cycle, status, detail = env.ctl.errs[e0]
     if len(env.ras.fired) != f0 + 1:
@@ -38,6 +43,8 @@ async def expect_error(env, job, arm_when, tree_limit=0, what=""):
     addrs = [a for _, a in env.ras.uncorr[u0:]]
     if detail not in addrs:
         loop.error(f"{what}: detail {detail:#x}, uncorrectable events at {addrs}")
+    if want is not None and detail != want:
+        loop.error(f"{what}: detail {detail:#x}, the flipped word is at {want:#x}")
     loop.log.info("%s: error at word %#x (cycle %d)", what, detail, cycle)
     await loop.cycles(env.rng.randint(0, 20))
     await env.kill_job()
@@ -63,7 +70,7 @@ async def test_tree_ecc(dut):
             await env.run_job(job)
         else:
             task = cocotb.start_soon(env.run_job(job))
-            await loop.wait_for(lambda: bool(env.core.fb_words), 20000, "first feedback")
+            await loop.wait_for(lambda: bool(env.core.fb_queue), 20000, "first feedback")
             env.ras.arm(0, rng.randrange(72))
             await task
         if len(env.ras.corr) == c0:
@@ -87,6 +94,27 @@ async def test_tree_ecc(dut):
         loop.error("spill burst read: no spill burst before the error")
     env.seq.lat = (4, 30)
     env.core.lat = (1, 12)
+
+    # Each lane's entries in a paired tree of 8 leaves (node_len 32, 4 words per slot, leaf j
+    # in slot j): leaves 0 and 1 are combined on lane 0, leaves 2 and 3 on lane 1. Armed
+    # before the job, the flip hits leaf 0's first word (address {0, 0}), read by lane 0's
+    # builder; armed after leaf 1's last word (the sequencer held there), leaf 2's first word
+    # (address {2, 0} = 16), read by lane 1's builder. The detail is that exact address.
+    spec = random_spec(rng, ALG_SHA256, 8, node_len=32)
+    await expect_error(env, TreeJob(spec, job_id=8, pair=True), lambda: True,
+                       what="lane 0 pass read", want=0)
+    spec = random_spec(rng, ALG_SHA256, 8, node_len=32)
+    env.seq.hold_words = 8
+
+    def release():
+        env.seq.hold_words = None
+
+    await expect_error(env, TreeJob(spec, job_id=9, pair=True),
+                       lambda: env.seq.leaf_words_sent == 8 and env.seq.cur is None,
+                       what="lane 1 pass read", after_arm=release, want=16)
+    if env.core.lane_passes[1] != 1:
+        loop.error(f"lane 1 pass read: lane 1 took {env.core.lane_passes[1]} passes, the "
+                   f"one with the flipped leaf expected")
 
     # Two-bit into the one-leaf root.
     spec = random_spec(rng, ALG_SHA256, 1, node_len=32)

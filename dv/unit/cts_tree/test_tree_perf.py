@@ -2,7 +2,8 @@
 block plus 8 for the digest and squeeze after a pass's last message word:
   * one 4,096-leaf SHA-256 tree, node_len 16 and a 54-byte template with the height and the
     index (one block per node after a one-block prefix midstate, as SLH-DSA's SHA-256 trees);
-  * one 1,024-leaf SHA-256 tree, node_len 32 and a 65-byte template (two blocks per node).
+  * one 1,024-leaf SHA-256 tree, node_len 32 and a 65-byte template (two blocks per node);
+each on one lane and paired (both lanes; the core model runs the two lanes' passes at once).
 Prints eclk per node and the cycles per node the tree sequencer adds to the core model's
 time, and writes them to $BUILD_DIR/tree_perf.txt. The roots are checked like every other."""
 
@@ -28,15 +29,19 @@ async def test_tree_perf(dut):
     env.core.real_latency = True
     env.out.ready_p = 1.0
     lines = []
-    for n, nl, tl in ((4096, 16, 54), (1024, 32, 65)):
+    for n, nl, tl, pair in ((4096, 16, 54, False), (4096, 16, 54, True), (1024, 32, 65, False),
+                            (1024, 32, 65, True)):
         spec = random_spec(rng, ALG_SHA256, n, node_len=nl, tmpl_len=tl, offsets="fixed",
                            prefix_blocks=1)
-        job = TreeJob(spec, job_id=9, src_addr=0x10_0000)
+        job = TreeJob(spec, job_id=9, src_addr=0x10_0000, pair=pair)
         busy0 = env.core.core_busy_cycles
         cycles = await env.run_job(job, kill_at_end=False, max_cycles=1_500_000)
         passes = spec.passes()
-        core = env.core.core_busy_cycles - busy0
-        lines.append(f"SHA-256 tree of {n} leaves, node_len {nl}, template {tl} bytes: "
+        # The core model runs the two lanes' passes at once: per node it takes half its time.
+        core = (env.core.core_busy_cycles - busy0) / (2 if pair else 1)
+        lanes = "both lanes" if pair else "one lane"
+        lines.append(f"SHA-256 tree of {n} leaves, node_len {nl}, template {tl} bytes, "
+                     f"{lanes} (lane 1: {env.core.lane_passes[1]} passes): "
                      f"{cycles} eclk for {passes} nodes = {cycles / passes:.1f} eclk per node "
                      f"(core model {core / passes:.1f}, tree sequencer and pass hand-over "
                      f"{(cycles - core) / passes:.1f})")

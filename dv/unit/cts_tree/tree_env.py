@@ -87,8 +87,12 @@ def spill_seq_ok(done, seq):
 class TreeJob:
     """A TREE job: the spec (what the result is) and the descriptor fields around it."""
 
-    def __init__(self, spec, job_id=0, src_addr=0x1000, scratch_addr=0x80000, stack_limit=0):
+    def __init__(self, spec, job_id=0, src_addr=0x1000, scratch_addr=0x80000, stack_limit=0,
+                 pair=None):
         self.spec = spec
+        # Both lanes (the cluster pairs a SHA-224/256 tree of TREE_PAIR_LEAVES or more);
+        # None: the environment draws it.
+        self.pair = pair
         self.job_id = job_id
         self.src_addr = src_addr
         self.scratch_addr = scratch_addr
@@ -140,6 +144,7 @@ class JobCtl:
         self.s_start = dut.ctrl_cts_start_i
         self.s_job = dut.ctrl_cts_job_i
         self.s_kill = dut.ctrl_cts_kill_i
+        self.s_pair = dut.ctrl_cts_pair_i
         self.r_idle = reader(dut.cts_ctrl_idle_o)
         self.r_done = reader(dut.cts_ctrl_done_o)
         self.r_err = reader(dut.cts_ctrl_err_o)
@@ -154,6 +159,7 @@ class JobCtl:
 
     def reset(self):
         self.s_start.value = 0
+        self.s_pair.value = 0
         self.s_job.value = 0
         self.s_kill.value = 0
         self.start_req = None
@@ -163,11 +169,13 @@ class JobCtl:
     def drive(self, cycle):
         if self.on:
             self.s_start.value = 0
+            self.s_pair.value = 0
             self.s_kill.value = 0
             self.on = False
         if self.start_req is not None:
             self.s_job.value = self.start_req.word()
             self.s_start.value = 1
+            self.s_pair.value = 1 if self.start_req.pair else 0
             self.start_req = None
             self.on = True
         if self.kill_req:
@@ -178,7 +186,7 @@ class JobCtl:
 
     def sample(self, cycle):
         self.idle = self.r_idle()
-        if self.r_done():
+        if self.r_done() & 1:
             self.dones.append(cycle)
         if self.r_err():
             self.errs.append((cycle, self.r_err_status(), self.r_err_detail()))
@@ -211,6 +219,8 @@ class SeqModel:
         self.last_cmd = None
         self.commands = 0
         self.spill_reads = 0
+        self.leaf_words_sent = 0
+        self.hold_words = None  # deliver at most this many leaf words until cleared
 
     def reset(self):
         self.clear()
@@ -224,6 +234,7 @@ class SeqModel:
         self.entries = []
         self.cur = None
         self.leaf_j = 0
+        self.leaf_words_sent = 0
         # The template segment's first word comes a read latency after the start.
         self.tmpl_at = self.env.loop.cycle + 2 + self.rng.randint(*self.lat)
 
@@ -240,6 +251,9 @@ class SeqModel:
         if not self.entries:
             return None
         e = self.entries[0]
+        if not e["spill"] and self.hold_words is not None and \
+                self.leaf_words_sent >= self.hold_words:
+            return None
         if e["words"] is None:
             if cycle < e["ready_at"]:
                 return None
@@ -258,6 +272,8 @@ class SeqModel:
             self.entries.pop(0)
             return None
         w = e["words"].pop(0)
+        if not e["spill"]:
+            self.leaf_words_sent += 1
         if not e["words"]:
             self.entries.pop(0)
         return w
@@ -322,7 +338,15 @@ class SeqModel:
                              "ready_at": cycle + lat, "words": None})
 
 
+PASS_W = 27
+PAD_W = 69
+
+
 class CoreModel:
+    """The controller, padding unit, core and squeeze of both lanes. Each lane takes its own
+    pass descriptors and messages; feedback words of the two lanes come over the one squeeze
+    port, one lane's words at a time (fb_valid_i has a bit per lane, fb_word_i is shared)."""
+
     def __init__(self, env):
         self.env = env
         dut = env.dut
@@ -343,22 +367,20 @@ class CoreModel:
         self.lat = (1, 12)
         self.clear()
 
+    def _lane_clear(self):
+        return {"cur": None, "msg": bytearray(), "first": True, "fb_pending": False,
+                "last_pass": None, "last_pad": None, "pass_ready": 0, "pad_ready": 0}
+
     def clear(self):
         self.job = None
-        self.cur_pass = None
-        self.msg = bytearray()
-        self.fb_words = []
-        self.fb_at = 0
-        self.fb_cur = None
-        self.fb_pending = False
+        self.lanes = [self._lane_clear() for _ in range(2)]
+        self.fb_queue = []  # [lane, ready_at, words]
+        self.fb_cur = None  # (lane, word)
         self.root = None
         self.root_cycle = None
         self.passes = 0
+        self.lane_passes = [0, 0]
         self.messages = []
-        self.last_pass = None
-        self.last_pad = None
-        self.pass_ready = 0
-        self.pad_ready = 0
         self.first_pass_cycle = None
         self.core_busy_cycles = 0
         self.drop_fb_after_kill = False
@@ -372,86 +394,102 @@ class CoreModel:
 
     def start(self, job):
         self.job = job
-        self.cur_pass = None
-        self.msg = bytearray()
-        self.fb_words = []
+        self.lanes = [self._lane_clear() for _ in range(2)]
+        self.fb_queue = []
         self.fb_cur = None
-        self.fb_pending = False
         self.root = None
         self.passes = 0
+        self.lane_passes = [0, 0]
         self.messages = []
 
     def kill(self):
         self.job = None
-        self.cur_pass = None
-        self.msg = bytearray()
+        for ln in self.lanes:
+            ln["cur"] = None
+            ln["msg"] = bytearray()
+            ln["fb_pending"] = False
         if not self.drop_fb_after_kill:
-            self.fb_words = []
+            self.fb_queue = []
             self.fb_cur = None
-        self.fb_pending = False
 
     def drive(self, cycle):
-        self.pass_ready = 1 if (self.cur_pass is None and
-                                self.rng.random() < self.pass_ready_p) else 0
-        self.s_pass_ready.value = self.pass_ready
-        self.pad_ready = 1 if (self.cur_pass is not None and
-                               self.rng.random() < self.pad_ready_p) else 0
-        self.s_pad_ready.value = self.pad_ready
-        if self.fb_cur is None and self.fb_words and cycle >= self.fb_at and \
+        pr = 0
+        dr = 0
+        for l, ln in enumerate(self.lanes):
+            ln["pass_ready"] = 1 if (ln["cur"] is None and
+                                     self.rng.random() < self.pass_ready_p) else 0
+            ln["pad_ready"] = 1 if (ln["cur"] is not None and
+                                    self.rng.random() < self.pad_ready_p) else 0
+            pr |= ln["pass_ready"] << l
+            dr |= ln["pad_ready"] << l
+        self.s_pass_ready.value = pr
+        self.s_pad_ready.value = dr
+        if self.fb_cur is None and self.fb_queue and cycle >= self.fb_queue[0][1] and \
                 self.rng.random() >= self.fb_gap_p:
-            self.fb_cur = self.fb_words.pop(0)
+            lane, _, words = self.fb_queue[0]
+            self.fb_cur = (lane, words.pop(0))
+            if not words:
+                self.fb_queue.pop(0)
         if self.fb_cur is not None:
-            self.s_fb.value = self.fb_cur
-            self.s_fb_valid.value = 1
+            self.s_fb.value = self.fb_cur[1]
+            self.s_fb_valid.value = 1 << self.fb_cur[0]
         else:
             self.s_fb_valid.value = 0
 
     def sample(self, cycle):
         loop = self.env.loop
         killed = self.env.kill_cycle(cycle)
-        if self.fb_cur is not None and self.r_fb_ready():
+        if self.fb_cur is not None and (self.r_fb_ready() >> self.fb_cur[0]) & 1:
+            lane = self.fb_cur[0]
             self.fb_cur = None
-            if not self.fb_words:
-                self.fb_pending = False
-        pvalid = self.r_pass_valid()
-        pword = self.r_pass() if pvalid else None
-        if self.last_pass is not None and not killed:
-            if not pvalid or pword != self.last_pass:
-                loop.error("pass: valid or payload changed while stalled")
-        self.last_pass = None
-        if pvalid and self.fb_pending:
-            loop.error("pass offered before the previous pass's feedback was delivered")
-        if pvalid and self.job is None and not killed:
-            loop.error("pass offered with no job")
-        if pvalid and self.pass_ready and self.job is not None:
-            self._take_pass(cycle, pword)
-        elif pvalid and not killed:
-            self.last_pass = pword
-        dvalid = self.r_pad_valid()
-        dword = self.r_pad() if dvalid else None
-        if self.last_pad is not None and not killed:
-            if not dvalid or dword != self.last_pad:
-                loop.error("cts_pad: valid or payload changed while stalled")
-        self.last_pad = None
-        if dvalid and self.pad_ready and self.cur_pass is not None:
-            self._take_word(cycle, dword)
-        elif dvalid:
-            if self.cur_pass is None and not killed and self.job is not None:
-                loop.error("message word offered outside a pass")
-            if not killed:
-                self.last_pad = dword
+            if not any(q[0] == lane for q in self.fb_queue):
+                self.lanes[lane]["fb_pending"] = False
+        pvalid_v = self.r_pass_valid()
+        pword_v = self.r_pass()
+        dvalid_v = self.r_pad_valid()
+        dword_v = self.r_pad()
+        for l, ln in enumerate(self.lanes):
+            pvalid = (pvalid_v >> l) & 1
+            pword = (pword_v >> (PASS_W * l)) & ((1 << PASS_W) - 1) if pvalid else None
+            if ln["last_pass"] is not None and not killed:
+                if not pvalid or pword != ln["last_pass"]:
+                    loop.error(f"lane {l} pass: valid or payload changed while stalled")
+            ln["last_pass"] = None
+            if pvalid and ln["fb_pending"]:
+                loop.error(f"lane {l}: pass offered before its previous feedback was delivered")
+            if pvalid and self.job is None and not killed:
+                loop.error("pass offered with no job")
+            if pvalid and l == 1 and self.job is not None and not self.job.pair:
+                loop.error("lane 1 pass offered on a job that is not paired")
+            if pvalid and ln["pass_ready"] and self.job is not None:
+                self._take_pass(cycle, l, pword)
+            elif pvalid and not killed:
+                ln["last_pass"] = pword
+            dvalid = (dvalid_v >> l) & 1
+            dword = (dword_v >> (PAD_W * l)) & ((1 << PAD_W) - 1) if dvalid else None
+            if ln["last_pad"] is not None and not killed:
+                if not dvalid or dword != ln["last_pad"]:
+                    loop.error(f"lane {l} cts_pad: valid or payload changed while stalled")
+            ln["last_pad"] = None
+            if dvalid and ln["pad_ready"] and ln["cur"] is not None:
+                self._take_word(cycle, l, dword)
+            elif dvalid:
+                if ln["cur"] is None and not killed and self.job is not None:
+                    loop.error(f"lane {l}: message word offered outside a pass")
+                if not killed:
+                    ln["last_pad"] = dword
 
-    def _take_pass(self, cycle, v):
+    def _take_pass(self, cycle, l, v):
         loop = self.env.loop
+        ln = self.lanes[l]
         s = self.job.spec
         msg_len = v & 0xFFFF
         fb_bytes = (v >> 16) & 0xFF
         last = (v >> 24) & 1
         init = (v >> 25) & 3
-        want_init = PASS_INIT_RESTORE if (self.passes == 0 or is_keccak(s.alg)) \
-            else PASS_INIT_MID
+        want_init = PASS_INIT_RESTORE if (ln["first"] or is_keccak(s.alg)) else PASS_INIT_MID
         if init != want_init:
-            loop.error(f"pass {self.passes}: init {init}, expected {want_init}")
+            loop.error(f"pass {self.passes} (lane {l}): init {init}, expected {want_init}")
         if msg_len != len(s.template):
             loop.error(f"pass {self.passes}: msg_len {msg_len}")
         if fb_bytes != s.node_len:
@@ -459,14 +497,19 @@ class CoreModel:
         want_last = self.passes == s.passes() - 1
         if last != want_last:
             loop.error(f"pass {self.passes}: last {last}, expected {int(want_last)}")
+        if last and l != 0:
+            loop.error("root pass on lane 1")
         if self.first_pass_cycle is None:
             self.first_pass_cycle = cycle
-        self.cur_pass = {"last": last, "cycle": cycle}
-        self.msg = bytearray()
+        ln["cur"] = {"last": last, "cycle": cycle}
+        ln["first"] = False
+        ln["msg"] = bytearray()
         self.passes += 1
+        self.lane_passes[l] += 1
 
-    def _take_word(self, cycle, v):
+    def _take_word(self, cycle, l, v):
         loop = self.env.loop
+        ln = self.lanes[l]
         data, nbytes, last = unpack_byte_word(v)
         s = self.job.spec
         if not 1 <= nbytes <= 8:
@@ -474,31 +517,32 @@ class CoreModel:
             nbytes = max(1, min(nbytes, 8))
         if data >> (8 * nbytes):
             loop.error("message word: bytes above the count are not zero")
-        self.msg += (data & ((1 << (8 * nbytes)) - 1)).to_bytes(nbytes, "little")
+        ln["msg"] += (data & ((1 << (8 * nbytes)) - 1)).to_bytes(nbytes, "little")
         if nbytes != 8 and not last:
             loop.error("short message word before the last")
-        if len(self.msg) > len(s.template):
+        if len(ln["msg"]) > len(s.template):
             loop.error("message longer than msg_len")
         if not last:
             return
-        if len(self.msg) != len(s.template):
-            loop.error(f"message of {len(self.msg)} bytes, msg_len {len(s.template)}")
-        value = s.node(bytes(self.msg))
-        self.messages.append(bytes(self.msg))
+        if len(ln["msg"]) != len(s.template):
+            loop.error(f"message of {len(ln['msg'])} bytes, msg_len {len(s.template)}")
+        value = s.node(bytes(ln["msg"]))
+        self.messages.append(bytes(ln["msg"]))
         if self.real_latency:
             lat = blocks_of(s.alg, len(s.template)) * CYCLES_PER_BLOCK[s.alg] + DIGEST_LAT
         else:
             lat = self.rng.randint(*self.lat)
         self.core_busy_cycles += lat
-        if self.cur_pass["last"]:
+        if ln["cur"]["last"]:
             self.root = value
             self.root_cycle = cycle + lat
         else:
-            self.fb_words = [out_word(self.job.job_id, d, n, 1 if lst else 0)
-                             for d, n, lst in words_of(value)]
-            self.fb_at = cycle + lat
-            self.fb_pending = True
-        self.cur_pass = None
+            words = [out_word(self.job.job_id, d, n, 1 if lst else 0)
+                     for d, n, lst in words_of(value)]
+            self.fb_queue.append([l, cycle + lat, words])
+            self.fb_queue.sort(key=lambda q: q[1])
+            ln["fb_pending"] = True
+        ln["cur"] = None
 
 
 class OutModel:
@@ -545,8 +589,11 @@ class OutModel:
 
     def check_fill(self, addr, seq):
         want = self.spill_addrs.get(addr)
-        if want is None:
-            # The burst is still held in the tree sequencer: checked when its header comes.
+        ahead = ((seq - self.issued) & 0xFF) in range(1, 4)
+        if want is None or (want != seq and ahead):
+            # The burst is still held in the tree sequencer (its number is past the headers
+            # seen; an earlier burst of the same depth may have been seen): checked when its
+            # header comes.
             self.fill_checks[addr] = seq
         elif want != seq:
             # An entry whose burst is 128 or more bursts back falls out of the read DMA's
@@ -700,6 +747,7 @@ class TreeEnv:
         self.ras = self.loop.add(Ras(self))
         self.kill_cycles = set()
         self.last_job = None
+        self.pair_p = 0.5
         dut.tree_limit_i.value = 0
 
     def kill_cycle(self, cycle):
@@ -725,6 +773,8 @@ class TreeEnv:
         self.dut.tree_limit_i.value = tree_limit
         await self.wait_idle()
         self.last_job = job
+        if job.pair is None:
+            job.pair = self.rng.random() < self.pair_p
         self.seq.start(job)
         self.core.start(job)
         self.out.start(job)

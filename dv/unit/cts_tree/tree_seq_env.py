@@ -26,6 +26,7 @@ class SeqJobCtl:
         self.env = env
         dut = env.dut
         self.s_start = dut.ctrl_start_i
+        self.s_pair = dut.ctrl_cts_pair_i
         self.s_seq_job = dut.ctrl_seq_job_i
         self.s_cts_job = dut.ctrl_cts_job_i
         self.s_kill = dut.ctrl_kill_i
@@ -47,6 +48,7 @@ class SeqJobCtl:
 
     def reset(self):
         self.s_start.value = 0
+        self.s_pair.value = 0
         self.s_seq_job.value = 0
         self.s_cts_job.value = 0
         self.s_kill.value = 0
@@ -57,10 +59,12 @@ class SeqJobCtl:
     def drive(self, cycle):
         if self.on:
             self.s_start.value = 0
+            self.s_pair.value = 0
             self.s_kill.value = 0
             self.on = False
         if self.start_req is not None:
             job = self.start_req
+            self.s_pair.value = 1 if job.pair else 0
             tl = len(job.spec.template)
             # hce_seq_job_t: job_id, aux_addr, aux_len (17), src_addr, src_len (32), to_cts
             self.s_seq_job.value = pack([(job.job_id, 4), (TMPL_ADDR, 48), (tl, 17), (0, 48),
@@ -77,7 +81,7 @@ class SeqJobCtl:
 
     def sample(self, cycle):
         self.idle = self.r_idle() and self.r_seq_idle()
-        if self.r_done():
+        if self.r_done() & 1:
             self.dones.append(cycle)
         if self.r_err():
             self.errs.append((cycle, self.r_err_status(), self.r_err_detail()))
