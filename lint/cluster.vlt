@@ -54,3 +54,5 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'key_*_o
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*_o'*"
 // The job decode reads only the leaf count of the TREE parameters (the lane rule of a tree).
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'tree_prm'*"
+// The cluster checker reads only the leaf count of the TREE parameters (the lane rule).
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'job_tp'*"

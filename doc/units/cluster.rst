@@ -53,7 +53,8 @@ Files
        CHAIN/TREE passes), squeeze command register and order, block-order record, clear
        bookkeeping and the padding holds
    * - ``hce_cts_chain``, ``hce_cts_tree``
-     - chain sequencer of a lane and tree sequencer of lane 0 (see their pages)
+     - chain sequencer of a lane and tree sequencer of lane 0, with lane 1's pass, message
+       and feedback channels for a paired tree (see their pages)
    * - ``hce_cluster_ctx``
      - save/restore engine: context-store requests and responses, state, byte count and
        partial-block words between the store, the core and the padding unit

@@ -306,35 +306,68 @@ sequencer holds nothing of the ended job that the kill would still have to drop.
 Throughput
 ----------
 
-Measured by ``make -C dv/unit/cts_tree`` (``test_tree_perf``, figures in
-``tree_perf.txt`` of the build folder) with the unit's core model: 68 eclk per SHA-256 block
-plus 8 for the digest and squeeze after a pass's last message word, read latency 20 to 40,
-no stalls. These are figures at the tree sequencer's ports with a modelled controller and
-core; the cluster-level and top-level figures are not measured here.
+Unit figures: ``make -C dv/unit/cts_tree`` (``test_tree_perf``, figures in ``tree_perf.txt``
+of the build folder) with the unit's core model: 68 eclk per SHA-256 block plus 8 for the
+digest and squeeze after a pass's last message word, the two lanes' passes run at once (the
+model pairs perfectly), read latency 20 to 40, no stalls. These are figures at the tree
+sequencer's ports with a modelled controller and core.
 
 .. list-table::
    :header-rows: 1
 
-   * - Tree
+   * - Tree (SHA-256)
+     - lanes
      - eclk per node
      - core model per node
      - added by the tree sequencer
-   * - 4,096 leaves, SHA-256, node_len 16, 54-byte template (one block per node)
-     - 90.6
+   * - 4,096 leaves, node_len 16, 54-byte template (one block per node)
+     - one
+     - 90.1
      - 76.0
-     - 14.6
-   * - 1,024 leaves, SHA-256, node_len 32, 65-byte template (two blocks per node)
-     - 162.5
+     - 14.1
+   * - the same
+     - both
+     - 44.1
+     - 38.0
+     - 6.1
+   * - 1,024 leaves, node_len 32, 65-byte template (two blocks per node)
+     - one
+     - 162.0
      - 144.0
-     - 18.5
+     - 18.0
+   * - the same
+     - both
+     - 81.8
+     - 72.0
+     - 9.8
+
+Top-level figures: ``make -C dv/top TESTCASE=test_tree_perf`` (Datacenter-RoT; engine-side
+eclk from the TREE job's dispatch to its STATUS word, divided by the 4,095 nodes; the dual-lane
+share from the CORE_BLOCK commands of the tree's core). The requirement's figures for the
+two-block template are at most 90 eclk per node and at least 90 % of the blocks paired; the
+test checks both. Before pairing the same tree took 160.5 eclk per node with 0 % paired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree (4,096 SHA-256 leaves, one-block prefix midstate)
+     - eclk per node
+     - blocks paired
+   * - 32-byte nodes, 72-byte template (two blocks per node)
+     - 84.2
+     - 99.7 % (8,168 paired, 22 single)
+   * - 16-byte nodes, 54-byte template of 22 address bytes and two 16-byte children (one
+       block per node)
+     - 49.1
+     - 99.7 % (4,084 paired, 11 single)
 
 The added cycles per node are the feedback words (2 at node_len 16) and their write, the stack
-steps (a pass that combines the new parent is offered 2 cycles after the last feedback word;
-leaf pushes take one cycle each), the 4 cycles from a pass taken to its first message word
-when the children start in word 0 (RAM read in the take cycle, result register, aligner,
-output register), and the message words themselves (7 at 54 bytes; the core model counts its latency
-from the last one). Lane 1 idles during a tree; running
-independent nodes on it is the way to hide these cycles.
+steps (a pass is offered 2 cycles after the feedback that makes it possible, pushes are done
+while both lanes are busy), the 4 cycles from a pass taken to its first message word when the
+children start in word 0, and the message words themselves; lane 1's pass starts a few cycles
+after lane 0's (its feedback follows lane 0's through the squeeze unit), and the issue unit
+holds lane 0's ready block for it. The single blocks are the top of the tree, where fewer than
+two nodes are ready.
 
 Checks
 ------
@@ -342,8 +375,9 @@ Checks
 ``dv/assert/hce_cts_tree_chk.sv``, bound into every ``hce_cts_tree`` by
 ``hce_cts_tree_bind.sv``: pass, message and command channels held with a stable payload until
 taken or killed; output words held across a kill (``hce_hs_chk``); the word stream always
-taken; command lengths 1..64 and message byte counts; at most 13 live entries, the top entry
-never spilled, on-chip entries within the limit; a fill only with a spilled entry and only of
+taken; command lengths 1..64 and message byte counts, per lane; the root pass on lane 0 only;
+at most 13 live entries, the top entry never spilled, on-chip entries within the limit (one
+more while a fill waits for its combine); a fill only with a spilled entry and only of
 a burst already started (``spill_seq_ok`` against the core's count); reservations of free
 slots only, one per cycle; burst and message starts only on an idle sub-unit; a job start only
 when idle; no user read and write of one RAM word in a cycle; one error report per job.
@@ -354,11 +388,15 @@ Tests
 ``dv/unit/cts_tree`` (cocotb, Verilator, the checker bound, random initial state): Python
 models of the lane's sequencer and read DMA (template first, commands in order, random
 latency, gaps and command stalls, spill reads held until ``spill_seq_ok``), of the controller,
-padding unit, core and squeeze (pass descriptors and messages with random stalls, hashlib over
-prefix and message, feedback after a latency) and of the output mux and write DMA (random
+padding unit, core and squeeze of both lanes (pass descriptors and messages per lane with
+random stalls, each lane's first pass a restore, the root on lane 0, no lane-1 pass on a job
+that is not paired, hashlib over prefix and message, feedback after a latency, the two lanes'
+feedback words one lane at a time over the shared word) and of the output mux and write DMA
+(random
 backpressure, spill bursts written to a scratch memory and counted after a random BRESP
-delay). Expected roots come from ``tree_model.py``, the contract's recursive definition
-written independently of the stack evaluation.
+delay). Each job is paired (``ctrl_cts_pair_i``) with probability 1/2 unless the test sets
+it. Expected roots come from ``tree_model.py``, the contract's recursive definition written
+independently of the stack evaluation.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +425,9 @@ written independently of the stack evaluation.
      - one-bit injection into a leaf and a feedback word (corrected, root right); two-bit
        injection found by a pass read, a spill-burst read and the root read (one error,
        ST_STACK_ECC, the event's address), the scrub report of the word left in the RAM;
-       clean jobs after each, and with the scrub running
+       clean jobs after each, and with the scrub running; in a paired 8-leaf tree a two-bit
+       flip in leaf 0 (read by lane 0's builder, detail exactly 0) and in leaf 2 (the
+       sequencer held after leaf 1, read by lane 1's builder, detail exactly 16)
    * - ``test_tree_kill``
      - 24 kills at random points of jobs of 2 to 40 leaves with and without spill, feedback
        still arriving after some; idle, bursts finished, the next job right
@@ -402,7 +442,7 @@ written independently of the stack evaluation.
      - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
        prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
    * - ``test_tree_perf``
-     - the two throughput figures above
+     - the four unit throughput figures above (one lane and paired)
    * - ``test_tree_seq`` (``TB=seq``)
      - ``hce_seq`` and ``hce_cts_tree`` together (``hce_cts_tree_tb_top``, lane 0 connected
        as in the cluster) with a read-DMA model: the template segment and the tree reads
@@ -412,16 +452,43 @@ written independently of the stack evaluation.
        answered with a kill; kills at random points; both units idle after each
 
 Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
-BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
-``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
-(both widths) passes with the sequencer change. After the stack controller was split out into
-``hce_cts_tree_ctl`` (no change of behaviour): ``make lint``, ``make elab``, both runs above
-with the same simulated times per test as before, ``dv/unit/cluster`` (AXI_DATA_W=128, 19
-tests) and the top-level ``test_tree``, ``test_tree_spill`` and ``test_tree_stack_ecc``
-(datacenter_rot) pass; the synthesis figures below were not measured again after it. The
-cluster instantiates the unit on lane 0 (``hce_cluster``, ``u_cts_tree``); the top-level
-default set runs ``test_tree``, ``test_tree_spill``, ``test_tree_stack_ecc``,
-``test_cts_ctx_invalid`` and ``test_tree_perf`` on both configurations.
+BUILD_DIR=<folder> TB=seq`` (1 test), all passing on the paired design (about 2 s and 40 ms of
+simulation, most of it ``test_tree_perf``); in ``make test`` as the suites ``cts_tree.tree`` and
+``cts_tree.seq``. The cluster instantiates the unit on lane 0 and, for a paired tree, on
+lane 1's channels too (``hce_cluster``, ``u_cts_tree``).
+
+Top-level tests of the tree (``dv/top``, default set, both configurations):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_tree``
+     - TREE jobs on every queue: leaf counts 1..255, node lengths 16..64, three algorithms
+   * - ``test_tree_spill``
+     - limits from EREG_TREE_LIMIT and stack_limit, spill ordering, SLVERR on a spill write
+       and read
+   * - ``test_tree_stack_ecc``
+     - node-stack injection: single corrected, double STACK_ECC with the exact word address
+       (leaf 0's first word, 0) as detail
+   * - ``test_cts_ctx_invalid``
+     - CHAIN/TREE midstate CTX_INVALID cases
+   * - ``test_tree_perf``
+     - the two top-level figures above; the two-block one checked against the requirement
+   * - ``test_tree_pair_random``
+     - SHA-224/256 trees of random leaf counts from 1 to 4,096 (a few large, many small), SHA-256
+       HASH jobs beside them; placement checked by the lane monitor
+   * - ``test_tree_pair_spill``
+     - paired trees at limit 2 (register) and 3 (descriptor): the bytes of every spill entry
+       (a leaf or node of the job, zero after node_len), exactly one read per written entry
+       (bursts = reads), at least the forced depths, reads after the BRESP
+   * - ``test_tree_pair_ecc``
+     - two-bit flip armed before a paired tree (detail exactly 0, HALT, restart) and in its
+       middle (STACK_ECC, record, both lanes end, next paired tree right); one-bit in the middle
+   * - ``test_tree_pair_kill``
+     - queue abort in the middle of a paired tree: ABORTED, both lanes end, the queue
+       restarts and a paired tree completes; another queue's jobs complete throughout
 
 Synthesis and timing
 --------------------
@@ -448,7 +515,19 @@ on every input and output (the flow of ``make synth-core``; there is no make tar
    * - hold
      - worst slack +17.2 ps
 
-Not measured: timing after placement and routing, the fast corner.
+Not measured: timing after placement and routing, the fast corner. The table is the one-lane
+design before pairing.
+
+Area of the paired design. The 32-word template buffer (2,048 flops) is now the template RAM
+behind the RAM wrapper (``hce_tech_ram_2p``, 32 x 64, a register-file macro in a layout), and
+it is one for both lanes: the second message builder adds its child FIFO, aligner, merge and
+output register and a 64-bit word register, no template copy. The stack map stays in flops
+(16 places of slot, height, first leaf, spill sequence, pending flag and lane, 512 flops): the
+controller compares every adjacent pair of places in one cycle (the sibling search) and
+shifts the places above a combine down, which a RAM cannot do; it is not duplicated per
+lane. Added per lane: a pass offer register (slot pair, height, index), the feedback slot
+and word counter; the feedback FIFO is shared. ``syn/synth_unit.sh`` was not run on the
+paired design.
 
 Sequencer changes
 -----------------

@@ -78,6 +78,9 @@ module tb_hce_disp
     cmd.job.desc.ctx_slot = cmd_ctx_slot_i;
     cmd.job.desc.src_len  = cmd_src_len_i;
     cmd.job.desc.src_addr = 64'(cmd_job_id_i) << 12;
+    // TREE parameters: 4,096 leaves, so a TREE job takes a whole core (the small-tree pairing
+    // rule, below TREE_PAIR_LEAVES, is checked at the top level by the lane monitor).
+    cmd.job.desc.params   = 128'(16'd4096);
   end
 
   logic          [      NUM_CORES-1:0]            job_valid;
