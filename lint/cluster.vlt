@@ -56,3 +56,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_eng_top.sv" -match "*'stack_*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'tree_prm'*"
 // The cluster checker reads only the leaf count of the TREE parameters (the lane rule).
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'job_tp'*"
+// The dispatcher checker reads only the leaf count of a job's TREE parameters (the small-tree
+// pairing class).
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_disp_chk.sv" -match "*'offer_tp'*"

@@ -192,12 +192,13 @@ module hce_cluster_chk
   logic job_xfer;
   logic job_sha256;
   hce_tree_params_t job_tp;
-  assign job_xfer   = job_valid_i && job_ready_o;
-  assign job_tp     = hce_tree_params_t'(job_i.params);
+  assign job_xfer = job_valid_i && job_ready_o;
+  assign job_tp = hce_tree_params_t'(job_i.params);
   // The pairing class: SHA-224/256 HASH, HMAC and CHAIN jobs and TREE jobs of fewer than
   // TREE_PAIR_LEAVES leaves (a larger TREE job has the whole core and runs on both lanes).
-  assign job_sha256 = alg_is_sha256_family(job_i.alg) && ((job_i.op != OP_TREE) ||
-      (job_tp.leaf_count < 16'(TREE_PAIR_LEAVES)));
+  assign job_sha256 = alg_is_sha256_family(
+      job_i.alg
+  ) && ((job_i.op != OP_TREE) || (job_tp.leaf_count < 16'(TREE_PAIR_LEAVES)));
 
   a_job_wide_lane0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -126,6 +126,7 @@ module hce_disp_chk
   logic [CoreIdxW-1:0] offer_core;
   logic [NumTgt-1:0] offer_tgt;
   logic offer_pairs;
+  hce_tree_params_t offer_tp;
   logic [NumTgt-1:0] occ_q;  // lane holds a job (shadow)
   logic [NumTgt-1:0] occ_pairs_q;  // ... of the SHA-224/256 class
   logic [NumTgt-1:0] occ_live;  // including the offer that starts now
@@ -145,8 +146,14 @@ module hce_disp_chk
     end
   end
 
-  assign new_offer   = (|job_valid_i) && !offer_pend_q;
-  assign offer_pairs = job_pairs(job_i.op, job_i.alg);
+  assign new_offer = (|job_valid_i) && !offer_pend_q;
+  // A small SHA-224/256 TREE job is of the pairing class too (hce_disp_pkg, job_tree_small).
+  assign offer_tp = hce_tree_params_t'(job_i.params);
+  assign offer_pairs = job_pairs(
+      job_i.op, job_i.alg
+  ) || job_tree_small(
+      job_i.op, job_i.alg, offer_tp.leaf_count
+  );
 
   always_comb begin
     offer_core = '0;
@@ -202,7 +209,9 @@ module hce_disp_chk
   //   other class  : lane 0, and lane 1 of the core was free as well;
   //   SHA-224/256  : the other lane held a SHA-224/256-class job (pairing), or it was free
   //                  (idle core) and the job takes lane 0, or lane 1 with ctx_resident set;
-  //                  an idle core only when no pair target existed or pairs were withheld.
+  //                  an idle core only when no pair target existed or pairs were withheld;
+  //   TREE         : lane 0 only (a small SHA-224/256 tree is of the pairing class, with the
+  //                  lane-0 pair targets only).
   // -----------------------------------------------------------------------------------------------
   logic [NumTgt-1:0] lane_free;
   logic [NumTgt-1:0] lane_paired;  // holds a SHA-224/256-class job
@@ -210,9 +219,17 @@ module hce_disp_chk
   logic [NumTgt-1:0] lane_free_p;
   logic [NumTgt-1:0] lane_paired_p;
   logic              any_pair_p;
+  logic              any_pair0_p;  // a pair target on lane 0 (the ones a TREE job may take)
   logic              pair_hold_p;
-  logic [  TgtW-1:0] ot;  // offered target
-  logic [  TgtW-1:0] op_t;  // its partner lane
+  logic [NumTgt-1:0] tgt_lane0;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTgt; t++) begin
+      tgt_lane0[t] = (t[0] == 1'b0);
+    end
+  end
+  logic [TgtW-1:0] ot;  // offered target
+  logic [TgtW-1:0] op_t;  // its partner lane
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
@@ -233,11 +250,13 @@ module hce_disp_chk
       lane_free_p   <= '0;
       lane_paired_p <= '0;
       any_pair_p    <= 1'b0;
+      any_pair0_p   <= 1'b0;
       pair_hold_p   <= 1'b0;
     end else begin
       lane_free_p   <= lane_free;
       lane_paired_p <= lane_paired;
       any_pair_p    <= |pair_tgt;
+      any_pair0_p   <= |(pair_tgt & tgt_lane0);
       pair_hold_p   <= pair_hold_i;
     end
   end
@@ -255,6 +274,12 @@ module hce_disp_chk
   else
     $error("hce_disp_chk: job %0d of the 64-bit class not on lane 0 of an idle core", job_i.job_id);
 
+  // Every TREE job runs on lane 0 (its core's node stack and tree sequencer).
+  a_place_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   new_offer && (job_i.op == OP_TREE) |-> (job_i.lane == 1'b0))
+  else $error("hce_disp_chk: TREE job %0d offered on lane 1", job_i.job_id);
+
   a_place_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    new_offer && offer_pairs |->
@@ -265,7 +290,7 @@ module hce_disp_chk
   a_pair_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    new_offer && offer_pairs && !lane_paired_p[op_t] |->
-                   !any_pair_p || pair_hold_p)
+                   !((job_i.op == OP_TREE) ? any_pair0_p : any_pair_p) || pair_hold_p)
   else
     $error(
         "hce_disp_chk: SHA-224/256 job %0d took an idle core while a lane could pair", job_i.job_id
