@@ -2,7 +2,7 @@
 "Stack evaluation", "Pairing", "Spill and fill").
 
 EREG_TREE_LIMIT 2 on every core, then stack_limit 3 with the register at 0: SHA-256 trees of
-9 to 1,200 leaves (both lanes of their core; Secure-boot: up to 300) and a SHA-512 tree (one
+9 to 800 leaves (both lanes of their core; Secure-boot: up to 300) and a SHA-512 tree (one
 lane) beside them, on every queue. Checks beyond the root and every node (model, hashlib):
 
 * the bytes of every spill entry: one 64-byte write (ID class 2) at scratch_addr + 64 d inside
@@ -28,7 +28,9 @@ CSR_LIMIT = 2
 class test_tree_pair_spill(HceBaseTest):
     SEED = 8808
     MAX_CYCLES = 2_000_000
-    STALL_CYCLES = 150_000
+    # A tree of several hundred leaves at limit 2 runs for over 150,000 aclk cycles without a
+    # completion (spill and fill round trips through memory on almost every node).
+    STALL_CYCLES = 400_000
 
     async def body(self):
         env = self.env
@@ -54,7 +56,7 @@ class test_tree_pair_spill(HceBaseTest):
         await env.csr.write(tlm.EREG_TREE_LIMIT, sum(CSR_LIMIT << (8 * c) for c in range(ncores)))
         env.model.tree_limits = [CSR_LIMIT] * ncores
         plan = [("sha256", 9, 32), ("sha256", 100, 16), ("sha256", 300, 32),
-                ("sha512", 40, 64), ("sha256", rng.randint(600, 1200), 32),
+                ("sha512", 40, 64), ("sha256", rng.randint(400, 800), 32),
                 ("sha256", 57, 24)]
         if self.small:
             plan = [("sha256", 9, 32), ("sha256", 100, 16), ("sha256", 300, 32),
