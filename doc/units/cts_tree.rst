@@ -346,6 +346,8 @@ eclk from the TREE job's dispatch to its STATUS word, divided by the 4,095 nodes
 share from the CORE_BLOCK commands of the tree's core). The requirement's figures for the
 two-block template are at most 90 eclk per node and at least 90 % of the blocks paired; the
 test checks both. Before pairing the same tree took 160.5 eclk per node with 0 % paired.
+Secure-boot (``CFG=secure_boot``, 1,024 leaves, INFO): 85.3 eclk per node, 99.1 % paired
+(two-block); 49.4 and 99.1 % (one-block).
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +356,7 @@ test checks both. Before pairing the same tree took 160.5 eclk per node with 0 %
      - eclk per node
      - blocks paired
    * - 32-byte nodes, 72-byte template (two blocks per node)
-     - 84.2
+     - 84.7
      - 99.7 % (8,168 paired, 22 single)
    * - 16-byte nodes, 54-byte template of 22 address bytes and two 16-byte children (one
        block per node)
@@ -457,7 +459,9 @@ simulation, most of it ``test_tree_perf``); in ``make test`` as the suites ``cts
 ``cts_tree.seq``. The cluster instantiates the unit on lane 0 and, for a paired tree, on
 lane 1's channels too (``hce_cluster``, ``u_cts_tree``).
 
-Top-level tests of the tree (``dv/top``, default set, both configurations):
+Top-level tests of the tree (``dv/top``, default set, both configurations; all nine below
+pass on Datacenter-RoT and Secure-boot on the paired design, ``make -C dv/top
+TESTCASE="..." CFG=...``):
 
 .. list-table::
    :header-rows: 1
