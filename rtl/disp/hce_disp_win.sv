@@ -190,17 +190,17 @@ module hce_disp_win
   assign alloc_restores = job_restores_ctx(
       cmd_i.job.desc.op, cmd_i.job.desc.flags.first, cmd_i.job.desc.flags.squeeze
   );
-  assign alloc_pairs = job_pairs(
-      cmd_i.job.desc.op, cmd_i.job.desc.alg
-  ) || job_tree_small(
-      cmd_i.job.desc.op, cmd_i.job.desc.alg, alloc_tree_prm.leaf_count
-  );
 
   // Core job of the entering job; out_len 0 selects the algorithm's default length. Lane,
   // retry and residency are set when the job is issued.
   hce_core_job_t alloc_job;
   hce_tree_params_t alloc_tree_prm;
   assign alloc_tree_prm = hce_tree_params_t'(cmd_i.job.desc.params);
+  assign alloc_pairs = job_pairs(
+      cmd_i.job.desc.op, cmd_i.job.desc.alg
+  ) || job_tree_small(
+      cmd_i.job.desc.op, cmd_i.job.desc.alg, alloc_tree_prm.leaf_count
+  );
   always_comb begin
     alloc_job = '0;
     alloc_job.job_id = cmd_i.job.job_id;
