@@ -44,3 +44,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster.sv" -match "*'cts_se
 // The sampler takes the parameter fields it runs on; the reserved bytes and reserved format
 // bits are checked zero by the queue manager's decode.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_sampler.sv" -match "*'params_i'*"
+// The job decode reads only the leaf count of the TREE parameters (the lane rule of a tree).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'tree_prm'*"
+// The cluster checker reads only the leaf count of the TREE parameters (the lane rule).
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cluster_chk.sv" -match "*'job_tp'*"
+// The dispatcher checker reads only the leaf count of a job's TREE parameters (the small-tree
+// pairing class).
+lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_disp_chk.sv" -match "*'offer_tp'*"

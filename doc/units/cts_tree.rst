@@ -11,9 +11,12 @@ controller, the sequencer, the squeeze unit and the output mux is in :doc:`../in
 section "Chain, tree, key and MAC channels" (Descriptor rules / TREE, Inside the cluster,
 Spill bus path); the types are in ``hce_pkg`` and ``hce_cluster_pkg``.
 
-A tree runs on lane 0 only, with the core's other lane idle. The architecture's aim of keeping
-both lanes of a SHA-256 core busy with independent nodes of one tree is not built in this
-release: every pass of a tree goes through lane 0, one after the other.
+A tree runs on lane 0, and a SHA-224/256 tree of ``TREE_PAIR_LEAVES`` (8) leaves or more on
+both lanes of its core (a *paired* tree): the stack controller keeps two independent nodes of
+the tree in flight, one per lane, so the core runs their blocks together as one dual-lane
+CORE_BLOCK. A smaller SHA-224/256 tree runs on lane 0 alone and leaves lane 1 to a
+SHA-224/256 job; every other tree (SHA-384/512, SHA3, SHAKE) has the whole core, as before.
+Section "Pairing" below gives the schedule, the lane join and the dispatcher rule.
 
 Files
 -----
@@ -24,18 +27,21 @@ Files
    * - Module
      - Function
    * - ``hce_cts_tree``
-     - top level: job registers and limit, pass descriptor, slot pool (free bitmap, lowest
-       free slot first), feedback path, error and idle, the sub-units and their wiring
+     - top level: job registers, limit and stack cap, pass descriptors per lane, slot pool
+       (free bitmap, lowest free slot first), the template RAM (32 x 64, ``hce_tech_ram_2p``)
+       and its read-port share, the feedback path of both lanes, the message read-port share,
+       error and idle, the sub-units and their wiring
    * - ``hce_cts_tree_ctl``
-     - stack controller: stack map per depth (slot, height, first leaf, spill sequence),
-       depth, spilled and pushed counts, next-step decision (push, spill, fill, pass, root),
-       the core's spill count and each fill's sequence number
+     - stack controller: stack map per depth (slot, height, first leaf, spill sequence,
+       pending lane), depth, spilled and pushed counts, next-step decision (combine on a free
+       lane, push, spill, fill, root), one pass offer register per lane, the core's spill
+       count and each fill's sequence number
    * - ``hce_cts_tree_rd``
      - leaf and fill read scheduler: leaf address accumulator, slot reservation, command
        register, return order, routing of the lane's words (template, leaves, fills)
    * - ``hce_cts_tree_msg``
-     - template buffer (32 words) and pass-message builder: child reads, child aligner,
-       merge of template, children, height and index
+     - pass-message builder of one lane (two instances): template-word reads one word ahead,
+       child reads, child aligner, merge of template, children, height and index
    * - ``hce_cts_tree_out``
      - output bursts: spill bursts (header and 8 words) and the one-leaf root
    * - ``hce_cts_tree_stack``
@@ -50,23 +56,28 @@ bytes, one spill burst), 512 words at 64 entries.
 Ports
 -----
 
-As fixed by the contract: ``ctrl_cts_start_i``, ``ctrl_cts_job_i`` (``hce_cts_job_t``),
-``ctrl_cts_kill_i``, ``tree_limit_i``; the pass channel ``cts_ctrl_pass_*``
-(``hce_cts_pass_t``); ``cts_ctrl_done_o``; the lane's word stream ``seq_cts_*``; the read
-commands ``cts_seq_cmd_*`` (``hce_cts_rd_t``); the pass message ``cts_pad_*``; the feedback
-``fb_*`` (``hce_out_word_t`` DATA words); the output words ``cts_out_*`` (spill bursts and the
-one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
+As fixed by the contract, widened to both lanes: ``ctrl_cts_start_i`` with
+``ctrl_cts_pair_i`` (the job runs on both lanes), ``ctrl_cts_job_i`` (``hce_cts_job_t``),
+``ctrl_cts_kill_i`` (lane 0's), ``tree_limit_i``; per lane the pass channel
+``cts_ctrl_pass_*[l]`` (``hce_cts_pass_t``), ``cts_ctrl_join_o[l]`` (a pass of the lane is
+due), the pass message ``cts_pad_*[l]`` and the feedback valid/ready ``fb_*[l]`` (one shared
+``fb_word_i``, ``hce_out_word_t`` DATA words); ``cts_ctrl_done_o`` (bit 0: the one-leaf root
+is sent; bit 1: lane 1 gets no further pass); lane 0's word stream ``seq_cts_*`` and read
+commands ``cts_seq_cmd_*`` (``hce_cts_rd_t``); the output words ``cts_out_*`` (spill bursts
+and the one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
 ``cts_ctrl_err_detail_o``; ``cts_ctrl_idle_o``; the node-stack RAS points ``stack_inj_i``,
 ``stack_inj_fired_o``, ``stack_evt_o``, ``stack_scrub_i``, ``stack_scrub_valid_o``,
 ``stack_scrub_addr_o``. Signal-level rules of this unit:
 
 * ``seq_cts_ready_o`` is always high: every word of the lane is taken (words of no job are
-  dropped). ``fb_ready_o`` is high outside a pass's feedback (words are dropped there) and
-  follows a 2-word feedback FIFO during it.
+  dropped). ``fb_ready_o[l]`` is high outside lane ``l``'s feedback (words are dropped there)
+  and follows the 2-word feedback FIFO during it; a word is offered to the FIFO only while it
+  has room, so a killed lane's word dropped by the squeeze path leaves no offer behind.
 * ``cts_ctrl_err_o`` is a one-cycle pulse, at most one per job, with status ``ST_STACK_ECC``
   and the RAM word address ``{slot, word}`` of the uncorrectable word as detail.
-* ``cts_ctrl_done_o`` pulses in the cycle the root's last DATA word of a one-leaf tree is
-  taken.
+* ``cts_ctrl_done_o[0]`` pulses in the cycle the root's last DATA word of a one-leaf tree is
+  taken; ``cts_ctrl_done_o[1]`` is high from the decision of a paired tree's root pass to
+  the job's end.
 * A kill drops ``cts_ctrl_pass_valid_o``, ``cts_pad_valid_o`` and ``cts_seq_cmd_valid_o`` in
   the cycle after it (the sequencer takes a command offered in the kill cycle and drains its
   data); an output burst that has been started is finished whole on ``cts_out``.
@@ -74,35 +85,99 @@ one-leaf root); ``cts_ctrl_err_o`` with ``cts_ctrl_err_status_o`` and
 Stack evaluation
 ----------------
 
-The controller steps through the contract's evaluation one step per cycle: push a leaf; while
-the two top entries have equal heights, combine them; once every leaf is pushed, fold the
-stack from the top. With ``n`` leaves there are ``n - 1`` passes and at most
-``ceil(log2 n) + 1`` live entries (13 at 4,096 leaves); the stack map has 16 places.
+The controller decides one step per cycle over the stack map. With ``n`` leaves there are
+``n - 1`` passes; the canonical stack has at most ``ceil(log2 n) + 1`` entries (13 at 4,096
+leaves) and the stack cap below keeps every job within it; the map has 16 places.
 
 * Stack map (flops, one place per stack depth): the entry's slot in the node-stack RAM, its
-  height (a leaf 0), the first leaf it covers, and, once spilled, the spill sequence number of
-  its burst. Depth, spilled entries and pushed leaves are counters; the entries below the
-  spilled count are in the scratch buffer, the others on chip.
-* A combine of the entries at depths ``d - 2`` (left) and ``d - 1`` (right) is one pass:
-  height = left height + 1, index = left first leaf >> (left height + 1) (a shift), so the
-  fold's nodes get the contract's height and index: their left subtree is always a whole
-  power-of-two subtree.
-* After a pass's feedback the next step is decided with it: when the parent combines at once
-  with the on-chip entry below it, the pass is offered in the next cycle; every other step
-  goes through the one-cycle decision.
-* Pass descriptor: ``init`` = ``PASS_INIT_RESTORE`` for the first pass, ``PASS_INIT_MID``
-  otherwise (SHA-2 and Keccak; cluster page, Midstate check); ``last`` when every leaf is pushed and the
-  depth is 2; ``fb_bytes`` = node_len; ``msg_len`` = the template length. A pass is offered
-  only once the previous pass's feedback is written (the contract's order) and the previous
-  message has left.
-* The feedback (node_len bytes, bytes above each word's count zeroed) is written into the
-  left child's slot: by then the core has taken the whole message, so every read of that slot
-  has been issued. The parent then replaces both children (depth - 1). The right child's slot
-  goes back to the pool after its last read.
+  height (a leaf 0), the first leaf it covers, once spilled the spill sequence number of its
+  burst, and a pending flag with the lane of the pass that computes it. Depth, spilled
+  entries and pushed leaves are counters; the entries below the spilled count are in the
+  scratch buffer, the others on chip.
+* Combine: the lowest depth ``i`` whose entries ``i`` and ``i + 1`` are both finished (not
+  pending), of equal height ``h``, with bit ``h`` of the left entry's first leaf zero, and
+  with the right entry on chip. Such a pair is a whole aligned subtree of ``2^(h+1)`` leaves,
+  and every aligned subtree inside ``[0, n)`` is a node of the RFC 6962 tree whatever ``n``
+  is (the largest power of two below ``n`` is a multiple of the subtree size), so combining it
+  at any time keeps the left-balanced shape. Once every leaf is pushed and nothing is pending,
+  and no such pair is left, the stack holds the binary decomposition of ``n`` and the fold
+  combines the top two entries until one is left. Both give the contract's height (left
+  height + 1) and index (left first leaf >> (left height + 1), a shift).
+* A combine is decided in one step: the parent takes the left child's place at once, pending,
+  with the left child's slot (its feedback goes there) and the chosen lane; the entries above
+  the right child move down one place (a shift of the flop map); depth - 1. The right child's
+  slot goes back to the pool after its last message read. The lane's last feedback word
+  clears the pending flag of the entry tagged with that lane (found by the tag, since the
+  entries move); the next decision sees it in the following cycle.
+* Push: when no pair can combine and leaves are left, the next leaf is pushed, whether a lane
+  is free or not, so the next pair is ready when a lane's feedback comes back; pushes stop at
+  the stack cap, the largest stack of the one-lane evaluation of the job's leaf count (1 +
+  the most ones in a leaf index below ``n``: 13 at 4,096 leaves), so a spilled entry's depth,
+  and with it its scratch address, stays inside the caller's buffer of 64 bytes per entry of
+  that evaluation. At the on-chip limit the oldest on-chip entry is spilled first, but only
+  while no parent is pending: a pending parent's feedback may make a combine that frees room,
+  and an entry spilled just before it would be combined would come straight back. A fill
+  may hold one entry above the limit until its combine (a right child that was pending while
+  leaves were pushed above it gets its spilled sibling back at the limit).
+* Lanes: a pass goes to the lowest free lane (no pass offered, no feedback outstanding); lane
+  1 only in a paired job. The root pass (every leaf pushed, depth 2) goes to lane 0, so the
+  root's DATA words and the job's STATUS word leave through the same lane; lane 1 then gets
+  ``cts_ctrl_done_o[1]`` (no pass left).
+* Pass descriptor per lane: ``init`` = ``PASS_INIT_RESTORE`` for the lane's first pass (the
+  core's midstate store keeps a SHA-224/256 midstate per half: each lane restores its own),
+  ``PASS_INIT_MID`` otherwise, SHA-2 and Keccak alike (cluster page, Midstate check); ``last`` on the root pass; ``fb_bytes`` =
+  node_len; ``msg_len`` = the template length. A lane's pass is offered once its previous
+  message has left and its previous feedback is written.
 * Slot pool: a free bitmap of ``STACK_ENTRIES`` bits, the lowest free slot taken first (a
   priority encoder over flops, no RAM search); a fill reservation wins over a leaf
-  reservation in the same cycle. At most 13 live entries, 4 prefetched leaves and one fill are
-  held at once, so 32 slots never run out and no reservation waits for a slot being freed.
+  reservation in the same cycle. At most 13 live entries, 4 prefetched leaves and one fill
+  are held at once, so 32 slots never run out.
+
+Pairing
+-------
+
+Scheduling. In steady state both lanes hold a pass: leaf pairs and finished siblings are
+combined on whichever lane comes free first, and pushes prepare the next pair meanwhile. The
+two lanes' feedbacks come one after the other through the squeeze unit (lane 0's words, then
+lane 1's), so lane 1's next pass starts a few cycles after lane 0's; the issue unit holds
+lane 0's ready block for lane 1's (below) and the two blocks run as one CORE_BLOCK with both
+lanes in its mask. Independent nodes of one height in different subtrees pair the same way,
+as do a leaf pair and a higher node. Only the fold's last nodes (at most ``popcount(n) - 1``
+of them, 0 for a power of two) and the highest levels of the tree, where fewer than two nodes
+are ready, run on one lane.
+
+Stack writes. The node-stack RAM keeps its one write port: the lane's read words first
+(always granted), then feedback words. The squeeze unit sends one command's words at a time,
+so one 2-word FIFO with the lane of each word takes both lanes' feedback; a write counter
+walks each node's words and a per-lane slot register (the pass's left child) gives the
+address. The FIFO's ready is the only stall of the feedback port; the core is never held.
+
+Message builders. Each lane has its own ``hce_cts_tree_msg`` (child reads, child FIFO,
+aligner, merge, output register). Both read the one template RAM (see Pass message) and share
+the node-stack RAM's message read port, lane 0 first; the read
+result returns to the lane that was granted (a lane tag through the two RAM stages). The
+builder's child-FIFO credit covers its own reads only, so a lane that loses the port keeps
+its request.
+
+Lane join (cluster controller). A paired TREE is accepted on both lanes in one cycle (both
+lanes idle; lane 0 is the owner, lane 1 the partner). The tree sequencer gets the pair flag
+with the start (lane 1's start bit). The partner takes passes from its own channel and runs
+them as lane 0 does (INIT, restore on its first pass, blocks, feedback DIGEST); it starts no
+sequencer job and sends no STATUS word. An event of either lane (kill, abort, parity, the
+tree's ST_STACK_ECC, which goes to lane 0) ends both lanes; the owner's STATUS carries the
+owner's event, else the partner's. When lane 1 gets ``cts_ctrl_done_o[1]`` it clears its
+half (CORE_CLEAR) and goes idle. ``cts_ctrl_join_o[l]`` tells the lane control that lane
+``l``'s next pass is due (offered, feedback expected or being written, or in the decision
+cycle after it); a TREE lane waiting for a pass counts as joining only then, so the other
+lane's ready block waits for it only while a pass is coming, and goes alone once the tree has
+nothing for that lane (the fold, a small tree's top levels).
+
+Dispatcher rule. A SHA-224/256 TREE job of fewer than ``TREE_PAIR_LEAVES`` leaves is of the
+pairing class and runs on lane 0: it may start beside a SHA-224/256 job on lane 1, and lane 1
+beside it is a pair target for such jobs. A larger one, and every other TREE job, takes lane 0
+of an idle core (a whole core). TREE targets are lane 0 only, so a tree never sits beside
+another tree (the core has one node stack and one tree sequencer): a second TREE job waits for
+a core.
 
 Leaf and fill reads
 -------------------
@@ -112,7 +187,7 @@ per leaf at ``src_addr + j node_len``, the address kept in an accumulator (one a
 read is issued only with a slot reserved for it and fewer than ``LEAF_AHEAD`` (4) leaves read
 ahead of their push, so the words that come back are always taken and written into their slot
 at once. The lane's words arrive in command order: first the template (the sequencer job's
-own segment), written into the template buffer, then each command's words, routed by a
+own segment), written into the template RAM, then each command's words, routed by a
 return-order queue (command kind and slot) to the command's slot, word by word. A fill (spill
 read) is a command of node_len bytes at ``scratch_addr + 64 d`` with ``spill`` set and the
 entry's spill sequence number; it goes first at the command register. Because every leaf read
@@ -145,6 +220,16 @@ of index_off, over two words): where the fields overlap, the index wins over the
 the height over the children. Message words leave through an output register at one word per
 cycle; the first word needing child bytes comes 4 cycles after the start, template words
 before it from the next cycle.
+
+Template RAM. The job's template (up to 32 words) is written by the read scheduler into one
+``hce_tech_ram_2p`` of 32 x 64 bits (the RAM wrapper; a register-file macro in a layout)
+before any pass starts, and read by both lanes' builders through its one read port, lane 0
+first. A builder asks for word 0 in its start cycle and for word ``w + 1`` in the cycle word
+``w`` leaves, so a granted read arrives just when the merge needs it (one word per cycle, the
+first in the cycle after the start as before); a builder that loses the port to the other
+lane asks again while its word is missing and holds a word that arrives before its merge in a
+64-bit register. Nothing reads a template word in the cycle it is written: a pass waits for the
+whole template.
 
 Spill and fill
 --------------
@@ -221,35 +306,70 @@ sequencer holds nothing of the ended job that the kill would still have to drop.
 Throughput
 ----------
 
-Measured by ``make -C dv/unit/cts_tree`` (``test_tree_perf``, figures in
-``tree_perf.txt`` of the build folder) with the unit's core model: 68 eclk per SHA-256 block
-plus 8 for the digest and squeeze after a pass's last message word, read latency 20 to 40,
-no stalls. These are figures at the tree sequencer's ports with a modelled controller and
-core; the cluster-level and top-level figures are not measured here.
+Unit figures: ``make -C dv/unit/cts_tree`` (``test_tree_perf``, figures in ``tree_perf.txt``
+of the build folder) with the unit's core model: 68 eclk per SHA-256 block plus 8 for the
+digest and squeeze after a pass's last message word, the two lanes' passes run at once (the
+model pairs perfectly), read latency 20 to 40, no stalls. These are figures at the tree
+sequencer's ports with a modelled controller and core.
 
 .. list-table::
    :header-rows: 1
 
-   * - Tree
+   * - Tree (SHA-256)
+     - lanes
      - eclk per node
      - core model per node
      - added by the tree sequencer
-   * - 4,096 leaves, SHA-256, node_len 16, 54-byte template (one block per node)
-     - 90.6
+   * - 4,096 leaves, node_len 16, 54-byte template (one block per node)
+     - one
+     - 90.1
      - 76.0
-     - 14.6
-   * - 1,024 leaves, SHA-256, node_len 32, 65-byte template (two blocks per node)
-     - 162.5
+     - 14.1
+   * - the same
+     - both
+     - 44.1
+     - 38.0
+     - 6.1
+   * - 1,024 leaves, node_len 32, 65-byte template (two blocks per node)
+     - one
+     - 162.0
      - 144.0
-     - 18.5
+     - 18.0
+   * - the same
+     - both
+     - 81.8
+     - 72.0
+     - 9.8
+
+Top-level figures: ``make -C dv/top TESTCASE=test_tree_perf`` (Datacenter-RoT; engine-side
+eclk from the TREE job's dispatch to its STATUS word, divided by the 4,095 nodes; the dual-lane
+share from the CORE_BLOCK commands of the tree's core). The requirement's figures for the
+two-block template are at most 90 eclk per node and at least 90 % of the blocks paired; the
+test checks both. Before pairing the same tree took 160.5 eclk per node with 0 % paired.
+Secure-boot (``CFG=secure_boot``, 1,024 leaves, INFO): 85.3 eclk per node, 99.1 % paired
+(two-block); 49.4 and 99.1 % (one-block).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree (4,096 SHA-256 leaves, one-block prefix midstate)
+     - eclk per node
+     - blocks paired
+   * - 32-byte nodes, 72-byte template (two blocks per node)
+     - 84.7
+     - 99.7 % (8,168 paired, 22 single)
+   * - 16-byte nodes, 54-byte template of 22 address bytes and two 16-byte children (one
+       block per node)
+     - 49.1
+     - 99.7 % (4,084 paired, 11 single)
 
 The added cycles per node are the feedback words (2 at node_len 16) and their write, the stack
-steps (a pass that combines the new parent is offered 2 cycles after the last feedback word;
-leaf pushes take one cycle each), the 4 cycles from a pass taken to its first message word
-when the children start in word 0 (RAM read in the take cycle, result register, aligner,
-output register), and the message words themselves (7 at 54 bytes; the core model counts its latency
-from the last one). Lane 1 idles during a tree; running
-independent nodes on it is the way to hide these cycles.
+steps (a pass is offered 2 cycles after the feedback that makes it possible, pushes are done
+while both lanes are busy), the 4 cycles from a pass taken to its first message word when the
+children start in word 0, and the message words themselves; lane 1's pass starts a few cycles
+after lane 0's (its feedback follows lane 0's through the squeeze unit), and the issue unit
+holds lane 0's ready block for it. The single blocks are the top of the tree, where fewer than
+two nodes are ready.
 
 Checks
 ------
@@ -257,8 +377,9 @@ Checks
 ``dv/assert/hce_cts_tree_chk.sv``, bound into every ``hce_cts_tree`` by
 ``hce_cts_tree_bind.sv``: pass, message and command channels held with a stable payload until
 taken or killed; output words held across a kill (``hce_hs_chk``); the word stream always
-taken; command lengths 1..64 and message byte counts; at most 13 live entries, the top entry
-never spilled, on-chip entries within the limit; a fill only with a spilled entry and only of
+taken; command lengths 1..64 and message byte counts, per lane; the root pass on lane 0 only;
+at most 13 live entries, the top entry never spilled, on-chip entries within the limit (one
+more while a fill waits for its combine); a fill only with a spilled entry and only of
 a burst already started (``spill_seq_ok`` against the core's count); reservations of free
 slots only, one per cycle; burst and message starts only on an idle sub-unit; a job start only
 when idle; no user read and write of one RAM word in a cycle; one error report per job.
@@ -269,11 +390,15 @@ Tests
 ``dv/unit/cts_tree`` (cocotb, Verilator, the checker bound, random initial state): Python
 models of the lane's sequencer and read DMA (template first, commands in order, random
 latency, gaps and command stalls, spill reads held until ``spill_seq_ok``), of the controller,
-padding unit, core and squeeze (pass descriptors and messages with random stalls, hashlib over
-prefix and message, feedback after a latency) and of the output mux and write DMA (random
+padding unit, core and squeeze of both lanes (pass descriptors and messages per lane with
+random stalls, each lane's first pass a restore, the root on lane 0, no lane-1 pass on a job
+that is not paired, hashlib over prefix and message, feedback after a latency, the two lanes'
+feedback words one lane at a time over the shared word) and of the output mux and write DMA
+(random
 backpressure, spill bursts written to a scratch memory and counted after a random BRESP
-delay). Expected roots come from ``tree_model.py``, the contract's recursive definition
-written independently of the stack evaluation.
+delay). Each job is paired (``ctrl_cts_pair_i``) with probability 1/2 unless the test sets
+it. Expected roots come from ``tree_model.py``, the contract's recursive definition written
+independently of the stack evaluation.
 
 .. list-table::
    :header-rows: 1
@@ -302,7 +427,9 @@ written independently of the stack evaluation.
      - one-bit injection into a leaf and a feedback word (corrected, root right); two-bit
        injection found by a pass read, a spill-burst read and the root read (one error,
        ST_STACK_ECC, the event's address), the scrub report of the word left in the RAM;
-       clean jobs after each, and with the scrub running
+       clean jobs after each, and with the scrub running; in a paired 8-leaf tree a two-bit
+       flip in leaf 0 (read by lane 0's builder, detail exactly 0) and in leaf 2 (the
+       sequencer held after leaf 1, read by lane 1's builder, detail exactly 16)
    * - ``test_tree_kill``
      - 24 kills at random points of jobs of 2 to 40 leaves with and without spill, feedback
        still arriving after some; idle, bursts finished, the next job right
@@ -317,7 +444,7 @@ written independently of the stack evaluation.
      - 60 jobs of random algorithm, size (1 to 70 leaves), node_len, template, offsets,
        prefix, limit, stall and latency settings; random kills, one-bit injections and scrub
    * - ``test_tree_perf``
-     - the two throughput figures above
+     - the four unit throughput figures above (one lane and paired)
    * - ``test_tree_seq`` (``TB=seq``)
      - ``hce_seq`` and ``hce_cts_tree`` together (``hce_cts_tree_tb_top``, lane 0 connected
        as in the cluster) with a read-DMA model: the template segment and the tree reads
@@ -327,16 +454,45 @@ written independently of the stack evaluation.
        answered with a kill; kills at random points; both units idle after each
 
 Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
-BUILD_DIR=<folder> TB=seq`` (1 test), all passing, about 45 s and 1 s of simulation; in
-``make test`` as the suites ``cts_tree.tree`` and ``cts_tree.seq``. ``dv/unit/cluster``
-(both widths) passes with the sequencer change. After the stack controller was split out into
-``hce_cts_tree_ctl`` (no change of behaviour): ``make lint``, ``make elab``, both runs above
-with the same simulated times per test as before, ``dv/unit/cluster`` (AXI_DATA_W=128, 19
-tests) and the top-level ``test_tree``, ``test_tree_spill`` and ``test_tree_stack_ecc``
-(datacenter_rot) pass; the synthesis figures below were not measured again after it. The
-cluster instantiates the unit on lane 0 (``hce_cluster``, ``u_cts_tree``); the top-level
-default set runs ``test_tree``, ``test_tree_spill``, ``test_tree_stack_ecc``,
-``test_cts_ctx_invalid`` and ``test_tree_perf`` on both configurations.
+BUILD_DIR=<folder> TB=seq`` (1 test), all passing on the paired design (about 2 s and 40 ms of
+simulation, most of it ``test_tree_perf``); in ``make test`` as the suites ``cts_tree.tree`` and
+``cts_tree.seq``. The cluster instantiates the unit on lane 0 and, for a paired tree, on
+lane 1's channels too (``hce_cluster``, ``u_cts_tree``).
+
+Top-level tests of the tree (``dv/top``, default set, both configurations; all nine below
+pass on Datacenter-RoT and Secure-boot on the paired design, ``make -C dv/top
+TESTCASE="..." CFG=...``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_tree``
+     - TREE jobs on every queue: leaf counts 1..255, node lengths 16..64, three algorithms
+   * - ``test_tree_spill``
+     - limits from EREG_TREE_LIMIT and stack_limit, spill ordering, SLVERR on a spill write
+       and read
+   * - ``test_tree_stack_ecc``
+     - node-stack injection: single corrected, double STACK_ECC with the exact word address
+       (leaf 0's first word, 0) as detail
+   * - ``test_cts_ctx_invalid``
+     - CHAIN/TREE midstate CTX_INVALID cases
+   * - ``test_tree_perf``
+     - the two top-level figures above; the two-block one checked against the requirement
+   * - ``test_tree_pair_random``
+     - SHA-224/256 trees of random leaf counts from 1 to 4,096 (a few large, many small), SHA-256
+       HASH jobs beside them; placement checked by the lane monitor
+   * - ``test_tree_pair_spill``
+     - paired trees at limit 2 (register) and 3 (descriptor): the bytes of every spill entry
+       (a leaf or node of the job, zero after node_len), exactly one read per written entry
+       (bursts = reads), at least the forced depths, reads after the BRESP
+   * - ``test_tree_pair_ecc``
+     - two-bit flip armed before a paired tree (detail exactly 0, HALT, restart) and in its
+       middle (STACK_ECC, record, both lanes end, next paired tree right); one-bit in the middle
+   * - ``test_tree_pair_kill``
+     - queue abort in the middle of a paired tree: ABORTED, both lanes end, the queue
+       restarts and a paired tree completes; another queue's jobs complete throughout
 
 Synthesis and timing
 --------------------
@@ -363,7 +519,19 @@ on every input and output (the flow of ``make synth-core``; there is no make tar
    * - hold
      - worst slack +17.2 ps
 
-Not measured: timing after placement and routing, the fast corner.
+Not measured: timing after placement and routing, the fast corner. The table is the one-lane
+design before pairing.
+
+Area of the paired design. The 32-word template buffer (2,048 flops) is now the template RAM
+behind the RAM wrapper (``hce_tech_ram_2p``, 32 x 64, a register-file macro in a layout), and
+it is one for both lanes: the second message builder adds its child FIFO, aligner, merge and
+output register and a 64-bit word register, no template copy. The stack map stays in flops
+(16 places of slot, height, first leaf, spill sequence, pending flag and lane, 512 flops): the
+controller compares every adjacent pair of places in one cycle (the sibling search) and
+shifts the places above a combine down, which a RAM cannot do; it is not duplicated per
+lane. Added per lane: a pass offer register (slot pair, height, index), the feedback slot
+and word counter; the feedback FIFO is shared. ``syn/synth_unit.sh`` was not run on the
+paired design.
 
 Sequencer changes
 -----------------
