@@ -367,6 +367,12 @@ the figure, move whenever an RTL change moves a cycle; the top-level test_chain_
 workload. The architecture budget is 72 eclk per paired step; it is missed (see Not in this
 build).
 
+Chain step budget. A SHA-224/256 CHAIN step after the first is CORE_INIT (``mid``, with the
+core's block-buffer patch from H, see :doc:`cts_chain`) and one CORE_BLOCK: no padding start,
+no DIGEST. Per paired step: 66 (load, pre-add, 64 rounds) + 4 (chaining update) + 2 (the two
+lanes' CORE_INITs) = 72 eclk, against the 83 eclk that the top-level target (16 chains of 15
+steps in 2,500 eclk on 8 lanes) allows.
+
 Kills: abort, poison, parity
 ----------------------------
 

@@ -103,6 +103,47 @@ dropped; the buffer keeps stale bytes, which no later job reads: a CHAIN job wri
 template before its first pass, an HMAC job its whole digest, and bytes past a message's
 length are never sent (the output clears the bytes at and above ``nbytes``).
 
+Per-step budget (direct feedback)
+---------------------------------
+
+The chains target of the requirements is 16 SHA-256 chains of 15 steps in 2,500 eclk on 8
+lanes (4 cores, two lanes each): 30 steps per lane, 83 eclk per step with everything in. The
+design takes the direct feedback path: for SHA-224/256 CHAIN jobs the padding unit builds the
+block-buffer image of step 0 only (template, counter ``ctr_start``, padding and length). That
+image stays in the lane's half of the core's block buffer (nothing else writes that half while
+the job runs), so every later step changes only its counter bytes and its feedback bytes. The
+SHA-2 ``CORE_INIT`` with ``mid`` of step i + 1 writes them: in its start cycle the core reads
+the lane's H (step i's digest, complete after the chaining update) and writes the fb_len
+digest bytes at fb_off and the counter ``ctr_start + i + 1`` at ctr_off0 / ctr_off1 (counter
+bytes win) into the lane's half of words 0..15, while H and a..h load from the midstate
+register M. No DIGEST, squeeze, feedback word, chain-sequencer message or padding start is
+left in the loop of a non-final step. Budget per paired step (both lanes of one core, cycles
+from one CORE_BLOCK start to the next):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Part
+     - eclk
+     - Note
+   * - window load, pre-add, 64 rounds
+     - 66
+     - the core's block
+   * - chaining update
+     - 4
+     - H final after the fourth step (the next block can not overlap it: its image needs H)
+   * - CORE_INIT with mid and the patch, lane 0 then lane 1
+     - 2
+     - both queued during the block (core queue entry and the command register)
+   * - total
+     - 72
+     - against 83; the first step adds the template read, the midstate restore and the
+       padding of step 0, the last the DIGEST, the output and the STATUS word
+
+SHA-384/512 and Keccak CHAIN jobs keep the feedback through the squeeze unit and the
+template buffer described below (they are not part of the target).
+
 Microarchitecture
 -----------------
 
