@@ -11,9 +11,12 @@ pass and takes the feedback. The contract is the section "Chain, tree, key and M
 of :doc:`../interfaces` (Descriptor rules / CHAIN, Inside the cluster); this page refines it.
 
 Parameter ``TMPL_WORDS`` sets the template buffer: 21 words on lane 0 (the SHAKE128 rate: every
-template of every algorithm, ``rate - 1`` bytes at most) and 8 on lane 1, which runs only
-SHA-224/256 (templates of up to ``64 - 9`` bytes, digests of 32). It is checked at elaboration
-(at least 8 words for a 64-byte HMAC digest, at most 32 so that byte positions fit 8 bits).
+template of the algorithms other than SHA-224/256, ``rate - 1`` bytes at most, and a 64-byte
+HMAC digest) and 4 on lane 1, which runs only SHA-224/256: a SHA-224/256 CHAIN template streams
+through the unit into the padding unit once (no buffer, see Direct feedback), so lane 1's buffer
+holds only an HMAC inner digest (32 bytes). It is checked at elaboration (at least 4 words, at
+most 32 so that byte positions fit 8 bits); the bound checker asserts that a unit of fewer than
+8 words takes SHA-224/256 jobs only.
 
 Interface
 ---------
@@ -34,15 +37,20 @@ Interface
        cycle. A start in the cycle of a kill starts the next job.
    * - ``seq_cts_valid_i``, ``seq_cts_ready_o``, ``seq_cts_word_i``
      - template words from the lane's sequencer (job with ``to_cts``): bytes packed from
-       byte 0, zero above ``nbytes``, ``last`` on the final word. Ready only while the
-       template loads.
+       byte 0, zero above ``nbytes``, ``last`` on the final word. Ready while the template
+       loads into the buffer, or (SHA-224/256 CHAIN) in the cycle a word of pass 0's message
+       loads into the output register: the word streams through.
    * - ``cts_ctrl_pass_valid_o``, ``ctrl_cts_pass_ready_i``, ``cts_ctrl_pass_o``
      - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0 and for every
        step of a Keccak algorithm, PASS_INIT_MID for the SHA-2 steps after the first;
-       ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len.
+       ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len;
+       ``bb_patch`` for the steps after the first of a SHA-224/256 CHAIN (no message, no
+       padding start: the pass's CORE_INIT patches the block buffer), ``bb_fb`` for its steps
+       before the last (no DIGEST: the digest stays in H for the next step's patch).
        Offered once the previous step's message has been sent (its last word transferred),
        while that step's feedback may still be due; the controller takes it only after the
-       previous step's DIGEST grant.
+       previous step's DIGEST grant (a ``bb_patch`` pass: after the previous step's block was
+       captured). A ``bb_patch`` pass is offered two cycles after the previous take.
    * - ``cts_pad_valid_o``, ``cts_pad_ready_i``, ``cts_pad_word_o``
      - the message of the pass taken last (CHAIN: T_i, ``msg_len`` bytes; HMAC: the digest,
        ``digest_bytes`` bytes), 8 bytes per word, ``nbytes`` = ``msg_len`` mod 8 (or 8) and
@@ -54,6 +62,13 @@ Interface
        fb_len bytes after a non-final CHAIN step, ``digest_bytes`` for HMAC. ``fb_ready_o``
        is always high: words that arrive after a kill, or when none is due, are taken and
        dropped, so the squeeze unit never stalls on this port.
+   * - ``bb_patch_o`` (``hce_bb_patch_t``)
+     - registered, to the core: ``en`` from the cycle after the first ``bb_patch`` take until
+       the cycle after a kill or the next start; ``fb_be`` (message bytes fb_off ..
+       fb_off + fb_len - 1) and ``fb_off`` from the start; the two counter windows (schedule
+       word ``ctr_off / 4``, byte enables and bytes of the counter of the pass taken last,
+       big-endian from byte ``ctr_off mod 4`` of the 8-byte window) from each ``bb_patch``
+       take, held until the next take.
    * - ``cts_ctrl_idle_o``
      - no job, or the job's last pass taken and its whole message transferred.
 
@@ -92,6 +107,20 @@ in front of the word select). The last word is held as well, so a pass's message
 before the previous feedback is in and the feedback pointers, reloaded by each non-final pass's
 last word, never move while a feedback is being written. The last pass takes no feedback; the
 job is done once its message has been sent.
+
+Direct feedback (SHA-224/256 CHAIN). The start offers pass 0 at once (PASS_INIT_RESTORE,
+``bb_fb`` unless it is the only step); when the controller takes it the template words stream
+from the sequencer through the counter patch into the output register (the same stage as a
+buffer word), so the padding unit builds step 0's block image: T_0, the padding and the
+length. No feedback is ever due. Every later pass is a ``bb_patch`` pass with PASS_INIT_MID and
+no message: its take loads the counter windows of its counter ``ctr_start + i`` into
+``bb_patch_o`` and steps the counter, and the controller's CORE_INIT with ``mid`` for that pass
+makes the core write, in the lane's half of the block buffer, the first fb_len bytes of the
+lane's H (step i - 1's digest) at fb_off and then the counter bytes at ctr_off0 and ctr_off1
+(counter bytes win), before H loads from M. The template bytes outside the feedback never
+change, so the image is T_i with its padding: the pass runs one CORE_BLOCK. The controller takes
+a ``bb_patch`` pass only after the previous pass's block was captured, so the core has applied
+the previous counter windows before they change. The job is done once its last pass is taken.
 
 HMAC outer message. The start (op OP_HMAC) waits for the inner digest: ``digest_bytes`` bytes
 of feedback at offset 0, without a counter. Once they are in the buffer the digest is streamed
@@ -184,8 +213,14 @@ Microarchitecture
        word.
    * - Counter
      - ``ctr_q`` (32 bits) and its four big-endian bytes for the job's width, registered
-       whenever no message is being sent: the count changes after a pass's last word loads,
-       and the next pass is not offered in the cycle after (so at least two cycles later).
+       whenever no message is being sent: the count changes after a pass's last word loads
+       (or at a ``bb_patch`` take), and the next pass is not offered in the cycle after (so
+       at least two cycles later).
+   * - Patch register
+     - ``hce_bb_patch_t`` flops: the feedback byte mask (64 compares of the byte position
+       against fb_off and fb_off + fb_len, at the start) and per counter the window word, 8
+       byte enables and 8 bytes (a 4-to-1 select of the registered counter bytes per byte) at
+       a ``bb_patch`` take. The core's patch logic reads only these flops and its own H.
 
 Latency and throughput
 ----------------------
@@ -196,18 +231,16 @@ words). The next pass is offered two cycles after the previous pass's last word 
 that word has transferred). A feedback word is in the buffer at the end of the cycle it is
 taken; a word held for the feedback is on the port in the cycle after the last feedback word
 (the HMAC message: two cycles after).
-The template load takes one word per cycle. ``test_cts_chain_latency`` checks with every
-ready high that every message word comes in the earliest cycle these rules allow, and that
-both the overlap and the hold occur.
+The template load takes one word per cycle. A SHA-224/256 CHAIN offers pass 0 two cycles after
+its start; its words stream at one per cycle as the sequencer delivers them; a ``bb_patch``
+pass is offered two cycles after the previous take. ``test_cts_chain_latency`` checks with
+every ready high that every message word comes in the earliest cycle these rules allow, that
+both the overlap and the hold occur (SHA-512, SHAKE256), and that ``bb_patch`` passes are taken
+every second cycle.
 
 For the chains target of the requirements (16 SHA-256 chains of 15 steps in 2,500 eclk on 8
-lanes: 83 cycles per step) the loop of one step is the core's 68 cycles plus the controller's
-pass start (now overlapping the digest copy and the fb squeeze), the feedback words and the
-held words through the padding unit into the block buffer before the next CORE_BLOCK. The
-cluster-level test measures it per paired SHA-256 step (``test_cluster_chain``, see
-:doc:`cluster`), and ``make -C dv/top TESTCASE=test_chain_perf``
-(``perf_datacenter_rot_test_chain_perf.txt``) measures 3,037 eclk for the 16 chains at
-Datacenter-RoT against the 2,500 target (a miss, listed in ``dv/known_failures.txt``).
+lanes: 83 cycles per step) the loop of one step is the budget above (72 eclk per paired step;
+71 where the two lanes' CORE_INITs go as one command). Measured figures are in Results.
 
 Timing
 ------

@@ -10,6 +10,9 @@ bind hce_cts_chain hce_cts_chain_chk #(
     .rst_ni      (rst_ni),
     .start_i     (ctrl_cts_start_i),
     .hmac_i      (ctrl_cts_job_i.op == hce_pkg::OP_HMAC),
+    .sha256_i    (hce_pkg::alg_is_sha256_family(ctrl_cts_job_i.alg)),
+    .direct_i    ((ctrl_cts_job_i.op == hce_pkg::OP_CHAIN) &&
+                  hce_pkg::alg_is_sha256_family(ctrl_cts_job_i.alg)),
     .tmpl_len_i  (ctrl_cts_job_i.tmpl_len),
     .steps_i     (ctrl_cts_job_i.params[7:0]),
     .digest_i    (ctrl_cts_job_i.digest_bytes),

@@ -1,7 +1,9 @@
 // hce_cts_chain_chk: protocol checker of the chain sequencer of one lane (concurrent SVA).
 // Function : a started job fits the template buffer (CHAIN: 1..8 TMPL_WORDS template bytes
-//            and 1..255 steps; HMAC: a digest of at most 8 TMPL_WORDS bytes, the decode's and
-//            the lane rules' guarantee); the pass descriptor and the message word are held
+//            and 1..255 steps, a SHA-224/256 template, which streams through, at most 64
+//            bytes; HMAC: a digest of at most 8 TMPL_WORDS bytes; a buffer of fewer than 8
+//            words takes SHA-224/256 jobs only: the decode's and the lane rules' guarantee);
+//            a bb_patch pass comes only from a SHA-224/256 CHAIN job, after its pass 0; the pass descriptor and the message word are held
 //            stable until taken, except that a kill lowers both (nothing is offered in the
 //            cycle after a kill); a message word has 1..8 bytes, 8 unless it is the last, and
 //            zero bytes above its count;
@@ -21,6 +23,8 @@ module hce_cts_chain_chk
     input logic                  rst_ni,        // eclk reset, active low
     input logic                  start_i,       // job accepted
     input logic                  hmac_i,        // ... an HMAC outer message
+    input logic                  sha256_i,      // ... SHA-224/256
+    input logic                  direct_i,      // ... SHA-224/256 CHAIN (direct feedback)
     input logic           [15:0] tmpl_len_i,    // ... template bytes (CHAIN)
     input logic           [ 7:0] steps_i,       // ... steps (CHAIN)
     input logic           [ 7:0] digest_i,      // ... digest bytes (HMAC)
@@ -48,8 +52,35 @@ module hce_cts_chain_chk
   a_job_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> hmac_i ? (32'(digest_i) <= TMPL_BYTES) :
-      ((tmpl_len_i != '0) && (32'(tmpl_len_i) <= TMPL_BYTES) && (steps_i != '0)))
+      ((tmpl_len_i != '0) && (32'(tmpl_len_i) <= (direct_i ? 64 : TMPL_BYTES)) &&
+       (steps_i != '0)))
   else $error("hce_cts_chain_chk: job does not fit the template buffer");
+
+  a_small_sha256 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i && (TMPL_WORDS < WORD_BYTES) |-> sha256_i)
+  else $error("hce_cts_chain_chk: a job other than SHA-224/256 on a small template buffer");
+
+  // The job's SHA-224/256 CHAIN flag, from its start.
+  logic direct_q;
+  logic first_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      direct_q <= 1'b0;
+      first_q  <= 1'b0;
+    end else if (start_i) begin
+      direct_q <= direct_i;
+      first_q  <= 1'b1;
+    end else if (pass_valid_i && pass_ready_i) begin
+      first_q <= 1'b0;
+    end
+  end
+
+  a_bb_patch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_valid_i |-> (pass_i.bb_patch == (direct_q && !first_q)) &&
+      (!pass_i.bb_fb || (direct_q && !pass_i.last)))
+  else $error("hce_cts_chain_chk: bb_patch / bb_fb on a pass that is not a direct chain step");
 
   a_pass_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,7 +8,7 @@
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
 #                              test_ctx_residency, test_chain_perf, test_tree_perf,
-#                              test_hmac_latency)
+#                              test_hmac_latency, test_chain_perf_var)
 #   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
@@ -87,6 +87,11 @@
 #   test_tree_stack_ecc       node-stack injection: single corrected, double STACK_ECC
 #   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
 #   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
+#   test_chain_perf_var       the same chains with the feedback at byte 0 and at the end of the
+#                             template, SHA-512 and SHAKE256 chains: INFO figures (`make perf`)
+#   test_chain_faults         paired SHA-224/256 chains: queue abort of one, poison on one
+#                             template read, a parity retry inside a step, 1 and 255 steps,
+#                             both counter offsets over the feedback
 #   test_tree_perf            4,096-leaf SHA-256 tree: eclk per node, dual-lane share (INFO)
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
@@ -135,8 +140,10 @@ DEFAULT_TESTS += test_chain test_tree test_tree_spill test_tree_stack_ecc test_c
                  test_chain_perf test_tree_perf
 DEFAULT_TESTS += test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
                  test_key_load_mix test_hmac_latency
+DEFAULT_TESTS += test_chain_perf_var test_chain_faults
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
+PERF_TESTS += test_chain_perf_var
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency

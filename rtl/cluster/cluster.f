@@ -22,4 +22,5 @@ hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
 hce_cluster_out.sv
+hce_cluster_cts.sv
 hce_cluster.sv

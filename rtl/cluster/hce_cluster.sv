@@ -147,6 +147,8 @@ module hce_cluster
   logic              [      LANES-1:0]                  lane_untaken;
   logic              [      LANES-1:0]                  lane_sqz_idle;
   logic              [      LANES-1:0]                  lane_pad_wait;
+  logic              [      LANES-1:0]                  lane_bb_patch;
+  logic              [      LANES-1:0]                  issue_blk_ready;
   // Key-store port <-> lane control, key words to the padding unit
   logic              [      LANES-1:0]                  ctrl_key_acquire;
   logic              [   KEY_ID_W-1:0]                  ctrl_key_slot;
@@ -185,6 +187,7 @@ module hce_cluster
   logic              [      LANES-1:0]                  cts_pad_valid;
   logic              [      LANES-1:0]                  cts_pad_ready;
   hce_byte_word_t    [      LANES-1:0]                  cts_pad_word;
+  hce_bb_patch_t     [      LANES-1:0]                  cts_core_patch;
   logic              [      LANES-1:0]                  fb_cts_valid;
   logic              [      LANES-1:0]                  cts_fb_ready;
   logic                                                 cts_out_valid;
@@ -292,116 +295,43 @@ module hce_cluster
   );
 
   // -----------------------------------------------------------------------------------------
-  // Chain and tree sequencers: a chain sequencer per lane (CHAIN, HMAC outer message; lane 1
-  // holds SHA-224/256 templates only), the tree sequencer on lane 0. The lane's channels go to
-  // the one of its job (the lane control's tree select; a start by the accepted job's op).
+  // Chain and tree sequencers and their lane channels
   // -----------------------------------------------------------------------------------------
-  logic           [LANES-1:0] tree_sel;
-  logic           [LANES-1:0] ch_start;
-  logic           [LANES-1:0] ch_kill;
-  logic           [LANES-1:0] ch_seq_valid;
-  logic           [LANES-1:0] ch_seq_ready;
-  logic           [LANES-1:0] ch_pass_valid;
-  logic           [LANES-1:0] ch_pass_ready;
-  hce_cts_pass_t  [LANES-1:0] ch_pass;
-  logic           [LANES-1:0] ch_pad_valid;
-  logic           [LANES-1:0] ch_pad_ready;
-  hce_byte_word_t [LANES-1:0] ch_pad_word;
-  logic           [LANES-1:0] ch_fb_valid;
-  logic           [LANES-1:0] ch_fb_ready;
-  logic           [LANES-1:0] ch_idle;
-  logic                       tr_start;
-  logic                       tr_kill;
-  logic                       tr_seq_valid;
-  logic                       tr_seq_ready;
-  logic                       tr_pass_valid;
-  logic                       tr_pass_ready;
-  hce_cts_pass_t              tr_pass;
-  logic                       tr_done;
-  logic                       tr_err;
-  hce_status_e                tr_err_status;
-  logic           [     15:0] tr_err_detail;
-  logic                       tr_idle;
-  logic                       tr_pad_valid;
-  logic                       tr_pad_ready;
-  hce_byte_word_t             tr_pad_word;
-  logic                       tr_fb_valid;
-  logic                       tr_fb_ready;
-
-  assign tree_sel = ctrl_cts_tree & LANES'(1);
-
-  for (genvar l = 0; l < LANES; l++) begin : gen_chain
-    assign ch_start[l]      = ctrl_cts_start[l] && (ctrl_cts_job.op != OP_TREE);
-    assign ch_kill[l]       = ctrl_cts_kill[l] && !tree_sel[l];
-    assign ch_seq_valid[l]  = seq_cts_valid[l] && !tree_sel[l];
-    assign ch_pass_ready[l] = ctrl_cts_pass_ready[l] && !tree_sel[l];
-    assign ch_pad_ready[l]  = cts_pad_ready[l] && !tree_sel[l];
-    assign ch_fb_valid[l]   = fb_cts_valid[l] && !tree_sel[l];
-
-    hce_cts_chain #(
-        .TMPL_WORDS((l == 0) ? BLK_WORDS : 8)
-    ) u_cts_chain (
-        .clk_i                (clk_i),
-        .rst_ni               (rst_ni),
-        .ctrl_cts_start_i     (ch_start[l]),
-        .ctrl_cts_job_i       (ctrl_cts_job),
-        .ctrl_cts_kill_i      (ch_kill[l]),
-        .seq_cts_valid_i      (ch_seq_valid[l]),
-        .seq_cts_ready_o      (ch_seq_ready[l]),
-        .seq_cts_word_i       (seq_cts_word[l]),
-        .cts_ctrl_pass_valid_o(ch_pass_valid[l]),
-        .ctrl_cts_pass_ready_i(ch_pass_ready[l]),
-        .cts_ctrl_pass_o      (ch_pass[l]),
-        .cts_pad_valid_o      (ch_pad_valid[l]),
-        .cts_pad_ready_i      (ch_pad_ready[l]),
-        .cts_pad_word_o       (ch_pad_word[l]),
-        .fb_valid_i           (ch_fb_valid[l]),
-        .fb_ready_o           (ch_fb_ready[l]),
-        .fb_word_i            (sqz_out_word),
-        .cts_ctrl_idle_o      (ch_idle[l])
-    );
-  end
-
-  assign tr_start      = ctrl_cts_start[0] && (ctrl_cts_job.op == OP_TREE);
-  assign tr_kill       = ctrl_cts_kill[0] && tree_sel[0];
-  assign tr_seq_valid  = seq_cts_valid[0] && tree_sel[0];
-  assign tr_pass_ready = ctrl_cts_pass_ready[0] && tree_sel[0];
-  assign tr_pad_ready  = cts_pad_ready[0] && tree_sel[0];
-  assign tr_fb_valid   = fb_cts_valid[0] && tree_sel[0];
-
-  hce_cts_tree #(
+  hce_cluster_cts #(
       .CORE_ID      (CORE_ID),
       .STACK_ENTRIES(STACK_ENTRIES)
-  ) u_cts_tree (
+  ) u_cts (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .ctrl_cts_start_i     (tr_start),
+      .ctrl_cts_start_i     (ctrl_cts_start),
       .ctrl_cts_job_i       (ctrl_cts_job),
-      .ctrl_cts_kill_i      (tr_kill),
-      .tree_limit_i         (tree_limit_i),
-      .cts_ctrl_pass_valid_o(tr_pass_valid),
-      .ctrl_cts_pass_ready_i(tr_pass_ready),
-      .cts_ctrl_pass_o      (tr_pass),
-      .cts_ctrl_done_o      (tr_done),
-      .cts_ctrl_err_o       (tr_err),
-      .cts_ctrl_err_status_o(tr_err_status),
-      .cts_ctrl_err_detail_o(tr_err_detail),
-      .cts_ctrl_idle_o      (tr_idle),
-      .seq_cts_valid_i      (tr_seq_valid),
-      .seq_cts_ready_o      (tr_seq_ready),
-      .seq_cts_word_i       (seq_cts_word[0]),
-      .cts_seq_cmd_valid_o  (cts_seq_cmd_valid[0]),
-      .cts_seq_cmd_ready_i  (cts_seq_cmd_ready[0]),
-      .cts_seq_cmd_o        (cts_seq_cmd[0]),
-      .cts_pad_valid_o      (tr_pad_valid),
-      .cts_pad_ready_i      (tr_pad_ready),
-      .cts_pad_word_o       (tr_pad_word),
-      .fb_valid_i           (tr_fb_valid),
-      .fb_ready_o           (tr_fb_ready),
+      .ctrl_cts_kill_i      (ctrl_cts_kill),
+      .ctrl_cts_tree_i      (ctrl_cts_tree),
+      .cts_ctrl_pass_valid_o(cts_ctrl_pass_valid),
+      .ctrl_cts_pass_ready_i(ctrl_cts_pass_ready),
+      .cts_ctrl_pass_o      (cts_ctrl_pass),
+      .cts_ctrl_done_o      (cts_ctrl_done),
+      .cts_ctrl_err_o       (cts_ctrl_err),
+      .cts_ctrl_err_status_o(cts_ctrl_err_status),
+      .cts_ctrl_err_detail_o(cts_ctrl_err_detail),
+      .cts_ctrl_idle_o      (cts_ctrl_idle),
+      .seq_cts_valid_i      (seq_cts_valid),
+      .seq_cts_ready_o      (seq_cts_ready),
+      .seq_cts_word_i       (seq_cts_word),
+      .cts_seq_cmd_valid_o  (cts_seq_cmd_valid),
+      .cts_seq_cmd_ready_i  (cts_seq_cmd_ready),
+      .cts_seq_cmd_o        (cts_seq_cmd),
+      .cts_pad_valid_o      (cts_pad_valid),
+      .cts_pad_ready_i      (cts_pad_ready),
+      .cts_pad_word_o       (cts_pad_word),
+      .fb_cts_valid_i       (fb_cts_valid),
+      .cts_fb_ready_o       (cts_fb_ready),
       .fb_word_i            (sqz_out_word),
       .cts_out_valid_o      (cts_out_valid),
       .cts_out_ready_i      (cts_out_ready),
       .cts_out_o            (cts_out_word),
+      .cts_core_patch_o     (cts_core_patch),
+      .tree_limit_i         (tree_limit_i),
       .stack_inj_i          (stack_inj_i),
       .stack_inj_fired_o    (stack_inj_fired_o),
       .stack_evt_o          (stack_evt_o),
@@ -409,27 +339,6 @@ module hce_cluster
       .stack_scrub_valid_o  (stack_scrub_valid_o),
       .stack_scrub_addr_o   (stack_scrub_addr_o)
   );
-
-  // Lane 1 has no tree sequencer: it issues no read command of its own.
-  for (genvar l = 1; l < LANES; l++) begin : gen_no_tree
-    assign cts_seq_cmd_valid[l] = 1'b0;
-    assign cts_seq_cmd[l]       = '0;
-  end
-
-  // The lane's channels from the sequencer of its job.
-  for (genvar l = 0; l < LANES; l++) begin : gen_cts_mux
-    assign cts_ctrl_pass_valid[l] = tree_sel[l] ? tr_pass_valid : ch_pass_valid[l];
-    assign cts_ctrl_pass[l]       = tree_sel[l] ? tr_pass : ch_pass[l];
-    assign cts_ctrl_done[l]       = tree_sel[l] && tr_done;
-    assign cts_ctrl_err[l]        = tree_sel[l] && tr_err;
-    assign cts_ctrl_err_status[l] = tr_err_status;
-    assign cts_ctrl_err_detail[l] = tr_err_detail;
-    assign cts_ctrl_idle[l]       = tree_sel[l] ? tr_idle : ch_idle[l];
-    assign cts_pad_valid[l]       = tree_sel[l] ? tr_pad_valid : ch_pad_valid[l];
-    assign cts_pad_word[l]        = tree_sel[l] ? tr_pad_word : ch_pad_word[l];
-    assign cts_fb_ready[l]        = tree_sel[l] ? tr_fb_ready : ch_fb_ready[l];
-    assign seq_cts_ready[l]       = tree_sel[l] ? tr_seq_ready : ch_seq_ready[l];
-  end
 
   // The padding unit's message input of each lane: the sequencer's words, or the chain and
   // tree sequencer's (CHAIN/TREE passes, HMAC outer pass), as the lane control selects.
@@ -526,6 +435,7 @@ module hce_cluster
       .lane_untaken_i         (lane_untaken),
       .lane_sqz_idle_i        (lane_sqz_idle),
       .lane_pad_wait_o        (lane_pad_wait),
+      .lane_bb_patch_o        (lane_bb_patch),
       .lane_save_req_o        (lane_save_req),
       .lane_rst_req_o         (lane_rst_req),
       .lane_ctx_o             (lane_ctx),
@@ -544,6 +454,10 @@ module hce_cluster
       .out_ctrl_status_ready_i(out_ctrl_status_ready),
       .ctrl_out_status_o      (ctrl_out_status)
   );
+
+  // A lane's block is ready when the padding unit completed it, or, for a bb_patch pass of a
+  // SHA-224/256 CHAIN job, once the pass's CORE_INIT (which patches the image) is granted.
+  assign issue_blk_ready = pad_ctrl_blk_ready | lane_bb_patch;
 
   hce_cluster_issue u_issue (
       .clk_i                (clk_i),
@@ -564,7 +478,7 @@ module hce_cluster
       .lane_pad_wait_i      (lane_pad_wait),
       .ctx_core_req_i       (ctx_core_req),
       .core_idle_o          (core_idle),
-      .pad_blk_ready_i      (pad_ctrl_blk_ready),
+      .pad_blk_ready_i      (issue_blk_ready),
       .ctrl_pad_taken_o     (ctrl_pad_taken),
       .ctrl_pad_hold_o      (ctrl_pad_hold),
       .ctrl_core_cmd_valid_o(ctrl_core_cmd_valid),
@@ -622,6 +536,7 @@ module hce_cluster
       .bb_wr_valid_i    (pad_core_bb_wr_valid),
       .bb_wr_i          (pad_core_bb_wr),
       .bb_taken_o       (core_ctrl_bb_taken),
+      .bb_patch_i       (cts_core_patch),
       .dig_valid_o      (core_sqz_dig_valid),
       .dig_ready_i      (sqz_core_dig_ready),
       .dig_words_o      (core_sqz_dig_words),

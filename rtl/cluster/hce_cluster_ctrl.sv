@@ -89,6 +89,7 @@ module hce_cluster_ctrl
     input  logic              [   LANES-1:0]                  lane_untaken_i,           // not cap.
     input  logic              [   LANES-1:0]                  lane_sqz_idle_i,          // sqz done
     output logic              [   LANES-1:0]                  lane_pad_wait_o,          // hold pad
+    output logic              [   LANES-1:0]                  lane_bb_patch_o,          // own blk
     // Save/restore engine
     output logic              [   LANES-1:0]                  lane_save_req_o,          // save
     output logic              [   LANES-1:0]                  lane_rst_req_o,           // restore
@@ -160,6 +161,8 @@ module hce_cluster_ctrl
   logic [LANES-1:0] saved_q;  // the job's context is saved: the job completes
   logic [LANES-1:0] key_wait_q;  // the key store's answer is due
   logic [LANES-1:0] done_q;  // one-leaf TREE: the chain and tree sequencer sent the root
+  logic [LANES-1:0] bbp_q;  // the pass's block is the core's patched image (no padding)
+  logic [LANES-1:0] bbfb_q;  // the pass's feedback stays in H for the next pass's patch
   hce_status_e [LANES-1:0] status_q;
   logic [LANES-1:0][15:0] detail_q;
 
@@ -200,6 +203,7 @@ module hce_cluster_ctrl
   // Padding starts after the accept cycle
   logic [LANES-1:0] start_want;
   logic [LANES-1:0] pass_want;
+  logic [LANES-1:0] pass_dir;
   logic [LANES-1:0] late_want;
   logic [LANES-1:0] late_gnt;
   logic [LANES-1:0] start_gnt;
@@ -293,7 +297,11 @@ module hce_cluster_ctrl
     assign start_want[l] = (ls_q[l] == LS_START) && !kill_q[l] && !key_wait_q[l] &&
         !sqz_job_q[l] && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
     assign pass_want[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
-        pad_ctrl_idle_i[l] && !lane_untaken_i[l];
+        !cts_ctrl_pass_i[l].bb_patch && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
+    // A bb_patch pass starts no padding: it is taken once the previous block is captured (so
+    // its CORE_INIT, which applies the pass's counter, has run).
+    assign pass_dir[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
+        cts_ctrl_pass_i[l].bb_patch && !lane_untaken_i[l];
   end
 
   // Lane 0 first: the lowest lane that wants a start.
@@ -301,7 +309,7 @@ module hce_cluster_ctrl
   assign late_busy = (late_want != '0);
   assign late_gnt = late_want & (~late_want + LANES'(1));
   assign start_gnt = late_gnt & start_want;
-  assign pass_gnt = late_gnt & pass_want;
+  assign pass_gnt = (late_gnt & pass_want) | pass_dir;
   assign ctrl_cts_pass_ready_o = pass_gnt;
 
   assign ctrl_pad_start_o = late_busy ? late_gnt : (dec_pad_start ? lane_accept : '0);
@@ -448,6 +456,8 @@ module hce_cluster_ctrl
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
     assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
+    // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).
+    assign lane_bb_patch_o[l] = (ls_q[l] == LS_ABSORB) && bbp_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&
         !kill_q[l] && !res_bad_q[l];
     // A squeeze-phase save waits until the output of the part has drained, so an abort
@@ -503,8 +513,9 @@ module hce_cluster_ctrl
         LS_ABSORB: begin
           if (to_output[l]) begin
             ls_d[l] = LS_OUTPUT;
-          end else if (lane_blk_gnt_i[l] && pad_ctrl_blk_final_i[l] && !part_q[l]) begin
-            ls_d[l] = LS_OUTPUT;
+          end else if (lane_blk_gnt_i[l] && (pad_ctrl_blk_final_i[l] || bbp_q[l]) &&
+                       !part_q[l]) begin
+            ls_d[l] = bbfb_q[l] ? LS_PASS : LS_OUTPUT;
           end else if (part_end[l]) begin
             ls_d[l] = LS_SAVE;
           end
@@ -561,6 +572,8 @@ module hce_cluster_ctrl
         key_wait_q[l]     <= 1'b0;
         done_q[l]         <= 1'b0;
         outer_q[l]        <= 1'b0;
+        bbp_q[l]          <= 1'b0;
+        bbfb_q[l]         <= 1'b0;
       end else begin
         ls_q[l] <= ls_d[l];
         if (lane_accept[l]) begin
@@ -572,6 +585,8 @@ module hce_cluster_ctrl
           key_wait_q[l] <= dec_supported && dec_mac;
           done_q[l] <= 1'b0;
           outer_q[l] <= 1'b0;
+          bbp_q[l] <= 1'b0;
+          bbfb_q[l] <= 1'b0;
           res_bad_q[l] <= job_resident && !(cm_valid_q[l] && cm_match[l]);
         end else begin
           if (kill_evt[l]) begin
@@ -597,6 +612,8 @@ module hce_cluster_ctrl
           end
           // Each pass starts with its own CORE_INIT (and restore when asked).
           if (pass_gnt[l]) begin
+            bbp_q[l]       <= cts_ctrl_pass_i[l].bb_patch;
+            bbfb_q[l]      <= cts_ctrl_pass_i[l].bb_fb;
             init_done_q[l] <= 1'b0;
             rst_done_q[l]  <= (cts_ctrl_pass_i[l].init != PASS_INIT_RESTORE);
           end

@@ -2,7 +2,10 @@
 // Function : grants one core command per cycle into the command register: lane 0's own
 //            command (INIT, DIGEST, PERMUTE, CLEAR), then lane 1's, then a CORE_BLOCK with the
 //            lane mask of the ready lanes (all absorbing lanes together, or whatever is ready
-//            once the core would idle). A DIGEST loads its squeeze command into the squeeze
+//            once the core would idle; a CHAIN/TREE block waits for a partner lane whose
+//            CHAIN/TREE pass is joining). Two SHA-224/256 CORE_INITs with mid, one per lane,
+//            requested together go as one command (lane mask 2'b11). A DIGEST loads its
+//            squeeze command into the squeeze
 //            register with it. Records the lane masks of issued blocks (bb_taken to the
 //            padding unit's per-lane take), the lanes of the squeeze commands in flight (done
 //            to the lane, drop of a killed lane's words) and the halves of pending CORE_CLEARs
@@ -52,11 +55,6 @@ module hce_cluster_issue
     output logic                      ctrl_out_sqz_drop_o     // drop its words
 );
 
-  // A ready block of a CHAIN/TREE pass waits at most this many idle-core cycles for the other
-  // lane's next pass (CHAIN steps, HMAC outer pass), so the two lanes' passes issue together:
-  // more than a SHA-256 block and its feedback, so two chains that drifted apart realign.
-  localparam int unsigned JOIN_WAIT = 128;
-  localparam int unsigned JOIN_CNT_W = $clog2(JOIN_WAIT + 1);
   localparam int unsigned SQZ_OUT_W = 2;  // squeeze commands in flight per lane: 0..2
   localparam logic [SQZ_OUT_W-1:0] SQZ_OUT_MAX = 2'd2;
   localparam int unsigned ORDER_DEPTH = 4;  // squeeze commands in flight, both lanes
@@ -71,9 +69,10 @@ module hce_cluster_issue
   logic [LANES-1:0] blk_rdy;
   logic core_idle;
   logic join_hold;
-  logic [JOIN_CNT_W-1:0] join_cnt_q;
-  logic join_done;
   logic join_wait;
+  logic [LANES-1:0] mid_init;
+  logic init_pair;
+  hce_core_cmd_t init_pair_cmd;
   logic block_req;
   hce_core_cmd_t block_cmd;
   logic core_cmd_valid_q;
@@ -117,28 +116,35 @@ module hce_cluster_issue
     assign blk_rdy[l] = lane_absorbing_i[l] && pad_blk_ready_i[l] && !untaken_q[l];
   end
 
-  // Lockstep: all absorbing lanes together, or whatever is ready when the core would idle. A
-  // ready CHAIN/TREE pass waits up to JOIN_WAIT idle cycles for the other lane when that lane
-  // absorbs (its block not ready yet) or starts its next pass: the two lanes of a pair of
-  // CHAIN jobs then finish each step together (the second lane's feedback and padding come a
-  // few cycles after the first's, its first pass's restore after the first lane's). Every
-  // other block goes as before (a HASH job never waits for a chain).
+  // Lockstep: all absorbing lanes together, or whatever is ready when the core would idle.
+  // Join rule: when every ready lane runs CHAIN/TREE passes (lane_waits_i), the block waits,
+  // with the core idle, for as long as a partner lane runs a CHAIN/TREE pass whose block is
+  // still to come (the partner joining between passes, or absorbing its pass with the block
+  // not yet ready), so the two lanes of a pair of CHAIN or TREE jobs issue each step's block
+  // together. Every such wait ends: the partner's pass needs nothing from the waiting lane (its
+  // restore, padding, pass descriptor and feedback need the core idle or nothing of it). A
+  // lane of a HASH or HMAC job never holds a block and a HASH job's block never waits.
   assign core_idle = !core_ctrl_busy_i && !core_cmd_valid_q && !core_xfer_q;
-  assign join_hold = ((lane_joining_i | lane_absorbing_i) & ~blk_rdy) != '0;
+  assign join_hold = (lane_waits_i & (lane_joining_i | lane_absorbing_i) & ~blk_rdy) != '0;
   assign join_wait = (blk_rdy & ~lane_waits_i) == '0;
-  assign join_done = (join_cnt_q == JOIN_CNT_W'(JOIN_WAIT));
   assign block_req   = (blk_rdy != '0) && ((blk_rdy == (lane_absorbing_i | lane_joining_i)) ||
-      (core_idle && (!join_hold || !join_wait || join_done)));
+      (core_idle && !(join_hold && join_wait)));
   assign core_idle_o = core_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      join_cnt_q <= '0;
-    end else if ((blk_rdy == '0) || !join_hold || block_gnt) begin
-      join_cnt_q <= '0;
-    end else if (core_idle && !join_done) begin
-      join_cnt_q <= join_cnt_q + 1'b1;
-    end
+  // Both lanes' SHA-224/256 CORE_INITs from the midstate (CHAIN/TREE passes) in one cycle:
+  // one command with both lanes (each half loads its own M and applies its own patch).
+  for (genvar l = 0; l < LANES; l++) begin : gen_mid_init
+    assign mid_init[l] = req[l] && !lane_digest_i[l] && (lane_cmd_i[l].op == CORE_INIT) &&
+        lane_cmd_i[l].mid && alg_is_sha256_family(
+        lane_cmd_i[l].alg
+    );
+  end
+
+  assign init_pair = (mid_init == '1);
+
+  always_comb begin
+    init_pair_cmd           = lane_cmd_i[0];
+    init_pair_cmd.lane_mask = '1;
   end
 
   always_comb begin
@@ -153,7 +159,9 @@ module hce_cluster_issue
     lane_gnt  = '0;
     block_gnt = 1'b0;
     if (core_free) begin
-      if (req[0]) begin
+      if (init_pair) begin
+        lane_gnt = '1;
+      end else if (req[0]) begin
         lane_gnt[0] = 1'b1;
       end else if (req[1]) begin
         lane_gnt[1] = 1'b1;
@@ -166,7 +174,8 @@ module hce_cluster_issue
   assign lane_gnt_o = lane_gnt;
   assign lane_blk_gnt_o = block_gnt ? blk_rdy : '0;
   assign core_load = (lane_gnt != '0) || block_gnt;
-  assign core_cmd_next = lane_gnt[0] ? lane_cmd_i[0] : lane_gnt[1] ? lane_cmd_i[1] : block_cmd;
+  assign core_cmd_next = (lane_gnt == '1) ? init_pair_cmd : lane_gnt[0] ? lane_cmd_i[0] :
+      lane_gnt[1] ? lane_cmd_i[1] : block_cmd;
   assign sqz_load = |(lane_gnt & lane_digest_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -179,7 +179,14 @@ package hce_cluster_pkg;
   // it only after that pass's DIGEST has been granted, so its feedback words may still be
   // arriving: the sequencer holds back every message word that depends on them (and holds
   // pass_valid low until it has what it needs to offer).
+  // SHA-224/256 CHAIN (direct feedback): the block-buffer image of step 0 stays in the lane's
+  // half of the core's block buffer; a pass with bb_patch has no message and no padding start:
+  // its CORE_INIT (mid) patches the image from the lane's H (the previous step's digest) and
+  // the counter (hce_bb_patch_t), then one CORE_BLOCK. A pass with bb_fb has no DIGEST: its
+  // digest stays in H for the next pass's patch.
   typedef struct packed {
+    logic           bb_patch;  // message = the block-buffer image patched by CORE_INIT
+    logic           bb_fb;     // non-final pass whose feedback the next CORE_INIT patches
     hce_pass_init_e init;
     logic           last;      // final pass: output out_len bytes, then the job ends
     logic [7:0]     fb_bytes;  // non-final pass: bytes squeezed back (1..64)

@@ -7,8 +7,10 @@
 //            Pass i+1 is offered once pass i's message is sent; pass i's feedback words
 //            (fb_len bytes) are rotated to fb_off and written into the buffer with byte
 //            enables, and T_{i+1} holds at its first word with feedback bytes (or its last
-//            word) until they are in. OP_HMAC: no template and no pass: the inner digest
-//            (digest_bytes of feedback) is taken into the buffer and streamed once.
+//            word) until they are in. SHA-224/256: only pass 0 has a message; passes 1.. are
+//            bb_patch passes whose message the core's CORE_INIT patches into the block buffer
+//            from bb_patch_o (feedback mask and offset, counter windows). OP_HMAC: no
+//            template and no pass: the inner digest is taken into the buffer and streamed once.
 // Latency  : pass i+1 offered once T_i's last word has transferred (two cycles after it
 //            loads at the earliest); a taken pass's first word is on cts_pad_word_o in the
 //            next cycle, then one per cycle; a feedback word is written in the cycle it is
@@ -46,6 +48,8 @@ module hce_cts_chain
     input  logic           fb_valid_i,             // DATA word of an fb command offered
     output logic           fb_ready_o,             // word taken
     input  hce_out_word_t  fb_word_i,              // bytes from byte 0
+    // Block-buffer patch of the lane's next CORE_INIT with mid (SHA-224/256 CHAIN)
+    output hce_bb_patch_t  bb_patch_o,             // registered; en until the job ends
     // Status
     output logic           cts_ctrl_idle_o         // nothing of a job in flight
 );
@@ -54,8 +58,11 @@ module hce_cts_chain
   localparam int unsigned POS_W = 8;  // byte position in the template
   localparam int unsigned CTR_BYTES = 4;
 
-  if ((TMPL_WORDS < WORD_BYTES) || (TMPL_WORDS * WORD_BYTES > (1 << POS_W))) begin : gen_err_tw
-    $error("hce_cts_chain: TMPL_WORDS must hold a 64-byte digest and stay within 256 bytes");
+  // A SHA-224/256 CHAIN template streams through (no buffer); the buffer holds the templates
+  // of the other algorithms and the HMAC inner digest: 4 words hold a SHA-224/256 digest (a
+  // unit of fewer than 8 words takes SHA-224/256 jobs only), 21 the SHAKE128 rate.
+  if ((TMPL_WORDS < WORD_BYTES / 2) || (TMPL_WORDS * WORD_BYTES > (1 << POS_W))) begin : gen_err_tw
+    $error("hce_cts_chain: TMPL_WORDS must hold a 32-byte digest and stay within 256 bytes");
   end
 
   typedef enum logic [2:0] {
@@ -118,18 +125,29 @@ module hce_cts_chain
   logic out_fbw;  // the next message word is at or past the first feedback word
   logic out_hold;  // the next message word waits for the feedback
   logic ctr_new_q;  // the counter changed in the previous cycle
+  // Direct feedback (SHA-224/256 CHAIN)
+  logic direct_q;  // passes after the first patch the core's block-buffer image
+  logic dpass_take;  // a bb_patch pass is taken: no message
+  logic msg_take;  // a pass with a message is taken
+  logic msg_end;  // a pass's last message word loads
+  hce_bb_patch_t patch_q;  // en unused: patch_en_q
+  logic patch_en_q;
+  logic [63:0] fb_be_d;
 
   assign prm = hce_chain_params_t'(ctrl_cts_job_i.params);
 
   // -----------------------------------------------------------------------------------------
   // Job state
   // -----------------------------------------------------------------------------------------
-  assign ld_take = seq_cts_valid_i && seq_cts_ready_o;
+  assign ld_take = seq_cts_valid_i && (st_q == S_LOAD);
   assign pass_take = cts_ctrl_pass_valid_o && ctrl_cts_pass_ready_i;
+  assign dpass_take = pass_take && direct_q && !first_q;
+  assign msg_take = pass_take && !dpass_take;
+  assign msg_end = out_load && rd_last;
   assign fb_take = fb_valid_i && fb_pend_q;
   assign fb_end = fb_take && (8'(fb_word_i.nbytes) >= fb_left_q);
   assign rd_last = (rd_w_q == nw_last_q);
-  assign fb_arm = out_load && rd_last && !hmac_q && (left_q != '0);
+  assign fb_arm = msg_end && !hmac_q && !direct_q && (left_q != '0);
 
   always_comb begin
     st_d = st_q;
@@ -142,9 +160,11 @@ module hce_cts_chain
       // The pass's first word loads in the take cycle: a one-word message is sent at once.
       // The next pass is offered once the message is sent; its feedback words may still come.
       S_OFFER, S_SEND: begin
-        if (out_load && rd_last) begin
+        if (msg_end) begin
           st_d = (hmac_q || (left_q == '0)) ? S_IDLE : S_OFFER;
-        end else if (pass_take) begin
+        end else if (dpass_take) begin
+          st_d = (left_q == '0) ? S_IDLE : S_OFFER;
+        end else if (msg_take) begin
           st_d = S_SEND;
         end
       end
@@ -159,8 +179,11 @@ module hce_cts_chain
     if (ctrl_cts_kill_i) begin
       st_d = S_IDLE;
     end
+    // A SHA-224/256 CHAIN job offers pass 0 at once: its template streams through.
     if (ctrl_cts_start_i) begin
-      st_d = (ctrl_cts_job_i.op == OP_HMAC) ? S_FB : S_LOAD;
+      st_d = (ctrl_cts_job_i.op == OP_HMAC) ? S_FB :
+          (((ctrl_cts_job_i.op == OP_CHAIN) && alg_is_sha256_family(ctrl_cts_job_i.alg)) ?
+           S_OFFER : S_LOAD);
     end
   end
 
@@ -171,6 +194,7 @@ module hce_cts_chain
       keccak_q <= 1'b0;
       first_q  <= 1'b0;
       left_q   <= '0;
+      direct_q <= 1'b0;
     end else begin
       st_q <= st_d;
       if (ctrl_cts_start_i) begin
@@ -178,13 +202,14 @@ module hce_cts_chain
         keccak_q <= alg_is_keccak(ctrl_cts_job_i.alg);
         first_q  <= 1'b1;
         left_q   <= (ctrl_cts_job_i.op == OP_HMAC) ? 8'd0 : (prm.steps - 8'd1);
+        direct_q <= (ctrl_cts_job_i.op == OP_CHAIN) && alg_is_sha256_family(ctrl_cts_job_i.alg);
       end else begin
         if (pass_take) begin
           first_q <= 1'b0;
         end
         // The count drops when the next pass is offered, so a pass and the message that
         // follows it see the same count.
-        if (fb_arm) begin
+        if ((msg_end && !hmac_q && (left_q != '0)) || (dpass_take && (left_q != '0))) begin
           left_q <= left_q - 8'd1;
         end
       end
@@ -232,14 +257,14 @@ module hce_cts_chain
     if (!rst_ni) begin
       ctr_new_q <= 1'b0;
     end else begin
-      ctr_new_q <= out_load && rd_last;
+      ctr_new_q <= msg_end || dpass_take || ctrl_cts_start_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (ctrl_cts_start_i) begin
       ctr_q <= prm.ctr_start;
-    end else if (out_load && rd_last) begin
+    end else if (msg_end || dpass_take) begin
       ctr_q <= ctr_q + 32'd1;
     end
     if (st_q != S_SEND) begin
@@ -250,7 +275,7 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   // Template load and feedback capture into the buffer
   // -----------------------------------------------------------------------------------------
-  assign seq_cts_ready_o = (st_q == S_LOAD);
+  assign seq_cts_ready_o = (st_q == S_LOAD) || (direct_q && out_load);
   assign fb_ready_o = 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,8 +378,8 @@ module hce_cts_chain
   assign fb_w0 = WIDX_W'(fb_off_q >> 3);
   assign out_fbw = (rd_w_q >= fb_w0);
   assign out_hold = fb_pend_q && !fb_end && (out_fbw || rd_last);
-  assign out_load = ((st_q == S_SEND) || pass_take) && (!out_valid_q || cts_pad_ready_i) &&
-      !out_hold;
+  assign out_load = ((st_q == S_SEND) || msg_take) && (!out_valid_q || cts_pad_ready_i) &&
+      !out_hold && (!direct_q || seq_cts_valid_i);
 
   always_comb begin
     logic [POS_W:0] pos;
@@ -367,6 +392,10 @@ module hce_cts_chain
           rd_word[8*b+:8] = buf_be[w][b] ? buf_d[w][8*b+:8] : buf_q[w][8*b+:8];
         end
       end
+    end
+    // Pass 0 of a SHA-224/256 CHAIN: the template word from the sequencer.
+    if (direct_q) begin
+      rd_word = seq_cts_word_i.data;
     end
     out_d        = '0;
     out_d.nbytes = rd_last ? last_nb_q : 4'd8;
@@ -423,6 +452,8 @@ module hce_cts_chain
   always_comb begin
     cts_ctrl_pass_o          = '0;
     cts_ctrl_pass_o.init     = (keccak_q || first_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    cts_ctrl_pass_o.bb_patch = direct_q && !first_q;
+    cts_ctrl_pass_o.bb_fb    = direct_q && (left_q != '0);
     cts_ctrl_pass_o.last     = (left_q == '0);
     cts_ctrl_pass_o.fb_bytes = fb_len_q;
     cts_ctrl_pass_o.msg_len  = msg_len_q;
@@ -432,5 +463,58 @@ module hce_cts_chain
   // is offered once that word has been taken.
   assign cts_ctrl_pass_valid_o = (st_q == S_OFFER) && !ctr_new_q && !out_valid_q;
   assign cts_ctrl_idle_o = (st_q == S_IDLE) && !out_valid_q;
+
+  // -----------------------------------------------------------------------------------------
+  // Block-buffer patch (direct feedback)
+  // -----------------------------------------------------------------------------------------
+  // The feedback mask and offset are the job's constants. A bb_patch pass's counter windows
+  // load in the cycle the controller takes the pass, from the registered counter bytes of that
+  // pass; they hold until the next take, which the controller makes only after this pass's
+  // block was captured, so after the core applied them at the pass's CORE_INIT. Window c
+  // covers message bytes 4 ctr_word .. 4 ctr_word + 7; the counter starts at its byte
+  // ctr_off mod 4.
+  always_comb begin
+    for (int unsigned p = 0; p < 64; p++) begin
+      fb_be_d[p] = (9'(p) >= {1'b0, prm.fb_off}) && (9'(p) < ({1'b0, prm.fb_off} +
+          {1'b0, prm.fb_len}));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patch_en_q <= 1'b0;
+    end else if (ctrl_cts_start_i || ctrl_cts_kill_i) begin
+      patch_en_q <= 1'b0;
+    end else if (dpass_take) begin
+      patch_en_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [5:0] off;
+    logic [3:0] k;
+    patch_q.en <= 1'b0;  // unused: the enable is patch_en_q
+    if (ctrl_cts_start_i) begin
+      patch_q.fb_be  <= fb_be_d;
+      patch_q.fb_off <= prm.fb_off[5:0];
+    end
+    if (dpass_take) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        off = (c == 0) ? ctr_off0_q[5:0] : ctr_off1_q[5:0];
+        patch_q.ctr_en[c]   <= (c == 0) || ctr1_en_q;
+        patch_q.ctr_word[c] <= off[5:2];
+        for (int unsigned q = 0; q < 8; q++) begin
+          k = 4'(q) - {2'b00, off[1:0]};
+          patch_q.ctr_be[c][q]  <= (4'(q) >= {2'b00, off[1:0]}) && (k < {1'b0, ctr_w_q});
+          patch_q.ctr_win[c][q] <= ctr_be_q[k[1:0]];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    bb_patch_o    = patch_q;
+    bb_patch_o.en = patch_en_q;
+  end
 
 endmodule

@@ -8,7 +8,9 @@
 //            writes H0..H7 or the 25 lanes (and reads block-buffer words, checks the Keccak
 //            lanes' parity) while the core is idle, in the mode of the last command; a SHA-2
 //            restore write with st_wr_mid_i also loads the midstate register M, from which a
-//            CORE_INIT with mid starts H and a..h (chain and tree steps).
+//            CORE_INIT with mid starts H and a..h (chain and tree steps); for a lane whose
+//            bb_patch_i is enabled the same CORE_INIT first patches the lane's block-buffer
+//            half from its H (direct chain feedback, SHA-224/256).
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
 //            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
 //            cycles after its start (window load, pre-add), the chaining update follows.
@@ -32,6 +34,7 @@ module hce_core
     input logic bb_wr_valid_i,  // write one word
     input hce_bb_wr_t bb_wr_i,  // index, half mask, data
     output logic bb_taken_o,  // block captured (pulse)
+    input hce_bb_patch_t [LANES-1:0] bb_patch_i,  // SHA-224/256 patch at CORE_INIT with mid
     // Digest copy to the squeeze unit
     output logic dig_valid_o,  // digest words valid
     input logic dig_ready_i,  // squeeze took the copy
@@ -110,6 +113,7 @@ module hce_core
   logic [H_WORDS-1:0][WORD_W-1:0] hreg_bank_init;
   logic [WORD_W-1:0] st_rd_data_d;
   logic [WORD_W-1:0] st_rd_data_q;
+  logic [LANES-1:0] bbuf_patch_we;
 
   hce_core_ctrl u_ctrl (
       .clk_i        (clk_i),
@@ -162,11 +166,23 @@ module hce_core
       .iv_o      (rom_iv)
   );
 
+  // The patch reads H before the CORE_INIT overwrites it (the chaining update of the lane's
+  // previous block is complete: a CORE_INIT starts only with the update idle).
+  for (genvar l = 0; l < LANES; l++) begin : gen_patch
+    assign bbuf_patch_we[l] = ctrl_init_mid && ctrl_init_half[l] && bb_patch_i[l].en &&
+        alg_is_sha256_family(
+        ctrl_iv_alg
+    );
+  end
+
   hce_core_bbuf u_bbuf (
       .clk_i       (clk_i),
       .wr_valid_i  (bb_wr_valid_i),
       .wr_i        (bb_wr_i),
       .clear_half_i(ctrl_clear),
+      .patch_we_i  (bbuf_patch_we),
+      .patch_i     (bb_patch_i),
+      .h_i         (hreg_h),
       .words_o     (bbuf_words)
   );
 

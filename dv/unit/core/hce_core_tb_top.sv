@@ -132,6 +132,7 @@ module hce_core_tb_top
       .bb_wr_valid_i    (bb_wr_valid_i),
       .bb_wr_i          (bb_wr),
       .bb_taken_o       (bb_taken_o),
+      .bb_patch_i       ('0),
       .dig_valid_o      (dig_valid_o),
       .dig_ready_i      (dig_ready_o),
       .dig_words_o      (core_sqz_dig_words),

@@ -7,7 +7,13 @@ cluster controller, which takes it only after the DIGEST grant); its words from 
 with feedback bytes on must wait for the feedback. Also checks that no pass is offered and no
 message word is valid when none is due, that fb_ready_o is always high, and that
 cts_ctrl_idle_o is low while a job is in flight and high otherwise (high in the cycle after
-the last message word transferred). For the latency test it records, per message word, the
+the last message word transferred). SHA-224/256 CHAIN jobs (direct feedback): only pass 0 has
+message words; every later pass is a bb_patch pass with no word, and in the cycle after its take
+the patch port (hce_bb_patch_t) is applied, as its contract says the core applies it, to an
+image of the block buffer made from pass 0's message: the image must then hold T_i, bytes past
+the template must not change, and the port must hold still until the next take; its enable is
+low for every other job and from the cycle after a kill. For the latency test it records, per
+message word, the
 cycles beyond the earliest it can be on the port: the cycle after the pass take (word 0), the
 cycle after the previous word, and for a word from the first feedback word on (or the last
 word) while feedback was due at the take, the cycle after the last feedback word (HMAC: two
@@ -58,6 +64,14 @@ class CtsCtrlModel:
         self._fb_due_at_take = False
         self._prev_word_cycle = None
         self._out = {}
+        self.img = None  # block-buffer image of a direct job (bytes 0..63)
+        self._patch_at = None  # (cycle, step): the patch port is checked in that cycle
+        self._patch_hold = None  # port value that must hold until the next take
+        self.patches = 0
+        self.direct_gaps = []  # cycles between the takes of consecutive bb_patch passes
+        self._prev_take = None
+        self._en_exp = 0
+        self._en_sched = []
 
     def _w(self, sig, val):
         if self._out.get(id(sig)) != val:
@@ -73,6 +87,11 @@ class CtsCtrlModel:
         self.started_cycle = cycle
         self.fb_active = False
         self._fb_end_cycle = None
+        self.img = None
+        self._patch_at = None
+        self._patch_hold = None
+        self._prev_take = None
+        self._en_sched.append((cycle + 1, 0))
         if job.hmac:
             self._fb_schedule(job.fbs[0])
             self.phase = PH_FB_WAIT
@@ -96,6 +115,9 @@ class CtsCtrlModel:
         self.fb_active = False
         self.job = None
         self.phase = PH_IDLE
+        self._patch_at = None
+        self._patch_hold = None
+        self._en_sched.append((cycle + 1, 0))
 
     def busy(self):
         return self.phase not in (PH_IDLE, PH_DONE) or self.fb_active
@@ -118,6 +140,10 @@ class CtsCtrlModel:
         self.fb_cur = None
         self.fb_active = False
         self._out = {}
+        self._en_exp = 0
+        self._en_sched = []
+        self._patch_at = None
+        self._patch_hold = None
         self._w(self.dut.pass_ready_i, 0)
         self._w(self.dut.pad_ready_i, 0)
         self._w(self.dut.fb_valid_i, 0)
@@ -143,11 +169,67 @@ class CtsCtrlModel:
                 self._w(dut.fb_job_id_i, self.job.job_id if self.job else 0)
         self._w(dut.fb_valid_i, int(self.fb_cur is not None))
 
+    def _patch_port(self):
+        d = self.dut
+        return (int(d.patch_en_o.value), int(d.patch_fb_be_o.value),
+                int(d.patch_fb_off_o.value), int(d.patch_ctr_en_o.value),
+                int(d.patch_ctr_word_o.value), int(d.patch_ctr_be_o.value),
+                int(d.patch_ctr_win_o.value))
+
+    def _apply_patch(self, cycle, step, label):
+        """The patch as the core applies it (hce_bb_patch_t): digest bytes where fb_be is set,
+        then counter window 0, then window 1."""
+        err = self.loop.error
+        job = self.job
+        port = self._patch_port()
+        en, fb_be, fb_off, ctr_en, ctr_word, ctr_be, ctr_win = port
+        what = f"{label} pass {step}: patch"
+        if not en:
+            err(f"{what}: en low in the cycle after the take")
+        dig = job.outs[step - 1]
+        img = bytearray(self.img)
+        for p in range(64):
+            if fb_be >> p & 1:
+                j = p - fb_off
+                img[p] = dig[j] if 0 <= j < len(dig) else 0x5A
+        for c in range(2):
+            if not ctr_en >> c & 1:
+                continue
+            w = ctr_word >> (4 * c) & 0xF
+            for q in range(8):
+                if ctr_be >> (8 * c + q) & 1:
+                    p = 4 * w + q
+                    if p < 64:
+                        img[p] = ctr_win >> (64 * c + 8 * q) & 0xFF
+                    else:
+                        err(f"{what}: counter window {c} byte {q} past the block")
+        tl = len(job.tmpl)
+        if bytes(img[:tl]) != job.msgs[step]:
+            err(f"{what}: image {bytes(img[:tl]).hex()}, expected {job.msgs[step].hex()}")
+        if img[tl:] != self.img[tl:]:
+            err(f"{what}: bytes past the template changed")
+        self.img = img
+        self._patch_hold = port
+        self.patches += 1
+
     def sample(self, cycle):
         dut = self.dut
         err = self.loop.error
         job = self.job
         label = job.describe() if job else "no job"
+        if cycle != self.kill_cycle:
+            pen = int(dut.patch_en_o.value)
+            if self._patch_at is not None and self._patch_at[0] == cycle:
+                self._apply_patch(cycle, self._patch_at[1], label)
+                self._patch_at = None
+            elif self._patch_hold is not None:
+                if self._patch_port() != self._patch_hold:
+                    err(f"{label}: patch port changed before the next bb_patch take")
+            while self._en_sched and self._en_sched[0][0] <= cycle:
+                self._en_exp = self._en_sched.pop(0)[1]
+            if self._en_exp is not None and pen != self._en_exp:
+                err(f"{label}: patch en {pen}, expected {self._en_exp} (high from the cycle "
+                    "after a bb_patch take until the cycle after a kill or the next start)")
         pass_valid = int(dut.pass_valid_o.value)
         pad_valid = int(dut.pad_valid_o.value)
         idle = int(dut.idle_o.value)
@@ -180,10 +262,26 @@ class CtsCtrlModel:
             exp = job.expected_pass(self.step)
             got = {"init": int(dut.pass_init_o.value), "last": int(dut.pass_last_o.value),
                    "fb_bytes": int(dut.pass_fb_bytes_o.value),
-                   "msg_len": int(dut.pass_msg_len_o.value)}
+                   "msg_len": int(dut.pass_msg_len_o.value),
+                   "bb_patch": int(dut.pass_bb_patch_o.value),
+                   "bb_fb": int(dut.pass_bb_fb_o.value)}
             if got != exp:
                 err(f"{label} pass {self.step}: descriptor {got}, expected {exp}")
             self.passes += 1
+            if job.direct and self.step > 0:
+                # No message: the core patches the block in the pass's CORE_INIT.
+                if self._prev_take is not None:
+                    self.direct_gaps.append(cycle - self._prev_take)
+                self._prev_take = cycle
+                self._patch_hold = None
+                self._patch_at = (cycle + 1, self.step)
+                self._en_sched.append((cycle + 1, 1))
+                if self.step == job.steps - 1:
+                    self.phase = PH_DONE
+                    self.jobs_done += 1
+                else:
+                    self.step += 1
+                return
             self._take_cycle = cycle
             # Feedback that ended in this cycle still holds the pass's feedback words.
             self._fb_due_at_take = self.fb_active or self._fb_end_cycle == cycle
@@ -240,6 +338,11 @@ class CtsCtrlModel:
             if job.hmac or self.step == job.steps - 1:
                 self.phase = PH_DONE
                 self.jobs_done += 1
+            elif job.direct:
+                # The padding unit's block image of step 0 (bytes past the template: padding).
+                self.img = bytearray(self.msg) + bytearray([0xA5] * (64 - len(self.msg)))
+                self.step += 1
+                self.phase = PH_PASS
             else:
                 self._fb_schedule(job.fbs[self.step])
                 self.step += 1

@@ -2,7 +2,7 @@
 message streams and feedback words, from chain_model (the contract)."""
 
 import hce_hash_model as model
-from chain_model import CTR_UNUSED, chain_messages, pack_params
+from chain_model import CTR_UNUSED, chain_messages, pack_params, step_output
 from hce_codes import ALG_CODE, OP_CHAIN, OP_HMAC
 
 PASS_INIT_RESTORE = 1
@@ -38,6 +38,13 @@ class CtsJob:
             self.p = dict(params)
             self.steps = self.p["steps"]
             self.msgs, self.fbs = chain_messages(alg, prefix, tmpl, self.p, self.digest_bytes)
+            self.outs = [step_output(alg, prefix, m, self.digest_bytes) for m in self.msgs]
+
+    @property
+    def direct(self):
+        """SHA-224/256 CHAIN (contract: direct feedback): only pass 0 has a message; passes
+        1.. are bb_patch passes whose block the core patches from the previous digest."""
+        return self.op == OP_CHAIN and self.alg in ("sha224", "sha256")
 
     @property
     def hmac(self):
@@ -58,7 +65,8 @@ class CtsJob:
     def expected_pass(self, i):
         init = PASS_INIT_RESTORE if (i == 0 or self.keccak) else PASS_INIT_MID
         return {"init": init, "last": int(i == self.steps - 1), "fb_bytes": self.p["fb_len"],
-                "msg_len": len(self.tmpl)}
+                "msg_len": len(self.tmpl), "bb_patch": int(self.direct and i > 0),
+                "bb_fb": int(self.direct and i < self.steps - 1)}
 
     def template_words(self):
         out = []

@@ -35,6 +35,8 @@ module hce_cts_chain_tb_top
     output logic                pass_last_o,
     output logic [         7:0] pass_fb_bytes_o,
     output logic [        15:0] pass_msg_len_o,
+    output logic                pass_bb_patch_o,
+    output logic                pass_bb_fb_o,
     // Message words
     output logic                pad_valid_o,
     input  logic                pad_ready_i,
@@ -47,6 +49,14 @@ module hce_cts_chain_tb_top
     input  logic [  WORD_W-1:0] fb_data_i,
     input  logic [         3:0] fb_nbytes_i,
     input  logic [JOB_ID_W-1:0] fb_job_id_i,
+    // Block-buffer patch
+    output logic                patch_en_o,
+    output logic [        63:0] patch_fb_be_o,
+    output logic [         5:0] patch_fb_off_o,
+    output logic [         1:0] patch_ctr_en_o,
+    output logic [         7:0] patch_ctr_word_o,
+    output logic [        15:0] patch_ctr_be_o,
+    output logic [       127:0] patch_ctr_win_o,
     // Status
     output logic                idle_o
 );
@@ -56,6 +66,7 @@ module hce_cts_chain_tb_top
   hce_cts_pass_t  pass;
   hce_byte_word_t pad_word;
   hce_out_word_t  fb_word;
+  hce_bb_patch_t  patch;
 
   always_comb begin
     job              = '0;
@@ -86,13 +97,22 @@ module hce_cts_chain_tb_top
     fb_word.status    = ST_OK;
   end
 
-  assign pass_init_o     = pass.init;
-  assign pass_last_o     = pass.last;
-  assign pass_fb_bytes_o = pass.fb_bytes;
-  assign pass_msg_len_o  = pass.msg_len;
-  assign pad_data_o      = pad_word.data;
-  assign pad_nbytes_o    = pad_word.nbytes;
-  assign pad_last_o      = pad_word.last;
+  assign pass_init_o      = pass.init;
+  assign pass_last_o      = pass.last;
+  assign pass_fb_bytes_o  = pass.fb_bytes;
+  assign pass_msg_len_o   = pass.msg_len;
+  assign pass_bb_patch_o  = pass.bb_patch;
+  assign pass_bb_fb_o     = pass.bb_fb;
+  assign patch_en_o       = patch.en;
+  assign patch_fb_be_o    = patch.fb_be;
+  assign patch_fb_off_o   = patch.fb_off;
+  assign patch_ctr_en_o   = patch.ctr_en;
+  assign patch_ctr_word_o = patch.ctr_word;
+  assign patch_ctr_be_o   = patch.ctr_be;
+  assign patch_ctr_win_o  = patch.ctr_win;
+  assign pad_data_o       = pad_word.data;
+  assign pad_nbytes_o     = pad_word.nbytes;
+  assign pad_last_o       = pad_word.last;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the unit stays in reset until rst_ni was seen low.
@@ -125,6 +145,7 @@ module hce_cts_chain_tb_top
       .fb_valid_i           (fb_valid_i),
       .fb_ready_o           (fb_ready_o),
       .fb_word_i            (fb_word),
+      .bb_patch_o           (patch),
       .cts_ctrl_idle_o      (idle_o)
   );
 

@@ -4,8 +4,10 @@ word per cycle; the next pass is offered while the previous pass's feedback is s
 words before the first feedback word go at once, and that word (or the last word) is offered
 in the cycle after the last feedback word. Every word is checked to come in the earliest cycle
 these rules allow, and both the overlap (words sent while feedback is due) and the hold are
-checked to occur. SHA-256 chains (the chains target of the requirements, one with the feedback
-from word 3 on) and SHA-512, SHAKE256."""
+checked to occur (SHA-512 and SHAKE256, one SHA-512 chain with the feedback from word 3 on).
+SHA-256 chains (the chains target of the requirements) take the direct feedback: pass 0's words
+come as above, and every later pass, which has no message, is offered two cycles after the
+previous pass's take (the counter step), so a pass can be taken every second cycle."""
 
 import cocotb
 
@@ -26,10 +28,12 @@ async def test_cts_chain_latency(dut):
                                  random_params(rng, alg, tl, steps=15)))
     # Feedback from word 3 on (the hash-based-signature layout: a prefix before the chain
     # value) 12 cycles after the message: words 0..2 of the next pass go while it is due.
-    env.ctrl.fb_latency = (12, 12)
-    tl = max_template("sha256")
-    await env.run_job(CtsJob(len(algs), "sha256", rng.randbytes(tl),
-                             random_params(rng, "sha256", tl, steps=15, fb_off=24, fb_len=16)))
+    if env.tmpl_words >= 21:
+        env.ctrl.fb_latency = (12, 12)
+        tl = max_template("sha512")
+        await env.run_job(CtsJob(len(algs), "sha512", rng.randbytes(tl),
+                                 random_params(rng, "sha512", tl, steps=15, fb_off=24,
+                                               fb_len=16)))
     await env.wait_quiet()
     c = env.ctrl
     slack = sorted(set(c.lat_slack))
@@ -38,7 +42,11 @@ async def test_cts_chain_latency(dut):
                  c.held_words, c.early_words)
     if slack != [0]:
         env.loop.error(f"message words later than the earliest cycle: {slack}")
-    if c.held_words == 0 or c.early_words == 0:
+    gaps = sorted(set(c.direct_gaps))
+    env.log.info("direct passes: %d patches, take-to-take gaps %s", c.patches, gaps)
+    if gaps != [2]:
+        env.loop.error(f"bb_patch passes not taken every second cycle: gaps {gaps}")
+    if env.tmpl_words >= 21 and (c.held_words == 0 or c.early_words == 0):
         env.loop.error(f"held {c.held_words} and early {c.early_words} words: the overlap "
                        "was not exercised")
     env.finish()

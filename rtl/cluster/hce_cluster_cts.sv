@@ -1,0 +1,201 @@
+// hce_cluster_cts: chain and tree sequencers of one core cluster and their lane channels.
+// Function : a chain sequencer per lane (CHAIN, HMAC outer message; lane 1 runs SHA-224/256
+//            only, whose templates stream through: its buffer holds the HMAC inner digest) and the tree sequencer on lane 0; each lane's controller
+//            channels (pass descriptors, done, error, idle), template and feedback words and
+//            padding message go to the one of its job (ctrl_cts_tree_i; a start by the
+//            accepted job's op), and the chain sequencers' block-buffer patch ports to the
+//            core.
+// Latency  : none added (selects only); see hce_cts_chain and hce_cts_tree.
+// Handshake: valid/ready as in the units; a lane's unselected unit sees no valid and no ready.
+module hce_cluster_cts
+  import hce_pkg::*;
+  import hce_cluster_pkg::*;
+#(
+    parameter int unsigned CORE_ID       = 0,
+    parameter int unsigned STACK_ENTRIES = 64
+) (
+    input  logic                              clk_i,                  // eclk
+    input  logic                              rst_ni,                 // eclk reset, low
+    // Controller
+    input  logic            [LANES-1:0]       ctrl_cts_start_i,       // job accepted
+    input  hce_cts_job_t                      ctrl_cts_job_i,         // ... its fields
+    input  logic            [LANES-1:0]       ctrl_cts_kill_i,        // lane's job ended
+    input  logic            [LANES-1:0]       ctrl_cts_tree_i,        // lane runs TREE
+    output logic            [LANES-1:0]       cts_ctrl_pass_valid_o,  // pass offered
+    input  logic            [LANES-1:0]       ctrl_cts_pass_ready_i,  // pass taken
+    output hce_cts_pass_t   [LANES-1:0]       cts_ctrl_pass_o,        // pass
+    output logic            [LANES-1:0]       cts_ctrl_done_o,        // one-leaf root sent
+    output logic            [LANES-1:0]       cts_ctrl_err_o,         // sequencer error
+    output hce_status_e     [LANES-1:0]       cts_ctrl_err_status_o,  // ... status
+    output logic            [LANES-1:0][15:0] cts_ctrl_err_detail_o,  // ... detail
+    output logic            [LANES-1:0]       cts_ctrl_idle_o,        // nothing in flight
+    // Sequencer: template and leaf words, tree read commands, padding message words
+    input  logic            [LANES-1:0]       seq_cts_valid_i,        // word offered
+    output logic            [LANES-1:0]       seq_cts_ready_o,        // word taken
+    input  hce_byte_word_t  [LANES-1:0]       seq_cts_word_i,         // word
+    output logic            [LANES-1:0]       cts_seq_cmd_valid_o,    // read offered
+    input  logic            [LANES-1:0]       cts_seq_cmd_ready_i,    // read taken
+    output hce_cts_rd_t     [LANES-1:0]       cts_seq_cmd_o,          // read
+    // Pass messages to the padding unit's message select
+    output logic            [LANES-1:0]       cts_pad_valid_o,        // word offered
+    input  logic            [LANES-1:0]       cts_pad_ready_i,        // word taken
+    output hce_byte_word_t  [LANES-1:0]       cts_pad_word_o,         // word
+    // Squeeze feedback words (routed per lane by the output mux)
+    input  logic            [LANES-1:0]       fb_cts_valid_i,         // word offered
+    output logic            [LANES-1:0]       cts_fb_ready_o,         // word taken
+    input  hce_out_word_t                     fb_word_i,              // word
+    // Tree sequencer output words (spill bursts, one-leaf root) to the output mux
+    output logic                              cts_out_valid_o,        // word offered
+    input  logic                              cts_out_ready_i,        // word taken
+    output hce_out_word_t                     cts_out_o,              // word
+    // Block-buffer patches of the chain sequencers to the core
+    output hce_bb_patch_t   [LANES-1:0]       cts_core_patch_o,       // per lane
+    // Tree configuration and node-stack RAS points
+    input  logic            [      7:0]       tree_limit_i,           // node-stack limit
+    input  hce_ecc_inj_t                      stack_inj_i,            // injection
+    output logic                              stack_inj_fired_o,      // ... applied
+    output hce_ecc_evt_t                      stack_evt_o,            // ECC event
+    input  hce_scrub_ctrl_t                   stack_scrub_i,          // scrub control
+    output logic                              stack_scrub_valid_o,    // scrub: uncorr.
+    output logic            [     15:0]       stack_scrub_addr_o      // ... word address
+);
+
+  logic           [LANES-1:0] tree_sel;
+  logic           [LANES-1:0] ch_start;
+  logic           [LANES-1:0] ch_kill;
+  logic           [LANES-1:0] ch_seq_valid;
+  logic           [LANES-1:0] ch_seq_ready;
+  logic           [LANES-1:0] ch_pass_valid;
+  logic           [LANES-1:0] ch_pass_ready;
+  hce_cts_pass_t  [LANES-1:0] ch_pass;
+  logic           [LANES-1:0] ch_pad_valid;
+  logic           [LANES-1:0] ch_pad_ready;
+  hce_byte_word_t [LANES-1:0] ch_pad_word;
+  logic           [LANES-1:0] ch_fb_valid;
+  logic           [LANES-1:0] ch_fb_ready;
+  logic           [LANES-1:0] ch_idle;
+  logic                       tr_start;
+  logic                       tr_kill;
+  logic                       tr_seq_valid;
+  logic                       tr_seq_ready;
+  logic                       tr_pass_valid;
+  logic                       tr_pass_ready;
+  hce_cts_pass_t              tr_pass;
+  logic                       tr_done;
+  logic                       tr_err;
+  hce_status_e                tr_err_status;
+  logic           [     15:0] tr_err_detail;
+  logic                       tr_idle;
+  logic                       tr_pad_valid;
+  logic                       tr_pad_ready;
+  hce_byte_word_t             tr_pad_word;
+  logic                       tr_fb_valid;
+  logic                       tr_fb_ready;
+
+  assign tree_sel = ctrl_cts_tree_i & LANES'(1);
+
+  for (genvar l = 0; l < LANES; l++) begin : gen_chain
+    assign ch_start[l]      = ctrl_cts_start_i[l] && (ctrl_cts_job_i.op != OP_TREE);
+    assign ch_kill[l]       = ctrl_cts_kill_i[l] && !tree_sel[l];
+    assign ch_seq_valid[l]  = seq_cts_valid_i[l] && !tree_sel[l];
+    assign ch_pass_ready[l] = ctrl_cts_pass_ready_i[l] && !tree_sel[l];
+    assign ch_pad_ready[l]  = cts_pad_ready_i[l] && !tree_sel[l];
+    assign ch_fb_valid[l]   = fb_cts_valid_i[l] && !tree_sel[l];
+
+    hce_cts_chain #(
+        .TMPL_WORDS((l == 0) ? BLK_WORDS : 4)
+    ) u_cts_chain (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .ctrl_cts_start_i     (ch_start[l]),
+        .ctrl_cts_job_i       (ctrl_cts_job_i),
+        .ctrl_cts_kill_i      (ch_kill[l]),
+        .seq_cts_valid_i      (ch_seq_valid[l]),
+        .seq_cts_ready_o      (ch_seq_ready[l]),
+        .seq_cts_word_i       (seq_cts_word_i[l]),
+        .cts_ctrl_pass_valid_o(ch_pass_valid[l]),
+        .ctrl_cts_pass_ready_i(ch_pass_ready[l]),
+        .cts_ctrl_pass_o      (ch_pass[l]),
+        .cts_pad_valid_o      (ch_pad_valid[l]),
+        .cts_pad_ready_i      (ch_pad_ready[l]),
+        .cts_pad_word_o       (ch_pad_word[l]),
+        .fb_valid_i           (ch_fb_valid[l]),
+        .fb_ready_o           (ch_fb_ready[l]),
+        .fb_word_i            (fb_word_i),
+        .bb_patch_o           (cts_core_patch_o[l]),
+        .cts_ctrl_idle_o      (ch_idle[l])
+    );
+  end
+
+  assign tr_start      = ctrl_cts_start_i[0] && (ctrl_cts_job_i.op == OP_TREE);
+  assign tr_kill       = ctrl_cts_kill_i[0] && tree_sel[0];
+  assign tr_seq_valid  = seq_cts_valid_i[0] && tree_sel[0];
+  assign tr_pass_ready = ctrl_cts_pass_ready_i[0] && tree_sel[0];
+  assign tr_pad_ready  = cts_pad_ready_i[0] && tree_sel[0];
+  assign tr_fb_valid   = fb_cts_valid_i[0] && tree_sel[0];
+
+  hce_cts_tree #(
+      .CORE_ID      (CORE_ID),
+      .STACK_ENTRIES(STACK_ENTRIES)
+  ) u_cts_tree (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .ctrl_cts_start_i     (tr_start),
+      .ctrl_cts_job_i       (ctrl_cts_job_i),
+      .ctrl_cts_kill_i      (tr_kill),
+      .tree_limit_i         (tree_limit_i),
+      .cts_ctrl_pass_valid_o(tr_pass_valid),
+      .ctrl_cts_pass_ready_i(tr_pass_ready),
+      .cts_ctrl_pass_o      (tr_pass),
+      .cts_ctrl_done_o      (tr_done),
+      .cts_ctrl_err_o       (tr_err),
+      .cts_ctrl_err_status_o(tr_err_status),
+      .cts_ctrl_err_detail_o(tr_err_detail),
+      .cts_ctrl_idle_o      (tr_idle),
+      .seq_cts_valid_i      (tr_seq_valid),
+      .seq_cts_ready_o      (tr_seq_ready),
+      .seq_cts_word_i       (seq_cts_word_i[0]),
+      .cts_seq_cmd_valid_o  (cts_seq_cmd_valid_o[0]),
+      .cts_seq_cmd_ready_i  (cts_seq_cmd_ready_i[0]),
+      .cts_seq_cmd_o        (cts_seq_cmd_o[0]),
+      .cts_pad_valid_o      (tr_pad_valid),
+      .cts_pad_ready_i      (tr_pad_ready),
+      .cts_pad_word_o       (tr_pad_word),
+      .fb_valid_i           (tr_fb_valid),
+      .fb_ready_o           (tr_fb_ready),
+      .fb_word_i            (fb_word_i),
+      .cts_out_valid_o      (cts_out_valid_o),
+      .cts_out_ready_i      (cts_out_ready_i),
+      .cts_out_o            (cts_out_o),
+      .stack_inj_i          (stack_inj_i),
+      .stack_inj_fired_o    (stack_inj_fired_o),
+      .stack_evt_o          (stack_evt_o),
+      .stack_scrub_i        (stack_scrub_i),
+      .stack_scrub_valid_o  (stack_scrub_valid_o),
+      .stack_scrub_addr_o   (stack_scrub_addr_o)
+  );
+
+  // Lane 1 has no tree sequencer: it issues no read command of its own.
+  for (genvar l = 1; l < LANES; l++) begin : gen_no_tree
+    logic unused_cmd_ready;
+    assign unused_cmd_ready       = cts_seq_cmd_ready_i[l];
+    assign cts_seq_cmd_valid_o[l] = 1'b0;
+    assign cts_seq_cmd_o[l]       = '0;
+  end
+
+  // The lane's channels from the sequencer of its job.
+  for (genvar l = 0; l < LANES; l++) begin : gen_cts_mux
+    assign cts_ctrl_pass_valid_o[l] = tree_sel[l] ? tr_pass_valid : ch_pass_valid[l];
+    assign cts_ctrl_pass_o[l]       = tree_sel[l] ? tr_pass : ch_pass[l];
+    assign cts_ctrl_done_o[l]       = tree_sel[l] && tr_done;
+    assign cts_ctrl_err_o[l]        = tree_sel[l] && tr_err;
+    assign cts_ctrl_err_status_o[l] = tr_err_status;
+    assign cts_ctrl_err_detail_o[l] = tr_err_detail;
+    assign cts_ctrl_idle_o[l]       = tree_sel[l] ? tr_idle : ch_idle[l];
+    assign cts_pad_valid_o[l]       = tree_sel[l] ? tr_pad_valid : ch_pad_valid[l];
+    assign cts_pad_word_o[l]        = tree_sel[l] ? tr_pad_word : ch_pad_word[l];
+    assign cts_fb_ready_o[l]        = tree_sel[l] ? tr_fb_ready : ch_fb_ready[l];
+    assign seq_cts_ready_o[l]       = tree_sel[l] ? tr_seq_ready : ch_seq_ready[l];
+  end
+
+endmodule
