@@ -182,8 +182,8 @@ module hce_cts_chain
     // A SHA-224/256 CHAIN job offers pass 0 at once: its template streams through.
     if (ctrl_cts_start_i) begin
       st_d = (ctrl_cts_job_i.op == OP_HMAC) ? S_FB :
-          (((ctrl_cts_job_i.op == OP_CHAIN) && alg_is_sha256_family(ctrl_cts_job_i.alg)) ?
-           S_OFFER : S_LOAD);
+          (((ctrl_cts_job_i.op == OP_CHAIN) && alg_is_sha256_family(ctrl_cts_job_i.alg)) ? S_OFFER :
+          S_LOAD);
     end
   end
 
