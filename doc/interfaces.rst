@@ -1132,7 +1132,12 @@ the template (aux_addr, aux_len0, ``to_cts``; src_len 0); the cts starts. Each p
 ``cts_ctrl_pass_o``: CORE_INIT (``mid`` for PASS_INIT_MID), the restore for PASS_INIT_RESTORE
 (``hce_ctx_lane_req_t.mid`` = 1, op OP_HASH), padding start (``rebase`` for PASS_INIT_MID,
 message from the cts, src_empty 0), blocks, then one DIGEST: ``fb`` with fb_bytes for a
-non-final pass, the job's output for the last. SHA-2 passes after the first use PASS_INIT_MID;
+non-final pass, the job's output for the last. A SHA-224/256 CHAIN job feeds back inside the
+core instead (``hce_cts_pass_t.bb_patch`` / ``bb_fb``): only pass 0 has a message and a padding
+start, no pass before the last has a DIGEST, and the CORE_INIT (``mid``) of every later pass
+patches the lane's block-buffer half from its H and the chain sequencer's ``hce_bb_patch_t``
+(feedback bytes, counter), then one CORE_BLOCK runs (see the chain sequencer and core pages).
+SHA-2 passes after the first use PASS_INIT_MID;
 Keccak passes use PASS_INIT_RESTORE every time (the Keccak midstate is not kept on chip: 25
 words and the count are read again from the context store per pass). A pass's CORE_CLEAR is
 not sent between passes (the next CORE_INIT overwrites the lanes); the job's last pass clears.

@@ -18,7 +18,11 @@ Files
      - Function
    * - ``hce_cluster``
      - top level: instances, the padding unit's message select (sequencer or chain and tree
-       sequencer per lane), the chain/tree channel select per lane
+       sequencer per lane), the block-ready select of ``bb_patch`` passes, and the squeeze
+       unit's output into ``hce_cluster_out`` (``sqz_out_*``)
+   * - ``hce_cluster_cts``
+     - the chain sequencers (one per lane) and the tree sequencer, the chain/tree channel
+       select per lane, the chain sequencers' block-buffer patch ports to the core
    * - ``hce_cluster_out``
      - output mux and register: squeeze, tree sequencer and the two STATUS registers; feedback
        words to the lanes' chain and tree sequencers; drop of a killed job's squeeze words
@@ -47,8 +51,9 @@ Files
    * - ``hce_cluster_status``
      - per-lane STATUS registers, the parity-retry rule and the parity event
    * - ``hce_cluster_issue``
-     - core-command register and grant (lane commands, lockstep CORE_BLOCK, the join wait of
-       CHAIN/TREE passes), squeeze command register and order, block-order record, clear
+     - core-command register and grant (lane commands, paired CORE_INITs with ``mid``,
+       lockstep CORE_BLOCK, the join rule of CHAIN/TREE passes), squeeze command register and
+       order, block-order record, clear
        bookkeeping and the padding holds
    * - ``hce_cts_chain``, ``hce_cts_tree``
      - chain sequencer of a lane and tree sequencer of lane 0 (see their pages)
@@ -197,7 +202,10 @@ lane control runs them in order (states START / PASS, ABSORB, OUTPUT):
        ``cts_ctrl_pass_o``: INIT (``mid`` for PASS_INIT_MID), the midstate restore for
        PASS_INIT_RESTORE (``hce_ctx_lane_req_t.mid``, op OP_HASH), padding start (``rebase``
        for PASS_INIT_MID, message from the chain or tree sequencer), blocks, one DIGEST: ``fb``
-       with ``fb_bytes`` before the last pass, the job's output chunks in the last. No CORE_CLEAR
+       with ``fb_bytes`` before the last pass, the job's output chunks in the last. A
+       SHA-224/256 CHAIN: pass 0 as above without its DIGEST (``bb_fb``); every later pass
+       (``bb_patch``) is INIT with ``mid`` (the core patches the block buffer from H) and one
+       CORE_BLOCK, no padding start and no DIGEST before the last pass. No CORE_CLEAR
        between passes; the job clears after its last pass. A one-leaf TREE takes no pass: the
        tree sequencer sends the root (``cts_ctrl_done_o``) and the job ends without a core
        command
@@ -350,28 +358,40 @@ A record of the lane masks of issued blocks (one entry per lane at most) turns e
 Measured in simulation with the core (4 KiB messages, no stalls): two SHA-256 jobs of equal
 length stay in lockstep for every block, 68 eclk per block pair.
 
-Join wait. A lane that runs CHAIN/TREE passes is in the lockstep set also between two passes and
-before the HMAC outer pass (``lane_joining``): its next block comes once its feedback, the chain
-sequencer's message and its padding are through, a few cycles after the other lane's. A ready
-block of a CHAIN/TREE lane waits for the other lane (absorbing with its block not yet ready, or
-joining) for at most JOIN_WAIT = 128 idle-core cycles (more than a SHA-256 block and its
-feedback, so two chains that drifted apart realign at the next step); a HASH job's block never
-waits. ``make -C dv/unit/cluster`` (``test_cluster_chain``) measures two SHA-256 chains of 15
-steps on one core: every CORE_BLOCK carries both lanes, 92.9 eclk per paired step at
-AXI_DATA_W=128 and 98.7 at 64 (block 70; digest copy, feedback of both lanes through the squeeze
-unit, the chain sequencers' messages from the first feedback word on and the padding of both
-lanes' 16 schedule-word pairs the rest; the pass start, CORE_INIT and the message words
-before the feedback overlap the feedback). The two perf chains' template length, counter and
-feedback offsets are drawn from the bench's random stream after the earlier tests, so they, and
-the figure, move whenever an RTL change moves a cycle; the top-level test_chain_perf has a fixed
-workload. The architecture budget is 72 eclk per paired step; it is missed (see Not in this
-build).
+Join rule. A lane that runs CHAIN/TREE passes is in the lockstep set also between two passes
+and before the HMAC outer pass (``lane_joining``): its next block comes once its pass has
+started (and, for passes with a message, its feedback, the chain sequencer's message and its
+padding are through). The rule is on lane state, with no time-out: when every ready lane runs
+CHAIN/TREE passes (``lane_waits``), its block waits, with the core idle, while the partner lane
+runs a CHAIN/TREE pass whose block is still to come (joining between passes, or absorbing its
+pass with the block not yet ready). A lane of a HASH or HMAC job never holds a block, and a
+HASH job's block never waits: a CHAIN lane never idles for a HASH lane. Every such wait ends,
+since the partner's pass needs nothing from the waiting lane (its restore needs the core
+idle, its padding, pass descriptor and feedback need nothing of the core). A TREE pass pairs
+under the same rule (``lane_waits`` is set for CHAIN and TREE jobs alike); the tree sequencer's
+pairing keeps the issue unit's ports as they are.
+
+Paired CORE_INIT. Two SHA-224/256 CORE_INITs with ``mid``, one per lane, requested in the same
+cycle go as one command with lane mask 2'b11 (each half loads its own M and applies its own
+block-buffer patch), so a paired chain step spends one cycle on its CORE_INITs.
 
 Chain step budget. A SHA-224/256 CHAIN step after the first is CORE_INIT (``mid``, with the
 core's block-buffer patch from H, see :doc:`cts_chain`) and one CORE_BLOCK: no padding start,
-no DIGEST. Per paired step: 66 (load, pre-add, 64 rounds) + 4 (chaining update) + 2 (the two
-lanes' CORE_INITs) = 72 eclk, against the 83 eclk that the top-level target (16 chains of 15
-steps in 2,500 eclk on 8 lanes) allows.
+no DIGEST. The lane takes the step's pass (a ``bb_patch`` pass) without a padding start once
+its previous block was captured; the CORE_INIT is queued behind the running block, the block is
+ready once the CORE_INIT is granted (``lane_bb_patch``), and a ``bb_fb`` pass goes from its
+block grant straight to the next pass. Per paired step: 66 (load, pre-add, 64 rounds) + 4
+(chaining update) + 1 (the two lanes' CORE_INITs as one command; 2 when they are requested in
+different cycles) = 71 eclk, against the 83 eclk that the top-level target (16 chains of 15
+steps in 2,500 eclk on 8 lanes) allows. The budget was set at 72 (two CORE_INITs) before the
+RTL; the paired CORE_INIT took one cycle off.
+
+``make -C dv/unit/cluster`` (``test_cluster_chain``) measures two SHA-256 chains of 15 steps on
+one core, from the accept to the last STATUS word divided by 15 (so the first step's template
+read, midstate restore and padding and the last step's output are in it): see Verification for
+the figure. The two perf chains' template length, counter and feedback offsets are drawn from
+the bench's random stream after the earlier tests, so they, and the figure, move whenever an
+RTL change moves a cycle; the top-level test_chain_perf has a fixed workload.
 
 Kills: abort, poison, parity
 ----------------------------
@@ -611,6 +631,6 @@ test_chain_perf at Datacenter-RoT is listed in ``dv/known_failures.txt`` (the mi
 Not in this build
 -----------------
 
-* The lockstep figure misses the architecture budget: 92.9 eclk per paired SHA-256 CHAIN step
-  against 72 (``make -C dv/unit/cluster``, ``test_cluster_chain``); the top-level target (16
-  chains of 15 steps in 2,500 eclk) is not met with it.
+* The direct feedback path serves SHA-224/256 CHAIN jobs only; SHA-384/512 and Keccak CHAIN
+  steps still feed back through the squeeze unit, the chain sequencer's buffer and the padding
+  unit (INFO figures of ``test_chain_perf_var``).

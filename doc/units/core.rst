@@ -28,7 +28,8 @@ Files
      - SHA-2 chaining value H0..H7, the midstate register M0..M7 and the two
        chaining-update adders
    * - ``hce_core_bbuf``
-     - 21 x 64-bit block buffer written by the padding unit
+     - 21 x 64-bit block buffer written by the padding unit, and the SHA-224/256 chain
+       patch from H at a CORE_INIT with mid (see Midstate)
    * - ``hce_sha2_round``
      - one SHA-2 round (carry-save trees, one carry-propagate adder per path)
    * - ``hce_sha2_sched``
@@ -65,6 +66,10 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``bb_taken_o``
      - pulse in the cycle a CORE_BLOCK captures the buffer; a write in that cycle already
        belongs to the next block.
+   * - ``bb_patch_i``
+     - per lane, ``hce_bb_patch_t`` from the lane's chain sequencer: the block-buffer patch
+       applied at the lane's next SHA-2 CORE_INIT with ``mid`` while ``en`` is set (see
+       Midstate)
    * - ``dig_valid_o``, ``dig_ready_i``, ``dig_words_o``
      - CORE_DIGEST copy: SHA-2 H0..H7 in words 0..7 (words 8..20 zero), Keccak lanes 0..20.
        Held stable until ``dig_ready_i``.
@@ -256,6 +261,22 @@ of M and the table, on the same path as the table (registered pre-add and bank i
 it). So the first pass of a chain restores the midstate once and every later pass starts from
 M with CORE_INIT alone; a Keccak midstate is not kept (25 words; the cluster restores it from
 the context store for every pass).
+
+Block-buffer patch (direct chain feedback, SHA-224/256). ``bb_patch_i`` (``hce_bb_patch_t``, one
+per lane, registered in the lane's chain sequencer) names, for a SHA-224/256 CHAIN job after its
+first step, the message bytes that take a digest byte (``fb_be``, ``fb_off``) and two counter
+windows (schedule word, byte enables and bytes). In the start cycle of a SHA-2 CORE_INIT with
+``mid``, for each half in its lane mask whose ``bb_patch_i`` has ``en`` set (and a SHA-224/256
+algorithm), ``hce_core_bbuf`` writes into that half of W0..W15: message byte p takes digest
+byte p - fb_off of the half's H0..H7 (big-endian) where ``fb_be[p]`` is set, then the counter
+windows' bytes (window 1 last), every other byte keeps its value. H is the previous block's
+chaining value: a CORE_INIT starts only with the chaining update idle, and the patch reads H in
+the cycle the CORE_INIT overwrites it from M. So the block buffer, which nothing else writes in
+that half while the job runs (the padding unit is idle for the lane), holds the next step's
+block with its padding, and the next CORE_BLOCK loads it one cycle later. The patch is one stage
+from flops (H, the patch register) into the buffer's byte-enabled flops: a 512-bit byte shift of
+the 256-bit digest by fb_off (six 2:1 mux levels), the counter compares and a byte select per
+buffer byte. The buffer's flops take a byte enable (previously one enable per 32-bit half).
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with

@@ -75,8 +75,9 @@ Interface
 Operation
 ---------
 
-CHAIN. The start loads the job fields and the counter (``ctr_start``), and the template words
-fill the buffer from word 0. Once the last template word is in, pass 0 is offered. When the
+CHAIN (every algorithm but SHA-224/256, which takes the direct feedback described below). The
+start loads the job fields and the counter (``ctr_start``), and the template words fill the
+buffer from word 0. Once the last template word is in, pass 0 is offered. When the
 controller takes pass i, the unit streams T_i: word w of the buffer, each byte at position
 p = 8w + b replaced by counter byte p - ctr_off0 when 0 <= p - ctr_off0 < ctr_width, and by
 counter byte p - ctr_off1 when ctr_off1 is not 0xFF and 0 <= p - ctr_off1 < ctr_width;
@@ -162,11 +163,12 @@ from one CORE_BLOCK start to the next):
    * - chaining update
      - 4
      - H final after the fourth step (the next block can not overlap it: its image needs H)
-   * - CORE_INIT with mid and the patch, lane 0 then lane 1
-     - 2
-     - both queued during the block (core queue entry and the command register)
+   * - CORE_INIT with mid and the patch, both lanes
+     - 1
+     - queued during the block; the two lanes' CORE_INITs go as one command when requested
+       in the same cycle (2 cycles otherwise). The budget was first set at 2 (72 in all).
    * - total
-     - 72
+     - 71
      - against 83; the first step adds the template read, the midstate restore and the
        padding of step 0, the last the DIGEST, the output and the STATUS word
 
@@ -264,8 +266,8 @@ Verification
 ------------
 
 dv/unit/cts_chain (cocotb, Verilator, assertions on, random initial state), run as
-``make -C dv/unit/cts_chain`` (lane 0, ``TMPL_WORDS=21``) and with ``TMPL_WORDS=8`` (lane 1,
-SHA-224/256 only); CI suites ``cts_chain.21`` and ``cts_chain.8``. A stand-in for the
+``make -C dv/unit/cts_chain`` (lane 0, ``TMPL_WORDS=21``) and with ``TMPL_WORDS=4`` (lane 1,
+SHA-224/256 only); CI suites ``cts_chain.21`` and ``cts_chain.4``. A stand-in for the
 controller, the padding unit and the squeeze unit takes the passes and message words under
 random ready and sends the feedback after a random latency with random gaps, taking the next
 pass while that feedback is still due (earlier than the controller does); every pass
@@ -274,9 +276,19 @@ a model written from the contract (``chain_model.py``), whose step outputs, and 
 feedback, come from hashlib / pycryptodome over ``prefix || T_i``. It also checks that no pass
 or message word is offered when none is due, that ``fb_ready_o`` stays high, and that
 ``cts_ctrl_idle_o`` is low while a job is in flight and high in the cycle after its last
-message word. The bound checker ``hce_cts_chain_chk`` asserts the handshakes (held until taken
-except at a kill), nothing offered after a kill, the message word format and the buffer's
-one-writer rule.
+message word. For SHA-224/256 CHAIN jobs (direct feedback) the stand-in expects message words
+for pass 0 only and a ``bb_patch`` pass, without words, for every later step; in the cycle after
+each such take it applies ``bb_patch_o`` as the core's contract says (digest bytes of the
+model's previous step output where ``fb_be`` is set, then counter window 0, then 1) to its image
+of the block buffer, made from pass 0's message with marker bytes past the template, and
+checks that the image then holds the model's T_i and that no byte past the template changed; it
+also checks that the port holds still until the next take and that ``en`` is high exactly from
+the cycle after the first ``bb_patch`` take until the cycle after a kill or the next start. The
+bound checker ``hce_cts_chain_chk`` asserts the handshakes (held until taken except at a kill),
+nothing offered after a kill, the message word format, the buffer's one-writer rule, the job
+fits (a SHA-224/256 template streams and may exceed the buffer; a buffer of fewer than 8 words
+takes SHA-224/256 jobs only) and ``bb_patch`` / ``bb_fb`` only on the steps of a SHA-224/256
+CHAIN job that have them.
 
 .. list-table::
    :header-rows: 1
@@ -301,31 +313,46 @@ one-writer rule.
      - 40 kills at random points (template load, pass offered, message, feedback, HMAC
        waiting), each followed by a clean job.
    * - test_cts_chain_latency
-     - 15-step chains with every ready high (one with feedback at byte 24 and a fixed
-       12-cycle feedback delay): every word in the earliest cycle (take + 1, previous word +
-       1, a held word last feedback word + 1); words sent while feedback is due and words
-       held both occur.
+     - 15-step chains with every ready high (a SHA-512 one with feedback at byte 24 and a
+       fixed 12-cycle feedback delay): every word in the earliest cycle (take + 1, previous
+       word + 1, a held word last feedback word + 1); words sent while feedback is due and
+       words held both occur (``TMPL_WORDS=21``); the SHA-256 chain's ``bb_patch`` passes are
+       taken every second cycle.
 
-Results of this release: ``TMPL_WORDS=21`` 6 tests pass (random: 60 jobs, 399 passes; offsets:
-1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29 jobs; kill: 40 kills; latency: 675 words,
-378 held, 126 sent while feedback was due); ``TMPL_WORDS=8`` 6 tests pass (random: 341 passes;
-offsets: 647 jobs; steps: 516 passes; latency: 210 words, 98 held, 42 early). Two one-line
-faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are caught by all 6
-tests: the hold only at the last word, and the hold one word late (from word ``fb_off / 8 +
-1``); they were run before the bypass was added. The other fault runs were made before the pass
-was offered ahead of the feedback. One-line faults run against the whole set: the counter ranges
-applied in the other order (4 tests fail) and the counter not stepped (6 fail) are caught; the
-feedback write not dropped in a kill cycle survives and is equivalent (the write lands in a
-buffer that every later job overwrites before it reads it: a CHAIN job loads its whole template,
-an HMAC job its whole digest, and no later job starts in that cycle). A clip of the feedback
-byte enables to the bytes still due also survived (the squeeze unit sends exactly fb_len bytes)
-and was removed from the RTL.
+Results of this release (direct feedback): ``TMPL_WORDS=21`` 6 tests pass (latency: 682
+words, 504 held, 84 sent while feedback was due; 13 patches, take-to-take gap 2);
+``TMPL_WORDS=4`` 6 tests pass (random: 60 jobs, 317 passes; offsets: 647 jobs, 1,312 passes;
+steps: 516 passes; hmac: 11 jobs; kill: 40 kills). A one-line fault of the patch port, counter
+window 1 never enabled, fails 5 of the 6 ``TMPL_WORDS=4`` tests (all but hmac). The fault runs
+of the squeeze feedback path listed next were made on the previous release (SHA-224/256 chains
+then also fed back through the squeeze unit) and were not repeated.
 
-In the cluster: ``hce_cluster`` instantiates one unit per lane (lane 0 with ``TMPL_WORDS`` =
-``BLK_WORDS``, lane 1 with 8, SHA-224/256 templates only); the controller's pass sequence, the
-output mux's feedback routing and the ``to_cts`` template path are the cluster's (see
+Earlier results (squeeze feedback for every algorithm): ``TMPL_WORDS=21`` 6 tests pass
+(random: 60 jobs, 399 passes; offsets: 1,554 jobs, 3,135 passes; steps: 774 passes; hmac: 29
+jobs; kill: 40 kills; latency: 675 words, 378 held, 126 sent while feedback was due). Two
+one-line faults of the feedback hold, run against the whole ``TMPL_WORDS=21`` set, are caught
+by all 6 tests: the hold only at the last word, and the hold one word late (from word ``fb_off
+/ 8 + 1``); they were run before the bypass was added. One-line faults run against the whole
+set: the counter ranges applied in the other order (4 tests fail) and the counter not stepped
+(6 fail) are caught; the feedback write not dropped in a kill cycle survives and is equivalent
+(the write lands in a buffer that every later job overwrites before it reads it: a CHAIN job
+loads its whole template, an HMAC job its whole digest, and no later job starts in that
+cycle). A clip of the feedback byte enables to the bytes still due also survived (the squeeze
+unit sends exactly fb_len bytes) and was removed from the RTL.
+
+In the cluster: ``hce_cluster_cts`` instantiates one unit per lane (lane 0 with ``TMPL_WORDS``
+= ``BLK_WORDS``, lane 1 with 4, SHA-224/256 only) and passes ``bb_patch_o`` to the core's
+``bb_patch_i``; the controller's pass sequence (``bb_patch`` and ``bb_fb`` passes), the output
+mux's feedback routing and the ``to_cts`` template path are the cluster's (see
 :doc:`cluster`). CHAIN and HMAC jobs run at the cluster level (``make -C dv/unit/cluster``,
 ``test_cluster_chain``, ``test_cluster_mac``) and at the top level in the default set
-(``test_chain``, ``test_cts_ctx_invalid``, ``test_chain_perf``, ``test_hmac``,
-``test_mac_sessions``) on both configurations; ``test_chain_perf`` misses its target at
-Datacenter-RoT and is listed in ``dv/known_failures.txt``.
+(``test_chain``, ``test_chain_faults``, ``test_cts_ctx_invalid``, ``test_chain_perf``,
+``test_chain_perf_var``, ``test_hmac``, ``test_mac_sessions``) on both configurations.
+
+Template buffers. Lane 1's buffer is 4 words instead of 8 (256 flops and their byte enables
+and word selects fewer): a SHA-224/256 CHAIN template streams through, and the block buffer
+keeps step 0's image for the later steps, so the only thing lane 1 buffers is an HMAC inner
+digest. Lane 0 keeps 21 words for the SHA-384/512 and Keccak templates, which still take the
+squeeze feedback; sharing one buffer between the lanes or moving it into a RAM was not done
+(the lane-0 buffer is written by the feedback rotate and read by the counter patch in the
+same cycle, one stage each).

@@ -155,6 +155,12 @@ pair target in the next cycle and takes the oldest eligible SHA-224/256 job at o
 A lane whose job ends alone leaves the core's other lane running (unpairing on abort, poison,
 parity or uneven length is the cluster's: it ends only the affected lane).
 
+CHAIN jobs need nothing more from the dispatcher: two SHA-224/256 CHAIN jobs placed on one core
+(a pair target, as above) run their steps in lockstep, and each step's feedback stays in the
+core (the direct feedback path, see :doc:`cts_chain`); the cluster's join rule keeps the two
+lanes' steps together (see :doc:`cluster`). The dispatcher places one CHAIN job per lane; it
+never places two on one lane.
+
 An entry is eligible when its order allows the start and a target for its class exists:
 
 * it waits, no older entry of its queue still waits (jobs of a queue start in SQ order), and no

@@ -32,7 +32,8 @@ bind hce_core hce_core_chk u_core_chk (
     .sha_step_i   (ctrl_sha_step),
     .sha_round_i  (ctrl_sha_round),
     .chain_step_i (ctrl_chain_step),
-    .kec_round_i  (ctrl_kec_round)
+    .kec_round_i  (ctrl_kec_round),
+    .patch_we_i   (bbuf_patch_we)
 );
 
 bind hce_squeeze hce_hs_chk #(

@@ -4,7 +4,9 @@
 //            range (a schedule-word pair write in one half), parity reports naming a group
 //            and a bank lane (both halves in error count as two groups), and mutually
 //            exclusive state-bank sources (the window R0..R15 and the working variables
-//            R16..R23 each take at most one source per cycle).
+//            R16..R23 each take at most one source per cycle); a chain block-buffer patch
+//            only with the chaining update idle and never beside a padding write or a
+//            CORE_CLEAR of its half.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_core_chk
@@ -43,7 +45,8 @@ module hce_core_chk
     input logic                                           sha_step_i,     // window shift
     input logic                                           sha_round_i,    // SHA-2 round
     input logic                                           chain_step_i,   // chaining step
-    input logic                                           kec_round_i     // Keccak round
+    input logic                                           kec_round_i,    // Keccak round
+    input logic          [    LANES-1:0]                  patch_we_i      // chain patch
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -134,6 +137,15 @@ module hce_core_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (par_grp_i[l] == 2'b11) |-> par_multi_i[l])
     else $error("hce_core_chk: both halves in error not reported as two groups");
+  end
+
+  // The chain patch reads the finished chaining value and owns its half of the buffer: the
+  // padding unit writes nothing into that half in its cycle, and no clear of it runs.
+  for (genvar l = 0; l < LANES; l++) begin : gen_patch
+    a_patch_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        patch_we_i[l] |-> !chain_step_i && !clear_i && !(bb_wr_valid_i && bb_wr_mask_i[l]))
+    else $error("hce_core_chk: block-buffer patch beside a chaining step, clear or write");
   end
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.

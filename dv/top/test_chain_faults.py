@@ -50,10 +50,12 @@ class test_chain_faults(HceLaneBaseTest):
             await env.driver.setup_queue(q, sq_log2=3, cq_log2=3, irq_mode=True)
         await self.clear_counters()
         self.err_first = 0
-        self.slot = 0
-        mid = midstate_item(self.qa, "sha256", self.slot, self.rng.randbytes(64))
-        await self.run_seqs([HceSeqJobs("mid", items=[mid])])
-        await wait_completed(env, mid)
+        # One midstate per algorithm (a CHAIN job's midstate is of its own algorithm).
+        self.slots = {"sha256": 0, "sha224": 1}
+        for alg, slot in self.slots.items():
+            mid = midstate_item(self.qa, alg, slot, self.rng.randbytes(64))
+            await self.run_seqs([HceSeqJobs(f"mid_{alg}", items=[mid])])
+            await wait_completed(env, mid)
         await self.case_abort()
         await self.case_poison()
         await self.case_parity()
@@ -64,14 +66,15 @@ class test_chain_faults(HceLaneBaseTest):
     # -- helpers --------------------------------------------------------------------------------
     def chain(self, q, steps, tmpl_len=None, ctr=None, fb=None, alg=None):
         rng = self.rng
+        alg = alg or rng.choice(("sha224", "sha256"))
+        dig = 28 if alg == "sha224" else 32
         tl = tmpl_len or rng.randint(40, 55)
-        fb_len, fb_off = fb or (32, rng.randrange(0, tl - 32 + 1))
+        fb_len, fb_off = fb or (dig, rng.randrange(0, tl - dig + 1))
         w, off0, off1 = ctr or (1, rng.randrange(0, tl), tlm.FIELD_UNUSED)
         cp = tlm.HceChainParams(steps=steps, ctr_off0=off0, ctr_off1=off1, ctr_width=w,
                                 fb_off=fb_off, fb_len=fb_len,
                                 ctr_start=rng.choice((0, rng.randrange(1 << 32))))
-        return chain_item(q, alg or rng.choice(("sha224", "sha256")), self.slot,
-                          rng.randbytes(tl), cp, 0)
+        return chain_item(q, alg, self.slots[alg], rng.randbytes(tl), cp, 0)
 
     async def submit_pair(self, a, b):
         await self.run_seqs([HceSeqJobs("pair_a", items=[a]), HceSeqJobs("pair_b", items=[b])])
@@ -153,6 +156,9 @@ class test_chain_faults(HceLaneBaseTest):
             bad.err_resp = 2 + k   # SLVERR, then DECERR
             await self.submit_pair(good, bad)
             await self.wait_done()
+            self.logger.info("poison %d: bad chain ended %s, partner %s", k,
+                             tlm.STATUS_NAME.get(completed_status(self.env, bad)),
+                             tlm.STATUS_NAME.get(completed_status(self.env, good)))
             if completed_status(self.env, good) != tlm.ST_OK:
                 self.env.sb.error(f"poison {k}: the partner chain did not complete OK")
         self.err_first = await self.drain_log("poison", self.err_first)
@@ -182,6 +188,11 @@ class test_chain_faults(HceLaneBaseTest):
             self.ras.count(tlm.RAM_STATE_BANK, corr=1)
         await self.wait_until(lambda: self.done(a) and self.done(b), 60_000)
         await self.wait_done()
+        self.logger.info("parity: injection into core %d bank lane %d bit %d fired %s; "
+                         "retries: target %d, partner %d", core, bit_a, bit_b, fired,
+                         self.retries(target), self.retries(partner))
+        if not fired:
+            env.sb.error("parity: the injection never fired")
         if fired:
             if self.retries(target) != 1 or self.retries(partner) != 0:
                 env.sb.error(f"parity: retries target {self.retries(target)} (1 expected), "
@@ -211,6 +222,6 @@ class test_chain_faults(HceLaneBaseTest):
                 layouts.append((ctr, (32, fb_off)))
         rng.shuffle(layouts)
         for k in range(0, len(layouts), 2):
-            a = self.chain(self.qa, rng.randint(2, 6), tl, *layouts[k])
-            b = self.chain(self.qb, rng.randint(2, 6), tl, *layouts[k + 1])
+            a = self.chain(self.qa, rng.randint(2, 6), tl, *layouts[k], alg="sha256")
+            b = self.chain(self.qb, rng.randint(2, 6), tl, *layouts[k + 1], alg="sha256")
             await self.run_pair(f"counter over feedback {k // 2}", a, b)

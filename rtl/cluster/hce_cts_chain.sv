@@ -1,25 +1,22 @@
 // hce_cts_chain: chain sequencer of one cluster lane (CHAIN steps and the HMAC outer message).
-// Function : CHAIN: takes the template (tmpl_len bytes, from the lane's sequencer) into the
-//            template buffer, then offers one pass descriptor per step. After the controller
-//            takes pass i it streams T_i: the buffer with the counter ctr_start + i written
-//            big-endian at ctr_off0 and, unless 0xFF, ctr_off1 (patched on the outgoing word,
-//            so the counter wins over feedback bytes; ctr_off1 is written after ctr_off0).
-//            Pass i+1 is offered once pass i's message is sent; pass i's feedback words
-//            (fb_len bytes) are rotated to fb_off and written into the buffer with byte
-//            enables, and T_{i+1} holds at its first word with feedback bytes (or its last
-//            word) until they are in. SHA-224/256: only pass 0 has a message; passes 1.. are
-//            bb_patch passes whose message the core's CORE_INIT patches into the block buffer
-//            from bb_patch_o (feedback mask and offset, counter windows). OP_HMAC: no
-//            template and no pass: the inner digest is taken into the buffer and streamed once.
-// Latency  : pass i+1 offered once T_i's last word has transferred (two cycles after it
-//            loads at the earliest); a taken pass's first word is on cts_pad_word_o in the
-//            next cycle, then one per cycle; a feedback word is written in the cycle it is
-//            taken, and a held word loads in the cycle of the last one.
+// Function : CHAIN: offers one pass descriptor per step; for pass i streams T_i: the template
+//            with the counter ctr_start + i big-endian at ctr_off0 and (unless 0xFF) ctr_off1,
+//            patched on the outgoing word (counter over feedback, ctr_off1 last). SHA-224/256:
+//            the template streams through for pass 0 only; passes 1.. are bb_patch passes
+//            with no message, whose counter windows and feedback mask bb_patch_o gives the
+//            core's CORE_INIT (it patches the block buffer from H). Other algorithms: the
+//            template is buffered, pass i's feedback words are rotated to fb_off and written
+//            into the buffer with byte enables, and T_{i+1} holds at its first word with
+//            feedback bytes (or its last word) until they are in. OP_HMAC: no pass; the inner
+//            digest is taken into the buffer and streamed once.
+// Latency  : pass i+1 offered once T_i's last word has transferred (a bb_patch pass two
+//            cycles after the previous take); a taken pass's first word is on cts_pad_word_o
+//            in the next cycle, then one per cycle; a feedback word is written in the cycle it
+//            is taken, and a held word loads in the cycle of the last one.
 // Handshake: seq_cts, cts_ctrl_pass, cts_pad and fb are valid/ready; fb_ready_o is always
-//            high (words after a kill are taken and dropped). ctrl_cts_kill_i drops the job
-//            and lowers the offered pass and message word without a transfer; a start in the
-//            cycle of a kill belongs to the next job. cts_ctrl_idle_o: no job, or the last
-//            pass taken and its message sent.
+//            high (words after a kill are dropped). ctrl_cts_kill_i drops the job and lowers
+//            the offered pass and message word; a start in the cycle of a kill belongs to the
+//            next job. cts_ctrl_idle_o: no job, or the last pass taken and its message sent.
 module hce_cts_chain
   import hce_pkg::*;
   import hce_cluster_pkg::*;
