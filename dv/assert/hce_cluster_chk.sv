@@ -336,6 +336,14 @@ module hce_cluster_chk
         ctrl_pad_start[l] && !ctrl_seq_start[l] |-> lane_busy_o[l])
     else $error("hce_cluster_chk: padding start on a lane without a job");
 
+    // A bb_patch pass (SHA-224/256 CHAIN step after the first) starts no padding: the core
+    // patches the lane's block-buffer image, which the padding unit must not touch.
+    a_bb_patch_no_pad :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cts_ctrl_pass_valid[l] && ctrl_cts_pass_ready[l] && cts_ctrl_pass[l].bb_patch |->
+        !ctrl_pad_start[l])
+    else $error("hce_cluster_chk: padding start with a bb_patch pass");
+
     // Chain and tree sequencer channels of the lane. A kill lowers the offered pass, message
     // and feedback words without a transfer (interface contract): the hold checks skip the
     // cycle of the lane's kill.

@@ -92,8 +92,20 @@ class test_chain_perf_var(HceLaneBaseTest):
         fig = t1 - t0
         lanes = sorted({(r[-1]["core"], r[-1]["lane"]) for r in runs})
         per_step = fig * len(lanes) / (CHAINS * STEPS)
+        # Step loop of the paired SHA-224/256 chains: eclk between two consecutive CORE_BLOCK
+        # handshakes with both lanes on one core inside the run (the budget's figure).
+        gaps = []
+        for core, log in self.lanemon.block_log.items():
+            cyc = [cy for cy, m in log if m == 3 and t0 <= cy <= t1]
+            gaps += [b - a for a, b in zip(cyc, cyc[1:])]
+        loop = ""
+        if gaps:
+            gaps.sort()
+            loop = (f" paired_block_to_block_eclk median={gaps[len(gaps) // 2]} "
+                    f"min={gaps[0]} over {len(gaps)}")
         self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_eclk={fig} INFO "
-                         f"lanes_used={len(lanes)} eclk_per_step_per_lane={per_step:.1f} "
+                         f"lanes_used={len(lanes)} eclk_per_step_per_lane={per_step:.1f}"
+                         f"{loop} "
                          f"(template {tmpl_len} bytes, counter at {ctr_off}, {fb_len} "
                          f"feedback bytes at {fb_off}; engine-side eclk from the first CHAIN "
                          f"dispatch to the last STATUS word)")
