@@ -619,14 +619,26 @@ held until that many spill bursts are out, as the read DMA holds them). At the t
 test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid and test_key_load pass with this
 cluster and every FEAT_* bit of HMAC, KMAC, CHAIN and TREE set (test_sessions, test_pair_mix,
 test_parity_retry, test_reset_under_traffic and test_ctx_residency passed with FEAT_CHAIN and
-FEAT_TREE set); test_chain_perf measures 3,037
-eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss). On Secure-boot
+FEAT_TREE set); test_chain_perf measured 3,037
+eclk for 16 SHA-256 chains of 15 steps against the target of 2,500 (a miss) before the direct
+chain feedback. On Secure-boot
 (``CFG=secure_boot``) test_chain and test_tree pass. Since this cluster was merged, the
 top-level default set (``dv/top/Makefile``, run by ``make ci`` on both configurations) includes
 test_chain, test_tree, test_tree_spill, test_tree_stack_ecc, test_cts_ctx_invalid,
 test_chain_perf, test_tree_perf, test_hmac, test_kmac, test_mac_sessions, test_key_status,
-test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load; of these only
-test_chain_perf at Datacenter-RoT is listed in ``dv/known_failures.txt`` (the miss above).
+test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load.
+
+Direct chain feedback, the join rule, the paired CORE_INIT and the split into
+``hce_cluster_cts`` (this release): ``make -C dv/unit/cluster`` (``AXI_DATA_W=128``, the
+default set of 19 tests) passes; ``test_cluster_chain`` measures 76.4 eclk per paired SHA-256
+step from the accept to the last STATUS word divided by 15 (92.9 before), every CORE_BLOCK
+with both lanes. ``make -C dv/unit/core`` (13 tests) passes. At the top level, on
+Datacenter-RoT and on Secure-boot, test_chain, test_chain_perf, test_chain_perf_var and
+test_chain_faults pass; test_chain_perf measures 2,372 eclk at Datacenter-RoT (target 2,500,
+met: it is no longer in ``dv/known_failures.txt``) and 9,155 on Secure-boot (one core, INFO),
+and the paired block-to-block interval of the chain steps is 71 eclk (median and minimum,
+``test_chain_perf_var``), the budget above. Not run on this release: ``AXI_DATA_W=64`` of the
+cluster bench, ``make -C dv/unit/cluster full``, ``make synth-core``.
 
 Not in this build
 -----------------

@@ -277,6 +277,14 @@ block with its padding, and the next CORE_BLOCK loads it one cycle later. The pa
 from flops (H, the patch register) into the buffer's byte-enabled flops: a 512-bit byte shift of
 the 256-bit digest by fb_off (six 2:1 mux levels), the counter compares and a byte select per
 buffer byte. The buffer's flops take a byte enable (previously one enable per 32-bit half).
+Bytes from 55 on (a SHA-224/256 CHAIN template has at most 64 - 9 bytes, and the decode keeps
+the feedback and the counters inside it) are never patched. ``syn/synth_unit.sh hce_core_bbuf
+rtl/core/core.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement, every port
+delayed by 20 % of the period): 21,401 cells (1,344 flops), area 2,512 um2, worst setup slack
++1,484 ps (``patch_i`` through the shift and the byte select into a buffer flop), hold +48 ps;
+the buffer without the patch (the previous release's file, same run): 5,145 cells, 823 um2,
++1,643 ps. So the patch costs about 16,300 cells and 1,690 um2, most of it the two lanes'
+512-bit byte shifts and byte selects. ``make synth-core`` was not run.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with

@@ -28,6 +28,10 @@ module hce_core_bbuf
   localparam int unsigned HBYTES = HALF_W / 8;  // bytes per 32-bit schedule word
   localparam int unsigned MSG_BYTES = SCHED_WORDS * HBYTES;  // 64: one SHA-256 block
   localparam int unsigned DIG_W = H_WORDS * HALF_W;  // 256: one lane's digest
+  // A SHA-224/256 CHAIN template with its padding in one block has at most 64 - 9 bytes, and
+  // the decode keeps the feedback and the counters inside it: bytes from 55 on (the padding
+  // and the length) are never patched.
+  localparam int unsigned PATCH_BYTES = MSG_BYTES - 9;
 
   logic [BLK_WORDS-1:0][   WORD_W-1:0]      words_q;
   logic [BLK_WORDS-1:0][    LANES-1:0]      words_we;
@@ -55,26 +59,38 @@ module hce_core_bbuf
 
   // Patch image of each lane: its digest H0..H7 (big-endian, H0 first) placed at byte fb_off
   // of the 64-byte block by one byte shift (H is registered; the shift, the byte select and
-  // the merge are one stage into the buffer flops), then the two counter windows over it.
+  // the merge are one stage into the buffer flops), then the two counter windows over it. A
+  // window covers schedule words ctr_word and ctr_word + 1: one compare per word and window.
   always_comb begin
     logic [DIG_W-1:0] dig;
-    logic [3:0] w;
+    logic [1:0][SCHED_WORDS-1:0] w_lo;  // word k is the window's first word
+    logic [1:0][SCHED_WORDS-1:0] w_hi;  // word k is the window's second word
+    logic [3:0] k;
+    logic [1:0] b;
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned i = 0; i < H_WORDS; i++) begin
         dig[DIG_W-1-HALF_W*i-:HALF_W] = h_i[i][l*HALF_W+:HALF_W];
       end
       pt_img[l] = {dig, {DIG_W{1'b0}}} >> {patch_i[l].fb_off, 3'b000};
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned w = 0; w < SCHED_WORDS; w++) begin
+          w_lo[c][w] = patch_i[l].ctr_en[c] && (patch_i[l].ctr_word[c] == 4'(w));
+          w_hi[c][w] = patch_i[l].ctr_en[c] && (w > 0) && (patch_i[l].ctr_word[c] == 4'(w - 1));
+        end
+      end
       for (int unsigned p = 0; p < MSG_BYTES; p++) begin
+        k = 4'(p / HBYTES);
+        b = 2'(p % HBYTES);
         pt_byte[l][p] = pt_img[l][2*DIG_W-1-8*p-:8];
         pt_be[l][p] = patch_i[l].fb_be[p];
-        w = 4'(p / HBYTES);
         for (int unsigned c = 0; c < 2; c++) begin
-          for (int unsigned q = 0; q < 2 * HBYTES; q++) begin
-            if (patch_i[l].ctr_en[c] && patch_i[l].ctr_be[c][q] && (p % HBYTES == q % HBYTES) &&
-                (w == patch_i[l].ctr_word[c] + 4'(q / HBYTES))) begin
-              pt_byte[l][p] = patch_i[l].ctr_win[c][q];
-              pt_be[l][p]   = 1'b1;
-            end
+          if (w_lo[c][k] && patch_i[l].ctr_be[c][{1'b0, b}]) begin
+            pt_byte[l][p] = patch_i[l].ctr_win[c][{1'b0, b}];
+            pt_be[l][p]   = 1'b1;
+          end
+          if (w_hi[c][k] && patch_i[l].ctr_be[c][{1'b1, b}]) begin
+            pt_byte[l][p] = patch_i[l].ctr_win[c][{1'b1, b}];
+            pt_be[l][p]   = 1'b1;
           end
         end
       end
@@ -105,7 +121,7 @@ module hce_core_bbuf
         for (int unsigned b = 0; b < HBYTES; b++) begin
           if (words_we[i][l]) begin
             words_q[i][l*HALF_W+8*b+:8] <= words_d[i][l*HALF_W+8*b+:8];
-          end else if ((i < SCHED_WORDS) && patch_we_i[l] &&
+          end else if ((i * HBYTES + HBYTES - 1 - b < PATCH_BYTES) && patch_we_i[l] &&
                        pt_be[l][(i*HBYTES+HBYTES-1-b)%MSG_BYTES]) begin
             words_q[i][l*HALF_W+8*b+:8] <= pt_byte[l][(i*HBYTES+HBYTES-1-b)%MSG_BYTES];
           end
