@@ -260,7 +260,10 @@ that sets the parameter (the script takes no parameters; the wrapper is not part
 project): 6,288 cells (738 flops), +1,474 ps, hold +28 ps; not run again. Inside the cluster
 the feedback port and the pass ready come through the output mux and the controller; their
 paths are the cluster's synthesis run's, and ``make synth-core`` has not been run since the
-cluster instantiated the unit (see :doc:`cluster`).
+cluster instantiated the unit (see :doc:`cluster`). The figures above are of the previous release; the unit was
+not synthesized again after the direct feedback (the streamed template word, the patch
+register; the streamed word enters the same counter-patch stage as a buffer word, from the
+sequencer's word FIFO output). The core's patch path is timed in :doc:`core` (Midstate).
 
 Verification
 ------------
