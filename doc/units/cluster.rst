@@ -637,8 +637,15 @@ Datacenter-RoT and on Secure-boot, test_chain, test_chain_perf, test_chain_perf_
 test_chain_faults pass; test_chain_perf measures 2,372 eclk at Datacenter-RoT (target 2,500,
 met: it is no longer in ``dv/known_failures.txt``) and 9,155 on Secure-boot (one core, INFO),
 and the paired block-to-block interval of the chain steps is 71 eclk (median and minimum,
-``test_chain_perf_var``), the budget above. Not run on this release: ``AXI_DATA_W=64`` of the
-cluster bench, ``make -C dv/unit/cluster full``, ``make synth-core``.
+``test_chain_perf_var``), the budget above. Also on Datacenter-RoT, with this release's RTL
+before the last area change of the core's block-buffer patch (the counter-window compares; its
+final form ran the cluster bench and the four chain tests on both configurations): test_tree,
+test_hmac, test_pair_unpair, test_parity_retry, test_cts_ctx_invalid, test_tree_perf (160.5 eclk
+per node, unchanged), test_mac_sessions and test_pair_mix pass. ``make lint`` and ``make elab``
+are clean. The ``make -C dv/unit/cluster perf`` figures (its test_cluster_perf, run in the default
+set) are unchanged (84.00, 68.06 and 24.00
+eclk). Not run on this release: ``make -C dv/unit/cluster full``, ``make synth-core`` and the
+rest of the top-level default set.
 
 Not in this build
 -----------------
