@@ -629,10 +629,10 @@ test_chain_perf, test_tree_perf, test_hmac, test_kmac, test_mac_sessions, test_k
 test_key_zeroize_race, test_key_load_mix, test_hmac_latency and test_key_load.
 
 Direct chain feedback, the join rule, the paired CORE_INIT and the split into
-``hce_cluster_cts`` (this release): ``make -C dv/unit/cluster`` (``AXI_DATA_W=128``, the
-default set of 19 tests) passes; ``test_cluster_chain`` measures 76.4 eclk per paired SHA-256
-step from the accept to the last STATUS word divided by 15 (92.9 before), every CORE_BLOCK
-with both lanes. ``make -C dv/unit/core`` (13 tests) passes. At the top level, on
+``hce_cluster_cts`` (this release): ``make -C dv/unit/cluster`` (the default set of 19 tests)
+passes at ``AXI_DATA_W=128`` and 64; ``test_cluster_chain`` measures 76.4 eclk per paired
+SHA-256 step at both widths from the accept to the last STATUS word divided by 15 (92.9 and
+98.7 before), every CORE_BLOCK with both lanes. ``make -C dv/unit/core`` (13 tests) passes. At the top level, on
 Datacenter-RoT and on Secure-boot, test_chain, test_chain_perf, test_chain_perf_var and
 test_chain_faults pass; test_chain_perf measures 2,372 eclk at Datacenter-RoT (target 2,500,
 met: it is no longer in ``dv/known_failures.txt``) and 9,155 on Secure-boot (one core, INFO),
@@ -644,8 +644,8 @@ test_hmac, test_pair_unpair, test_parity_retry, test_cts_ctx_invalid, test_tree_
 per node, unchanged), test_mac_sessions and test_pair_mix pass. ``make lint`` and ``make elab``
 are clean. The ``make -C dv/unit/cluster perf`` figures (its test_cluster_perf, run in the default
 set) are unchanged (84.00, 68.06 and 24.00
-eclk). Not run on this release: ``make -C dv/unit/cluster full``, ``make synth-core`` and the
-rest of the top-level default set.
+eclk). The w64 figures are the same. Not run on this release: ``make -C dv/unit/cluster full``,
+``make synth-core`` and the rest of the top-level default set.
 
 Not in this build
 -----------------
