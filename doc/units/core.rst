@@ -32,7 +32,8 @@ Files
        0..7, a Keccak midstate in words 0..24), its parity check per job lane and its
        injection
    * - ``hce_core_bbuf``
-     - 21 x 64-bit block buffer written by the padding unit
+     - 21 x 64-bit block buffer written by the padding unit, and the SHA-224/256 chain
+       patch from H at a CORE_INIT with mid (see Midstate)
    * - ``hce_sha2_round``
      - one SHA-2 round (carry-save trees, one carry-propagate adder per path)
    * - ``hce_sha2_sched``
@@ -69,6 +70,10 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``bb_taken_o``
      - pulse in the cycle a CORE_BLOCK captures the buffer; a write in that cycle already
        belongs to the next block.
+   * - ``bb_patch_i``
+     - per lane, ``hce_bb_patch_t`` from the lane's chain sequencer: the block-buffer patch
+       applied at the lane's next SHA-2 CORE_INIT with ``mid`` while ``en`` is set (see
+       Midstate)
    * - ``dig_valid_o``, ``dig_ready_i``, ``dig_words_o``
      - CORE_DIGEST copy: SHA-2 H0..H7 in words 0..7 (words 8..20 zero), Keccak lanes 0..20.
        Held stable until ``dig_ready_i``.
@@ -294,6 +299,30 @@ both parity groups of the word fail). It fires once per arm; ``mid_inj_fired_o``
 cycle after the write. A flip into a half that the write does not store (the other lane's half
 of a SHA-224/256 write) is lost, and the injection still counts as fired. The parity stored
 with the word is that of the value before the flip.
+
+Block-buffer patch (direct chain feedback, SHA-224/256). ``bb_patch_i`` (``hce_bb_patch_t``, one
+per lane, registered in the lane's chain sequencer) names, for a SHA-224/256 CHAIN job after its
+first step, the message bytes that take a digest byte (``fb_be``, ``fb_off``) and two counter
+windows (schedule word, byte enables and bytes). In the start cycle of a SHA-2 CORE_INIT with
+``mid``, for each half in its lane mask whose ``bb_patch_i`` has ``en`` set (and a SHA-224/256
+algorithm), ``hce_core_bbuf`` writes into that half of W0..W15: message byte p takes digest
+byte p - fb_off of the half's H0..H7 (big-endian) where ``fb_be[p]`` is set, then the counter
+windows' bytes (window 1 last), every other byte keeps its value. H is the previous block's
+chaining value: a CORE_INIT starts only with the chaining update idle, and the patch reads H in
+the cycle the CORE_INIT overwrites it from M. So the block buffer, which nothing else writes in
+that half while the job runs (the padding unit is idle for the lane), holds the next step's
+block with its padding, and the next CORE_BLOCK loads it one cycle later. The patch is one stage
+from flops (H, the patch register) into the buffer's byte-enabled flops: a 512-bit byte shift of
+the 256-bit digest by fb_off (six 2:1 mux levels), the counter compares and a byte select per
+buffer byte. The buffer's flops take a byte enable (previously one enable per 32-bit half).
+Bytes from 55 on (a SHA-224/256 CHAIN template has at most 64 - 9 bytes, and the decode keeps
+the feedback and the counters inside it) are never patched. ``syn/synth_unit.sh hce_core_bbuf
+rtl/core/core.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement, every port
+delayed by 20 % of the period): 21,401 cells (1,344 flops), area 2,512 um2, worst setup slack
++1,484 ps (``patch_i`` through the shift and the byte select into a buffer flop), hold +48 ps;
+the buffer without the patch (the previous release's file, same run): 5,145 cells, 823 um2,
++1,643 ps. So the patch costs about 16,300 cells and 1,690 um2, most of it the two lanes'
+512-bit byte shifts and byte selects. ``make synth-core`` was not run.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with

@@ -6,7 +6,8 @@
 //            exclusive state-bank sources (the window R0..R15 and the working variables
 //            R16..R23 each take at most one source per cycle); midstate reports naming a group
 //            and a word like the parity reports, a CORE_INIT with mid loading every lane it
-//            writes from the midstate store.
+//            writes from the midstate store; a chain block-buffer patch only with the chaining
+//            update idle and never beside a padding write or a CORE_CLEAR of its half.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_core_chk
@@ -54,7 +55,8 @@ module hce_core_chk
     input logic                                             sha_step_i,     // window shift
     input logic                                             sha_round_i,    // SHA-2 round
     input logic                                             chain_step_i,   // chaining step
-    input logic                                             kec_round_i     // Keccak round
+    input logic                                             kec_round_i,    // Keccak round
+    input logic          [      LANES-1:0]                  patch_we_i      // chain patch
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -173,6 +175,15 @@ module hce_core_chk
       mid_words_i
   )) || bank_inj_i)
   else $error("hce_core_chk: Keccak CORE_INIT with mid did not load the midstate");
+
+  // The chain patch reads the finished chaining value and owns its half of the buffer: the
+  // padding unit writes nothing into that half in its cycle, and no clear of it runs.
+  for (genvar l = 0; l < LANES; l++) begin : gen_patch
+    a_patch_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        patch_we_i[l] |-> !chain_step_i && !clear_i && !(bb_wr_valid_i && bb_wr_mask_i[l]))
+    else $error("hce_core_chk: block-buffer patch beside a chaining step, clear or write");
+  end
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.
   a_kec_sha_excl :

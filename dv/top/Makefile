@@ -8,7 +8,8 @@
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
 #                              test_ctx_residency, test_chain_perf, test_tree_perf,
-#                              test_hmac_latency, test_sample_perf, test_chain_shake_perf)
+#                              test_hmac_latency, test_sample_perf, test_chain_shake_perf,
+#                              test_chain_perf_var)
 #   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
@@ -102,6 +103,11 @@
 #   test_tree_stack_ecc       node-stack injection: single corrected, double STACK_ECC
 #   test_cts_ctx_invalid      CHAIN/TREE midstate CTX_INVALID cases
 #   test_chain_perf           16 SHA-256 chains of 15 steps, target <= 2,500 eclk (`make perf`)
+#   test_chain_perf_var       the same chains with the feedback at byte 0 and at the end of the
+#                             template, SHA-512 and SHAKE256 chains: INFO figures (`make perf`)
+#   test_chain_faults         paired SHA-224/256 chains: queue abort of one, poison on one
+#                             template read, a parity retry inside a step, 1 and 255 steps,
+#                             both counter offsets over the feedback
 #   test_tree_perf            4,096-leaf SHA-256 paired trees (two- and one-block nodes): eclk
 #                             per node and dual-lane share, both checked for the two-block one
 #   test_tree_pair_random     SHA-224/256 trees of 1..4,096 leaves under pairing, HASH beside
@@ -181,11 +187,13 @@ DEFAULT_TESTS += test_chain_shake_perf
 DEFAULT_TESTS += test_midstate_parity
 DEFAULT_TESTS += test_cts_ctx_reads
 DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc test_tree_pair_kill
+DEFAULT_TESTS += test_chain_perf_var test_chain_faults
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf
 PERF_TESTS += test_ctx_dual_lane
 PERF_TESTS += test_chain_shake_perf
+PERF_TESTS += test_chain_perf_var
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency

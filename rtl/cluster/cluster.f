@@ -25,4 +25,5 @@ hce_cluster_ctx.sv
 hce_cluster_out.sv
 hce_sampler_pack.sv
 hce_sampler.sv
+hce_cluster_cts.sv
 hce_cluster.sv

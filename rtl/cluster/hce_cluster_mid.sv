@@ -4,7 +4,8 @@
 //            would take it: clean, it runs as offered; one group in error and no reload yet
 //            in the job, reload_o asks the lane to take it as PASS_INIT_RESTORE (the restore
 //            from the context store rewrites the store) and a corrected event follows; two or
-//            more groups, or a second error in the job, kill_o ends the job ST_STATE_PARITY
+//            more groups, a second error in the job, or any error at a bb_patch step (whose
+//            patch needs the previous digest in H), kill_o ends the job ST_STATE_PARITY
 //            with detail_o (halves, lowest word, DET_PAR_MID_BIT) and an uncorrectable event
 //            follows. Events leave mid_evt_o one per cycle, lane 0 first.
 // Latency  : reload_o, kill_o and detail_o are combinational from the registered report and
@@ -13,24 +14,25 @@
 module hce_cluster_mid
   import hce_pkg::*;
 (
-    input  logic                                      clk_i,             // eclk
-    input  logic                                      rst_ni,            // active low
+    input  logic                                      clk_i,              // eclk
+    input  logic                                      rst_ni,             // active low
     // Lane control
-    input  logic         [LANES-1:0]                  lane_accept_i,     // new job
-    input  logic         [LANES-1:0]                  lane_pass_mid_i,   // PASS_INIT_MID offered
-    input  logic         [LANES-1:0]                  lane_pass_gnt_i,   // pass taken
-    input  logic         [LANES-1:0]                  lane_kill_evt_i,   // job killed
+    input  logic         [LANES-1:0]                  lane_accept_i,      // new job
+    input  logic         [LANES-1:0]                  lane_pass_mid_i,    // PASS_INIT_MID offered
+    input  logic         [LANES-1:0]                  lane_pass_patch_i,  // ... a bb_patch step
+    input  logic         [LANES-1:0]                  lane_pass_gnt_i,    // pass taken
+    input  logic         [LANES-1:0]                  lane_kill_evt_i,    // job killed
     // Core midstate parity report (registered levels)
-    input  logic         [LANES-1:0]                  core_mid_bad_i,    // group in error
-    input  logic         [LANES-1:0]                  core_mid_multi_i,  // two or more
-    input  logic         [LANES-1:0][            1:0] core_mid_grp_i,    // halves
-    input  logic         [LANES-1:0][STATE_IDX_W-1:0] core_mid_word_i,   // lowest word
+    input  logic         [LANES-1:0]                  core_mid_bad_i,     // group in error
+    input  logic         [LANES-1:0]                  core_mid_multi_i,   // two or more
+    input  logic         [LANES-1:0][            1:0] core_mid_grp_i,     // halves
+    input  logic         [LANES-1:0][STATE_IDX_W-1:0] core_mid_word_i,    // lowest word
     // Decisions
-    output logic         [LANES-1:0]                  reload_o,          // take as a restore
-    output logic         [LANES-1:0]                  kill_o,            // end STATE_PARITY
-    output logic         [LANES-1:0][           15:0] detail_o,          // ... its detail
+    output logic         [LANES-1:0]                  reload_o,           // take as a restore
+    output logic         [LANES-1:0]                  kill_o,             // end STATE_PARITY
+    output logic         [LANES-1:0][           15:0] detail_o,           // ... its detail
     // Midstate parity event
-    output hce_ecc_evt_t                              mid_evt_o          // to the RAS collector
+    output hce_ecc_evt_t                              mid_evt_o           // to the RAS collector
 );
 
   logic [LANES-1:0] fixed_q;  // a reload was spent in this job
@@ -43,8 +45,11 @@ module hce_cluster_mid
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane
     assign bad[l] = lane_pass_mid_i[l] && core_mid_bad_i[l];
-    assign reload_o[l] = bad[l] && !core_mid_multi_i[l] && !fixed_q[l];
-    assign kill_o[l] = bad[l] && (core_mid_multi_i[l] || fixed_q[l]);
+    // A bb_patch step (direct chain feedback) can not be reloaded: the restore rewrites H,
+    // which still holds the previous step's digest that the step's CORE_INIT patches into the
+    // block buffer. Its one-group error ends the job like two groups.
+    assign reload_o[l] = bad[l] && !core_mid_multi_i[l] && !fixed_q[l] && !lane_pass_patch_i[l];
+    assign kill_o[l] = bad[l] && (core_mid_multi_i[l] || fixed_q[l] || lane_pass_patch_i[l]);
 
     always_comb begin
       detail_o[l] = '0;
