@@ -137,6 +137,7 @@ module hce_disp_chk
   logic [CoreIdxW-1:0] job_core_q[MAX_WINDOW];  // core of the latest attempt
   job_info_t job_info_q[MAX_WINDOW];
   logic [4:0] job_par_lane_q[MAX_WINDOW];  // bank lane of an ST_RETRY
+  logic job_par_mid_q[MAX_WINDOW];  // ... or midstate word (DET_PAR_MID_BIT): RAM_MIDSTATE
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,6 +192,7 @@ module hce_disp_chk
     end
     if (done_valid_i && (done_i.status == ST_RETRY)) begin
       job_par_lane_q[done_i.job_id] <= done_i.detail[DET_PAR_LANE_LSB+:5];
+      job_par_mid_q[done_i.job_id]  <= done_i.detail[DET_PAR_MID_BIT];
     end
   end
 
@@ -345,8 +347,9 @@ module hce_disp_chk
   a_retry_evt_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    offer_owed |->
-                   (retry_evt_i.ram == RAM_STATE_BANK) && retry_evt_i.evt.corr &&
-                   !retry_evt_i.evt.uncorr &&
+                   (retry_evt_i.ram ==
+                    (job_par_mid_q[job_i.job_id] ? RAM_MIDSTATE : RAM_STATE_BANK)) &&
+                   retry_evt_i.evt.corr && !retry_evt_i.evt.uncorr &&
                    (32'(retry_evt_i.core) == 32'(job_core_q[job_i.job_id])) &&
                    (retry_evt_i.evt.addr == 16'(job_par_lane_q[job_i.job_id])))
   else $error("hce_disp_chk: retry event payload of job %0d wrong", job_i.job_id);
@@ -354,8 +357,9 @@ module hce_disp_chk
   a_retry_evt_abort_payload :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sts_owed |->
-                   (retry_evt_i.ram == RAM_STATE_BANK) && retry_evt_i.evt.corr &&
-                   !retry_evt_i.evt.uncorr &&
+                   (retry_evt_i.ram ==
+                    (job_par_mid_q[sts_job_id_i] ? RAM_MIDSTATE : RAM_STATE_BANK)) &&
+                   retry_evt_i.evt.corr && !retry_evt_i.evt.uncorr &&
                    (32'(retry_evt_i.core) == 32'(job_core_q[sts_job_id_i])) &&
                    (retry_evt_i.evt.addr == 16'(job_par_lane_q[sts_job_id_i])))
   else $error("hce_disp_chk: retry event payload of aborted job %0d wrong", sts_job_id_i);

@@ -376,6 +376,7 @@ module hce_cluster_ctrl
       .lane_accept_i    (lane_accept),
       .lane_pass_mid_i  (pass_mid),
       .lane_pass_patch_i(pass_patch),
+      .lane_retry_i     (retry_q),
       .lane_pass_gnt_i  (pass_gnt),
       .lane_kill_evt_i  (kill_evt),
       .core_mid_bad_i   (core_ctrl_mid_bad_i),

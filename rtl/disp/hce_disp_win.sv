@@ -113,6 +113,7 @@ module hce_disp_win
   logic [CoreIdxW-1:0] ent_core_q[DISPATCH_WINDOW];  // core of the current (or last) attempt
   logic [LANE_ID_W-1:0] ent_lane_q[DISPATCH_WINDOW];
   logic [ParLaneW-1:0] ent_par_lane_q[DISPATCH_WINDOW];  // bank lane of the first attempt
+  logic ent_par_mid_q[DISPATCH_WINDOW];  // ... or midstate word (DET_PAR_MID_BIT)
 
   // Ordering relations, row i against column j:
   //   older_q[i][j]     entry i arrived before entry j
@@ -470,6 +471,7 @@ module hce_disp_win
       end else if (done_hit[i] && ent_running[i] && done_retry) begin
         ent_job_q[i].retry <= 1'b1;
         ent_par_lane_q[i]  <= done_i.detail[DET_PAR_LANE_LSB+:ParLaneW];
+        ent_par_mid_q[i]   <= done_i.detail[DET_PAR_MID_BIT];
       end
       if (ent_fill_now[i]) begin
         ent_core_q[i] <= fill_core_i;
@@ -535,6 +537,7 @@ module hce_disp_win
   logic                        retry_sts;  // ST_ABORTED word of a job whose retry is pending
   logic                        retry_evt_valid_q;
   logic         [CoreIdxW-1:0] retry_core;
+  logic                        retry_mid;  // the first attempt's error was in the midstate
   logic         [ParLaneW-1:0] retry_lane;
   hce_ras_evt_t                retry_evt_d;
   hce_ras_evt_t                retry_evt_q;
@@ -557,10 +560,12 @@ module hce_disp_win
   always_comb begin
     retry_core = '0;
     retry_lane = '0;
+    retry_mid  = 1'b0;
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       retry_sel[i] = (fill_ent_i[i] || ent_sts_now[i]) && ent_job_q[i].retry;
       retry_core   = retry_core | (ent_core_q[i] & {CoreIdxW{retry_sel[i]}});
       retry_lane   = retry_lane | (ent_par_lane_q[i] & {ParLaneW{retry_sel[i]}});
+      retry_mid    = retry_mid | (ent_par_mid_q[i] && retry_sel[i]);
     end
   end
 
@@ -574,7 +579,7 @@ module hce_disp_win
 
   always_comb begin
     retry_evt_d            = '0;
-    retry_evt_d.ram        = RAM_STATE_BANK;
+    retry_evt_d.ram        = retry_mid ? RAM_MIDSTATE : RAM_STATE_BANK;
     retry_evt_d.core       = CORE_ID_W'(retry_core);
     retry_evt_d.evt.corr   = 1'b1;
     retry_evt_d.evt.uncorr = 1'b0;

@@ -338,7 +338,7 @@ class SeqModel:
                              "ready_at": cycle + lat, "words": None})
 
 
-PASS_W = 27
+PASS_W = 29  # hce_cts_pass_t: bb_patch, bb_fb, init (2), last, fb_bytes (8), msg_len (16)
 PAD_W = 69
 
 

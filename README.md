@@ -61,7 +61,9 @@ parts listed under known issues.
   that session to it (no restore).
 - Context store: NUM_CONTEXTS slots of 64 words in one SECDED 1R1W RAM, word-by-word round
   robin between the clusters on each port (a save and a restore run at once), slot valid bits,
-  invalidation by software or by an uncorrectable word, zero-initialized after reset.
+  invalidation by software or by an uncorrectable word; after reset the RAM is zeroed slot by
+  slot beside the traffic (a read of a slot not yet swept answers zero, a write waits for its
+  slot), so requests are taken from the first cycles.
 - Dispatcher: job window with per-queue SQ start order and per-context serialization (jobs that
   only read a context, CHAIN and TREE midstates, share it); dual-lane
   pairing of SHA-224/256 jobs (a free lane beside a running SHA-224/256 job is taken first and
@@ -88,17 +90,25 @@ parts listed under known issues.
   per-stream credits, poison on SLVERR, DECERR or a double-bit buffer error.
 - Write DMA and completion writer: byte strobes for unaligned destinations, 4 KiB splits, up to
   8 outstanding writes, completion record only after every data BRESP, up to 4 records of one
-  queue (8 in all) in flight with the CQ tail moved in order after each record's BRESP; AXI
-  port mux with whole-burst W arbitration.
+  queue (8 in all) in flight with the CQ tail moved in order after each record's BRESP; a
+  failed record write closes the queue's CQ and a queue restart reopens it at CQ_TAIL with that
+  entry's phase; up to 4 spill bursts per core in flight, a spill burst that waits for room
+  parked so later AWs pass it; AXI port mux with whole-burst W arbitration and one response
+  router cell for R and B. A parity retry waits for the first attempt's BRESPs in its cluster
+  (the output arbiter's hold), so other jobs' output passes it.
 - RAS: one error-log record per event (the RAM field names the RAM or RAM_NONE; a failed record
   write is logged beside the job's own status), correctable and uncorrectable counters per RAM,
   one- or two-bit injection from the CSRs into the read reorder buffer, the descriptor buffer,
-  the context store, the key store, the node stack of any core and the state-bank parity of any
-  core (across the CSR crossing), background scrubbing of those five SECDED RAMs in free port
-  cycles with a programmable interval (off by default), error causes with enables for the error
-  interrupt, log overflow.
-- CSR block (AXI4-Lite, back-to-back accesses; an access open at an engine-only reset
-  completes, with SLVERR), interrupt raw/status/mask per CQ with coalescing (count threshold
+  the context store, the key store, the node stack of any core, the state-bank parity and the
+  midstate-store parity of any core (across the CSR crossing; one injection and scrub register
+  block, hce_inj_regs, in each domain), background scrubbing of those five SECDED RAMs in free
+  port cycles with a programmable interval (off by default; one live-content input of the
+  scrub controller, carried with the read; the node-stack scrubber skips free entries), error
+  causes with enables for the error interrupt, log overflow.
+- CSR block (AXI4-Lite, back-to-back accesses; at an engine-only reset the cut window opens at
+  the AXI4 port guard's acknowledge and sees the internal reset only through a synchronizer,
+  and every access taken before the window closes answers SLVERR, also one held behind a busy B
+  or R register), interrupt raw/status/mask per CQ with coalescing (count threshold
   and timer), per-queue completed-job and error counters, ID, version, configuration and
   feature registers.
 - aclk/eclk crossings through Gray-pointer asynchronous FIFOs and request/acknowledge
@@ -109,15 +119,22 @@ parts listed under known issues.
   template read once per job, with the step counter written big-endian at up to two offsets and
   the previous step's truncated output fed back at its offset inside the cluster (no memory
   round trip); every step starts from a cached prefix midstate (a context slot, restored once
-  per job; SHA-2 steps reload it from a midstate register in the core); two SHA-256 chains pair
-  on one core in lockstep; many chains on one midstate run at once (the dispatcher lets jobs
-  that only read a context share it).
+  per job, then held in the core's midstate store for SHA-2 and Keccak alike); SHA-224/256
+  chains use the direct feedback path: each step after the first is one CORE_INIT that patches
+  the lane's block-buffer image from the previous digest in H and the counter, then one
+  CORE_BLOCK (71 eclk per paired step); two SHA-256 chains pair on one core in lockstep, a
+  CHAIN lane waits for its partner only while that partner runs a CHAIN/TREE pass (no
+  time-out); many chains on one midstate run at once (the dispatcher lets jobs that only read a
+  context share it).
 - TREE jobs: up to 4,096 leaves reduced pairwise to a root with a template of up to two blocks,
   the children, height and index patched in, the left-balanced shape of RFC 6962 section 2.1;
   live nodes in a 64-entry SECDED node stack per core (injection, correctable events, scrub,
   STACK_ECC); past the descriptor's or the per-core CSR limit the oldest entries spill to the
   scratch buffer through the write DMA and return through the read DMA, the read held until the
-  write's BRESP (WRITE_BUS / DATA_BUS on an AXI error).
+  write's BRESP (WRITE_BUS / DATA_BUS on an AXI error). A SHA-224/256 tree of 8 leaves or more
+  runs on both lanes of its core, two independent nodes in flight (in-flight pairing); a smaller
+  one runs on lane 0 beside a SHA-224/256 job. The node template sits in a RAM behind the RAM
+  wrapper.
 - HMAC for the six SHA-2 digests (ipad and opad blocks framed from the key store, the outer pass
   chained inside the cluster on the inner digest) and KMAC128/256 and KMACXOF128/256 with a
   customization string and any output length; both also as multi-part sessions (the context
@@ -127,8 +144,22 @@ parts listed under known issues.
   generation; loads and zeroizes over the CSRs and the sideband port, taken round-robin into the
   key-load FIFO; a zeroize (or a load) of a slot in use refuses new users, ends its holders'
   jobs KEY_ZEROIZED with no output, waits for them and bumps the generation, so a session
-  context made with the old key fails its restore; KEY_EMPTY, KEY_POLICY, KEY_ECC; key
-  registers read zero.
+  context made with the old key fails its restore; KEY_EMPTY, KEY_POLICY, KEY_ECC (detail 0);
+  key registers read zero. A load or zeroize that waits for its slot's holders is set aside, so
+  operations on other slots go on, each slot in order; the sideband port's key_ready_o is a
+  flop; no key byte stays in the staging register, sideband register, key-load FIFO, parked
+  load, beat FIFOs or the cluster's beat buffer after use; a KMAC job fetches its key only when
+  the padding unit is due to take it.
+- Midstate store per core (25 x 64 bits, a parity bit per 32-bit half): the SHA-2 and Keccak
+  midstates of CHAIN and TREE jobs; one bad group reloads it from the context store and the
+  step runs (counted as corrected), two groups or a repeat end the job STATE_PARITY (log RAM
+  RAM_MIDSTATE); injection through the INJECT registers.
+- SAMPLE jobs (rejection sampling, next-release feature, FEAT_SAMPLE): SHAKE128/256 of a seed
+  cut into g-bit candidates (g = 4, 8, 12, 16, 24, least significant bit first), masked to w
+  bits and kept below a programmable q; N = 1..1,024 little-endian coefficients of 2 or 4
+  bytes; optional FIPS 204 eta maps; ML-KEM SampleNTT, ML-DSA RejNTTPoly and RejBoundedPoly.
+  One sampler per cluster between squeeze and output takes one squeeze word per eclk, and the
+  XOF stops once N are kept.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -177,10 +208,19 @@ figure without a requirement is printed by its test as INFO.
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run; `make synth` gives 140,393 to 141,913 cells per cluster now) | `make synth-core` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
-| key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,082 ps / 57,460 cells (11,347 flops, 9,216 of them the RAM) | `make synth-key` |
+| key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
+| padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
-| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 3,037 MISS (101.2 per step per lane, 8 lanes, 99.6 % of the blocks paired) | `make -C dv/top perf` (`test_chain_perf`) |
-| 4,096-leaf SHA-256 tree (two-block node template), eclk per node; dual-lane share | INFO | 160.5 per node (80.2 per block); 0 % (a tree runs on lane 0) | `make -C dv/top perf` (`test_tree_perf`) |
+| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,372 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes); 16 SHAKE256 chains | INFO | 2,372 / 2,372; 7,189; 7,534 (Secure-boot: 9,155 target job, 9,149 / 9,126, 28,281, 21,036) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps, eclk (per step per lane) | INFO | 1,789 (59.6), before the Keccak midstate store 3,756 (125.2); Secure-boot 2 chains 1,634 (54.5) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
+| 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
+| interleaved SHA-256 sessions over both lanes of a core, every part restored and saved, eclk per part | INFO | 47.2 Datacenter-RoT (46.5 before the save/restore core hold was narrowed; pairing fell from 31.0 to 20.7 %), 176.0 Secure-boot (178.1 before) | `make -C dv/top perf` (`test_ctx_dual_lane`) |
+| first context save after reset, Datacenter-RoT (the store's sweep ends at 4,169 eclk) | INFO | 346 eclk | `make -C dv/top TESTCASE=test_ctx_early` |
+| parity retry beside other jobs: first attempt's BRESPs back after ST_RETRY / retry hold / other jobs' words passed meanwhile / their longest wait | INFO | 961 / 962 eclk / 53 / 0 eclk (Secure-boot hold 490 eclk, one core) | `make -C dv/top TESTCASE=test_retry_pass` |
+| SAMPLE: eclk per SHAKE128 rate block while sampling, N = 1,024: SampleNTT (2-byte) / RejNTTPoly (4-byte) | <= 28 | 26.00 / 27.47 (Secure-boot INFO: 30.58 / 39.89) | `make -C dv/top perf` (`test_sample_perf`) |
+| SAMPLE: ML-KEM-768 matrix A (9 SampleNTT polynomials) / ML-DSA-65 matrix A (30 RejNTTPoly) over the queues, aclk / eclk; eclk per polynomial per core | INFO | 1,168 / 935, 329.1; 5,904 / 4,723, 594.0 (Secure-boot 2,192 / 1,753, 183.8; 10,208 / 8,167, 266.2) | `make -C dv/top perf` (`test_sample_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +433 ps, eclk +90 ps, hold +27 / +17 ps; 922,141 cells (124,280 flops) and 11 RAM macros, 144,152 um2 (measured on the integrated design before the two module splits and the chain sequencer's early pass offer landed) | `make synth` |
 
