@@ -1,6 +1,7 @@
-# Abacus-HCE build: lint, test, elab (per-landing CI), synth (top-level synthesis report),
-# synth-core, synth-pad and synth-qm (unit synthesis reports).
-# Every target writes only under $(BUILD). A missing tool or report fails the target.
+# Abacus-HCE build: lint, test, elab, coverage, formal, mutants (CI: make ci runs all six, their
+# suites in parallel), synth (top-level synthesis report), synth-core, synth-pad and synth-qm
+# (unit synthesis reports). Every target writes only under $(BUILD). A missing tool or report
+# fails the target.
 
 BUILD    ?= $(CURDIR)/build
 JOBS     ?= $(shell nproc)
@@ -46,13 +47,39 @@ YOSYS     ?= yosys
 VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test elab synth synth-core \
-        synth-pad synth-qm synth-disp synth-key formal \
-        clean \
-        $(addprefix test-,$(SUITES))
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test test-run elab synth \
+        synth-core synth-pad synth-qm synth-disp synth-key formal formal-run coverage cov-run \
+        cov-report mutants mutants-run mutants-report clean \
+        $(addprefix test-,$(SUITES)) $(addprefix cov-,$(COV_SUITES)) $(addprefix mutant-,$(MUTANTS))
 
 all: ci
-ci: lint test elab
+
+# ------------------------------------------------------------------------------------------------
+# ci: lint, test, elab, coverage, formal and mutants as one parallel run (JOBS jobs), the longest
+# suites first; then each target's verdict. Fails when any of the six fails.
+# ------------------------------------------------------------------------------------------------
+ci:
+	@mkdir -p $(BUILD)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) cov-top-datacenter_rot test-top-datacenter_rot \
+	  cov-cluster.128 cov-cluster.64 test-cluster.128 test-cluster.64 cov-top-secure_boot \
+	  test-top-secure_boot mutants-run cov-run test-run formal-run lint-log elab-log
+	@rc=0; \
+	  echo "== lint";     cat $(BUILD)/lint.log;   grep -q '^LINT PASS' $(BUILD)/lint.log || rc=1; \
+	  echo "== elab";     cat $(BUILD)/elab.log;   grep -q '^ELAB PASS' $(BUILD)/elab.log || rc=1; \
+	  echo "== test";     python3 dv/tools/summarize.py $(BUILD) $(SUITES) || rc=1; \
+	  echo "== coverage"; $(MAKE) --no-print-directory cov-report || rc=1; \
+	  echo "== formal";   cat $(BUILD)/formal/summary.txt; \
+	    grep -q '^FORMAL PASS' $(BUILD)/formal/summary.txt || rc=1; \
+	  echo "== mutants";  $(MAKE) --no-print-directory mutants-report || rc=1; \
+	  exit $$rc
+
+lint-log:
+	@{ $(MAKE) --no-print-directory lint && echo "LINT PASS" || echo "LINT FAIL"; } \
+	  > $(BUILD)/lint.log 2>&1
+
+elab-log:
+	@{ $(MAKE) --no-print-directory elab && echo "ELAB PASS" || echo "ELAB FAIL"; } \
+	  > $(BUILD)/elab.log 2>&1
 
 # ------------------------------------------------------------------------------------------------
 # lint: Verilator -Wall and slang on each shipped configuration and on every module alone,
@@ -94,9 +121,10 @@ lint-sw:
 # test: every suite on fixed seeds with assertions on; the summary fails on any unlisted failure.
 # ------------------------------------------------------------------------------------------------
 test:
-	@mkdir -p $(BUILD)/test
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(SUITES))
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-run
 	@python3 dv/tools/summarize.py $(BUILD) $(SUITES)
+
+test-run: $(addprefix test-,$(SUITES))
 
 test-model:
 	@rm -rf $(BUILD)/test/model && mkdir -p $(BUILD)/test/model
@@ -170,8 +198,64 @@ synth-key:
 	@BUILD_DIR=$(BUILD)/synth/hce_key_store bash syn/synth_unit.sh hce_key_store \
 	  rtl/key/key.f eclk
 
+# ------------------------------------------------------------------------------------------------
+# coverage: every unit and top-level suite of make test (both shipped configurations, the same
+# tests and seeds) built with HCE_COVERAGE=1 (Verilator --coverage-line --coverage-user) into
+# $(BUILD)/cov, merged with verilator_coverage; dv/tools/cov_report.py writes the per-folder
+# table of lines and branches and the test plan's cover points to $(BUILD)/cov/report.txt and
+# fails below 90 % or on a point without a hit, unless dv/known_coverage_gaps.txt lists it. A
+# test that fails in the coverage build fails the target as in make test.
+# ------------------------------------------------------------------------------------------------
+COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)
+
+coverage:
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) cov-run
+	@$(MAKE) --no-print-directory cov-report
+
+cov-run: $(addprefix cov-,$(COV_SUITES))
+
+$(addprefix cov-,$(COV_SUITES)): cov-%:
+	-@$(MAKE) --no-print-directory BUILD=$(BUILD)/cov HCE_COVERAGE=1 test-$*
+
+cov-report:
+	@python3 dv/tools/summarize.py $(BUILD)/cov $(COV_SUITES) > $(BUILD)/cov/tests.txt; rc=$$?; \
+	  tail -1 $(BUILD)/cov/tests.txt; \
+	  files=$$(find $(BUILD)/cov/test -name 'coverage*.dat' | sort); \
+	  missing=$$(for s in $(COV_SUITES); do ls $(BUILD)/cov/test/$$s/coverage*.dat \
+	    $(BUILD)/cov/test/$$s/*/coverage*.dat >/dev/null 2>&1 || echo $$s; done); \
+	  [ -z "$$missing" ] || { echo "FAIL no coverage data from: $$missing"; rc=1; }; \
+	  verilator_coverage --write $(BUILD)/cov/merged.dat $$files > /dev/null || rc=1; \
+	  python3 dv/tools/cov_report.py $(BUILD)/cov/merged.dat $(BUILD)/cov/report.txt || rc=1; \
+	  exit $$rc
+
+# ------------------------------------------------------------------------------------------------
+# formal: every SymbiYosys proof of dv/formal (run.sh); an undecided or failed proof fails.
+# ------------------------------------------------------------------------------------------------
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal
+
+formal-run:
+	@mkdir -p $(BUILD)/formal
+	@{ bash dv/formal/run.sh $(BUILD)/formal && echo "FORMAL PASS" || echo "FORMAL FAIL"; } \
+	  > $(BUILD)/formal/summary.txt 2>&1
+
+# ------------------------------------------------------------------------------------------------
+# mutants: every row of dv/mutants/mutants.tsv applied to its own copy of the tree and run
+# against its test (dv/mutants/run.py); fails unless each is killed or proved equivalent.
+# ------------------------------------------------------------------------------------------------
+MUTANTS := $(shell awk -F'\t' '!/^\#/ && NF > 1 {print $$1}' dv/mutants/mutants.tsv)
+
+mutants:
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) mutants-run
+	@$(MAKE) --no-print-directory mutants-report
+
+mutants-run: $(addprefix mutant-,$(MUTANTS))
+
+$(addprefix mutant-,$(MUTANTS)): mutant-%:
+	-@python3 dv/mutants/run.py $(BUILD)/mutants --only $* > /dev/null 2>&1
+
+mutants-report:
+	@python3 dv/mutants/run.py $(BUILD)/mutants --report
 
 clean:
 	rm -rf $(BUILD)

@@ -183,6 +183,150 @@ issue. On Secure-boot the figure is printed with the Datacenter-RoT target
 and INFO and does not decide the test. Both tests check the memory latency they rely on (20 and
 100 cycles) on the port.
 
+Acceptance test of use case 1
+-----------------------------
+
+The requirements' first acceptance test runs in CI as ``test_bulk_all_queues``, in the default
+set of ``dv/top`` and therefore on Datacenter-RoT (8 queues) and on Secure-boot (2 queues) in
+``make test`` and again in the coverage build of ``make coverage``. Clause by clause:
+
+* *Random messages of 0 to 8 KiB on all queues at once*: every queue is set up (random ring
+  sizes of 4 to 32 SQ and 4 to 16 CQ entries, weights 0 to 8, interrupt and polling queues, a
+  delayed CQ-head write) before the sequence submits; ``HceSeqBulk`` deals every mode's
+  boundary lengths round robin over all queues and adds 3 (Secure-boot 2) random lengths of 0
+  to 8,192 bytes per queue in random modes; the driver keeps every queue's requests going at
+  once. The test fails unless every (queue, mode) pair completed at least one OK digest.
+* *Every length within 9 bytes of a block or rate boundary, each mode meeting each of the 19
+  offsets around at least one boundary*: for every one of the fourteen modes (the twelve
+  fixed-output modes, SHAKE128/256, cSHAKE128/256) every length k*B + d with d = -9..+9 at k = 1
+  and k = 2 (Secure-boot k = 1) and d = 0..9 at k = 0, where B is the mode's block or rate size;
+  every d at one random far k up to 8 KiB for one mode of each block or rate size (Secure-boot:
+  SHA-256); for SHA-2 the lengths around the length-field spill point. So each mode meets all
+  19 offsets around the k = 1 boundary on both configurations. Every boundary of every mode up
+  to 8 KiB is run only by ``make -C dv/unit/cluster sweep`` (outside CI, see below).
+* *Under AXI backpressure and random memory latency*: random latency per burst (reads 4 to 80,
+  writes 4 to 60 aclk), backpressure on all five channels in alternating heavy (AR, AW, B 20 %;
+  R, W 25 % of cycles paused) and light (5 %) phases of 8,000 aclk, read responses reordered
+  across IDs and read data interleaved.
+* *Every digest against the model and against hashlib or OpenSSL*: the scoreboard matches every
+  completion to the transaction-level model's prediction and recomputes every OK digest with
+  hashlib or pycryptodome; a sample of two per mode goes through ``openssl dgst`` at the end of
+  the test (a missing ``openssl`` fails it).
+
+Every clause is met on both configurations by the test as it stands; it was not extended.
+``test_smoke``, ``test_unaligned`` (every buffer offset, page crossing) and ``test_sessions``
+cover the same digests with other buffer layouts and multi-part jobs.
+
+Sign-off: coverage, formal, mutants
+-----------------------------------
+
+``make ci`` runs lint, test, elab, coverage, formal and mutants as one parallel make run
+(``JOBS`` jobs, the longest suites first) and then prints each target's verdict; it fails when
+any of the six fails.
+
+Coverage (``make coverage``). Every unit and top-level suite of ``make test`` (both shipped
+configurations, the same tests and seeds) is built again with ``HCE_COVERAGE=1``: Verilator
+``--coverage-line --coverage-user``, one coverage file per suite (per test at the top level),
+merged with ``verilator_coverage``. ``dv/tools/cov_report.py`` counts, over every file of
+``rtl/``, the source lines of every line-coverage block (a line is hit when a block covering it
+ran) and the branches (every ``if``/``else`` arm, ``case`` item and ``?:`` arm); code a shipped
+configuration does not elaborate has no coverage point and is not counted. It writes a table
+per ``rtl/`` folder and the totals to ``build/cov/report.txt`` and fails below 90 % of lines or
+of branches. Exclusions are listed in ``dv/tools/cov_exclude.txt`` (file, lines, reason; none
+today). A shortfall that is known is listed in ``dv/known_coverage_gaps.txt`` with the measured
+figure: the target then passes at that figure or above and fails below it, as
+``dv/known_failures.txt`` does for tests. A test that fails in the coverage build fails the
+target as in ``make test``.
+
+Every cover point of the table below is a cover property, or a set of cover properties named
+``<point>__<part>`` (the point's count is that of its least-hit part), in the bound checkers
+``dv/assert/hce_cov_job_chk.sv`` (job window of the dispatcher: operations, modes, flags,
+lengths, addresses, CHAIN and TREE parameters, the STATUS word of each job, lane pairs),
+``hce_cov_cpl_chk.sv`` (completion writer: status of each completion, ring phase, order,
+records in flight, failed record writes, error-log records), ``hce_cov_ras_chk.sv``
+(corrected events per RAM, scrub reports), ``hce_cov_eng_chk.sv`` (core-job channel) and
+``hce_cov_port_chk.sv`` (the ports of ``hce_top``: AXI stalls, ID classes, error responses,
+bursts, register writes and reads by address and value, the key port, interrupts, each reset
+asserted with bus transactions outstanding), bound by ``hce_cov_bind.sv``. A cover property
+observes the hardware event the point needs; that the test also checks the result is the
+test's part (the point's status column). The report lists every point with its count; a point
+without a cover property or without a hit fails the target unless
+``dv/known_coverage_gaps.txt`` names it with a reason.
+
+Formal (``make formal``, ``dv/formal/run.sh``). SymbiYosys with yices; a proof passes only on
+``DONE (PASS``; an undecided (k-induction step failed), failed or timed-out proof fails the
+target. Every proof below is an unbounded proof by k-induction with the depth given (basecase
+and induction step both to that depth); the cover run reaches every cover statement within
+its depth. Each property is also a concurrent SVA property of the bound checker named, which
+runs in Verilator in every top-level test (and in the unit benches that compile it).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 12 18
+
+   * - Proof (dv/formal)
+     - Properties, configuration
+     - Method
+     - Checker in simulation
+   * - hce_rr_arb
+     - grant zero or one-hot, only to requesters, work conserving, index matches, wait of a
+       requester at most N - 1 grants to others (N = 4)
+     - k-induction, depth 8
+     - hce_onehot_chk, hce_arb_chk
+   * - hce_wrr_arb
+     - as hce_rr_arb, wait at most (N - 1) (2^WEIGHT_W - 1) grants
+     - k-induction, depth 10
+     - hce_onehot_chk, hce_arb_chk
+   * - hce_qm_arb
+     - the queue manager's weighted arbiter: one-hot, work conserving, a queue with credit
+       before any without, credit flags against the credits
+     - k-induction, depth 8
+     - hce_onehot_chk, hce_arb_chk
+   * - hce_key_load_arb
+     - the key-load arbiter: work conserving, held offers, one source per transfer, dropped
+       sideband offers of missing slots, payload of the granted source, wait of one transfer
+     - k-induction, depth 6
+     - hce_key_load_arb_chk
+   * - hce_sync_fifo
+     - occupancy 0..DEPTH, count against a model, exact full and empty, held output, one word
+       followed from push to pop (order and integrity), DEPTH 3
+     - k-induction, depth 10
+     - hce_fifo_chk, hce_hs_chk
+   * - hce_credit_cnt
+     - count within 0..MAX against a model, avail exact
+     - k-induction, depth 4
+     - hce_credit_chk
+   * - hce_scrub_ctl
+     - write-backs write exactly the word the RAM holds, initialization order, no read during
+       it, write-back queue never overflows (4-word RAM model)
+     - k-induction, depth 16
+     - hce_scrub_chk
+   * - hce_async_fifo
+     - both clocks free (any ratio and phase, no one-clock abstraction), DEPTH 4: each Gray
+       pointer is the code of its binary pointer and moves by at most one bit per edge of its
+       clock; occupancy 0..DEPTH; not full only below DEPTH words; valid only with a word; the
+       synchronizer stages hold pointer values between the far pointer and the local one
+     - k-induction, depth 6; cover run (depth 24) reaches full after a pointer wrap and empty
+       after one
+     - hce_async_fifo_chk (every instance: the crossings of hce_cdc)
+   * - hce_disp_order
+     - the dispatcher's job window with 1 core, 2 queues and a window of 4, commands, STATUS
+       words and issue decisions free within the selection's rules: the arrival matrix is a
+       strict total order of the valid entries, an entering job is the youngest, the queue and
+       context matrices equal the arrival order restricted to the same queue and to a context
+       conflict, and an entry may start exactly when it waits with no older waiting entry of
+       its queue and no older conflicting entry in the window
+     - k-induction, depth 4
+     - hce_disp_win_chk (Datacenter-RoT window of 16, Secure-boot)
+   * - hce_cplw_tail
+     - the completion writer with 2 queues at 128-bit data and 8-entry rings, BRESPs only for
+       records in flight: the CQ tail moves only on an OKAY BRESP of the open queue, by one
+       entry in ring order, or to 0 at the restart; the entries from tail to issue pointer are
+       the records in flight; a followed record's OKAY BRESP comes with every earlier record of
+       its queue released and moves the tail from that record's entry
+     - k-induction, depth 12
+     - hce_cplw_chk
+
 Cover points
 ------------
 

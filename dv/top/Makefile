@@ -11,6 +11,7 @@
 #                              test_hmac_latency)
 #   make mac                   the keyed-MAC and key-store tests (MAC_TESTS)
 #   make SEED=7                another Verilator seed for the random initial register state
+#   make HCE_COVERAGE=1        coverage build (line, branch, cover points; make coverage)
 #   make TEST_SEED=9           replace every test's fixed stimulus seed (extra random runs)
 #   make LONG=1                long variants of test_pair_mix and test_pair_unpair (about four
 #                              times the jobs; not in the CI budget)
@@ -208,6 +209,11 @@ COMPILE_ARGS += --assert -Wno-fatal --x-assign unique --x-initial unique
 COMPILE_ARGS += -CFLAGS -O1
 COMPILE_ARGS += $(CURDIR)/hce_top_public.vlt
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts, one file per test.
+ifeq ($(HCE_COVERAGE),1)
+COMPILE_ARGS += --coverage-line --coverage-user
+COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage_$(CFG)_$(HCE_TEST).dat
+endif
 # The RTL is a compile dependency only of the build step, so that parallel test runs never
 # rebuild the model under each other.
 ifeq ($(HCE_SIM),build)

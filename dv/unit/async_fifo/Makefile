@@ -21,4 +21,10 @@ COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f
 COMPILE_ARGS += -GWIDTH=$(FIFO_WIDTH) -GDEPTH=$(FIFO_DEPTH) -Wno-fatal
 EXTRA_ARGS += --assert
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -34,4 +34,10 @@ export BUILD_DIR
 SR_PYTHONPATH := $(abspath .):$(DV_DIR)/unit/cluster:$(DV_DIR)/unit/core:$(DV_DIR)/model
 export PYTHONPATH := $(SR_PYTHONPATH):$(PYTHONPATH)
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

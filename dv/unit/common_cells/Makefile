@@ -28,4 +28,10 @@ flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
 FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f dv/assert/assert.f
 CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -43,4 +43,10 @@ export BUILD_DIR
 export HCE_TMPL_WORDS := $(TMPL_WORDS)
 export PYTHONPATH := $(abspath .):$(DV_DIR)/unit/core:$(DV_DIR)/model:$(PYTHONPATH)
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

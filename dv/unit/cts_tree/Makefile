@@ -54,6 +54,12 @@ CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
 CUSTOM_COMPILE_DEPS += $(addprefix $(ROOT)/rtl/cluster/,$(TREE_RTL)) $(TB_TOP)
 CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/dv/assert/*.sv)
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 .PHONY: both

@@ -41,4 +41,10 @@ FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f rtl/ctx/ctx.f dv/ass
 CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
 CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/dv/assert/*.sv)
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -72,4 +72,10 @@ ifeq ($(RTL_COV),1)
 	verilator_coverage --annotate $(BUILD_DIR)/annotate $(BUILD_DIR)/coverage.dat
 endif
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim

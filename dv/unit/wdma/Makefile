@@ -53,6 +53,12 @@ SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+11
 CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/assert/*.sv)
 CUSTOM_COMPILE_DEPS += $(wildcard $(ROOT)/lint/*.vlt)
 
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 endif
