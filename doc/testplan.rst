@@ -327,6 +327,32 @@ runs in Verilator in every top-level test (and in the unit benches that compile 
      - k-induction, depth 12
      - hce_cplw_chk
 
+Mutants (``make mutants``). Thirty one-line faults, deliberate test bugs applied one at a time to
+a copy of ``rtl/`` and ``dv/`` (never to the tree itself; the product carries no switch for
+them), are kept in ``dv/mutants/mutants.tsv``: draw number, file, line where drawn, control or
+data, old text, new text, the test that catches the fault and its configuration. The lines
+were drawn once: ``dv/mutants/candidates.sh`` lists every statement of the unit folders of
+``rtl/`` that assigns a value or tests a condition (5,451 lines; package, configuration and
+technology folders left out), ``shuf`` with a random source from the seed 20261219 orders
+them (the command is in the table's header), and the first 15 control and the first 15 data
+lines in drawn order were taken (control: state, handshakes, counters, credits, pointers,
+arbitration, enables, error and status flags; data: data words, addresses, lengths, constants
+and field values). Two drawn lines were redrawn because their text occurs twice in their file,
+so the runner could not find them by their old text. ``dv/mutants/run.py`` copies the tree,
+finds the old text (it must occur exactly once in the file, wherever the line has moved since
+the draw) and replaces it, and runs the row's test in the smallest shipped configuration that
+has the line (the unit bench's Secure-boot parameters, 64-bit data for the cluster). A kill is
+a failing check of the test, its cycle watchdog or a bound checker's assertion; a build error
+or a wall-clock time-out is no kill and fails the target. A row marked equivalent passes only
+when its eqy proof (``dv/mutants/eqy/<draw>.eqy``, original against mutant) reports the designs
+equivalent. The mutant's model is compiled without C++ optimization (the tests are short and
+the builds long). ``make mutants`` fails unless every row is killed or proved equivalent; no
+row is waived.
+
+Full boundary sweep (``make -C dv/unit/cluster sweep``, outside CI because of its run time):
+every length within 9 bytes of every block or rate boundary up to 8 KiB in every mode, at the
+core cluster's ports against hashlib and the model.
+
 Cover points
 ------------
 

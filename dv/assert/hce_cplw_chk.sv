@@ -72,8 +72,22 @@ module hce_cplw_chk
       end
     end
 
+    // The expected tail is registered here rather than taken with $past, which Verilator
+    // resolves to the first generate instance's signal in every instance.
+    logic [RING_IDX_W-1:0] tail_next_q;
+    logic                  past_ok_q;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tail_next_q <= '0;
+        past_ok_q   <= 1'b0;
+      end else begin
+        tail_next_q <= tail_next;
+        past_ok_q   <= 1'b1;
+      end
+    end
+
     a_tail_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> tail_i[q] == $past(tail_next))
+    assert property (@(posedge clk_i) disable iff (!rst_ni) past_ok_q |-> tail_i[q] == tail_next_q)
     else $error("hce_cplw_chk: CQ tail of queue %0d moved without an OKAY BRESP", q);
 
     a_records_in_flight :

@@ -54,13 +54,18 @@ def apply(row, tree):
     return at, None
 
 
+# A mutant's test is short and its build is long: the C++ of the model is compiled without
+# optimization (the simulation is the same, only slower).
+FAST_BUILD = "BUILD_ARGS=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+
 def test_command(row, tree, out):
     if row["suite"] == "top":
         cfg = row["cfg"].split("=", 1)[1]
         return ["make", "-C", str(tree / "dv" / "top"), f"CFG={cfg}",
-                f"TESTCASE={row['test']}", f"BUILD_DIR={out}"]
+                f"TESTCASE={row['test']}", f"BUILD_DIR={out}", FAST_BUILD]
     cmd = ["make", "-C", str(tree / "dv" / "unit" / row["suite"]), f"BUILD_DIR={out}",
-           f"COCOTB_TEST_MODULES={row['test']}"]
+           f"COCOTB_TEST_MODULES={row['test']}", FAST_BUILD]
     if row["cfg"] != "-":
         cmd.append(row["cfg"])
     return cmd

@@ -17,6 +17,9 @@
 #                       ends ST_ABORTED after one attempt, with one retry event
 #   test_disp_res_inval an invalidation (or a cleared slot valid bit) between a save and its
 #                       ST_OK word leaves no residency for the next part
+#   test_disp_res_lag   an invalidation after the residency record was written, its report
+#                       lagging the cleared valid bit or arriving with the next part: no
+#                       residency for that part
 #   test_disp_ctx_readers CHAIN/TREE readers of one slot run together, a writer waits
 #                       for them and younger readers for it; TREE owns its core
 #   test_disp_starve    a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
@@ -31,7 +34,7 @@ SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := tb_hce_disp
 DISP_TESTS := test_disp_random test_disp_residency test_disp_starve test_disp_retry_abort
-DISP_TESTS += test_disp_res_inval test_disp_ctx_readers
+DISP_TESTS += test_disp_res_inval test_disp_ctx_readers test_disp_res_lag
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(DISP_TESTS)))
 comma := ,
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)

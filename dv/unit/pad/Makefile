@@ -20,6 +20,8 @@
 #   rebase   restore of a base count, passes with rebase starts (CHAIN and TREE passes)
 #   session  non-final and resumed parts on one lane, with and without restore writes
 #   flush    flushes at random points, then clean jobs
+#   count_carry  restored SHA-384/512 sessions whose byte count crosses a multiple of 2^64: the
+#            carry into the count's high word reaches the 128-bit length field
 
 BUILD_DIR ?= $(abspath ../../../build/test/pad)
 RTL_DIR   := $(abspath ../../../rtl)
@@ -32,7 +34,7 @@ space := $(empty) $(empty)
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_pad_tb_top
-DEFAULT_TESTS   := sha2 keccak hmac kmac rebase session flush
+DEFAULT_TESTS   := sha2 keccak hmac kmac rebase session flush count_carry
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_pad_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
