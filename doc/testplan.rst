@@ -308,7 +308,7 @@ runs in Verilator in every top-level test (and in the unit benches that compile 
        synchronizer stages hold pointer values between the far pointer and the local one
      - k-induction, depth 6; cover run (depth 24) reaches full after a pointer wrap and empty
        after one
-     - hce_async_fifo_chk (every instance: the crossings of hce_cdc)
+     - hce_async_fifo_chk (every instance: the crossings of hce_cdc; dv/unit/async_fifo)
    * - hce_disp_order
      - the dispatcher's job window with 1 core, 2 queues and a window of 4, commands, STATUS
        words and issue decisions free within the selection's rules: the arrival matrix is a
@@ -317,7 +317,7 @@ runs in Verilator in every top-level test (and in the unit benches that compile 
        conflict, and an entry may start exactly when it waits with no older waiting entry of
        its queue and no older conflicting entry in the window
      - k-induction, depth 4
-     - hce_disp_win_chk (Datacenter-RoT window of 16, Secure-boot)
+     - hce_disp_win_chk (top level, both configurations; dv/unit/disp)
    * - hce_cplw_tail
      - the completion writer with 2 queues at 128-bit data and 8-entry rings, BRESPs only for
        records in flight: the CQ tail moves only on an OKAY BRESP of the open queue, by one
@@ -325,7 +325,7 @@ runs in Verilator in every top-level test (and in the unit benches that compile 
        the records in flight; a followed record's OKAY BRESP comes with every earlier record of
        its queue released and moves the tail from that record's entry
      - k-induction, depth 12
-     - hce_cplw_chk
+     - hce_cplw_chk (top level; dv/unit/wdma)
 
 Mutants (``make mutants``). Thirty one-line faults, deliberate test bugs applied one at a time to
 a copy of ``rtl/`` and ``dv/`` (never to the tree itself; the product carries no switch for

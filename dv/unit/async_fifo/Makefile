@@ -18,6 +18,7 @@ export FIFO_WIDTH FIFO_DEPTH
 VERILOG_SOURCES := $(ROOT)/lint/common.vlt
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_async_fifo_chk.sv $(ROOT)/dv/assert/hce_async_fifo_bind.sv
 COMPILE_ARGS += -GWIDTH=$(FIFO_WIDTH) -GDEPTH=$(FIFO_DEPTH) -Wno-fatal
 EXTRA_ARGS += --assert
 

@@ -45,6 +45,7 @@ VERILOG_SOURCES += $(CURDIR)/tb_hce_disp.sv
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/rtl/disp/disp.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_disp_chk.sv
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_disp_win_chk.sv $(ROOT)/dv/assert/hce_disp_win_bind.sv
 COMPILE_ARGS += -Wno-fatal
 ifeq ($(CONFIG),sb)
 COMPILE_ARGS += -GNUM_CORES=1 -GNUM_QUEUES=2 -GDISPATCH_WINDOW=4

@@ -43,6 +43,7 @@ VERILOG_SOURCES += $(ROOT)/lint/dma.vlt $(CURDIR)/hce_wdma_tb.sv
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/rtl/dma/dma.f -F $(ROOT)/dv/assert/assert.f
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_axi4_mgr_chk.sv $(ROOT)/dv/assert/hce_dma_bind.sv
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_cplw_chk.sv $(ROOT)/dv/assert/hce_cplw_bind.sv
 COMPILE_ARGS += -GAXI_DATA_W=$(HCE_AXI_DATA_W) -GWR_OUTSTANDING=$(HCE_WR_OUTSTANDING)
 COMPILE_ARGS += -GNUM_QUEUES=$(HCE_NUM_QUEUES) -GDISPATCH_WINDOW=$(HCE_DISPATCH_WINDOW)
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
