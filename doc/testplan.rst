@@ -353,6 +353,27 @@ Full boundary sweep (``make -C dv/unit/cluster sweep``, outside CI because of it
 every length within 9 bytes of every block or rate boundary up to 8 KiB in every mode, at the
 core cluster's ports against hashlib and the model.
 
+What was run for this revision (a shared machine: other builds and a layout ran at the same
+time, so the times below are upper bounds, each with at most three jobs of these runs at once):
+
+* ``make formal``: all eleven runs pass (ten proofs by k-induction, one cover run), 80 s in all.
+* ``make mutants``: every row run (the runner, one row at a time); 30 of 30 killed or proved
+  equivalent (28 killed, 2 proved equivalent by eqy: 11 and 23; none waived). Survivors on the
+  first run and what closed them: 10 (a residency record of a slot whose invalidation report
+  lags its cleared valid bit) by the new ``test_disp_res_lag``; 47 (the carry of the byte count
+  past 2^64) by the new ``test_pad_count_carry``; 11 (a reset value never observed) and 23 (a
+  default overwritten in every field) by eqy; 19, 20, 32 and 48 by the test that reaches the
+  line (one-leaf TREE, KMAC's right_encode(L), the rebase base, the padding unit's pair
+  writes), named in the table. A kill's check is a scoreboard or bench check, a cycle
+  watchdog or a bound checker's assertion (the log of each row is in ``build/mutants``).
+* The new checkers ``hce_async_fifo_chk``, ``hce_disp_win_chk`` and ``hce_cplw_chk`` pass in
+  their unit benches (``dv/unit/async_fifo``; ``dv/unit/disp`` at both configurations;
+  ``dv/unit/wdma`` at its small configuration) and were lint-clean with every top-level
+  checker on both configurations.
+* ``make coverage``: not completed for this revision; see the sign-off figures in the README.
+* ``make -C dv/unit/cluster sweep``: started on this revision's RTL, not finished in the
+  session; see the README.
+
 Cover points
 ------------
 

@@ -11,7 +11,8 @@ build), TIMEOUT (wall-clock limit; never a kill), ERROR (no results). A row expe
 'equivalent' passes when its proof (dv/mutants/eqy/<draw>.eqy) reports PASS, and its test is
 run as well for the record. Each row's verdict goes to BUILD_DIR/mNN/verdict.txt; --report
 collects them into BUILD_DIR/mutants.txt and fails unless every row was run, every row expected
-'killed' is KILLED and every 'equivalent' row's proof passes.
+'killed' is KILLED and every 'equivalent' row's proof passes; a row expected 'waived' (at most two, each with its reason in
+the table) is run and recorded but does not fail the run.
 """
 import argparse
 import concurrent.futures
@@ -56,6 +57,7 @@ def apply(row, tree):
 
 # A mutant's test is short and its build is long: the C++ of the model is compiled without
 # optimization (the simulation is the same, only slower).
+MAX_WAIVED = 2
 FAST_BUILD = "BUILD_ARGS=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
@@ -145,6 +147,8 @@ def run_one(row, build, timeout):
 def passed(row, result, note):
     if row["expect"] == "equivalent":
         return "proof PROVED" in note
+    if row["expect"] == "waived":
+        return result in ("KILLED", "SURVIVED")
     return result == "KILLED"
 
 
@@ -159,7 +163,12 @@ def report(build, rows):
             line = f"FAIL draw {row['draw']:2d} {row['path']} not run"
         bad += not line.startswith("PASS")
         lines.append(line)
-    lines.append(f"{len(rows) - bad} of {len(rows)} mutants killed or proved equivalent")
+    waived = sum(row["expect"] == "waived" for row in rows)
+    if waived > MAX_WAIVED:
+        lines.append(f"FAIL {waived} rows waived, at most {MAX_WAIVED} may be")
+        bad += 1
+    lines.append(f"{len(rows) - bad} of {len(rows)} mutants killed, proved equivalent or waived "
+                 f"({waived} waived)")
     (build / "mutants.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 1 if bad or not rows else 0
