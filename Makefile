@@ -221,8 +221,8 @@ cov-report:
 	@python3 dv/tools/summarize.py $(BUILD)/cov $(COV_SUITES) > $(BUILD)/cov/tests.txt; rc=$$?; \
 	  tail -1 $(BUILD)/cov/tests.txt; \
 	  files=$$(find $(BUILD)/cov/test -name 'coverage*.dat' | sort); \
-	  missing=$$(for s in $(COV_SUITES); do ls $(BUILD)/cov/test/$$s/coverage*.dat \
-	    $(BUILD)/cov/test/$$s/*/coverage*.dat >/dev/null 2>&1 || echo $$s; done); \
+	  missing=$$(for s in $(COV_SUITES); do [ -n "$$(find $(BUILD)/cov/test/$$s \
+	    -name 'coverage*.dat' -print -quit 2>/dev/null)" ] || echo $$s; done); \
 	  [ -z "$$missing" ] || { echo "FAIL no coverage data from: $$missing"; rc=1; }; \
 	  verilator_coverage --write $(BUILD)/cov/merged.dat $$files > /dev/null || rc=1; \
 	  python3 dv/tools/cov_report.py $(BUILD)/cov/merged.dat $(BUILD)/cov/report.txt || rc=1; \
