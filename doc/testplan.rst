@@ -377,12 +377,16 @@ time, so the times below are upper bounds, each with at most three jobs of these
   completed once, and every test of it then stopped at the completion-writer checker, whose
   use of ``$past`` inside a generate loop Verilator resolves to the first instance (since
   rewritten with a registered copy, and checked in ``dv/unit/wdma``); its rebuild did not end
-  in the session. The unit suites ``common_cells``, ``async_fifo``, ``pad`` and ``csr.sb`` ran
-  in the coverage build (all tests pass); their merged table is a partial figure only (the
-  folders their benches elaborate), not the 90 % sign-off measurement over every suite.
-* ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 and not finished in
-  the session: the modes SHA-224, SHA-256, SHA-384, SHA-512 and SHA-512/224 were complete
-  (13,637 lengths, no error) when it was stopped; the other nine modes did not run.
+  in the session. Eleven unit suites ran in the coverage build with every test passing
+  (``common_cells``, ``async_fifo``, ``pad``, ``core`` and the Secure-boot parameter sets of
+  ``csr``, ``qm``, ``ctx``, ``key``, ``disp``, ``rdma``, ``wdma``); their merged table is a
+  partial figure only (the files those benches elaborate), not the sign-off measurement over
+  every suite, so it is not quoted as one.
+* ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 (one process,
+  128-bit data, on the shared machine) and stopped unfinished after 2 h 44 min: the eleven
+  modes SHA-224, SHA-256, SHA-384, SHA-512, SHA-512/224, SHA-512/256, SHA3-224, SHA3-256,
+  SHA3-384, SHA3-512 and SHAKE128 were complete, 22,673 lengths with no error; SHAKE256 was
+  running and cSHAKE128 and cSHAKE256 did not run.
 
 Cover points
 ------------
