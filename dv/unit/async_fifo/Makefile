@@ -18,7 +18,14 @@ export FIFO_WIDTH FIFO_DEPTH
 VERILOG_SOURCES := $(ROOT)/lint/common.vlt
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_async_fifo_chk.sv $(ROOT)/dv/assert/hce_async_fifo_bind.sv
 COMPILE_ARGS += -GWIDTH=$(FIFO_WIDTH) -GDEPTH=$(FIFO_DEPTH) -Wno-fatal
 EXTRA_ARGS += --assert
+
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
