@@ -57,19 +57,20 @@ VERIBLE_LINT ?= verible-verilog-lint
 all: ci
 
 # ------------------------------------------------------------------------------------------------
-# ci: lint, test, elab, coverage, formal and mutants as one parallel run (JOBS jobs), the longest
-# suites first; then each target's verdict. Fails when any of the six fails.
+# ci: lint, test, elab, formal and mutants as one parallel run (JOBS jobs), the longest suites
+# first; then each target's verdict. Fails when any of the five fails. make coverage is not part
+# of it yet: its full run has not been measured, so it has no listed figure (README, Known
+# issues).
 # ------------------------------------------------------------------------------------------------
 ci:
 	@mkdir -p $(BUILD)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) cov-top-datacenter_rot test-top-datacenter_rot \
-	  cov-cluster.128 cov-cluster.64 test-cluster.128 test-cluster.64 cov-top-secure_boot \
-	  test-top-secure_boot mutants-run cov-run test-run formal-run lint-log elab-log
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-top-datacenter_rot \
+	  test-cluster.128 test-cluster.64 test-top-secure_boot mutants-run test-run formal-run \
+	  lint-log elab-log
 	@rc=0; \
 	  echo "== lint";     cat $(BUILD)/lint.log;   grep -q '^LINT PASS' $(BUILD)/lint.log || rc=1; \
 	  echo "== elab";     cat $(BUILD)/elab.log;   grep -q '^ELAB PASS' $(BUILD)/elab.log || rc=1; \
 	  echo "== test";     python3 dv/tools/summarize.py $(BUILD) $(SUITES) || rc=1; \
-	  echo "== coverage"; $(MAKE) --no-print-directory cov-report || rc=1; \
 	  echo "== formal";   cat $(BUILD)/formal/summary.txt; \
 	    grep -q '^FORMAL PASS' $(BUILD)/formal/summary.txt || rc=1; \
 	  echo "== mutants";  $(MAKE) --no-print-directory mutants-report || rc=1; \
