@@ -170,6 +170,68 @@ synth-key:
 	@BUILD_DIR=$(BUILD)/synth/hce_key_store bash syn/synth_unit.sh hce_key_store \
 	  rtl/key/key.f eclk
 
+# ------------------------------------------------------------------------------------------------
+# Physical design and gate level (outside the per-landing CI: hours of layout, minutes of
+# gate-level synthesis and simulation).
+# pnr: every layout unit of syn/pnr/units.txt (Secure-boot) through the OpenROAD flow for ASAP7,
+#   one at a time (PNR_UNITS for a subset, NUM_CORES for the flow), then syn/pnr/report.py reads
+#   every unit's reports and prints the table; it fails on an unrouted net, a DRC violation,
+#   negative slack at WC or BC, or a missing or unreadable report. pnr-report: the table alone.
+# gl-smoke: the Secure-boot top level synthesized into ASAP7 cells (syn/gl/run.sh) runs the
+#   top-level test_smoke in Verilator. gl-xcheck: the same netlist from unknown state in Icarus
+#   with the platform's cell models: every control output known after both resets release.
+# test-ram: the unit tests of the RAM users on the ASAP7 RAM wrappers and the macro models.
+# cluster-area: cells and flops of every submodule of one core cluster (syn/cluster_area.sh).
+# ------------------------------------------------------------------------------------------------
+PNR_BUILD ?= $(BUILD)/pnr
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
+GL_BUILD  ?= $(BUILD)/gl
+ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area
+
+pnr:
+	@set -e; for u in $(PNR_UNITS); do \
+	  PNR_BUILD=$(PNR_BUILD) bash syn/pnr/run_unit.sh $$u; done
+	@python3 syn/pnr/report.py $(PNR_BUILD)
+
+pnr-report:
+	@python3 syn/pnr/report.py $(PNR_BUILD)
+
+gl-netlist:
+	@bash syn/gl/run.sh $(GL_BUILD)
+
+gl-smoke: gl-netlist
+	@$(MAKE) --no-print-directory -C dv/top CFG=secure_boot TESTCASE=test_smoke \
+	  NETLIST=$(GL_BUILD)/hce_top_vl.v BUILD_DIR=$(BUILD)/test/gl-smoke
+
+gl-xcheck: gl-netlist
+	@iverilog -g2012 -o $(GL_BUILD)/xcheck.vvp -s hce_gl_xcheck_tb $(ASAP7_CELLS) \
+	  $(GL_BUILD)/hce_top_gl.v $(addprefix rtl/tech/asap7/model/,$(shell cat \
+	  rtl/tech/asap7/model/model.f)) dv/top/gl/hce_gl_xcheck_tb.sv \
+	  > $(GL_BUILD)/xcheck_build.log 2>&1 || { echo "gl-xcheck: build failed, see \
+	  $(GL_BUILD)/xcheck_build.log"; exit 1; }
+	@vvp -n $(GL_BUILD)/xcheck.vvp > $(GL_BUILD)/xcheck.log 2>&1; rc=$$?; \
+	  grep '^gl-xcheck' $(GL_BUILD)/xcheck.log; \
+	  grep -q '^gl-xcheck: PASS' $(GL_BUILD)/xcheck.log && [ $$rc -eq 0 ]
+
+RAM_TECH_F := $(CURDIR)/rtl/tech/asap7/sim.f
+test-ram:
+	@mkdir -p $(BUILD)/test/ram
+	@fail=0; for t in "secded CFG=2p_64 RAM_DEPTH=128" "secded CFG=1p_64 RAM_DEPTH=128" \
+	    "ctx CONFIG=dc" "key CONFIG=dc"; do \
+	  set -- $$t; d=$$1; shift; n=$$d.$$(echo $$1 | cut -d= -f2); \
+	  if $(MAKE) --no-print-directory -C dv/unit/$$d TECH_F=$(RAM_TECH_F) $$* \
+	      BUILD_DIR=$(BUILD)/test/ram/$$n > $(BUILD)/test/ram/$$n.log 2>&1 && \
+	      ! grep -rq '<failure\|<error' $(BUILD)/test/ram/$$n --include='results*.xml'; then \
+	    echo "PASS  $$n on the ASAP7 macro models"; \
+	  else echo "FAIL  $$n on the ASAP7 macro models ($(BUILD)/test/ram/$$n.log)"; fail=1; fi; \
+	done; [ $$fail -eq 0 ]
+
+cluster-area:
+	@bash syn/cluster_area.sh $(BUILD)/synth/cluster_area
+
 formal:
 	@bash dv/formal/run.sh $(BUILD)/formal
 

@@ -49,6 +49,38 @@ if {[llength [get_ports -quiet eclk]] > 0} {
   # Top-level AXI, AXI4-Lite, key and interrupt ports are in the aclk domain.
   set_input_delay [expr {$io_fraction * $aclk_period}] -clock aclk $io_ports
   set_output_delay [expr {$io_fraction * $aclk_period}] -clock aclk [all_outputs]
+} elseif {[llength [get_ports -quiet eclk_i]] > 0 && [llength [get_ports -quiet aclk_i]] > 0} {
+  # A layout unit with both clocks (the crossings, the reset block): crossings as at the top
+  # level. Each port belongs to the domain its name gives: a_*, arst*, aresetn*, port_* to
+  # aclk, e_*, erst*, eresetn* to eclk; a port of neither kind is an error, not left untimed.
+  create_clock -name eclk -period $eclk_period [get_ports eclk_i]
+  create_clock -name aclk -period $aclk_period [get_ports aclk_i]
+  set_max_delay -ignore_clock_latency -from [get_clocks aclk] -to [get_clocks eclk] $eclk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
+  set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
+  set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
+  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
+  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  foreach p [concat [all_inputs] [all_outputs]] {
+    set n [get_full_name $p]
+    if {$n eq "eclk_i" || $n eq "aclk_i"} {
+      continue
+    }
+    if {[regexp {^(a_|arst|aresetn|port_)} $n]} {
+      set clk aclk
+      set period $aclk_period
+    } elseif {[regexp {^(e_|erst|eresetn)} $n]} {
+      set clk eclk
+      set period $eclk_period
+    } else {
+      error "hce.sdc: port $n belongs to no clock domain"
+    }
+    if {[get_property $p direction] eq "input"} {
+      set_input_delay [expr {$io_fraction * $period}] -clock $clk $p
+    } else {
+      set_output_delay [expr {$io_fraction * $period}] -clock $clk $p
+    }
+  }
 } else {
   if {[info exists ::env(HCE_UNIT_CLOCK)] && $::env(HCE_UNIT_CLOCK) eq "aclk"} {
     hce_constrain_clock aclk clk_i $aclk_period $io_fraction

@@ -143,7 +143,10 @@ MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zero
 TESTS := $(if $(TESTCASE),$(TESTCASE),$(DEFAULT_TESTS))
 override TESTCASE :=
 
-SIM_BUILD := $(BUILD_DIR)/sim_build_$(CFG)
+# NETLIST=<file>: run the tests on a gate-level netlist of hce_top (make gl-smoke) in place of
+# the RTL, with the ASAP7 RAM macro models; no assertion binds, only the top-level ports public.
+NETLIST ?=
+SIM_BUILD := $(BUILD_DIR)/sim_build_$(CFG)$(if $(NETLIST),_gl)
 results = $(BUILD_DIR)/results_$(CFG)_$(1).xml
 
 ifeq ($(HCE_SIM),)
@@ -202,17 +205,24 @@ COCOTB_RESULTS_FILE := $(call results,$(HCE_TEST))
 ASSERT_ARGS := $(sort $(wildcard $(ASSERT_DIR)/*_chk.sv)) \
                $(sort $(wildcard $(ASSERT_DIR)/*_bind.sv))
 
+ifeq ($(NETLIST),)
 VERILOG_SOURCES := $(ASSERT_ARGS)
 COMPILE_ARGS += -F $(RTL_DIR)/hce.f -F $(RTL_DIR)/cfg/$(CFG).f
 COMPILE_ARGS += --assert -Wno-fatal --x-assign unique --x-initial unique
-COMPILE_ARGS += -CFLAGS -O1
 COMPILE_ARGS += $(CURDIR)/hce_top_public.vlt
+else
+VERILOG_SOURCES := $(NETLIST)
+COMPILE_ARGS += -F $(RTL_DIR)/tech/asap7/model/model.f
+COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+COMPILE_ARGS += $(CURDIR)/hce_top_gl.vlt
+endif
+COMPILE_ARGS += -CFLAGS -O1
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # The RTL is a compile dependency only of the build step, so that parallel test runs never
 # rebuild the model under each other.
 ifeq ($(HCE_SIM),build)
 CUSTOM_COMPILE_DEPS := $(shell find $(RTL_DIR) $(ASSERT_DIR) -name '*.sv' -o -name '*.f' \
-                         2>/dev/null)
+                         2>/dev/null) $(NETLIST)
 endif
 
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)

@@ -3,6 +3,8 @@
 # parameters (1 core, 4 contexts). make BUILD_DIR=<folder> CONFIG=<dc|sb>.
 BUILD_DIR ?= $(abspath ../../../build/test/ctx)
 ROOT := $(abspath ../../..)
+# Technology file list; rtl/tech/asap7/sim.f runs the ASAP7 RAM wrappers on the macro models.
+TECH_F ?= $(ROOT)/rtl/tech/tech.f
 CONFIG ?= dc
 
 ifeq ($(CONFIG),sb)
@@ -26,7 +28,7 @@ export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/ctx.vlt
-COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(TECH_F) -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/rtl/ctx/ctx.f -F $(ROOT)/dv/assert/assert.f
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_ctx_chk.sv $(ROOT)/dv/assert/hce_ctx_bind.sv
 COMPILE_ARGS += -GNUM_CORES=$(HCE_NUM_CORES) -GNUM_CONTEXTS=$(HCE_NUM_CONTEXTS)

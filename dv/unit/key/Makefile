@@ -3,6 +3,8 @@
 # (1 core, 2 keys). make BUILD_DIR=<folder> CONFIG=<dc|sb>.
 BUILD_DIR ?= $(abspath ../../../build/test/key)
 ROOT := $(abspath ../../..)
+# Technology file list; rtl/tech/asap7/sim.f runs the ASAP7 RAM wrappers on the macro models.
+TECH_F ?= $(ROOT)/rtl/tech/tech.f
 CONFIG ?= dc
 
 ifeq ($(CONFIG),sb)
@@ -26,7 +28,7 @@ export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/key.vlt $(CURDIR)/hce_key_tb.sv
-COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(TECH_F) -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/rtl/key/key.f -F $(ROOT)/dv/assert/assert.f
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_key_chk.sv $(ROOT)/dv/assert/hce_key_bind.sv
 COMPILE_ARGS += -GNUM_CORES=$(HCE_NUM_CORES) -GNUM_KEYS=$(HCE_NUM_KEYS)

@@ -2,6 +2,8 @@
 # make BUILD_DIR=<folder>  runs both wrappers at DATA_W 64, 128 and 39, one build each.
 BUILD_DIR ?= $(abspath ../../../build/test/secded)
 ROOT := $(abspath ../../..)
+# Technology file list; rtl/tech/asap7/sim.f runs the ASAP7 RAM wrappers on the macro models.
+TECH_F ?= $(ROOT)/rtl/tech/tech.f
 CONFIGS := 2p_64 2p_128 2p_39 1p_64 1p_128 1p_39
 
 ifndef CFG
@@ -27,7 +29,7 @@ COCOTB_TEST_MODULES := test_secded
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/common.vlt
-COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(TECH_F) -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f
 COMPILE_ARGS += -GDATA_W=$(RAM_DATA_W) -GDEPTH=$(RAM_DEPTH) -Wno-fatal
 EXTRA_ARGS += --assert

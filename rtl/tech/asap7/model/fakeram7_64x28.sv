@@ -1,0 +1,26 @@
+// fakeram7_64x28: simulation model of the ASAP7 macro fakeram7_64x28 (64 words of 28 bits, one port).
+// Function : pins as the macro's LEF and liberty; behaviour in hce_asap7_ram_model.
+// Latency  : read data 1 cycle after a read.
+// Handshake: none.
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  hce_asap7_ram_model #(
+      .WORDS(64),
+      .BITS (28)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

@@ -1,0 +1,2 @@
+-F tech.f
+-F model/model.f

@@ -1,0 +1,6 @@
+../hce_tech_sync_cell.sv
+../hce_tech_clkgate.sv
+hce_asap7_ram.sv
+hce_asap7_regfile.sv
+hce_tech_ram_1p.sv
+hce_tech_ram_2p.sv

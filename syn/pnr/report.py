@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Read the layout reports of every unit of syn/pnr/units.txt and print one table.
+
+usage: report.py PNR_BUILD_DIR
+Per unit: hce_signoff.rpt (written by unit_report.tcl) and the detailed router's log. Fails on
+an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a missing
+report or report section, or a line it can't parse. Exit status 1 on any failure.
+"""
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+KEYS = {
+    "summary": ("design", "cells", "macros", "area"),
+    "routing": ("unrouted_nets",),
+    "checks": ("max_slew_violations", "max_cap_violations"),
+}
+TIMING_KEYS = ("setup_wns", "setup_tns", "setup_path", "hold_wns", "hold_tns", "hold_path")
+
+
+def units(root):
+    for line in open(os.path.join(root, "syn", "pnr", "units.txt")):
+        if line.strip() and not line.startswith("#"):
+            yield line.split()[0]
+
+
+def parse_signoff(path, errors):
+    sections = {}
+    current = None
+    ended = False
+    for n, line in enumerate(open(path), 1):
+        line = line.rstrip("\n")
+        if line == "end":
+            ended = True
+            continue
+        m = re.fullmatch(r"section (summary|routing|checks|timing (WC|BC))", line)
+        if m:
+            current = sections.setdefault(m.group(1), {})
+            continue
+        m = re.fullmatch(r"(\w+) (.+)", line)
+        if not m or current is None:
+            errors.append(f"{path}:{n}: can't parse: {line!r}")
+            continue
+        key, value = m.groups()
+        if key in ("unrouted_net",):
+            current.setdefault(key, []).append(value)
+        else:
+            current[key] = value
+    if not ended:
+        errors.append(f"{path}: no end line (report cut short)")
+    wanted = dict(KEYS, **{f"timing {c}": TIMING_KEYS for c in CORNERS})
+    for section, keys in wanted.items():
+        if section not in sections:
+            errors.append(f"{path}: section {section} missing")
+            continue
+        for key in keys:
+            if key not in sections[section]:
+                errors.append(f"{path}: {section}: {key} missing")
+    return sections
+
+
+def drc_count(log, errors):
+    counts = []
+    for line in open(log):
+        m = re.search(r"Number of violations = (\d+)", line)
+        if m:
+            counts.append(int(m.group(1)))
+    if not counts:
+        errors.append(f"{log}: no violation count of the detailed router")
+        return None
+    return counts[-1]
+
+
+def number(text, what, errors):
+    try:
+        return float(text)
+    except (TypeError, ValueError):
+        errors.append(f"{what}: {text!r} is not a number")
+        return None
+
+
+def main():
+    build = sys.argv[1]
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    rows = []
+    errors = []
+    for unit in units(root):
+        base = os.path.join(build, unit)
+        rpt = os.path.join(base, "reports", "asap7", unit, "base", "hce_signoff.rpt")
+        log = os.path.join(base, "logs", "asap7", unit, "base", "5_2_route.log")
+        row = {"unit": unit}
+        rows.append(row)
+        missing = [p for p in (rpt, log) if not os.path.isfile(p)]
+        if missing:
+            errors.extend(f"{unit}: report {p} missing" for p in missing)
+            continue
+        unit_errors = []
+        s = parse_signoff(rpt, unit_errors)
+        row["drc"] = drc_count(log, unit_errors)
+        errors.extend(f"{unit}: {e}" for e in unit_errors)
+        if unit_errors:
+            continue
+        row["module"] = s["summary"]["design"]
+        row["cells"] = s["summary"]["cells"]
+        row["macros"] = s["summary"]["macros"]
+        row["area"] = s["summary"]["area"]
+        unrouted = number(s["routing"]["unrouted_nets"], f"{unit}: unrouted_nets", errors)
+        if unrouted:
+            errors.append(f"{unit}: {int(unrouted)} unrouted nets, e.g. "
+                          + ", ".join(s["routing"].get("unrouted_net", [])[:3]))
+        if row["drc"]:
+            errors.append(f"{unit}: {row['drc']} router DRC violations")
+        for c in CORNERS:
+            t = s[f"timing {c}"]
+            for kind in ("setup", "hold"):
+                wns = number(t[f"{kind}_wns"], f"{unit}: {c} {kind} WNS", errors)
+                tns = number(t[f"{kind}_tns"], f"{unit}: {c} {kind} TNS", errors)
+                row[f"{c}_{kind}"] = (wns, tns)
+                if wns is not None and wns < 0:
+                    errors.append(f"{unit}: {c} {kind} slack {wns:.1f} ps (TNS {tns:.1f} ps), "
+                                  f"worst path {t[f'{kind}_path']}")
+    head = ("unit", "cells", "macros", "area um2", "WC setup WNS/TNS ps", "WC hold WNS/TNS ps",
+            "BC setup WNS/TNS ps", "BC hold WNS/TNS ps", "DRC")
+    table = [head]
+    for r in rows:
+        def pair(key):
+            v = r.get(key)
+            return "-" if not v or v[0] is None else f"{v[0]:.1f} / {v[1]:.1f}"
+        table.append((r["unit"], r.get("cells", "-"), r.get("macros", "-"), r.get("area", "-"),
+                      pair("WC_setup"), pair("WC_hold"), pair("BC_setup"), pair("BC_hold"),
+                      "-" if r.get("drc") is None else str(r["drc"])))
+    widths = [max(len(str(row[i])) for row in table) for i in range(len(head))]
+    for i, row in enumerate(table):
+        print("  ".join(str(v).ljust(w) for v, w in zip(row, widths)).rstrip())
+        if i == 0:
+            print("  ".join("-" * w for w in widths))
+    for e in errors:
+        print(f"FAIL {e}")
+    print(f"make pnr: {len(rows)} units, {'FAIL' if errors else 'pass'}")
+    sys.exit(1 if errors else 0)
+
+
+if __name__ == "__main__":
+    main()
