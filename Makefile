@@ -12,7 +12,10 @@ SV_DV    := $(shell find dv -name '*.sv' | sort)
 # Every protocol checker and bind file, compiled with hce_top as the top-level tests do.
 SV_CHK   := $(sort $(wildcard dv/assert/hce_*_chk.sv)) $(sort $(wildcard dv/assert/hce_*_bind.sv))
 # Modules linted on their own with default parameters (each file holds one module).
-LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir $(SV_RTL))))
+# The ASAP7 technology versions (rtl/tech/asap7, the layout and gate-level flows) are linted by
+# lint-asap7.
+LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir \
+               $(filter-out rtl/tech/asap7/%,$(SV_RTL)))))
 
 # Test suites: dv/unit/<dir> for unit tests (<dir>.<value> runs it with the unit Makefile's
 # configuration variable VAR_<dir> set to <value>), top-<cfg> for the top-level environment,
@@ -189,7 +192,15 @@ GL_BUILD  ?= $(BUILD)/gl
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area
+.PHONY: pnr pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area lint-asap7
+
+# The ASAP7 RAM wrappers at each size they take in the two configurations and in test-ram.
+lint-asap7:
+	@set -e; for g in "2p 72 512" "2p 73 64" "2p 72 256" "2p 72 8" "2p 72 4096" "2p 138 256" \
+	    "2p 137 32" "2p 72 128" "1p 72 16" "1p 72 128"; do set -- $$g; \
+	  $(VERILATOR) --lint-only -Wall --top-module hce_tech_ram_$$1 -GWIDTH=$$2 -GDEPTH=$$3 \
+	    -F rtl/tech/asap7/sim.f || { echo "lint failed: ASAP7 hce_tech_ram_$$1 $$2 x $$3"; \
+	    exit 1; }; done; echo "verilator -Wall: ASAP7 RAM wrappers clean"
 
 pnr:
 	@set -e; for u in $(PNR_UNITS); do \
