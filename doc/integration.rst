@@ -410,3 +410,82 @@ slice (``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel gives t
 a registered ready and the writer a registered valid and data (one cycle more on direct
 completions, full rate). On the design before the context store and the bus-domain changes the
 target measured 548,141 cells (75,364 flops), aclk +24 ps and eclk +300 ps.
+
+Layout (``make pnr``)
+---------------------
+
+``make pnr`` lays out the Secure-boot configuration (``rtl/cfg/secure_boot.f``, the smallest
+shipped one) with the stock OpenROAD flow for ASAP7 (``FLOW_HOME``), unit by unit: the
+synthesized Secure-boot design is well over 40,000 cells, more than one layout on this kind of
+machine takes. It runs outside the per-landing CI (hours). Files:
+
+- ``syn/pnr/units.txt``: the layout units, one a line: name, instance path in the Secure-boot
+  top level, clock domain, core utilization. Every distinct unit of the top level appears once;
+  a repeated unit (one padding lane of the two) once; the core cluster, too large to route here
+  as one layout, is split along its own submodules, and its unified core and tree sequencer one
+  level further.
+- ``syn/pnr/config.mk``: the one flow configuration of every unit (``SYNTH_HDL_FRONTEND =
+  slang``, ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC`` with
+  ``WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)`` and ``BC`` the same way,
+  ``MACRO_PLACE_HALO = 2 2``, the RAM macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+  ``TNS_END_PERCENT = 100``, per-stage metric reports skipped).
+- ``syn/pnr/run_unit.sh UNIT``: reads the module and its parameters at that instance from the
+  Secure-boot elaboration (slang's AST, ``syn/pnr/unit_info.py``), runs the flow's synthesis,
+  sizes a square die (the cell, port-buffer and macro area at the unit's utilization, or the
+  edge its ports need, whichever is larger), then the flow through detailed routing into
+  ``$(BUILD)/pnr/UNIT``, then ``syn/pnr/unit_report.tcl`` (OpenRCX extraction, both corners).
+- ``syn/pnr/report.py``: reads every unit's reports and prints one table (unit, cells, macros,
+  area, setup and hold WNS / TNS at WC and BC, router DRC count). It fails on an unrouted net, a
+  router DRC violation, negative setup or hold slack at either corner, a missing report or
+  report section, or a line it can't parse. ``make pnr-report`` runs it alone.
+
+The sources are those of ``rtl/hce.f`` with the ASAP7 technology list ``rtl/tech/asap7/tech.f``
+in place of the generic one: its ``hce_tech_ram_1p`` and ``hce_tech_ram_2p`` build an array of
+at most 4,096 bits of flops and tile a larger one from the platform's macros, fakeram7 for the
+one-port wrapper and fakeregfile for the 1R1W wrapper (the macro size of least total area,
+``Rows`` deep by ``Cols`` wide, write mask all ones, a row-select register and a hold register
+that keeps the read word, since the macro output is defined only in the cycle after a read).
+Secure-boot uses three macro arrays: the context store's 256 x 72 (4 x fakeregfile_128x64),
+the read reorder buffer's 64 x 73 (4 x fakeregfile_32x46) and the node stack's 512 x 72 (8 x
+fakeregfile_128x64); the descriptor buffer's eight 8 x 72 banks and the key store's 16 x 72 RAM
+are flops. ``rtl/tech/asap7/model`` holds simulation models of the macros written from their LEF
+pins and liberty (pessimistic where the liberty gives no behaviour: output unknown after a cycle
+without a read, after a read of the word written on the same edge, and after an unknown
+control input). ``make test-ram`` runs the unit tests of the RAM users on them: the SECDED
+wrappers at 128 words (one- and two-port), the context store and the key store at
+Datacenter-RoT sizes (``TECH_F=rtl/tech/asap7/sim.f`` in their Makefiles).
+
+Constraints: ``syn/hce.sdc``, the file of ``make synth``, with one addition for the units with
+both clocks (``hce_cdc``, ``hce_reset``): each port is constrained in the domain its name gives
+(``a_*``, ``arst*``, ``aresetn*``, ``port_*`` to aclk; ``e_*``, ``erst*``, ``eresetn*`` to eclk),
+a port of neither kind is an SDC error, and the crossings are bounded as at the top level. Every
+unit port has a delay of 20 % of its clock period. In the layout the resets are buffered and
+timed (recovery and removal from the reset ports); no exception is added. Failing paths are
+fixed in the RTL, never by relaxing a clock.
+
+Layout units and results
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+PNR_RESULTS_PLACEHOLDER
+
+Gate-level checks (``make gl-smoke``, ``make gl-xcheck``)
+---------------------------------------------------------
+
+``syn/gl/run.sh`` synthesizes the whole Secure-boot top level into ASAP7 cells with Yosys
+(``syn/gl/gl_synth.tcl``: the steps of ``make synth``, flattened, ABC mapping for 2,000 ps,
+the ASAP7 RAM wrappers with their macros as black boxes) into ``$(BUILD)/gl/hce_top_gl.v``, and
+writes a Verilator view of it (every cell replaced by its liberty function, flattened). Both
+checks run outside the per-landing CI (minutes of synthesis and a long Verilator build).
+
+- ``make gl-smoke``: the top-level ``test_smoke`` (one SHA-256 and one SHA3-256 job end to end)
+  on the netlist in Verilator, with the macro models (``NETLIST=`` in ``dv/top/Makefile``: no
+  assertion binds, only the top-level ports public).
+- ``make gl-xcheck``: the netlist in Icarus with the platform's cell models (``*RVT*.v`` and
+  ``empty.v``) and the macro models, every flop unknown at the start
+  (``dv/top/gl/hce_gl_xcheck_tb.sv``). Both resets are held low for 16 aclk cycles with every
+  other input idle, then released; from 32 to 96 aclk cycles after the release every control
+  output (the valid and ready of the five AXI4 channels and the five AXI4-Lite channels, the key
+  port's ready, ``irq_err_o`` and each ``irq_cq_o`` bit) must be known. The check prints every
+  output it checked and fails on any unknown bit.
+
+GL_RESULTS_PLACEHOLDER

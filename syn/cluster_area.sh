@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
 # Cells and flops per submodule of one core cluster (hce_cluster, default parameters), as
-# make synth-core synthesizes it but with every module kept as its own hierarchy level:
+# make synth-core synthesizes it, but with every module kept as its own hierarchy level and every
+# RAM wrapper a macro of its size (as in make synth), counted apart:
 #   syn/cluster_area.sh [OUT_DIR]
 # Prints the table of syn/cluster_area.py (two levels below hce_cluster). Module boundaries
-# are not optimized across, so the total is a little above the flat make synth-core figure.
+# are not optimized across. make synth-core builds the RAMs of flops (the node stack alone
+# about 205,000 cells), so its total is not comparable.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${1:-$root/build/synth/cluster_area}
@@ -19,7 +21,7 @@ for l in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
   libs="$libs $dst"
 done
 rm -f "$out/hce_cluster.v"
-SYN_TOP=hce_cluster SYN_OUT_DIR=$out SYN_LIBS="${libs# }" SYN_PERIOD_PS=2500 \
+SYN_TOP=hce_cluster SYN_OUT_DIR=$out SYN_LIBS="${libs# }" SYN_PERIOD_PS=2500 SYN_RAM_MACROS=1 \
   SYN_DFF_LIB=$out/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib SYN_KEEP_MODULES='hce_*' \
   SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/tech.f $root/rtl/common/common.f \
     $root/rtl/core/core.f $root/rtl/cluster/cluster.f" TMPDIR=/tmp \

@@ -61,8 +61,8 @@ run() {
 }
 : > "$work/flow.log"
 run synth
-# Square die: the cell and macro area at the unit's core utilization, or, when the ports need
-# more edge (about 6 pin positions per um of die edge on M4/M5), the side the ports need.
+# Square die: the cell, port-buffer and macro area at the unit's core utilization, or, when the
+# ports need more edge (about 6 pin positions per um of die edge on M4/M5), the side they need.
 res=$work/results/asap7/$unit/base
 area=$(awk '/Chip area for/ { a = $NF } END { print a }' "$work/reports/asap7/$unit/base/synth_stat.txt")
 pins=$(python3 -c "import re, sys
@@ -73,10 +73,15 @@ for line in open(sys.argv[1]):
         n += abs(int(m.group(3)) - int(m.group(4))) + 1 if m.group(2) else 1
 print(n)" "$res/1_2_yosys.v")
 [ -n "$area" ] && [ -n "$pins" ] || { echo "run_unit.sh: no area or port count" >&2; exit 1; }
-HCE_PNR_DIE=$(python3 -c "import math; s = max(math.sqrt($area / ($util / 100.0)) + 2.16, \
+# The flow buffers every port (about 0.25 um2 of cell area each with its spacing).
+HCE_PNR_DIE=$(python3 -c "import math; s = max(math.sqrt(($area + 0.25 * $pins) / ($util / 100.0)) + 2.16, \
   $pins / 24.0, 8.0); print(f'{math.ceil(s / 0.54) * 0.54:.2f}')")
 export HCE_PNR_DIE
 echo "run_unit.sh: $unit: $area um2 after synthesis, $pins port bits, die $HCE_PNR_DIE um square"
+# A new die size (an earlier run sized it otherwise) restarts the layout from the floorplan.
+if [ -f "$work/die.txt" ] && [ "$(cat "$work/die.txt")" != "$HCE_PNR_DIE" ]; then
+  for d in results logs reports; do rm -f "$work/$d/asap7/$unit/base/"[2-6]_*; done
+fi
 echo "$HCE_PNR_DIE" > "$work/die.txt"
 if [ "${STAGE:-route}" != synth ]; then
   run "${STAGE:-route}"
