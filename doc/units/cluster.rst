@@ -542,6 +542,127 @@ before its job fields moved into ``hce_cluster_lane``, which it instantiates);
 No path needs a pipeline stage at 400 MHz. Not measured: timing after placement and routing,
 the fast corner, and the AXI_DATA_W 64 build.
 
+Area by submodule
+~~~~~~~~~~~~~~~~~
+
+``make cluster-area`` (``syn/cluster_area.sh``, which prints the table with
+``syn/cluster_area.py``) synthesizes one cluster with the settings of ``make synth-core``
+(default parameters: CORE_ID 0, AXI_DATA_W 128, every FEATURES bit) but keeps every module as its
+own level and, as ``make synth`` does, every RAM wrapper as a macro of its size, counted apart.
+Optimization does not cross a module boundary, so the total is above the 140,393 to 141,913 cells
+per cluster of ``make synth``. Cells include the flops; the share is of the cluster's cells.
+Measured on the RTL of this release, before the cuts of the chain and tree template buffers and
+the stack map:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance (module)
+     - Cells
+     - Flops
+     - Share
+     - Why it is large
+   * - ``u_core`` (``hce_core``)
+     - 69,766
+     - 4,341
+     - 44.1 %
+     - the unified core, below
+   * - ``u_core.u_bank``
+     - 23,713
+     - 1,652
+     - 15.0 %
+     - the 25 x 64-bit state bank with two parity bits per lane, and the next-value select of
+       each half from eight sources (clear, init, block load, schedule shift, SHA-2 round,
+       chaining step, Keccak round, restore)
+   * - ``u_core.u_keccak_round``
+     - 11,972
+     - 0
+     - 7.6 %
+     - one Keccak-f[1600] round per cycle (theta, rho, pi, chi, iota over 1,600 bits)
+   * - ``u_core.u_hreg``
+     - 9,996
+     - 1,024
+     - 6.3 %
+     - SHA-2 chaining value H0..H7 and midstate M0..M7 (2 x 512 bits) and the chaining adders
+   * - ``u_core.u_bbuf``
+     - 5,144
+     - 1,344
+     - 3.2 %
+     - the block buffer, 21 x 64 bits (the SHAKE128 rate), word and half-word writes
+   * - other core parts
+     - 9,447
+     - 257
+     - 6.0 %
+     - SHA-2 schedule 3,411, SHA-2 round 3,083, round-constant ROM 1,971, control 982
+   * - ``u_cts_tree`` (``hce_cts_tree``)
+     - 28,176
+     - 4,487
+     - 17.8 %
+     - the tree sequencer, below; its node stack array (512 x 72) is the cluster's one RAM macro
+   * - ``u_cts_tree.u_msg``
+     - 15,764
+     - 2,674
+     - 10.0 %
+     - the 256-byte template buffer in flops (32 x 64 bits) and the byte-granular patching and
+       alignment of the two children, the height and the index into the pass message
+   * - ``u_cts_tree.u_ctl``, ``u_stack``, ``u_out``, ``u_rd``, ``u_fb_fifo``
+     - 10,942
+     - 1,621
+     - 6.9 %
+     - pass control 3,768; node-stack ECC, scrub and slot map 3,254 (399 flops); spill output
+       1,881; spill reads 1,443; feedback FIFO 596
+   * - ``gen_chain[0].u_cts_chain`` (``hce_cts_chain``, TMPL_WORDS 21)
+     - 14,778
+     - 1,577
+     - 9.3 %
+     - the 168-byte template buffer in flops (21 x 64 bits) with byte-enable feedback writes,
+       the feedback rotator and the counter patch
+   * - ``gen_chain[1].u_cts_chain`` (TMPL_WORDS 8)
+     - 7,022
+     - 740
+     - 4.4 %
+     - the same with a 64-byte buffer
+   * - ``u_pad`` (``hce_pad``)
+     - 11,279
+     - 1,128
+     - 7.1 %
+     - two padding lanes (5,303 and 5,166: byte packer, byte counter, final-block and suffix
+       logic) and the block-buffer write port 534
+   * - ``u_squeeze`` (``hce_squeeze``)
+     - 10,997
+     - 1,452
+     - 6.9 %
+     - the digest copy register (Keccak rate lanes 0..20, 1,344 bits) and its byte-order read
+       select
+   * - ``u_ctrl`` (``hce_cluster_ctrl``)
+     - 5,390
+     - 682
+     - 3.4 %
+     - lane control 2,427, decode 891, status 530, kill 362
+   * - ``u_ctx``, ``u_seq``, ``u_out``, ``u_key``, ``u_issue``
+     - 10,370
+     - 1,630
+     - 6.5 %
+     - save/restore 4,565 (request FIFO 1,683), read sequencer 3,957 (two word FIFOs), output
+       register 844, key port 534, block issue 470
+   * - glue of ``hce_cluster``
+     - 561
+     - 0
+     - 0.4 %
+     - lane muxes between the chain and tree sequencers and the padding unit
+   * - total
+     - 158,339
+     - 16,037
+     - 100 %
+     - and one RAM macro (``hce_tech_ram_2p_512x72``, the node stack)
+
+The three buffers in flops that a cut addresses (the two chain template buffers and the tree's
+template buffer) account for 37,564 cells (23.7 %). ``make synth-core`` itself builds the RAM
+wrappers of flops: the same hierarchical run with the node stack in flops measured 360,889 cells
+(52,973 flops), 205,668 of them (37,335 flops) the node stack; that is why its ABC run takes
+so long, and the node stack is behind the RAM wrapper for a macro. Rerun ``make cluster-area``
+after a change; the table's rows are the script's rows (two levels, largest first).
+
 Checks
 ------
 
