@@ -42,8 +42,8 @@ expand() {
 all=$( (expand "$root/rtl/hce.f"; expand "$root/rtl/cfg/secure_boot.f") | awk '!seen[$0]++')
 files=$(grep -v '^-G' <<< "$all" | tr '\n' ' ')
 params=$(grep '^-G' <<< "$all" | tr '\n' ' ')
-newest=$(ls -t $files "$root/syn/gl/gl_synth.tcl" | head -1)
-if [ ! -s "$out/hce_top_gl.v" ] || [ "$newest" -nt "$out/hce_top_gl.v" ]; then
+if [ ! -s "$out/hce_top_gl.v" ] ||
+  [ -n "$(find $files "$root/syn/gl/gl_synth.tcl" -newer "$out/hce_top_gl.v")" ]; then
   rm -f "$out/hce_top_gl.v" "$out/hce_top_vl.v"
   echo "gl: synthesizing the Secure-boot top level (log $out/yosys.log)"
   GL_OUT=$out GL_LIBS="${libs# }" GL_DFF_LIB=$out/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -59,5 +59,5 @@ if [ ! -s "$out/hce_top_vl.v" ] || [ "$out/hce_top_gl.v" -nt "$out/hce_top_vl.v"
     hierarchy -check -top hce_top; flatten; opt_clean; \
     write_verilog -noattr $out/hce_top_vl.v" > /dev/null
 fi
-cells=$(awk '/Number of cells/ { n = $NF } END { print n }' "$out/stat.rpt")
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ { n = $1 } END { print n }' "$out/stat.rpt")
 echo "gl: $out/hce_top_gl.v, $cells cells"

@@ -151,6 +151,17 @@ module hce_gl_xcheck_tb #(
       bad[i] = 0;
     end
     repeat (RESET_CYCLES) @(posedge aclk);
+    // Evidence that the netlist started unknown: datapath outputs without reset stay unknown.
+    begin
+      int unsigned unknown;
+      unknown = 0;
+      for (int unsigned b = 0; b < 64; b++) begin
+        if (m_axi_wdata[b] !== 1'b0 && m_axi_wdata[b] !== 1'b1) begin
+          unknown++;
+        end
+      end
+      $display("gl-xcheck: at the release, %0d of the 64 m_axi_wdata bits are unknown", unknown);
+    end
     #1;
     aresetn = 1'b1;
     eresetn = 1'b1;
@@ -167,11 +178,13 @@ module hce_gl_xcheck_tb #(
     $display("gl-xcheck: %0d control outputs checked from %0d to %0d aclk cycles after release",
              NumChecked, BOUND, BOUND + HOLD);
     for (int unsigned i = 0; i < NumChecked; i++) begin
-      $display("gl-xcheck:   %-16s %s (last value %b)", names[i], bad[i] != 0 ? $sformatf
-               ("UNKNOWN in %0d cycles", bad[i]) : "known", values[i]);
+      string state;
+      state = "known";
       if (bad[i] != 0) begin
+        state = $sformatf("UNKNOWN in %0d cycles", bad[i]);
         errors++;
       end
+      $display("gl-xcheck:   %-16s %s (last value %b)", names[i], state, values[i]);
     end
     if (errors != 0) begin
       $fatal(1, "gl-xcheck: FAIL, %0d control outputs unknown after reset", errors);
