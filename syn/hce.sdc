@@ -10,14 +10,20 @@ set eclk_period 2500
 set aclk_period 2000
 set io_fraction 0.2
 
+# A unit without a clock port (a combinational layout unit, such as the Keccak round) is timed
+# against a virtual clock of its domain with the same port delays.
 proc hce_constrain_clock {name port period io_fraction} {
-  create_clock -name $name -period $period [get_ports $port]
+  set clk_port [get_ports -quiet $port]
+  if {[llength $clk_port] > 0} {
+    create_clock -name $name -period $period $clk_port
+  } else {
+    create_clock -name $name -period $period
+  }
   set_clock_uncertainty [expr {0.02 * $period}] [get_clocks $name]
   set io_delay [expr {$io_fraction * $period}]
-  set clk_port [get_ports $port]
   set inputs [list]
   foreach p [all_inputs] {
-    if {[get_full_name $p] ne [get_full_name $clk_port]} {
+    if {[llength $clk_port] == 0 || [get_full_name $p] ne [get_full_name $clk_port]} {
       lappend inputs $p
     }
   }

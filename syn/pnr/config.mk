@@ -43,3 +43,6 @@ export TNS_END_PERCENT    = 100
 # The per-stage metric reports are skipped (time); syn/pnr/unit_report.tcl reports the routed
 # unit at both corners.
 export SKIP_REPORT_METRICS = 1
+# Hold is repaired with a 20 ps margin: the margin of the flow's default left the first routed
+# run of the context store 4.5 ps short at BC after extraction (the macro inputs' 50 ps hold).
+export HOLD_SLACK_MARGIN = 20
