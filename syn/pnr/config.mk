@@ -46,3 +46,9 @@ export SKIP_REPORT_METRICS = 1
 # Hold is repaired with a 20 ps margin: the margin of the flow's default left the first routed
 # run of the context store 4.5 ps short at BC after extraction (the macro inputs' 50 ps hold).
 export HOLD_SLACK_MARGIN = 20
+# The core's round-constant ROM (hce_core_rom, 256 x 64 constants) is inferred as a 16,384-bit
+# ROM and maps to gates; the flow refuses any memory over 4,096 bits, a check kept for every
+# other unit (an array over 4,096 bits must be behind the RAM wrapper).
+ifeq ($(HCE_PNR_TOP),hce_core_rom)
+export SYNTH_MEMORY_MAX_BITS = 16384
+endif
