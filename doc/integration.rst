@@ -466,7 +466,267 @@ fixed in the RTL, never by relaxing a clock.
 Layout units and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-PNR_RESULTS_PLACEHOLDER
+Every layout unit, with the module and instance it lays out, its clock, its cells after the
+flow's synthesis (standard cells, RAM macros apart) and, where it was routed, the figures of
+``syn/pnr/report.py`` (standard cells after routing, buffers and tie cells included; area of
+cells and macros; worst setup and hold slack at WC and BC after OpenRCX extraction; unrouted
+nets; router DRC violations). The flow's synthesis keeps no hierarchy, so a unit's cells
+include its submodules. Measured with ``make pnr`` (``PNR_UNITS``, one unit at a time,
+``NUM_CORES=4``) on the RTL of this release; "not laid out (time)" marks a unit whose layout
+was not run in the session (the layouts ran on a machine shared with other builds, about ten
+minutes for the smallest unit and an hour for a unit of about 6,000 cells with macros).
+
+.. pnr-units-begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module and instance (in ``hce_top``)
+     - Clock
+     - Cells after the flow's synthesis (macros)
+     - Routed: cells, area, worst slack (WC / BC), unrouted nets, DRC
+   * - ``reset``
+     - ``hce_reset`` ``u_reset``
+     - both
+     - 19
+     - 49 cells, 5.6 um2; setup WC 1351.5 / BC 1464.8 ps, hold WC 47.5 / BC 1.5 ps; 0 unrouted, 0 DRC
+   * - ``out_arb``
+     - ``hce_out_arb`` ``u_eng_top.u_out_arb``
+     - eclk
+     - 480
+     - 771 cells, 79.1 um2; setup WC 856.0 / BC 1207.7 ps, hold WC 55.8 / BC 1.7 ps; 0 unrouted, 0 DRC
+   * - ``ctx_store``
+     - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
+     - eclk
+     - 4,921 (4 x fakeregfile_128x64)
+     - 5,579 cells, 1,869.0 um2; setup WC 1112.8 / BC 1350.7 ps, hold WC 52.4 / BC -4.5 ps; 0 unrouted, 0 DRC
+   * - ``key_store``
+     - ``hce_key_store`` ``u_eng_top.u_key_store``
+     - eclk
+     - not synthesized
+     - not laid out (time)
+   * - ``eng_cmd_mux``
+     - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
+     - aclk
+     - 682
+     - 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 96.3 / BC 20.9 ps; 0 unrouted, 0 DRC
+   * - ``key_load_arb``
+     - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
+     - aclk
+     - 1,273
+     - not laid out (time)
+   * - ``dcpl_reg``
+     - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
+     - aclk
+     - not synthesized
+     - not laid out (time)
+   * - ``eng_regs``
+     - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
+     - eclk
+     - not synthesized
+     - not laid out (time)
+   * - ``axi_mux``
+     - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
+     - aclk
+     - not synthesized
+     - not laid out (time)
+   * - ``ras_evt_arb``
+     - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
+     - eclk
+     - not synthesized
+     - not laid out (time)
+   * - ``cplw``
+     - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
+     - aclk
+     - 6,936
+     - not laid out (time)
+   * - ``dispatcher``
+     - ``hce_dispatcher`` ``u_eng_top.u_dispatcher``
+     - eclk
+     - 9,198
+     - not laid out (time)
+   * - ``wdma``
+     - ``hce_wdma`` ``u_bus_top.u_dma.u_wdma``
+     - aclk
+     - 15,437
+     - not laid out (time)
+   * - ``rdma``
+     - ``hce_rdma`` ``u_bus_top.u_dma.u_rdma``
+     - aclk
+     - 17,553 (4 x fakeregfile_32x46)
+     - not laid out (time)
+   * - ``csr``
+     - ``hce_csr`` ``u_bus_top.u_csr``
+     - aclk
+     - 17,710
+     - not laid out (time)
+   * - ``cdc``
+     - ``hce_cdc`` ``u_cdc``
+     - both
+     - 35,652
+     - not laid out (time)
+   * - ``qm``
+     - ``hce_qm`` ``u_bus_top.u_qm``
+     - aclk
+     - 60,236
+     - not laid out (time)
+   * - ``cl_out``
+     - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
+     - eclk
+     - 793
+     - not laid out (time)
+   * - ``cl_key``
+     - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
+     - eclk
+     - 535
+     - not laid out (time)
+   * - ``cl_issue``
+     - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
+     - eclk
+     - 465
+     - not laid out (time)
+   * - ``cl_seq``
+     - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
+     - eclk
+     - 3,564
+     - not laid out (time)
+   * - ``cl_ctx``
+     - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctx``
+     - eclk
+     - 4,555
+     - not laid out (time)
+   * - ``cl_ctrl``
+     - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctrl``
+     - eclk
+     - 4,415
+     - not laid out (time)
+   * - ``cl_squeeze``
+     - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_squeeze``
+     - eclk
+     - 11,065
+     - not laid out (time)
+   * - ``cl_pad_wr``
+     - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
+     - eclk
+     - 540
+     - not laid out (time)
+   * - ``cl_pad_lane``
+     - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
+     - eclk
+     - 5,178
+     - not laid out (time)
+   * - ``cl_chain1``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[1].u_cts_chain``
+     - eclk
+     - 7,171
+     - not laid out (time)
+   * - ``cl_chain0``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[0].u_cts_chain``
+     - eclk
+     - 14,638
+     - not laid out (time)
+   * - ``tree_fb_fifo``
+     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_fb_fifo``
+     - eclk
+     - 584
+     - not laid out (time)
+   * - ``tree_rd``
+     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_rd``
+     - eclk
+     - 1,476
+     - not laid out (time)
+   * - ``tree_out``
+     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_out``
+     - eclk
+     - 1,882
+     - not laid out (time)
+   * - ``tree_ctl``
+     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_ctl``
+     - eclk
+     - 3,756
+     - not laid out (time)
+   * - ``tree_stack``
+     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_stack``
+     - eclk
+     - 4,246 (8 x fakeregfile_128x64)
+     - not laid out (time)
+   * - ``tree_msg``
+     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_msg``
+     - eclk
+     - 15,787
+     - not laid out (time)
+   * - ``core_ctrl``
+     - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
+     - eclk
+     - 984
+     - not laid out (time)
+   * - ``core_rom``
+     - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
+     - eclk
+     - not synthesized
+     - not laid out (time)
+   * - ``core_sha2_round``
+     - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
+     - eclk
+     - 3,066
+     - not laid out (time)
+   * - ``core_sha2_sched``
+     - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
+     - eclk
+     - 3,241
+     - not laid out (time)
+   * - ``core_bbuf``
+     - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
+     - eclk
+     - 5,145
+     - not laid out (time)
+   * - ``core_hreg``
+     - ``hce_core_hreg`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_hreg``
+     - eclk
+     - 10,024
+     - not laid out (time)
+   * - ``core_keccak``
+     - ``hce_keccak_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_keccak_round``
+     - eclk
+     - 11,983
+     - not laid out (time)
+   * - ``core_bank``
+     - ``hce_core_bank`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bank``
+     - eclk
+     - 25,169
+     - not laid out (time)
+
+.. pnr-units-end
+
+Result: ``make pnr`` does not pass yet. Every routed unit has no unrouted net and no DRC
+violation, and setup is met at both corners with margin in every routed unit; one hold miss and
+the units not laid out fail it:
+
+- Context store, BC hold -4.5 ps (TNS -18.8 ps): from the write-data register
+  of the request arbiter (``u_arb.wr_data_s1_o[30]``) through the SECDED encoder into the data
+  input of the first fakeregfile_128x64 (``u_ram.u_ram.gen_macro.gen_row[0].gen_col[0].u_macro``
+  ``wdata_in[30]``): 117 ps of data path against the macro's 50 ps hold, the 50 ps clock
+  uncertainty (which the SDC applies to hold as well) and 21 ps of clock skew into the macro.
+  It is a layout margin, not an RTL path: the flow's hold repair stopped at zero slack before
+  extraction. The configuration now repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN``,
+  used by the units routed after it); the context store was not laid out a second time (time).
+- The units marked "not laid out (time)" above: their layouts were not run.
+
+Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
+(the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
+that are split (``hce_top``, ``hce_bus_top``, ``hce_bus_dma``, ``hce_eng_top``, ``hce_cluster``,
+``hce_core``, ``hce_cts_tree``, ``hce_pad``: the wiring and the few gates between their units,
+561 cells in ``hce_cluster``) is laid out only inside a parent, and no parent is laid out here.
+The two padding lanes are one unit (the same module, ``LANE`` 0 and 1); the two chain sequencers
+are two (``TMPL_WORDS`` 21 and 8).
+
+Found by the flow: the round-constant ROM of the core (``hce_core_rom``) is inferred as a
+256 x 64 ROM of 16,384 bits, which the flow refuses above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``,
+the check that every larger array is behind the RAM wrapper); ``syn/pnr/config.mk`` allows it for
+that unit alone, since a ROM of constants maps to gates. The purely combinational units (the
+Keccak and SHA-2 rounds) have no clock port; ``syn/hce.sdc`` times them against a virtual clock
+of their domain with the same port delays.
 
 Gate-level checks (``make gl-smoke``, ``make gl-xcheck``)
 ---------------------------------------------------------
@@ -488,4 +748,15 @@ checks run outside the per-landing CI (minutes of synthesis and a long Verilator
   port's ready, ``irq_err_o`` and each ``irq_cq_o`` bit) must be known. The check prints every
   output it checked and fails on any unknown bit.
 
-GL_RESULTS_PLACEHOLDER
+Measured (``make gl-xcheck``, ``make gl-smoke``, on the RTL of this release):
+
+- Netlist: 316,742 cells (47,183 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
+  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 43,030
+  um2 without the macros; about an hour of synthesis on the shared machine (ABC 22 minutes of
+  CPU on the flattened design).
+- ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
+  (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
+  cycles after the release. Icarus build and run about four minutes.
+- ``make gl-smoke``: PASS, test_smoke on Secure-boot: two completions, two digests (SHA-256 and
+  SHA3-256) checked against the model and OpenSSL, status OK. The Verilator build of the
+  flattened netlist takes about 40 minutes and 7 GB; the test runs in seconds.
