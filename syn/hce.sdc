@@ -87,6 +87,57 @@ if {[llength [get_ports -quiet eclk]] > 0} {
       set_output_delay [expr {$io_fraction * $period}] -clock $clk $p
     }
   }
+} elseif {[llength [get_ports -quiet {wr_clk_i src_clk_i}]] > 0} {
+  # A crossing cell laid out on its own (an asynchronous FIFO, a request/acknowledge
+  # synchronizer): the write or source side runs on the clock HCE_UNIT_CLOCK names first
+  # (a2e: aclk to eclk, e2a: eclk to aclk); wr_* and src_* ports belong to it, rd_* and dst_*
+  # ports to the other clock. The crossing is bounded as at the top level.
+  set a2e [expr {[info exists ::env(HCE_UNIT_CLOCK)] && $::env(HCE_UNIT_CLOCK) eq "a2e"}]
+  if {[llength [get_ports -quiet wr_clk_i]] > 0} {
+    set src_port wr_clk_i
+    set dst_port rd_clk_i
+  } else {
+    set src_port src_clk_i
+    set dst_port dst_clk_i
+  }
+  if {$a2e} {
+    create_clock -name aclk -period $aclk_period [get_ports $src_port]
+    create_clock -name eclk -period $eclk_period [get_ports $dst_port]
+  } else {
+    create_clock -name eclk -period $eclk_period [get_ports $src_port]
+    create_clock -name aclk -period $aclk_period [get_ports $dst_port]
+  }
+  set_max_delay -ignore_clock_latency -from [get_clocks aclk] -to [get_clocks eclk] $eclk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
+  set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
+  set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
+  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
+  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  foreach p [concat [all_inputs] [all_outputs]] {
+    set n [get_full_name $p]
+    if {$n eq $src_port || $n eq $dst_port} {
+      continue
+    }
+    if {[regexp {^(wr_|src_)} $n]} {
+      set src 1
+    } elseif {[regexp {^(rd_|dst_)} $n]} {
+      set src 0
+    } else {
+      error "hce.sdc: port $n belongs to neither side of the crossing"
+    }
+    if {$src == $a2e} {
+      set clk aclk
+      set period $aclk_period
+    } else {
+      set clk eclk
+      set period $eclk_period
+    }
+    if {[get_property $p direction] eq "input"} {
+      set_input_delay [expr {$io_fraction * $period}] -clock $clk $p
+    } else {
+      set_output_delay [expr {$io_fraction * $period}] -clock $clk $p
+    }
+  }
 } else {
   if {[info exists ::env(HCE_UNIT_CLOCK)] && $::env(HCE_UNIT_CLOCK) eq "aclk"} {
     hce_constrain_clock aclk clk_i $aclk_period $io_fraction

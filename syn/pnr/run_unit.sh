@@ -45,8 +45,8 @@ rm -f "$work/ast.json"
 case $clock in
   eclk) period=2500 ;;
   aclk) period=2000 ;;
-  both) period=2000 ;;
-  *) echo "run_unit.sh: clock $clock is not eclk, aclk or both" >&2; exit 1 ;;
+  both | a2e | e2a) period=2000 ;;
+  *) echo "run_unit.sh: clock $clock is not eclk, aclk, both, a2e or e2a" >&2; exit 1 ;;
 esac
 echo "run_unit.sh: $unit = $top ($inst), $clock, parameters: ${params:-none}"
 printf '%s\n%s\n%s\n' "$top" "$inst" "$params" > "$work/unit.txt"
