@@ -421,9 +421,13 @@ machine takes. It runs outside the per-landing CI (hours). Files:
 
 - ``syn/pnr/units.txt``: the layout units, one a line: name, instance path in the Secure-boot
   top level, clock domain, core utilization. Every distinct unit of the top level appears once;
-  a repeated unit (one padding lane of the two) once; the core cluster, too large to route here
-  as one layout, is split along its own submodules, and its unified core and tree sequencer one
-  level further.
+  a repeated unit (one padding lane of the two, one queue of the two, one read-data stream FIFO
+  of the two) once. A unit over about 25,000 cells is split along its own submodules: the core
+  cluster (about 158,000 cells), and inside it the unified core and the tree sequencer; the
+  queue manager (60,236 cells after the flow's synthesis), and inside it the descriptor buffer
+  (41,343 cells: one SECDED bank of the eight and the scrubber); and the crossings ``hce_cdc``
+  (35,652 cells, split into its FIFOs and request/acknowledge synchronizers, clock ``a2e`` or
+  ``e2a``).
 - ``syn/pnr/config.mk``: the one flow configuration of every unit (``SYNTH_HDL_FRONTEND =
   slang``, ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC`` with
   ``WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)`` and ``BC`` the same way,
@@ -455,10 +459,13 @@ control input). ``make test-ram`` runs the unit tests of the RAM users on them: 
 wrappers at 128 words (one- and two-port), the context store and the key store at
 Datacenter-RoT sizes (``TECH_F=rtl/tech/asap7/sim.f`` in their Makefiles).
 
-Constraints: ``syn/hce.sdc``, the file of ``make synth``, with one addition for the units with
-both clocks (``hce_cdc``, ``hce_reset``): each port is constrained in the domain its name gives
-(``a_*``, ``arst*``, ``aresetn*``, ``port_*`` to aclk; ``e_*``, ``erst*``, ``eresetn*`` to eclk),
-a port of neither kind is an SDC error, and the crossings are bounded as at the top level. Every
+Constraints: ``syn/hce.sdc``, the file of ``make synth``, with additions for the units with two
+clocks: in ``hce_reset`` each port is constrained in the domain its name gives (``a_*``,
+``arst*``, ``aresetn*``, ``port_*`` to aclk; ``e_*``, ``erst*``, ``eresetn*`` to eclk); in a
+crossing cell the ``wr_*`` / ``src_*`` ports belong to the write or source clock and ``rd_*`` /
+``dst_*`` to the other, the unit's clock column (``a2e``, ``e2a``) naming which is aclk; a port
+of no side is an SDC error, and the crossings are bounded as at the top level. A unit without
+a clock port (the Keccak and SHA-2 rounds) is timed against a virtual clock of its domain. Every
 unit port has a delay of 20 % of its clock period. In the layout the resets are buffered and
 timed (recovery and removal from the reset ports); no exception is added. Failing paths are
 fixed in the RTL, never by relaxing a clock.
@@ -504,7 +511,7 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
    * - ``key_store``
      - ``hce_key_store`` ``u_eng_top.u_key_store``
      - eclk
-     - not synthesized
+     - 11,693
      - not laid out (time)
    * - ``eng_cmd_mux``
      - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
@@ -515,21 +522,21 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
      - 1,273
-     - not laid out (time)
+     - 2,747 cells, 246.7 um2; setup WC 438.6 / BC 791.6 ps, hold WC 103.8 / BC 27.8 ps; 0 unrouted, 0 DRC
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
-     - not synthesized
-     - not laid out (time)
+     - 661
+     - 958 cells, 126.6 um2; setup WC 1212.3 / BC 1400.8 ps, hold WC 90.5 / BC 23.2 ps; 0 unrouted, 0 DRC
    * - ``eng_regs``
      - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
      - eclk
-     - not synthesized
-     - not laid out (time)
+     - 1,409
+     - 2,159 cells, 253.6 um2; setup WC 1030.9 / BC 1535.7 ps, hold WC 93.8 / BC 15.5 ps; 0 unrouted, 0 DRC
    * - ``axi_mux``
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
-     - not synthesized
+     - 3,753
      - not laid out (time)
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
@@ -560,16 +567,6 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - ``hce_csr`` ``u_bus_top.u_csr``
      - aclk
      - 17,710
-     - not laid out (time)
-   * - ``cdc``
-     - ``hce_cdc`` ``u_cdc``
-     - both
-     - 35,652
-     - not laid out (time)
-   * - ``qm``
-     - ``hce_qm`` ``u_bus_top.u_qm``
-     - aclk
-     - 60,236
      - not laid out (time)
    * - ``cl_out``
      - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
@@ -664,7 +661,7 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
    * - ``core_rom``
      - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
      - eclk
-     - not synthesized
+     - 1,928
      - not laid out (time)
    * - ``core_sha2_round``
      - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
@@ -696,6 +693,71 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - eclk
      - 25,169
      - not laid out (time)
+   * - ``cdc_cmd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_cmd_fifo``
+     - a2e
+     - 11,559
+     - not laid out (time)
+   * - ``cdc_rd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.gen_rd_stream[0].u_rd_fifo``
+     - a2e
+     - 3,217
+     - not laid out (time)
+   * - ``cdc_key_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
+     - a2e
+     - 11,390
+     - not laid out (time)
+   * - ``cdc_rd_cmd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
+     - e2a
+     - 2,099
+     - not laid out (time)
+   * - ``cdc_out_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
+     - e2a
+     - 4,425
+     - not laid out (time)
+   * - ``cdc_ras_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
+     - e2a
+     - 577
+     - not laid out (time)
+   * - ``cdc_csr_req``
+     - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
+     - a2e
+     - 187
+     - not laid out (time)
+   * - ``cdc_csr_rsp``
+     - ``hce_req_ack_sync`` ``u_cdc.u_csr_rsp_sync``
+     - e2a
+     - 127
+     - not laid out (time)
+   * - ``qm_queue``
+     - ``hce_qm_queue`` ``u_bus_top.u_qm.gen_queue[0].u_queue``
+     - aclk
+     - 1,002
+     - not laid out (time)
+   * - ``qm_fetch``
+     - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
+     - aclk
+     - 3,447
+     - not laid out (time)
+   * - ``qm_desc_bank``
+     - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
+     - aclk
+     - 4,413
+     - not laid out (time)
+   * - ``qm_desc_scrub``
+     - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
+     - aclk
+     - 7,584
+     - not laid out (time)
+   * - ``qm_launch``
+     - ``hce_qm_launch`` ``u_bus_top.u_qm.u_launch``
+     - aclk
+     - 15,208
+     - not laid out (time)
 
 .. pnr-units-end
 
@@ -724,9 +786,7 @@ are two (``TMPL_WORDS`` 21 and 8).
 Found by the flow: the round-constant ROM of the core (``hce_core_rom``) is inferred as a
 256 x 64 ROM of 16,384 bits, which the flow refuses above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``,
 the check that every larger array is behind the RAM wrapper); ``syn/pnr/config.mk`` allows it for
-that unit alone, since a ROM of constants maps to gates. The purely combinational units (the
-Keccak and SHA-2 rounds) have no clock port; ``syn/hce.sdc`` times them against a virtual clock
-of their domain with the same port delays.
+that unit alone, since a ROM of constants maps to gates.
 
 Gate-level checks (``make gl-smoke``, ``make gl-xcheck``)
 ---------------------------------------------------------
