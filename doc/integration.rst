@@ -537,12 +537,12 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
      - 3,753
-     - not laid out (time)
+     - 4,773 cells, 609.3 um2; setup WC 725.2 / BC 957.2 ps, hold WC 82.3 / BC 16.8 ps; 0 unrouted, 0 DRC
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
-     - not synthesized
-     - not laid out (time)
+     - 4,073
+     - failed in clock-tree synthesis: hold repair reached the flow's buffer limit (937 hold buffers), see below
    * - ``cplw``
      - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
      - aclk
@@ -761,9 +761,10 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
 
 .. pnr-units-end
 
-Result: ``make pnr`` does not pass yet. Every routed unit has no unrouted net and no DRC
-violation, and setup is met at both corners with margin in every routed unit; one hold miss and
-the units not laid out fail it:
+Result: ``make pnr`` does not pass yet: 8 of the 53 layout units were routed. Every routed
+unit has no unrouted net and no DRC violation, and setup is met at both corners in every routed
+unit (the smallest margin +438.6 ps, the key-load arbiter at WC); one hold miss, one unit stopped
+by the flow and the units not laid out fail it:
 
 - Context store, BC hold -4.5 ps (TNS -18.8 ps): from the write-data register
   of the request arbiter (``u_arb.wr_data_s1_o[30]``) through the SECDED encoder into the data
@@ -773,13 +774,22 @@ the units not laid out fail it:
   It is a layout margin, not an RTL path: the flow's hold repair stopped at zero slack before
   extraction. The configuration now repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN``,
   used by the units routed after it); the context store was not laid out a second time (time).
+- RAS event collector: the flow stopped in clock-tree synthesis: its hold repair inserted 937
+  buffers on the source FIFOs' storage flops (``gen_src[*].u_fifo.mem_q``, the enable loop from
+  Q back to D) and reached the flow's buffer limit. Every flop-to-flop hold path must clear the
+  50 ps clock uncertainty (the SDC sets it for setup and hold alike) plus the 20 ps repair
+  margin. Proposed for the next run: after clock-tree synthesis the skew is in the propagated
+  clocks, so the hold uncertainty can drop to a few ps (``set_clock_uncertainty -hold``) with
+  the setup uncertainty and the periods unchanged; not applied here, as the units above were
+  measured with the current file.
 - The units marked "not laid out (time)" above: their layouts were not run.
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
 (the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
 that are split (``hce_top``, ``hce_bus_top``, ``hce_bus_dma``, ``hce_eng_top``, ``hce_cluster``,
-``hce_core``, ``hce_cts_tree``, ``hce_pad``: the wiring and the few gates between their units,
-561 cells in ``hce_cluster``) is laid out only inside a parent, and no parent is laid out here.
+``hce_core``, ``hce_cts_tree``, ``hce_pad``, ``hce_qm``, ``hce_qm_desc_buf``, ``hce_cdc``: the
+wiring and the logic between their units, 561 cells in ``hce_cluster``) is laid out only inside
+a parent, and no parent is laid out here.
 The two padding lanes are one unit (the same module, ``LANE`` 0 and 1); the two chain sequencers
 are two (``TMPL_WORDS`` 21 and 8).
 
