@@ -413,3 +413,423 @@ slice (``hce_skid_buf`` ``u_dcpl_reg``) on the direct-completion channel gives t
 a registered ready and the writer a registered valid and data (one cycle more on direct
 completions, full rate). On the design before the context store and the bus-domain changes the
 target measured 548,141 cells (75,364 flops), aclk +24 ps and eclk +300 ps.
+
+Layout (``make pnr``)
+---------------------
+
+``make pnr`` lays out the Secure-boot configuration (``rtl/cfg/secure_boot.f``, the smallest
+shipped one) with the stock OpenROAD flow for ASAP7 (``FLOW_HOME``), unit by unit: the
+synthesized Secure-boot design is well over 40,000 cells, more than one layout on this kind of
+machine takes. It runs outside the per-landing CI (hours). Files:
+
+- ``syn/pnr/units.txt``: the layout units, one a line: name, instance path in the Secure-boot
+  top level, clock domain, core utilization. Every distinct unit of the top level appears once;
+  a repeated unit (one padding lane of the two, one queue of the two, one read-data stream FIFO
+  of the two) once. A unit over about 25,000 cells is split along its own submodules: the core
+  cluster (about 158,000 cells), and inside it the unified core and the tree sequencer; the
+  queue manager (60,236 cells after the flow's synthesis), and inside it the descriptor buffer
+  (41,343 cells: one SECDED bank of the eight and the scrubber); and the crossings ``hce_cdc``
+  (35,652 cells, split into its FIFOs and request/acknowledge synchronizers, clock ``a2e`` or
+  ``e2a``).
+- ``syn/pnr/config.mk``: the one flow configuration of every unit (``SYNTH_HDL_FRONTEND =
+  slang``, ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC`` with
+  ``WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)`` and ``BC`` the same way,
+  ``MACRO_PLACE_HALO = 2 2``, the RAM macros in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+  ``TNS_END_PERCENT = 100``, per-stage metric reports skipped).
+- ``syn/pnr/run_unit.sh UNIT``: reads the module and its parameters at that instance from the
+  Secure-boot elaboration (slang's AST, ``syn/pnr/unit_info.py``), runs the flow's synthesis,
+  sizes a square die (the cell, port-buffer and macro area at the unit's utilization, or the
+  edge its ports need, whichever is larger), then the flow through detailed routing into
+  ``$(BUILD)/pnr/UNIT``, then ``syn/pnr/unit_report.tcl`` (OpenRCX extraction, both corners).
+- ``syn/pnr/report.py``: reads every unit's reports and prints one table (unit, cells, macros,
+  area, setup and hold WNS / TNS at WC and BC, router DRC count). It fails on an unrouted net, a
+  router DRC violation, negative setup or hold slack at either corner, a missing report or
+  report section, or a line it can't parse. ``make pnr-report`` runs it alone.
+
+The sources are those of ``rtl/hce.f`` with the ASAP7 technology list ``rtl/tech/asap7/tech.f``
+in place of the generic one: its ``hce_tech_ram_1p`` and ``hce_tech_ram_2p`` build an array of
+at most 4,096 bits of flops and tile a larger one from the platform's macros, fakeram7 for the
+one-port wrapper and fakeregfile for the 1R1W wrapper (the macro size of least total area,
+``Rows`` deep by ``Cols`` wide, write mask all ones, a row-select register and a hold register
+that keeps the read word, since the macro output is defined only in the cycle after a read).
+Secure-boot uses three macro arrays: the context store's 256 x 72 (4 x fakeregfile_128x64),
+the read reorder buffer's 64 x 73 (4 x fakeregfile_32x46) and the node stack's 512 x 72 (8 x
+fakeregfile_128x64); the descriptor buffer's eight 8 x 72 banks and the key store's 16 x 72 RAM
+are flops. ``rtl/tech/asap7/model`` holds simulation models of the macros written from their LEF
+pins and liberty (pessimistic where the liberty gives no behaviour: output unknown after a cycle
+without a read, after a read of the word written on the same edge, and after an unknown
+control input). ``make test-ram`` runs the unit tests of the RAM users on them: the SECDED
+wrappers at 128 words (one- and two-port), the context store and the key store at
+Datacenter-RoT sizes (``TECH_F=rtl/tech/asap7/sim.f`` in their Makefiles).
+
+Constraints: ``syn/hce.sdc``, the file of ``make synth``, with additions for the units with two
+clocks: in ``hce_reset`` each port is constrained in the domain its name gives (``a_*``,
+``arst*``, ``aresetn*``, ``port_*`` to aclk; ``e_*``, ``erst*``, ``eresetn*`` to eclk); in a
+crossing cell the ``wr_*`` / ``src_*`` ports belong to the write or source clock and ``rd_*`` /
+``dst_*`` to the other, the unit's clock column (``a2e``, ``e2a``) naming which is aclk; a port
+of no side is an SDC error, and the crossings are bounded as at the top level. A unit without
+a clock port (the Keccak and SHA-2 rounds) is timed against a virtual clock of its domain. Every
+unit port has a delay of 20 % of its clock period. In the layout the resets are buffered and
+timed (recovery and removal from the reset ports); no exception is added. Failing paths are
+fixed in the RTL, never by relaxing a clock.
+
+Layout units and results
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every layout unit, with the module and instance it lays out, its clock, its cells after the
+flow's synthesis (standard cells, RAM macros apart) and, where it was routed, the figures of
+``syn/pnr/report.py`` (standard cells after routing, buffers and tie cells included; area of
+cells and macros; worst setup and hold slack at WC and BC after OpenRCX extraction; unrouted
+nets; router DRC violations). The flow's synthesis keeps no hierarchy, so a unit's cells
+include its submodules. Measured with ``make pnr`` (``PNR_UNITS``, one unit at a time,
+``NUM_CORES=4``) on the RTL of this release; "not laid out (time)" marks a unit whose layout
+was not run in the session (the layouts ran on a machine shared with other builds, about ten
+minutes for the smallest unit and an hour for a unit of about 6,000 cells with macros).
+
+.. pnr-units-begin
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module and instance (in ``hce_top``)
+     - Clock
+     - Cells after the flow's synthesis (macros)
+     - Routed: cells, area, worst slack (WC / BC), unrouted nets, DRC
+   * - ``reset``
+     - ``hce_reset`` ``u_reset``
+     - both
+     - 19
+     - 49 cells, 5.6 um2; setup WC 1351.5 / BC 1464.8 ps, hold WC 47.5 / BC 1.5 ps; 0 unrouted, 0 DRC
+   * - ``out_arb``
+     - ``hce_out_arb`` ``u_eng_top.u_out_arb``
+     - eclk
+     - 480
+     - 771 cells, 79.1 um2; setup WC 856.0 / BC 1207.7 ps, hold WC 55.8 / BC 1.7 ps; 0 unrouted, 0 DRC
+   * - ``ctx_store``
+     - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
+     - eclk
+     - 4,921 (4 x fakeregfile_128x64)
+     - 5,579 cells, 1,869.0 um2; setup WC 1112.8 / BC 1350.7 ps, hold WC 52.4 / BC -4.5 ps; 0 unrouted, 0 DRC
+   * - ``key_store``
+     - ``hce_key_store`` ``u_eng_top.u_key_store``
+     - eclk
+     - 11,693
+     - not laid out (time)
+   * - ``eng_cmd_mux``
+     - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
+     - aclk
+     - 682
+     - 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 96.3 / BC 20.9 ps; 0 unrouted, 0 DRC
+   * - ``key_load_arb``
+     - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
+     - aclk
+     - 1,273
+     - 2,747 cells, 246.7 um2; setup WC 438.6 / BC 791.6 ps, hold WC 103.8 / BC 27.8 ps; 0 unrouted, 0 DRC
+   * - ``dcpl_reg``
+     - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
+     - aclk
+     - 661
+     - 958 cells, 126.6 um2; setup WC 1212.3 / BC 1400.8 ps, hold WC 90.5 / BC 23.2 ps; 0 unrouted, 0 DRC
+   * - ``eng_regs``
+     - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
+     - eclk
+     - 1,409
+     - 2,159 cells, 253.6 um2; setup WC 1030.9 / BC 1535.7 ps, hold WC 93.8 / BC 15.5 ps; 0 unrouted, 0 DRC
+   * - ``axi_mux``
+     - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
+     - aclk
+     - 3,753
+     - 4,773 cells, 609.3 um2; setup WC 725.2 / BC 957.2 ps, hold WC 82.3 / BC 16.8 ps; 0 unrouted, 0 DRC
+   * - ``ras_evt_arb``
+     - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
+     - eclk
+     - 4,073
+     - failed in clock-tree synthesis: hold repair reached the flow's buffer limit (937 hold buffers), see below
+   * - ``cplw``
+     - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
+     - aclk
+     - 6,936
+     - not laid out (time)
+   * - ``dispatcher``
+     - ``hce_dispatcher`` ``u_eng_top.u_dispatcher``
+     - eclk
+     - 9,198
+     - not laid out (time)
+   * - ``wdma``
+     - ``hce_wdma`` ``u_bus_top.u_dma.u_wdma``
+     - aclk
+     - 15,437
+     - not laid out (time)
+   * - ``rdma``
+     - ``hce_rdma`` ``u_bus_top.u_dma.u_rdma``
+     - aclk
+     - 17,553 (4 x fakeregfile_32x46)
+     - not laid out (time)
+   * - ``csr``
+     - ``hce_csr`` ``u_bus_top.u_csr``
+     - aclk
+     - 17,710
+     - not laid out (time)
+   * - ``cl_out``
+     - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
+     - eclk
+     - 793
+     - not laid out (time)
+   * - ``cl_key``
+     - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
+     - eclk
+     - 535
+     - not laid out (time)
+   * - ``cl_issue``
+     - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
+     - eclk
+     - 465
+     - not laid out (time)
+   * - ``cl_seq``
+     - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
+     - eclk
+     - 3,564
+     - not laid out (time)
+   * - ``cl_ctx``
+     - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctx``
+     - eclk
+     - 4,555
+     - not laid out (time)
+   * - ``cl_ctrl``
+     - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctrl``
+     - eclk
+     - 4,415
+     - not laid out (time)
+   * - ``cl_squeeze``
+     - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_squeeze``
+     - eclk
+     - 11,065
+     - not laid out (time)
+   * - ``cl_pad_wr``
+     - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
+     - eclk
+     - 540
+     - not laid out (time)
+   * - ``cl_pad_lane``
+     - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
+     - eclk
+     - 5,178
+     - not laid out (time)
+   * - ``cl_chain1``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[1].u_cts_chain``
+     - eclk
+     - 7,171
+     - not laid out (time)
+   * - ``cl_chain0``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[0].u_cts_chain``
+     - eclk
+     - 14,638
+     - not laid out (time)
+   * - ``tree_fb_fifo``
+     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_fb_fifo``
+     - eclk
+     - 584
+     - not laid out (time)
+   * - ``tree_rd``
+     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_rd``
+     - eclk
+     - 1,476
+     - not laid out (time)
+   * - ``tree_out``
+     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_out``
+     - eclk
+     - 1,882
+     - not laid out (time)
+   * - ``tree_ctl``
+     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_ctl``
+     - eclk
+     - 3,756
+     - not laid out (time)
+   * - ``tree_stack``
+     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_stack``
+     - eclk
+     - 4,246 (8 x fakeregfile_128x64)
+     - not laid out (time)
+   * - ``tree_msg``
+     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_msg``
+     - eclk
+     - 15,787
+     - not laid out (time)
+   * - ``core_ctrl``
+     - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
+     - eclk
+     - 984
+     - not laid out (time)
+   * - ``core_rom``
+     - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
+     - eclk
+     - 1,928
+     - not laid out (time)
+   * - ``core_sha2_round``
+     - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
+     - eclk
+     - 3,066
+     - not laid out (time)
+   * - ``core_sha2_sched``
+     - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
+     - eclk
+     - 3,241
+     - not laid out (time)
+   * - ``core_bbuf``
+     - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
+     - eclk
+     - 5,145
+     - not laid out (time)
+   * - ``core_hreg``
+     - ``hce_core_hreg`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_hreg``
+     - eclk
+     - 10,024
+     - not laid out (time)
+   * - ``core_keccak``
+     - ``hce_keccak_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_keccak_round``
+     - eclk
+     - 11,983
+     - not laid out (time)
+   * - ``core_bank``
+     - ``hce_core_bank`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bank``
+     - eclk
+     - 25,169
+     - not laid out (time)
+   * - ``cdc_cmd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_cmd_fifo``
+     - a2e
+     - 11,559
+     - not laid out (time)
+   * - ``cdc_rd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.gen_rd_stream[0].u_rd_fifo``
+     - a2e
+     - 3,217
+     - not laid out (time)
+   * - ``cdc_key_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
+     - a2e
+     - 11,390
+     - not laid out (time)
+   * - ``cdc_rd_cmd_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
+     - e2a
+     - 2,099
+     - not laid out (time)
+   * - ``cdc_out_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
+     - e2a
+     - 4,425
+     - not laid out (time)
+   * - ``cdc_ras_fifo``
+     - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
+     - e2a
+     - 577
+     - not laid out (time)
+   * - ``cdc_csr_req``
+     - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
+     - a2e
+     - 187
+     - not laid out (time)
+   * - ``cdc_csr_rsp``
+     - ``hce_req_ack_sync`` ``u_cdc.u_csr_rsp_sync``
+     - e2a
+     - 127
+     - not laid out (time)
+   * - ``qm_queue``
+     - ``hce_qm_queue`` ``u_bus_top.u_qm.gen_queue[0].u_queue``
+     - aclk
+     - 1,002
+     - not laid out (time)
+   * - ``qm_fetch``
+     - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
+     - aclk
+     - 3,447
+     - not laid out (time)
+   * - ``qm_desc_bank``
+     - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
+     - aclk
+     - 4,413
+     - not laid out (time)
+   * - ``qm_desc_scrub``
+     - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
+     - aclk
+     - 7,584
+     - not laid out (time)
+   * - ``qm_launch``
+     - ``hce_qm_launch`` ``u_bus_top.u_qm.u_launch``
+     - aclk
+     - 15,208
+     - not laid out (time)
+
+.. pnr-units-end
+
+Result: ``make pnr`` does not pass yet: 8 of the 53 layout units were routed. Every routed
+unit has no unrouted net and no DRC violation, and setup is met at both corners in every routed
+unit (the smallest margin +438.6 ps, the key-load arbiter at WC); one hold miss, one unit stopped
+by the flow and the units not laid out fail it:
+
+- Context store, BC hold -4.5 ps (TNS -18.8 ps): from the write-data register
+  of the request arbiter (``u_arb.wr_data_s1_o[30]``) through the SECDED encoder into the data
+  input of the first fakeregfile_128x64 (``u_ram.u_ram.gen_macro.gen_row[0].gen_col[0].u_macro``
+  ``wdata_in[30]``): 117 ps of data path against the macro's 50 ps hold, the 50 ps clock
+  uncertainty (which the SDC applies to hold as well) and 21 ps of clock skew into the macro.
+  It is a layout margin, not an RTL path: the flow's hold repair stopped at zero slack before
+  extraction. The configuration now repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN``,
+  used by the units routed after it); the context store was not laid out a second time (time).
+- RAS event collector: the flow stopped in clock-tree synthesis: its hold repair inserted 937
+  buffers on the source FIFOs' storage flops (``gen_src[*].u_fifo.mem_q``, the enable loop from
+  Q back to D) and reached the flow's buffer limit. Every flop-to-flop hold path must clear the
+  50 ps clock uncertainty (the SDC sets it for setup and hold alike) plus the 20 ps repair
+  margin. Proposed for the next run: after clock-tree synthesis the skew is in the propagated
+  clocks, so the hold uncertainty can drop to a few ps (``set_clock_uncertainty -hold``) with
+  the setup uncertainty and the periods unchanged; not applied here, as the units above were
+  measured with the current file.
+- The units marked "not laid out (time)" above: their layouts were not run.
+
+Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
+(the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
+that are split (``hce_top``, ``hce_bus_top``, ``hce_bus_dma``, ``hce_eng_top``, ``hce_cluster``,
+``hce_core``, ``hce_cts_tree``, ``hce_pad``, ``hce_qm``, ``hce_qm_desc_buf``, ``hce_cdc``: the
+wiring and the logic between their units, 561 cells in ``hce_cluster``) is laid out only inside
+a parent, and no parent is laid out here.
+The two padding lanes are one unit (the same module, ``LANE`` 0 and 1); the two chain sequencers
+are two (``TMPL_WORDS`` 21 and 8).
+
+Found by the flow: the round-constant ROM of the core (``hce_core_rom``) is inferred as a
+256 x 64 ROM of 16,384 bits, which the flow refuses above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``,
+the check that every larger array is behind the RAM wrapper); ``syn/pnr/config.mk`` allows it for
+that unit alone, since a ROM of constants maps to gates.
+
+Gate-level checks (``make gl-smoke``, ``make gl-xcheck``)
+---------------------------------------------------------
+
+``syn/gl/run.sh`` synthesizes the whole Secure-boot top level into ASAP7 cells with Yosys
+(``syn/gl/gl_synth.tcl``: the steps of ``make synth``, flattened, ABC mapping for 2,000 ps,
+the ASAP7 RAM wrappers with their macros as black boxes) into ``$(BUILD)/gl/hce_top_gl.v``, and
+writes a Verilator view of it (every cell replaced by its liberty function, flattened). Both
+checks run outside the per-landing CI (minutes of synthesis and a long Verilator build).
+
+- ``make gl-smoke``: the top-level ``test_smoke`` (one SHA-256 and one SHA3-256 job end to end)
+  on the netlist in Verilator, with the macro models (``NETLIST=`` in ``dv/top/Makefile``: no
+  assertion binds, only the top-level ports public).
+- ``make gl-xcheck``: the netlist in Icarus with the platform's cell models (``*RVT*.v`` and
+  ``empty.v``) and the macro models, every flop unknown at the start
+  (``dv/top/gl/hce_gl_xcheck_tb.sv``). Both resets are held low for 16 aclk cycles with every
+  other input idle, then released; from 32 to 96 aclk cycles after the release every control
+  output (the valid and ready of the five AXI4 channels and the five AXI4-Lite channels, the key
+  port's ready, ``irq_err_o`` and each ``irq_cq_o`` bit) must be known. The check prints every
+  output it checked and fails on any unknown bit.
+
+Measured (``make gl-xcheck``, ``make gl-smoke``, on the RTL of this release):
+
+- Netlist: 316,742 cells (47,183 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
+  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 43,030
+  um2 without the macros; about an hour of synthesis on the shared machine (ABC 22 minutes of
+  CPU on the flattened design).
+- ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
+  (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
+  cycles after the release. Icarus build and run about four minutes.
+- ``make gl-smoke``: PASS, test_smoke on Secure-boot: two completions, two digests (SHA-256 and
+  SHA3-256) checked against the model and OpenSSL, status OK. The Verilator build of the
+  flattened netlist takes about 40 minutes and 7 GB; the test runs in seconds.
