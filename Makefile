@@ -5,6 +5,8 @@
 BUILD    ?= $(CURDIR)/build
 JOBS     ?= $(shell nproc)
 CFGS     := datacenter_rot secure_boot
+# Configuration options linted and elaborated beside the shipped configurations.
+CFGS     += datacenter_rot_2r
 RTL_F    := rtl/hce.f
 WAIVERS  := $(sort $(wildcard lint/*.vlt))
 SV_RTL   := $(shell find rtl -name '*.sv' | sort)
@@ -35,10 +37,20 @@ VAR_disp    := CONFIG
 VAR_cts_chain := TMPL_WORDS
 VAR_cts_tree := TB
 TOP_TESTS  := top-datacenter_rot top-secure_boot
-SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 suite_dir   = $(firstword $(subst ., ,$(1)))
 suite_val   = $(word 2,$(subst ., ,$(1)))
 suite_arg   = $(if $(call suite_val,$(1)),$(VAR_$(call suite_dir,$(1)))=$(call suite_val,$(1)))
+# Suites with the option of two SHA-2 rounds per cycle: the core and cluster unit benches
+# (ARGS_<suite> replaces the suite's variable) and a Datacenter-RoT top-level suite that runs
+# the SHA-2 paths' tests (TOP_ARGS_<cfg> names them).
+UNIT_TESTS += core.r2 cluster.r2
+ARGS_core.r2 := SHA2_RPC=2
+ARGS_cluster.r2 := SHA2_RPC=2
+TOP_TESTS  += top-datacenter_rot_2r
+TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
+  test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
+  test_mac_sessions test_chain_perf test_csr_periphery"
+SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -114,11 +126,11 @@ test-sw:
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@rm -rf $(BUILD)/test/$* && mkdir -p $(BUILD)/test/$*
 	-@$(MAKE) --no-print-directory -C dv/unit/$(call suite_dir,$*) BUILD_DIR=$(BUILD)/test/$* \
-	  $(call suite_arg,$*) > $(BUILD)/test/$*.log 2>&1
+	  $(if $(ARGS_$*),$(ARGS_$*),$(call suite_arg,$*)) > $(BUILD)/test/$*.log 2>&1
 
 $(addprefix test-,$(TOP_TESTS)): test-top-%:
 	@rm -rf $(BUILD)/test/top-$* && mkdir -p $(BUILD)/test/top-$*
-	-@$(MAKE) --no-print-directory -C dv/top CFG=$* BUILD_DIR=$(BUILD)/test/top-$* \
+	-@$(MAKE) --no-print-directory -C dv/top CFG=$* BUILD_DIR=$(BUILD)/test/top-$* $(TOP_ARGS_$*) \
 	  > $(BUILD)/test/top-$*.log 2>&1
 
 # ------------------------------------------------------------------------------------------------
@@ -145,9 +157,14 @@ synth:
 	@BUILD_DIR=$(BUILD)/synth/hce_top bash syn/synth_unit.sh hce_top \
 	  rtl/hce.f,rtl/cfg/datacenter_rot.f top
 
+# SHA2_RPC=2: the cluster with two SHA-2 rounds per cycle (its own build folder).
+SHA2_RPC ?= 1
+SYN_CORE_DIR := $(BUILD)/synth/hce_cluster$(if $(filter 2,$(SHA2_RPC)),_r2)
 synth-core:
-	@BUILD_DIR=$(BUILD)/synth/hce_cluster bash syn/synth_unit.sh hce_cluster \
-	  rtl/core/core.f,rtl/cluster/cluster.f eclk
+	@mkdir -p $(SYN_CORE_DIR)
+	@echo "-GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)" > $(SYN_CORE_DIR)/rpc.f
+	@BUILD_DIR=$(SYN_CORE_DIR) bash syn/synth_unit.sh hce_cluster \
+	  rtl/core/core.f,rtl/cluster/cluster.f,$(SYN_CORE_DIR)/rpc.f eclk
 
 # synth-pad: the padding unit alone synthesized for ASAP7 and timed at eclk 400 MHz (slow
 # corner), its key port included (hce_cluster ties it off until the key store is attached).

@@ -200,6 +200,62 @@ Block timing (cycle 0 is the start cycle; R = 64 or 80):
 Back-to-back blocks therefore take R + 4 cycles: 84 for the SHA-512 family, 68 for a
 SHA-224/256 block pair (both lanes).
 
+Two rounds per cycle (option)
+-----------------------------
+
+``SHA2_ROUNDS_PER_CYCLE`` (parameter of ``hce_top``, ``hce_eng_top``, ``hce_cluster`` and
+``hce_core``; 1 or 2, checked at elaboration; default 1) selects one or two SHA-2 rounds per
+round cycle. Configuration ``rtl/cfg/datacenter_rot_2r.f`` is Datacenter-RoT with the option;
+REG_FEATURE bit FEAT_SHA2_2R (17) is set only in a build with the option. Keccak keeps one
+round per cycle; the core's ports and handshakes are the same for both values.
+
+Critical-path budget (eclk 2.5 ns, ASAP7 slow corner before placement; a 32-bit carry-propagate
+add stage about 1.1 ns, the 65-bit spacer adder about 1.3 ns, an XOR3 about 0.1 ns, a
+carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
+
+* What is resolved before the cycle: both h + K + W words. Round t+1's h is round t's g, and
+  with two rounds per cycle the pair (t, t+1) takes h from f and from e of the state two rounds
+  earlier, so the schedule stage registers hkw0 = f + K_t + W_t and hkw1 = e + K_t+1 + W_t+1
+  (h and g in a pre-add cycle whose a..h hold, g and f when a chaining step shifts them by one).
+  Each is one carry-save level and one carry-propagate adder off the round path.
+* Round t (first): T1 = Sigma1(e) + Ch(e, f, g) + hkw0 as one carry-save level; e' = d + T1
+  (one more level, one carry-propagate adder); a' = T1 + Sigma0(a) + Maj(a, b, c) (two more
+  levels, one adder). a' and e' must resolve here: Sigma0, Sigma1, Ch and Maj of round t+1 are
+  bit functions of a' and e' and do not distribute over a carry-save pair.
+* Carried across the round boundary in carry-save form: c + hkw1, formed by one carry-save
+  level in parallel with round t (c and hkw1 are stored values), so round t+1's e'' =
+  Sigma1(e') + Ch(e', e, f) + (c + hkw1) is two carry-save levels and one adder; and hkw1 +
+  Ch(e', e, f) + Maj(a', a, b) is reduced while Sigma1(e') and Sigma0(a') (one XOR level more
+  than Ch and Maj) are still forming, so a'' takes the two Sigma words in two more levels.
+* Round t+1 (second): e'' and a'' each end in one carry-propagate adder (both resolve at the
+  end of the cycle into the bank).
+* Path: Sigma0 0.1 + 3 levels 0.36 + adder 1.3 + Sigma 0.1 + 2 levels 0.24 + adder 1.3 + mux and
+  flop 0.25 = about 3.65 ns. Two carry-propagate adders in series are the loop's minimum
+  (the bit functions need binary a and e every round), so 400 MHz is not expected with the
+  option; the measured period is in the README (``make synth-core SHA2_RPC=2``).
+* Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
+  65-bit spacer adder, so the lanes never exchange a carry in either round.
+* Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
+  R9, R14 and R15 <- W_t+17 from R1, R2, R10, R15. The two words are independent, two
+  carry-save levels and one adder each, in parallel.
+* Constants: the ROM is addressed with mode base plus 2 x round counter and returns the even
+  entry and the odd entry beside it (address bit 0 forced to 1, no adder), both registered.
+  Keccak still reads one RC per cycle at mode base plus round counter.
+* Parity: the bank generates parity from every written half (R0..R15 on each shift by two; a,
+  b, e, f from the two rounds and c, d, g, h from the shift by two) and stores the injected flip
+  on the next write as before. The controller's check set needs no change: R0..R15 on every
+  schedule step, a..g on every round cycle (which now also covers the hkw sources f and e), h
+  and g in a pre-add whose a..h hold, a..h in a chaining step (which covers the pre-add's g and
+  f when the two overlap).
+* Chaining update: unchanged (four steps on the serial load path with its two adders). Blocks
+  take 32 + 4 = 36 cycles (SHA-224/256 pair) and 40 + 4 = 44 cycles (SHA-512 family), inside
+  the targets of 40 and 48, so the chaining update does not need to change.
+* Round control: ``cnt_q`` counts round cycles (1..32 or 1..40); the last round cycle starts
+  the chaining update as before. The ROM address, the round-cycle count, the last-round to
+  chaining-step handshake and the mode hold are proved for both parameter values by
+  ``dv/formal/hce_core_ctrl_r1.sby`` and ``hce_core_ctrl_r2.sby`` (``abc pdr``, unbounded) and
+  checked in simulation by their twin ``hce_core_rctl_chk`` (bound into every controller).
+
 Chaining update
 ---------------
 

@@ -172,6 +172,7 @@ class HceConfig:
     prefetch_per_queue: int
     tree_stack_entries: int
     dispatch_window: int
+    sha2_rounds_per_cycle: int = 1  # SHA2_ROUNDS_PER_CYCLE (REG_FEATURE bit FEAT_SHA2_2R)
 
     @property
     def beat_bytes(self) -> int:
@@ -236,6 +237,9 @@ CONFIGS = {
     "datacenter_rot": HceConfig("datacenter_rot", 4, 8, 64, 16, 128, 16, 4096, 8, 4, 64, 16),
     "secure_boot": HceConfig("secure_boot", 1, 2, 4, 2, 64, 2, 512, 2, 4, 64, 4),
 }
+# Datacenter-RoT with the option of two SHA-2 rounds per cycle (rtl/cfg/datacenter_rot_2r.f).
+CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128, 16, 4096, 8, 4,
+                                         64, 16, 2)
 
 
 # ------------------------------------------------------------------------------------------------

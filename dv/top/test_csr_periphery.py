@@ -1,8 +1,8 @@
 """test_csr_periphery: the CSR block's periphery against the register map.
 
 - Identification and configuration: ID, VERSION, CFG0..CFG2 from the build's parameters, CFG3
-  (AXI ID width 6, address width 48), FEATURE bits 31:16 zero and bits
-  0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
+  (AXI ID width 6, address width 48), FEATURE bits 31:16 zero but bit 17 (two SHA-2 rounds
+  per cycle), which is set exactly in a build with that option, and bits 0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
   bit 7 (sessions) set exactly when a FIRST session part does not end UNSUPPORTED, bits 3 to 6
   clear exactly when HMAC, KMAC, CHAIN and TREE jobs end UNSUPPORTED, bit 8 (key store) clear
   exactly when KEY_STATUS answers SLVERR; bits 14 and 15 must be set for the coalescing and
@@ -38,6 +38,7 @@ REG_KEY_STATUS = 0x548
 FEAT_SHA2, FEAT_SHA3, FEAT_CSHAKE, FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN, FEAT_TREE = range(7)
 FEAT_SESSIONS, FEAT_KEY_STORE = 7, 8
 FEAT_IRQ_COAL, FEAT_QUEUE_CNT = 14, 15
+FEAT_SHA2_2R = 17
 # the CQ interrupt rises one cycle after the record's BRESP pulse (INTR_RAW) and one more for
 # the registered output: a rise counts for a record within this many cycles of its BRESP
 RISE_WINDOW = 8
@@ -138,8 +139,12 @@ class test_csr_periphery(HceBaseTest):
                 sb.error(f"{name} reads 0x{got:08x}, 0x{want:08x} expected for "
                          f"{self.cfg.name}")
         feat = await env.csr.read(REG_FEATURE)
-        if feat >> 16:
-            sb.error(f"FEATURE 0x{feat:08x}: bits 31:16 not 0")
+        want_2r = getattr(self.cfg, "sha2_rounds_per_cycle", 1) == 2
+        if (feat >> 16) & ~(1 << (FEAT_SHA2_2R - 16)):
+            sb.error(f"FEATURE 0x{feat:08x}: bits 31:16 other than {FEAT_SHA2_2R} not 0")
+        if bool((feat >> FEAT_SHA2_2R) & 1) != want_2r:
+            sb.error(f"FEATURE 0x{feat:08x}: bit {FEAT_SHA2_2R} (two SHA-2 rounds per cycle) "
+                     f"{'clear' if want_2r else 'set'} in {self.cfg.name}")
         for bit, name in ((FEAT_SHA2, "SHA-2"), (FEAT_SHA3, "SHA-3/SHAKE"),
                           (FEAT_CSHAKE, "cSHAKE")):
             if not (feat >> bit) & 1:

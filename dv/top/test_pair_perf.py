@@ -30,6 +30,7 @@ from hce_seq_bulk import make_item
 from hce_seq_jobs import HceSeqJobs
 
 LIMIT = 72
+LIMIT_2R = 40  # with two SHA-2 rounds per cycle (datacenter_rot_2r)
 MIN_QUEUED = 8
 MEM_LAT = 18   # 20 cycles handshake to handshake (see test_latency)
 
@@ -95,17 +96,18 @@ class test_pair_perf(HceLaneBaseTest):
             return
         fig = sum(spans) / sum(units)
         worst = max(per_core)
-        met = fig <= LIMIT
+        limit = LIMIT_2R if getattr(self.cfg, "sha2_rounds_per_cycle", 1) == 2 else LIMIT
+        met = fig <= limit
         verdict = "PASS" if met else "MISS"
         if self.small:
             verdict = f"INFO ({verdict} against the Datacenter-RoT target)"
-        self.record_perf(f"dual_lane_sha256_eclk_per_2_blocks={fig:.2f} target<={LIMIT} "
+        self.record_perf(f"dual_lane_sha256_eclk_per_2_blocks={fig:.2f} target<={limit} "
                          f"{verdict} worst_core={worst:.2f} window_eclk=[{t0},{t1}] "
                          f"two_block_units={sum(units):.1f} single_lane_blocks={unpaired} "
                          f"jobs={njobs} (engine-side eclk count of CORE_BLOCK handshakes)")
         if not met and not self.small:
             env.sb.error(f"dual-lane SHA-256: {fig:.2f} eclk per two blocks per core > "
-                         f"{LIMIT}: MISS")
+                         f"{limit}: MISS")
 
     async def watch_window(self, items):
         """Start of the window: every lane busy; end: fewer than MIN_QUEUED submitted jobs not

@@ -18,7 +18,9 @@ module hce_cluster
     parameter int unsigned        CORE_ID       = 0,
     parameter int unsigned        AXI_DATA_W    = 128,
     parameter logic        [31:0] FEATURES      = HCE_FEATURES,  // FEAT_* bits: functions run
-    parameter int unsigned        STACK_ENTRIES = 64             // node-stack entries (TREE)
+    parameter int unsigned        STACK_ENTRIES = 64,            // node-stack entries (TREE)
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     input  logic                                        clk_i,                // eclk
     input  logic                                        rst_ni,               // eclk reset, low
@@ -613,7 +615,9 @@ module hce_cluster
       .ctx_rsp_i         (ctx_rsp_i)
   );
 
-  hce_core u_core (
+  hce_core #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+  ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cmd_valid_i      (ctrl_core_cmd_valid),

@@ -1,25 +1,27 @@
 // hce_core: unified SHA-2 / Keccak hash core (one per core cluster, eclk).
 // Function : one 25 x 64-bit state bank with lane parity serves as the SHA-2 schedule window
 //            and working variables and as the Keccak-f[1600] state. SHA-2 runs one round per
-//            cycle (two SHA-224/256 lanes in lockstep in the 32-bit mode), Keccak one round per
-//            cycle; one constant ROM serves both. A 21-word block buffer is filled by the
-//            padding unit while the current block runs. CORE_DIGEST copies H0..H7 (SHA-2) or
-//            rate lanes 0..20 (Keccak) to the squeeze unit; the save/restore port reads and
-//            writes H0..H7 or the 25 lanes (and reads block-buffer words, checks the Keccak
-//            lanes' parity) while the core is idle, in the mode of the last command; a SHA-2
-//            restore write with st_wr_mid_i also loads the midstate register M, from which a
-//            CORE_INIT with mid starts H and a..h (chain and tree steps).
-// Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes),
-//            Keccak 24 cycles per block; a SHA-2 block after idle starts its rounds two
-//            cycles after its start (window load, pre-add), the chaining update follows.
-//            st_rd_data_o one cycle after st_rd_en_i; the parity report (par_err_o with its
-//            groups, lowest bank lane and multi-group flag) one cycle after the read.
+//            cycle, or two with SHA2_ROUNDS_PER_CYCLE = 2 (two SHA-224/256 lanes in lockstep in
+//            the 32-bit mode), Keccak one round per cycle; one constant ROM serves both. A
+//            21-word block buffer is filled by the padding unit while the current block runs.
+//            CORE_DIGEST copies H0..H7 (SHA-2) or rate lanes 0..20 (Keccak) to the squeeze
+//            unit; the save/restore port reads and writes H0..H7 or the 25 lanes (and reads
+//            block-buffer words, checks the Keccak lanes' parity) while the core is idle, in the
+//            mode of the last command; a SHA-2 restore write with st_wr_mid_i also loads the
+//            midstate register M, from which a CORE_INIT with mid starts H and a..h.
+// Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes;
+//            two rounds per cycle: 44 and 36), Keccak 24 cycles per block; a SHA-2 block after
+//            idle starts its rounds two cycles after its start (window load, pre-add), the
+//            chaining update follows. st_rd_data_o one cycle after st_rd_en_i; the parity
+//            report (par_err_o with its groups, lowest lane, multi flag) one cycle after.
 // Handshake: cmd and dig valid/ready; bb_wr has no ready (the padding unit writes the next
 //            block only after bb_taken_o); abort_i, bb_taken_o, par_err_o are pulses.
 module hce_core
   import hce_pkg::*;
   import hce_core_pkg::*;
-(
+#(
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // 1 or 2 SHA-2 rounds per round cycle
+) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // eclk reset, active low
     // Command from the cluster controller
@@ -64,6 +66,9 @@ module hce_core
   if ((BLK_WORDS > SCHED_WORDS + WORK_VARS) || (BLK_WORDS < SCHED_WORDS)) begin : gen_blk_err
     $error("hce_core: the block buffer must cover W0..W15 and fit in R0..R23");
   end
+  if ((SHA2_ROUNDS_PER_CYCLE != 1) && (SHA2_ROUNDS_PER_CYCLE != 2)) begin : gen_rpc_err
+    $error("hce_core: SHA2_ROUNDS_PER_CYCLE must be 1 or 2");
+  end
   if (STATE_WORDS > (1 << STATE_IDX_W)) begin : gen_idx_err
     $error("hce_core: STATE_IDX_W cannot address every state lane");
   end
@@ -93,6 +98,11 @@ module hce_core
 
   // Datapath
   logic [WORD_W-1:0] rom_data;
+  logic [WORD_W-1:0] rom_data1;
+  logic [WORD_W-1:0] round_bank_a_mid;
+  logic [WORD_W-1:0] round_bank_e_mid;
+  logic [WORD_W-1:0] sched_bank_w_new1;
+  logic [WORD_W-1:0] sched_round_hkw1;
   logic [H_WORDS-1:0][WORD_W-1:0] rom_iv;
   logic [BLK_WORDS-1:0][WORD_W-1:0] bbuf_words;
   logic [STATE_WORDS-1:0][WORD_W-1:0] bank_lane;
@@ -111,7 +121,9 @@ module hce_core
   logic [WORD_W-1:0] st_rd_data_d;
   logic [WORD_W-1:0] st_rd_data_q;
 
-  hce_core_ctrl u_ctrl (
+  hce_core_ctrl #(
+      .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+  ) u_ctrl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cmd_valid_i  (cmd_valid_i),
@@ -153,13 +165,16 @@ module hce_core
       .absorb_mask_o(ctrl_absorb_mask)
   );
 
-  hce_core_rom u_rom (
-      .clk_i     (clk_i),
-      .rom_en_i  (ctrl_rom_en),
-      .rom_addr_i(ctrl_rom_addr),
-      .rom_data_o(rom_data),
-      .iv_alg_i  (ctrl_iv_alg),
-      .iv_o      (rom_iv)
+  hce_core_rom #(
+      .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+  ) u_rom (
+      .clk_i      (clk_i),
+      .rom_en_i   (ctrl_rom_en),
+      .rom_addr_i (ctrl_rom_addr),
+      .rom_data_o (rom_data),
+      .rom_data1_o(rom_data1),
+      .iv_alg_i   (ctrl_iv_alg),
+      .iv_o       (rom_iv)
   );
 
   hce_core_bbuf u_bbuf (
@@ -172,7 +187,9 @@ module hce_core
 
   assign work_var = bank_lane[WORK_BASE+:WORK_VARS-1];
 
-  hce_sha2_sched u_sha2_sched (
+  hce_sha2_sched #(
+      .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+  ) u_sha2_sched (
       .clk_i       (clk_i),
       .mode64_i    (ctrl_mode64),
       .w0_i        (bank_lane[0]),
@@ -180,19 +197,33 @@ module hce_core
       .w9_i        (bank_lane[9]),
       .w14_i       (bank_lane[14]),
       .w_new_o     (sched_bank_w_new),
+      .w2_i        (bank_lane[2]),
+      .w10_i       (bank_lane[10]),
+      .w15_i       (bank_lane[15]),
+      .w_new1_o    (sched_bank_w_new1),
       .rom_k_i     (rom_data),
       .var_g_i     (bank_lane[R_G]),
       .var_h_i     (bank_lane[R_H]),
+      .rom_k1_i    (rom_data1),
+      .var_e_i     (bank_lane[R_E]),
+      .var_f_i     (bank_lane[R_F]),
       .hkw_from_h_i(ctrl_hkw_from_h),
+      .shift2_i    (ctrl_sha_round),
       .hkw_en_i    (ctrl_sha_step),
       .hkw_clr_i   (ctrl_clear),
-      .hkw_o       (sched_round_hkw)
+      .hkw_o       (sched_round_hkw),
+      .hkw1_o      (sched_round_hkw1)
   );
 
-  hce_sha2_round u_sha2_round (
+  hce_sha2_round #(
+      .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+  ) u_sha2_round (
       .mode64_i(ctrl_mode64),
       .work_i  (work_var),
       .hkw_i   (sched_round_hkw),
+      .hkw1_i  (sched_round_hkw1),
+      .a1_o    (round_bank_a_mid),
+      .e1_o    (round_bank_e_mid),
       .a_o     (round_bank_a),
       .e_o     (round_bank_e)
   );
@@ -228,7 +259,9 @@ module hce_core
       .h_o          (hreg_h)
   );
 
-  hce_core_bank u_bank (
+  hce_core_bank #(
+      .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+  ) u_bank (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_half_i   (ctrl_clear),
@@ -239,12 +272,15 @@ module hce_core
       .bb_i           (bbuf_words),
       .sha_step_i     (ctrl_sha_step),
       .w_new_i        (sched_bank_w_new),
+      .w_new1_i       (sched_bank_w_new1),
       .init_sha_i     (ctrl_init_sha),
       .init_half_i    (ctrl_init_half),
       .iv_i           (hreg_bank_init),
       .sha_round_i    (ctrl_sha_round),
       .a_new_i        (round_bank_a),
       .e_new_i        (round_bank_e),
+      .a_mid_i        (round_bank_a_mid),
+      .e_mid_i        (round_bank_e_mid),
       .chain_step_i   (ctrl_chain_step),
       .chain_a_i      (hreg_bank_chain_a),
       .chain_e_i      (hreg_bank_chain_e),

@@ -10,12 +10,17 @@
 //            bits (bit_b, and bit_b ^ 32 when dbl) on the next write of lane bit_a after arm
 //            rises; it fires once per arm. lane_we_o names the halves written this cycle, so
 //            that the controller can tell a fresh value from a held one.
+//            With ROUNDS = 2 a schedule step shifts the window by two (R14, R15 <- the two
+//            new words) and a round writes a, b from the two rounds' a and e, f from their e,
+//            and c, d, g, h from a, b, e, f; parity is regenerated for every written half.
 // Latency  : writes take effect at the next clock edge; lane_o and par_bad_o are from flops.
 // Handshake: none; the controller guarantees that at most one source drives each lane.
 module hce_core_bank
   import hce_pkg::*;
   import hce_core_pkg::*;
-(
+#(
+    parameter int unsigned ROUNDS = 1  // SHA-2 rounds per cycle, 1 or 2
+) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // injection control only
     // Whole-bank operations
@@ -28,6 +33,7 @@ module hce_core_bank
     input logic [BLK_WORDS-1:0][WORD_W-1:0] bb_i,  // block-buffer words
     input logic sha_step_i,  // Ri <- Ri+1, R15 <- W new
     input logic [WORD_W-1:0] w_new_i,  // next schedule word
+    input logic [WORD_W-1:0] w_new1_i,  // the word after it (ROUNDS = 2)
     // SHA-2 working variables R16..R23
     input logic init_sha_i,  // a..h <- IV
     input logic [LANES-1:0] init_half_i,  // halves that load the IV
@@ -35,6 +41,8 @@ module hce_core_bank
     input logic sha_round_i,  // a..h <- round
     input logic [WORD_W-1:0] a_new_i,  // round output a
     input logic [WORD_W-1:0] e_new_i,  // round output e
+    input logic [WORD_W-1:0] a_mid_i,  // first round's a (ROUNDS = 2)
+    input logic [WORD_W-1:0] e_mid_i,  // first round's e (ROUNDS = 2)
     input logic chain_step_i,  // a..h <- chaining step
     input logic [WORD_W-1:0] chain_a_i,  // chaining adder, a side
     input logic [WORD_W-1:0] chain_e_i,  // chaining adder, e side
@@ -64,6 +72,14 @@ module hce_core_bank
   logic inj_fire;
   logic inj_done_q;
   logic inj_done_d;
+
+  if ((ROUNDS != 1) && (ROUNDS != 2)) begin : gen_rounds_err
+    $error("hce_core_bank: ROUNDS must be 1 or 2");
+  end
+  if (ROUNDS == 1) begin : gen_unused_r2
+    logic unused_round2;
+    assign unused_round2 = ^{w_new1_i, a_mid_i, e_mid_i};
+  end
 
   // Merges the written halves of data into old.
   function automatic logic [WORD_W-1:0] merge_halves(
@@ -99,7 +115,12 @@ module hce_core_bank
           lane_we[i] = '1;
         end
         if (sha_step_i) begin
-          lane_d[i]  = (i == SCHED_WORDS - 1) ? w_new_i : lane_q[i+1];
+          if (ROUNDS == 2) begin
+            lane_d[i] = (i == SCHED_WORDS - 1) ? w_new1_i :
+                (i == SCHED_WORDS - 2) ? w_new_i : lane_q[(i+2)%SCHED_WORDS];
+          end else begin
+            lane_d[i] = (i == SCHED_WORDS - 1) ? w_new_i : lane_q[i+1];
+          end
           lane_we[i] = '1;
         end
       end
@@ -118,7 +139,12 @@ module hce_core_bank
           lane_we[i] = '1;
         end
         if (sha_round_i) begin
-          lane_d[i]  = (i == R_A) ? a_new_i : (i == R_E) ? e_new_i : lane_q[i-1];
+          if (ROUNDS == 2) begin
+            lane_d[i] = (i == R_A) ? a_new_i : (i == R_B) ? a_mid_i : (i == R_E) ? e_new_i :
+                (i == R_F) ? e_mid_i : lane_q[i-2];
+          end else begin
+            lane_d[i] = (i == R_A) ? a_new_i : (i == R_E) ? e_new_i : lane_q[i-1];
+          end
           lane_we[i] = '1;
         end
       end

@@ -1,8 +1,9 @@
 // hce_core_ctrl: command queue and sequencer of the unified core.
 // Function : holds one command beyond the running one and starts it as soon as the datapath
 //            allows: a SHA-2 block loads W0..W15 (start cycle), forms h + K + W (one cycle) and
-//            runs 64 or 80 rounds; its four chaining steps overlap the next block's load and
-//            pre-add cycles, so back-to-back blocks take rounds + 4 cycles. A Keccak block
+//            runs 64 or 80 rounds, ROUNDS per round cycle (ROM at mode base + ROUNDS x index);
+//            its four chaining steps overlap the next block's load and pre-add cycles, so
+//            back-to-back blocks take round cycles + 4 cycles. A Keccak block
 //            absorbs and runs round 0 in its start cycle and rounds 1..23 after it (24 cycles
 //            per block). CORE_INIT and CORE_CLEAR (of the halves in its lane mask) take one
 //            cycle (a SHA-2 CORE_INIT with mid loads the midstate register instead of the
@@ -20,7 +21,9 @@
 module hce_core_ctrl
   import hce_pkg::*;
   import hce_core_pkg::*;
-(
+#(
+    parameter int unsigned ROUNDS = 1  // SHA-2 rounds per cycle, 1 or 2
+) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // eclk reset, active low
     // Command
@@ -76,13 +79,19 @@ module hce_core_ctrl
     PH_DIGEST    = 3'd4   // digest copy offered to the squeeze
   } hce_core_phase_e;
 
-  localparam logic [CNT_W-1:0] CNT_SHA256_LAST = CNT_W'(SHA256_ROUNDS);
-  localparam logic [CNT_W-1:0] CNT_SHA512_LAST = CNT_W'(SHA512_ROUNDS);
+  localparam logic [CNT_W-1:0] CNT_SHA256_LAST = CNT_W'(SHA256_ROUNDS / ROUNDS);
+  localparam logic [CNT_W-1:0] CNT_SHA512_LAST = CNT_W'(SHA512_ROUNDS / ROUNDS);
   localparam logic [CNT_W-1:0] CNT_KECCAK_LAST = CNT_W'(KECCAK_ROUNDS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_LAST = CHAIN_CNT_W'(CHAIN_STEPS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_OVERLAP = CHAIN_CNT_W'(CHAIN_STEPS - 2);
   localparam int unsigned BANK_ROWS = 5;  // the bank as 5 x 5 lanes (Keccak rows)
 
+  if ((ROUNDS != 1) && (ROUNDS != 2)) begin : gen_rounds_err
+    $error("hce_core_ctrl: ROUNDS must be 1 or 2");
+  end
+  if ((SHA256_ROUNDS % ROUNDS != 0) || (SHA512_ROUNDS % ROUNDS != 0)) begin : gen_cnt_err
+    $error("hce_core_ctrl: the round counts must be multiples of ROUNDS");
+  end
   if (STATE_WORDS != BANK_ROWS * BANK_ROWS) begin : gen_rows_err
     $error("hce_core_ctrl: the parity group count assumes 5 x 5 bank lanes");
   end
@@ -338,8 +347,16 @@ module hce_core_ctrl
   // The ROM output register holds the constant of the next cycle: K_cnt for the SHA-2 pre-add
   // (which works one round ahead) and RC_cnt for Keccak; while idle it holds entry 0 of the
   // mode, ready for a Keccak round 0 in a start cycle.
-  assign rom_en_o   = 1'b1;
-  assign rom_addr_o = rom_base(mode_d) + ROM_ADDR_W'(cnt_d);
+  // With two rounds per cycle a SHA-2 round cycle needs K_2c and K_2c+1: the ROM reads the even
+  // address and the odd entry beside it.
+  assign rom_en_o = 1'b1;
+  if (ROUNDS == 2) begin : gen_rom_addr2
+    assign rom_addr_o = rom_base(
+        mode_d
+    ) + ((mode_d == MODE_KECCAK) ? ROM_ADDR_W'(cnt_d) : ROM_ADDR_W'({cnt_d, 1'b0}));
+  end else begin : gen_rom_addr1
+    assign rom_addr_o = rom_base(mode_d) + ROM_ADDR_W'(cnt_d);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -27,7 +27,9 @@ module hce_csr
     parameter int unsigned WR_OUTSTANDING     = 8,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned TREE_STACK_ENTRIES = 64,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     input  logic                              clk_i,                              // aclk
     input  logic                              rst_ni,                             // reset
@@ -199,6 +201,8 @@ module hce_csr
   );
 
   hce_csr_regs #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),

@@ -31,7 +31,9 @@ module hce_csr_regs
     parameter int unsigned WR_OUTSTANDING     = 8,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned TREE_STACK_ENTRIES = 64,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     input  logic                            clk_i,                         // aclk
     input  logic                            rst_ni,                        // reset
@@ -79,6 +81,9 @@ module hce_csr_regs
   localparam int unsigned KEY_WORDS = KEY_W / 32;
   localparam int unsigned INTR_ERR_BIT = 16;
   localparam int unsigned HI_W = ADDR_W - 32;  // address bits held in the *_HI registers
+  // REG_FEATURE: the package's functions and the build's options.
+  localparam logic [31:0] BUILD_FEATURES = HCE_FEATURES |
+      ((SHA2_ROUNDS_PER_CYCLE == 2) ? (32'd1 << FEAT_SHA2_2R) : 32'd0);
 
   typedef logic [CSR_ADDR_W-1:0] addr_t;
 
@@ -510,7 +515,7 @@ module hce_csr_regs
           rd_data_o = {8'(DISPATCH_WINDOW), 8'(TREE_STACK_ENTRIES), 16'(RD_BUF_BYTES)};
         end
         REG_CFG3: rd_data_o = {16'b0, 8'(ADDR_W), 8'(AXI_ID_W)};
-        REG_FEATURE: rd_data_o = HCE_FEATURES;
+        REG_FEATURE: rd_data_o = BUILD_FEATURES;
         REG_ERR_CAUSE: rd_data_o = 32'(err_cause_q);
         REG_ERR_CAUSE_EN: rd_data_o = 32'(err_cause_en_q);
         REG_CTRL: rd_data_o = {31'b0, ctrl_en_q};

@@ -26,7 +26,9 @@ module hce_bus_top
     parameter  int unsigned TREE_STACK_ENTRIES = 64,
     parameter  int unsigned DISPATCH_WINDOW    = 16,
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
-    localparam int unsigned NumStreams         = 2 * NUM_CORES
+    localparam int unsigned NumStreams         = 2 * NUM_CORES,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     // aclk and the aclk-domain reset from hce_reset (active low)
     input  logic                                           clk_i,
@@ -192,6 +194,8 @@ module hce_bus_top
   logic                              rdma_csr_inj_fired;
 
   hce_csr #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),

@@ -17,7 +17,9 @@ module hce_eng_top
     parameter  int unsigned DISPATCH_WINDOW = 16,
     parameter  int unsigned NUM_CONTEXTS    = 64,
     parameter  int unsigned NUM_KEYS        = 16,
-    localparam int unsigned NumStreams      = 2 * NUM_CORES
+    localparam int unsigned NumStreams      = 2 * NUM_CORES,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -167,6 +169,8 @@ module hce_eng_top
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
+        .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W)
     ) u_cluster (

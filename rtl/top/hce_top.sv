@@ -26,7 +26,9 @@ module hce_top
     parameter  int unsigned PREFETCH_PER_QUEUE = 4,
     parameter  int unsigned TREE_STACK_ENTRIES = 64,
     parameter  int unsigned DISPATCH_WINDOW    = 16,
-    localparam int unsigned StrbW              = AXI_DATA_W / 8
+    localparam int unsigned StrbW              = AXI_DATA_W / 8,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -211,6 +213,8 @@ module hce_top
   end
 
   hce_bus_top #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+
       .NUM_CORES         (NUM_CORES),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
@@ -409,6 +413,8 @@ module hce_top
   // Engine domain
   // ---------------------------------------------------------------------------------------------
   hce_eng_top #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .AXI_DATA_W     (AXI_DATA_W),

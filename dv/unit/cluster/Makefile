@@ -24,6 +24,10 @@
 #                             cluster_chain_perf_w<W>.txt, aborts), tree (every algorithm, 1
 #                             to 200 leaves, spills at on-chip limits of 2 to 5, aborts)
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
+#   make SHA2_RPC=2           the core built with two SHA-2 rounds per cycle (own build and
+#                             results); make perf SHA2_RPC=2 checks the option's targets
+#                             (SHA-512 <= 48 eclk per block, dual-lane SHA-256 <= 40 per two
+#                             blocks, single-lane SHA-256 <= 40 per block)
 #
 # Default set (CI runs it at AXI_DATA_W=128 and 64), every test with a cycle watchdog and a
 # progress watchdog, every output byte, word layout and STATUS word checked against hashlib /
@@ -95,16 +99,20 @@ COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEF
 # FEATURES (hex, hce_pkg FEAT_* bits) overrides the functions the cluster runs; empty: the
 # package's HCE_FEATURES.
 FEATURES   ?=
-FEAT_TAG   := $(if $(FEATURES),_f$(FEATURES))
+SHA2_RPC   ?= 1
+RPC_TAG    := $(if $(filter 2,$(SHA2_RPC)),_r2)
+FEAT_TAG   := $(if $(FEATURES),_f$(FEATURES))$(RPC_TAG)
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG).xml
 
 # Bound checkers written by the designers, when present (USE_BINDS=0 leaves them out).
 USE_BINDS ?= 1
 ifeq ($(USE_BINDS),1)
-BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_cluster_bind.sv $(DV_DIR)/assert/hce_core_bind.sv)
+BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_cluster_bind.sv $(DV_DIR)/assert/hce_core_bind.sv \
+              $(DV_DIR)/assert/hce_core_rctl_bind.sv)
 CHECKER_FILES := $(if $(BIND_FILES),$(wildcard $(addprefix $(DV_DIR)/assert/, \
-                   hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv hce_cluster_chk.sv)))
+                   hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv hce_cluster_chk.sv \
+                   hce_core_rctl_chk.sv)))
 endif
 
 CORE_F    ?= $(RTL_DIR)/core/core.f
@@ -117,6 +125,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
 COMPILE_ARGS += -F $(CORE_F)
 COMPILE_ARGS += -F $(CLUSTER_F)
 COMPILE_ARGS += -GCORE_ID=$(CORE_ID) -GAXI_DATA_W=$(AXI_DATA_W)
+COMPILE_ARGS += -GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)
 COMPILE_ARGS += $(if $(FEATURES),-GFEATURES=$(shell printf %d 0x$(FEATURES)))
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
@@ -128,6 +137,7 @@ CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/tech/*.sv $(RTL
 export BUILD_DIR
 export HCE_CORE_ID := $(CORE_ID)
 export HCE_FEATURES := $(FEATURES)
+export HCE_SHA2_RPC := $(SHA2_RPC)
 export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPATH)
 
 .DEFAULT_GOAL := sim
@@ -140,11 +150,12 @@ both:
 	$(MAKE) AXI_DATA_W=64
 
 perf:
-	@rm -f $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W).txt
+	@rm -f $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W)$(RPC_TAG).txt
 	@$(MAKE) COCOTB_TEST_MODULES=test_cluster_perf \
-	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf_w$(AXI_DATA_W)_c$(CORE_ID).xml; rc=$$?; \
-	  echo "cluster throughput (4 KiB messages, AXI_DATA_W=$(AXI_DATA_W)):"; \
-	  cat $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W).txt 2>/dev/null || \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG).xml; \
+	  rc=$$?; echo "cluster throughput (4 KiB messages, AXI_DATA_W=$(AXI_DATA_W)," \
+	    "SHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)):"; \
+	  cat $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W)$(RPC_TAG).txt 2>/dev/null || \
 	    { echo "no figures measured"; rc=1; }; \
 	  exit $$rc
 

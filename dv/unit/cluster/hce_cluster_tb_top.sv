@@ -9,7 +9,9 @@ module hce_cluster_tb_top
 #(
     parameter int unsigned CORE_ID    = 0,
     parameter int unsigned AXI_DATA_W = 128,
-    parameter logic [31:0] FEATURES   = HCE_FEATURES
+    parameter logic [31:0] FEATURES   = HCE_FEATURES,
+
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // the core's SHA-2 rounds per cycle
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -237,7 +239,9 @@ module hce_cluster_tb_top
   hce_cluster #(
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W),
-      .FEATURES  (FEATURES)
+      .FEATURES  (FEATURES),
+
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
   ) u_cluster (
       .clk_i              (clk_i),
       .rst_ni             (dut_rst_n),

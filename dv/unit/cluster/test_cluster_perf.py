@@ -20,7 +20,13 @@ from cluster_env import ClusterEnv
 
 TARGETS = {"sha512": 88, "dual_sha256": 72, "shake256": 28}
 UNIT = {"sha512": "per 1024-bit block", "dual_sha256": "per two 512-bit blocks",
-        "shake256": "per 1088-bit block"}
+        "shake256": "per 1088-bit block", "sha256": "per 512-bit block"}
+# With two SHA-2 rounds per cycle (make SHA2_RPC=2): the option's targets, and single-lane
+# SHA-256 per block as well.
+RPC = int(os.environ.get("HCE_SHA2_RPC", "1") or "1")
+if RPC == 2:
+    TARGETS.update({"sha512": 48, "dual_sha256": 40, "sha256": 40})
+RPC_TAG = "_r2" if RPC == 2 else ""
 
 
 @cocotb.test()
@@ -32,6 +38,8 @@ async def test_cluster_perf(dut):
     lines = []
     cases = [("sha512", ["sha512"]), ("dual_sha256", ["sha256", "sha256"]),
              ("shake256", ["shake256"])]
+    if RPC == 2:
+        cases.append(("sha256", ["sha256"]))
     for name, algs in cases:
         jobs = [env.make_job(a, 4096) for a in algs]
         for lane, job in enumerate(jobs):
@@ -68,6 +76,6 @@ async def test_cluster_perf(dut):
         env.log.info("perf %s", line)
     out_dir = os.environ.get("BUILD_DIR", ".")
     os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, f"cluster_perf_w{w}.txt"), "w") as fh:
+    with open(os.path.join(out_dir, f"cluster_perf_w{w}{RPC_TAG}.txt"), "w") as fh:
         fh.write("\n".join(lines) + "\n")
     env.finish()

@@ -6,6 +6,10 @@
 #                             SHA-256 <= 72 per block pair, SHAKE256 <= 28 per rate block);
 #                             fails on a miss
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
+#   make SHA2_RPC=2           the core built with two SHA-2 rounds per cycle (own build and
+#                             results); make perf SHA2_RPC=2 checks the option's targets
+#                             (SHA-512 <= 48 eclk per block, dual-lane SHA-256 <= 40 per block
+#                             pair, single-lane SHA-256 <= 40 per block)
 # The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
 # pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; and midstate: the midstate
 # register M (st_wr_mid_i, CORE_INIT with mid) under chain-step and tree-node passes.
@@ -23,15 +27,17 @@ space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
                    perf save_bb midstate
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
-SIM_BUILD       := $(BUILD_DIR)/sim_build
-COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
+SHA2_RPC        ?= 1
+RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)
+SIM_BUILD       := $(BUILD_DIR)/sim_build$(RPC_TAG)
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results$(RPC_TAG).xml
 
 # Bound checkers written by the unit's designers, when present (USE_BINDS=0 leaves them out).
 USE_BINDS ?= 1
 ifeq ($(USE_BINDS),1)
-BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_core_bind.sv)
+BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_core_bind.sv $(DV_DIR)/assert/hce_core_rctl_bind.sv)
 CHECKER_FILES := $(if $(BIND_FILES),$(wildcard $(addprefix $(DV_DIR)/assert/, \
-                   hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv)))
+                   hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv hce_core_rctl_chk.sv)))
 endif
 
 VERILOG_SOURCES := $(CHECKER_FILES) $(abspath hce_core_tb_top.sv) $(BIND_FILES)
@@ -40,6 +46,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/tech/tech.f
 COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
 CORE_F ?= $(RTL_DIR)/core/core.f
 COMPILE_ARGS += -F $(CORE_F)
+COMPILE_ARGS += -GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
 SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+7
@@ -48,15 +55,16 @@ CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/tech/*.sv $(RTL
                          $(dir $(CORE_F))*.sv)
 
 export BUILD_DIR
+export HCE_SHA2_RPC := $(SHA2_RPC)
 export PYTHONPATH := $(abspath .):$(DV_DIR)/model:$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 .PHONY: perf
 perf:
-	@rm -f $(BUILD_DIR)/core_perf.txt
+	@rm -f $(BUILD_DIR)/core_perf$(RPC_TAG).txt
 	@$(MAKE) COCOTB_TEST_MODULES=test_core_perf \
-	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf.xml; rc=$$?; \
-	  echo "core throughput (4 KiB messages):"; \
-	  cat $(BUILD_DIR)/core_perf.txt 2>/dev/null || { echo "no figures measured"; rc=1; }; \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf$(RPC_TAG).xml; rc=$$?; \
+	  echo "core throughput (4 KiB messages, SHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)):"; \
+	  cat $(BUILD_DIR)/core_perf$(RPC_TAG).txt 2>/dev/null || { echo "no figures measured"; rc=1; }; \
 	  exit $$rc

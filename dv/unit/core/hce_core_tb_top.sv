@@ -5,7 +5,9 @@
 // Handshake: command, digest and output channels are valid/ready as in the units.
 module hce_core_tb_top
   import hce_pkg::*;
-(
+#(
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // the core's SHA-2 rounds per cycle
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     // Core command
@@ -123,7 +125,9 @@ module hce_core_tb_top
   // verilator lint_on LATCH
   assign dut_rst_n = rst_ni & tb_rst_seen;
 
-  hce_core u_core (
+  hce_core #(
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+  ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (dut_rst_n),
       .cmd_valid_i      (core_cmd_valid_i),

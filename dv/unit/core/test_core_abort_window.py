@@ -2,14 +2,19 @@
 the aborted lane's chaining value must be exactly the value before the block (offsets inside
 the rounds) or, for an abort that only reaches the core after the block ended, the value after
 it; never a mix of the two. The other lane's result must never change. Read back on the save
-port. SHA-256 pairs (lane 1 aborted while lane 0 continues) and SHA-512."""
+port. SHA-256 pairs (lane 1 aborted while lane 0 continues) and SHA-512. With two SHA-2 rounds per
+cycle (make SHA2_RPC=2) the rounds take half the cycles."""
+
+import os
 
 import cocotb
 
 import hce_hash_model as model
 from core_env import CoreEnv, M32
 
+RPC = int(os.environ.get("HCE_SHA2_RPC", "1") or "1")
 ROUNDS = {"sha256": 64, "sha512": 80}
+CYCLES = {alg: n // RPC for alg, n in ROUNDS.items()}  # round cycles of a block
 
 
 def read_h(env, store):
@@ -65,9 +70,10 @@ async def test_core_abort_window(dut):
                 env.loop.error(f"{alg}: abort {offset} cycles after the block capture left H "
                                f"= {[hex(x) for x in got]}, neither the value before "
                                f"{[hex(x) for x in before]} nor after the block")
-            elif kind == "after" and offset < ROUNDS[alg] - 8:
+            elif kind == "after" and offset < CYCLES[alg] - 8:
                 env.loop.error(f"{alg}: abort {offset} cycles after the block capture (inside "
-                               f"the {ROUNDS[alg]} rounds) did not discard the block's update")
+                               f"the {CYCLES[alg]} round cycles) did not discard the block's "
+                               f"update")
             env.clear()
     env.log.info("abort window: %s", " ".join(f"{a}+{o}:{k}" for a, o, k in results))
     env.finish()

@@ -12,6 +12,12 @@ from core_env import CoreEnv
 
 TARGETS = {"sha512": 88, "sha384": 88, "dual_sha256": 72, "shake256": 28, "shake128": 28,
            "sha3_512": 28}
+# With two SHA-2 rounds per cycle (make SHA2_RPC=2): the option's targets, and single-lane
+# SHA-256 per block as well.
+RPC = int(os.environ.get("HCE_SHA2_RPC", "1") or "1")
+if RPC == 2:
+    TARGETS.update({"sha512": 48, "sha384": 48, "dual_sha256": 40, "sha256": 40})
+RPC_TAG = "_r2" if RPC == 2 else ""
 
 
 async def measure(env, name, build):
@@ -43,6 +49,8 @@ async def test_core_perf(dut):
     res.append(await measure(env, "shake128",
                              lambda: env.keccak_job("shake128", msg, 6, 32)))
     res.append(await measure(env, "sha3_512", lambda: env.keccak_job("sha3_512", msg, 7)))
+    if RPC == 2:
+        res.append(await measure(env, "sha256", lambda: env.sha2_job("sha256", msg, 8)))
     lines = []
     for r in res:
         target = TARGETS[r["name"]]
@@ -56,6 +64,6 @@ async def test_core_perf(dut):
         env.log.info("perf %s", line)
     out_dir = os.environ.get("BUILD_DIR", ".")
     os.makedirs(out_dir, exist_ok=True)
-    with open(os.path.join(out_dir, "core_perf.txt"), "w") as fh:
+    with open(os.path.join(out_dir, f"core_perf{RPC_TAG}.txt"), "w") as fh:
         fh.write("\n".join(lines) + "\n")
     env.finish()
