@@ -66,7 +66,12 @@ function has its ``FEAT_HMAC``, ``FEAT_KMAC``, ``FEAT_CHAIN`` or ``FEAT_TREE`` b
 ST_UNSUPPORTED, as REG_FEATURE tells software (``hce_eng_top`` keeps the default, which sets
 all four bits, so every cluster of this build runs HMAC, KMAC, CHAIN and TREE jobs);
 ``STACK_ENTRIES`` (64): the tree sequencer's
-node stack (checked there).
+node stack (checked there). ``SHA2_ROUNDS_PER_CYCLE`` (1 or 2, default 1) is passed to the core
+(see :doc:`core`); the core's ports are the same for both values and the sequencer, padding unit
+and squeeze unit are unchanged: with two rounds per cycle the padding unit still fills the block
+buffer while a block runs (36 cycles per SHA-224/256 block pair, 44 per SHA-512 block), as
+``make -C dv/unit/cluster perf SHA2_RPC=2`` shows at 128-bit read data (36.06 eclk per two
+SHA-256 blocks, 44.00 per SHA-512 block, 36.00 per single-lane SHA-256 block).
 
 Interface
 ---------

@@ -218,19 +218,22 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   earlier, so the schedule stage registers hkw0 = f + K_t + W_t and hkw1 = e + K_t+1 + W_t+1
   (h and g in a pre-add cycle whose a..h hold, g and f when a chaining step shifts them by one).
   Each is one carry-save level and one carry-propagate adder off the round path.
-* Round t (first): T1 = Sigma1(e) + Ch(e, f, g) + hkw0 as one carry-save level; e' = d + T1
-  (one more level, one carry-propagate adder); a' = T1 + Sigma0(a) + Maj(a, b, c) (two more
-  levels, one adder). a' and e' must resolve here: Sigma0, Sigma1, Ch and Maj of round t+1 are
-  bit functions of a' and e' and do not distribute over a carry-save pair.
-* Carried across the round boundary in carry-save form: c + hkw1, formed by one carry-save
-  level in parallel with round t (c and hkw1 are stored values), so round t+1's e'' =
-  Sigma1(e') + Ch(e', e, f) + (c + hkw1) is two carry-save levels and one adder; and hkw1 +
-  Ch(e', e, f) + Maj(a', a, b) is reduced while Sigma1(e') and Sigma0(a') (one XOR level more
-  than Ch and Maj) are still forming, so a'' takes the two Sigma words in two more levels.
+* Round t (first), ordered by arrival time: Ch(e, f, g) and Maj(a, b, c) (one gate level after
+  the flops) enter the first carry-save level with hkw0 and d; Sigma1(e) and Sigma0(a) (two XOR
+  levels) enter after it. e' = Ch + d + hkw0 + Sigma1 is two levels (one behind Sigma1) and one
+  carry-propagate adder; a' = Ch + Maj + hkw0 + Sigma1 + Sigma0 is three levels (one behind
+  Sigma0, two behind Sigma1) and one adder. The one-round datapath keeps its own order
+  (Sigma1 first), unchanged. a' and e' must resolve here: Sigma0, Sigma1, Ch and Maj of round
+  t+1 are bit functions of a' and e' and do not distribute over a carry-save pair.
+* Across the round boundary: c + hkw1 is resolved by its own adder beside round t (c and hkw1
+  are stored values), so round t+1's e'' = Sigma1(e') + Ch(e', e, f) + (c + hkw1) is one
+  carry-save level and one adder; and hkw1 + Ch(e', e, f) + Maj(a', a, b) is reduced to a
+  carry-save pair while Sigma1(e') and Sigma0(a') (one XOR level more than Ch and Maj) are
+  still forming, so a'' takes the two Sigma words in two more levels (Sigma1, then Sigma0).
 * Round t+1 (second): e'' and a'' each end in one carry-propagate adder (both resolve at the
   end of the cycle into the bank).
-* Path: Sigma0 0.1 + 3 levels 0.36 + adder 1.3 + Sigma 0.1 + 2 levels 0.24 + adder 1.3 + mux and
-  flop 0.25 = about 3.65 ns. Two carry-propagate adders in series are the loop's minimum
+* Path: Sigma 0.1 + 2 levels 0.24 + adder 1.3 + Sigma 0.1 + 2 levels 0.24 + adder 1.3 + mux
+  and flop 0.25 = about 3.5 ns. Two carry-propagate adders in series are the loop's minimum
   (the bit functions need binary a and e every round), so 400 MHz is not expected with the
   option; the measured period is in the README (``make synth-core SHA2_RPC=2``).
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the

@@ -71,22 +71,6 @@ module hce_sha2_round
   assign choose = (var_e & var_f) ^ (~var_e & var_g);
   assign majority = (var_a & var_b) ^ (var_a & var_c) ^ (var_b & var_c);
 
-  // T1 (without h, which is folded into hkw) in carry-save form, shared by both paths.
-  assign t1_s = csa_sum(sum1, choose, hkw_i);
-  assign t1_c = csa_carry(sum1, choose, hkw_i, split);
-
-  // e = d + T1: one carry-save level, one carry-propagate adder.
-  assign e_s = csa_sum(t1_s, t1_c, var_d);
-  assign e_c = csa_carry(t1_s, t1_c, var_d, split);
-  assign rnd_e = add_split(e_s, e_c, split);
-
-  // a = T1 + Sigma0(a) + Maj(a, b, c): two carry-save levels, one carry-propagate adder.
-  assign a1_s = csa_sum(t1_s, t1_c, sum0);
-  assign a1_c = csa_carry(t1_s, t1_c, sum0, split);
-  assign a2_s = csa_sum(a1_s, a1_c, majority);
-  assign a2_c = csa_carry(a1_s, a1_c, majority, split);
-  assign rnd_a = add_split(a2_s, a2_c, split);
-
   if (ROUNDS == 2) begin : gen_round2
     logic [WORD_W-1:0] c_hkw;
     logic [WORD_W-1:0] sum1_b;
@@ -97,10 +81,28 @@ module hce_sha2_round
     logic [WORD_W-1:0] e2_c;
     logic [WORD_W-1:0] x_s;
     logic [WORD_W-1:0] x_c;
+    logic [WORD_W-1:0] p_s;
+    logic [WORD_W-1:0] p_c;
     logic [WORD_W-1:0] y_s;
     logic [WORD_W-1:0] y_c;
     logic [WORD_W-1:0] z_s;
     logic [WORD_W-1:0] z_c;
+
+    // Round t, ordered for the arrival times: Ch, Maj (one gate level) with hkw and d in the
+    // first carry-save level, the Sigma words (two XOR levels) after it, so that e is one
+    // level and a two levels behind Sigma1 / Sigma0 before their adders.
+    assign t1_s = csa_sum(choose, var_d, hkw_i);
+    assign t1_c = csa_carry(choose, var_d, hkw_i, split);
+    assign e_s = csa_sum(t1_s, t1_c, sum1);
+    assign e_c = csa_carry(t1_s, t1_c, sum1, split);
+    assign rnd_e = add_split(e_s, e_c, split);
+    assign a1_s = csa_sum(choose, majority, hkw_i);
+    assign a1_c = csa_carry(choose, majority, hkw_i, split);
+    assign a2_s = csa_sum(a1_s, a1_c, sum1);
+    assign a2_c = csa_carry(a1_s, a1_c, sum1, split);
+    assign x_s = csa_sum(a2_s, a2_c, sum0);
+    assign x_c = csa_carry(a2_s, a2_c, sum0, split);
+    assign rnd_a = add_split(x_s, x_c, split);
 
     // Round t+1 works on a' = rnd_a, b' = a, c' = b, d' = c, e' = rnd_e, f' = e, g' = f; its h
     // (g) is already in hkw1. c + hkw1 only needs stored values: it resolves beside round t.
@@ -117,10 +119,10 @@ module hce_sha2_round
 
     // a'' = Sigma1(e') + Ch + hkw1 + Sigma0(a') + Maj: Ch, Maj and hkw1 (one gate level after
     // a' and e') first, the two Sigma words (two XOR levels) in the next two levels.
-    assign x_s = csa_sum(choose_b, majority_b, hkw1_i);
-    assign x_c = csa_carry(choose_b, majority_b, hkw1_i, split);
-    assign y_s = csa_sum(x_s, x_c, sum1_b);
-    assign y_c = csa_carry(x_s, x_c, sum1_b, split);
+    assign p_s = csa_sum(choose_b, majority_b, hkw1_i);
+    assign p_c = csa_carry(choose_b, majority_b, hkw1_i, split);
+    assign y_s = csa_sum(p_s, p_c, sum1_b);
+    assign y_c = csa_carry(p_s, p_c, sum1_b, split);
     assign z_s = csa_sum(y_s, y_c, sum0_b);
     assign z_c = csa_carry(y_s, y_c, sum0_b, split);
     assign a_o = add_split(z_s, z_c, split);
@@ -129,6 +131,23 @@ module hce_sha2_round
   end else begin : gen_round1
     logic unused_round2;
     assign unused_round2 = ^hkw1_i;
+
+    // T1 (without h, which is folded into hkw) in carry-save form, shared by both paths.
+    assign t1_s = csa_sum(sum1, choose, hkw_i);
+    assign t1_c = csa_carry(sum1, choose, hkw_i, split);
+
+    // e = d + T1: one carry-save level, one carry-propagate adder.
+    assign e_s = csa_sum(t1_s, t1_c, var_d);
+    assign e_c = csa_carry(t1_s, t1_c, var_d, split);
+    assign rnd_e = add_split(e_s, e_c, split);
+
+    // a = T1 + Sigma0(a) + Maj(a, b, c): two carry-save levels, one carry-propagate adder.
+    assign a1_s = csa_sum(t1_s, t1_c, sum0);
+    assign a1_c = csa_carry(t1_s, t1_c, sum0, split);
+    assign a2_s = csa_sum(a1_s, a1_c, majority);
+    assign a2_c = csa_carry(a1_s, a1_c, majority, split);
+    assign rnd_a = add_split(a2_s, a2_c, split);
+
     assign a_o = rnd_a;
     assign e_o = rnd_e;
     assign a1_o = '0;
