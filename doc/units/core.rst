@@ -236,6 +236,17 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   and flop 0.25 = about 3.5 ns. Two carry-propagate adders in series are the loop's minimum
   (the bit functions need binary a and e every round), so 400 MHz is not expected with the
   option; the measured period is in the README (``make synth-core SHA2_RPC=2``).
+* Measured (``make synth-core SHA2_RPC=2``, the whole cluster, Yosys and ABC for ASAP7, OpenSTA
+  slow corner, before placement), first attempt (the round order of the one-round datapath in
+  both rounds): worst setup slack -542 ps at 2.5 ns, so the best period reached is 3.04 ns
+  (329 MHz); 352,638 cells. Its worst path runs from e (bank lane 20) through both rounds into
+  the parity bit of the written half: about 1.84 ns to the second adder's sum, then the 32-bit
+  parity tree, which ABC mapped as a chain of about 12 XNOR gates (about 0.9 ns). Endpoints
+  the option does not touch miss in the same run (the padding unit's ``pad_ctx_sess``, -465
+  ps; the one-adder pre-add ``hkw``, -423 ps; ripple-like MAJ chains in the one-word schedule
+  adder), so part of the miss is the mapping of the grown cluster, not the two rounds; a
+  one-round baseline of ``make synth-core`` was not re-run here. The second attempt (the
+  arrival-time order above) is given in the README with its slack.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,

@@ -4,6 +4,9 @@
 #
 #   make                       default set on Datacenter-RoT (CFG=datacenter_rot)
 #   make CFG=secure_boot       default set on Secure-boot (shorter)
+#   make CFG=datacenter_rot_2r Datacenter-RoT with two SHA-2 rounds per cycle (CI runs the subset
+#                              TOP_ARGS_datacenter_rot_2r of the top Makefile; test_pair_perf's
+#                              target there is 40 eclk per two blocks per core)
 #   make TESTCASE=test_smoke   one test (or a space-separated list of test modules)
 #   make perf                  only the measurements (PERF_TESTS: test_latency, test_read_util,
 #                              test_pair_perf, the pairing rate of test_pair_mix, test_cq_rate,
