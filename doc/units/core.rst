@@ -245,8 +245,15 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   the option does not touch miss in the same run (the padding unit's ``pad_ctx_sess``, -465
   ps; the one-adder pre-add ``hkw``, -423 ps; ripple-like MAJ chains in the one-word schedule
   adder), so part of the miss is the mapping of the grown cluster, not the two rounds; a
-  one-round baseline of ``make synth-core`` was not re-run here. The second attempt (the
-  arrival-time order above) is given in the README with its slack.
+  one-round baseline of ``make synth-core`` was not re-run here. Second attempt (the
+  arrival-time order above): the cluster's worst slack -457 ps, now in the padding unit
+  (``key_beat_i`` to ``pad_ctx_sess``, a path the option does not touch), so the best period
+  reached for the cluster is 2.96 ns (338 MHz); 353,694 cells. The core's worst endpoint is
+  still the parity of e after two rounds, at -270 ps (2.77 ns, 361 MHz for the core alone).
+  At 2.96 ns a core hashes 7.9 bits per ns with SHA-512 (1024 bits in 44 cycles) and 9.6 bits
+  per ns with dual-lane SHA-256 (two 512-bit blocks in 36 cycles). What would close the rest:
+  a parity tree kept balanced after the second adder (or parity predicted from the adder's
+  carries), and the padding unit's own paths.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
