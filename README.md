@@ -177,16 +177,46 @@ parts listed under known issues.
 
 ## Build and test
 
-The test command is `make ci` (lint, test, elab). `bash .ci/run` installs the Python packages
-of `dv/requirements.txt` into `.venv` and runs `make ci`; it needs Verilator, slang, Yosys with
-read_slang, Verible and gcc on PATH. Other targets: `make lint`, `make test`, `make elab`;
-`make synth` (the whole Datacenter-RoT top level, RAM wrappers as black boxes of their size,
-both clocks, about 45 minutes and 2 GB per process) and `make synth-core`, `make synth-qm`,
-`make synth-disp`, `make synth-key` (one unit), all Yosys for ASAP7 and OpenSTA, needing
-`FLOW_HOME` with the ASAP7 platform; `make formal` (SymbiYosys proofs of the arbiters, the key-load arbiter among
-them, FIFO, credit counter and scrub controller); `make -C dv/unit/<unit>` for one unit
-testbench; `make -C dv/top` for the top-level pyuvm tests (`CFG=secure_boot` for the small
-configuration, `make -C dv/top perf` for the measurements).
+The test command is `make ci`: lint, test, elab, formal and mutants in one parallel make run
+(`JOBS`, default nproc), then each target's verdict; it fails when any of them fails. `bash
+.ci/run` checks the EDA tools of the machine (Verilator 5 with verilator_coverage, slang, Yosys
+with read_slang, SymbiYosys with yices, eqy, Verible), installs missing distribution packages
+(make, gcc, perl, openssl, python3-venv) with apt-get and `dv/requirements.txt` into `.venv`,
+and runs `make ci`; a missing tool fails it.
+
+- `make lint`: Verilator -Wall and slang on both configurations and every module alone,
+  Verible's format and line-length check, gcc on `sw/`.
+- `make test`: every unit bench and the top-level pyuvm suites on both configurations, fixed
+  seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (none today).
+- `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
+  multiply driven net).
+- `make formal`: the SymbiYosys proofs of `dv/formal`, all by k-induction (arbiters, key-load
+  arbiter, synchronous and asynchronous FIFO, credit counter, scrub controller, the
+  dispatcher's ordering matrices, the completion writer's in-order CQ tail, the two-round
+  SHA-2 control); each property is also a bound SVA checker in the unit or top-level benches.
+- `make mutants`: the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to
+  a copy of the tree and run against its test (a build error or time-out is not a kill).
+- `make coverage`: every suite rebuilt with Verilator line and cover-point coverage, merged, a
+  per-folder table of `rtl/` and the test plan's cover points in `build/cov/report.txt`; it
+  fails below 90 % or on a point without a hit unless `dv/known_coverage_gaps.txt` lists it. It
+  is not part of `make ci` yet (Known issues).
+- `make -C dv/unit/<unit>` for one unit bench; `make -C dv/top` for the top-level tests
+  (`CFG=secure_boot`, `CFG=datacenter_rot_2r` for the two-round option, `make -C dv/top perf`
+  for the measurements).
+- Synthesis (Yosys for ASAP7 and OpenSTA, `FLOW_HOME` with the ASAP7 platform): `make synth`
+  (the whole Datacenter-RoT top level, RAM wrappers as black boxes, both clocks, about 45
+  minutes), `make synth-core`, `make synth-qm`, `make synth-disp`, `make synth-key`, `make
+  synth-pad` (one unit), `make cluster-area` (cells and flops of every submodule of a cluster).
+- Outside CI, for the release: `make pnr` (Secure-boot, unit by unit through the OpenROAD flow
+  for ASAP7, hours; `make pnr-report` reads the reports), `make gl-smoke` and `make gl-xcheck`
+  (the Secure-boot netlist: test_smoke in Verilator, reset from X in Icarus; about an hour of
+  synthesis and a 40-minute, 7 GB Verilator build), `make test-ram` (the RAM users' unit tests on
+  the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
+  within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
+
+Wall-clock times on this machine's 8 cores while other builds shared it (upper bounds): `make
+lint` 204 s, `make elab` 45 s, `make formal` 80 s, `make mutants` 75.6 minutes summed over its
+rows (run in parallel in `make ci`); the `make ci` time of the last run is in Release status.
 
 ## Measured results
 
