@@ -387,6 +387,18 @@ a register-to-register stage. A save of a SHA-256 context with an empty partial 
 WRITEs (8 state, 2 count, metadata), Keccak 28 plus the partial words and the check cycle. A
 restore issues its reads back to back and applies each response one cycle after it arrives.
 
+Kill during a save or restore. The engine lets the core go in the cycle after the kill, so
+the lane's CORE_CLEAR, its STATUS word and the acceptance of its next job can all come while a
+killed restore still waits for READ responses (the READs already in the FIFO are sent and
+answered). The lane's kill input drops at that acceptance; the engine therefore keeps the kill
+until the operation ends: no response after the kill is applied (no state word into the core,
+no count, partial-block or packer word into the padding unit) and the operation ends without
+a done pulse. The next job's restore request waits until the engine is idle and is then served
+as a new operation; a done pulse of the killed one would otherwise reach the new job in
+LS_ABSORB, which would take it for the end of its own restore and hash from the CORE_INIT
+state. ``test_cluster_session_abort`` (``make -C dv/unit/cluster``) aborts session parts at
+random cycles, restores included, and resubmits each aborted part at once.
+
 Residency. A job that saved its context ends without CORE_CLEAR: the lane keeps its state
 bank halves, H, the block-buffer half, the padding unit's byte count, word index, packer and
 suffix, and the controller the context's metadata (alg, op, phase, sqz_pos, plain cSHAKE),

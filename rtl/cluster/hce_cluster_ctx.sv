@@ -24,7 +24,8 @@
 //            drained, and n_state + 4 cycles of a restore once the READs reach the store
 //            without wait.
 // Handshake: ctx_req valid/ready; ctx_rsp valid only (one per READ, in request order); lane
-//            requests are levels held until the done pulse (a killed lane may drop its own).
+//            requests are levels held until the done pulse (a killed lane may drop its own;
+//            an operation whose lane was killed gives none and applies nothing after it).
 module hce_cluster_ctx
   import hce_pkg::*;
   import hce_core_pkg::BB_PAIR_BASE;
@@ -158,6 +159,18 @@ module hce_cluster_ctx
   assign sess = pad_ctx_sess_i[lane_q];
   assign lane_kill = lane_kill_i[lane_q];
 
+  // The lane's kill input drops when the lane accepts its next job, which can be before this
+  // operation has drained: the engine no longer holds the core after a kill, so the lane's
+  // CORE_CLEAR, STATUS word and next accept run while a killed restore still waits for its
+  // READ responses. The kill is therefore kept for the rest of the operation: no response of
+  // a killed operation is applied to the core or the padding unit, and its done pulse is not
+  // given (the lane left LS_SAVE or LS_ABSORB at the kill; a pulse would reach the lane's next
+  // job, which would take it for the end of its own restore).
+  logic op_kill_q;  // the lane was killed during this operation
+  logic op_killed;
+
+  assign op_killed = lane_kill || op_kill_q;
+
   // -----------------------------------------------------------------------------------------
   // Operation control
   // -----------------------------------------------------------------------------------------
@@ -175,7 +188,19 @@ module hce_cluster_ctx
   // first write); a restore when every READ was answered and applied and the tail written.
   assign save_fin = issue_done_q && !b_valid_q && (fifo_count == '0);
   assign rst_fin = issue_done_q && !b_valid_q && (fifo_count == '0) && (pend_q == '0) && !r_valid_q;
-  assign tail_write = (st_q == E_FIN) && !save_q && rst_fin && !err_q && !lane_kill;
+  assign tail_write = (st_q == E_FIN) && !save_q && rst_fin && !err_q && !op_killed;
+
+  // A kill in the cycle of the pick (the lane's request is still up) counts for the picked
+  // operation; lane_kill names the previous operation's lane in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_kill_q <= 1'b0;
+    end else if (pick) begin
+      op_kill_q <= lane_kill_i[pick_lane];
+    end else if ((st_q != E_IDLE) && lane_kill) begin
+      op_kill_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,7 +288,7 @@ module hce_cluster_ctx
         core_own_q <= 1'b1;
       end
       if (!save_q && ((r_apply && (rseg_q == SEG_STATE) && (ridx_q == n_state - 5'd1)) ||
-                      err_q || lane_kill || (issue_done_q && (pend_q == '0) && !r_valid_q &&
+                      err_q || op_killed || (issue_done_q && (pend_q == '0) && !r_valid_q &&
                                              !b_valid_q && (fifo_count == '0)))) begin
         rs_state_done_q <= 1'b1;
       end
@@ -272,7 +297,9 @@ module hce_cluster_ctx
 
   assign ctx_core_req_o = core_hold;
   assign ctx_core_chk_o = (st_q == E_CHK) ? (lr_q.sqz ? 2'b10 : 2'b11) : 2'b00;
-  assign ctx_lane_done_o = (st_q == E_DONE) ? (LANES'(1) << lane_q) : '0;
+  // Registered kill only: the lane's kill event depends on the done pulse (restore result).
+  // A kill in the E_DONE cycle itself wins in the lane over the pulse.
+  assign ctx_lane_done_o = ((st_q == E_DONE) && !op_kill_q) ? (LANES'(1) << lane_q) : '0;
   assign ctx_lane_res_o = save_q ? (killed_q ? CTX_RES_KILLED : CTX_RES_OK) : res_q;
   assign ctx_lane_meta_o = meta_q;
   assign ctx_lane_lock_o = (save_q && wrote_q && (st_q != E_IDLE)) ? (LANES'(1) << lane_q) : '0;
@@ -329,7 +356,7 @@ module hce_cluster_ctx
   // Issue stops for a save killed before its first write, and for a restore at its first
   // failure or when the lane is killed (the READs already issued are still answered).
   logic a_stop;
-  assign a_stop = killed_q || (!save_q && (err_q || lane_kill));
+  assign a_stop = killed_q || (!save_q && (err_q || op_killed));
   assign a_go   = (st_q == E_RUN) && !issue_done_q && room && !a_wait && !a_stop;
   // A restore whose metadata names no partial-block word is done after the state words.
   logic no_part;
@@ -482,7 +509,7 @@ module hce_cluster_ctx
       (lr_q.key_chk && ((r_meta.key_slot != lr_q.key_slot) || (r_meta.key_gen != lr_q.key_gen)));
   // A killed lane's restore only drains its responses: the lane clears its halves once the
   // engine lets go of the core, and its padding lane was flushed.
-  assign r_apply = r_valid_q && !err_q && !r_q.uncorr && !lane_kill;
+  assign r_apply = r_valid_q && !err_q && !r_q.uncorr && !op_killed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
