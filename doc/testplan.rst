@@ -113,15 +113,18 @@ test runs in its own simulator process, so every test starts from random registe
   ``disp_cl_job``, each cluster's ``lane_busy_o``, the output FIFO input, and each cluster's
   core-command channel ``ctrl_core_cmd_*``). It keeps its own model of the dispatcher's window
   from the specification (arrival order, SQ order per queue, context order, ST_RETRY back to
-  WAIT) and of lane occupancy (job handshake to its STATUS word, or ``lane_busy_o``), and checks
-  every offer against the placement rule of the unit interfaces: the target lane is free; a
-  SHA-224/256 job (SHA-224 or SHA-256, any operation but KMAC and TREE) takes the free lane beside a
+  WAIT) and of the lanes as the selection sees them (assigned from the job's offer until its
+  entry ends, one cycle after its STATUS word passes the output arbiter, so free two cycles
+  after that word; occupied while ``lane_busy_o`` is high; an ended entry holds its context and
+  a retried one waits again once its entry has ended), and checks every offer against the
+  placement rule of the unit interfaces: the target lane is free; a SHA-224/256 job (SHA-224
+  or SHA-256, any operation but KMAC, TREE only below 8 leaves) takes the free lane beside a
   running SHA-224/256 job when one exists, otherwise lane 0 of an idle core; every other job
   takes lane 0 of a core with both lanes idle; no older eligible job with a legal target waits.
-  An offer is legal if it is legal against one of the last four cycle states (the dispatcher
-  decides from flops that lag the probes: its lane release follows the STATUS word by two
-  cycles). Every cycle, an eligible job with a legal target (a freed lane beside a running
-  partner included) may wait at most 16 eclk cycles while no offer is pending. It models the
+  An offer is legal if it is legal against one of the last four cycle states (the selection
+  decides one cycle before the offer appears, from flops that lag the probes). Every cycle,
+  an eligible job with a legal target (a freed lane beside a running partner included) may
+  wait at most 16 eclk cycles while no offer is pending. It models the
   pair hold of the dispatcher page (pair targets withheld from the eighth pair placement while a
   job of the other class waits with its order satisfied and no core idle, until a core is idle
   or no such job waits), lets CHAIN and TREE jobs on one context slot run together (they only

@@ -9,8 +9,12 @@ cluster's core-command channel (ctrl_core_cmd_*: CORE_BLOCK commands and their l
 From the specification only (Unit interfaces, "Engine channels for pairing, retry, sessions
 and the RAS paths"; Dispatcher, "Selection and assignment") it keeps its own model of the
 dispatcher's window (arrival order, queue order, context order, WAIT or issued or running)
-and of the lanes (a lane is occupied from the job handshake until the job's STATUS word enters
-the output FIFO, or while lane_busy_o is high), and checks on every offer:
+and of the lanes as the selection sees them (Dispatcher, "Placement and selection" and "Ends
+and parity retry": a lane is assigned from the offer of its job until the job's entry ends,
+one cycle after its STATUS word passes the output arbiter, so the selection sees the lane free
+RELEASE_LAG cycles after the word enters the output FIFO; a lane is also occupied while
+lane_busy_o is high; an ended entry keeps its context from younger entries for as long), and
+checks on every offer:
 
 * the target lane is free;
 * a job of the SHA-224/256 class (SHA-224 or SHA-256, any operation but KMAC) takes the free
@@ -25,9 +29,9 @@ offer is pending. Two refinements of the dispatcher page: the pair hold (while a
 other class has its order satisfied and no core is idle, the SHA-224/256 jobs placed on pair
 targets are counted; from PAIR_BYPASS_MAX on, pair targets are withheld until a core is idle
 or no such job waits), and a job on a context may take lane 1 of an idle core (its resident
-core-lane). An ST_RETRY of a job whose queue was aborted while it ran ends it ST_ABORTED. The dispatcher decides from flops that lag the probes by up to three cycles
-(its lane release follows the STATUS word by two cycles), so an offer is legal when it is
-legal against any of the last SNAPSHOTS cycle states.
+core-lane). An ST_RETRY of a job whose queue was aborted while it ran ends it ST_ABORTED. The
+selection decides one cycle before its offer appears, from flops that lag the probes, so an
+offer is legal when it is legal against any of the last SNAPSHOTS cycle states.
 
 Pairing rate: every CORE_BLOCK command on a core is counted; a command with both lanes in its
 mask runs two SHA-224/256 blocks paired (two jobs of the class, or the two lanes of one paired
@@ -62,6 +66,9 @@ SNAPSHOTS = 4
 REFILL_LIMIT = 16
 PAIR_BYPASS_MAX = 8   # dispatcher page, pair hold
 REFILL_AGE = 100   # a partner running this long: the offer refills a lane freed beside it
+# The entry ends (and its lane is released) in the cycle after its STATUS word is taken from
+# the output arbiter; the selection sees the lane free in the cycle after that.
+RELEASE_LAG = 2
 
 
 class HceLaneMonitor(uvm_component):
@@ -95,6 +102,9 @@ class HceLaneMonitor(uvm_component):
         self.busy_bits = 0
         self.hold_count = 0     # pair hold: SHA-224/256 jobs placed on pair targets
         self.hold = False
+        # Ends not yet seen by the selection: (entry, (core, lane) or None, cycle of the STATUS
+        # word, the entry left the window)
+        self.ending: List[Tuple[HceLaneEntry, Optional[Tuple[int, int]], int, bool]] = []
 
     def attach(self, dut, cfg):
         self.dut = dut
@@ -173,8 +183,21 @@ class HceLaneMonitor(uvm_component):
                 # X or Z on a probe: only legal in reset
                 continue
 
+    def _assigned(self, c, lane) -> Optional[HceLaneEntry]:
+        """The job the dispatcher has on the lane: running, offered, or ended less than
+        RELEASE_LAG cycles ago (its assignment not yet released)."""
+        e = self.lane_job[(c, lane)]
+        if e is not None:
+            return e
+        if self.offer is not None and self.offer[:2] == (c, lane):
+            return self.win.get(self.offer[2])
+        for j, key, _, _ in self.ending:
+            if key == (c, lane):
+                return j
+        return None
+
     def _occupied(self, c, lane, busy):
-        return self.lane_job[(c, lane)] is not None or (busy >> (2 * c + lane)) & 1
+        return self._assigned(c, lane) is not None or (busy >> (2 * c + lane)) & 1
 
     def _snapshot(self, busy):
         """Per core: (lane 0 state, lane 1 state): None free, 'sha' a SHA-224/256 job, 'x'
@@ -183,7 +206,7 @@ class HceLaneMonitor(uvm_component):
         for c in range(self.cfg.num_cores):
             st = []
             for lane in range(2):
-                e = self.lane_job[(c, lane)]
+                e = self._assigned(c, lane)
                 if e is not None:
                     st.append("sha" if e.sha else "x")
                 elif (busy >> (2 * c + lane)) & 1:
@@ -198,15 +221,18 @@ class HceLaneMonitor(uvm_component):
         """WAIT entries that may start now: no older entry of their queue waits, and (on a
         context) no older entry on the same context is in the window at all, unless both only
         read it (CHAIN and TREE midstates); oldest first."""
-        waits = sorted((e for e in self.win.values() if e.state == "wait"), key=lambda e: e.seq)
+        # a retried entry is back in WAIT once its entry has ended (its ST_RETRY word done)
+        retrying = [j for j, _, _, left in self.ending if not left]
+        waits = sorted((e for e in self.win.values() if e.state == "wait" and
+                        all(e is not j for j in retrying)), key=lambda e: e.seq)
+        held = list(self.win.values()) + [j for j, _, _, left in self.ending if left]
         out = []
         for e in waits:
-            if any(o.seq < e.seq and o.queue == e.queue and o.state == "wait"
-                   for o in self.win.values()):
+            if any(o.seq < e.seq and o.queue == e.queue for o in waits):
                 continue
             if e.uses_ctx and any(o.seq < e.seq and o.uses_ctx and o.ctx == e.ctx and
                                   not (o.reads_ctx_only and e.reads_ctx_only)
-                                  for o in self.win.values()):
+                                  for o in held):
                 continue
             out.append(e)
         return out
@@ -254,6 +280,7 @@ class HceLaneMonitor(uvm_component):
     def _sample(self, ncores):
         busy = int(self.h_busy.value)
         self.busy_bits = busy
+        self.ending = [x for x in self.ending if self.cycle < x[2] + RELEASE_LAG]
         # 1. a job (or an engine abort) enters the window
         if int(self.h_cmd_v.value) and int(self.h_cmd_r.value):
             w = int(self.h_cmd.value)
@@ -333,8 +360,10 @@ class HceLaneMonitor(uvm_component):
                     self.error(f"STATUS word (0x{status:02x}) for job id {job_id}, which has no "
                                f"window entry")
                 else:
+                    key = None
                     if e.state == "run":
-                        self.lane_job[(e.core, e.lane)] = None
+                        key = (e.core, e.lane)
+                        self.lane_job[key] = None
                         if self.runs[e.tag]:
                             r = self.runs[e.tag][-1]
                             r["end"] = self.cycle
@@ -349,6 +378,7 @@ class HceLaneMonitor(uvm_component):
                         e.core = e.lane = None
                     else:
                         del self.win[job_id]
+                    self.ending.append((e, key, self.cycle, status != ST_RETRY))
         # 4. core commands: blocks and pairing
         for c in range(ncores):
             hv, hr, hc = self.h_core[c]
