@@ -133,7 +133,11 @@ test runs in its own simulator process, so every test starts from random registe
   CORE_BLOCK command (lane mask 11: two SHA-224/256 blocks paired; one lane of a SHA-224/256
   job: one unpaired block) for the pairing rate, the share of SHA-224/256 blocks run with both
   lanes busy, printed as INFO in the perf file, and keeps the block timeline per core for
-  ``test_pair_perf``.
+  ``test_pair_perf``. One mutation of the selection was run once by hand against it: window
+  entries outside the SHA-224/256 class made ineligible while a pair target exists (so that a
+  younger job passes them through the bypass); ``test_pair_mix`` and ``test_mac_sessions``
+  (``datacenter_rot``) fail at the monitor's oldest-first and 16-cycle checks, and
+  ``hce_disp_chk`` does not fire.
 * ``hce_lane_base_test``: the base test with the monitor on, and the register steps shared by
   the reliability tests: RAS counters against ``HceRasModel`` (``dv/model``), injection with the
   check that ``INJECT.arm`` clears (the flip was written; an injection that never fires fails),
