@@ -160,6 +160,11 @@ parts listed under known issues.
   bytes; optional FIPS 204 eta maps; ML-KEM SampleNTT, ML-DSA RejNTTPoly and RejBoundedPoly.
   One sampler per cluster between squeeze and output takes one squeeze word per eclk, and the
   XOF stops once N are kept.
+- Option (next release): two SHA-2 rounds per cycle, `SHA2_ROUNDS_PER_CYCLE = 2` (configuration
+  `rtl/cfg/datacenter_rot_2r.f`, Datacenter-RoT with the option; REG_FEATURE bit 17), for every
+  SHA-2 mode, dual-lane SHA-256 with the carry split at bit 32 in both rounds, two W words and
+  two K constants per cycle, parity regenerated on every lane write; Keccak unchanged. The
+  default is one round per cycle, so the two shipped configurations are unchanged.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -174,6 +179,10 @@ parts listed under known issues.
 | dispatcher window | 16 | 4 |
 | contexts | 64 | 4 |
 | key slots | 16 | 2 |
+
+`rtl/cfg/datacenter_rot_2r.f` is Datacenter-RoT with the two-rounds-per-cycle option; it is
+linted, elaborated and tested in CI (a subset of the top-level tests, `make
+test-top-datacenter_rot_2r`) but is not a shipped configuration.
 
 ## Build and test
 
@@ -235,7 +244,15 @@ figure without a requirement is printed by its test as INFO.
 | aclk cycles with valid read data, four SHAKE256 4 KiB jobs, 100-cycle memory | >= 75 % | 100 % over the data phase (91.1 % from the first AR) | `make -C dv/top perf` (`test_read_util`) |
 | completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
 | resident-context hits and aclk saved per session part | INFO | back to back 13 of 13 hits, interleaved 0 of 27; SHA3-512 77-byte parts 166.7 vs 182.6 aclk (15.9 saved), SHA-512 128-byte parts 0.1 saved (the restore hides behind the source read) | `make -C dv/top perf` (`test_ctx_residency`) |
-| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run; `make synth` gives 140,393 to 141,913 cells per cluster now) | `make synth-core` |
+| one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run on this RTL) | `make synth-core` |
+| one core cluster, cells and flops by submodule (every module kept, the node stack as a RAM macro), measured before the chain, tree, midstate and sampler changes of this release | INFO | 158,339 cells, 16,037 flops (core 69,766; tree sequencer 28,176; chain template buffers 14,778 and 7,022; padding 11,279; squeeze 10,997) | `make cluster-area` |
+| two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
+| two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
+| two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -457 ps after two attempts (best period 2.96 ns, 338 MHz: 7.9 bits/ns SHA-512 and 9.6 bits/ns dual-lane SHA-256 per core); MISS | `make synth-core SHA2_RPC=2` |
+| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 8 of 53 routed; BC hold -4.5 ps in ctx_store; MISS | `make pnr` (`make pnr-report`) |
+| Secure-boot gate-level netlist (316,742 cells, 47,183 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS; PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
+| RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key) | pass | PASS | `make test-ram` |
+| formal proofs | all pass | 13 of 13 (k-induction) | `make formal` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
@@ -262,88 +279,134 @@ with the slang frontend and `-noabc` into the ASAP7 cells, timed with OpenSTA be
 (ideal clocks, no wire load, data pins only); no placement, routing or fast-corner run was
 made.
 
+## Release status
+
+Release 1.0 is not tagged: its criteria are not yet met. Every feature of the requirements is on
+main and tested at the top level, and the known-issues list names no data corruption or hang;
+what is missing is sign-off:
+
+- `make coverage` has not been measured in full and is not part of `make ci`.
+- `make pnr` does not pass: 8 of the 53 Secure-boot layout units are routed (Known issues).
+- `make synth` (Datacenter-RoT) and `make synth-core` were not re-run on this RTL.
+- The full cluster sweep has not finished on any RTL (11 of 14 modes on an earlier one).
+
+Run for this landing: `make ci` through `bash .ci/run` on a clean clone (lint, test, elab, formal
+and mutants; its result is in the landing's CI log). Run on the RTL before this landing's chain,
+tree, midstate, sampler, option and review changes were merged, so not on this RTL: `make
+gl-smoke` (PASS), `make gl-xcheck` (PASS), `make test-ram` (PASS), `make cluster-area`, `make
+pnr` (partial). Not run: `make coverage` in full, `make synth`, the full sweep.
+
 ## Known issues
 
 Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
-not fail `make ci`. Today: `test_chain_perf` at Datacenter-RoT (the chain target, below).
+not fail `make ci`. Today: none.
 
 Not built yet:
-- A TREE job runs on lane 0 of its core only: the architecture's second lane working on
-  independent nodes of the same tree is not built (dual-lane share 0 % in `test_tree_perf`;
-  the core's lane 1 stays idle while a tree runs, as a TREE job owns its core).
-- Keccak CHAIN and TREE passes restore the midstate from the context store on every pass (25
-  state words, the byte count and the metadata); only SHA-2 passes reload it from the core's
-  midstate register without a context-store read.
+- A second TREE job can not share a core with a first one (one node stack and one tree
+  sequencer per core): it waits for a core. A small TREE job shares its core with a
+  SHA-224/256 job.
+- Next-release features not built: the first-order masked Keccak datapath, the AXI4-Stream
+  inline path and fault detection by recomputation on a spare core (architecture, Next release).
 
 Measured misses and weaknesses:
-- Chain target missed: 16 SHA-256 chains of 15 steps with one cached midstate take 3,037
-  eclk against the requirement's 2,500 (`make -C dv/top perf`, `test_chain_perf`), 101.2
-  eclk per step per lane with 99.6 % of the blocks paired, against the architecture's budget of
-  72 eclk per paired step. Per step, beyond the 68-cycle paired block: the digest copy and the
-  feedback of both lanes through the squeeze unit, the pass hand-over and the padding unit's
-  16 cycles of block-buffer writes for the two lanes, none of which can overlap the block,
-  because the next step's block depends on this step's digest. Two attempts were made: the
-  first design (3,177 eclk) and an early offer of the next pass with only the words that carry
-  feedback bytes held back (3,037); what is left is the squeeze unit's feedback of the two
-  lanes one after the other and the padding unit's one-lane-per-cycle block-buffer writes.
-- The RAS of the chain path: the core's 512-bit midstate register has no parity, so an upset in
-  it corrupts every later step of the job unseen (the state bank's lanes carry parity).
-- Spill: at most two spill bursts per core are in flight in the write DMA, and a spill AW that
-  waits for room holds the write DMA's later AWs. The node-stack scrubber also reads free
-  entries, so a double-bit word left by a killed job gives a no-job error-log record.
-- Key store: a load or zeroize that waits for the holders of its slot holds every later load
-  and zeroize behind it (one operation at a time, as specified); a KMAC job fetches its key
-  when its padding starts, so the key beats (and a load of that slot) wait while the
-  customization string is read; key bytes stay in a key-load FIFO entry until a later load
-  overwrites it; the sideband port's `key_ready_o` depends combinationally on `key_valid_i` and
-  the slot index (a few gates). KEY_PENDING is not observable at the top level in the tests
-  (a pending slot with no holder lasts about 9 eclk).
-- A CHAIN lane whose partner lane runs a HASH job waits up to 128 idle core cycles for it at a
-  block boundary (the join wait that keeps two chains in lockstep).
+- Two SHA-2 rounds per cycle (`datacenter_rot_2r`, an option, not a shipped configuration) miss
+  eclk 400 MHz after two attempts: `make synth-core SHA2_RPC=2` reaches -457 ps (best period
+  2.96 ns, 338 MHz); the core's own worst path is the parity bit of e after two rounds (-270
+  ps: two carry-propagate adds in series and the parity tree), the cluster's worst is in the
+  padding unit, measured before its key beat path was registered. Not tried: a balanced parity
+  tree after the second adder, or parity predicted from the adder carries. With the option only
+  the listed subset of the top-level tests runs (`make test-top-datacenter_rot_2r`), and
+  `test_chain_perf` prints PASS against the 2,500 target there instead of INFO.
+- A one-group midstate parity error at a direct-feedback SHA-224/256 CHAIN step (every step
+  after the first) ends the job STATE_PARITY instead of a reload and a retry of the step: the
+  reload from the context store would overwrite the previous step's digest in H, which the
+  step's block-buffer patch reads. Other CHAIN/TREE steps reload and run on. A second midstate
+  error in one job is tested at cluster unit level only (the CSRs can not re-arm the injection
+  within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
+  the state bank's parity (a job retry), tested at core unit level only.
+- SHA-384/512 and Keccak CHAIN steps still feed back through the squeeze unit, the template
+  buffer and the padding unit: 119.8 and 125.6 eclk per step per lane at Datacenter-RoT
+  (`make -C dv/top perf`, `test_chain_perf_var`); they are not part of the chain target.
+- Area: the block-buffer patch of the direct chain feedback adds about 16,300 cells and
+  1,690 um2 per core (`syn/synth_unit.sh hce_core_bbuf`), the midstate store about 12,900 cells
+  and 1,754 um2 per core (`syn/synth_unit.sh hce_core`: 80,449 cells against 67,554), the
+  sampler 20,717 cells per cluster (`syn/synth_unit.sh hce_sampler`). The tree's node template
+  moved into a RAM; the stack map stays in flops (it compares every adjacent pair in one cycle),
+  and lane 0's chain template buffer keeps 21 words for SHA-384/512 and Keccak templates (lane
+  1's is 4 words).
+- Spill: the spill park holds one burst, so a second spill burst without room while the park is
+  occupied still holds the write DMA's later AWs. A fill may hold one node-stack entry above the
+  on-chip limit until its combine. The number of spill bursts of a paired tree is checked by
+  accounting (bursts equal reads, at least the depths the limit forces), not against a model of
+  the paired schedule, which depends on timing.
+- Key store: a second operation on a slot whose operation waits for holders, or a second load
+  while the parked-load register is occupied, stays at the key-load FIFO head until the
+  holder's kill and release (a few eclk); the key RAM wrapper's decode register keeps the last
+  key word read. No test checks directly that KMAC key beats do not wait while S is read (only
+  that KMAC with S up to 300 bytes is right).
+- Save/restore: the other lane of a cluster waits only for the save/restore engine's core
+  accesses (about 10 to 40 eclk, `make -C dv/unit/cluster_ctx`, `test_sr_hold`); the
+  interleaved-session figure did not improve (47.2 against 46.5 eclk per part), because the
+  freed core is taken by the other lane's single-lane blocks and fewer blocks run paired.
+  After reset, the first write of a context slot not yet swept waits up to (NUM_CORES + 1) x 64
+  free write-port cycles (437 eclk measured).
 - Engine-only reset (`eresetn`): a request that the AXI4 port guard acknowledges; it needs aclk
   running, the engine domain enters reset after the handshake (up to 24 aclk with the port
-  ready), and there is no time-out if the interconnect never takes owed W beats. AXI4-Lite: the
-  edge where the internal reset asserts is still a reset-domain crossing for the AXI4-Lite port
-  registers, and an access whose B or R register stays occupied for the whole reset window runs
-  normally after the release instead of answering SLVERR.
-- A failed completion-record write closes that queue's CQ until the queue is disabled and
-  enabled again (a restart does not reopen it); later completions of the queue are logged and
-  not written.
-- A retried job's first DATA word waits at the head of the output FIFO until every BRESP of the
-  first attempt is back, which holds back other jobs' words for that time.
-- While a cluster saves or restores one lane's context, the other lane's next core command
-  waits (up to about 50 eclk per part). After reset the context store takes no request for
-  NUM_CONTEXTS x 64 eclk (4,096 at Datacenter-RoT) while its RAM is zeroed.
-- The core cluster grew from 69,357 to 88,335 cells with the session paths (`make
-  synth-core`) and to about 141,000 cells with the chain and tree sequencers (two template
-  buffers, the tree's 256-byte template buffer and stack map), the key port and the MAC passes
-  (`make synth`); the growth was not analysed unit by unit, and `make synth-core` was not re-run.
-  The whole top level meets eclk by +90 ps only: its worst path runs from the key store's beat
-  FIFO through the cluster's key port into the padding unit's byte counter.
+  ready), and there is no time-out if the interconnect never takes owed W beats.
+- After a failed completion-record write, the completions released while the CQ was closed are
+  only in the error log; software rewrites CQ entries CQ_TAIL..CQ_TAIL+3 before the restart
+  (programming guide).
 - Scrubbing: a double-bit word that a scrubber finds before a job reads it gives two error-log
   records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
   bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
   covers scrubbing under traffic with a test of its own.
-- Test gaps: no unit bench for the engine registers or the engine RAS event collector (RAS_DROPPED
-  is never provoked, JOBS_DONE has no test, nor RAS_DROPPED's bit of the key-store and
-  node-stack sources); a retried job aborted while it waits for its retry is not reached by any
-  test; sessions with bus errors and the operation mismatch of CTX_INVALID are not tested at
-  the top level; the CHAIN/TREE tests do not check a spill entry's bytes, the exact number of
-  spill bursts, the exact word address in a STACK_ECC detail or the context-store reads per
-  pass, and no test injects into a context that holds a CHAIN/TREE midstate; the KEY_* statuses'
-  detail field is not specified and not checked; the error-log drain of the lane tests pops one
-  record too many after an overflow (the overflow itself is reported as an error first).
-- The complete cluster length sweep (every length within 9 bytes of every block or rate
-  boundary up to 8 KiB in every mode, `make -C dv/unit/cluster sweep`, about three hours) is
-  not in CI; CI runs a deterministic sample of it, and the sweep to 2 KiB passed once.
-- Timing: all figures are before placement; `make synth` keeps every unit as its own module
-  (optimization does not cross unit boundaries) and times the RAM macros with the platform's
-  fakeram figures; its worst paths are an AXI BID input into the write DMA's job completion
-  (aclk) and the key store's beat FIFO into a padding unit's byte counter (eclk). No placement, routing, fast corner or hold-after-CTS figures exist.
-- Later sign-off targets of the requirements are not in the build yet: coverage (90 % lines
-  and branches and the test plan's cover points), formal in CI (`make formal` proves the
-  arbiters, synchronous FIFO, credit counter and scrub controller but is not part of `make
-  ci`), the 30 mutants and `make pnr`.
-- Documentation is reStructuredText; docutils 0.19 parses every page without an error or a
-  warning apart from Sphinx's `toctree` directive and `doc` role. No Sphinx build was run, and
-  no make target runs the docutils check.
+- SAMPLE: at Secure-boot the sampling rate is 30.58 / 39.89 eclk per block (INFO; its 64-bit
+  write path with 2 outstanding writes is slower than one core's coefficient output); the
+  four-core matrix figures look bound by the shared output path (read from the figures, the
+  output path's occupancy was not measured); Verilator folds the 42 generated kept-count cover
+  properties into one point, so the per-count coverage is decided by the sampler bench's own
+  bins; the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
+  level).
+- Test gaps: a retried job aborted while the dispatcher holds it waiting for a core is not
+  reached at the top level (the retry is placed again within a few eclk, before a CSR abort
+  can arrive); the abort during the retry's BRESP hold is tested (`test_retry_pass`) and the
+  dispatcher bench covers an abort that arrives while the ST_RETRY word is on its way. An error
+  on the cSHAKE N/S read of a session part is specified but not tested. `hce_axi_rsp_route` has
+  no bench of its own (covered through the wdma and rdma benches and the top level). Which
+  lane's tree message builder reads a flipped node-stack word is checked at unit level only.
+
+Sign-off and physical design:
+- `make coverage` is built (every suite with Verilator line and cover-point coverage, merged,
+  per-folder table, the test plan's 102 cover points as bound cover properties) but its full
+  run has not been measured on this RTL, so it has no figure, `dv/known_coverage_gaps.txt` lists
+  nothing, and it is not part of `make ci`. Eleven unit suites ran in the coverage build (97.8 %
+  of the lines and 95.9 % of the branches of the files those benches build); that is not a
+  sign-off figure. Which cover points have no hit is not known. Some cover properties only
+  approximate their point (`Q_WRR_SHARE`, `Q_CQ_FULL_STALL`, `UC3_KEY_STORE_UNIT` use register
+  writes or statuses as the event).
+- `make pnr` does not pass: 8 of the 53 Secure-boot layout units are routed (reset, out_arb,
+  ctx_store, eng_cmd_mux, key_load_arb, dcpl_reg, eng_regs, axi_mux: no unrouted net, no router
+  DRC violation, setup met at WC and BC, smallest margin +438.6 ps); the context store misses
+  BC hold by -4.5 ps (TNS -18.8 ps; from the arbiter's write-data register into a fakeregfile
+  data pin, one attempt); the RAS event collector stops in clock-tree synthesis (hold repair
+  hits the flow's buffer limit with the SDC's 50 ps clock uncertainty applied to hold; one
+  attempt); 44 units are synthesized only (cells in doc/integration.rst), the largest core_bank
+  at 25,169 cells. The flow lets `hce_core_rom` (inferred as a 16,384-bit ROM) past its memory
+  limit for that one unit.
+- The full cluster sweep ran on an earlier RTL (before this release's chain, tree, midstate and
+  review changes) for 2 h 44 min and did not finish: 11 of 14 modes complete (every SHA-2 and
+  SHA-3 mode and SHAKE128), 22,673 lengths, 0 errors; SHAKE256, cSHAKE128 and cSHAKE256 not run.
+  CI runs a deterministic sample of it.
+- `make synth` and `make synth-core` were not re-run on this RTL: the whole-top figure in
+  Measured results is of an earlier design, and the cluster's cells come from `make
+  cluster-area` (158,339 cells and 16,037 flops, measured before the chain, tree, midstate and
+  sampler changes landed; the three template buffers were 37,564 cells of it). Before
+  placement only; no fast-corner figure for the whole top.
+- Mutants: row 34 is waived (the fault adds one flush cycle, a burst closes one cycle later with
+  the same beats; no functional check can see it and eqy compares cycle by cycle); rows 11 and
+  23 are proved equivalent by eqy. The mutant runner builds without C++ optimization.
+- Verilator resolves `$past` of a generate-local signal to the first instance: a checker must
+  not use it that way (the completion-writer checker keeps a registered copy instead).
+- Documentation is reStructuredText; docutils 0.19 parsed every page without an error or a
+  warning apart from Sphinx's `toctree` directive and `doc` role in an earlier revision; no
+  Sphinx build was run, and no make target runs the docutils check.
