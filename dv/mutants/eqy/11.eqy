@@ -2,7 +2,9 @@
 # '1) with the original, at the parameters of every instance (RSP_LAT 2; DEPTH and DATA_W do
 # not reach the stale flags): a stale flag is read only together with the valid flag of the
 # same read in flight (res_fix), the valid flags reset to 0, and both shift out within
-# RSP_LAT cycles, so no output differs. The flags of the reads in flight are left unmatched so
+# RSP_LAT cycles, so no output differs. The flags and live-content bits of the reads in flight
+# (the live bits are datapath registers without reset, read only with their valid flag) are
+# left unmatched so
 # that they stay inside the partition of the result, and that partition is proved by
 # k-induction (sby); gold/ is the original tree's rtl/, gate/ the mutant's.
 [gold]
@@ -20,6 +22,8 @@ gold-nomatch fl_vld_*
 gate-nomatch fl_vld_*
 gold-nomatch res_stale
 gate-nomatch res_stale
+gold-nomatch fl_live_*
+gate-nomatch fl_live_*
 
 [strategy sby]
 use sby
