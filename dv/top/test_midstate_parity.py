@@ -9,7 +9,8 @@ target's first restore (INJECT arm clears). The second pass finds the midstate i
 * one group (single): the pass starts from a reload of the midstate from the context store; the
   job completes with the model's output; CORR_CNT[RAM_MIDSTATE] corrected + 1; no error-log
   record; the target reads the context store twice (two restores, counted on the engine-side
-  request ports);
+  request ports; a SHA-224/256 tree of 8 leaves or more runs on both lanes, whose second lane
+  restores its half at its first pass too: three);
 * two groups (double into a 64-bit SHA-2 or Keccak midstate): the job ends ST_STATE_PARITY,
   detail = both halves, the word, DET_PAR_MID_BIT; no output; uncorrectable + 1; one error-log
   record naming RAM_MIDSTATE with the word as address; one restore;
@@ -26,6 +27,8 @@ placed from the CSRs in time (the reload follows the first fire within one step)
 unit bench places it (test_cluster_mid_parity)."""
 
 import random
+
+TREE_PAIR_LEAVES = 8  # tree sequencer page, Pairing: the smallest SHA-224/256 tree on two lanes
 
 import pyuvm
 
@@ -59,6 +62,7 @@ class test_midstate_parity(HceLaneBaseTest):
         self.mon.start()
         self.err_first = 0
         self.slot = 0
+        self.leaves = 0
         rows = [("sha256", "chain", False, "own"), ("sha256", "chain", False, "other"),
                 ("sha512", "chain", False, None), ("sha512", "chain", True, None),
                 ("shake256", "chain", False, "keccak"), ("shake256", "chain", True, None),
@@ -74,6 +78,7 @@ class test_midstate_parity(HceLaneBaseTest):
             return chain_item(self.q, alg, slot, template, cp, out_len, rng=rng)
         node_len = min(32, tlm.DIGEST_BYTES[alg])
         leaves = rng.randint(5, 12)
+        self.leaves = leaves
         template, tp = random_tree(rng, alg, leaves, node_len)
         return tree_item(self.env, self.q, alg, slot, template,
                          rng.randbytes(leaves * node_len), tp, rng=rng)
@@ -115,14 +120,18 @@ class test_midstate_parity(HceLaneBaseTest):
                          f"into core {core}")
         # the lane's own half: lane l of a SHA-224/256 midstate owns half l
         hit = fired and (not sha256 or dbl or (bit_b >> 5) == ran_lane)
+        # A SHA-224/256 tree of TREE_PAIR_LEAVES leaves or more runs on both lanes of its core
+        # (tree sequencer page, Pairing): each lane restores the midstate into its own half at
+        # its first pass, lane 0 first, so the flip lands in lane 0's half.
+        lanes = 2 if (kind == "tree" and sha256 and self.leaves >= TREE_PAIR_LEAVES) else 1
         if hit and two_groups:
             self.ras.count(tlm.RAM_MIDSTATE, uncorr=1)
             want_restores = 1
         elif hit:
             self.ras.count(tlm.RAM_MIDSTATE, corr=1)
-            want_restores = 2
+            want_restores = lanes + 1
         else:
-            want_restores = 1
+            want_restores = lanes
         r1, _ = self.mon.totals()
         got = r1 - r0
         self.record_perf(f"midstate {name}: core {ran_core} lane {ran_lane} word {word} bit "

@@ -22,19 +22,19 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 NUM_CORES = int(os.environ.get("HCE_NUM_CORES", "4"))
 MAX_CORES = 4
-NUM_SRC = 3 * MAX_CORES + 5
+NUM_SRC = 4 * MAX_CORES + 5
 SRC_DEPTH = 4
 SKID = 2
 CLK_PS = 2500
 ENG_BASE = 0x800
 EREG_JOBS_IN, EREG_JOBS_DONE, EREG_JOBS_ABORTED, EREG_RAS_DROPPED = 0x18, 0x1C, 0x20, 0x24
 ST_OK, ST_RETRY, ST_DATA_ECC = 0x00, 0x7F, 0x03
-RAM_CTX, RAM_KEY, RAM_NODE_STACK, RAM_STATE_BANK = 2, 3, 4, 5
+RAM_CTX, RAM_KEY, RAM_NODE_STACK, RAM_STATE_BANK, RAM_MIDSTATE = 2, 3, 4, 5, 6
 EVT_W = 18
 CORE_W = 2
 
 SRC_CTX, SRC_CTX_SCRUB, SRC_RETRY, SRC_KEY, SRC_KEY_SCRUB = 4, 5, 6, 7, 8
-SRC_STACK, SRC_STACK_SCRUB = 9, 13
+SRC_STACK, SRC_STACK_SCRUB, SRC_MID = 9, 13, 17
 
 
 def evt_word(corr, uncorr, addr):
@@ -50,6 +50,7 @@ def present_sources():
     out = list(range(NUM_CORES)) + [SRC_CTX, SRC_CTX_SCRUB, SRC_RETRY, SRC_KEY, SRC_KEY_SCRUB]
     out += [SRC_STACK + c for c in range(NUM_CORES)]
     out += [SRC_STACK_SCRUB + c for c in range(NUM_CORES)]
+    out += [SRC_MID + c for c in range(NUM_CORES)]
     return out
 
 
@@ -69,7 +70,9 @@ def expected_word(src, addr, corr=0, uncorr=1):
         return ras_word(RAM_KEY, 0, evt_word(0, 0, addr))
     if src < SRC_STACK_SCRUB:
         return ras_word(RAM_NODE_STACK, src - SRC_STACK, evt_word(corr, uncorr, addr))
-    return ras_word(RAM_NODE_STACK, src - SRC_STACK_SCRUB, evt_word(0, 0, addr))
+    if src < SRC_MID:
+        return ras_word(RAM_NODE_STACK, src - SRC_STACK_SCRUB, evt_word(0, 0, addr))
+    return ras_word(RAM_MIDSTATE, src - SRC_MID, evt_word(corr, uncorr, addr))
 
 
 class EngEnv:
@@ -94,7 +97,8 @@ class EngEnv:
                     dut.ctx_evt_i, dut.ctx_scrub_valid_i, dut.ctx_scrub_addr_i,
                     dut.retry_evt_valid_i, dut.retry_evt_i, dut.key_evt_i,
                     dut.key_scrub_valid_i, dut.key_scrub_addr_i, dut.stack_evt_i,
-                    dut.stack_scrub_valid_i, dut.stack_scrub_addr_i, dut.out_ready_i):
+                    dut.stack_scrub_valid_i, dut.stack_scrub_addr_i, dut.mid_evt_i,
+                    dut.out_ready_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await Timer(CLK_PS, unit="ps")
@@ -183,6 +187,8 @@ class EngEnv:
             dut.key_scrub_addr_i.value = addr if on else 0
         elif src < SRC_STACK_SCRUB:
             dut.stack_evt_i.value = e << (EVT_W * (src - SRC_STACK))
+        elif src >= SRC_MID:
+            dut.mid_evt_i.value = e << (EVT_W * (src - SRC_MID))
         else:
             c = src - SRC_STACK_SCRUB
             dut.stack_scrub_valid_i.value = (1 << c) if on else 0

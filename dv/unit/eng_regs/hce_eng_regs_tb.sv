@@ -9,7 +9,7 @@ module hce_eng_regs_tb
   import hce_pkg::*;
 #(
     parameter  int unsigned NUM_CORES = 4,
-    localparam int unsigned NumSrc    = 3 * MAX_CORES + 5,
+    localparam int unsigned NumSrc    = 4 * MAX_CORES + 5,
     localparam int unsigned EvtW      = $bits(hce_ecc_evt_t),
     localparam int unsigned RasW      = $bits(hce_ras_evt_t)
 ) (
@@ -40,6 +40,7 @@ module hce_eng_regs_tb
     input  logic [      NUM_CORES*EvtW-1:0] stack_evt_i,
     input  logic [           NUM_CORES-1:0] stack_scrub_valid_i,
     input  logic [        NUM_CORES*16-1:0] stack_scrub_addr_i,
+    input  logic [      NUM_CORES*EvtW-1:0] mid_evt_i,
     // RAS event FIFO side
     output logic                            out_valid_o,
     input  logic                            out_ready_i,
@@ -58,11 +59,13 @@ module hce_eng_regs_tb
 
   hce_ecc_evt_t [NUM_CORES-1:0]       par_evt;
   hce_ecc_evt_t [NUM_CORES-1:0]       stack_evt;
+  hce_ecc_evt_t [NUM_CORES-1:0]       mid_evt;
   logic         [NUM_CORES-1:0][15:0] stack_addr;
   hce_ras_evt_t                       out_evt;
 
   assign par_evt    = par_evt_i;
   assign stack_evt  = stack_evt_i;
+  assign mid_evt    = mid_evt_i;
   assign stack_addr = stack_scrub_addr_i;
 
   hce_ras_evt_arb #(
@@ -82,6 +85,7 @@ module hce_eng_regs_tb
       .stack_evt_i        (stack_evt),
       .stack_scrub_valid_i(stack_scrub_valid_i),
       .stack_scrub_addr_i (stack_addr),
+      .mid_evt_i          (mid_evt),
       .out_valid_o        (out_valid_o),
       .out_ready_i        (out_ready_i),
       .out_o              (out_evt),
@@ -125,6 +129,8 @@ module hce_eng_regs_tb
       .key_inj_fired_i     (1'b0),
       .stack_inj_o         (),
       .stack_inj_fired_i   ('0),
+      .mid_inj_o           (),
+      .mid_inj_fired_i     ('0),
       .scrub_o             (),
       .ctx_inval_valid_o   (),
       .ctx_inval_slot_o    (),

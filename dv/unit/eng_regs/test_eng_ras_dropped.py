@@ -1,10 +1,10 @@
 """RAS_DROPPED from every source of the engine RAS event collector: with the collector's output
 held, two events fill its skid buffer (context-store source), then each source present in the
 build (state bank per core, context store, context-store scrub, parity retry, key store, key
-store scrub, node stack and node-stack scrub per core) gets SRC_DEPTH + 2 events on
+store scrub, node stack, node-stack scrub and midstate per core) gets SRC_DEPTH + 2 events on
 consecutive cycles: exactly two are lost on that source's drop_o, RAS_DROPPED counts them and
-shows the source's sticky bit (bits 30:24 for sources 0..6, bit 31 for the key store and the
-node stacks), and a write clears the register. Then the output is released: every kept word
+shows the source's sticky bit (bits 30:24 for sources 0..6, bit 31 for the key store, the
+node stacks and the midstate stores), and a write clears the register. Then the output is released: every kept word
 comes out, per source in order, with its RAM id, core, flags and address, and nothing more is
 lost."""
 
