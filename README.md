@@ -199,10 +199,11 @@ and runs `make ci`; a missing tool fails it.
   seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (none today).
 - `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
   multiply driven net).
-- `make formal`: the SymbiYosys proofs of `dv/formal`, all by k-induction (arbiters, key-load
+- `make formal`: the SymbiYosys proofs of `dv/formal`, by k-induction (arbiters, key-load
   arbiter, synchronous and asynchronous FIFO, credit counter, scrub controller, the
-  dispatcher's ordering matrices, the completion writer's in-order CQ tail, the two-round
-  SHA-2 control); each property is also a bound SVA checker in the unit or top-level benches.
+  dispatcher's ordering matrices, the completion writer's in-order CQ tail; abc pdr for the
+  two-round SHA-2 round control); each property is also a bound SVA checker in the unit or
+  top-level benches.
 - `make mutants`: the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to
   a copy of the tree and run against its test (a build error or time-out is not a kill).
 - `make coverage`: every suite rebuilt with Verilator line and cover-point coverage, merged, a
@@ -252,7 +253,8 @@ figure without a requirement is printed by its test as INFO.
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 8 of 53 routed; BC hold -4.5 ps in ctx_store; MISS | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist (316,742 cells, 47,183 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS; PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key) | pass | PASS | `make test-ram` |
-| formal proofs | all pass | 13 of 13 (k-induction) | `make formal` |
+| mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 27 killed, 1 proved equivalent (eqy), 2 waived | `make mutants` |
+| formal proofs | all pass | 12 of 12 proofs and one cover run pass (k-induction; abc pdr for the two-round SHA-2 control) | `make formal` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
@@ -402,9 +404,13 @@ Sign-off and physical design:
   cluster-area` (158,339 cells and 16,037 flops, measured before the chain, tree, midstate and
   sampler changes landed; the three template buffers were 37,564 cells of it). Before
   placement only; no fast-corner figure for the whole top.
-- Mutants: row 34 is waived (the fault adds one flush cycle, a burst closes one cycle later with
-  the same beats; no functional check can see it and eqy compares cycle by cycle); rows 11 and
-  23 are proved equivalent by eqy. The mutant runner builds without C++ optimization.
+- Mutants: the two waivers the sign-off allows are used: row 34 (the fault adds one flush
+  cycle, a burst closes one cycle later with the same beats; no functional check can see it and
+  eqy compares cycle by cycle) and row 11 (the stale flags' reset value is never observed, but
+  its eqy proof, which closed on an earlier revision, no longer closes after the scrub
+  controller's live-content input); row 23 is proved equivalent by eqy. Rows 14 and 17 were
+  drawn on lines that later changes rewrote; the table follows the same statement to its new
+  text. The mutant runner builds without C++ optimization.
 - Verilator resolves `$past` of a generate-local signal to the first instance: a checker must
   not use it that way (the completion-writer checker keeps a registered copy instead).
 - Documentation is reStructuredText; docutils 0.19 parsed every page without an error or a
