@@ -479,6 +479,14 @@ registered midstate parity report of the lane (core page, Midstate):
   the padding lane's count. Nothing of the step had started, so the step runs once, from the
   reloaded midstate. ``mid_evt_o`` sends one ``corr`` event (address: the word in error),
   counted in CORR_CNT[RAM_MIDSTATE];
+* one group in error at a ``bb_patch`` pass (a SHA-224/256 CHAIN step with direct feedback):
+  a reload can not serve it, since the restore rewrites H, which holds the previous step's
+  digest that the pass's CORE_INIT patches into the block buffer. On the job's first attempt
+  (retry bit clear) the lane does not take the pass and the attempt ends ST_RETRY (detail bits
+  14 and 15 set, the halves and the word as below; no ``mid_evt_o`` event): the dispatcher
+  runs the whole job again from its start, and counts the corrected event, with RAM_MIDSTATE
+  and the word as its address, when the retry issues. On the retried attempt it ends the job
+  as the next case;
 * two or more groups in error, or a second midstate error in the same job (one reload was
   already spent): the lane does not take the pass; the job ends ST_STATE_PARITY (kill priority
   of a restore failure; never ST_RETRY, whatever the parity-retry rule counts), detail bits

@@ -44,8 +44,9 @@ Interface
      - one ``hce_cts_pass_t`` per step: ``init`` PASS_INIT_RESTORE for step 0, PASS_INIT_MID
        for every later step (SHA-2 and Keccak: the core's midstate store holds the restored
        midstate; the cluster turns a PASS_INIT_MID into a restore when that store fails its
-       parity check, cluster page, Midstate check, except at a ``bb_patch`` step, which ends
-       STATE_PARITY instead: the restore would overwrite the digest in H that the patch needs);
+       parity check, cluster page, Midstate check, except at a ``bb_patch`` step, where the
+       restore would overwrite the digest in H that the patch needs: there the attempt ends
+       ST_RETRY and the job runs again from its start);
        ``last`` for step ``steps - 1``; ``fb_bytes`` = fb_len; ``msg_len`` = tmpl_len;
        ``bb_patch`` for the steps after the first of a SHA-224/256 CHAIN (no message, no
        padding start: the pass's CORE_INIT patches the block buffer), ``bb_fb`` for its steps

@@ -237,8 +237,10 @@ An entry ends when its job's STATUS word passes the output arbiter (``done_valid
 
 The retry event: in the first cycle a retried job is offered to a core (it was loaded into the
 issue register in the cycle before), ``retry_evt_valid_o`` pulses from a flop with
-``retry_evt_o`` (``hce_ras_evt_t``: ``RAM_STATE_BANK``, the core of the first attempt,
-``evt.corr`` = 1, ``evt.uncorr`` = 0, ``evt.addr`` = the bank lane). A retried job that is
+``retry_evt_o`` (``hce_ras_evt_t``: ``RAM_STATE_BANK``, or ``RAM_MIDSTATE`` when the first
+attempt's ``ST_RETRY`` detail has ``DET_PAR_MID_BIT`` set (a midstate error at a direct-feedback
+chain step, cluster page, Midstate check), the core of the first attempt, ``evt.corr`` = 1,
+``evt.uncorr`` = 0, ``evt.addr`` = the bank lane or the midstate word). A retried job that is
 aborted before its retry is issued (an ABORT entry with ``retry`` set, from WAIT or from the
 ``ST_RETRY`` end above) sends the same event in the first cycle its ``ST_ABORTED`` word is in
 the status register, since the cluster sends no event for ``ST_RETRY`` and the first attempt's

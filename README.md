@@ -320,9 +320,11 @@ Measured misses and weaknesses:
   the listed subset of the top-level tests runs (`make test-top-datacenter_rot_2r`), and
   `test_chain_perf` prints PASS against the 2,500 target there instead of INFO.
 - A one-group midstate parity error at a direct-feedback SHA-224/256 CHAIN step (every step
-  after the first) ends the job STATE_PARITY instead of a reload and a retry of the step: the
-  reload from the context store would overwrite the previous step's digest in H, which the
-  step's block-buffer patch reads. Other CHAIN/TREE steps reload and run on. A second midstate
+  after the first) is not served by a reload and a retry of the step: the reload from the
+  context store would overwrite the previous step's digest in H, which the step's block-buffer
+  patch reads. The attempt ends ST_RETRY and the whole job runs again from its start (counted
+  as corrected under RAM_MIDSTATE when the retry issues); a repeat ends STATE_PARITY. Other
+  CHAIN/TREE steps reload and run on. A second midstate
   error in one job is tested at cluster unit level only (the CSRs can not re-arm the injection
   within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
   the state bank's parity (a job retry), tested at core unit level only.
