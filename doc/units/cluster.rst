@@ -21,7 +21,11 @@ Files
    * - ``hce_cluster``
      - top level: instances, the padding unit's message select (sequencer or chain and tree
        sequencer per lane), the block-ready select of ``bb_patch`` passes, and the squeeze
-       unit's output into ``hce_cluster_out`` (``sqz_out_*``)
+       path's output into ``hce_cluster_out`` (``sqz_out_*``)
+   * - ``hce_cluster_sqz``
+     - squeeze path: the squeeze unit and the rejection sampler of SAMPLE jobs (start at the
+       job's acceptance, end at its STATUS load, kill), the squeeze/sampler output select and
+       the sampler's stop and idle terms of lane 0
    * - ``hce_cluster_cts``
      - the chain sequencers (one per lane) and the tree sequencer, the chain/tree channel
        select per lane, the chain sequencers' block-buffer patch ports to the core
@@ -34,9 +38,21 @@ Files
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
    * - ``hce_cluster_ctrl``
-     - job acceptance, lane state per pass (sessions, residency, MAC, HMAC outer pass,
-       CHAIN/TREE passes), padding starts after the accept cycle, kills, core-command and
-       save/restore requests of the lanes
+     - lane state per pass (sessions, residency, MAC, HMAC outer pass, CHAIN/TREE passes,
+       paired TREE jobs), core-command and save/restore requests of the lanes, the kill
+       outputs; instantiates ``hce_cluster_job``, ``hce_cluster_grant`` and ``hce_cluster_evt``
+   * - ``hce_cluster_job``
+     - job acceptance (lane rule, paired TREE on both lanes, the padding start's priority),
+       the sequencer, chain and tree sequencer and key-store starts of the accept cycle;
+       instantiates ``hce_cluster_dec`` and ``hce_cluster_lane``
+   * - ``hce_cluster_grant``
+     - padding starts after the accept cycle (key answer, HMAC outer pass, CHAIN/TREE passes,
+       lowest lane first), pass grants (``bb_patch`` passes without padding), key FETCH, the
+       midstate check and pass rewrite (``pass_eff``); instantiates ``hce_cluster_mid``
+   * - ``hce_cluster_evt``
+     - kill events of both lanes (context errors, the join of a paired tree's lanes, the
+       window in which an event still ends the job), each lane's status, detail and retry bit;
+       instantiates ``hce_cluster_kill`` and ``hce_cluster_status``
    * - ``hce_cluster_lane``
      - job fields of both lanes (loaded on accept), the current pass, the output position
        (bytes left, squeeze skip and position), the kept context's metadata and its residency
@@ -69,10 +85,11 @@ Files
    * - ``hce_cluster_pkg``
      - payloads between sequencer, padding unit and controller
    * - ``hce_core``, ``hce_squeeze``
-     - unified core and squeeze unit (see :doc:`core` and :doc:`squeeze`)
+     - unified core and squeeze unit (see :doc:`core` and :doc:`squeeze`; the squeeze unit is
+       instantiated in ``hce_cluster_sqz``)
    * - ``hce_sampler``, ``hce_sampler_pack``
-     - rejection sampler of SAMPLE jobs, between the squeeze unit and the output mux (see
-       :doc:`sampler`)
+     - rejection sampler of SAMPLE jobs, between the squeeze unit and the output mux, in
+       ``hce_cluster_sqz`` (see :doc:`sampler`)
 
 Parameters: ``CORE_ID`` (0..3, the core field of the read streams) and ``AXI_DATA_W`` (64 or
 128), both checked at elaboration; ``FEATURES`` (default ``HCE_FEATURES``): a job whose
@@ -719,7 +736,10 @@ own level and, as ``make synth`` does, every RAM wrapper as a macro of its size,
 Optimization does not cross a module boundary, so the total is above the 140,393 to 141,913 cells
 per cluster of ``make synth``. Cells include the flops; the share is of the cluster's cells.
 Measured on the RTL of this release, before the cuts of the chain and tree template buffers and
-the stack map:
+the stack map, and before the lane control's job, grant and event logic moved into
+``hce_cluster_job``, ``hce_cluster_grant`` and ``hce_cluster_evt`` (under ``u_ctrl``) and the
+squeeze unit into ``hce_cluster_sqz`` (``u_sqz.u_squeeze``); ``make cluster-area`` was not run
+again after that split:
 
 .. list-table::
    :header-rows: 1

@@ -19,11 +19,15 @@ hce_cluster_dec.sv
 hce_cluster_kill.sv
 hce_cluster_key.sv
 hce_cluster_lane.sv
+hce_cluster_job.sv
+hce_cluster_grant.sv
+hce_cluster_evt.sv
 hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
 hce_cluster_out.sv
 hce_sampler_pack.sv
 hce_sampler.sv
+hce_cluster_sqz.sv
 hce_cluster_cts.sv
 hce_cluster.sv

@@ -1,5 +1,6 @@
 // hce_cluster: one core cluster: sequencer, padding unit, controller, key-store port, chain
-//            sequencers (one per lane), tree sequencer (lane 0), unified core, squeeze, output.
+//            sequencers (one per lane), tree sequencer (lane 0), unified core, squeeze path
+//            (squeeze unit and rejection sampler, hce_cluster_sqz), output.
 // Function : runs the jobs of one core on its two lanes (SHA-224/256 HASH, HMAC and CHAIN on
 //            either lane, in lockstep; every other job on lane 0): HASH, HMAC, KMAC, CHAIN and
 //            TREE, sessions included. Read commands out, read data in, key requests out and key
@@ -7,7 +8,7 @@
 //            bursts), then one STATUS word per job (hce_cluster_out). Each lane's padding
 //            message comes from the sequencer or from the chain/tree sequencer of its job;
 //            squeeze words of feedback DIGESTs go back to that sequencer. SAMPLE jobs send the
-//            XOF words through the rejection sampler (hce_sampler), which writes coefficients.
+//            XOF words through the rejection sampler, which writes coefficients.
 // Latency  : out_o is registered; see the units for their own latencies.
 // Handshake: valid/ready on job, rd_cmd, rd (per lane), out, ctx_req, key_req and key_beat;
 //            ctx_rsp and key_rsp have no ready (one response per READ / ACQUIRE, in request
@@ -232,26 +233,12 @@ module hce_cluster
   hce_sqz_cmd_t                                         ctrl_sqz_cmd;
   logic                                                 sqz_ctrl_done;
   logic                                                 ctrl_out_sqz_drop;
-  // Squeeze -> output mux
+  // Squeeze or sampler -> output mux, sampler <-> lane control
   logic                                                 sqz_out_valid;
   logic                                                 sqz_out_ready;
   hce_out_word_t                                        sqz_out_word;
   logic                                                 sqz_out_fb;
   logic              [  LANE_ID_W-1:0]                  sqz_out_lane;
-  // Squeeze unit -> rejection sampler (SAMPLE jobs) -> output mux
-  logic                                                 sqz_raw_valid;
-  logic                                                 sqz_raw_ready;
-  hce_out_word_t                                        sqz_raw_word;
-  logic                                                 sqz_raw_fb;
-  logic              [  LANE_ID_W-1:0]                  sqz_raw_lane;
-  logic                                                 smp_start;
-  logic                                                 smp_end;
-  logic                                                 smp_active;
-  logic                                                 smp_full;
-  logic                                                 smp_idle;
-  logic                                                 smp_in_ready;
-  logic                                                 smp_out_valid;
-  hce_out_word_t                                        smp_out_word;
   logic              [      LANES-1:0]                  smp_ctrl_full;
   logic              [      LANES-1:0]                  ctrl_sqz_idle;
   // Controller -> output mux, one STATUS register per lane
@@ -608,62 +595,37 @@ module hce_cluster
       .mid_inj_fired_o  (mid_inj_fired_o)
   );
 
-  hce_squeeze u_squeeze (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cmd_valid_i(ctrl_sqz_cmd_valid),
-      .cmd_ready_o(sqz_ctrl_cmd_ready),
-      .cmd_i      (ctrl_sqz_cmd),
-      .dig_valid_i(core_sqz_dig_valid),
-      .dig_ready_o(sqz_core_dig_ready),
-      .dig_words_i(core_sqz_dig_words),
-      .out_valid_o(sqz_raw_valid),
-      .out_ready_i(sqz_raw_ready),
-      .out_o      (sqz_raw_word),
-      .out_fb_o   (sqz_raw_fb),
-      .out_lane_o (sqz_raw_lane),
-      .done_o     (sqz_ctrl_done)
-  );
-
   // -----------------------------------------------------------------------------------------
-  // Rejection sampler (SAMPLE jobs, lane 0 with both lanes idle): from the job's acceptance to
-  // its STATUS word every squeeze word goes to the sampler, and the sampler's coefficient
-  // words take the squeeze words' place at the output mux. The sampler takes every word
-  // without waiting on the output path while it has room; see the sampler's page.
+  // Squeeze unit and rejection sampler (SAMPLE jobs): the sampler's coefficient words take the
+  // squeeze words' place at the output mux from the job's acceptance to its STATUS word.
   // -----------------------------------------------------------------------------------------
-
-  assign smp_start = job_valid_i && job_ready_o && (job_i.op == OP_SAMPLE);
-  assign smp_end   = ctrl_out_status_valid[0] && out_ctrl_status_ready[0];
-
-  hce_sampler u_sampler (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (smp_start),
-      .job_id_i   (job_i.job_id),
-      .params_i   (hce_sample_params_t'(job_i.params)),
-      .end_i      (smp_end),
-      .kill_i     (lane_kill[0]),
-      .active_o   (smp_active),
-      .full_o     (smp_full),
-      .idle_o     (smp_idle),
-      .in_valid_i (sqz_raw_valid && smp_active),
-      .in_ready_o (smp_in_ready),
-      .in_data_i  (sqz_raw_word.data),
-      .out_valid_o(smp_out_valid),
-      .out_ready_i(sqz_out_ready),
-      .out_o      (smp_out_word)
+  hce_cluster_sqz u_sqz (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .ctrl_sqz_cmd_valid_i(ctrl_sqz_cmd_valid),
+      .sqz_ctrl_cmd_ready_o(sqz_ctrl_cmd_ready),
+      .ctrl_sqz_cmd_i      (ctrl_sqz_cmd),
+      .sqz_ctrl_done_o     (sqz_ctrl_done),
+      .core_sqz_dig_valid_i(core_sqz_dig_valid),
+      .sqz_core_dig_ready_o(sqz_core_dig_ready),
+      .core_sqz_dig_words_i(core_sqz_dig_words),
+      .job_valid_i         (job_valid_i),
+      .job_ready_i         (job_ready_o),
+      .job_op_i            (job_i.op),
+      .job_id_i            (job_i.job_id),
+      .job_params_i        (hce_sample_params_t'(job_i.params)),
+      .smp_status_valid_i  (ctrl_out_status_valid[0]),
+      .smp_status_ready_i  (out_ctrl_status_ready[0]),
+      .smp_kill_i          (lane_kill[0]),
+      .sqz_out_valid_o     (sqz_out_valid),
+      .sqz_out_ready_i     (sqz_out_ready),
+      .sqz_out_word_o      (sqz_out_word),
+      .sqz_out_fb_o        (sqz_out_fb),
+      .sqz_out_lane_o      (sqz_out_lane),
+      .lane_sqz_idle_i     (lane_sqz_idle),
+      .smp_ctrl_full_o     (smp_ctrl_full),
+      .ctrl_sqz_idle_o     (ctrl_sqz_idle)
   );
-
-  assign sqz_out_valid = smp_active ? smp_out_valid : sqz_raw_valid;
-  assign sqz_out_word  = smp_active ? smp_out_word : sqz_raw_word;
-  assign sqz_out_fb    = !smp_active && sqz_raw_fb;
-  assign sqz_out_lane  = smp_active ? '0 : sqz_raw_lane;
-  assign sqz_raw_ready = smp_active ? smp_in_ready : sqz_out_ready;
-  // The lane's status also waits for the sampler's last coefficient word.
-  for (genvar l = 0; l < LANES; l++) begin : gen_smp_lane
-    assign smp_ctrl_full[l] = (l == 0) && smp_full;
-    assign ctrl_sqz_idle[l] = lane_sqz_idle[l] && ((l != 0) || smp_idle);
-  end
 
   // -----------------------------------------------------------------------------------------
   // Output mux and register

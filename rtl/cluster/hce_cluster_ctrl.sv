@@ -7,11 +7,11 @@
 //            go back to the chain and tree sequencer. HASH has one pass; HMAC and KMAC wait for
 //            the key store's answer first, a final HMAC part runs the outer pass on its inner
 //            digest; CHAIN and TREE take their passes from the chain and tree sequencer. Then
-//            save (non-final parts, XOF squeeze state), clear, status. Job fields and output
-//            position in hce_cluster_lane; commands through hce_cluster_issue, saves and
-//            restores through hce_cluster_ctx, STATUS words through hce_cluster_status, kill
-//            events through hce_cluster_kill, keys through hce_cluster_key. Every event ends
-//            only its lane's job.
+//            save (non-final parts, XOF squeeze state), clear, status. Accept, decode and job
+//            fields in hce_cluster_job; padding starts, pass grants and the midstate check in
+//            hce_cluster_grant; kill events and STATUS words in hce_cluster_evt; commands
+//            through hce_cluster_issue, saves and restores through hce_cluster_ctx, keys
+//            through hce_cluster_key. Every event ends only its lane's job.
 // Latency  : a HASH job starts the sequencer and padding unit in its accept cycle; a later
 //            padding start (MAC answer, HMAC outer pass, CHAIN/TREE pass) in the cycle its lane
 //            is ready, one lane per cycle and before an accept; a kill acts in the cycle its
@@ -132,30 +132,15 @@ module hce_cluster_ctrl
     LS_STATUS = 3'd7   // wait for the squeeze, sequencers and key port, then the status word
   } hce_lane_state_e;
 
-  // Job decode
-  logic [LANE_ID_W-1:0] dec_lane;
+  // Job decode and accept (hce_cluster_job)
   logic dec_pairs;
   logic dec_tree_pair;
   logic dec_supported;
-  logic dec_sqz;
-  logic dec_part;
   logic dec_cont;
-  logic dec_first;
   logic dec_mac;
-  logic dec_kmac;
   logic dec_pass;
-  logic dec_tree;
-  logic dec_cts;
-  logic dec_outer;
-  logic dec_plain;
-  logic dec_save_sqz;
-  logic [LEN_W-1:0] dec_out_len;
-  logic dec_seq_start;
-  hce_seq_job_t dec_seq_job;
   logic dec_pad_start;
   hce_pad_job_t dec_pad_job;
-  hce_cts_job_t dec_cts_job;
-  logic job_other;
   logic job_resident;
   logic job_accept;
   logic [LANES-1:0] lane_accept;
@@ -164,9 +149,6 @@ module hce_cluster_ctrl
   // word, kill); lane 1 is its partner, accepted with it, ending with it, sending no status.
   logic [LANES-1:0] partner_q;
   logic [LANES-1:0] tpair_q;  // the lane runs a paired tree (owner or partner)
-  logic [LANES-1:0] kill_req_j;  // kill requests joined across a paired tree's lanes
-  hce_status_e [LANES-1:0] kill_status_j;
-  logic [LANES-1:0][15:0] kill_detail_j;
   logic [LANES-1:0] status_end;  // the lane leaves LS_STATUS
 
   // Lane state
@@ -182,8 +164,6 @@ module hce_cluster_ctrl
   logic [LANES-1:0] done_q;  // one-leaf TREE: the chain and tree sequencer sent the root
   logic [LANES-1:0] bbp_q;  // the pass's block is the core's patched image (no padding)
   logic [LANES-1:0] bbfb_q;  // the pass's feedback stays in H for the next pass's patch
-  hce_status_e [LANES-1:0] status_q;
-  logic [LANES-1:0][15:0] detail_q;
 
   // Job fields and output position (hce_cluster_lane)
   logic [LANES-1:0][JOB_ID_W-1:0] job_id_q;
@@ -209,8 +189,16 @@ module hce_cluster_ctrl
   logic [LANES-1:0] to_outer;  // the lane goes to the HMAC outer pass
   logic [LANES-1:0] save_ok;  // the lane's save is complete
   logic [LANES-1:0] out_begin;  // the lane enters its output
+  logic [LANES-1:0] in_start;
   logic [LANES-1:0] in_pass;
+  logic [LANES-1:0] in_absorb;
   logic [LANES-1:0] in_save;
+
+  // Lane state transitions
+  logic [LANES-1:0] rst_ok;
+  logic [LANES-1:0] part_end;
+  logic [LANES-1:0] to_output;
+  logic [LANES-1:0] key_ok;
 
   // Kept context of a lane (residency)
   logic [LANES-1:0] cm_valid_q;
@@ -219,37 +207,19 @@ module hce_cluster_ctrl
   logic [LANES-1:0] cm_wide;  // kept context uses both halves (64-bit SHA-2 or Keccak)
   logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
-  // Padding starts after the accept cycle
-  logic [LANES-1:0] start_want;
-  logic [LANES-1:0] pass_want;
-  logic [LANES-1:0] pass_dir;
-  logic [LANES-1:0] late_want;
-  logic [LANES-1:0] late_gnt;
+  // Padding starts after the accept cycle and pass grants (hce_cluster_grant)
   logic [LANES-1:0] start_gnt;
   logic [LANES-1:0] pass_gnt;
   logic late_busy;
   hce_pad_job_t [LANES-1:0] late_job;  // framing of the lane's later start
 
-  // Midstate check (hce_cluster_mid)
-  logic [LANES-1:0] pass_mid;  // a PASS_INIT_MID descriptor is offered to the lane
-  logic [LANES-1:0] pass_patch;  // ... of a bb_patch step (direct chain feedback)
-  logic [LANES-1:0] mid_reload;  // ... taken as a restore pass
-  logic [LANES-1:0] mid_kill;  // ... ends the job STATE_PARITY
+  // Midstate check (hce_cluster_grant)
+  logic [LANES-1:0] mid_kill;  // a PASS_INIT_MID descriptor's midstate ends the job
   logic [LANES-1:0][15:0] mid_detail;
   hce_cts_pass_t [LANES-1:0] pass_eff;  // the descriptor as the lane takes it
 
-  // Kill
-  logic [LANES-1:0] ctx_err;
-  hce_status_e [LANES-1:0] ctx_status;
-  logic [LANES-1:0][15:0] ctx_detail;
-  logic [LANES-1:0] kill_req;
-  hce_status_e [LANES-1:0] kill_status;
-  logic [LANES-1:0][15:0] kill_detail;
+  // Kill events (hce_cluster_evt)
   logic [LANES-1:0] kill_evt;
-  logic [LANES-1:0] par_err_q;
-  logic [LANES-1:0][1:0] par_grp_q;
-  logic [LANES-1:0][STATE_IDX_W-1:0] par_lane_q;
-  logic [LANES-1:0] par_multi_q;
 
   // Status
   logic [LANES-1:0] status_req;
@@ -260,59 +230,78 @@ module hce_cluster_ctrl
   endfunction
 
   // -----------------------------------------------------------------------------------------
-  // Accept
+  // Accept, job decode, job fields, current pass, output position and kept-context metadata
   // -----------------------------------------------------------------------------------------
-  hce_cluster_dec #(
+  hce_cluster_job #(
       .FEATURES(FEATURES)
-  ) u_dec (
-      .job_i          (job_i),
-      .dec_lane_o     (dec_lane),
-      .dec_pairs_o    (dec_pairs),
-      .dec_tree_pair_o(dec_tree_pair),
-      .dec_supported_o(dec_supported),
-      .dec_sqz_o      (dec_sqz),
-      .dec_part_o     (dec_part),
-      .dec_cont_o     (dec_cont),
-      .dec_first_o    (dec_first),
-      .dec_mac_o      (dec_mac),
-      .dec_kmac_o     (dec_kmac),
-      .dec_pass_o     (dec_pass),
-      .dec_tree_o     (dec_tree),
-      .dec_cts_o      (dec_cts),
-      .dec_outer_o    (dec_outer),
-      .dec_plain_o    (dec_plain),
-      .dec_save_sqz_o (dec_save_sqz),
-      .dec_out_len_o  (dec_out_len),
-      .dec_seq_start_o(dec_seq_start),
-      .dec_seq_job_o  (dec_seq_job),
-      .dec_pad_start_o(dec_pad_start),
-      .dec_pad_job_o  (dec_pad_job),
-      .dec_cts_job_o  (dec_cts_job)
+  ) u_job (
+      .clk_i             (clk_i),
+      .job_valid_i       (job_valid_i),
+      .job_ready_o       (job_ready_o),
+      .job_i             (job_i),
+      .lane_busy_i       (lane_busy_o),
+      .lane_sha256_i     (lane_sha256_o),
+      .late_busy_i       (late_busy),
+      .job_accept_o      (job_accept),
+      .own_accept_o      (own_accept),
+      .lane_accept_o     (lane_accept),
+      .job_resident_o    (job_resident),
+      .dec_pairs_o       (dec_pairs),
+      .dec_tree_pair_o   (dec_tree_pair),
+      .dec_supported_o   (dec_supported),
+      .dec_cont_o        (dec_cont),
+      .dec_mac_o         (dec_mac),
+      .dec_pass_o        (dec_pass),
+      .dec_pad_start_o   (dec_pad_start),
+      .dec_pad_job_o     (dec_pad_job),
+      .ctrl_seq_start_o  (ctrl_seq_start_o),
+      .ctrl_seq_job_o    (ctrl_seq_job_o),
+      .ctrl_cts_start_o  (ctrl_cts_start_o),
+      .ctrl_cts_job_o    (ctrl_cts_job_o),
+      .ctrl_key_acquire_o(ctrl_key_acquire_o),
+      .ctrl_key_slot_o   (ctrl_key_slot_o),
+      .ctrl_key_jop_o    (ctrl_key_jop_o),
+      .ctrl_key_alg_o    (ctrl_key_alg_o),
+      .lane_in_pass_i    (in_pass),
+      .lane_in_save_i    (in_save),
+      .lane_init_done_i  (init_done_q),
+      .lane_outer_i      (outer_q),
+      .lane_to_output_i  (out_begin),
+      .lane_to_outer_i   (to_outer),
+      .lane_digest_gnt_i (digest_gnt),
+      .lane_start_gnt_i  (start_gnt),
+      .lane_pass_gnt_i   (pass_gnt),
+      .lane_rst_ok_i     (rst_ok),
+      .lane_save_ok_i    (save_ok),
+      .cts_ctrl_pass_i   (pass_eff),
+      .key_ok_i          (key_ok),
+      .key_ctrl_rsp_len_i(key_ctrl_rsp_len_i),
+      .key_ctrl_rsp_gen_i(key_ctrl_rsp_gen_i),
+      .ctx_lane_meta_i   (ctx_lane_meta_i),
+      .job_id_o          (job_id_q),
+      .job_alg_o         (alg_q),
+      .job_slot_o        (slot_q),
+      .job_part_o        (part_q),
+      .job_sqz_o         (sqz_job_q),
+      .job_save_sqz_o    (save_sqz_q),
+      .job_mac_o         (mac_q),
+      .job_kmac_o        (kmac_q),
+      .job_pass_o        (pass_q),
+      .job_tree_o        (tree_q),
+      .job_cts_o         (cts_q),
+      .job_src_cts_o     (src_cts_q),
+      .job_mid_o         (mid_q),
+      .job_fb_pass_o     (fb_pass_q),
+      .pos_used_o        (sqz_used),
+      .pos_more_o        (rem_more),
+      .pos_final_gnt_o   (final_gnt),
+      .lane_sqz_cmd_o    (lane_sqz_cmd_o),
+      .late_job_o        (late_job),
+      .lane_ctx_o        (lane_ctx_o),
+      .cm_match_o        (cm_match),
+      .cm_key_bad_o      (cm_key_bad),
+      .cm_wide_o         (cm_wide)
   );
-
-  assign job_other = !dec_lane;
-  assign job_resident = dec_cont && job_i.ctx_resident;
-
-  // A padding start of a running lane goes before a HASH job's start in the accept cycle: the
-  // padding unit takes one start per cycle.
-  assign job_ready_o = (ls_q[dec_lane] == LS_IDLE) &&
-      ((ls_q[job_other] == LS_IDLE) || (dec_pairs && lane_sha256_o[job_other])) &&
-      !(dec_pad_start && dec_supported && late_busy);
-  assign job_accept = job_valid_i && job_ready_o;
-  assign own_accept = job_accept ? (LANES'(1) << dec_lane) : '0;
-  // A paired tree is accepted on both lanes (dec_lane is 0 for a TREE; both lanes are idle).
-  assign lane_accept = own_accept |
-      ((job_accept && dec_supported && dec_tree_pair) ? LANES'(2) : '0);
-
-  assign ctrl_seq_start_o = dec_seq_start ? own_accept : '0;
-  assign ctrl_seq_job_o = dec_seq_job;
-  // Lane 1's start bit of a TREE job tells the tree sequencer that the job is paired.
-  assign ctrl_cts_start_o = (dec_supported && dec_cts) ? lane_accept : '0;
-  assign ctrl_cts_job_o = dec_cts_job;
-  assign ctrl_key_acquire_o = (dec_supported && dec_mac) ? own_accept : '0;
-  assign ctrl_key_slot_o = job_i.key_slot;
-  assign ctrl_key_jop_o = job_i.op;
-  assign ctrl_key_alg_o = job_i.alg;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane_out
     assign lane_busy_o[l] = (ls_q[l] != LS_IDLE);
@@ -322,140 +311,93 @@ module hce_cluster_ctrl
   end
 
   // -----------------------------------------------------------------------------------------
-  // Padding starts of running lanes: after the key answer (MAC), the HMAC outer pass and each
-  // CHAIN/TREE pass. The lane's previous block must be captured and its words all written.
+  // Padding starts and pass grants of running lanes, midstate check of their passes
   // -----------------------------------------------------------------------------------------
-  for (genvar l = 0; l < LANES; l++) begin : gen_late
-    assign start_want[l] = (ls_q[l] == LS_START) && !kill_q[l] && !key_wait_q[l] &&
-        !sqz_job_q[l] && pad_ctrl_idle_i[l] && !lane_untaken_i[l];
-    assign pass_want[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
-        !cts_ctrl_pass_i[l].bb_patch && pad_ctrl_idle_i[l] && !lane_untaken_i[l] && !mid_kill[l];
-    // A bb_patch pass starts no padding: it is taken once the previous block is captured (so
-    // its CORE_INIT, which applies the pass's counter, has run).
-    assign pass_dir[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
-        cts_ctrl_pass_i[l].bb_patch && !lane_untaken_i[l] && !mid_kill[l];
-  end
+  hce_cluster_grant u_grant (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .lane_accept_i        (lane_accept),
+      .lane_start_i         (in_start),
+      .lane_in_pass_i       (in_pass),
+      .lane_kill_i          (kill_q),
+      .lane_key_wait_i      (key_wait_q),
+      .lane_sqz_job_i       (sqz_job_q),
+      .lane_retry_i         (retry_q),
+      .lane_kill_evt_i      (kill_evt),
+      .lane_late_job_i      (late_job),
+      .dec_pad_start_i      (dec_pad_start),
+      .own_accept_i         (own_accept),
+      .dec_pad_job_i        (dec_pad_job),
+      .pad_ctrl_idle_i      (pad_ctrl_idle_i),
+      .lane_untaken_i       (lane_untaken_i),
+      .ctrl_pad_start_o     (ctrl_pad_start_o),
+      .ctrl_pad_job_o       (ctrl_pad_job_o),
+      .ctrl_key_fetch_o     (ctrl_key_fetch_o),
+      .cts_ctrl_pass_valid_i(cts_ctrl_pass_valid_i),
+      .cts_ctrl_pass_i      (cts_ctrl_pass_i),
+      .core_ctrl_mid_bad_i  (core_ctrl_mid_bad_i),
+      .core_ctrl_mid_multi_i(core_ctrl_mid_multi_i),
+      .core_ctrl_mid_grp_i  (core_ctrl_mid_grp_i),
+      .core_ctrl_mid_word_i (core_ctrl_mid_word_i),
+      .mid_evt_o            (mid_evt_o),
+      .start_gnt_o          (start_gnt),
+      .pass_gnt_o           (pass_gnt),
+      .late_busy_o          (late_busy),
+      .pass_eff_o           (pass_eff),
+      .mid_kill_o           (mid_kill),
+      .mid_detail_o         (mid_detail)
+  );
 
-  // Lane 0 first: the lowest lane that wants a start.
-  assign late_want = start_want | pass_want;
-  assign late_busy = (late_want != '0);
-  assign late_gnt = late_want & (~late_want + LANES'(1));
-  assign start_gnt = late_gnt & start_want;
-  assign pass_gnt = (late_gnt & pass_want) | pass_dir;
   assign ctrl_cts_pass_ready_o = pass_gnt;
-
-  assign ctrl_pad_start_o = late_busy ? late_gnt : (dec_pad_start ? own_accept : '0);
-  assign ctrl_pad_job_o = late_gnt[0] ? late_job[0] : late_gnt[1] ? late_job[1] : dec_pad_job;
   assign ctrl_pad_src_cts_o = src_cts_q;
   assign ctrl_cts_tree_o = tree_q;
 
-  // FETCH before each key prefix: the first MAC part's ipad or KMAC block, the outer opad.
-  for (genvar l = 0; l < LANES; l++) begin : gen_fetch
-    assign ctrl_key_fetch_o[l] = start_gnt[l] && (late_job[l].mac != PAD_MAC_NONE);
-  end
-
   // -----------------------------------------------------------------------------------------
-  // Midstate check of PASS_INIT_MID passes: a pass whose midstate fails its parity check once
-  // is taken as a restore pass (pass_eff); a second failure or two groups end the job.
+  // Kill events, status, detail and retry bit of each lane, STATUS words and parity event
   // -----------------------------------------------------------------------------------------
-  for (genvar l = 0; l < LANES; l++) begin : gen_mid
-    assign pass_mid[l] = (ls_q[l] == LS_PASS) && !kill_q[l] && cts_ctrl_pass_valid_i[l] &&
-        (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
-    assign pass_patch[l] = cts_ctrl_pass_i[l].bb_patch;
-    always_comb begin
-      pass_eff[l] = cts_ctrl_pass_i[l];
-      if (mid_reload[l]) begin
-        pass_eff[l].init = PASS_INIT_RESTORE;
-      end
-    end
-  end
-
-  hce_cluster_mid u_mid (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lane_accept_i    (lane_accept),
-      .lane_pass_mid_i  (pass_mid),
-      .lane_pass_patch_i(pass_patch),
-      .lane_retry_i     (retry_q),
-      .lane_pass_gnt_i  (pass_gnt),
-      .lane_kill_evt_i  (kill_evt),
-      .core_mid_bad_i   (core_ctrl_mid_bad_i),
-      .core_mid_multi_i (core_ctrl_mid_multi_i),
-      .core_mid_grp_i   (core_ctrl_mid_grp_i),
-      .core_mid_word_i  (core_ctrl_mid_word_i),
-      .reload_o         (mid_reload),
-      .kill_o           (mid_kill),
-      .detail_o         (mid_detail),
-      .mid_evt_o        (mid_evt_o)
+  hce_cluster_evt u_evt (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .abort_i                (abort_i),
+      .seq_ctrl_poison_i      (seq_ctrl_poison_i),
+      .seq_ctrl_bus_err_i     (seq_ctrl_bus_err_i),
+      .core_ctrl_par_err_i    (core_ctrl_par_err_i),
+      .core_ctrl_par_grp_i    (core_ctrl_par_grp_i),
+      .core_ctrl_par_lane_i   (core_ctrl_par_lane_i),
+      .core_ctrl_par_multi_i  (core_ctrl_par_multi_i),
+      .cts_ctrl_err_i         (cts_ctrl_err_i),
+      .cts_ctrl_err_status_i  (cts_ctrl_err_status_i),
+      .cts_ctrl_err_detail_i  (cts_ctrl_err_detail_i),
+      .key_ctrl_rsp_valid_i   (key_ctrl_rsp_valid_i),
+      .key_ctrl_rsp_status_i  (key_ctrl_rsp_status_i),
+      .key_ctrl_zeroized_i    (key_ctrl_zeroized_i),
+      .key_ctrl_ecc_i         (key_ctrl_ecc_i),
+      .ctx_lane_done_i        (ctx_lane_done_i),
+      .ctx_lane_res_i         (ctx_lane_res_i),
+      .ctx_lane_lock_i        (ctx_lane_lock_i),
+      .lane_mid_kill_i        (mid_kill),
+      .lane_mid_detail_i      (mid_detail),
+      .lane_accept_i          (lane_accept),
+      .job_retry_i            (job_i.retry),
+      .dec_supported_i        (dec_supported),
+      .lane_busy_i            (lane_busy_o),
+      .lane_absorb_i          (in_absorb),
+      .lane_kill_i            (kill_q),
+      .lane_saved_i           (saved_q),
+      .lane_res_bad_i         (res_bad_q),
+      .lane_rst_done_i        (rst_done_q),
+      .lane1_partner_i        (partner_q[1]),
+      .lane_slot_i            (slot_q),
+      .lane_job_id_i          (job_id_q),
+      .lane_status_req_i      (status_req),
+      .lane_status_gnt_o      (status_gnt),
+      .lane_retry_o           (retry_q),
+      .kill_evt_o             (kill_evt),
+      .par_evt_o              (par_evt_o),
+      .ctrl_out_status_valid_o(ctrl_out_status_valid_o),
+      .out_ctrl_status_ready_i(out_ctrl_status_ready_i),
+      .ctrl_out_status_o      (ctrl_out_status_o)
   );
-
-  // -----------------------------------------------------------------------------------------
-  // Kill events (the first one sets the status)
-  // -----------------------------------------------------------------------------------------
-  for (genvar l = 0; l < LANES; l++) begin : gen_ctx_err
-    // A restore that failed, or a resident job whose kept context does not match.
-    // A midstate that fails its check ends the job in LS_PASS with the same priority.
-    assign ctx_err[l] = mid_kill[l] || ((ls_q[l] == LS_ABSORB) && (res_bad_q[l] ||
-        (ctx_lane_done_i[l] && !rst_done_q[l] && (ctx_lane_res_i != CTX_RES_OK))));
-    assign ctx_status[l] = mid_kill[l] ? ST_STATE_PARITY :
-        (!res_bad_q[l] && (ctx_lane_res_i == CTX_RES_ECC)) ? ST_CTX_ECC : ST_CTX_INVALID;
-    assign ctx_detail[l] = mid_kill[l] ? mid_detail[l] : 16'(slot_q[l]);
-  end
-
-  hce_cluster_kill u_kill (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .abort_i              (abort_i),
-      .seq_ctrl_poison_i    (seq_ctrl_poison_i),
-      .seq_ctrl_bus_err_i   (seq_ctrl_bus_err_i),
-      .core_ctrl_par_err_i  (core_ctrl_par_err_i),
-      .core_ctrl_par_grp_i  (core_ctrl_par_grp_i),
-      .core_ctrl_par_lane_i (core_ctrl_par_lane_i),
-      .core_ctrl_par_multi_i(core_ctrl_par_multi_i),
-      .cts_ctrl_err_i       (cts_ctrl_err_i),
-      .cts_ctrl_err_status_i(cts_ctrl_err_status_i),
-      .cts_ctrl_err_detail_i(cts_ctrl_err_detail_i),
-      .key_rsp_valid_i      (key_ctrl_rsp_valid_i),
-      .key_rsp_status_i     (key_ctrl_rsp_status_i),
-      .key_zeroized_i       (key_ctrl_zeroized_i),
-      .key_ecc_i            (key_ctrl_ecc_i),
-      .lane_ctx_err_i       (ctx_err),
-      .lane_ctx_status_i    (ctx_status),
-      .lane_ctx_detail_i    (ctx_detail),
-      .kill_req_o           (kill_req),
-      .kill_status_o        (kill_status),
-      .kill_detail_o        (kill_detail),
-      .par_err_o            (par_err_q),
-      .par_grp_o            (par_grp_q),
-      .par_lane_o           (par_lane_q),
-      .par_multi_o          (par_multi_q)
-  );
-
-  // An event ends the job until its STATUS word is loaded; after the job's last DATA word it
-  // only changes the status. One registered in the cycle the STATUS word is loaded comes too
-  // late. A save past its first write is not stopped (the slot would hold two contexts), and
-  // a saved job completes. The term has no input from the output channel, so out_ready_i
-  // never reaches the padding unit, the sequencer or the core through a kill. An abort in the
-  // cycle a lane accepts a job ends that job: the lane had no other job left.
-  // A paired tree's lanes end together: an event of either lane ends both, with the owner's
-  // status if it has one, else the partner's (a parity error in lane 1's half, say).
-  always_comb begin
-    kill_req_j    = kill_req;
-    kill_status_j = kill_status;
-    kill_detail_j = kill_detail;
-    if (partner_q[1] && (ls_q[1] != LS_IDLE)) begin
-      kill_req_j = {LANES{kill_req != '0}};
-      if (!kill_req[0]) begin
-        kill_status_j[0] = kill_status[1];
-        kill_detail_j[0] = kill_detail[1];
-      end
-    end
-  end
-
-  for (genvar l = 0; l < LANES; l++) begin : gen_kill
-    assign kill_evt[l] = !kill_q[l] && (ls_q[l] != LS_IDLE) && !saved_q[l] &&
-        !ctx_lane_lock_i[l] && kill_req_j[l];
-  end
 
   assign ctrl_seq_kill_o   = kill_evt;
   assign ctrl_pad_flush_o  = kill_evt;
@@ -464,30 +406,6 @@ module hce_cluster_ctrl
   assign lane_kill_o       = kill_q | kill_evt;
   // The chain and tree sequencer drops the job on a kill and at its end.
   assign ctrl_cts_kill_o   = (kill_evt | status_end) & cts_q;
-
-  // -----------------------------------------------------------------------------------------
-  // Status words, parity-retry rule and parity event
-  // -----------------------------------------------------------------------------------------
-  hce_cluster_status u_status (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .lane_accept_i          (lane_accept),
-      .lane_busy_i            (lane_busy_o),
-      .lane_retry_i           (retry_q),
-      .lane_job_id_i          (job_id_q),
-      .lane_status_i          (status_q),
-      .lane_detail_i          (detail_q),
-      .lane_status_req_i      (status_req),
-      .lane_status_gnt_o      (status_gnt),
-      .par_err_i              (par_err_q),
-      .par_grp_i              (par_grp_q),
-      .par_lane_i             (par_lane_q),
-      .par_multi_i            (par_multi_q),
-      .par_evt_o              (par_evt_o),
-      .ctrl_out_status_valid_o(ctrl_out_status_valid_o),
-      .out_ctrl_status_ready_i(out_ctrl_status_ready_i),
-      .ctrl_out_status_o      (ctrl_out_status_o)
-  );
 
   // -----------------------------------------------------------------------------------------
   // Core commands, squeeze commands and context requests of each lane
@@ -551,7 +469,9 @@ module hce_cluster_ctrl
     // DATA word).
     assign lane_save_req_o[l] = (ls_q[l] == LS_SAVE) && !kill_q[l] && lane_sqz_idle_i[l];
 
+    assign in_start[l] = (ls_q[l] == LS_START);
     assign in_pass[l] = (ls_q[l] == LS_PASS);
+    assign in_absorb[l] = (ls_q[l] == LS_ABSORB);
     assign in_save[l] = (ls_q[l] == LS_SAVE);
     assign to_outer[l] = (ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START);
     assign out_begin[l] = (ls_q[l] == LS_ABSORB) && (ls_d[l] == LS_OUTPUT);
@@ -565,11 +485,6 @@ module hce_cluster_ctrl
   // -----------------------------------------------------------------------------------------
   // Lane state transitions
   // -----------------------------------------------------------------------------------------
-  logic [LANES-1:0] rst_ok;
-  logic [LANES-1:0] part_end;
-  logic [LANES-1:0] to_output;
-  logic [LANES-1:0] key_ok;
-
   for (genvar l = 0; l < LANES; l++) begin : gen_next
     assign rst_ok[l] = ctx_lane_done_i[l] && (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
         (ctx_lane_res_i == CTX_RES_OK);
@@ -749,81 +664,5 @@ module hce_cluster_ctrl
         (partner_q[l] && (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l]);
   end
 
-  // Status and retry bit of each lane.
-  for (genvar l = 0; l < LANES; l++) begin : gen_status
-    always_ff @(posedge clk_i) begin
-      if (lane_accept[l]) begin
-        retry_q[l]  <= job_i.retry;
-        status_q[l] <= dec_supported ? ST_OK : ST_UNSUPPORTED;
-        detail_q[l] <= '0;
-      end else if (kill_evt[l]) begin
-        status_q[l] <= kill_status_j[l];
-        detail_q[l] <= kill_detail_j[l];
-      end
-    end
-  end
-
-  // -----------------------------------------------------------------------------------------
-  // Job fields, current pass, output position and kept-context metadata
-  // -----------------------------------------------------------------------------------------
-  hce_cluster_lane u_lane (
-      .clk_i             (clk_i),
-      .lane_accept_i     (lane_accept),
-      .job_i             (job_i),
-      .job_resident_i    (job_resident),
-      .dec_supported_i   (dec_supported),
-      .dec_sqz_i         (dec_sqz),
-      .dec_part_i        (dec_part),
-      .dec_cont_i        (dec_cont),
-      .dec_first_i       (dec_first),
-      .dec_mac_i         (dec_mac),
-      .dec_kmac_i        (dec_kmac),
-      .dec_pass_i        (dec_pass),
-      .dec_tree_i        (dec_tree),
-      .dec_cts_i         (dec_cts),
-      .dec_outer_i       (dec_outer),
-      .dec_plain_i       (dec_plain),
-      .dec_save_sqz_i    (dec_save_sqz),
-      .dec_out_len_i     (dec_out_len),
-      .lane_in_pass_i    (in_pass),
-      .lane_in_save_i    (in_save),
-      .lane_init_done_i  (init_done_q),
-      .lane_outer_i      (outer_q),
-      .lane_to_output_i  (out_begin),
-      .lane_to_outer_i   (to_outer),
-      .lane_digest_gnt_i (digest_gnt),
-      .lane_start_gnt_i  (start_gnt),
-      .lane_pass_gnt_i   (pass_gnt),
-      .lane_rst_ok_i     (rst_ok),
-      .lane_save_ok_i    (save_ok),
-      .cts_ctrl_pass_i   (pass_eff),
-      .key_ok_i          (key_ok),
-      .key_ctrl_rsp_len_i(key_ctrl_rsp_len_i),
-      .key_ctrl_rsp_gen_i(key_ctrl_rsp_gen_i),
-      .ctx_lane_meta_i   (ctx_lane_meta_i),
-      .job_id_o          (job_id_q),
-      .job_alg_o         (alg_q),
-      .job_slot_o        (slot_q),
-      .job_part_o        (part_q),
-      .job_sqz_o         (sqz_job_q),
-      .job_save_sqz_o    (save_sqz_q),
-      .job_mac_o         (mac_q),
-      .job_kmac_o        (kmac_q),
-      .job_pass_o        (pass_q),
-      .job_tree_o        (tree_q),
-      .job_cts_o         (cts_q),
-      .job_src_cts_o     (src_cts_q),
-      .job_mid_o         (mid_q),
-      .job_fb_pass_o     (fb_pass_q),
-      .pos_used_o        (sqz_used),
-      .pos_more_o        (rem_more),
-      .pos_final_gnt_o   (final_gnt),
-      .lane_sqz_cmd_o    (lane_sqz_cmd_o),
-      .late_job_o        (late_job),
-      .lane_ctx_o        (lane_ctx_o),
-      .cm_match_o        (cm_match),
-      .cm_key_bad_o      (cm_key_bad),
-      .cm_wide_o         (cm_wide)
-  );
 
 endmodule
