@@ -1,9 +1,5 @@
 `verilator_config
 // Core cluster (rtl/cluster) waivers, one reason each.
-// The lane control reads the job fields of its own flow; the CHAIN/TREE parameters go to the
-// chain and tree sequencers through the job decode, and the upper context-slot bits are zero
-// (slots are below NUM_CONTEXTS).
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_ctrl.sv" -match "*'job_i'*"
 // The job decode reads only the fields that select the job's flow and its start descriptors;
 // the slots, fence and interrupt flags are the lane control's and the dispatcher's.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'job_i'*"
