@@ -602,7 +602,7 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - 4,415
      - not laid out (time)
    * - ``cl_squeeze``
-     - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_squeeze``
+     - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_sqz.u_squeeze``
      - eclk
      - 11,065
      - not laid out (time)
@@ -617,42 +617,42 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - 5,178
      - not laid out (time)
    * - ``cl_chain1``
-     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[1].u_cts_chain``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[1].u_cts_chain``
      - eclk
      - 7,171
      - not laid out (time)
    * - ``cl_chain0``
-     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.gen_chain[0].u_cts_chain``
+     - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[0].u_cts_chain``
      - eclk
      - 14,638
      - not laid out (time)
    * - ``tree_fb_fifo``
-     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_fb_fifo``
+     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_fb_fifo``
      - eclk
      - 584
      - not laid out (time)
    * - ``tree_rd``
-     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_rd``
+     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_rd``
      - eclk
      - 1,476
      - not laid out (time)
    * - ``tree_out``
-     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_out``
+     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_out``
      - eclk
      - 1,882
      - not laid out (time)
    * - ``tree_ctl``
-     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_ctl``
+     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_ctl``
      - eclk
      - 3,756
      - not laid out (time)
    * - ``tree_stack``
-     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_stack``
+     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_stack``
      - eclk
      - 4,246 (8 x fakeregfile_128x64)
      - not laid out (time)
    * - ``tree_msg``
-     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts_tree.u_msg``
+     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_msg``
      - eclk
      - 15,787
      - not laid out (time)
