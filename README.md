@@ -260,9 +260,9 @@ figure without a requirement is printed by its test as INFO.
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
 | padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
-| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,372 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
-| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes); 16 SHAKE256 chains | INFO | 2,372 / 2,372; 7,189; 7,534 (Secure-boot: 9,155 target job, 9,149 / 9,126, 28,281, 21,036) | `make -C dv/top perf` (`test_chain_perf_var`) |
-| 8 SHAKE256 chains of 15 steps, eclk (per step per lane) | INFO | 1,789 (59.6), before the Keccak midstate store 3,756 (125.2); Secure-boot 2 chains 1,634 (54.5) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes); 16 SHAKE256 chains | INFO | 2,372 / 2,372; 7,201; 3,684 (Secure-boot, measured before the Keccak midstate store was merged: 9,155 target job, 9,149 / 9,126, 28,281, 21,036) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps, eclk (per step per lane) | INFO | 1,790 (59.7), before the Keccak midstate store 3,756 (125.2); Secure-boot 2 chains 1,634 (54.5) | `make -C dv/top perf` (`test_chain_shake_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
 | 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
 | interleaved SHA-256 sessions over both lanes of a core, every part restored and saved, eclk per part | INFO | 47.2 Datacenter-RoT (46.5 before the save/restore core hold was narrowed; pairing fell from 31.0 to 20.7 %), 176.0 Secure-boot (178.1 before) | `make -C dv/top perf` (`test_ctx_dual_lane`) |
@@ -331,8 +331,8 @@ Measured misses and weaknesses:
   within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
   the state bank's parity (a job retry), tested at core unit level only.
 - SHA-384/512 and Keccak CHAIN steps still feed back through the squeeze unit, the template
-  buffer and the padding unit: 119.8 and 125.6 eclk per step per lane at Datacenter-RoT
-  (`make -C dv/top perf`, `test_chain_perf_var`); they are not part of the chain target.
+  buffer and the padding unit: 120.0 eclk per SHA-512 step per lane at Datacenter-RoT (`make -C
+  dv/top perf`, `test_chain_perf_var`); they are not part of the chain target.
 - Area: the block-buffer patch of the direct chain feedback adds about 16,300 cells and
   1,690 um2 per core (`syn/synth_unit.sh hce_core_bbuf`), the midstate store about 12,900 cells
   and 1,754 um2 per core (`syn/synth_unit.sh hce_core`: 80,449 cells against 67,554), the
