@@ -84,7 +84,6 @@ module hce_core_ctrl
   localparam logic [CNT_W-1:0] CNT_KECCAK_LAST = CNT_W'(KECCAK_ROUNDS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_LAST = CHAIN_CNT_W'(CHAIN_STEPS - 1);
   localparam logic [CHAIN_CNT_W-1:0] CHAIN_OVERLAP = CHAIN_CNT_W'(CHAIN_STEPS - 2);
-  localparam int unsigned BANK_ROWS = 5;  // the bank as 5 x 5 lanes (Keccak rows)
 
   if ((ROUNDS != 1) && (ROUNDS != 2)) begin : gen_rounds_err
     $error("hce_core_ctrl: ROUNDS must be 1 or 2");
@@ -112,40 +111,6 @@ module hce_core_ctrl
       MODE_KECCAK: return ROM_BASE_KECCAK;
       default:     return ROM_BASE_SHA256;
     endcase
-  endfunction
-
-  // Two or more bits set, without an adder: pairs inside each row of five bank lanes, then
-  // pairs of rows (two AND-OR levels each).
-  function automatic logic two_or_more(logic [STATE_WORDS-1:0] v);
-    logic [BANK_ROWS-1:0] row_any;
-    logic two;
-    two = 1'b0;
-    for (int unsigned r = 0; r < BANK_ROWS; r++) begin
-      row_any[r] = |v[r*BANK_ROWS+:BANK_ROWS];
-      for (int unsigned i = 0; i < BANK_ROWS; i++) begin
-        for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
-          two = two | (v[r*BANK_ROWS+i] & v[r*BANK_ROWS+j]);
-        end
-      end
-    end
-    for (int unsigned i = 0; i < BANK_ROWS; i++) begin
-      for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
-        two = two | (row_any[i] & row_any[j]);
-      end
-    end
-    return two;
-  endfunction
-
-  // Index of the lowest set bit (0 when none is set).
-  function automatic logic [STATE_IDX_W-1:0] lowest_set(logic [STATE_WORDS-1:0] v);
-    logic [STATE_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = STATE_WORDS - 1; i >= 0; i--) begin
-      if (v[i]) begin
-        idx = STATE_IDX_W'(i);
-      end
-    end
-    return idx;
   endfunction
 
   // Registers

@@ -45,44 +45,10 @@ module hce_core_mid
     MK_KECCAK = 2'd2   // words 0..24, lane 0
   } hce_mid_kind_e;
 
-  localparam int unsigned ROWS = 5;  // two-or-more tree: the words in rows of five
-
-  if ((PAR_GROUPS != LANES) || (STATE_WORDS != ROWS * ROWS)) begin : gen_geom_err
+  if ((PAR_GROUPS != LANES) || (STATE_WORDS != BANK_ROWS * BANK_ROWS)) begin : gen_geom_err
     $error("hce_core_mid: one parity group per lane half and 25 words are assumed");
   end
 
-  // Two or more bits set, without an adder: pairs inside each row of five, then pairs of rows.
-  function automatic logic two_or_more(logic [STATE_WORDS-1:0] v);
-    logic [ROWS-1:0] row_any;
-    logic two;
-    two = 1'b0;
-    for (int unsigned r = 0; r < ROWS; r++) begin
-      row_any[r] = |v[r*ROWS+:ROWS];
-      for (int unsigned i = 0; i < ROWS; i++) begin
-        for (int unsigned j = i + 1; j < ROWS; j++) begin
-          two = two | (v[r*ROWS+i] & v[r*ROWS+j]);
-        end
-      end
-    end
-    for (int unsigned i = 0; i < ROWS; i++) begin
-      for (int unsigned j = i + 1; j < ROWS; j++) begin
-        two = two | (row_any[i] & row_any[j]);
-      end
-    end
-    return two;
-  endfunction
-
-  // Index of the lowest set bit (0 when none is set).
-  function automatic logic [STATE_IDX_W-1:0] lowest_set(logic [STATE_WORDS-1:0] v);
-    logic [STATE_IDX_W-1:0] idx;
-    idx = '0;
-    for (int i = STATE_WORDS - 1; i >= 0; i--) begin
-      if (v[i]) begin
-        idx = STATE_IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
 
   logic [STATE_WORDS-1:0][WORD_W-1:0] word_q;
   logic [STATE_WORDS-1:0][WORD_W-1:0] word_d;

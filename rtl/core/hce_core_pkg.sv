@@ -168,4 +168,41 @@ package hce_core_pkg;
     return mode64 ? r64 : r32;
   endfunction
 
+  localparam int unsigned BANK_ROWS = 5;  // the bank (and midstate store) as 5 x 5 words
+
+  // Parity reports over the 25 bank lanes or midstate words (core control, midstate store):
+  // two or more bits set, without an adder: pairs inside each row of five, then pairs of rows
+  // (two AND-OR levels each).
+  function automatic logic two_or_more(logic [STATE_WORDS-1:0] v);
+    logic [BANK_ROWS-1:0] row_any;
+    logic two;
+    two = 1'b0;
+    for (int unsigned r = 0; r < BANK_ROWS; r++) begin
+      row_any[r] = |v[r*BANK_ROWS+:BANK_ROWS];
+      for (int unsigned i = 0; i < BANK_ROWS; i++) begin
+        for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
+          two = two | (v[r*BANK_ROWS+i] & v[r*BANK_ROWS+j]);
+        end
+      end
+    end
+    for (int unsigned i = 0; i < BANK_ROWS; i++) begin
+      for (int unsigned j = i + 1; j < BANK_ROWS; j++) begin
+        two = two | (row_any[i] & row_any[j]);
+      end
+    end
+    return two;
+  endfunction
+
+  // Index of the lowest set bit (0 when none is set).
+  function automatic logic [STATE_IDX_W-1:0] lowest_set(logic [STATE_WORDS-1:0] v);
+    logic [STATE_IDX_W-1:0] idx;
+    idx = '0;
+    for (int i = STATE_WORDS - 1; i >= 0; i--) begin
+      if (v[i]) begin
+        idx = STATE_IDX_W'(i);
+      end
+    end
+    return idx;
+  endfunction
+
 endpackage
