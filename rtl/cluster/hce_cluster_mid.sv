@@ -4,10 +4,11 @@
 //            would take it: clean, it runs as offered; one group in error and no reload yet
 //            in the job, reload_o asks the lane to take it as PASS_INIT_RESTORE (the restore
 //            from the context store rewrites the store) and a corrected event follows; two or
-//            more groups, a second error in the job, or any error at a bb_patch step (whose
-//            patch needs the previous digest in H), kill_o ends the job ST_STATE_PARITY
-//            with detail_o (halves, lowest word, DET_PAR_MID_BIT) and an uncorrectable event
-//            follows. Events leave mid_evt_o one per cycle, lane 0 first.
+//            more groups or a second error in the job: kill_o ends the job ST_STATE_PARITY with
+//            detail_o (halves, lowest word, DET_PAR_MID_BIT) and an uncorrectable event
+//            follows; one group at a bb_patch step (whose patch needs the previous digest in H)
+//            of a first attempt: kill_o with DET_PAR_SINGLE_BIT too, which the status unit
+//            turns into ST_RETRY (no event here). Events leave mid_evt_o lane 0 first.
 // Latency  : reload_o, kill_o and detail_o are combinational from the registered report and
 //            the offered pass; mid_evt_o two cycles after the pass grant or the kill.
 // Handshake: none (levels and pulses).
