@@ -9,6 +9,15 @@
 set eclk_period 2500
 set aclk_period 2000
 set io_fraction 0.2
+# Clock uncertainty: setup 2 % of the period (jitter and skew margin before the clock tree is
+# built; kept after clock-tree synthesis as jitter and extraction margin). Hold 20 ps: a
+# same-edge hold check sees no period jitter, and after clock-tree synthesis the skew is in the
+# propagated clocks, so the hold margin covers extraction and on-chip variation only. The
+# periods and port delays are not changed by this split.
+proc hce_clock_uncertainty {name period} {
+  set_clock_uncertainty -setup [expr {0.02 * $period}] [get_clocks $name]
+  set_clock_uncertainty -hold 20 [get_clocks $name]
+}
 
 # A unit without a clock port (a combinational layout unit, such as the Keccak round) is timed
 # against a virtual clock of its domain with the same port delays.
@@ -19,7 +28,7 @@ proc hce_constrain_clock {name port period io_fraction} {
   } else {
     create_clock -name $name -period $period
   }
-  set_clock_uncertainty [expr {0.02 * $period}] [get_clocks $name]
+  hce_clock_uncertainty $name $period
   set io_delay [expr {$io_fraction * $period}]
   set inputs [list]
   foreach p [all_inputs] {
@@ -43,8 +52,8 @@ if {[llength [get_ports -quiet eclk]] > 0} {
   set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
   set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
   set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
-  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
-  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  hce_clock_uncertainty eclk $eclk_period
+  hce_clock_uncertainty aclk $aclk_period
   set io_ports [list]
   foreach p [all_inputs] {
     set n [get_full_name $p]
@@ -65,8 +74,8 @@ if {[llength [get_ports -quiet eclk]] > 0} {
   set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
   set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
   set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
-  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
-  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  hce_clock_uncertainty eclk $eclk_period
+  hce_clock_uncertainty aclk $aclk_period
   foreach p [concat [all_inputs] [all_outputs]] {
     set n [get_full_name $p]
     if {$n eq "eclk_i" || $n eq "aclk_i"} {
@@ -111,8 +120,8 @@ if {[llength [get_ports -quiet eclk]] > 0} {
   set_max_delay -ignore_clock_latency -from [get_clocks eclk] -to [get_clocks aclk] $aclk_period
   set_false_path -hold -from [get_clocks aclk] -to [get_clocks eclk]
   set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
-  set_clock_uncertainty [expr {0.02 * $eclk_period}] [get_clocks eclk]
-  set_clock_uncertainty [expr {0.02 * $aclk_period}] [get_clocks aclk]
+  hce_clock_uncertainty eclk $eclk_period
+  hce_clock_uncertainty aclk $aclk_period
   foreach p [concat [all_inputs] [all_outputs]] {
     set n [get_full_name $p]
     if {$n eq $src_port || $n eq $dst_port} {
