@@ -84,7 +84,8 @@ package hce_pkg;
     ALG_CSHAKE256  = 4'd15
   } hce_alg_e;
 
-  // Descriptor flags, byte 2. Bits 7:6 are reserved and must be zero.
+  // Descriptor flags, byte 2 bits 5:0 (bits 7:6 are the verify and masked flags of the
+  // descriptor, which are zero while their build options are off).
   typedef struct packed {
     logic xof;      // KMAC: KMACXOF (right_encode(0)); must be 0 for other operations
     logic irq;      // raise the CQ interrupt after this job's completion record
@@ -112,7 +113,10 @@ package hce_pkg;
     logic [7:0]   key_slot;    // byte 5: key slot (HMAC, KMAC)
     logic [7:0]   ctx_slot;    // byte 4: context slot (sessions, CHAIN and TREE midstates)
     logic [7:0]   rsvd0;       // byte 3: reserved, zero
-    logic [1:0]   flags_rsvd;  // byte 2 bits 7:6: reserved, zero
+    logic         verify;      // byte 2 bit 7: recompute on a second core (next release);
+                               // must be zero in a build without FEAT_VERIFY
+    logic         masked;      // byte 2 bit 6: masked Keccak datapath (next release); must
+                               // be zero in a build without FEAT_MASKED
     hce_flags_t   flags;       // byte 2 bits 5:0
     logic [3:0]   alg_rsvd;    // byte 1 bits 7:4: reserved, zero
     hce_alg_e     alg;         // byte 1 bits 3:0

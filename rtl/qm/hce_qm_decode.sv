@@ -239,7 +239,7 @@ module hce_qm_decode
   always_comb begin
     fail[QM_DET_RSVD_BYTE3]    = desc_i.rsvd0 != '0;
     fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
-    fail[QM_DET_RSVD_FLAGS]    = desc_i.flags_rsvd != '0;
+    fail[QM_DET_RSVD_FLAGS]    = desc_i.verify || desc_i.masked;
     fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
     fail[QM_DET_OP]            = !op_known;
     fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);
