@@ -333,7 +333,8 @@ formal-run:
 
 # ------------------------------------------------------------------------------------------------
 # mutants: every row of dv/mutants/mutants.tsv applied to its own copy of the tree and run
-# against its test (dv/mutants/run.py); fails unless each is killed or proved equivalent.
+# against its test (dv/mutants/run.py); fails unless each row's result is its expected column
+# (killed: KILLED; waived: SURVIVED; equivalent: proof passed and SURVIVED).
 # ------------------------------------------------------------------------------------------------
 MUTANTS := $(shell awk -F'\t' '!/^\#/ && NF > 1 {print $$1}' dv/mutants/mutants.tsv)
 

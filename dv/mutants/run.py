@@ -8,11 +8,12 @@ A row's old text must occur exactly once in its file (wherever the line is now),
 fails. Verdicts: KILLED (the test reports a failing check or its cycle watchdog, or a bound
 checker's assertion stops the simulator), SURVIVED (the test passes), NOBUILD (the copy does not
 build), TIMEOUT (wall-clock limit; never a kill), ERROR (no results). A row expected
-'equivalent' passes when its proof (dv/mutants/eqy/<draw>.eqy) reports PASS, and its test is
-run as well for the record. Each row's verdict goes to BUILD_DIR/mNN/verdict.txt; --report
-collects them into BUILD_DIR/mutants.txt and fails unless every row was run, every row expected
-'killed' is KILLED and every 'equivalent' row's proof passes; a row expected 'waived' (at most two, each with its reason in
-the table) is run and recorded but does not fail the run.
+'equivalent' passes when its proof (dv/mutants/eqy/<draw>.eqy) reports PASS and its test
+SURVIVED. A row passes only when its result is its expected column: 'killed' needs KILLED,
+'waived' (at most two, each with its reason in the table) and 'equivalent' need SURVIVED, so a
+waived or equivalent row that its test kills fails as well (the table is stale). Each row's
+verdict goes to BUILD_DIR/mNN/verdict.txt; --report collects them into BUILD_DIR/mutants.txt
+and fails unless every row was run and passed.
 """
 import argparse
 import concurrent.futures
@@ -39,6 +40,8 @@ def load_rows():
         if len(cols) < 10:
             sys.exit(f"mutants.tsv: unparsed row: {line!r}")
         draw, path, drawn_line, cls, old, new, suite, test, cfg, expect = cols[:10]
+        if expect not in ("killed", "waived", "equivalent"):
+            sys.exit(f"mutants.tsv: draw {draw}: unknown expected result {expect!r}")
         rows.append(dict(draw=int(draw), path=path, line=int(drawn_line), cls=cls, old=old,
                          new=new, suite=suite, test=test, cfg=cfg, expect=expect))
     return rows
@@ -145,11 +148,14 @@ def run_one(row, build, timeout):
 
 
 def passed(row, result, note):
+    """The row's result is its expected column, in either direction."""
     if row["expect"] == "equivalent":
-        return "proof PROVED" in note
+        return "proof PROVED" in note and result == "SURVIVED"
     if row["expect"] == "waived":
-        return result in ("KILLED", "SURVIVED")
-    return result == "KILLED"
+        return result == "SURVIVED"
+    if row["expect"] == "killed":
+        return result == "KILLED"
+    return False
 
 
 def report(build, rows):
