@@ -65,17 +65,21 @@ it needs room in its core's spill FIFO (``SPILL_PER_CORE`` = 4 job ids, ``hce_dm
 its issue fills, so up to four spill bursts per core are in flight (the AXI checker's bound is
 NUM_CORES x SPILL_PER_CORE for class 2). A spill burst that reaches the head of the closed-burst
 FIFO while its core has no room does not hold the bursts behind it: once every issued burst has
-sent its W beats (the W FIFO's head is then its first beat) it leaves the closed-burst FIFO and
-its beats move, one per cycle (4 at 128 bits, 8 at 64), into the spill park (its AW fields and
-its beats); no AW issues from the closed-burst FIFO during those cycles. The parked burst is the
-AW request as soon as its core has room, before the closed-burst head (it is older, and a
-later spill burst of the same core needs the same room), except while the head's own AW request
-waits for AWREADY (an offer is not withdrawn); its beats then leave from the park in AW order,
-all strobes set. The park holds one burst: a second spill burst without room while it is
-occupied waits at the head of the closed-burst FIFO, and the bursts behind it wait too. A spill
-burst counts in its job's outstanding bursts like a data burst, so the job's completion waits
-for its
-BRESP, and a SLVERR/DECERR sets the job's write-error flag (the job ends WRITE_BUS). The port
+sent its W beats (the W FIFO's head is then its first beat) and no park is filling, it leaves
+the closed-burst FIFO and its beats move, one per cycle (4 at 128 bits, 8 at 64), into its
+core's spill park (one park per core: the burst's AW fields and its beats); no AW issues from
+the closed-burst FIFO during those cycles. A parked burst is the AW request as soon as its core
+has room, before the closed-burst head (it is older, and a later spill burst of the same core
+needs the same room); of several parked bursts whose cores have room the lowest core goes
+first; none is offered while the head's own AW request waits for AWREADY (an offer is not
+withdrawn). Its beats then leave from its park in AW order, all strobes set. A spill burst at
+the head whose core's park is occupied is not offered before the parked burst (one AXI ID per
+core keeps AW order); it waits at the head, with the bursts behind it, only while its own core
+has no room, which takes ``SPILL_PER_CORE`` bursts of that core in flight and one parked: six
+spill bursts of one core closed before the first of them has its BRESP. A waiting spill burst
+of one core never holds another core's spill burst or a data burst while its own park is free.
+A spill burst counts in its job's outstanding bursts like a data burst, so the job's completion
+waits for its BRESP, and a SLVERR/DECERR sets the job's write-error flag (the job ends WRITE_BUS). The port
 mux routes a B of class IDC_SPILL to the write DMA's spill B port; as one AXI ID per core
 returns its BRESPs in AW order, the head of the core's spill FIFO names the job. The BRESP,
 OKAY or not, also increments the core's 8-bit ``spill_done_cnt_o`` (wrapping), which the read
@@ -321,7 +325,7 @@ test_wdma_cpl_rate         zero-length jobs of one queue, 100-cycle BRESP latenc
                            the queue in flight, 37.4 (main) / 30.0 (small) records per 1,000
                            cycles, including the start and end of the run (one record in flight
                            allows at most 10)
-test_wdma_spill (3 tests)  60 % of the jobs send one to four spill bursts between their data
+test_wdma_spill (4 tests)  60 % of the jobs send one to four spill bursts between their data
                            bursts (100 jobs main, 40 small, cores 0-3, some scratch entries at
                            the end of a 4 KiB page), AW/W backpressure, BRESP latency 2-60;
                            first all OKAY, then SLVERR/DECERR on 15 % of the spill and 5 % of the
@@ -329,10 +333,18 @@ test_wdma_spill (3 tests)  60 % of the jobs send one to four spill bursts betwee
                            (``test_wdma_spill_park``): up to ten spill bursts per job, BRESP
                            latency 150-220: a core's room runs out, more than two spill bursts of
                            a core in flight (4 seen), and data AWs issued while a spill burst
-                           waits in the park (42 in the main configuration, 1 in the small)
+                           waits in a park (43 in the main configuration, 3 in the small);
+                           fourth (``test_wdma_spill_two_cores``): only cores 0 and 1 spill,
+                           every eighth job ten spill bursts back to back (cores 0 and 1 in
+                           turn), beside data-only jobs of up to 2 KiB, BRESP latency 300-400:
+                           both cores' parks occupied at once (2,674 / 1,365 cycles), data
+                           bursts at the closed-burst head and data AWs issued meanwhile (56 /
+                           7), and a spill burst that neither issues nor parks at the head waits
+                           only for the W FIFO, a filling park or its own core's parked burst
+                           (597 / 0 cycles of the last)
 =========================  ======================================================================
 
-All fifteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
+All sixteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
 ``CONFIG=small``). ``test_wdma_spill`` fails on each of these one-line faults (mutation runs on
 a copy of the source, not kept): spill words advancing the job's destination pointer, a spill
 BRESP error not reaching the job's status, ``spill_done_cnt`` counting only OKAY responses, and

@@ -7,10 +7,10 @@
 //            WR_OUTSTANDING wait for BRESP. A spill burst (header, 8 words) is written at the
 //            header's address with AWID {IDC_SPILL, core}, SPILL_PER_CORE per core in flight,
 //            outside the job's pointer and byte count; one that waits for its core's room is
-//            moved with its beats into the spill park, so later AWs pass it; spill_done_cnt_o
-//            counts its BRESPs per core. Each job counts its closed bursts (data and spill) that wait for BRESP; after
-//            its STATUS word and a zero count the job completion (WRITE_BUS if a BRESP failed)
-//            goes to the completion writer. ST_RETRY rewinds the job's pointer (not spills);
+//            moved with its beats into its core's spill park, so later AWs pass it;
+//            spill_done_cnt_o counts its BRESPs per core. Each job counts its closed bursts
+//            (data and spill) that wait for BRESP; after its STATUS word and a zero count the
+//            job completion (WRITE_BUS if a BRESP failed) goes to the completion writer. ST_RETRY rewinds the job's pointer (not spills);
 //            once every burst of the first attempt has its BRESP the job's bit of
 //            rew_done_tgl_o toggles (the output arbiter holds the retry's DATA words until
 //            then, so they never wait at the output FIFO's head).
@@ -343,25 +343,27 @@ module hce_wdma
   logic [JOB_ID_W-1:0] spill_job_head[NUM_CORES];  // job of the core's oldest spill burst
   logic [NUM_CORES-1:0] bq_core_oh;  // core of the spill burst at the closed-burst head
   logic [NUM_CORES-1:0] aw_core_oh;  // core of the spill burst at the AW request
-  logic [NUM_CORES-1:0] park_core_oh;  // core of the parked spill burst
   logic [NUM_CORES-1:0] sb_core_oh;  // core of the spill BRESP
   logic [JOB_ID_W-1:0] sb_job;
   logic [7:0] spill_done_q[NUM_CORES];
   logic bq_room;  // the closed-burst head has its write slot or spill room
   logic bq_offer;  // the closed-burst head is the AW request
-  hce_wdma_burst_t aw_sel;  // the AW request: the parked spill burst or the closed-burst head
-  // Spill park: one spill burst that waits for its core's room, with its beats.
+  hce_wdma_burst_t aw_sel;  // the AW request: a parked spill burst or the closed-burst head
+  // Spill parks: per core one spill burst that waits for its core's room, with its beats.
   localparam int unsigned SPILL_BEATS = SPILL_BURST_WORDS * 8 / BEAT_BYTES;
   localparam int unsigned PARK_CNT_W = $clog2(SPILL_BEATS + 1);
-  logic park_valid_q;  // a spill burst is parked
-  logic [PARK_CNT_W-1:0] park_cnt_q;  // its beats moved into the park so far
-  hce_wdma_burst_t park_q;
-  logic [AXI_DATA_W-1:0] park_data_q[SPILL_BEATS];
-  logic park_full;  // every beat is in the park
-  logic park_filling;  // the park takes the beats at the W FIFO head
-  logic park_start;  // the closed-burst head moves into the park
-  logic park_load;  // a beat moves from the W FIFO into the park
-  logic aw_from_park;  // the AW request is the parked burst
+  localparam int unsigned PARK_BEAT_W = $clog2(SPILL_BEATS);
+  logic [NUM_CORES-1:0] park_valid_q;  // the core's park holds a spill burst
+  logic [PARK_CNT_W-1:0] park_cnt_q;  // beats moved into the filling park so far
+  logic [CORE_ID_W-1:0] park_fill_q;  // core of the park that fills (while park_filling)
+  logic park_filling_q;  // a park takes the beats at the W FIFO head
+  hce_wdma_burst_t park_q[NUM_CORES];
+  logic [AXI_DATA_W-1:0] park_data_q[NUM_CORES][SPILL_BEATS];
+  logic [NUM_CORES-1:0] park_ready;  // parked, every beat in, and the core has room
+  logic [CORE_ID_W-1:0] park_sel;  // lowest core of park_ready
+  logic park_start;  // the closed-burst head moves into its core's park
+  logic park_load;  // a beat moves from the W FIFO into the filling park
+  logic aw_from_park;  // the AW request is the parked burst of core park_sel
   logic wlen_valid;  // an issued burst still owes W beats (length FIFO not empty)
   logic [WR_OUTSTANDING-1:0] wslot_free_q;
   logic [JOB_ID_W-1:0] wslot_job_q[WR_OUTSTANDING];
@@ -383,29 +385,44 @@ module hce_wdma
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
-      bq_core_oh[c]   = (32'(bq.core) == c);
-      aw_core_oh[c]   = (32'(aw_sel.core) == c);
-      park_core_oh[c] = (32'(park_q.core) == c);
-      sb_core_oh[c]   = (32'(spill_b_i.id[CORE_ID_W-1:0]) == c);
+      bq_core_oh[c] = (32'(bq.core) == c);
+      aw_core_oh[c] = (32'(aw_sel.core) == c);
+      sb_core_oh[c] = (32'(spill_b_i.id[CORE_ID_W-1:0]) == c);
     end
   end
 
-  // Spill park. A spill burst at the closed-burst head whose core has no room would hold every
+  // Spill parks. A spill burst at the closed-burst head whose core has no room would hold every
   // later AW; instead, once every issued burst has sent its beats (so the W FIFO's head is the
-  // spill burst's first beat), it leaves the closed-burst FIFO and its SPILL_BEATS beats move
-  // into the park, one per cycle, while no AW issues from the FIFO. The parked burst is the AW
-  // request as soon as its core has room, before the closed-burst head (it is older; a spill
-  // burst of the same core behind it needs the same room), unless the head's AW request is
-  // waiting for aw_ready_i (an offer is not withdrawn); its beats then leave from the park in
-  // AW order. A second spill burst without room while the park is occupied waits at the head.
-  assign park_full = (park_cnt_q == PARK_CNT_W'(SPILL_BEATS));
-  assign park_filling = park_valid_q && !park_full;
-  assign bq_room = bq.spill ? (|(spill_room & bq_core_oh)) : (|wslot_free_q);
-  assign park_start = bq_valid && bq.spill && !bq_room && !park_valid_q && !wlen_valid;
-  assign park_load = park_filling && wb_valid;
-  assign aw_from_park = park_valid_q && park_full && (|(spill_room & park_core_oh)) && !slot_hold_q;
-  assign bq_offer = bq_valid && bq_room && !park_filling && !aw_from_park && wlen_ready;
-  assign aw_sel = aw_from_park ? park_q : bq;
+  // spill burst's first beat) and no park is filling, it leaves the closed-burst FIFO and its
+  // SPILL_BEATS beats move into its core's park, one per cycle, while no AW issues from the
+  // FIFO. A parked burst is the AW request as soon as its core has room, before the
+  // closed-burst head (it is older; a spill burst of the same core behind it needs the same
+  // room), lowest core first, unless the head's AW request is waiting for aw_ready_i (an offer
+  // is not withdrawn); its beats then leave from its park in AW order. A spill burst of a core
+  // whose park is occupied is not offered before the parked one (one AXI ID per core keeps AW
+  // order); without room it waits at the head, which needs SPILL_PER_CORE bursts of its core in
+  // flight and one parked. A park is refilled only once the W FIFO head is the new burst's
+  // first beat, so every beat of the park's previous burst has left by then.
+  always_comb begin
+    park_ready = park_valid_q & spill_room;
+    if (park_filling_q) begin
+      park_ready[park_fill_q] = 1'b0;
+    end
+    park_sel = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (park_ready[c]) begin
+        park_sel = CORE_ID_W'(c);
+      end
+    end
+  end
+
+  assign bq_room = bq.spill ? (|(spill_room & bq_core_oh & ~park_valid_q)) : (|wslot_free_q);
+  assign park_start = bq_valid && bq.spill && !(|(spill_room & bq_core_oh)) &&
+      !(|(park_valid_q & bq_core_oh)) && !park_filling_q && !wlen_valid;
+  assign park_load = park_filling_q && wb_valid;
+  assign aw_from_park = (|park_ready) && !slot_hold_q;
+  assign bq_offer = bq_valid && bq_room && !park_filling_q && !aw_from_park && wlen_ready;
+  assign aw_sel = aw_from_park ? park_q[park_sel] : bq;
 
   assign alloc_slot = slot_hold_q ? slot_hold_idx_q : low_slot;
   assign aw_valid_o = bq_offer || (aw_from_park && wlen_ready);
@@ -433,31 +450,41 @@ module hce_wdma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_valid_q <= 1'b0;
-      park_cnt_q   <= '0;
-    end else if (park_start) begin
-      park_valid_q <= 1'b1;
-      park_cnt_q   <= '0;
+      park_valid_q   <= '0;
+      park_cnt_q     <= '0;
+      park_fill_q    <= '0;
+      park_filling_q <= 1'b0;
     end else begin
-      if (aw_issue && aw_from_park) begin
-        park_valid_q <= 1'b0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (park_start && bq_core_oh[c]) begin
+          park_valid_q[c] <= 1'b1;
+        end else if (aw_issue && aw_from_park && (park_sel == CORE_ID_W'(c))) begin
+          park_valid_q[c] <= 1'b0;
+        end
       end
-      if (park_load) begin
-        park_cnt_q <= park_cnt_q + 1'b1;
+      if (park_start) begin
+        park_cnt_q     <= '0;
+        park_fill_q    <= bq.core;
+        park_filling_q <= 1'b1;
+      end else if (park_load) begin
+        park_cnt_q     <= park_cnt_q + 1'b1;
+        park_filling_q <= (park_cnt_q != PARK_CNT_W'(SPILL_BEATS - 1));
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (park_start) begin
-      park_q <= bq;
-    end
-  end
-
-  for (genvar k = 0; k < SPILL_BEATS; k++) begin : gen_park_beat
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_park
     always_ff @(posedge clk_i) begin
-      if (park_load && (park_cnt_q == PARK_CNT_W'(k))) begin
-        park_data_q[k] <= wb_data;
+      if (park_start && bq_core_oh[c]) begin
+        park_q[c] <= bq;
+      end
+    end
+
+    for (genvar k = 0; k < SPILL_BEATS; k++) begin : gen_park_beat
+      always_ff @(posedge clk_i) begin
+        if (park_load && (park_fill_q == CORE_ID_W'(c)) && (park_cnt_q == PARK_CNT_W'(k))) begin
+          park_data_q[c][k] <= wb_data;
+        end
       end
     end
   end
@@ -528,10 +555,11 @@ module hce_wdma
   // issued burst whose beats are not all sent (the length FIFO's head) or, with none, to the
   // closed burst at the AW request, whose first beat may then leave with its AW (the mux takes
   // W only from a client whose AW it has granted). A one-beat burst that completes in its AW
-  // cycle never enters the length FIFO. A parked spill burst always enters it, marked, and its
-  // beats come from the park.
+  // cycle never enters the length FIFO. A parked spill burst always enters it, marked with its
+  // core, and its beats come from that core's park.
   // ---------------------------------------------------------------------------------------------
-  logic                   wlen_park;  // the head burst's beats are in the park
+  logic                   wlen_park;  // the head burst's beats are in a park
+  logic [  CORE_ID_W-1:0] wlen_core;  // ... of this core
   logic [BURST_LEN_W-1:0] wlen_head;
   logic [BURST_LEN_W-1:0] wlen_cur;
   logic [BURST_LEN_W-1:0] wbeat_q;
@@ -543,27 +571,26 @@ module hce_wdma
   // Spill bursts issue one per core ID and data bursts one per write slot, so at most
   // WR_OUTSTANDING + SPILL_MAX bursts owe beats; the FIFO's ready holds AWs beyond its depth.
   hce_sync_fifo #(
-      .WIDTH(1 + BURST_LEN_W),
+      .WIDTH(1 + CORE_ID_W + BURST_LEN_W),
       .DEPTH(WR_OUTSTANDING)
   ) u_wlen_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (wlen_push),
       .in_ready_o (wlen_ready),
-      .in_data_i  ({aw_from_park, aw_sel.len}),
+      .in_data_i  ({aw_from_park, park_sel, aw_sel.len}),
       .out_valid_o(wlen_valid),
       .out_ready_i(w_fire && w_last_o && wlen_valid),
-      .out_data_o ({wlen_park, wlen_head}),
+      .out_data_o ({wlen_park, wlen_core, wlen_head}),
       .count_o    ()
   );
 
-  // The W FIFO's head belongs to a parked burst only while the park fills (then nothing is
+  // The W FIFO's head belongs to a parked burst only while its park fills (then nothing is
   // offered on W: every issued burst has sent its beats).
   assign wlen_cur = wlen_valid ? wlen_head : bq.len;
   assign w_valid_o = wlen_valid ? (wlen_park || wb_valid) : (bq_offer && wb_valid);
-  assign w_data_o = (wlen_valid && wlen_park) ? park_data_q[wbeat_q[$clog2(
-      SPILL_BEATS
-  )-1:0]] : wb_data;
+  assign w_data_o = (wlen_valid && wlen_park) ?
+      park_data_q[wlen_core][wbeat_q[PARK_BEAT_W-1:0]] : wb_data;
   assign w_strb_o = (wlen_valid && wlen_park) ? '1 : wb_strb;
   assign w_last_o = (wbeat_q == wlen_cur);
   assign w_fire = w_valid_o && w_ready_i;

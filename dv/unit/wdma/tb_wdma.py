@@ -295,6 +295,7 @@ class WdmaEnv:
         self.running = {}             # job id -> Job (job table written)
         self.word_q = deque()         # pending words: (kind, jid, data, nbytes, burst_end, st, det)
         self.job_plan = deque()
+        self.spill_runs = False  # send each job's spill bursts back to back
         self.dcpl_plan = deque()
         self.tag_map = {}             # tag -> Job or direct completion dict
         self.sq_idx = [0] * NUM_QUEUES
@@ -374,7 +375,8 @@ class WdmaEnv:
         return words
 
     def plan_jobs(self, n, length_fn, status_fn=None, irq_p=0.5, cross_4k_p=0.1, retry_p=0.0,
-                  spill_p=0.0, spill_max=4):
+                  spill_p=0.0, spill_max=4, spill_cores=None):
+        cores = list(range(NUM_SPILL_CORES)) if spill_cores is None else list(spill_cores)
         for _ in range(n):
             length = length_fn(self.rng)
             words = self.rand_words(length)
@@ -389,7 +391,7 @@ class WdmaEnv:
                     # scratch entries 64-byte aligned, sometimes the last entry of a 4 KiB page
                     if self.rng.random() < 0.2:
                         self.next_scratch = (self.next_scratch // 4096 + 1) * 4096 - SPILL_BYTES
-                    spills.append((self.rng.randrange(NUM_SPILL_CORES), self.next_scratch,
+                    spills.append((self.rng.choice(cores), self.next_scratch,
                                    [self.rng.getrandbits(64) for _ in range(8)]))
                     self.next_scratch += SPILL_BYTES * self.rng.randint(1, 3)
             self.job_plan.append((words, st, det, self.rng.random() < irq_p, cross_4k_p, first,
@@ -455,6 +457,10 @@ class WdmaEnv:
         if not cands:
             return
         job = self.rng.choice(cands)
+        if self.spill_runs:
+            # a job's spill bursts back to back, before any other word
+            runs = [j for j in cands if j.spill_pos < len(j.spills)]
+            job = runs[0] if runs else job
         words = job.first if job.retry_state == 1 else job.words
         if job.spill_pos < len(job.spills) and \
                 (job.word_pos >= len(words) or self.rng.random() < 0.4):

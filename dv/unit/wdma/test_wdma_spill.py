@@ -11,7 +11,16 @@ bytes, and spill_done_cnt_o per core against the spill BRESPs given on the port.
 test_wdma_spill_park: up to ten spill bursts per job and BRESP latency 150-220 cycles, so a
 core's spill room (SPILL_PER_CORE bursts in flight) runs out: the same checks, more than two
 spill bursts of one core in flight, and data AWs issued while a spill burst waits in the spill
-park (a spill burst waiting for room no longer holds the later AWs)."""
+park (a spill burst waiting for room no longer holds the later AWs).
+
+test_wdma_spill_two_cores: only cores 0 and 1 spill: every eighth job sends ten spill bursts
+and no data, of cores 0 and 1 in turn, back to back, beside data-only jobs of up to 2 KiB, BRESP
+latency 300-400, so both cores run out of room at once: the same checks, the parks of both
+cores occupied at once, data bursts at the closed-burst head and data AWs issued meanwhile, and
+a spill burst that neither issues nor parks at the closed-burst head (holding the AWs behind
+it) waits only for the W FIFO to reach its first beat, for a filling park, or for its own
+core's parked burst (the specification's one remaining wait: its core without room and its own
+park occupied)."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -71,7 +80,7 @@ class _ParkProbe:
             await RisingEdge(d.clk_i)
             await ReadOnly()
             self.max_out = max(self.max_out, max(self.env.axi.spill_out))
-            if not int(d.u_wdma.park_valid_q.value):
+            if not int(d.u_wdma.park_valid_q.value):  # any core's park
                 continue
             self.parked_cycles += 1
             if int(d.m_axi_awvalid_o.value) and int(d.m_axi_awready_i.value) and \
@@ -95,3 +104,98 @@ async def test_wdma_spill_park(dut):
     assert probe.max_out <= SPILL_PER_CORE
     assert probe.parked_cycles > 0, "no spill burst ever waited in the park"
     assert probe.passed > 0, "no data AW passed a parked spill burst"
+
+
+CORE_ID_W = 2
+
+
+class _TwoParkProbe:
+    """Cycles with the parks of two cores occupied, data AWs issued in them, and every cycle in
+    which the closed-burst head is a spill burst that neither issues nor parks: it may wait only
+    for the W FIFO to reach its first beat, for a filling park, or for its own core's parked
+    burst; any other wait is one that the per-core parks should have removed."""
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.two_parked = 0
+        self.passed_two = 0
+        self.data_head_two = 0
+        self.own_waits = 0
+        self.bad_waits = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        w = self.dut.u_wdma
+        d = self.dut
+        while True:
+            await RisingEdge(d.clk_i)
+            await ReadOnly()
+            parks = int(w.park_valid_q.value)
+            if bin(parks).count("1") >= 2:
+                self.two_parked += 1
+                if int(w.bq_valid.value) and not (int(w.bq.value) >> CORE_ID_W) & 1:
+                    self.data_head_two += 1
+                if int(d.m_axi_awvalid_o.value) and int(d.m_axi_awready_i.value) and \
+                        (int(d.m_axi_awid_o.value) >> 4) == 0:
+                    self.passed_two += 1
+            if not int(w.bq_valid.value):
+                continue
+            bq = int(w.bq.value)
+            if not (bq >> CORE_ID_W) & 1:
+                continue
+            core = bq & ((1 << CORE_ID_W) - 1)
+            room = (int(w.spill_room.value) >> core) & 1
+            own_park = (parks >> core) & 1
+            if int(w.bq_ready.value) or int(w.aw_valid_o.value) or (room and not own_park):
+                continue    # issues or parks now, or waits only for the AW channel or a park
+            if own_park:
+                self.own_waits += 1     # its own core's parked burst goes first
+            elif int(w.wlen_valid.value) or int(w.park_filling_q.value):
+                pass        # waits for the W FIFO head or a filling park, then parks
+            else:
+                self.bad_waits.append((self.env.cycle, core, parks))
+
+
+@cocotb.test()
+async def test_wdma_spill_two_cores(dut):
+    env = WdmaEnv(dut, seed=0x5EED_0113, aw_ready_p=0.9, w_ready_p=0.9, lat=(300, 400))
+    await env.start()
+    probe = _TwoParkProbe(dut, env)
+    env.spill_runs = True
+
+    def bulk_len(rng):
+        return rng.choice([rng.randint(1, 64), rng.randint(256, 2048)])
+
+    env.plan_jobs(40 if small_config() else 80, bulk_len, spill_p=1.0, spill_max=10,
+                  spill_cores=(0, 1))
+    # Every eighth job sends ten spill bursts and no data, of cores 0 and 1 in turn, more
+    # than a core's room, so both cores park one while the other jobs' data bursts follow; the
+    # others send data only.
+    plan = list(env.job_plan)
+    for k, (words, st, det, irq, cross_p, first, spills) in enumerate(plan):
+        if k % 8 != 3:
+            plan[k] = (words, st, det, irq, cross_p, first, [])
+        else:
+            base = list(spills)
+            while len(base) < 10:
+                base.append((0, env.next_scratch, [env.rng.getrandbits(64) for _ in range(8)]))
+                env.next_scratch += 64
+            spills = [(i % 2, a, w) for i, (_, a, w) in enumerate(base[:10])]
+            plan[k] = ([], st, det, irq, cross_p, first, spills)
+    env.job_plan.clear()
+    env.job_plan.extend(plan)
+    await env.run(max_cycles=800_000)
+    n_sp = sum(len(j.spills) for j in env.jobs)
+    dut._log.info("spill bursts %d (BRESPs per core %s), cycles with two parks occupied %d, "
+                  "data bursts at the closed-burst head meanwhile %d, data AWs issued "
+                  "meanwhile %d, head waits behind the own park %d", n_sp, env.axi.spill_b,
+                  probe.two_parked, probe.data_head_two, probe.passed_two, probe.own_waits)
+    assert env.axi.spill_bursts == n_sp
+    assert env.axi.spill_b[0] > 0 and env.axi.spill_b[1] > 0
+    assert env.axi.spill_b[2] == 0 and env.axi.spill_b[3] == 0
+    assert not probe.bad_waits, \
+        f"a spill burst waited at the head with its own park free: {probe.bad_waits[:5]}"
+    assert probe.two_parked > 0, "the parks of two cores were never occupied at once"
+    assert probe.data_head_two > 0, "no data burst reached the head past two parked bursts"
+    assert probe.passed_two > 0, "no data AW passed two parked spill bursts"
