@@ -237,6 +237,12 @@ Ports
      - out
      - 1
      - error interrupt (aclk, level)
+   * - ``inj_en_i``
+     - in
+     - 1
+     - error-injection enable from the SoC's life-cycle controller (asynchronous level from one
+       of its flops, synchronized into both domains; 1 = injection allowed, tie to 0 in a
+       production life cycle; register map, Locks)
 
 The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1 descriptor
 read or completion record write, 2 node-stack spill write; spill reads are class 0 reads of the

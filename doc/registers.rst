@@ -156,13 +156,15 @@ Global registers
      - 0x00000000
      - sticky causes of the error interrupt: [0] an error-log record of a non-OK completion
        was logged, [1] a no-job record of an uncorrectable RAM word was logged (see Error
-       log), [2] a record was dropped because the log was full. A cause sets its bit whether
-       or not it is enabled.
+       log), [2] a record was dropped because the log was full, [5] an injection register
+       write was refused (see Locks), [6] a CSR key load or zeroize was refused (see Locks);
+       [3], [4] and [7] are set by no event of this build. A cause sets its bit whether or not
+       it is enabled.
    * - 0x050
      - ERR_CAUSE_EN
      - RW
-     - 0x00000007
-     - [2:0] causes that set INTR_RAW[16]; 1 = enabled
+     - 0x000000FF
+     - [7:0] causes that set INTR_RAW[16]; 1 = enabled
 
 For the Datacenter-RoT build CFG0..CFG2 read 0x10400804, 0x04081010 and 0x10401000; for the
 Secure-boot build 0x02040201, 0x04020208 and 0x04400200. CFG0..CFG3 hold every configuration
@@ -394,6 +396,66 @@ RAS registers
        two scrub reads of one RAM (0 acts as 1). Held on both sides: the bus-domain copy drives
        the scrubbers of the descriptor buffer and the read reorder buffer (aclk), the engine
        copy those of the context store, the key store and every core's node stack (eclk).
+       Not affected by the injection locks.
+   * - 0x470
+     - LOCK
+     - W1S / RO
+     - 0x00000300 with ``inj_en_i`` high (0x00000000 while it is low)
+     - [0] INJ_LOCK, [1] KEY_CSR_LOCK: a write of 1 sets the bit, a write of 0 has no effect;
+       both stay set until reset (either domain's reset, which resets the CSR block). [8]
+       INJ_EN (RO): ``inj_en_i`` as synchronized into aclk. [9] (RO): injection allowed, INJ_EN
+       and not INJ_LOCK. See Locks.
+   * - 0x474
+     - LOCK_CNT
+     - WC
+     - 0x00000000
+     - [15:0] refused injection register writes, [31:16] refused CSR key operations; both
+       saturate at 0xFFFF; any write clears both (refusals of that cycle are dropped).
+
+Locks
+-----
+
+Error injection can flip bits in the key store and in the state of a running job, a fault
+channel that a production part must close, and software must not replace keys that the SoC's
+key manager provisions. Four controls (``FEAT_LOCKS``, FEATURE bit 22):
+
+* ``inj_en_i`` (top-level input from the SoC's life-cycle controller, an asynchronous level
+  driven by one of its flops; 1 = injection allowed). It is synchronized into each domain
+  through ``hce_sync_2ff`` in ``hce_cdc``, whose reset value is 0, so after reset injection is
+  locked until the synchronized input reads 1 (2 to 3 cycles of each clock). The testbench
+  drives it high from time 0, so every injection test runs as in a development life cycle; the
+  lock tests drive it low themselves.
+* INJ_LOCK (LOCK[0]): set by software, sticky until reset.
+
+While ``inj_en_i`` is low or INJ_LOCK is set, INJECT and INJECT_BITS read 0, writes of them
+answer OKAY and change nothing (each is counted in LOCK_CNT[15:0] and sets ERR_CAUSE[5]), and
+an armed injection is dropped: both copies of the injection registers (``hce_inj_regs``) return
+to their reset values and their arm outputs fall. The bus-domain copy acts in the cycle its
+synchronized ``inj_en_i`` falls or INJ_LOCK is written; the engine copy takes ``inj_en_i``
+through its own synchronizer and INJ_LOCK through a second one, so it drops within 2 to 3 eclk
+cycles of the input's fall (of INJ_LOCK's edge). An INJECT or INJECT_BITS write refused by the
+bus-domain copy crosses to the engine with no byte strobes, so neither copy takes it; while the
+bus-domain copy is locked, INJECT is read from it (0), never from the engine copy. When
+``inj_en_i`` rises again nothing comes back: a dropped injection must be written again.
+SCRUB_CTRL is not affected.
+
+* SIDEBAND_ONLY (policy bit 1 of a key load, ``hce_key_policy_t.sideband_only``): the slot's
+  key can be replaced only over the sideband port. A CSR load into a slot with the flag set is
+  refused; a CSR zeroize of it runs (a key may always be erased), and the flag survives the
+  zeroize, so a CSR load after it is still refused. The flag is set by any load with policy bit
+  1 and cleared by a sideband load without it, or by reset.
+* KEY_CSR_LOCK (LOCK[1]): set by software, sticky until reset; every CSR key load and zeroize
+  is refused; sideband loads and zeroizes go on. While it is set, KEY_DATA writes are ignored
+  (no key byte enters the staging register).
+
+A refused key operation is decided by the key-load arbiter as the operation leaves the staging
+register: the KEY_CTRL or KEY_ZEROIZE write itself answers OKAY (the refusal comes after its
+response), the staging register is emptied (its key words cleared) and the operation never
+reaches the key-load FIFO; KEY_STATUS does not change, LOCK_CNT[31:16] counts it and
+ERR_CAUSE[6] is set. An operation that had already been offered to a full key-load FIFO when
+KEY_CSR_LOCK was set is not refused. The arbiter holds the SIDEBAND_ONLY flags of the slots:
+every key operation reaches the key store through it in order, so its flags are the key store's
+view.
 
 Key registers
 -------------
@@ -426,7 +488,8 @@ the wait, ``KEY_STATUS`` the result.
      - --
      - [7:0] slot, [14:8] length in bytes (0..64; more is taken as 64), [23:16] policy
        (``hce_key_policy_t``: [2] HMAC SHA-224/256, [3] HMAC SHA-384/512 family, [4] KMAC128,
-       [5] KMAC256; [0] is set by the hardware for sideband loads and cleared for CSR loads),
+       [5] KMAC256; [1] SIDEBAND_ONLY, see Locks; [0] is set by the hardware for sideband loads
+       and cleared for CSR loads),
        [31] commit. A write with commit stages the load in the key staging register, which
        offers it to the key-load FIFO; KEY_DATA is cleared when the load is taken. A commit
        naming a slot at or above ``NUM_KEYS`` answers SLVERR and stages nothing.

@@ -138,7 +138,8 @@ RAS block (hce_ras)
   event. The head record reads through ``ERRLOG_DATA0..2`` (zero when empty); ``ERRLOG_POP``
   removes it, with bit 8 also clearing the overflow flag and the dropped count.
 - Error causes: ``err_cause_o`` pulses, registered, one cycle after a completion-writer record
-  is logged (job), a no-job record is logged (RAM) or any record is dropped (overflow).
+  is logged (job), a no-job record is logged (RAM) or any record is dropped (overflow), and
+  one cycle after an injection write or a CSR key operation is refused (bits 5 and 6).
 - Counters: per RAM id, 16-bit saturating corrected and uncorrectable counts (one register,
   low and high half). Sources: the read reorder buffer's and the descriptor buffer's
   ``hce_ecc_evt_t`` (aclk, scrub reads included) and the counted words of the RAS event FIFO
@@ -153,6 +154,20 @@ RAS block (hce_ras)
   same writes over the CSR crossing (Engine front end page, Engine registers).
 - ``SCRUB_CTRL`` drives ``scrub_o`` (``hce_scrub_ctrl_t``, a level) to the scrubbers of the
   read reorder buffer and the descriptor buffer, through ``hce_bus_top``.
+- Locks (``hce_ras_lock``, register map page, Locks): ``REG_LOCK`` (INJ_LOCK and KEY_CSR_LOCK,
+  write-1-to-set, sticky until reset; the synchronized ``inj_en_i`` from ``hce_cdc`` and the
+  "allowed" bit read-only) and ``REG_LOCK_CNT`` (refused injection writes, refused CSR key
+  operations, 16-bit saturating halves, any write clears). ``inj_allow_o`` (synchronized
+  ``inj_en_i`` and not INJ_LOCK) is the ``allow_i`` of this side's ``hce_inj_regs``: low, it
+  reads INJECT and INJECT_BITS as zero, ignores their writes (``refused_o``, counted and cause
+  bit 5), returns their fields to reset and drops the arm in the same cycle; ``inj_eng_o`` is
+  low then, so reads of INJECT stay local. The front end sends a forwarded INJECT or
+  INJECT_BITS write with zero byte strobes while ``inj_allow_i`` is low, so the engine copy
+  never takes a write this copy refused. ``inj_lock_o`` (the INJ_LOCK flop) goes to
+  ``hce_cdc``, which synchronizes it and ``inj_en_i`` into eclk for the engine copy.
+  ``key_csr_lock_o`` goes to the key-load arbiter, whose ``refused_o`` pulse comes back as
+  ``key_refused_i`` (counted, cause bit 6); the register file ignores KEY_DATA writes while it
+  is set.
 
 Parameters
 ----------

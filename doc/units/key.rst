@@ -114,7 +114,8 @@ grant; the requester must not make ``req_valid_i`` depend on it.
   a FETCH it sent, also after a kill or its RELEASE (contract): a load or zeroize of the slot
   waits for the slot's streams, so an untaken stream would hold up the key-load FIFO.
 
-Policy table (``hce_key_policy_t``; the ``sideband`` bit and the reserved bits grant nothing):
+Policy table (``hce_key_policy_t``; the ``sideband`` bit, the ``sideband_only`` bit (bit 1, used
+by the key-load arbiter: register map page, Locks) and the reserved bits grant nothing):
 
 .. list-table::
    :header-rows: 1
@@ -216,7 +217,16 @@ Key-load path (aclk)
   ``NUM_KEYS`` is taken and dropped before the register. Round robin between the register and
   the staging register (a stalled offer keeps its grant, so the FIFO input is stable), so
   neither source starves the other and each source's operations keep their order. The policy's
-  ``sideband`` bit is set for a sideband operation and cleared for a CSR one. The register is
+  ``sideband`` bit is set for a sideband operation and cleared for a CSR one. Refusals (register
+  map page, Locks): a CSR operation offered while ``csr_lock_i`` (KEY_CSR_LOCK) is high, and a
+  CSR load into a slot whose SIDEBAND_ONLY flag is set, is taken from the staging register in
+  its cycle and never offered to the FIFO, with a ``refused_o`` pulse; an offer that already
+  holds its grant (the FIFO stalled it) is not refused afterwards, so the FIFO input stays
+  stable. The arbiter keeps the SIDEBAND_ONLY flag per slot (set by a load with policy bit 1
+  from either source, cleared by a sideband load without it, kept by a zeroize, cleared by
+  reset), updated as the FIFO takes the load; every operation reaches the key store through
+  this FIFO in order, so the flags are the store's view. The key store itself keeps policy bit
+  1 as stored policy only (it grants nothing). The register is
   zeroed in the edge the FIFO takes its operation.
 * ``hce_cdc``: the key-load FIFO, ``hce_async_fifo`` of 4 entries a -> e (the smallest depth the
   cell allows) with ``CLEAR``: the write domain zeroes each entry once the synchronized read

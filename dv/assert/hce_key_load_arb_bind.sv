@@ -17,6 +17,7 @@ bind hce_key_load_arb hce_key_load_arb_chk #(
     .csr_valid_i   (csr_valid_i),
     .csr_ready_i   (csr_ready_o),
     .csr_i         (csr_i),
+    .refused_i     (refused_o),
     .fifo_valid_i  (fifo_valid_o),
     .fifo_ready_i  (fifo_ready_i),
     .fifo_i        (fifo_o)

@@ -5,7 +5,9 @@
 //            missing slot never enters it; the register is zero while empty; the FIFO is offered
 //            an operation exactly when the register or the CSR source has one; a stalled FIFO
 //            offer keeps valid and payload; one source per transfer; a taken operation is the
-//            FIFO's word with the sideband policy bit telling its source.
+//            FIFO's word with the sideband policy bit telling its source, unless it was refused
+//            (KEY_CSR_LOCK or a CSR load into a SIDEBAND_ONLY slot), which is taken and never
+//            offered to the FIFO.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_key_load_arb_chk
@@ -24,6 +26,7 @@ module hce_key_load_arb_chk
     input logic          csr_valid_i,     // staging register offer
     input logic          csr_ready_i,     // staging register taken
     input hce_key_load_t csr_i,           // staging register operation
+    input logic          refused_i,       // staging register operation refused
     input logic          fifo_valid_i,    // FIFO offer
     input logic          fifo_ready_i,    // FIFO taken
     input hce_key_load_t fifo_i           // FIFO word
@@ -65,11 +68,11 @@ module hce_key_load_arb_chk
 
   a_work_conserving :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_valid_i == (sb_reg_valid_i || csr_valid_i))
+      fifo_valid_i == (sb_reg_valid_i || (csr_valid_i && !refused_i)))
   else $error("hce_key_load_arb_chk: FIFO offer does not match the sources' offers");
 
   a_one_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sb_out_i && csr_ready_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sb_out_i && csr_ready_i && !refused_i))
   else $error("hce_key_load_arb_chk: both sources taken in one cycle");
 
   // The FIFO word is the source's operation with the sideband bit of its policy replaced.
@@ -90,7 +93,11 @@ module hce_key_load_arb_chk
 
   a_csr_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_ready_i |-> fifo_valid_i && fifo_ready_i && csr_word_ok)
+      csr_ready_i && !refused_i |-> fifo_valid_i && fifo_ready_i && csr_word_ok)
   else $error("hce_key_load_arb_chk: CSR operation not the FIFO's word");
+
+  a_refused_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refused_i |-> csr_valid_i && csr_ready_i)
+  else $error("hce_key_load_arb_chk: a refusal without a CSR operation taken");
 
 endmodule

@@ -8,7 +8,10 @@
 //            register or the CSR source has one (work conserving); a stalled FIFO offer keeps
 //            valid and payload; one source per transfer; the payload is the granted source's
 //            with the sideband policy bit telling the source; a source that holds its offer
-//            waits for at most one transfer of the other source.
+//            waits for at most one transfer of the other source; with the lock input free, a
+//            refused CSR operation is taken without a transfer, every CSR operation offered
+//            while locked and not yet holding a grant is refused, and no CSR load reaches the
+//            FIFO for a slot whose SIDEBAND_ONLY flag is set.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_key_load_arb_formal
@@ -22,12 +25,14 @@ module hce_key_load_arb_formal
     input hce_key_load_t sb_i,
     input logic          csr_valid_i,
     input hce_key_load_t csr_i,
+    input logic          csr_lock_i,
     input logic          fifo_ready_i
 );
 
   logic          sb_ready;
   logic          csr_ready;
   logic          fifo_valid;
+  logic          refused;
   hce_key_load_t fifo;
   logic          init_q = 1'b1;
 
@@ -42,6 +47,8 @@ module hce_key_load_arb_formal
       .csr_valid_i (csr_valid_i),
       .csr_ready_o (csr_ready),
       .csr_i       (csr_i),
+      .csr_lock_i  (csr_lock_i),
+      .refused_o   (refused),
       .fifo_valid_o(fifo_valid),
       .fifo_ready_i(fifo_ready_i),
       .fifo_o      (fifo)
@@ -112,7 +119,7 @@ module hce_key_load_arb_formal
     end else begin
       if (!u_dut.sb_reg_valid_q || sb_out) begin
         wait_sb_q <= '0;
-      end else if (csr_ready) begin
+      end else if (csr_ready && !refused) begin
         wait_sb_q <= wait_sb_q + 2'd1;
       end
       if (!csr_valid_i || csr_ready) begin
@@ -128,11 +135,22 @@ module hce_key_load_arb_formal
       assert (sb_ready == !u_dut.sb_reg_valid_q);
       assert (!u_dut.sb_reg_valid_q || (u_dut.sb_reg_q.slot < KEY_ID_W'(NUM_KEYS)));
       assert (u_dut.sb_reg_valid_q || (u_dut.sb_reg_q == '0));
-      assert (fifo_valid == (u_dut.sb_reg_valid_q || csr_valid_i));
-      assert (!(sb_out && csr_ready));
+      assert (fifo_valid == (u_dut.sb_reg_valid_q || (csr_valid_i && !refused)));
+      assert (!(sb_out && csr_ready && !refused));
       assert (!sb_out || (fifo_valid && fifo_ready_i && (fifo == sb_tagged)));
-      assert (!csr_ready || (fifo_valid && fifo_ready_i && (fifo == csr_tagged)));
+      assert (!csr_ready || refused || (fifo_valid && fifo_ready_i && (fifo == csr_tagged)));
       assert (!fifo_valid || (fifo == sb_tagged) || (fifo == csr_tagged));
+      assert (!refused || (csr_valid_i && csr_ready));
+      assert (!(csr_valid_i && csr_lock_i && !u_dut.hold_gnt_q[1]) || refused);
+      assert (!(csr_ready && !refused && !csr_i.zeroize && u_dut.sbo_q[csr_i.slot[$clog2(
+          NUM_KEYS
+      )-1:0]]));
+      // A held CSR offer was not refused when first offered, and only its own transfer can
+      // change the flags while it holds the grant.
+      assert (!(u_dut.hold_gnt_q[1] && csr_valid_i && !csr_i.zeroize &&
+                u_dut.sbo_q[csr_i.slot[$clog2(
+          NUM_KEYS
+      )-1:0]]));
       assert (wait_sb_q <= 2'd1);
       assert (wait_csr_q <= 2'd1);
       // Inductive strengthening: a held grant is one-hot and belongs to the source that was

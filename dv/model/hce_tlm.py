@@ -467,7 +467,7 @@ DET_PAR_MID_BIT = 14         # STATE_PARITY from the midstate check, not the sta
 REG_FEATURE = 0x018          # FEATURE: one bit per function of the build
 REG_ERR_CAUSE = 0x04C        # sticky causes of the error interrupt (RW1C)
 REG_ERR_CAUSE_EN = 0x050     # causes that set INTR_RAW[16]
-ERR_CAUSE_EN_RESET = 0x7
+ERR_CAUSE_EN_RESET = 0xFF    # every cause bit (ERR_CAUSE_W = 8)
 QREG_IRQ_COAL = 0x30
 QREG_CPL_CNT = 0x34
 QREG_ERR_CNT = 0x38

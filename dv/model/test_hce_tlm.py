@@ -440,7 +440,7 @@ def test_config_words_and_reset_values():
     assert regs["Q0.CTRL"][2] == 0x100 and regs["Q3.STATUS"][2] == 0x2
     assert regs["KEY_DATA[15]"][0] == 0x53C and regs["CORR_CNT[5]"][0] == 0x434
     assert len([n for n in regs if n.startswith("Q")]) == 8 * 15
-    assert regs["ERR_CAUSE_EN"] == (0x050, 0xFFFFFFFF, 0x7) and regs["FEATURE"][1:] == (7, 7)
+    assert regs["ERR_CAUSE_EN"] == (0x050, 0xFFFFFFFF, 0xFF) and regs["FEATURE"][1:] == (7, 7)
     assert regs["Q7.ERR_CNT"] == (0x100 + 7 * 0x40 + 0x38, 0xFFFFFFFF, 0)
     small = {n for n, *_ in t.CONFIGS["secure_boot"].reset_values()}
     assert "Q1.CTRL" in small and "Q2.CTRL" not in small

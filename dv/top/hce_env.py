@@ -84,6 +84,9 @@ class HceEnv(uvm_env):
         dut.key_len_i.value = 0
         dut.key_policy_i.value = 0
         dut.key_zeroize_i.value = 0
+        # Life-cycle injection enable: high by default, so the injection tests run as in a
+        # development life cycle (the lock tests drive it low themselves).
+        dut.inj_en_i.value = 1
 
     async def reset(self, domains=("a", "e"), cycles=20, on_assert=None, mem_port=True):
         """Assert the chosen resets (asynchronously, off the clock edge), hold, release.

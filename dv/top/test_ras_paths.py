@@ -65,7 +65,7 @@ class test_ras_paths(HceBaseTest):
         feat = await csr.read(REG_FEATURE)
         want = 0x7 | 1 << 14 | 1 << 15
         self.check(feat & want == want, f"FEATURE 0x{feat:08x} lacks 0x{want:08x}")
-        self.check(await csr.read(REG_ERR_CAUSE_EN) == 0x7, "ERR_CAUSE_EN reset value")
+        self.check(await csr.read(REG_ERR_CAUSE_EN) == 0xFF, "ERR_CAUSE_EN reset value")
         self.check(await csr.read(REG_ERR_CAUSE) == 0, "ERR_CAUSE not clear after reset")
         for reg in (REG_CTX_VALID_LO, REG_CTX_VALID_HI):
             value, resp = await self.raw(reg)

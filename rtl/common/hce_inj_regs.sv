@@ -6,7 +6,12 @@
 //            [0] enable, [31:16] interval (reset 0x0100). Byte strobes apply. The arm clears
 //            when arm_clr_i reports that the selected target applied the flip; a write of
 //            REG_INJECT in the same cycle wins. The core field is bits 9:8 of inject_rd_o.
-// Latency  : a write is visible on the outputs in the next cycle.
+//            While allow_i is low (life-cycle enable low or INJ_LOCK set) REG_INJECT and
+//            REG_INJECT_BITS read zero, writes of them are ignored and reported on refused_o,
+//            arm_o is low and their fields return to the reset values (an armed injection is
+//            dropped); REG_SCRUB_CTRL is not affected.
+// Latency  : a write is visible on the outputs in the next cycle; allow_i low drops arm_o and
+//            the read values in the same cycle, the fields at the next edge.
 // Handshake: wr_*_i are one-cycle write strobes with wdata_i / wmask_i; outputs are levels.
 module hce_inj_regs
   import hce_pkg::*;
@@ -22,6 +27,8 @@ module hce_inj_regs
     input  logic            [        31:0] wdata_i,      // write data
     input  logic            [        31:0] wmask_i,      // byte strobes as a bit mask
     input  logic                           arm_clr_i,    // selected target applied the flip
+    input  logic                           allow_i,      // injection allowed (else locked)
+    output logic                           refused_o,    // an injection write was ignored
     output logic            [        31:0] inject_rd_o,  // REG_INJECT read value
     output logic            [        31:0] bits_rd_o,    // REG_INJECT_BITS read value
     output logic            [        31:0] scrub_rd_o,   // REG_SCRUB_CTRL read value
@@ -54,8 +61,9 @@ module hce_inj_regs
   logic                 scrub_en_new;
   logic [         15:0] scrub_interval_new;
 
-  assign inject_rd_o = {22'b0, 2'(core_q), 2'b0, arm_q, dbl_q, 4'(ram_q)};
-  assign bits_rd_o = {16'b0, bit_b_q, bit_a_q};
+  assign inject_rd_o = allow_i ? {22'b0, 2'(core_q), 2'b0, arm_q, dbl_q, 4'(ram_q)} : '0;
+  assign bits_rd_o = allow_i ? {16'b0, bit_b_q, bit_a_q} : '0;
+  assign refused_o = !allow_i && (wr_inject_i || wr_bits_i);
   assign scrub_rd_o = {scrub_interval_q, 15'b0, scrub_en_q};
 
   // Each field takes the written bits under the byte strobes and keeps the others.
@@ -65,7 +73,7 @@ module hce_inj_regs
   assign arm_new = wmask_i[5] ? wdata_i[5] : arm_q;
   assign core_new = (core_q & ~wmask_i[8+:CORE_ID_W]) | (wdata_i[8+:CORE_ID_W] &
       wmask_i[8+:CORE_ID_W]);
-  assign bits_new = (bits_rd_o[15:0] & ~wmask_i[15:0]) | (wdata_i[15:0] & wmask_i[15:0]);
+  assign bits_new = ({bit_b_q, bit_a_q} & ~wmask_i[15:0]) | (wdata_i[15:0] & wmask_i[15:0]);
   assign scrub_en_new = wmask_i[0] ? wdata_i[0] : scrub_en_q;
   assign scrub_interval_new = (scrub_interval_q & ~wmask_i[31:16]) |
       (wdata_i[31:16] & wmask_i[31:16]);
@@ -91,15 +99,25 @@ module hce_inj_regs
       scrub_en_q       <= 1'b0;
       scrub_interval_q <= 16'h0100;
     end else begin
-      arm_q <= arm_d;
-      if (wr_inject_i) begin
-        ram_q  <= ram_new;
-        dbl_q  <= dbl_new;
-        core_q <= core_new;
-      end
-      if (wr_bits_i) begin
-        bit_a_q <= bits_new[7:0];
-        bit_b_q <= bits_new[15:8];
+      if (!allow_i) begin
+        // Locked: the injection fields return to their reset values, writes are ignored.
+        ram_q   <= '0;
+        dbl_q   <= 1'b0;
+        arm_q   <= 1'b0;
+        core_q  <= '0;
+        bit_a_q <= '0;
+        bit_b_q <= '0;
+      end else begin
+        arm_q <= arm_d;
+        if (wr_inject_i) begin
+          ram_q  <= ram_new;
+          dbl_q  <= dbl_new;
+          core_q <= core_new;
+        end
+        if (wr_bits_i) begin
+          bit_a_q <= bits_new[7:0];
+          bit_b_q <= bits_new[15:8];
+        end
       end
       if (wr_scrub_i) begin
         scrub_en_q       <= scrub_en_new;
@@ -108,7 +126,7 @@ module hce_inj_regs
     end
   end
 
-  assign arm_o   = arm_q && (32'(ram_q) < NUM_IDS);
+  assign arm_o   = allow_i && arm_q && (32'(ram_q) < NUM_IDS);
   assign ram_o   = ram_q;
   assign dbl_o   = dbl_q;
   assign bit_a_o = bit_a_q;

@@ -7,7 +7,10 @@
 //            read as zero with OKAY; a key commit or zeroize of a slot at or above NUM_KEYS
 //            answers SLVERR. Forwarded: REG_KEY_STATUS..REG_CTX_VALID_HI and every
 //            offset >= ENG_REG_BASE; their response comes from the engine domain. INJECT,
-//            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too).
+//            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too;
+//            an INJECT or INJECT_BITS write made while this side's injection is locked crosses
+//            with no byte strobes, so neither copy takes it). REG_LOCK and REG_LOCK_CNT (hce_ras)
+//            hold INJ_LOCK, KEY_CSR_LOCK and the refusal counts.
 //            The AXI4-Lite front end is reset by port_rst_ni (aresetn only), the registers by
 //            rst_ni: an access open at an engine-domain reset completes (SLVERR); the front end
 //            sees that reset through rst_ack_i (the port guard's acknowledge, after whose edge
@@ -104,7 +107,12 @@ module hce_csr
     input  hce_ras_evt_t                      ras_evt_i,                          // event
     output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                              // injection
     input  logic            [NUM_RAM_IDS-1:0] inj_fired_i,                        // applied
-    output hce_scrub_ctrl_t                   scrub_o                             // scrubbers
+    output hce_scrub_ctrl_t                   scrub_o,                            // scrubbers
+    // Security locks
+    input  logic                              inj_en_i,                           // life cycle
+    output logic                              inj_lock_o,                         // INJ_LOCK
+    output logic                              key_csr_lock_o,                     // KEY_CSR_LOCK
+    input  logic                              key_refused_i                       // key op refused
 );
 
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
@@ -163,6 +171,7 @@ module hce_csr
   logic                   ras_wr_valid;
   logic [ERR_CAUSE_W-1:0] err_cause;
   logic                   inj_eng;
+  logic                   inj_allow;
 
   hce_csr_axil u_axil (
       .clk_i           (clk_i),
@@ -196,6 +205,7 @@ module hce_csr
       .reg_rd_data_i   (reg_rd_data),
       .reg_rd_err_i    (reg_rd_err),
       .inj_eng_i       (inj_eng),
+      .inj_allow_i     (inj_allow),
       .csr_req_valid_o (csr_req_valid_o),
       .csr_req_ready_i (csr_req_ready_i),
       .csr_req_o       (csr_req_o),
@@ -252,6 +262,7 @@ module hce_csr
       .key_load_valid_o(key_load_valid_o),
       .key_load_ready_i(key_load_ready_i),
       .key_load_o      (key_load_o),
+      .key_csr_lock_i  (key_csr_lock_o),
       .irq_cq_o        (irq_cq_o),
       .irq_err_o       (irq_err_o)
   );
@@ -287,7 +298,12 @@ module hce_csr
       .inj_o                (inj_o),
       .inj_eng_o            (inj_eng),
       .inj_fired_i          (inj_fired_i),
-      .scrub_o              (scrub_o)
+      .scrub_o              (scrub_o),
+      .inj_en_i             (inj_en_i),
+      .inj_allow_o          (inj_allow),
+      .inj_lock_o           (inj_lock_o),
+      .key_csr_lock_o       (key_csr_lock_o),
+      .key_refused_i        (key_refused_i)
   );
 
   assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit) || (regs_wr_hit && regs_wr_ro) ||

@@ -7,7 +7,8 @@
 //            time, shared by the two paths with alternating priority; the path waits for csr_rsp
 //            and answers SLVERR when the response has error set. Writes of the registers held on
 //            both sides (INJECT, INJECT_BITS, SCRUB_CTRL) are forwarded and applied locally in
-//            the cycle their OKAY response is taken; reads of INJECT are forwarded while
+//            the cycle their OKAY response is taken (an INJECT or INJECT_BITS write while
+//            !inj_allow_i crosses with no byte strobes); reads of INJECT are forwarded while
 //            inj_eng_i. The front end is reset by rst_ni (aresetn only). An engine-only reset
 //            is seen through synchronous signals only: the cut window opens with rst_ack_i (the
 //            port guard's acknowledge flop, after whose edge the register reset int_rst_ni
@@ -55,6 +56,7 @@ module hce_csr_axil
     input  logic         [          31:0] reg_rd_data_i,     // read data
     input  logic                          reg_rd_err_i,      // read answers SLVERR
     input  logic                          inj_eng_i,         // INJECT target is engine-held
+    input  logic                          inj_allow_i,       // injection registers unlocked
     // CSR crossing to the engine domain
     output logic                          csr_req_valid_o,   // request valid
     input  logic                          csr_req_ready_i,   // request ready
@@ -123,6 +125,14 @@ module hce_csr_axil
   function automatic logic is_fwd(addr_t addr);
     return ((addr >= addr_t'(REG_KEY_STATUS)) && (addr <= addr_t'(REG_CTX_VALID_HI + 3))) ||
            (addr >= addr_t'(ENG_REG_BASE));
+  endfunction
+
+  // Injection registers (dual): locked writes cross with no byte strobes.
+  function automatic logic is_inj(addr_t addr);
+    logic [CSR_ADDR_W-3:0] w;
+    w = addr[CSR_ADDR_W-1:2];
+    return (w == (CSR_ADDR_W - 2)'(REG_INJECT >> 2)) ||
+           (w == (CSR_ADDR_W - 2)'(REG_INJECT_BITS >> 2));
   endfunction
 
   // Registers held on both sides: the engine copy and the CSR block's copy.
@@ -304,10 +314,10 @@ module hce_csr_axil
 
   always_ff @(posedge clk_i) begin
     if (fwd_start) begin
-      csr_req_q.addr  <= fwd_pick_wr ? aw_addr : ar_addr;
+      csr_req_q.addr <= fwd_pick_wr ? aw_addr : ar_addr;
       csr_req_q.write <= fwd_pick_wr;
       csr_req_q.wdata <= fwd_pick_wr ? w_payload[31:0] : '0;
-      csr_req_q.wstrb <= fwd_pick_wr ? w_payload[35:32] : '0;
+      csr_req_q.wstrb <= (fwd_pick_wr && (inj_allow_i || !is_inj(aw_addr))) ? w_payload[35:32] : '0;
     end
   end
 

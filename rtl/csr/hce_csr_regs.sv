@@ -8,6 +8,8 @@
 //            KEY_DATA words collect the key (write-only); KEY_CTRL with commit, or KEY_ZEROIZE
 //            with go, stages one operation in the staging register and offers it on key_load_o
 //            (a zeroize carries no key bits); the key words are cleared when a load transfers.
+//            While key_csr_lock_i KEY_DATA writes are ignored (the key-load arbiter refuses the
+//            operations).
 //            A commit or go naming a slot at or above NUM_KEYS stages nothing and answers
 //            SLVERR (wr_err_o). A key write while an operation is offered is held back
 //            (wr_stall_o). Interrupts: INTR_RAW bit q is set by
@@ -72,6 +74,7 @@ module hce_csr_regs
     output logic                            key_load_valid_o,              // key offered
     input  logic                            key_load_ready_i,              // key taken
     output hce_key_load_t                   key_load_o,                    // key
+    input  logic                            key_csr_lock_i,                // KEY_CSR_LOCK
     // Interrupts
     output logic          [ NUM_QUEUES-1:0] irq_cq_o,                      // per CQ
     output logic                            irq_err_o                      // error
@@ -439,7 +442,7 @@ module hce_csr_regs
         if (!key_zeroize_q) begin
           key_data_q <= '0;
         end
-      end else if (wr_apply && wr_key_data) begin
+      end else if (wr_apply && wr_key_data && !key_csr_lock_i) begin
         key_data_q[wr_dec.offset[5:2]] <= merge(key_data_q[wr_dec.offset[5:2]], wr_data_i, wr_mask);
       end
       if (key_commit || key_zero_go) begin

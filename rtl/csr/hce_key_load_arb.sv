@@ -7,9 +7,17 @@
 //            register (the CSR block refuses such a slot before it stages it). A stalled offer
 //            keeps its grant, so the FIFO input is stable until taken. The input register is
 //            zeroed in the edge that hands its operation to the FIFO: no key byte stays in it.
+//            Refusals: a CSR operation offered while csr_lock_i (KEY_CSR_LOCK) is high, and a
+//            CSR load into a slot whose SIDEBAND_ONLY flag is set, is taken and dropped (never
+//            reaches the FIFO) with a refused_o pulse. The per-slot SIDEBAND_ONLY flags are set
+//            by a load with policy bit 1 (either source) and cleared by a sideband load without
+//            it, in the edge the FIFO takes the load; a zeroize keeps them; reset clears them.
+//            Every operation reaches the key store through this FIFO in this order, so the flags
+//            are the key store's view of the slots.
 // Latency  : a sideband operation taken in cycle t is offered to the FIFO in t + 1; sb_ready_o
 //            is high again in the cycle after the FIFO took it (one operation per two cycles);
-//            combinational from the CSR source to the FIFO input; a drop is taken in its cycle.
+//            combinational from the CSR source to the FIFO input; a drop or a refusal is taken
+//            in its cycle.
 // Handshake: valid/ready on every port. sb_ready_o is a flop (the input register is empty), so
 //            no combinational path runs from sb_valid_i or sb_i to it; csr_ready_o is the
 //            CSR grant with the FIFO's ready.
@@ -28,6 +36,9 @@ module hce_key_load_arb
     input  logic          csr_valid_i,   // operation offered
     output logic          csr_ready_o,   // taken
     input  hce_key_load_t csr_i,         // operation
+    // Locks
+    input  logic          csr_lock_i,    // KEY_CSR_LOCK: every CSR operation is refused
+    output logic          refused_o,     // a CSR operation was refused (pulse)
     // Key-load FIFO
     output logic          fifo_valid_o,  // operation offered
     input  logic          fifo_ready_i,  // taken
@@ -39,21 +50,25 @@ module hce_key_load_arb
   end
 
   localparam int unsigned SrcSb = 0;
+  localparam int unsigned SlotW = $clog2(NUM_KEYS);
   localparam int unsigned SrcCsr = 1;
 
-  logic                sb_reg_valid_q;
-  hce_key_load_t       sb_reg_q;
-  logic                sb_take;
-  logic                sb_drop;
-  logic                sb_load;
-  logic          [1:0] req;
-  logic          [1:0] rr_req;
-  logic          [1:0] gnt;
-  logic                gnt_idx;
-  logic          [1:0] hold_gnt_q;
-  logic                xfer;
-  logic                sb_out;
-  hce_key_load_t       sel;
+  logic                         sb_reg_valid_q;
+  hce_key_load_t                sb_reg_q;
+  logic                         sb_take;
+  logic                         sb_drop;
+  logic                         sb_load;
+  logic          [         1:0] req;
+  logic          [         1:0] rr_req;
+  logic          [         1:0] gnt;
+  logic                         gnt_idx;
+  logic          [         1:0] hold_gnt_q;
+  logic                         xfer;
+  logic                         sb_out;
+  hce_key_load_t                sel;
+  logic          [NUM_KEYS-1:0] sbo_q;  // SIDEBAND_ONLY per slot
+  logic                         csr_refuse;
+  logic                         csr_req;
 
   // ---------------------------------------------------------------------------------------------
   // Sideband input register
@@ -79,7 +94,16 @@ module hce_key_load_arb
   // ---------------------------------------------------------------------------------------------
   // Arbiter
   // ---------------------------------------------------------------------------------------------
-  assign req    = {csr_valid_i, sb_reg_valid_q};
+  // A refused CSR operation never requests: it is taken at once. The CSR block stages only
+  // slots below NUM_KEYS, so csr_i.slot indexes sbo_q.
+  // An offer that already holds its grant (the FIFO stalled it) is not refused afterwards, so
+  // the FIFO input stays stable until taken.
+  assign csr_refuse = csr_valid_i && !hold_gnt_q[SrcCsr] &&
+      (csr_lock_i || (!csr_i.zeroize && sbo_q[csr_i.slot[SlotW-1:0]]));
+  assign csr_req = csr_valid_i && !csr_refuse;
+  assign refused_o = csr_refuse;
+
+  assign req = {csr_req, sb_reg_valid_q};
 
   // While an offer is stalled only its source requests, so the grant and the FIFO input hold.
   assign rr_req = (|hold_gnt_q) ? (req & hold_gnt_q) : req;
@@ -112,6 +136,19 @@ module hce_key_load_arb
 
   assign fifo_valid_o = |gnt;
   assign fifo_o       = sel;
-  assign csr_ready_o  = gnt[SrcCsr] && fifo_ready_i;
+  assign csr_ready_o  = (gnt[SrcCsr] && fifo_ready_i) || csr_refuse;
+
+  // SIDEBAND_ONLY flags, updated as the FIFO takes a load.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sbo_q <= '0;
+    end else if (xfer && !sel.zeroize) begin
+      if (sel.policy[1]) begin  // hce_key_policy_t.sideband_only
+        sbo_q[sel.slot[SlotW-1:0]] <= 1'b1;
+      end else if (!gnt_idx) begin
+        sbo_q[sel.slot[SlotW-1:0]] <= 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -65,6 +65,8 @@ module hce_eng_regs
     input  logic                                             key_inj_fired_i,
     output hce_ecc_inj_t    [      NUM_CORES-1:0]            stack_inj_o,
     input  logic            [      NUM_CORES-1:0]            stack_inj_fired_i,
+    // Injection allowed: life-cycle enable and not INJ_LOCK (synchronized in hce_cdc)
+    input  logic                                             inj_allow_i,
     // Scrub control of the engine's RAMs (engine copy of REG_SCRUB_CTRL)
     output hce_scrub_ctrl_t                                  scrub_o,
     // Context store: invalidation and slot valid bits
@@ -268,6 +270,8 @@ module hce_eng_regs
   logic [         31:0] inject_bits_rd;
   logic [         31:0] scrub_rd;
   logic                 inj_target_fired;
+  logic                 inj_refused;  // counted by the CSR block's copy, not here
+  logic                 unused_inj_refused;
   logic [MAX_CORES-1:0] par_fired_all;
   logic [MAX_CORES-1:0] stack_fired_all;
   logic [MAX_CORES-1:0] mid_fired_all;
@@ -306,6 +310,8 @@ module hce_eng_regs
       .wdata_i    (req_i.wdata),
       .wmask_i    (wr_mask),
       .arm_clr_i  (inj_target_fired),
+      .allow_i    (inj_allow_i),
+      .refused_o  (inj_refused),
       .inject_rd_o(inject_rd),
       .bits_rd_o  (inject_bits_rd),
       .scrub_rd_o (scrub_rd),
@@ -316,6 +322,8 @@ module hce_eng_regs
       .bit_b_o    (inj_bit_b_q),
       .scrub_o    (scrub_o)
   );
+
+  assign unused_inj_refused = inj_refused;
 
   always_comb begin
     hce_ecc_inj_t inj;

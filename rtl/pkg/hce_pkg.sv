@@ -463,10 +463,10 @@ package hce_pkg;
     logic [1:0] rsvd;
     logic       kmac256;
     logic       kmac128;
-    logic       hmac_sha512;  // HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
-    logic       hmac_sha256;  // HMAC with SHA-224, SHA-256
-    logic       rsvd_lo;
-    logic       sideband;     // informational: slot was loaded over the sideband port
+    logic       hmac_sha512;    // HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
+    logic       hmac_sha256;    // HMAC with SHA-224, SHA-256
+    logic       sideband_only;  // no CSR load replaces the slot's key (kept by a zeroize)
+    logic       sideband;       // informational: slot was loaded over the sideband port
   } hce_key_policy_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -635,6 +635,10 @@ package hce_pkg;
   localparam int unsigned REG_INJECT = 'h460;  // RW [3:0] ram [4] dbl [5] arm [9:8] core
   localparam int unsigned REG_INJECT_BITS = 'h464;  // RW [7:0] bit a, [15:8] bit b
   localparam int unsigned REG_SCRUB_CTRL = 'h468;  // RW [0] enable, [31:16] interval
+  localparam int unsigned REG_LOCK = 'h470;  // W1S [0] INJ_LOCK [1] KEY_CSR_LOCK; RO [8] INJ_EN
+                                             //     [9] injection allowed
+  localparam int unsigned REG_LOCK_CNT = 'h474;  // RO [15:0] injection writes refused, [31:16]
+                                                 //    key operations refused; write clears
 
   localparam int unsigned REG_KEY_DATA_BASE = 'h500;  // WO 16 words of key; read as zero
   localparam int unsigned REG_KEY_CTRL = 'h540;  // WO [7:0] slot [14:8] len [23:16] policy
@@ -655,7 +659,9 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_JOB = 0;  // error-log record of a non-OK completion logged
   localparam int unsigned ERR_CAUSE_RAM = 1;  // no-job record of an uncorrectable RAM word logged
   localparam int unsigned ERR_CAUSE_OVF = 2;  // a record was dropped: the error log was full
-  localparam int unsigned ERR_CAUSE_W = 3;
+  localparam int unsigned ERR_CAUSE_INJ_REFUSED = 5;  // an injection register write was refused
+  localparam int unsigned ERR_CAUSE_KEY_REFUSED = 6;  // a CSR key load or zeroize was refused
+  localparam int unsigned ERR_CAUSE_W = 8;  // bits 3, 4 and 7 are set by no event of this build
 
   // Error log: depth, and the SQ index of a record that no job completion reports (an
   // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.
@@ -681,13 +687,14 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  localparam int unsigned FEAT_LOCKS = 22;  // inj_en_i, INJ_LOCK, KEY_CSR_LOCK, SIDEBAND_ONLY
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |
       (32'd1 << FEAT_KEY_STORE) | (32'd1 << FEAT_PAIRING) |
       (32'd1 << FEAT_PAR_RETRY) | (32'd1 << FEAT_SCRUB_BUS) | (32'd1 << FEAT_SCRUB_ENG) |
       (32'd1 << FEAT_INJ_ENG) | (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT) |
-      (32'd1 << FEAT_SAMPLE);
+      (32'd1 << FEAT_SAMPLE) | (32'd1 << FEAT_LOCKS);
 
   // Per-queue configuration from the CSR block to the queue manager and completion writer.
   typedef struct packed {

@@ -12,7 +12,11 @@
 //            uncorrectable [31:16] events, saturating, cleared by any write. Injection: INJECT
 //            selects the RAM id, dbl, arm and core, INJECT_BITS the code bits; inj_o drives arm
 //            only to the selected RAM id, which clears it with inj_fired_i; inj_eng_o flags an
-//            engine-side target. SCRUB_CTRL drives scrub_o.
+//            engine-side target. SCRUB_CTRL drives scrub_o. Locks (hce_ras_lock): REG_LOCK and
+//            REG_LOCK_CNT; while the synchronized inj_en_i is low or INJ_LOCK is set the
+//            injection registers read zero, ignore writes (counted, ERR_CAUSE_INJ_REFUSED) and
+//            drop an armed injection; key_refused_i (the key-load arbiter's refusals) is counted
+//            with ERR_CAUSE_KEY_REFUSED.
 // Latency  : register reads combinational from flops (the CSR front end registers them);
 //            writes take effect at the next edge; events are registered once before counting
 //            and logging; err_cause_o one cycle after the record reaches the log.
@@ -51,7 +55,13 @@ module hce_ras
     output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                  // per RAM id
     output logic                              inj_eng_o,              // target held by the engine
     input  logic            [NUM_RAM_IDS-1:0] inj_fired_i,            // injection applied
-    output hce_scrub_ctrl_t                   scrub_o                 // bus-domain scrubbers
+    output hce_scrub_ctrl_t                   scrub_o,                // bus-domain scrubbers
+    // Security locks
+    input  logic                              inj_en_i,               // life-cycle enable
+    output logic                              inj_allow_o,            // injection allowed
+    output logic                              inj_lock_o,             // INJ_LOCK level
+    output logic                              key_csr_lock_o,         // KEY_CSR_LOCK level
+    input  logic                              key_refused_i           // CSR key op refused
 );
 
   localparam int unsigned LOG_DEPTH = ERRLOG_DEPTH;
@@ -118,6 +128,11 @@ module hce_ras
   logic                                        wr_inject;
   logic                                        wr_inject_bits;
   logic                                        wr_scrub;
+  logic                                        wr_lock;
+  logic                                        wr_lock_cnt;
+  logic         [             31:0]            lock_rd;
+  logic         [             31:0]            lock_cnt_rd;
+  logic                                        inj_refused;
   logic         [             31:0]            wr_mask;
   logic         [             31:0]            inject_rd;
   logic         [             31:0]            inject_bits_rd;
@@ -146,8 +161,10 @@ module hce_ras
     wr_inject = (a == addr_t'(REG_INJECT));
     wr_inject_bits = (a == addr_t'(REG_INJECT_BITS));
     wr_scrub = (a == addr_t'(REG_SCRUB_CTRL));
+    wr_lock = (a == addr_t'(REG_LOCK));
+    wr_lock_cnt = (a == addr_t'(REG_LOCK_CNT));
     wr_hit_o       = wr_log_status || wr_log_data || wr_log_pop || wr_cnt || wr_inject ||
-                     wr_inject_bits || wr_scrub;
+                     wr_inject_bits || wr_scrub || wr_lock || wr_lock_cnt;
     wr_ro_o = wr_log_status || wr_log_data;
   end
 
@@ -279,6 +296,8 @@ module hce_ras
       err_cause_q[ERR_CAUSE_JOB] <= log_cw_push;
       err_cause_q[ERR_CAUSE_RAM] <= rep_push;
       err_cause_q[ERR_CAUSE_OVF] <= (log_drop_inc != '0);
+      err_cause_q[ERR_CAUSE_INJ_REFUSED] <= inj_refused;
+      err_cause_q[ERR_CAUSE_KEY_REFUSED] <= key_refused_i;
     end
   end
 
@@ -393,6 +412,8 @@ module hce_ras
       .wdata_i    (wr_data_i),
       .wmask_i    (wr_mask),
       .arm_clr_i  (inj_fired_all[inj_ram_q]),
+      .allow_i    (inj_allow_o),
+      .refused_o  (inj_refused),
       .inject_rd_o(inject_rd),
       .bits_rd_o  (inject_bits_rd),
       .scrub_rd_o (scrub_rd),
@@ -413,8 +434,31 @@ module hce_ras
     end
   end
 
-  // RAM ids with a bus-domain receiver; every other target is held by the engine copy.
-  assign inj_eng_o = (inj_ram_q != RAM_ID_W'(RAM_RD_BUF)) && (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF));
+  // RAM ids with a bus-domain receiver; every other target is held by the engine copy. While
+  // locked REG_INJECT is read here (zero), never from the engine copy, which may take a few
+  // eclk cycles longer to see the lock.
+  assign inj_eng_o = inj_allow_o && (inj_ram_q != RAM_ID_W'(RAM_RD_BUF)) &&
+      (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF));
+
+  // ---------------------------------------------------------------------------------------------
+  // Security locks
+  // ---------------------------------------------------------------------------------------------
+  hce_ras_lock u_lock (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .inj_en_i      (inj_en_i),
+      .wr_lock_i     (wr_valid_i && wr_lock),
+      .wr_cnt_i      (wr_valid_i && wr_lock_cnt),
+      .wdata_i       (wr_data_i),
+      .wstrb_i       (wr_strb_i),
+      .lock_rd_o     (lock_rd),
+      .cnt_rd_o      (lock_cnt_rd),
+      .inj_refused_i (inj_refused),
+      .key_refused_i (key_refused_i),
+      .inj_allow_o   (inj_allow_o),
+      .inj_lock_o    (inj_lock_o),
+      .key_csr_lock_o(key_csr_lock_o)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Read mux
@@ -444,6 +488,10 @@ module hce_ras
       rd_data_o = inject_bits_rd;
     end else if (a == addr_t'(REG_SCRUB_CTRL)) begin
       rd_data_o = scrub_rd;
+    end else if (a == addr_t'(REG_LOCK)) begin
+      rd_data_o = lock_rd;
+    end else if (a == addr_t'(REG_LOCK_CNT)) begin
+      rd_data_o = lock_cnt_rd;
     end else begin
       rd_hit_o = 1'b0;
     end

@@ -1,1 +1,2 @@
+hce_ras_lock.sv
 hce_ras.sv

@@ -139,7 +139,10 @@ module hce_bus_top
     input  hce_ras_evt_t                                   ras_i,
     // Interrupts (active high)
     output logic          [NUM_QUEUES-1:0]                 irq_cq_o,
-    output logic                                           irq_err_o
+    output logic                                           irq_err_o,
+    // Injection and key-load locks: inj_en_i synchronized in hce_cdc, INJ_LOCK to hce_cdc
+    input  logic                                           inj_en_i,
+    output logic                                           inj_lock_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -194,6 +197,8 @@ module hce_bus_top
   logic            [      QID_W-1:0] cplw_qm_err_queue;
   logic                              qm_csr_inj_fired;
   logic                              rdma_csr_inj_fired;
+  logic                              csr_arb_key_lock;
+  logic                              arb_csr_key_refused;
 
   hce_csr #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
@@ -274,6 +279,10 @@ module hce_bus_top
       .ras_evt_i            (ras_i),
       .inj_o                (csr_inj),
       .inj_fired_i          (csr_inj_fired),
+      .inj_en_i             (inj_en_i),
+      .inj_lock_o           (inj_lock_o),
+      .key_csr_lock_o       (csr_arb_key_lock),
+      .key_refused_i        (arb_csr_key_refused),
       .scrub_o              (csr_scrub)
   );
 
@@ -506,6 +515,8 @@ module hce_bus_top
       .csr_valid_i (csr_key_load_valid),
       .csr_ready_o (arb_csr_key_ready),
       .csr_i       (csr_key_load),
+      .csr_lock_i  (csr_arb_key_lock),
+      .refused_o   (arb_csr_key_refused),
       .fifo_valid_o(key_load_valid_o),
       .fifo_ready_i(key_load_ready_i),
       .fifo_o      (key_load_o)

@@ -7,7 +7,9 @@
 //            output words (hce_async_fifo depth 8: one word per eclk cycle), CSR responses
 //            (hce_req_ack_sync), RAS events (hce_async_fifo depth 4). a->e levels: the write
 //            DMA's rewind-done toggles, one per job id, each bit through hce_sync_2ff (each
-//            bit is a flop of its own and means one thing). No other signal crosses.
+//            bit is a flop of its own and means one thing); the CSR block's INJ_LOCK flop.
+//            Asynchronous input: the life-cycle injection enable inj_en_i, synchronized into
+//            both domains (reset value 0: injection disabled). No other signal crosses.
 // Latency  : 3 to 4 cycles of the reading clock per FIFO word; a CSR request and its response
 //            take 3 to 4 cycles of the receiving clock per direction.
 // Handshake: valid/ready on every port. Both resets must be asserted together (hce_reset).
@@ -57,6 +59,11 @@ module hce_cdc
     // Rewind-done toggles: write DMA (aclk) -> output arbiter (eclk), one bit per job id
     input  logic          [MAX_WINDOW-1:0]                 a_rew_tgl_i,
     output logic          [MAX_WINDOW-1:0]                 e_rew_tgl_o,
+    // Injection locks: life-cycle enable (from a flop of the life-cycle controller) and INJ_LOCK
+    input  logic                                           inj_en_i,
+    output logic                                           a_inj_en_o,
+    input  logic                                           a_inj_lock_i,
+    output logic                                           e_inj_allow_o,
     // CSR requests: CSR block (aclk) -> engine registers (eclk)
     input  logic                                           a_csr_req_valid_i,
     output logic                                           a_csr_req_ready_o,
@@ -252,6 +259,35 @@ module hce_cdc
       .d_i   (a_rew_tgl_i),
       .q_o   (e_rew_tgl_o)
   );
+
+  // Injection enable in each domain. The engine domain takes inj_en_i itself, not the aclk
+  // copy, so a falling enable drops the engine's armed injection within its own two cycles;
+  // INJ_LOCK is sticky until reset, so its level crosses as it is. Both reset to locked.
+  logic       a_inj_en_s;
+  logic [1:0] e_inj_s;  // [0] inj_en_i, [1] INJ_LOCK
+
+  hce_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_a_inj_en_sync (
+      .clk_i (aclk_i),
+      .rst_ni(arst_ni),
+      .d_i   (inj_en_i),
+      .q_o   (a_inj_en_s)
+  );
+
+  hce_sync_2ff #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b10)
+  ) u_e_inj_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   ({a_inj_lock_i, inj_en_i}),
+      .q_o   (e_inj_s)
+  );
+
+  assign a_inj_en_o    = a_inj_en_s;
+  assign e_inj_allow_o = e_inj_s[0] && !e_inj_s[1];
 
   logic [RspW-1:0] a_csr_rsp_bits;
 

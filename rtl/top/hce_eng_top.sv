@@ -56,7 +56,9 @@ module hce_eng_top
     // RAS events to the RAS event FIFO
     output logic                                           ras_valid_o,
     input  logic                                           ras_ready_i,
-    output hce_ras_evt_t                                   ras_o
+    output hce_ras_evt_t                                   ras_o,
+    // Injection allowed (life-cycle enable and not INJ_LOCK, synchronized in hce_cdc)
+    input  logic                                           inj_allow_i
 );
 
   localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1);
@@ -379,6 +381,7 @@ module hce_eng_top
       .key_inj_fired_i     (key_regs_inj_fired),
       .stack_inj_o         (regs_cl_stack_inj),
       .stack_inj_fired_i   (cl_regs_stack_inj_fired),
+      .inj_allow_i         (inj_allow_i),
       .scrub_o             (regs_ctx_scrub),
       .ctx_inval_valid_o   (regs_ctx_inval_valid),
       .ctx_inval_slot_o    (regs_ctx_inval_slot),

@@ -10,7 +10,7 @@
 //            sequencers leave through the write DMA and return through the read DMA.
 // Latency  : see the units; doorbell to completion record is set by memory latency and job.
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
-//            are levels from the CSR block.
+//            are levels from the CSR block; inj_en_i is a level (low: injection locked).
 module hce_top
   import hce_pkg::*;
   import hce_disp_pkg::*;
@@ -108,7 +108,9 @@ module hce_top
     input  logic                   key_zeroize_i,
     // Interrupts (aclk, active high)
     output logic [ NUM_QUEUES-1:0] irq_cq_o,
-    output logic                   irq_err_o
+    output logic                   irq_err_o,
+    // Life-cycle controller (asynchronous level from one of its flops; 1 = injection allowed)
+    input  logic                   inj_en_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -203,6 +205,9 @@ module hce_top
   logic                                           bus_cdc_key_valid;
   logic                                           cdc_bus_key_ready;
   hce_key_load_t                                  bus_cdc_key;
+  logic                                           cdc_bus_inj_en;  // inj_en_i, aclk
+  logic                                           bus_cdc_inj_lock;  // INJ_LOCK, aclk flop
+  logic                                           cdc_eng_inj_allow;  // injection allowed, eclk
 
   // Sideband port fields onto the key-load payload.
   always_comb begin
@@ -320,7 +325,9 @@ module hce_top
       .ras_ready_o     (csr_cdc_ras_ready),
       .ras_i           (cdc_csr_ras),
       .irq_cq_o        (irq_cq_o),
-      .irq_err_o       (irq_err_o)
+      .irq_err_o       (irq_err_o),
+      .inj_en_i        (cdc_bus_inj_en),
+      .inj_lock_o      (bus_cdc_inj_lock)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -388,6 +395,10 @@ module hce_top
       .a_out_o          (cdc_wdma_out),
       .a_rew_tgl_i      (wdma_cdc_rew_tgl),
       .e_rew_tgl_o      (cdc_eng_rew_tgl),
+      .inj_en_i         (inj_en_i),
+      .a_inj_en_o       (cdc_bus_inj_en),
+      .a_inj_lock_i     (bus_cdc_inj_lock),
+      .e_inj_allow_o    (cdc_eng_inj_allow),
       .a_csr_req_valid_i(csr_cdc_req_valid),
       .a_csr_req_ready_o(cdc_csr_req_ready),
       .a_csr_req_i      (csr_cdc_req),
@@ -454,7 +465,8 @@ module hce_top
       .key_i          (cdc_eng_key),
       .ras_valid_o    (eng_cdc_ras_valid),
       .ras_ready_i    (cdc_eng_ras_ready),
-      .ras_o          (eng_cdc_ras)
+      .ras_o          (eng_cdc_ras),
+      .inj_allow_i    (cdc_eng_inj_allow)
   );
 
 endmodule

@@ -37,7 +37,9 @@
 #define HCE_ERR_CAUSE_JOB   (1u << 0) /* record of a non-OK completion logged */
 #define HCE_ERR_CAUSE_RAM   (1u << 1) /* no-job record of an uncorrectable RAM word logged */
 #define HCE_ERR_CAUSE_OVF   (1u << 2) /* a record was dropped: the log was full */
-#define HCE_ERR_CAUSE_ALL   0x7u
+#define HCE_ERR_CAUSE_INJ_REFUSED (1u << 5) /* an injection register write was refused */
+#define HCE_ERR_CAUSE_KEY_REFUSED (1u << 6) /* a CSR key load or zeroize was refused */
+#define HCE_ERR_CAUSE_ALL   0xFFu /* every bit of the register (3, 4 and 7 reserved) */
 #define HCE_FEAT_SHA2       (1u << 0)
 #define HCE_FEAT_SHA3       (1u << 1) /* SHA-3 and SHAKE */
 #define HCE_FEAT_CSHAKE     (1u << 2)
@@ -56,6 +58,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_LOCKS      (1u << 22) /* injection and key-load locks */
 
 /* Per-queue block q at HCE_QREG(q, offset) */
 #define HCE_QREG_BASE       0x100u
@@ -108,6 +111,12 @@
 #define HCE_REG_INJECT        0x460u /* RW [3:0] RAM id [4] double [5] arm [9:8] core */
 #define HCE_REG_INJECT_BITS   0x464u /* RW [7:0] bit a, [15:8] bit b */
 #define HCE_REG_SCRUB_CTRL    0x468u /* RW [0] enable, [31:16] interval */
+#define HCE_REG_LOCK          0x470u /* W1S [0] INJ_LOCK [1] KEY_CSR_LOCK; RO [8] INJ_EN */
+#define HCE_REG_LOCK_CNT      0x474u /* [15:0] inj., [31:16] key refusals; write clears */
+#define HCE_LOCK_INJ          (1u << 0) /* INJ_LOCK: injection registers locked until reset */
+#define HCE_LOCK_KEY_CSR      (1u << 1) /* KEY_CSR_LOCK: CSR key loads refused until reset */
+#define HCE_LOCK_INJ_EN       (1u << 8) /* RO: life-cycle injection enable (synchronized) */
+#define HCE_LOCK_INJ_ALLOWED  (1u << 9) /* RO: INJ_EN and not INJ_LOCK */
 
 #define HCE_ERRLOG_COUNT(v)     ((v) & 0xFFu)
 #define HCE_ERRLOG_OVERFLOW     (1u << 8)

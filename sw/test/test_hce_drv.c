@@ -410,7 +410,7 @@ static void test_periphery(void) {
   fake.regs[HCE_REG_ERR_CAUSE / 4] = HCE_ERR_CAUSE_RAM | HCE_ERR_CAUSE_OVF;
   CHECK(hce_err_cause(&dev) == (HCE_ERR_CAUSE_RAM | HCE_ERR_CAUSE_OVF));
   hce_err_cause_clear(&dev, 0xFFFFFFFFu);
-  CHECK(fake.nwr == 1 && fake.off[0] == HCE_REG_ERR_CAUSE && fake.val[0] == 0x7u);
+  CHECK(fake.nwr == 1 && fake.off[0] == HCE_REG_ERR_CAUSE && fake.val[0] == 0xFFu);
   hce_err_cause_enable(&dev, HCE_ERR_CAUSE_OVF);
   CHECK(fake.off[1] == HCE_REG_ERR_CAUSE_EN && fake.val[1] == 0x4u);
   fake.regs[HCE_REG_FEATURE / 4] = HCE_FEAT_SHA2 | HCE_FEAT_IRQ_COAL;

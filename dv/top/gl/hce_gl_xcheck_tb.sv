@@ -106,7 +106,8 @@ module hce_gl_xcheck_tb #(
       .key_policy_i  (zero),
       .key_zeroize_i (1'b0),
       .irq_cq_o      (irq_cq_o),
-      .irq_err_o     (irq_err_o)
+      .irq_err_o     (irq_err_o),
+      .inj_en_i      (1'b1)
   );
 
   localparam int unsigned NumChecked = 12 + NUM_QUEUES;

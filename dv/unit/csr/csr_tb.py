@@ -73,8 +73,8 @@ def register_map():
     regs += [("FEATURE", 0x018, "RO", 0, feature_value()),
              ("CTRL", 0x020, "RW", 0x1, 0), ("STATUS", 0x024, "RO", 0, None),
              ("INTR_RAW", 0x040, "RW1C", INTR_BITS, 0), ("INTR_MASK", 0x044, "RW", INTR_BITS, 0),
-             ("INTR_STATUS", 0x048, "RO", 0, 0), ("ERR_CAUSE", 0x04C, "RW1C", 0x7, 0),
-             ("ERR_CAUSE_EN", 0x050, "RW", 0x7, 0x7)]
+             ("INTR_STATUS", 0x048, "RO", 0, 0), ("ERR_CAUSE", 0x04C, "RW1C", 0xFF, 0),
+             ("ERR_CAUSE_EN", 0x050, "RW", 0xFF, 0xFF)]
     for q in range(NQ):
         regs += [(f"Q{q}_SQ_BASE_LO", qreg(q, 0x00), "RW", 0xFFFF_FFC0, 0),
                  (f"Q{q}_SQ_BASE_HI", qreg(q, 0x04), "RW", 0xFFFF, 0),
@@ -98,6 +98,9 @@ def register_map():
         regs.append((f"CORR_CNT{r}", 0x420 + 4 * r, "WC", 0, 0))
     regs += [("INJECT", 0x460, "RW", 0x033F, 0), ("INJECT_BITS", 0x464, "RW", 0xFFFF, 0),
              ("SCRUB_CTRL", 0x468, "RW", 0xFFFF_0001, 0x0100_0000)]
+    # REG_LOCK: INJ_LOCK and KEY_CSR_LOCK clear, INJ_EN and allowed set (the bench drives
+    # inj_en_i high); its writes set sticky locks, so the access test leaves it out.
+    regs += [("LOCK", 0x470, "LOCK", 0, 0x300), ("LOCK_CNT", 0x474, "WC", 0, 0)]
     for w in range(16):
         regs.append((f"KEY_DATA{w}", 0x500 + 4 * w, "WO", 0, 0))
     regs.append(("KEY_CTRL", 0x540, "WO", 0, 0))
@@ -120,7 +123,8 @@ IDLE = {"s_axil_awprot": 0, "s_axil_arprot": 0, "sq_head_i": 0, "halted_i": 0,
         "key_load_ready_i": 0, "rdbuf_evt_i": 0, "descbuf_evt_i": 0, "ras_evt_valid_i": 0,
         "ras_evt_i": 0, "inj_fired_i": 0, "cpl_done_valid_i": 0, "cpl_done_queue_i": 0,
         "cpl_err_valid_i": 0, "cpl_err_queue_i": 0, "rdbuf_scrub_valid_i": 0,
-        "rdbuf_scrub_addr_i": 0, "descbuf_scrub_valid_i": 0, "descbuf_scrub_addr_i": 0}
+        "rdbuf_scrub_addr_i": 0, "descbuf_scrub_valid_i": 0, "descbuf_scrub_addr_i": 0,
+        "inj_en_i": 1, "key_refused_i": 0}
 
 
 class CsrTb:

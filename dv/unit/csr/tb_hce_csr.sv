@@ -91,7 +91,12 @@ module tb_hce_csr
     input  hce_ras_evt_t                                      ras_evt_i,
     output hce_ecc_inj_t    [NUM_RAM_IDS-1:0]                 inj_o,
     input  logic            [NUM_RAM_IDS-1:0]                 inj_fired_i,
-    output hce_scrub_ctrl_t                                   scrub_o
+    output hce_scrub_ctrl_t                                   scrub_o,
+    // Security locks
+    input  logic                                              inj_en_i,
+    output logic                                              inj_lock_o,
+    output logic                                              key_csr_lock_o,
+    input  logic                                              key_refused_i
 );
 
   // hce_csr's per-queue ports are arrays of queues; the harness ports are packed vectors.
@@ -184,7 +189,11 @@ module tb_hce_csr
       .ras_evt_i            (ras_evt_i),
       .inj_o                (inj_o),
       .inj_fired_i          (inj_fired_i),
-      .scrub_o              (scrub_o)
+      .scrub_o              (scrub_o),
+      .inj_en_i             (inj_en_i),
+      .inj_lock_o           (inj_lock_o),
+      .key_csr_lock_o       (key_csr_lock_o),
+      .key_refused_i        (key_refused_i)
   );
 
 endmodule

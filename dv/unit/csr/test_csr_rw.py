@@ -25,7 +25,8 @@ async def test_csr_rw(dut):
         for name, off, access, mask, reset in regs:
             value = rng.getrandbits(32)
             strb = rng.choice([0xF, 0xF, rng.randrange(1, 16)])
-            if name.startswith("KEY_") or name.endswith("_CMD") or name == "ERRLOG_POP":
+            if name.startswith("KEY_") or name.endswith("_CMD") or name in ("ERRLOG_POP",
+                                                                             "LOCK"):
                 continue  # side effects, covered by their own tests
             if name in ("CTRL",) or name.endswith("_CTRL") and name.startswith("Q"):
                 value &= ~0x1  # keep the engine and queues disabled
