@@ -353,14 +353,15 @@ module hce_wdma
   localparam int unsigned SPILL_BEATS = SPILL_BURST_WORDS * 8 / BEAT_BYTES;
   localparam int unsigned PARK_CNT_W = $clog2(SPILL_BEATS + 1);
   localparam int unsigned PARK_BEAT_W = $clog2(SPILL_BEATS);
+  localparam int unsigned PARK_IDX_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   logic [NUM_CORES-1:0] park_valid_q;  // the core's park holds a spill burst
   logic [PARK_CNT_W-1:0] park_cnt_q;  // beats moved into the filling park so far
-  logic [CORE_ID_W-1:0] park_fill_q;  // core of the park that fills (while park_filling)
+  logic [PARK_IDX_W-1:0] park_fill_q;  // core of the park that fills (while park_filling)
   logic park_filling_q;  // a park takes the beats at the W FIFO head
   hce_wdma_burst_t park_q[NUM_CORES];
   logic [AXI_DATA_W-1:0] park_data_q[NUM_CORES][SPILL_BEATS];
   logic [NUM_CORES-1:0] park_ready;  // parked, every beat in, and the core has room
-  logic [CORE_ID_W-1:0] park_sel;  // lowest core of park_ready
+  logic [PARK_IDX_W-1:0] park_sel;  // lowest core of park_ready
   logic park_start;  // the closed-burst head moves into its core's park
   logic park_load;  // a beat moves from the W FIFO into the filling park
   logic aw_from_park;  // the AW request is the parked burst of core park_sel
@@ -411,7 +412,7 @@ module hce_wdma
     park_sel = '0;
     for (int c = NUM_CORES - 1; c >= 0; c--) begin
       if (park_ready[c]) begin
-        park_sel = CORE_ID_W'(c);
+        park_sel = PARK_IDX_W'(c);
       end
     end
   end
@@ -458,13 +459,13 @@ module hce_wdma
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (park_start && bq_core_oh[c]) begin
           park_valid_q[c] <= 1'b1;
-        end else if (aw_issue && aw_from_park && (park_sel == CORE_ID_W'(c))) begin
+        end else if (aw_issue && aw_from_park && (park_sel == PARK_IDX_W'(c))) begin
           park_valid_q[c] <= 1'b0;
         end
       end
       if (park_start) begin
         park_cnt_q     <= '0;
-        park_fill_q    <= bq.core;
+        park_fill_q    <= PARK_IDX_W'(bq.core);
         park_filling_q <= 1'b1;
       end else if (park_load) begin
         park_cnt_q     <= park_cnt_q + 1'b1;
@@ -482,7 +483,7 @@ module hce_wdma
 
     for (genvar k = 0; k < SPILL_BEATS; k++) begin : gen_park_beat
       always_ff @(posedge clk_i) begin
-        if (park_load && (park_fill_q == CORE_ID_W'(c)) && (park_cnt_q == PARK_CNT_W'(k))) begin
+        if (park_load && (park_fill_q == PARK_IDX_W'(c)) && (park_cnt_q == PARK_CNT_W'(k))) begin
           park_data_q[c][k] <= wb_data;
         end
       end
@@ -559,7 +560,7 @@ module hce_wdma
   // core, and its beats come from that core's park.
   // ---------------------------------------------------------------------------------------------
   logic                   wlen_park;  // the head burst's beats are in a park
-  logic [  CORE_ID_W-1:0] wlen_core;  // ... of this core
+  logic [ PARK_IDX_W-1:0] wlen_core;  // ... of this core
   logic [BURST_LEN_W-1:0] wlen_head;
   logic [BURST_LEN_W-1:0] wlen_cur;
   logic [BURST_LEN_W-1:0] wbeat_q;
@@ -571,7 +572,7 @@ module hce_wdma
   // Spill bursts issue one per core ID and data bursts one per write slot, so at most
   // WR_OUTSTANDING + SPILL_MAX bursts owe beats; the FIFO's ready holds AWs beyond its depth.
   hce_sync_fifo #(
-      .WIDTH(1 + CORE_ID_W + BURST_LEN_W),
+      .WIDTH(1 + PARK_IDX_W + BURST_LEN_W),
       .DEPTH(WR_OUTSTANDING)
   ) u_wlen_fifo (
       .clk_i      (clk_i),
