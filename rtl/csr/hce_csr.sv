@@ -8,9 +8,7 @@
 //            answers SLVERR. Forwarded: REG_KEY_STATUS..REG_CTX_VALID_HI and every
 //            offset >= ENG_REG_BASE; their response comes from the engine domain. INJECT,
 //            INJECT_BITS and SCRUB_CTRL are held on both sides (written over the crossing too;
-//            an INJECT or INJECT_BITS write made while this side's injection is locked crosses
-//            with no byte strobes, so neither copy takes it). REG_LOCK and REG_LOCK_CNT (hce_ras)
-//            hold INJ_LOCK, KEY_CSR_LOCK and the refusal counts.
+//            one refused by the locks of hce_ras crosses with no byte strobes).
 //            The AXI4-Lite front end is reset by port_rst_ni (aresetn only), the registers by
 //            rst_ni: an access open at an engine-domain reset completes (SLVERR); the front end
 //            sees that reset through rst_ack_i (the port guard's acknowledge, after whose edge

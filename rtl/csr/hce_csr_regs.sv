@@ -7,16 +7,14 @@
 //            abort_o. QREG_SIZE fields saturate to the legal ring sizes (log2 2..12). Key load:
 //            KEY_DATA words collect the key (write-only); KEY_CTRL with commit, or KEY_ZEROIZE
 //            with go, stages one operation in the staging register and offers it on key_load_o
-//            (a zeroize carries no key bits); the key words are cleared when a load transfers.
-//            While key_csr_lock_i KEY_DATA writes are ignored (the key-load arbiter refuses the
-//            operations).
-//            A commit or go naming a slot at or above NUM_KEYS stages nothing and answers
-//            SLVERR (wr_err_o). A key write while an operation is offered is held back
-//            (wr_stall_o). Interrupts: INTR_RAW bit q is set by
-//            cq_irq_i[q] through the queue's coalescing (count threshold and timer), bit 16 by an
-//            enabled ERR_CAUSE pulse (set wins over a write-1-to-clear); irq_cq_o and irq_err_o
-//            are INTR_RAW & INTR_MASK, registered. Per-queue counters of completion records and
-//            of error records (write clears); FEATURE and CFG0..3 read the build.
+//            (a zeroize carries no key bits); the key words are cleared when a load transfers;
+//            KEY_DATA writes are ignored while key_csr_lock_i. A commit or go naming a slot at
+//            or above NUM_KEYS stages nothing and answers SLVERR (wr_err_o). A key write while
+//            an operation is offered is held back (wr_stall_o). Interrupts: INTR_RAW bit q is
+//            set by cq_irq_i[q] through the queue's coalescing (count threshold and timer),
+//            bit 16 by an enabled ERR_CAUSE pulse (set wins over a write-1-to-clear); irq_cq_o
+//            and irq_err_o are INTR_RAW & INTR_MASK, registered. Per-queue counters of
+//            completion and error records (write clears); FEATURE and CFG0..3 read the build.
 // Latency  : reads combinational from flops (registered by the front end); writes at the edge.
 // Handshake: register port applies a write when wr_valid_i, hit, not read-only, not stalled;
 //            key_load valid/ready, payload held until the transfer.

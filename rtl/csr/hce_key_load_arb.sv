@@ -7,17 +7,13 @@
 //            register (the CSR block refuses such a slot before it stages it). A stalled offer
 //            keeps its grant, so the FIFO input is stable until taken. The input register is
 //            zeroed in the edge that hands its operation to the FIFO: no key byte stays in it.
-//            Refusals: a CSR operation offered while csr_lock_i (KEY_CSR_LOCK) is high, and a
-//            CSR load into a slot whose SIDEBAND_ONLY flag is set, is taken and dropped (never
-//            reaches the FIFO) with a refused_o pulse. The per-slot SIDEBAND_ONLY flags are set
-//            by a load with policy bit 1 (either source) and cleared by a sideband load without
-//            it, in the edge the FIFO takes the load; a zeroize keeps them; reset clears them.
-//            Every operation reaches the key store through this FIFO in this order, so the flags
-//            are the key store's view of the slots.
+//            A CSR operation offered while csr_lock_i, or a CSR load into a slot whose
+//            SIDEBAND_ONLY flag is set, is taken and dropped with a refused_o pulse; the flags
+//            (set by a load with policy bit 1, cleared by a sideband load without it, kept by a
+//            zeroize) change as the FIFO takes a load.
 // Latency  : a sideband operation taken in cycle t is offered to the FIFO in t + 1; sb_ready_o
 //            is high again in the cycle after the FIFO took it (one operation per two cycles);
-//            combinational from the CSR source to the FIFO input; a drop or a refusal is taken
-//            in its cycle.
+//            combinational from the CSR source to the FIFO input; a drop or refusal in its cycle.
 // Handshake: valid/ready on every port. sb_ready_o is a flop (the input register is empty), so
 //            no combinational path runs from sb_valid_i or sb_i to it; csr_ready_o is the
 //            CSR grant with the FIFO's ready.

@@ -7,19 +7,16 @@
 //            writer record, and built here as no-job records (SQ index ERRLOG_NO_JOB_SQ_IDX). A
 //            record that finds the log full, or a report that finds its holding register full, is
 //            dropped: overflow flag and dropped count. ERRLOG_DATA0..2 read the head record,
-//            ERRLOG_POP removes it. err_cause_o pulses per logged job record, logged no-job
-//            record and dropped record. Counters: per RAM id, corrected [15:0] and
+//            ERRLOG_POP removes it. err_cause_o pulses per logged job record, no-job record,
+//            dropped record and refusal. Counters: per RAM id, corrected [15:0] and
 //            uncorrectable [31:16] events, saturating, cleared by any write. Injection: INJECT
 //            selects the RAM id, dbl, arm and core, INJECT_BITS the code bits; inj_o drives arm
 //            only to the selected RAM id, which clears it with inj_fired_i; inj_eng_o flags an
-//            engine-side target. SCRUB_CTRL drives scrub_o. Locks (hce_ras_lock): REG_LOCK and
-//            REG_LOCK_CNT; while the synchronized inj_en_i is low or INJ_LOCK is set the
-//            injection registers read zero, ignore writes (counted, ERR_CAUSE_INJ_REFUSED) and
-//            drop an armed injection; key_refused_i (the key-load arbiter's refusals) is counted
-//            with ERR_CAUSE_KEY_REFUSED.
-// Latency  : register reads combinational from flops (the CSR front end registers them);
-//            writes take effect at the next edge; events are registered once before counting
-//            and logging; err_cause_o one cycle after the record reaches the log.
+//            engine-side target. SCRUB_CTRL drives scrub_o. Locks (hce_ras_lock): inj_allow_o
+//            low locks the injection registers (hce_inj_regs allow_i).
+// Latency  : reads combinational from flops (registered by the front end); writes at the next
+//            edge; events registered once before counting and logging; err_cause_o one cycle
+//            after the record reaches the log.
 // Handshake: register port: one access per cycle, write applied when wr_valid_i and hit.
 module hce_ras
   import hce_pkg::*;
