@@ -22,7 +22,9 @@
 #                             parts, KMACXOF squeeze parts, a key reloaded between parts),
 #                             chain (every algorithm, both lanes, the lockstep figure in
 #                             cluster_chain_perf_w<W>.txt, aborts), tree (every algorithm, 1
-#                             to 200 leaves, spills at on-chip limits of 2 to 5, aborts)
+#                             to 200 leaves, spills at on-chip limits of 2 to 5, aborts),
+#                             kmac_key (KMAC with S of 0..300 bytes, key beats offered back to
+#                             back: none waits on the key port)
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
 #   make SHA2_RPC=2           the core built with two SHA-2 rounds per cycle (own build and
 #                             results); make perf SHA2_RPC=2 checks the option's targets
@@ -175,7 +177,7 @@ sweep:
 # Functions beyond HASH (HMAC, KMAC, CHAIN, TREE and the key store): the cluster built with
 # every FEAT_* bit set, their tests.
 FULL_FEATURES := ffff
-FULL_TESTS    := key_status mac mac_session chain tree
+FULL_TESTS    := key_status mac mac_session chain tree kmac_key
 
 full:
 	$(MAKE) FEATURES=$(FULL_FEATURES) \
