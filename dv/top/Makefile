@@ -148,6 +148,8 @@
 #                             restored and saved: eclk per part (INFO, also `make perf`)
 #   test_locks                inj_en_i low, an armed injection dropped, INJ_LOCK, SIDEBAND_ONLY
 #                             and KEY_CSR_LOCK refusals with their counts and error causes
+#   test_session_ns_errors    cSHAKE first parts whose N || S read fails (SLVERR, DECERR): the
+#                             slot keeps what it held, beside a clean session
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
@@ -194,7 +196,7 @@ DEFAULT_TESTS += test_midstate_parity
 DEFAULT_TESTS += test_cts_ctx_reads
 DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc test_tree_pair_kill
 DEFAULT_TESTS += test_chain_perf_var test_chain_faults
-DEFAULT_TESTS += test_locks
+DEFAULT_TESTS += test_locks test_session_ns_errors
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf
