@@ -185,7 +185,7 @@ async def test_wdma_spill_two_cores(dut):
             plan[k] = ([], st, det, irq, cross_p, first, spills)
     env.job_plan.clear()
     env.job_plan.extend(plan)
-    await env.run(max_cycles=800_000)
+    await env.run(max_cycles=250_000)
     n_sp = sum(len(j.spills) for j in env.jobs)
     dut._log.info("spill bursts %d (BRESPs per core %s), cycles with two parks occupied %d, "
                   "data bursts at the closed-burst head meanwhile %d, data AWs issued "
