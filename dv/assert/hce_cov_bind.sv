@@ -115,3 +115,33 @@ bind hce_top hce_cov_port_chk #(
     .irq_cq     (irq_cq_o),
     .irq_err    (irq_err_o)
 );
+
+bind hce_qm_arb hce_cov_wrr_chk #(
+    .N       (N),
+    .WEIGHT_W(WEIGHT_W)
+) u_cov_wrr_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .req_i        (req_i),
+    .weight_eff_i (weight_eff),
+    .round_start_i(round_start),
+    .gnt_fire_i   (gnt_fire),
+    .gnt_idx_i    (gnt_idx_o)
+);
+
+bind hce_qm_queue hce_cov_cq_chk u_cov_cq_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .en_i        (en_q),
+    .head_valid_i(head_valid_i),
+    .room_ok_i   (room_ok),
+    .flush_i     (flush_q),
+    .cq_head_wr_i(cq_head_wr_i)
+);
+
+bind hce_qm_launch hce_cov_dec_chk u_cov_dec_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (fifo_push),
+    .entry_i(dec_entry)
+);

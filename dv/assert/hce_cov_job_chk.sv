@@ -4,7 +4,7 @@
 //            NAME__part for a point met in parts). Events: a job entering the window (operation,
 //            algorithm, flags, lengths, addresses, CHAIN and TREE parameters), a STATUS word
 //            that ends a window entry (its status and the entry's job), lane pairs running on
-//            one core.
+//            one core, SAMPLE jobs beside hash jobs, session parts on both lanes of one core.
 // Latency  : sampled at the rising edge of clk_i (eclk); disabled in reset.
 // Handshake: observes only.
 // The checker reads only the fields its points need.
@@ -58,16 +58,17 @@ module hce_cov_job_chk
   endfunction
 
   // Entering job.
-  hce_desc_t         d;
-  logic              hash;
-  logic              sha256f;
-  logic              sha512f;
-  logic              keccak;
-  logic              xof_alg;
-  int unsigned       bsz;
-  int unsigned       rem;
-  hce_chain_params_t chain_prm;
-  hce_tree_params_t  tree_prm;
+  hce_desc_t          d;
+  logic               hash;
+  logic               sha256f;
+  logic               sha512f;
+  logic               keccak;
+  logic               xof_alg;
+  int unsigned        bsz;
+  int unsigned        rem;
+  hce_chain_params_t  chain_prm;
+  hce_tree_params_t   tree_prm;
+  hce_sample_params_t smp;
 
   assign d         = cmd_i.job.desc;
   assign hash      = alloc_i && (d.op == OP_HASH);
@@ -79,6 +80,7 @@ module hce_cov_job_chk
   assign rem       = d.src_len % bsz;
   assign chain_prm = hce_chain_params_t'(d.params);
   assign tree_prm  = hce_tree_params_t'(d.params);
+  assign smp       = hce_sample_params_t'(d.params);
 
   // Ending entry (the STATUS word's job).
   hce_core_job_t ej;
@@ -92,7 +94,11 @@ module hce_cov_job_chk
   logic pair_end_abort;
   logic pair_uneven;
   logic pair_4k;
+  logic smp_mixed;  // a SAMPLE job and a HASH job running at once
+  logic sess_dual;  // SHA-256 session parts (restored) on both lanes of one core
   always_comb begin
+    smp_mixed      = 1'b0;
+    sess_dual      = 1'b0;
     pair_running   = 1'b0;
     pair_end_err   = 1'b0;
     pair_end_abort = 1'b0;
@@ -100,6 +106,13 @@ module hce_cov_job_chk
     pair_4k        = 1'b0;
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       for (int unsigned j = 0; j < DISPATCH_WINDOW; j++) begin
+        smp_mixed = smp_mixed || (running_i[i] && running_i[j] && job_i[i].op == OP_SAMPLE &&
+                                  job_i[j].op == OP_HASH);
+        sess_dual = sess_dual || (i != j && running_i[i] && running_i[j] &&
+                                  core_i[i] == core_i[j] && lane_i[i] != lane_i[j] &&
+                                  job_i[i].op == OP_HASH && job_i[j].op == OP_HASH &&
+                                  job_i[i].alg == ALG_SHA256 && job_i[j].alg == ALG_SHA256 &&
+                                  !job_i[i].flags.first && !job_i[j].flags.first);
         if (i != j && running_i[i] && running_i[j] && pairs_i[i] && pairs_i[j] &&
             core_i[i] == core_i[j] && lane_i[i] != lane_i[j]) begin
           pair_running = 1'b1;
@@ -116,6 +129,69 @@ module hce_cov_job_chk
       end
     end
   end
+
+  logic smp_alloc;  // a SAMPLE job enters
+  logic smp_end;  // a SAMPLE job's STATUS word
+  assign smp_alloc = alloc_i && d.op == OP_SAMPLE;
+  assign smp_end   = ends && ej.op == OP_SAMPLE;
+
+  // UC1_BOUNDARY_LENGTHS: the offset d = src_len - k * B of a HASH job within 9 bytes of a
+  // block or rate boundary k * B with k >= 1, per mode; bin d[i] is the offset i - 9, so every
+  // one of the 19 offsets must be met around at least one boundary in every one of the 14 modes.
+  logic       bnd;
+  logic [4:0] bnd_off;
+  assign bnd = rst_ni && hash && ((rem <= 9 && d.src_len >= LEN_W'(bsz)) || (rem + 9 >= bsz));
+  assign bnd_off = (rem <= 9) ? 5'(rem + 9) : 5'(rem + 9 - bsz);
+
+  // The simulator's covergroup implementation declares members that -Wall reports as unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup cg_boundary @(posedge clk_i);
+    UC1_BOUNDARY_LENGTHS__SHA224: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA224) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA256: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA256) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA384: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA384) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA512: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA512) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA512_224: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA512_224) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA512_256: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA512_256) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA3_224: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA3_224) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA3_256: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA3_256) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA3_384: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA3_384) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHA3_512: coverpoint bnd_off iff (bnd && d.alg == ALG_SHA3_512) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHAKE128: coverpoint bnd_off iff (bnd && d.alg == ALG_SHAKE128) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__SHAKE256: coverpoint bnd_off iff (bnd && d.alg == ALG_SHAKE256) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__CSHAKE128: coverpoint bnd_off iff (bnd && d.alg == ALG_CSHAKE128) {
+      bins d[] = {[0 : 18]};
+    }
+    UC1_BOUNDARY_LENGTHS__CSHAKE256: coverpoint bnd_off iff (bnd && d.alg == ALG_CSHAKE256) {
+      bins d[] = {[0 : 18]};
+    }
+  endgroup
+
+  cg_boundary u_cg_boundary = new();
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic aux_err;  // a read error of a cSHAKE job with N or S
   assign aux_err = ends && done_i.status == ST_DATA_BUS &&
@@ -141,12 +217,6 @@ module hce_cov_job_chk
   `HCE_COV(UC1_ALL_MODES__CSHAKE128, hash && d.alg == ALG_CSHAKE128)
   `HCE_COV(UC1_ALL_MODES__CSHAKE256, hash && d.alg == ALG_CSHAKE256)
   `HCE_COV(UC1_ALL_MODES__QUEUE1, hash && cmd_i.job.queue == QID_W'(1))
-  `HCE_COV(UC1_BOUNDARY_LENGTHS__SHA256_FAMILY,
-           hash && sha256f && d.src_len >= 64 && (rem <= 9 || rem >= 55))
-  `HCE_COV(UC1_BOUNDARY_LENGTHS__SHA512_FAMILY,
-           hash && sha512f && d.src_len >= 128 && (rem <= 9 || rem >= 119))
-  `HCE_COV(UC1_BOUNDARY_LENGTHS__KECCAK,
-           hash && keccak && d.src_len >= bsz && (rem <= 9 || rem + 9 >= bsz))
   `HCE_COV(UC1_BOUNDARY_LENGTHS__FAR, hash && d.src_len >= 4096 && (rem <= 9 || rem + 9 >= bsz))
   `HCE_COV(UC1_SHA2_LENGTH_FIELD_SPILL__64, hash && sha256f && rem >= 56)
   `HCE_COV(UC1_SHA2_LENGTH_FIELD_SPILL__128, hash && sha512f && rem >= 112)
@@ -177,6 +247,38 @@ module hce_cov_job_chk
   `HCE_COV(UC2_TREE__LEAVES_GT_64, alloc_i && d.op == OP_TREE && tree_prm.leaf_count > 16'd64)
   `HCE_COV(UC2_TREE__SHA512, alloc_i && d.op == OP_TREE && d.alg == ALG_SHA512)
   `HCE_COV(UC2_TREE__SHAKE256, alloc_i && d.op == OP_TREE && d.alg == ALG_SHAKE256)
+  // Every CHAIN and TREE job restores its midstate context from the context store: one that
+  // ends OK read it, one that ends CTX_ECC met an uncorrectable word in it.
+  `HCE_COV(CTS_CTX_READS__CHAIN, ends && done_i.status == ST_OK && ej.op == OP_CHAIN)
+  `HCE_COV(CTS_CTX_READS__TREE, ends && done_i.status == ST_OK && ej.op == OP_TREE)
+  `HCE_COV(CTS_CTX_READS__CTX_ECC,
+           ends && done_i.status == ST_CTX_ECC && ej.op inside {OP_CHAIN, OP_TREE})
+  `HCE_COV(UC2_CTX_DUAL_LANE, sess_dual)
+  `HCE_COV(
+      SAMPLE_STANDARDS__ML_KEM_NTT,
+      smp_alloc && smp.group_bits == 8'd12 && smp.width_bits == 8'd12 && smp.modulus == 32'd3329)
+  `HCE_COV(
+      SAMPLE_STANDARDS__ML_DSA_NTT,
+      smp_alloc && smp.group_bits == 8'd24 && smp.width_bits == 8'd23 && smp.modulus == 32'd8380417)
+  `HCE_COV(SAMPLE_STANDARDS__ML_DSA_ETA2, smp_alloc && smp.coef_fmt[5:4] == SAMPLE_MAP_ETA2)
+  `HCE_COV(SAMPLE_STANDARDS__ML_DSA_ETA4, smp_alloc && smp.coef_fmt[5:4] == SAMPLE_MAP_ETA4)
+  `HCE_COV(SAMPLE_EDGES__W_1, smp_alloc && smp.width_bits == 8'd1)
+  `HCE_COV(SAMPLE_EDGES__W_G, smp_alloc && smp.width_bits == smp.group_bits)
+  `HCE_COV(SAMPLE_EDGES__Q_1, smp_alloc && smp.modulus == 32'd1)
+  `HCE_COV(SAMPLE_EDGES__Q_2W,
+           smp_alloc && smp.width_bits <= 8'd24 && smp.modulus == (32'd1 << smp.width_bits))
+  `HCE_COV(SAMPLE_EDGES__N_1, smp_alloc && smp.coef_count == 16'd1)
+  `HCE_COV(SAMPLE_EDGES__N_MAX, smp_alloc && smp.coef_count == 16'(SAMPLE_COEF_MAX))
+  `HCE_COV(SAMPLE_EDGES__SHAKE128, smp_alloc && d.alg == ALG_SHAKE128)
+  `HCE_COV(SAMPLE_EDGES__SHAKE256, smp_alloc && d.alg == ALG_SHAKE256)
+  `HCE_COV(SAMPLE_MIXED, smp_mixed)
+  `HCE_COV(SAMPLE_ERRORS__DATA_BUS, smp_end && done_i.status == ST_DATA_BUS)
+  `HCE_COV(SAMPLE_ERRORS__WRITE_BUS, smp_end && done_i.status == ST_WRITE_BUS)
+  `HCE_COV(SAMPLE_ERRORS__RETRY, smp_end && done_i.status == ST_RETRY)
+  `HCE_COV(SAMPLE_ERRORS__STATE_PARITY, smp_end && done_i.status == ST_STATE_PARITY)
+  `HCE_COV(SAMPLE_ERRORS__ABORTED, smp_end && done_i.status == ST_ABORTED)
+  `HCE_COV(SAMPLE_RATE,
+           smp_alloc && d.alg == ALG_SHAKE128 && smp.coef_count == 16'(SAMPLE_COEF_MAX))
   `HCE_COV(CTS_CTX_INVALID,
            ends && done_i.status == ST_CTX_INVALID && ej.op inside {OP_CHAIN, OP_TREE})
   `HCE_COV(UC2_PAIRING_RATE, pair_running)

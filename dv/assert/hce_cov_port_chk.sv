@@ -168,10 +168,8 @@ module hce_cov_port_chk
   `HCE_COV(UC1_AXI_BACKPRESSURE__AR, arvalid && !arready)
   `HCE_COV(UC1_AXI_BACKPRESSURE__B_LATE, b_out_q >= 8'd2 && !bvalid)
   `HCE_COV(UC1_AXI_BACKPRESSURE__R_OUT_OF_ORDER, r_hs && rid != arid && rd_out_q >= 8'd2)
-  `HCE_COV(Q_CQ_FULL_STALL, wr && wq && woff == 6'(QREG_CQ_HEAD))
   `HCE_COV(Q_WRR_WEIGHTS__ZERO, wr && wq && woff == 6'(QREG_CTRL) && wd_q[0] && wd_q[15:8] == 0)
   `HCE_COV(Q_WRR_WEIGHTS__EIGHT, wr && wq && woff == 6'(QREG_CTRL) && wd_q[0] && wd_q[15:8] == 8)
-  `HCE_COV(Q_WRR_SHARE, wr && wq && woff == 6'(QREG_CTRL) && wd_q[0] && wd_q[15:8] == 5)
   `HCE_COV(Q_PREFETCH_BURST,
            ar_hs && arid[5:4] == IdcDesc && (32'(arlen) + 1) * BeatBytes == 4 * 64)
   `HCE_COV(Q_PREFETCH_ONE_BURST,
@@ -191,8 +189,6 @@ module hce_cov_port_chk
            rd && 32'(ra_q) >= REG_KEY_DATA_BASE && 32'(ra_q) < REG_KEY_CTRL && s_rdata == '0)
   `HCE_COV(UC3_KEY_LOAD_PATH__SIDEBAND, key_valid && key_ready && !key_zeroize)
   `HCE_COV(UC3_KEY_LOAD_PATH__CSR, wr && wreg(wa_q, REG_KEY_CTRL) && s_bresp == 2'b00)
-  `HCE_COV(UC3_KEY_STORE_UNIT__SIDEBAND_ZEROIZE, key_valid && key_ready && key_zeroize)
-  `HCE_COV(UC3_KEY_STORE_UNIT__CSR_ZEROIZE, wr && wreg(wa_q, REG_KEY_ZEROIZE) && wd_q[31])
   `HCE_COV(UC3_KEY_SLOT_RANGE, wr && (wreg(wa_q, REG_KEY_CTRL) || wreg(wa_q, REG_KEY_ZEROIZE
            )) && s_bresp == 2'b10)
   `HCE_COV(UC3_KEY_LOAD_MIX, key_valid && key_ready && since_kc_q < 16'd200)

@@ -2,7 +2,8 @@
 // hce_ras; make coverage reads their counts, --coverage-user).
 // Function : each cover property is named after its point of doc/testplan.rst (NAME__part).
 //            Events: a corrected event of each protected RAM (bus-domain buffers and the
-//            engine-domain events), a scrub report of an uncorrectable word no job read.
+//            engine-domain events), a scrub report of an uncorrectable word no job read, the
+//            midstate parity events.
 // Latency  : sampled at the rising edge of clk_i (aclk); disabled in reset.
 // Handshake: observes only.
 // The checker reads only the fields its points need.
@@ -37,6 +38,9 @@ module hce_cov_ras_chk
   `HCE_COV(UC5_SINGLE_BIT_PER_RAM__NODE_STACK, eng_corr && ras_evt_i.ram == RAM_NODE_STACK)
   `HCE_COV(UC5_SINGLE_BIT_PER_RAM__STATE_BANK, eng_corr && ras_evt_i.ram == RAM_STATE_BANK)
   `HCE_COV(RAS_NO_JOB_RECORD, no_job_rpt)
+  `HCE_COV(RAS_MIDSTATE_PARITY__CORR, eng_corr && ras_evt_i.ram == RAM_MIDSTATE)
+  `HCE_COV(RAS_MIDSTATE_PARITY__UNCORR,
+           ras_evt_valid_i && ras_evt_i.evt.uncorr && ras_evt_i.ram == RAM_MIDSTATE)
 
   `undef HCE_COV
 

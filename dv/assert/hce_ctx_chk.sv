@@ -4,7 +4,8 @@
 //            taken (so the response count equals the READs taken, in order); a WRITE taken only
 //            for a slot the sweep after reset has zeroed. Store: read and write grants one-hot
 //            or zero, never a read and a write of one RAM address in one cycle, invalidation
-//            reports name an existing slot.
+//            reports name an existing slot. Cover points: a save and a restore read taken before
+//            the sweep after reset has ended (UC2_CTX_EARLY).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_ctx_chk
@@ -101,5 +102,28 @@ module hce_ctx_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       inval_valid_i |-> int'(inval_slot_i) < int'(NUM_CONTEXTS))
   else $error("hce_ctx_chk: invalidation report of slot %0d", inval_slot_i);
+
+  // Cover points (make coverage, --coverage-user), UC2_CTX_EARLY: a save completed (its WRITE
+  // with set_valid taken) and a READ of a swept slot taken, both before the sweep has ended.
+  logic cov_early_save;
+  logic cov_early_read;
+  always_comb begin
+    cov_early_save = 1'b0;
+    cov_early_read = 1'b0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cov_early_save = cov_early_save || (req_valid_i[c] && req_ready_i[c] &&
+                                          req_i[c].op == CTX_OP_WRITE && req_i[c].set_valid);
+      cov_early_read = cov_early_read || (req_valid_i[c] && req_ready_i[c] &&
+                                          req_i[c].op == CTX_OP_READ &&
+                                          (int'(req_i[c].slot) < int'(NUM_CONTEXTS)) &&
+                                          clean_i[SlotIdxW'(req_i[c].slot)]);
+    end
+  end
+
+  UC2_CTX_EARLY__SAVE :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i && cov_early_save);
+
+  UC2_CTX_EARLY__RESTORE :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !init_done_i && cov_early_read);
 
 endmodule

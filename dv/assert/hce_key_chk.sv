@@ -4,7 +4,10 @@
 //            one cycle after it was taken; beat ports hold a stalled beat; request grants are
 //            one-hot or zero; a slot is written only while pending and not held; at most one
 //            RAM user per cycle; nothing is taken before the RAM is initialized; a kill only
-//            while a slot is pending.
+//            while a slot is pending. Cover points of the test plan (UC3_KEY_STORE_UNIT,
+//            UC3_KEY_NONBLOCK, UC3_KEY_HYGIENE): answers, beats, releases, kills, operations
+//            waiting for holders and written beside them, scrub write-backs, loads of a pending
+//            slot and zeroizes of a held one.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_key_chk
@@ -118,5 +121,44 @@ module hce_key_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (key_kill_i != '0) |-> (slot_pending_i != '0))
   else $error("hce_key_chk: kill without a pending slot");
+
+  // Cover points (make coverage, --coverage-user).
+  logic                cov_release;
+  logic                cov_beat;
+  logic [NUM_KEYS-1:0] cov_waiting;  // pending slots that a lane still holds
+  logic [NUM_KEYS-1:0] cov_wr_slot;
+  logic                cov_load;
+  always_comb begin
+    cov_release = 1'b0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cov_release = cov_release ||
+          (req_valid_i[c] && req_ready_i[c] && (req_i[c].op == KEY_REQ_RELEASE));
+    end
+  end
+  assign cov_beat    = (beat_valid_i & beat_ready_i) != '0;
+  assign cov_waiting = slot_pending_i & slot_held_i;
+  assign cov_wr_slot = NUM_KEYS'(1) << op_wr_slot_i;
+  assign cov_load    = load_valid_i && load_ready_i;
+  logic cov_ld_pending;  // the load's slot is pending
+  logic cov_ld_held;  // the load's slot is held by a lane
+  assign cov_ld_pending = (int'(load_i.slot) < NUM_KEYS) && slot_pending_i[SlotW'(load_i.slot)];
+  assign cov_ld_held = (int'(load_i.slot) < NUM_KEYS) && slot_held_i[SlotW'(load_i.slot)];
+
+  `define HCE_COV(name, expr) \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
+
+  `HCE_COV(UC3_KEY_STORE_UNIT__ACQUIRE_ANSWER, rsp_valid_i != '0)
+  `HCE_COV(UC3_KEY_STORE_UNIT__FETCH_BEAT, cov_beat)
+  `HCE_COV(UC3_KEY_STORE_UNIT__RELEASE, cov_release)
+  `HCE_COV(UC3_KEY_STORE_UNIT__KILL, key_kill_i != '0)
+  `HCE_COV(UC3_KEY_STORE_UNIT__WAIT_FOR_HOLDERS, cov_waiting != '0)
+  `HCE_COV(UC3_KEY_STORE_UNIT__SLOT_WRITE, op_wr_i)
+  `HCE_COV(UC3_KEY_STORE_UNIT__SCRUB_WRITE_BACK, ram_users_i[1])
+  `HCE_COV(UC3_KEY_NONBLOCK__WRITE_BESIDE_WAIT, op_wr_i && ((cov_waiting & ~cov_wr_slot) != '0))
+  `HCE_COV(UC3_KEY_NONBLOCK__BEAT_BESIDE_WAIT, cov_beat && (cov_waiting != '0))
+  `HCE_COV(UC3_KEY_HYGIENE__LOAD_OF_PENDING_SLOT, cov_load && !load_i.zeroize && cov_ld_pending)
+  `HCE_COV(UC3_KEY_HYGIENE__ZEROIZE_OF_HELD_SLOT, cov_load && load_i.zeroize && cov_ld_held)
+
+  `undef HCE_COV
 
 endmodule

@@ -3,7 +3,8 @@
 //            killed; a burst once started has its next word offered in every cycle up to its
 //            burst_end (it never waits for input); DATA words of 2..8 bytes, even counts; the
 //            input is always taken once N are kept or after a kill. Cover points: candidates kept
-//            per squeeze word, 0 to the maximum of each group size (16, 8, 6, 4, 3).
+//            per squeeze word, 0 to the maximum of each group size (16, 8, 6, 4, 3), one bin per
+//            count; output stalls and input gaps.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only (bound with .* to the sampler's ports and stage signals).
 module hce_sampler_chk
@@ -54,19 +55,52 @@ module hce_sampler_chk
       (full_o || killed_q || kill_i) |-> in_ready_o)
   else $error("hce_sampler_chk: input refused after N kept or after a kill");
 
-  // Kept candidates per word, per group size.
-  localparam int unsigned GRPS = 5;
-  localparam int unsigned MAX_KEPT[GRPS] = '{16, 8, 6, 4, 3};
-  for (genvar g = 0; g < GRPS; g++) begin : gen_cov_grp
-    for (genvar n = 0; n <= MAX_KEPT[g]; n++) begin : gen_cov_cnt
-      c_kept :
-      cover property (@(posedge clk_i) disable iff (!rst_ni)
-          s2_valid_q && s2_adv && (grp_q == 3'(g)) && (word_cnt == 5'(n)));
+  // Cover points (make coverage, --coverage-user). Kept candidates per word, per group size:
+  // one coverpoint per size with a bin per count (generated cover properties would be folded
+  // into one point). Backpressure: an output word stalled, and no input word while a job is
+  // still sampling.
+  logic cov_adv;
+  logic cov_active_q;  // a job has taken an input word and has not ended
+  assign cov_adv = rst_ni && s2_valid_q && s2_adv;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cov_active_q <= 1'b0;
+    end else if (full_o || killed_q || kill_i) begin
+      cov_active_q <= 1'b0;
+    end else if (in_valid_i && in_ready_o) begin
+      cov_active_q <= 1'b1;
     end
   end
 
-  // Unused here: the input valid (the input has no sender-side rule for the sampler).
-  logic unused_in_valid;
-  assign unused_in_valid = in_valid_i;
+  // The simulator's covergroup implementation declares members that -Wall reports as unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  covergroup cg_kept @(posedge clk_i);
+    SAMPLE_KEPT_PER_WORD__G4: coverpoint word_cnt iff (cov_adv && grp_q == 3'd0) {
+      bins n[] = {[0 : 16]};
+    }
+    SAMPLE_KEPT_PER_WORD__G8: coverpoint word_cnt iff (cov_adv && grp_q == 3'd1) {
+      bins n[] = {[0 : 8]};
+    }
+    SAMPLE_KEPT_PER_WORD__G12: coverpoint word_cnt iff (cov_adv && grp_q == 3'd2) {
+      bins n[] = {[0 : 6]};
+    }
+    SAMPLE_KEPT_PER_WORD__G16: coverpoint word_cnt iff (cov_adv && grp_q == 3'd3) {
+      bins n[] = {[0 : 4]};
+    }
+    SAMPLE_KEPT_PER_WORD__G24: coverpoint word_cnt iff (cov_adv && grp_q == 3'd4) {
+      bins n[] = {[0 : 3]};
+    }
+  endgroup
+
+  cg_kept u_cg_kept = new();
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  SAMPLE_BACKPRESSURE__OUT_STALL :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i);
+
+  SAMPLE_BACKPRESSURE__IN_GAP :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      cov_active_q && !in_valid_i && !full_o && !killed_q);
+
 
 endmodule

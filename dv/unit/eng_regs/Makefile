@@ -25,6 +25,8 @@ export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(CURDIR)/hce_eng_regs_tb.sv
+# The test plan's UC4_RAS_DROPPED cover points (make coverage).
+VERILOG_SOURCES += $(ROOT)/dv/assert/hce_cov_regs_chk.sv $(ROOT)/dv/assert/hce_cov_regs_bind.sv
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
 COMPILE_ARGS += $(ROOT)/rtl/disp/hce_disp_pkg.sv $(ROOT)/rtl/disp/hce_ras_evt_arb.sv
 COMPILE_ARGS += $(ROOT)/rtl/disp/hce_eng_regs.sv
@@ -38,5 +40,11 @@ flist = $(addprefix $(dir $(1)),$(shell cat $(1)))
 FLISTS := rtl/pkg/pkg.f rtl/tech/tech.f rtl/common/common.f
 CUSTOM_COMPILE_DEPS := $(foreach f,$(FLISTS),$(call flist,$(ROOT)/$(f)))
 CUSTOM_COMPILE_DEPS += $(ROOT)/rtl/disp/hce_eng_regs.sv $(ROOT)/rtl/disp/hce_ras_evt_arb.sv
+
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -33,4 +33,9 @@ SIM_ARGS     += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
 CUSTOM_COMPILE_DEPS := $(wildcard $(ROOT)/rtl/cluster/hce_sampler*.sv $(ROOT)/rtl/pkg/*.sv \
                          $(ROOT)/dv/assert/hce_sampler_*.sv)
 
+# HCE_COVERAGE=1 (make coverage): line and branch counts too, into the same coverage.dat.
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line
+endif
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
