@@ -1,7 +1,7 @@
 # Abacus-HCE build: lint, test, elab, coverage, formal, mutants (CI: make ci runs all six, their
-# suites in parallel), synth (top-level synthesis report), synth-core, synth-pad and synth-qm
-# (unit synthesis reports). Every target writes only under $(BUILD). A missing tool or report
-# fails the target.
+# suites in parallel, every test suite once in the coverage build), synth (top-level synthesis
+# report), synth-core, synth-pad and synth-qm (unit synthesis reports). Every target writes only
+# under $(BUILD). A missing tool or report fails the target.
 
 BUILD    ?= $(CURDIR)/build
 JOBS     ?= $(shell nproc)
@@ -57,6 +57,8 @@ TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_dis
   test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
   test_mac_sessions test_chain_perf test_csr_periphery"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
+# make coverage: every unit and top-level suite (a suite added to UNIT_TESTS or TOP_TESTS is in it).
+COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -67,29 +69,48 @@ VERIBLE_LINT ?= verible-verilog-lint
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test test-run elab synth \
         synth-core synth-pad synth-qm synth-disp synth-key formal formal-run coverage cov-run \
         cov-report mutants mutants-run mutants-report lint-log elab-log clean \
-        $(addprefix test-,$(SUITES)) $(addprefix cov-,$(COV_SUITES)) $(addprefix mutant-,$(MUTANTS))
+        $(addprefix test-,$(SUITES)) $(addprefix cov-,$(SUITES)) $(addprefix mutant-,$(MUTANTS))
 
 all: ci
 
 # ------------------------------------------------------------------------------------------------
-# ci: lint, test, elab, formal and mutants as one parallel run (JOBS jobs), the longest suites
-# first; then each target's verdict. Fails when any of the five fails. make coverage is not part
-# of it yet: its full run has not been measured, so it has no listed figure (README, Known
-# issues).
+# ci: lint, elab, formal, mutants and every test suite as one parallel run (JOBS jobs), the
+# longest suites first; then each target's verdict. The test suites run once, in the coverage
+# build (cov-<suite>: the same tests and seeds as make test, assertions on, built with
+# HCE_COVERAGE=1), and give both the test verdict (summarize.py over $(BUILD)/cov) and the
+# coverage figure (cov-report). Fails when any of them fails. Each target's wall-clock time is
+# printed at the end ($(BUILD)/times).
 # ------------------------------------------------------------------------------------------------
+CI_FIRST := cov-top-datacenter_rot cov-top-secure_boot cov-cluster.128 cov-cluster.64 \
+            cov-top-datacenter_rot_2r cov-cluster.r2
+CI_TIMED := lint-log elab-log formal-run mutants-run
+
 ci:
-	@mkdir -p $(BUILD)
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) test-top-datacenter_rot \
-	  test-cluster.128 test-cluster.64 test-top-secure_boot mutants-run test-run formal-run \
-	  lint-log elab-log
+	@rm -rf $(BUILD)/times && mkdir -p $(BUILD)/times && date +%s > $(BUILD)/times/ci.start
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_FIRST) timed-mutants-run cov-run \
+	  $(addprefix cov-,$(filter-out $(COV_SUITES),$(SUITES))) timed-formal-run timed-lint-log \
+	  timed-elab-log
 	@rc=0; \
 	  echo "== lint";     cat $(BUILD)/lint.log;   grep -q '^LINT PASS' $(BUILD)/lint.log || rc=1; \
 	  echo "== elab";     cat $(BUILD)/elab.log;   grep -q '^ELAB PASS' $(BUILD)/elab.log || rc=1; \
-	  echo "== test";     python3 dv/tools/summarize.py $(BUILD) $(SUITES) || rc=1; \
+	  echo "== test (coverage build)"; \
+	    python3 dv/tools/summarize.py $(BUILD)/cov $(SUITES) > $(BUILD)/cov/ci_tests.txt || rc=1; \
+	    cat $(BUILD)/cov/ci_tests.txt; \
+	  echo "== coverage"; \
+	    $(MAKE) --no-print-directory timed-cov-report > $(BUILD)/cov/report.log 2>&1 || rc=1; \
+	    cat $(BUILD)/cov/report.log; \
 	  echo "== formal";   cat $(BUILD)/formal/summary.txt; \
 	    grep -q '^FORMAL PASS' $(BUILD)/formal/summary.txt || rc=1; \
 	  echo "== mutants";  $(MAKE) --no-print-directory mutants-report || rc=1; \
+	  date +%s > $(BUILD)/times/ci.end; \
+	  echo "== wall-clock times"; python3 dv/tools/summarize.py --times $(BUILD)/times; \
+	  echo "== test verdict (coverage build)"; tail -1 $(BUILD)/cov/ci_tests.txt; \
 	  exit $$rc
+
+# timed-<target>: <target> with its start and end time in $(BUILD)/times (make ci).
+timed-%:
+	@mkdir -p $(BUILD)/times && date +%s > $(BUILD)/times/$*.start
+	-@$(MAKE) --no-print-directory -k $*; rc=$$?; date +%s > $(BUILD)/times/$*.end; exit $$rc
 
 lint-log:
 	@{ $(MAKE) --no-print-directory lint && echo "LINT PASS" || echo "LINT FAIL"; } \
@@ -295,29 +316,32 @@ cluster-area:
 # tests and seeds) built with HCE_COVERAGE=1 (Verilator --coverage-line --coverage-user) into
 # $(BUILD)/cov, merged with verilator_coverage; dv/tools/cov_report.py writes the per-folder
 # table of lines and branches and the test plan's cover points to $(BUILD)/cov/report.txt and
-# fails below 90 % or on a point without a hit, unless dv/known_coverage_gaps.txt lists it. A
-# test that fails in the coverage build fails the target as in make test.
+# fails below 90 %, on a point without a hit (unless dv/known_coverage_gaps.txt lists it), on a
+# file of rtl/ without coverage points (unless dv/tools/cov_exclude.txt excludes it) and on a
+# suite or top-level test without coverage data. A test that fails in the coverage build fails
+# the target as in make test.
 # ------------------------------------------------------------------------------------------------
-COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)
-
 coverage:
-	-@$(MAKE) --no-print-directory -k -j$(JOBS) cov-run
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_FIRST) cov-run
 	@$(MAKE) --no-print-directory cov-report
 
 cov-run: $(addprefix cov-,$(COV_SUITES))
 
-$(addprefix cov-,$(COV_SUITES)): cov-%:
+# cov-<suite>: the suite of make test in the coverage build ($(BUILD)/cov); model and sw have no
+# coverage data (make ci runs them here too, so that every test verdict comes from one tree).
+$(addprefix cov-,$(SUITES)): cov-%:
+	@mkdir -p $(BUILD)/times && date +%s > $(BUILD)/times/cov-$*.start
 	-@$(MAKE) --no-print-directory BUILD=$(BUILD)/cov HCE_COVERAGE=1 test-$*
+	@date +%s > $(BUILD)/times/cov-$*.end
 
+# The test summary of the coverage build, then the merge and the report (cov_report.py fails on
+# a suite or top-level test without coverage data, see its header).
 cov-report:
+	@mkdir -p $(BUILD)/cov
 	@python3 dv/tools/summarize.py $(BUILD)/cov $(COV_SUITES) > $(BUILD)/cov/tests.txt; rc=$$?; \
-	  tail -1 $(BUILD)/cov/tests.txt; \
-	  files=$$(find $(BUILD)/cov/test -name 'coverage*.dat' | sort); \
-	  missing=$$(for s in $(COV_SUITES); do [ -n "$$(find $(BUILD)/cov/test/$$s \
-	    -name 'coverage*.dat' -print -quit 2>/dev/null)" ] || echo $$s; done); \
-	  [ -z "$$missing" ] || { echo "FAIL no coverage data from: $$missing"; rc=1; }; \
-	  verilator_coverage --write $(BUILD)/cov/merged.dat $$files > /dev/null || rc=1; \
-	  python3 dv/tools/cov_report.py $(BUILD)/cov/merged.dat $(BUILD)/cov/report.txt || rc=1; \
+	  echo "tests of the coverage build ($(BUILD)/cov/tests.txt): $$(tail -1 $(BUILD)/cov/tests.txt \
+	    | sed 's/ passed,/ passing,/')"; \
+	  python3 dv/tools/cov_report.py $(BUILD)/cov $(BUILD)/cov/report.txt $(COV_SUITES) || rc=1; \
 	  exit $$rc
 
 # ------------------------------------------------------------------------------------------------

@@ -196,8 +196,10 @@ Acceptance test of use case 1
 -----------------------------
 
 The requirements' first acceptance test runs in CI as ``test_bulk_all_queues``, in the default
-set of ``dv/top`` and therefore on Datacenter-RoT (8 queues) and on Secure-boot (2 queues) in
-``make test`` and again in the coverage build of ``make coverage``. Clause by clause:
+set of ``dv/top`` and therefore on Datacenter-RoT (8 queues, suite ``top-datacenter_rot``) and
+on Secure-boot (2 queues, suite ``top-secure_boot``). ``make ci`` runs it once per configuration,
+in the coverage build (the same test, seed and assertions as ``make test``; see Sign-off), and
+takes its verdict and its coverage from that run. Clause by clause:
 
 * *Random messages of 0 to 8 KiB on all queues at once*: every queue is set up (random ring
   sizes of 4 to 32 SQ and 4 to 16 CQ entries, weights 0 to 8, interrupt and polling queues, a
@@ -222,7 +224,14 @@ set of ``dv/top`` and therefore on Datacenter-RoT (8 queues) and on Secure-boot 
   hashlib or pycryptodome; a sample of two per mode goes through ``openssl dgst`` at the end of
   the test (a missing ``openssl`` fails it).
 
-Every clause is met on both configurations by the test as it stands; it was not extended.
+Every clause is met on both configurations by the test as it stands; the test was not changed.
+What it did not show by itself is the offset clause as a measured fact: the cover point
+``UC1_BOUNDARY_LENGTHS`` is a covergroup with one coverpoint per mode (14) and one bin per offset
+d = -9..+9 around a boundary k * B with k >= 1 (bin ``d[i]`` is the offset i - 9), sampled on
+every HASH job that enters the dispatcher window, so ``make coverage`` (and ``make ci``) fails
+when any of the 266 (mode, offset) pairs is not run. The bins are merged over both
+configurations; that each configuration meets every pair on its own follows from the sequence
+(k = 1 on both), not from the report.
 ``test_smoke``, ``test_unaligned`` (every buffer offset, page crossing) and ``test_sessions``
 cover the same digests with other buffer layouts and multi-part jobs.
 
@@ -230,37 +239,67 @@ Sign-off: coverage, formal, mutants
 -----------------------------------
 
 ``make ci`` runs lint, test, elab, coverage, formal and mutants as one parallel make run
-(``JOBS`` jobs, the longest suites first) and then prints each target's verdict; it fails when
-any of the six fails.
+(``JOBS`` jobs, the longest suites first), then prints each target's verdict and wall-clock time;
+it fails when any of the six fails. In ``make ci`` every test suite runs once, in the coverage
+build, and gives both results: **CI's test verdict comes from the instrumented build** (the same
+tests, seeds and random initial state as ``make test``, assertions on, Verilator
+``--coverage-line --coverage-user`` added; ``dv/tools/summarize.py`` over ``build/cov``), and the
+same run's coverage files give the coverage figure. ``make test`` is unchanged (the plain build,
+for developers); it is not run in CI. Running every suite twice (plain, then instrumented) would
+add the whole plain test time to CI for the same verdicts.
 
-Coverage (``make coverage``). Every unit and top-level suite of ``make test`` (both shipped
-configurations, the same tests and seeds) is built again with ``HCE_COVERAGE=1``: Verilator
-``--coverage-line --coverage-user``, one coverage file per suite (per test at the top level),
-merged with ``verilator_coverage``. ``dv/tools/cov_report.py`` counts, over every file of
-``rtl/``, the source lines of every line-coverage block (a line is hit when a block covering it
-ran) and the branches (every ``if``/``else`` arm, ``case`` item and ``?:`` arm); code a shipped
-configuration does not elaborate has no coverage point and is not counted. It writes a table
-per ``rtl/`` folder and the totals to ``build/cov/report.txt`` and fails below 90 % of lines or
-of branches. Exclusions are listed in ``dv/tools/cov_exclude.txt`` (file, lines, reason; none
-today). A shortfall that is known is listed in ``dv/known_coverage_gaps.txt`` with the measured
-figure: the target then passes at that figure or above and fails below it, as
+Coverage (``make coverage``). Every unit and top-level suite (``UNIT_TESTS`` and ``TOP_TESTS`` of
+the Makefile, so a suite added there is in it; both shipped configurations and the
+configuration options that have suites) is built with ``HCE_COVERAGE=1``: one coverage file
+per unit suite, one per test at the top level. ``dv/tools/cov_report.py`` checks that every
+suite left coverage data and that every top-level test with a result left its file (a suite or
+test without data fails the report: a partly measured run never passes), merges them with
+``verilator_coverage`` and counts, over every ``.sv`` file of ``rtl/``, the source lines of every
+line-coverage block (a line is hit when a block covering it ran) and the branches (every
+``if``/``else``/``elsif`` arm, ``case`` item and ``?:`` arm). It writes a table per ``rtl/``
+folder and the totals to ``build/cov/report.txt`` and the missed lines and branches of every file
+to ``build/cov/missed.txt``, and fails below 90 % of lines or of branches. A file of ``rtl/``
+with no coverage point at all (its module is built by no suite, for instance behind an option no
+suite turns on, or it holds only declarations) is listed as ``NOT BUILT`` and fails the report
+unless ``dv/tools/cov_exclude.txt`` excludes it whole with a reason. Code inside a file that a
+build does not elaborate (a generate branch of an option) has no coverage point and is not
+counted; the report can not list it. Exclusions (``dv/tools/cov_exclude.txt``: file and lines,
+or a whole file, each with its reason) are only for code that no shipped configuration can
+reach or for checker-only code, never for code that the tests miss; an excluded line that a
+test hit fails the report (the code is reachable). A known shortfall is listed in
+``dv/known_coverage_gaps.txt`` with its reason (a figure the measurement may not fall below,
+or a cover point); the target then passes at that figure or above and fails below it, as
 ``dv/known_failures.txt`` does for tests. A test that fails in the coverage build fails the
 target as in ``make test``.
 
-Every cover point of the table below is a cover property, or a set of cover properties named
-``<point>__<part>`` (the point's count is that of its least-hit part), in the bound checkers
+Every cover point of the table below is a cover property, a set of cover properties named
+``<point>__<part>``, or a covergroup coverpoint named ``<point>__<part>`` whose bins are parts
+(the point's count is that of its least-hit part), in the bound checkers
 ``dv/assert/hce_cov_job_chk.sv`` (job window of the dispatcher: operations, modes, flags,
-lengths, addresses, CHAIN and TREE parameters, the STATUS word of each job, lane pairs),
+lengths and the boundary covergroup, addresses, CHAIN, TREE and SAMPLE parameters, the STATUS
+word of each job, lane pairs, session parts on both lanes of a core, SAMPLE beside HASH),
 ``hce_cov_cpl_chk.sv`` (completion writer: status of each completion, ring phase, order,
 records in flight, failed record writes, error-log records), ``hce_cov_ras_chk.sv``
-(corrected events per RAM, scrub reports), ``hce_cov_eng_chk.sv`` (core-job channel) and
-``hce_cov_port_chk.sv`` (the ports of ``hce_top``: AXI stalls, ID classes, error responses,
-bursts, register writes and reads by address and value, the key port, interrupts, each reset
-asserted with bus transactions outstanding), bound by ``hce_cov_bind.sv``. A cover property
-observes the hardware event the point needs; that the test also checks the result is the
-test's part (the point's status column). The report lists every point with its count; a point
-without a cover property or without a hit fails the target unless
-``dv/known_coverage_gaps.txt`` names it with a reason.
+(corrected events per RAM, midstate parity events, scrub reports), ``hce_cov_eng_chk.sv``
+(core-job channel), ``hce_cov_wrr_chk.sv`` (the queue manager's weighted arbiter: a round that
+ends with every requesting queue granted exactly its weight, two weights differing),
+``hce_cov_cq_chk.sv`` (a queue with its head descriptor buffered and no CQ room, and the CQ_HEAD
+write that frees it), ``hce_cov_dec_chk.sv`` (decoded SAMPLE descriptors, valid and
+DESC_INVALID), ``hce_cov_port_chk.sv`` (the ports of ``hce_top``: AXI stalls, ID classes,
+error responses, bursts, register writes and reads by address and value, the key port,
+interrupts, each reset asserted with bus transactions outstanding), all bound by
+``hce_cov_bind.sv`` in the top-level builds; and in the unit checkers that the unit benches
+compile as well: ``hce_key_chk.sv`` (key store: ACQUIRE answers, FETCH beats, releases, kills,
+operations waiting for holders and writes beside them, scrub write-backs, loads of a pending
+slot, zeroizes of a held slot), ``hce_ctx_chk.sv`` (a save and a restore read before the sweep
+after reset has ended), ``hce_sampler_chk.sv`` (a covergroup of the kept candidates per word,
+one coverpoint per group size with a bin per count; output stalls and input gaps) and
+``hce_cov_regs_chk.sv`` (bound by ``hce_cov_regs_bind.sv``: RAS_DROPPED and JOBS_ABORTED events
+of the engine registers; compiled by ``dv/unit/eng_regs`` and the top level). A cover property
+observes the hardware event the point needs; that the test also checks the result is the test's
+part (the point's status column). The report lists every point with its count and, for a point
+without a hit, its parts without a hit; a point without a cover property or without a hit fails
+the target unless ``dv/known_coverage_gaps.txt`` names it with a reason.
 
 Formal (``make formal``, ``dv/formal/run.sh``). SymbiYosys with yices; a proof passes only on
 ``DONE (PASS``; an undecided (k-induction step failed), failed or timed-out proof fails the
