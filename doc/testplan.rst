@@ -1170,8 +1170,9 @@ Cover points
        sets with w and q at their edges)
    * - SAMPLE_KEPT_PER_WORD
      - cover points: candidates kept per squeeze word, every count from 0 to the maximum of
-       each g (16, 8, 6, 4, 3): the checker's ``c_kept`` cover properties and the bench's own
-       bins, which must all be hit
+       each g (16, 8, 6, 4, 3): the checker's covergroup (one coverpoint per g, one bin per
+       count, each bin a part of the point in ``make coverage``) and the bench's own bins, which
+       must all be hit
      - unit test test_sampler_cover_kept_counts (dv/unit/sampler)
    * - SAMPLE_BACKPRESSURE
      - output stalls up to 90 % and input gaps: no word lost, repeated or reordered; a started
