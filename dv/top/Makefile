@@ -283,6 +283,9 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts, one file per test.
 ifeq ($(HCE_COVERAGE),1)
 COMPILE_ARGS += --coverage-line --coverage-user
+# The coverage-point registration is one function per module otherwise (tens of thousands of
+# statements at the top level), which the C++ compiler takes tens of minutes over; split it.
+COMPILE_ARGS += --output-split-cfuncs 1000
 COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage_$(CFG)_$(HCE_TEST).dat
 endif
 # The RTL is a compile dependency only of the build step, so that parallel test runs never

@@ -146,6 +146,8 @@ export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPAT
 # HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
 ifeq ($(HCE_COVERAGE),1)
 EXTRA_ARGS += --coverage-line --coverage-user
+# Split the coverage-point registration function (one large function otherwise, slow to compile).
+COMPILE_ARGS += --output-split-cfuncs 1000
 SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
 endif
 
