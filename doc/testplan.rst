@@ -421,15 +421,16 @@ time, so the times below are upper bounds, each with at most three jobs of these
   ``dv/unit/wdma`` at its small configuration) and are lint-clean with every top-level
   checker on both configurations.
 * ``make coverage``: not completed for this revision, so no sign-off figure is given and
-  ``dv/known_coverage_gaps.txt`` lists none. The Secure-boot top-level coverage build was
-  completed once, and every test of it then stopped at the completion-writer checker, whose
-  use of ``$past`` inside a generate loop Verilator resolves to the first instance (since
-  rewritten with a registered copy, and checked in ``dv/unit/wdma``); its rebuild did not end
-  in the session. Eleven unit suites ran in the coverage build with every test passing
-  (``common_cells``, ``async_fifo``, ``pad``, ``core`` and the Secure-boot parameter sets of
-  ``csr``, ``qm``, ``ctx``, ``key``, ``disp``, ``rdma``, ``wdma``); their merged table is a
-  partial figure only (the files those benches elaborate), not the sign-off measurement over
-  every suite, so it is not quoted as one.
+  ``dv/known_coverage_gaps.txt`` lists none. On the shared machine (about 25 processes
+  competing for the 8 cores, three jobs of this run) the C++ compile of the top-level coverage
+  builds did not finish in the session: one generated function registering every coverage point
+  (about 8,100 points in one function at Secure-boot, more than 20,000 at Datacenter-RoT) took
+  the C++ compiler more than 9 CPU minutes and 50 minutes of wall-clock time; the top-level and
+  cluster coverage builds now split it (``--output-split-cfuncs 1000``; a split file with 4,004
+  points compiled in 22 CPU seconds). The unit suites that ran in the coverage build (every test
+  passing; the list and their partial table are in the README's known issues) cover only the
+  files their benches build, so their figure is no sign-off figure. The time of a full
+  ``make ci`` with the coverage build was not measured; ``make ci`` prints each target's time.
 * ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 (one process,
   128-bit data, on the shared machine) and stopped unfinished after 2 h 44 min: the eleven
   modes SHA-224, SHA-256, SHA-384, SHA-512, SHA-512/224, SHA-512/256, SHA3-224, SHA3-256,
