@@ -266,7 +266,14 @@ build does not elaborate (a generate branch of an option) has no coverage point 
 counted; the report can not list it. Exclusions (``dv/tools/cov_exclude.txt``: file and lines,
 or a whole file, each with its reason) are only for code that no shipped configuration can
 reach or for checker-only code, never for code that the tests miss; an excluded line that a
-test hit fails the report (the code is reachable). A known shortfall is listed in
+test hit fails the report (the code is reachable). Verilator 5.052 does not count an
+``if``/``else`` or ``case`` arm whose statement is a ``return`` (in a function: its counter is
+placed after the jump, so it reads 0 however often the arm runs; checked on a small example):
+the report leaves such an arm without a hit out of the totals and lists every one by file and
+line under ``NOT MEASURED``, so that they are named, not hidden (in the six suites that ran
+for this revision: 44 lines, the table functions of ``hce_pkg``, ``hce_sampler`` and
+``hce_core_ctrl``). Rewriting those functions with an assignment per arm and one return would
+make them measurable. A known shortfall is listed in
 ``dv/known_coverage_gaps.txt`` with its reason (a figure the measurement may not fall below,
 or a cover point); the target then passes at that figure or above and fails below it, as
 ``dv/known_failures.txt`` does for tests. A test that fails in the coverage build fails the

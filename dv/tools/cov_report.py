@@ -14,6 +14,9 @@ totals go to OUT_TXT, the missed lines and branches of every file to COV_BUILD/m
 file of rtl/ with no coverage point at all (no suite builds it, or it holds only declarations)
 is listed as NOT BUILT and fails the report unless cov_exclude.txt excludes it whole with a
 reason. An exclusion whose lines a test hit fails the report (the code is reachable).
+Verilator 5.052 does not count an if/else or case arm whose statement is a return (in a
+function; its counter sits after the jump): such an arm with no hit is not counted either way,
+and every one is listed by file and line in the report (NOT MEASURED) with that reason.
 
 Cover points: every point named in the cover-point table of doc/testplan.rst against the cover
 properties (NAME, or NAME__<part> for a point met in parts) and covergroup coverpoints (NAME,
@@ -98,6 +101,21 @@ def load_exclusions():
     return rules
 
 
+RETURN_ARM = re.compile(r"^\s*(?:[^;:]*:\s*)?(?:else\s+)?(?:if\s*\(.*\)\s*)?return\b[^;]*;"
+                        r"\s*(?://.*)?$")
+_SRC = {}
+
+
+def return_arm(fname, nums):
+    """True when every source line of a point is a return arm (Verilator leaves it uncounted)."""
+    if fname not in _SRC:
+        path = ROOT / fname
+        _SRC[fname] = path.read_text(errors="replace").splitlines() if path.is_file() else []
+    text = _SRC[fname]
+    return bool(nums) and all(0 < n <= len(text) and RETURN_ARM.match(text[n - 1])
+                              for n in nums)
+
+
 def excluded(rules, fname, n):
     for pat, lines, _ in rules:
         if fnmatch.fnmatch(fname, pat) and (lines is None or n in lines):
@@ -167,6 +185,7 @@ def main():
     branches = {}  # (file, line, column, kind) -> count
     excl_hit = collections.defaultdict(set)  # file -> excluded lines that ran
     users = collections.defaultdict(int)  # cover label -> count
+    pending_ret = {}  # uncounted return arms: (file, line, column, kind) -> source lines
     for fields, count in parse_dat(merged) if merged.exists() else []:
         kind = fields.get("t", "")
         if kind == "user":
@@ -186,14 +205,17 @@ def main():
                 continue
             a, _, b = span.partition("-")
             src.extend(range(int(a), int(b or a) + 1))
+        obj = fields.get("o", "")
+        ln = int(fields.get("l", 0))
+        if not count and obj in BRANCH_KINDS and return_arm(fname, src or [ln]):
+            pending_ret[(fname, ln, fields.get("n"), obj)] = src or [ln]
+            continue
         for n in src:
             if excluded(rules, fname, n):
                 if count:
                     excl_hit[fname].add(n)
                 continue
             lines[fname][n] = lines[fname].get(n, False) or count > 0
-        obj = fields.get("o", "")
-        ln = int(fields.get("l", 0))
         if obj in BRANCH_KINDS:
             if excluded(rules, fname, ln):
                 if count:
@@ -201,6 +223,18 @@ def main():
                 continue
             key = (fname, ln, fields.get("n"), obj)
             branches[key] = branches.get(key, 0) + count
+
+    # A return arm left uncounted in one build and counted in another (never expected) counts
+    # as run; the others are listed as not measured.
+    not_measured = collections.defaultdict(set)
+    for key, src in pending_ret.items():
+        if branches.get(key):
+            continue
+        branches.pop(key, None)
+        not_measured[key[0]].update(n for n in src if not lines[key[0]].get(n))
+        for n in src:
+            if not lines[key[0]].get(n):
+                lines[key[0]].pop(n, None)
 
     # Every file of rtl/: the ones with no point (not built, or declarations only) are listed.
     all_files = sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl").rglob("*.sv"))
@@ -260,6 +294,12 @@ def main():
         rows.append("  none")
     for fname, lns in sorted(excl_hit.items()):
         fail.append(f"excluded lines ran (reachable, not excludable): {fname}:{ranges(lns)}")
+    n_nm = sum(len(v) for v in not_measured.values())
+    rows.append(f"NOT MEASURED: {n_nm} lines of {len(not_measured)} files are if/else or case arms "
+                "whose statement is a return, which Verilator 5.052 does not count (its counter "
+                "sits after the jump); left out of the totals:")
+    for fname, lns in sorted(not_measured.items()):
+        rows.append(f"  {fname}:{ranges(lns)}")
     rows.append("files of rtl/ with no coverage point")
     for fname in not_built:
         reason = next((r for p, lns, r in rules if lns is None and fnmatch.fnmatch(fname, p)),
