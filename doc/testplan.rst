@@ -300,7 +300,9 @@ compile as well: ``hce_key_chk.sv`` (key store: ACQUIRE answers, FETCH beats, re
 operations waiting for holders and writes beside them, scrub write-backs, loads of a pending
 slot, zeroizes of a held slot), ``hce_ctx_chk.sv`` (a save and a restore read before the sweep
 after reset has ended), ``hce_sampler_chk.sv`` (a covergroup of the kept candidates per word,
-one coverpoint per group size with a bin per count; output stalls and input gaps) and
+one coverpoint per group size with a bin per count; output stalls and input gaps; the
+standards' and edge parameter sets as the sampler takes a job, the same parts as at the job
+window, a part counting where it is hit) and
 ``hce_cov_regs_chk.sv`` (bound by ``hce_cov_regs_bind.sv``: RAS_DROPPED and JOBS_ABORTED events
 of the engine registers; compiled by ``dv/unit/eng_regs`` and the top level). A cover property
 observes the hardware event the point needs; that the test also checks the result is the test's

@@ -4,26 +4,28 @@
 //            burst_end (it never waits for input); DATA words of 2..8 bytes, even counts; the
 //            input is always taken once N are kept or after a kill. Cover points: candidates kept
 //            per squeeze word, 0 to the maximum of each group size (16, 8, 6, 4, 3), one bin per
-//            count; output stalls and input gaps.
+//            count; output stalls and input gaps; standard and edge parameter sets taken.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only (bound with .* to the sampler's ports and stage signals).
 module hce_sampler_chk
   import hce_pkg::*;
 (
-    input logic                clk_i,        // eclk
-    input logic                rst_ni,       // eclk reset, active low
-    input logic                kill_i,       // lane killed
-    input logic                full_o,       // N kept
-    input logic                killed_q,     // job killed
-    input logic                in_valid_i,   // squeeze word offered
-    input logic                in_ready_o,   // ... taken
-    input logic                out_valid_o,  // DATA word offered
-    input logic                out_ready_i,  // ... taken
-    input hce_out_word_t       out_o,        // ... payload
-    input logic                s2_valid_q,   // compare row valid
-    input logic                s2_adv,       // ... moves on
-    input logic          [4:0] word_cnt,     // ... kept candidates of the word
-    input logic          [2:0] grp_q         // group size code (4, 8, 12, 16, 24)
+    input logic                     clk_i,        // eclk
+    input logic                     rst_ni,       // eclk reset, active low
+    input logic                     start_i,      // SAMPLE job accepted
+    input hce_sample_params_t       params_i,     // ... its parameters
+    input logic                     kill_i,       // lane killed
+    input logic                     full_o,       // N kept
+    input logic                     killed_q,     // job killed
+    input logic                     in_valid_i,   // squeeze word offered
+    input logic                     in_ready_o,   // ... taken
+    input logic                     out_valid_o,  // DATA word offered
+    input logic                     out_ready_i,  // ... taken
+    input hce_out_word_t            out_o,        // ... payload
+    input logic                     s2_valid_q,   // compare row valid
+    input logic                     s2_adv,       // ... moves on
+    input logic               [4:0] word_cnt,     // ... kept candidates of the word
+    input logic               [2:0] grp_q         // group size code (4, 8, 12, 16, 24)
 );
 
   a_out_held :
@@ -97,6 +99,36 @@ module hce_sampler_chk
 
   SAMPLE_BACKPRESSURE__OUT_STALL :
   cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o && !out_ready_i);
+
+  // Parameter sets of the standards and at their edges, as the sampler takes a job (the same
+  // parts are seen at the top level in hce_cov_job_chk; a part counts where it is hit).
+  logic unused_params;  // the reserved bytes of the parameters
+  assign unused_params = ^params_i.rsvd;
+  logic cov_kem;  // ML-KEM SampleNTT: g = w = 12, q = 3329
+  logic cov_dsa;  // ML-DSA RejNTTPoly: g = 24, w = 23, q = 8380417
+  logic cov_q2w;  // q = 2^w
+  assign cov_kem = params_i.group_bits == 8'd12 && params_i.width_bits == 8'd12 &&
+      params_i.modulus == 32'd3329;
+  assign cov_dsa = params_i.group_bits == 8'd24 && params_i.width_bits == 8'd23 &&
+      params_i.modulus == 32'd8380417;
+  assign cov_q2w = params_i.width_bits <= 8'd24 &&
+      params_i.modulus == (32'd1 << params_i.width_bits);
+
+  `define HCE_COV(name, expr) \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
+
+  `HCE_COV(SAMPLE_STANDARDS__ML_KEM_NTT, start_i && cov_kem)
+  `HCE_COV(SAMPLE_STANDARDS__ML_DSA_NTT, start_i && cov_dsa)
+  `HCE_COV(SAMPLE_STANDARDS__ML_DSA_ETA2, start_i && params_i.coef_fmt[5:4] == SAMPLE_MAP_ETA2)
+  `HCE_COV(SAMPLE_STANDARDS__ML_DSA_ETA4, start_i && params_i.coef_fmt[5:4] == SAMPLE_MAP_ETA4)
+  `HCE_COV(SAMPLE_EDGES__W_1, start_i && params_i.width_bits == 8'd1)
+  `HCE_COV(SAMPLE_EDGES__W_G, start_i && params_i.width_bits == params_i.group_bits)
+  `HCE_COV(SAMPLE_EDGES__Q_1, start_i && params_i.modulus == 32'd1)
+  `HCE_COV(SAMPLE_EDGES__Q_2W, start_i && cov_q2w)
+  `HCE_COV(SAMPLE_EDGES__N_1, start_i && params_i.coef_count == 16'd1)
+  `HCE_COV(SAMPLE_EDGES__N_MAX, start_i && params_i.coef_count == 16'(SAMPLE_COEF_MAX))
+
+  `undef HCE_COV
 
   SAMPLE_BACKPRESSURE__IN_GAP :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
