@@ -86,7 +86,7 @@ CI_FIRST := cov-top-datacenter_rot cov-top-secure_boot cov-cluster.128 cov-clust
 CI_TIMED := lint-log elab-log formal-run mutants-run
 
 ci:
-	@rm -rf $(BUILD)/times && mkdir -p $(BUILD)/times && date +%s > $(BUILD)/times/ci.start
+	@rm -rf $(BUILD)/times && mkdir -p $(BUILD)/times $(BUILD)/cov && date +%s > $(BUILD)/times/ci.start
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(CI_FIRST) timed-mutants-run cov-run \
 	  $(addprefix cov-,$(filter-out $(COV_SUITES),$(SUITES))) timed-formal-run timed-lint-log \
 	  timed-elab-log
