@@ -471,6 +471,16 @@ different cycles) = 71 eclk, against the 83 eclk that the top-level target (16 c
 steps in 2,500 eclk on 8 lanes) allows. The budget was set at 72 (two CORE_INITs) before the
 RTL; the paired CORE_INIT took one cycle off.
 
+SHA-384/512 and Keccak CHAIN steps after the first take the same sequence on lane 0 (the job
+owns the core): a ``bb_patch`` pass, CORE_INIT (``mid``; the core patches the block buffer
+from H0..H7 or from state lanes 0..7) and one CORE_BLOCK. Per step: SHA-384/512 82 (load,
+pre-add, 80 rounds) + 4 (chaining update) + 1 (CORE_INIT) = 87 eclk against the issue's 92;
+Keccak 24 (absorb with round 0, rounds 1..23) + 1 (CORE_INIT) = 25 eclk against 32 (the Keccak
+CORE_BLOCK starts in the cycle after the CORE_INIT: the mode is already Keccak). The lane takes
+the next pass once the block is captured, so the CORE_INIT and the CORE_BLOCK wait in the core's
+command queue and issue register while the block runs; no cycle of the pass take, the midstate
+check or the grant is on the step's path.
+
 ``make -C dv/unit/cluster`` (``test_cluster_chain``) measures two SHA-256 chains of 15 steps on
 one core, from the accept to the last STATUS word divided by 15 (so the first step's template
 read, midstate restore and padding and the last step's output are in it): see Verification for

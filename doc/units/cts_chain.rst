@@ -176,8 +176,43 @@ from one CORE_BLOCK start to the next):
      - against 83; the first step adds the template read, the midstate restore and the
        padding of step 0, the last the DIGEST, the output and the STATUS word
 
-SHA-384/512 and Keccak CHAIN jobs keep the feedback through the squeeze unit and the
-template buffer described below (they are not part of the target).
+SHA-384/512 and Keccak CHAIN jobs take the same direct path (one lane, the whole core). The
+image of step 0 stays in the block buffer (a 64-bit or Keccak job owns both halves, and the
+padding unit is idle for the lane while the job runs), and the CORE_INIT with ``mid`` of step
+i + 1 patches it: SHA-384/512 from H0..H7 (step i's digest, big-endian, as SHA-256), Keccak
+from state lanes 0..7 (the first 64 bytes of step i's output, the permutation's result, read
+in the cycle the CORE_INIT loads the state from the midstate store; fb_len is at most 64 for
+every algorithm). The issue's targets are SHA-512 at most 92 eclk per step per lane at the
+``test_chain_perf_var`` layout and SHAKE256 at most 32 eclk per step per core at the
+``test_chain_shake_perf`` layout (both first to last: template read, restore and output
+included). Budget per step, one CORE_BLOCK start to the next:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Part
+     - SHA-384/512
+     - Keccak
+     - Note
+   * - window load, pre-add, rounds (SHA-2); absorb with round 0, rounds 1..23 (Keccak)
+     - 82
+     - 24
+     - the core's block
+   * - chaining update
+     - 4
+     - 0
+     - SHA-2: H final after the fourth step; Keccak: the state is final after round 23
+   * - CORE_INIT with mid and the patch
+     - 1
+     - 1
+     - queued behind the running block; the CORE_BLOCK is queued behind it
+   * - total
+     - 87
+     - 25
+     - against 92 and 32; what is left of the target per step (5 and 7 eclk, 75 and 105 per
+       15-step job) pays for the first step's template read, midstate restore and padding
+       and the last step's DIGEST, output and STATUS word
 
 Microarchitecture
 -----------------
