@@ -225,9 +225,10 @@ synth-key:
 # Physical design and gate level (outside the per-landing CI: hours of layout, minutes of
 # gate-level synthesis and simulation).
 # pnr: every layout unit of syn/pnr/units.txt (Secure-boot) through the OpenROAD flow for ASAP7,
-#   one at a time (PNR_UNITS for a subset, NUM_CORES for the flow), then syn/pnr/report.py reads
-#   every unit's reports and prints the table; it fails on an unrouted net, a DRC violation,
-#   negative slack at WC or BC, or a missing or unreadable report. pnr-report: the table alone.
+#   PNR_JOBS units at once (default 1; PNR_UNITS for a subset, NUM_CORES for each flow), going
+#   on past a unit whose flow fails; then syn/pnr/report.py reads every unit's reports, prints
+#   the table and decides: it fails on an unrouted net, a DRC violation, negative slack at WC
+#   or BC, or a missing or unreadable report. pnr-report: the table alone.
 # gl-smoke: the Secure-boot top level synthesized into ASAP7 cells (syn/gl/run.sh) runs the
 #   top-level test_smoke in Verilator. gl-xcheck: the same netlist from unknown state in Icarus
 #   with the platform's cell models: every control output known after both resets release.
@@ -235,6 +236,7 @@ synth-key:
 # cluster-area: cells and flops of every submodule of one core cluster (syn/cluster_area.sh).
 # ------------------------------------------------------------------------------------------------
 PNR_BUILD ?= $(BUILD)/pnr
+PNR_JOBS  ?= 1
 PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 GL_BUILD  ?= $(BUILD)/gl
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -251,8 +253,10 @@ lint-asap7:
 	    exit 1; }; done; echo "verilator -Wall: ASAP7 RAM wrappers clean"
 
 pnr:
-	@set -e; for u in $(PNR_UNITS); do \
-	  PNR_BUILD=$(PNR_BUILD) bash syn/pnr/run_unit.sh $$u; done
+	@mkdir -p $(PNR_BUILD)
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} sh -c 'PNR_BUILD=$(PNR_BUILD) \
+	  bash syn/pnr/run_unit.sh {} > $(PNR_BUILD)/{}.log 2>&1 && echo "pnr: {} done" || \
+	  echo "pnr: {} failed, see $(PNR_BUILD)/{}.log"'
 	@python3 syn/pnr/report.py $(PNR_BUILD)
 
 pnr-report:
