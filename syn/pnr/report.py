@@ -72,6 +72,19 @@ def drc_count(log, errors):
     return counts[-1]
 
 
+def flow_stage(base, unit):
+    """Where the flow of an unreported unit stands: None if it never ran, else its last stage
+    log (a stage that ended, well or not) and the stage still open (a .tmp.log), if any."""
+    logs = os.path.join(base, "logs", "asap7", unit, "base")
+    if not os.path.isdir(logs):
+        return None
+    names = sorted(f for f in os.listdir(logs) if f[:1].isdigit() and f.endswith(".log"))
+    done = [f[:-4] for f in names if not f.endswith(".tmp.log")]
+    open_ = [f[:-8] for f in names if f.endswith(".tmp.log")]
+    text = f"last flow log {done[-1]}" if done else "no flow log"
+    return text + (f", {open_[-1]} open" if open_ else "")
+
+
 def number(text, what, errors):
     try:
         return float(text)
@@ -93,13 +106,19 @@ def main():
         rows.append(row)
         missing = [p for p in (rpt, log) if not os.path.isfile(p)]
         if missing:
-            errors.extend(f"{unit}: report {p} missing" for p in missing)
+            stage = flow_stage(base, unit)
+            row["result"] = "not laid out" if stage is None else "no report"
+            errors.append(f"{unit}: not laid out (no flow folder)" if stage is None else
+                          f"{unit}: {', '.join(os.path.basename(p) for p in missing)} missing"
+                          f" ({stage})")
             continue
+        n_errors = len(errors)
         unit_errors = []
         s = parse_signoff(rpt, unit_errors)
         row["drc"] = drc_count(log, unit_errors)
         errors.extend(f"{unit}: {e}" for e in unit_errors)
         if unit_errors:
+            row["result"] = "bad report"
             continue
         row["module"] = s["summary"]["design"]
         row["cells"] = s["summary"]["cells"]
@@ -120,8 +139,9 @@ def main():
                 if wns is not None and wns < 0:
                     errors.append(f"{unit}: {c} {kind} slack {wns:.1f} ps (TNS {tns:.1f} ps), "
                                   f"worst path {t[f'{kind}_path']}")
+        row["result"] = "FAIL" if len(errors) > n_errors else "pass"
     head = ("unit", "cells", "macros", "area um2", "WC setup WNS/TNS ps", "WC hold WNS/TNS ps",
-            "BC setup WNS/TNS ps", "BC hold WNS/TNS ps", "DRC")
+            "BC setup WNS/TNS ps", "BC hold WNS/TNS ps", "DRC", "result")
     table = [head]
     for r in rows:
         def pair(key):
@@ -129,7 +149,7 @@ def main():
             return "-" if not v or v[0] is None else f"{v[0]:.1f} / {v[1]:.1f}"
         table.append((r["unit"], r.get("cells", "-"), r.get("macros", "-"), r.get("area", "-"),
                       pair("WC_setup"), pair("WC_hold"), pair("BC_setup"), pair("BC_hold"),
-                      "-" if r.get("drc") is None else str(r["drc"])))
+                      "-" if r.get("drc") is None else str(r["drc"]), r["result"]))
     widths = [max(len(str(row[i])) for row in table) for i in range(len(head))]
     for i, row in enumerate(table):
         print("  ".join(str(v).ljust(w) for v, w in zip(row, widths)).rstrip())
@@ -137,7 +157,10 @@ def main():
             print("  ".join("-" * w for w in widths))
     for e in errors:
         print(f"FAIL {e}")
-    print(f"make pnr: {len(rows)} units, {'FAIL' if errors else 'pass'}")
+    count = {k: sum(r["result"] == k for r in rows)
+             for k in ("pass", "FAIL", "bad report", "no report", "not laid out")}
+    print(f"make pnr: {len(rows)} units: " + ", ".join(f"{v} {k}" for k, v in count.items())
+          + f"; {'FAIL' if errors else 'pass'}")
     sys.exit(1 if errors else 0)
 
 
