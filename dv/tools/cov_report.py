@@ -227,11 +227,15 @@ def main():
     # A return arm left uncounted in one build and counted in another (never expected) counts
     # as run; the others are listed as not measured.
     not_measured = collections.defaultdict(set)
+    nm_arms = 0
     for key, src in pending_ret.items():
         if branches.get(key):
             continue
+        nm_arms += 1
         branches.pop(key, None)
-        not_measured[key[0]].update(n for n in src if not lines[key[0]].get(n))
+        nm = {n for n in src if not lines[key[0]].get(n)}
+        if nm:
+            not_measured[key[0]].update(nm)
         for n in src:
             if not lines[key[0]].get(n):
                 lines[key[0]].pop(n, None)
@@ -295,9 +299,10 @@ def main():
     for fname, lns in sorted(excl_hit.items()):
         fail.append(f"excluded lines ran (reachable, not excludable): {fname}:{ranges(lns)}")
     n_nm = sum(len(v) for v in not_measured.values())
-    rows.append(f"NOT MEASURED: {n_nm} lines of {len(not_measured)} files are if/else or case arms "
-                "whose statement is a return, which Verilator 5.052 does not count (its counter "
-                "sits after the jump); left out of the totals:")
+    rows.append(f"NOT MEASURED: {nm_arms} if/else or case arms whose statement is a return "
+                f"({n_nm} lines of {len(not_measured)} files not counted otherwise), which "
+                "Verilator 5.052 does not count (its counter sits after the jump); left out of "
+                "the totals:")
     for fname, lns in sorted(not_measured.items()):
         rows.append(f"  {fname}:{ranges(lns)}")
     rows.append("files of rtl/ with no coverage point")
