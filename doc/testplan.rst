@@ -270,9 +270,9 @@ test hit fails the report (the code is reachable). Verilator 5.052 does not coun
 ``if``/``else`` or ``case`` arm whose statement is a ``return`` (in a function: its counter is
 placed after the jump, so it reads 0 however often the arm runs; checked on a small example):
 the report leaves such an arm without a hit out of the totals and lists every one by file and
-line under ``NOT MEASURED``, so that they are named, not hidden (in the six suites that ran
-for this revision: 44 lines, the table functions of ``hce_pkg``, ``hce_sampler`` and
-``hce_core_ctrl``). Rewriting those functions with an assignment per arm and one return would
+line under ``NOT MEASURED``, so that they are named, not hidden (in the 19 suites that ran
+for this revision: 61 arms, 57 lines, the table functions of ``hce_pkg``, ``hce_sampler``,
+``hce_core_ctrl``, ``hce_cplw`` and ``hce_ras``). Rewriting those functions with an assignment per arm and one return would
 make them measurable. A known shortfall is listed in
 ``dv/known_coverage_gaps.txt`` with its reason (a figure the measurement may not fall below,
 or a cover point); the target then passes at that figure or above and fails below it, as
@@ -430,16 +430,28 @@ time, so the times below are upper bounds, each with at most three jobs of these
   ``dv/unit/wdma`` at its small configuration) and are lint-clean with every top-level
   checker on both configurations.
 * ``make coverage``: not completed for this revision, so no sign-off figure is given and
-  ``dv/known_coverage_gaps.txt`` lists none. On the shared machine (about 25 processes
-  competing for the 8 cores, three jobs of this run) the C++ compile of the top-level coverage
+  ``dv/known_coverage_gaps.txt`` lists none. On the shared machine (load average 25 to 39
+  on the 8 cores, three jobs of this run) the C++ compile of the top-level coverage
   builds did not finish in the session: one generated function registering every coverage point
   (about 8,100 points in one function at Secure-boot, more than 20,000 at Datacenter-RoT) took
   the C++ compiler more than 9 CPU minutes and 50 minutes of wall-clock time; the top-level and
   cluster coverage builds now split it (``--output-split-cfuncs 1000``; a split file with 4,004
-  points compiled in 22 CPU seconds). The unit suites that ran in the coverage build (every test
-  passing; the list and their partial table are in the README's known issues) cover only the
-  files their benches build, so their figure is no sign-off figure. The time of a full
-  ``make ci`` with the coverage build was not measured; ``make ci`` prints each target's time.
+  points compiled in 22 CPU seconds). The top-level suites were stopped unfinished so that
+  the unit suites could run. Nineteen unit suites ran in the coverage build with every test
+  passing (``async_fifo``, ``common_cells``, ``cluster.128``, ``cluster.64``, ``cluster.r2``,
+  ``cluster_ctx``, ``csr.sb``, ``cts_tree.seq``, ``ctx.sb``, ``disp.sb``, ``eng_regs.dc``,
+  ``eng_regs.sb``, ``key.sb``, ``qm.sb``, ``rdma.small``, ``sampler``, ``secded.1p_64``,
+  ``secded.2p_64``, ``wdma.small``); over the 100 files of ``rtl/`` they build (16 files,
+  among them all of ``rtl/top``, are built by no unit suite), ``cov_report.py`` counts 98.3 %
+  of the lines (6,602 of 6,717) and 97.2 % of the branches (3,154 of 3,246), with 61 return
+  arms not measured. This is a partial figure, not the sign-off measurement, and the report
+  fails as it must (top-level suites without data, files not built). The unit cover points
+  that these benches reach are all hit: ``UC3_KEY_STORE_UNIT`` (least-hit part 277),
+  ``UC3_KEY_NONBLOCK`` (18), ``UC3_KEY_HYGIENE`` (8), ``UC2_CTX_EARLY`` (1),
+  ``UC4_RAS_DROPPED`` (8), ``SAMPLE_KEPT_PER_WORD`` (every bin of the five group sizes, 26),
+  ``SAMPLE_STANDARDS`` (6), ``SAMPLE_BACKPRESSURE``; the top-level points have no figure. The
+  time of a full ``make ci`` with the coverage build was not measured; ``make ci`` prints each
+  target's time.
 * ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 (one process,
   128-bit data, on the shared machine) and stopped unfinished after 2 h 44 min: the eleven
   modes SHA-224, SHA-256, SHA-384, SHA-512, SHA-512/224, SHA-512/256, SHA3-224, SHA3-256,
