@@ -261,7 +261,10 @@ folder and the totals to ``build/cov/report.txt`` and the missed lines and branc
 to ``build/cov/missed.txt``, and fails below 90 % of lines or of branches. A file of ``rtl/``
 with no coverage point at all (its module is built by no suite, for instance behind an option no
 suite turns on, or it holds only declarations) is listed as ``NOT BUILT`` and fails the report
-unless ``dv/tools/cov_exclude.txt`` excludes it whole with a reason. Code inside a file that a
+unless ``dv/tools/cov_exclude.txt`` excludes it whole with a reason. A file without procedural
+code (instances and continuous assignments only: Verilator gives such a file no line or branch
+point even where it is built; 11 files, among them most of ``rtl/top``) is listed as
+``STRUCTURAL`` and does not fail; whether a suite builds it can not be told from the data. Code inside a file that a
 build does not elaborate (a generate branch of an option) has no coverage point and is not
 counted; the report can not list it. Exclusions (``dv/tools/cov_exclude.txt``: file and lines,
 or a whole file, each with its reason) are only for code that no shipped configuration can

@@ -13,7 +13,9 @@ is hit when a block covering it ran; the branches are the if/else/elsif arms, ca
 totals go to OUT_TXT, the missed lines and branches of every file to COV_BUILD/missed.txt. A
 file of rtl/ with no coverage point at all (no suite builds it, or it holds only declarations)
 is listed as NOT BUILT and fails the report unless cov_exclude.txt excludes it whole with a
-reason. An exclusion whose lines a test hit fails the report (the code is reachable).
+reason; a file without procedural code (instances and continuous assignments only, which
+Verilator gives no point) is listed as STRUCTURAL and does not fail. An exclusion whose lines
+a test hit fails the report (the code is reachable).
 Verilator 5.052 does not count an if/else or case arm whose statement is a return (in a
 function; its counter sits after the jump): such an arm with no hit is not counted either way,
 and every one is listed by file and line in the report (NOT MEASURED) with that reason.
@@ -114,6 +116,20 @@ def return_arm(fname, nums):
     text = _SRC[fname]
     return bool(nums) and all(0 < n <= len(text) and RETURN_ARM.match(text[n - 1])
                               for n in nums)
+
+
+PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|final|function|"
+                        r"task)\b")
+
+
+def structural(fname):
+    """True when a file has no procedural code (instances and continuous assignments only), so
+    that Verilator gives it no line or branch point even where it is built."""
+    path = ROOT / fname
+    text = path.read_text(errors="replace") if path.is_file() else ""
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
+    return not PROCEDURAL.search(text)
 
 
 def excluded(rules, fname, n):
@@ -309,7 +325,10 @@ def main():
     for fname in not_built:
         reason = next((r for p, lns, r in rules if lns is None and fnmatch.fnmatch(fname, p)),
                       None)
-        if reason is None:
+        if reason is None and structural(fname):
+            rows.append(f"  STRUCTURAL {fname} (instances and continuous assignments only: no "
+                        "point to count; whether a suite builds it is not known from the data)")
+        elif reason is None:
             fail.append(f"NOT BUILT {fname}: no suite builds it, or it has no statement; "
                         "exclude it whole with a reason or add a suite")
             rows.append(f"  NOT BUILT {fname}")
