@@ -264,9 +264,9 @@ suite turns on, or it holds only declarations) is listed as ``NOT BUILT`` and fa
 unless ``dv/tools/cov_exclude.txt`` excludes it whole with a reason. A file without procedural
 code (instances and continuous assignments only: Verilator gives such a file no line or branch
 point even where it is built; 11 files, among them most of ``rtl/top``) is listed as
-``STRUCTURAL`` and does not fail; whether a suite builds it can not be told from the data. Code inside a file that a
-build does not elaborate (a generate branch of an option) has no coverage point and is not
-counted; the report can not list it. Exclusions (``dv/tools/cov_exclude.txt``: file and lines,
+``STRUCTURAL`` and does not fail; whether a suite builds it can not be told from the data.
+Code inside a file that a build does not elaborate (a generate branch of an option) has no
+coverage point and is not counted; the report can not list it. Exclusions (``dv/tools/cov_exclude.txt``: file and lines,
 or a whole file, each with its reason) are only for code that no shipped configuration can
 reach or for checker-only code, never for code that the tests miss; an excluded line that a
 test hit fails the report (the code is reachable). Verilator 5.052 does not count an
