@@ -83,7 +83,6 @@ all: ci
 # ------------------------------------------------------------------------------------------------
 CI_FIRST := cov-top-datacenter_rot cov-top-secure_boot cov-cluster.128 cov-cluster.64 \
             cov-top-datacenter_rot_2r cov-cluster.r2
-CI_TIMED := lint-log elab-log formal-run mutants-run
 
 ci:
 	@rm -rf $(BUILD)/times && mkdir -p $(BUILD)/times $(BUILD)/cov && date +%s > $(BUILD)/times/ci.start
