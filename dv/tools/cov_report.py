@@ -13,7 +13,9 @@ is hit when a block covering it ran; the branches are the if/else/elsif arms, ca
 totals go to OUT_TXT, the missed lines and branches of every file to COV_BUILD/missed.txt. A
 file of rtl/ with no coverage point at all (no suite builds it, or it holds only declarations)
 is listed as NOT BUILT and fails the report unless cov_exclude.txt excludes it whole with a
-reason. An exclusion whose lines a test hit fails the report (the code is reachable).
+reason; a file without procedural code (instances and continuous assignments only, which
+Verilator gives no point) is listed as STRUCTURAL and does not fail. An exclusion whose lines
+a test hit fails the report (the code is reachable).
 Verilator 5.052 does not count an if/else or case arm whose statement is a return (in a
 function; its counter sits after the jump): such an arm with no hit is not counted either way,
 and every one is listed by file and line in the report (NOT MEASURED) with that reason.
@@ -114,6 +116,20 @@ def return_arm(fname, nums):
     text = _SRC[fname]
     return bool(nums) and all(0 < n <= len(text) and RETURN_ARM.match(text[n - 1])
                               for n in nums)
+
+
+PROCEDURAL = re.compile(r"\b(always|always_ff|always_comb|always_latch|initial|final|function|"
+                        r"task)\b")
+
+
+def structural(fname):
+    """True when a file has no procedural code (instances and continuous assignments only), so
+    that Verilator gives it no line or branch point even where it is built."""
+    path = ROOT / fname
+    text = path.read_text(errors="replace") if path.is_file() else ""
+    text = re.sub(r"/\*.*?\*/", "", text, flags=re.S)
+    text = re.sub(r"//[^\n]*", "", text)
+    return not PROCEDURAL.search(text)
 
 
 def excluded(rules, fname, n):
@@ -227,11 +243,15 @@ def main():
     # A return arm left uncounted in one build and counted in another (never expected) counts
     # as run; the others are listed as not measured.
     not_measured = collections.defaultdict(set)
+    nm_arms = 0
     for key, src in pending_ret.items():
         if branches.get(key):
             continue
+        nm_arms += 1
         branches.pop(key, None)
-        not_measured[key[0]].update(n for n in src if not lines[key[0]].get(n))
+        nm = {n for n in src if not lines[key[0]].get(n)}
+        if nm:
+            not_measured[key[0]].update(nm)
         for n in src:
             if not lines[key[0]].get(n):
                 lines[key[0]].pop(n, None)
@@ -295,16 +315,20 @@ def main():
     for fname, lns in sorted(excl_hit.items()):
         fail.append(f"excluded lines ran (reachable, not excludable): {fname}:{ranges(lns)}")
     n_nm = sum(len(v) for v in not_measured.values())
-    rows.append(f"NOT MEASURED: {n_nm} lines of {len(not_measured)} files are if/else or case arms "
-                "whose statement is a return, which Verilator 5.052 does not count (its counter "
-                "sits after the jump); left out of the totals:")
+    rows.append(f"NOT MEASURED: {nm_arms} if/else or case arms whose statement is a return "
+                f"({n_nm} lines of {len(not_measured)} files not counted otherwise), which "
+                "Verilator 5.052 does not count (its counter sits after the jump); left out of "
+                "the totals:")
     for fname, lns in sorted(not_measured.items()):
         rows.append(f"  {fname}:{ranges(lns)}")
     rows.append("files of rtl/ with no coverage point")
     for fname in not_built:
         reason = next((r for p, lns, r in rules if lns is None and fnmatch.fnmatch(fname, p)),
                       None)
-        if reason is None:
+        if reason is None and structural(fname):
+            rows.append(f"  STRUCTURAL {fname} (instances and continuous assignments only: no "
+                        "point to count; whether a suite builds it is not known from the data)")
+        elif reason is None:
             fail.append(f"NOT BUILT {fname}: no suite builds it, or it has no statement; "
                         "exclude it whole with a reason or add a suite")
             rows.append(f"  NOT BUILT {fname}")
