@@ -1,6 +1,6 @@
 // hce_cts_chain_bind: binds the chain sequencer's checker into every hce_cts_chain.
 // Function : hce_cts_chain_chk on the job, pass, message and feedback channels and on the
-//            template buffer's write and read selects.
+//            block-buffer patch port.
 // Latency  : none.
 // Handshake: observes only.
 bind hce_cts_chain hce_cts_chain_chk #(
@@ -11,9 +11,7 @@ bind hce_cts_chain hce_cts_chain_chk #(
     .start_i(ctrl_cts_start_i),
     .hmac_i(ctrl_cts_job_i.op == hce_pkg::OP_HMAC),
     .sha256_i(hce_pkg::alg_is_sha256_family(ctrl_cts_job_i.alg)),
-    .direct_i((ctrl_cts_job_i.op == hce_pkg::OP_CHAIN) && hce_pkg::alg_is_sha256_family(
-        ctrl_cts_job_i.alg
-    )),
+    .chain_i(ctrl_cts_job_i.op == hce_pkg::OP_CHAIN),
     .tmpl_len_i(ctrl_cts_job_i.tmpl_len),
     .steps_i(ctrl_cts_job_i.params[7:0]),
     .digest_i(ctrl_cts_job_i.digest_bytes),
@@ -25,9 +23,5 @@ bind hce_cts_chain hce_cts_chain_chk #(
     .pad_ready_i(cts_pad_ready_i),
     .pad_word_i(cts_pad_word_o),
     .fb_ready_i(fb_ready_o),
-    .ld_take_i(ld_take),
-    .fb_wr_i(fb_wr),
-    .out_load_i(out_load),
-    .out_fbw_i(out_fbw),
-    .fb_end_i(fb_end)
+    .patch_i(bb_patch_o)
 );

@@ -1,16 +1,14 @@
 // hce_cts_chain_chk: protocol checker of the chain sequencer of one lane (concurrent SVA).
-// Function : a started job fits the template buffer (CHAIN: 1..8 TMPL_WORDS template bytes
-//            and 1..255 steps, a SHA-224/256 template, which streams through, at most 64
-//            bytes; HMAC: a digest of at most 8 TMPL_WORDS bytes; a buffer of fewer than 8
-//            words takes SHA-224/256 jobs only: the decode's and the lane rules' guarantee);
-//            a bb_patch pass comes only from a SHA-224/256 CHAIN job, after its pass 0; the pass descriptor and the message word are held
-//            stable until taken, except that a kill lowers both (nothing is offered in the
-//            cycle after a kill); a message word has 1..8 bytes, 8 unless it is the last, and
-//            zero bytes above its count;
-//            fb_ready_o is always high; the template buffer takes a template word or a
-//            feedback write, never both in one cycle; no message word at or past the first
-//            feedback word is loaded in a cycle that writes feedback other than the last
-//            feedback word (whose bytes the loaded word bypasses from the write data).
+// Function : a started job fits (CHAIN: a template of 1..168 bytes, which streams through,
+//            and 1..255 steps; HMAC: a digest of at most 8 TMPL_WORDS bytes; a buffer of fewer
+//            than 8 words takes SHA-224/256 jobs only: the decode's and the lane rules'
+//            guarantee); a bb_patch pass comes only from a CHAIN job, after its pass 0, and
+//            bb_fb only on a CHAIN pass before the last; the pass descriptor and the message
+//            word are held stable until taken, except that a kill lowers both (nothing is
+//            offered in the cycle after a kill); a message word has 1..8 bytes, 8 unless it
+//            is the last, and zero bytes above its count; fb_ready_o is always high; the
+//            patch port holds still while its enable is set, except in a bb_patch take's next
+//            cycle, when only the counter windows change.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_chain_chk
@@ -24,7 +22,7 @@ module hce_cts_chain_chk
     input logic                  start_i,       // job accepted
     input logic                  hmac_i,        // ... an HMAC outer message
     input logic                  sha256_i,      // ... SHA-224/256
-    input logic                  direct_i,      // ... SHA-224/256 CHAIN (direct feedback)
+    input logic                  chain_i,       // ... a CHAIN job
     input logic           [15:0] tmpl_len_i,    // ... template bytes (CHAIN)
     input logic           [ 7:0] steps_i,       // ... steps (CHAIN)
     input logic           [ 7:0] digest_i,      // ... digest bytes (HMAC)
@@ -39,12 +37,8 @@ module hce_cts_chain_chk
     input hce_byte_word_t        pad_word_i,    // word
     // Feedback
     input logic                  fb_ready_i,    // feedback taken
-    // Internal selects
-    input logic                  ld_take_i,     // template word written into the buffer
-    input logic                  fb_wr_i,       // feedback write into the buffer
-    input logic                  out_load_i,    // message word loaded from the buffer
-    input logic                  out_fbw_i,     // ... at or past the first feedback word
-    input logic                  fb_end_i       // last feedback word of the pass taken
+    // Patch port
+    input hce_bb_patch_t         patch_i        // block-buffer patch
 );
 
   localparam int unsigned TMPL_BYTES = TMPL_WORDS * WORD_BYTES;
@@ -52,7 +46,7 @@ module hce_cts_chain_chk
   a_job_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start_i |-> hmac_i ? (32'(digest_i) <= TMPL_BYTES) :
-      ((tmpl_len_i != '0) && (32'(tmpl_len_i) <= (direct_i ? 64 : TMPL_BYTES)) &&
+      ((tmpl_len_i != '0) && (32'(tmpl_len_i) <= BB_BYTES) &&
        (steps_i != '0)))
   else $error("hce_cts_chain_chk: job does not fit the template buffer");
 
@@ -61,7 +55,7 @@ module hce_cts_chain_chk
       start_i && (TMPL_WORDS < WORD_BYTES) |-> sha256_i)
   else $error("hce_cts_chain_chk: a job other than SHA-224/256 on a small template buffer");
 
-  // The job's SHA-224/256 CHAIN flag, from its start.
+  // The job's CHAIN flag, from its start.
   logic direct_q;
   logic first_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -69,7 +63,7 @@ module hce_cts_chain_chk
       direct_q <= 1'b0;
       first_q  <= 1'b0;
     end else if (start_i) begin
-      direct_q <= direct_i;
+      direct_q <= chain_i;
       first_q  <= 1'b1;
     end else if (pass_valid_i && pass_ready_i) begin
       first_q <= 1'b0;
@@ -120,22 +114,18 @@ module hce_cts_chain_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) fb_ready_i)
   else $error("hce_cts_chain_chk: feedback not taken");
 
-  hce_onehot_chk #(
-      .N(2)
-  ) u_buf_src_chk (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b0),
-      .vec_i ({ld_take_i, fb_wr_i})
-  );
-
-  hce_onehot_chk #(
-      .N(2)
-  ) u_buf_rd_chk (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .en_i  (1'b0),
-      .vec_i ({out_load_i && out_fbw_i && !fb_end_i, fb_wr_i})
-  );
+  // The core applies the patch at the lane's CORE_INIT, which the controller issues between
+  // two takes: everything but the counter windows is the job's, and they change only at a
+  // take.
+  a_patch_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      patch_i.en && $past(
+      patch_i.en
+  ) && !$past(
+      pass_valid_i && pass_ready_i
+  ) |-> $stable(
+      patch_i
+  ))
+  else $error("hce_cts_chain_chk: patch port changed between two takes");
 
 endmodule

@@ -169,7 +169,6 @@ module hce_cluster_ctrl
   logic [LANES-1:0][JOB_ID_W-1:0] job_id_q;
   hce_alg_e [LANES-1:0] alg_q;
   logic [LANES-1:0][CTX_SLOT_W-1:0] slot_q;
-  logic [LANES-1:0] retry_q;
   logic [LANES-1:0] part_q;  // non-final part: save the absorb state
   logic [LANES-1:0] sqz_job_q;  // squeeze part: restore a squeeze-phase context
   logic [LANES-1:0] save_sqz_q;  // save the squeeze state after the output
@@ -322,7 +321,6 @@ module hce_cluster_ctrl
       .lane_kill_i          (kill_q),
       .lane_key_wait_i      (key_wait_q),
       .lane_sqz_job_i       (sqz_job_q),
-      .lane_retry_i         (retry_q),
       .lane_kill_evt_i      (kill_evt),
       .lane_late_job_i      (late_job),
       .dec_pad_start_i      (dec_pad_start),
@@ -391,7 +389,6 @@ module hce_cluster_ctrl
       .lane_job_id_i          (job_id_q),
       .lane_status_req_i      (status_req),
       .lane_status_gnt_o      (status_gnt),
-      .lane_retry_o           (retry_q),
       .kill_evt_o             (kill_evt),
       .par_evt_o              (par_evt_o),
       .ctrl_out_status_valid_o(ctrl_out_status_valid_o),

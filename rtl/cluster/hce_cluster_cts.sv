@@ -1,6 +1,7 @@
 // hce_cluster_cts: chain and tree sequencers of one core cluster and their lane channels.
-// Function : a chain sequencer per lane (CHAIN, HMAC outer message; lane 1 runs SHA-224/256
-//            only, whose templates stream through: its buffer holds the HMAC inner digest) and
+// Function : a chain sequencer per lane (CHAIN, HMAC outer message; CHAIN templates stream
+//            through, so the buffer holds only the HMAC inner digest: 64 bytes on lane 0, 32 on
+//            lane 1, which runs SHA-224/256 only) and
 //            the tree sequencer on lane 0 and, for a paired TREE job, on lane 1 too; each
 //            lane's controller channels (pass descriptors, join, done, error, idle), template
 //            and feedback words and padding message go to the one of its job (ctrl_cts_tree_i;
@@ -109,7 +110,7 @@ module hce_cluster_cts
     assign ch_fb_valid[l]   = fb_cts_valid_i[l] && !tree_sel[l];
 
     hce_cts_chain #(
-        .TMPL_WORDS((l == 0) ? BLK_WORDS : 4)
+        .TMPL_WORDS((l == 0) ? WORD_BYTES : (WORD_BYTES / 2))
     ) u_cts_chain (
         .clk_i                (clk_i),
         .rst_ni               (rst_ni),

@@ -52,7 +52,6 @@ module hce_cluster_evt
     input  logic          [LANES-1:0][   JOB_ID_W-1:0] lane_job_id_i,            // job id
     input  logic          [LANES-1:0]                  lane_status_req_i,        // to end
     output logic          [LANES-1:0]                  lane_status_gnt_o,        // loaded
-    output logic          [LANES-1:0]                  lane_retry_o,             // retry bit
     output logic          [LANES-1:0]                  kill_evt_o,               // job ends
     // Parity event and status words to the output mux, one register per lane
     output hce_ecc_evt_t                               par_evt_o,                // event
@@ -60,6 +59,8 @@ module hce_cluster_evt
     input  logic          [LANES-1:0]                  out_ctrl_status_ready_i,  // taken
     output hce_out_word_t [LANES-1:0]                  ctrl_out_status_o         // words
 );
+
+  logic [LANES-1:0] retry_q;  // the job's retry bit
 
   logic [LANES-1:0] ctx_err;
   hce_status_e [LANES-1:0] ctx_status;
@@ -149,7 +150,7 @@ module hce_cluster_evt
   for (genvar l = 0; l < LANES; l++) begin : gen_status
     always_ff @(posedge clk_i) begin
       if (lane_accept_i[l]) begin
-        lane_retry_o[l] <= job_retry_i;
+        retry_q[l] <= job_retry_i;
         status_q[l] <= dec_supported_i ? ST_OK : ST_UNSUPPORTED;
         detail_q[l] <= '0;
       end else if (kill_evt_o[l]) begin
@@ -167,7 +168,7 @@ module hce_cluster_evt
       .rst_ni                 (rst_ni),
       .lane_accept_i          (lane_accept_i),
       .lane_busy_i            (lane_busy_i),
-      .lane_retry_i           (lane_retry_o),
+      .lane_retry_i           (retry_q),
       .lane_job_id_i          (lane_job_id_i),
       .lane_status_i          (status_q),
       .lane_detail_i          (detail_q),

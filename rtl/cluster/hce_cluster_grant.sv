@@ -24,7 +24,6 @@ module hce_cluster_grant
     input  logic          [LANES-1:0]                  lane_kill_i,            // job killed
     input  logic          [LANES-1:0]                  lane_key_wait_i,        // key answer due
     input  logic          [LANES-1:0]                  lane_sqz_job_i,         // squeeze part
-    input  logic          [LANES-1:0]                  lane_retry_i,           // retry bit
     input  logic          [LANES-1:0]                  lane_kill_evt_i,        // kill event
     input  hce_pad_job_t  [LANES-1:0]                  lane_late_job_i,        // later framing
     // Accept-cycle start of a job
@@ -61,7 +60,6 @@ module hce_cluster_grant
   logic [LANES-1:0] late_want;
   logic [LANES-1:0] late_gnt;
   logic [LANES-1:0] pass_mid;  // a PASS_INIT_MID descriptor is offered to the lane
-  logic [LANES-1:0] pass_patch;  // ... of a bb_patch step (direct chain feedback)
   logic [LANES-1:0] mid_reload;  // ... taken as a restore pass
 
   // -----------------------------------------------------------------------------------------
@@ -103,7 +101,6 @@ module hce_cluster_grant
   for (genvar l = 0; l < LANES; l++) begin : gen_mid
     assign pass_mid[l] = lane_in_pass_i[l] && !lane_kill_i[l] && cts_ctrl_pass_valid_i[l] &&
         (cts_ctrl_pass_i[l].init == PASS_INIT_MID);
-    assign pass_patch[l] = cts_ctrl_pass_i[l].bb_patch;
     always_comb begin
       pass_eff_o[l] = cts_ctrl_pass_i[l];
       if (mid_reload[l]) begin
@@ -117,8 +114,6 @@ module hce_cluster_grant
       .rst_ni           (rst_ni),
       .lane_accept_i    (lane_accept_i),
       .lane_pass_mid_i  (pass_mid),
-      .lane_pass_patch_i(pass_patch),
-      .lane_retry_i     (lane_retry_i),
       .lane_pass_gnt_i  (pass_gnt_o),
       .lane_kill_evt_i  (lane_kill_evt_i),
       .core_mid_bad_i   (core_ctrl_mid_bad_i),

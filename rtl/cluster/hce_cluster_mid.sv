@@ -6,9 +6,9 @@
 //            from the context store rewrites the store) and a corrected event follows; two or
 //            more groups or a second error in the job: kill_o ends the job ST_STATE_PARITY with
 //            detail_o (halves, lowest word, DET_PAR_MID_BIT) and an uncorrectable event
-//            follows; one group at a bb_patch step (whose patch needs the previous digest in H)
-//            of a first attempt: kill_o with DET_PAR_SINGLE_BIT too, which the status unit
-//            turns into ST_RETRY (no event here). Events leave mid_evt_o lane 0 first.
+//            follows. A bb_patch step (direct chain feedback) is reloaded like any other: its
+//            CORE_INIT patches the block buffer from the previous step's output before the
+//            restore rewrites H and the state. Events leave mid_evt_o lane 0 first.
 // Latency  : reload_o, kill_o and detail_o are combinational from the registered report and
 //            the offered pass; mid_evt_o two cycles after the pass grant or the kill.
 // Handshake: none (levels and pulses).
@@ -20,8 +20,6 @@ module hce_cluster_mid
     // Lane control
     input  logic         [LANES-1:0]                  lane_accept_i,      // new job
     input  logic         [LANES-1:0]                  lane_pass_mid_i,    // PASS_INIT_MID offered
-    input  logic         [LANES-1:0]                  lane_pass_patch_i,  // ... a bb_patch step
-    input  logic         [LANES-1:0]                  lane_retry_i,       // job's retry bit
     input  logic         [LANES-1:0]                  lane_pass_gnt_i,    // pass taken
     input  logic         [LANES-1:0]                  lane_kill_evt_i,    // job killed
     // Core midstate parity report (registered levels)
@@ -43,34 +41,28 @@ module hce_cluster_mid
   logic [LANES-1:0] pend_corr_q;  // ... corrected (else uncorrectable)
   logic [LANES-1:0][15:0] pend_addr_q;
   logic [LANES-1:0] evt_new;
-  logic [LANES-1:0] single;  // one group, first error of the attempt
-  logic [LANES-1:0] retry_kill;  // ... at a bb_patch step of a first attempt: ST_RETRY
+  logic [LANES-1:0] single;  // one group, first error of the job
   logic [LANES-1:0] evt_out;
 
   for (genvar l = 0; l < LANES; l++) begin : gen_lane
     assign bad[l] = lane_pass_mid_i[l] && core_mid_bad_i[l];
-    // A bb_patch step (direct chain feedback) can not be reloaded: the restore rewrites H,
-    // which still holds the previous step's digest that the step's CORE_INIT patches into the
-    // block buffer. Its one-group error (first attempt) ends the attempt with the single-bit
-    // detail, which the status unit turns into ST_RETRY: the whole job runs again from its
-    // start, and the dispatcher counts the corrected event when the retry issues (no event
-    // here). On the retried attempt it ends the job ST_STATE_PARITY like two groups.
+    // A reload at a bb_patch step keeps the step's feedback: the lane's CORE_INIT (without
+    // mid) applies the patch from H or the Keccak state in its start cycle, and the restore
+    // writes H, the state and the midstate store only once the core is idle after it.
     assign single[l] = !core_mid_multi_i[l] && !fixed_q[l];
-    assign reload_o[l] = bad[l] && single[l] && !lane_pass_patch_i[l];
-    assign kill_o[l] = bad[l] && (!single[l] || lane_pass_patch_i[l]);
-    assign retry_kill[l] = kill_o[l] && single[l] && !lane_retry_i[l];
+    assign reload_o[l] = bad[l] && single[l];
+    assign kill_o[l] = bad[l] && !single[l];
 
     always_comb begin
       detail_o[l] = '0;
       detail_o[l][DET_PAR_GRP_LSB+:2] = core_mid_grp_i[l];
       detail_o[l][DET_PAR_LANE_LSB+:STATE_IDX_W] = core_mid_word_i[l];
       detail_o[l][DET_PAR_MID_BIT] = 1'b1;
-      detail_o[l][DET_PAR_SINGLE_BIT] = retry_kill[l];
     end
 
     // A reload happens when the pass is taken; a kill when the lane control acts on it.
     assign evt_new[l] = (lane_pass_gnt_i[l] && reload_o[l]) ||
-        (lane_kill_evt_i[l] && kill_o[l] && !retry_kill[l]);
+        (lane_kill_evt_i[l] && kill_o[l]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -91,13 +91,7 @@ module hce_cluster_status
     always_comb begin
       final_status[l] = lane_status_i[l];
       final_detail[l] = lane_detail_i[l];
-      // A midstate end (DET_PAR_MID_BIT, hce_cluster_mid) keeps its own status and detail;
-      // with DET_PAR_SINGLE_BIT (one group at a bb_patch step of a first attempt) it is a
-      // retry of the job.
-      if ((lane_status_i[l] == ST_STATE_PARITY) && lane_detail_i[l][DET_PAR_MID_BIT] &&
-          lane_detail_i[l][DET_PAR_SINGLE_BIT]) begin
-        final_status[l] = ST_RETRY;
-      end
+      // A midstate end (DET_PAR_MID_BIT, hce_cluster_mid) keeps its own status and detail.
       if ((lane_status_i[l] == ST_STATE_PARITY) && !lane_detail_i[l][DET_PAR_MID_BIT]) begin
         final_status[l] = par_final_retry[l] ? ST_RETRY : ST_STATE_PARITY;
         final_detail[l] = '0;

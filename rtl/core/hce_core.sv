@@ -9,7 +9,8 @@
 //            is idle; a restore write with st_wr_mid_i also loads the midstate store (parity per
 //            half, checked per job lane on mid_*_o), from which a CORE_INIT with mid starts H
 //            and a..h or the 25 Keccak lanes in one cycle; for a lane whose bb_patch_i is
-//            enabled the same CORE_INIT first patches its block-buffer half from its H.
+//            enabled a CORE_INIT first patches its block (SHA-224/256: its buffer half) from H
+//            or from Keccak state lanes 0..7 (direct chain feedback).
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes;
 //            two rounds per cycle: 44 and 36), Keccak 24 cycles per block; a SHA-2 block after
 //            idle starts its rounds two cycles after its start, the chaining update follows.
@@ -35,7 +36,7 @@ module hce_core
     input logic bb_wr_valid_i,  // write one word
     input hce_bb_wr_t bb_wr_i,  // index, half mask, data
     output logic bb_taken_o,  // block captured (pulse)
-    input hce_bb_patch_t [LANES-1:0] bb_patch_i,  // SHA-224/256 patch at CORE_INIT with mid
+    input hce_bb_patch_t [LANES-1:0] bb_patch_i,  // chain patch at the lane's CORE_INIT
     // Digest copy to the squeeze unit
     output logic dig_valid_o,  // digest words valid
     input logic dig_ready_i,  // squeeze took the copy
@@ -132,6 +133,8 @@ module hce_core
   logic [WORD_W-1:0] st_rd_data_d;
   logic [WORD_W-1:0] st_rd_data_q;
   logic [LANES-1:0] bbuf_patch_we;
+  hce_core_mode_e patch_mode;
+  logic ctrl_kec_patch;
 
   hce_core_ctrl #(
       .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
@@ -148,6 +151,7 @@ module hce_core
       .dig_ready_i  (dig_ready_i),
       .st_wr_en_i   (st_wr_en_i),
       .st_chk_i     (st_chk_i),
+      .kec_patch_i  (ctrl_kec_patch),
       .st_wr_sha_o  (ctrl_st_wr_sha),
       .st_wr_kec_o  (ctrl_st_wr_kec),
       .par_bad_i    (bank_ctrl_par_bad),
@@ -189,14 +193,19 @@ module hce_core
       .iv_o       (rom_iv)
   );
 
-  // The patch reads H before the CORE_INIT overwrites it (the chaining update of the lane's
-  // previous block is complete: a CORE_INIT starts only with the update idle).
+  // Chain patch at a lane's CORE_INIT while its patch is enabled (with mid, or without it at a
+  // step whose midstate is reloaded from the context store: the restore writes H and the state
+  // only after the CORE_INIT ran). It reads H or the Keccak state lanes before the CORE_INIT
+  // overwrites them (the chaining update of the lane's previous block is complete: a CORE_INIT
+  // starts only with the update idle). In the 64-bit and Keccak modes lane 0's patch covers
+  // the whole buffer.
+  assign patch_mode = alg_is_keccak(ctrl_iv_alg) ? MODE_KECCAK :
+      (alg_is_sha256_family(ctrl_iv_alg) ? MODE_SHA256 : MODE_SHA512);
   for (genvar l = 0; l < LANES; l++) begin : gen_patch
-    assign bbuf_patch_we[l] = ctrl_init_mid && ctrl_init_half[l] && bb_patch_i[l].en &&
-        alg_is_sha256_family(
-        ctrl_iv_alg
-    );
+    assign bbuf_patch_we[l] = (ctrl_init_sha || ctrl_init_kec) && ctrl_init_half[l] &&
+        bb_patch_i[l].en && ((l == 0) || (patch_mode == MODE_SHA256));
   end
+  assign ctrl_kec_patch = ctrl_init_kec && bbuf_patch_we[0];
 
   hce_core_bbuf u_bbuf (
       .clk_i       (clk_i),
@@ -204,8 +213,10 @@ module hce_core
       .wr_i        (bb_wr_i),
       .clear_half_i(ctrl_clear),
       .patch_we_i  (bbuf_patch_we),
+      .patch_mode_i(patch_mode),
       .patch_i     (bb_patch_i),
       .h_i         (hreg_h),
+      .kec_i       (bank_lane[H_WORDS-1:0]),
       .words_o     (bbuf_words)
   );
 

@@ -40,6 +40,7 @@ module hce_core_ctrl
     // Save/restore port qualification
     input logic st_wr_en_i,  // restore write
     input logic [1:0] st_chk_i,  // save check: [0] lanes 0..20, [1] lanes 21..24
+    input logic kec_patch_i,  // a Keccak CORE_INIT patches the buffer from lanes 0..7
     output logic st_wr_sha_o,  // restore into H and a..h
     output logic st_wr_kec_o,  // restore into a lane
     // Parity
@@ -463,6 +464,11 @@ module hce_core_ctrl
       end
       if (i < BLK_WORDS) begin
         chk_lane[i] = chk_lane[i] || (dig_xfer && keccak_o);
+      end
+      // A Keccak chain patch reads lanes 0..7 (the step output) in its CORE_INIT's start
+      // cycle, which then overwrites them from the midstate store.
+      if (i < H_WORDS) begin
+        chk_lane[i] = chk_lane[i] || kec_patch_i;
       end
       // Save check of a Keccak state: every lane not read since its last write, once.
       if (keccak_o && st_chk_i[(i<BLK_WORDS)?0 : 1]) begin

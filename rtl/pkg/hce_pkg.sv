@@ -737,19 +737,24 @@ package hce_pkg;
     logic [WORD_W-1:0] data;
   } hce_bb_wr_t;
 
-  // Block-buffer patch of one SHA-224/256 lane (chain sequencer -> unified core): applied in
-  // the start cycle of the lane's SHA-2 CORE_INIT with mid while en is set. Message byte p
-  // (0..63) of the lane's block takes digest byte p - fb_off of the lane's H where fb_be[p] is
-  // set, then counter window c (c = 0, then 1: its bytes stand) where ctr_be[c][q] is set for
-  // p = 4 ctr_word[c] + q; every other byte keeps its value.
+  // Block-buffer patch of one lane's CHAIN step (chain sequencer -> unified core): applied in
+  // the start cycle of the lane's CORE_INIT while en is set. Message byte p (0..BB_BYTES-1, in
+  // message order: SHA-224/256 byte p of the lane's block, SHA-384/512 byte p of W0..W15, Keccak
+  // byte p of the rate) takes byte p - fb_off of the step output where fb_be[p] is set (SHA-2:
+  // H0..H7 big-endian, the lane's half for SHA-224/256; Keccak: state lanes 0..7, byte j of
+  // lane j / 8 at bits 8 (j mod 8)), then counter window c (c = 0, then 1: its bytes stand)
+  // where ctr_be[c][q] is set for p = 4 ctr_word[c] + q; every other byte keeps its value.
+  localparam int unsigned BB_BYTES = BLK_WORDS * WORD_BYTES;  // 168: the SHAKE128 rate
+  localparam int unsigned BB_UNIT_W = 6;  // 4-byte unit index of a counter window, 0..41
+
   typedef struct packed {
-    logic                 en;        // patch at the lane's next CORE_INIT with mid
-    logic [63:0]          fb_be;     // message bytes that take a digest byte (bit p)
-    logic [5:0]           fb_off;    // message byte of digest byte 0
-    logic [1:0]           ctr_en;    // counter window used
-    logic [1:0][3:0]      ctr_word;  // schedule word of the window's byte 0
-    logic [1:0][7:0]      ctr_be;    // window bytes written (bit q: message byte 4w + q)
-    logic [1:0][7:0][7:0] ctr_win;   // window bytes, byte q in [q]
+    logic                           en;        // patch at the lane's next CORE_INIT
+    logic [BB_BYTES-1:0]            fb_be;     // message bytes that take an output byte
+    logic [7:0]                     fb_off;    // message byte of output byte 0
+    logic [1:0]                     ctr_en;    // counter window used
+    logic [1:0][BB_UNIT_W-1:0]      ctr_word;  // 4-byte unit of the window's byte 0
+    logic [1:0][7:0]                ctr_be;    // window bytes written (bit q: byte 4w + q)
+    logic [1:0][7:0][7:0]           ctr_win;   // window bytes, byte q in [q]
   } hce_bb_patch_t;
 
   // Squeeze command: cluster controller -> squeeze unit, one per digest copy.

@@ -10,23 +10,22 @@ second shot the restore of the reload.
     then uncorr;
   - two groups (double into SHA-512 or SHAKE256): ST_STATE_PARITY with both halves, one uncorr
     record;
-  - a double into a SHA-224/256 word on lane 1: only the lane's half is stored (one group); the
-    step after the first of a SHA-224/256 CHAIN is a bb_patch step, which can not reload (the
-    restore would overwrite the digest in H that its patch reads): the attempt ends ST_RETRY,
-    detail 14 and 15 set, no record (the dispatcher counts it when the retry issues); the same
-    flip on the retried attempt (retry set) ends ST_STATE_PARITY with one uncorr record;
+  - a double into a SHA-224/256 word on lane 1: only the lane's half is stored (one group); every
+    CHAIN step after the first is a bb_patch step (direct feedback), which reloads like any
+    other (its CORE_INIT patches the block from the previous digest before the restore writes
+    H): the job completes with one corr record, on a retried attempt too (retry set); with a
+    second shot on the reload, ST_STATE_PARITY with corr then uncorr records (never ST_RETRY);
   - a clean chain afterwards: no record."""
 
 import cocotb
 
 from cluster_env import ClusterEnv
 from cluster_job import FEAT_CHAIN
-from hce_codes import ST_OK, ST_RETRY, ST_STATE_PARITY
+from hce_codes import ST_OK, ST_STATE_PARITY
 from tb_cycle_loop import reader
 from test_cluster_chain import make_chain
 
 DET_MID = 1 << 14
-DET_SINGLE = 1 << 15
 
 
 class MidInjector:
@@ -129,9 +128,11 @@ async def test_cluster_mid_parity(dut):
               ST_STATE_PARITY, [(1, 0, 3), (0, 1, 3)], 0b10 | (3 << 8) | DET_MID)
     await row(env, "SHAKE256 double, STATE_PARITY", "shake256", 3, 1, 1, 20, 9, None,
               ST_STATE_PARITY, [(0, 1, 20)], 0b11 | (20 << 8) | DET_MID)
-    await row(env, "SHA-256 lane 1 double, patch step retry", "sha256", 4, 1, 1, 2, 7, 1,
-              ST_RETRY, [], 0b10 | (2 << 8) | DET_MID | DET_SINGLE)
-    await row(env, "SHA-256 lane 1 double, patch step on the retry", "sha256", 6, 1, 1, 2, 7, 1,
-              ST_STATE_PARITY, [(0, 1, 2)], 0b10 | (2 << 8) | DET_MID, retry=1)
+    await row(env, "SHA-256 lane 1 double, patch step reload", "sha256", 4, 1, 1, 2, 7, 1,
+              ST_OK, [(1, 0, 2)])
+    await row(env, "SHA-256 lane 1 double, patch step reload on a retry", "sha256", 6, 1, 1, 2,
+              7, 1, ST_OK, [(1, 0, 2)], retry=1)
+    await row(env, "SHA-256 lane 0 single twice, STATE_PARITY", "sha256", 7, 2, 0, 5, 3, 0,
+              ST_STATE_PARITY, [(1, 0, 5), (0, 1, 5)], 0b01 | (5 << 8) | DET_MID)
     await row(env, "SHA-512 clean", "sha512", 5, 0, 0, 0, 0, None, ST_OK, [])
     env.finish()

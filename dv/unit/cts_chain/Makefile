@@ -1,7 +1,7 @@
 # Unit test of the chain sequencer hce_cts_chain of one lane (cocotb + Verilator, assertions on,
 # random initial state).
-#   make                      default test set, lane 0 buffer (TMPL_WORDS=21: SHA-2, SHA-3,
-#                             SHAKE templates)
+#   make                      default test set, lane 0 (TMPL_WORDS=8: SHA-2, SHA-3 and SHAKE
+#                             chains; HMAC digests of up to 64 bytes)
 #   make TMPL_WORDS=4         lane 1 buffer (SHA-224/256 only)
 #   make COCOTB_TEST_FILTER=test_cts_chain_hmac   one test
 #   make BUILD_DIR=...        put the simulator build and results elsewhere
@@ -13,7 +13,7 @@
 BUILD_DIR  ?= $(abspath ../../../build/test/cts_chain)
 RTL_DIR    := $(abspath ../../../rtl)
 DV_DIR     := $(abspath ../..)
-TMPL_WORDS ?= 21
+TMPL_WORDS ?= 8
 
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
@@ -21,7 +21,7 @@ COCOTB_TOPLEVEL := hce_cts_chain_tb_top
 comma := ,
 empty :=
 space := $(empty) $(empty)
-# With TMPL_WORDS below 21 every test limits itself to SHA-224/256 (HCE_TMPL_WORDS below).
+# With TMPL_WORDS below 8 every test limits itself to SHA-224/256 (HCE_TMPL_WORDS below).
 DEFAULT_TESTS   := random offsets steps hmac kill latency
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cts_chain_,$(DEFAULT_TESTS)))
 SIM_BUILD       := $(BUILD_DIR)/sim_build_$(TMPL_WORDS)

@@ -7,8 +7,8 @@ cluster controller, which takes it only after the DIGEST grant); its words from 
 with feedback bytes on must wait for the feedback. Also checks that no pass is offered and no
 message word is valid when none is due, that fb_ready_o is always high, and that
 cts_ctrl_idle_o is low while a job is in flight and high otherwise (high in the cycle after
-the last message word transferred). SHA-224/256 CHAIN jobs (direct feedback): only pass 0 has
-message words; every later pass is a bb_patch pass with no word, and in the cycle after its take
+the last message word transferred). CHAIN jobs (direct feedback, every algorithm): only pass 0
+has message words; every later pass is a bb_patch pass with no word, and in the cycle after its take
 the patch port (hce_bb_patch_t) is applied, as its contract says the core applies it, to an
 image of the block buffer made from pass 0's message: the image must then hold T_i, bytes past
 the template must not change, and the port must hold still until the next take; its enable is
@@ -22,6 +22,9 @@ cycles after)."""
 from collections import deque
 
 from chain_model import squeeze_words
+
+BB_BYTES = 168  # hce_pkg::BB_BYTES: message bytes of the patch (the SHAKE128 rate)
+UNIT_W = 6  # hce_pkg::BB_UNIT_W: bits of a counter window's 4-byte unit index
 
 PH_IDLE = "idle"
 PH_PASS = "pass"  # a pass descriptor is due
@@ -64,7 +67,7 @@ class CtsCtrlModel:
         self._fb_due_at_take = False
         self._prev_word_cycle = None
         self._out = {}
-        self.img = None  # block-buffer image of a direct job (bytes 0..63)
+        self.img = None  # block-buffer image of a direct job (message bytes 0..167)
         self._patch_at = None  # (cycle, step): the patch port is checked in that cycle
         self._patch_hold = None  # port value that must hold until the next take
         self.patches = 0
@@ -188,18 +191,18 @@ class CtsCtrlModel:
             err(f"{what}: en low in the cycle after the take")
         dig = job.outs[step - 1]
         img = bytearray(self.img)
-        for p in range(64):
+        for p in range(BB_BYTES):
             if fb_be >> p & 1:
                 j = p - fb_off
                 img[p] = dig[j] if 0 <= j < len(dig) else 0x5A
         for c in range(2):
             if not ctr_en >> c & 1:
                 continue
-            w = ctr_word >> (4 * c) & 0xF
+            w = ctr_word >> (UNIT_W * c) & ((1 << UNIT_W) - 1)
             for q in range(8):
                 if ctr_be >> (8 * c + q) & 1:
                     p = 4 * w + q
-                    if p < 64:
+                    if p < job.block_bytes:
                         img[p] = ctr_win >> (64 * c + 8 * q) & 0xFF
                     else:
                         err(f"{what}: counter window {c} byte {q} past the block")
@@ -340,7 +343,7 @@ class CtsCtrlModel:
                 self.jobs_done += 1
             elif job.direct:
                 # The padding unit's block image of step 0 (bytes past the template: padding).
-                self.img = bytearray(self.msg) + bytearray([0xA5] * (64 - len(self.msg)))
+                self.img = bytearray(self.msg) + bytearray([0xA5] * (BB_BYTES - len(self.msg)))
                 self.step += 1
                 self.phase = PH_PASS
             else:

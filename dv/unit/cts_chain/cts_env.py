@@ -15,7 +15,7 @@ class CtsEnv:
                  fb_gap=0.2, fb_latency=(0, 40), watchdog_cycles=2_000_000):
         self.dut = dut
         self.rng = random.Random(seed + int(os.environ.get("HCE_SEED_OFFSET", "0")))
-        self.tmpl_words = int(os.environ.get("HCE_TMPL_WORDS", "21"))
+        self.tmpl_words = int(os.environ.get("HCE_TMPL_WORDS", "8"))
         self.loop = CycleLoop(dut, dut.clk_i, dut.rst_ni, watchdog_cycles=watchdog_cycles)
         self.loop.add(self)
         self.seq = self.loop.add(SeqSource(self.loop, dut, self.rng, seq_gap))

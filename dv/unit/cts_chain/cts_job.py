@@ -42,9 +42,10 @@ class CtsJob:
 
     @property
     def direct(self):
-        """SHA-224/256 CHAIN (contract: direct feedback): only pass 0 has a message; passes
-        1.. are bb_patch passes whose block the core patches from the previous digest."""
-        return self.op == OP_CHAIN and self.alg in ("sha224", "sha256")
+        """CHAIN (contract: direct feedback, every algorithm): only pass 0 has a message;
+        passes 1.. are bb_patch passes whose block the core patches from the previous step's
+        output."""
+        return self.op == OP_CHAIN
 
     @property
     def hmac(self):

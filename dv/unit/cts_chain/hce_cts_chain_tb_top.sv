@@ -51,10 +51,10 @@ module hce_cts_chain_tb_top
     input  logic [JOB_ID_W-1:0] fb_job_id_i,
     // Block-buffer patch
     output logic                patch_en_o,
-    output logic [        63:0] patch_fb_be_o,
-    output logic [         5:0] patch_fb_off_o,
+    output logic [BB_BYTES-1:0] patch_fb_be_o,
+    output logic [         7:0] patch_fb_off_o,
     output logic [         1:0] patch_ctr_en_o,
-    output logic [         7:0] patch_ctr_word_o,
+    output logic [        11:0] patch_ctr_word_o,
     output logic [        15:0] patch_ctr_be_o,
     output logic [       127:0] patch_ctr_win_o,
     // Status

@@ -16,7 +16,7 @@ async def test_cts_chain_hmac(dut):
     env = CtsEnv(dut, seed=1501)
     await env.start()
     rng = env.rng
-    algs = model.SHA2_ALGS if env.tmpl_words >= 21 else ("sha224", "sha256")
+    algs = model.SHA2_ALGS if env.tmpl_words >= 8 else ("sha224", "sha256")
     k = 0
     for _ in range(4):
         for alg in algs:

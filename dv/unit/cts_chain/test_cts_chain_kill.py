@@ -18,7 +18,7 @@ async def test_cts_chain_kill(dut):
     env = CtsEnv(dut, seed=1601)
     await env.start()
     rng = env.rng
-    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 21 else ("sha256", "sha224")
+    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 8 else ("sha256", "sha224")
     k = 0
     done = 0
     for n in range(40):

@@ -16,7 +16,7 @@ async def test_cts_chain_offsets(dut):
                  fb_gap=0.0, fb_latency=(0, 3))
     await env.start()
     rng = env.rng
-    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 21 else ("sha256", "sha224")
+    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 8 else ("sha256", "sha224")
     k = 0
     for alg in algs:
         tl = max_template(alg)

@@ -19,7 +19,7 @@ LANE1_ALGS = ("sha256", "sha256", "sha224")
 async def test_cts_chain_random(dut):
     env = CtsEnv(dut, seed=1201)
     await env.start()
-    algs = LANE0_ALGS if env.tmpl_words >= 21 else LANE1_ALGS
+    algs = LANE0_ALGS if env.tmpl_words >= 8 else LANE1_ALGS
     jobs = 60
     for k in range(jobs):
         job = random_job(env.rng, k, env.rng.choice(algs))

@@ -13,7 +13,7 @@ async def test_cts_chain_steps(dut):
     env = CtsEnv(dut, seed=1401, fb_latency=(0, 6))
     await env.start()
     rng = env.rng
-    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 21 else ("sha256", "sha224")
+    algs = ("sha256", "sha512", "shake256") if env.tmpl_words >= 8 else ("sha256", "sha224")
     k = 0
     for alg in algs:
         for steps in (1, 2, 255):
