@@ -118,8 +118,7 @@ module hce_cts_chain_chk
   // two takes: everything but the counter windows is the job's, and they change only at a
   // take.
   a_patch_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      patch_i.en && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) patch_i.en && $past(
       patch_i.en
   ) && !$past(
       pass_valid_i && pass_ready_i

@@ -112,6 +112,9 @@
 #   test_chain_faults         paired SHA-224/256 chains: queue abort of one, poison on one
 #                             template read, a parity retry inside a step, 1 and 255 steps,
 #                             both counter offsets over the feedback
+#   test_chain_faults_wide    SHA-384/512 and Keccak chains (direct feedback): queue abort,
+#                             poison on the template read, a parity retry inside a step, 1 and
+#                             255 steps, both counter offsets over the feedback
 #   test_tree_perf            4,096-leaf SHA-256 paired trees (two- and one-block nodes): eclk
 #                             per node and dual-lane share, both checked for the two-block one
 #   test_tree_pair_random     SHA-224/256 trees of 1..4,096 leaves under pairing, HASH beside
@@ -191,7 +194,7 @@ DEFAULT_TESTS += test_chain_shake_perf
 DEFAULT_TESTS += test_midstate_parity
 DEFAULT_TESTS += test_cts_ctx_reads
 DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc test_tree_pair_kill
-DEFAULT_TESTS += test_chain_perf_var test_chain_faults
+DEFAULT_TESTS += test_chain_perf_var test_chain_faults test_chain_faults_wide
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf

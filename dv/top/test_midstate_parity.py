@@ -7,8 +7,10 @@ the target: a CHAIN or TREE job on that slot. The flip lands on the word's write
 target's first restore (INJECT arm clears). The second pass finds the midstate in error:
 
 * one group (single): the pass starts from a reload of the midstate from the context store; the
-  job completes with the model's output; CORR_CNT[RAM_MIDSTATE] corrected + 1; no error-log
-  record; the target reads the context store twice (two restores, counted on the engine-side
+  job completes with the model's output without a retry of the job (no ST_RETRY status: every
+  CHAIN step after the first is a direct-feedback step, whose CORE_INIT patches the block from
+  the previous step's output before the reload's restore rewrites H or the state);
+  CORR_CNT[RAM_MIDSTATE] corrected + 1; no error-log record; the target reads the context store twice (two restores, counted on the engine-side
   request ports; a SHA-224/256 tree of 8 leaves or more runs on both lanes, whose second lane
   restores its half at its first pass too: three);
 * two groups (double into a 64-bit SHA-2 or Keccak midstate): the job ends ST_STATE_PARITY,
@@ -36,6 +38,7 @@ import hce_tlm as tlm
 from hce_cts_items import chain_item, midstate_item, random_chain, random_tree, require_cts, \
     tree_item
 from hce_lane_base_test import HceLaneBaseTest
+from hce_lane_monitor import ST_RETRY
 from hce_midstate import HceCtxReadMonitor, hold_other_cores, mid_detail
 
 
@@ -137,6 +140,10 @@ class test_midstate_parity(HceLaneBaseTest):
         self.record_perf(f"midstate {name}: core {ran_core} lane {ran_lane} word {word} bit "
                          f"{bit_b}: status {tlm.STATUS_NAME.get(target.expect.status)}, "
                          f"restores {got} (want {want_restores}) INFO")
+        retried = sum(1 for s in self.lanemon.status_by_tag.get(target.tag, []) if s == ST_RETRY)
+        if retried:
+            env.sb.error(f"{name}: the target ended ST_RETRY {retried} times; a midstate error "
+                         f"is served by a reload of the step (or ends the job), never a retry")
         if got != want_restores:
             env.sb.error(f"{name}: {got} context-store restores by the target, "
                          f"{want_restores} expected")

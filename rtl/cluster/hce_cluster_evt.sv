@@ -150,7 +150,7 @@ module hce_cluster_evt
   for (genvar l = 0; l < LANES; l++) begin : gen_status
     always_ff @(posedge clk_i) begin
       if (lane_accept_i[l]) begin
-        retry_q[l] <= job_retry_i;
+        retry_q[l]  <= job_retry_i;
         status_q[l] <= dec_supported_i ? ST_OK : ST_UNSUPPORTED;
         detail_q[l] <= '0;
       end else if (kill_evt_o[l]) begin

@@ -110,20 +110,20 @@ module hce_cluster_grant
   end
 
   hce_cluster_mid u_mid (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .lane_accept_i    (lane_accept_i),
-      .lane_pass_mid_i  (pass_mid),
-      .lane_pass_gnt_i  (pass_gnt_o),
-      .lane_kill_evt_i  (lane_kill_evt_i),
-      .core_mid_bad_i   (core_ctrl_mid_bad_i),
-      .core_mid_multi_i (core_ctrl_mid_multi_i),
-      .core_mid_grp_i   (core_ctrl_mid_grp_i),
-      .core_mid_word_i  (core_ctrl_mid_word_i),
-      .reload_o         (mid_reload),
-      .kill_o           (mid_kill_o),
-      .detail_o         (mid_detail_o),
-      .mid_evt_o        (mid_evt_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lane_accept_i   (lane_accept_i),
+      .lane_pass_mid_i (pass_mid),
+      .lane_pass_gnt_i (pass_gnt_o),
+      .lane_kill_evt_i (lane_kill_evt_i),
+      .core_mid_bad_i  (core_ctrl_mid_bad_i),
+      .core_mid_multi_i(core_ctrl_mid_multi_i),
+      .core_mid_grp_i  (core_ctrl_mid_grp_i),
+      .core_mid_word_i (core_ctrl_mid_word_i),
+      .reload_o        (mid_reload),
+      .kill_o          (mid_kill_o),
+      .detail_o        (mid_detail_o),
+      .mid_evt_o       (mid_evt_o)
   );
 
 endmodule

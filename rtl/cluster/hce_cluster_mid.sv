@@ -15,24 +15,24 @@
 module hce_cluster_mid
   import hce_pkg::*;
 (
-    input  logic                                      clk_i,              // eclk
-    input  logic                                      rst_ni,             // active low
+    input  logic                                      clk_i,             // eclk
+    input  logic                                      rst_ni,            // active low
     // Lane control
-    input  logic         [LANES-1:0]                  lane_accept_i,      // new job
-    input  logic         [LANES-1:0]                  lane_pass_mid_i,    // PASS_INIT_MID offered
-    input  logic         [LANES-1:0]                  lane_pass_gnt_i,    // pass taken
-    input  logic         [LANES-1:0]                  lane_kill_evt_i,    // job killed
+    input  logic         [LANES-1:0]                  lane_accept_i,     // new job
+    input  logic         [LANES-1:0]                  lane_pass_mid_i,   // PASS_INIT_MID offered
+    input  logic         [LANES-1:0]                  lane_pass_gnt_i,   // pass taken
+    input  logic         [LANES-1:0]                  lane_kill_evt_i,   // job killed
     // Core midstate parity report (registered levels)
-    input  logic         [LANES-1:0]                  core_mid_bad_i,     // group in error
-    input  logic         [LANES-1:0]                  core_mid_multi_i,   // two or more
-    input  logic         [LANES-1:0][            1:0] core_mid_grp_i,     // halves
-    input  logic         [LANES-1:0][STATE_IDX_W-1:0] core_mid_word_i,    // lowest word
+    input  logic         [LANES-1:0]                  core_mid_bad_i,    // group in error
+    input  logic         [LANES-1:0]                  core_mid_multi_i,  // two or more
+    input  logic         [LANES-1:0][            1:0] core_mid_grp_i,    // halves
+    input  logic         [LANES-1:0][STATE_IDX_W-1:0] core_mid_word_i,   // lowest word
     // Decisions
-    output logic         [LANES-1:0]                  reload_o,           // take as a restore
-    output logic         [LANES-1:0]                  kill_o,             // end STATE_PARITY
-    output logic         [LANES-1:0][           15:0] detail_o,           // ... its detail
+    output logic         [LANES-1:0]                  reload_o,          // take as a restore
+    output logic         [LANES-1:0]                  kill_o,            // end STATE_PARITY
+    output logic         [LANES-1:0][           15:0] detail_o,          // ... its detail
     // Midstate parity event
-    output hce_ecc_evt_t                              mid_evt_o           // to the RAS collector
+    output hce_ecc_evt_t                              mid_evt_o          // to the RAS collector
 );
 
   logic [LANES-1:0] fixed_q;  // a reload was spent in this job
@@ -61,8 +61,7 @@ module hce_cluster_mid
     end
 
     // A reload happens when the pass is taken; a kill when the lane control acts on it.
-    assign evt_new[l] = (lane_pass_gnt_i[l] && reload_o[l]) ||
-        (lane_kill_evt_i[l] && kill_o[l]);
+    assign evt_new[l] = (lane_pass_gnt_i[l] && reload_o[l]) || (lane_kill_evt_i[l] && kill_o[l]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -199,8 +199,11 @@ module hce_core
   // overwrites them (the chaining update of the lane's previous block is complete: a CORE_INIT
   // starts only with the update idle). In the 64-bit and Keccak modes lane 0's patch covers
   // the whole buffer.
-  assign patch_mode = alg_is_keccak(ctrl_iv_alg) ? MODE_KECCAK :
-      (alg_is_sha256_family(ctrl_iv_alg) ? MODE_SHA256 : MODE_SHA512);
+  assign patch_mode = alg_is_keccak(
+      ctrl_iv_alg
+  ) ? MODE_KECCAK : (alg_is_sha256_family(
+      ctrl_iv_alg
+  ) ? MODE_SHA256 : MODE_SHA512);
   for (genvar l = 0; l < LANES; l++) begin : gen_patch
     assign bbuf_patch_we[l] = (ctrl_init_sha || ctrl_init_kec) && ctrl_init_half[l] &&
         bb_patch_i[l].en && ((l == 0) || (patch_mode == MODE_SHA256));

@@ -17,16 +17,16 @@ module hce_core_bbuf
   import hce_pkg::*;
   import hce_core_pkg::*;
 (
-    input  logic                                      clk_i,         // eclk
-    input  logic                                      wr_valid_i,    // write one word
-    input  hce_bb_wr_t                                wr_i,          // index, half mask, data
-    input  logic          [    LANES-1:0]             clear_half_i,  // zero these halves
-    input  logic          [    LANES-1:0]             patch_we_i,    // patch these lanes
-    input  hce_core_mode_e                            patch_mode_i,  // ... the CORE_INIT's mode
-    input  hce_bb_patch_t [    LANES-1:0]             patch_i,       // ... masks, counters
-    input  logic          [  H_WORDS-1:0][WORD_W-1:0] h_i,           // H0..H7 (digest)
-    input  logic          [  H_WORDS-1:0][WORD_W-1:0] kec_i,         // Keccak state lanes 0..7
-    output logic          [BLK_WORDS-1:0][WORD_W-1:0] words_o        // buffer contents
+    input  logic                                       clk_i,         // eclk
+    input  logic                                       wr_valid_i,    // write one word
+    input  hce_bb_wr_t                                 wr_i,          // index, half mask, data
+    input  logic           [    LANES-1:0]             clear_half_i,  // zero these halves
+    input  logic           [    LANES-1:0]             patch_we_i,    // patch these lanes
+    input  hce_core_mode_e                             patch_mode_i,  // ... the CORE_INIT's mode
+    input  hce_bb_patch_t  [    LANES-1:0]             patch_i,       // ... masks, counters
+    input  logic           [  H_WORDS-1:0][WORD_W-1:0] h_i,           // H0..H7 (digest)
+    input  logic           [  H_WORDS-1:0][WORD_W-1:0] kec_i,         // Keccak state lanes 0..7
+    output logic           [BLK_WORDS-1:0][WORD_W-1:0] words_o        // buffer contents
 );
 
   localparam int unsigned HBYTES = HALF_W / 8;  // bytes per 32-bit schedule word
@@ -41,20 +41,20 @@ module hce_core_bbuf
   localparam int unsigned LIM_512 = 2 * MSG_BYTES - 17;
   localparam int unsigned LIM_KEC = BB_BYTES - 1;
 
-  logic [BLK_WORDS-1:0][   WORD_W-1:0]      words_q;
-  logic [BLK_WORDS-1:0][    LANES-1:0]      words_we;
-  logic [BLK_WORDS-1:0][   WORD_W-1:0]      words_d;
-  logic                                     wr_pair;
-  logic [BLK_WORDS-1:0]                     word_hit;
+  logic [BLK_WORDS-1:0][    WORD_W-1:0]      words_q;
+  logic [BLK_WORDS-1:0][     LANES-1:0]      words_we;
+  logic [BLK_WORDS-1:0][    WORD_W-1:0]      words_d;
+  logic                                      wr_pair;
+  logic [BLK_WORDS-1:0]                      word_hit;
   // Patch: per lane, per message byte, the new value and its enable (lane 1: SHA-224/256 only)
-  logic [ SRC_BYTES-1:0][           7:0]      src0;  // lane 0's step output, byte j in [j]
-  logic [ DIG_BYTES-1:0][           7:0]      src1;  // lane 1's digest
-  logic [  BB_BYTES-1:0][           7:0]      img0;  // output byte p - fb_off in [p]
-  logic [ MSG_BYTES-1:0][           7:0]      img1;
+  logic [SRC_BYTES-1:0][           7:0]      src0;  // lane 0's step output, byte j in [j]
+  logic [DIG_BYTES-1:0][           7:0]      src1;  // lane 1's digest
+  logic [ BB_BYTES-1:0][           7:0]      img0;  // output byte p - fb_off in [p]
+  logic [MSG_BYTES-1:0][           7:0]      img1;
   logic [    LANES-1:0][  BB_BYTES-1:0][7:0] pt_byte;
   logic [    LANES-1:0][  BB_BYTES-1:0]      pt_be;
-  logic [BLK_WORDS-1:0][ WORD_BYTES-1:0]      pt_we;  // flop byte takes the patch
-  logic [BLK_WORDS-1:0][   WORD_W-1:0]      pt_d;
+  logic [BLK_WORDS-1:0][WORD_BYTES-1:0]      pt_we;  // flop byte takes the patch
+  logic [BLK_WORDS-1:0][    WORD_W-1:0]      pt_d;
 
   if ((SCHED_WORDS * HBYTES != 64) || (H_WORDS * HBYTES != 32) ||
       (BB_BYTES != UNITS * HBYTES) || (UNITS > (1 << BB_UNIT_W))) begin : gen_err_patch

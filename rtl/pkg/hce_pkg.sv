@@ -100,27 +100,27 @@ package hce_pkg;
   // byte 0 sits in bits 7:0 of the packed vector (AXI byte lane order).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [127:0] params;      // bytes 48-63: CHAIN or TREE parameters, else must be zero
-    logic [15:0]  aux_len1;    // bytes 46-47: customization string S length (cSHAKE, KMAC)
-    logic [15:0]  aux_len0;    // bytes 44-45: function name N length (cSHAKE) / template length
-    logic [31:0]  src_len;     // bytes 40-43: source length in bytes
-    logic [63:0]  aux_addr;    // bytes 32-39: auxiliary buffer (N || S, template, ...)
-    logic [63:0]  dst_addr;    // bytes 24-31: destination buffer
-    logic [63:0]  src_addr;    // bytes 16-23: source buffer
-    logic [31:0]  out_len;     // bytes 12-15: output length in bytes; 0 selects the default
-    logic [31:0]  tag;         // bytes 8-11: returned in the completion record
-    logic [15:0]  rsvd1;       // bytes 6-7: reserved, zero
-    logic [7:0]   key_slot;    // byte 5: key slot (HMAC, KMAC)
-    logic [7:0]   ctx_slot;    // byte 4: context slot (sessions, CHAIN and TREE midstates)
-    logic [7:0]   rsvd0;       // byte 3: reserved, zero
-    logic         verify;      // byte 2 bit 7: recompute on a second core (next release);
-                               // must be zero in a build without FEAT_VERIFY
-    logic         masked;      // byte 2 bit 6: masked Keccak datapath (next release); must
-                               // be zero in a build without FEAT_MASKED
-    hce_flags_t   flags;       // byte 2 bits 5:0
-    logic [3:0]   alg_rsvd;    // byte 1 bits 7:4: reserved, zero
-    hce_alg_e     alg;         // byte 1 bits 3:0
-    hce_op_e      op;          // byte 0
+    logic [127:0] params;    // bytes 48-63: CHAIN or TREE parameters, else must be zero
+    logic [15:0]  aux_len1;  // bytes 46-47: customization string S length (cSHAKE, KMAC)
+    logic [15:0]  aux_len0;  // bytes 44-45: function name N length (cSHAKE) / template length
+    logic [31:0]  src_len;   // bytes 40-43: source length in bytes
+    logic [63:0]  aux_addr;  // bytes 32-39: auxiliary buffer (N || S, template, ...)
+    logic [63:0]  dst_addr;  // bytes 24-31: destination buffer
+    logic [63:0]  src_addr;  // bytes 16-23: source buffer
+    logic [31:0]  out_len;   // bytes 12-15: output length in bytes; 0 selects the default
+    logic [31:0]  tag;       // bytes 8-11: returned in the completion record
+    logic [15:0]  rsvd1;     // bytes 6-7: reserved, zero
+    logic [7:0]   key_slot;  // byte 5: key slot (HMAC, KMAC)
+    logic [7:0]   ctx_slot;  // byte 4: context slot (sessions, CHAIN and TREE midstates)
+    logic [7:0]   rsvd0;     // byte 3: reserved, zero
+    logic         verify;    // byte 2 bit 7: recompute on a second core (next release);
+                             // must be zero in a build without FEAT_VERIFY
+    logic         masked;    // byte 2 bit 6: masked Keccak datapath (next release); must
+                             // be zero in a build without FEAT_MASKED
+    hce_flags_t   flags;     // byte 2 bits 5:0
+    logic [3:0]   alg_rsvd;  // byte 1 bits 7:4: reserved, zero
+    hce_alg_e     alg;       // byte 1 bits 3:0
+    hce_op_e      op;        // byte 0
   } hce_desc_t;
 
   // CHAIN parameters (descriptor bytes 48-63), from byte 63 down to byte 48.
@@ -748,13 +748,13 @@ package hce_pkg;
   localparam int unsigned BB_UNIT_W = 6;  // 4-byte unit index of a counter window, 0..41
 
   typedef struct packed {
-    logic                           en;        // patch at the lane's next CORE_INIT
-    logic [BB_BYTES-1:0]            fb_be;     // message bytes that take an output byte
-    logic [7:0]                     fb_off;    // message byte of output byte 0
-    logic [1:0]                     ctr_en;    // counter window used
-    logic [1:0][BB_UNIT_W-1:0]      ctr_word;  // 4-byte unit of the window's byte 0
-    logic [1:0][7:0]                ctr_be;    // window bytes written (bit q: byte 4w + q)
-    logic [1:0][7:0][7:0]           ctr_win;   // window bytes, byte q in [q]
+    logic                      en;        // patch at the lane's next CORE_INIT
+    logic [BB_BYTES-1:0]       fb_be;     // message bytes that take an output byte
+    logic [7:0]                fb_off;    // message byte of output byte 0
+    logic [1:0]                ctr_en;    // counter window used
+    logic [1:0][BB_UNIT_W-1:0] ctr_word;  // 4-byte unit of the window's byte 0
+    logic [1:0][7:0]           ctr_be;    // window bytes written (bit q: byte 4w + q)
+    logic [1:0][7:0][7:0]      ctr_win;   // window bytes, byte q in [q]
   } hce_bb_patch_t;
 
   // Squeeze command: cluster controller -> squeeze unit, one per digest copy.
