@@ -180,3 +180,30 @@ def log_cts_results(test, items) -> None:
                          it.alg, prefix, len(it.n), getattr(it, "cts_params", None),
                          it.out_len, tlm.STATUS_NAME.get(st, st),
                          same if st == tlm.ST_OK else "")
+
+
+def chain_timeline(mon, runs) -> str:
+    """Where the eclk of single-lane CHAIN runs go, from the lane monitor: per run the head
+    (dispatch to the first CORE_BLOCK handshake of its core), the step loop (median eclk between
+    its core's CORE_BLOCK handshakes inside the run) and the tail (last CORE_BLOCK to the STATUS
+    word), and the gap from one run's STATUS to the next dispatch on the same core; medians
+    (and the head's range)."""
+    heads, loops, tails, gaps = [], [], [], []
+    by_core = {}
+    for r in runs:
+        blocks = [cy for cy, _ in mon.block_log.get(r["core"], []) if r["start"] <= cy <= r["end"]]
+        if not blocks:
+            continue
+        heads.append(blocks[0] - r["start"])
+        tails.append(r["end"] - blocks[-1])
+        loops += [b - a for a, b in zip(blocks, blocks[1:])]
+        by_core.setdefault(r["core"], []).append((r["start"], r["end"]))
+    for spans in by_core.values():
+        spans.sort()
+        gaps += [b[0] - a[1] for a, b in zip(spans, spans[1:])]
+
+    def med(v):
+        return sorted(v)[len(v) // 2] if v else "n/a"
+    return (f"head_eclk={med(heads)} (min {min(heads, default='n/a')}, max "
+            f"{max(heads, default='n/a')}) step_loop_eclk={med(loops)} tail_eclk={med(tails)} "
+            f"status_to_next_dispatch_eclk={med(gaps)} (medians)")

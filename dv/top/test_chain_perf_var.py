@@ -1,4 +1,6 @@
-"""test_chain_perf_var: chain rates beside the chains target (INFO figures, no target).
+"""test_chain_perf_var: chain rates beside the chains target (INFO figures; the SHA-512 run is
+printed against its target of at most 92 eclk per step per lane, with PASS or MISS, and does not
+decide the test).
 
 The workload of test_chain_perf (16 chains of 15 steps from one cached midstate of one prefix
 block, placed with the engine disabled, two per queue on Datacenter-RoT, then the engine
@@ -19,13 +21,17 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import chain_item, completed_status, midstate_item, require_cts
+from hce_cts_items import chain_item, chain_timeline, completed_status, midstate_item, \
+    require_cts
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
 
 CHAINS = 16
 STEPS = 15
+# Per-step targets of the direct feedback path (chain sequencer page, Per-step budget), eclk per
+# step per lane used, Datacenter-RoT.
+STEP_TARGET = {"sha512": 92}
 MEM_LAT = 18   # 20 cycles handshake to handshake (see test_latency)
 
 # name, algorithm, template length, counter offset, feedback offset, feedback length
@@ -103,9 +109,18 @@ class test_chain_perf_var(HceLaneBaseTest):
             gaps.sort()
             loop = (f" paired_block_to_block_eclk median={gaps[len(gaps) // 2]} "
                     f"min={gaps[0]} over {len(gaps)}")
-        self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_eclk={fig} INFO "
+        tgt = STEP_TARGET.get(name)
+        verdict = "INFO"
+        if tgt is not None:
+            sb_note = " (against the Datacenter-RoT target)" if self.small else ""
+            verdict = (f"target_per_step<={tgt} {'PASS' if per_step <= tgt else 'MISS'} "
+                       f"INFO{sb_note}")
+        self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_eclk={fig} {verdict} "
                          f"lanes_used={len(lanes)} eclk_per_step_per_lane={per_step:.1f}"
                          f"{loop} "
                          f"(template {tmpl_len} bytes, counter at {ctr_off}, {fb_len} "
                          f"feedback bytes at {fb_off}; engine-side eclk from the first CHAIN "
                          f"dispatch to the last STATUS word)")
+        if len(lanes) <= self.cfg.num_cores:
+            self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_timeline "
+                             f"{chain_timeline(self.lanemon, [r[-1] for r in runs])} INFO")

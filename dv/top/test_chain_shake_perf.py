@@ -1,4 +1,5 @@
-"""test_chain_shake_perf: SHAKE256 chains from one cached midstate (INFO figure, no target).
+"""test_chain_shake_perf: SHAKE256 chains from one cached midstate (printed against the target
+of at most 32 eclk per step per core, with PASS or MISS, INFO: it does not decide the test).
 
 The midstate (a SHAKE256 HASH part with first set and last clear over one 136-byte rate block)
 is made first. Then, with the engine disabled, CHAIN jobs are placed on the queues (two per
@@ -18,12 +19,14 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
-from hce_cts_items import chain_item, completed_status, midstate_item, require_cts
+from hce_cts_items import chain_item, chain_timeline, completed_status, midstate_item, \
+    require_cts
 from hce_lane_base_test import HceLaneBaseTest
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_session import wait_completed
 
 STEPS = 15
+STEP_TARGET = 32  # eclk per step per core (chain sequencer page, Per-step budget)
 MEM_LAT = 18   # 20 cycles handshake to handshake (see test_latency)
 
 
@@ -80,7 +83,10 @@ class test_chain_shake_perf(HceLaneBaseTest):
         fig = t1 - t0
         lanes = sorted({(r[-1]["core"], r[-1]["lane"]) for r in runs})
         per_step = fig * len(lanes) / (chains * STEPS)
-        self.record_perf(f"{name}={fig} INFO lanes_used={len(lanes)} "
+        verdict = f"target_per_step<={STEP_TARGET} {'PASS' if per_step <= STEP_TARGET else 'MISS'}"
+        self.record_perf(f"{name}={fig} {verdict} INFO lanes_used={len(lanes)} "
                          f"eclk_per_step_per_lane={per_step:.1f} (engine-side eclk from the "
                          f"first CHAIN dispatch to the last STATUS word; one 136-byte rate "
                          f"block per step)")
+        self.record_perf(f"{name}_timeline {chain_timeline(self.lanemon, [r[-1] for r in runs])}"
+                         f" INFO")

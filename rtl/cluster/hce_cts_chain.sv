@@ -52,6 +52,9 @@ module hce_cts_chain
   localparam int unsigned WIDX_W = $clog2(TMPL_WORDS + 1);
   localparam int unsigned POS_W = 8;  // byte position in the template
   localparam int unsigned CTR_BYTES = 4;
+  // Message bytes a patch can name: a unit of fewer than 8 words runs SHA-224/256 only (a
+  // 64-byte block); the others every algorithm (up to the SHAKE128 rate).
+  localparam int unsigned PATCH_BYTES = (TMPL_WORDS < WORD_BYTES) ? 64 : BB_BYTES;
 
   // A CHAIN template streams through (no buffer); the buffer holds only the HMAC inner digest:
   // 8 words hold a SHA-512 digest, 4 a SHA-224/256 one (a unit of fewer than 8 words takes
@@ -370,8 +373,8 @@ module hce_cts_chain
   // ctr_off mod 4.
   always_comb begin
     for (int unsigned p = 0; p < BB_BYTES; p++) begin
-      fb_be_d[p] = (9'(p) >= {1'b0, prm.fb_off}) && (9'(p) < ({1'b0, prm.fb_off} +
-          {1'b0, prm.fb_len}));
+      fb_be_d[p] = (p < PATCH_BYTES) && (9'(p) >= {1'b0, prm.fb_off}) &&
+          (9'(p) < ({1'b0, prm.fb_off} + {1'b0, prm.fb_len}));
     end
   end
 
@@ -410,6 +413,9 @@ module hce_cts_chain
   always_comb begin
     bb_patch_o    = patch_q;
     bb_patch_o.en = patch_en_q;
+    for (int unsigned p = PATCH_BYTES; p < BB_BYTES; p++) begin
+      bb_patch_o.fb_be[p] = 1'b0;
+    end
   end
 
 endmodule

@@ -136,6 +136,8 @@ module hce_core_bbuf
     int unsigned l;
     for (int unsigned i = 0; i < BLK_WORDS; i++) begin
       for (int unsigned bb = 0; bb < WORD_BYTES; bb++) begin
+        p = 0;
+        l = 0;
         pt_we[i][bb] = 1'b0;
         pt_d[i][8*bb+:8] = 8'h00;
         unique case (patch_mode_i)
