@@ -1160,15 +1160,16 @@ the template (aux_addr, aux_len0, ``to_cts``; src_len 0); the cts starts. Each p
 ``cts_ctrl_pass_o``: CORE_INIT (``mid`` for PASS_INIT_MID), the restore for PASS_INIT_RESTORE
 (``hce_ctx_lane_req_t.mid`` = 1, op OP_HASH), padding start (``rebase`` for PASS_INIT_MID,
 message from the cts, src_empty 0), blocks, then one DIGEST: ``fb`` with fb_bytes for a
-non-final pass, the job's output for the last. A SHA-224/256 CHAIN job feeds back inside the
-core instead (``hce_cts_pass_t.bb_patch`` / ``bb_fb``): only pass 0 has a message and a padding
-start, no pass before the last has a DIGEST, and the CORE_INIT (``mid``) of every later pass
-patches the lane's block-buffer half from its H and the chain sequencer's ``hce_bb_patch_t``
-(feedback bytes, counter), then one CORE_BLOCK runs (see the chain sequencer and core pages).
-SHA-2 passes after the first use PASS_INIT_MID;
-Keccak passes use PASS_INIT_RESTORE every time (the Keccak midstate is not kept on chip: 25
-words and the count are read again from the context store per pass). A pass's CORE_CLEAR is
-not sent between passes (the next CORE_INIT overwrites the lanes); the job's last pass clears.
+non-final pass, the job's output for the last. A CHAIN job (every algorithm) feeds back inside
+the core instead (``hce_cts_pass_t.bb_patch`` / ``bb_fb``): only pass 0 has a message and a
+padding start, no pass before the last has a DIGEST, and the CORE_INIT of every later pass
+patches the lane's block-buffer image from its H (SHA-2) or from state lanes 0..7 (Keccak) and
+the chain sequencer's ``hce_bb_patch_t`` (feedback bytes, counter), then one CORE_BLOCK runs
+(see the chain sequencer and core pages). Passes after the first use PASS_INIT_MID (SHA-2 and
+Keccak: the core's midstate store); a midstate that fails its parity check turns the pass
+into PASS_INIT_RESTORE, whose CORE_INIT still applies the patch before the restore. A pass's
+CORE_CLEAR is not sent between passes (the next CORE_INIT overwrites the lanes); the job's
+last pass clears.
 
 HMAC in the controller: inner pass as a HASH part with ``mac`` = PAD_MAC_IPAD when the part is
 first (with FETCH), message from the sequencer; a final part's inner DIGEST squeezes the
@@ -1178,7 +1179,8 @@ from the cts (digest bytes), final DIGEST of out_len bytes.
 
 Core midstate. ``hce_core`` adds ``st_wr_mid_i``: a state write (SHA-2 index 0..7) with it
 set also writes the lane halves' midstate register M (8 x 64 bits, SHA-224/256 per 32-bit
-half); CORE_INIT with ``mid`` loads H and the working variables from M. Keccak has no M.
+half); CORE_INIT with ``mid`` loads H and the working variables from M (Keccak: the 25 lanes
+from the midstate store).
 
 Squeeze feedback. ``hce_squeeze`` adds ``out_fb_o`` (the fb bit of the command of the word on
 ``out_o``); the cluster's output mux routes those words to ``fb_*`` of the lane's sequencer

@@ -506,14 +506,11 @@ registered midstate parity report of the lane (core page, Midstate):
   the padding lane's count. Nothing of the step had started, so the step runs once, from the
   reloaded midstate. ``mid_evt_o`` sends one ``corr`` event (address: the word in error),
   counted in CORR_CNT[RAM_MIDSTATE];
-* one group in error at a ``bb_patch`` pass (a SHA-224/256 CHAIN step with direct feedback):
-  a reload can not serve it, since the restore rewrites H, which holds the previous step's
-  digest that the pass's CORE_INIT patches into the block buffer. On the job's first attempt
-  (retry bit clear) the lane does not take the pass and the attempt ends ST_RETRY (detail bits
-  14 and 15 set, the halves and the word as below; no ``mid_evt_o`` event): the dispatcher
-  runs the whole job again from its start, and counts the corrected event, with RAM_MIDSTATE
-  and the word as its address, when the retry issues. On the retried attempt it ends the job
-  as the next case;
+  A ``bb_patch`` pass (a CHAIN step after the first, direct feedback) reloads the same way:
+  its CORE_INIT, without ``mid``, still applies the block-buffer patch from H or the Keccak
+  state lanes (the previous step's output) in its start cycle, and the restore writes H, the
+  state and the midstate store only after the CORE_INIT ran (the save/restore engine takes the
+  core only once it is idle), so the step's feedback survives the reload;
 * two or more groups in error, or a second midstate error in the same job (one reload was
   already spent): the lane does not take the pass; the job ends ST_STATE_PARITY (kill priority
   of a restore failure; never ST_RETRY, whatever the parity-retry rule counts), detail bits
@@ -947,15 +944,19 @@ set) are unchanged (84.00, 68.06 and 24.00
 eclk). The w64 figures are the same. Not run on this release: ``make -C dv/unit/cluster full``,
 ``make synth-core`` and the rest of the top-level default set.
 
+Direct feedback for every CHAIN algorithm and the midstate reload at patch steps (this
+release): ``make -C dv/unit/cluster`` with ``test_cluster_chain``, ``test_cluster_mid_parity``,
+``test_cluster_mac``, @CLUSTER_MORE@ at ``AXI_DATA_W=128``: @CLUSTER_RES@;
+``test_cluster_chain`` measures 76.3 eclk per paired SHA-256 step (76.4 before).
+``test_cluster_mid_parity`` places every row at a ``bb_patch`` step now (every CHAIN step
+after the first): SHAKE256 and SHA-224/256 one group reload (one ``corr`` record, the job
+completes, on a retried attempt too), SHA-512 and SHA-256 one group twice and SHAKE256 two
+groups end ST_STATE_PARITY with DET_PAR_MID_BIT. Not run on this release: the default set's
+other tests at both widths, ``make -C dv/unit/cluster full`` and ``make synth-core``.
+
 With the rejection sampler in the cluster: the default set of ``make -C dv/unit/cluster``
 (19 tests at ``AXI_DATA_W=128`` and 64) passes; SAMPLE jobs themselves are tested at the top
 level (``test_sample``, ``test_sample_invalid``, ``test_sample_errors``, ``test_sample_perf``,
 both configurations, all passing) and the sampler alone in ``dv/unit/sampler``; the cluster
 bench has no SAMPLE test of its own.
 
-Not in this build
------------------
-
-* The direct feedback path serves SHA-224/256 CHAIN jobs only; SHA-384/512 and Keccak CHAIN
-  steps still feed back through the squeeze unit, the chain sequencer's buffer and the padding
-  unit (INFO figures of ``test_chain_perf_var``).

@@ -32,8 +32,8 @@ Files
        0..7, a Keccak midstate in words 0..24), its parity check per job lane and its
        injection
    * - ``hce_core_bbuf``
-     - 21 x 64-bit block buffer written by the padding unit, and the SHA-224/256 chain
-       patch from H at a CORE_INIT with mid (see Midstate)
+     - 21 x 64-bit block buffer written by the padding unit, and the chain patch from H or
+       from Keccak state lanes 0..7 at a CORE_INIT (see Midstate)
    * - ``hce_sha2_round``
      - one SHA-2 round (carry-save trees, one carry-propagate adder per path)
    * - ``hce_sha2_sched``
@@ -72,8 +72,7 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
        belongs to the next block.
    * - ``bb_patch_i``
      - per lane, ``hce_bb_patch_t`` from the lane's chain sequencer: the block-buffer patch
-       applied at the lane's next SHA-2 CORE_INIT with ``mid`` while ``en`` is set (see
-       Midstate)
+       applied at the lane's next CORE_INIT while ``en`` is set (see Midstate)
    * - ``dig_valid_o``, ``dig_ready_i``, ``dig_words_o``
      - CORE_DIGEST copy: SHA-2 H0..H7 in words 0..7 (words 8..20 zero), Keccak lanes 0..20.
        Held stable until ``dig_ready_i``.
@@ -377,29 +376,46 @@ cycle after the write. A flip into a half that the write does not store (the oth
 of a SHA-224/256 write) is lost, and the injection still counts as fired. The parity stored
 with the word is that of the value before the flip.
 
-Block-buffer patch (direct chain feedback, SHA-224/256). ``bb_patch_i`` (``hce_bb_patch_t``, one
-per lane, registered in the lane's chain sequencer) names, for a SHA-224/256 CHAIN job after its
-first step, the message bytes that take a digest byte (``fb_be``, ``fb_off``) and two counter
-windows (schedule word, byte enables and bytes). In the start cycle of a SHA-2 CORE_INIT with
-``mid``, for each half in its lane mask whose ``bb_patch_i`` has ``en`` set (and a SHA-224/256
-algorithm), ``hce_core_bbuf`` writes into that half of W0..W15: message byte p takes digest
-byte p - fb_off of the half's H0..H7 (big-endian) where ``fb_be[p]`` is set, then the counter
-windows' bytes (window 1 last), every other byte keeps its value. H is the previous block's
-chaining value: a CORE_INIT starts only with the chaining update idle, and the patch reads H in
-the cycle the CORE_INIT overwrites it from M. So the block buffer, which nothing else writes in
-that half while the job runs (the padding unit is idle for the lane), holds the next step's
-block with its padding, and the next CORE_BLOCK loads it one cycle later. The patch is one stage
-from flops (H, the patch register) into the buffer's byte-enabled flops: a 512-bit byte shift of
-the 256-bit digest by fb_off (six 2:1 mux levels), the counter compares and a byte select per
-buffer byte. The buffer's flops take a byte enable (previously one enable per 32-bit half).
-Bytes from 55 on (a SHA-224/256 CHAIN template has at most 64 - 9 bytes, and the decode keeps
-the feedback and the counters inside it) are never patched. ``syn/synth_unit.sh hce_core_bbuf
+Block-buffer patch (direct chain feedback, every CHAIN algorithm). ``bb_patch_i``
+(``hce_bb_patch_t``, one per lane, registered in the lane's chain sequencer) names, for a CHAIN
+job after its first step, the message bytes that take a byte of the step output (``fb_be``,
+168 bits, and ``fb_off``) and two counter windows (4-byte unit, byte enables and bytes). In the
+start cycle of a CORE_INIT (with ``mid``, or without it when the cluster reloads the midstate
+from the context store), for each lane in its mask whose ``bb_patch_i`` has ``en`` set,
+``hce_core_bbuf`` writes message byte p of the lane's block: the step output's byte p - fb_off
+where ``fb_be[p]`` is set, then the counter windows' bytes (window 1 last); every other byte
+keeps its value. The step output and the placement depend on the CORE_INIT's algorithm:
+
+* SHA-224/256: the lane's half of H0..H7, big-endian; message byte p is byte 3 - p mod 4 of
+  half l of word p / 4 (each lane its own patch);
+* SHA-384/512: H0..H7, big-endian; message byte p is byte 7 - p mod 8 of word p / 8 (lane 0's
+  patch);
+* Keccak: state lanes 0..7, byte j in bits 8 (j mod 8) of lane j / 8, the first 64 bytes of
+  the squeeze; message byte p is byte p mod 8 of word p / 8 (lane 0's patch). Their parity is
+  checked in that cycle (State-bank parity).
+
+H and the state are the previous block's result: a CORE_INIT starts only with the chaining
+update idle, and the patch reads them in the cycle the CORE_INIT overwrites them from M, the
+IV or zero. A restore from the context store that follows the CORE_INIT (a midstate reload)
+writes H and the state only after it. So the block buffer, which nothing else writes for the
+lane while its job runs (the padding unit is idle for the lane; a 64-bit or Keccak job owns
+both halves), holds the next step's block with its padding, and the next CORE_BLOCK loads it
+one cycle later. The patch is one stage from flops (H, the state, the patch register) into the
+buffer's byte-enabled flops: lane 0 a 1,344-bit byte shift of the 64-byte output by fb_off
+(eight 2:1 mux levels) after a 3-to-1 byte select of the output by mode, lane 1 a 512-bit
+shift of its 32-byte digest (six levels), per byte the counter-window compares, and a 3-to-1
+placement select per buffer byte. Message bytes past the longest template with its padding
+(55, 111 and 167) are never patched. ``syn/synth_unit.sh hce_core_bbuf
 rtl/core/core.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement, every port
-delayed by 20 % of the period): 21,401 cells (1,344 flops), area 2,512 um2, worst setup slack
-+1,484 ps (``patch_i`` through the shift and the byte select into a buffer flop), hold +48 ps;
-the buffer without the patch (the previous release's file, same run): 5,145 cells, 823 um2,
-+1,643 ps. So the patch costs about 16,300 cells and 1,690 um2, most of it the two lanes'
-512-bit byte shifts and byte selects. ``make synth-core`` was not run.
+delayed by 20 % of the period), this release: 37,488 cells (1,344 flops), area 4,241 um2, worst setup slack
++1,259 ps (``patch_i`` through the shift and the placement into a buffer flop), hold +78 ps
+(run before the placement loop's byte and lane variables were set at the top of each byte, a
+change of form that removed Yosys's false logic-loop warnings on them; not run again); the SHA-224/256-only patch of the previous
+release (the same script, an earlier run): 21,401 cells (1,344 flops), 2,512 um2, +1,484 ps; the
+buffer without any patch: 5,145 cells, 823 um2, +1,643 ps. So the patch of every CHAIN
+algorithm costs about 16,100 cells and 1,730 um2 over the SHA-224/256 one, most of it lane 0's 1,344-bit byte shift
+and the placement selects; the chain sequencers lose 10,494 cells and 1,303 um2 with it
+(:doc:`cts_chain`, Timing). ``make synth-core`` was not run.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
@@ -419,8 +435,9 @@ and compared with the stored data. A lane is checked in the cycles in which the 
 consumes its value, so that one upset is counted once: the schedule window R0..R15 in every
 pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h already entered
 hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak round;
-lanes 0..20 when a Keccak digest copy transfers; the lanes named by ``st_chk_i`` (the cluster's
-save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
+lanes 0..20 when a Keccak digest copy transfers; lanes 0..7 in the start cycle of a Keccak
+CORE_INIT that applies a chain patch (the step output it copies into the block buffer); the
+lanes named by ``st_chk_i`` (the cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
 lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes that
 are not running (never written since reset) and lanes aborted since their last CORE_INIT are not
 reported. The report is registered, one cycle after the read, per job lane:
