@@ -944,15 +944,24 @@ set) are unchanged (84.00, 68.06 and 24.00
 eclk). The w64 figures are the same. Not run on this release: ``make -C dv/unit/cluster full``,
 ``make synth-core`` and the rest of the top-level default set.
 
-Direct feedback for every CHAIN algorithm and the midstate reload at patch steps (this
-release): ``make -C dv/unit/cluster`` with ``test_cluster_chain``, ``test_cluster_mid_parity``,
-``test_cluster_mac``, @CLUSTER_MORE@ at ``AXI_DATA_W=128``: @CLUSTER_RES@;
+Direct feedback for every CHAIN algorithm and the midstate reload at patch steps (this release):
+``make -C dv/unit/cluster`` with ``test_cluster_chain``, ``test_cluster_mid_parity``,
+``test_cluster_mac``, ``test_cluster_tree``, ``test_cluster_parity``, ``test_cluster_retry``,
+``test_cluster_abort``, ``test_cluster_dual`` and ``test_cluster_perf`` at ``AXI_DATA_W=128``:
+all nine pass (test_cluster_perf: 84.00, 68.06 and 24.00 eclk, unchanged);
 ``test_cluster_chain`` measures 76.3 eclk per paired SHA-256 step (76.4 before).
-``test_cluster_mid_parity`` places every row at a ``bb_patch`` step now (every CHAIN step
-after the first): SHAKE256 and SHA-224/256 one group reload (one ``corr`` record, the job
-completes, on a retried attempt too), SHA-512 and SHA-256 one group twice and SHAKE256 two
-groups end ST_STATE_PARITY with DET_PAR_MID_BIT. Not run on this release: the default set's
-other tests at both widths, ``make -C dv/unit/cluster full`` and ``make synth-core``.
+``test_cluster_mid_parity`` places every row at a ``bb_patch`` step now (every CHAIN step after
+the first): SHAKE256 and SHA-224/256 one group reload (one ``corr`` record, the job completes,
+on a retried attempt too), SHA-512 and SHA-256 one group twice and SHAKE256 two groups end
+ST_STATE_PARITY with DET_PAR_MID_BIT. Not run on this release: the default set's other tests at
+both widths, ``make -C dv/unit/cluster full`` and ``make synth-core``. At the top level on this
+RTL: Datacenter-RoT test_chain_perf (2,373 eclk, target 2,500), test_chain_perf_var,
+test_chain_shake_perf, test_chain_faults_wide, test_hmac, test_midstate_parity,
+test_cts_ctx_invalid, test_tree, test_parity_retry and test_mac_sessions pass; Secure-boot
+test_chain, test_chain_faults, test_chain_faults_wide, test_midstate_parity, test_chain_perf_var
+and test_chain_shake_perf pass; Datacenter-RoT test_chain and test_chain_faults passed on the
+RTL one commit before (which differs only in lane 1's unused patch byte enables and the form of
+the block buffer's placement loop). The per-step figures are in :doc:`cts_chain` (Results).
 
 With the rejection sampler in the cluster: the default set of ``make -C dv/unit/cluster``
 (19 tests at ``AXI_DATA_W=128`` and 64) passes; SAMPLE jobs themselves are tested at the top

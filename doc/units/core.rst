@@ -378,8 +378,8 @@ with the word is that of the value before the flip.
 
 Block-buffer patch (direct chain feedback, every CHAIN algorithm). ``bb_patch_i``
 (``hce_bb_patch_t``, one per lane, registered in the lane's chain sequencer) names, for a CHAIN
-job after its first step, the message bytes that take a byte of the step output (``fb_be``,
-168 bits, and ``fb_off``) and two counter windows (4-byte unit, byte enables and bytes). In the
+job after its first step, the message bytes that take a byte of the step output (``fb_be``, 168
+bits, and ``fb_off``) and two counter windows (4-byte unit, byte enables and bytes). In the
 start cycle of a CORE_INIT (with ``mid``, or without it when the cluster reloads the midstate
 from the context store), for each lane in its mask whose ``bb_patch_i`` has ``en`` set,
 ``hce_core_bbuf`` writes message byte p of the lane's block: the step output's byte p - fb_off
@@ -395,26 +395,26 @@ keeps its value. The step output and the placement depend on the CORE_INIT's alg
   checked in that cycle (State-bank parity).
 
 H and the state are the previous block's result: a CORE_INIT starts only with the chaining
-update idle, and the patch reads them in the cycle the CORE_INIT overwrites them from M, the
-IV or zero. A restore from the context store that follows the CORE_INIT (a midstate reload)
-writes H and the state only after it. So the block buffer, which nothing else writes for the
-lane while its job runs (the padding unit is idle for the lane; a 64-bit or Keccak job owns
-both halves), holds the next step's block with its padding, and the next CORE_BLOCK loads it
-one cycle later. The patch is one stage from flops (H, the state, the patch register) into the
-buffer's byte-enabled flops: lane 0 a 1,344-bit byte shift of the 64-byte output by fb_off
-(eight 2:1 mux levels) after a 3-to-1 byte select of the output by mode, lane 1 a 512-bit
-shift of its 32-byte digest (six levels), per byte the counter-window compares, and a 3-to-1
-placement select per buffer byte. Message bytes past the longest template with its padding
-(55, 111 and 167) are never patched. ``syn/synth_unit.sh hce_core_bbuf
-rtl/core/core.f eclk`` (Yosys for ASAP7 RVT, slow corner, OpenSTA, before placement, every port
-delayed by 20 % of the period), this release: 37,488 cells (1,344 flops), area 4,241 um2, worst setup slack
-+1,259 ps (``patch_i`` through the shift and the placement into a buffer flop), hold +78 ps
-(run before the placement loop's byte and lane variables were set at the top of each byte, a
-change of form that removed Yosys's false logic-loop warnings on them; not run again); the SHA-224/256-only patch of the previous
-release (the same script, an earlier run): 21,401 cells (1,344 flops), 2,512 um2, +1,484 ps; the
-buffer without any patch: 5,145 cells, 823 um2, +1,643 ps. So the patch of every CHAIN
-algorithm costs about 16,100 cells and 1,730 um2 over the SHA-224/256 one, most of it lane 0's 1,344-bit byte shift
-and the placement selects; the chain sequencers lose 10,494 cells and 1,303 um2 with it
+update idle, and the patch reads them in the cycle the CORE_INIT overwrites them from M, the IV
+or zero. A restore from the context store that follows the CORE_INIT (a midstate reload) writes
+H and the state only after it. So the block buffer, which nothing else writes for the lane while
+its job runs (the padding unit is idle for the lane; a 64-bit or Keccak job owns both halves),
+holds the next step's block with its padding, and the next CORE_BLOCK loads it one cycle later.
+The patch is one stage from flops (H, the state, the patch register) into the buffer's
+byte-enabled flops: lane 0 a 1,344-bit byte shift of the 64-byte output by fb_off (eight 2:1 mux
+levels) after a 3-to-1 byte select of the output by mode, lane 1 a 512-bit shift of its 32-byte
+digest (six levels), per byte the counter-window compares, and a 3-to-1 placement select per
+buffer byte. Message bytes past the longest template with its padding (55, 111 and 167) are
+never patched. ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk`` (Yosys for ASAP7 RVT,
+slow corner, OpenSTA, before placement, every port delayed by 20 % of the period), this release:
+37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps (``patch_i`` through the
+shift and the placement into a buffer flop), hold +78 ps (run before the placement loop's byte
+and lane variables were set at the top of each byte, a change of form that removed Yosys's false
+logic-loop warnings on them; not run again); the SHA-224/256-only patch of the previous release
+(the same script, an earlier run): 21,401 cells (1,344 flops), 2,512 um2, +1,484 ps; the buffer
+without any patch: 5,145 cells, 823 um2, +1,643 ps. So the patch of every CHAIN algorithm costs
+about 16,100 cells and 1,730 um2 over the SHA-224/256 one, most of it lane 0's 1,344-bit byte
+shift and the placement selects; the chain sequencers lose 10,494 cells and 1,303 um2 with it
 (:doc:`cts_chain`, Timing). ``make synth-core`` was not run.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
@@ -437,10 +437,11 @@ pre-add and round cycle (each word is consumed as it shifts); a..g in a round (h
 hkw as g); the h source of a pre-add; a..h in a chaining step; all 25 lanes in a Keccak round;
 lanes 0..20 when a Keccak digest copy transfers; lanes 0..7 in the start cycle of a Keccak
 CORE_INIT that applies a chain patch (the step output it copies into the block buffer); the
-lanes named by ``st_chk_i`` (the cluster's save check). Mismatches are mapped to job lanes: in the SHA-224/256 mode the lower half belongs to
-lane 0 and the upper half to lane 1; otherwise both halves belong to lane 0. Halves of lanes that
-are not running (never written since reset) and lanes aborted since their last CORE_INIT are not
-reported. The report is registered, one cycle after the read, per job lane:
+lanes named by ``st_chk_i`` (the cluster's save check). Mismatches are mapped to job lanes: in
+the SHA-224/256 mode the lower half belongs to lane 0 and the upper half to lane 1; otherwise
+both halves belong to lane 0. Halves of lanes that are not running (never written since
+reset) and lanes aborted since their last CORE_INIT are not reported. The report is
+registered, one cycle after the read, per job lane:
 
 * ``par_err_o[l]``: a pulse, a group of job lane l failed;
 * ``par_grp_o[l]``: the 32-bit halves in error (bit 0 lower, bit 1 upper);

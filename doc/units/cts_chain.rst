@@ -276,14 +276,19 @@ loop, CORE_BLOCK to CORE_BLOCK, and the tail, last CORE_BLOCK to STATUS):
      - 2,373
      - 71 paired, unchanged
 
-The step loops are the budget's (87 and 25 eclk). The per-job head and tail are not: a SHA-512
-chain job of 15 steps spends 72 + 122 - 86 = 108 eclk outside its step loop against the 75 that
-the 92-eclk target leaves, a SHAKE256 job 132 + 41 - 24 = 149 against 105. The SHAKE256 head is
-the longest: the first pass restores 27 words (metadata, count, 25 lanes) from the one context
-store that the four cores' first passes share (all start together in these layouts), and the
-padding of step 0 waits for its lane's restore. Closing the two targets needs the next job's
-head overlapped with the previous job's tail on the core (or the midstate kept on the core
-across the jobs of one slot), which this release does not do.
+The step loops are the budget's (87 and 25 eclk). The per-job head and tail are not, on
+Datacenter-RoT: a SHA-512 chain job of 15 steps spends 72 + 122 - 86 = 108 eclk outside its
+step loop against the 75 that the 92-eclk target leaves, a SHAKE256 job 132 + 41 - 24 = 149
+against 105. The same runs on Secure-boot (``make -C dv/top perf CFG=secure_boot``, one core,
+the jobs one after the other) meet both targets: SHA-512 21,914 eclk for 16 chains, 91.3 per
+step (head 48, tail 99); SHAKE256 2 chains 893 eclk, 29.8 per step (head 61, tail 34), and 16
+chains 7,249, 30.2. The difference is the head: on Datacenter-RoT the four cores start their
+jobs in the same cycles (the layouts place them with the engine disabled, and every job of a
+round ends together), and their first passes restore the midstate (SHA-512 10 words, Keccak 27:
+metadata, count, 25 lanes) through the one context store in turn, while step 0's padding waits
+for its lane's restore. Closing the two targets there needs the midstate kept on the core across
+the jobs of one slot, or the next job's head overlapped with the previous job's tail, which this
+release does not do.
 
 Timing
 ------
