@@ -275,9 +275,10 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
 * Constants: the ROM is addressed with mode base plus 2 x round counter and returns the even
   entry and the odd entry beside it (address bit 0 forced to 1, no adder), both registered.
   Keccak still reads one RC per cycle at mode base plus round counter.
-* Parity: the bank generates parity from every written half (R0..R15 on each shift by two; a,
-  b, e, f from the two rounds and c, d, g, h from the shift by two) and stores the injected flip
-  on the next write as before. The controller's check set needs no change: R0..R15 on every
+* Parity: the bank generates parity from every written half (R0..R15 on each shift by two, c,
+  d, g, h from the shift by two) and stores the injected flip on the next write as before,
+  except for a, b, e, f written by the two rounds: their parity is a one-cycle pipeline (see
+  Lane parity, Parity pipeline), so no parity tree follows the second adder. The controller's check set needs no change: R0..R15 on every
   schedule step, a..g on every round cycle (which now also covers the hkw sources f and e), h
   and g in a pre-add whose a..h hold, a..h in a chaining step (which covers the pre-add's g and
   f when the two overlap).
@@ -452,6 +453,33 @@ parity tree. ``test_core_save_bb`` checks one report for a held lane read by two
 a CORE_PERMUTE, and a new report after a rewrite; ``test_cluster_retry`` the retry status of a
 digest-copy flip with more than one output block.
 The H and M registers and the block buffer carry no parity.
+
+Parity pipeline (two rounds per cycle)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SHA2_ROUNDS_PER_CYCLE = 2`` the halves of a, b, e and f written by a round cycle (the
+outputs of the second carry-propagate adders and the first round's a and e) take no parity in
+the write cycle; the write cycle's parity tree would follow the second adder (about 0.9 ns). The
+half is marked pending for one cycle, and its parity is taken from the stored value one cycle
+later: if the half is not written again, its parity register takes the parity of the stored half
+at the next edge; if the half moves (the shift by two of the next round cycle into c, d, g, h, or
+a chaining step), the destination's parity is generated from the stored source value, as for
+every shift. While a half is pending its ``par_bad_o`` is low, so the check of that value is the
+one of the next cycle (in the lane it moved to, or in place). The parity of a half written from
+any other source (restore, CORE_INIT, clear, chaining step, Keccak round, schedule window) is
+generated in the write cycle as in the one-round configuration, which is unchanged.
+
+Window: an upset of a, b, e or f in the cycle after a round writes it (between the write edge and
+the next edge) is taken into the parity generated from the stored value, so the lane parity no
+longer sees it. The round cycle of that cycle has already read the flipped value, so the flip
+goes into the hash. Nothing on main catches it: no other check covers a..h between rounds, so the
+digest is wrong without an error (the same exposure as an upset in the round's combinational
+logic, which the lane parity never covered). The window is one cycle per round-cycle write of
+four of the 25 lanes; in the one-round configuration there is no window. Injection keeps its
+meaning: an injected flip of a pending half is remembered (``par_flip_q``) and undone in the
+parity taken one cycle later (carried with a shift), so the injected error is reported at the
+next read, as in the one-round configuration (``make -C dv/unit/core SHA2_RPC=2``,
+``test_core_parity`` flips R17 and R20, both pipelined lanes).
 
 Timing
 ------

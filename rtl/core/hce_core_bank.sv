@@ -14,7 +14,9 @@
 //            that the controller can tell a fresh value from a held one.
 //            With ROUNDS = 2 a schedule step shifts the window by two (R14, R15 <- the two
 //            new words) and a round writes a, b from the two rounds' a and e, f from their e,
-//            and c, d, g, h from a, b, e, f; parity is regenerated for every written half.
+//            and c, d, g, h from a, b, e, f. The parity of a, b, e, f written by a round is
+//            taken one cycle later from the stored half (no parity tree after the adders);
+//            while it is pending, par_bad_o of that half is low (window: doc/units/core.rst).
 // Latency  : writes take effect at the next clock edge; lane_o and par_bad_o are from flops.
 // Handshake: none; the controller guarantees that at most one source drives each lane.
 module hce_core_bank
@@ -79,6 +81,19 @@ module hce_core_bank
   logic inj_fire;
   logic inj_done_q;
   logic inj_done_d;
+  // Pipelined parity (ROUNDS = 2): halves of a, b, e, f written by a round take their parity
+  // from the stored value at the next edge. par_flip_q remembers an injected flip of such a
+  // half, so the parity taken is the one of the value before the flip.
+  localparam bit PAR_PIPE = (ROUNDS == 2);
+  logic [STATE_WORDS-1:0] rnd_pipe;  // lane written by the round adders, parity pipelined
+  logic [STATE_WORDS-1:0][WORD_W-1:0] lane_pre;  // lane_d before the round source
+  logic [STATE_WORDS-1:0][WORD_W-1:0] lane_gen;  // value the parity is generated from
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_carry;  // flip flag moved with a shifted half
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_stored;  // parity of the stored halves
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_pend_q;  // parity taken at the next edge
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_pend_d;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_flip_q;  // injected flip of a pending half
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_flip_d;
 
   if ((ROUNDS != 1) && (ROUNDS != 2)) begin : gen_rounds_err
     $error("hce_core_bank: ROUNDS must be 1 or 2");
@@ -101,8 +116,11 @@ module hce_core_bank
   // Whole-bank sources (every lane).
   always_comb begin
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
-      lane_d[i]  = lane_q[i];
+      lane_d[i] = lane_q[i];
       lane_we[i] = '0;
+      lane_pre[i] = lane_q[i];
+      rnd_pipe[i] = 1'b0;
+      par_carry[i] = '0;
       if (st_wr_kec_i && (st_wr_idx_i == STATE_IDX_W'(i))) begin
         lane_d[i]  = merge_halves(lane_q[i], st_wr_data_i, st_wr_half_i);
         lane_we[i] = st_wr_half_i;
@@ -144,11 +162,19 @@ module hce_core_bank
         if (chain_step_i) begin
           lane_d[i]  = (i == R_A) ? chain_a_i : (i == R_E) ? chain_e_i : lane_q[i-1];
           lane_we[i] = '1;
+          if ((i != R_A) && (i != R_E)) begin
+            par_carry[i] = par_flip_q[i-1];
+          end
         end
+        lane_pre[i] = lane_d[i];
         if (sha_round_i) begin
           if (ROUNDS == 2) begin
             lane_d[i] = (i == R_A) ? a_new_i : (i == R_B) ? a_mid_i : (i == R_E) ? e_new_i :
                 (i == R_F) ? e_mid_i : lane_q[i-2];
+            rnd_pipe[i] = (i == R_A) || (i == R_B) || (i == R_E) || (i == R_F);
+            if (!rnd_pipe[i]) begin
+              par_carry[i] = par_flip_q[i-2];
+            end
           end else begin
             lane_d[i] = (i == R_A) ? a_new_i : (i == R_E) ? e_new_i : lane_q[i-1];
           end
@@ -159,6 +185,12 @@ module hce_core_bank
       if (kec_round_i) begin
         lane_d[i]  = kec_state_i[i];
         lane_we[i] = '1;
+      end
+      // The parity of a pipelined half is generated from lane_pre, which holds no round
+      // output: no timing path from the round adders into a parity tree.
+      lane_gen[i] = lane_d[i];
+      if (PAR_PIPE && ((i == R_A) || (i == R_B) || (i == R_E) || (i == R_F))) begin
+        lane_gen[i] = kec_round_i ? kec_state_i[i] : lane_pre[i];
       end
     end
   end
@@ -177,7 +209,8 @@ module hce_core_bank
         end
       end
       for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-        par_d[i][h] = par_from_mid[i] ? par_init[i][h] : ^lane_d[i][h*HALF_W+:HALF_W];
+        par_d[i][h] = par_from_mid[i] ? par_init[i][h] :
+            ((^lane_gen[i][h*HALF_W+:HALF_W]) ^ par_carry[i][h]);
       end
     end
   end
@@ -197,6 +230,28 @@ module hce_core_bank
   end
 
   assign inj_done_d = par_inj_i.arm && (inj_done_q || inj_fire);
+
+  // A half written by a round is pending for one cycle; a half not written again takes the
+  // parity of its stored value (with an injected flip undone) at the next edge.
+  always_comb begin
+    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
+      for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
+        par_stored[i][h] = ^lane_q[i][h*HALF_W+:HALF_W];
+        par_pend_d[i][h] = PAR_PIPE && rnd_pipe[i] && lane_we[i][h];
+        par_flip_d[i][h] = par_pend_d[i][h] && inj_hit[i] && (inj_mask[h*HALF_W+:HALF_W] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_pend_q <= '0;
+      par_flip_q <= '0;
+    end else begin
+      par_pend_q <= par_pend_d;
+      par_flip_q <= par_flip_d;
+    end
+  end
 
   logic inj_fired_q;
 
@@ -219,16 +274,20 @@ module hce_core_bank
         if (lane_we[i][h]) begin
           lane_q[i][h*HALF_W+:HALF_W] <= lane_store[i][h*HALF_W+:HALF_W];
           par_q[i][h] <= par_d[i][h];
+        end else if (par_pend_q[i][h]) begin
+          par_q[i][h] <= par_stored[i][h] ^ par_flip_q[i][h];
         end
       end
     end
   end
 
-  // Parity check of every stored half; the controller decides which lanes count as read.
+  // Parity check of every stored half; the controller decides which lanes count as read. A
+  // pending half has no parity yet: its check is the one of the next cycle (in the lane it
+  // moves to, or in place).
   always_comb begin
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
       for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-        par_bad_o[i][h] = (^lane_q[i][h*HALF_W+:HALF_W]) ^ par_q[i][h];
+        par_bad_o[i][h] = (par_stored[i][h] ^ par_q[i][h]) && !par_pend_q[i][h];
       end
     end
   end
