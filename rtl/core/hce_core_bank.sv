@@ -1,22 +1,20 @@
 // hce_core_bank: the 25 x 64-bit state bank of the unified core with lane parity.
 // Function : SHA-2 uses R0-R15 as the message-schedule window, R16-R23 as the working
-//            variables a..h and leaves R24 unused; Keccak uses all 25 lanes (lane x + 5y at
-//            index x + 5y). This module holds the registers, selects the next value of each
-//            half from the mutually exclusive sources (CORE_CLEAR, CORE_INIT, block load,
-//            schedule shift, SHA-2 round, chaining step, Keccak round, restore) and keeps two
-//            parity bits per lane, one per 32-bit half. Parity is generated from the written
-//            value, except for a CORE_INIT with mid: the lanes it loads from the midstate store
-//            take the store's parity bits, so an upset of a stored midstate word stays a
-//            mismatch (SHA-2: a..h, Keccak: all lanes); par_bad_o compares the stored parity with the stored data, so a flop upset
-//            between write and read is seen when the lane is read. par_inj_i flips stored data
-//            bits (bit_b, and bit_b ^ 32 when dbl) on the next write of lane bit_a after arm
-//            rises; it fires once per arm. lane_we_o names the halves written this cycle, so
-//            that the controller can tell a fresh value from a held one.
-//            With ROUNDS = 2 a schedule step shifts the window by two (R14, R15 <- the two
-//            new words) and a round writes a, b from the two rounds' a and e, f from their e,
-//            and c, d, g, h from a, b, e, f. The parity of a, b, e, f written by a round is
-//            taken one cycle later from the stored half (no parity tree after the adders);
-//            while it is pending, par_bad_o of that half is low (window: doc/units/core.rst).
+//            variables a..h, R24 unused; Keccak uses all 25 lanes (lane x + 5y at index
+//            x + 5y). Holds the registers, selects the next value of each half from the mutually
+//            exclusive sources (CORE_CLEAR, CORE_INIT, block load, schedule shift, SHA-2 round,
+//            chaining step, Keccak round, restore), keeps a parity bit per 32-bit half. Parity
+//            is generated from the written value, except for a CORE_INIT with mid (the lanes it
+//            loads take the midstate store's parity bits, so an upset of a stored midstate word
+//            stays a mismatch); par_bad_o compares the stored parity with the stored data, so a
+//            flop upset between write and read is seen when the lane is read. par_inj_i flips
+//            stored bits bit_b (and bit_b ^ 32 when dbl) on the next write of lane bit_a after
+//            arm rises, once per arm. lane_we_o names the halves written this cycle.
+//            ROUNDS = 2: a schedule step shifts the window by two (R14, R15 <- the new words); a
+//            round writes a, b from the two rounds' a, e, f from their e, and c, d, g, h from
+//            a, b, e, f. The parity of a, b, e, f written by a round is taken one cycle later
+//            from the stored half (no parity tree after the adders); while it is pending,
+//            par_bad_o of that half is low (the window: doc/units/core.rst).
 // Latency  : writes take effect at the next clock edge; lane_o and par_bad_o are from flops.
 // Handshake: none; the controller guarantees that at most one source drives each lane.
 module hce_core_bank
