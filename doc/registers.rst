@@ -120,7 +120,8 @@ Global registers
        buffers, [12] scrubbing of the engine-domain RAMs, [13] injection into the engine-domain
        RAMs and the state-bank parity, [14] CQ interrupt coalescing, [15] per-queue completion
        and error counters, [16] SAMPLE jobs (rejection sampling; without it op 5 is
-       DESC_INVALID); [31:17] read 0
+       DESC_INVALID), [17] two SHA-2 rounds per cycle (an option), [21] idle clock gating of
+       the clusters (``CG_CTRL``, ``CG_GATED``); other bits read 0
    * - 0x020
      - CTRL
      - RW
@@ -474,6 +475,32 @@ ignored, OKAY). ``CTX_INVALIDATE`` (write with [31] set: the context store
 invalidates slot [7:0]; a slot at or above ``NUM_CONTEXTS`` answers SLVERR and does nothing;
 reads 0) and ``CTX_VALID_LO``/``CTX_VALID_HI`` (the store's slot valid bits; bits of slots at
 or above ``NUM_CONTEXTS`` read 0; writes ignored, OKAY) are answered by the engine registers.
+
+Idle clock gating (engine registers, FEATURE bit 21): each cluster's eclk is gated while the
+cluster is idle (the cluster page, Idle clock gating).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x880
+     - CG_CTRL
+     - RW
+     - 0
+     - [0] disable: no cluster clock is gated; [31:1] read 0
+   * - 0x884 + 4c (c = 0..3)
+     - CG_GATED
+     - RO, write clears
+     - 0
+     - eclk cycles in which core c's clock was gated (32 bits, wraps); a write clears it (a gated
+       cycle in the clearing cycle counts as the first); the counters of absent cores read 0
+
+The engine block at ``ENG_REG_BASE`` spans 0x800 to 0x8FF; an offset in it that names no
+register answers SLVERR.
 
 Error log
 ---------

@@ -689,6 +689,57 @@ word FIFO) until the last beat of every issued command is in. A word already off
 full FIFO stays offered until taken, then is dropped by the drain, so the FIFO handshake is
 kept. Idle: no command to issue, every issued command's last beat in, no word buffered.
 
+Idle clock gating
+-----------------
+
+``hce_cluster_cg`` gates the clock of every unit of the cluster (``clk_cl``) through
+``hce_tech_clkgate`` (the library's integrated clock-gating cell in the ASAP7 flows,
+``rtl/tech/asap7``; a latch and an AND gate in the generic model) while the cluster is idle and
+no input event needs the coming edge. ``hce_cluster_cg`` itself, the bound checker and nothing
+else run on the free-running ``clk_i``.
+
+* Idle (``cg_idle``): no job on either lane (``lane_busy_o`` zero); the sequencer, padding unit,
+  chain and tree sequencers, key port, squeeze path and lane control idle; the core drained; the
+  save/restore engine in its idle state with no request buffered, offered or answered
+  (``hce_cluster_ctx`` ``idle_o``); no read, key or context request offered; the output register
+  empty; the node stack swept after reset (``hce_cts_tree`` ``stack_init_done_o``).
+* Wake (``cg_wake``, combinational): a job offer (``job_valid_i``), an abort, a key kill, a read
+  beat, a context or key response or a key beat. Node-stack scrubbing enabled
+  (``stack_scrub_i.enable``) keeps the clock running: the scrubber's interval timer and its
+  reads run on the cluster clock, so a scrubbing cluster is never gated. An armed state-bank,
+  midstate or node-stack injection keeps the clock running while the arm is high and for one
+  cycle after it falls, so the armed unit sees the arm rise and fall (its fire-once flag clears
+  on the falling arm).
+* Enable: ``disable || reset || first cycle after reset || !cg_idle || cg_wake || arm ||
+  arm one cycle ago``. The enable of an edge is decided in the cycle before it from flops of
+  the cluster and its inputs (all from eclk flops of the dispatcher, arbiters and stores); the
+  gate latches it while ``clk_i`` is low, so the gated clock never glitches and the enable
+  path is a full-cycle path into the cell's clock-gating check.
+* Wake-up latency: 0 cycles. An offer to a gated cluster raises the enable in the offer's own
+  cycle, so the edge that ends that cycle reaches every unit and takes the job exactly as with
+  the gate disabled (``job_ready_o`` is a function of flops that hold their values while gated);
+  the offer's first cycle is never lost.
+* Held outputs: while gated every flop holds, so every output keeps its value (``job_ready_o``,
+  ``lane_busy_o`` and the idle levels are valid; no valid output is high, by the idle rule).
+* Checkers: ``hce_cluster_chk`` is bound to ``hce_cluster`` and samples on the free-running
+  ``clk_i``, so it sees every cycle; no handshake can complete at a gated edge, because every
+  input valid wakes the cluster and every output valid is low while idle. Checkers bound into the
+  units sample on ``clk_cl`` and see every edge at which their unit's state can change.
+* Registers: ``CG_CTRL`` (engine offset 0x80) bit 0 disables the gating of every cluster
+  (``cg_disable_i``); ``CG_GATED`` + 4c (0x84 + 4c) counts core c's gated cycles
+  (``cg_gated_o``, high in a cycle whose closing edge is gated); FEATURE bit 21.
+* Scan: ``test_en_i`` of the gate is tied low (no scan insertion in this flow).
+
+Tests: ``test_cluster_clkgate`` (cluster bench, default set): an idle cluster is gated after
+the node-stack sweep; a job offered to the gated cluster is taken at the edge that ends the
+offer's cycle (0 cycles, as with ``cg_disable_i`` set) and is right; ``cg_disable_i`` keeps
+the clock on; an armed state-bank or node-stack injection keeps the clock on and the gate
+closes again once the arm has fallen; a state-bank injection armed over a gated cluster fires
+once in the next job (ST_RETRY); the share of gated cycles under light load is printed (INFO).
+Every other cluster test runs with the gating enabled. At the top level ``test_clk_gate``
+(``dv/top``) checks the registers, a job on a gated cluster, node-stack scrubbing and the
+light-load share.
+
 Synthesis and timing
 --------------------
 

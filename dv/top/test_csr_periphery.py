@@ -1,8 +1,8 @@
 """test_csr_periphery: the CSR block's periphery against the register map.
 
 - Identification and configuration: ID, VERSION, CFG0..CFG2 from the build's parameters, CFG3
-  (AXI ID width 6, address width 48), FEATURE bits 31:18 zero, bit 16 (SAMPLE) as the build
-  has it, bit 17 (two SHA-2 rounds per cycle) set exactly in a build with that option, and bits
+  (AXI ID width 6, address width 48), FEATURE bits 31:18 zero but bit 21 (idle clock gating,
+  set), bit 16 (SAMPLE) as the build has it, bit 17 (two SHA-2 rounds per cycle) set exactly in a build with that option, and bits
   0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
   bit 7 (sessions) set exactly when a FIRST session part does not end UNSUPPORTED, bits 3 to 6
   clear exactly when HMAC, KMAC, CHAIN and TREE jobs end UNSUPPORTED, bit 8 (key store) clear
@@ -40,6 +40,7 @@ FEAT_SHA2, FEAT_SHA3, FEAT_CSHAKE, FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN, FEAT_TREE =
 FEAT_SESSIONS, FEAT_KEY_STORE = 7, 8
 FEAT_IRQ_COAL, FEAT_QUEUE_CNT = 14, 15
 FEAT_SHA2_2R = 17
+FEAT_CLK_GATE = 21
 # the CQ interrupt rises one cycle after the record's BRESP pulse (INTR_RAW) and one more for
 # the registered output: a rise counts for a record within this many cycles of its BRESP
 RISE_WINDOW = 8
@@ -141,8 +142,11 @@ class test_csr_periphery(HceBaseTest):
                          f"{self.cfg.name}")
         feat = await env.csr.read(REG_FEATURE)
         want_2r = getattr(self.cfg, "sha2_rounds_per_cycle", 1) == 2
-        if feat >> 18:
-            sb.error(f"FEATURE 0x{feat:08x}: bits 31:18 not 0")
+        if feat & ~((1 << 18) - 1) & ~(1 << FEAT_CLK_GATE):
+            sb.error(f"FEATURE 0x{feat:08x}: bits 31:18 other than {FEAT_CLK_GATE} not 0")
+        if not (feat >> FEAT_CLK_GATE) & 1:
+            sb.error(f"FEATURE 0x{feat:08x}: bit {FEAT_CLK_GATE} (idle clock gating) clear, but "
+                     f"every build gates its clusters")
         if bool((feat >> FEAT_SHA2_2R) & 1) != want_2r:
             sb.error(f"FEATURE 0x{feat:08x}: bit {FEAT_SHA2_2R} (two SHA-2 rounds per cycle) "
                      f"{'clear' if want_2r else 'set'} in {self.cfg.name}")

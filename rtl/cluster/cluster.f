@@ -30,4 +30,5 @@ hce_sampler_pack.sv
 hce_sampler.sv
 hce_cluster_sqz.sv
 hce_cluster_cts.sv
+hce_cluster_cg.sv
 hce_cluster.sv

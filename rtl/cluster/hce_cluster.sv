@@ -79,7 +79,10 @@ module hce_cluster
     output hce_ecc_evt_t                                stack_evt_o,          // ECC event
     input  hce_scrub_ctrl_t                             stack_scrub_i,        // scrub control
     output logic                                        stack_scrub_valid_o,  // scrub: uncorrected
-    output logic            [     15:0]                 stack_scrub_addr_o    // ... word address
+    output logic            [     15:0]                 stack_scrub_addr_o,   // ... word address
+    // Idle clock gating (EREG_CG_CTRL, EREG_CG_GATED)
+    input  logic                                        cg_disable_i,         // clock always on
+    output logic                                        cg_gated_o            // edge gated
 );
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
@@ -245,12 +248,56 @@ module hce_cluster
   logic              [      LANES-1:0]                  ctrl_out_status_valid;
   logic              [      LANES-1:0]                  out_ctrl_status_ready;
   hce_out_word_t     [      LANES-1:0]                  ctrl_out_status;
+  // Idle clock gate: the units' idle reports, the input events that wake the cluster
+  logic                                                 clk_cl;  // gated cluster clock
+  logic                                                 ctx_cg_idle;
+  logic                                                 cts_cg_init_done;
+  logic                                                 cg_idle;
+  logic                                                 cg_wake;
+  logic                                                 cg_hold;
+  logic                                                 cg_pulse;
+
+  // -----------------------------------------------------------------------------------------
+  // Idle clock gate (free-running clk_i). Idle: no job on either lane, every unit drained (no
+  // read, key or context request outstanding, no save or restore, nothing in the squeeze,
+  // STATUS, output or tree paths, no event or fired pulse on an output) and the node stack
+  // swept after reset. Wake: any input event the
+  // units would see at the coming edge (job offer, abort, key kill, read beat, context or key
+  // response, key beat); the clock also runs while node-stack scrubbing is enabled (the
+  // scrubber's interval timer runs on the cluster clock) and while an injection is armed,
+  // and one cycle after its arm falls (the units see the arm drop before gating).
+  // -----------------------------------------------------------------------------------------
+  assign cg_idle = (lane_busy_o == '0) && (&seq_ctrl_idle) && (&pad_ctrl_idle) &&
+      (&cts_ctrl_idle) && (&key_ctrl_idle) && (&ctrl_sqz_idle) && core_idle && !core_ctrl_busy &&
+      ctx_cg_idle && (ctrl_out_status_valid == '0) && !sqz_out_valid && !cts_out_valid &&
+      !out_valid_o && !rd_cmd_valid_o && !key_req_valid_o && !ctx_req_valid_o &&
+      cts_cg_init_done && !cg_pulse;
+  // A registered pulse output must fall at the next edge: no gating while one is high.
+  assign cg_pulse = par_evt_o.corr || par_evt_o.uncorr || mid_evt_o.corr || mid_evt_o.uncorr ||
+      stack_evt_o.corr || stack_evt_o.uncorr || par_inj_fired_o || mid_inj_fired_o ||
+      stack_inj_fired_o || stack_scrub_valid_o;
+  assign cg_wake = job_valid_i || (|abort_i) || (|key_kill_i) || (|rd_valid_i) ||
+      ctx_rsp_valid_i || key_rsp_valid_i || key_beat_valid_i || stack_scrub_i.enable;
+  assign cg_hold = par_inj_i.arm || mid_inj_i.arm || stack_inj_i.arm;
+
+  hce_cluster_cg u_cg (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .disable_i(cg_disable_i),
+      .test_en_i(1'b0),
+      .idle_i   (cg_idle),
+      .wake_i   (cg_wake),
+      .hold_i   (cg_hold),
+      .clk_o    (clk_cl),
+      .gated_o  (cg_gated_o)
+  );
+
 
   hce_seq #(
       .CORE_ID   (CORE_ID),
       .AXI_DATA_W(AXI_DATA_W)
   ) u_seq (
-      .clk_i              (clk_i),
+      .clk_i              (clk_cl),
       .rst_ni             (rst_ni),
       .ctrl_seq_start_i   (ctrl_seq_start),
       .ctrl_seq_job_i     (ctrl_seq_job),
@@ -280,7 +327,7 @@ module hce_cluster
   // Key-store port: requests of both lanes, answers, key words to the padding unit
   // -----------------------------------------------------------------------------------------
   hce_cluster_key u_key (
-      .clk_i           (clk_i),
+      .clk_i           (clk_cl),
       .rst_ni          (rst_ni),
       .lane_acquire_i  (ctrl_key_acquire),
       .lane_slot_i     (ctrl_key_slot),
@@ -318,7 +365,7 @@ module hce_cluster
       .CORE_ID      (CORE_ID),
       .STACK_ENTRIES(STACK_ENTRIES)
   ) u_cts (
-      .clk_i                (clk_i),
+      .clk_i                (clk_cl),
       .rst_ni               (rst_ni),
       .ctrl_cts_start_i     (ctrl_cts_start),
       .ctrl_cts_job_i       (ctrl_cts_job),
@@ -355,7 +402,8 @@ module hce_cluster
       .stack_evt_o          (stack_evt_o),
       .stack_scrub_i        (stack_scrub_i),
       .stack_scrub_valid_o  (stack_scrub_valid_o),
-      .stack_scrub_addr_o   (stack_scrub_addr_o)
+      .stack_scrub_addr_o   (stack_scrub_addr_o),
+      .stack_init_done_o    (cts_cg_init_done)
   );
 
   // The padding unit's message input of each lane: the sequencer's words, or the chain and
@@ -368,7 +416,7 @@ module hce_cluster
   end
 
   hce_pad u_pad (
-      .clk_i                 (clk_i),
+      .clk_i                 (clk_cl),
       .rst_ni                (rst_ni),
       .ctrl_pad_start_i      (ctrl_pad_start),
       .ctrl_pad_job_i        (ctrl_pad_job),
@@ -395,7 +443,7 @@ module hce_cluster
   hce_cluster_ctrl #(
       .FEATURES(FEATURES)
   ) u_ctrl (
-      .clk_i                  (clk_i),
+      .clk_i                  (clk_cl),
       .rst_ni                 (rst_ni),
       .job_valid_i            (job_valid_i),
       .job_ready_o            (job_ready_o),
@@ -486,7 +534,7 @@ module hce_cluster
   assign issue_blk_ready = pad_ctrl_blk_ready | lane_bb_patch;
 
   hce_cluster_issue u_issue (
-      .clk_i                (clk_i),
+      .clk_i                (clk_cl),
       .rst_ni               (rst_ni),
       .lane_req_i           (lane_req),
       .lane_cmd_i           (lane_cmd),
@@ -520,7 +568,7 @@ module hce_cluster
   );
 
   hce_cluster_ctx u_ctx (
-      .clk_i             (clk_i),
+      .clk_i             (clk_cl),
       .rst_ni            (rst_ni),
       .lane_save_req_i   (lane_save_req),
       .lane_rst_req_i    (lane_rst_req),
@@ -550,13 +598,14 @@ module hce_cluster
       .ctx_req_ready_i   (ctx_req_ready_i),
       .ctx_req_o         (ctx_req_o),
       .ctx_rsp_valid_i   (ctx_rsp_valid_i),
-      .ctx_rsp_i         (ctx_rsp_i)
+      .ctx_rsp_i         (ctx_rsp_i),
+      .idle_o            (ctx_cg_idle)
   );
 
   hce_core #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
   ) u_core (
-      .clk_i            (clk_i),
+      .clk_i            (clk_cl),
       .rst_ni           (rst_ni),
       .cmd_valid_i      (ctrl_core_cmd_valid),
       .cmd_ready_o      (core_ctrl_cmd_ready),
@@ -600,7 +649,7 @@ module hce_cluster
   // squeeze words' place at the output mux from the job's acceptance to its STATUS word.
   // -----------------------------------------------------------------------------------------
   hce_cluster_sqz u_sqz (
-      .clk_i               (clk_i),
+      .clk_i               (clk_cl),
       .rst_ni              (rst_ni),
       .ctrl_sqz_cmd_valid_i(ctrl_sqz_cmd_valid),
       .sqz_ctrl_cmd_ready_o(sqz_ctrl_cmd_ready),
@@ -631,7 +680,7 @@ module hce_cluster
   // Output mux and register
   // -----------------------------------------------------------------------------------------
   hce_cluster_out u_out (
-      .clk_i                (clk_i),
+      .clk_i                (clk_cl),
       .rst_ni               (rst_ni),
       .sqz_out_valid        (sqz_out_valid),
       .sqz_out_ready        (sqz_out_ready),

@@ -61,7 +61,8 @@ module hce_cluster_cts
     output hce_ecc_evt_t                      stack_evt_o,            // ECC event
     input  hce_scrub_ctrl_t                   stack_scrub_i,          // scrub control
     output logic                              stack_scrub_valid_o,    // scrub: uncorr.
-    output logic            [     15:0]       stack_scrub_addr_o      // ... word address
+    output logic            [     15:0]       stack_scrub_addr_o,     // ... word address
+    output logic                              stack_init_done_o       // node stack zeroed
 );
 
   logic           [LANES-1:0] tree_sel;
@@ -181,7 +182,8 @@ module hce_cluster_cts
       .stack_evt_o          (stack_evt_o),
       .stack_scrub_i        (stack_scrub_i),
       .stack_scrub_valid_o  (stack_scrub_valid_o),
-      .stack_scrub_addr_o   (stack_scrub_addr_o)
+      .stack_scrub_addr_o   (stack_scrub_addr_o),
+      .stack_init_done_o    (stack_init_done_o)
   );
 
   // Lane 1 issues no read command of its own: a paired tree reads through lane 0.

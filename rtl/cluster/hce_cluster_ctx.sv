@@ -65,7 +65,9 @@ module hce_cluster_ctx
     input  logic                                ctx_req_ready_i,     // request taken
     output hce_ctx_req_t                        ctx_req_o,           // request
     input  logic                                ctx_rsp_valid_i,     // READ response
-    input  hce_ctx_rsp_t                        ctx_rsp_i            // ... payload
+    input  hce_ctx_rsp_t                        ctx_rsp_i,           // ... payload
+    // State
+    output logic                                idle_o               // no operation in flight
 );
 
   typedef enum logic [2:0] {
@@ -186,6 +188,10 @@ module hce_cluster_ctx
 
   // A save is finished when its metadata write has left the FIFO (or it stopped before its
   // first write); a restore when every READ was answered and applied and the tail written.
+  // Idle: no operation, no request buffered or offered, no response outstanding.
+  assign idle_o = (st_q == E_IDLE) && !b_valid_q && (fifo_count == '0) && (pend_q == '0) &&
+      !r_valid_q && !ctx_req_valid_o;
+
   assign save_fin = issue_done_q && !b_valid_q && (fifo_count == '0);
   assign rst_fin = issue_done_q && !b_valid_q && (fifo_count == '0) && (pend_q == '0) && !r_valid_q;
   assign tail_write = (st_q == E_FIN) && !save_q && rst_fin && !err_q && !op_killed;

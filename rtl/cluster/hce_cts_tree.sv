@@ -68,7 +68,8 @@ module hce_cts_tree
     output hce_ecc_evt_t                stack_evt_o,            // ECC event of a read
     input  hce_scrub_ctrl_t             stack_scrub_i,          // scrub control
     output logic                        stack_scrub_valid_o,    // scrub: bad word
-    output logic            [     15:0] stack_scrub_addr_o      // its word address
+    output logic            [     15:0] stack_scrub_addr_o,     // its word address
+    output logic                        stack_init_done_o       // node stack zeroed after reset
 );
 
   localparam int unsigned NODE_WORDS = SPILL_BURST_WORDS;
@@ -717,6 +718,8 @@ module hce_cts_tree
   assign cts_ctrl_err_status_o = ST_STACK_ECC;
   assign cts_ctrl_err_detail_o = msg_err[0] ? msg_err_addr[0] : msg_err[1] ? msg_err_addr[1] :
       out_err_addr;
+
+  assign stack_init_done_o = init_done;
 
   assign cts_ctrl_idle_o = ctl_idle & (msg_busy == '0) & ~out_busy & ~rd_busy &
       (fbf_count == '0) & (fb_expect_q == '0);

@@ -103,6 +103,10 @@ package hce_disp_pkg;
   localparam int unsigned EREG_RAS_DROPPED = 'h24;  // RO parity events lost; write clears
   localparam int unsigned EREG_TREE_LIMIT = 'h28;  // RW [8c+7:8c] node-stack limit of core c
                                                    //    (live entries on chip, 0 = stack size)
+  localparam int unsigned EREG_CG_CTRL = 'h80;  // RW [0] disable: cluster clocks never gated
+  localparam int unsigned EREG_CG_GATED = 'h84;  // RO +4c: gated eclk cycles of core c (c = 0..3);
+                                                 //    a write clears
+  localparam int unsigned EREG_BLOCK_W = 8;  // the engine block: ENG_REG_BASE + 0x00..0xFF
 
   // DISP_STATUS register fields.
   typedef struct packed {

@@ -11,8 +11,9 @@
 //            REG_CTX_INVALIDATE pulses an invalidation to the context store; REG_CTX_VALID_LO/HI
 //            read its slot valid bits; REG_KEY_STATUS and REG_KEY_PENDING read the key store's
 //            slot valid and pending bits; EREG_TREE_LIMIT holds the node-stack limit of every
-//            core. Any other address and any unaligned access to the block, the context or the
-//            key registers answers SLVERR.
+//            core; EREG_CG_CTRL disables the clusters' idle clock gating, EREG_CG_GATED + 4c
+//            counts core c's gated eclk cycles (a write clears). Any other address and any
+//            unaligned access to the block, the context or the key registers answers SLVERR.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
 // Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response;
 //            injection and scrub outputs are levels, ctx_inval_valid_o a one-cycle pulse.
@@ -75,7 +76,10 @@ module hce_eng_regs
     input  logic            [       NUM_KEYS-1:0]            key_slot_valid_i,
     input  logic            [       NUM_KEYS-1:0]            key_slot_pending_i,
     // Node-stack limit per core (EREG_TREE_LIMIT)
-    output logic            [      NUM_CORES-1:0][      7:0] tree_limit_o
+    output logic            [      NUM_CORES-1:0][      7:0] tree_limit_o,
+    // Idle clock gating: disable (EREG_CG_CTRL), gated cycles of each cluster
+    output logic                                             cg_disable_o,
+    input  logic            [      NUM_CORES-1:0]            cl_cg_gated_i
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -91,8 +95,8 @@ module hce_eng_regs
     $error("hce_eng_regs: NUM_KEYS must be 2..16");
   end
 
-  // The engine registers sit in one 64-byte block at ENG_REG_BASE.
-  localparam int unsigned OffW = 6;
+  // The engine registers sit in one 256-byte block at ENG_REG_BASE.
+  localparam int unsigned OffW = EREG_BLOCK_W;
   localparam logic [CSR_ADDR_W-1:0] EngBase = CSR_ADDR_W'(ENG_REG_BASE);
 
   typedef enum logic [4:0] {
@@ -115,7 +119,9 @@ module hce_eng_regs
     SEL_CTX_VALID_HI,
     SEL_KEY_STATUS,
     SEL_KEY_PENDING,
-    SEL_TREE_LIMIT
+    SEL_TREE_LIMIT,
+    SEL_CG_CTRL,
+    SEL_CG_GATED
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -162,8 +168,13 @@ module hce_eng_regs
         EREG_JOBS_ABORTED:  sel = SEL_JOBS_ABORTED;
         EREG_RAS_DROPPED:   sel = SEL_RAS_DROPPED;
         EREG_TREE_LIMIT:    sel = SEL_TREE_LIMIT;
+        EREG_CG_CTRL:       sel = SEL_CG_CTRL;
         default:            sel = SEL_NONE;
       endcase
+      if ((32'(req_off) >= EREG_CG_GATED) && (32'(req_off) < EREG_CG_GATED + 4 * MAX_CORES) &&
+          (req_off[1:0] == 2'b00)) begin
+        sel = SEL_CG_GATED;
+      end
     end
   end
 
@@ -388,6 +399,50 @@ module hce_eng_regs
   assign tree_limit_o = tree_limit_q;
 
   // ---------------------------------------------------------------------------------------------
+  // Idle clock gating: the disable bit and one gated-cycle counter per core (a write clears;
+  // a gated cycle in the clearing cycle counts as the first). Counters of absent cores read 0.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned CgIdxW = $clog2(MAX_CORES);
+
+  logic                       cg_disable_q;
+  logic [NUM_CORES-1:0][31:0] cg_gated_q;
+  logic [   CgIdxW-1:0]       cg_idx;
+  logic [MAX_CORES-1:0][31:0] cg_gated_all;
+
+  assign cg_idx = req_off[2+:CgIdxW] - CgIdxW'(EREG_CG_GATED / 4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cg_disable_q <= 1'b0;
+    end else if (wr_xfer && (sel == SEL_CG_CTRL) && req_i.wstrb[0]) begin
+      cg_disable_q <= req_i.wdata[0];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cg_cnt
+    logic clr;
+    assign clr = wr_xfer && (sel == SEL_CG_GATED) && (cg_idx == CgIdxW'(c));
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cg_gated_q[c] <= '0;
+      end else if (clr) begin
+        cg_gated_q[c] <= 32'(cl_cg_gated_i[c]);
+      end else if (cl_cg_gated_i[c]) begin
+        cg_gated_q[c] <= cg_gated_q[c] + 32'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    cg_gated_all = '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      cg_gated_all[c] = cg_gated_q[c];
+    end
+  end
+
+  assign cg_disable_o = cg_disable_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
   logic             [31:0] rdata;
@@ -424,6 +479,8 @@ module hce_eng_regs
       SEL_KEY_STATUS: rdata = 32'(key_slot_valid_i);
       SEL_KEY_PENDING: rdata = 32'(key_slot_pending_i);
       SEL_TREE_LIMIT: rdata = 32'(tree_limit_q);
+      SEL_CG_CTRL: rdata = 32'(cg_disable_q);
+      SEL_CG_GATED: rdata = cg_gated_all[cg_idx];
       default: rdata = '0;
     endcase
   end

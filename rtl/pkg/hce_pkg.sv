@@ -681,13 +681,14 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  localparam int unsigned FEAT_CLK_GATE = 21;  // idle clock gating of the clusters
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |
       (32'd1 << FEAT_KEY_STORE) | (32'd1 << FEAT_PAIRING) |
       (32'd1 << FEAT_PAR_RETRY) | (32'd1 << FEAT_SCRUB_BUS) | (32'd1 << FEAT_SCRUB_ENG) |
       (32'd1 << FEAT_INJ_ENG) | (32'd1 << FEAT_IRQ_COAL) | (32'd1 << FEAT_QUEUE_CNT) |
-      (32'd1 << FEAT_SAMPLE);
+      (32'd1 << FEAT_SAMPLE) | (32'd1 << FEAT_CLK_GATE);
 
   // Per-queue configuration from the CSR block to the queue manager and completion writer.
   typedef struct packed {

@@ -170,6 +170,9 @@ module hce_eng_top
   logic            [NUM_CORES-1:0][     15:0] cl_ras_stack_scrub_addr;
   logic            [NUM_CORES-1:0]            cl_regs_stack_inj_fired;
   hce_scrub_ctrl_t                            regs_ctx_scrub;
+  // Idle clock gating of the clusters: disable (engine registers), gated cycles per cluster
+  logic                                       regs_cl_cg_disable;
+  logic            [NUM_CORES-1:0]            cl_regs_cg_gated;
 
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
@@ -223,7 +226,9 @@ module hce_eng_top
         .stack_evt_o        (cl_ras_stack_evt[c]),
         .stack_scrub_i      (regs_ctx_scrub),
         .stack_scrub_valid_o(cl_ras_stack_scrub_valid[c]),
-        .stack_scrub_addr_o (cl_ras_stack_scrub_addr[c])
+        .stack_scrub_addr_o (cl_ras_stack_scrub_addr[c]),
+        .cg_disable_i       (regs_cl_cg_disable),
+        .cg_gated_o         (cl_regs_cg_gated[c])
     );
   end
 
@@ -385,7 +390,9 @@ module hce_eng_top
       .ctx_slot_valid_i    (ctx_regs_slot_valid),
       .key_slot_valid_i    (key_regs_slot_valid),
       .key_slot_pending_i  (key_regs_slot_pending),
-      .tree_limit_o        (regs_cl_tree_limit)
+      .tree_limit_o        (regs_cl_tree_limit),
+      .cg_disable_o        (regs_cl_cg_disable),
+      .cl_cg_gated_i       (cl_regs_cg_gated)
   );
 
   hce_ras_evt_arb #(

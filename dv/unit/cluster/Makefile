@@ -95,7 +95,7 @@ TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
                    session session_abort retry chain tree key_status mac mac_session \
-                   mid_parity
+                   mid_parity clkgate
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 # FEATURES (hex, hce_pkg FEAT_* bits) overrides the functions the cluster runs; empty: the
 # package's HCE_FEATURES.

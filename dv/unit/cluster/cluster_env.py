@@ -182,7 +182,7 @@ class ClusterEnv:
                      "key_beat_err_i", "key_kill_i", "tree_limit_i", "stack_inj_arm_i",
                      "stack_inj_dbl_i", "stack_inj_bit_a_i", "stack_inj_bit_b_i",
                      "mid_inj_arm_i", "mid_inj_dbl_i", "mid_inj_bit_a_i",
-                     "mid_inj_bit_b_i") + JobDriver.FIELDS:
+                     "mid_inj_bit_b_i", "cg_disable_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()

@@ -15,6 +15,9 @@ module hce_cluster_tb_top
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
+    // Idle clock gating
+    input  logic                   cg_disable_i,
+    output logic                   cg_gated_o,
     // Job
     input  logic                   job_valid_i,
     output logic                   job_ready_o,
@@ -304,7 +307,9 @@ module hce_cluster_tb_top
       .stack_evt_o        (stack_evt),
       .stack_scrub_i      ('0),
       .stack_scrub_valid_o(stack_scrub_valid),
-      .stack_scrub_addr_o (stack_scrub_addr)
+      .stack_scrub_addr_o (stack_scrub_addr),
+      .cg_disable_i       (cg_disable_i),
+      .cg_gated_o         (cg_gated_o)
   );
 
 endmodule

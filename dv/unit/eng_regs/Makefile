@@ -20,7 +20,7 @@ TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_eng_regs_tb
-COCOTB_TEST_MODULES ?= test_eng_ras_dropped,test_eng_jobs
+COCOTB_TEST_MODULES ?= test_eng_ras_dropped,test_eng_jobs,test_eng_cg
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt

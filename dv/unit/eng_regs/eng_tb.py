@@ -28,6 +28,7 @@ SKID = 2
 CLK_PS = 2500
 ENG_BASE = 0x800
 EREG_JOBS_IN, EREG_JOBS_DONE, EREG_JOBS_ABORTED, EREG_RAS_DROPPED = 0x18, 0x1C, 0x20, 0x24
+EREG_CG_CTRL, EREG_CG_GATED = 0x80, 0x84
 ST_OK, ST_RETRY, ST_DATA_ECC = 0x00, 0x7F, 0x03
 RAM_CTX, RAM_KEY, RAM_NODE_STACK, RAM_STATE_BANK, RAM_MIDSTATE = 2, 3, 4, 5, 6
 EVT_W = 18
@@ -98,7 +99,7 @@ class EngEnv:
                     dut.retry_evt_valid_i, dut.retry_evt_i, dut.key_evt_i,
                     dut.key_scrub_valid_i, dut.key_scrub_addr_i, dut.stack_evt_i,
                     dut.stack_scrub_valid_i, dut.stack_scrub_addr_i, dut.mid_evt_i,
-                    dut.out_ready_i):
+                    dut.out_ready_i, dut.cg_gated_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await Timer(CLK_PS, unit="ps")

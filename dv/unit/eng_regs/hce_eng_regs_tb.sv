@@ -41,6 +41,9 @@ module hce_eng_regs_tb
     input  logic [           NUM_CORES-1:0] stack_scrub_valid_i,
     input  logic [        NUM_CORES*16-1:0] stack_scrub_addr_i,
     input  logic [      NUM_CORES*EvtW-1:0] mid_evt_i,
+    // Idle clock gating
+    input  logic [           NUM_CORES-1:0] cg_gated_i,
+    output logic                            cg_disable_o,
     // RAS event FIFO side
     output logic                            out_valid_o,
     input  logic                            out_ready_i,
@@ -137,7 +140,9 @@ module hce_eng_regs_tb
       .ctx_slot_valid_i    ('0),
       .key_slot_valid_i    ('0),
       .key_slot_pending_i  ('0),
-      .tree_limit_o        ()
+      .tree_limit_o        (),
+      .cg_disable_o        (cg_disable_o),
+      .cl_cg_gated_i       (cg_gated_i)
   );
 
   assign rsp_o = rsp;

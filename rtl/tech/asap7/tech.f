@@ -1,5 +1,5 @@
 ../hce_tech_sync_cell.sv
-../hce_tech_clkgate.sv
+hce_tech_clkgate.sv
 hce_asap7_ram.sv
 hce_asap7_regfile.sv
 hce_tech_ram_1p.sv
