@@ -45,18 +45,24 @@ Operation
 1. Copy: ``dig_words_i`` is registered (21 x 64 bits) when the copy register is free. The core
    can then start its next permutation at once. The command register loads the byte pointer
    (``skip``), the byte count and the burst counter when it takes the command.
-2. Output order: the copy is read through a select by the command's algorithm and lane (no
-   cycle of its own), word w holding output bytes 8w..8w+7:
+2. Output order: one copy word is read per cycle through a 21-to-1 word select, and that word
+   is converted by the command's algorithm and lane (no cycle of its own), word w holding
+   output bytes 8w..8w+7:
 
    * SHA-2 64-bit: byte-reversed H0..H7 (big-endian bytes of each H word);
    * SHA-224/256: for the command's lane, the byte-reversed 32-bit halves of H(2w) and
-     H(2w+1);
+     H(2w+1) (a 4-to-1 select of the lane's half pairs beside the word select);
    * Keccak: lanes 0..20 unchanged (already little-endian).
 
 3. Emit: with both the copy and the command present, each output word takes 8 bytes from the
-   pointer
-   (two adjacent copy words and a byte shift), clears the bytes past the remaining count and
-   loads the output register when it is empty or transferring. The copy and the command are
+   pointer, clears the bytes past the remaining count and loads the output register when it
+   is empty or transferring. With the pointer on a word boundary the word is the selected copy
+   word. Otherwise the 8 bytes span two copy words: a register ``lo_q`` holds the word at the
+   pointer and the select reads the word after it, then a byte shift; ``lo_q`` is loaded in one
+   extra cycle at the start of such a command (``prime``, no output) and then takes the upper
+   word of every word emitted, which is the lower word of the next. One select instead of two
+   halves the read logic (``syn/synth_unit.sh hce_squeeze``: 9,237 cells and 1,288 um2 against
+   10,981 and 1,457 with two selects and the output-order select in front of them). The copy and the command are
    released when the last word enters the output register, so the next copy can arrive while
    that word waits for ``out_ready_i``.
 
@@ -65,7 +71,9 @@ Latency and throughput
 
 The first word is on ``out_o`` one cycle after both the copy and the command are in their
 registers (output register): two cycles after the copy transfer when the command was taken
-before or with it. Then one word per cycle while ``out_ready_i`` is high. A SHAKE256
+before or with it; one cycle more when ``skip`` is not a multiple of 8 (a resumed squeeze at
+an unaligned position; every digest and every new XOF block starts at byte 0). Then one word
+per cycle while ``out_ready_i`` is high. A SHAKE256
 rate block (17 words) is emitted well within the 26-cycle PERMUTE + DIGEST period of the core.
 
 Timing
@@ -73,9 +81,9 @@ Timing
 
 Registered boundary on both sides: the copy register takes the core's digest mux directly, and
 the output word is registered. The longest internal path is the byte pointer through the
-21-to-1 word selection of the output-order select and the 8-to-1 byte shift into the output
-register; the output-order select (three formats, driven by the command register) sits in
-front of the word selection.
+21-to-1 word select, the output-order conversion (three formats, driven by the command
+register) and the 8-to-1 byte shift into the output register (``syn/synth_unit.sh
+hce_squeeze``: worst slack +1,423 ps at 2.5 ns, at the output handshake).
 
 Verification
 ------------

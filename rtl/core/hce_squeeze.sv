@@ -3,15 +3,17 @@
 //            as soon as its copy register is free, so the core can start the next permutation
 //            at once. With the matching command it reads the copy in output byte order
 //            (SHA-2: big-endian bytes of H0, H1, ...; SHA-224/256: the 32-bit words of the
-//            command's lane; Keccak: little-endian bytes of lanes 0, 1, ...; the reorder is a
-//            select on the read side), drops skip bytes and emits nbytes bytes as OUT_DATA
+//            command's lane; Keccak: little-endian bytes of lanes 0, 1, ...; the reorder is
+//            applied to the one word selected per cycle), drops skip bytes and emits nbytes
+//            bytes as OUT_DATA
 //            words, byte 0 in bits 7:0, 8 bytes per word except the last. burst_end marks every
 //            OUT_BURST_WORDS-th word of a command and its last word; done_o pulses when that
 //            last word transfers. out_fb_o and out_lane_o give the fb bit and the lane of the
 //            command of the word on out_o (feedback words go to the chain and tree sequencer).
 // Latency  : first word registered on out_o one cycle after both the copy and the command are
 //            in their registers (two cycles after the copy transfer when the command is
-//            there); then one word per cycle.
+//            there); one cycle more when skip is not a multiple of 8 (the word at the byte
+//            pointer is read into a register first); then one word per cycle.
 // Handshake: cmd, dig and out valid/ready; out_o is a registered stage that loads while empty
 //            or transferring, so out_ready_i low never loses or repeats a word.
 module hce_squeeze
@@ -39,6 +41,7 @@ module hce_squeeze
   localparam int unsigned HALF_W = WORD_W / 2;
   localparam int unsigned WIDX_W = $clog2(BLK_WORDS + 1);
   localparam int unsigned BURST_W = $clog2(OUT_BURST_WORDS);
+  localparam int unsigned SHA2_WORDS = 8;  // H0..H7
   localparam logic [BURST_W-1:0] BURST_LAST = BURST_W'(OUT_BURST_WORDS - 1);
 
   if (OUT_BURST_WORDS != (1 << BURST_W)) begin : gen_burst_err
@@ -59,7 +62,6 @@ module hce_squeeze
 
   // Copy register
   logic [BLK_WORDS-1:0][WORD_W-1:0] copy_q;
-  logic [BLK_WORDS-1:0][WORD_W-1:0] copy_conv;
   logic copy_full_q;
   logic copy_full_d;
   logic dig_take;
@@ -81,8 +83,15 @@ module hce_squeeze
   logic word_last;
   logic [3:0] word_nbytes;
   logic [WIDX_W-1:0] word_idx;
-  logic [WORD_W-1:0] word_lo;
-  logic [WORD_W-1:0] word_hi;
+  logic aligned;  // the byte pointer is on a word boundary
+  logic prime;  // unaligned: this cycle reads the word at the byte pointer into lo_q
+  logic primed_q;  // lo_q holds the word at the byte pointer
+  logic primed_d;
+  logic [WIDX_W-1:0] sel_idx;  // the one copy word read this cycle
+  logic [WORD_W-1:0] sel_raw;
+  logic [WORD_W-1:0] sel_pair;  // SHA-224/256: the lane's halves of words 2 sel_idx, +1
+  logic [WORD_W-1:0] sel_word;  // ... in output byte order
+  logic [WORD_W-1:0] lo_q;  // unaligned: the word at the byte pointer
   logic [2*WORD_W-1:0] word_pair;
   logic [WORD_W-1:0] word_data;
   logic out_valid_q;
@@ -101,7 +110,9 @@ module hce_squeeze
   assign dig_ready_o = !copy_full_q;
   assign dig_take = dig_valid_i && dig_ready_o;
   assign emitting = copy_full_q && cmd_full_q;
-  assign out_load = emitting && (!out_valid_q || out_ready_i);
+  assign aligned = (rd_byte_q[2:0] == 3'd0);
+  assign prime = emitting && !aligned && !primed_q;
+  assign out_load = emitting && !prime && (!out_valid_q || out_ready_i);
   assign word_last = (left_q <= 8'd8);
 
   // The copy and the command are released when the command's last word enters out_o. The
@@ -119,28 +130,6 @@ module hce_squeeze
       cmd_full_q  <= cmd_full_d;
       if (cmd_take) begin
         cmd_q <= cmd_i;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Copy in output byte order (word w holds output bytes 8w..8w+7, byte 8w in bits 7:0): a
-  // select by the command's algorithm and lane between the copy register and the word select
-  // ---------------------------------------------------------------------------------------------
-  always_comb begin
-    copy_conv = '0;
-    if (alg_is_keccak(cmd_q.alg)) begin
-      copy_conv = copy_q;
-    end else if (alg_is_sha256_family(cmd_q.alg)) begin
-      for (int unsigned w = 0; w < 4; w++) begin
-        copy_conv[w] = {
-          bswap32(copy_q[2*w+1][cmd_q.lane*HALF_W+:HALF_W]),
-          bswap32(copy_q[2*w][cmd_q.lane*HALF_W+:HALF_W])
-        };
-      end
-    end else begin
-      for (int unsigned w = 0; w < 8; w++) begin
-        copy_conv[w] = bswap64(copy_q[w]);
       end
     end
   end
@@ -182,23 +171,69 @@ module hce_squeeze
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Output word: eight bytes from the byte pointer, bytes past the count cleared
+  // Output word: eight bytes from the byte pointer, bytes past the count cleared. One copy word
+  // is read per cycle (word w holds output bytes 8w..8w+7): the word at the byte pointer when
+  // it is aligned; otherwise the word after it, beside lo_q, which holds the word at the
+  // pointer (read in a first cycle of the command, then the previous cycle's word).
   // ---------------------------------------------------------------------------------------------
   assign word_idx = WIDX_W'(rd_byte_q[7:3]);
   assign word_nbytes = word_last ? left_q[3:0] : 4'd8;
+  assign sel_idx = (aligned || prime) ? word_idx : (word_idx + WIDX_W'(1));
 
+  // The byte-order conversion of the selected word, by the command's algorithm and lane: SHA-2
+  // big-endian words (SHA-224/256: the lane's 32-bit words, two per output word), Keccak
+  // little-endian lanes; words past the digest read 0.
   always_comb begin
-    word_lo = '0;
-    word_hi = '0;
+    sel_raw  = '0;
+    sel_pair = '0;
     for (int unsigned w = 0; w < BLK_WORDS; w++) begin
-      if (word_idx == WIDX_W'(w)) begin
-        word_lo = copy_conv[w];
-      end
-      if (word_idx + WIDX_W'(1) == WIDX_W'(w)) begin
-        word_hi = copy_conv[w];
+      if (sel_idx == WIDX_W'(w)) begin
+        sel_raw = copy_q[w];
       end
     end
-    word_pair = {word_hi, word_lo} >> {rd_byte_q[2:0], 3'b000};
+    for (int unsigned w = 0; w < 4; w++) begin
+      if (sel_idx == WIDX_W'(w)) begin
+        sel_pair = {
+          copy_q[2*w+1][cmd_q.lane*HALF_W+:HALF_W], copy_q[2*w][cmd_q.lane*HALF_W+:HALF_W]
+        };
+      end
+    end
+    if (alg_is_keccak(cmd_q.alg)) begin
+      sel_word = sel_raw;
+    end else if (alg_is_sha256_family(cmd_q.alg)) begin
+      sel_word = {bswap32(sel_pair[WORD_W-1:HALF_W]), bswap32(sel_pair[HALF_W-1:0])};
+    end else begin
+      sel_word = (sel_idx < WIDX_W'(SHA2_WORDS)) ? bswap64(sel_raw) : '0;
+    end
+  end
+
+  // A command starts unprimed; an unaligned one reads its first word into lo_q, and every word
+  // it emits leaves its upper word there for the next.
+  always_comb begin
+    primed_d = primed_q;
+    if (cmd_take) begin
+      primed_d = 1'b0;
+    end else if (prime) begin
+      primed_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      primed_q <= 1'b0;
+    end else begin
+      primed_q <= primed_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prime || (out_load && !aligned)) begin
+      lo_q <= sel_word;
+    end
+  end
+
+  always_comb begin
+    word_pair = aligned ? {WORD_W'(0), sel_word} : ({sel_word, lo_q} >> {rd_byte_q[2:0], 3'b000});
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
       word_data[8*b+:8] = (4'(b) < word_nbytes) ? word_pair[8*b+:8] : 8'h00;
     end
