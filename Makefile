@@ -185,7 +185,8 @@ elab:
 # ------------------------------------------------------------------------------------------------
 # synth: the whole hce_top (Datacenter-RoT) synthesized for ASAP7 and timed at aclk 500 MHz and
 # eclk 400 MHz (slow corner); RAM wrappers as macros, each unit kept as its own module.
-# synth-core: one core cluster synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
+# synth-core: one core cluster synthesized for ASAP7 and timed at eclk 400 MHz (slow corner),
+# its RAM wrappers (node stack, tree template) black-box macros as in make synth.
 # ------------------------------------------------------------------------------------------------
 synth:
 	@BUILD_DIR=$(BUILD)/synth/hce_top bash syn/synth_unit.sh hce_top \
@@ -197,7 +198,7 @@ SYN_CORE_DIR := $(BUILD)/synth/hce_cluster$(if $(filter 2,$(SHA2_RPC)),_r2)
 synth-core:
 	@mkdir -p $(SYN_CORE_DIR)
 	@echo "-GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)" > $(SYN_CORE_DIR)/rpc.f
-	@BUILD_DIR=$(SYN_CORE_DIR) bash syn/synth_unit.sh hce_cluster \
+	@BUILD_DIR=$(SYN_CORE_DIR) SYN_RAM_MACROS=1 bash syn/synth_unit.sh hce_cluster \
 	  rtl/core/core.f,rtl/cluster/cluster.f,$(SYN_CORE_DIR)/rpc.f eclk
 
 # synth-pad: the padding unit alone synthesized for ASAP7 and timed at eclk 400 MHz (slow

@@ -62,9 +62,8 @@ def main():
     rows = []
 
     def walk(mod, path, level):
-        for name, typ in sorted(mods[mod]["subs"], key=lambda s: -totals(mods, s[1], memo)[0]):
-            if typ not in mods:
-                continue
+        subs = [(n, t) for n, t in mods[mod]["subs"] if t in mods]  # RAM macros counted apart
+        for name, typ in sorted(subs, key=lambda s: -totals(mods, s[1], memo)[0]):
             c, f, r = totals(mods, typ, memo)
             rows.append(("  " * (level - 1) + path + name, typ.split("$")[0], c, f, r))
             if level < depth:

@@ -23,7 +23,7 @@ done
 rm -f "$out/hce_cluster.v"
 SYN_TOP=hce_cluster SYN_OUT_DIR=$out SYN_LIBS="${libs# }" SYN_PERIOD_PS=2500 SYN_RAM_MACROS=1 \
   SYN_DFF_LIB=$out/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib SYN_KEEP_MODULES='hce_*' \
-  SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/tech.f $root/rtl/common/common.f \
+  SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/asap7/synth.f $root/rtl/common/common.f \
     $root/rtl/core/core.f $root/rtl/cluster/cluster.f" TMPDIR=/tmp \
   yosys -q -l "$out/yosys.log" -c "$root/syn/synth.tcl" > /dev/null
 [ -s "$out/hce_cluster.v" ] || { echo "cluster_area.sh: no netlist in $out" >&2; exit 1; }

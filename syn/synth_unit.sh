@@ -55,10 +55,17 @@ for f in "${unit_lists[@]}"; do
     *) unit_f="$unit_f $root/$f" ;;
   esac
 done
+# The technology cells: the ASAP7 clock gate (the library's integrated clock-gating cell) and
+# the generic RAM wrappers (flops, or black-box macros with SYN_RAM_MACROS=1).
+tech_f=$root/rtl/tech/asap7/synth.f
 if [ "$clock" = top ]; then
+  # rtl/hce.f with its generic technology list replaced (absolute paths, in the build folder).
+  unit_f=${unit_f//$root\/rtl\/hce.f/$out\/hce.f}
+  sed -e "s#^-F tech/tech.f#-F $tech_f#" -e "s#^-F \([a-z]\)#-F $root/rtl/\1#" \
+    "$root/rtl/hce.f" > "$out/hce.f"
   export SYN_FILELISTS="${unit_f# }"
 else
-  export SYN_FILELISTS="$root/rtl/pkg/pkg.f $root/rtl/tech/tech.f $root/rtl/common/common.f$unit_f"
+  export SYN_FILELISTS="$root/rtl/pkg/pkg.f $tech_f $root/rtl/common/common.f$unit_f"
 fi
 reports="$top.v check.rpt stat.rpt summary.rpt timing_max.rpt timing_endpoints.rpt timing_min.rpt"
 if [ "$clock" = top ]; then
