@@ -790,15 +790,12 @@ Area by submodule
 
 ``make cluster-area`` (``syn/cluster_area.sh``, which prints the table with
 ``syn/cluster_area.py``) synthesizes one cluster with the settings of ``make synth-core``
-(default parameters: CORE_ID 0, AXI_DATA_W 128, every FEATURES bit) but keeps every module as its
-own level and, as ``make synth`` does, every RAM wrapper as a macro of its size, counted apart.
-Optimization does not cross a module boundary, so the total is above the 140,393 to 141,913 cells
-per cluster of ``make synth``. Cells include the flops; the share is of the cluster's cells.
-Measured on the RTL of this release, before the cuts of the chain and tree template buffers and
-the stack map, and before the lane control's job, grant and event logic moved into
-``hce_cluster_job``, ``hce_cluster_grant`` and ``hce_cluster_evt`` (under ``u_ctrl``) and the
-squeeze unit into ``hce_cluster_sqz`` (``u_sqz.u_squeeze``); ``make cluster-area`` was not run
-again after that split:
+(default parameters: CORE_ID 0, AXI_DATA_W 128, every FEATURES bit) but keeps every module as
+its own level and, as ``make synth`` does, every RAM wrapper as a macro of its size, counted
+apart. Optimization does not cross a module boundary, so the total is above the cells per
+cluster of a flattened run. Cells include the flops; the share is of the cluster's cells.
+Measured on main before the cuts below (the RTL of this release with the chain, tree, midstate
+and sampler changes; 40 minutes on the shared machine):
 
 .. list-table::
    :header-rows: 1
@@ -809,105 +806,151 @@ again after that split:
      - Share
      - Why it is large
    * - ``u_core`` (``hce_core``)
-     - 69,766
-     - 4,341
-     - 44.1 %
+     - 97,969
+     - 5,500
+     - 47.9 %
      - the unified core, below
    * - ``u_core.u_bank``
-     - 23,713
+     - 27,138
      - 1,652
-     - 15.0 %
-     - the 25 x 64-bit state bank with two parity bits per lane, and the next-value select of
-       each half from eight sources (clear, init, block load, schedule shift, SHA-2 round,
-       chaining step, Keccak round, restore)
-   * - ``u_core.u_keccak_round``
-     - 11,972
-     - 0
-     - 7.6 %
-     - one Keccak-f[1600] round per cycle (theta, rho, pi, chi, iota over 1,600 bits)
-   * - ``u_core.u_hreg``
-     - 9,996
-     - 1,024
-     - 6.3 %
-     - SHA-2 chaining value H0..H7 and midstate M0..M7 (2 x 512 bits) and the chaining adders
+     - 13.3 %
+     - the 25 x 64-bit state bank with 50 parity bits: the next-value select of each half from
+       eight sources (clear, init, block load, schedule shift, SHA-2 round, chaining step, Keccak
+       round, restore), 50 parity generation and 50 check trees
    * - ``u_core.u_bbuf``
-     - 5,144
+     - 19,557
      - 1,344
-     - 3.2 %
-     - the block buffer, 21 x 64 bits (the SHAKE128 rate), word and half-word writes
-   * - other core parts
-     - 9,447
-     - 257
-     - 6.0 %
-     - SHA-2 schedule 3,411, SHA-2 round 3,083, round-constant ROM 1,971, control 982
-   * - ``u_cts_tree`` (``hce_cts_tree``)
-     - 28,176
-     - 4,487
-     - 17.8 %
-     - the tree sequencer, below; its node stack array (512 x 72) is the cluster's one RAM macro
-   * - ``u_cts_tree.u_msg``
-     - 15,764
-     - 2,674
-     - 10.0 %
-     - the 256-byte template buffer in flops (32 x 64 bits) and the byte-granular patching and
-       alignment of the two children, the height and the index into the pass message
-   * - ``u_cts_tree.u_ctl``, ``u_stack``, ``u_out``, ``u_rd``, ``u_fb_fifo``
-     - 10,942
-     - 1,621
-     - 6.9 %
-     - pass control 3,768; node-stack ECC, scrub and slot map 3,254 (399 flops); spill output
-       1,881; spill reads 1,443; feedback FIFO 596
-   * - ``gen_chain[0].u_cts_chain`` (``hce_cts_chain``, TMPL_WORDS 21)
-     - 14,778
-     - 1,577
-     - 9.3 %
-     - the 168-byte template buffer in flops (21 x 64 bits) with byte-enable feedback writes,
-       the feedback rotator and the counter patch
-   * - ``gen_chain[1].u_cts_chain`` (TMPL_WORDS 8)
-     - 7,022
-     - 740
-     - 4.4 %
-     - the same with a 64-byte buffer
-   * - ``u_pad`` (``hce_pad``)
-     - 11,279
-     - 1,128
-     - 7.1 %
-     - two padding lanes (5,303 and 5,166: byte packer, byte counter, final-block and suffix
-       logic) and the block-buffer write port 534
-   * - ``u_squeeze`` (``hce_squeeze``)
-     - 10,997
-     - 1,452
-     - 6.9 %
-     - the digest copy register (Keccak rate lanes 0..20, 1,344 bits) and its byte-order read
-       select
-   * - ``u_ctrl`` (``hce_cluster_ctrl``)
-     - 5,390
-     - 682
-     - 3.4 %
-     - lane control 2,427, decode 891, status 530, kill 362
-   * - ``u_ctx``, ``u_seq``, ``u_out``, ``u_key``, ``u_issue``
-     - 10,370
-     - 1,630
-     - 6.5 %
-     - save/restore 4,565 (request FIFO 1,683), read sequencer 3,957 (two word FIFOs), output
-       register 844, key port 534, block issue 470
-   * - glue of ``hce_cluster``
-     - 561
+     - 9.6 %
+     - the block buffer, 21 x 64 bits, and the direct chain feedback patch (counter windows, digest
+       insertion): 5,144 cells before the patch
+   * - ``u_core.u_keccak_round``
+     - 11,977
      - 0
-     - 0.4 %
+     - 5.9 %
+     - one Keccak-f[1600] round per cycle
+   * - ``u_core.u_mid``
+     - 11,545
+     - 1,671
+     - 5.6 %
+     - the midstate store, 25 x 64 bits with 50 parity bits, its check trees and report (new in
+       this release)
+   * - ``u_core.u_hreg``
+     - 8,225
+     - 512
+     - 4.0 %
+     - H0..H7, the two chaining adders, the IV, midstate and restore select
+   * - other core parts
+     - 19,527
+     - 321
+     - 9.6 %
+     - SHA-2 schedule 3,525, SHA-2 round 3,227, constant ROM 2,091, control 992, and 9,692 cells
+       of ``hce_core`` itself: the save port's registered read select (H, 25 bank lanes, 21
+       block-buffer words and the schedule-word pairs into 64 bits), the digest select into the
+       squeeze copy (H or 21 rate lanes) and the interconnect of the units
+   * - ``u_cts`` (``hce_cluster_cts``)
+     - 46,246
+     - 5,687
+     - 22.6 %
+     - chain and tree sequencers, below, and two RAM macros
+   * - ``u_cts.u_cts_tree``
+     - 23,594
+     - 3,311
+     - 11.5 %
+     - tree sequencer: pass control and the stack map 4,895 (626 flops: 13 entries of slot, height,
+       first leaf, spill sequence, compared pairwise in one cycle); two message builders 4,679 each
+       (692 flops: the 128-bit child aligner with its byte shift, the height and index patch);
+       node-stack ECC, scrub and slot pool 3,410; spill output 1,881; spill reads 1,443; feedback
+       FIFO 606; the node stack (512 x 72) and the node template (32 x 64) are RAM macros
+   * - ``u_cts.gen_chain[0].u_cts_chain``
+     - 16,273
+     - 1,737
+     - 8.0 %
+     - lane 0's chain sequencer with its 21-word template buffer in flops (SHA-384/512 and Keccak
+       templates), byte-enable feedback writes, rotator, counter patch
+   * - ``u_cts.gen_chain[1].u_cts_chain``
+     - 5,772
+     - 639
+     - 2.8 %
+     - lane 1's, with a 4-word buffer
+   * - ``u_sqz`` (``hce_cluster_sqz``)
+     - 32,177
+     - 3,427
+     - 15.7 %
+     - squeeze path, below
+   * - ``u_sqz.u_sampler``
+     - 20,829
+     - 1,975
+     - 10.2 %
+     - the rejection sampler (new in this release): the coefficient packer 12,906 (1,047 flops: a
+       64-slot x 16-bit slot register with a slot-granular barrel-shift insert of a 32-slot group
+       and a one-word move-down); 16 candidate rows of 24-bit compares and their compaction, 7,923
+   * - ``u_sqz.u_squeeze``
+     - 11,107
+     - 1,452
+     - 5.4 %
+     - the digest copy register (Keccak rate lanes 0..20, 1,344 bits, written in one cycle) and its
+       output-order read: two 21-to-1 word selects behind a three-format byte-order select
+   * - ``u_pad`` (``hce_pad``)
+     - 11,227
+     - 1,128
+     - 5.5 %
+     - two padding lanes of 5,208 cells (byte packer, byte counter 1,532, final-block logic 371)
+       and the block-buffer write port 534
+   * - ``u_ctrl``, ``u_ctx``, ``u_seq``, ``u_key``, ``u_out``, ``u_issue``
+     - 16,503
+     - 2,483
+     - 8.1 %
+     - lane control 5,513 (job 3,378, events 1,314); save/restore 4,595 (request FIFO 1,683); read
+       sequencer 3,957 (two word FIFOs 640 each); key port 1,156; output register 844; block issue
+       438
+   * - glue of ``hce_cluster``
+     - 318
+     - 0
+     - 0.2 %
      - lane muxes between the chain and tree sequencers and the padding unit
    * - total
-     - 158,339
-     - 16,037
+     - 204,440
+     - 18,225
      - 100 %
-     - and one RAM macro (``hce_tech_ram_2p_512x72``, the node stack)
+     - and two RAM macros (``hce_tech_ram_2p_512x72`` node stack, ``hce_tech_ram_2p_32x64`` node
+       template)
 
-The three buffers in flops that a cut addresses (the two chain template buffers and the tree's
-template buffer) account for 37,564 cells (23.7 %). ``make synth-core`` itself builds the RAM
-wrappers of flops: the same hierarchical run with the node stack in flops measured 360,889 cells
-(52,973 flops), 205,668 of them (37,335 flops) the node stack; that is why its ABC run takes
-so long, and the node stack is behind the RAM wrapper for a macro. Rerun ``make cluster-area``
-after a change; the table's rows are the script's rows (two levels, largest first).
+Growth against the table of the previous release (158,339 cells, 16,037 flops, measured before
+the chain, tree, midstate and sampler changes): the sampler +20,829 (new), the block buffer's
+direct chain feedback patch +14,413 (5,144 to 19,557), the midstate store +11,545 (new), the
+state bank +3,425, lane 0's chain sequencer +1,495; the tree sequencer's node template moved
+into a RAM (-4,582) and lane 1's chain buffer shrank to 4 words (-1,250). The two chain template
+buffers and the block-buffer patch belong to the chain sequencer's rework and are not cut here.
+
+Arrays: no array of more than 4,096 bits is left in flops. The node stack (36,864 bits) and the
+node template are behind the RAM wrapper and map to macros. The largest flop arrays are the
+state bank and the midstate store (1,600 bits each: every lane is read and written in one
+cycle by the Keccak round, CORE_INIT and the store's check), the squeeze copy, the block buffer
+and lane 0's chain template (1,344 bits each, written in one cycle), the sampler's slot
+register (1,024 bits, shifted by a word per output word) and H (512 bits); a RAM wrapper gives
+one word per port per cycle, which none of them can use.
+
+Cuts:
+
+* Squeeze unit: one 21-to-1 word select instead of two, with the byte-order conversion after
+  it instead of in front (squeeze page): 10,981 to 9,237 cells, 1,457 to 1,288 um2, 1,452 to
+  1,509 flops (``syn/synth_unit.sh hce_squeeze``, the unit alone; in the cluster table above
+  it is 11,107). The cost is one cycle at the start of a squeeze command whose skip is not a
+  multiple of 8 (a resumed XOF squeeze); digests and XOF blocks start at byte 0, so no
+  throughput figure moves.
+* Looked at and not cut: the stack map (626 flops with the pass control; it compares every
+  adjacent pair in one cycle, and it is 2.4 % of the cluster), the tree message builders (the
+  template buffer is already in the RAM; what is left is the aligner and the patch of each
+  lane), the sampler's packer (the slot register must hold a burst beside a whole group; a
+  circular buffer trades the move-down for a read select of the same size), the padding
+  lanes (one per SHA-256 lane, both run at once), ``hce_core_hreg`` (already H only, 512
+  flops, the midstate in ``hce_core_mid``) and the state bank's select (its sources are
+  mutually exclusive one-hot controls already; a second instance for the masked share bank
+  is planned, so its ports stay).
+
+After the cut: 202,696 cells estimated for ``make cluster-area`` (the table's total less the
+squeeze unit's measured saving of 1,744 cells; the clock gate adds one ICG cell and about 40
+cells of idle logic); ``make cluster-area`` was not run again on the final RTL.
 
 Checks
 ------

@@ -6,7 +6,8 @@
 //            no block-buffer write into a lane half after its block is complete and before
 //            the core captured it, no capture in the cycle of a write into the block's
 //            half, every bb_taken matches an issued CORE_BLOCK, a ready block
-//            stays ready until it is taken or flushed, block indexes inside the buffer.
+//            stays ready until it is taken or flushed, block indexes inside the buffer; no
+//            port active at an edge the idle clock gate closes.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only. Bound into hce_cluster by hce_cluster_bind (ports connect by name
 //            to the cluster's ports and internal nets).
@@ -86,7 +87,11 @@ module hce_cluster_chk
     input hce_out_word_t                              cts_out_word,           // tree output
     input logic           [LANES-1:0]                 ctrl_pad_src_cts,       // message source
     input logic           [LANES-1:0]                 ctrl_cts_kill,          // cts job ends
-    input logic           [LANES-1:0]                 lane_drop               // lane killed
+    input logic           [LANES-1:0]                 lane_drop,              // lane killed
+    // Idle clock gating
+    input logic                                       cg_gated_o,             // edge gated
+    input logic                                       ctx_rsp_valid_i,        // context answer
+    input logic                                       key_rsp_valid_i         // key answer
 );
 
   localparam int unsigned BLK_CNT_W = 3;
@@ -485,5 +490,14 @@ module hce_cluster_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       key_beat_valid_i |-> (key_beat_i.nbytes >= 4'd1) && (key_beat_i.nbytes <= 4'd8))
   else $error("hce_cluster_chk: key beat with a byte count outside 1..8");
+
+  // Idle clock gating: at a gated edge no port offers or takes anything (every input valid
+  // wakes the cluster, every output valid is low while it is idle), and no lane has a job.
+  a_cg_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cg_gated_o |-> !job_valid_i && !rd_cmd_valid_o && (rd_valid_i == '0) && !out_valid_o &&
+      !ctx_req_valid_o && !ctx_rsp_valid_i && !key_req_valid_o && !key_rsp_valid_i &&
+      !key_beat_valid_i && (lane_busy_o == '0))
+  else $error("hce_cluster_chk: a port is active at a gated edge");
 
 endmodule

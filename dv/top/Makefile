@@ -192,12 +192,14 @@ DEFAULT_TESTS += test_midstate_parity
 DEFAULT_TESTS += test_cts_ctx_reads
 DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc test_tree_pair_kill
 DEFAULT_TESTS += test_chain_perf_var test_chain_faults
+DEFAULT_TESTS += test_clk_gate
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf
 PERF_TESTS += test_ctx_dual_lane
 PERF_TESTS += test_chain_shake_perf
 PERF_TESTS += test_chain_perf_var
+PERF_TESTS += test_clk_gate
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency
