@@ -56,6 +56,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_CLK_GATE   (1u << 21) /* idle clock gating of the clusters */
 
 /* Per-queue block q at HCE_QREG(q, offset) */
 #define HCE_QREG_BASE       0x100u
@@ -157,6 +158,8 @@
 /* Engine registers (ENG_REG_BASE + offset) */
 #define HCE_EREG_RAS_DROPPED (HCE_ENG_REG_BASE + 0x24u) /* RO lost RAS events; write clears */
 #define HCE_EREG_TREE_LIMIT  (HCE_ENG_REG_BASE + 0x28u) /* RW [8c+7:8c] stack limit, core c */
+#define HCE_EREG_CG_CTRL     (HCE_ENG_REG_BASE + 0x80u) /* RW [0] idle clock gating disable */
+#define HCE_EREG_CG_GATED(c) (HCE_ENG_REG_BASE + 0x84u + 4u * (c)) /* RO gated eclk, core c */
 
 /* RAM identifiers (error log and counters) */
 enum hce_ram_id {
