@@ -464,8 +464,10 @@ half is marked pending for one cycle, and its parity is taken from the stored va
 later: if the half is not written again, its parity register takes the parity of the stored half
 at the next edge; if the half moves (the shift by two of the next round cycle into c, d, g, h, or
 a chaining step), the destination's parity is generated from the stored source value, as for
-every shift. While a half is pending its ``par_bad_o`` is low, so the check of that value is the
-one of the next cycle (in the lane it moved to, or in place). The parity of a half written from
+every shift. While a half is pending it has no parity to compare: its ``par_bad_o`` is its
+injected flip only (below). Every operation that reads a, b, e or f in the cycle after a round
+(the next round, or the first chaining step) checks it there, as in the one-round
+configuration. The parity of a half written from
 any other source (restore, CORE_INIT, clear, chaining step, Keccak round, schedule window) is
 generated in the write cycle as in the one-round configuration, which is unchanged.
 
@@ -476,10 +478,12 @@ goes into the hash. Nothing on main catches it: no other check covers a..h betwe
 digest is wrong without an error (the same exposure as an upset in the round's combinational
 logic, which the lane parity never covered). The window is one cycle per round-cycle write of
 four of the 25 lanes; in the one-round configuration there is no window. Injection keeps its
-meaning: an injected flip of a pending half is remembered (``par_flip_q``) and undone in the
-parity taken one cycle later (carried with a shift), so the injected error is reported at the
-next read, as in the one-round configuration (``make -C dv/unit/core SHA2_RPC=2``,
-``test_core_parity`` flips R17 and R20, both pipelined lanes).
+meaning (the parity of the value before the flip): an injected flip of a pending half is
+remembered (``par_flip_q``), is that half's mismatch in the pending cycle, and is undone in the
+parity taken one cycle later if the half stays, so the injected error is reported at the same
+read and with the same bank lane as in the one-round configuration (``make -C dv/unit/core
+SHA2_RPC=2``, ``test_core_parity`` flips R17 and R20, both pipelined lanes; ``make -C
+dv/unit/cluster SHA2_RPC=2``, ``test_cluster_parity`` checks the lane in the status detail).
 
 Timing
 ------

@@ -81,12 +81,11 @@ module hce_core_bank
   logic inj_done_d;
   // Pipelined parity (ROUNDS = 2): halves of a, b, e, f written by a round take their parity
   // from the stored value at the next edge. par_flip_q remembers an injected flip of such a
-  // half, so the parity taken is the one of the value before the flip.
+  // half: it is the half's mismatch while pending, and the parity taken undoes it.
   localparam bit PAR_PIPE = (ROUNDS == 2);
   logic [STATE_WORDS-1:0] rnd_pipe;  // lane written by the round adders, parity pipelined
   logic [STATE_WORDS-1:0][WORD_W-1:0] lane_pre;  // lane_d before the round source
   logic [STATE_WORDS-1:0][WORD_W-1:0] lane_gen;  // value the parity is generated from
-  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_carry;  // flip flag moved with a shifted half
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_stored;  // parity of the stored halves
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_pend_q;  // parity taken at the next edge
   logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] par_pend_d;
@@ -114,11 +113,10 @@ module hce_core_bank
   // Whole-bank sources (every lane).
   always_comb begin
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
-      lane_d[i] = lane_q[i];
-      lane_we[i] = '0;
+      lane_d[i]   = lane_q[i];
+      lane_we[i]  = '0;
       lane_pre[i] = lane_q[i];
       rnd_pipe[i] = 1'b0;
-      par_carry[i] = '0;
       if (st_wr_kec_i && (st_wr_idx_i == STATE_IDX_W'(i))) begin
         lane_d[i]  = merge_halves(lane_q[i], st_wr_data_i, st_wr_half_i);
         lane_we[i] = st_wr_half_i;
@@ -160,9 +158,6 @@ module hce_core_bank
         if (chain_step_i) begin
           lane_d[i]  = (i == R_A) ? chain_a_i : (i == R_E) ? chain_e_i : lane_q[i-1];
           lane_we[i] = '1;
-          if ((i != R_A) && (i != R_E)) begin
-            par_carry[i] = par_flip_q[i-1];
-          end
         end
         lane_pre[i] = lane_d[i];
         if (sha_round_i) begin
@@ -170,9 +165,6 @@ module hce_core_bank
             lane_d[i] = (i == R_A) ? a_new_i : (i == R_B) ? a_mid_i : (i == R_E) ? e_new_i :
                 (i == R_F) ? e_mid_i : lane_q[i-2];
             rnd_pipe[i] = (i == R_A) || (i == R_B) || (i == R_E) || (i == R_F);
-            if (!rnd_pipe[i]) begin
-              par_carry[i] = par_flip_q[i-2];
-            end
           end else begin
             lane_d[i] = (i == R_A) ? a_new_i : (i == R_E) ? e_new_i : lane_q[i-1];
           end
@@ -207,8 +199,7 @@ module hce_core_bank
         end
       end
       for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-        par_d[i][h] = par_from_mid[i] ? par_init[i][h] :
-            ((^lane_gen[i][h*HALF_W+:HALF_W]) ^ par_carry[i][h]);
+        par_d[i][h] = par_from_mid[i] ? par_init[i][h] : (^lane_gen[i][h*HALF_W+:HALF_W]);
       end
     end
   end
@@ -280,12 +271,14 @@ module hce_core_bank
   end
 
   // Parity check of every stored half; the controller decides which lanes count as read. A
-  // pending half has no parity yet: its check is the one of the next cycle (in the lane it
-  // moves to, or in place).
+  // pending half has no parity yet: its mismatch is its injected flip only (an upset in that
+  // cycle is taken into the parity generated from the stored value, the window of the core
+  // page). Every read of a pending half (the next round or chaining step) checks it in place,
+  // so a half that moves on carries no flag.
   always_comb begin
     for (int unsigned i = 0; i < STATE_WORDS; i++) begin
       for (int unsigned h = 0; h < PAR_GROUPS; h++) begin
-        par_bad_o[i][h] = (par_stored[i][h] ^ par_q[i][h]) && !par_pend_q[i][h];
+        par_bad_o[i][h] = par_pend_q[i][h] ? par_flip_q[i][h] : (par_stored[i][h] ^ par_q[i][h]);
       end
     end
   end
