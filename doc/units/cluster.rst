@@ -772,6 +772,13 @@ fails on a missing report or on negative setup or hold slack.
    * - hold
      - worst slack +17.2 ps
 
+``make synth-core`` now keeps the RAM wrappers (node stack, node template) as black-box macros
+of their size, as ``make synth`` does (``SYN_RAM_MACROS=1``), and every unit flow takes the
+ASAP7 clock gate (``rtl/tech/asap7/synth.f``: the library's ICG cell, timed by its clock-gating
+check). It was not run to completion on this release (a run with two SHA-2 rounds per cycle was
+stopped after 67 minutes in ABC on the shared machine); the area by submodule below is from
+``make cluster-area``.
+
 The figures above were measured before the key port, the chain and tree sequencers and the
 MAC, CHAIN and TREE passes were added; ``make synth-core`` was not run on this release (a run
 of the whole cluster, node stack included, was stopped after 15 minutes in ABC). The new and

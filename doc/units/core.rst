@@ -266,7 +266,14 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   At 2.96 ns a core hashes 7.9 bits per ns with SHA-512 (1024 bits in 44 cycles) and 9.6 bits
   per ns with dual-lane SHA-256 (two 512-bit blocks in 36 cycles). What would close the rest:
   a parity tree kept balanced after the second adder (or parity predicted from the adder's
-  carries), and the padding unit's own paths.
+  carries), and the padding unit's own paths. Third attempt (this release): the parity of a,
+  b, e, f written by a round is a one-cycle pipeline (Lane parity, Parity pipeline), so the
+  round adders end in the bank's next-value select and the flop, with no parity tree after
+  them; the padding unit's key beat path has been registered since the second attempt. Not
+  measured: ``make synth-core SHA2_RPC=2`` on this RTL (with the RAM wrappers as macros) was
+  started and stopped after 67 minutes in ABC's mapping of the flattened cluster on the shared
+  machine, so the slack and best period of the third attempt are not known and 400 MHz stays
+  listed as a miss.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
