@@ -265,7 +265,14 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   At 2.96 ns a core hashes 7.9 bits per ns with SHA-512 (1024 bits in 44 cycles) and 9.6 bits
   per ns with dual-lane SHA-256 (two 512-bit blocks in 36 cycles). What would close the rest:
   a parity tree kept balanced after the second adder (or parity predicted from the adder's
-  carries), and the padding unit's own paths.
+  carries), and the padding unit's own paths. Third attempt (this release): the parity of a,
+  b, e, f written by a round is a one-cycle pipeline (Lane parity, Parity pipeline), so the
+  round adders end in the bank's next-value select and the flop, with no parity tree after
+  them; the padding unit's key beat path has been registered since the second attempt. Not
+  measured: ``make synth-core SHA2_RPC=2`` on this RTL (with the RAM wrappers as macros) was
+  started and stopped after 67 minutes in ABC's mapping of the flattened cluster on the shared
+  machine, so the slack and best period of the third attempt are not known and 400 MHz stays
+  listed as a miss.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
@@ -274,9 +281,10 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
 * Constants: the ROM is addressed with mode base plus 2 x round counter and returns the even
   entry and the odd entry beside it (address bit 0 forced to 1, no adder), both registered.
   Keccak still reads one RC per cycle at mode base plus round counter.
-* Parity: the bank generates parity from every written half (R0..R15 on each shift by two; a,
-  b, e, f from the two rounds and c, d, g, h from the shift by two) and stores the injected flip
-  on the next write as before. The controller's check set needs no change: R0..R15 on every
+* Parity: the bank generates parity from every written half (R0..R15 on each shift by two, c,
+  d, g, h from the shift by two) and stores the injected flip on the next write as before,
+  except for a, b, e, f written by the two rounds: their parity is a one-cycle pipeline (see
+  Lane parity, Parity pipeline), so no parity tree follows the second adder. The controller's check set needs no change: R0..R15 on every
   schedule step, a..g on every round cycle (which now also covers the hkw sources f and e), h
   and g in a pre-add whose a..h hold, a..h in a chaining step (which covers the pre-add's g and
   f when the two overlap).
@@ -470,6 +478,37 @@ parity tree. ``test_core_save_bb`` checks one report for a held lane read by two
 a CORE_PERMUTE, and a new report after a rewrite; ``test_cluster_retry`` the retry status of a
 digest-copy flip with more than one output block.
 The H and M registers and the block buffer carry no parity.
+
+Parity pipeline (two rounds per cycle)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``SHA2_ROUNDS_PER_CYCLE = 2`` the halves of a, b, e and f written by a round cycle (the
+outputs of the second carry-propagate adders and the first round's a and e) take no parity in
+the write cycle; the write cycle's parity tree would follow the second adder (about 0.9 ns). The
+half is marked pending for one cycle, and its parity is taken from the stored value one cycle
+later: if the half is not written again, its parity register takes the parity of the stored half
+at the next edge; if the half moves (the shift by two of the next round cycle into c, d, g, h, or
+a chaining step), the destination's parity is generated from the stored source value, as for
+every shift. While a half is pending it has no parity to compare: its ``par_bad_o`` is its
+injected flip only (below). Every operation that reads a, b, e or f in the cycle after a round
+(the next round, or the first chaining step) checks it there, as in the one-round
+configuration. The parity of a half written from
+any other source (restore, CORE_INIT, clear, chaining step, Keccak round, schedule window) is
+generated in the write cycle as in the one-round configuration, which is unchanged.
+
+Window: an upset of a, b, e or f in the cycle after a round writes it (between the write edge and
+the next edge) is taken into the parity generated from the stored value, so the lane parity no
+longer sees it. The round cycle of that cycle has already read the flipped value, so the flip
+goes into the hash. Nothing on main catches it: no other check covers a..h between rounds, so the
+digest is wrong without an error (the same exposure as an upset in the round's combinational
+logic, which the lane parity never covered). The window is one cycle per round-cycle write of
+four of the 25 lanes; in the one-round configuration there is no window. Injection keeps its
+meaning (the parity of the value before the flip): an injected flip of a pending half is
+remembered (``par_flip_q``), is that half's mismatch in the pending cycle, and is undone in the
+parity taken one cycle later if the half stays, so the injected error is reported at the same
+read and with the same bank lane as in the one-round configuration (``make -C dv/unit/core
+SHA2_RPC=2``, ``test_core_parity`` flips R17 and R20, both pipelined lanes; ``make -C
+dv/unit/cluster SHA2_RPC=2``, ``test_cluster_parity`` checks the lane in the status detail).
 
 Timing
 ------
