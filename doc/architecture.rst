@@ -145,6 +145,16 @@ Job flow
    CQ tail advances, the job id returns to the free list and, if requested, the CQ interrupt
    rises.
 
+Inline stream path
+------------------
+
+With ``INLINE_EN`` = 1 (a build option, off in both shipped configurations) the aclk-domain
+inline unit takes AXI4-Stream packets into a SECDED packet buffer, offers each packet as a job
+to the queue manager's arbitration beside the queues, serves the job's read stream from the
+buffer through the read-data crossings, and forwards the packets on a manager stream with the
+digest appended (APPEND) or cut-through with the digest and a completion record written to
+memory (RECORD). See :doc:`units/inline`, which also lists what of it is built.
+
 Ordering rules
 --------------
 

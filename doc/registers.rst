@@ -495,3 +495,104 @@ record; they are counted in CORR_CNT. With scrubbing enabled, a double-bit word 
 scrubber reads before a job reads it gives the no-job record and, when the job reads it, the
 job's record. A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
 from the completion writer are never back-pressured.
+
+Inline stream registers (INLINE_EN = 1)
+---------------------------------------
+
+Specified for the AXI4-Stream inline path (:doc:`units/inline`). They are not implemented in
+the CSR block yet: with ``INLINE_EN`` = 0, as in both shipped configurations, every offset
+below answers SLVERR like any unmapped offset, and FEATURE bit 19 (FEAT_INLINE) reads 0.
+
+Global registers, ``0x4C0`` to ``0x4DC``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x4C0
+     - INL_CTRL
+     - RW
+     - 0x00000000
+     - [0] enable: s_axis_tready may rise; [1] flush: write 1 to start, reads 1 until the
+       flush is done (writing 0 has no effect)
+   * - 0x4C4
+     - INL_STATUS
+     - RO
+     - 0x00000002
+     - [0] flush busy, [1] idle (no packet in the table), [15:8] packets in the table
+   * - 0x4C8
+     - INL_FREE
+     - RO
+     - buffer bytes
+     - free buffer bytes (DEPTH minus used words, times BB)
+   * - 0x4CC
+     - INL_PKT_CNT
+     - WC
+     - 0x00000000
+     - packets received (wraps)
+   * - 0x4D0
+     - INL_ERR_CNT
+     - WC
+     - 0x00000000
+     - [15:0] STREAM_TID packets, [31:16] PACKET_TOO_LONG packets (each saturates)
+   * - 0x4D4
+     - INL_POISON_CNT
+     - WC
+     - 0x00000000
+     - packets that left with a poisoned beat (saturates)
+   * - 0x4D8
+     - INL_RING_SEL
+     - RW
+     - 0x00000000
+     - [3:0] profile whose digest-ring index INL_RING_IDX reads
+   * - 0x4DC
+     - INL_RING_IDX
+     - RO
+     - 0x00000000
+     - [15:0] next digest-ring index of the selected profile
+
+Profiles, ``0x600 + 32 * p`` for p = 0..15 (words at +0x00 to +0x1C). All RW, reset 0; writes
+to an enabled profile other than clearing CTRL[0] are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Word
+     - Name
+     - Fields
+   * - +0x00
+     - PRF_CTRL
+     - [0] enable (reads 1 once the string-cache read is done), [1] mode (0 APPEND, 1 RECORD),
+       [3:2] op (0 HASH, 1 HMAC, 2 KMAC), [7:4] alg (``hce_alg_e``), [10:8] bound queue,
+       [23:16] key slot, [31:24] WRR weight (0 reads as 1)
+   * - +0x04
+     - PRF_OUT_LEN
+     - [15:0] output length in bytes (0: the algorithm's default)
+   * - +0x08
+     - PRF_MAX_LEN
+     - maximum packet length in hashed bytes
+   * - +0x0C
+     - PRF_AUX_LO
+     - auxiliary (string) pointer, bits 31:0
+   * - +0x10
+     - PRF_AUX_HI
+     - [15:0] pointer bits 47:32, [31:16] aux_len0 (cSHAKE N, KMAC S)
+   * - +0x14
+     - PRF_LEN1
+     - [15:0] aux_len1 (cSHAKE S), [31:16] RECORD slot size in bytes
+   * - +0x18
+     - PRF_RING_LO
+     - RECORD digest-ring base, bits 31:0
+   * - +0x1C
+     - PRF_RING_HI
+     - [15:0] base bits 47:32, [31:16] slot count (0 reads as 1)
+
+No engine-domain registers are used (``EREG`` 0xA0 to 0xBC stay reserved). The packet buffer's
+correctable and uncorrectable counts are the RAS counters of RAM id 7 (``RAM_PKT_BUF``), its
+injection and scrubbing the INJECT and SCRUB_CTRL registers.

@@ -1,0 +1,341 @@
+AXI4-Stream inline path (hce_inline)
+====================================
+
+``hce_inline`` (aclk) takes packets from one AXI4-Stream subordinate port, stores each packet
+in a SECDED packet buffer, makes each packet a hash job whose read stream comes from the buffer,
+and forwards the packets on an AXI4-Stream manager port: in APPEND mode with the digest appended
+as trailing beats, in RECORD mode cut-through with the digest and a completion record written
+to memory. The packets of one serial stream so hash in parallel on every lane of every core.
+The whole path is a build option: top-level parameter ``INLINE_EN`` (default 0).
+
+What is built is listed under `State of the implementation`_ at the end of this page; the rest
+of the page is the specification of the whole path.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``rtl/inline/hce_inline_pkg.sv``
+     - profile, packet-table, job, TUSER and buffer-word types; profile field encodings
+   * - ``rtl/inline/hce_inline.sv``
+     - the unit's top: ingress, packet table, buffer, egress, hash reader, digest writer
+   * - ``rtl/inline/hce_inline_ing.sv``
+     - ingress: input skid buffer, TID lookup, profile snapshot, byte counts, too-long and
+       space checks, buffer writes
+   * - ``rtl/inline/hce_inline_ptab.sv``
+     - packet table in arrival order, free-space accounting, job offer, release
+   * - ``rtl/inline/hce_inline_buf.sv``
+     - packet buffer: SECDED 1R1W RAM, read- and write-port arbitration, scrubbing
+   * - ``rtl/inline/hce_inline_egr.sv``
+     - egress: arrival-order output, APPEND digest beats, RECORD cut-through, TUSER
+   * - ``rtl/inline/hce_inline_rd.sv``
+     - hash reader: per-stream read state, TKEEP compaction into packed read beats
+   * - ``rtl/inline/hce_inline_dgst.sv``
+     - digest writer: output words of inline jobs into the packet's digest slot
+   * - ``dv/assert/hce_axis_chk.sv``
+     - AXI4-Stream protocol checker, bound on both stream ports
+
+Parameters
+----------
+
+==================  ==========================================================================
+Parameter           Meaning (checked at elaboration)
+==================  ==========================================================================
+INLINE_EN           0 or 1. 0: no inline logic, the stream ports are tied off (s_axis_tready
+                    low, m_axis_tvalid low), FEATURE bit 19 (FEAT_INLINE) reads 0
+AXI_DATA_W          64 or 128 (the AXI4 data width is also the stream data width); BB =
+                    AXI_DATA_W / 8 bytes per beat
+INLINE_BUF_BYTES    packet buffer, power of 2, 4096..65536; DEPTH = INLINE_BUF_BYTES / BB
+                    words. Packets longer than the buffer pass (too-long rule)
+INLINE_PKTS         packet-table entries (packets in the buffer), power of 2, 4..32
+NUM_CORES           1..4; NUM_STREAMS = 2 * NUM_CORES read streams, as the read DMA
+==================  ==========================================================================
+
+Configurations: Datacenter-RoT uses ``INLINE_BUF_BYTES`` = 32768 (2,048 words of 128-bit data)
+and ``INLINE_PKTS`` = 16. Both shipped configurations keep ``INLINE_EN`` = 0 until the whole
+path passes its top-level tests; ``rtl/cfg/datacenter_rot_inline.f`` sets it to 1 for lint,
+elaboration and a top-level test subset meanwhile. Secure-boot keeps ``INLINE_EN`` = 0 for the
+release: its single core and 2 queues give no parallel lanes for one stream, which is the
+purpose of the path, and a 32 KiB buffer would more than double its RAM. An integrator who
+needs the stream port on Secure-boot sets ``INLINE_EN`` = 1 with a 4 KiB buffer.
+
+Interfaces
+----------
+
+All signals are in aclk and reset by the aclk-domain reset. They form their own group at the
+end of ``hce_top``'s port list.
+
+=====================  ======  ================================================================
+Port                   Dir     Meaning
+=====================  ======  ================================================================
+s_axis_tvalid          in      subordinate stream: beat valid
+s_axis_tready          out     beat taken (from a flop: the ingress skid buffer)
+s_axis_tdata           in      AXI_DATA_W bits, byte i in bits 8i+7:8i
+s_axis_tkeep           in      BB bits; a byte with TKEEP low is a null byte
+s_axis_tlast           in      last beat of the packet
+s_axis_tid             in      4 bits: the stream profile of the packet (sampled on its first
+                               beat; TID changes inside a packet are ignored)
+m_axis_tvalid          out     manager stream: beat valid (from a flop)
+m_axis_tready          in      beat taken
+m_axis_tdata           out     AXI_DATA_W bits
+m_axis_tkeep           out     BB bits
+m_axis_tlast           out     last beat of the packet (after the digest beats in APPEND)
+m_axis_tid             out     the packet's TID
+m_axis_tuser           out     10 bits, ``hce_inline_tuser_t``: [0] digest beat, [8:1] status,
+                               [9] poison
+=====================  ======  ================================================================
+
+TSTRB is not used (every byte with TKEEP high is a data byte). TUSER fields: *digest* is set on
+every appended digest beat; *poison* is set on a beat whose buffer word had an uncorrectable
+error; *status* is ``hce_status_e`` of the packet on the beat with TLAST and zero on every other
+beat. The output stream keeps AXI4-Stream's rules: TVALID never falls before the transfer and
+the beat is stable while stalled (checked by ``hce_axis_chk`` on both ports).
+
+Null bytes: the hash skips every null byte; the output forwards every data beat exactly as it
+came, TDATA and TKEEP unchanged, null bytes included. A beat with TKEEP all low is legal; a
+packet whose beats are all null is a zero-byte message (its digest is the empty message's).
+
+Stream profiles
+---------------
+
+Sixteen profiles, selected by the packet's TID, each 32 bytes of CSRs at ``0x600 + 32 * tid``
+(:doc:`../registers`, inline stream registers). A profile holds:
+
+* enable; mode APPEND (0) or RECORD (1);
+* operation HASH, HMAC or KMAC and the algorithm (``hce_alg_e``); output length in bytes (0:
+  the algorithm's default, as a descriptor's ``out_len`` = 0); SHAKE, cSHAKE and KMACXOF take
+  any length up to 256 bytes in APPEND and up to the slot size in RECORD;
+* key slot (HMAC, KMAC); the key store's policy check runs at each job's key acquire, as for
+  memory jobs;
+* the auxiliary pointer and the two string lengths of cSHAKE (N, S) and KMAC (S), as in a
+  descriptor, at most 128 bytes in all. The strings are read once, when software sets the
+  profile's enable, into the profile's 128-byte entry of the string cache (a SECDED RAM of the
+  inline unit); every job of the profile reads its auxiliary segment from that entry. ENABLE
+  reads 1 only once the read has completed; a bus error on it leaves the profile disabled and
+  logs DATA_BUS;
+* the bound queue: the queue whose CQ takes the RECORD completion records and whose error
+  policy (HALT or CONTINUE) applies to the profile's packets;
+* the maximum packet length in hashed bytes;
+* the WRR weight of the profile's jobs in the job arbitration;
+* RECORD: the digest ring: base address, slot size in bytes and slot count.
+
+A packet takes a snapshot of its profile on its first beat (into its packet-table entry), so a
+profile that is disabled or changed while packets are in flight finishes those packets with the
+old settings. Writes to the fields of an enabled profile other than clearing its enable are
+ignored (and answer OKAY). Clearing enable takes effect at the next first beat.
+
+A profile is *unknown* when enabled with an operation or algorithm the build does not run, an
+operation other than HASH, HMAC and KMAC, or an algorithm that does not fit the operation (as
+DESC_INVALID for a descriptor). Disabled and unknown TIDs are handled as stream errors below.
+
+Packet buffer
+-------------
+
+One SECDED 1R1W RAM behind ``hce_ecc_ram_2p`` (and so the RAM wrapper), DEPTH words. A word
+is one stream beat, ``hce_inline_word_t``: TDATA, TKEEP, TLAST and a digest flag
+(AXI_DATA_W + BB + 2 bits; 146 data bits and 155 code bits at 128 bits). Injection (RAM id
+``RAM_PKT_BUF`` = 7), correctable and uncorrectable counters, error-log records and background
+scrubbing are those of the other SECDED RAMs (``hce_inj_regs``, ``hce_scrub_ctl``, the RAS
+unit). The scrubber reads only in free read-port cycles and skips words outside the live region
+(between the free pointer and the write pointer).
+
+Organisation: a ring of DEPTH words with a write pointer ``wr_ptr`` and a free pointer
+``free_ptr`` (pointers carry one wrap bit, so full and empty are told apart). Packets occupy
+consecutive words in arrival order; an APPEND packet is followed by its digest slot of
+``ceil(out_len / BB)`` words. ``used = wr_ptr - free_ptr + reserve``, where ``reserve`` is the
+digest slot of the packet being written, counted from its first beat and placed after its last
+beat (the write pointer skips it at TLAST).
+
+Ports, one access each per aclk:
+
+* write port: the digest writer, then the ingress, then scrub write-backs. A job writes at
+  most ``ceil(256 / BB)`` digest words, so the ingress loses one cycle per digest word; it
+  never waits for space behind a digest write (the slot was reserved at the first beat).
+* read port: egress and hash reader in round robin when both request, the scrubber in cycles
+  neither uses. The port gives one beat per aclk; egress and hash together need two reads per
+  input beat, so the sustained input rate with both active is half a beat per aclk (4 GB/s at
+  128 bits and 500 MHz), above what four cores hash (two 64-byte SHA-256 blocks per 72 eclk per
+  core: 2.8 GB/s at 400 MHz).
+
+Free-space accounting and release: a packet's words are released when the packet has left
+(egress past its last word, digest beats included) and its hash has read it (the hash reader
+past its last word, or the hash ended or was never started). Release runs word by word for the
+oldest packet in the table (the head): ``free_ptr`` advances to the smaller of the egress and
+hash positions inside the head packet (offsets from the packet's start, so the comparison is a
+pointer subtraction), and to the packet's end, digest slot included, once both are past it;
+then the head entry retires. A packet longer than the buffer therefore flows through it once
+its hash and egress both run.
+
+Packet table
+------------
+
+INLINE_PKTS entries in arrival order (a ring: head = oldest, tail = next free). An entry holds
+the profile snapshot, TID, start word, last word, hashed byte count, the state flags (input
+complete, job offered, job taken, hash ended, digest ready, egress done), the packet status and
+poison. A first beat with no free entry waits (s_axis_tready low); entries free in arrival
+order as packets are released, so no packet waits for a later one.
+
+Job creation and the job length
+-------------------------------
+
+A packet becomes a job once its first block is in the buffer, that is once it holds at least
+the algorithm's block (64 bytes for SHA-224/256, 128 for SHA-384/512 and its variants, the rate
+for SHA-3, SHAKE, cSHAKE and KMAC) of hashed bytes, or at TLAST, whichever comes first. A lane
+so may start before TLAST.
+
+The job is not pushed at that moment; the packet table *offers* the oldest packet that is ready
+and not taken, and the job's length is decided when the job arbiter takes it:
+
+* If TLAST is in when the job is taken, the job has its exact byte count (``len_known``); it
+  is an ordinary job of that length, pairs as memory jobs do (two SHA-224/256 jobs on one
+  core), and a zero-byte packet issues no read.
+* Otherwise the job is *open* (``len_open``): its ``src_len`` is the profile's maximum packet
+  length, and the streaming-last rule applies: the hash reader ends the job's read stream at
+  the packet's last hashed byte with ``last`` on that beat, however long the read command was,
+  and the padding lane of an open job takes a beat with ``last`` as the end of the message
+  (the Merkle-Damgard length field and the sponge padding come from the lane's byte counter, as
+  for a session's last part). A job taken before TLAST has at least one block of bytes, so its
+  stream always has at least one beat.
+* An open job is offered only while its packet is the oldest packet whose hash has not ended,
+  and it runs on a core of its own (it never pairs: a paired partner waits for it in lockstep
+  at block boundaries, and its data may wait for buffer space that the partner's packet holds).
+  Under load jobs are taken after their TLAST and pair normally; an open job occurs when the
+  engine is idle.
+
+Job arbitration: the inline unit is one more requester of the queue manager's weighted
+round-robin, after the queues, with the WRR weight of the profile of the job on offer. A taken
+job takes a job id from the job window like a memory job; its job-table entry carries the
+packet-table index and the inline flag. Its read commands (source: the packet; auxiliary: the
+profile's string-cache entry) go to the hash reader instead of the read DMA; the read-command
+arbiter routes them by the job-table inline flag.
+
+Hash reader
+-----------
+
+One read state per stream (packet, word position, compaction carry). Round robin among streams
+that have a command, a credit in their output buffer, and a word to read: a word below the
+write pointer, or the packet's end. Each word read is compacted (the kept bytes of the beat
+moved to the low end, in order) and merged with the stream's carry into packed beats (bytes
+from byte 0, ``nbytes`` valid) on the stream's read-data path: the same per-stream output
+buffer, read-data crossing and stream FIFO as the read DMA's beats (a mux in front of the
+crossing takes whole commands from one source at a time). The last beat of a packet is held
+until the packet's end is known, so it always carries ``last``. An uncorrectable word poisons
+the beat (``poison``, ``bus_err`` = 0: DATA_ECC); a flushed, aborted or too-long packet ends
+its stream with a poisoned ``last`` beat.
+
+APPEND output
+-------------
+
+The egress serves packets in arrival order. An APPEND packet leaves once its digest is known:
+its hash has ended OK and its digest words are in its digest slot. The egress then reads its
+data words and its digest words back to back: the data beats as they came, with TLAST cleared
+on the packet's own last beat; then ``ceil(out_len / BB)`` digest beats with TUSER digest set,
+TKEEP all high except on a partial last digest beat (low bytes kept), TLAST and the status on
+the last one. A packet whose hash ended with an error leaves without digest beats: TLAST and
+the status on its own last beat.
+
+Digest path: the output words of an inline APPEND job (its digest, then its STATUS word) are
+routed by the job-table inline flag from the output FIFO to the digest writer instead of the
+write DMA; the writer packs them into beats and writes them into the packet's digest slot. The
+STATUS word ends the hash: the job id returns to the free list, no completion record is
+written. Latency of a 64-byte SHA-256 APPEND packet from TLAST in to the last digest beat out is
+measured at the top level (INFO).
+
+RECORD output
+-------------
+
+The egress forwards a RECORD packet's data cut-through: each word leaves as soon as it is in
+the buffer (a word below the write pointer), in arrival order. TLAST leaves with the packet's
+own last beat and carries the stream-level status (OK, STREAM_TID, PACKET_TOO_LONG, DATA_ECC);
+the hash's status goes to the CQ. The job's destination is the profile's digest ring slot:
+``base + index * slot_size``, formed by a running address that adds the slot size per packet
+and returns to the base when the index reaches the count (no multiply); the index starts at 0
+when the profile is enabled. The write DMA writes the digest there; the completion writer
+writes a record to the bound queue's CQ with the packet's hashed byte count in the output byte
+count field, the packet index in the tag field and the job's status. A RECORD job takes a CQ
+reservation of the bound queue before it is taken, like a memory job; a halted bound queue
+stops the profile's jobs (next section).
+
+Too-long rule
+-------------
+
+No packet ever waits for itself:
+
+* A packet whose hashed byte count exceeds the profile's maximum packet length turns
+  *too-long* at that beat.
+* An APPEND packet that needs a word that is not free turns too-long when it is the head of the
+  packet table (nothing older holds space, so only its own leaving could free space). When it
+  is not the head, the ingress waits: older packets are complete, and their hashes and egress
+  never depend on the input.
+
+From the turn on, a too-long packet is forwarded without a digest: the egress sends its data
+cut-through (as in RECORD), its digest slot is skipped, and TLAST carries PACKET_TOO_LONG
+(``ST_PACKET_TOO_LONG`` = 0x13). Its job, if not taken, is withdrawn; if taken, its read stream
+ends poisoned, and the job's own status is replaced by PACKET_TOO_LONG. An error-log record is
+written (ERR_CAUSE bit 7). RECORD: the same, and the CQ record carries PACKET_TOO_LONG with no
+digest written. A RECORD packet never turns too-long for space: its words are released as its
+hash and egress pass them.
+
+Deadlock freedom, argued: the only packet whose words are incomplete is the one being written
+(the newest); every older packet's hash depends only on the engine, and its egress only on
+m_axis_tready. An open job is taken only when every older hash has ended, and never pairs, so
+no hash waits for the newest packet's input except its own. The newest packet waits for space
+only while older packets hold it, or turns too-long.
+
+Errors
+------
+
+=============================  ================================================================
+Event                          Effect
+=============================  ================================================================
+TID disabled or unknown        packet forwarded unhashed cut-through, TLAST status
+                               ``ST_STREAM_TID`` (0x14), error-log record, error counter
+uncorrectable buffer word      the beat leaves with TUSER poison; the packet's status is
+                               DATA_ECC (its hash, which read the same word, ends DATA_ECC); no
+                               digest beats; the bound queue's policy applies (HALT halts it)
+key slot empty, policy         APPEND: the status in TUSER, no digest beats. RECORD: the status
+mismatch, zeroized             in the CQ record, no digest written. Same statuses as memory jobs
+too-long                       above
+bound queue halted             packets of its profiles pass unhashed, status ``ST_ABORTED``,
+                               until software restarts the queue
+=============================  ================================================================
+
+Every non-OK packet writes one error-log record: status, the bound queue, the packet index (tag)
+and, for ECC, ``RAM_PKT_BUF`` and the word address. ERR_CAUSE bit 7 (ERR_CAUSE_STREAM) rises
+for TID and too-long errors.
+
+Reset and flush
+---------------
+
+* aclk-domain reset: the unit comes back empty, every profile disabled.
+* Engine-only reset: every packet whose hash has not ended is ended ``ST_ABORTED`` at the
+  engine reset request (its digest words and STATUS never come); APPEND packets leave without
+  digest beats, RECORD packets write no record. Packets that arrive while the engine is held
+  in reset pass unhashed with ``ST_ABORTED``. Buffer contents are kept and leave in order.
+* Flush (``INL_CTRL.flush``, set by software, cleared by the unit when done): the ingress
+  discards the rest of a packet it is receiving through its TLAST, then holds s_axis_tready low;
+  every packet in the table is dropped: the one leaving is ended at once with one null beat
+  (TKEEP all low) with TLAST and ``ST_ABORTED``, the others never leave; hash streams in flight
+  end poisoned and their digests and STATUS are discarded. ``INL_STATUS.flush_busy`` stays set
+  until the table is empty; the ingress then takes packets again.
+
+State of the implementation
+---------------------------
+
+Built and tested in ``dv/unit/inline`` (``make test-inline``): the ingress, packet table,
+packet buffer with injection and scrubbing, egress in both modes with digest beats, the hash
+reader with TKEEP compaction and the streaming-last rule, the digest writer, the too-long rule,
+TID errors, flush, the engine-abort input; the AXI4-Stream checker bound on both ports. The
+unit's profile inputs are ports; the bench drives them.
+
+Not built: the profile CSRs and global registers in the CSR block, the string cache and its
+read at profile enable, the job path into the queue manager's arbiter and the job table, the
+read-command routing and read-data mux in front of the crossings, the open-length rule in the
+padding lane, the no-pairing rule for open jobs in the dispatcher, the output-FIFO routing to
+the digest writer, RECORD digest-ring writes and CQ records, HALT policy and error-log records
+through the RAS unit, and the top-level ports. ``INLINE_EN`` is therefore 0 in both shipped
+configurations and ``hce_top`` has no stream ports yet.
