@@ -29,7 +29,7 @@ UNIT_TESTS := async_fifo common_cells core pad \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
               disp.dc disp.sb cts_chain.21 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
-              sampler eng_regs.dc eng_regs.sb
+              sampler eng_regs.dc eng_regs.sb inline.dc inline.small
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -40,6 +40,7 @@ VAR_ctx     := CONFIG
 VAR_key     := CONFIG
 VAR_disp    := CONFIG
 VAR_eng_regs := CONFIG
+VAR_inline  := CONFIG
 VAR_cts_chain := TMPL_WORDS
 VAR_cts_tree := TB
 TOP_TESTS  := top-datacenter_rot top-secure_boot

@@ -198,6 +198,8 @@ package hce_pkg;
     ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
     ST_ABORTED      = 8'h0F,  // software abort of the queue
     ST_UNSUPPORTED  = 8'h10,  // valid descriptor for a function this build does not run
+    ST_PACKET_TOO_LONG = 8'h13,  // inline stream: packet past its maximum or the buffer
+    ST_STREAM_TID   = 8'h14,  // inline stream: disabled or unknown TID
     // Engine-internal: the job's lane saw one state-bank parity group on its first attempt and
     // runs again from its start. The STATUS word rewinds the job's output in the write DMA and
     // sends the entry back to the dispatcher's window; it never reaches a completion record.
@@ -480,6 +482,7 @@ package hce_pkg;
     RAM_NODE_STACK = 4'd4,  // node stacks, one per core (eclk)
     RAM_STATE_BANK = 4'd5,  // state-bank lane parity, one per core (eclk; not a RAM)
     RAM_MIDSTATE   = 4'd6,  // CHAIN/TREE midstate storage parity, one per core (eclk)
+    RAM_PKT_BUF    = 4'd7,  // inline packet buffer (aclk; builds with INLINE_EN only)
     RAM_NONE       = 4'hF   // error-log records of errors that are not RAM errors
   } hce_ram_id_e;
   localparam int unsigned NUM_RAM_IDS = 7;
@@ -656,6 +659,9 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_RAM = 1;  // no-job record of an uncorrectable RAM word logged
   localparam int unsigned ERR_CAUSE_OVF = 2;  // a record was dropped: the error log was full
   localparam int unsigned ERR_CAUSE_W = 3;
+  // Inline stream errors (STREAM_TID, PACKET_TOO_LONG); a cause of builds with INLINE_EN only,
+  // outside ERR_CAUSE_W until the inline path is integrated in the CSR block.
+  localparam int unsigned ERR_CAUSE_STREAM = 7;
 
   // Error log: depth, and the SQ index of a record that no job completion reports (an
   // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.
@@ -681,6 +687,7 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  localparam int unsigned FEAT_INLINE = 19;  // AXI4-Stream inline path (top-level option)
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |
