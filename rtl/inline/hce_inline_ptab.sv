@@ -270,7 +270,8 @@ module hce_inline_ptab
         if (vld_d[e] && taken_d[e] && !hash_end_d[e]) begin
           hash_end_d[e] = 1'b1;
           hrd_done_d[e] = 1'b1;
-          if (st_d[e] == ST_OK) begin
+          // A RECORD packet's stream status stays; its job writes no record after the reset.
+          if ((st_d[e] == ST_OK) && (snap_q[e].mode == INL_APPEND)) begin
             st_d[e] = ST_ABORTED;
           end
         end

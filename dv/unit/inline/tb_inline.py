@@ -154,7 +154,11 @@ class InlineEnv:
         self.ecc_uncorr = 0
         self.out_beats = []
         self.serial = 0
-        self.poison_next_write = False
+        self.epoch = 0               # engine-only resets so far
+        self.job_delay = (0, 30)     # cycles from a job's take to its read command
+        self.capture_only = False    # collect output beats without checking them
+        self.delivered = set()       # packet serials whose STATUS word reached the unit
+        self.taken = set()           # packet serials whose job was taken
 
     # ------------------------------------------------------------------------------------------
     async def start(self):
@@ -258,6 +262,15 @@ class InlineEnv:
         log("bench: tx %d cmd %d dg %d busy %s", len(self.tx_queue), len(self.cmd_queue),
             len(self.dg_jobs), self.stream_busy)
 
+    def engine_reset(self):
+        """Forget the engine stand-in's jobs in flight (the engine-only reset discards them)."""
+        self.cmd_queue.clear()
+        self.dg_jobs.clear()
+        self.stream_busy = [False] * NUM_STREAMS
+        self.stream_job = [None] * NUM_STREAMS
+        self.stream_rx = [[] for _ in range(NUM_STREAMS)]
+        self.epoch += 1
+
     async def idle(self, timeout=200_000):
         """Wait until the packet table is empty (every hash ended, every packet retired)."""
         for _ in range(timeout):
@@ -322,8 +335,10 @@ class InlineEnv:
             beat = (int(dut.m_axis_tdata_o.value), int(dut.m_axis_tkeep_o.value),
                     int(dut.m_axis_tlast_o.value), int(dut.m_axis_tid_o.value),
                     user & 1, (user >> 1) & 0xFF, (user >> 9) & 1)
-            cur.append(beat)
             self.out_beats.append(beat)
+            if self.capture_only:
+                continue
+            cur.append(beat)
             if beat[2]:
                 self._check_packet(cur)
                 cur = []
@@ -347,7 +362,8 @@ class InlineEnv:
             self.errors.append(f"{tag}: {len(data_beats)} data beats, expected {len(pkt.beats)}")
             return
         for i, (b, (d, k)) in enumerate(zip(data_beats, pkt.beats)):
-            if b[0] != d or b[1] != k:
+            # An uncorrectable word's data is not defined; its TKEEP and TUSER are checked.
+            if (b[0] != d and i not in pkt.poison_beats) or b[1] != k:
                 self.errors.append(f"{tag}: data beat {i} differs")
                 return
             if b[3] != pkt.tid:
@@ -415,13 +431,17 @@ class InlineEnv:
                     "pkt": (v >> 79) & 0x1F,
                 }
                 job["serial"] = self.slot_serial.get(job["pkt"])
+                job["epoch"] = self.epoch
+                self.taken.add(job["serial"])
                 self.jobs += 1
                 if job["open"]:
                     self.open_jobs += 1
                 cocotb.start_soon(self._job(job))
 
     async def _job(self, job):
-        await ClockCycles(self.dut.clk_i, self.rng.randint(0, 30))
+        await ClockCycles(self.dut.clk_i, self.rng.randint(*self.job_delay))
+        if job["epoch"] != self.epoch:
+            return
         if not job["open"] and job["len"] == 0:
             self._finish(job, b"", False)
             return
@@ -483,6 +503,8 @@ class InlineEnv:
 
     def _finish(self, job, msg, poison):
         """The engine stand-in ends a job: digest words and STATUS, or STATUS only."""
+        if job["epoch"] != self.epoch:
+            return
         serial = job["serial"]
         pkt = self.sent[serial] if serial is not None and serial < len(self.sent) else None
         words = []
@@ -502,7 +524,7 @@ class InlineEnv:
             for i in range(0, len(dg), 8):
                 chunk = dg[i:i + 8]
                 words.append((0, int.from_bytes(chunk.ljust(8, b"\0"), "little"), len(chunk), 0))
-        words.append((1, 0, 0, status))
+        words.append((1, serial, 0, status))
         self.dg_jobs.append([job["pkt"], words])
 
     async def _dg(self):
@@ -522,6 +544,9 @@ class InlineEnv:
                     self.dg_jobs.pop(idx)
             if burst:
                 pkt, (kind, data, nbytes, status) = burst.pop(0)
+                if kind == 1:
+                    self.delivered.add(data)
+                    data = 0
                 dut.dg_word_i.value = (kind << 99) | (data << 31) | (nbytes << 27) | (status << 16)
                 dut.dg_pkt_i.value = pkt
                 dut.dg_valid_i.value = 1
