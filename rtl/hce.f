@@ -9,5 +9,6 @@
 -F ctx/ctx.f
 -F key/key.f
 -F dma/dma.f
+-F inline/inline.f
 -F disp/disp.f
 -F top/top.f

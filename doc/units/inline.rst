@@ -91,8 +91,10 @@ m_axis_tuser           out     10 bits, ``hce_inline_tuser_t``: [0] digest beat,
 
 TSTRB is not used (every byte with TKEEP high is a data byte). TUSER fields: *digest* is set on
 every appended digest beat; *poison* is set on a beat whose buffer word had an uncorrectable
-error; *status* is ``hce_status_e`` of the packet on the beat with TLAST and zero on every other
-beat. The output stream keeps AXI4-Stream's rules: TVALID never falls before the transfer and
+error (its TDATA is then not defined, TKEEP and TLAST are those stored); *status* is
+``hce_status_e`` of the packet on the beat with TLAST and zero on every other beat. A packet's
+status is the first of: STREAM_TID or ABORTED at its first beat, PACKET_TOO_LONG, DATA_ECC from
+a poisoned beat of its own output, the hash status (APPEND only). The output stream keeps AXI4-Stream's rules: TVALID never falls before the transfer and
 the beat is stable while stalled (checked by ``hce_axis_chk`` on both ports).
 
 Null bytes: the hash skips every null byte; the output forwards every data beat exactly as it
@@ -163,12 +165,17 @@ Ports, one access each per aclk:
 
 Free-space accounting and release: a packet's words are released when the packet has left
 (egress past its last word, digest beats included) and its hash has read it (the hash reader
-past its last word, or the hash ended or was never started). Release runs word by word for the
-oldest packet in the table (the head): ``free_ptr`` advances to the smaller of the egress and
-hash positions inside the head packet (offsets from the packet's start, so the comparison is a
-pointer subtraction), and to the packet's end, digest slot included, once both are past it;
-then the head entry retires. A packet longer than the buffer therefore flows through it once
-its hash and egress both run.
+past its last word, or the hash ended, was cancelled or is not needed). Release runs word by
+word for the oldest packet in the table (the head): ``free_ptr`` advances to the nearer of the
+egress and hash positions inside the head packet, and to the packet's end, digest slot
+included, once both are past it. The positions are compared as distances from ``free_ptr``:
+every position that still matters lies between ``free_ptr`` and ``wr_ptr``, at most DEPTH words
+ahead, so the comparison is exact for a packet of any length (a packet many buffers long flows
+through once its hash and egress both run). A packet to be hashed holds its words from its
+first beat, also before its job is taken. The head entry retires (and may be reused) once the
+egress has issued all its words and its TLAST beat has left the read pipeline, the offer
+register has passed it, and its job, if taken, has sent its STATUS word, so a late STATUS word
+never meets a reused entry.
 
 Packet table
 ------------
@@ -187,13 +194,14 @@ the algorithm's block (64 bytes for SHA-224/256, 128 for SHA-384/512 and its var
 for SHA-3, SHAKE, cSHAKE and KMAC) of hashed bytes, or at TLAST, whichever comes first. A lane
 so may start before TLAST.
 
-The job is not pushed at that moment; the packet table *offers* the oldest packet that is ready
-and not taken, and the job's length is decided when the job arbiter takes it:
+The packet table has one offer register, loaded in arrival order with the oldest packet that
+qualifies and not yet offered; a loaded offer is stable until the job arbiter takes it, so the
+job's length is decided when the offer is loaded:
 
-* If TLAST is in when the job is taken, the job has its exact byte count (``len_known``); it
+* If TLAST is in when the offer is loaded, the job has its exact byte count; it
   is an ordinary job of that length, pairs as memory jobs do (two SHA-224/256 jobs on one
   core), and a zero-byte packet issues no read.
-* Otherwise the job is *open* (``len_open``): its ``src_len`` is the profile's maximum packet
+* Otherwise the job is *open* (``len_open`` set): its ``src_len`` is the profile's maximum packet
   length, and the streaming-last rule applies: the hash reader ends the job's read stream at
   the packet's last hashed byte with ``last`` on that beat, however long the read command was,
   and the padding lane of an open job takes a beat with ``last`` as the end of the message
@@ -203,8 +211,14 @@ and not taken, and the job's length is decided when the job arbiter takes it:
 * An open job is offered only while its packet is the oldest packet whose hash has not ended,
   and it runs on a core of its own (it never pairs: a paired partner waits for it in lockstep
   at block boundaries, and its data may wait for buffer space that the partner's packet holds).
-  Under load jobs are taken after their TLAST and pair normally; an open job occurs when the
-  engine is idle.
+  Under load the offer register waits for the job ahead of it to be taken, by which time the
+  packet's TLAST is normally in, so jobs pair normally; an open job occurs when the engine is
+  idle.
+* A packet that is cancelled (too-long, flush) before its offer is loaded is skipped; one that
+  is cancelled while offered stays offered, and its read stream ends poisoned at once.
+* A job's STATUS word comes after its read stream has ended (the cluster drains a stream it
+  stops reading, as for memory jobs); a job that reads nothing (zero bytes, or an error before
+  the read) releases the packet's words with its STATUS.
 
 Job arbitration: the inline unit is one more requester of the queue manager's weighted
 round-robin, after the queues, with the WRR weight of the profile of the job on offer. A taken
@@ -304,33 +318,46 @@ bound queue halted             packets of its profiles pass unhashed, status ``S
                                until software restarts the queue
 =============================  ================================================================
 
-Every non-OK packet writes one error-log record: status, the bound queue, the packet index (tag)
-and, for ECC, ``RAM_PKT_BUF`` and the word address. ERR_CAUSE bit 7 (ERR_CAUSE_STREAM) rises
-for TID and too-long errors.
+The unit writes one error-log record for every packet that leaves (or is dropped) with a
+non-OK TUSER status, when its entry retires: status, TID, the bound queue (0 for STREAM_TID)
+and the packet index (the count of packets received before it, 16 bits, wrapping; the tag field
+of the record). A RECORD job's own non-OK status is logged by the completion writer with its CQ
+record, as for memory jobs. Uncorrectable buffer words are counted under ``RAM_PKT_BUF`` by the
+RAS unit from the buffer's ECC events. ERR_CAUSE bit 7 (ERR_CAUSE_STREAM) rises for STREAM_TID
+and PACKET_TOO_LONG records.
 
 Reset and flush
 ---------------
 
 * aclk-domain reset: the unit comes back empty, every profile disabled.
-* Engine-only reset: every packet whose hash has not ended is ended ``ST_ABORTED`` at the
-  engine reset request (its digest words and STATUS never come); APPEND packets leave without
-  digest beats, RECORD packets write no record. Packets that arrive while the engine is held
-  in reset pass unhashed with ``ST_ABORTED``. Buffer contents are kept and leave in order.
+* Engine-only reset: every packet whose job was taken and whose STATUS word has not come is
+  ended at the engine reset request (its digest words and STATUS never come); the hash reader
+  drops its streams and empties their output FIFOs. APPEND packets leave without digest beats
+  with ``ST_ABORTED``; RECORD packets keep their stream status and write no record. Packets
+  whose job was not yet taken are hashed once the engine is back; packets that arrive while
+  the engine is held in reset pass unhashed with ``ST_ABORTED``. Buffer contents are kept and
+  leave in order.
 * Flush (``INL_CTRL.flush``, set by software, cleared by the unit when done): the ingress
-  discards the rest of a packet it is receiving through its TLAST, then holds s_axis_tready low;
-  every packet in the table is dropped: the one leaving is ended at once with one null beat
-  (TKEEP all low) with TLAST and ``ST_ABORTED``, the others never leave; hash streams in flight
-  end poisoned and their digests and STATUS are discarded. ``INL_STATUS.flush_busy`` stays set
-  until the table is empty; the ingress then takes packets again.
+  closes the packet it is receiving (its entry ends at the words written) and discards the
+  rest of it through its TLAST (s_axis_tready high for those beats), and takes no new packet
+  while the flush runs; every packet in the table is dropped with status ``ST_ABORTED`` (one
+  error-log record each): the one leaving is ended, after the beats already read, with one
+  null beat (TKEEP all low) with TLAST and ``ST_ABORTED``, the others never leave; hash streams
+  in flight end poisoned; digest words of flushed packets are discarded, their STATUS words
+  still end their hashes. ``INL_STATUS.flush_busy`` stays set until the table is empty.
 
 State of the implementation
 ---------------------------
 
-Built and tested in ``dv/unit/inline`` (``make test-inline``): the ingress, packet table,
-packet buffer with injection and scrubbing, egress in both modes with digest beats, the hash
-reader with TKEEP compaction and the streaming-last rule, the digest writer, the too-long rule,
-TID errors, flush, the engine-abort input; the AXI4-Stream checker bound on both ports. The
-unit's profile inputs are ports; the bench drives them.
+Built and tested in ``dv/unit/inline`` (``make test-inline.dc``, ``make test-inline.small``):
+the ingress, packet table, packet buffer with injection and scrubbing, egress in both modes
+with digest beats, the hash reader with TKEEP compaction and the streaming-last rule on its
+side, the digest writer, the too-long rule, TID errors, flush, the engine-abort input; the
+AXI4-Stream checker bound on both ports and an invariant and cover checker inside. The unit's
+profile inputs are ports; the bench drives them and stands in for the engine (it takes the
+offers, reads the streams, hashes them with hashlib and returns digest and STATUS words). The
+bench runs HASH profiles only: HMAC and KMAC profiles differ from HASH ones only in the job
+fields the unit passes through.
 
 Not built: the profile CSRs and global registers in the CSR block, the string cache and its
 read at profile enable, the job path into the queue manager's arbiter and the job table, the

@@ -37,13 +37,15 @@ module hce_axis_chk #(
   else $error("hce_axis_chk: TVALID dropped before the transfer");
 
   a_payload_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i && !tready_i |=> $stable({tdata_i, tkeep_i, tlast_i, tid_i, tuser_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid_i && !tready_i |=> $stable(
+      {tdata_i, tkeep_i, tlast_i, tid_i, tuser_i}
+  ))
   else $error("hce_axis_chk: payload changed before the transfer");
 
   a_payload_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      tvalid_i |-> !$isunknown({tkeep_i, tlast_i, tid_i, tuser_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tvalid_i |-> !$isunknown(
+      {tkeep_i, tlast_i, tid_i, tuser_i}
+  ))
   else $error("hce_axis_chk: TKEEP, TLAST, TID or TUSER unknown on a valid beat");
 
   c_null_beat :

@@ -53,19 +53,19 @@ bind hce_inline hce_inline_chk #(
     .AW   (AW),
     .DEPTH(DEPTH)
 ) u_inline_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wr_ptr_i    (wr_ptr),
-    .free_ptr_i  (free_ptr),
-    .egr_push_i  (u_egr.fifo_push),
-    .egr_ready_i (u_egr.fifo_ready),
-    .rd_push_i   (|(u_rd.fifo_push & ~u_rd.fifo_ready)),
-    .job_valid_i (job_valid_o),
-    .job_ready_i (job_ready_i),
-    .job_open_i  (job_o.len_open),
-    .tl_i        (cnt_tl_o),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .wr_ptr_i(wr_ptr),
+    .free_ptr_i(free_ptr),
+    .egr_push_i(u_egr.fifo_push),
+    .egr_ready_i(u_egr.fifo_ready),
+    .rd_push_i(|(u_rd.fifo_push & ~u_rd.fifo_ready)),
+    .job_valid_i(job_valid_o),
+    .job_ready_i(job_ready_i),
+    .job_open_i(job_o.len_open),
+    .tl_i(cnt_tl_o),
     .wait_space_i(u_ing.bt_valid && u_ing.in_pkt_q && !u_ing.space1),
-    .dgst_out_i  (m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.dgst),
+    .dgst_out_i(m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.dgst),
     .record_out_i(u_egr.rd_valid_i && u_egr.ret_last &&
                   (u_ptab.snap_q[u_egr.tag_ret.idx].mode == hce_inline_pkg::INL_RECORD))
 );

@@ -10,20 +10,20 @@ module hce_inline_chk #(
     parameter int unsigned AW = 11,
     parameter int unsigned DEPTH = 2048
 ) (
-    input logic        clk_i,           // aclk
-    input logic        rst_ni,          // aclk reset
-    input logic [AW:0] wr_ptr_i,        // ingress write pointer
-    input logic [AW:0] free_ptr_i,      // free pointer
-    input logic        egr_push_i,      // egress output FIFO write
-    input logic        egr_ready_i,     // egress output FIFO not full
-    input logic        rd_push_i,       // some reader FIFO written while full
-    input logic        job_valid_i,     // job offered
-    input logic        job_ready_i,     // job taken
-    input logic        job_open_i,      // the offered job is open
-    input logic        tl_i,            // a packet turns too-long
-    input logic        wait_space_i,    // a beat waits for a free word
-    input logic        dgst_out_i,      // a digest beat leaves
-    input logic        record_out_i     // a RECORD packet's TLAST leaves
+    input logic        clk_i,         // aclk
+    input logic        rst_ni,        // aclk reset
+    input logic [AW:0] wr_ptr_i,      // ingress write pointer
+    input logic [AW:0] free_ptr_i,    // free pointer
+    input logic        egr_push_i,    // egress output FIFO write
+    input logic        egr_ready_i,   // egress output FIFO not full
+    input logic        rd_push_i,     // some reader FIFO written while full
+    input logic        job_valid_i,   // job offered
+    input logic        job_ready_i,   // job taken
+    input logic        job_open_i,    // the offered job is open
+    input logic        tl_i,          // a packet turns too-long
+    input logic        wait_space_i,  // a beat waits for a free word
+    input logic        dgst_out_i,    // a digest beat leaves
+    input logic        record_out_i   // a RECORD packet's TLAST leaves
 );
 
   logic [AW:0] used;

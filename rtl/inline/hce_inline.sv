@@ -23,68 +23,68 @@ module hce_inline
     localparam int unsigned NUM_STREAMS = 2 * NUM_CORES,
     localparam int unsigned PW = $clog2(INLINE_PKTS)
 ) (
-    input  logic                                       clk_i,            // aclk
-    input  logic                                       rst_ni,           // aclk reset
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset
     // Subordinate stream
-    input  logic                                       s_axis_tvalid_i,  // beat valid
-    output logic                                       s_axis_tready_o,  // beat taken
-    input  logic          [            AXI_DATA_W-1:0] s_axis_tdata_i,   // data
-    input  logic          [                    BB-1:0] s_axis_tkeep_i,   // kept bytes
-    input  logic                                       s_axis_tlast_i,   // last beat
-    input  logic          [             INL_TID_W-1:0] s_axis_tid_i,     // profile
+    input logic s_axis_tvalid_i,  // beat valid
+    output logic s_axis_tready_o,  // beat taken
+    input logic [AXI_DATA_W-1:0] s_axis_tdata_i,  // data
+    input logic [BB-1:0] s_axis_tkeep_i,  // kept bytes
+    input logic s_axis_tlast_i,  // last beat
+    input logic [INL_TID_W-1:0] s_axis_tid_i,  // profile
     // Manager stream
-    output logic                                       m_axis_tvalid_o,  // beat valid
-    input  logic                                       m_axis_tready_i,  // beat taken
-    output logic          [            AXI_DATA_W-1:0] m_axis_tdata_o,   // data
-    output logic          [                    BB-1:0] m_axis_tkeep_o,   // kept bytes
-    output logic                                       m_axis_tlast_o,   // last beat
-    output logic          [             INL_TID_W-1:0] m_axis_tid_o,     // TID
-    output hce_inline_tuser_t                          m_axis_tuser_o,   // digest, status, poison
+    output logic m_axis_tvalid_o,  // beat valid
+    input logic m_axis_tready_i,  // beat taken
+    output logic [AXI_DATA_W-1:0] m_axis_tdata_o,  // data
+    output logic [BB-1:0] m_axis_tkeep_o,  // kept bytes
+    output logic m_axis_tlast_o,  // last beat
+    output logic [INL_TID_W-1:0] m_axis_tid_o,  // TID
+    output hce_inline_tuser_t m_axis_tuser_o,  // digest, status, poison
     // Control (CSRs)
-    input  hce_inl_prof_t [          INL_PROFILES-1:0] prof_i,           // stream profiles
-    input  logic                                       enable_i,         // INL_CTRL.enable
-    input  logic                                       flush_i,          // pulse: start a flush
-    output logic                                       flush_busy_o,     // INL_STATUS.flush busy
-    input  logic                                       eng_abort_i,      // pulse: engine reset
-    input  logic                                       eng_busy_i,       // engine held in reset
-    input  logic          [            NUM_QUEUES-1:0] q_halted_i,       // queues halted
-    output logic          [                       7:0] pkt_cnt_o,        // packets in the table
-    output logic          [                      31:0] free_bytes_o,     // INL_FREE
-    output logic                                       cnt_pkt_o,        // pulse: packet in
-    output logic                                       cnt_tid_err_o,    // pulse: STREAM_TID
-    output logic                                       cnt_tl_o,         // pulse: too-long
-    output logic                                       cnt_poison_o,     // pulse: poisoned beat
+    input hce_inl_prof_t [INL_PROFILES-1:0] prof_i,  // stream profiles
+    input logic enable_i,  // INL_CTRL.enable
+    input logic flush_i,  // pulse: start a flush
+    output logic flush_busy_o,  // INL_STATUS.flush busy
+    input logic eng_abort_i,  // pulse: engine reset
+    input logic eng_busy_i,  // engine held in reset
+    input logic [NUM_QUEUES-1:0] q_halted_i,  // queues halted
+    output logic [7:0] pkt_cnt_o,  // packets in the table
+    output logic [31:0] free_bytes_o,  // INL_FREE
+    output logic cnt_pkt_o,  // pulse: packet in
+    output logic cnt_tid_err_o,  // pulse: STREAM_TID
+    output logic cnt_tl_o,  // pulse: too-long
+    output logic cnt_poison_o,  // pulse: poisoned beat
     // Job offer
-    output logic                                       job_valid_o,      // job offered
-    input  logic                                       job_ready_i,      // job taken
-    output hce_inl_job_t                               job_o,            // the job
+    output logic job_valid_o,  // job offered
+    input logic job_ready_i,  // job taken
+    output hce_inl_job_t job_o,  // the job
     // Hash-read commands and read streams
-    input  logic                                       cmd_valid_i,      // command offered
-    output logic                                       cmd_ready_o,      // command taken
-    input  hce_inl_rd_cmd_t                            cmd_i,            // stream and packet
-    output logic          [           NUM_STREAMS-1:0] out_valid_o,      // beat offered
-    input  logic          [           NUM_STREAMS-1:0] out_ready_i,      // beat taken
-    output hce_rd_meta_t  [           NUM_STREAMS-1:0] out_meta_o,       // nbytes, last, poison
-    output logic          [NUM_STREAMS-1:0][AXI_DATA_W-1:0] out_data_o,  // bytes from byte 0
+    input logic cmd_valid_i,  // command offered
+    output logic cmd_ready_o,  // command taken
+    input hce_inl_rd_cmd_t cmd_i,  // stream and packet
+    output logic [NUM_STREAMS-1:0] out_valid_o,  // beat offered
+    input logic [NUM_STREAMS-1:0] out_ready_i,  // beat taken
+    output hce_rd_meta_t [NUM_STREAMS-1:0] out_meta_o,  // nbytes, last, poison
+    output logic [NUM_STREAMS-1:0][AXI_DATA_W-1:0] out_data_o,  // bytes from byte 0
     // Output words of inline jobs (digest and STATUS)
-    input  logic                                       dg_valid_i,       // word (always taken)
-    input  logic          [                    PW-1:0] dg_pkt_i,         // its packet
-    input  hce_out_word_t                              dg_word_i,        // the word
+    input logic dg_valid_i,  // word (always taken)
+    input logic [PW-1:0] dg_pkt_i,  // its packet
+    input hce_out_word_t dg_word_i,  // the word
     // Error log and RAS
-    output logic                                       err_valid_o,      // pulse: record
-    output hce_inl_err_t                               err_o,            // the record
-    input  hce_scrub_ctrl_t                            scrub_i,          // scrub control
-    input  hce_ecc_inj_t                               inj_i,            // injection request
-    output logic                                       inj_fired_o,      // injection applied
-    output hce_ecc_evt_t                               ecc_evt_o,        // buffer ECC event
-    output logic                                       scrub_uncorr_o,   // scrub found an error
-    output logic          [                      15:0] scrub_addr_o      // at this word
+    output logic err_valid_o,  // pulse: record
+    output hce_inl_err_t err_o,  // the record
+    input hce_scrub_ctrl_t scrub_i,  // scrub control
+    input hce_ecc_inj_t inj_i,  // injection request
+    output logic inj_fired_o,  // injection applied
+    output hce_ecc_evt_t ecc_evt_o,  // buffer ECC event
+    output logic scrub_uncorr_o,  // scrub found an error
+    output logic [15:0] scrub_addr_o  // at this word
 );
 
   localparam int unsigned DEPTH = INLINE_BUF_BYTES / BB;
   localparam int unsigned AW = $clog2(DEPTH);
   localparam int unsigned DGN_W = 6;
-  localparam int unsigned TAG_W = 8;
+  localparam int unsigned RD_TAG_W = PW + 3;  // egress tag; the hash reader's stream fits
   localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2;
 
   if (INLINE_BUF_BYTES < 4096 || INLINE_BUF_BYTES > 65536 ||
@@ -100,87 +100,82 @@ module hce_inline
   end
 
   // Ingress <-> table
-  logic                                   ing_alloc;
-  hce_inl_snap_t                          ing_snap;
-  logic          [       INL_TID_W-1:0]   ing_tid;
-  logic                                   ing_no_hash;
-  hce_status_e                            ing_status;
-  logic          [           DGN_W-1:0]   ing_dg_n;
-  logic                                   ing_blk;
-  logic                                   ing_tl;
-  logic                                   ing_last;
-  logic          [                AW:0]   ing_end;
-  logic          [           LEN_W-1:0]   ing_bytes;
-  logic          [           LEN_W-1:0]   ing_max_len;
-  logic                                   ing_busy;
-  logic                                   tab_full;
-  logic                                   tab_empty;
-  logic                                   cur_is_head;
-  logic          [              PW-1:0]   tab_tail;
-  logic          [              PW-1:0]   tab_head;
-  logic          [                AW:0]   wr_ptr;
-  logic          [                AW:0]   free_ptr;
+  logic                                           ing_alloc;
+  hce_inl_snap_t                                  ing_snap;
+  logic          [  INL_TID_W-1:0]                ing_tid;
+  logic                                           ing_no_hash;
+  hce_status_e                                    ing_status;
+  logic          [      DGN_W-1:0]                ing_dg_n;
+  logic                                           ing_blk;
+  logic                                           ing_tl;
+  logic                                           ing_last;
+  logic          [           AW:0]                ing_end;
+  logic          [      LEN_W-1:0]                ing_bytes;
+  logic          [      LEN_W-1:0]                ing_max_len;
+  logic                                           tab_full;
+  logic                                           cur_is_head;
+  logic          [           AW:0]                wr_ptr;
+  logic          [           AW:0]                free_ptr;
   // Buffer ports
-  logic                                   ing_wr;
-  logic                                   ing_gnt;
-  logic          [              AW-1:0]   ing_addr;
-  logic          [     WORD_DATA_W-1:0]   ing_data;
-  logic                                   dg_wr;
-  logic          [              AW-1:0]   dg_addr;
-  logic          [     WORD_DATA_W-1:0]   dg_data;
-  logic                                   egr_req;
-  logic                                   egr_gnt;
-  logic          [              AW-1:0]   egr_addr;
-  logic          [           TAG_W-1:0]   egr_tag;
-  logic                                   hsh_req;
-  logic                                   hsh_gnt;
-  logic          [              AW-1:0]   hsh_addr;
-  logic          [           TAG_W-1:0]   hsh_tag;
-  logic                                   rd_valid;
-  logic                                   rd_who;
-  logic          [           TAG_W-1:0]   rd_tag;
-  logic          [     WORD_DATA_W-1:0]   rd_data;
-  logic                                   rd_uncorr;
-  logic                                   init_done;
+  logic                                           ing_wr;
+  logic                                           ing_gnt;
+  logic          [         AW-1:0]                ing_addr;
+  logic          [WORD_DATA_W-1:0]                ing_data;
+  logic                                           dg_wr;
+  logic          [         AW-1:0]                dg_addr;
+  logic          [WORD_DATA_W-1:0]                dg_data;
+  logic                                           egr_req;
+  logic                                           egr_gnt;
+  logic          [         AW-1:0]                egr_addr;
+  logic          [   RD_TAG_W-1:0]                egr_tag;
+  logic                                           hsh_req;
+  logic                                           hsh_gnt;
+  logic          [         AW-1:0]                hsh_addr;
+  logic          [   RD_TAG_W-1:0]                hsh_tag;
+  logic                                           rd_valid;
+  logic                                           rd_who;
+  logic          [   RD_TAG_W-1:0]                rd_tag;
+  logic          [WORD_DATA_W-1:0]                rd_data;
+  logic                                           rd_uncorr;
+  logic                                           init_done;
   // Table entry state
-  logic          [     INLINE_PKTS-1:0]   ent_vld;
-  hce_inl_snap_t [     INLINE_PKTS-1:0]   ent_snap;
-  logic [INLINE_PKTS-1:0][INL_TID_W-1:0]  ent_tid;
-  logic [INLINE_PKTS-1:0][AW:0]           ent_start;
-  logic [INLINE_PKTS-1:0][AW:0]           ent_end;
-  logic [INLINE_PKTS-1:0][DGN_W-1:0]      ent_dg_n;
-  logic          [     INLINE_PKTS-1:0]   ent_in_done;
-  logic          [     INLINE_PKTS-1:0]   ent_cut;
-  logic          [     INLINE_PKTS-1:0]   ent_cancel;
-  logic          [     INLINE_PKTS-1:0]   ent_flushed;
-  logic          [     INLINE_PKTS-1:0]   ent_hash_end;
-  logic          [     INLINE_PKTS-1:0]   ent_egr_done;
-  hce_status_e   [     INLINE_PKTS-1:0]   ent_status;
+  logic          [INLINE_PKTS-1:0]                ent_vld;
+  logic          [INLINE_PKTS-1:0][INL_TID_W-1:0] ent_tid;
+  logic          [INLINE_PKTS-1:0][         AW:0] ent_start;
+  logic          [INLINE_PKTS-1:0][         AW:0] ent_end;
+  logic          [INLINE_PKTS-1:0][    DGN_W-1:0] ent_dg_n;
+  logic          [INLINE_PKTS-1:0]                ent_in_done;
+  logic          [INLINE_PKTS-1:0]                ent_cut;
+  logic          [INLINE_PKTS-1:0]                ent_cancel;
+  logic          [INLINE_PKTS-1:0]                ent_flushed;
+  logic          [INLINE_PKTS-1:0]                ent_hash_end;
+  logic          [INLINE_PKTS-1:0]                ent_egr_done;
+  hce_status_e   [INLINE_PKTS-1:0]                ent_status;
   // Reader, egress and digest-writer progress
-  logic                                   hrd_start;
-  logic          [              PW-1:0]   hrd_start_pkt;
-  logic          [        STREAM_W-1:0]   hrd_start_str;
-  logic                                   hrd_done;
-  logic          [              PW-1:0]   hrd_done_pkt;
-  logic [NUM_STREAMS-1:0][AW:0]           hrd_pos;
-  logic                                   hend;
-  logic          [              PW-1:0]   hend_pkt;
-  hce_status_e                            hend_status;
-  logic                                   egr_on;
-  logic                                   egr_adv;
-  logic                                   egr_avail;
-  logic          [              PW-1:0]   egr_idx;
-  logic          [                AW:0]   egr_ptr;
-  logic          [     INLINE_PKTS-1:0]   egr_done;
-  logic                                   egr_poison;
-  logic          [              PW-1:0]   egr_poison_pkt;
-  logic                                   flush_busy;
+  logic                                           hrd_start;
+  logic          [         PW-1:0]                hrd_start_pkt;
+  logic          [   STREAM_W-1:0]                hrd_start_str;
+  logic                                           hrd_done;
+  logic          [         PW-1:0]                hrd_done_pkt;
+  logic          [NUM_STREAMS-1:0][         AW:0] hrd_pos;
+  logic                                           hend;
+  logic          [         PW-1:0]                hend_pkt;
+  hce_status_e                                    hend_status;
+  logic                                           egr_on;
+  logic                                           egr_adv;
+  logic                                           egr_avail;
+  logic          [         PW-1:0]                egr_idx;
+  logic          [           AW:0]                egr_ptr;
+  logic          [INLINE_PKTS-1:0]                egr_done;
+  logic                                           egr_poison;
+  logic          [         PW-1:0]                egr_poison_pkt;
+  logic                                           flush_busy;
+  logic          [           AW:0]                used_words;
 
   hce_inline_ing #(
       .AXI_DATA_W(AXI_DATA_W),
       .DEPTH     (DEPTH),
       .NUM_QUEUES(NUM_QUEUES),
-      .PW        (PW),
       .DGN_W     (DGN_W)
   ) u_ing (
       .clk_i          (clk_i),
@@ -209,7 +204,6 @@ module hce_inline
       .end_o          (ing_end),
       .bytes_o        (ing_bytes),
       .max_len_o      (ing_max_len),
-      .busy_o         (ing_busy),
       .full_i         (tab_full),
       .is_head_i      (cur_is_head),
       .free_ptr_i     (free_ptr),
@@ -243,11 +237,7 @@ module hce_inline
       .ing_bytes_i    (ing_bytes),
       .ing_max_len_i  (ing_max_len),
       .wr_ptr_i       (wr_ptr),
-      .ing_busy_i     (1'b0),
-      .tail_o         (tab_tail),
       .full_o         (tab_full),
-      .head_o         (tab_head),
-      .empty_o        (tab_empty),
       .cur_is_head_o  (cur_is_head),
       .hrd_start_i    (hrd_start),
       .hrd_start_pkt_i(hrd_start_pkt),
@@ -270,7 +260,6 @@ module hce_inline
       .flush_busy_o   (flush_busy),
       .eng_abort_i    (eng_abort_i),
       .ent_vld_o      (ent_vld),
-      .ent_snap_o     (ent_snap),
       .ent_tid_o      (ent_tid),
       .ent_start_o    (ent_start),
       .ent_end_o      (ent_end),
@@ -294,7 +283,7 @@ module hce_inline
   hce_inline_buf #(
       .WORD_DATA_W(WORD_DATA_W),
       .DEPTH      (DEPTH),
-      .TAG_W      (TAG_W)
+      .RD_TAG_W   (RD_TAG_W)
   ) u_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -334,7 +323,7 @@ module hce_inline
       .AW        (AW),
       .PKTS      (INLINE_PKTS),
       .DGN_W     (DGN_W),
-      .TAG_W     (TAG_W)
+      .RD_TAG_W  (RD_TAG_W)
   ) u_egr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -380,7 +369,7 @@ module hce_inline
       .AW         (AW),
       .PKTS       (INLINE_PKTS),
       .NUM_STREAMS(NUM_STREAMS),
-      .TAG_W      (TAG_W)
+      .RD_TAG_W   (RD_TAG_W)
   ) u_rd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -436,7 +425,8 @@ module hce_inline
   );
 
   assign flush_busy_o = flush_busy;
-  assign free_bytes_o = 32'((AW + 1)'(DEPTH) - (wr_ptr - free_ptr)) << $clog2(BB);
+  assign used_words = wr_ptr - free_ptr;
+  assign free_bytes_o = 32'((AW + 1)'(DEPTH) - used_words) << $clog2(BB);
   assign cnt_pkt_o = ing_alloc;
   assign cnt_poison_o = egr_poison;
 

@@ -16,83 +16,83 @@ module hce_inline_buf
 #(
     parameter int unsigned WORD_DATA_W = 146,
     parameter int unsigned DEPTH = 2048,
-    parameter int unsigned TAG_W = 8,
+    parameter int unsigned RD_TAG_W = 7,
     localparam int unsigned AW = $clog2(DEPTH)
 ) (
-    input  logic                   clk_i,          // aclk
-    input  logic                   rst_ni,         // aclk reset, active low
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset, active low
     // Write requests
-    input  logic                   dg_wr_i,        // digest-writer write (always taken)
-    input  logic [         AW-1:0] dg_addr_i,      // its word address
-    input  logic [WORD_DATA_W-1:0] dg_data_i,      // its word
-    input  logic                   ing_wr_i,       // ingress write offered
-    output logic                   ing_gnt_o,      // ingress write taken
-    input  logic [         AW-1:0] ing_addr_i,     // its word address
-    input  logic [WORD_DATA_W-1:0] ing_data_i,     // its word
+    input logic dg_wr_i,  // digest-writer write (always taken)
+    input logic [AW-1:0] dg_addr_i,  // its word address
+    input logic [WORD_DATA_W-1:0] dg_data_i,  // its word
+    input logic ing_wr_i,  // ingress write offered
+    output logic ing_gnt_o,  // ingress write taken
+    input logic [AW-1:0] ing_addr_i,  // its word address
+    input logic [WORD_DATA_W-1:0] ing_data_i,  // its word
     // Read requests
-    input  logic                   egr_req_i,      // egress read offered
-    output logic                   egr_gnt_o,      // taken this cycle
-    input  logic [         AW-1:0] egr_addr_i,     // its word address
-    input  logic [      TAG_W-1:0] egr_tag_i,      // returned with the data
-    input  logic                   hsh_req_i,      // hash-reader read offered
-    output logic                   hsh_gnt_o,      // taken this cycle
-    input  logic [         AW-1:0] hsh_addr_i,     // its word address
-    input  logic [      TAG_W-1:0] hsh_tag_i,      // returned with the data
+    input logic egr_req_i,  // egress read offered
+    output logic egr_gnt_o,  // taken this cycle
+    input logic [AW-1:0] egr_addr_i,  // its word address
+    input logic [RD_TAG_W-1:0] egr_tag_i,  // returned with the data
+    input logic hsh_req_i,  // hash-reader read offered
+    output logic hsh_gnt_o,  // taken this cycle
+    input logic [AW-1:0] hsh_addr_i,  // its word address
+    input logic [RD_TAG_W-1:0] hsh_tag_i,  // returned with the data
     // Read results (user reads only)
-    output logic                   rd_valid_o,     // a user read returns
-    output logic                   rd_who_o,       // 0 egress, 1 hash reader
-    output logic [      TAG_W-1:0] rd_tag_o,       // the read's tag
-    output logic [WORD_DATA_W-1:0] rd_data_o,      // corrected word
-    output logic                   rd_uncorr_o,    // uncorrectable word
+    output logic rd_valid_o,  // a user read returns
+    output logic rd_who_o,  // 0 egress, 1 hash reader
+    output logic [RD_TAG_W-1:0] rd_tag_o,  // the read's tag
+    output logic [WORD_DATA_W-1:0] rd_data_o,  // corrected word
+    output logic rd_uncorr_o,  // uncorrectable word
     // Live region for the scrubber
-    input  logic [           AW:0] free_ptr_i,     // oldest live word (with wrap bit)
-    input  logic [           AW:0] wr_ptr_i,       // next word to write (with wrap bit)
+    input logic [AW:0] free_ptr_i,  // oldest live word (with wrap bit)
+    input logic [AW:0] wr_ptr_i,  // next word to write (with wrap bit)
     // RAS
-    input  hce_scrub_ctrl_t        scrub_i,        // scrub enable and interval
-    output logic                   init_done_o,    // every word written once after reset
-    input  hce_ecc_inj_t           inj_i,          // injection request
-    output logic                   inj_fired_o,    // injection applied
-    output hce_ecc_evt_t           evt_o,          // ECC event of a RAM read (user or scrub)
-    output logic                   scrub_uncorr_o, // scrubber found an uncorrectable live word
-    output logic [           15:0] scrub_addr_o    // its address
+    input hce_scrub_ctrl_t scrub_i,  // scrub enable and interval
+    output logic init_done_o,  // every word written once after reset
+    input hce_ecc_inj_t inj_i,  // injection request
+    output logic inj_fired_o,  // injection applied
+    output hce_ecc_evt_t evt_o,  // ECC event of a RAM read (user or scrub)
+    output logic scrub_uncorr_o,  // scrubber found an uncorrectable live word
+    output logic [15:0] scrub_addr_o  // its address
 );
 
   if (DEPTH < 256 || (DEPTH & (DEPTH - 1)) != 0) begin : gen_err_depth
     $error("hce_inline_buf: DEPTH must be a power of 2 of at least 256");
   end
 
-  logic                   scr_rd_req;
-  logic [         AW-1:0] scr_rd_addr;
-  logic                   scr_rd_gnt;
-  logic                   scr_rd_live;
-  logic                   scr_wb_req;
-  logic [         AW-1:0] scr_wb_addr;
-  logic [WORD_DATA_W-1:0] scr_wb_data;
-  logic                   scr_wb_gnt;
-  logic [         AW-1:0] scr_uncorr_addr;
-  logic                   scr_rsp_scrub;
-  logic                   scr_rsp_live;
-  logic                   usr_wr;
-  logic [         AW-1:0] usr_wr_addr;
-  logic                   ram_wr_en;
-  logic [         AW-1:0] ram_wr_addr;
-  logic [WORD_DATA_W-1:0] ram_wr_data;
-  logic                   ram_rd_en;
-  logic [         AW-1:0] ram_rd_addr;
-  logic                   ram_rd_valid;
-  logic [WORD_DATA_W-1:0] ram_rd_data;
-  hce_ecc_evt_t           ram_evt;
-  logic                   usr_rd;
-  logic                   prio_hsh_q;
-  logic                   prio_hsh_d;
-  logic [            1:0] usr_s_q;       // user read in flight, stage 1 and 2
-  logic [            1:0] usr_s_d;
-  logic [            1:0] who_s_q;
-  logic [            1:0] who_s_d;
-  logic [      TAG_W-1:0] tag_s1_q;
-  logic [      TAG_W-1:0] tag_s2_q;
-  logic [         AW-1:0] scr_off;
-  logic [         AW-1:0] live_len;
+  logic                           scr_rd_req;
+  logic         [         AW-1:0] scr_rd_addr;
+  logic                           scr_rd_gnt;
+  logic                           scr_rd_live;
+  logic                           scr_wb_req;
+  logic         [         AW-1:0] scr_wb_addr;
+  logic         [WORD_DATA_W-1:0] scr_wb_data;
+  logic                           scr_wb_gnt;
+  logic         [         AW-1:0] scr_uncorr_addr;
+  logic                           scr_rsp_scrub;
+  logic                           scr_rsp_live;
+  logic                           usr_wr;
+  logic         [         AW-1:0] usr_wr_addr;
+  logic                           ram_wr_en;
+  logic         [         AW-1:0] ram_wr_addr;
+  logic         [WORD_DATA_W-1:0] ram_wr_data;
+  logic                           ram_rd_en;
+  logic         [         AW-1:0] ram_rd_addr;
+  logic                           ram_rd_valid;
+  logic         [WORD_DATA_W-1:0] ram_rd_data;
+  hce_ecc_evt_t                   ram_evt;
+  logic                           usr_rd;
+  logic                           prio_hsh_q;
+  logic                           prio_hsh_d;
+  logic         [            1:0] usr_s_q;  // user read in flight, stage 1 and 2
+  logic         [            1:0] usr_s_d;
+  logic         [            1:0] who_s_q;
+  logic         [            1:0] who_s_d;
+  logic         [   RD_TAG_W-1:0] tag_s1_q;
+  logic         [   RD_TAG_W-1:0] tag_s2_q;
+  logic         [         AW-1:0] scr_off;
+  logic         [         AW-1:0] live_len;
 
   // ---------------------------------------------------------------------------------------------
   // Read-port arbitration: round robin between egress and hash reader, scrub in free cycles.

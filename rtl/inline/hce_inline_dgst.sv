@@ -22,24 +22,24 @@ module hce_inline_dgst
     localparam int unsigned PW = $clog2(PKTS),
     localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2
 ) (
-    input  logic                                      clk_i,       // aclk
-    input  logic                                      rst_ni,      // aclk reset, active low
+    input  logic                                       clk_i,          // aclk
+    input  logic                                       rst_ni,         // aclk reset, active low
     // Output words of inline jobs
-    input  logic                                      in_valid_i,  // word offered (taken)
-    input  logic          [                   PW-1:0] in_pkt_i,    // its packet
-    input  hce_out_word_t                             in_word_i,   // DATA or STATUS
+    input  logic                                       in_valid_i,     // word offered (taken)
+    input  logic          [         PW-1:0]            in_pkt_i,       // its packet
+    input  hce_out_word_t                              in_word_i,      // DATA or STATUS
     // Packet table
-    input  logic          [                 PKTS-1:0] ent_vld_i,
-    input  logic          [            PKTS-1:0][AW:0] ent_end_i,
-    input  logic          [      PKTS-1:0][DGN_W-1:0] ent_dg_n_i,
-    input  logic          [                 PKTS-1:0] ent_cancel_i,
-    output logic                                      hend_o,      // a hash ended
-    output logic          [                   PW-1:0] hend_pkt_o,  // its packet
-    output hce_status_e                               hend_status_o, // its status
+    input  logic          [       PKTS-1:0]            ent_vld_i,
+    input  logic          [       PKTS-1:0][     AW:0] ent_end_i,
+    input  logic          [       PKTS-1:0][DGN_W-1:0] ent_dg_n_i,
+    input  logic          [       PKTS-1:0]            ent_cancel_i,
+    output logic                                       hend_o,         // a hash ended
+    output logic          [         PW-1:0]            hend_pkt_o,     // its packet
+    output hce_status_e                                hend_status_o,  // its status
     // Buffer write (always taken)
-    output logic                                      wr_o,        // write
-    output logic          [                   AW-1:0] wr_addr_o,   // word address
-    output logic          [          WORD_DATA_W-1:0] wr_data_o    // word
+    output logic                                       wr_o,           // write
+    output logic          [         AW-1:0]            wr_addr_o,      // word address
+    output logic          [WORD_DATA_W-1:0]            wr_data_o       // word
 );
 
   localparam int unsigned HALVES = BB / WORD_BYTES;  // 8-byte output words per buffer word
@@ -48,21 +48,21 @@ module hce_inline_dgst
     $error("hce_inline_dgst: AXI_DATA_W must be 64 or 128");
   end
 
-  logic [PKTS-1:0][DGN_W-1:0]  k_q;          // digest words written per packet
-  logic [PKTS-1:0]             hv_q;         // a first 8-byte word is held
-  logic [PKTS-1:0][WORD_W-1:0] half_q;
-  logic [PKTS-1:0][       3:0] half_nb_q;
-  logic                        wr_q;
-  logic [    AW-1:0]           wr_addr_q;
-  logic [WORD_DATA_W-1:0]      wr_data_q;
-  logic                        take_data;
-  logic                        take_stat;
-  logic                        live;
-  logic                        room;
-  logic                        wr_d;
-  logic [WORD_DATA_W-1:0]      wr_data_d;
-  logic [      7:0]            keep_lo;
-  logic [      7:0]            keep_hi;
+  logic [       PKTS-1:0][ DGN_W-1:0] k_q;  // digest words written per packet
+  logic [       PKTS-1:0]             hv_q;  // a first 8-byte word is held
+  logic [       PKTS-1:0][WORD_W-1:0] half_q;
+  logic [       PKTS-1:0][       3:0] half_nb_q;
+  logic                               wr_q;
+  logic [         AW-1:0]             wr_addr_q;
+  logic [WORD_DATA_W-1:0]             wr_data_q;
+  logic                               take_data;
+  logic                               take_stat;
+  logic                               live;
+  logic                               room;
+  logic                               wr_d;
+  logic [WORD_DATA_W-1:0]             wr_data_d;
+  logic [            7:0]             keep_lo;
+  logic [            7:0]             keep_hi;
 
   assign live = ent_vld_i[in_pkt_i] && !ent_cancel_i[in_pkt_i];
   assign room = k_q[in_pkt_i] < ent_dg_n_i[in_pkt_i];
@@ -86,12 +86,14 @@ module hce_inline_dgst
       if (take_data && hv_q[in_pkt_i]) begin
         wr_d = 1'b1;
         keep_hi = keep_lo;
-        wr_data_d = WORD_DATA_W'({1'b1, 1'b0, keep_hi, keep_of(half_nb_q[in_pkt_i]),
-                                  in_word_i.data, half_q[in_pkt_i]});
+        wr_data_d = WORD_DATA_W'({
+          1'b1, 1'b0, keep_hi, keep_of(half_nb_q[in_pkt_i]), in_word_i.data, half_q[in_pkt_i]
+        });
       end else if (take_stat && hv_q[in_pkt_i] && live) begin
         wr_d = 1'b1;
-        wr_data_d = WORD_DATA_W'({1'b1, 1'b0, 8'h00, keep_of(half_nb_q[in_pkt_i]),
-                                  64'd0, half_q[in_pkt_i]});
+        wr_data_d = WORD_DATA_W'({
+          1'b1, 1'b0, 8'h00, keep_of(half_nb_q[in_pkt_i]), 64'd0, half_q[in_pkt_i]
+        });
       end
     end
   end

@@ -20,58 +20,58 @@ module hce_inline_egr
     parameter int unsigned AW = 11,
     parameter int unsigned PKTS = 16,
     parameter int unsigned DGN_W = 6,
-    parameter int unsigned TAG_W = 8,
+    parameter int unsigned RD_TAG_W = $clog2(PKTS) + 3,
     localparam int unsigned BB = AXI_DATA_W / 8,
     localparam int unsigned PW = $clog2(PKTS),
     localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2
 ) (
-    input  logic                                      clk_i,            // aclk
-    input  logic                                      rst_ni,           // aclk reset, active low
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset, active low
     // Manager stream
-    output logic                                      m_axis_tvalid_o,  // beat valid
-    input  logic                                      m_axis_tready_i,  // beat taken
-    output logic          [           AXI_DATA_W-1:0] m_axis_tdata_o,   // data
-    output logic          [                   BB-1:0] m_axis_tkeep_o,   // kept bytes
-    output logic                                      m_axis_tlast_o,   // last beat
-    output logic          [            INL_TID_W-1:0] m_axis_tid_o,     // TID
-    output hce_inline_tuser_t                         m_axis_tuser_o,   // digest, status, poison
+    output logic m_axis_tvalid_o,  // beat valid
+    input logic m_axis_tready_i,  // beat taken
+    output logic [AXI_DATA_W-1:0] m_axis_tdata_o,  // data
+    output logic [BB-1:0] m_axis_tkeep_o,  // kept bytes
+    output logic m_axis_tlast_o,  // last beat
+    output logic [INL_TID_W-1:0] m_axis_tid_o,  // TID
+    output hce_inline_tuser_t m_axis_tuser_o,  // digest, status, poison
     // Packet table
-    input  logic          [                 PKTS-1:0] ent_vld_i,
-    input  logic          [       PKTS-1:0][INL_TID_W-1:0] ent_tid_i,
-    input  logic          [            PKTS-1:0][AW:0] ent_start_i,
-    input  logic          [            PKTS-1:0][AW:0] ent_end_i,
-    input  logic          [      PKTS-1:0][DGN_W-1:0] ent_dg_n_i,
-    input  logic          [                 PKTS-1:0] ent_in_done_i,
-    input  logic          [                 PKTS-1:0] ent_cut_i,
-    input  logic          [                 PKTS-1:0] ent_flushed_i,
-    input  logic          [                 PKTS-1:0] ent_hash_end_i,
-    input  logic          [                 PKTS-1:0] ent_egr_done_i,
-    input  hce_status_e   [                 PKTS-1:0] ent_status_i,
-    input  logic          [                     AW:0] wr_ptr_i,         // ingress write pointer
-    input  logic                                      avail_i,          // idx holds a packet
-    output logic                                      adv_o,            // idx moves on
-    output logic                                      on_o,             // serving idx_o
-    output logic          [                   PW-1:0] idx_o,            // packet served
-    output logic          [                     AW:0] ptr_o,            // its next word
-    output logic          [                 PKTS-1:0] done_o,           // packets that left
-    output logic                                      poison_o,         // a poisoned beat left
-    output logic          [                   PW-1:0] poison_pkt_o,     // its packet
+    input logic [PKTS-1:0] ent_vld_i,
+    input logic [PKTS-1:0][INL_TID_W-1:0] ent_tid_i,
+    input logic [PKTS-1:0][AW:0] ent_start_i,
+    input logic [PKTS-1:0][AW:0] ent_end_i,
+    input logic [PKTS-1:0][DGN_W-1:0] ent_dg_n_i,
+    input logic [PKTS-1:0] ent_in_done_i,
+    input logic [PKTS-1:0] ent_cut_i,
+    input logic [PKTS-1:0] ent_flushed_i,
+    input logic [PKTS-1:0] ent_hash_end_i,
+    input logic [PKTS-1:0] ent_egr_done_i,
+    input hce_status_e [PKTS-1:0] ent_status_i,
+    input logic [AW:0] wr_ptr_i,  // ingress write pointer
+    input logic avail_i,  // idx holds a packet
+    output logic adv_o,  // idx moves on
+    output logic on_o,  // serving idx_o
+    output logic [PW-1:0] idx_o,  // packet served
+    output logic [AW:0] ptr_o,  // its next word
+    output logic [PKTS-1:0] done_o,  // packets that left
+    output logic poison_o,  // a poisoned beat left
+    output logic [PW-1:0] poison_pkt_o,  // its packet
     // Buffer read port
-    output logic                                      rd_req_o,         // read offered
-    input  logic                                      rd_gnt_i,         // read taken
-    output logic          [                   AW-1:0] rd_addr_o,        // word address
-    output logic          [                TAG_W-1:0] rd_tag_o,         // returned with data
-    input  logic                                      rd_valid_i,       // an egress read returns
-    input  logic          [                TAG_W-1:0] rd_tag_i,         // its tag
-    input  logic          [          WORD_DATA_W-1:0] rd_data_i,        // corrected word
-    input  logic                                      rd_uncorr_i       // uncorrectable word
+    output logic rd_req_o,  // read offered
+    input logic rd_gnt_i,  // read taken
+    output logic [AW-1:0] rd_addr_o,  // word address
+    output logic [RD_TAG_W-1:0] rd_tag_o,  // returned with data
+    input logic rd_valid_i,  // an egress read returns
+    input logic [RD_TAG_W-1:0] rd_tag_i,  // its tag
+    input logic [WORD_DATA_W-1:0] rd_data_i,  // corrected word
+    input logic rd_uncorr_i  // uncorrectable word
 );
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
 
-  if (TAG_W < PW + 3) begin : gen_err_tag
-    $error("hce_inline_egr: TAG_W too small");
+  if (RD_TAG_W < PW + 3) begin : gen_err_tag
+    $error("hce_inline_egr: RD_TAG_W too small");
   end
 
   // Read tag: entry, digest word, forced TLAST (last digest word), cleared TLAST (data's last
@@ -98,39 +98,39 @@ module hce_inline_egr
     EG_DRAIN = 2'd3   // flushed mid-packet: wait for reads in flight, then the null beat
   } eg_state_e;
 
-  eg_state_e                 st_q;
-  eg_state_e                 st_d;
-  logic      [       PW-1:0] idx_q;
-  logic      [       PW-1:0] idx_d;
-  logic      [         AW:0] ptr_q;
-  logic      [         AW:0] ptr_d;
-  logic      [    DGN_W-1:0] dg_k_q;
-  logic      [    DGN_W-1:0] dg_k_d;
-  logic                      with_dg_q;
-  logic                      with_dg_d;
-  logic                      started_q;     // a beat of the packet at idx was issued
-  logic                      started_d;
-  logic      [    CNT_W-1:0] inflight_q;
-  logic      [    CNT_W-1:0] fifo_cnt;
-  logic                      credit;
-  logic                      ent_ready;
-  logic                      data_avail;
-  logic                      data_end;
-  logic                      issue;
-  logic                      null_push;
-  logic                      done_skip;
-  tag_t                      tag_iss;
-  tag_t                      tag_ret;
-  logic                      ret_last;
-  logic                      ret_poison;
-  logic                      pkt_poison_q;
-  logic                      tlast_sent_q;  // the packet at the return stage ended
-  out_beat_t                 ret_beat;
-  out_beat_t                 fifo_in;
-  out_beat_t                 fifo_out;
-  logic                      fifo_push;
-  logic                      fifo_ready;
-  hce_status_e               ret_status;
+  eg_state_e               st_q;
+  eg_state_e               st_d;
+  logic        [   PW-1:0] idx_q;
+  logic        [   PW-1:0] idx_d;
+  logic        [     AW:0] ptr_q;
+  logic        [     AW:0] ptr_d;
+  logic        [DGN_W-1:0] dg_k_q;
+  logic        [DGN_W-1:0] dg_k_d;
+  logic                    with_dg_q;
+  logic                    with_dg_d;
+  logic                    started_q;  // a beat of the packet at idx was issued
+  logic                    started_d;
+  logic        [CNT_W-1:0] inflight_q;
+  logic        [CNT_W-1:0] fifo_cnt;
+  logic                    credit;
+  logic                    ent_ready;
+  logic                    data_avail;
+  logic                    data_end;
+  logic                    issue;
+  logic                    null_push;
+  logic                    done_skip;
+  tag_t                    tag_iss;
+  tag_t                    tag_ret;
+  logic                    ret_last;
+  logic                    ret_poison;
+  logic                    pkt_poison_q;
+  logic                    tlast_sent_q;  // the packet at the return stage ended
+  out_beat_t               ret_beat;
+  out_beat_t               fifo_in;
+  out_beat_t               fifo_out;
+  logic                    fifo_push;
+  logic                    fifo_ready;
+  hce_status_e             ret_status;
 
   // ---------------------------------------------------------------------------------------------
   // Issue: state per entry
@@ -179,7 +179,7 @@ module hce_inline_egr
           if (with_dg_q) begin
             st_d = EG_DGST;
           end else begin
-            st_d = EG_IDLE;
+            st_d  = EG_IDLE;
             idx_d = idx_q + 1'b1;
           end
         end else if (data_avail && credit) begin
@@ -199,10 +199,10 @@ module hce_inline_egr
           tag_iss.dgst = 1'b1;
           tag_iss.force_last = (dg_k_q == ent_dg_n_i[idx_q] - 1'b1);
           if (rd_gnt_i) begin
-            ptr_d = ptr_q + 1'b1;
+            ptr_d  = ptr_q + 1'b1;
             dg_k_d = dg_k_q + 1'b1;
             if (tag_iss.force_last) begin
-              st_d = EG_IDLE;
+              st_d  = EG_IDLE;
               idx_d = idx_q + 1'b1;
             end
           end
@@ -225,7 +225,7 @@ module hce_inline_egr
   assign rd_req_o = ((st_q == EG_DATA) && !ent_flushed_i[idx_q] && !data_end && data_avail &&
                      credit) || ((st_q == EG_DGST) && !ent_flushed_i[idx_q] && credit);
   assign rd_addr_o = ptr_q[AW-1:0];
-  assign rd_tag_o = TAG_W'(tag_iss);
+  assign rd_tag_o = RD_TAG_W'(tag_iss);
   assign adv_o = (idx_d != idx_q);
   assign on_o = (st_q == EG_DATA) || (st_q == EG_DGST) || (st_q == EG_DRAIN);
   assign idx_o = idx_q;
@@ -290,7 +290,7 @@ module hce_inline_egr
   assign m_axis_tdata_o = fifo_out.data;
   assign m_axis_tkeep_o = fifo_out.keep;
   assign m_axis_tlast_o = fifo_out.last;
-  assign m_axis_tid_o = fifo_out.tid;
+  assign m_axis_tid_o   = fifo_out.tid;
   assign m_axis_tuser_o = fifo_out.user;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

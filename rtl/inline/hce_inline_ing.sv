@@ -18,54 +18,52 @@ module hce_inline_ing
     parameter int unsigned AXI_DATA_W = 128,
     parameter int unsigned DEPTH = 2048,
     parameter int unsigned NUM_QUEUES = 8,
-    parameter int unsigned PW = 4,
     parameter int unsigned DGN_W = 6,
     localparam int unsigned BB = AXI_DATA_W / 8,
     localparam int unsigned AW = $clog2(DEPTH),
     localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2
 ) (
-    input  logic                                      clk_i,            // aclk
-    input  logic                                      rst_ni,           // aclk reset, active low
+    input  logic                             clk_i,            // aclk
+    input  logic                             rst_ni,           // aclk reset, active low
     // Subordinate stream
-    input  logic                                      s_axis_tvalid_i,  // beat valid
-    output logic                                      s_axis_tready_o,  // beat taken
-    input  logic          [           AXI_DATA_W-1:0] s_axis_tdata_i,   // data
-    input  logic          [                   BB-1:0] s_axis_tkeep_i,   // kept bytes
-    input  logic                                      s_axis_tlast_i,   // last beat
-    input  logic          [            INL_TID_W-1:0] s_axis_tid_i,     // profile
+    input  logic                             s_axis_tvalid_i,  // beat valid
+    output logic                             s_axis_tready_o,  // beat taken
+    input  logic          [  AXI_DATA_W-1:0] s_axis_tdata_i,   // data
+    input  logic          [          BB-1:0] s_axis_tkeep_i,   // kept bytes
+    input  logic                             s_axis_tlast_i,   // last beat
+    input  logic          [   INL_TID_W-1:0] s_axis_tid_i,     // profile
     // Control
-    input  hce_inl_prof_t [         INL_PROFILES-1:0] prof_i,           // stream profiles
-    input  logic                                      enable_i,         // stream input enabled
-    input  logic                                      init_done_i,      // buffer initialized
-    input  logic                                      eng_busy_i,       // engine held in reset
-    input  logic          [           NUM_QUEUES-1:0] q_halted_i,       // bound queue halted
-    input  logic                                      flush_busy_i,     // flush in progress
+    input  hce_inl_prof_t [INL_PROFILES-1:0] prof_i,           // stream profiles
+    input  logic                             enable_i,         // stream input enabled
+    input  logic                             init_done_i,      // buffer initialized
+    input  logic                             eng_busy_i,       // engine held in reset
+    input  logic          [  NUM_QUEUES-1:0] q_halted_i,       // bound queue halted
+    input  logic                             flush_busy_i,     // flush in progress
     // Packet table
-    output logic                                      alloc_o,          // first beat written
-    output hce_inl_snap_t                             snap_o,           // its snapshot
-    output logic          [            INL_TID_W-1:0] tid_o,            // its TID
-    output logic                                      no_hash_o,        // passes unhashed
-    output hce_status_e                               status_o,         // status at allocation
-    output logic          [                DGN_W-1:0] dg_n_o,           // digest-slot words
-    output logic                                      blk_o,            // first block is in
-    output logic                                      tl_o,             // turns too-long
-    output logic                                      last_o,           // TLAST (or flush close)
-    output logic          [                     AW:0] end_o,            // one past the data
-    output logic          [                LEN_W-1:0] bytes_o,          // hashed bytes
-    output logic          [                LEN_W-1:0] max_len_o,        // profile maximum
-    output logic                                      busy_o,           // mid-packet
-    input  logic                                      full_i,           // table full
-    input  logic                                      is_head_i,        // own entry is head
-    input  logic          [                     AW:0] free_ptr_i,       // oldest live word
+    output logic                             alloc_o,          // first beat written
+    output hce_inl_snap_t                    snap_o,           // its snapshot
+    output logic          [   INL_TID_W-1:0] tid_o,            // its TID
+    output logic                             no_hash_o,        // passes unhashed
+    output hce_status_e                      status_o,         // status at allocation
+    output logic          [       DGN_W-1:0] dg_n_o,           // digest-slot words
+    output logic                             blk_o,            // first block is in
+    output logic                             tl_o,             // turns too-long
+    output logic                             last_o,           // TLAST (or flush close)
+    output logic          [            AW:0] end_o,            // one past the data
+    output logic          [       LEN_W-1:0] bytes_o,          // hashed bytes
+    output logic          [       LEN_W-1:0] max_len_o,        // profile maximum
+    input  logic                             full_i,           // table full
+    input  logic                             is_head_i,        // own entry is head
+    input  logic          [            AW:0] free_ptr_i,       // oldest live word
     // Buffer write
-    output logic                                      wr_o,             // write offered
-    input  logic                                      gnt_i,            // write taken
-    output logic          [                   AW-1:0] wr_addr_o,        // word address
-    output logic          [          WORD_DATA_W-1:0] wr_data_o,        // word
-    output logic          [                     AW:0] wr_ptr_o,         // write pointer
+    output logic                             wr_o,             // write offered
+    input  logic                             gnt_i,            // write taken
+    output logic          [          AW-1:0] wr_addr_o,        // word address
+    output logic          [ WORD_DATA_W-1:0] wr_data_o,        // word
+    output logic          [            AW:0] wr_ptr_o,         // write pointer
     // Counters
-    output logic                                      cnt_tid_err_o,    // pulse: STREAM_TID
-    output logic                                      cnt_tl_o          // pulse: too-long
+    output logic                             cnt_tid_err_o,    // pulse: STREAM_TID
+    output logic                             cnt_tl_o          // pulse: too-long
 );
 
   localparam int unsigned SKID_W = INL_TID_W + 1 + BB + AXI_DATA_W;
@@ -106,16 +104,16 @@ module hce_inline_ing
   logic                                        tl_q;
   logic                                        blk_done_q;
   hce_inl_mode_e                               mode_q;
-  logic          [            LEN_W-1:0]       room_q;        // bytes the packet may still hash
-  logic          [            LEN_W-1:0]       bytes_q;
-  logic          [            LEN_W-1:0]       max_len_q;
-  logic          [                  7:0]       blk_rem_q;     // bytes to its first block
-  logic          [            DGN_W-1:0]       resv_q;        // its digest-slot reservation
-  logic          [                 AW:0]       wr_ptr_q;
-  logic          [                 AW:0]       wr_ptr_d;
-  logic          [                 AW:0]       used;
-  logic          [                 AW:0]       free_words;
-  logic          [             NB_W-1:0]       nkeep;
+  logic          [       LEN_W-1:0]            room_q;  // bytes the packet may still hash
+  logic          [       LEN_W-1:0]            bytes_q;
+  logic          [       LEN_W-1:0]            max_len_q;
+  logic          [             7:0]            blk_rem_q;  // bytes to its first block
+  logic          [       DGN_W-1:0]            resv_q;  // its digest-slot reservation
+  logic          [            AW:0]            wr_ptr_q;
+  logic          [            AW:0]            wr_ptr_d;
+  logic          [            AW:0]            used;
+  logic          [            AW:0]            free_words;
+  logic          [        NB_W-1:0]            nkeep;
   hce_inl_prof_t                               pf;
   logic                                        pf_hashed;
   logic                                        first;
@@ -126,7 +124,7 @@ module hce_inline_ing
   logic                                        self_full;
   logic                                        tl_len;
   logic                                        tl_now;
-  logic          [            DGN_W-1:0]       first_dg_n;
+  logic          [       DGN_W-1:0]            first_dg_n;
 
   // ---------------------------------------------------------------------------------------------
   // Stream input
@@ -162,10 +160,13 @@ module hce_inline_ing
       gate_q    <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < INL_PROFILES; p++) begin
-        pf_ok_q[p]   <= prof_i[p].enable && inl_prof_known(prof_i[p]);
-        pf_blk_q[p]  <= alg_block_bytes(hce_alg_e'(prof_i[p].alg));
-        pf_dg_n_q[p] <= (prof_i[p].mode == INL_APPEND) ?
-            DGN_W'((inl_out_len(prof_i[p]) + INL_OUT_LEN_W'(BB - 1)) >> BB_LOG2) : '0;
+        pf_ok_q[p] <= prof_i[p].enable && inl_prof_known(
+            prof_i[p].op, prof_i[p].alg, prof_i[p].mode, prof_i[p].out_len
+        );
+        pf_blk_q[p] <= alg_block_bytes(hce_alg_e'(prof_i[p].alg));
+        pf_dg_n_q[p] <= (prof_i[p].mode == INL_APPEND) ? DGN_W'((inl_out_len(
+            prof_i[p].alg, prof_i[p].out_len
+        ) + INL_OUT_LEN_W'(BB - 1)) >> BB_LOG2) : '0;
       end
       gate_q <= enable_i && init_done_i;
     end
@@ -184,7 +185,7 @@ module hce_inline_ing
   assign snap_o.queue = pf.queue;
   assign snap_o.key_slot = pf.key_slot;
   assign snap_o.weight = (pf.weight == 8'd0) ? 8'd1 : pf.weight;
-  assign snap_o.out_len = inl_out_len(pf);
+  assign snap_o.out_len = inl_out_len(pf.alg, pf.out_len);
   assign tid_o = bt.tid;
   assign no_hash_o = !pf_hashed;
   assign status_o = pf_ok_q[bt.tid] ? (pf_hashed ? ST_OK : ST_ABORTED) : ST_STREAM_TID;
@@ -229,7 +230,6 @@ module hce_inline_ing
   assign end_o = close ? wr_ptr_q : (wr_ptr_q + 1'b1);
   assign bytes_o = (first ? '0 : bytes_q) + LEN_W'(nkeep);
   assign max_len_o = max_len_q;
-  assign busy_o = in_pkt_q;
 
   assign wr_addr_o = wr_ptr_q[AW-1:0];
   assign wr_data_o = {1'b0, bt.last, bt.keep, bt.data};

@@ -77,37 +77,42 @@ package hce_inline_pkg;
   typedef struct packed {
     hce_status_e          status;
     logic [INL_TID_W-1:0] tid;
-    logic [QID_W-1:0]     queue;  // bound queue of the profile (0 for STREAM_TID)
-    logic [15:0]          index;  // packets received before this one, wrapping
+    logic [QID_W-1:0]     queue;   // bound queue of the profile (0 for STREAM_TID)
+    logic [15:0]          index;   // packets received before this one, wrapping
   } hce_inl_err_t;
 
   // A profile is known when the build runs its operation and algorithm and the output length
   // fits an APPEND digest slot (a RECORD output goes to memory; its limit is the slot size).
-  function automatic logic inl_prof_known(hce_inl_prof_t p);
+  // Output length of a profile: out_len, or the algorithm's default when it is 0.
+  function automatic logic [INL_OUT_LEN_W-1:0] inl_out_len(logic [3:0] alg,
+                                                           logic [INL_OUT_LEN_W-1:0] out_len);
+    return (out_len == '0) ? INL_OUT_LEN_W'(alg_digest_bytes(hce_alg_e'(alg))) : out_len;
+  endfunction
+
+  function automatic logic inl_prof_known(hce_inl_op_e op, logic [3:0] alg, hce_inl_mode_e mode,
+                                          logic [INL_OUT_LEN_W-1:0] out_len_field);
     logic ok;
     logic [INL_OUT_LEN_W-1:0] out_len;
-    ok = alg_valid(p.alg);
-    out_len = (p.out_len == '0) ? INL_OUT_LEN_W'(alg_digest_bytes(hce_alg_e'(p.alg))) :
-        p.out_len;
-    case (p.op)
+    ok = alg_valid(alg);
+    out_len = inl_out_len(alg, out_len_field);
+    case (op)
       INL_OP_HASH: ok = ok;
-      INL_OP_HMAC: ok = ok && !alg_is_keccak(hce_alg_e'(p.alg));
-      INL_OP_KMAC: ok = ok && ((p.alg == ALG_CSHAKE128) || (p.alg == ALG_CSHAKE256));
+      INL_OP_HMAC: ok = ok && !alg_is_keccak(hce_alg_e'(alg));
+      INL_OP_KMAC: ok = ok && ((alg == ALG_CSHAKE128) || (alg == ALG_CSHAKE256));
       default:     ok = 1'b0;
     endcase
     // Fixed-output modes take at most their digest length.
-    if (!alg_is_xof(hce_alg_e'(p.alg)) &&
-        (out_len > INL_OUT_LEN_W'(alg_digest_bytes(hce_alg_e'(p.alg))))) begin
+    if (!alg_is_xof(
+            hce_alg_e'(alg)
+        ) && (out_len > INL_OUT_LEN_W'(alg_digest_bytes(
+            hce_alg_e'(alg)
+        )))) begin
       ok = 1'b0;
     end
-    if ((p.mode == INL_APPEND) && (out_len > INL_OUT_LEN_W'(INL_OUT_MAX))) begin
+    if ((mode == INL_APPEND) && (out_len > INL_OUT_LEN_W'(INL_OUT_MAX))) begin
       ok = 1'b0;
     end
     return ok;
-  endfunction
-
-  function automatic logic [INL_OUT_LEN_W-1:0] inl_out_len(hce_inl_prof_t p);
-    return (p.out_len == '0) ? INL_OUT_LEN_W'(alg_digest_bytes(hce_alg_e'(p.alg))) : p.out_len;
   endfunction
 
 endpackage

@@ -22,76 +22,71 @@ module hce_inline_ptab
     parameter int unsigned DGN_W = 6,  // digest-slot word count width
     localparam int unsigned PW = $clog2(PKTS)
 ) (
-    input  logic                                 clk_i,           // aclk
-    input  logic                                 rst_ni,          // aclk reset, active low
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset, active low
     // Ingress updates of the packet being written
-    input  logic                                 ing_alloc_i,     // first beat: allocate tail
-    input  logic            [     INL_TID_W-1:0] ing_tid_i,       // with alloc: TID
-    input  hce_inl_snap_t                        ing_snap_i,      // with alloc: profile snapshot
-    input  logic                                 ing_no_hash_i,   // with alloc: pass unhashed
-    input  hce_status_e                          ing_status_i,    // with alloc: its status
-    input  logic            [          DGN_W-1:0] ing_dg_n_i,      // with alloc: digest words
-    input  logic                                 ing_blk_i,       // first block is in
-    input  logic                                 ing_tl_i,        // the packet turns too-long
-    input  logic                                 ing_last_i,      // TLAST written
-    input  logic            [              AW:0] ing_end_i,       // with last: one past the data
-    input  logic            [         LEN_W-1:0] ing_bytes_i,     // with last: hashed bytes
-    input  logic            [         LEN_W-1:0] ing_max_len_i,   // max length of its profile
-    input  logic            [              AW:0] wr_ptr_i,        // ingress write pointer
-    input  logic                                 ing_busy_i,      // mid-packet (a flush waits)
-    output logic            [            PW-1:0] tail_o,          // index an alloc takes
-    output logic                                 full_o,          // no free entry
-    output logic            [            PW-1:0] head_o,          // oldest entry
-    output logic                                 empty_o,         // no entry
-    output logic                                 cur_is_head_o,   // ingress entry is head
+    input logic ing_alloc_i,  // first beat: allocate tail
+    input logic [INL_TID_W-1:0] ing_tid_i,  // with alloc: TID
+    input hce_inl_snap_t ing_snap_i,  // with alloc: profile snapshot
+    input logic ing_no_hash_i,  // with alloc: pass unhashed
+    input hce_status_e ing_status_i,  // with alloc: its status
+    input logic [DGN_W-1:0] ing_dg_n_i,  // with alloc: digest words
+    input logic ing_blk_i,  // first block is in
+    input logic ing_tl_i,  // the packet turns too-long
+    input logic ing_last_i,  // TLAST written
+    input logic [AW:0] ing_end_i,  // with last: one past the data
+    input logic [LEN_W-1:0] ing_bytes_i,  // with last: hashed bytes
+    input logic [LEN_W-1:0] ing_max_len_i,  // max length of its profile
+    input logic [AW:0] wr_ptr_i,  // ingress write pointer
+    output logic full_o,  // no free entry
+    output logic cur_is_head_o,  // ingress entry is head
     // Hash reader progress
-    input  logic                                 hrd_start_i,     // a stream takes a packet
-    input  logic            [            PW-1:0] hrd_start_pkt_i, // its packet
-    input  logic            [  STREAM_W-1:0] hrd_start_str_i, // its stream
-    input  logic                                 hrd_done_i,      // a stream left a packet
-    input  logic            [            PW-1:0] hrd_done_pkt_i,  // that packet
-    input  logic [NUM_STREAMS-1:0][AW:0]         hrd_pos_i,       // next word of each stream
+    input logic hrd_start_i,  // a stream takes a packet
+    input logic [PW-1:0] hrd_start_pkt_i,  // its packet
+    input logic [STREAM_W-1:0] hrd_start_str_i,  // its stream
+    input logic hrd_done_i,  // a stream left a packet
+    input logic [PW-1:0] hrd_done_pkt_i,  // that packet
+    input logic [NUM_STREAMS-1:0][AW:0] hrd_pos_i,  // next word of each stream
     // Digest writer: the job's STATUS word
-    input  logic                                 hend_i,          // the hash of a packet ended
-    input  logic            [            PW-1:0] hend_pkt_i,      // its packet
-    input  hce_status_e                          hend_status_i,   // its status
+    input logic hend_i,  // the hash of a packet ended
+    input logic [PW-1:0] hend_pkt_i,  // its packet
+    input hce_status_e hend_status_i,  // its status
     // Egress progress
-    input  logic                                 egr_adv_i,       // egress moved to the next
-    output logic                                 egr_avail_o,     // an entry not yet served
-    input  logic                                 egr_on_i,        // egress inside egr_idx_i
-    input  logic            [            PW-1:0] egr_idx_i,       // packet the egress serves
-    input  logic            [              AW:0] egr_ptr_i,       // its next word
-    input  logic            [          PKTS-1:0] egr_done_i,      // these packets have left
-    input  logic                                 egr_poison_i,    // a word left poisoned
-    input  logic            [            PW-1:0] egr_pkt_i,       // packet of the poison
+    input logic egr_adv_i,  // egress moved to the next
+    output logic egr_avail_o,  // an entry not yet served
+    input logic egr_on_i,  // egress inside egr_idx_i
+    input logic [PW-1:0] egr_idx_i,  // packet the egress serves
+    input logic [AW:0] egr_ptr_i,  // its next word
+    input logic [PKTS-1:0] egr_done_i,  // these packets have left
+    input logic egr_poison_i,  // a word left poisoned
+    input logic [PW-1:0] egr_pkt_i,  // packet of the poison
     // Control
-    input  logic                                 flush_i,         // pulse: start a flush
-    output logic                                 flush_busy_o,    // flush not yet done
-    input  logic                                 eng_abort_i,     // pulse: engine-only reset
+    input logic flush_i,  // pulse: start a flush
+    output logic flush_busy_o,  // flush not yet done
+    input logic eng_abort_i,  // pulse: engine-only reset
     // Entry state, read by the egress, reader and digest writer
-    output logic            [          PKTS-1:0] ent_vld_o,
-    output hce_inl_snap_t   [          PKTS-1:0] ent_snap_o,
-    output logic            [PKTS-1:0][INL_TID_W-1:0] ent_tid_o,
-    output logic            [PKTS-1:0][AW:0]     ent_start_o,
-    output logic            [PKTS-1:0][AW:0]     ent_end_o,
-    output logic            [PKTS-1:0][DGN_W-1:0] ent_dg_n_o,
-    output logic            [          PKTS-1:0] ent_in_done_o,
-    output logic            [          PKTS-1:0] ent_cut_o,       // leaves cut-through
-    output logic            [          PKTS-1:0] ent_cancel_o,    // hash cancelled
-    output logic            [          PKTS-1:0] ent_flushed_o,
-    output logic            [          PKTS-1:0] ent_hash_end_o,
-    output logic            [          PKTS-1:0] ent_egr_done_o,
-    output hce_status_e     [          PKTS-1:0] ent_status_o,
+    output logic [PKTS-1:0] ent_vld_o,
+    output logic [PKTS-1:0][INL_TID_W-1:0] ent_tid_o,
+    output logic [PKTS-1:0][AW:0] ent_start_o,
+    output logic [PKTS-1:0][AW:0] ent_end_o,
+    output logic [PKTS-1:0][DGN_W-1:0] ent_dg_n_o,
+    output logic [PKTS-1:0] ent_in_done_o,
+    output logic [PKTS-1:0] ent_cut_o,  // leaves cut-through
+    output logic [PKTS-1:0] ent_cancel_o,  // hash cancelled
+    output logic [PKTS-1:0] ent_flushed_o,
+    output logic [PKTS-1:0] ent_hash_end_o,
+    output logic [PKTS-1:0] ent_egr_done_o,
+    output hce_status_e [PKTS-1:0] ent_status_o,
     // Free space
-    output logic            [              AW:0] free_ptr_o,      // oldest unreleased word
+    output logic [AW:0] free_ptr_o,  // oldest unreleased word
     // Job offer
-    output logic                                 job_valid_o,     // job offered
-    input  logic                                 job_ready_i,     // job taken
-    output hce_inl_job_t                         job_o,           // offered job
+    output logic job_valid_o,  // job offered
+    input logic job_ready_i,  // job taken
+    output hce_inl_job_t job_o,  // offered job
     // Error-log records and counters
-    output logic                                 err_valid_o,     // pulse: a record
-    output hce_inl_err_t                         err_o,           // the record
-    output logic            [               7:0] pkt_cnt_o        // entries in use
+    output logic err_valid_o,  // pulse: a record
+    output hce_inl_err_t err_o,  // the record
+    output logic [7:0] pkt_cnt_o  // entries in use
 );
 
   if (PKTS < 4 || PKTS > 32 || (PKTS & (PKTS - 1)) != 0) begin : gen_err_pkts
@@ -136,47 +131,46 @@ module hce_inline_ptab
   logic          [PKTS-1:0]                older_than_job;
   logic          [PKTS-1:0]                hold;
 
-  logic          [      PW:0]              head_q;
-  logic          [      PW:0]              head_d;
-  logic          [      PW:0]              tail_q;
-  logic          [      PW:0]              tail_d;
-  logic          [    PW-1:0]              cur_q;         // entry the ingress writes
-  logic          [    PW-1:0]              upd_idx;
-  logic          [      AW:0]              free_ptr_q;
-  logic          [      AW:0]              free_ptr_d;
-  logic          [    PW-1:0]              job_idx_q;
-  logic          [    PW-1:0]              job_idx_d;
-  logic          [      PW:0]              job_cnt_q;     // entries from head to job_idx
-  logic          [      PW:0]              egr_cnt_q;     // entries from head to the egress
+  logic          [    PW:0]                head_q;
+  logic          [    PW:0]                head_d;
+  logic          [    PW:0]                tail_q;
+  logic          [    PW:0]                tail_d;
+  logic          [  PW-1:0]                cur_q;  // entry the ingress writes
+  logic          [  PW-1:0]                upd_idx;
+  logic          [    AW:0]                free_ptr_q;
+  logic          [    AW:0]                free_ptr_d;
+  logic          [  PW-1:0]                job_idx_q;
+  logic          [  PW-1:0]                job_idx_d;
+  logic          [    PW:0]                job_cnt_q;  // entries from head to job_idx
+  logic          [    PW:0]                egr_cnt_q;  // entries from head to the egress
   logic                                    job_valid_q;
   logic                                    job_valid_d;
   hce_inl_job_t                            job_q;
   hce_inl_job_t                            job_d;
   logic                                    flush_q;
   logic                                    flush_d;
-  logic          [      15:0]              index_cnt_q;
+  logic          [    15:0]                index_cnt_q;
   logic                                    retire;
-  logic          [    PW-1:0]              hd;
-  logic          [      AW:0]              hd_end;
-  logic          [      AW:0]              egr_rel;
-  logic          [      AW:0]              hsh_rel;
-  logic          [      AW:0]              egr_off;
-  logic          [      AW:0]              hsh_off;
-  logic          [      AW:0]              rel_off;
+  logic                                    empty;
+  logic          [  PW-1:0]                hd;
+  logic          [    AW:0]                hd_end;
+  logic          [    AW:0]                egr_rel;
+  logic          [    AW:0]                hsh_rel;
+  logic          [    AW:0]                egr_off;
+  logic          [    AW:0]                hsh_off;
+  logic          [    AW:0]                rel_off;
   logic                                    job_take;
   logic                                    job_qual;
   logic                                    job_skip;
   logic                                    job_load;
-  logic          [    PW-1:0]              ji;
+  logic          [  PW-1:0]                ji;
 
   assign hd = head_q[PW-1:0];
   assign ji = job_idx_q;
-  assign tail_o = tail_q[PW-1:0];
-  assign head_o = hd;
   assign full_o = (head_q[PW-1:0] == tail_q[PW-1:0]) && (head_q[PW] != tail_q[PW]);
-  assign empty_o = (head_q == tail_q);
+  assign empty = (head_q == tail_q);
   assign upd_idx = ing_alloc_i ? tail_q[PW-1:0] : cur_q;
-  assign cur_is_head_o = !empty_o && (hd == cur_q);
+  assign cur_is_head_o = !empty && (hd == cur_q);
   assign pkt_cnt_o = 8'(tail_q - head_q);
 
   // ---------------------------------------------------------------------------------------------
@@ -299,7 +293,7 @@ module hce_inline_ptab
   // The head retires only once the offer pointer has passed it (taken or skipped), so an
   // offered job never outlives its entry, and only after its job's STATUS word: a late STATUS
   // never meets a reused entry.
-  assign retire = !empty_o && (job_cnt_q != '0) && (egr_cnt_q != '0) && egr_done_q[hd] &&
+  assign retire = !empty && (job_cnt_q != '0) && (egr_cnt_q != '0) && egr_done_q[hd] &&
       !hold[hd] &&
       (!taken_q[hd] || hash_end_q[hd]);
 
@@ -309,7 +303,7 @@ module hce_inline_ptab
     if (retire) begin
       head_d = head_q + 1'b1;
       free_ptr_d = end_q[hd] + (AW + 1)'(dg_n_q[hd]);
-    end else if (!empty_o) begin
+    end else if (!empty) begin
       free_ptr_d = free_ptr_q + rel_off;
     end
   end
@@ -322,7 +316,7 @@ module hce_inline_ptab
   // Entries older than the offer pointer are those between head and it (ring order).
   always_comb begin
     for (int unsigned e = 0; e < PKTS; e++) begin
-      older_than_job[e] = (PW'(e - hd) < PW'(job_idx_q - hd)) && !empty_o;
+      older_than_job[e] = (PW'(e - hd) < PW'(job_idx_q - hd)) && !empty;
     end
   end
 
@@ -330,8 +324,7 @@ module hce_inline_ptab
   // The offer pointer reaches the tail when every allocated packet has been offered or skipped.
   assign job_qual = !job_valid_q && vld_q[ji] && (job_cnt_q != (tail_q - head_q)) &&
       !cancel_q[ji] && (in_done_q[ji] || (blk_q[ji] && !(|(unfinished & older_than_job))));
-  assign job_skip = !job_valid_q && vld_q[ji] && (job_cnt_q != (tail_q - head_q)) &&
-      cancel_q[ji];
+  assign job_skip = !job_valid_q && vld_q[ji] && (job_cnt_q != (tail_q - head_q)) && cancel_q[ji];
   assign job_load = job_qual;
 
   always_comb begin
@@ -340,7 +333,7 @@ module hce_inline_ptab
     job_idx_d = job_idx_q;
     if (job_take) begin
       job_valid_d = 1'b0;
-      job_idx_d = job_idx_q + 1'b1;
+      job_idx_d   = job_idx_q + 1'b1;
     end else if (job_load) begin
       job_valid_d = 1'b1;
       job_d.pkt = 5'(ji);
@@ -354,9 +347,9 @@ module hce_inline_ptab
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Flush: busy until the table is empty and the ingress has discarded its packet's rest.
+  // Flush: busy until the table is empty (the ingress closed its packet at the flush's start).
   // ---------------------------------------------------------------------------------------------
-  assign flush_d = flush_i ? 1'b1 : ((flush_q && empty_o && !ing_busy_i) ? 1'b0 : flush_q);
+  assign flush_d = flush_i ? 1'b1 : ((flush_q && empty) ? 1'b0 : flush_q);
   assign flush_busy_o = flush_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -419,10 +412,10 @@ module hce_inline_ptab
   // Entry payload: written at allocation and TLAST, or when a stream takes the packet.
   always_ff @(posedge clk_i) begin
     if (ing_alloc_i) begin
-      snap_q[upd_idx]  <= ing_snap_i;
-      tid_q[upd_idx]   <= ing_tid_i;
+      snap_q[upd_idx] <= ing_snap_i;
+      tid_q[upd_idx] <= ing_tid_i;
       start_q[upd_idx] <= wr_ptr_i;
-      dg_n_q[upd_idx]  <= ing_no_hash_i ? '0 : ing_dg_n_i;
+      dg_n_q[upd_idx] <= ing_no_hash_i ? '0 : ing_dg_n_i;
       no_hash_q[upd_idx] <= ing_no_hash_i;
       index_q[upd_idx] <= index_cnt_q;
     end
@@ -448,7 +441,6 @@ module hce_inline_ptab
   assign job_valid_o = job_valid_q;
   assign job_o = job_q;
   assign ent_vld_o = vld_q;
-  assign ent_snap_o = snap_q;
   assign ent_tid_o = tid_q;
   assign ent_start_o = start_q;
   assign ent_end_o = end_q;
@@ -462,8 +454,7 @@ module hce_inline_ptab
   // Cut-through: RECORD, unhashed, too-long or flushed packets leave without waiting.
   always_comb begin
     for (int unsigned e = 0; e < PKTS; e++) begin
-      ent_cut_o[e] = (snap_q[e].mode == INL_RECORD) || no_hash_q[e] || tl_q[e] ||
-          flushed_q[e];
+      ent_cut_o[e] = (snap_q[e].mode == INL_RECORD) || no_hash_q[e] || tl_q[e] || flushed_q[e];
     end
   end
 

@@ -19,53 +19,55 @@ module hce_inline_rd
     parameter int unsigned AW = 11,
     parameter int unsigned PKTS = 16,
     parameter int unsigned NUM_STREAMS = 8,
-    parameter int unsigned TAG_W = 8,
+    parameter int unsigned RD_TAG_W = 7,
     localparam int unsigned BB = AXI_DATA_W / 8,
     localparam int unsigned PW = $clog2(PKTS),
     localparam int unsigned SW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
     localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2
 ) (
-    input  logic                                      clk_i,          // aclk
-    input  logic                                      rst_ni,         // aclk reset, active low
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // aclk reset, active low
     // Commands
-    input  logic                                      cmd_valid_i,    // command offered
-    output logic                                      cmd_ready_o,    // command taken
-    input  hce_inl_rd_cmd_t                           cmd_i,          // stream and packet
-    input  logic                                      abort_i,        // engine-only reset
+    input logic cmd_valid_i,  // command offered
+    output logic cmd_ready_o,  // command taken
+    input hce_inl_rd_cmd_t cmd_i,  // stream and packet
+    input logic abort_i,  // engine-only reset
     // Packet table
-    input  logic          [            PKTS-1:0][AW:0] ent_start_i,
-    input  logic          [            PKTS-1:0][AW:0] ent_end_i,
-    input  logic          [                 PKTS-1:0] ent_in_done_i,
-    input  logic          [                 PKTS-1:0] ent_cancel_i,
-    input  logic          [                     AW:0] wr_ptr_i,       // ingress write pointer
-    output logic                                      start_o,        // a stream took a packet
-    output logic          [                   PW-1:0] start_pkt_o,    // that packet
-    output logic          [             STREAM_W-1:0] start_str_o,    // that stream
-    output logic                                      done_o,         // a stream left a packet
-    output logic          [                   PW-1:0] done_pkt_o,     // that packet
-    output logic          [  NUM_STREAMS-1:0][AW:0]   pos_o,          // next word per stream
+    input logic [PKTS-1:0][AW:0] ent_start_i,
+    input logic [PKTS-1:0][AW:0] ent_end_i,
+    input logic [PKTS-1:0] ent_in_done_i,
+    input logic [PKTS-1:0] ent_cancel_i,
+    input logic [AW:0] wr_ptr_i,  // ingress write pointer
+    output logic start_o,  // a stream took a packet
+    output logic [PW-1:0] start_pkt_o,  // that packet
+    output logic [STREAM_W-1:0] start_str_o,  // that stream
+    output logic done_o,  // a stream left a packet
+    output logic [PW-1:0] done_pkt_o,  // that packet
+    output logic [NUM_STREAMS-1:0][AW:0] pos_o,  // next word per stream
     // Buffer read port
-    output logic                                      rd_req_o,       // read offered
-    input  logic                                      rd_gnt_i,       // read taken
-    output logic          [                   AW-1:0] rd_addr_o,      // word address
-    output logic          [                TAG_W-1:0] rd_tag_o,       // returned with data
-    input  logic                                      rd_valid_i,     // a hash read returns
-    input  logic          [          WORD_DATA_W-1:0] rd_data_i,      // corrected word
-    input  logic                                      rd_uncorr_i,    // uncorrectable word
+    output logic rd_req_o,  // read offered
+    input logic rd_gnt_i,  // read taken
+    output logic [AW-1:0] rd_addr_o,  // word address
+    output logic [RD_TAG_W-1:0] rd_tag_o,  // returned with data
+    input logic rd_valid_i,  // a hash read returns
+    input logic [WORD_DATA_W-1:0] rd_data_i,  // corrected word
+    input logic rd_uncorr_i,  // uncorrectable word
     // Read streams
-    output logic          [          NUM_STREAMS-1:0] out_valid_o,    // beat offered
-    input  logic          [          NUM_STREAMS-1:0] out_ready_i,    // beat taken
-    output hce_rd_meta_t  [          NUM_STREAMS-1:0] out_meta_o,     // nbytes, last, poison
-    output logic          [NUM_STREAMS-1:0][AXI_DATA_W-1:0] out_data_o // bytes from byte 0
+    output logic [NUM_STREAMS-1:0] out_valid_o,  // beat offered
+    input logic [NUM_STREAMS-1:0] out_ready_i,  // beat taken
+    output hce_rd_meta_t [NUM_STREAMS-1:0] out_meta_o,  // nbytes, last, poison
+    output logic [NUM_STREAMS-1:0][AXI_DATA_W-1:0] out_data_o  // bytes from byte 0
 );
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned NB_W = $clog2(BB + 1);
-  localparam int unsigned BB_LOG2 = $clog2(BB);
 
   if (NUM_STREAMS < 2 || NUM_STREAMS > (1 << STREAM_W)) begin : gen_err_ns
     $error("hce_inline_rd: NUM_STREAMS out of range");
+  end
+  if (RD_TAG_W < SW) begin : gen_err_tag
+    $error("hce_inline_rd: RD_TAG_W must hold a stream index");
   end
 
   typedef enum logic [1:0] {
@@ -75,9 +77,9 @@ module hce_inline_rd
   } op_e;
 
   typedef struct packed {
-    logic           valid;
-    op_e            op;
-    logic [SW-1:0]  str;
+    logic          valid;
+    op_e           op;
+    logic [SW-1:0] str;
   } pipe_t;
 
   typedef struct packed {
@@ -92,46 +94,46 @@ module hce_inline_rd
     RS_DONE = 2'd3   // end beat emitted: waiting for the stream's pipeline to drain
   } rs_state_e;
 
-  rs_state_e   [NUM_STREAMS-1:0]                 rs_q;
-  rs_state_e   [NUM_STREAMS-1:0]                 rs_d;
-  logic        [NUM_STREAMS-1:0][      PW-1:0]   pkt_q;
-  logic        [NUM_STREAMS-1:0][        AW:0]   pos_q;
-  logic        [NUM_STREAMS-1:0][AXI_DATA_W-1:0] carry_q;
-  logic        [NUM_STREAMS-1:0][    NB_W-1:0]   cnt_q;
-  logic        [NUM_STREAMS-1:0]                 sticky_q;   // a poisoned word was read
-  logic        [NUM_STREAMS-1:0]                 fin_q;      // the end step is due
-  logic        [NUM_STREAMS-1:0]                 cx_q;       // the cancel step was issued
-  logic        [NUM_STREAMS-1:0][   CNT_W-1:0]   infl_q;     // ops issued, not yet merged
-  logic        [NUM_STREAMS-1:0][   CNT_W-1:0]   fcnt;
-  logic        [NUM_STREAMS-1:0]                 fifo_ready;
-  logic        [NUM_STREAMS-1:0]                 credit;
-  logic        [NUM_STREAMS-1:0]                 word_ok;
-  logic        [NUM_STREAMS-1:0]                 elig;
-  logic        [NUM_STREAMS-1:0]                 gnt;
-  logic        [NUM_STREAMS-1:0]                 last_word;  // pos is the packet's end
-  logic        [         SW-1:0]                 gnt_idx;
-  logic                                          issue;
-  op_e                                           iss_op;
-  pipe_t                                         p1_q;
-  pipe_t                                         p2_q;
-  pipe_t                                         p3_q;
-  logic        [ AXI_DATA_W-1:0]                 dense;
-  logic        [       NB_W-1:0]                 nkeep;
-  logic        [ AXI_DATA_W-1:0]                 dense_q;
-  logic        [       NB_W-1:0]                 n_q;
-  logic                                          wlast_q;
-  logic                                          wpois_q;
-  logic        [2*AXI_DATA_W-1:0]                merged;
-  logic        [     NB_W:0]                     total;
-  logic                                          emit;
-  beat_t                                         emit_beat;
-  logic        [NUM_STREAMS-1:0]                 fifo_push;
-  logic        [NUM_STREAMS-1:0]                 fifo_valid;
-  logic                                          drain_q;
-  logic                                          cmd_take;
-  logic                                          s3_live;
-  logic                                          s3_end;
-  logic                                          s3_fin;
+  rs_state_e [ NUM_STREAMS-1:0]                 rs_q;
+  rs_state_e [ NUM_STREAMS-1:0]                 rs_d;
+  logic      [ NUM_STREAMS-1:0][        PW-1:0] pkt_q;
+  logic      [ NUM_STREAMS-1:0][          AW:0] pos_q;
+  logic      [ NUM_STREAMS-1:0][AXI_DATA_W-1:0] carry_q;
+  logic      [ NUM_STREAMS-1:0][      NB_W-1:0] cnt_q;
+  logic      [ NUM_STREAMS-1:0]                 sticky_q;  // a poisoned word was read
+  logic      [ NUM_STREAMS-1:0]                 fin_q;  // the end step is due
+  logic      [ NUM_STREAMS-1:0]                 cx_q;  // the cancel step was issued
+  logic      [ NUM_STREAMS-1:0][     CNT_W-1:0] infl_q;  // ops issued, not yet merged
+  logic      [ NUM_STREAMS-1:0][     CNT_W-1:0] fcnt;
+  logic      [ NUM_STREAMS-1:0]                 fifo_ready;
+  logic      [ NUM_STREAMS-1:0]                 credit;
+  logic      [ NUM_STREAMS-1:0]                 word_ok;
+  logic      [ NUM_STREAMS-1:0]                 elig;
+  logic      [ NUM_STREAMS-1:0]                 gnt;
+  logic      [ NUM_STREAMS-1:0]                 last_word;  // pos is the packet's end
+  logic      [          SW-1:0]                 gnt_idx;
+  logic                                         issue;
+  op_e                                          iss_op;
+  pipe_t                                        p1_q;
+  pipe_t                                        p2_q;
+  pipe_t                                        p3_q;
+  logic      [  AXI_DATA_W-1:0]                 dense;
+  logic      [        NB_W-1:0]                 nkeep;
+  logic      [  AXI_DATA_W-1:0]                 dense_q;
+  logic      [        NB_W-1:0]                 n_q;
+  logic                                         wlast_q;
+  logic                                         wpois_q;
+  logic      [2*AXI_DATA_W-1:0]                 merged;
+  logic      [          NB_W:0]                 total;
+  logic                                         emit;
+  beat_t                                        emit_beat;
+  logic      [ NUM_STREAMS-1:0]                 fifo_push;
+  logic      [ NUM_STREAMS-1:0]                 fifo_valid;
+  logic                                         drain_q;
+  logic                                         cmd_take;
+  logic                                         s3_live;
+  logic                                         s3_end;
+  logic                                         s3_fin;
 
   // ---------------------------------------------------------------------------------------------
   // Issue
@@ -163,7 +165,7 @@ module hce_inline_rd
   assign rd_req_o = |elig;
   assign issue = rd_gnt_i && !drain_q;
   assign rd_addr_o = pos_q[gnt_idx][AW-1:0];
-  assign rd_tag_o = TAG_W'(gnt_idx);
+  assign rd_tag_o = RD_TAG_W'(gnt_idx);
   assign iss_op = ent_cancel_i[pkt_q[gnt_idx]] ? OP_CANCEL : (fin_q[gnt_idx] ? OP_FIN : OP_WORD);
 
   assign cmd_take = cmd_valid_i && cmd_ready_o;
@@ -177,7 +179,7 @@ module hce_inline_rd
     dense = '0;
     nkeep = '0;
     for (int unsigned b = 0; b < BB; b++) begin
-      if (rd_data_i[AXI_DATA_W + b]) begin
+      if (rd_data_i[AXI_DATA_W+b]) begin
         dense[8*nkeep+:8] = rd_data_i[8*b+:8];
         nkeep = nkeep + 1'b1;
       end
@@ -188,7 +190,7 @@ module hce_inline_rd
   // Stage 3: merge with the stream's carry
   // ---------------------------------------------------------------------------------------------
   assign s3_live = p3_q.valid && (rs_q[p3_q.str] != RS_DONE) && (rs_q[p3_q.str] != RS_IDLE);
-  assign total = (NB_W + 1)'(cnt_q[p3_q.str]) + (NB_W + 1)'((p3_q.op == OP_WORD) ? n_q : '0);
+  assign total   = (NB_W + 1)'(cnt_q[p3_q.str]) + (NB_W + 1)'((p3_q.op == OP_WORD) ? n_q : '0);
 
   always_comb begin
     merged = (2 * AXI_DATA_W)'(carry_q[p3_q.str]) |
@@ -205,7 +207,7 @@ module hce_inline_rd
       case (p3_q.op)
         OP_WORD: begin
           if (total > (NB_W + 1)'(BB)) begin
-            emit = 1'b1;
+            emit   = 1'b1;
             s3_fin = wlast_q;
           end else if (wlast_q) begin
             emit = 1'b1;
@@ -278,7 +280,7 @@ module hce_inline_rd
       p3_q     <= '0;
       drain_q  <= 1'b0;
     end else begin
-      rs_q <= rs_d;
+      rs_q       <= rs_d;
       p1_q.valid <= issue;
       p1_q.op    <= iss_op;
       p1_q.str   <= gnt_idx;
@@ -313,7 +315,7 @@ module hce_inline_rd
         end
       end
       if (abort_i) begin
-        infl_q <= '0;
+        infl_q  <= '0;
         drain_q <= 1'b1;
       end else if (drain_q && !(|fifo_valid)) begin
         drain_q <= 1'b0;
@@ -335,7 +337,7 @@ module hce_inline_rd
         carry_q[s] <= emit ? merged[2*AXI_DATA_W-1:AXI_DATA_W] : merged[AXI_DATA_W-1:0];
       end
     end
-    if (p2_q.valid) begin
+    if (rd_valid_i) begin
       dense_q <= dense;
       n_q     <= nkeep;
       wlast_q <= rd_data_i[AXI_DATA_W+BB];
@@ -371,8 +373,8 @@ module hce_inline_rd
         .count_o    (fcnt[s])
     );
     assign out_valid_o[s] = fifo_valid[s] && !drain_q;
-    assign out_meta_o[s] = fifo_out.meta;
-    assign out_data_o[s] = fifo_out.data;
+    assign out_meta_o[s]  = fifo_out.meta;
+    assign out_data_o[s]  = fifo_out.data;
   end
 
 endmodule
