@@ -226,6 +226,47 @@ Every clause is met on both configurations by the test as it stands; it was not 
 ``test_smoke``, ``test_unaligned`` (every buffer offset, page crossing) and ``test_sessions``
 cover the same digests with other buffer layouts and multi-part jobs.
 
+Inline stream unit (INLINE_EN)
+------------------------------
+
+The AXI4-Stream inline path (:doc:`units/inline`) is a build option that is off in both shipped
+configurations; only its unit is built. Its bench, ``dv/unit/inline`` (``make
+test-inline.dc``: 32 KiB buffer, 16 packets, 8 streams; ``make test-inline.small``: 4 KiB, 4
+packets, 2 streams; both 128-bit), drives both stream ports and stands in for the engine: it
+takes the job offers after random delays, issues the read commands on free streams, reads them
+with random back-pressure, hashes what it read with hashlib and returns the digest words in
+bursts of up to 16 (bursts of different jobs interleaved) and the STATUS word. The scoreboard
+forms each packet's expected output from the specification and the packet as sent: every data
+beat as it came (TDATA, TKEEP, TID), the digest beats and their TKEEP, TLAST, the TUSER status
+and poison, one error-log record per non-OK packet; the engine stand-in checks that each job
+read exactly the packet's kept bytes, with its exact length when the job was not open.
+``hce_axis_chk`` is bound on both stream ports, ``hce_hs_chk`` on the job offer, and
+``hce_inline_chk`` checks the buffer accounting and the FIFOs inside and holds the unit's cover
+properties (APPEND digest beat, RECORD packet, too-long, a beat waiting for a free word, an open
+job; null and partial TKEEP beats and stalls on both ports in ``hce_axis_chk``). These cover
+properties are not in the cover-point table below and the unit is not in ``make coverage``
+until the path is integrated.
+
+=====================  ==========================================================================
+Test                   What it checks
+=====================  ==========================================================================
+test_inline_random     80 (small: 40) packets of 0 to 8 KiB on all 16 TIDs: APPEND and RECORD,
+                       SHA-2, SHA-3 and SHAKE at several output lengths, a disabled and an
+                       unknown profile, a profile maximum; random null bytes and null beats,
+                       back-pressure on s_axis, m_axis and the read streams
+test_inline_too_long   packets at, one over and far over the maximum in both modes; APPEND
+                       packets that fit the buffer with their digest slot exactly, one word over,
+                       and twice the buffer; a RECORD packet three buffers long (hashed)
+test_inline_ecc        single-bit injection (corrected, counted, packet intact), double-bit
+                       injection in APPEND and RECORD packets (poisoned beat, DATA_ECC, no digest,
+                       one record), scrubbing on beside traffic
+test_inline_flush      flush with packets held, one leaving and one partly received, then traffic
+test_inline_abort      engine-only reset with jobs in flight, packets during the reset, traffic
+test_inline_profile    key errors from the engine, a profile disabled with packets in flight, a
+                       halted bound queue
+test_inline_perf       unit figures (INFO) with an engine stand-in answering at once
+=====================  ==========================================================================
+
 Sign-off: coverage, formal, mutants
 -----------------------------------
 

@@ -156,6 +156,8 @@ class InlineEnv:
         self.serial = 0
         self.epoch = 0               # engine-only resets so far
         self.job_delay = (0, 30)     # cycles from a job's take to its read command
+        self.job_err_prob = 0.0      # share of jobs the engine stand-in ends with a key error
+        self.job_err_statuses = (0x0A, 0x0B, 0x0C)  # KEY_EMPTY, KEY_POLICY, KEY_ZEROIZED
         self.capture_only = False    # collect output beats without checking them
         self.delivered = set()       # packet serials whose STATUS word reached the unit
         self.taken = set()           # packet serials whose job was taken
@@ -473,7 +475,7 @@ class InlineEnv:
             await RisingEdge(dut.clk_i)
             ready = 0
             for s in range(NUM_STREAMS):
-                if self.rng.random() < self.rd_ready_prob:
+                if self.rng.random() < self.rd_ready_prob and not self.engine_halt:
                     ready |= 1 << s
             dut.out_ready_i.value = ready
             await ReadOnly()
@@ -510,6 +512,12 @@ class InlineEnv:
         words = []
         if poison:
             status = ST_DATA_ECC
+        elif self.rng.random() < self.job_err_prob:
+            # A key error: STATUS only, no output words (as the cluster ends such a job).
+            status = self.rng.choice(self.job_err_statuses)
+            if pkt is not None and pkt.mode == APPEND and pkt.expect_status == ST_OK:
+                pkt.expect_status = status
+                pkt.expect_digest = None
         else:
             status = ST_OK
             if pkt is not None:
@@ -542,6 +550,8 @@ class InlineEnv:
                 del words[:len(burst)]
                 if not words:
                     self.dg_jobs.pop(idx)
+            if self.engine_halt:
+                burst = []
             if burst:
                 pkt, (kind, data, nbytes, status) = burst.pop(0)
                 if kind == 1:

@@ -19,9 +19,14 @@ async def test_inline_abort(dut):
     await ClockCycles(dut.clk_i, 3000)
     for _ in range(12):
         env.send(env.rng.randrange(3), env.rng.randint(100, 1500))
-    await ClockCycles(dut.clk_i, 1500)
+    # Every packet of the batch is in the table (the small table fills), some jobs in flight.
+    while env.tx_queue:
+        await RisingEdge(dut.clk_i)
+    await ClockCycles(dut.clk_i, 300)
     env.engine_halt = True
     await ClockCycles(dut.clk_i, 3)
+    dut._log.info("at the engine reset: taken %s delivered %s", sorted(env.taken),
+                  sorted(env.delivered))
     for p in env.sent:
         if p.serial in env.taken and p.serial not in env.delivered and \
                 p.expect_status == 0 and p.mode == APPEND:

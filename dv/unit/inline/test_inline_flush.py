@@ -16,7 +16,8 @@ async def test_inline_flush(dut):
     env.set_profile(1, Profile(mode=RECORD, alg=1))
     await ClockCycles(dut.clk_i, 3000)
     env.capture_only = True
-    for n in (100, 300, 70):
+    # At most four packets, so the long one gets a table entry in the small configuration too.
+    for n in (100, 300):
         env.send(0, n)
     env.send(1, 500)
     env.send(0, 6000)
@@ -25,6 +26,9 @@ async def test_inline_flush(dut):
         await RisingEdge(dut.clk_i)
         if len(env.tx_queue) == 1 and int(dut.u_ing.in_pkt_q.value):
             break
+    else:
+        env.dump()
+        raise AssertionError("the long packet never started")
     await ClockCycles(dut.clk_i, 50)
     n_flushed = len(env.sent)
     for p in env.sent:
