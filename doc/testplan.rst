@@ -231,8 +231,9 @@ Inline stream unit (INLINE_EN)
 
 The AXI4-Stream inline path (:doc:`units/inline`) is a build option that is off in both shipped
 configurations; only its unit is built. Its bench, ``dv/unit/inline`` (``make
-test-inline.dc``: 32 KiB buffer, 16 packets, 8 streams; ``make test-inline.small``: 4 KiB, 4
-packets, 2 streams; both 128-bit), drives both stream ports and stands in for the engine: it
+test-inline.dc``: 128-bit, 32 KiB buffer, 16 packets, 8 streams; ``make test-inline.small``:
+128-bit, 4 KiB, 4 packets, 2 streams; ``make test-inline.w64``: 64-bit, 4 KiB, 8 packets, 2
+streams), drives both stream ports and stands in for the engine: it
 takes the job offers after random delays, issues the read commands on free streams, reads them
 with random back-pressure, hashes what it read with hashlib and returns the digest words in
 bursts of up to 16 (bursts of different jobs interleaved) and the STATUS word. The scoreboard

@@ -349,7 +349,8 @@ Reset and flush
 State of the implementation
 ---------------------------
 
-Built and tested in ``dv/unit/inline`` (``make test-inline.dc``, ``make test-inline.small``):
+Built and tested in ``dv/unit/inline`` (``make test-inline.dc``, ``make test-inline.small``,
+``make test-inline.w64``):
 the ingress, packet table, packet buffer with injection and scrubbing, egress in both modes
 with digest beats, the hash reader with TKEEP compaction and the streaming-last rule on its
 side, the digest writer, the too-long rule, TID errors, flush, the engine-abort input; the

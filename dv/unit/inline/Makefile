@@ -4,6 +4,7 @@
 # digest and STATUS words; the scoreboard checks the output stream against the input.
 #   make               CONFIG=dc: 128-bit, 32 KiB buffer, 16 packets, 4 cores
 #   make CONFIG=small  128-bit, 4 KiB buffer, 4 packets, 1 core (full-buffer and too-long cases)
+#   make CONFIG=w64    64-bit (the Secure-boot width), 4 KiB buffer, 8 packets, 1 core
 # Tests (one file each):
 #   test_inline_random  random packets 0..8 KiB on random TIDs (APPEND, RECORD, disabled and
 #                       unknown profiles, SHA-2, SHA-3, SHAKE with lengths), random TKEEP null
@@ -42,6 +43,9 @@ COMPILE_ARGS += $(ROOT)/dv/assert/hce_inline_chk.sv $(ROOT)/dv/assert/hce_inline
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 ifeq ($(CONFIG),small)
 COMPILE_ARGS += -GINLINE_BUF_BYTES=4096 -GINLINE_PKTS=4 -GNUM_CORES=1
+endif
+ifeq ($(CONFIG),w64)
+COMPILE_ARGS += -GAXI_DATA_W=64 -GINLINE_BUF_BYTES=4096 -GINLINE_PKTS=8 -GNUM_CORES=1
 endif
 EXTRA_ARGS += --assert
 # Every register starts from a random value (fixed seed).

@@ -16,10 +16,12 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 CFG = os.environ.get("HCE_CONFIG", "dc")
-BB = 16
-BUF_BYTES = 32768 if CFG == "dc" else 4096
-PKTS = 16 if CFG == "dc" else 4
-NUM_STREAMS = 8 if CFG == "dc" else 2
+# Configurations of the bench (the Makefile passes the same parameters to the design).
+BB, BUF_BYTES, PKTS, NUM_STREAMS = {
+    "dc": (16, 32768, 16, 8),
+    "small": (16, 4096, 4, 2),
+    "w64": (8, 4096, 8, 2),
+}[CFG]
 DEPTH = BUF_BYTES // BB
 PW = PKTS.bit_length() - 1
 PROF_W = 75
@@ -273,6 +275,15 @@ class InlineEnv:
         self.stream_rx = [[] for _ in range(NUM_STREAMS)]
         self.epoch += 1
 
+    async def wait_sent(self, timeout=200_000):
+        """Wait until every queued packet has been taken by s_axis (cycle watchdog)."""
+        for _ in range(timeout):
+            if not self.tx_queue:
+                return
+            await RisingEdge(self.dut.clk_i)
+        self.dump()
+        raise AssertionError("watchdog: the input did not take every packet")
+
     async def idle(self, timeout=200_000):
         """Wait until the packet table is empty (every hash ended, every packet retired)."""
         for _ in range(timeout):
@@ -280,7 +291,8 @@ class InlineEnv:
             if int(self.dut.pkt_cnt_o.value) == 0 and not self.dg_jobs:
                 await ClockCycles(self.dut.clk_i, 5)
                 return
-        raise AssertionError("time-out waiting for an empty packet table")
+        self.dump()
+        raise AssertionError("watchdog: the packet table did not empty")
 
     def expected_records(self):
         """Statuses of the error-log records the specification asks for, in arrival order."""

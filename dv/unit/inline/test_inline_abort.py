@@ -20,8 +20,7 @@ async def test_inline_abort(dut):
     for _ in range(12):
         env.send(env.rng.randrange(3), env.rng.randint(100, 1500))
     # Every packet of the batch is in the table (the small table fills), some jobs in flight.
-    while env.tx_queue:
-        await RisingEdge(dut.clk_i)
+    await env.wait_sent()
     await ClockCycles(dut.clk_i, 300)
     env.engine_halt = True
     await ClockCycles(dut.clk_i, 3)
@@ -41,15 +40,13 @@ async def test_inline_abort(dut):
     await RisingEdge(dut.clk_i)
     dut.eng_abort_i.value = 0
     # Packets that start while the engine is in reset pass unhashed.
-    while env.tx_queue:
-        await RisingEdge(dut.clk_i)
+    await env.wait_sent()
     await ClockCycles(dut.clk_i, 20)
     for _ in range(3):
         p = env.send(0, 200)
         p.expect_status = ST_ABORTED
         p.expect_digest = None
-    while env.tx_queue:
-        await RisingEdge(dut.clk_i)
+    await env.wait_sent()
     await ClockCycles(dut.clk_i, 20)
     dut.eng_busy_i.value = 0
     env.engine_halt = False

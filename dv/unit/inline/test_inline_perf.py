@@ -40,7 +40,6 @@ async def test_inline_perf(dut):
     lat = cyc["last_out"] - cyc["tlast_in"]
     # Rate: 16 back-to-back 4 KiB packets, full beats.
     n_pkt = 16
-    t0 = cyc["n"]
     beats_in = {"n": 0}
 
     async def count():
@@ -50,7 +49,6 @@ async def test_inline_perf(dut):
             if int(dut.s_axis_tvalid_i.value) and int(dut.s_axis_tready_o.value):
                 beats_in["n"] += 1
 
-    start = {"c": 0}
     c = cocotb.start_soon(count())
     for _ in range(n_pkt):
         env.send(0, 4096, null_prob=0.0)
@@ -58,6 +56,7 @@ async def test_inline_perf(dut):
     while env.tx_queue:
         await RisingEdge(dut.clk_i)
         cycles += 1
+        assert cycles < 200_000, "watchdog: the input did not take every packet"
     c.cancel()
     await env.drain()
     await env.idle()

@@ -28,12 +28,12 @@ async def test_inline_profile(dut):
     env.job_err_prob = 0.0
     n_err = sum(p.expect_status in env.job_err_statuses for p in env.sent)
     assert n_err > 0, "no job ended with a key error"
-    # Disable profile 2 while its packets are queued (output held): they finish hashed.
+    # Disable profile 2 while its packets are queued (output held): they finish hashed. Three
+    # short packets fit the smallest table and buffer.
     env.m_ready_prob = 0.0
-    for _ in range(4):
-        env.send(2, env.rng.randint(100, 1500))
-    while env.tx_queue:
-        await RisingEdge(dut.clk_i)
+    for _ in range(3):
+        env.send(2, env.rng.randint(100, 600))
+    await env.wait_sent()
     await ClockCycles(dut.clk_i, 5)
     env.set_profile(2, Profile(enable=0))
     await ClockCycles(dut.clk_i, 5)
