@@ -7,122 +7,17 @@ returns the digest and STATUS words; it checks that the bytes it read are the pa
 bytes, in order.
 """
 
-import hashlib
-import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-CFG = os.environ.get("HCE_CONFIG", "dc")
-# Configurations of the bench (the Makefile passes the same parameters to the design).
-BB, BUF_BYTES, PKTS, NUM_STREAMS = {
-    "dc": (16, 32768, 16, 8),
-    "small": (16, 4096, 4, 2),
-    "w64": (8, 4096, 8, 2),
-}[CFG]
-DEPTH = BUF_BYTES // BB
-PW = PKTS.bit_length() - 1
-PROF_W = 75
-
-ST_OK = 0x00
-ST_DATA_ECC = 0x05
-ST_ABORTED = 0x0F
-ST_PACKET_TOO_LONG = 0x13
-ST_STREAM_TID = 0x14
-
-APPEND = 0
-RECORD = 1
-
-# alg code: (hashlib name, default digest bytes, block bytes, xof)
-ALGS = {
-    0: ("sha224", 28, 64, False),
-    1: ("sha256", 32, 64, False),
-    2: ("sha384", 48, 128, False),
-    3: ("sha512", 64, 128, False),
-    4: ("sha512_224", 28, 128, False),
-    5: ("sha512_256", 32, 128, False),
-    8: ("sha3_224", 28, 144, False),
-    9: ("sha3_256", 32, 136, False),
-    10: ("sha3_384", 48, 104, False),
-    11: ("sha3_512", 64, 72, False),
-    12: ("shake_128", 32, 168, True),
-    13: ("shake_256", 64, 136, True),
-}
-
-
-def digest(alg, out_len, msg):
-    name, _, _, xof = ALGS[alg]
-    h = hashlib.new(name, msg)
-    return h.digest(out_len) if xof else h.digest()[:out_len]
-
-
-class Profile:
-    """One stream profile as the CSRs would hold it."""
-
-    def __init__(self, enable=1, mode=APPEND, op=0, alg=1, queue=0, key=0, weight=1,
-                 out_len=0, max_len=0xFFFFFFFF):
-        self.enable, self.mode, self.op, self.alg = enable, mode, op, alg
-        self.queue, self.key, self.weight = queue, key, weight
-        self.out_len, self.max_len = out_len, max_len
-
-    def bits(self):
-        v = self.enable
-        for val, w in ((self.mode, 1), (self.op, 2), (self.alg, 4), (self.queue, 3),
-                       (self.key, 8), (self.weight, 8), (self.out_len, 16),
-                       (self.max_len, 32)):
-            v = (v << w) | (val & ((1 << w) - 1))
-        return v
-
-    def known(self):
-        """The specification's profile check (HASH operation only in this bench)."""
-        if self.alg not in ALGS or self.op != 0:
-            return False
-        dflt = ALGS[self.alg][1]
-        out = self.out_len or dflt
-        if not ALGS[self.alg][3] and out > dflt:
-            return False
-        if self.mode == APPEND and out > 256:
-            return False
-        return True
-
-    def resolved_out_len(self):
-        return self.out_len or ALGS.get(self.alg, ("", 0))[1]
-
-
-class Packet:
-    """A packet as sent: its beats (data, keep) and the expected result."""
-
-    def __init__(self, serial, tid, beats):
-        self.serial, self.tid, self.beats = serial, tid, beats
-        self.msg = b"".join(bytes(d.to_bytes(BB, "little")[i] for i in range(BB)
-                                  if (k >> i) & 1) for d, k in beats)
-        self.poison_beats = set()    # beats expected with TUSER poison
-        self.expect_status = None
-        self.expect_digest = None
-        self.mode = APPEND
-        self.hashed = False
-        self.read_bytes = None       # what the engine stand-in read for its job
-
-
-def make_beats(nbytes, null_prob=0.2, null_beat_prob=0.05, rng=random):
-    """Beats carrying nbytes kept bytes, with random null bytes and all-null beats."""
-    beats = []
-    left = nbytes
-    while True:
-        if left > 0 and rng.random() < null_beat_prob:
-            beats.append((rng.getrandbits(8 * BB), 0))
-            continue
-        keep = 0
-        for i in range(BB):
-            if left > 0 and rng.random() >= null_prob:
-                keep |= 1 << i
-                left -= 1
-        beats.append((rng.getrandbits(8 * BB), keep))
-        if left == 0:
-            break
-    return beats
+from inline_defs import *  # noqa: F401,F403 (constants re-exported to the tests)
+from inline_defs import (APPEND, BB, DEPTH, NUM_STREAMS, PKTS, PROF_W, RECORD, ST_ABORTED,
+                         ST_DATA_ECC, ST_OK, ST_PACKET_TOO_LONG, ST_STREAM_TID, digest)
+from inline_packet import Packet, make_beats  # noqa: F401 (re-exported)
+from inline_profile import Profile  # noqa: F401 (re-exported)
 
 
 class InlineEnv:
