@@ -62,6 +62,11 @@ elaboration and a top-level test subset meanwhile. Secure-boot keeps ``INLINE_EN
 release: its single core and 2 queues give no parallel lanes for one stream, which is the
 purpose of the path, and a 32 KiB buffer would more than double its RAM. An integrator who
 needs the stream port on Secure-boot sets ``INLINE_EN`` = 1 with a 4 KiB buffer.
+Datacenter-RoT is the configuration the path is for (storage traffic on a root of trust with
+four cores): it turns ``INLINE_EN`` on once the integrated path passes its top-level tests and
+meets the throughput figure below, at the cost of one 2,048 x 155-bit RAM (the packet buffer),
+the packet table and the hash reader's per-stream state; until then a build that turns it on is
+not a shipped configuration.
 
 Interfaces
 ----------
