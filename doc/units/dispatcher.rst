@@ -716,3 +716,13 @@ The dispatcher does not do the following; each is listed with what it does inste
 * The residency match does not include the key slot or key generation of an HMAC or KMAC
   session; a resident hit skips the store's metadata check, so that check belongs to the cluster
   or the key store for resident jobs.
+
+Verified jobs (build option VERIFY)
+-----------------------------------
+
+With ``VERIFY = 1`` a window entry of a verified job holds two assignments, the primary and
+the copy, placed together (both targets reserved in one cycle, the copy on another core, a
+free compare channel), issued primary first and the copy at least ``VFY_LAG`` eclk after the
+primary's take; the output arbiter holds one ``hce_vfy_cmp`` compare channel per core as extra
+requesters. The rules, the RESERVED placement mode, the whole-job retry and the lane aborts of
+both runs are in :doc:`verify`. With ``VERIFY = 0`` nothing on this page changes.

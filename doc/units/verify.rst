@@ -1,0 +1,344 @@
+Fault detection by recomputation (VERIFY)
+=========================================
+
+A verified job runs twice: once on its primary core-lane and once, as a copy, on a lane of
+another core. Both runs take the same source bytes from one read stream; the output arbiter
+compares the two output streams word by word and writes only the primary's words that match.
+A mismatch ends the job ``ST_FAULT`` with no further output. The feature finds a silent fault
+in one core (a flip that the state-bank lane parity cannot see, or a fault in a round's logic)
+before its result leaves the engine.
+
+Build option and status
+-----------------------
+
+The top-level parameter ``VERIFY`` (0 or 1, default 0) builds the feature. It is 0 in both
+shipped configurations; ``rtl/cfg/datacenter_rot_verify.f`` sets it for the Datacenter-RoT
+configuration. ``VERIFY = 1`` needs ``NUM_CORES`` of 2 or more (checked at elaboration: a copy
+never runs on its primary's core). With ``VERIFY = 0`` every unit below is built exactly as
+without the feature (the additions sit in generate blocks of the parameter, their ports tied
+off), ``FEAT_VERIFY`` (REG_FEATURE bit 20) reads 0, descriptor byte 2 bit 7 gives
+``DESC_INVALID`` and QREG_CTRL bit 2 reads 0.
+
+What is built and tested today, and what is not, is listed under Implementation status at the
+end of this page; until every item there is done the option stays off in both shipped
+configurations and ``FEAT_VERIFY`` stays out of ``HCE_FEATURES``.
+
+Selection and placement
+-----------------------
+
+A job is verified when its descriptor's ``verify`` flag (byte 2 bit 7) is set or its queue's
+VERIFY policy (QREG_CTRL bit 2) is set. The queue manager resolves the two into the job's
+``vfy`` bit when it launches the job and stamps the placement mode of ``VERIFY_CTRL`` (0x4A0)
+into every job it launches, verified or not (``vfy_mode``, ``vfy_core``), so the job FIFO
+carries the mode to the dispatcher and no other register crosses. A change of ``VERIFY_CTRL``
+therefore applies to jobs launched after the write; jobs already in the window keep the mode
+they were launched with.
+
+Placement modes (``VERIFY_CTRL[0]``):
+
+DYNAMIC (0)
+  The copy takes any free lane of a core other than the primary's, by the rules of an ordinary
+  job of its class (lane 0 of an idle core, or a pair target for the SHA-224/256 class).
+
+RESERVED (1)
+  The core named in ``VERIFY_CTRL[9:8]`` takes only copies. Jobs launched in this mode are
+  never placed on it as primaries or as unverified jobs; copies are placed only on it. A job
+  that was running there when the mode was switched on runs to its end first.
+
+The dispatcher places the primary and the copy as two assignments of one window entry:
+
+* The entry is eligible only when a primary target and a copy target on another core exist
+  in the same cycle (and, for a copy, a free compare channel, see below). Both targets are
+  reserved in that cycle (the copy's lane counts as assigned from then on), so a primary is
+  never placed without room for its copy and two verified jobs can never hold each other's
+  copy targets. Without this rule four primaries on four cores could wait for ever for copies.
+* The primary is loaded into the issue register first. The copy is loaded when the primary's
+  core has taken its job, and offered no earlier than ``VFY_LAG`` (2) eclk cycles after that
+  take (temporal diversity: the two runs never start in the same cycle, so a transient that
+  upsets both cores in one cycle does not hit both runs at the same step). ``hce_disp_chk``
+  asserts that the copy's take is at least ``VFY_LAG`` cycles after the primary's.
+* The copy never runs on the primary's core: the copy's target set excludes both lanes of the
+  primary's core, in both modes (asserted).
+* Pairing. SHA-224/256 copies are of the pairing class: a copy pairs with another copy, or,
+  under DYNAMIC, with any SHA-224/256 job (another job's primary or an unverified job). Under
+  RESERVED only copies reach the reserved core, so copies pair with copies there.
+* The copy's core job is the primary's with ``vfy_role`` = COPY, ``vfy_peer`` = the primary's
+  stream and ``ctx_resident`` clear; the primary's has ``vfy_role`` = PRIMARY and ``vfy_peer``
+  = the copy's stream. A verified job never starts from a resident context (both runs restore
+  from the store) and writes no residency record.
+* Ends. The entry ends when the job's final STATUS word passes the output arbiter (it comes
+  from the compare unit, after both runs' STATUS words are in, see below); both lane
+  assignments are released then. A lane abort of a verified job (queue abort) is sent to both
+  lanes. An ``ST_RETRY`` of either run retries the whole job: both assignments are placed
+  again.
+
+One read stream
+---------------
+
+The copy issues no AXI read. Each of its read commands (``hce_rd_cmd_t``) carries the new
+command kind ``FOLLOW`` and the primary's carry ``LEAD`` with ``peer`` = the other stream;
+other commands are ``PLAIN`` (in a build without the option every command is ``PLAIN``).
+
+* The read DMA pairs the head ``LEAD`` command of a stream with the head command of its peer
+  stream. A ``LEAD`` is released beat by beat as today, but a beat is released only when both
+  streams' output buffers have a credit, and the realigned beat is written into both output
+  buffers in the same cycle. Each output buffer drains into its own read-data FIFO and returns
+  its credit when that FIFO takes the beat, so a beat is released once both have taken it and
+  the two runs see the same bytes even if memory changes during the job: the bytes are read
+  from memory once.
+* A ``FOLLOW`` holds no reorder-buffer slot and issues no AR. It sits in its stream's
+  slot-order FIFO as an entry without a slot and is complete when its ``LEAD`` has been
+  released.
+* Divergence: a ``LEAD`` whose peer head is not a ``FOLLOW`` with the same address and length,
+  or a ``FOLLOW`` whose peer stream has ended its job (see end markers), is a divergence of
+  the two runs' control: the ``LEAD`` is released to its own stream alone, and the
+  ``FOLLOW``, if any, gets its length in beats of zero data with ``vfy_fault`` set in
+  ``hce_rd_meta_t``. A lane that takes a ``vfy_fault`` beat treats it as poison and ends
+  ``ST_FAULT``; the compare unit ends the job ``ST_FAULT``.
+* End markers. Each run sends a zero-length ``FIN`` command on its stream when its job ends
+  (any status, aborts included). A ``FIN`` at a stream's head waits for the peer's ``FIN``
+  and both leave together; a ``LEAD`` whose peer head is a ``FIN`` is released alone. Each
+  stream therefore receives data only for commands it issued itself, so a lane never drains
+  beats of a command it did not issue, and an abort of either run cannot leave beats behind
+  for the next job on either lane. A ``FIN`` also sits behind the job's last command, so the
+  next job's commands on the lane wait until the peer has ended as well.
+* Spill reads (TREE) are ``LEAD``/``FOLLOW`` like every other read: both runs read back the
+  spilled entry that the primary wrote, which was compared before it was written (see TREE).
+  A ``FOLLOW`` spill read is not held by its own core's spill count (the copy's spill bursts
+  are never written); the ``LEAD`` is held by the primary's count as today.
+* Poison on the shared read reaches both runs in the same beat; both end ``DATA_BUS`` or
+  ``DATA_ECC`` and the job ends with the primary's status.
+* Credits: per stream 4 as today; the dual release needs one on each of the two streams. The
+  release selection adds one AND term per stream (the peer's credit) and the output buffer
+  one write enable (written by its own stream's release or by its peer's ``LEAD``).
+
+No deadlock: the copy lags the primary, and every beat the primary has consumed is already in
+the copy's read-data FIFO or consumed by the copy, so the copy never needs a beat that waits
+for a primary-side credit in order to produce the output word that the primary waits for at
+the compare unit.
+
+Compare unit
+------------
+
+``hce_vfy_cmp`` (rtl/disp) is one compare channel; the output arbiter holds
+``VFY_CHANNELS`` (= ``NUM_CORES``) of them, each allocated to one verified job at placement
+(a verified job needs a free channel to be eligible) and freed when the job's final STATUS
+word has passed. The arbiter routes a cluster word of job id j to channel k when the channel
+is allocated to j: to its primary FIFO when the word comes from the primary's core, to its
+copy FIFO when from the copy's core; other words pass as today. Each channel is one more
+requester of the round-robin arbiter.
+
+* FIFOs. Each side has ``FIFO_WORDS`` (32) entries in flops. ``prm_room_o`` /
+  ``cpy_room_o``: at least ``OUT_BURST_WORDS`` entries free. The cluster starts a burst of a
+  verified lane only while its side has room (per-lane ``out_hold_i`` of the cluster), so a
+  verified lane never stalls inside a burst and never blocks the other lane of its core. Without
+  this, two cores each running one job's primary and another job's copy could block each
+  other's output ports for ever.
+* Compare. The primary FIFO has a write, a compare and a read pointer; the copy FIFO a write
+  and a read pointer. When both sides have a word at the compare position, they are compared
+  in that cycle: DATA against DATA by the valid bytes of ``data`` (below ``nbytes``),
+  ``nbytes``, ``burst_end``, ``spill`` and ``spill_hdr`` (a spill header's core field, bits
+  ``ADDR_W+1:ADDR_W``, names each run's own core and is not compared). A match advances the
+  compare pointer and pops the copy word; the copy's words are never written.
+* Release. Only matched words pass, and only whole bursts: the channel requests the arbiter
+  while a matched burst (a matched word with ``burst_end``, or a matched STATUS word) waits at
+  the read pointer, so a channel never holds the arbiter while it waits for a copy word. One
+  word per cycle once granted.
+* STATUS. Both STATUS words ``ST_OK``: they match, and the primary's STATUS word is the job's.
+  A STATUS word with any other status on one side (poison, ECC or bus error, key error,
+  abort, ``ST_RETRY``) ends the job with that side's status and detail (the primary's if both
+  sides have one at the compare position), as an unverified job would. A STATUS word against
+  a DATA word of the other side, with ``ST_OK``, is a mismatch (one run produced more words).
+* Mismatch. In the cycle of a mismatch the channel's request drops and nothing more is
+  released: a burst in progress is cut and closed by the job's STATUS word (the write DMA
+  accepts a burst cut short by its job's STATUS word). The channel then pulses
+  ``kill_prm_o`` / ``kill_cpy_o`` for each run whose STATUS word has not arrived (the
+  dispatcher pulses that lane's ``abort_i``), drops every further word of both runs, and,
+  once both STATUS words are in, offers one STATUS word ``ST_FAULT`` with the detail below.
+  Output bursts that passed before the mismatch were matched and stay written; a digest (at
+  most 64 bytes, one burst) is never written in part.
+* Time-out. When one side has a word at the compare position and the other has none for
+  ``VERIFY_TIMEOUT`` eclk cycles (0 = never), the job ends as for a mismatch (detail kind 2).
+* Final STATUS. Every end (match, mismatch, error) offers the job's STATUS word only after
+  both runs' STATUS words are in the channel, so both lanes are idle when the dispatcher frees
+  the entry, and no word of the job id can arrive after the id is reused.
+
+``ST_FAULT`` detail: [11:0] index of the compared word (DATA words matched before it), [13:12]
+kind (0: data bytes differ, 1: ``nbytes``, flags or word kind differ, 2: time-out),
+[15:14] 0.
+
+Timing: the compare is an 8-byte equality with a byte mask from ``nbytes`` (a 64-bit XOR, an
+AND with a decoded mask and a 64-input OR: four levels) from the two FIFOs' read muxes (32:1
+from flops), into the compare-pointer and copy-read enables; the release side is a 32:1 read
+mux into the arbiter. Both are within one eclk stage with a registered FIFO output; ``make
+synth-disp`` has not been run with the option.
+
+Latency: a matched word is released at the earliest in the cycle after the copy word arrives;
+with the copy lagging by ``VFY_LAG`` and a one-burst digest the job's output leaves the
+arbiter about 4 eclk later than without verification.
+
+Bound checker ``hce_vfy_cmp_chk`` (dv/assert): handshake stability of every port; no DATA or
+STATUS word of the primary leaves the channel before its copy word has been taken (count of
+copy words taken exceeds the count of words released); in a cycle with a mismatch the channel
+offers nothing, and after a mismatch no DATA word leaves until the channel is allocated again;
+the FIFOs never overflow (a side without room never starts a burst); a final STATUS word only
+after both STATUS words are in. Cover points: a mismatch at the first word, at a middle word
+and at the last DATA word of the job; a time-out; an error end of either side.
+
+The ST_FAULT path
+-----------------
+
+The job's ``ST_FAULT`` STATUS word travels the arbiter, the output FIFO and the write DMA as
+any STATUS word; the completion writer writes the completion record with ``ST_FAULT`` and the
+number of bytes written, and an error-log record (``RAM_NONE``, status ``ST_FAULT``, the
+queue, SQ index and tag, addr = the detail) as for any non-OK completion. ``ERR_CAUSE_FAULT``
+(REG_ERR_CAUSE bit 4) is set with the record; enabled in ``ERR_CAUSE_EN`` it raises the error
+interrupt. The queue's halt-or-continue policy applies as for every non-OK completion. The
+engine registers count the fault once, in ``VFY_FAULT_CNT`` of the primary's core, and keep
+the last pair (``VFY_FAULT_LAST``).
+
+Sessions
+--------
+
+A verified session part saves twice. The context store's port of the primary is used as
+today, except that a save of a verified job goes to a staging buffer of ``CTX_W_USED`` words
+(SECDED RAM behind the wrapper, one per compare channel) instead of the slot; the copy's save
+words are compared with the staged words in order. When every word, the metadata word last,
+has matched, the staged words are written into the slot and the slot's valid bit is set with
+the last one; the primary's save completes then, and its STATUS word follows. A mismatch ends
+the job ``ST_FAULT`` (kind 0, index = the word index in the slot): the staging buffer is
+dropped and the slot is left as it was before the part (contents and valid bit). A verified
+job restores on both runs from the store (never from residency). An uncorrectable error in the
+staging buffer ends the job ``CTX_ECC`` without writing the slot.
+
+TREE
+----
+
+Both runs build the tree: the copy on lane 0 of its core (a paired SHA-224/256 tree on both
+lanes of its core), reading the same leaves through ``FOLLOW`` commands. The root and every
+node that leaves the engine go through the compare unit.
+
+Spilling TREE jobs (live entries above the stack or the limit) need no second scratch area:
+the spill bursts of both runs are compared like output bursts (header address and data; the
+header's core field is not compared) and only the primary's are written, to the one scratch
+buffer of the descriptor. Both runs then read the entry back through one ``LEAD``/``FOLLOW``
+spill read. An entry that leaves the core therefore matched in both runs before it was written,
+and a fault in either run's node stack or in a spilled node is caught at the spill compare or
+at the root. The primary's spill count advances as today; the copy's core counts its (dropped)
+spill bursts in no count, and its ``FOLLOW`` spill reads are not held by a count. A test with a
+stack limit of 2 shows the spill compare working (list under Implementation status).
+
+Silent-fault injection
+----------------------
+
+A silent state-bank fault flips a stored bit together with its parity bit, so the lane parity
+cannot see it. Target: ``INJECT[6]`` (silent) with ``INJECT[3:0]`` = ``RAM_STATE_BANK``, the
+core in ``INJECT[9:8]``, ``INJECT_BITS`` bit a = bank lane, bit b = data bit. It is applied in
+the core's injection path (``hce_core_sinj`` in front of the state bank, not in the bank): the
+next round write of the lane has bit b of its written value flipped before the bank, and the
+bank generates the lane's parity from the flipped value, so data and parity change together:
+
+* Keccak: the lane's Keccak-round output (any lane 0..24);
+* SHA-2: lane ``R_A`` (16) or ``R_E`` (20), the round outputs a and e; lane 15, the new
+  schedule word of a schedule step. Other SHA-2 lanes are shifts of these and carry the flip
+  on.
+
+It fires once per arm and reports ``par_inj_fired_o`` as the parity injection does, so
+INJECT's arm bit clears. With ``dbl`` set it also flips bit b ^ 32 (both halves). An
+unverified job with the silent fault ends ``ST_OK`` with a wrong result; the reference model
+computes that wrong result from the same flip (the test's expected value).
+
+Registers
+---------
+
+Bus-domain registers (0x4A0-0x4BC; each reads 0 and ignores writes in a build without the
+option):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Bits
+   * - 0x4A0
+     - VERIFY_CTRL
+     - RW
+     - 0x00000000
+     - [0] placement mode (0 DYNAMIC, 1 RESERVED), [9:8] reserved core; stamped into each
+       job at launch
+   * - 0x4A4
+     - VERIFY_TIMEOUT
+     - RW
+     - 0x00010000
+     - [23:0] compare time-out in eclk cycles, 0 = none; stamped into each verified job
+   * - 0x4A8-0x4BC
+     - reserved
+     - RO
+     - 0
+     -
+
+QREG_CTRL bit [2]: the queue's VERIFY policy (every job of the queue is verified).
+
+Engine-domain registers (from ``ENG_REG_BASE``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Bits
+   * - 0x60 + 4c
+     - VFY_FAULT_CNT c (c = 0..3)
+     - RO, write clears
+     - [15:0] ST_FAULT ends of verified jobs whose primary ran on core c (saturating)
+   * - 0x70
+     - VFY_FAULT_LAST
+     - RO
+     - [1:0] primary core, [2] primary lane, [5:4] copy core, [6] copy lane, [31] a fault
+       was recorded since reset
+   * - 0x74-0x7C
+     - reserved
+     - RO
+     - 0
+
+Verification
+------------
+
+Unit bench ``dv/unit/vfy_cmp`` (cocotb, Verilator with assertions, the bound checker, fixed
+seeds): a model of the compare rules written from this page; random primary and copy streams
+of DATA bursts and STATUS words with random gaps, lane bursts started only on room, output
+back-pressure; directed mismatches at the first, a middle and the last word, in ``nbytes`` and
+flags, STATUS against DATA, error STATUS on either side, time-out. The scoreboard checks the
+output words (a prefix of the primary's words that ends before the burst holding the
+mismatch, then one STATUS word), the kill pulses and the fault report.
+
+Top-level tests in the ``datacenter_rot_verify`` configuration (reliability-matrix rows, random
+verified traffic, placement modes, sessions, TREE spill, figures): not written yet, see below.
+
+Implementation status
+---------------------
+
+Built and tested: this specification; ``hce_vfy_cmp`` with its bound checker and unit bench;
+the silent-fault target in the core (``hce_core_sinj``) with a core unit test.
+
+Not built yet (the option stays off until all of it passes its top-level tests):
+
+* the ``VERIFY`` top-level parameter, ``rtl/cfg/datacenter_rot_verify.f`` and its lint and
+  top-level suite;
+* queue manager: the ``vfy`` bit, the mode stamp, QREG_CTRL[2], VERIFY_CTRL and
+  VERIFY_TIMEOUT, the descriptor flag's decode;
+* dispatcher: the second assignment per entry, the copy targets, ``VFY_LAG``, channel
+  allocation, the lane abort to both runs, the whole-job retry;
+* cluster: ``vfy_role`` read-command kinds, ``FIN`` commands, ``out_hold_i``, ``vfy_fault``
+  poison;
+* read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
+* output arbiter: channel routing and requesters;
+* the silent-fault target's CSR path (``INJECT[6]``) to the core;
+* context store staging buffer and compare; TREE spill compare;
+* engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT``;
+* the top-level tests and the figures (64-byte SHA-256 latency of a verified job on an idle
+  engine, target at most 330 aclk as ``test_latency`` measures; dual-lane and SHAKE256 rates
+  with every queue VERIFY, for information).
