@@ -29,7 +29,7 @@ UNIT_TESTS := async_fifo common_cells core pad \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
               disp.dc disp.sb cts_chain.21 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
-              sampler eng_regs.dc eng_regs.sb
+              sampler eng_regs.dc eng_regs.sb vfy_cmp
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG

@@ -306,6 +306,8 @@ Code    Name             Cause and effect
 0x10    UNSUPPORTED      a valid descriptor for a function whose REG_FEATURE bit is clear in
                          the build; this release sets every function bit, so none of its
                          functions answers it
+0x12    FAULT            a verified job's two runs differed (build option VERIFY,
+                         :doc:`units/verify`); only matched output bursts were written
 ======  ===============  =================================================================
 
 A completion that the queue manager writes without running the job (DESC_INVALID, DESC_BUS,

@@ -8,3 +8,4 @@ hce_rdcmd_arb.sv
 hce_out_arb.sv
 hce_eng_regs.sv
 hce_ras_evt_arb.sv
+hce_vfy_cmp.sv

@@ -114,4 +114,26 @@ package hce_disp_pkg;
     logic        idle;           // [0] the window is empty
   } hce_disp_status_t;
 
+  // ---------------------------------------------------------------------------------------------
+  // Fault detection by recomputation (build option VERIFY): compare channel of the output
+  // arbiter (hce_vfy_cmp) and the detail field of its ST_FAULT STATUS word.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned VFY_LAG = 2;  // eclk from the primary's take to the copy's, at least
+  localparam int unsigned VFY_FIFO_WORDS = 32;  // words per side of a compare channel
+  localparam int unsigned VFY_TMO_W = 24;  // compare time-out in eclk cycles (0 = none)
+  localparam int unsigned VFY_IDX_W = 12;  // ST_FAULT detail [11:0]: index of the compared word
+
+  // ST_FAULT detail [13:12]: what differed.
+  typedef enum logic [1:0] {
+    VFY_KIND_DATA    = 2'd0,  // data bytes below nbytes
+    VFY_KIND_FLAGS   = 2'd1,  // nbytes, burst_end, spill, spill_hdr or the word kind
+    VFY_KIND_TIMEOUT = 2'd2   // one side had no word for the time-out
+  } hce_vfy_kind_e;
+
+  typedef struct packed {
+    logic [1:0]           rsvd;  // [15:14] zero
+    hce_vfy_kind_e        kind;  // [13:12]
+    logic [VFY_IDX_W-1:0] idx;   // [11:0] DATA words matched before the compared one (mod 4096)
+  } hce_vfy_detail_t;
+
 endpackage

@@ -198,6 +198,7 @@ package hce_pkg;
     ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
     ST_ABORTED      = 8'h0F,  // software abort of the queue
     ST_UNSUPPORTED  = 8'h10,  // valid descriptor for a function this build does not run
+    ST_FAULT        = 8'h12,  // recompute mismatch of a verified job (build option VERIFY)
     // Engine-internal: the job's lane saw one state-bank parity group on its first attempt and
     // runs again from its start. The STATUS word rewinds the job's output in the write DMA and
     // sends the entry back to the dispatcher's window; it never reaches a completion record.
@@ -681,6 +682,9 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  // Fault detection by recomputation (top-level option VERIFY); not in HCE_FEATURES until the
+  // option is complete.
+  localparam int unsigned FEAT_VERIFY = 20;
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |

@@ -66,6 +66,7 @@ enum hce_status {
   HCE_ST_STATE_PARITY = 0x0E,
   HCE_ST_ABORTED = 0x0F,
   HCE_ST_UNSUPPORTED = 0x10,
+  HCE_ST_FAULT = 0x12, /* recompute mismatch of a verified job (build option VERIFY) */
   /* engine-internal (a job that runs again); never in a completion record */
   HCE_ST_RETRY = 0x7F
 };

@@ -56,6 +56,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_VERIFY     (1u << 20) /* fault detection by recomputation (option) */
 
 /* Per-queue block q at HCE_QREG(q, offset) */
 #define HCE_QREG_BASE       0x100u

@@ -1,0 +1,42 @@
+# Unit tests of the verify compare channel hce_vfy_cmp (cocotb, Verilator, assertions on, the
+# bound checker hce_vfy_cmp_chk on every cycle, every register from a random initial value).
+#   make              all tests
+# Tests:
+#   test_vfy_cmp_directed  a matched digest and a matched long XOF output; a data mismatch at
+#                          the first, a middle and the last DATA word; nbytes, burst_end and
+#                          word-kind mismatches; bytes above nbytes and a spill header's core
+#                          field ignored; a non-OK STATUS of either run; the time-out
+#   test_vfy_cmp_random    400 jobs back to back, random lengths, bursts, gaps, output
+#                          back-pressure and corruptions of either run: output words, final
+#                          STATUS word and kills checked against the model of the rules
+BUILD_DIR ?= $(abspath ../../../build/test/vfy_cmp)
+ROOT := $(abspath ../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG ?= verilog
+SIM_BUILD := $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
+COCOTB_TOPLEVEL := hce_vfy_cmp
+VFY_TESTS := test_vfy_cmp_directed test_vfy_cmp_random
+comma := ,
+COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(VFY_TESTS)))
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+
+VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt
+VERILOG_SOURCES += $(ROOT)/rtl/pkg/hce_pkg.sv $(ROOT)/rtl/disp/hce_disp_pkg.sv
+VERILOG_SOURCES += $(ROOT)/rtl/disp/hce_vfy_cmp.sv
+VERILOG_SOURCES += $(ROOT)/dv/assert/hce_hs_chk.sv $(ROOT)/dv/assert/hce_vfy_cmp_chk.sv
+VERILOG_SOURCES += $(ROOT)/dv/assert/hce_vfy_cmp_bind.sv
+COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
+EXTRA_ARGS += --assert
+SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+11
+CUSTOM_COMPILE_DEPS := $(wildcard $(ROOT)/rtl/pkg/*.sv $(ROOT)/rtl/disp/hce_disp_pkg.sv \
+                         $(ROOT)/rtl/disp/hce_vfy_cmp.sv $(ROOT)/dv/assert/hce_vfy_cmp_*.sv)
+
+# HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
+ifeq ($(HCE_COVERAGE),1)
+EXTRA_ARGS += --coverage-line --coverage-user
+SIM_ARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
