@@ -216,6 +216,40 @@ def sha2_compress(alg: str, state: List[int], block: bytes) -> List[int]:
     return [(x + y) & mask for x, y in zip(state, (a, b, c, d, e, f, g, h))]
 
 
+def sha2_compress_fault(alg: str, state: List[int], block: bytes, fault_round: int, var: str,
+                        flip: int) -> List[int]:
+    """sha2_compress with a silent state fault (doc/units/verify.rst, Silent-fault injection):
+    after round fault_round the working variable var ('a' or 'e') has the bits of flip
+    inverted; with var 'w' the schedule word W[16 + fault_round] is inverted when it is formed
+    (later words are formed from the inverted one). The expected wrong result of an unverified
+    job that takes the fault."""
+    w = sha2_word_bits(alg)
+    wb = w // 8
+    mask = (1 << w) - 1
+    if var not in ("a", "e", "w"):
+        raise ValueError("var must be 'a', 'e' or 'w'")
+    big0, big1, small0, small1 = _sigmas(w)
+    consts = K256 if w == 32 else K512
+    rounds = len(consts)
+    sched = [int.from_bytes(block[i * wb:(i + 1) * wb], "big") for i in range(16)]
+    for t in range(16, rounds):
+        word = (small1(sched[t - 2]) + sched[t - 7] + small0(sched[t - 15]) + sched[t - 16]) & mask
+        if var == "w" and t == 16 + fault_round:
+            word ^= flip & mask
+        sched.append(word)
+    a, b, c, d, e, f, g, h = state
+    for t in range(rounds):
+        t1 = (h + big1(e) + _ch(e, f, g, mask) + consts[t] + sched[t]) & mask
+        t2 = (big0(a) + _maj(a, b, c)) & mask
+        h, g, f, e = g, f, e, (d + t1) & mask
+        d, c, b, a = c, b, a, (t1 + t2) & mask
+        if t == fault_round and var == "a":
+            a ^= flip & mask
+        if t == fault_round and var == "e":
+            e ^= flip & mask
+    return [(x + y) & mask for x, y in zip(state, (a, b, c, d, e, f, g, h))]
+
+
 def sha2_pad(alg: str, msg: bytes) -> List[bytes]:
     """FIPS 180-4 section 5.1: append 0x80, zeros and the big-endian bit length (64 bits for
     SHA-224/256, 128 bits for the SHA-512 family). Returns the list of blocks."""
@@ -350,6 +384,17 @@ def keccak_f(state25: List[int], rounds: int = 24) -> List[int]:
     a = list(state25)
     for ir in range(24 - rounds, 24):
         a = keccak_round(a, ir)
+    return a
+
+
+def keccak_f_fault(state25: List[int], fault_round: int, lane: int, flip: int) -> List[int]:
+    """Keccak-f[1600] with a silent state fault (doc/units/verify.rst, Silent-fault injection):
+    after round fault_round, lane `lane` has the bits of flip inverted."""
+    a = list(state25)
+    for ir in range(24):
+        a = keccak_round(a, ir)
+        if ir == fault_round:
+            a[lane] ^= flip & MASK64
     return a
 
 

@@ -388,3 +388,24 @@ def test_tree_4096_leaves_once():
     root = m.tree("sha256", prefix, template, leaves, 8, 0, 72, 32)
     assert root == _rfc6962("sha256", prefix, template, leaves, 0, 8, 0, 72, 32)
     assert max(m.tree_stack_depths(4096)) == 13   # ceil(log2 4096) + 1 live entries
+
+
+def test_silent_fault_models():
+    """The fault models with no flip equal the fault-free functions, one flip changes the
+    result, and a flip after the last round changes only that word of the result."""
+    rng = random.Random(31)
+    for alg in ("sha256", "sha512"):
+        blk = rng.randbytes(m.block_bytes(alg))
+        iv = m.sha2_iv(alg)
+        good = m.sha2_compress(alg, iv, blk)
+        for var in ("a", "e", "w"):
+            assert m.sha2_compress_fault(alg, iv, blk, 0, var, 0) == good
+            assert m.sha2_compress_fault(alg, iv, blk, 0, var, 1 << 3) != good
+        # a flip of a after the last round changes only H0, by the xor of the flip's add
+        last = len(m.K256 if alg == "sha256" else m.K512) - 1
+        bad = m.sha2_compress_fault(alg, iv, blk, last, "a", 1)
+        assert bad[1:] == good[1:] and bad[0] != good[0]
+    st = [rng.getrandbits(64) for _ in range(25)]
+    assert m.keccak_f_fault(st, 0, 7, 0) == m.keccak_f(st)
+    assert m.keccak_f_fault(st, 23, 7, 1 << 9) == \
+        [x ^ ((1 << 9) if i == 7 else 0) for i, x in enumerate(m.keccak_f(st))]

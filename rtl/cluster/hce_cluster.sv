@@ -592,7 +592,8 @@ module hce_cluster
       .mid_grp_o        (core_ctrl_mid_grp),
       .mid_word_o       (core_ctrl_mid_word),
       .mid_inj_i        (mid_inj_i),
-      .mid_inj_fired_o  (mid_inj_fired_o)
+      .mid_inj_fired_o  (mid_inj_fired_o),
+      .sinj_i           ('0)
   );
 
   // -----------------------------------------------------------------------------------------

@@ -8,5 +8,6 @@ hce_core_ctrl.sv
 hce_sha2_round.sv
 hce_sha2_sched.sv
 hce_keccak_round.sv
+hce_core_sinj.sv
 hce_core.sv
 hce_squeeze.sv

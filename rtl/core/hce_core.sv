@@ -21,7 +21,8 @@ module hce_core
   import hce_pkg::*;
   import hce_core_pkg::*;
 #(
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // 1 or 2 SHA-2 rounds per round cycle
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // 1 or 2 SHA-2 rounds per round cycle
+    parameter bit          SILENT_INJ            = 0   // silent-fault injection (option VERIFY)
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // eclk reset, active low
@@ -65,7 +66,10 @@ module hce_core
     output logic [LANES-1:0][PAR_GROUPS-1:0] mid_grp_o,  // halves in error
     output logic [LANES-1:0][STATE_IDX_W-1:0] mid_word_o,  // lowest word in error
     input hce_ecc_inj_t mid_inj_i,  // midstate error injection
-    output logic mid_inj_fired_o  // the injection was applied (pulse)
+    output logic mid_inj_fired_o,  // the injection was applied (pulse)
+    // Silent state-bank fault (SILENT_INJ): data and parity flipped together; its firing is
+    // reported on par_inj_fired_o
+    input hce_ecc_inj_t sinj_i
 );
 
   // The lane map and the save/restore index assume the package widths below.
@@ -283,6 +287,59 @@ module hce_core
       .h_o          (hreg_h)
   );
 
+  // Silent-fault injection: the round outputs on their way to the bank. Without SILENT_INJ
+  // the values pass straight through and sinj_i is unused.
+  logic [STATE_WORDS-1:0][WORD_W-1:0] sinj_bank_kec_state;
+  logic [WORD_W-1:0] sinj_bank_a;
+  logic [WORD_W-1:0] sinj_bank_e;
+  logic [WORD_W-1:0] sinj_bank_a_mid;
+  logic [WORD_W-1:0] sinj_bank_e_mid;
+  logic [WORD_W-1:0] sinj_bank_w_new;
+  logic [WORD_W-1:0] sinj_bank_w_new1;
+  logic bank_inj_fired;
+  logic sinj_fired;
+
+  if (SILENT_INJ) begin : gen_sinj
+    hce_core_sinj #(
+        .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+    ) u_sinj (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .inj_i      (sinj_i),
+        .fired_o    (sinj_fired),
+        .kec_round_i(ctrl_kec_round),
+        .sha_round_i(ctrl_sha_round),
+        .sha_step_i (ctrl_sha_step),
+        .kec_state_i(keccak_bank_state),
+        .a_new_i    (round_bank_a),
+        .e_new_i    (round_bank_e),
+        .a_mid_i    (round_bank_a_mid),
+        .e_mid_i    (round_bank_e_mid),
+        .w_new_i    (sched_bank_w_new),
+        .w_new1_i   (sched_bank_w_new1),
+        .kec_state_o(sinj_bank_kec_state),
+        .a_new_o    (sinj_bank_a),
+        .e_new_o    (sinj_bank_e),
+        .a_mid_o    (sinj_bank_a_mid),
+        .e_mid_o    (sinj_bank_e_mid),
+        .w_new_o    (sinj_bank_w_new),
+        .w_new1_o   (sinj_bank_w_new1)
+    );
+  end else begin : gen_no_sinj
+    logic unused_sinj;
+    assign unused_sinj         = ^sinj_i;
+    assign sinj_fired          = 1'b0;
+    assign sinj_bank_kec_state = keccak_bank_state;
+    assign sinj_bank_a         = round_bank_a;
+    assign sinj_bank_e         = round_bank_e;
+    assign sinj_bank_a_mid     = round_bank_a_mid;
+    assign sinj_bank_e_mid     = round_bank_e_mid;
+    assign sinj_bank_w_new     = sched_bank_w_new;
+    assign sinj_bank_w_new1    = sched_bank_w_new1;
+  end
+
+  assign par_inj_fired_o = bank_inj_fired || sinj_fired;
+
   hce_core_bank #(
       .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
   ) u_bank (
@@ -294,20 +351,20 @@ module hce_core
       .mid_i          (mid_words),
       .mid_par_i      (mid_bank_par),
       .kec_round_i    (ctrl_kec_round),
-      .kec_state_i    (keccak_bank_state),
+      .kec_state_i    (sinj_bank_kec_state),
       .sha_load_i     (ctrl_sha_load),
       .bb_i           (bbuf_words),
       .sha_step_i     (ctrl_sha_step),
-      .w_new_i        (sched_bank_w_new),
-      .w_new1_i       (sched_bank_w_new1),
+      .w_new_i        (sinj_bank_w_new),
+      .w_new1_i       (sinj_bank_w_new1),
       .init_sha_i     (ctrl_init_sha),
       .init_half_i    (ctrl_init_half),
       .iv_i           (hreg_bank_init),
       .sha_round_i    (ctrl_sha_round),
-      .a_new_i        (round_bank_a),
-      .e_new_i        (round_bank_e),
-      .a_mid_i        (round_bank_a_mid),
-      .e_mid_i        (round_bank_e_mid),
+      .a_new_i        (sinj_bank_a),
+      .e_new_i        (sinj_bank_e),
+      .a_mid_i        (sinj_bank_a_mid),
+      .e_mid_i        (sinj_bank_e_mid),
       .chain_step_i   (ctrl_chain_step),
       .chain_a_i      (hreg_bank_chain_a),
       .chain_e_i      (hreg_bank_chain_e),
@@ -317,7 +374,7 @@ module hce_core
       .st_wr_half_i   (st_wr_half_mask_i),
       .st_wr_data_i   (st_wr_data_i),
       .par_inj_i      (par_inj_i),
-      .par_inj_fired_o(par_inj_fired_o),
+      .par_inj_fired_o(bank_inj_fired),
       .lane_o         (bank_lane),
       .lane_we_o      (bank_ctrl_lane_we),
       .par_bad_o      (bank_ctrl_par_bad)

@@ -10,6 +10,8 @@
 #                             results); make perf SHA2_RPC=2 checks the option's targets
 #                             (SHA-512 <= 48 eclk per block, dual-lane SHA-256 <= 40 per block
 #                             pair, single-lane SHA-256 <= 40 per block)
+#   make SINJ=1               the core built with the silent-fault injection (SILENT_INJ, build
+#                             option VERIFY; own build and results): runs test_core_sinj
 # The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
 # pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; midstate: the midstate store
 # (st_wr_mid_i, CORE_INIT with mid, SHA-2 and Keccak) under chain-step and tree-node passes;
@@ -27,9 +29,13 @@ empty :=
 space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
                    perf save_bb midstate mid_parity
+SINJ            ?= 0
+ifeq ($(SINJ),1)
+DEFAULT_TESTS   := sinj
+endif
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SHA2_RPC        ?= 1
-RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)
+RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)$(if $(filter 1,$(SINJ)),_sinj)
 SIM_BUILD       := $(BUILD_DIR)/sim_build$(RPC_TAG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results$(RPC_TAG).xml
 
@@ -48,6 +54,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
 CORE_F ?= $(RTL_DIR)/core/core.f
 COMPILE_ARGS += -F $(CORE_F)
 COMPILE_ARGS += -GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)
+COMPILE_ARGS += -GSILENT_INJ=$(SINJ)
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
 SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+7

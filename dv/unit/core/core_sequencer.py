@@ -21,6 +21,8 @@ Steps (tuples):
                                       mid_inj_i armed for word idx, data bit bit (and bit ^ 32
                                       with dbl) in the same cycle
   ("call", fn)                        fn(cycle), e.g. push a squeeze command or mark a time
+  ("sinj", arm, dbl, bit_a, bit_b)    silent-fault injection inputs, held until the next
+                                      "sinj" step (no cycle of its own)
 """
 
 from collections import deque
@@ -82,6 +84,7 @@ class CoreSequencer:
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
         self._w(dut.mid_inj_arm_i, 0)
+        self._w(dut.sinj_arm_i, 0)
         self._cmd_valid = 0
         self._flush()
 
@@ -216,6 +219,14 @@ class CoreSequencer:
                 break
             if kind == "call":
                 self.cur[1](cycle)
+                self.cur = None
+                continue
+            if kind == "sinj":
+                _, arm, dbl, bit_a, bit_b = self.cur
+                self._w(dut.sinj_arm_i, arm)
+                self._w(dut.sinj_dbl_i, dbl)
+                self._w(dut.sinj_bit_a_i, bit_a)
+                self._w(dut.sinj_bit_b_i, bit_b)
                 self.cur = None
                 continue
             raise ValueError(f"unknown step {self.cur}")

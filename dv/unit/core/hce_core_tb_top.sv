@@ -6,7 +6,8 @@
 module hce_core_tb_top
   import hce_pkg::*;
 #(
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // the core's SHA-2 rounds per cycle
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // the core's SHA-2 rounds per cycle
+    parameter bit          SILENT_INJ            = 0   // the core's silent-fault injection
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -55,6 +56,11 @@ module hce_core_tb_top
     input  logic [                  7:0] mid_inj_bit_a_i,
     input  logic [                  7:0] mid_inj_bit_b_i,
     output logic                         mid_inj_fired_o,
+    // Silent state-bank fault injection (SILENT_INJ)
+    input  logic                         sinj_arm_i,
+    input  logic                         sinj_dbl_i,
+    input  logic [                  7:0] sinj_bit_a_i,
+    input  logic [                  7:0] sinj_bit_b_i,
     // Squeeze command
     input  logic                         sqz_cmd_valid_i,
     output logic                         sqz_cmd_ready_o,
@@ -88,6 +94,7 @@ module hce_core_tb_top
   hce_bb_wr_t                                     bb_wr;
   hce_ecc_inj_t                                   par_inj;
   hce_ecc_inj_t                                   mid_inj;
+  hce_ecc_inj_t                                   sinj;
   logic          [    LANES-1:0][            1:0] mid_grp;
   logic          [    LANES-1:0][STATE_IDX_W-1:0] mid_word;
   hce_sqz_cmd_t                                   sqz_cmd;
@@ -108,6 +115,10 @@ module hce_core_tb_top
   assign par_inj.dbl        = par_inj_dbl_i;
   assign par_inj.bit_a      = par_inj_bit_a_i;
   assign par_inj.bit_b      = par_inj_bit_b_i;
+  assign sinj.arm           = sinj_arm_i;
+  assign sinj.dbl           = sinj_dbl_i;
+  assign sinj.bit_a         = sinj_bit_a_i;
+  assign sinj.bit_b         = sinj_bit_b_i;
 
   assign mid_inj.arm        = mid_inj_arm_i;
   assign mid_inj.dbl        = mid_inj_dbl_i;
@@ -146,7 +157,8 @@ module hce_core_tb_top
   assign dut_rst_n = rst_ni & tb_rst_seen;
 
   hce_core #(
-      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .SILENT_INJ           (SILENT_INJ)
   ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (dut_rst_n),
@@ -182,7 +194,8 @@ module hce_core_tb_top
       .mid_grp_o        (mid_grp),
       .mid_word_o       (mid_word),
       .mid_inj_i        (mid_inj),
-      .mid_inj_fired_o  (mid_inj_fired_o)
+      .mid_inj_fired_o  (mid_inj_fired_o),
+      .sinj_i           (sinj)
   );
 
   hce_squeeze u_squeeze (
