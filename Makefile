@@ -8,6 +8,8 @@ JOBS     ?= $(shell nproc)
 CFGS     := datacenter_rot secure_boot
 # Configuration options linted and elaborated beside the shipped configurations.
 CFGS     += datacenter_rot_2r
+# Fault detection by recomputation (incomplete option, doc/units/verify.rst): lint and elab.
+CFGS     += datacenter_rot_verify
 RTL_F    := rtl/hce.f
 WAIVERS  := $(sort $(wildcard lint/*.vlt))
 SV_RTL   := $(shell find rtl -name '*.sv' | sort)
@@ -29,7 +31,7 @@ UNIT_TESTS := async_fifo common_cells core pad \
               cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
               disp.dc disp.sb cts_chain.21 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
-              sampler eng_regs.dc eng_regs.sb vfy_cmp
+              sampler eng_regs.dc eng_regs.sb vfy_cmp.cmp vfy_cmp.arb
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -42,6 +44,7 @@ VAR_disp    := CONFIG
 VAR_eng_regs := CONFIG
 VAR_cts_chain := TMPL_WORDS
 VAR_cts_tree := TB
+VAR_vfy_cmp := TB
 TOP_TESTS  := top-datacenter_rot top-secure_boot
 suite_dir   = $(firstword $(subst ., ,$(1)))
 suite_val   = $(word 2,$(subst ., ,$(1)))
@@ -52,10 +55,18 @@ suite_arg   = $(if $(call suite_val,$(1)),$(VAR_$(call suite_dir,$(1)))=$(call s
 UNIT_TESTS += core.r2 cluster.r2
 ARGS_core.r2 := SHA2_RPC=2
 ARGS_cluster.r2 := SHA2_RPC=2
+# The core with the silent-fault injection of the recompute option (test_core_sinj only).
+UNIT_TESTS += core.sinj
+ARGS_core.sinj := SINJ=1
 TOP_TESTS  += top-datacenter_rot_2r
 TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
   test_mac_sessions test_chain_perf test_csr_periphery"
+# The recompute option at the top level: the compare channels are built and idle (no verified
+# job can be placed yet); the subset shows the unverified paths and figures unchanged.
+TOP_TESTS  += top-datacenter_rot_verify
+TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
+  test_latency test_tree_spill test_reliability_matrix"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR ?= verilator

@@ -120,13 +120,22 @@ the compare unit.
 Compare unit
 ------------
 
-``hce_vfy_cmp`` (rtl/disp) is one compare channel; the output arbiter holds
-``VFY_CHANNELS`` (= ``NUM_CORES``) of them, each allocated to one verified job at placement
-(a verified job needs a free channel to be eligible) and freed when the job's final STATUS
-word has passed. The arbiter routes a cluster word of job id j to channel k when the channel
-is allocated to j: to its primary FIFO when the word comes from the primary's core, to its
-copy FIFO when from the copy's core; other words pass as today. Each channel is one more
-requester of the round-robin arbiter.
+``hce_vfy_cmp`` (rtl/disp) is one compare channel; ``hce_vfy_route`` holds ``NUM_CORES`` of
+them inside the output arbiter (``hce_out_arb`` parameter ``VERIFY``), each allocated to one
+verified job at placement (``vfy_alloc_valid_i`` / ``vfy_alloc_i``, ``hce_vfy_alloc_t``:
+channel, job id, the primary's and the copy's core and lane, time-out; a verified job needs a
+free channel, ``vfy_busy_o``, to be eligible) and freed when the job's final STATUS word has
+passed. A cluster word of job id j goes to channel k when the channel is allocated to j: to its
+primary FIFO when the word comes from the primary's core, to its copy FIFO when from the copy's
+core (the cluster's ready is then the FIFO's); other words reach the round-robin arbiter as
+without the option. Each channel is one more requester of the round-robin arbiter (index
+``NUM_CORES + 1 + k``), held like a cluster while its job waits for a rewind (retry hold). The
+arbiter's ``vfy_hold_o`` (per core-lane: that run's FIFO has no room for a burst) goes to the
+cluster's ``out_hold_i``; ``vfy_kill_o`` (per core-lane, a pulse) to the dispatcher's lane
+aborts; ``vfy_fault_valid_o`` / ``vfy_fault_o`` (per channel: both lanes and the detail) to the
+engine registers' fault counters. A burst that a mismatch cuts keeps the arbiter locked on the
+channel until the channel's STATUS word, that is until both runs have ended (the kill makes
+that short).
 
 * FIFOs. Each side has ``FIFO_WORDS`` (32) entries in flops. ``prm_room_o`` /
   ``cpy_room_o``: at least ``OUT_BURST_WORDS`` entries free. The cluster starts a burst of a
@@ -313,7 +322,13 @@ of DATA bursts and STATUS words with random gaps, lane bursts started only on ro
 back-pressure; directed mismatches at the first, a middle and the last word, in ``nbytes`` and
 flags, STATUS against DATA, error STATUS on either side, time-out. The scoreboard checks the
 output words (a prefix of the primary's words that ends before the burst holding the
-mismatch, then one STATUS word), the kill pulses and the fault report.
+mismatch, then one STATUS word), the kill pulses and the fault report. The cover points of the
+checker were all hit in a coverage run of the bench (first 23, middle 157, last 33, time-out 2,
+error end of the primary 27, of the copy 42). With ``TB=arb`` the bench runs the output arbiter
+with ``VERIFY = 1`` and four stand-in clusters of two lanes each: 300 jobs, verified ones
+placed on two lanes of different cores with a channel allocated first, bursts switched only at
+burst boundaries and not started on a held lane, kills answered with ST_ABORTED; unverified
+words unchanged, verified ends as the model, no interleaved bursts, no deadlock.
 
 Top-level tests in the ``datacenter_rot_verify`` configuration (reliability-matrix rows, random
 verified traffic, placement modes, sessions, TREE spill, figures): not written yet, see below.
@@ -321,13 +336,24 @@ verified traffic, placement modes, sessions, TREE spill, figures): not written y
 Implementation status
 ---------------------
 
-Built and tested: this specification; ``hce_vfy_cmp`` with its bound checker and unit bench;
-the silent-fault target in the core (``hce_core_sinj``) with a core unit test.
+Built and tested:
+
+* this specification;
+* ``hce_vfy_cmp`` with its bound checker ``hce_vfy_cmp_chk`` and its unit bench
+  (``make -C dv/unit/vfy_cmp``, suite ``vfy_cmp.cmp``);
+* ``hce_vfy_route`` and the output arbiter's ``VERIFY`` generate block (channels, routing,
+  channel requesters, holds, kills, fault reports), tested with stand-in clusters
+  (``make -C dv/unit/vfy_cmp TB=arb``, suite ``vfy_cmp.arb``);
+* the silent-fault target in the core (``hce_core_sinj``, core parameter ``SILENT_INJ``),
+  tested with one SHA-2 round per cycle against the model's wrong results
+  (``make -C dv/unit/core SINJ=1``, suite ``core.sinj``; two rounds per cycle not tested);
+* the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
+  and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
+  configurations, and a top-level subset (suite ``top-datacenter_rot_verify``) with the
+  channels built and idle, since the dispatcher allocates none yet.
 
 Not built yet (the option stays off until all of it passes its top-level tests):
 
-* the ``VERIFY`` top-level parameter, ``rtl/cfg/datacenter_rot_verify.f`` and its lint and
-  top-level suite;
 * queue manager: the ``vfy`` bit, the mode stamp, QREG_CTRL[2], VERIFY_CTRL and
   VERIFY_TIMEOUT, the descriptor flag's decode;
 * dispatcher: the second assignment per entry, the copy targets, ``VFY_LAG``, channel
@@ -335,8 +361,8 @@ Not built yet (the option stays off until all of it passes its top-level tests):
 * cluster: ``vfy_role`` read-command kinds, ``FIN`` commands, ``out_hold_i``, ``vfy_fault``
   poison;
 * read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
-* output arbiter: channel routing and requesters;
-* the silent-fault target's CSR path (``INJECT[6]``) to the core;
+* the silent-fault target's CSR path (``INJECT[6]``, engine registers) through the cluster
+  (``SILENT_INJ`` is not passed to the clusters yet; their ``sinj_i`` is tied off);
 * context store staging buffer and compare; TREE spill compare;
 * engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT``;
 * the top-level tests and the figures (64-byte SHA-256 latency of a verified job on an idle

@@ -21,10 +21,10 @@ module hce_vfy_cmp_chk
     input logic            end_i,          // channel state VC_END (offers its own STATUS word)
     input logic            prm_valid_i,
     input logic            prm_ready_i,
-    input hce_out_word_t   prm_word_i,
+    input logic            prm_sts_i,      // the offered primary word is a STATUS word
     input logic            cpy_valid_i,
     input logic            cpy_ready_i,
-    input hce_out_word_t   cpy_word_i,
+    input logic            cpy_sts_i,      // the offered copy word is a STATUS word
     input logic            out_valid_i,
     input logic            out_ready_i,
     input hce_out_word_t   out_i,
@@ -37,14 +37,13 @@ module hce_vfy_cmp_chk
 
   // The simulator's first evaluation sees a clock edge with the registers' random initial
   // values before the bench has driven reset: properties are checked only after a reset.
+  // A set-only flag of the checker, not design logic.
   logic armed_q;
   logic t0;  // before the first reset
   initial armed_q = 1'b0;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      armed_q <= 1'b1;
-    end
-  end
+  // verilator lint_off LATCH
+  always @(rst_ni) if (!rst_ni) armed_q = 1'b1;
+  // verilator lint_on LATCH
   assign t0 = !armed_q;
 
   hce_hs_chk #(
@@ -101,13 +100,13 @@ module hce_vfy_cmp_chk
         if (rel_xfer) begin
           rel_cnt_q <= rel_cnt_q + 1'b1;
         end
-        if (prm_valid_i && prm_ready_i && (prm_word_i.kind == OUT_DATA) && !prm_sts_q) begin
+        if (prm_valid_i && prm_ready_i && !prm_sts_i && !prm_sts_q) begin
           prm_data_q <= prm_data_q + 1'b1;
         end
-        if (prm_valid_i && prm_ready_i && (prm_word_i.kind == OUT_STATUS)) begin
+        if (prm_valid_i && prm_ready_i && prm_sts_i) begin
           prm_sts_q <= 1'b1;
         end
-        if (cpy_valid_i && cpy_ready_i && (cpy_word_i.kind == OUT_STATUS)) begin
+        if (cpy_valid_i && cpy_ready_i && cpy_sts_i) begin
           cpy_sts_q <= 1'b1;
         end
         if (mismatch_i || err_end_i) begin
@@ -157,6 +156,11 @@ module hce_vfy_cmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || t0)
       (run_i && cpy_valid_i) |-> cpy_ready_i)
   else $error("hce_vfy_cmp_chk: copy FIFO full (a burst started without room)");
+
+  a_detail_rsvd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || t0)
+      fault_valid_i |-> (fault_detail_i.rsvd == '0) && (fault_detail_i.kind != 2'd3))
+  else $error("hce_vfy_cmp_chk: ST_FAULT detail with reserved bits or kind set");
 
   a_alloc_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni || t0) alloc_i |-> !busy_i)

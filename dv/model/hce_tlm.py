@@ -243,6 +243,10 @@ CONFIGS = {
 # Datacenter-RoT with the option of two SHA-2 rounds per cycle (rtl/cfg/datacenter_rot_2r.f).
 CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128, 16, 4096, 8, 4,
                                          64, 16, 2)
+# Datacenter-RoT with the recompute option (rtl/cfg/datacenter_rot_verify.f): the compare
+# channels are built; FEAT_VERIFY stays clear until the option is complete.
+CONFIGS["datacenter_rot_verify"] = HceConfig("datacenter_rot_verify", 4, 8, 64, 16, 128, 16,
+                                             4096, 8, 4, 64, 16)
 
 
 # ------------------------------------------------------------------------------------------------

@@ -136,4 +136,27 @@ package hce_disp_pkg;
     logic [VFY_IDX_W-1:0] idx;   // [11:0] DATA words matched before the compared one (mod 4096)
   } hce_vfy_detail_t;
 
+  // Allocation of a compare channel to a verified job: dispatcher -> output arbiter, in the
+  // cycle the job's primary is loaded into the issue register (before any of its words).
+  localparam int unsigned VFY_CH_W = CORE_ID_W;  // channel index (one channel per core at most)
+
+  typedef struct packed {
+    logic [VFY_CH_W-1:0]  chan;      // a channel that is not busy
+    logic [JOB_ID_W-1:0]  job_id;
+    logic [CORE_ID_W-1:0] prm_core;  // the primary's core and lane
+    logic [LANE_ID_W-1:0] prm_lane;
+    logic [CORE_ID_W-1:0] cpy_core;  // the copy's core (never the primary's) and lane
+    logic [LANE_ID_W-1:0] cpy_lane;
+    logic [VFY_TMO_W-1:0] tmo;       // compare time-out, 0 = none
+  } hce_vfy_alloc_t;
+
+  // ST_FAULT end of a channel's job: output arbiter -> engine registers (fault counters).
+  typedef struct packed {
+    logic [CORE_ID_W-1:0] prm_core;
+    logic [LANE_ID_W-1:0] prm_lane;
+    logic [CORE_ID_W-1:0] cpy_core;
+    logic [LANE_ID_W-1:0] cpy_lane;
+    hce_vfy_detail_t      detail;
+  } hce_vfy_fault_t;
+
 endpackage

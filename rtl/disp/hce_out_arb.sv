@@ -11,41 +11,54 @@
 //            its ST_RETRY word on, a job's DATA words are not granted until the write DMA has
 //            every BRESP of the first attempt (its rewind-done toggle rew_tgl_i[job] changes),
 //            so the retry's words wait in their cluster and other requesters' words pass.
+//            VERIFY: the words of verified jobs go to compare channels (hce_vfy_route), which
+//            are further requesters after the dispatcher (index NUM_CORES + 1 + k).
 // Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
 //            the STATUS word is taken.
 // Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
 //            the words of its burst (nobody else is granted meanwhile); done_* is a pulse.
 module hce_out_arb
   import hce_pkg::*;
+  import hce_disp_pkg::*;
 #(
-    parameter int unsigned NUM_CORES = 4
+    parameter int unsigned NUM_CORES = 4,
+    parameter bit          VERIFY    = 0   // compare channels of verified jobs
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Output words of the clusters
-    input  logic          [ NUM_CORES-1:0] cl_valid_i,
-    output logic          [ NUM_CORES-1:0] cl_ready_o,
-    input  hce_out_word_t [ NUM_CORES-1:0] cl_word_i,
+    input logic [NUM_CORES-1:0] cl_valid_i,
+    output logic [NUM_CORES-1:0] cl_ready_o,
+    input hce_out_word_t [NUM_CORES-1:0] cl_word_i,
     // ST_ABORTED words of the dispatcher
-    input  logic                           sts_valid_i,
-    output logic                           sts_ready_o,
-    input  hce_out_word_t                  sts_i,
+    input logic sts_valid_i,
+    output logic sts_ready_o,
+    input hce_out_word_t sts_i,
     // To the output FIFO
-    output logic                           out_valid_o,
-    input  logic                           out_ready_i,
-    output hce_out_word_t                  out_o,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output hce_out_word_t out_o,
     // Rewind-done toggles of the write DMA per job id (synchronized to clk_i)
-    input  logic          [MAX_WINDOW-1:0] rew_tgl_i,
+    input logic [MAX_WINDOW-1:0] rew_tgl_i,
     // A STATUS word has passed the arbiter
-    output logic                           done_valid_o,
-    output hce_done_t                      done_o
+    output logic done_valid_o,
+    output hce_done_t done_o,
+    // Compare channels of verified jobs (VERIFY; inputs tied off and outputs zero otherwise)
+    input logic vfy_alloc_valid_i,  // allocate a channel
+    input hce_vfy_alloc_t vfy_alloc_i,
+    output logic [NUM_CORES-1:0] vfy_busy_o,  // channel k allocated
+    output logic [NUM_CORES-1:0][LANES-1:0] vfy_hold_o,  // lane starts no burst
+    output logic [NUM_CORES-1:0][LANES-1:0] vfy_kill_o,  // end the lane's job
+    output logic [NUM_CORES-1:0] vfy_fault_valid_o,  // channel k's job ends ST_FAULT
+    output hce_vfy_fault_t [NUM_CORES-1:0] vfy_fault_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_out_arb: NUM_CORES must be 1..4");
   end
 
-  localparam int unsigned NumReq = NUM_CORES + 1;
+  localparam int unsigned NumCh = VERIFY ? NUM_CORES : 0;  // compare channels
+  localparam int unsigned NumReq = NUM_CORES + 1 + NumCh;
   localparam int unsigned ReqIdxW = $clog2(NumReq);
 
   logic          [    NumReq-1:0] req;
@@ -95,13 +108,66 @@ module hce_out_arb
     assign cl_held[c] = (cl_word_i[c].kind == OUT_DATA) && rew_wait_q[cl_word_i[c].job_id];
   end
 
-  assign req      = {sts_valid_i, cl_valid_i & ~cl_held};
-  assign req_word = {sts_i, cl_word_i};
+  // ---------------------------------------------------------------------------------------------
+  // Compare channels (VERIFY). A cluster word of a verified job goes to its channel and not to
+  // the arbiter; the channel's matched words request like any requester, held like a cluster's
+  // words while their job waits for a rewind.
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_CORES-1:0] cl_route_ready;
+
+  if (VERIFY) begin : gen_vfy
+    logic          [NUM_CORES-1:0] cl_route;
+    logic          [NUM_CORES-1:0] ch_valid;
+    logic          [NUM_CORES-1:0] ch_ready;
+    hce_out_word_t [NUM_CORES-1:0] ch_word;
+    logic          [NUM_CORES-1:0] ch_held;
+
+    hce_vfy_route #(
+        .NUM_CORES(NUM_CORES),
+        .NUM_CH   (NUM_CORES)
+    ) u_route (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cl_valid_i      (cl_valid_i),
+        .cl_word_i       (cl_word_i),
+        .cl_route_o      (cl_route),
+        .cl_route_ready_o(cl_route_ready),
+        .alloc_valid_i   (vfy_alloc_valid_i),
+        .alloc_i         (vfy_alloc_i),
+        .busy_o          (vfy_busy_o),
+        .hold_o          (vfy_hold_o),
+        .kill_o          (vfy_kill_o),
+        .ch_valid_o      (ch_valid),
+        .ch_ready_i      (ch_ready),
+        .ch_word_o       (ch_word),
+        .fault_valid_o   (vfy_fault_valid_o),
+        .fault_o         (vfy_fault_o)
+    );
+
+    for (genvar k = 0; k < NUM_CORES; k++) begin : gen_ch_held
+      assign ch_held[k] = (ch_word[k].kind == OUT_DATA) && rew_wait_q[ch_word[k].job_id];
+    end
+
+    assign req      = {ch_valid & ~ch_held, sts_valid_i, cl_valid_i & ~cl_held & ~cl_route};
+    assign req_word = {ch_word, sts_i, cl_word_i};
+    assign ch_ready = arb_gnt[NumReq-1:NUM_CORES+1] & {NUM_CORES{fifo_ready}};
+  end else begin : gen_no_vfy
+    logic unused_vfy;
+    assign unused_vfy        = ^{vfy_alloc_valid_i, vfy_alloc_i};
+    assign cl_route_ready    = '0;
+    assign vfy_busy_o        = '0;
+    assign vfy_hold_o        = '0;
+    assign vfy_kill_o        = '0;
+    assign vfy_fault_valid_o = '0;
+    assign vfy_fault_o       = '0;
+    assign req               = {sts_valid_i, cl_valid_i & ~cl_held};
+    assign req_word          = {sts_i, cl_word_i};
+  end
 
   // While the grant is frozen only the locked requester reaches the arbiter, so the arbiter's
   // grant is the locked one; the rotating priority moves past the requester whose burst starts
   // (its first word is taken).
-  assign rr_req   = (|lock_gnt_q) ? (req & lock_gnt_q) : req;
+  assign rr_req = (|lock_gnt_q) ? (req & lock_gnt_q) : req;
 
   hce_rr_arb #(
       .N(NumReq)
@@ -119,7 +185,7 @@ module hce_out_arb
   assign xfer        = mux_valid && fifo_ready;
   assign burst_done  = (mux_word.kind == OUT_STATUS) || mux_word.burst_end;
 
-  assign cl_ready_o  = arb_gnt[NUM_CORES-1:0] & {NUM_CORES{fifo_ready}};
+  assign cl_ready_o  = (arb_gnt[NUM_CORES-1:0] & {NUM_CORES{fifo_ready}}) | cl_route_ready;
   assign sts_ready_o = arb_gnt[NUM_CORES] && fifo_ready;
 
   // The grant is frozen inside a burst and while an offered word waits for the output FIFO. A

@@ -19,7 +19,8 @@ module hce_eng_top
     parameter  int unsigned NUM_KEYS        = 16,
     localparam int unsigned NumStreams      = 2 * NUM_CORES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          VERIFY                = 0   // compare channels of verified jobs
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -243,23 +244,47 @@ module hce_eng_top
       .out_o      (rd_cmd_o)
   );
 
+  // Compare channels (VERIFY). The dispatcher's placement of verified jobs is not built yet:
+  // no channel is allocated, and the lane holds, kills and fault reports are not used.
+  logic                                      disp_arb_vfy_alloc_valid;
+  hce_vfy_alloc_t                            disp_arb_vfy_alloc;
+  logic           [NUM_CORES-1:0]            arb_disp_vfy_busy;
+  logic           [NUM_CORES-1:0][LANES-1:0] arb_cl_vfy_hold;
+  logic           [NUM_CORES-1:0][LANES-1:0] arb_disp_vfy_kill;
+  logic           [NUM_CORES-1:0]            arb_regs_vfy_fault_valid;
+  hce_vfy_fault_t [NUM_CORES-1:0]            arb_regs_vfy_fault;
+  logic                                      unused_vfy;
+
+  assign disp_arb_vfy_alloc_valid = 1'b0;
+  assign disp_arb_vfy_alloc = '0;
+  assign unused_vfy = ^{arb_disp_vfy_busy, arb_cl_vfy_hold, arb_disp_vfy_kill,
+                        arb_regs_vfy_fault_valid, arb_regs_vfy_fault};
+
   hce_out_arb #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .VERIFY   (VERIFY)
   ) u_out_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cl_valid_i  (cl_arb_out_valid),
-      .cl_ready_o  (arb_cl_out_ready),
-      .cl_word_i   (cl_arb_out),
-      .sts_valid_i (disp_arb_sts_valid),
-      .sts_ready_o (arb_disp_sts_ready),
-      .sts_i       (disp_arb_sts),
-      .out_valid_o (out_valid_o),
-      .out_ready_i (out_ready_i),
-      .out_o       (out_o),
-      .rew_tgl_i   (rew_done_tgl_i),
-      .done_valid_o(arb_disp_done_valid),
-      .done_o      (arb_disp_done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cl_valid_i       (cl_arb_out_valid),
+      .cl_ready_o       (arb_cl_out_ready),
+      .cl_word_i        (cl_arb_out),
+      .sts_valid_i      (disp_arb_sts_valid),
+      .sts_ready_o      (arb_disp_sts_ready),
+      .sts_i            (disp_arb_sts),
+      .out_valid_o      (out_valid_o),
+      .out_ready_i      (out_ready_i),
+      .out_o            (out_o),
+      .rew_tgl_i        (rew_done_tgl_i),
+      .done_valid_o     (arb_disp_done_valid),
+      .done_o           (arb_disp_done),
+      .vfy_alloc_valid_i(disp_arb_vfy_alloc_valid),
+      .vfy_alloc_i      (disp_arb_vfy_alloc),
+      .vfy_busy_o       (arb_disp_vfy_busy),
+      .vfy_hold_o       (arb_cl_vfy_hold),
+      .vfy_kill_o       (arb_disp_vfy_kill),
+      .vfy_fault_valid_o(arb_regs_vfy_fault_valid),
+      .vfy_fault_o      (arb_regs_vfy_fault)
   );
 
   // ---------------------------------------------------------------------------------------------

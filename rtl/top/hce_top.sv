@@ -28,7 +28,10 @@ module hce_top
     parameter  int unsigned DISPATCH_WINDOW    = 16,
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    // Fault detection by recomputation (next release, incomplete: off in both shipped
+    // configurations; doc/units/verify.rst, Implementation status)
+    parameter bit          VERIFY                = 0
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -116,6 +119,9 @@ module hce_top
   // ---------------------------------------------------------------------------------------------
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_top: NUM_CORES must be 1..4");
+  end
+  if (VERIFY && NUM_CORES < 2) begin : gen_err_verify
+    $error("hce_top: VERIFY needs at least 2 cores (a copy never runs on its primary's core)");
   end
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
     $error("hce_top: NUM_QUEUES must be 1..8");
@@ -419,6 +425,7 @@ module hce_top
   // ---------------------------------------------------------------------------------------------
   hce_eng_top #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .VERIFY               (VERIFY),
 
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),

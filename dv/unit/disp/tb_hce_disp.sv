@@ -226,23 +226,39 @@ module tb_hce_disp
     end
   end
 
+  // Compare channels of the VERIFY build option: not used in this bench.
+  logic           [NUM_CORES-1:0]            vfy_busy;
+  logic           [NUM_CORES-1:0][LANES-1:0] vfy_hold;
+  logic           [NUM_CORES-1:0][LANES-1:0] vfy_kill;
+  logic           [NUM_CORES-1:0]            vfy_fault_valid;
+  hce_vfy_fault_t [NUM_CORES-1:0]            vfy_fault;
+  logic                                      unused_vfy;
+  assign unused_vfy = ^{vfy_busy, vfy_hold, vfy_kill, vfy_fault_valid, vfy_fault};
+
   hce_out_arb #(
       .NUM_CORES(NUM_CORES)
   ) u_out_arb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .cl_valid_i  (cl_valid),
-      .cl_ready_o  (cl_ready),
-      .cl_word_i   (cl_word),
-      .sts_valid_i (sts_valid),
-      .sts_ready_o (sts_ready),
-      .sts_i       (sts),
-      .out_valid_o (out_valid_o),
-      .out_ready_i (out_ready_i),
-      .out_o       (out_word),
-      .rew_tgl_i   (rew_tgl_q),
-      .done_valid_o(done_valid),
-      .done_o      (done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cl_valid_i       (cl_valid),
+      .cl_ready_o       (cl_ready),
+      .cl_word_i        (cl_word),
+      .sts_valid_i      (sts_valid),
+      .sts_ready_o      (sts_ready),
+      .sts_i            (sts),
+      .out_valid_o      (out_valid_o),
+      .out_ready_i      (out_ready_i),
+      .out_o            (out_word),
+      .rew_tgl_i        (rew_tgl_q),
+      .done_valid_o     (done_valid),
+      .done_o           (done),
+      .vfy_alloc_valid_i(1'b0),
+      .vfy_alloc_i      ('0),
+      .vfy_busy_o       (vfy_busy),
+      .vfy_hold_o       (vfy_hold),
+      .vfy_kill_o       (vfy_kill),
+      .vfy_fault_valid_o(vfy_fault_valid),
+      .vfy_fault_o      (vfy_fault)
   );
 
   assign out_job_id_o = out_word.job_id;
