@@ -76,7 +76,7 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test test-run elab synth \
-        synth-core synth-pad synth-qm synth-disp synth-key formal formal-run coverage cov-run \
+        synth-core synth-pad synth-qm synth-disp synth-key synth-vfy formal formal-run coverage cov-run \
         cov-report mutants mutants-run mutants-report lint-log elab-log clean \
         $(addprefix test-,$(SUITES)) $(addprefix cov-,$(COV_SUITES)) $(addprefix mutant-,$(MUTANTS))
 
@@ -224,6 +224,12 @@ synth-qm:
 # synth-disp: the dispatcher synthesized for ASAP7 and timed at eclk 400 MHz (slow corner).
 synth-disp:
 	@BUILD_DIR=$(BUILD)/synth/hce_dispatcher bash syn/synth_unit.sh hce_dispatcher \
+	  rtl/disp/disp.f eclk
+
+# synth-vfy: one compare channel of the recompute option synthesized for ASAP7 and timed at
+# eclk 400 MHz (slow corner).
+synth-vfy:
+	@BUILD_DIR=$(BUILD)/synth/hce_vfy_cmp bash syn/synth_unit.sh hce_vfy_cmp \
 	  rtl/disp/disp.f eclk
 
 # synth-key: the key store synthesized for ASAP7 and timed at eclk 400 MHz (slow corner); its

@@ -179,8 +179,12 @@ kind (0: data bytes differ, 1: ``nbytes``, flags or word kind differ, 2: time-ou
 Timing: the compare is an 8-byte equality with a byte mask from ``nbytes`` (a 64-bit XOR, an
 AND with a decoded mask and a 64-input OR: four levels) from the two FIFOs' read muxes (32:1
 from flops), into the compare-pointer and copy-read enables; the release side is a 32:1 read
-mux into the arbiter. Both are within one eclk stage with a registered FIFO output; ``make
-synth-disp`` has not been run with the option.
+mux into the arbiter. ``make synth-vfy`` (one channel, ``syn/synth_unit.sh``: ASAP7 RVT slow
+corner, eclk 2500 ps, before placement, 500 ps on every port) gave 40,597 cells (6,422 flops),
+5,312 um2, worst setup slack 1,130 ps (copy read pointer to ``out_valid_o``), worst hold slack
+65 ps. The two FIFOs in flops are most of that area, four channels about 160,000 cells: moving
+them into two-port RAMs behind the technology wrapper (32 x 100 bits per side) is listed
+below. ``make synth-disp`` has not been run with the option.
 
 Latency: a matched word is released at the earliest in the cycle after the copy word arrives;
 with the copy lagging by ``VFY_LAG`` and a one-burst digest the job's output leaves the
@@ -365,6 +369,7 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   (``SILENT_INJ`` is not passed to the clusters yet; their ``sinj_i`` is tied off);
 * context store staging buffer and compare; TREE spill compare;
 * engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT``;
+* the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
 * the top-level tests and the figures (64-byte SHA-256 latency of a verified job on an idle
   engine, target at most 330 aclk as ``test_latency`` measures; dual-lane and SHAKE256 rates
   with every queue VERIFY, for information).

@@ -39,6 +39,8 @@ VERILOG_SOURCES += $(ROOT)/rtl/disp/hce_vfy_cmp.sv
 ifeq ($(TB),arb)
 VERILOG_SOURCES += $(ROOT)/rtl/common/hce_rr_arb.sv $(ROOT)/rtl/disp/hce_vfy_route.sv
 VERILOG_SOURCES += $(ROOT)/rtl/disp/hce_out_arb.sv
+VERILOG_SOURCES += $(ROOT)/dv/assert/hce_onehot_chk.sv $(ROOT)/dv/assert/hce_vfy_route_chk.sv
+VERILOG_SOURCES += $(ROOT)/dv/assert/hce_vfy_route_bind.sv
 COMPILE_ARGS += -GVERIFY=1 -GNUM_CORES=4
 endif
 VERILOG_SOURCES += $(ROOT)/dv/assert/hce_hs_chk.sv $(ROOT)/dv/assert/hce_vfy_cmp_chk.sv
@@ -48,7 +50,7 @@ EXTRA_ARGS += --assert
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+11
 CUSTOM_COMPILE_DEPS := $(wildcard $(ROOT)/rtl/pkg/*.sv $(ROOT)/rtl/disp/hce_disp_pkg.sv \
                          $(ROOT)/rtl/disp/hce_vfy_*.sv $(ROOT)/rtl/disp/hce_out_arb.sv \
-                         $(ROOT)/dv/assert/hce_vfy_cmp_*.sv)
+                         $(ROOT)/dv/assert/hce_vfy_*.sv)
 
 # HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
 ifeq ($(HCE_COVERAGE),1)
