@@ -76,8 +76,8 @@ VERIBLE   ?= verible-verilog-format
 VERIBLE_LINT ?= verible-verilog-lint
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format lint-sw test test-run elab synth \
-        synth-core synth-pad synth-qm synth-disp synth-key synth-vfy formal formal-run coverage cov-run \
-        cov-report mutants mutants-run mutants-report lint-log elab-log clean \
+        synth-core synth-pad synth-qm synth-disp synth-key synth-vfy formal formal-run coverage \
+        cov-run cov-report mutants mutants-run mutants-report lint-log elab-log clean \
         $(addprefix test-,$(SUITES)) $(addprefix cov-,$(COV_SUITES)) $(addprefix mutant-,$(MUTANTS))
 
 all: ci
