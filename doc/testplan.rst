@@ -1159,23 +1159,14 @@ Cover points
        one ML-DSA-65 matrix A over every queue, eclk per polynomial per core
      - unit test test_sampler_throughput (dv/unit/sampler); implemented test
        test_sample_perf (``make -C dv/top perf``)
-   * - VFY_MISMATCH_FIRST, VFY_MISMATCH_MIDDLE, VFY_MISMATCH_LAST
+   * - VFY_MISMATCH_FIRST / VFY_MISMATCH_MIDDLE / VFY_MISMATCH_LAST
      - recompute option (:doc:`units/verify`): a data mismatch between the primary's and the
        copy's output at the first, at a middle and at the last DATA word of the job; nothing
-       of the burst that holds it is written, one ST_FAULT word with the word index: the
-       checker's ``c_mis_first``, ``c_mis_middle`` and ``c_mis_last`` cover properties
-       (``hce_vfy_cmp_chk``)
+       of the burst that holds it is written, one ST_FAULT word with the word index (cover
+       properties of ``hce_vfy_cmp_chk``)
      - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp); the
        top-level rows (reliability matrix with the silent fault on either run) are not written
-   * - VFY_TIMEOUT, VFY_ERROR_END
-     - a run without a word for the compare time-out; a non-OK STATUS of the primary and of the
-       copy: ``c_timeout``, ``c_err_prm``, ``c_err_cpy``
+   * - VFY_TIMEOUT / VFY_ERROR_END
+     - a run without a word for the compare time-out; a non-OK STATUS of the primary
+       (``VFY_ERROR_END__PRM``) and of the copy (``VFY_ERROR_END__CPY``)
      - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp)
-   * - VFY_ARBITER
-     - verified and unverified jobs through the output arbiter with compare channels, lane
-       holds and kills, four cores of two lanes: no deadlock, no interleaved burst
-     - unit test test_vfy_arb_random (dv/unit/vfy_cmp, TB=arb)
-   * - VFY_SILENT_FAULT
-     - the silent state-bank fault on an unverified job: the model's wrong result, no parity
-       report (core level only; the CSR path is not built)
-     - unit test test_core_sinj (dv/unit/core, SINJ=1)

@@ -166,29 +166,30 @@ module hce_vfy_cmp_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || t0) alloc_i |-> !busy_i)
   else $error("hce_vfy_cmp_chk: allocation of a busy channel");
 
-  // Cover points. The last-word point is decided when the primary's STATUS word is in.
-  c_mis_first :
+  // Cover points, named after doc/testplan.rst. The last-word point is decided when the
+  // primary's STATUS word is in.
+  VFY_MISMATCH_FIRST :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0)
       fault_valid_i && (fault_detail_i.kind == VFY_KIND_DATA) && (fault_detail_i.idx == '0));
 
-  c_mis_middle :
+  VFY_MISMATCH_MIDDLE :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0)
       mis_seen_q && mis_data_q && prm_sts_q && (mis_idx_q != '0) &&
       ((mis_idx_q + 16'd1) < prm_data_q));
 
-  c_mis_last :
+  VFY_MISMATCH_LAST :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0)
       mis_seen_q && mis_data_q && prm_sts_q && (mis_idx_q != '0) &&
       ((mis_idx_q + 16'd1) == prm_data_q));
 
-  c_timeout :
+  VFY_TIMEOUT :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0)
       fault_valid_i && (fault_detail_i.kind == VFY_KIND_TIMEOUT));
 
-  c_err_prm :
+  VFY_ERROR_END__PRM :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0) err_end_i && p_err_i);
 
-  c_err_cpy :
+  VFY_ERROR_END__CPY :
   cover property (@(posedge clk_i) disable iff (!rst_ni || t0) err_end_i && !p_err_i);
 
 endmodule
