@@ -352,9 +352,12 @@ Built and tested:
   tested with one SHA-2 round per cycle against the model's wrong results
   (``make -C dv/unit/core SINJ=1``, suite ``core.sinj``; two rounds per cycle not tested);
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
-  and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
-  configurations, and a top-level subset (suite ``top-datacenter_rot_verify``) with the
-  channels built and idle, since the dispatcher allocates none yet.
+  and ``rtl/cfg/datacenter_rot_verify.f``: linted (Verilator -Wall with every checker, slang)
+  and elaborated (Yosys) with the shipped configurations; the top-level subset of suite
+  ``top-datacenter_rot_verify`` runs with the channels built and idle, since the dispatcher
+  allocates none yet. Of its six tests, ``test_smoke`` and ``test_bulk_all_queues`` were run
+  and pass; ``test_disp_pairing``, ``test_latency``, ``test_tree_spill`` and
+  ``test_reliability_matrix`` were not run to their end in this configuration.
 
 Not built yet (the option stays off until all of it passes its top-level tests):
 
