@@ -1266,3 +1266,14 @@ Cover points
        one ML-DSA-65 matrix A over every queue, eclk per polynomial per core
      - unit test test_sampler_throughput (dv/unit/sampler); implemented test
        test_sample_perf (``make -C dv/top perf``)
+   * - VFY_MISMATCH_FIRST / VFY_MISMATCH_MIDDLE / VFY_MISMATCH_LAST
+     - recompute option (:doc:`units/verify`): a data mismatch between the primary's and the
+       copy's output at the first, at a middle and at the last DATA word of the job; nothing
+       of the burst that holds it is written, one ST_FAULT word with the word index (cover
+       properties of ``hce_vfy_cmp_chk``)
+     - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp); the
+       top-level rows (reliability matrix with the silent fault on either run) are not written
+   * - VFY_TIMEOUT / VFY_ERROR_END
+     - a run without a word for the compare time-out; a non-OK STATUS of the primary
+       (``VFY_ERROR_END__PRM``) and of the copy (``VFY_ERROR_END__CPY``)
+     - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp)

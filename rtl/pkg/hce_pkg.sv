@@ -198,6 +198,7 @@ package hce_pkg;
     ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
     ST_ABORTED      = 8'h0F,  // software abort of the queue
     ST_UNSUPPORTED  = 8'h10,  // valid descriptor for a function this build does not run
+    ST_FAULT        = 8'h12,  // recompute mismatch of a verified job (build option VERIFY)
     ST_PACKET_TOO_LONG = 8'h13,  // inline stream: packet past its maximum or the buffer
     ST_STREAM_TID   = 8'h14,  // inline stream: disabled or unknown TID
     // Engine-internal: the job's lane saw one state-bank parity group on its first attempt and
@@ -693,6 +694,9 @@ package hce_pkg;
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
   localparam int unsigned FEAT_INLINE = 19;  // AXI4-Stream inline path (top-level option)
+  // Fault detection by recomputation (top-level option VERIFY); not in HCE_FEATURES until the
+  // option is complete.
+  localparam int unsigned FEAT_VERIFY = 20;
   localparam int unsigned FEAT_CLK_GATE = 21;  // idle clock gating of the clusters
   localparam int unsigned FEAT_LOCKS = 22;  // inj_en_i, INJ_LOCK, KEY_CSR_LOCK, SIDEBAND_ONLY
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |

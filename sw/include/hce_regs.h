@@ -58,6 +58,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_VERIFY     (1u << 20) /* fault detection by recomputation (option) */
 #define HCE_FEAT_CLK_GATE   (1u << 21) /* idle clock gating of the clusters */
 #define HCE_FEAT_LOCKS      (1u << 22) /* injection and key-load locks */
 
