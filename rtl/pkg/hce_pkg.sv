@@ -181,30 +181,30 @@ package hce_pkg;
   // Completion status and record
   // ---------------------------------------------------------------------------------------------
   typedef enum logic [7:0] {
-    ST_OK           = 8'h00,
-    ST_DESC_INVALID = 8'h01,  // reserved field set, bad op/alg/flags/slot/length
-    ST_DESC_BUS     = 8'h02,  // SLVERR/DECERR on the descriptor read
-    ST_DESC_ECC     = 8'h03,  // double-bit error in the descriptor prefetch buffer
-    ST_DATA_BUS     = 8'h04,  // SLVERR/DECERR on a source or auxiliary read
-    ST_DATA_ECC     = 8'h05,  // double-bit error in the read reorder buffer
-    ST_WRITE_BUS    = 8'h06,  // SLVERR/DECERR on an output write
-    ST_STACK_ECC    = 8'h07,  // double-bit error in a node stack
-    ST_CTX_ECC      = 8'h08,  // double-bit error in a context on restore; slot invalidated
-    ST_CTX_INVALID  = 8'h09,  // restore of an empty slot, algorithm or key generation mismatch
-    ST_KEY_EMPTY    = 8'h0A,
-    ST_KEY_POLICY   = 8'h0B,
-    ST_KEY_ZEROIZED = 8'h0C,
-    ST_KEY_ECC      = 8'h0D,
-    ST_STATE_PARITY = 8'h0E,  // state-bank parity in two groups, or again on the retry
-    ST_ABORTED      = 8'h0F,  // software abort of the queue
-    ST_UNSUPPORTED  = 8'h10,  // valid descriptor for a function this build does not run
-    ST_FAULT        = 8'h12,  // recompute mismatch of a verified job (build option VERIFY)
+    ST_OK              = 8'h00,
+    ST_DESC_INVALID    = 8'h01,  // reserved field set, bad op/alg/flags/slot/length
+    ST_DESC_BUS        = 8'h02,  // SLVERR/DECERR on the descriptor read
+    ST_DESC_ECC        = 8'h03,  // double-bit error in the descriptor prefetch buffer
+    ST_DATA_BUS        = 8'h04,  // SLVERR/DECERR on a source or auxiliary read
+    ST_DATA_ECC        = 8'h05,  // double-bit error in the read reorder buffer
+    ST_WRITE_BUS       = 8'h06,  // SLVERR/DECERR on an output write
+    ST_STACK_ECC       = 8'h07,  // double-bit error in a node stack
+    ST_CTX_ECC         = 8'h08,  // double-bit error in a context on restore; slot invalidated
+    ST_CTX_INVALID     = 8'h09,  // restore of an empty slot, algorithm or key generation mismatch
+    ST_KEY_EMPTY       = 8'h0A,
+    ST_KEY_POLICY      = 8'h0B,
+    ST_KEY_ZEROIZED    = 8'h0C,
+    ST_KEY_ECC         = 8'h0D,
+    ST_STATE_PARITY    = 8'h0E,  // state-bank parity in two groups, or again on the retry
+    ST_ABORTED         = 8'h0F,  // software abort of the queue
+    ST_UNSUPPORTED     = 8'h10,  // valid descriptor for a function this build does not run
+    ST_FAULT           = 8'h12,  // recompute mismatch of a verified job (build option VERIFY)
     ST_PACKET_TOO_LONG = 8'h13,  // inline stream: packet past its maximum or the buffer
-    ST_STREAM_TID   = 8'h14,  // inline stream: disabled or unknown TID
+    ST_STREAM_TID      = 8'h14,  // inline stream: disabled or unknown TID
     // Engine-internal: the job's lane saw one state-bank parity group on its first attempt and
     // runs again from its start. The STATUS word rewinds the job's output in the write DMA and
     // sends the entry back to the dispatcher's window; it never reaches a completion record.
-    ST_RETRY        = 8'h7F
+    ST_RETRY           = 8'h7F
   } hce_status_e;
 
   // Detail field of an ST_STATE_PARITY (and ST_RETRY) status word.
