@@ -182,3 +182,16 @@ Timing rules: per eclk stage at most one 64-bit carry-propagate adder after a ca
 per aclk stage no wide adder beyond pointer arithmetic; RAM read data, ECC correction and wide
 multiplexers are registered at unit boundaries. Measured figures, each with the make target
 that measured it, are in the README.
+
+Build options
+-------------
+
+- SHA2_ROUNDS_PER_CYCLE = 2 (configuration ``datacenter_rot_2r``): two SHA-2 rounds per cycle
+  in the unified core (:doc:`units/core`).
+- MASKED_KECCAK = 1 (configuration ``datacenter_rot_masked``): a first-order masked Keccak
+  datapath: a second 25 x 64 share bank and a second block-buffer share beside the state bank,
+  theta, rho, pi and iota per share, chi as a domain-oriented masked AND with a register stage
+  (a masked round takes two eclk, a block 50 eclk against the option's 80), 1,600 fresh bits per
+  round from a Trivium-based PRNG per core, seeded from an entropy input port in aclk; a masked
+  job waits for entropy and never falls back to unmasked. Its specification, with what this
+  release builds and what it does not, is :doc:`units/masking`.

@@ -335,6 +335,24 @@ runs in Verilator in every top-level test (and in the unit benches that compile 
        its queue released and moves the tail from that record's entry
      - k-induction, depth 12
      - hce_cplw_chk (top level; dv/unit/wdma)
+   * - hce_keccak_chi_masked
+     - one masked chi row (5 bits, two shares, its DOM register), shares and randomness free in
+       every cycle: after a load, the XOR of the output shares equals chi of the XOR of the
+       input shares for every value of the randomness, and holds while the register holds
+     - k-induction, depth 3
+     - hce_keccak_chi_masked_chk (every row of the masked core in dv/unit/core MASKED=1)
+
+Masked Keccak (MASKED_KECCAK = 1, :doc:`units/masking`). The core bench with the option
+(``make -C dv/unit/core MASKED=1``: suite ``core.masked``) runs the core's default set on the
+masked build (unmasked jobs) plus ``test_core_masked`` (every Keccak-family mode as masked
+jobs against the model and hashlib or pycryptodome, random lengths to 8 KiB, KMAC with keys of 1
+to 64 bytes, reseeds inside jobs, a repeated seed word, entropy starvation) and
+``test_core_masked_perf`` (``make -C dv/unit/core perf-masked``). The fixed-versus-random
+leakage test ``test_core_leak`` (``make -C dv/unit/core leak``, 2,000 runs, outside CI for its
+run time) and its two deliberate test bugs (``make -C dv/unit/core leak-mutants``, table
+``dv/unit/core/leak_mutants.tsv``, each applied to a copy of the tree) are described in
+:doc:`units/masking`. The top-level subset ``top-datacenter_rot_masked`` runs the Keccak paths'
+tests on the configuration with the option; no top-level job can be masked yet.
 
 Mutants (``make mutants``). Thirty one-line faults, deliberate test bugs applied one at a time to
 a copy of ``rtl/`` and ``dv/`` (never to the tree itself; the product carries no switch for

@@ -44,6 +44,10 @@ Files
      - constant ROM (SHA-256 K, SHA-512 K, Keccak RC) and the SHA-2 initial values
    * - ``hce_core_pkg``
      - core-private modes, lane map, ROM map and split-carry adder functions
+   * - ``hce_keccak_round_masked``, ``hce_keccak_chi_masked``, ``hce_prng``,
+       ``hce_core_mctl``
+     - with MASKED_KECCAK = 1 only: the two-share round, one masked chi row with its register
+       stage, the per-core PRNG and the masked round sequencing (see :doc:`masking`)
 
 Interface
 ---------
@@ -70,6 +74,13 @@ As fixed in the unit interfaces; all payload types are from ``hce_pkg``.
    * - ``bb_taken_o``
      - pulse in the cycle a CORE_BLOCK captures the buffer; a write in that cycle already
        belongs to the next block.
+   * - ``cmd_masked_i``, ``bb_wr_data1_i``, ``seed_*``, ``reseed_perms_i``, ``rnd_wait_o``,
+       ``shr_inj_i``, ``shr_inj_fired_o``
+     - masked Keccak (MASKED_KECCAK = 1, see :doc:`masking`): the job's masked flag read with
+       its Keccak CORE_INIT, share 1 of each block-buffer write, the PRNG seed port
+       (valid/ready, ``seed_req_o`` level, ``seed_rep_o`` pulse), the reseed interval, the
+       N-cycle wait strobe and the share-bank parity injection. Without the option the inputs
+       are unused and the outputs zero.
    * - ``bb_patch_i``
      - per lane, ``hce_bb_patch_t`` from the lane's chain sequencer: the block-buffer patch
        applied at the lane's next SHA-2 CORE_INIT with ``mid`` while ``en`` is set (see
