@@ -92,7 +92,9 @@ module hce_core_ctrl_formal
       .chain_upd_o  (),
       .chain_split_o(),
       .kec_round_o  (kec_round),
-      .absorb_mask_o()
+      .absorb_mask_o(),
+      .kec_go_i     (1'b1),
+      .kec_adv_i    (1'b1)
   );
 
   assign last_step = mode64 ? 8'(N512) : 8'(N256);

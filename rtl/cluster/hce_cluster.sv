@@ -22,7 +22,8 @@ module hce_cluster
     parameter logic        [31:0] FEATURES      = HCE_FEATURES,  // FEAT_* bits: functions run
     parameter int unsigned        STACK_ENTRIES = 64,            // node-stack entries (TREE)
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
     input  logic                                        clk_i,                // eclk
     input  logic                                        rst_ni,               // eclk reset, low
@@ -225,6 +226,8 @@ module hce_cluster
   logic                                                 core_sqz_dig_valid;
   logic                                                 sqz_core_dig_ready;
   logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
+  logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_shr1;
+  logic              [            4:0]                  core_msk_unused;  // not used yet
   // Save / restore port
   logic              [     WORD_W-1:0]                  core_st_rd_data;
   // Controller <-> squeeze
@@ -554,7 +557,8 @@ module hce_cluster
   );
 
   hce_core #(
-      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK)
   ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -592,14 +596,32 @@ module hce_cluster
       .mid_grp_o        (core_ctrl_mid_grp),
       .mid_word_o       (core_ctrl_mid_word),
       .mid_inj_i        (mid_inj_i),
-      .mid_inj_fired_o  (mid_inj_fired_o)
+      .mid_inj_fired_o  (mid_inj_fired_o),
+      // Masked Keccak: not connected in the cluster yet (doc/units/masking, not built)
+      .cmd_masked_i     (1'b0),
+      .bb_wr_data1_i    ('0),
+      .seed_valid_i     (1'b0),
+      .seed_ready_o     (core_msk_unused[0]),
+      .seed_i           ('0),
+      .seed_req_o       (core_msk_unused[1]),
+      .seed_rep_o       (core_msk_unused[2]),
+      .reseed_perms_i   ('0),
+      .rnd_wait_o       (core_msk_unused[3]),
+      .shr_inj_i        ('0),
+      .shr_inj_fired_o  (core_msk_unused[4]),
+      .dig_shr1_o       (core_sqz_dig_shr1)
   );
 
   // -----------------------------------------------------------------------------------------
   // Squeeze unit and rejection sampler (SAMPLE jobs): the sampler's coefficient words take the
   // squeeze words' place at the output mux from the job's acceptance to its STATUS word.
   // -----------------------------------------------------------------------------------------
-  hce_cluster_sqz u_sqz (
+  logic unused_core_msk;
+  assign unused_core_msk = ^core_msk_unused;
+
+  hce_cluster_sqz #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_sqz (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .ctrl_sqz_cmd_valid_i(ctrl_sqz_cmd_valid),
@@ -609,6 +631,7 @@ module hce_cluster
       .core_sqz_dig_valid_i(core_sqz_dig_valid),
       .sqz_core_dig_ready_o(sqz_core_dig_ready),
       .core_sqz_dig_words_i(core_sqz_dig_words),
+      .core_sqz_dig_shr1_i (core_sqz_dig_shr1),
       .job_valid_i         (job_valid_i),
       .job_ready_i         (job_ready_o),
       .job_op_i            (job_i.op),

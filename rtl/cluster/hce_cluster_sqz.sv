@@ -13,7 +13,9 @@
 module hce_cluster_sqz
   import hce_pkg::*;
   import hce_cluster_pkg::*;
-(
+#(
+    parameter bit MASKED_KECCAK = 0  // the core's masked Keccak option (share 1 of the copy)
+) (
     input  logic                                           clk_i,                 // eclk
     input  logic                                           rst_ni,                // low
     // Squeeze commands from the issue unit
@@ -25,6 +27,7 @@ module hce_cluster_sqz
     input  logic                                           core_sqz_dig_valid_i,  // valid
     output logic                                           sqz_core_dig_ready_o,  // free
     input  logic               [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_words_i,  // words
+    input  logic               [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_shr1_i,   // share 1
     // SAMPLE job: accept, STATUS load, kill (lane 0)
     input  logic                                           job_valid_i,           // offered
     input  logic                                           job_ready_i,           // taken
@@ -61,7 +64,9 @@ module hce_cluster_sqz
   logic                          smp_out_valid;
   hce_out_word_t                 smp_out_word;
 
-  hce_squeeze u_squeeze (
+  hce_squeeze #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_squeeze (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cmd_valid_i(ctrl_sqz_cmd_valid_i),
@@ -70,6 +75,7 @@ module hce_cluster_sqz
       .dig_valid_i(core_sqz_dig_valid_i),
       .dig_ready_o(sqz_core_dig_ready_o),
       .dig_words_i(core_sqz_dig_words_i),
+      .dig_shr1_i (core_sqz_dig_shr1_i),
       .out_valid_o(sqz_raw_valid),
       .out_ready_i(sqz_raw_ready),
       .out_o      (sqz_raw_word),

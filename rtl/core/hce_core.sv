@@ -10,6 +10,7 @@
 //            half, checked per job lane on mid_*_o), from which a CORE_INIT with mid starts H
 //            and a..h or the 25 Keccak lanes in one cycle; for a lane whose bb_patch_i is
 //            enabled the same CORE_INIT first patches its block-buffer half from its H.
+//            MASKED_KECCAK = 1 adds share 1 and the two-share round (doc/units/masking).
 // Latency  : back to back CORE_BLOCK: SHA-512 84 cycles, SHA-224/256 68 cycles (both lanes;
 //            two rounds per cycle: 44 and 36), Keccak 24 cycles per block; a SHA-2 block after
 //            idle starts its rounds two cycles after its start, the chaining update follows.
@@ -21,7 +22,8 @@ module hce_core
   import hce_pkg::*;
   import hce_core_pkg::*;
 #(
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // 1 or 2 SHA-2 rounds per round cycle
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // 1 or 2 SHA-2 rounds per round cycle
+    parameter bit          MASKED_KECCAK         = 0   // two-share Keccak (doc/units/masking)
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // eclk reset, active low
@@ -65,7 +67,20 @@ module hce_core
     output logic [LANES-1:0][PAR_GROUPS-1:0] mid_grp_o,  // halves in error
     output logic [LANES-1:0][STATE_IDX_W-1:0] mid_word_o,  // lowest word in error
     input hce_ecc_inj_t mid_inj_i,  // midstate error injection
-    output logic mid_inj_fired_o  // the injection was applied (pulse)
+    output logic mid_inj_fired_o,  // the injection was applied (pulse)
+    // Masked Keccak (MASKED_KECCAK = 1; unused inputs and zero outputs otherwise)
+    input logic cmd_masked_i,  // the command's job is masked (read with a Keccak CORE_INIT)
+    input logic [WORD_W-1:0] bb_wr_data1_i,  // block-buffer word, share 1 (with bb_wr_i)
+    input logic seed_valid_i,  // PRNG seed word offered
+    output logic seed_ready_o,  // PRNG seed word taken
+    input logic [WORD_W-1:0] seed_i,  // PRNG seed word
+    output logic seed_req_o,  // the PRNG wants a seed (level)
+    output logic seed_rep_o,  // a seed word equal to the one before (pulse)
+    input logic [15:0] reseed_perms_i,  // masked permutations per seed, 0: never reseed
+    output logic rnd_wait_o,  // a masked round or start waits for the PRNG (per cycle)
+    input hce_ecc_inj_t shr_inj_i,  // share-bank parity injection
+    output logic shr_inj_fired_o,  // the injection was applied (pulse)
+    output logic [BLK_WORDS-1:0][WORD_W-1:0] dig_shr1_o  // digest copy, share 1 (masked job)
 );
 
   // The lane map and the save/restore index assume the package widths below.
@@ -133,6 +148,15 @@ module hce_core
   logic [WORD_W-1:0] st_rd_data_q;
   logic [LANES-1:0] bbuf_patch_we;
 
+  // Masked Keccak (driven by gen_masked; constants without MASKED_KECCAK)
+  logic msk_kec_go;
+  logic msk_kec_adv;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] shr_lane;  // share 1 (zero outside a masked job)
+  logic bank_kec_we;
+  logic [STATE_WORDS-1:0][WORD_W-1:0] bank_kec_state;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] ctrl_par_bad;
+  logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] ctrl_lane_we;
+
   hce_core_ctrl #(
       .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
   ) u_ctrl (
@@ -150,8 +174,8 @@ module hce_core
       .st_chk_i     (st_chk_i),
       .st_wr_sha_o  (ctrl_st_wr_sha),
       .st_wr_kec_o  (ctrl_st_wr_kec),
-      .par_bad_i    (bank_ctrl_par_bad),
-      .lane_we_i    (bank_ctrl_lane_we),
+      .par_bad_i    (ctrl_par_bad),
+      .lane_we_i    (ctrl_lane_we),
       .par_err_o    (par_err_o),
       .par_grp_o    (par_grp_o),
       .par_lane_o   (par_lane_o),
@@ -174,7 +198,9 @@ module hce_core
       .chain_upd_o  (ctrl_chain_upd),
       .chain_split_o(ctrl_chain_split),
       .kec_round_o  (ctrl_kec_round),
-      .absorb_mask_o(ctrl_absorb_mask)
+      .absorb_mask_o(ctrl_absorb_mask),
+      .kec_go_i     (msk_kec_go),
+      .kec_adv_i    (msk_kec_adv)
   );
 
   hce_core_rom #(
@@ -293,8 +319,8 @@ module hce_core
       .init_mid_i     (ctrl_init_mid),
       .mid_i          (mid_words),
       .mid_par_i      (mid_bank_par),
-      .kec_round_i    (ctrl_kec_round),
-      .kec_state_i    (keccak_bank_state),
+      .kec_round_i    (bank_kec_we),
+      .kec_state_i    (bank_kec_state),
       .sha_load_i     (ctrl_sha_load),
       .bb_i           (bbuf_words),
       .sha_step_i     (ctrl_sha_step),
@@ -344,11 +370,177 @@ module hce_core
       .inj_fired_o (mid_inj_fired_o)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Masked Keccak: share bank 1, block-buffer share 1, the two-share round, the PRNG and the
+  // masked sequencing. Share 0 is u_bank. Share 1 is cleared by CORE_INIT, CORE_CLEAR and every
+  // restore write (a restore loads the state into share 0); it joins share 0 only on the
+  // digest copy and the save read of a masked job (shr_lane is zero otherwise).
+  // ---------------------------------------------------------------------------------------------
+  if (MASKED_KECCAK) begin : gen_masked
+    logic msk_job;
+    logic msk_bank_we;
+    logic [STATE_WORDS-1:0][WORD_W-1:0] msk_bank_state;
+    logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] shr_par_bad;
+    logic [STATE_WORDS-1:0][PAR_GROUPS-1:0] shr_lane_we;
+    logic [BLK_WORDS-1:0][WORD_W-1:0] bbuf1_words;
+    logic [STATE_WORDS-1:0][WORD_W-1:0] bank1_lane;
+    logic [STATE_WORDS-1:0][WORD_W-1:0] bank1_state;
+    logic [STATE_WORDS*WORD_W-1:0] prng_rnd;
+    hce_bb_wr_t bb1_wr;
+    logic prng_ready;
+    logic prng_start_ok;
+    logic mctl_take;
+    logic mctl_perm_start;
+    logic mctl_perm_busy;
+    logic mctl_lin;
+    logic mctl_dom_en;
+    logic mctl_last;
+
+    assign bb1_wr.idx = bb_wr_i.idx;
+    assign bb1_wr.half_mask = bb_wr_i.half_mask;
+    assign bb1_wr.data = bb_wr_data1_i;
+
+    hce_core_bbuf u_bbuf1 (
+        .clk_i       (clk_i),
+        .wr_valid_i  (bb_wr_valid_i),
+        .wr_i        (bb1_wr),
+        .clear_half_i(ctrl_clear),
+        .patch_we_i  ('0),
+        .patch_i     ('0),
+        .h_i         ('0),
+        .words_o     (bbuf1_words)
+    );
+
+    hce_core_mctl u_mctl (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .cmd_accept_i  (cmd_valid_i && cmd_ready_o),
+        .cmd_masked_i  (cmd_masked_i),
+        .init_kec_i    (ctrl_init_kec),
+        .init_sha_i    (ctrl_init_sha),
+        .job_masked_o  (msk_job),
+        .kec_round_i   (ctrl_kec_round),
+        .kec_adv_o     (msk_kec_adv),
+        .kec_go_o      (msk_kec_go),
+        .rnd_ready_i   (prng_ready),
+        .rnd_start_ok_i(prng_start_ok),
+        .rnd_take_o    (mctl_take),
+        .perm_start_o  (mctl_perm_start),
+        .perm_busy_o   (mctl_perm_busy),
+        .rnd_wait_o    (rnd_wait_o),
+        .lin_o         (mctl_lin),
+        .dom_en_o      (mctl_dom_en),
+        .last_o        (mctl_last),
+        .bank_we_o     (msk_bank_we)
+    );
+
+    hce_prng #(
+        .OUT_W(STATE_WORDS * WORD_W)
+    ) u_prng (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .seed_valid_i  (seed_valid_i),
+        .seed_ready_o  (seed_ready_o),
+        .seed_i        (seed_i),
+        .seed_req_o    (seed_req_o),
+        .seed_rep_o    (seed_rep_o),
+        .reseed_perms_i(reseed_perms_i),
+        .perm_start_i  (mctl_perm_start),
+        .busy_i        (mctl_perm_busy),
+        .rnd_ready_o   (prng_ready),
+        .start_ok_o    (prng_start_ok),
+        .rnd_take_i    (mctl_take),
+        .rnd_o         (prng_rnd)
+    );
+
+    hce_keccak_round_masked u_keccak_round_masked (
+        .clk_i        (clk_i),
+        .lin_i        (mctl_lin),
+        .dom_en_i     (mctl_dom_en),
+        .last_i       (mctl_last),
+        .state0_i     (bank_lane),
+        .state1_i     (bank1_lane),
+        .absorb_mask_i(ctrl_absorb_mask),
+        .absorb0_i    (bbuf_words),
+        .absorb1_i    (bbuf1_words),
+        .rnd_i        (prng_rnd),
+        .rc_i         (rom_data),
+        .state0_o     (msk_bank_state),
+        .state1_o     (bank1_state)
+    );
+
+    // Share 1: only the Keccak init (zero), restore (zero), clear and masked-round sources.
+    hce_core_bank #(
+        .ROUNDS(SHA2_ROUNDS_PER_CYCLE)
+    ) u_bank1 (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_half_i   (ctrl_clear),
+        .init_kec_i     (ctrl_init_kec),
+        .init_mid_i     (1'b0),
+        .mid_i          ('0),
+        .mid_par_i      ('0),
+        .kec_round_i    (msk_job && msk_bank_we),
+        .kec_state_i    (bank1_state),
+        .sha_load_i     (1'b0),
+        .bb_i           ('0),
+        .sha_step_i     (1'b0),
+        .w_new_i        ('0),
+        .w_new1_i       ('0),
+        .init_sha_i     (1'b0),
+        .init_half_i    ('0),
+        .iv_i           ('0),
+        .sha_round_i    (1'b0),
+        .a_new_i        ('0),
+        .e_new_i        ('0),
+        .a_mid_i        ('0),
+        .e_mid_i        ('0),
+        .chain_step_i   (1'b0),
+        .chain_a_i      ('0),
+        .chain_e_i      ('0),
+        .st_wr_sha_i    (1'b0),
+        .st_wr_kec_i    (ctrl_st_wr_kec),
+        .st_wr_idx_i    (st_wr_idx_i),
+        .st_wr_half_i   (st_wr_half_mask_i),
+        .st_wr_data_i   ('0),
+        .par_inj_i      (shr_inj_i),
+        .par_inj_fired_o(shr_inj_fired_o),
+        .lane_o         (bank1_lane),
+        .lane_we_o      (shr_lane_we),
+        .par_bad_o      (shr_par_bad)
+    );
+
+    // Share 1 counts in the parity report only in a masked job (its lanes are not read
+    // otherwise); both banks are written in the same cycles there.
+    assign shr_lane = msk_job ? bank1_lane : '0;
+    assign bank_kec_we = msk_job ? msk_bank_we : ctrl_kec_round;
+    assign bank_kec_state = msk_job ? msk_bank_state : keccak_bank_state;
+    assign ctrl_par_bad = bank_ctrl_par_bad | (msk_job ? shr_par_bad : '0);
+    assign ctrl_lane_we = bank_ctrl_lane_we | (msk_job ? shr_lane_we : '0);
+  end else begin : gen_plain
+    logic unused_masked;
+    assign unused_masked = ^{cmd_masked_i, bb_wr_data1_i, seed_valid_i, seed_i, reseed_perms_i,
+                             shr_inj_i};
+    assign msk_kec_go = 1'b1;
+    assign msk_kec_adv = 1'b1;
+    assign shr_lane = '0;
+    assign bank_kec_we = ctrl_kec_round;
+    assign bank_kec_state = keccak_bank_state;
+    assign ctrl_par_bad = bank_ctrl_par_bad;
+    assign ctrl_lane_we = bank_ctrl_lane_we;
+    assign seed_ready_o = 1'b0;
+    assign seed_req_o = 1'b0;
+    assign seed_rep_o = 1'b0;
+    assign rnd_wait_o = 1'b0;
+    assign shr_inj_fired_o = 1'b0;
+  end
+
   // Digest copy: SHA-2 H0..H7 (words 8..20 zero), Keccak rate lanes 0..20. The squeeze unit
   // registers the copy, so this mux ends in a flop at the unit boundary.
   always_comb begin
     for (int unsigned i = 0; i < BLK_WORDS; i++) begin
       dig_words_o[i] = ctrl_keccak ? bank_lane[i] : '0;
+      dig_shr1_o[i]  = ctrl_keccak ? shr_lane[i] : '0;
       if (i < H_WORDS) begin
         if (!ctrl_keccak) begin
           dig_words_o[i] = hreg_h[i%H_WORDS];
@@ -375,7 +567,7 @@ module hce_core
       end
     end else if (ctrl_keccak) begin
       if (st_rd_idx_i < STATE_IDX_W'(STATE_WORDS)) begin
-        st_rd_data_d = bank_lane[st_rd_idx_i];
+        st_rd_data_d = bank_lane[st_rd_idx_i] ^ shr_lane[st_rd_idx_i];
       end
     end else if (st_rd_idx_i < STATE_IDX_W'(H_WORDS)) begin
       st_rd_data_d = hreg_h[st_rd_idx_i[2:0]];

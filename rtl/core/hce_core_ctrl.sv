@@ -68,7 +68,12 @@ module hce_core_ctrl
     output logic [PAR_GROUPS-1:0] chain_upd_o,  // halves taking the update
     output logic chain_split_o,  // chaining carry split
     output logic kec_round_o,  // Keccak round
-    output logic [BLK_WORDS-1:0] absorb_mask_o  // lanes absorbing a word
+    output logic [BLK_WORDS-1:0] absorb_mask_o,  // lanes absorbing a word
+    // Masked Keccak sequencing (hce_core_mctl; both high in an unmasked core): kec_go_i gates
+    // a Keccak block or permutation start, and the round counter moves only with kec_adv_i
+    // (in the start cycle too)
+    input logic kec_go_i,  // a Keccak block or permutation may start
+    input logic kec_adv_i  // the Keccak round counter may advance
 );
 
   typedef enum logic [2:0] {
@@ -225,14 +230,16 @@ module hce_core_ctrl
     unique case (pend_q.op)
       CORE_BLOCK: begin
         if (pend_kec) begin
-          can_start = main_idle && chain_idle && (mode_q == MODE_KECCAK);
+          can_start = main_idle && chain_idle && (mode_q == MODE_KECCAK) && kec_go_i;
         end else begin
           can_start = main_idle && (chain_idle || (chain_cnt_q >= CHAIN_OVERLAP));
         end
       end
-      CORE_PERMUTE: can_start = main_idle && chain_idle && (!pend_kec || (mode_q == MODE_KECCAK));
-      CORE_DIGEST:  can_start = main_idle && (chain_idle || (chain_cnt_q == CHAIN_LAST));
-      default:      can_start = main_idle && chain_idle;
+      CORE_PERMUTE: begin
+        can_start = main_idle && chain_idle && (!pend_kec || ((mode_q == MODE_KECCAK) && kec_go_i));
+      end
+      CORE_DIGEST: can_start = main_idle && (chain_idle || (chain_cnt_q == CHAIN_LAST));
+      default:     can_start = main_idle && chain_idle;
     endcase
   end
 
@@ -267,7 +274,7 @@ module hce_core_ctrl
       PH_IDLE: begin
         if (kec_round0) begin
           phase_d = PH_KEC_ROUND;
-          cnt_d   = CNT_W'(1);
+          cnt_d   = CNT_W'(kec_adv_i);
         end else if (sha_load_o) begin
           phase_d = PH_SHA_PRE;
         end else if (start && op_digest) begin
@@ -286,7 +293,9 @@ module hce_core_ctrl
         end
       end
       PH_KEC_ROUND: begin
-        if (cnt_q == CNT_KECCAK_LAST) begin
+        if (!kec_adv_i) begin
+          cnt_d = cnt_q;
+        end else if (cnt_q == CNT_KECCAK_LAST) begin
           phase_d = PH_IDLE;
         end else begin
           cnt_d = cnt_q + CNT_W'(1);

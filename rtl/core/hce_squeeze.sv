@@ -9,6 +9,8 @@
 //            OUT_BURST_WORDS-th word of a command and its last word; done_o pulses when that
 //            last word transfers. out_fb_o and out_lane_o give the fb bit and the lane of the
 //            command of the word on out_o (feedback words go to the chain and tree sequencer).
+//            MASKED_KECCAK: a second copy register holds share 1; the shares of a word meet
+//            only after the byte select and the byte-count mask, as the word enters out_o.
 // Latency  : first word registered on out_o one cycle after both the copy and the command are
 //            in their registers (two cycles after the copy transfer when the command is
 //            there); then one word per cycle.
@@ -16,24 +18,27 @@
 //            or transferring, so out_ready_i low never loses or repeats a word.
 module hce_squeeze
   import hce_pkg::*;
-(
-    input  logic                                      clk_i,        // eclk
-    input  logic                                      rst_ni,       // eclk reset, active low
+#(
+    parameter bit MASKED_KECCAK = 0  // digest copies of masked jobs come as two shares
+) (
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // eclk reset, active low
     // Squeeze command from the cluster controller
-    input  logic                                      cmd_valid_i,  // command offered
-    output logic                                      cmd_ready_o,  // command taken
-    input  hce_sqz_cmd_t                              cmd_i,        // lane, algorithm, skip, nbytes
+    input logic cmd_valid_i,  // command offered
+    output logic cmd_ready_o,  // command taken
+    input hce_sqz_cmd_t cmd_i,  // lane, algorithm, skip, nbytes
     // Digest copy from the core
-    input  logic                                      dig_valid_i,  // digest words valid
-    output logic                                      dig_ready_o,  // copy register free
-    input  logic          [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,  // H0..H7 or lanes 0..20
+    input logic dig_valid_i,  // digest words valid
+    output logic dig_ready_o,  // copy register free
+    input logic [BLK_WORDS-1:0][WORD_W-1:0] dig_words_i,  // H0..H7 or lanes 0..20
+    input logic [BLK_WORDS-1:0][WORD_W-1:0] dig_shr1_i,  // share 1 (masked job)
     // Output words to the output arbiter
-    output logic                                      out_valid_o,  // output word valid
-    input  logic                                      out_ready_i,  // output word taken
-    output hce_out_word_t                             out_o,        // DATA word
-    output logic                                      out_fb_o,     // ... of an fb command
-    output logic          [LANE_ID_W-1:0]             out_lane_o,   // ... command's lane
-    output logic                                      done_o        // last word of a command taken
+    output logic out_valid_o,  // output word valid
+    input logic out_ready_i,  // output word taken
+    output hce_out_word_t out_o,  // DATA word
+    output logic out_fb_o,  // ... of an fb command
+    output logic [LANE_ID_W-1:0] out_lane_o,  // ... command's lane
+    output logic done_o  // last word of a command taken
 );
 
   localparam int unsigned HALF_W = WORD_W / 2;
@@ -85,6 +90,7 @@ module hce_squeeze
   logic [WORD_W-1:0] word_hi;
   logic [2*WORD_W-1:0] word_pair;
   logic [WORD_W-1:0] word_data;
+  logic [WORD_W-1:0] word_data1;  // share 1 of the word (zero without MASKED_KECCAK)
   logic out_valid_q;
   logic out_valid_d;
   hce_out_word_t out_q;
@@ -204,11 +210,48 @@ module hce_squeeze
     end
   end
 
+  // Share 1 of a masked Keccak copy: the same select; the shares are joined only in out_d.data,
+  // for the bytes that leave (each share is masked to the byte count first).
+  if (MASKED_KECCAK) begin : gen_share1
+    logic [BLK_WORDS-1:0][WORD_W-1:0] copy1_q;
+    logic [WORD_W-1:0] word1_lo;
+    logic [WORD_W-1:0] word1_hi;
+    logic [2*WORD_W-1:0] word1_pair;
+
+    always_ff @(posedge clk_i) begin
+      if (dig_take) begin
+        copy1_q <= dig_shr1_i;
+      end
+    end
+
+    always_comb begin
+      word1_lo = '0;
+      word1_hi = '0;
+      for (int unsigned w = 0; w < BLK_WORDS; w++) begin
+        if (word_idx == WIDX_W'(w)) begin
+          word1_lo = copy1_q[w];
+        end
+        if (word_idx + WIDX_W'(1) == WIDX_W'(w)) begin
+          word1_hi = copy1_q[w];
+        end
+      end
+      word1_pair = {word1_hi, word1_lo} >> {rd_byte_q[2:0], 3'b000};
+      for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+        word_data1[8*b+:8] = ((4'(b) < word_nbytes) && alg_is_keccak(cmd_q.alg)) ?
+            word1_pair[8*b+:8] : 8'h00;
+      end
+    end
+  end else begin : gen_no_share1
+    logic unused_share1;
+    assign unused_share1 = ^dig_shr1_i;
+    assign word_data1 = '0;
+  end
+
   always_comb begin
     out_d = '0;
     out_d.kind = OUT_DATA;
     out_d.job_id = cmd_q.job_id;
-    out_d.data = word_data;
+    out_d.data = word_data ^ word_data1;
     out_d.nbytes = word_nbytes;
     out_d.burst_end = word_last || (burst_cnt_q == BURST_LAST);
     out_d.status = ST_OK;

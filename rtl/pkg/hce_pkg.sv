@@ -681,6 +681,7 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  localparam int unsigned FEAT_MASKED = 18;  // masked Keccak jobs (clear until the flag is legal)
   localparam logic [31:0] HCE_FEATURES = (32'd1 << FEAT_SHA2) | (32'd1 << FEAT_SHA3) |
       (32'd1 << FEAT_CSHAKE) | (32'd1 << FEAT_HMAC) | (32'd1 << FEAT_KMAC) |
       (32'd1 << FEAT_CHAIN) | (32'd1 << FEAT_TREE) | (32'd1 << FEAT_SESSIONS) |

@@ -19,7 +19,8 @@ module hce_eng_top
     parameter  int unsigned NUM_KEYS        = 16,
     localparam int unsigned NumStreams      = 2 * NUM_CORES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -175,6 +176,7 @@ module hce_eng_top
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
         .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+        .MASKED_KECCAK        (MASKED_KECCAK),
 
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W)

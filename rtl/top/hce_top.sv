@@ -28,7 +28,8 @@ module hce_top
     parameter  int unsigned DISPATCH_WINDOW    = 16,
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -419,6 +420,7 @@ module hce_top
   // ---------------------------------------------------------------------------------------------
   hce_eng_top #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK),
 
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
