@@ -7,7 +7,7 @@ BUILD    ?= $(CURDIR)/build
 JOBS     ?= $(shell nproc)
 CFGS     := datacenter_rot secure_boot
 # Configuration options linted and elaborated beside the shipped configurations.
-CFGS     += datacenter_rot_2r
+CFGS     += datacenter_rot_2r datacenter_rot_masked
 RTL_F    := rtl/hce.f
 WAIVERS  := $(sort $(wildcard lint/*.vlt))
 SV_RTL   := $(shell find rtl -name '*.sv' | sort)
@@ -56,6 +56,15 @@ TOP_TESTS  += top-datacenter_rot_2r
 TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
   test_mac_sessions test_chain_perf test_csr_periphery"
+# Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
+# default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
+# and a Datacenter-RoT top-level subset (the Keccak paths: the masked datapath is built in
+# every core, its descriptor flag is not yet legal).
+UNIT_TESTS += core.masked
+ARGS_core.masked := MASKED=1
+TOP_TESTS  += top-datacenter_rot_masked
+TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
+  test_mac_sessions test_chain test_tree test_csr_periphery"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 
 VERILATOR ?= verilator
@@ -192,11 +201,15 @@ synth:
 	  rtl/hce.f,rtl/cfg/datacenter_rot.f top
 
 # SHA2_RPC=2: the cluster with two SHA-2 rounds per cycle (its own build folder).
+# MASKED=1: the cluster with the masked Keccak option (its own build folder).
 SHA2_RPC ?= 1
-SYN_CORE_DIR := $(BUILD)/synth/hce_cluster$(if $(filter 2,$(SHA2_RPC)),_r2)
+MASKED ?= 0
+SYN_CORE_DIR := $(BUILD)/synth/hce_cluster$(if $(filter 2,$(SHA2_RPC)),_r2)$(if \
+                $(filter 1,$(MASKED)),_masked)
 synth-core:
 	@mkdir -p $(SYN_CORE_DIR)
 	@echo "-GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)" > $(SYN_CORE_DIR)/rpc.f
+	@echo "-GMASKED_KECCAK=$(MASKED)" >> $(SYN_CORE_DIR)/rpc.f
 	@BUILD_DIR=$(SYN_CORE_DIR) bash syn/synth_unit.sh hce_cluster \
 	  rtl/core/core.f,rtl/cluster/cluster.f,$(SYN_CORE_DIR)/rpc.f eclk
 

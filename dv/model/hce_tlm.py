@@ -243,6 +243,10 @@ CONFIGS = {
 # Datacenter-RoT with the option of two SHA-2 rounds per cycle (rtl/cfg/datacenter_rot_2r.f).
 CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128, 16, 4096, 8, 4,
                                          64, 16, 2)
+# Datacenter-RoT with the masked Keccak option (rtl/cfg/datacenter_rot_masked.f); the same
+# register map and features while the masked descriptor flag is not built (doc/units/masking).
+CONFIGS["datacenter_rot_masked"] = HceConfig("datacenter_rot_masked", 4, 8, 64, 16, 128, 16,
+                                             4096, 8, 4, 64, 16)
 
 
 # ------------------------------------------------------------------------------------------------

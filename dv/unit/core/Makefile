@@ -27,9 +27,14 @@ empty :=
 space := $(empty) $(empty)
 DEFAULT_TESTS   := sha2 random keccak dual squeeze save_restore abort abort_window reset parity \
                    perf save_bb midstate mid_parity
+# MASKED=1 adds the masked Keccak tests (the leakage test runs alone: make MASKED=1 leak).
+ifeq ($(MASKED),1)
+DEFAULT_TESTS   += masked masked_perf masked_parity
+endif
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SHA2_RPC        ?= 1
-RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)
+MASKED          ?= 0
+RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)$(if $(filter 1,$(MASKED)),_masked)
 SIM_BUILD       := $(BUILD_DIR)/sim_build$(RPC_TAG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results$(RPC_TAG).xml
 
@@ -39,6 +44,10 @@ ifeq ($(USE_BINDS),1)
 BIND_FILES := $(wildcard $(DV_DIR)/assert/hce_core_bind.sv $(DV_DIR)/assert/hce_core_rctl_bind.sv)
 CHECKER_FILES := $(if $(BIND_FILES),$(wildcard $(addprefix $(DV_DIR)/assert/, \
                    hce_hs_chk.sv hce_onehot_chk.sv hce_core_chk.sv hce_core_rctl_chk.sv)))
+ifeq ($(MASKED),1)
+BIND_FILES += $(DV_DIR)/assert/hce_keccak_masked_bind.sv
+CHECKER_FILES += $(DV_DIR)/assert/hce_keccak_chi_masked_chk.sv
+endif
 endif
 
 VERILOG_SOURCES := $(CHECKER_FILES) $(abspath hce_core_tb_top.sv) $(BIND_FILES)
@@ -48,6 +57,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/common/common.f
 CORE_F ?= $(RTL_DIR)/core/core.f
 COMPILE_ARGS += -F $(CORE_F)
 COMPILE_ARGS += -GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)
+COMPILE_ARGS += -GMASKED_KECCAK=$(MASKED)
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
 SIM_ARGS     += +verilator+rand+reset+2 +verilator+seed+7
@@ -57,6 +67,7 @@ CUSTOM_COMPILE_DEPS := $(wildcard $(RTL_DIR)/pkg/*.sv $(RTL_DIR)/tech/*.sv $(RTL
 
 export BUILD_DIR
 export HCE_SHA2_RPC := $(SHA2_RPC)
+export HCE_MASKED := $(MASKED)
 export PYTHONPATH := $(abspath .):$(DV_DIR)/model:$(PYTHONPATH)
 
 # HCE_COVERAGE=1 (make coverage): line, branch and cover-point counts into $(BUILD_DIR).
@@ -75,3 +86,25 @@ perf:
 	  echo "core throughput (4 KiB messages, SHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)):"; \
 	  cat $(BUILD_DIR)/core_perf$(RPC_TAG).txt 2>/dev/null || { echo "no figures measured"; rc=1; }; \
 	  exit $$rc
+
+# Masked Keccak figures (make MASKED=1 perf-masked): masked SHAKE256 and KMAC256 eclk per block
+# against the option's target (<= 80), unmasked SHAKE256 in the masked build (<= 28).
+.PHONY: perf-masked leak
+perf-masked:
+	@rm -f $(BUILD_DIR)/core_perf_masked.txt
+	@$(MAKE) MASKED=1 COCOTB_TEST_MODULES=test_core_masked_perf \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf_masked.xml; rc=$$?; \
+	  echo "masked core throughput (4 KiB messages):"; \
+	  cat $(BUILD_DIR)/core_perf_masked.txt 2>/dev/null || { echo "no figures measured"; rc=1; }; \
+	  exit $$rc
+
+# Fixed-versus-random leakage test of masked KMAC256 (doc/units/masking, Leakage test).
+leak:
+	@$(MAKE) MASKED=1 COCOTB_TEST_MODULES=test_core_leak \
+	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_leak.xml
+
+# The leakage test's deliberate test bugs (leak_mutants.tsv), each on a copy of the tree: every one
+# must make test_core_leak fail.
+.PHONY: leak-mutants
+leak-mutants:
+	@python3 leak_mutants.py $(BUILD_DIR)/leak_mutants

@@ -65,7 +65,10 @@ class CoreEnv:
                     dut.sqz_cmd_job_id_i, dut.sqz_cmd_lane_i, dut.sqz_cmd_alg_i,
                     dut.sqz_cmd_skip_i, dut.sqz_cmd_nbytes_i, dut.sqz_cmd_last_i,
                     dut.core_cmd_mid_i, dut.st_wr_mid_i, dut.sqz_cmd_fb_i, dut.mid_inj_arm_i,
-                    dut.mid_inj_dbl_i, dut.mid_inj_bit_a_i, dut.mid_inj_bit_b_i):
+                    dut.mid_inj_dbl_i, dut.mid_inj_bit_a_i, dut.mid_inj_bit_b_i,
+                    dut.core_cmd_masked_i, dut.bb_wr_data1_i, dut.seed_valid_i, dut.seed_i,
+                    dut.reseed_perms_i, dut.shr_inj_arm_i, dut.shr_inj_dbl_i,
+                    dut.shr_inj_bit_a_i, dut.shr_inj_bit_b_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await self.loop.start()

@@ -2,14 +2,18 @@
 abort, parity-injection and state save/restore ports, one step at a time.
 
 Steps (tuples):
-  ("bb", idx, half_mask, data)        one block-buffer word write (one cycle)
-  ("cmd", op, lane_mask, alg_code[, mid])  one core command, held until cmd_ready_o (mid:
-                                      CORE_INIT from the midstate register)
+  ("bb", idx, half_mask, data[, data1])  one block-buffer word write (one cycle); data1:
+                                      share 1 of the word (masked Keccak, default 0)
+  ("cmd", op, lane_mask, alg_code[, mid[, masked]])  one core command, held until
+                                      cmd_ready_o (mid: CORE_INIT from the midstate register;
+                                      masked: the job's masked flag)
   ("wait_taken", count)               wait until bb_taken_o has pulsed `count` times since reset
   ("wait_idle",)                      wait until busy_o is low
   ("delay", cycles)
   ("abort", mask)                     abort_i = mask for one cycle
   ("inj", dbl, bit_a, bit_b)          par_inj_i.arm high for one cycle (during rounds)
+  ("shr_inj", dbl, bit_a, bit_b)      shr_inj_i.arm high for one cycle (share bank 1, masked
+                                      Keccak)
   ("st_rd", idx, callback)            read the save port; callback(data) one cycle later
   ("st_rd_bb", idx, half, callback)   read a block-buffer word or pair (st_rd_bb_i)
   ("st_chk", mask)                    st_chk_i = mask for one cycle (Keccak save check)
@@ -82,6 +86,7 @@ class CoreSequencer:
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
         self._w(dut.mid_inj_arm_i, 0)
+        self._w(dut.shr_inj_arm_i, 0)
         self._cmd_valid = 0
         self._flush()
 
@@ -100,6 +105,7 @@ class CoreSequencer:
         self._w(dut.abort_i, 0)
         self._w(dut.par_inj_arm_i, 0)
         self._w(dut.mid_inj_arm_i, 0)
+        self._w(dut.shr_inj_arm_i, 0)
         if not self._cmd_valid:
             self._w(dut.core_cmd_valid_i, 0)
         while True:
@@ -109,11 +115,13 @@ class CoreSequencer:
                 self.cur = self.steps.popleft()
             kind = self.cur[0]
             if kind == "bb":
-                _, idx, mask, data = self.cur
+                idx, mask, data = self.cur[1:4]
+                data1 = self.cur[4] if len(self.cur) > 4 else 0
                 self._w(dut.bb_wr_valid_i, 1)
                 self._w(dut.bb_wr_idx_i, idx)
                 self._w(dut.bb_wr_half_mask_i, mask)
                 self._w(dut.bb_wr_data_i, data)
+                self._w(dut.bb_wr_data1_i, data1)
                 self.cur = None
                 break
             if kind == "cmd":
@@ -122,7 +130,9 @@ class CoreSequencer:
                         break
                     op, mask, alg = self.cur[1:4]
                     mid = self.cur[4] if len(self.cur) > 4 else 0
+                    masked = self.cur[5] if len(self.cur) > 5 else 0
                     self._w(dut.core_cmd_mid_i, mid)
+                    self._w(dut.core_cmd_masked_i, masked)
                     self._w(dut.core_cmd_op_i, op)
                     self._w(dut.core_cmd_lane_mask_i, mask)
                     self._w(dut.core_cmd_alg_i, alg)
@@ -153,6 +163,15 @@ class CoreSequencer:
                 self._w(dut.par_inj_dbl_i, dbl)
                 self._w(dut.par_inj_bit_a_i, bit_a)
                 self._w(dut.par_inj_bit_b_i, bit_b)
+                self.inj_fire_cycles.append(cycle)
+                self.cur = None
+                break
+            if kind == "shr_inj":
+                _, dbl, bit_a, bit_b = self.cur
+                self._w(dut.shr_inj_arm_i, 1)
+                self._w(dut.shr_inj_dbl_i, dbl)
+                self._w(dut.shr_inj_bit_a_i, bit_a)
+                self._w(dut.shr_inj_bit_b_i, bit_b)
                 self.inj_fire_cycles.append(cycle)
                 self.cur = None
                 break

@@ -6,7 +6,8 @@
 module hce_core_tb_top
   import hce_pkg::*;
 #(
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // the core's SHA-2 rounds per cycle
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // the core's SHA-2 rounds per cycle
+    parameter bit          MASKED_KECCAK         = 0   // the core's masked Keccak option
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -81,19 +82,36 @@ module hce_core_tb_top
     // Digest copy (monitor only)
     output logic                         dig_valid_o,
     output logic                         dig_ready_o,
-    output logic [ BLK_WORDS*WORD_W-1:0] dig_words_o
+    output logic [ BLK_WORDS*WORD_W-1:0] dig_words_o,
+    // Masked Keccak (MASKED_KECCAK = 1)
+    input  logic                         core_cmd_masked_i,
+    input  logic [           WORD_W-1:0] bb_wr_data1_i,
+    input  logic                         seed_valid_i,
+    output logic                         seed_ready_o,
+    input  logic [           WORD_W-1:0] seed_i,
+    output logic                         seed_req_o,
+    output logic                         seed_rep_o,
+    input  logic [                 15:0] reseed_perms_i,
+    output logic                         rnd_wait_o,
+    input  logic                         shr_inj_arm_i,
+    input  logic                         shr_inj_dbl_i,
+    input  logic [                  7:0] shr_inj_bit_a_i,
+    input  logic [                  7:0] shr_inj_bit_b_i,
+    output logic                         shr_inj_fired_o
 );
 
   hce_core_cmd_t                                  core_cmd;
   hce_bb_wr_t                                     bb_wr;
   hce_ecc_inj_t                                   par_inj;
   hce_ecc_inj_t                                   mid_inj;
+  hce_ecc_inj_t                                   shr_inj;
   logic          [    LANES-1:0][            1:0] mid_grp;
   logic          [    LANES-1:0][STATE_IDX_W-1:0] mid_word;
   hce_sqz_cmd_t                                   sqz_cmd;
   hce_out_word_t                                  out_word;
   logic          [    LANES-1:0][            1:0] par_grp;
   logic          [BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
+  logic          [BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_shr1;
 
   assign core_cmd.op        = hce_core_op_e'(core_cmd_op_i);
   assign core_cmd.lane_mask = core_cmd_lane_mask_i;
@@ -113,6 +131,10 @@ module hce_core_tb_top
   assign mid_inj.dbl        = mid_inj_dbl_i;
   assign mid_inj.bit_a      = mid_inj_bit_a_i;
   assign mid_inj.bit_b      = mid_inj_bit_b_i;
+  assign shr_inj.arm        = shr_inj_arm_i;
+  assign shr_inj.dbl        = shr_inj_dbl_i;
+  assign shr_inj.bit_a      = shr_inj_bit_a_i;
+  assign shr_inj.bit_b      = shr_inj_bit_b_i;
   assign mid_grp_o          = mid_grp;
   assign mid_word_o         = mid_word;
 
@@ -132,7 +154,8 @@ module hce_core_tb_top
   assign out_status_o       = out_word.status;
   assign out_detail_o       = out_word.detail;
   assign par_grp_o          = par_grp;
-  assign dig_words_o        = core_sqz_dig_words;
+  // The digest-copy monitor sees the joined state (a masked job's copy comes as two shares).
+  assign dig_words_o        = core_sqz_dig_words ^ core_sqz_dig_shr1;
 
   // Time-zero guard: with random initial values the simulator may see a clock edge with rst_ni
   // high before the testbench drives it; the units stay in reset until rst_ni was seen low.
@@ -146,7 +169,8 @@ module hce_core_tb_top
   assign dut_rst_n = rst_ni & tb_rst_seen;
 
   hce_core #(
-      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK)
   ) u_core (
       .clk_i            (clk_i),
       .rst_ni           (dut_rst_n),
@@ -182,10 +206,24 @@ module hce_core_tb_top
       .mid_grp_o        (mid_grp),
       .mid_word_o       (mid_word),
       .mid_inj_i        (mid_inj),
-      .mid_inj_fired_o  (mid_inj_fired_o)
+      .mid_inj_fired_o  (mid_inj_fired_o),
+      .cmd_masked_i     (core_cmd_masked_i),
+      .bb_wr_data1_i    (bb_wr_data1_i),
+      .seed_valid_i     (seed_valid_i),
+      .seed_ready_o     (seed_ready_o),
+      .seed_i           (seed_i),
+      .seed_req_o       (seed_req_o),
+      .seed_rep_o       (seed_rep_o),
+      .reseed_perms_i   (reseed_perms_i),
+      .rnd_wait_o       (rnd_wait_o),
+      .shr_inj_i        (shr_inj),
+      .shr_inj_fired_o  (shr_inj_fired_o),
+      .dig_shr1_o       (core_sqz_dig_shr1)
   );
 
-  hce_squeeze u_squeeze (
+  hce_squeeze #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_squeeze (
       .clk_i      (clk_i),
       .rst_ni     (dut_rst_n),
       .cmd_valid_i(sqz_cmd_valid_i),
@@ -194,6 +232,7 @@ module hce_core_tb_top
       .dig_valid_i(dig_valid_o),
       .dig_ready_o(dig_ready_o),
       .dig_words_i(core_sqz_dig_words),
+      .dig_shr1_i (core_sqz_dig_shr1),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_word),
