@@ -16,25 +16,18 @@ module hce_keccak_chi_masked_chk (
 
   function automatic logic [4:0] chi5(logic [4:0] a);
     logic [4:0] c;
-    for (int unsigned x = 0; x < 5; x++) begin
-      c[x] = a[x] ^ (~a[(x+1)%5] & a[(x+2)%5]);
+    for (int unsigned bit_i = 0; bit_i < 5; bit_i++) begin
+      c[bit_i] = a[bit_i] ^ (~a[(bit_i+1)%5] & a[(bit_i+2)%5]);
     end
     return c;
   endfunction
-
-  logic seen_q = 1'b0;  // a row was loaded (checker state, no reset port)
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      seen_q <= 1'b1;
-    end
-  end
 
   a_chi_shares :
   assert property (@(posedge clk_i) en_i |=> ((q0_i ^ q1_i) == chi5($past(a0_i ^ a1_i))))
   else $error("masked chi row: output shares do not XOR to chi of the input shares");
 
   a_chi_hold :
-  assert property (@(posedge clk_i) (seen_q && !en_i) |=> $stable(q0_i ^ q1_i))
+  assert property (@(posedge clk_i) !en_i |=> $stable(q0_i ^ q1_i))
   else $error("masked chi row: output shares changed without a load");
 
 endmodule
