@@ -10,6 +10,11 @@
 #                             results); make perf SHA2_RPC=2 checks the option's targets
 #                             (SHA-512 <= 48 eclk per block, dual-lane SHA-256 <= 40 per block
 #                             pair, single-lane SHA-256 <= 40 per block)
+#   make MASKED=1             the core built with MASKED_KECCAK = 1 (own build and results):
+#                             the default set plus masked, masked_perf and masked_parity;
+#                             make perf-masked (masked SHAKE256 and KMAC256 <= 80 eclk per
+#                             block), make leak (fixed-versus-random leakage test, 2,000 runs),
+#                             make leak-mutants (its two deliberate test bugs, each on a copy)
 # The default set includes save_bb: block-buffer reads of the save port (words and SHA-224/256
 # pairs), the Keccak save check (st_chk_i) and par_inj_fired_o; midstate: the midstate store
 # (st_wr_mid_i, CORE_INIT with mid, SHA-2 and Keccak) under chain-step and tree-node passes;

@@ -20,7 +20,10 @@ async def inject(env, step, what):
         if i == 1:
             env.seq.add(("wait_taken", env.blocks_issued))
             env.seq.add(("delay", 9))
-            env.seq.add(step)
+            # The banks of a masked job are written only in L and C cycles, and a flip lands on
+            # a write while arm is high: arm for three cycles (it fires once per arm).
+            for _ in range(3):
+                env.seq.add(step)
     env.seq.add(("wait_idle",))
     await env.drain(what=what)
     await env.loop.cycles(10)
