@@ -247,6 +247,10 @@ CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128,
 # channels are built; FEAT_VERIFY stays clear until the option is complete.
 CONFIGS["datacenter_rot_verify"] = HceConfig("datacenter_rot_verify", 4, 8, 64, 16, 128, 16,
                                              4096, 8, 4, 64, 16)
+# Datacenter-RoT with the masked Keccak option (rtl/cfg/datacenter_rot_masked.f); the same
+# register map and features while the masked descriptor flag is not built (doc/units/masking).
+CONFIGS["datacenter_rot_masked"] = HceConfig("datacenter_rot_masked", 4, 8, 64, 16, 128, 16,
+                                             4096, 8, 4, 64, 16)
 
 
 # ------------------------------------------------------------------------------------------------

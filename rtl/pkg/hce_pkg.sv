@@ -693,6 +693,7 @@ package hce_pkg;
   localparam int unsigned FEAT_QUEUE_CNT = 15;  // per-queue completion and error counters
   localparam int unsigned FEAT_SAMPLE = 16;  // SAMPLE jobs (rejection sampling)
   localparam int unsigned FEAT_SHA2_2R = 17;  // two SHA-2 rounds per cycle (top-level option)
+  localparam int unsigned FEAT_MASKED = 18;  // masked Keccak jobs (clear until the flag is legal)
   localparam int unsigned FEAT_INLINE = 19;  // AXI4-Stream inline path (top-level option)
   // Fault detection by recomputation (top-level option VERIFY); not in HCE_FEATURES until the
   // option is complete.

@@ -31,7 +31,8 @@ module hce_top
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     // Fault detection by recomputation (next release, incomplete: off in both shipped
     // configurations; doc/units/verify.rst, Implementation status)
-    parameter bit          VERIFY                = 0
+    parameter bit          VERIFY                = 0,
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -437,6 +438,7 @@ module hce_top
   hce_eng_top #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
       .VERIFY               (VERIFY),
+      .MASKED_KECCAK        (MASKED_KECCAK),
 
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
