@@ -476,8 +476,10 @@ module hce_core
         .wr_i        (bb1_wr),
         .clear_half_i(ctrl_clear),
         .patch_we_i  ('0),
+        .patch_mode_i(patch_mode),
         .patch_i     ('0),
         .h_i         ('0),
+        .kec_i       ('0),
         .words_o     (bbuf1_words)
     );
 

@@ -45,7 +45,8 @@ endif
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_core_,$(DEFAULT_TESTS)))
 SHA2_RPC        ?= 1
 MASKED          ?= 0
-RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)$(if $(filter 1,$(SINJ)),_sinj)$(if $(filter 1,$(MASKED)),_masked)
+RPC_TAG         := $(if $(filter 2,$(SHA2_RPC)),_r2)$(if $(filter 1,$(SINJ)),_sinj)
+RPC_TAG         := $(RPC_TAG)$(if $(filter 1,$(MASKED)),_masked)
 SIM_BUILD       := $(BUILD_DIR)/sim_build$(RPC_TAG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results$(RPC_TAG).xml
 
