@@ -442,9 +442,14 @@ machine takes. It runs outside the per-landing CI (hours). Files:
   edge its ports need, whichever is larger), then the flow through detailed routing into
   ``$(BUILD)/pnr/UNIT``, then ``syn/pnr/unit_report.tcl`` (OpenRCX extraction, both corners).
 - ``syn/pnr/report.py``: reads every unit's reports and prints one table (unit, cells, macros,
-  area, setup and hold WNS / TNS at WC and BC, router DRC count). It fails on an unrouted net, a
-  router DRC violation, negative setup or hold slack at either corner, a missing report or
-  report section, or a line it can't parse. ``make pnr-report`` runs it alone.
+  area, setup and hold WNS / TNS at WC and BC, router DRC count, result: pass, FAIL, not laid
+  out, or no report with the flow's last stage log). It fails on an unrouted net, a router DRC
+  violation, negative setup or hold slack at either corner, a missing report or report section,
+  or a line it can't parse. ``make pnr-report`` runs it alone.
+- ``make pnr`` runs ``PNR_JOBS`` units at once (default 1; ``NUM_CORES`` threads each), goes on
+  past a unit whose flow fails (its log in ``$(BUILD)/pnr/UNIT.log``), and leaves the verdict to
+  ``report.py``. Memory grows with the unit (a 60,000-cell ASAP7 layout takes about 18 GB), so
+  with several jobs the largest units are best kept apart in ``PNR_UNITS``.
 
 The sources are those of ``rtl/hce.f`` with the ASAP7 technology list ``rtl/tech/asap7/tech.f``
 in place of the generic one: its ``hce_tech_ram_1p`` and ``hce_tech_ram_2p`` build an array of
@@ -470,8 +475,15 @@ crossing cell the ``wr_*`` / ``src_*`` ports belong to the write or source clock
 of no side is an SDC error, and the crossings are bounded as at the top level. A unit without
 a clock port (the Keccak and SHA-2 rounds) is timed against a virtual clock of its domain. Every
 unit port has a delay of 20 % of its clock period. In the layout the resets are buffered and
-timed (recovery and removal from the reset ports); no exception is added. Failing paths are
-fixed in the RTL, never by relaxing a clock.
+timed (recovery and removal from the reset ports); no exception is added. Clock uncertainty:
+setup 2 % of the period (50 ps eclk, 40 ps aclk), hold 20 ps for both clocks. A hold check
+compares a launch and a capture on the same clock edge, so period jitter does not enter it, and
+after clock-tree synthesis the skew between launch and capture flop is in the propagated clock
+arrivals; the 20 ps covers extraction and on-chip variation. (With the setup figure applied to
+hold as well, every flop whose D comes back from its own Q through an enable mux needed a hold
+buffer: the RAS event collector's FIFOs took 937 and stopped the flow.) The flow repairs hold to
+a further 20 ps (``HOLD_SLACK_MARGIN``). Failing paths are fixed in the RTL, never by relaxing a
+clock.
 
 Layout units and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,10 +493,16 @@ flow's synthesis (standard cells, RAM macros apart) and, where it was routed, th
 ``syn/pnr/report.py`` (standard cells after routing, buffers and tie cells included; area of
 cells and macros; worst setup and hold slack at WC and BC after OpenRCX extraction; unrouted
 nets; router DRC violations). The flow's synthesis keeps no hierarchy, so a unit's cells
-include its submodules. Measured with ``make pnr`` (``PNR_UNITS``, one unit at a time,
-``NUM_CORES=4``) on the RTL of this release; "not laid out (time)" marks a unit whose layout
-was not run in the session (the layouts ran on a machine shared with other builds, about ten
-minutes for the smallest unit and an hour for a unit of about 6,000 cells with macros).
+include its submodules. Measured with ``syn/pnr/run_unit.sh`` and ``syn/pnr/report.py`` (what
+``make pnr PNR_JOBS=3 NUM_CORES=3`` runs), three units at a time, on the RTL of main at commit
+92f009f (the SDC with the 20 ps hold uncertainty); the only later RTL change on main renames
+two reserved descriptor flag bits. The layouts ran niced on a machine shared with other builds
+(a load of about 25 on 8 cores): 5 to 16 minutes for a unit of 200 to 300 cells, about an hour
+for one of 600 cells, and over two hours for one of 4,000 to 5,000 cells. "Cells after the
+flow's synthesis" is of this RTL where the unit's layout was started, else of the earlier RTL
+of the previous layout run (marked). "Not laid out on this RTL (time)" marks a unit whose
+layout was not started; where it was routed on the earlier RTL those figures follow, and they
+do not count for this RTL.
 
 .. pnr-units-begin
 
@@ -500,292 +518,290 @@ minutes for the smallest unit and an hour for a unit of about 6,000 cells with m
      - ``hce_reset`` ``u_reset``
      - both
      - 19
-     - 49 cells, 5.6 um2; setup WC 1351.5 / BC 1464.8 ps, hold WC 47.5 / BC 1.5 ps; 0 unrouted, 0 DRC
+     - 48 cells, 5.5 um2; setup WC 1,351.5 / BC 1,464.8 ps, hold WC 67.5 / BC 21.5 ps; 0 unrouted, 0 DRC
    * - ``out_arb``
      - ``hce_out_arb`` ``u_eng_top.u_out_arb``
      - eclk
-     - 480
-     - 771 cells, 79.1 um2; setup WC 856.0 / BC 1207.7 ps, hold WC 55.8 / BC 1.7 ps; 0 unrouted, 0 DRC
+     - 549
+     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
    * - ``ctx_store``
      - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
      - eclk
-     - 4,921 (4 x fakeregfile_128x64)
-     - 5,579 cells, 1,869.0 um2; setup WC 1112.8 / BC 1350.7 ps, hold WC 52.4 / BC -4.5 ps; 0 unrouted, 0 DRC
+     - 4,902 (4 x fakeregfile_128x64)
+     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
    * - ``key_store``
      - ``hce_key_store`` ``u_eng_top.u_key_store``
      - eclk
-     - 11,693
+     - 11,693 (earlier RTL)
      - not laid out (time)
    * - ``eng_cmd_mux``
      - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
      - aclk
-     - 682
-     - 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 96.3 / BC 20.9 ps; 0 unrouted, 0 DRC
+     - 682 (earlier RTL)
+     - not laid out on this RTL (time); routed on the earlier RTL: 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 96.3 / BC 20.9 ps; 0 unrouted, 0 DRC
    * - ``key_load_arb``
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
-     - 1,273
-     - 2,747 cells, 246.7 um2; setup WC 438.6 / BC 791.6 ps, hold WC 103.8 / BC 27.8 ps; 0 unrouted, 0 DRC
+     - 1,273 (earlier RTL)
+     - not laid out on this RTL (time); routed on the earlier RTL: 2,747 cells, 246.7 um2; setup WC 438.6 / BC 791.6 ps, hold WC 103.8 / BC 27.8 ps; 0 unrouted, 0 DRC
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
-     - 661
-     - 958 cells, 126.6 um2; setup WC 1212.3 / BC 1400.8 ps, hold WC 90.5 / BC 23.2 ps; 0 unrouted, 0 DRC
+     - 661 (earlier RTL)
+     - not laid out on this RTL (time); routed on the earlier RTL: 958 cells, 126.6 um2; setup WC 1212.3 / BC 1400.8 ps, hold WC 90.5 / BC 23.2 ps; 0 unrouted, 0 DRC
    * - ``eng_regs``
      - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
      - eclk
-     - 1,409
-     - 2,159 cells, 253.6 um2; setup WC 1030.9 / BC 1535.7 ps, hold WC 93.8 / BC 15.5 ps; 0 unrouted, 0 DRC
+     - 1,409 (earlier RTL)
+     - not laid out on this RTL (time); routed on the earlier RTL: 2,159 cells, 253.6 um2; setup WC 1030.9 / BC 1535.7 ps, hold WC 93.8 / BC 15.5 ps; 0 unrouted, 0 DRC
    * - ``axi_mux``
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
-     - 3,753
-     - 4,773 cells, 609.3 um2; setup WC 725.2 / BC 957.2 ps, hold WC 82.3 / BC 16.8 ps; 0 unrouted, 0 DRC
+     - 3,753 (earlier RTL)
+     - not laid out on this RTL (time); routed on the earlier RTL: 4,773 cells, 609.3 um2; setup WC 725.2 / BC 957.2 ps, hold WC 82.3 / BC 16.8 ps; 0 unrouted, 0 DRC
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
-     - 4,073
-     - failed in clock-tree synthesis: hold repair reached the flow's buffer limit (937 hold buffers), see below
+     - 4,661
+     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
    * - ``cplw``
      - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
      - aclk
-     - 6,936
+     - 6,936 (earlier RTL)
      - not laid out (time)
    * - ``dispatcher``
      - ``hce_dispatcher`` ``u_eng_top.u_dispatcher``
      - eclk
-     - 9,198
+     - 9,198 (earlier RTL)
      - not laid out (time)
    * - ``wdma``
      - ``hce_wdma`` ``u_bus_top.u_dma.u_wdma``
      - aclk
-     - 15,437
+     - 15,437 (earlier RTL)
      - not laid out (time)
    * - ``rdma``
      - ``hce_rdma`` ``u_bus_top.u_dma.u_rdma``
      - aclk
-     - 17,553 (4 x fakeregfile_32x46)
+     - 17,553 (4 x fakeregfile_32x46) (earlier RTL)
      - not laid out (time)
    * - ``csr``
      - ``hce_csr`` ``u_bus_top.u_csr``
      - aclk
-     - 17,710
-     - not laid out (time)
+     - 17,710 (earlier RTL)
+     - layout started, ended by hand in synthesis after 25 seconds (see below); not laid out on this RTL
    * - ``cl_out``
      - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
      - eclk
-     - 793
+     - 793 (earlier RTL)
      - not laid out (time)
    * - ``cl_key``
      - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
      - eclk
-     - 535
+     - 535 (earlier RTL)
      - not laid out (time)
    * - ``cl_issue``
      - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
      - eclk
-     - 465
-     - not laid out (time)
+     - 439
+     - 616 cells, 72.6 um2; setup WC 1,102.2 / BC 1,295.9 ps, hold WC 81.1 / BC 24.8 ps; 0 unrouted, 0 DRC
    * - ``cl_seq``
      - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
      - eclk
-     - 3,564
+     - 3,564 (earlier RTL)
      - not laid out (time)
    * - ``cl_ctx``
      - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctx``
      - eclk
-     - 4,555
+     - 4,555 (earlier RTL)
      - not laid out (time)
    * - ``cl_ctrl``
      - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctrl``
      - eclk
-     - 4,415
+     - 4,415 (earlier RTL)
      - not laid out (time)
    * - ``cl_squeeze``
      - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_sqz.u_squeeze``
      - eclk
-     - 11,065
+     - 11,065 (earlier RTL)
      - not laid out (time)
    * - ``cl_pad_wr``
      - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
      - eclk
-     - 540
+     - 540 (earlier RTL)
      - not laid out (time)
    * - ``cl_pad_lane``
      - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
      - eclk
-     - 5,178
+     - 5,178 (earlier RTL)
      - not laid out (time)
    * - ``cl_chain1``
      - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[1].u_cts_chain``
      - eclk
-     - 7,171
+     - 7,171 (earlier RTL)
      - not laid out (time)
    * - ``cl_chain0``
      - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[0].u_cts_chain``
      - eclk
-     - 14,638
+     - 14,638 (earlier RTL)
      - not laid out (time)
    * - ``tree_fb_fifo``
      - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_fb_fifo``
      - eclk
-     - 584
+     - 584 (earlier RTL)
      - not laid out (time)
    * - ``tree_rd``
      - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_rd``
      - eclk
-     - 1,476
+     - 1,476 (earlier RTL)
      - not laid out (time)
    * - ``tree_out``
      - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_out``
      - eclk
-     - 1,882
+     - 1,882 (earlier RTL)
      - not laid out (time)
    * - ``tree_ctl``
      - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_ctl``
      - eclk
-     - 3,756
+     - 3,756 (earlier RTL)
      - not laid out (time)
    * - ``tree_stack``
      - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_stack``
      - eclk
-     - 4,246 (8 x fakeregfile_128x64)
+     - 4,246 (8 x fakeregfile_128x64) (earlier RTL)
      - not laid out (time)
    * - ``tree_msg``
      - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_msg``
      - eclk
-     - 15,787
+     - 15,787 (earlier RTL)
      - not laid out (time)
    * - ``core_ctrl``
      - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
      - eclk
-     - 984
+     - 984 (earlier RTL)
      - not laid out (time)
    * - ``core_rom``
      - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
      - eclk
-     - 1,928
+     - 1,928 (earlier RTL)
      - not laid out (time)
    * - ``core_sha2_round``
      - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
      - eclk
-     - 3,066
+     - 3,066 (earlier RTL)
      - not laid out (time)
    * - ``core_sha2_sched``
      - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
      - eclk
-     - 3,241
+     - 3,241 (earlier RTL)
      - not laid out (time)
    * - ``core_bbuf``
      - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
      - eclk
-     - 5,145
+     - 5,145 (earlier RTL)
      - not laid out (time)
    * - ``core_hreg``
      - ``hce_core_hreg`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_hreg``
      - eclk
-     - 10,024
+     - 10,024 (earlier RTL)
      - not laid out (time)
    * - ``core_keccak``
      - ``hce_keccak_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_keccak_round``
      - eclk
-     - 11,983
+     - 11,983 (earlier RTL)
      - not laid out (time)
    * - ``core_bank``
      - ``hce_core_bank`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bank``
      - eclk
-     - 25,169
-     - not laid out (time)
+     - 27,955
+     - layout started, ended by hand in global placement after 23 minutes (see below); not laid out on this RTL
    * - ``cdc_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_cmd_fifo``
      - a2e
-     - 11,559
+     - 11,559 (earlier RTL)
      - not laid out (time)
    * - ``cdc_rd_fifo``
      - ``hce_async_fifo`` ``u_cdc.gen_rd_stream[0].u_rd_fifo``
      - a2e
-     - 3,217
+     - 3,217 (earlier RTL)
      - not laid out (time)
    * - ``cdc_key_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
      - a2e
-     - 11,390
+     - 11,390 (earlier RTL)
      - not laid out (time)
    * - ``cdc_rd_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
      - e2a
-     - 2,099
+     - 2,099 (earlier RTL)
      - not laid out (time)
    * - ``cdc_out_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
-     - 4,425
+     - 4,425 (earlier RTL)
      - not laid out (time)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
-     - 577
+     - 577 (earlier RTL)
      - not laid out (time)
    * - ``cdc_csr_req``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
      - a2e
      - 187
-     - not laid out (time)
+     - 301 cells, 41.2 um2; setup WC 1,257.6 / BC 1,421.5 ps, hold WC 68.3 / BC 21.6 ps; 0 unrouted, 0 DRC
    * - ``cdc_csr_rsp``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_rsp_sync``
      - e2a
      - 127
-     - not laid out (time)
+     - 209 cells, 27.7 um2; setup WC 1,332.1 / BC 1,454.0 ps, hold WC 68.3 / BC 22.3 ps; 0 unrouted, 0 DRC
    * - ``qm_queue``
      - ``hce_qm_queue`` ``u_bus_top.u_qm.gen_queue[0].u_queue``
      - aclk
-     - 1,002
+     - 1,002 (earlier RTL)
      - not laid out (time)
    * - ``qm_fetch``
      - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
      - aclk
-     - 3,447
+     - 3,447 (earlier RTL)
      - not laid out (time)
    * - ``qm_desc_bank``
      - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
      - aclk
-     - 4,413
+     - 4,413 (earlier RTL)
      - not laid out (time)
    * - ``qm_desc_scrub``
      - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
      - aclk
-     - 7,584
+     - 7,584 (earlier RTL)
      - not laid out (time)
    * - ``qm_launch``
      - ``hce_qm_launch`` ``u_bus_top.u_qm.u_launch``
      - aclk
-     - 15,208
+     - 15,208 (earlier RTL)
      - not laid out (time)
 
 .. pnr-units-end
 
-Result: ``make pnr`` does not pass yet: 8 of the 53 layout units were routed. Every routed
-unit has no unrouted net and no DRC violation, and setup is met at both corners in every routed
-unit (the smallest margin +438.6 ps, the key-load arbiter at WC); one hold miss, one unit stopped
-by the flow and the units not laid out fail it:
+Result on commit 92f009f: ``make pnr`` does not pass yet. 9 of the 53 layout units were
+started: 4 routed clean (``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``: no unrouted
+net, no router DRC violation, setup and hold met at WC and BC after extraction; the smallest
+setup margin +1,102.2 ps, ``cl_issue`` at WC, the smallest hold margin +21.5 ps, ``reset`` at
+BC), 3 were still in detailed routing at the deadline (``ras_evt_arb``, ``ctx_store``,
+``out_arb``), 2 were ended by hand to free their slot (``core_bank``, ``csr``, below), and 44
+were not laid out on this RTL (time). No laid-out unit failed a check.
 
-- Context store, BC hold -4.5 ps (TNS -18.8 ps): from the write-data register
-  of the request arbiter (``u_arb.wr_data_s1_o[30]``) through the SECDED encoder into the data
-  input of the first fakeregfile_128x64 (``u_ram.u_ram.gen_macro.gen_row[0].gen_col[0].u_macro``
-  ``wdata_in[30]``): 117 ps of data path against the macro's 50 ps hold, the 50 ps clock
-  uncertainty (which the SDC applies to hold as well) and 21 ps of clock skew into the macro.
-  It is a layout margin, not an RTL path: the flow's hold repair stopped at zero slack before
-  extraction. The configuration now repairs hold with a 20 ps margin (``HOLD_SLACK_MARGIN``,
-  used by the units routed after it); the context store was not laid out a second time (time).
-- RAS event collector: the flow stopped in clock-tree synthesis: its hold repair inserted 937
-  buffers on the source FIFOs' storage flops (``gen_src[*].u_fifo.mem_q``, the enable loop from
-  Q back to D) and reached the flow's buffer limit. Every flop-to-flop hold path must clear the
-  50 ps clock uncertainty (the SDC sets it for setup and hold alike) plus the 20 ps repair
-  margin. Proposed for the next run: after clock-tree synthesis the skew is in the propagated
-  clocks, so the hold uncertainty can drop to a few ps (``set_clock_uncertainty -hold``) with
-  the setup uncertainty and the periods unchanged; not applied here, as the units above were
-  measured with the current file.
-- The units marked "not laid out (time)" above: their layouts were not run.
+- RAS event collector (stopped in clock-tree synthesis on the earlier run): with the hold
+  uncertainty at 20 ps, clock-tree synthesis inserted 1 hold buffer where it had inserted 937,
+  and the unit went on through global routing into detailed routing (1,157 violations after
+  the router's first pass, 107 after its second, still routing at the deadline).
+- Context store (BC hold -4.5 ps on the earlier run, with 50 ps of hold uncertainty):
+  clock-tree synthesis inserted 19 hold buffers (21 endpoints below the 20 ps repair margin);
+  still in detailed routing at the deadline, so its hold after extraction is not measured.
+- ``core_bank`` (27,955 cells; 7,424 port bits, so its die, 309.42 um square, is sized by its
+  ports) was in global placement after 23 minutes and was ended: at the machine's load it
+  would have held one of the three slots past the deadline. ``csr`` was ended 25 seconds after
+  its start so that two large units would not run at once. Neither is laid out on this RTL.
+- The units marked "not laid out on this RTL (time)" above: their layouts were not started.
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
 (the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
@@ -821,12 +837,12 @@ checks run outside the per-landing CI (minutes of synthesis and a long Verilator
   port's ready, ``irq_err_o`` and each ``irq_cq_o`` bit) must be known. The check prints every
   output it checked and fails on any unknown bit.
 
-Measured (``make gl-xcheck``, ``make gl-smoke``, on the RTL of this release):
+Measured (``make gl-xcheck``, ``make gl-smoke``) on the RTL of main at commit 92f009f:
 
-- Netlist: 316,742 cells (47,183 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
-  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 43,030
-  um2 without the macros; about an hour of synthesis on the shared machine (ABC 22 minutes of
-  CPU on the flattened design).
+- Netlist: 376,886 cells (53,278 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
+  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 50,744
+  um2 without the macros; 82 minutes for the netlist and its Verilator view on the shared
+  machine (Yosys 2.1 GB peak).
 - ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
   (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
   cycles after the release. Icarus build and run about four minutes.
