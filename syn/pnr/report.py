@@ -4,7 +4,8 @@
 usage: report.py PNR_BUILD_DIR
 Per unit: hce_signoff.rpt (written by unit_report.tcl) and the detailed router's log. Fails on
 an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a missing
-report or report section, or a line it can't parse. Exit status 1 on any failure.
+report or report section, or a line it can't parse. Exit status 1 on any failure. The result
+column names each unit's outcome; a unit without reports shows its flow's last stage log.
 """
 import os
 import re
