@@ -92,8 +92,8 @@ parts listed under known issues.
   8 outstanding writes, completion record only after every data BRESP, up to 4 records of one
   queue (8 in all) in flight with the CQ tail moved in order after each record's BRESP; a
   failed record write closes the queue's CQ and a queue restart reopens it at CQ_TAIL with that
-  entry's phase; up to 4 spill bursts per core in flight, a spill burst that waits for room
-  parked so later AWs pass it; AXI port mux with whole-burst W arbitration and one response
+  entry's phase; up to 4 spill bursts per core in flight, one spill park per core, so a spill
+  burst that waits for room holds later AWs only behind its own core's parked burst; AXI port mux with whole-burst W arbitration and one response
   router cell for R and B. A parity retry waits for the first attempt's BRESPs in its cluster
   (the output arbiter's hold), so other jobs' output passes it.
 - RAS: one error-log record per event (the RAM field names the RAM or RAM_NONE; a failed record
@@ -105,6 +105,18 @@ parts listed under known issues.
   port cycles with a programmable interval (off by default; one live-content input of the
   scrub controller, carried with the read; the node-stack scrubber skips free entries), error
   causes with enables for the error interrupt, log overflow.
+- Security locks (FEAT_LOCKS, REG_LOCK, REG_LOCK_CNT): the life-cycle input `inj_en_i`
+  (synchronized into both domains, locked after reset until it reads 1) and the sticky INJ_LOCK
+  make the injection registers read zero, refuse writes and drop an armed injection; a key slot
+  loaded with SIDEBAND_ONLY refuses CSR loads (kept by a zeroize); the sticky KEY_CSR_LOCK
+  refuses every CSR key load and zeroize while sideband operations go on; refusals are counted
+  and set ERR_CAUSE bits 5 and 6 (`test_locks`).
+- Idle clock gating (FEAT_CLK_GATE): each cluster's eclk runs through the technology clock gate
+  (the ASAP7 flows use the library's ICG cell) and is gated while the cluster is idle (no job,
+  no save or restore, no request or response outstanding, nothing in the output path, node
+  stack swept; node-stack scrubbing or an armed injection keep it on); the dispatcher's offer
+  wakes it with no lost cycle; `CG_CTRL` (engine offset 0x80) disables it, `CG_GATED` + 4c
+  counts core c's gated cycles.
 - CSR block (AXI4-Lite, back-to-back accesses; at an engine-only reset the cut window opens at
   the AXI4 port guard's acknowledge and sees the internal reset only through a synchronizer,
   and every access taken before the window closes answers SLVERR, also one held behind a busy B
@@ -119,10 +131,12 @@ parts listed under known issues.
   template read once per job, with the step counter written big-endian at up to two offsets and
   the previous step's truncated output fed back at its offset inside the cluster (no memory
   round trip); every step starts from a cached prefix midstate (a context slot, restored once
-  per job, then held in the core's midstate store for SHA-2 and Keccak alike); SHA-224/256
-  chains use the direct feedback path: each step after the first is one CORE_INIT that patches
-  the lane's block-buffer image from the previous digest in H and the counter, then one
-  CORE_BLOCK (71 eclk per paired step); two SHA-256 chains pair on one core in lockstep, a
+  per job, then held in the core's midstate store for SHA-2 and Keccak alike); every CHAIN
+  algorithm uses the direct feedback path: each step after the first is one CORE_INIT that
+  patches the block-buffer image from the previous step's output (H for SHA-2, state lanes
+  0..7 for Keccak) and the counter, then one CORE_BLOCK (71 eclk per paired SHA-256 step, 87 per
+  SHA-384/512 step, 25 per Keccak step); the chain sequencers buffer only the HMAC digest (8 and
+  4 words); two SHA-256 chains pair on one core in lockstep, a
   CHAIN lane waits for its partner only while that partner runs a CHAIN/TREE pass (no
   time-out); many chains on one midstate run at once (the dispatcher lets jobs that only read a
   context share it).
@@ -152,7 +166,7 @@ parts listed under known issues.
   the padding unit is due to take it.
 - Midstate store per core (25 x 64 bits, a parity bit per 32-bit half): the SHA-2 and Keccak
   midstates of CHAIN and TREE jobs; one bad group reloads it from the context store and the
-  step runs (counted as corrected), two groups or a repeat end the job STATE_PARITY (log RAM
+  step runs (counted as corrected), direct-feedback chain steps included, two groups or a repeat end the job STATE_PARITY (log RAM
   RAM_MIDSTATE); injection through the INJECT registers.
 - SAMPLE jobs (rejection sampling, next-release feature, FEAT_SAMPLE): SHAKE128/256 of a seed
   cut into g-bit candidates (g = 4, 8, 12, 16, 24, least significant bit first), masked to w
@@ -164,7 +178,37 @@ parts listed under known issues.
   `rtl/cfg/datacenter_rot_2r.f`, Datacenter-RoT with the option; REG_FEATURE bit 17), for every
   SHA-2 mode, dual-lane SHA-256 with the carry split at bit 32 in both rounds, two W words and
   two K constants per cycle, parity regenerated on every lane write; Keccak unchanged. The
-  default is one round per cycle, so the two shipped configurations are unchanged.
+  default is one round per cycle, so the two shipped configurations are unchanged. With the
+  option, the parity of a state-bank half written by a round is taken one cycle later from the
+  stored value (core page, Parity pipeline).
+- Next-release options, incomplete and off in both shipped configurations (each page lists what
+  is built and what is not):
+  - Masked Keccak (`MASKED_KECCAK`, configuration `rtl/cfg/datacenter_rot_masked.f`; core part
+    only): a second 25 x 64 share bank and block-buffer share, a two-cycle first-order DOM round
+    (theta, rho, pi, iota per share; chi with a register stage and 1,600 fresh bits per round),
+    a Trivium-based PRNG per core with reseed after a programmable number of permutations,
+    masked jobs waiting for seeds with no unmasked fallback, the squeeze unit joining shares
+    only for output bytes. Built and tested at the core bench (`make -C dv/unit/core MASKED=1`,
+    `perf-masked`, `leak`, `leak-mutants`) with a SymbiYosys proof of the masked chi row; the
+    cluster ties the masked ports off, so no job can be masked yet (the descriptor flag gives
+    DESC_INVALID, FEAT_MASKED is clear). The entropy port, key shares, masked sessions,
+    registers and time-out are specified in `doc/units/masking.rst` and not built.
+  - AXI4-Stream inline path (`INLINE_EN`; `hce_top` has no stream ports yet): the inline unit
+    `rtl/inline/` is built and unit-tested (`make -C dv/unit/inline`, configurations dc, small,
+    w64): a SECDED packet buffer with injection and scrubbing, a packet table in arrival order
+    with free-space accounting, job offers before TLAST, TKEEP null bytes dropped by the hash
+    reader, APPEND digest beats flagged in TUSER, RECORD cut-through, the too-long rule, the
+    STREAM_TID, PACKET_TOO_LONG, DATA_ECC and ABORTED statuses in TUSER, flush and engine-reset
+    handling, an AXI4-Stream protocol checker on both ports. The job, read, digest and RECORD
+    paths into the engine, the profile CSRs and the padding unit's open-length rule are
+    specified in `doc/units/inline.rst` and not built.
+  - Fault detection by recomputation (`VERIFY`, configuration `rtl/cfg/datacenter_rot_verify.f`):
+    the output arbiter's compare channels (`hce_vfy_cmp`, `hce_vfy_route`, unit bench
+    `dv/unit/vfy_cmp`) and a silent state-bank fault injection in the core (`SILENT_INJ`,
+    `make -C dv/unit/core SINJ=1`); no verified job can be placed yet (queue manager,
+    dispatcher, cluster and read-DMA parts, CSRs, sessions, TREE: `doc/units/verify.rst`,
+    Implementation status); FEAT_VERIFY reads 0 and the descriptor's verify flag gives
+    DESC_INVALID.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -186,8 +230,12 @@ test-top-datacenter_rot_2r`) but is not a shipped configuration.
 
 ## Build and test
 
-The test command is `make ci`: lint, test, elab, formal and mutants in one parallel make run
-(`JOBS`, default nproc), then each target's verdict; it fails when any of them fails. `bash
+The test command is `make ci`: lint, test, elab, coverage, formal and mutants in one parallel
+make run (`JOBS`, default nproc), then each target's verdict and wall-clock time; it fails when
+any of them fails. Every test suite runs once, in the coverage build: CI's test verdict comes
+from the instrumented build (the same tests, seeds and random initial state as `make test`,
+assertions on, plus Verilator `--coverage-line --coverage-user`), and the same run gives the
+coverage figure; `make test` (plain build) is unchanged and not run in CI. `bash
 .ci/run` checks the EDA tools of the machine (Verilator 5 with verilator_coverage, slang, Yosys
 with read_slang, SymbiYosys with yices, eqy, Verible), installs missing distribution packages
 (make, gcc, perl, openssl, python3-venv) with apt-get and `dv/requirements.txt` into `.venv`,
@@ -195,8 +243,9 @@ and runs `make ci`; a missing tool fails it.
 
 - `make lint`: Verilator -Wall and slang on both configurations and every module alone,
   Verible's format and line-length check, gcc on `sw/`.
-- `make test`: every unit bench and the top-level pyuvm suites on both configurations, fixed
-  seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (none today).
+- `make test`: every unit bench and the top-level pyuvm suites on both configurations (and the
+  listed subsets of the option configurations `datacenter_rot_2r`, `datacenter_rot_verify`,
+  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (none today).
 - `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
   multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal`, by k-induction (arbiters, key-load
@@ -206,10 +255,13 @@ and runs `make ci`; a missing tool fails it.
   top-level benches.
 - `make mutants`: the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to
   a copy of the tree and run against its test (a build error or time-out is not a kill).
-- `make coverage`: every suite rebuilt with Verilator line and cover-point coverage, merged, a
-  per-folder table of `rtl/` and the test plan's cover points in `build/cov/report.txt`; it
-  fails below 90 % or on a point without a hit unless `dv/known_coverage_gaps.txt` lists it. It
-  is not part of `make ci` yet (Known issues).
+- `make coverage`: every unit and top-level suite in the coverage build, merged with
+  verilator_coverage; `build/cov/report.txt` has the per-folder table of `rtl/`, the
+  exclusions, the files without coverage points, the not-measured return arms and the test
+  plan's cover points with hit counts; `build/cov/missed.txt` has the missed lines per file. It
+  fails below 90 % of lines or branches, on a point without a hit, on a file of `rtl/` with code
+  but no coverage point, on a suite or test without data, and on an excluded line that ran,
+  unless `dv/known_coverage_gaps.txt` or `dv/tools/cov_exclude.txt` names it with a reason.
 - `make -C dv/unit/<unit>` for one unit bench; `make -C dv/top` for the top-level tests
   (`CFG=secure_boot`, `CFG=datacenter_rot_2r` for the two-round option, `make -C dv/top perf`
   for the measurements).
@@ -246,10 +298,14 @@ figure without a requirement is printed by its test as INFO.
 | completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
 | resident-context hits and aclk saved per session part | INFO | back to back 13 of 13 hits, interleaved 0 of 27; SHA3-512 77-byte parts 166.7 vs 182.6 aclk (15.9 saved), SHA-512 128-byte parts 0.1 saved (the restore hides behind the source read) | `make -C dv/top perf` (`test_ctx_residency`) |
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run on this RTL) | `make synth-core` |
-| one core cluster, cells and flops by submodule (every module kept, the node stack as a RAM macro), measured before the chain, tree, midstate and sampler changes of this release | INFO | 158,339 cells, 16,037 flops (core 69,766; tree sequencer 28,176; chain template buffers 14,778 and 7,022; padding 11,279; squeeze 10,997) | `make cluster-area` |
+| one core cluster, cells and flops by submodule (every module kept, RAM wrappers as macros), on the RTL before this landing's squeeze, chain and clock-gating changes | INFO | 204,440 cells, 18,225 flops, 2 RAM macros (core 97,969 with the state bank 27,138, block buffer and patch 19,557, midstate store 11,545; chain and tree sequencers 46,246; squeeze path 32,177 with the sampler 20,829; padding 11,227); table in the cluster page; not re-run after the changes below | `make cluster-area` |
+| squeeze unit alone, cells / area (one 21-to-1 word select instead of two) | INFO | 9,237 / 1,288 um2 (before: 10,981 / 1,457) | `syn/synth_unit.sh hce_squeeze rtl/core/core.f` |
+| chain sequencer alone, lane 0 / lane 1, cells (template buffers now hold only the HMAC digest, 8 and 4 words) | INFO | 6,244 / 4,688 (before: 15,801 / 5,625); the block buffer with the patch for every CHAIN algorithm 37,488 cells (21,401 with the SHA-256-only patch, 5,145 without a patch) | `syn/synth_unit.sh hce_cts_chain`, `syn/synth_unit.sh hce_core_bbuf` |
+| idle clock gating: wake-up of a gated cluster, offer to accept / share of gated cycles, one 200-byte job every 2,000 eclk | INFO | 0 eclk / 91.5 % | `make -C dv/unit/cluster` (`test_cluster_clkgate`) |
+| idle clock gating at the top level: share of gated eclk of all cores, 12 short jobs one at a time | INFO | 93.0 % (4 cores) | `make -C dv/top TESTCASE=test_clk_gate` |
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
-| two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -457 ps after two attempts (best period 2.96 ns, 338 MHz: 7.9 bits/ns SHA-512 and 9.6 bits/ns dual-lane SHA-256 per core); MISS | `make synth-core SHA2_RPC=2` |
+| two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -457 ps after two attempts (best period 2.96 ns, 338 MHz: 7.9 bits/ns SHA-512 and 9.6 bits/ns dual-lane SHA-256 per core); MISS. Third attempt (parity pipeline) not measured: the run was stopped after 67 minutes in ABC | `make synth-core SHA2_RPC=2` |
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 8 of 53 routed; BC hold -4.5 ps in ctx_store; MISS | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist (316,742 cells, 47,183 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS; PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key) | pass | PASS | `make test-ram` |
@@ -261,8 +317,8 @@ figure without a requirement is printed by its test as INFO.
 | padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
 | 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
-| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes); 16 SHAKE256 chains | INFO | 2,372 / 2,372; 7,201; 3,684 (Secure-boot, measured before the Keccak midstate store was merged: 9,155 target job, 9,149 / 9,126, 28,281, 21,036) | `make -C dv/top perf` (`test_chain_perf_var`) |
-| 8 SHAKE256 chains of 15 steps, eclk (per step per lane) | INFO | 1,790 (59.7), before the Keccak midstate store 3,756 (125.2); Secure-boot 2 chains 1,634 (54.5) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,658 (94.3 per step: MISS; step loop 87, job head 72); 2,209 (36.8); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,249 (30.2); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 1,055 (35.2: MISS; step loop 25, job head 132), Secure-boot 2 chains 893 (29.8); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
 | 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
 | interleaved SHA-256 sessions over both lanes of a core, every part restored and saved, eclk per part | INFO | 47.2 Datacenter-RoT (46.5 before the save/restore core hold was narrowed; pairing fell from 31.0 to 20.7 %), 176.0 Secure-boot (178.1 before) | `make -C dv/top perf` (`test_ctx_dual_lane`) |
@@ -270,6 +326,10 @@ figure without a requirement is printed by its test as INFO.
 | parity retry beside other jobs: first attempt's BRESPs back after ST_RETRY / retry hold / other jobs' words passed meanwhile / their longest wait | INFO | 961 / 962 eclk / 53 / 0 eclk (Secure-boot hold 490 eclk, one core) | `make -C dv/top TESTCASE=test_retry_pass` |
 | SAMPLE: eclk per SHAKE128 rate block while sampling, N = 1,024: SampleNTT (2-byte) / RejNTTPoly (4-byte) | <= 28 | 26.00 / 27.47 (Secure-boot INFO: 30.58 / 39.89) | `make -C dv/top perf` (`test_sample_perf`) |
 | SAMPLE: ML-KEM-768 matrix A (9 SampleNTT polynomials) / ML-DSA-65 matrix A (30 RejNTTPoly) over the queues, aclk / eclk; eclk per polynomial per core | INFO | 1,168 / 935, 329.1; 5,904 / 4,723, 594.0 (Secure-boot 2,192 / 1,753, 183.8; 10,208 / 8,167, 266.2) | `make -C dv/top perf` (`test_sample_perf`) |
+| masked SHAKE256 / KMAC256 (`MASKED_KECCAK`), 4 KiB, eclk per 1088-bit block, one core | <= 80 (specification target) | 50.00 / 50.00 (51.53 with a reseed every 16 permutations); unmasked SHAKE256 in the masked build 24.00; fresh bits: 1,600 per round plus 1,600 per permutation start | `make -C dv/unit/core perf-masked` |
+| fixed-versus-random masked KMAC256 at the core bench, 2,000 runs, 28,224 bit tests (both share banks and the key path at the cycles the masking page names); the two deliberate test bugs (key unshared; chi randomness zero), 400 runs each | abs(t) <= 4.5; both fail | max 3.99; 18.06 and 10.95: both caught | `make -C dv/unit/core MASKED=1 leak`; `leak-mutants` |
+| recompute compare channel (one), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,130 ps / 40,597 cells (6,422 flops) | `make synth-vfy` |
+| inline unit with an engine stand-in answering at once: 64-byte SHA-256 APPEND packet, TLAST in to last digest beat out; back-to-back 4 KiB APPEND input rate | INFO | 32 aclk (64-bit: 45); 0.743 beats per aclk over 64 KiB (4 KiB buffer 0.534; the shared read port's bound is 0.5 sustained) | `make -C dv/unit/inline CONFIG=dc` (`test_inline_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +433 ps, eclk +90 ps, hold +27 / +17 ps; 922,141 cells (124,280 flops) and 11 RAM macros, 144,152 um2 (measured on the integrated design before the two module splits and the chain sequencer's early pass offer landed) | `make synth` |
 
@@ -309,8 +369,36 @@ Not built yet:
 - A second TREE job can not share a core with a first one (one node stack and one tree
   sequencer per core): it waits for a core. A small TREE job shares its core with a
   SHA-224/256 job.
-- Next-release features not built: the first-order masked Keccak datapath, the AXI4-Stream
-  inline path and fault detection by recomputation on a spare core (architecture, Next release).
+- Next-release features, incomplete (off in both shipped configurations; Features lists what
+  is built): masked Keccak has its core part only (`doc/units/masking.rst`, Not built: the
+  cluster's share-1 writes and seed distribution, the entropy port and crossing, its registers,
+  the time-out and ST_ENTROPY_TIMEOUT, the legal descriptor flag, MASKED_ONLY, key shares,
+  masked sessions, shared CHAIN/TREE feedback; the save port reads the joined state, and a
+  restore or a CORE_INIT with mid loads share 0 with share 1 zero until the next permutation
+  start refreshes the sharing; no entropy time-out, so a masked job without seeds waits for
+  ever); the AXI4-Stream inline path has its unit only (`doc/units/inline.rst`: no stream ports
+  on `hce_top`, no job, read, digest or RECORD path into the engine, no profile CSRs, no
+  open-length rule in the padding unit, so the throughput, mixed-traffic and latency figures
+  are not measured); recomputation has its compare channels and the silent-fault injection only
+  (`doc/units/verify.rst`: no verified job can be placed; the 330-aclk verified latency and the
+  ST_FAULT reliability rows are not measured).
+- Masked Keccak: the leakage test is register-level (values and transitions at named cycles) and
+  cannot see glitches; a chi without fresh randomness is caught only through the round-23 bank
+  transition; with 28k bit tests at +-4.5 a leak-free design fails on about one seed in six (the
+  fixed seed passes); the deliberate test bugs ran at 400 runs, not 2,000; the PRNG was not
+  checked against Trivium test vectors; cells and 400 MHz timing of the masked core are not
+  measured (about 16,000 extra flops per core); `rnd_wait_o` counts only N-cycle waits.
+- Recompute option: the compare FIFOs are flops (about 40,600 cells per channel, four channels),
+  to move into two-port RAMs; the silent-fault XOR after the round adders is not timed; a
+  mismatch that cuts a burst keeps the output arbiter locked on the channel until both runs end;
+  the read protocol's no-deadlock argument is reasoning only; a VERIFY build with fewer than four
+  cores is not linted.
+- Inline unit: not synthesized or timed (the packet table's release calculation and the hash
+  reader's merge stage are the likely 500 MHz paths); if its enable drops while a beat is
+  offered, the ingress skid buffer's valid falls (the handshake checker would fire; not
+  exercised); a flush waits for the STATUS word of every taken job, so it never ends if the
+  engine stops without an engine abort; its error-record type is its own, not the RAS record;
+  its bench and engine stand-in were written by the unit's designer.
 
 Measured misses and weaknesses:
 - Two SHA-2 rounds per cycle (`datacenter_rot_2r`, an option, not a shipped configuration) miss
@@ -318,38 +406,54 @@ Measured misses and weaknesses:
   2.96 ns, 338 MHz); the core's own worst path is the parity bit of e after two rounds (-270
   ps: two carry-propagate adds in series and the parity tree), the cluster's worst is in the
   padding unit, measured before its key beat path was registered. Not tried: a balanced parity
-  tree after the second adder, or parity predicted from the adder carries. With the option only
+  tree after the second adder, or parity predicted from the adder carries. A third attempt is
+  built (the parity of a state-bank half written by a round is taken one cycle later from the
+  stored value, core page, Parity pipeline) but its `make synth-core SHA2_RPC=2` run was stopped
+  after 67 minutes in ABC on the shared machine, so its slack is not known. It opens a window:
+  a flop upset of a, b, e or f in the cycle after a round writes it goes into the parity and is
+  not caught (the next round has already read the flipped value). With the option only
   the listed subset of the top-level tests runs (`make test-top-datacenter_rot_2r`), and
   `test_chain_perf` prints PASS against the 2,500 target there instead of INFO.
-- A one-group midstate parity error at a direct-feedback SHA-224/256 CHAIN step (every step
-  after the first) is not served by a reload and a retry of the step: the reload from the
-  context store would overwrite the previous step's digest in H, which the step's block-buffer
-  patch reads. The attempt ends ST_RETRY and the whole job runs again from its start (counted
-  as corrected under RAM_MIDSTATE when the retry issues); a repeat ends STATE_PARITY. Other
-  CHAIN/TREE steps reload and run on. A second midstate
+- Midstate parity: a second midstate
   error in one job is tested at cluster unit level only (the CSRs can not re-arm the injection
   within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
   the state bank's parity (a job retry), tested at core unit level only.
-- SHA-384/512 and Keccak CHAIN steps still feed back through the squeeze unit, the template
-  buffer and the padding unit: 120.0 eclk per SHA-512 step per lane at Datacenter-RoT (`make -C
-  dv/top perf`, `test_chain_perf_var`); they are not part of the chain target.
-- Area: the block-buffer patch of the direct chain feedback adds about 16,300 cells and
-  1,690 um2 per core (`syn/synth_unit.sh hce_core_bbuf`), the midstate store about 12,900 cells
-  and 1,754 um2 per core (`syn/synth_unit.sh hce_core`: 80,449 cells against 67,554), the
-  sampler 20,717 cells per cluster (`syn/synth_unit.sh hce_sampler`). The tree's node template
-  moved into a RAM; the stack map stays in flops (it compares every adjacent pair in one cycle),
-  and lane 0's chain template buffer keeps 21 words for SHA-384/512 and Keccak templates (lane
-  1's is 4 words).
-- Spill: the spill park holds one burst, so a second spill burst without room while the park is
-  occupied still holds the write DMA's later AWs. A fill may hold one node-stack entry above the
+- SHA-512 and SHAKE256 chains miss their per-step specification targets on Datacenter-RoT
+  (94.3 against 92, 35.2 against 32; `make -C dv/top perf`, `test_chain_perf_var`,
+  `test_chain_shake_perf`; first attempt) although the step loops are 87 and 25 eclk and
+  Secure-boot meets both (91.3, 29.8): the four cores' first-pass midstate restores share the
+  one context store, and step 0's padding waits for its lane's restore (job head 72 / 132 eclk
+  against 48 / 61; inferred from those figures, not traced). Not built: a slot's midstate kept
+  on the core across jobs, or the next job's head overlapped with the previous job's tail. No
+  test places the Keccak patch's own parity check deterministically (the SHAKE256 parity case
+  picks any of the 25 lanes), and no core-unit test drives the wide patch (covered at the
+  sequencer, cluster and top levels). The dispatcher's count of a midstate ST_RETRY
+  (`hce_disp_win`, DET_PAR_MID_BIT) can no longer be reached from the cluster.
+- Area: the block-buffer patch of the direct chain feedback (every CHAIN algorithm) makes the
+  block buffer 37,488 cells against 5,145 without a patch (`syn/synth_unit.sh hce_core_bbuf`),
+  more than the chain sequencers saved (10,494 cells); the midstate store is about 11,500 cells
+  per core, the sampler about 20,800 per cluster (`make cluster-area`). The tree's node template
+  is a RAM; the stack map stays in flops (it compares every adjacent pair in one cycle). Only
+  the squeeze unit was cut among the cluster's other blocks (cluster page, area table, with the
+  reasons the rest was kept); `make cluster-area` was not re-run after the cut.
+- Idle clock gating: a cluster with node-stack scrubbing enabled is never gated (the scrubber's
+  timer is not on the free clock); the gate's test enable is tied low; the gate sits in the
+  cluster's glue, which is not a layout unit, so `make pnr` has not timed the gated clock.
+- Spill: a spill burst whose core has 4 bursts in flight and one parked still waits at the
+  write DMA's closed-burst head and holds the later AWs until that core's next spill BRESP (seen
+  at unit level, main configuration, `test_wdma_spill_two_cores`); removing it needs a per-core
+  credit to the output arbiter, not built. A fill may hold one node-stack entry above the
   on-chip limit until its combine. The number of spill bursts of a paired tree is checked by
   accounting (bursts equal reads, at least the depths the limit forces), not against a model of
   the paired schedule, which depends on timing.
 - Key store: a second operation on a slot whose operation waits for holders, or a second load
   while the parked-load register is occupied, stays at the key-load FIFO head until the
   holder's kill and release (a few eclk); the key RAM wrapper's decode register keeps the last
-  key word read. No test checks directly that KMAC key beats do not wait while S is read (only
-  that KMAC with S up to 300 bytes is right).
+  key word read. KMAC key beats of keys longer than two beats wait on the key port up to about
+  24 eclk after S for the padding unit's key step (none while S is read: `make -C dv/unit/cluster
+  full`, `test_cluster_kmac_key`; not checked at the top level).
+- Locks: the engine copy of the injection registers sees a falling `inj_en_i` 2 to 3 eclk after
+  the pin, so an injection armed before it can still fire in that window.
 - Save/restore: the other lane of a cluster waits only for the save/restore engine's core
   accesses (about 10 to 40 eclk, `make -C dv/unit/cluster_ctx`, `test_sr_hold`); the
   interleaved-session figure did not improve (47.2 against 46.5 eclk per part), because the
@@ -364,20 +468,20 @@ Measured misses and weaknesses:
   (programming guide).
 - Scrubbing: a double-bit word that a scrubber finds before a job reads it gives two error-log
   records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
-  bits only; a full scrub pass of the Datacenter-RoT context store is long, so its unit test
+  bits only (the one-record rule needs the job's record to name the word address, or scrubbers
+  that invalidate the slot or log nothing for transient content; both touch several units, not
+  built); a full scrub pass of the Datacenter-RoT context store is long, so its unit test
   covers scrubbing under traffic with a test of its own.
 - SAMPLE: at Secure-boot the sampling rate is 30.58 / 39.89 eclk per block (INFO; its 64-bit
   write path with 2 outstanding writes is slower than one core's coefficient output); the
   four-core matrix figures look bound by the shared output path (read from the figures, the
-  output path's occupancy was not measured); Verilator folds the 42 generated kept-count cover
-  properties into one point, so the per-count coverage is decided by the sampler bench's own
-  bins; the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
+  output path's occupancy was not measured); the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
   level).
 - Test gaps: a retried job aborted while the dispatcher holds it waiting for a core is not
   reached at the top level (the retry is placed again within a few eclk, before a CSR abort
   can arrive); the abort during the retry's BRESP hold is tested (`test_retry_pass`) and the
-  dispatcher bench covers an abort that arrives while the ST_RETRY word is on its way. An error
-  on the cSHAKE N/S read of a session part is specified but not tested. `hce_axi_rsp_route` has
+  dispatcher bench covers an abort that arrives while the ST_RETRY word is on its way.
+  `hce_axi_rsp_route` has
   no bench of its own (covered through the wdma and rdma benches and the top level). Which
   lane's tree message builder reads a flipped node-stack word is checked at unit level only.
 
