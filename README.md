@@ -503,10 +503,17 @@ Sign-off and physical design:
   attempt); 44 units are synthesized only (cells in doc/integration.rst), the largest core_bank
   at 25,169 cells. The flow lets `hce_core_rom` (inferred as a 16,384-bit ROM) past its memory
   limit for that one unit.
-- The full cluster sweep ran on an earlier RTL (before this release's chain, tree, midstate and
-  review changes) for 2 h 44 min and did not finish: 11 of 14 modes complete (every SHA-2 and
-  SHA-3 mode and SHAKE128), 22,673 lengths, 0 errors; SHAKE256, cSHAKE128 and cSHAKE256 not run.
-  CI runs a deterministic sample of it.
+- The full cluster sweep (`make -C dv/unit/cluster sweep`, every length within 9 bytes of every
+  block or rate boundary up to 8 KiB, every mode, 128-bit data) ran once on commit 92f009f (the
+  RTL at the start of this landing, before its chain, clock-gating, squeeze, lock, spill-park
+  and option merges), split over processes by mode (`HCE_SWEEP_ALGS`, one shared build), in 2 h
+  35 min of wall-clock time on the shared machine: 14 of 14 modes, 25,895 lengths, 0 errors
+  (SHA-224 and SHA-256 3,457 lengths each, the four SHA-512 modes 2,241 each, SHA3-224 1,074,
+  SHA3-256 1,150, SHA3-384 1,492, SHA3-512 2,157, SHAKE128 922, SHAKE256 1,150, cSHAKE128 922,
+  cSHAKE256 1,150). Twelve modes passed with a results file; SHA-224 and SHA-384 finished with
+  0 errors in the test's per-mode line but their processes were stopped after that mode (to
+  re-split the remaining modes), so they have no results file. It stays outside CI because of
+  its run time; CI runs a deterministic sample of it. Not re-run on the RTL after the merges.
 - `make synth` and `make synth-core` were not re-run on this RTL: the whole-top figure in
   Measured results is of an earlier design, and the cluster's cells come from `make
   cluster-area` (158,339 cells and 16,037 flops, measured before the chain, tree, midstate and
