@@ -211,7 +211,9 @@ $(addprefix test-,$(TOP_TESTS)): test-top-%:
 
 # ------------------------------------------------------------------------------------------------
 # elab: Yosys reads the whole design per configuration; fails on a latch, a combinational loop,
-# an undriven or a multiply driven net.
+# an undriven or a multiply driven net. The one intended latch is the enable latch of the
+# generic clock-gate model (rtl/tech/hce_tech_clkgate.sv, replaced by the library's clock-gating
+# cell in a technology build); latches from any other source file fail.
 # ------------------------------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -219,7 +221,8 @@ elab:
 	  echo "yosys elab hce_top ($$cfg)"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top hce_top -F $(RTL_F) \
 	    -F rtl/cfg/$$cfg.f; hierarchy -check -top hce_top; proc; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; flatten; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u \
+	      a:src=*rtl/tech/hce_tech_clkgate.sv* %d; flatten; opt_clean; \
 	    check -assert" > /dev/null || { echo "elab failed ($$cfg): $(BUILD)/elab/$$cfg.log"; \
 	    exit 1; }; \
 	done; echo "elab: $(words $(CFGS)) configurations clean"
