@@ -523,7 +523,7 @@ do not count for this RTL.
      - ``hce_out_arb`` ``u_eng_top.u_out_arb``
      - eclk
      - 549
-     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
+     - 916 cells, 95.5 um2; setup WC 797.4 / BC 1,135.1 ps, hold WC 82.2 / BC 27.9 ps; 0 unrouted, 0 DRC
    * - ``ctx_store``
      - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
      - eclk
@@ -563,7 +563,7 @@ do not count for this RTL.
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
      - 4,661
-     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
+     - 4,954 cells, 698.4 um2; setup WC 1,170.8 / BC 1,384.5 ps, hold WC 83.8 / BC 24.0 ps; 0 unrouted, 0 DRC
    * - ``cplw``
      - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
      - aclk
@@ -597,8 +597,8 @@ do not count for this RTL.
    * - ``cl_key``
      - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
      - eclk
-     - 535 (earlier RTL)
-     - not laid out (time)
+     - 1,161
+     - 1,561 cells, 211.3 um2; setup WC 1,255.1 / BC 1,360.3 ps, hold WC 71.8 / BC 21.2 ps; 0 unrouted, 0 DRC
    * - ``cl_issue``
      - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
      - eclk
@@ -627,8 +627,8 @@ do not count for this RTL.
    * - ``cl_pad_wr``
      - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
      - eclk
-     - 540 (earlier RTL)
-     - not laid out (time)
+     - 540
+     - layout not finished at the deadline (last flow log 3_3_place_gp, 3_4_place_resized open)
    * - ``cl_pad_lane``
      - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
      - eclk
@@ -742,8 +742,8 @@ do not count for this RTL.
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
-     - 577 (earlier RTL)
-     - not laid out (time)
+     - 577
+     - layout not finished at the deadline (last flow log 1_synth)
    * - ``cdc_csr_req``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
      - a2e
@@ -782,18 +782,19 @@ do not count for this RTL.
 
 .. pnr-units-end
 
-Result on commit 92f009f: ``make pnr`` does not pass yet. 9 of the 53 layout units were
-started: 4 routed clean (``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``: no unrouted
-net, no router DRC violation, setup and hold met at WC and BC after extraction; the smallest
-setup margin +1,102.2 ps, ``cl_issue`` at WC, the smallest hold margin +21.5 ps, ``reset`` at
-BC), 3 were still in detailed routing at the deadline (``ras_evt_arb``, ``ctx_store``,
-``out_arb``), 2 were ended by hand to free their slot (``core_bank``, ``csr``, below), and 44
-were not laid out on this RTL (time). No laid-out unit failed a check.
+Result on commit 92f009f: ``make pnr`` does not pass yet. 12 of the 53 layout units were
+started: 7 routed clean (``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``,
+``out_arb``, ``ras_evt_arb``, ``cl_key``: no unrouted net, no router DRC violation, setup and
+hold met at WC and BC after extraction; the smallest setup margin +797.4 ps, ``out_arb`` at WC,
+the smallest hold margin +21.5 ps, ``reset`` at BC), 3 were still in the flow at the deadline
+(``ctx_store``, ``cl_pad_wr``, ``cdc_ras_fifo``), 2 were ended by hand to free their slot
+(``core_bank``, ``csr``, below), and 41 were not laid out on this RTL (time). No laid-out unit
+failed a check.
 
 - RAS event collector (stopped in clock-tree synthesis on the earlier run): with the hold
   uncertainty at 20 ps, clock-tree synthesis inserted 1 hold buffer where it had inserted 937,
-  and the unit went on through global routing into detailed routing (1,157 violations after
-  the router's first pass, 107 after its second, still routing at the deadline).
+  and the unit routed clean (router violations 1,157, 107, 46, 2, 2, 0 over six passes; BC
+  hold +24.0 ps, WC setup +1,170.8 ps).
 - Context store (BC hold -4.5 ps on the earlier run, with 50 ps of hold uncertainty):
   clock-tree synthesis inserted 19 hold buffers (21 endpoints below the 20 ps repair margin);
   still in detailed routing at the deadline, so its hold after extraction is not measured.
@@ -846,6 +847,8 @@ Measured (``make gl-xcheck``, ``make gl-smoke``) on the RTL of main at commit 92
 - ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
   (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
   cycles after the release. Icarus build and run about four minutes.
-- ``make gl-smoke``: PASS, test_smoke on Secure-boot: two completions, two digests (SHA-256 and
-  SHA3-256) checked against the model and OpenSSL, status OK. The Verilator build of the
-  flattened netlist takes about 40 minutes and 7 GB; the test runs in seconds.
+- ``make gl-smoke``: not finished on commit 92f009f when these figures were written: the
+  Verilator build of the flattened netlist (8.8 GB in Verilator, over an hour at the machine's
+  load; about 40 minutes on an idle machine) was still compiling. On the earlier RTL it passed
+  (test_smoke on Secure-boot: two completions, two digests, SHA-256 and SHA3-256, checked
+  against the model and OpenSSL, status OK; the test runs in seconds).
