@@ -847,8 +847,7 @@ Measured (``make gl-xcheck``, ``make gl-smoke``) on the RTL of main at commit 92
 - ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
   (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
   cycles after the release. Icarus build and run about four minutes.
-- ``make gl-smoke``: not finished on commit 92f009f when these figures were written: the
-  Verilator build of the flattened netlist (8.8 GB in Verilator, over an hour at the machine's
-  load; about 40 minutes on an idle machine) was still compiling. On the earlier RTL it passed
-  (test_smoke on Secure-boot: two completions, two digests, SHA-256 and SHA3-256, checked
-  against the model and OpenSSL, status OK; the test runs in seconds).
+- ``make gl-smoke``: PASS, test_smoke on Secure-boot: two completions, two digests (SHA-256 and
+  SHA3-256) checked against the model and OpenSSL, status OK. The Verilator build of the
+  flattened netlist took 63 minutes at the machine's load (about 40 on an idle machine) and
+  8.8 GB; the test runs in seconds.
