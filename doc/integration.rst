@@ -528,7 +528,7 @@ do not count for this RTL.
      - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
      - eclk
      - 4,902 (4 x fakeregfile_128x64)
-     - layout not finished at the deadline (last flow log 5_1_grt, 5_2_route open)
+     - 5,535 cells, 1,868.6 um2; setup WC 1,026.0 / BC 1,260.7 ps, hold WC 66.3 / BC 18.4 ps; 0 unrouted, 0 DRC
    * - ``key_store``
      - ``hce_key_store`` ``u_eng_top.u_key_store``
      - eclk
@@ -537,18 +537,18 @@ do not count for this RTL.
    * - ``eng_cmd_mux``
      - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
      - aclk
-     - 682 (earlier RTL)
-     - not laid out on this RTL (time); routed on the earlier RTL: 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 96.3 / BC 20.9 ps; 0 unrouted, 0 DRC
+     - 682
+     - 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 116.3 / BC 40.9 ps; 0 unrouted, 0 DRC
    * - ``key_load_arb``
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
-     - 1,273 (earlier RTL)
-     - not laid out on this RTL (time); routed on the earlier RTL: 2,747 cells, 246.7 um2; setup WC 438.6 / BC 791.6 ps, hold WC 103.8 / BC 27.8 ps; 0 unrouted, 0 DRC
+     - 4,417
+     - 6,140 cells, 741.7 um2; setup WC 597.4 / BC 848.0 ps, hold WC 79.6 / BC 25.6 ps; 0 unrouted, 0 DRC
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
-     - 661 (earlier RTL)
-     - not laid out on this RTL (time); routed on the earlier RTL: 958 cells, 126.6 um2; setup WC 1212.3 / BC 1400.8 ps, hold WC 90.5 / BC 23.2 ps; 0 unrouted, 0 DRC
+     - 661
+     - 808 cells, 115.7 um2; setup WC 1,214.3 / BC 1,401.2 ps, hold WC 84.0 / BC 31.5 ps; 0 unrouted, 0 DRC
    * - ``eng_regs``
      - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
      - eclk
@@ -592,8 +592,8 @@ do not count for this RTL.
    * - ``cl_out``
      - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
      - eclk
-     - 793 (earlier RTL)
-     - not laid out (time)
+     - 793
+     - 1,256 cells, 146.2 um2; setup WC 1,104.6 / BC 1,289.3 ps, hold WC 85.2 / BC 31.2 ps; 0 unrouted, 0 DRC
    * - ``cl_key``
      - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
      - eclk
@@ -628,7 +628,7 @@ do not count for this RTL.
      - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
      - eclk
      - 540
-     - layout not finished at the deadline (last flow log 3_3_place_gp, 3_4_place_resized open)
+     - 657 cells, 78.6 um2; setup WC 1,314.4 / BC 1,397.5 ps, hold WC 85.5 / BC 30.9 ps; 0 unrouted, 0 DRC
    * - ``cl_pad_lane``
      - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
      - eclk
@@ -647,8 +647,8 @@ do not count for this RTL.
    * - ``tree_fb_fifo``
      - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_fb_fifo``
      - eclk
-     - 584 (earlier RTL)
-     - not laid out (time)
+     - 594
+     - 733 cells, 104.7 um2; setup WC 1,431.9 / BC 1,721.8 ps, hold WC 84.1 / BC 31.4 ps; 0 unrouted, 0 DRC
    * - ``tree_rd``
      - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_rd``
      - eclk
@@ -677,8 +677,8 @@ do not count for this RTL.
    * - ``core_ctrl``
      - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
      - eclk
-     - 984 (earlier RTL)
-     - not laid out (time)
+     - 1,010
+     - 1,323 cells, 156.6 um2; setup WC 1,171.0 / BC 1,413.2 ps, hold WC 64.1 / BC 18.0 ps; 0 unrouted, 0 DRC
    * - ``core_rom``
      - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
      - eclk
@@ -743,7 +743,7 @@ do not count for this RTL.
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
      - 577
-     - layout not finished at the deadline (last flow log 1_synth)
+     - 542 cells, 83.7 um2; setup WC 954.2 / BC 1,284.1 ps, hold WC 67.5 / BC 21.5 ps; 0 unrouted, 0 DRC
    * - ``cdc_csr_req``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
      - a2e
@@ -757,8 +757,8 @@ do not count for this RTL.
    * - ``qm_queue``
      - ``hce_qm_queue`` ``u_bus_top.u_qm.gen_queue[0].u_queue``
      - aclk
-     - 1,002 (earlier RTL)
-     - not laid out (time)
+     - 1,002
+     - 1,190 cells, 136.7 um2; setup WC 832.7 / BC 1,011.8 ps, hold WC 77.9 / BC 23.9 ps; 0 unrouted, 0 DRC
    * - ``qm_fetch``
      - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
      - aclk
@@ -782,14 +782,17 @@ do not count for this RTL.
 
 .. pnr-units-end
 
-Result on commit 92f009f: ``make pnr`` does not pass yet. 12 of the 53 layout units were
-started: 7 routed clean (``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``,
-``out_arb``, ``ras_evt_arb``, ``cl_key``: no unrouted net, no router DRC violation, setup and
-hold met at WC and BC after extraction; the smallest setup margin +797.4 ps, ``out_arb`` at WC,
-the smallest hold margin +21.5 ps, ``reset`` at BC), 3 were still in the flow at the deadline
-(``ctx_store``, ``cl_pad_wr``, ``cdc_ras_fifo``), 2 were ended by hand to free their slot
-(``core_bank``, ``csr``, below), and 41 were not laid out on this RTL (time). No laid-out unit
-failed a check.
+Result on commit 92f009f: ``make pnr`` does not pass yet. 19 of the 53 layout units were
+started: 17 routed clean (``reset``, ``out_arb``, ``ctx_store``, ``eng_cmd_mux``,
+``key_load_arb``, ``dcpl_reg``, ``ras_evt_arb``, ``cl_out``, ``cl_key``, ``cl_issue``,
+``cl_pad_wr``, ``tree_fb_fifo``, ``core_ctrl``, ``cdc_ras_fifo``, ``cdc_csr_req``,
+``cdc_csr_rsp``, ``qm_queue``: no unrouted net, no router DRC violation, setup and hold met at
+WC and BC after extraction; the smallest setup margin +597.4 ps, ``key_load_arb`` at WC, the
+smallest hold margin +18.0 ps, ``core_ctrl`` at BC), 2 were ended by hand to free their slot
+(``core_bank``, ``csr``, below), and 34 were not laid out on this RTL (time). No laid-out unit
+failed a check. The layouts ran three at a time, niced, on a machine shared with simulation and
+synthesis (load 12 to 40 on 8 cores): units of a few hundred cells took 5 to 60 minutes, the
+RAS event collector and the context store about 2.4 hours each.
 
 - RAS event collector (stopped in clock-tree synthesis on the earlier run): with the hold
   uncertainty at 20 ps, clock-tree synthesis inserted 1 hold buffer where it had inserted 937,
@@ -797,12 +800,19 @@ failed a check.
   hold +24.0 ps, WC setup +1,170.8 ps).
 - Context store (BC hold -4.5 ps on the earlier run, with 50 ps of hold uncertainty):
   clock-tree synthesis inserted 19 hold buffers (21 endpoints below the 20 ps repair margin);
-  still in detailed routing at the deadline, so its hold after extraction is not measured.
+  routed clean, BC hold +18.4 ps after extraction. The pass comes from the constraint (the hold
+  margin model), not from an RTL change; the flow has no on-chip-variation derate, so the 20 ps
+  are the only hold margin for extraction and variation.
 - ``core_bank`` (27,955 cells; 7,424 port bits, so its die, 309.42 um square, is sized by its
   ports) was in global placement after 23 minutes and was ended: at the machine's load it
   would have held one of the three slots past the deadline. ``csr`` was ended 25 seconds after
   its start so that two large units would not run at once. Neither is laid out on this RTL.
-- The units marked "not laid out on this RTL (time)" above: their layouts were not started.
+- The units marked "not laid out on this RTL (time)" above: their layouts were not started;
+  among them every unit over 5,000 cells except ``ctx_store`` and ``key_load_arb``.
+- The cluster's RTL changed after this commit (direct chain feedback for every algorithm, idle
+  clock gating, the squeeze unit's word select); its units were laid out on 92f009f only, and
+  the clock gate sits in the cluster's glue, which is no layout unit, so the gated clock is not
+  timed by a layout.
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
 (the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
