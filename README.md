@@ -306,7 +306,7 @@ figure without a requirement is printed by its test as INFO.
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -457 ps after two attempts (best period 2.96 ns, 338 MHz: 7.9 bits/ns SHA-512 and 9.6 bits/ns dual-lane SHA-256 per core); MISS. Third attempt (parity pipeline) not measured: the run was stopped after 67 minutes in ABC | `make synth-core SHA2_RPC=2` |
-| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 14 of 53 routed clean on commit 92f009f (smallest margins: setup +649.7 ps eng_cmd_mux WC, hold +18.4 ps ctx_store BC); none failed a check; 5 started and not finished, 34 not laid out (time); MISS | `make pnr` (`make pnr-report`) |
+| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 17 of 53 routed clean on commit 92f009f (smallest margins: setup +597.4 ps key_load_arb WC, hold +18.0 ps core_ctrl BC); none failed a check; 2 started and ended by hand, 34 not laid out (time); MISS | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist on commit 92f009f (376,886 cells, 53,278 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS (SHA-256 and SHA3-256 digests and completions); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), commit 92f009f | pass | PASS, 4 of 4 | `make test-ram` |
 | mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 27 killed, 1 proved equivalent (eqy), 2 waived | `make mutants` |
@@ -494,20 +494,20 @@ Sign-off and physical design:
   sign-off figure. Which cover points have no hit is not known. Some cover properties only
   approximate their point (`Q_WRR_SHARE`, `Q_CQ_FULL_STALL`, `UC3_KEY_STORE_UNIT` use register
   writes or statuses as the event).
-- `make pnr` does not pass: 14 of the 53 Secure-boot layout units are routed clean on commit
-  92f009f (reset, out_arb, ctx_store, eng_cmd_mux, dcpl_reg, ras_evt_arb, cl_out, cl_key,
-  cl_issue, cl_pad_wr, tree_fb_fifo, cdc_ras_fifo, cdc_csr_req, cdc_csr_rsp: no unrouted net, no
-  router DRC violation, setup and hold met at WC and BC after extraction; smallest margins setup
-  +649.7 ps, eng_cmd_mux at WC, hold +18.4 ps, ctx_store at BC). No laid-out unit failed a
+- `make pnr` does not pass: 17 of the 53 Secure-boot layout units are routed clean on commit
+  92f009f (reset, out_arb, ctx_store, eng_cmd_mux, key_load_arb, dcpl_reg, ras_evt_arb, cl_out,
+  cl_key, cl_issue, cl_pad_wr, tree_fb_fifo, core_ctrl, cdc_ras_fifo, cdc_csr_req, cdc_csr_rsp,
+  qm_queue: no unrouted net, no router DRC violation, setup and hold met at WC and BC after
+  extraction; smallest margins setup +597.4 ps, key_load_arb at WC, hold +18.0 ps, core_ctrl at
+  BC). No laid-out unit failed a
   check. The earlier run's two failures now route: ctx_store (BC hold -4.5 ps before) and
   ras_evt_arb (937 hold buffers in clock-tree synthesis before, 1 now), after the SDC's hold
   uncertainty became 20 ps (a same-edge hold check sees no period jitter and the skew is in the
   propagated clocks after clock-tree synthesis; setup uncertainty, periods and port delays
   unchanged; the flow has no on-chip-variation derate, so these 20 ps are the only hold margin
-  for extraction and variation). Not finished: key_load_arb, core_ctrl, qm_queue (in the flow
-  at the deadline), core_bank and csr (started and ended to free a slot on the shared
-  machine). 34 units were not laid out (time), among them every unit over 5,000 cells except
-  ctx_store; the largest is core_bank at 27,955 cells. The layouts ran on the RTL at the start
+  for extraction and variation). Not finished: core_bank and csr (started and ended to free a
+  slot on the shared machine). 34 units were not laid out (time), among them every unit over
+  5,000 cells except ctx_store and key_load_arb; the largest is core_bank at 27,955 cells. The layouts ran on the RTL at the start
   of this landing; the cluster units changed after it (chain feedback, clock gating, squeeze)
   and the clock gate sits in the cluster glue, which is no layout unit. report.py reads max
   slew and max capacitance counts but does not fail on them, and its DRC figure is the router
