@@ -58,7 +58,8 @@ module hce_cts_tree_tb_top
     output hce_ecc_evt_t                     stack_evt_o,            // ECC event
     input  hce_scrub_ctrl_t                  stack_scrub_i,          // scrub control
     output logic                             stack_scrub_valid_o,    // scrub report
-    output logic            [          15:0] stack_scrub_addr_o      // its address
+    output logic            [          15:0] stack_scrub_addr_o,     // its address
+    output logic                             stack_init_done_o       // stack swept after reset
 );
 
   logic           [LANES-1:0]                 seq_idle;
@@ -160,7 +161,8 @@ module hce_cts_tree_tb_top
       .stack_evt_o          (stack_evt_o),
       .stack_scrub_i        (stack_scrub_i),
       .stack_scrub_valid_o  (stack_scrub_valid_o),
-      .stack_scrub_addr_o   (stack_scrub_addr_o)
+      .stack_scrub_addr_o   (stack_scrub_addr_o),
+      .stack_init_done_o    (stack_init_done_o)
   );
 
 endmodule
