@@ -67,6 +67,8 @@ enum hce_status {
   HCE_ST_ABORTED = 0x0F,
   HCE_ST_UNSUPPORTED = 0x10,
   HCE_ST_FAULT = 0x12, /* recompute mismatch of a verified job (build option VERIFY) */
+  HCE_ST_PACKET_TOO_LONG = 0x13, /* inline stream: packet past its maximum or the buffer */
+  HCE_ST_STREAM_TID = 0x14, /* inline stream: disabled or unknown TID */
   /* engine-internal (a job that runs again); never in a completion record */
   HCE_ST_RETRY = 0x7F
 };

@@ -180,6 +180,7 @@ enum hce_ram_id {
   HCE_RAM_NODE_STACK = 4,
   HCE_RAM_STATE_BANK = 5,
   HCE_RAM_MIDSTATE = 6, /* CHAIN/TREE midstate parity, one per core */
+  HCE_RAM_PKT_BUF = 7, /* inline packet buffer (builds with INLINE_EN only) */
   HCE_NUM_RAM_IDS = 7,
   HCE_RAM_NONE = 15 /* error-log records of errors that are not RAM errors */
 };
