@@ -71,6 +71,8 @@ def suite_data(build, suites):
             continue
         files.extend(dats)
         have = {d.name for d in dats}
+        if not suite.startswith("top-"):
+            continue  # a unit suite writes one coverage.dat for all its tests
         for res in sorted(sdir.glob("results_*.xml")):  # top level: one file per test
             dat = "coverage_" + res.name[len("results_"):-len(".xml")] + ".dat"
             if dat not in have:
