@@ -224,9 +224,10 @@ parts listed under known issues.
 | contexts | 64 | 4 |
 | key slots | 16 | 2 |
 
-`rtl/cfg/datacenter_rot_2r.f` is Datacenter-RoT with the two-rounds-per-cycle option; it is
+`rtl/cfg/datacenter_rot_2r.f`, `datacenter_rot_masked.f` and `datacenter_rot_verify.f` are
+Datacenter-RoT with the two-rounds-per-cycle, masked Keccak and recompute options; each is
 linted, elaborated and tested in CI (a subset of the top-level tests, `make
-test-top-datacenter_rot_2r`) but is not a shipped configuration.
+test-top-datacenter_rot_2r` and the like) but none is a shipped configuration.
 
 ## Build and test
 
@@ -276,9 +277,14 @@ and runs `make ci`; a missing tool fails it.
   the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
   within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
 
-Wall-clock times on this machine's 8 cores while other builds shared it (upper bounds): `make
-lint` 204 s, `make elab` 45 s, `make formal` 80 s, `make mutants` 75.6 minutes summed over its
-rows (run in parallel in `make ci`); the `make ci` time of the last run is in Release status.
+Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while a synthesis run
+(two ABC processes) and, for its first 40 minutes, three layout jobs shared the machine (upper
+bounds; `make ci` prints them at its end): `make ci` 87 min 13 s; inside it, every test suite
+in the coverage build 86 min 57 s (the longest: top-level Datacenter-RoT 76 min, Secure-boot 58
+min, the two-round subset 43 min, the cluster benches 32 and 32 min, the masked subset 23 min,
+the recompute subset 16 min), `make mutants` 68 min 35 s, `make lint` 11 min 50 s, `make
+formal` 2 min 39 s, `make elab` 1 min 18 s, the coverage report 16 s. That is above the half
+hour that `make ci` aims at on this machine (Known issues).
 
 ## Measured results
 
@@ -309,8 +315,9 @@ figure without a requirement is printed by its test as INFO.
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 17 of 53 routed clean on commit 92f009f (smallest margins: setup +597.4 ps key_load_arb WC, hold +18.0 ps core_ctrl BC); none failed a check; 2 started and ended by hand, 34 not laid out (time); MISS | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist on commit 92f009f (376,886 cells, 53,278 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS (SHA-256 and SHA3-256 digests and completions); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), commit 92f009f | pass | PASS, 4 of 4 | `make test-ram` |
-| mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 27 killed, 1 proved equivalent (eqy), 2 waived | `make mutants` |
-| formal proofs | all pass | 12 of 12 proofs and one cover run pass (k-induction; abc pdr for the two-round SHA-2 control) | `make formal` |
+| line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
+| mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` (in `make ci`) |
+| formal proofs | all pass | 13 of 13 proofs and one cover run pass (k-induction; abc pdr for the two-round SHA-2 control; the masked chi row at depth 3) | `make formal` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
 | dispatcher (4 cores, window 16), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +889 ps / 39,602 cells | `make synth-disp` |
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
@@ -344,8 +351,9 @@ made.
 ## Release status
 
 Release 1.0 is not tagged: its criteria are not yet met. Every feature of the requirements is on
-main and tested at the top level, and the known-issues list names no data corruption or hang;
-what is missing is sign-off:
+main and tested at the top level, and the known-issues list names no data corruption or hang in
+the shipped configurations (the weaknesses listed for the next-release options are in builds
+with those options only); what is missing is sign-off:
 
 - `make pnr` does not pass: 17 of the 53 Secure-boot layout units are routed clean on commit
   92f009f, none failed a check, 36 are not finished or not laid out (Known issues).
@@ -354,7 +362,22 @@ what is missing is sign-off:
   idle clock gating, the squeeze unit's word select, the locks, the spill park per core and
   the next-release options).
 
-CI_RESULT_PLACEHOLDER
+Run for this landing: `bash .ci/run` on a clean clone with an empty HOME on the merged RTL, on a
+shared machine (87 min 13 s): lint PASS, formal PASS (13 proofs and one cover run), coverage
+99.3 % of the lines and 99.0 % of the branches of `rtl/`, 784 tests passed and 2 failed, 29 of
+30 mutants passed their expected result. Five faults it found were fixed after it, each
+checked alone, and the whole run was not repeated: elab failed on the generic clock gate's
+intended enable latch (the check now selects latches by source file; `make elab` then passed
+on all five configurations); the driver's host test missed two inline statuses and the packet
+buffer's RAM id in the headers (`make test-sw` then passed, 604 checks); the tree sequencer
+bench lacked a port added for clock gating (the `cts_tree.seq` suite then passed, plain and in
+the coverage build); mutant row 42 named a statement that the chain sequencer's rewrite removed
+(the row follows it into the patch register and is killed, `--only 42`); and the coverage
+report took a unit suite's single coverage file for missing per-test data and kept a stale
+exclusion of the clock gate (rerun on the same data: only the then-missing `cts_tree.seq`
+data failed it, and six cover points are listed in `dv/known_coverage_gaps.txt`). Run on
+commit 92f009f, this landing's base RTL: the full sweep, `make gl-smoke`, `make gl-xcheck`,
+`make test-ram`, `make pnr` (partial). MAKE_SYNTH_PLACEHOLDER
 
 ## Known issues
 
@@ -482,14 +505,20 @@ Measured misses and weaknesses:
   lane's tree message builder reads a flipped node-stack word is checked at unit level only.
 
 Sign-off and physical design:
-- `make coverage` is built (every suite with Verilator line and cover-point coverage, merged,
-  per-folder table, the test plan's 102 cover points as bound cover properties) but its full
-  run has not been measured on this RTL, so it has no figure, `dv/known_coverage_gaps.txt` lists
-  nothing, and it is not part of `make ci`. Eleven unit suites ran in the coverage build (97.8 %
-  of the lines and 95.9 % of the branches of the files those benches build); that is not a
-  sign-off figure. Which cover points have no hit is not known. Some cover properties only
-  approximate their point (`Q_WRR_SHARE`, `Q_CQ_FULL_STALL`, `UC3_KEY_STORE_UNIT` use register
-  writes or statuses as the event).
+- Coverage (`make coverage`, in `make ci`): six test-plan cover points have no hit and are
+  listed in `dv/known_coverage_gaps.txt` with their reasons: three look for spill reads under
+  the spill ID class, which spill reads (through the read DMA) do not carry, two sample a
+  traffic term that the bus reset clears before the edge is seen, and SAMPLE_ERRORS lacks a
+  SAMPLE job with a bus error on its coefficient write (a missing test). Verilator 5.052 does
+  not count an if/else or case arm whose statement is a `return` (61 arms, listed as NOT
+  MEASURED in the report); files with only instances and continuous assignments have no
+  coverage point (listed as STRUCTURAL); code in a generate branch that no build elaborates is
+  not counted. `CTS_CTX_READS` counts CHAIN/TREE jobs that ended OK, not the context-store READ
+  requests. The `UC1_BOUNDARY_LENGTHS` bins are merged over both configurations.
+- CI time: `make ci` took 87 minutes on the shared machine, against the half hour it aims at
+  and within CI's 120-minute limit; the top-level suites in the coverage build are the long
+  pole (each test of the Datacenter-RoT suite runs up to 11 minutes there). Not measured on an
+  unloaded machine.
 - `make pnr` does not pass: 17 of the 53 Secure-boot layout units are routed clean on commit
   92f009f (reset, out_arb, ctx_store, eng_cmd_mux, key_load_arb, dcpl_reg, ras_evt_arb, cl_out,
   cl_key, cl_issue, cl_pad_wr, tree_fb_fifo, core_ctrl, cdc_ras_fifo, cdc_csr_req, cdc_csr_rsp,
@@ -521,18 +550,17 @@ Sign-off and physical design:
   0 errors in the test's per-mode line but their processes were stopped after that mode (to
   re-split the remaining modes), so they have no results file. It stays outside CI because of
   its run time; CI runs a deterministic sample of it. Not re-run on the RTL after the merges.
-- `make synth` and `make synth-core` were not re-run on this RTL: the whole-top figure in
-  Measured results is of an earlier design, and the cluster's cells come from `make
-  cluster-area` (158,339 cells and 16,037 flops, measured before the chain, tree, midstate and
-  sampler changes landed; the three template buffers were 37,564 cells of it). Before
-  placement only; no fast-corner figure for the whole top.
-- Mutants: the two waivers the sign-off allows are used: row 34 (the fault adds one flush
-  cycle, a burst closes one cycle later with the same beats; no functional check can see it and
-  eqy compares cycle by cycle) and row 11 (the stale flags' reset value is never observed, but
-  its eqy proof, which closed on an earlier revision, no longer closes after the scrub
-  controller's live-content input); row 23 is proved equivalent by eqy. Rows 14 and 17 were
-  drawn on lines that later changes rewrote; the table follows the same statement to its new
-  text. The mutant runner builds without C++ optimization.
+- MAKE_SYNTH_KNOWN_PLACEHOLDER
+- Mutants: one of the two waivers the sign-off allows is used: row 11 (the stale flags' reset
+  value is never observed, but its eqy proof, which closed on an earlier revision, no longer
+  closes after the scrub controller's live-content input); row 23 is proved equivalent by eqy.
+  Row 34 is killed by `test_wdma_spill`: its park phase checks that a data AW passes a parked
+  spill burst, and the fault's extra flush cycle at a beat boundary leaves none on the test's
+  fixed seed (a timing check of the park, not of data). Rows 14, 15, 17, 22, 23, 30 and 42 were
+  drawn on lines that later changes moved or rewrote; the table follows the same statement to
+  its new text (row 42: the feedback offset, now carried into the chain patch register). The
+  runner fails a row whose result differs from its expected column in either direction. The
+  mutant runner builds without C++ optimization.
 - Verilator resolves `$past` of a generate-local signal to the first instance: a checker must
   not use it that way (the completion-writer checker keeps a registered copy instead).
 - Documentation is reStructuredText; docutils 0.19 parsed every page without an error or a
