@@ -15,7 +15,9 @@ foreach lib [lsort [glob -nocomplain $out_dir/ram/*.lib]] {
 read_verilog $out_dir/$top.v
 link_design $top
 read_sdc [file join [file dirname [info script]] hce.sdc]
-set_propagated_clock [all_clocks]
+# Clocks stay ideal before placement: the clock tree is built in layout. A propagated clock
+# would time the unbuffered clock net behind each cluster's clock-gating cell (one cell driving
+# every flop of the cluster) as a clock latency of tens of nanoseconds.
 # Before placement the resets are unbuffered nets: time data pins only (recovery and removal
 # of the asynchronous resets are timed after reset-tree buffering in the layout flow).
 set reset_ports [get_ports -quiet {rst_ni *rst_ni *resetn*}]
