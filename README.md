@@ -338,7 +338,7 @@ figure without a requirement is printed by its test as INFO.
 | recompute compare channel (one), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,130 ps / 40,597 cells (6,422 flops) | `make synth-vfy` |
 | inline unit with an engine stand-in answering at once: 64-byte SHA-256 APPEND packet, TLAST in to last digest beat out; back-to-back 4 KiB APPEND input rate | INFO | 32 aclk (64-bit: 45); 0.743 beats per aclk over 64 KiB (4 KiB buffer 0.534; the shared read port's bound is 0.5 sustained) | `make -C dv/unit/inline CONFIG=dc` (`test_inline_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
-| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +433 ps, eclk +90 ps, hold +27 / +17 ps; 922,141 cells (124,280 flops) and 11 RAM macros, 144,152 um2 (measured on the integrated design before the two module splits and the chain sequencer's early pass offer landed) | `make synth` |
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +369.3 ps, eclk +305.8 ps, hold +47.2 / +45.1 ps; 1,135,383 cells (134,429 flops) and 15 RAM macros, 168,651 um2 with the macros (on the merged RTL of this landing; the earlier design measured 922,141 cells) | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
@@ -377,7 +377,10 @@ report took a unit suite's single coverage file for missing per-test data and ke
 exclusion of the clock gate (rerun on the same data: only the then-missing `cts_tree.seq`
 data failed it, and six cover points are listed in `dv/known_coverage_gaps.txt`). Run on
 commit 92f009f, this landing's base RTL: the full sweep, `make gl-smoke`, `make gl-xcheck`,
-`make test-ram`, `make pnr` (partial). MAKE_SYNTH_PLACEHOLDER
+`make test-ram`, `make pnr` (partial). `make synth` ran on the merged RTL (the RTL of this
+landing): it passes, aclk +369.3 ps and eclk +305.8 ps (see Known issues for its ideal-clock
+timing). Not run on the merged RTL: `make synth-core`, `make cluster-area`, the layouts, the
+gate-level checks and the sweep.
 
 ## Known issues
 
@@ -550,7 +553,15 @@ Sign-off and physical design:
   0 errors in the test's per-mode line but their processes were stopped after that mode (to
   re-split the remaining modes), so they have no results file. It stays outside CI because of
   its run time; CI runs a deterministic sample of it. Not re-run on the RTL after the merges.
-- MAKE_SYNTH_KNOWN_PLACEHOLDER
+- `make synth` (Datacenter-RoT) on the merged RTL: 1,135,383 cells (134,429 flops), 15 RAM
+  macros, setup met at both clocks (aclk +369.3 ps from the B channel into the completion
+  writer's skid register, eclk +305.8 ps in the padding lane), before placement. Its first run
+  reported eclk -64.6 ns because the timing script propagated the clocks: each cluster's
+  clock-gating cell then drove every flop of its cluster through one unbuffered net. Clocks are
+  now ideal before placement (syn/sta.tcl) and the same netlist was timed again
+  (`SYN_STA_ONLY=1`); the gated clock's tree and the gate's enable after placement are timed
+  by no run (the gate is in no layout unit). No fast-corner figure for the whole top.
+  `make synth-core` and `make cluster-area` were not re-run on this RTL.
 - Mutants: one of the two waivers the sign-off allows is used: row 11 (the stale flags' reset
   value is never observed, but its eqy proof, which closed on an earlier revision, no longer
   closes after the scrub controller's live-content input); row 23 is proved equivalent by eqy.
