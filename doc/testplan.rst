@@ -492,29 +492,21 @@ time, so the times below are upper bounds, each with at most three jobs of these
   their unit benches (``dv/unit/async_fifo``; ``dv/unit/disp`` at both configurations;
   ``dv/unit/wdma`` at its small configuration) and are lint-clean with every top-level
   checker on both configurations.
-* ``make coverage``: not completed for this revision, so no sign-off figure is given and
-  ``dv/known_coverage_gaps.txt`` lists none. On the shared machine (load average 25 to 39
-  on the 8 cores, three jobs of this run) the C++ compile of the top-level coverage
-  builds did not finish in the session: one generated function registering every coverage point
-  (about 8,100 points in one function at Secure-boot, more than 20,000 at Datacenter-RoT) took
-  the C++ compiler more than 9 CPU minutes and 50 minutes of wall-clock time; the top-level and
-  cluster coverage builds now split it (``--output-split-cfuncs 1000``; a split file with 4,004
-  points compiled in 22 CPU seconds). The top-level suites were stopped unfinished so that
-  the unit suites could run. Nineteen unit suites ran in the coverage build with every test
-  passing (``async_fifo``, ``common_cells``, ``cluster.128``, ``cluster.64``, ``cluster.r2``,
-  ``cluster_ctx``, ``csr.sb``, ``cts_tree.seq``, ``ctx.sb``, ``disp.sb``, ``eng_regs.dc``,
-  ``eng_regs.sb``, ``key.sb``, ``qm.sb``, ``rdma.small``, ``sampler``, ``secded.1p_64``,
-  ``secded.2p_64``, ``wdma.small``); over the 100 files of ``rtl/`` they build (16 files,
-  among them all of ``rtl/top``, are built by no unit suite), ``cov_report.py`` counts 98.3 %
-  of the lines (6,602 of 6,717) and 97.2 % of the branches (3,154 of 3,246), with 61 return
-  arms not measured. This is a partial figure, not the sign-off measurement, and the report
-  fails as it must (top-level suites without data, files not built). The unit cover points
-  that these benches reach are all hit: ``UC3_KEY_STORE_UNIT`` (least-hit part 277),
-  ``UC3_KEY_NONBLOCK`` (18), ``UC3_KEY_HYGIENE`` (8), ``UC2_CTX_EARLY`` (1),
-  ``UC4_RAS_DROPPED`` (8), ``SAMPLE_KEPT_PER_WORD`` (every bin of the five group sizes, 26),
-  ``SAMPLE_STANDARDS`` (6), ``SAMPLE_BACKPRESSURE``; the top-level points have no figure. The
-  time of a full ``make ci`` with the coverage build was not measured; ``make ci`` prints each
-  target's time.
+* ``make coverage`` (in ``make ci``, every suite once in the coverage build, through ``bash
+  .ci/run`` on the merged RTL, on a shared machine, 87 minutes for all of ``make ci``): 99.3 %
+  of the lines (7,776 of 7,832) and 99.0 % of the branches (3,784 of 3,824) of ``rtl/``, 121 of
+  155 files with coverage points (the others declarations, structure only, or excluded with a
+  reason in ``dv/tools/cov_exclude.txt``), 61 return arms not measured. The top-level coverage
+  builds split the coverage-point registration (``--output-split-cfuncs 1000``): without it one
+  generated function of 8,100 (Secure-boot) to over 20,000 (Datacenter-RoT) points took the C++
+  compiler tens of minutes. Cover points without a hit, listed with their reasons in
+  ``dv/known_coverage_gaps.txt``: ``UC2_TREE_SPILL`` (READ), ``UC2_TREE_SPILL_BUS`` (READ) and
+  ``DMA_SPILL_READ_ORDER`` look for the spill ID class on spill reads, which go through the read
+  DMA under data-class IDs; ``RST_BUS_DOMAIN_UNDER_TRAFFIC`` and ``RST_BOTH_UNDER_TRAFFIC``
+  sample a traffic term that the bus reset clears first; ``SAMPLE_ERRORS`` (WRITE_BUS) has no
+  test. The run found a fault of the report (a unit suite's one coverage file taken for missing
+  per-test data) and a stale exclusion (the clock gate, now in every build); both were fixed and
+  the report rerun on the same data.
 * ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 (one process,
   128-bit data, on the shared machine) and stopped unfinished after 2 h 44 min: the eleven
   modes SHA-224, SHA-256, SHA-384, SHA-512, SHA-512/224, SHA-512/256, SHA3-224, SHA3-256,
