@@ -507,11 +507,11 @@ time, so the times below are upper bounds, each with at most three jobs of these
   test. The run found a fault of the report (a unit suite's one coverage file taken for missing
   per-test data) and a stale exclusion (the clock gate, now in every build); both were fixed and
   the report rerun on the same data.
-* ``make -C dv/unit/cluster sweep``: started on the RTL of commit e442742 (one process,
-  128-bit data, on the shared machine) and stopped unfinished after 2 h 44 min: the eleven
-  modes SHA-224, SHA-256, SHA-384, SHA-512, SHA-512/224, SHA-512/256, SHA3-224, SHA3-256,
-  SHA3-384, SHA3-512 and SHAKE128 were complete, 22,673 lengths with no error; SHAKE256 was
-  running and cSHAKE128 and cSHAKE256 did not run.
+* ``make -C dv/unit/cluster sweep``: run once on commit 92f009f (the base RTL of this
+  landing), 128-bit data, split over processes by mode (``HCE_SWEEP_ALGS``) on the shared
+  machine, 2 h 35 min: 14 of 14 modes, 25,895 lengths, 0 errors (SHA-224 and SHA-384 report
+  their result in the test's per-mode line only; their processes were stopped after that mode).
+  An earlier run on commit e442742 stopped after 11 modes (22,673 lengths, 0 errors).
 
 Cover points
 ------------
