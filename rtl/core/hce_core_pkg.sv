@@ -78,6 +78,63 @@ package hce_core_pkg;
     return mask;
   endfunction
 
+  // Keccak-f[1600] linear steps (FIPS 202 section 3.2), lane x + 5y at index x + 5y: theta,
+  // then rho and pi, B[y, 2x + 3y] = rot(A[x, y] xor D[x], r[x, y]). Shared by the round
+  // (hce_keccak_round) and, share by share, by the masked round (hce_keccak_round_masked).
+  localparam int unsigned KECCAK_ROWS = 5;
+  // rho rotation offsets r[x, y] at index x + 5y (FIPS 202 section 3.2.2, Table 2).
+  localparam int unsigned KECCAK_RHO_OFFSET[STATE_WORDS] = '{
+      0,
+      1,
+      62,
+      28,
+      27,
+      36,
+      44,
+      6,
+      55,
+      20,
+      3,
+      10,
+      43,
+      25,
+      39,
+      41,
+      45,
+      15,
+      21,
+      8,
+      18,
+      2,
+      61,
+      56,
+      14
+  };
+
+  function automatic logic [WORD_W-1:0] rotl64(logic [WORD_W-1:0] x, int unsigned n);
+    return (n == 0) ? x : ((x << n) | (x >> (WORD_W - n)));
+  endfunction
+
+  function automatic logic [STATE_WORDS-1:0][WORD_W-1:0] keccak_theta_rho_pi(
+      logic [STATE_WORDS-1:0][WORD_W-1:0] a);
+    logic [KECCAK_ROWS-1:0][WORD_W-1:0] col_parity;
+    logic [KECCAK_ROWS-1:0][WORD_W-1:0] theta_d;
+    logic [STATE_WORDS-1:0][WORD_W-1:0] b;
+    for (int unsigned x = 0; x < KECCAK_ROWS; x++) begin
+      col_parity[x] = a[x] ^ a[x+5] ^ a[x+10] ^ a[x+15] ^ a[x+20];
+    end
+    for (int unsigned x = 0; x < KECCAK_ROWS; x++) begin
+      theta_d[x] = col_parity[(x+4)%KECCAK_ROWS] ^ rotl64(col_parity[(x+1)%KECCAK_ROWS], 1);
+    end
+    for (int unsigned x = 0; x < KECCAK_ROWS; x++) begin
+      for (int unsigned y = 0; y < KECCAK_ROWS; y++) begin
+        b[y+KECCAK_ROWS*((2*x+3*y)%KECCAK_ROWS)] =
+            rotl64(a[x+KECCAK_ROWS*y] ^ theta_d[x], KECCAK_RHO_OFFSET[x+KECCAK_ROWS*y]);
+      end
+    end
+    return b;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Split-carry arithmetic. split = 1 cuts the carry from bit 31 into bit 32.
   // ---------------------------------------------------------------------------------------------

@@ -19,43 +19,7 @@ module hce_keccak_round
 
   localparam int unsigned ROWS = 5;
 
-  // rho rotation offsets r[x, y] at index x + 5y (FIPS 202 section 3.2.2, Table 2).
-  localparam int unsigned RHO_OFFSET[STATE_WORDS] = '{
-      0,
-      1,
-      62,
-      28,
-      27,
-      36,
-      44,
-      6,
-      55,
-      20,
-      3,
-      10,
-      43,
-      25,
-      39,
-      41,
-      45,
-      15,
-      21,
-      8,
-      18,
-      2,
-      61,
-      56,
-      14
-  };
-
-  function automatic logic [WORD_W-1:0] rotl64(logic [WORD_W-1:0] x, int unsigned n);
-    return (n == 0) ? x : ((x << n) | (x >> (WORD_W - n)));
-  endfunction
-
   logic [STATE_WORDS-1:0][WORD_W-1:0] lane_in;
-  logic [ROWS-1:0][WORD_W-1:0] col_parity;
-  logic [ROWS-1:0][WORD_W-1:0] theta_d;
-  logic [STATE_WORDS-1:0][WORD_W-1:0] theta_out;
   logic [STATE_WORDS-1:0][WORD_W-1:0] pi_out;
   logic [STATE_WORDS-1:0][WORD_W-1:0] chi_out;
 
@@ -69,27 +33,8 @@ module hce_keccak_round
     end
   end
 
-  // theta
-  always_comb begin
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      col_parity[x] = lane_in[x] ^ lane_in[x+5] ^ lane_in[x+10] ^ lane_in[x+15] ^ lane_in[x+20];
-    end
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      theta_d[x] = col_parity[(x+4)%ROWS] ^ rotl64(col_parity[(x+1)%ROWS], 1);
-    end
-    for (int unsigned i = 0; i < STATE_WORDS; i++) begin
-      theta_out[i] = lane_in[i] ^ theta_d[i%ROWS];
-    end
-  end
-
-  // rho and pi: B[y, 2x + 3y] = rot(A[x, y], r[x, y])
-  always_comb begin
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      for (int unsigned y = 0; y < ROWS; y++) begin
-        pi_out[y+ROWS*((2*x+3*y)%ROWS)] = rotl64(theta_out[x+ROWS*y], RHO_OFFSET[x+ROWS*y]);
-      end
-    end
-  end
+  // theta, rho and pi
+  assign pi_out = keccak_theta_rho_pi(lane_in);
 
   // chi
   always_comb begin

@@ -41,60 +41,7 @@ module hce_keccak_round_masked
 
   localparam int unsigned ROWS = 5;
 
-  // rho rotation offsets r[x, y] at index x + 5y (FIPS 202 section 3.2.2, Table 2).
-  localparam int unsigned RHO_OFFSET[STATE_WORDS] = '{
-      0,
-      1,
-      62,
-      28,
-      27,
-      36,
-      44,
-      6,
-      55,
-      20,
-      3,
-      10,
-      43,
-      25,
-      39,
-      41,
-      45,
-      15,
-      21,
-      8,
-      18,
-      2,
-      61,
-      56,
-      14
-  };
-
   typedef logic [STATE_WORDS-1:0][WORD_W-1:0] kec_state_t;
-
-  function automatic logic [WORD_W-1:0] rotl64(logic [WORD_W-1:0] x, int unsigned n);
-    return (n == 0) ? x : ((x << n) | (x >> (WORD_W - n)));
-  endfunction
-
-  // theta, then rho and pi: B[y, 2x + 3y] = rot(A[x, y] xor D[x], r[x, y]). Linear, so it is
-  // applied to each share alone.
-  function automatic kec_state_t lin_layer(kec_state_t a);
-    logic [ROWS-1:0][WORD_W-1:0] col_parity;
-    logic [ROWS-1:0][WORD_W-1:0] theta_d;
-    kec_state_t b;
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      col_parity[x] = a[x] ^ a[x+5] ^ a[x+10] ^ a[x+15] ^ a[x+20];
-    end
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      theta_d[x] = col_parity[(x+4)%ROWS] ^ rotl64(col_parity[(x+1)%ROWS], 1);
-    end
-    for (int unsigned x = 0; x < ROWS; x++) begin
-      for (int unsigned y = 0; y < ROWS; y++) begin
-        b[y+ROWS*((2*x+3*y)%ROWS)] = rotl64(a[x+ROWS*y] ^ theta_d[x], RHO_OFFSET[x+ROWS*y]);
-      end
-    end
-    return b;
-  endfunction
 
   kec_state_t q0;
   kec_state_t q1;
@@ -148,8 +95,8 @@ module hce_keccak_round_masked
     end
   end
 
-  assign lin0_out = lin_layer(lin0_in);
-  assign lin1_out = lin_layer(lin1_in);
+  assign lin0_out = keccak_theta_rho_pi(lin0_in);
+  assign lin1_out = keccak_theta_rho_pi(lin1_in);
 
   assign state0_o = (last_i && !lin_i) ? lin0_in : lin0_out;
   assign state1_o = (last_i && !lin_i) ? lin1_in : lin1_out;
