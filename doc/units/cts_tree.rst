@@ -176,8 +176,92 @@ Dispatcher rule. A SHA-224/256 TREE job of fewer than ``TREE_PAIR_LEAVES`` leave
 pairing class and runs on lane 0: it may start beside a SHA-224/256 job on lane 1, and lane 1
 beside it is a pair target for such jobs. A larger one, and every other TREE job, takes lane 0
 of an idle core (a whole core). TREE targets are lane 0 only, so a tree never sits beside
-another tree (the core has one node stack and one tree sequencer): a second TREE job waits for
-a core.
+another tree (the core has one node stack and one tree sequencer in the shipped
+configurations): a second TREE job waits for a core. With ``TREE_JOBS`` = 2 see "Two jobs on
+one core" below.
+
+Two jobs on one core (``TREE_JOBS`` = 2)
+----------------------------------------
+
+With ``TREE_JOBS`` = 1 (both shipped configurations) the core has one tree context and the
+rules above hold: a second TREE job waits for a core. With ``TREE_JOBS`` = 2 the tree sequencer
+of a core holds two tree contexts, so a TREE job on one lane no longer owns the whole core: the
+other lane may take a SHA-224/256 job or another TREE job. What is built and what is not is at
+the end of this section.
+
+Structure (``hce_cts_tree_dual``). Two ``hce_cts_tree`` instances, context 0 and context 1,
+each with its own stack controller (stack map, depth, spilled and pushed counts, level map,
+leaf counter, pass offer registers, status), read scheduler (leaf address accumulator, slot
+reservation, return order), template RAM (32 x 64: each job's template and its offsets are
+its own), slot pool, job registers (template length, offsets, node length, leaf count, scratch
+address, limit, stack cap), error flag and output-burst unit. The node stack is one storage of
+``STACK_ENTRIES`` entries split in two banks by the context bit, the top bit of the word address
+``{context, slot, word}``: bank ``c`` is context ``c``'s ``hce_cts_tree_stack`` of
+``STACK_ENTRIES / 2`` entries (two ``hce_ecc_ram_2p`` of 256 x 72 at 64 entries, the same bits
+as one 512-word RAM). Each bank has its own write port (its lane's read words, its feedback),
+read port and scrubber, so the two jobs never wait for each other at the RAM and no loop
+searches it: the context bit selects the bank, the slot pool of a context covers its own bank
+only.
+
+Lane binding. Context 0 is bound to lane 0 and, for a paired tree, lane 1 as well; context 1
+is bound to lane 1 only and is never paired (it is built with one message builder). Context 1
+takes lane 1's start and kill, reads through lane 1's sequencer (its word stream and command
+port), offers its passes on lane 1's pass channel, builds their messages on lane 1's message
+port, and takes lane 1's feedback; its root pass runs on lane 1 and its STATUS word leaves on
+lane 1. Context 0 is wired as today. The two lanes' passes meet only in the core, as two
+SHA-224/256 lanes of one CORE_BLOCK (the issue unit's join rule: a lane waits for its partner
+only while that partner's next pass is due, ``cts_ctrl_join_o``), so the two trees pair block
+by block whenever both have a pass ready.
+
+Each job keeps its own:
+
+* on-chip limit: the smallest non-zero of the descriptor's stack_limit, ``tree_limit_i`` and
+  the bank's ``STACK_ENTRIES / 2`` entries, and at least 2. At 64 entries a bank of 32 always
+  holds a job (at most 13 live entries, 4 prefetched leaves and one fill), so no job needs more
+  than half: a limit of 33 or more behaves as the stack cap, exactly as on the whole stack. A
+  configuration below 64 entries can not build ``TREE_JOBS`` = 2 (checked at elaboration).
+* spill area: its own descriptor's scratch buffer, spill bursts with its own job id;
+* spill, fill and the spill sequence: the two contexts' bursts share ``cts_out`` and the core's
+  spill sequence. One burst runs at a time on ``cts_out``: a context starts a burst only while
+  neither output unit is busy, and context 1 not in a cycle where context 0 starts one
+  (context 0 first); both contexts count every spill burst started on the core (their own and
+  the other's), so a burst's number is its place in the core's sequence, and bursts reach the
+  write DMA in number order, as its BRESP count needs;
+* STACK_ECC: an uncorrectable word read for a pass, burst or root of context ``c`` ends that
+  job only (its ``cts_ctrl_err_o``; detail the full word address with the context bit, so 256
+  or more for bank 1); the other context runs on. A RAM_NODE_STACK injection goes to the
+  first bank that has a user write: bank 0 if both write in one cycle (one flip per arm).
+  The read events of the two banks merge into the core's one ``stack_evt_o``: bank 0's in its
+  cycle, bank 1's then, a bank-1 event that meets a bank-0 event waits in a one-entry register;
+  the scrub reports merge the same way;
+* kill, abort and completion: lane ``l``'s kill reaches only the context bound to lane ``l``
+  (context 0 for a paired tree gets lane 0's); a queue abort is a kill of the lanes of its
+  jobs; each context's done, idle and error belong to its lane.
+
+A paired tree gives lane 1 up (lane release). While context 0 runs a paired tree and a
+SHA-224/256 job (TREE or not) waits for lane 1, ``ctrl_cts_release_i`` asks context 0 to stop
+using lane 1: it offers lane 1 no further pass (a pass already offered is taken and run), and
+once lane 1's last pass has its parent written it raises ``cts_ctrl_done_o[1]`` as for the
+root; lane 1 then clears its half and goes idle (cluster page, Paired tree), and the tree goes
+on on lane 0 alone. A released tree stays unpaired to its end.
+
+Dispatcher rule (``TREE_JOBS`` = 2, dispatcher page, TREE jobs). A SHA-224/256 TREE job may
+take lane 1 of a core whose lane 0 runs a SHA-224/256 TREE job on one lane (context 1 free),
+and lane 0 of a core whose lane 1 runs a SHA-224/256 job (as today). A SHA-224/256 TREE of
+``TREE_PAIR_LEAVES`` leaves or more still takes an idle core first, paired; with no idle core
+it takes a lane that the rules above give it, after the lane release of a paired tree. Every
+other TREE job (SHA-384/512, SHA3, SHAKE) needs the whole core as today: the core runs those
+on one full-width lane.
+
+Built so far (``TREE_JOBS`` = 2 is off in both shipped configurations):
+
+* ``hce_cts_tree_dual`` (the two contexts, the banks, the output-burst order, the shared spill
+  sequence, the injection gate and the event merge) and the lane release in
+  ``hce_cts_tree_ctl``, with the unit tests in ``dv/unit/cts_tree`` (``TB=dual``);
+* not built: the cluster side (lane 1's TREE start into context 1, lane 1's sequencer words to
+  context 1, lane 1's STATUS of a lane-1 tree, the release request of the lane control), the
+  dispatcher rule above, and so the top-level tests of two trees on one core and their figure.
+  ``hce_cluster`` instantiates ``hce_cts_tree`` as before.
 
 Leaf and fill reads
 -------------------

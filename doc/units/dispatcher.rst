@@ -145,7 +145,12 @@ core. TREE jobs:
   high while it runs);
 * every other TREE (SHA-384/512, SHA3, SHAKE) takes lane 0 of an idle core as before.
 
-A second TREE job waits for a core with lane 0 free under these rules. Preference, first
+A second TREE job waits for a core with lane 0 free under these rules. With the tree
+sequencer's ``TREE_JOBS`` = 2 (two tree contexts per core, :doc:`cts_tree`, "Two jobs on one
+core"; off in both shipped configurations, and this rule is not built yet) a SHA-224/256 TREE
+job also takes lane 1 of a core whose lane 0 runs a SHA-224/256 TREE on one lane, and a
+SHA-224/256 TREE of ``TREE_PAIR_LEAVES`` leaves or more that finds no idle core takes such a
+lane after the lane release of a paired tree; SHA-384/512 and Keccak trees keep the whole core. Preference, first
 match wins:
 
 .. list-table::
