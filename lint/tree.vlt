@@ -21,3 +21,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree.sv" -match "*'fb_wo
 // tree sequencer.
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cts_tree_chk.sv" -match "*'ctrl_cts_job_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cts_tree_chk.sv" -match "*'start_tp'*"
+// A core with one tree context shares the output port and the spill sequence with no other
+// context (hce_cts_tree_dual connects them): the outputs that tell it are left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'out_busy_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'out_start_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'spill_start_o'*"

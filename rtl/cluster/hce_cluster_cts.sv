@@ -153,6 +153,7 @@ module hce_cluster_cts
       .ctrl_cts_pair_i      (tr_pair),
       .ctrl_cts_job_i       (ctrl_cts_job_i),
       .ctrl_cts_kill_i      (tr_kill),
+      .ctrl_cts_release_i   (1'b0),
       .tree_limit_i         (tree_limit_i),
       .cts_ctrl_pass_valid_o(tr_pass_valid),
       .ctrl_cts_pass_ready_i(tr_pass_ready),
@@ -184,7 +185,12 @@ module hce_cluster_cts
       .stack_scrub_i        (stack_scrub_i),
       .stack_scrub_valid_o  (stack_scrub_valid_o),
       .stack_scrub_addr_o   (stack_scrub_addr_o),
-      .stack_init_done_o    (stack_init_done_o)
+      .stack_init_done_o    (stack_init_done_o),
+      .out_hold_i           (1'b0),
+      .spill_ext_i          (1'b0),
+      .out_busy_o           (),
+      .out_start_o          (),
+      .spill_start_o        ()
   );
 
   // Lane 1 issues no read command of its own: a paired tree reads through lane 0.

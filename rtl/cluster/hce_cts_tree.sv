@@ -16,13 +16,16 @@
 //            fb_ready_o are always high. cts_ctrl_err_o pulses once per job (ST_STACK_ECC, RAM
 //            word address); the job then waits for its kill. A kill (lane 0's) drops the job at
 //            once (a burst started is finished); a start (only while idle) in a kill cycle is the
-//            next job's. Leaf reads wait until the RAM has been zeroed after reset.
+//            next job's. Leaf reads wait until the RAM has been zeroed after reset. As one of
+//            two tree contexts (hce_cts_tree_dual) a burst starts only without out_hold_i.
 module hce_cts_tree
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
     parameter int unsigned CORE_ID       = 0,
-    parameter int unsigned STACK_ENTRIES = 64
+    parameter int unsigned STACK_ENTRIES = 64,
+    parameter int unsigned BANK          = 0,    // node-stack bank: top bit of the word address
+    parameter bit          PAIR_EN       = 1'b1  // lane 1's message builder built (paired jobs)
 ) (
     input  logic                        clk_i,                  // eclk
     input  logic                        rst_ni,                 // async reset, active low
@@ -31,6 +34,7 @@ module hce_cts_tree
     input  logic                        ctrl_cts_pair_i,        // ... on both lanes
     input  hce_cts_job_t                ctrl_cts_job_i,         // its parameters
     input  logic                        ctrl_cts_kill_i,        // job ended: drop it
+    input  logic                        ctrl_cts_release_i,     // paired job: give lane 1 up
     input  logic            [      7:0] tree_limit_i,           // EREG_TREE_LIMIT
     output logic            [LANES-1:0] cts_ctrl_pass_valid_o,  // pass offered
     input  logic            [LANES-1:0] ctrl_cts_pass_ready_i,  // pass taken
@@ -69,7 +73,13 @@ module hce_cts_tree
     input  hce_scrub_ctrl_t             stack_scrub_i,          // scrub control
     output logic                        stack_scrub_valid_o,    // scrub: bad word
     output logic            [     15:0] stack_scrub_addr_o,     // its word address
-    output logic                        stack_init_done_o       // node stack zeroed after reset
+    output logic                        stack_init_done_o,      // node stack zeroed after reset
+    // Output and spill sequence shared with another tree context (tied off when alone)
+    input  logic                        out_hold_i,             // another context's burst runs
+    input  logic                        spill_ext_i,            // its spill burst starts
+    output logic                        out_busy_o,             // a burst of this one runs
+    output logic                        out_start_o,            // ... starts (spill or root)
+    output logic                        spill_start_o           // a spill burst starts
 );
 
   localparam int unsigned NODE_WORDS = SPILL_BURST_WORDS;
@@ -97,6 +107,12 @@ module hce_cts_tree
   end
   if (LANES != 2) begin : gen_err_lanes
     $error("hce_cts_tree: two lanes per core");
+  end
+  if (BANK > 1) begin : gen_err_bank
+    $error("hce_cts_tree: BANK must be 0 or 1");
+  end
+  if (RAM_ADDR_W + 1 > 16) begin : gen_err_bank_addr
+    $error("hce_cts_tree: the word address with the bank bit must fit 16 bits");
   end
 
   // Job registers
@@ -177,6 +193,9 @@ module hce_cts_tree
   logic [WORD_W-1:0] rd_data;
   logic rd_uncorr;
   logic [15:0] rd_addr;
+  logic [15:0] rd_addr_ram;
+  hce_ecc_evt_t bank_evt;
+  logic [15:0] bank_scrub_addr;
   // Per-lane message builders and their read-port share
   logic [LANES-1:0] msg_busy;
   logic [LANES-1:0] msg_free_valid;
@@ -290,7 +309,8 @@ module hce_cts_tree
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (ctrl_cts_start_i),
-      .pair_i      (ctrl_cts_pair_i),
+      .pair_i      (ctrl_cts_pair_i & PAIR_EN),
+      .release_i   (ctrl_cts_release_i),
       .kill_i      (ctrl_cts_kill_i),
       .halt_i      (ctl_halt),
       .leaf_count_i(leaf_count_q),
@@ -322,9 +342,14 @@ module hce_cts_tree
       .out_root_o  (out_root),
       .out_slot_o  (out_slot),
       .out_depth_o (out_depth),
-      .out_busy_i  (out_busy),
-      .out_done_i  (out_done)
+      .out_busy_i  (out_busy | out_hold_i),
+      .out_done_i  (out_done),
+      .spill_ext_i (spill_ext_i)
   );
+
+  assign out_busy_o    = out_busy;
+  assign out_start_o   = out_start;
+  assign spill_start_o = out_start & ~out_root;
 
   // ---------------------------------------------------------------------------------------------
   // Pass descriptors. Each lane's first pass restores the midstate into its own half of the
@@ -585,16 +610,26 @@ module hce_cts_tree
       .o_rd_valid_o (o_rd_valid),
       .rd_data_o    (rd_data),
       .rd_uncorr_o  (rd_uncorr),
-      .rd_addr_o    (rd_addr),
+      .rd_addr_o    (rd_addr_ram),
       .init_done_o  (init_done),
       .inj_i        (stack_inj_i),
       .inj_fired_o  (stack_inj_fired_o),
-      .evt_o        (stack_evt_o),
+      .evt_o        (bank_evt),
       .scrub_i      (stack_scrub_i),
       .slot_live_i  (~free_q & {STACK_ENTRIES{job_q}}),
       .scrub_valid_o(stack_scrub_valid_o),
-      .scrub_addr_o (stack_scrub_addr_o)
+      .scrub_addr_o (bank_scrub_addr)
   );
+
+  // Word addresses as seen outside: {bank, slot, word}.
+  localparam logic [15:0] BANK_BASE = 16'(BANK) << RAM_ADDR_W;
+
+  assign rd_addr            = rd_addr_ram | BANK_BASE;
+  assign stack_scrub_addr_o = bank_scrub_addr | BANK_BASE;
+  always_comb begin
+    stack_evt_o      = bank_evt;
+    stack_evt_o.addr = bank_evt.addr | BANK_BASE;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Pass messages, one builder per lane. The message read port goes to lane 0 first; the
@@ -616,44 +651,62 @@ module hce_cts_tree
   end
 
   for (genvar l = 0; l < LANES; l++) begin : gen_msg
-    hce_cts_tree_msg #(
-        .STACK_ENTRIES(STACK_ENTRIES),
-        .NODE_WORDS   (NODE_WORDS),
-        .TMPL_WORDS   (TMPL_WORDS)
-    ) u_msg (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .tmpl_len_i  (tmpl_len_q),
-        .child_off_i (child_off_q),
-        .height_off_i(height_off_q),
-        .index_off_i (index_off_q),
-        .node_len_i  (node_len_q),
-        .tmpl_req_o  (mt_req[l]),
-        .tmpl_idx_o  (mt_idx[l]),
-        .tmpl_gnt_i  (mt_gnt[l]),
-        .tmpl_data_i (mt_data),
-        .start_i     (do_pass[l]),
-        .left_slot_i (left_slot[l]),
-        .right_slot_i(right_slot[l]),
-        .height_i    (node_height[l]),
-        .index_i     (node_index[l]),
-        .kill_i      (ctrl_cts_kill_i),
-        .busy_o      (msg_busy[l]),
-        .rd_req_o    (mr_req[l]),
-        .rd_addr_o   (mr_addr[l]),
-        .rd_gnt_i    (mr_gnt[l]),
-        .rd_valid_i  (mr_valid[l]),
-        .rd_data_i   (rd_data),
-        .rd_uncorr_i (rd_uncorr),
-        .rd_addr_i   (rd_addr),
-        .free_valid_o(msg_free_valid[l]),
-        .free_slot_o (msg_free_slot[l]),
-        .pad_valid_o (cts_pad_valid_o[l]),
-        .pad_ready_i (cts_pad_ready_i[l]),
-        .pad_word_o  (cts_pad_word_o[l]),
-        .err_o       (msg_err[l]),
-        .err_addr_o  (msg_err_addr[l])
-    );
+    if ((l == 0) || PAIR_EN) begin : gen_builder
+      hce_cts_tree_msg #(
+          .STACK_ENTRIES(STACK_ENTRIES),
+          .NODE_WORDS   (NODE_WORDS),
+          .TMPL_WORDS   (TMPL_WORDS)
+      ) u_msg (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .tmpl_len_i  (tmpl_len_q),
+          .child_off_i (child_off_q),
+          .height_off_i(height_off_q),
+          .index_off_i (index_off_q),
+          .node_len_i  (node_len_q),
+          .tmpl_req_o  (mt_req[l]),
+          .tmpl_idx_o  (mt_idx[l]),
+          .tmpl_gnt_i  (mt_gnt[l]),
+          .tmpl_data_i (mt_data),
+          .start_i     (do_pass[l]),
+          .left_slot_i (left_slot[l]),
+          .right_slot_i(right_slot[l]),
+          .height_i    (node_height[l]),
+          .index_i     (node_index[l]),
+          .kill_i      (ctrl_cts_kill_i),
+          .busy_o      (msg_busy[l]),
+          .rd_req_o    (mr_req[l]),
+          .rd_addr_o   (mr_addr[l]),
+          .rd_gnt_i    (mr_gnt[l]),
+          .rd_valid_i  (mr_valid[l]),
+          .rd_data_i   (rd_data),
+          .rd_uncorr_i (rd_uncorr),
+          .rd_addr_i   (rd_addr),
+          .free_valid_o(msg_free_valid[l]),
+          .free_slot_o (msg_free_slot[l]),
+          .pad_valid_o (cts_pad_valid_o[l]),
+          .pad_ready_i (cts_pad_ready_i[l]),
+          .pad_word_o  (cts_pad_word_o[l]),
+          .err_o       (msg_err[l]),
+          .err_addr_o  (msg_err_addr[l])
+      );
+    end else begin : gen_no_builder
+      // A context that is never paired has no lane-1 pass (pair_i is masked above).
+      logic unused_lane;
+      assign unused_lane = ^{cts_pad_ready_i[l], right_slot[l], node_height[l], node_index[l],
+          mr_valid[l], mt_gnt[l]};
+      assign mt_req[l] = 1'b0;
+      assign mt_idx[l] = '0;
+      assign msg_busy[l] = 1'b0;
+      assign mr_req[l] = 1'b0;
+      assign mr_addr[l] = '0;
+      assign msg_free_valid[l] = 1'b0;
+      assign msg_free_slot[l] = '0;
+      assign cts_pad_valid_o[l] = 1'b0;
+      assign cts_pad_word_o[l] = '0;
+      assign msg_err[l] = 1'b0;
+      assign msg_err_addr[l] = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -8,7 +8,8 @@
 //            of the oldest on-chip entry at the limit); or, for one leaf, send the root. A
 //            combine replaces both children at once by the pending parent (the entries above
 //            move down one place); the lane's feedback marks it finished. The root pass goes
-//            to lane 0; lane 1 then gets end_o. Counts the core's spill bursts.
+//            to lane 0; lane 1 then gets end_o, as after a lane release once lane 1's last
+//            parent is written. Counts the core's spill bursts (its own and spill_ext_i).
 // Latency  : a step per cycle; a pass is offered the cycle after its decision, the decision
 //            one cycle after the feedback that made it possible.
 // Handshake: pass_req_o[l] held until pass_taken_i[l] (or a kill); fill_req_o until fill_ack_i;
@@ -30,6 +31,7 @@ module hce_cts_tree_ctl
     // Job
     input  logic                           start_i,       // job start (only while idle)
     input  logic                           pair_i,        // with start_i: lane 1 joins
+    input  logic                           release_i,     // give lane 1 up (paired job)
     input  logic                           kill_i,        // job dropped
     input  logic                           halt_i,        // error reported: no new step
     input  logic [ LEAF_W-1:0]             leaf_count_i,  // leaves of the job
@@ -67,7 +69,9 @@ module hce_cts_tree_ctl
     output logic [ SLOT_W-1:0]             out_slot_o,    // slot it reads
     output logic [DEPTH_W-1:0]             out_depth_o,   // stack depth of a spilled entry
     input  logic                           out_busy_i,    // a burst runs
-    input  logic                           out_done_i     // pulse: burst complete
+    input  logic                           out_done_i,    // pulse: burst complete
+    input  logic                           spill_ext_i    // another context's spill burst
+                                                          // started (core's sequence)
 );
 
   // Live entries: pushes stop at depth_cap_i, the largest stack of the one-lane evaluation
@@ -107,6 +111,7 @@ module hce_cts_tree_ctl
   logic [D_W-1:0] spilled_q;
   logic [LEAF_W-1:0] pushed_q;
   logic pair_q;
+  logic rel_q;  // lane 1 released: no further pass on it
   logic last_q;  // the root pass is decided: no further step
   logic [LANES-1:0] first_q;
   logic [LANES-1:0] busy_q;  // the lane's pass is taken, its parent not yet written
@@ -186,7 +191,7 @@ module hce_cts_tree_ctl
 
   // A lane takes a pass once its previous parent is written; the root pass goes to lane 0.
   assign lane_free[0] = !req_q[0] && !busy_q[0];
-  assign lane_free[1] = pair_q && !req_q[1] && !busy_q[1] && !root_pass;
+  assign lane_free[1] = pair_q && !rel_q && !req_q[1] && !busy_q[1] && !root_pass;
   assign lane_any = lane_free != '0;
   assign lane_sel = !lane_free[0];
 
@@ -438,12 +443,24 @@ module hce_cts_tree_ctl
   end
 
   // The core's spill sequence: spill bursts issued since reset, wrapping (the write DMA counts
-  // their BRESPs the same way).
+  // their BRESPs the same way), the other tree context's included (spill_ext_i; the two
+  // contexts never start a burst in one cycle, the sum covers both anyway).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_cnt_q <= '0;
-    end else if (do_spill) begin
-      spill_cnt_q <= spill_cnt_q + 8'd1;
+    end else if (do_spill || spill_ext_i) begin
+      spill_cnt_q <= spill_cnt_q + 8'(do_spill) + 8'(spill_ext_i);
+    end
+  end
+
+  // Lane release: taken while a paired job runs; cleared by the next start.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q <= 1'b0;
+    end else if (start_i) begin
+      rel_q <= 1'b0;
+    end else if (release_i && pair_q && (state_q != ST_IDLE)) begin
+      rel_q <= 1'b1;
     end
   end
 
@@ -471,8 +488,9 @@ module hce_cts_tree_ctl
   assign right_slot_o = right_q;
   assign height_o = height_q;
   assign index_o = index_q;
-  // Lane 1 has no further pass once the root pass is decided (lane 0 runs it).
-  assign end_o = pair_q & last_q;
+  // Lane 1 has no further pass once the root pass is decided (lane 0 runs it), or once it is
+  // released and its last pass has its parent written (a pass offered is taken and run).
+  assign end_o = pair_q & (last_q | (rel_q & ~req_q[1] & ~busy_q[1]));
   assign out_start_o = out_start;
   assign out_root_o = out_root;
   assign out_slot_o = out_root ? map_slot_q[0] : map_slot_q[spill_idx];

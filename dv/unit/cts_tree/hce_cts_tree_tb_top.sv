@@ -131,6 +131,7 @@ module hce_cts_tree_tb_top
       .ctrl_cts_pair_i      (ctrl_cts_pair_i),
       .ctrl_cts_job_i       (ctrl_cts_job_i),
       .ctrl_cts_kill_i      (ctrl_kill_i),
+      .ctrl_cts_release_i   (1'b0),
       .tree_limit_i         (tree_limit_i),
       .cts_ctrl_pass_valid_o(cts_ctrl_pass_valid_o),
       .ctrl_cts_pass_ready_i(ctrl_cts_pass_ready_i),
@@ -162,7 +163,12 @@ module hce_cts_tree_tb_top
       .stack_scrub_i        (stack_scrub_i),
       .stack_scrub_valid_o  (stack_scrub_valid_o),
       .stack_scrub_addr_o   (stack_scrub_addr_o),
-      .stack_init_done_o    (stack_init_done_o)
+      .stack_init_done_o    (stack_init_done_o),
+      .out_hold_i           (1'b0),
+      .spill_ext_i          (1'b0),
+      .out_busy_o           (),
+      .out_start_o          (),
+      .spill_start_o        ()
   );
 
 endmodule

@@ -751,6 +751,10 @@ class TreeEnv:
         self.last_job = None
         self.pair_p = 0.5
         dut.tree_limit_i.value = 0
+        # Ports of a context sharing its core with another one (tied off when alone).
+        for name in ("ctrl_cts_release_i", "out_hold_i", "spill_ext_i"):
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
 
     def kill_cycle(self, cycle):
         """A kill was driven in this cycle (handshake holds are not required across it)."""
