@@ -11,6 +11,7 @@ hce_cts_tree_out.sv
 hce_cts_tree_rd.sv
 hce_cts_tree_ctl.sv
 hce_cts_tree.sv
+hce_cts_tree_dual.sv
 hce_pad.sv
 hce_cts_chain.sv
 hce_cluster_status.sv

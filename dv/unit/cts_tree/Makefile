@@ -5,7 +5,10 @@
 #                         kill, perf
 #   make TB=seq           hce_seq and hce_cts_tree together (hce_cts_tree_tb_top), with a
 #                         read-DMA model: test_tree_seq
-#   make both             both
+#   make TB=dual          hce_cts_tree_dual (two tree contexts of one core, TREE_JOBS = 2)
+#                         through hce_cts_tree_dual_tb_top, one bench per context:
+#                         test_tree_dual
+#   make both             tree and seq
 #   make COCOTB_TEST_MODULES=test_tree_spill   one test
 # The 4,096-leaf SHA-256 tree runs once (test_tree_perf), with the core latency model of
 # tree_env.py; it prints the eclk-per-node figure.
@@ -20,7 +23,12 @@ SIM_BUILD := $(BUILD_DIR)/sim_build_$(TB)_c$(CORE_ID)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(TB)_c$(CORE_ID).xml
 TREE_RTL := hce_cluster_pkg.sv hce_cts_tree_stack.sv hce_cts_tree_msg.sv hce_cts_tree_out.sv \
             hce_cts_tree_rd.sv hce_cts_tree_ctl.sv hce_cts_tree.sv
-ifeq ($(TB),seq)
+ifeq ($(TB),dual)
+COCOTB_TOPLEVEL := hce_cts_tree_dual_tb_top
+TREE_RTL := $(TREE_RTL) hce_cts_tree_dual.sv
+TB_TOP := $(CURDIR)/hce_cts_tree_dual_tb_top.sv
+TREE_TESTS := test_tree_dual
+else ifeq ($(TB),seq)
 COCOTB_TOPLEVEL := hce_cts_tree_tb_top
 TREE_RTL := hce_cluster_pkg.sv hce_seq.sv $(filter-out hce_cluster_pkg.sv,$(TREE_RTL))
 TB_TOP := $(CURDIR)/hce_cts_tree_tb_top.sv
