@@ -21,6 +21,7 @@ module hce_cluster
     parameter int unsigned        AXI_DATA_W    = 128,
     parameter logic        [31:0] FEATURES      = HCE_FEATURES,  // FEAT_* bits: functions run
     parameter int unsigned        STACK_ENTRIES = 64,            // node-stack entries (TREE)
+    parameter int unsigned        TREE_JOBS     = 1,             // tree contexts, 1 or 2
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
@@ -366,7 +367,8 @@ module hce_cluster
   // -----------------------------------------------------------------------------------------
   hce_cluster_cts #(
       .CORE_ID      (CORE_ID),
-      .STACK_ENTRIES(STACK_ENTRIES)
+      .STACK_ENTRIES(STACK_ENTRIES),
+      .TREE_JOBS    (TREE_JOBS)
   ) u_cts (
       .clk_i                (clk_cl),
       .rst_ni               (rst_ni),
@@ -444,7 +446,8 @@ module hce_cluster
   );
 
   hce_cluster_ctrl #(
-      .FEATURES(FEATURES)
+      .FEATURES (FEATURES),
+      .TREE_JOBS(TREE_JOBS)
   ) u_ctrl (
       .clk_i                  (clk_cl),
       .rst_ni                 (rst_ni),

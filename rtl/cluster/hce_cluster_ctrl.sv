@@ -22,7 +22,8 @@ module hce_cluster_ctrl
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
-    parameter logic [31:0] FEATURES = HCE_FEATURES  // FEAT_* bits: functions this build runs
+    parameter logic [31:0] FEATURES = HCE_FEATURES,  // FEAT_* bits: functions this build runs
+    parameter int unsigned TREE_JOBS = 1  // tree contexts per core (1 or 2)
 ) (
     input  logic                                              clk_i,                    // eclk
     input  logic                                              rst_ni,                   // low
@@ -232,7 +233,8 @@ module hce_cluster_ctrl
   // Accept, job decode, job fields, current pass, output position and kept-context metadata
   // -----------------------------------------------------------------------------------------
   hce_cluster_job #(
-      .FEATURES(FEATURES)
+      .FEATURES (FEATURES),
+      .TREE_JOBS(TREE_JOBS)
   ) u_job (
       .clk_i             (clk_i),
       .job_valid_i       (job_valid_i),

@@ -15,7 +15,8 @@ module hce_cluster_dec
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
-    parameter logic [31:0] FEATURES = HCE_FEATURES  // FEAT_* bits: functions this build runs
+    parameter logic [31:0] FEATURES = HCE_FEATURES,  // FEAT_* bits: functions this build runs
+    parameter int unsigned TREE_JOBS = 1  // tree contexts per core (1 or 2)
 ) (
     input  hce_core_job_t                 job_i,            // offered job
     output logic          [LANE_ID_W-1:0] dec_lane_o,       // lane that runs it
@@ -83,7 +84,9 @@ module hce_cluster_dec
   assign tree_small = (tree_prm.leaf_count < 16'(TREE_PAIR_LEAVES));
   assign dec_tree_pair_o = dec_tree_o && sha256 && !tree_small;
   assign dec_pairs_o = sha256 && !dec_kmac_o && (!dec_tree_o || tree_small);
-  assign dec_lane_o = (dec_pairs_o && !dec_tree_o) ? job_i.lane : '0;
+  // With two tree contexts a small SHA-224/256 tree runs on the job's lane (lane 1 on context
+  // 1), as the other jobs of the class.
+  assign dec_lane_o = (dec_pairs_o && (!dec_tree_o || (TREE_JOBS == 2))) ? job_i.lane : '0;
 
   // The xof flag belongs to KMAC only; HMAC is fixed-output (no squeeze part) over SHA-2;
   // KMAC is cSHAKE; CHAIN and TREE run every algorithm but cSHAKE. A function whose FEAT_*

@@ -13,7 +13,8 @@ module hce_cluster_job
   import hce_pkg::*;
   import hce_cluster_pkg::*;
 #(
-    parameter logic [31:0] FEATURES = HCE_FEATURES  // FEAT_* bits: functions this build runs
+    parameter logic [31:0] FEATURES = HCE_FEATURES,  // FEAT_* bits: functions this build runs
+    parameter int unsigned TREE_JOBS = 1  // tree contexts per core (1 or 2)
 ) (
     input logic clk_i,  // eclk
     // Jobs from the dispatcher
@@ -112,7 +113,8 @@ module hce_cluster_job
   // Accept
   // -----------------------------------------------------------------------------------------
   hce_cluster_dec #(
-      .FEATURES(FEATURES)
+      .FEATURES (FEATURES),
+      .TREE_JOBS(TREE_JOBS)
   ) u_dec (
       .job_i          (job_i),
       .dec_lane_o     (dec_lane),

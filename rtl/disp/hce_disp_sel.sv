@@ -16,11 +16,12 @@ module hce_disp_sel
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned PAIR_BYPASS_MAX = 8,
-    localparam int unsigned NumTgt          = NUM_CORES * LANES,
-    localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned PAIR_BYPASS_MAX = 8,
+    parameter int unsigned TREE_JOBS = 1,  // tree contexts per core (1 or 2)
+    localparam int unsigned NumTgt = NUM_CORES * LANES,
+    localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -110,7 +111,9 @@ module hce_disp_sel
   assign any_idle = |core_idle;
   assign any_pair = |tgt_pair;
 
-  // A TREE job takes lane 0 only: its targets are masked to the lane-0 ones.
+  // A TREE job takes lane 0 only: its targets are masked to the lane-0 ones. With two tree
+  // contexts per core a small SHA-224/256 tree (of the pairing class) takes either lane, as
+  // the other jobs of its class: a tree beside a tree runs on the other context.
   logic [NumTgt-1:0] tgt_lane0;
   logic              any_pair0;
   always_comb begin
@@ -148,14 +151,16 @@ module hce_disp_sel
   logic [DISPATCH_WINDOW-1:0]             ent_res;
 
   logic [DISPATCH_WINDOW-1:0]             ent_tree;
+  logic [DISPATCH_WINDOW-1:0]             ent_lane0;  // lane 0 only
   logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_mask;
 
   always_comb begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       ent_tree[i] = (ent_job_i[i].op == OP_TREE);
-      ent_mask[i] = ent_tree[i] ? tgt_lane0 : '1;
+      ent_lane0[i] = ent_tree[i] && ((TREE_JOBS == 1) || !ent_pairs_i[i]);
+      ent_mask[i] = ent_lane0[i] ? tgt_lane0 : '1;
       ent_elig[i] = ent_ord_ok_i[i] && (any_idle ||
-          (ent_pairs_i[i] && (ent_tree[i] ? any_pair0 : any_pair)));
+          (ent_pairs_i[i] && (ent_lane0[i] ? any_pair0 : any_pair)));
       ent_tgt[i] = pick_tgt(
         ent_pairs_i[i],
         ent_hit_i[i] & ent_mask[i],
@@ -205,10 +210,12 @@ module hce_disp_sel
   logic              byp_res;
 
   logic              alloc_tree;
+  logic              alloc_lane0;
   logic [NumTgt-1:0] alloc_mask;
 
   assign alloc_tree = (alloc_job_i.op == OP_TREE);
-  assign alloc_mask = alloc_tree ? tgt_lane0 : '1;
+  assign alloc_lane0 = alloc_tree && ((TREE_JOBS == 1) || !alloc_pairs_i);
+  assign alloc_mask = alloc_lane0 ? tgt_lane0 : '1;
   assign win_any = |ent_elig;
   assign byp_tgt = pick_tgt(
       alloc_pairs_i,
@@ -219,7 +226,7 @@ module hce_disp_sel
   );
   assign byp_res = |(byp_tgt & alloc_hit_i);
   assign byp = alloc_i && alloc_ord_ok_i &&
-      (any_idle || (alloc_pairs_i && (alloc_tree ? any_pair0 : any_pair))) && !win_any &&
+      (any_idle || (alloc_pairs_i && (alloc_lane0 ? any_pair0 : any_pair))) && !win_any &&
       iss_free_i;
 
   logic          [NumTgt-1:0] tgt;

@@ -19,12 +19,13 @@ module hce_dispatcher
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned NUM_QUEUES      = 8,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW),
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1)
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned NUM_QUEUES = 8,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned TREE_JOBS = 1,  // tree contexts per core (1 or 2)
+    localparam int unsigned WinIdxW = $clog2(DISPATCH_WINDOW),
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1)
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -201,7 +202,8 @@ module hce_dispatcher
 
   hce_disp_sel #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .TREE_JOBS      (TREE_JOBS)
   ) u_sel (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

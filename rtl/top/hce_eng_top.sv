@@ -21,7 +21,8 @@ module hce_eng_top
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit          VERIFY                = 0,  // compare channels of verified jobs
-    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
+    parameter bit          MASKED_KECCAK         = 0,  // masked Keccak option (units/masking)
+    parameter int unsigned TREE_JOBS             = 1   // TREE jobs per core, 1 or 2
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -99,7 +100,8 @@ module hce_eng_top
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .TREE_JOBS      (TREE_JOBS)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -185,7 +187,8 @@ module hce_eng_top
         .MASKED_KECCAK        (MASKED_KECCAK),
 
         .CORE_ID   (c),
-        .AXI_DATA_W(AXI_DATA_W)
+        .AXI_DATA_W(AXI_DATA_W),
+        .TREE_JOBS (TREE_JOBS)
     ) u_cluster (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),

@@ -32,7 +32,10 @@ module hce_top
     // Fault detection by recomputation (next release, incomplete: off in both shipped
     // configurations; doc/units/verify.rst, Implementation status)
     parameter bit          VERIFY                = 0,
-    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
+    parameter bit          MASKED_KECCAK         = 0,  // masked Keccak option (units/masking)
+    // Two TREE jobs per core, one per lane (1 in both shipped configurations; doc/units/
+    // cts_tree.rst, Two jobs on one core)
+    parameter int unsigned TREE_JOBS             = 1
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -153,6 +156,9 @@ module hce_top
   end
   if (TREE_STACK_ENTRIES != 64) begin : gen_err_tree_stack
     $error("hce_top: TREE_STACK_ENTRIES must be 64");
+  end
+  if (TREE_JOBS != 1 && TREE_JOBS != 2) begin : gen_err_tree_jobs
+    $error("hce_top: TREE_JOBS must be 1 or 2");
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_top: DISPATCH_WINDOW must be 4..16");
@@ -439,6 +445,7 @@ module hce_top
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
       .VERIFY               (VERIFY),
       .MASKED_KECCAK        (MASKED_KECCAK),
+      .TREE_JOBS            (TREE_JOBS),
 
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
