@@ -167,8 +167,17 @@
 # issue). On Secure-boot the figure is printed with the Datacenter-RoT target and the word INFO,
 # and does not decide the test.
 
+# make TREE_JOBS=2 CFG=secure_boot TESTCASE="test_tree_dual ..." runs tests on the build with two
+# tree contexts per core; test_tree_dual (two trees on one core at once) needs that build.
 BUILD_DIR ?= $(abspath ../../build/test/top)
 CFG ?= datacenter_rot
+# TREE_JOBS=2: hce_top built with two tree contexts per core (not a shipped configuration,
+# doc/units/cts_tree.rst, Two jobs on one core); its build, logs and results go to
+# $(BUILD_DIR)/tree_jobs2.
+TREE_JOBS ?= 1
+ifneq ($(TREE_JOBS),1)
+override BUILD_DIR := $(BUILD_DIR)/tree_jobs$(TREE_JOBS)
+endif
 SEED ?= 1
 LONG ?= 0
 
@@ -282,6 +291,9 @@ VERILOG_SOURCES := $(ASSERT_ARGS)
 COMPILE_ARGS += -F $(RTL_DIR)/hce.f -F $(RTL_DIR)/cfg/$(CFG).f
 COMPILE_ARGS += --assert -Wno-fatal --x-assign unique --x-initial unique
 COMPILE_ARGS += $(CURDIR)/hce_top_public.vlt
+ifneq ($(TREE_JOBS),1)
+COMPILE_ARGS += -GTREE_JOBS=$(TREE_JOBS)
+endif
 else
 VERILOG_SOURCES := $(NETLIST)
 COMPILE_ARGS += -F $(RTL_DIR)/tech/asap7/model/model.f
@@ -307,6 +319,7 @@ endif
 
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)
 export HCE_CFG := $(CFG)
+export HCE_TREE_JOBS := $(TREE_JOBS)
 export HCE_TEST_SEED := $(TEST_SEED)
 export HCE_LONG := $(LONG)
 export HCE_PERF_FILE := $(BUILD_DIR)/perf_$(CFG)_$(HCE_TEST).txt

@@ -4,12 +4,17 @@ order, queue, SQ index, tag, algorithm and operation, context use, SHA-224/256 c
 
 from __future__ import annotations
 
+import os
+
 import hce_tlm as tlm
 
 
 # A SHA-224/256 TREE job of fewer leaves is of the pairing class (lane 0 only); a larger one
 # takes a whole core and runs on both lanes (dispatcher page, "TREE jobs").
 TREE_PAIR_LEAVES = 8
+# Tree contexts per core of the build (dv/top Makefile TREE_JOBS; 1 in both shipped
+# configurations).
+TREE_JOBS = int(os.environ.get("HCE_TREE_JOBS", "1") or 1)
 
 
 def is_sha256_class(alg: int, op: int, leaf_count: int = 0) -> bool:
@@ -46,7 +51,9 @@ class HceLaneEntry:
         self.reads_ctx_only = d.op in (tlm.OP_CHAIN, tlm.OP_TREE)
         leaves = tlm.HceTreeParams.unpack(d.params).leaf_count if d.op == tlm.OP_TREE else 0
         self.sha = is_sha256_class(d.alg, d.op, leaves)
-        self.lane0 = d.op == tlm.OP_TREE   # a TREE job runs on lane 0 only
+        # A TREE job runs on lane 0 only; with two tree contexts per core (HCE_TREE_JOBS=2) a
+        # SHA-224/256 tree of the pairing class takes either lane, as its class does.
+        self.lane0 = d.op == tlm.OP_TREE and not (TREE_JOBS == 2 and self.sha)
         # a SHA-224/256 TREE of TREE_PAIR_LEAVES or more runs on both lanes of its core
         self.tree_pair = d.op == tlm.OP_TREE and d.alg in (0, 1) and \
             leaves >= TREE_PAIR_LEAVES
