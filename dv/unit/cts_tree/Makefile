@@ -27,6 +27,7 @@ ifeq ($(TB),dual)
 COCOTB_TOPLEVEL := hce_cts_tree_dual_tb_top
 TREE_RTL := $(TREE_RTL) hce_cts_tree_dual.sv
 TB_TOP := $(CURDIR)/hce_cts_tree_dual_tb_top.sv
+TB_TOP += $(ROOT)/dv/assert/hce_cts_tree_dual_chk.sv $(ROOT)/dv/assert/hce_cts_tree_dual_bind.sv
 TREE_TESTS := test_tree_dual
 else ifeq ($(TB),seq)
 COCOTB_TOPLEVEL := hce_cts_tree_tb_top
