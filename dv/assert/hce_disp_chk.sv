@@ -14,11 +14,12 @@ module hce_disp_chk
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned TREE_JOBS = 1,  // tree contexts per core (1 or 2)
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // reset, active low
@@ -276,10 +277,12 @@ module hce_disp_chk
   else
     $error("hce_disp_chk: job %0d of the 64-bit class not on lane 0 of an idle core", job_i.job_id);
 
-  // Every TREE job runs on lane 0 (its core's node stack and tree sequencer).
+  // Every TREE job runs on lane 0 (its core's node stack and tree sequencer); with two tree
+  // contexts per core a small SHA-224/256 tree (of the pairing class) may take lane 1.
   a_place_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_offer && (job_i.op == OP_TREE) |-> (job_i.lane == 1'b0))
+                   new_offer && (job_i.op == OP_TREE) && ((TREE_JOBS == 1) || !offer_pairs) |->
+                   (job_i.lane == 1'b0))
   else $error("hce_disp_chk: TREE job %0d offered on lane 1", job_i.job_id);
 
   a_place_pair :
