@@ -245,23 +245,42 @@ once lane 1's last pass has its parent written it raises ``cts_ctrl_done_o[1]`` 
 root; lane 1 then clears its half and goes idle (cluster page, Paired tree), and the tree goes
 on on lane 0 alone. A released tree stays unpaired to its end.
 
-Dispatcher rule (``TREE_JOBS`` = 2, dispatcher page, TREE jobs). A SHA-224/256 TREE job may
-take lane 1 of a core whose lane 0 runs a SHA-224/256 TREE job on one lane (context 1 free),
-and lane 0 of a core whose lane 1 runs a SHA-224/256 job (as today). A SHA-224/256 TREE of
-``TREE_PAIR_LEAVES`` leaves or more still takes an idle core first, paired; with no idle core
-it takes a lane that the rules above give it, after the lane release of a paired tree. Every
-other TREE job (SHA-384/512, SHA3, SHAKE) needs the whole core as today: the core runs those
-on one full-width lane.
+Dispatcher and cluster rule (``TREE_JOBS`` = 2, dispatcher page, TREE jobs; cluster page, Lane
+rules). A SHA-224/256 TREE of fewer than ``TREE_PAIR_LEAVES`` leaves (of the pairing class)
+takes either lane, as the other jobs of its class do: a pair target (a free lane whose
+partner runs a SHA-224/256-class job, a small tree included) or a lane of an idle core. The
+cluster decodes its lane from the job (``hce_cluster_dec``) and starts context 1 for a tree on
+lane 1; lane 1's kill, error, idle and done are then context 1's (``hce_cluster_cts``, which
+remembers whether lane 1's last TREE start was as a paired tree's partner). A SHA-224/256 TREE
+of ``TREE_PAIR_LEAVES`` leaves or more takes an idle core, paired, as before; every other TREE
+job (SHA-384/512, SHA3, SHAKE) needs the whole core, as the core runs those on one full-width
+lane. The rule that lets a large SHA-224/256 tree that finds no idle core take lane 1 after the
+lane release of a paired tree is not built (below).
 
-Built so far (``TREE_JOBS`` = 2 is off in both shipped configurations):
+What is built (``TREE_JOBS`` = 2 is off in both shipped configurations; ``hce_top``'s
+``TREE_JOBS`` parameter, checked 1 or 2):
 
 * ``hce_cts_tree_dual`` (the two contexts, the banks, the output-burst order, the shared spill
-  sequence, the injection gate and the event merge) and the lane release in
-  ``hce_cts_tree_ctl``, with the unit tests in ``dv/unit/cts_tree`` (``TB=dual``);
-* not built: the cluster side (lane 1's TREE start into context 1, lane 1's sequencer words to
-  context 1, lane 1's STATUS of a lane-1 tree, the release request of the lane control), the
-  dispatcher rule above, and so the top-level tests of two trees on one core and their figure.
-  ``hce_cluster`` instantiates ``hce_cts_tree`` as before.
+  sequence, the injection gate, the event merge) and the lane release in ``hce_cts_tree_ctl``,
+  with the unit tests in ``dv/unit/cts_tree`` (``TB=dual``, ``test_tree_dual``);
+* the cluster side (``hce_cluster_cts`` instantiates ``hce_cts_tree_dual`` when ``TREE_JOBS``
+  is 2; ``hce_cluster_dec`` takes a small tree's lane from the job) and the dispatcher rule for
+  small trees (``hce_disp_sel``), with the top-level test ``test_tree_dual`` (``make -C dv/top
+  TREE_JOBS=2 CFG=secure_boot TESTCASE=test_tree_dual``; results in Tests below);
+* not built: the lane release at the cluster and dispatcher (``ctrl_cts_release_i`` is tied
+  low there): a second SHA-224/256 tree of ``TREE_PAIR_LEAVES`` leaves or more still waits for
+  an idle core, so two 256-leaf trees do not share a core at the top level and the top-level
+  figure of two such trees is not measured; the unit figure is below. Not measured either:
+  synthesis and timing of the two-bank node stack (two 256 x 72 RAM macros in place of one
+  512 x 72; the layout flow's macro list would change), which is one reason the option stays
+  off in the shipped configurations.
+
+Unit figure (``make -C dv/unit/cts_tree TB=dual``, ``test_tree_dual_perf``, INFO; the unit's
+core model as in Throughput below, every stall off, read latency 20 to 40; the core model runs
+the two contexts' passes side by side as it runs a paired tree's two lanes): two 256-leaf
+SHA-256 trees (node_len 16, 54-byte template after a one-block prefix midstate) one after the
+other on one lane each 89.6 eclk per node, one after the other paired 46.4, at once on one core
+(one per lane, contexts 0 and 1) 45.1.
 
 Leaf and fill reads
 -------------------
@@ -468,6 +487,15 @@ a burst already started (``spill_seq_ok`` against the core's count); reservation
 slots only, one per cycle; burst and message starts only on an idle sub-unit; a job start only
 when idle; no user read and write of one RAM word in a cycle; one error report per job.
 
+``dv/assert/hce_cts_tree_dual_chk.sv``, bound into every ``hce_cts_tree_dual`` by
+``hce_cts_tree_dual_bind.sv`` (each context keeps its own ``hce_cts_tree_chk``): lane 1 served
+by one context at a time (no pass, message word or feedback expectation of both at once); a
+context-1 start only with lane 1 not a running paired tree's partner; one context's output
+word at a time and no two burst starts in one cycle; both contexts' spill sequence counts
+equal; one injection per arm across the banks. Covers: both contexts running; a bank-1 event
+held behind a bank-0 one; a report lost with the hold register full (the known limit of the
+event merge).
+
 Tests
 -----
 
@@ -537,8 +565,36 @@ independently of the stack evaluation.
        spill; bus and ECC poison in the template, a leaf read and a read after a spill,
        answered with a kill; kills at random points; both units idle after each
 
-Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests) and ``make -C dv/unit/cts_tree
-BUILD_DIR=<folder> TB=seq`` (1 test), all passing on the paired design (about 2 s and 40 ms of
+Two contexts (``TB=dual``: ``hce_cts_tree_dual`` through ``hce_cts_tree_dual_tb_top``, one copy
+of the unit bench per context on one clock, the write DMA's BRESP count, the scratch memory and
+the spill headers shared as in the core; the tests are in ``test_tree_dual``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_tree_dual_pairs``
+     - 12 pairs of jobs at once, one per context: random leaf counts (1 to 300), SHA-256,
+       SHA-512 and SHAKE256, random node lengths and templates; one job of each pair at a
+       limit of 2 or 3 (spill bursts of both contexts in the core's one sequence)
+   * - ``test_tree_dual_kill``
+     - a kill of one job at a random pass while the other one completes (both ways round),
+       then a pair right
+   * - ``test_tree_dual_ecc``
+     - a two-bit flip armed while only context 1 writes: context 1 ends with one
+       ST_STACK_ECC whose word address is in bank 1 (256 or more), context 0's job beside it
+       right, the flip fired once; a one-bit flip while both run, corrected
+   * - ``test_tree_dual_release``
+     - three paired trees on context 0 released in their middle (end of lane 1 after its last
+       parent, no lane-1 pass after), then a tree on context 1 on lane 1, both roots right
+   * - ``test_tree_dual_perf``
+     - the unit figure of "Two jobs on one core" (INFO)
+
+Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests), ``make -C dv/unit/cts_tree
+BUILD_DIR=<folder> TB=seq`` (1 test) and ``make -C dv/unit/cts_tree BUILD_DIR=<folder>
+TB=dual`` (5 tests), all passing (the two-context suite is not in ``make test``); the first
+two passing on the paired design (about 2 s and 40 ms of
 simulation, most of it ``test_tree_perf``); in ``make test`` as the suites ``cts_tree.tree`` and
 ``cts_tree.seq``. The cluster instantiates the unit on lane 0 and, for a paired tree, on
 lane 1's channels too (``hce_cluster``, ``u_cts_tree``).
@@ -577,6 +633,22 @@ TESTCASE="..." CFG=...``):
    * - ``test_tree_pair_kill``
      - queue abort in the middle of a paired tree: ABORTED, both lanes end, the queue
        restarts and a paired tree completes; another queue's jobs complete throughout
+
+With two tree contexts per core (``make -C dv/top TREE_JOBS=2 CFG=secure_boot
+TESTCASE=test_tree_dual``, not in the default set: it needs that build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_tree_dual``
+     - two queues of small SHA-256 trees (1 to 7 leaves, one of each pair at limit 2) with
+       SHA-256 HASH jobs: roots against the model, rounds seen with both trees on the one core
+       at once (at least 2), every placement checked by the lane monitor; a queue abort of
+       one tree while the other runs beside it (ABORTED or OK, the other OK, the queue
+       restarted); a two-bit injection while both run: one STACK_ECC whose word address is in
+       the half of the lane it ran on, the other tree right
 
 Synthesis and timing
 --------------------

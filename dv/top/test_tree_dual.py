@@ -11,9 +11,10 @@ of node lengths 16 to 32 with random templates, offsets and one- or two-block no
    once (the lane monitor checks every placement against the dispatcher's rule);
 2. kill: a queue abort of one tree while the tree of the other queue runs beside it on the
    same core: the aborted one ends ABORTED or OK, the other one OK, both queues go on;
-3. STACK_ECC: a two-bit node-stack injection armed while both trees run: one job ends
-   STACK_ECC, its word address in the half of the node stack of the lane it ran on (bank 1,
-   word 256 and up, for lane 1), the other tree's root right.
+3. STACK_ECC: a two-bit node-stack injection armed while both trees run (after a random
+   delay), repeated until each half has been hit: one job ends STACK_ECC, its word address in
+   the half of the node stack of the lane it ran on (bank 1, word 256 and up, for lane 1), the
+   other tree's root right.
 Secure-boot has one core, so two trees running at once share it."""
 
 import random
@@ -124,8 +125,8 @@ class test_tree_dual(HceLaneBaseTest):
             sb.error("kill: no tree was aborted while another one ran beside it")
 
         # ---- 3. STACK_ECC in one job's half --------------------------------------------------
-        hit = None
-        for r in range(4):
+        hits = {}
+        for r in range(10):
             a = self._tree(self.qs[0], 7, node_len=32, two_blocks=True)
             b = self._tree(self.qs[1], 7, node_len=32, two_blocks=True)
             await self.run_seqs([HceSeqJobs(f"ecc_a{r}", items=[a], rng=rng),
@@ -139,6 +140,8 @@ class test_tree_dual(HceLaneBaseTest):
                 for it in (a, b):
                     await wait_completed(env, it)
                 continue
+            # A random delay: the next word written goes to either half.
+            await aclk_cycles(env.dut.aclk, rng.randint(0, 120))
             await self.inject(tlm.RAM_NODE_STACK, 7, 33, dbl=True, core=where[a.tag][0])
             fired = await self.wait_fired("node stack beside a second tree")
             for it in (a, b):
@@ -162,13 +165,15 @@ class test_tree_dual(HceLaneBaseTest):
                 sb.error(f"STACK_ECC: {bad[0]} ran on lane {lane}, detail "
                          f"{None if cpl is None else hex(cpl.detail)} is not in that lane's "
                          f"half of the node stack")
-            hit = (bad[0], lane, cpl.detail if cpl is not None else None)
-            break
-        if hit is None:
-            sb.error("STACK_ECC: the injection never hit one of two trees running at once")
-        else:
-            self.logger.info("STACK_ECC: %s on lane %d, word 0x%x; the other tree completed",
-                             hit[0], hit[1], hit[2])
+            hits.setdefault(lane, cpl.detail if cpl is not None else None)
+            self.logger.info("STACK_ECC round %d: %s on lane %d, word %s; the other tree "
+                             "completed", r, bad[0], lane,
+                             None if cpl is None else hex(cpl.detail))
+            if len(hits) == 2:
+                break
+        if sorted(hits) != [0, 1]:
+            sb.error(f"STACK_ECC: the injection hit the trees of lanes {sorted(hits)} only, both "
+                     f"halves expected")
         await self.wait_done()
 
     def _tree(self, q, n, limit=0, node_len=None, two_blocks=None):
