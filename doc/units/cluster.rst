@@ -199,13 +199,15 @@ lane idle or running one of them). A SHA-224/256 TREE of fewer than ``TREE_PAIR_
 takes lane 0 and pairs the same way (``lane_sha256_o`` is high for it). A SHA-224/256 TREE of
 ``TREE_PAIR_LEAVES`` leaves or more takes both lanes with both idle (``hce_cluster_dec``'s
 ``dec_tree_pair_o``; ``lane_sha256_o`` is low on both lanes while it runs); every other job,
-other TREE jobs and KMAC included, takes lane 0 with both lanes idle. With the tree sequencer's ``TREE_JOBS`` = 2
-(:doc:`cts_tree`, "Two jobs on one core"; off in both shipped configurations) a SHA-224/256
-TREE may also take lane 1 beside a one-lane SHA-224/256 TREE on lane 0: lane 1's start, kill,
-sequencer words and commands, pass, message and feedback channels go to tree context 1, and
-its STATUS word leaves on lane 1; the lane control asks a paired tree for the lane release
-when a job waits for its lane 1. This cluster side is not built yet: ``hce_cluster`` has one
-tree context.
+other TREE jobs and KMAC included, takes lane 0 with both lanes idle. With ``TREE_JOBS`` = 2 (``hce_cluster`` parameter;
+:doc:`cts_tree`, "Two jobs on one core"; off in both shipped configurations) a small
+SHA-224/256 TREE takes the job's lane (``hce_cluster_dec``) and pairs the same way, beside a
+small tree too: ``hce_cluster_cts`` instantiates ``hce_cts_tree_dual``, lane 1's start, kill,
+sequencer words and commands, pass, message and feedback channels go to tree context 1 for a
+tree of its own, and its done, error and idle come from context 1 (a register remembers
+whether lane 1's last TREE start was as a paired tree's partner, whose done and idle stay
+context 0's); its STATUS word leaves on lane 1 like any lane-1 job. Not built: the lane
+release request of the lane control (``ctrl_cts_release_i`` tied low).
 
 Paired tree (lane control). The job is accepted on both lanes in one cycle (``lane_accept``
 has both bits, the sequencer, key and padding starts go to lane 0 only); lane 0 owns the job,

@@ -145,12 +145,14 @@ core. TREE jobs:
   high while it runs);
 * every other TREE (SHA-384/512, SHA3, SHAKE) takes lane 0 of an idle core as before.
 
-A second TREE job waits for a core with lane 0 free under these rules. With the tree
-sequencer's ``TREE_JOBS`` = 2 (two tree contexts per core, :doc:`cts_tree`, "Two jobs on one
-core"; off in both shipped configurations, and this rule is not built yet) a SHA-224/256 TREE
-job also takes lane 1 of a core whose lane 0 runs a SHA-224/256 TREE on one lane, and a
-SHA-224/256 TREE of ``TREE_PAIR_LEAVES`` leaves or more that finds no idle core takes such a
-lane after the lane release of a paired tree; SHA-384/512 and Keccak trees keep the whole core. Preference, first
+A second TREE job waits for a core with lane 0 free under these rules. With ``TREE_JOBS`` = 2
+(``hce_disp_sel`` parameter from ``hce_top``; two tree contexts per core, :doc:`cts_tree`, "Two
+jobs on one core"; off in both shipped configurations) a small SHA-224/256 tree (the pairing
+class) is not masked to lane 0: it takes a pair target or a lane of an idle core like the other
+jobs of its class, so it may start beside a small tree or a SHA-224/256 job on either lane.
+Larger SHA-224/256 trees still take an idle core (paired) and SHA-384/512 and Keccak trees the
+whole core. Not built: a large SHA-224/256 tree that finds no idle core taking lane 1 after the
+lane release of a paired tree (the cluster ties the release low). Preference, first
 match wins:
 
 .. list-table::
