@@ -601,7 +601,10 @@ lane 1's channels too (``hce_cluster``, ``u_cts_tree``).
 
 Top-level tests of the tree (``dv/top``, default set, both configurations; all nine below
 pass on Datacenter-RoT and Secure-boot on the paired design, ``make -C dv/top
-TESTCASE="..." CFG=...``):
+TESTCASE="..." CFG=...``; with the two-context option in the RTL and ``TREE_JOBS`` = 1 all nine
+were run again on Secure-boot and pass, Datacenter-RoT was not run again; with ``TREE_JOBS`` = 2
+``test_tree_perf``, ``test_tree_stack_ecc`` and ``test_tree_pair_ecc`` pass on Secure-boot,
+with the same tree figures, 85.3 and 49.4 eclk per node, 99.1 % paired):
 
 .. list-table::
    :header-rows: 1
