@@ -193,6 +193,8 @@ bind hce_scrub_ctl hce_scrub_chk #(
     .rsp_scrub_i  (rsp_scrub_o),
     .rsp_live_i   (rsp_live_o),
     .res_fix_i    (res_fix),
+    .usr_rd_en_i  (usr_rd_en_i),
+    .usr_rd_addr_i(usr_rd_addr_i),
     .usr_wr_en_i  (usr_wr_en_i),
     .usr_wr_addr_i(usr_wr_addr_i),
     .wb_req_i     (wb_req_o),
@@ -200,5 +202,9 @@ bind hce_scrub_ctl hce_scrub_chk #(
     .wb_data_i    (wb_data_o),
     .wb_gnt_i     (wb_gnt_i),
     .fixed_i      (fixed_o),
-    .uncorr_i     (uncorr_o)
+    .uncorr_i     (uncorr_o),
+    .res_hold_i   (res_hold),
+    .res_rep_i    (res_rep),
+    .hf_rep_i     (hf_rep),
+    .rep2_i       (rep2_q)
 );

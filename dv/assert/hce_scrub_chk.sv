@@ -6,9 +6,11 @@
 //            grant on rsp_live_o; a read offer held with its address until granted or
 //            disabled; a write-back offer held with its address and data until granted or
 //            cancelled by a user write; addresses below DEPTH; no scrub read before the
-//            initialization is done; fixed_o and uncorr_o only after their causes, uncorr_o only
-//            for an uncorrectable live part; a result without a live part in error queues no
-//            write-back.
+//            initialization is done; fixed_o only after a write-back; uncorr_o only after a
+//            report (the held find written or found dead, or a find reported at once); a find
+//            is held or reported only for an uncorrectable live part; a result without a live
+//            part in error queues no write-back; no user read beside a scrub read; never
+//            three reports due in one cycle.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_scrub_chk #(
@@ -32,6 +34,8 @@ module hce_scrub_chk #(
     input logic                  rsp_scrub_i,    // the result is a scrub read's
     input logic [     PARTS-1:0] rsp_live_i,     // ... its live parts
     input logic                  res_fix_i,      // a write-back is queued
+    input logic                  usr_rd_en_i,    // user read
+    input logic [RAM_ADDR_W-1:0] usr_rd_addr_i,  // its address
     input logic                  usr_wr_en_i,    // user write
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
     input logic                  wb_req_i,       // write-back offer
@@ -39,7 +43,11 @@ module hce_scrub_chk #(
     input logic [    DATA_W-1:0] wb_data_i,      // its data
     input logic                  wb_gnt_i,       // write-back written
     input logic                  fixed_i,        // corrected word written back
-    input logic                  uncorr_i        // uncorrectable word found
+    input logic                  uncorr_i,       // uncorrectable word report
+    input logic                  res_hold_i,     // a find is taken as the held find
+    input logic                  res_rep_i,      // a find is reported at once
+    input logic                  hf_rep_i,       // the held find is reported
+    input logic                  rep2_i          // a report waits one cycle
 );
 
   logic [RSP_LAT-1:0] gnt_sr_q;
@@ -139,8 +147,21 @@ module hce_scrub_chk #(
 
   a_uncorr_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) uncorr_i |-> $past(
-      rsp_valid_i && rsp_scrub_i && ((rsp_uncorr_i & rsp_live_i) != '0)
+      hf_rep_i || res_rep_i || rep2_i
   ))
-  else $error("hce_scrub_chk: uncorr_o without an uncorrectable result");
+  else $error("hce_scrub_chk: uncorr_o without a report");
+
+  a_find_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      res_hold_i || res_rep_i |-> rsp_valid_i && rsp_scrub_i && ((rsp_uncorr_i & rsp_live_i) != '0))
+  else $error("hce_scrub_chk: find held or reported without an uncorrectable live part");
+
+  a_rep_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rep2_i && hf_rep_i && res_rep_i))
+  else $error("hce_scrub_chk: three reports due in one cycle");
+
+  a_usr_rd_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(usr_rd_en_i && rd_gnt_i))
+  else $error("hce_scrub_chk: user read and scrub read in one cycle");
 
 endmodule

@@ -9,8 +9,9 @@
 //            initialization writes zero to the addresses in order; no scrub read during it;
 //            the write-back queue never overflows; the free live bit given with each grant
 //            comes out with its result (rsp_scrub_o, rsp_live_o); a result whose word was not
-//            live queues no write-back and gives no uncorr_o. Invariants on the reads in
-//            flight and the queue entries make the proof inductive.
+//            live queues no write-back and is neither held nor reported; two reports are never
+//            due beside a waiting one (the held find is empty while one waits). Invariants on
+//            the reads in flight and the queue entries make the proof inductive.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_scrub_ctl_formal
@@ -30,6 +31,8 @@ module hce_scrub_ctl_formal
     input logic                  corr_i,
     input logic                  uncorr_i,
     input logic                  live_i,
+    input logic                  usr_rd_en_i,
+    input logic [RAM_ADDR_W-1:0] usr_rd_addr_i,
     input logic                  usr_wr_en_i,
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,
     input logic [    DATA_W-1:0] usr_wr_data_i
@@ -56,7 +59,6 @@ module hce_scrub_ctl_formal
   logic            [   RSP_LAT-1:0] env_live_q;
   logic                             rsp_scrub;
   logic                             rsp_live;
-  logic                             res_dead_q;
 
   assign ctrl.enable   = enable_i;
   assign ctrl.interval = 16'(interval_i);
@@ -81,6 +83,8 @@ module hce_scrub_ctl_formal
       .rsp_uncorr_i (uncorr_i),
       .rsp_scrub_o  (rsp_scrub),
       .rsp_live_o   (rsp_live),
+      .usr_rd_en_i  (usr_rd_en_i),
+      .usr_rd_addr_i(usr_rd_addr_i),
       .usr_wr_en_i  (usr_wr_en_i),
       .usr_wr_addr_i(usr_wr_addr_i),
       .wb_req_o     (wb_req),
@@ -89,14 +93,12 @@ module hce_scrub_ctl_formal
       .wb_gnt_i     (wb_gnt_i),
       .fixed_o      (fixed),
       .uncorr_o     (uncorr),
-      .uncorr_addr_o(uncorr_addr)
+      .uncorr_addr_o(uncorr_addr),
+      .held_o       ()
   );
-
-  logic prev_q;
 
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
-    prev_q <= rst_ni && !init_q;
   end
 
   // Environment: reset first; the owner's rules.
@@ -108,6 +110,7 @@ module hce_scrub_ctl_formal
     assume (!wb_gnt_i || (wb_req && !usr_wr_en_i));
     assume (!(rd_gnt_i && usr_wr_en_i && usr_wr_addr_i == rd_addr));
     assume (!(corr_i && uncorr_i));
+    assume (!(usr_rd_en_i && rd_gnt_i));
   end
 
   // The RAM (contents survive a reset of the controller, as a RAM does) and the read results.
@@ -129,7 +132,6 @@ module hce_scrub_ctl_formal
 
   always_ff @(posedge clk_i) begin
     env_live_q    <= RSP_LAT'({env_live_q, live_i});
-    res_dead_q    <= env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1];
     env_addr_q[0] <= rd_addr;
     env_data_q[0] <= mem_q[rd_addr];
     for (int unsigned k = 1; k < RSP_LAT; k++) begin
@@ -195,8 +197,16 @@ module hce_scrub_ctl_formal
       if (env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1]) begin
         assert (!u_dut.res_fix);
       end
-      if (prev_q && res_dead_q) begin
-        assert (!uncorr);
+      if (env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1]) begin
+        assert (!u_dut.res_hold && !u_dut.res_rep);
+      end
+      // Reports: a waiting one only while no find is held, so never three at once.
+      if (u_dut.rep2_q) begin
+        assert (!u_dut.hf_vld_q);
+      end
+      assert (!(u_dut.rep2_q && u_dut.hf_rep && u_dut.res_rep));
+      if (u_dut.hf_vld_q) begin
+        assert (32'(u_dut.hf_addr_q) < DEPTH);
       end
       assert (init_addr_q == u_dut.init_ptr_q);
     end

@@ -171,6 +171,8 @@ module hce_cts_tree_stack
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (sc_rsp_scrub),
       .rsp_live_o   (sc_rsp_live),
+      .usr_rd_en_i  (usr_rd),
+      .usr_rd_addr_i(usr_rd_addr),
       .usr_wr_en_i  (usr_wr),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (sc_wb_req),
@@ -179,7 +181,8 @@ module hce_cts_tree_stack
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_valid_o),
-      .uncorr_addr_o(sc_uncorr_addr)
+      .uncorr_addr_o(sc_uncorr_addr),
+      .held_o       ()
   );
 
   assign scrub_addr_o = 16'(sc_uncorr_addr);

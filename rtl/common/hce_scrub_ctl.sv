@@ -1,22 +1,22 @@
 // hce_scrub_ctl: background scrub controller for one SECDED RAM (hce_ecc_ram_1p / _2p).
 // Function : walks the addresses 0..DEPTH-1 in order, one scrub read every ctrl_i.interval
 //            cycles (0 reads as 1) while ctrl_i.enable is set. A corrected read result is
-//            written back (wb_*) unless a user write to that address came between the scrub
-//            read and the write-back; an uncorrectable one is reported (uncorr_o) and left in
-//            place. rd_live_i (one bit per PARTS part of the word) tells, with the grant, which
-//            parts hold live content; it is carried with the read, and a result is judged on
-//            its live parts only (no write-back, no report without a live part in error);
-//            rsp_scrub_o / rsp_live_o give the owner the tag of the result in its cycle. With
-//            INIT = 1 it first writes zero to every address through the write-back port after
-//            reset (init_done_o low until the last one is granted).
+//            written back unless a user write to its address came between read and write-back.
+//            rd_live_i (per part) tells, with the grant, which parts hold live content; a result
+//            is judged on its live parts only. An uncorrectable live word is held (one held
+//            find): a user read of it drops it (the job's record reports it), a user write of
+//            it or a scrub read finding it dead reports it (uncorr_o); a find of a word written
+//            while the scrub read was in flight is reported at once, one read by a user then is
+//            dropped, one while another is held waits for a later pass. INIT = 1 zeroes first.
 // Latency  : the read result is expected RSP_LAT cycles after rd_gnt_i; a write-back is
-//            offered the cycle after its result; fixed_o and uncorr_o pulse one cycle after the
-//            write-back grant and the result. Up to one scrub read per cycle (interval 1).
-// Handshake: rd_req_o and wb_req_o are offers, taken by rd_gnt_i / wb_gnt_i when the owner has
-//            a free port cycle. rd_req_o drops when enable drops; a write-back offer is
-//            withdrawn when a user write cancels it. Both come from flops (rd_req_o also from
-//            ctrl_i.enable). The owner grants no scrub read of an address written in the same
-//            cycle and no write-back of an address read by a user in the same cycle.
+//            offered the cycle after its result; fixed_o one cycle after the write-back grant;
+//            uncorr_o one or two cycles after its cause (a second report waits one cycle).
+// Handshake: rd_req_o and wb_req_o are offers, taken by rd_gnt_i / wb_gnt_i in a free port
+//            cycle; rd_req_o drops when enable drops; a write-back offer is withdrawn when a user
+//            write cancels it. Both come from flops (rd_req_o also from ctrl_i.enable). The
+//            owner grants no scrub read of an address written in the same cycle, no write-back
+//            of an address read by a user in the same cycle, and gives usr_rd_* for every user
+//            read in its grant cycle (never in a scrub read's cycle on one read port).
 module hce_scrub_ctl
   import hce_pkg::*;
 #(
@@ -44,7 +44,9 @@ module hce_scrub_ctl
     input  logic            [     PARTS-1:0] rsp_uncorr_i,   // uncorrectable error, per part
     output logic                             rsp_scrub_o,    // this cycle's result is a scrub's
     output logic            [     PARTS-1:0] rsp_live_o,     // ... its live parts
-    // User writes on the RAM's write port
+    // User reads and writes of the RAM, in their grant cycle
+    input  logic                             usr_rd_en_i,    // a user read in this cycle
+    input  logic            [RAM_ADDR_W-1:0] usr_rd_addr_i,  // its address
     input  logic                             usr_wr_en_i,    // a user write in this cycle
     input  logic            [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
     // Write-back slot on the RAM's write port
@@ -54,8 +56,9 @@ module hce_scrub_ctl
     input  logic                             wb_gnt_i,       // written in this cycle
     // Results
     output logic                             fixed_o,        // pulse: word corrected in the RAM
-    output logic                             uncorr_o,       // pulse: uncorrectable word found
-    output logic            [RAM_ADDR_W-1:0] uncorr_addr_o   // its address
+    output logic                             uncorr_o,       // pulse: uncorrectable word report
+    output logic            [RAM_ADDR_W-1:0] uncorr_addr_o,  // its address
+    output logic                             held_o          // an uncorrectable find is held
 );
 
   // Write-back entries: one per read that can be in flight (grant to result) plus the one
@@ -103,6 +106,28 @@ module hce_scrub_ctl
   logic                  res_corr;  // a live part was corrected
   logic                  res_uncorr;  // a live part is uncorrectable
   logic                  res_scrub;  // this cycle's result is the oldest read in flight
+  // Held find and user reads of reads in flight
+  logic [   RSP_LAT-1:0] fl_rd_q;  // a user read of the address after the scrub read
+  logic [   RSP_LAT-1:0] fl_rd_d;
+  logic [   RSP_LAT-1:0] fl_held_q;  // the address was the held find at the grant
+  logic [   RSP_LAT-1:0] fl_held_d;
+  logic                  res_find;  // a live uncorrectable result of a word not held
+  logic                  res_user;  // ... that a user read after the scrub read
+  logic                  res_hold;  // ... taken as the held find
+  logic                  res_rep;  // ... reported at once
+  logic                  hf_vld_q;
+  logic                  hf_vld_d;
+  logic [RAM_ADDR_W-1:0] hf_addr_q;
+  logic [RAM_ADDR_W-1:0] hf_addr_d;
+  logic                  hf_rd;  // a user read of the held word: dropped
+  logic                  hf_rep;  // the held word is written or found dead: reported
+  logic                  hf_free;  // no held find after this cycle's held-find events
+  logic                  rep2_q;  // a second report of one cycle, out in the next
+  logic                  rep2_d;
+  logic [RAM_ADDR_W-1:0] rep2_addr_q;
+  logic [RAM_ADDR_W-1:0] rep2_addr_d;
+  logic                  uncorr_d;
+  logic [RAM_ADDR_W-1:0] uncorr_addr_d;
   // Write-back queue (oldest first); an entry cancelled by a user write stays allocated,
   // not alive, until it reaches the head
   logic [      WB_N-1:0] wb_vld_q;
@@ -171,13 +196,32 @@ module hce_scrub_ctl
     end
   end
 
+  // A user read of the address after the scrub read and before any write of it sees the same
+  // uncorrectable word, so its job reports it; the scrubber drops that find. A read of the held
+  // word marks the read in flight so that its result is not taken as a new find.
+  always_comb begin
+    fl_rd_d      = '0;
+    fl_held_d    = '0;
+    fl_rd_d[0]   = usr_rd_en_i & (usr_rd_addr_i == rd_ptr_q);
+    fl_held_d[0] = rd_take & hf_vld_q & (hf_addr_q == rd_ptr_q);
+    for (int unsigned k = 1; k < RSP_LAT; k++) begin
+      fl_rd_d[k] = fl_rd_q[k-1] |
+          (usr_rd_en_i & (usr_rd_addr_i == fl_addr_q[k-1]) & ~fl_stale_q[k-1]);
+      fl_held_d[k] = fl_held_q[k-1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fl_vld_q   <= '0;
       fl_stale_q <= '0;
+      fl_rd_q    <= '0;
+      fl_held_q  <= '0;
     end else begin
       fl_vld_q   <= fl_vld_d;
       fl_stale_q <= fl_stale_d;
+      fl_rd_q    <= fl_rd_d;
+      fl_held_q  <= fl_held_d;
     end
   end
 
@@ -298,6 +342,66 @@ module hce_scrub_ctl
   assign wb_data_o   = init_q ? '0 : wb_data_q[wb_rd_q];
 
   // ---------------------------------------------------------------------------------------------
+  // Held find. A live uncorrectable result of a word that is not the held find is dropped when
+  // a user read it after the scrub read (that job's completion reports it), reported at once
+  // when the word was written meanwhile (its content is gone), held when no other find is held,
+  // and else left: the word stays in error and a later pass finds it again. The held find is
+  // dropped when a user reads the word, and reported when a user writes it or a scrub read
+  // finds it without live content (no job can read it any more). A user read never shares a
+  // cycle with a scrub read (one read port); a user read beside a user write of its address
+  // sees the old word (read first), so the read wins.
+  // ---------------------------------------------------------------------------------------------
+  assign res_find = res_scrub & res_uncorr & ~fl_held_q[RSP_LAT-1];
+  assign res_user = fl_rd_q[RSP_LAT-1] |
+      (usr_rd_en_i & (usr_rd_addr_i == fl_addr_q[RSP_LAT-1]) & ~fl_stale_q[RSP_LAT-1]);
+  assign hf_rd = hf_vld_q & usr_rd_en_i & (usr_rd_addr_i == hf_addr_q);
+  assign hf_rep = hf_vld_q & ~hf_rd & ((usr_wr_en_i & (usr_wr_addr_i == hf_addr_q)) |
+      (rd_take & (hf_addr_q == rd_ptr_q) & ~|rd_live_i));
+  assign hf_free = ~hf_vld_q | hf_rd | hf_rep;
+  assign res_hold = res_find & ~res_user & ~res_stale & hf_free;
+  assign res_rep = res_find & ~res_user & res_stale;
+
+  always_comb begin
+    hf_vld_d  = hf_vld_q & ~hf_rd & ~hf_rep;
+    hf_addr_d = hf_addr_q;
+    if (res_hold) begin
+      hf_vld_d  = 1'b1;
+      hf_addr_d = fl_addr_q[RSP_LAT-1];
+    end
+  end
+
+  // Reports: the held find's and a written result's can fall in one cycle; the second waits one
+  // cycle in rep2. Each result is reported at most once and one find is held, so at most one
+  // report per cycle is added over any run of cycles plus one: rep2 is free whenever two come.
+  always_comb begin
+    uncorr_d      = 1'b0;
+    uncorr_addr_d = uncorr_addr_q;
+    rep2_d        = 1'b0;
+    rep2_addr_d   = rep2_addr_q;
+    if (rep2_q) begin
+      uncorr_d      = 1'b1;
+      uncorr_addr_d = rep2_addr_q;
+      if (hf_rep) begin
+        rep2_d      = 1'b1;
+        rep2_addr_d = hf_addr_q;
+      end else if (res_rep) begin
+        rep2_d      = 1'b1;
+        rep2_addr_d = fl_addr_q[RSP_LAT-1];
+      end
+    end else if (hf_rep) begin
+      uncorr_d      = 1'b1;
+      uncorr_addr_d = hf_addr_q;
+      if (res_rep) begin
+        rep2_d      = 1'b1;
+        rep2_addr_d = fl_addr_q[RSP_LAT-1];
+      end
+    end else if (res_rep) begin
+      uncorr_d      = 1'b1;
+      uncorr_addr_d = fl_addr_q[RSP_LAT-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Control state and result pulses
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -306,17 +410,27 @@ module hce_scrub_ctl
       wait_q   <= '0;
       fixed_q  <= 1'b0;
       uncorr_q <= 1'b0;
+      hf_vld_q <= 1'b0;
+      rep2_q   <= 1'b0;
     end else begin
       rd_ptr_q <= rd_ptr_d;
       wait_q   <= wait_d;
       fixed_q  <= wb_gnt_i & ~init_q & (wb_cnt_q != '0) & wb_head;
-      uncorr_q <= res_scrub & res_uncorr;
+      uncorr_q <= uncorr_d;
+      hf_vld_q <= hf_vld_d;
+      rep2_q   <= rep2_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_scrub && res_uncorr) begin
-      uncorr_addr_q <= fl_addr_q[RSP_LAT-1];
+    if (uncorr_d) begin
+      uncorr_addr_q <= uncorr_addr_d;
+    end
+    if (res_hold) begin
+      hf_addr_q <= hf_addr_d;
+    end
+    if (rep2_d) begin
+      rep2_addr_q <= rep2_addr_d;
     end
   end
 
@@ -325,5 +439,6 @@ module hce_scrub_ctl
   assign fixed_o       = fixed_q;
   assign uncorr_o      = uncorr_q;
   assign uncorr_addr_o = uncorr_addr_q;
+  assign held_o        = hf_vld_q;
 
 endmodule

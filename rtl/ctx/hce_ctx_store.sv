@@ -250,6 +250,8 @@ module hce_ctx_store
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (sc_rsp_scrub),
       .rsp_live_o   (sc_rsp_live),
+      .usr_rd_en_i  (usr_rd_s1),
+      .usr_rd_addr_i(RAM_ADDR_W'(rd_full_s1)),
       .usr_wr_en_i  (usr_wr_en),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (sc_wb_req),
@@ -258,7 +260,8 @@ module hce_ctx_store
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(sc_uncorr_addr)
+      .uncorr_addr_o(sc_uncorr_addr),
+      .held_o       ()
   );
 
   assign scrub_uncorr_addr_o = 16'(sc_uncorr_addr);

@@ -448,6 +448,8 @@ module hce_rdma
       .rsp_uncorr_i (buf_evt.uncorr),
       .rsp_scrub_o  (scr_rsp_scrub),
       .rsp_live_o   (scr_rsp_seen),
+      .usr_rd_en_i  (ram_rd_en),
+      .usr_rd_addr_i(ram_rd_addr),
       .usr_wr_en_i  (r_valid_q),
       .usr_wr_addr_i(ram_wr_addr),
       .wb_req_o     (scr_wb_req),
@@ -456,7 +458,8 @@ module hce_rdma
       .wb_gnt_i     (scr_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scr_uncorr_addr)
+      .uncorr_addr_o(scr_uncorr_addr),
+      .held_o       ()
   );
 
   assign scrub_uncorr_addr_o = 16'(scr_uncorr_addr);

@@ -145,6 +145,8 @@ module hce_inline_buf
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (scr_rsp_scrub),
       .rsp_live_o   (scr_rsp_live),
+      .usr_rd_en_i  (usr_rd),
+      .usr_rd_addr_i(ram_rd_addr),
       .usr_wr_en_i  (usr_wr),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (scr_wb_req),
@@ -153,7 +155,8 @@ module hce_inline_buf
       .wb_gnt_i     (scr_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scr_uncorr_addr)
+      .uncorr_addr_o(scr_uncorr_addr),
+      .held_o       ()
   );
 
   assign scrub_addr_o = 16'(scr_uncorr_addr);

@@ -300,6 +300,8 @@ module hce_key_store
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (sc_rsp_scrub),
       .rsp_live_o   (sc_rsp_live),
+      .usr_rd_en_i  (fe_rd_gnt),
+      .usr_rd_addr_i(fe_rd_addr),
       .usr_wr_en_i  (op_wr),
       .usr_wr_addr_i(op_wr_addr),
       .wb_req_o     (sc_wb_req),
@@ -308,7 +310,8 @@ module hce_key_store
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_valid_o),
-      .uncorr_addr_o(sc_uncorr_addr)
+      .uncorr_addr_o(sc_uncorr_addr),
+      .held_o       ()
   );
 
   assign scrub_addr_o = 16'(sc_uncorr_addr);

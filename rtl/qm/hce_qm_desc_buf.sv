@@ -150,6 +150,8 @@ module hce_qm_desc_buf
       .rsp_uncorr_i (bank_uncorr),
       .rsp_scrub_o  (scr_rsp_scrub),
       .rsp_live_o   (scr_rsp_live),
+      .usr_rd_en_i  (rd_en_i),
+      .usr_rd_addr_i(rd_slot_i),
       .usr_wr_en_i  (wr_valid_i),
       .usr_wr_addr_i(wr_slot_i),
       .wb_req_o     (scr_wb_req),
@@ -158,7 +160,8 @@ module hce_qm_desc_buf
       .wb_gnt_i     (scr_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scr_uncorr_slot)
+      .uncorr_addr_o(scr_uncorr_slot),
+      .held_o       ()
   );
 
   assign scrub_uncorr_addr_o = 16'({scr_uncorr_slot, BEAT_W'(0)});

@@ -78,6 +78,7 @@ module hce_common_cells_tb #(
     output logic                  [               3:0]                   s2_q_o,
     // hce_scrub_ctl with hce_ecc_ram_2p (clk_i); user ports of the RAM
     input  logic                                                         sc_enable_i,
+    input  logic                                                         sc_live_i,
     input  logic                  [              15:0]                   sc_interval_i,
     input  logic                                                         sc_rd_en_i,
     input  logic                  [     SC_ADDR_W-1:0]                   sc_rd_addr_i,
@@ -93,6 +94,7 @@ module hce_common_cells_tb #(
     output logic                                                         sc_fixed_o,
     output logic                                                         sc_uncorr_o,
     output logic                  [     SC_ADDR_W-1:0]                   sc_uncorr_addr_o,
+    output logic                                                         sc_held_o,
     output logic                                                         sc_scrub_rd_o,
     output logic                                                         sc_ram_rd_en_o,
     output logic                  [     SC_ADDR_W-1:0]                   sc_ram_rd_addr_o,
@@ -280,13 +282,15 @@ module hce_common_cells_tb #(
       .rd_req_o     (sc_rd_req),
       .rd_addr_o    (sc_rd_addr),
       .rd_gnt_i     (sc_rd_gnt),
-      .rd_live_i    (1'b1),
+      .rd_live_i    (sc_live_i),
       .rsp_valid_i  (sc_ram_rd_valid & sc_tag_q[1]),
       .rsp_data_i   (sc_ram_rd_data),
       .rsp_corr_i   (sc_evt_o.corr),
       .rsp_uncorr_i (sc_evt_o.uncorr),
       .rsp_scrub_o  (),
       .rsp_live_o   (),
+      .usr_rd_en_i  (sc_rd_en_i),
+      .usr_rd_addr_i(sc_rd_addr_i),
       .usr_wr_en_i  (sc_wr_en_i),
       .usr_wr_addr_i(sc_wr_addr_i),
       .wb_req_o     (sc_wb_req),
@@ -295,7 +299,8 @@ module hce_common_cells_tb #(
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (sc_fixed_o),
       .uncorr_o     (sc_uncorr_o),
-      .uncorr_addr_o(sc_uncorr_addr_o)
+      .uncorr_addr_o(sc_uncorr_addr_o),
+      .held_o       (sc_held_o)
   );
 
 endmodule

@@ -2,11 +2,18 @@
 logic of the harness. A model of the RAM (data and error state per word, from every write the
 RAM takes and the injection that fired on it) checks every user and scrub read (data, corr,
 uncorr), every write-back (only a word that holds a single-bit error, with its correct data,
-so never a stale one), fixed_o and uncorr_o. Tests: the initialization sweep, scrub read rate
-per interval, repair of injected single-bit errors and reporting of double-bit errors in an
-idle RAM, cancellation of a stale write-back by a user write at every distance, random user
-traffic with injections and a full scrub pass at the end, scrub reads never taking a cycle a
-user read wants."""
+so never a stale one), fixed_o and uncorr_o. The uncorrectable-word reports follow the rule of the
+specification (common cells page, scrub controller): a live uncorrectable find is dropped when a
+user read the word after the scrub read, reported at once when the word was written while the
+scrub read was in flight, held when no find is held, else left for a later pass; the held find
+is dropped by a user read of the word and reported by a user write of it or a scrub read that
+finds it without live content; reports leave in order, one per cycle. Each word content (one
+write) is also checked to give at most one record: never a report and a user read of it both.
+Tests: the initialization sweep, scrub read rate per interval, repair of injected single-bit
+errors and one report of double-bit errors in an idle RAM, cancellation of a stale write-back by
+a user write at every distance, the report rule case by case, random user traffic with
+injections, random live bits and a full scrub pass at the end, scrub reads never taking a cycle
+a user read wants."""
 
 import random
 
@@ -44,6 +51,17 @@ class ScrubEnv:
         self.wb_addrs = []
         self.init_writes = 0
         self.drive = {}
+        # Report rule: word contents (one per write), the held find, the report queue.
+        self.inst = [None] * DEPTH  # per address: the content written last (a dict)
+        self.contents = []
+        self.held = None  # (addr, content)
+        self.rep_q = []  # (addr, content), in order
+        self.flights = []  # scrub reads in flight: dicts
+        self.held_dropped = 0
+        # Live content per word, as an owner keeps it: a user write makes the word live, a user
+        # read of an uncorrectable word ends its content (the job ends; the slot is freed).
+        self.live = [True] * DEPTH
+        self.next_scrub = 0
 
     def set(self, **kw):
         self.drive.update(kw)
@@ -54,6 +72,7 @@ class ScrubEnv:
         await FallingEdge(dut.clk_i)
         for name, value in self.drive.items():
             getattr(dut, name).value = value
+        dut.sc_live_i.value = int(self.live[self.next_scrub])
         await ReadOnly()
         self.check()
         await RisingEdge(dut.clk_i)
@@ -62,6 +81,10 @@ class ScrubEnv:
     def check(self):
         dut = self.dut
         c = self.cycle
+        rd_now = int(dut.sc_rd_en_i.value)
+        rd_addr = int(dut.sc_rd_addr_i.value)
+        wr_now = int(dut.sc_wr_en_i.value)
+        wr_addr = int(dut.sc_wr_addr_i.value)
         # Results of reads issued two cycles ago.
         evt = int(dut.sc_evt_o.value)
         evt_corr, evt_uncorr, evt_addr = (evt >> 17) & 1, (evt >> 16) & 1, evt & 0xFFFF
@@ -69,8 +92,22 @@ class ScrubEnv:
         due = [r for r in self.reads if r[0] == c]
         self.reads = [r for r in self.reads if r[0] != c]
         assert len(due) <= 1
+        new_reps = []
+        held_next = self.held
+        hf_rd = self.held is not None and rd_now and rd_addr == self.held[0]
+        assert int(dut.sc_held_o.value) == int(self.held is not None), f"cycle {c}: held_o"
+        gnt_now = int(dut.sc_scrub_rd_o.value)
+        gnt_addr = int(dut.sc_ram_rd_addr_o.value)
+        hf_wr = self.held is not None and wr_now and wr_addr == self.held[0]
+        hf_dead = (
+            self.held is not None
+            and gnt_now
+            and gnt_addr == self.held[0]
+            and not int(dut.sc_live_i.value)
+        )
+        hf_rep = self.held is not None and not hf_rd and (hf_wr or hf_dead)
         if due:
-            _, addr, data, err, scrub = due[0]
+            _, addr, data, err, scrub, fl = due[0]
             assert rd_valid == (0 if scrub else 1), f"cycle {c}: user rd_valid {rd_valid}"
             assert evt_addr == addr, f"cycle {c}: evt addr {evt_addr} != {addr}"
             assert evt_corr == int(err == 1), f"cycle {c}: corr {evt_corr} for error {err}"
@@ -78,10 +115,42 @@ class ScrubEnv:
             if not scrub and err != 2:
                 got = int(dut.sc_rd_data_o.value)
                 assert got == data, f"cycle {c}: read {addr} data {got:#x} != {data:#x}"
-            if scrub and err == 2:
-                self.uncorr_due.append((c + 1, addr))
+            if scrub:
+                self.flights.remove(fl)
+                if err == 2 and fl["live"] and not fl["held"]:
+                    fl["content"]["found"] += 1
+                    user = fl["user"] or (rd_now and rd_addr == addr and not fl["stale"])
+                    stale = fl["stale"] or (wr_now and wr_addr == addr)
+                    hf_free = self.held is None or hf_rd or hf_rep
+                    if user:
+                        pass
+                    elif stale:
+                        new_reps.append((addr, fl["content"], "stale"))
+                    elif hf_free:
+                        held_next = (addr, fl["content"])
+                    else:
+                        fl["content"]["left"] += 1
         else:
             assert rd_valid == 0 and evt_corr == 0 and evt_uncorr == 0, f"cycle {c}: stray read"
+        # The held find's events (a scrub read without live content of it is seen below).
+        if hf_rd:
+            self.held_dropped += 1
+            if held_next is self.held:
+                held_next = None
+        if hf_rep:
+            new_reps.insert(0, (self.held[0], self.held[1], "written" if hf_wr else "dead"))
+            if held_next is self.held:
+                held_next = None
+        # Scrub reads in flight see user reads (before any write of the word) and writes.
+        for fl in self.flights:
+            if rd_now and rd_addr == fl["addr"] and not fl["stale"]:
+                fl["user"] = True
+            if wr_now and wr_addr == fl["addr"]:
+                fl["stale"] = True
+        # User reads of bad content (each is a job's record).
+        if rd_now and self.inst[rd_addr] is not None and self.inst[rd_addr]["err"] == 2:
+            self.inst[rd_addr]["user_reads"] += 1
+            self.live[rd_addr] = False
         # Result pulses.
         fixed = int(dut.sc_fixed_o.value)
         exp_fixed = int(bool(self.fixed_due) and self.fixed_due[0] == c)
@@ -90,26 +159,43 @@ class ScrubEnv:
         assert fixed == exp_fixed, f"cycle {c}: fixed_o {fixed}, expected {exp_fixed}"
         self.fixed_count += fixed
         uncorr = int(dut.sc_uncorr_o.value)
-        exp_u = [u for u in self.uncorr_due if u[0] == c]
-        self.uncorr_due = [u for u in self.uncorr_due if u[0] != c]
-        assert uncorr == len(exp_u), f"cycle {c}: uncorr_o {uncorr}, expected {len(exp_u)}"
+        exp = self.rep_q.pop(0) if self.rep_q else None
+        assert uncorr == int(exp is not None), f"cycle {c}: uncorr_o {uncorr}, expected {exp}"
         if uncorr:
             ua = int(dut.sc_uncorr_addr_o.value)
-            assert ua == exp_u[0][1], f"cycle {c}: uncorr_addr {ua} != {exp_u[0][1]}"
+            assert ua == exp[0], f"cycle {c}: uncorr_addr {ua} != {exp[0]}"
+            exp[1]["reported"] += 1
             self.uncorr_seen.append(ua)
         # Reads issued in this cycle see the words before this cycle's write.
         if int(dut.sc_ram_rd_en_o.value):
             addr = int(dut.sc_ram_rd_addr_o.value)
             scrub = int(dut.sc_scrub_rd_o.value)
             assert self.mem[addr] is not None, f"cycle {c}: read of unwritten word {addr}"
+            fl = None
             if scrub:
                 self.scrub_reads += 1
                 self.scrub_addrs.append(addr)
+                assert addr == self.next_scrub, f"cycle {c}: scrub read of {addr}"
+                self.next_scrub = (addr + 1) % DEPTH
                 assert int(dut.sc_init_done_o.value), "scrub read during the initialization"
+                live = int(dut.sc_live_i.value)
+                is_held = self.held is not None and self.held[0] == addr
+                fl = {
+                    "addr": addr,
+                    "live": live,
+                    "held": is_held,
+                    "user": False,
+                    "stale": bool(wr_now and wr_addr == addr),
+                    "content": self.inst[addr],
+                }
+                self.flights.append(fl)
             else:
                 assert int(dut.sc_rd_en_i.value), "user read slot taken by the scrub"
             data, err = self.mem[addr]
-            self.reads.append((c + 2, addr, data, err, scrub))
+            self.reads.append((c + 2, addr, data, err, scrub, fl))
+        self.rep_q.extend(new_reps)
+        assert len(self.rep_q) <= 2, f"cycle {c}: {len(self.rep_q)} reports due"
+        self.held = held_next
         # The write of this cycle.
         if int(dut.sc_ram_wr_en_o.value):
             addr = int(dut.sc_ram_wr_addr_o.value)
@@ -135,8 +221,22 @@ class ScrubEnv:
                     self.wb_addrs.append(addr)
                     self.fixed_due.append(c + 1)
             self.mem[addr] = (data, err)
+            if user or not int(dut.sc_init_done_o.value):
+                cont = {"addr": addr, "err": err, "found": 0, "reported": 0, "user_reads": 0,
+                        "left": 0}
+                self.inst[addr] = cont
+                self.contents.append(cont)
+                self.live[addr] = True
         else:
             assert not int(dut.sc_inj_fired_o.value)
+
+    def one_record(self):
+        """Every word content gives at most one record: no report beside a user read of it, at
+        most one report; a content found by the scrubber and never read by a user is reported
+        once it is overwritten, unless a find of it was left while another was held."""
+        for cont in self.contents:
+            assert cont["reported"] <= 1, f"content {cont}: reported twice"
+            assert not (cont["reported"] and cont["user_reads"]), f"content {cont}: two records"
 
     async def idle(self, n):
         self.set(sc_rd_en_i=0, sc_wr_en_i=0)
@@ -164,6 +264,8 @@ class ScrubEnv:
 
     def finish(self):
         assert self.fixed_count == self.wb_count, "fixed_o count != write-backs"
+        assert not self.rep_q, f"reports still due: {self.rep_q}"
+        self.one_record()
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -198,7 +300,7 @@ async def test_scrub_rate(dut):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_scrub_repair(dut):
     """Single-bit errors in an idle RAM are repaired and counted once; double-bit errors are
-    reported with their address every pass and left in place."""
+    left in place and not reported while live and unread (one held, the other left)."""
     env = ScrubEnv(dut)
     rng = random.Random(0x5C2B)
     await env.init()
@@ -223,13 +325,18 @@ async def test_scrub_repair(dut):
     assert sorted(env.wb_addrs) == sorted(singles), f"write-backs {env.wb_addrs}"
     assert all(env.mem[a][1] == 0 for a in singles), "single-bit error left"
     assert all(env.mem[a][1] == 2 for a in doubles), "double-bit error changed"
-    for a in doubles:
-        assert env.uncorr_seen.count(a) >= 2, f"uncorr of {a} reported {env.uncorr_seen}"
-    # User reads after the repair: clean data, no event (checked by the model).
+    # The first double-bit word is held over both passes, the second is left (one find held):
+    # no report while both stay live and unread.
+    assert env.uncorr_seen == [], f"reports {env.uncorr_seen}"
+    assert env.held is not None and env.held[0] == 4, f"held {env.held}"
+    assert env.inst[11]["left"] >= 2, "second double-bit word not found on both passes"
+    # User reads after the repair: clean data, no event (checked by the model); the reads of the
+    # double-bit words are the jobs' records, so the held find is dropped and nothing reported.
     for a in range(DEPTH):
         env.set(sc_rd_en_i=1, sc_rd_addr_i=a)
         await env.step()
     await env.idle(4)
+    assert env.held is None and env.held_dropped == 1 and env.uncorr_seen == []
     env.finish()
 
 
@@ -262,6 +369,110 @@ async def test_scrub_stale_cancel(dut):
         assert target not in env.wb_addrs, f"distance {dist}: stale write-back"
         assert env.mem[target] == (new, 0)
         env.scrub_addrs.clear()
+    env.finish()
+
+
+async def scrub_until(env, addr, interval=1):
+    """Scrub until the read of addr has its result, then stop the scrubber."""
+    env.set(sc_enable_i=1, sc_interval_i=interval)
+    wd = Watchdog(4 * DEPTH * (interval + 1), f"scrub read of {addr}")
+    while True:
+        wd.tick()
+        await env.step()
+        if env.scrub_addrs and env.scrub_addrs[-1] == addr:
+            break
+    env.set(sc_enable_i=0)
+    await env.idle(3)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_scrub_report_rule(dut):
+    """The report rule case by case: a held find reported by a write of its word; one dropped by
+    a user read; one reported at the scrub read that finds its word dead; a find left while
+    another is held and held on the next pass; a find of a word read by a user while the scrub
+    read is in flight dropped; one of a word written while the scrub read is in flight reported
+    at once, beside the held find's report in the same cycle."""
+    env = ScrubEnv(dut)
+    await env.init()
+    for a in range(DEPTH):
+        await env.write(a, 0x100 + a)
+    # Held, then written: one report.
+    await env.write(3, 0xA3, (1, 5, 17))
+    await env.idle(1)
+    await scrub_until(env, 3)
+    assert env.held is not None and env.held[0] == 3 and env.uncorr_seen == []
+    await env.write(3, 0xB3)
+    await env.idle(3)
+    assert env.uncorr_seen == [3] and env.held is None
+    # Held, then read by a user: dropped, never reported (the job's record is the one).
+    await env.write(6, 0xA6, (1, 0, 70))
+    await env.idle(1)
+    await scrub_until(env, 6)
+    assert env.held[0] == 6
+    env.set(sc_rd_en_i=1, sc_rd_addr_i=6)
+    await env.step()
+    await env.idle(3)
+    assert env.held is None and env.held_dropped == 1 and env.uncorr_seen == [3]
+    await scrub_until(env, 6)
+    assert env.uncorr_seen == [3], "dead word reported after the job's read"
+    # Held, then its content ends without a write: reported at the next scrub read of it.
+    await env.write(9, 0xA9, (1, 2, 3))
+    await env.idle(1)
+    await scrub_until(env, 9)
+    assert env.held[0] == 9
+    env.live[9] = False
+    await scrub_until(env, 9)
+    assert env.uncorr_seen == [3, 9] and env.held is None
+    # Two at once: 12 held, 14 left, then 12 written (reported) and 14 held on the next pass.
+    await env.write(12, 0xAC, (1, 8, 9))
+    await env.idle(1)
+    await env.write(14, 0xAE, (1, 40, 41))
+    await env.idle(1)
+    await scrub_until(env, 14)
+    assert env.held[0] == 12 and env.inst[14]["left"] == 1 and env.uncorr_seen == [3, 9]
+    await env.write(12, 0xBC)
+    await env.idle(2)
+    await scrub_until(env, 14)
+    assert env.held[0] == 14 and env.uncorr_seen == [3, 9, 12]
+    await env.write(14, 0xBE)
+    await env.idle(3)
+    assert env.uncorr_seen == [3, 9, 12, 14]
+    # A user read while the scrub read of a bad word is in flight: dropped.
+    for dist in (1, 2):
+        addr = 2 + dist
+        await env.write(addr, 0xD0, (1, 11, 12))
+        await env.idle(1)
+        await scrub_until(env, (addr - 1) % DEPTH)
+        env.set(sc_enable_i=1, sc_interval_i=1)
+        await env.step()  # grant of addr
+        assert env.scrub_addrs[-1] == addr
+        env.set(sc_enable_i=0)
+        if dist == 2:
+            await env.idle(1)
+        env.set(sc_rd_en_i=1, sc_rd_addr_i=addr)
+        await env.step()
+        await env.idle(4)
+        assert env.held is None and env.uncorr_seen == [3, 9, 12, 14], f"distance {dist}"
+        await env.write(addr, 0xD1)
+    # A write while the scrub read is in flight, beside the held find's write report: both
+    # reported, in order, on consecutive cycles.
+    await env.write(7, 0xE7, (1, 20, 21))
+    await env.idle(1)
+    await env.write(8, 0xE8, (1, 22, 23))
+    await env.idle(1)
+    await scrub_until(env, 7)
+    assert env.held[0] == 7
+    env.set(sc_enable_i=1, sc_interval_i=1)
+    while env.next_scrub != 8:
+        await env.step()
+    await env.step()  # grant of 8
+    env.set(sc_enable_i=0)
+    assert env.scrub_addrs[-1] == 8
+    await env.write(8, 0xF8)  # in flight: stale
+    await env.write(7, 0xF7)  # held word written in the result cycle of 8
+    await env.idle(4)
+    assert env.uncorr_seen[-2:] == [7, 8], env.uncorr_seen
+    assert env.held is None
     env.finish()
 
 
@@ -304,4 +515,9 @@ async def test_scrub_random(dut):
     env.set(sc_enable_i=0)
     await env.idle(6)
     assert not any(m[1] == 1 for m in env.mem), "single-bit error left after a full pass"
+    found = sum(cont["found"] > 0 for cont in env.contents)
+    dut._log.info(
+        "double-bit contents found by the scrub %d, reported %d, held finds dropped by a read %d",
+        found, len(env.uncorr_seen), env.held_dropped)
+    assert found >= 5 and env.uncorr_seen, "too few double-bit finds in the random run"
     env.finish()
