@@ -167,6 +167,26 @@ Ordering rules
 * A queue launches a job only when it holds a CQ reservation, so a completion never waits for
   ring space and no queue blocks another.
 
+RAS: errors and error-log records
+---------------------------------
+
+Every internal RAM (read reorder buffer, descriptor buffer, context store, key store, node
+stacks) has SECDED with a one- or two-bit injection point and a background scrubber
+(``hce_scrub_ctl``, :doc:`units/common`). A single-bit error is corrected in the read path and
+counted per RAM; the scrubber writes the corrected word back. A double-bit error ends the job
+that reads it with the RAM's ECC status (DATA_ECC, DESC_ECC, CTX_ECC, KEY_ECC, STACK_ECC) and
+the queue's policy; the context and key stores invalidate the slot.
+
+One error-log record per uncorrectable word (registers page, Error log): the completion
+record of the job that reads it is that record. A scrubber that finds the word first holds the
+find and writes no record while a job may still read the word; it drops the find when a job
+reads the word (the job's record is the one), and writes a no-job record (status the RAM's
+ECC status, the RAM id, the word address, SQ index 0xFFFF) only when the word's content ends
+unread: a user write replaces it, or a later scrub read finds it no longer live. Each scrubber
+holds one find; a second uncorrectable word found meanwhile waits for a later pass. Every
+uncorrectable read (a job's or a scrubber's) is counted in the RAM's uncorrectable counter at
+once.
+
 Performance budget
 ------------------
 

@@ -582,17 +582,24 @@ The log holds one record per event; no event is folded into another. Records are
 * every completion record with a status other than OK, from the completion writer (the job's
   status, queue, SQ index and tag; the RAM id of an ECC or parity status, ``RAM_NONE`` for an
   error that is not a RAM error; the detail);
-* every uncorrectable word that a scrubber finds (a no-job record): status the RAM's ECC status
-  (``DATA_ECC`` read buffer, ``DESC_ECC`` descriptor buffer, ``CTX_ECC`` context store,
-  ``KEY_ECC`` key store, ``STACK_ECC`` node stack), the RAM id, the word address, SQ index
-  0xFFFF, queue 0, tag the core for a per-core RAM, else 0.
+* every uncorrectable word that a scrubber finds and that no job reads (a no-job record),
+  written when the word's content ends unread (a user write replaces it, or a later scrub
+  read finds it no longer live): status the RAM's ECC status (``DATA_ECC`` read buffer,
+  ``DESC_ECC`` descriptor buffer, ``CTX_ECC`` context store, ``KEY_ECC`` key store,
+  ``STACK_ECC`` node stack), the RAM id, the word address (the descriptor buffer: the slot's
+  first word, slot x BEATS), SQ index 0xFFFF, queue 0, tag the core for a per-core RAM, else 0.
 
 An uncorrectable error found by a job's own read (read-buffer poison, descriptor-buffer error,
 context restore, two-group state-bank parity) makes no record of its own: the job's completion
 record is its record, so such an error gives exactly one record. Corrected errors make no
 record; they are counted in CORR_CNT. With scrubbing enabled, a double-bit word that the
-scrubber reads before a job reads it gives the no-job record and, when the job reads it, the
-job's record. A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
+scrubber reads before a job reads it still gives one record: the scrubber holds its find
+(one per RAM) and drops it when a job reads the word, so the job's completion record (its
+status, queue, SQ index, tag, the RAM id and the detail: the context slot for CTX_ECC, the
+buffer slot for DESC_ECC) is the word's only record; the no-job record above is written only
+if no job reads the word. A second double-bit word that a scrubber finds while it holds one is
+left for a later pass, and gives no record if it is rewritten before then. UNCORR_CNT counts
+every uncorrectable read (the scrubber's on each pass and the job's). A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
 from the completion writer are never back-pressured.
 
 Inline stream registers (INLINE_EN = 1)

@@ -230,9 +230,13 @@ the port cycles its users leave free; the controller never stalls a user.
        the live parts given at its grant. The owner drops the wrapper's ``evt_o`` of a scrub
        result without a live part (else the event goes to RAS, so each is counted once) and
        keeps its user read path from taking a scrub result
+   * - ``usr_rd_en_i``, ``usr_rd_addr_i``
+     - in
+     - every user read of the RAM in its grant cycle (a job's read), to drop a held
+       uncorrectable find that the job's own completion reports
    * - ``usr_wr_en_i``, ``usr_wr_addr_i``
      - in
-     - every user write of the RAM, to cancel stale write-backs
+     - every user write of the RAM, to cancel stale write-backs and to report a held find
    * - ``wb_req_o``, ``wb_addr_o``, ``wb_data_o``
      - out
      - write-back (or initialization write) offer (from flops)
@@ -244,8 +248,11 @@ the port cycles its users leave free; the controller never stalls a user.
      - pulse: a corrected word was written back
    * - ``uncorr_o``, ``uncorr_addr_o``
      - out
-     - pulse: an uncorrectable word was found at ``uncorr_addr_o``; it is left as it is, so
-       its next user sees the error
+     - pulse: report of an uncorrectable word at ``uncorr_addr_o`` that no job reads (the
+       owner turns it into a no-job error-log record); the word is left as it is
+   * - ``held_o``
+     - out
+     - an uncorrectable find is held (for checkers and cover points)
 
 Function:
 
@@ -265,8 +272,32 @@ Function:
   entry is free for every read in flight, so the queue never overflows and, with the write port
   free, reads go out every cycle. The write-back offer is the oldest live entry, held stable
   until granted or cancelled.
-* A result with ``uncorr`` in a live part pulses ``uncorr_o`` one cycle later; nothing is
-  written.
+* A result with ``uncorr`` in a live part is a find; nothing is written, so the word's next
+  user sees the error. Each uncorrectable word gives one error-log record (registers page,
+  Error log): the record of the job that reads it, or, if no job reads it, the controller's
+  report. The controller holds one find (address and a valid flag) and applies, in each cycle:
+
+  - a find of the held word (held at the scrub read's grant) changes nothing;
+  - a find of a word that a user read after the scrub read and before any write of it is
+    dropped (that user's job ends with the RAM's ECC status, and its record is the one);
+  - a find of a word that a user wrote while the scrub read was in flight is reported at once
+    (the content it judged is gone, so no job can read it);
+  - any other find is held if no find is held (or the held find leaves in the same cycle);
+    else it is left: the word stays in error, and a later pass finds it again;
+  - the held find is dropped when a user reads its word, and reported when a user writes its
+    word or a scrub read of its word sees no live part (the content ended without a read: a
+    slot invalidated, a buffer slot freed; no job can read it).
+
+  A report pulses ``uncorr_o`` one cycle after its cause; a second report of the same cycle
+  (the held find's and a written find's) follows one cycle later. A report is waiting only
+  while no find is held, so there are never more than two. A user read beside a user write of
+  the same address sees the old word (the read wins).
+* Limits of the rule: a held find whose word stays live and is never read or written is never
+  reported (it is counted on every pass in the RAM's uncorrectable counter, which also counts
+  the job's read); a second uncorrectable word found while one is held waits for a pass after
+  the held find leaves, and if it is rewritten before that it gives no record (only the
+  counter's events). A user read of a word that the owner keeps live after the read (a job
+  that ends another way) also drops the find.
 * ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
   address through the write-back slot, in order, one per granted cycle, and raises
   ``init_done_o`` after the last. The owner holds its users off until then (a user write during
@@ -277,7 +308,10 @@ Owner rules (checked by ``hce_scrub_chk``): grant a scrub read only in a cycle i
 read uses the read port and no user write writes ``rd_addr_o``; grant a write-back only in a
 cycle with no user write and no user read of ``wb_addr_o`` (the wrappers forbid a read and a
 write of one address in one cycle); a RAM result on ``rsp_valid_i`` ``RSP_LAT`` cycles after
-every grant; ``rd_live_i`` valid in the grant cycle.
+every grant; ``rd_live_i`` valid in the grant cycle; ``usr_rd_en_i`` for every user read
+of the RAM and never in a scrub read's grant cycle (one read port); a user read of an
+uncorrectable word ends that word's content (the job ends with the RAM's ECC status and the
+slot is invalidated or freed).
 
 Owners and their live-content input:
 
@@ -336,9 +370,10 @@ hce_scrub_chk      Grants only to offers; the owner rules above; a RAM result
                    ``RSP_LAT`` cycles after each read grant, tagged ``rsp_scrub_o`` then
                    with the grant's live parts on ``rsp_live_o``; offers held until
                    granted (or disabled, or cancelled by a user write); addresses below
-                   ``DEPTH``; no scrub read before ``init_done_o``; ``fixed_o`` and
-                   ``uncorr_o`` only after their causes, ``uncorr_o`` only for a live part
-                   in error, no write-back queued without a corrected live part.
+                   ``DEPTH``; no scrub read before ``init_done_o``; ``fixed_o`` only after
+                   a write-back, ``uncorr_o`` only after a report, a find held or reported
+                   only for a live part in error, no write-back queued without a corrected
+                   live part; no user read beside a scrub read; never three reports due.
 =================  ======================================================================
 
 ``hce_common_bind.sv`` binds them into every instance of the common cells: FIFO checks and
@@ -381,7 +416,9 @@ hce_scrub_ctl   (DEPTH 4, DATA_W 2, RSP_LAT 2, INIT 1) with a model of the whole
                 the initialization writes zero in address order with no scrub read; the
                 write-back queue never overflows; a free live bit given with each grant
                 comes out with its result, and a result that was not live queues no
-                write-back and gives no ``uncorr_o``.
+                write-back and is neither held nor reported; a waiting report only
+                while no find is held, never three reports due, the held address in
+                range (free user reads, never beside a scrub grant).
 ==============  ========================================================================
 
 ``hce_key_load_arb`` (CSR block) has its proof beside these (``hce_key_load_arb.sby``; Key
@@ -422,7 +459,13 @@ Verilator with ``--assert`` and the bound checkers compiled in. Each Makefile ta
   that holds a single-bit error, with its correct data, so never stale), ``fixed_o`` and
   ``uncorr_o``. Tests: the initialization sweep; the read rate at intervals 0, 1, 2 and 5 and
   the address order; no scrub read while user reads take every cycle; repair of injected
-  single-bit errors and repeated reports of double-bit errors in an idle RAM; a user write to
+  single-bit errors and no report of two live, unread double-bit words (one held, one left);
+  the report rule case by case (held then written, held then read, held then dead, one
+  left while another is held and held on the next pass, a user read at 1 and 2 cycles into
+  the scrub read's flight, a write in flight beside the held find's write report: two reports
+  in order); the model of the rule above checks every ``uncorr_o`` and ``held_o``, and each
+  word content gives at most one record (never a report and a user read of it); a user write to
   the word at every distance 0 to 6 cycles after its scrub read cancels the write-back; 6000
-  cycles of random user reads, writes and injections with random intervals, then a full pass
-  that leaves no single-bit error.
+  cycles of random user reads, writes and injections with random intervals (a user read of a
+  double-bit word ends its content, as an owner does), then a full pass that leaves no
+  single-bit error.

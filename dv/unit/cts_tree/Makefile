@@ -33,7 +33,7 @@ TREE_TESTS := $(TREE_TESTS),test_tree_random,test_tree_perf,test_tree_spill_wrap
 TREE_TESTS := $(TREE_TESTS),test_tree_kill_spill,test_tree_limit_wide,test_tree_start_kill
 endif
 COCOTB_TEST_MODULES ?= $(TREE_TESTS)
-export PYTHONPATH := $(CURDIR):$(ROOT)/dv/unit/core:$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(ROOT)/dv/unit/core:$(PYTHONPATH)
 export BUILD_DIR
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt

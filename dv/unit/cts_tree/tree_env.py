@@ -22,6 +22,7 @@ tree_model, idle after the job.
 
 import random
 
+from hce_scrub_rule import ScrubRuleModel
 from tb_cycle_loop import CycleLoop, reader
 from tree_model import DIGEST, NO_OFF, TreeSpec, blocks_of
 
@@ -708,6 +709,7 @@ class Ras:
         self.s_inj.value = 0
         self.s_scrub.value = self.scrub
         self.armed = False
+        self.rule = ScrubRuleModel()
 
     def arm(self, dbl, bit_a, bit_b=0):
         self.inj = pack([(1, 1), (dbl, 1), (bit_a, 8), (bit_b, 8)])

@@ -24,7 +24,7 @@ COCOTB_TOPLEVEL := hce_ctx_store
 CTX_TESTS := test_ctx_basic,test_ctx_perf,test_ctx_random,test_ctx_ecc,test_ctx_scrub
 CTX_TESTS := $(CTX_TESTS),test_ctx_inval,test_ctx_reset,test_ctx_early
 COCOTB_TEST_MODULES ?= $(CTX_TESTS)
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/ctx.vlt

@@ -28,6 +28,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from hce_scrub_rule import ScrubRuleModel
+
 NUM_CORES = int(os.environ.get("HCE_NUM_CORES", "4"))
 NUM_CONTEXTS = int(os.environ.get("HCE_NUM_CONTEXTS", "64"))
 WIDX_W = 6
@@ -103,7 +105,7 @@ class CtxEnv:
         self.inj_hits = []  # (cycle, addr)
         self.scrub_on = False
         self.scrub_evts = []  # (cycle, addr, corr, uncorr)
-        self.scrub_unc_due = {}  # cycle -> addr of the expected scrub_uncorr_o pulse
+        self.scrub_rule = ScrubRuleModel()
         self.scrub_unc_seen = []
         self.repaired = 0
         self.user_evts = 0
@@ -380,17 +382,18 @@ class CtxEnv:
             if not recent and st != (1 if evt_corr else 2):
                 self.fail(f"scrub event {evt:#x} on a word in state {st}")
             self.scrub_evts.append((c, evt_addr, evt_corr, evt_uncorr))
-            if evt_uncorr:
-                self.scrub_unc_due[c + 1] = evt_addr
-        # Scrub reports of uncorrectable words: one cycle after the scrub read's event.
+        # Scrub reports of uncorrectable words: the report rule's model (dv/model) on the scrub
+        # controller's RAM-side signals, and the store's port equal to the controller's report.
+        rule_err = self.scrub_rule.step_dut(dut.u_scrub)
+        if rule_err:
+            self.fail(f"scrub report rule: {rule_err}")
         su = int(dut.scrub_uncorr_o.value)
-        due = self.scrub_unc_due.pop(c, None)
-        if su != int(due is not None):
-            self.fail(f"scrub_uncorr_o {su}, expected {int(due is not None)}")
+        if su != int(dut.u_scrub.uncorr_o.value):
+            self.fail(f"scrub_uncorr_o {su} is not the scrub controller's report")
         if su:
             sa = int(dut.scrub_uncorr_addr_o.value)
-            if sa != due:
-                self.fail(f"scrub_uncorr_addr_o {sa} != {due}")
+            if sa != int(dut.u_scrub.uncorr_addr_o.value):
+                self.fail(f"scrub_uncorr_addr_o {sa} is not the reported address")
             self.scrub_unc_seen.append(sa)
         # Invalidation reports.
         if int(dut.inval_valid_o.value):

@@ -1,7 +1,10 @@
 """Scrub in an idle store: a single-bit error injected into a saved word is found and repaired
 (one corr event for it over two full passes, then a restore reads it clean); a double-bit
-error is reported by every pass (uncorr event with its address), left in place and does not
-invalidate the slot, whose next restore reads it uncorrectable and invalidates the slot. The
+error gives an uncorr event on every pass, is left in place, does not invalidate the slot and
+is held without a report (the report rule's model checks scrub_uncorr_o in every cycle), and
+the next restore reads it uncorrectable, invalidates the slot and drops the held find; a held
+word that a WRITE replaces is reported once, and a held word whose slot is invalidated is
+reported at its next scrub read. The
 scrub is off after reset: no event while idle. Only valid slots are scrubbed (the result of a
 scrub read of a slot that is not valid is dropped), so every test here makes its slots valid
 with a set_valid WRITE first. User traffic while the scrub runs keeps its full rate
@@ -51,13 +54,66 @@ async def test_scrub_repair(dut):
     unc = [a for _, a, c, u in env.scrub_evts if u]
     assert corr == [a5], f"corrected scrub events {corr}"
     assert unc == [a7, a7], f"uncorrectable scrub events {unc}"
-    assert env.scrub_unc_seen == [a7, a7], f"scrub reports {env.scrub_unc_seen}"
+    # The double-bit word of a valid slot is held, not reported, while no restore reads it.
+    assert env.scrub_unc_seen == [], f"scrub reports {env.scrub_unc_seen}"
+    assert env.scrub_rule.held == a7, f"held find {env.scrub_rule.held}"
     assert env.valid[slot] == 1 and not env.inval_pulses, "the scrub invalidated the slot"
-    # The model takes the repair as done: a restore must read word 5 clean.
+    # The model takes the repair as done: a restore must read word 5 clean. Its READ of word 7
+    # drops the held find: the job's CTX_ECC is the word's one record.
     env.mem[a5] = (env.mem[a5][0], 0)
     env.restore(0, slot, words=[5, 6, 7, 0])
     await env.run_until_idle()
     assert env.valid[slot] == 0 and [s for _, s in env.inval_pulses] == [slot]
+    assert env.scrub_rule.dropped == 1 and env.scrub_rule.held is None
+    # Another pass: the slot is not valid, so nothing is reported.
+    env.scrub_on = True
+    await env.step(scrub=scrub_word(1, 1))
+    await env.drain(DEPTH + 20)
+    await env.step(scrub=0)
+    await env.drain(10)
+    env.scrub_on = False
+    assert env.scrub_unc_seen == [], f"scrub reports {env.scrub_unc_seen}"
+    env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_scrub_held_rewritten(dut):
+    """A double-bit word that the scrub holds and a save then overwrites is reported once (the
+    no-job record) when the WRITE replaces it; a second double-bit word found while it is held
+    is left and held on the next pass; after its slot is invalidated by the register, the next
+    scrub read finds it dead and reports it."""
+    env = CtxEnv(dut, seed=54)
+    await env.start()
+    slot = 1 % NUM_CONTEXTS
+    slot2 = (slot + 1) % NUM_CONTEXTS
+    env.save(0, slot)
+    env.save(0, slot2)
+    await env.run_until_idle()
+    env.inject_next_write(1, 3, 9)
+    env.push(0, Req(OP_WRITE, slot, 9, 0, 0x9999))
+    await env.run_until_idle()
+    env.inject_next_write(1, 4, 10)
+    env.push(0, Req(OP_WRITE, slot2, 11, 0, 0xBBBB))
+    await env.run_until_idle()
+    a9, b11 = addr_of(slot, 9), addr_of(slot2, 11)
+    await env.step(scrub=scrub_word(1, 1))
+    await env.drain(DEPTH + 20)
+    assert env.scrub_rule.held == a9 and env.scrub_rule.left >= 1, "first find not held"
+    assert env.scrub_unc_seen == []
+    # Overwrite the held word: one report of it.
+    env.push(0, Req(OP_WRITE, slot, 9, 0, 0x1234))
+    await env.run_until_idle()
+    await env.drain(DEPTH + 20)
+    assert env.scrub_unc_seen == [a9], f"scrub reports {env.scrub_unc_seen}"
+    assert env.scrub_rule.held == b11, f"held find {env.scrub_rule.held}"
+    # Invalidate the second slot by the register: the next scrub read of the word reports it.
+    await env.step(csr_slot=slot2)
+    await env.drain(DEPTH + 20)
+    await env.step(scrub=0)
+    await env.drain(10)
+    env.scrub_on = False
+    assert env.scrub_unc_seen == [a9, b11], f"scrub reports {env.scrub_unc_seen}"
+    assert env.scrub_rule.held is None
     env.finish()
 
 

@@ -31,7 +31,7 @@ INL_TESTS := test_inline_random test_inline_too_long test_inline_ecc test_inline
 INL_TESTS += test_inline_abort test_inline_profile test_inline_perf
 comma := ,
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(INL_TESTS)))
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt

@@ -24,7 +24,7 @@ COCOTB_TOPLEVEL := hce_key_tb
 KEY_TESTS := test_key_basic,test_key_zeroize,test_key_ecc,test_key_scrub,test_key_clusters
 KEY_TESTS := $(KEY_TESTS),test_key_reset,test_key_perf,test_key_nonblock
 COCOTB_TEST_MODULES ?= $(KEY_TESTS)
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/key.vlt $(CURDIR)/hce_key_tb.sv

@@ -31,6 +31,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from hce_scrub_rule import ScrubRuleModel
+
 NUM_KEYS = int(os.environ.get("HCE_NUM_KEYS", "16"))
 NUM_CORES = int(os.environ.get("HCE_NUM_CORES", "4"))
 LANES = 2
@@ -164,6 +166,7 @@ class KeyEnv:
         self.inj_fired = []
         self.events = []  # (cycle, corr, uncorr, addr)
         self.scrub_reports = []
+        self.scrub_rule = ScrubRuleModel()
         self.fuzzy_valid = set()  # slots whose valid bit may move with a pending error beat
         self.done_ops = []
         self.max_wait = 0
@@ -465,12 +468,17 @@ class KeyEnv:
                 self.fail(f"ECC event {evt:#x} on a word in state "
                           f"{self.ram_err[addr] if addr < DEPTH else None}")
             self.events.append((c, corr, unc, addr))
+        # Scrub reports: the report rule's model (dv/model) on the scrub controller's RAM-side
+        # signals; the store's port is the controller's report.
+        rule_err = self.scrub_rule.step_dut(dut.u_store.u_scrub)
+        if rule_err:
+            self.fail(f"scrub report rule: {rule_err}")
+        if int(dut.scrub_valid_o.value) != int(dut.u_store.u_scrub.uncorr_o.value):
+            self.fail("scrub_valid_o is not the scrub controller's report")
         if int(dut.scrub_valid_o.value):
             sa = int(dut.scrub_addr_o.value)
-            if sa >= DEPTH or self.ram_err[sa] != 2:
-                self.fail(f"scrub report of word {sa} without a double-bit error")
-            if not self.slots[sa // SLOT_WORDS].valid:
-                self.fail(f"scrub report of word {sa} of an invalid slot")
+            if sa >= DEPTH or sa != int(dut.u_store.u_scrub.uncorr_addr_o.value):
+                self.fail(f"scrub report of word {sa} is not the reported address")
             self.scrub_reports.append((c, sa))
         if int(dut.inj_fired_o.value):
             self.inj_fired.append(c)

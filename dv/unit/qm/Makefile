@@ -15,7 +15,7 @@ QM_TESTS := $(QM_TESTS),test_qm_bus_err,test_qm_ecc,test_qm_halt,test_qm_abort
 QM_TESTS := $(QM_TESTS),test_qm_job_ids,test_qm_reset,test_qm_fence,test_qm_wrr_rounds
 QM_TESTS := $(QM_TESTS),test_qm_halt_random,test_qm_disable
 COCOTB_TEST_MODULES ?= $(QM_TESTS)
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt

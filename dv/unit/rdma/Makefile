@@ -35,7 +35,7 @@ RDMA_TESTS := test_rdma_random,test_rdma_bus_err,test_rdma_ecc,test_rdma_hol,tes
 RDMA_TESTS := $(RDMA_TESTS),test_rdma_issue_fair,test_rdma_scrub,test_rdma_spill
 RDMA_TESTS := $(RDMA_TESTS),test_rdma_spill_deep
 COCOTB_TEST_MODULES ?= $(RDMA_TESTS)
-export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/dma.vlt $(CURDIR)/hce_rdma_tb.sv

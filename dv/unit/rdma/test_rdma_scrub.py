@@ -3,12 +3,16 @@ free): random traffic without injection gives no event and no scrub report (word
 written are not reported) and the same data; with single- and double-bit injections every beat
 still matches the memory (single-bit words corrected, by the scrubber's write-back or on the
 release read, at least one corrected event each), double-bit beats poison with bus_err clear,
-and the scrubber reports uncorrectable words only after a double-bit flip was written.
+and the scrubber reports uncorrectable words only after a double-bit flip was written. Every
+report follows the scrub controller's report rule (model in dv/model, on the controller's
+RAM-side signals): a word the release stage reads after the scrub found it is the stream's
+poisoned beat and gives no report, so no double-bit word gives both.
 """
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
+from hce_scrub_rule import ScrubRuleModel
 from tb_rdma import AXI_DATA_W, BB, NUM_STREAMS, RdmaEnv, small_config
 
 DATA_BITS = AXI_DATA_W + 1
@@ -24,13 +28,24 @@ class ScrubWatch:
     def __init__(self, dut):
         self.dut = dut
         self.reports = 0
+        self.rule = ScrubRuleModel()
+        self.errors = []
         cocotb.start_soon(self.run())
 
     async def run(self):
+        # One sample per cycle, in the second half of the cycle (the bench drives at the
+        # falling edge, before this ReadOnly).
+        scr = self.dut.u_dut.u_scrub
         while True:
             await FallingEdge(self.dut.clk_i)
             await ReadOnly()
-            self.reports += int(self.dut.scrub_uncorr_o.value)
+            rep = int(self.dut.scrub_uncorr_o.value)
+            self.reports += rep
+            err = self.rule.step_dut(scr)
+            if err and len(self.errors) < 5:
+                self.errors.append(err)
+            if rep != int(scr.uncorr_o.value):
+                self.errors.append("scrub_uncorr_o is not the scrub controller's report")
 
 
 @cocotb.test()
@@ -72,3 +87,6 @@ async def test_rdma_scrub(dut):
     assert env.corr_events >= env.inj_fired_sgl, "a single-bit error was not corrected"
     assert env.uncorr_events >= dbl, "a double-bit error was not detected"
     assert watch.reports <= env.uncorr_events, "scrub report without an uncorrectable read"
+    assert not watch.errors, f"scrub report rule: {watch.errors}"
+    dut._log.info("report rule: held finds dropped by a release read %d, finds left %d",
+                  watch.rule.dropped, watch.rule.left)
