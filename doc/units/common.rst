@@ -286,7 +286,13 @@ Function:
     else it is left: the word stays in error, and a later pass finds it again;
   - the held find is dropped when a user reads its word, and reported when a user writes its
     word or a scrub read of its word sees no live part (the content ended without a read: a
-    slot invalidated, a buffer slot freed; no job can read it).
+    slot invalidated, a buffer slot freed; no job can read it);
+  - a user read whose result has an uncorrectable part, of a word not written since that
+    read, makes the word job-seen (one register, the last such word; it also drops a held
+    find of it): a scrub find of the job-seen word is neither held nor reported (its job's
+    record has reported it), and a user write of it or a scrub read of it without a live part
+    clears the register. This covers the owners whose live input stays set after a job's read
+    (the read buffer and descriptor buffer keep a word live once written).
 
   A report pulses ``uncorr_o`` one cycle after its cause; a second report of the same cycle
   (the held find's and a written find's) follows one cycle later. A report is waiting only
@@ -296,8 +302,9 @@ Function:
   reported (it is counted on every pass in the RAM's uncorrectable counter, which also counts
   the job's read); a second uncorrectable word found while one is held waits for a pass after
   the held find leaves, and if it is rewritten before that it gives no record (only the
-  counter's events). A user read of a word that the owner keeps live after the read (a job
-  that ends another way) also drops the find.
+  counter's events); only the last job-seen word is remembered, so when jobs read two
+  uncorrectable words of one RAM that stay live, a scrub pass can hold the first again and
+  report it at its rewrite (a second record for it).
 * ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
   address through the write-back slot, in order, one per granted cycle, and raises
   ``init_done_o`` after the last. The owner holds its users off until then (a user write during
@@ -311,7 +318,7 @@ write of one address in one cycle); a RAM result on ``rsp_valid_i`` ``RSP_LAT`` 
 every grant; ``rd_live_i`` valid in the grant cycle; ``usr_rd_en_i`` for every user read
 of the RAM and never in a scrub read's grant cycle (one read port); a user read of an
 uncorrectable word ends that word's content (the job ends with the RAM's ECC status and the
-slot is invalidated or freed).
+slot is invalidated or freed, or the job-seen register covers the word).
 
 Owners and their live-content input:
 
@@ -418,7 +425,8 @@ hce_scrub_ctl   (DEPTH 4, DATA_W 2, RSP_LAT 2, INIT 1) with a model of the whole
                 comes out with its result, and a result that was not live queues no
                 write-back and is neither held nor reported; a waiting report only
                 while no find is held, never three reports due, the held address in
-                range (free user reads, never beside a scrub grant).
+                range, the held and job-seen addresses in range (free user reads with
+                free result flags, never beside a scrub grant).
 ==============  ========================================================================
 
 ``hce_key_load_arb`` (CSR block) has its proof beside these (``hce_key_load_arb.sby``; Key
@@ -464,7 +472,9 @@ Verilator with ``--assert`` and the bound checkers compiled in. Each Makefile ta
   left while another is held and held on the next pass, a user read at 1 and 2 cycles into
   the scrub read's flight, a write in flight beside the held find's write report: two reports
   in order); the model of the rule above checks every ``uncorr_o`` and ``held_o``, and each
-  word content gives at most one record (never a report and a user read of it); a user write to
+  word content gives at most one record (never a report and a user read of it) where a job's
+  read ends the content; a second random run keeps contents live after a job's read (the
+  job-seen register at work, every report still the model's); a user write to
   the word at every distance 0 to 6 cycles after its scrub read cancels the write-back; 6000
   cycles of random user reads, writes and injections with random intervals (a user read of a
   double-bit word ends its content, as an owner does), then a full pass that leaves no

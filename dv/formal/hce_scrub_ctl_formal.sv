@@ -1,7 +1,7 @@
 // hce_scrub_ctl_formal: SymbiYosys wrapper of hce_scrub_ctl (immediate assertions only).
 // Function : a whole RAM model (DEPTH 4 words of 2 bits) written by free user writes and by
-//            the controller's granted writes; scrub results delivered RSP_LAT cycles after each
-//            granted read with the word the RAM held at the read and free corr / uncorr flags;
+//            the controller's granted writes; results RSP_LAT cycles after each scrub grant (the
+//            word held at the read) and each free user read, with free corr / uncorr flags;
 //            the owner rules assumed (grants only to offers, no write-back with a user write,
 //            no scrub read of the word written in the same cycle); reset in the first cycle
 //            and at any later time. Properties: a write-back (after the initialization) writes
@@ -10,8 +10,9 @@
 //            the write-back queue never overflows; the free live bit given with each grant
 //            comes out with its result (rsp_scrub_o, rsp_live_o); a result whose word was not
 //            live queues no write-back and is neither held nor reported; two reports are never
-//            due beside a waiting one (the held find is empty while one waits). Invariants on
-//            the reads in flight and the queue entries make the proof inductive.
+//            due beside a waiting one (the held find is empty while one waits); held and
+//            job-seen addresses in range. Invariants on the reads in flight and the queue
+//            entries make the proof inductive.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_scrub_ctl_formal
@@ -57,6 +58,7 @@ module hce_scrub_ctl_formal
   logic            [    DATA_W-1:0] env_data_q    [RSP_LAT];
   logic            [RAM_ADDR_W-1:0] init_addr_q;
   logic            [   RSP_LAT-1:0] env_live_q;
+  logic            [   RSP_LAT-1:0] envu_v_q;
   logic                             rsp_scrub;
   logic                             rsp_live;
 
@@ -77,7 +79,7 @@ module hce_scrub_ctl_formal
       .rd_addr_o    (rd_addr),
       .rd_gnt_i     (rd_gnt_i),
       .rd_live_i    (live_i),
-      .rsp_valid_i  (env_v_q[RSP_LAT-1]),
+      .rsp_valid_i  (env_v_q[RSP_LAT-1] | envu_v_q[RSP_LAT-1]),
       .rsp_data_i   (env_data_q[RSP_LAT-1]),
       .rsp_corr_i   (corr_i),
       .rsp_uncorr_i (uncorr_i),
@@ -124,9 +126,11 @@ module hce_scrub_ctl_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      env_v_q <= '0;
+      env_v_q  <= '0;
+      envu_v_q <= '0;
     end else begin
-      env_v_q <= RSP_LAT'({env_v_q, rd_gnt_i});
+      env_v_q  <= RSP_LAT'({env_v_q, rd_gnt_i});
+      envu_v_q <= RSP_LAT'({envu_v_q, usr_rd_en_i});
     end
   end
 
@@ -208,6 +212,12 @@ module hce_scrub_ctl_formal
       if (u_dut.hf_vld_q) begin
         assert (32'(u_dut.hf_addr_q) < DEPTH);
       end
+      if (u_dut.js_vld_q) begin
+        assert (32'(u_dut.js_addr_q) < DEPTH);
+      end
+      // User reads in flight match the environment's, never beside a scrub result.
+      assert (envu_v_q == u_dut.ur_vld_q);
+      assert (!(env_v_q[RSP_LAT-1] && envu_v_q[RSP_LAT-1]));
       assert (init_addr_q == u_dut.init_ptr_q);
     end
   end

@@ -14,6 +14,9 @@ report). It predicts every report on uncorr_o / uncorr_addr_o:
 * any other is held if no find is held (or the held find leaves in that cycle), else left;
 * the held find is dropped by a user read of its word and reported by a user write of it or by a
   scrub read of it without a live part;
+* a user read whose result has an uncorrectable part, of a word not written since the read,
+  makes the word job-seen (one per controller, the last): a scrub find of it is not held or
+  reported, and a user write of it or a scrub read of it without a live part clears it;
 * reports leave in order, one per cycle, one cycle after their cause.
 
 It also counts, per word content (one user write), the user reads of that word after a
@@ -37,6 +40,8 @@ class ScrubRuleModel:
         self.left = 0  # finds left while another was held
         self.read_after_find = set()  # addresses a user read while found-and-unreported
         self.reported_addrs = set()
+        self.user_flights = []  # dicts: due, addr, stale
+        self.js = None  # job-seen address
 
     def step(self, usr_rd, usr_rd_addr, usr_wr, usr_wr_addr, gnt, gnt_addr, gnt_live,
              rsp_uncorr, uncorr_o, uncorr_addr_o):
@@ -46,6 +51,12 @@ class ScrubRuleModel:
         c = self.cycle
         due_f = [f for f in self.flights if f["due"] == c]
         rsp_uncorr_live = bool(due_f) and (rsp_uncorr & due_f[0]["live"]) != 0
+        due_u = [f for f in self.user_flights if f["due"] == c]
+        self.user_flights = [f for f in self.user_flights if f["due"] != c]
+        ur_bad = None
+        if due_u and rsp_uncorr and not due_u[0]["stale"] and not (
+                usr_wr and usr_wr_addr == due_u[0]["addr"]):
+            ur_bad = due_u[0]["addr"]
         err = None
         exp = self.rep_q.pop(0) if self.rep_q else None
         if bool(uncorr_o) != (exp is not None):
@@ -56,7 +67,8 @@ class ScrubRuleModel:
             self.reports.append((c, uncorr_addr_o))
             self.reported_addrs.add(uncorr_addr_o)
         new = []
-        hf_rd = self.held is not None and usr_rd and usr_rd_addr == self.held
+        hf_rd = self.held is not None and (
+            (usr_rd and usr_rd_addr == self.held) or ur_bad == self.held)
         hf_wr = self.held is not None and usr_wr and usr_wr_addr == self.held
         hf_dead = self.held is not None and gnt and gnt_addr == self.held and not gnt_live
         hf_rep = self.held is not None and not hf_rd and (hf_wr or hf_dead)
@@ -69,7 +81,7 @@ class ScrubRuleModel:
         self.flights = [f for f in self.flights if f["due"] != c]
         if due:
             f = due[0]
-            if rsp_uncorr_live and not f["held"]:
+            if rsp_uncorr_live and not f["held"] and self.js != f["addr"]:
                 user = f["user"] or (usr_rd and usr_rd_addr == f["addr"] and not f["stale"])
                 stale = f["stale"] or (usr_wr and usr_wr_addr == f["addr"])
                 hf_free = self.held is None or hf_rd or hf_rep
@@ -82,6 +94,17 @@ class ScrubRuleModel:
                     self.found.append((c, f["addr"]))
                 else:
                     self.left += 1
+        if self.js is not None and ((usr_wr and usr_wr_addr == self.js) or (
+                gnt and gnt_addr == self.js and not gnt_live)):
+            self.js = None
+        if ur_bad is not None:
+            self.js = ur_bad
+        for f in self.user_flights:
+            if usr_wr and usr_wr_addr == f["addr"]:
+                f["stale"] = True
+        if usr_rd:
+            self.user_flights.append({"due": c + self.rsp_lat, "addr": usr_rd_addr,
+                                      "stale": False})
         for f in self.flights:
             if usr_rd and usr_rd_addr == f["addr"] and not f["stale"]:
                 f["user"] = True

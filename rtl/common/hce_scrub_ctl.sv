@@ -4,10 +4,10 @@
 //            written back unless a user write to its address came between read and write-back.
 //            rd_live_i (per part) tells, with the grant, which parts hold live content; a result
 //            is judged on its live parts only. An uncorrectable live word is held (one held
-//            find): a user read of it drops it (the job's record reports it), a user write of
-//            it or a scrub read finding it dead reports it (uncorr_o); a find of a word written
-//            while the scrub read was in flight is reported at once, one read by a user then is
-//            dropped, one while another is held waits for a later pass. INIT = 1 zeroes first.
+//            find) and reported (uncorr_o) only when a user write or a dead scrub read ends its
+//            content; a user read of it drops it (the job's record reports it). The last word a
+//            user read as uncorrectable is job-seen: not held or reported until rewritten. A
+//            find written in flight is reported at once, one found while another is held waits.
 // Latency  : the read result is expected RSP_LAT cycles after rd_gnt_i; a write-back is
 //            offered the cycle after its result; fixed_o one cycle after the write-back grant;
 //            uncorr_o one or two cycles after its cause (a second report waits one cycle).
@@ -128,6 +128,17 @@ module hce_scrub_ctl
   logic [RAM_ADDR_W-1:0] rep2_addr_d;
   logic                  uncorr_d;
   logic [RAM_ADDR_W-1:0] uncorr_addr_d;
+  // User reads in flight and the last word a user read as uncorrectable (job-seen)
+  logic [   RSP_LAT-1:0] ur_vld_q;
+  logic [   RSP_LAT-1:0] ur_vld_d;
+  logic [   RSP_LAT-1:0] ur_stale_q;  // the word was written after the user read
+  logic [   RSP_LAT-1:0] ur_stale_d;
+  logic [RAM_ADDR_W-1:0] ur_addr_q                                                      [RSP_LAT];
+  logic                  ur_bad;  // this cycle's user result is uncorrectable, not stale
+  logic                  js_vld_q;
+  logic                  js_vld_d;
+  logic [RAM_ADDR_W-1:0] js_addr_q;
+  logic                  js_hit;  // this cycle's scrub result is of the job-seen word
   // Write-back queue (oldest first); an entry cancelled by a user write stays allocated,
   // not alive, until it reaches the head
   logic [      WB_N-1:0] wb_vld_q;
@@ -237,6 +248,43 @@ module hce_scrub_ctl
       end
     end
   end
+
+  // User reads in flight: a result with an uncorrectable part of a word not written since the
+  // read makes the word job-seen (the job's record reports it).
+  always_comb begin
+    ur_vld_d      = '0;
+    ur_stale_d    = '0;
+    ur_vld_d[0]   = usr_rd_en_i;
+    ur_stale_d[0] = 1'b0;
+    for (int unsigned k = 1; k < RSP_LAT; k++) begin
+      ur_vld_d[k]   = ur_vld_q[k-1];
+      ur_stale_d[k] = ur_stale_q[k-1] | (usr_wr_en_i & (usr_wr_addr_i == ur_addr_q[k-1]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ur_vld_q   <= '0;
+      ur_stale_q <= '0;
+    end else begin
+      ur_vld_q   <= ur_vld_d;
+      ur_stale_q <= ur_stale_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (usr_rd_en_i) begin
+      ur_addr_q[0] <= usr_rd_addr_i;
+    end
+    for (int unsigned k = 1; k < RSP_LAT; k++) begin
+      if (ur_vld_q[k-1]) begin
+        ur_addr_q[k] <= ur_addr_q[k-1];
+      end
+    end
+  end
+
+  assign ur_bad = rsp_valid_i & ur_vld_q[RSP_LAT-1] & (|rsp_uncorr_i) & ~ur_stale_q[RSP_LAT-1] &
+      ~(usr_wr_en_i & (usr_wr_addr_i == ur_addr_q[RSP_LAT-1]));
 
   // The result is judged on the parts that were live at the grant: a part without live content
   // is rewritten before any user reads it, so its errors are neither repaired nor reported.
@@ -351,10 +399,12 @@ module hce_scrub_ctl
   // cycle with a scrub read (one read port); a user read beside a user write of its address
   // sees the old word (read first), so the read wins.
   // ---------------------------------------------------------------------------------------------
-  assign res_find = res_scrub & res_uncorr & ~fl_held_q[RSP_LAT-1];
+  assign js_hit = js_vld_q & (js_addr_q == fl_addr_q[RSP_LAT-1]);
+  assign res_find = res_scrub & res_uncorr & ~fl_held_q[RSP_LAT-1] & ~js_hit;
   assign res_user = fl_rd_q[RSP_LAT-1] |
       (usr_rd_en_i & (usr_rd_addr_i == fl_addr_q[RSP_LAT-1]) & ~fl_stale_q[RSP_LAT-1]);
-  assign hf_rd = hf_vld_q & usr_rd_en_i & (usr_rd_addr_i == hf_addr_q);
+  assign hf_rd = hf_vld_q & ((usr_rd_en_i & (usr_rd_addr_i == hf_addr_q)) |
+      (ur_bad & (ur_addr_q[RSP_LAT-1] == hf_addr_q)));
   assign hf_rep = hf_vld_q & ~hf_rd & ((usr_wr_en_i & (usr_wr_addr_i == hf_addr_q)) |
       (rd_take & (hf_addr_q == rd_ptr_q) & ~|rd_live_i));
   assign hf_free = ~hf_vld_q | hf_rd | hf_rep;
@@ -367,6 +417,33 @@ module hce_scrub_ctl
     if (res_hold) begin
       hf_vld_d  = 1'b1;
       hf_addr_d = fl_addr_q[RSP_LAT-1];
+    end
+  end
+
+  // Job-seen word: set by an uncorrectable user result, cleared when a user writes the word or
+  // a scrub read finds it without live content; a scrub find of it is the job's, not reported.
+  always_comb begin
+    js_vld_d = js_vld_q;
+    if (js_vld_q && ((usr_wr_en_i && (usr_wr_addr_i == js_addr_q)) ||
+                     (rd_take && (js_addr_q == rd_ptr_q) && !(|rd_live_i)))) begin
+      js_vld_d = 1'b0;
+    end
+    if (ur_bad) begin
+      js_vld_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      js_vld_q <= 1'b0;
+    end else begin
+      js_vld_q <= js_vld_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ur_bad) begin
+      js_addr_q <= ur_addr_q[RSP_LAT-1];
     end
   end
 

@@ -283,7 +283,7 @@ module hce_common_cells_tb #(
       .rd_addr_o    (sc_rd_addr),
       .rd_gnt_i     (sc_rd_gnt),
       .rd_live_i    (sc_live_i),
-      .rsp_valid_i  (sc_ram_rd_valid & sc_tag_q[1]),
+      .rsp_valid_i  (sc_ram_rd_valid),
       .rsp_data_i   (sc_ram_rd_data),
       .rsp_corr_i   (sc_evt_o.corr),
       .rsp_uncorr_i (sc_evt_o.uncorr),

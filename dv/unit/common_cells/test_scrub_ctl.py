@@ -57,11 +57,16 @@ class ScrubEnv:
         self.held = None  # (addr, content)
         self.rep_q = []  # (addr, content), in order
         self.flights = []  # scrub reads in flight: dicts
+        self.mem_at_read = {}  # due cycle -> error kind the user read sees
         self.held_dropped = 0
         # Live content per word, as an owner keeps it: a user write makes the word live, a user
         # read of an uncorrectable word ends its content (the job ends; the slot is freed).
         self.live = [True] * DEPTH
         self.next_scrub = 0
+        self.kill_on_read = True  # False: content stays live after a job's read (read buffer)
+        self.user_flights = []  # (due, addr, stale flag list)
+        self.js = None  # job-seen word
+        self.js_hits = 0
 
     def set(self, **kw):
         self.drive.update(kw)
@@ -94,7 +99,15 @@ class ScrubEnv:
         assert len(due) <= 1
         new_reps = []
         held_next = self.held
-        hf_rd = self.held is not None and rd_now and rd_addr == self.held[0]
+        due_u = [f for f in self.user_flights if f[0] == c]
+        self.user_flights = [f for f in self.user_flights if f[0] != c]
+        ur_bad = None
+        if due_u:
+            _, ua, ust = due_u[0]
+            if (self.mem_at_read.pop(c, 0) == 2) and not ust[0] and not (wr_now and wr_addr == ua):
+                ur_bad = ua
+        hf_rd = self.held is not None and (
+            (rd_now and rd_addr == self.held[0]) or ur_bad == self.held[0])
         assert int(dut.sc_held_o.value) == int(self.held is not None), f"cycle {c}: held_o"
         gnt_now = int(dut.sc_scrub_rd_o.value)
         gnt_addr = int(dut.sc_ram_rd_addr_o.value)
@@ -117,7 +130,9 @@ class ScrubEnv:
                 assert got == data, f"cycle {c}: read {addr} data {got:#x} != {data:#x}"
             if scrub:
                 self.flights.remove(fl)
-                if err == 2 and fl["live"] and not fl["held"]:
+                if err == 2 and fl["live"] and not fl["held"] and self.js == addr:
+                    self.js_hits += 1
+                elif err == 2 and fl["live"] and not fl["held"]:
                     fl["content"]["found"] += 1
                     user = fl["user"] or (rd_now and rd_addr == addr and not fl["stale"])
                     stale = fl["stale"] or (wr_now and wr_addr == addr)
@@ -141,6 +156,15 @@ class ScrubEnv:
             new_reps.insert(0, (self.held[0], self.held[1], "written" if hf_wr else "dead"))
             if held_next is self.held:
                 held_next = None
+        # Job-seen word.
+        if self.js is not None and ((wr_now and wr_addr == self.js) or (
+                gnt_now and gnt_addr == self.js and not int(dut.sc_live_i.value))):
+            self.js = None
+        if ur_bad is not None:
+            self.js = ur_bad
+        for f in self.user_flights:
+            if wr_now and wr_addr == f[1]:
+                f[2][0] = True
         # Scrub reads in flight see user reads (before any write of the word) and writes.
         for fl in self.flights:
             if rd_now and rd_addr == fl["addr"] and not fl["stale"]:
@@ -150,7 +174,8 @@ class ScrubEnv:
         # User reads of bad content (each is a job's record).
         if rd_now and self.inst[rd_addr] is not None and self.inst[rd_addr]["err"] == 2:
             self.inst[rd_addr]["user_reads"] += 1
-            self.live[rd_addr] = False
+            if self.kill_on_read:
+                self.live[rd_addr] = False
         # Result pulses.
         fixed = int(dut.sc_fixed_o.value)
         exp_fixed = int(bool(self.fixed_due) and self.fixed_due[0] == c)
@@ -191,6 +216,8 @@ class ScrubEnv:
                 self.flights.append(fl)
             else:
                 assert int(dut.sc_rd_en_i.value), "user read slot taken by the scrub"
+                self.user_flights.append((c + 2, addr, [False]))
+                self.mem_at_read[c + 2] = self.mem[addr][1]
             data, err = self.mem[addr]
             self.reads.append((c + 2, addr, data, err, scrub, fl))
         self.rep_q.extend(new_reps)
@@ -262,10 +289,11 @@ class ScrubEnv:
         assert self.init_writes == DEPTH, f"{self.init_writes} initialization writes"
         assert all(m == (0, 0) for m in self.mem)
 
-    def finish(self):
+    def finish(self, one_record=True):
         assert self.fixed_count == self.wb_count, "fixed_o count != write-backs"
         assert not self.rep_q, f"reports still due: {self.rep_q}"
-        self.one_record()
+        if one_record:
+            self.one_record()
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -479,9 +507,24 @@ async def test_scrub_report_rule(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_scrub_random(dut):
     """Random user reads and writes with injections while the scrub runs at random intervals;
-    then a full pass in the idle RAM repairs every single-bit error."""
+    then a full pass in the idle RAM repairs every single-bit error. A user read of a
+    double-bit word ends its content (as the context store, key store and node stack do)."""
+    await scrub_random(dut, 0x5C21, kill_on_read=True)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_scrub_random_keep(dut):
+    """The same with contents that stay live after a job's read (as the read buffer and the
+    descriptor buffer keep a word live once written): the job-seen word keeps the scrubber from
+    reporting a word a job read; every report is the model's. The one-record property is not
+    checked here: the job-seen register holds the last such word only (common cells page)."""
+    await scrub_random(dut, 0x5C22, kill_on_read=False)
+
+
+async def scrub_random(dut, seed, kill_on_read):
     env = ScrubEnv(dut)
-    rng = random.Random(0x5C21)
+    env.kill_on_read = kill_on_read
+    rng = random.Random(seed)
     await env.init()
     armed = False
     for i in range(6000):
@@ -517,7 +560,10 @@ async def test_scrub_random(dut):
     assert not any(m[1] == 1 for m in env.mem), "single-bit error left after a full pass"
     found = sum(cont["found"] > 0 for cont in env.contents)
     dut._log.info(
-        "double-bit contents found by the scrub %d, reported %d, held finds dropped by a read %d",
-        found, len(env.uncorr_seen), env.held_dropped)
+        "double-bit contents found by the scrub %d, reported %d, held finds dropped by a read %d, "
+        "finds of the job-seen word %d", found, len(env.uncorr_seen), env.held_dropped,
+        env.js_hits)
     assert found >= 5 and env.uncorr_seen, "too few double-bit finds in the random run"
-    env.finish()
+    if not kill_on_read:
+        assert env.js_hits > 0, "no scrub find of a job-seen word"
+    env.finish(one_record=kill_on_read)
