@@ -1,6 +1,7 @@
 // hce_cov_bind: binds the cover-point checkers of the test plan (doc/testplan.rst): the
-// dispatcher window, the completion writer, the RAS unit, the engine's core-job channel and the
-// ports of hce_top. make coverage counts their cover properties (--coverage-user).
+// dispatcher window, the completion writer, the RAS unit, the engine's core-job channel, the
+// ports of hce_top, the read DMA's spill reads and the SAMPLE jobs' completions. make coverage
+// counts their cover properties (--coverage-user).
 // Latency  : none (cover properties only).
 // Handshake: none.
 
@@ -144,4 +145,40 @@ bind hce_qm_launch hce_cov_dec_chk u_cov_dec_chk (
     .rst_ni (rst_ni),
     .push_i (fifo_push),
     .entry_i(dec_entry)
+);
+
+// Spill reads: issued through the read DMA as commands with the spill flag (data ID class).
+bind hce_rdma_split hce_cov_spill_chk u_cov_spill_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .load_i    (load),
+    .head_vld_i(head_valid),
+    .head_spl_i(head.spill),
+    .head_ok_i (head_ok)
+);
+
+bind hce_rdma hce_cov_rdma_chk #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_cov_rdma_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cmd_take_i (split_cmd_valid & split_cmd_ready),
+    .cmd_spill_i(cmd_q.spill),
+    .out_take_i (out_valid_o & out_ready_i),
+    .out_meta_i (out_meta_o)
+);
+
+// SAMPLE jobs' failed coefficient writes: launches at the queue manager, WRITE_BUS at the
+// completion writer (both in the bus domain).
+bind hce_bus_top hce_cov_smp_chk #(
+    .WINDOW(DISPATCH_WINDOW)
+) u_cov_smp_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .launch_i   (qm_cmd_job_valid && cmd_qm_job_ready),
+    .job_i      (qm_cmd_job),
+    .ev_fire_i  (u_dma.u_cplw.ev_fire),
+    .ev_queue_i (u_dma.u_cplw.ev_queue),
+    .ev_status_i(u_dma.u_cplw.ev_info.status),
+    .ev_sq_idx_i(u_dma.u_cplw.ev_info.sq_idx)
 );

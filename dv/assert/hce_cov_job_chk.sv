@@ -273,7 +273,8 @@ module hce_cov_job_chk
   `HCE_COV(SAMPLE_EDGES__SHAKE256, smp_alloc && d.alg == ALG_SHAKE256)
   `HCE_COV(SAMPLE_MIXED, smp_mixed)
   `HCE_COV(SAMPLE_ERRORS__DATA_BUS, smp_end && done_i.status == ST_DATA_BUS)
-  `HCE_COV(SAMPLE_ERRORS__WRITE_BUS, smp_end && done_i.status == ST_WRITE_BUS)
+  // SAMPLE_ERRORS__WRITE_BUS is taken at the completion writer (hce_cov_smp_chk): the STATUS
+  // word of a job whose data write fails is OK.
   `HCE_COV(SAMPLE_ERRORS__RETRY, smp_end && done_i.status == ST_RETRY)
   `HCE_COV(SAMPLE_ERRORS__STATE_PARITY, smp_end && done_i.status == ST_STATE_PARITY)
   `HCE_COV(SAMPLE_ERRORS__ABORTED, smp_end && done_i.status == ST_ABORTED)

@@ -4,7 +4,9 @@
 //            NAME__part). Events: AXI4 manager channels (stalls, ID classes, error responses,
 //            burst shapes, addresses, streaming reads), AXI4-Lite register writes and reads by
 //            address and value, the sideband key port, the interrupts, and each reset asserted
-//            while bus transactions are outstanding.
+//            while bus transactions are outstanding (for aresetn, outstanding in the cycle
+//            before, since aresetn clears the counters). Spill reads are seen at the read DMA
+//            (hce_cov_spill_chk, hce_cov_rdma_chk): they carry data-class IDs.
 // Latency  : sampled at the rising edge of aclk; disabled while aresetn is low, except the
 //            reset points, which sample the reset inputs at aclk.
 // Handshake: observes only.
@@ -117,6 +119,7 @@ module hce_cov_port_chk
   // A reset under traffic was seen: initialized, not reset (it must outlive the resets).
   /* verilator lint_off PROCASSINIT */
   logic        rst_traffic_q = 1'b0;
+  logic        traffic_q = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge aclk) begin
@@ -148,12 +151,18 @@ module hce_cov_port_chk
   logic e_fall;
   logic a_fall;
   assign traffic = (rd_out_q != '0) || (b_out_q != '0);
+
+  // Traffic of the previous cycle, kept across resets (aresetn clears the counters at once, so
+  // at the edge that sees aresetn low they read zero; this flop still holds the last value).
+  always_ff @(posedge aclk) begin
+    traffic_q <= traffic;
+  end
   assign e_fall  = e_prev_q && !eresetn;
   assign a_fall  = a_prev_q && !aresetn;
 
   // Kept across resets (no reset of its own): set by the first reset under traffic of the test.
   always_ff @(posedge aclk) begin
-    if ((e_fall || a_fall) && traffic) begin
+    if ((e_fall && traffic) || (a_fall && traffic_q)) begin
       rst_traffic_q <= 1'b1;
     end
   end
@@ -182,9 +191,7 @@ module hce_cov_port_chk
   `HCE_COV(Q_ENGINE_ENABLE, wr && wreg(wa_q, REG_CTRL) && wd_q[0])
   `HCE_COV(Q_ADDRESS_48BIT, ar_hs && araddr[ADDR_W-1:32] != '0)
   `HCE_COV(UC2_TREE_SPILL__WRITE, aw_hs && awid[5:4] == IdcSpill)
-  `HCE_COV(UC2_TREE_SPILL__READ, ar_hs && arid[5:4] == IdcSpill)
   `HCE_COV(UC2_TREE_SPILL_BUS__WRITE, b_hs && bid[5:4] == IdcSpill && bresp[1])
-  `HCE_COV(UC2_TREE_SPILL_BUS__READ, r_hs && rid[5:4] == IdcSpill && rresp[1])
   `HCE_COV(UC3_KEY_READBACK_ZERO,
            rd && 32'(ra_q) >= REG_KEY_DATA_BASE && 32'(ra_q) < REG_KEY_CTRL && s_rdata == '0)
   `HCE_COV(UC3_KEY_LOAD_PATH__SIDEBAND, key_valid && key_ready && !key_zeroize)
@@ -198,8 +205,8 @@ module hce_cov_port_chk
   `HCE_COV(UC5_HALT_RESTART, wr && wq && woff == 6'(QREG_CMD) && wd_q[0])
   `HCE_COV_RST(RST_ENGINE_DOMAIN_UNDER_TRAFFIC, aresetn && e_fall && traffic)
   `HCE_COV_RST(RST_ENGINE_DOMAIN_PORT_GUARD, aresetn && e_fall && wr_open_q != '0)
-  `HCE_COV_RST(RST_BUS_DOMAIN_UNDER_TRAFFIC, eresetn && a_fall && traffic)
-  `HCE_COV_RST(RST_BOTH_UNDER_TRAFFIC, !eresetn && !aresetn && (e_fall || a_fall) && traffic)
+  `HCE_COV_RST(RST_BUS_DOMAIN_UNDER_TRAFFIC, eresetn && a_fall && traffic_q)
+  `HCE_COV_RST(RST_BOTH_UNDER_TRAFFIC, !eresetn && !aresetn && (e_fall || a_fall) && traffic_q)
   `HCE_COV(RST_CLEAN_AFTER_RESET, rst_traffic_q && b_hs && bid[5:4] == IdcDesc)
   `HCE_COV_RST(RST_RANDOM_INITIAL_STATE, aresetn && !a_prev_q)
   `HCE_COV(AXI_PORT_RULES__AR, ar_hs)
@@ -211,7 +218,6 @@ module hce_cov_port_chk
   `HCE_COV(PERF_READ_UTIL_75, stream_q == 8'd64)
   `HCE_COV(Q_STATUS_DIRECT__READ, rd && rq && roff == 6'(QREG_STATUS) && s_rdata[15:8] != '0)
   `HCE_COV(DMA_SPILL_WRITE, aw_hs && awid[5:4] == IdcSpill)
-  `HCE_COV(DMA_SPILL_READ_ORDER, ar_hs && arid[5:4] == IdcSpill)
   `HCE_COV(CSR_AXIL_ERESET, !eresetn && ((s_awvalid && s_awready) || (s_arvalid && s_arready)))
   `HCE_COV(CSR_ID_FEATURES, rd && wreg(ra_q, REG_FEATURE))
   `HCE_COV(CSR_IRQ_COALESCE, wr && wq && woff == 6'(QREG_IRQ_COAL) && wd_q[7:0] > 8'd1)

@@ -14,8 +14,9 @@ port (the key store's use by HMAC and KMAC jobs is the MAC tests' subject).
 5. SECDED of the key store: a single-bit flip (INJECT with RAM_KEY) lands in the next load's
    first word; the scrubber finds it (CORR_CNT[RAM_KEY] corrected + 1, no error-log record) and
    repairs it (later passes count nothing). A double-bit flip in a loaded slot is found by the
-   scrubber: CORR_CNT uncorrectable + 1 per pass, a no-job error-log record with RAM id 3 and
-   the word address; zeroizing the slot stops the reports.
+   scrubber: CORR_CNT uncorrectable + 1 per pass and no record while the slot holds the key
+   (the find is held for a job's read); zeroizing the slot ends the word unread and gives one
+   no-job error-log record with RAM id 3 and the word address; no count afterwards.
 6. TREE_LIMIT (engine register 0x828, added with the key store's engine registers): reset 0,
    a byte per core read back, bytes of absent cores 0, byte-strobe writes."""
 
@@ -222,13 +223,21 @@ class test_key_load(HceBaseTest):
         await port.offer(s, rng.getrandbits(512), 64, KEY_POLICY_HMAC256)
         await self.wait_fired("double-bit")
         await aclk_cycles(env.dut.aclk, 2 * pass_aclk)
+        # The scrubber counts the word on every pass and holds its find: no record while a
+        # job may still read the slot.
+        _, u0 = await self.corr_cnt()
+        self.check(u0 >= 1, "double-bit: no uncorrectable event counted")
+        st = await csr.read(tlm.REG_ERRLOG_STATUS)
+        self.check(st & 0xFF == 0, f"double-bit: {st & 0xFF} records before the zeroize, the "
+                   f"scrubber's find is held")
+        # The zeroize ends the word's content unread: one no-job record (at its write of the
+        # word, or at the next scrub read of the dead word).
         await csr.write(REG_KEY_ZEROIZE, s | 1 << 31)
-        await aclk_cycles(env.dut.aclk, 50)
+        await aclk_cycles(env.dut.aclk, pass_aclk)
         _, u1 = await self.corr_cnt()
-        self.check(u1 >= 1, "double-bit: no uncorrectable event counted")
         st = await csr.read(tlm.REG_ERRLOG_STATUS)
         n = st & 0xFF
-        self.check(n >= 1 and n == u1, f"double-bit: {n} records for {u1} events")
+        self.check(n == 1, f"double-bit: {n} records after the zeroize, one expected")
         for _ in range(n):
             d0 = await csr.read(tlm.REG_ERRLOG_DATA0)
             d1 = await csr.read(tlm.REG_ERRLOG_DATA1)
@@ -246,5 +255,5 @@ class test_key_load(HceBaseTest):
         await csr.write(tlm.REG_ERR_CAUSE, 0xFFFF_FFFF)
         await csr.write(tlm.REG_INTR_RAW, 0xFFFF_FFFF)
         self.record_perf("matrix key store (RAM 3): single-bit flip found by the scrubber "
-                         "once and repaired; double-bit reported with a no-job record until "
-                         "zeroized INFO")
+                         "once and repaired; double-bit held by the scrubber, one no-job record "
+                         "when the zeroize ends it INFO")

@@ -21,7 +21,9 @@ queue the jobs submitted after the halt wait until software restarts the queue a
 complete; on a CONTINUE queue later jobs complete. The same for an AXI error on a descriptor
 read (DESC_BUS), a data read (DATA_BUS) and a data write (WRITE_BUS). Random traffic on every
 other queue runs after each flip has fired and must finish correctly. Scrubbing (SCRUB_CTRL)
-must find and repair a single-bit flip in an idle engine RAM (counted, no record). Last, the
+must find and repair a single-bit flip in an idle engine RAM (counted, no record), and a
+double-bit flip that a job has read gives only the job's record, however often the scrubber
+finds the word afterwards (descriptor and read buffers). Last, the
 error log is filled past its 16 records: overflow flag, the dropped record raises the error
 interrupt again, POP with bit 8 clears the flag."""
 
@@ -419,6 +421,59 @@ class test_reliability_matrix(HceLaneBaseTest):
             await self.check_err_irq(f"scrub {name}", expect_set=self.err_first > first)
             self.matrix.append(f"scrub {name}: single-bit flip in an idle word found once and "
                                f"repaired")
+        for name, ram in rows:
+            await self.scrub_double_row(name, ram, depth[ram])
+        # The double-bit words stay in the two buffers (written once, so live) until a later
+        # job's write replaces them; the counters restart from zero for the rows after these.
+        await self.clear_counters()
+
+    async def scrub_double_row(self, name, ram, depth):
+        """A double-bit flip in the only word one small job writes: the job's read ends it
+        (DATA_ECC or DESC_ECC) with its one record; the word stays in the buffer, and two scrub
+        finds of it afterwards (uncorrectable + 2, polled) add no record: the scrubber's
+        job-seen word (the last word a job read as uncorrectable) is not reported again."""
+        env = self.env
+        sb = env.sb
+        q = self.qc
+        what = f"scrub {name} double"
+        await self.wait_done()
+        await self.inject(ram, self.rng.randrange(8), 8 + self.rng.randrange(56), dbl=True)
+        target = self.item(q, "sha256", self.rng.randint(1, self.cfg.beat_bytes))
+        target.src_offset = 0
+        await env.driver.submit(target)
+        if ram == tlm.RAM_RD_BUF:
+            tlm.expect_poisoned(target.expect, tlm.ST_DATA_ECC, None)
+        else:
+            env.model.expect_desc_ecc(target.expect)
+        fired = await self.wait_fired(what)
+        await self.wait_done()
+        base = (await self.read_counter(ram))[1]
+        first = self.err_first
+        self.err_first = await self.drain_log(what, self.err_first)
+        if self.err_first - first != 1:
+            sb.error(f"{what}: {self.err_first - first} error completions, the target's one "
+                     f"expected")
+        if not fired:
+            return
+        interval = max(1, 4096 // depth)
+        env.watchdog.paused = True
+        await env.csr.write(tlm.REG_SCRUB_CTRL, 1 | (interval << 16))
+        got, waited = base, 0
+        while got - base < 2 and waited < 40_000:
+            await aclk_cycles(env.dut.aclk, 32)
+            waited += 48
+            got = (await self.read_counter(ram))[1]
+        await env.csr.write(tlm.REG_SCRUB_CTRL, tlm.SCRUB_CTRL_RESET)
+        env.watchdog.paused = False
+        if got - base < 2:
+            sb.error(f"{what}: the scrubber found the word {got - base} times, 2 expected")
+        st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
+        if st & 0xFF:
+            sb.error(f"{what}: {st & 0xFF} error-log records after the scrub finds of a word "
+                     f"the job's record reported, none expected")
+        self.matrix.append(f"scrub {name}: double-bit flip: one record (the job's "
+                           f"{tlm.STATUS_NAME.get(target.expect.status)}), none from the "
+                           f"scrubber's finds after it")
 
     async def overflow_row(self):
         """Fill the error log with DESC_INVALID completions on the CONTINUE queue: 16 records,
