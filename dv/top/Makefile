@@ -201,7 +201,7 @@ DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc t
 DEFAULT_TESTS += test_chain_perf_var test_chain_faults test_chain_faults_wide
 DEFAULT_TESTS += test_locks test_session_ns_errors
 DEFAULT_TESTS += test_clk_gate
-DEFAULT_TESTS += test_scrub_one_record
+DEFAULT_TESTS += test_scrub_one_record test_retry_wait_abort
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf
