@@ -279,7 +279,10 @@ grants exclude the word of a user access in the same cycle, as in the context st
 scrubber (``hce_scrub_ctl``, ``INIT`` = 1) first zeroes every word, so scrub reads of words no
 job has written are clean; then it reads one word per ``interval`` cycles while enabled,
 writes corrected words back unless a user write came in between, and reports an
-uncorrectable word on ``stack_scrub_valid_o`` / ``stack_scrub_addr_o``. ``stack_evt_o`` is the
+uncorrectable word on ``stack_scrub_valid_o`` / ``stack_scrub_addr_o`` by the scrub controller's
+report rule (:doc:`common`): held while the entry is live, dropped when a message builder or the
+spill path reads it (the job's STACK_ECC is the one record), reported when a push rewrites it or
+a scrub read finds the entry free. ``stack_evt_o`` is the
 RAM's event of every read (user and scrub). Injection (``RAM_NODE_STACK``) flips the chosen
 code bits of the next user write only, once per arm.
 

@@ -75,7 +75,8 @@ Ports
      - ``hce_scrub_ctrl_t`` (enable, interval), engine copy of ``REG_SCRUB_CTRL``
    * - ``scrub_uncorr_o``, ``scrub_uncorr_addr_o[15:0]``
      - out
-     - pulse: the scrub found an uncorrectable word at this RAM word address (to the RAS
+     - pulse: report of an uncorrectable word that no job read, at this RAM word address (the
+       scrub controller's report rule, :doc:`common`; to the RAS
        event collector, ``ctx_scrub_valid_i`` / ``ctx_scrub_addr_i``, for a no-job error-log
        record); one cycle after the scrub read's ``evt_o``
    * - ``evt_o``
@@ -203,13 +204,18 @@ takes requests from the first cycle after reset:
   user READ in the RAM cycle and not of the word being written; a corrected word is written
   back in a cycle without a user WRITE and not of the word being read by a user; a user WRITE
   of the word between the scrub read and its write-back cancels the write-back.
-* An uncorrectable word found by the scrub is reported (``evt_o``, and ``scrub_uncorr_o`` with
-  the word address one cycle later, for a no-job error-log record) and left in place; it does
+* An uncorrectable word found by the scrub is counted (``evt_o``) on every pass and left in
+  place; ``scrub_uncorr_o`` (a no-job error-log record) follows the scrub controller's report rule (:doc:`common`, Background scrub controller): the find is
+held while a job may still read the word, dropped when a job reads it (that job's record is the
+one), reported when a user write replaces the word or a scrub read finds it no longer live (the slot invalidated by software or by
+  another restore's error). The store gives the controller every user READ of the RAM
+  (``usr_rd_en_i``, the RAM read of a cluster request). It does
   not invalidate the slot, because the word may be one that the slot's algorithm never uses
   (a SHA-256 context uses words 3 to 10 of the state area) and would then invalidate every
   later save of the slot. A restore that reads the word reports it and invalidates the slot.
-  Such a word is reported again on every scrub pass while its slot is valid, until a save
-  overwrites it.
+  Such a word is counted again on every scrub pass while its slot is valid; its find stays
+  held (no second report) until a save overwrites it, a restore reads it, or the slot is
+  invalidated.
 * The result of a scrub read of a slot that is not valid (its valid bit at the scrub grant,
   carried with the read) is dropped: no write-back, no ``evt_o``, no ``scrub_uncorr_o``. Such
   words have no user until a save rewrites them, so an uncorrectable word left in a slot that a
@@ -271,7 +277,8 @@ in the model).
 * ``test_ctx_ecc``: single-bit error corrected and counted per READ, double-bit error
   uncorrectable with the slot invalidated and reported, one injection per arm, every code bit.
 * ``test_ctx_scrub``: in an idle store a single-bit error is found once over two passes and
-  repaired, a double-bit error reported on each pass (``evt_o`` and ``scrub_uncorr_o``, checked
+  repaired, a double-bit error counted on each pass (``evt_o``) and held without a report (the
+  report rule's model of ``dv/model/hce_scrub_rule.py`` checks ``scrub_uncorr_o``
   in every cycle of every test) and left, the slot kept valid until a restore reads the word;
   the pass time at interval 4; the scrub under heavy traffic on the words it is reaching
   (write-backs cancelled by user writes, user reads next to write-backs); an arm held through

@@ -84,7 +84,8 @@ Ports
      - ``hce_scrub_ctrl_t``, engine copy of ``REG_SCRUB_CTRL``
    * - ``scrub_valid_o``, ``scrub_addr_o[15:0]``
      - out
-     - the scrubber found an uncorrectable word at this RAM word address (no-job record)
+     - report of an uncorrectable word that no job read, at this RAM word address (no-job
+       record; the scrub controller's report rule, :doc:`common`)
    * - ``evt_o``
      - out
      - ``hce_ecc_evt_t`` of every RAM read with a corrected or uncorrectable word (FETCH and
@@ -196,8 +197,11 @@ write, FETCH read, scrub write-back (and the initialization writes), scrub read.
 * ``hce_scrub_ctl`` with ``INIT`` 1 writes zero to every word after reset (the store takes no
   request and no load until ``init_done_o``), then, with ``scrub_i.enable``, reads one word every
   ``interval`` cycles in free RAM cycles, writes corrected words back (a load write of the word
-  in between cancels the write-back) and reports an uncorrectable word on ``scrub_valid_o`` /
-  ``scrub_addr_o`` (and ``evt_o``) on every pass, leaving it in place. The result of a scrub read
+  in between cancels the write-back), counts an uncorrectable word on ``evt_o`` on every pass
+  and leaves it in place; ``scrub_valid_o`` / ``scrub_addr_o`` follow the scrub controller's report rule (:doc:`common`, Background scrub controller): the find is
+held while a job may still read the word, dropped when a job reads it (that job's record is the
+one), reported when a user write replaces the word or a scrub read finds it no longer live (a zeroize or
+  load of the slot); a FETCH read is the user read that drops it. The result of a scrub read
   of a slot that holds no key (valid bit at the grant) is dropped: no write-back, no event, no
   report, since a load rewrites all its words before any FETCH can read them.
 

@@ -94,7 +94,10 @@ slots; a scrub read reads all banks at one slot in a cycle without a descriptor 
 without a beat write to that slot, and its result never reaches ``rd_valid_o``; a corrected
 slot is written back (all banks) in a cycle without a beat write, unless a beat of the slot was
 written in between; an uncorrectable slot is reported on ``scrub_uncorr_o`` with address slot *
-BEATS (a no-job error-log record). A per-bank flag per slot records beats written since reset;
+BEATS (a no-job error-log record) by the scrub controller's report rule (:doc:`common`, Background scrub controller): the find is
+held while a job may still read the word, dropped when a job reads it (that job's record is the
+one), reported when a user write replaces the word or a scrub read finds it no longer live (the next prefetch into the slot); a descriptor read (``rd_en_i``) is
+the user read, and the job-seen slot keeps a slot whose read gave DESC_ECC from a later report. A per-bank flag per slot records beats written since reset;
 scrub-read events of never-written beats are dropped (the RAM has no reset). A write-back never
 takes an injected flip. ``evt_o`` merges the banks' events (OR of corrected
 and of uncorrectable; address = slot * BEATS + lowest bank with an event), registered: two

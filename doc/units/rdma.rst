@@ -107,7 +107,11 @@ corrected word back in a cycle with neither an R beat write nor a release read, 
 word was written in between; the release stage takes RAM data only for its own reads, so scrubbing
 never delays
 traffic. An uncorrectable word is reported on ``scrub_uncorr_o`` / ``scrub_uncorr_addr_o`` (a
-no-job error-log record); a flag per word records words written since reset, and scrub-read
+no-job error-log record) by the scrub controller's report rule (:doc:`common`, Background scrub controller): the find is
+held while a job may still read the word, dropped when a job reads it (that job's record is the
+one), reported when a user write replaces the word or a scrub read finds it no longer live (a burst's R beat); a release read of a word is the user read (a word
+stays live once written, so the controller's job-seen word keeps a word that a release read
+found uncorrectable from a later report); a flag per word records words written since reset, and scrub-read
 events of never-written words are dropped (the RAM has no reset). A write-back never takes an
 injected flip. ``syn/synth_unit.sh hce_rdma rtl/dma/dma.f aclk`` with the scrubber
 (Datacenter-RoT, ASAP7 RVT slow corner, 2000 ps, before placement, the buffer as flops of the
