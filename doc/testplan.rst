@@ -706,13 +706,17 @@ Cover points
        spill-read ordering), every spilled job reads back, the completion record comes after
        every spill BRESP, roots and nodes checked; the register reads back. Not checked: the
        exact number of spill bursts (the refill policy is the sequencer's), spill entry
-       contents
+       contents. Cover points: WRITE, a spill AW (ID class 2) at the port; READ, a spill read
+       (a read-DMA command with the spill flag, data-class IDs) loaded into its stream's
+       splitter (``hce_cov_spill_chk``)
      - implemented test test_tree_spill
    * - UC2_TREE_SPILL_BUS
      - SLVERR on the spill write of the bottom entry: WRITE_BUS, one error-log record, HALT
        queue halts, a job behind it waits in the SQ (SQ_HEAD on it), completes after the
        restart; SLVERR on its spill read: DATA_BUS, no output, the next job of that CONTINUE
-       queue completes; trees on the other queues finish meanwhile
+       queue completes; trees on the other queues finish meanwhile. Cover points: WRITE, an
+       error BRESP of ID class 2; READ, a released beat of a spill read command with a bus
+       error (``hce_cov_rdma_chk``, which keeps each stream's commands in release order)
      - implemented test test_tree_spill
    * - RAS_STACK_ECC
      - REG_INJECT with RAM_NODE_STACK and the core field, each core armed in turn with trees
@@ -923,8 +927,12 @@ Cover points
        SHA-256 core (only that lane retried); a double flip on a paired core (one group per job
        lane: both retried, + 2); a second flip in the retry (STATE_PARITY, the partner
        completes); two groups in a SHA-512 job on a HALT queue and a SHA3-256 job on a CONTINUE
-       queue (STATE_PARITY, record, policy, restart)
-     - implemented test test_parity_retry
+       queue (STATE_PARITY, record, policy, restart). A retried job aborted while the
+       dispatcher holds it waiting for a core (test_retry_wait_abort, Datacenter-RoT: the pair
+       hold withholds the pair targets and an older whole-core job takes the freed core): one
+       attempt, ST_RETRY then ABORTED, one corrected count, the queue halts and runs after the
+       restart
+     - implemented test test_parity_retry, test_retry_wait_abort
    * - UC5_SCRUB
      - scrubbing (SCRUB_CTRL) finds and repairs a single-bit flip in an idle RAM: the flip is
        injected into the one word a one-beat job writes (its read corrects and counts it and
@@ -936,8 +944,18 @@ Cover points
        scrub rows every slot the context rows used is saved again, since they leave flipped
        words in the store (a corrected read is not written back, a double-bit slot is
        invalidated as it is), which a scrubber would otherwise report. The test fails when
-       FEATURE shows no scrubber at all
-     - implemented test test_reliability_matrix
+       FEATURE shows no scrubber at all. Double-bit rows (read buffer, descriptor buffer): the
+       job's read ends it with its one record, and two scrub finds of the word afterwards add
+       none (the job-seen word). One record per scrub-found word (test_scrub_one_record):
+       context store, a double flip found by the scrubber (uncorrectable + 1, no record), then
+       the restore: CTX_ECC and exactly one record, the job's; a second slot with the flip
+       found, invalidated unread: exactly one no-job record (CTX_ECC, RAM_CTX, SQ 0xFFFF, tag
+       0, a word address in the slot); descriptor buffer, a double flip in a descriptor held
+       in the buffer by a halted queue, found by the scrubber, then launched by the restart:
+       DESC_ECC and exactly one record; two later finds add none; key store
+       (test_key_load): no record while the slot holds the key, one no-job record at its
+       zeroize
+     - implemented test test_reliability_matrix, test_scrub_one_record, test_key_load
    * - UC5_ERR_IRQ_OVERFLOW
      - the error interrupt for each logged uncorrectable event (raw, status, mask, output,
        RW1C); the log filled with 16 records, the 17th dropped with the overflow flag and the
@@ -1053,10 +1071,12 @@ Cover points
        checkers clean; idle with every register at its reset value; fresh jobs correct
      - implemented test test_ereset_port
    * - RST_BUS_DOMAIN_UNDER_TRAFFIC
-     - aresetn alone asserted with jobs in flight
+     - aresetn alone asserted with jobs in flight (the cover point takes the port's outstanding
+       transactions of the cycle before the edge, since aresetn clears its counters at once)
      - implemented test test_reset_under_traffic
    * - RST_BOTH_UNDER_TRAFFIC
-     - both resets asserted together with jobs in flight
+     - both resets asserted together with jobs in flight (traffic of the cycle before, as
+       above)
      - implemented test test_reset_under_traffic
    * - RST_CLEAN_AFTER_RESET
      - after each reset: every register at its reset value (so idle, every queue disabled),
@@ -1151,7 +1171,9 @@ Cover points
      - spill reads held until the write DMA's count of the core's spill BRESPs reaches their
        sequence number (spill_seq_ok, wrapping past 255): no AR before, the stream's later
        commands wait behind them, other streams' commands do not wait, a core's spill reads
-       issue in order, data through the normal read path
+       issue in order, data through the normal read path. Cover point: a spill read loaded
+       into its stream's splitter after waiting at least one cycle for its write's BRESP
+       (``hce_cov_spill_chk``; spill reads carry data-class IDs, so the port does not show them)
      - unit test test_rdma_spill (dv/unit/rdma); end to end with the tree sequencer:
        implemented test test_tree_spill (in the default set on both configurations: every read
        of a scratch entry after the write of that entry and its BRESP, DATA_BUS after an SLVERR
@@ -1268,7 +1290,8 @@ Cover points
      - SLVERR and DECERR on the seed read (DATA_BUS, no output), a write error (WRITE_BUS), a
        single state-bank parity flip (one retry, OK, one corrected count) and a double flip
        (STATE_PARITY, log record), an abort mid-job (only a prefix of the coefficients
-       written), restart
+       written), restart. The WRITE_BUS part is taken at the completion writer
+       (``hce_cov_smp_chk``): the STATUS word of a job whose write fails is OK
      - unit test test_sampler_kill (dv/unit/sampler); implemented test test_sample_errors
    * - SAMPLE_RATE
      - target: one SHAKE128 rate block per at most 28 eclk per core while sampling (ML-KEM

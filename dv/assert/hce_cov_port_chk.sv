@@ -157,8 +157,8 @@ module hce_cov_port_chk
   always_ff @(posedge aclk) begin
     traffic_q <= traffic;
   end
-  assign e_fall  = e_prev_q && !eresetn;
-  assign a_fall  = a_prev_q && !aresetn;
+  assign e_fall = e_prev_q && !eresetn;
+  assign a_fall = a_prev_q && !aresetn;
 
   // Kept across resets (no reset of its own): set by the first reset under traffic of the test.
   always_ff @(posedge aclk) begin

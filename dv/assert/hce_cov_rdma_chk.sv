@@ -14,16 +14,17 @@ module hce_cov_rdma_chk
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned QDEPTH      = 32
 ) (
-    input logic                           clk_i,        // aclk
-    input logic                           rst_ni,       // reset, active low
-    input logic           [NUM_STREAMS-1:0] cmd_take_i,  // a command accepted by stream s
-    input logic                           cmd_spill_i,  // its spill flag
-    input logic           [NUM_STREAMS-1:0] out_take_i,  // a beat released by stream s
-    input hce_rd_meta_t                   out_meta_i    // its side channel
+    input logic clk_i,  // aclk
+    input logic rst_ni,  // reset, active low
+    input logic [NUM_STREAMS-1:0] cmd_take_i,  // a command accepted by stream s
+    input logic cmd_spill_i,  // its spill flag
+    input logic [NUM_STREAMS-1:0] out_take_i,  // a beat released by stream s
+    input hce_rd_meta_t out_meta_i    // its side channel
     [NUM_STREAMS]
 );
 
   localparam int unsigned CntW = $clog2(QDEPTH + 1);
+  localparam int unsigned IdxW = $clog2(QDEPTH);
 
   logic [NUM_STREAMS-1:0][QDEPTH-1:0] flags_q;  // bit 0: the command being released
   logic [NUM_STREAMS-1:0][  CntW-1:0] cnt_q;
@@ -35,14 +36,14 @@ module hce_cov_rdma_chk
       cnt_q   <= '0;
     end else begin
       for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
-        logic                pop;
-        logic [QDEPTH-1:0]   f;
-        logic [  CntW-1:0]   c;
+        logic              pop;
+        logic [QDEPTH-1:0] f;
+        logic [  CntW-1:0] c;
         pop = out_take_i[s] && out_meta_i[s].last && (cnt_q[s] != '0);
         f   = pop ? (flags_q[s] >> 1) : flags_q[s];
         c   = pop ? cnt_q[s] - 1'b1 : cnt_q[s];
         if (cmd_take_i[s] && (32'(c) < QDEPTH)) begin
-          f[c] = cmd_spill_i;
+          f[IdxW'(c)] = cmd_spill_i;
           c    = c + 1'b1;
         end
         flags_q[s] <= f;

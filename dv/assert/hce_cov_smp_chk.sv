@@ -13,19 +13,19 @@ module hce_cov_smp_chk
 #(
     parameter int unsigned WINDOW = 16  // aclk job ids (DISPATCH_WINDOW)
 ) (
-    input logic                    clk_i,         // aclk
-    input logic                    rst_ni,        // reset, active low
-    input logic                    launch_i,      // job command taken from the queue manager
-    input hce_job_t                job_i,         // the command
-    input logic                    ev_fire_i,     // completion released by the writer
-    input logic        [QID_W-1:0] ev_queue_i,    // its queue
-    input hce_status_e             ev_status_i,   // its status
-    input logic        [     15:0] ev_sq_idx_i    // its SQ index
+    input logic                    clk_i,        // aclk
+    input logic                    rst_ni,       // reset, active low
+    input logic                    launch_i,     // job command taken from the queue manager
+    input hce_job_t                job_i,        // the command
+    input logic                    ev_fire_i,    // completion released by the writer
+    input logic        [QID_W-1:0] ev_queue_i,   // its queue
+    input hce_status_e             ev_status_i,  // its status
+    input logic        [     15:0] ev_sq_idx_i   // its SQ index
 );
 
   logic [WINDOW-1:0] smp_q;  // job id holds a SAMPLE job
-  logic [ QID_W-1:0] queue_q [WINDOW];
-  logic [      15:0] sq_q    [WINDOW];
+  logic [ QID_W-1:0] queue_q                             [WINDOW];
+  logic [      15:0] sq_q                                [WINDOW];
   logic              hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -99,8 +99,8 @@ module hce_scrub_ctl
   logic [   RSP_LAT-1:0] fl_vld_d;
   logic [   RSP_LAT-1:0] fl_stale_q;
   logic [   RSP_LAT-1:0] fl_stale_d;
-  logic [RAM_ADDR_W-1:0] fl_addr_q                                                      [RSP_LAT];
-  logic [     PARTS-1:0] fl_live_q                                                      [RSP_LAT];
+  logic [RAM_ADDR_W-1:0] fl_addr_q                                                       [RSP_LAT];
+  logic [     PARTS-1:0] fl_live_q                                                       [RSP_LAT];
   logic                  res_stale;
   logic                  res_fix;
   logic                  res_corr;  // a live part was corrected
@@ -133,7 +133,7 @@ module hce_scrub_ctl
   logic [   RSP_LAT-1:0] ur_vld_d;
   logic [   RSP_LAT-1:0] ur_stale_q;  // the word was written after the user read
   logic [   RSP_LAT-1:0] ur_stale_d;
-  logic [RAM_ADDR_W-1:0] ur_addr_q                                                      [RSP_LAT];
+  logic [RAM_ADDR_W-1:0] ur_addr_q                                                       [RSP_LAT];
   logic                  ur_bad;  // this cycle's user result is uncorrectable, not stale
   logic                  js_vld_q;
   logic                  js_vld_d;
@@ -143,8 +143,8 @@ module hce_scrub_ctl
   // not alive, until it reaches the head
   logic [      WB_N-1:0] wb_vld_q;
   logic [      WB_N-1:0] wb_vld_d;
-  logic [RAM_ADDR_W-1:0] wb_addr_q                                                      [   WB_N];
-  logic [    DATA_W-1:0] wb_data_q                                                      [   WB_N];
+  logic [RAM_ADDR_W-1:0] wb_addr_q                                                       [   WB_N];
+  logic [    DATA_W-1:0] wb_data_q                                                       [   WB_N];
   logic [  WB_IDX_W-1:0] wb_wr_q;
   logic [  WB_IDX_W-1:0] wb_wr_d;
   logic [  WB_IDX_W-1:0] wb_rd_q;
@@ -385,9 +385,9 @@ module hce_scrub_ctl
   end
 
   assign init_done_o = ~init_q;
-  assign wb_req_o    = init_q | ((wb_cnt_q != '0) & wb_head);
-  assign wb_addr_o   = init_q ? init_ptr_q : wb_addr_q[wb_rd_q];
-  assign wb_data_o   = init_q ? '0 : wb_data_q[wb_rd_q];
+  assign wb_req_o = init_q | ((wb_cnt_q != '0) & wb_head);
+  assign wb_addr_o = init_q ? init_ptr_q : wb_addr_q[wb_rd_q];
+  assign wb_data_o = init_q ? '0 : wb_data_q[wb_rd_q];
 
   // ---------------------------------------------------------------------------------------------
   // Held find. A live uncorrectable result of a word that is not the held find is dropped when
