@@ -250,9 +250,6 @@ the port cycles its users leave free; the controller never stalls a user.
      - out
      - pulse: report of an uncorrectable word at ``uncorr_addr_o`` that no job reads (the
        owner turns it into a no-job error-log record); the word is left as it is
-   * - ``held_o``
-     - out
-     - an uncorrectable find is held (for checkers and cover points)
 
 Function:
 
@@ -471,7 +468,7 @@ Verilator with ``--assert`` and the bound checkers compiled in. Each Makefile ta
   the report rule case by case (held then written, held then read, held then dead, one
   left while another is held and held on the next pass, a user read at 1 and 2 cycles into
   the scrub read's flight, a write in flight beside the held find's write report: two reports
-  in order); the model of the rule above checks every ``uncorr_o`` and ``held_o``, and each
+  in order); the model of the rule above checks every ``uncorr_o`` and the held find, and each
   word content gives at most one record (never a report and a user read of it) where a job's
   read ends the content; a second random run keeps contents live after a job's read (the
   job-seen register at work, every report still the model's); a user write to

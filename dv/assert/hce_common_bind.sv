@@ -194,7 +194,6 @@ bind hce_scrub_ctl hce_scrub_chk #(
     .rsp_live_i   (rsp_live_o),
     .res_fix_i    (res_fix),
     .usr_rd_en_i  (usr_rd_en_i),
-    .usr_rd_addr_i(usr_rd_addr_i),
     .usr_wr_en_i  (usr_wr_en_i),
     .usr_wr_addr_i(usr_wr_addr_i),
     .wb_req_i     (wb_req_o),

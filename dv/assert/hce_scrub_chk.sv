@@ -35,7 +35,6 @@ module hce_scrub_chk #(
     input logic [     PARTS-1:0] rsp_live_i,     // ... its live parts
     input logic                  res_fix_i,      // a write-back is queued
     input logic                  usr_rd_en_i,    // user read
-    input logic [RAM_ADDR_W-1:0] usr_rd_addr_i,  // its address
     input logic                  usr_wr_en_i,    // user write
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,  // its address
     input logic                  wb_req_i,       // write-back offer

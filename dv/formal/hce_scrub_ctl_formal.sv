@@ -95,8 +95,7 @@ module hce_scrub_ctl_formal
       .wb_gnt_i     (wb_gnt_i),
       .fixed_o      (fixed),
       .uncorr_o     (uncorr),
-      .uncorr_addr_o(uncorr_addr),
-      .held_o       ()
+      .uncorr_addr_o(uncorr_addr)
   );
 
   always_ff @(posedge clk_i) begin

@@ -181,8 +181,7 @@ module hce_cts_tree_stack
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_valid_o),
-      .uncorr_addr_o(sc_uncorr_addr),
-      .held_o       ()
+      .uncorr_addr_o(sc_uncorr_addr)
   );
 
   assign scrub_addr_o = 16'(sc_uncorr_addr);

@@ -57,8 +57,7 @@ module hce_scrub_ctl
     // Results
     output logic                             fixed_o,        // pulse: word corrected in the RAM
     output logic                             uncorr_o,       // pulse: uncorrectable word report
-    output logic            [RAM_ADDR_W-1:0] uncorr_addr_o,  // its address
-    output logic                             held_o          // an uncorrectable find is held
+    output logic            [RAM_ADDR_W-1:0] uncorr_addr_o   // its address
 );
 
   // Write-back entries: one per read that can be in flight (grant to result) plus the one
@@ -516,6 +515,5 @@ module hce_scrub_ctl
   assign fixed_o       = fixed_q;
   assign uncorr_o      = uncorr_q;
   assign uncorr_addr_o = uncorr_addr_q;
-  assign held_o        = hf_vld_q;
 
 endmodule

@@ -155,8 +155,7 @@ module hce_inline_buf
       .wb_gnt_i     (scr_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scr_uncorr_addr),
-      .held_o       ()
+      .uncorr_addr_o(scr_uncorr_addr)
   );
 
   assign scrub_addr_o = 16'(scr_uncorr_addr);

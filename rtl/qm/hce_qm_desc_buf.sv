@@ -160,8 +160,7 @@ module hce_qm_desc_buf
       .wb_gnt_i     (scr_wb_gnt),
       .fixed_o      (),
       .uncorr_o     (scrub_uncorr_o),
-      .uncorr_addr_o(scr_uncorr_slot),
-      .held_o       ()
+      .uncorr_addr_o(scr_uncorr_slot)
   );
 
   assign scrub_uncorr_addr_o = 16'({scr_uncorr_slot, BEAT_W'(0)});

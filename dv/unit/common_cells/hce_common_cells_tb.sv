@@ -94,7 +94,6 @@ module hce_common_cells_tb #(
     output logic                                                         sc_fixed_o,
     output logic                                                         sc_uncorr_o,
     output logic                  [     SC_ADDR_W-1:0]                   sc_uncorr_addr_o,
-    output logic                                                         sc_held_o,
     output logic                                                         sc_scrub_rd_o,
     output logic                                                         sc_ram_rd_en_o,
     output logic                  [     SC_ADDR_W-1:0]                   sc_ram_rd_addr_o,
@@ -299,8 +298,7 @@ module hce_common_cells_tb #(
       .wb_gnt_i     (sc_wb_gnt),
       .fixed_o      (sc_fixed_o),
       .uncorr_o     (sc_uncorr_o),
-      .uncorr_addr_o(sc_uncorr_addr_o),
-      .held_o       (sc_held_o)
+      .uncorr_addr_o(sc_uncorr_addr_o)
   );
 
 endmodule

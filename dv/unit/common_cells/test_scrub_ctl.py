@@ -108,7 +108,8 @@ class ScrubEnv:
                 ur_bad = ua
         hf_rd = self.held is not None and (
             (rd_now and rd_addr == self.held[0]) or ur_bad == self.held[0])
-        assert int(dut.sc_held_o.value) == int(self.held is not None), f"cycle {c}: held_o"
+        held_q = int(dut.u_scrub_ctl.hf_vld_q.value)
+        assert held_q == int(self.held is not None), f"cycle {c}: held find {held_q}"
         gnt_now = int(dut.sc_scrub_rd_o.value)
         gnt_addr = int(dut.sc_ram_rd_addr_o.value)
         hf_wr = self.held is not None and wr_now and wr_addr == self.held[0]
