@@ -171,7 +171,8 @@ bind hce_rdma hce_cov_rdma_chk #(
 // SAMPLE jobs' failed coefficient writes: launches at the queue manager, WRITE_BUS at the
 // completion writer (both in the bus domain).
 bind hce_bus_top hce_cov_smp_chk #(
-    .WINDOW(DISPATCH_WINDOW)
+    .WINDOW    (DISPATCH_WINDOW),
+    .NUM_QUEUES(NUM_QUEUES)
 ) u_cov_smp_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

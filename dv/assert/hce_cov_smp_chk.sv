@@ -11,20 +11,23 @@
 module hce_cov_smp_chk
   import hce_pkg::*;
 #(
-    parameter int unsigned WINDOW = 16  // aclk job ids (DISPATCH_WINDOW)
+    parameter int unsigned WINDOW = 16,  // aclk job ids (DISPATCH_WINDOW)
+    parameter int unsigned NUM_QUEUES = 8,
+    localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+    localparam int unsigned IdW = $clog2(WINDOW)
 ) (
-    input logic                    clk_i,        // aclk
-    input logic                    rst_ni,       // reset, active low
-    input logic                    launch_i,     // job command taken from the queue manager
-    input hce_job_t                job_i,        // the command
-    input logic                    ev_fire_i,    // completion released by the writer
-    input logic        [QID_W-1:0] ev_queue_i,   // its queue
-    input hce_status_e             ev_status_i,  // its status
-    input logic        [     15:0] ev_sq_idx_i   // its SQ index
+    input logic                 clk_i,        // aclk
+    input logic                 rst_ni,       // reset, active low
+    input logic                 launch_i,     // job command taken from the queue manager
+    input hce_job_t             job_i,        // the command
+    input logic                 ev_fire_i,    // completion released by the writer
+    input logic        [QW-1:0] ev_queue_i,   // its queue
+    input hce_status_e          ev_status_i,  // its status
+    input logic        [  15:0] ev_sq_idx_i   // its SQ index
 );
 
   logic [WINDOW-1:0] smp_q;  // job id holds a SAMPLE job
-  logic [ QID_W-1:0] queue_q                             [WINDOW];
+  logic [    QW-1:0] queue_q                             [WINDOW];
   logic [      15:0] sq_q                                [WINDOW];
   logic              hit;
 
@@ -32,14 +35,14 @@ module hce_cov_smp_chk
     if (!rst_ni) begin
       smp_q <= '0;
     end else if (launch_i && (32'(job_i.job_id) < WINDOW)) begin
-      smp_q[job_i.job_id] <= (job_i.desc.op == OP_SAMPLE);
+      smp_q[job_i.job_id[IdW-1:0]] <= (job_i.desc.op == OP_SAMPLE);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (launch_i && (32'(job_i.job_id) < WINDOW)) begin
-      queue_q[job_i.job_id] <= job_i.queue;
-      sq_q[job_i.job_id]    <= job_i.sq_idx;
+      queue_q[job_i.job_id[IdW-1:0]] <= job_i.queue[QW-1:0];
+      sq_q[job_i.job_id[IdW-1:0]] <= job_i.sq_idx;
     end
   end
 
