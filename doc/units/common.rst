@@ -347,7 +347,11 @@ so a scrub read never meets the write-back of its own address (``DEPTH`` > ``RSP
 checked at elaboration).
 
 Cost: ``RSP_LAT + 1`` write-back entries of ``DATA_W`` + address bits, ``RSP_LAT`` in-flight
-address stages, one address comparator per entry and stage against the user write address. All
+address stages, one address comparator per entry and stage against the user write address;
+for the report rule the held-find and job-seen registers (address and valid flag each),
+``RSP_LAT`` user-read address stages with their stale flags, a second report register, and
+address comparators of the held, job-seen and in-flight addresses against the user read and
+write addresses. All
 outputs come from flops (``rd_req_o`` also from ``ctrl_i.enable``, a register bit); every
 other path from an input ends in a flop.
 
