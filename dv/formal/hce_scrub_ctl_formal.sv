@@ -1,7 +1,7 @@
 // hce_scrub_ctl_formal: SymbiYosys wrapper of hce_scrub_ctl (immediate assertions only).
 // Function : a whole RAM model (DEPTH 4 words of 2 bits) written by free user writes and by
-//            the controller's granted writes; scrub results delivered RSP_LAT cycles after each
-//            granted read with the word the RAM held at the read and free corr / uncorr flags;
+//            the controller's granted writes; results RSP_LAT cycles after each scrub grant (the
+//            word held at the read) and each free user read, with free corr / uncorr flags;
 //            the owner rules assumed (grants only to offers, no write-back with a user write,
 //            no scrub read of the word written in the same cycle); reset in the first cycle
 //            and at any later time. Properties: a write-back (after the initialization) writes
@@ -9,8 +9,10 @@
 //            initialization writes zero to the addresses in order; no scrub read during it;
 //            the write-back queue never overflows; the free live bit given with each grant
 //            comes out with its result (rsp_scrub_o, rsp_live_o); a result whose word was not
-//            live queues no write-back and gives no uncorr_o. Invariants on the reads in
-//            flight and the queue entries make the proof inductive.
+//            live queues no write-back and is neither held nor reported; two reports are never
+//            due beside a waiting one (the held find is empty while one waits); held and
+//            job-seen addresses in range. Invariants on the reads in flight and the queue
+//            entries make the proof inductive.
 // Latency  : none (properties only).
 // Handshake: none.
 module hce_scrub_ctl_formal
@@ -30,6 +32,8 @@ module hce_scrub_ctl_formal
     input logic                  corr_i,
     input logic                  uncorr_i,
     input logic                  live_i,
+    input logic                  usr_rd_en_i,
+    input logic [RAM_ADDR_W-1:0] usr_rd_addr_i,
     input logic                  usr_wr_en_i,
     input logic [RAM_ADDR_W-1:0] usr_wr_addr_i,
     input logic [    DATA_W-1:0] usr_wr_data_i
@@ -54,9 +58,9 @@ module hce_scrub_ctl_formal
   logic            [    DATA_W-1:0] env_data_q    [RSP_LAT];
   logic            [RAM_ADDR_W-1:0] init_addr_q;
   logic            [   RSP_LAT-1:0] env_live_q;
+  logic            [   RSP_LAT-1:0] envu_v_q;
   logic                             rsp_scrub;
   logic                             rsp_live;
-  logic                             res_dead_q;
 
   assign ctrl.enable   = enable_i;
   assign ctrl.interval = 16'(interval_i);
@@ -75,12 +79,14 @@ module hce_scrub_ctl_formal
       .rd_addr_o    (rd_addr),
       .rd_gnt_i     (rd_gnt_i),
       .rd_live_i    (live_i),
-      .rsp_valid_i  (env_v_q[RSP_LAT-1]),
+      .rsp_valid_i  (env_v_q[RSP_LAT-1] | envu_v_q[RSP_LAT-1]),
       .rsp_data_i   (env_data_q[RSP_LAT-1]),
       .rsp_corr_i   (corr_i),
       .rsp_uncorr_i (uncorr_i),
       .rsp_scrub_o  (rsp_scrub),
       .rsp_live_o   (rsp_live),
+      .usr_rd_en_i  (usr_rd_en_i),
+      .usr_rd_addr_i(usr_rd_addr_i),
       .usr_wr_en_i  (usr_wr_en_i),
       .usr_wr_addr_i(usr_wr_addr_i),
       .wb_req_o     (wb_req),
@@ -92,11 +98,8 @@ module hce_scrub_ctl_formal
       .uncorr_addr_o(uncorr_addr)
   );
 
-  logic prev_q;
-
   always_ff @(posedge clk_i) begin
     init_q <= 1'b0;
-    prev_q <= rst_ni && !init_q;
   end
 
   // Environment: reset first; the owner's rules.
@@ -108,6 +111,7 @@ module hce_scrub_ctl_formal
     assume (!wb_gnt_i || (wb_req && !usr_wr_en_i));
     assume (!(rd_gnt_i && usr_wr_en_i && usr_wr_addr_i == rd_addr));
     assume (!(corr_i && uncorr_i));
+    assume (!(usr_rd_en_i && rd_gnt_i));
   end
 
   // The RAM (contents survive a reset of the controller, as a RAM does) and the read results.
@@ -121,15 +125,16 @@ module hce_scrub_ctl_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      env_v_q <= '0;
+      env_v_q  <= '0;
+      envu_v_q <= '0;
     end else begin
-      env_v_q <= RSP_LAT'({env_v_q, rd_gnt_i});
+      env_v_q  <= RSP_LAT'({env_v_q, rd_gnt_i});
+      envu_v_q <= RSP_LAT'({envu_v_q, usr_rd_en_i});
     end
   end
 
   always_ff @(posedge clk_i) begin
     env_live_q    <= RSP_LAT'({env_live_q, live_i});
-    res_dead_q    <= env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1];
     env_addr_q[0] <= rd_addr;
     env_data_q[0] <= mem_q[rd_addr];
     for (int unsigned k = 1; k < RSP_LAT; k++) begin
@@ -195,9 +200,23 @@ module hce_scrub_ctl_formal
       if (env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1]) begin
         assert (!u_dut.res_fix);
       end
-      if (prev_q && res_dead_q) begin
-        assert (!uncorr);
+      if (env_v_q[RSP_LAT-1] && !env_live_q[RSP_LAT-1]) begin
+        assert (!u_dut.res_hold && !u_dut.res_rep);
       end
+      // Reports: a waiting one only while no find is held, so never three at once.
+      if (u_dut.rep2_q) begin
+        assert (!u_dut.hf_vld_q);
+      end
+      assert (!(u_dut.rep2_q && u_dut.hf_rep && u_dut.res_rep));
+      if (u_dut.hf_vld_q) begin
+        assert (32'(u_dut.hf_addr_q) < DEPTH);
+      end
+      if (u_dut.js_vld_q) begin
+        assert (32'(u_dut.js_addr_q) < DEPTH);
+      end
+      // User reads in flight match the environment's, never beside a scrub result.
+      assert (envu_v_q == u_dut.ur_vld_q);
+      assert (!(env_v_q[RSP_LAT-1] && envu_v_q[RSP_LAT-1]));
       assert (init_addr_q == u_dut.init_ptr_q);
     end
   end

@@ -171,6 +171,8 @@ module hce_cts_tree_stack
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (sc_rsp_scrub),
       .rsp_live_o   (sc_rsp_live),
+      .usr_rd_en_i  (usr_rd),
+      .usr_rd_addr_i(usr_rd_addr),
       .usr_wr_en_i  (usr_wr),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (sc_wb_req),

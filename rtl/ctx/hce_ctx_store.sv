@@ -250,6 +250,8 @@ module hce_ctx_store
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (sc_rsp_scrub),
       .rsp_live_o   (sc_rsp_live),
+      .usr_rd_en_i  (usr_rd_s1),
+      .usr_rd_addr_i(RAM_ADDR_W'(rd_full_s1)),
       .usr_wr_en_i  (usr_wr_en),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (sc_wb_req),

@@ -145,6 +145,8 @@ module hce_inline_buf
       .rsp_uncorr_i (ram_evt.uncorr),
       .rsp_scrub_o  (scr_rsp_scrub),
       .rsp_live_o   (scr_rsp_live),
+      .usr_rd_en_i  (usr_rd),
+      .usr_rd_addr_i(ram_rd_addr),
       .usr_wr_en_i  (usr_wr),
       .usr_wr_addr_i(usr_wr_addr),
       .wb_req_o     (scr_wb_req),
