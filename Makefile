@@ -28,7 +28,7 @@ LINT_MODS := $(filter-out hce_pkg hce_ecc_pkg,$(basename $(notdir \
 # least one results*.xml under $(BUILD)/test/<suite>/.
 UNIT_TESTS := async_fifo common_cells core pad \
               secded.2p_64 secded.2p_128 secded.2p_39 secded.1p_64 secded.1p_128 secded.1p_39 \
-              cluster.128 cluster.64 qm.dc qm.sb csr.dc csr.sb \
+              cluster.128 cluster.64 qm.dc qm.sb qm.dcv csr.dc csr.sb csr.dcv \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
               disp.dc disp.sb cts_chain.8 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
               sampler eng_regs.dc eng_regs.sb inline.dc inline.small inline.w64 vfy_cmp.cmp \

@@ -32,7 +32,8 @@ module hce_csr
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          VERIFY                = 0   // recomputation registers
 ) (
     input  logic                              clk_i,                              // aclk
     input  logic                              rst_ni,                             // reset
@@ -65,6 +66,7 @@ module hce_csr
     output logic            [ NUM_QUEUES-1:0] restart_o,                          // restart
     output logic            [ NUM_QUEUES-1:0] abort_o,                            // abort
     output logic                              eng_enable_o,                       // enable
+    output hce_vfy_cfg_t                      vfy_cfg_o,                          // VERIFY_*
     input  logic            [ RING_IDX_W-1:0] sq_head_i            [NUM_QUEUES],  // SQ heads
     input  logic            [ NUM_QUEUES-1:0] halted_i,                           // halted
     input  logic            [            7:0] inflight_i           [NUM_QUEUES],  // in flight
@@ -214,6 +216,7 @@ module hce_csr
 
   hce_csr_regs #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .VERIFY               (VERIFY),
 
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
@@ -246,6 +249,7 @@ module hce_csr
       .restart_o       (restart_o),
       .abort_o         (abort_o),
       .eng_enable_o    (eng_enable_o),
+      .vfy_cfg_o       (vfy_cfg_o),
       .sq_head_i       (sq_head_i),
       .halted_i        (halted_i),
       .inflight_i      (inflight_i),

@@ -15,6 +15,8 @@
 //            bit 16 by an enabled ERR_CAUSE pulse (set wins over a write-1-to-clear); irq_cq_o
 //            and irq_err_o are INTR_RAW & INTR_MASK, registered. Per-queue counters of
 //            completion and error records (write clears); FEATURE and CFG0..3 read the build.
+//            VERIFY: QREG_CTRL[2] (queue policy), VERIFY_CTRL and VERIFY_TIMEOUT on vfy_cfg_o;
+//            without it QREG_CTRL[2] reads 0 and 0x4A0-0x4BC are unmapped.
 // Latency  : reads combinational from flops (registered by the front end); writes at the edge.
 // Handshake: register port applies a write when wr_valid_i, hit, not read-only, not stalled;
 //            key_load valid/ready, payload held until the transfer.
@@ -33,7 +35,8 @@ module hce_csr_regs
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          VERIFY                = 0   // recomputation registers
 ) (
     input  logic                            clk_i,                         // aclk
     input  logic                            rst_ni,                        // reset
@@ -56,6 +59,7 @@ module hce_csr_regs
     output logic          [ NUM_QUEUES-1:0] restart_o,                     // restart
     output logic          [ NUM_QUEUES-1:0] abort_o,                       // abort
     output logic                            eng_enable_o,                  // engine enable
+    output hce_vfy_cfg_t                    vfy_cfg_o,                     // VERIFY_CTRL, _TIMEOUT
     input  logic          [ RING_IDX_W-1:0] sq_head_i       [NUM_QUEUES],  // SQ heads
     input  logic          [ NUM_QUEUES-1:0] halted_i,                      // halted
     input  logic          [            7:0] inflight_i      [NUM_QUEUES],  // jobs in flight
@@ -184,6 +188,10 @@ module hce_csr_regs
       endcase
     end else if ((a >= addr_t'(REG_KEY_DATA_BASE)) && (a <= addr_t'(REG_KEY_ZEROIZE))) begin
       d.hit = 1'b1;
+    end else if (VERIFY && (a >= addr_t'(REG_VERIFY_CTRL)) &&
+                 (a < addr_t'(REG_VERIFY_CTRL + 'h20))) begin
+      d.hit = 1'b1;
+      d.ro  = (a != addr_t'(REG_VERIFY_CTRL)) && (a != addr_t'(REG_VERIFY_TIMEOUT));
     end else begin
       unique case (int'(a))
         REG_CTRL, REG_INTR_RAW, REG_INTR_MASK, REG_ERR_CAUSE, REG_ERR_CAUSE_EN: d.hit = 1'b1;
@@ -269,8 +277,44 @@ module hce_csr_regs
   end
 
   assign eng_enable_o = ctrl_en_q;
-  assign irq_cq_o     = irq_cq_q;
-  assign irq_err_o    = irq_err_q;
+
+  logic         [NUM_QUEUES-1:0] q_vfy_q;  // QREG_CTRL[2] VERIFY policy (0 without the option)
+  hce_vfy_cfg_t                  vfy_cfg_q;  // VERIFY_CTRL, VERIFY_TIMEOUT
+  logic                          vfy_reg;  // write to 0x4A0-0x4BC
+
+  // Recomputation placement: quasi-static, stamped into each job at its decode (hce_qm), so a
+  // write applies to jobs decoded after it. Without VERIFY the registers are constant zero.
+  assign vfy_reg = !wr_dec.is_queue && (wr_dec.offset >= addr_t'(REG_VERIFY_CTRL)) &&
+                   (wr_dec.offset < addr_t'(REG_VERIFY_CTRL + 'h20));
+
+  if (VERIFY) begin : gen_vfy_regs
+    logic [31:0] vfy_ctrl_new;
+    logic [31:0] vfy_tmo_new;
+    assign vfy_ctrl_new = merge({22'b0, vfy_cfg_q.core, 7'b0, vfy_cfg_q.mode}, wr_data_i, wr_mask);
+    assign vfy_tmo_new  = merge({8'b0, vfy_cfg_q.tmo}, wr_data_i, wr_mask);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        vfy_cfg_q <= '{mode: VFY_DYNAMIC, core: '0, tmo: VFY_TMO_W'(VFY_TMO_RESET)};
+      end else if (wr_apply && vfy_reg) begin
+        if (wr_dec.offset == addr_t'(REG_VERIFY_CTRL)) begin
+          vfy_cfg_q.mode <= hce_vfy_mode_e'(vfy_ctrl_new[0]);
+          vfy_cfg_q.core <= CORE_ID_W'(vfy_ctrl_new[9:8]);
+        end
+        if (wr_dec.offset == addr_t'(REG_VERIFY_TIMEOUT)) begin
+          vfy_cfg_q.tmo <= vfy_tmo_new[VFY_TMO_W-1:0];
+        end
+      end
+    end
+  end else begin : gen_no_vfy_regs
+    logic unused_vfy_reg;
+    assign vfy_cfg_q      = '0;
+    assign unused_vfy_reg = vfy_reg;
+  end
+
+  assign vfy_cfg_o = vfy_cfg_q;
+  assign irq_cq_o  = irq_cq_q;
+  assign irq_err_o = irq_err_q;
 
   // ---------------------------------------------------------------------------------------------
   // Per-queue registers
@@ -347,7 +391,7 @@ module hce_csr_regs
     end
     assign size_new = merge({20'b0, cq_log2_q[q], 4'b0, sq_log2_q[q]}, wr_data_i, wr_mask);
     assign ctrl_new = merge(
-        {16'b0, q_weight_q[q], 6'b0, q_halt_pol_q[q], q_en_q[q]}, wr_data_i, wr_mask
+        {16'b0, q_weight_q[q], 5'b0, q_vfy_q[q], q_halt_pol_q[q], q_en_q[q]}, wr_data_i, wr_mask
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,6 +406,7 @@ module hce_csr_regs
         cq_head_q[q]    <= '0;
         q_en_q[q]       <= 1'b0;
         q_halt_pol_q[q] <= 1'b0;
+        q_vfy_q[q]      <= 1'b0;
         q_weight_q[q]   <= 8'd1;
         sq_tail_wr_q[q] <= 1'b0;
         cq_head_wr_q[q] <= 1'b0;
@@ -392,6 +437,7 @@ module hce_csr_regs
             QREG_CTRL: begin
               q_en_q[q]       <= ctrl_new[0];
               q_halt_pol_q[q] <= ctrl_new[1];
+              q_vfy_q[q]      <= VERIFY && ctrl_new[2];
               q_weight_q[q]   <= ctrl_new[15:8];
             end
             default: ;
@@ -411,6 +457,7 @@ module hce_csr_regs
       qcfg_o[q].weight      = q_weight_q[q];
       qcfg_o[q].sq_tail     = sq_tail_q[q];
       qcfg_o[q].cq_head     = cq_head_q[q];
+      qcfg_o[q].verify      = q_vfy_q[q];
     end
   end
 
@@ -487,7 +534,9 @@ module hce_csr_regs
         QREG_SQ_HEAD:    rd_data_o = 32'(sq_head_i[q]);
         QREG_CQ_HEAD:    rd_data_o = 32'(cq_head_q[q]);
         QREG_CQ_TAIL:    rd_data_o = 32'(cq_tail_i[q]);
-        QREG_CTRL:       rd_data_o = {16'b0, q_weight_q[q], 6'b0, q_halt_pol_q[q], q_en_q[q]};
+        QREG_CTRL: begin
+          rd_data_o = {16'b0, q_weight_q[q], 5'b0, q_vfy_q[q], q_halt_pol_q[q], q_en_q[q]};
+        end
         QREG_IRQ_COAL:   rd_data_o = {coal_tmr_cfg_q[q], 8'b0, coal_thr_q[q]};
         QREG_CPL_CNT:    rd_data_o = cpl_cnt_q[q];
         QREG_ERR_CNT:    rd_data_o = err_cnt_q[q];
@@ -518,6 +567,8 @@ module hce_csr_regs
         REG_CFG3: rd_data_o = {16'b0, 8'(ADDR_W), 8'(AXI_ID_W)};
         REG_FEATURE: rd_data_o = BUILD_FEATURES;
         REG_ERR_CAUSE: rd_data_o = 32'(err_cause_q);
+        REG_VERIFY_CTRL: rd_data_o = {22'b0, vfy_cfg_q.core, 7'b0, vfy_cfg_q.mode};
+        REG_VERIFY_TIMEOUT: rd_data_o = {8'b0, vfy_cfg_q.tmo};
         REG_ERR_CAUSE_EN: rd_data_o = 32'(err_cause_en_q);
         REG_CTRL: rd_data_o = {31'b0, ctrl_en_q};
         REG_STATUS: rd_data_o = {31'b0, idle_i};

@@ -124,7 +124,6 @@ package hce_disp_pkg;
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned VFY_LAG = 2;  // eclk from the primary's take to the copy's, at least
   localparam int unsigned VFY_FIFO_WORDS = 32;  // words per side of a compare channel
-  localparam int unsigned VFY_TMO_W = 24;  // compare time-out in eclk cycles (0 = none)
   localparam int unsigned VFY_IDX_W = 12;  // ST_FAULT detail [11:0]: index of the compared word
 
   // ST_FAULT detail [13:12]: what differed.

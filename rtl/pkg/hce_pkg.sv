@@ -272,11 +272,39 @@ package hce_pkg;
   // The completion writer keeps the aclk-side copy (queue, SQ index, tag, destination) indexed
   // by job_id; the engine side gets the whole descriptor for its own fields.
   // ---------------------------------------------------------------------------------------------
+  // Recomputation placement (build option VERIFY): VERIFY_CTRL and VERIFY_TIMEOUT as the queue
+  // manager stamps them into a job at launch (all zero in a build without the option).
+  localparam int unsigned VFY_TMO_W = 24;  // compare time-out in eclk cycles (0 = none)
+  localparam int unsigned VFY_TMO_RESET = 'h10000;  // VERIFY_TIMEOUT after reset
+  typedef enum logic {
+    VFY_DYNAMIC  = 1'b0,  // the copy on any core other than the primary's
+    VFY_RESERVED = 1'b1   // the reserved core takes only copies
+  } hce_vfy_mode_e;
+
+  typedef struct packed {
+    hce_vfy_mode_e        mode;  // VERIFY_CTRL[0]
+    logic [CORE_ID_W-1:0] core;  // VERIFY_CTRL[9:8]: the reserved core
+    logic [VFY_TMO_W-1:0] tmo;   // VERIFY_TIMEOUT[23:0]
+  } hce_vfy_cfg_t;
+
+  typedef struct packed {
+    logic         en;   // verified: descriptor flag or the queue's VERIFY policy
+    hce_vfy_cfg_t cfg;  // placement at launch (tmo zero for an unverified job)
+  } hce_job_vfy_t;
+
+  // Role of a core job of a verified job (NONE for an unverified job and without the option).
+  typedef enum logic [1:0] {
+    VFY_ROLE_NONE    = 2'd0,
+    VFY_ROLE_PRIMARY = 2'd1,  // its output words pass the compare and are written
+    VFY_ROLE_COPY    = 2'd2   // on another core; its output words are compared, never written
+  } hce_vfy_role_e;
+
   typedef struct packed {
     logic [JOB_ID_W-1:0] job_id;  // aclk job tracker index, < DISPATCH_WINDOW
     logic [QID_W-1:0]    queue;
     logic [15:0]         sq_idx;
     hce_desc_t           desc;    // validated descriptor
+    hce_job_vfy_t        vfy;     // recomputation (build option VERIFY)
   } hce_job_t;
 
   // Aclk job-table entry written by the queue manager when it launches a job.
@@ -303,6 +331,10 @@ package hce_pkg;
   // Core job: dispatcher -> core cluster (eclk).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    // Recomputation (VERIFY): the run's role and the other run's read stream {core, lane};
+    // first, so that the fields below keep their bit positions.
+    hce_vfy_role_e        vfy_role;
+    logic [STREAM_W-1:0]  vfy_peer;
     logic                 retry;         // second attempt after a single-group parity error
     logic                 ctx_resident;  // the lane's core state holds this context: no restore
     logic [JOB_ID_W-1:0]  job_id;
@@ -643,6 +675,9 @@ package hce_pkg;
                                              //     [9] injection allowed
   localparam int unsigned REG_LOCK_CNT = 'h474;  // RO [15:0] injection writes refused, [31:16]
                                                  //    key operations refused; write clears
+  // Recomputation (build option VERIFY; unmapped in a build without it)
+  localparam int unsigned REG_VERIFY_CTRL = 'h4A0;  // RW [0] placement mode, [9:8] reserved core
+  localparam int unsigned REG_VERIFY_TIMEOUT = 'h4A4;  // RW [23:0] compare time-out, eclk cycles
 
   localparam int unsigned REG_KEY_DATA_BASE = 'h500;  // WO 16 words of key; read as zero
   localparam int unsigned REG_KEY_CTRL = 'h540;  // WO [7:0] slot [14:8] len [23:16] policy
@@ -665,6 +700,8 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_OVF = 2;  // a record was dropped: the error log was full
   localparam int unsigned ERR_CAUSE_INJ_REFUSED = 5;  // an injection register write was refused
   localparam int unsigned ERR_CAUSE_KEY_REFUSED = 6;  // a CSR key load or zeroize was refused
+  // Recompute mismatch (ST_FAULT record of a verified job); set only in builds with VERIFY.
+  localparam int unsigned ERR_CAUSE_FAULT = 4;
   // Inline stream errors (STREAM_TID, PACKET_TOO_LONG); set only in builds with INLINE_EN.
   localparam int unsigned ERR_CAUSE_STREAM = 7;
   localparam int unsigned ERR_CAUSE_W = 8;  // bits 3, 4 and 7 are set by no event of this build
@@ -719,6 +756,7 @@ package hce_pkg;
     logic [7:0]            weight;       // WRR weight, 0 is read as 1
     logic [RING_IDX_W-1:0] sq_tail;      // software producer index
     logic [RING_IDX_W-1:0] cq_head;      // software consumer index
+    logic                  verify;       // QREG_CTRL[2] VERIFY policy (build option VERIFY)
   } hce_qcfg_t;
 
 

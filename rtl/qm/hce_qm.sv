@@ -23,12 +23,14 @@ module hce_qm
     parameter int unsigned NUM_KEYS           = 16,
     parameter int unsigned AXI_DATA_W         = 128,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+    parameter bit          VERIFY             = 0     // recomputation: vfy bit and placement stamp
 ) (
     input  logic                             clk_i,                            // aclk
     input  logic                             rst_ni,                           // reset
     // From the CSR block
     input  hce_qcfg_t                        qcfg_i             [NUM_QUEUES],  // config
+    input  hce_vfy_cfg_t                     vfy_cfg_i,                        // VERIFY_*
     input  logic            [NUM_QUEUES-1:0] sq_tail_wr_i,                     // doorbell
     input  logic            [NUM_QUEUES-1:0] cq_head_wr_i,                     // CQ head
     input  logic            [NUM_QUEUES-1:0] restart_i,                        // restart
@@ -109,6 +111,7 @@ module hce_qm
 
   // Per-queue arrays inside the unit are packed; the ports are arrays of queues
   hce_qcfg_t [NUM_QUEUES-1:0]                 qcfg;
+  logic      [NUM_QUEUES-1:0]                 q_vfy_policy;  // QREG_CTRL[2] per queue
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] sq_head;
   logic      [NUM_QUEUES-1:0][RING_IDX_W-1:0] grant_ptr;
   // Queue state
@@ -178,9 +181,10 @@ module hce_qm
   // Per-queue state
   // ---------------------------------------------------------------------------------------------
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : gen_queue
-    assign qcfg[q]      = qcfg_i[q];
-    assign sq_head_o[q] = sq_head[q];
-    assign q_weight[q]  = qcfg_i[q].weight;
+    assign qcfg[q]         = qcfg_i[q];
+    assign q_vfy_policy[q] = qcfg_i[q].verify;
+    assign sq_head_o[q]    = sq_head[q];
+    assign q_weight[q]     = qcfg_i[q].weight;
 
     hce_qm_queue #(
         .STAGE_DEPTH(LAUNCH_DEPTH)
@@ -290,6 +294,7 @@ module hce_qm
   // Arbitration, decode and launch
   // ---------------------------------------------------------------------------------------------
   hce_qm_launch #(
+      .VERIFY            (VERIFY),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
@@ -300,6 +305,8 @@ module hce_qm
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .weight_i           (q_weight),
+      .vfy_policy_i       (q_vfy_policy),
+      .vfy_cfg_i          (vfy_cfg_i),
       .req_i              (q_req),
       .aborting_i         (q_aborting),
       .head_resp_i        (head_resp),

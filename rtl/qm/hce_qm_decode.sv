@@ -12,7 +12,9 @@
 //            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero; the
 //            SAMPLE rules (SHAKE128/256, one-shot, no auxiliary buffer, the sampling parameters
 //            and out_len = N x coefficient bytes). With a bus or uncorrectable error the tag
-//            is 0.
+//            is 0. VERIFY: the descriptor's verify flag is legal; a job is verified (entry's
+//            vfy.en) when the flag or the queue's VERIFY policy is set; every job carries the
+//            placement mode and reserved core, a verified one also the compare time-out.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
@@ -20,12 +22,15 @@ module hce_qm_decode
   import hce_qm_pkg::*;
 #(
     parameter int unsigned NUM_CONTEXTS = 64,
-    parameter int unsigned NUM_KEYS     = 16
+    parameter int unsigned NUM_KEYS     = 16,
+    parameter bit          VERIFY       = 0    // recomputation: the verify flag is legal
 ) (
-    input  hce_desc_t     desc_i,    // descriptor (corrected buffer read data)
-    input  hce_qm_meta_t  meta_i,    // grant side information
-    input  logic          uncorr_i,  // uncorrectable error in any word of the descriptor
-    output hce_qm_entry_t entry_o    // decoded launch entry
+    input  hce_desc_t     desc_i,        // descriptor (corrected buffer read data)
+    input  hce_qm_meta_t  meta_i,        // grant side information
+    input  logic          vfy_policy_i,  // the queue's VERIFY policy (QREG_CTRL[2])
+    input  hce_vfy_cfg_t  vfy_cfg_i,     // VERIFY_CTRL, VERIFY_TIMEOUT
+    input  logic          uncorr_i,      // uncorrectable error in any word of the descriptor
+    output hce_qm_entry_t entry_o        // decoded launch entry
 );
 
   // SAMPLE (a block of its own below)
@@ -239,7 +244,7 @@ module hce_qm_decode
   always_comb begin
     fail[QM_DET_RSVD_BYTE3]    = desc_i.rsvd0 != '0;
     fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
-    fail[QM_DET_RSVD_FLAGS]    = desc_i.verify || desc_i.masked;
+    fail[QM_DET_RSVD_FLAGS]    = (desc_i.verify && !VERIFY) || desc_i.masked;
     fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
     fail[QM_DET_OP]            = !op_known;
     fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);
@@ -264,6 +269,11 @@ module hce_qm_decode
     end
   end
 
+  if (!VERIFY) begin : gen_no_vfy
+    logic unused_vfy;
+    assign unused_vfy = ^{vfy_policy_i, vfy_cfg_i};
+  end
+
   always_comb begin
     entry_o         = '0;
     entry_o.counted = !meta_i.aborted;
@@ -271,6 +281,14 @@ module hce_qm_decode
     entry_o.sq_idx  = meta_i.sq_idx;
     entry_o.desc    = desc_i;
     entry_o.out_len = (desc_i.out_len == '0) ? LEN_W'(digest_bytes) : desc_i.out_len;
+    // Recomputation: resolved here, so the stamp stays fixed while the entry waits for the
+    // job port (a CSR write after the decode applies to later jobs).
+    if (VERIFY) begin
+      entry_o.vfy.en       = desc_i.verify || vfy_policy_i;
+      entry_o.vfy.cfg.mode = vfy_cfg_i.mode;
+      entry_o.vfy.cfg.core = vfy_cfg_i.core;
+      entry_o.vfy.cfg.tmo  = entry_o.vfy.en ? vfy_cfg_i.tmo : '0;
+    end
     // A TREE job writes its root: node_len bytes.
     if (desc_i.op == OP_TREE) begin
       entry_o.out_len = LEN_W'(tree_params.node_len);

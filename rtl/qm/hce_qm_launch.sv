@@ -28,6 +28,7 @@ module hce_qm_launch
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned DISPATCH_WINDOW = 16,
     parameter int unsigned OUT_DEPTH = 4,  // launch FIFO entries and grant credits
+    parameter bit VERIFY = 0,  // recomputation: vfy bit and placement stamp
     localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
 ) (
@@ -35,6 +36,8 @@ module hce_qm_launch
     input  logic                                             rst_ni,               // reset
     // Queue state
     input  logic            [NUM_QUEUES-1:0][           7:0] weight_i,             // WRR weight
+    input  logic            [NUM_QUEUES-1:0]                 vfy_policy_i,         // VERIFY
+    input  hce_vfy_cfg_t                                     vfy_cfg_i,            // placement
     input  logic            [NUM_QUEUES-1:0]                 req_i,                // requests
     input  logic            [NUM_QUEUES-1:0]                 aborting_i,           // aborting
     input  logic            [NUM_QUEUES-1:0][           1:0] head_resp_i,          // head RRESP
@@ -233,12 +236,15 @@ module hce_qm_launch
 
   hce_qm_decode #(
       .NUM_CONTEXTS(NUM_CONTEXTS),
-      .NUM_KEYS    (NUM_KEYS)
+      .NUM_KEYS    (NUM_KEYS),
+      .VERIFY      (VERIFY)
   ) u_decode (
-      .desc_i  (dec_desc),
-      .meta_i  (dec_meta),
-      .uncorr_i(dec_uncorr),
-      .entry_o (dec_entry)
+      .desc_i      (dec_desc),
+      .meta_i      (dec_meta),
+      .vfy_policy_i(vfy_policy_i[dec_meta.queue[QW-1:0]]),
+      .vfy_cfg_i   (vfy_cfg_i),
+      .uncorr_i    (dec_uncorr),
+      .entry_o     (dec_entry)
   );
 
   assign fifo_push = buf_rd_valid_i || byp_fire;
@@ -291,6 +297,7 @@ module hce_qm_launch
     job_o.queue  = out_entry.queue;
     job_o.sq_idx = out_entry.sq_idx;
     job_o.desc   = out_entry.desc;
+    job_o.vfy    = out_entry.vfy;
   end
 
   always_comb begin

@@ -47,6 +47,7 @@ package hce_qm_pkg;
     logic [15:0]      detail;
     logic [LEN_W-1:0] out_len;  // resolved output length (0 -> the digest size)
     hce_desc_t        desc;
+    hce_job_vfy_t     vfy;      // recomputation: vfy bit and placement stamp (VERIFY)
   } hce_qm_entry_t;
 
 endpackage

@@ -28,7 +28,8 @@ module hce_bus_top
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
     localparam int unsigned NumStreams         = 2 * NUM_CORES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          VERIFY                = 0   // recomputation (queue policy, placement)
 ) (
     // aclk and the aclk-domain reset from hce_reset (active low)
     input  logic                                           clk_i,
@@ -165,6 +166,7 @@ module hce_bus_top
   // CSR block (with the RAS unit)
   // ---------------------------------------------------------------------------------------------
   hce_qcfg_t                         csr_qcfg               [NUM_QUEUES];
+  hce_vfy_cfg_t                      csr_qm_vfy_cfg;
   logic            [ NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
   logic            [ NUM_QUEUES-1:0] csr_qm_cq_head_wr;
   logic            [ NUM_QUEUES-1:0] csr_qm_restart;
@@ -202,6 +204,7 @@ module hce_bus_top
 
   hce_csr #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .VERIFY               (VERIFY),
 
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
@@ -239,6 +242,7 @@ module hce_bus_top
       .s_axil_rdata_o       (s_axil_rdata_o),
       .s_axil_rresp_o       (s_axil_rresp_o),
       .qcfg_o               (csr_qcfg),
+      .vfy_cfg_o            (csr_qm_vfy_cfg),
       .sq_tail_wr_o         (csr_qm_sq_tail_wr),
       .cq_head_wr_o         (csr_qm_cq_head_wr),
       .restart_o            (csr_qm_restart),
@@ -325,6 +329,7 @@ module hce_bus_top
   logic            [NUM_QUEUES-1:0] qm_cmd_abort_mask;
 
   hce_qm #(
+      .VERIFY            (VERIFY),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
@@ -335,6 +340,7 @@ module hce_bus_top
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .qcfg_i             (csr_qcfg),
+      .vfy_cfg_i          (csr_qm_vfy_cfg),
       .sq_tail_wr_i       (csr_qm_sq_tail_wr),
       .cq_head_wr_i       (csr_qm_cq_head_wr),
       .restart_i          (csr_qm_restart),

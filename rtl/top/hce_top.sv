@@ -228,6 +228,7 @@ module hce_top
 
   hce_bus_top #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .VERIFY               (VERIFY),
 
       .NUM_CORES         (NUM_CORES),
       .NUM_QUEUES        (NUM_QUEUES),

@@ -39,6 +39,7 @@
 #define HCE_ERR_CAUSE_OVF   (1u << 2) /* a record was dropped: the log was full */
 #define HCE_ERR_CAUSE_INJ_REFUSED (1u << 5) /* an injection register write was refused */
 #define HCE_ERR_CAUSE_KEY_REFUSED (1u << 6) /* a CSR key load or zeroize was refused */
+#define HCE_ERR_CAUSE_FAULT (1u << 4) /* recompute mismatch (HCE_FEAT_VERIFY builds) */
 #define HCE_ERR_CAUSE_ALL   0xFFu /* every bit of the register (3, 4 and 7 reserved) */
 #define HCE_FEAT_SHA2       (1u << 0)
 #define HCE_FEAT_SHA3       (1u << 1) /* SHA-3 and SHAKE */
@@ -89,6 +90,7 @@
 #define HCE_RING_LOG2_MAX   12u
 #define HCE_QCTRL_ENABLE    (1u << 0)
 #define HCE_QCTRL_HALT      (1u << 1) /* 1: HALT on error, 0: CONTINUE */
+#define HCE_QCTRL_VERIFY    (1u << 2) /* every job of the queue verified (HCE_FEAT_VERIFY) */
 #define HCE_QCTRL_WEIGHT_SHIFT 8u
 #define HCE_QCTRL_WEIGHT_MASK  (0xFFu << HCE_QCTRL_WEIGHT_SHIFT) /* 0 is read as 1 */
 #define HCE_QSTATUS_HALTED  (1u << 0)
@@ -119,6 +121,12 @@
 #define HCE_LOCK_KEY_CSR      (1u << 1) /* KEY_CSR_LOCK: CSR key loads refused until reset */
 #define HCE_LOCK_INJ_EN       (1u << 8) /* RO: life-cycle injection enable (synchronized) */
 #define HCE_LOCK_INJ_ALLOWED  (1u << 9) /* RO: INJ_EN and not INJ_LOCK */
+
+/* Recomputation (builds with HCE_FEAT_VERIFY; unmapped otherwise) */
+#define HCE_REG_VERIFY_CTRL    0x4A0u /* RW [0] mode, [9:8] reserved core */
+#define HCE_REG_VERIFY_TIMEOUT 0x4A4u /* RW [23:0] compare time-out in eclk cycles, 0 = none */
+#define HCE_VERIFY_RESERVED    (1u << 0) /* mode RESERVED (0: DYNAMIC) */
+#define HCE_VERIFY_CORE(c)     (((uint32_t)(c) & 0x3u) << 8)
 
 #define HCE_ERRLOG_COUNT(v)     ((v) & 0xFFu)
 #define HCE_ERRLOG_OVERFLOW     (1u << 8)

@@ -12,7 +12,6 @@ COCOTB_TOPLEVEL := tb_hce_csr
 CSR_TESTS := test_csr_reset,test_csr_rw,test_csr_b2b,test_csr_irq,test_csr_errlog
 CSR_TESTS := $(CSR_TESTS),test_csr_ras,test_csr_key,test_csr_fwd,test_csr_qm_if
 CSR_TESTS := $(CSR_TESTS),test_csr_doorbell,test_csr_rasrec,test_csr_coal,test_csr_ereset
-COCOTB_TEST_MODULES ?= $(CSR_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
 
@@ -22,11 +21,16 @@ COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/r
 COMPILE_ARGS += -F $(ROOT)/rtl/qm/qm.f -F $(ROOT)/rtl/ras/ras.f -F $(ROOT)/rtl/csr/csr.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_axi4_mgr_chk.sv
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_axil_chk.sv $(ROOT)/dv/assert/hce_qm_bind.sv
+ifeq ($(CONFIG),dcv)
+COMPILE_ARGS += -GVERIFY=1
+CSR_TESTS := $(CSR_TESTS),test_csr_verify
+endif
 ifeq ($(CONFIG),sb)
 COMPILE_ARGS += -GNUM_QUEUES=2 -GNUM_CORES=1 -GNUM_CONTEXTS=4 -GNUM_KEYS=2 -GAXI_DATA_W=64
 COMPILE_ARGS += -GRD_OUTSTANDING=2 -GRD_BUF_BYTES=512 -GWR_OUTSTANDING=2 -GDISPATCH_WINDOW=4
 endif
 EXTRA_ARGS += --assert
+COCOTB_TEST_MODULES ?= $(CSR_TESTS)
 
 # Rebuild when any listed source changes (the -F lists are not seen by the simulator makefile).
 flist = $(addprefix $(dir $(1)),$(shell cat $(1)))

@@ -25,8 +25,12 @@ CONFIGS = {
                RD_OUTSTANDING=2, RD_BUF_BYTES=512, WR_OUTSTANDING=2, PREFETCH_PER_QUEUE=4,
                TREE_STACK_ENTRIES=64, DISPATCH_WINDOW=4),
 }
+# Datacenter-RoT with the recomputation option: QREG_CTRL[2], VERIFY_CTRL, VERIFY_TIMEOUT and
+# the reserved words up to 0x4BC (doc/units/verify.rst, Registers).
+CONFIGS["dcv"] = dict(CONFIGS["dc"], VERIFY=1)
 P = CONFIGS[os.environ.get("HCE_CONFIG", "dc")]
 NQ = P["NUM_QUEUES"]
+VERIFY = P.get("VERIFY", 0)
 NUM_RAM_IDS = 7
 
 QREG_BASE, QREG_STRIDE = 0x100, 0x40
@@ -85,7 +89,7 @@ def register_map():
                  (f"Q{q}_SQ_HEAD", qreg(q, 0x18), "RO", 0, 0),
                  (f"Q{q}_CQ_HEAD", qreg(q, 0x1C), "RW", 0xFFF, 0),
                  (f"Q{q}_CQ_TAIL", qreg(q, 0x20), "RO", 0, 0),
-                 (f"Q{q}_CTRL", qreg(q, 0x24), "RW", 0xFF03, 0x0100),
+                 (f"Q{q}_CTRL", qreg(q, 0x24), "RW", 0xFF07 if VERIFY else 0xFF03, 0x0100),
                  (f"Q{q}_STATUS", qreg(q, 0x28), "RO", 0, 0x2),
                  (f"Q{q}_CMD", qreg(q, 0x2C), "WO", 0, 0),
                  (f"Q{q}_IRQ_COAL", qreg(q, 0x30), "RW", 0xFFFF_00FF, 0),
@@ -101,6 +105,10 @@ def register_map():
     # REG_LOCK: INJ_LOCK and KEY_CSR_LOCK clear, INJ_EN and allowed set (the bench drives
     # inj_en_i high); its writes set sticky locks, so the access test leaves it out.
     regs += [("LOCK", 0x470, "LOCK", 0, 0x300), ("LOCK_CNT", 0x474, "WC", 0, 0)]
+    if VERIFY:
+        regs += [("VERIFY_CTRL", 0x4A0, "RW", 0x301, 0), ("VERIFY_TIMEOUT", 0x4A4, "RW",
+                                                          0xFF_FFFF, 0x1_0000)]
+        regs += [(f"VERIFY_RSVD{a:03X}", a, "RO", 0, 0) for a in range(0x4A8, 0x4C0, 4)]
     for w in range(16):
         regs.append((f"KEY_DATA{w}", 0x500 + 4 * w, "WO", 0, 0))
     regs.append(("KEY_CTRL", 0x540, "WO", 0, 0))
@@ -193,7 +201,7 @@ def field(word, lsb, width):
 
 # hce_qcfg_t, from the most significant field down.
 QCFG_FIELDS = [("sq_base", 48), ("cq_base", 48), ("sq_log2", 4), ("cq_log2", 4), ("enable", 1),
-               ("halt_policy", 1), ("weight", 8), ("sq_tail", 12), ("cq_head", 12)]
+               ("halt_policy", 1), ("weight", 8), ("sq_tail", 12), ("cq_head", 12), ("verify", 1)]
 QCFG_W = sum(w for _, w in QCFG_FIELDS)
 
 

@@ -18,7 +18,8 @@ module tb_hce_csr
     parameter int unsigned WR_OUTSTANDING     = 8,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned TREE_STACK_ENTRIES = 64,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+    parameter bit          VERIFY             = 0
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -51,6 +52,7 @@ module tb_hce_csr
     output logic            [ NUM_QUEUES-1:0]                 restart_o,
     output logic            [ NUM_QUEUES-1:0]                 abort_o,
     output logic                                              eng_enable_o,
+    output hce_vfy_cfg_t                                      vfy_cfg_o,
     input  logic            [ NUM_QUEUES-1:0][RING_IDX_W-1:0] sq_head_i,
     input  logic            [ NUM_QUEUES-1:0]                 halted_i,
     input  logic            [ NUM_QUEUES-1:0][           7:0] inflight_i,
@@ -123,7 +125,8 @@ module tb_hce_csr
       .WR_OUTSTANDING    (WR_OUTSTANDING),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .VERIFY            (VERIFY)
   ) u_csr (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -154,6 +157,7 @@ module tb_hce_csr
       .restart_o            (restart_o),
       .abort_o              (abort_o),
       .eng_enable_o         (eng_enable_o),
+      .vfy_cfg_o            (vfy_cfg_o),
       .sq_head_i            (sq_head_u),
       .halted_i             (halted_i),
       .inflight_i           (inflight_u),

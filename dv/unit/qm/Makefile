@@ -1,6 +1,7 @@
 # Unit tests of the queue manager hce_qm (cocotb, Verilator, bound checkers on).
 # CONFIG=dc: Datacenter-RoT parameters (8 queues, 128-bit AXI, window 16); CONFIG=sb:
-# Secure-boot parameters (2 queues, 64-bit AXI, window 4, 4 contexts, 2 keys).
+# Secure-boot parameters (2 queues, 64-bit AXI, window 4, 4 contexts, 2 keys); CONFIG=dcv:
+# Datacenter-RoT with the recomputation option (VERIFY=1, adds test_qm_verify).
 BUILD_DIR ?= $(abspath ../../../build/test/qm)
 ROOT := $(abspath ../../..)
 CONFIG ?= dc
@@ -14,6 +15,9 @@ QM_TESTS := test_qm_basic,test_qm_wrr,test_qm_prefetch,test_qm_cq_resv,test_qm_i
 QM_TESTS := $(QM_TESTS),test_qm_bus_err,test_qm_ecc,test_qm_halt,test_qm_abort
 QM_TESTS := $(QM_TESTS),test_qm_job_ids,test_qm_reset,test_qm_fence,test_qm_wrr_rounds
 QM_TESTS := $(QM_TESTS),test_qm_halt_random,test_qm_disable
+ifeq ($(CONFIG),dcv)
+QM_TESTS := $(QM_TESTS),test_qm_verify
+endif
 COCOTB_TEST_MODULES ?= $(QM_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 export HCE_CONFIG := $(CONFIG)
@@ -24,6 +28,9 @@ COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/r
 COMPILE_ARGS += -F $(ROOT)/rtl/qm/qm.f -F $(ROOT)/rtl/ras/ras.f -F $(ROOT)/rtl/csr/csr.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_axi4_mgr_chk.sv
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_axil_chk.sv $(ROOT)/dv/assert/hce_qm_bind.sv
+ifeq ($(CONFIG),dcv)
+COMPILE_ARGS += -GVERIFY=1
+endif
 ifeq ($(CONFIG),sb)
 COMPILE_ARGS += -GNUM_QUEUES=2 -GAXI_DATA_W=64 -GDISPATCH_WINDOW=4 -GNUM_CONTEXTS=4 -GNUM_KEYS=2
 endif

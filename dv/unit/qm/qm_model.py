@@ -109,8 +109,13 @@ def tree_bad(d, t):
             (t["scratch_addr"] >> ADDR_W) != 0)
 
 
-def expected(desc, num_contexts, num_keys):
-    """Status and detail of a descriptor read without bus or ECC error."""
+FLAG_VERIFY = 2  # flags_rsvd bit 1 = byte 2 bit 7, legal in a build with VERIFY
+FLAG_MASKED = 1  # flags_rsvd bit 0 = byte 2 bit 6
+
+
+def expected(desc, num_contexts, num_keys, verify=False):
+    """Status and detail of a descriptor read without bus or ECC error; verify: the build has
+    the recomputation option (the descriptor's verify flag is legal)."""
     d = {n: desc.get(n, 0) for n in FIELDS}
     op, alg, fl = d["op"], d["alg"], d["flags"]
     first, last, squeeze, xof = fl & F_FIRST, fl & F_LAST, fl & F_SQUEEZE, fl & F_XOF
@@ -139,7 +144,7 @@ def expected(desc, num_contexts, num_keys):
     checks = [
         (DET_RSVD_BYTE3, d["rsvd0"] != 0),
         (DET_RSVD_BYTES6_7, d["rsvd1"] != 0),
-        (DET_RSVD_FLAGS, d["flags_rsvd"] != 0),
+        (DET_RSVD_FLAGS, (d["flags_rsvd"] & (FLAG_MASKED if verify else 3)) != 0),
         (DET_RSVD_ALG, d["alg_rsvd"] != 0),
         # op 5 (SAMPLE) is known in this build; the bench never sends it (its rules are
         # checked at the top level, test_sample_invalid)

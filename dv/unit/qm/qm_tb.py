@@ -55,13 +55,16 @@ class Struct:
 
 
 QCFG = Struct([("sq_base", 48), ("cq_base", 48), ("sq_log2", 4), ("cq_log2", 4), ("enable", 1),
-               ("halt_policy", 1), ("weight", 8), ("sq_tail", 12), ("cq_head", 12)])
+               ("halt_policy", 1), ("weight", 8), ("sq_tail", 12), ("cq_head", 12), ("verify", 1)])
 AX = Struct([("id", 6), ("addr", 48), ("len", 8), ("size", 3)])
 RINFO = Struct([("id", 6), ("resp", 2), ("last", 1)])
-JOB = Struct([("job_id", JOB_ID_W), ("queue", QID_W), ("sq_idx", 16), ("desc", 512)])
+# hce_job_vfy_t: en, mode, reserved core, compare time-out
+JOB = Struct([("job_id", JOB_ID_W), ("queue", QID_W), ("sq_idx", 16), ("desc", 512),
+              ("vfy_en", 1), ("vfy_mode", 1), ("vfy_core", 2), ("vfy_tmo", 24)])
 JT = Struct([("queue", QID_W), ("sq_idx", 16), ("tag", 32), ("dst_addr", 48), ("out_len", 32),
              ("irq", 1)])
 DCPL = Struct([("queue", QID_W), ("sq_idx", 16), ("tag", 32), ("status", 8), ("detail", 16)])
+VFY_CFG = Struct([("mode", 1), ("core", 2), ("tmo", 24)])
 INJ = Struct([("arm", 1), ("dbl", 1), ("bit_a", 8), ("bit_b", 8)])
 EVT = Struct([("corr", 1), ("uncorr", 1), ("addr", 16)])
 
@@ -77,6 +80,7 @@ class Queue:
         self.cq_log2 = 8
         self.enable = 0
         self.halt_policy = 0
+        self.verify = 0  # QREG_CTRL[2] VERIFY policy
         self.weight = 1
         self.sq_tail = 0
         self.cq_head = 0
@@ -102,7 +106,8 @@ class Queue:
     def cfg(self):
         return QCFG.pack(sq_base=self.sq_base, cq_base=self.cq_base, sq_log2=self.sq_log2,
                          cq_log2=self.cq_log2, enable=self.enable, halt_policy=self.halt_policy,
-                         weight=self.weight, sq_tail=self.sq_tail, cq_head=self.cq_head)
+                         weight=self.weight, sq_tail=self.sq_tail, cq_head=self.cq_head,
+                         verify=self.verify)
 
 
 class Burst:
@@ -114,8 +119,13 @@ class Burst:
 
 class QmTb:
     def __init__(self, dut, seed, num_queues=8, beat_bytes=16, window=16, num_contexts=64,
-                 num_keys=16):
+                 num_keys=16, verify=False):
         self.dut = dut
+        # Recomputation (VERIFY build): VERIFY_CTRL / VERIFY_TIMEOUT as driven on vfy_cfg_i;
+        # vfy_cfg_loose: a test that changes them under traffic accepts either stamp.
+        self.verify = verify
+        self.vfy_cfg = {"mode": 0, "core": 0, "tmo": 0}
+        self.vfy_cfg_prev = None
         self.rng = random.Random(seed)
         self.nq = num_queues
         self.beat_bytes = beat_bytes
@@ -169,6 +179,7 @@ class QmTb:
         self.cw_err_at = {}  # queue -> cycles of cw_err pulses
         self.ar_log = []  # (cycle, queue, idx, n)
         self.jobs_seen = 0
+        self.vfy_jobs = 0  # verified jobs launched
         self.max_inflight = 0
         self.on_output = None
         self.tails_dirty = False
@@ -202,12 +213,46 @@ class QmTb:
             getattr(d, name).value = 0
         d.eng_enable_i.value = self.eng_enable
         d.qcfg_i.value = self.cfg_word()
+        self.drive_vfy_cfg()
         if clock:
             cocotb.start_soon(Clock(d.clk_i, CLK_PS, unit="ps").start())
         for _ in range(5):
             await RisingEdge(d.clk_i)
         await FallingEdge(d.clk_i)
         d.rst_ni.value = 1
+
+    def vfy_cfg_word(self, cfg):
+        return VFY_CFG.pack(**cfg)
+
+    def drive_vfy_cfg(self):
+        self.dut.vfy_cfg_i.value = self.vfy_cfg_word(self.vfy_cfg)
+
+    def set_vfy_cfg(self, **fields):
+        """New VERIFY_CTRL / VERIFY_TIMEOUT; jobs decoded before the change keep the old stamp,
+        so until the next check_all_done either stamp is accepted."""
+        self.vfy_cfg_prev = dict(self.vfy_cfg)
+        self.vfy_cfg.update(fields)
+        self.cfg_dirty = True  # driven at the next falling edge with the queue configuration
+
+    def expect_vfy(self, q, desc, job):
+        """The job's recomputation fields by the specification (doc/units/verify.rst,
+        Selection and placement): verified when the descriptor flag or the queue's policy is set;
+        every job carries the mode and reserved core; only a verified job the time-out. Without
+        the option every field is zero."""
+        got = {k: job["vfy_" + k] for k in ("en", "mode", "core", "tmo")}
+        if not self.verify:
+            assert got == {"en": 0, "mode": 0, "core": 0, "tmo": 0}, \
+                f"queue {q} SQ {job['sq_idx']}: recomputation fields {got} in a build without it"
+            return
+        en = int(bool(desc.get("flags_rsvd", 0) & m.FLAG_VERIFY) or
+                 bool(self.queues[q].verify))
+        wants = []
+        for cfg in [self.vfy_cfg] + ([self.vfy_cfg_prev] if self.vfy_cfg_prev else []):
+            wants.append({"en": en, "mode": cfg["mode"], "core": cfg["core"],
+                          "tmo": cfg["tmo"] if en else 0})
+        assert got in wants, f"queue {q} SQ {job['sq_idx']}: recomputation fields {got}, " \
+            f"expected {wants[0]}" + (f" or {wants[1]}" if len(wants) > 1 else "")
+        self.vfy_jobs += en
 
     def cfg_word(self):
         word = 0
@@ -235,7 +280,7 @@ class QmTb:
             idx = qq.sq_tail
             addr = qq.sq_base + idx * 64
             self.mem[addr:addr + 64] = m.desc_bytes(desc)
-            status, detail = m.expected(desc, self.ncx, self.nkeys)
+            status, detail = m.expected(desc, self.ncx, self.nkeys, self.verify)
             if ecc and i in ecc:
                 status, detail = ecc[i], None
             if bus_err and i in bus_err:
@@ -340,6 +385,7 @@ class QmTb:
                 self.pending_pulses["cq_head_wr_i"] |= 1 << qq.q
         if self.cfg_dirty:
             d.qcfg_i.value = self.cfg_word()
+            self.drive_vfy_cfg()
             self.cfg_dirty = False
         for name, value in self.pending_pulses.items():
             getattr(d, name).value = value
@@ -599,6 +645,7 @@ class QmTb:
                 f" detail {entry['detail']}"
         want = m.pack(m.FIELDS, entry["desc"])
         assert job["desc"] == want, f"queue {q} SQ {job['sq_idx']}: descriptor differs"
+        self.expect_vfy(q, entry["desc"], job)
         jid = job["job_id"]
         assert jid < self.window, f"job id {jid} outside the window"
         assert jid not in self.jobs, f"job id {jid} handed out twice"

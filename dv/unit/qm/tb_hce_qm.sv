@@ -12,11 +12,13 @@ module tb_hce_qm
     parameter int unsigned NUM_KEYS           = 16,
     parameter int unsigned AXI_DATA_W         = 128,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+    parameter bit          VERIFY             = 0
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  hce_qcfg_t       [NUM_QUEUES-1:0]                 qcfg_i,
+    input  hce_vfy_cfg_t                                     vfy_cfg_i,
     input  logic            [NUM_QUEUES-1:0]                 sq_tail_wr_i,
     input  logic            [NUM_QUEUES-1:0]                 cq_head_wr_i,
     input  logic            [NUM_QUEUES-1:0]                 restart_i,
@@ -80,11 +82,13 @@ module tb_hce_qm
       .NUM_KEYS          (NUM_KEYS),
       .AXI_DATA_W        (AXI_DATA_W),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .VERIFY            (VERIFY)
   ) u_qm (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .qcfg_i             (qcfg_u),
+      .vfy_cfg_i          (vfy_cfg_i),
       .sq_tail_wr_i       (sq_tail_wr_i),
       .cq_head_wr_i       (cq_head_wr_i),
       .restart_i          (restart_i),
