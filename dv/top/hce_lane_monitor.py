@@ -61,6 +61,16 @@ OUT_JOB_ID_LSB = 16 + 8 + 2 + 1 + 4 + 64
 OUT_KIND_LSB = OUT_JOB_ID_LSB + 4
 CMD_MASK_LSB = 1 + 4
 CMD_OP_LSB = CMD_MASK_LSB + 2
+# hce_eng_cmd_t (hce_disp_pkg): kind, abort_mask[7:0], job (hce_job_t: job_id[3:0], queue[2:0],
+# sq_idx[15:0], desc[511:0], vfy: en, mode, core[1:0], tmo[23:0]); the first field is the most
+# significant.
+JOB_VFY_W = 1 + 1 + 2 + 24
+JOB_DESC_LSB = JOB_VFY_W
+JOB_SQ_IDX_LSB = JOB_DESC_LSB + 512
+JOB_QUEUE_LSB = JOB_SQ_IDX_LSB + 16
+JOB_ID_LSB = JOB_QUEUE_LSB + 3
+CMD_MASK_LSB_ENG = JOB_ID_LSB + 4
+CMD_KIND_LSB = CMD_MASK_LSB_ENG + 8
 ST_RETRY = 0x7F
 SNAPSHOTS = 4
 REFILL_LIMIT = 16
@@ -284,12 +294,13 @@ class HceLaneMonitor(uvm_component):
         # 1. a job (or an engine abort) enters the window
         if int(self.h_cmd_v.value) and int(self.h_cmd_r.value):
             w = int(self.h_cmd.value)
-            kind = (w >> 543) & 1
+            kind = (w >> CMD_KIND_LSB) & 1
             if kind == 0:
-                desc = tlm.HceDescriptor.unpack((w & ((1 << 512) - 1)).to_bytes(64, "little"))
-                sq_idx = (w >> 512) & 0xFFFF
-                queue = (w >> 528) & 0x7
-                job_id = (w >> 531) & 0xF
+                desc = tlm.HceDescriptor.unpack(((w >> JOB_DESC_LSB) & ((1 << 512) - 1))
+                                                .to_bytes(64, "little"))
+                sq_idx = (w >> JOB_SQ_IDX_LSB) & 0xFFFF
+                queue = (w >> JOB_QUEUE_LSB) & 0x7
+                job_id = (w >> JOB_ID_LSB) & 0xF
                 if job_id < self.cfg.dispatch_window:
                     if job_id in self.win:
                         self.error(f"job id {job_id} enters the window while {self.win[job_id]} "
@@ -297,7 +308,7 @@ class HceLaneMonitor(uvm_component):
                     self.seq += 1
                     self.win[job_id] = HceLaneEntry(job_id, self.seq, queue, sq_idx, desc)
             else:
-                mask = (w >> 535) & 0xFF
+                mask = (w >> CMD_MASK_LSB_ENG) & 0xFF
                 for e in self.win.values():
                     if (mask >> e.queue) & 1:
                         if e.state == "wait":
