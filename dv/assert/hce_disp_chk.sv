@@ -7,7 +7,12 @@
 //            with retried offers and with ST_ABORTED words of jobs whose retry never ran, naming
 //            the first attempt's core and bank lane; residency hits only on a lane whose shadow
 //            record holds the job's slot and while the slot is valid in the context store; lane
-//            aborts only on assigned lanes; no RAS event lost.
+//            aborts only on assigned lanes; no RAS event lost. VERIFY: a copy's offer follows
+//            its primary's take, for the same job, on another core, its take at least VFY_LAG
+//            cycles after the primary's, each run naming the other's stream as its peer; the
+//            shadow then holds both lanes of the job (the copy's lane is assigned from the
+//            decision on, so the shadow is a subset of the assignment) and the placement and
+//            retry-event properties apply to the primary's offer.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_disp_chk
@@ -17,6 +22,7 @@ module hce_disp_chk
     parameter  int unsigned NUM_CORES       = 4,
     parameter  int unsigned DISPATCH_WINDOW = 16,
     parameter  int unsigned NUM_CONTEXTS    = 64,
+    parameter  bit          VERIFY          = 0,
     localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
     localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
@@ -138,6 +144,10 @@ module hce_disp_chk
   job_info_t job_info_q[MAX_WINDOW];
   logic [4:0] job_par_lane_q[MAX_WINDOW];  // bank lane of an ST_RETRY
   logic job_par_mid_q[MAX_WINDOW];  // ... or midstate word (DET_PAR_MID_BIT): RAM_MIDSTATE
+  logic [NumTgt-1:0] job_tgts_q[MAX_WINDOW];  // lanes of the job (primary and copy)
+  logic [MAX_WINDOW-1:0] job_vfy_q;  // the job runs verified (no residency record)
+  logic offer_cpy;  // a new offer of a verified job's copy (VERIFY)
+  logic offer_plain;  // any other new offer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,6 +158,8 @@ module hce_disp_chk
   end
 
   assign new_offer = (|job_valid_i) && !offer_pend_q;
+  assign offer_cpy = VERIFY && new_offer && (job_i.vfy_role == VFY_ROLE_COPY);
+  assign offer_plain = new_offer && !offer_cpy;
   // A small SHA-224/256 TREE job is of the pairing class too (hce_disp_pkg, job_tree_small).
   assign offer_tp = hce_tree_params_t'(job_i.params);
   assign offer_pairs = job_pairs(
@@ -167,7 +179,7 @@ module hce_disp_chk
     pairs_live = (occ_pairs_q & ~offer_tgt) | (offer_tgt & {NumTgt{offer_pairs}});
     done_lane  = '0;
     if (done_valid_i && job_on_q[done_i.job_id]) begin
-      done_lane[LANES*job_core_q[done_i.job_id]+32'(job_lane_q[done_i.job_id])] = 1'b1;
+      done_lane = job_tgts_q[done_i.job_id];
     end
   end
 
@@ -185,10 +197,15 @@ module hce_disp_chk
   end
 
   always_ff @(posedge clk_i) begin
-    if (new_offer) begin
+    if (offer_plain) begin
       job_lane_q[job_i.job_id] <= job_i.lane;
       job_core_q[job_i.job_id] <= offer_core;
       job_info_q[job_i.job_id] <= '{job_i.op, job_i.alg, job_i.flags, job_i.ctx_slot};
+      job_tgts_q[job_i.job_id] <= offer_tgt;
+      job_vfy_q[job_i.job_id]  <= (job_i.vfy_role == VFY_ROLE_PRIMARY);
+    end
+    if (offer_cpy) begin
+      job_tgts_q[job_i.job_id] <= job_tgts_q[job_i.job_id] | offer_tgt;
     end
     if (done_valid_i && (done_i.status == ST_RETRY)) begin
       job_par_lane_q[done_i.job_id] <= done_i.detail[DET_PAR_LANE_LSB+:5];
@@ -197,7 +214,8 @@ module hce_disp_chk
   end
 
   a_lanes_shadow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_assigned_i == occ_live)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   VERIFY ? ((occ_live & ~lane_assigned_i) == '0) : (lane_assigned_i == occ_live))
   else $error("hce_disp_chk: lane assignment differs from the offers and ends seen");
 
   a_one_job_per_lane :
@@ -267,31 +285,33 @@ module hce_disp_chk
   assign op_t = TgtW'(LANES * 32'(offer_core) + 1 - 32'(job_i.lane));
 
   a_place_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) new_offer |-> lane_free_p[ot])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offer_plain |-> lane_free_p[ot])
   else $error("hce_disp_chk: job %0d offered to a lane that was not free", job_i.job_id);
 
   a_place_wide :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_offer && !offer_pairs |-> (job_i.lane == 1'b0) && lane_free_p[op_t])
+                   offer_plain && !offer_pairs |-> (job_i.lane == 1'b0) && lane_free_p[op_t])
   else
     $error("hce_disp_chk: job %0d of the 64-bit class not on lane 0 of an idle core", job_i.job_id);
 
   // Every TREE job runs on lane 0 (its core's node stack and tree sequencer).
   a_place_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_offer && (job_i.op == OP_TREE) |-> (job_i.lane == 1'b0))
+                   offer_plain && (job_i.op == OP_TREE) |-> (job_i.lane == 1'b0))
   else $error("hce_disp_chk: TREE job %0d offered on lane 1", job_i.job_id);
 
   a_place_pair :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_offer && offer_pairs |->
+                   offer_plain && offer_pairs |->
                    lane_paired_p[op_t] ||
                    (lane_free_p[op_t] && ((job_i.lane == 1'b0) || job_i.ctx_resident)))
   else $error("hce_disp_chk: SHA-224/256 job %0d neither paired nor on an idle core", job_i.job_id);
 
+  // Not checked with VERIFY: a job stamped RESERVED may not take a pair target on the reserved
+  // core, and the core job does not carry the stamp.
   a_pair_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   new_offer && offer_pairs && !lane_paired_p[op_t] |->
+                   !VERIFY && offer_plain && offer_pairs && !lane_paired_p[op_t] |->
                    !((job_i.op == OP_TREE) ? any_pair0_p : any_pair_p) || pair_hold_p)
   else
     $error(
@@ -319,13 +339,13 @@ module hce_disp_chk
       sts_pend_q <= sts_valid_i && !sts_ready_i;
       if (done_valid_i && (done_i.status == ST_RETRY)) evt_owed_q[done_i.job_id] <= 1'b1;
       if (new_sts) evt_owed_q[sts_job_id_i] <= 1'b0;
-      if (new_offer) evt_owed_q[job_i.job_id] <= 1'b0;
+      if (offer_plain) evt_owed_q[job_i.job_id] <= 1'b0;
     end
   end
 
   assign new_sts    = sts_valid_i && !sts_pend_q;
   assign sts_owed   = new_sts && evt_owed_q[sts_job_id_i];
-  assign offer_owed = new_offer && job_i.retry;
+  assign offer_owed = offer_plain && job_i.retry;
 
   a_retry_evt_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -401,7 +421,8 @@ module hce_disp_chk
     // A record written in this cycle is dropped by an invalidation of its own slot.
     res_set_drop = ctx_inval_valid_i && (done_job.ctx_slot == 8'(ctx_inval_slot_i));
     res_set = '0;
-    if (done_valid_i && job_on_q[done_i.job_id] && (done_i.status == ST_OK) && job_saves_ctx(
+    if (done_valid_i && job_on_q[done_i.job_id] && !job_vfy_q[done_i.job_id] &&
+        (done_i.status == ST_OK) && job_saves_ctx(
             done_job.op,
             done_job.alg,
             done_job.flags.first,
@@ -456,5 +477,89 @@ module hce_disp_chk
         job_i.job_id,
         job_i.ctx_slot
     );
+
+  // -----------------------------------------------------------------------------------------------
+  // Recomputation (VERIFY): the copy follows its primary
+  // -----------------------------------------------------------------------------------------------
+  if (VERIFY) begin : gen_vfy
+    logic                 take;
+    logic                 prm_wait_q;  // a primary was taken, its copy not yet
+    logic [ JOB_ID_W-1:0] prm_id_q;
+    logic [ CoreIdxW-1:0] prm_core_q;
+    logic [LANE_ID_W-1:0] prm_lane_q;
+    logic [ STREAM_W-1:0] prm_peer_q;
+    logic [          3:0] since_q;  // cycles since the primary's take (saturating)
+    logic [ CoreIdxW-1:0] take_core;
+
+    assign take = |(job_valid_i & job_ready_i);
+    always_comb begin
+      take_core = '0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (job_valid_i[c]) take_core = CoreIdxW'(c);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prm_wait_q <= 1'b0;
+        since_q    <= '0;
+      end else begin
+        if (take && (job_i.vfy_role == VFY_ROLE_PRIMARY)) begin
+          prm_wait_q <= 1'b1;
+          since_q    <= 4'd1;
+        end else begin
+          if (take && (job_i.vfy_role == VFY_ROLE_COPY)) prm_wait_q <= 1'b0;
+          if (since_q != 4'hF) since_q <= since_q + 4'd1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take && (job_i.vfy_role == VFY_ROLE_PRIMARY)) begin
+        prm_id_q   <= job_i.job_id;
+        prm_core_q <= take_core;
+        prm_lane_q <= job_i.lane;
+        prm_peer_q <= job_i.vfy_peer;
+      end
+    end
+
+    a_vfy_copy_follows :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     offer_cpy |-> prm_wait_q && (job_i.job_id == prm_id_q))
+    else $error("hce_disp_chk: copy of job %0d offered without its primary's take", job_i.job_id);
+
+    a_vfy_no_offer_between :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     prm_wait_q && (|job_valid_i) |-> (job_i.vfy_role == VFY_ROLE_COPY))
+    else $error("hce_disp_chk: another job offered between a primary's take and its copy's");
+
+    a_vfy_lag :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     take && (job_i.vfy_role == VFY_ROLE_COPY) |-> 32'(since_q) >= VFY_LAG)
+    else
+      $error(
+          "hce_disp_chk: copy of job %0d taken %0d cycles after its primary (< VFY_LAG)",
+          job_i.job_id,
+          since_q
+      );
+
+    a_vfy_other_core :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     offer_cpy |-> (offer_core != prm_core_q))
+    else $error("hce_disp_chk: copy of job %0d offered on its primary's core", job_i.job_id);
+
+    a_vfy_peers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     offer_cpy |->
+                     (prm_peer_q == {CORE_ID_W'(offer_core), job_i.lane}) &&
+                     (job_i.vfy_peer == {CORE_ID_W'(prm_core_q), prm_lane_q}) &&
+                     !job_i.ctx_resident)
+    else $error("hce_disp_chk: copy of job %0d: peer streams or residency wrong", job_i.job_id);
+
+    a_vfy_no_resident :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     new_offer && (job_i.vfy_role != VFY_ROLE_NONE) |-> !job_i.ctx_resident)
+    else $error("hce_disp_chk: verified job %0d started from a resident context", job_i.job_id);
+  end
 
 endmodule

@@ -8,6 +8,9 @@
 //            ST_RETRY, which sends it back to WAIT with the core job's retry bit set (relations
 //            kept), or to ABORT if its queue was aborted since it entered; ST_OK of a job that
 //            saves its context yields a residency record.
+//            VERIFY: an entry keeps the job's recomputation stamp and its copy's core and lane;
+//            its final STATUS word (from the compare channel) releases both lanes, a lane abort
+//            goes to both, and a verified job writes no residency record.
 // Latency  : an entering job is in the table the cycle after its FIFO handshake; the ordering
 //            state of the entering job is combinational for the bypass into the issue register.
 // Handshake: cmd_* and sts_* are valid/ready; done_*, fill_*, accept_* and abort_o are pulses;
@@ -17,12 +20,13 @@ module hce_disp_win
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned NUM_QUEUES      = 8,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW),
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned NUM_QUEUES = 8,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter bit VERIFY = 0,  // recomputation: two lanes per verified entry
+    localparam int unsigned WinIdxW = $clog2(DISPATCH_WINDOW),
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
     input  logic                                                     clk_i,
     input  logic                                                     rst_ni,
@@ -38,6 +42,7 @@ module hce_disp_win
     output logic                                                     alloc_pairs_o,
     output hce_res_key_t                                             alloc_key_o,
     output logic                                                     alloc_restores_o,
+    output hce_job_vfy_t                                             alloc_vfy_o,
     // Window entries: order allows the start, pairing class, arrival order, core jobs
     output logic          [DISPATCH_WINDOW-1:0]                      ent_ord_ok_o,
     output logic          [DISPATCH_WINDOW-1:0]                      ent_pairs_o,
@@ -46,11 +51,15 @@ module hce_disp_win
     // Window entries' context keys, and whether each starts from a saved context
     output hce_res_key_t  [DISPATCH_WINDOW-1:0]                      ent_key_o,
     output logic          [DISPATCH_WINDOW-1:0]                      ent_restores_o,
+    // Window entries' recomputation stamps (zero without VERIFY)
+    output hce_job_vfy_t  [DISPATCH_WINDOW-1:0]                      ent_vfy_o,
     // Issue decision: the window entry taken (one-hot) or the entering job (bypass), target
     input  logic          [DISPATCH_WINDOW-1:0]                      fill_ent_i,
     input  logic                                                     fill_bypass_i,
     input  logic          [       CoreIdxW-1:0]                      fill_core_i,
     input  logic          [      LANE_ID_W-1:0]                      fill_lane_i,
+    input  logic          [       CoreIdxW-1:0]                      fill_cpy_core_i,
+    input  logic          [      LANE_ID_W-1:0]                      fill_cpy_lane_i,
     // The issue register's job was taken by its core
     input  logic          [DISPATCH_WINDOW-1:0]                      accept_ent_i,
     // STATUS words that left the output arbiter
@@ -114,6 +123,11 @@ module hce_disp_win
   logic [LANE_ID_W-1:0] ent_lane_q[DISPATCH_WINDOW];
   logic [ParLaneW-1:0] ent_par_lane_q[DISPATCH_WINDOW];  // bank lane of the first attempt
   logic ent_par_mid_q[DISPATCH_WINDOW];  // ... or midstate word (DET_PAR_MID_BIT)
+  // Recomputation (VERIFY): the stamp, and the copy's core and lane of the current attempt.
+  hce_job_vfy_t [DISPATCH_WINDOW-1:0] ent_vfy_q;
+  logic [CoreIdxW-1:0] ent_cpy_core_q[DISPATCH_WINDOW];
+  logic [LANE_ID_W-1:0] ent_cpy_lane_q[DISPATCH_WINDOW];
+  logic [DISPATCH_WINDOW-1:0] ent_vfy;  // the entry's job is verified
 
   // Ordering relations, row i against column j:
   //   older_q[i][j]     entry i arrived before entry j
@@ -128,6 +142,12 @@ module hce_disp_win
   logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_queue_d;
   logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_ctx_q;
   logic [DISPATCH_WINDOW-1:0][DISPATCH_WINDOW-1:0] blk_ctx_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_vfy[i] = VERIFY && ent_vfy_q[i].en;
+    end
+  end
 
   logic [DISPATCH_WINDOW-1:0] ent_valid;
   logic [DISPATCH_WINDOW-1:0] ent_waiting;
@@ -280,6 +300,8 @@ module hce_disp_win
   assign alloc_ord_ok_o = !(|(new_same_queue & ent_waiting)) && !(|new_same_ctx);
   assign alloc_pairs_o = alloc_pairs;
   assign alloc_restores_o = alloc_restores;
+  assign alloc_vfy_o = VERIFY ? cmd_i.job.vfy : '0;
+  assign ent_vfy_o = ent_vfy_q;
   assign alloc_key_o = '{
           slot: cmd_i.job.desc.ctx_slot,
           alg: cmd_i.job.desc.alg,
@@ -480,6 +502,32 @@ module hce_disp_win
     end
   end
 
+  // Recomputation payload (VERIFY): the stamp when the job enters, the copy's lane with the
+  // primary's when the job is issued.
+  if (VERIFY) begin : gen_vfy_ent
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+        if (ent_alloc_now[i]) begin
+          ent_vfy_q[i] <= cmd_i.job.vfy;
+        end
+        if (ent_fill_now[i]) begin
+          ent_cpy_core_q[i] <= fill_cpy_core_i;
+          ent_cpy_lane_q[i] <= fill_cpy_lane_i;
+        end
+      end
+    end
+  end else begin : gen_no_vfy_ent
+    logic unused_vfy;
+    assign unused_vfy = ^{cmd_i.job.vfy, fill_cpy_core_i, fill_cpy_lane_i};
+    always_comb begin
+      for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+        ent_vfy_q[i]      = '0;
+        ent_cpy_core_q[i] = '0;
+        ent_cpy_lane_q[i] = '0;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Ends: lane release, residency record; lane abort pulses
   // ---------------------------------------------------------------------------------------------
@@ -494,10 +542,13 @@ module hce_disp_win
     abort_d   = '0;
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       run_done[i] = done_hit[i] && ent_running[i];
-      rec_hit[i]  = run_done[i] && done_ok && ent_saves_q[i];
+      // A verified job starts from the store on both runs and leaves no residency record.
+      rec_hit[i]  = run_done[i] && done_ok && ent_saves_q[i] && !ent_vfy[i];
       if (run_done[i]) release_o[ent_core_q[i]][ent_lane_q[i]] = 1'b1;
       if (rec_hit[i]) rec_set_o[ent_core_q[i]][ent_lane_q[i]] = 1'b1;
       if (ent_abort_fire[i]) abort_d[ent_core_q[i]][ent_lane_q[i]] = 1'b1;
+      if (run_done[i] && ent_vfy[i]) release_o[ent_cpy_core_q[i]][ent_cpy_lane_q[i]] = 1'b1;
+      if (ent_abort_fire[i] && ent_vfy[i]) abort_d[ent_cpy_core_q[i]][ent_cpy_lane_q[i]] = 1'b1;
     end
   end
 

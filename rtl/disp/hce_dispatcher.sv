@@ -9,6 +9,10 @@
 //            arbiter frees the entry and its lane; ST_RETRY sends the job back to the window with
 //            its retry bit, and the retry (or the abort of a job before its retry) pulses a
 //            corrected state-bank event. Residency counts only for slots valid in the store.
+//            VERIFY: a verified job takes a primary and a copy target on two cores and a free
+//            compare channel in one decision; the channel is allocated (vfy_alloc_*) in the
+//            cycle after, when the primary is offered; the copy follows VFY_LAG cycles after
+//            the primary's take. A channel's kill pulse (vfy_kill_i) is a lane abort.
 // Latency  : a job that can start at once (nothing in the window eligible, a target free) is
 //            offered to its core in the cycle after it leaves the job FIFO (bypass into the
 //            issue register); otherwise after its window write and selection, from two cycles.
@@ -19,51 +23,57 @@ module hce_dispatcher
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned NUM_QUEUES      = 8,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    localparam int unsigned WinIdxW         = $clog2(DISPATCH_WINDOW),
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1)
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned NUM_QUEUES = 8,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter bit VERIFY = 0,  // recomputation: copies and compare channels
+    localparam int unsigned WinIdxW = $clog2(DISPATCH_WINDOW),
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1)
 ) (
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // Engine commands from the job FIFO
-    input  logic                                           cmd_valid_i,
-    output logic                                           cmd_ready_o,
-    input  hce_eng_cmd_t                                   cmd_i,
+    input  logic                                            cmd_valid_i,
+    output logic                                            cmd_ready_o,
+    input  hce_eng_cmd_t                                    cmd_i,
     // Core jobs to the clusters: one valid per core, one shared payload
-    output logic          [      NUM_CORES-1:0]            job_valid_o,
-    input  logic          [      NUM_CORES-1:0]            job_ready_i,
-    output hce_core_job_t                                  job_o,
+    output logic           [      NUM_CORES-1:0]            job_valid_o,
+    input  logic           [      NUM_CORES-1:0]            job_ready_i,
+    output hce_core_job_t                                   job_o,
     // Cluster lane state and lane abort
-    input  logic          [      NUM_CORES-1:0][LANES-1:0] lane_busy_i,
-    output logic          [      NUM_CORES-1:0][LANES-1:0] abort_o,
+    input  logic           [      NUM_CORES-1:0][LANES-1:0] lane_busy_i,
+    output logic           [      NUM_CORES-1:0][LANES-1:0] abort_o,
     // ST_ABORTED status words of jobs that never ran, to the output arbiter
-    output logic                                           sts_valid_o,
-    input  logic                                           sts_ready_i,
-    output hce_out_word_t                                  sts_o,
+    output logic                                            sts_valid_o,
+    input  logic                                            sts_ready_i,
+    output hce_out_word_t                                   sts_o,
     // STATUS words that left the output arbiter: frees the job's entry, or retries the job
-    input  logic                                           done_valid_i,
-    input  hce_done_t                                      done_i,
+    input  logic                                            done_valid_i,
+    input  hce_done_t                                       done_i,
     // Context-store invalidations: drop the slot's residency
-    input  logic                                           ctx_inval_valid_i,
-    input  logic          [     CTX_SLOT_W-1:0]            ctx_inval_slot_i,
+    input  logic                                            ctx_inval_valid_i,
+    input  logic           [     CTX_SLOT_W-1:0]            ctx_inval_slot_i,
     // Context-store slot valid bits (level): residency counts only for a valid slot
-    input  logic          [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i,
+    input  logic           [   NUM_CONTEXTS-1:0]            ctx_slot_valid_i,
     // Corrected state-bank event of each retried job, to the RAS event collector
-    output logic                                           retry_evt_valid_o,
-    output hce_ras_evt_t                                   retry_evt_o,
+    output logic                                            retry_evt_valid_o,
+    output hce_ras_evt_t                                    retry_evt_o,
     // State for the engine registers
-    output logic                                           idle_o,
-    output logic                                           issue_pending_o,
-    output logic          [        WinCntW-1:0]            win_count_o,
-    output logic          [DISPATCH_WINDOW-1:0]            win_valid_o,
-    output logic          [DISPATCH_WINDOW-1:0]            win_running_o,
-    output logic          [      NUM_CORES-1:0][LANES-1:0] lane_assigned_o,
-    output logic                                           job_taken_o,
-    output logic                                           job_aborted_o,
-    output logic                                           bad_job_id_o
+    output logic                                            idle_o,
+    output logic                                            issue_pending_o,
+    output logic           [        WinCntW-1:0]            win_count_o,
+    output logic           [DISPATCH_WINDOW-1:0]            win_valid_o,
+    output logic           [DISPATCH_WINDOW-1:0]            win_running_o,
+    output logic           [      NUM_CORES-1:0][LANES-1:0] lane_assigned_o,
+    output logic                                            job_taken_o,
+    output logic                                            job_aborted_o,
+    output logic                                            bad_job_id_o,
+    // Recomputation (VERIFY; inputs ignored and outputs zero otherwise)
+    input  logic           [      NUM_CORES-1:0]            vfy_busy_i,
+    input  logic           [      NUM_CORES-1:0][LANES-1:0] vfy_kill_i,
+    output logic                                            vfy_alloc_valid_o,
+    output hce_vfy_alloc_t                                  vfy_alloc_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -77,6 +87,9 @@ module hce_dispatcher
   end
   if (NUM_CONTEXTS < 1 || NUM_CONTEXTS > 256) begin : gen_err_contexts
     $error("hce_dispatcher: NUM_CONTEXTS must be 1..256");
+  end
+  if (VERIFY && NUM_CORES < 2) begin : gen_err_verify
+    $error("hce_dispatcher: VERIFY needs at least 2 cores");
   end
 
   localparam int unsigned NumTgt = NUM_CORES * LANES;
@@ -118,11 +131,22 @@ module hce_dispatcher
   logic                                                     iss_free;
   logic          [      NUM_CORES-1:0][          LANES-1:0] lane_assigned;
   logic          [      NUM_CORES-1:0][          LANES-1:0] lane_pairs;
+  // Recomputation
+  hce_job_vfy_t                                             alloc_vfy;
+  hce_job_vfy_t  [DISPATCH_WINDOW-1:0]                      ent_vfy;
+  logic                                                     vfy_ch_free;
+  logic                                                     fill_vfy;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] fill_cpy_tgt;
+  logic          [       CoreIdxW-1:0]                      fill_cpy_core;
+  logic          [      LANE_ID_W-1:0]                      fill_cpy_lane;
+  hce_job_vfy_t                                             fill_jvfy;
+  logic          [      NUM_CORES-1:0][          LANES-1:0] win_abort;
 
   hce_disp_win #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .VERIFY         (VERIFY)
   ) u_win (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -136,16 +160,20 @@ module hce_dispatcher
       .alloc_pairs_o    (alloc_pairs),
       .alloc_key_o      (alloc_key),
       .alloc_restores_o (alloc_restores),
+      .alloc_vfy_o      (alloc_vfy),
       .ent_ord_ok_o     (ent_ord_ok),
       .ent_pairs_o      (ent_pairs),
       .older_o          (older),
       .ent_job_o        (ent_job),
       .ent_key_o        (ent_key),
       .ent_restores_o   (ent_restores),
+      .ent_vfy_o        (ent_vfy),
       .fill_ent_i       (fill_ent),
       .fill_bypass_i    (fill_bypass),
       .fill_core_i      (fill_core),
       .fill_lane_i      (fill_lane),
+      .fill_cpy_core_i  (fill_cpy_core),
+      .fill_cpy_lane_i  (fill_cpy_lane),
       .accept_ent_i     (accept_ent),
       .done_valid_i     (done_valid_i),
       .done_i           (done_i),
@@ -153,7 +181,7 @@ module hce_dispatcher
       .rec_set_o        (rec_set),
       .rec_set_key_o    (rec_set_key),
       .rec_set_wide_o   (rec_set_wide),
-      .abort_o          (abort_o),
+      .abort_o          (win_abort),
       .sts_valid_o      (sts_valid_o),
       .sts_ready_i      (sts_ready_i),
       .sts_o            (sts_o),
@@ -201,7 +229,8 @@ module hce_dispatcher
 
   hce_disp_sel #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .VERIFY         (VERIFY)
   ) u_sel (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -210,11 +239,14 @@ module hce_dispatcher
       .older_i        (older),
       .ent_job_i      (ent_job),
       .ent_hit_i      (ent_hit),
+      .ent_vfy_i      (ent_vfy),
       .alloc_i        (alloc),
       .alloc_ord_ok_i (alloc_ord_ok),
       .alloc_pairs_i  (alloc_pairs),
       .alloc_job_i    (alloc_job),
       .alloc_hit_i    (alloc_hit),
+      .alloc_vfy_i    (alloc_vfy),
+      .vfy_ch_free_i  (vfy_ch_free),
       .lane_busy_i    (lane_busy_i),
       .lane_assigned_i(lane_assigned),
       .lane_pairs_i   (lane_pairs),
@@ -226,12 +258,18 @@ module hce_dispatcher
       .fill_core_o    (fill_core),
       .fill_lane_o    (fill_lane),
       .fill_pairs_o   (fill_pairs),
-      .fill_job_o     (fill_job)
+      .fill_job_o     (fill_job),
+      .fill_vfy_o     (fill_vfy),
+      .fill_cpy_tgt_o (fill_cpy_tgt),
+      .fill_cpy_core_o(fill_cpy_core),
+      .fill_cpy_lane_o(fill_cpy_lane),
+      .fill_jvfy_o    (fill_jvfy)
   );
 
   hce_disp_issue #(
       .NUM_CORES      (NUM_CORES),
-      .DISPATCH_WINDOW(DISPATCH_WINDOW)
+      .DISPATCH_WINDOW(DISPATCH_WINDOW),
+      .VERIFY         (VERIFY)
   ) u_issue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -240,6 +278,9 @@ module hce_dispatcher
       .fill_tgt_i     (fill_tgt),
       .fill_pairs_i   (fill_pairs),
       .fill_job_i     (fill_job),
+      .fill_vfy_i     (fill_vfy),
+      .fill_cpy_core_i(fill_cpy_core),
+      .fill_cpy_lane_i(fill_cpy_lane),
       .release_i      (release_lanes),
       .job_valid_o    (job_valid_o),
       .job_ready_i    (job_ready_i),
@@ -253,5 +294,65 @@ module hce_dispatcher
 
   assign idle_o          = !(|win_valid_o);
   assign lane_assigned_o = lane_assigned;
+
+  // ---------------------------------------------------------------------------------------------
+  // Compare channels (VERIFY). The channel is chosen in the decision's cycle among those not
+  // busy and not being allocated (busy rises in the cycle after the allocation) and allocated
+  // from a register in the next cycle, while the primary is offered: the channel's record is
+  // in place long before the primary's first output word. A kill pulse of a channel aborts the
+  // lane like a queue abort (registered, one cycle later).
+  // ---------------------------------------------------------------------------------------------
+  if (VERIFY) begin : gen_vfy
+    logic                                      alloc_valid_q;
+    hce_vfy_alloc_t                            alloc_q;
+    logic           [NUM_CORES-1:0]            ch_avail;
+    logic           [ VFY_CH_W-1:0]            ch_pick;
+    logic           [NUM_CORES-1:0][LANES-1:0] kill_q;
+
+    always_comb begin
+      ch_avail = ~vfy_busy_i;
+      if (alloc_valid_q) ch_avail[alloc_q.chan] = 1'b0;
+      ch_pick = '0;
+      for (int k = NUM_CORES - 1; k >= 0; k--) begin
+        if (ch_avail[k]) ch_pick = VFY_CH_W'(k);
+      end
+    end
+    assign vfy_ch_free = |ch_avail;
+    logic unused_cpy_tgt;  // the copy's lane is in fill_tgt (reserved with the primary's)
+    assign unused_cpy_tgt = ^{fill_cpy_tgt, fill_jvfy.en};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        alloc_valid_q <= 1'b0;
+        kill_q        <= '0;
+      end else begin
+        alloc_valid_q <= fill_vfy;
+        kill_q        <= vfy_kill_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fill_vfy) begin
+        alloc_q.chan     <= ch_pick;
+        alloc_q.job_id   <= fill_job.job_id;
+        alloc_q.prm_core <= CORE_ID_W'(fill_core);
+        alloc_q.prm_lane <= fill_lane;
+        alloc_q.cpy_core <= CORE_ID_W'(fill_cpy_core);
+        alloc_q.cpy_lane <= fill_cpy_lane;
+        alloc_q.tmo      <= fill_jvfy.cfg.tmo;
+      end
+    end
+
+    assign vfy_alloc_valid_o = alloc_valid_q;
+    assign vfy_alloc_o       = alloc_q;
+    assign abort_o           = win_abort | kill_q;
+  end else begin : gen_no_vfy
+    logic unused_vfy;
+    assign unused_vfy        = ^{vfy_busy_i, vfy_kill_i, fill_vfy, fill_cpy_tgt, fill_jvfy};
+    assign vfy_ch_free       = 1'b0;
+    assign vfy_alloc_valid_o = 1'b0;
+    assign vfy_alloc_o       = '0;
+    assign abort_o           = win_abort;
+  end
 
 endmodule

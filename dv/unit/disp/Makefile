@@ -2,6 +2,8 @@
 # (cocotb, Verilator, hce_disp_chk on every cycle).
 #   make              all tests, Datacenter-RoT parameters (4 cores, 8 queues, window 16)
 #   make CONFIG=sb    Secure-boot parameters (1 core, 2 queues, window 4)
+#   make CONFIG=dcv   Datacenter-RoT with the recomputation option (VERIFY=1): every test,
+#                     and test_disp_verify
 # Tests:
 #   test_disp_random    random SHA-224/256, SHA-512 and SHA3 jobs on every queue, random lane
 #                       ends with ST_OK, ST_RETRY on first attempts and other statuses,
@@ -24,6 +26,12 @@
 #                       for them and younger readers for it; TREE owns its core
 #   test_disp_starve    a SHA-512 job launched into a stream of SHA-256 jobs that keeps every
 #                       core paired gets a core long before the stream ends (pair hold)
+#   test_disp_verify    (CONFIG=dcv) verified jobs among unverified ones, DYNAMIC and RESERVED
+#                       stamps: primary and copy on two cores, copy only on the reserved core
+#                       under RESERVED and nothing else there, the copy's take VFY_LAG cycles
+#                       after the primary's, no residency, one final STATUS word per job from
+#                       the compare channel (an error or ST_RETRY of a run ends the job with it,
+#                       ST_RETRY places both runs again), queue aborts reach both runs
 BUILD_DIR ?= $(abspath ../../../build/test/disp)
 ROOT := $(abspath ../../..)
 CONFIG ?= dc
@@ -35,6 +43,9 @@ COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := tb_hce_disp
 DISP_TESTS := test_disp_random test_disp_residency test_disp_starve test_disp_retry_abort
 DISP_TESTS += test_disp_res_inval test_disp_ctx_readers test_disp_res_lag
+ifeq ($(CONFIG),dcv)
+DISP_TESTS += test_disp_verify
+endif
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(DISP_TESTS)))
 comma := ,
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)
@@ -46,7 +57,12 @@ COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/r
 COMPILE_ARGS += -F $(ROOT)/rtl/disp/disp.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_disp_chk.sv
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_disp_win_chk.sv $(ROOT)/dv/assert/hce_disp_win_bind.sv
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_vfy_cmp_chk.sv $(ROOT)/dv/assert/hce_vfy_cmp_bind.sv
+COMPILE_ARGS += $(ROOT)/dv/assert/hce_vfy_route_chk.sv $(ROOT)/dv/assert/hce_vfy_route_bind.sv
 COMPILE_ARGS += -Wno-fatal
+ifeq ($(CONFIG),dcv)
+COMPILE_ARGS += -GVERIFY=1
+endif
 ifeq ($(CONFIG),sb)
 COMPILE_ARGS += -GNUM_CORES=1 -GNUM_QUEUES=2 -GDISPATCH_WINDOW=4
 endif

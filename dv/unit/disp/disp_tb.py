@@ -28,9 +28,13 @@ OP_TREE = 4
 ALG = {"sha224": 0, "sha256": 1, "sha512": 3, "sha3_256": 9, "shake256": 13}
 F_FIRST, F_LAST, F_SQUEEZE = 1, 2, 4
 
+ROLE_NONE, ROLE_PRIMARY, ROLE_COPY = 0, 1, 2
+MODE_DYNAMIC, MODE_RESERVED = 0, 1
+
 CONFIGS = {
     "dc": dict(cores=4, queues=8, window=16),
     "sb": dict(cores=1, queues=2, window=4),
+    "dcv": dict(cores=4, queues=8, window=16, verify=True),
 }
 
 
@@ -54,6 +58,15 @@ class Job:
     resident_hits: int = 0
     tgts: List[int] = field(default_factory=list)
     op: int = OP_HASH
+    # Recomputation stamp (VERIFY build): verified, placement mode, reserved core
+    vfy: bool = False
+    mode: int = MODE_DYNAMIC
+    rcore: int = 0
+    prm_tgt: int = -1             # the current attempt's primary and copy lanes
+    cpy_tgt: int = -1
+    prm_take: int = -1            # cycle of the current attempt's primary take
+    lane_sts: Dict[int, int] = field(default_factory=dict)  # lane -> status it ended with
+    copies: int = 0
 
     @property
     def pairs(self):
@@ -88,6 +101,10 @@ class DispTb:
         self.ncores = cfg["cores"]
         self.nq = cfg["queues"]
         self.window = cfg["window"]
+        self.verify = cfg.get("verify", False)
+        self.vfy_accepts = 0
+        self.vfy_pair_accepts = 0         # a copy placed beside another job on its core
+        self.p_vfy_err = 0.0              # a verified job's run ends ST_DATA_BUS (one side)
         self.cycle = 0
         self.free_ids = list(range(self.window))
         self.to_send: List[object] = []   # Job or ("abort", mask) in launch order
@@ -117,6 +134,7 @@ class DispTb:
         d = self.dut
         for n in ("cmd_valid_i", "cmd_abort_i", "cmd_abort_mask_i", "cmd_job_id_i", "cmd_queue_i",
                   "cmd_op_i", "cmd_alg_i", "cmd_flags_i", "cmd_ctx_slot_i", "cmd_src_len_i",
+                  "cmd_vfy_i", "cmd_vfy_mode_i", "cmd_vfy_core_i",
                   "end_valid_i", "end_tgt_i", "end_status_i", "end_detail_i",
                   "ctx_inval_valid_i", "ctx_inval_slot_i", "ctx_slot_valid_i"):
             getattr(d, n).value = 0
@@ -167,6 +185,9 @@ class DispTb:
             d.cmd_flags_i.value = c.flags
             d.cmd_ctx_slot_i.value = c.ctx
             d.cmd_src_len_i.value = 64
+            d.cmd_vfy_i.value = int(c.vfy)
+            d.cmd_vfy_mode_i.value = c.mode
+            d.cmd_vfy_core_i.value = c.rcore
         elif c is not None:
             d.cmd_abort_i.value = 1
             d.cmd_abort_mask_i.value = c[1]
@@ -189,6 +210,7 @@ class DispTb:
                 d.end_status_i.value = st
                 d.end_detail_i.value = det
                 job.end_status = st
+                job.lane_sts[t] = st
                 # The save's metadata write (slot valid) precedes the job's STATUS word.
                 if st == ST_OK and job.saves_ctx:
                     self.slot_valid |= 1 << job.ctx
@@ -211,6 +233,8 @@ class DispTb:
         self.sample(out_ready)
 
     def pick_status(self, job: Job, tgt: int):
+        if job.vfy:
+            return self.pick_vfy_status(job, tgt)
         if self.status_for is not None:
             st = self.status_for(job)
             if st is not None:
@@ -221,6 +245,20 @@ class DispTb:
             job.retry_core = tgt // 2
             return ST_RETRY, (job.retry_lane << 8) | (1 << 15) | 1
         if self.rng.random() < self.p_err:
+            return ST_DATA_BUS, 0
+        return ST_OK, 0
+
+    def pick_vfy_status(self, job: Job, tgt: int):
+        """A verified job's run: ST_RETRY only on the primary's first attempt (the retry event
+        names the first attempt's primary core, see the report in the test), ST_DATA_BUS on
+        either side, else ST_OK."""
+        if tgt == job.prm_tgt and job.attempts == 1 and not job.retry_planned and \
+                self.rng.random() < self.p_retry:
+            job.retry_planned = True
+            job.retry_lane = self.rng.randrange(25)
+            job.retry_core = tgt // 2
+            return ST_RETRY, (job.retry_lane << 8) | (1 << 15) | 1
+        if self.rng.random() < self.p_vfy_err:
             return ST_DATA_BUS, 0
         return ST_OK, 0
 
@@ -261,26 +299,78 @@ class DispTb:
                                f"{job.retry_lane}")
                 job.pending_retry_evt = True
         if int(d.acc_valid_o.value):
-            self.on_accept(int(d.acc_job_id_o.value), int(d.acc_tgt_o.value),
-                           int(d.acc_retry_o.value), int(d.acc_resident_o.value))
+            role = int(d.acc_role_o.value) if self.verify else ROLE_NONE
+            if role == ROLE_COPY:
+                self.on_copy_accept(int(d.acc_job_id_o.value), int(d.acc_tgt_o.value),
+                                    int(d.acc_retry_o.value), int(d.acc_resident_o.value))
+            else:
+                self.on_accept(int(d.acc_job_id_o.value), int(d.acc_tgt_o.value),
+                               int(d.acc_retry_o.value), int(d.acc_resident_o.value), role)
         if out_ready and int(d.out_valid_o.value):
             self.on_status(int(d.out_job_id_o.value), int(d.out_status_o.value))
 
-    def on_accept(self, jid, tgt, retry, resident):
+    def on_copy_accept(self, jid, tgt, retry, resident):
+        """The copy of a verified job (doc/units/verify.rst, Selection and placement)."""
+        job = self.by_id.get(jid)
+        if job is None or job.final is not None or not job.vfy:
+            self.error(f"copy of job id {jid} accepted, which is no verified job in flight")
+            return
+        if job.prm_take < 0 or job.cpy_tgt >= 0:
+            self.error(f"copy of job {jid} accepted without its primary, or twice")
+        if self.cycle - job.prm_take < 2:
+            self.error(f"copy of job {jid} taken {self.cycle - job.prm_take} cycles after its "
+                       f"primary (VFY_LAG is 2)")
+        if tgt // 2 == job.prm_tgt // 2:
+            self.error(f"copy of job {jid} on its primary's core {tgt // 2}")
+        if job.mode == MODE_RESERVED and tgt // 2 != job.rcore:
+            self.error(f"copy of job {jid} (RESERVED, core {job.rcore}) on core {tgt // 2}")
+        if resident:
+            self.error(f"copy of job {jid} started from a resident context")
+        if retry != (job.attempts == 2):
+            self.error(f"copy of job {jid} with retry={retry} on attempt {job.attempts}")
+        if not job.pairs and (tgt & 1):
+            self.error(f"copy of job {jid} outside the pairing class on lane 1")
+        busy = int(self.dut.lane_busy_o.value)
+        partner = self.last_on.get(tgt ^ 1)
+        if (busy >> (tgt ^ 1)) & 1:
+            self.vfy_pair_accepts += 1
+            if partner is not None and not (job.pairs and partner.pairs):
+                self.error(f"copy of job {jid} beside job {partner.job_id}, which it may not "
+                           f"share a core with")
+        self.last_on[tgt] = job
+        job.cpy_tgt = tgt
+        job.copies += 1
+        if self.trace:
+            self.dut._log.info("cycle %d: accept copy of job %d tgt %d", self.cycle, jid, tgt)
+
+    def on_accept(self, jid, tgt, retry, resident, role=ROLE_NONE):
         job = self.by_id.get(jid)
         if job is None or job.final is not None:
             self.error(f"job id {jid} accepted but not in flight")
             return
+        if role != (ROLE_PRIMARY if job.vfy else ROLE_NONE):
+            self.error(f"job {jid} (verified {job.vfy}) accepted with role {role}")
+        if job.mode == MODE_RESERVED and self.verify and tgt // 2 == job.rcore:
+            self.error(f"job {jid} stamped RESERVED placed on the reserved core {job.rcore}")
+        if job.vfy:
+            if resident:
+                self.error(f"verified job {jid} started from a resident context")
+            job.prm_tgt, job.cpy_tgt, job.prm_take = tgt, -1, self.cycle
+            job.lane_sts = {}
+            self.vfy_accepts += 1
         if retry != (job.attempts == 1):
             self.error(f"job {jid} accepted with retry={retry} on attempt {job.attempts + 1}")
         if retry and not job.pending_retry_evt:
             self.error(f"retried job {jid} accepted without its retry event")
         if job.attempts == 0:
             for o in self.jobs:
+                # An older job whose queue was aborted before it started never starts (its
+                # ST_ABORTED word may still be on its way).
                 if o.seq < job.seq and o.queue == job.queue and o.attempts == 0 and \
-                        o.final is None:
+                        o.final is None and not o.aborted:
                     self.error(f"job {jid} (queue {job.queue}) started before older job "
-                               f"{o.job_id} of its queue")
+                               f"{o.job_id} of its queue (aborted {o.aborted}, verified "
+                               f"{o.vfy}, attempts {o.attempts})")
         if job.uses_ctx:
             for o in self.jobs:
                 if o.seq < job.seq and o.uses_ctx and o.ctx == job.ctx and o.final is None \
@@ -317,6 +407,8 @@ class DispTb:
             return
         if self.trace:
             self.dut._log.info("cycle %d: STATUS job %d 0x%02x", self.cycle, jid, st)
+        if job.vfy and not self.vfy_final_ok(job, st):
+            return
         if st == ST_RETRY:
             if not job.retry_planned or job.attempts != 1:
                 self.error(f"ST_RETRY for job {jid} that was not retried")
@@ -328,11 +420,35 @@ class DispTb:
             if job.retry_seen and job.attempts == 1 and not job.pending_retry_evt:
                 self.error(f"job {jid} aborted before its retry, the first attempt's "
                            f"upset was not reported (no retry event)")
-        elif st != job.end_status:
+        elif st != job.end_status and not job.vfy:
             self.error(f"job {jid} ended 0x{st:02x}, its lane ended 0x{job.end_status}")
         job.final = st
         del self.by_id[jid]
         self.free_ids.append(jid)
+
+    def vfy_final_ok(self, job: Job, st):
+        """A verified job's STATUS word from its compare channel: both runs ST_OK give ST_OK; a
+        run's non-OK status ends the job with it, or ST_ABORTED when the kill of the other run
+        arrives with it (the primary's status first); a queue abort gives ST_ABORTED. Returns
+        whether the common checks of on_status apply (False: handled here)."""
+        if st == ST_ABORTED and job.aborted:
+            return True
+        if job.attempts == 0 or job.cpy_tgt < 0:
+            self.error(f"verified job {job.job_id} ended 0x{st:02x} before both runs were "
+                       f"taken (copy lane {job.cpy_tgt})")
+            return False
+        non_ok = set(job.lane_sts.values()) - {ST_OK}
+        want = (non_ok | {ST_ABORTED}) if non_ok else {ST_OK}
+        if st not in want:
+            self.error(f"verified job {job.job_id} ended 0x{st:02x}, its runs ended "
+                       f"{job.lane_sts} (expected one of {sorted(want)})")
+            return False
+        if st == ST_ABORTED:
+            job.final = st
+            del self.by_id[job.job_id]
+            self.free_ids.append(job.job_id)
+            return False
+        return True
 
     async def run_until(self, cond, limit, what):
         for _ in range(limit):

@@ -5,6 +5,8 @@
 //            asks (end_*) or on a lane abort (ST_ABORTED), and sends the STATUS word through its
 //            output register; the lane is busy until that word has been taken. The command and
 //            the offered job are flat fields for the test; hce_disp_chk checks every cycle.
+//            VERIFY: the dispatcher and the arbiter with the option (compare channels), the
+//            command's recomputation stamp from cmd_vfy_*, the taken run's role on acc_role_o.
 // Latency  : a lane's STATUS word is offered in the cycle after its end.
 // Handshake: cmd_* and out_* valid/ready; end_valid_i and ctx_inval_valid_i are pulses,
 //            ctx_slot_valid_i a level.
@@ -16,6 +18,7 @@ module tb_hce_disp
     parameter  int unsigned NUM_QUEUES      = 8,
     parameter  int unsigned DISPATCH_WINDOW = 16,
     parameter  int unsigned NUM_CONTEXTS    = 64,
+    parameter  bit          VERIFY          = 0,
     localparam int unsigned NumTgt          = NUM_CORES * LANES,
     localparam int unsigned TgtW            = $clog2(NumTgt)
 ) (
@@ -33,12 +36,16 @@ module tb_hce_disp
     input  logic         [             5:0]               cmd_flags_i,
     input  logic         [             7:0]               cmd_ctx_slot_i,
     input  logic         [            31:0]               cmd_src_len_i,
+    input  logic                                          cmd_vfy_i,
+    input  logic                                          cmd_vfy_mode_i,
+    input  logic         [             1:0]               cmd_vfy_core_i,
     // Offer accepted by a stand-in cluster
     output logic                                          acc_valid_o,
     output logic         [        TgtW-1:0]               acc_tgt_o,
     output logic         [    JOB_ID_W-1:0]               acc_job_id_o,
     output logic                                          acc_retry_o,
     output logic                                          acc_resident_o,
+    output logic         [             1:0]               acc_role_o,
     // Lane state of the stand-in clusters
     output logic         [      NumTgt-1:0]               lane_busy_o,
     output logic         [      NumTgt-1:0]               lane_ending_o,
@@ -81,31 +88,39 @@ module tb_hce_disp
     // TREE parameters: 4,096 leaves, so a TREE job takes a whole core (the small-tree pairing
     // rule, below TREE_PAIR_LEAVES, is checked at the top level by the lane monitor).
     cmd.job.desc.params   = 128'(16'd4096);
+    cmd.job.vfy.en        = cmd_vfy_i;
+    cmd.job.vfy.cfg.mode  = hce_vfy_mode_e'(cmd_vfy_mode_i);
+    cmd.job.vfy.cfg.core  = cmd_vfy_core_i;
   end
 
-  logic          [      NUM_CORES-1:0]            job_valid;
-  logic          [      NUM_CORES-1:0]            job_ready;
-  hce_core_job_t                                  job;
-  logic          [      NUM_CORES-1:0][LANES-1:0] lane_busy;
-  logic          [      NUM_CORES-1:0][LANES-1:0] abort;
-  logic                                           sts_valid;
-  logic                                           sts_ready;
-  hce_out_word_t                                  sts;
-  logic                                           done_valid;
-  hce_done_t                                      done;
-  logic          [      NUM_CORES-1:0]            cl_valid;
-  logic          [      NUM_CORES-1:0]            cl_ready;
-  hce_out_word_t [      NUM_CORES-1:0]            cl_word;
-  hce_out_word_t                                  out_word;
-  logic          [DISPATCH_WINDOW-1:0]            win_valid;
-  logic          [DISPATCH_WINDOW-1:0]            win_running;
-  logic          [      NUM_CORES-1:0][LANES-1:0] lane_assigned;
+  logic           [      NUM_CORES-1:0]            job_valid;
+  logic           [      NUM_CORES-1:0]            job_ready;
+  hce_core_job_t                                   job;
+  logic           [      NUM_CORES-1:0][LANES-1:0] lane_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] abort;
+  logic                                            sts_valid;
+  logic                                            sts_ready;
+  hce_out_word_t                                   sts;
+  logic                                            done_valid;
+  hce_done_t                                       done;
+  logic           [      NUM_CORES-1:0]            cl_valid;
+  logic           [      NUM_CORES-1:0]            cl_ready;
+  hce_out_word_t  [      NUM_CORES-1:0]            cl_word;
+  hce_out_word_t                                   out_word;
+  logic           [DISPATCH_WINDOW-1:0]            win_valid;
+  logic           [DISPATCH_WINDOW-1:0]            win_running;
+  logic           [      NUM_CORES-1:0][LANES-1:0] lane_assigned;
+  logic           [      NUM_CORES-1:0]            vfy_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] vfy_kill;
+  logic                                            vfy_alloc_valid;
+  hce_vfy_alloc_t                                  vfy_alloc;
 
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .VERIFY         (VERIFY)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -135,7 +150,11 @@ module tb_hce_disp
       .lane_assigned_o  (lane_assigned),
       .job_taken_o      (),
       .job_aborted_o    (),
-      .bad_job_id_o     ()
+      .bad_job_id_o     (),
+      .vfy_busy_i       (vfy_busy),
+      .vfy_kill_i       (vfy_kill),
+      .vfy_alloc_valid_o(vfy_alloc_valid),
+      .vfy_alloc_o      (vfy_alloc)
   );
 
   // Stand-in clusters.
@@ -213,6 +232,7 @@ module tb_hce_disp
   assign acc_job_id_o   = job.job_id;
   assign acc_retry_o    = job.retry;
   assign acc_resident_o = job.ctx_resident;
+  assign acc_role_o     = job.vfy_role;
 
   // The write DMA's rewind-done toggle, modelled as immediate: a job's bit toggles in the cycle
   // after its ST_RETRY word leaves (no first-attempt write is outstanding in this bench).
@@ -226,17 +246,17 @@ module tb_hce_disp
     end
   end
 
-  // Compare channels of the VERIFY build option: not used in this bench.
-  logic           [NUM_CORES-1:0]            vfy_busy;
+  // Compare channels (VERIFY): the stand-in clusters send only STATUS words, one per lane, so
+  // the burst holds are not needed here; the fault reports are not looked at.
   logic           [NUM_CORES-1:0][LANES-1:0] vfy_hold;
-  logic           [NUM_CORES-1:0][LANES-1:0] vfy_kill;
   logic           [NUM_CORES-1:0]            vfy_fault_valid;
   hce_vfy_fault_t [NUM_CORES-1:0]            vfy_fault;
   logic                                      unused_vfy;
-  assign unused_vfy = ^{vfy_busy, vfy_hold, vfy_kill, vfy_fault_valid, vfy_fault};
+  assign unused_vfy = ^{vfy_hold, vfy_fault_valid, vfy_fault};
 
   hce_out_arb #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .VERIFY   (VERIFY)
   ) u_out_arb (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -252,8 +272,8 @@ module tb_hce_disp
       .rew_tgl_i        (rew_tgl_q),
       .done_valid_o     (done_valid),
       .done_o           (done),
-      .vfy_alloc_valid_i(1'b0),
-      .vfy_alloc_i      ('0),
+      .vfy_alloc_valid_i(vfy_alloc_valid),
+      .vfy_alloc_i      (vfy_alloc),
       .vfy_busy_o       (vfy_busy),
       .vfy_hold_o       (vfy_hold),
       .vfy_kill_o       (vfy_kill),
@@ -267,7 +287,8 @@ module tb_hce_disp
   hce_disp_chk #(
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .VERIFY         (VERIFY)
   ) u_disp_chk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
