@@ -265,7 +265,8 @@ bind hce_dispatcher hce_hs_chk #(
 bind hce_eng_top hce_disp_chk #(
     .NUM_CORES      (NUM_CORES),
     .DISPATCH_WINDOW(DISPATCH_WINDOW),
-    .NUM_CONTEXTS   (NUM_CONTEXTS)
+    .NUM_CONTEXTS   (NUM_CONTEXTS),
+    .VERIFY         (VERIFY)
 ) u_disp_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

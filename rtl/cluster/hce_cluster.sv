@@ -25,65 +25,66 @@ module hce_cluster
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
-    input  logic                                        clk_i,                // eclk
-    input  logic                                        rst_ni,               // eclk reset, low
+    input logic clk_i,  // eclk
+    input logic rst_ni,  // eclk reset, low
     // Jobs from the dispatcher
-    input  logic                                        job_valid_i,          // job offered
-    output logic                                        job_ready_o,          // job taken
-    input  hce_core_job_t                               job_i,                // job, lane in lane
-    output logic            [LANES-1:0]                 lane_busy_o,          // lane has a job
-    output logic            [LANES-1:0]                 lane_sha256_o,        // lane: SHA-224/256
+    input logic job_valid_i,  // job offered
+    output logic job_ready_o,  // job taken
+    input hce_core_job_t job_i,  // job, lane in lane
+    output logic [LANES-1:0] lane_busy_o,  // lane has a job
+    output logic [LANES-1:0] lane_sha256_o,  // lane: SHA-224/256
     // Read commands
-    output logic                                        rd_cmd_valid_o,       // command offered
-    input  logic                                        rd_cmd_ready_i,       // command taken
-    output hce_rd_cmd_t                                 rd_cmd_o,             // stream {core, lane}
+    output logic rd_cmd_valid_o,  // command offered
+    input logic rd_cmd_ready_i,  // command taken
+    output hce_rd_cmd_t rd_cmd_o,  // stream {core, lane}
     // Read data, one stream per lane
-    input  logic            [LANES-1:0]                 rd_valid_i,           // beat offered
-    output logic            [LANES-1:0]                 rd_ready_o,           // beat taken
-    input  hce_rd_meta_t    [LANES-1:0]                 rd_meta_i,            // beat side channel
-    input  logic            [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,            // bytes from byte 0
+    input logic [LANES-1:0] rd_valid_i,  // beat offered
+    output logic [LANES-1:0] rd_ready_o,  // beat taken
+    input hce_rd_meta_t [LANES-1:0] rd_meta_i,  // beat side channel
+    input logic [LANES-1:0][AXI_DATA_W-1:0] rd_data_i,  // bytes from byte 0
     // Output words
-    output logic                                        out_valid_o,          // word offered
-    input  logic                                        out_ready_i,          // word taken
-    output hce_out_word_t                               out_o,                // DATA or STATUS word
+    output logic out_valid_o,  // word offered
+    input logic out_ready_i,  // word taken
+    output hce_out_word_t out_o,  // DATA or STATUS word
+    input logic [LANES-1:0] out_hold_i,  // lane starts no burst
     // Abort
-    input  logic            [LANES-1:0]                 abort_i,              // end the lane's job
+    input logic [LANES-1:0] abort_i,  // end the lane's job
     // State-bank parity
-    output hce_ecc_evt_t                                par_evt_o,            // parity event
-    input  hce_ecc_inj_t                                par_inj_i,            // parity injection
-    output logic                                        par_inj_fired_o,      // injection applied
+    output hce_ecc_evt_t par_evt_o,  // parity event
+    input hce_ecc_inj_t par_inj_i,  // parity injection
+    output logic par_inj_fired_o,  // injection applied
     // Midstate parity
-    output hce_ecc_evt_t                                mid_evt_o,            // midstate event
-    input  hce_ecc_inj_t                                mid_inj_i,            // its injection
-    output logic                                        mid_inj_fired_o,      // injection applied
+    output hce_ecc_evt_t mid_evt_o,  // midstate event
+    input hce_ecc_inj_t mid_inj_i,  // its injection
+    output logic mid_inj_fired_o,  // injection applied
     // Context store
-    output logic                                        ctx_req_valid_o,      // request offered
-    input  logic                                        ctx_req_ready_i,      // request taken
-    output hce_ctx_req_t                                ctx_req_o,            // request
-    input  logic                                        ctx_rsp_valid_i,      // READ response
-    input  hce_ctx_rsp_t                                ctx_rsp_i,            // ... payload
+    output logic ctx_req_valid_o,  // request offered
+    input logic ctx_req_ready_i,  // request taken
+    output hce_ctx_req_t ctx_req_o,  // request
+    input logic ctx_rsp_valid_i,  // READ response
+    input hce_ctx_rsp_t ctx_rsp_i,  // ... payload
     // Key store
-    output logic                                        key_req_valid_o,      // request offered
-    input  logic                                        key_req_ready_i,      // request taken
-    output hce_key_req_t                                key_req_o,            // key request
-    input  logic                                        key_rsp_valid_i,      // ACQUIRE answer
-    input  hce_key_rsp_t                                key_rsp_i,            // ... payload
-    input  logic                                        key_beat_valid_i,     // key beat offered
-    output logic                                        key_beat_ready_o,     // key beat taken
-    input  hce_key_beat_t                               key_beat_i,           // key bytes (FETCH)
-    input  logic            [LANES-1:0]                 key_kill_i,           // held slot zeroized
+    output logic key_req_valid_o,  // request offered
+    input logic key_req_ready_i,  // request taken
+    output hce_key_req_t key_req_o,  // key request
+    input logic key_rsp_valid_i,  // ACQUIRE answer
+    input hce_key_rsp_t key_rsp_i,  // ... payload
+    input logic key_beat_valid_i,  // key beat offered
+    output logic key_beat_ready_o,  // key beat taken
+    input hce_key_beat_t key_beat_i,  // key bytes (FETCH)
+    input logic [LANES-1:0] key_kill_i,  // held slot zeroized
     // Tree sequencer configuration
-    input  logic            [      7:0]                 tree_limit_i,         // node-stack limit
+    input logic [7:0] tree_limit_i,  // node-stack limit
     // Node stack RAS points
-    input  hce_ecc_inj_t                                stack_inj_i,          // injection
-    output logic                                        stack_inj_fired_o,    // ... applied
-    output hce_ecc_evt_t                                stack_evt_o,          // ECC event
-    input  hce_scrub_ctrl_t                             stack_scrub_i,        // scrub control
-    output logic                                        stack_scrub_valid_o,  // scrub: uncorrected
-    output logic            [     15:0]                 stack_scrub_addr_o,   // ... word address
+    input hce_ecc_inj_t stack_inj_i,  // injection
+    output logic stack_inj_fired_o,  // ... applied
+    output hce_ecc_evt_t stack_evt_o,  // ECC event
+    input hce_scrub_ctrl_t stack_scrub_i,  // scrub control
+    output logic stack_scrub_valid_o,  // scrub: uncorrected
+    output logic [15:0] stack_scrub_addr_o,  // ... word address
     // Idle clock gating (EREG_CG_CTRL, EREG_CG_GATED)
-    input  logic                                        cg_disable_i,         // clock always on
-    output logic                                        cg_gated_o            // edge gated
+    input logic cg_disable_i,  // clock always on
+    output logic cg_gated_o  // edge gated
 );
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
@@ -720,6 +721,7 @@ module hce_cluster
       .ctrl_out_status_valid(ctrl_out_status_valid),
       .out_ctrl_status_ready(out_ctrl_status_ready),
       .ctrl_out_status      (ctrl_out_status),
+      .out_hold_i           (out_hold_i),
       .out_valid_o          (out_valid_o),
       .out_ready_i          (out_ready_i),
       .out_o                (out_o)

@@ -6,6 +6,9 @@
 //            sequencer's words are never dropped). An open arbiter burst (DATA words up to
 //            burst_end) is continued only by words of its own job and source or closed by its
 //            job's STATUS word, so two jobs or sources never interleave inside a burst.
+//            out_hold_i[l] (recomputation: the lane's compare FIFO has no room for a burst)
+//            keeps a word of lane l from starting a burst (a DATA burst, a spill burst of the
+//            lane-0 tree sequencer or a STATUS word outside a burst); an open burst goes on.
 // Latency  : out_o is registered (one cycle from a source's word).
 // Handshake: valid/ready on every source and on out; the select is one-hot and never depends
 //            on out_ready_i beyond the register's own free condition.
@@ -32,6 +35,8 @@ module hce_cluster_out
     input  logic          [    LANES-1:0] ctrl_out_status_valid,  // word offered
     output logic          [    LANES-1:0] out_ctrl_status_ready,  // word taken
     input  hce_out_word_t [    LANES-1:0] ctrl_out_status,        // STATUS words
+    // Recomputation: start no burst of the lane (zero without the option)
+    input  logic          [    LANES-1:0] out_hold_i,             // lane's compare FIFO full
     // Output register
     output logic                          out_valid_o,            // word offered
     input  logic                          out_ready_i,            // word taken
@@ -61,13 +66,16 @@ module hce_cluster_out
   assign out_free = !out_valid_q || out_ready_i;
   assign sqz_data = sqz_out_valid && !sqz_out_fb && !ctrl_out_sqz_drop;
   assign sqz_ok = sqz_data &&
-      (!burst_open_q || ((burst_src_q == OUT_SRC_SQZ) && (sqz_out_word.job_id == burst_job_q)));
+      (!burst_open_q || ((burst_src_q == OUT_SRC_SQZ) && (sqz_out_word.job_id == burst_job_q))) &&
+      (burst_open_q || !out_hold_i[sqz_out_lane]);
   // The tree sequencer's words are never dropped: a spill burst it has started is passed
   // whole even after a kill, so its spill count and the write DMA's stay equal.
-  assign cts_ok = cts_out_valid && (!burst_open_q || (burst_src_q == OUT_SRC_CTS));
+  assign cts_ok = cts_out_valid && (!burst_open_q || (burst_src_q == OUT_SRC_CTS)) &&
+      (burst_open_q || !out_hold_i[0]);
   for (genvar l = 0; l < LANES; l++) begin : gen_status_ok
     assign status_ok[l] = ctrl_out_status_valid[l] &&
-        (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q));
+        (!burst_open_q || (ctrl_out_status[l].job_id == burst_job_q)) &&
+        (burst_open_q || !out_hold_i[l]);
   end
   // A STATUS word goes first (lane 0, then lane 1): it either closes its own job's burst or
   // starts no burst; then the tree sequencer's burst, then the squeeze word.

@@ -68,38 +68,45 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------------------------
-  logic          [      NUM_CORES-1:0]            disp_cl_job_valid;
-  logic          [      NUM_CORES-1:0]            cl_disp_job_ready;
-  hce_core_job_t                                  disp_cl_job;
-  logic          [      NUM_CORES-1:0][LANES-1:0] cl_disp_lane_busy;
-  logic          [      NUM_CORES-1:0][LANES-1:0] cl_regs_lane_sha256;
-  logic          [      NUM_CORES-1:0][LANES-1:0] disp_cl_abort;
-  logic                                           disp_arb_sts_valid;
-  logic                                           arb_disp_sts_ready;
-  hce_out_word_t                                  disp_arb_sts;
-  logic                                           arb_disp_done_valid;
-  hce_done_t                                      arb_disp_done;
-  logic                                           disp_ras_retry_evt_valid;
-  hce_ras_evt_t                                   disp_ras_retry_evt;
-  logic                                           disp_regs_idle;
-  logic                                           disp_regs_issue_pending;
-  logic          [        WinCntW-1:0]            disp_regs_win_count;
-  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_valid;
-  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_running;
-  logic          [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
-  logic                                           disp_regs_job_taken;
-  logic                                           disp_regs_job_aborted;
-  logic                                           disp_regs_bad_job_id;
+  logic           [      NUM_CORES-1:0]            disp_cl_job_valid;
+  logic           [      NUM_CORES-1:0]            cl_disp_job_ready;
+  hce_core_job_t                                   disp_cl_job;
+  logic           [      NUM_CORES-1:0][LANES-1:0] cl_disp_lane_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] cl_regs_lane_sha256;
+  logic           [      NUM_CORES-1:0][LANES-1:0] disp_cl_abort;
+  logic                                            disp_arb_sts_valid;
+  logic                                            arb_disp_sts_ready;
+  hce_out_word_t                                   disp_arb_sts;
+  logic                                            arb_disp_done_valid;
+  hce_done_t                                       arb_disp_done;
+  logic                                            disp_ras_retry_evt_valid;
+  hce_ras_evt_t                                    disp_ras_retry_evt;
+  logic                                            disp_regs_idle;
+  logic                                            disp_regs_issue_pending;
+  logic           [        WinCntW-1:0]            disp_regs_win_count;
+  logic           [DISPATCH_WINDOW-1:0]            disp_regs_win_valid;
+  logic           [DISPATCH_WINDOW-1:0]            disp_regs_win_running;
+  logic           [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
+  logic                                            disp_regs_job_taken;
+  logic                                            disp_regs_job_aborted;
+  logic                                            disp_regs_bad_job_id;
+  // Compare channels of the output arbiter (VERIFY; tied off inside the units otherwise)
+  logic                                            disp_arb_vfy_alloc_valid;
+  hce_vfy_alloc_t                                  disp_arb_vfy_alloc;
+  logic           [      NUM_CORES-1:0]            arb_disp_vfy_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] arb_cl_vfy_hold;
+  logic           [      NUM_CORES-1:0][LANES-1:0] arb_disp_vfy_kill;
 
-  logic                                           ctx_disp_inval_valid;
-  logic          [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
+  logic                                            ctx_disp_inval_valid;
+  logic           [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
   // Context-store slot valid bits: to the dispatcher (residency) and the engine registers
-  logic          [   NUM_CONTEXTS-1:0]            ctx_regs_slot_valid;
+  logic           [   NUM_CONTEXTS-1:0]            ctx_regs_slot_valid;
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .VERIFY         (VERIFY)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -129,7 +136,11 @@ module hce_eng_top
       .lane_assigned_o  (disp_regs_lane_assigned),
       .job_taken_o      (disp_regs_job_taken),
       .job_aborted_o    (disp_regs_job_aborted),
-      .bad_job_id_o     (disp_regs_bad_job_id)
+      .bad_job_id_o     (disp_regs_bad_job_id),
+      .vfy_busy_i       (arb_disp_vfy_busy),
+      .vfy_kill_i       (arb_disp_vfy_kill),
+      .vfy_alloc_valid_o(disp_arb_vfy_alloc_valid),
+      .vfy_alloc_o      (disp_arb_vfy_alloc)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -204,6 +215,7 @@ module hce_eng_top
         .out_valid_o        (cl_arb_out_valid[c]),
         .out_ready_i        (arb_cl_out_ready[c]),
         .out_o              (cl_arb_out[c]),
+        .out_hold_i         (arb_cl_vfy_hold[c]),
         .abort_i            (disp_cl_abort[c]),
         .par_evt_o          (cl_ras_par_evt[c]),
         .par_inj_i          (regs_cl_par_inj[c]),
@@ -253,21 +265,14 @@ module hce_eng_top
       .out_o      (rd_cmd_o)
   );
 
-  // Compare channels (VERIFY). The dispatcher's placement of verified jobs is not built yet:
-  // no channel is allocated, and the lane holds, kills and fault reports are not used.
-  logic                                      disp_arb_vfy_alloc_valid;
-  hce_vfy_alloc_t                            disp_arb_vfy_alloc;
-  logic           [NUM_CORES-1:0]            arb_disp_vfy_busy;
-  logic           [NUM_CORES-1:0][LANES-1:0] arb_cl_vfy_hold;
-  logic           [NUM_CORES-1:0][LANES-1:0] arb_disp_vfy_kill;
-  logic           [NUM_CORES-1:0]            arb_regs_vfy_fault_valid;
-  hce_vfy_fault_t [NUM_CORES-1:0]            arb_regs_vfy_fault;
-  logic                                      unused_vfy;
+  // Compare channels (VERIFY): allocated by the dispatcher, holds to the clusters, kills to
+  // the dispatcher's lane aborts. The fault reports (engine registers' VFY_FAULT_CNT) are not
+  // used yet.
+  logic           [NUM_CORES-1:0] arb_regs_vfy_fault_valid;
+  hce_vfy_fault_t [NUM_CORES-1:0] arb_regs_vfy_fault;
+  logic                           unused_vfy;
 
-  assign disp_arb_vfy_alloc_valid = 1'b0;
-  assign disp_arb_vfy_alloc = '0;
-  assign unused_vfy = ^{arb_disp_vfy_busy, arb_cl_vfy_hold, arb_disp_vfy_kill,
-                        arb_regs_vfy_fault_valid, arb_regs_vfy_fault};
+  assign unused_vfy = ^{arb_regs_vfy_fault_valid, arb_regs_vfy_fault};
 
   hce_out_arb #(
       .NUM_CORES(NUM_CORES),

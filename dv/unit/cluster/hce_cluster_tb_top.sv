@@ -280,6 +280,7 @@ module hce_cluster_tb_top
       .out_valid_o        (out_valid_o),
       .out_ready_i        (out_ready_i),
       .out_o              (out_word),
+      .out_hold_i         ('0),
       .abort_i            (abort_i),
       .par_evt_o          (par_evt),
       .par_inj_i          (par_inj),
