@@ -17,7 +17,9 @@ configuration. ``VERIFY = 1`` needs ``NUM_CORES`` of 2 or more (checked at elabo
 never runs on its primary's core). With ``VERIFY = 0`` every unit below is built exactly as
 without the feature (the additions sit in generate blocks of the parameter, their ports tied
 off), ``FEAT_VERIFY`` (REG_FEATURE bit 20) reads 0, descriptor byte 2 bit 7 gives
-``DESC_INVALID`` and QREG_CTRL bit 2 reads 0.
+``DESC_INVALID``, QREG_CTRL bit 2 reads 0 and ignores writes, and 0x4A0-0x4BC are unmapped
+(SLVERR, read data zero, as every unmapped offset). Every job's stamp (``hce_job_t.vfy``) and
+every core job's ``vfy_role`` / ``vfy_peer`` are zero.
 
 What is built and tested today, and what is not, is listed under Implementation status at the
 end of this page; until every item there is done the option stays off in both shipped
@@ -28,11 +30,14 @@ Selection and placement
 
 A job is verified when its descriptor's ``verify`` flag (byte 2 bit 7) is set or its queue's
 VERIFY policy (QREG_CTRL bit 2) is set. The queue manager resolves the two into the job's
-``vfy`` bit when it launches the job and stamps the placement mode of ``VERIFY_CTRL`` (0x4A0)
-into every job it launches, verified or not (``vfy_mode``, ``vfy_core``), so the job FIFO
-carries the mode to the dispatcher and no other register crosses. A change of ``VERIFY_CTRL``
-therefore applies to jobs launched after the write; jobs already in the window keep the mode
-they were launched with.
+``vfy`` bit (``hce_job_t.vfy.en``) when it decodes the descriptor and stamps the placement mode
+of ``VERIFY_CTRL`` (0x4A0) into every job, verified or not (``vfy.cfg.mode``,
+``vfy.cfg.core``), and ``VERIFY_TIMEOUT`` into every verified job (``vfy.cfg.tmo``, zero for an
+unverified job), so the job FIFO carries the mode to the dispatcher and no other register
+crosses. The stamp is taken at the decode, when the descriptor enters the launch stage, so it
+stays fixed while the job waits for the job port: a change of ``VERIFY_CTRL``,
+``VERIFY_TIMEOUT`` or QREG_CTRL bit 2 applies to descriptors decoded after the write; jobs
+already decoded or in the window keep the stamp they were decoded with (``test_qm_verify``).
 
 Placement modes (``VERIFY_CTRL[0]``):
 
@@ -52,11 +57,24 @@ The dispatcher places the primary and the copy as two assignments of one window 
   reserved in that cycle (the copy's lane counts as assigned from then on), so a primary is
   never placed without room for its copy and two verified jobs can never hold each other's
   copy targets. Without this rule four primaries on four cores could wait for ever for copies.
+  The primary's target is chosen first, by the rules of an unverified job (residency
+  preference included; under RESERVED the reserved core's lanes are masked out, for
+  unverified jobs of that stamp as well); the copy's target is then chosen by the same class
+  rules without residency among the lanes of the other cores (under RESERVED: the reserved
+  core's). The choice is greedy: an entry whose only copy target lies on the core its primary
+  target was chosen on waits, although another primary target might have left room.
+* Channel. The decision also picks the lowest compare channel that is neither busy nor being
+  allocated; the allocation (``vfy_alloc_*``, from a register) follows one cycle after the
+  decision, in the cycle the primary is first offered, long before its first output word.
 * The primary is loaded into the issue register first. The copy is loaded when the primary's
   core has taken its job, and offered no earlier than ``VFY_LAG`` (2) eclk cycles after that
   take (temporal diversity: the two runs never start in the same cycle, so a transient that
   upsets both cores in one cycle does not hit both runs at the same step). ``hce_disp_chk``
-  asserts that the copy's take is at least ``VFY_LAG`` cycles after the primary's.
+  asserts that the copy's take is at least ``VFY_LAG`` cycles after the primary's, that the
+  copy is offered only after its primary's take and before any other offer, and that the two
+  runs name each other's stream as ``vfy_peer``. The window entry counts as taken (state RUN)
+  with the copy's take, so a queue abort that meets the entry earlier is held and sent to
+  both lanes once both runs have started.
 * The copy never runs on the primary's core: the copy's target set excludes both lanes of the
   primary's core, in both modes (asserted).
 * Pairing. SHA-224/256 copies are of the pairing class: a copy pairs with another copy, or,
@@ -65,12 +83,16 @@ The dispatcher places the primary and the copy as two assignments of one window 
 * The copy's core job is the primary's with ``vfy_role`` = COPY, ``vfy_peer`` = the primary's
   stream and ``ctx_resident`` clear; the primary's has ``vfy_role`` = PRIMARY and ``vfy_peer``
   = the copy's stream. A verified job never starts from a resident context (both runs restore
-  from the store) and writes no residency record.
+  from the store) and writes no residency record. Both targets drop the residency records of
+  their lanes when they are chosen.
 * Ends. The entry ends when the job's final STATUS word passes the output arbiter (it comes
   from the compare unit, after both runs' STATUS words are in, see below); both lane
   assignments are released then. A lane abort of a verified job (queue abort) is sent to both
-  lanes. An ``ST_RETRY`` of either run retries the whole job: both assignments are placed
-  again.
+  lanes, and a channel's kill pulse (``vfy_kill_o``) is a lane abort one cycle later (a
+  register in the dispatcher). An ``ST_RETRY`` of either run retries the whole job: both
+  assignments are placed again. The retry's corrected state-bank event names the first
+  attempt's primary core, also when the copy's run had the parity error (the channel's
+  STATUS word does not say which run it came from): a known weakness.
 
 One read stream
 ---------------
@@ -264,8 +286,8 @@ computes that wrong result from the same flip (the test's expected value).
 Registers
 ---------
 
-Bus-domain registers (0x4A0-0x4BC; each reads 0 and ignores writes in a build without the
-option):
+Bus-domain registers (0x4A0-0x4BC; unmapped in a build without the option, see Build option
+and status; a write to a reserved word answers SLVERR as for every read-only register):
 
 .. list-table::
    :header-rows: 1
@@ -351,28 +373,44 @@ Built and tested:
 * the silent-fault target in the core (``hce_core_sinj``, core parameter ``SILENT_INJ``),
   tested with one SHA-2 round per cycle against the model's wrong results
   (``make -C dv/unit/core SINJ=1``, suite ``core.sinj``; two rounds per cycle not tested);
+* queue manager and CSR block: the ``vfy`` bit, the stamp, QREG_CTRL[2], VERIFY_CTRL and
+  VERIFY_TIMEOUT, the descriptor flag legal (``make -C dv/unit/qm CONFIG=dcv``, suite
+  ``qm.dcv``, with ``test_qm_verify``; ``make -C dv/unit/csr CONFIG=dcv``, suite ``csr.dcv``,
+  the register map with the new words and ``test_csr_verify``);
+* dispatcher: the second assignment per entry, the copy targets in both modes, the reserved
+  core kept from primaries and unverified jobs of the RESERVED stamp, ``VFY_LAG``, channel
+  allocation, release and lane abort of both lanes, the channel's kill as a lane abort, the
+  whole-job retry, no residency for verified jobs; ``hce_disp_chk`` with ``VERIFY``
+  (``make -C dv/unit/disp CONFIG=dcv``, suite ``disp.dcv``: every dispatcher test with the
+  option built, and ``test_disp_verify`` with the real output arbiter and compare channels
+  behind stand-in clusters);
+* cluster: ``out_hold_i`` (a lane whose compare FIFO has no room for a burst starts none),
+  connected to the arbiter's ``vfy_hold_o`` in ``hce_eng_top``;
+* ``hce_eng_top`` with ``VERIFY``: the dispatcher allocates the channels and places copies.
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
-  and ``rtl/cfg/datacenter_rot_verify.f``: linted (Verilator -Wall with every checker, slang)
-  and elaborated (Yosys) with the shipped configurations; the top-level subset of suite
-  ``top-datacenter_rot_verify`` runs with the channels built and idle, since the dispatcher
-  allocates none yet. Of its six tests, ``test_smoke`` and ``test_bulk_all_queues`` were run
-  and pass; ``test_disp_pairing``, ``test_latency``, ``test_tree_spill`` and
-  ``test_reliability_matrix`` were not run to their end in this configuration.
+  and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
+  configurations (see the README's results for this landing's runs).
 
 Not built yet (the option stays off until all of it passes its top-level tests):
 
-* queue manager: the ``vfy`` bit, the mode stamp, QREG_CTRL[2], VERIFY_CTRL and
-  VERIFY_TIMEOUT, the descriptor flag's decode;
-* dispatcher: the second assignment per entry, the copy targets, ``VFY_LAG``, channel
-  allocation, the lane abort to both runs, the whole-job retry;
-* cluster: ``vfy_role`` read-command kinds, ``FIN`` commands, ``out_hold_i``, ``vfy_fault``
-  poison;
+* cluster: ``vfy_role`` read-command kinds (``LEAD``, ``FOLLOW``), ``FIN`` commands,
+  ``vfy_fault`` poison. Until they land a copy in the ``datacenter_rot_verify`` build issues
+  its own ``PLAIN`` reads: it reads the source from memory a second time, so the two runs are
+  not guaranteed the same bytes (a change of memory during the job gives a false
+  ``ST_FAULT``), a verified job costs twice the read bandwidth, and a poison on one of the two
+  reads reaches one run only;
 * read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
 * the silent-fault target's CSR path (``INJECT[6]``, engine registers) through the cluster
   (``SILENT_INJ`` is not passed to the clusters yet; their ``sinj_i`` is tied off);
-* context store staging buffer and compare; TREE spill compare;
-* engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT``;
+* context store staging buffer and compare: until it lands, both runs of a verified session
+  part save into the slot (the slot holds whichever save came last, and a mismatch does not
+  leave it as before the part); TREE spill compare and the copy's spill count (its dropped
+  spill bursts must count in no core's spill count): a verified spilling TREE job has not been
+  run and is not expected to end correctly;
+* engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT`` (the package
+  constant is allocated, no event sets it);
 * the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
-* the top-level tests and the figures (64-byte SHA-256 latency of a verified job on an idle
+* the top-level tests (reliability-matrix rows, random verified traffic, placement modes,
+  sessions, TREE spill) and the figures (64-byte SHA-256 latency of a verified job on an idle
   engine, target at most 330 aclk as ``test_latency`` measures; dual-lane and SHAKE256 rates
   with every queue VERIFY, for information).
