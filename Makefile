@@ -32,7 +32,7 @@ UNIT_TESTS := async_fifo common_cells core pad \
               rdma.main rdma.small wdma.main wdma.small ctx.dc ctx.sb key.dc key.sb \
               disp.dc disp.sb cts_chain.8 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
               sampler eng_regs.dc eng_regs.sb inline.dc inline.small inline.w64 vfy_cmp.cmp \
-              vfy_cmp.arb
+              vfy_cmp.arb disp.dcv
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
@@ -64,11 +64,11 @@ TOP_TESTS  += top-datacenter_rot_2r
 TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
   test_mac_sessions test_chain_perf test_csr_periphery"
-# The recompute option at the top level: the compare channels are built and idle (no verified
-# job can be placed yet); the subset shows the unverified paths and figures unchanged.
+# The recompute option at the top level: unverified paths and figures unchanged (the first six),
+# verified traffic and the verified job's latency (test_vfy_*).
 TOP_TESTS  += top-datacenter_rot_verify
 TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
-  test_latency test_tree_spill test_reliability_matrix"
+  test_latency test_tree_spill test_reliability_matrix test_vfy_traffic test_vfy_latency"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # and a Datacenter-RoT top-level subset (the Keccak paths: the masked datapath is built in

@@ -176,6 +176,7 @@ class HceConfig:
     tree_stack_entries: int
     dispatch_window: int
     sha2_rounds_per_cycle: int = 1  # SHA2_ROUNDS_PER_CYCLE (REG_FEATURE bit FEAT_SHA2_2R)
+    verify_built: bool = False  # VERIFY: the descriptor's verify flag (byte 2 bit 7) is legal
 
     @property
     def beat_bytes(self) -> int:
@@ -243,10 +244,11 @@ CONFIGS = {
 # Datacenter-RoT with the option of two SHA-2 rounds per cycle (rtl/cfg/datacenter_rot_2r.f).
 CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128, 16, 4096, 8, 4,
                                          64, 16, 2)
-# Datacenter-RoT with the recompute option (rtl/cfg/datacenter_rot_verify.f): the compare
-# channels are built; FEAT_VERIFY stays clear until the option is complete.
+# Datacenter-RoT with the recompute option (rtl/cfg/datacenter_rot_verify.f): the descriptor's
+# verify flag is legal (a verified job's result is the unverified one's); FEAT_VERIFY stays
+# clear until the option is complete.
 CONFIGS["datacenter_rot_verify"] = HceConfig("datacenter_rot_verify", 4, 8, 64, 16, 128, 16,
-                                             4096, 8, 4, 64, 16)
+                                             4096, 8, 4, 64, 16, verify_built=True)
 # Datacenter-RoT with the masked Keccak option (rtl/cfg/datacenter_rot_masked.f); the same
 # register map and features while the masked descriptor flag is not built (doc/units/masking).
 CONFIGS["datacenter_rot_masked"] = HceConfig("datacenter_rot_masked", 4, 8, 64, 16, 128, 16,
@@ -794,7 +796,7 @@ class HceTlm:
             fails.append((self.DETAIL_RSVD_BYTE3, "reserved byte 3"))
         if d.rsvd1:
             fails.append((self.DETAIL_RSVD_BYTES6_7, "reserved bytes 6-7"))
-        if d.flags_rsvd:
+        if d.flags_rsvd & (1 if self.cfg.verify_built else 3):
             fails.append((self.DETAIL_RSVD_FLAGS, "reserved flag bits"))
         if d.alg_rsvd:
             fails.append((self.DETAIL_RSVD_ALG, "reserved bits of byte 1"))

@@ -208,6 +208,12 @@ PERF_TESTS += test_ctx_dual_lane
 PERF_TESTS += test_chain_shake_perf
 PERF_TESTS += test_chain_perf_var
 PERF_TESTS += test_clk_gate
+# The recompute option's tests (CFG=datacenter_rot_verify only): verified traffic and the
+# verified job's latency figure (also `make perf` in that configuration).
+VFY_TESTS := test_vfy_traffic test_vfy_latency
+ifeq ($(CFG),datacenter_rot_verify)
+PERF_TESTS += test_vfy_latency
+endif
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \
              test_key_load_mix test_hmac_latency

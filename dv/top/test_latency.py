@@ -34,6 +34,11 @@ MEM_LAT = 18
 class test_latency(HceBaseTest):
     SEED = 606
     MAX_CYCLES = 40_000
+    LIMIT = LIMIT  # the figure's target (test_vfy_latency: the verified job's)
+    PERF_NAME = "latency_sha256_64B_aclk"
+
+    async def setup_latency_queue(self):
+        await self.env.driver.setup_queue(0, sq_log2=3, cq_log2=3, irq_mode=False)
 
     async def _doorbell_monitor(self, addr):
         dut = self.env.dut
@@ -114,7 +119,7 @@ class test_latency(HceBaseTest):
         mem.set_latency(rd=(MEM_LAT, MEM_LAT), wr=(MEM_LAT, MEM_LAT))
         mem.set_backpressure(0, 0, 0, 0, 0)
         drv = env.driver
-        await drv.setup_queue(0, sq_log2=3, cq_log2=3, irq_mode=False)
+        await self.setup_latency_queue()
         drv.poll_interval = 64
         rng = random.Random(self.SEED)
         results = []
@@ -162,14 +167,15 @@ class test_latency(HceBaseTest):
                          f"write {sorted(set(self.wr_lat))}")
         if results:
             worst = max(results)
-            met = worst <= LIMIT
+            met = worst <= self.LIMIT
             verdict = "PASS" if met else "MISS"
             if self.small:
                 verdict = f"INFO ({verdict} against the Datacenter-RoT target)"
-            self.record_perf(f"latency_sha256_64B_aclk={worst} (doorbell to record BRESP) "
-                             f"target<={LIMIT} {verdict} runs={results} "
+            self.record_perf(f"{self.PERF_NAME}={worst} (doorbell to record BRESP) "
+                             f"target<={self.LIMIT} {verdict} runs={results} "
                              f"to_record_W={max(to_w)} "
                              f"steps(measured/budget)=[{self.breakdown}] "
                              f"timeline=[{self.timeline}]")
             if not met and not self.small:
-                env.sb.error(f"latency {worst} aclk cycles > {LIMIT} (runs {results}): MISS")
+                env.sb.error(f"latency {worst} aclk cycles > {self.LIMIT} (runs {results}): "
+                             f"MISS")
