@@ -23,7 +23,8 @@ module hce_cluster
     parameter int unsigned        STACK_ENTRIES = 64,            // node-stack entries (TREE)
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
-    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
+    parameter bit          MASKED_KECCAK         = 0,  // masked Keccak option (units/masking)
+    parameter bit          SILENT_INJ            = 0   // silent state-bank fault (option VERIFY)
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // eclk reset, low
@@ -56,6 +57,7 @@ module hce_cluster
     // Midstate parity
     output hce_ecc_evt_t mid_evt_o,  // midstate event
     input hce_ecc_inj_t mid_inj_i,  // its injection
+    input hce_ecc_inj_t sinj_i,  // silent state-bank fault (SILENT_INJ)
     output logic mid_inj_fired_o,  // injection applied
     // Context store
     output logic ctx_req_valid_o,  // request offered
@@ -282,7 +284,7 @@ module hce_cluster
       stack_inj_fired_o || stack_scrub_valid_o;
   assign cg_wake = job_valid_i || (|abort_i) || (|key_kill_i) || (|rd_valid_i) ||
       ctx_rsp_valid_i || key_rsp_valid_i || key_beat_valid_i || stack_scrub_i.enable;
-  assign cg_hold = par_inj_i.arm || mid_inj_i.arm || stack_inj_i.arm;
+  assign cg_hold = par_inj_i.arm || mid_inj_i.arm || stack_inj_i.arm || sinj_i.arm;
 
   hce_cluster_cg u_cg (
       .clk_i    (clk_i),
@@ -608,7 +610,8 @@ module hce_cluster
 
   hce_core #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
-      .MASKED_KECCAK        (MASKED_KECCAK)
+      .MASKED_KECCAK        (MASKED_KECCAK),
+      .SILENT_INJ           (SILENT_INJ)
   ) u_core (
       .clk_i            (clk_cl),
       .rst_ni           (rst_ni),
@@ -647,7 +650,7 @@ module hce_cluster
       .mid_word_o       (core_ctrl_mid_word),
       .mid_inj_i        (mid_inj_i),
       .mid_inj_fired_o  (mid_inj_fired_o),
-      .sinj_i           ('0),
+      .sinj_i           (sinj_i),
       // Masked Keccak: not connected in the cluster yet (doc/units/masking, not built)
       .cmd_masked_i     (1'b0),
       .bb_wr_data1_i    ('0),

@@ -9,7 +9,9 @@
 //            While allow_i is low (life-cycle enable low or INJ_LOCK set) REG_INJECT and
 //            REG_INJECT_BITS read zero, writes of them are ignored and reported on refused_o,
 //            arm_o is low and their fields return to the reset values (an armed injection is
-//            dropped); REG_SCRUB_CTRL is not affected.
+//            dropped); REG_SCRUB_CTRL is not affected. SILENT (recompute option): REG_INJECT
+//            [6] silent is kept (a state-bank target then flips data and parity together);
+//            without it bit 6 reads 0 and silent_o is 0.
 // Latency  : a write is visible on the outputs in the next cycle; allow_i low drops arm_o and
 //            the read values in the same cycle, the fields at the next edge.
 // Handshake: wr_*_i are one-cycle write strobes with wdata_i / wmask_i; outputs are levels.
@@ -17,6 +19,7 @@ module hce_inj_regs
   import hce_pkg::*;
 #(
     parameter  int unsigned NUM_IDS  = NUM_RAM_IDS,
+    parameter  bit          SILENT   = 0,                   // REG_INJECT[6] silent state-bank fault
     localparam int unsigned RAM_ID_W = $bits(hce_ram_id_e)
 ) (
     input  logic                           clk_i,        // register clock
@@ -35,6 +38,7 @@ module hce_inj_regs
     output logic            [RAM_ID_W-1:0] ram_o,        // selected RAM id
     output logic                           arm_o,        // armed, RAM id below NUM_IDS
     output logic                           dbl_o,        // two bits
+    output logic                           silent_o,     // silent fault (SILENT)
     output logic            [         7:0] bit_a_o,      // code bit (state bank: lane)
     output logic            [         7:0] bit_b_o,      // second code bit (data bit)
     output hce_scrub_ctrl_t                scrub_o       // scrub enable and interval
@@ -46,6 +50,7 @@ module hce_inj_regs
 
   logic [ RAM_ID_W-1:0] ram_q;
   logic                 dbl_q;
+  logic                 silent_q;
   logic                 arm_q;
   logic                 arm_d;
   logic [CORE_ID_W-1:0] core_q;
@@ -55,13 +60,14 @@ module hce_inj_regs
   logic [         15:0] scrub_interval_q;
   logic [ RAM_ID_W-1:0] ram_new;
   logic                 dbl_new;
+  logic                 silent_new;
   logic                 arm_new;
   logic [CORE_ID_W-1:0] core_new;
   logic [         15:0] bits_new;
   logic                 scrub_en_new;
   logic [         15:0] scrub_interval_new;
 
-  assign inject_rd_o = allow_i ? {22'b0, 2'(core_q), 2'b0, arm_q, dbl_q, 4'(ram_q)} : '0;
+  assign inject_rd_o = allow_i ? {22'b0, 2'(core_q), 1'b0, silent_q, arm_q, dbl_q, 4'(ram_q)} : '0;
   assign bits_rd_o = allow_i ? {16'b0, bit_b_q, bit_a_q} : '0;
   assign refused_o = !allow_i && (wr_inject_i || wr_bits_i);
   assign scrub_rd_o = {scrub_interval_q, 15'b0, scrub_en_q};
@@ -70,6 +76,7 @@ module hce_inj_regs
   assign ram_new = (ram_q & ~wmask_i[RAM_ID_W-1:0]) |
       (wdata_i[RAM_ID_W-1:0] & wmask_i[RAM_ID_W-1:0]);
   assign dbl_new = wmask_i[4] ? wdata_i[4] : dbl_q;
+  assign silent_new = SILENT && (wmask_i[6] ? wdata_i[6] : silent_q);
   assign arm_new = wmask_i[5] ? wdata_i[5] : arm_q;
   assign core_new = (core_q & ~wmask_i[8+:CORE_ID_W]) | (wdata_i[8+:CORE_ID_W] &
       wmask_i[8+:CORE_ID_W]);
@@ -92,6 +99,7 @@ module hce_inj_regs
     if (!rst_ni) begin
       ram_q            <= '0;
       dbl_q            <= 1'b0;
+      silent_q         <= 1'b0;
       arm_q            <= 1'b0;
       core_q           <= '0;
       bit_a_q          <= '0;
@@ -101,18 +109,20 @@ module hce_inj_regs
     end else begin
       if (!allow_i) begin
         // Locked: the injection fields return to their reset values, writes are ignored.
-        ram_q   <= '0;
-        dbl_q   <= 1'b0;
-        arm_q   <= 1'b0;
+        ram_q    <= '0;
+        dbl_q    <= 1'b0;
+        silent_q <= 1'b0;
+        arm_q    <= 1'b0;
         core_q  <= '0;
         bit_a_q <= '0;
         bit_b_q <= '0;
       end else begin
         arm_q <= arm_d;
         if (wr_inject_i) begin
-          ram_q  <= ram_new;
-          dbl_q  <= dbl_new;
-          core_q <= core_new;
+          ram_q    <= ram_new;
+          dbl_q    <= dbl_new;
+          silent_q <= silent_new;
+          core_q   <= core_new;
         end
         if (wr_bits_i) begin
           bit_a_q <= bits_new[7:0];
@@ -126,9 +136,10 @@ module hce_inj_regs
     end
   end
 
-  assign arm_o   = allow_i && arm_q && (32'(ram_q) < NUM_IDS);
-  assign ram_o   = ram_q;
-  assign dbl_o   = dbl_q;
+  assign arm_o = allow_i && arm_q && (32'(ram_q) < NUM_IDS);
+  assign ram_o = ram_q;
+  assign dbl_o = dbl_q;
+  assign silent_o = silent_q;
   assign bit_a_o = bit_a_q;
   assign bit_b_o = bit_b_q;
 

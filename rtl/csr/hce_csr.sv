@@ -272,7 +272,9 @@ module hce_csr
   // The RAS block never stalls; a write held back by the key registers is not a RAS write.
   assign ras_wr_valid = reg_wr_valid && !reg_wr_stall;
 
-  hce_ras u_ras (
+  hce_ras #(
+      .VERIFY(VERIFY)
+  ) u_ras (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .wr_valid_i           (ras_wr_valid),

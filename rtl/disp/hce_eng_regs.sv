@@ -21,12 +21,13 @@ module hce_eng_regs
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    parameter  int unsigned NUM_KEYS        = 16,
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned NumRasSrc       = 4 * MAX_CORES + 5
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned NUM_KEYS = 16,
+    parameter bit VERIFY = 0,  // recomputation: silent state-bank faults
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned NumRasSrc = 4 * MAX_CORES + 5
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -59,6 +60,8 @@ module hce_eng_regs
     output hce_ecc_inj_t    [      NUM_CORES-1:0]            par_inj_o,
     input  logic            [      NUM_CORES-1:0]            par_inj_fired_i,
     output hce_ecc_inj_t    [      NUM_CORES-1:0]            mid_inj_o,
+    // Silent state-bank fault per core (VERIFY: REG_INJECT[6] with the state-bank target)
+    output hce_ecc_inj_t    [      NUM_CORES-1:0]            sinj_o,
     input  logic            [      NUM_CORES-1:0]            mid_inj_fired_i,
     output hce_ecc_inj_t                                     ctx_inj_o,
     input  logic                                             ctx_inj_fired_i,
@@ -274,6 +277,7 @@ module hce_eng_regs
   logic [   RamIdW-1:0] inj_ram_q;
   logic                 inj_arm;
   logic                 inj_dbl_q;
+  logic                 inj_silent_q;
   logic [CORE_ID_W-1:0] inj_core_q;
   logic [          7:0] inj_bit_a_q;
   logic [          7:0] inj_bit_b_q;
@@ -311,7 +315,8 @@ module hce_eng_regs
   end
 
   hce_inj_regs #(
-      .NUM_IDS(NUM_RAM_IDS)
+      .NUM_IDS(NUM_RAM_IDS),
+      .SILENT (VERIFY)
   ) u_inj_regs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -329,6 +334,7 @@ module hce_eng_regs
       .ram_o      (inj_ram_q),
       .arm_o      (inj_arm),
       .dbl_o      (inj_dbl_q),
+      .silent_o   (inj_silent_q),
       .bit_a_o    (inj_bit_a_q),
       .bit_b_o    (inj_bit_b_q),
       .scrub_o    (scrub_o)
@@ -349,7 +355,12 @@ module hce_eng_regs
     for (int unsigned c = 0; c < NUM_CORES; c++) begin
       par_inj_o[c] = inj;
       par_inj_o[c].arm   = inj_arm && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
-          (inj_core_q == CORE_ID_W'(c));
+          (inj_core_q == CORE_ID_W'(c)) && !inj_silent_q;
+      // The silent fault (data and parity together) goes to the core's injection path; it
+      // reports par_inj_fired as the parity flip does (hce_core).
+      sinj_o[c] = inj;
+      sinj_o[c].arm = inj_arm && (inj_ram_q == RamIdW'(RAM_STATE_BANK)) &&
+          (inj_core_q == CORE_ID_W'(c)) && inj_silent_q;
       mid_inj_o[c] = inj;
       mid_inj_o[c].arm = inj_arm && (inj_ram_q == RamIdW'(RAM_MIDSTATE)) &&
           (inj_core_q == CORE_ID_W'(c));

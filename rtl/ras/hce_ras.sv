@@ -20,7 +20,9 @@
 // Handshake: register port: one access per cycle, write applied when wr_valid_i and hit.
 module hce_ras
   import hce_pkg::*;
-(
+#(
+    parameter bit VERIFY = 0  // recomputation: REG_INJECT[6] silent (the bus-domain copy)
+) (
     input  logic                              clk_i,                  // aclk
     input  logic                              rst_ni,                 // reset, active low
     // Register port from the CSR front end
@@ -393,13 +395,17 @@ module hce_ras
   // ---------------------------------------------------------------------------------------------
   logic       inj_arm;
   logic       inj_dbl;
+  logic       inj_silent;  // applied by the engine copy only (state-bank targets)
+  logic       unused_inj_silent;
   logic [7:0] inj_bit_a;
   logic [7:0] inj_bit_b;
 
   assign inj_fired_all = (1 << RAM_ID_W)'(inj_fired_i);
+  assign unused_inj_silent = inj_silent;
 
   hce_inj_regs #(
-      .NUM_IDS(NUM_RAM_IDS)
+      .NUM_IDS(NUM_RAM_IDS),
+      .SILENT (VERIFY)
   ) u_inj_regs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -417,6 +423,7 @@ module hce_ras
       .ram_o      (inj_ram_q),
       .arm_o      (inj_arm),
       .dbl_o      (inj_dbl),
+      .silent_o   (inj_silent),
       .bit_a_o    (inj_bit_a),
       .bit_b_o    (inj_bit_b),
       .scrub_o    (scrub_o)

@@ -157,6 +157,7 @@ module hce_eng_top
   logic            [NUM_CORES-1:0]            cl_regs_par_inj_fired;
   hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_mid_evt;
   hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_mid_inj;
+  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_sinj;  // silent fault (VERIFY)
   logic            [NUM_CORES-1:0]            cl_regs_mid_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
@@ -194,6 +195,7 @@ module hce_eng_top
     hce_cluster #(
         .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
         .MASKED_KECCAK        (MASKED_KECCAK),
+        .SILENT_INJ           (VERIFY),
 
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W)
@@ -222,6 +224,7 @@ module hce_eng_top
         .par_inj_fired_o    (cl_regs_par_inj_fired[c]),
         .mid_evt_o          (cl_ras_mid_evt[c]),
         .mid_inj_i          (regs_cl_mid_inj[c]),
+        .sinj_i             (regs_cl_sinj[c]),
         .mid_inj_fired_o    (cl_regs_mid_inj_fired[c]),
         .ctx_req_valid_o    (cl_ctx_req_valid[c]),
         .ctx_req_ready_i    (cl_ctx_req_ready[c]),
@@ -384,7 +387,8 @@ module hce_eng_top
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
       .NUM_CONTEXTS   (NUM_CONTEXTS),
-      .NUM_KEYS       (NUM_KEYS)
+      .NUM_KEYS       (NUM_KEYS),
+      .VERIFY         (VERIFY)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -411,6 +415,7 @@ module hce_eng_top
       .par_inj_o           (regs_cl_par_inj),
       .par_inj_fired_i     (cl_regs_par_inj_fired),
       .mid_inj_o           (regs_cl_mid_inj),
+      .sinj_o              (regs_cl_sinj),
       .mid_inj_fired_i     (cl_regs_mid_inj_fired),
       .ctx_inj_o           (regs_ctx_inj),
       .ctx_inj_fired_i     (ctx_regs_inj_fired),

@@ -287,6 +287,7 @@ module hce_cluster_tb_top
       .par_inj_fired_o    (par_inj_fired_o),
       .mid_evt_o          (mid_evt),
       .mid_inj_i          (mid_inj),
+      .sinj_i             ('0),
       .mid_inj_fired_o    (mid_inj_fired_o),
       .ctx_req_valid_o    (ctx_req_valid_o),
       .ctx_req_ready_i    (ctx_req_ready_i),

@@ -100,7 +100,7 @@ def register_map():
              ("ERRLOG_POP", 0x410, "WO", 0, 0)]
     for r in range(NUM_RAM_IDS):
         regs.append((f"CORR_CNT{r}", 0x420 + 4 * r, "WC", 0, 0))
-    regs += [("INJECT", 0x460, "RW", 0x033F, 0), ("INJECT_BITS", 0x464, "RW", 0xFFFF, 0),
+    regs += [("INJECT", 0x460, "RW", 0x037F if VERIFY else 0x033F, 0), ("INJECT_BITS", 0x464, "RW", 0xFFFF, 0),
              ("SCRUB_CTRL", 0x468, "RW", 0xFFFF_0001, 0x0100_0000)]
     # REG_LOCK: INJ_LOCK and KEY_CSR_LOCK clear, INJ_EN and allowed set (the bench drives
     # inj_en_i high); its writes set sticky locks, so the access test leaves it out.

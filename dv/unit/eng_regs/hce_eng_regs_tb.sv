@@ -133,6 +133,7 @@ module hce_eng_regs_tb
       .stack_inj_o         (),
       .stack_inj_fired_i   ('0),
       .mid_inj_o           (),
+      .sinj_o              (),
       .mid_inj_fired_i     ('0),
       .scrub_o             (),
       .ctx_inval_valid_o   (),
