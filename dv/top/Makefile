@@ -91,6 +91,10 @@
 #                             at once), KEY_STATUS, KEY_PENDING, read-back zero, SLVERR for
 #                             missing slots, scrub of single- and double-bit key-store flips
 #   test_latency, test_read_util, test_pair_perf  the measurements (also `make perf`)
+#   test_vfy_traffic, test_vfy_latency, test_vfy_silent  (CFG=datacenter_rot_verify only)
+#                             verified traffic in both placement modes; the verified 64-byte
+#                             SHA-256 latency, target <= 330 aclk (also `make perf` there); the
+#                             silent-fault rows (primary, copy, unverified control)
 #   test_chain_shake_perf     eight SHAKE256 chains of 15 steps from one midstate (INFO figure,
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
@@ -210,7 +214,7 @@ PERF_TESTS += test_chain_perf_var
 PERF_TESTS += test_clk_gate
 # The recompute option's tests (CFG=datacenter_rot_verify only): verified traffic and the
 # verified job's latency figure (also `make perf` in that configuration).
-VFY_TESTS := test_vfy_traffic test_vfy_latency
+VFY_TESTS := test_vfy_traffic test_vfy_latency test_vfy_silent
 ifeq ($(CFG),datacenter_rot_verify)
 PERF_TESTS += test_vfy_latency
 endif
