@@ -386,7 +386,19 @@ Built and tested:
   behind stand-in clusters);
 * cluster: ``out_hold_i`` (a lane whose compare FIFO has no room for a burst starts none),
   connected to the arbiter's ``vfy_hold_o`` in ``hce_eng_top``;
-* ``hce_eng_top`` with ``VERIFY``: the dispatcher allocates the channels and places copies.
+* ``hce_eng_top`` with ``VERIFY``: the dispatcher allocates the channels and places copies;
+* the silent-fault target's CSR path: ``INJECT[6]`` in both injection-register copies
+  (``hce_inj_regs`` parameter ``SILENT``), the engine registers arm the core's silent path
+  (``sinj_o``) instead of the parity flip, the clusters pass it to their cores
+  (``SILENT_INJ`` = ``VERIFY``);
+* engine registers ``VFY_FAULT_CNT`` (0x60 + 4c) and ``VFY_FAULT_LAST`` (0x70) from the
+  channels' fault reports; ``ERR_CAUSE_FAULT`` (REG_ERR_CAUSE bit 4) with the error-log record
+  of an ``ST_FAULT`` completion (hce_ras);
+* top-level tests in ``datacenter_rot_verify``: ``test_vfy_traffic`` (verified hashes and XOFs
+  in both placement modes, by policy and by descriptor flag), ``test_vfy_latency`` (the
+  figure), ``test_vfy_silent`` (the reliability rows: silent fault on the primary, on the copy,
+  unverified control; counters, cause, interrupt); see the README for which of them were run
+  and their results.
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
@@ -400,17 +412,15 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   ``ST_FAULT``), a verified job costs twice the read bandwidth, and a poison on one of the two
   reads reaches one run only;
 * read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
-* the silent-fault target's CSR path (``INJECT[6]``, engine registers) through the cluster
-  (``SILENT_INJ`` is not passed to the clusters yet; their ``sinj_i`` is tied off);
 * context store staging buffer and compare: until it lands, both runs of a verified session
   part save into the slot (the slot holds whichever save came last, and a mismatch does not
   leave it as before the part); TREE spill compare and the copy's spill count (its dropped
   spill bursts must count in no core's spill count): a verified spilling TREE job has not been
   run and is not expected to end correctly;
-* engine registers ``VFY_FAULT_CNT``, ``VFY_FAULT_LAST``; ``ERR_CAUSE_FAULT`` (the package
-  constant is allocated, no event sets it);
 * the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
-* the top-level tests (reliability-matrix rows, random verified traffic, placement modes,
-  sessions, TREE spill) and the figures (64-byte SHA-256 latency of a verified job on an idle
-  engine, target at most 330 aclk as ``test_latency`` measures; dual-lane and SHAKE256 rates
-  with every queue VERIFY, for information).
+* top-level tests not written: random verified traffic of every job kind (MACs, CHAIN,
+  SAMPLE, sessions, TREE) with abort and kill of either side and poison on the shared read;
+  DYNAMIC with pairing under load; the cover points of the compare unit at the top level;
+  the dual-lane and SHAKE256 rates with every queue VERIFY (INFO figures);
+* unit benches of the new engine-register and RAS parts (the fault counters, ``VFY_FAULT_LAST``,
+  ``ERR_CAUSE_FAULT``, ``INJECT[6]`` read-back): checked only by ``test_vfy_silent``.

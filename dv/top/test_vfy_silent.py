@@ -13,8 +13,11 @@ no other; the control row ends ST_OK with the wrong digest that hce_hash_model.k
 computes from the same flip (and not the right one), with no error-log record: the detection
 comes from the recomputation. The fault fires (INJECT.arm clears) in every row. The cores are
 checked from the core-job handshakes. After the rows, random verified and unverified traffic on
-queues 0 to 3 completes correctly. Not checked here (not built): the per-core fault counter
-VFY_FAULT_CNT and ERR_CAUSE_FAULT."""
+queues 0 to 3 completes correctly. Per row also: VFY_FAULT_CNT of every core (engine register
+0x60 + 4c: the primary's core counts each ST_FAULT once), VFY_FAULT_LAST (the last pair of
+lanes), ERR_CAUSE_FAULT (REG_ERR_CAUSE bit 4) and the error interrupt (INTR_RAW bit 16) with
+each ST_FAULT record and neither with the control row; causes and interrupt are cleared after
+each row."""
 
 import random
 
@@ -29,6 +32,10 @@ from hce_job_item import HceJobItem
 from hce_timing import aclk_cycles
 
 ST_FAULT = 0x12
+ERR_CAUSE_JOB, ERR_CAUSE_FAULT = 1 << 0, 1 << 4
+INTR_ERR = 1 << 16
+EREG_VFY_FAULT_CNT = 0x60
+EREG_VFY_FAULT_LAST = 0x70
 INJ_SILENT = 1 << 6
 QCTRL_VERIFY = 1 << 2
 ROLE_PRIMARY, ROLE_COPY = 1, 2
@@ -124,6 +131,25 @@ class test_vfy_silent(HceBaseTest):
                 sb.error(f"{name}: error log {recs}, expected one record {want}")
         elif recs:
             sb.error(f"{name}: error log {recs}, none expected")
+        if verified:
+            self.faults[0] += 1   # the primary runs on core 0 in both verified rows
+        for c in range(env.cfg.num_cores):
+            got = await csr.read(tlm.REG_ENG_BASE + EREG_VFY_FAULT_CNT + 4 * c)
+            if got != self.faults[c]:
+                sb.error(f"{name}: VFY_FAULT_CNT core {c} = {got}, {self.faults[c]} expected")
+        last = await csr.read(tlm.REG_ENG_BASE + EREG_VFY_FAULT_LAST)
+        want_last = (1 << 31) | (1 << 4) if self.faults[0] else 0  # primary 0/0, copy 1/0
+        if last != want_last:
+            sb.error(f"{name}: VFY_FAULT_LAST 0x{last:08x}, 0x{want_last:08x} expected")
+        cause = await csr.read(tlm.REG_ERR_CAUSE)
+        raw = await csr.read(tlm.REG_INTR_RAW)
+        want_cause = (ERR_CAUSE_JOB | ERR_CAUSE_FAULT) if verified else 0
+        if cause != want_cause or bool(raw & INTR_ERR) != verified:
+            sb.error(f"{name}: ERR_CAUSE 0x{cause:02x} INTR_RAW 0x{raw:08x}, cause "
+                     f"0x{want_cause:02x} and the error interrupt {'set' if verified else 'clear'}"
+                     f" expected")
+        await csr.write(tlm.REG_ERR_CAUSE, 0xFF)
+        await csr.write(tlm.REG_INTR_RAW, INTR_ERR)
         self.matrix.append(f"{name}: fault on core {core} lane {lane} bit {bit}: status "
                            f"{'ST_FAULT' if verified else 'ST_OK, wrong digest as the model'}, "
                            f"records {len(recs)}")
@@ -143,6 +169,7 @@ class test_vfy_silent(HceBaseTest):
             await drv.csr.qwrite(q, tlm.QREG_CTRL, 1 | QCTRL_VERIFY | (1 << 8))
         self.matrix = []
         self.takes = []
+        self.faults = [0] * env.cfg.num_cores
         mon = cocotb.start_soon(self._job_monitor())
         await self._row("silent_primary", 0, 0, 3, 17, True)
         await self._row("silent_copy", 0, 1, 12, 40, True)

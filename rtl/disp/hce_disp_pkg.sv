@@ -107,6 +107,12 @@ package hce_disp_pkg;
   localparam int unsigned EREG_CG_GATED = 'h84;  // RO +4c: gated eclk cycles of core c (c = 0..3);
                                                  //    a write clears
   localparam int unsigned EREG_BLOCK_W = 8;  // the engine block: ENG_REG_BASE + 0x00..0xFF
+  // Recomputation (build option VERIFY; unmapped without it)
+  localparam int unsigned EREG_VFY_FAULT_CNT = 'h60;  // RO +4c: [15:0] ST_FAULT ends of jobs
+                                                      //    whose primary ran on core c; write
+                                                      //    clears (saturating)
+  localparam int unsigned EREG_VFY_FAULT_LAST = 'h70;  // RO [1:0] primary core [2] lane [5:4]
+                                                       //    copy core [6] lane [31] recorded
 
   // DISP_STATUS register fields.
   typedef struct packed {

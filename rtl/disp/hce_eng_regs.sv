@@ -84,7 +84,10 @@ module hce_eng_regs
     output logic            [      NUM_CORES-1:0][      7:0] tree_limit_o,
     // Idle clock gating: disable (EREG_CG_CTRL), gated cycles of each cluster
     output logic                                             cg_disable_o,
-    input  logic            [      NUM_CORES-1:0]            cl_cg_gated_i
+    input  logic            [      NUM_CORES-1:0]            cl_cg_gated_i,
+    // ST_FAULT ends of verified jobs, per compare channel (VERIFY; ignored otherwise)
+    input  logic            [      NUM_CORES-1:0]            vfy_fault_valid_i,
+    input  hce_vfy_fault_t  [      NUM_CORES-1:0]            vfy_fault_i
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -126,7 +129,9 @@ module hce_eng_regs
     SEL_KEY_PENDING,
     SEL_TREE_LIMIT,
     SEL_CG_CTRL,
-    SEL_CG_GATED
+    SEL_CG_GATED,
+    SEL_VFY_FAULT_CNT,
+    SEL_VFY_FAULT_LAST
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -179,6 +184,13 @@ module hce_eng_regs
       if ((32'(req_off) >= EREG_CG_GATED) && (32'(req_off) < EREG_CG_GATED + 4 * MAX_CORES) &&
           (req_off[1:0] == 2'b00)) begin
         sel = SEL_CG_GATED;
+      end
+      if (VERIFY && (32'(req_off) >= EREG_VFY_FAULT_CNT) &&
+          (32'(req_off) < EREG_VFY_FAULT_CNT + 4 * MAX_CORES) && (req_off[1:0] == 2'b00)) begin
+        sel = SEL_VFY_FAULT_CNT;
+      end
+      if (VERIFY && (32'(req_off) == EREG_VFY_FAULT_LAST)) begin
+        sel = SEL_VFY_FAULT_LAST;
       end
     end
   end
@@ -462,6 +474,93 @@ module hce_eng_regs
   assign cg_disable_o = cg_disable_q;
 
   // ---------------------------------------------------------------------------------------------
+  // Recomputation (VERIFY): ST_FAULT ends counted on the primary's core (16 bits, saturating,
+  // a write clears and keeps the events of its own cycle), and the last pair of lanes. Several
+  // channels may report in one cycle: each core adds the reports that name it; the highest
+  // channel's pair is kept.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned FaultIdxW = $clog2(MAX_CORES);
+
+  logic [MAX_CORES-1:0][15:0] vfy_cnt_all;
+  logic [         31:0]       vfy_last_rd;
+  logic [FaultIdxW-1:0]       vfy_idx;
+
+  assign vfy_idx = req_off[2+:FaultIdxW];
+
+  if (VERIFY) begin : gen_vfy_fault
+    logic           [NUM_CORES-1:0][15:0] cnt_q;
+    logic                                 last_valid_q;
+    hce_vfy_fault_t                       last_q;
+    hce_vfy_fault_t                       last_d;
+    logic                                 any_fault;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cnt
+      logic [$clog2(NUM_CORES+1)-1:0] inc;
+      logic [                   16:0] sum;
+      logic                           clr;
+      always_comb begin
+        inc = '0;
+        for (int unsigned k = 0; k < NUM_CORES; k++) begin
+          inc = inc +
+              ($clog2(NUM_CORES + 1))'(vfy_fault_valid_i[k] && (32'(vfy_fault_i[k].prm_core) == c));
+        end
+      end
+      assign clr = wr_xfer && (sel == SEL_VFY_FAULT_CNT) && (32'(vfy_idx) == c);
+      assign sum = (clr ? 17'd0 : 17'(cnt_q[c])) + 17'(inc);
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          cnt_q[c] <= '0;
+        end else if (clr || (inc != '0)) begin
+          cnt_q[c] <= sum[16] ? 16'hFFFF : sum[15:0];
+        end
+      end
+    end
+
+    always_comb begin
+      last_d    = last_q;
+      any_fault = 1'b0;
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        if (vfy_fault_valid_i[k]) begin
+          last_d    = vfy_fault_i[k];
+          any_fault = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        last_valid_q <= 1'b0;
+        last_q       <= '0;
+      end else if (any_fault) begin
+        last_valid_q <= 1'b1;
+        last_q       <= last_d;
+      end
+    end
+
+    always_comb begin
+      vfy_cnt_all = '0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        vfy_cnt_all[c] = cnt_q[c];
+      end
+    end
+    assign vfy_last_rd = {
+      last_valid_q,
+      23'b0,
+      1'b0,
+      last_q.cpy_lane,
+      2'(last_q.cpy_core),
+      1'b0,
+      last_q.prm_lane,
+      2'(last_q.prm_core)
+    };
+  end else begin : gen_no_vfy_fault
+    logic unused_vfy_fault;
+    assign unused_vfy_fault = ^{vfy_fault_valid_i, vfy_fault_i, vfy_idx};
+    assign vfy_cnt_all      = '0;
+    assign vfy_last_rd      = '0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
   logic             [31:0] rdata;
@@ -500,6 +599,8 @@ module hce_eng_regs
       SEL_TREE_LIMIT: rdata = 32'(tree_limit_q);
       SEL_CG_CTRL: rdata = 32'(cg_disable_q);
       SEL_CG_GATED: rdata = cg_gated_all[cg_idx];
+      SEL_VFY_FAULT_CNT: rdata = 32'(vfy_cnt_all[vfy_idx]);
+      SEL_VFY_FAULT_LAST: rdata = vfy_last_rd;
       default: rdata = '0;
     endcase
   end

@@ -704,7 +704,8 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_FAULT = 4;
   // Inline stream errors (STREAM_TID, PACKET_TOO_LONG); set only in builds with INLINE_EN.
   localparam int unsigned ERR_CAUSE_STREAM = 7;
-  localparam int unsigned ERR_CAUSE_W = 8;  // bits 3, 4 and 7 are set by no event of this build
+  localparam int unsigned ERR_CAUSE_W = 8;  // bit 3 is set by no event of this build; bit 4 only
+                                            // with VERIFY, bit 7 only with INLINE_EN
 
   // Error log: depth, and the SQ index of a record that no job completion reports (an
   // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.

@@ -297,6 +297,8 @@ module hce_ras
       err_cause_q[ERR_CAUSE_OVF] <= (log_drop_inc != '0);
       err_cause_q[ERR_CAUSE_INJ_REFUSED] <= inj_refused;
       err_cause_q[ERR_CAUSE_KEY_REFUSED] <= key_refused_i;
+      // Recompute mismatch: the record of a verified job's ST_FAULT completion.
+      err_cause_q[ERR_CAUSE_FAULT] <= VERIFY && log_cw_push && (err_rec_i.status == ST_FAULT);
     end
   end
 

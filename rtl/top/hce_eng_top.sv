@@ -269,13 +269,9 @@ module hce_eng_top
   );
 
   // Compare channels (VERIFY): allocated by the dispatcher, holds to the clusters, kills to
-  // the dispatcher's lane aborts. The fault reports (engine registers' VFY_FAULT_CNT) are not
-  // used yet.
+  // the dispatcher's lane aborts, fault reports to the engine registers' fault counters.
   logic           [NUM_CORES-1:0] arb_regs_vfy_fault_valid;
   hce_vfy_fault_t [NUM_CORES-1:0] arb_regs_vfy_fault;
-  logic                           unused_vfy;
-
-  assign unused_vfy = ^{arb_regs_vfy_fault_valid, arb_regs_vfy_fault};
 
   hce_out_arb #(
       .NUM_CORES(NUM_CORES),
@@ -432,7 +428,9 @@ module hce_eng_top
       .key_slot_pending_i  (key_regs_slot_pending),
       .tree_limit_o        (regs_cl_tree_limit),
       .cg_disable_o        (regs_cl_cg_disable),
-      .cl_cg_gated_i       (cl_regs_cg_gated)
+      .cl_cg_gated_i       (cl_regs_cg_gated),
+      .vfy_fault_valid_i   (arb_regs_vfy_fault_valid),
+      .vfy_fault_i         (arb_regs_vfy_fault)
   );
 
   hce_ras_evt_arb #(

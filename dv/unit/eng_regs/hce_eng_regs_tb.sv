@@ -134,6 +134,8 @@ module hce_eng_regs_tb
       .stack_inj_fired_i   ('0),
       .mid_inj_o           (),
       .sinj_o              (),
+      .vfy_fault_valid_i   ('0),
+      .vfy_fault_i         ('0),
       .mid_inj_fired_i     ('0),
       .scrub_o             (),
       .ctx_inval_valid_o   (),
