@@ -14,13 +14,20 @@ else
 HCE_NUM_CORES := 4
 endif
 export HCE_NUM_CORES
+export HCE_CONFIG := $(CONFIG)
 
 SIM ?= verilator
 TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_eng_regs_tb
-COCOTB_TEST_MODULES ?= test_eng_ras_dropped,test_eng_jobs,test_eng_cg
+ENG_TESTS := test_eng_ras_dropped,test_eng_jobs,test_eng_cg
+# CONFIG=dcv: 4 cores with the recomputation option (VERIFY=1), and its fault registers.
+ifeq ($(CONFIG),dcv)
+ENG_TESTS := $(ENG_TESTS),test_eng_vfy_fault
+COMPILE_ARGS += -GVERIFY=1
+endif
+COCOTB_TEST_MODULES ?= $(ENG_TESTS)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt

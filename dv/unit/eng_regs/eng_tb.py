@@ -99,7 +99,7 @@ class EngEnv:
                     dut.retry_evt_valid_i, dut.retry_evt_i, dut.key_evt_i,
                     dut.key_scrub_valid_i, dut.key_scrub_addr_i, dut.stack_evt_i,
                     dut.stack_scrub_valid_i, dut.stack_scrub_addr_i, dut.mid_evt_i,
-                    dut.out_ready_i, dut.cg_gated_i):
+                    dut.out_ready_i, dut.cg_gated_i, dut.vfy_fault_valid_i, dut.vfy_fault_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await Timer(CLK_PS, unit="ps")

@@ -9,9 +9,11 @@ module hce_eng_regs_tb
   import hce_pkg::*;
 #(
     parameter  int unsigned NUM_CORES = 4,
+    parameter  bit          VERIFY    = 0,
     localparam int unsigned NumSrc    = 4 * MAX_CORES + 5,
     localparam int unsigned EvtW      = $bits(hce_ecc_evt_t),
-    localparam int unsigned RasW      = $bits(hce_ras_evt_t)
+    localparam int unsigned RasW      = $bits(hce_ras_evt_t),
+    localparam int unsigned VfyFaultW = $bits(hce_disp_pkg::hce_vfy_fault_t)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -43,6 +45,9 @@ module hce_eng_regs_tb
     input  logic [      NUM_CORES*EvtW-1:0] mid_evt_i,
     // Idle clock gating
     input  logic [           NUM_CORES-1:0] cg_gated_i,
+    // Compare-channel fault reports (VERIFY): hce_vfy_fault_t per channel
+    input  logic [           NUM_CORES-1:0] vfy_fault_valid_i,
+    input  logic [ NUM_CORES*VfyFaultW-1:0] vfy_fault_i,
     output logic                            cg_disable_o,
     // RAS event FIFO side
     output logic                            out_valid_o,
@@ -100,7 +105,8 @@ module hce_eng_regs_tb
   hce_csr_rsp_t rsp;
 
   hce_eng_regs #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .VERIFY   (VERIFY)
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (dut_rst_n),
@@ -134,8 +140,8 @@ module hce_eng_regs_tb
       .stack_inj_fired_i   ('0),
       .mid_inj_o           (),
       .sinj_o              (),
-      .vfy_fault_valid_i   ('0),
-      .vfy_fault_i         ('0),
+      .vfy_fault_valid_i   (vfy_fault_valid_i),
+      .vfy_fault_i         (vfy_fault_i),
       .mid_inj_fired_i     ('0),
       .scrub_o             (),
       .ctx_inval_valid_o   (),
