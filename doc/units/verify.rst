@@ -63,6 +63,12 @@ The dispatcher places the primary and the copy as two assignments of one window 
   rules without residency among the lanes of the other cores (under RESERVED: the reserved
   core's). The choice is greedy: an entry whose only copy target lies on the core its primary
   target was chosen on waits, although another primary target might have left room.
+* Hold. A verified entry whose order allows the start but that finds no primary and copy
+  target on two cores (or no free channel) holds every younger entry off the idle cores in
+  that cycle (younger unverified jobs may still take pair targets; the entering job is held
+  like a younger entry). Without it a stream of younger jobs could keep fewer than two cores
+  free for ever; with it the cores drain, since running jobs end, and the verified entry is
+  placed.
 * Channel. The decision also picks the lowest compare channel that is neither busy nor being
   allocated; the allocation (``vfy_alloc_*``, from a register) follows one cycle after the
   decision, in the cycle the primary is first offered, long before its first output word.

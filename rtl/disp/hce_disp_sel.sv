@@ -200,12 +200,16 @@ module hce_disp_sel
   logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_mask;
   logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_pmask;  // primary targets (reserved core out)
   logic [DISPATCH_WINDOW-1:0][NumTgt-1:0] ent_ctgt;  // copy target (VERIFY)
+  logic [DISPATCH_WINDOW-1:0]             ent_elig_base;  // order and targets (no VERIFY)
+  logic [DISPATCH_WINDOW-1:0]             ent_place;  // order and targets allow the start
+  logic [DISPATCH_WINDOW-1:0]             ent_vfy_wait;  // verified, may start, no targets
+  logic [DISPATCH_WINDOW-1:0]             ent_vfy_held;  // younger than a waiting verified job
 
   always_comb begin
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       ent_tree[i] = (ent_job_i[i].op == OP_TREE);
       ent_mask[i] = ent_tree[i] ? tgt_lane0 : '1;
-      ent_elig[i] = ent_ord_ok_i[i] && (any_idle ||
+      ent_elig_base[i] = ent_ord_ok_i[i] && (any_idle ||
           (ent_pairs_i[i] && (ent_tree[i] ? any_pair0 : any_pair)));
       ent_tgt[i] = pick_tgt(
         ent_pairs_i[i],
@@ -215,6 +219,7 @@ module hce_disp_sel
         tgt_idle0
       );
       ent_res[i] = |(ent_tgt[i] & ent_hit_i[i]);
+      ent_place[i] = ent_elig_base[i];
       ent_pmask[i] = '1;
       ent_ctgt[i] = '0;
       // VERIFY (a constant): the same choice with the reserved core masked, and the copy.
@@ -237,11 +242,30 @@ module hce_disp_sel
           tgt_idle,
           tgt_idle0
         );
-        ent_elig[i] = ent_ord_ok_i[i] && (|ent_tgt[i]) &&
+        ent_place[i] = ent_ord_ok_i[i] && (|ent_tgt[i]) &&
             (!ent_vfy_i[i].en || (vfy_ch_free_i && (|ent_ctgt[i])));
         ent_res[i] = |(ent_tgt[i] & ent_hit_i[i]) && !ent_vfy_i[i].en;
         if (!ent_vfy_i[i].en) ent_ctgt[i] = '0;
       end
+    end
+  end
+
+  // Verified-job hold (VERIFY): a verified entry whose order allows the start but that lacks a
+  // primary and a copy target on two cores (or a channel) holds every younger entry off the
+  // idle cores; younger jobs may still take pair targets (an unverified job only). Without the
+  // hold a stream of younger jobs could keep fewer than two cores free for ever. The hold ends
+  // when the verified entry is placed; running jobs end, so the cores drain and it is placed.
+  always_comb begin
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_vfy_wait[i] = VERIFY && ent_ord_ok_i[i] && ent_vfy_i[i].en && !ent_place[i];
+    end
+    for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
+      ent_vfy_held[i] = 1'b0;
+      for (int unsigned j = 0; j < DISPATCH_WINDOW; j++) begin
+        if (ent_vfy_wait[j] && older_i[j][i]) ent_vfy_held[i] = 1'b1;
+      end
+      ent_elig[i] = ent_place[i] &&
+          (!ent_vfy_held[i] || (!ent_vfy_i[i].en && (|(ent_tgt[i] & tgt_pair))));
     end
   end
 
@@ -321,9 +345,11 @@ module hce_disp_sel
   ) : '0;
 
   if (VERIFY) begin : gen_byp_vfy
-    assign byp_tgt   = byp_ptgt;
-    assign byp_res   = |(byp_ptgt & alloc_hit_i) && !alloc_vfy_i.en;
-    assign byp_place = (|byp_ptgt) && (!alloc_vfy_i.en || (vfy_ch_free_i && (|byp_ctgt)));
+    assign byp_tgt = byp_ptgt;
+    assign byp_res = |(byp_ptgt & alloc_hit_i) && !alloc_vfy_i.en;
+    // The entering job is younger than every entry: held off the idle cores as above.
+    assign byp_place = (|byp_ptgt) && (!alloc_vfy_i.en || (vfy_ch_free_i && (|byp_ctgt))) &&
+        (!(|ent_vfy_wait) || (!alloc_vfy_i.en && (|(byp_ptgt & tgt_pair))));
   end else begin : gen_byp
     assign byp_tgt = pick_tgt(
         alloc_pairs_i,

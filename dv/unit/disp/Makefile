@@ -32,6 +32,9 @@
 #                       after the primary's, no residency, one final STATUS word per job from
 #                       the compare channel (an error or ST_RETRY of a run ends the job with it,
 #                       ST_RETRY places both runs again), queue aborts reach both runs
+#   test_disp_vfy_starve (CONFIG=dcv) a verified SHA-512 job in a stream of unverified ones
+#                       that leaves at most one core idle at a time starts long before the
+#                       stream ends (verified-job hold)
 BUILD_DIR ?= $(abspath ../../../build/test/disp)
 ROOT := $(abspath ../../..)
 CONFIG ?= dc
@@ -44,7 +47,7 @@ COCOTB_TOPLEVEL := tb_hce_disp
 DISP_TESTS := test_disp_random test_disp_residency test_disp_starve test_disp_retry_abort
 DISP_TESTS += test_disp_res_inval test_disp_ctx_readers test_disp_res_lag
 ifeq ($(CONFIG),dcv)
-DISP_TESTS += test_disp_verify
+DISP_TESTS += test_disp_verify test_disp_vfy_starve
 endif
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(DISP_TESTS)))
 comma := ,
