@@ -162,6 +162,13 @@ class HceScoreboard(uvm_component):
                     self.mac_samples.append((exp, got))
                 return
             ref = reference_digest(exp.alg, exp.msg, skip + olen, exp.n, exp.s)[skip:]
+            if getattr(exp, "silent_fault", False):
+                # An unverified job that took a silent state fault (test_vfy_silent): the model's
+                # wrong result is the expectation (checked above); the right digest must differ.
+                if got == ref:
+                    self.error(f"{exp.describe()}: the silent fault left the digest right")
+                self.checked_digests += 1
+                return
             if got != ref:
                 self.error(f"{exp.describe()}: output differs from hashlib/pycryptodome")
             self.checked_digests += 1

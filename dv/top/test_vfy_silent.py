@@ -108,6 +108,7 @@ class test_vfy_silent(HceBaseTest):
             tlm.expect_poisoned(exp, ST_FAULT, 0)
         else:
             exp.out_data = bad
+            exp.silent_fault = True   # the scoreboard: the model's wrong digest, not hashlib's
         await self.wait_done()
         await aclk_cycles(env.dut.aclk, 200)
         if verified and ma.read(exp.dst_addr, exp.dst_len) != before:
