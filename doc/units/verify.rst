@@ -403,8 +403,13 @@ Built and tested:
 * top-level tests in ``datacenter_rot_verify``: ``test_vfy_traffic`` (verified hashes and XOFs
   in both placement modes, by policy and by descriptor flag), ``test_vfy_latency`` (the
   figure), ``test_vfy_silent`` (the reliability rows: silent fault on the primary, on the copy,
-  unverified control; counters, cause, interrupt); see the README for which of them were run
-  and their results.
+  unverified control; counters, cause, interrupt). Run on this landing: ``test_vfy_traffic``
+  passes (120 jobs, 80 verified, every digest against hashlib and 24 against ``openssl dgst``);
+  ``test_vfy_latency`` measures 319 aclk (target 330) but fails its own check of the 20-cycle
+  memory, since the copy's second read queues behind the primary's on the R channel (one read
+  stream not built); ``test_vfy_silent``: both verified rows and the control row give the
+  specified results (see the README for the run after the scoreboard learned the control
+  row's expected wrong digest).
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
