@@ -407,9 +407,11 @@ Built and tested:
   passes (120 jobs, 80 verified, every digest against hashlib and 24 against ``openssl dgst``);
   ``test_vfy_latency`` measures 319 aclk (target 330) but fails its own check of the 20-cycle
   memory, since the copy's second read queues behind the primary's on the R channel (one read
-  stream not built); ``test_vfy_silent``: both verified rows and the control row give the
-  specified results (see the README for the run after the scoreboard learned the control
-  row's expected wrong digest).
+  stream not built); ``test_vfy_silent`` passes (both verified rows ``ST_FAULT`` with no
+  output, one record, the count on core 0, ``ERR_CAUSE_FAULT`` and the error interrupt; the
+  control row ``ST_OK`` with the model's wrong digest). In the same build ``test_smoke``,
+  ``test_latency`` (309 aclk, unchanged), ``test_bulk_all_queues`` and ``test_disp_pairing``
+  pass; ``test_tree_spill`` and ``test_reliability_matrix`` were not run.
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
