@@ -266,7 +266,8 @@ bind hce_eng_top hce_disp_chk #(
     .NUM_CORES      (NUM_CORES),
     .DISPATCH_WINDOW(DISPATCH_WINDOW),
     .NUM_CONTEXTS   (NUM_CONTEXTS),
-    .TREE_JOBS      (TREE_JOBS)
+    .TREE_JOBS      (TREE_JOBS),
+    .VERIFY         (VERIFY)
 ) u_disp_chk (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

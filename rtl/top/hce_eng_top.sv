@@ -69,39 +69,46 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Dispatcher
   // ---------------------------------------------------------------------------------------------
-  logic          [      NUM_CORES-1:0]            disp_cl_job_valid;
-  logic          [      NUM_CORES-1:0]            cl_disp_job_ready;
-  hce_core_job_t                                  disp_cl_job;
-  logic          [      NUM_CORES-1:0][LANES-1:0] cl_disp_lane_busy;
-  logic          [      NUM_CORES-1:0][LANES-1:0] cl_regs_lane_sha256;
-  logic          [      NUM_CORES-1:0][LANES-1:0] disp_cl_abort;
-  logic                                           disp_arb_sts_valid;
-  logic                                           arb_disp_sts_ready;
-  hce_out_word_t                                  disp_arb_sts;
-  logic                                           arb_disp_done_valid;
-  hce_done_t                                      arb_disp_done;
-  logic                                           disp_ras_retry_evt_valid;
-  hce_ras_evt_t                                   disp_ras_retry_evt;
-  logic                                           disp_regs_idle;
-  logic                                           disp_regs_issue_pending;
-  logic          [        WinCntW-1:0]            disp_regs_win_count;
-  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_valid;
-  logic          [DISPATCH_WINDOW-1:0]            disp_regs_win_running;
-  logic          [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
-  logic                                           disp_regs_job_taken;
-  logic                                           disp_regs_job_aborted;
-  logic                                           disp_regs_bad_job_id;
+  logic           [      NUM_CORES-1:0]            disp_cl_job_valid;
+  logic           [      NUM_CORES-1:0]            cl_disp_job_ready;
+  hce_core_job_t                                   disp_cl_job;
+  logic           [      NUM_CORES-1:0][LANES-1:0] cl_disp_lane_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] cl_regs_lane_sha256;
+  logic           [      NUM_CORES-1:0][LANES-1:0] disp_cl_abort;
+  logic                                            disp_arb_sts_valid;
+  logic                                            arb_disp_sts_ready;
+  hce_out_word_t                                   disp_arb_sts;
+  logic                                            arb_disp_done_valid;
+  hce_done_t                                       arb_disp_done;
+  logic                                            disp_ras_retry_evt_valid;
+  hce_ras_evt_t                                    disp_ras_retry_evt;
+  logic                                            disp_regs_idle;
+  logic                                            disp_regs_issue_pending;
+  logic           [        WinCntW-1:0]            disp_regs_win_count;
+  logic           [DISPATCH_WINDOW-1:0]            disp_regs_win_valid;
+  logic           [DISPATCH_WINDOW-1:0]            disp_regs_win_running;
+  logic           [      NUM_CORES-1:0][LANES-1:0] disp_regs_lane_assigned;
+  logic                                            disp_regs_job_taken;
+  logic                                            disp_regs_job_aborted;
+  logic                                            disp_regs_bad_job_id;
+  // Compare channels of the output arbiter (VERIFY; tied off inside the units otherwise)
+  logic                                            disp_arb_vfy_alloc_valid;
+  hce_vfy_alloc_t                                  disp_arb_vfy_alloc;
+  logic           [      NUM_CORES-1:0]            arb_disp_vfy_busy;
+  logic           [      NUM_CORES-1:0][LANES-1:0] arb_cl_vfy_hold;
+  logic           [      NUM_CORES-1:0][LANES-1:0] arb_disp_vfy_kill;
 
-  logic                                           ctx_disp_inval_valid;
-  logic          [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
+  logic                                            ctx_disp_inval_valid;
+  logic           [     CTX_SLOT_W-1:0]            ctx_disp_inval_slot;
   // Context-store slot valid bits: to the dispatcher (residency) and the engine registers
-  logic          [   NUM_CONTEXTS-1:0]            ctx_regs_slot_valid;
+  logic           [   NUM_CONTEXTS-1:0]            ctx_regs_slot_valid;
   hce_dispatcher #(
       .NUM_CORES      (NUM_CORES),
       .NUM_QUEUES     (NUM_QUEUES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
       .NUM_CONTEXTS   (NUM_CONTEXTS),
-      .TREE_JOBS      (TREE_JOBS)
+      .TREE_JOBS      (TREE_JOBS),
+      .VERIFY         (VERIFY)
   ) u_dispatcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -131,7 +138,11 @@ module hce_eng_top
       .lane_assigned_o  (disp_regs_lane_assigned),
       .job_taken_o      (disp_regs_job_taken),
       .job_aborted_o    (disp_regs_job_aborted),
-      .bad_job_id_o     (disp_regs_bad_job_id)
+      .bad_job_id_o     (disp_regs_bad_job_id),
+      .vfy_busy_i       (arb_disp_vfy_busy),
+      .vfy_kill_i       (arb_disp_vfy_kill),
+      .vfy_alloc_valid_o(disp_arb_vfy_alloc_valid),
+      .vfy_alloc_o      (disp_arb_vfy_alloc)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -148,6 +159,7 @@ module hce_eng_top
   logic            [NUM_CORES-1:0]            cl_regs_par_inj_fired;
   hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_mid_evt;
   hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_mid_inj;
+  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_sinj;  // silent fault (VERIFY)
   logic            [NUM_CORES-1:0]            cl_regs_mid_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
@@ -185,6 +197,7 @@ module hce_eng_top
     hce_cluster #(
         .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
         .MASKED_KECCAK        (MASKED_KECCAK),
+        .SILENT_INJ           (VERIFY),
 
         .CORE_ID   (c),
         .AXI_DATA_W(AXI_DATA_W),
@@ -207,12 +220,14 @@ module hce_eng_top
         .out_valid_o        (cl_arb_out_valid[c]),
         .out_ready_i        (arb_cl_out_ready[c]),
         .out_o              (cl_arb_out[c]),
+        .out_hold_i         (arb_cl_vfy_hold[c]),
         .abort_i            (disp_cl_abort[c]),
         .par_evt_o          (cl_ras_par_evt[c]),
         .par_inj_i          (regs_cl_par_inj[c]),
         .par_inj_fired_o    (cl_regs_par_inj_fired[c]),
         .mid_evt_o          (cl_ras_mid_evt[c]),
         .mid_inj_i          (regs_cl_mid_inj[c]),
+        .sinj_i             (regs_cl_sinj[c]),
         .mid_inj_fired_o    (cl_regs_mid_inj_fired[c]),
         .ctx_req_valid_o    (cl_ctx_req_valid[c]),
         .ctx_req_ready_i    (cl_ctx_req_ready[c]),
@@ -256,21 +271,10 @@ module hce_eng_top
       .out_o      (rd_cmd_o)
   );
 
-  // Compare channels (VERIFY). The dispatcher's placement of verified jobs is not built yet:
-  // no channel is allocated, and the lane holds, kills and fault reports are not used.
-  logic                                      disp_arb_vfy_alloc_valid;
-  hce_vfy_alloc_t                            disp_arb_vfy_alloc;
-  logic           [NUM_CORES-1:0]            arb_disp_vfy_busy;
-  logic           [NUM_CORES-1:0][LANES-1:0] arb_cl_vfy_hold;
-  logic           [NUM_CORES-1:0][LANES-1:0] arb_disp_vfy_kill;
-  logic           [NUM_CORES-1:0]            arb_regs_vfy_fault_valid;
-  hce_vfy_fault_t [NUM_CORES-1:0]            arb_regs_vfy_fault;
-  logic                                      unused_vfy;
-
-  assign disp_arb_vfy_alloc_valid = 1'b0;
-  assign disp_arb_vfy_alloc = '0;
-  assign unused_vfy = ^{arb_disp_vfy_busy, arb_cl_vfy_hold, arb_disp_vfy_kill,
-                        arb_regs_vfy_fault_valid, arb_regs_vfy_fault};
+  // Compare channels (VERIFY): allocated by the dispatcher, holds to the clusters, kills to
+  // the dispatcher's lane aborts, fault reports to the engine registers' fault counters.
+  logic           [NUM_CORES-1:0] arb_regs_vfy_fault_valid;
+  hce_vfy_fault_t [NUM_CORES-1:0] arb_regs_vfy_fault;
 
   hce_out_arb #(
       .NUM_CORES(NUM_CORES),
@@ -382,7 +386,8 @@ module hce_eng_top
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
       .NUM_CONTEXTS   (NUM_CONTEXTS),
-      .NUM_KEYS       (NUM_KEYS)
+      .NUM_KEYS       (NUM_KEYS),
+      .VERIFY         (VERIFY)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -409,6 +414,7 @@ module hce_eng_top
       .par_inj_o           (regs_cl_par_inj),
       .par_inj_fired_i     (cl_regs_par_inj_fired),
       .mid_inj_o           (regs_cl_mid_inj),
+      .sinj_o              (regs_cl_sinj),
       .mid_inj_fired_i     (cl_regs_mid_inj_fired),
       .ctx_inj_o           (regs_ctx_inj),
       .ctx_inj_fired_i     (ctx_regs_inj_fired),
@@ -425,7 +431,9 @@ module hce_eng_top
       .key_slot_pending_i  (key_regs_slot_pending),
       .tree_limit_o        (regs_cl_tree_limit),
       .cg_disable_o        (regs_cl_cg_disable),
-      .cl_cg_gated_i       (cl_regs_cg_gated)
+      .cl_cg_gated_i       (cl_regs_cg_gated),
+      .vfy_fault_valid_i   (arb_regs_vfy_fault_valid),
+      .vfy_fault_i         (arb_regs_vfy_fault)
   );
 
   hce_ras_evt_arb #(
