@@ -4,6 +4,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr.sv" -match "*_axil_*prot_i*"
 // Registers are 32-bit words: the byte-offset bits of an address are ignored by the decoders.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_regs.sv" -match "*addr_in*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ras/hce_ras.sv" -match "*rd_addr_i*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_inl.sv" -match "*_addr_i*"
 // The read decoder needs only the hit and the register; the read-only flag matters for writes.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/hce_csr_regs.sv" -match "*rd_dec*"
 // *_new are whole merged register images; only the implemented fields are stored.

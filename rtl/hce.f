@@ -1,6 +1,7 @@
 -F pkg/pkg.f
 -F tech/tech.f
 -F common/common.f
+-F inline/inline.f
 -F core/core.f
 -F cluster/cluster.f
 -F csr/csr.f
@@ -9,6 +10,5 @@
 -F ctx/ctx.f
 -F key/key.f
 -F dma/dma.f
--F inline/inline.f
 -F disp/disp.f
 -F top/top.f

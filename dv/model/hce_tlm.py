@@ -137,7 +137,7 @@ REG_ERRLOG_DATA1 = 0x408
 REG_ERRLOG_DATA2 = 0x40C
 REG_ERRLOG_POP = 0x410
 REG_CORR_CNT_BASE = 0x420
-NUM_RAM_IDS = 7
+NUM_RAM_IDS = 8
 REG_INJECT = 0x460
 REG_INJECT_BITS = 0x464
 REG_SCRUB_CTRL = 0x468
@@ -176,6 +176,8 @@ class HceConfig:
     tree_stack_entries: int
     dispatch_window: int
     sha2_rounds_per_cycle: int = 1  # SHA2_ROUNDS_PER_CYCLE (REG_FEATURE bit FEAT_SHA2_2R)
+    inline_en: bool = False  # INLINE_EN (REG_FEATURE bit FEAT_INLINE, inline registers)
+    inline_buf_bytes: int = 32768  # INLINE_BUF_BYTES
 
     @property
     def beat_bytes(self) -> int:
@@ -219,6 +221,8 @@ class HceConfig:
         regs += [(f"CORR_CNT[{r}]", REG_CORR_CNT_BASE + 4 * r, 0xFFFFFFFF, 0)
                  for r in range(NUM_RAM_IDS)]
         regs += ras_reset_values(self.num_queues)
+        if self.inline_en:
+            regs += inline_reset_values(self.inline_buf_bytes)
         regs += [(f"KEY_DATA[{w}]", REG_KEY_DATA_BASE + 4 * w, 0xFFFFFFFF, 0)
                  for w in range(KEY_DATA_WORDS)]
         for q in range(self.num_queues):
@@ -251,6 +255,11 @@ CONFIGS["datacenter_rot_verify"] = HceConfig("datacenter_rot_verify", 4, 8, 64, 
 # register map and features while the masked descriptor flag is not built (doc/units/masking).
 CONFIGS["datacenter_rot_masked"] = HceConfig("datacenter_rot_masked", 4, 8, 64, 16, 128, 16,
                                              4096, 8, 4, 64, 16)
+# Datacenter-RoT with the AXI4-Stream inline path (rtl/cfg/datacenter_rot_inline.f): stream
+# ports, profile and global registers, FEAT_INLINE; the job path is not built (doc/units/inline).
+CONFIGS["datacenter_rot_inline"] = HceConfig("datacenter_rot_inline", 4, 8, 64, 16, 128, 16,
+                                             4096, 8, 4, 64, 16, inline_en=True,
+                                             inline_buf_bytes=32768)
 
 
 # ------------------------------------------------------------------------------------------------
@@ -459,11 +468,53 @@ RAM_KEY = 3
 RAM_NODE_STACK = 4
 RAM_STATE_BANK = 5
 RAM_MIDSTATE = 6             # CHAIN/TREE midstate store parity, one per core
+RAM_PKT_BUF = 7              # inline packet buffer (builds with INLINE_EN; counts 0 otherwise)
 RAM_NONE = 0xF               # error-log RAM id of an error that is not a RAM error
 RAM_NAME = {RAM_RD_BUF: "read buffer", RAM_DESC_BUF: "descriptor buffer",
             RAM_CTX: "context store", RAM_KEY: "key store", RAM_NODE_STACK: "node stacks",
-            RAM_STATE_BANK: "state-bank parity", RAM_MIDSTATE: "midstate parity"}
+            RAM_STATE_BANK: "state-bank parity", RAM_MIDSTATE: "midstate parity",
+            RAM_PKT_BUF: "packet buffer"}
 INJ_DBL = 1 << 4
+# Inline stream registers (register map, inline stream registers; INLINE_EN builds only)
+REG_INL_CTRL = 0x4C0
+REG_INL_STATUS = 0x4C4
+REG_INL_FREE = 0x4C8
+REG_INL_PKT_CNT = 0x4CC
+REG_INL_ERR_CNT = 0x4D0
+REG_INL_POISON_CNT = 0x4D4
+REG_INL_RING_SEL = 0x4D8
+REG_INL_RING_IDX = 0x4DC
+PRF_BASE = 0x600
+PRF_STRIDE = 0x20
+PRF_CTRL, PRF_OUT_LEN, PRF_MAX_LEN, PRF_AUX_LO = 0x00, 0x04, 0x08, 0x0C
+PRF_AUX_HI, PRF_LEN1, PRF_RING_LO, PRF_RING_HI = 0x10, 0x14, 0x18, 0x1C
+INL_PROFILES = 16
+
+
+def prf_reg(tid: int, off: int) -> int:
+    """Byte address of a word of stream profile tid."""
+    return PRF_BASE + tid * PRF_STRIDE + off
+
+
+def inline_reset_values(buf_bytes: int) -> List[Tuple[str, int, int, int]]:
+    """(name, offset, mask, value) of the inline stream registers after reset: empty table,
+    every profile disabled and zero (the WRR weight and the ring slot count read 1 for 0)."""
+    regs = [("INL_CTRL", REG_INL_CTRL, 0xFFFFFFFF, 0),
+            ("INL_STATUS", REG_INL_STATUS, 0xFFFFFFFF, 0x2),
+            ("INL_FREE", REG_INL_FREE, 0xFFFFFFFF, buf_bytes),
+            ("INL_PKT_CNT", REG_INL_PKT_CNT, 0xFFFFFFFF, 0),
+            ("INL_ERR_CNT", REG_INL_ERR_CNT, 0xFFFFFFFF, 0),
+            ("INL_POISON_CNT", REG_INL_POISON_CNT, 0xFFFFFFFF, 0),
+            ("INL_RING_SEL", REG_INL_RING_SEL, 0xFFFFFFFF, 0),
+            ("INL_RING_IDX", REG_INL_RING_IDX, 0xFFFFFFFF, 0)]
+    for p in range(INL_PROFILES):
+        for name, off, val in (("CTRL", PRF_CTRL, 0x01000000), ("OUT_LEN", PRF_OUT_LEN, 0),
+                               ("MAX_LEN", PRF_MAX_LEN, 0), ("AUX_LO", PRF_AUX_LO, 0),
+                               ("AUX_HI", PRF_AUX_HI, 0), ("LEN1", PRF_LEN1, 0),
+                               ("RING_LO", PRF_RING_LO, 0),
+                               ("RING_HI", PRF_RING_HI, 0x00010000)):
+            regs.append((f"PRF{p}.{name}", prf_reg(p, off), 0xFFFFFFFF, val))
+    return regs
 INJ_ARM = 1 << 5
 INJ_CORE_LSB = 8
 ERRLOG_DEPTH = 16

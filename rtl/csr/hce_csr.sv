@@ -19,6 +19,7 @@
 //            ready; QM and CSR pulses single-cycle.
 module hce_csr
   import hce_pkg::*;
+  import hce_inline_pkg::*;
 #(
     parameter int unsigned NUM_QUEUES         = 8,
     parameter int unsigned NUM_CORES          = 4,
@@ -32,85 +33,103 @@ module hce_csr
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          INLINE_EN             = 0   // inline stream registers (hce_csr_inl)
 ) (
-    input  logic                              clk_i,                              // aclk
-    input  logic                              rst_ni,                             // reset
-    input  logic                              port_rst_ni,                        // aresetn only
-    input  logic                              rst_ack_i,                          // eng. reset ack
+    input  logic                               clk_i,                              // aclk
+    input  logic                               rst_ni,                             // reset
+    input  logic                               port_rst_ni,                        // aresetn only
+    input  logic                               rst_ack_i,                          // eng. reset ack
     // AXI4-Lite subordinate
-    input  logic                              s_axil_awvalid_i,                   // AW valid
-    output logic                              s_axil_awready_o,                   // AW ready
-    input  logic            [ CSR_ADDR_W-1:0] s_axil_awaddr_i,                    // AW address
-    input  logic            [            2:0] s_axil_awprot_i,                    // AW protection
-    input  logic                              s_axil_wvalid_i,                    // W valid
-    output logic                              s_axil_wready_o,                    // W ready
-    input  logic            [           31:0] s_axil_wdata_i,                     // W data
-    input  logic            [            3:0] s_axil_wstrb_i,                     // W strobes
-    output logic                              s_axil_bvalid_o,                    // B valid
-    input  logic                              s_axil_bready_i,                    // B ready
-    output logic            [            1:0] s_axil_bresp_o,                     // B response
-    input  logic                              s_axil_arvalid_i,                   // AR valid
-    output logic                              s_axil_arready_o,                   // AR ready
-    input  logic            [ CSR_ADDR_W-1:0] s_axil_araddr_i,                    // AR address
-    input  logic            [            2:0] s_axil_arprot_i,                    // AR protection
-    output logic                              s_axil_rvalid_o,                    // R valid
-    input  logic                              s_axil_rready_i,                    // R ready
-    output logic            [           31:0] s_axil_rdata_o,                     // R data
-    output logic            [            1:0] s_axil_rresp_o,                     // R response
+    input  logic                               s_axil_awvalid_i,                   // AW valid
+    output logic                               s_axil_awready_o,                   // AW ready
+    input  logic            [  CSR_ADDR_W-1:0] s_axil_awaddr_i,                    // AW address
+    input  logic            [             2:0] s_axil_awprot_i,                    // AW protection
+    input  logic                               s_axil_wvalid_i,                    // W valid
+    output logic                               s_axil_wready_o,                    // W ready
+    input  logic            [            31:0] s_axil_wdata_i,                     // W data
+    input  logic            [             3:0] s_axil_wstrb_i,                     // W strobes
+    output logic                               s_axil_bvalid_o,                    // B valid
+    input  logic                               s_axil_bready_i,                    // B ready
+    output logic            [             1:0] s_axil_bresp_o,                     // B response
+    input  logic                               s_axil_arvalid_i,                   // AR valid
+    output logic                               s_axil_arready_o,                   // AR ready
+    input  logic            [  CSR_ADDR_W-1:0] s_axil_araddr_i,                    // AR address
+    input  logic            [             2:0] s_axil_arprot_i,                    // AR protection
+    output logic                               s_axil_rvalid_o,                    // R valid
+    input  logic                               s_axil_rready_i,                    // R ready
+    output logic            [            31:0] s_axil_rdata_o,                     // R data
+    output logic            [             1:0] s_axil_rresp_o,                     // R response
     // Queue manager
-    output hce_qcfg_t                         qcfg_o               [NUM_QUEUES],  // queue config
-    output logic            [ NUM_QUEUES-1:0] sq_tail_wr_o,                       // doorbell
-    output logic            [ NUM_QUEUES-1:0] cq_head_wr_o,                       // CQ head
-    output logic            [ NUM_QUEUES-1:0] restart_o,                          // restart
-    output logic            [ NUM_QUEUES-1:0] abort_o,                            // abort
-    output logic                              eng_enable_o,                       // enable
-    input  logic            [ RING_IDX_W-1:0] sq_head_i            [NUM_QUEUES],  // SQ heads
-    input  logic            [ NUM_QUEUES-1:0] halted_i,                           // halted
-    input  logic            [            7:0] inflight_i           [NUM_QUEUES],  // in flight
-    input  logic                              idle_i,                             // idle
+    output hce_qcfg_t                          qcfg_o               [NUM_QUEUES],  // queue config
+    output logic            [  NUM_QUEUES-1:0] sq_tail_wr_o,                       // doorbell
+    output logic            [  NUM_QUEUES-1:0] cq_head_wr_o,                       // CQ head
+    output logic            [  NUM_QUEUES-1:0] restart_o,                          // restart
+    output logic            [  NUM_QUEUES-1:0] abort_o,                            // abort
+    output logic                               eng_enable_o,                       // enable
+    input  logic            [  RING_IDX_W-1:0] sq_head_i            [NUM_QUEUES],  // SQ heads
+    input  logic            [  NUM_QUEUES-1:0] halted_i,                           // halted
+    input  logic            [             7:0] inflight_i           [NUM_QUEUES],  // in flight
+    input  logic                               idle_i,                             // idle
     // Completion writer
-    input  logic            [ RING_IDX_W-1:0] cq_tail_i            [NUM_QUEUES],  // CQ tails
-    input  logic            [ NUM_QUEUES-1:0] cq_irq_i,                           // CQ irq
-    input  logic                              cpl_done_valid_i,                   // record written
-    input  logic            [      QID_W-1:0] cpl_done_queue_i,                   // its queue
-    input  logic                              cpl_err_valid_i,                    // non-OK record
-    input  logic            [      QID_W-1:0] cpl_err_queue_i,                    // its queue
-    input  logic                              err_rec_valid_i,                    // record
-    output logic                              err_rec_ready_o,                    // ready
-    input  hce_err_rec_t                      err_rec_i,                          // record
+    input  logic            [  RING_IDX_W-1:0] cq_tail_i            [NUM_QUEUES],  // CQ tails
+    input  logic            [  NUM_QUEUES-1:0] cq_irq_i,                           // CQ irq
+    input  logic                               cpl_done_valid_i,                   // record written
+    input  logic            [       QID_W-1:0] cpl_done_queue_i,                   // its queue
+    input  logic                               cpl_err_valid_i,                    // non-OK record
+    input  logic            [       QID_W-1:0] cpl_err_queue_i,                    // its queue
+    input  logic                               err_rec_valid_i,                    // record
+    output logic                               err_rec_ready_o,                    // ready
+    input  hce_err_rec_t                       err_rec_i,                          // record
     // CSR crossing
-    output logic                              csr_req_valid_o,                    // request
-    input  logic                              csr_req_ready_i,                    // ready
-    output hce_csr_req_t                      csr_req_o,                          // payload
-    input  logic                              csr_rsp_valid_i,                    // response
-    output logic                              csr_rsp_ready_o,                    // ready
-    input  hce_csr_rsp_t                      csr_rsp_i,                          // payload
+    output logic                               csr_req_valid_o,                    // request
+    input  logic                               csr_req_ready_i,                    // ready
+    output hce_csr_req_t                       csr_req_o,                          // payload
+    input  logic                               csr_rsp_valid_i,                    // response
+    output logic                               csr_rsp_ready_o,                    // ready
+    input  hce_csr_rsp_t                       csr_rsp_i,                          // payload
     // Key load
-    output logic                              key_load_valid_o,                   // valid
-    input  logic                              key_load_ready_i,                   // ready
-    output hce_key_load_t                     key_load_o,                         // key
+    output logic                               key_load_valid_o,                   // valid
+    input  logic                               key_load_ready_i,                   // ready
+    output hce_key_load_t                      key_load_o,                         // key
     // Interrupts
-    output logic            [ NUM_QUEUES-1:0] irq_cq_o,                           // per CQ
-    output logic                              irq_err_o,                          // error
+    output logic            [  NUM_QUEUES-1:0] irq_cq_o,                           // per CQ
+    output logic                               irq_err_o,                          // error
     // RAS
-    input  hce_ecc_evt_t                      rdbuf_evt_i,                        // RAM event
-    input  hce_ecc_evt_t                      descbuf_evt_i,                      // RAM event
-    input  logic                              rdbuf_scrub_valid_i,                // scrub report
-    input  logic            [           15:0] rdbuf_scrub_addr_i,                 // word address
-    input  logic                              descbuf_scrub_valid_i,              // scrub report
-    input  logic            [           15:0] descbuf_scrub_addr_i,               // word address
-    input  logic                              ras_evt_valid_i,                    // engine event
-    output logic                              ras_evt_ready_o,                    // ready
-    input  hce_ras_evt_t                      ras_evt_i,                          // event
-    output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                              // injection
-    input  logic            [NUM_RAM_IDS-1:0] inj_fired_i,                        // applied
-    output hce_scrub_ctrl_t                   scrub_o,                            // scrubbers
+    input  hce_ecc_evt_t                       rdbuf_evt_i,                        // RAM event
+    input  hce_ecc_evt_t                       descbuf_evt_i,                      // RAM event
+    input  logic                               rdbuf_scrub_valid_i,                // scrub report
+    input  logic            [            15:0] rdbuf_scrub_addr_i,                 // word address
+    input  logic                               descbuf_scrub_valid_i,              // scrub report
+    input  logic            [            15:0] descbuf_scrub_addr_i,               // word address
+    input  logic                               ras_evt_valid_i,                    // engine event
+    output logic                               ras_evt_ready_o,                    // ready
+    input  hce_ras_evt_t                       ras_evt_i,                          // event
+    output hce_ecc_inj_t    [ NUM_RAM_IDS-1:0] inj_o,                              // injection
+    input  logic            [ NUM_RAM_IDS-1:0] inj_fired_i,                        // applied
+    output hce_scrub_ctrl_t                    scrub_o,                            // scrubbers
     // Security locks
-    input  logic                              inj_en_i,                           // life cycle
-    output logic                              inj_lock_o,                         // INJ_LOCK
-    output logic                              key_csr_lock_o,                     // KEY_CSR_LOCK
-    input  logic                              key_refused_i                       // key op refused
+    input  logic                               inj_en_i,                           // life cycle
+    output logic                               inj_lock_o,                         // INJ_LOCK
+    output logic                               key_csr_lock_o,                     // KEY_CSR_LOCK
+    input  logic                               key_refused_i,                      // key op refused
+    // Inline stream (INLINE_EN; tied off otherwise)
+    output hce_inl_prof_t   [INL_PROFILES-1:0] inl_prof_o,                         // profiles
+    output logic                               inl_enable_o,                       // INL_CTRL[0]
+    output logic                               inl_flush_o,                        // flush pulse
+    input  logic                               inl_flush_busy_i,                   // flush busy
+    input  logic            [             7:0] inl_pkt_cnt_i,                      // in the table
+    input  logic            [            31:0] inl_free_bytes_i,                   // INL_FREE
+    input  logic                               inl_cnt_pkt_i,                      // packet in
+    input  logic                               inl_cnt_tid_err_i,                  // STREAM_TID
+    input  logic                               inl_cnt_tl_i,                       // too-long
+    input  logic                               inl_cnt_poison_i,                   // poisoned
+    input  logic                               inl_rec_valid_i,                    // error record
+    input  hce_err_rec_t                       inl_rec_i,                          // the record
+    input  logic                               inl_rec_stream_i,                   // cause bit 7
+    input  hce_ecc_evt_t                       pktbuf_evt_i,                       // RAM event
+    input  logic                               pktbuf_scrub_valid_i,               // scrub report
+    input  logic            [            15:0] pktbuf_scrub_addr_i                 // word address
 );
 
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : gen_err_queues
@@ -170,6 +189,10 @@ module hce_csr
   logic [ERR_CAUSE_W-1:0] err_cause;
   logic                   inj_eng;
   logic                   inj_allow;
+  logic                   inl_wr_hit;
+  logic                   inl_wr_ro;
+  logic                   inl_rd_hit;
+  logic [           31:0] inl_rd_data;
 
   hce_csr_axil u_axil (
       .clk_i           (clk_i),
@@ -225,7 +248,8 @@ module hce_csr
       .WR_OUTSTANDING    (WR_OUTSTANDING),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .INLINE_EN         (INLINE_EN)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -301,12 +325,58 @@ module hce_csr
       .inj_allow_o          (inj_allow),
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (key_csr_lock_o),
-      .key_refused_i        (key_refused_i)
+      .key_refused_i        (key_refused_i),
+      .inl_rec_valid_i      (inl_rec_valid_i),
+      .inl_rec_i            (inl_rec_i),
+      .inl_rec_stream_i     (inl_rec_stream_i),
+      .pktbuf_evt_i         (pktbuf_evt_i),
+      .pktbuf_scrub_valid_i (pktbuf_scrub_valid_i),
+      .pktbuf_scrub_addr_i  (pktbuf_scrub_addr_i)
   );
 
-  assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit) || (regs_wr_hit && regs_wr_ro) ||
-                       (ras_wr_hit && ras_wr_ro) || regs_wr_err;
-  assign reg_rd_err = !(regs_rd_hit || ras_rd_hit);
-  assign reg_rd_data = regs_rd_hit ? regs_rd_data : ras_rd_data;
+  // Inline stream registers: only in a build with the inline path; otherwise their offsets
+  // answer SLVERR as unmapped ones.
+  if (INLINE_EN) begin : gen_inl
+    hce_csr_inl u_inl (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .wr_valid_i   (ras_wr_valid),
+        .wr_addr_i    (reg_wr_addr),
+        .wr_data_i    (reg_wr_data),
+        .wr_strb_i    (reg_wr_strb),
+        .wr_hit_o     (inl_wr_hit),
+        .wr_ro_o      (inl_wr_ro),
+        .rd_addr_i    (reg_rd_addr),
+        .rd_hit_o     (inl_rd_hit),
+        .rd_data_o    (inl_rd_data),
+        .prof_o       (inl_prof_o),
+        .enable_o     (inl_enable_o),
+        .flush_o      (inl_flush_o),
+        .flush_busy_i (inl_flush_busy_i),
+        .pkt_cnt_i    (inl_pkt_cnt_i),
+        .free_bytes_i (inl_free_bytes_i),
+        .cnt_pkt_i    (inl_cnt_pkt_i),
+        .cnt_tid_err_i(inl_cnt_tid_err_i),
+        .cnt_tl_i     (inl_cnt_tl_i),
+        .cnt_poison_i (inl_cnt_poison_i),
+        .ring_idx_i   ('0)
+    );
+  end else begin : gen_no_inl
+    assign inl_wr_hit   = 1'b0;
+    assign inl_wr_ro    = 1'b0;
+    assign inl_rd_hit   = 1'b0;
+    assign inl_rd_data  = '0;
+    assign inl_prof_o   = '0;
+    assign inl_enable_o = 1'b0;
+    assign inl_flush_o  = 1'b0;
+    logic unused_inl;
+    assign unused_inl = ^{inl_flush_busy_i, inl_pkt_cnt_i, inl_free_bytes_i, inl_cnt_pkt_i,
+                          inl_cnt_tid_err_i, inl_cnt_tl_i, inl_cnt_poison_i};
+  end
+
+  assign reg_wr_err  = !(regs_wr_hit || ras_wr_hit || inl_wr_hit) || (regs_wr_hit && regs_wr_ro) ||
+                       (ras_wr_hit && ras_wr_ro) || (inl_wr_hit && inl_wr_ro) || regs_wr_err;
+  assign reg_rd_err = !(regs_rd_hit || ras_rd_hit || inl_rd_hit);
+  assign reg_rd_data = regs_rd_hit ? regs_rd_data : (inl_rd_hit ? inl_rd_data : ras_rd_data);
 
 endmodule

@@ -486,7 +486,7 @@ package hce_pkg;
     RAM_PKT_BUF    = 4'd7,  // inline packet buffer (aclk; builds with INLINE_EN only)
     RAM_NONE       = 4'hF   // error-log records of errors that are not RAM errors
   } hce_ram_id_e;
-  localparam int unsigned NUM_RAM_IDS = 7;
+  localparam int unsigned NUM_RAM_IDS = 8;
 
   // Injection request to one protected RAM: the next write (or state-bank write) has the given
   // bits of its code word flipped. Armed until it fires; fired is reported back as a pulse.
@@ -654,6 +654,28 @@ package hce_pkg;
   localparam int unsigned REG_CTX_INVALIDATE = 'h580;  // WO [7:0] slot [31] go
   localparam int unsigned REG_CTX_VALID_LO = 'h584;  // RO slot valid bits 31:0
   localparam int unsigned REG_CTX_VALID_HI = 'h588;  // RO slot valid bits 63:32
+
+  // Inline stream registers (builds with INLINE_EN only; SLVERR otherwise).
+  localparam int unsigned REG_INL_CTRL = 'h4C0;  // RW [0] enable, [1] flush (reads 1 while busy)
+  localparam int unsigned REG_INL_STATUS = 'h4C4;  // RO [0] flush busy [1] idle [15:8] packets
+  localparam int unsigned REG_INL_FREE = 'h4C8;  // RO free buffer bytes
+  localparam int unsigned REG_INL_PKT_CNT = 'h4CC;  // RO packets received (wraps); write clears
+  localparam int unsigned REG_INL_ERR_CNT = 'h4D0;  // RO [15:0] STREAM_TID [31:16] too-long; WC
+  localparam int unsigned REG_INL_POISON_CNT = 'h4D4;  // RO poisoned packets; write clears
+  localparam int unsigned REG_INL_RING_SEL = 'h4D8;  // RW [3:0] profile read by INL_RING_IDX
+  localparam int unsigned REG_INL_RING_IDX = 'h4DC;  // RO [15:0] next digest-ring index
+  // Stream profiles: 16 blocks of 8 words at PRF_BASE + tid * PRF_STRIDE.
+  localparam int unsigned PRF_BASE = 'h600;
+  localparam int unsigned PRF_STRIDE = 'h020;
+  localparam int unsigned PRF_CTRL = 'h00;  // [0] en [1] mode [3:2] op [7:4] alg [10:8] queue
+                                            // [23:16] key slot [31:24] weight
+  localparam int unsigned PRF_OUT_LEN = 'h04;  // [15:0] output bytes (0: the default)
+  localparam int unsigned PRF_MAX_LEN = 'h08;  // maximum packet length in hashed bytes
+  localparam int unsigned PRF_AUX_LO = 'h0C;  // string pointer bits 31:0
+  localparam int unsigned PRF_AUX_HI = 'h10;  // [15:0] pointer bits 47:32 [31:16] aux_len0
+  localparam int unsigned PRF_LEN1 = 'h14;  // [15:0] aux_len1 [31:16] RECORD slot size
+  localparam int unsigned PRF_RING_LO = 'h18;  // RECORD digest-ring base bits 31:0
+  localparam int unsigned PRF_RING_HI = 'h1C;  // [15:0] base bits 47:32 [31:16] slot count
 
   // Engine-domain window: offsets at or above ENG_REG_BASE are forwarded over the CSR crossing.
   localparam int unsigned ENG_REG_BASE = 'h800;

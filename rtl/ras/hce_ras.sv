@@ -2,11 +2,12 @@
 // Function : error log: a 16-entry FIFO of hce_err_rec_t, one record per event. Records come
 //            from the completion writer (err_rec_*, always ready, written in the cycle they
 //            arrive) and from scrub reports (uncorrectable words no job read: the read buffer's
-//            and descriptor buffer's scrubbers, and engine RAS words with neither corr nor
-//            uncorr set), each held in a one-entry register until a cycle without a completion
-//            writer record, and built here as no-job records (SQ index ERRLOG_NO_JOB_SQ_IDX). A
-//            record that finds the log full, or a report that finds its holding register full, is
-//            dropped: overflow flag and dropped count. ERRLOG_DATA0..2 read the head record,
+//            descriptor buffer's and packet buffer's scrubbers, and engine RAS words with neither
+//            corr nor uncorr set), each held in a one-entry register until a cycle without a
+//            completion writer record, and built here as no-job records (SQ index
+//            ERRLOG_NO_JOB_SQ_IDX); inline packet records wait in a 4-entry FIFO behind them. A
+//            record that finds the log full, or a report that finds its holding register (or
+//            FIFO) full, is dropped: overflow flag and dropped count. ERRLOG_DATA0..2 read the head record,
 //            ERRLOG_POP removes it. err_cause_o pulses per logged job record, no-job record,
 //            dropped record and refusal. Counters: per RAM id, corrected [15:0] and
 //            uncorrectable [31:16] events, saturating, cleared by any write. Injection: INJECT
@@ -48,6 +49,13 @@ module hce_ras
     input  logic                              ras_evt_valid_i,        // engine-domain event
     output logic                              ras_evt_ready_o,        // always ready
     input  hce_ras_evt_t                      ras_evt_i,              // event
+    // Inline stream: packet records, packet-buffer events (tied off without INLINE_EN)
+    input  logic                              inl_rec_valid_i,        // pulse: packet record
+    input  hce_err_rec_t                      inl_rec_i,              // the record
+    input  logic                              inl_rec_stream_i,       // STREAM_TID / too-long
+    input  hce_ecc_evt_t                      pktbuf_evt_i,           // packet buffer
+    input  logic                              pktbuf_scrub_valid_i,   // uncorrectable, no job
+    input  logic            [           15:0] pktbuf_scrub_addr_i,    // its word address
     // Injection and scrub control
     output hce_ecc_inj_t    [NUM_RAM_IDS-1:0] inj_o,                  // per RAM id
     output logic                              inj_eng_o,              // target held by the engine
@@ -86,8 +94,21 @@ module hce_ras
   logic                           log_cw_drop;
   logic         [ERR_CAUSE_W-1:0] err_cause_q;
   // Scrub reports: one holding register per source (0 read buffer, 1 descriptor buffer,
-  // 2 engine), written into the log in a cycle without a completion-writer record.
-  localparam int unsigned NumRep = 3;
+  // 2 engine, 3 packet buffer), written into the log in a cycle without a completion-writer
+  // record.
+  localparam int unsigned NumRep = 4;
+  localparam int unsigned InlFifoDepth = 4;
+  // Inline packet records: a FIFO, as a flush retires one packet per cycle.
+  logic                                        inl_fifo_in_ready;
+  logic                                        inl_fifo_valid;
+  logic                                        inl_fifo_pop;
+  logic                                        inl_fifo_stream;
+  hce_err_rec_t                                inl_fifo_rec;
+  logic                                        inl_drop;
+  logic                                        inl_push;  // inline record logged
+  logic                                        pktbuf_scrub_valid_q;
+  logic         [             15:0]            pktbuf_scrub_addr_q;
+  hce_ecc_evt_t                                pktbuf_evt_q;
   logic         [       NumRep-1:0]            rep_in;
   hce_err_rec_t [       NumRep-1:0]            rep_rec_in;
   logic         [       NumRep-1:0]            rep_valid_q;
@@ -179,6 +200,7 @@ module hce_ras
     case (ram)
       RAM_RD_BUF:     return ST_DATA_ECC;
       RAM_DESC_BUF:   return ST_DESC_ECC;
+      RAM_PKT_BUF:    return ST_DATA_ECC;
       RAM_CTX:        return ST_CTX_ECC;
       RAM_KEY:        return ST_KEY_ECC;
       RAM_NODE_STACK: return ST_STACK_ECC;
@@ -199,11 +221,29 @@ module hce_ras
   endfunction
 
   always_comb begin
-    rep_in        = {ras_evt_report_q, descbuf_scrub_valid_q, rdbuf_scrub_valid_q};
+    rep_in = {pktbuf_scrub_valid_q, ras_evt_report_q, descbuf_scrub_valid_q, rdbuf_scrub_valid_q};
     rep_rec_in[0] = no_job_rec(RAM_RD_BUF, '0, rdbuf_scrub_addr_q);
     rep_rec_in[1] = no_job_rec(RAM_DESC_BUF, '0, descbuf_scrub_addr_q);
     rep_rec_in[2] = no_job_rec(ras_evt_q.ram, ras_evt_q.core, ras_evt_q.evt.addr);
+    rep_rec_in[3] = no_job_rec(RAM_PKT_BUF, '0, pktbuf_scrub_addr_q);
   end
+
+  hce_sync_fifo #(
+      .WIDTH($bits(hce_err_rec_t) + 1),
+      .DEPTH(InlFifoDepth)
+  ) u_inl_rec (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (inl_rec_valid_i && inl_fifo_in_ready),
+      .in_ready_o (inl_fifo_in_ready),
+      .in_data_i  ({inl_rec_stream_i, inl_rec_i}),
+      .out_valid_o(inl_fifo_valid),
+      .out_ready_i(inl_fifo_pop),
+      .out_data_o ({inl_fifo_stream, inl_fifo_rec}),
+      .count_o    ()
+  );
+
+  assign inl_drop = inl_rec_valid_i && !inl_fifo_in_ready;
 
   // Fixed priority among the holding registers, only in a cycle without a completion-writer
   // record, and only into a log with room (a held report waits for room).
@@ -221,6 +261,10 @@ module hce_ras
   end
 
   assign rep_push = |rep_sel;
+  // An inline record goes in a cycle that neither a completion-writer record nor a held report
+  // uses.
+  assign inl_fifo_pop = inl_fifo_valid && !err_rec_valid_i && log_in_ready && !rep_push;
+  assign inl_push = inl_fifo_pop;
   assign rep_drop = rep_in & rep_valid_q & ~rep_sel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -258,13 +302,14 @@ module hce_ras
   // Never back-pressure the completion writer: a record that finds the log full is dropped
   // (overflow flag and dropped count) instead of being offered to the full FIFO.
   assign err_rec_ready_o = 1'b1;
-  assign log_cw_push     = err_rec_valid_i && log_in_ready;
-  assign log_cw_drop     = err_rec_valid_i && !log_in_ready;
-  assign log_push        = log_cw_push || rep_push;
-  assign log_in          = err_rec_valid_i ? err_rec_i : rep_rec_sel;
-  assign log_pop         = wr_valid_i && wr_log_pop && log_out_valid;
-  assign log_ovf_clr     = wr_valid_i && wr_log_pop && wr_strb_i[1] && wr_data_i[8];
-  assign log_drop_inc    = 3'(log_cw_drop) + 3'(rep_drop[0]) + 3'(rep_drop[1]) + 3'(rep_drop[2]);
+  assign log_cw_push = err_rec_valid_i && log_in_ready;
+  assign log_cw_drop = err_rec_valid_i && !log_in_ready;
+  assign log_push = log_cw_push || rep_push || inl_push;
+  assign log_in = err_rec_valid_i ? err_rec_i : (rep_push ? rep_rec_sel : inl_fifo_rec);
+  assign log_pop = wr_valid_i && wr_log_pop && log_out_valid;
+  assign log_ovf_clr = wr_valid_i && wr_log_pop && wr_strb_i[1] && wr_data_i[8];
+  assign log_drop_inc    = 3'(log_cw_drop) + 3'(rep_drop[0]) + 3'(rep_drop[1]) + 3'(rep_drop[2]) +
+                           3'(rep_drop[3]) + 3'(inl_drop);
 
   always_comb begin
     log_ovf_d = log_ovf_q;
@@ -285,16 +330,17 @@ module hce_ras
       log_ovf_q <= log_ovf_d;
       if (log_ovf_clr) begin
         log_drop_q <= 16'(log_drop_inc);
-      end else if ((log_drop_inc != '0) && (log_drop_q < 16'hFFFB)) begin
+      end else if ((log_drop_inc != '0) && (log_drop_q < 16'hFFF9)) begin
         log_drop_q <= log_drop_q + 16'(log_drop_inc);
       end else if (log_drop_inc != '0) begin
         log_drop_q <= 16'hFFFF;
       end
-      err_cause_q[ERR_CAUSE_JOB] <= log_cw_push;
+      err_cause_q[ERR_CAUSE_JOB] <= log_cw_push || (inl_push && !inl_fifo_stream);
       err_cause_q[ERR_CAUSE_RAM] <= rep_push;
       err_cause_q[ERR_CAUSE_OVF] <= (log_drop_inc != '0);
       err_cause_q[ERR_CAUSE_INJ_REFUSED] <= inj_refused;
       err_cause_q[ERR_CAUSE_KEY_REFUSED] <= key_refused_i;
+      err_cause_q[ERR_CAUSE_STREAM] <= inl_push && inl_fifo_stream;
     end
   end
 
@@ -309,11 +355,13 @@ module hce_ras
     if (!rst_ni) begin
       rdbuf_evt_q     <= '0;
       descbuf_evt_q   <= '0;
+      pktbuf_evt_q    <= '0;
       ras_evt_valid_q <= 1'b0;
       ras_evt_q       <= '0;
     end else begin
       rdbuf_evt_q     <= rdbuf_evt_i;
       descbuf_evt_q   <= descbuf_evt_i;
+      pktbuf_evt_q    <= pktbuf_evt_i;
       ras_evt_valid_q <= ras_evt_valid_i;
       if (ras_evt_valid_i) begin
         ras_evt_q <= ras_evt_i;
@@ -325,9 +373,11 @@ module hce_ras
     if (!rst_ni) begin
       rdbuf_scrub_valid_q   <= 1'b0;
       descbuf_scrub_valid_q <= 1'b0;
+      pktbuf_scrub_valid_q  <= 1'b0;
     end else begin
       rdbuf_scrub_valid_q   <= rdbuf_scrub_valid_i;
       descbuf_scrub_valid_q <= descbuf_scrub_valid_i;
+      pktbuf_scrub_valid_q  <= pktbuf_scrub_valid_i;
     end
   end
 
@@ -337,6 +387,9 @@ module hce_ras
     end
     if (descbuf_scrub_valid_i) begin
       descbuf_scrub_addr_q <= descbuf_scrub_addr_i;
+    end
+    if (pktbuf_scrub_valid_i) begin
+      pktbuf_scrub_addr_q <= pktbuf_scrub_addr_i;
     end
   end
 
@@ -357,6 +410,10 @@ module hce_ras
       if (r == int'(RAM_DESC_BUF)) begin
         corr_inc[r]   = corr_inc[r] + 2'(descbuf_evt_q.corr);
         uncorr_inc[r] = uncorr_inc[r] + 2'(descbuf_evt_q.uncorr);
+      end
+      if (r == int'(RAM_PKT_BUF)) begin
+        corr_inc[r]   = corr_inc[r] + 2'(pktbuf_evt_q.corr);
+        uncorr_inc[r] = uncorr_inc[r] + 2'(pktbuf_evt_q.uncorr);
       end
       cnt_clear[r] = wr_valid_i && wr_cnt && (cnt_index(wr_addr_i) == RAM_ID_W'(r));
     end
@@ -435,7 +492,7 @@ module hce_ras
   // locked REG_INJECT is read here (zero), never from the engine copy, which may take a few
   // eclk cycles longer to see the lock.
   assign inj_eng_o = inj_allow_o && (inj_ram_q != RAM_ID_W'(RAM_RD_BUF)) &&
-      (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF));
+      (inj_ram_q != RAM_ID_W'(RAM_DESC_BUF)) && (inj_ram_q != RAM_ID_W'(RAM_PKT_BUF));
 
   // ---------------------------------------------------------------------------------------------
   // Security locks

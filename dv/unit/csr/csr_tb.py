@@ -27,7 +27,7 @@ CONFIGS = {
 }
 P = CONFIGS[os.environ.get("HCE_CONFIG", "dc")]
 NQ = P["NUM_QUEUES"]
-NUM_RAM_IDS = 7
+NUM_RAM_IDS = 8
 
 QREG_BASE, QREG_STRIDE = 0x100, 0x40
 INTR_BITS = (1 << 16) | ((1 << NQ) - 1)
