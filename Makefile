@@ -10,6 +10,8 @@ CFGS     := datacenter_rot secure_boot
 CFGS     += datacenter_rot_2r datacenter_rot_masked
 # Fault detection by recomputation (incomplete option, doc/units/verify.rst): lint and elab.
 CFGS     += datacenter_rot_verify
+# AXI4-Stream inline path (incomplete option, doc/units/inline.rst): lint and elab.
+CFGS     += datacenter_rot_inline
 RTL_F    := rtl/hce.f
 WAIVERS  := $(sort $(wildcard lint/*.vlt))
 SV_RTL   := $(shell find rtl -name '*.sv' | sort)
@@ -78,6 +80,12 @@ ARGS_core.masked := MASKED=1
 TOP_TESTS  += top-datacenter_rot_masked
 TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
   test_mac_sessions test_chain test_tree test_csr_periphery"
+# The inline path at the top level: the stream ports, registers and RAS paths that are built,
+# the specification's end-to-end stream test (a known failure until the job path is built) and
+# a subset showing the memory-job paths unchanged beside the inline unit.
+TOP_TESTS  += top-datacenter_rot_inline
+TOP_ARGS_datacenter_rot_inline := TESTCASE="test_smoke test_bulk_all_queues test_csr_periphery \
+  test_ras_paths test_inline_regs test_inline_errors test_inline_random"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 # make coverage: every unit and top-level suite (a suite added to UNIT_TESTS or TOP_TESTS is in it).
 COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)

@@ -14,3 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/inline/hce_inline_dgst.sv" -match "*'in_
 // The ingress snapshot leaves out the profile's enable bit: the packet's classification takes it
 // from the registered per-profile facts.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/inline/hce_inline_ing.sv" -match "*'pf'*"
+// The RAS unit's inline-record FIFO: full is seen through its input ready; the count is unused.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/ras/hce_ras.sv" -match "*'count_o'*"
+// The inline unit in the bus domain while the job path is not built: the job offer, the
+// hash-read command ready and the read streams have no receiver yet.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'job_*'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'cmd_ready_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/hce_bus_top.sv" -match "*'out_*_o'*"

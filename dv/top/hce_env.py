@@ -87,6 +87,14 @@ class HceEnv(uvm_env):
         # Life-cycle injection enable: high by default, so the injection tests run as in a
         # development life cycle (the lock tests drive it low themselves).
         dut.inj_en_i.value = 1
+        # AXI4-Stream inline ports: no packet offered, output always taken (the stream agent
+        # of the inline tests drives them itself).
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tkeep.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.s_axis_tid.value = 0
+        dut.m_axis_tready.value = 1
 
     async def reset(self, domains=("a", "e"), cycles=20, on_assert=None, mem_port=True):
         """Assert the chosen resets (asynchronously, off the clock edge), hold, release.

@@ -13,6 +13,7 @@ module hce_bus_top
   import hce_pkg::*;
   import hce_disp_pkg::*;
   import hce_dma_pkg::*;
+  import hce_inline_pkg::*;
 #(
     parameter  int unsigned NUM_CORES          = 4,
     parameter  int unsigned NUM_QUEUES         = 8,
@@ -28,121 +29,140 @@ module hce_bus_top
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
     localparam int unsigned NumStreams         = 2 * NUM_CORES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,      // SHA-2 rounds per round cycle, 1 or 2
+    // AXI4-Stream inline path (doc/units/inline.rst)
+    parameter bit          INLINE_EN             = 0,
+    parameter int unsigned INLINE_BUF_BYTES      = 32768,
+    parameter int unsigned INLINE_PKTS           = 16
 ) (
     // aclk and the aclk-domain reset from hce_reset (active low)
-    input  logic                                           clk_i,
-    input  logic                                           rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // AXI4 manager port reset from hce_reset (aresetn only, active low)
-    input  logic                                           port_rst_ni,
+    input  logic                                            port_rst_ni,
     // Port guard handshake with hce_reset (engine reset request, aclk)
-    input  logic                                           port_req_i,
-    output logic                                           port_ack_o,
+    input  logic                                            port_req_i,
+    output logic                                            port_ack_o,
     // AXI4 manager: write address
-    output logic          [  AXI_ID_W-1:0]                 m_axi_awid_o,
-    output logic          [    ADDR_W-1:0]                 m_axi_awaddr_o,
-    output logic          [ AXI_LEN_W-1:0]                 m_axi_awlen_o,
-    output logic          [           2:0]                 m_axi_awsize_o,
-    output logic          [           1:0]                 m_axi_awburst_o,
-    output logic                                           m_axi_awlock_o,
-    output logic          [           3:0]                 m_axi_awcache_o,
-    output logic          [           2:0]                 m_axi_awprot_o,
-    output logic          [           3:0]                 m_axi_awqos_o,
-    output logic                                           m_axi_awvalid_o,
-    input  logic                                           m_axi_awready_i,
+    output logic          [   AXI_ID_W-1:0]                 m_axi_awid_o,
+    output logic          [     ADDR_W-1:0]                 m_axi_awaddr_o,
+    output logic          [  AXI_LEN_W-1:0]                 m_axi_awlen_o,
+    output logic          [            2:0]                 m_axi_awsize_o,
+    output logic          [            1:0]                 m_axi_awburst_o,
+    output logic                                            m_axi_awlock_o,
+    output logic          [            3:0]                 m_axi_awcache_o,
+    output logic          [            2:0]                 m_axi_awprot_o,
+    output logic          [            3:0]                 m_axi_awqos_o,
+    output logic                                            m_axi_awvalid_o,
+    input  logic                                            m_axi_awready_i,
     // AXI4 manager: write data
-    output logic          [AXI_DATA_W-1:0]                 m_axi_wdata_o,
-    output logic          [     StrbW-1:0]                 m_axi_wstrb_o,
-    output logic                                           m_axi_wlast_o,
-    output logic                                           m_axi_wvalid_o,
-    input  logic                                           m_axi_wready_i,
+    output logic          [ AXI_DATA_W-1:0]                 m_axi_wdata_o,
+    output logic          [      StrbW-1:0]                 m_axi_wstrb_o,
+    output logic                                            m_axi_wlast_o,
+    output logic                                            m_axi_wvalid_o,
+    input  logic                                            m_axi_wready_i,
     // AXI4 manager: write response
-    input  logic          [  AXI_ID_W-1:0]                 m_axi_bid_i,
-    input  logic          [           1:0]                 m_axi_bresp_i,
-    input  logic                                           m_axi_bvalid_i,
-    output logic                                           m_axi_bready_o,
+    input  logic          [   AXI_ID_W-1:0]                 m_axi_bid_i,
+    input  logic          [            1:0]                 m_axi_bresp_i,
+    input  logic                                            m_axi_bvalid_i,
+    output logic                                            m_axi_bready_o,
     // AXI4 manager: read address
-    output logic          [  AXI_ID_W-1:0]                 m_axi_arid_o,
-    output logic          [    ADDR_W-1:0]                 m_axi_araddr_o,
-    output logic          [ AXI_LEN_W-1:0]                 m_axi_arlen_o,
-    output logic          [           2:0]                 m_axi_arsize_o,
-    output logic          [           1:0]                 m_axi_arburst_o,
-    output logic                                           m_axi_arlock_o,
-    output logic          [           3:0]                 m_axi_arcache_o,
-    output logic          [           2:0]                 m_axi_arprot_o,
-    output logic          [           3:0]                 m_axi_arqos_o,
-    output logic                                           m_axi_arvalid_o,
-    input  logic                                           m_axi_arready_i,
+    output logic          [   AXI_ID_W-1:0]                 m_axi_arid_o,
+    output logic          [     ADDR_W-1:0]                 m_axi_araddr_o,
+    output logic          [  AXI_LEN_W-1:0]                 m_axi_arlen_o,
+    output logic          [            2:0]                 m_axi_arsize_o,
+    output logic          [            1:0]                 m_axi_arburst_o,
+    output logic                                            m_axi_arlock_o,
+    output logic          [            3:0]                 m_axi_arcache_o,
+    output logic          [            2:0]                 m_axi_arprot_o,
+    output logic          [            3:0]                 m_axi_arqos_o,
+    output logic                                            m_axi_arvalid_o,
+    input  logic                                            m_axi_arready_i,
     // AXI4 manager: read data
-    input  logic          [  AXI_ID_W-1:0]                 m_axi_rid_i,
-    input  logic          [AXI_DATA_W-1:0]                 m_axi_rdata_i,
-    input  logic          [           1:0]                 m_axi_rresp_i,
-    input  logic                                           m_axi_rlast_i,
-    input  logic                                           m_axi_rvalid_i,
-    output logic                                           m_axi_rready_o,
+    input  logic          [   AXI_ID_W-1:0]                 m_axi_rid_i,
+    input  logic          [ AXI_DATA_W-1:0]                 m_axi_rdata_i,
+    input  logic          [            1:0]                 m_axi_rresp_i,
+    input  logic                                            m_axi_rlast_i,
+    input  logic                                            m_axi_rvalid_i,
+    output logic                                            m_axi_rready_o,
     // AXI4-Lite subordinate
-    input  logic          [CSR_ADDR_W-1:0]                 s_axil_awaddr_i,
-    input  logic          [           2:0]                 s_axil_awprot_i,
-    input  logic                                           s_axil_awvalid_i,
-    output logic                                           s_axil_awready_o,
-    input  logic          [          31:0]                 s_axil_wdata_i,
-    input  logic          [           3:0]                 s_axil_wstrb_i,
-    input  logic                                           s_axil_wvalid_i,
-    output logic                                           s_axil_wready_o,
-    output logic          [           1:0]                 s_axil_bresp_o,
-    output logic                                           s_axil_bvalid_o,
-    input  logic                                           s_axil_bready_i,
-    input  logic          [CSR_ADDR_W-1:0]                 s_axil_araddr_i,
-    input  logic          [           2:0]                 s_axil_arprot_i,
-    input  logic                                           s_axil_arvalid_i,
-    output logic                                           s_axil_arready_o,
-    output logic          [          31:0]                 s_axil_rdata_o,
-    output logic          [           1:0]                 s_axil_rresp_o,
-    output logic                                           s_axil_rvalid_o,
-    input  logic                                           s_axil_rready_i,
+    input  logic          [ CSR_ADDR_W-1:0]                 s_axil_awaddr_i,
+    input  logic          [            2:0]                 s_axil_awprot_i,
+    input  logic                                            s_axil_awvalid_i,
+    output logic                                            s_axil_awready_o,
+    input  logic          [           31:0]                 s_axil_wdata_i,
+    input  logic          [            3:0]                 s_axil_wstrb_i,
+    input  logic                                            s_axil_wvalid_i,
+    output logic                                            s_axil_wready_o,
+    output logic          [            1:0]                 s_axil_bresp_o,
+    output logic                                            s_axil_bvalid_o,
+    input  logic                                            s_axil_bready_i,
+    input  logic          [ CSR_ADDR_W-1:0]                 s_axil_araddr_i,
+    input  logic          [            2:0]                 s_axil_arprot_i,
+    input  logic                                            s_axil_arvalid_i,
+    output logic                                            s_axil_arready_o,
+    output logic          [           31:0]                 s_axil_rdata_o,
+    output logic          [            1:0]                 s_axil_rresp_o,
+    output logic                                            s_axil_rvalid_o,
+    input  logic                                            s_axil_rready_i,
     // Engine commands to the job FIFO
-    output logic                                           cmd_valid_o,
-    input  logic                                           cmd_ready_i,
-    output hce_eng_cmd_t                                   cmd_o,
+    output logic                                            cmd_valid_o,
+    input  logic                                            cmd_ready_i,
+    output hce_eng_cmd_t                                    cmd_o,
     // Read commands from the read-command FIFO
-    input  logic                                           rd_cmd_valid_i,
-    output logic                                           rd_cmd_ready_o,
-    input  hce_rd_cmd_t                                    rd_cmd_i,
+    input  logic                                            rd_cmd_valid_i,
+    output logic                                            rd_cmd_ready_o,
+    input  hce_rd_cmd_t                                     rd_cmd_i,
     // Read data to the read-data FIFOs, one per stream
-    output logic          [NumStreams-1:0]                 rd_valid_o,
-    input  logic          [NumStreams-1:0]                 rd_ready_i,
-    output hce_rd_meta_t  [NumStreams-1:0]                 rd_meta_o,
-    output logic          [NumStreams-1:0][AXI_DATA_W-1:0] rd_data_o,
+    output logic          [ NumStreams-1:0]                 rd_valid_o,
+    input  logic          [ NumStreams-1:0]                 rd_ready_i,
+    output hce_rd_meta_t  [ NumStreams-1:0]                 rd_meta_o,
+    output logic          [ NumStreams-1:0][AXI_DATA_W-1:0] rd_data_o,
     // Output words from the output FIFO
-    input  logic                                           out_valid_i,
-    output logic                                           out_ready_o,
-    input  hce_out_word_t                                  out_i,
+    input  logic                                            out_valid_i,
+    output logic                                            out_ready_o,
+    input  hce_out_word_t                                   out_i,
     // Rewind done toggles of the write DMA, to the output arbiter through the crossing
-    output logic          [MAX_WINDOW-1:0]                 rew_done_tgl_o,
+    output logic          [ MAX_WINDOW-1:0]                 rew_done_tgl_o,
     // CSR requests and responses through the CSR crossing
-    output logic                                           csr_req_valid_o,
-    input  logic                                           csr_req_ready_i,
-    output hce_csr_req_t                                   csr_req_o,
-    input  logic                                           csr_rsp_valid_i,
-    output logic                                           csr_rsp_ready_o,
-    input  hce_csr_rsp_t                                   csr_rsp_i,
+    output logic                                            csr_req_valid_o,
+    input  logic                                            csr_req_ready_i,
+    output hce_csr_req_t                                    csr_req_o,
+    input  logic                                            csr_rsp_valid_i,
+    output logic                                            csr_rsp_ready_o,
+    input  hce_csr_rsp_t                                    csr_rsp_i,
     // Key sideband port (fields of hce_key_load_t) and the key-load FIFO
-    input  logic                                           key_sb_valid_i,
-    output logic                                           key_sb_ready_o,
-    input  hce_key_load_t                                  key_sb_i,
-    output logic                                           key_load_valid_o,
-    input  logic                                           key_load_ready_i,
-    output hce_key_load_t                                  key_load_o,
+    input  logic                                            key_sb_valid_i,
+    output logic                                            key_sb_ready_o,
+    input  hce_key_load_t                                   key_sb_i,
+    output logic                                            key_load_valid_o,
+    input  logic                                            key_load_ready_i,
+    output hce_key_load_t                                   key_load_o,
     // RAS events from the RAS event FIFO
-    input  logic                                           ras_valid_i,
-    output logic                                           ras_ready_o,
-    input  hce_ras_evt_t                                   ras_i,
+    input  logic                                            ras_valid_i,
+    output logic                                            ras_ready_o,
+    input  hce_ras_evt_t                                    ras_i,
     // Interrupts (active high)
-    output logic          [NUM_QUEUES-1:0]                 irq_cq_o,
-    output logic                                           irq_err_o,
+    output logic          [ NUM_QUEUES-1:0]                 irq_cq_o,
+    output logic                                            irq_err_o,
     // Injection and key-load locks: inj_en_i synchronized in hce_cdc, INJ_LOCK to hce_cdc
-    input  logic                                           inj_en_i,
-    output logic                                           inj_lock_o
+    input  logic                                            inj_en_i,
+    output logic                                            inj_lock_o,
+    // AXI4-Stream subordinate (inline path; tied off without INLINE_EN)
+    input  logic                                            s_axis_tvalid_i,
+    output logic                                            s_axis_tready_o,
+    input  logic          [ AXI_DATA_W-1:0]                 s_axis_tdata_i,
+    input  logic          [      StrbW-1:0]                 s_axis_tkeep_i,
+    input  logic                                            s_axis_tlast_i,
+    input  logic          [  INL_TID_W-1:0]                 s_axis_tid_i,
+    // AXI4-Stream manager (inline path)
+    output logic                                            m_axis_tvalid_o,
+    input  logic                                            m_axis_tready_i,
+    output logic          [ AXI_DATA_W-1:0]                 m_axis_tdata_o,
+    output logic          [      StrbW-1:0]                 m_axis_tkeep_o,
+    output logic                                            m_axis_tlast_o,
+    output logic          [  INL_TID_W-1:0]                 m_axis_tid_o,
+    output logic          [INL_TUSER_W-1:0]                 m_axis_tuser_o
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -164,41 +184,59 @@ module hce_bus_top
   // ---------------------------------------------------------------------------------------------
   // CSR block (with the RAS unit)
   // ---------------------------------------------------------------------------------------------
-  hce_qcfg_t                         csr_qcfg               [NUM_QUEUES];
-  logic            [ NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
-  logic            [ NUM_QUEUES-1:0] csr_qm_cq_head_wr;
-  logic            [ NUM_QUEUES-1:0] csr_qm_restart;
-  logic            [ NUM_QUEUES-1:0] csr_qm_abort;
-  logic                              csr_qm_eng_enable;
-  logic            [ RING_IDX_W-1:0] qm_csr_sq_head         [NUM_QUEUES];
-  logic            [ NUM_QUEUES-1:0] qm_csr_halted;
-  logic            [            7:0] qm_csr_inflight        [NUM_QUEUES];
-  logic                              qm_csr_idle;
-  logic            [ RING_IDX_W-1:0] cplw_cq_tail           [NUM_QUEUES];
-  logic            [ NUM_QUEUES-1:0] cplw_csr_cq_irq;
-  logic                              cplw_csr_err_rec_valid;
-  logic                              csr_cplw_err_rec_ready;
-  hce_err_rec_t                      cplw_csr_err_rec;
-  logic                              csr_key_load_valid;
-  logic                              arb_csr_key_ready;
-  hce_key_load_t                     csr_key_load;
-  hce_ecc_evt_t                      rdma_csr_evt;
-  hce_ecc_evt_t                      qm_csr_evt;
-  hce_ecc_inj_t    [NUM_RAM_IDS-1:0] csr_inj;
-  logic            [NUM_RAM_IDS-1:0] csr_inj_fired;
-  hce_scrub_ctrl_t                   csr_scrub;
-  logic                              rdma_csr_scrub_valid;
-  logic            [           15:0] rdma_csr_scrub_addr;
-  logic                              qm_csr_scrub_valid;
-  logic            [           15:0] qm_csr_scrub_addr;
-  logic                              cplw_qm_cpl_done_valid;
-  logic            [      QID_W-1:0] cplw_qm_cpl_done_queue;
-  logic                              cplw_qm_err_valid;
-  logic            [      QID_W-1:0] cplw_qm_err_queue;
-  logic                              qm_csr_inj_fired;
-  logic                              rdma_csr_inj_fired;
-  logic                              csr_arb_key_lock;
-  logic                              arb_csr_key_refused;
+  hce_qcfg_t                          csr_qcfg               [NUM_QUEUES];
+  logic            [  NUM_QUEUES-1:0] csr_qm_sq_tail_wr;
+  logic            [  NUM_QUEUES-1:0] csr_qm_cq_head_wr;
+  logic            [  NUM_QUEUES-1:0] csr_qm_restart;
+  logic            [  NUM_QUEUES-1:0] csr_qm_abort;
+  logic                               csr_qm_eng_enable;
+  logic            [  RING_IDX_W-1:0] qm_csr_sq_head         [NUM_QUEUES];
+  logic            [  NUM_QUEUES-1:0] qm_csr_halted;
+  logic            [             7:0] qm_csr_inflight        [NUM_QUEUES];
+  logic                               qm_csr_idle;
+  logic            [  RING_IDX_W-1:0] cplw_cq_tail           [NUM_QUEUES];
+  logic            [  NUM_QUEUES-1:0] cplw_csr_cq_irq;
+  logic                               cplw_csr_err_rec_valid;
+  logic                               csr_cplw_err_rec_ready;
+  hce_err_rec_t                       cplw_csr_err_rec;
+  logic                               csr_key_load_valid;
+  logic                               arb_csr_key_ready;
+  hce_key_load_t                      csr_key_load;
+  hce_ecc_evt_t                       rdma_csr_evt;
+  hce_ecc_evt_t                       qm_csr_evt;
+  hce_ecc_inj_t    [ NUM_RAM_IDS-1:0] csr_inj;
+  logic            [ NUM_RAM_IDS-1:0] csr_inj_fired;
+  hce_scrub_ctrl_t                    csr_scrub;
+  logic                               rdma_csr_scrub_valid;
+  logic            [            15:0] rdma_csr_scrub_addr;
+  logic                               qm_csr_scrub_valid;
+  logic            [            15:0] qm_csr_scrub_addr;
+  logic                               cplw_qm_cpl_done_valid;
+  logic            [       QID_W-1:0] cplw_qm_cpl_done_queue;
+  logic                               cplw_qm_err_valid;
+  logic            [       QID_W-1:0] cplw_qm_err_queue;
+  logic                               qm_csr_inj_fired;
+  logic                               rdma_csr_inj_fired;
+  logic                               csr_arb_key_lock;
+  logic                               arb_csr_key_refused;
+  // Inline stream unit <-> CSR block
+  hce_inl_prof_t   [INL_PROFILES-1:0] csr_inl_prof;
+  logic                               csr_inl_enable;
+  logic                               csr_inl_flush;
+  logic                               inl_csr_flush_busy;
+  logic            [             7:0] inl_csr_pkt_cnt;
+  logic            [            31:0] inl_csr_free_bytes;
+  logic                               inl_csr_cnt_pkt;
+  logic                               inl_csr_cnt_tid_err;
+  logic                               inl_csr_cnt_tl;
+  logic                               inl_csr_cnt_poison;
+  logic                               inl_csr_rec_valid;
+  hce_err_rec_t                       inl_csr_rec;
+  logic                               inl_csr_rec_stream;
+  hce_ecc_evt_t                       inl_csr_evt;
+  logic                               inl_csr_scrub_valid;
+  logic            [            15:0] inl_csr_scrub_addr;
+  logic                               inl_csr_inj_fired;
 
   hce_csr #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
@@ -213,7 +251,8 @@ module hce_bus_top
       .WR_OUTSTANDING    (WR_OUTSTANDING),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .INLINE_EN         (INLINE_EN)
   ) u_csr (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -283,18 +322,36 @@ module hce_bus_top
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (csr_arb_key_lock),
       .key_refused_i        (arb_csr_key_refused),
-      .scrub_o              (csr_scrub)
+      .scrub_o              (csr_scrub),
+      .inl_prof_o           (csr_inl_prof),
+      .inl_enable_o         (csr_inl_enable),
+      .inl_flush_o          (csr_inl_flush),
+      .inl_flush_busy_i     (inl_csr_flush_busy),
+      .inl_pkt_cnt_i        (inl_csr_pkt_cnt),
+      .inl_free_bytes_i     (inl_csr_free_bytes),
+      .inl_cnt_pkt_i        (inl_csr_cnt_pkt),
+      .inl_cnt_tid_err_i    (inl_csr_cnt_tid_err),
+      .inl_cnt_tl_i         (inl_csr_cnt_tl),
+      .inl_cnt_poison_i     (inl_csr_cnt_poison),
+      .inl_rec_valid_i      (inl_csr_rec_valid),
+      .inl_rec_i            (inl_csr_rec),
+      .inl_rec_stream_i     (inl_csr_rec_stream),
+      .pktbuf_evt_i         (inl_csr_evt),
+      .pktbuf_scrub_valid_i (inl_csr_scrub_valid),
+      .pktbuf_scrub_addr_i  (inl_csr_scrub_addr)
   );
 
   // The bus-domain copy of REG_INJECT arms only the two aclk RAMs; the engine-domain targets
   // are armed and acknowledged by the engine copy (hce_eng_regs).
   localparam int unsigned RamRdBuf = 32'(RAM_RD_BUF);
   localparam int unsigned RamDescBuf = 32'(RAM_DESC_BUF);
+  localparam int unsigned RamPktBuf = 32'(RAM_PKT_BUF);
 
   always_comb begin
     csr_inj_fired             = '0;
     csr_inj_fired[RamRdBuf]   = rdma_csr_inj_fired;
     csr_inj_fired[RamDescBuf] = qm_csr_inj_fired;
+    csr_inj_fired[RamPktBuf]  = inl_csr_inj_fired;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -521,5 +578,117 @@ module hce_bus_top
       .fifo_ready_i(key_load_ready_i),
       .fifo_o      (key_load_o)
   );
+
+
+  // ---------------------------------------------------------------------------------------------
+  // AXI4-Stream inline path
+  // ---------------------------------------------------------------------------------------------
+  // The job path into the engine (launch arbiter, hash-read routing in front of the read-data
+  // crossing, digest routing from the output FIFO) is not built: the unit sees the engine as
+  // held in reset (eng_busy_i high), so every packet of an enabled profile passes unhashed with
+  // ST_ABORTED, no job is offered and no hash-read command arrives.
+  if (INLINE_EN) begin : gen_inline
+    hce_inl_err_t inl_err;
+    logic         inl_err_valid;
+
+    hce_inline #(
+        .AXI_DATA_W      (AXI_DATA_W),
+        .INLINE_BUF_BYTES(INLINE_BUF_BYTES),
+        .INLINE_PKTS     (INLINE_PKTS),
+        .NUM_CORES       (NUM_CORES),
+        .NUM_QUEUES      (NUM_QUEUES)
+    ) u_inline (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .s_axis_tvalid_i(s_axis_tvalid_i),
+        .s_axis_tready_o(s_axis_tready_o),
+        .s_axis_tdata_i (s_axis_tdata_i),
+        .s_axis_tkeep_i (s_axis_tkeep_i),
+        .s_axis_tlast_i (s_axis_tlast_i),
+        .s_axis_tid_i   (s_axis_tid_i),
+        .m_axis_tvalid_o(m_axis_tvalid_o),
+        .m_axis_tready_i(m_axis_tready_i),
+        .m_axis_tdata_o (m_axis_tdata_o),
+        .m_axis_tkeep_o (m_axis_tkeep_o),
+        .m_axis_tlast_o (m_axis_tlast_o),
+        .m_axis_tid_o   (m_axis_tid_o),
+        .m_axis_tuser_o (m_axis_tuser_o),
+        .prof_i         (csr_inl_prof),
+        .enable_i       (csr_inl_enable),
+        .flush_i        (csr_inl_flush),
+        .flush_busy_o   (inl_csr_flush_busy),
+        .eng_abort_i    (1'b0),
+        .eng_busy_i     (1'b1),
+        .q_halted_i     (qm_csr_halted),
+        .pkt_cnt_o      (inl_csr_pkt_cnt),
+        .free_bytes_o   (inl_csr_free_bytes),
+        .cnt_pkt_o      (inl_csr_cnt_pkt),
+        .cnt_tid_err_o  (inl_csr_cnt_tid_err),
+        .cnt_tl_o       (inl_csr_cnt_tl),
+        .cnt_poison_o   (inl_csr_cnt_poison),
+        .job_valid_o    (),
+        .job_ready_i    (1'b0),
+        .job_o          (),
+        .cmd_valid_i    (1'b0),
+        .cmd_ready_o    (),
+        .cmd_i          ('0),
+        .out_valid_o    (),
+        .out_ready_i    ('0),
+        .out_meta_o     (),
+        .out_data_o     (),
+        .dg_valid_i     (1'b0),
+        .dg_pkt_i       ('0),
+        .dg_word_i      ('0),
+        .err_valid_o    (inl_err_valid),
+        .err_o          (inl_err),
+        .scrub_i        (csr_scrub),
+        .inj_i          (csr_inj[RamPktBuf]),
+        .inj_fired_o    (inl_csr_inj_fired),
+        .ecc_evt_o      (inl_csr_evt),
+        .scrub_uncorr_o (inl_csr_scrub_valid),
+        .scrub_addr_o   (inl_csr_scrub_addr)
+    );
+
+    // Error-log record of a packet: no descriptor (SQ index ERRLOG_NO_JOB_SQ_IDX), the packet
+    // index in the tag, the TID in the address field.
+    always_comb begin
+      inl_csr_rec        = '0;
+      inl_csr_rec.status = inl_err.status;
+      inl_csr_rec.queue  = inl_err.queue;
+      inl_csr_rec.sq_idx = ERRLOG_NO_JOB_SQ_IDX;
+      inl_csr_rec.tag    = TAG_W'(inl_err.index);
+      inl_csr_rec.ram    = RAM_PKT_BUF;
+      inl_csr_rec.addr   = 16'(inl_err.tid);
+    end
+    assign inl_csr_rec_valid = inl_err_valid;
+    assign inl_csr_rec_stream = (inl_err.status == ST_STREAM_TID) ||
+        (inl_err.status == ST_PACKET_TOO_LONG);
+  end else begin : gen_no_inline
+    assign s_axis_tready_o     = 1'b0;
+    assign m_axis_tvalid_o     = 1'b0;
+    assign m_axis_tdata_o      = '0;
+    assign m_axis_tkeep_o      = '0;
+    assign m_axis_tlast_o      = 1'b0;
+    assign m_axis_tid_o        = '0;
+    assign m_axis_tuser_o      = '0;
+    assign inl_csr_flush_busy  = 1'b0;
+    assign inl_csr_pkt_cnt     = '0;
+    assign inl_csr_free_bytes  = '0;
+    assign inl_csr_cnt_pkt     = 1'b0;
+    assign inl_csr_cnt_tid_err = 1'b0;
+    assign inl_csr_cnt_tl      = 1'b0;
+    assign inl_csr_cnt_poison  = 1'b0;
+    assign inl_csr_rec_valid   = 1'b0;
+    assign inl_csr_rec         = '0;
+    assign inl_csr_rec_stream  = 1'b0;
+    assign inl_csr_evt         = '0;
+    assign inl_csr_scrub_valid = 1'b0;
+    assign inl_csr_scrub_addr  = '0;
+    assign inl_csr_inj_fired   = 1'b0;
+    logic unused_inl;
+    assign unused_inl = ^{s_axis_tvalid_i, s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i,
+                          s_axis_tid_i, m_axis_tready_i, csr_inl_prof, csr_inl_enable,
+                          csr_inl_flush};
+  end
 
 endmodule

@@ -9,11 +9,13 @@
 //            loads to the key store in hce_eng_top. Node-stack spill bursts of the tree
 //            sequencers leave through the write DMA and return through the read DMA.
 // Latency  : see the units; doorbell to completion record is set by memory latency and job.
-// Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port; interrupts
-//            are levels from the CSR block; inj_en_i is a level (low: injection locked).
+// Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready on the key port, AXI4-Stream
+//            on s_axis_* and m_axis_* (INLINE_EN); interrupts are levels from the CSR block;
+//            inj_en_i is a level (low: injection locked).
 module hce_top
   import hce_pkg::*;
   import hce_disp_pkg::*;
+  import hce_inline_pkg::*;
 #(
     parameter  int unsigned NUM_CORES          = 4,
     parameter  int unsigned NUM_QUEUES         = 8,
@@ -28,11 +30,16 @@ module hce_top
     parameter  int unsigned DISPATCH_WINDOW    = 16,
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,      // SHA-2 rounds per round cycle, 1 or 2
     // Fault detection by recomputation (next release, incomplete: off in both shipped
     // configurations; doc/units/verify.rst, Implementation status)
     parameter bit          VERIFY                = 0,
-    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
+    parameter bit          MASKED_KECCAK         = 0,      // masked Keccak option (units/masking)
+    // AXI4-Stream inline path (next release, incomplete: off in both shipped configurations;
+    // doc/units/inline.rst, State of the implementation)
+    parameter bit          INLINE_EN             = 0,
+    parameter int unsigned INLINE_BUF_BYTES      = 32768,  // packet buffer bytes
+    parameter int unsigned INLINE_PKTS           = 16      // packet-table entries
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -114,7 +121,22 @@ module hce_top
     output logic [ NUM_QUEUES-1:0] irq_cq_o,
     output logic                   irq_err_o,
     // Life-cycle controller (asynchronous level from one of its flops; 1 = injection allowed)
-    input  logic                   inj_en_i
+    input  logic                   inj_en_i,
+    // AXI4-Stream subordinate, inline packets in (aclk; s_axis_tready low without INLINE_EN)
+    input  logic                   s_axis_tvalid,
+    output logic                   s_axis_tready,
+    input  logic [ AXI_DATA_W-1:0] s_axis_tdata,
+    input  logic [      StrbW-1:0] s_axis_tkeep,
+    input  logic                   s_axis_tlast,
+    input  logic [  INL_TID_W-1:0] s_axis_tid,
+    // AXI4-Stream manager, inline packets out (aclk; m_axis_tvalid low without INLINE_EN)
+    output logic                   m_axis_tvalid,
+    input  logic                   m_axis_tready,
+    output logic [ AXI_DATA_W-1:0] m_axis_tdata,
+    output logic [      StrbW-1:0] m_axis_tkeep,
+    output logic                   m_axis_tlast,
+    output logic [  INL_TID_W-1:0] m_axis_tid,
+    output logic [INL_TUSER_W-1:0] m_axis_tuser     // [0] digest beat, [8:1] status, [9] poison
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -156,6 +178,14 @@ module hce_top
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_top: DISPATCH_WINDOW must be 4..16");
+  end
+  if (INLINE_EN && (INLINE_BUF_BYTES < 4096 || INLINE_BUF_BYTES > 65536 ||
+                    (INLINE_BUF_BYTES & (INLINE_BUF_BYTES - 1)) != 0)) begin : gen_err_inl_buf
+    $error("hce_top: INLINE_BUF_BYTES must be a power of 2 in 4096..65536");
+  end
+  if (INLINE_EN && (INLINE_PKTS < 4 || INLINE_PKTS > 32 ||
+                    (INLINE_PKTS & (INLINE_PKTS - 1)) != 0)) begin : gen_err_inl_pkts
+    $error("hce_top: INLINE_PKTS must be a power of 2 in 4..32");
   end
 
   localparam int unsigned NumStreams = 2 * NUM_CORES;
@@ -239,7 +269,10 @@ module hce_top
       .WR_OUTSTANDING    (WR_OUTSTANDING),
       .PREFETCH_PER_QUEUE(PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES(TREE_STACK_ENTRIES),
-      .DISPATCH_WINDOW   (DISPATCH_WINDOW)
+      .DISPATCH_WINDOW   (DISPATCH_WINDOW),
+      .INLINE_EN         (INLINE_EN),
+      .INLINE_BUF_BYTES  (INLINE_BUF_BYTES),
+      .INLINE_PKTS       (INLINE_PKTS)
   ) u_bus_top (
       .clk_i           (aclk),
       .rst_ni          (arst_n),
@@ -334,7 +367,20 @@ module hce_top
       .irq_cq_o        (irq_cq_o),
       .irq_err_o       (irq_err_o),
       .inj_en_i        (cdc_bus_inj_en),
-      .inj_lock_o      (bus_cdc_inj_lock)
+      .inj_lock_o      (bus_cdc_inj_lock),
+      .s_axis_tvalid_i (s_axis_tvalid),
+      .s_axis_tready_o (s_axis_tready),
+      .s_axis_tdata_i  (s_axis_tdata),
+      .s_axis_tkeep_i  (s_axis_tkeep),
+      .s_axis_tlast_i  (s_axis_tlast),
+      .s_axis_tid_i    (s_axis_tid),
+      .m_axis_tvalid_o (m_axis_tvalid),
+      .m_axis_tready_i (m_axis_tready),
+      .m_axis_tdata_o  (m_axis_tdata),
+      .m_axis_tkeep_o  (m_axis_tkeep),
+      .m_axis_tlast_o  (m_axis_tlast),
+      .m_axis_tid_o    (m_axis_tid),
+      .m_axis_tuser_o  (m_axis_tuser)
   );
 
   // ---------------------------------------------------------------------------------------------
