@@ -243,6 +243,25 @@ Ports
      - error-injection enable from the SoC's life-cycle controller (asynchronous level from one
        of its flops, synchronized into both domains; 1 = injection allowed, tie to 0 in a
        production life cycle; register map, Locks)
+   * - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tid``
+     - in
+     - 1, ``AXI_DATA_W``, ``AXI_DATA_W``/8, 1, 4
+     - AXI4-Stream subordinate of the inline path (aclk; :doc:`units/inline`, Interfaces). Tie
+       ``s_axis_tvalid`` low in a build with ``INLINE_EN`` = 0
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - inline input ready; constant 0 with ``INLINE_EN`` = 0
+   * - ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep``, ``m_axis_tlast``, ``m_axis_tid``,
+       ``m_axis_tuser``
+     - out
+     - 1, ``AXI_DATA_W``, ``AXI_DATA_W``/8, 1, 4, 10
+     - AXI4-Stream manager of the inline path (aclk); TUSER [0] digest beat, [8:1] status,
+       [9] poison; constant 0 with ``INLINE_EN`` = 0
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - inline output ready; tie high in a build with ``INLINE_EN`` = 0
 
 The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1 descriptor
 read or completion record write, 2 node-stack spill write; spill reads are class 0 reads of the

@@ -598,9 +598,17 @@ from the completion writer are never back-pressured.
 Inline stream registers (INLINE_EN = 1)
 ---------------------------------------
 
-Specified for the AXI4-Stream inline path (:doc:`units/inline`). They are not implemented in
-the CSR block yet: with ``INLINE_EN`` = 0, as in both shipped configurations, every offset
-below answers SLVERR like any unmapped offset, and FEATURE bit 19 (FEAT_INLINE) reads 0.
+Registers of the AXI4-Stream inline path (:doc:`units/inline`), in the CSR block's
+``hce_csr_inl`` in a build with ``INLINE_EN`` = 1, where FEATURE bit 19 (FEAT_INLINE) reads 1.
+With ``INLINE_EN`` = 0, as in both shipped configurations, every offset below answers SLVERR
+like any unmapped offset, and FEAT_INLINE reads 0. Offsets 0x4E0 to 0x4FC stay unmapped. A
+write to INL_STATUS, INL_FREE or INL_RING_IDX answers SLVERR and changes nothing; the counters
+(WC) are cleared by any write. Inline error-log records: status, bound queue (0 for
+STREAM_TID), RAM id 7 (``RAM_PKT_BUF``), no-job flag set (SQ index 0xFFFF), the packet index
+in DATA1 (tag) and the TID in DATA2 [31:16]; ERR_CAUSE bit 7 (ERR_CAUSE_STREAM) for STREAM_TID
+and PACKET_TOO_LONG records, bit 0 for the others. Until the job path is built
+(:doc:`units/inline`, State of the implementation) INL_RING_IDX reads 0 and PRF_CTRL[0]
+reads 1 at once (the string cache is not built).
 
 Global registers, ``0x4C0`` to ``0x4DC``:
 

@@ -254,8 +254,7 @@ read exactly the packet's kept bytes, with its exact length when the job was not
 ``hce_inline_chk`` checks the buffer accounting and the FIFOs inside and holds the unit's cover
 properties (APPEND digest beat, RECORD packet, too-long, a beat waiting for a free word, an open
 job; null and partial TKEEP beats and stalls on both ports in ``hce_axis_chk``). These cover
-properties are not in the cover-point table below and the unit is not in ``make coverage``
-until the path is integrated.
+properties are not in the cover-point table below.
 
 =====================  ==========================================================================
 Test                   What it checks
@@ -276,6 +275,39 @@ test_inline_profile    key errors from the engine, a profile disabled with packe
                        halted bound queue
 test_inline_perf       unit figures (INFO) with an engine stand-in answering at once
 =====================  ==========================================================================
+
+At the top level (``dv/top``, configuration ``datacenter_rot_inline``, suite
+``make test-top-datacenter_rot_inline``: the tests below with ``test_smoke``,
+``test_bulk_all_queues``, ``test_csr_periphery`` and ``test_ras_paths``), the stream agent
+``hce_axis_agent`` (cocotbext-axi AxiStreamSource on s_axis, AxiStreamSink on m_axis, random
+pauses on both) sends packets built by ``hce_inl_packet`` (random null bytes and all-null
+beats) and ``hce_inline_base_test`` compares every output beat with the specification's
+output; digests come from hashlib. ``hce_axis_chk`` runs on both top-level streams through the
+bind on ``hce_inline``.
+
+=====================  ==========================================================================
+Test                   What it checks
+=====================  ==========================================================================
+test_inline_regs       profile words (undefined bits, weight and slot count 0 read 1), writes to
+                       an enabled profile ignored but clearing enable, read-only and unmapped
+                       offsets SLVERR, INL_CTRL.enable gating s_axis_tready, the counters
+test_inline_errors     disabled and unknown TIDs (four kinds) byte for byte with STREAM_TID, one
+                       packet longer than the buffer, error-log records and ERR_CAUSE bit 7;
+                       single- and double-bit packet-buffer injection; flush with the output held
+test_inline_random     the acceptance test: random packets of 0 to 8 KiB on random TIDs in both
+                       modes and several algorithms against hashlib, RECORD digest-ring slots,
+                       too-long packets (profile maximum and longer than the buffer). Fails
+                       until the job path is built (known failure)
+test_inline_latency    64-byte SHA-256 APPEND on an idle engine, TLAST in to last digest beat out
+                       (INFO). Fails until the job path is built (known failure)
+test_inline_mixed      memory jobs on every queue beside APPEND packets, both checked. Fails
+                       until the job path is built (known failure)
+=====================  ==========================================================================
+
+Not written yet: the throughput test of the path (4 KiB SHA-256 APPEND back to back, eclk per
+two blocks per core as ``test_pair_perf`` measures), key-error, HMAC/KMAC, halted-queue and
+engine-reset tests at the top level, the CQ-record check of RECORD packets, and the WRR share
+of mixed traffic.
 
 Sign-off: coverage, formal, mutants
 -----------------------------------

@@ -365,10 +365,43 @@ offers, reads the streams, hashes them with hashlib and returns digest and STATU
 bench runs HASH profiles only: HMAC and KMAC profiles differ from HASH ones only in the job
 fields the unit passes through.
 
-Not built: the profile CSRs and global registers in the CSR block, the string cache and its
-read at profile enable, the job path into the queue manager's arbiter and the job table, the
-read-command routing and read-data mux in front of the crossings, the open-length rule in the
-padding lane, the no-pairing rule for open jobs in the dispatcher, the output-FIFO routing to
-the digest writer, RECORD digest-ring writes and CQ records, HALT policy and error-log records
-through the RAS unit, and the top-level ports. ``INLINE_EN`` is therefore 0 in both shipped
-configurations and ``hce_top`` has no stream ports yet.
+Built at the top level (``INLINE_EN`` = 1, configuration ``rtl/cfg/datacenter_rot_inline.f``,
+linted and elaborated by ``make lint`` and ``make elab``; top-level suite
+``make test-top-datacenter_rot_inline``):
+
+* the stream port group at the end of ``hce_top``'s port list (ports tied off with
+  ``INLINE_EN`` = 0: ``s_axis_tready`` and every ``m_axis_*`` output constant 0);
+* ``hce_inline`` in the bus domain (``hce_bus_top``), with the profile CSRs and global
+  registers in the CSR block (``hce_csr_inl``, :doc:`../registers`, inline stream registers)
+  and FEAT_INLINE in REG_FEATURE;
+* the RAS paths of the packet buffer: injection (RAM id 7 on the bus-domain copy of
+  REG_INJECT), correctable and uncorrectable counts in CORR_CNT[7], scrub reports as no-job
+  records, and the unit's packet records through a 4-entry FIFO into the error log (record
+  format in :doc:`../registers`), with ERR_CAUSE bit 7 for STREAM_TID and PACKET_TOO_LONG;
+* the AXI4-Stream checker: ``dv/assert/hce_inline_bind.sv`` binds ``hce_axis_chk`` to both
+  ports of ``hce_inline``, whose ports are the top-level stream ports wired straight through,
+  so every top-level test of the inline configuration runs it on both top-level streams.
+
+Until the job path is built the unit sees the engine as held in reset (``eng_busy_i`` high in
+``hce_bus_top``): every packet of an enabled, known profile passes unhashed cut-through with
+``ST_ABORTED`` on TLAST and an error-log record, as the Reset and flush section specifies for
+packets that arrive while the engine is held in reset; no job is offered. Disabled and unknown
+TIDs, buffer ECC, flush and the counters behave as specified.
+
+Top-level tests (``dv/top``, configuration ``datacenter_rot_inline``): ``test_inline_regs``
+(register rules), ``test_inline_errors`` (disabled and unknown TIDs with random null bytes and
+back-pressure on both streams, single- and double-bit packet-buffer injection, flush with the
+output held) and ``test_inline_random`` (the acceptance test of the whole path: random packets
+of 0 to 8 KiB on random TIDs in both modes against hashlib, too-long packets; it fails until
+the job path is built and is listed as a known failure).
+
+Not built: the string cache and its read at profile enable (PRF_CTRL[0] reads 1 at once), the
+job path into the queue manager's arbiter and the job table, the read-command routing and
+read-data mux in front of the crossings, the open-length rule in the padding lane, the
+no-pairing rule for open jobs in the dispatcher, the output-FIFO routing to the digest writer,
+RECORD digest-ring writes, the digest-ring index (INL_RING_IDX reads 0) and CQ records, the
+HALT policy of the bound queue for inline packets (the unit takes the queues' halted flags; no
+inline job can end with an error that halts a queue yet), the engine-only reset input
+(``eng_abort_i`` tied low). Not measured: the throughput figure (4 KiB SHA-256 APPEND back to
+back, 72 eclk per two blocks per core), the 64-byte APPEND latency and the mixed-traffic
+shares. ``INLINE_EN`` is therefore 0 in both shipped configurations.

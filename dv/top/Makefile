@@ -153,6 +153,14 @@
 #                             and KEY_CSR_LOCK refusals with their counts and error causes
 #   test_session_ns_errors    cSHAKE first parts whose N || S read fails (SLVERR, DECERR): the
 #                             slot keeps what it held, beside a clean session
+# AXI4-Stream inline path (configuration datacenter_rot_inline only; the top Makefile's
+# TOP_ARGS_datacenter_rot_inline runs them; not in the default set):
+#   test_inline_regs          profile and global registers, enable gating s_axis_tready
+#   test_inline_errors        disabled and unknown TIDs, a packet longer than the buffer,
+#                             packet-buffer injection, flush with the output held
+#   test_inline_random        random packets in both modes against hashlib (needs the job path)
+#   test_inline_latency       64-byte SHA-256 APPEND latency, INFO (needs the job path)
+#   test_inline_mixed         memory jobs beside inline packets (needs the job path)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #

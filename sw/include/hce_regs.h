@@ -58,6 +58,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_INLINE     (1u << 19) /* AXI4-Stream inline path (INLINE_EN) */
 #define HCE_FEAT_VERIFY     (1u << 20) /* fault detection by recomputation (option) */
 #define HCE_FEAT_CLK_GATE   (1u << 21) /* idle clock gating of the clusters */
 #define HCE_FEAT_LOCKS      (1u << 22) /* injection and key-load locks */
@@ -160,6 +161,35 @@
 #define HCE_REG_CTX_INVALIDATE 0x580u /* WO [7:0] slot [31] go */
 #define HCE_REG_CTX_VALID_LO   0x584u /* RO slot valid bits 31:0 */
 #define HCE_REG_CTX_VALID_HI   0x588u /* RO slot valid bits 63:32 */
+
+/* Inline stream registers (HCE_FEAT_INLINE builds; SLVERR otherwise) */
+#define HCE_REG_INL_CTRL       0x4C0u /* RW [0] enable, [1] flush (W1 start, reads 1 busy) */
+#define HCE_REG_INL_STATUS     0x4C4u /* RO [0] flush busy [1] idle [15:8] packets */
+#define HCE_REG_INL_FREE       0x4C8u /* RO free packet-buffer bytes */
+#define HCE_REG_INL_PKT_CNT    0x4CCu /* WC packets received (wraps) */
+#define HCE_REG_INL_ERR_CNT    0x4D0u /* WC [15:0] STREAM_TID, [31:16] PACKET_TOO_LONG */
+#define HCE_REG_INL_POISON_CNT 0x4D4u /* WC packets that left with a poisoned beat */
+#define HCE_REG_INL_RING_SEL   0x4D8u /* RW [3:0] profile read by INL_RING_IDX */
+#define HCE_REG_INL_RING_IDX   0x4DCu /* RO [15:0] next digest-ring index */
+#define HCE_INL_CTRL_ENABLE    (1u << 0)
+#define HCE_INL_CTRL_FLUSH     (1u << 1)
+#define HCE_INL_PROFILES       16u
+#define HCE_PRF_BASE           0x600u
+#define HCE_PRF_STRIDE         0x020u
+#define HCE_PRF_CTRL           0x00u /* [0] en [1] RECORD [3:2] op [7:4] alg [10:8] queue
+                                        [23:16] key slot [31:24] WRR weight */
+#define HCE_PRF_OUT_LEN        0x04u /* [15:0] output bytes, 0: the default */
+#define HCE_PRF_MAX_LEN        0x08u /* maximum packet length in hashed bytes */
+#define HCE_PRF_AUX_LO         0x0Cu /* string pointer bits 31:0 */
+#define HCE_PRF_AUX_HI         0x10u /* [15:0] pointer bits 47:32, [31:16] aux_len0 */
+#define HCE_PRF_LEN1           0x14u /* [15:0] aux_len1, [31:16] RECORD slot bytes */
+#define HCE_PRF_RING_LO        0x18u /* RECORD digest-ring base bits 31:0 */
+#define HCE_PRF_RING_HI        0x1Cu /* [15:0] base bits 47:32, [31:16] slot count */
+#define HCE_PRF(tid, off)      (HCE_PRF_BASE + HCE_PRF_STRIDE * (uint32_t)(tid) + (off))
+#define HCE_PRF_CTRL_VAL(en, record, op, alg, queue, key, weight) \
+  (((uint32_t)(en) & 1u) | (((uint32_t)(record) & 1u) << 1) | (((uint32_t)(op) & 3u) << 2) | \
+   (((uint32_t)(alg) & 0xFu) << 4) | (((uint32_t)(queue) & 7u) << 8) | \
+   (((uint32_t)(key) & 0xFFu) << 16) | (((uint32_t)(weight) & 0xFFu) << 24))
 #define HCE_CTX_GO             (1u << 31)
 
 /* Offsets at or above this are engine-domain registers, forwarded over the CSR crossing */
@@ -181,7 +211,7 @@ enum hce_ram_id {
   HCE_RAM_STATE_BANK = 5,
   HCE_RAM_MIDSTATE = 6, /* CHAIN/TREE midstate parity, one per core */
   HCE_RAM_PKT_BUF = 7, /* inline packet buffer (builds with INLINE_EN only) */
-  HCE_NUM_RAM_IDS = 7,
+  HCE_NUM_RAM_IDS = 8,
   HCE_RAM_NONE = 15 /* error-log records of errors that are not RAM errors */
 };
 
