@@ -158,9 +158,10 @@ Global registers
      - sticky causes of the error interrupt: [0] an error-log record of a non-OK completion
        was logged, [1] a no-job record of an uncorrectable RAM word was logged (see Error
        log), [2] a record was dropped because the log was full, [5] an injection register
-       write was refused (see Locks), [6] a CSR key load or zeroize was refused (see Locks);
-       [3], [4] and [7] are set by no event of this build. A cause sets its bit whether or not
-       it is enabled.
+       write was refused (see Locks), [6] a CSR key load or zeroize was refused (see Locks),
+       [7] an inline STREAM_TID or PACKET_TOO_LONG record was logged (``INLINE_EN`` builds;
+       other inline packet records set [0]); [3] and [4] are set by no event of this build.
+       A cause sets its bit whether or not it is enabled.
    * - 0x050
      - ERR_CAUSE_EN
      - RW

@@ -10,9 +10,10 @@ Errors, Packet buffer, Reset and flush; configurations with INLINE_EN = 1).
 - Packet buffer SECDED: a single-bit injection (RAM id 7) is corrected (data intact) and
   counted in CORR_CNT[7]; a double-bit injection poisons that beat (TUSER[9]), is counted as
   uncorrectable and in INL_POISON_CNT.
-- Flush with the output held: at most one packet leaves, as a prefix of its beats ended by one
-  null beat with TLAST and ST_ABORTED; every flushed packet gives one ABORTED record;
-  INL_CTRL[1] falls, the table is empty and later packets pass normally."""
+- Flush with the output held: INL_CTRL[1] reads 1 until the table is empty (after the output
+  is released); what leaves is zero or more whole packets, then at most one prefix of the next
+  ended by one null beat with TLAST and that packet's status; flushed STREAM_TID packets keep
+  their status (the first error), one record each; later packets pass normally."""
 
 import random
 
@@ -97,38 +98,55 @@ class test_inline_errors(HceInlineBaseTest):
             sb.error(f"INL_POISON_CNT {poison} after one poisoned packet, 1 expected")
         await self.drain_log()
         self.records = []
-        # -- flush with the output held
+        # -- flush with the output held: the egress may have read some beats of the oldest
+        # packets; those leave once the output is released, whole packets first, the packet
+        # they stop in ended by a null beat. Flushed packets keep their STREAM_TID status (a
+        # packet's status is its first error), so that is the status of the null beat and of
+        # each packet's record.
         await self.wait_table_empty()
         self.axis.hold_output(True)
-        flushed = [self.new_packet(3, rng.randrange(100, 400), rng) for _ in range(4)]
+        flushed = [self.new_packet(3, rng.randrange(1000, 2000), rng) for _ in range(4)]
+        for p in flushed:
+            p.status = ST_STREAM_TID
         await self.send_all(flushed)
         await self.axis.wait_sent()
         await aclk_cycles(env.dut.aclk, 50)
         await csr.write(tlm.REG_INL_CTRL, INL_CTRL_EN | INL_CTRL_FLUSH)
+        ctrl = await csr.read(tlm.REG_INL_CTRL)
+        if not ctrl & INL_CTRL_FLUSH:
+            sb.error(f"INL_CTRL 0x{ctrl:08x} right after the flush write: [1] (busy) clear")
+        self.axis.hold_output(False)
         for _ in range(200):
             ctrl = await csr.read(tlm.REG_INL_CTRL)
             if not ctrl & INL_CTRL_FLUSH:
                 break
         else:
-            sb.error("INL_CTRL[1] (flush) never fell")
-        self.axis.hold_output(False)
-        await aclk_cycles(env.dut.aclk, 200)
-        n = self.axis.received()
-        if n > 1:
-            sb.error(f"{n} packets left after a flush of a held output, at most 1 expected")
-        if n == 1:
+            sb.error("INL_CTRL[1] (flush) never fell once the output was released")
+        await aclk_cycles(env.dut.aclk, 100)
+        k = 0
+        while self.axis.received():
             tid, beats = await self.axis.recv_beats()
-            first = flushed[0]
+            if k >= len(flushed):
+                sb.error(f"flush: more packets out than were flushed")
+                break
+            want = flushed[k].expected_beats()
+            if tid == flushed[k].tid and beats == want:
+                k += 1                           # left whole before the flush
+                continue
             body, end = beats[:-1], beats[-1]
-            ok = tid == first.tid and len(body) <= len(first.beats) and all(
-                (g[0], g[1]) == b for g, b in zip(body, first.beats))
-            if not ok or end[1] != 0 or end[3] != tlm.ST_ABORTED << TUSER_STATUS_LSB:
-                sb.error(f"flushed packet: {len(body)} beats then keep {end[1]:#x} tuser "
-                         f"{end[3]:#x}; a prefix of packet {first.serial} ended by a null "
-                         f"beat with ABORTED expected")
-        await self.wait_table_empty()
-        for p in flushed:
-            p.status = tlm.ST_ABORTED
+            ok = tid == flushed[k].tid and len(body) < len(want) and all(
+                g == w for g, w in zip(body, want)) and end[1] == 0 and \
+                end[3] == ST_STREAM_TID << TUSER_STATUS_LSB
+            if not ok:
+                sb.error(f"flush: packet {flushed[k].serial} left as {len(body)} beats then keep "
+                         f"{end[1]:#x} tuser {end[3]:#x}: a prefix ended by a null beat with "
+                         f"its status expected")
+            k += 1
+            if self.axis.received():
+                sb.error("flush: a packet left after the one ended by the null beat")
+            break
+        if not await self.wait_table_empty():
+            return
         await self.drain_log()
         self.check_stream_records(flushed, "flush")
         after = [self.new_packet(15, rng.randrange(0, 300), rng) for _ in range(3)]

@@ -1,8 +1,9 @@
 // hce_csr: CSR block (aclk). AXI4-Lite 32-bit subordinate with the register map of hce_pkg.
 // Function : hce_csr_axil (front end: skid buffers, B/R registers, forwarding of engine-domain
 //            offsets over csr_req/csr_rsp), hce_csr_regs (global, per-queue, interrupt and
-//            key-load registers) and hce_ras (error log, ECC counters, injection, scrub
-//            control, instantiated here). Responses: SLVERR for an unmapped offset (read data
+//            key-load registers), hce_ras (error log, ECC counters, injection, scrub
+//            control, instantiated here) and, with INLINE_EN, hce_csr_inl (inline stream
+//            profiles and global registers). Responses: SLVERR for an unmapped offset (read data
 //            zero) and for a write to a read-only register (no effect); write-only registers
 //            read as zero with OKAY; a key commit or zeroize of a slot at or above NUM_KEYS
 //            answers SLVERR. Forwarded: REG_KEY_STATUS..REG_CTX_VALID_HI and every

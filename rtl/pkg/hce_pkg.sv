@@ -689,7 +689,7 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_KEY_REFUSED = 6;  // a CSR key load or zeroize was refused
   // Inline stream errors (STREAM_TID, PACKET_TOO_LONG); set only in builds with INLINE_EN.
   localparam int unsigned ERR_CAUSE_STREAM = 7;
-  localparam int unsigned ERR_CAUSE_W = 8;  // bits 3, 4 and 7 are set by no event of this build
+  localparam int unsigned ERR_CAUSE_W = 8;  // bits 3 and 4 are set by no event of this build
 
   // Error log: depth, and the SQ index of a record that no job completion reports (an
   // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.

@@ -3,12 +3,14 @@
 //            DMA group (hce_bus_dma: read DMA, write DMA, completion writer, AXI port mux),
 //            between the AXI ports and the aclk sides of the crossings in hce_cdc. The key-load
 //            arbiter (hce_key_load_arb) takes the sideband key port and the CSR staging
-//            register round-robin into the key-load FIFO; only the read reorder buffer and the
-//            descriptor buffer acknowledge an injection of the bus-domain copy.
+//            register round-robin into the key-load FIFO; only the read reorder buffer, the
+//            descriptor buffer and the packet buffer acknowledge an injection of the
+//            bus-domain copy. INLINE_EN: the AXI4-Stream inline unit (hce_inline) on the
+//            stream ports, with its registers in the CSR block (its job path is not built).
 // Latency  : see the units; no register of its own on any path (the key-load arbiter is
 //            combinational).
-// Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, valid/ready towards the crossings;
-//            interrupts are levels from the CSR block.
+// Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, AXI4-Stream on s_axis_*/m_axis_*,
+//            valid/ready towards the crossings; interrupts are levels from the CSR block.
 module hce_bus_top
   import hce_pkg::*;
   import hce_disp_pkg::*;

@@ -2,8 +2,8 @@
 // Function : every flop of the netlist starts unknown. Both resets are held low for RESET_CYCLES
 //            aclk cycles with every other input at a known idle value, then released together.
 //            From BOUND aclk cycles after the release until BOUND + HOLD cycles, every control
-//            output (every AXI and AXI4-Lite valid and ready, the key port's ready, the
-//            interrupts) must be known; the check prints each output it checked and calls
+//            output (every AXI, AXI4-Lite and AXI4-Stream valid and ready, the key port's
+//            ready, the interrupts) must be known; the check prints each output it checked and calls
 //            $fatal on any unknown bit.
 // Latency  : RESET_CYCLES + BOUND + HOLD aclk cycles.
 // Handshake: none (all inputs idle).
@@ -26,6 +26,7 @@ module hce_gl_xcheck_tb #(
   wire m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready;
   wire s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid;
   wire key_ready_o, irq_err_o;
+  wire s_axis_tready, m_axis_tvalid;
   wire [NUM_QUEUES-1:0] irq_cq_o;
   // Other outputs: not checked (data and address fields are don't-care while not valid).
   wire [255:0] m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst;
@@ -34,6 +35,7 @@ module hce_gl_xcheck_tb #(
   wire [255:0] m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst;
   wire [255:0] m_axi_arlock, m_axi_arcache, m_axi_arprot, m_axi_arqos;
   wire [255:0] s_axil_bresp, s_axil_rdata, s_axil_rresp;
+  wire [255:0] m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tid, m_axis_tuser;
   // Inputs: idle and known.
   logic [255:0] zero = '0;
 
@@ -107,15 +109,30 @@ module hce_gl_xcheck_tb #(
       .key_zeroize_i (1'b0),
       .irq_cq_o      (irq_cq_o),
       .irq_err_o     (irq_err_o),
-      .inj_en_i      (1'b1)
+      .inj_en_i      (1'b1),
+      .s_axis_tvalid (1'b0),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (zero),
+      .s_axis_tkeep  (zero),
+      .s_axis_tlast  (1'b0),
+      .s_axis_tid    (zero),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (1'b1),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tid    (m_axis_tid),
+      .m_axis_tuser  (m_axis_tuser)
   );
 
-  localparam int unsigned NumChecked = 12 + NUM_QUEUES;
+  localparam int unsigned NumChecked = 14 + NUM_QUEUES;
   string names[NumChecked];
   logic [NumChecked-1:0] values;
   int unsigned bad[NumChecked];
 
   assign values = {
+    m_axis_tvalid,
+    s_axis_tready,
     irq_cq_o,
     irq_err_o,
     key_ready_o,
@@ -148,6 +165,8 @@ module hce_gl_xcheck_tb #(
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       names[12+q] = $sformatf("irq_cq_o[%0d]", q);
     end
+    names[12+NUM_QUEUES] = "s_axis_tready";
+    names[13+NUM_QUEUES] = "m_axis_tvalid";
     for (int unsigned i = 0; i < NumChecked; i++) begin
       bad[i] = 0;
     end

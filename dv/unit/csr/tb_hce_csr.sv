@@ -193,7 +193,24 @@ module tb_hce_csr
       .inj_en_i             (inj_en_i),
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (key_csr_lock_o),
-      .key_refused_i        (key_refused_i)
+      .key_refused_i        (key_refused_i),
+      // Inline stream (INLINE_EN = 0 here: tied off; the top-level inline suite runs it)
+      .inl_prof_o           (),
+      .inl_enable_o         (),
+      .inl_flush_o          (),
+      .inl_flush_busy_i     (1'b0),
+      .inl_pkt_cnt_i        ('0),
+      .inl_free_bytes_i     ('0),
+      .inl_cnt_pkt_i        (1'b0),
+      .inl_cnt_tid_err_i    (1'b0),
+      .inl_cnt_tl_i         (1'b0),
+      .inl_cnt_poison_i     (1'b0),
+      .inl_rec_valid_i      (1'b0),
+      .inl_rec_i            ('0),
+      .inl_rec_stream_i     (1'b0),
+      .pktbuf_evt_i         ('0),
+      .pktbuf_scrub_valid_i (1'b0),
+      .pktbuf_scrub_addr_i  ('0)
   );
 
 endmodule
