@@ -346,10 +346,11 @@ Reset and flush
   closes the packet it is receiving (its entry ends at the words written) and discards the
   rest of it through its TLAST (s_axis_tready high for those beats), and takes no new packet
   while the flush runs; every packet in the table is dropped with status ``ST_ABORTED`` (one
-  error-log record each; a packet whose status was already set, STREAM_TID or
-  PACKET_TOO_LONG, keeps it, as the first error stands): packets whose beats the egress has
-  read leave with those beats, the one leaving is ended, after the beats already read, with one
-  null beat (TKEEP all low) with TLAST and its status, the others never leave; hash streams
+  error-log record each; the record of a packet whose status was already set, STREAM_TID or
+  PACKET_TOO_LONG, keeps that status, as the first error stands): packets whose beats the
+  egress has read leave with those beats, the one leaving is ended, after the beats already
+  read, with one null beat (TKEEP all low) with TLAST and ``ST_ABORTED`` (also for a packet
+  whose record keeps STREAM_TID or PACKET_TOO_LONG), the others never leave; hash streams
   in flight end poisoned; digest words of flushed packets are discarded, their STATUS words
   still end their hashes. ``INL_STATUS.flush_busy`` stays set until the table is empty.
 

@@ -12,8 +12,8 @@ Errors, Packet buffer, Reset and flush; configurations with INLINE_EN = 1).
   uncorrectable and in INL_POISON_CNT.
 - Flush with the output held: INL_CTRL[1] reads 1 until the table is empty (after the output
   is released); what leaves is zero or more whole packets, then at most one prefix of the next
-  ended by one null beat with TLAST and that packet's status; flushed STREAM_TID packets keep
-  their status (the first error), one record each; later packets pass normally."""
+  ended by one null beat with TLAST and ST_ABORTED; the records of the flushed STREAM_TID
+  packets keep that status (the first error), one each; later packets pass normally."""
 
 import random
 
@@ -100,9 +100,8 @@ class test_inline_errors(HceInlineBaseTest):
         self.records = []
         # -- flush with the output held: the egress may have read some beats of the oldest
         # packets; those leave once the output is released, whole packets first, the packet
-        # they stop in ended by a null beat. Flushed packets keep their STREAM_TID status (a
-        # packet's status is its first error), so that is the status of the null beat and of
-        # each packet's record.
+        # they stop in ended by a null beat with TLAST and ABORTED. The records of flushed
+        # STREAM_TID packets keep that status (a packet's record carries its first error).
         await self.wait_table_empty()
         self.axis.hold_output(True)
         flushed = [self.new_packet(3, rng.randrange(1000, 2000), rng) for _ in range(4)]
@@ -136,11 +135,11 @@ class test_inline_errors(HceInlineBaseTest):
             body, end = beats[:-1], beats[-1]
             ok = tid == flushed[k].tid and len(body) < len(want) and all(
                 g == w for g, w in zip(body, want)) and end[1] == 0 and \
-                end[3] == ST_STREAM_TID << TUSER_STATUS_LSB
+                end[3] == tlm.ST_ABORTED << TUSER_STATUS_LSB
             if not ok:
                 sb.error(f"flush: packet {flushed[k].serial} left as {len(body)} beats then keep "
                          f"{end[1]:#x} tuser {end[3]:#x}: a prefix ended by a null beat with "
-                         f"its status expected")
+                         f"ABORTED expected")
             k += 1
             if self.axis.received():
                 sb.error("flush: a packet left after the one ended by the null beat")
