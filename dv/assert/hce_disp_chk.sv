@@ -19,13 +19,13 @@ module hce_disp_chk
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    parameter  int unsigned TREE_JOBS       = 1,  // tree contexts per core (1 or 2)
-    parameter  bit          VERIFY          = 0,
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned CoreIdxW        = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned TREE_JOBS = 1,  // tree contexts per core (1 or 2)
+    parameter bit VERIFY = 0,
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned CoreIdxW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // reset, active low

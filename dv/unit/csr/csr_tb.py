@@ -31,7 +31,7 @@ CONFIGS["dcv"] = dict(CONFIGS["dc"], VERIFY=1)
 P = CONFIGS[os.environ.get("HCE_CONFIG", "dc")]
 NQ = P["NUM_QUEUES"]
 VERIFY = P.get("VERIFY", 0)
-NUM_RAM_IDS = 7
+NUM_RAM_IDS = 8
 
 QREG_BASE, QREG_STRIDE = 0x100, 0x40
 INTR_BITS = (1 << 16) | ((1 << NQ) - 1)
