@@ -157,6 +157,8 @@ module hce_core
   // Masked Keccak (driven by gen_masked; constants without MASKED_KECCAK)
   logic msk_kec_go;
   logic msk_kec_adv;
+  logic ctrl_kec_hold;
+  logic ctrl_dead0;
   logic [STATE_WORDS-1:0][WORD_W-1:0] shr_lane;  // share 1 (zero outside a masked job)
   logic bank_kec_we;
   logic [STATE_WORDS-1:0][WORD_W-1:0] bank_kec_state;
@@ -207,7 +209,9 @@ module hce_core
       .kec_round_o  (ctrl_kec_round),
       .absorb_mask_o(ctrl_absorb_mask),
       .kec_go_i     (msk_kec_go),
-      .kec_adv_i    (msk_kec_adv)
+      .kec_adv_i    (msk_kec_adv),
+      .kec_hold_o   (ctrl_kec_hold),
+      .dead0_o      (ctrl_dead0)
   );
 
   hce_core_rom #(
@@ -492,6 +496,8 @@ module hce_core
         .init_sha_i    (ctrl_init_sha),
         .job_masked_o  (msk_job),
         .kec_round_i   (ctrl_kec_round),
+        .kec_hold_i    (ctrl_kec_hold),
+        .drop_i        (ctrl_dead0),
         .kec_adv_o     (msk_kec_adv),
         .kec_go_o      (msk_kec_go),
         .rnd_ready_i   (prng_ready),
@@ -592,7 +598,7 @@ module hce_core
   end else begin : gen_plain
     logic unused_masked;
     assign unused_masked = ^{cmd_masked_i, bb_wr_data1_i, seed_valid_i, seed_i, reseed_perms_i,
-                             shr_inj_i};
+                             shr_inj_i, ctrl_kec_hold, ctrl_dead0};
     assign msk_kec_go = 1'b1;
     assign msk_kec_adv = 1'b1;
     assign shr_lane = '0;

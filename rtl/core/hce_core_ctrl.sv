@@ -74,7 +74,9 @@ module hce_core_ctrl
     // a Keccak block or permutation start, and the round counter moves only with kec_adv_i
     // (in the start cycle too)
     input logic kec_go_i,  // a Keccak block or permutation may start
-    input logic kec_adv_i  // the Keccak round counter may advance
+    input logic kec_adv_i,  // the Keccak round counter may advance
+    output logic kec_hold_o,  // a Keccak block or permutation waits for kec_go_i alone
+    output logic dead0_o  // lane 0's job has ended (aborted, until its next CORE_INIT)
 );
 
   typedef enum logic [2:0] {
@@ -245,6 +247,9 @@ module hce_core_ctrl
   end
 
   assign start = pend_valid_q && can_start;
+  // Everything but kec_go_i allows the queued Keccak block or permutation to start.
+  assign kec_hold_o = pend_valid_q && pend_kec && (op_block || op_permute) && main_idle &&
+      chain_idle && (mode_q == MODE_KECCAK) && !kec_go_i;
   assign mode_fix = pend_valid_q && main_idle && chain_idle && pend_kec &&
       (mode_q != MODE_KECCAK) && (op_block || op_permute);
 
@@ -392,6 +397,7 @@ module hce_core_ctrl
   // ---------------------------------------------------------------------------------------------
   assign chain_start = last_sha_round;
   assign lane_upd = blk_mask_q & ~(dead_q | abort_i);
+  assign dead0_o = dead_q[0] || abort_i[0];
 
   always_comb begin
     chain_active_d = chain_active_q;

@@ -5,8 +5,12 @@
 //            registers) and a C cycle (compress, iota, next linear layer); the controller's
 //            round counter advances only in C cycles (kec_adv_o). A permutation starts only with
 //            the PRNG's window fresh and no reseed due (kec_go_o); an N cycle waits for a fresh
-//            window (the round holds). L and N cycles take the window. An abort needs no action
-//            here: the controller's lane drop and the next CORE_INIT reset the job state.
+//            window (the round holds). L and N cycles take the window. Once lane 0's job has
+//            ended (drop_i: aborted, or ended ST_ENTROPY_TIMEOUT while it waited for seeds) its
+//            queued and running permutations need no randomness: they start and advance at
+//            once, without L, N or C cycles, and write neither share bank, so a core whose job
+//            was ended while its PRNG has no seed still drains; the next CORE_INIT sets the flag
+//            of the next job.
 // Latency  : L, then N and C per round: 49 cycles of work, plus one N wait after L while the
 //            PRNG refills (the window is ready two cycles after a take): 50 per block.
 // Handshake: none; kec_round_i is the controller's Keccak round strobe (start cycle or round
@@ -25,6 +29,8 @@ module hce_core_mctl
     output logic job_masked_o,    // the running Keccak job is masked
     // Controller round strobe and its gates
     input  logic kec_round_i,     // Keccak start cycle or round phase
+    input  logic kec_hold_i,      // the controller's Keccak start waits for kec_go_o alone
+    input  logic drop_i,          // lane 0's job has ended: no randomness, no share writes
     output logic kec_adv_o,       // the round counter may advance
     output logic kec_go_o,        // a Keccak block or permutation may start
     // PRNG
@@ -33,7 +39,7 @@ module hce_core_mctl
     output logic rnd_take_o,      // window consumed
     output logic perm_start_o,    // a masked permutation starts (pulse)
     output logic perm_busy_o,     // a masked permutation runs
-    output logic rnd_wait_o,      // an N cycle waits for the PRNG
+    output logic rnd_wait_o,      // an N cycle or a masked start waits for the PRNG
     // Masked round controls
     output logic lin_o,           // L cycle
     output logic dom_en_o,        // N cycle
@@ -73,15 +79,18 @@ module hce_core_mctl
   end
 
   // The controller's start cycle is the first round strobe outside a masked permutation.
-  assign start = job_masked_q && kec_round_i && !perm_q;
-  assign cyc_n = perm_q && !comp_q && rnd_ready_i;
-  assign cyc_c = perm_q && comp_q;
+  assign start = job_masked_q && kec_round_i && !perm_q && !drop_i;
+  assign cyc_n = perm_q && !comp_q && rnd_ready_i && !drop_i;
+  assign cyc_c = perm_q && comp_q && !drop_i;
 
   always_comb begin
     perm_d = perm_q;
     comp_d = comp_q;
     rnd_d  = rnd_q;
-    if (start) begin
+    if (drop_i) begin
+      perm_d = 1'b0;
+      comp_d = 1'b0;
+    end else if (start) begin
       perm_d = 1'b1;
       comp_d = 1'b0;
       rnd_d  = '0;
@@ -109,12 +118,13 @@ module hce_core_mctl
   end
 
   assign job_masked_o = job_masked_q;
-  assign kec_adv_o = !job_masked_q || cyc_c;
-  assign kec_go_o = !job_masked_q || rnd_start_ok_i;
+  assign kec_adv_o = !job_masked_q || cyc_c || drop_i;
+  assign kec_go_o = !job_masked_q || rnd_start_ok_i || drop_i;
   assign rnd_take_o = start || cyc_n;
   assign perm_start_o = start;
   assign perm_busy_o = perm_q;
-  assign rnd_wait_o = perm_q && !comp_q && !rnd_ready_i;
+  assign rnd_wait_o = !drop_i && ((perm_q && !comp_q && !rnd_ready_i) ||
+      (job_masked_q && kec_hold_i));
   assign lin_o = start;
   assign dom_en_o = cyc_n;
   assign last_o = (rnd_q == RND_LAST);
