@@ -31,4 +31,5 @@ hce_sampler.sv
 hce_cluster_sqz.sv
 hce_cluster_cts.sv
 hce_cluster_cg.sv
+hce_cluster_msk.sv
 hce_cluster.sv

@@ -83,7 +83,17 @@ module hce_cluster
     output logic            [     15:0]                 stack_scrub_addr_o,   // ... word address
     // Idle clock gating (EREG_CG_CTRL, EREG_CG_GATED)
     input  logic                                        cg_disable_i,         // clock always on
-    output logic                                        cg_gated_o            // edge gated
+    output logic                                        cg_gated_o,           // edge gated
+    // Masked Keccak (MASKED_KECCAK; unused inputs and zero outputs otherwise)
+    input  logic                                        seed_valid_i,         // seed word offered
+    output logic                                        seed_ready_o,         // seed word taken
+    input  logic            [     63:0]                 seed_i,               // PRNG seed word
+    output logic                                        seed_req_o,           // PRNG wants seed
+    output logic                                        seed_rep_o,           // repeated word
+    input  logic            [     15:0]                 reseed_perms_i,       // perms per seed
+    input  logic            [     31:0]                 ent_timeout_i,        // 0: no time-out
+    output logic                                        rnd_wait_o,           // waits for PRNG
+    output logic                                        ent_tmo_o             // time-out (pulse)
 );
 
   if (CORE_ID >= MAX_CORES) begin : gen_err_core_id
@@ -230,7 +240,7 @@ module hce_cluster
   logic                                                 sqz_core_dig_ready;
   logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
   logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_shr1;
-  logic              [            4:0]                  core_msk_unused;  // not used yet
+  logic                                                 core_msk_unused;  // share-bank injection
   // Save / restore port
   logic              [     WORD_W-1:0]                  core_st_rd_data;
   // Controller <-> squeeze
@@ -259,6 +269,12 @@ module hce_cluster
   logic                                                 cg_wake;
   logic                                                 cg_hold;
   logic                                                 cg_pulse;
+  // Masked Keccak
+  logic                                                 msk_core_masked;
+  logic                                                 core_msk_wait;
+  logic              [      LANES-1:0]                  msk_ctrl_err;
+  hce_status_e       [      LANES-1:0]                  msk_ctrl_err_status;
+  logic              [      LANES-1:0][           15:0] msk_ctrl_err_detail;
 
   // -----------------------------------------------------------------------------------------
   // Idle clock gate (free-running clk_i). Idle: no job on either lane, every unit drained (no
@@ -280,7 +296,8 @@ module hce_cluster
       stack_evt_o.corr || stack_evt_o.uncorr || par_inj_fired_o || mid_inj_fired_o ||
       stack_inj_fired_o || stack_scrub_valid_o;
   assign cg_wake = job_valid_i || (|abort_i) || (|key_kill_i) || (|rd_valid_i) ||
-      ctx_rsp_valid_i || key_rsp_valid_i || key_beat_valid_i || stack_scrub_i.enable;
+      ctx_rsp_valid_i || key_rsp_valid_i || key_beat_valid_i || stack_scrub_i.enable ||
+      seed_valid_i;
   assign cg_hold = par_inj_i.arm || mid_inj_i.arm || stack_inj_i.arm;
 
   hce_cluster_cg u_cg (
@@ -336,6 +353,7 @@ module hce_cluster
       .lane_slot_i     (ctrl_key_slot),
       .lane_jop_i      (ctrl_key_jop),
       .lane_alg_i      (ctrl_key_alg),
+      .lane_masked_i   (job_i.masked),
       .lane_fetch_i    (ctrl_key_fetch),
       .lane_key_due_i  (pad_key_due),
       .lane_end_i      (ctrl_key_end),
@@ -474,9 +492,9 @@ module hce_cluster
       .ctrl_cts_pass_ready_o  (ctrl_cts_pass_ready),
       .cts_ctrl_pass_i        (cts_ctrl_pass),
       .cts_ctrl_done_i        (cts_ctrl_done),
-      .cts_ctrl_err_i         (cts_ctrl_err),
-      .cts_ctrl_err_status_i  (cts_ctrl_err_status),
-      .cts_ctrl_err_detail_i  (cts_ctrl_err_detail),
+      .cts_ctrl_err_i         (msk_ctrl_err),
+      .cts_ctrl_err_status_i  (msk_ctrl_err_status),
+      .cts_ctrl_err_detail_i  (msk_ctrl_err_detail),
       .cts_ctrl_idle_i        (cts_ctrl_idle),
       .cts_ctrl_join_i        (cts_ctrl_join),
       .ctrl_key_acquire_o     (ctrl_key_acquire),
@@ -605,6 +623,32 @@ module hce_cluster
       .idle_o            (ctx_cg_idle)
   );
 
+  // -----------------------------------------------------------------------------------------
+  // Masked Keccak: lane 0's masked flag to the core command, the entropy time-out as a lane 0
+  // error beside the chain and tree sequencers' errors.
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_msk #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_msk (
+      .clk_i           (clk_cl),
+      .rst_ni          (rst_ni),
+      .job_accept_i    (job_valid_i && job_ready_o),
+      .job_lane_i      (job_i.lane),
+      .job_masked_i    (job_i.masked),
+      .cmd_masked_o    (msk_core_masked),
+      .rnd_wait_i      (core_msk_wait),
+      .ent_timeout_i   (ent_timeout_i),
+      .tmo_o           (ent_tmo_o),
+      .cts_err_i       (cts_ctrl_err),
+      .cts_err_status_i(cts_ctrl_err_status),
+      .cts_err_detail_i(cts_ctrl_err_detail),
+      .err_o           (msk_ctrl_err),
+      .err_status_o    (msk_ctrl_err_status),
+      .err_detail_o    (msk_ctrl_err_detail)
+  );
+
+  assign rnd_wait_o = core_msk_wait;
+
   hce_core #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
       .MASKED_KECCAK        (MASKED_KECCAK)
@@ -647,18 +691,20 @@ module hce_cluster
       .mid_inj_i        (mid_inj_i),
       .mid_inj_fired_o  (mid_inj_fired_o),
       .sinj_i           ('0),
-      // Masked Keccak: not connected in the cluster yet (doc/units/masking, not built)
-      .cmd_masked_i     (1'b0),
+      // Masked Keccak. Block-buffer share 1 is zero: every word the padding unit writes is
+      // public or a key word, and the key store holds no shares yet (doc/units/masking, Not
+      // built), so a masked KMAC key enters share 0; the share-bank injection is not mapped.
+      .cmd_masked_i     (msk_core_masked),
       .bb_wr_data1_i    ('0),
-      .seed_valid_i     (1'b0),
-      .seed_ready_o     (core_msk_unused[0]),
-      .seed_i           ('0),
-      .seed_req_o       (core_msk_unused[1]),
-      .seed_rep_o       (core_msk_unused[2]),
-      .reseed_perms_i   ('0),
-      .rnd_wait_o       (core_msk_unused[3]),
+      .seed_valid_i     (seed_valid_i),
+      .seed_ready_o     (seed_ready_o),
+      .seed_i           (seed_i),
+      .seed_req_o       (seed_req_o),
+      .seed_rep_o       (seed_rep_o),
+      .reseed_perms_i   (reseed_perms_i),
+      .rnd_wait_o       (core_msk_wait),
       .shr_inj_i        ('0),
-      .shr_inj_fired_o  (core_msk_unused[4]),
+      .shr_inj_fired_o  (core_msk_unused),
       .dig_shr1_o       (core_sqz_dig_shr1)
   );
 
@@ -667,7 +713,7 @@ module hce_cluster
   // squeeze words' place at the output mux from the job's acceptance to its STATUS word.
   // -----------------------------------------------------------------------------------------
   logic unused_core_msk;
-  assign unused_core_msk = ^core_msk_unused;
+  assign unused_core_msk = core_msk_unused;
 
   hce_cluster_sqz #(
       .MASKED_KECCAK(MASKED_KECCAK)

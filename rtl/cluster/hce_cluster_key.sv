@@ -29,6 +29,7 @@ module hce_cluster_key
     input logic [KEY_ID_W-1:0] lane_slot_i,  // ... its key slot
     input hce_op_e lane_jop_i,  // ... its operation
     input hce_alg_e lane_alg_i,  // ... its algorithm
+    input logic lane_masked_i,  // ... its masked flag
     input logic [LANES-1:0] lane_fetch_i,  // key prefix starts
     input logic [LANES-1:0] lane_key_due_i,  // KMAC: padding reaches the key group
     input logic [LANES-1:0] lane_end_i,  // key use is over
@@ -69,6 +70,7 @@ module hce_cluster_key
   logic [LANES-1:0][KEY_ID_W-1:0] slot_q;
   hce_op_e [LANES-1:0] jop_q;
   hce_alg_e [LANES-1:0] alg_q;
+  logic [LANES-1:0] masked_q;
   logic [LANES-1:0][KEY_BYTES_W-1:0] len_q;
 
   logic [LANES-1:0] rel_want;
@@ -124,8 +126,9 @@ module hce_cluster_key
       if (pick[l]) begin
         req_next.lane = LANE_ID_W'(l);
         req_next.slot = slot_q[l];
-        req_next.jop  = jop_q[l];
-        req_next.alg  = alg_q[l];
+        req_next.jop = jop_q[l];
+        req_next.alg = alg_q[l];
+        req_next.masked = masked_q[l];
         if (acq_q[l]) begin
           req_next.op = KEY_REQ_ACQUIRE;
         end else if (rel_want[l]) begin
@@ -304,8 +307,9 @@ module hce_cluster_key
     always_ff @(posedge clk_i) begin
       if (lane_acquire_i[l]) begin
         slot_q[l] <= lane_slot_i;
-        jop_q[l]  <= lane_jop_i;
-        alg_q[l]  <= lane_alg_i;
+        jop_q[l] <= lane_jop_i;
+        alg_q[l] <= lane_alg_i;
+        masked_q[l] <= lane_masked_i;
       end
       if (rsp_valid_q[l]) begin
         len_q[l] <= rsp_len_q;

@@ -208,6 +208,7 @@ module hce_disp_win
     alloc_job.op = cmd_i.job.desc.op;
     alloc_job.alg = cmd_i.job.desc.alg;
     alloc_job.flags = cmd_i.job.desc.flags;
+    alloc_job.masked = cmd_i.job.desc.masked;
     alloc_job.ctx_slot = cmd_i.job.desc.ctx_slot;
     alloc_job.key_slot = cmd_i.job.desc.key_slot;
     alloc_job.src_addr = cmd_i.job.desc.src_addr[ADDR_W-1:0];

@@ -198,6 +198,7 @@ package hce_pkg;
     ST_STATE_PARITY    = 8'h0E,  // state-bank parity in two groups, or again on the retry
     ST_ABORTED         = 8'h0F,  // software abort of the queue
     ST_UNSUPPORTED     = 8'h10,  // valid descriptor for a function this build does not run
+    ST_ENTROPY_TIMEOUT = 8'h11,  // masked job waited ENT_TIMEOUT eclk for PRNG seeds (MASKED)
     ST_FAULT           = 8'h12,  // recompute mismatch of a verified job (build option VERIFY)
     ST_PACKET_TOO_LONG = 8'h13,  // inline stream: packet past its maximum or the buffer
     ST_STREAM_TID      = 8'h14,  // inline stream: disabled or unknown TID
@@ -303,6 +304,7 @@ package hce_pkg;
   // Core job: dispatcher -> core cluster (eclk).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    logic                 masked;        // two-share Keccak job (MASKED_KECCAK builds)
     logic                 retry;         // second attempt after a single-group parity error
     logic                 ctx_resident;  // the lane's core state holds this context: no restore
     logic [JOB_ID_W-1:0]  job_id;
@@ -430,11 +432,12 @@ package hce_pkg;
   } hce_key_req_op_e;
 
   typedef struct packed {
+    logic                 masked;  // ACQUIRE: the job is masked (the MASKED_ONLY check)
     hce_key_req_op_e      op;
     logic [LANE_ID_W-1:0] lane;
-    logic [KEY_ID_W-1:0]  slot;  // < NUM_KEYS (the queue manager checks it)
-    hce_op_e              jop;   // ACQUIRE: the job's operation (HMAC, KMAC)
-    hce_alg_e             alg;   // ACQUIRE: the job's algorithm
+    logic [KEY_ID_W-1:0]  slot;    // < NUM_KEYS (the queue manager checks it)
+    hce_op_e              jop;     // ACQUIRE: the job's operation (HMAC, KMAC)
+    hce_alg_e             alg;     // ACQUIRE: the job's algorithm
   } hce_key_req_t;
 
   // Answer to an ACQUIRE (no ready: the cluster always takes it), in request order per port.
@@ -463,13 +466,14 @@ package hce_pkg;
 
   // Key-slot policy: which operations may use the slot.
   typedef struct packed {
-    logic [1:0] rsvd;
-    logic       kmac256;
-    logic       kmac128;
-    logic       hmac_sha512;    // HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
-    logic       hmac_sha256;    // HMAC with SHA-224, SHA-256
-    logic       sideband_only;  // no CSR load replaces the slot's key (kept by a zeroize)
-    logic       sideband;       // informational: slot was loaded over the sideband port
+    logic rsvd;
+    logic masked_only;    // MASKED_KECCAK builds: only masked jobs may use the slot
+    logic kmac256;
+    logic kmac128;
+    logic hmac_sha512;    // HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
+    logic hmac_sha256;    // HMAC with SHA-224, SHA-256
+    logic sideband_only;  // no CSR load replaces the slot's key (kept by a zeroize)
+    logic sideband;       // informational: slot was loaded over the sideband port
   } hce_key_policy_t;
 
   // ---------------------------------------------------------------------------------------------
@@ -663,11 +667,13 @@ package hce_pkg;
   localparam int unsigned ERR_CAUSE_JOB = 0;  // error-log record of a non-OK completion logged
   localparam int unsigned ERR_CAUSE_RAM = 1;  // no-job record of an uncorrectable RAM word logged
   localparam int unsigned ERR_CAUSE_OVF = 2;  // a record was dropped: the error log was full
+  // Entropy input (MASKED_KECCAK): a repeated seed word, or a masked job's entropy time-out.
+  localparam int unsigned ERR_CAUSE_ENTROPY = 3;
   localparam int unsigned ERR_CAUSE_INJ_REFUSED = 5;  // an injection register write was refused
   localparam int unsigned ERR_CAUSE_KEY_REFUSED = 6;  // a CSR key load or zeroize was refused
   // Inline stream errors (STREAM_TID, PACKET_TOO_LONG); set only in builds with INLINE_EN.
   localparam int unsigned ERR_CAUSE_STREAM = 7;
-  localparam int unsigned ERR_CAUSE_W = 8;  // bits 3, 4 and 7 are set by no event of this build
+  localparam int unsigned ERR_CAUSE_W = 8;  // bit 4 is set by no event of this build
 
   // Error log: depth, and the SQ index of a record that no job completion reports (an
   // uncorrectable word found by a scrubber). Real SQ indexes are below 4096.

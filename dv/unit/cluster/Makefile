@@ -26,6 +26,12 @@
 #                             kmac_key (KMAC with S of 0..300 bytes, key beats offered back to
 #                             back: none waits on the key port)
 #   make COCOTB_TEST_FILTER=test_cluster_dual   one test
+#   make MASKED=1             the core built with MASKED_KECCAK (own build and results): the
+#                             default set plus masked (masked jobs of every Keccak mode and
+#                             KMAC against hashlib / pycryptodome with reseeds, the masked
+#                             SHAKE256 / KMAC256 figures against <= 80 eclk per block, seed
+#                             starvation and the entropy time-out); make perf MASKED=1 prints
+#                             the masked figures too
 #   make SHA2_RPC=2           the core built with two SHA-2 rounds per cycle (own build and
 #                             results); make perf SHA2_RPC=2 checks the option's targets
 #                             (SHA-512 <= 48 eclk per block, dual-lane SHA-256 <= 40 per two
@@ -92,19 +98,26 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
+# MASKED=1: the core built with MASKED_KECCAK (own build and results; the seed source runs).
+MASKED          ?= 0
 SIM             ?= verilator
 TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
                    session session_abort retry chain tree key_status mac mac_session \
                    mid_parity clkgate
+# MASKED=1 adds the masked Keccak tests (test_cluster_masked: equality, perf, time-out).
+ifeq ($(MASKED),1)
+DEFAULT_TESTS += masked
+endif
 COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(addprefix test_cluster_,$(DEFAULT_TESTS)))
 # FEATURES (hex, hce_pkg FEAT_* bits) overrides the functions the cluster runs; empty: the
 # package's HCE_FEATURES.
 FEATURES   ?=
 SHA2_RPC   ?= 1
 RPC_TAG    := $(if $(filter 2,$(SHA2_RPC)),_r2)
-FEAT_TAG   := $(if $(FEATURES),_f$(FEATURES))$(RPC_TAG)
+MSK_TAG    := $(if $(filter 1,$(MASKED)),_m)
+FEAT_TAG   := $(if $(FEATURES),_f$(FEATURES))$(RPC_TAG)$(MSK_TAG)
 SIM_BUILD       := $(BUILD_DIR)/sim_build_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG).xml
 
@@ -129,6 +142,7 @@ COMPILE_ARGS += -F $(CORE_F)
 COMPILE_ARGS += -F $(CLUSTER_F)
 COMPILE_ARGS += -GCORE_ID=$(CORE_ID) -GAXI_DATA_W=$(AXI_DATA_W)
 COMPILE_ARGS += -GSHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)
+COMPILE_ARGS += -GMASKED_KECCAK=$(MASKED)
 COMPILE_ARGS += $(if $(FEATURES),-GFEATURES=$(shell printf %d 0x$(FEATURES)))
 COMPILE_ARGS += -Wno-fatal --x-assign unique --x-initial unique
 EXTRA_ARGS   += --assert
@@ -141,6 +155,7 @@ export BUILD_DIR
 export HCE_CORE_ID := $(CORE_ID)
 export HCE_FEATURES := $(FEATURES)
 export HCE_SHA2_RPC := $(SHA2_RPC)
+export HCE_MASKED := $(MASKED)
 export PYTHONPATH := $(abspath .):$(abspath ../core):$(DV_DIR)/model:$(PYTHONPATH)
 
 .DEFAULT_GOAL := sim
@@ -162,12 +177,15 @@ both:
 
 perf:
 	@rm -f $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W)$(RPC_TAG).txt
-	@$(MAKE) COCOTB_TEST_MODULES=test_cluster_perf \
+	@$(MAKE) COCOTB_TEST_MODULES=test_cluster_perf$(if $(filter 1,$(MASKED)),$(comma)test_cluster_masked) \
+	    $(if $(filter 1,$(MASKED)),COCOTB_TEST_FILTER='test_cluster_perf|test_cluster_masked_perf') \
 	    COCOTB_RESULTS_FILE=$(BUILD_DIR)/results_perf_w$(AXI_DATA_W)_c$(CORE_ID)$(FEAT_TAG).xml; \
 	  rc=$$?; echo "cluster throughput (4 KiB messages, AXI_DATA_W=$(AXI_DATA_W)," \
-	    "SHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC)):"; \
+	    "SHA2_ROUNDS_PER_CYCLE=$(SHA2_RPC), MASKED_KECCAK=$(MASKED)):"; \
 	  cat $(BUILD_DIR)/cluster_perf_w$(AXI_DATA_W)$(RPC_TAG).txt 2>/dev/null || \
 	    { echo "no figures measured"; rc=1; }; \
+	  if [ "$(MASKED)" = 1 ]; then cat $(BUILD_DIR)/cluster_perf_masked_w$(AXI_DATA_W).txt \
+	    2>/dev/null || { echo "no masked figures measured"; rc=1; }; fi; \
 	  exit $$rc
 
 SWEEP_TAG := $(subst $(comma),_,$(if $(HCE_SWEEP_ALGS),_$(HCE_SWEEP_ALGS)))

@@ -16,6 +16,7 @@ from key_store import KeyStore
 from scoreboard import Scoreboard
 from stream_responder import StreamResponder
 from tb_cycle_loop import CycleLoop, reader
+from tb_seed_source import SeedSource
 
 MEM_BASE = 0x7A5_0000_0000  # exercises the upper address bits
 MEM_SIZE = 1 << 21
@@ -163,6 +164,11 @@ class ClusterEnv:
         self.keys = self.loop.add(KeyStore(self, self.rng, key_ready_prob))
         self.wd = self.loop.add(ProgressWatchdog(self, stall_limit))
         self.probe = self.loop.add(CoreProbe(dut)) if probe else None
+        # Masked build: PRNG seed words whenever the core takes them (the entropy crossing's
+        # part); tests may starve it or set a reseed interval and a time-out.
+        self.masked_build = os.environ.get("HCE_MASKED", "0") not in ("", "0")
+        self.seeds = self.loop.add(SeedSource(self.loop, dut, self.rng)) \
+            if self.masked_build else None
         self.driver.on_accept = self._accepted
         self.strobes.on_abort = self._aborting
         self.log = self.loop.log
@@ -182,7 +188,8 @@ class ClusterEnv:
                      "key_beat_err_i", "key_kill_i", "tree_limit_i", "stack_inj_arm_i",
                      "stack_inj_dbl_i", "stack_inj_bit_a_i", "stack_inj_bit_b_i",
                      "mid_inj_arm_i", "mid_inj_dbl_i", "mid_inj_bit_a_i",
-                     "mid_inj_bit_b_i", "cg_disable_i") + JobDriver.FIELDS:
+                     "mid_inj_bit_b_i", "cg_disable_i", "seed_valid_i", "seed_i",
+                     "reseed_perms_i", "ent_timeout_i") + JobDriver.FIELDS:
             getattr(dut, name).value = 0
         dut.rst_ni.value = 0
         await self.loop.start()

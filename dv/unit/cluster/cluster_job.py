@@ -74,8 +74,9 @@ class ClusterJob:
     def __init__(self, alg, msg, out_len=None, n=b"", s=b"", op=OP_HASH,
                  flags=FLAG_FIRST | FLAG_LAST, label=None, expected=None, first_chunk=None,
                  slot=0, retry=0, resident=0, after=None, key=None, key_slot=0, tmpl=b"",
-                 params=0):
+                 params=0, masked=0):
         self.alg = alg
+        self.masked = masked  # descriptor flag masked (a MASKED_KECCAK build's Keccak jobs)
         self.msg = msg
         self.n = n
         self.s = s
@@ -197,6 +198,7 @@ class ClusterJob:
             "job_aux_len1_i": 0 if self.pass_job else len(self.s) if aux else 0,
             "job_out_len_i": self.out_field,
             "job_params_i": self.params,
+            "job_masked_i": self.masked,
         }
 
     def reads_complete(self):

@@ -11,7 +11,8 @@ module hce_cluster_tb_top
     parameter int unsigned AXI_DATA_W = 128,
     parameter logic [31:0] FEATURES   = HCE_FEATURES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // the core's SHA-2 rounds per cycle
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // the core's SHA-2 rounds per cycle
+    parameter bit          MASKED_KECCAK         = 0   // the core's masked Keccak option
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -35,6 +36,7 @@ module hce_cluster_tb_top
     input  logic [           15:0] job_aux_len1_i,
     input  logic                   job_retry_i,
     input  logic                   job_ctx_resident_i,
+    input  logic                   job_masked_i,
     input  logic [      LEN_W-1:0] job_out_len_i,
     input  logic [          127:0] job_params_i,
     output logic [      LANES-1:0] lane_busy_o,
@@ -132,7 +134,18 @@ module hce_cluster_tb_top
     input  logic [            7:0] stack_inj_bit_a_i,
     input  logic [            7:0] stack_inj_bit_b_i,
     output logic                   stack_inj_fired_o,
-    output logic [           31:0] features_o
+    output logic [           31:0] features_o,
+    // Masked Keccak: PRNG seed words and the entropy time-out
+    input  logic                   seed_valid_i,
+    output logic                   seed_ready_o,
+    input  logic [     WORD_W-1:0] seed_i,
+    output logic                   seed_req_o,
+    output logic                   seed_rep_o,
+    input  logic [           15:0] reseed_perms_i,
+    input  logic [           31:0] ent_timeout_i,
+    output logic                   rnd_wait_o,
+    output logic                   ent_tmo_o,
+    output logic                   masked_o
 );
 
   hce_core_job_t                             job;
@@ -185,6 +198,8 @@ module hce_cluster_tb_top
   assign ctx_rsp.corr        = ctx_rsp_corr_i;
   assign ctx_rsp.uncorr      = ctx_rsp_uncorr_i;
 
+  assign masked_o            = MASKED_KECCAK;
+  assign job.masked          = job_masked_i;
   assign job.retry           = job_retry_i;
   assign job.ctx_resident    = job_ctx_resident_i;
   assign job.job_id          = job_job_id_i;
@@ -261,7 +276,8 @@ module hce_cluster_tb_top
       .AXI_DATA_W(AXI_DATA_W),
       .FEATURES  (FEATURES),
 
-      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE)
+      .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK)
   ) u_cluster (
       .clk_i              (clk_i),
       .rst_ni             (dut_rst_n),
@@ -309,7 +325,16 @@ module hce_cluster_tb_top
       .stack_scrub_valid_o(stack_scrub_valid),
       .stack_scrub_addr_o (stack_scrub_addr),
       .cg_disable_i       (cg_disable_i),
-      .cg_gated_o         (cg_gated_o)
+      .cg_gated_o         (cg_gated_o),
+      .seed_valid_i       (seed_valid_i),
+      .seed_ready_o       (seed_ready_o),
+      .seed_i             (seed_i),
+      .seed_req_o         (seed_req_o),
+      .seed_rep_o         (seed_rep_o),
+      .reseed_perms_i     (reseed_perms_i),
+      .ent_timeout_i      (ent_timeout_i),
+      .rnd_wait_o         (rnd_wait_o),
+      .ent_tmo_o          (ent_tmo_o)
   );
 
 endmodule

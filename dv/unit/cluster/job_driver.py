@@ -11,7 +11,7 @@ class JobDriver:
     FIELDS = ("job_job_id_i", "job_lane_i", "job_op_i", "job_alg_i", "job_flags_i",
               "job_ctx_slot_i", "job_key_slot_i", "job_src_addr_i", "job_src_len_i",
               "job_aux_addr_i", "job_aux_len0_i", "job_aux_len1_i", "job_out_len_i",
-              "job_params_i", "job_retry_i", "job_ctx_resident_i")
+              "job_params_i", "job_retry_i", "job_ctx_resident_i", "job_masked_i")
 
     def __init__(self, env, rng, early_prob=0.1, window=4, gap_prob=0.2):
         self.env = env

@@ -48,7 +48,9 @@ ST_OK, ST_KEY_EMPTY, ST_KEY_POLICY, ST_KEY_ZEROIZED = 0x00, 0x0A, 0x0B, 0x0C
 POL_SIDEBAND, POL_HMAC256, POL_HMAC512, POL_KMAC128, POL_KMAC256 = 1, 4, 8, 16, 32
 POL_ALL = POL_HMAC256 | POL_HMAC512 | POL_KMAC128 | POL_KMAC256
 
-REQ_W = 2 + 1 + 8 + 8 + 4
+# hce_key_req_t: masked (bit 23, the MASKED_ONLY check of a masked build; 0 here), op, lane,
+# slot, jop, alg.
+REQ_W = 1 + 2 + 1 + 8 + 8 + 4
 RSP_W = 1 + 8 + 7 + 8
 BEAT_W = 1 + 64 + 4 + 1 + 1
 
