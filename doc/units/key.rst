@@ -133,6 +133,14 @@ by the key-load arbiter: register map page, Locks) and the reserved bits grant n
    * - any other op or algorithm
      - none (always ``ST_KEY_POLICY``)
 
+``masked_only`` (bit 6, ``hce_key_policy_t.masked_only``): in a build with MASKED_KECCAK, an
+ACQUIRE whose job is not masked (``hce_key_req_t.masked``, the descriptor's masked flag, which
+the cluster sends with every request of the lane's job) gets ``ST_KEY_POLICY`` on such a slot,
+after the table's check; a masked job needs the table's bit as well. Without MASKED_KECCAK the
+bit grants and refuses nothing (no job can be masked there). The key shares of a masked build
+(two SECDED shares per slot, the sideband port's second share, the CSR load split with PRNG
+bits) are specified in the masking page and not built: a slot holds one copy of the key.
+
 Loads and zeroizes
 ------------------
 

@@ -1,7 +1,8 @@
 // hce_key_slots: slot metadata, holders and the ACQUIRE check of the key store (eclk).
 // Function : per slot valid, len, policy and an 8-bit generation in flops; one holder register
 //            (valid, slot) per core and lane. ACQUIRE checks valid (ST_KEY_EMPTY), pending
-//            (ST_KEY_ZEROIZED) and the policy (ST_KEY_POLICY) in that order and with ST_OK
+//            (ST_KEY_ZEROIZED) and the policy (ST_KEY_POLICY; with MASKED_KECCAK also MASKED_ONLY:
+//            a slot with it refuses a job that is not masked) in that order and with ST_OK
 //            makes the lane a holder; RELEASE clears the lane's holder. A lane that holds a
 //            pending slot sees key_kill_o. A finished load or zeroize (op_done_i) and an
 //            uncorrectable key word (ecc_inval_i) update the slot and bump its generation.
@@ -11,10 +12,11 @@
 module hce_key_slots
   import hce_pkg::*;
 #(
-    parameter  int unsigned NUM_KEYS  = 16,
-    parameter  int unsigned NUM_CORES = 4,
-    localparam int unsigned SlotW     = $clog2(NUM_KEYS),
-    localparam int unsigned PortW     = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+    parameter int unsigned NUM_KEYS = 16,
+    parameter int unsigned NUM_CORES = 4,
+    parameter bit MASKED_KECCAK = 0,  // the MASKED_ONLY policy bit is checked
+    localparam int unsigned SlotW = $clog2(NUM_KEYS),
+    localparam int unsigned PortW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
 ) (
     input  logic                                      clk_i,         // eclk
     input  logic                                      rst_ni,        // reset, active low
@@ -103,6 +105,9 @@ module hce_key_slots
       end
       default: policy_ok = 1'b0;
     endcase
+    if (MASKED_KECCAK && s_policy.masked_only && !req_i.masked) begin
+      policy_ok = 1'b0;
+    end
   end
 
   always_comb begin

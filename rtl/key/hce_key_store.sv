@@ -16,8 +16,9 @@
 module hce_key_store
   import hce_pkg::*;
 #(
-    parameter int unsigned NUM_KEYS  = 16,
-    parameter int unsigned NUM_CORES = 4
+    parameter int unsigned NUM_KEYS      = 16,
+    parameter int unsigned NUM_CORES     = 4,
+    parameter bit          MASKED_KECCAK = 0    // MASKED_ONLY policy checked (hce_key_slots)
 ) (
     input  logic                                       clk_i,           // eclk
     input  logic                                       rst_ni,          // reset, active low
@@ -139,8 +140,9 @@ module hce_key_store
   assign req_sel     = req_i[req_idx];
 
   hce_key_slots #(
-      .NUM_KEYS (NUM_KEYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_KEYS     (NUM_KEYS),
+      .NUM_CORES    (NUM_CORES),
+      .MASKED_KECCAK(MASKED_KECCAK)
   ) u_slots (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
