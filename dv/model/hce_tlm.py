@@ -62,6 +62,8 @@ BLOCK_BYTES = {
 }
 XOF_ALGS = ("shake128", "shake256", "cshake128", "cshake256")
 SHA2_ALGS = ("sha224", "sha256", "sha384", "sha512", "sha512_224", "sha512_256")
+KECCAK_ALGS = ("sha3_224", "sha3_256", "sha3_384", "sha3_512", "shake128", "shake256",
+               "cshake128", "cshake256")
 
 FLAG_FIRST = 1 << 0
 FLAG_LAST = 1 << 1
@@ -91,11 +93,14 @@ KEY_STATUS_DETAIL = 0
 ST_STATE_PARITY = 0x0E
 ST_ABORTED = 0x0F
 ST_UNSUPPORTED = 0x10
+# A masked job waited ENT_TIMEOUT eclk for PRNG seeds (masked Keccak option, masking page).
+ST_ENTROPY_TIMEOUT = 0x11
 STATUS_NAME = {
     0x00: "OK", 0x01: "DESC_INVALID", 0x02: "DESC_BUS", 0x03: "DESC_ECC", 0x04: "DATA_BUS",
     0x05: "DATA_ECC", 0x06: "WRITE_BUS", 0x07: "STACK_ECC", 0x08: "CTX_ECC",
     0x09: "CTX_INVALID", 0x0A: "KEY_EMPTY", 0x0B: "KEY_POLICY", 0x0C: "KEY_ZEROIZED",
     0x0D: "KEY_ECC", 0x0E: "STATE_PARITY", 0x0F: "ABORTED", 0x10: "UNSUPPORTED",
+    0x11: "ENTROPY_TIMEOUT",
 }
 
 ADDR_W = 48
@@ -176,6 +181,7 @@ class HceConfig:
     tree_stack_entries: int
     dispatch_window: int
     sha2_rounds_per_cycle: int = 1  # SHA2_ROUNDS_PER_CYCLE (REG_FEATURE bit FEAT_SHA2_2R)
+    masked_keccak: bool = False  # MASKED_KECCAK (REG_FEATURE bit FEAT_MASKED)
 
     @property
     def beat_bytes(self) -> int:
@@ -247,10 +253,11 @@ CONFIGS["datacenter_rot_2r"] = HceConfig("datacenter_rot_2r", 4, 8, 64, 16, 128,
 # channels are built; FEAT_VERIFY stays clear until the option is complete.
 CONFIGS["datacenter_rot_verify"] = HceConfig("datacenter_rot_verify", 4, 8, 64, 16, 128, 16,
                                              4096, 8, 4, 64, 16)
-# Datacenter-RoT with the masked Keccak option (rtl/cfg/datacenter_rot_masked.f); the same
-# register map and features while the masked descriptor flag is not built (doc/units/masking).
+# Datacenter-RoT with the masked Keccak option (rtl/cfg/datacenter_rot_masked.f): FEAT_MASKED,
+# the descriptor's masked flag legal on one-shot Keccak-family HASH and KMAC jobs (the
+# masking page; masked sessions, CHAIN and TREE are not built in this release).
 CONFIGS["datacenter_rot_masked"] = HceConfig("datacenter_rot_masked", 4, 8, 64, 16, 128, 16,
-                                             4096, 8, 4, 64, 16)
+                                             4096, 8, 4, 64, 16, masked_keccak=True)
 
 
 # ------------------------------------------------------------------------------------------------
@@ -727,6 +734,7 @@ class HceTlm:
         self.engine_enabled = False
         self.ctx = HceCtxStore(cfg.num_contexts)
         self.keys = HceKeyStore(cfg.num_keys)
+        self.keys.masked_build = cfg.masked_keccak
 
     # -- configuration ----------------------------------------------------------------------
     def reset(self) -> None:
@@ -794,7 +802,11 @@ class HceTlm:
             fails.append((self.DETAIL_RSVD_BYTE3, "reserved byte 3"))
         if d.rsvd1:
             fails.append((self.DETAIL_RSVD_BYTES6_7, "reserved bytes 6-7"))
-        if d.flags_rsvd:
+        # byte 2 bit 6 (flags_rsvd bit 0) is the masked flag: legal in a masked build on a
+        # one-shot HASH of SHA-3, SHAKE or cSHAKE and a one-shot KMAC; bit 7 (verify) never.
+        masked_ok = self.cfg.masked_keccak and alg in KECCAK_ALGS and \
+            d.op in (OP_HASH, OP_KMAC) and one_shot
+        if d.flags_rsvd & 0x2 or (d.flags_rsvd & 0x1 and not masked_ok):
             fails.append((self.DETAIL_RSVD_FLAGS, "reserved flag bits"))
         if d.alg_rsvd:
             fails.append((self.DETAIL_RSVD_ALG, "reserved bits of byte 1"))
@@ -1314,6 +1326,7 @@ POL_HMAC_SHA256 = 1 << 2     # HMAC with SHA-224 or SHA-256
 POL_HMAC_SHA512 = 1 << 3     # HMAC with SHA-384, SHA-512, SHA-512/224, SHA-512/256
 POL_KMAC128 = 1 << 4
 POL_KMAC256 = 1 << 5
+POL_MASKED_ONLY = 1 << 6     # MASKED_KECCAK builds: a job without the masked flag is refused
 POL_ALL = POL_HMAC_SHA256 | POL_HMAC_SHA512 | POL_KMAC128 | POL_KMAC256
 FEAT_HMAC = 3
 FEAT_KMAC = 4
@@ -1423,14 +1436,18 @@ class HceKeyStore:
         return self._op(slot, ("zeroize",))
 
     # -- job side ---------------------------------------------------------------------------
-    def check(self, slot: int, op: int, alg: str) -> int:
-        """The status an ACQUIRE of (op, alg) gets now."""
+    masked_build = False  # MASKED_KECCAK: the MASKED_ONLY policy bit is checked
+
+    def check(self, slot: int, op: int, alg: str, masked: bool = False) -> int:
+        """The status an ACQUIRE of (op, alg) gets now (masked: the job's masked flag)."""
         sl = self.slots[slot]
         if not sl.valid:
             return ST_KEY_EMPTY
         if sl.pending:
             return ST_KEY_ZEROIZED
         if not sl.policy & policy_needed(op, alg):
+            return ST_KEY_POLICY
+        if self.masked_build and sl.policy & POL_MASKED_ONLY and not masked:
             return ST_KEY_POLICY
         return ST_OK
 
@@ -1524,7 +1541,7 @@ def predict_mac(tlm: "HceTlm", exp: HceExpect, d: HceDescriptor,
     exp.xof = xof
     exp.session_part = "" if kind == "one_shot" else kind
     keys = tlm.keys
-    st = keys.check(d.key_slot, d.op, alg)
+    st = keys.check(d.key_slot, d.op, alg, bool(d.flags_rsvd & 0x1))
     if st != ST_OK:
         # KEY_EMPTY, KEY_ZEROIZED, KEY_POLICY: detail 0 (the slot is the descriptor's)
         _mac_fail(exp, st, KEY_STATUS_DETAIL)
@@ -1626,6 +1643,15 @@ FIELD_UNUSED = 0xFF          # ctr_off1, height_off, index_off: the field is not
 SPILL_ENTRY_BYTES = 64       # one node-stack entry in the scratch buffer
 REG_ENG_BASE = 0x800
 EREG_TREE_LIMIT = REG_ENG_BASE + 0x28   # [8c+7:8c] node-stack limit of core c, 0 = none
+# Masked Keccak engine registers (masking page, "Entropy input and registers")
+EREG_ENT_STATUS = REG_ENG_BASE + 0x40    # RO core c: [4c] seeded, [4c+1] reseed pending,
+                                         #    [4c+2] a masked round or start waits
+EREG_ENT_WAITS = REG_ENG_BASE + 0x44     # RO core-cycles waited for the PRNG; write clears
+EREG_ENT_TIMEOUT = REG_ENG_BASE + 0x48   # RW eclk cycles a masked job may wait, 0 = none
+EREG_RESEED_PERMS = REG_ENG_BASE + 0x4C  # RW [15:0] masked permutations per seed, 0 = never
+EREG_ENT_REPEAT = REG_ENG_BASE + 0x50    # RO repeated seed words; write clears
+FEAT_MASKED = 18
+ERR_CAUSE_ENTROPY = 3
 FEAT_CHAIN = 5
 FEAT_TREE = 6
 TREE_MAX_TEMPLATE_BLOCKS = 2  # SHA-2 TREE templates: up to two blocks with the padding

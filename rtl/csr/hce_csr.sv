@@ -32,7 +32,8 @@ module hce_csr
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (FEAT_MASKED)
 ) (
     input  logic                              clk_i,                              // aclk
     input  logic                              rst_ni,                             // reset
@@ -108,6 +109,7 @@ module hce_csr
     output hce_scrub_ctrl_t                   scrub_o,                            // scrubbers
     // Security locks
     input  logic                              inj_en_i,                           // life cycle
+    input  logic                              ent_evt_i,                          // entropy err
     output logic                              inj_lock_o,                         // INJ_LOCK
     output logic                              key_csr_lock_o,                     // KEY_CSR_LOCK
     input  logic                              key_refused_i                       // key op refused
@@ -168,8 +170,16 @@ module hce_csr
   logic [           31:0] ras_rd_data;
   logic                   ras_wr_valid;
   logic [ERR_CAUSE_W-1:0] err_cause;
+  logic [ERR_CAUSE_W-1:0] err_cause_all;
   logic                   inj_eng;
   logic                   inj_allow;
+
+  // The RAS unit's causes, and the engine's entropy event (a repeated seed word or an entropy
+  // time-out, already a one-cycle aclk pulse from its synchronizer).
+  always_comb begin
+    err_cause_all = err_cause;
+    err_cause_all[ERR_CAUSE_ENTROPY] = err_cause[ERR_CAUSE_ENTROPY] || ent_evt_i;
+  end
 
   hce_csr_axil u_axil (
       .clk_i           (clk_i),
@@ -214,6 +224,7 @@ module hce_csr
 
   hce_csr_regs #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK),
 
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
@@ -252,7 +263,7 @@ module hce_csr
       .idle_i          (idle_i),
       .cq_tail_i       (cq_tail_i),
       .cq_irq_i        (cq_irq_i),
-      .err_cause_i     (err_cause),
+      .err_cause_i     (err_cause_all),
       .cpl_done_valid_i(cpl_done_valid_i),
       .cpl_done_queue_i(cpl_done_queue_i),
       .cpl_err_valid_i (cpl_err_valid_i),

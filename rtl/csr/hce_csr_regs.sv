@@ -33,7 +33,8 @@ module hce_csr_regs
     parameter int unsigned TREE_STACK_ENTRIES = 64,
     parameter int unsigned DISPATCH_WINDOW    = 16,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (FEAT_MASKED)
 ) (
     input  logic                            clk_i,                         // aclk
     input  logic                            rst_ni,                        // reset
@@ -84,7 +85,8 @@ module hce_csr_regs
   localparam int unsigned HI_W = ADDR_W - 32;  // address bits held in the *_HI registers
   // REG_FEATURE: the package's functions and the build's options.
   localparam logic [31:0] BUILD_FEATURES = HCE_FEATURES |
-      ((SHA2_ROUNDS_PER_CYCLE == 2) ? (32'd1 << FEAT_SHA2_2R) : 32'd0);
+      ((SHA2_ROUNDS_PER_CYCLE == 2) ? (32'd1 << FEAT_SHA2_2R) : 32'd0) |
+      (MASKED_KECCAK ? (32'd1 << FEAT_MASKED) : 32'd0);
 
   typedef logic [CSR_ADDR_W-1:0] addr_t;
 

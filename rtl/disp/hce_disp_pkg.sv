@@ -103,6 +103,18 @@ package hce_disp_pkg;
   localparam int unsigned EREG_RAS_DROPPED = 'h24;  // RO parity events lost; write clears
   localparam int unsigned EREG_TREE_LIMIT = 'h28;  // RW [8c+7:8c] node-stack limit of core c
                                                    //    (live entries on chip, 0 = stack size)
+  // Masked Keccak (MASKED_KECCAK builds; read zero and ignore writes otherwise).
+  localparam int unsigned EREG_ENT_STATUS = 'h40;  // RO [4c+2:4c] core c: seeded, reseed
+                                                   //    pending, a masked round waiting
+  localparam int unsigned EREG_ENT_WAITS = 'h44;  // RO eclk cycles a masked round or start
+                                                  //    waited for the PRNG, all cores,
+                                                  //    saturating; a write clears
+  localparam int unsigned EREG_ENT_TIMEOUT = 'h48;  // RW eclk cycles a masked job may wait,
+                                                    //    0: no time-out
+  localparam int unsigned EREG_RESEED_PERMS = 'h4C;  // RW [15:0] masked permutations per seed,
+                                                     //    0: never reseed
+  localparam int unsigned EREG_ENT_REPEAT = 'h50;  // RO repeated seed words, saturating; a
+                                                   //    write clears
   localparam int unsigned EREG_CG_CTRL = 'h80;  // RW [0] disable: cluster clocks never gated
   localparam int unsigned EREG_CG_GATED = 'h84;  // RO +4c: gated eclk cycles of core c (c = 0..3);
                                                  //    a write clears

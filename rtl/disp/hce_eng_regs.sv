@@ -12,7 +12,9 @@
 //            read its slot valid bits; REG_KEY_STATUS and REG_KEY_PENDING read the key store's
 //            slot valid and pending bits; EREG_TREE_LIMIT holds the node-stack limit of every
 //            core; EREG_CG_CTRL disables the clusters' idle clock gating, EREG_CG_GATED + 4c
-//            counts core c's gated eclk cycles (a write clears). Any other address and any
+//            counts core c's gated eclk cycles (a write clears); EREG_ENT_* are the masked
+//            Keccak registers (entropy status, waits, time-out, reseed interval, repeated seed
+//            words; read zero and ignore writes without MASKED_KECCAK). Any other address and any
 //            unaligned access to the block, the context or the key registers answers SLVERR.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
 // Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response;
@@ -21,12 +23,14 @@ module hce_eng_regs
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES       = 4,
-    parameter  int unsigned DISPATCH_WINDOW = 16,
-    parameter  int unsigned NUM_CONTEXTS    = 64,
-    parameter  int unsigned NUM_KEYS        = 16,
-    localparam int unsigned WinCntW         = $clog2(DISPATCH_WINDOW + 1),
-    localparam int unsigned NumRasSrc       = 4 * MAX_CORES + 5
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned DISPATCH_WINDOW = 16,
+    parameter int unsigned NUM_CONTEXTS = 64,
+    parameter int unsigned NUM_KEYS = 16,
+    parameter bit MASKED_KECCAK = 0,  // masked Keccak registers present
+    localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
+    localparam int unsigned EntCntW = $clog2(NUM_CORES + 1),
+    localparam int unsigned NumRasSrc = 4 * MAX_CORES + 5
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -81,7 +85,15 @@ module hce_eng_regs
     output logic            [      NUM_CORES-1:0][      7:0] tree_limit_o,
     // Idle clock gating: disable (EREG_CG_CTRL), gated cycles of each cluster
     output logic                                             cg_disable_o,
-    input  logic            [      NUM_CORES-1:0]            cl_cg_gated_i
+    input  logic            [      NUM_CORES-1:0]            cl_cg_gated_i,
+    // Masked Keccak: entropy state per core, per-cycle counts, time-out and reseed interval
+    input  logic            [      NUM_CORES-1:0]            ent_seeded_i,
+    input  logic            [      NUM_CORES-1:0]            ent_pending_i,
+    input  logic            [      NUM_CORES-1:0]            ent_wait_i,
+    input  logic            [        EntCntW-1:0]            ent_wait_cnt_i,
+    input  logic            [        EntCntW-1:0]            ent_rep_cnt_i,
+    output logic            [               31:0]            ent_timeout_o,
+    output logic            [               15:0]            reseed_perms_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -123,7 +135,12 @@ module hce_eng_regs
     SEL_KEY_PENDING,
     SEL_TREE_LIMIT,
     SEL_CG_CTRL,
-    SEL_CG_GATED
+    SEL_CG_GATED,
+    SEL_ENT_STATUS,
+    SEL_ENT_WAITS,
+    SEL_ENT_TIMEOUT,
+    SEL_RESEED_PERMS,
+    SEL_ENT_REPEAT
   } hce_ereg_sel_e;
 
   // ---------------------------------------------------------------------------------------------
@@ -171,6 +188,11 @@ module hce_eng_regs
         EREG_RAS_DROPPED:   sel = SEL_RAS_DROPPED;
         EREG_TREE_LIMIT:    sel = SEL_TREE_LIMIT;
         EREG_CG_CTRL:       sel = SEL_CG_CTRL;
+        EREG_ENT_STATUS:    sel = SEL_ENT_STATUS;
+        EREG_ENT_WAITS:     sel = SEL_ENT_WAITS;
+        EREG_ENT_TIMEOUT:   sel = SEL_ENT_TIMEOUT;
+        EREG_RESEED_PERMS:  sel = SEL_RESEED_PERMS;
+        EREG_ENT_REPEAT:    sel = SEL_ENT_REPEAT;
         default:            sel = SEL_NONE;
       endcase
       if ((32'(req_off) >= EREG_CG_GATED) && (32'(req_off) < EREG_CG_GATED + 4 * MAX_CORES) &&
@@ -451,6 +473,75 @@ module hce_eng_regs
   assign cg_disable_o = cg_disable_q;
 
   // ---------------------------------------------------------------------------------------------
+  // Masked Keccak: ENT_TIMEOUT and RESEED_PERMS (RW), ENT_WAITS and ENT_REPEAT (saturating
+  // counters; a write clears, the events of the clearing cycle count as the first), ENT_STATUS
+  // (per core c: bit 4c seeded, 4c+1 reseed pending, 4c+2 a masked round or start waiting).
+  // ---------------------------------------------------------------------------------------------
+  logic [31:0] ent_timeout_q;
+  logic [15:0] reseed_perms_q;
+  logic [31:0] ent_waits_q;
+  logic [31:0] ent_repeat_q;
+  logic [31:0] ent_status;
+
+  if (MASKED_KECCAK) begin : gen_ent
+    logic [32:0] ent_waits_sum;
+    logic [32:0] ent_repeat_sum;
+
+    assign ent_waits_sum  = {1'b0, ent_waits_q} + 33'(ent_wait_cnt_i);
+    assign ent_repeat_sum = {1'b0, ent_repeat_q} + 33'(ent_rep_cnt_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ent_timeout_q  <= '0;
+        reseed_perms_q <= '0;
+        ent_waits_q    <= '0;
+        ent_repeat_q   <= '0;
+      end else begin
+        if (wr_xfer && (sel == SEL_ENT_TIMEOUT)) begin
+          ent_timeout_q <= (ent_timeout_q & ~wr_mask) | (req_i.wdata & wr_mask);
+        end
+        if (wr_xfer && (sel == SEL_RESEED_PERMS)) begin
+          reseed_perms_q <= (reseed_perms_q & ~wr_mask[15:0]) | (req_i.wdata[15:0] & wr_mask[15:0]);
+        end
+        if (wr_xfer && (sel == SEL_ENT_WAITS)) begin
+          ent_waits_q <= 32'(ent_wait_cnt_i);
+        end else if (!ent_waits_sum[32]) begin
+          ent_waits_q <= ent_waits_sum[31:0];
+        end else begin
+          ent_waits_q <= '1;
+        end
+        if (wr_xfer && (sel == SEL_ENT_REPEAT)) begin
+          ent_repeat_q <= 32'(ent_rep_cnt_i);
+        end else if (!ent_repeat_sum[32]) begin
+          ent_repeat_q <= ent_repeat_sum[31:0];
+        end else begin
+          ent_repeat_q <= '1;
+        end
+      end
+    end
+
+    always_comb begin
+      ent_status = '0;
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        ent_status[4*c]   = ent_seeded_i[c];
+        ent_status[4*c+1] = ent_seeded_i[c] && ent_pending_i[c];
+        ent_status[4*c+2] = ent_wait_i[c];
+      end
+    end
+  end else begin : gen_no_ent
+    logic unused_ent;
+    assign unused_ent = ^{ent_seeded_i, ent_pending_i, ent_wait_i, ent_wait_cnt_i, ent_rep_cnt_i};
+    assign ent_timeout_q = '0;
+    assign reseed_perms_q = '0;
+    assign ent_waits_q = '0;
+    assign ent_repeat_q = '0;
+    assign ent_status = '0;
+  end
+
+  assign ent_timeout_o  = ent_timeout_q;
+  assign reseed_perms_o = reseed_perms_q;
+
+  // ---------------------------------------------------------------------------------------------
   // Read data and response
   // ---------------------------------------------------------------------------------------------
   logic             [31:0] rdata;
@@ -489,6 +580,11 @@ module hce_eng_regs
       SEL_TREE_LIMIT: rdata = 32'(tree_limit_q);
       SEL_CG_CTRL: rdata = 32'(cg_disable_q);
       SEL_CG_GATED: rdata = cg_gated_all[cg_idx];
+      SEL_ENT_STATUS: rdata = ent_status;
+      SEL_ENT_WAITS: rdata = ent_waits_q;
+      SEL_ENT_TIMEOUT: rdata = ent_timeout_q;
+      SEL_RESEED_PERMS: rdata = 32'(reseed_perms_q);
+      SEL_ENT_REPEAT: rdata = ent_repeat_q;
       default: rdata = '0;
     endcase
   end

@@ -23,7 +23,8 @@ module hce_qm
     parameter int unsigned NUM_KEYS           = 16,
     parameter int unsigned AXI_DATA_W         = 128,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
-    parameter int unsigned DISPATCH_WINDOW    = 16
+    parameter int unsigned DISPATCH_WINDOW    = 16,
+    parameter bit          MASKED_KECCAK      = 0     // descriptor flag masked legal (Keccak)
 ) (
     input  logic                             clk_i,                            // aclk
     input  logic                             rst_ni,                           // reset
@@ -290,6 +291,7 @@ module hce_qm
   // Arbitration, decode and launch
   // ---------------------------------------------------------------------------------------------
   hce_qm_launch #(
+      .MASKED_KECCAK     (MASKED_KECCAK),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),

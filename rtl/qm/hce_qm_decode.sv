@@ -11,16 +11,18 @@
 //            CHAIN and TREE rules of the specification (parameters, offsets inside the template,
 //            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero; the
 //            SAMPLE rules (SHAKE128/256, one-shot, no auxiliary buffer, the sampling parameters
-//            and out_len = N x coefficient bytes). With a bus or uncorrectable error the tag
-//            is 0.
+//            and out_len = N x coefficient bytes); the masked flag only with MASKED_KECCAK, on
+//            a one-shot HASH of SHA-3, SHAKE or cSHAKE or a one-shot KMAC (QM_DET_RSVD_FLAGS
+//            otherwise). With a bus or uncorrectable error the tag is 0.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
   import hce_pkg::*;
   import hce_qm_pkg::*;
 #(
-    parameter int unsigned NUM_CONTEXTS = 64,
-    parameter int unsigned NUM_KEYS     = 16
+    parameter int unsigned NUM_CONTEXTS  = 64,
+    parameter int unsigned NUM_KEYS      = 16,
+    parameter bit          MASKED_KECCAK = 0    // descriptor flag masked legal (see above)
 ) (
     input  hce_desc_t     desc_i,    // descriptor (corrected buffer read data)
     input  hce_qm_meta_t  meta_i,    // grant side information
@@ -31,6 +33,7 @@ module hce_qm_decode
   // SAMPLE (a block of its own below)
   hce_sample_params_t        sample_params;
   logic                      op_sample;
+  logic                      masked_ok;  // the masked flag is legal on this descriptor
   logic                      op_known;
   logic                      sample_alg_bad;
   logic                      sample_flags_bad;
@@ -227,6 +230,13 @@ module hce_qm_decode
     end
   end
 
+  // Masked jobs: Keccak-family HASH and KMAC jobs. Sessions, CHAIN and TREE are specified for
+  // masked jobs (two-share save and restore, shared feedback) but not built in this release.
+  assign masked_ok = MASKED_KECCAK && alg_is_keccak(
+      desc_i.alg
+  ) && ((desc_i.op == OP_HASH) || (desc_i.op == OP_KMAC)) && desc_i.flags.first &&
+      desc_i.flags.last && !desc_i.flags.squeeze;
+
   always_comb begin
     unique case (desc_i.op)
       OP_CHAIN:  params_bad = chain_bad;
@@ -239,7 +249,7 @@ module hce_qm_decode
   always_comb begin
     fail[QM_DET_RSVD_BYTE3]    = desc_i.rsvd0 != '0;
     fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
-    fail[QM_DET_RSVD_FLAGS]    = desc_i.verify || desc_i.masked;
+    fail[QM_DET_RSVD_FLAGS]    = desc_i.verify || (desc_i.masked && !masked_ok);
     fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
     fail[QM_DET_OP]            = !op_known;
     fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);

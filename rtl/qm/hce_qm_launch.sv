@@ -28,6 +28,7 @@ module hce_qm_launch
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned DISPATCH_WINDOW = 16,
     parameter int unsigned OUT_DEPTH = 4,  // launch FIFO entries and grant credits
+    parameter bit MASKED_KECCAK = 0,  // descriptor flag masked legal on one-shot Keccak jobs
     localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
 ) (
@@ -232,8 +233,9 @@ module hce_qm_launch
   end
 
   hce_qm_decode #(
-      .NUM_CONTEXTS(NUM_CONTEXTS),
-      .NUM_KEYS    (NUM_KEYS)
+      .NUM_CONTEXTS (NUM_CONTEXTS),
+      .NUM_KEYS     (NUM_KEYS),
+      .MASKED_KECCAK(MASKED_KECCAK)
   ) u_decode (
       .desc_i  (dec_desc),
       .meta_i  (dec_meta),

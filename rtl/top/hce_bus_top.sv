@@ -28,7 +28,8 @@ module hce_bus_top
     localparam int unsigned StrbW              = AXI_DATA_W / 8,
     localparam int unsigned NumStreams         = 2 * NUM_CORES,
 
-    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1  // SHA-2 rounds per round cycle, 1 or 2
+    parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
 ) (
     // aclk and the aclk-domain reset from hce_reset (active low)
     input  logic                                           clk_i,
@@ -142,7 +143,9 @@ module hce_bus_top
     output logic                                           irq_err_o,
     // Injection and key-load locks: inj_en_i synchronized in hce_cdc, INJ_LOCK to hce_cdc
     input  logic                                           inj_en_i,
-    output logic                                           inj_lock_o
+    output logic                                           inj_lock_o,
+    // ERR_CAUSE_ENTROPY event (masked Keccak, from the engine through hce_cdc)
+    input  logic                                           ent_evt_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -202,6 +205,7 @@ module hce_bus_top
 
   hce_csr #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK),
 
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CORES         (NUM_CORES),
@@ -280,6 +284,7 @@ module hce_bus_top
       .inj_o                (csr_inj),
       .inj_fired_i          (csr_inj_fired),
       .inj_en_i             (inj_en_i),
+      .ent_evt_i            (ent_evt_i),
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (csr_arb_key_lock),
       .key_refused_i        (arb_csr_key_refused),
@@ -325,6 +330,7 @@ module hce_bus_top
   logic            [NUM_QUEUES-1:0] qm_cmd_abort_mask;
 
   hce_qm #(
+      .MASKED_KECCAK     (MASKED_KECCAK),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),

@@ -9,7 +9,10 @@
 //            DMA's rewind-done toggles, one per job id, each bit through hce_sync_2ff (each
 //            bit is a flop of its own and means one thing); the CSR block's INJ_LOCK flop.
 //            Asynchronous input: the life-cycle injection enable inj_en_i, synchronized into
-//            both domains (reset value 0: injection disabled). No other signal crosses.
+//            both domains (reset value 0: injection disabled). MASKED_KECCAK: entropy words
+//            a->e (ENT_W = 32: two words paired low first into one 64-bit word in an aclk
+//            register; hce_async_fifo depth 8), ERR_CAUSE_ENTROPY event pulses e->a
+//            (hce_pulse_sync; the source spaces them). No other signal crosses.
 // Latency  : 3 to 4 cycles of the reading clock per FIFO word; a CSR request and its response
 //            take 3 to 4 cycles of the receiving clock per direction.
 // Handshake: valid/ready on every port. Both resets must be asserted together (hce_reset).
@@ -18,9 +21,11 @@ module hce_cdc
   import hce_pkg::*;
   import hce_disp_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES  = 4,
-    parameter  int unsigned AXI_DATA_W = 128,
-    localparam int unsigned NumStreams = 2 * NUM_CORES
+    parameter  int unsigned NUM_CORES     = 4,
+    parameter  int unsigned AXI_DATA_W    = 128,
+    parameter  bit          MASKED_KECCAK = 0,             // entropy crossing present
+    parameter  int unsigned ENT_W         = 64,            // entropy port word, 32 or 64 bits
+    localparam int unsigned NumStreams    = 2 * NUM_CORES
 ) (
     input  logic                                           aclk_i,
     input  logic                                           arst_ni,
@@ -91,7 +96,17 @@ module hce_cdc
     input  hce_ras_evt_t                                   e_ras_i,
     output logic                                           a_ras_valid_o,
     input  logic                                           a_ras_ready_i,
-    output hce_ras_evt_t                                   a_ras_o
+    output hce_ras_evt_t                                   a_ras_o,
+    // Entropy words: SoC entropy network (aclk) -> PRNG seed distribution (eclk)
+    input  logic                                           a_ent_valid_i,
+    output logic                                           a_ent_ready_o,
+    input  logic          [     ENT_W-1:0]                 a_ent_data_i,
+    output logic                                           e_ent_valid_o,
+    input  logic                                           e_ent_ready_i,
+    output logic          [          63:0]                 e_ent_data_o,
+    // ERR_CAUSE_ENTROPY events: seed distribution (eclk) -> CSR block (aclk)
+    input  logic                                           e_ent_evt_i,
+    output logic                                           a_ent_evt_o
 );
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
@@ -99,6 +114,9 @@ module hce_cdc
   end
   if (AXI_DATA_W != 64 && AXI_DATA_W != 128) begin : gen_err_data_w
     $error("hce_cdc: AXI_DATA_W must be 64 or 128");
+  end
+  if (ENT_W != 32 && ENT_W != 64) begin : gen_err_ent_w
+    $error("hce_cdc: ENT_W must be 32 or 64");
   end
 
   localparam int unsigned CmdW = $bits(hce_eng_cmd_t);
@@ -327,5 +345,77 @@ module hce_cdc
   );
 
   assign a_ras_o = hce_ras_evt_t'(a_ras_bits);
+
+  // ---------------------------------------------------------------------------------------------
+  // Entropy (MASKED_KECCAK). A seed is 26 words and a core asks for one at start-up and every
+  // RESEED_PERMS permutations, so eight entries are ample.
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned EntDepth = 8;
+
+  if (MASKED_KECCAK) begin : gen_ent
+    logic        a_ent_wr_valid;
+    logic        a_ent_wr_ready;
+    logic [63:0] a_ent_wr_data;
+
+    if (ENT_W == 32) begin : gen_pair
+      logic        lo_valid_q;
+      logic [31:0] lo_q;
+
+      // The first word of a pair waits in lo_q; the pair enters the FIFO with the second.
+      assign a_ent_wr_valid = a_ent_valid_i && lo_valid_q;
+      assign a_ent_wr_data  = {a_ent_data_i[31:0], lo_q};
+      assign a_ent_ready_o  = !lo_valid_q || a_ent_wr_ready;
+
+      always_ff @(posedge aclk_i or negedge arst_ni) begin
+        if (!arst_ni) begin
+          lo_valid_q <= 1'b0;
+        end else if (a_ent_valid_i && a_ent_ready_o) begin
+          lo_valid_q <= !lo_valid_q;
+        end
+      end
+
+      always_ff @(posedge aclk_i) begin
+        if (a_ent_valid_i && !lo_valid_q) begin
+          lo_q <= a_ent_data_i[31:0];
+        end
+      end
+    end else begin : gen_wide
+      assign a_ent_wr_valid = a_ent_valid_i;
+      assign a_ent_wr_data  = 64'(a_ent_data_i);
+      assign a_ent_ready_o  = a_ent_wr_ready;
+    end
+
+    hce_async_fifo #(
+        .WIDTH(64),
+        .DEPTH(EntDepth)
+    ) u_ent_fifo (
+        .wr_clk_i  (aclk_i),
+        .wr_rst_ni (arst_ni),
+        .wr_valid_i(a_ent_wr_valid),
+        .wr_ready_o(a_ent_wr_ready),
+        .wr_data_i (a_ent_wr_data),
+        .rd_clk_i  (eclk_i),
+        .rd_rst_ni (erst_ni),
+        .rd_valid_o(e_ent_valid_o),
+        .rd_ready_i(e_ent_ready_i),
+        .rd_data_o (e_ent_data_o)
+    );
+
+    hce_pulse_sync u_ent_evt_sync (
+        .src_clk_i  (eclk_i),
+        .src_rst_ni (erst_ni),
+        .src_pulse_i(e_ent_evt_i),
+        .dst_clk_i  (aclk_i),
+        .dst_rst_ni (arst_ni),
+        .dst_pulse_o(a_ent_evt_o)
+    );
+  end else begin : gen_no_ent
+    logic unused_ent;
+    assign unused_ent    = ^{a_ent_valid_i, a_ent_data_i, e_ent_ready_i, e_ent_evt_i};
+    assign a_ent_ready_o = 1'b0;
+    assign e_ent_valid_o = 1'b0;
+    assign e_ent_data_o  = '0;
+    assign a_ent_evt_o   = 1'b0;
+  end
 
 endmodule

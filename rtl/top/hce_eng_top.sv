@@ -60,7 +60,12 @@ module hce_eng_top
     input  logic                                           ras_ready_i,
     output hce_ras_evt_t                                   ras_o,
     // Injection allowed (life-cycle enable and not INJ_LOCK, synchronized in hce_cdc)
-    input  logic                                           inj_allow_i
+    input  logic                                           inj_allow_i,
+    // Entropy words from the entropy crossing; ERR_CAUSE_ENTROPY event pulses (MASKED_KECCAK)
+    input  logic                                           ent_valid_i,
+    output logic                                           ent_ready_o,
+    input  logic          [          63:0]                 ent_data_i,
+    output logic                                           ent_evt_o
 );
 
   localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1);
@@ -177,6 +182,21 @@ module hce_eng_top
   // Idle clock gating of the clusters: disable (engine registers), gated cycles per cluster
   logic                                       regs_cl_cg_disable;
   logic            [NUM_CORES-1:0]            cl_regs_cg_gated;
+  // Masked Keccak: seed words to each core's PRNG, entropy state and time-out
+  localparam int unsigned EntCntW = $clog2(NUM_CORES + 1);
+  logic [NUM_CORES-1:0] ent_cl_seed_valid;
+  logic [NUM_CORES-1:0] cl_ent_seed_ready;
+  logic [         63:0] ent_cl_seed;
+  logic [NUM_CORES-1:0] cl_ent_seed_req;
+  logic [NUM_CORES-1:0] cl_ent_seed_rep;
+  logic [NUM_CORES-1:0] cl_ent_rnd_wait;
+  logic [NUM_CORES-1:0] cl_ent_tmo;
+  logic [NUM_CORES-1:0] ent_regs_seeded;
+  logic [NUM_CORES-1:0] ent_regs_granted;
+  logic [  EntCntW-1:0] ent_regs_wait_cnt;
+  logic [  EntCntW-1:0] ent_regs_rep_cnt;
+  logic [         31:0] regs_cl_ent_timeout;
+  logic [         15:0] regs_cl_reseed_perms;
 
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
@@ -233,9 +253,47 @@ module hce_eng_top
         .stack_scrub_valid_o(cl_ras_stack_scrub_valid[c]),
         .stack_scrub_addr_o (cl_ras_stack_scrub_addr[c]),
         .cg_disable_i       (regs_cl_cg_disable),
-        .cg_gated_o         (cl_regs_cg_gated[c])
+        .cg_gated_o         (cl_regs_cg_gated[c]),
+        .seed_valid_i       (ent_cl_seed_valid[c]),
+        .seed_ready_o       (cl_ent_seed_ready[c]),
+        .seed_i             (ent_cl_seed),
+        .seed_req_o         (cl_ent_seed_req[c]),
+        .seed_rep_o         (cl_ent_seed_rep[c]),
+        .reseed_perms_i     (regs_cl_reseed_perms),
+        .ent_timeout_i      (regs_cl_ent_timeout),
+        .rnd_wait_o         (cl_ent_rnd_wait[c]),
+        .ent_tmo_o          (cl_ent_tmo[c])
     );
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // PRNG seeds (MASKED_KECCAK): entropy words to one requesting core at a time, round robin.
+  // Without the option the cores never ask, and the crossing's words are not taken.
+  // ---------------------------------------------------------------------------------------------
+  hce_ent_dist #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ent_dist (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ent_valid_i (ent_valid_i),
+      .ent_ready_o (ent_ready_o),
+      .ent_data_i  (ent_data_i),
+      .seed_req_i  (cl_ent_seed_req),
+      .seed_ready_i(cl_ent_seed_ready),
+      .seed_valid_o(ent_cl_seed_valid),
+      .seed_o      (ent_cl_seed),
+      .seed_rep_i  (cl_ent_seed_rep),
+      .rnd_wait_i  (cl_ent_rnd_wait),
+      .ent_tmo_i   (cl_ent_tmo),
+      .seeded_o    (ent_regs_seeded),
+      .granted_o   (ent_regs_granted),
+      .wait_cnt_o  (ent_regs_wait_cnt),
+      .rep_cnt_o   (ent_regs_rep_cnt),
+      .evt_pulse_o (ent_evt_o)
+  );
+
+  logic unused_ent_granted;
+  assign unused_ent_granted = ^ent_regs_granted;
 
   // ---------------------------------------------------------------------------------------------
   // Read-command and output arbiters
@@ -319,8 +377,9 @@ module hce_eng_top
   // Key store: one request, answer and beat port per cluster
   // ---------------------------------------------------------------------------------------------
   hce_key_store #(
-      .NUM_KEYS (NUM_KEYS),
-      .NUM_CORES(NUM_CORES)
+      .NUM_KEYS     (NUM_KEYS),
+      .NUM_CORES    (NUM_CORES),
+      .MASKED_KECCAK(MASKED_KECCAK)
   ) u_key_store (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -379,7 +438,8 @@ module hce_eng_top
       .NUM_CORES      (NUM_CORES),
       .DISPATCH_WINDOW(DISPATCH_WINDOW),
       .NUM_CONTEXTS   (NUM_CONTEXTS),
-      .NUM_KEYS       (NUM_KEYS)
+      .NUM_KEYS       (NUM_KEYS),
+      .MASKED_KECCAK  (MASKED_KECCAK)
   ) u_eng_regs (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -422,7 +482,14 @@ module hce_eng_top
       .key_slot_pending_i  (key_regs_slot_pending),
       .tree_limit_o        (regs_cl_tree_limit),
       .cg_disable_o        (regs_cl_cg_disable),
-      .cl_cg_gated_i       (cl_regs_cg_gated)
+      .cl_cg_gated_i       (cl_regs_cg_gated),
+      .ent_seeded_i        (ent_regs_seeded),
+      .ent_pending_i       (cl_ent_seed_req),
+      .ent_wait_i          (cl_ent_rnd_wait),
+      .ent_wait_cnt_i      (ent_regs_wait_cnt),
+      .ent_rep_cnt_i       (ent_regs_rep_cnt),
+      .ent_timeout_o       (regs_cl_ent_timeout),
+      .reseed_perms_o      (regs_cl_reseed_perms)
   );
 
   hce_ras_evt_arb #(

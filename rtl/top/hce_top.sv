@@ -32,7 +32,8 @@ module hce_top
     // Fault detection by recomputation (next release, incomplete: off in both shipped
     // configurations; doc/units/verify.rst, Implementation status)
     parameter bit          VERIFY                = 0,
-    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (units/masking)
+    parameter bit          MASKED_KECCAK         = 0,  // masked Keccak option (units/masking)
+    parameter int unsigned ENT_W                 = 64  // entropy port word, 32 or 64 bits
 ) (
     // Clocks and resets (active low, asserted asynchronously)
     input  logic                   aclk,
@@ -114,7 +115,12 @@ module hce_top
     output logic [ NUM_QUEUES-1:0] irq_cq_o,
     output logic                   irq_err_o,
     // Life-cycle controller (asynchronous level from one of its flops; 1 = injection allowed)
-    input  logic                   inj_en_i
+    input  logic                   inj_en_i,
+    // Entropy input from the SoC's entropy distribution network (aclk; MASKED_KECCAK builds
+    // take words, other builds hold ent_ready_o low)
+    input  logic                   ent_valid_i,
+    output logic                   ent_ready_o,
+    input  logic [      ENT_W-1:0] ent_data_i
 );
 
   // ---------------------------------------------------------------------------------------------
@@ -156,6 +162,9 @@ module hce_top
   end
   if (DISPATCH_WINDOW < 4 || DISPATCH_WINDOW > MAX_WINDOW) begin : gen_err_window
     $error("hce_top: DISPATCH_WINDOW must be 4..16");
+  end
+  if (ENT_W != 32 && ENT_W != 64) begin : gen_err_ent_w
+    $error("hce_top: ENT_W must be 32 or 64");
   end
 
   localparam int unsigned NumStreams = 2 * NUM_CORES;
@@ -215,6 +224,7 @@ module hce_top
   logic                                           cdc_bus_inj_en;  // inj_en_i, aclk
   logic                                           bus_cdc_inj_lock;  // INJ_LOCK, aclk flop
   logic                                           cdc_eng_inj_allow;  // injection allowed, eclk
+  logic                                           cdc_bus_ent_evt;  // ERR_CAUSE_ENTROPY, aclk
 
   // Sideband port fields onto the key-load payload.
   always_comb begin
@@ -228,6 +238,7 @@ module hce_top
 
   hce_bus_top #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK),
 
       .NUM_CORES         (NUM_CORES),
       .NUM_QUEUES        (NUM_QUEUES),
@@ -334,7 +345,8 @@ module hce_top
       .irq_cq_o        (irq_cq_o),
       .irq_err_o       (irq_err_o),
       .inj_en_i        (cdc_bus_inj_en),
-      .inj_lock_o      (bus_cdc_inj_lock)
+      .inj_lock_o      (bus_cdc_inj_lock),
+      .ent_evt_i       (cdc_bus_ent_evt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -366,9 +378,16 @@ module hce_top
   logic                                           eng_cdc_key_ready;
   hce_key_load_t                                  cdc_eng_key;
 
+  logic                                           cdc_eng_ent_valid;
+  logic                                           eng_cdc_ent_ready;
+  logic          [          63:0]                 cdc_eng_ent_data;
+  logic                                           eng_cdc_ent_evt;
+
   hce_cdc #(
-      .NUM_CORES (NUM_CORES),
-      .AXI_DATA_W(AXI_DATA_W)
+      .NUM_CORES    (NUM_CORES),
+      .AXI_DATA_W   (AXI_DATA_W),
+      .MASKED_KECCAK(MASKED_KECCAK),
+      .ENT_W        (ENT_W)
   ) u_cdc (
       .aclk_i           (aclk),
       .arst_ni          (arst_n),
@@ -429,7 +448,15 @@ module hce_top
       .e_ras_i          (eng_cdc_ras),
       .a_ras_valid_o    (cdc_csr_ras_valid),
       .a_ras_ready_i    (csr_cdc_ras_ready),
-      .a_ras_o          (cdc_csr_ras)
+      .a_ras_o          (cdc_csr_ras),
+      .a_ent_valid_i    (ent_valid_i),
+      .a_ent_ready_o    (ent_ready_o),
+      .a_ent_data_i     (ent_data_i),
+      .e_ent_valid_o    (cdc_eng_ent_valid),
+      .e_ent_ready_i    (eng_cdc_ent_ready),
+      .e_ent_data_o     (cdc_eng_ent_data),
+      .e_ent_evt_i      (eng_cdc_ent_evt),
+      .a_ent_evt_o      (cdc_bus_ent_evt)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -475,7 +502,11 @@ module hce_top
       .ras_valid_o    (eng_cdc_ras_valid),
       .ras_ready_i    (cdc_eng_ras_ready),
       .ras_o          (eng_cdc_ras),
-      .inj_allow_i    (cdc_eng_inj_allow)
+      .inj_allow_i    (cdc_eng_inj_allow),
+      .ent_valid_i    (cdc_eng_ent_valid),
+      .ent_ready_o    (eng_cdc_ent_ready),
+      .ent_data_i     (cdc_eng_ent_data),
+      .ent_evt_o      (eng_cdc_ent_evt)
   );
 
 endmodule

@@ -37,7 +37,7 @@ enum hce_alg {
   HCE_ALG_CSHAKE256 = 15
 };
 
-/* Flags, descriptor byte 2; bits 7:6 reserved. first|last is a one-shot job; first alone
+/* Flags, descriptor byte 2; bit 7 reserved, bit 6 masked. first|last is a one-shot job; first alone
  * starts a session; neither is an update; last alone finishes it; squeeze (last clear)
  * continues XOF output from the saved squeeze position. */
 #define HCE_FLAG_FIRST   (1u << 0)
@@ -46,6 +46,8 @@ enum hce_alg {
 #define HCE_FLAG_FENCE   (1u << 3)
 #define HCE_FLAG_IRQ     (1u << 4)
 #define HCE_FLAG_XOF     (1u << 5) /* KMAC only: KMACXOF */
+#define HCE_FLAG_MASKED  (1u << 6) /* masked Keccak (HCE_FEAT_MASKED builds, one-shot Keccak
+                                      HASH and KMAC jobs); else DESC_INVALID */
 
 /* Completion status, record byte 6 */
 enum hce_status {
@@ -66,6 +68,7 @@ enum hce_status {
   HCE_ST_STATE_PARITY = 0x0E,
   HCE_ST_ABORTED = 0x0F,
   HCE_ST_UNSUPPORTED = 0x10,
+  HCE_ST_ENTROPY_TIMEOUT = 0x11, /* masked job waited ENT_TIMEOUT eclk for seeds (MASKED) */
   HCE_ST_FAULT = 0x12, /* recompute mismatch of a verified job (build option VERIFY) */
   HCE_ST_PACKET_TOO_LONG = 0x13, /* inline stream: packet past its maximum or the buffer */
   HCE_ST_STREAM_TID = 0x14, /* inline stream: disabled or unknown TID */

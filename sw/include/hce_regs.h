@@ -37,9 +37,10 @@
 #define HCE_ERR_CAUSE_JOB   (1u << 0) /* record of a non-OK completion logged */
 #define HCE_ERR_CAUSE_RAM   (1u << 1) /* no-job record of an uncorrectable RAM word logged */
 #define HCE_ERR_CAUSE_OVF   (1u << 2) /* a record was dropped: the log was full */
+#define HCE_ERR_CAUSE_ENTROPY (1u << 3) /* repeated seed word or entropy time-out (masked) */
 #define HCE_ERR_CAUSE_INJ_REFUSED (1u << 5) /* an injection register write was refused */
 #define HCE_ERR_CAUSE_KEY_REFUSED (1u << 6) /* a CSR key load or zeroize was refused */
-#define HCE_ERR_CAUSE_ALL   0xFFu /* every bit of the register (3, 4 and 7 reserved) */
+#define HCE_ERR_CAUSE_ALL   0xFFu /* every bit of the register */
 #define HCE_FEAT_SHA2       (1u << 0)
 #define HCE_FEAT_SHA3       (1u << 1) /* SHA-3 and SHAKE */
 #define HCE_FEAT_CSHAKE     (1u << 2)
@@ -58,6 +59,7 @@
 #define HCE_FEAT_QUEUE_CNT  (1u << 15) /* per-queue completion and error counters */
 #define HCE_FEAT_SAMPLE     (1u << 16) /* SAMPLE jobs (rejection sampling) */
 #define HCE_FEAT_SHA2_2R    (1u << 17) /* two SHA-2 rounds per cycle */
+#define HCE_FEAT_MASKED     (1u << 18) /* masked Keccak jobs (descriptor flag masked) */
 #define HCE_FEAT_VERIFY     (1u << 20) /* fault detection by recomputation (option) */
 #define HCE_FEAT_CLK_GATE   (1u << 21) /* idle clock gating of the clusters */
 #define HCE_FEAT_LOCKS      (1u << 22) /* injection and key-load locks */
@@ -168,6 +170,12 @@
 /* Engine registers (ENG_REG_BASE + offset) */
 #define HCE_EREG_RAS_DROPPED (HCE_ENG_REG_BASE + 0x24u) /* RO lost RAS events; write clears */
 #define HCE_EREG_TREE_LIMIT  (HCE_ENG_REG_BASE + 0x28u) /* RW [8c+7:8c] stack limit, core c */
+#define HCE_EREG_ENT_STATUS  (HCE_ENG_REG_BASE + 0x40u) /* RO core c: [4c] seeded, [4c+1]
+                                                          reseed pending, [4c+2] waiting */
+#define HCE_EREG_ENT_WAITS   (HCE_ENG_REG_BASE + 0x44u) /* RO core-cycles waited; write clears */
+#define HCE_EREG_ENT_TIMEOUT (HCE_ENG_REG_BASE + 0x48u) /* RW eclk a masked job may wait, 0 off */
+#define HCE_EREG_RESEED_PERMS (HCE_ENG_REG_BASE + 0x4Cu) /* RW [15:0] perms per seed, 0 never */
+#define HCE_EREG_ENT_REPEAT  (HCE_ENG_REG_BASE + 0x50u) /* RO repeated seed words; write clears */
 #define HCE_EREG_CG_CTRL     (HCE_ENG_REG_BASE + 0x80u) /* RW [0] idle clock gating disable */
 #define HCE_EREG_CG_GATED(c) (HCE_ENG_REG_BASE + 0x84u + 4u * (c)) /* RO gated eclk, core c */
 
