@@ -71,13 +71,16 @@ TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test
   test_latency test_tree_spill test_reliability_matrix"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
-# and a Datacenter-RoT top-level subset (the Keccak paths: the masked datapath is built in
-# every core, its descriptor flag is not yet legal).
-UNIT_TESTS += core.masked
+# the cluster bench with the option (masked jobs, their figures and the entropy time-out, and
+# the unmasked modes, aborts and MACs in the masked build), and a Datacenter-RoT top-level
+# subset (the Keccak paths unmasked and test_masked: masked jobs through the entropy port).
+UNIT_TESTS += core.masked cluster.masked
 ARGS_core.masked := MASKED=1
+ARGS_cluster.masked := MASKED=1 \
+  COCOTB_TEST_MODULES=test_cluster_masked,test_cluster_modes,test_cluster_abort,test_cluster_mac
 TOP_TESTS  += top-datacenter_rot_masked
 TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
-  test_mac_sessions test_chain test_tree test_csr_periphery"
+  test_mac_sessions test_chain test_tree test_csr_periphery test_masked"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 # make coverage: every unit and top-level suite (a suite added to UNIT_TESTS or TOP_TESTS is in it).
 COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)

@@ -15,6 +15,7 @@ from pyuvm import ConfigDB, uvm_env, uvm_sequencer
 import hce_tlm as tlm
 from hce_csr_agent import HceCsrAgent
 from hce_driver import HceDriver
+from hce_entropy_agent import HceEntropyAgent
 from hce_mem_agent import HceMemAgent
 from hce_scoreboard import HceScoreboard
 from hce_timing import ACLK_PS, ECLK_PS, aclk_cycles
@@ -57,6 +58,8 @@ class HceEnv(uvm_env):
         self.driver.attach(dut, self.csr, self.mem_agent, self.model, self.sb,
                            random.Random(self.rng.randrange(1 << 30)))
         self.watchdog.attach(dut.aclk, self.sb)
+        # Entropy words for the cores' PRNGs (masked Keccak builds only)
+        self.entropy = HceEntropyAgent(dut, random.Random(self.rng.randrange(1 << 30)))
 
     def check_config(self):
         dut = self.dut
@@ -71,6 +74,8 @@ class HceEnv(uvm_env):
         # eclk starts at a fractional offset so the two domains drift against each other
         Clock(self.dut.aclk, ACLK_PS, unit="ps").start()
         cocotb.start_soon(self._start_eclk())
+        if self.cfg.masked_keccak:
+            self.entropy.start()
 
     async def _start_eclk(self):
         await Timer(self.rng.randrange(1, ECLK_PS // 2) * 1, unit="ps")
@@ -87,6 +92,8 @@ class HceEnv(uvm_env):
         # Life-cycle injection enable: high by default, so the injection tests run as in a
         # development life cycle (the lock tests drive it low themselves).
         dut.inj_en_i.value = 1
+        dut.ent_valid_i.value = 0
+        dut.ent_data_i.value = 0
 
     async def reset(self, domains=("a", "e"), cycles=20, on_assert=None, mem_port=True):
         """Assert the chosen resets (asynchronously, off the clock edge), hold, release.

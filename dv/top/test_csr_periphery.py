@@ -4,6 +4,7 @@
   (AXI ID width 6, address width 48), FEATURE bits 31:18 zero but bit 21 (idle clock gating,
   set) and bit 22 (locks, set in every build: test_locks checks them), bit 16 (SAMPLE) as the
   build has it, bit 17 (two SHA-2 rounds per cycle) set exactly in a build with that option,
+  bit 18 (masked Keccak) set exactly in a build with MASKED_KECCAK,
   and bits 0..2 set (SHA-2, SHA-3/SHAKE and cSHAKE jobs run); FEATURE against what the build does:
   bit 7 (sessions) set exactly when a FIRST session part does not end UNSUPPORTED, bits 3 to 6
   clear exactly when HMAC, KMAC, CHAIN and TREE jobs end UNSUPPORTED, bit 8 (key store) clear
@@ -41,6 +42,7 @@ FEAT_SHA2, FEAT_SHA3, FEAT_CSHAKE, FEAT_HMAC, FEAT_KMAC, FEAT_CHAIN, FEAT_TREE =
 FEAT_SESSIONS, FEAT_KEY_STORE = 7, 8
 FEAT_IRQ_COAL, FEAT_QUEUE_CNT = 14, 15
 FEAT_SHA2_2R = 17
+FEAT_MASKED = 18
 FEAT_CLK_GATE = 21
 FEAT_LOCKS = 22
 # the CQ interrupt rises one cycle after the record's BRESP pulse (INTR_RAW) and one more for
@@ -144,9 +146,14 @@ class test_csr_periphery(HceBaseTest):
                          f"{self.cfg.name}")
         feat = await env.csr.read(REG_FEATURE)
         want_2r = getattr(self.cfg, "sha2_rounds_per_cycle", 1) == 2
-        if feat & ~((1 << 18) - 1) & ~(1 << FEAT_CLK_GATE) & ~(1 << FEAT_LOCKS):
-            sb.error(f"FEATURE 0x{feat:08x}: bits 31:18 other than {FEAT_CLK_GATE} and "
-                     f"{FEAT_LOCKS} not 0")
+        want_masked = getattr(self.cfg, "masked_keccak", False)
+        if feat & ~((1 << 18) - 1) & ~(1 << FEAT_CLK_GATE) & ~(1 << FEAT_LOCKS) & \
+                ~(1 << FEAT_MASKED):
+            sb.error(f"FEATURE 0x{feat:08x}: bits 31:18 other than {FEAT_MASKED}, "
+                     f"{FEAT_CLK_GATE} and {FEAT_LOCKS} not 0")
+        if bool((feat >> FEAT_MASKED) & 1) != want_masked:
+            sb.error(f"FEATURE 0x{feat:08x}: bit {FEAT_MASKED} (masked Keccak) "
+                     f"{'clear' if want_masked else 'set'} in {self.cfg.name}")
         if not (feat >> FEAT_CLK_GATE) & 1:
             sb.error(f"FEATURE 0x{feat:08x}: bit {FEAT_CLK_GATE} (idle clock gating) clear, but "
                      f"every build gates its clusters")
