@@ -243,6 +243,20 @@ Ports
      - error-injection enable from the SoC's life-cycle controller (asynchronous level from one
        of its flops, synchronized into both domains; 1 = injection allowed, tie to 0 in a
        production life cycle; register map, Locks)
+   * - ``ent_valid_i``
+     - in
+     - 1
+     - entropy word offered (aclk) by the SoC's entropy distribution network; a build without
+       MASKED_KECCAK never takes a word (tie to 0)
+   * - ``ent_ready_o``
+     - out
+     - 1
+     - entropy word taken at this aclk edge (always 0 without MASKED_KECCAK)
+   * - ``ent_data_i``
+     - in
+     - ``ENT_W`` (32 or 64)
+     - entropy word; with ENT_W = 32 two words form one 64-bit seed word, the first in bits
+       31:0 (the masking page, Entropy input and registers)
 
 The AXI4 manager uses the ID map of the package: bits [5:4] the class (0 data, 1 descriptor
 read or completion record write, 2 node-stack spill write; spill reads are class 0 reads of the

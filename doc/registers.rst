@@ -120,8 +120,9 @@ Global registers
        buffers, [12] scrubbing of the engine-domain RAMs, [13] injection into the engine-domain
        RAMs and the state-bank parity, [14] CQ interrupt coalescing, [15] per-queue completion
        and error counters, [16] SAMPLE jobs (rejection sampling; without it op 5 is
-       DESC_INVALID), [17] two SHA-2 rounds per cycle (an option), [21] idle clock gating of
-       the clusters (``CG_CTRL``, ``CG_GATED``); other bits read 0
+       DESC_INVALID), [17] two SHA-2 rounds per cycle (an option), [18] masked Keccak jobs
+       (the MASKED_KECCAK option: the descriptor's masked flag is legal; ``ENT_*``), [21] idle
+       clock gating of the clusters (``CG_CTRL``, ``CG_GATED``); other bits read 0
    * - 0x020
      - CTRL
      - RW
@@ -157,10 +158,11 @@ Global registers
      - 0x00000000
      - sticky causes of the error interrupt: [0] an error-log record of a non-OK completion
        was logged, [1] a no-job record of an uncorrectable RAM word was logged (see Error
-       log), [2] a record was dropped because the log was full, [5] an injection register
-       write was refused (see Locks), [6] a CSR key load or zeroize was refused (see Locks);
-       [3], [4] and [7] are set by no event of this build. A cause sets its bit whether or not
-       it is enabled.
+       log), [2] a record was dropped because the log was full, [3] entropy (MASKED_KECCAK: a
+       seed word equal to the one before it, or a masked job ended ENTROPY_TIMEOUT), [5] an
+       injection register write was refused (see Locks), [6] a CSR key load or zeroize was
+       refused (see Locks); [4] and [7] are set by no event of this build. A cause sets its
+       bit whether or not it is enabled.
    * - 0x050
      - ERR_CAUSE_EN
      - RW
@@ -570,6 +572,53 @@ cluster is idle (the cluster page, Idle clock gating).
      - 0
      - eclk cycles in which core c's clock was gated (32 bits, wraps); a write clears it (a gated
        cycle in the clearing cycle counts as the first); the counters of absent cores read 0
+
+Masked Keccak (engine registers, FEATURE bit 18; in a build without MASKED_KECCAK they read 0
+and ignore writes): the entropy input and the cores' PRNGs (the masking page, Entropy input
+and registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x840
+     - ENT_STATUS
+     - RO
+     - 0
+     - per core c: [4c] seeded (the core's first seed is loaded), [4c+1] reseed pending
+       (seeded and asking for a new seed), [4c+2] a masked round or permutation start waits
+       for the PRNG; the bits of absent cores read 0
+   * - 0x844
+     - ENT_WAITS
+     - RO, write clears
+     - 0
+     - core-cycles (eclk) in which a masked round or start waited for the PRNG, summed over the
+       cores, saturating at 2^32 - 1; a write clears it (the waits of the clearing cycle count
+       as the first)
+   * - 0x848
+     - ENT_TIMEOUT
+     - RW
+     - 0
+     - eclk cycles a masked job may wait for the PRNG over its whole run; at expiry the job ends
+       ENTROPY_TIMEOUT (0x11) with no output and ERR_CAUSE[3] is set; 0: no time-out (the job
+       waits until seeds come)
+   * - 0x84C
+     - RESEED_PERMS
+     - RW
+     - 0
+     - [15:0] masked permutations per seed: after that many permutation starts a core asks for
+       a new seed and starts no masked permutation until it is loaded; 0: never reseed;
+       [31:16] read 0
+   * - 0x850
+     - ENT_REPEAT
+     - RO, write clears
+     - 0
+     - seed words equal to the word before them (per core), saturating; each also sets
+       ERR_CAUSE[3]
 
 The engine block at ``ENG_REG_BASE`` spans 0x800 to 0x8FF; an offset in it that names no
 register answers SLVERR.

@@ -966,6 +966,26 @@ After the cut: 202,696 cells estimated for ``make cluster-area`` (the table's to
 squeeze unit's measured saving of 1,744 cells; the clock gate adds one ICG cell and about 40
 cells of idle logic); ``make cluster-area`` was not run again on the final RTL.
 
+Masked Keccak jobs (MASKED_KECCAK)
+----------------------------------
+
+With the option the cluster passes three things to and from its core (the masking page has the
+core's part): ``hce_cluster_msk`` holds the masked flag of the job accepted on lane 0 (every
+Keccak-family job runs there) and gives it to the core with every command, which keeps it for
+the job at the Keccak CORE_INIT; it counts the cycles in which that job waits for PRNG bits
+(the core's ``rnd_wait_o``) and, when the count reaches ``ent_timeout_i`` (EREG_ENT_TIMEOUT,
+not 0), raises one lane 0 error with ST_ENTROPY_TIMEOUT on the sequencer-error input of the
+kill unit, so the job ends like any other killed job (no output, the STATUS word with detail
+0) and ``ent_tmo_o`` pulses. The seed port (``seed_valid_i`` / ``seed_ready_o`` / ``seed_i``,
+``seed_req_o``, ``seed_rep_o``) and ``reseed_perms_i`` go straight to the core's PRNG;
+``seed_valid_i`` is a wake event of the idle clock gate, so a seed word is taken even while
+the cluster is idle. The masked flag also goes with the lane's key-store requests (the
+MASKED_ONLY check). Block-buffer share 1 is written as zero for every word (the padding unit's
+share-1 writes wait for the key store's shares; the masking page, Not built).
+``make -C dv/unit/cluster MASKED=1`` runs ``test_cluster_masked`` (equality of every Keccak
+mode and KMAC with reseeds, the masked figures, starvation and the time-out) beside the default
+set.
+
 Checks
 ------
 

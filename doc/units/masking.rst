@@ -9,14 +9,17 @@ shipped configurations) none of the logic below exists and the core is the one o
 option.
 
 Status of this release: the core part (share bank, masked round, PRNG, masked sequencing,
-block-buffer shares, the squeeze unit's join of output words) is built and tested at the core bench
-(``make -C dv/unit/core MASKED=1``, ``perf-masked``, ``leak``, ``leak-mutants``). The parameter
-reaches every core from ``hce_top``; the cluster ties the core's masked ports off, so in
-``datacenter_rot_masked`` the masked datapath is present but no job can select it. The cluster
-part (padding and squeeze with shares) and the top-level part (entropy port and crossing,
-descriptor flag, key shares, masked sessions, registers, time-out) are specified below and not
-built. Until they land, the descriptor flag stays DESC_INVALID and REG_FEATURE bit 18
-(FEAT_MASKED) stays clear in every build.
+block-buffer shares, the squeeze unit's join of output words) is built and tested at the core
+bench (``make -C dv/unit/core MASKED=1``, ``perf-masked``, ``leak``, ``leak-mutants``). The
+cluster gives lane 0's masked flag to the core command, takes seed words for its core's PRNG
+and ends a masked job ENTROPY_TIMEOUT (``make -C dv/unit/cluster MASKED=1``). The top level
+has the entropy port and its crossing, the round-robin seed distribution, the engine registers
+and ERR_CAUSE_ENTROPY; with MASKED_KECCAK, REG_FEATURE bit 18 (FEAT_MASKED) is set and the
+descriptor flag is legal on one-shot Keccak-family HASH and KMAC jobs (``test_masked`` in
+``datacenter_rot_masked``). Key shares, masked sessions, masked CHAIN and TREE, MASKED_ONLY and
+the share-bank injection are specified below and not built (Not built in this release); until
+they land a masked KMAC key is absorbed unshared (block-buffer share 1 is zero for every word,
+key words included), and the flag gives DESC_INVALID on session parts, CHAIN and TREE.
 
 Sharing
 -------
@@ -118,7 +121,18 @@ Wait
 A masked permutation starts only when the PRNG is ready; an N cycle runs only when the PRNG is
 ready, and the round waits otherwise (the share banks and the DOM registers hold). There is no
 unmasked fallback: a masked job whose core has no seed waits, and the other cores and the
-unmasked jobs of the same core's queue order run as before.
+unmasked jobs of the same core's queue order run as before. The core's ``rnd_wait_o`` is high
+in every cycle in which an N cycle or the start of a masked block or permutation waits for
+the PRNG (the controller's command is otherwise ready to start).
+
+Time-out: the cluster counts the cycles in which lane 0's masked job waits (``rnd_wait_o``,
+over the whole job, from its acceptance); when the count reaches ENT_TIMEOUT (not 0) the job
+ends ENTROPY_TIMEOUT (8'h11), detail 0, with no output, through the lane's kill path (as a
+sequencer error: the sequencer, padding unit and core drop the job). Once lane 0's job has
+ended (abort, time-out or any other kill), its queued and running permutations need no
+randomness: they start and run their rounds at once without L, N or C cycles and write
+neither share bank, so a core whose PRNG has no seed still drains its command queue; the next
+CORE_INIT sets the flag of the next job.
 
 Digest copy
 -----------
@@ -131,27 +145,50 @@ are ever combined. In this release the save port still reads the joined state (s
 share 1) of a masked job, and CHAIN and TREE feedback, which would take the joined words, is not
 built for masked jobs; specified: a masked save writes both shares, and feedback stays shared.
 
-Entropy input and registers (specified, not built)
----------------------------------------------------
+Entropy input and registers
+---------------------------
 
-- Port group at the end of ``hce_top``'s port list (aclk): ``ent_valid_i``, ``ent_ready_o``,
-  ``ent_data_i`` (ENT_W = 32 or 64 bits, from the SoC's entropy distribution network). 32-bit
-  words are paired on the aclk side; the 64-bit words cross to eclk through ``hce_async_fifo``
-  and go to the cores whose PRNG raises ``seed_req_o``, one core at a time, round robin.
-- Engine registers (from ENG_REG_BASE): 0x40 ENT_STATUS (per core: seeded, reseed pending,
-  waiting), 0x44 ENT_WAITS (eclk cycles in which a masked round waited for the PRNG, the
-  cores' ``rnd_wait_o``, saturating), 0x48 ENT_TIMEOUT (eclk cycles a masked job may wait, 0 = no time-out; at expiry
-  the job ends ST_ENTROPY_TIMEOUT, 8'h11), 0x4C RESEED_PERMS, 0x50 ENT_REPEAT (repeated seed
-  words). REG_FEATURE bit 18 FEAT_MASKED; REG_ERR_CAUSE bit 3 ERR_CAUSE_ENTROPY; error-log RAM id
-  8 RAM_SHARE_BANK (share-bank parity).
-- Descriptor byte 2 bit 6 ``masked``: legal on a Keccak-family job when FEAT_MASKED is built.
-  Key-slot policy bit MASKED_ONLY: a job using the slot without ``masked`` ends KEY_POLICY.
+Built:
+
+- Port group at the end of ``hce_top``'s port list (aclk), after ``inj_en_i``:
+  ``ent_valid_i``, ``ent_ready_o``, ``ent_data_i`` (ENT_W = 32 or 64 bits, a parameter of
+  ``hce_top``, from the SoC's entropy distribution network). With ENT_W = 32 two words are
+  paired on the aclk side in ``hce_cdc`` (the first in bits 31:0); the 64-bit words cross to
+  eclk through ``hce_async_fifo`` (8 entries). Without MASKED_KECCAK the crossing is not built
+  and ``ent_ready_o`` is 0.
+- Seed distribution (``hce_ent_dist``, eclk): a core whose PRNG asks for a seed
+  (``seed_req_o``) and can take a word is granted round robin and keeps the grant while it
+  asks, so the 26 words of one seed go to one core in order; the word is offered to the
+  granted core only (its ``seed_valid_i`` also wakes its cluster's idle clock gate). A core
+  that is due a reseed asks only between permutations, so a grant never waits on a running
+  permutation.
+- Engine registers (from ENG_REG_BASE; the register map has the fields): 0x40 ENT_STATUS (per
+  core: seeded, reseed pending, waiting), 0x44 ENT_WAITS (core-cycles in which a masked round
+  or start waited for the PRNG, summed over the cores, saturating), 0x48 ENT_TIMEOUT (eclk
+  cycles a masked job may wait over its run, 0 = no time-out; at expiry the job ends
+  ST_ENTROPY_TIMEOUT, 8'h11), 0x4C RESEED_PERMS (permutations per seed, to every core's
+  ``reseed_perms_i``), 0x50 ENT_REPEAT (repeated seed words, the cores' ``seed_rep_o``).
+- REG_FEATURE bit 18 FEAT_MASKED in a MASKED_KECCAK build. REG_ERR_CAUSE bit 3
+  ERR_CAUSE_ENTROPY: a repeated seed word or an entropy time-out; the engine spaces the event
+  pulses eight eclk apart (events in between merge) and ``hce_pulse_sync`` takes them to aclk.
+- Descriptor byte 2 bit 6 ``masked``: legal in a MASKED_KECCAK build on a one-shot HASH of
+  SHA-3, SHAKE or cSHAKE and on a one-shot KMAC or KMACXOF (``hce_qm_decode``); DESC_INVALID
+  with detail 3 (reserved flags) everywhere else, and in every build without the option. The
+  dispatcher carries it in the core job (``hce_core_job_t.masked``); the cluster holds it for
+  lane 0's job (``hce_cluster_msk``).
+
+Specified, not built (Not built in this release below):
+
+- Masked session parts, masked CHAIN and TREE jobs (the flag gives DESC_INVALID on them).
+- Key-slot policy bit MASKED_ONLY: a job using the slot without ``masked`` ends KEY_POLICY.
 - Key shares: each slot holds two SECDED shares; the sideband port gains a second 512-bit share
   input (the key is the XOR of the two); a CSR load is split at load time with PRNG bits;
-  zeroization clears both shares; scrubbing covers both.
+  zeroization clears both shares; scrubbing covers both; the padding unit writes the key
+  shares into the two block-buffer shares (its share-1 writes; today share 1 is zero).
 - Sessions: a masked context holds both shares (2 x 25 words and metadata), its metadata marks
   it masked; a masked context restored by an unmasked descriptor, or the other way round, ends
   CTX_INVALID.
+- Error-log RAM id 8 RAM_SHARE_BANK (share-bank parity) and the share-bank injection target.
 
 Leakage test
 ------------
@@ -179,14 +216,15 @@ Not built in this release
 -------------------------
 
 - Cluster: the padding unit's share-1 block-buffer writes (``bb_wr_data1_i``; the cluster ties
-  it to zero), the job's masked flag on the core command, the PRNG seed distribution; the
-  cluster bench's masked perf figures.
-- Top level: the entropy port group and its crossing, the engine registers 0x40..0x50, the
-  time-out and ST_ENTROPY_TIMEOUT, ERR_CAUSE_ENTROPY, FEAT_MASKED in REG_FEATURE, the descriptor
-  flag (still DESC_INVALID), MASKED_ONLY, the key store's two shares (sideband share input, CSR
-  split, zeroization, scrubbing), masked sessions (two-share save and restore, the masked mark
-  in the metadata and CTX_INVALID on a mismatch), two-share CHAIN and TREE feedback, the
-  RAM_SHARE_BANK error-log id and the share-bank injection target in the register map, and the
-  top-level tests of the acceptance list.
+  it to zero, so a masked KMAC job's key words enter share 0 unshared and are masked only from
+  the refresh of the permutation start that absorbs them).
+- Top level: MASKED_ONLY, the key store's two shares (sideband share input, CSR split,
+  zeroization, scrubbing), masked sessions (two-share save and restore, the masked mark in the
+  metadata and CTX_INVALID on a mismatch; the flag is DESC_INVALID on session parts), masked
+  CHAIN and TREE with two-share feedback (DESC_INVALID), the RAM_SHARE_BANK error-log id and
+  the share-bank injection target in the register map, and these top-level tests of the
+  acceptance list: MASKED_ONLY refusal, masked and unmasked sessions refusing each other, a
+  zeroize racing a masked KMAC job, injection into both shares, masked sessions, CHAIN and
+  TREE; the keys are loaded over both ports but not as shares.
 - Core: the masked save reads the joined state and a restore or a CORE_INIT with mid loads the
   state into share 0 with share 1 zero (the next permutation start refreshes the sharing).
