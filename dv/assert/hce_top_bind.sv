@@ -2,8 +2,9 @@
 // Function : the AXI4 manager checker on m_axi_* (with RREADY required whenever RVALID: every
 //            read client accepts every beat) and the AXI4-Lite checker on s_axil_* (both in the
 //            aclk domain, on the synchronized aclk reset), the valid/ready checker on the key
-//            sideband port, on the queue manager's job and engine-abort channels into the
-//            engine command mux (in hce_bus_top), on both sides of every scalar clock-domain
+//            sideband port, the entropy port and each cluster's seed port, on the queue
+//            manager's job and engine-abort channels into the engine command mux (in
+//            hce_bus_top), on both sides of every scalar clock-domain
 //            crossing at the ports of hce_cdc (engine commands, read commands, output words, CSR
 //            requests and responses, RAS events) and on the dispatcher's status-word channel,
 //            and the engine front-end checker hce_disp_chk (in hce_eng_top). The per-stream
@@ -101,6 +102,29 @@ bind hce_top hce_hs_chk #(
     .valid_i(key_valid_i),
     .ready_i(key_ready_o),
     .data_i ({key_slot_i, key_data_i, key_len_i, key_policy_i, key_zeroize_i})
+);
+
+// Entropy port (aclk; a build without MASKED_KECCAK holds ent_ready_o low).
+bind hce_top hce_hs_chk #(
+    .WIDTH(ENT_W)
+) u_ent_chk (
+    .clk_i  (aclk),
+    .rst_ni (arst_n),
+    .valid_i(ent_valid_i),
+    .ready_i(ent_ready_o),
+    .data_i (ent_data_i)
+);
+
+// PRNG seed words from the seed distribution into each cluster (eclk, the free-running clock:
+// seed_valid_i wakes the cluster's gated clock).
+bind hce_cluster hce_hs_chk #(
+    .WIDTH(64)
+) u_seed_chk (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(seed_valid_i),
+    .ready_i(seed_ready_o),
+    .data_i (seed_i)
 );
 
 // Queue manager channels into the engine command mux (nets of the bus domain).
