@@ -59,7 +59,9 @@ class HceEnv(uvm_env):
                            random.Random(self.rng.randrange(1 << 30)))
         self.watchdog.attach(dut.aclk, self.sb)
         # Entropy words for the cores' PRNGs (masked Keccak builds only)
-        self.entropy = HceEntropyAgent(dut, random.Random(self.rng.randrange(1 << 30)))
+        # (seeded from the test's seed, not drawn from self.rng: the other agents' stimulus
+        # stays what it is in builds without the option)
+        self.entropy = HceEntropyAgent(dut, random.Random(self.seed * 1_000_003 + 17))
 
     def check_config(self):
         dut = self.dut
