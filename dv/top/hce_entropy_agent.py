@@ -1,9 +1,10 @@
 """Entropy port driver of the top level (the SoC entropy distribution network's side, aclk):
 offers a random ENT_W-bit word on ent_valid_i / ent_data_i whenever the previous one was taken
-at an aclk edge (with ent_ready_o high), with optional gaps. starve holds ent_valid_i low
-(entropy starvation); repeat_once() makes the next 64-bit seed word equal to the one before it
-(with a 32-bit port: the next two port words repeat the two before them). Counts the words
-taken. Runs only where started (builds with MASKED_KECCAK: other builds never take a word)."""
+at an aclk edge (with ent_ready_o high), with optional gaps. starve stops new offers (the word
+on offer is held until it is taken: entropy starvation); repeat_once() makes the next 64-bit
+seed word equal to the one before it (with a 32-bit port: the next two port words repeat the
+two before them). Counts the words taken. Runs only where started (builds with MASKED_KECCAK:
+other builds never take a word)."""
 
 import random
 
@@ -43,7 +44,9 @@ class HceEntropyAgent:
         word = None
         while True:
             await FallingEdge(dut.aclk)
-            if self.starve:
+            # Starvation stops new offers; an offer already made is held until it is taken
+            # (the port's valid/ready rule).
+            if self.starve and word is None:
                 dut.ent_valid_i.value = 0
                 continue
             if word is None:
