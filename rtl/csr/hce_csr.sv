@@ -36,7 +36,8 @@ module hce_csr
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit          VERIFY                = 0,  // recomputation registers
-    parameter bit          INLINE_EN             = 0   // inline stream registers (hce_csr_inl)
+    parameter bit          INLINE_EN             = 0,  // inline stream registers (hce_csr_inl)
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (FEAT_MASKED)
 ) (
     input  logic                               clk_i,                              // aclk
     input  logic                               rst_ni,                             // reset
@@ -113,6 +114,7 @@ module hce_csr
     output hce_scrub_ctrl_t                    scrub_o,                            // scrubbers
     // Security locks
     input  logic                               inj_en_i,                           // life cycle
+    input  logic                               ent_evt_i,                          // entropy err
     output logic                               inj_lock_o,                         // INJ_LOCK
     output logic                               key_csr_lock_o,                     // KEY_CSR_LOCK
     input  logic                               key_refused_i,                      // key op refused
@@ -190,12 +192,20 @@ module hce_csr
   logic [           31:0] ras_rd_data;
   logic                   ras_wr_valid;
   logic [ERR_CAUSE_W-1:0] err_cause;
+  logic [ERR_CAUSE_W-1:0] err_cause_all;
   logic                   inj_eng;
   logic                   inj_allow;
   logic                   inl_wr_hit;
   logic                   inl_wr_ro;
   logic                   inl_rd_hit;
   logic [           31:0] inl_rd_data;
+
+  // The RAS unit's causes, and the engine's entropy event (a repeated seed word or an entropy
+  // time-out, already a one-cycle aclk pulse from its synchronizer).
+  always_comb begin
+    err_cause_all = err_cause;
+    err_cause_all[ERR_CAUSE_ENTROPY] = err_cause[ERR_CAUSE_ENTROPY] || ent_evt_i;
+  end
 
   hce_csr_axil u_axil (
       .clk_i           (clk_i),
@@ -252,7 +262,8 @@ module hce_csr
       .PREFETCH_PER_QUEUE   (PREFETCH_PER_QUEUE),
       .TREE_STACK_ENTRIES   (TREE_STACK_ENTRIES),
       .DISPATCH_WINDOW      (DISPATCH_WINDOW),
-      .INLINE_EN            (INLINE_EN)
+      .INLINE_EN            (INLINE_EN),
+      .MASKED_KECCAK        (MASKED_KECCAK)
   ) u_regs (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -280,7 +291,7 @@ module hce_csr
       .idle_i          (idle_i),
       .cq_tail_i       (cq_tail_i),
       .cq_irq_i        (cq_irq_i),
-      .err_cause_i     (err_cause),
+      .err_cause_i     (err_cause_all),
       .cpl_done_valid_i(cpl_done_valid_i),
       .cpl_done_queue_i(cpl_done_queue_i),
       .cpl_err_valid_i (cpl_err_valid_i),

@@ -37,7 +37,8 @@ module hce_csr_regs
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit          VERIFY                = 0,  // recomputation registers
-    parameter bit          INLINE_EN             = 0   // AXI4-Stream inline path built
+    parameter bit          INLINE_EN             = 0,  // AXI4-Stream inline path built
+    parameter bit          MASKED_KECCAK         = 0   // masked Keccak option (FEAT_MASKED)
 ) (
     input  logic                            clk_i,                         // aclk
     input  logic                            rst_ni,                        // reset
@@ -90,7 +91,8 @@ module hce_csr_regs
   // REG_FEATURE: the package's functions and the build's options.
   localparam logic [31:0] BUILD_FEATURES = HCE_FEATURES |
       ((SHA2_ROUNDS_PER_CYCLE == 2) ? (32'd1 << FEAT_SHA2_2R) : 32'd0) |
-      (INLINE_EN ? (32'd1 << FEAT_INLINE) : 32'd0);
+      (INLINE_EN ? (32'd1 << FEAT_INLINE) : 32'd0) |
+      (MASKED_KECCAK ? (32'd1 << FEAT_MASKED) : 32'd0);
 
   typedef logic [CSR_ADDR_W-1:0] addr_t;
 

@@ -24,7 +24,8 @@ module hce_qm
     parameter int unsigned AXI_DATA_W         = 128,
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned DISPATCH_WINDOW    = 16,
-    parameter bit          VERIFY             = 0     // recomputation: vfy bit and placement stamp
+    parameter bit          VERIFY             = 0,    // recomputation: vfy bit and placement stamp
+    parameter bit          MASKED_KECCAK      = 0     // descriptor flag masked legal (Keccak)
 ) (
     input  logic                             clk_i,                            // aclk
     input  logic                             rst_ni,                           // reset
@@ -295,6 +296,7 @@ module hce_qm
   // ---------------------------------------------------------------------------------------------
   hce_qm_launch #(
       .VERIFY            (VERIFY),
+      .MASKED_KECCAK     (MASKED_KECCAK),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),

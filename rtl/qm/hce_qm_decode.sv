@@ -11,19 +11,21 @@
 //            CHAIN and TREE rules of the specification (parameters, offsets inside the template,
 //            template size with its padding, lengths; QM_DET_PARAMS); KMAC aux_len0 zero; the
 //            SAMPLE rules (SHAKE128/256, one-shot, no auxiliary buffer, the sampling parameters
-//            and out_len = N x coefficient bytes). With a bus or uncorrectable error the tag
-//            is 0. VERIFY: the descriptor's verify flag is legal; a job is verified (entry's
-//            vfy.en) when the flag or the queue's VERIFY policy is set; every job carries the
-//            placement mode and reserved core, a verified one also the compare time-out.
+//            and out_len = N x coefficient bytes); the masked flag only with MASKED_KECCAK, on
+//            a one-shot HASH of SHA-3, SHAKE or cSHAKE or a one-shot KMAC (QM_DET_RSVD_FLAGS
+//            otherwise). With a bus or uncorrectable error the tag is 0. VERIFY: the verify
+//            flag is legal; vfy.en = flag or queue policy; the stamp carries mode, reserved
+//            core and, for a verified job, the compare time-out.
 // Latency  : combinational; the caller registers the result (the output FIFO).
 // Handshake: none.
 module hce_qm_decode
   import hce_pkg::*;
   import hce_qm_pkg::*;
 #(
-    parameter int unsigned NUM_CONTEXTS = 64,
-    parameter int unsigned NUM_KEYS     = 16,
-    parameter bit          VERIFY       = 0    // recomputation: the verify flag is legal
+    parameter int unsigned NUM_CONTEXTS  = 64,
+    parameter int unsigned NUM_KEYS      = 16,
+    parameter bit          VERIFY        = 0,   // recomputation: the verify flag is legal
+    parameter bit          MASKED_KECCAK = 0    // descriptor flag masked legal (see above)
 ) (
     input  hce_desc_t     desc_i,        // descriptor (corrected buffer read data)
     input  hce_qm_meta_t  meta_i,        // grant side information
@@ -36,6 +38,7 @@ module hce_qm_decode
   // SAMPLE (a block of its own below)
   hce_sample_params_t        sample_params;
   logic                      op_sample;
+  logic                      masked_ok;  // the masked flag is legal on this descriptor
   logic                      op_known;
   logic                      sample_alg_bad;
   logic                      sample_flags_bad;
@@ -232,6 +235,13 @@ module hce_qm_decode
     end
   end
 
+  // Masked jobs: Keccak-family HASH and KMAC jobs. Sessions, CHAIN and TREE are specified for
+  // masked jobs (two-share save and restore, shared feedback) but not built in this release.
+  assign masked_ok = MASKED_KECCAK && alg_is_keccak(
+      desc_i.alg
+  ) && ((desc_i.op == OP_HASH) || (desc_i.op == OP_KMAC)) && desc_i.flags.first &&
+      desc_i.flags.last && !desc_i.flags.squeeze;
+
   always_comb begin
     unique case (desc_i.op)
       OP_CHAIN:  params_bad = chain_bad;
@@ -244,7 +254,7 @@ module hce_qm_decode
   always_comb begin
     fail[QM_DET_RSVD_BYTE3]    = desc_i.rsvd0 != '0;
     fail[QM_DET_RSVD_BYTES6_7] = desc_i.rsvd1 != '0;
-    fail[QM_DET_RSVD_FLAGS]    = (desc_i.verify && !VERIFY) || desc_i.masked;
+    fail[QM_DET_RSVD_FLAGS]    = (desc_i.verify && !VERIFY) || (desc_i.masked && !masked_ok);
     fail[QM_DET_RSVD_ALG]      = desc_i.alg_rsvd != '0;
     fail[QM_DET_OP]            = !op_known;
     fail[QM_DET_ALG]           = !alg_valid(desc_i.alg);

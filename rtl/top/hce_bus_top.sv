@@ -33,6 +33,7 @@ module hce_bus_top
 
     parameter int unsigned SHA2_ROUNDS_PER_CYCLE = 1,  // SHA-2 rounds per round cycle, 1 or 2
     parameter bit VERIFY = 0,  // recomputation (queue policy, placement)
+    parameter bit MASKED_KECCAK = 0,  // masked Keccak option (units/masking)
     // AXI4-Stream inline path (doc/units/inline.rst)
     parameter bit INLINE_EN = 0,
     parameter int unsigned INLINE_BUF_BYTES = 32768,
@@ -151,6 +152,8 @@ module hce_bus_top
     // Injection and key-load locks: inj_en_i synchronized in hce_cdc, INJ_LOCK to hce_cdc
     input  logic                                            inj_en_i,
     output logic                                            inj_lock_o,
+    // ERR_CAUSE_ENTROPY event (masked Keccak, from the engine through hce_cdc)
+    input  logic                                            ent_evt_i,
     // AXI4-Stream subordinate (inline path; tied off without INLINE_EN)
     input  logic                                            s_axis_tvalid_i,
     output logic                                            s_axis_tready_o,
@@ -244,6 +247,7 @@ module hce_bus_top
 
   hce_csr #(
       .SHA2_ROUNDS_PER_CYCLE(SHA2_ROUNDS_PER_CYCLE),
+      .MASKED_KECCAK        (MASKED_KECCAK),
       .VERIFY               (VERIFY),
       .NUM_QUEUES           (NUM_QUEUES),
       .NUM_CORES            (NUM_CORES),
@@ -324,6 +328,7 @@ module hce_bus_top
       .inj_o                (csr_inj),
       .inj_fired_i          (csr_inj_fired),
       .inj_en_i             (inj_en_i),
+      .ent_evt_i            (ent_evt_i),
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (csr_arb_key_lock),
       .key_refused_i        (arb_csr_key_refused),
@@ -388,6 +393,7 @@ module hce_bus_top
 
   hce_qm #(
       .VERIFY            (VERIFY),
+      .MASKED_KECCAK     (MASKED_KECCAK),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
