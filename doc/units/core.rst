@@ -403,7 +403,10 @@ start cycle of a CORE_INIT (with ``mid``, or without it when the cluster reloads
 from the context store), for each lane in its mask whose ``bb_patch_i`` has ``en`` set,
 ``hce_core_bbuf`` writes message byte p of the lane's block: the step output's byte p - fb_off
 where ``fb_be[p]`` is set, then the counter windows' bytes (window 1 last); every other byte
-keeps its value. The step output and the placement depend on the CORE_INIT's algorithm:
+keeps its value. ``fb_be`` lies inside the feedback window: lane 0's set bits p satisfy
+fb_off <= p < fb_off + 64, lane 1's (SHA-224/256) fb_off <= p < fb_off + 32 (the chain
+sequencer sets bytes fb_off to fb_off + fb_len - 1, and the descriptor decode keeps fb_len
+within the digest); ``hce_core_chk`` asserts it at every patch. The step output and the placement depend on the CORE_INIT's algorithm:
 
 * SHA-224/256: the lane's half of H0..H7, big-endian; message byte p is byte 3 - p mod 4 of
   half l of word p / 4 (each lane its own patch);
@@ -420,21 +423,32 @@ H and the state only after it. So the block buffer, which nothing else writes fo
 its job runs (the padding unit is idle for the lane; a 64-bit or Keccak job owns both halves),
 holds the next step's block with its padding, and the next CORE_BLOCK loads it one cycle later.
 The patch is one stage from flops (H, the state, the patch register) into the buffer's
-byte-enabled flops: lane 0 a 1,344-bit byte shift of the 64-byte output by fb_off (eight 2:1 mux
-levels) after a 3-to-1 byte select of the output by mode, lane 1 a 512-bit shift of its 32-byte
-digest (six levels), per byte the counter-window compares, and a 3-to-1 placement select per
-buffer byte. Message bytes past the longest template with its padding (55, 111 and 167) are
-never patched. ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk`` (Yosys for ASAP7 RVT,
-slow corner, OpenSTA, before placement, every port delayed by 20 % of the period), this release:
-37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps (``patch_i`` through the
-shift and the placement into a buffer flop), hold +78 ps (run before the placement loop's byte
-and lane variables were set at the top of each byte, a change of form that removed Yosys's false
-logic-loop warnings on them; not run again); the SHA-224/256-only patch of the previous release
-(the same script, an earlier run): 21,401 cells (1,344 flops), 2,512 um2, +1,484 ps; the buffer
-without any patch: 5,145 cells, 823 um2, +1,643 ps. So the patch of every CHAIN algorithm costs
-about 16,100 cells and 1,730 um2 over the SHA-224/256 one, most of it lane 0's 1,344-bit byte
-shift and the placement selects; the chain sequencers lose 10,494 cells and 1,303 um2 with it
-(:doc:`cts_chain`, Timing). ``make synth-core`` was not run.
+byte-enabled flops, built so that no select spans the 168-byte buffer per lane and algorithm:
+
+* Feedback by rotation: because the window is at most 64 bytes, message byte p takes byte
+  p mod 64 of the 64-byte step output rotated by fb_off mod 64 (six 2:1 levels on 512 bits,
+  after the 3-to-1 byte select of the output by mode); lane 1 takes byte p mod 32 of its
+  32-byte digest rotated by fb_off mod 32 (five levels on 256 bits). A byte of the rotated
+  output reaches its buffer bytes by wiring: in the 64-bit modes buffer byte b of word i reads
+  rotated byte (8i + b) mod 64, for SHA-384/512 after one byte reversal per word of the rotated
+  output (a 2:1 select on 512 bits); SHA-224/256 adds a 2:1 select on W0..W15.
+* Counter windows by buffer half: a 4-byte counter unit is one buffer half in every mode
+  (Keccak unit k is half k, SHA-384/512 half k xor 1, SHA-224/256 lane l's unit k half 2k + l;
+  the bytes reversed in the SHA-2 modes), so a window's unit is decoded once per unit (one
+  compare per unit and window) and each buffer byte picks from the four window halves
+  (window 1 over window 0 over the feedback).
+
+Message bytes past the longest template with its padding (55, 111 and 167) are never patched.
+Measured with ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk`` (Yosys for ASAP7 RVT,
+slow corner, OpenSTA, before placement, every port delayed by 20 % of the period): the figures
+of this form are in :doc:`cluster` (Area by submodule, Cuts). The form before it (a 1,344-bit
+byte shift of lane 0's output by fb_off, a 512-bit shift for lane 1, per message byte and lane
+the counter-window compares and selects, then a 3-to-1 placement select per buffer byte):
+37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps; the buffer without any
+patch: 5,145 cells, 823 um2, +1,643 ps. A random comparison of the two forms (every mode, the
+unused mode encoding, random feedback masks inside the window, counter windows anywhere,
+writes and clears beside the patch) found no differing buffer word in 300,582 patches; it was
+run from the build folder and is not part of the test suite.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with

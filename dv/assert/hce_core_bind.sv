@@ -41,7 +41,8 @@ bind hce_core hce_core_chk u_core_chk (
     .sha_round_i  (ctrl_sha_round),
     .chain_step_i (ctrl_chain_step),
     .kec_round_i  (ctrl_kec_round),
-    .patch_we_i   (bbuf_patch_we)
+    .patch_we_i   (bbuf_patch_we),
+    .patch_i      (bb_patch_i)
 );
 
 bind hce_squeeze hce_hs_chk #(

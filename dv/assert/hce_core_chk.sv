@@ -7,7 +7,8 @@
 //            R16..R23 each take at most one source per cycle); midstate reports naming a group
 //            and a word like the parity reports, a CORE_INIT with mid loading every lane it
 //            writes from the midstate store; a chain block-buffer patch only with the chaining
-//            update idle and never beside a padding write or a CORE_CLEAR of its half.
+//            update idle and never beside a padding write or a CORE_CLEAR of its half, its
+//            feedback mask inside the feedback window (64 bytes from fb_off; lane 1 32).
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_core_chk
@@ -56,7 +57,8 @@ module hce_core_chk
     input logic                                             sha_round_i,    // SHA-2 round
     input logic                                             chain_step_i,   // chaining step
     input logic                                             kec_round_i,    // Keccak round
-    input logic          [      LANES-1:0]                  patch_we_i      // chain patch
+    input logic          [      LANES-1:0]                  patch_we_i,     // chain patch
+    input hce_bb_patch_t [      LANES-1:0]                  patch_i         // ... its fields
 );
 
   localparam int unsigned WIN_SRC = 6;
@@ -183,6 +185,20 @@ module hce_core_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         patch_we_i[l] |-> !chain_step_i && !clear_i && !(bb_wr_valid_i && bb_wr_mask_i[l]))
     else $error("hce_core_chk: block-buffer patch beside a chaining step, clear or write");
+
+    // The block buffer rotates the step output instead of shifting it: a byte outside the
+    // window would take a wrapped output byte instead of zero.
+    logic [BB_BYTES-1:0] fb_out;  // fb_be bits outside the window
+    always_comb begin
+      for (int unsigned p = 0; p < BB_BYTES; p++) begin
+        fb_out[p] = patch_i[l].fb_be[p] && ((9'(p) < {1'b0, patch_i[l].fb_off}) ||
+            (9'(p) >= ({1'b0, patch_i[l].fb_off} + ((l == 0) ? 9'd64 : 9'd32))));
+      end
+    end
+
+    a_patch_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) patch_we_i[l] |-> (fb_out == '0))
+    else $error("hce_core_chk: block-buffer patch mask outside the feedback window");
   end
 
   // The Keccak round and the SHA-2 datapath never run in the same cycle.

@@ -34,6 +34,9 @@ module hce_core_bbuf
   localparam int unsigned SRC_BYTES = H_WORDS * WORD_BYTES;  // 64: the longest feedback
   localparam int unsigned DIG_BYTES = H_WORDS * HBYTES;  // 32: one SHA-224/256 lane's digest
   localparam int unsigned UNITS = BB_BYTES / HBYTES;  // 42 four-byte counter-window units
+  localparam int unsigned HALVES = 2 * BLK_WORDS;  // 42 buffer halves, half h of word h / 2
+  localparam int unsigned ROT0_W = $clog2(SRC_BYTES);  // 6: lane 0's rotate amount
+  localparam int unsigned ROT1_W = $clog2(DIG_BYTES);  // 5: lane 1's rotate amount
   // A CHAIN template with its padding is one block: at most 64 - 9 bytes (SHA-224/256),
   // 128 - 17 (SHA-384/512) or rate - 1 (Keccak), and the decode keeps the feedback and the
   // counters inside it: bytes from there on (the padding and the length) are never patched.
@@ -41,23 +44,30 @@ module hce_core_bbuf
   localparam int unsigned LIM_512 = 2 * MSG_BYTES - 17;
   localparam int unsigned LIM_KEC = BB_BYTES - 1;
 
-  logic [BLK_WORDS-1:0][    WORD_W-1:0]      words_q;
-  logic [BLK_WORDS-1:0][     LANES-1:0]      words_we;
-  logic [BLK_WORDS-1:0][    WORD_W-1:0]      words_d;
-  logic                                      wr_pair;
-  logic [BLK_WORDS-1:0]                      word_hit;
-  // Patch: per lane, per message byte, the new value and its enable (lane 1: SHA-224/256 only)
-  logic [SRC_BYTES-1:0][           7:0]      src0;  // lane 0's step output, byte j in [j]
-  logic [DIG_BYTES-1:0][           7:0]      src1;  // lane 1's digest
-  logic [ BB_BYTES-1:0][           7:0]      img0;  // output byte p - fb_off in [p]
-  logic [MSG_BYTES-1:0][           7:0]      img1;
-  logic [    LANES-1:0][  BB_BYTES-1:0][7:0] pt_byte;
-  logic [    LANES-1:0][  BB_BYTES-1:0]      pt_be;
-  logic [BLK_WORDS-1:0][WORD_BYTES-1:0]      pt_we;  // flop byte takes the patch
-  logic [BLK_WORDS-1:0][    WORD_W-1:0]      pt_d;
+  logic [BLK_WORDS-1:0][WORD_W-1:0] words_q;
+  logic [BLK_WORDS-1:0][LANES-1:0] words_we;
+  logic [BLK_WORDS-1:0][WORD_W-1:0] words_d;
+  logic wr_pair;
+  logic [BLK_WORDS-1:0] word_hit;
+  // Patch: the rotated step outputs, the counter windows by buffer half, the merged bytes
+  logic mode_kec;
+  logic mode_512;
+  logic mode_256;
+  logic [SRC_BYTES-1:0][7:0] src0;  // lane 0's step output, byte j in [j]
+  logic [DIG_BYTES-1:0][7:0] src1;  // lane 1's digest
+  logic [SRC_BYTES-1:0][7:0] rot0;  // src0 rotated by fb_off mod 64
+  logic [DIG_BYTES-1:0][7:0] rot1;  // src1 rotated by fb_off mod 32
+  logic [SRC_BYTES-1:0][7:0] rot0_w;  // rot0 in 64-bit-mode word byte order
+  logic [LANES-1:0][1:0][UNITS-1:0] unit_lo;  // unit k is window c's first unit
+  logic [LANES-1:0][1:0][1:0][HBYTES-1:0][7:0] win;  // [lane][c][hi] bytes, half order
+  logic [LANES-1:0][1:0][1:0][HBYTES-1:0] win_be;
+  logic [HALVES-1:0][1:0][1:0] half_hit;  // [h][c][hi]: window half c.hi is half h
+  logic [BLK_WORDS-1:0][WORD_BYTES-1:0] pt_we;  // flop byte takes the patch
+  logic [BLK_WORDS-1:0][WORD_W-1:0] pt_d;
 
   if ((SCHED_WORDS * HBYTES != 64) || (H_WORDS * HBYTES != 32) ||
-      (BB_BYTES != UNITS * HBYTES) || (UNITS > (1 << BB_UNIT_W))) begin : gen_err_patch
+      (BB_BYTES != UNITS * HBYTES) || (UNITS > (1 << BB_UNIT_W)) ||
+      (SRC_BYTES != (1 << ROT0_W)) || (DIG_BYTES != (1 << ROT1_W))) begin : gen_err_patch
     $error("hce_core_bbuf: the patch assumes 64-byte SHA-2 words of 4-byte units in the buffer");
   end
 
@@ -71,99 +81,159 @@ module hce_core_bbuf
     end
   end
 
+  // Mode of the CORE_INIT (an unused encoding patches as SHA-224/256).
+  assign mode_kec = (patch_mode_i == MODE_KECCAK);
+  assign mode_512 = (patch_mode_i == MODE_SHA512);
+  assign mode_256 = !mode_kec && !mode_512;
+
   // Step output in message order. Lane 0: SHA-224/256 its half of H0..H7, SHA-384/512 H0..H7
   // (big-endian, H0 first), Keccak state lanes 0..7 (little-endian, lane 0 first); lane 1:
-  // its half of H0..H7. H and the state are registered; the select, the byte shift by fb_off,
-  // the counter windows and the byte placement are one stage into the buffer flops.
+  // its half of H0..H7. H and the state are registered; the select, the rotate, the counter
+  // windows and the placement are one stage into the buffer flops.
   always_comb begin
     for (int unsigned j = 0; j < SRC_BYTES; j++) begin
-      unique case (patch_mode_i)
-        MODE_SHA512: src0[j] = h_i[j/WORD_BYTES][WORD_W-1-8*(j%WORD_BYTES)-:8];
-        MODE_KECCAK: src0[j] = kec_i[j/WORD_BYTES][8*(j%WORD_BYTES)+:8];
-        default:     src0[j] = (j < DIG_BYTES) ? h_i[j/HBYTES][HALF_W-1-8*(j%HBYTES)-:8] : 8'h00;
-      endcase
+      if (mode_512) begin
+        src0[j] = h_i[j/WORD_BYTES][WORD_W-1-8*(j%WORD_BYTES)-:8];
+      end else if (mode_kec) begin
+        src0[j] = kec_i[j/WORD_BYTES][8*(j%WORD_BYTES)+:8];
+      end else begin
+        src0[j] = (j < DIG_BYTES) ? h_i[j/HBYTES][HALF_W-1-8*(j%HBYTES)-:8] : 8'h00;
+      end
     end
     for (int unsigned j = 0; j < DIG_BYTES; j++) begin
       src1[j] = h_i[j/HBYTES][WORD_W-1-8*(j%HBYTES)-:8];
     end
   end
 
-  assign img0 = {{(BB_BYTES - SRC_BYTES) * 8{1'b0}}, src0} << {patch_i[0].fb_off, 3'b000};
-  assign img1 = {{(MSG_BYTES - DIG_BYTES) * 8{1'b0}}, src1} << {patch_i[1].fb_off[5:0], 3'b000};
-
-  // The counter windows over the feedback. A window covers units ctr_word and ctr_word + 1:
-  // one compare per unit and window.
+  // Feedback by rotation: output byte p - fb_off goes to message byte p. The feedback window
+  // [fb_off, fb_off + fb_len) is at most 64 bytes long (32 for SHA-224/256: the decode keeps
+  // fb_len within the digest), so message byte p is rotated byte p mod 64 (lane 1: mod 32);
+  // fb_be must lie inside the window (hce_core_chk). A rotate of the 64-byte output costs a
+  // sixth of a shift across the 168-byte buffer.
   always_comb begin
-    logic [1:0][UNITS-1:0] w_lo;  // unit k is the window's first unit
-    logic [1:0][UNITS-1:0] w_hi;  // unit k is the window's second unit
-    logic [BB_UNIT_W-1:0] k;
-    logic [1:0] b;
+    logic [SRC_BYTES-1:0][7:0] r0;
+    logic [DIG_BYTES-1:0][7:0] r1;
+    r0 = src0;
+    for (int unsigned s = 0; s < ROT0_W; s++) begin
+      logic [SRC_BYTES-1:0][7:0] t0;
+      for (int unsigned x = 0; x < SRC_BYTES; x++) begin
+        t0[x] = patch_i[0].fb_off[s] ? r0[(x+SRC_BYTES-(1<<s))%SRC_BYTES] : r0[x];
+      end
+      r0 = t0;
+    end
+    r1 = src1;
+    for (int unsigned s = 0; s < ROT1_W; s++) begin
+      logic [DIG_BYTES-1:0][7:0] t1;
+      for (int unsigned x = 0; x < DIG_BYTES; x++) begin
+        t1[x] = patch_i[1].fb_off[s] ? r1[(x+DIG_BYTES-(1<<s))%DIG_BYTES] : r1[x];
+      end
+      r1 = t1;
+    end
+    rot0 = r0;
+    rot1 = r1;
+  end
+
+  // In the 64-bit modes buffer byte b of word i is message byte 8i + b (Keccak) or 8i + 7 - b
+  // (SHA-384/512): both read rot0 at (8i + b) mod 64, the latter with the byte order of each
+  // word reversed once here.
+  always_comb begin
+    for (int unsigned x = 0; x < SRC_BYTES; x++) begin
+      rot0_w[x] = mode_512 ? rot0[x^7] : rot0[x];
+    end
+  end
+
+  // Counter windows. Window c of a lane covers its units ctr_word and ctr_word + 1; a unit is
+  // one buffer half in every mode (Keccak unit k is half k, SHA-384/512 half k xor 1,
+  // SHA-224/256 lane l's unit k half 2k + l), with its bytes reversed in the SHA-2 modes. The
+  // unit decode is one compare per unit and window; the bytes are selected per half.
+  always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned c = 0; c < 2; c++) begin
         for (int unsigned u = 0; u < UNITS; u++) begin
-          w_lo[c][u] = patch_i[l].ctr_en[c] && (patch_i[l].ctr_word[c] == BB_UNIT_W'(u));
-          w_hi[c][u] = patch_i[l].ctr_en[c] && (u > 0) &&
-              (patch_i[l].ctr_word[c] == BB_UNIT_W'(u - 1));
+          unit_lo[l][c][u] = patch_i[l].ctr_en[c] && (patch_i[l].ctr_word[c] == BB_UNIT_W'(u));
         end
-      end
-      for (int unsigned p = 0; p < BB_BYTES; p++) begin
-        k = BB_UNIT_W'(p / HBYTES);
-        b = 2'(p % HBYTES);
-        if (l == 0) begin
-          pt_byte[l][p] = img0[p];
-        end else begin
-          pt_byte[l][p] = (p < MSG_BYTES) ? img1[p%MSG_BYTES] : 8'h00;
-        end
-        pt_be[l][p] = patch_i[l].fb_be[p];
-        for (int unsigned c = 0; c < 2; c++) begin
-          if (w_lo[c][k] && patch_i[l].ctr_be[c][{1'b0, b}]) begin
-            pt_byte[l][p] = patch_i[l].ctr_win[c][{1'b0, b}];
-            pt_be[l][p]   = 1'b1;
-          end
-          if (w_hi[c][k] && patch_i[l].ctr_be[c][{1'b1, b}]) begin
-            pt_byte[l][p] = patch_i[l].ctr_win[c][{1'b1, b}];
-            pt_be[l][p]   = 1'b1;
+        for (int unsigned hi = 0; hi < 2; hi++) begin
+          for (int unsigned s = 0; s < HBYTES; s++) begin
+            win[l][c][hi][s] = mode_kec ? patch_i[l].ctr_win[c][4*hi+s] :
+                patch_i[l].ctr_win[c][4*hi+3-s];
+            win_be[l][c][hi][s] = mode_kec ? patch_i[l].ctr_be[c][4*hi+s] :
+                patch_i[l].ctr_be[c][4*hi+3-s];
           end
         end
       end
     end
   end
 
-  // Placement of message byte p in the buffer: SHA-224/256 lane l at word p / 4, half l,
-  // big-endian; SHA-384/512 at word p / 8, big-endian; Keccak at word p / 8, little-endian.
+  // Loop indexes are constants after unrolling: every mode's byte and unit positions are
+  // computed apart and selected by mode, so no select has a variable index.
   always_comb begin
-    int unsigned p;
-    int unsigned l;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned hi = 0; hi < 2; hi++) begin
+          logic kec_hit;
+          logic s512_hit;
+          logic s256_hit;
+          kec_hit = (h >= hi) && unit_lo[0][c][(h+UNITS-hi)%UNITS];
+          s512_hit = ((h ^ 1) >= hi) && unit_lo[0][c][((h^1)+UNITS-hi)%UNITS];
+          s256_hit = (h / 2 < SCHED_WORDS) && (h / 2 >= hi) &&
+              unit_lo[h%2][c][(h/2+UNITS-hi)%UNITS];
+          half_hit[h][c][hi] = mode_kec ? kec_hit : (mode_512 ? s512_hit : s256_hit);
+        end
+      end
+    end
+  end
+
+  // Per buffer byte: the feedback byte and its enable by mode, then the counter bytes (window
+  // 1 over window 0 over the feedback); bytes past the longest template never take a patch.
+  always_comb begin
     for (int unsigned i = 0; i < BLK_WORDS; i++) begin
       for (int unsigned bb = 0; bb < WORD_BYTES; bb++) begin
-        p = 0;
-        l = 0;
-        pt_we[i][bb] = 1'b0;
-        pt_d[i][8*bb+:8] = 8'h00;
-        unique case (patch_mode_i)
-          MODE_SHA512: begin
-            p = WORD_BYTES * i + WORD_BYTES - 1 - bb;
-            if (p < LIM_512) begin
-              pt_we[i][bb] = patch_we_i[0] && pt_be[0][p%BB_BYTES];
-              pt_d[i][8*bb+:8] = pt_byte[0][p%BB_BYTES];
-            end
+        int unsigned h;
+        int unsigned s;
+        int unsigned ln;
+        int unsigned p_kec;
+        int unsigned p_512;
+        int unsigned p_256;
+        logic lim;
+        logic fb_en;
+        logic [7:0] fb_byte;
+        logic [1:0] ctr_use;
+        logic [1:0][7:0] ctr_byte;
+        logic we;
+        h = 2 * i + bb / HBYTES;
+        s = bb % HBYTES;
+        ln = bb / HBYTES;  // SHA-224/256 lane of this half
+        p_kec = WORD_BYTES * i + bb;
+        p_512 = WORD_BYTES * i + WORD_BYTES - 1 - bb;
+        p_256 = HBYTES * i + HBYTES - 1 - s;
+        if (mode_kec) begin
+          lim = (p_kec < LIM_KEC);
+          fb_en = patch_i[0].fb_be[p_kec%BB_BYTES];
+          fb_byte = rot0_w[(WORD_BYTES*i+bb)%SRC_BYTES];
+          we = patch_we_i[0];
+        end else if (mode_512) begin
+          lim = (p_512 < LIM_512);
+          fb_en = patch_i[0].fb_be[p_512%BB_BYTES];
+          fb_byte = rot0_w[(WORD_BYTES*i+bb)%SRC_BYTES];
+          we = patch_we_i[0];
+        end else begin
+          lim = (i < SCHED_WORDS) && (p_256 < LIM_256);
+          fb_en = patch_i[ln].fb_be[p_256%BB_BYTES];
+          fb_byte = (ln == 0) ? rot0[p_256%SRC_BYTES] : rot1[p_256%DIG_BYTES];
+          we = patch_we_i[ln];
+        end
+        for (int unsigned c = 0; c < 2; c++) begin
+          logic [1:0] be;
+          logic [1:0][7:0] by;
+          for (int unsigned hi = 0; hi < 2; hi++) begin
+            be[hi] = mode_256 ? win_be[ln][c][hi][s] : win_be[0][c][hi][s];
+            by[hi] = mode_256 ? win[ln][c][hi][s] : win[0][c][hi][s];
           end
-          MODE_KECCAK: begin
-            p = WORD_BYTES * i + bb;
-            if (p < LIM_KEC) begin
-              pt_we[i][bb] = patch_we_i[0] && pt_be[0][p%BB_BYTES];
-              pt_d[i][8*bb+:8] = pt_byte[0][p%BB_BYTES];
-            end
-          end
-          default: begin
-            l = bb / HBYTES;
-            p = HBYTES * i + HBYTES - 1 - (bb % HBYTES);
-            if ((i < SCHED_WORDS) && (p < LIM_256)) begin
-              pt_we[i][bb] = patch_we_i[l] && pt_be[l][p%BB_BYTES];
-              pt_d[i][8*bb+:8] = pt_byte[l][p%BB_BYTES];
-            end
-          end
-        endcase
+          ctr_use[c]  = (half_hit[h][c][0] && be[0]) || (half_hit[h][c][1] && be[1]);
+          ctr_byte[c] = half_hit[h][c][0] ? by[0] : by[1];
+        end
+        pt_we[i][bb] = we && lim && (fb_en || (|ctr_use));
+        pt_d[i][8*bb+:8] = ctr_use[1] ? ctr_byte[1] : (ctr_use[0] ? ctr_byte[0] : fb_byte);
       end
     end
   end
