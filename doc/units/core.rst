@@ -279,11 +279,20 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   carries), and the padding unit's own paths. Third attempt (this release): the parity of a,
   b, e, f written by a round is a one-cycle pipeline (Lane parity, Parity pipeline), so the
   round adders end in the bank's next-value select and the flop, with no parity tree after
-  them; the padding unit's key beat path has been registered since the second attempt. Not
-  measured: ``make synth-core SHA2_RPC=2`` on this RTL (with the RAM wrappers as macros) was
-  started and stopped after 67 minutes in ABC's mapping of the flattened cluster on the shared
-  machine, so the slack and best period of the third attempt are not known and 400 MHz stays
-  listed as a miss.
+  them; the padding unit's key beat path has been registered since the second attempt.
+  Measured (``make synth-core SHA2_RPC=2`` on the RTL before the block-buffer area cut, RAM
+  wrappers as macros, 57 minutes on the shared machine): 197,585 cells (17,464 flops), two RAM
+  macros, area 26,293 um2; the cluster's worst setup slack -12.1 ps (TNS -16.5 ps, three
+  failing endpoints), so its best period is 2.512 ns (398 MHz). The failing endpoints are
+  outside the core: the tree sequencer's leaf address register (``job_i`` through a ripple
+  carry chain of the address add into ``u_cts.u_cts_tree.u_rd.leaf_addr_q``, -12.1 ps) and
+  two bits of the padding unit's ``pad_ctx_sess`` (-4.0 and -0.4 ps). The core's worst
+  endpoint is bank lane 16 (a) after two rounds, +14.9 ps, then lane 20 (e) +16.2 ps and a
+  parity register +39.6 ps: with the parity pipeline the two-round datapath meets 400 MHz.
+  Worst hold slack +45.1 ps. At 2.512 ns a core hashes 9.3 bits per ns with SHA-512 (1024
+  bits in 44 cycles) and 11.3 bits per ns with dual-lane SHA-256 (two 512-bit blocks in 36
+  cycles). 400 MHz for the whole cluster with the option stays a miss of 12.1 ps, in the tree
+  sequencer's input path, which the option does not touch.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
