@@ -808,8 +808,9 @@ Area by submodule
 its own level and, as ``make synth`` does, every RAM wrapper as a macro of its size, counted
 apart. Optimization does not cross a module boundary, so the total is above the cells per
 cluster of a flattened run. Cells include the flops; the share is of the cluster's cells.
-Measured on main before the cuts below (the RTL of this release with the chain, tree, midstate
-and sampler changes; 40 minutes on the shared machine):
+Measured on main before the block-buffer cut below (the RTL with the rewritten chain
+sequencers, the squeeze unit's single word select and idle clock gating; 26 minutes on the
+shared machine):
 
 .. list-table::
    :header-rows: 1
@@ -820,151 +821,176 @@ and sampler changes; 40 minutes on the shared machine):
      - Share
      - Why it is large
    * - ``u_core`` (``hce_core``)
-     - 97,969
+     - 116,995
      - 5,500
-     - 47.9 %
+     - 55.5 %
      - the unified core, below
+   * - ``u_core.u_bbuf``
+     - 36,206
+     - 1,344
+     - 17.2 %
+     - the block buffer, 21 x 64 bits, and the direct chain feedback patch of every CHAIN
+       algorithm (before the cut: a 1,344-bit byte shift of lane 0's output, a 512-bit shift
+       of lane 1's, per message byte and lane the counter-window selects, a 3-to-1 placement
+       select per buffer byte); 5,145 cells without any patch
    * - ``u_core.u_bank``
-     - 27,138
+     - 28,244
      - 1,652
-     - 13.3 %
+     - 13.4 %
      - the 25 x 64-bit state bank with 50 parity bits: the next-value select of each half from
        eight sources (clear, init, block load, schedule shift, SHA-2 round, chaining step, Keccak
        round, restore), 50 parity generation and 50 check trees
-   * - ``u_core.u_bbuf``
-     - 19,557
-     - 1,344
-     - 9.6 %
-     - the block buffer, 21 x 64 bits, and the direct chain feedback patch (counter windows, digest
-       insertion): 5,144 cells before the patch
    * - ``u_core.u_keccak_round``
-     - 11,977
+     - 11,981
      - 0
-     - 5.9 %
+     - 5.7 %
      - one Keccak-f[1600] round per cycle
    * - ``u_core.u_mid``
-     - 11,545
+     - 11,652
      - 1,671
-     - 5.6 %
-     - the midstate store, 25 x 64 bits with 50 parity bits, its check trees and report (new in
-       this release)
+     - 5.5 %
+     - the midstate store, 25 x 64 bits with 50 parity bits, its check trees and report
    * - ``u_core.u_hreg``
      - 8,225
      - 512
-     - 4.0 %
+     - 3.9 %
      - H0..H7, the two chaining adders, the IV, midstate and restore select
    * - other core parts
-     - 19,527
+     - 20,687
      - 321
-     - 9.6 %
-     - SHA-2 schedule 3,525, SHA-2 round 3,227, constant ROM 2,091, control 992, and 9,692 cells
-       of ``hce_core`` itself: the save port's registered read select (H, 25 bank lanes, 21
-       block-buffer words and the schedule-word pairs into 64 bits), the digest select into the
-       squeeze copy (H or 21 rate lanes) and the interconnect of the units
+     - 9.8 %
+     - SHA-2 schedule 3,525, SHA-2 round 3,227, constant ROM 2,091, control 1,039, and 10,805
+       cells of ``hce_core`` itself: the save port's registered read select (H, 25 bank lanes,
+       21 block-buffer words and the schedule-word pairs into 64 bits), the digest select into
+       the squeeze copy (H or 21 rate lanes) and the interconnect of the units
    * - ``u_cts`` (``hce_cluster_cts``)
-     - 46,246
-     - 5,687
-     - 22.6 %
+     - 34,970
+     - 4,960
+     - 16.6 %
      - chain and tree sequencers, below, and two RAM macros
    * - ``u_cts.u_cts_tree``
-     - 23,594
+     - 23,819
      - 3,311
-     - 11.5 %
-     - tree sequencer: pass control and the stack map 4,895 (626 flops: 13 entries of slot, height,
-       first leaf, spill sequence, compared pairwise in one cycle); two message builders 4,679 each
-       (692 flops: the 128-bit child aligner with its byte shift, the height and index patch);
-       node-stack ECC, scrub and slot pool 3,410; spill output 1,881; spill reads 1,443; feedback
-       FIFO 606; the node stack (512 x 72) and the node template (32 x 64) are RAM macros
+     - 11.3 %
+     - tree sequencer: pass control and the stack map 5,141 (626 flops: 13 entries of slot,
+       height, first leaf, spill sequence, compared pairwise in one cycle); two message builders
+       4,679 each (692 flops: the 128-bit child aligner with its byte shift, the height and
+       index patch); node-stack ECC, scrub and slot pool 3,389; spill output 1,881; spill reads
+       1,443; feedback FIFO 606; the node stack (512 x 72) and the node template (32 x 64) are
+       RAM macros
    * - ``u_cts.gen_chain[0].u_cts_chain``
-     - 16,273
-     - 1,737
-     - 8.0 %
-     - lane 0's chain sequencer with its 21-word template buffer in flops (SHA-384/512 and Keccak
-       templates), byte-enable feedback writes, rotator, counter patch
+     - 6,093
+     - 1,005
+     - 2.9 %
+     - lane 0's chain sequencer: the template streams through; the block-buffer patch register
+       (334 bits: 168-bit feedback mask, offset, two counter windows), the HMAC inner-digest
+       buffer (8 words, 512 flops), the output register and the counter
    * - ``u_cts.gen_chain[1].u_cts_chain``
-     - 5,772
-     - 639
-     - 2.8 %
-     - lane 1's, with a 4-word buffer
+     - 4,451
+     - 644
+     - 2.1 %
+     - lane 1's, with a 4-word digest buffer and a 64-bit feedback mask
    * - ``u_sqz`` (``hce_cluster_sqz``)
-     - 32,177
-     - 3,427
-     - 15.7 %
+     - 31,007
+     - 3,484
+     - 14.7 %
      - squeeze path, below
    * - ``u_sqz.u_sampler``
-     - 20,829
+     - 21,664
      - 1,975
-     - 10.2 %
-     - the rejection sampler (new in this release): the coefficient packer 12,906 (1,047 flops: a
-       64-slot x 16-bit slot register with a slot-granular barrel-shift insert of a 32-slot group
-       and a one-word move-down); 16 candidate rows of 24-bit compares and their compaction, 7,923
+     - 10.3 %
+     - the rejection sampler: the coefficient packer 13,516 (1,047 flops: a 64-slot x 16-bit
+       slot register with a slot-granular barrel-shift insert of a 32-slot group and a one-word
+       move-down); 16 candidate rows of 24-bit compares and their compaction, 8,148
    * - ``u_sqz.u_squeeze``
-     - 11,107
-     - 1,452
-     - 5.4 %
-     - the digest copy register (Keccak rate lanes 0..20, 1,344 bits, written in one cycle) and its
-       output-order read: two 21-to-1 word selects behind a three-format byte-order select
+     - 9,102
+     - 1,509
+     - 4.3 %
+     - the digest copy register (Keccak rate lanes 0..20, 1,344 bits, written in one cycle), one
+       21-to-1 word select and the byte-order conversion behind it
    * - ``u_pad`` (``hce_pad``)
-     - 11,227
+     - 11,108
      - 1,128
-     - 5.5 %
-     - two padding lanes of 5,208 cells (byte packer, byte counter 1,532, final-block logic 371)
-       and the block-buffer write port 534
-   * - ``u_ctrl``, ``u_ctx``, ``u_seq``, ``u_key``, ``u_out``, ``u_issue``
-     - 16,503
-     - 2,483
-     - 8.1 %
-     - lane control 5,513 (job 3,378, events 1,314); save/restore 4,595 (request FIFO 1,683); read
-       sequencer 3,957 (two word FIFOs 640 each); key port 1,156; output register 844; block issue
-       438
+     - 5.3 %
+     - two padding lanes of 5,183 and 5,115 cells (byte packer, byte counter 1,532, final-block
+       logic 371) and the block-buffer write port 534
+   * - ``u_ctrl``, ``u_ctx``, ``u_seq``, ``u_key``, ``u_out``, ``u_issue``, ``u_cg``
+     - 16,436
+     - 2,486
+     - 7.8 %
+     - lane control 5,466 (job 3,378, events 1,255); save/restore 4,562 (request FIFO 1,683);
+       read sequencer 3,957 (two word FIFOs 640 each); key port 1,156; output register 844;
+       block issue 438; clock gate 13
    * - glue of ``hce_cluster``
-     - 318
+     - 340
      - 0
      - 0.2 %
      - lane muxes between the chain and tree sequencers and the padding unit
    * - total
-     - 204,440
-     - 18,225
+     - 210,856
+     - 17,558
      - 100 %
      - and two RAM macros (``hce_tech_ram_2p_512x72`` node stack, ``hce_tech_ram_2p_32x64`` node
        template)
 
-Growth against the table of the previous release (158,339 cells, 16,037 flops, measured before
-the chain, tree, midstate and sampler changes): the sampler +20,829 (new), the block buffer's
-direct chain feedback patch +14,413 (5,144 to 19,557), the midstate store +11,545 (new), the
-state bank +3,425, lane 0's chain sequencer +1,495; the tree sequencer's node template moved
-into a RAM (-4,582) and lane 1's chain buffer shrank to 4 words (-1,250). The two chain template
-buffers and the block-buffer patch belong to the chain sequencer's rework and are not cut here.
+Against the table of the previous base RTL (204,440 cells, 18,225 flops, before the chain
+sequencers were rewritten, the squeeze unit's select was cut and the direct feedback covered
+every CHAIN algorithm): the block buffer +16,649 (19,557 to 36,206: the patch of every
+algorithm), the chain sequencers -11,501 (22,045 to 10,544: the templates stream through, no
+template buffer), the squeeze unit -2,005 (11,107 to 9,102), the state bank +1,106, the
+core's own logic +1,113, the sampler +835; 667 flops fewer.
 
 Arrays: no array of more than 4,096 bits is left in flops. The node stack (36,864 bits) and the
 node template are behind the RAM wrapper and map to macros. The largest flop arrays are the
 state bank and the midstate store (1,600 bits each: every lane is read and written in one
-cycle by the Keccak round, CORE_INIT and the store's check), the squeeze copy, the block buffer
-and lane 0's chain template (1,344 bits each, written in one cycle), the sampler's slot
-register (1,024 bits, shifted by a word per output word) and H (512 bits); a RAM wrapper gives
-one word per port per cycle, which none of them can use.
+cycle by the Keccak round, CORE_INIT and the store's check), the squeeze copy and the block
+buffer (1,344 bits each, written in one cycle), the sampler's slot register (1,024 bits,
+shifted by a word per output word), the HMAC inner-digest buffer of lane 0's chain sequencer
+(512 bits) and H (512 bits); a RAM wrapper gives one word per port per cycle, which none of
+them can use.
 
 Cuts:
 
-* Squeeze unit: one 21-to-1 word select instead of two, with the byte-order conversion after
-  it instead of in front (squeeze page): 10,981 to 9,237 cells, 1,457 to 1,288 um2, 1,452 to
-  1,509 flops (``syn/synth_unit.sh hce_squeeze``, the unit alone; in the cluster table above
-  it is 11,107). The cost is one cycle at the start of a squeeze command whose skip is not a
-  multiple of 8 (a resumed XOF squeeze); digests and XOF blocks start at byte 0, so no
-  throughput figure moves.
-* Looked at and not cut: the stack map (626 flops with the pass control; it compares every
-  adjacent pair in one cycle, and it is 2.4 % of the cluster), the tree message builders (the
-  template buffer is already in the RAM; what is left is the aligner and the patch of each
-  lane), the sampler's packer (the slot register must hold a burst beside a whole group; a
-  circular buffer trades the move-down for a read select of the same size), the padding
-  lanes (one per SHA-256 lane, both run at once), ``hce_core_hreg`` (already H only, 512
-  flops, the midstate in ``hce_core_mid``) and the state bank's select (its sources are
-  mutually exclusive one-hot controls already; a second instance for the masked share bank
-  is planned, so its ports stay).
+* Block buffer (this release): the chain patch rotates the 64-byte step output by fb_off mod
+  64 (lane 1 its 32-byte digest by fb_off mod 32) instead of shifting it across the 168-byte
+  buffer, reaches the buffer bytes through wiring and one byte reversal per word, and selects
+  the counter windows once per buffer half instead of per message byte and lane followed by a
+  placement select (:doc:`core`, Midstate). ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f
+  eclk``, the unit alone: 37,488 to 33,503 cells (-3,985, -10.6 %), 4,241 to 3,737 um2
+  (-11.9 %), 1,344 flops (unchanged), worst setup slack +1,259 to +1,261 ps, hold +77.5 ps.
+  The patch is still one stage in the CORE_INIT's cycle, so no cycle count moves.
+* Squeeze unit (earlier in this release): one 21-to-1 word select instead of two, with the
+  byte-order conversion after it instead of in front (squeeze page): 10,981 to 9,237 cells,
+  1,457 to 1,288 um2, 1,452 to 1,509 flops (``syn/synth_unit.sh hce_squeeze``, the unit
+  alone; 9,102 in the table above). The cost is one cycle at the start of a squeeze command
+  whose skip is not a multiple of 8 (a resumed XOF squeeze); digests and XOF blocks start at
+  byte 0, so no throughput figure moves.
+* Chain sequencers (earlier in this release, chain sequencer page): the templates stream
+  through instead of sitting in a 21-word and a 4-word buffer (22,045 to 10,544 cells in the
+  two tables).
+* Looked at and not cut: what is left of the block-buffer patch (about 28,000 cells over the
+  buffer alone) is the two rotators, a 2:1 feedback select per byte of W0..W15 and, per buffer
+  byte, a select of four counter-window halves over the feedback byte, all in the one cycle
+  of the CORE_INIT. Cutting it further needs the counter bytes in the buffer before that
+  cycle: the chain sequencer would offer step k+1's windows while block k runs and the buffer
+  would take them one half per cycle through a narrow write port, which changes the chain
+  sequencer's and the controller's pass timing; not done here. The stack map (626 flops with
+  the pass control; it compares every adjacent pair in one cycle, and it is 2.4 % of the
+  cluster), the tree message builders (the template buffer is already in the RAM; what is
+  left is the aligner and the patch of each lane), the sampler's packer (the slot register
+  must hold a burst beside a whole group; a circular buffer trades the move-down for a read
+  select of the same size), the padding lanes (one per SHA-256 lane, both run at once),
+  ``hce_core_hreg`` (already H only, 512 flops, the midstate in ``hce_core_mid``), the state
+  bank's select (its sources are mutually exclusive one-hot controls already; the masked share
+  bank is a second instance, so its ports stay); the HMAC inner-digest buffers of the chain
+  sequencers (768 flops per cluster) were not examined.
 
-After the cut: 202,696 cells estimated for ``make cluster-area`` (the table's total less the
-squeeze unit's measured saving of 1,744 cells; the clock gate adds one ICG cell and about 40
-cells of idle logic); ``make cluster-area`` was not run again on the final RTL.
+After the cut: ``make cluster-area`` was not run again on the RTL with the block-buffer cut (the
+shared machine was loaded with the release runs); from the unit run above the cluster total
+is expected about 4,000 cells lower (about 206,900), but that figure is not measured. ``make
+synth-core`` (one round per cycle, the flattened cluster) was not run before or after the cut;
+the two-round build was (:doc:`core`, Two rounds per cycle): 197,585 cells, worst setup
+slack -12.1 ps, on the RTL before the cut.
 
 Checks
 ------
