@@ -415,7 +415,8 @@ where ``fb_be[p]`` is set, then the counter windows' bytes (window 1 last); ever
 keeps its value. ``fb_be`` lies inside the feedback window: lane 0's set bits p satisfy
 fb_off <= p < fb_off + 64, lane 1's (SHA-224/256) fb_off <= p < fb_off + 32 (the chain
 sequencer sets bytes fb_off to fb_off + fb_len - 1, and the descriptor decode keeps fb_len
-within the digest); ``hce_core_chk`` asserts it at every patch. The step output and the placement depend on the CORE_INIT's algorithm:
+within the digest); ``hce_core_chk`` asserts it at every patch. The step output and the
+placement depend on the CORE_INIT's algorithm:
 
 * SHA-224/256: the lane's half of H0..H7, big-endian; message byte p is byte 3 - p mod 4 of
   half l of word p / 4 (each lane its own patch);
@@ -456,8 +457,18 @@ the counter-window compares and selects, then a 3-to-1 placement select per buff
 37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps; the buffer without any
 patch: 5,145 cells, 823 um2, +1,643 ps. A random comparison of the two forms (every mode, the
 unused mode encoding, random feedback masks inside the window, counter windows anywhere,
-writes and clears beside the patch) found no differing buffer word in 300,582 patches; it was
-run from the build folder and is not part of the test suite.
+writes and clears of the other half beside the patch) found no differing buffer word in
+300,582 patches; it was run from the build folder and is not part of the test suite.
+Run on the rotated form: ``make -C dv/unit/cluster`` with ``test_cluster_chain`` and
+``test_cluster_mid_parity`` (76.3 eclk per paired SHA-256 step, as before) and ``make -C
+dv/unit/cluster full`` (all six tests) pass; ``make -C dv/unit/core`` (14 tests) passes (its
+bench ties ``bb_patch_i`` to zero, so it covers the buffer's write, clear and capture paths
+only); at the top level on Datacenter-RoT test_chain, test_chain_perf, test_chain_perf_var,
+test_chain_shake_perf, test_chain_faults and test_chain_faults_wide pass with the figures
+unchanged (2,373 eclk; 2,372 / 2,372; SHA-512 5,658, 94.3 per step; SHAKE256 2,209; 1,055,
+35.2 per step). Not run on it: the other 19 tests of the cluster's default set (stopped
+during its first test on the loaded machine), the AXI_DATA_W=64 cluster build and the rest of
+the top-level default set.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
