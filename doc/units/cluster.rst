@@ -974,8 +974,9 @@ Cuts:
   of the CORE_INIT. Cutting it further needs the counter bytes in the buffer before that
   cycle: the chain sequencer would offer step k+1's windows while block k runs and the buffer
   would take them one half per cycle through a narrow write port, which changes the chain
-  sequencer's and the controller's pass timing; not done here. The stack map (626 flops with
-  the pass control; it compares every adjacent pair in one cycle, and it is 2.4 % of the
+  sequencer's and the controller's pass timing; not done here. Kept after the earlier
+  analysis of the previous table and not examined again on this RTL: the stack map (626 flops
+  with the pass control; it compares every adjacent pair in one cycle, and it is 2.4 % of the
   cluster), the tree message builders (the template buffer is already in the RAM; what is
   left is the aligner and the patch of each lane), the sampler's packer (the slot register
   must hold a burst beside a whole group; a circular buffer trades the move-down for a read
