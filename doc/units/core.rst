@@ -466,9 +466,10 @@ bench ties ``bb_patch_i`` to zero, so it covers the buffer's write, clear and ca
 only); at the top level on Datacenter-RoT test_chain, test_chain_perf, test_chain_perf_var,
 test_chain_shake_perf, test_chain_faults and test_chain_faults_wide pass with the figures
 unchanged (2,373 eclk; 2,372 / 2,372; SHA-512 5,658, 94.3 per step; SHAKE256 2,209; 1,055,
-35.2 per step). Not run on it: the other 19 tests of the cluster's default set (stopped
-during its first test on the loaded machine), the AXI_DATA_W=64 cluster build and the rest of
-the top-level default set.
+35.2 per step), and so do the same six on Secure-boot (test_chain_perf 9,147 eclk, INFO;
+SHA-512 21,914; SHAKE256 7,249; 893, 29.8 per step). Not run on it: the other 19 tests of the
+cluster's default set (stopped during its first test on the loaded machine), the
+AXI_DATA_W=64 cluster build and the rest of the top-level default set.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
