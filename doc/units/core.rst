@@ -279,11 +279,20 @@ carry-save level about 0.12 ns, bank mux and flop about 0.25 ns):
   carries), and the padding unit's own paths. Third attempt (this release): the parity of a,
   b, e, f written by a round is a one-cycle pipeline (Lane parity, Parity pipeline), so the
   round adders end in the bank's next-value select and the flop, with no parity tree after
-  them; the padding unit's key beat path has been registered since the second attempt. Not
-  measured: ``make synth-core SHA2_RPC=2`` on this RTL (with the RAM wrappers as macros) was
-  started and stopped after 67 minutes in ABC's mapping of the flattened cluster on the shared
-  machine, so the slack and best period of the third attempt are not known and 400 MHz stays
-  listed as a miss.
+  them; the padding unit's key beat path has been registered since the second attempt.
+  Measured (``make synth-core SHA2_RPC=2`` on the RTL before the block-buffer area cut, RAM
+  wrappers as macros, 57 minutes on the shared machine): 197,585 cells (17,464 flops), two RAM
+  macros, area 26,293 um2; the cluster's worst setup slack -12.1 ps (TNS -16.5 ps, three
+  failing endpoints), so its best period is 2.512 ns (398 MHz). The failing endpoints are
+  outside the core: the tree sequencer's leaf address register (``job_i`` through a ripple
+  carry chain of the address add into ``u_cts.u_cts_tree.u_rd.leaf_addr_q``, -12.1 ps) and
+  two bits of the padding unit's ``pad_ctx_sess`` (-4.0 and -0.4 ps). The core's worst
+  endpoint is bank lane 16 (a) after two rounds, +14.9 ps, then lane 20 (e) +16.2 ps and a
+  parity register +39.6 ps: with the parity pipeline the two-round datapath meets 400 MHz.
+  Worst hold slack +45.1 ps. At 2.512 ns a core hashes 9.3 bits per ns with SHA-512 (1024
+  bits in 44 cycles) and 11.3 bits per ns with dual-lane SHA-256 (two 512-bit blocks in 36
+  cycles). 400 MHz for the whole cluster with the option stays a miss of 12.1 ps, in the tree
+  sequencer's input path, which the option does not touch.
 * Dual lane: every carry-save carry vector drops bit 32 and both adders of both rounds are the
   65-bit spacer adder, so the lanes never exchange a carry in either round.
 * Schedule: the window shifts by two per round cycle (Ri <- Ri+2); R14 <- W_t+16 from R0, R1,
@@ -403,7 +412,11 @@ start cycle of a CORE_INIT (with ``mid``, or without it when the cluster reloads
 from the context store), for each lane in its mask whose ``bb_patch_i`` has ``en`` set,
 ``hce_core_bbuf`` writes message byte p of the lane's block: the step output's byte p - fb_off
 where ``fb_be[p]`` is set, then the counter windows' bytes (window 1 last); every other byte
-keeps its value. The step output and the placement depend on the CORE_INIT's algorithm:
+keeps its value. ``fb_be`` lies inside the feedback window: lane 0's set bits p satisfy
+fb_off <= p < fb_off + 64, lane 1's (SHA-224/256) fb_off <= p < fb_off + 32 (the chain
+sequencer sets bytes fb_off to fb_off + fb_len - 1, and the descriptor decode keeps fb_len
+within the digest); ``hce_core_chk`` asserts it at every patch. The step output and the
+placement depend on the CORE_INIT's algorithm:
 
 * SHA-224/256: the lane's half of H0..H7, big-endian; message byte p is byte 3 - p mod 4 of
   half l of word p / 4 (each lane its own patch);
@@ -420,21 +433,43 @@ H and the state only after it. So the block buffer, which nothing else writes fo
 its job runs (the padding unit is idle for the lane; a 64-bit or Keccak job owns both halves),
 holds the next step's block with its padding, and the next CORE_BLOCK loads it one cycle later.
 The patch is one stage from flops (H, the state, the patch register) into the buffer's
-byte-enabled flops: lane 0 a 1,344-bit byte shift of the 64-byte output by fb_off (eight 2:1 mux
-levels) after a 3-to-1 byte select of the output by mode, lane 1 a 512-bit shift of its 32-byte
-digest (six levels), per byte the counter-window compares, and a 3-to-1 placement select per
-buffer byte. Message bytes past the longest template with its padding (55, 111 and 167) are
-never patched. ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk`` (Yosys for ASAP7 RVT,
-slow corner, OpenSTA, before placement, every port delayed by 20 % of the period), this release:
-37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps (``patch_i`` through the
-shift and the placement into a buffer flop), hold +78 ps (run before the placement loop's byte
-and lane variables were set at the top of each byte, a change of form that removed Yosys's false
-logic-loop warnings on them; not run again); the SHA-224/256-only patch of the previous release
-(the same script, an earlier run): 21,401 cells (1,344 flops), 2,512 um2, +1,484 ps; the buffer
-without any patch: 5,145 cells, 823 um2, +1,643 ps. So the patch of every CHAIN algorithm costs
-about 16,100 cells and 1,730 um2 over the SHA-224/256 one, most of it lane 0's 1,344-bit byte
-shift and the placement selects; the chain sequencers lose 10,494 cells and 1,303 um2 with it
-(:doc:`cts_chain`, Timing). ``make synth-core`` was not run.
+byte-enabled flops, built so that no select spans the 168-byte buffer per lane and algorithm:
+
+* Feedback by rotation: because the window is at most 64 bytes, message byte p takes byte
+  p mod 64 of the 64-byte step output rotated by fb_off mod 64 (six 2:1 levels on 512 bits,
+  after the 3-to-1 byte select of the output by mode); lane 1 takes byte p mod 32 of its
+  32-byte digest rotated by fb_off mod 32 (five levels on 256 bits). A byte of the rotated
+  output reaches its buffer bytes by wiring: in the 64-bit modes buffer byte b of word i reads
+  rotated byte (8i + b) mod 64, for SHA-384/512 after one byte reversal per word of the rotated
+  output (a 2:1 select on 512 bits); SHA-224/256 adds a 2:1 select on W0..W15.
+* Counter windows by buffer half: a 4-byte counter unit is one buffer half in every mode
+  (Keccak unit k is half k, SHA-384/512 half k xor 1, SHA-224/256 lane l's unit k half 2k + l;
+  the bytes reversed in the SHA-2 modes), so a window's unit is decoded once per unit (one
+  compare per unit and window) and each buffer byte picks from the four window halves
+  (window 1 over window 0 over the feedback).
+
+Message bytes past the longest template with its padding (55, 111 and 167) are never patched.
+Measured with ``syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk`` (Yosys for ASAP7 RVT,
+slow corner, OpenSTA, before placement, every port delayed by 20 % of the period): the figures
+of this form are in :doc:`cluster` (Area by submodule, Cuts). The form before it (a 1,344-bit
+byte shift of lane 0's output by fb_off, a 512-bit shift for lane 1, per message byte and lane
+the counter-window compares and selects, then a 3-to-1 placement select per buffer byte):
+37,488 cells (1,344 flops), area 4,241 um2, worst setup slack +1,259 ps; the buffer without any
+patch: 5,145 cells, 823 um2, +1,643 ps. A random comparison of the two forms (every mode, the
+unused mode encoding, random feedback masks inside the window, counter windows anywhere,
+writes and clears of the other half beside the patch) found no differing buffer word in
+300,582 patches; it was run from the build folder and is not part of the test suite.
+Run on the rotated form: ``make -C dv/unit/cluster`` with ``test_cluster_chain`` and
+``test_cluster_mid_parity`` (76.3 eclk per paired SHA-256 step, as before) and ``make -C
+dv/unit/cluster full`` (all six tests) pass; ``make -C dv/unit/core`` (14 tests) passes (its
+bench ties ``bb_patch_i`` to zero, so it covers the buffer's write, clear and capture paths
+only); at the top level on Datacenter-RoT test_chain, test_chain_perf, test_chain_perf_var,
+test_chain_shake_perf, test_chain_faults and test_chain_faults_wide pass with the figures
+unchanged (2,373 eclk; 2,372 / 2,372; SHA-512 5,658, 94.3 per step; SHAKE256 2,209; 1,055,
+35.2 per step), and so do the same six on Secure-boot (test_chain_perf 9,147 eclk, INFO;
+SHA-512 21,914; SHAKE256 7,249; 893, 29.8 per step). Not run on it: the other 19 tests of the
+cluster's default set (stopped during its first test on the loaded machine), the
+AXI_DATA_W=64 cluster build and the rest of the top-level default set.
 
 ``test_core_midstate`` (dv/unit/core, in the default set) restores prefixes of 0 to 3 blocks
 for every SHA-2 algorithm and both SHA-224/256 lanes, then runs 3 to 5 passes of CORE_INIT with
