@@ -21,6 +21,7 @@ import random
 import pyuvm
 
 import hce_tlm as tlm
+from hce_chain_trace import HceChainTrace
 from hce_cts_items import chain_item, chain_timeline, completed_status, midstate_item, \
     require_cts
 from hce_lane_base_test import HceLaneBaseTest
@@ -80,8 +81,11 @@ class test_chain_perf_var(HceLaneBaseTest):
                               all(it.expect is not None for it in items), 20_000)
         await self.wait_until(lambda: all(sw.doorbell_written_abs == sw.sq_tail_abs
                                           for sw in env.driver.qs.values()), 5_000)
+        trace = HceChainTrace(env.dut, self.cfg)
+        trace.start()
         await env.driver.enable_engine(True)
         await self.wait_done()
+        trace.stop()
         bad = [it for it in items if completed_status(env, it) != tlm.ST_OK]
         if bad:
             self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_eclk=none INFO ({len(bad)} of "
@@ -124,3 +128,4 @@ class test_chain_perf_var(HceLaneBaseTest):
         if len(lanes) <= self.cfg.num_cores:
             self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_timeline "
                              f"{chain_timeline(self.lanemon, [r[-1] for r in runs])} INFO")
+        self.record_perf(f"chains_{CHAINS}x{STEPS}_{name}_head_trace {trace.by_order()} INFO")
