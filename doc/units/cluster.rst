@@ -494,7 +494,34 @@ Midstate check
 Only the first pass of a CHAIN or TREE job reads its midstate from the context store
 (PASS_INIT_RESTORE); every later pass (PASS_INIT_MID, SHA-2 and Keccak) starts from the core's
 midstate store with CORE_INIT alone, so a job reads the store's slot once (one metadata, two
-count and 8 or 25 state READs). A reload adds one such restore.
+count and 8 or 25 state READs). A reload adds one such restore. A SHA-384/512 or Keccak CHAIN
+job whose midstate the core kept from an earlier job (Kept midstate, below) reads none.
+
+Padding during a midstate restore. A midstate holds whole blocks, so its restore writes only
+the byte count (and its base) into the padding lane, no partial-block words and no tail; the
+padding start of the pass has already cleared the lane's packer. The save/restore engine
+raises ``ctx_lane_cnt_o`` for the lane once both count words are written (no failure so far),
+and the lane control then releases the padding lane (``lane_pad_wait_o`` low): the pass's
+message is framed into the block buffer while the state words are still restored. The
+CORE_BLOCK waits for the restore's end as before. A failure after the count (an uncorrectable
+state word) ends the job, which flushes the padding lane.
+
+Kept midstate. ``hce_cluster_midtag`` keeps a tag (valid, slot, algorithm) of the midstate in
+the core's midstate store and in lane 0's padding count base. It is set when lane 0's restore
+of a SHA-384/512 or Keccak CHAIN midstate ends OK, and cleared by the accept of any job that is
+not a CHAIN job of the same slot and algorithm, by a kill of lane 0's job and by reset. Such a
+CHAIN job that ends normally sends its CORE_CLEAR with ``mid`` set: the core zeroes the state
+bank, H, the h + K + W register and the block buffer, and keeps the midstate store. The next
+CHAIN job of the same slot and algorithm that the dispatcher marks ``ctx_resident`` (it found
+the slot's record on this core: no job that may write the slot was issued since, the slot was
+not invalidated and its valid bit is set; Dispatcher, Residency) and whose tag matches starts
+with ``mid_kept`` in its chain job: its pass 0 is PASS_INIT_MID (CORE_INIT with ``mid``, the
+padding start with ``rebase`` from the kept base), with no context-store READ. A job that the
+dispatcher marks resident but whose tag does not match restores as before. The pass's midstate
+check below applies to pass 0 as to every PASS_INIT_MID pass: a flipped bit of the kept store
+reloads it from the context store (one corrected event), two groups or a repeat end the job
+ST_STATE_PARITY. The kept store is the slot's midstate, which any job on the slot may read;
+SHA-224/256 CHAIN jobs (paired lanes, their halves of the store) and TREE jobs do not keep it.
 
 When a lane would take a PASS_INIT_MID descriptor (``hce_cluster_mid``), it looks at the core's
 registered midstate parity report of the lane (core page, Midstate):
@@ -645,7 +672,9 @@ Clear policy
 ------------
 
 Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves, except a job
-that saved its context (residency, see Sessions): lane mask
+that saved its context (residency, see Sessions); a SHA-384/512 or Keccak CHAIN job that ends
+normally sends its clear with ``mid`` set, which keeps the midstate store (Kept midstate): lane
+mask
 2'b11 for a 64-bit or Keccak job, the lane's bit for a SHA-224/256 job. The core zeroes only
 those halves of the state bank, H, the h + K + W register and the block buffer, so a
 SHA-224/256 job that ends beside a running one leaves no state behind and the running job is

@@ -191,6 +191,88 @@ included). Budget per step, one CORE_BLOCK start to the next:
        15-step job) pays for the first step's template read, midstate restore and padding
        and the last step's DIGEST, output and STATUS word
 
+Job head: traced cycle budget
+-----------------------------
+
+The per-step budget above is the step loop. A job adds its head (the job's handshake into the
+cluster to its first CORE_BLOCK) and its tail (last CORE_BLOCK to its STATUS word), and the
+next job on the core starts 3 eclk after that STATUS word (the lane's release). The targets
+leave, per 15-step job, SHA-512 92 x 15 - 14 x 87 = 162 eclk and SHAKE256 32 x 15 - 14 x 25 =
+130 eclk for head, tail and gap together.
+
+Traced (``hce_chain_trace.py``, printed as the ``_head_trace`` lines of
+``test_chain_perf_var`` and ``test_chain_shake_perf`` in ``make -C dv/top perf``; medians
+over the cores of the first and of the later jobs of each core, eclk after the job
+handshake), Datacenter-RoT, on the release before the two changes below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Event
+     - SHA-512 job 0
+     - SHA-512 later jobs
+     - SHAKE256 job 0
+     - SHAKE256 later jobs
+   * - template read command taken / first template beat
+     - 1 / 55
+     - 1 / 38
+     - 1 / 52
+     - 1 / 34
+   * - padding start, pass 0 taken / restore requested
+     - 2 / 4
+     - 2 / 4
+     - 2 / 4
+     - 2 / 4
+   * - restore done (11 READs SHA-512, 28 Keccak: metadata, two count words, state)
+     - 48
+     - 53
+     - 114
+     - 121
+   * - first / last template word into the padding unit
+     - 56 / 66
+     - 54 / 64
+     - 115 / 121
+     - 122 / 128
+   * - block image complete (block-ready) / first CORE_BLOCK
+     - 73 / 74
+     - 71 / 72
+     - 133 / 134
+     - 140 / 141
+   * - tail: last CORE_BLOCK to STATUS (last block included)
+     - 122
+     - 122
+     - 61 (41 in ``test_chain_shake_perf``)
+     - 61
+
+Two causes, both on the head: (1) the padding of step 0 waits for the whole restore (the lane's
+padding is held until the restore is done), although it needs only the restored byte count;
+(2) every job restores the midstate, and the four cores start their jobs in the same cycles
+(the layouts place them with the engine disabled, and the jobs of a round end together), so
+four restores of the one slot share the context store, which serves the cores' requests word
+by word in turn: every core's restore ends near 4 x 28 = 112 cycles (Keccak) or 4 x 11 = 44
+(SHA-512) after it starts. Budget per job before the changes: SHA-512 head 72, tail 122 - 86
+= 36 after the last block, gap 3: 72 + 122 + 3 = 197 against 162; SHAKE256 (the
+``test_chain_shake_perf`` layout, two jobs per core) 132 + 41 + 3 = 176 against 130.
+
+Changes of this release (cluster page, Midstate check and Kept midstate):
+
+* the padding lane runs once a midstate restore has written the byte count (the restore's
+  third word): step 0's block image is built while the state words are still restored, and
+  the first CORE_BLOCK waits only for the restore's end;
+* a SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate in the core's
+  midstate store, and the next CHAIN job of the same slot and algorithm on that core (the
+  dispatcher places it there) starts from it without a restore.
+
+The floor that is left: a later job's head is at least its template read (38 eclk after the
+handshake at 20-cycle memory) plus the padding of one block (11 words for the 86-byte SHA-512
+template and its length, 17 for a SHAKE256 rate block) and the CORE_BLOCK start: about 56
+(SHA-512) and 53 (SHAKE256). With the tail (122 eclk with the last block) and the gap of 3
+unchanged, SHA-512 keeps at least 56 + 122 + 3 = 181 eclk per job against its 162: the SHA-512 target needs the next job's
+template read overlapped with the previous job's tail, or a shorter tail (the DIGEST, 64 output
+bytes, CORE_CLEAR and STATUS word after the last block), neither built. Measured figures are in
+Results.
+
 Microarchitecture
 -----------------
 

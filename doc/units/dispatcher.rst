@@ -270,23 +270,29 @@ Residency
   squeeze) of a fixed-output algorithm; CHAIN and TREE count as not saving; a KMAC without its
   XOF flag has a fixed output. The record's phase is squeeze when the saving job was a squeeze
   job or a last part (an XOF's squeeze state); a 64-bit or Keccak job's record is wide and sits
-  on lane 0.
+  on lane 0. A SHA-384/512 or Keccak CHAIN job (``job_keeps_mid``) that ends ``ST_OK`` also
+  writes a record, wide on lane 0, with its slot, algorithm, OP_CHAIN and the absorb phase: the
+  cluster keeps the slot's midstate in the core's midstate store (cluster page, Kept midstate).
 * Drop: when a job is loaded for a lane whose halves overlap the record (a 64-bit or Keccak job
   uses both halves of its core, a SHA-224/256 job those of its lane; a wide record covers both);
-  when a job that uses a context slot is loaded for any lane and the record holds that slot
-  (including the job's own record on its own lane: the job changes the state, and writes a new
-  record if it ends ``ST_OK`` and saves); and on ``ctx_inval_valid_i`` / ``ctx_inval_slot_i``
+  when a job that uses a context slot and may write it (not CHAIN or TREE, which only read
+  their slot) is loaded for any lane and the record holds that slot (a job's own record on its
+  own lane is dropped by the first rule: the job changes the state, and writes a new record if
+  it ends ``ST_OK`` and saves or keeps its midstate); and on ``ctx_inval_valid_i`` / ``ctx_inval_slot_i``
   for the slot (every invalidation of the context store); and whenever the store's valid bit of
   the record's slot is clear. A drop wins over a write in the same cycle.
 * Hit: a job that restores a context (``job_restores_ctx``: an update, a last part or a squeeze
-  job; not CHAIN or TREE) hits a valid record, whose slot's store valid bit is set, whose key
+  job; not CHAIN or TREE) or a SHA-384/512 or Keccak CHAIN job (its midstate) hits a valid
+  record, whose slot's store valid bit is set, whose key
   equals its own (slot, algorithm,
   operation, and squeeze phase equal to its squeeze flag). A mismatched job does not hit, so it
   restores from the store, which ends it ``ST_CTX_INVALID`` as the Sessions rules say. When a job
   is loaded for the core-lane of its hit, ``ctx_resident`` is set in its core job.
 
-A slot has at most one record (any job on the slot drops the others when it is issued), and a
-record becomes valid only from invalid (its lane held the saving job, whose issue dropped the old
+A slot has at most one record of a session context (any job that may write the slot drops the
+others when it is issued); CHAIN midstate records of one slot may sit on several cores, and a
+CHAIN job hitting several takes the lowest idle one among them. A record becomes valid only
+from invalid (its lane held the saving job, whose issue dropped the old
 record). The hit bits per entry and core-lane are therefore flops: computed when the entry is
 written (its key against the records, and against a record written in the same cycle) and, for
 every entry, when a record is written (the new key against each entry's key, 16 compares); a
@@ -627,8 +633,9 @@ Assertions
   words in the dispatcher's status register of jobs whose ``ST_RETRY`` word passed and whose
   retry was not offered (never both in one cycle), carry ``RAM_STATE_BANK``, ``corr`` without
   ``uncorr``, the core of the previous attempt and the bank lane of its ``ST_RETRY`` word;
-* residency: a shadow of the records (written by a saving job's ``ST_OK`` on its lane, dropped by
-  offers to overlapping lanes, by an offer of a job on the same slot, and by invalidations, all
+* residency: a shadow of the records (written by a saving job's or a SHA-384/512 or Keccak
+  CHAIN job's ``ST_OK`` on its lane, dropped by offers to overlapping lanes, by an offer of a
+  job on the same slot that may write it, and by invalidations, all
   applied when the offer starts) must hold the job's slot on the offered lane whenever an offer
   has ``ctx_resident`` set. The shadow drops a record one cycle earlier than the design needs
   to, so it also checks that no job is marked resident on a record that a job chosen one cycle
