@@ -100,6 +100,7 @@ module hce_cluster_ctrl
     input  hce_ctx_res_e                                      ctx_lane_res_i,           // result
     input  hce_ctx_meta_t                                     ctx_lane_meta_i,          // meta
     input  logic              [   LANES-1:0]                  ctx_lane_lock_i,          // locked
+    input  logic              [   LANES-1:0]                  ctx_lane_cnt_i,           // mid cnt
     // Core parity reports and the parity event
     output logic              [   LANES-1:0]                  ctrl_core_abort_o,        // drop upd
     input  logic              [   LANES-1:0]                  core_ctrl_par_err_i,      // parity
@@ -456,7 +457,9 @@ module hce_cluster_ctrl
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
-    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
+    // A midstate restore releases the padding once its byte count is written (the state words
+    // go to the core, not the padding unit); the block still waits for the restore's end.
+    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l] && !ctx_lane_cnt_i[l];
     // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).
     assign lane_bb_patch_o[l] = (ls_q[l] == LS_ABSORB) && bbp_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&

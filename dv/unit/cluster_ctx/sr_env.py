@@ -34,6 +34,7 @@ class SrEnv:
         self.state = [self.rng.getrandbits(64) for _ in range(25)]  # core words a save reads
         self.core_writes = []  # (idx, half mask, data, mid) of every restore write
         self.pad_writes = []  # kinds of the padding restore writes
+        self.pad_cycles = []  # (cycle, kind) of the padding restore writes
         self.done = []  # (cycle, lane mask, result)
         self.r_rd_en = reader(dut.core_rd_en_o)
         self.r_rd_idx = reader(dut.core_rd_idx_o)
@@ -47,6 +48,8 @@ class SrEnv:
         self.r_res = reader(dut.res_o)
         self.r_pad_v = reader(dut.pad_rs_valid_o)
         self.r_pad_k = reader(dut.pad_rs_kind_o)
+        self.r_cnt = reader(dut.cnt_o)
+        self.cnt_log = []  # (cycle, ctx_lane_cnt_o) of every cycle it is not zero
         self._rd_next = None
         self.r_core_req = reader(dut.core_req_o)
         self.drain_left = 0
@@ -93,6 +96,9 @@ class SrEnv:
                                      self.r_wr_mid()))
         if self.r_pad_v():
             self.pad_writes.append(self.r_pad_k())
+            self.pad_cycles.append((cycle, self.r_pad_k()))
+        if self.r_cnt():
+            self.cnt_log.append((cycle, self.r_cnt()))
         if self.r_done():
             self.done.append((cycle, self.r_done(), self.r_res()))
 
@@ -128,6 +134,8 @@ class SrEnv:
         dut = self.dut
         self.core_writes = []
         self.pad_writes = []
+        self.pad_cycles = []
+        self.cnt_log = []
         self.done = []
         dut.req_slot_i.value = slot
         dut.req_alg_i.value = alg

@@ -45,8 +45,23 @@ async def test_sr_mid(dut):
                     err(f"{alg} lane {lane} word {idx}: half {half:#b} data {data:#x}")
             elif half != 0b11 or data != state[idx]:
                 err(f"{alg} word {idx}: half {half:#b} data {data:#x}, expected {state[idx]:#x}")
-        if pads.count(0) != 1 or pads.count(1) != 1:
-            err(f"{alg} lane {lane}: padding restore writes {pads}, expected the count")
+        if sorted(pads) != [0, 1]:
+            err(f"{alg} lane {lane}: padding restore writes {pads}, expected the count only "
+                f"(no tail: a midstate holds whole blocks)")
+        # ctx_lane_cnt_o: the lane's bit from the cycle after the count's high word is written
+        # until past the done pulse, never another lane's bit.
+        hi = [cy for cy, k in env.pad_cycles if k == 1]
+        done_cy = env.done[0][0] if env.done else None
+        if not env.cnt_log or not hi or done_cy is None:
+            err(f"{alg} lane {lane}: ctx_lane_cnt_o never raised in a midstate restore")
+        else:
+            cys = [cy for cy, _ in env.cnt_log]
+            if any(m != 1 << lane for _, m in env.cnt_log):
+                err(f"{alg} lane {lane}: ctx_lane_cnt_o {[m for _, m in env.cnt_log]}")
+            if cys[0] != hi[0] + 1 or cys != list(range(cys[0], cys[-1] + 1)) or \
+                    cys[-1] < done_cy:
+                err(f"{alg} lane {lane}: ctx_lane_cnt_o in cycles {cys[0]}..{cys[-1]}, count "
+                    f"high word in {hi[0]}, done in {done_cy}")
         # Partial-block bytes: a midstate restore fails with no core write ...
         part = rng.randint(1, blk - 1)
         env.preload(slot, meta_word(ALG_CODE[alg], OP_HASH, part_bytes=part), state, count,
