@@ -366,8 +366,9 @@ module hce_disp_chk
 
   // -----------------------------------------------------------------------------------------------
   // Residency shadow: a job that saves its context and ends ST_OK leaves the context on its
-  // core-lane (a 64-bit or Keccak job on both halves); dropped by an offer to an overlapping
-  // lane, by an offer of a job on the same slot, and by an invalidation of the slot.
+  // core-lane (a 64-bit or Keccak job on both halves), and so does a SHA-384/512 or Keccak
+  // CHAIN job (its midstate); dropped by an offer to an overlapping lane, by an offer of a job
+  // on the same slot that may write it (not CHAIN or TREE), and by an invalidation of the slot.
   // -----------------------------------------------------------------------------------------------
   logic      [NumTgt-1:0]      res_q;
   logic      [NumTgt-1:0]      res_wide_q;
@@ -382,7 +383,9 @@ module hce_disp_chk
   logic                        res_set_drop;
   job_info_t                   done_job;
 
-  assign offer_uses_ctx = job_uses_ctx(
+  assign offer_uses_ctx = !job_reads_ctx_only(
+      job_i.op
+  ) && job_uses_ctx(
       job_i.op, job_i.flags.first, job_i.flags.last, job_i.flags.squeeze
   );
   assign done_job = job_info_q[done_i.job_id];
@@ -408,7 +411,9 @@ module hce_disp_chk
             done_job.flags.last,
             done_job.flags.squeeze,
             done_job.flags.xof
-        )) begin
+        ) || (done_valid_i && job_on_q[done_i.job_id] && (done_i.status == ST_OK) && job_keeps_mid(
+            done_job.op, done_job.alg
+        ))) begin
       res_set[LANES*job_core_q[done_i.job_id]+32'(job_lane_q[done_i.job_id])] = 1'b1;
     end
   end

@@ -80,6 +80,7 @@ module hce_core_ctrl_formal
       .rom_addr_o   (rom_addr),
       .iv_alg_o     (),
       .clear_o      (),
+      .clear_mid_o  (),
       .init_sha_o   (),
       .init_kec_o   (),
       .init_mid_o   (),

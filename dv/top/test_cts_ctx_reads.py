@@ -15,7 +15,18 @@ event (the jobs save nothing, so the flip stays in the slot; one event per job, 
 with outputs checked against the model. Double: the first job that restores it ends CTX_ECC
 (detail = slot, no output, one error-log record naming the context store, one uncorrectable
 event), the slot is invalid (REG_CTX_VALID), and a later CHAIN job on the slot ends
-CTX_INVALID. Outputs and statuses are predicted by the model (dv/model)."""
+CTX_INVALID. Outputs and statuses are predicted by the model (dv/model).
+
+Kept midstate (cluster page, Kept midstate; dispatcher page, Residency): for SHA-512, SHA3-256
+and SHAKE256 a second CHAIN job on the slot, alone on the idle engine, runs on the core of the
+first (lane monitor) and reads nothing from the context store; a TREE job on the slot and then
+a new save of the slot (a HASH part on it) each make the next CHAIN job restore again (one
+restore). A one-bit RAM_MIDSTATE flip taken by the restore of a one-step SHAKE256 and then a
+one-step SHA-512 CHAIN job (one step: no later pass reads the store) stays in the kept store:
+the next CHAIN job on the slot finds it at its first pass, reloads the midstate from the context
+store (one restore, CORR_CNT[RAM_MIDSTATE] + 1) and completes with the model's output; a
+two-group flip kept the same way ends the next job ST_STATE_PARITY (one uncorrectable event, no
+restore)."""
 
 import random
 
@@ -26,7 +37,7 @@ from hce_ctx_check import check_ctx_valid
 from hce_cts_items import chain_item, midstate_item, random_chain, random_tree, require_cts, \
     tree_item
 from hce_lane_base_test import HceLaneBaseTest
-from hce_midstate import HceCtxReadMonitor
+from hce_midstate import HceCtxReadMonitor, mid_detail
 
 ALGS = ("sha256", "sha512", "sha3_256", "shake256")
 
@@ -57,6 +68,7 @@ class test_cts_ctx_reads(HceLaneBaseTest):
             await self.run_counted(f"{alg} CHAIN", self.chain(alg, slot), 1, alg)
             await self.run_counted(f"{alg} TREE", self.tree(alg, slot), 1, alg)
         await self.flip_rows()
+        await self.kept_rows()
         self.mon.stop()
 
     # -- jobs -----------------------------------------------------------------------------------
@@ -106,6 +118,72 @@ class test_cts_ctx_reads(HceLaneBaseTest):
         if got != want:
             self.env.sb.error(f"{what}: {got[0]} restores and {got[1]} context-store READs, "
                               f"{want[0]} and {want[1]} expected ({steps})")
+
+    # -- midstate kept on the core across CHAIN jobs ----------------------------------------
+    def ran_on(self, item):
+        runs = self.lanemon.runs.get(item.tag) or []
+        return runs[-1]["core"] if runs else None
+
+    async def kept_rows(self):
+        env = self.env
+        for alg in ("sha512", "sha3_256", "shake256"):
+            slot = await self.make_midstate(alg)
+            first = self.chain(alg, slot)
+            await self.run_counted(f"{alg} CHAIN (restores)", first, 1, alg)
+            second = self.chain(alg, slot)
+            await self.run_counted(f"{alg} second CHAIN (midstate kept)", second, 0, alg)
+            if self.ran_on(first) is None or self.ran_on(first) != self.ran_on(second):
+                env.sb.error(f"{alg}: the second CHAIN job ran on core {self.ran_on(second)}, "
+                             f"the midstate is kept on core {self.ran_on(first)}")
+            await self.run_counted(f"{alg} TREE after it", self.tree(alg, slot), 1, alg)
+            await self.run_counted(f"{alg} CHAIN after the TREE", self.chain(alg, slot), 1, alg)
+            await self.run_counted(f"{alg} CHAIN kept again", self.chain(alg, slot), 0, alg)
+            # a new save of the slot: the kept midstate is stale
+            mid = midstate_item(self.q, alg, slot, self.rng.randbytes(tlm.BLOCK_BYTES[alg]))
+            await env.driver.submit(mid)
+            await self.wait_done()
+            await self.run_counted(f"{alg} CHAIN after a new save", self.chain(alg, slot), 1,
+                                   alg)
+        await self.check_counters("kept midstate")
+        for alg, dbl in (("shake256", False), ("sha512", False), ("shake256", True)):
+            slot = await self.make_midstate(alg)
+            word = self.rng.randrange(25 if alg == "shake256" else 8)
+            core = 0  # an idle engine places a job that hits no record on core 0
+            await self.inject(tlm.RAM_MIDSTATE, word, self.rng.randrange(64), dbl=dbl,
+                              core=core)
+            one = self.chain(alg, slot, steps=1)
+            await env.driver.submit(one)
+            fired = await self.wait_fired(f"{alg} flip into the kept midstate")
+            await self.wait_done()
+            if self.ran_on(one) != core:
+                env.sb.error(f"{alg}: the one-step CHAIN job ran on core {self.ran_on(one)}, "
+                             f"the injection was armed into core {core}")
+                continue
+            if not fired:
+                continue
+            nxt = self.chain(alg, slot)
+            if dbl:
+                self.ras.count(tlm.RAM_MIDSTATE, uncorr=1)
+                await self.run_kept_double(alg, nxt, word)
+            else:
+                self.ras.count(tlm.RAM_MIDSTATE, corr=1)
+                await self.run_counted(f"{alg} CHAIN on a kept midstate with a flip", nxt, 1,
+                                       alg)
+            await self.check_counters(f"{alg} flip in the kept midstate")
+
+    async def run_kept_double(self, alg, item, word):
+        env = self.env
+        r0, n0 = self.mon.totals()
+        await env.driver.submit(item)
+        tlm.expect_poisoned(item.expect, tlm.ST_STATE_PARITY, mid_detail(0b11, word))
+        await self.wait_done()
+        await self.settle_writes()
+        r1, _ = self.mon.totals()
+        if r1 != r0:
+            env.sb.error(f"{alg}: {r1 - r0} restores by a CHAIN job whose kept midstate has two "
+                         f"groups in error, none expected")
+        self.err_first = await self.drain_log(f"{alg} two groups in the kept midstate",
+                                              self.err_first)
 
     # -- RAM_CTX flips in midstate contexts ----------------------------------------------------
     async def flip_rows(self):

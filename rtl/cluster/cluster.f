@@ -15,6 +15,7 @@ hce_pad.sv
 hce_cts_chain.sv
 hce_cluster_status.sv
 hce_cluster_mid.sv
+hce_cluster_midtag.sv
 hce_cluster_dec.sv
 hce_cluster_kill.sv
 hce_cluster_key.sv

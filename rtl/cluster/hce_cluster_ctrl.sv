@@ -220,6 +220,10 @@ module hce_cluster_ctrl
 
   // Kill events (hce_cluster_evt)
   logic [LANES-1:0] kill_evt;
+  // CHAIN midstate kept on the core across jobs
+  hce_cts_job_t job_cts_job;
+  logic mid_kept;
+  logic chain_wide0;
 
   // Status
   logic [LANES-1:0] status_req;
@@ -257,7 +261,7 @@ module hce_cluster_ctrl
       .ctrl_seq_start_o  (ctrl_seq_start_o),
       .ctrl_seq_job_o    (ctrl_seq_job_o),
       .ctrl_cts_start_o  (ctrl_cts_start_o),
-      .ctrl_cts_job_o    (ctrl_cts_job_o),
+      .ctrl_cts_job_o    (job_cts_job),
       .ctrl_key_acquire_o(ctrl_key_acquire_o),
       .ctrl_key_slot_o   (ctrl_key_slot_o),
       .ctrl_key_jop_o    (ctrl_key_jop_o),
@@ -397,7 +401,33 @@ module hce_cluster_ctrl
       .ctrl_out_status_o      (ctrl_out_status_o)
   );
 
-  assign ctrl_seq_kill_o   = kill_evt;
+  assign ctrl_seq_kill_o = kill_evt;
+
+  // A SHA-384/512 or Keccak CHAIN job may start from the midstate that an earlier CHAIN job of
+  // its slot left in the core's midstate store (hce_cluster_midtag); its pass 0 then needs no
+  // restore.
+  assign chain_wide0 = pass_q[0] && !tree_q[0] && !alg_is_sha256_family(alg_q[0]);
+
+  hce_cluster_midtag u_midtag (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .job_op_i    (job_i.op),
+      .job_alg_i   (job_i.alg),
+      .job_slot_i  (job_i.ctx_slot),
+      .job_res_i   (job_i.ctx_resident),
+      .job_accept_i(job_accept),
+      .mid_kept_o  (mid_kept),
+      .rst_ok_i    (rst_ok[0]),
+      .chain_wide_i(chain_wide0),
+      .slot_i      (slot_q[0]),
+      .alg_i       (alg_q[0]),
+      .kill_i      (kill_evt[0])
+  );
+
+  always_comb begin
+    ctrl_cts_job_o          = job_cts_job;
+    ctrl_cts_job_o.mid_kept = mid_kept;
+  end
   assign ctrl_pad_flush_o  = kill_evt;
   assign ctrl_core_abort_o = kill_evt;
   assign lane_drop_o       = kill_q | kill_evt;
@@ -439,6 +469,10 @@ module hce_cluster_ctrl
           if (!alg_is_sha256_family(alg_q[l])) begin
             lane_cmd_o[l].lane_mask = '1;
           end
+          // A SHA-384/512 or Keccak CHAIN job that ends normally keeps the midstate store for
+          // the next CHAIN job of its slot (mid set: the core zeroes everything else).
+          lane_cmd_o[l].mid = pass_q[l] && !tree_q[l] && !alg_is_sha256_family(alg_q[l]) &&
+              !kill_q[l] && !kill_evt[l];
         end
         default: ;
       endcase

@@ -152,6 +152,9 @@ package hce_cluster_pkg;
   // ---------------------------------------------------------------------------------------------
   // Job of the sequencer, with the start pulse in the controller's accept cycle.
   typedef struct packed {
+    logic                mid_kept;      // CHAIN: the core's midstate store holds the slot's
+                                        // midstate (pass 0 is PASS_INIT_MID, no restore); first
+                                        // field, so the other fields keep their bit positions
     logic [JOB_ID_W-1:0] job_id;
     hce_op_e             op;            // OP_CHAIN, OP_TREE, or OP_HMAC (outer-pass message)
     hce_alg_e            alg;

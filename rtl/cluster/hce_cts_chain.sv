@@ -1,11 +1,12 @@
 // hce_cts_chain: chain sequencer of one cluster lane (CHAIN steps and the HMAC outer message).
 // Function : CHAIN (every algorithm, direct feedback): offers one pass descriptor per step.
-//            Pass 0 streams T_0, the template from the sequencer with the counter ctr_start
-//            big-endian at ctr_off0 and (unless 0xFF) ctr_off1 (ctr_off1 last), so the padding
-//            unit builds step 0's block image; passes 1.. are bb_patch passes with no message,
-//            whose counter windows and feedback mask bb_patch_o gives the core's CORE_INIT (it
-//            patches the block buffer from H or the Keccak state). OP_HMAC: no pass; the inner
-//            digest is taken into the buffer and streamed once as the outer message.
+//            Pass 0 (a restore, or PASS_INIT_MID with mid_kept) streams T_0, the template from
+//            the sequencer with the counter ctr_start big-endian at ctr_off0 and (unless 0xFF)
+//            ctr_off1 (ctr_off1 last), so the padding unit builds step 0's block image; passes
+//            1.. are bb_patch passes with no message, whose counter windows and feedback mask
+//            bb_patch_o gives the core's CORE_INIT (it patches the block buffer from H or the
+//            Keccak state). OP_HMAC: no pass; the inner digest is taken into the buffer and
+//            streamed once as the outer message.
 // Latency  : pass 0 offered two cycles after the start, a bb_patch pass two cycles after the
 //            previous take; a taken pass's first word is on cts_pad_word_o in the next cycle,
 //            then one per cycle as the sequencer delivers them; the HMAC message starts in the
@@ -76,6 +77,7 @@ module hce_cts_chain
   hce_cts_state_e st_d;
   logic hmac_q;
   logic first_q;  // pass 0 not yet taken
+  logic kept_q;  // pass 0 starts from the core's midstate store (mid_kept)
   logic [7:0] left_q;  // passes after the current one
   // Job fields (loaded by the start pulse)
   logic [15:0] msg_len_q;
@@ -165,12 +167,14 @@ module hce_cts_chain
       st_q    <= S_IDLE;
       hmac_q  <= 1'b0;
       first_q <= 1'b0;
+      kept_q  <= 1'b0;
       left_q  <= '0;
     end else begin
       st_q <= st_d;
       if (ctrl_cts_start_i) begin
         hmac_q  <= (ctrl_cts_job_i.op == OP_HMAC);
         first_q <= 1'b1;
+        kept_q  <= ctrl_cts_job_i.mid_kept && (ctrl_cts_job_i.op == OP_CHAIN);
         left_q  <= (ctrl_cts_job_i.op == OP_HMAC) ? 8'd0 : (prm.steps - 8'd1);
       end else begin
         if (pass_take) begin
@@ -349,7 +353,9 @@ module hce_cts_chain
   // -----------------------------------------------------------------------------------------
   always_comb begin
     cts_ctrl_pass_o          = '0;
-    cts_ctrl_pass_o.init     = first_q ? PASS_INIT_RESTORE : PASS_INIT_MID;
+    // Pass 0 restores the midstate from the context store unless the core's midstate store
+    // still holds it from an earlier CHAIN job of the slot (mid_kept, cluster page).
+    cts_ctrl_pass_o.init     = (first_q && !kept_q) ? PASS_INIT_RESTORE : PASS_INIT_MID;
     cts_ctrl_pass_o.bb_patch = !first_q;
     cts_ctrl_pass_o.bb_fb    = (left_q != '0);
     cts_ctrl_pass_o.last     = (left_q == '0);

@@ -108,6 +108,7 @@ module hce_core
   logic [ROM_ADDR_W-1:0] ctrl_rom_addr;
   hce_alg_e ctrl_iv_alg;
   logic [LANES-1:0] ctrl_clear;
+  logic [LANES-1:0] ctrl_clear_mid;
   logic ctrl_init_sha;
   logic ctrl_init_kec;
   logic ctrl_init_mid;
@@ -193,6 +194,7 @@ module hce_core
       .rom_addr_o   (ctrl_rom_addr),
       .iv_alg_o     (ctrl_iv_alg),
       .clear_o      (ctrl_clear),
+      .clear_mid_o  (ctrl_clear_mid),
       .init_sha_o   (ctrl_init_sha),
       .init_kec_o   (ctrl_init_kec),
       .init_mid_o   (ctrl_init_mid),
@@ -429,7 +431,7 @@ module hce_core
       .wr_data_i   (st_wr_data_i),
       .mode64_i    (ctrl_mode64),
       .keccak_i    (ctrl_keccak),
-      .clear_half_i(ctrl_clear),
+      .clear_half_i(ctrl_clear_mid),
       .words_o     (mid_words),
       .par_o       (mid_bank_par),
       .bad_o       (mid_bad_o),

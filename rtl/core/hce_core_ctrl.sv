@@ -7,7 +7,8 @@
 //            absorbs and runs round 0 in its start cycle and rounds 1..23 after it (24 cycles
 //            per block). CORE_INIT and CORE_CLEAR (of the halves in its lane mask) take one
 //            cycle (a CORE_INIT with mid loads the midstate store instead of the IV or the
-//            zero Keccak state); CORE_DIGEST offers the copy until the squeeze takes it. The constant ROM is
+//            zero Keccak state; a CORE_CLEAR with mid keeps the store); CORE_DIGEST offers the
+//            copy until the squeeze takes it. The constant ROM is
 //            addressed one cycle ahead with the mode base plus the next round index. Parity
 //            mismatches of the lanes that the running operation reads are reported per job
 //            lane, with the lowest bank lane in error and whether two or more parity groups
@@ -57,6 +58,7 @@ module hce_core_ctrl
     output logic [ROM_ADDR_W-1:0] rom_addr_o,  // constant ROM address
     output hce_alg_e iv_alg_o,  // IV table algorithm
     output logic [LANES-1:0] clear_o,  // CORE_CLEAR: halves zeroed
+    output logic [LANES-1:0] clear_mid_o,  // ... and the midstate store's (not with mid)
     output logic init_sha_o,  // SHA-2 CORE_INIT
     output logic init_kec_o,  // Keccak CORE_INIT
     output logic init_mid_o,  // CORE_INIT from the midstate store (SHA-2 or Keccak)
@@ -259,6 +261,8 @@ module hce_core_ctrl
       pend_q.alg
   ) ? pend_q.lane_mask : {LANES{pend_q.lane_mask[0]}};
   assign clear_o = (start && op_clear) ? pend_q.lane_mask : '0;
+  // A CORE_CLEAR with mid keeps the midstate store (a CHAIN midstate kept for the next job).
+  assign clear_mid_o = (start && op_clear && !pend_q.mid) ? pend_q.lane_mask : '0;
   assign bb_taken_o = sha_load_o || kec_absorb;
   assign iv_alg_o = pend_q.alg;
 

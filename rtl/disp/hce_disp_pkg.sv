@@ -90,6 +90,12 @@ package hce_disp_pkg;
     return (op != OP_CHAIN) && (op != OP_TREE) && (squeeze || !first);
   endfunction
 
+  // A SHA-384/512 or Keccak CHAIN job leaves its slot's midstate in the core's midstate store
+  // (residency record on ST_OK, lane 0, both halves), and such a job may start from it.
+  function automatic logic job_keeps_mid(hce_op_e op, hce_alg_e alg);
+    return (op == OP_CHAIN) && !alg_is_sha256_family(alg);
+  endfunction
+
   // Engine-domain registers: byte offsets from hce_pkg::ENG_REG_BASE.
   localparam int unsigned EREG_DISP_STATUS = 'h00;  // RO hce_disp_status_t
   localparam int unsigned EREG_LANE_BUSY = 'h04;  // RO bit 2c+l: lane l of core c busy

@@ -161,6 +161,7 @@ module hce_disp_win
   logic               alloc_saves;
   logic               alloc_pairs;
   logic               alloc_restores;
+  logic               alloc_keeps_mid;
 
   assign cmd_is_job = (cmd_i.kind == ENG_CMD_JOB);
   assign cmd_id_in_range = (32'(cmd_i.job.job_id) < DISPATCH_WINDOW);
@@ -187,10 +188,13 @@ module hce_disp_win
       cmd_i.job.desc.flags.last,
       cmd_i.job.desc.flags.squeeze,
       cmd_i.job.desc.flags.xof
-  );
+  ) || alloc_keeps_mid;
+  // A CHAIN job that keeps its midstate on the core counts as saving and restoring it for the
+  // residency table (its key: slot, algorithm, OP_CHAIN, sqz clear).
+  assign alloc_keeps_mid = job_keeps_mid(cmd_i.job.desc.op, cmd_i.job.desc.alg);
   assign alloc_restores = job_restores_ctx(
       cmd_i.job.desc.op, cmd_i.job.desc.flags.first, cmd_i.job.desc.flags.squeeze
-  );
+  ) || alloc_keeps_mid;
 
   // Core job of the entering job; out_len 0 selects the algorithm's default length. Lane,
   // retry and residency are set when the job is issued.
@@ -284,7 +288,7 @@ module hce_disp_win
           slot: cmd_i.job.desc.ctx_slot,
           alg: cmd_i.job.desc.alg,
           op: cmd_i.job.desc.op,
-          sqz: cmd_i.job.desc.flags.squeeze
+          sqz: cmd_i.job.desc.flags.squeeze && !alloc_keeps_mid
       };
   assign ent_restores_o = ent_restores_q;
   always_comb begin
@@ -293,7 +297,7 @@ module hce_disp_win
           slot: ent_job_q[i].ctx_slot,
           alg: ent_job_q[i].alg,
           op: ent_job_q[i].op,
-          sqz: ent_job_q[i].flags.squeeze
+          sqz: ent_job_q[i].flags.squeeze && !job_keeps_mid(ent_job_q[i].op, ent_job_q[i].alg)
       };
     end
   end
@@ -507,11 +511,12 @@ module hce_disp_win
     rec_set_wide_o = 1'b0;
     for (int unsigned i = 0; i < DISPATCH_WINDOW; i++) begin
       if (rec_hit[i]) begin
-        rec_set_wide_o    = !ent_pairs_q[i];
+        rec_set_wide_o = !ent_pairs_q[i];
         rec_set_key_o.slot = ent_job_q[i].ctx_slot;
         rec_set_key_o.alg = ent_job_q[i].alg;
-        rec_set_key_o.op  = ent_job_q[i].op;
-        rec_set_key_o.sqz = ent_job_q[i].flags.squeeze || ent_job_q[i].flags.last;
+        rec_set_key_o.op = ent_job_q[i].op;
+        rec_set_key_o.sqz = (ent_job_q[i].flags.squeeze || ent_job_q[i].flags.last) &&
+            !job_keeps_mid(ent_job_q[i].op, ent_job_q[i].alg);
       end
     end
   end

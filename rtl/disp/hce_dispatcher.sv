@@ -167,8 +167,12 @@ module hce_dispatcher
       .bad_job_id_o     (bad_job_id_o)
   );
 
-  // A job that uses its context slot drops the slot's residency wherever it is issued.
-  assign fill_ctx_user = fill && job_uses_ctx(
+  // A job that uses its context slot and may write it drops the slot's residency wherever it
+  // is issued; a CHAIN or TREE job only reads its slot, so the slot's other records stay (a job
+  // issued to a core still drops that core's records).
+  assign fill_ctx_user = fill && !job_reads_ctx_only(
+      fill_job.op
+  ) && job_uses_ctx(
       fill_job.op, fill_job.flags.first, fill_job.flags.last, fill_job.flags.squeeze
   );
 

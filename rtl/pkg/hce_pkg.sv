@@ -741,7 +741,8 @@ package hce_pkg;
     hce_alg_e         alg;        // CORE_INIT: algorithm of the lanes in lane_mask
     logic             mid;        // CORE_INIT, SHA-2: H and a..h take the lanes' midstate
                                   // register M (written by st_wr with st_wr_mid_i) instead of
-                                  // the initial value; ignored in Keccak modes
+                                  // the initial value; ignored in Keccak modes. CORE_CLEAR:
+                                  // the midstate store keeps its words
   } hce_core_cmd_t;
 
   // Block-buffer write: padding unit -> unified core, one 64-bit word per cycle.
