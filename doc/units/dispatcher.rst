@@ -364,6 +364,17 @@ cluster whose offered word is a DATA word of that job does not request (its vali
 before the round-robin arbiter); the retry's words wait in their cluster, STATUS words and every
 other requester's words pass, and the output FIFO's head is never a word that cannot be taken.
 
+Spill credit. Per core the arbiter counts the spill header words it has passed
+(``spill_sent_q``, ``SPILL_RET_W`` = 3 bits, wrapping) and converts the write DMA's Gray count
+of that core's spill BRESPs (``spill_ret_gray_i``, synchronized bit by bit in ``hce_cdc``) to
+binary; their difference is the core's spill bursts still owed a BRESP (the lag of the
+synchronizer only makes it larger). While it is ``SPILL_CREDITS`` = 5 (the write DMA's four in
+flight and its park, write DMA page, Spill credit), a cluster whose offered word is a spill
+header does not request, exactly like a held retry word: its valid is masked before the
+round-robin arbiter, the header is the first word of its burst so no grant is locked on it,
+and every other requester goes on. The cluster's later words wait behind the header in its
+output register, as they would behind any word that is not taken.
+
 Engine registers
 ----------------
 

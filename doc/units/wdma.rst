@@ -78,6 +78,18 @@ core keeps AW order); it waits at the head, with the bursts behind it, only whil
 has no room, which takes ``SPILL_PER_CORE`` bursts of that core in flight and one parked: six
 spill bursts of one core closed before the first of them has its BRESP. A waiting spill burst
 of one core never holds another core's spill burst or a data burst while its own park is free.
+
+Spill credit. That wait never arises in the engine: the output arbiter (dispatcher page,
+Output arbiter) grants a core's spill header word only while fewer than ``SPILL_CREDITS`` = 5
+(``hce_pkg``: ``SPILL_PER_CORE`` in flight and the park, checked at elaboration here) of that
+core's spill bursts wait for their BRESP. The write DMA returns the credits as
+``spill_ret_gray_o``: per core a ``SPILL_RET_W`` = 3-bit Gray code of its spill BRESPs taken,
+from its own flop (one bit changes per BRESP), which ``hce_cdc`` synchronizes to eclk with two
+flops per bit. The synchronized count lags and never leads the BRESPs, so at most five spill
+bursts of a core are between the arbiter and their BRESP: four in flight and one that reaches
+the closed-burst head finds its core's park free and parks. A spill burst at the head then
+waits only for the W FIFO to reach its first beat or for another core's park to finish
+filling (at most ``SPILL_BEATS`` cycles); no waiting spill holds the AWs behind it for a BRESP.
 A spill burst counts in its job's outstanding bursts like a data burst, so the job's completion
 waits for its BRESP, and a SLVERR/DECERR sets the job's write-error flag (the job ends WRITE_BUS). The port
 mux routes a B of class IDC_SPILL to the write DMA's spill B port; as one AXI ID per core
@@ -338,10 +350,15 @@ test_wdma_spill (4 tests)  60 % of the jobs send one to four spill bursts betwee
                            every eighth job ten spill bursts back to back (cores 0 and 1 in
                            turn), beside data-only jobs of up to 2 KiB, BRESP latency 300-400:
                            both cores' parks occupied at once (2,674 / 1,365 cycles), data
-                           bursts at the closed-burst head and data AWs issued meanwhile (56 /
-                           7), and a spill burst that neither issues nor parks at the head waits
-                           only for the W FIFO, a filling park or its own core's parked burst
-                           (597 / 0 cycles of the last)
+                           bursts at the closed-burst head and data AWs issued meanwhile, the
+                           words sent with the output arbiter's spill credit (a core's spill
+                           burst only while fewer than five of its bursts wait for their BRESP
+                           by ``spill_ret_gray_o``): a spill burst that neither issues nor parks
+                           at the head waits only for the W FIFO or a filling park, never
+                           behind its own core's parked burst (0 cycles; 597 in the main
+                           configuration before the credit), and the credit holds bursts back;
+                           ``spill_ret_gray_o`` is the Gray code of the spill BRESP count in
+                           every cycle (every test)
 =========================  ======================================================================
 
 All sixteen tests pass in both configurations (``make -C dv/unit/wdma CONFIG=main`` and
