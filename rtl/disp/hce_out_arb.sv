@@ -12,7 +12,9 @@
 //            every BRESP of the first attempt (its rewind-done toggle rew_tgl_i[job] changes),
 //            so the retry's words wait in their cluster and other requesters' words pass.
 //            VERIFY: the words of verified jobs go to compare channels (hce_vfy_route), which
-//            are further requesters after the dispatcher (index NUM_CORES + 1 + k).
+//            are further requesters after the dispatcher (index NUM_CORES + 1 + k). Spill
+//            credit: a cluster whose offered word is a spill header does not request while
+//            SPILL_CREDITS of its spill bursts wait for their BRESP (spill_ret_gray_i).
 // Latency  : combinational into the output FIFO; one word per cycle; done_* one cycle after
 //            the STATUS word is taken.
 // Handshake: cl_*, sts_* and out_* are valid/ready; a locked requester may drop valid between
@@ -40,6 +42,8 @@ module hce_out_arb
     output hce_out_word_t out_o,
     // Rewind-done toggles of the write DMA per job id (synchronized to clk_i)
     input logic [MAX_WINDOW-1:0] rew_tgl_i,
+    // Spill BRESPs of the write DMA per core, Gray count (synchronized to clk_i)
+    input logic [NUM_CORES-1:0][SPILL_RET_W-1:0] spill_ret_gray_i,
     // A STATUS word has passed the arbiter
     output logic done_valid_o,
     output hce_done_t done_o,
@@ -55,6 +59,9 @@ module hce_out_arb
 
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_out_arb: NUM_CORES must be 1..4");
+  end
+  if (SPILL_CREDITS >= (1 << SPILL_RET_W)) begin : gen_err_credits
+    $error("hce_out_arb: SPILL_CREDITS must be below 2 ** SPILL_RET_W");
   end
 
   localparam int unsigned NumCh = VERIFY ? NUM_CORES : 0;  // compare channels
@@ -104,8 +111,44 @@ module hce_out_arb
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Spill credit. spill_sent_q[c] counts core c's spill bursts whose header word has passed
+  // (wrapping at 2 ** SPILL_RET_W); the write DMA's Gray count of their BRESPs comes through a
+  // two-flop synchronizer, so it lags and never runs ahead: sent - returned is at least the
+  // number of bursts still waiting, and at most SPILL_CREDITS (the hold below), which is below
+  // the wrap. A core at its credits offers its next spill header without requesting; the
+  // header word is the first of a burst, so no grant is locked on it, and the other requesters
+  // and the core's own STATUS and data words go on.
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_CORES-1:0][SPILL_RET_W-1:0] spill_sent_q;
+  logic [NUM_CORES-1:0][SPILL_RET_W-1:0] spill_ret_bin;
+  logic [NUM_CORES-1:0][SPILL_RET_W-1:0] spill_owed;
+  logic [NUM_CORES-1:0]                  spill_full;
+  logic [NUM_CORES-1:0]                  spill_hdr_take;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_spill_cred
+    always_comb begin
+      spill_ret_bin[c][SPILL_RET_W-1] = spill_ret_gray_i[c][SPILL_RET_W-1];
+      for (int b = SPILL_RET_W - 2; b >= 0; b--) begin
+        spill_ret_bin[c][b] = spill_ret_bin[c][b+1] ^ spill_ret_gray_i[c][b];
+      end
+    end
+    assign spill_owed[c] = spill_sent_q[c] - spill_ret_bin[c];
+    assign spill_full[c] = (spill_owed[c] >= SPILL_RET_W'(SPILL_CREDITS));
+    assign spill_hdr_take[c] = xfer && arb_gnt[c] && cl_word_i[c].spill_hdr;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        spill_sent_q[c] <= '0;
+      end else if (spill_hdr_take[c]) begin
+        spill_sent_q[c] <= spill_sent_q[c] + 1'b1;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_held
-    assign cl_held[c] = (cl_word_i[c].kind == OUT_DATA) && rew_wait_q[cl_word_i[c].job_id];
+    assign cl_held[c] = ((cl_word_i[c].kind == OUT_DATA) && rew_wait_q[cl_word_i[c].job_id]) ||
+        ((cl_word_i[c].kind == OUT_DATA) && cl_word_i[c].spill_hdr && spill_full[c]);
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -57,6 +57,8 @@ module hce_wdma
     input hce_axi_b_t spill_b_i,  // id (index = core), resp
     // Spill BRESPs taken per core, to the read DMA's spill-read ordering
     output logic [NUM_CORES-1:0][7:0] spill_done_cnt_o,  // wraps at 256
+    // Spill BRESPs per core as a Gray count from a flop, to the output arbiter (crossing)
+    output logic [NUM_CORES-1:0][SPILL_RET_W-1:0] spill_ret_gray_o,  // spill credits returned
     // Rewind done: toggles once per ST_RETRY of a job when its first attempt's BRESPs are in
     output logic [MAX_WINDOW-1:0] rew_done_tgl_o,  // index = job id, to the engine (crossing)
     // Job completions to the completion writer
@@ -85,6 +87,9 @@ module hce_wdma
   end
   if (NUM_CORES < 1 || NUM_CORES > MAX_CORES) begin : gen_err_cores
     $error("hce_wdma: NUM_CORES must be 1..4");
+  end
+  if (SPILL_CREDITS != SPILL_PER_CORE + 1) begin : gen_err_credits
+    $error("hce_wdma: the output arbiter's spill credits must be SPILL_PER_CORE + 1 (the park)");
   end
 
   typedef struct packed {
@@ -533,15 +538,25 @@ module hce_wdma
         .count_o    ()
     );
 
+    // The credit count crosses to eclk bit by bit: a Gray code from its own flop changes one
+    // bit per BRESP, so the synchronized value is always a count the write DMA has had.
+    logic [SPILL_RET_W-1:0] ret_next;
+    logic [SPILL_RET_W-1:0] ret_gray_q;
+
+    assign ret_next = spill_done_q[c][SPILL_RET_W-1:0] + 1'b1;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         spill_done_q[c] <= '0;
+        ret_gray_q      <= '0;
       end else if (pop) begin
         spill_done_q[c] <= spill_done_q[c] + 1'b1;
+        ret_gray_q      <= ret_next ^ (ret_next >> 1);
       end
     end
 
     assign spill_done_cnt_o[c] = spill_done_q[c];
+    assign spill_ret_gray_o[c] = ret_gray_q;
   end
 
   always_comb begin

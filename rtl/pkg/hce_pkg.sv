@@ -371,6 +371,14 @@ package hce_pkg;
   // core's spill bursts return in order), counts it in the job's outstanding writes (the
   // completion waits for it; an error BRESP ends the job WRITE_BUS) and not in out_bytes.
   localparam int unsigned SPILL_BURST_WORDS = 8;  // one 64-byte node-stack entry
+  // Spill credits: the spill bursts of one core between the output arbiter's grant of their
+  // header word and their BRESP, the write DMA's in-flight bursts of a core (SPILL_PER_CORE)
+  // and its spill park (one), so no spill burst waits at the write DMA's closed-burst head for
+  // room. The write DMA returns them as a Gray-coded count (SPILL_RET_W bits, wrapping) of its
+  // spill BRESPs per core.
+  localparam int unsigned SPILL_CREDITS = 5;
+  localparam int unsigned SPILL_RET_W = 3;  // SPILL_CREDITS < 2 ** SPILL_RET_W
+  typedef logic [SPILL_RET_W-1:0] hce_spill_cr_t;  // one core's Gray count of spill BRESPs
 
   typedef struct packed {
     hce_out_kind_e       kind;

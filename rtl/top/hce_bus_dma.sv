@@ -90,6 +90,7 @@ module hce_bus_dma
     output logic                                             out_ready_o,
     input  hce_out_word_t                                    out_i,
     output logic            [MAX_WINDOW-1:0]                 rew_done_tgl_o,
+    output hce_spill_cr_t   [ NUM_CORES-1:0]                 spill_ret_gray_o,
     // Queue manager: descriptor reads
     input  logic                                             desc_ar_valid_i,
     output logic                                             desc_ar_ready_o,
@@ -253,6 +254,7 @@ module hce_bus_dma
       .spill_b_i       (mux_wdma_spill_b),
       .spill_done_cnt_o(wdma_rdma_spill_done_cnt),
       .rew_done_tgl_o  (rew_done_tgl_o),
+      .spill_ret_gray_o(spill_ret_gray_o),
       .job_cpl_valid_o (wdma_cplw_job_cpl_valid),
       .job_cpl_ready_i (cplw_wdma_job_cpl_ready),
       .job_cpl_o       (wdma_cplw_job_cpl)

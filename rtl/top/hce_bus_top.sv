@@ -119,6 +119,8 @@ module hce_bus_top
     input  hce_out_word_t                                  out_i,
     // Rewind done toggles of the write DMA, to the output arbiter through the crossing
     output logic          [MAX_WINDOW-1:0]                 rew_done_tgl_o,
+    // Spill credits returned (Gray count of spill BRESPs per core), to the output arbiter
+    output hce_spill_cr_t [ NUM_CORES-1:0]                 spill_ret_gray_o,
     // CSR requests and responses through the CSR crossing
     output logic                                           csr_req_valid_o,
     input  logic                                           csr_req_ready_i,
@@ -465,6 +467,7 @@ module hce_bus_top
       .out_ready_o(out_ready_o),
       .out_i(out_i),
       .rew_done_tgl_o(rew_done_tgl_o),
+      .spill_ret_gray_o(spill_ret_gray_o),
       .desc_ar_valid_i(qm_mux_desc_ar_valid),
       .desc_ar_ready_o(mux_qm_desc_ar_ready),
       .desc_ar_i(qm_mux_desc_ar),

@@ -59,6 +59,9 @@ module hce_cdc
     // Rewind-done toggles: write DMA (aclk) -> output arbiter (eclk), one bit per job id
     input  logic          [MAX_WINDOW-1:0]                 a_rew_tgl_i,
     output logic          [MAX_WINDOW-1:0]                 e_rew_tgl_o,
+    // Spill credits returned: write DMA (aclk, Gray count per core) -> output arbiter (eclk)
+    input  hce_spill_cr_t [ NUM_CORES-1:0]                 a_spill_ret_i,
+    output hce_spill_cr_t [ NUM_CORES-1:0]                 e_spill_ret_o,
     // Injection locks: life-cycle enable (from a flop of the life-cycle controller) and INJ_LOCK
     input  logic                                           inj_en_i,
     output logic                                           a_inj_en_o,
@@ -258,6 +261,16 @@ module hce_cdc
       .rst_ni(erst_ni),
       .d_i   (a_rew_tgl_i),
       .q_o   (e_rew_tgl_o)
+  );
+
+  // Gray counts (one bit changes per spill BRESP), from flops of the write DMA.
+  hce_sync_2ff #(
+      .WIDTH(NUM_CORES * SPILL_RET_W)
+  ) u_spill_ret_sync (
+      .clk_i (eclk_i),
+      .rst_ni(erst_ni),
+      .d_i   (a_spill_ret_i),
+      .q_o   (e_spill_ret_o)
   );
 
   // Injection enable in each domain. The engine domain takes inj_en_i itself, not the aclk

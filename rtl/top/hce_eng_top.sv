@@ -44,6 +44,8 @@ module hce_eng_top
     output hce_out_word_t                                  out_o,
     // Rewind-done toggles of the write DMA, per job id (synchronized to eclk)
     input  logic          [MAX_WINDOW-1:0]                 rew_done_tgl_i,
+    // Spill credits returned by the write DMA (Gray count per core, synchronized to eclk)
+    input  hce_spill_cr_t [ NUM_CORES-1:0]                 spill_ret_i,
     // CSR requests and responses through the CSR crossing
     input  logic                                           csr_req_valid_i,
     output logic                                           csr_req_ready_o,
@@ -285,6 +287,7 @@ module hce_eng_top
       .out_ready_i      (out_ready_i),
       .out_o            (out_o),
       .rew_tgl_i        (rew_done_tgl_i),
+      .spill_ret_gray_i (spill_ret_i),
       .done_valid_o     (arb_disp_done_valid),
       .done_o           (arb_disp_done),
       .vfy_alloc_valid_i(disp_arb_vfy_alloc_valid),

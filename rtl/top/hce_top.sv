@@ -199,6 +199,8 @@ module hce_top
   hce_out_word_t                                  cdc_wdma_out;
   logic          [MAX_WINDOW-1:0]                 wdma_cdc_rew_tgl;  // rewind done, aclk
   logic          [MAX_WINDOW-1:0]                 cdc_eng_rew_tgl;  // the same in eclk
+  hce_spill_cr_t [ NUM_CORES-1:0]                 wdma_cdc_spill_ret;  // spill credits, aclk
+  hce_spill_cr_t [ NUM_CORES-1:0]                 cdc_eng_spill_ret;  // the same in eclk
   logic                                           csr_cdc_req_valid;
   logic                                           cdc_csr_req_ready;
   hce_csr_req_t                                   csr_cdc_req;
@@ -316,6 +318,7 @@ module hce_top
       .out_ready_o     (wdma_cdc_out_ready),
       .out_i           (cdc_wdma_out),
       .rew_done_tgl_o  (wdma_cdc_rew_tgl),
+      .spill_ret_gray_o(wdma_cdc_spill_ret),
       .csr_req_valid_o (csr_cdc_req_valid),
       .csr_req_ready_i (cdc_csr_req_ready),
       .csr_req_o       (csr_cdc_req),
@@ -402,6 +405,8 @@ module hce_top
       .a_out_o          (cdc_wdma_out),
       .a_rew_tgl_i      (wdma_cdc_rew_tgl),
       .e_rew_tgl_o      (cdc_eng_rew_tgl),
+      .a_spill_ret_i    (wdma_cdc_spill_ret),
+      .e_spill_ret_o    (cdc_eng_spill_ret),
       .inj_en_i         (inj_en_i),
       .a_inj_en_o       (cdc_bus_inj_en),
       .a_inj_lock_i     (bus_cdc_inj_lock),
@@ -463,6 +468,7 @@ module hce_top
       .out_ready_i    (cdc_eng_out_ready),
       .out_o          (eng_cdc_out),
       .rew_done_tgl_i (cdc_eng_rew_tgl),
+      .spill_ret_i    (cdc_eng_spill_ret),
       .csr_req_valid_i(cdc_eng_csr_req_valid),
       .csr_req_ready_o(eng_cdc_csr_req_ready),
       .csr_req_i      (cdc_eng_csr_req),

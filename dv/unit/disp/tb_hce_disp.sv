@@ -250,6 +250,7 @@ module tb_hce_disp
       .out_ready_i      (out_ready_i),
       .out_o            (out_word),
       .rew_tgl_i        (rew_tgl_q),
+      .spill_ret_gray_i ('0),               // the stand-in clusters send no spill bursts
       .done_valid_o     (done_valid),
       .done_o           (done),
       .vfy_alloc_valid_i(1'b0),

@@ -38,6 +38,7 @@ module hce_wdma_tb
     input  logic [                     15:0] out_detail_i,
     // Spill BRESPs taken per core (core c in slice c)
     output logic [          MAX_CORES*8-1:0] spill_done_cnt_o,
+    output logic [          MAX_CORES*3-1:0] spill_ret_gray_o,     // 3 bits (SPILL_RET_W) each
     output logic [           MAX_WINDOW-1:0] rew_done_tgl_o,
     // Job table write
     input  logic                             jt_wr_valid_i,
@@ -182,6 +183,7 @@ module hce_wdma_tb
 
   assign err_rec_o = err_rec;
   assign spill_done_cnt_o = spill_done_cnt;
+  assign spill_ret_gray_o = spill_ret_gray;
 
   // Write DMA <-> mux data client
   logic                               d_aw_valid;
@@ -199,6 +201,7 @@ module hce_wdma_tb
   logic                               s_b_ready;
   hce_axi_b_t                         s_b;
   logic         [ MAX_CORES-1:0][7:0] spill_done_cnt;
+  logic         [ MAX_CORES-1:0][2:0] spill_ret_gray;
   // Completion writer <-> mux completion client
   logic                               c_aw_valid;
   logic                               c_aw_ready;
@@ -271,6 +274,7 @@ module hce_wdma_tb
       .spill_b_ready_o (s_b_ready),
       .spill_b_i       (s_b),
       .spill_done_cnt_o(spill_done_cnt),
+      .spill_ret_gray_o(spill_ret_gray),
       .rew_done_tgl_o  (rew_done_tgl_o),
       .job_cpl_valid_o (jc_valid),
       .job_cpl_ready_i (jc_ready),

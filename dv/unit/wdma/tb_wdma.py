@@ -74,6 +74,8 @@ OUT_BURST_WORDS = 16
 CPL_PER_QUEUE = 4  # hce_dma_pkg
 CPL_OUTSTANDING = 8
 SPILL_PER_CORE = 4  # hce_dma_pkg
+SPILL_CREDITS = 5   # hce_pkg: the output arbiter's spill credits per core (in flight and park)
+SPILL_RET_W = 3     # hce_pkg: width of the write DMA's Gray count of spill BRESPs
 SPILL_BYTES = 64
 NUM_SPILL_CORES = 4
 SCRATCH_BASE = 0x0000_3000_0000
@@ -296,6 +298,11 @@ class WdmaEnv:
         self.word_q = deque()         # pending words: (kind, jid, data, nbytes, burst_end, st, det)
         self.job_plan = deque()
         self.spill_runs = False  # send each job's spill bursts back to back
+        # spill_credit: send a core's spill burst only while fewer than SPILL_CREDITS of its
+        # bursts wait for their BRESP by spill_ret_gray_o, as the output arbiter does
+        self.spill_credit = False
+        self.spill_sent = [0] * NUM_SPILL_CORES  # spill headers sent per core
+        self.credit_holds = 0                    # times a spill burst waited for its credit
         self.dcpl_plan = deque()
         self.tag_map = {}             # tag -> Job or direct completion dict
         self.sq_idx = [0] * NUM_QUEUES
@@ -456,6 +463,15 @@ class WdmaEnv:
                  if not j.status_sent and j.ready_at <= self.cycle]
         if not cands:
             return
+        if self.spill_credit:
+            # a job whose next word is a spill burst without credit waits (the arbiter does not
+            # grant its cluster); the others go on
+            held = [j for j in cands if j.spill_pos < len(j.spills) and
+                    not self.spill_credit_ok(j.spills[j.spill_pos][0])]
+            self.credit_holds += len(held)
+            cands = [j for j in cands if j not in held]
+            if not cands:
+                return
         job = self.rng.choice(cands)
         if self.spill_runs:
             # a job's spill bursts back to back, before any other word
@@ -464,6 +480,7 @@ class WdmaEnv:
         words = job.first if job.retry_state == 1 else job.words
         if job.spill_pos < len(job.spills) and \
                 (job.word_pos >= len(words) or self.rng.random() < 0.4):
+            self.spill_sent[job.spills[job.spill_pos][0]] += 1
             # a spill burst between the job's data bursts (one arbiter burst)
             core, addr, sw = job.spills[job.spill_pos]
             job.spill_pos += 1
@@ -489,6 +506,17 @@ class WdmaEnv:
             self.word_q.append((1, job.jid, self.rng.getrandbits(64), 0, 0, job.status,
                                 job.detail, 0, 0, None))
             job.status_sent = True
+
+    def spill_credit_ok(self, core) -> bool:
+        """Fewer than SPILL_CREDITS of the core's spill bursts wait for their BRESP, by the
+        write DMA's Gray count spill_ret_gray_o."""
+        g = (int(self.dut.spill_ret_gray_o.value) >> (SPILL_RET_W * core)) & \
+            ((1 << SPILL_RET_W) - 1)
+        b = 0
+        for k in reversed(range(SPILL_RET_W)):
+            b |= (((b >> (k + 1)) & 1) ^ ((g >> k) & 1)) << k
+        owed = (self.spill_sent[core] - b) % (1 << SPILL_RET_W)
+        return owed < SPILL_CREDITS
 
     # --------------------------------------------------------------------------- checks
     def record_written(self, burst):
@@ -650,6 +678,7 @@ class WdmaEnv:
             "irq": int(dut.cq_irq_o.value),
             "rec_valid": int(dut.err_rec_valid_o.value),
             "spill_done": int(dut.spill_done_cnt_o.value),
+            "spill_ret": int(dut.spill_ret_gray_o.value),
         }
         if s["aw_valid"]:
             s["aw_id"] = int(dut.m_axi_awid_o.value)
@@ -751,6 +780,11 @@ class WdmaEnv:
             assert ahead < 4, f"core {c}: spill_done_cnt_o {cnt} against " \
                               f"{self.axi.spill_b[c]} spill BRESPs on the port"
             self.spill_done[c] = cnt
+            g = (s["spill_ret"] >> (SPILL_RET_W * c)) & ((1 << SPILL_RET_W) - 1)
+            low = cnt & ((1 << SPILL_RET_W) - 1)
+            assert g == low ^ (low >> 1), \
+                f"core {c}: spill_ret_gray_o {g:#x} is not the Gray code of {cnt} spill BRESPs"
+
         if self.cycle - self.last_rec_b > 4:
             for q in range(NUM_QUEUES):
                 t = (s["tail"] >> (q * RING_IDX_W)) & ((1 << RING_IDX_W) - 1)

@@ -18,9 +18,13 @@ and no data, of cores 0 and 1 in turn, back to back, beside data-only jobs of up
 latency 300-400, so both cores run out of room at once: the same checks, the parks of both
 cores occupied at once, data bursts at the closed-burst head and data AWs issued meanwhile, and
 a spill burst that neither issues nor parks at the closed-burst head (holding the AWs behind
-it) waits only for the W FIFO to reach its first beat, for a filling park, or for its own
-core's parked burst (the specification's one remaining wait: its core without room and its own
-park occupied)."""
+it) waits only for the W FIFO to reach its first beat or for a filling park. The words are sent
+as the output arbiter sends them, with its spill credit: a core's spill burst starts only while
+fewer than SPILL_CREDITS (in flight and parked) of its bursts wait for their BRESP by
+spill_ret_gray_o, so a spill burst never waits at the head behind its own core's parked burst
+(that wait, the one the parks left, is counted and must be zero), and the credit is seen to hold
+bursts back. spill_ret_gray_o is checked every cycle against the spill BRESPs taken (the Gray
+code of their count, one bit changing per BRESP)."""
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -163,6 +167,7 @@ async def test_wdma_spill_two_cores(dut):
     await env.start()
     probe = _TwoParkProbe(dut, env)
     env.spill_runs = True
+    env.spill_credit = True
 
     def bulk_len(rng):
         return rng.choice([rng.randint(1, 64), rng.randint(256, 2048)])
@@ -189,13 +194,17 @@ async def test_wdma_spill_two_cores(dut):
     n_sp = sum(len(j.spills) for j in env.jobs)
     dut._log.info("spill bursts %d (BRESPs per core %s), cycles with two parks occupied %d, "
                   "data bursts at the closed-burst head meanwhile %d, data AWs issued "
-                  "meanwhile %d, head waits behind the own park %d", n_sp, env.axi.spill_b,
-                  probe.two_parked, probe.data_head_two, probe.passed_two, probe.own_waits)
+                  "meanwhile %d, head waits behind the own park %d, spill bursts held for "
+                  "their credit %d", n_sp, env.axi.spill_b, probe.two_parked,
+                  probe.data_head_two, probe.passed_two, probe.own_waits, env.credit_holds)
     assert env.axi.spill_bursts == n_sp
     assert env.axi.spill_b[0] > 0 and env.axi.spill_b[1] > 0
     assert env.axi.spill_b[2] == 0 and env.axi.spill_b[3] == 0
     assert not probe.bad_waits, \
         f"a spill burst waited at the head with its own park free: {probe.bad_waits[:5]}"
+    assert probe.own_waits == 0, \
+        f"a spill burst waited {probe.own_waits} cycles at the head behind its own parked burst"
+    assert env.credit_holds > 0, "the spill credit never held a spill burst back"
     assert probe.two_parked > 0, "the parks of two cores were never occupied at once"
     assert probe.data_head_two > 0, "no data burst reached the head past two parked bursts"
     assert probe.passed_two > 0, "no data AW passed two parked spill bursts"
