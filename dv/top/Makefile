@@ -121,6 +121,9 @@
 #   test_tree_pair_spill      paired trees at limit 2 and 3: spill-entry bytes, burst count
 #   test_tree_pair_ecc        node-stack injection on paired trees: exact word address, middle
 #   test_tree_pair_kill       queue abort in the middle of a paired tree, restart, other queue
+#   test_tree_pair_lane_ecc   two-bit node-stack flips in the middle of paired trees until each
+#                             lane's message builder has read one: exact word address in the
+#                             STACK_ECC detail and record, HASH jobs beside it unaffected
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
@@ -201,6 +204,7 @@ DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc t
 DEFAULT_TESTS += test_chain_perf_var test_chain_faults test_chain_faults_wide
 DEFAULT_TESTS += test_locks test_session_ns_errors
 DEFAULT_TESTS += test_clk_gate
+DEFAULT_TESTS += test_tree_pair_lane_ecc
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf

@@ -60,3 +60,12 @@ public_flat_rd -module "hce_cluster" -var "ctx_req_valid_o"
 public_flat_rd -module "hce_cluster" -var "ctx_req_ready_i"
 public_flat_rd -module "hce_cluster" -var "job_valid_i"
 public_flat_rd -module "hce_cluster" -var "job_ready_o"
+// Node-stack probes of test_tree_pair_lane_ecc, read only: the stack RAM's write address and
+// injection-fired flag, its read results (message-port valid, uncorrectable flag, word
+// address) and the lane tag of the tree sequencer's message-port result.
+public_flat_rd -module "hce_cts_tree_stack" -var "ram_wr_addr"
+public_flat_rd -module "hce_cts_tree_stack" -var "inj_fired_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "m_rd_valid_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "rd_uncorr_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "rd_addr_o"
+public_flat_rd -module "hce_cts_tree" -var "m_lane_s2_q"
