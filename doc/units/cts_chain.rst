@@ -257,9 +257,9 @@ by word in turn: every core's restore ends near 4 x 28 = 112 cycles (Keccak) or 
 
 Changes of this release (cluster page, Midstate check and Kept midstate):
 
-* the padding lane runs once a midstate restore has written the byte count (the restore's
-  third word): step 0's block image is built while the state words are still restored, and
-  the first CORE_BLOCK waits only for the restore's end;
+* the padding lane of a CHAIN job runs once its midstate restore has written the byte count
+  (the restore's third word): step 0's block image is built while the state words are still
+  restored, and the first CORE_BLOCK waits only for the restore's end;
 * a SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate in the core's
   midstate store, and the next CHAIN job of the same slot and algorithm on that core (the
   dispatcher places it there) starts from it without a restore.
@@ -358,7 +358,47 @@ loop, CORE_BLOCK to CORE_BLOCK, and the tail, last CORE_BLOCK to STATUS):
      - 2,373
      - 71 paired, unchanged
 
-The step loops are the budget's (87 and 25 eclk). The per-job head and tail are not, on
+With the two head changes of this release (Job head, above), ``make -C dv/top perf`` on
+Datacenter-RoT, same layouts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run (test)
+     - padding during the restore only
+     - and the midstate kept on the core
+     - head (medians), tail
+   * - 16 SHA-512 chains (``test_chain_perf_var``), target 92
+     - 5,607 eclk, 93.5
+     - 5,586 eclk, 93.1 (missed)
+     - first job 74, later jobs 57 (no restore); tail 117
+   * - 16 SHAKE256 chains (``test_chain_perf_var``)
+     - 2,139, 35.6
+     - 1,917, 31.9
+     - first job 118, later jobs 52 to 55; tail 56
+   * - 8 SHAKE256 chains (``test_chain_shake_perf``), target 32
+     - 1,019, 34.0
+     - 957, 31.9 (met)
+     - first job 118, second job 52; tail 38
+   * - 16 SHA-256 chains, feedback at byte 0 / at the end (``test_chain_perf_var``)
+     - 2,354 / 2,354
+     - 2,354 / 2,354 (SHA-224/256 chains keep no midstate)
+     - 71 paired step loop
+
+SHAKE256 meets its target. SHA-512 misses it by 1.1 eclk per step (66 eclk per core over four
+jobs): a later job's head is now its template read (the first beat 38 eclk after the job's
+handshake at 20-cycle memory), the padding of the 86-byte template and its length (39 to 56)
+and the CORE_BLOCK start (57), and the tail after the last block is 31 eclk (DIGEST, 64 output
+bytes, CORE_CLEAR, STATUS word), so a job takes 57 + 14 x 87 + 117 + 3 = 1,395 eclk against
+1,380. What is left: the next job's template read and padding overlapped with the previous
+job's last block and tail (the dispatcher offers a lane's next job only after its STATUS word),
+or a shorter tail; neither is built. The first job of each core still restores through the
+shared context store (head 74 SHA-512, 118 SHAKE256), but its padding now runs during the
+restore.
+
+Before this release's head changes, the step loops were the budget's (87 and 25 eclk) but the
+per-job head and tail were not, on
 Datacenter-RoT: a SHA-512 chain job of 15 steps spends 72 + 122 - 86 = 108 eclk outside its
 step loop against the 75 that the 92-eclk target leaves, a SHAKE256 job 132 + 41 - 24 = 149
 against 105. The same runs on Secure-boot (``make -C dv/top perf CFG=secure_boot``, one core,
@@ -368,9 +408,7 @@ chains 7,249, 30.2. The difference is the head: on Datacenter-RoT the four cores
 jobs in the same cycles (the layouts place them with the engine disabled, and every job of a
 round ends together), and their first passes restore the midstate (SHA-512 10 words, Keccak 27:
 metadata, count, 25 lanes) through the one context store in turn, while step 0's padding waits
-for its lane's restore. Closing the two targets there needs the midstate kept on the core across
-the jobs of one slot, or the next job's head overlapped with the previous job's tail, which this
-release does not do.
+for its lane's restore (traced, Job head above).
 
 Timing
 ------

@@ -491,9 +491,11 @@ module hce_cluster_ctrl
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
-    // A midstate restore releases the padding once its byte count is written (the state words
-    // go to the core, not the padding unit); the block still waits for the restore's end.
-    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l] && !ctx_lane_cnt_i[l];
+    // A CHAIN job's midstate restore releases the padding once its byte count is written (the
+    // state words go to the core, not the padding unit); the block still waits for the
+    // restore's end. A TREE pass keeps the padding held for the whole restore.
+    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
+        !(ctx_lane_cnt_i[l] && pass_q[l] && !tree_q[l]);
     // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).
     assign lane_bb_patch_o[l] = (ls_q[l] == LS_ABSORB) && bbp_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&
