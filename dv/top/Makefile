@@ -124,6 +124,9 @@
 #   test_tree_pair_lane_ecc   two-bit node-stack flips in the middle of paired trees until each
 #                             lane's message builder has read one: exact word address in the
 #                             STACK_ECC detail and record, HASH jobs beside it unaffected
+#   test_tree_spill_credit    two cores spilling at limit 2 with slow BRESPs beside SHAKE256
+#                             output bursts: the output arbiter's spill credit holds, and no
+#                             spill burst waits at the write DMA's head for its own core's room
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
@@ -204,7 +207,7 @@ DEFAULT_TESTS += test_tree_pair_random test_tree_pair_spill test_tree_pair_ecc t
 DEFAULT_TESTS += test_chain_perf_var test_chain_faults test_chain_faults_wide
 DEFAULT_TESTS += test_locks test_session_ns_errors
 DEFAULT_TESTS += test_clk_gate
-DEFAULT_TESTS += test_tree_pair_lane_ecc
+DEFAULT_TESTS += test_tree_pair_lane_ecc test_tree_spill_credit
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf

@@ -69,3 +69,15 @@ public_flat_rd -module "hce_cts_tree_stack" -var "m_rd_valid_o"
 public_flat_rd -module "hce_cts_tree_stack" -var "rd_uncorr_o"
 public_flat_rd -module "hce_cts_tree_stack" -var "rd_addr_o"
 public_flat_rd -module "hce_cts_tree" -var "m_lane_s2_q"
+// Spill-credit probes of test_tree_spill_credit, read only: the write DMA's closed-burst head
+// (valid, burst fields, taken), its AW request, the per-core spill room and park flags, and the
+// output arbiter's per-core credit-exhausted flags.
+public_flat_rd -module "hce_wdma" -var "bq_valid"
+public_flat_rd -module "hce_wdma" -var "bq"
+public_flat_rd -module "hce_wdma" -var "bq_ready"
+public_flat_rd -module "hce_wdma" -var "aw_valid_o"
+public_flat_rd -module "hce_wdma" -var "spill_room"
+public_flat_rd -module "hce_wdma" -var "park_valid_q"
+public_flat_rd -module "hce_wdma" -var "park_filling_q"
+public_flat_rd -module "hce_wdma" -var "wlen_valid"
+public_flat_rd -module "hce_out_arb" -var "spill_full"
