@@ -395,7 +395,10 @@ bytes, CORE_CLEAR, STATUS word), so a job takes 57 + 14 x 87 + 117 + 3 = 1,395 e
 job's last block and tail (the dispatcher offers a lane's next job only after its STATUS word),
 or a shorter tail; neither is built. The first job of each core still restores through the
 shared context store (head 74 SHA-512, 118 SHAKE256), but its padding now runs during the
-restore.
+restore. On Secure-boot (``make -C dv/top perf CFG=secure_boot``, measured on this release's
+RTL before the TREE hold was restored, which does not touch CHAIN jobs): SHA-512 16 chains
+21,914 eclk, 91.3 per step (unchanged: its head, 48, was already the template read), SHAKE256 2
+chains 868 eclk, 28.9 per step (was 893), 16 chains 7,068, 29.4 (was 7,249).
 
 Before this release's head changes, the step loops were the budget's (87 and 25 eclk) but the
 per-job head and tail were not, on
