@@ -95,8 +95,10 @@
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
 #                             context store, double ends STATE_PARITY; record, counters
-#   test_cts_ctx_reads        context-store reads per CHAIN/TREE job (one restore); RAM_CTX
-#                             single and double flips in a midstate context
+#   test_cts_ctx_reads        context-store reads per CHAIN/TREE job (one restore; none for a
+#                             SHA-512 or Keccak CHAIN job whose midstate the core kept); RAM_CTX
+#                             single and double flips in a midstate context, RAM_MIDSTATE flips
+#                             in a kept midstate
 # Not yet in the default set (they need the chain and tree sequencers; dv/known_failures.txt):
 #   test_chain                CHAIN jobs on every queue: random templates, counters, feedback,
 #                             1..255 steps, midstates of 0..2 blocks, many algorithms
