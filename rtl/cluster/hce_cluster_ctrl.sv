@@ -223,7 +223,7 @@ module hce_cluster_ctrl
   // CHAIN midstate kept on the core across jobs
   hce_cts_job_t job_cts_job;
   logic mid_kept;
-  logic chain_wide0;
+  logic [LANES-1:0] chain_wide;  // the lane runs a SHA-384/512 or Keccak CHAIN job
 
   // Status
   logic [LANES-1:0] status_req;
@@ -406,8 +406,6 @@ module hce_cluster_ctrl
   // A SHA-384/512 or Keccak CHAIN job may start from the midstate that an earlier CHAIN job of
   // its slot left in the core's midstate store (hce_cluster_midtag); its pass 0 then needs no
   // restore.
-  assign chain_wide0 = pass_q[0] && !tree_q[0] && !alg_is_sha256_family(alg_q[0]);
-
   hce_cluster_midtag u_midtag (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -418,7 +416,7 @@ module hce_cluster_ctrl
       .job_accept_i(job_accept),
       .mid_kept_o  (mid_kept),
       .rst_ok_i    (rst_ok[0]),
-      .chain_wide_i(chain_wide0),
+      .chain_wide_i(chain_wide[0]),
       .slot_i      (slot_q[0]),
       .alg_i       (alg_q[0]),
       .kill_i      (kill_evt[0])
@@ -491,11 +489,13 @@ module hce_cluster_ctrl
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
-    // A CHAIN job's midstate restore releases the padding once its byte count is written (the
-    // state words go to the core, not the padding unit); the block still waits for the
-    // restore's end. A TREE pass keeps the padding held for the whole restore.
+    // A SHA-384/512 or Keccak CHAIN job's midstate restore releases the padding once its byte
+    // count is written (the state words go to the core, not the padding unit); the block still
+    // waits for the restore's end. SHA-224/256 and TREE passes keep the padding held for the
+    // whole restore.
+    assign chain_wide[l] = pass_q[l] && !tree_q[l] && !alg_is_sha256_family(alg_q[l]);
     assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
-        !(ctx_lane_cnt_i[l] && pass_q[l] && !tree_q[l]);
+        !(ctx_lane_cnt_i[l] && chain_wide[l]);
     // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).
     assign lane_bb_patch_o[l] = (ls_q[l] == LS_ABSORB) && bbp_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&
