@@ -257,9 +257,9 @@ by word in turn: every core's restore ends near 4 x 28 = 112 cycles (Keccak) or 
 
 Changes of this release (cluster page, Midstate check and Kept midstate):
 
-* the padding lane of a CHAIN job runs once its midstate restore has written the byte count
-  (the restore's third word): step 0's block image is built while the state words are still
-  restored, and the first CORE_BLOCK waits only for the restore's end;
+* the padding lane of a SHA-384/512 or Keccak CHAIN job runs once its midstate restore has
+  written the byte count (the restore's third word): step 0's block image is built while the
+  state words are still restored, and the first CORE_BLOCK waits only for the restore's end;
 * a SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate in the core's
   midstate store, and the next CHAIN job of the same slot and algorithm on that core (the
   dispatcher places it there) starts from it without a restore.
@@ -382,8 +382,8 @@ Datacenter-RoT, same layouts:
      - 957, 31.9 (met)
      - first job 118, second job 52; tail 38
    * - 16 SHA-256 chains, feedback at byte 0 / at the end (``test_chain_perf_var``)
-     - 2,354 / 2,354
-     - 2,354 / 2,354 (SHA-224/256 chains keep no midstate)
+     - 2,354 / 2,354 (the padding released for SHA-224/256 lanes too, since withdrawn)
+     - 2,354 / 2,354 (SHA-224/256 chains keep no midstate), 2,372 / 2,372 before
      - 71 paired step loop
 
 SHAKE256 meets its target. SHA-512 misses it by 1.1 eclk per step (66 eclk per core over four
