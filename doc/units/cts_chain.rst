@@ -383,7 +383,8 @@ Datacenter-RoT, same layouts:
      - first job 118, second job 52; tail 38
    * - 16 SHA-256 chains, feedback at byte 0 / at the end (``test_chain_perf_var``)
      - 2,354 / 2,354 (the padding released for SHA-224/256 lanes too, since withdrawn)
-     - 2,354 / 2,354 (SHA-224/256 chains keep no midstate), 2,372 / 2,372 before
+     - 2,372 / 2,372 on the final RTL (SHA-224/256 chains keep no midstate and their padding
+       waits for the whole restore, as before this release)
      - 71 paired step loop
 
 SHAKE256 meets its target. SHA-512 misses it by 1.1 eclk per step (66 eclk per core over four
