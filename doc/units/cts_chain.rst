@@ -191,6 +191,88 @@ included). Budget per step, one CORE_BLOCK start to the next:
        15-step job) pays for the first step's template read, midstate restore and padding
        and the last step's DIGEST, output and STATUS word
 
+Job head: traced cycle budget
+-----------------------------
+
+The per-step budget above is the step loop. A job adds its head (the job's handshake into the
+cluster to its first CORE_BLOCK) and its tail (last CORE_BLOCK to its STATUS word), and the
+next job on the core starts 3 eclk after that STATUS word (the lane's release). The targets
+leave, per 15-step job, SHA-512 92 x 15 - 14 x 87 = 162 eclk and SHAKE256 32 x 15 - 14 x 25 =
+130 eclk for head, tail and gap together.
+
+Traced (``hce_chain_trace.py``, printed as the ``_head_trace`` lines of
+``test_chain_perf_var`` and ``test_chain_shake_perf`` in ``make -C dv/top perf``; medians
+over the cores of the first and of the later jobs of each core, eclk after the job
+handshake), Datacenter-RoT, on the release before the two changes below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - Event
+     - SHA-512 job 0
+     - SHA-512 later jobs
+     - SHAKE256 job 0
+     - SHAKE256 later jobs
+   * - template read command taken / first template beat
+     - 1 / 55
+     - 1 / 38
+     - 1 / 52
+     - 1 / 34
+   * - padding start, pass 0 taken / restore requested
+     - 2 / 4
+     - 2 / 4
+     - 2 / 4
+     - 2 / 4
+   * - restore done (11 READs SHA-512, 28 Keccak: metadata, two count words, state)
+     - 48
+     - 53
+     - 114
+     - 121
+   * - first / last template word into the padding unit
+     - 56 / 66
+     - 54 / 64
+     - 115 / 121
+     - 122 / 128
+   * - block image complete (block-ready) / first CORE_BLOCK
+     - 73 / 74
+     - 71 / 72
+     - 133 / 134
+     - 140 / 141
+   * - tail: last CORE_BLOCK to STATUS (last block included)
+     - 122
+     - 122
+     - 61 (41 in ``test_chain_shake_perf``)
+     - 61
+
+Two causes, both on the head: (1) the padding of step 0 waits for the whole restore (the lane's
+padding is held until the restore is done), although it needs only the restored byte count;
+(2) every job restores the midstate, and the four cores start their jobs in the same cycles
+(the layouts place them with the engine disabled, and the jobs of a round end together), so
+four restores of the one slot share the context store, which serves the cores' requests word
+by word in turn: every core's restore ends near 4 x 28 = 112 cycles (Keccak) or 4 x 11 = 44
+(SHA-512) after it starts. Budget per job before the changes: SHA-512 head 72, tail 122 - 86
+= 36 after the last block, gap 3: 72 + 122 + 3 = 197 against 162; SHAKE256 (the
+``test_chain_shake_perf`` layout, two jobs per core) 132 + 41 + 3 = 176 against 130.
+
+Changes of this release (cluster page, Midstate check and Kept midstate):
+
+* the padding lane of a SHA-384/512 or Keccak CHAIN job runs once its midstate restore has
+  written the byte count (the restore's third word): step 0's block image is built while the
+  state words are still restored, and the first CORE_BLOCK waits only for the restore's end;
+* a SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate in the core's
+  midstate store, and the next CHAIN job of the same slot and algorithm on that core (the
+  dispatcher places it there) starts from it without a restore.
+
+The floor that is left: a later job's head is at least its template read (38 eclk after the
+handshake at 20-cycle memory) plus the padding of one block (11 words for the 86-byte SHA-512
+template and its length, 17 for a SHAKE256 rate block) and the CORE_BLOCK start: about 56
+(SHA-512) and 53 (SHAKE256). With the tail (122 eclk with the last block) and the gap of 3
+unchanged, SHA-512 keeps at least 56 + 122 + 3 = 181 eclk per job against its 162: the SHA-512 target needs the next job's
+template read overlapped with the previous job's tail, or a shorter tail (the DIGEST, 64 output
+bytes, CORE_CLEAR and STATUS word after the last block), neither built. Measured figures are in
+Results.
+
 Microarchitecture
 -----------------
 
@@ -276,7 +358,51 @@ loop, CORE_BLOCK to CORE_BLOCK, and the tail, last CORE_BLOCK to STATUS):
      - 2,373
      - 71 paired, unchanged
 
-The step loops are the budget's (87 and 25 eclk). The per-job head and tail are not, on
+With the two head changes of this release (Job head, above), ``make -C dv/top perf`` on
+Datacenter-RoT, same layouts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run (test)
+     - padding during the restore only
+     - and the midstate kept on the core
+     - head (medians), tail
+   * - 16 SHA-512 chains (``test_chain_perf_var``), target 92
+     - 5,607 eclk, 93.5
+     - 5,586 eclk, 93.1 (missed)
+     - first job 74, later jobs 57 (no restore); tail 117
+   * - 16 SHAKE256 chains (``test_chain_perf_var``)
+     - 2,139, 35.6
+     - 1,917, 31.9
+     - first job 118, later jobs 52 to 55; tail 56
+   * - 8 SHAKE256 chains (``test_chain_shake_perf``), target 32
+     - 1,019, 34.0
+     - 957, 31.9 (met)
+     - first job 118, second job 52; tail 38
+   * - 16 SHA-256 chains, feedback at byte 0 / at the end (``test_chain_perf_var``)
+     - 2,354 / 2,354 (the padding released for SHA-224/256 lanes too, since withdrawn)
+     - 2,372 / 2,372 on the final RTL (SHA-224/256 chains keep no midstate and their padding
+       waits for the whole restore, as before this release)
+     - 71 paired step loop
+
+SHAKE256 meets its target. SHA-512 misses it by 1.1 eclk per step (66 eclk per core over four
+jobs): a later job's head is now its template read (the first beat 38 eclk after the job's
+handshake at 20-cycle memory), the padding of the 86-byte template and its length (39 to 56)
+and the CORE_BLOCK start (57), and the tail after the last block is 31 eclk (DIGEST, 64 output
+bytes, CORE_CLEAR, STATUS word), so a job takes 57 + 14 x 87 + 117 + 3 = 1,395 eclk against
+1,380. What is left: the next job's template read and padding overlapped with the previous
+job's last block and tail (the dispatcher offers a lane's next job only after its STATUS word),
+or a shorter tail; neither is built. The first job of each core still restores through the
+shared context store (head 74 SHA-512, 118 SHAKE256), but its padding now runs during the
+restore. On Secure-boot (``make -C dv/top perf CFG=secure_boot``, measured on this release's
+RTL before the TREE hold was restored, which does not touch CHAIN jobs): SHA-512 16 chains
+21,914 eclk, 91.3 per step (unchanged: its head, 48, was already the template read), SHAKE256 2
+chains 868 eclk, 28.9 per step (was 893), 16 chains 7,068, 29.4 (was 7,249).
+
+Before this release's head changes, the step loops were the budget's (87 and 25 eclk) but the
+per-job head and tail were not, on
 Datacenter-RoT: a SHA-512 chain job of 15 steps spends 72 + 122 - 86 = 108 eclk outside its
 step loop against the 75 that the 92-eclk target leaves, a SHAKE256 job 132 + 41 - 24 = 149
 against 105. The same runs on Secure-boot (``make -C dv/top perf CFG=secure_boot``, one core,
@@ -286,9 +412,7 @@ chains 7,249, 30.2. The difference is the head: on Datacenter-RoT the four cores
 jobs in the same cycles (the layouts place them with the engine disabled, and every job of a
 round ends together), and their first passes restore the midstate (SHA-512 10 words, Keccak 27:
 metadata, count, 25 lanes) through the one context store in turn, while step 0's padding waits
-for its lane's restore. Closing the two targets there needs the midstate kept on the core across
-the jobs of one slot, or the next job's head overlapped with the previous job's tail, which this
-release does not do.
+for its lane's restore (traced, Job head above).
 
 Timing
 ------

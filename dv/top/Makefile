@@ -99,8 +99,10 @@
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
 #                             context store, double ends STATE_PARITY; record, counters
-#   test_cts_ctx_reads        context-store reads per CHAIN/TREE job (one restore); RAM_CTX
-#                             single and double flips in a midstate context
+#   test_cts_ctx_reads        context-store reads per CHAIN/TREE job (one restore; none for a
+#                             SHA-512 or Keccak CHAIN job whose midstate the core kept); RAM_CTX
+#                             single and double flips in a midstate context, RAM_MIDSTATE flips
+#                             in a kept midstate
 # Not yet in the default set (they need the chain and tree sequencers; dv/known_failures.txt):
 #   test_chain                CHAIN jobs on every queue: random templates, counters, feedback,
 #                             1..255 steps, midstates of 0..2 blocks, many algorithms
@@ -125,6 +127,12 @@
 #   test_tree_pair_spill      paired trees at limit 2 and 3: spill-entry bytes, burst count
 #   test_tree_pair_ecc        node-stack injection on paired trees: exact word address, middle
 #   test_tree_pair_kill       queue abort in the middle of a paired tree, restart, other queue
+#   test_tree_pair_lane_ecc   two-bit node-stack flips in the middle of paired trees until each
+#                             lane's message builder has read one: exact word address in the
+#                             STACK_ECC detail and record, HASH jobs beside it unaffected
+#   test_tree_spill_credit    two cores spilling at limit 2 with slow BRESPs beside SHAKE256
+#                             output bursts: the output arbiter's spill credit holds, and no
+#                             spill burst waits at the write DMA's head for its own core's room
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
@@ -223,6 +231,7 @@ DEFAULT_TESTS += test_chain_perf_var test_chain_faults test_chain_faults_wide
 DEFAULT_TESTS += test_locks test_session_ns_errors
 DEFAULT_TESTS += test_clk_gate
 DEFAULT_TESTS += test_scrub_one_record test_retry_wait_abort
+DEFAULT_TESTS += test_tree_pair_lane_ecc test_tree_spill_credit
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf

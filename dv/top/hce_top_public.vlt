@@ -40,3 +40,44 @@ public_flat_rd -module "hce_ctx_store" -var "slot_valid_o"
 public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_valid"
 public_flat_rd -module "hce_eng_top" -var "cl_ctx_req_ready"
 public_flat_rd -module "hce_eng_top" -var "cl_ctx_req"
+// CHAIN job-head trace probes (hce_chain_trace.py, test_chain_shake_perf and
+// test_chain_perf_var), read only: each cluster's read commands and beats, pass takes, template
+// and message words to the padding unit, padding starts and block-ready, the save/restore
+// engine's lane requests and done pulses.
+public_flat_rd -module "hce_cluster" -var "rd_cmd_valid_o"
+public_flat_rd -module "hce_cluster" -var "rd_cmd_ready_i"
+public_flat_rd -module "hce_cluster" -var "rd_valid_i"
+public_flat_rd -module "hce_cluster" -var "rd_ready_o"
+public_flat_rd -module "hce_cluster" -var "cts_ctrl_pass_valid"
+public_flat_rd -module "hce_cluster" -var "ctrl_cts_pass_ready"
+public_flat_rd -module "hce_cluster" -var "cts_pad_valid"
+public_flat_rd -module "hce_cluster" -var "cts_pad_ready"
+public_flat_rd -module "hce_cluster" -var "ctrl_pad_start"
+public_flat_rd -module "hce_cluster" -var "pad_ctrl_blk_ready"
+public_flat_rd -module "hce_cluster" -var "lane_rst_req"
+public_flat_rd -module "hce_cluster" -var "ctx_lane_done"
+public_flat_rd -module "hce_cluster" -var "ctx_req_valid_o"
+public_flat_rd -module "hce_cluster" -var "ctx_req_ready_i"
+public_flat_rd -module "hce_cluster" -var "job_valid_i"
+public_flat_rd -module "hce_cluster" -var "job_ready_o"
+// Node-stack probes of test_tree_pair_lane_ecc, read only: the stack RAM's write address and
+// injection-fired flag, its read results (message-port valid, uncorrectable flag, word
+// address) and the lane tag of the tree sequencer's message-port result.
+public_flat_rd -module "hce_cts_tree_stack" -var "ram_wr_addr"
+public_flat_rd -module "hce_cts_tree_stack" -var "inj_fired_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "m_rd_valid_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "rd_uncorr_o"
+public_flat_rd -module "hce_cts_tree_stack" -var "rd_addr_o"
+public_flat_rd -module "hce_cts_tree" -var "m_lane_s2_q"
+// Spill-credit probes of test_tree_spill_credit, read only: the write DMA's closed-burst head
+// (valid, burst fields, taken), its AW request, the per-core spill room and park flags, and the
+// output arbiter's per-core credit-exhausted flags.
+public_flat_rd -module "hce_wdma" -var "bq_valid"
+public_flat_rd -module "hce_wdma" -var "bq"
+public_flat_rd -module "hce_wdma" -var "bq_ready"
+public_flat_rd -module "hce_wdma" -var "aw_valid_o"
+public_flat_rd -module "hce_wdma" -var "spill_room"
+public_flat_rd -module "hce_wdma" -var "park_valid_q"
+public_flat_rd -module "hce_wdma" -var "park_filling_q"
+public_flat_rd -module "hce_wdma" -var "wlen_valid"
+public_flat_rd -module "hce_out_arb" -var "spill_full"
