@@ -92,8 +92,9 @@ parts listed under known issues.
   8 outstanding writes, completion record only after every data BRESP, up to 4 records of one
   queue (8 in all) in flight with the CQ tail moved in order after each record's BRESP; a
   failed record write closes the queue's CQ and a queue restart reopens it at CQ_TAIL with that
-  entry's phase; up to 4 spill bursts per core in flight, one spill park per core, so a spill
-  burst that waits for room holds later AWs only behind its own core's parked burst; AXI port mux with whole-burst W arbitration and one response
+  entry's phase; up to 4 spill bursts per core in flight, one spill park per core, and a spill
+  credit of 5 per core at the output arbiter (a Gray count of spill BRESPs returned through the
+  crossing), so no waiting spill burst holds the write DMA's later AWs; AXI port mux with whole-burst W arbitration and one response
   router cell for R and B. A parity retry waits for the first attempt's BRESPs in its cluster
   (the output arbiter's hold), so other jobs' output passes it.
 - RAS: one error-log record per event (the RAM field names the RAM or RAM_NONE; a failed record
@@ -104,7 +105,11 @@ parts listed under known issues.
   block, hce_inj_regs, in each domain), background scrubbing of those five SECDED RAMs in free
   port cycles with a programmable interval (off by default; one live-content input of the
   scrub controller, carried with the read; the node-stack scrubber skips free entries), error
-  causes with enables for the error interrupt, log overflow.
+  causes with enables for the error interrupt, log overflow. One error-log record per
+  uncorrectable RAM word: a scrubber holds its find (one per RAM) while a job may still read the
+  word, drops it when a job reads the word (the job's completion record is the one record), and
+  writes the no-job record only when the word is rewritten or found no longer live; the last
+  word a job read as uncorrectable is not reported again (`test_scrub_one_record`).
 - Security locks (FEAT_LOCKS, REG_LOCK, REG_LOCK_CNT): the life-cycle input `inj_en_i`
   (synchronized into both domains, locked after reset until it reads 1) and the sticky INJ_LOCK
   make the injection registers read zero, refuse writes and drop an armed injection; a key slot
@@ -139,7 +144,11 @@ parts listed under known issues.
   4 words); two SHA-256 chains pair on one core in lockstep, a
   CHAIN lane waits for its partner only while that partner runs a CHAIN/TREE pass (no
   time-out); many chains on one midstate run at once (the dispatcher lets jobs that only read a
-  context share it).
+  context share it). A SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate
+  in the core's store, and the next CHAIN job of that slot and algorithm, placed on that core by
+  a dispatcher residency record and checked against the cluster's midstate tag, starts without
+  a context-store read; such a job's first-step padding runs while its midstate restore writes
+  the state.
 - TREE jobs: up to 4,096 leaves reduced pairwise to a root with a template of up to two blocks,
   the children, height and index patched in, the left-balanced shape of RFC 6962 section 2.1;
   live nodes in a 64-entry SECDED node stack per core (injection, correctable events, scrub,
@@ -148,7 +157,9 @@ parts listed under known issues.
   write's BRESP (WRITE_BUS / DATA_BUS on an AXI error). A SHA-224/256 tree of 8 leaves or more
   runs on both lanes of its core, two independent nodes in flight (in-flight pairing); a smaller
   one runs on lane 0 beside a SHA-224/256 job. The node template sits in a RAM behind the RAM
-  wrapper.
+  wrapper. Option TREE_JOBS = 2 (off in both shipped configurations): two tree contexts per
+  core, the node stack in two banks of 32 entries, one per context; a SHA-224/256 tree of fewer
+  than 8 leaves runs on either lane, beside another small tree or a SHA-224/256 job.
 - HMAC for the six SHA-2 digests (ipad and opad blocks framed from the key store, the outer pass
   chained inside the cluster on the inner digest) and KMAC128/256 and KMACXOF128/256 with a
   customization string and any output length; both also as multi-part sessions (the context
@@ -183,32 +194,39 @@ parts listed under known issues.
   stored value (core page, Parity pipeline).
 - Next-release options, incomplete and off in both shipped configurations (each page lists what
   is built and what is not):
-  - Masked Keccak (`MASKED_KECCAK`, configuration `rtl/cfg/datacenter_rot_masked.f`; core part
-    only): a second 25 x 64 share bank and block-buffer share, a two-cycle first-order DOM round
-    (theta, rho, pi, iota per share; chi with a register stage and 1,600 fresh bits per round),
-    a Trivium-based PRNG per core with reseed after a programmable number of permutations,
-    masked jobs waiting for seeds with no unmasked fallback, the squeeze unit joining shares
-    only for output bytes. Built and tested at the core bench (`make -C dv/unit/core MASKED=1`,
-    `perf-masked`, `leak`, `leak-mutants`) with a SymbiYosys proof of the masked chi row; the
-    cluster ties the masked ports off, so no job can be masked yet (the descriptor flag gives
-    DESC_INVALID, FEAT_MASKED is clear). The entropy port, key shares, masked sessions,
-    registers and time-out are specified in `doc/units/masking.rst` and not built.
-  - AXI4-Stream inline path (`INLINE_EN`; `hce_top` has no stream ports yet): the inline unit
-    `rtl/inline/` is built and unit-tested (`make -C dv/unit/inline`, configurations dc, small,
-    w64): a SECDED packet buffer with injection and scrubbing, a packet table in arrival order
-    with free-space accounting, job offers before TLAST, TKEEP null bytes dropped by the hash
-    reader, APPEND digest beats flagged in TUSER, RECORD cut-through, the too-long rule, the
-    STREAM_TID, PACKET_TOO_LONG, DATA_ECC and ABORTED statuses in TUSER, flush and engine-reset
-    handling, an AXI4-Stream protocol checker on both ports. The job, read, digest and RECORD
-    paths into the engine, the profile CSRs and the padding unit's open-length rule are
-    specified in `doc/units/inline.rst` and not built.
+  - Masked Keccak (`MASKED_KECCAK`, configuration `rtl/cfg/datacenter_rot_masked.f`): a second
+    25 x 64 share bank and block-buffer share, a two-cycle first-order DOM round (theta, rho,
+    pi, iota per share; chi with a register stage and 1,600 fresh bits per round), a
+    Trivium-based PRNG per core with reseed after a programmable number of permutations, the
+    squeeze unit joining shares only for output bytes (core bench: `make -C dv/unit/core
+    MASKED=1`, `perf-masked`, `leak`, `leak-mutants`; masked chi row proved in `make formal`).
+    Through the top level: the entropy port `ent_valid_i` / `ent_ready_o` / `ent_data_i` (ENT_W
+    32 or 64) through the crossing with round-robin seed delivery to the cores, ENT_STATUS,
+    ENT_WAITS, ENT_TIMEOUT, RESEED_PERMS, ENT_REPEAT (engine 0x40..0x50), ST_ENTROPY_TIMEOUT,
+    ERR_CAUSE_ENTROPY, FEAT_MASKED, the MASKED_ONLY key policy and the descriptor's masked flag
+    on one-shot SHA-3, SHAKE, cSHAKE, KMAC and KMACXOF jobs (`make -C dv/unit/cluster MASKED=1`,
+    `make -C dv/top CFG=datacenter_rot_masked TESTCASE=test_masked`). Key shares, masked
+    sessions, masked CHAIN/TREE and the share-bank injection are specified in
+    `doc/units/masking.rst` and not built.
+  - AXI4-Stream inline path (`INLINE_EN`, configuration `rtl/cfg/datacenter_rot_inline.f`): the
+    inline unit `rtl/inline/` (unit-tested, `make -C dv/unit/inline`) in the bus domain on the
+    `s_axis_*` / `m_axis_*` port group of `hce_top` (tied off with INLINE_EN = 0), the 16 stream
+    profiles and global registers (0x600..0x7FC, 0x4C0..0x4DC, `hce_csr_inl`), FEAT_INLINE, the
+    packet buffer's RAS paths (RAM id 7: injection, CORR_CNT[7], scrub reports; packet records
+    in the error log, ERR_CAUSE bit 7). The job, read, digest and RECORD paths into the engine,
+    the string cache, the open-length and no-pairing rules are specified in
+    `doc/units/inline.rst` and not built: every packet of an enabled profile passes unhashed
+    with ST_ABORTED.
   - Fault detection by recomputation (`VERIFY`, configuration `rtl/cfg/datacenter_rot_verify.f`):
-    the output arbiter's compare channels (`hce_vfy_cmp`, `hce_vfy_route`, unit bench
-    `dv/unit/vfy_cmp`) and a silent state-bank fault injection in the core (`SILENT_INJ`,
-    `make -C dv/unit/core SINJ=1`); no verified job can be placed yet (queue manager,
-    dispatcher, cluster and read-DMA parts, CSRs, sessions, TREE: `doc/units/verify.rst`,
-    Implementation status); FEAT_VERIFY reads 0 and the descriptor's verify flag gives
-    DESC_INVALID.
+    the queue policy QREG_CTRL[2], the descriptor's verify flag, VERIFY_CTRL and
+    VERIFY_TIMEOUT; the dispatcher places a primary and a copy on two cores (DYNAMIC and
+    RESERVED, VFY_LAG 2, a verified job waiting for two targets holds younger jobs off idle
+    cores); the output arbiter's compare channels (`hce_vfy_cmp`, `hce_vfy_route`); the silent
+    state-bank fault through INJECT[6]; VFY_FAULT_CNT, VFY_FAULT_LAST and ERR_CAUSE_FAULT
+    (`make -C dv/top CFG=datacenter_rot_verify`, `test_vfy_traffic`, `test_vfy_silent`). Not
+    built: one read stream to both runs (the copy reads the source again), session staging, TREE
+    spill compare, compare FIFOs in RAM (`doc/units/verify.rst`, Implementation status);
+    FEAT_VERIFY reads 0.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -304,14 +322,15 @@ figure without a requirement is printed by its test as INFO.
 | completions per 1,000 aclk on one queue, 100-cycle memory | INFO | 22.5 (64-byte SHA-256), 40.0 (DESC_INVALID); 4 records in flight | `make -C dv/top perf` (`test_cq_rate`) |
 | resident-context hits and aclk saved per session part | INFO | back to back 13 of 13 hits, interleaved 0 of 27; SHA3-512 77-byte parts 166.7 vs 182.6 aclk (15.9 saved), SHA-512 128-byte parts 0.1 saved (the restore hides behind the source read) | `make -C dv/top perf` (`test_ctx_residency`) |
 | one core cluster, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +528.7 ps / 88,335 cells, measured before the chain and tree sequencers and the MAC passes were added (not re-run on this RTL) | `make synth-core` |
-| one core cluster, cells and flops by submodule (every module kept, RAM wrappers as macros), on the RTL before this landing's squeeze, chain and clock-gating changes | INFO | 204,440 cells, 18,225 flops, 2 RAM macros (core 97,969 with the state bank 27,138, block buffer and patch 19,557, midstate store 11,545; chain and tree sequencers 46,246; squeeze path 32,177 with the sampler 20,829; padding 11,227); table in the cluster page; not re-run after the changes below | `make cluster-area` |
+| one core cluster, cells and flops by submodule (every module kept, RAM wrappers as macros), on main before the block-buffer cut | INFO | 210,856 cells, 17,558 flops, 2 RAM macros (core 116,995 with the block buffer and patch 36,206, state bank 28,244, midstate store 11,652; chain and tree sequencers 34,970; squeeze path 31,007 with the sampler 21,664; padding 11,108); table in the cluster page; not re-run after the cut | `make cluster-area` |
 | squeeze unit alone, cells / area (one 21-to-1 word select instead of two) | INFO | 9,237 / 1,288 um2 (before: 10,981 / 1,457) | `syn/synth_unit.sh hce_squeeze rtl/core/core.f` |
-| chain sequencer alone, lane 0 / lane 1, cells (template buffers now hold only the HMAC digest, 8 and 4 words) | INFO | 6,244 / 4,688 (before: 15,801 / 5,625); the block buffer with the patch for every CHAIN algorithm 37,488 cells (21,401 with the SHA-256-only patch, 5,145 without a patch) | `syn/synth_unit.sh hce_cts_chain`, `syn/synth_unit.sh hce_core_bbuf` |
+| chain sequencer alone, lane 0 / lane 1, cells (template buffers hold only the HMAC digest, 8 and 4 words) | INFO | 6,244 / 4,688 (before: 15,801 / 5,625) | `syn/synth_unit.sh hce_cts_chain` |
+| block buffer with the direct chain feedback patch, cells / area / worst setup slack | INFO | 33,503 / 3,737 um2 / +1,261 ps (before the rotated patch: 37,488 / 4,241 um2 / +1,259 ps; without any patch 5,145) | `syn/synth_unit.sh hce_core_bbuf rtl/core/core.f eclk` |
 | idle clock gating: wake-up of a gated cluster, offer to accept / share of gated cycles, one 200-byte job every 2,000 eclk | INFO | 0 eclk / 91.5 % | `make -C dv/unit/cluster` (`test_cluster_clkgate`) |
 | idle clock gating at the top level: share of gated eclk of all cores, 12 short jobs one at a time | INFO | 93.0 % (4 cores) | `make -C dv/top TESTCASE=test_clk_gate` |
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
-| two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -457 ps after two attempts (best period 2.96 ns, 338 MHz: 7.9 bits/ns SHA-512 and 9.6 bits/ns dual-lane SHA-256 per core); MISS. Third attempt (parity pipeline) not measured: the run was stopped after 67 minutes in ABC | `make synth-core SHA2_RPC=2` |
+| two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 53 units | 17 of 53 routed clean on commit 92f009f (smallest margins: setup +597.4 ps key_load_arb WC, hold +18.0 ps core_ctrl BC); none failed a check; 2 started and ended by hand, 34 not laid out (time); MISS | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist on commit 92f009f (376,886 cells, 53,278 flops, 16 RAM macros): test_smoke; reset from X | pass | PASS (SHA-256 and SHA3-256 digests and completions); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), commit 92f009f | pass | PASS, 4 of 4 | `make test-ram` |
@@ -324,18 +343,23 @@ figure without a requirement is printed by its test as INFO.
 | padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
 | 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
-| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,658 (94.3 per step: MISS; step loop 87, job head 72); 2,209 (36.8); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,249 (30.2); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
-| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 1,055 (35.2: MISS; step loop 25, job head 132), Secure-boot 2 chains 893 (29.8); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,586 (93.1 per step: MISS, second attempt; step loop 87, head 74 first job / 57 later jobs; first attempt 5,658 / 94.3); 1,917 (31.9); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,068 (29.4); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 957 (31.9; first job head 118, a later job 52 from the kept midstate; first attempt 1,055 / 35.2), Secure-boot 2 chains 868 (28.9); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
 | 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
+| two 256-leaf SHA-256 trees (16-byte nodes, one-block template), eclk per node: one after the other on one lane / paired / at once on one core (TREE_JOBS = 2, unit core model) | INFO | 89.6 / 46.4 / 45.1 | `make -C dv/unit/cts_tree TB=dual` (`test_tree_dual_perf`) |
+| two small SHA-256 trees at once on one core (TREE_JOBS = 2, Secure-boot): rounds seen both at once; aborts beside a running tree; STACK_ECC in each half | INFO | 8 of 10; 3 of 3; lane 0 word 0x8, lane 1 word 0x100 | `make -C dv/top TREE_JOBS=2 CFG=secure_boot TESTCASE=test_tree_dual` |
 | interleaved SHA-256 sessions over both lanes of a core, every part restored and saved, eclk per part | INFO | 47.2 Datacenter-RoT (46.5 before the save/restore core hold was narrowed; pairing fell from 31.0 to 20.7 %), 176.0 Secure-boot (178.1 before) | `make -C dv/top perf` (`test_ctx_dual_lane`) |
 | first context save after reset, Datacenter-RoT (the store's sweep ends at 4,169 eclk) | INFO | 346 eclk | `make -C dv/top TESTCASE=test_ctx_early` |
 | parity retry beside other jobs: first attempt's BRESPs back after ST_RETRY / retry hold / other jobs' words passed meanwhile / their longest wait | INFO | 961 / 962 eclk / 53 / 0 eclk (Secure-boot hold 490 eclk, one core) | `make -C dv/top TESTCASE=test_retry_pass` |
+| scrub-found uncorrectable words, one error-log record each: context store (find, then restore) / context store (find, slot invalidated) / descriptor buffer (find, then launch) | INFO | one record each | `make -C dv/top TESTCASE=test_scrub_one_record` (both configurations) |
 | SAMPLE: eclk per SHAKE128 rate block while sampling, N = 1,024: SampleNTT (2-byte) / RejNTTPoly (4-byte) | <= 28 | 26.00 / 27.47 (Secure-boot INFO: 30.58 / 39.89) | `make -C dv/top perf` (`test_sample_perf`) |
 | SAMPLE: ML-KEM-768 matrix A (9 SampleNTT polynomials) / ML-DSA-65 matrix A (30 RejNTTPoly) over the queues, aclk / eclk; eclk per polynomial per core | INFO | 1,168 / 935, 329.1; 5,904 / 4,723, 594.0 (Secure-boot 2,192 / 1,753, 183.8; 10,208 / 8,167, 266.2) | `make -C dv/top perf` (`test_sample_perf`) |
 | masked SHAKE256 / KMAC256 (`MASKED_KECCAK`), 4 KiB, eclk per 1088-bit block, one core | <= 80 (specification target) | 50.00 / 50.00 (51.53 with a reseed every 16 permutations); unmasked SHAKE256 in the masked build 24.00; fresh bits: 1,600 per round plus 1,600 per permutation start | `make -C dv/unit/core perf-masked` |
 | fixed-versus-random masked KMAC256 at the core bench, 2,000 runs, 28,224 bit tests (both share banks and the key path at the cycles the masking page names); the two deliberate test bugs (key unshared; chi randomness zero), 400 runs each | abs(t) <= 4.5; both fail | max 3.99; 18.06 and 10.95: both caught | `make -C dv/unit/core MASKED=1 leak`; `leak-mutants` |
+| masked SHAKE256 / KMAC256 through the cluster (descriptor flag path), 4 KiB, eclk per 1088-bit block | <= 80 (specification target) | 50.00 / 50.00; unmasked SHAKE256 in the masked build 24.00 | `make -C dv/unit/cluster MASKED=1` (`test_cluster_masked_perf`) |
 | recompute compare channel (one), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,130 ps / 40,597 cells (6,422 flops) | `make synth-vfy` |
+| verified 64-byte SHA-256 on an idle engine (`datacenter_rot_verify`, every job of queue 0 verified), 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 330 | 319 (includes the copy's own second read; the test's 20-cycle memory check fails, dv/known_failures.txt) | `make -C dv/top CFG=datacenter_rot_verify perf` (`test_vfy_latency`) |
 | inline unit with an engine stand-in answering at once: 64-byte SHA-256 APPEND packet, TLAST in to last digest beat out; back-to-back 4 KiB APPEND input rate | INFO | 32 aclk (64-bit: 45); 0.743 beats per aclk over 64 KiB (4 KiB buffer 0.534; the shared read port's bound is 0.5 sustained) | `make -C dv/unit/inline CONFIG=dc` (`test_inline_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +369.3 ps, eclk +305.8 ps, hold +47.2 / +45.1 ps; 1,135,383 cells (134,429 flops) and 15 RAM macros, 168,651 um2 with the macros (on the merged RTL of this landing; the earlier design measured 922,141 cells) | `make synth` |
@@ -385,89 +409,111 @@ gate-level checks and the sweep.
 ## Known issues
 
 Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
-not fail `make ci`. Today: none.
+not fail `make ci`. Today: `test_tree_spill_credit` (both shipped configurations),
+`test_vfy_latency` (verify option) and `test_inline_random`, `test_inline_latency`,
+`test_inline_mixed` (inline option), each with its reason there.
 
 Not built yet:
-- A second TREE job can not share a core with a first one (one node stack and one tree
-  sequencer per core): it waits for a core. A small TREE job shares its core with a
-  SHA-224/256 job.
+- Two TREE jobs on one core are built behind TREE_JOBS = 2 (off in both shipped
+  configurations: not synthesized or timed, and the two-bank node stack changes the RAM macro
+  list). With it a SHA-224/256 tree of fewer than 8 leaves shares a core with another tree; a
+  larger SHA-224/256 tree still waits for an idle core, as the lane release of a paired tree is
+  built in the tree sequencer but not requested by the cluster or dispatcher, so two 256-leaf
+  trees do not share a core at the top level. The merge of the two banks' ECC events can drop
+  a report when bank 0 reports on consecutive cycles while bank 1 reports twice; the paths
+  between the two contexts are not timed.
 - Next-release features, incomplete (off in both shipped configurations; Features lists what
-  is built): masked Keccak has its core part only (`doc/units/masking.rst`, Not built: the
-  cluster's share-1 writes and seed distribution, the entropy port and crossing, its registers,
-  the time-out and ST_ENTROPY_TIMEOUT, the legal descriptor flag, MASKED_ONLY, key shares,
-  masked sessions, shared CHAIN/TREE feedback; the save port reads the joined state, and a
-  restore or a CORE_INIT with mid loads share 0 with share 1 zero until the next permutation
-  start refreshes the sharing; no entropy time-out, so a masked job without seeds waits for
-  ever); the AXI4-Stream inline path has its unit only (`doc/units/inline.rst`: no stream ports
-  on `hce_top`, no job, read, digest or RECORD path into the engine, no profile CSRs, no
-  open-length rule in the padding unit, so the throughput, mixed-traffic and latency figures
-  are not measured); recomputation has its compare channels and the silent-fault injection only
-  (`doc/units/verify.rst`: no verified job can be placed; the 330-aclk verified latency and the
-  ST_FAULT reliability rows are not measured).
+  is built). Masked Keccak (`doc/units/masking.rst`, Not built): key shares (a masked KMAC key
+  enters state share 0 unshared; block-buffer share 1 is zero), masked sessions and masked
+  CHAIN/TREE (their masked flag gives DESC_INVALID), the share-bank injection and
+  RAM_SHARE_BANK; MASKED_ONLY is not exercised on the merged RTL; `test_masked` passed every
+  check but MASKED_ONLY on an earlier build without it and was not re-run before the merge.
+  The inline path (`doc/units/inline.rst`): no job path into the engine, so no packet is
+  hashed (ST_ABORTED, one error-log record each: streaming on an enabled profile overflows the
+  log); throughput, 64-byte APPEND latency and mixed-traffic share not measured; RECORD ring,
+  CQ records, string cache, engine-reset input and HALT policy not built. Recomputation
+  (`doc/units/verify.rst`): the copy issues its own reads until the read DMA pairing lands
+  (a false ST_FAULT if memory changes during a job, poison on one run only, twice the read
+  bandwidth); verified session parts save twice and a spilling verified TREE job is not
+  supported; the top-level random traffic with abort and kill of either side, DYNAMIC pairing
+  under load and the dual-lane and SHAKE256 figures with every queue verified are not written.
 - Masked Keccak: the leakage test is register-level (values and transitions at named cycles) and
   cannot see glitches; a chi without fresh randomness is caught only through the round-23 bank
   transition; with 28k bit tests at +-4.5 a leak-free design fails on about one seed in six (the
   fixed seed passes); the deliberate test bugs ran at 400 runs, not 2,000; the PRNG was not
   checked against Trivium test vectors; cells and 400 MHz timing of the masked core are not
-  measured (about 16,000 extra flops per core); `rnd_wait_o` counts only N-cycle waits.
+  measured (about 16,000 extra flops per core). The entropy time-out counts waits over the
+  whole job, not consecutive waits; ERR_CAUSE_ENTROPY events within 8 eclk merge into one; a
+  core due a reseed keeps the seed grant while the entropy FIFO is empty, so other cores'
+  requests wait behind it.
 - Recompute option: the compare FIFOs are flops (about 40,600 cells per channel, four channels),
   to move into two-port RAMs; the silent-fault XOR after the round adders is not timed; a
   mismatch that cuts a burst keeps the output arbiter locked on the channel until both runs end;
   the read protocol's no-deadlock argument is reasoning only; a VERIFY build with fewer than four
-  cores is not linted.
+  cores is not linted. An ST_RETRY caused by the copy reports the primary's core; the placement
+  is greedy (the primary's target is fixed first); the selection's copy-target path and the
+  hold over the age matrix are not timed (`make synth-disp` with VERIFY not run); under VERIFY
+  the dispatcher checker's `a_pair_first` is off and `a_lanes_shadow` is a subset check; a
+  STATUS word that closes an open burst is not held for compare-FIFO room; `hce_job_t` is 28
+  bits wider in every build (constant zeros in the shipped configurations).
 - Inline unit: not synthesized or timed (the packet table's release calculation and the hash
   reader's merge stage are the likely 500 MHz paths); if its enable drops while a beat is
   offered, the ingress skid buffer's valid falls (the handshake checker would fire; not
   exercised); a flush waits for the STATUS word of every taken job, so it never ends if the
   engine stops without an engine abort; its error-record type is its own, not the RAS record;
-  its bench and engine stand-in were written by the unit's designer.
+  its bench and engine stand-in were written by the unit's designer. A flushed STREAM_TID
+  packet ends with an ABORTED null beat while its record keeps STREAM_TID; the profile
+  registers (4,096 flops) are not synthesized; the stream checker is bound on `hce_inline`'s
+  ports, which `hce_top` wires straight through; the stream ports are on `hce_top` in every
+  configuration (tied off with INLINE_EN = 0).
 
 Measured misses and weaknesses:
 - Two SHA-2 rounds per cycle (`datacenter_rot_2r`, an option, not a shipped configuration) miss
-  eclk 400 MHz after two attempts: `make synth-core SHA2_RPC=2` reaches -457 ps (best period
-  2.96 ns, 338 MHz); the core's own worst path is the parity bit of e after two rounds (-270
-  ps: two carry-propagate adds in series and the parity tree), the cluster's worst is in the
-  padding unit, measured before its key beat path was registered. Not tried: a balanced parity
-  tree after the second adder, or parity predicted from the adder carries. A third attempt is
-  built (the parity of a state-bank half written by a round is taken one cycle later from the
-  stored value, core page, Parity pipeline) but its `make synth-core SHA2_RPC=2` run was stopped
-  after 67 minutes in ABC on the shared machine, so its slack is not known. It opens a window:
-  a flop upset of a, b, e or f in the cycle after a round writes it goes into the parity and is
-  not caught (the next round has already read the flipped value). With the option only
-  the listed subset of the top-level tests runs (`make test-top-datacenter_rot_2r`), and
-  `test_chain_perf` prints PASS against the 2,500 target there instead of INFO.
+  eclk 400 MHz by 12.1 ps for the cluster (`make synth-core SHA2_RPC=2`, third attempt with the
+  parity pipeline; best period 2.512 ns; the first two attempts -457 ps): the failing paths are
+  the tree sequencer's leaf address add from the job port (-12.1 ps) and two bits of the
+  padding unit's session context (-4.0, -0.4 ps); the core's own two-round paths meet 400 MHz
+  (+14.9 ps). The parity pipeline opens a window: a flop upset of a, b, e or f in the cycle
+  after a round writes it goes into the parity and is not caught (the next round has already
+  read the flipped value). With the option only the listed subset of the top-level tests runs
+  (`make test-top-datacenter_rot_2r`), and `test_chain_perf` prints PASS against the 2,500
+  target there instead of INFO.
 - Midstate parity: a second midstate
   error in one job is tested at cluster unit level only (the CSRs can not re-arm the injection
   within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
   the state bank's parity (a job retry), tested at core unit level only.
-- SHA-512 and SHAKE256 chains miss their per-step specification targets on Datacenter-RoT
-  (94.3 against 92, 35.2 against 32; `make -C dv/top perf`, `test_chain_perf_var`,
-  `test_chain_shake_perf`; first attempt) although the step loops are 87 and 25 eclk and
-  Secure-boot meets both (91.3, 29.8): the four cores' first-pass midstate restores share the
-  one context store, and step 0's padding waits for its lane's restore (job head 72 / 132 eclk
-  against 48 / 61; inferred from those figures, not traced). Not built: a slot's midstate kept
-  on the core across jobs, or the next job's head overlapped with the previous job's tail. No
-  test places the Keccak patch's own parity check deterministically (the SHAKE256 parity case
-  picks any of the 25 lanes), and no core-unit test drives the wide patch (covered at the
-  sequencer, cluster and top levels). The dispatcher's count of a midstate ST_RETRY
-  (`hce_disp_win`, DET_PAR_MID_BIT) can no longer be reached from the cluster.
-- Area: the block-buffer patch of the direct chain feedback (every CHAIN algorithm) makes the
-  block buffer 37,488 cells against 5,145 without a patch (`syn/synth_unit.sh hce_core_bbuf`),
-  more than the chain sequencers saved (10,494 cells); the midstate store is about 11,500 cells
-  per core, the sampler about 20,800 per cluster (`make cluster-area`). The tree's node template
-  is a RAM; the stack map stays in flops (it compares every adjacent pair in one cycle). Only
-  the squeeze unit was cut among the cluster's other blocks (cluster page, area table, with the
-  reasons the rest was kept); `make cluster-area` was not re-run after the cut.
+- SHA-512 chains miss their per-step target on Datacenter-RoT: 93.1 against 92 eclk
+  (`make -C dv/top perf`, `test_chain_perf_var`; second attempt). Traced: a later job's head is
+  its template read plus one block of padding (57 eclk) and the tail after the last block is
+  31, so a job takes 1,395 eclk against 1,380. Not built: the next job's template read and
+  padding overlapped with the previous job's tail, or a shorter tail. SHAKE256 meets its
+  target (31.9). The padding during a midstate restore is for SHA-384/512 and Keccak CHAIN
+  jobs only: for a SHA-256 TREE pass and for lane 1 of paired SHA-256 chains it tripped the
+  checker rule `a_no_write_ready` (`test_cts_ctx_reads`, `test_chain_faults`); the cause is not
+  traced. The midstate store is no longer zeroed after a wide CHAIN job that keeps its
+  midstate. No test places the Keccak patch's own parity check deterministically, and no
+  core-unit test drives the wide patch (covered at the sequencer, cluster and top levels). The
+  dispatcher's count of a midstate ST_RETRY (`hce_disp_win`, DET_PAR_MID_BIT) can no longer be
+  reached from the cluster. `hce_cluster_ctrl.sv` has about 700 lines, past the split rule.
+- Area: the block-buffer patch of the direct chain feedback is 33,503 cells against 5,145
+  without a patch (`syn/synth_unit.sh hce_core_bbuf`; 37,488 before the rotated form); cutting
+  it further needs the counter windows written before the CORE_INIT (a chain sequencer and
+  controller change, not built). `make cluster-area` measured 210,856 cells per cluster before
+  the cut and was not re-run after it; `make synth-core` (one round) was not run on this RTL.
+  The stack map stays in flops (it compares every adjacent pair in one cycle); the chain
+  sequencers' HMAC digest buffers (768 flops per cluster) were not examined.
 - Idle clock gating: a cluster with node-stack scrubbing enabled is never gated (the scrubber's
   timer is not on the free clock); the gate's test enable is tied low; the gate sits in the
   cluster's glue, which is not a layout unit, so `make pnr` has not timed the gated clock.
-- Spill: a spill burst whose core has 4 bursts in flight and one parked still waits at the
-  write DMA's closed-burst head and holds the later AWs until that core's next spill BRESP (seen
-  at unit level, main configuration, `test_wdma_spill_two_cores`); removing it needs a per-core
-  credit to the output arbiter, not built. A fill may hold one node-stack entry above the
-  on-chip limit until its combine. The number of spill bursts of a paired tree is checked by
-  accounting (bursts equal reads, at least the depths the limit forces), not against a model of
-  the paired schedule, which depends on timing.
+- Spill: `test_tree_spill_credit` fails on both configurations: its layout never has five
+  spill bursts of one core owed a BRESP, so the credit is not seen holding a header at the top
+  level (outputs right, no spill burst waited at the write DMA's head); the credit is shown at
+  unit level (`test_wdma_spill_two_cores`). A spill header passed through a VERIFY compare
+  channel is not counted toward its core's credit; the credit compare on the arbiter's request
+  path is not timed. A fill may hold one node-stack entry above the on-chip limit until its
+  combine. The number of spill bursts of a paired tree is checked by accounting (bursts equal
+  reads, at least the depths the limit forces), not against a model of the paired schedule,
+  which depends on timing.
 - Key store: a second operation on a slot whose operation waits for holders, or a second load
   while the parked-load register is occupied, stays at the key-load FIFO head until the
   holder's kill and release (a few eclk); the key RAM wrapper's decode register keeps the last
@@ -488,31 +534,32 @@ Measured misses and weaknesses:
 - After a failed completion-record write, the completions released while the CQ was closed are
   only in the error log; software rewrites CQ entries CQ_TAIL..CQ_TAIL+3 before the restart
   (programming guide).
-- Scrubbing: a double-bit word that a scrubber finds before a job reads it gives two error-log
-  records (the scrubber's no-job record and the job's); the top-level scrub rows flip single
-  bits only (the one-record rule needs the job's record to name the word address, or scrubbers
-  that invalidate the slot or log nothing for transient content; both touch several units, not
-  built); a full scrub pass of the Datacenter-RoT context store is long, so its unit test
-  covers scrubbing under traffic with a test of its own.
+- Scrubbing: each scrubber holds one uncorrectable find; a second one found meanwhile waits for
+  a later pass and gives no record if rewritten first (counted in UNCORR_CNT only); a held word
+  that stays live and is never read or rewritten (an unused word of a valid context slot, a
+  key never used) is never logged, only counted on every pass, and delays that RAM's other
+  finds; the job-seen register keeps one word, so two job-read bad words of the read or
+  descriptor buffer can give a second record for the first at its rewrite; a user read that
+  ends another way (an aborted job) drops the find; a full scrub pass of the Datacenter-RoT
+  context store is long, so its unit test covers scrubbing under traffic with a test of its
+  own.
 - SAMPLE: at Secure-boot the sampling rate is 30.58 / 39.89 eclk per block (INFO; its 64-bit
   write path with 2 outstanding writes is slower than one core's coefficient output); the
   four-core matrix figures look bound by the shared output path (read from the figures, the
   output path's occupancy was not measured); the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
   level).
-- Test gaps: a retried job aborted while the dispatcher holds it waiting for a core is not
-  reached at the top level (the retry is placed again within a few eclk, before a CSR abort
-  can arrive); the abort during the retry's BRESP hold is tested (`test_retry_pass`) and the
-  dispatcher bench covers an abort that arrives while the ST_RETRY word is on its way.
-  `hce_axi_rsp_route` has
-  no bench of its own (covered through the wdma and rdma benches and the top level). Which
-  lane's tree message builder reads a flipped node-stack word is checked at unit level only.
+- Test gaps: `test_retry_wait_abort` runs on Datacenter-RoT only (Secure-boot has two queues,
+  too few to hold the retry waiting; the test prints that as INFO). `hce_axi_rsp_route` has no
+  bench of its own (covered through the wdma and rdma benches and the top level).
 
 Sign-off and physical design:
-- Coverage (`make coverage`, in `make ci`): six test-plan cover points have no hit and are
-  listed in `dv/known_coverage_gaps.txt` with their reasons: three look for spill reads under
-  the spill ID class, which spill reads (through the read DMA) do not carry, two sample a
-  traffic term that the bus reset clears before the edge is seen, and SAMPLE_ERRORS lacks a
-  SAMPLE job with a bus error on its coefficient write (a missing test). Verilator 5.052 does
+- Coverage (`make coverage`, in `make ci`): one test-plan cover point has no hit and is listed
+  in `dv/known_coverage_gaps.txt` with its reason: DMA_SPILL_READ_ORDER, a spill read held for
+  its write's BRESP, which no top-level fill needs (`test_tree_spill`; the hold is checked by
+  the unit test `test_rdma_spill`). The other five points listed before (spill reads, bus reset
+  under traffic, SAMPLE WRITE_BUS) were rewritten from the specification and are hit in the
+  Datacenter-RoT coverage build of their tests; the whole `make coverage` was not run on the
+  merged RTL before this landing. Verilator 5.052 does
   not count an if/else or case arm whose statement is a `return` (61 arms, listed as NOT
   MEASURED in the report); files with only instances and continuous assignments have no
   coverage point (listed as STRUCTURAL); code in a generate branch that no build elaborates is
