@@ -239,8 +239,6 @@ module hce_qm_launch
       .NUM_CONTEXTS (NUM_CONTEXTS),
       .NUM_KEYS     (NUM_KEYS),
       .VERIFY       (VERIFY),
-      .NUM_CONTEXTS (NUM_CONTEXTS),
-      .NUM_KEYS     (NUM_KEYS),
       .MASKED_KECCAK(MASKED_KECCAK)
   ) u_decode (
       .desc_i      (dec_desc),
