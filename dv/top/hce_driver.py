@@ -207,7 +207,14 @@ class HceDriver(uvm_driver):
         ma = self.mem_agent
         alg = item.alg
         msg = item.msg
-        src = ma.alloc(len(msg), align=item.src_align, offset=item.src_offset)
+        # The source buffer spans at least the bytes the descriptor names: an invalid case whose
+        # src_len override exceeds the message keeps that whole range clear of every other
+        # buffer, so a read that overlaps it can only be a read for this descriptor.
+        src_room = len(msg)
+        ovr_src_len = item.desc_overrides.get("src_len")
+        if isinstance(ovr_src_len, int):
+            src_room = max(src_room, ovr_src_len)
+        src = ma.alloc(src_room, align=item.src_align, offset=item.src_offset)
         ma.write(src, msg)
         aux = 0
         if item.n or item.s:

@@ -60,5 +60,7 @@ class test_desc_invalid(HceBaseTest):
                 continue
             src = d.src_addr & ((1 << tlm.ADDR_W) - 1)
             if lo < src + d.src_len and src < hi:
-                self.env.sb.error(f"{exp.describe()}: data read at 0x{addr:x} for a "
+                name = exp.item.get_name() if getattr(exp, "item", None) else "?"
+                self.env.sb.error(f"{name} {exp.describe()} src 0x{src:x}+{d.src_len}: data "
+                                  f"read at 0x{addr:x} ({beats} beats, id {rid}) for a "
                                   f"descriptor that is invalid")
