@@ -60,7 +60,7 @@ class StackProbe:
         et = self.dut.u_eng_top
         h = []
         for c in range(self.ncores):
-            tr = et.gen_cluster[c].u_cluster.u_cts.u_cts_tree
+            tr = et.gen_cluster[c].u_cluster.u_cts.gen_tree1.u_cts_tree  # TREE_JOBS = 1
             h.append((tr.u_stack, tr))
         cycle = 0
         while self.running:

@@ -225,6 +225,9 @@ module hce_cluster_ctrl
   hce_cts_job_t job_cts_job;
   logic mid_kept;
   logic [LANES-1:0] chain_wide;  // the lane runs a SHA-384/512 or Keccak CHAIN job
+  logic unused_ctx_cnt;  // the restore's count-written flag (see lane_pad_wait_o)
+
+  assign unused_ctx_cnt = ^ctx_lane_cnt_i;
 
   // Status
   logic [LANES-1:0] status_req;
@@ -491,13 +494,12 @@ module hce_cluster_ctrl
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
-    // A SHA-384/512 or Keccak CHAIN job's midstate restore releases the padding once its byte
-    // count is written (the state words go to the core, not the padding unit); the block still
-    // waits for the restore's end. SHA-224/256 and TREE passes keep the padding held for the
-    // whole restore.
+    // The padding waits for the whole midstate restore. Releasing it once the restore's byte
+    // count is written let the padding unit write a lane half whose block the core had not yet
+    // captured (the cluster checker's a_no_write_ready, in the cluster bench's CHAIN test), so
+    // the restore's count-written flag (ctx_lane_cnt_i) is not used.
     assign chain_wide[l] = pass_q[l] && !tree_q[l] && !alg_is_sha256_family(alg_q[l]);
-    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
-        !(ctx_lane_cnt_i[l] && chain_wide[l]);
+    assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
     // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).
     assign lane_bb_patch_o[l] = (ls_q[l] == LS_ABSORB) && bbp_q[l];
     assign lane_rst_req_o[l] = (ls_q[l] == LS_ABSORB) && init_done_q[l] && !rst_done_q[l] &&

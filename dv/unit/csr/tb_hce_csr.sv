@@ -195,6 +195,7 @@ module tb_hce_csr
       .inj_fired_i          (inj_fired_i),
       .scrub_o              (scrub_o),
       .inj_en_i             (inj_en_i),
+      .ent_evt_i            (1'b0),                   // no masked Keccak in this bench
       .inj_lock_o           (inj_lock_o),
       .key_csr_lock_o       (key_csr_lock_o),
       .key_refused_i        (key_refused_i),

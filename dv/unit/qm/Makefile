@@ -25,6 +25,8 @@ export HCE_CONFIG := $(CONFIG)
 VERILOG_SOURCES := $(ROOT)/lint/global.vlt $(ROOT)/lint/pkg.vlt $(ROOT)/lint/common.vlt
 VERILOG_SOURCES += $(ROOT)/lint/qm.vlt $(ROOT)/lint/csr.vlt $(CURDIR)/tb_hce_qm.sv
 COMPILE_ARGS += -F $(ROOT)/rtl/pkg/pkg.f -F $(ROOT)/rtl/tech/tech.f -F $(ROOT)/rtl/common/common.f
+# The CSR block imports the inline stream package (its registers exist with INLINE_EN only).
+COMPILE_ARGS += $(ROOT)/rtl/inline/hce_inline_pkg.sv
 COMPILE_ARGS += -F $(ROOT)/rtl/qm/qm.f -F $(ROOT)/rtl/ras/ras.f -F $(ROOT)/rtl/csr/csr.f
 COMPILE_ARGS += -F $(ROOT)/dv/assert/assert.f $(ROOT)/dv/assert/hce_axi4_mgr_chk.sv
 COMPILE_ARGS += $(ROOT)/dv/assert/hce_axil_chk.sv $(ROOT)/dv/assert/hce_qm_bind.sv
