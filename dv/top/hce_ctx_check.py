@@ -7,6 +7,7 @@ from __future__ import annotations
 from typing import List, Tuple
 
 import hce_tlm as tlm
+from hce_timing import aclk_cycles
 
 
 async def read_ctx_valid(env) -> int:
@@ -31,11 +32,30 @@ async def read_ctx_counts(env) -> Tuple[int, int]:
     return v & 0xFFFF, v >> 16
 
 
+async def settle_writes(env, where: str, limit: int = 20_000) -> None:
+    """Wait until the memory has sent every write response, then 50 cycles. Software pops a
+    completion record as soon as it is in memory (its phase bit), but the completion writer
+    writes the job's error-log record on that record's BRESP (completion writer page, the
+    BRESP effects), so a drain that starts right after the pop can come before the record.
+    The 50 cycles cover the B channel's queue and hold register; the record is logged one
+    cycle after its BRESP is taken."""
+    mem = env.mem_agent.mem
+    for _ in range(limit // 16):
+        if not mem.pending_b:
+            break
+        await aclk_cycles(env.dut.aclk, 16)
+    else:
+        env.sb.error(f"{where}: write responses still pending {limit} cycles on; the error log "
+                     f"is read anyway")
+    await aclk_cycles(env.dut.aclk, 50)
+
+
 async def check_error_log(env, errs: List[tuple], where: str) -> None:
     """Pop every error-log record and match it to the non-OK completions errs
     ([(expectation, record)]); each must have exactly one record with its status, queue, SQ
     index, tag, RAM id and detail. On overflow only the records present are matched."""
     sb = env.sb
+    await settle_writes(env, where)
     st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
     entries, overflow = st & 0xFF, (st >> 8) & 1
     if not overflow and entries != len(errs):
