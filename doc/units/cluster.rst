@@ -505,19 +505,15 @@ midstate store with CORE_INIT alone, so a job reads the store's slot once (one m
 count and 8 or 25 state READs). A reload adds one such restore. A SHA-384/512 or Keccak CHAIN
 job whose midstate the core kept from an earlier job (Kept midstate, below) reads none.
 
-Padding during a midstate restore. A midstate holds whole blocks, so its restore writes only
-the byte count (and its base) into the padding lane, no partial-block words and no tail; the
-padding start of the pass has already cleared the lane's packer. The save/restore engine
-raises ``ctx_lane_cnt_o`` for the lane once both count words are written (no failure so far),
-and the lane control of a SHA-384/512 or Keccak CHAIN job then releases the padding lane
-(``lane_pad_wait_o`` low):
-the pass's message is framed into the block buffer while the state words are still restored.
-The CORE_BLOCK waits for the restore's end as before. A failure after the count (an
-uncorrectable state word) ends the job, which flushes the padding lane. SHA-224/256 CHAIN
-lanes and TREE passes keep their padding held for the whole restore: released early, a SHA-256
-tree's pass (``test_cts_ctx_reads``) and a paired SHA-256 chain's lane 1 (``test_chain_faults``)
-tripped the bound checker's rule that no padding write lands in a held half or a half whose
-block is not yet captured (``a_no_write_ready``); those cases were not traced.
+Padding during a midstate restore (withdrawn). The save/restore engine raises
+``ctx_lane_cnt_o`` for the lane once the restore's byte-count words are written; releasing the
+padding lane then (``lane_pad_wait_o`` low before the restore ends) framed the pass's message
+while the state words were still restored, but it let the padding unit write a lane half whose
+block the core had not yet captured: the bound checker's ``a_no_write_ready`` fired on a SHA-256
+tree's pass (``test_cts_ctx_reads``), on a paired SHA-256 chain's lane 1 (``test_chain_faults``)
+and, for SHA-384/512 and Keccak chains, in the cluster bench's CHAIN test
+(``test_cluster_chain``). The cause is not traced, so the lane control keeps the padding held
+for the whole restore and ``ctx_lane_cnt_o`` is not used.
 
 Kept midstate. ``hce_cluster_midtag`` keeps a tag (valid, slot, algorithm) of the midstate in
 the core's midstate store and in lane 0's padding count base. It is set when lane 0's restore

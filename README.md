@@ -147,8 +147,7 @@ parts listed under known issues.
   context share it). A SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate
   in the core's store, and the next CHAIN job of that slot and algorithm, placed on that core by
   a dispatcher residency record and checked against the cluster's midstate tag, starts without
-  a context-store read; such a job's first-step padding runs while its midstate restore writes
-  the state.
+  a context-store read.
 - TREE jobs: up to 4,096 leaves reduced pairwise to a root with a template of up to two blocks,
   the children, height and index patched in, the left-balanced shape of RFC 6962 section 2.1;
   live nodes in a 64-entry SECDED node stack per core (injection, correctable events, scrub,
@@ -487,10 +486,11 @@ Measured misses and weaknesses:
   its template read plus one block of padding (57 eclk) and the tail after the last block is
   31, so a job takes 1,395 eclk against 1,380. Not built: the next job's template read and
   padding overlapped with the previous job's tail, or a shorter tail. SHAKE256 meets its
-  target (31.9). The padding during a midstate restore is for SHA-384/512 and Keccak CHAIN
-  jobs only: for a SHA-256 TREE pass and for lane 1 of paired SHA-256 chains it tripped the
-  checker rule `a_no_write_ready` (`test_cts_ctx_reads`, `test_chain_faults`); the cause is not
-  traced. The midstate store is no longer zeroed after a wide CHAIN job that keeps its
+  target (SHAKE256_FIGURE). Releasing the padding during a midstate restore (step 0's block
+  framed while the state is restored) tripped the cluster checker's rule `a_no_write_ready`
+  (a padding write into a lane half the core had not captured) in `test_cts_ctx_reads`,
+  `test_chain_faults` and the cluster bench's `test_cluster_chain`; it was withdrawn and the
+  cause is not traced. The midstate store is no longer zeroed after a wide CHAIN job that keeps its
   midstate. No test places the Keccak patch's own parity check deterministically, and no
   core-unit test drives the wide patch (covered at the sequencer, cluster and top levels). The
   dispatcher's count of a midstate ST_RETRY (`hce_disp_win`, DET_PAR_MID_BIT) can no longer be
@@ -548,7 +548,13 @@ Measured misses and weaknesses:
   four-core matrix figures look bound by the shared output path (read from the figures, the
   output path's occupancy was not measured); the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
   level).
-- Test gaps: `test_retry_wait_abort` runs on Datacenter-RoT only (Secure-boot has two queues,
+- Test gaps: a job's error-log record follows its completion record's BRESP, while software
+  may already pop the completion from memory; the session and context tests' error-log check
+  now waits for every write response, but `drain_error_log` (`test_queue_abort`) and
+  `test_bus_errors`' check read the log without that wait and could fail the same way if the
+  last completion is an error with a slow response. The write DMA bench's check that the spill
+  credit held a burst runs in the main configuration only (with 2 outstanding writes no core
+  reaches 5 owed spill bursts there). `test_retry_wait_abort` runs on Datacenter-RoT only (Secure-boot has two queues,
   too few to hold the retry waiting; the test prints that as INFO). `hce_axi_rsp_route` has no
   bench of its own (covered through the wdma and rdma benches and the top level).
 
