@@ -358,8 +358,11 @@ loop, CORE_BLOCK to CORE_BLOCK, and the tail, last CORE_BLOCK to STATUS):
      - 2,373
      - 71 paired, unchanged
 
-With the two head changes of this release (Job head, above), ``make -C dv/top perf`` on
-Datacenter-RoT, same layouts:
+With the two head changes (Job head, above), ``make -C dv/top perf`` on Datacenter-RoT, same
+layouts. The padding release during the restore was withdrawn afterwards (it tripped the
+cluster checker's ``a_no_write_ready``; cluster page): with the kept midstate alone the same
+runs give SHA-512 5,586 eclk (93.1, missed), 16 SHAKE256 chains 1,933 (32.2) and 8 SHAKE256
+chains 975 (32.5, missed: each core's first job waits for its restore, head 132 median):
 
 .. list-table::
    :header-rows: 1

@@ -342,8 +342,8 @@ figure without a requirement is printed by its test as INFO.
 | padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
 | 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
-| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,586 (93.1 per step: MISS, second attempt; step loop 87, head 74 first job / 57 later jobs; first attempt 5,658 / 94.3); 1,917 (31.9); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,068 (29.4); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
-| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 957 (31.9; first job head 118, a later job 52 from the kept midstate; first attempt 1,055 / 35.2), Secure-boot 2 chains 868 (28.9); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,586 (93.1 per step: MISS, second attempt; step loop 87, head 57 median, tail 117; first attempt 5,658 / 94.3); 1,933 (32.2); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,068 (29.4, measured with the withdrawn padding release); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 975 (32.5: MISS, second attempt; step loop 25, head 132 median for a first job, a later job from the kept midstate 52; first attempt 1,055 / 35.2; 957 / 31.9 with the padding released during the restore, withdrawn: Known issues), Secure-boot 2 chains 868 (28.9, with that release); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
 | 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
 | two 256-leaf SHA-256 trees (16-byte nodes, one-block template), eclk per node: one after the other on one lane / paired / at once on one core (TREE_JOBS = 2, unit core model) | INFO | 89.6 / 46.4 / 45.1 | `make -C dv/unit/cts_tree TB=dual` (`test_tree_dual_perf`) |
@@ -481,12 +481,14 @@ Measured misses and weaknesses:
   error in one job is tested at cluster unit level only (the CSRs can not re-arm the injection
   within one step), and a flip between the cluster's check and the CORE_INIT read is caught by
   the state bank's parity (a job retry), tested at core unit level only.
-- SHA-512 chains miss their per-step target on Datacenter-RoT: 93.1 against 92 eclk
-  (`make -C dv/top perf`, `test_chain_perf_var`; second attempt). Traced: a later job's head is
+- SHA-512 and SHAKE256 chains miss their per-step targets on Datacenter-RoT after the second
+  attempt: SHA-512 93.1 against 92 eclk, SHAKE256 32.5 against 32 (`make -C dv/top perf`,
+  `test_chain_perf_var`, `test_chain_shake_perf`). SHA-512, traced: a later job's head is
   its template read plus one block of padding (57 eclk) and the tail after the last block is
   31, so a job takes 1,395 eclk against 1,380. Not built: the next job's template read and
-  padding overlapped with the previous job's tail, or a shorter tail. SHAKE256 meets its
-  target (SHAKE256_FIGURE). Releasing the padding during a midstate restore (step 0's block
+  padding overlapped with the previous job's tail, or a shorter tail. SHAKE256: a later job
+  starts from the midstate the core kept (head 52 eclk), but each core's first job waits for its
+  restore behind the other cores' (head 132). Releasing the padding during a midstate restore (step 0's block
   framed while the state is restored) tripped the cluster checker's rule `a_no_write_ready`
   (a padding write into a lane half the core had not captured) in `test_cts_ctx_reads`,
   `test_chain_faults` and the cluster bench's `test_cluster_chain`; it was withdrawn and the
