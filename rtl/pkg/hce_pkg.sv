@@ -332,11 +332,12 @@ package hce_pkg;
   // Core job: dispatcher -> core cluster (eclk).
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
+    logic                 masked;        // two-share Keccak job (MASKED_KECCAK builds)
     // Recomputation (VERIFY): the run's role and the other run's read stream {core, lane};
-    // first, so that the fields below keep their bit positions.
+    // above the fields below, which keep their bit positions (the top-level verify tests read
+    // vfy_role at [365:364]).
     hce_vfy_role_e        vfy_role;
     logic [STREAM_W-1:0]  vfy_peer;
-    logic                 masked;        // two-share Keccak job (MASKED_KECCAK builds)
     logic                 retry;         // second attempt after a single-group parity error
     logic                 ctx_resident;  // the lane's core state holds this context: no restore
     logic [JOB_ID_W-1:0]  job_id;

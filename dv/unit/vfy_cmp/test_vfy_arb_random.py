@@ -121,6 +121,7 @@ async def test_vfy_arb_random(dut):
     dut.rew_tgl_i.value = 0
     dut.vfy_alloc_valid_i.value = 0
     dut.vfy_alloc_i.value = 0
+    dut.spill_ret_gray_i.value = 0
     for _ in range(4):
         await RisingEdge(dut.clk_i)
     await FallingEdge(dut.clk_i)
@@ -208,6 +209,15 @@ async def test_vfy_arb_random(dut):
         dut.cl_valid_i.value = valid
         dut.cl_word_i.value = words
         dut.out_ready_i.value = int(rng.random() >= 0.3)
+        # Spill credits: this bench's write DMA returns a spill burst's BRESP in the cycle after
+        # its header passed (the Gray count of the arbiter's own header count), so no core
+        # reaches its SPILL_CREDITS; the credit itself is tested with the write DMA.
+        sent = int(dut.spill_sent_q.value)
+        ret = 0
+        for c in range(CORES):
+            n = (sent >> (3 * c)) & 7
+            ret |= (n ^ (n >> 1)) << (3 * c)
+        dut.spill_ret_gray_i.value = ret
         await ReadOnly()
         ready = int(dut.cl_ready_o.value)
         out = None
