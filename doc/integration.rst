@@ -500,15 +500,20 @@ flow's synthesis (standard cells, RAM macros apart) and, where it was routed, th
 cells and macros; worst setup and hold slack at WC and BC after OpenRCX extraction; unrouted
 nets; router DRC violations). The flow's synthesis keeps no hierarchy, so a unit's cells
 include its submodules. Measured with ``syn/pnr/run_unit.sh`` and ``syn/pnr/report.py`` (what
-``make pnr PNR_JOBS=3 NUM_CORES=3`` runs), three units at a time, on the RTL of main at commit
-92f009f (the SDC with the 20 ps hold uncertainty); the only later RTL change on main renames
-two reserved descriptor flag bits. The layouts ran niced on a machine shared with other builds
-(a load of about 25 on 8 cores): 5 to 16 minutes for a unit of 200 to 300 cells, about an hour
-for one of 600 cells, and over two hours for one of 4,000 to 5,000 cells. "Cells after the
-flow's synthesis" is of this RTL where the unit's layout was started, else of the earlier RTL
-of the previous layout run (marked). "Not laid out on this RTL (time)" marks a unit whose
-layout was not started; where it was routed on the earlier RTL those figures follow, and they
-do not count for this RTL.
+``make pnr PNR_JOBS=3 NUM_CORES=2`` runs), three units at a time, on the RTL of release 1.0
+(the SDC with the 20 ps hold uncertainty), smallest units first, on a machine shared with the
+release synthesis, the length sweep and simulation (a load of 12 to 30 on 8 cores): 3 to 30
+minutes for a unit of up to 2,000 cells, 17 to 55 minutes of detailed routing for one of 4,000
+to 5,000 cells. Fourteen units whose netlist after the flow's synthesis is identical to the one
+laid out on the earlier RTL (commit 92f009f; compared with every source-location attribute
+removed: ``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``, ``cl_pad_wr``,
+``cdc_ras_fifo``, ``tree_fb_fifo``, ``dcpl_reg``, ``eng_cmd_mux``, ``cl_out``, ``qm_queue``,
+``cl_key``, ``ras_evt_arb``, ``ctx_store``) were not laid out again: the flow's inputs after
+synthesis (netlist, die size, SDC, ``config.mk``) are the same, and their figures are those of
+that layout. ``out_arb``, ``core_ctrl`` and ``key_load_arb``, whose netlists changed, were laid
+out again. "Cells after the flow's synthesis" is of this RTL where the unit was synthesized in
+this run, else of the earlier RTL (marked). "Not laid out (time)" marks a unit whose layout was
+not started.
 
 .. pnr-units-begin
 
@@ -528,8 +533,8 @@ do not count for this RTL.
    * - ``out_arb``
      - ``hce_out_arb`` ``u_eng_top.u_out_arb``
      - eclk
-     - 549
-     - 916 cells, 95.5 um2; setup WC 797.4 / BC 1,135.1 ps, hold WC 82.2 / BC 27.9 ps; 0 unrouted, 0 DRC
+     - 556
+     - 928 cells, 95.2 um2; setup WC 803.9 / BC 1,162.2 ps, hold WC 79.0 / BC 25.6 ps; 0 unrouted, 0 DRC
    * - ``ctx_store``
      - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
      - eclk
@@ -548,8 +553,8 @@ do not count for this RTL.
    * - ``key_load_arb``
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
-     - 4,417
-     - 6,140 cells, 741.7 um2; setup WC 597.4 / BC 848.0 ps, hold WC 79.6 / BC 25.6 ps; 0 unrouted, 0 DRC
+     - 3,612
+     - 5,573 cells, 620.6 um2; setup WC 306.6 / BC 704.3 ps, hold WC 66.6 / BC 19.5 ps; 0 unrouted, 0 DRC
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
@@ -558,13 +563,13 @@ do not count for this RTL.
    * - ``eng_regs``
      - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
      - eclk
-     - 1,409 (earlier RTL)
-     - not laid out on this RTL (time); routed on the earlier RTL: 2,159 cells, 253.6 um2; setup WC 1030.9 / BC 1535.7 ps, hold WC 93.8 / BC 15.5 ps; 0 unrouted, 0 DRC
+     - 1,714
+     - 2,088 cells, 268.1 um2; setup WC 1,089.7 / BC 1,348.8 ps, hold WC 69.9 / BC 19.3 ps; 0 unrouted, 0 DRC
    * - ``axi_mux``
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
-     - 3,753 (earlier RTL)
-     - not laid out on this RTL (time); routed on the earlier RTL: 4,773 cells, 609.3 um2; setup WC 725.2 / BC 957.2 ps, hold WC 82.3 / BC 16.8 ps; 0 unrouted, 0 DRC
+     - 3,805
+     - 4,668 cells, 596.9 um2; setup WC 699.1 / BC 984.5 ps, hold WC 81.3 / BC 24.8 ps; 0 unrouted, 0 DRC
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
@@ -594,7 +599,7 @@ do not count for this RTL.
      - ``hce_csr`` ``u_bus_top.u_csr``
      - aclk
      - 17,710 (earlier RTL)
-     - layout started, ended by hand in synthesis after 25 seconds (see below); not laid out on this RTL
+     - not laid out (time)
    * - ``cl_out``
      - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
      - eclk
@@ -605,6 +610,11 @@ do not count for this RTL.
      - eclk
      - 1,161
      - 1,561 cells, 211.3 um2; setup WC 1,255.1 / BC 1,360.3 ps, hold WC 71.8 / BC 21.2 ps; 0 unrouted, 0 DRC
+   * - ``cl_cg``
+     - ``hce_cluster_cg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cg``
+     - eclk
+     - 14
+     - 29 cells, 2.9 um2; setup WC 596.1 / BC 652.5 ps, hold WC 151.1 / BC 56.0 ps; 0 unrouted, 0 DRC
    * - ``cl_issue``
      - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
      - eclk
@@ -613,8 +623,8 @@ do not count for this RTL.
    * - ``cl_seq``
      - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
      - eclk
-     - 3,564 (earlier RTL)
-     - not laid out (time)
+     - 3,564
+     - 4,136 cells, 567.7 um2; setup WC 701.0 / BC 1,116.6 ps, hold WC 83.0 / BC 26.6 ps; 0 unrouted, 0 DRC
    * - ``cl_ctx``
      - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctx``
      - eclk
@@ -623,8 +633,8 @@ do not count for this RTL.
    * - ``cl_ctrl``
      - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctrl``
      - eclk
-     - 4,415 (earlier RTL)
-     - not laid out (time)
+     - 4,694
+     - 5,126 cells, 675.0 um2; setup WC 535.0 / BC 1,026.4 ps, hold WC 73.7 / BC 21.9 ps; 0 unrouted, 0 DRC
    * - ``cl_squeeze``
      - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_sqz.u_squeeze``
      - eclk
@@ -658,23 +668,23 @@ do not count for this RTL.
    * - ``tree_rd``
      - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_rd``
      - eclk
-     - 1,476 (earlier RTL)
-     - not laid out (time)
+     - 1,476
+     - 1,589 cells, 211.1 um2; setup WC 1,161.8 / BC 1,324.1 ps, hold WC 73.9 / BC 21.7 ps; 0 unrouted, 0 DRC
    * - ``tree_out``
      - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_out``
      - eclk
-     - 1,882 (earlier RTL)
-     - not laid out (time)
+     - 1,882
+     - 1,943 cells, 263.1 um2; setup WC 858.5 / BC 1,173.1 ps, hold WC 65.9 / BC 18.8 ps; 0 unrouted, 0 DRC
    * - ``tree_ctl``
      - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_ctl``
      - eclk
-     - 3,756 (earlier RTL)
-     - not laid out (time)
+     - 5,160
+     - 5,097 cells, 664.7 um2; setup WC 490.6 / BC 1,131.0 ps, hold WC 77.3 / BC 25.0 ps; 0 unrouted, 0 DRC
    * - ``tree_stack``
      - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_stack``
      - eclk
-     - 4,246 (8 x fakeregfile_128x64) (earlier RTL)
-     - not laid out (time)
+     - 4,370 (8 x fakeregfile_128x64)
+     - 5,505 cells, 2,899.6 um2; setup WC 1,004.7 / BC 1,252.5 ps, hold WC 69.4 / BC 22.0 ps; 0 unrouted, 0 DRC
    * - ``tree_msg``
      - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_msg``
      - eclk
@@ -683,23 +693,23 @@ do not count for this RTL.
    * - ``core_ctrl``
      - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
      - eclk
-     - 1,010
-     - 1,323 cells, 156.6 um2; setup WC 1,171.0 / BC 1,413.2 ps, hold WC 64.1 / BC 18.0 ps; 0 unrouted, 0 DRC
+     - 1,030
+     - 1,355 cells, 158.2 um2; setup WC 975.7 / BC 1,229.6 ps, hold WC 64.3 / BC 18.3 ps; 0 unrouted, 0 DRC
    * - ``core_rom``
      - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
      - eclk
-     - 1,928 (earlier RTL)
-     - not laid out (time)
+     - 2,036
+     - 2,024 cells, 205.9 um2; setup WC 1,017.7 / BC 1,267.0 ps, hold WC 81.3 / BC 29.6 ps; 0 unrouted, 0 DRC
    * - ``core_sha2_round``
      - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
      - eclk
-     - 3,066 (earlier RTL)
-     - not laid out (time)
+     - 3,192
+     - 3,707 cells, 414.6 um2; setup WC 121.1 / BC 825.4 ps, hold WC 1,055.8 / BC 1,017.5 ps; 0 unrouted, 0 DRC
    * - ``core_sha2_sched``
      - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
      - eclk
-     - 3,241 (earlier RTL)
-     - not laid out (time)
+     - 3,629
+     - 4,029 cells, 464.1 um2; setup WC 215.3 / BC 855.6 ps, hold WC 86.5 / BC 32.3 ps; 0 unrouted, 0 DRC
    * - ``core_bbuf``
      - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
      - eclk
@@ -718,8 +728,8 @@ do not count for this RTL.
    * - ``core_bank``
      - ``hce_core_bank`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bank``
      - eclk
-     - 27,955
-     - layout started, ended by hand in global placement after 23 minutes (see below); not laid out on this RTL
+     - 27,955 (earlier RTL)
+     - not laid out (time)
    * - ``cdc_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_cmd_fifo``
      - a2e
@@ -728,8 +738,8 @@ do not count for this RTL.
    * - ``cdc_rd_fifo``
      - ``hce_async_fifo`` ``u_cdc.gen_rd_stream[0].u_rd_fifo``
      - a2e
-     - 3,217 (earlier RTL)
-     - not laid out (time)
+     - 3,217
+     - 3,227 cells, 460.3 um2; setup WC 1,055.8 / BC 1,324.7 ps, hold WC 69.3 / BC 22.0 ps; 0 unrouted, 0 DRC
    * - ``cdc_key_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
      - a2e
@@ -738,8 +748,8 @@ do not count for this RTL.
    * - ``cdc_rd_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
      - e2a
-     - 2,099 (earlier RTL)
-     - not laid out (time)
+     - 2,099
+     - 1,822 cells, 287.4 um2; setup WC 872.0 / BC 1,237.2 ps, hold WC 69.6 / BC 22.4 ps; 0 unrouted, 0 DRC
    * - ``cdc_out_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
@@ -768,13 +778,13 @@ do not count for this RTL.
    * - ``qm_fetch``
      - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
      - aclk
-     - 3,447 (earlier RTL)
-     - not laid out (time)
+     - 3,447
+     - 4,225 cells, 599.1 um2; setup WC 721.7 / BC 1,024.0 ps, hold WC 82.2 / BC 26.5 ps; 0 unrouted, 0 DRC
    * - ``qm_desc_bank``
      - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
      - aclk
-     - 4,413 (earlier RTL)
-     - not laid out (time)
+     - 4,413
+     - 4,393 cells, 626.1 um2; setup WC 948.4 / BC 1,068.2 ps, hold WC 76.1 / BC 24.4 ps; 0 unrouted, 0 DRC
    * - ``qm_desc_scrub``
      - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
      - aclk
@@ -788,37 +798,36 @@ do not count for this RTL.
 
 .. pnr-units-end
 
-Result on commit 92f009f: ``make pnr`` does not pass yet. 19 of the 53 layout units were
-started: 17 routed clean (``reset``, ``out_arb``, ``ctx_store``, ``eng_cmd_mux``,
-``key_load_arb``, ``dcpl_reg``, ``ras_evt_arb``, ``cl_out``, ``cl_key``, ``cl_issue``,
-``cl_pad_wr``, ``tree_fb_fifo``, ``core_ctrl``, ``cdc_ras_fifo``, ``cdc_csr_req``,
-``cdc_csr_rsp``, ``qm_queue``: no unrouted net, no router DRC violation, setup and hold met at
-WC and BC after extraction; the smallest setup margin +597.4 ps, ``key_load_arb`` at WC, the
-smallest hold margin +18.0 ps, ``core_ctrl`` at BC), 2 were ended by hand to free their slot
-(``core_bank``, ``csr``, below), and 34 were not laid out on this RTL (time). No laid-out unit
-failed a check. The layouts ran three at a time, niced, on a machine shared with simulation and
-synthesis (load 12 to 40 on 8 cores): units of a few hundred cells took 5 to 60 minutes, the
-RAS event collector and the context store about 2.4 hours each.
+Result on release 1.0 (third run): ``make pnr`` does not pass. 33 of the 54 layout units are
+routed clean: no unrouted net, no router DRC violation, setup and hold met at WC and BC after
+extraction (81,537 standard cells after routing in all; the smallest setup margin +121.1 ps,
+``core_sha2_round`` at WC, a unit without a clock port timed against its virtual clock; the
+smallest hold margin +18.3 ps, ``core_ctrl`` at BC). No laid-out unit failed a check; 21 were
+not laid out (time): ``cdc_out_fifo``, ``cl_ctx``, ``core_bbuf``, ``cl_pad_lane``, ``cplw``,
+``cl_chain1``, ``qm_desc_scrub``, ``dispatcher``, ``core_hreg``, ``cl_squeeze``,
+``cdc_key_fifo``, ``cdc_cmd_fifo``, ``key_store``, ``core_keccak``, ``cl_chain0``,
+``qm_launch``, ``wdma``, ``tree_msg``, ``rdma``, ``csr`` and ``core_bank`` (4,425 to 27,955
+cells after the flow's synthesis on the earlier RTL; ``core_bank`` has 7,424 port bits, so its
+die is sized by its ports). This is the third layout run
+of the Secure-boot units: the first routed 8 units, the second 17; the misses are listed in the
+README's known issues with these figures.
 
-- RAS event collector (stopped in clock-tree synthesis on the earlier run): with the hold
+- ``cl_cg``: the cluster's idle clock gate (``hce_cluster_cg``) is now a layout unit of its
+  own, so the flow takes the library's ICG cell (``ICGx1_ASAP7_75t_R``) and times its enable
+  (WC setup +596.1 ps, BC hold +56.0 ps). The gated clock's tree to the cluster's flops is in
+  no layout unit: the gate and the flops it drives are in different units, so the gated clock
+  is not timed by a layout.
+- RAS event collector (stopped in clock-tree synthesis on the first run): with the hold
   uncertainty at 20 ps, clock-tree synthesis inserted 1 hold buffer where it had inserted 937,
   and the unit routed clean (router violations 1,157, 107, 46, 2, 2, 0 over six passes; BC
   hold +24.0 ps, WC setup +1,170.8 ps).
-- Context store (BC hold -4.5 ps on the earlier run, with 50 ps of hold uncertainty):
+- Context store (BC hold -4.5 ps on the first run, with 50 ps of hold uncertainty):
   clock-tree synthesis inserted 19 hold buffers (21 endpoints below the 20 ps repair margin);
   routed clean, BC hold +18.4 ps after extraction. The pass comes from the constraint (the hold
   margin model), not from an RTL change; the flow has no on-chip-variation derate, so the 20 ps
   are the only hold margin for extraction and variation.
-- ``core_bank`` (27,955 cells; 7,424 port bits, so its die, 309.42 um square, is sized by its
-  ports) was in global placement after 23 minutes and was ended: at the machine's load it
-  would have held one of the three slots past the deadline. ``csr`` was ended 25 seconds after
-  its start so that two large units would not run at once. Neither is laid out on this RTL.
-- The units marked "not laid out on this RTL (time)" above: their layouts were not started;
-  among them every unit over 5,000 cells except ``ctx_store`` and ``key_load_arb``.
-- The cluster's RTL changed after this commit (direct chain feedback for every algorithm, idle
-  clock gating, the squeeze unit's word select); its units were laid out on 92f009f only, and
-  the clock gate sits in the cluster's glue, which is no layout unit, so the gated clock is not
-  timed by a layout.
+- ``key_load_arb`` routed again on this RTL (the injection and key-load locks): WC setup
+  +306.6 ps (+597.4 ps on the earlier RTL).
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
 (the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels

@@ -55,7 +55,10 @@ if [ ! -s "$out/hce_top_vl.v" ] || [ "$out/hce_top_gl.v" -nt "$out/hce_top_vl.v"
   read_libs=""
   for l in $libs; do read_libs="$read_libs read_liberty -ignore_miss_func $l;"; done
   for l in $macro_libs; do read_libs="$read_libs read_liberty -lib $l;"; done
-  yosys -q -l "$out/yosys_vl.log" -p "$read_libs read_verilog $out/hce_top_gl.v; \
+  # The clock gate's liberty has no function, so its model is read from the simulation models.
+  yosys -q -l "$out/yosys_vl.log" -p "$read_libs \
+    read_verilog -sv $root/rtl/tech/asap7/model/ICGx1_ASAP7_75t_R.sv; \
+    read_verilog $out/hce_top_gl.v; \
     hierarchy -check -top hce_top; flatten; opt_clean; \
     write_verilog -noattr $out/hce_top_vl.v" > /dev/null
 fi
