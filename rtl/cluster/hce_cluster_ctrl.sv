@@ -225,9 +225,11 @@ module hce_cluster_ctrl
   hce_cts_job_t job_cts_job;
   logic mid_kept;
   logic [LANES-1:0] chain_wide;  // the lane runs a SHA-384/512 or Keccak CHAIN job
-  logic unused_ctx_cnt;  // the restore's count-written flag (see lane_pad_wait_o)
+  // Not used: the restore's count-written flag (see lane_pad_wait_o) and lane 1's wide-CHAIN
+  // bit (the kept midstate is lane 0's).
+  logic unused_ctx_cnt;
 
-  assign unused_ctx_cnt = ^ctx_lane_cnt_i;
+  assign unused_ctx_cnt = ^{ctx_lane_cnt_i, chain_wide[LANES-1:1]};
 
   // Status
   logic [LANES-1:0] status_req;
