@@ -442,8 +442,8 @@ passed, 16 tests); the verify arbiter bench left the spill-credit return undrive
 at both configurations); `test_mac_sessions` read the error log before the last record's BRESP
 (testbench; then passed at both configurations); `test_tree_pair_lane_ecc` probed a renamed
 hierarchy (then passed at both); `test_vfy_traffic` and `test_vfy_silent` read a core-job field
-the merge had moved (field order restored; not re-run, listed in `dv/known_failures.txt`); the
-two-context tree sequencer's unit suite and an exclusion of `hce_cdc` were added for coverage.
+the merge had moved (field order restored; both then passed); the two-context tree sequencer's
+unit suite (5 of 5 in the coverage build) and an exclusion of `hce_cdc` were added for coverage.
 
 ## Known issues
 
