@@ -428,7 +428,8 @@ well (the kept CHAIN midstate, the spill credit, the one-record scrub rule, the 
 queue-manager parts of recomputation, the entropy and stream port groups tied off, the wider
 job word) and the next-release options behind their parameters. `make pnr`, `make synth`, the
 gate-level checks and the length sweep were not run on that RTL; `make cluster-area` was
-(208,230 cells, 17,623 flops per cluster). `bash .ci/run` on the merged main: commit 6bbb664 (the merge before the fixes below), 92 min on the shared machine: lint PASS, elab
+(208,230 cells, 17,623 flops per cluster). `bash .ci/run` on the merged main: commit 4129f8f
+(before the fixes below), 92 min on the shared machine: lint PASS, elab
 PASS, formal PASS (13 proofs and one cover run), 737 tests passed and 35 failed, coverage 99.0 % of
 the lines and 98.4 % of the branches of `rtl/` but FAIL (no data from the CSR and queue-manager
 suites, two files without coverage points), mutants 27 of 30 at their expected result (3 did not
