@@ -4,11 +4,15 @@ sides (INJECT, INJECT_BITS, SCRUB_CTRL) as the Engine front end page specifies t
 bits, reset values, byte strobes), answers their reads from those copies and every other
 address with read data 0 and OKAY, after a random delay. The log lists every request."""
 
+import os
+
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-# Engine copies: offset -> (implemented bits, reset value)
-DUAL = {0x460: (0x033F, 0), 0x464: (0xFFFF, 0), 0x468: (0xFFFF_0001, 0x0100_0000)}
+# Engine copies: offset -> (implemented bits, reset value); INJECT bit 6 (silent state-bank
+# fault) exists in the recomputation build only (csr_tb's dcv configuration).
+VERIFY = os.environ.get("HCE_CONFIG", "dc") == "dcv"
+DUAL = {0x460: (0x037F if VERIFY else 0x033F, 0), 0x464: (0xFFFF, 0), 0x468: (0xFFFF_0001, 0x0100_0000)}
 
 
 def req_fields(v):
