@@ -342,7 +342,8 @@ endif
 # rebuild the model under each other.
 ifeq ($(HCE_SIM),build)
 CUSTOM_COMPILE_DEPS := $(shell find $(RTL_DIR) $(ASSERT_DIR) -name '*.sv' -o -name '*.f' \
-                         2>/dev/null) $(CURDIR)/hce_top_public.vlt $(NETLIST)
+                         2>/dev/null) $(CURDIR)/hce_top_public.vlt $(CURDIR)/hce_top_gl.vlt \
+                         $(NETLIST)
 endif
 
 export PYTHONPATH := $(CURDIR):$(MODEL_DIR):$(PYTHONPATH)

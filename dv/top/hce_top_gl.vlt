@@ -9,3 +9,7 @@ public_flat_rw -module "hce_top" -var "m_axi_*"
 public_flat_rw -module "hce_top" -var "s_axil_*"
 public_flat_rw -module "hce_top" -var "key_*"
 public_flat_rw -module "hce_top" -var "irq_*"
+public_flat_rw -module "hce_top" -var "inj_en_i"
+public_flat_rw -module "hce_top" -var "ent_*"
+public_flat_rw -module "hce_top" -var "s_axis_*"
+public_flat_rw -module "hce_top" -var "m_axis_*"
