@@ -35,7 +35,7 @@ UNIT_TESTS := async_fifo common_cells core pad \
               disp.dc disp.sb cts_chain.8 cts_chain.4 cluster_ctx cts_tree.tree cts_tree.seq \
               cts_tree.dual \
               sampler eng_regs.dc eng_regs.sb inline.dc inline.small inline.w64 vfy_cmp.cmp \
-              vfy_cmp.arb disp.dcv eng_regs.dcv
+              vfy_cmp.arb disp.dcv eng_regs.dcv cdc_ent
 VAR_secded  := CFG
 VAR_cluster := AXI_DATA_W
 VAR_qm      := CONFIG
