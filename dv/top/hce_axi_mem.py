@@ -19,6 +19,13 @@ backpressure on all five channels) and replaces the two request loops with:
   beat size, no 4 KiB crossing, fixed cache/prot/lock/qos values, WLAST placement);
 - callbacks on every accepted write burst (the scoreboard watches CQ record writes) and
   on every read burst;
+- optionally (start_b_tracking), the cycle of every B handshake: writes_answered() tells
+  whether the manager has taken the B of every write burst accepted so far (the completion
+  writer logs a job's error record on its record's BRESP, so a test reads the error log only
+  after that handshake);
+- optionally (set_b_hold, off by default), B responses of chosen IDs held back until several
+  of one ID are due or the oldest has waited a bound, so that writes of that ID pile up
+  unanswered (the spill credit's condition);
 - optionally (start_port_monitor), the view of a subordinate that is not reset with the
   manager: a monitor of every handshake that checks that an offered AR, AW or W stays valid
   with a stable payload until it is taken, across a reset of the manager as well; and, after
@@ -93,6 +100,17 @@ class HceAxiMem(Memory):
         self._tasks = []
         self._seq = 0
         self._in_reset = False
+        # B tracking (start_b_tracking) and B hold (set_b_hold)
+        self._b_track_task = None
+        self._b_open = set()        # write numbers whose B the manager has not taken
+        self._b_order = []          # write numbers of the Bs queued at the B source, in order
+        self.b_taken = 0
+        self.last_b_cycle = -1
+        self.b_hold_match = None    # AWID predicate; None: no B is held
+        self.b_hold_count = 0
+        self.b_hold_cycles = 0
+        self.open_by_id = {}        # AWID -> writes accepted and not answered (tracking on)
+        self.max_open_by_id = {}
         # port monitor and manager-reset rules (start_port_monitor, mark_manager_reset)
         self._bus = bus
         self._mon_task = None
@@ -158,6 +176,9 @@ class HceAxiMem(Memory):
             self._rd_pending.clear()
             self._b_pending.clear()
             self.pending_b.clear()
+            self._b_open.clear()
+            self._b_order.clear()
+            self.open_by_id.clear()
         else:
             self._start()
 
@@ -430,12 +451,18 @@ class HceAxiMem(Memory):
                     self.write(a, d)
             lo = base
             hi = base + (length + 1) * bb
+            wr_no = self.wr_bursts - 1
+            if self._b_track_task is not None:
+                self._b_open.add(wr_no)
+                n_open = self.open_by_id.get(awid, 0) + 1
+                self.open_by_id[awid] = n_open
+                self.max_open_by_id[awid] = max(self.max_open_by_id.get(awid, 0), n_open)
             self.pending_b.append((lo, hi, awid))
             for cb in self.write_callbacks if not old else ():
                 cb(awid, writes, resp, self.now())
             due = self.now() + self.rng.randint(*self.wr_lat)
             self._seq += 1
-            self._b_pending.append((due, self._seq, awid, resp, (lo, hi, awid)))
+            self._b_pending.append((due, self._seq, awid, resp, (lo, hi, awid), wr_no))
             self._b_event.set()
 
     async def _b_loop(self):
@@ -451,7 +478,7 @@ class HceAxiMem(Memory):
                 if ent[2] in seen:
                     continue
                 seen.add(ent[2])
-                if ent[0] <= now:
+                if ent[0] <= now and not self._b_hold(ent, now):
                     cands.append(ent)
             if not cands:
                 await RisingEdge(self.clock)
@@ -462,7 +489,65 @@ class HceAxiMem(Memory):
             b.bid = ent[2]
             b.bresp = ent[3]
             await self.b.send(b)
+            self._b_order.append(ent[5])
             if ent[4] in self.pending_b:
                 self.pending_b.remove(ent[4])
             if self.b.full():
                 await RisingEdge(self.clock)
+
+    # -- B hold (set_b_hold) --------------------------------------------------------------------
+    def set_b_hold(self, match: Optional[Callable[[int], bool]], count: int = 5,
+                   max_cycles: int = 2000):
+        """Hold the B of a write whose AWID satisfies match (None: hold nothing, the default)
+        past its latency until count writes of its ID are due, or until it has waited
+        max_cycles past its latency (so a manager that waits for that B before it writes
+        again is never stalled for good). Same-ID order is kept. Off by default."""
+        self.b_hold_match = match
+        self.b_hold_count = count
+        self.b_hold_cycles = max_cycles
+
+    def _b_hold(self, ent, now) -> bool:
+        if self.b_hold_match is None or not self.b_hold_match(ent[2]):
+            return False
+        if now - ent[0] >= self.b_hold_cycles:
+            return False
+        due = sum(1 for e in self._b_pending if e[2] == ent[2] and e[0] <= now)
+        return due < self.b_hold_count
+
+    # -- B tracking (start_b_tracking) ----------------------------------------------------------
+    def start_b_tracking(self):
+        """Follow every B handshake from now on (one monitor of BVALID and BREADY per aclk
+        cycle); call it while no write is outstanding. Off by default."""
+        if self._b_track_task is None:
+            self._b_open.clear()
+            self._b_order.clear()
+            self.open_by_id.clear()
+            self._b_track_task = cocotb.start_soon(self._b_track())
+
+    async def _b_track(self):
+        bv = self._sig("b", "bvalid")
+        br = self._sig("b", "bready")
+        bid = self._sig("b", "bid")
+        while True:
+            await RisingEdge(self.clock)
+            if self._val(bv) == 1 and self._val(br) == 1:
+                self.b_taken += 1
+                self.last_b_cycle = self.now()
+                if self._b_order:
+                    self._b_open.discard(self._b_order.pop(0))
+                awid = self._val(bid)
+                if self.open_by_id.get(awid, 0) > 0:
+                    self.open_by_id[awid] -= 1
+
+    def writes_answered(self, upto: Optional[int] = None) -> bool:
+        """Every write burst accepted before number upto (default: every one so far) has had
+        its B taken by the manager. Needs start_b_tracking."""
+        return self.unanswered(upto) == 0
+
+    def unanswered(self, upto: Optional[int] = None) -> int:
+        """Write bursts accepted before number upto (default: all so far) whose B the manager
+        has not taken. Needs start_b_tracking."""
+        assert self._b_track_task is not None, "unanswered needs start_b_tracking()"
+        if upto is None:
+            upto = self.wr_bursts
+        return sum(1 for n in self._b_open if n < upto)
