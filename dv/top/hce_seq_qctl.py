@@ -116,11 +116,49 @@ async def wait_no_inflight(env, q: int, limit: int = 40_000):
     return None
 
 
+# The completion writer's effects of a record's BRESP are single-cycle pulses one cycle after
+# the handshake (write DMA page, On the record's BRESP), and the RAS block writes the record
+# into the log in the cycle it arrives (CSR page, RAS block): the log holds it two aclk edges
+# after the handshake. The error cause is registered one cycle after that, INTR_RAW is set with
+# it and irq_err_o is registered from INTR_RAW: four edges after the handshake in all.
+RECORD_LOGGED_EDGES = 2
+ERR_IRQ_EDGES = 4
+
+
+async def wait_records_logged(env, what: str, edges: int = RECORD_LOGGED_EDGES,
+                              limit: int = 40_000) -> bool:
+    """Wait until the engine has taken the B of every write burst that the memory accepted
+    before this call (every completion record software has popped is among them), then the
+    given aclk edges. Software takes a record as soon as it is in memory, before its BRESP;
+    the job's error-log record is written only at that BRESP (registers page, Error log; write
+    DMA page), and a B may wait in the port mux's hold register while the completion writer's
+    error register is full, so the wait is for the handshake itself. Needs the memory's B
+    tracking (HceAxiMem.start_b_tracking); a time-out is reported as an error."""
+    mem = env.mem_agent.mem
+    upto = mem.wr_bursts
+    owed = mem.unanswered(upto)
+    waited = 0
+    while not mem.writes_answered(upto):
+        if waited >= limit:
+            env.sb.error(f"{what}: the write responses of {mem.unanswered(upto)} accepted "
+                         f"writes not taken by the engine {limit} cycles on; the error log is "
+                         f"read anyway")
+            return False
+        await aclk_cycles(env.dut.aclk, 1)
+        waited += 1
+    env.logger.info("%s: %d write responses owed at the drain, all taken %d aclk cycles on",
+                    what, owed, waited)
+    await aclk_cycles(env.dut.aclk, edges)
+    return True
+
+
 async def drain_error_log(env, first: int, what: str):
     """Pop every error-log record; each must match one of the non-OK completions popped since
     index first of the scoreboard's list, and each of those must have one record (no overflow
-    is expected: the caller drains before 16 records can pile up)."""
+    is expected: the caller drains before 16 records can pile up). The log is read once the
+    BRESP of every record written so far has been taken (wait_records_logged)."""
     sb = env.sb
+    await wait_records_logged(env, what)
     errs = list(sb.error_completions[first:])
     st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
     entries = st & 0xFF

@@ -13,7 +13,10 @@ halted. (B) A DESC_BUS descriptor with jobs behind it and one more submitted aft
 nothing behind a direct error completion leaves, SQ_HEAD is the descriptor after it. After each
 restart the held descriptors are read again and complete. Every error must leave one error-log
 record (status, queue, SQ index, tag, detail). Last, an SLVERR on a completion-record write
-must be logged, raise the error interrupt and halt the queue."""
+must be logged, raise the error interrupt and halt the queue. The error log is read only once
+the engine has taken the BRESP of every record written so far: a job's error record is written
+at its record's BRESP (write DMA page), which comes after software may have taken the record,
+and the record-write error record at the failing BRESP."""
 
 import random
 
@@ -24,6 +27,7 @@ from hce_base_test import HceBaseTest
 from hce_seq_bulk import make_item
 from hce_seq_bus_errors import HceSeqBusErrors
 from hce_seq_jobs import HceSeqJobs
+from hce_seq_qctl import ERR_IRQ_EDGES, wait_records_logged
 from hce_seq_random import HceSeqRandom
 from hce_timing import aclk_cycles
 
@@ -40,6 +44,7 @@ class test_bus_errors(HceBaseTest):
         mem.set_backpressure(0.15, 0.15, 0.15, 0.15, 0.15)
         mem.reorder = True
         mem.set_error_read_data(True, seed=self.SEED)
+        mem.start_b_tracking()
         rng = random.Random(self.SEED)
         nq = self.cfg.num_queues
         for q in range(nq):
@@ -87,7 +92,9 @@ class test_bus_errors(HceBaseTest):
             sb.error("record-write error case: the record write was never attempted")
             env.watchdog.paused = False
             return
-        await aclk_cycles(env.dut.aclk, 300)
+        # the failing BRESP closes the CQ, halts the queue and logs the record-write error; the
+        # error interrupt is up ERR_IRQ_EDGES after that handshake
+        await wait_records_logged(env, "record-write error", edges=ERR_IRQ_EDGES)
         raw = await env.csr.read(tlm.REG_INTR_RAW)
         if not (raw >> tlm.INTR_ERR_BIT) & 1 or not int(env.dut.irq_err_o.value):
             sb.error(f"record-write error: error interrupt not raised (INTR_RAW 0x{raw:08x}, "
@@ -242,6 +249,7 @@ class test_bus_errors(HceBaseTest):
         index, tag and detail (the completion writer's specification)."""
         env = self.env
         sb = env.sb
+        await wait_records_logged(env, "error log", edges=ERR_IRQ_EDGES)
         errs = list(sb.error_completions)
         st = await env.csr.read(tlm.REG_ERRLOG_STATUS)
         entries = st & 0xFF

@@ -12,7 +12,9 @@ engine enable cleared: no queue launches; the abort runs regardless) and waits u
 is stable; one abort is written without the freeze, where each job may end either way. When
 the abort is done the queue is halted; a descriptor submitted after the abort does not run
 while halted; after a restart (once no job is in flight) it completes. Every non-OK record
-leaves one error-log record. The other queues finish correctly throughout."""
+leaves one error-log record, read once the engine has taken the BRESP of every completion
+record (a job's error record is written at its record's BRESP, which comes after software may
+have taken the record). The other queues finish correctly throughout."""
 
 import random
 
@@ -63,6 +65,8 @@ class test_queue_abort(HceBaseTest):
         mem.set_latency(rd=(4, 60), wr=(4, 60))
         mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)
         mem.reorder = True
+        # the error log is drained only after the BRESP of every record (drain_error_log)
+        mem.start_b_tracking()
         rng = random.Random(self.SEED)
         nq = self.cfg.num_queues
         qa = rng.randrange(nq)
