@@ -2,16 +2,21 @@
 Spill credit; dispatcher page, Spill credit).
 
 EREG_TREE_LIMIT 2 on every core and slow write responses (BRESP 250 to 350 cycles after the
-last W beat): SHA-256 trees of 150 and 200 leaves (Secure-boot 120, and a SHA-512 tree of 40)
-on two queues, so two cores spill at once, beside SHAKE256 HASH jobs with outputs of 1 to 4 KiB
-(data bursts) on the other queues. Read-only probes of the write DMA and the output arbiter
+last W beat), and the memory holds the BRESPs of spill writes (ID class 2) back until five of
+one core are due or the oldest has waited SPILL_B_HOLD cycles more (HceAxiMem.set_b_hold), so
+that a core's spill bursts pile up unanswered: SHA-256 trees of 150 to 200 leaves on four
+queues, so up to four cores spill at once (Secure-boot: a 120-leaf SHA-256 and a 40-leaf
+SHA-512 tree on its one core), beside SHAKE256 HASH jobs with outputs of 1 to 4 KiB (data
+bursts) on the other queues. Read-only probes of the write DMA and the output arbiter
 (hce_top_public.vlt) check in every aclk cycle that a spill burst at the write DMA's
 closed-burst head that neither issues nor parks waits only for the W FIFO to reach its first
 beat or for a filling park, never for its own core's room behind its own parked burst (the
 wait that held every later AW until a BRESP before the credit). The credit must be seen held
 (a core's spill header waiting at the arbiter with five of its bursts owed a BRESP) at least
 once, so the layout exercises it. Every root, node and HASH output is checked (model,
-hashlib); the cycles with a held credit and the spill bursts are printed (INFO)."""
+hashlib); the cycles with a held credit, and per core the most spill bursts seen on the bus
+at once without their BRESP taken (AW accepted, B not yet taken; the arbiter's count is at
+least that), are printed (INFO)."""
 
 import random
 
@@ -27,6 +32,10 @@ from hce_seq_jobs import HceSeqJobs
 
 CSR_LIMIT = 2
 CORE_ID_W = 2
+IDC_SPILL = 2          # AWID class of spill writes ({IDC_SPILL, core}, write DMA page)
+ID_CLASS_SHIFT = 4     # AWID[5:4] is the class
+SPILL_B_HOLD = 1500    # aclk cycles a held spill BRESP may wait past its latency
+SPILL_CREDITS = 5      # spill bursts of one core owed a BRESP that hold its next header
 
 
 class SpillHeadProbe:
@@ -98,6 +107,9 @@ class test_tree_spill_credit(HceBaseTest):
         mem = env.mem_agent.mem
         mem.set_latency(rd=(4, 40), wr=(250, 350))
         mem.set_backpressure(0.05, 0.05, 0.05, 0.05, 0.05)
+        mem.start_b_tracking()
+        mem.set_b_hold(lambda awid: awid >> ID_CLASS_SHIFT == IDC_SPILL, count=SPILL_CREDITS,
+                       max_cycles=SPILL_B_HOLD)
         rng = random.Random(self.SEED)
         nq = self.cfg.num_queues
         for q in range(nq):
@@ -105,10 +117,11 @@ class test_tree_spill_credit(HceBaseTest):
         ncores = self.cfg.num_cores
         await env.csr.write(tlm.EREG_TREE_LIMIT, sum(CSR_LIMIT << (8 * c) for c in range(ncores)))
         env.model.tree_limits = [CSR_LIMIT] * ncores
-        tree_qs = [0, 1 % nq]
+        tree_qs = sorted({q % nq for q in range(min(4, ncores))} | {0, 1 % nq})
         bulk_qs = [q for q in range(nq) if q not in tree_qs] or [0]
         items = {q: [] for q in range(nq)}
-        plan = [("sha256", 200, 32), ("sha256", 150, 32)]
+        plan = [("sha256", 200, 32), ("sha256", 150, 32), ("sha256", 180, 32),
+                ("sha256", 170, 32)][:len(tree_qs)]
         if self.small:
             plan = [("sha256", 120, 32), ("sha512", 40, 64)]
         for k, (alg, n, nl) in enumerate(plan):
@@ -130,8 +143,12 @@ class test_tree_spill_credit(HceBaseTest):
                                         max_gap_ns=100) for q, lst in items.items() if lst])
         await self.wait_done()
         probe.running = False
+        owed = {aid & ((1 << CORE_ID_W) - 1): n for aid, n in mem.max_open_by_id.items()
+                if aid >> ID_CLASS_SHIFT == IDC_SPILL}
+        owed_txt = " ".join(f"core{c}={owed[c]}" for c in sorted(owed)) or "none"
         self.record_perf(f"spill_credit held_eclk={probe.held} head_waits_w_fifo_or_fill="
-                         f"{probe.other_waits} head_waits_own_core={probe.own_waits} INFO")
+                         f"{probe.other_waits} head_waits_own_core={probe.own_waits} "
+                         f"max_spill_owed_on_bus {owed_txt} INFO")
         if probe.own_waits:
             sb.error(f"a spill burst waited {probe.own_waits} aclk cycles at the write DMA's "
                      f"closed-burst head for its own core's room (first {probe.bad})")
