@@ -30,7 +30,6 @@ RATIOS = [(2000, 2500), (2500, 2000), (1000, 3000), (3000, 1000)]
 FIFO_WORDS = 8                    # entries of the crossing FIFO (64-bit words)
 MAX_TAKEN = 2 * FIFO_WORDS + 1    # with one 32-bit word waiting for its pair
 WATCHDOG = 20_000                 # aclk cycles without a transfer
-M32 = (1 << 32) - 1
 
 # Inputs of the other crossings, held idle (valid low, ready high on the receiving sides).
 IDLE_LOW = ("a_cmd_valid_i", "e_rd_cmd_valid_i", "a_rd_valid_i", "e_out_valid_i",
