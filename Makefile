@@ -68,11 +68,14 @@ TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_dis
   test_pair_perf test_parity_retry test_hmac test_chain test_tree test_sessions \
   test_mac_sessions test_chain_perf test_csr_periphery"
 # The recompute option at the top level: unverified paths and figures unchanged (the first six),
-# verified traffic and the verified job's latency (test_vfy_*).
+# verified traffic of every job kind, error ends, pairing, cover points, latency and rate figures
+# (test_vfy_*); test_vfy_one_read, test_vfy_session_fault and test_vfy_tree_spill need parts not
+# yet built (doc/units/verify.rst, Not built; dv/known_failures.txt).
 TOP_TESTS  += top-datacenter_rot_verify
 TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_latency test_tree_spill test_reliability_matrix test_vfy_traffic test_vfy_latency \
-  test_vfy_silent"
+  test_vfy_silent test_vfy_random test_vfy_abort test_vfy_pairing test_vfy_cover \
+  test_vfy_perf test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and

@@ -1336,9 +1336,67 @@ Cover points
        copy's output at the first, at a middle and at the last DATA word of the job; nothing
        of the burst that holds it is written, one ST_FAULT word with the word index (cover
        properties of ``hce_vfy_cmp_chk``)
-     - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp); the
-       top-level rows (reliability matrix with the silent fault on either run) are not written
+     - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp);
+       implemented test test_vfy_cover (top level: a verified SHAKE256 job with a 128-byte
+       output, one burst; the silent fault armed before the job for the first word, and armed
+       a swept number of eclk after the run's CORE_BLOCK command, lane 15 into the copy's core
+       for the last word and lane 8 into the primary's core for the middle word, until the
+       flip lands in the permutation's last round; every attempt's word index against the
+       model's first differing word for a flip after each round; each ST_FAULT with no byte
+       written, record count 0, one error-log record, one count on the primary's core)
    * - VFY_TIMEOUT / VFY_ERROR_END
      - a run without a word for the compare time-out; a non-OK STATUS of the primary
        (``VFY_ERROR_END__PRM``) and of the copy (``VFY_ERROR_END__CPY``)
      - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp)
+   * - VFY_RANDOM_TRAFFIC
+     - recompute option: verified and unverified jobs of every kind at once (hashes in all
+       fixed-output modes, SHAKE and cSHAKE of any output length, HMAC, KMAC and KMACXOF,
+       SAMPLE, CHAIN, TREE without spill, multi-part sessions), queues with the VERIFY policy,
+       the descriptor's verify flag on other queues, unverified queues; DYNAMIC, then RESERVED
+       on a random core; backpressure on all five channels and reordering. Every result
+       against the model; every destination byte written once (a copy word written as well
+       doubles the count); each job's stamp as its policy and flag say; one primary and one
+       copy per verified attempt, on two cores, the copy at least 2 eclk later, the peers
+       named; under RESERVED no primary or unverified job on the reserved core and every copy
+       on it; every kind verified and OK in each phase
+     - implemented test test_vfy_random (monitor ``hce_vfy_monitor``)
+   * - VFY_ERROR_ENDS
+     - recompute option: SLVERR and DECERR on a verified job's source read (DATA_BUS, no
+       output, one record each); a queue abort while a verified job's primary and copy both
+       run (ABORTED, the queue halts, a later descriptor waits for the restart); a mismatch in
+       the middle of a 4,000-byte SHAKE256 output from a silent fault armed into the
+       primary's or the copy's core while both run (both runs killed, ST_FAULT kind 0, the
+       destination holds exactly the record's count of the model's output and that count is
+       at most the word index; one record, one count on the primary's core,
+       VFY_FAULT_LAST, ERR_CAUSE_FAULT); then traffic on every queue correct
+     - implemented test test_vfy_abort
+   * - VFY_PAIRING
+     - recompute option: SHA-224/256 copies pair with copies, with other jobs' primaries and
+       with unverified jobs under DYNAMIC (each counted from the paired CORE_BLOCK commands and
+       the lanes' core-job takes); under RESERVED every paired command on the reserved core
+       runs two copies; a copy never pairs with its own primary
+     - implemented test test_vfy_pairing
+   * - VFY_ONE_READ
+     - recompute option: each source byte read once for both runs of a verified job; each
+       part of a source overwritten in memory once its first read has returned: no false
+       ST_FAULT, every digest the model's of the original message
+     - implemented test test_vfy_one_read (fails until the read DMA's LEAD/FOLLOW pairing is
+       built; dv/known_failures.txt)
+   * - VFY_SESSION_SAVE
+     - recompute option: a silent fault in one run of a verified FIRST or update part ends
+       ST_FAULT and leaves the slot as before the part (valid bit and contents: the LAST part
+       gives the digest without the faulted part; an invalid slot stays invalid)
+     - implemented test test_vfy_session_fault (fails until the context store's staging
+       buffer and save compare are built; dv/known_failures.txt)
+   * - VFY_TREE_SPILL
+     - recompute option: verified TREE jobs at stack limit 2 against unverified twins: the
+       same spill writes (count and bytes; the copy's spill bursts never written), the
+       model's root
+     - implemented test test_vfy_tree_spill (not expected to pass until the spill compare and
+       the copy's spill count are built; dv/known_failures.txt)
+   * - VFY_RATES
+     - recompute option, ``make -C dv/top CFG=datacenter_rot_verify perf``: the dual-lane
+       SHA-256 figure (as test_pair_perf measures) and the SHAKE256 rate per core with every
+       queue VERIFY (INFO), and the same figures unverified in the same build against their
+       targets (72 eclk per two blocks, 28 eclk per block; a miss fails)
+     - implemented test test_vfy_perf

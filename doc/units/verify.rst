@@ -362,8 +362,21 @@ placed on two lanes of different cores with a channel allocated first, bursts sw
 burst boundaries and not started on a held lane, kills answered with ST_ABORTED; unverified
 words unchanged, verified ends as the model, no interleaved bursts, no deadlock.
 
-Top-level tests in the ``datacenter_rot_verify`` configuration (reliability-matrix rows, random
-verified traffic, placement modes, sessions, TREE spill, figures): not written yet, see below.
+Top-level tests in the ``datacenter_rot_verify`` configuration (``make
+test-top-datacenter_rot_verify``; the test plan's VFY rows), written from this page and the
+model: ``test_vfy_traffic``, ``test_vfy_latency`` and ``test_vfy_silent`` (below);
+``test_vfy_random`` (every job kind verified and unverified, both placement modes, policy and
+descriptor flag, back-pressure; each destination byte written once; the placement rules from the
+core-job takes, dv/top ``hce_vfy_monitor``); ``test_vfy_abort`` (poison on the shared read, a
+queue abort with both runs active, a kill of both runs by a mismatch in the middle of an output
+from a silent fault on either run); ``test_vfy_pairing`` (SHA-224/256 copies pairing with
+copies, with primaries and with unverified jobs under DYNAMIC, copies with copies on the
+reserved core); ``test_vfy_cover`` (the compare unit's three mismatch cover points at the top
+level, by silent faults timed into the permutation's last round); ``test_vfy_perf`` (the
+dual-lane and SHAKE256 figures with every queue VERIFY, INFO, beside the unverified figures of
+the same build against their targets); and, for the parts listed under Not built,
+``test_vfy_one_read``, ``test_vfy_session_fault`` and ``test_vfy_tree_spill``, which fail until
+those parts land.
 
 Implementation status
 ---------------------
@@ -431,9 +444,16 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   spill bursts must count in no core's spill count): a verified spilling TREE job has not been
   run and is not expected to end correctly;
 * the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
-* top-level tests not written: random verified traffic of every job kind (MACs, CHAIN,
-  SAMPLE, sessions, TREE) with abort and kill of either side and poison on the shared read;
-  DYNAMIC with pairing under load; the cover points of the compare unit at the top level;
-  the dual-lane and SHAKE256 rates with every queue VERIFY (INFO figures);
+* the top-level tests of the parts above fail until they land (dv/known_failures.txt):
+  ``test_vfy_one_read`` (each verified job's source is read twice, and a source changed in
+  memory after its first read gives a false ``ST_FAULT``), ``test_vfy_session_fault`` (a
+  faulted save of a FIRST or update part ends ``ST_OK`` and the slot holds the faulted
+  context: the LAST part's digest is wrong, silently), ``test_vfy_tree_spill`` (verified
+  spilling TREE jobs at stack limit 2 hang: no completion for 40,000 aclk; their unverified
+  twins alone pass);
+* not covered at the top level: a queue abort that meets a verified entry between the
+  primary's and the copy's take (random timing only), the compare time-out (unit bench
+  only), a verified job's ``ST_RETRY`` (both runs placed again), kill of a verified SAMPLE,
+  CHAIN or MAC job in the middle;
 * unit benches of the new engine-register and RAS parts (the fault counters, ``VFY_FAULT_LAST``,
   ``ERR_CAUSE_FAULT``, ``INJECT[6]`` read-back): checked only by ``test_vfy_silent``.

@@ -95,6 +95,23 @@
 #                             verified traffic in both placement modes; the verified 64-byte
 #                             SHA-256 latency, target <= 330 aclk (also `make perf` there); the
 #                             silent-fault rows (primary, copy, unverified control)
+#   test_vfy_random           (verify only) every job kind verified and unverified (hashes,
+#                             XOFs, HMAC, KMAC, SAMPLE, CHAIN, small TREE, sessions) in DYNAMIC
+#                             and RESERVED placement, policy and descriptor flag, backpressure
+#   test_vfy_abort            (verify only) poison on the shared read, queue abort with both
+#                             runs active, kill in the middle by a silent fault on either run
+#   test_vfy_pairing          (verify only) SHA-224/256 copies pairing with copies, primaries
+#                             and unverified jobs (DYNAMIC); copies with copies (RESERVED)
+#   test_vfy_cover            (verify only) mismatch at the first, a middle and the last word
+#   test_vfy_one_read         (verify only) each source byte read once for both runs, memory
+#                             changed after its read: no false ST_FAULT (needs the read DMA's
+#                             LEAD/FOLLOW pairing; dv/known_failures.txt until it lands)
+#   test_vfy_session_fault    (verify only) a faulted save of a verified session part: ST_FAULT,
+#                             the slot as before the part (needs the save compare; known failure)
+#   test_vfy_tree_spill       (verify only) verified TREE jobs at stack limit 2 against
+#                             unverified twins (needs the spill compare; known failure)
+#   test_vfy_perf             (verify only) dual-lane and SHAKE256 rates unverified (targets)
+#                             and with every queue VERIFY (INFO; also `make perf` there)
 #   test_chain_shake_perf     eight SHAKE256 chains of 15 steps from one midstate (INFO figure,
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
@@ -242,8 +259,10 @@ PERF_TESTS += test_clk_gate
 # The recompute option's tests (CFG=datacenter_rot_verify only): verified traffic and the
 # verified job's latency figure (also `make perf` in that configuration).
 VFY_TESTS := test_vfy_traffic test_vfy_latency test_vfy_silent
+VFY_TESTS += test_vfy_random test_vfy_abort test_vfy_pairing test_vfy_cover test_vfy_perf \
+             test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill
 ifeq ($(CFG),datacenter_rot_verify)
-PERF_TESTS += test_vfy_latency
+PERF_TESTS += test_vfy_latency test_vfy_perf
 endif
 # Keyed MACs and the key store (make mac runs only these).
 MAC_TESTS := test_hmac test_kmac test_mac_sessions test_key_status test_key_zeroize_race \

@@ -94,6 +94,8 @@ class HceVfyMonitor:
         self.by_tag: Dict[int, List[VfyJob]] = collections.defaultdict(list)
         self.lane_run: Dict[Tuple[int, int], Optional[Tuple[VfyJob, int]]] = {}
         self.block_log: Dict[int, List[Tuple[int, int]]] = collections.defaultdict(list)
+        # per core: (cycle, lane mask, (tag, role) of lane 0's run, of lane 1's run)
+        self.block_runs: Dict[int, List[tuple]] = collections.defaultdict(list)
         # paired CORE_BLOCK commands by the (sorted) role names of the two lanes' jobs
         self.pair_roles: Dict[Tuple[str, str], int] = collections.Counter()
         self.pair_roles_core: Dict[Tuple[int, str, str], int] = collections.Counter()
@@ -219,6 +221,9 @@ class HceVfyMonitor:
                     continue
                 mask = (cmd >> CMD_MASK_LSB) & 3
                 self.block_log[c].append((self.cycle, mask))
+                self.block_runs[c].append((self.cycle, mask) + tuple(
+                    (lr[0].tag, lr[1]) if lr else None
+                    for lr in (self.lane_run[(c, 0)], self.lane_run[(c, 1)])))
                 if mask == 3:
                     names = []
                     for lane in range(2):
