@@ -3,7 +3,10 @@ doc/units/verify.rst, Ends, One read stream, Compare unit: STATUS, Mismatch).
 
 1. Poison on the shared source read: verified jobs (queue 0, VERIFY policy, CONTINUE; and queue
    3 with the descriptor flag) whose source read gets SLVERR or DECERR end DATA_BUS with no
-   output, one error-log record each, beside clean verified and unverified traffic.
+   output, one error-log record each, beside clean verified and unverified traffic; then a
+   double-bit read-buffer flip (RAM_RD_BUF) in a verified job's first source beat on the
+   otherwise idle engine: DATA_ECC, no output, one record. (The final status is checked; which
+   run saw the poison is not visible at the top level.)
 2. Queue abort with verified jobs running: long verified jobs on queue 1 (VERIFY policy); the
    abort is written once the monitor has seen a job's primary and copy both taken and the job
    not ended (both runs active). Every job of the queue ends ABORTED or, if its STATUS word was
@@ -18,8 +21,12 @@ doc/units/verify.rst, Ends, One read stream, Compare unit: STATUS, Mismatch).
    (whole matched words, at most detail-index words) and nothing else, the record's byte count
    is that prefix, one error-log record (ST_FAULT, RAM_NONE, addr = detail), VFY_FAULT_CNT of
    the primary's core counts one, VFY_FAULT_LAST names both lanes, ERR_CAUSE_FAULT is set; the
-   fault fired (INJECT.arm clear). Afterwards verified and unverified jobs on the same cores
-   complete correctly (the lanes were released)."""
+   fault fired (INJECT.arm clear).
+4. Parity retry of one run: a single-group state-bank parity flip armed into the copy's core:
+   the whole job is retried (two attempts, each a primary and a copy) and ends ST_OK with the
+   model's digest, written once.
+Afterwards verified and unverified jobs on every queue complete correctly (the lanes were
+released)."""
 
 import random
 
@@ -76,6 +83,7 @@ class test_vfy_abort(HceVfyBaseTest):
         self.faults = [await self.fault_count(c) for c in range(self.cfg.num_cores)]
         await self.kill(rng, "primary")
         await self.kill(rng, "copy")
+        await self.retry(rng)
         # afterwards: every queue, verified and unverified, all correct
         mem.set_backpressure(0.1, 0.1, 0.1, 0.1, 0.1)
         items = self._bg(rng, range(8), 3, "after")
@@ -109,6 +117,23 @@ class test_vfy_abort(HceVfyBaseTest):
                 sb.error(f"{it}: poisoned verified job ran as roles {roles} (primary and copy "
                          f"expected)")
         self.err_first = await drain_error_log(env, self.err_first, "poison on the shared read")
+        # an uncorrectable read-buffer error in the verified job's first source beat (the
+        # engine otherwise idle, so the armed flip lands there): DATA_ECC, no output
+        csr = env.csr
+        await aclk_cycles(env.dut.aclk, 300)
+        await csr.write(tlm.REG_INJECT_BITS, tlm.inject_bits_word(rng.randrange(8),
+                                                                  rng.randrange(8, 64)))
+        await csr.write(tlm.REG_INJECT, tlm.inject_word(tlm.RAM_RD_BUF, True, True, 0))
+        it = self.mark(make_item(rng, 0, "sha512", rng.randint(500, 1500)), True, False)
+        await env.driver.submit(it)
+        tlm.expect_poisoned(it.expect, tlm.ST_DATA_ECC, None)
+        await self.wait_done()
+        v = await csr.read(tlm.REG_INJECT)
+        if v & tlm.INJ_ARM:
+            sb.error(f"read-buffer double flip never fired (INJECT 0x{v:08x})")
+            await csr.write(tlm.REG_INJECT, 0)
+        self.note_submitted()
+        self.err_first = await drain_error_log(env, self.err_first, "read-buffer double flip")
 
     # -- 2. queue abort with both runs active ----------------------------------------------------
     def _both_running(self, items):
@@ -176,6 +201,35 @@ class test_vfy_abort(HceVfyBaseTest):
         await self.wait_done()
         self.note_submitted()
         self.err_first = await drain_error_log(env, self.err_first, "queue abort")
+
+    # -- 4. parity retry of one run --------------------------------------------------------------
+    async def retry(self, rng):
+        """A single-group state-bank parity flip in the copy's core (armed on the idle engine,
+        core 1 runs the copy): the copy's run ends ST_RETRY, the whole job is placed again (a
+        primary and a copy per attempt, hce_vfy_monitor) and ends ST_OK with the model's
+        digest, written once."""
+        env = self.env
+        sb = env.sb
+        csr = env.csr
+        await aclk_cycles(env.dut.aclk, 300)
+        await csr.write(tlm.REG_INJECT_BITS, tlm.inject_bits_word(rng.randrange(17),
+                                                                  rng.randrange(64)))
+        await csr.write(tlm.REG_INJECT, tlm.inject_word(tlm.RAM_STATE_BANK, False, True, 1))
+        it = self.mark(make_item(rng, 0, "sha3_256", rng.randint(200, 600)), True, False)
+        it.out_len = 0
+        await env.driver.submit(it)
+        await self.wait_done()
+        v = await csr.read(tlm.REG_INJECT)
+        if v & tlm.INJ_ARM:
+            sb.error(f"retry: the parity flip never fired (INJECT 0x{v:08x})")
+            await csr.write(tlm.REG_INJECT, 0)
+        self.note_submitted()
+        js = self.vmon.by_tag.get(it.tag, [])
+        roles = [t[3] for j in js for t in j.takes]
+        if sorted(roles) != [ROLE_PRIMARY, ROLE_PRIMARY, ROLE_COPY, ROLE_COPY]:
+            sb.error(f"retry: the verified job ran as roles {roles}; two attempts of a primary "
+                     f"and a copy expected")
+        self.logger.info("retry: roles of the runs %s", roles)
 
     # -- 3. kill in the middle by a silent fault -------------------------------------------------
     async def kill(self, rng, side):
