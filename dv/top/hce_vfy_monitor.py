@@ -74,6 +74,7 @@ class VfyJob:
         self.tmo = tmo
         self.enter = cycle
         self.takes: List[Tuple[int, int, int, int, int]] = []  # (cycle, core, lane, role, peer)
+        self.checked_takes = 0    # takes of the attempts already ended (ST_RETRY)
         self.status: Optional[int] = None
 
     def __str__(self):
@@ -208,9 +209,7 @@ class HceVfyMonitor:
                     self.error(f"STATUS 0x{st:02x} for job id {jid} without a window entry")
                 else:
                     self._check_attempt(job)
-                    if st == ST_RETRY:
-                        job.attempts_done = getattr(job, "attempts_done", 0) + 1
-                    else:
+                    if st != ST_RETRY:
                         job.status = st
                         del self.win[jid]
         for c in range(self.cfg.num_cores):
@@ -240,8 +239,7 @@ class HceVfyMonitor:
 
     def _check_attempt(self, job: VfyJob):
         """The takes of the attempt that ends now (those since the last ST_RETRY)."""
-        done = getattr(job, "checked_takes", 0)
-        takes = job.takes[done:]
+        takes = job.takes[job.checked_takes:]
         job.checked_takes = len(job.takes)
         prim = [t for t in takes if t[3] == ROLE_PRIMARY]
         copy = [t for t in takes if t[3] == ROLE_COPY]
