@@ -5,8 +5,9 @@ doc/units/verify.rst, Ends, One read stream, Compare unit: STATUS, Mismatch).
    3 with the descriptor flag) whose source read gets SLVERR or DECERR end DATA_BUS with no
    output, one error-log record each, beside clean verified and unverified traffic; then a
    double-bit read-buffer flip (RAM_RD_BUF) in a verified job's first source beat on the
-   otherwise idle engine: DATA_ECC, no output, one record. (The final status is checked; which
-   run saw the poison is not visible at the top level.)
+   otherwise idle engine: DATA_ECC, no output, one record; a verified HMAC on an empty key
+   slot: KEY_EMPTY, no output, one record. (The final status is checked; which run saw the
+   error is not visible at the top level.)
 2. Queue abort with verified jobs running: long verified jobs on queue 1 (VERIFY policy); the
    abort is written once the monitor has seen a job's primary and copy both taken and the job
    not ended (both runs active). Every job of the queue ends ABORTED or, if its STATUS word was
@@ -103,7 +104,16 @@ class test_vfy_abort(HceVfyBaseTest):
             it = make_item(rng, q, alg, rng.randint(400, 2000))
             it.err_kind, it.err_resp = "src", resp
             items.append(self.mark(it, q == 0, q == 3))
+        # a key error on both runs: a verified HMAC on an empty key slot ends KEY_EMPTY
+        key_it = HceJobItem("vfy_key_empty")
+        key_it.queue = 0
+        key_it.op = tlm.OP_HMAC
+        key_it.alg = "sha256"
+        key_it.key_slot = self.cfg.num_keys - 1
+        key_it.msg = rng.randbytes(300)
+        self.mark(key_it, True, False)
         items += self._bg(rng, (1, 4, 5), 3, "poison_bg")
+        items.append(key_it)
         await self.run_seqs([HceSeqJobs(f"poison_q{q}", items=[i for i in items if i.queue == q])
                              for q in sorted({i.queue for i in items})])
         await self.wait_done()
@@ -116,6 +126,9 @@ class test_vfy_abort(HceVfyBaseTest):
             if roles != [ROLE_PRIMARY, ROLE_COPY]:
                 sb.error(f"{it}: poisoned verified job ran as roles {roles} (primary and copy "
                          f"expected)")
+        if key_it.expect.status != tlm.ST_KEY_EMPTY:
+            sb.error(f"{key_it}: predicted {tlm.STATUS_NAME.get(key_it.expect.status)}, "
+                     f"KEY_EMPTY expected (model)")
         self.err_first = await drain_error_log(env, self.err_first, "poison on the shared read")
         # an uncorrectable read-buffer error in the verified job's first source beat (the
         # engine otherwise idle, so the armed flip lands there): DATA_ECC, no output
