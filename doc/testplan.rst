@@ -1362,7 +1362,10 @@ Cover points
      - implemented test test_vfy_random (monitor ``hce_vfy_monitor``)
    * - VFY_ERROR_ENDS
      - recompute option: SLVERR and DECERR on a verified job's source read (DATA_BUS, no
-       output, one record each); a queue abort while a verified job's primary and copy both
+       output, one record each); a double-bit read-buffer flip in its first source beat
+       (DATA_ECC); a verified HMAC on an empty key slot (KEY_EMPTY); a single-group parity flip
+       in the copy's run (the whole job retried: two attempts of a primary and a copy, ST_OK,
+       output written once); a queue abort while a verified job's primary and copy both
        run (ABORTED, the queue halts, a later descriptor waits for the restart); a mismatch in
        the middle of a 4,000-byte SHAKE256 output from a silent fault armed into the
        primary's or the copy's core while both run (both runs killed, ST_FAULT kind 0, the
