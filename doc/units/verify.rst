@@ -453,7 +453,8 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   twins alone pass);
 * not covered at the top level: a queue abort that meets a verified entry between the
   primary's and the copy's take (random timing only), the compare time-out (unit bench
-  only), a verified job's ``ST_RETRY`` (both runs placed again), kill of a verified SAMPLE,
-  CHAIN or MAC job in the middle;
+  only), an ``ST_RETRY`` of the primary's run (``test_vfy_abort`` retries the copy's), a
+  kill of a verified SAMPLE, CHAIN or MAC job in the middle, which run saw a poison or key
+  error (only the job's final status is visible);
 * unit benches of the new engine-register and RAS parts (the fault counters, ``VFY_FAULT_LAST``,
   ``ERR_CAUSE_FAULT``, ``INJECT[6]`` read-back): checked only by ``test_vfy_silent``.
