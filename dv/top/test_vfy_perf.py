@@ -14,10 +14,12 @@ core, a miss fails (the unverified figure unchanged). VERIFY: INFO, printed with
 (eclk per two blocks of distinct jobs: each verified block runs twice).
 SHAKE256: 16 queued 4 KiB SHAKE256 jobs, 100-cycle memory: eclk per 1088-bit block per core
 inside a run (per core and run, the span from its first to its last CORE_BLOCK over the blocks
-after the first; target <= 28 unverified, a miss fails; INFO verified); as INFO also the same
-over the window in which every core is busy (job changes and each job's first read included)
-and the share of aclk cycles with RVALID && RREADY in that window (the copies read the source
-a second time until the one read stream is built).
+after the first) and over the window in which every core is busy (job changes and each job's
+first read included), and the share of aclk cycles with RVALID && RREADY in that window (the
+copies read the source a second time until the one read stream is built): all INFO in both
+builds. The requirements' SHAKE256 figure (<= 28 eclk per block) is measured at the cluster
+bench (make -C dv/unit/cluster perf); the top level has no pass/fail quantity for it, so none
+is chosen here.
 PERF lines: dual_lane_sha256_eclk_per_2_blocks_{plain,verify}=..., shake256_eclk_per_block_
 {plain,verify}=..., read_valid_{plain,verify}=..."""
 
@@ -214,11 +216,7 @@ class test_vfy_perf(HceVfyBaseTest):
                                  f"read_valid_verify={100 * util:.1f}% window_eclk=[{t0},{t1}] "
                                  f"(every queue VERIFY, 100-cycle memory)")
             else:
-                met = fig <= LIMIT_SHAKE
-                self.record_perf(f"shake256_eclk_per_block_plain={fig:.2f} target<={LIMIT_SHAKE}"
-                                 f" {'PASS' if met else 'MISS'} with_job_changes={win:.2f} INFO "
+                self.record_perf(f"shake256_eclk_per_block_plain={fig:.2f} INFO (cluster-bench "
+                                 f"target<={LIMIT_SHAKE}) with_job_changes={win:.2f} INFO "
                                  f"read_valid_plain={100 * util:.1f}% INFO "
                                  f"window_eclk=[{t0},{t1}] (unverified, same build)")
-                if not met:
-                    sb.error(f"SHAKE256 (unverified): {fig:.2f} eclk per block > "
-                             f"{LIMIT_SHAKE}: MISS")
