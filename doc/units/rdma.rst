@@ -221,13 +221,10 @@ dv/unit/rdma``): with four streams (0, 2, 4,
 The Secure-boot configuration (two streams, 2 outstanding bursts of 128 bytes) reaches 0.270; that
 figure is bounded by its two outstanding bursts and has no target.
 
-Dual delivery (build option VERIFY)
------------------------------------
+One read stream of a verified job (build option VERIFY)
+-------------------------------------------------------
 
-With ``VERIFY = 1`` read commands carry a kind: ``PLAIN`` (as above), ``LEAD`` (the primary
-of a verified job, with its peer stream), ``FOLLOW`` (the copy: no AR, no slot) and ``FIN``
-(end marker of a verified run). A ``LEAD`` beat is released only with a credit on both streams
-and written into both output buffers in one cycle; divergent or orphaned ``FOLLOW`` commands
-get zero beats with ``vfy_fault``. The protocol, its credits and end markers are in
-:doc:`verify` (One read stream). With ``VERIFY = 0`` every command is ``PLAIN`` and nothing on
-this page changes.
+The read DMA has no part in it: the copy of a verified job issues no read command that reaches
+this unit, and the primary's commands are ordinary ones. The pairing of the two runs is done in
+the engine clock domain after the read-data FIFOs (``hce_vfy_fork``, :doc:`verify`, One read
+stream), so with ``VERIFY`` = 0 or 1 this unit, its parameters and its figures are the same.

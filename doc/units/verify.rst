@@ -103,47 +103,72 @@ The dispatcher places the primary and the copy as two assignments of one window 
 One read stream
 ---------------
 
-The copy issues no AXI read. Each of its read commands (``hce_rd_cmd_t``) carries the new
-command kind ``FOLLOW`` and the primary's carry ``LEAD`` with ``peer`` = the other stream;
-other commands are ``PLAIN`` (in a build without the option every command is ``PLAIN``).
+The copy issues no AXI read. The pairing sits in the engine clock domain, between the
+read-data FIFOs of the crossing and the clusters (``hce_vfy_fork`` in ``hce_eng_top``, built
+only with ``VERIFY``); the read DMA, the read-command and read-data crossings and the clusters
+are unchanged, and every command the read DMA sees is an ordinary one.
 
-* The read DMA pairs the head ``LEAD`` command of a stream with the head command of its peer
-  stream. A ``LEAD`` is released beat by beat as today, but a beat is released only when both
-  streams' output buffers have a credit, and the realigned beat is written into both output
-  buffers in the same cycle. Each output buffer drains into its own read-data FIFO and returns
-  its credit when that FIFO takes the beat, so a beat is released once both have taken it and
-  the two runs see the same bytes even if memory changes during the job: the bytes are read
-  from memory once.
-* A ``FOLLOW`` holds no reorder-buffer slot and issues no AR. It sits in its stream's
-  slot-order FIFO as an entry without a slot and is complete when its ``LEAD`` has been
-  released.
-* Divergence: a ``LEAD`` whose peer head is not a ``FOLLOW`` with the same address and length,
-  or a ``FOLLOW`` whose peer stream has ended its job (see end markers), is a divergence of
-  the two runs' control: the ``LEAD`` is released to its own stream alone, and the
-  ``FOLLOW``, if any, gets its length in beats of zero data with ``vfy_fault`` set in
-  ``hce_rd_meta_t``. A lane that takes a ``vfy_fault`` beat treats it as poison and ends
-  ``ST_FAULT``; the compare unit ends the job ``ST_FAULT``.
-* End markers. Each run sends a zero-length ``FIN`` command on its stream when its job ends
-  (any status, aborts included). A ``FIN`` at a stream's head waits for the peer's ``FIN``
-  and both leave together; a ``LEAD`` whose peer head is a ``FIN`` is released alone. Each
-  stream therefore receives data only for commands it issued itself, so a lane never drains
-  beats of a command it did not issue, and an abort of either run cannot leave beats behind
-  for the next job on either lane. A ``FIN`` also sits behind the job's last command, so the
-  next job's commands on the lane wait until the peer has ended as well.
-* Spill reads (TREE) are ``LEAD``/``FOLLOW`` like every other read: both runs read back the
-  spilled entry that the primary wrote, which was compared before it was written (see TREE).
-  A ``FOLLOW`` spill read is not held by its own core's spill count (the copy's spill bursts
-  are never written); the ``LEAD`` is held by the primary's count as today.
-* Poison on the shared read reaches both runs in the same beat; both end ``DATA_BUS`` or
-  ``DATA_ECC`` and the job ends with the primary's status.
-* Credits: per stream 4 as today; the dual release needs one on each of the two streams. The
-  release selection adds one AND term per stream (the peer's credit) and the output buffer
-  one write enable (written by its own stream's release or by its peer's ``LEAD``).
+* Pair. A take of a core job with ``vfy_role`` = PRIMARY on stream p (``{core, lane}``)
+  opens the pair p -> f, f = its ``vfy_peer`` (the copy's stream); a take with ``vfy_role`` =
+  COPY on stream f whose ``vfy_peer`` names p marks the copy started. Any other take on p or f
+  replaces that stream's role. The pair is live from the primary's take until the copy, once
+  started, is no longer busy (``lane_busy`` low: the lane has sent its STATUS word, which waits
+  for its sequencer to drain every beat of the commands it issued).
+* Commands. Every read command of a stream that runs a copy is taken from its cluster and
+  dropped (it never reaches the read-command arbiter); the fork counts the copy's dropped
+  commands whose last beat it has not yet delivered (``fcmd``). The primary's commands go to
+  the read DMA as without the option.
+* Beats. Each beat of the primary's read-data FIFO is offered to the primary's lane and, while
+  the pair is live, is also written into the copy's follower buffer (2 entries, flops) in the
+  cycle the primary's lane takes it. The read-data FIFO is popped in that cycle, so a beat is
+  released only when both the primary's lane and the copy's buffer have taken it; the
+  primary's lane is offered a beat only while the follower buffer has a free entry (a flop
+  count, so the offer never falls before it is taken). The copy's lane is offered the head of
+  its follower buffer while ``fcmd`` is not zero. The bytes are read from memory once: a change
+  of memory during the job cannot give the two runs different bytes.
+* Temporal diversity. The copy's lane sees each beat at the earliest in the cycle after the
+  primary's lane took it, so every input word reaches the copy's padding unit at least two
+  eclk after the primary's (a 128-bit beat is taken as two 64-bit words). The copy's take is at
+  least ``VFY_LAG`` (2) eclk after the primary's (the dispatcher's rule, asserted again by the
+  fork's checker).
+* Poison and bus errors travel in the beat's side channel, so a poisoned shared beat reaches
+  both runs; both end ``DATA_BUS`` or ``DATA_ECC`` and the job ends with the primary's status
+  (the compare unit takes the primary's error first).
+* Ends and aborts. A lane that ends early (abort, kill, poison, key error, ``ST_RETRY``)
+  drains the beats of the commands it issued. When the copy ends first, the pair stops being
+  live once the copy's STATUS is out: the primary keeps its stream alone, and what is left in
+  the follower buffer is dropped (one entry per cycle). When the primary ends first, it drains
+  its own commands' beats, which still go to the copy as long as the copy has commands
+  outstanding; if the copy has outstanding commands that the primary never issued (the
+  primary is idle, its read-data FIFO and the follower buffer are empty), the fork gives the
+  copy one beat per such command with ``poison`` and ``last`` set (``bus_err`` 0), so the copy
+  ends or finishes its drain and cannot hang.
+  A primary that ends early alone (``ST_RETRY``) and drains commands that its copy has not
+  issued yet waits for the copy (its buffer holds two beats) until the copy issues them or
+  ends. A one-shot job's reads are all issued at its start, so this concerns the leaf and
+  spill reads of TREE and CHAIN jobs: if the copy's output is held meanwhile (its words find
+  no primary word to match), only the compare time-out ends the copy and frees the primary
+  (a weakness; ``VERIFY_TIMEOUT`` 0 would hang such a job).
+* Divergence. Beats are matched to the copy's commands by order, not by address: the two runs
+  issue the same commands unless one run's control has failed. A copy that issued fewer
+  commands than its primary holds the primary's further beats until the compare unit's
+  time-out or mismatch kills it (``VERIFY_TIMEOUT`` 0 can then hang the job, as any stuck
+  run can); a copy that issued more gets the poisoned beats above and the job ends
+  ``DATA_ECC`` rather than ``ST_FAULT`` (a weakness: a fault status for it needs a side-channel
+  bit and a cluster change, not built).
+* Spill reads of a TREE job: the copy's spill reads are dropped like every copy command and
+  take the primary's spill-read beats (the TREE spill compare is not built, see below).
 
-No deadlock: the copy lags the primary, and every beat the primary has consumed is already in
-the copy's read-data FIFO or consumed by the copy, so the copy never needs a beat that waits
-for a primary-side credit in order to produce the output word that the primary waits for at
-the compare unit.
+No deadlock: the copy lags the primary, and the primary waits at most for two buffered beats
+that the copy has not taken; the copy takes its beats without waiting for the primary (its
+output side has room by the compare unit's hold rule), so the primary never waits for a beat
+that needs an output word of its own first. The fork adds no cycle to the primary's path: its
+lane is offered the read-data FIFO's head in the cycle it appears.
+
+Timing: the primary lane's offer is the FIFO's valid AND a count compare of the follower
+buffer selected by a register (the pair's follower), the buffer's write enable the primary
+lane's ready; the copy lane's input is a 2:1 mux between its buffer head and the poisoned
+stand-in beat. All selects come from flops.
 
 Compare unit
 ------------
@@ -256,17 +281,18 @@ TREE
 ----
 
 Both runs build the tree: the copy on lane 0 of its core (a paired SHA-224/256 tree on both
-lanes of its core), reading the same leaves through ``FOLLOW`` commands. The root and every
+lanes of its core), taking the primary's leaf beats through the fork (its own leaf reads are
+dropped). The root and every
 node that leaves the engine go through the compare unit.
 
 Spilling TREE jobs (live entries above the stack or the limit) need no second scratch area:
 the spill bursts of both runs are compared like output bursts (header address and data; the
 header's core field is not compared) and only the primary's are written, to the one scratch
-buffer of the descriptor. Both runs then read the entry back through one ``LEAD``/``FOLLOW``
-spill read. An entry that leaves the core therefore matched in both runs before it was written,
+buffer of the descriptor. Both runs then take the entry back from the primary's one spill
+read (the copy's spill read is dropped like its other reads). An entry that leaves the core therefore matched in both runs before it was written,
 and a fault in either run's node stack or in a spilled node is caught at the spill compare or
 at the root. The primary's spill count advances as today; the copy's core counts its (dropped)
-spill bursts in no count, and its ``FOLLOW`` spill reads are not held by a count. A test with a
+spill bursts in no count, and its spill reads, being dropped, are held by no count. A test with a
 stack limit of 2 shows the spill compare working (list under Implementation status).
 
 Silent-fault injection

@@ -200,20 +200,69 @@ module hce_eng_top
   logic            [NUM_CORES-1:0]            cl_regs_cg_gated;
   // Masked Keccak: seed words to each core's PRNG, entropy state and time-out
   localparam int unsigned EntCntW = $clog2(NUM_CORES + 1);
-  logic [NUM_CORES-1:0] ent_cl_seed_valid;
-  logic [NUM_CORES-1:0] cl_ent_seed_ready;
-  logic [         63:0] ent_cl_seed;
-  logic [NUM_CORES-1:0] cl_ent_seed_req;
-  logic [NUM_CORES-1:0] cl_ent_seed_rep;
-  logic [NUM_CORES-1:0] cl_ent_rnd_wait;
-  logic [NUM_CORES-1:0] cl_ent_tmo;
-  logic [NUM_CORES-1:0] ent_regs_seeded;
-  logic [NUM_CORES-1:0] ent_regs_granted;
-  logic [  EntCntW-1:0] ent_regs_wait_cnt;
-  logic [  EntCntW-1:0] ent_regs_rep_cnt;
-  logic [         31:0] regs_cl_ent_timeout;
-  logic [         15:0] regs_cl_reseed_perms;
+  logic         [ NUM_CORES-1:0]                 ent_cl_seed_valid;
+  logic         [ NUM_CORES-1:0]                 cl_ent_seed_ready;
+  logic         [          63:0]                 ent_cl_seed;
+  logic         [ NUM_CORES-1:0]                 cl_ent_seed_req;
+  logic         [ NUM_CORES-1:0]                 cl_ent_seed_rep;
+  logic         [ NUM_CORES-1:0]                 cl_ent_rnd_wait;
+  logic         [ NUM_CORES-1:0]                 cl_ent_tmo;
+  logic         [ NUM_CORES-1:0]                 ent_regs_seeded;
+  logic         [ NUM_CORES-1:0]                 ent_regs_granted;
+  logic         [   EntCntW-1:0]                 ent_regs_wait_cnt;
+  logic         [   EntCntW-1:0]                 ent_regs_rep_cnt;
+  logic         [          31:0]                 regs_cl_ent_timeout;
+  logic         [          15:0]                 regs_cl_reseed_perms;
 
+
+  // ---------------------------------------------------------------------------------------------
+  // One read stream for both runs of a verified job (VERIFY): the copy's read commands are
+  // dropped and the primary's beats go to both lanes. Without the option the clusters connect
+  // straight to the read-command arbiter and the read-data FIFOs.
+  // ---------------------------------------------------------------------------------------------
+  logic         [ NUM_CORES-1:0]                 cl_fork_rd_cmd_valid;
+  logic         [ NUM_CORES-1:0]                 fork_cl_rd_cmd_ready;
+  hce_rd_cmd_t  [ NUM_CORES-1:0]                 cl_fork_rd_cmd;
+  logic         [NumStreams-1:0]                 fork_cl_rd_valid;
+  logic         [NumStreams-1:0]                 cl_fork_rd_ready;
+  hce_rd_meta_t [NumStreams-1:0]                 fork_cl_rd_meta;
+  logic         [NumStreams-1:0][AXI_DATA_W-1:0] fork_cl_rd_data;
+
+  if (VERIFY) begin : gen_vfy_fork
+    hce_vfy_fork #(
+        .NUM_CORES (NUM_CORES),
+        .AXI_DATA_W(AXI_DATA_W)
+    ) u_vfy_fork (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (disp_cl_job_valid),
+        .job_ready_i    (cl_disp_job_ready),
+        .job_i          (disp_cl_job),
+        .lane_busy_i    (cl_disp_lane_busy),
+        .cl_cmd_valid_i (cl_fork_rd_cmd_valid),
+        .cl_cmd_ready_o (fork_cl_rd_cmd_ready),
+        .cl_cmd_i       (cl_fork_rd_cmd),
+        .arb_cmd_valid_o(cl_arb_rd_cmd_valid),
+        .arb_cmd_ready_i(arb_cl_rd_cmd_ready),
+        .arb_cmd_o      (cl_arb_rd_cmd),
+        .x_rd_valid_i   (rd_valid_i),
+        .x_rd_ready_o   (rd_ready_o),
+        .x_rd_meta_i    (rd_meta_i),
+        .x_rd_data_i    (rd_data_i),
+        .cl_rd_valid_o  (fork_cl_rd_valid),
+        .cl_rd_ready_i  (cl_fork_rd_ready),
+        .cl_rd_meta_o   (fork_cl_rd_meta),
+        .cl_rd_data_o   (fork_cl_rd_data)
+    );
+  end else begin : gen_no_fork
+    assign cl_arb_rd_cmd_valid  = cl_fork_rd_cmd_valid;
+    assign fork_cl_rd_cmd_ready = arb_cl_rd_cmd_ready;
+    assign cl_arb_rd_cmd        = cl_fork_rd_cmd;
+    assign fork_cl_rd_valid     = rd_valid_i;
+    assign rd_ready_o           = cl_fork_rd_ready;
+    assign fork_cl_rd_meta      = rd_meta_i;
+    assign fork_cl_rd_data      = rd_data_i;
+  end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cluster
     hce_cluster #(
@@ -232,13 +281,13 @@ module hce_eng_top
         .job_i              (disp_cl_job),
         .lane_busy_o        (cl_disp_lane_busy[c]),
         .lane_sha256_o      (cl_regs_lane_sha256[c]),
-        .rd_cmd_valid_o     (cl_arb_rd_cmd_valid[c]),
-        .rd_cmd_ready_i     (arb_cl_rd_cmd_ready[c]),
-        .rd_cmd_o           (cl_arb_rd_cmd[c]),
-        .rd_valid_i         (rd_valid_i[2*c+:LANES]),
-        .rd_ready_o         (rd_ready_o[2*c+:LANES]),
-        .rd_meta_i          (rd_meta_i[2*c+:LANES]),
-        .rd_data_i          (rd_data_i[2*c+:LANES]),
+        .rd_cmd_valid_o     (cl_fork_rd_cmd_valid[c]),
+        .rd_cmd_ready_i     (fork_cl_rd_cmd_ready[c]),
+        .rd_cmd_o           (cl_fork_rd_cmd[c]),
+        .rd_valid_i         (fork_cl_rd_valid[2*c+:LANES]),
+        .rd_ready_o         (cl_fork_rd_ready[2*c+:LANES]),
+        .rd_meta_i          (fork_cl_rd_meta[2*c+:LANES]),
+        .rd_data_i          (fork_cl_rd_data[2*c+:LANES]),
         .out_valid_o        (cl_arb_out_valid[c]),
         .out_ready_i        (arb_cl_out_ready[c]),
         .out_o              (cl_arb_out[c]),
