@@ -72,7 +72,7 @@ TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_dis
 TOP_TESTS  += top-datacenter_rot_verify
 TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_latency test_tree_spill test_reliability_matrix test_vfy_traffic test_vfy_latency \
-  test_vfy_silent"
+  test_vfy_silent test_vfy_mem_change test_vfy_poison"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and

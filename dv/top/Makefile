@@ -95,6 +95,10 @@
 #                             verified traffic in both placement modes; the verified 64-byte
 #                             SHA-256 latency, target <= 330 aclk (also `make perf` there); the
 #                             silent-fault rows (primary, copy, unverified control)
+#   test_vfy_mem_change, test_vfy_poison  (CFG=datacenter_rot_verify only) one read stream:
+#                             source rewritten after each burst's read (ST_OK, first-read
+#                             digest, each block read once); SLVERR/DECERR on the shared read
+#                             (both runs DATA_BUS)
 #   test_chain_shake_perf     eight SHAKE256 chains of 15 steps from one midstate (INFO figure,
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
@@ -241,7 +245,7 @@ PERF_TESTS += test_chain_perf_var
 PERF_TESTS += test_clk_gate
 # The recompute option's tests (CFG=datacenter_rot_verify only): verified traffic and the
 # verified job's latency figure (also `make perf` in that configuration).
-VFY_TESTS := test_vfy_traffic test_vfy_latency test_vfy_silent
+VFY_TESTS := test_vfy_traffic test_vfy_latency test_vfy_silent test_vfy_mem_change test_vfy_poison
 ifeq ($(CFG),datacenter_rot_verify)
 PERF_TESTS += test_vfy_latency
 endif

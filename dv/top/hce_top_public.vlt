@@ -5,7 +5,8 @@
 public_flat_rw -module "hce_top" -var "*"
 // Engine-side probes of the lane-occupancy monitor (hce_lane_monitor.py), read only: the job
 // FIFO head and its handshake, the core-job offers and their handshakes, each cluster's
-// lane_busy_o, the output FIFO input (STATUS words), and each cluster's core-command channel
+// lane_busy_o, the clusters' output words and handshakes (test_vfy_poison), the output FIFO
+// input (STATUS words), and each cluster's core-command channel
 // (CORE_BLOCK commands and their lane mask). The monitor never drives them.
 public_flat_rd -module "hce_eng_top" -var "cmd_valid_i"
 public_flat_rd -module "hce_eng_top" -var "cmd_ready_o"
@@ -17,6 +18,9 @@ public_flat_rd -module "hce_eng_top" -var "disp_cl_job_valid"
 public_flat_rd -module "hce_eng_top" -var "cl_disp_job_ready"
 public_flat_rd -module "hce_eng_top" -var "disp_cl_job"
 public_flat_rd -module "hce_eng_top" -var "cl_disp_lane_busy"
+public_flat_rd -module "hce_eng_top" -var "cl_arb_out_valid"
+public_flat_rd -module "hce_eng_top" -var "arb_cl_out_ready"
+public_flat_rd -module "hce_eng_top" -var "cl_arb_out"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd_valid"
 public_flat_rd -module "hce_cluster" -var "core_ctrl_cmd_ready"
 public_flat_rd -module "hce_cluster" -var "ctrl_core_cmd"
