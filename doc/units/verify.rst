@@ -127,10 +127,13 @@ are unchanged, and every command the read DMA sees is an ordinary one.
   its follower buffer while ``fcmd`` is not zero. The bytes are read from memory once: a change
   of memory during the job cannot give the two runs different bytes.
 * Temporal diversity. The copy's lane sees each beat at the earliest in the cycle after the
-  primary's lane took it, so every input word reaches the copy's padding unit at least two
-  eclk after the primary's (a 128-bit beat is taken as two 64-bit words). The copy's take is at
-  least ``VFY_LAG`` (2) eclk after the primary's (the dispatcher's rule, asserted again by the
-  fork's checker).
+  primary's lane took it, so every input word enters the copy's sequencer at least two eclk
+  after the primary's with 128-bit beats (a beat is taken as two 64-bit words; one eclk with
+  64-bit beats). The copy's take is at least ``VFY_LAG`` (2) eclk after the primary's (the
+  dispatcher's rule, asserted again by the fork's checker). Nothing keeps the lag further
+  down: when the primary's core waits longer for its padding unit than the copy's, the two
+  cores can reach the same step of the job in the same cycle (a weakness against a transient
+  that upsets both cores at once).
 * Poison and bus errors travel in the beat's side channel, so a poisoned shared beat reaches
   both runs; both end ``DATA_BUS`` or ``DATA_ECC`` and the job ends with the primary's status
   (the compare unit takes the primary's error first).
@@ -438,19 +441,36 @@ Built and tested:
   control row ``ST_OK`` with the model's wrong digest). In the same build ``test_smoke``,
   ``test_latency`` (309 aclk, unchanged), ``test_bulk_all_queues`` and ``test_disp_pairing``
   pass; ``test_tree_spill`` and ``test_reliability_matrix`` were not run.
+* one read stream: ``hce_vfy_fork`` in ``hce_eng_top`` (the copy's read commands dropped,
+  the primary's beats to both runs through a 2-entry follower buffer, released once both have
+  taken them, leftover entries dropped when the copy ends, poisoned stand-in beats for copy
+  commands its ended primary never issued) with its bound checker ``hce_vfy_fork_chk`` (copy
+  take at least ``VFY_LAG`` after its primary's, release only when both sides take the beat,
+  each beat taken once per side, no own-stream beat and no forwarded command of a running
+  copy, stand-in beats only after the primary ended, handshake rule on every lane port).
+  Top-level tests in ``datacenter_rot_verify``: ``test_vfy_mem_change`` (every source burst
+  rewritten with new bytes once the memory has sent it: 24 jobs, 12 verified, all ``ST_OK``
+  with the digest of the bytes first read, every 256-byte source block read by one AR) and
+  ``test_vfy_poison`` (SLVERR and DECERR on the shared read of 6 verified jobs: both runs'
+  STATUS words ``DATA_BUS`` at their cluster ports, the completion ``DATA_BUS``, the 6 good
+  verified jobs beside them ``ST_OK``, every source block read once). Run with the fork:
+  ``test_vfy_latency`` passes, 317 aclk (target 330) with its 20-cycle memory check;
+  ``test_vfy_traffic`` and ``test_vfy_silent`` pass. The stand-in beat (a copy issuing more
+  reads than its primary) and the end of a pair by a one-sided ``ST_RETRY`` were not reached
+  by a test (the checker's ``c_stub`` cover point has no hit in these runs);
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
 
 Not built yet (the option stays off until all of it passes its top-level tests):
 
-* cluster: ``vfy_role`` read-command kinds (``LEAD``, ``FOLLOW``), ``FIN`` commands,
-  ``vfy_fault`` poison. Until they land a copy in the ``datacenter_rot_verify`` build issues
-  its own ``PLAIN`` reads: it reads the source from memory a second time, so the two runs are
-  not guaranteed the same bytes (a change of memory during the job gives a false
-  ``ST_FAULT``), a verified job costs twice the read bandwidth, and a poison on one of the two
-  reads reaches one run only;
-* read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
+* a fault status for a divergence of the two runs' read commands: the stand-in beats of the
+  fork end such a copy ``DATA_ECC`` (a ``vfy_fault`` bit in ``hce_rd_meta_t`` and its cluster
+  handling would make it ``ST_FAULT``); the wait of a primary that ended alone for reads its
+  copy has not issued yet (see One read stream, Ends and aborts) ends only by the compare
+  time-out;
+* a top-level test of abort and kill of either run during the shared read, and one of a
+  verified TREE or CHAIN job (progressive leaf and template reads through the fork);
 * context store staging buffer and compare: until it lands, both runs of a verified session
   part save into the slot (the slot holds whichever save came last, and a mismatch does not
   leave it as before the part); TREE spill compare and the copy's spill count (its dropped
@@ -458,7 +478,8 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   run and is not expected to end correctly;
 * the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
 * top-level tests not written: random verified traffic of every job kind (MACs, CHAIN,
-  SAMPLE, sessions, TREE) with abort and kill of either side and poison on the shared read;
+  SAMPLE, sessions, TREE) with abort and kill of either side (poison on the shared read:
+  ``test_vfy_poison``);
   DYNAMIC with pairing under load; the cover points of the compare unit at the top level;
   the dual-lane and SHAKE256 rates with every queue VERIFY (INFO figures);
 * unit benches of the new engine-register and RAS parts (the fault counters, ``VFY_FAULT_LAST``,
