@@ -455,9 +455,9 @@ Built and tested:
   STATUS words ``DATA_BUS`` at their cluster ports, the completion ``DATA_BUS``, the 6 good
   verified jobs beside them ``ST_OK``, every source block read once). Run with the fork:
   ``test_vfy_latency`` passes, 317 aclk (target 330) with its 20-cycle memory check;
-  ``test_vfy_traffic`` and ``test_vfy_silent`` pass. The stand-in beat (a copy issuing more
-  reads than its primary) and the end of a pair by a one-sided ``ST_RETRY`` were not reached
-  by a test (the checker's ``c_stub`` cover point has no hit in these runs);
+  ``test_vfy_traffic`` and ``test_vfy_silent`` pass. No test is written for the stand-in
+  beat (a copy issuing more reads than its primary) or for a pair ended by a one-sided
+  ``ST_RETRY``; the checker's ``c_stub`` cover point was not read (no coverage run);
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
