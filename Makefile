@@ -75,7 +75,8 @@ TOP_TESTS  += top-datacenter_rot_verify
 TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_latency test_tree_spill test_reliability_matrix test_vfy_traffic test_vfy_latency \
   test_vfy_silent test_vfy_random test_vfy_abort test_vfy_pairing test_vfy_cover \
-  test_vfy_perf test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill"
+  test_vfy_perf test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill \
+  test_vfy_mem_change test_vfy_poison"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and

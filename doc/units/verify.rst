@@ -103,47 +103,75 @@ The dispatcher places the primary and the copy as two assignments of one window 
 One read stream
 ---------------
 
-The copy issues no AXI read. Each of its read commands (``hce_rd_cmd_t``) carries the new
-command kind ``FOLLOW`` and the primary's carry ``LEAD`` with ``peer`` = the other stream;
-other commands are ``PLAIN`` (in a build without the option every command is ``PLAIN``).
+The copy issues no AXI read. The pairing sits in the engine clock domain, between the
+read-data FIFOs of the crossing and the clusters (``hce_vfy_fork`` in ``hce_eng_top``, built
+only with ``VERIFY``); the read DMA, the read-command and read-data crossings and the clusters
+are unchanged, and every command the read DMA sees is an ordinary one.
 
-* The read DMA pairs the head ``LEAD`` command of a stream with the head command of its peer
-  stream. A ``LEAD`` is released beat by beat as today, but a beat is released only when both
-  streams' output buffers have a credit, and the realigned beat is written into both output
-  buffers in the same cycle. Each output buffer drains into its own read-data FIFO and returns
-  its credit when that FIFO takes the beat, so a beat is released once both have taken it and
-  the two runs see the same bytes even if memory changes during the job: the bytes are read
-  from memory once.
-* A ``FOLLOW`` holds no reorder-buffer slot and issues no AR. It sits in its stream's
-  slot-order FIFO as an entry without a slot and is complete when its ``LEAD`` has been
-  released.
-* Divergence: a ``LEAD`` whose peer head is not a ``FOLLOW`` with the same address and length,
-  or a ``FOLLOW`` whose peer stream has ended its job (see end markers), is a divergence of
-  the two runs' control: the ``LEAD`` is released to its own stream alone, and the
-  ``FOLLOW``, if any, gets its length in beats of zero data with ``vfy_fault`` set in
-  ``hce_rd_meta_t``. A lane that takes a ``vfy_fault`` beat treats it as poison and ends
-  ``ST_FAULT``; the compare unit ends the job ``ST_FAULT``.
-* End markers. Each run sends a zero-length ``FIN`` command on its stream when its job ends
-  (any status, aborts included). A ``FIN`` at a stream's head waits for the peer's ``FIN``
-  and both leave together; a ``LEAD`` whose peer head is a ``FIN`` is released alone. Each
-  stream therefore receives data only for commands it issued itself, so a lane never drains
-  beats of a command it did not issue, and an abort of either run cannot leave beats behind
-  for the next job on either lane. A ``FIN`` also sits behind the job's last command, so the
-  next job's commands on the lane wait until the peer has ended as well.
-* Spill reads (TREE) are ``LEAD``/``FOLLOW`` like every other read: both runs read back the
-  spilled entry that the primary wrote, which was compared before it was written (see TREE).
-  A ``FOLLOW`` spill read is not held by its own core's spill count (the copy's spill bursts
-  are never written); the ``LEAD`` is held by the primary's count as today.
-* Poison on the shared read reaches both runs in the same beat; both end ``DATA_BUS`` or
-  ``DATA_ECC`` and the job ends with the primary's status.
-* Credits: per stream 4 as today; the dual release needs one on each of the two streams. The
-  release selection adds one AND term per stream (the peer's credit) and the output buffer
-  one write enable (written by its own stream's release or by its peer's ``LEAD``).
+* Pair. A take of a core job with ``vfy_role`` = PRIMARY on stream p (``{core, lane}``)
+  opens the pair p -> f, f = its ``vfy_peer`` (the copy's stream); a take with ``vfy_role`` =
+  COPY on stream f whose ``vfy_peer`` names p marks the copy started. Any other take on p or f
+  replaces that stream's role. The pair is live from the primary's take until the copy, once
+  started, is no longer busy (``lane_busy`` low: the lane has sent its STATUS word, which waits
+  for its sequencer to drain every beat of the commands it issued).
+* Commands. Every read command of a stream that runs a copy is taken from its cluster and
+  dropped (it never reaches the read-command arbiter); the fork counts the copy's dropped
+  commands whose last beat it has not yet delivered (``fcmd``). The primary's commands go to
+  the read DMA as without the option.
+* Beats. Each beat of the primary's read-data FIFO is offered to the primary's lane and, while
+  the pair is live, is also written into the copy's follower buffer (2 entries, flops) in the
+  cycle the primary's lane takes it. The read-data FIFO is popped in that cycle, so a beat is
+  released only when both the primary's lane and the copy's buffer have taken it; the
+  primary's lane is offered a beat only while the follower buffer has a free entry (a flop
+  count, so the offer never falls before it is taken). The copy's lane is offered the head of
+  its follower buffer while ``fcmd`` is not zero. The bytes are read from memory once: a change
+  of memory during the job cannot give the two runs different bytes.
+* Temporal diversity. The copy's lane sees each beat at the earliest in the cycle after the
+  primary's lane took it, so every input word enters the copy's sequencer at least two eclk
+  after the primary's with 128-bit beats (a beat is taken as two 64-bit words; one eclk with
+  64-bit beats). The copy's take is at least ``VFY_LAG`` (2) eclk after the primary's (the
+  dispatcher's rule, asserted again by the fork's checker). Nothing keeps the lag further
+  down: when the primary's core waits longer for its padding unit than the copy's, the two
+  cores can reach the same step of the job in the same cycle (a weakness against a transient
+  that upsets both cores at once).
+* Poison and bus errors travel in the beat's side channel, so a poisoned shared beat reaches
+  both runs; both end ``DATA_BUS`` or ``DATA_ECC`` and the job ends with the primary's status
+  (the compare unit takes the primary's error first).
+* Ends and aborts. A lane that ends early (abort, kill, poison, key error, ``ST_RETRY``)
+  drains the beats of the commands it issued. When the copy ends first, the pair stops being
+  live once the copy's STATUS is out: the primary keeps its stream alone, and what is left in
+  the follower buffer is dropped (one entry per cycle). When the primary ends first, it drains
+  its own commands' beats, which still go to the copy as long as the copy has commands
+  outstanding; if the copy has outstanding commands that the primary never issued (the
+  primary is idle, its read-data FIFO and the follower buffer are empty), the fork gives the
+  copy one beat per such command with ``poison`` and ``last`` set (``bus_err`` 0), so the copy
+  ends or finishes its drain and cannot hang.
+  A primary that ends early alone (``ST_RETRY``) and drains commands that its copy has not
+  issued yet waits for the copy (its buffer holds two beats) until the copy issues them or
+  ends. A one-shot job's reads are all issued at its start, so this concerns the leaf and
+  spill reads of TREE and CHAIN jobs: if the copy's output is held meanwhile (its words find
+  no primary word to match), only the compare time-out ends the copy and frees the primary
+  (a weakness; ``VERIFY_TIMEOUT`` 0 would hang such a job).
+* Divergence. Beats are matched to the copy's commands by order, not by address: the two runs
+  issue the same commands unless one run's control has failed. A copy that issued fewer
+  commands than its primary holds the primary's further beats until the compare unit's
+  time-out or mismatch kills it (``VERIFY_TIMEOUT`` 0 can then hang the job, as any stuck
+  run can); a copy that issued more gets the poisoned beats above and the job ends
+  ``DATA_ECC`` rather than ``ST_FAULT`` (a weakness: a fault status for it needs a side-channel
+  bit and a cluster change, not built).
+* Spill reads of a TREE job: the copy's spill reads are dropped like every copy command and
+  take the primary's spill-read beats (the TREE spill compare is not built, see below).
 
-No deadlock: the copy lags the primary, and every beat the primary has consumed is already in
-the copy's read-data FIFO or consumed by the copy, so the copy never needs a beat that waits
-for a primary-side credit in order to produce the output word that the primary waits for at
-the compare unit.
+No deadlock: the copy lags the primary, and the primary waits at most for two buffered beats
+that the copy has not taken; the copy takes its beats without waiting for the primary (its
+output side has room by the compare unit's hold rule), so the primary never waits for a beat
+that needs an output word of its own first. The fork adds no cycle to the primary's path: its
+lane is offered the read-data FIFO's head in the cycle it appears.
+
+Timing: the primary lane's offer is the FIFO's valid AND a count compare of the follower
+buffer selected by a register (the pair's follower), the buffer's write enable the primary
+lane's ready; the copy lane's input is a 2:1 mux between its buffer head and the poisoned
+stand-in beat. All selects come from flops.
 
 Compare unit
 ------------
@@ -256,17 +284,18 @@ TREE
 ----
 
 Both runs build the tree: the copy on lane 0 of its core (a paired SHA-224/256 tree on both
-lanes of its core), reading the same leaves through ``FOLLOW`` commands. The root and every
+lanes of its core), taking the primary's leaf beats through the fork (its own leaf reads are
+dropped). The root and every
 node that leaves the engine go through the compare unit.
 
 Spilling TREE jobs (live entries above the stack or the limit) need no second scratch area:
 the spill bursts of both runs are compared like output bursts (header address and data; the
 header's core field is not compared) and only the primary's are written, to the one scratch
-buffer of the descriptor. Both runs then read the entry back through one ``LEAD``/``FOLLOW``
-spill read. An entry that leaves the core therefore matched in both runs before it was written,
+buffer of the descriptor. Both runs then take the entry back from the primary's one spill
+read (the copy's spill read is dropped like its other reads). An entry that leaves the core therefore matched in both runs before it was written,
 and a fault in either run's node stack or in a spilled node is caught at the spill compare or
 at the root. The primary's spill count advances as today; the copy's core counts its (dropped)
-spill bursts in no count, and its ``FOLLOW`` spill reads are not held by a count. A test with a
+spill bursts in no count, and its spill reads, being dropped, are held by no count. A test with a
 stack limit of 2 shows the spill compare working (list under Implementation status).
 
 Silent-fault injection
@@ -425,19 +454,36 @@ Built and tested:
   control row ``ST_OK`` with the model's wrong digest). In the same build ``test_smoke``,
   ``test_latency`` (309 aclk, unchanged), ``test_bulk_all_queues`` and ``test_disp_pairing``
   pass; ``test_tree_spill`` and ``test_reliability_matrix`` were not run.
+* one read stream: ``hce_vfy_fork`` in ``hce_eng_top`` (the copy's read commands dropped,
+  the primary's beats to both runs through a 2-entry follower buffer, released once both have
+  taken them, leftover entries dropped when the copy ends, poisoned stand-in beats for copy
+  commands its ended primary never issued) with its bound checker ``hce_vfy_fork_chk`` (copy
+  take at least ``VFY_LAG`` after its primary's, release only when both sides take the beat,
+  each beat taken once per side, no own-stream beat and no forwarded command of a running
+  copy, stand-in beats only after the primary ended, handshake rule on every lane port).
+  Top-level tests in ``datacenter_rot_verify``: ``test_vfy_mem_change`` (every source burst
+  rewritten with new bytes once the memory has sent it: 24 jobs, 12 verified, all ``ST_OK``
+  with the digest of the bytes first read, every 256-byte source block read by one AR) and
+  ``test_vfy_poison`` (SLVERR and DECERR on the shared read of 6 verified jobs: both runs'
+  STATUS words ``DATA_BUS`` at their cluster ports, the completion ``DATA_BUS``, the 6 good
+  verified jobs beside them ``ST_OK``, every source block read once). Run with the fork:
+  ``test_vfy_latency`` passes, 317 aclk (target 330) with its 20-cycle memory check;
+  ``test_vfy_traffic`` and ``test_vfy_silent`` pass. No test is written for the stand-in
+  beat (a copy issuing more reads than its primary) or for a pair ended by a one-sided
+  ``ST_RETRY``; the checker's ``c_stub`` cover point was not read (no coverage run);
 * the top-level parameter ``VERIFY`` (``hce_top``, ``hce_eng_top``, checked at elaboration)
   and ``rtl/cfg/datacenter_rot_verify.f``: linted and elaborated with the shipped
   configurations (see the README's results for this landing's runs).
 
 Not built yet (the option stays off until all of it passes its top-level tests):
 
-* cluster: ``vfy_role`` read-command kinds (``LEAD``, ``FOLLOW``), ``FIN`` commands,
-  ``vfy_fault`` poison. Until they land a copy in the ``datacenter_rot_verify`` build issues
-  its own ``PLAIN`` reads: it reads the source from memory a second time, so the two runs are
-  not guaranteed the same bytes (a change of memory during the job gives a false
-  ``ST_FAULT``), a verified job costs twice the read bandwidth, and a poison on one of the two
-  reads reaches one run only;
-* read DMA: ``LEAD``/``FOLLOW``/``FIN`` pairing, dual release;
+* a fault status for a divergence of the two runs' read commands: the stand-in beats of the
+  fork end such a copy ``DATA_ECC`` (a ``vfy_fault`` bit in ``hce_rd_meta_t`` and its cluster
+  handling would make it ``ST_FAULT``); the wait of a primary that ended alone for reads its
+  copy has not issued yet (see One read stream, Ends and aborts) ends only by the compare
+  time-out;
+* a top-level test of abort and kill of either run during the shared read, and one of a
+  verified TREE or CHAIN job (progressive leaf and template reads through the fork);
 * context store staging buffer and compare: until it lands, both runs of a verified session
   part save into the slot (the slot holds whichever save came last, and a mismatch does not
   leave it as before the part); TREE spill compare and the copy's spill count (its dropped
@@ -445,8 +491,7 @@ Not built yet (the option stays off until all of it passes its top-level tests):
   run and is not expected to end correctly;
 * the compare FIFOs in two-port RAMs behind the technology wrapper instead of flops (area);
 * the top-level tests of the parts above fail until they land (dv/known_failures.txt):
-  ``test_vfy_one_read`` (each verified job's source is read twice, and a source changed in
-  memory after its first read gives a false ``ST_FAULT``), ``test_vfy_session_fault`` (a
+  ``test_vfy_session_fault`` (a
   faulted save of a FIRST or update part ends ``ST_OK`` and the slot holds the faulted
   context: the LAST part's digest is wrong, silently), ``test_vfy_tree_spill`` (verified
   spilling TREE jobs at stack limit 2 hang: no completion for 40,000 aclk; their unverified

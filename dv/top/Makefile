@@ -112,6 +112,10 @@
 #                             unverified twins (needs the spill compare; known failure)
 #   test_vfy_perf             (verify only) dual-lane and SHAKE256 rates unverified (targets)
 #                             and with every queue VERIFY (INFO; also `make perf` there)
+#   test_vfy_mem_change, test_vfy_poison  (CFG=datacenter_rot_verify only) one read stream:
+#                             source rewritten after each burst's read (ST_OK, first-read
+#                             digest, each block read once); SLVERR/DECERR on the shared read
+#                             (both runs DATA_BUS)
 #   test_chain_shake_perf     eight SHAKE256 chains of 15 steps from one midstate (INFO figure,
 #                             also `make perf`)
 #   test_midstate_parity      RAM_MIDSTATE injection: single reloads the midstate from the
@@ -260,7 +264,8 @@ PERF_TESTS += test_clk_gate
 # verified job's latency figure (also `make perf` in that configuration).
 VFY_TESTS := test_vfy_traffic test_vfy_latency test_vfy_silent
 VFY_TESTS += test_vfy_random test_vfy_abort test_vfy_pairing test_vfy_cover test_vfy_perf \
-             test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill
+             test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill \
+             test_vfy_mem_change test_vfy_poison
 ifeq ($(CFG),datacenter_rot_verify)
 PERF_TESTS += test_vfy_latency test_vfy_perf
 endif
