@@ -505,15 +505,12 @@ midstate store with CORE_INIT alone, so a job reads the store's slot once (one m
 count and 8 or 25 state READs). A reload adds one such restore. A SHA-384/512 or Keccak CHAIN
 job whose midstate the core kept from an earlier job (Kept midstate, below) reads none.
 
-Padding during a midstate restore (withdrawn). The save/restore engine raises
-``ctx_lane_cnt_o`` for the lane once the restore's byte-count words are written; releasing the
-padding lane then (``lane_pad_wait_o`` low before the restore ends) framed the pass's message
-while the state words were still restored, but it let the padding unit write a lane half whose
-block the core had not yet captured: the bound checker's ``a_no_write_ready`` fired on a SHA-256
-tree's pass (``test_cts_ctx_reads``), on a paired SHA-256 chain's lane 1 (``test_chain_faults``)
-and, for SHA-384/512 and Keccak chains, in the cluster bench's CHAIN test
-(``test_cluster_chain``). The cause is not traced, so the lane control keeps the padding held
-for the whole restore and ``ctx_lane_cnt_o`` is not used.
+Padding during a midstate restore. The lane control holds the padding lane for the whole
+midstate restore (``lane_pad_wait_o`` until the restore's done pulse). Releasing it once the
+byte-count words were written let the padding unit write a lane half whose block the core had
+not yet captured (the bound checker's ``a_no_write_ready`` on a SHA-256 tree's pass, on a paired
+SHA-256 chain's lane 1 and on SHA-384/512 and Keccak chains); the cause is not traced, and the
+save/restore engine has no count-written output.
 
 Kept midstate. ``hce_cluster_midtag`` keeps a tag (valid, slot, algorithm) of the midstate in
 the core's midstate store and in lane 0's padding count base. It is set when lane 0's restore

@@ -158,7 +158,6 @@ module hce_cluster
   hce_ctx_res_e                                         ctx_lane_res;
   hce_ctx_meta_t                                        ctx_lane_meta;
   logic              [      LANES-1:0]                  ctx_lane_lock;
-  logic              [      LANES-1:0]                  ctx_lane_cnt;
   // Lane control <-> issue
   logic              [      LANES-1:0]                  lane_req;
   hce_core_cmd_t     [      LANES-1:0]                  lane_cmd;
@@ -540,7 +539,6 @@ module hce_cluster
       .ctx_lane_res_i         (ctx_lane_res),
       .ctx_lane_meta_i        (ctx_lane_meta),
       .ctx_lane_lock_i        (ctx_lane_lock),
-      .ctx_lane_cnt_i         (ctx_lane_cnt),
       .ctrl_core_abort_o      (ctrl_core_abort),
       .core_ctrl_par_err_i    (core_ctrl_par_err),
       .core_ctrl_par_grp_i    (core_ctrl_par_grp),
@@ -607,7 +605,6 @@ module hce_cluster
       .ctx_lane_res_o    (ctx_lane_res),
       .ctx_lane_meta_o   (ctx_lane_meta),
       .ctx_lane_lock_o   (ctx_lane_lock),
-      .ctx_lane_cnt_o    (ctx_lane_cnt),
       .ctx_core_req_o    (ctx_core_req),
       .core_idle_i       (core_idle),
       .ctx_core_rd_en_o  (ctx_core_rd_en),

@@ -101,7 +101,6 @@ module hce_cluster_ctrl
     input  hce_ctx_res_e                                      ctx_lane_res_i,           // result
     input  hce_ctx_meta_t                                     ctx_lane_meta_i,          // meta
     input  logic              [   LANES-1:0]                  ctx_lane_lock_i,          // locked
-    input  logic              [   LANES-1:0]                  ctx_lane_cnt_i,           // mid cnt
     // Core parity reports and the parity event
     output logic              [   LANES-1:0]                  ctrl_core_abort_o,        // drop upd
     input  logic              [   LANES-1:0]                  core_ctrl_par_err_i,      // parity
@@ -225,11 +224,10 @@ module hce_cluster_ctrl
   hce_cts_job_t job_cts_job;
   logic mid_kept;
   logic [LANES-1:0] chain_wide;  // the lane runs a SHA-384/512 or Keccak CHAIN job
-  // Not used: the restore's count-written flag (see lane_pad_wait_o) and lane 1's wide-CHAIN
-  // bit (the kept midstate is lane 0's).
-  logic unused_ctx_cnt;
+  // Not used: lane 1's wide-CHAIN bit (the kept midstate is lane 0's).
+  logic unused_chain_wide;
 
-  assign unused_ctx_cnt = ^{ctx_lane_cnt_i, chain_wide[LANES-1:1]};
+  assign unused_chain_wide = ^chain_wide[LANES-1:1];
 
   // Status
   logic [LANES-1:0] status_req;
@@ -496,10 +494,8 @@ module hce_cluster_ctrl
         ((ls_q[l] == LS_ABSORB) && !lane_absorbing_o[l] && (pass_q[l] || src_cts_q[l])));
     assign lane_waits_o[l] = pass_q[l];
     assign lane_alg_o[l] = alg_q[l];
-    // The padding waits for the whole midstate restore. Releasing it once the restore's byte
-    // count is written let the padding unit write a lane half whose block the core had not yet
-    // captured (the cluster checker's a_no_write_ready, in the cluster bench's CHAIN test), so
-    // the restore's count-written flag (ctx_lane_cnt_i) is not used.
+    // The padding waits for the whole midstate restore (see the cluster page, Padding during a
+    // midstate restore).
     assign chain_wide[l] = pass_q[l] && !tree_q[l] && !alg_is_sha256_family(alg_q[l]);
     assign lane_pad_wait_o[l] = (ls_q[l] == LS_ABSORB) && !rst_done_q[l];
     // The block of a bb_patch pass is ready once its CORE_INIT is granted (absorbing).

@@ -19,8 +19,7 @@
 //            slot and generation for key_chk and part_bytes 0 for a midstate; uncorrectable
 //            word) stops the reads; the rest are drained. A save stores the key fields. A
 //            chain or tree midstate restore writes no tail (whole blocks: the padding start
-//            cleared the packer) and raises ctx_lane_cnt_o once its count is written, so the
-//            lane's padding runs while the state words are still restored.
+//            cleared the packer).
 // Latency  : one request per cycle from a 4-entry FIFO; a core read is registered in the
 //            core and formatted one cycle later; a response is applied one cycle after it. The
 //            core is held for n_state (+ partial-block words) + 2 cycles of a save after it
@@ -45,7 +44,6 @@ module hce_cluster_ctx
     output hce_ctx_res_e                        ctx_lane_res_o,      // ... result
     output hce_ctx_meta_t                       ctx_lane_meta_o,     // ... restored meta
     output logic              [      LANES-1:0] ctx_lane_lock_o,     // save past 1st write
-    output logic              [      LANES-1:0] ctx_lane_cnt_o,      // midstate count in
     // Core ownership and save/restore port
     output logic                                ctx_core_req_o,      // engine wants core
     input  logic                                core_idle_i,         // core drained
@@ -158,7 +156,6 @@ module hce_cluster_ctx
   logic r_meta_bad;
   logic [7:0] r_blk_bytes;
   logic tail_write;
-  logic cnt_in_q;  // a midstate restore has written the byte count into the padding lane
 
   assign keccak = alg_is_keccak(lr_q.alg);
   assign sha256 = alg_is_sha256_family(lr_q.alg);
@@ -314,24 +311,6 @@ module hce_cluster_ctx
   assign ctx_lane_res_o  = save_q ? (killed_q ? CTX_RES_KILLED : CTX_RES_OK) : res_q;
   assign ctx_lane_meta_o = meta_q;
   assign ctx_lane_lock_o = (save_q && wrote_q && (st_q != E_IDLE)) ? (LANES'(1) << lane_q) : '0;
-
-  // Midstate count. The metadata check and both count words of a midstate restore have been
-  // applied (no failure so far): the padding lane holds the count and its base, and nothing
-  // else of the restore writes the padding unit, so the lane may run. The flag stays up until
-  // the next operation is picked, past the done pulse, so the lane sees no gap before its
-  // restore-done flag. A later failure (an uncorrectable state word) still ends the job, which
-  // flushes the padding lane.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt_in_q <= 1'b0;
-    end else if (pick) begin
-      cnt_in_q <= 1'b0;
-    end else if (r_apply && (rseg_q == SEG_CNT_HI) && lr_q.mid && !save_q) begin
-      cnt_in_q <= 1'b1;
-    end
-  end
-
-  assign ctx_lane_cnt_o = (cnt_in_q && !err_q && !op_killed) ? (LANES'(1) << lane_q) : '0;
 
   // -----------------------------------------------------------------------------------------
   // Stage A: word order and core reads

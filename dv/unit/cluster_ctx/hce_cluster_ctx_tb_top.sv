@@ -25,7 +25,6 @@ module hce_cluster_ctx_tb_top
     input  logic [      LANES-1:0] kill_i,
     output logic [      LANES-1:0] done_o,
     output logic [            1:0] res_o,
-    output logic [      LANES-1:0] cnt_o,
     output logic                   core_req_o,
     input  logic                   core_idle_i,
     // Core save/restore port
@@ -125,7 +124,6 @@ module hce_cluster_ctx_tb_top
       .ctx_lane_res_o    (res),
       .ctx_lane_meta_o   (meta),
       .ctx_lane_lock_o   (lock),
-      .ctx_lane_cnt_o    (cnt_o),
       .ctx_core_req_o    (core_req_o),
       .core_idle_i       (core_idle_i),
       .ctx_core_rd_en_o  (core_rd_en_o),

@@ -33,6 +33,7 @@ class SrEnv:
         self.log = self.loop.log
         self.state = [self.rng.getrandbits(64) for _ in range(25)]  # core words a save reads
         self.core_writes = []  # (idx, half mask, data, mid) of every restore write
+        self.wr_cycles = []  # cycle of every restore write
         self.pad_writes = []  # kinds of the padding restore writes
         self.pad_cycles = []  # (cycle, kind) of the padding restore writes
         self.done = []  # (cycle, lane mask, result)
@@ -48,8 +49,6 @@ class SrEnv:
         self.r_res = reader(dut.res_o)
         self.r_pad_v = reader(dut.pad_rs_valid_o)
         self.r_pad_k = reader(dut.pad_rs_kind_o)
-        self.r_cnt = reader(dut.cnt_o)
-        self.cnt_log = []  # (cycle, ctx_lane_cnt_o) of every cycle it is not zero
         self._rd_next = None
         self.r_core_req = reader(dut.core_req_o)
         self.drain_left = 0
@@ -92,13 +91,12 @@ class SrEnv:
             idx = self.r_rd_idx()
             self._rd_next = 0 if self.r_rd_bb() else self.state[idx % 25]
         if self.r_wr_en():
+            self.wr_cycles.append(cycle)
             self.core_writes.append((self.r_wr_idx(), self.r_wr_half(), self.r_wr_data(),
                                      self.r_wr_mid()))
         if self.r_pad_v():
             self.pad_writes.append(self.r_pad_k())
             self.pad_cycles.append((cycle, self.r_pad_k()))
-        if self.r_cnt():
-            self.cnt_log.append((cycle, self.r_cnt()))
         if self.r_done():
             self.done.append((cycle, self.r_done(), self.r_res()))
 
@@ -133,9 +131,9 @@ class SrEnv:
         """One save or restore of lane; returns (result, restore writes, pad write kinds)."""
         dut = self.dut
         self.core_writes = []
+        self.wr_cycles = []
         self.pad_writes = []
         self.pad_cycles = []
-        self.cnt_log = []
         self.done = []
         dut.req_slot_i.value = slot
         dut.req_alg_i.value = alg

@@ -48,20 +48,21 @@ async def test_sr_mid(dut):
         if sorted(pads) != [0, 1]:
             err(f"{alg} lane {lane}: padding restore writes {pads}, expected the count only "
                 f"(no tail: a midstate holds whole blocks)")
-        # ctx_lane_cnt_o: the lane's bit from the cycle after the count's high word is written
-        # until past the done pulse, never another lane's bit.
-        hi = [cy for cy, k in env.pad_cycles if k == 1]
-        done_cy = env.done[0][0] if env.done else None
-        if not env.cnt_log or not hi or done_cy is None:
-            err(f"{alg} lane {lane}: ctx_lane_cnt_o never raised in a midstate restore")
+        # The lane's padding is released by the done pulse (the lane control holds it for the
+        # whole midstate restore): by then both count words are in the padding lane and every
+        # state word is in the core, and the pulse names the lane only.
+        cnt_cys = [cy for cy, k in env.pad_cycles if k in (0, 1)]
+        if not env.done:
+            err(f"{alg} lane {lane}: no done pulse of a midstate restore")
         else:
-            cys = [cy for cy, _ in env.cnt_log]
-            if any(m != 1 << lane for _, m in env.cnt_log):
-                err(f"{alg} lane {lane}: ctx_lane_cnt_o {[m for _, m in env.cnt_log]}")
-            if cys[0] != hi[0] + 1 or cys != list(range(cys[0], cys[-1] + 1)) or \
-                    cys[-1] < done_cy:
-                err(f"{alg} lane {lane}: ctx_lane_cnt_o in cycles {cys[0]}..{cys[-1]}, count "
-                    f"high word in {hi[0]}, done in {done_cy}")
+            done_cy, done_mask, _ = env.done[0]
+            if done_mask != 1 << lane:
+                err(f"{alg} lane {lane}: done pulse lanes {done_mask:#b}")
+            if len(cnt_cys) != 2 or max(cnt_cys) >= done_cy:
+                err(f"{alg} lane {lane}: count writes in cycles {cnt_cys}, done in {done_cy}")
+            if len(env.wr_cycles) != n or max(env.wr_cycles) >= done_cy:
+                err(f"{alg} lane {lane}: state writes in cycles {env.wr_cycles}, done in "
+                    f"{done_cy}")
         # Partial-block bytes: a midstate restore fails with no core write ...
         part = rng.randint(1, blk - 1)
         env.preload(slot, meta_word(ALG_CODE[alg], OP_HASH, part_bytes=part), state, count,
