@@ -26,3 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/assert/hce_cts_tree_chk.sv" -match "*'sta
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'out_busy_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'out_start_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cluster/hce_cluster_cts.sv" -match "*'spill_start_o'*"
+// Bank 1's RAS queues of the two-context tree sequencer never fill (bank 1's reads wait while
+// one holds an entry; the dual checker asserts it), so their input ready is not needed.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree_dual.sv" -match "*'evq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cts_tree_dual.sv" -match "*'scq_in_ready'*"

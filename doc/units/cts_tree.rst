@@ -231,9 +231,15 @@ Each job keeps its own:
   job only (its ``cts_ctrl_err_o``; detail the full word address with the context bit, so 256
   or more for bank 1); the other context runs on. A RAM_NODE_STACK injection goes to the
   first bank that has a user write: bank 0 if both write in one cycle (one flip per arm).
-  The read events of the two banks merge into the core's one ``stack_evt_o``: bank 0's in its
-  cycle, bank 1's then, a bank-1 event that meets a bank-0 event waits in a one-entry register;
-  the scrub reports merge the same way;
+  The read events of the two banks merge into the core's one ``stack_evt_o`` without loss:
+  bank 0's in its cycle; bank 1's in its cycle when neither a bank-0 event nor an older bank-1
+  event is there, else into a 4-entry queue that leaves, oldest first, in cycles without a
+  bank-0 event. While that queue (or the scrub reports' one, which merge the same way) holds
+  an entry, bank 1 gets no read grant (``stack_rd_hold_i`` of context 1: message, output-burst
+  and scrub reads wait). A read's event comes 2 cycles after its grant and a scrub report at
+  most one held find and two reads in flight later, so at most 4 bank-1 reports are ever
+  waiting (the dual checker asserts that the queues never refuse one). Bank 1 waits only after
+  an ECC event, so the figures of clean runs are unchanged;
 * kill, abort and completion: lane ``l``'s kill reaches only the context bound to lane ``l``
   (context 0 for a paired tree gets lane 0's); a queue abort is a kill of the lanes of its
   jobs; each context's done, idle and error belong to its lane.
@@ -495,9 +501,9 @@ when idle; no user read and write of one RAM word in a cycle; one error report p
 by one context at a time (no pass, message word or feedback expectation of both at once); a
 context-1 start only with lane 1 not a running paired tree's partner; one context's output
 word at a time and no two burst starts in one cycle; both contexts' spill sequence counts
-equal; one injection per arm across the banks. Covers: both contexts running; a bank-1 event
-held behind a bank-0 one; a report lost with the hold register full (the known limit of the
-event merge).
+equal; one injection per arm across the banks; no bank-1 event or scrub report refused by
+its queue. Covers: both contexts running; a bank-1 event queued behind a bank-0 one; a bank-1
+event queued while its queue already holds one (the case a one-entry hold register lost).
 
 Tests
 -----
@@ -588,6 +594,11 @@ the spill headers shared as in the core; the tests are in ``test_tree_dual``):
      - a two-bit flip armed while only context 1 writes: context 1 ends with one
        ST_STACK_ECC whose word address is in bank 1 (256 or more), context 0's job beside it
        right, the flip fired once; a one-bit flip while both run, corrected
+   * - ``test_tree_dual_evt_merge`` (``test_tree_dual_evt``)
+     - pairs of SHA-256 trees on both contexts while the bench flips one bit of every word of
+       both banks (backdoor, several times): every read of a flipped word the bench sees at
+       the banks' RAM read ports gives exactly one ``corr`` event with its word address on
+       the merged ``stack_evt_o`` (none lost, none extra), both roots right
    * - ``test_tree_dual_release``
      - three paired trees on context 0 released in their middle (end of lane 1 after its last
        parent, no lane-1 pass after), then a tree on context 1 on lane 1, both roots right
@@ -596,7 +607,7 @@ the spill headers shared as in the core; the tests are in ``test_tree_dual``):
 
 Run: ``make -C dv/unit/cts_tree BUILD_DIR=<folder>`` (11 tests), ``make -C dv/unit/cts_tree
 BUILD_DIR=<folder> TB=seq`` (1 test) and ``make -C dv/unit/cts_tree BUILD_DIR=<folder>
-TB=dual`` (5 tests), all passing (the two-context suite is not in ``make test``); the first
+TB=dual`` (6 tests; ``make test-cts_tree.dual``); the first
 two passing on the paired design (about 2 s and 40 ms of
 simulation, most of it ``test_tree_perf``); in ``make test`` as the suites ``cts_tree.tree`` and
 ``cts_tree.seq``. The cluster instantiates the unit on lane 0 and, for a paired tree, on

@@ -20,5 +20,9 @@ bind hce_cts_tree_dual hce_cts_tree_dual_chk u_cts_tree_dual_chk (
     .spill_cnt({gen_ctx[1].u_tree.u_ctl.spill_cnt_q, gen_ctx[0].u_tree.u_ctl.spill_cnt_q}),
     .inj_fired({inj_fired1, inj_fired0}),
     .evt_any(evt_any),
-    .evt_hold_q(evt_hold_q)
+    .evq_push(evq_in_valid),
+    .evq_ready(evq_in_ready),
+    .evq_busy(evq_out_valid),
+    .scq_push(scq_in_valid),
+    .scq_ready(scq_in_ready)
 );

@@ -4,8 +4,9 @@
 //            once); a context 1 start only with lane 1 not a running paired tree's partner;
 //            the output port carries one context's burst at a time and no two bursts start in
 //            one cycle (the core's spill sequence order); both contexts count the same spill
-//            sequence; one injection per arm across the banks. Covers: both contexts running,
-//            a bank-1 event held behind a bank-0 one, a report lost with the hold register full.
+//            sequence; one injection per arm across the banks; bank 1's RAS queues never refuse
+//            a report (the merge is lossless). Covers: both contexts running, a bank-1 event
+//            queued behind a bank-0 one, a bank-1 event queued behind an older queued one.
 // Latency  : properties sampled at the rising edge of clk_i; disabled in reset.
 // Handshake: observes only.
 module hce_cts_tree_dual_chk
@@ -27,7 +28,11 @@ module hce_cts_tree_dual_chk
     input logic [JOBS-1:0][      7:0] spill_cnt,   // each context's spill sequence count
     input logic [JOBS-1:0]            inj_fired,   // injection applied in the bank
     input logic [JOBS-1:0]            evt_any,     // bank's read event
-    input logic                       evt_hold_q   // a bank-1 event waits
+    input logic                       evq_push,    // a bank-1 event enters its queue
+    input logic                       evq_ready,   // ... the queue has room
+    input logic                       evq_busy,    // ... the queue holds one
+    input logic                       scq_push,    // a bank-1 scrub report enters its queue
+    input logic                       scq_ready    // ... the queue has room
 );
 
   a_lane1_pass_one :
@@ -63,13 +68,21 @@ module hce_cts_tree_dual_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(inj_fired[0] && inj_fired[1]))
   else $error("hce_cts_tree_dual_chk: one injection arm fired in both banks");
 
+  a_evq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evq_push |-> evq_ready)
+  else $error("hce_cts_tree_dual_chk: bank 1's event queue full, an ECC event is lost");
+
+  a_scq_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scq_push |-> scq_ready)
+  else $error("hce_cts_tree_dual_chk: bank 1's scrub-report queue full, a report is lost");
+
   c_both_open :
   cover property (@(posedge clk_i) disable iff (!rst_ni) job_open[0] && job_open[1]);
 
   c_evt_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) evt_any[0] && evt_any[1]);
 
-  c_evt_lost :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) evt_hold_q && evt_any[0] && evt_any[1]);
+  c_evt_queued_behind :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) evq_busy && evq_push);
 
 endmodule

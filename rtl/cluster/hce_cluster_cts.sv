@@ -206,6 +206,7 @@ module hce_cluster_cts
         .stack_scrub_valid_o  (stack_scrub_valid_o),
         .stack_scrub_addr_o   (stack_scrub_addr_o),
         .stack_init_done_o    (stack_init_done_o),
+        .stack_rd_hold_i      (1'b0),
         .out_hold_i           (1'b0),
         .spill_ext_i          (1'b0),
         .out_busy_o           (),

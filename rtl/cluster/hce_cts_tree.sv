@@ -17,7 +17,8 @@
 //            word address); the job then waits for its kill. A kill (lane 0's) drops the job at
 //            once (a burst started is finished); a start (only while idle) in a kill cycle is the
 //            next job's. Leaf reads wait until the RAM has been zeroed after reset. As one of
-//            two tree contexts (hce_cts_tree_dual) a burst starts only without out_hold_i.
+//            two tree contexts (hce_cts_tree_dual) a burst starts only without out_hold_i, and
+//            node-stack reads wait while stack_rd_hold_i is high.
 module hce_cts_tree
   import hce_pkg::*;
   import hce_cluster_pkg::*;
@@ -74,6 +75,7 @@ module hce_cts_tree
     output logic                        stack_scrub_valid_o,    // scrub: bad word
     output logic            [     15:0] stack_scrub_addr_o,     // its word address
     output logic                        stack_init_done_o,      // node stack zeroed after reset
+    input  logic                        stack_rd_hold_i,        // no node-stack read (RAS merge)
     // Output and spill sequence shared with another tree context (tied off when alone)
     input  logic                        out_hold_i,             // another context's burst runs
     input  logic                        spill_ext_i,            // its spill burst starts
@@ -606,6 +608,7 @@ module hce_cts_tree
       .o_rd_req_i   (o_rd_req),
       .o_rd_addr_i  (o_rd_addr),
       .o_rd_gnt_o   (o_rd_gnt),
+      .rd_hold_i    (stack_rd_hold_i),
       .m_rd_valid_o (m_rd_valid),
       .o_rd_valid_o (o_rd_valid),
       .rd_data_o    (rd_data),

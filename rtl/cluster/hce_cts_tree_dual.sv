@@ -6,9 +6,10 @@
 //            pass, message and feedback channels (context 0's lane 1 while paired, else context
 //            1's lane 0), the output port (one burst at a time, context 0 first, so spill bursts
 //            leave in the core's sequence order, which both contexts count), one injection arm
-//            (the first bank to write takes it), the merge of the two banks' events and scrub
-//            reports. ctrl_cts_release_i asks context 0 to give lane 1 up.
-// Latency  : as hce_cts_tree; a bank-1 event that meets a bank-0 event leaves one cycle later.
+//            (the first bank to write takes it), the lossless merge of the two banks' events
+//            and scrub reports. ctrl_cts_release_i asks context 0 to give lane 1 up.
+// Latency  : as hce_cts_tree; a bank-1 report that meets a bank-0 report or an older bank-1
+//            one waits in a 4-entry queue, and bank 1's reads wait while it is not empty.
 // Handshake: valid/ready per channel as hce_cts_tree. Lane 1 serves one context at a time: the
 //            cluster starts context 1 only with lane 1 idle (not a paired tree's partner).
 module hce_cts_tree_dual
@@ -69,6 +70,12 @@ module hce_cts_tree_dual
 
   localparam int unsigned JOBS = 2;
   localparam int unsigned BANK_ENTRIES = STACK_ENTRIES / 2;
+  // Bank 1's RAS queues: bank 1's reads wait while one holds an entry; a read's event comes 2
+  // cycles after its grant and a scrub report at most one held find and 2 reads in flight
+  // later, so at most 4 entries are ever waiting.
+  localparam int unsigned RASQ_DEPTH = 4;
+  localparam int unsigned RASQ_CNT_W = $clog2(RASQ_DEPTH + 1);
+  localparam int unsigned EVT_W = $bits(hce_ecc_evt_t);
 
   // A bank holds a whole job (13 live entries, 4 prefetched leaves, one fill) only from 32
   // entries up; a smaller stack keeps one context.
@@ -83,46 +90,53 @@ module hce_cts_tree_dual
   // Per context, in the context's own lane numbering (context 1's lane 0 is lane 1). Context
   // 0's end of lane 1 (done bit 1) stays high after a release until its next start, while lane
   // 1 may already run context 1: it has its own output, read only for a partner lane.
-  logic           [JOBS-1:0]            x_start;
-  logic           [JOBS-1:0]            x_pair;
-  logic           [JOBS-1:0]            x_kill;
-  logic           [JOBS-1:0]            x_release;
-  logic           [JOBS-1:0][LANES-1:0] x_pass_valid;
-  logic           [JOBS-1:0][LANES-1:0] x_pass_ready;
-  hce_cts_pass_t  [JOBS-1:0][LANES-1:0] x_pass;
-  logic           [JOBS-1:0][LANES-1:0] x_join;
-  logic           [JOBS-1:0][LANES-1:0] x_done;
-  logic           [JOBS-1:0][LANES-1:0] x_pad_valid;
-  logic           [JOBS-1:0][LANES-1:0] x_pad_ready;
-  hce_byte_word_t [JOBS-1:0][LANES-1:0] x_pad_word;
-  logic           [JOBS-1:0][LANES-1:0] x_fb_valid;
-  logic           [JOBS-1:0][LANES-1:0] x_fb_ready;
-  logic           [JOBS-1:0]            x_out_valid;
-  logic           [JOBS-1:0]            x_out_ready;
-  hce_out_word_t  [JOBS-1:0]            x_out;
+  logic           [      JOBS-1:0]            x_start;
+  logic           [      JOBS-1:0]            x_pair;
+  logic           [      JOBS-1:0]            x_kill;
+  logic           [      JOBS-1:0]            x_release;
+  logic           [      JOBS-1:0][LANES-1:0] x_pass_valid;
+  logic           [      JOBS-1:0][LANES-1:0] x_pass_ready;
+  hce_cts_pass_t  [      JOBS-1:0][LANES-1:0] x_pass;
+  logic           [      JOBS-1:0][LANES-1:0] x_join;
+  logic           [      JOBS-1:0][LANES-1:0] x_done;
+  logic           [      JOBS-1:0][LANES-1:0] x_pad_valid;
+  logic           [      JOBS-1:0][LANES-1:0] x_pad_ready;
+  hce_byte_word_t [      JOBS-1:0][LANES-1:0] x_pad_word;
+  logic           [      JOBS-1:0][LANES-1:0] x_fb_valid;
+  logic           [      JOBS-1:0][LANES-1:0] x_fb_ready;
+  logic           [      JOBS-1:0]            x_out_valid;
+  logic           [      JOBS-1:0]            x_out_ready;
+  hce_out_word_t  [      JOBS-1:0]            x_out;
   // Signals between the two contexts are kept apart per context (a bit of one shared vector
   // would look like a combinational loop through the other context).
-  logic                                 out_hold0;
-  logic                                 out_hold1;
-  logic                                 out_start0;
-  hce_ecc_inj_t                         inj0;
-  hce_ecc_inj_t                         inj1;
-  logic                                 inj_fired0;
-  logic                                 inj_fired1;
-  logic           [JOBS-1:0]            x_spill_ext;
-  logic           [JOBS-1:0]            x_out_busy;
-  logic           [JOBS-1:0]            x_spill_start;
-  hce_ecc_evt_t   [JOBS-1:0]            x_evt;
-  logic           [JOBS-1:0]            x_scrub_valid;
-  logic           [JOBS-1:0][     15:0] x_scrub_addr;
-  logic           [JOBS-1:0]            x_init_done;
-  // RAS merge
-  logic                                 inj_done_q;
-  logic                                 evt_hold_q;
-  hce_ecc_evt_t                         evt_q;
-  logic           [JOBS-1:0]            evt_any;
-  logic                                 scr_hold_q;
-  logic           [    15:0]            scr_addr_q;
+  logic                                       out_hold0;
+  logic                                       out_hold1;
+  logic                                       out_start0;
+  hce_ecc_inj_t                               inj0;
+  hce_ecc_inj_t                               inj1;
+  logic                                       inj_fired0;
+  logic                                       inj_fired1;
+  logic           [      JOBS-1:0]            x_spill_ext;
+  logic           [      JOBS-1:0]            x_out_busy;
+  logic           [      JOBS-1:0]            x_spill_start;
+  hce_ecc_evt_t   [      JOBS-1:0]            x_evt;
+  logic           [      JOBS-1:0]            x_scrub_valid;
+  logic           [      JOBS-1:0][     15:0] x_scrub_addr;
+  logic           [      JOBS-1:0]            x_init_done;
+  // RAS merge: bank 1's event and scrub-report queues, bank 1's read hold
+  logic                                       inj_done_q;
+  logic           [      JOBS-1:0]            evt_any;
+  logic                                       evq_in_valid;
+  logic                                       evq_in_ready;
+  logic                                       evq_out_valid;
+  logic           [     EVT_W-1:0]            evq_out;
+  logic           [RASQ_CNT_W-1:0]            evq_count;
+  logic                                       scq_in_valid;
+  logic                                       scq_in_ready;
+  logic                                       scq_out_valid;
+  logic           [          15:0]            scq_out;
+  logic           [RASQ_CNT_W-1:0]            scq_count;
+  logic                                       rd_hold1;
 
   // ---------------------------------------------------------------------------------------------
   // Lane binding. Context 0 takes lane 0's start, kill and channels and, for a paired tree,
@@ -196,61 +210,64 @@ module hce_cts_tree_dual
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Event and scrub-report merge: bank 0 first, a bank-1 report that meets one waits in a
-  // one-entry register and leaves in the next cycle without a bank-0 report. A third report
-  // while the register is full (bank 0 reporting in consecutive cycles and bank 1 twice) is
-  // lost (see the tree sequencer page).
+  // Event and scrub-report merge, without loss: bank 0's report in its cycle; bank 1's in its
+  // cycle when no bank-0 report and no older bank-1 report is there, else into its queue,
+  // which leaves oldest first in cycles without a bank-0 report. While a queue holds an entry,
+  // bank 1 gets no read grant (its reports stop 2 cycles later), so the queues never fill (the
+  // dual checker asserts it). Bank 0's reads never wait.
   // ---------------------------------------------------------------------------------------------
   for (genvar j = 0; j < JOBS; j++) begin : gen_evt_any
     assign evt_any[j] = x_evt[j].corr | x_evt[j].uncorr;
   end
 
+  assign evq_in_valid = evt_any[1] && (evt_any[0] || evq_out_valid);
+
   always_comb begin
     if (evt_any[0]) begin
       stack_evt_o = x_evt[0];
-    end else if (evt_hold_q) begin
-      stack_evt_o = evt_q;
+    end else if (evq_out_valid) begin
+      stack_evt_o = hce_ecc_evt_t'(evq_out);
     end else begin
       stack_evt_o = x_evt[1];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_hold_q <= 1'b0;
-    end else if (evt_any[0]) begin
-      evt_hold_q <= evt_hold_q | evt_any[1];
-    end else begin
-      evt_hold_q <= evt_hold_q & evt_any[1];
-    end
-  end
+  hce_sync_fifo #(
+      .WIDTH(EVT_W),
+      .DEPTH(RASQ_DEPTH)
+  ) u_evt_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evq_in_valid),
+      .in_ready_o (evq_in_ready),
+      .in_data_i  (EVT_W'(x_evt[1])),
+      .out_valid_o(evq_out_valid),
+      .out_ready_i(!evt_any[0]),
+      .out_data_o (evq_out),
+      .count_o    (evq_count)
+  );
 
-  // The register loads bank 1's report whenever it does not hold one that stays.
-  always_ff @(posedge clk_i) begin
-    if (evt_any[1] && !(evt_hold_q && evt_any[0])) begin
-      evt_q <= x_evt[1];
-    end
-  end
+  assign scq_in_valid = x_scrub_valid[1] && (x_scrub_valid[0] || scq_out_valid);
+  assign stack_scrub_valid_o = x_scrub_valid[0] | scq_out_valid | x_scrub_valid[1];
+  assign stack_scrub_addr_o = x_scrub_valid[0] ? x_scrub_addr[0] :
+      scq_out_valid ? scq_out : x_scrub_addr[1];
 
-  assign stack_scrub_valid_o = x_scrub_valid[0] | scr_hold_q | x_scrub_valid[1];
-  assign stack_scrub_addr_o  = x_scrub_valid[0] ? x_scrub_addr[0] :
-      scr_hold_q ? scr_addr_q : x_scrub_addr[1];
+  hce_sync_fifo #(
+      .WIDTH(16),
+      .DEPTH(RASQ_DEPTH)
+  ) u_scrub_q (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (scq_in_valid),
+      .in_ready_o (scq_in_ready),
+      .in_data_i  (x_scrub_addr[1]),
+      .out_valid_o(scq_out_valid),
+      .out_ready_i(!x_scrub_valid[0]),
+      .out_data_o (scq_out),
+      .count_o    (scq_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scr_hold_q <= 1'b0;
-    end else if (x_scrub_valid[0]) begin
-      scr_hold_q <= scr_hold_q | x_scrub_valid[1];
-    end else begin
-      scr_hold_q <= scr_hold_q & x_scrub_valid[1];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (x_scrub_valid[1] && !(scr_hold_q && x_scrub_valid[0])) begin
-      scr_addr_q <= x_scrub_addr[1];
-    end
-  end
+  assign rd_hold1 = (evq_count != '0) || (scq_count != '0);
 
   assign stack_init_done_o = &x_init_done;
 
@@ -314,6 +331,7 @@ module hce_cts_tree_dual
         .stack_scrub_valid_o  (x_scrub_valid[j]),
         .stack_scrub_addr_o   (x_scrub_addr[j]),
         .stack_init_done_o    (x_init_done[j]),
+        .stack_rd_hold_i      ((j == 0) ? 1'b0 : rd_hold1),
         .out_hold_i           ((j == 0) ? out_hold0 : out_hold1),
         .spill_ext_i          (x_spill_ext[j]),
         .out_busy_o           (x_out_busy[j]),

@@ -12,7 +12,7 @@
 //            requester; a write is seen by every read granted in a later cycle. No user
 //            access before init_done_o (STACK_ENTRIES * NODE_WORDS cycles after reset).
 // Handshake: request/grant per port, grants combinational from the requests (the requesters
-//            hold their requests in flops). Users never read and write one word in one cycle
+//            hold their requests in flops) and rd_hold_i (no read grant while it is high). Users never read and write one word in one cycle
 //            (slot allocation); the scrub grants exclude the word of a user access.
 module hce_cts_tree_stack
   import hce_pkg::*;
@@ -41,6 +41,8 @@ module hce_cts_tree_stack
     input  logic                                o_rd_req_i,     // read request
     input  logic            [   RAM_ADDR_W-1:0] o_rd_addr_i,    // word address
     output logic                                o_rd_gnt_o,     // read issued this cycle
+    // No read grant (user or scrub) this cycle: the RAS event merge of two banks is not empty
+    input  logic                                rd_hold_i,      // reads wait
     // Read results, 2 cycles after the grant
     output logic                                m_rd_valid_o,   // result of a port M read
     output logic                                o_rd_valid_o,   // result of a port O read
@@ -110,14 +112,14 @@ module hce_cts_tree_stack
   assign usr_wr_addr = a_wr_en_i ? a_wr_addr_i : b_wr_addr_i;
   assign usr_wr_data = a_wr_en_i ? a_wr_data_i : b_wr_data_i;
 
-  assign m_rd_gnt_o  = m_rd_req_i & sc_init_done;
-  assign o_rd_gnt_o  = o_rd_req_i & ~m_rd_req_i & sc_init_done;
-  assign usr_rd      = (m_rd_req_i | o_rd_req_i) & sc_init_done;
+  assign m_rd_gnt_o  = m_rd_req_i & sc_init_done & ~rd_hold_i;
+  assign o_rd_gnt_o  = o_rd_req_i & ~m_rd_req_i & sc_init_done & ~rd_hold_i;
+  assign usr_rd      = (m_rd_req_i | o_rd_req_i) & sc_init_done & ~rd_hold_i;
   assign usr_rd_addr = m_rd_req_i ? m_rd_addr_i : o_rd_addr_i;
 
   // A scrub read never meets a user write of its word in one cycle, and a scrub write-back
   // never meets a user read of its word (the RAM does not define either case).
-  assign sc_rd_gnt   = sc_rd_req & ~usr_rd & ~(usr_wr & (usr_wr_addr == sc_rd_addr));
+  assign sc_rd_gnt   = sc_rd_req & ~usr_rd & ~rd_hold_i & ~(usr_wr & (usr_wr_addr == sc_rd_addr));
   assign sc_wb_gnt   = sc_wb_req & ~usr_wr & ~(usr_rd & (usr_rd_addr == sc_wb_addr));
 
   assign ram_rd_en   = usr_rd | sc_rd_gnt;

@@ -28,7 +28,7 @@ COCOTB_TOPLEVEL := hce_cts_tree_dual_tb_top
 TREE_RTL := $(TREE_RTL) hce_cts_tree_dual.sv
 TB_TOP := $(CURDIR)/hce_cts_tree_dual_tb_top.sv
 TB_TOP += $(ROOT)/dv/assert/hce_cts_tree_dual_chk.sv $(ROOT)/dv/assert/hce_cts_tree_dual_bind.sv
-TREE_TESTS := test_tree_dual
+TREE_TESTS := test_tree_dual,test_tree_dual_evt
 else ifeq ($(TB),seq)
 COCOTB_TOPLEVEL := hce_cts_tree_tb_top
 TREE_RTL := hce_cluster_pkg.sv hce_seq.sv $(filter-out hce_cluster_pkg.sv,$(TREE_RTL))

@@ -754,7 +754,7 @@ class TreeEnv:
         self.pair_p = 0.5
         dut.tree_limit_i.value = 0
         # Ports of a context sharing its core with another one (tied off when alone).
-        for name in ("ctrl_cts_release_i", "out_hold_i", "spill_ext_i"):
+        for name in ("ctrl_cts_release_i", "out_hold_i", "spill_ext_i", "stack_rd_hold_i"):
             if hasattr(dut, name):
                 getattr(dut, name).value = 0
 
