@@ -649,7 +649,7 @@ not started.
      - 14
      - 29 cells, 2.9 um2; setup WC 596.1 / BC 652.5 ps, hold WC 151.1 / BC 56.0 ps; 0 unrouted, 0 DRC
    * - ``cl_issue``
-     - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_issue``
+     - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_issue``
      - eclk
      - 439
      - 616 cells, 72.6 um2; setup WC 1,102.2 / BC 1,295.9 ps, hold WC 81.1 / BC 24.8 ps; 0 unrouted, 0 DRC
@@ -659,12 +659,12 @@ not started.
      - 3,564
      - 4,136 cells, 567.7 um2; setup WC 701.0 / BC 1,116.6 ps, hold WC 83.0 / BC 26.6 ps; 0 unrouted, 0 DRC
    * - ``cl_ctx``
-     - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctx``
+     - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_ctx``
      - eclk
      - 4,555 (earlier RTL)
      - not laid out (time)
    * - ``cl_ctrl``
-     - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_ctrl``
+     - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_ctrl``
      - eclk
      - 4,694
      - 5,126 cells, 675.0 um2; setup WC 535.0 / BC 1,026.4 ps, hold WC 73.7 / BC 21.9 ps; 0 unrouted, 0 DRC

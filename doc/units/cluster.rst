@@ -20,8 +20,9 @@ Files
      - Function
    * - ``hce_cluster``
      - top level: instances, the padding unit's message select (sequencer or chain and tree
-       sequencer per lane), the block-ready select of ``bb_patch`` passes, and the squeeze
-       path's output into ``hce_cluster_out`` (``sqz_out_*``)
+       sequencer per lane), the idle clock gate's terms, and the squeeze path's output into
+       ``hce_cluster_out`` (``sqz_out_*``); the key-store port ``u_key`` and the padding unit
+       ``u_pad`` are instantiated here
    * - ``hce_cluster_sqz``
      - squeeze path: the squeeze unit and the rejection sampler of SAMPLE jobs (start at the
        job's acceptance, end at its STATUS load, kill), the squeeze/sampler output select and
@@ -37,10 +38,20 @@ Files
        detection and drain
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
+   * - ``hce_cluster_lanes``
+     - cluster controller (instance ``u_lanes``): the lane control ``u_ctrl``, the issue unit
+       ``u_issue`` and the save/restore engine ``u_ctx`` and the wires between them; its ports
+       to the key-store port, the core and the chain and tree sequencers are packed structs
+       (``hce_cl_key_req_t``, ``hce_cl_key_ans_t``, ``hce_cl_core_rpt_t``,
+       ``hce_cl_st_port_t``, ``hce_cl_cts_err_t`` in ``hce_cluster_pkg``); no logic of its own
    * - ``hce_cluster_ctrl``
-     - lane state per pass (sessions, residency, MAC, HMAC outer pass, CHAIN/TREE passes,
-       paired TREE jobs), core-command and save/restore requests of the lanes, the kill
-       outputs; instantiates ``hce_cluster_job``, ``hce_cluster_grant`` and ``hce_cluster_evt``
+     - lane control: core-command and save/restore requests of the lanes from their states,
+       the kill outputs; instantiates ``hce_cluster_state``, ``hce_cluster_job``,
+       ``hce_cluster_grant`` and ``hce_cluster_evt``
+   * - ``hce_cluster_state``
+     - lane state machines per pass (sessions, residency, MAC, HMAC outer pass, CHAIN/TREE
+       passes, paired TREE jobs, clear, status) with their flags (``hce_lane_flags_t``) and the
+       transition terms the lane control uses
    * - ``hce_cluster_job``
      - job acceptance (lane rule, paired TREE on both lanes, the padding start's priority),
        the sequencer, chain and tree sequencer and key-store starts of the accept cycle;
@@ -529,6 +540,25 @@ reloads it from the context store (one corrected event), two groups or a repeat 
 ST_STATE_PARITY. The kept store is the slot's midstate, which any job on the slot may read;
 SHA-224/256 CHAIN jobs (paired lanes, their halves of the store) and TREE jobs do not keep it.
 
+Release of the kept midstate. A kept store is zeroed once nothing may use it any more, as every
+other job's CORE_CLEAR zeroes its halves (Clear policy). ``hce_cluster_midtag`` marks the store
+held from the grant of lane 0's CORE_CLEAR with ``mid`` until a CORE_CLEAR without ``mid`` of
+both halves is granted. While it is held:
+
+* an offered job that is not a CHAIN job of the tag's slot and algorithm (or any job once the
+  tag is cleared by a kill) is not accepted (``job_ready_o`` low); with both lanes idle lane 0
+  sends a release CORE_CLEAR (lane mask 2'b11, ``mid`` clear: state bank, H, h + K + W,
+  block buffer and the midstate store zeroed) and the tag is cleared at its grant; the job is
+  accepted from the next cycle and its padding writes wait for the clear as after any clear
+  (eviction: a few cycles on that job only);
+* with both lanes idle and no job offered for ``MID_RELEASE_IDLE`` (256) cycles, the same
+  release CORE_CLEAR is sent (the job ended without a successor): a successor offered later
+  restores its midstate from the context store;
+* the cluster does not gate its clock (Idle clock gating), so that the idle count runs.
+
+A CHAIN job of the tag's slot and algorithm offered while the store is held is accepted as
+before and starts from the store when the dispatcher marks it resident.
+
 When a lane would take a PASS_INIT_MID descriptor (``hce_cluster_mid``), it looks at the core's
 registered midstate parity report of the lane (core page, Midstate):
 
@@ -679,7 +709,8 @@ Clear policy
 
 Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves, except a job
 that saved its context (residency, see Sessions); a SHA-384/512 or Keccak CHAIN job that ends
-normally sends its clear with ``mid`` set, which keeps the midstate store (Kept midstate): lane
+normally sends its clear with ``mid`` set, which keeps the midstate store until its release
+(Kept midstate, Release of the kept midstate): lane
 mask
 2'b11 for a 64-bit or Keccak job, the lane's bit for a SHA-224/256 job. The core zeroes only
 those halves of the state bank, H, the h + K + W register and the block buffer, so a
@@ -744,7 +775,8 @@ else run on the free-running ``clk_i``.
   chain and tree sequencers, key port, squeeze path and lane control idle; the core drained; the
   save/restore engine in its idle state with no request buffered, offered or answered
   (``hce_cluster_ctx`` ``idle_o``); no read, key or context request offered; the output register
-  empty; the node stack swept after reset (``hce_cts_tree`` ``stack_init_done_o``).
+  empty; the node stack swept after reset (``hce_cts_tree`` ``stack_init_done_o``); no kept
+  midstate held (``hce_cluster_midtag``: its release clear has run, Kept midstate).
 * Wake (``cg_wake``, combinational): a job offer (``job_valid_i``), an abort, a key kill, a read
   beat, a context or key response or a key beat. Node-stack scrubbing enabled
   (``stack_scrub_i.enable``) keeps the clock running: the scrubber's interval timer and its

@@ -5,7 +5,15 @@
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design, hce_hs_chk, hce_onehot_chk and hce_cluster_chk.
 
-bind hce_cluster hce_cluster_chk #(.AXI_DATA_W(AXI_DATA_W)) u_cluster_chk (.*);
+// The lane control's padding hold and kill of the squeeze words are internal to the cluster
+// controller (hce_cluster_lanes): connected by hierarchical name.
+bind hce_cluster hce_cluster_chk #(
+    .AXI_DATA_W(AXI_DATA_W)
+) u_cluster_chk (
+    .lane_pad_wait(u_lanes.lane_pad_wait),
+    .lane_drop    (u_lanes.lane_drop),
+    .*
+);
 
 // One source loads the cluster's output register per cycle (one-hot select of the two STATUS
 // registers, the squeeze unit and the tree sequencer).

@@ -24,9 +24,11 @@ hce_cluster_lane.sv
 hce_cluster_job.sv
 hce_cluster_grant.sv
 hce_cluster_evt.sv
+hce_cluster_state.sv
 hce_cluster_ctrl.sv
 hce_cluster_issue.sv
 hce_cluster_ctx.sv
+hce_cluster_lanes.sv
 hce_cluster_out.sv
 hce_sampler_pack.sv
 hce_sampler.sv

@@ -1,6 +1,6 @@
-// hce_cluster: one core cluster: sequencer, padding unit, controller, key-store port, chain
-//            sequencers (one per lane), tree sequencer (lane 0), unified core, squeeze path
-//            (squeeze unit and rejection sampler, hce_cluster_sqz), output.
+// hce_cluster: one core cluster: sequencer, padding unit, controller (lane control, command
+//            issue, save/restore: hce_cluster_lanes), key-store port, chain sequencers (one per
+//            lane), tree sequencer, unified core, squeeze path (hce_cluster_sqz), output.
 // Function : runs the jobs of one core on its two lanes (SHA-224/256 HASH, HMAC and CHAIN on
 //            either lane, in lockstep; every other job on lane 0): HASH, HMAC, KMAC, CHAIN and
 //            TREE, sessions included. Read commands out, read data in, key requests out and key
@@ -108,193 +108,142 @@ module hce_cluster
   end
 
   // Controller <-> sequencer
-  logic              [      LANES-1:0]                  ctrl_seq_start;
-  hce_seq_job_t                                         ctrl_seq_job;
-  logic              [      LANES-1:0]                  ctrl_seq_kill;
-  logic              [      LANES-1:0]                  seq_ctrl_idle;
-  logic              [      LANES-1:0]                  seq_ctrl_poison;
-  logic              [      LANES-1:0]                  seq_ctrl_bus_err;
+  logic             [    LANES-1:0]             ctrl_seq_start;
+  hce_seq_job_t                                 ctrl_seq_job;
+  logic             [    LANES-1:0]             ctrl_seq_kill;
+  logic             [    LANES-1:0]             seq_ctrl_idle;
+  logic             [    LANES-1:0]             seq_ctrl_poison;
+  logic             [    LANES-1:0]             seq_ctrl_bus_err;
   // Sequencer -> padding
-  logic              [      LANES-1:0]                  seq_pad_valid;
-  logic              [      LANES-1:0]                  seq_pad_ready;
-  hce_byte_word_t    [      LANES-1:0]                  seq_pad_word;
+  logic             [    LANES-1:0]             seq_pad_valid;
+  logic             [    LANES-1:0]             seq_pad_ready;
+  hce_byte_word_t   [    LANES-1:0]             seq_pad_word;
   // Sequencer <-> chain and tree sequencers
-  logic              [      LANES-1:0]                  seq_cts_valid;
-  logic              [      LANES-1:0]                  seq_cts_ready;
-  hce_byte_word_t    [      LANES-1:0]                  seq_cts_word;
-  logic              [      LANES-1:0]                  cts_seq_cmd_valid;
-  logic              [      LANES-1:0]                  cts_seq_cmd_ready;
-  hce_cts_rd_t       [      LANES-1:0]                  cts_seq_cmd;
+  logic             [    LANES-1:0]             seq_cts_valid;
+  logic             [    LANES-1:0]             seq_cts_ready;
+  hce_byte_word_t   [    LANES-1:0]             seq_cts_word;
+  logic             [    LANES-1:0]             cts_seq_cmd_valid;
+  logic             [    LANES-1:0]             cts_seq_cmd_ready;
+  hce_cts_rd_t      [    LANES-1:0]             cts_seq_cmd;
   // Controller <-> padding
-  logic              [      LANES-1:0]                  ctrl_pad_start;
-  hce_pad_job_t                                         ctrl_pad_job;
-  logic              [      LANES-1:0]                  ctrl_pad_flush;
-  logic              [      LANES-1:0]                  ctrl_pad_taken;
-  logic              [      LANES-1:0]                  ctrl_pad_hold;
-  logic              [      LANES-1:0]                  pad_ctrl_blk_ready;
-  logic              [      LANES-1:0]                  pad_ctrl_blk_final;
-  logic              [      LANES-1:0]                  pad_ctrl_idle;
-  hce_pad_sess_t     [      LANES-1:0]                  pad_ctx_sess;
-  // Save/restore engine <-> padding, core, lane control
-  logic                                                 ctx_pad_rs_valid;
-  hce_pad_rs_t                                          ctx_pad_rs;
-  logic                                                 ctx_core_req;
-  logic                                                 core_idle;
-  logic                                                 ctx_core_rd_en;
-  logic              [STATE_IDX_W-1:0]                  ctx_core_rd_idx;
-  logic                                                 ctx_core_rd_bb;
-  logic              [  LANE_ID_W-1:0]                  ctx_core_rd_half;
-  logic              [            1:0]                  ctx_core_chk;
-  logic                                                 ctx_core_wr_en;
-  logic                                                 ctx_core_wr_mid;
-  logic              [STATE_IDX_W-1:0]                  ctx_core_wr_idx;
-  logic              [      LANES-1:0]                  ctx_core_wr_half;
-  logic              [     WORD_W-1:0]                  ctx_core_wr_data;
-  logic              [      LANES-1:0]                  lane_save_req;
-  logic              [      LANES-1:0]                  lane_rst_req;
-  hce_ctx_lane_req_t [      LANES-1:0]                  lane_ctx;
-  logic              [      LANES-1:0]                  lane_kill;
-  logic              [      LANES-1:0]                  ctx_lane_done;
-  hce_ctx_res_e                                         ctx_lane_res;
-  hce_ctx_meta_t                                        ctx_lane_meta;
-  logic              [      LANES-1:0]                  ctx_lane_lock;
-  // Lane control <-> issue
-  logic              [      LANES-1:0]                  lane_req;
-  hce_core_cmd_t     [      LANES-1:0]                  lane_cmd;
-  logic              [      LANES-1:0]                  lane_digest;
-  hce_sqz_cmd_t      [      LANES-1:0]                  lane_sqz_cmd;
-  logic              [      LANES-1:0]                  lane_gnt;
-  logic              [      LANES-1:0]                  lane_absorbing;
-  logic              [      LANES-1:0]                  lane_joining;
-  logic              [      LANES-1:0]                  lane_waits;
-  hce_alg_e          [      LANES-1:0]                  lane_alg;
-  logic              [      LANES-1:0]                  lane_drop;
-  logic              [      LANES-1:0]                  lane_blk_gnt;
-  logic              [      LANES-1:0]                  lane_untaken;
-  logic              [      LANES-1:0]                  lane_sqz_idle;
-  logic              [      LANES-1:0]                  lane_pad_wait;
-  logic              [      LANES-1:0]                  lane_bb_patch;
-  logic              [      LANES-1:0]                  issue_blk_ready;
+  logic             [    LANES-1:0]             ctrl_pad_start;
+  hce_pad_job_t                                 ctrl_pad_job;
+  logic             [    LANES-1:0]             ctrl_pad_flush;
+  logic             [    LANES-1:0]             ctrl_pad_taken;
+  logic             [    LANES-1:0]             ctrl_pad_hold;
+  logic             [    LANES-1:0]             pad_ctrl_blk_ready;
+  logic             [    LANES-1:0]             pad_ctrl_blk_final;
+  logic             [    LANES-1:0]             pad_ctrl_idle;
+  hce_pad_sess_t    [    LANES-1:0]             pad_ctx_sess;
+  // Save/restore engine <-> padding and core, lane state
+  logic                                         ctx_pad_rs_valid;
+  hce_pad_rs_t                                  ctx_pad_rs;
+  logic                                         core_idle;
+  hce_cl_st_port_t                              ctx_core_st;
+  logic             [    LANES-1:0]             lane_kill;
+  logic             [    LANES-1:0]             lane_sqz_idle;
   // Key-store port <-> lane control, key words to the padding unit
-  logic              [      LANES-1:0]                  ctrl_key_acquire;
-  logic              [   KEY_ID_W-1:0]                  ctrl_key_slot;
-  hce_op_e                                              ctrl_key_jop;
-  hce_alg_e                                             ctrl_key_alg;
-  logic              [      LANES-1:0]                  ctrl_key_fetch;
-  logic              [      LANES-1:0]                  ctrl_key_end;
-  logic              [      LANES-1:0]                  key_ctrl_rsp_valid;
-  hce_status_e       [      LANES-1:0]                  key_ctrl_rsp_status;
-  logic              [      LANES-1:0][KEY_BYTES_W-1:0] key_ctrl_rsp_len;
-  logic              [      LANES-1:0][            7:0] key_ctrl_rsp_gen;
-  logic              [      LANES-1:0]                  key_ctrl_zeroized;
-  logic              [      LANES-1:0]                  key_ctrl_ecc;
-  logic              [      LANES-1:0]                  key_ctrl_idle;
-  logic                                                 key_pad_valid;
-  logic                                                 key_pad_ready;
-  logic              [      LANES-1:0]                  pad_key_due;
-  hce_key_word_t                                        key_pad_word;
+  hce_cl_key_req_t                              ctrl_key;
+  hce_cl_key_ans_t                              key_ctrl;
+  logic                                         key_pad_valid;
+  logic                                         key_pad_ready;
+  logic             [    LANES-1:0]             pad_key_due;
+  hce_key_word_t                                key_pad_word;
   // Padding unit message input: the sequencer's or the chain and tree sequencer's words
-  logic              [      LANES-1:0]                  ctrl_pad_src_cts;
-  logic              [      LANES-1:0]                  msg_pad_valid;
-  logic              [      LANES-1:0]                  pad_msg_ready;
-  hce_byte_word_t    [      LANES-1:0]                  msg_pad_word;
+  logic             [    LANES-1:0]             ctrl_pad_src_cts;
+  logic             [    LANES-1:0]             msg_pad_valid;
+  logic             [    LANES-1:0]             pad_msg_ready;
+  hce_byte_word_t   [    LANES-1:0]             msg_pad_word;
   // Controller <-> chain and tree sequencer (of the lane's job)
-  logic              [      LANES-1:0]                  ctrl_cts_start;
-  hce_cts_job_t                                         ctrl_cts_job;
-  logic              [      LANES-1:0]                  ctrl_cts_kill;
-  logic              [      LANES-1:0]                  ctrl_cts_tree;
-  logic              [      LANES-1:0]                  cts_ctrl_pass_valid;
-  logic              [      LANES-1:0]                  ctrl_cts_pass_ready;
-  hce_cts_pass_t     [      LANES-1:0]                  cts_ctrl_pass;
-  logic              [      LANES-1:0]                  cts_ctrl_done;
-  logic              [      LANES-1:0]                  cts_ctrl_err;
-  hce_status_e       [      LANES-1:0]                  cts_ctrl_err_status;
-  logic              [      LANES-1:0][           15:0] cts_ctrl_err_detail;
-  logic              [      LANES-1:0]                  cts_ctrl_idle;
-  logic              [      LANES-1:0]                  cts_ctrl_join;
-  logic              [      LANES-1:0]                  cts_pad_valid;
-  logic              [      LANES-1:0]                  cts_pad_ready;
-  hce_byte_word_t    [      LANES-1:0]                  cts_pad_word;
-  hce_bb_patch_t     [      LANES-1:0]                  cts_core_patch;
-  logic              [      LANES-1:0]                  fb_cts_valid;
-  logic              [      LANES-1:0]                  cts_fb_ready;
-  logic                                                 cts_out_valid;
-  logic                                                 cts_out_ready;
-  hce_out_word_t                                        cts_out_word;
+  logic             [    LANES-1:0]             ctrl_cts_start;
+  hce_cts_job_t                                 ctrl_cts_job;
+  logic             [    LANES-1:0]             ctrl_cts_kill;
+  logic             [    LANES-1:0]             ctrl_cts_tree;
+  logic             [    LANES-1:0]             cts_ctrl_pass_valid;
+  logic             [    LANES-1:0]             ctrl_cts_pass_ready;
+  hce_cts_pass_t    [    LANES-1:0]             cts_ctrl_pass;
+  logic             [    LANES-1:0]             cts_ctrl_done;
+  logic             [    LANES-1:0]             cts_ctrl_idle;
+  logic             [    LANES-1:0]             cts_ctrl_join;
+  hce_cl_cts_err_t                              msk_ctrl_err;  // errors from u_msk
+  logic             [    LANES-1:0]             cts_ctrl_err;
+  hce_status_e      [    LANES-1:0]             cts_ctrl_err_status;
+  logic             [    LANES-1:0][      15:0] cts_ctrl_err_detail;
+  logic             [    LANES-1:0]             cts_pad_valid;
+  logic             [    LANES-1:0]             cts_pad_ready;
+  hce_byte_word_t   [    LANES-1:0]             cts_pad_word;
+  hce_bb_patch_t    [    LANES-1:0]             cts_core_patch;
+  logic             [    LANES-1:0]             fb_cts_valid;
+  logic             [    LANES-1:0]             cts_fb_ready;
+  logic                                         cts_out_valid;
+  logic                                         cts_out_ready;
+  hce_out_word_t                                cts_out_word;
   // Padding -> core
-  logic                                                 pad_core_bb_wr_valid;
-  hce_bb_wr_t                                           pad_core_bb_wr;
+  logic                                         pad_core_bb_wr_valid;
+  hce_bb_wr_t                                   pad_core_bb_wr;
   // Controller <-> core
-  logic                                                 ctrl_core_cmd_valid;
-  logic                                                 core_ctrl_cmd_ready;
-  hce_core_cmd_t                                        ctrl_core_cmd;
-  logic                                                 core_ctrl_bb_taken;
-  logic                                                 core_ctrl_busy;
-  logic              [      LANES-1:0]                  ctrl_core_abort;
-  logic              [      LANES-1:0]                  core_ctrl_par_err;
-  logic              [      LANES-1:0][            1:0] core_ctrl_par_grp;
-  logic              [      LANES-1:0][STATE_IDX_W-1:0] core_ctrl_par_lane;
-  logic              [      LANES-1:0]                  core_ctrl_par_multi;
-  logic              [      LANES-1:0]                  core_ctrl_mid_bad;
-  logic              [      LANES-1:0]                  core_ctrl_mid_multi;
-  logic              [      LANES-1:0][            1:0] core_ctrl_mid_grp;
-  logic              [      LANES-1:0][STATE_IDX_W-1:0] core_ctrl_mid_word;
+  logic                                         ctrl_core_cmd_valid;
+  logic                                         core_ctrl_cmd_ready;
+  hce_core_cmd_t                                ctrl_core_cmd;
+  logic                                         core_ctrl_bb_taken;
+  logic                                         core_ctrl_busy;
+  logic             [    LANES-1:0]             ctrl_core_abort;
+  hce_cl_core_rpt_t                             core_ctrl_rpt;
   // Core <-> squeeze
-  logic                                                 core_sqz_dig_valid;
-  logic                                                 sqz_core_dig_ready;
-  logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_words;
-  logic              [  BLK_WORDS-1:0][     WORD_W-1:0] core_sqz_dig_shr1;
-  logic                                                 core_msk_unused;  // share-bank injection
+  logic                                         core_sqz_dig_valid;
+  logic                                         sqz_core_dig_ready;
+  logic             [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_words;
+  logic             [BLK_WORDS-1:0][WORD_W-1:0] core_sqz_dig_shr1;
+  logic                                         core_msk_unused;  // share-bank injection
   // Save / restore port
-  logic              [     WORD_W-1:0]                  core_st_rd_data;
+  logic             [   WORD_W-1:0]             core_st_rd_data;
   // Controller <-> squeeze
-  logic                                                 ctrl_sqz_cmd_valid;
-  logic                                                 sqz_ctrl_cmd_ready;
-  hce_sqz_cmd_t                                         ctrl_sqz_cmd;
-  logic                                                 sqz_ctrl_done;
-  logic                                                 ctrl_out_sqz_drop;
+  logic                                         ctrl_sqz_cmd_valid;
+  logic                                         sqz_ctrl_cmd_ready;
+  hce_sqz_cmd_t                                 ctrl_sqz_cmd;
+  logic                                         sqz_ctrl_done;
+  logic                                         ctrl_out_sqz_drop;
   // Squeeze or sampler -> output mux, sampler <-> lane control
-  logic                                                 sqz_out_valid;
-  logic                                                 sqz_out_ready;
-  hce_out_word_t                                        sqz_out_word;
-  logic                                                 sqz_out_fb;
-  logic              [  LANE_ID_W-1:0]                  sqz_out_lane;
-  logic              [      LANES-1:0]                  smp_ctrl_full;
-  logic              [      LANES-1:0]                  ctrl_sqz_idle;
+  logic                                         sqz_out_valid;
+  logic                                         sqz_out_ready;
+  hce_out_word_t                                sqz_out_word;
+  logic                                         sqz_out_fb;
+  logic             [LANE_ID_W-1:0]             sqz_out_lane;
+  logic             [    LANES-1:0]             smp_ctrl_full;
+  logic             [    LANES-1:0]             ctrl_sqz_idle;
   // Controller -> output mux, one STATUS register per lane
-  logic              [      LANES-1:0]                  ctrl_out_status_valid;
-  logic              [      LANES-1:0]                  out_ctrl_status_ready;
-  hce_out_word_t     [      LANES-1:0]                  ctrl_out_status;
+  logic             [    LANES-1:0]             ctrl_out_status_valid;
+  logic             [    LANES-1:0]             out_ctrl_status_ready;
+  hce_out_word_t    [    LANES-1:0]             ctrl_out_status;
   // Idle clock gate: the units' idle reports, the input events that wake the cluster
-  logic                                                 clk_cl;  // gated cluster clock
-  logic                                                 ctx_cg_idle;
-  logic                                                 cts_cg_init_done;
-  logic                                                 cg_idle;
-  logic                                                 cg_wake;
-  logic                                                 cg_hold;
-  logic                                                 cg_pulse;
+  logic                                         clk_cl;  // gated cluster clock
+  logic                                         ctx_cg_idle;
+  logic                                         cg_mid_held;  // kept midstate not yet zeroed
+  logic                                         cts_cg_init_done;
+  logic                                         cg_idle;
+  logic                                         cg_wake;
+  logic                                         cg_hold;
+  logic                                         cg_pulse;
   // Masked Keccak
-  logic                                                 msk_core_masked;
-  logic                                                 core_msk_wait;
-  logic              [      LANES-1:0]                  msk_ctrl_err;
-  hce_status_e       [      LANES-1:0]                  msk_ctrl_err_status;
-  logic              [      LANES-1:0][           15:0] msk_ctrl_err_detail;
+  logic                                         msk_core_masked;
+  logic                                         core_msk_wait;
 
   // -----------------------------------------------------------------------------------------
   // Idle clock gate (free-running clk_i). Idle: no job on either lane, every unit drained (no
   // read, key or context request outstanding, no save or restore, nothing in the squeeze,
-  // STATUS, output or tree paths, no event or fired pulse on an output) and the node stack
-  // swept after reset. Wake: any input event the
-  // units would see at the coming edge (job offer, abort, key kill, read beat, context or key
+  // STATUS, output or tree paths, no event or fired pulse on an output), the node stack
+  // swept after reset and no kept CHAIN midstate waiting for its release clear (its idle
+  // count runs on the cluster clock). Wake: any input event the units would see at the coming
+  // edge (job offer, abort, key kill, read beat, context or key
   // response, key beat); the clock also runs while node-stack scrubbing is enabled (the
   // scrubber's interval timer runs on the cluster clock) and while an injection is armed,
   // and one cycle after its arm falls (the units see the arm drop before gating).
   // -----------------------------------------------------------------------------------------
   assign cg_idle = (lane_busy_o == '0) && (&seq_ctrl_idle) && (&pad_ctrl_idle) &&
-      (&cts_ctrl_idle) && (&key_ctrl_idle) && (&ctrl_sqz_idle) && core_idle && !core_ctrl_busy &&
-      ctx_cg_idle && (ctrl_out_status_valid == '0) && !sqz_out_valid && !cts_out_valid &&
-      !out_valid_o && !rd_cmd_valid_o && !key_req_valid_o && !ctx_req_valid_o &&
-      cts_cg_init_done && !cg_pulse;
+      (&cts_ctrl_idle) && (&key_ctrl.idle) && (&ctrl_sqz_idle) && core_idle &&
+      !core_ctrl_busy && ctx_cg_idle && (ctrl_out_status_valid == '0) && !sqz_out_valid &&
+      !cts_out_valid && !out_valid_o && !rd_cmd_valid_o && !key_req_valid_o &&
+      !ctx_req_valid_o && cts_cg_init_done && !cg_mid_held && !cg_pulse;
   // A registered pulse output must fall at the next edge: no gating while one is high.
   assign cg_pulse = par_evt_o.corr || par_evt_o.uncorr || mid_evt_o.corr || mid_evt_o.uncorr ||
       stack_evt_o.corr || stack_evt_o.uncorr || par_inj_fired_o || mid_inj_fired_o ||
@@ -353,22 +302,22 @@ module hce_cluster
   hce_cluster_key u_key (
       .clk_i           (clk_cl),
       .rst_ni          (rst_ni),
-      .lane_acquire_i  (ctrl_key_acquire),
-      .lane_slot_i     (ctrl_key_slot),
-      .lane_jop_i      (ctrl_key_jop),
-      .lane_alg_i      (ctrl_key_alg),
+      .lane_acquire_i  (ctrl_key.acquire),
+      .lane_slot_i     (ctrl_key.slot),
+      .lane_jop_i      (ctrl_key.jop),
+      .lane_alg_i      (ctrl_key.alg),
       .lane_masked_i   (job_i.masked),
-      .lane_fetch_i    (ctrl_key_fetch),
+      .lane_fetch_i    (ctrl_key.fetch),
       .lane_key_due_i  (pad_key_due),
-      .lane_end_i      (ctrl_key_end),
+      .lane_end_i      (ctrl_key.free),
       .lane_kill_i     (lane_kill),
-      .key_rsp_valid_o (key_ctrl_rsp_valid),
-      .key_rsp_status_o(key_ctrl_rsp_status),
-      .key_rsp_len_o   (key_ctrl_rsp_len),
-      .key_rsp_gen_o   (key_ctrl_rsp_gen),
-      .key_zeroized_o  (key_ctrl_zeroized),
-      .key_ecc_o       (key_ctrl_ecc),
-      .key_idle_o      (key_ctrl_idle),
+      .key_rsp_valid_o (key_ctrl.rsp_valid),
+      .key_rsp_status_o(key_ctrl.rsp_status),
+      .key_rsp_len_o   (key_ctrl.rsp_len),
+      .key_rsp_gen_o   (key_ctrl.rsp_gen),
+      .key_zeroized_o  (key_ctrl.zeroized),
+      .key_ecc_o       (key_ctrl.ecc),
+      .key_idle_o      (key_ctrl.idle),
       .key_req_valid_o (key_req_valid_o),
       .key_req_ready_i (key_req_ready_i),
       .key_req_o       (key_req_o),
@@ -466,10 +415,13 @@ module hce_cluster
       .pad_core_bb_wr_o      (pad_core_bb_wr)
   );
 
-  hce_cluster_ctrl #(
+  // -----------------------------------------------------------------------------------------
+  // Cluster controller: lane control, command issue, save/restore engine
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_lanes #(
       .FEATURES (FEATURES),
       .TREE_JOBS(TREE_JOBS)
-  ) u_ctrl (
+  ) u_lanes (
       .clk_i                  (clk_cl),
       .rst_ni                 (rst_ni),
       .job_valid_i            (job_valid_i),
@@ -488,8 +440,14 @@ module hce_cluster
       .ctrl_pad_job_o         (ctrl_pad_job),
       .ctrl_pad_flush_o       (ctrl_pad_flush),
       .ctrl_pad_src_cts_o     (ctrl_pad_src_cts),
+      .ctrl_pad_taken_o       (ctrl_pad_taken),
+      .ctrl_pad_hold_o        (ctrl_pad_hold),
+      .pad_ctrl_blk_ready_i   (pad_ctrl_blk_ready),
       .pad_ctrl_blk_final_i   (pad_ctrl_blk_final),
       .pad_ctrl_idle_i        (pad_ctrl_idle),
+      .pad_ctx_sess_i         (pad_ctx_sess),
+      .ctx_pad_rs_valid_o     (ctx_pad_rs_valid),
+      .ctx_pad_rs_o           (ctx_pad_rs),
       .ctrl_cts_start_o       (ctrl_cts_start),
       .ctrl_cts_job_o         (ctrl_cts_job),
       .ctrl_cts_kill_o        (ctrl_cts_kill),
@@ -498,135 +456,42 @@ module hce_cluster
       .ctrl_cts_pass_ready_o  (ctrl_cts_pass_ready),
       .cts_ctrl_pass_i        (cts_ctrl_pass),
       .cts_ctrl_done_i        (cts_ctrl_done),
-      .cts_ctrl_err_i         (msk_ctrl_err),
-      .cts_ctrl_err_status_i  (msk_ctrl_err_status),
-      .cts_ctrl_err_detail_i  (msk_ctrl_err_detail),
       .cts_ctrl_idle_i        (cts_ctrl_idle),
       .cts_ctrl_join_i        (cts_ctrl_join),
-      .ctrl_key_acquire_o     (ctrl_key_acquire),
-      .ctrl_key_slot_o        (ctrl_key_slot),
-      .ctrl_key_jop_o         (ctrl_key_jop),
-      .ctrl_key_alg_o         (ctrl_key_alg),
-      .ctrl_key_fetch_o       (ctrl_key_fetch),
-      .ctrl_key_end_o         (ctrl_key_end),
-      .key_ctrl_rsp_valid_i   (key_ctrl_rsp_valid),
-      .key_ctrl_rsp_status_i  (key_ctrl_rsp_status),
-      .key_ctrl_rsp_len_i     (key_ctrl_rsp_len),
-      .key_ctrl_rsp_gen_i     (key_ctrl_rsp_gen),
-      .key_ctrl_zeroized_i    (key_ctrl_zeroized),
-      .key_ctrl_ecc_i         (key_ctrl_ecc),
-      .key_ctrl_idle_i        (key_ctrl_idle),
-      .lane_req_o             (lane_req),
-      .lane_cmd_o             (lane_cmd),
-      .lane_digest_o          (lane_digest),
-      .lane_sqz_cmd_o         (lane_sqz_cmd),
-      .lane_gnt_i             (lane_gnt),
-      .lane_absorbing_o       (lane_absorbing),
-      .lane_joining_o         (lane_joining),
-      .lane_waits_o           (lane_waits),
-      .lane_alg_o             (lane_alg),
-      .lane_drop_o            (lane_drop),
-      .lane_blk_gnt_i         (lane_blk_gnt),
-      .lane_untaken_i         (lane_untaken),
-      .lane_sqz_idle_i        (ctrl_sqz_idle),
-      .lane_pad_wait_o        (lane_pad_wait),
-      .lane_bb_patch_o        (lane_bb_patch),
-      .lane_save_req_o        (lane_save_req),
-      .lane_rst_req_o         (lane_rst_req),
-      .lane_ctx_o             (lane_ctx),
-      .lane_kill_o            (lane_kill),
-      .ctx_lane_done_i        (ctx_lane_done),
-      .ctx_lane_res_i         (ctx_lane_res),
-      .ctx_lane_meta_i        (ctx_lane_meta),
-      .ctx_lane_lock_i        (ctx_lane_lock),
+      .cts_ctrl_err_i         (msk_ctrl_err),
+      .ctrl_key_o             (ctrl_key),
+      .key_ctrl_i             (key_ctrl),
+      .ctrl_core_cmd_valid_o  (ctrl_core_cmd_valid),
+      .core_ctrl_cmd_ready_i  (core_ctrl_cmd_ready),
+      .ctrl_core_cmd_o        (ctrl_core_cmd),
+      .core_ctrl_bb_taken_i   (core_ctrl_bb_taken),
+      .core_ctrl_busy_i       (core_ctrl_busy),
       .ctrl_core_abort_o      (ctrl_core_abort),
-      .core_ctrl_par_err_i    (core_ctrl_par_err),
-      .core_ctrl_par_grp_i    (core_ctrl_par_grp),
-      .core_ctrl_par_lane_i   (core_ctrl_par_lane),
-      .core_ctrl_par_multi_i  (core_ctrl_par_multi),
+      .core_ctrl_rpt_i        (core_ctrl_rpt),
+      .ctx_core_st_o          (ctx_core_st),
+      .core_ctx_rd_data_i     (core_st_rd_data),
+      .core_idle_o            (core_idle),
+      .ctrl_sqz_cmd_valid_o   (ctrl_sqz_cmd_valid),
+      .sqz_ctrl_cmd_ready_i   (sqz_ctrl_cmd_ready),
+      .ctrl_sqz_cmd_o         (ctrl_sqz_cmd),
+      .sqz_ctrl_done_i        (sqz_ctrl_done),
+      .ctrl_out_sqz_drop_o    (ctrl_out_sqz_drop),
+      .lane_sqz_idle_o        (lane_sqz_idle),
+      .ctrl_sqz_idle_i        (ctrl_sqz_idle),
+      .smp_ctrl_full_i        (smp_ctrl_full),
+      .lane_kill_o            (lane_kill),
+      .ctx_req_valid_o        (ctx_req_valid_o),
+      .ctx_req_ready_i        (ctx_req_ready_i),
+      .ctx_req_o              (ctx_req_o),
+      .ctx_rsp_valid_i        (ctx_rsp_valid_i),
+      .ctx_rsp_i              (ctx_rsp_i),
+      .ctx_idle_o             (ctx_cg_idle),
       .par_evt_o              (par_evt_o),
-      .core_ctrl_mid_bad_i    (core_ctrl_mid_bad),
-      .core_ctrl_mid_multi_i  (core_ctrl_mid_multi),
-      .core_ctrl_mid_grp_i    (core_ctrl_mid_grp),
-      .core_ctrl_mid_word_i   (core_ctrl_mid_word),
       .mid_evt_o              (mid_evt_o),
       .ctrl_out_status_valid_o(ctrl_out_status_valid),
       .out_ctrl_status_ready_i(out_ctrl_status_ready),
       .ctrl_out_status_o      (ctrl_out_status),
-      .smp_ctrl_full_i        (smp_ctrl_full)
-  );
-
-  // A lane's block is ready when the padding unit completed it, or, for a bb_patch pass of a
-  // SHA-224/256 CHAIN job, once the pass's CORE_INIT (which patches the image) is granted.
-  assign issue_blk_ready = pad_ctrl_blk_ready | lane_bb_patch;
-
-  hce_cluster_issue u_issue (
-      .clk_i                (clk_cl),
-      .rst_ni               (rst_ni),
-      .lane_req_i           (lane_req),
-      .lane_cmd_i           (lane_cmd),
-      .lane_digest_i        (lane_digest),
-      .lane_sqz_cmd_i       (lane_sqz_cmd),
-      .lane_gnt_o           (lane_gnt),
-      .lane_absorbing_i     (lane_absorbing),
-      .lane_joining_i       (lane_joining),
-      .lane_waits_i         (lane_waits),
-      .lane_alg_i           (lane_alg),
-      .lane_drop_i          (lane_drop),
-      .lane_blk_gnt_o       (lane_blk_gnt),
-      .lane_untaken_o       (lane_untaken),
-      .lane_sqz_idle_o      (lane_sqz_idle),
-      .lane_pad_wait_i      (lane_pad_wait),
-      .ctx_core_req_i       (ctx_core_req),
-      .core_idle_o          (core_idle),
-      .pad_blk_ready_i      (issue_blk_ready),
-      .ctrl_pad_taken_o     (ctrl_pad_taken),
-      .ctrl_pad_hold_o      (ctrl_pad_hold),
-      .ctrl_core_cmd_valid_o(ctrl_core_cmd_valid),
-      .core_ctrl_cmd_ready_i(core_ctrl_cmd_ready),
-      .ctrl_core_cmd_o      (ctrl_core_cmd),
-      .core_ctrl_bb_taken_i (core_ctrl_bb_taken),
-      .core_ctrl_busy_i     (core_ctrl_busy),
-      .ctrl_sqz_cmd_valid_o (ctrl_sqz_cmd_valid),
-      .sqz_ctrl_cmd_ready_i (sqz_ctrl_cmd_ready),
-      .ctrl_sqz_cmd_o       (ctrl_sqz_cmd),
-      .sqz_ctrl_done_i      (sqz_ctrl_done),
-      .ctrl_out_sqz_drop_o  (ctrl_out_sqz_drop)
-  );
-
-  hce_cluster_ctx u_ctx (
-      .clk_i             (clk_cl),
-      .rst_ni            (rst_ni),
-      .lane_save_req_i   (lane_save_req),
-      .lane_rst_req_i    (lane_rst_req),
-      .lane_ctx_i        (lane_ctx),
-      .lane_kill_i       (lane_kill),
-      .ctx_lane_done_o   (ctx_lane_done),
-      .ctx_lane_res_o    (ctx_lane_res),
-      .ctx_lane_meta_o   (ctx_lane_meta),
-      .ctx_lane_lock_o   (ctx_lane_lock),
-      .ctx_core_req_o    (ctx_core_req),
-      .core_idle_i       (core_idle),
-      .ctx_core_rd_en_o  (ctx_core_rd_en),
-      .ctx_core_rd_idx_o (ctx_core_rd_idx),
-      .ctx_core_rd_bb_o  (ctx_core_rd_bb),
-      .ctx_core_rd_half_o(ctx_core_rd_half),
-      .core_ctx_rd_data_i(core_st_rd_data),
-      .ctx_core_chk_o    (ctx_core_chk),
-      .ctx_core_wr_en_o  (ctx_core_wr_en),
-      .ctx_core_wr_mid_o (ctx_core_wr_mid),
-      .ctx_core_wr_idx_o (ctx_core_wr_idx),
-      .ctx_core_wr_half_o(ctx_core_wr_half),
-      .ctx_core_wr_data_o(ctx_core_wr_data),
-      .pad_ctx_sess_i    (pad_ctx_sess),
-      .ctx_pad_rs_valid_o(ctx_pad_rs_valid),
-      .ctx_pad_rs_o      (ctx_pad_rs),
-      .ctx_req_valid_o   (ctx_req_valid_o),
-      .ctx_req_ready_i   (ctx_req_ready_i),
-      .ctx_req_o         (ctx_req_o),
-      .ctx_rsp_valid_i   (ctx_rsp_valid_i),
-      .ctx_rsp_i         (ctx_rsp_i),
-      .idle_o            (ctx_cg_idle)
+      .mid_held_o             (cg_mid_held)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -648,9 +513,9 @@ module hce_cluster
       .cts_err_i       (cts_ctrl_err),
       .cts_err_status_i(cts_ctrl_err_status),
       .cts_err_detail_i(cts_ctrl_err_detail),
-      .err_o           (msk_ctrl_err),
-      .err_status_o    (msk_ctrl_err_status),
-      .err_detail_o    (msk_ctrl_err_detail)
+      .err_o           (msk_ctrl_err.err),
+      .err_status_o    (msk_ctrl_err.err_status),
+      .err_detail_o    (msk_ctrl_err.err_detail)
   );
 
   assign rnd_wait_o = core_msk_wait;
@@ -672,29 +537,29 @@ module hce_cluster
       .dig_valid_o      (core_sqz_dig_valid),
       .dig_ready_i      (sqz_core_dig_ready),
       .dig_words_o      (core_sqz_dig_words),
-      .st_rd_en_i       (ctx_core_rd_en),
-      .st_rd_idx_i      (ctx_core_rd_idx),
-      .st_rd_bb_i       (ctx_core_rd_bb),
-      .st_rd_half_i     (ctx_core_rd_half),
+      .st_rd_en_i       (ctx_core_st.rd_en),
+      .st_rd_idx_i      (ctx_core_st.rd_idx),
+      .st_rd_bb_i       (ctx_core_st.rd_bb),
+      .st_rd_half_i     (ctx_core_st.rd_half),
       .st_rd_data_o     (core_st_rd_data),
-      .st_chk_i         (ctx_core_chk),
-      .st_wr_en_i       (ctx_core_wr_en),
-      .st_wr_mid_i      (ctx_core_wr_mid),
-      .st_wr_idx_i      (ctx_core_wr_idx),
-      .st_wr_half_mask_i(ctx_core_wr_half),
-      .st_wr_data_i     (ctx_core_wr_data),
+      .st_chk_i         (ctx_core_st.chk),
+      .st_wr_en_i       (ctx_core_st.wr_en),
+      .st_wr_mid_i      (ctx_core_st.wr_mid),
+      .st_wr_idx_i      (ctx_core_st.wr_idx),
+      .st_wr_half_mask_i(ctx_core_st.wr_half),
+      .st_wr_data_i     (ctx_core_st.wr_data),
       .busy_o           (core_ctrl_busy),
       .abort_i          (ctrl_core_abort),
-      .par_err_o        (core_ctrl_par_err),
-      .par_grp_o        (core_ctrl_par_grp),
-      .par_lane_o       (core_ctrl_par_lane),
-      .par_multi_o      (core_ctrl_par_multi),
+      .par_err_o        (core_ctrl_rpt.par_err),
+      .par_grp_o        (core_ctrl_rpt.par_grp),
+      .par_lane_o       (core_ctrl_rpt.par_lane),
+      .par_multi_o      (core_ctrl_rpt.par_multi),
       .par_inj_i        (par_inj_i),
       .par_inj_fired_o  (par_inj_fired_o),
-      .mid_bad_o        (core_ctrl_mid_bad),
-      .mid_multi_o      (core_ctrl_mid_multi),
-      .mid_grp_o        (core_ctrl_mid_grp),
-      .mid_word_o       (core_ctrl_mid_word),
+      .mid_bad_o        (core_ctrl_rpt.mid_bad),
+      .mid_multi_o      (core_ctrl_rpt.mid_multi),
+      .mid_grp_o        (core_ctrl_rpt.mid_grp),
+      .mid_word_o       (core_ctrl_rpt.mid_word),
       .mid_inj_i        (mid_inj_i),
       .mid_inj_fired_o  (mid_inj_fired_o),
       .sinj_i           (sinj_i),

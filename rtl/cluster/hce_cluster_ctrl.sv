@@ -8,10 +8,10 @@
 //            the key store's answer first, a final HMAC part runs the outer pass on its inner
 //            digest; CHAIN and TREE take their passes from the chain and tree sequencer. Then
 //            save (non-final parts, XOF squeeze state), clear, status. Accept, decode and job
-//            fields in hce_cluster_job; padding starts, pass grants and the midstate check in
-//            hce_cluster_grant; kill events and STATUS words in hce_cluster_evt; commands
-//            through hce_cluster_issue, saves and restores through hce_cluster_ctx, keys
-//            through hce_cluster_key. Every event ends only its lane's job.
+//            fields in hce_cluster_job; lane states in hce_cluster_state; padding starts, pass
+//            grants, midstate check in hce_cluster_grant; kill events, STATUS in hce_cluster_evt;
+//            commands through hce_cluster_issue, saves and restores through hce_cluster_ctx,
+//            keys through hce_cluster_key. Every event ends only its lane's job.
 // Latency  : a HASH job starts the sequencer and padding unit in its accept cycle; a later
 //            padding start (MAC answer, HMAC outer pass, CHAIN/TREE pass) in the cycle its lane
 //            is ready, one lane per cycle and before an accept; a kill acts in the cycle its
@@ -119,19 +119,10 @@ module hce_cluster_ctrl
     input  logic              [   LANES-1:0]                  out_ctrl_status_ready_i,  // taken
     output hce_out_word_t     [   LANES-1:0]                  ctrl_out_status_o,        // words
     // Rejection sampler (SAMPLE jobs): N coefficients kept, no further output chunk
-    input  logic              [   LANES-1:0]                  smp_ctrl_full_i           // stop
+    input  logic              [   LANES-1:0]                  smp_ctrl_full_i,          // stop
+    // Kept CHAIN midstate held in the core (no idle clock gating)
+    output logic                                              mid_held_o                // held
 );
-
-  typedef enum logic [2:0] {
-    LS_IDLE   = 3'd0,
-    LS_START  = 3'd1,  // wait for the key answer, then start the padding (MAC, HMAC outer)
-    LS_PASS   = 3'd2,  // CHAIN/TREE: wait for the next pass descriptor
-    LS_ABSORB = 3'd3,  // INIT, restore, then blocks until the final (or the part's last) one
-    LS_OUTPUT = 3'd4,  // DIGEST / PERMUTE per output chunk, or the pass's feedback DIGEST
-    LS_SAVE   = 3'd5,  // save of the session context
-    LS_CLEAR  = 3'd6,  // CORE_CLEAR of the lane
-    LS_STATUS = 3'd7   // wait for the squeeze, sequencers and key port, then the status word
-  } hce_lane_state_e;
 
   // Job decode and accept (hce_cluster_job)
   logic dec_pairs;
@@ -148,23 +139,19 @@ module hce_cluster_ctrl
   logic [LANES-1:0] own_accept;  // the job's own lane (a paired tree's lane 0)
   // Paired TREE (both lanes run nodes of one tree): lane 0 owns the job (sequencer, status
   // word, kill); lane 1 is its partner, accepted with it, ending with it, sending no status.
-  logic [LANES-1:0] partner_q;
   logic [LANES-1:0] tpair_q;  // the lane runs a paired tree (owner or partner)
-  logic [LANES-1:0] status_end;  // the lane leaves LS_STATUS
 
-  // Lane state
+  // Lane state and its flags (hce_cluster_state)
   hce_lane_state_e [LANES-1:0] ls_q;
-  hce_lane_state_e [LANES-1:0] ls_d;
+  hce_lane_flags_t [LANES-1:0] lf_q;
   logic [LANES-1:0] init_done_q;  // the pass's CORE_INIT is granted (or the lane is resident)
-  logic [LANES-1:0] dirty_q;  // the job wrote the lane's halves: clear after a kill
   logic [LANES-1:0] rst_done_q;  // restore complete (or none needed)
   logic [LANES-1:0] need_permute_q;
   logic [LANES-1:0] kill_q;
   logic [LANES-1:0] saved_q;  // the job's context is saved: the job completes
   logic [LANES-1:0] key_wait_q;  // the key store's answer is due
-  logic [LANES-1:0] done_q;  // one-leaf TREE: the chain and tree sequencer sent the root
   logic [LANES-1:0] bbp_q;  // the pass's block is the core's patched image (no padding)
-  logic [LANES-1:0] bbfb_q;  // the pass's feedback stays in H for the next pass's patch
+  logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
   // Job fields and output position (hce_cluster_lane)
   logic [LANES-1:0][JOB_ID_W-1:0] job_id_q;
@@ -194,18 +181,17 @@ module hce_cluster_ctrl
   logic [LANES-1:0] in_absorb;
   logic [LANES-1:0] in_save;
 
-  // Lane state transitions
+  // Lane state transitions (hce_cluster_state)
   logic [LANES-1:0] rst_ok;
-  logic [LANES-1:0] part_end;
-  logic [LANES-1:0] to_output;
   logic [LANES-1:0] key_ok;
+  logic [LANES-1:0] to_status;  // the lane enters LS_STATUS
+  logic [LANES-1:0] status_req;
+  logic [LANES-1:0] status_end;  // the lane leaves LS_STATUS
 
   // Kept context of a lane (residency)
-  logic [LANES-1:0] cm_valid_q;
   logic [LANES-1:0] cm_match;  // the accepted job fits the kept context
   logic [LANES-1:0] cm_key_bad;  // a resident MAC part names another key
   logic [LANES-1:0] cm_wide;  // kept context uses both halves (64-bit SHA-2 or Keccak)
-  logic [LANES-1:0] res_bad_q;  // resident job on a kept context that does not match
 
   // Padding starts after the accept cycle and pass grants (hce_cluster_grant)
   logic [LANES-1:0] start_gnt;
@@ -223,6 +209,12 @@ module hce_cluster_ctrl
   // CHAIN midstate kept on the core across jobs
   hce_cts_job_t job_cts_job;
   logic mid_kept;
+  logic mid_hold;  // the offered job waits for the release of the kept midstate
+  logic mid_rel_req;  // lane 0 sends the release CORE_CLEAR
+  logic mid_keep_gnt;  // lane 0's CORE_CLEAR with mid granted
+  logic mid_zero_gnt;  // a CORE_CLEAR of both halves without mid granted
+  logic job_ready_raw;
+  logic [LANES-1:0] own_gnt;  // lane grants of the lanes' own commands
   logic [LANES-1:0] chain_wide;  // the lane runs a SHA-384/512 or Keccak CHAIN job
   // Not used: lane 1's wide-CHAIN bit (the kept midstate is lane 0's).
   logic unused_chain_wide;
@@ -230,7 +222,6 @@ module hce_cluster_ctrl
   assign unused_chain_wide = ^chain_wide[LANES-1:1];
 
   // Status
-  logic [LANES-1:0] status_req;
   logic [LANES-1:0] status_gnt;
 
   function automatic logic [LANES-1:0] lane_mask_of(hce_alg_e alg, int unsigned lane);
@@ -245,8 +236,8 @@ module hce_cluster_ctrl
       .TREE_JOBS(TREE_JOBS)
   ) u_job (
       .clk_i             (clk_i),
-      .job_valid_i       (job_valid_i),
-      .job_ready_o       (job_ready_o),
+      .job_valid_i       (job_valid_i && !mid_hold),
+      .job_ready_o       (job_ready_raw),
       .job_i             (job_i),
       .lane_busy_i       (lane_busy_o),
       .lane_sha256_i     (lane_sha256_o),
@@ -312,7 +303,78 @@ module hce_cluster_ctrl
       .cm_wide_o         (cm_wide)
   );
 
+  // -----------------------------------------------------------------------------------------
+  // Lane state machines and their flags
+  // -----------------------------------------------------------------------------------------
+  hce_cluster_state u_state (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .job_accept_i         (job_accept),
+      .lane_accept_i        (lane_accept),
+      .job_resident_i       (job_resident),
+      .dec_pairs_i          (dec_pairs),
+      .dec_tree_pair_i      (dec_tree_pair),
+      .dec_supported_i      (dec_supported),
+      .dec_cont_i           (dec_cont),
+      .dec_mac_i            (dec_mac),
+      .dec_pass_i           (dec_pass),
+      .job_part_i           (part_q),
+      .job_sqz_i            (sqz_job_q),
+      .job_save_sqz_i       (save_sqz_q),
+      .job_pass_i           (pass_q),
+      .job_cts_i            (cts_q),
+      .job_fb_pass_i        (fb_pass_q),
+      .pos_used_i           (sqz_used),
+      .pos_more_i           (rem_more),
+      .pos_final_gnt_i      (final_gnt),
+      .cm_match_i           (cm_match),
+      .cm_key_bad_i         (cm_key_bad),
+      .cm_wide_i            (cm_wide),
+      .start_gnt_i          (start_gnt),
+      .pass_gnt_i           (pass_gnt),
+      .pass_eff_i           (pass_eff),
+      .kill_evt_i           (kill_evt),
+      .status_gnt_i         (status_gnt),
+      .lane_gnt_i           (own_gnt),
+      .lane_digest_i        (lane_digest_o),
+      .lane_blk_gnt_i       (lane_blk_gnt_i),
+      .lane_untaken_i       (lane_untaken_i),
+      .lane_sqz_idle_i      (lane_sqz_idle_i),
+      .pad_ctrl_blk_final_i (pad_ctrl_blk_final_i),
+      .pad_ctrl_idle_i      (pad_ctrl_idle_i),
+      .seq_ctrl_idle_i      (seq_ctrl_idle_i),
+      .key_ctrl_idle_i      (key_ctrl_idle_i),
+      .key_ctrl_rsp_valid_i (key_ctrl_rsp_valid_i),
+      .key_ctrl_rsp_status_i(key_ctrl_rsp_status_i),
+      .cts_ctrl_pass_i      (cts_ctrl_pass_i),
+      .cts_ctrl_done_i      (cts_ctrl_done_i),
+      .cts_ctrl_idle_i      (cts_ctrl_idle_i),
+      .ctx_lane_done_i      (ctx_lane_done_i),
+      .ctx_lane_res_i       (ctx_lane_res_i),
+      .smp_ctrl_full_i      (smp_ctrl_full_i),
+      .lane_state_o         (ls_q),
+      .lane_flags_o         (lf_q),
+      .rst_ok_o             (rst_ok),
+      .key_ok_o             (key_ok),
+      .save_ok_o            (save_ok),
+      .out_begin_o          (out_begin),
+      .to_outer_o           (to_outer),
+      .to_status_o          (to_status),
+      .status_req_o         (status_req),
+      .status_end_o         (status_end)
+  );
+
   for (genvar l = 0; l < LANES; l++) begin : gen_lane_out
+    assign init_done_q[l] = lf_q[l].init_done;
+    assign rst_done_q[l] = lf_q[l].rst_done;
+    assign need_permute_q[l] = lf_q[l].need_permute;
+    assign kill_q[l] = lf_q[l].kill;
+    assign saved_q[l] = lf_q[l].saved;
+    assign key_wait_q[l] = lf_q[l].key_wait;
+    assign bbp_q[l] = lf_q[l].bbp;
+    assign outer_q[l] = lf_q[l].outer;
+    assign tpair_q[l] = lf_q[l].tpair;
+    assign res_bad_q[l] = lf_q[l].res_bad;
     assign lane_busy_o[l] = (ls_q[l] != LS_IDLE);
     assign lane_sha256_o[l] = (ls_q[l] != LS_IDLE) && alg_is_sha256_family(
         alg_q[l]
@@ -394,7 +456,7 @@ module hce_cluster_ctrl
       .lane_saved_i           (saved_q),
       .lane_res_bad_i         (res_bad_q),
       .lane_rst_done_i        (rst_done_q),
-      .lane1_partner_i        (partner_q[1]),
+      .lane1_partner_i        (lf_q[1].partner),
       .lane_slot_i            (slot_q),
       .lane_job_id_i          (job_id_q),
       .lane_status_req_i      (status_req),
@@ -410,7 +472,8 @@ module hce_cluster_ctrl
 
   // A SHA-384/512 or Keccak CHAIN job may start from the midstate that an earlier CHAIN job of
   // its slot left in the core's midstate store (hce_cluster_midtag); its pass 0 then needs no
-  // restore.
+  // restore. A kept store is zeroed by a release CORE_CLEAR of lane 0 before any other job
+  // runs, or after an idle without a successor (cluster page, Release of the kept midstate).
   hce_cluster_midtag u_midtag (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -418,14 +481,29 @@ module hce_cluster_ctrl
       .job_alg_i   (job_i.alg),
       .job_slot_i  (job_i.ctx_slot),
       .job_res_i   (job_i.ctx_resident),
+      .job_valid_i (job_valid_i),
       .job_accept_i(job_accept),
       .mid_kept_o  (mid_kept),
+      .hold_o      (mid_hold),
+      .lanes_idle_i(lane_busy_o == '0),
+      .keep_gnt_i  (mid_keep_gnt),
+      .zero_gnt_i  (mid_zero_gnt),
+      .rel_req_o   (mid_rel_req),
+      .held_o      (mid_held_o),
       .rst_ok_i    (rst_ok[0]),
       .chain_wide_i(chain_wide[0]),
       .slot_i      (slot_q[0]),
       .alg_i       (alg_q[0]),
       .kill_i      (kill_evt[0])
   );
+
+  assign job_ready_o = job_ready_raw && !mid_hold;
+  // The release clear is lane 0's request while both lanes are idle: its grant is not one of
+  // lane 0's own commands.
+  assign own_gnt = lane_gnt_i & ~(LANES'(mid_rel_req));
+  assign mid_keep_gnt = own_gnt[0] && (ls_q[0] == LS_CLEAR) && lane_cmd_o[0].mid;
+  assign mid_zero_gnt = lane_gnt_i[0] && (mid_rel_req || ((ls_q[0] == LS_CLEAR) &&
+      !lane_cmd_o[0].mid && (lane_cmd_o[0].lane_mask == '1)));
 
   always_comb begin
     ctrl_cts_job_o          = job_cts_job;
@@ -479,6 +557,14 @@ module hce_cluster_ctrl
         end
         default: ;
       endcase
+      // Release of the kept midstate (lane 0, both lanes idle): the whole core and the
+      // midstate store are zeroed.
+      if ((l == 0) && mid_rel_req) begin
+        lane_req_o[l]           = 1'b1;
+        lane_cmd_o[l].op        = CORE_CLEAR;
+        lane_cmd_o[l].lane_mask = '1;
+        lane_cmd_o[l].mid       = 1'b0;
+      end
     end
 
     assign digest_gnt[l] = (ls_q[l] == LS_OUTPUT) && lane_gnt_i[l] && lane_digest_o[l];
@@ -511,196 +597,11 @@ module hce_cluster_ctrl
     assign in_pass[l] = (ls_q[l] == LS_PASS);
     assign in_absorb[l] = (ls_q[l] == LS_ABSORB);
     assign in_save[l] = (ls_q[l] == LS_SAVE);
-    assign to_outer[l] = (ls_q[l] == LS_OUTPUT) && (ls_d[l] == LS_START);
-    assign out_begin[l] = (ls_q[l] == LS_ABSORB) && (ls_d[l] == LS_OUTPUT);
-    assign save_ok[l] = in_save[l] && ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK);
 
     // The key is held until the job's last output DIGEST is granted, or its STATUS.
-    assign ctrl_key_end_o[l] = mac_q[l] && (final_gnt[l] ||
-        ((ls_d[l] == LS_STATUS) && (ls_q[l] != LS_STATUS)));
+    assign ctrl_key_end_o[l] = mac_q[l] && (final_gnt[l] || to_status[l]);
   end
 
-  // -----------------------------------------------------------------------------------------
-  // Lane state transitions
-  // -----------------------------------------------------------------------------------------
-  for (genvar l = 0; l < LANES; l++) begin : gen_next
-    assign rst_ok[l] = ctx_lane_done_i[l] && (ls_q[l] == LS_ABSORB) && !rst_done_q[l] &&
-        (ctx_lane_res_i == CTX_RES_OK);
-    // A non-final part has ended once its padding lane has written everything and its last
-    // block was captured; the engine waits for the core to finish it.
-    assign part_end[l] = part_q[l] && init_done_q[l] && rst_done_q[l] && pad_ctrl_idle_i[l] &&
-        !lane_untaken_i[l];
-    assign to_output[l] = sqz_job_q[l] && init_done_q[l] && rst_done_q[l];
-    assign key_ok[l] = key_ctrl_rsp_valid_i[l] && (key_ctrl_rsp_status_i[l] == ST_OK);
-
-    always_comb begin
-      ls_d[l] = ls_q[l];
-      case (ls_q[l])
-        LS_START: begin
-          // A MAC squeeze part frames nothing: it goes on once the key is held.
-          if (sqz_job_q[l] ? (!key_wait_q[l] && !kill_q[l]) : start_gnt[l]) begin
-            ls_d[l] = LS_ABSORB;
-          end
-        end
-        LS_PASS: begin
-          // A partner's passes are over: it clears its half and ends without a status word.
-          if (pass_gnt[l]) begin
-            ls_d[l] = LS_ABSORB;
-          end else if (done_q[l]) begin
-            ls_d[l] = (partner_q[l] && dirty_q[l]) ? LS_CLEAR : LS_STATUS;
-          end
-        end
-        LS_ABSORB: begin
-          if (to_output[l]) begin
-            ls_d[l] = LS_OUTPUT;
-          end else if (lane_blk_gnt_i[l] && (pad_ctrl_blk_final_i[l] || bbp_q[l]) &&
-                       !part_q[l]) begin
-            ls_d[l] = bbfb_q[l] ? LS_PASS : LS_OUTPUT;
-          end else if (part_end[l]) begin
-            ls_d[l] = LS_SAVE;
-          end
-        end
-        LS_OUTPUT: begin
-          if (lane_gnt_i[l] && lane_digest_o[l] && fb_pass_q[l]) begin
-            ls_d[l] = pass_q[l] ? LS_PASS : LS_START;
-          end else if (final_gnt[l]) begin
-            ls_d[l] = save_sqz_q[l] ? LS_SAVE : LS_CLEAR;
-          end else if (smp_ctrl_full_i[l]) begin
-            // SAMPLE: the chunks already issued drain into the sampler; the status waits.
-            ls_d[l] = LS_CLEAR;
-          end
-        end
-        LS_SAVE: begin
-          if (ctx_lane_done_i[l] && (ctx_lane_res_i == CTX_RES_OK)) begin
-            ls_d[l] = LS_STATUS;
-          end
-        end
-        LS_CLEAR: begin
-          if (lane_gnt_i[l]) begin
-            ls_d[l] = LS_STATUS;
-          end
-        end
-        LS_STATUS: begin
-          if (status_end[l]) begin
-            ls_d[l] = LS_IDLE;
-          end
-        end
-        default: begin
-          if (lane_accept[l]) begin
-            ls_d[l] = !dec_supported ? LS_STATUS : dec_mac ? LS_START :
-                dec_pass ? LS_PASS : LS_ABSORB;
-          end
-        end
-      endcase
-      // A kill skips the rest of the job; the halves are cleared if the job wrote them.
-      if (kill_evt[l] && (ls_q[l] != LS_STATUS)) begin
-        ls_d[l] = (dirty_q[l] || lane_gnt_i[l]) ? LS_CLEAR : LS_STATUS;
-        if ((ls_q[l] == LS_CLEAR) && lane_gnt_i[l]) begin
-          ls_d[l] = LS_STATUS;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ls_q[l]           <= LS_IDLE;
-        init_done_q[l]    <= 1'b0;
-        dirty_q[l]        <= 1'b0;
-        rst_done_q[l]     <= 1'b0;
-        need_permute_q[l] <= 1'b0;
-        kill_q[l]         <= 1'b0;
-        saved_q[l]        <= 1'b0;
-        res_bad_q[l]      <= 1'b0;
-        cm_valid_q[l]     <= 1'b0;
-        key_wait_q[l]     <= 1'b0;
-        done_q[l]         <= 1'b0;
-        outer_q[l]        <= 1'b0;
-        tpair_q[l]        <= 1'b0;
-        partner_q[l]      <= 1'b0;
-        bbp_q[l]          <= 1'b0;
-        bbfb_q[l]         <= 1'b0;
-      end else begin
-        ls_q[l] <= ls_d[l];
-        if (lane_accept[l]) begin
-          init_done_q[l] <= job_resident;
-          dirty_q[l] <= job_resident;
-          rst_done_q[l] <= !dec_cont || job_resident;
-          kill_q[l] <= 1'b0;
-          saved_q[l] <= 1'b0;
-          key_wait_q[l] <= dec_supported && dec_mac;
-          done_q[l] <= 1'b0;
-          outer_q[l] <= 1'b0;
-          tpair_q[l] <= dec_supported && dec_tree_pair;
-          partner_q[l] <= dec_supported && dec_tree_pair && (l != 0);
-          bbp_q[l] <= 1'b0;
-          bbfb_q[l] <= 1'b0;
-          res_bad_q[l] <= job_resident && !(cm_valid_q[l] && cm_match[l]);
-        end else begin
-          if (kill_evt[l]) begin
-            kill_q[l] <= 1'b1;
-          end
-          if ((ls_q[l] == LS_ABSORB) && lane_gnt_i[l]) begin
-            init_done_q[l] <= 1'b1;
-            dirty_q[l]     <= 1'b1;
-          end
-          if (rst_ok[l]) begin
-            rst_done_q[l] <= 1'b1;
-          end
-          if (kill_evt[l]) begin
-            res_bad_q[l] <= 1'b0;
-          end else if (key_ok[l] && cm_key_bad[l]) begin
-            res_bad_q[l] <= 1'b1;
-          end
-          if (key_ctrl_rsp_valid_i[l]) begin
-            key_wait_q[l] <= 1'b0;
-          end
-          if ((ls_q[l] == LS_PASS) && cts_ctrl_done_i[l]) begin
-            done_q[l] <= 1'b1;
-          end
-          // Each pass starts with its own CORE_INIT (and restore when asked).
-          if (pass_gnt[l]) begin
-            bbp_q[l]       <= cts_ctrl_pass_i[l].bb_patch;
-            bbfb_q[l]      <= cts_ctrl_pass_i[l].bb_fb;
-            init_done_q[l] <= 1'b0;
-            rst_done_q[l]  <= (pass_eff[l].init != PASS_INIT_RESTORE);
-          end
-          // The HMAC outer pass starts from the initial value.
-          if (to_outer[l]) begin
-            init_done_q[l] <= 1'b0;
-            rst_done_q[l]  <= 1'b1;
-            outer_q[l]     <= 1'b1;
-          end else if (start_gnt[l]) begin
-            outer_q[l] <= 1'b0;
-          end
-          if (save_ok[l]) begin
-            saved_q[l] <= 1'b1;
-          end
-        end
-        // The kept context is valid from a save until a job that uses any half it holds is
-        // accepted: the lane's own next job, a 64-bit or Keccak job on either lane, and for a
-        // kept 64-bit or Keccak context (both halves) also a SHA-224/256 job on the other lane.
-        if (save_ok[l]) begin
-          cm_valid_q[l] <= 1'b1;
-        end else if (lane_accept[l] || (job_accept && (!dec_pairs || cm_wide[l]))) begin
-          cm_valid_q[l] <= 1'b0;
-        end
-        // Output chunks: PERMUTE before every chunk after the first; a squeeze part whose
-        // saved block is used up (sqz_pos = rate) permutes first.
-        if (out_begin[l]) begin
-          need_permute_q[l] <= sqz_job_q[l] && sqz_used[l];
-        end else if ((ls_q[l] == LS_OUTPUT) && lane_gnt_i[l]) begin
-          need_permute_q[l] <= lane_digest_o[l] && rem_more[l];
-        end
-      end
-    end
-
-    // A partner sends no status word: it leaves once its squeeze commands are out (the owner
-    // waits for the tree sequencer).
-    assign status_req[l] = (ls_q[l] == LS_STATUS) && !partner_q[l] && lane_sqz_idle_i[l] &&
-        seq_ctrl_idle_i[l] && key_ctrl_idle_i[l] && (!cts_q[l] || cts_ctrl_idle_i[l]);
-    assign status_end[l] = status_gnt[l] ||
-        (partner_q[l] && (ls_q[l] == LS_STATUS) && lane_sqz_idle_i[l]);
-  end
 
 
 endmodule

@@ -303,12 +303,12 @@ module hce_cluster_ctx
     end
   end
 
-  assign ctx_core_req_o  = core_hold;
-  assign ctx_core_chk_o  = (st_q == E_CHK) ? (lr_q.sqz ? 2'b10 : 2'b11) : 2'b00;
+  assign ctx_core_req_o = core_hold;
+  assign ctx_core_chk_o = (st_q == E_CHK) ? (lr_q.sqz ? 2'b10 : 2'b11) : 2'b00;
   // Registered kill only: the lane's kill event depends on the done pulse (restore result).
   // A kill in the E_DONE cycle itself wins in the lane over the pulse.
   assign ctx_lane_done_o = ((st_q == E_DONE) && !op_kill_q) ? (LANES'(1) << lane_q) : '0;
-  assign ctx_lane_res_o  = save_q ? (killed_q ? CTX_RES_KILLED : CTX_RES_OK) : res_q;
+  assign ctx_lane_res_o = save_q ? (killed_q ? CTX_RES_KILLED : CTX_RES_OK) : res_q;
   assign ctx_lane_meta_o = meta_q;
   assign ctx_lane_lock_o = (save_q && wrote_q && (st_q != E_IDLE)) ? (LANES'(1) << lane_q) : '0;
 

@@ -196,4 +196,99 @@ package hce_cluster_pkg;
     logic [15:0]    msg_len;   // message bytes of the pass (>= 1)
   } hce_cts_pass_t;
 
+  // Idle cycles (both lanes idle, no job offered) after which a kept CHAIN midstate is
+  // released and zeroed (hce_cluster_midtag): the job that kept it had no successor.
+  localparam int unsigned MID_RELEASE_IDLE = 256;
+
+  // Lane state of the cluster's lane control (hce_cluster_state): one per lane, one pass at a
+  // time.
+  typedef enum logic [2:0] {
+    LS_IDLE   = 3'd0,
+    LS_START  = 3'd1,  // wait for the key answer, then start the padding (MAC, HMAC outer)
+    LS_PASS   = 3'd2,  // CHAIN/TREE: wait for the next pass descriptor
+    LS_ABSORB = 3'd3,  // INIT, restore, then blocks until the final (or the part's last) one
+    LS_OUTPUT = 3'd4,  // DIGEST / PERMUTE per output chunk, or the pass's feedback DIGEST
+    LS_SAVE   = 3'd5,  // save of the session context
+    LS_CLEAR  = 3'd6,  // CORE_CLEAR of the lane
+    LS_STATUS = 3'd7   // wait for the squeeze, sequencers and key port, then the status word
+  } hce_lane_state_e;
+
+  // Flags of a lane's job beside its state (hce_cluster_state -> hce_cluster_ctrl).
+  typedef struct packed {
+    logic init_done;     // the pass's CORE_INIT is granted (or the lane is resident)
+    logic dirty;         // the job wrote the lane's halves: clear after a kill
+    logic rst_done;      // restore complete (or none needed)
+    logic need_permute;  // the next output chunk starts with CORE_PERMUTE
+    logic kill;          // the job is killed
+    logic saved;         // the job's context is saved: the job completes
+    logic key_wait;      // the key store's answer is due
+    logic done;          // one-leaf TREE: the chain and tree sequencer sent the root
+    logic bbp;           // the pass's block is the core's patched image (no padding)
+    logic bbfb;          // the pass's feedback stays in H for the next pass's patch
+    logic outer;         // HMAC: the lane starts the outer pass
+    logic tpair;         // the lane runs a paired tree (owner or partner)
+    logic partner;       // lane 1 of a paired tree: no status word of its own
+    logic res_bad;       // resident job on a kept context that does not match
+    logic cm_valid;      // the lane's kept context is valid
+  } hce_lane_flags_t;
+
+  // Grouped ports of the cluster controller (hce_cluster_lanes: lane control, command issue,
+  // save/restore engine) towards the key-store port, the core and the chain and tree
+  // sequencers' errors. Each struct has one driver, so no unit sees a path through another
+  // unit's fields.
+  // Key-store port requests (hce_cluster_lanes -> hce_cluster_key): levels and pulses.
+  typedef struct packed {
+    logic [LANES-1:0]    acquire;  // ACQUIRE of the lane's job (pulse)
+    logic [KEY_ID_W-1:0] slot;     // ... its key slot
+    hce_op_e             jop;      // ... its operation
+    hce_alg_e            alg;      // ... its algorithm
+    logic [LANES-1:0]    fetch;    // FETCH: key bytes to the padding unit (pulse)
+    logic [LANES-1:0]    free;     // the lane's use of the key is over (pulse)
+  } hce_cl_key_req_t;
+
+  // Key-store port answers (hce_cluster_key -> hce_cluster_lanes), registered.
+  typedef struct packed {
+    logic [LANES-1:0]                  rsp_valid;   // ACQUIRE answer (pulse)
+    hce_status_e [LANES-1:0]           rsp_status;  // ... status
+    logic [LANES-1:0][KEY_BYTES_W-1:0] rsp_len;     // ... key length
+    logic [LANES-1:0][7:0]             rsp_gen;     // ... slot generation
+    logic [LANES-1:0]                  zeroized;    // held slot zeroized (kill)
+    logic [LANES-1:0]                  ecc;         // key ECC error (kill)
+    logic [LANES-1:0]                  idle;        // nothing of the lane outstanding
+  } hce_cl_key_ans_t;
+
+  // Core parity and midstate reports (hce_core -> hce_cluster_lanes), registered levels.
+  typedef struct packed {
+    logic [LANES-1:0]                  par_err;    // state-bank parity error
+    logic [LANES-1:0][1:0]             par_grp;    // ... halves in error
+    logic [LANES-1:0][STATE_IDX_W-1:0] par_lane;   // ... state-bank lane
+    logic [LANES-1:0]                  par_multi;  // ... two or more groups
+    logic [LANES-1:0]                  mid_bad;    // midstate parity error
+    logic [LANES-1:0]                  mid_multi;  // ... two or more groups
+    logic [LANES-1:0][1:0]             mid_grp;    // ... halves in error
+    logic [LANES-1:0][STATE_IDX_W-1:0] mid_word;   // ... midstate word
+  } hce_cl_core_rpt_t;
+
+  // Core save/restore port (hce_cluster_ctx -> hce_core): reads registered in the core.
+  typedef struct packed {
+    logic                   rd_en;    // state or block-buffer read
+    logic [STATE_IDX_W-1:0] rd_idx;   // ... word
+    logic                   rd_bb;    // ... from the block buffer
+    logic [LANE_ID_W-1:0]   rd_half;  // ... half of a SHA-224/256 lane
+    logic [1:0]             chk;      // parity check of the state (save)
+    logic                   wr_en;    // restore write
+    logic                   wr_mid;   // ... also into the midstate store
+    logic [STATE_IDX_W-1:0] wr_idx;   // ... word
+    logic [LANES-1:0]       wr_half;  // ... halves
+    logic [WORD_W-1:0]      wr_data;  // ... data
+  } hce_cl_st_port_t;
+
+  // Errors of the chain and tree sequencers and the entropy time-out per lane
+  // (hce_cluster_msk -> hce_cluster_lanes): a pulse ends the lane's job with err_status.
+  typedef struct packed {
+    logic [LANES-1:0]        err;         // the job ends with err_status
+    hce_status_e [LANES-1:0] err_status;  // ... status
+    logic [LANES-1:0][15:0]  err_detail;  // ... detail
+  } hce_cl_cts_err_t;
+
 endpackage

@@ -105,7 +105,7 @@ TOPLEVEL_LANG   ?= verilog
 COCOTB_TOPLEVEL := hce_cluster_tb_top
 DEFAULT_TESTS   := modes xof dual abort burst_abort poison reset unsupported parity perf chaos \
                    session session_abort retry chain tree key_status mac mac_session \
-                   mid_parity clkgate
+                   mid_parity clkgate mid_zero
 # MASKED=1 adds the masked Keccak tests (test_cluster_masked: equality, perf, time-out).
 ifeq ($(MASKED),1)
 DEFAULT_TESTS += masked
