@@ -115,6 +115,24 @@ buffer while a block runs (36 cycles per SHA-224/256 block pair, 44 per SHA-512 
 ``make -C dv/unit/cluster perf SHA2_RPC=2`` shows at 128-bit read data (36.06 eclk per two
 SHA-256 blocks, 44.00 per SHA-512 block, 36.00 per single-lane SHA-256 block).
 
+Module sizes (lines of logic, comments and blank lines not counted): ``hce_cluster`` 546,
+``hce_cluster_ctrl`` 494, ``hce_cluster_state`` 279, ``hce_cluster_lanes`` 257,
+``hce_cts_tree`` 635. The cluster controller's instance path is
+``u_cluster.u_lanes.{u_ctrl,u_issue,u_ctx}`` (layout units ``cl_ctrl``, ``cl_issue``,
+``cl_ctx`` in ``syn/pnr/units.txt``); every other submodule keeps its path.
+
+Not built (module split):
+
+* ``hce_cluster`` is above the aim of about 500 lines of logic (546; the split rule's limit is
+  about 600): what is left is its port list, the channel declarations the bound cluster checker
+  reads by name, the idle clock gate's terms and the instances;
+* ``hce_cts_tree`` (635 lines of logic) is not split;
+* ``hce_cluster_cts`` keeps two instance port lists, one for ``hce_cts_tree`` (one tree
+  context) and one for ``hce_cts_tree_dual`` (``TREE_JOBS`` = 2): the two modules' ports differ
+  (per-lane read commands and sequencer words, ``cts_ctrl_end1_o``, the one-context output and
+  spill-sequence ports), so one list needs ``hce_cts_tree_dual`` to take one context as well,
+  which moves the tree sequencer's six layout-unit paths and a top-level probe.
+
 Interface
 ---------
 

@@ -257,12 +257,17 @@ by word in turn: every core's restore ends near 4 x 28 = 112 cycles (Keccak) or 
 
 Changes of this release (cluster page, Midstate check and Kept midstate):
 
-* the padding lane of a SHA-384/512 or Keccak CHAIN job runs once its midstate restore has
-  written the byte count (the restore's third word): step 0's block image is built while the
-  state words are still restored, and the first CORE_BLOCK waits only for the restore's end;
+* (withdrawn) the padding lane of a SHA-384/512 or Keccak CHAIN job ran once its midstate
+  restore had written the byte count; it tripped the cluster checker's ``a_no_write_ready``
+  and the padding lane is held for the whole restore again (cluster page, Padding during a
+  midstate restore); the save/restore engine's count-written output is removed;
 * a SHA-384/512 or Keccak CHAIN job that ends normally leaves its midstate in the core's
   midstate store, and the next CHAIN job of the same slot and algorithm on that core (the
   dispatcher places it there) starts from it without a restore.
+  The kept midstate is zeroed when it is released: before any other job starts on the core
+  (a release CORE_CLEAR of both halves; the job waits a few cycles for it), after a kill of
+  the job that would use it, and after 256 idle cycles without a job offered (the job had no
+  successor); cluster page, Release of the kept midstate.
 
 The floor that is left: a later job's head is at least its template read (38 eclk after the
 handshake at 20-cycle memory) plus the padding of one block (11 words for the 86-byte SHA-512

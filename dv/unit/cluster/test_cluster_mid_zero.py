@@ -11,7 +11,9 @@ midstate is released. The bench reads the store (the core's hce_core_mid words) 
   evicting job has been accepted (and at its end), and the evicting job's result is right;
 - a kill (abort) of the successor before its first command: the store is zero once the lanes
   are idle.
-Expected results from hashlib / pycryptodome (chain_tree_ref, the scoreboard)."""
+Every prefix is one or two blocks long, so no kept midstate is zero (an empty Keccak prefix
+leaves the zero state). Expected results from hashlib / pycryptodome (chain_tree_ref, the
+scoreboard)."""
 
 import cocotb
 
@@ -44,7 +46,7 @@ async def test_cluster_mid_zero(dut):
     for i, alg in enumerate(("sha512", "shake256", "sha384", "sha3_256")):
         slot = 2 * i
         # A CHAIN job keeps its midstate; its resident successor runs from it.
-        pre, job = make_chain(env, alg, slot=slot, steps=3)
+        pre, job = make_chain(env, alg, slot=slot, steps=3, prefix_blocks=1)
         await env.run([pre, job], what=f"{alg}: prefix and CHAIN")
         if store.zero():
             err(f"{alg}: the midstate store is zero after a CHAIN job (nothing kept)")
@@ -61,7 +63,8 @@ async def test_cluster_mid_zero(dut):
                 f"after the last CHAIN job")
 
         # Eviction by a SHA-256 job on lane 1 (its clear zeroes only half 1).
-        pre, job = make_chain(env, alg, slot=slot + 1, steps=2)
+        pre, job = make_chain(env, alg, slot=slot + 1, steps=2,
+                              prefix_blocks=2)
         await env.run([pre, job], what=f"{alg}: CHAIN to keep")
         if store.zero():
             err(f"{alg}: nothing kept before the eviction")
@@ -73,7 +76,8 @@ async def test_cluster_mid_zero(dut):
                 f"the kept midstate")
 
         # Eviction by a non-final HASH part (no CORE_CLEAR of its own).
-        pre, job = make_chain(env, alg, slot=slot + 1, steps=2)
+        pre, job = make_chain(env, alg, slot=slot + 1, steps=2,
+                              prefix_blocks=2)
         await env.run([pre, job], what=f"{alg}: CHAIN to keep")
         part = ClusterJob(alg, env.rng.randbytes(3 * 136), 0, flags=FLAG_FIRST, expected=b"",
                           slot=40 + i, label=f"{alg}: non-final part after the CHAIN")
@@ -83,7 +87,8 @@ async def test_cluster_mid_zero(dut):
                 f"kept midstate")
 
         # The resident successor aborted at its accept: zero once the lanes are idle.
-        pre, job = make_chain(env, alg, slot=slot + 1, steps=2)
+        pre, job = make_chain(env, alg, slot=slot + 1, steps=2,
+                              prefix_blocks=2)
         await env.run([pre, job], what=f"{alg}: CHAIN to keep")
         ab = ClusterJob(alg, b"", job.out_field, op=job.op, flags=job.flags,
                         expected=job.expected, slot=slot + 1, tmpl=job.tmpl, params=job.params,
