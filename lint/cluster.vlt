@@ -1,5 +1,8 @@
 `verilator_config
 // Core cluster (rtl/cluster) waivers, one reason each.
+// The cluster package's constants serve single units (MID_RELEASE_IDLE: hce_cluster_midtag);
+// a module linted alone that imports the package uses only some of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/cluster/hce_cluster_pkg.sv"
 // The job decode reads only the fields that select the job's flow and its start descriptors;
 // the slots, fence and interrupt flags are the lane control's and the dispatcher's.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cluster/hce_cluster_dec.sv" -match "*'job_i'*"
