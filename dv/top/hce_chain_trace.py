@@ -69,9 +69,11 @@ class HceChainTrace:
             self._ev(c, "job")
         if int(cl.ctx_req_valid_o.value) & int(cl.ctx_req_ready_i.value):
             self._ev(c, "ctx")
-        if int(cl.lane_rst_req.value):
+        # The lane control's restore requests and done pulses are inside the cluster
+        # controller (hce_cluster_lanes).
+        if int(cl.u_lanes.lane_rst_req.value):
             self._ev(c, "rst_req")
-        if int(cl.ctx_lane_done.value):
+        if int(cl.u_lanes.ctx_lane_done.value):
             self._ev(c, "rst_done")
         if int(cl.cts_ctrl_pass_valid.value) & int(cl.ctrl_cts_pass_ready.value):
             self._ev(c, "pass")
