@@ -43,7 +43,7 @@ public_flat_rd -module "hce_eng_top" -var "cl_ctx_req"
 // CHAIN job-head trace probes (hce_chain_trace.py, test_chain_shake_perf and
 // test_chain_perf_var), read only: each cluster's read commands and beats, pass takes, template
 // and message words to the padding unit, padding starts and block-ready, the save/restore
-// engine's lane requests and done pulses.
+// engine's lane requests and done pulses (inside the cluster controller, hce_cluster_lanes).
 public_flat_rd -module "hce_cluster" -var "rd_cmd_valid_o"
 public_flat_rd -module "hce_cluster" -var "rd_cmd_ready_i"
 public_flat_rd -module "hce_cluster" -var "rd_valid_i"
@@ -54,8 +54,8 @@ public_flat_rd -module "hce_cluster" -var "cts_pad_valid"
 public_flat_rd -module "hce_cluster" -var "cts_pad_ready"
 public_flat_rd -module "hce_cluster" -var "ctrl_pad_start"
 public_flat_rd -module "hce_cluster" -var "pad_ctrl_blk_ready"
-public_flat_rd -module "hce_cluster" -var "lane_rst_req"
-public_flat_rd -module "hce_cluster" -var "ctx_lane_done"
+public_flat_rd -module "hce_cluster_lanes" -var "lane_rst_req"
+public_flat_rd -module "hce_cluster_lanes" -var "ctx_lane_done"
 public_flat_rd -module "hce_cluster" -var "ctx_req_valid_o"
 public_flat_rd -module "hce_cluster" -var "ctx_req_ready_i"
 public_flat_rd -module "hce_cluster" -var "job_valid_i"
