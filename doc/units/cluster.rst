@@ -1196,6 +1196,21 @@ and test_chain_shake_perf pass; Datacenter-RoT test_chain and test_chain_faults 
 RTL one commit before (which differs only in lane 1's unused patch byte enables and the form of
 the block buffer's placement loop). The per-step figures are in :doc:`cts_chain` (Results).
 
+Controller split (``hce_cluster_lanes``, ``hce_cluster_state``), the removed count-written
+output and the release of the kept midstate (this release; cycle timing of every job without a
+kept midstate unchanged): ``make -C dv/unit/cluster AXI_DATA_W=128`` with
+``test_cluster_mid_zero`` (new), ``test_cluster_clkgate``, ``test_cluster_chain``,
+``test_cluster_tree``, ``test_cluster_session``, ``test_cluster_abort``,
+``test_cluster_mid_parity``, ``test_cluster_retry`` and ``test_cluster_dual``: all pass
+(``test_cluster_chain`` 76.4 eclk per paired SHA-256 step, unchanged); ``make
+test-cluster_ctx`` (3 tests) passes. At the top level on Datacenter-RoT test_smoke,
+test_chain, test_tree, test_chain_faults, test_tree_pair_lane_ecc, test_clk_gate,
+test_chain_perf (2,372 eclk) and test_tree_perf (84.7 and 49.1 eclk per node, 99.7 % paired)
+pass. Not run on this release: the default set's other 13 tests at 128 bits, the whole set at
+64 bits and with two rounds per cycle (``cluster.64``, ``cluster.r2``), ``make -C
+dv/unit/cluster full``. ``test_cluster_mid_zero`` was not run against the RTL before the
+release (the store stays non-zero there by construction).
+
 With the rejection sampler in the cluster: the default set of ``make -C dv/unit/cluster``
 (19 tests at ``AXI_DATA_W=128`` and 64) passes; SAMPLE jobs themselves are tested at the top
 level (``test_sample``, ``test_sample_invalid``, ``test_sample_errors``, ``test_sample_perf``,
