@@ -1206,7 +1206,11 @@ kept midstate unchanged): ``make -C dv/unit/cluster AXI_DATA_W=128`` with
 test-cluster_ctx`` (3 tests) passes. At the top level on Datacenter-RoT test_smoke,
 test_chain, test_tree, test_chain_faults, test_tree_pair_lane_ecc, test_clk_gate,
 test_chain_perf (2,372 eclk) and test_tree_perf (84.7 and 49.1 eclk per node, 99.7 % paired)
-pass. Not run on this release: the default set's other 13 tests at 128 bits, the whole set at
+pass, and test_chain_shake_perf (975 eclk, 32.5 per step; a later job from the kept midstate
+head 52) and test_chain_perf_var (SHA-512 93.1 eclk per step) give the figures of the README;
+on Secure-boot test_smoke, test_chain, test_tree, test_chain_faults and
+test_tree_pair_lane_ecc pass. ``make lint`` (every configuration, every module alone, slang,
+Verible, sw) and ``make elab`` (6 configurations) are clean. Not run on this release: the default set's other 13 tests at 128 bits, the whole set at
 64 bits and with two rounds per cycle (``cluster.64``, ``cluster.r2``), ``make -C
 dv/unit/cluster full``. ``test_cluster_mid_zero`` was not run against the RTL before the
 release (the store stays non-zero there by construction).
