@@ -20,8 +20,9 @@ Files
      - Function
    * - ``hce_cluster``
      - top level: instances, the padding unit's message select (sequencer or chain and tree
-       sequencer per lane), the block-ready select of ``bb_patch`` passes, and the squeeze
-       path's output into ``hce_cluster_out`` (``sqz_out_*``)
+       sequencer per lane), the idle clock gate's terms, and the squeeze path's output into
+       ``hce_cluster_out`` (``sqz_out_*``); the key-store port ``u_key`` and the padding unit
+       ``u_pad`` are instantiated here
    * - ``hce_cluster_sqz``
      - squeeze path: the squeeze unit and the rejection sampler of SAMPLE jobs (start at the
        job's acceptance, end at its STATUS load, kill), the squeeze/sampler output select and
@@ -37,10 +38,20 @@ Files
        detection and drain
    * - ``hce_pad``
      - padding and framing (see :doc:`padding`)
+   * - ``hce_cluster_lanes``
+     - cluster controller (instance ``u_lanes``): the lane control ``u_ctrl``, the issue unit
+       ``u_issue`` and the save/restore engine ``u_ctx`` and the wires between them; its ports
+       to the key-store port, the core and the chain and tree sequencers are packed structs
+       (``hce_cl_key_req_t``, ``hce_cl_key_ans_t``, ``hce_cl_core_rpt_t``,
+       ``hce_cl_st_port_t``, ``hce_cl_cts_err_t`` in ``hce_cluster_pkg``); no logic of its own
    * - ``hce_cluster_ctrl``
-     - lane state per pass (sessions, residency, MAC, HMAC outer pass, CHAIN/TREE passes,
-       paired TREE jobs), core-command and save/restore requests of the lanes, the kill
-       outputs; instantiates ``hce_cluster_job``, ``hce_cluster_grant`` and ``hce_cluster_evt``
+     - lane control: core-command and save/restore requests of the lanes from their states,
+       the kill outputs; instantiates ``hce_cluster_state``, ``hce_cluster_job``,
+       ``hce_cluster_grant`` and ``hce_cluster_evt``
+   * - ``hce_cluster_state``
+     - lane state machines per pass (sessions, residency, MAC, HMAC outer pass, CHAIN/TREE
+       passes, paired TREE jobs, clear, status) with their flags (``hce_lane_flags_t``) and the
+       transition terms the lane control uses
    * - ``hce_cluster_job``
      - job acceptance (lane rule, paired TREE on both lanes, the padding start's priority),
        the sequencer, chain and tree sequencer and key-store starts of the accept cycle;
@@ -103,6 +114,24 @@ and squeeze unit are unchanged: with two rounds per cycle the padding unit still
 buffer while a block runs (36 cycles per SHA-224/256 block pair, 44 per SHA-512 block), as
 ``make -C dv/unit/cluster perf SHA2_RPC=2`` shows at 128-bit read data (36.06 eclk per two
 SHA-256 blocks, 44.00 per SHA-512 block, 36.00 per single-lane SHA-256 block).
+
+Module sizes (lines of logic, comments and blank lines not counted): ``hce_cluster`` 546,
+``hce_cluster_ctrl`` 494, ``hce_cluster_state`` 279, ``hce_cluster_lanes`` 257,
+``hce_cts_tree`` 635. The cluster controller's instance path is
+``u_cluster.u_lanes.{u_ctrl,u_issue,u_ctx}`` (layout units ``cl_ctrl``, ``cl_issue``,
+``cl_ctx`` in ``syn/pnr/units.txt``); every other submodule keeps its path.
+
+Not built (module split):
+
+* ``hce_cluster`` is above the aim of about 500 lines of logic (546; the split rule's limit is
+  about 600): what is left is its port list, the channel declarations the bound cluster checker
+  reads by name, the idle clock gate's terms and the instances;
+* ``hce_cts_tree`` (635 lines of logic) is not split;
+* ``hce_cluster_cts`` keeps two instance port lists, one for ``hce_cts_tree`` (one tree
+  context) and one for ``hce_cts_tree_dual`` (``TREE_JOBS`` = 2): the two modules' ports differ
+  (per-lane read commands and sequencer words, ``cts_ctrl_end1_o``, the one-context output and
+  spill-sequence ports), so one list needs ``hce_cts_tree_dual`` to take one context as well,
+  which moves the tree sequencer's six layout-unit paths and a top-level probe.
 
 Interface
 ---------
@@ -505,15 +534,12 @@ midstate store with CORE_INIT alone, so a job reads the store's slot once (one m
 count and 8 or 25 state READs). A reload adds one such restore. A SHA-384/512 or Keccak CHAIN
 job whose midstate the core kept from an earlier job (Kept midstate, below) reads none.
 
-Padding during a midstate restore (withdrawn). The save/restore engine raises
-``ctx_lane_cnt_o`` for the lane once the restore's byte-count words are written; releasing the
-padding lane then (``lane_pad_wait_o`` low before the restore ends) framed the pass's message
-while the state words were still restored, but it let the padding unit write a lane half whose
-block the core had not yet captured: the bound checker's ``a_no_write_ready`` fired on a SHA-256
-tree's pass (``test_cts_ctx_reads``), on a paired SHA-256 chain's lane 1 (``test_chain_faults``)
-and, for SHA-384/512 and Keccak chains, in the cluster bench's CHAIN test
-(``test_cluster_chain``). The cause is not traced, so the lane control keeps the padding held
-for the whole restore and ``ctx_lane_cnt_o`` is not used.
+Padding during a midstate restore. The lane control holds the padding lane for the whole
+midstate restore (``lane_pad_wait_o`` until the restore's done pulse). Releasing it once the
+byte-count words were written let the padding unit write a lane half whose block the core had
+not yet captured (the bound checker's ``a_no_write_ready`` on a SHA-256 tree's pass, on a paired
+SHA-256 chain's lane 1 and on SHA-384/512 and Keccak chains); the cause is not traced, and the
+save/restore engine has no count-written output.
 
 Kept midstate. ``hce_cluster_midtag`` keeps a tag (valid, slot, algorithm) of the midstate in
 the core's midstate store and in lane 0's padding count base. It is set when lane 0's restore
@@ -531,6 +557,25 @@ check below applies to pass 0 as to every PASS_INIT_MID pass: a flipped bit of t
 reloads it from the context store (one corrected event), two groups or a repeat end the job
 ST_STATE_PARITY. The kept store is the slot's midstate, which any job on the slot may read;
 SHA-224/256 CHAIN jobs (paired lanes, their halves of the store) and TREE jobs do not keep it.
+
+Release of the kept midstate. A kept store is zeroed once nothing may use it any more, as every
+other job's CORE_CLEAR zeroes its halves (Clear policy). ``hce_cluster_midtag`` marks the store
+held from the grant of lane 0's CORE_CLEAR with ``mid`` until a CORE_CLEAR without ``mid`` of
+both halves is granted. While it is held:
+
+* an offered job that is not a CHAIN job of the tag's slot and algorithm (or any job once the
+  tag is cleared by a kill) is not accepted (``job_ready_o`` low); with both lanes idle lane 0
+  sends a release CORE_CLEAR (lane mask 2'b11, ``mid`` clear: state bank, H, h + K + W,
+  block buffer and the midstate store zeroed) and the tag is cleared at its grant; the job is
+  accepted from the next cycle and its padding writes wait for the clear as after any clear
+  (eviction: a few cycles on that job only);
+* with both lanes idle and no job offered for ``MID_RELEASE_IDLE`` (256) cycles, the same
+  release CORE_CLEAR is sent (the job ended without a successor): a successor offered later
+  restores its midstate from the context store;
+* the cluster does not gate its clock (Idle clock gating), so that the idle count runs.
+
+A CHAIN job of the tag's slot and algorithm offered while the store is held is accepted as
+before and starts from the store when the dispatcher marks it resident.
 
 When a lane would take a PASS_INIT_MID descriptor (``hce_cluster_mid``), it looks at the core's
 registered midstate parity report of the lane (core page, Midstate):
@@ -682,7 +727,8 @@ Clear policy
 
 Every job that reached its CORE_INIT ends with a CORE_CLEAR of its own halves, except a job
 that saved its context (residency, see Sessions); a SHA-384/512 or Keccak CHAIN job that ends
-normally sends its clear with ``mid`` set, which keeps the midstate store (Kept midstate): lane
+normally sends its clear with ``mid`` set, which keeps the midstate store until its release
+(Kept midstate, Release of the kept midstate): lane
 mask
 2'b11 for a 64-bit or Keccak job, the lane's bit for a SHA-224/256 job. The core zeroes only
 those halves of the state bank, H, the h + K + W register and the block buffer, so a
@@ -747,7 +793,8 @@ else run on the free-running ``clk_i``.
   chain and tree sequencers, key port, squeeze path and lane control idle; the core drained; the
   save/restore engine in its idle state with no request buffered, offered or answered
   (``hce_cluster_ctx`` ``idle_o``); no read, key or context request offered; the output register
-  empty; the node stack swept after reset (``hce_cts_tree`` ``stack_init_done_o``).
+  empty; the node stack swept after reset (``hce_cts_tree`` ``stack_init_done_o``); no kept
+  midstate held (``hce_cluster_midtag``: its release clear has run, Kept midstate).
 * Wake (``cg_wake``, combinational): a job offer (``job_valid_i``), an abort, a key kill, a read
   beat, a context or key response or a key beat. Node-stack scrubbing enabled
   (``stack_scrub_i.enable``) keeps the clock running: the scrubber's interval timer and its
@@ -1148,6 +1195,25 @@ test_chain, test_chain_faults, test_chain_faults_wide, test_midstate_parity, tes
 and test_chain_shake_perf pass; Datacenter-RoT test_chain and test_chain_faults passed on the
 RTL one commit before (which differs only in lane 1's unused patch byte enables and the form of
 the block buffer's placement loop). The per-step figures are in :doc:`cts_chain` (Results).
+
+Controller split (``hce_cluster_lanes``, ``hce_cluster_state``), the removed count-written
+output and the release of the kept midstate (this release; cycle timing of every job without a
+kept midstate unchanged): ``make -C dv/unit/cluster AXI_DATA_W=128`` with
+``test_cluster_mid_zero`` (new), ``test_cluster_clkgate``, ``test_cluster_chain``,
+``test_cluster_tree``, ``test_cluster_session``, ``test_cluster_abort``,
+``test_cluster_mid_parity``, ``test_cluster_retry`` and ``test_cluster_dual``: all pass
+(``test_cluster_chain`` 76.4 eclk per paired SHA-256 step, unchanged); ``make
+test-cluster_ctx`` (3 tests) passes. At the top level on Datacenter-RoT test_smoke,
+test_chain, test_tree, test_chain_faults, test_tree_pair_lane_ecc, test_clk_gate,
+test_chain_perf (2,372 eclk) and test_tree_perf (84.7 and 49.1 eclk per node, 99.7 % paired)
+pass, and test_chain_shake_perf (975 eclk, 32.5 per step; a later job from the kept midstate
+head 52) and test_chain_perf_var (SHA-512 93.1 eclk per step) give the figures of the README;
+on Secure-boot test_smoke, test_chain, test_tree, test_chain_faults and
+test_tree_pair_lane_ecc pass. ``make lint`` (every configuration, every module alone, slang,
+Verible, sw) and ``make elab`` (6 configurations) are clean. Not run on this release: the default set's other 13 tests at 128 bits, the whole set at
+64 bits and with two rounds per cycle (``cluster.64``, ``cluster.r2``), ``make -C
+dv/unit/cluster full``. ``test_cluster_mid_zero`` was not run against the RTL before the
+release (the store stays non-zero there by construction).
 
 With the rejection sampler in the cluster: the default set of ``make -C dv/unit/cluster``
 (19 tests at ``AXI_DATA_W=128`` and 64) passes; SAMPLE jobs themselves are tested at the top
