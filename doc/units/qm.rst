@@ -122,6 +122,19 @@ bound checker asserts it on the arbiter's request port), and no queue waits for 
 has nothing to launch. ``dv/formal/hce_qm_arb`` proves the grant properties and work
 conservation by k-induction (``dv/formal/run.sh``).
 
+Inline requester (build option ``INLINE_EN``, :doc:`inline`, Job creation). The inline unit's
+job offer is requester ``NUM_QUEUES`` of the same arbiter, after the queues, with the WRR
+weight of the offered job's profile (0 read as 1); it requests while offered and the engine
+is enabled. Its grant reads no descriptor and costs a launch credit like any grant: the entry,
+built from the offer (a one-shot job, not counted, the packet index as tag and SQ index), is
+carried beside the two descriptor-read stages and enters the launch FIFO two cycles after the
+grant, so entries stay in grant order and the bypass rule (no buffer read in flight) covers it.
+It leaves on ``job_o`` with a job id and the job-table write, whose ``jt_wr_inl_o`` and
+``jt_wr_pkt_o`` mark it; it moves no queue state (no CQ reservation, SQ head, launch-stage
+count, completions-outstanding count or mark). Its job id comes back on ``cw_job_free`` with its
+STATUS word (merged by the inline route). Without the option the arbiter has ``NUM_QUEUES``
+requesters, as before.
+
 Shares. Among queues that request throughout (backlogged: the launch stage is the bottleneck
 and every prefetch buffer stays filled), every round of sum-of-weights launches holds exactly
 each queue's weight, for every weight 0 to 255 (``test_qm_wrr_rounds``; at the top level

@@ -25,7 +25,8 @@ module hce_qm
     parameter int unsigned PREFETCH_PER_QUEUE = 4,
     parameter int unsigned DISPATCH_WINDOW    = 16,
     parameter bit          VERIFY             = 0,    // recomputation: vfy bit and placement stamp
-    parameter bit          MASKED_KECCAK      = 0     // descriptor flag masked legal (Keccak)
+    parameter bit          MASKED_KECCAK      = 0,    // descriptor flag masked legal (Keccak)
+    parameter bit          INLINE_EN          = 0     // inline job offer as a WRR requester
 ) (
     input  logic                             clk_i,                            // aclk
     input  logic                             rst_ni,                           // reset
@@ -82,7 +83,17 @@ module hce_qm
     output logic                             inj_fired_o,                      // fired
     input  hce_scrub_ctrl_t                  scrub_i,                          // scrub
     output logic                             scrub_uncorr_o,                   // scrub found
-    output logic            [          15:0] scrub_uncorr_addr_o               // its word
+    output logic            [          15:0] scrub_uncorr_addr_o,              // its word
+    // Inline job offer (INLINE_EN, doc/units/inline.rst, Job creation) and its table fields
+    input  logic                             inl_valid_i,                      // offered
+    output logic                             inl_ready_o,                      // granted
+    input  logic            [           7:0] inl_weight_i,                     // WRR weight
+    input  logic            [     QID_W-1:0] inl_queue_i,                      // bound queue
+    input  logic            [           4:0] inl_pkt_i,                        // packet
+    input  logic            [     LEN_W-1:0] inl_out_len_i,                    // output bytes
+    input  hce_desc_t                        inl_desc_i,                       // job fields
+    output logic                             jt_wr_inl_o,                      // inline job
+    output logic            [           4:0] jt_wr_pkt_o                       // its packet
 );
 
   localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE);
@@ -297,6 +308,7 @@ module hce_qm
   hce_qm_launch #(
       .VERIFY            (VERIFY),
       .MASKED_KECCAK     (MASKED_KECCAK),
+      .INLINE_EN         (INLINE_EN),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
@@ -343,7 +355,16 @@ module hce_qm
       .dcpl_ready_i       (dcpl_ready_i),
       .dcpl_o             (dcpl_o),
       .cw_job_free_valid_i(cw_job_free_valid_i),
-      .cw_job_free_id_i   (cw_job_free_id_i)
+      .cw_job_free_id_i   (cw_job_free_id_i),
+      .inl_valid_i        (inl_valid_i && eng_enable_i),
+      .inl_ready_o        (inl_ready_o),
+      .inl_weight_i       (inl_weight_i),
+      .inl_queue_i        (inl_queue_i),
+      .inl_pkt_i          (inl_pkt_i),
+      .inl_out_len_i      (inl_out_len_i),
+      .inl_desc_i         (inl_desc_i),
+      .jt_wr_inl_o        (jt_wr_inl_o),
+      .jt_wr_pkt_o        (jt_wr_pkt_o)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -13,6 +13,10 @@
 //            port keeps its offer until the transfer. Grants are issued against a credit count
 //            of OUT_DEPTH, so every buffer read finds a FIFO entry. Job ids: DISPATCH_WINDOW
 //            ids, the next one held in a register until used; cw_job_free returns an id.
+//            INLINE_EN: the inline unit's job offer is one more requester of the arbiter, after
+//            the queues, with its own weight; its grant reads no buffer, its entry (built by the
+//            inline unit) follows the grant through the two read stages, so it enters the FIFO
+//            in grant order, and leaves on job_o with the job-table write (inl set).
 // Latency  : grant in cycle t, buffer data in t+2, entry in the FIFO (and on job_o or dcpl_o)
 //            from t+3; a bypass grant in t is on job_o or dcpl_o from t+1. One grant and one
 //            launch per cycle.
@@ -30,6 +34,7 @@ module hce_qm_launch
     parameter int unsigned OUT_DEPTH = 4,  // launch FIFO entries and grant credits
     parameter bit VERIFY = 0,  // recomputation: vfy bit and placement stamp
     parameter bit MASKED_KECCAK = 0,  // descriptor flag masked legal on one-shot Keccak jobs
+    parameter bit INLINE_EN = 0,  // the inline unit's job offer as one more requester
     localparam int unsigned QW = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
     localparam int unsigned SLOT_W = $clog2(NUM_QUEUES * PREFETCH_PER_QUEUE)
 ) (
@@ -77,7 +82,17 @@ module hce_qm_launch
     output hce_direct_cpl_t                                  dcpl_o,               // completion
     // Job ids returned by the completion writer
     input  logic                                             cw_job_free_valid_i,  // id free
-    input  logic            [  JOB_ID_W-1:0]                 cw_job_free_id_i      // id
+    input  logic            [  JOB_ID_W-1:0]                 cw_job_free_id_i,     // id
+    // Inline job offer (INLINE_EN; payload stable while offered) and its job-table fields
+    input  logic                                             inl_valid_i,          // offered
+    output logic                                             inl_ready_o,          // granted
+    input  logic            [           7:0]                 inl_weight_i,         // WRR weight
+    input  logic            [     QID_W-1:0]                 inl_queue_i,          // bound queue
+    input  logic            [           4:0]                 inl_pkt_i,            // packet
+    input  logic            [     LEN_W-1:0]                 inl_out_len_i,        // resolved
+    input  hce_desc_t                                        inl_desc_i,           // job fields
+    output logic                                             jt_wr_inl_o,          // inline job
+    output logic            [           4:0]                 jt_wr_pkt_o           // its packet
 );
 
   localparam int unsigned CREDIT_W = $clog2(OUT_DEPTH + 1);
@@ -89,76 +104,108 @@ module hce_qm_launch
     $error("hce_qm_launch: OUT_DEPTH must be at least 3");
   end
 
-  // Arbitration
-  logic          [         NUM_QUEUES-1:0] arb_gnt;
-  logic          [                 QW-1:0] arb_gnt_idx;
-  logic                                    credit_ok;
-  logic                                    grant_fire;
-  logic                                    byp_fire;  // grant of a bypass head
-  logic                                    rd_fire;  // grant with a buffer read
-  logic          [           CREDIT_W-1:0] credit_q;
-  logic          [           CREDIT_W-1:0] credit_d;
+  // Arbitration (requester NUM_QUEUES: the inline offer, INLINE_EN only)
+  localparam int unsigned NA = NUM_QUEUES + (INLINE_EN ? 1 : 0);
+  localparam int unsigned NA_W = (NA > 1) ? $clog2(NA) : 1;
+  logic          [                 NA-1:0]      arb_req;
+  logic          [                 NA-1:0][7:0] arb_weight;
+  logic          [                 NA-1:0]      arb_gnt_all;
+  logic          [               NA_W-1:0]      arb_gnt_all_idx;
+  logic                                         inl_gnt;
+  logic                                         inl_fire;  // grant of the inline offer
+  logic                                         inl_s2;  // the entry at the read stage 2 is inline
+  hce_qm_entry_t                                inl_entry_s2;
+  hce_qm_entry_t                                push_entry;
+  logic          [         NUM_QUEUES-1:0]      arb_gnt;
+  logic          [                 QW-1:0]      arb_gnt_idx;
+  logic                                         credit_ok;
+  logic                                         grant_fire;
+  logic                                         byp_fire;  // grant of a bypass head
+  logic                                         rd_fire;  // grant with a buffer read
+  logic          [           CREDIT_W-1:0]      credit_q;
+  logic          [           CREDIT_W-1:0]      credit_d;
   // Read pipeline
-  hce_qm_meta_t                            meta_s0;
-  logic                                    valid_s1_q;
-  hce_qm_meta_t                            meta_s1_q;
-  logic                                    valid_s2_q;
-  hce_qm_meta_t                            meta_s2_q;
-  hce_qm_meta_t                            meta_byp;
-  hce_desc_t                               dec_desc;
-  hce_qm_meta_t                            dec_meta;
-  logic                                    dec_uncorr;
-  hce_qm_entry_t                           dec_entry;
-  logic                                    fifo_push;
+  hce_qm_meta_t                                 meta_s0;
+  logic                                         valid_s1_q;
+  hce_qm_meta_t                                 meta_s1_q;
+  logic                                         valid_s2_q;
+  hce_qm_meta_t                                 meta_s2_q;
+  hce_qm_meta_t                                 meta_byp;
+  hce_desc_t                                    dec_desc;
+  hce_qm_meta_t                                 dec_meta;
+  logic                                         dec_uncorr;
+  hce_qm_entry_t                                dec_entry;
+  logic                                         fifo_push;
   // Output FIFO
-  logic                                    out_valid;
-  logic                                    out_pop;
-  hce_qm_entry_t                           out_entry;
-  logic                                    fifo_in_ready;
-  logic          [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
-  logic                                    job_fire;
-  logic                                    dcpl_fire;
-  logic                                    drop_fire;
+  logic                                         out_valid;
+  logic                                         out_pop;
+  hce_qm_entry_t                                out_entry;
+  logic                                         fifo_in_ready;
+  logic          [$clog2(OUT_DEPTH+1)-1:0]      fifo_count;
+  logic                                         job_fire;
+  logic                                         dcpl_fire;
+  logic                                         drop_fire;
   // FIFO head: its queue's mark, and the offer that must be kept until the transfer
-  logic          [                 QW-1:0] head_queue;
-  logic                                    head_conv;
-  logic                                    head_drop;
-  logic                                    head_offer;
-  logic                                    head_keep_q;  // head offered, not taken
-  logic                                    head_conv_q;  // ... as ABORTED
+  logic          [                 QW-1:0]      head_queue;
+  logic                                         head_conv;
+  logic                                         head_drop;
+  logic                                         head_offer;
+  logic                                         head_keep_q;  // head offered, not taken
+  logic                                         head_conv_q;  // ... as ABORTED
   // Job ids
-  logic          [                WIN-1:0] id_free_q;  // free ids, excluding next_id_q
-  logic          [                WIN-1:0] id_free_d;
-  logic          [           JOB_ID_W-1:0] next_id_q;
-  logic          [           JOB_ID_W-1:0] next_id_d;
-  logic                                    next_id_valid_q;
-  logic                                    next_id_valid_d;
-  logic          [           JOB_ID_W-1:0] id_pick;
+  logic          [                WIN-1:0]      id_free_q;  // free ids, excluding next_id_q
+  logic          [                WIN-1:0]      id_free_d;
+  logic          [           JOB_ID_W-1:0]      next_id_q;
+  logic          [           JOB_ID_W-1:0]      next_id_d;
+  logic                                         next_id_valid_q;
+  logic                                         next_id_valid_d;
+  logic          [           JOB_ID_W-1:0]      id_pick;
 
   // ---------------------------------------------------------------------------------------------
   // Weighted round-robin grant, issued against the launch-stage credits
   // ---------------------------------------------------------------------------------------------
-  if (NUM_QUEUES > 1) begin : gen_arb
+  if (INLINE_EN) begin : gen_arb_inl
+    assign arb_req    = {inl_valid_i, req_i};
+    assign arb_weight = {inl_weight_i, weight_i};
+    assign inl_gnt    = arb_gnt_all[NA-1];
+  end else begin : gen_arb_q
+    assign arb_req    = req_i;
+    assign arb_weight = weight_i;
+    assign inl_gnt    = 1'b0;
+    logic unused_inl;
+    assign unused_inl = ^{inl_valid_i, inl_weight_i};
+  end
+
+  if (NA > 1) begin : gen_arb
     hce_qm_arb #(
-        .N       (NUM_QUEUES),
+        .N       (NA),
         .WEIGHT_W(8)
     ) u_arb (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .req_i    (req_i),
-        .weight_i (weight_i),
+        .req_i    (arb_req),
+        .weight_i (arb_weight),
         .accept_i (grant_fire),
-        .gnt_o    (arb_gnt),
-        .gnt_idx_o(arb_gnt_idx)
+        .gnt_o    (arb_gnt_all),
+        .gnt_idx_o(arb_gnt_all_idx)
     );
   end else begin : gen_single
-    assign arb_gnt     = req_i;
-    assign arb_gnt_idx = '0;
+    assign arb_gnt_all     = arb_req;
+    assign arb_gnt_all_idx = '0;
   end
 
-  assign credit_ok  = (credit_q < CREDIT_W'(OUT_DEPTH));
-  assign grant_fire = credit_ok && (|arb_gnt);
-  assign grant_o    = grant_fire ? arb_gnt : '0;
+  // The inline requester's index (NUM_QUEUES) may alias a queue in QW bits; every use of the
+  // index below is gated off for an inline grant (no buffer read, side information unused).
+  assign arb_gnt     = arb_gnt_all[NUM_QUEUES-1:0];
+  assign arb_gnt_idx = QW'(arb_gnt_all_idx);
+  logic unused_gnt_idx;
+  assign unused_gnt_idx = ^arb_gnt_all_idx;
+
+  assign credit_ok      = (credit_q < CREDIT_W'(OUT_DEPTH));
+  assign grant_fire     = credit_ok && (|arb_gnt_all);
+  assign grant_o        = grant_fire ? arb_gnt : '0;
+  assign inl_fire       = grant_fire && inl_gnt;
+  assign inl_ready_o    = inl_fire;
 
   always_comb begin
     credit_d = credit_q;
@@ -183,7 +230,7 @@ module hce_qm_launch
   assign byp_en_o      = !valid_s1_q && !valid_s2_q;
   assign byp_fire      = grant_fire && (|(arb_gnt & head_byp_i));
   assign rd_fire       = grant_fire && !byp_fire;
-  assign buf_rd_en_o   = rd_fire;
+  assign buf_rd_en_o   = rd_fire && !inl_fire;
   assign buf_rd_slot_o = head_slot_i[arb_gnt_idx];
 
   // Side information of a bypass head: its queue comes from the fetch's R register, not from
@@ -249,7 +296,60 @@ module hce_qm_launch
       .entry_o     (dec_entry)
   );
 
-  assign fifo_push = buf_rd_valid_i || byp_fire;
+  // ---------------------------------------------------------------------------------------------
+  // Inline entry: built at the grant from the offer, carried beside the read stages
+  // ---------------------------------------------------------------------------------------------
+  if (INLINE_EN) begin : gen_inl_stage
+    hce_qm_entry_t inl_entry_s0;
+    hce_qm_entry_t inl_entry_s1_q;
+    hce_qm_entry_t inl_entry_s2_q;
+    logic          inl_s1_q;
+    logic          inl_s2_q;
+
+    always_comb begin
+      inl_entry_s0         = '0;
+      inl_entry_s0.is_job  = 1'b1;
+      inl_entry_s0.counted = 1'b0;  // no queue mark applies: the unit handles its own aborts
+      inl_entry_s0.queue   = inl_queue_i;
+      inl_entry_s0.sq_idx  = 16'(inl_pkt_i);
+      inl_entry_s0.status  = ST_OK;
+      inl_entry_s0.out_len = inl_out_len_i;
+      inl_entry_s0.desc    = inl_desc_i;
+      inl_entry_s0.inl     = 1'b1;
+      inl_entry_s0.pkt     = inl_pkt_i;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        inl_s1_q <= 1'b0;
+        inl_s2_q <= 1'b0;
+      end else begin
+        inl_s1_q <= inl_fire;
+        inl_s2_q <= inl_s1_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (inl_fire) begin
+        inl_entry_s1_q <= inl_entry_s0;
+      end
+      if (inl_s1_q) begin
+        inl_entry_s2_q <= inl_entry_s1_q;
+      end
+    end
+
+    assign inl_s2       = inl_s2_q;
+    assign inl_entry_s2 = inl_entry_s2_q;
+  end else begin : gen_no_inl_stage
+    assign inl_s2       = 1'b0;
+    assign inl_entry_s2 = '0;
+    logic unused_inl_job;
+    assign unused_inl_job = ^{inl_queue_i, inl_pkt_i, inl_out_len_i, inl_desc_i};
+  end
+
+  // A read stage 2 holds either a buffer read or an inline entry, never both.
+  assign fifo_push  = buf_rd_valid_i || byp_fire || inl_s2;
+  assign push_entry = inl_s2 ? inl_entry_s2 : dec_entry;
 
   // ---------------------------------------------------------------------------------------------
   // Launch FIFO and output ports
@@ -262,7 +362,7 @@ module hce_qm_launch
       .rst_ni     (rst_ni),
       .in_valid_i (fifo_push),
       .in_ready_o (fifo_in_ready),
-      .in_data_i  (dec_entry),
+      .in_data_i  (push_entry),
       .out_valid_o(out_valid),
       .out_ready_i(out_pop),
       .out_data_o (out_entry),
@@ -273,6 +373,7 @@ module hce_qm_launch
   // offer already made stays as it was (valid and payload held until the transfer).
   assign head_queue = out_entry.queue[QW-1:0];
   assign head_conv = head_keep_q ? head_conv_q : (out_entry.counted && mark_conv_i[head_queue]);
+  // An inline entry is never counted, so no mark applies to it.
   assign head_drop = !head_keep_q && out_entry.counted && mark_drop_i[head_queue];
 
   assign job_valid_o = out_valid && out_entry.is_job && !head_conv && !head_drop && next_id_valid_q;
@@ -314,6 +415,8 @@ module hce_qm_launch
 
   assign jt_wr_valid_o  = job_fire;
   assign jt_wr_job_id_o = next_id_q;
+  assign jt_wr_inl_o    = out_entry.inl;
+  assign jt_wr_pkt_o    = out_entry.pkt;
 
   always_comb begin
     dcpl_o        = '0;
@@ -325,6 +428,7 @@ module hce_qm_launch
   end
 
   // Per-queue view of the head: what left, and a counted head held on a port without a mark.
+  // An inline entry belongs to no queue: it moves none of these.
   always_comb begin
     pop_o                     = '0;
     pop_counted_o             = '0;
@@ -332,7 +436,7 @@ module hce_qm_launch
     pop_drop_o                = '0;
     lock_plain_o              = '0;
     desc_err_o                = '0;
-    pop_o[head_queue]         = out_pop;
+    pop_o[head_queue]         = out_pop && !out_entry.inl;
     pop_counted_o[head_queue] = out_pop && out_entry.counted;
     pop_conv_o[head_queue]    = dcpl_fire && head_conv;
     pop_drop_o[head_queue]    = drop_fire;

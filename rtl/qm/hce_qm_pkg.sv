@@ -48,6 +48,9 @@ package hce_qm_pkg;
     logic [LEN_W-1:0] out_len;  // resolved output length (0 -> the digest size)
     hce_desc_t        desc;
     hce_job_vfy_t     vfy;      // recomputation: vfy bit and placement stamp (VERIFY)
+    // Inline path (INLINE_EN): a job of the inline unit, not a descriptor of a queue
+    logic             inl;      // inline job: no queue state moves when it leaves
+    logic [4:0]       pkt;      // its packet-table index
   } hce_qm_entry_t;
 
 endpackage

@@ -131,7 +131,16 @@ module tb_hce_qm
       .inj_fired_o        (inj_fired_o),
       .scrub_i            (scrub_i),
       .scrub_uncorr_o     (scrub_uncorr_o),
-      .scrub_uncorr_addr_o(scrub_uncorr_addr_o)
+      .scrub_uncorr_addr_o(scrub_uncorr_addr_o),
+      .inl_valid_i        (1'b0),
+      .inl_ready_o        (),
+      .inl_weight_i       ('0),
+      .inl_queue_i        ('0),
+      .inl_pkt_i          ('0),
+      .inl_out_len_i      ('0),
+      .inl_desc_i         ('0),
+      .jt_wr_inl_o        (),
+      .jt_wr_pkt_o        ()
   );
 
 endmodule
