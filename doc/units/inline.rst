@@ -385,11 +385,42 @@ linted and elaborated by ``make lint`` and ``make elab``; top-level suite
   ports of ``hce_inline``, whose ports are the top-level stream ports wired straight through,
   so every top-level test of the inline configuration runs it on both top-level streams.
 
-Until the job path is built the unit sees the engine as held in reset (``eng_busy_i`` high in
-``hce_bus_top``): every packet of an enabled, known profile passes unhashed cut-through with
-``ST_ABORTED`` on TLAST and an error-log record, as the Reset and flush section specifies for
-packets that arrive while the engine is held in reset; no job is offered. Disabled and unknown
-TIDs, buffer ECC, flush and the counters behave as specified.
+* the job path of closed-length APPEND jobs (``rtl/inline/hce_inline_route.sv`` and the
+  queue manager's launch stage): the unit's offer is one more requester of the queue
+  manager's WRR (``hce_qm_arb`` with ``NUM_QUEUES`` + 1 requesters, the inline one last) with
+  the weight of the offered job's profile snapshot. Its grant reads no descriptor: the
+  launch stage builds the entry from the offer (a one-shot job: operation, algorithm, key slot
+  and output length of the snapshot, ``src_len`` the packet's hashed bytes, tag and SQ index
+  the packet index) and carries it beside the two descriptor-read stages, so it enters the
+  launch FIFO in grant order; it takes a job id from the job window and leaves on the job
+  port like a memory job. No queue state moves for it (no CQ reservation, no SQ head, no
+  completions-outstanding count, no queue mark). The job-table write carries ``inl`` and the
+  packet index into the route's inline-flag table (indexed by job id); the write DMA's copy is
+  not written for inline jobs;
+* read-command routing by that table: commands of inline jobs go to the hash reader, the
+  others to the read DMA. Per stream the route counts the commands in flight and their source;
+  the read-data mux in front of the crossing selects that source, so each stream takes whole
+  commands from one source in command order, onto the same read-data crossing and stream
+  FIFOs as the read DMA's beats. A command from the other source waits until the stream's
+  commands in flight have ended (a lane starts its next job's read only after its last job's
+  stream has ended, so the wait is normally zero);
+* output-word routing by the same table: the digest words and the STATUS word of an inline
+  job go to the digest writer (APPEND digest beats in TUSER, TLAST on the last, packets in
+  arrival order) instead of the write DMA; the STATUS word ends the hash and returns the job
+  id to the queue manager (merged with the completion writer's returns, a collision held one
+  cycle), no completion record is written;
+* ``eng_busy_i`` from the engine reset request (``port_req`` of ``hce_reset``, synchronized to
+  aclk) and ``eng_abort_i`` at its rising edge. The aclk domain follows the engine into reset
+  once the port guard has stopped, so the unit is itself reset during an engine reset.
+
+Options of the integration (parameters of ``hce_inline``, both 1 in the unit bench and 0 at the
+top level until the missing parts are built): ``OPEN_JOBS`` = 0 offers a packet only once its
+TLAST is in (every job has its exact length; the padding lane's open-length rule and the
+dispatcher's no-pairing rule for open jobs are not built); ``RECORD_HASH`` = 0 passes RECORD
+packets unhashed cut-through with ``ST_ABORTED`` on TLAST and an error-log record (RECORD
+digest-ring writes and CQ records are not built). A consequence of closed-length jobs: an
+APPEND packet is hashed only once it is wholly in the buffer, so a packet longer than the free
+space turns too-long at the head (as specified), and a lane cannot start before TLAST.
 
 Top-level tests (``dv/top``, configuration ``datacenter_rot_inline``): ``test_inline_regs``
 (register rules), ``test_inline_errors`` (disabled and unknown TIDs with random null bytes and
@@ -399,12 +430,13 @@ of 0 to 8 KiB on random TIDs in both modes against hashlib, too-long packets; it
 the job path is built and is listed as a known failure).
 
 Not built: the string cache and its read at profile enable (PRF_CTRL[0] reads 1 at once), the
-job path into the queue manager's arbiter and the job table, the read-command routing and
-read-data mux in front of the crossings, the open-length rule in the padding lane, the
-no-pairing rule for open jobs in the dispatcher, the output-FIFO routing to the digest writer,
-RECORD digest-ring writes, the digest-ring index (INL_RING_IDX reads 0) and CQ records, the
-HALT policy of the bound queue for inline packets (the unit takes the queues' halted flags; no
-inline job can end with an error that halts a queue yet), the engine-only reset input
-(``eng_abort_i`` tied low). Not measured: the throughput figure (4 KiB SHA-256 APPEND back to
-back, 72 eclk per two blocks per core), the 64-byte APPEND latency and the mixed-traffic
-shares. ``INLINE_EN`` is therefore 0 in both shipped configurations.
+open-length rule in the padding lane and the no-pairing rule for open jobs in the dispatcher
+(so ``OPEN_JOBS`` = 0 at the top level), RECORD digest-ring writes, the digest-ring index
+(INL_RING_IDX reads 0) and CQ records (so ``RECORD_HASH`` = 0: RECORD packets pass with
+ABORTED), the HALT policy of the bound queue for inline packets (the unit takes the queues'
+halted flags; no inline job can end with an error that halts a queue yet), HMAC and KMAC
+profiles at the top level (their job fields pass through, untested; KMAC and cSHAKE strings
+need the string cache). Not met or not measured: see the top-level tests above for the
+64-byte APPEND latency (``test_inline_latency``, INFO) and the throughput figure
+(``test_inline_perf``); the mixed-traffic shares are not measured. ``INLINE_EN`` is therefore 0
+in both shipped configurations.

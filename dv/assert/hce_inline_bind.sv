@@ -69,3 +69,20 @@ bind hce_inline hce_inline_chk #(
     .record_out_i(u_egr.rd_valid_i && u_egr.ret_last &&
                   (u_ptab.snap_q[u_egr.tag_ret.idx].mode == hce_inline_pkg::INL_RECORD))
 );
+
+bind hce_inline_route hce_inline_route_chk #(
+    .NS   (NS),
+    .CNT_W(CNT_W)
+) u_route_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .dcmd_valid_i(dcmd_valid_o),
+    .icmd_valid_i(icmd_valid_o),
+    .cnt_i       (cnt_q),
+    .src_i       (src_q),
+    .d_valid_i   (d_valid_i),
+    .i_valid_i   (i_valid_i),
+    .pop_i       (pop_vec),
+    .inl_free_i  (inl_free),
+    .hold_i      (hold_q)
+);

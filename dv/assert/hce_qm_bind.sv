@@ -109,12 +109,13 @@ bind hce_qm hce_axi4_mgr_chk #(
     .rready_i (desc_r_ready_o)
 );
 
+// A grant of the inline requester (INLINE_EN) grants no queue.
 bind hce_qm_launch hce_onehot_chk #(
     .N(NUM_QUEUES)
 ) u_grant_onehot_chk (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .en_i  (grant_fire),
+    .en_i  (grant_fire && !inl_fire),
     .vec_i (grant_o)
 );
 

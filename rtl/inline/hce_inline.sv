@@ -19,6 +19,10 @@ module hce_inline
     parameter int unsigned INLINE_PKTS = 16,
     parameter int unsigned NUM_CORES = 4,
     parameter int unsigned NUM_QUEUES = 8,
+    // Job path options of the integration: OPEN_JOBS 0 offers a packet only once its TLAST is
+    // in (closed-length jobs); RECORD_HASH 0 passes RECORD packets unhashed with ST_ABORTED.
+    parameter bit OPEN_JOBS = 1,
+    parameter bit RECORD_HASH = 1,
     localparam int unsigned BB = AXI_DATA_W / 8,
     localparam int unsigned NUM_STREAMS = 2 * NUM_CORES,
     localparam int unsigned PW = $clog2(INLINE_PKTS)
@@ -173,10 +177,11 @@ module hce_inline
   logic          [           AW:0]                used_words;
 
   hce_inline_ing #(
-      .AXI_DATA_W(AXI_DATA_W),
-      .DEPTH     (DEPTH),
-      .NUM_QUEUES(NUM_QUEUES),
-      .DGN_W     (DGN_W)
+      .AXI_DATA_W (AXI_DATA_W),
+      .DEPTH      (DEPTH),
+      .NUM_QUEUES (NUM_QUEUES),
+      .DGN_W      (DGN_W),
+      .RECORD_HASH(RECORD_HASH)
   ) u_ing (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -220,7 +225,8 @@ module hce_inline
       .PKTS       (INLINE_PKTS),
       .AW         (AW),
       .NUM_STREAMS(NUM_STREAMS),
-      .DGN_W      (DGN_W)
+      .DGN_W      (DGN_W),
+      .OPEN_JOBS  (OPEN_JOBS)
   ) u_ptab (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -19,6 +19,7 @@ module hce_inline_ing
     parameter int unsigned DEPTH = 2048,
     parameter int unsigned NUM_QUEUES = 8,
     parameter int unsigned DGN_W = 6,
+    parameter bit RECORD_HASH = 1,  // 0: RECORD packets pass unhashed (ABORTED)
     localparam int unsigned BB = AXI_DATA_W / 8,
     localparam int unsigned AW = $clog2(DEPTH),
     localparam int unsigned WORD_DATA_W = AXI_DATA_W + BB + 2
@@ -176,7 +177,8 @@ module hce_inline_ing
   // Classification of a first beat
   // ---------------------------------------------------------------------------------------------
   assign pf = prof_i[bt.tid];
-  assign pf_hashed = pf_ok_q[bt.tid] && !eng_busy_i && !q_halted_i[pf.queue];
+  assign pf_hashed = pf_ok_q[bt.tid] && !eng_busy_i && !q_halted_i[pf.queue] &&
+      (RECORD_HASH || (pf.mode == INL_APPEND));
   assign first_dg_n = pf_hashed ? pf_dg_n_q[bt.tid] : '0;
 
   assign snap_o.mode = pf.mode;

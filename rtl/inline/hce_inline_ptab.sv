@@ -20,6 +20,7 @@ module hce_inline_ptab
     parameter int unsigned AW = 11,  // buffer word-address width
     parameter int unsigned NUM_STREAMS = 8,
     parameter int unsigned DGN_W = 6,  // digest-slot word count width
+    parameter bit OPEN_JOBS = 1,  // 0: a packet is offered only once its TLAST is in
     localparam int unsigned PW = $clog2(PKTS)
 ) (
     input logic clk_i,  // aclk
@@ -323,7 +324,8 @@ module hce_inline_ptab
   assign job_take = job_valid_q && job_ready_i;
   // The offer pointer reaches the tail when every allocated packet has been offered or skipped.
   assign job_qual = !job_valid_q && vld_q[ji] && (job_cnt_q != (tail_q - head_q)) &&
-      !cancel_q[ji] && (in_done_q[ji] || (blk_q[ji] && !(|(unfinished & older_than_job))));
+      !cancel_q[ji] &&
+      (in_done_q[ji] || (OPEN_JOBS && blk_q[ji] && !(|(unfinished & older_than_job))));
   assign job_skip = !job_valid_q && vld_q[ji] && (job_cnt_q != (tail_q - head_q)) && cancel_q[ji];
   assign job_load = job_qual;
 

@@ -6,3 +6,4 @@ hce_inline_egr.sv
 hce_inline_rd.sv
 hce_inline_dgst.sv
 hce_inline.sv
+hce_inline_route.sv

@@ -6,7 +6,9 @@
 //            register round-robin into the key-load FIFO; only the read reorder buffer, the
 //            descriptor buffer and the packet buffer acknowledge an injection of the
 //            bus-domain copy. INLINE_EN: the AXI4-Stream inline unit (hce_inline) on the
-//            stream ports, with its registers in the CSR block (its job path is not built).
+//            stream ports, with its registers in the CSR block; its jobs enter the queue
+//            manager's arbiter, and hce_inline_route routes their read commands, read data and
+//            output words between the crossings, the DMA group and the unit.
 // Latency  : see the units; no register of its own on any path (the key-load arbiter is
 //            combinational).
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, AXI4-Stream on s_axis_*/m_axis_*,
@@ -369,33 +371,55 @@ module hce_bus_top
   // ---------------------------------------------------------------------------------------------
   // Queue manager
   // ---------------------------------------------------------------------------------------------
-  logic                             qm_mux_desc_ar_valid;
-  logic                             mux_qm_desc_ar_ready;
-  hce_axi_ax_t                      qm_mux_desc_ar;
-  logic                             mux_qm_desc_r_valid;
-  logic                             qm_mux_desc_r_ready;
-  hce_axi_r_t                       mux_qm_desc_r;
-  logic            [AXI_DATA_W-1:0] mux_qm_desc_r_data;
-  logic                             qm_cmd_job_valid;
-  logic                             cmd_qm_job_ready;
-  hce_job_t                         qm_cmd_job;
-  logic                             qm_wdma_jt_wr_valid;
-  logic            [  JOB_ID_W-1:0] qm_wdma_jt_wr_job_id;
-  hce_jt_entry_t                    qm_wdma_jt_wr_entry;
-  logic                             qm_cplw_dcpl_valid;
-  logic                             cplw_qm_dcpl_ready;
-  hce_direct_cpl_t                  qm_cplw_dcpl;
-  logic                             cplw_qm_job_free_valid;
-  logic            [  JOB_ID_W-1:0] cplw_qm_job_free_id;
-  logic                             cplw_qm_halt_valid;
-  logic            [     QID_W-1:0] cplw_qm_halt_queue;
-  logic                             qm_cmd_abort_valid;
-  logic                             cmd_qm_abort_ready;
-  logic            [NUM_QUEUES-1:0] qm_cmd_abort_mask;
+  logic                                             qm_mux_desc_ar_valid;
+  logic                                             mux_qm_desc_ar_ready;
+  hce_axi_ax_t                                      qm_mux_desc_ar;
+  logic                                             mux_qm_desc_r_valid;
+  logic                                             qm_mux_desc_r_ready;
+  hce_axi_r_t                                       mux_qm_desc_r;
+  logic            [AXI_DATA_W-1:0]                 mux_qm_desc_r_data;
+  logic                                             qm_cmd_job_valid;
+  logic                                             cmd_qm_job_ready;
+  hce_job_t                                         qm_cmd_job;
+  logic                                             qm_wdma_jt_wr_valid;
+  logic            [  JOB_ID_W-1:0]                 qm_wdma_jt_wr_job_id;
+  hce_jt_entry_t                                    qm_wdma_jt_wr_entry;
+  logic                                             qm_cplw_dcpl_valid;
+  logic                                             cplw_qm_dcpl_ready;
+  hce_direct_cpl_t                                  qm_cplw_dcpl;
+  logic                                             cplw_qm_job_free_valid;
+  logic            [  JOB_ID_W-1:0]                 cplw_qm_job_free_id;
+  logic                                             cplw_qm_halt_valid;
+  logic            [     QID_W-1:0]                 cplw_qm_halt_queue;
+  logic                                             qm_cmd_abort_valid;
+  logic                                             cmd_qm_abort_ready;
+  logic            [NUM_QUEUES-1:0]                 qm_cmd_abort_mask;
+  // Inline job path (INLINE_EN; pass-through wires otherwise)
+  logic                                             rte_qm_inl_valid;
+  logic                                             qm_rte_inl_ready;
+  logic            [           7:0]                 rte_qm_inl_weight;
+  logic            [     QID_W-1:0]                 rte_qm_inl_queue;
+  logic            [           4:0]                 rte_qm_inl_pkt;
+  logic            [     LEN_W-1:0]                 rte_qm_inl_out_len;
+  hce_desc_t                                        rte_qm_inl_desc;
+  logic                                             qm_rte_jt_wr_inl;
+  logic            [           4:0]                 qm_rte_jt_wr_pkt;
+  logic                                             rte_dma_jt_wr_valid;
+  logic                                             rte_qm_job_free_valid;
+  logic            [  JOB_ID_W-1:0]                 rte_qm_job_free_id;
+  logic                                             rte_dma_rd_cmd_valid;
+  logic                                             dma_rte_rd_cmd_ready;
+  logic            [NumStreams-1:0]                 dma_rte_rd_valid;
+  logic            [NumStreams-1:0]                 rte_dma_rd_ready;
+  hce_rd_meta_t    [NumStreams-1:0]                 dma_rte_rd_meta;
+  logic            [NumStreams-1:0][AXI_DATA_W-1:0] dma_rte_rd_data;
+  logic                                             rte_dma_out_valid;
+  logic                                             dma_rte_out_ready;
 
   hce_qm #(
       .VERIFY            (VERIFY),
       .MASKED_KECCAK     (MASKED_KECCAK),
+      .INLINE_EN         (INLINE_EN),
       .NUM_QUEUES        (NUM_QUEUES),
       .NUM_CONTEXTS      (NUM_CONTEXTS),
       .NUM_KEYS          (NUM_KEYS),
@@ -432,8 +456,8 @@ module hce_bus_top
       .dcpl_valid_o       (qm_cplw_dcpl_valid),
       .dcpl_ready_i       (cplw_qm_dcpl_ready),
       .dcpl_o             (qm_cplw_dcpl),
-      .cw_job_free_valid_i(cplw_qm_job_free_valid),
-      .cw_job_free_id_i   (cplw_qm_job_free_id),
+      .cw_job_free_valid_i(rte_qm_job_free_valid),
+      .cw_job_free_id_i   (rte_qm_job_free_id),
       .cw_cpl_done_valid_i(cplw_qm_cpl_done_valid),
       .cw_cpl_done_queue_i(cplw_qm_cpl_done_queue),
       .cw_err_valid_i     (cplw_qm_err_valid),
@@ -449,7 +473,16 @@ module hce_bus_top
       .inj_fired_o        (qm_csr_inj_fired),
       .scrub_i            (csr_scrub),
       .scrub_uncorr_o     (qm_csr_scrub_valid),
-      .scrub_uncorr_addr_o(qm_csr_scrub_addr)
+      .scrub_uncorr_addr_o(qm_csr_scrub_addr),
+      .inl_valid_i        (rte_qm_inl_valid),
+      .inl_ready_o        (qm_rte_inl_ready),
+      .inl_weight_i       (rte_qm_inl_weight),
+      .inl_queue_i        (rte_qm_inl_queue),
+      .inl_pkt_i          (rte_qm_inl_pkt),
+      .inl_out_len_i      (rte_qm_inl_out_len),
+      .inl_desc_i         (rte_qm_inl_desc),
+      .jt_wr_inl_o        (qm_rte_jt_wr_inl),
+      .jt_wr_pkt_o        (qm_rte_jt_wr_pkt)
   );
 
   // Launched jobs and engine aborts share the job FIFO, in the order the queue manager sent
@@ -526,15 +559,15 @@ module hce_bus_top
       .m_axi_rlast_i(m_axi_rlast_i),
       .m_axi_rvalid_i(m_axi_rvalid_i),
       .m_axi_rready_o(m_axi_rready_o),
-      .rd_cmd_valid_i(rd_cmd_valid_i),
-      .rd_cmd_ready_o(rd_cmd_ready_o),
+      .rd_cmd_valid_i(rte_dma_rd_cmd_valid),
+      .rd_cmd_ready_o(dma_rte_rd_cmd_ready),
       .rd_cmd_i(rd_cmd_i),
-      .rd_valid_o(rd_valid_o),
-      .rd_ready_i(rd_ready_i),
-      .rd_meta_o(rd_meta_o),
-      .rd_data_o(rd_data_o),
-      .out_valid_i(out_valid_i),
-      .out_ready_o(out_ready_o),
+      .rd_valid_o(dma_rte_rd_valid),
+      .rd_ready_i(rte_dma_rd_ready),
+      .rd_meta_o(dma_rte_rd_meta),
+      .rd_data_o(dma_rte_rd_data),
+      .out_valid_i(rte_dma_out_valid),
+      .out_ready_o(dma_rte_out_ready),
       .out_i(out_i),
       .rew_done_tgl_o(rew_done_tgl_o),
       .spill_ret_gray_o(spill_ret_gray_o),
@@ -545,7 +578,7 @@ module hce_bus_top
       .desc_r_ready_i(qm_mux_desc_r_ready),
       .desc_r_o(mux_qm_desc_r),
       .desc_r_data_o(mux_qm_desc_r_data),
-      .jt_wr_valid_i(qm_wdma_jt_wr_valid),
+      .jt_wr_valid_i(rte_dma_jt_wr_valid),
       .jt_wr_job_id_i(qm_wdma_jt_wr_job_id),
       .jt_wr_entry_i(qm_wdma_jt_wr_entry),
       .dcpl_valid_i(qm_cplw_dcpl_valid),
@@ -599,20 +632,103 @@ module hce_bus_top
   // ---------------------------------------------------------------------------------------------
   // AXI4-Stream inline path
   // ---------------------------------------------------------------------------------------------
-  // The job path into the engine (launch arbiter, hash-read routing in front of the read-data
-  // crossing, digest routing from the output FIFO) is not built: the unit sees the engine as
-  // held in reset (eng_busy_i high), so every packet of an enabled profile passes unhashed with
-  // ST_ABORTED, no job is offered and no hash-read command arrives.
+  // Jobs of the inline unit enter the queue manager's arbiter; hce_inline_route routes their
+  // read commands to the hash reader, their read data through the mux in front of the
+  // read-data crossing and their output words to the digest writer. The unit sees the engine
+  // as held in reset while the engine reset request is up (the aclk domain follows it into
+  // reset once the port guard has stopped).
   if (INLINE_EN) begin : gen_inline
-    hce_inl_err_t inl_err;
-    logic         inl_err_valid;
+    hce_inl_err_t                                              inl_err;
+    logic                                                      inl_err_valid;
+    logic                                                      inl_rte_job_valid;
+    logic                                                      rte_inl_job_ready;
+    hce_inl_job_t                                              inl_rte_job;
+    logic                                                      rte_inl_cmd_valid;
+    logic                                                      inl_rte_cmd_ready;
+    hce_inl_rd_cmd_t                                           rte_inl_cmd;
+    logic            [         NumStreams-1:0]                 inl_rte_rd_valid;
+    logic            [         NumStreams-1:0]                 rte_inl_rd_ready;
+    hce_rd_meta_t    [         NumStreams-1:0]                 inl_rte_rd_meta;
+    logic            [         NumStreams-1:0][AXI_DATA_W-1:0] inl_rte_rd_data;
+    logic                                                      rte_inl_dg_valid;
+    logic            [$clog2(INLINE_PKTS)-1:0]                 rte_inl_dg_pkt;
+    logic                                                      eng_req_q;
+    logic                                                      eng_abort;
+
+    // Engine reset request: busy while it is up, abort at its rising edge.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        eng_req_q <= 1'b0;
+      end else begin
+        eng_req_q <= port_req_i;
+      end
+    end
+    assign eng_abort = port_req_i && !eng_req_q;
+
+    hce_inline_route #(
+        .AXI_DATA_W     (AXI_DATA_W),
+        .NUM_CORES      (NUM_CORES),
+        .DISPATCH_WINDOW(DISPATCH_WINDOW),
+        .INLINE_PKTS    (INLINE_PKTS)
+    ) u_inline_route (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .job_valid_i    (inl_rte_job_valid),
+        .job_ready_o    (rte_inl_job_ready),
+        .job_i          (inl_rte_job),
+        .qm_valid_o     (rte_qm_inl_valid),
+        .qm_ready_i     (qm_rte_inl_ready),
+        .qm_weight_o    (rte_qm_inl_weight),
+        .qm_queue_o     (rte_qm_inl_queue),
+        .qm_pkt_o       (rte_qm_inl_pkt),
+        .qm_out_len_o   (rte_qm_inl_out_len),
+        .qm_desc_o      (rte_qm_inl_desc),
+        .jt_wr_valid_i  (qm_wdma_jt_wr_valid),
+        .jt_wr_job_id_i (qm_wdma_jt_wr_job_id),
+        .jt_wr_inl_i    (qm_rte_jt_wr_inl),
+        .jt_wr_pkt_i    (qm_rte_jt_wr_pkt),
+        .jt_wr_valid_o  (rte_dma_jt_wr_valid),
+        .cmd_valid_i    (rd_cmd_valid_i),
+        .cmd_ready_o    (rd_cmd_ready_o),
+        .cmd_i          (rd_cmd_i),
+        .dcmd_valid_o   (rte_dma_rd_cmd_valid),
+        .dcmd_ready_i   (dma_rte_rd_cmd_ready),
+        .icmd_valid_o   (rte_inl_cmd_valid),
+        .icmd_ready_i   (inl_rte_cmd_ready),
+        .icmd_o         (rte_inl_cmd),
+        .d_valid_i      (dma_rte_rd_valid),
+        .d_ready_o      (rte_dma_rd_ready),
+        .d_meta_i       (dma_rte_rd_meta),
+        .d_data_i       (dma_rte_rd_data),
+        .i_valid_i      (inl_rte_rd_valid),
+        .i_ready_o      (rte_inl_rd_ready),
+        .i_meta_i       (inl_rte_rd_meta),
+        .i_data_i       (inl_rte_rd_data),
+        .rd_valid_o     (rd_valid_o),
+        .rd_ready_i     (rd_ready_i),
+        .rd_meta_o      (rd_meta_o),
+        .rd_data_o      (rd_data_o),
+        .out_valid_i    (out_valid_i),
+        .out_ready_o    (out_ready_o),
+        .out_i          (out_i),
+        .w_valid_o      (rte_dma_out_valid),
+        .w_ready_i      (dma_rte_out_ready),
+        .dg_valid_o     (rte_inl_dg_valid),
+        .dg_pkt_o       (rte_inl_dg_pkt),
+        .cw_free_valid_i(cplw_qm_job_free_valid),
+        .cw_free_id_i   (cplw_qm_job_free_id),
+        .free_valid_o   (rte_qm_job_free_valid),
+        .free_id_o      (rte_qm_job_free_id)
+    );
 
     hce_inline #(
         .AXI_DATA_W      (AXI_DATA_W),
         .INLINE_BUF_BYTES(INLINE_BUF_BYTES),
         .INLINE_PKTS     (INLINE_PKTS),
         .NUM_CORES       (NUM_CORES),
-        .NUM_QUEUES      (NUM_QUEUES)
+        .NUM_QUEUES      (NUM_QUEUES),
+        .OPEN_JOBS       (1'b0),
+        .RECORD_HASH     (1'b0)
     ) u_inline (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -633,8 +749,8 @@ module hce_bus_top
         .enable_i       (csr_inl_enable),
         .flush_i        (csr_inl_flush),
         .flush_busy_o   (inl_csr_flush_busy),
-        .eng_abort_i    (1'b0),
-        .eng_busy_i     (1'b1),
+        .eng_abort_i    (eng_abort),
+        .eng_busy_i     (port_req_i),
         .q_halted_i     (qm_csr_halted),
         .pkt_cnt_o      (inl_csr_pkt_cnt),
         .free_bytes_o   (inl_csr_free_bytes),
@@ -642,19 +758,19 @@ module hce_bus_top
         .cnt_tid_err_o  (inl_csr_cnt_tid_err),
         .cnt_tl_o       (inl_csr_cnt_tl),
         .cnt_poison_o   (inl_csr_cnt_poison),
-        .job_valid_o    (),
-        .job_ready_i    (1'b0),
-        .job_o          (),
-        .cmd_valid_i    (1'b0),
-        .cmd_ready_o    (),
-        .cmd_i          ('0),
-        .out_valid_o    (),
-        .out_ready_i    ('0),
-        .out_meta_o     (),
-        .out_data_o     (),
-        .dg_valid_i     (1'b0),
-        .dg_pkt_i       ('0),
-        .dg_word_i      ('0),
+        .job_valid_o    (inl_rte_job_valid),
+        .job_ready_i    (rte_inl_job_ready),
+        .job_o          (inl_rte_job),
+        .cmd_valid_i    (rte_inl_cmd_valid),
+        .cmd_ready_o    (inl_rte_cmd_ready),
+        .cmd_i          (rte_inl_cmd),
+        .out_valid_o    (inl_rte_rd_valid),
+        .out_ready_i    (rte_inl_rd_ready),
+        .out_meta_o     (inl_rte_rd_meta),
+        .out_data_o     (inl_rte_rd_data),
+        .dg_valid_i     (rte_inl_dg_valid),
+        .dg_pkt_i       (rte_inl_dg_pkt),
+        .dg_word_i      (out_i),
         .err_valid_o    (inl_err_valid),
         .err_o          (inl_err),
         .scrub_i        (csr_scrub),
@@ -680,31 +796,48 @@ module hce_bus_top
     assign inl_csr_rec_stream = (inl_err.status == ST_STREAM_TID) ||
         (inl_err.status == ST_PACKET_TOO_LONG);
   end else begin : gen_no_inline
-    assign s_axis_tready_o     = 1'b0;
-    assign m_axis_tvalid_o     = 1'b0;
-    assign m_axis_tdata_o      = '0;
-    assign m_axis_tkeep_o      = '0;
-    assign m_axis_tlast_o      = 1'b0;
-    assign m_axis_tid_o        = '0;
-    assign m_axis_tuser_o      = '0;
-    assign inl_csr_flush_busy  = 1'b0;
-    assign inl_csr_pkt_cnt     = '0;
-    assign inl_csr_free_bytes  = '0;
-    assign inl_csr_cnt_pkt     = 1'b0;
-    assign inl_csr_cnt_tid_err = 1'b0;
-    assign inl_csr_cnt_tl      = 1'b0;
-    assign inl_csr_cnt_poison  = 1'b0;
-    assign inl_csr_rec_valid   = 1'b0;
-    assign inl_csr_rec         = '0;
-    assign inl_csr_rec_stream  = 1'b0;
-    assign inl_csr_evt         = '0;
-    assign inl_csr_scrub_valid = 1'b0;
-    assign inl_csr_scrub_addr  = '0;
-    assign inl_csr_inj_fired   = 1'b0;
+    assign rte_qm_inl_valid      = 1'b0;
+    assign rte_qm_inl_weight     = '0;
+    assign rte_qm_inl_queue      = '0;
+    assign rte_qm_inl_pkt        = '0;
+    assign rte_qm_inl_out_len    = '0;
+    assign rte_qm_inl_desc       = '0;
+    assign rte_dma_jt_wr_valid   = qm_wdma_jt_wr_valid;
+    assign rte_qm_job_free_valid = cplw_qm_job_free_valid;
+    assign rte_qm_job_free_id    = cplw_qm_job_free_id;
+    assign rte_dma_rd_cmd_valid  = rd_cmd_valid_i;
+    assign rd_cmd_ready_o        = dma_rte_rd_cmd_ready;
+    assign rd_valid_o            = dma_rte_rd_valid;
+    assign rte_dma_rd_ready      = rd_ready_i;
+    assign rd_meta_o             = dma_rte_rd_meta;
+    assign rd_data_o             = dma_rte_rd_data;
+    assign rte_dma_out_valid     = out_valid_i;
+    assign out_ready_o           = dma_rte_out_ready;
+    assign s_axis_tready_o       = 1'b0;
+    assign m_axis_tvalid_o       = 1'b0;
+    assign m_axis_tdata_o        = '0;
+    assign m_axis_tkeep_o        = '0;
+    assign m_axis_tlast_o        = 1'b0;
+    assign m_axis_tid_o          = '0;
+    assign m_axis_tuser_o        = '0;
+    assign inl_csr_flush_busy    = 1'b0;
+    assign inl_csr_pkt_cnt       = '0;
+    assign inl_csr_free_bytes    = '0;
+    assign inl_csr_cnt_pkt       = 1'b0;
+    assign inl_csr_cnt_tid_err   = 1'b0;
+    assign inl_csr_cnt_tl        = 1'b0;
+    assign inl_csr_cnt_poison    = 1'b0;
+    assign inl_csr_rec_valid     = 1'b0;
+    assign inl_csr_rec           = '0;
+    assign inl_csr_rec_stream    = 1'b0;
+    assign inl_csr_evt           = '0;
+    assign inl_csr_scrub_valid   = 1'b0;
+    assign inl_csr_scrub_addr    = '0;
+    assign inl_csr_inj_fired     = 1'b0;
     logic unused_inl;
     assign unused_inl = ^{s_axis_tvalid_i, s_axis_tdata_i, s_axis_tkeep_i, s_axis_tlast_i,
                           s_axis_tid_i, m_axis_tready_i, csr_inl_prof, csr_inl_enable,
-                          csr_inl_flush};
+                          csr_inl_flush, qm_rte_inl_ready, qm_rte_jt_wr_inl, qm_rte_jt_wr_pkt};
   end
 
 endmodule
