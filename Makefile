@@ -85,13 +85,13 @@ ARGS_cluster.masked := MASKED=1 \
 TOP_TESTS  += top-datacenter_rot_masked
 TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
   test_mac_sessions test_chain test_tree test_csr_periphery test_masked"
-# The inline path at the top level: the stream ports, registers and RAS paths that are built,
-# the specification's end-to-end, latency and mixed-traffic tests (known failures until the job
-# path is built) and a subset showing the memory-job paths unchanged beside the inline unit.
+# The inline path at the top level: the stream ports, registers and RAS paths, the APPEND job
+# path (closed-length jobs), the specification's end-to-end, latency, throughput and
+# mixed-traffic tests and a subset showing the memory-job paths unchanged beside the inline unit.
 TOP_TESTS  += top-datacenter_rot_inline
 TOP_ARGS_datacenter_rot_inline := TESTCASE="test_smoke test_bulk_all_queues test_csr_periphery \
   test_ras_paths test_inline_regs test_inline_errors test_inline_random test_inline_latency \
-  test_inline_mixed"
+  test_inline_mixed test_inline_append test_inline_perf"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 # make coverage: every unit and top-level suite (a suite added to UNIT_TESTS or TOP_TESTS is in it).
 COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)

@@ -422,12 +422,25 @@ digest-ring writes and CQ records are not built). A consequence of closed-length
 APPEND packet is hashed only once it is wholly in the buffer, so a packet longer than the free
 space turns too-long at the head (as specified), and a lane cannot start before TLAST.
 
-Top-level tests (``dv/top``, configuration ``datacenter_rot_inline``): ``test_inline_regs``
-(register rules), ``test_inline_errors`` (disabled and unknown TIDs with random null bytes and
-back-pressure on both streams, single- and double-bit packet-buffer injection, flush with the
-output held) and ``test_inline_random`` (the acceptance test of the whole path: random packets
-of 0 to 8 KiB on random TIDs in both modes against hashlib, too-long packets; it fails until
-the job path is built and is listed as a known failure).
+Top-level tests (``dv/top``, configuration ``datacenter_rot_inline``, all run by ``make
+test-top-datacenter_rot_inline``): ``test_inline_regs`` (register rules), ``test_inline_errors``
+(disabled and unknown TIDs with random null bytes and back-pressure on both streams, single- and
+double-bit packet-buffer injection, flush with the output held), ``test_inline_append`` (random
+APPEND HASH packets of 0 to 8 KiB on random TIDs, random null bytes and back-pressure on both
+streams, too-long packets by maximum length and by buffer size, disabled TIDs, against hashlib),
+``test_inline_latency`` (64-byte SHA-256 APPEND, TLAST in to last digest beat out: 234 aclk,
+the largest of five, INFO), ``test_inline_perf`` (4 KiB SHA-256 APPEND back to back, measured as
+``test_pair_perf`` measures: 81.05 eclk per two blocks per core, worst core 116.96, against the
+target of 72: missed), ``test_inline_mixed`` (APPEND packets beside random memory jobs on every
+queue, both checked) and ``test_inline_random`` (the acceptance test of the whole path, both
+modes; its RECORD packets leave ABORTED without ring digests until RECORD is built, so it stays
+a known failure).
+
+Why the throughput figure is missed: the 32 KiB buffer holds at most seven 4 KiB APPEND packets
+with their digest slots (4,096 + 32 bytes each), and an APPEND packet keeps its words until its
+digest has left, so at most seven of the eight lanes hold a job (392 single-lane blocks in the
+window). Closed-length jobs also start only at TLAST. Eight 4 KiB APPEND packets in flight need
+more than 32 KiB of buffer; open-length jobs do not change that count.
 
 Not built: the string cache and its read at profile enable (PRF_CTRL[0] reads 1 at once), the
 open-length rule in the padding lane and the no-pairing rule for open jobs in the dispatcher

@@ -170,9 +170,12 @@
 #   test_inline_regs          profile and global registers, enable gating s_axis_tready
 #   test_inline_errors        disabled and unknown TIDs, a packet longer than the buffer,
 #                             packet-buffer injection, flush with the output held
-#   test_inline_random        random packets in both modes against hashlib (needs the job path)
-#   test_inline_latency       64-byte SHA-256 APPEND latency, INFO (needs the job path)
-#   test_inline_mixed         memory jobs beside inline packets (needs the job path)
+#   test_inline_random        random packets in both modes against hashlib (needs RECORD)
+#   test_inline_append        random APPEND HASH packets of 0 to 8 KiB, too-long, TID errors
+#   test_inline_latency       64-byte SHA-256 APPEND latency, INFO
+#   test_inline_perf          4 KiB SHA-256 APPEND back to back, target <= 72 eclk per two
+#                             blocks per core (measured as test_pair_perf measures)
+#   test_inline_mixed         memory jobs beside APPEND packets, both checked
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #

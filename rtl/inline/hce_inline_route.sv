@@ -245,8 +245,9 @@ module hce_inline_route
 
   // Fields used elsewhere: the TID and len_open of the offer (closed-length jobs only, the unit
   // offers a packet once its TLAST is in), the command's address and length (the hash reader
-  // reads the whole packet), the word's payload (the digest writer takes it directly).
+  // reads the whole packet), the word's payload (the digest writer takes it directly), the
+  // per-stream command ends (read by the bound checker).
   logic unused_route;
-  assign unused_route = ^{job_i.tid, job_i.len_open, jt_wr_pkt_i, cmd_i, out_i};
+  assign unused_route = ^{job_i.tid, job_i.len_open, jt_wr_pkt_i, cmd_i, out_i, pop_vec};
 
 endmodule
