@@ -1,6 +1,7 @@
 """Sideband key agent of the Abacus-HCE top-level testbench: the SoC key manager's side of the
 key port of hce_top (aclk, valid/ready: key_valid_i, key_ready_o, key_slot_i, key_data_i,
-key_len_i, key_policy_i, key_zeroize_i).
+key_len_i, key_policy_i, key_zeroize_i, and key_data1_i, share 1 of the key: the key is
+key_data_i xor key_data1_i).
 
 An operation holds valid and its payload stable until the cycle in which key_ready_o is high
 (the transfer); then valid drops, or the next queued operation follows back to back. The
@@ -9,7 +10,14 @@ a zeroize) carry random filler, so a key store that did not clear them would be 
 MAC results. An operation not taken within `timeout` aclk cycles is an error (a check that
 cannot run fails): the caller is released, while valid stays high as the port's protocol
 requires and the operations behind it wait. The key bytes never stay on the port: data, length
-and policy are refilled with random values when valid drops."""
+and policy are refilled with random values when valid drops.
+
+Key shares: an operation carries a share-1 value (default 0, so key_data_i alone is the key). A
+load with share1 drives key_data1_i = share1 and key_data_i = (key bytes and filler) xor share1,
+so neither input alone holds a key bit; a zeroize with share1 drives two random shares. While
+valid is low key_data1_i is 0 (the port group's rule: 0 unless a test drives key shares). A top
+level without key_data1_i (a build before the key-share port) takes share-1 value 0 silently;
+an operation with a non-zero share 1 on such a top is an error (the check cannot run)."""
 
 from __future__ import annotations
 
@@ -25,8 +33,10 @@ class HceSidebandOp:
     """One sideband operation; done is set in the cycle it transfers (taken is False when it
     timed out)."""
 
-    def __init__(self, slot: int, key: bytes = b"", policy: int = 0, zeroize: bool = False):
+    def __init__(self, slot: int, key: bytes = b"", policy: int = 0, zeroize: bool = False,
+                 share1: int = 0):
         self.slot = slot
+        self.share1 = share1 & ((1 << 512) - 1)
         self.key = bytes(key)
         self.policy = policy
         self.zeroize = zeroize
@@ -36,7 +46,8 @@ class HceSidebandOp:
 
     def __str__(self):
         what = "zeroize" if self.zeroize else f"load len {len(self.key)} pol 0x{self.policy:02x}"
-        return f"sideband {what} slot {self.slot}"
+        shared = " (two shares)" if self.share1 else ""
+        return f"sideband {what} slot {self.slot}{shared}"
 
 
 class HceSidebandAgent(uvm_component):
@@ -58,6 +69,7 @@ class HceSidebandAgent(uvm_component):
         self.dut = dut
         self.rng = rng
         self.now = now
+        self.has_share1 = hasattr(dut, "key_data1_i")
         self._idle()
         self.task = cocotb.start_soon(self._run())
 
@@ -69,6 +81,8 @@ class HceSidebandAgent(uvm_component):
         d.key_len_i.value = self.rng.randrange(128)
         d.key_policy_i.value = self.rng.randrange(256)
         d.key_zeroize_i.value = self.rng.randrange(2)
+        if self.has_share1:
+            d.key_data1_i.value = 0
 
     def _drive(self, op: HceSidebandOp):
         d = self.dut
@@ -79,6 +93,12 @@ class HceSidebandAgent(uvm_component):
         else:
             data = int.from_bytes(op.key, "little") | ((filler >> (8 * n)) << (8 * n))
             data &= (1 << 512) - 1
+        if self.has_share1:
+            d.key_data1_i.value = op.share1
+            data ^= op.share1
+        elif op.share1:
+            self.errors.append(f"{op}: the top level has no key_data1_i port, so the key "
+                               f"cannot be offered as two shares")
         d.key_slot_i.value = op.slot
         d.key_data_i.value = data
         d.key_len_i.value = self.rng.randrange(128) if op.zeroize else n
@@ -95,12 +115,13 @@ class HceSidebandAgent(uvm_component):
         self.kick.set()
         return op
 
-    def load(self, slot: int, key: bytes, policy: int) -> HceSidebandOp:
+    def load(self, slot: int, key: bytes, policy: int, share1: int = 0) -> HceSidebandOp:
+        """share1: the share-1 value of key_data1_i (0: the key on key_data_i alone)."""
         assert 1 <= len(key) <= 64, "the sideband port carries keys of 1..64 bytes"
-        return self.submit(HceSidebandOp(slot, key, policy))
+        return self.submit(HceSidebandOp(slot, key, policy, share1=share1))
 
-    def zeroize(self, slot: int) -> HceSidebandOp:
-        return self.submit(HceSidebandOp(slot, zeroize=True))
+    def zeroize(self, slot: int, share1: int = 0) -> HceSidebandOp:
+        return self.submit(HceSidebandOp(slot, zeroize=True, share1=share1))
 
     async def _run(self):
         clk = self.dut.aclk
