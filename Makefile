@@ -77,14 +77,17 @@ TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and
 # the unmasked modes, aborts and MACs in the masked build), and a Datacenter-RoT top-level
-# subset (the Keccak paths unmasked and test_masked: masked jobs through the entropy port).
+# subset (the Keccak paths unmasked, test_masked: masked jobs through the entropy port,
+# test_masked_keys: two-share keys, MASKED_ONLY, zeroize races and key-share and share-bank
+# injection, test_masked_sessions: masked sessions and their CTX_INVALID refusals).
 UNIT_TESTS += core.masked cluster.masked
 ARGS_core.masked := MASKED=1
 ARGS_cluster.masked := MASKED=1 \
   COCOTB_TEST_MODULES=test_cluster_masked,test_cluster_modes,test_cluster_abort,test_cluster_mac
 TOP_TESTS  += top-datacenter_rot_masked
 TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
-  test_mac_sessions test_chain test_tree test_csr_periphery test_masked"
+  test_mac_sessions test_chain test_tree test_csr_periphery test_masked test_masked_keys \
+  test_masked_sessions"
 # The inline path at the top level: the stream ports, registers and RAS paths that are built,
 # the specification's end-to-end, latency and mixed-traffic tests (known failures until the job
 # path is built) and a subset showing the memory-job paths unchanged beside the inline unit.

@@ -477,7 +477,28 @@ leakage test ``test_core_leak`` (``make -C dv/unit/core leak``, 2,000 runs, outs
 run time) and its two deliberate test bugs (``make -C dv/unit/core leak-mutants``, table
 ``dv/unit/core/leak_mutants.tsv``, each applied to a copy of the tree) are described in
 :doc:`units/masking`. The top-level subset ``top-datacenter_rot_masked`` runs the Keccak paths'
-tests on the configuration with the option; no top-level job can be masked yet.
+tests on the configuration with the option and the masked top-level tests:
+
+* ``test_masked``: every Keccak-family mode masked beside its unmasked twin through the entropy
+  port, reseeds inside jobs, a repeated seed word, entropy starvation and ENTROPY_TIMEOUT,
+  MASKED_ONLY, a zeroize of a masked KMAC job waiting for entropy, the flag's DESC_INVALID
+  cases.
+* ``test_masked_keys``: keys of 1 to 64 bytes in every slot over the sideband port as two random
+  shares (``key_data_i`` xor ``key_data1_i``) and over the CSRs; masked KMAC128, KMAC256 and
+  KMACXOF with messages of 0 to 8 KiB against the model, pycryptodome and their unmasked twins'
+  bytes; MASKED_ONLY (unmasked KMAC and HMAC refused KEY_POLICY, masked KMAC runs, the table's
+  bit still needed); a zeroize ten blocks into a masked KMAC (KEY_ZEROIZED) and at random
+  points of ten masked KMAC jobs over both ports (the right MAC, or KEY_ZEROIZED or KEY_EMPTY
+  with no output); RAM_KEY injection without and with INJECT bit 7 SHARE1 (single corrected and
+  counted, double KEY_ECC, slot invalid, record); RAM_SHARE_BANK with SHARE1 into the core of a
+  running masked job (single: one retry, CORR_CNT[8] corrected; double: STATE_PARITY, CORR_CNT[8]
+  uncorrectable, a record naming RAM id 8) with an unmasked job beside it.
+* ``test_masked_sessions``: sixteen masked hash sessions over every Keccak algorithm with SQUEEZE
+  parts, spread and on one queue, beside unmasked ones; masked KMAC and KMACXOF sessions; a masked
+  and an unmasked descriptor on one context slot refusing each other (CTX_INVALID, detail the
+  slot, nothing saved, the session going on with a part of the right mark) for HASH, SHAKE
+  squeeze states, KMAC and KMACXOF. Masked sessions are not built: a known failure until they
+  are.
 
 Mutants (``make mutants``). Thirty one-line faults, deliberate test bugs applied one at a time to
 a copy of ``rtl/`` and ``dv/`` (never to the tree itself; the product carries no switch for

@@ -17,7 +17,8 @@ load with share1 drives key_data1_i = share1 and key_data_i = (key bytes and fil
 so neither input alone holds a key bit; a zeroize with share1 drives two random shares. While
 valid is low key_data1_i is 0 (the port group's rule: 0 unless a test drives key shares). A top
 level without key_data1_i (a build before the key-share port) takes share-1 value 0 silently;
-an operation with a non-zero share 1 on such a top is an error (the check cannot run)."""
+a load with a non-zero share 1 on such a top is an error (the check cannot run); a zeroize
+carries no key, so its shares do not matter there."""
 
 from __future__ import annotations
 
@@ -96,7 +97,7 @@ class HceSidebandAgent(uvm_component):
         if self.has_share1:
             d.key_data1_i.value = op.share1
             data ^= op.share1
-        elif op.share1:
+        elif op.share1 and not op.zeroize:
             self.errors.append(f"{op}: the top level has no key_data1_i port, so the key "
                                f"cannot be offered as two shares")
         d.key_slot_i.value = op.slot
