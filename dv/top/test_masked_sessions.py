@@ -94,10 +94,9 @@ class HceMaskedSessionRules:
             tlm.expect_poisoned(exp, tlm.ST_CTX_INVALID, slot)
             exp.dst_len = 0
             self.refused.append((q, sq_idx))
-        elif kind in ("first", "one_shot") and exp.status == tlm.ST_OK and \
+        elif kind == "first" and exp.status == tlm.ST_OK and \
                 tlm.ALG_NAME.get(d.alg) in tlm.KECCAK_ALGS:
-            if kind == "first":
-                self.mark[slot] = flag
+            self.mark[slot] = flag
         return exp
 
 
