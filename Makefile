@@ -78,7 +78,8 @@ TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and
 # the unmasked modes, aborts and MACs in the masked build), and a Datacenter-RoT top-level
 # subset (the Keccak paths unmasked and test_masked: masked jobs through the entropy port).
-UNIT_TESTS += core.masked cluster.masked
+UNIT_TESTS += core.masked cluster.masked key.masked
+ARGS_key.masked := MASKED=1
 ARGS_core.masked := MASKED=1
 ARGS_cluster.masked := MASKED=1 \
   COCOTB_TEST_MODULES=test_cluster_masked,test_cluster_modes,test_cluster_abort,test_cluster_mac

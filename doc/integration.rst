@@ -257,6 +257,13 @@ Ports
      - ``ENT_W`` (32 or 64)
      - entropy word; with ENT_W = 32 two words form one 64-bit seed word, the first in bits
        31:0 (the masking page, Entropy input and registers)
+   * - ``key_data1_i``
+     - in
+     - 512 (``KEY_W``)
+     - share 1 of the sideband key, with ``key_valid_i`` and the other key fields: the key is
+       ``key_data_i xor key_data1_i`` (:doc:`units/key`, Key shares). Only MASKED_KECCAK builds
+       use it; other builds ignore it (tie to 0, or drive it 0 with a key manager that gives
+       one share)
    * - ``s_axis_tvalid``, ``s_axis_tdata``, ``s_axis_tkeep``, ``s_axis_tlast``, ``s_axis_tid``
      - in
      - 1, ``AXI_DATA_W``, ``AXI_DATA_W``/8, 1, 4

@@ -372,8 +372,10 @@ RAS registers
      - INJECT
      - RW
      - 0x00000000
-     - [3:0] target RAM id, [4] double (flip bit a and bit b), [5] arm, [9:8] core (engine
-       RAMs with one instance per core). Arm clears when the target reports that the flip was
+     - [3:0] target RAM id, [4] double (flip bit a and bit b), [5] arm, [6] silent (VERIFY
+       builds), [7] SHARE1 (MASKED_KECCAK builds: a ``RAM_KEY`` injection flips a bit of the
+       slot's key share 1 instead of share 0; reads 0 and ignores writes in other builds),
+       [9:8] core (engine RAMs with one instance per core). Arm clears when the target reports that the flip was
        written; a write in the same cycle wins. Held on both sides: the bus-domain copy arms
        ``RAM_RD_BUF`` and ``RAM_DESC_BUF``, the engine copy ``RAM_CTX``, ``RAM_KEY``, the
        state-bank parity of the core in [9:8] (``RAM_STATE_BANK``), the midstate store of that

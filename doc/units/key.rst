@@ -139,8 +139,7 @@ ACQUIRE whose job is not masked (``hce_key_req_t.masked``, the descriptor's mask
 the cluster sends with every request of the lane's job) gets ``ST_KEY_POLICY`` on such a slot,
 after the table's check; a masked job needs the table's bit as well. Without MASKED_KECCAK the
 bit grants and refuses nothing (no job can be masked there). The key shares of a masked build
-(two SECDED shares per slot, the sideband port's second share, the CSR load split with PRNG
-bits) are specified in the masking page and not built: a slot holds one copy of the key.
+are the section Key shares below.
 
 Loads and zeroizes
 ------------------
@@ -212,6 +211,51 @@ one), reported when a user write replaces the word or a scrub read finds it no l
   load of the slot); a FETCH read is the user read that drops it. The result of a scrub read
   of a slot that holds no key (valid bit at the grant) is dropped: no write-back, no event, no
   report, since a load rewrites all its words before any FETCH can read them.
+
+Key shares (MASKED_KECCAK)
+--------------------------
+
+With the option every slot holds its key as two shares, ``K = K0 xor K1``; without it (both
+shipped configurations) none of this exists, the store is the one described above, with its
+size and cycles unchanged.
+
+* RAMs: share 0 in ``u_ram`` (the RAM above), share 1 in a second ``hce_ecc_ram_1p``
+  (``u_ram1``) of the same ``NUM_KEYS`` x 8 words, each word its own Hsiao (72,64) code word.
+  Load and zeroize writes and FETCH reads use both RAMs in the same cycle at the same address
+  ``{slot, word}``, so a load still takes its eight write cycles and a FETCH its beat per cycle.
+  Each RAM has its own scrub controller (``u_scrub``, ``u_scrub1``), which both zero their RAM
+  after reset in the same ``NUM_KEYS`` x 8 cycles (``init_done_o`` when both are done) and then
+  scrub in their RAM's free cycles with the port priority above.
+* Load input: ``load_key1_i`` (512 bits) is share 1 of the operation at the head of the
+  key-load FIFO (the FIFO is widened by 512 bits in this build only). A sideband load carries
+  the sideband port's second share ``key_data1_i``, a CSR load zero, a zeroize zero.
+* Split at load time: the store has its own PRNG, ``u_prng`` (``hce_prng`` with 4 Trivium
+  instances and 512 bits per take, the masking page's generator), seeded with 8 words from the
+  entropy distribution (``hce_ent_dist``, which serves it as requester ``NUM_CORES`` after the
+  cores, round robin with them), never reseeded. A load takes one fresh 512-bit value ``R`` in
+  the cycle its write starts, into the share-mask register, and writes word ``w`` as
+  ``K0[w] xor R[w]`` into share 0 and ``K1[w] xor R[w]`` into share 1, with the bytes at and
+  above len zero in both. A CSR load (``K1 = 0``) is thereby split into two shares that are
+  each uniform; a sideband load's sharing is refreshed, so the stored shares do not repeat the
+  key manager's. No unit forms ``K0 xor K1`` on the load path. A load waits (pending, not yet
+  written) while the PRNG has no fresh value: before its seed is in and for two cycles after a
+  take; zeroizes never wait. The share-mask register is zeroed in the edge of the last write.
+* Zeroize: writes zero to both shares (both RAMs, the same eight cycles).
+* FETCH: the request's ``masked`` bit (the lane's job) chooses the beat. A masked job's beats
+  carry share 0 in ``data`` and share 1 on ``beat_data1_o`` (the beat FIFOs have a share-1
+  field in this build); an unmasked job's beats carry ``K0 xor K1`` in ``data`` and zero share
+  1 (an unmasked job is not masked: its key enters state share 0 as in a build without the
+  option). ``err`` is set when either share's word is uncorrectable; either invalidates the
+  slot. A blind FETCH streams zeros in both shares.
+* ECC events and scrub reports of share 1 leave on ``evt1_o``, ``scrub1_valid_o`` and
+  ``scrub1_addr_o`` (the RAS collector's two key share-1 sources), with RAM id ``RAM_KEY`` and
+  the word address ``NUM_KEYS x 8 + {slot, word}`` (share 1's words follow share 0's).
+* Injection: ``inj_share1_i`` (``REG_INJECT`` bit 7 SHARE1) sends the ``RAM_KEY`` injection to
+  share 1's RAM, else to share 0's; the next load or zeroize write takes it as above.
+* Key copies of this build, besides those listed under Loads and zeroizes: share 1 in the
+  sideband input register, the FIFO entry and the parked-load register (each cleared with its
+  share-0 bits), the share-mask register (zeroed after the write), share 1's RAM words (cleared
+  by a zeroize), the beat FIFOs' share-1 fields (zeroed as their beat is taken).
 
 Key-load path (aclk)
 --------------------
@@ -340,6 +384,20 @@ input from the design (white-box) and checks it against its own holders and stre
 * ``test_key_perf``: a 64-byte key's 8 beats in 8 consecutive cycles, the first 4 cycles after
   the FETCH; all clusters fetching at once get 8 x ``NUM_CORES`` beats in at most 8 x
   ``NUM_CORES`` + 6 cycles (measured 36 cycles for 32 beats at Datacenter-RoT).
+* ``test_key_masked``: MASKED_ONLY against four policies, masked and unmasked ACQUIREs of three
+  op/algorithm pairs; with MASKED=1 the unmasked ones are refused after the table, without the
+  option the bit changes nothing.
+
+``make -C dv/unit/key MASKED=1`` (top level ``make test-key.masked``, Datacenter-RoT
+parameters; ``CONFIG=sb`` for Secure-boot) builds the store with MASKED_KECCAK and runs every
+test above with key shares (the model's loads carry a random share 1, or zero for a CSR-style
+load; the environment feeds the store's PRNG random seed words; every masked FETCH's beat
+shares must XOR to the key, every unmasked FETCH's share 1 must be zero), and
+``test_key_shares``: the stored shares XOR to the key, share 1 is neither zero nor the port's
+share 1 (split and refreshed), bytes above len are zero in both (white-box on both RAMs);
+zeroize clears both shares; SHARE1 single-bit injection corrected on three FETCHes (events on
+``evt1_o`` only), double-bit (err, slot invalid); share 0 injection reports on ``evt_o`` only;
+share 1's scrub repairs a single-bit word and holds a double-bit word under the report rule.
 
 Integration
 -----------

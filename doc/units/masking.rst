@@ -16,10 +16,15 @@ and ends a masked job ENTROPY_TIMEOUT (``make -C dv/unit/cluster MASKED=1``). Th
 has the entropy port and its crossing, the round-robin seed distribution, the engine registers
 and ERR_CAUSE_ENTROPY; with MASKED_KECCAK, REG_FEATURE bit 18 (FEAT_MASKED) is set and the
 descriptor flag is legal on one-shot Keccak-family HASH and KMAC jobs (``test_masked`` in
-``datacenter_rot_masked``). Key shares, masked sessions, masked CHAIN and TREE, MASKED_ONLY and
-the share-bank injection are specified below and not built (Not built in this release); until
-they land a masked KMAC key is absorbed unshared (block-buffer share 1 is zero for every word,
-key words included), and the flag gives DESC_INVALID on session parts, CHAIN and TREE.
+``datacenter_rot_masked``). The key store's MASKED_ONLY policy bit and its key shares (two
+SECDED shares per slot, the sideband port's second share ``key_data1_i``, the CSR load split with
+the key store's PRNG, zeroization and scrubbing of both shares, REG_INJECT bit 7 SHARE1) are
+built (:doc:`key`, Key shares; ``make -C dv/unit/key MASKED=1``), and the padding unit writes a
+masked KMAC job's key shares into the two block-buffer shares (:doc:`padding`, Key shares;
+``make -C dv/unit/cluster MASKED=1``): no unit combines the shares of a masked job's key.
+Masked sessions, masked CHAIN and TREE and the share-bank error-log id and injection are
+specified below and not built (Not built in this release); the flag gives DESC_INVALID on
+session parts, CHAIN and TREE.
 
 Sharing
 -------
@@ -177,18 +182,37 @@ Built:
   dispatcher carries it in the core job (``hce_core_job_t.masked``); the cluster holds it for
   lane 0's job (``hce_cluster_msk``).
 
+Built for the keys:
+
+- Key-slot policy bit MASKED_ONLY (policy bit 6, :doc:`key`, Policy table): a job using the
+  slot without ``masked`` ends KEY_POLICY; every key request of a lane carries its job's flag.
+- Key shares (:doc:`key`, Key shares): each slot holds two SECDED shares in two RAMs; the
+  sideband port's second 512-bit share input ``key_data1_i`` (the key is the XOR of the two,
+  carried beside the operation through the key-load arbiter and the key-load FIFO); every load
+  is split (CSR, share 1 zero) or refreshed (sideband) at load time with 512 bits of the key
+  store's own PRNG (``hce_prng``, four Trivium instances, seeded with 8 words by
+  ``hce_ent_dist`` as its requester after the cores; a load waits for it, a zeroize never);
+  zeroization clears both shares; each share's RAM has its own scrub controller; REG_INJECT bit
+  7 SHARE1 sends a ``RAM_KEY`` injection to share 1; share 1's ECC events and scrub reports
+  reach the RAS unit through two more sources of the engine's event collector, with RAM id
+  ``RAM_KEY`` and word address ``NUM_KEYS x 8 + {slot, word}``.
+- A masked job's FETCH beats carry both shares; the cluster's beat buffer and the padding unit
+  carry share 1 beside share 0 (:doc:`padding`, Key shares) into block-buffer share 1, so the
+  key's shares meet only in the permutation's share banks, never in one gate. An unmasked job's
+  FETCH gets the joined key in share 0 and zero in share 1 (the key store XORs the shares in
+  its beat path for it): unmasked jobs are not masked, and their absorb stays the one of a
+  build without the option.
+
 Specified, not built (Not built in this release below):
 
 - Masked session parts, masked CHAIN and TREE jobs (the flag gives DESC_INVALID on them).
-- Key-slot policy bit MASKED_ONLY: a job using the slot without ``masked`` ends KEY_POLICY.
-- Key shares: each slot holds two SECDED shares; the sideband port gains a second 512-bit share
-  input (the key is the XOR of the two); a CSR load is split at load time with PRNG bits;
-  zeroization clears both shares; scrubbing covers both; the padding unit writes the key
-  shares into the two block-buffer shares (its share-1 writes; today share 1 is zero).
 - Sessions: a masked context holds both shares (2 x 25 words and metadata), its metadata marks
   it masked; a masked context restored by an unmasked descriptor, or the other way round, ends
   CTX_INVALID.
-- Error-log RAM id 8 RAM_SHARE_BANK (share-bank parity) and the share-bank injection target.
+- Error-log RAM id 8 RAM_SHARE_BANK (share-bank parity; ``NUM_RAM_IDS`` 9) and the
+  share-bank injection target (REG_INJECT with RAM_SHARE_BANK flips a share-bank bit of the
+  core in [9:8]). Today a share-bank parity error of a masked job is reported with the state
+  bank's id (``RAM_STATE_BANK``), and the core's share-bank injection input is tied off.
 
 Leakage test
 ------------
@@ -215,16 +239,13 @@ key joined at the core input (share 1 zero), and the chi randomness tied to zero
 Not built in this release
 -------------------------
 
-- Cluster: the padding unit's share-1 block-buffer writes (``bb_wr_data1_i``; the cluster ties
-  it to zero, so a masked KMAC job's key words enter share 0 unshared and are masked only from
-  the refresh of the permutation start that absorbs them).
-- Top level: MASKED_ONLY, the key store's two shares (sideband share input, CSR split,
-  zeroization, scrubbing), masked sessions (two-share save and restore, the masked mark in the
+- Top level: masked sessions (two-share save and restore, the masked mark in the
   metadata and CTX_INVALID on a mismatch; the flag is DESC_INVALID on session parts), masked
   CHAIN and TREE with two-share feedback (DESC_INVALID), the RAM_SHARE_BANK error-log id and
   the share-bank injection target in the register map, and these top-level tests of the
   acceptance list: MASKED_ONLY refusal, masked and unmasked sessions refusing each other, a
   zeroize racing a masked KMAC job, injection into both shares, masked sessions, CHAIN and
-  TREE; the keys are loaded over both ports but not as shares.
+  TREE (the top-level tests of MASKED_ONLY, key shares, zeroize and injection are written from
+  this page apart from the RTL, ``test_masked_keys*``).
 - Core: the masked save reads the joined state and a restore or a CORE_INIT with mid loads the
   state into share 0 with share 1 zero (the next permutation start refreshes the sharing).

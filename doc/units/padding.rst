@@ -246,6 +246,22 @@ N and S, is in its fill step), so a KMAC job's key words arrive while the first 
 block is filled and never wait on the port while S is read. In
 ``hce_cluster`` the port is driven by ``hce_cluster_key``, which passes the key store's beats.
 
+Key shares (``MASKED_KECCAK`` = 1, :doc:`masking`). Each key word comes with its share 1 on
+``key_pad_data1_i`` (a masked job's key is ``key_pad_word_i.word.data xor key_pad_data1_i``; an
+unmasked job's share 1 is zero, the key store gives it the joined key). Each lane has a second
+packer (``hold1``, 56 bits) that takes, in a key string step, the same bytes of share 1 that the
+first packer takes of share 0 (``bytes_down`` by the same offset, masked to the same count,
+without the recipe's XOR byte, which is public and goes into share 0 only) and zero in every
+other step, and shifts and empties with the first packer's counts. A pad word's share 1 is that
+packer's word (zero for the padding words of PH_FIN); stage 2 registers it beside share 0 and
+writes it as ``pad_core_bb_wr_data1_o``, the core's ``bb_wr_data1_i`` (Keccak format; SHA-2
+jobs are never masked and write zero). So a key byte's two shares enter the two block-buffer
+shares at one position and no gate of the unit combines them; restore words write share 1
+zero. Without the option the second packer and register do not exist and
+``pad_core_bb_wr_data1_o`` is zero. Tested in the cluster bench's masked build
+(``make -C dv/unit/cluster MASKED=1``: its key-store model sends a masked job's key as two
+random shares, and every masked KMAC digest is checked against pycryptodome).
+
 Byte counter and rebase
 -----------------------
 

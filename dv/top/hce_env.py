@@ -91,6 +91,8 @@ class HceEnv(uvm_env):
         dut.key_len_i.value = 0
         dut.key_policy_i.value = 0
         dut.key_zeroize_i.value = 0
+        # Share 1 of the sideband key (MASKED_KECCAK builds; the key is key_data_i ^ key_data1_i)
+        dut.key_data1_i.value = 0
         # Life-cycle injection enable: high by default, so the injection tests run as in a
         # development life cycle (the lock tests drive it low themselves).
         dut.inj_en_i.value = 1

@@ -75,6 +75,7 @@ module hce_cluster
     input logic key_beat_valid_i,  // key beat offered
     output logic key_beat_ready_o,  // key beat taken
     input hce_key_beat_t key_beat_i,  // key bytes (FETCH)
+    input logic [WORD_W-1:0] key_beat_data1_i,  // their key share 1 (MASKED_KECCAK)
     input logic [LANES-1:0] key_kill_i,  // held slot zeroized
     // Tree sequencer configuration
     input logic [7:0] tree_limit_i,  // node-stack limit
@@ -194,6 +195,8 @@ module hce_cluster
   logic                                                 key_pad_ready;
   logic              [      LANES-1:0]                  pad_key_due;
   hce_key_word_t                                        key_pad_word;
+  logic              [     WORD_W-1:0]                  key_pad_data1;
+  logic              [     WORD_W-1:0]                  pad_core_bb_wr_data1;
   // Padding unit message input: the sequencer's or the chain and tree sequencer's words
   logic              [      LANES-1:0]                  ctrl_pad_src_cts;
   logic              [      LANES-1:0]                  msg_pad_valid;
@@ -351,7 +354,9 @@ module hce_cluster
   // -----------------------------------------------------------------------------------------
   // Key-store port: requests of both lanes, answers, key words to the padding unit
   // -----------------------------------------------------------------------------------------
-  hce_cluster_key u_key (
+  hce_cluster_key #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_key (
       .clk_i           (clk_cl),
       .rst_ni          (rst_ni),
       .lane_acquire_i  (ctrl_key_acquire),
@@ -378,10 +383,12 @@ module hce_cluster
       .key_beat_valid_i(key_beat_valid_i),
       .key_beat_ready_o(key_beat_ready_o),
       .key_beat_i      (key_beat_i),
+      .key_beat_data1_i(key_beat_data1_i),
       .key_kill_i      (key_kill_i),
       .key_pad_valid_o (key_pad_valid),
       .key_pad_ready_i (key_pad_ready),
-      .key_pad_word_o  (key_pad_word)
+      .key_pad_word_o  (key_pad_word),
+      .key_pad_data1_o (key_pad_data1)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -442,7 +449,9 @@ module hce_cluster
     assign cts_pad_ready[l] = ctrl_pad_src_cts[l] && pad_msg_ready[l];
   end
 
-  hce_pad u_pad (
+  hce_pad #(
+      .MASKED_KECCAK(MASKED_KECCAK)
+  ) u_pad (
       .clk_i                 (clk_cl),
       .rst_ni                (rst_ni),
       .ctrl_pad_start_i      (ctrl_pad_start),
@@ -463,8 +472,10 @@ module hce_cluster
       .key_pad_ready_o       (key_pad_ready),
       .pad_key_due_o         (pad_key_due),
       .key_pad_word_i        (key_pad_word),
+      .key_pad_data1_i       (key_pad_data1),
       .pad_core_bb_wr_valid_o(pad_core_bb_wr_valid),
-      .pad_core_bb_wr_o      (pad_core_bb_wr)
+      .pad_core_bb_wr_o      (pad_core_bb_wr),
+      .pad_core_bb_wr_data1_o(pad_core_bb_wr_data1)
   );
 
   hce_cluster_ctrl #(
@@ -701,11 +712,10 @@ module hce_cluster
       .mid_inj_i        (mid_inj_i),
       .mid_inj_fired_o  (mid_inj_fired_o),
       .sinj_i           (sinj_i),
-      // Masked Keccak. Block-buffer share 1 is zero: every word the padding unit writes is
-      // public or a key word, and the key store holds no shares yet (doc/units/masking, Not
-      // built), so a masked KMAC key enters share 0; the share-bank injection is not mapped.
+      // Masked Keccak. Block-buffer share 1 is the padding unit's share-1 word: a masked
+      // KMAC job's key share 1, zero for every public byte.
       .cmd_masked_i     (msk_core_masked),
-      .bb_wr_data1_i    ('0),
+      .bb_wr_data1_i    (pad_core_bb_wr_data1),
       .seed_valid_i     (seed_valid_i),
       .seed_ready_o     (seed_ready_o),
       .seed_i           (seed_i),

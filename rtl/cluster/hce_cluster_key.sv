@@ -11,7 +11,8 @@
 //            ready on both sides; an entry is zeroed when it is taken) to the padding unit's
 //            key port by their lane; beats of a killed lane, and a beat with err, are taken at
 //            the buffer head and dropped. A zeroize of a held slot (key_kill_i) and a beat with
-//            err are kill events of the lane.
+//            err are kill events of the lane. MASKED_KECCAK: each beat's key share 1 passes the
+//            buffer beside it (zeroed alike) to the padding unit's share-1 key input.
 // Latency  : a request is on key_req_o in the cycle after its event at the earliest; an
 //            answer reaches the lane control one cycle after key_rsp_valid_i; a key beat is
 //            offered to the padding unit one cycle after it is taken from the key store; kill
@@ -21,7 +22,9 @@
 module hce_cluster_key
   import hce_pkg::*;
   import hce_cluster_pkg::*;
-(
+#(
+    parameter bit MASKED_KECCAK = 0  // key beats carry share 1
+) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // active low
     // Lane control
@@ -50,11 +53,13 @@ module hce_cluster_key
     input logic key_beat_valid_i,  // key beat offered
     output logic key_beat_ready_o,  // key beat taken
     input hce_key_beat_t key_beat_i,  // key beat
+    input logic [WORD_W-1:0] key_beat_data1_i,  // its key share 1 (MASKED_KECCAK)
     input logic [LANES-1:0] key_kill_i,  // holder's slot pending
     // Padding unit key port
     output logic key_pad_valid_o,  // key word offered
     input logic key_pad_ready_i,  // key word taken
-    output hce_key_word_t key_pad_word_o  // key word, lane tag
+    output hce_key_word_t key_pad_word_o,  // key word, lane tag
+    output logic [WORD_W-1:0] key_pad_data1_o  // its key share 1
 );
 
   // Per-lane request state. acq: ACQUIRE to send; wait: answer due; hold: the lane holds the
@@ -232,6 +237,33 @@ module hce_cluster_key
         bs_q       <= bs_valid_q ? '0 : key_beat_i;
       end
     end
+  end
+
+  // Share 1 of the buffered beats, loaded and zeroed with the entries above.
+  if (MASKED_KECCAK) begin : gen_share1
+    logic [WORD_W-1:0] bh1_q;
+    logic [WORD_W-1:0] bs1_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bh1_q <= '0;
+        bs1_q <= '0;
+      end else begin
+        if (bh_load) begin
+          bh1_q <= bs_valid_q ? bs1_q : (beat_in_xfer ? key_beat_data1_i : '0);
+        end
+        if (bs_load) begin
+          bs1_q <= bs_valid_q ? '0 : key_beat_data1_i;
+        end
+      end
+    end
+
+    assign key_pad_data1_o = bh1_q;
+  end else begin : gen_no_share1
+    logic unused_data1;
+
+    assign unused_data1    = ^key_beat_data1_i;
+    assign key_pad_data1_o = '0;
   end
 
   // A killed lane's beats, and a beat whose word was uncorrectable, never reach the padding

@@ -18,43 +18,46 @@ module hce_pad_lane
   import hce_cluster_pkg::*;
   import hce_pad_pkg::*;
 #(
-    parameter int unsigned LANE = 0  // index of the lane (key words carry it)
+    parameter int unsigned LANE          = 0,  // index of the lane (key words carry it)
+    parameter bit          MASKED_KECCAK = 0   // key share-1 packer (units/masking)
 ) (
-    input  logic                        clk_i,        // eclk
-    input  logic                        rst_ni,       // eclk reset, active low
+    input  logic                        clk_i,         // eclk
+    input  logic                        rst_ni,        // eclk reset, active low
     // Controller
-    input  logic                        start_i,      // the lane starts job_i
-    input  hce_pad_job_t                job_i,        // job
-    input  logic                        flush_i,      // drop the job
-    input  logic                        taken_i,      // block captured by the core
-    input  logic                        hold_i,       // the lane's half is still in use
-    output logic                        blk_ready_o,  // block complete in the buffer
-    output logic                        blk_final_o,  // it is the job's last
-    output logic                        busy_o,       // a step is left
+    input  logic                        start_i,       // the lane starts job_i
+    input  hce_pad_job_t                job_i,         // job
+    input  logic                        flush_i,       // drop the job
+    input  logic                        taken_i,       // block captured by the core
+    input  logic                        hold_i,        // the lane's half is still in use
+    output logic                        blk_ready_o,   // block complete in the buffer
+    output logic                        blk_final_o,   // it is the job's last
+    output logic                        busy_o,        // a step is left
     // Lane selection
-    output logic                        can_go_o,     // a step is possible
-    input  logic                        go_i,         // the step is taken this cycle
+    output logic                        can_go_o,      // a step is possible
+    input  logic                        go_i,          // the step is taken this cycle
     // Message input (sequencer)
-    input  logic                        seq_valid_i,  // word offered
-    input  hce_byte_word_t              seq_word_i,   // word
-    output logic                        seq_take_o,   // the step uses the word up
+    input  logic                        seq_valid_i,   // word offered
+    input  hce_byte_word_t              seq_word_i,    // word
+    output logic                        seq_take_o,    // the step uses the word up
     // Key port
-    input  logic                        key_valid_i,  // key word offered (any lane)
-    input  hce_key_word_t               key_word_i,   // key word, lane tag
-    output logic                        key_take_o,   // the step uses the word up
-    output logic                        key_due_o,    // KMAC: the key group comes next
+    input  logic                        key_valid_i,   // key word offered (any lane)
+    input  hce_key_word_t               key_word_i,    // key word, lane tag
+    input  logic           [WORD_W-1:0] key_data1_i,   // its key share 1 (MASKED_KECCAK)
+    output logic                        key_take_o,    // the step uses the word up
+    output logic                        key_due_o,     // KMAC: the key group comes next
     // Restore writes of this lane
-    input  logic                        rs_tail_i,    // word index, packer, suffix
-    input  logic                        rs_cnt_lo_i,  // byte count bits 63:0
-    input  logic                        rs_cnt_hi_i,  // byte count bits 127:64
-    input  hce_pad_rs_t                 rs_i,         // restore write
+    input  logic                        rs_tail_i,     // word index, packer, suffix
+    input  logic                        rs_cnt_lo_i,   // byte count bits 63:0
+    input  logic                        rs_cnt_hi_i,   // byte count bits 127:64
+    input  hce_pad_rs_t                 rs_i,          // restore write
     // Stage 2
-    output logic                        emit_o,       // pad word built this cycle
-    output logic           [WORD_W-1:0] emit_word_o,  // pad word, message byte order
-    output logic           [       4:0] widx_o,       // its index in the block
-    output hce_pad_kind_e               kind_o,       // buffer format
+    output logic                        emit_o,        // pad word built this cycle
+    output logic           [WORD_W-1:0] emit_word_o,   // pad word, message byte order
+    output logic           [WORD_W-1:0] emit_word1_o,  // its share 1 (key bytes, else 0)
+    output logic           [       4:0] widx_o,        // its index in the block
+    output hce_pad_kind_e               kind_o,        // buffer format
     // Save
-    output hce_pad_sess_t               sess_o        // count, partial block
+    output hce_pad_sess_t               sess_o         // count, partial block
 );
 
   if (LANE >= LANES) begin : gen_lane_chk
@@ -467,15 +470,57 @@ module hce_pad_lane
     end
   end
 
-  assign busy_o        = (phase_q != PH_IDLE);
-  assign blk_ready_o   = ready_q;
-  assign blk_final_o   = final_q;
-  assign seq_take_o    = seq_take;
-  assign key_take_o    = key_take;
+  assign busy_o      = (phase_q != PH_IDLE);
+  assign blk_ready_o = ready_q;
+  assign blk_final_o = final_q;
+  assign seq_take_o  = seq_take;
+  assign key_take_o  = key_take;
   // The KMAC key is fetched only once the first group (N and S) is filling its last block, so
   // no key beat waits in the cluster while the customization string is read.
-  assign key_due_o     = more_q && (phase_q == PH_FILL);
-  assign emit_word_o   = step_word;
+  assign key_due_o   = more_q && (phase_q == PH_FILL);
+  assign emit_word_o = step_word;
+
+  // -------------------------------------------------------------------------------------------
+  // Share 1 (MASKED_KECCAK): a second packer beside the first, fed only with the key's share-1
+  // bytes (zero for every other byte, so the constant XORs, encodings and padding stay in share
+  // 0). It shifts and holds under the same byte counts as the first, so a key byte's two
+  // shares land at one block position and no gate sees both.
+  // -------------------------------------------------------------------------------------------
+  if (MASKED_KECCAK) begin : gen_share1
+    logic [55:0] hold1_q;
+    logic [55:0] hold1_d;
+    logic [WORD_W-1:0] chunk1;
+    logic [119:0] merged1;
+
+    assign chunk1  = str_key ? (bytes_down(key_data1_i, in_off_q) & byte_mask(take)) : '0;
+    assign merged1 = {64'd0, hold1_q} | bytes_up(chunk1, hold_n_q);
+
+    always_comb begin
+      hold1_d = hold1_q;
+      if (go_i && use_packer) begin
+        hold1_d = total[3] ? merged1[119:64] : merged1[55:0];
+      end
+      if (go_i && (phase_q == PH_FIN) && !started_q) begin
+        hold1_d = '0;
+      end
+    end
+
+    // A restore loads share 0's partial block only: a restored job is not masked.
+    always_ff @(posedge clk_i) begin
+      if ((start_i && (!job_i.resume || job_i.rebase)) || flush_i || rs_tail_i) begin
+        hold1_q <= '0;
+      end else if (go_i) begin
+        hold1_q <= hold1_d;
+      end
+    end
+
+    assign emit_word1_o = (phase_q == PH_FIN) ? '0 : merged1[WORD_W-1:0];
+  end else begin : gen_no_share1
+    logic unused_data1;
+
+    assign unused_data1 = ^key_data1_i;
+    assign emit_word1_o = '0;
+  end
   assign widx_o        = widx_q;
   assign kind_o        = kind_q;
   assign sess_o.cnt    = cnt;

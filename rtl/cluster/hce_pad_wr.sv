@@ -4,14 +4,17 @@
 //            word i = rate lane i (little-endian), SHA-512 family word i = big-endian W_i,
 //            SHA-224/256 one pair write (BB_PAIR_BASE + i) of the big-endian 32-bit W_2i and
 //            W_2i+1 into the lane's half. A flush of the word's lane in its write cycle drops
-//            the write.
+//            the write. SHARE1: the word's share 1 (Keccak format; masked Keccak builds) is
+//            registered beside it and written as the block buffer's share-1 data.
 // Latency  : a word presented in cycle t is written in t+1.
 // Handshake: no ready; the block buffer takes a write every cycle.
 module hce_pad_wr
   import hce_pkg::*;
   import hce_core_pkg::BB_PAIR_BASE;
   import hce_pad_pkg::*;
-(
+#(
+    parameter bit SHARE1 = 0  // share-1 word register (MASKED_KECCAK)
+) (
     input  logic                          clk_i,          // eclk
     input  logic                          rst_ni,         // eclk reset, active low
     // Word of this cycle (stage 1 or restore)
@@ -20,6 +23,7 @@ module hce_pad_wr
     input  hce_pad_kind_e                 kind_i,         // the lane's buffer format
     input  logic          [          4:0] widx_i,         // pad word index
     input  logic          [   WORD_W-1:0] word_i,         // pad word, message byte order
+    input  logic          [   WORD_W-1:0] word1_i,        // its share 1 (SHARE1)
     // Flush of each lane
     input  logic          [    LANES-1:0] flush_i,        // drop the lane's word
     // Lane of the word in stage 2
@@ -27,7 +31,8 @@ module hce_pad_wr
     output logic          [LANE_ID_W-1:0] lane_o,         // its lane
     // Block-buffer write to the core
     output logic                          bb_wr_valid_o,
-    output hce_bb_wr_t                    bb_wr_o
+    output hce_bb_wr_t                    bb_wr_o,
+    output logic          [   WORD_W-1:0] bb_wr_data1_o   // share 1 (SHARE1, else 0)
 );
 
   logic                          s2_valid_q;
@@ -73,6 +78,25 @@ module hce_pad_wr
         bb_wr_o.data      = s2_word_q;
       end
     endcase
+  end
+
+  // Share 1 is a Keccak word (little-endian lane, like share 0's Keccak format); SHA-2 jobs are
+  // never masked and carry zero.
+  if (SHARE1) begin : gen_share1
+    logic [WORD_W-1:0] s2_word1_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        s2_word1_q <= word1_i;
+      end
+    end
+
+    assign bb_wr_data1_o = s2_word1_q;
+  end else begin : gen_no_share1
+    logic unused_word1;
+
+    assign unused_word1  = ^word1_i;
+    assign bb_wr_data1_o = '0;
   end
 
   assign bb_wr_valid_o = s2_valid_q && !flush_i[s2_lane_q];

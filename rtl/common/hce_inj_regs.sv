@@ -11,7 +11,9 @@
 //            arm_o is low and their fields return to the reset values (an armed injection is
 //            dropped); REG_SCRUB_CTRL is not affected. SILENT (recompute option): REG_INJECT
 //            [6] silent is kept (a state-bank target then flips data and parity together);
-//            without it bit 6 reads 0 and silent_o is 0.
+//            without it bit 6 reads 0 and silent_o is 0. SHARE1 (masked Keccak option):
+//            REG_INJECT [7] share1 is kept (the target's share 1: key shares, share bank);
+//            without it bit 7 reads 0 and share1_o is 0.
 // Latency  : a write is visible on the outputs in the next cycle; allow_i low drops arm_o and
 //            the read values in the same cycle, the fields at the next edge.
 // Handshake: wr_*_i are one-cycle write strobes with wdata_i / wmask_i; outputs are levels.
@@ -20,6 +22,7 @@ module hce_inj_regs
 #(
     parameter  int unsigned NUM_IDS  = NUM_RAM_IDS,
     parameter  bit          SILENT   = 0,                   // REG_INJECT[6] silent state-bank fault
+    parameter  bit          SHARE1   = 0,                   // REG_INJECT[7] share 1 (MASKED_KECCAK)
     localparam int unsigned RAM_ID_W = $bits(hce_ram_id_e)
 ) (
     input  logic                           clk_i,        // register clock
@@ -39,6 +42,7 @@ module hce_inj_regs
     output logic                           arm_o,        // armed, RAM id below NUM_IDS
     output logic                           dbl_o,        // two bits
     output logic                           silent_o,     // silent fault (SILENT)
+    output logic                           share1_o,     // share 1 is the target (SHARE1)
     output logic            [         7:0] bit_a_o,      // code bit (state bank: lane)
     output logic            [         7:0] bit_b_o,      // second code bit (data bit)
     output hce_scrub_ctrl_t                scrub_o       // scrub enable and interval
@@ -51,6 +55,8 @@ module hce_inj_regs
   logic [ RAM_ID_W-1:0] ram_q;
   logic                 dbl_q;
   logic                 silent_q;
+  logic                 share1_q;
+  logic                 share1_new;
   logic                 arm_q;
   logic                 arm_d;
   logic [CORE_ID_W-1:0] core_q;
@@ -67,7 +73,8 @@ module hce_inj_regs
   logic                 scrub_en_new;
   logic [         15:0] scrub_interval_new;
 
-  assign inject_rd_o = allow_i ? {22'b0, 2'(core_q), 1'b0, silent_q, arm_q, dbl_q, 4'(ram_q)} : '0;
+  assign inject_rd_o = allow_i ?
+      {22'b0, 2'(core_q), share1_q, silent_q, arm_q, dbl_q, 4'(ram_q)} : '0;
   assign bits_rd_o = allow_i ? {16'b0, bit_b_q, bit_a_q} : '0;
   assign refused_o = !allow_i && (wr_inject_i || wr_bits_i);
   assign scrub_rd_o = {scrub_interval_q, 15'b0, scrub_en_q};
@@ -77,6 +84,7 @@ module hce_inj_regs
       (wdata_i[RAM_ID_W-1:0] & wmask_i[RAM_ID_W-1:0]);
   assign dbl_new = wmask_i[4] ? wdata_i[4] : dbl_q;
   assign silent_new = SILENT && (wmask_i[6] ? wdata_i[6] : silent_q);
+  assign share1_new = SHARE1 && (wmask_i[7] ? wdata_i[7] : share1_q);
   assign arm_new = wmask_i[5] ? wdata_i[5] : arm_q;
   assign core_new = (core_q & ~wmask_i[8+:CORE_ID_W]) | (wdata_i[8+:CORE_ID_W] &
       wmask_i[8+:CORE_ID_W]);
@@ -100,6 +108,7 @@ module hce_inj_regs
       ram_q            <= '0;
       dbl_q            <= 1'b0;
       silent_q         <= 1'b0;
+      share1_q         <= 1'b0;
       arm_q            <= 1'b0;
       core_q           <= '0;
       bit_a_q          <= '0;
@@ -112,6 +121,7 @@ module hce_inj_regs
         ram_q    <= '0;
         dbl_q    <= 1'b0;
         silent_q <= 1'b0;
+        share1_q <= 1'b0;
         arm_q    <= 1'b0;
         core_q  <= '0;
         bit_a_q <= '0;
@@ -122,6 +132,7 @@ module hce_inj_regs
           ram_q    <= ram_new;
           dbl_q    <= dbl_new;
           silent_q <= silent_new;
+          share1_q <= share1_new;
           core_q   <= core_new;
         end
         if (wr_bits_i) begin
@@ -140,6 +151,7 @@ module hce_inj_regs
   assign ram_o = ram_q;
   assign dbl_o = dbl_q;
   assign silent_o = silent_q;
+  assign share1_o = share1_q;
   assign bit_a_o = bit_a_q;
   assign bit_b_o = bit_b_q;
 

@@ -10,7 +10,9 @@
 //            A CSR operation offered while csr_lock_i, or a CSR load into a slot whose
 //            SIDEBAND_ONLY flag is set, is taken and dropped with a refused_o pulse; the flags
 //            (set by a load with policy bit 1, cleared by a sideband load without it, kept by a
-//            zeroize) change as the FIFO takes a load.
+//            zeroize) change as the FIFO takes a load. MASKED_KECCAK: the sideband operation's
+//            key share 1 is held beside it in the input register (zeroed alike) and offered with
+//            it; a CSR operation offers share 1 zero (the key store splits it).
 // Latency  : a sideband operation taken in cycle t is offered to the FIFO in t + 1; sb_ready_o
 //            is high again in the cycle after the FIFO took it (one operation per two cycles);
 //            combinational from the CSR source to the FIFO input; a drop or refusal in its cycle.
@@ -20,25 +22,28 @@
 module hce_key_load_arb
   import hce_pkg::*;
 #(
-    parameter int unsigned NUM_KEYS = 16
+    parameter int unsigned NUM_KEYS      = 16,
+    parameter bit          MASKED_KECCAK = 0    // sideband key share 1
 ) (
-    input  logic          clk_i,         // aclk
-    input  logic          rst_ni,        // reset, active low
+    input  logic                      clk_i,         // aclk
+    input  logic                      rst_ni,        // reset, active low
     // Sideband key port
-    input  logic          sb_valid_i,    // operation offered
-    output logic          sb_ready_o,    // taken
-    input  hce_key_load_t sb_i,          // operation
+    input  logic                      sb_valid_i,    // operation offered
+    output logic                      sb_ready_o,    // taken
+    input  hce_key_load_t             sb_i,          // operation
+    input  logic          [KEY_W-1:0] sb_key1_i,     // its key share 1 (MASKED_KECCAK)
     // CSR staging register
-    input  logic          csr_valid_i,   // operation offered
-    output logic          csr_ready_o,   // taken
-    input  hce_key_load_t csr_i,         // operation
+    input  logic                      csr_valid_i,   // operation offered
+    output logic                      csr_ready_o,   // taken
+    input  hce_key_load_t             csr_i,         // operation
     // Locks
-    input  logic          csr_lock_i,    // KEY_CSR_LOCK: every CSR operation is refused
-    output logic          refused_o,     // a CSR operation was refused (pulse)
+    input  logic                      csr_lock_i,    // KEY_CSR_LOCK: every CSR operation is refused
+    output logic                      refused_o,     // a CSR operation was refused (pulse)
     // Key-load FIFO
-    output logic          fifo_valid_o,  // operation offered
-    input  logic          fifo_ready_i,  // taken
-    output hce_key_load_t fifo_o         // operation
+    output logic                      fifo_valid_o,  // operation offered
+    input  logic                      fifo_ready_i,  // taken
+    output hce_key_load_t             fifo_o,        // operation
+    output logic          [KEY_W-1:0] fifo_key1_o    // its key share 1 (MASKED_KECCAK, else 0)
 );
 
   if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
@@ -85,6 +90,25 @@ module hce_key_load_arb
         sb_reg_q       <= sb_load ? sb_i : '0;
       end
     end
+  end
+
+  if (MASKED_KECCAK) begin : gen_share1
+    logic [KEY_W-1:0] sb_reg1_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sb_reg1_q <= '0;
+      end else if (sb_load || sb_out) begin
+        sb_reg1_q <= (sb_load && !sb_i.zeroize) ? sb_key1_i : '0;
+      end
+    end
+
+    assign fifo_key1_o = gnt_idx ? '0 : sb_reg1_q;
+  end else begin : gen_no_share1
+    logic unused_key1;
+
+    assign unused_key1 = ^sb_key1_i;
+    assign fifo_key1_o = '0;
   end
 
   // ---------------------------------------------------------------------------------------------

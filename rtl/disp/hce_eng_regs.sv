@@ -31,7 +31,7 @@ module hce_eng_regs
     parameter bit MASKED_KECCAK = 0,  // masked Keccak registers present
     localparam int unsigned WinCntW = $clog2(DISPATCH_WINDOW + 1),
     localparam int unsigned EntCntW = $clog2(NUM_CORES + 1),
-    localparam int unsigned NumRasSrc = 4 * MAX_CORES + 5
+    localparam int unsigned NumRasSrc = 4 * MAX_CORES + 5 + (MASKED_KECCAK ? 2 : 0)
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -70,6 +70,7 @@ module hce_eng_regs
     output hce_ecc_inj_t                                     ctx_inj_o,
     input  logic                                             ctx_inj_fired_i,
     output hce_ecc_inj_t                                     key_inj_o,
+    output logic                                             key_inj_share1_o,
     input  logic                                             key_inj_fired_i,
     output hce_ecc_inj_t    [      NUM_CORES-1:0]            stack_inj_o,
     input  logic            [      NUM_CORES-1:0]            stack_inj_fired_i,
@@ -350,7 +351,8 @@ module hce_eng_regs
 
   hce_inj_regs #(
       .NUM_IDS(NUM_RAM_IDS),
-      .SILENT (VERIFY)
+      .SILENT (VERIFY),
+      .SHARE1 (MASKED_KECCAK)
   ) u_inj_regs (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -369,6 +371,7 @@ module hce_eng_regs
       .arm_o      (inj_arm),
       .dbl_o      (inj_dbl_q),
       .silent_o   (inj_silent_q),
+      .share1_o   (key_inj_share1_o),
       .bit_a_o    (inj_bit_a_q),
       .bit_b_o    (inj_bit_b_q),
       .scrub_o    (scrub_o)

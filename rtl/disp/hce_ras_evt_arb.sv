@@ -7,7 +7,8 @@
 //            parity-retry events (passed on as they are), 7 the key store's ECC events and 8
 //            its scrub reports (RAM_KEY), 9..12 the node-stack ECC events and 13..16 the
 //            node-stack scrub reports of core c (RAM_NODE_STACK), 17..20 the midstate parity
-//            events of core c (RAM_MIDSTATE). Each source has its own
+//            events of core c (RAM_MIDSTATE); with MASKED_KECCAK 21 and 22 the key store's
+//            share-1 ECC events and scrub reports (RAM_KEY). Each source has its own
 //            hce_sync_fifo of SRC_DEPTH entries; a round robin among the FIFO heads feeds a skid
 //            buffer. A stalled offer keeps its grant, so the word at the skid buffer input is
 //            stable until taken. An event that finds its FIFO full is lost and reported on
@@ -19,9 +20,10 @@
 module hce_ras_evt_arb
   import hce_pkg::*;
 #(
-    parameter  int unsigned NUM_CORES = 4,
-    parameter  int unsigned SRC_DEPTH = 4,
-    localparam int unsigned NumSrc    = 4 * MAX_CORES + 5
+    parameter int unsigned NUM_CORES = 4,
+    parameter int unsigned SRC_DEPTH = 4,
+    parameter bit MASKED_KECCAK = 0,  // key share-1 sources
+    localparam int unsigned NumSrc = 4 * MAX_CORES + 5 + (MASKED_KECCAK ? 2 : 0)
 ) (
     input logic clk_i,  // eclk
     input logic rst_ni,  // reset, active low
@@ -38,6 +40,9 @@ module hce_ras_evt_arb
     input hce_ecc_evt_t key_evt_i,  // ECC event of a key RAM read
     input logic key_scrub_valid_i,  // scrubber found an uncorr word
     input logic [15:0] key_scrub_addr_i,  // its RAM word address
+    input hce_ecc_evt_t key1_evt_i,  // share 1 (MASKED_KECCAK): ECC event
+    input logic key1_scrub_valid_i,  // share 1: scrub report
+    input logic [15:0] key1_scrub_addr_i,  // its word address
     // Node stacks of the clusters
     input hce_ecc_evt_t [NUM_CORES-1:0] stack_evt_i,  // ECC event per core
     input logic [NUM_CORES-1:0] stack_scrub_valid_i,  // scrub report per core
@@ -68,6 +73,9 @@ module hce_ras_evt_arb
   localparam int unsigned SrcStack = MAX_CORES + 5;
   localparam int unsigned SrcStackScrub = 2 * MAX_CORES + 5;
   localparam int unsigned SrcMid = 3 * MAX_CORES + 5;
+  // Share-1 sources exist with MASKED_KECCAK only (the indexes stay in range without it).
+  localparam int unsigned SrcKey1 = MASKED_KECCAK ? 4 * MAX_CORES + 5 : 0;
+  localparam int unsigned SrcKey1Scrub = MASKED_KECCAK ? 4 * MAX_CORES + 6 : 0;
   localparam int unsigned IdxW = $clog2(NumSrc);
 
   logic         [NumSrc-1:0] src_push;
@@ -122,6 +130,20 @@ module hce_ras_evt_arb
       src_evt[SrcMid+c].core            = CORE_ID_W'(c);
       src_evt[SrcMid+c].evt             = mid_evt_i[c];
     end
+    if (MASKED_KECCAK) begin
+      src_push[SrcKey1]              = key1_evt_i.corr || key1_evt_i.uncorr;
+      src_evt[SrcKey1].ram           = RAM_KEY;
+      src_evt[SrcKey1].evt           = key1_evt_i;
+      src_push[SrcKey1Scrub]         = key1_scrub_valid_i;
+      src_evt[SrcKey1Scrub].ram      = RAM_KEY;
+      src_evt[SrcKey1Scrub].evt.addr = key1_scrub_addr_i;
+    end
+  end
+
+  if (!MASKED_KECCAK) begin : gen_no_key1
+    logic unused_key1;
+
+    assign unused_key1 = ^{key1_evt_i, key1_scrub_valid_i, key1_scrub_addr_i};
   end
 
   // ---------------------------------------------------------------------------------------------

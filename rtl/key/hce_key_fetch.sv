@@ -8,44 +8,52 @@
 //            as beats leave). A stream without the right to the key (blind) reads nothing into
 //            its beats: they carry zero. An uncorrectable word of a stream with the right
 //            pulses ecc_inval_o for its slot. A stream stays active until its last read has
-//            returned.
+//            returned. MASKED_KECCAK: the RAM of share 1 is read with share 0's; a masked
+//            job's stream carries share 0 in the beat and share 1 beside it, an unmasked job's
+//            the XOR of the two in the beat and zero beside it; either share's uncorrectable word
+//            sets err.
 // Latency  : FETCH taken in cycle t, first read in t + 1 at the earliest, beat on beat_*_o in
 //            t + 4 (RAM cycle, registered decode, FIFO).
 // Handshake: rd_req_o is an offer, rd_gnt_i takes it; beat_* valid/ready per cluster.
 module hce_key_fetch
   import hce_pkg::*;
 #(
-    parameter  int unsigned NUM_KEYS  = 16,
-    parameter  int unsigned NUM_CORES = 4,
-    localparam int unsigned SlotW     = $clog2(NUM_KEYS),
-    localparam int unsigned PortW     = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1,
-    localparam int unsigned RamAddrW  = SlotW + 3
+    parameter int unsigned NUM_KEYS = 16,
+    parameter int unsigned NUM_CORES = 4,
+    parameter bit MASKED_KECCAK = 0,  // two key shares (share-1 RAM port, beats)
+    localparam int unsigned SlotW = $clog2(NUM_KEYS),
+    localparam int unsigned PortW = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1,
+    localparam int unsigned RamAddrW = SlotW + 3
 ) (
-    input  logic                                       clk_i,          // eclk
-    input  logic                                       rst_ni,         // reset, active low
+    input  logic                                        clk_i,           // eclk
+    input  logic                                        rst_ni,          // reset, active low
     // Start of a stream
-    input  logic                                       start_i,        // FETCH taken
-    input  logic          [      PortW-1:0]            start_port_i,   // its cluster
-    input  logic          [  LANE_ID_W-1:0]            start_lane_i,   // its lane
-    input  logic          [      SlotW-1:0]            start_slot_i,   // its slot
-    input  logic          [KEY_BYTES_W-1:0]            start_len_i,    // key bytes (<= 64)
-    input  logic                                       start_blind_i,  // beats carry zero
-    output logic          [  NUM_CORES-1:0]            active_o,       // stream per cluster
-    output logic          [  NUM_CORES-1:0][SlotW-1:0] active_slot_o,  // its slot
+    input  logic                                        start_i,         // FETCH taken
+    input  logic          [      PortW-1:0]             start_port_i,    // its cluster
+    input  logic          [  LANE_ID_W-1:0]             start_lane_i,    // its lane
+    input  logic          [      SlotW-1:0]             start_slot_i,    // its slot
+    input  logic          [KEY_BYTES_W-1:0]             start_len_i,     // key bytes (<= 64)
+    input  logic                                        start_blind_i,   // beats carry zero
+    input  logic                                        start_masked_i,  // masked job's FETCH
+    output logic          [  NUM_CORES-1:0]             active_o,        // stream per cluster
+    output logic          [  NUM_CORES-1:0][ SlotW-1:0] active_slot_o,   // its slot
     // RAM read port
-    output logic                                       rd_req_o,       // a read is due
-    output logic          [   RamAddrW-1:0]            rd_addr_o,      // its word address
-    input  logic                                       rd_gnt_i,       // read issued
-    input  logic                                       rd_valid_i,     // a read result
-    input  logic          [     WORD_W-1:0]            rd_data_i,      // corrected word
-    input  logic                                       rd_uncorr_i,    // uncorrectable word
+    output logic                                        rd_req_o,        // a read is due
+    output logic          [   RamAddrW-1:0]             rd_addr_o,       // its word address
+    input  logic                                        rd_gnt_i,        // read issued
+    input  logic                                        rd_valid_i,      // a read result
+    input  logic          [     WORD_W-1:0]             rd_data_i,       // corrected word
+    input  logic                                        rd_uncorr_i,     // uncorrectable word
+    input  logic          [     WORD_W-1:0]             rd_data1_i,      // share 1's word
+    input  logic                                        rd_uncorr1_i,    // share 1 uncorrectable
     // Uncorrectable word of a stream with the right to the key
-    output logic                                       ecc_inval_o,    // invalidate the slot
-    output logic          [      SlotW-1:0]            ecc_slot_o,     // its slot
+    output logic                                        ecc_inval_o,     // invalidate the slot
+    output logic          [      SlotW-1:0]             ecc_slot_o,      // its slot
     // Beats per cluster
-    output logic          [  NUM_CORES-1:0]            beat_valid_o,   // beat offered
-    input  logic          [  NUM_CORES-1:0]            beat_ready_i,   // beat taken
-    output hce_key_beat_t [  NUM_CORES-1:0]            beat_o          // beat
+    output logic          [  NUM_CORES-1:0]             beat_valid_o,    // beat offered
+    input  logic          [  NUM_CORES-1:0]             beat_ready_i,    // beat taken
+    output hce_key_beat_t [  NUM_CORES-1:0]             beat_o,          // beat
+    output logic          [  NUM_CORES-1:0][WORD_W-1:0] beat_data1_o     // its share 1
 );
 
   if (NUM_KEYS < 2 || NUM_KEYS > MAX_KEYS) begin : gen_err_keys
@@ -66,6 +74,7 @@ module hce_key_fetch
   logic [NUM_CORES-1:0][      SlotW-1:0] slot_q;
   logic [NUM_CORES-1:0][KEY_BYTES_W-1:0] len_q;
   logic [NUM_CORES-1:0]                  blind_q;
+  logic [NUM_CORES-1:0]                  masked_q;
   logic [NUM_CORES-1:0][            3:0] iss_q;  // words issued
   logic [NUM_CORES-1:0][            3:0] nw_q;  // words of the key
   logic [NUM_CORES-1:0][            1:0] infl_q;  // reads in flight
@@ -117,6 +126,8 @@ module hce_key_fetch
   logic                   tag_last_s2_q;
   logic                   tag_blind_s1_q;
   logic                   tag_blind_s2_q;
+  logic                   tag_masked_s1_q;
+  logic                   tag_masked_s2_q;
   logic [KEY_BYTES_W-1:0] iss_rem;  // key bytes from the issued word on
   logic [            3:0] iss_nb;
   logic                   ret;  // a result of a stream read in this cycle
@@ -141,17 +152,35 @@ module hce_key_fetch
       tag_nb_s1_q    <= iss_nb;
       tag_last_s1_q  <= (iss_q[gnt_idx] + 4'd1) == nw_q[gnt_idx];
       tag_blind_s1_q <= blind_q[gnt_idx];
+      tag_masked_s1_q <= masked_q[gnt_idx];
     end
     if (tag_v_s1_q) begin
       tag_port_s2_q  <= tag_port_s1_q;
       tag_nb_s2_q    <= tag_nb_s1_q;
       tag_last_s2_q  <= tag_last_s1_q;
       tag_blind_s2_q <= tag_blind_s1_q;
+      tag_masked_s2_q <= tag_masked_s1_q;
     end
   end
 
   assign ret      = tag_v_s2_q;
   assign ret_port = tag_port_s2_q;
+
+  // Beat data of the returning read: a masked job's two shares apart, an unmasked job's key
+  // (the XOR of the shares) in share 0 (MASKED_KECCAK; otherwise share 0 is the key).
+  logic [WORD_W-1:0] share0;
+  logic [WORD_W-1:0] share1;
+
+  if (MASKED_KECCAK) begin : gen_shares
+    assign share0 = tag_masked_s2_q ? rd_data_i : (rd_data_i ^ rd_data1_i);
+    assign share1 = tag_masked_s2_q ? rd_data1_i : '0;
+  end else begin : gen_no_shares
+    logic unused_share1;
+
+    assign unused_share1 = ^{rd_data1_i, rd_uncorr1_i, tag_masked_s2_q};
+    assign share0        = rd_data_i;
+    assign share1        = '0;
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Stream registers
@@ -192,44 +221,53 @@ module hce_key_fetch
         len_q[c]   <= start_len_i;
         nw_q[c]    <= start_nw;
         blind_q[c] <= start_blind_i;
+        masked_q[c] <= start_masked_i;
       end
     end
 
     // Beat of a returning read: bytes at and above nbytes are zero, a blind stream's are all
     // zero. The credit check at issue keeps the FIFO from overflowing.
-    hce_key_beat_t beat_in;
+    hce_key_beat_t              beat_in;
+    logic          [WORD_W-1:0] beat_keep;
+
+    always_comb begin
+      for (int unsigned b = 0; b < WORD_BYTES; b++) begin
+        beat_keep[8*b+:8] = (!tag_blind_s2_q && (4'(b) < tag_nb_s2_q)) ? 8'hFF : 8'h00;
+      end
+    end
 
     always_comb begin
       beat_in        = '0;
       beat_in.lane   = lane_q[c];
       beat_in.nbytes = tag_nb_s2_q;
       beat_in.last   = tag_last_s2_q;
-      beat_in.err    = !tag_blind_s2_q && rd_uncorr_i;
-      for (int unsigned b = 0; b < WORD_BYTES; b++) begin
-        beat_in.data[8*b+:8] = (!tag_blind_s2_q && (4'(b) < tag_nb_s2_q)) ?
-            rd_data_i[8*b+:8] : 8'h00;
-      end
+      beat_in.err    = !tag_blind_s2_q && (rd_uncorr_i || (MASKED_KECCAK && rd_uncorr1_i));
+      beat_in.data   = share0 & beat_keep;
     end
 
     hce_key_beat_fifo #(
-        .DEPTH(FifoDepth)
+        .DEPTH (FifoDepth),
+        .SHARE1(MASKED_KECCAK)
     ) u_beat_fifo (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .in_valid_i (ret_c),
         .in_i       (beat_in),
+        .in_data1_i (share1 & beat_keep),
         .out_valid_o(beat_valid_o[c]),
         .out_ready_i(beat_ready_i[c]),
         .out_o      (beat_o[c]),
+        .out_data1_o(beat_data1_o[c]),
         .count_o    (fifo_cnt[c])
     );
   end
 
-  assign active_o      = act_q;
+  assign active_o = act_q;
   assign active_slot_o = slot_q;
 
   // The result in this cycle is the stream read tagged two cycles ago.
-  assign ecc_inval_o   = ret && rd_valid_i && !tag_blind_s2_q && rd_uncorr_i;
-  assign ecc_slot_o    = slot_q[ret_port];
+  assign ecc_inval_o   = ret && rd_valid_i && !tag_blind_s2_q &&
+      (rd_uncorr_i || (MASKED_KECCAK && rd_uncorr1_i));
+  assign ecc_slot_o = slot_q[ret_port];
 
 endmodule

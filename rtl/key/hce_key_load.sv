@@ -11,7 +11,10 @@
 //            slot that has a set-aside operation stays at the head until that one is written,
 //            as does a second load that must wait while the parked-load register is occupied.
 //            The parked-load register is zeroed when its write ends; a FIFO entry is taken in
-//            the last write of its words (the FIFO zeroes it after use).
+//            the last write of its words (the FIFO zeroes it after use). MASKED_KECCAK: every
+//            word is written as two shares (key share 0 and share 1 of the operation, each XORed
+//            with the same 64 fresh bits of a 512-bit PRNG value taken when the write starts);
+//            a load starts only while the PRNG offers a fresh value (rnd_ok_i).
 // Latency  : an operation on a free slot: pending one cycle after it is at the head, written in
 //            the next eight cycles, taken in the last. Write order: parked load, waiting
 //            zeroizes (lowest slot first), FIFO head; a set-aside operation is written from the
@@ -22,8 +25,9 @@
 module hce_key_load
   import hce_pkg::*;
 #(
-    parameter  int unsigned NUM_KEYS = 16,
-    localparam int unsigned SlotW    = $clog2(NUM_KEYS),
+    parameter int unsigned NUM_KEYS = 16,
+    parameter bit MASKED_KECCAK = 0,  // two shares per word, split with PRNG bits
+    localparam int unsigned SlotW = $clog2(NUM_KEYS),
     localparam int unsigned RamAddrW = SlotW + 3
 ) (
     input  logic                            clk_i,           // eclk
@@ -33,13 +37,19 @@ module hce_key_load
     input  logic                            load_valid_i,    // operation at the head
     output logic                            load_ready_o,    // operation taken
     input  hce_key_load_t                   load_i,          // the operation
+    input  logic          [      KEY_W-1:0] load_key1_i,     // its key share 1 (MASKED_KECCAK)
+    // Share split (MASKED_KECCAK; tied off otherwise)
+    input  logic                            rnd_ok_i,        // a fresh PRNG value is offered
+    input  logic          [      KEY_W-1:0] rnd_i,           // the value
+    output logic                            rnd_take_o,      // a load write starts: take it
     // Slot state
     output logic          [   NUM_KEYS-1:0] pending_o,       // slot waits for its operation
     input  logic          [   NUM_KEYS-1:0] busy_i,          // slot has holders or a stream
     // RAM write port (highest priority)
     output logic                            wr_en_o,         // write in this cycle
     output logic          [   RamAddrW-1:0] wr_addr_o,       // word address
-    output logic          [     WORD_W-1:0] wr_data_o,       // word
+    output logic          [     WORD_W-1:0] wr_data_o,       // word (share 0)
+    output logic          [     WORD_W-1:0] wr_data1_o,      // share 1 (MASKED_KECCAK, else 0)
     // End of the operation
     output logic                            done_o,          // metadata update
     output logic          [      SlotW-1:0] done_slot_o,     // its slot
@@ -120,9 +130,14 @@ module hce_key_load
     end
   end
 
-  assign park_go = !wr_q && park_valid_q && !busy_i[park_slot_q];
+  // A load's write starts only with a fresh PRNG value for its share split (MASKED_KECCAK);
+  // a zeroize writes zeros and never waits for it.
+  logic rnd_ok;
+
+  assign rnd_ok  = MASKED_KECCAK ? rnd_ok_i : 1'b1;
+  assign park_go = !wr_q && park_valid_q && !busy_i[park_slot_q] && rnd_ok;
   assign zero_go = !wr_q && !park_go && (zero_elig != '0);
-  assign head_go = !wr_q && !park_go && !zero_go && head_free;
+  assign head_go = !wr_q && !park_go && !zero_go && head_free && (load_i.zeroize || rnd_ok);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,18 +238,64 @@ module hce_key_load
     endcase
   end
 
+  logic [WORD_W-1:0] src_word1;  // share 1 of the word
+  logic [WORD_W-1:0] mask_word;  // the fresh bits XORed into both shares
+  logic [WORD_W-1:0] key_word1;
+  logic [WORD_W-1:0] byte_keep;  // bytes below len of a load
+
   always_comb begin
-    key_word = src_word;
     for (int unsigned b = 0; b < WORD_BYTES; b++) begin
-      if (src_zeroize || ({1'b0, widx_q, 3'(b)} >= src_len)) begin
-        key_word[8*b+:8] = 8'h00;
+      byte_keep[8*b+:8] = (src_zeroize || ({1'b0, widx_q, 3'(b)} >= src_len)) ? 8'h00 : 8'hFF;
+    end
+  end
+
+  assign key_word  = (src_word ^ mask_word) & byte_keep;
+  assign key_word1 = (src_word1 ^ mask_word) & byte_keep;
+
+  // Share 1 and the share split exist only with MASKED_KECCAK: the parked load's share 1 and the
+  // share-mask register (the PRNG value of the running load, zeroed in its last write edge).
+  if (MASKED_KECCAK) begin : gen_shares
+    logic [KEY_W-1:0] park_key1_q;
+    logic [KEY_W-1:0] mask_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        park_key1_q <= '0;
+      end else if (set_park || (last_wr && (src_q == SRC_PARK))) begin
+        park_key1_q <= set_park ? load_key1_i : '0;
       end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mask_q <= '0;
+      end else if (rnd_take_o || last_wr) begin
+        mask_q <= rnd_take_o ? rnd_i : '0;
+      end
+    end
+
+    assign rnd_take_o = park_go || (head_go && !load_i.zeroize);
+    assign mask_word  = mask_q[WORD_W*widx_q+:WORD_W];
+    always_comb begin
+      unique case (src_q)
+        SRC_PARK: src_word1 = park_key1_q[WORD_W*widx_q+:WORD_W];
+        SRC_ZERO: src_word1 = '0;
+        default:  src_word1 = load_key1_i[WORD_W*widx_q+:WORD_W];
+      endcase
+    end
+  end else begin : gen_no_shares
+    logic unused_shares;
+
+    assign unused_shares = ^{load_key1_i, rnd_ok_i, rnd_i};
+    assign rnd_take_o    = 1'b0;
+    assign mask_word     = '0;
+    assign src_word1     = '0;
   end
 
   assign wr_en_o        = wr_q;
   assign wr_addr_o      = {wr_slot_q, widx_q};
   assign wr_data_o      = key_word;
+  assign wr_data1_o     = key_word1;
 
   assign load_ready_o   = (last_wr && (src_q == SRC_HEAD)) || drop || set_zero || set_park;
   assign done_o         = last_wr;

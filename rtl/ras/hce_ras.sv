@@ -456,11 +456,12 @@ module hce_ras
   logic       inj_dbl;
   logic       inj_silent;  // applied by the engine copy only (state-bank targets)
   logic       unused_inj_silent;
+  logic       inj_share1_unused;  // REG_INJECT bit 7: engine-domain targets only
   logic [7:0] inj_bit_a;
   logic [7:0] inj_bit_b;
 
   assign inj_fired_all = (1 << RAM_ID_W)'(inj_fired_i);
-  assign unused_inj_silent = inj_silent;
+  assign unused_inj_silent = inj_silent ^ inj_share1_unused;
 
   hce_inj_regs #(
       .NUM_IDS(NUM_RAM_IDS),
@@ -483,6 +484,7 @@ module hce_ras
       .arm_o      (inj_arm),
       .dbl_o      (inj_dbl),
       .silent_o   (inj_silent),
+      .share1_o   (inj_share1_unused),
       .bit_a_o    (inj_bit_a),
       .bit_b_o    (inj_bit_b),
       .scrub_o    (scrub_o)

@@ -141,9 +141,11 @@ module hce_bus_top
     input  logic                                            key_sb_valid_i,
     output logic                                            key_sb_ready_o,
     input  hce_key_load_t                                   key_sb_i,
+    input  logic          [      KEY_W-1:0]                 key_sb_key1_i,
     output logic                                            key_load_valid_o,
     input  logic                                            key_load_ready_i,
     output hce_key_load_t                                   key_load_o,
+    output logic          [      KEY_W-1:0]                 key_load_key1_o,
     // RAS events from the RAS event FIFO
     input  logic                                            ras_valid_i,
     output logic                                            ras_ready_o,
@@ -578,13 +580,15 @@ module hce_bus_top
   // Key-load arbiter: sideband port and CSR staging register into the key-load FIFO
   // ---------------------------------------------------------------------------------------------
   hce_key_load_arb #(
-      .NUM_KEYS(NUM_KEYS)
+      .NUM_KEYS     (NUM_KEYS),
+      .MASKED_KECCAK(MASKED_KECCAK)
   ) u_key_load_arb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .sb_valid_i  (key_sb_valid_i),
       .sb_ready_o  (key_sb_ready_o),
       .sb_i        (key_sb_i),
+      .sb_key1_i   (key_sb_key1_i),
       .csr_valid_i (csr_key_load_valid),
       .csr_ready_o (arb_csr_key_ready),
       .csr_i       (csr_key_load),
@@ -592,7 +596,8 @@ module hce_bus_top
       .refused_o   (arb_csr_key_refused),
       .fifo_valid_o(key_load_valid_o),
       .fifo_ready_i(key_load_ready_i),
-      .fifo_o      (key_load_o)
+      .fifo_o      (key_load_o),
+      .fifo_key1_o (key_load_key1_o)
   );
 
 

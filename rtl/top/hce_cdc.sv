@@ -83,9 +83,11 @@ module hce_cdc
     input  logic                                           a_key_valid_i,
     output logic                                           a_key_ready_o,
     input  hce_key_load_t                                  a_key_i,
+    input  logic          [     KEY_W-1:0]                 a_key1_i,
     output logic                                           e_key_valid_o,
     input  logic                                           e_key_ready_i,
     output hce_key_load_t                                  e_key_o,
+    output logic          [     KEY_W-1:0]                 e_key1_o,
     // CSR responses: engine registers (eclk) -> CSR block (aclk)
     input  logic                                           e_csr_rsp_valid_i,
     output logic                                           e_csr_rsp_ready_o,
@@ -129,7 +131,9 @@ module hce_cdc
   localparam int unsigned ReqW = $bits(hce_csr_req_t);
   localparam int unsigned RspW = $bits(hce_csr_rsp_t);
   localparam int unsigned RasW = $bits(hce_ras_evt_t);
-  localparam int unsigned KeyW = $bits(hce_key_load_t);
+  // With MASKED_KECCAK each entry also carries the operation's key share 1.
+  localparam int unsigned KeyOpW = $bits(hce_key_load_t);
+  localparam int unsigned KeyW = KeyOpW + (MASKED_KECCAK ? KEY_W : 0);
 
   // Jobs arrive at most one per few hundred cycles per core; four entries cover the
   // synchronizer round trip so that back-to-back launches are not throttled.
@@ -208,7 +212,19 @@ module hce_cdc
 
   assign e_csr_req_o = hce_csr_req_t'(e_csr_req_bits);
 
+  logic [KeyW-1:0] a_key_bits;
   logic [KeyW-1:0] e_key_bits;
+
+  if (MASKED_KECCAK) begin : gen_key1
+    assign a_key_bits = {a_key1_i, a_key_i};
+    assign e_key1_o   = e_key_bits[KeyW-1:KeyOpW];
+  end else begin : gen_no_key1
+    logic unused_key1;
+
+    assign unused_key1 = ^a_key1_i;
+    assign a_key_bits  = a_key_i;
+    assign e_key1_o    = '0;
+  end
 
   hce_async_fifo #(
       .WIDTH(KeyW),
@@ -219,7 +235,7 @@ module hce_cdc
       .wr_rst_ni (arst_ni),
       .wr_valid_i(a_key_valid_i),
       .wr_ready_o(a_key_ready_o),
-      .wr_data_i (a_key_i),
+      .wr_data_i (a_key_bits),
       .rd_clk_i  (eclk_i),
       .rd_rst_ni (erst_ni),
       .rd_valid_o(e_key_valid_o),
@@ -227,7 +243,7 @@ module hce_cdc
       .rd_data_o (e_key_bits)
   );
 
-  assign e_key_o = hce_key_load_t'(e_key_bits);
+  assign e_key_o = hce_key_load_t'(e_key_bits[KeyOpW-1:0]);
 
   // ---------------------------------------------------------------------------------------------
   // e -> a

@@ -58,6 +58,7 @@ module hce_eng_top
     input  logic                                           key_valid_i,
     output logic                                           key_ready_o,
     input  hce_key_load_t                                  key_i,
+    input  logic          [     KEY_W-1:0]                 key1_i,           // its key share 1
     // RAS events to the RAS event FIFO
     output logic                                           ras_valid_o,
     input  logic                                           ras_ready_i,
@@ -155,49 +156,54 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Core clusters
   // ---------------------------------------------------------------------------------------------
-  logic            [NUM_CORES-1:0]            cl_arb_rd_cmd_valid;
-  logic            [NUM_CORES-1:0]            arb_cl_rd_cmd_ready;
-  hce_rd_cmd_t     [NUM_CORES-1:0]            cl_arb_rd_cmd;
-  logic            [NUM_CORES-1:0]            cl_arb_out_valid;
-  logic            [NUM_CORES-1:0]            arb_cl_out_ready;
-  hce_out_word_t   [NUM_CORES-1:0]            cl_arb_out;
-  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_par_evt;
-  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_par_inj;
-  logic            [NUM_CORES-1:0]            cl_regs_par_inj_fired;
-  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_mid_evt;
-  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_mid_inj;
-  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_sinj;  // silent fault (VERIFY)
-  logic            [NUM_CORES-1:0]            cl_regs_mid_inj_fired;
+  logic            [NUM_CORES-1:0]             cl_arb_rd_cmd_valid;
+  logic            [NUM_CORES-1:0]             arb_cl_rd_cmd_ready;
+  hce_rd_cmd_t     [NUM_CORES-1:0]             cl_arb_rd_cmd;
+  logic            [NUM_CORES-1:0]             cl_arb_out_valid;
+  logic            [NUM_CORES-1:0]             arb_cl_out_ready;
+  hce_out_word_t   [NUM_CORES-1:0]             cl_arb_out;
+  hce_ecc_evt_t    [NUM_CORES-1:0]             cl_ras_par_evt;
+  hce_ecc_inj_t    [NUM_CORES-1:0]             regs_cl_par_inj;
+  logic            [NUM_CORES-1:0]             cl_regs_par_inj_fired;
+  hce_ecc_evt_t    [NUM_CORES-1:0]             cl_ras_mid_evt;
+  hce_ecc_inj_t    [NUM_CORES-1:0]             regs_cl_mid_inj;
+  hce_ecc_inj_t    [NUM_CORES-1:0]             regs_cl_sinj;  // silent fault (VERIFY)
+  logic            [NUM_CORES-1:0]             cl_regs_mid_inj_fired;
   // Context-store port per core. The store is not integrated yet: requests are taken and no
   // response comes, so a session part that restores waits for ever (one-shot jobs and first
   // parts are unaffected).
-  logic            [NUM_CORES-1:0]            cl_ctx_req_valid;
-  logic            [NUM_CORES-1:0]            cl_ctx_req_ready;
-  hce_ctx_req_t    [NUM_CORES-1:0]            cl_ctx_req;
-  logic            [NUM_CORES-1:0]            ctx_cl_rsp_valid;
-  hce_ctx_rsp_t    [NUM_CORES-1:0]            ctx_cl_rsp;
+  logic            [NUM_CORES-1:0]             cl_ctx_req_valid;
+  logic            [NUM_CORES-1:0]             cl_ctx_req_ready;
+  hce_ctx_req_t    [NUM_CORES-1:0]             cl_ctx_req;
+  logic            [NUM_CORES-1:0]             ctx_cl_rsp_valid;
+  hce_ctx_rsp_t    [NUM_CORES-1:0]             ctx_cl_rsp;
   // Key-store port per core (ACQUIRE, FETCH, RELEASE; answers, key beats, kills per lane).
-  logic            [NUM_CORES-1:0]            cl_key_req_valid;
-  logic            [NUM_CORES-1:0]            key_cl_req_ready;
-  hce_key_req_t    [NUM_CORES-1:0]            cl_key_req;
-  logic            [NUM_CORES-1:0]            key_cl_rsp_valid;
-  hce_key_rsp_t    [NUM_CORES-1:0]            key_cl_rsp;
-  logic            [NUM_CORES-1:0]            key_cl_beat_valid;
-  logic            [NUM_CORES-1:0]            cl_key_beat_ready;
-  hce_key_beat_t   [NUM_CORES-1:0]            key_cl_beat;
-  logic            [NUM_CORES-1:0][LANES-1:0] key_cl_kill;
+  logic            [NUM_CORES-1:0]             cl_key_req_valid;
+  logic            [NUM_CORES-1:0]             key_cl_req_ready;
+  hce_key_req_t    [NUM_CORES-1:0]             cl_key_req;
+  logic            [NUM_CORES-1:0]             key_cl_rsp_valid;
+  hce_key_rsp_t    [NUM_CORES-1:0]             key_cl_rsp;
+  logic            [NUM_CORES-1:0]             key_cl_beat_valid;
+  logic            [NUM_CORES-1:0]             cl_key_beat_ready;
+  hce_key_beat_t   [NUM_CORES-1:0]             key_cl_beat;
+  logic            [NUM_CORES-1:0][WORD_W-1:0] key_cl_beat_data1;
+  logic                                        ent_key_seed_valid;
+  logic                                        key_ent_seed_ready;
+  logic                                        key_ent_seed_req;
+  logic                                        key_ent_seed_rep;
+  logic            [NUM_CORES-1:0][ LANES-1:0] key_cl_kill;
   // Node-stack limit, RAS points and scrub control of the clusters (engine registers and RAS
   // event collector); the engine copy of REG_SCRUB_CTRL drives every engine-domain scrubber.
-  logic            [NUM_CORES-1:0][      7:0] regs_cl_tree_limit;
-  hce_ecc_inj_t    [NUM_CORES-1:0]            regs_cl_stack_inj;
-  hce_ecc_evt_t    [NUM_CORES-1:0]            cl_ras_stack_evt;
-  logic            [NUM_CORES-1:0]            cl_ras_stack_scrub_valid;
-  logic            [NUM_CORES-1:0][     15:0] cl_ras_stack_scrub_addr;
-  logic            [NUM_CORES-1:0]            cl_regs_stack_inj_fired;
-  hce_scrub_ctrl_t                            regs_ctx_scrub;
+  logic            [NUM_CORES-1:0][       7:0] regs_cl_tree_limit;
+  hce_ecc_inj_t    [NUM_CORES-1:0]             regs_cl_stack_inj;
+  hce_ecc_evt_t    [NUM_CORES-1:0]             cl_ras_stack_evt;
+  logic            [NUM_CORES-1:0]             cl_ras_stack_scrub_valid;
+  logic            [NUM_CORES-1:0][      15:0] cl_ras_stack_scrub_addr;
+  logic            [NUM_CORES-1:0]             cl_regs_stack_inj_fired;
+  hce_scrub_ctrl_t                             regs_ctx_scrub;
   // Idle clock gating of the clusters: disable (engine registers), gated cycles per cluster
-  logic                                       regs_cl_cg_disable;
-  logic            [NUM_CORES-1:0]            cl_regs_cg_gated;
+  logic                                        regs_cl_cg_disable;
+  logic            [NUM_CORES-1:0]             cl_regs_cg_gated;
   // Masked Keccak: seed words to each core's PRNG, entropy state and time-out
   localparam int unsigned EntCntW = $clog2(NUM_CORES + 1);
   logic [NUM_CORES-1:0] ent_cl_seed_valid;
@@ -264,6 +270,7 @@ module hce_eng_top
         .key_beat_valid_i   (key_cl_beat_valid[c]),
         .key_beat_ready_o   (cl_key_beat_ready[c]),
         .key_beat_i         (key_cl_beat[c]),
+        .key_beat_data1_i   (key_cl_beat_data1[c]),
         .key_kill_i         (key_cl_kill[c]),
         .tree_limit_i       (regs_cl_tree_limit[c]),
         .stack_inj_i        (regs_cl_stack_inj[c]),
@@ -290,30 +297,73 @@ module hce_eng_top
   // PRNG seeds (MASKED_KECCAK): entropy words to one requesting core at a time, round robin.
   // Without the option the cores never ask, and the crossing's words are not taken.
   // ---------------------------------------------------------------------------------------------
+  // With MASKED_KECCAK the key store's PRNG (share split of key loads) is requester NUM_CORES,
+  // after the cores; its repeated seed words count and raise ERR_CAUSE_ENTROPY like theirs.
+  localparam int unsigned EntReqN = NUM_CORES + (MASKED_KECCAK ? 1 : 0);
+  localparam int unsigned EntReqCntW = $clog2(EntReqN + 1);
+
+  logic [   EntReqN-1:0] ent_req;
+  logic [   EntReqN-1:0] ent_req_ready;
+  logic [   EntReqN-1:0] ent_req_valid;
+  logic [   EntReqN-1:0] ent_req_rep;
+  logic [   EntReqN-1:0] ent_req_wait;
+  logic [   EntReqN-1:0] ent_req_tmo;
+  logic [   EntReqN-1:0] ent_req_seeded;
+  logic [   EntReqN-1:0] ent_req_granted;
+  logic [EntReqCntW-1:0] ent_req_wait_cnt;
+  logic [EntReqCntW-1:0] ent_req_rep_cnt;
+
+  if (MASKED_KECCAK) begin : gen_ent_key
+    assign ent_req            = {key_ent_seed_req, cl_ent_seed_req};
+    assign ent_req_ready      = {key_ent_seed_ready, cl_ent_seed_ready};
+    assign ent_req_rep        = {key_ent_seed_rep, cl_ent_seed_rep};
+    assign ent_req_wait       = {1'b0, cl_ent_rnd_wait};
+    assign ent_req_tmo        = {1'b0, cl_ent_tmo};
+    assign ent_key_seed_valid = ent_req_valid[NUM_CORES];
+  end else begin : gen_ent_cores
+    logic unused_key_ent;
+
+    assign unused_key_ent     = ^{key_ent_seed_req, key_ent_seed_ready, key_ent_seed_rep};
+    assign ent_req            = cl_ent_seed_req;
+    assign ent_req_ready      = cl_ent_seed_ready;
+    assign ent_req_rep        = cl_ent_seed_rep;
+    assign ent_req_wait       = cl_ent_rnd_wait;
+    assign ent_req_tmo        = cl_ent_tmo;
+    assign ent_key_seed_valid = 1'b0;
+  end
+
+  assign ent_cl_seed_valid = ent_req_valid[NUM_CORES-1:0];
+  assign ent_regs_seeded   = ent_req_seeded[NUM_CORES-1:0];
+  assign ent_regs_granted  = ent_req_granted[NUM_CORES-1:0];
+  // The key store never waits for a core's randomness, and one word is taken per cycle, so
+  // both counts fit the cores' width.
+  assign ent_regs_wait_cnt = EntCntW'(ent_req_wait_cnt);
+  assign ent_regs_rep_cnt  = EntCntW'(ent_req_rep_cnt);
+
   hce_ent_dist #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(EntReqN)
   ) u_ent_dist (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .ent_valid_i (ent_valid_i),
       .ent_ready_o (ent_ready_o),
       .ent_data_i  (ent_data_i),
-      .seed_req_i  (cl_ent_seed_req),
-      .seed_ready_i(cl_ent_seed_ready),
-      .seed_valid_o(ent_cl_seed_valid),
+      .seed_req_i  (ent_req),
+      .seed_ready_i(ent_req_ready),
+      .seed_valid_o(ent_req_valid),
       .seed_o      (ent_cl_seed),
-      .seed_rep_i  (cl_ent_seed_rep),
-      .rnd_wait_i  (cl_ent_rnd_wait),
-      .ent_tmo_i   (cl_ent_tmo),
-      .seeded_o    (ent_regs_seeded),
-      .granted_o   (ent_regs_granted),
-      .wait_cnt_o  (ent_regs_wait_cnt),
-      .rep_cnt_o   (ent_regs_rep_cnt),
+      .seed_rep_i  (ent_req_rep),
+      .rnd_wait_i  (ent_req_wait),
+      .ent_tmo_i   (ent_req_tmo),
+      .seeded_o    (ent_req_seeded),
+      .granted_o   (ent_req_granted),
+      .wait_cnt_o  (ent_req_wait_cnt),
+      .rep_cnt_o   (ent_req_rep_cnt),
       .evt_pulse_o (ent_evt_o)
   );
 
   logic unused_ent_granted;
-  assign unused_ent_granted = ^ent_regs_granted;
+  assign unused_ent_granted = ^{ent_regs_granted, ent_req_seeded, ent_req_granted};
 
   // ---------------------------------------------------------------------------------------------
   // Read-command and output arbiters
@@ -367,21 +417,25 @@ module hce_eng_top
   // ---------------------------------------------------------------------------------------------
   // Engine registers and RAS events
   // ---------------------------------------------------------------------------------------------
-  logic         [4*MAX_CORES+4:0] ras_regs_drop;
-  hce_ecc_inj_t                   regs_ctx_inj;
-  logic                           ctx_regs_inj_fired;
-  logic                           regs_ctx_inval_valid;
-  logic         [ CTX_SLOT_W-1:0] regs_ctx_inval_slot;
-  hce_ecc_evt_t                   ctx_ras_evt;
-  logic                           ctx_ras_scrub_valid;
-  logic         [           15:0] ctx_ras_scrub_addr;
-  hce_ecc_inj_t                   regs_key_inj;
-  logic                           key_regs_inj_fired;
-  logic         [   NUM_KEYS-1:0] key_regs_slot_valid;
-  logic         [   NUM_KEYS-1:0] key_regs_slot_pending;
-  hce_ecc_evt_t                   key_ras_evt;
-  logic                           key_ras_scrub_valid;
-  logic         [           15:0] key_ras_scrub_addr;
+  logic         [4*MAX_CORES+4+(MASKED_KECCAK ? 2 : 0):0] ras_regs_drop;
+  hce_ecc_inj_t                                           regs_ctx_inj;
+  logic                                                   ctx_regs_inj_fired;
+  logic                                                   regs_ctx_inval_valid;
+  logic         [                         CTX_SLOT_W-1:0] regs_ctx_inval_slot;
+  hce_ecc_evt_t                                           ctx_ras_evt;
+  logic                                                   ctx_ras_scrub_valid;
+  logic         [                                   15:0] ctx_ras_scrub_addr;
+  hce_ecc_inj_t                                           regs_key_inj;
+  logic                                                   key_regs_inj_fired;
+  logic         [                           NUM_KEYS-1:0] key_regs_slot_valid;
+  logic         [                           NUM_KEYS-1:0] key_regs_slot_pending;
+  hce_ecc_evt_t                                           key_ras_evt;
+  logic                                                   key_ras_scrub_valid;
+  logic         [                                   15:0] key_ras_scrub_addr;
+  logic                                                   regs_key_inj_share1;
+  logic                                                   key_ras_scrub1_valid;
+  logic         [                                   15:0] key_ras_scrub1_addr;
+  hce_ecc_evt_t                                           key_ras_evt1;
 
   // ---------------------------------------------------------------------------------------------
   // Key store: one request, answer and beat port per cluster
@@ -396,6 +450,7 @@ module hce_eng_top
       .load_valid_i  (key_valid_i),
       .load_ready_o  (key_ready_o),
       .load_i        (key_i),
+      .load_key1_i   (key1_i),
       .req_valid_i   (cl_key_req_valid),
       .req_ready_o   (key_cl_req_ready),
       .req_i         (cl_key_req),
@@ -404,16 +459,26 @@ module hce_eng_top
       .beat_valid_o  (key_cl_beat_valid),
       .beat_ready_i  (cl_key_beat_ready),
       .beat_o        (key_cl_beat),
+      .beat_data1_o  (key_cl_beat_data1),
       .key_kill_o    (key_cl_kill),
       .slot_valid_o  (key_regs_slot_valid),
       .slot_pending_o(key_regs_slot_pending),
       .init_done_o   (),
       .inj_i         (regs_key_inj),
+      .inj_share1_i  (regs_key_inj_share1),
       .inj_fired_o   (key_regs_inj_fired),
       .scrub_i       (regs_ctx_scrub),
       .scrub_valid_o (key_ras_scrub_valid),
       .scrub_addr_o  (key_ras_scrub_addr),
-      .evt_o         (key_ras_evt)
+      .evt_o         (key_ras_evt),
+      .scrub1_valid_o(key_ras_scrub1_valid),
+      .scrub1_addr_o (key_ras_scrub1_addr),
+      .evt1_o        (key_ras_evt1),
+      .seed_valid_i  (ent_key_seed_valid),
+      .seed_ready_o  (key_ent_seed_ready),
+      .seed_i        (ent_cl_seed),
+      .seed_req_o    (key_ent_seed_req),
+      .seed_rep_o    (key_ent_seed_rep)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -482,6 +547,7 @@ module hce_eng_top
       .ctx_inj_o           (regs_ctx_inj),
       .ctx_inj_fired_i     (ctx_regs_inj_fired),
       .key_inj_o           (regs_key_inj),
+      .key_inj_share1_o    (regs_key_inj_share1),
       .key_inj_fired_i     (key_regs_inj_fired),
       .stack_inj_o         (regs_cl_stack_inj),
       .stack_inj_fired_i   (cl_regs_stack_inj_fired),
@@ -507,7 +573,8 @@ module hce_eng_top
   );
 
   hce_ras_evt_arb #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES    (NUM_CORES),
+      .MASKED_KECCAK(MASKED_KECCAK)
   ) u_ras_evt_arb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -520,6 +587,9 @@ module hce_eng_top
       .key_evt_i          (key_ras_evt),
       .key_scrub_valid_i  (key_ras_scrub_valid),
       .key_scrub_addr_i   (key_ras_scrub_addr),
+      .key1_evt_i         (key_ras_evt1),
+      .key1_scrub_valid_i (key_ras_scrub1_valid),
+      .key1_scrub_addr_i  (key_ras_scrub1_addr),
       .stack_evt_i        (cl_ras_stack_evt),
       .stack_scrub_valid_i(cl_ras_stack_scrub_valid),
       .stack_scrub_addr_i (cl_ras_stack_scrub_addr),

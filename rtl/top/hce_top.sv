@@ -131,6 +131,9 @@ module hce_top
     input  logic                   ent_valid_i,
     output logic                   ent_ready_o,
     input  logic [      ENT_W-1:0] ent_data_i,
+    // Share 1 of the sideband key (with key_valid_i; the key is key_data_i ^ key_data1_i;
+    // MASKED_KECCAK builds only, other builds ignore it)
+    input  logic [      KEY_W-1:0] key_data1_i,
     // AXI4-Stream subordinate, inline packets in (aclk; s_axis_tready low without INLINE_EN)
     input  logic                   s_axis_tvalid,
     output logic                   s_axis_tready,
@@ -259,6 +262,8 @@ module hce_top
   logic                                           bus_cdc_key_valid;
   logic                                           cdc_bus_key_ready;
   hce_key_load_t                                  bus_cdc_key;
+  logic          [     KEY_W-1:0]                 bus_cdc_key1;
+  logic          [     KEY_W-1:0]                 cdc_eng_key1;
   logic                                           cdc_bus_inj_en;  // inj_en_i, aclk
   logic                                           bus_cdc_inj_lock;  // INJ_LOCK, aclk flop
   logic                                           cdc_eng_inj_allow;  // injection allowed, eclk
@@ -378,9 +383,11 @@ module hce_top
       .key_sb_valid_i  (key_valid_i),
       .key_sb_ready_o  (key_ready_o),
       .key_sb_i        (key_sb),
+      .key_sb_key1_i   (key_data1_i),
       .key_load_valid_o(bus_cdc_key_valid),
       .key_load_ready_i(cdc_bus_key_ready),
       .key_load_o      (bus_cdc_key),
+      .key_load_key1_o (bus_cdc_key1),
       .ras_valid_i     (cdc_csr_ras_valid),
       .ras_ready_o     (csr_cdc_ras_ready),
       .ras_i           (cdc_csr_ras),
@@ -491,9 +498,11 @@ module hce_top
       .a_key_valid_i    (bus_cdc_key_valid),
       .a_key_ready_o    (cdc_bus_key_ready),
       .a_key_i          (bus_cdc_key),
+      .a_key1_i         (bus_cdc_key1),
       .e_key_valid_o    (cdc_eng_key_valid),
       .e_key_ready_i    (eng_cdc_key_ready),
       .e_key_o          (cdc_eng_key),
+      .e_key1_o         (cdc_eng_key1),
       .e_csr_rsp_valid_i(eng_cdc_csr_rsp_valid),
       .e_csr_rsp_ready_o(cdc_eng_csr_rsp_ready),
       .e_csr_rsp_i      (eng_cdc_csr_rsp),
@@ -558,6 +567,7 @@ module hce_top
       .key_valid_i    (cdc_eng_key_valid),
       .key_ready_o    (eng_cdc_key_ready),
       .key_i          (cdc_eng_key),
+      .key1_i         (cdc_eng_key1),
       .ras_valid_o    (eng_cdc_ras_valid),
       .ras_ready_i    (cdc_eng_ras_ready),
       .ras_o          (eng_cdc_ras),

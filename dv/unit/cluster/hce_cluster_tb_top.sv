@@ -114,6 +114,7 @@ module hce_cluster_tb_top
     output logic [   KEY_ID_W-1:0] key_req_slot_o,
     output logic [            7:0] key_req_jop_o,
     output logic [            3:0] key_req_alg_o,
+    output logic                   key_req_masked_o,
     input  logic                   key_rsp_valid_i,
     input  logic [  LANE_ID_W-1:0] key_rsp_lane_i,
     input  logic [            7:0] key_rsp_status_i,
@@ -123,6 +124,7 @@ module hce_cluster_tb_top
     output logic                   key_beat_ready_o,
     input  logic [  LANE_ID_W-1:0] key_beat_lane_i,
     input  logic [     WORD_W-1:0] key_beat_data_i,
+    input  logic [     WORD_W-1:0] key_beat_data1_i,
     input  logic [            3:0] key_beat_nbytes_i,
     input  logic                   key_beat_last_i,
     input  logic                   key_beat_err_i,
@@ -178,6 +180,7 @@ module hce_cluster_tb_top
   assign key_req_slot_o      = key_req.slot;
   assign key_req_jop_o       = key_req.jop;
   assign key_req_alg_o       = key_req.alg;
+  assign key_req_masked_o    = key_req.masked;
   assign key_rsp.lane        = key_rsp_lane_i;
   assign key_rsp.status      = hce_status_e'(key_rsp_status_i);
   assign key_rsp.len         = key_rsp_len_i;
@@ -318,6 +321,7 @@ module hce_cluster_tb_top
       .key_beat_valid_i   (key_beat_valid_i),
       .key_beat_ready_o   (key_beat_ready_o),
       .key_beat_i         (key_beat),
+      .key_beat_data1_i   (key_beat_data1_i),
       .key_kill_i         (key_kill_i),
       .tree_limit_i       (tree_limit_i),
       .stack_inj_i        (stack_inj),

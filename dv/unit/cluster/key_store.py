@@ -21,6 +21,7 @@ POL_HMAC_SHA512 = 1 << 3
 POL_KMAC128 = 1 << 4
 POL_KMAC256 = 1 << 5
 POL_ALL = POL_HMAC_SHA256 | POL_HMAC_SHA512 | POL_KMAC128 | POL_KMAC256
+POL_MASKED_ONLY = 1 << 6  # MASKED_KECCAK builds: only masked jobs may use the slot
 
 ALG_SHA224, ALG_SHA256, ALG_CSHAKE128, ALG_CSHAKE256 = 0, 1, 14, 15
 
@@ -56,9 +57,10 @@ class KeyStore:
         self.slots = [KeySlot() for _ in range(slots)]
         self.hold = [None, None]  # slot held by each lane
         self.log = []  # (cycle, op, lane, slot, jop, alg)
+        self.masked_log = []  # (cycle, op, lane, masked) of every request
         self.answers = []  # (due cycle, lane, status, len, gen)
         self.fetches = []  # queued FETCH streams: [lane, slot, beats]
-        self.beat = None  # beat on the port: (lane, data, nbytes, last, err)
+        self.beat = None  # beat on the port: (lane, data, nbytes, last, err, share 1)
         self.kills = []  # (cycle, lane): key_kill_i raised
         self.last_activity = 0
         self._ready = None
@@ -72,6 +74,7 @@ class KeyStore:
         self.r_slot = reader(dut.key_req_slot_o)
         self.r_jop = reader(dut.key_req_jop_o)
         self.r_alg = reader(dut.key_req_alg_o)
+        self.r_masked = reader(dut.key_req_masked_o)
         self.r_beat_ready = reader(dut.key_beat_ready_o)
 
     # ---- test controls ----------------------------------------------------------------------
@@ -119,6 +122,7 @@ class KeyStore:
         dut = self.dut
         dut.key_rsp_valid_i.value = 0
         dut.key_beat_valid_i.value = 0
+        dut.key_beat_data1_i.value = 0
         dut.key_kill_i.value = 0
         self._rsp_on = False
         self._kill = 0
@@ -153,8 +157,9 @@ class KeyStore:
             self.beat = beats.pop(0)
             if not beats:
                 self.fetches.pop(0)
-            lane, data, nb, last, err = self.beat
+            lane, data, nb, last, err, share1 = self.beat
             dut.key_beat_valid_i.value = 1
+            dut.key_beat_data1_i.value = share1
             dut.key_beat_lane_i.value = lane
             dut.key_beat_data_i.value = data
             dut.key_beat_nbytes_i.value = nb
@@ -183,6 +188,8 @@ class KeyStore:
         op, lane, slot = self.r_op(), self.r_lane(), self.r_slot()
         jop, alg = self.r_jop(), self.r_alg()
         self.log.append((cycle, op, lane, slot, jop, alg))
+        masked = self.r_masked()
+        self.masked_log.append((cycle, op, lane, masked))
         if slot >= len(self.slots):
             self.loop.error(f"key request for slot {slot}")
             return
@@ -195,6 +202,8 @@ class KeyStore:
             elif s.pending:
                 status = ST_KEY_ZEROIZED
             elif not s.policy & policy_bit(jop, alg):
+                status = ST_KEY_POLICY
+            elif self.env.masked_build and s.policy & POL_MASKED_ONLY and not masked:
                 status = ST_KEY_POLICY
             else:
                 status = ST_OK
@@ -217,8 +226,15 @@ class KeyStore:
             for w in range(nwords):
                 chunk = key[8 * w:8 * w + 8]
                 err = int(s.ecc_word == w)
-                beats.append((lane, int.from_bytes(chunk, "little"), len(chunk),
-                              int(w == nwords - 1), err))
+                word = int.from_bytes(chunk, "little")
+                # Key shares (MASKED_KECCAK builds, key page "Key shares"): a masked job's
+                # beat carries share 0 and share 1 (random, bytes above nbytes zero), whose XOR
+                # is the key; an unmasked job's beat the key and share 1 zero.
+                share1 = 0
+                if self.env.masked_build and masked:
+                    share1 = self.rng.getrandbits(8 * len(chunk))
+                beats.append((lane, word ^ share1, len(chunk), int(w == nwords - 1), err,
+                              share1))
             if s.ecc_word is not None and s.ecc_word < nwords:
                 # The store invalidates the slot (holders keep running until they release).
                 s.ecc_word = None

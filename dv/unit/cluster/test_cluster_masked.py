@@ -12,6 +12,8 @@ an unmasked job.
   timeout      seeds withheld: a masked job waits (no output, no STATUS), a SHA-256 job on lane
                1 runs meanwhile; with the time-out set the job ends ST_ENTROPY_TIMEOUT with no
                DATA word and ent_tmo_o pulses once; the next masked job runs once seeds return
+  masked_only  every key request carries the job's masked flag; an unmasked KMAC or HMAC job on
+               a MASKED_ONLY slot ends KEY_POLICY without a core command, a masked one runs
 Runs only in a MASKED_KECCAK build."""
 
 import os
@@ -19,7 +21,9 @@ import os
 import cocotb
 
 from cluster_env import ClusterEnv
-from hce_codes import FLAG_FIRST, FLAG_LAST, FLAG_XOF, OP_KMAC
+from cluster_codes import ST_KEY_POLICY
+from hce_codes import FLAG_FIRST, FLAG_LAST, FLAG_XOF, OP_HMAC, OP_KMAC
+from key_store import POL_ALL, POL_MASKED_ONLY
 
 ST_ENTROPY_TIMEOUT = 0x11
 KECCAK = ("sha3_224", "sha3_256", "sha3_384", "sha3_512", "shake128", "shake256")
@@ -182,3 +186,43 @@ async def test_cluster_masked_timeout(dut):
     await env.run(jobs, what="masked jobs after the time-out")
     env.summary("masked timeout")
     env.finish()
+
+
+@cocotb.test()
+async def test_cluster_masked_only(dut):
+    """MASKED_ONLY (key page, Policy table): every key request of a job carries the job's masked
+    flag; the key-store model refuses an unmasked job on a MASKED_ONLY slot with KEY_POLICY (no
+    core command, no output) and grants the masked job, whose MAC is checked."""
+    env = ClusterEnv(dut, seed=5107, watchdog_cycles=2_000_000, probe=True)
+    need_masked(env)
+    await env.start()
+    ks = env.keys
+    ks.load(3, env.rng.randbytes(32), POL_ALL | POL_MASKED_ONLY)
+    ks.load(5, env.rng.randbytes(17), POL_ALL)
+    cases = [(3, "cshake256", 1, 0), (3, "cshake256", 0, ST_KEY_POLICY),
+             (3, "cshake128", 0, ST_KEY_POLICY), (3, "cshake128", 1, 0),
+             (5, "cshake256", 0, 0), (5, "cshake128", 1, 0)]
+    for slot, alg, masked, status in cases:
+        job = kmac_job(env, alg, env.rng.randrange(400), slot, ks.slots[slot].key,
+                       out_len=32, s=b"mo", masked=masked)
+        if status:
+            job.exp_status = status
+        start = env.loop.cycle
+        n_cmds = len(env.probe.cmds)
+        await env.run([job], what=job.label)
+        reqs = [e for e in ks.masked_log if e[0] >= start]
+        if not reqs or any(e[3] != masked for e in reqs):
+            env.loop.error(f"{job.label}: request masked bits {[e[3] for e in reqs]}, "
+                           f"expected {masked}")
+        if status and len(env.probe.cmds) != n_cmds:
+            env.loop.error(f"{job.label}: {len(env.probe.cmds) - n_cmds} core commands "
+                           f"after KEY_POLICY")
+        if job.status != status:
+            env.loop.error(f"{job.label}: status {job.status:#x}, expected {status:#x}")
+    # Without a masked job in the window the HMAC of the slot is refused too.
+    job = env.make_job("sha256", 100, op=OP_HMAC, key_slot=3, label="HMAC on a MASKED_ONLY slot")
+    job.exp_status = ST_KEY_POLICY
+    await env.run([job], what=job.label)
+    if job.status != ST_KEY_POLICY:
+        env.loop.error(f"{job.label}: status {job.status:#x}, expected KEY_POLICY")
+    env.summary("masked only")

@@ -20,6 +20,14 @@ holds a pending slot. A FETCH taken in a streams ceil(len / 8) beats of the slot
 lane holds the slot and it is valid and not pending in a, else beats of zero; beats of one
 cluster come in FETCH order.
 
+Key shares (MASKED=1, key page "Key shares"): a load carries share 1 of its key on load_key1_i
+(a CSR-style load zero); the slot's key is the XOR of the two. A masked FETCH's beats carry
+share 0 in the beat and share 1 on beat_data1_o, whose XOR is the key (bytes at and above
+nbytes zero in both); an unmasked FETCH's beats carry the key and a zero share 1. Share 1's
+words have their own error state (ram_err1), ECC events on evt1_o and scrub reports on
+scrub1_valid_o at address DEPTH + {slot, word}; inj_share1 sends the injection to share 1. The
+store's PRNG is seeded by the environment before the first load (every seed word random).
+
 Conventions: inputs are driven after the falling edge; at ReadOnly the combinational outputs
 (req_ready_o, load_ready_o) show what the next rising edge samples.
 """
@@ -35,6 +43,8 @@ from hce_scrub_rule import ScrubRuleModel
 
 NUM_KEYS = int(os.environ.get("HCE_NUM_KEYS", "16"))
 NUM_CORES = int(os.environ.get("HCE_NUM_CORES", "4"))
+# MASKED=1 builds the store with MASKED_KECCAK (MASKED_ONLY checked).
+MASKED = int(os.environ.get("HCE_MASKED", "0"))
 LANES = 2
 SLOT_WORDS = 8
 DEPTH = NUM_KEYS * SLOT_WORDS
@@ -49,9 +59,10 @@ ST_OK, ST_KEY_EMPTY, ST_KEY_POLICY, ST_KEY_ZEROIZED = 0x00, 0x0A, 0x0B, 0x0C
 
 POL_SIDEBAND, POL_HMAC256, POL_HMAC512, POL_KMAC128, POL_KMAC256 = 1, 4, 8, 16, 32
 POL_ALL = POL_HMAC256 | POL_HMAC512 | POL_KMAC128 | POL_KMAC256
+POL_MASKED_ONLY = 64
 
-# hce_key_req_t: masked (bit 23, the MASKED_ONLY check of a masked build; 0 here), op, lane,
-# slot, jop, alg.
+# hce_key_req_t: masked (bit 23, the MASKED_ONLY check of a masked build), op, lane, slot,
+# jop, alg.
 REQ_W = 1 + 2 + 1 + 8 + 8 + 4
 RSP_W = 1 + 8 + 7 + 8
 BEAT_W = 1 + 64 + 4 + 1 + 1
@@ -61,8 +72,8 @@ def pack_load(zeroize, slot, length, policy, key):
     return (zeroize << 535) | (slot << 527) | (length << 520) | (policy << 512) | key
 
 
-def pack_req(op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256):
-    return (op << 21) | (lane << 20) | (slot << 12) | (jop << 4) | alg
+def pack_req(op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, masked=0):
+    return (masked << 23) | (op << 21) | (lane << 20) | (slot << 12) | (jop << 4) | alg
 
 
 def inj_word(arm, dbl=0, bit_a=0, bit_b=0):
@@ -73,8 +84,11 @@ def scrub_word(enable, interval):
     return (enable << 16) | (interval & 0xFFFF)
 
 
-def policy_ok(policy, jop, alg):
-    """The policy table of the contract."""
+def policy_ok(policy, jop, alg, masked=0):
+    """The policy table of the contract; MASKED_ONLY refuses an unmasked job in a masked build
+    after the table's check."""
+    if MASKED and (policy & POL_MASKED_ONLY) and not masked:
+        return False
     if jop == OP_HMAC:
         if alg in (ALG_SHA224, ALG_SHA256):
             return bool(policy & POL_HMAC256)
@@ -106,8 +120,9 @@ class Slot:
 
 
 class Op:
-    def __init__(self, zeroize, slot, length=0, policy=0, key=0, gap=0):
+    def __init__(self, zeroize, slot, length=0, policy=0, key=0, gap=0, key1=0):
         self.zeroize = zeroize
+        self.key1 = key1  # share 1 on load_key1_i (the key is key ^ key1)
         self.slot = slot
         self.len = length
         self.policy = policy
@@ -122,8 +137,9 @@ class Op:
 
 
 class Req:
-    def __init__(self, op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0):
+    def __init__(self, op, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0, masked=0):
         self.op = op
+        self.masked = masked
         self.lane = lane
         self.slot = slot
         self.jop = jop
@@ -134,7 +150,7 @@ class Req:
         self.status = None
 
     def word(self):
-        return pack_req(self.op, self.lane, self.slot, self.jop, self.alg)
+        return pack_req(self.op, self.lane, self.slot, self.jop, self.alg, self.masked)
 
 
 class KeyEnv:
@@ -146,6 +162,12 @@ class KeyEnv:
         self.beat_ready = beat_ready
         self.slots = [Slot() for _ in range(NUM_KEYS)]
         self.ram_err = [0] * DEPTH  # 0 clean, 1 single-bit, 2 double-bit error
+        self.ram_err1 = [0] * DEPTH  # the same for share 1's RAM (MASKED)
+        self.inj_share1 = 0  # the injection targets share 1 (MASKED)
+        self.events1 = []  # (cycle, corr, uncorr, addr) of evt1_o
+        self.scrub_reports1 = []
+        self.scrub_rule1 = ScrubRuleModel() if MASKED else None
+        self.share1_beats = []  # share-1 words of masked FETCH beats (MASKED)
         self.holders = {}  # (port, lane) -> slot
         self.hold_upd = []  # holder changes applied at the next cycle
         self.loads = []
@@ -186,7 +208,19 @@ class KeyEnv:
         dut.beat_ready_i.value = 0
         dut.inj_i.value = 0
         dut.scrub_i.value = 0
+        dut.load_key1_i.value = 0
+        dut.inj_share1_i.value = 0
+        dut.seed_valid_i.value = 0
+        dut.seed_i.value = 0
 
+    async def seed_source(self):
+        """Entropy distribution of a masked build: a fresh random word on offer every cycle."""
+        dut = self.dut
+        rng = random.Random(self.rng.getrandbits(32))
+        while True:
+            await FallingEdge(dut.clk_i)
+            dut.seed_valid_i.value = 1
+            dut.seed_i.value = rng.getrandbits(64)
     async def start(self):
         dut = self.dut
         self.drive_idle()
@@ -195,6 +229,8 @@ class KeyEnv:
         # Reset is applied before the first clock edge, so no checker samples random state.
         await Timer(CLK_PS, unit="ps")
         cocotb.start_soon(Clock(dut.clk_i, CLK_PS, unit="ps").start())
+        if MASKED:
+            cocotb.start_soon(self.seed_source())
         for _ in range(4):
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
@@ -217,6 +253,14 @@ class KeyEnv:
             assert n <= DEPTH + 8, "initialization does not end"
         assert n >= DEPTH, f"initialization took {n} cycles for {DEPTH} words"
         self.init_cycles = n
+        # MASKED: a load waits for the PRNG's first value (8 seed words, then 20 cycles), so
+        # the sequences start once it is offered (a load's timing is then the model's).
+        m = 0
+        while MASKED and not int(dut.u_store.gen_share1.u_prng.rnd_ready_o.value):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            m += 1
+            assert m <= 64, "key-store PRNG not seeded 64 cycles after the initialization"
         await RisingEdge(dut.clk_i)
 
     async def reset(self, cycles=3):
@@ -237,10 +281,14 @@ class KeyEnv:
     # ---------------------------------------------------------------------------------------------
     # Sequences
     # ---------------------------------------------------------------------------------------------
-    def load(self, slot, key=None, length=None, policy=POL_ALL, gap=0):
+    def load(self, slot, key=None, length=None, policy=POL_ALL, gap=0, key1=None):
+        """A load of key (the XOR of the shares); key1 is share 1 on the port (MASKED: random
+        unless given, 0 for a CSR-style load; ignored without the option)."""
         key = self.rng.getrandbits(512) if key is None else key
         length = self.rng.randint(0, 64) if length is None else length
-        op = Op(0, slot, length, policy, key, gap)
+        if key1 is None:
+            key1 = self.rng.getrandbits(512) if MASKED else 0
+        op = Op(0, slot, length, policy, key ^ key1, gap, key1)
         self.loads.append(op)
         return op
 
@@ -257,11 +305,11 @@ class KeyEnv:
         self.reqs[port].append(req)
         return req
 
-    def acquire(self, port, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0):
-        return self.push(port, Req(REQ_ACQUIRE, lane, slot, jop, alg, gap))
+    def acquire(self, port, lane, slot, jop=OP_HMAC, alg=ALG_SHA256, gap=0, masked=0):
+        return self.push(port, Req(REQ_ACQUIRE, lane, slot, jop, alg, gap, masked))
 
-    def fetch(self, port, lane, slot, gap=0):
-        return self.push(port, Req(REQ_FETCH, lane, slot, gap=gap))
+    def fetch(self, port, lane, slot, gap=0, masked=0):
+        return self.push(port, Req(REQ_FETCH, lane, slot, gap=gap, masked=masked))
 
     def release(self, port, lane, slot=0, gap=0):
         return self.push(port, Req(REQ_RELEASE, lane, slot, gap=gap))
@@ -288,6 +336,7 @@ class KeyEnv:
         elif self.loads:
             dut.load_valid_i.value = 1
             dut.load_i.value = self.loads[0].word()
+            dut.load_key1_i.value = self.loads[0].key1 if MASKED else 0
         else:
             dut.load_valid_i.value = 0
         valid = 0
@@ -312,6 +361,7 @@ class KeyEnv:
         dut.beat_ready_i.value = ready
         if inj is not None:
             dut.inj_i.value = inj
+            dut.inj_share1_i.value = self.inj_share1
         if scrub is not None:
             dut.scrub_i.value = scrub
         await ReadOnly()
@@ -435,6 +485,7 @@ class KeyEnv:
         # Beats.
         bv = int(dut.beat_valid_o.value)
         beats = int(dut.beat_o.value)
+        beats1 = int(dut.beat_data1_o.value)
         for p in range(self.n):
             if not (bv >> p) & 1 or not (beat_ready >> p) & 1:
                 continue
@@ -443,9 +494,18 @@ class KeyEnv:
             nbytes, last, err = (b >> 2) & 0xF, (b >> 1) & 1, b & 1
             if not self.expect_beats[p]:
                 self.fail(f"cluster {p}: beat without a FETCH ({b:#x})")
-            e_lane, e_data, e_nb, e_last, e_err, addr, slot, blind = self.expect_beats[p].pop(0)
+            e_lane, e_data, e_nb, e_last, e_err, addr, slot, blind, masked = \
+                self.expect_beats[p].pop(0)
             if e_err == 1 and not blind:
                 e_err = 0  # corrected
+            data1 = (beats1 >> (p * 64)) & (2**64 - 1)
+            if data1 >> (8 * nbytes):
+                self.fail(f"cluster {p}: share 1 {data1:#018x} has bytes above nbytes {nbytes}")
+            if MASKED and masked and not blind:
+                self.share1_beats.append(data1)
+                data ^= data1  # the key is the XOR of the beat's two shares
+            elif data1:
+                self.fail(f"cluster {p}: share 1 {data1:#018x} of an unmasked or blind FETCH")
             if (lane, nbytes, last) != (e_lane, e_nb, e_last):
                 self.fail(f"cluster {p}: beat lane/nbytes/last {(lane, nbytes, last)} != "
                           f"{(e_lane, e_nb, e_last)}")
@@ -484,6 +544,34 @@ class KeyEnv:
             self.scrub_reports.append((c, sa))
         if int(dut.inj_fired_o.value):
             self.inj_fired.append(c)
+        self.check_share1(c)
+
+    def check_share1(self, c):
+        """Share 1's ECC events and scrub reports (MASKED), none without the option."""
+        dut = self.dut
+        evt = int(dut.evt1_o.value)
+        corr, unc, addr = (evt >> 17) & 1, (evt >> 16) & 1, evt & 0xFFFF
+        if not MASKED:
+            if evt or int(dut.scrub1_valid_o.value):
+                self.fail(f"share-1 event {evt:#x} in a build without the option")
+            return
+        if corr or unc:
+            a = addr - DEPTH
+            if not 0 <= a < DEPTH or self.ram_err1[a] != (1 if corr else 2):
+                self.fail(f"share-1 ECC event {evt:#x} on a word in state "
+                          f"{self.ram_err1[a] if 0 <= a < DEPTH else None}")
+            self.events1.append((c, corr, unc, a))
+        sc1 = dut.u_store.gen_share1.u_scrub1
+        rule_err = self.scrub_rule1.step_dut(sc1)
+        if rule_err:
+            self.fail(f"share-1 scrub report rule: {rule_err}")
+        if int(dut.scrub1_valid_o.value) != int(sc1.uncorr_o.value):
+            self.fail("scrub1_valid_o is not the share-1 scrub controller's report")
+        if int(dut.scrub1_valid_o.value):
+            sa = int(dut.scrub1_addr_o.value) - DEPTH
+            if not 0 <= sa < DEPTH or sa != int(sc1.uncorr_addr_o.value):
+                self.fail(f"share-1 scrub report of word {sa} is not the reported address")
+            self.scrub_reports1.append((c, sa))
 
     def check_rsp(self, c):
         dut = self.dut
@@ -559,13 +647,15 @@ class KeyEnv:
         s.len = 0 if op.zeroize else min(op.len, 64)
         s.policy = 0 if op.zeroize else op.policy
         s.gen = (s.gen + 1) & 0xFF
-        s.words = [0] * SLOT_WORDS if op.zeroize else key_words(op.key, op.len)
+        s.words = [0] * SLOT_WORDS if op.zeroize else key_words(op.key ^ op.key1, op.len)
         base = slot * SLOT_WORDS
         for w in range(SLOT_WORDS):
             self.ram_err[base + w] = 0
+            self.ram_err1[base + w] = 0
+        errs = self.ram_err1 if (MASKED and self.inj_share1) else self.ram_err
         for f in self.inj_fired:
             if c - 7 <= f <= c:
-                self.ram_err[base + 7 - (c - f)] = self.inj_kind
+                errs[base + 7 - (c - f)] = self.inj_kind
         self.done_ops.append(op)
 
     inj_kind = 1
@@ -582,7 +672,7 @@ class KeyEnv:
                 st = ST_KEY_EMPTY
             elif r.slot in pend:
                 st = ST_KEY_ZEROIZED
-            elif not policy_ok(s.policy, r.jop, r.alg):
+            elif not policy_ok(s.policy, r.jop, r.alg, r.masked):
                 st = ST_KEY_POLICY
             else:
                 st = ST_OK
@@ -602,11 +692,11 @@ class KeyEnv:
                 nb = min(8, length - 8 * w)
                 data = s.words[w] & ((1 << (8 * nb)) - 1) if right else 0
                 addr = r.slot * SLOT_WORDS + w
-                err = self.ram_err[addr] if right else 0
+                err = max(self.ram_err[addr], self.ram_err1[addr]) if right else 0
                 if err == 2:
                     self.fuzzy_valid.add(r.slot)
                 self.expect_beats[p].append((r.lane, data, nb, int(w == nw - 1), err, addr,
-                                             r.slot, not right))
+                                             r.slot, not right, r.masked))
 
     async def run_until_idle(self, limit=20000, **kw):
         n = 0
