@@ -172,8 +172,13 @@ module hce_key_fetch
   logic [WORD_W-1:0] share1;
 
   if (MASKED_KECCAK) begin : gen_shares
-    assign share0 = tag_masked_s2_q ? rd_data_i : (rd_data_i ^ rd_data1_i);
-    assign share1 = tag_masked_s2_q ? rd_data1_i : '0;
+    // Share 1 is gated off before the XOR for a masked job, so no gate ever sees both shares
+    // of a masked job's key word (a multiplexer after the XOR would still switch with it).
+    logic [WORD_W-1:0] share1_join;
+
+    assign share1_join = rd_data1_i & {WORD_W{!tag_masked_s2_q}};
+    assign share0      = rd_data_i ^ share1_join;
+    assign share1      = rd_data1_i & {WORD_W{tag_masked_s2_q}};
   end else begin : gen_no_shares
     logic unused_share1;
 
