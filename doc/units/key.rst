@@ -245,7 +245,11 @@ size and cycles unchanged.
   carry share 0 in ``data`` and share 1 on ``beat_data1_o`` (the beat FIFOs have a share-1
   field in this build); an unmasked job's beats carry ``K0 xor K1`` in ``data`` and zero share
   1 (an unmasked job is not masked: its key enters state share 0 as in a build without the
-  option). ``err`` is set when either share's word is uncorrectable; either invalidates the
+  option). Share 1 is ANDed with the stream's unmasked bit before that XOR, so for a masked
+  job's read the XOR's second input is zero and no gate has both shares of its word as inputs;
+  the masked bit and the RAM read data are registers that change in the same edge, so a
+  glitch of the AND at a change from an unmasked to a masked stream is not excluded (the
+  leakage test of the masking page covers the core, not the key store). ``err`` is set when either share's word is uncorrectable; either invalidates the
   slot. A blind FETCH streams zeros in both shares.
 * ECC events and scrub reports of share 1 leave on ``evt1_o``, ``scrub1_valid_o`` and
   ``scrub1_addr_o`` (the RAS collector's two key share-1 sources), with RAM id ``RAM_KEY`` and
