@@ -452,8 +452,8 @@ share-1 key writes of every masked KMAC, pass), ``make test-pad`` (8, pass), ``m
 test-csr.dc`` (15, pass), ``make test-eng_regs.dc`` (3, pass), ``dv/formal/hce_key_load_arb.sby``
 (pass), Verilator -Wall of ``hce_top`` for ``datacenter_rot``, ``secure_boot`` and
 ``datacenter_rot_masked``, ``make lint-slang``, ``lint-format`` and ``lint-sw`` (clean), and on
-``datacenter_rot_masked`` the top-level ``test_smoke``, ``test_masked``, ``test_kmac`` and
-``test_key_load`` (pass). Not run: the module-by-module Verilator lint and ``make elab``, the
+``datacenter_rot_masked`` ``make test-top-datacenter_rot_masked`` (8 tests, pass) and
+``test_kmac``, ``test_key_load`` and ``test_key_zeroize_race`` (pass). Not run: the module-by-module Verilator lint and ``make elab``, the
 cluster benches ``cluster.128`` and ``cluster.64``, ``test-core``, ``test-csr.sb``,
 ``test-csr.dcv``, ``test-eng_regs.sb``, ``test-ram``, and the top-level tests on
 ``datacenter_rot`` and ``secure_boot`` (both builds leave every share path out by generate
