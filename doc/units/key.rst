@@ -446,15 +446,15 @@ whole default set and ``make synth`` were not run.
 
 With the key shares and MASKED_ONLY (MASKED_KECCAK): ``make test-key.dc`` and ``test-key.sb``
 (19 tests each, pass), ``make test-key.masked`` (23 tests, pass, after the last change of
-``hce_key_fetch``) and ``make -C dv/unit/key MASKED=1 CONFIG=sb`` (23 tests, pass, run before
-that change), ``make test-cluster.masked`` (7 tests with ``test_cluster_masked_only`` and the
+``hce_key_fetch``) and ``make -C dv/unit/key MASKED=1 CONFIG=sb`` (23 tests, pass), ``make test-cluster.masked`` (7 tests with ``test_cluster_masked_only`` and the
 share-1 key writes of every masked KMAC, pass), ``make test-pad`` (8, pass), ``make
-test-csr.dc`` (15, pass), ``make test-eng_regs.dc`` (3, pass), ``dv/formal/hce_key_load_arb.sby``
+test-csr.dc`` and ``test-csr.sb`` (15 each, pass), ``make test-eng_regs.dc`` and
+``test-eng_regs.sb`` (3 each, pass), ``dv/formal/hce_key_load_arb.sby``
 (pass), Verilator -Wall of ``hce_top`` for ``datacenter_rot``, ``secure_boot`` and
 ``datacenter_rot_masked``, ``make lint-slang``, ``lint-format`` and ``lint-sw`` (clean), and on
 ``datacenter_rot_masked`` ``make test-top-datacenter_rot_masked`` (8 tests, pass) and
 ``test_kmac``, ``test_key_load`` and ``test_key_zeroize_race`` (pass). Not run: the module-by-module Verilator lint and ``make elab``, the
-cluster benches ``cluster.128`` and ``cluster.64``, ``test-core``, ``test-csr.sb``,
-``test-csr.dcv``, ``test-eng_regs.sb``, ``test-ram``, and the top-level tests on
+cluster benches ``cluster.128`` and ``cluster.64``, ``test-core``, ``test-csr.dcv``,
+``test-ram``, and the top-level tests on
 ``datacenter_rot`` and ``secure_boot`` (both builds leave every share path out by generate
 blocks; their RTL is otherwise unchanged, which no run checked).
