@@ -450,10 +450,9 @@ With the key shares and MASKED_ONLY (MASKED_KECCAK): ``make test-key.dc`` and ``
 share-1 key writes of every masked KMAC, pass), ``make test-pad`` (8, pass), ``make
 test-csr.dc`` and ``test-csr.sb`` (15 each, pass), ``make test-eng_regs.dc`` and
 ``test-eng_regs.sb`` (3 each, pass), ``dv/formal/hce_key_load_arb.sby``
-(pass), Verilator -Wall of ``hce_top`` for ``datacenter_rot``, ``secure_boot`` and
-``datacenter_rot_masked``, ``make lint-slang``, ``lint-format`` and ``lint-sw`` (clean), and on
+(pass), ``make lint-verilator``, ``lint-slang``, ``lint-format`` and ``lint-sw`` (clean), and on
 ``datacenter_rot_masked`` ``make test-top-datacenter_rot_masked`` (8 tests, pass) and
-``test_kmac``, ``test_key_load`` and ``test_key_zeroize_race`` (pass). Not run: the module-by-module Verilator lint and ``make elab``, the
+``test_kmac``, ``test_key_load`` and ``test_key_zeroize_race`` (pass). Not run: ``make elab``, the
 cluster benches ``cluster.128`` and ``cluster.64``, ``test-core``, ``test-csr.dcv``,
 ``test-ram``, and the top-level tests on
 ``datacenter_rot`` and ``secure_boot`` (both builds leave every share path out by generate
