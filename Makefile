@@ -84,7 +84,8 @@ TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test
 # subset (the Keccak paths unmasked, test_masked: masked jobs through the entropy port,
 # test_masked_keys: two-share keys, MASKED_ONLY, zeroize races and key-share and share-bank
 # injection, test_masked_sessions: masked sessions and their CTX_INVALID refusals).
-UNIT_TESTS += core.masked cluster.masked
+UNIT_TESTS += core.masked cluster.masked key.masked
+ARGS_key.masked := MASKED=1
 ARGS_core.masked := MASKED=1
 ARGS_cluster.masked := MASKED=1 \
   COCOTB_TEST_MODULES=test_cluster_masked,test_cluster_modes,test_cluster_abort,test_cluster_mac
