@@ -204,28 +204,41 @@ parts listed under known issues.
     ENT_WAITS, ENT_TIMEOUT, RESEED_PERMS, ENT_REPEAT (engine 0x40..0x50), ST_ENTROPY_TIMEOUT,
     ERR_CAUSE_ENTROPY, FEAT_MASKED, the MASKED_ONLY key policy and the descriptor's masked flag
     on one-shot SHA-3, SHAKE, cSHAKE, KMAC and KMACXOF jobs (`make -C dv/unit/cluster MASKED=1`,
-    `make -C dv/top CFG=datacenter_rot_masked TESTCASE=test_masked`). Key shares, masked
-    sessions, masked CHAIN/TREE and the share-bank injection are specified in
-    `doc/units/masking.rst` and not built.
+    `make -C dv/top CFG=datacenter_rot_masked TESTCASE=test_masked`). Key shares: each key slot
+    holds two SECDED shares (a second key RAM with its own scrubber); the sideband port's second
+    share `key_data1_i` (the key is `key_data_i ^ key_data1_i`); every load split (CSR) or
+    refreshed (sideband) with 512 bits of the key store's own Trivium PRNG, seeded from the
+    entropy distribution; zeroize of both shares; REG_INJECT bit 7 SHARE1; share-1 ECC events
+    and scrub reports; a masked KMAC job's key shares go through the cluster and the padding
+    unit's second packer into block-buffer share 1, and no unit joins them; the MASKED_ONLY
+    policy refuses unmasked jobs (`make test-key.masked`, `make -C dv/unit/cluster MASKED=1`).
+    Masked sessions, masked CHAIN/TREE, RAM_SHARE_BANK and the share-bank injection are
+    specified in `doc/units/masking.rst` and not built.
   - AXI4-Stream inline path (`INLINE_EN`, configuration `rtl/cfg/datacenter_rot_inline.f`): the
     inline unit `rtl/inline/` (unit-tested, `make -C dv/unit/inline`) in the bus domain on the
     `s_axis_*` / `m_axis_*` port group of `hce_top` (tied off with INLINE_EN = 0), the 16 stream
     profiles and global registers (0x600..0x7FC, 0x4C0..0x4DC, `hce_csr_inl`), FEAT_INLINE, the
     packet buffer's RAS paths (RAM id 7: injection, CORR_CNT[7], scrub reports; packet records
-    in the error log, ERR_CAUSE bit 7). The job, read, digest and RECORD paths into the engine,
-    the string cache, the open-length and no-pairing rules are specified in
-    `doc/units/inline.rst` and not built: every packet of an enabled profile passes unhashed
-    with ST_ABORTED.
+    in the error log, ERR_CAUSE bit 7). The job path for closed-length APPEND packets
+    (`hce_inline_route`, the queue manager's inline WRR requester, the read-command routing and
+    the read-data mux in front of the crossings, the digest routing to the unit's digest
+    writer): a packet is hashed once its TLAST is in and leaves with its digest beats
+    (`test_inline_append`, `test_inline_latency`, `test_inline_mixed`). RECORD output, CQ
+    records, the string cache, open-length jobs and the HALT policy are specified in
+    `doc/units/inline.rst` and not built; RECORD packets pass unhashed with ST_ABORTED.
   - Fault detection by recomputation (`VERIFY`, configuration `rtl/cfg/datacenter_rot_verify.f`):
     the queue policy QREG_CTRL[2], the descriptor's verify flag, VERIFY_CTRL and
     VERIFY_TIMEOUT; the dispatcher places a primary and a copy on two cores (DYNAMIC and
     RESERVED, VFY_LAG 2, a verified job waiting for two targets holds younger jobs off idle
     cores); the output arbiter's compare channels (`hce_vfy_cmp`, `hce_vfy_route`); the silent
     state-bank fault through INJECT[6]; VFY_FAULT_CNT, VFY_FAULT_LAST and ERR_CAUSE_FAULT
-    (`make -C dv/top CFG=datacenter_rot_verify`, `test_vfy_traffic`, `test_vfy_silent`). Not
-    built: one read stream to both runs (the copy reads the source again), session staging, TREE
-    spill compare, compare FIFOs in RAM (`doc/units/verify.rst`, Implementation status);
-    FEAT_VERIFY reads 0.
+    (`make -C dv/top CFG=datacenter_rot_verify`, `test_vfy_traffic`, `test_vfy_silent`,
+    `test_vfy_random`, `test_vfy_abort`, `test_vfy_pairing`, `test_vfy_cover`, `test_vfy_perf`);
+    one read stream (`hce_vfy_fork` in the engine domain: the copy's read commands are dropped
+    and each of the primary's beats goes to both runs, released once both have taken it; poison
+    and bus errors reach both; `test_vfy_mem_change`, `test_vfy_poison`). Not built: session
+    staging, TREE spill compare, compare FIFOs in RAM, a fault status for diverging read
+    commands (`doc/units/verify.rst`, Implementation status); FEAT_VERIFY reads 0.
 - `sw/`: register and descriptor headers and a bare-metal C driver with a host test.
 
 ## Configurations
@@ -263,7 +276,7 @@ and runs `make ci`; a missing tool fails it.
   Verible's format and line-length check, gcc on `sw/`.
 - `make test`: every unit bench and the top-level pyuvm suites on both configurations (and the
   listed subsets of the option configurations `datacenter_rot_2r`, `datacenter_rot_verify`,
-  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (none today).
+  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (Known issues names them).
 - `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
   multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal`, by k-induction (arbiters, key-load
@@ -355,11 +368,15 @@ figure without a requirement is printed by its test as INFO.
 | SAMPLE: eclk per SHAKE128 rate block while sampling, N = 1,024: SampleNTT (2-byte) / RejNTTPoly (4-byte) | <= 28 | 26.00 / 27.47 (Secure-boot INFO: 30.58 / 39.89) | `make -C dv/top perf` (`test_sample_perf`) |
 | SAMPLE: ML-KEM-768 matrix A (9 SampleNTT polynomials) / ML-DSA-65 matrix A (30 RejNTTPoly) over the queues, aclk / eclk; eclk per polynomial per core | INFO | 1,168 / 935, 329.1; 5,904 / 4,723, 594.0 (Secure-boot 2,192 / 1,753, 183.8; 10,208 / 8,167, 266.2) | `make -C dv/top perf` (`test_sample_perf`) |
 | masked SHAKE256 / KMAC256 (`MASKED_KECCAK`), 4 KiB, eclk per 1088-bit block, one core | <= 80 (specification target) | 50.00 / 50.00 (51.53 with a reseed every 16 permutations); unmasked SHAKE256 in the masked build 24.00; fresh bits: 1,600 per round plus 1,600 per permutation start | `make -C dv/unit/core perf-masked` |
-| fixed-versus-random masked KMAC256 at the core bench, 2,000 runs, 28,224 bit tests (both share banks and the key path at the cycles the masking page names); the two deliberate test bugs (key unshared; chi randomness zero), 400 runs each | abs(t) <= 4.5; both fail | max 3.99; 18.06 and 10.95: both caught | `make -C dv/unit/core MASKED=1 leak`; `leak-mutants` |
+| fixed-versus-random masked KMAC256 at the core bench, 2,000 runs, 28,224 bit tests (both share banks and the key path at the cycles the masking page names); the two deliberate test bugs (key unshared; chi randomness zero), 2,000 runs each | abs(t) <= 4.5; both fail | max 3.99; 35.27 (K_bb0) and 20.90 (T_NC23_b1): both caught (at 400 runs 18.06 and 10.95) | `make -C dv/unit/core MASKED=1 leak`; `leak-mutants` |
 | masked SHAKE256 / KMAC256 through the cluster (descriptor flag path), 4 KiB, eclk per 1088-bit block | <= 80 (specification target) | 50.00 / 50.00; unmasked SHAKE256 in the masked build 24.00 | `make -C dv/unit/cluster MASKED=1` (`test_cluster_masked_perf`) |
 | recompute compare channel (one), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,130 ps / 40,597 cells (6,422 flops) | `make synth-vfy` |
-| verified 64-byte SHA-256 on an idle engine (`datacenter_rot_verify`, every job of queue 0 verified), 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 330 | 319 (includes the copy's own second read; the test's 20-cycle memory check fails, dv/known_failures.txt) | `make -C dv/top CFG=datacenter_rot_verify perf` (`test_vfy_latency`) |
+| verified 64-byte SHA-256 on an idle engine (`datacenter_rot_verify`, every job of queue 0 verified), 20-cycle memory, aclk from doorbell to the completion record's BRESP | <= 330 | 317 with the one read stream (319 before it, with the copy's own second read) | `make -C dv/top CFG=datacenter_rot_verify perf` (`test_vfy_latency`) |
+| dual-lane SHA-256 with every queue VERIFY (40 queued 4 KiB jobs, 20-cycle memory), eclk per two 512-bit blocks per core; the same unverified in the same build | INFO; <= 72 | 70.53; 69.65 (measured before the one read stream was merged) | `make -C dv/top CFG=datacenter_rot_verify perf` (`test_vfy_perf`) |
+| SHAKE256 with every queue VERIFY (16 queued 4 KiB jobs, 100-cycle memory), eclk per 1088-bit block per core inside a run / over the all-cores-busy window; read data valid; the same unverified in the same build | INFO (the 28 target is the cluster bench's) | 25.65 / 31.10, 85.1 %; unverified 25.39 / 29.40, 88.8 % (measured before the one read stream was merged) | `make -C dv/top CFG=datacenter_rot_verify perf` (`test_vfy_perf`) |
 | inline unit with an engine stand-in answering at once: 64-byte SHA-256 APPEND packet, TLAST in to last digest beat out; back-to-back 4 KiB APPEND input rate | INFO | 32 aclk (64-bit: 45); 0.743 beats per aclk over 64 KiB (4 KiB buffer 0.534; the shared read port's bound is 0.5 sustained) | `make -C dv/unit/inline CONFIG=dc` (`test_inline_perf`) |
+| inline path at the top level (`datacenter_rot_inline`): 64-byte SHA-256 APPEND packet on an idle engine, TLAST in to last digest beat out | INFO | 234 aclk | `make test-top-datacenter_rot_inline` (`test_inline_latency`) |
+| inline path at the top level: 4 KiB SHA-256 APPEND packets back to back, `m_axis_tready` high, eclk per two blocks per core as `test_pair_perf` measures | <= 72 | 81.05 (worst core 116.96): MISS, first attempt (the 32 KiB packet buffer holds at most seven 4 KiB packets with their digest slots, so one of eight lanes idles) | `make test-top-datacenter_rot_inline` (`test_inline_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
 | whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +343.1 ps, eclk +397.6 ps, hold +47.2 / +45.1 ps; 1,132,655 cells (134,429 flops) and 15 RAM macros, 168,543 um2 with the macros (release RTL) | `make synth` |
 
@@ -449,9 +466,11 @@ unit suite (5 of 5 in the coverage build) and an exclusion of `hce_cdc` were add
 ## Known issues
 
 Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
-not fail `make ci`. Today: `test_tree_spill_credit` (both shipped configurations),
-`test_vfy_latency` (verify option) and `test_inline_random`, `test_inline_latency`,
-`test_inline_mixed` (inline option), each with its reason there.
+not fail `make ci`. Today: `test_tree_spill_credit` (both shipped configurations);
+`test_vfy_session_fault`, `test_vfy_tree_spill` and `test_vfy_one_read` (verify option; the
+last was written for the read DMA's pairing and had not been run on the merged one read stream
+when the list was written); `test_inline_random` and `test_inline_perf` (inline option);
+`test_masked_keys` and `test_masked_sessions` (masked option), each with its reason there.
 
 Not built yet:
 - Two TREE jobs on one core are built behind TREE_JOBS = 2 (off in both shipped
@@ -459,38 +478,53 @@ Not built yet:
   list). With it a SHA-224/256 tree of fewer than 8 leaves shares a core with another tree; a
   larger SHA-224/256 tree still waits for an idle core, as the lane release of a paired tree is
   built in the tree sequencer but not requested by the cluster or dispatcher, so two 256-leaf
-  trees do not share a core at the top level. The merge of the two banks' ECC events can drop
-  a report when bank 0 reports on consecutive cycles while bank 1 reports twice; the paths
-  between the two contexts are not timed.
+  trees do not share a core at the top level. The paths between the two contexts are not
+  timed; bank 1's node-stack reads wait while its ECC-event queue holds a report, so a bank 0
+  reporting on every cycle would hold bank 1 back (not tested).
 - Next-release features, incomplete (off in both shipped configurations; Features lists what
-  is built). Masked Keccak (`doc/units/masking.rst`, Not built): key shares (a masked KMAC key
-  enters state share 0 unshared; block-buffer share 1 is zero), masked sessions and masked
-  CHAIN/TREE (their masked flag gives DESC_INVALID), the share-bank injection and
-  RAM_SHARE_BANK; MASKED_ONLY is not exercised on the merged RTL; `test_masked` passed every
-  check but MASKED_ONLY on an earlier build without it and was not re-run before the merge.
-  The inline path (`doc/units/inline.rst`): no job path into the engine, so no packet is
-  hashed (ST_ABORTED, one error-log record each: streaming on an enabled profile overflows the
-  log); throughput, 64-byte APPEND latency and mixed-traffic share not measured; RECORD ring,
-  CQ records, string cache, engine-reset input and HALT policy not built. Recomputation
-  (`doc/units/verify.rst`): the copy issues its own reads until the read DMA pairing lands
-  (a false ST_FAULT if memory changes during a job, poison on one run only, twice the read
-  bandwidth); verified session parts save twice and a spilling verified TREE job is not
-  supported; the top-level random traffic with abort and kill of either side, DYNAMIC pairing
-  under load and the dual-lane and SHAKE256 figures with every queue verified are not written.
+  is built). Masked Keccak (`doc/units/masking.rst`, Not built): masked sessions and masked
+  CHAIN/TREE (their masked flag gives DESC_INVALID); RAM_SHARE_BANK (share-bank parity errors
+  are logged as RAM_STATE_BANK) and the share-bank injection. The key store's PRNG is seeded
+  once per reset and never reseeded; in a masked build a CSR key load waits for that seed, so
+  without entropy KEY_PENDING stays set; a CSR key is unshared in the staging register and the
+  key-load FIFO until the store splits it; an unmasked job's FETCH joins the shares in the key
+  store's beat path, whose AND gate may glitch when a stream changes from unmasked to masked;
+  the key store is not in the leakage test; `hce_key_chk` has no assertions on the share-1
+  ports; the key shares were not run through the `datacenter_rot` and `secure_boot` top-level
+  tests, `make elab` or the cluster benches before the merge (the pre-landing CI run did).
+  The inline path (`doc/units/inline.rst`): RECORD output, CQ records, the string cache,
+  open-length jobs and the HALT policy not built (RECORD packets leave ABORTED); the throughput
+  target is missed (Measured results); mixed-traffic shares not measured; the read-command
+  routing's ready goes through a 16-way job-table lookup into the read DMA's ready (not
+  timed); a command of the other source waits until its stream's commands in flight have
+  ended (no-deadlock argued, not proven); a queue abort of the bound queue ends its inline jobs
+  ABORTED (not tested); at the top level the unit's engine-only reset is a full reset.
+  Recomputation (`doc/units/verify.rst`): session staging and the save compare are not built,
+  so a silent fault in one run of a verified session part is not detected and the LAST digest
+  is wrong (`test_vfy_session_fault`); verified spilling TREE jobs hang
+  (`test_vfy_tree_spill`); the one read stream keeps the copy at least 2 eclk behind only up to
+  the sequencer; a copy whose reads diverge from its primary's ends DATA_ECC, not ST_FAULT; a
+  primary that ends alone early in a TREE/CHAIN job can wait for its copy until the compare
+  time-out (VERIFY_TIMEOUT 0 would hang it); the fork (`hce_vfy_fork`, about 2,200 flops of
+  follower buffers) is not synthesized or timed and has no unit bench; not covered at the top
+  level: a queue abort between the primary's and the copy's take (random timing only), the
+  compare time-out, an ST_RETRY of the primary's run, a kill of a verified SAMPLE, CHAIN or MAC
+  job in the middle.
 - Masked Keccak: the leakage test is register-level (values and transitions at named cycles) and
   cannot see glitches; a chi without fresh randomness is caught only through the round-23 bank
   transition; with 28k bit tests at +-4.5 a leak-free design fails on about one seed in six (the
-  fixed seed passes); the deliberate test bugs ran at 400 runs, not 2,000; the PRNG was not
+  fixed seed passes; at 2,000 runs the largest abs(t) is 3.99); the PRNG was not
   checked against Trivium test vectors; cells and 400 MHz timing of the masked core are not
   measured (about 16,000 extra flops per core). The entropy time-out counts waits over the
   whole job, not consecutive waits; ERR_CAUSE_ENTROPY events within 8 eclk merge into one; a
   core due a reseed keeps the seed grant while the entropy FIFO is empty, so other cores'
   requests wait behind it. The entropy port's ENT_W = 32 word pairing in `hce_cdc` is built by
-  no configuration and not tested (excluded from coverage with that reason).
+  no shipped configuration; the `cdc_ent` unit suite (`make test-cdc_ent`) builds it and checks
+  pairing order, back-pressure and reset (no checker on `hce_cdc`'s own 32-bit entropy port).
 - Recompute option: the compare FIFOs are flops (about 40,600 cells per channel, four channels),
   to move into two-port RAMs; the silent-fault XOR after the round adders is not timed; a
   mismatch that cuts a burst keeps the output arbiter locked on the channel until both runs end;
-  the read protocol's no-deadlock argument is reasoning only; a VERIFY build with fewer than four
+  the one read stream's no-deadlock argument is reasoning only; a VERIFY build with fewer than four
   cores is not linted. An ST_RETRY caused by the copy reports the primary's core; the placement
   is greedy (the primary's target is fixed first); the selection's copy-target path and the
   hold over the age matrix are not timed (`make synth-disp` with VERIFY not run); under VERIFY
@@ -534,11 +568,18 @@ Measured misses and weaknesses:
   framed while the state is restored) tripped the cluster checker's rule `a_no_write_ready`
   (a padding write into a lane half the core had not captured) in `test_cts_ctx_reads`,
   `test_chain_faults` and the cluster bench's `test_cluster_chain`; it was withdrawn and the
-  cause is not traced. The midstate store is no longer zeroed after a wide CHAIN job that keeps its
-  midstate. No test places the Keccak patch's own parity check deterministically, and no
+  cause is not traced. A kept CHAIN midstate is zeroed by a release CORE_CLEAR before any other
+  job starts on the core, or after 256 idle cycles without an offer: the evicting job waits a
+  few eclk, a cluster holding a kept midstate is not clock-gated until then, and lane 0's
+  padding count base is not cleared by it (`make -C dv/unit/cluster`, `test_cluster_mid_zero`).
+  No test places the Keccak patch's own parity check deterministically, and no
   core-unit test drives the wide patch (covered at the sequencer, cluster and top levels). The
   dispatcher's count of a midstate ST_RETRY (`hce_disp_win`, DET_PAR_MID_BIT) can no longer be
-  reached from the cluster. `hce_cluster_ctrl.sv` has about 700 lines, past the split rule.
+  reached from the cluster. Module sizes: the lane control is split into `hce_cluster_lanes`,
+  `hce_cluster_ctrl` and `hce_cluster_state`; `hce_cluster` has 546 lines of logic and
+  `hce_cts_tree` 635 (not split); `hce_cluster_cts` keeps separate instance lists for one and
+  two tree contexts; Verilator reports UNOPTFLAT in `hce_cluster_cts` (`gen_tree1` error-status
+  chain) outside `--lint-only`.
 - Area: the block-buffer patch of the direct chain feedback is 33,503 cells against 5,145
   without a patch (`syn/synth_unit.sh hce_core_bbuf`; 37,488 before the rotated form); cutting
   it further needs the counter windows written before the CORE_INIT (a chain sequencer and
@@ -550,10 +591,12 @@ Measured misses and weaknesses:
   timer is not on the free clock); the gate's test enable is tied low; the gate is a layout unit
   of its own (`cl_cg`: the ICG cell and its enable timed), but the gated clock's tree to the
   cluster's flops is in no layout unit, so `make pnr` has not timed the gated clock.
-- Spill: `test_tree_spill_credit` fails on both configurations: its layout never has five
-  spill bursts of one core owed a BRESP, so the credit is not seen holding a header at the top
-  level (outputs right, no spill burst waited at the write DMA's head); the credit is shown at
-  unit level (`test_wdma_spill_two_cores`). A spill header passed through a VERIFY compare
+- Spill: `test_tree_spill_credit` fails on both configurations: even with the spill BRESPs held
+  by the memory until five of a core are due and every core spilling at once, no core has more
+  than 2 spill bursts owed a BRESP (a core spills only while no parent is pending and a fill
+  waits for its own burst's BRESP), so with one tree per core the credit cannot hold a header
+  at the top level (outputs right); the credit is shown at unit level
+  (`test_wdma_spill_two_cores`). A spill header passed through a VERIFY compare
   channel is not counted toward its core's credit; the credit compare on the arbiter's request
   path is not timed. A fill may hold one node-stack entry above the on-chip limit until its
   combine. The number of spill bursts of a paired tree is checked by accounting (bursts equal
@@ -594,10 +637,13 @@ Measured misses and weaknesses:
   output path's occupancy was not measured); the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
   level).
 - Test gaps: a job's error-log record follows its completion record's BRESP, while software
-  may already pop the completion from memory; the session and context tests' error-log check
-  now waits for every write response, but `drain_error_log` (`test_queue_abort`) and
-  `test_bus_errors`' check read the log without that wait and could fail the same way if the
-  last completion is an error with a slow response. The write DMA bench's check that the spill
+  may already pop the completion from memory; `test_queue_abort` and `test_bus_errors` read
+  the log after the BRESP handshake of every record, but the session, context and lane tests'
+  check (`settle_writes`) waits for the memory to send every response plus a fixed 50 cycles.
+  Top-level tests fail at time 0 with the random-start seeds `SEED=3` and `SEED=4` (checkers
+  such as `hce_arb_chk` and `hce_axil_chk` sample the random initial state before the first
+  reset; a power-on reset at time 0 in the environment tripped `hce_disp_chk`'s
+  `a_ras_no_drop` at the default seed and was withdrawn); CI runs the default seed. The write DMA bench's check that the spill
   credit held a burst runs in the main configuration only (with 2 outstanding writes no core
   reaches 5 owed spill bursts there). `test_retry_wait_abort` runs on Datacenter-RoT only (Secure-boot has two queues,
   too few to hold the retry waiting; the test prints that as INFO). `hce_axi_rsp_route` has no
