@@ -500,6 +500,14 @@ tests on the configuration with the option and the masked top-level tests:
   squeeze states, KMAC and KMACXOF. Masked sessions are not built: a known failure until they
   are.
 
+The entropy port's ENT_W = 32 word pairing in ``hce_cdc``, which no shipped configuration
+builds, has the unit suite ``cdc_ent`` (``make test-cdc_ent``, ``dv/unit/cdc_ent``):
+``hce_cdc`` with ENT_W = 32, MASKED_KECCAK = 1, one core and 64-bit AXI, every checker and bind
+file compiled in; pairing order (the first word in bits 31:0) at four clock ratios,
+back-pressure (16 to 17 words taken against a stalled reader, then every word out in order),
+reset with half a pair and a filled FIFO (nothing from before the reset comes out, pairing
+restarts at bits 31:0), and the entropy error pulses crossing one for one.
+
 Mutants (``make mutants``). Thirty one-line faults, deliberate test bugs applied one at a time to
 a copy of ``rtl/`` and ``dv/`` (never to the tree itself; the product carries no switch for
 them), are kept in ``dv/mutants/mutants.tsv``: draw number, file, line where drawn, control or

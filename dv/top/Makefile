@@ -151,7 +151,7 @@
 #   test_tree_pair_lane_ecc   two-bit node-stack flips in the middle of paired trees until each
 #                             lane's message builder has read one: exact word address in the
 #                             STACK_ECC detail and record, HASH jobs beside it unaffected
-#   test_tree_spill_credit    two cores spilling at limit 2 with slow BRESPs beside SHAKE256
+#   test_tree_spill_credit    every core spilling at limit 2, spill BRESPs held, beside SHAKE256
 #                             output bursts: the output arbiter's spill credit holds, and no
 #                             spill burst waits at the write DMA's head for its own core's room
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
