@@ -235,18 +235,26 @@ $(addprefix test-,$(TOP_TESTS)): test-top-%:
 # elab: Yosys reads the whole design per configuration; fails on a latch, a combinational loop,
 # an undriven or a multiply driven net. The one intended latch is the enable latch of the
 # generic clock-gate model (rtl/tech/hce_tech_clkgate.sv, replaced by the library's clock-gating
-# cell in a technology build); latches from any other source file fail.
+# cell in a technology build); latches from any other source file fail. A named signal that the
+# front end drives with an undefined constant fails too: a flop bit assigned only under reset
+# reaches synthesis as x, not as a held 0, and later optimization may fold it to 1.
 # ------------------------------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
 	@set -e; for cfg in $(CFGS); do \
 	  echo "yosys elab hce_top ($$cfg)"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top hce_top -F $(RTL_F) \
-	    -F rtl/cfg/$$cfg.f; hierarchy -check -top hce_top; proc; \
+	    -F rtl/cfg/$$cfg.f; write_verilog -noattr $(BUILD)/elab/$$cfg.v; \
+	    hierarchy -check -top hce_top; proc; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr %u %u \
 	      a:src=*rtl/tech/hce_tech_clkgate.sv* %d; flatten; opt_clean; \
 	    check -assert" > /dev/null || { echo "elab failed ($$cfg): $(BUILD)/elab/$$cfg.log"; \
 	    exit 1; }; \
+	  { [ -s $(BUILD)/elab/$$cfg.v ] && \
+	    ! grep -E "^ *assign [^_][^=]*=.*[0-9]+'[hb][0-9a-fx]*x" $(BUILD)/elab/$$cfg.v; } || { \
+	    echo "elab failed ($$cfg): front-end netlist missing or signals read as undefined"; \
+	    exit 1; }; \
+	  rm -f $(BUILD)/elab/$$cfg.v; \
 	done; echo "elab: $(words $(CFGS)) configurations clean"
 
 # ------------------------------------------------------------------------------------------------
