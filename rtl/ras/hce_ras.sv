@@ -337,6 +337,10 @@ module hce_ras
       end else if (log_drop_inc != '0) begin
         log_drop_q <= 16'hFFFF;
       end
+      // Every bit is assigned in every cycle: the causes this block does not raise register a
+      // constant 0. A bit assigned only under reset is read by the synthesis front end as
+      // undefined, not as a held 0, and a later OR folds it to 1 (make elab checks for it).
+      err_cause_q <= '0;
       err_cause_q[ERR_CAUSE_JOB] <= log_cw_push || (inl_push && !inl_fifo_stream);
       err_cause_q[ERR_CAUSE_RAM] <= rep_push;
       err_cause_q[ERR_CAUSE_OVF] <= (log_drop_inc != '0);
