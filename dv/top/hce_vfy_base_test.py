@@ -43,6 +43,9 @@ class HceVfyBaseTest(HceBaseTest):
         self.items: List[HceJobItem] = []
         self.dst_written: Dict[int, int] = {}
         env.mem_agent.mem.write_callbacks.append(self._count_writes)
+        # drain_error_log reads the log only after the BRESP of every record written, which
+        # needs the memory's B tracking from before the first write
+        env.mem_agent.mem.start_b_tracking()
         self.keycsr = HceKeyCsr(env.csr, random.Random(self.SEED + 5))
         await self.main()
         self.check_written()
