@@ -1377,58 +1377,49 @@ Cover points
      - a run without a word for the compare time-out; a non-OK STATUS of the primary
        (``VFY_ERROR_END__PRM``) and of the copy (``VFY_ERROR_END__CPY``)
      - unit tests test_vfy_cmp_directed and test_vfy_cmp_random (dv/unit/vfy_cmp)
-   * - VFY_RANDOM_TRAFFIC
-     - recompute option: verified and unverified jobs of every kind at once (hashes in all
-       fixed-output modes, SHAKE and cSHAKE of any output length, HMAC, KMAC and KMACXOF,
-       SAMPLE, CHAIN, TREE without spill, multi-part sessions), queues with the VERIFY policy,
-       the descriptor's verify flag on other queues, unverified queues; DYNAMIC, then RESERVED
-       on a random core; backpressure on all five channels and reordering. Every result
-       against the model; every destination byte written once (a copy word written as well
-       doubles the count); each job's stamp as its policy and flag say; one primary and one
-       copy per verified attempt, on two cores, the copy at least 2 eclk later, the peers
-       named; under RESERVED no primary or unverified job on the reserved core and every copy
-       on it; every kind verified and OK in each phase
-     - implemented test test_vfy_random (monitor ``hce_vfy_monitor``)
-   * - VFY_ERROR_ENDS
-     - recompute option: SLVERR and DECERR on a verified job's source read (DATA_BUS, no
-       output, one record each); a double-bit read-buffer flip in its first source beat
-       (DATA_ECC); a verified HMAC on an empty key slot (KEY_EMPTY); a single-group parity flip
-       in the copy's run (the whole job retried: two attempts of a primary and a copy, ST_OK,
-       output written once); a queue abort while a verified job's primary and copy both
-       run (ABORTED, the queue halts, a later descriptor waits for the restart); a mismatch in
-       the middle of a 4,000-byte SHAKE256 output from a silent fault armed into the
-       primary's or the copy's core while both run (both runs killed, ST_FAULT kind 0, the
-       destination holds exactly the record's count of the model's output and that count is
-       at most the word index; one record, one count on the primary's core,
-       VFY_FAULT_LAST, ERR_CAUSE_FAULT); then traffic on every queue correct
-     - implemented test test_vfy_abort
-   * - VFY_PAIRING
-     - recompute option: SHA-224/256 copies pair with copies, with other jobs' primaries and
-       with unverified jobs under DYNAMIC (each counted from the paired CORE_BLOCK commands and
-       the lanes' core-job takes); under RESERVED every paired command on the reserved core
-       runs two copies; a copy never pairs with its own primary
-     - implemented test test_vfy_pairing
-   * - VFY_ONE_READ
-     - recompute option: each source byte read once for both runs of a verified job; each
-       part of a source overwritten in memory once its first read has returned: no false
-       ST_FAULT, every digest the model's of the original message
-     - implemented test test_vfy_one_read (fails until the read DMA's LEAD/FOLLOW pairing is
-       built; dv/known_failures.txt)
-   * - VFY_SESSION_SAVE
-     - recompute option: a silent fault in one run of a verified FIRST or update part ends
-       ST_FAULT and leaves the slot as before the part (valid bit and contents: the LAST part
-       gives the digest without the faulted part; an invalid slot stays invalid)
-     - implemented test test_vfy_session_fault (fails until the context store's staging
-       buffer and save compare are built; dv/known_failures.txt)
-   * - VFY_TREE_SPILL
-     - recompute option: verified TREE jobs at stack limit 2 against unverified twins: the
-       same spill writes (count and bytes; the copy's spill bursts never written), the
-       model's root
-     - implemented test test_vfy_tree_spill (not expected to pass until the spill compare and
-       the copy's spill count are built; dv/known_failures.txt)
-   * - VFY_RATES
-     - recompute option, ``make -C dv/top CFG=datacenter_rot_verify perf``: the dual-lane
-       SHA-256 figure (as test_pair_perf measures) and the SHAKE256 rate per core with every
-       queue VERIFY (INFO), and the same figures unverified in the same build against their
-       targets (72 eclk per two blocks, 28 eclk per block; a miss fails)
-     - implemented test test_vfy_perf
+
+Recompute top-level tests (checked by the tests themselves; they are not cover properties,
+so they are not rows of the cover-point table above):
+
+* VFY_RANDOM_TRAFFIC: recompute option: verified and unverified jobs of every kind at once (hashes
+  in all fixed-output modes, SHAKE and cSHAKE of any output length, HMAC, KMAC and KMACXOF, SAMPLE,
+  CHAIN, TREE without spill, multi-part sessions), queues with the VERIFY policy, the descriptor's
+  verify flag on other queues, unverified queues; DYNAMIC, then RESERVED on a random core;
+  backpressure on all five channels and reordering. Every result against the model; every
+  destination byte written once (a copy word written as well doubles the count); each job's stamp as
+  its policy and flag say; one primary and one copy per verified attempt, on two cores, the copy at
+  least 2 eclk later, the peers named; under RESERVED no primary or unverified job on the reserved
+  core and every copy on it; every kind verified and OK in each phase; implemented test
+  test_vfy_random (monitor ``hce_vfy_monitor``).
+* VFY_ERROR_ENDS: recompute option: SLVERR and DECERR on a verified job's source read (DATA_BUS, no
+  output, one record each); a double-bit read-buffer flip in its first source beat (DATA_ECC); a
+  verified HMAC on an empty key slot (KEY_EMPTY); a single-group parity flip in the copy's run (the
+  whole job retried: two attempts of a primary and a copy, ST_OK, output written once); a queue
+  abort while a verified job's primary and copy both run (ABORTED, the queue halts, a later
+  descriptor waits for the restart); a mismatch in the middle of a 4,000-byte SHAKE256 output from a
+  silent fault armed into the primary's or the copy's core while both run (both runs killed,
+  ST_FAULT kind 0, the destination holds exactly the record's count of the model's output and that
+  count is at most the word index; one record, one count on the primary's core, VFY_FAULT_LAST,
+  ERR_CAUSE_FAULT); then traffic on every queue correct; implemented test test_vfy_abort.
+* VFY_PAIRING: recompute option: SHA-224/256 copies pair with copies, with other jobs' primaries and
+  with unverified jobs under DYNAMIC (each counted from the paired CORE_BLOCK commands and the
+  lanes' core-job takes); under RESERVED every paired command on the reserved core runs two copies;
+  a copy never pairs with its own primary; implemented test test_vfy_pairing.
+* VFY_ONE_READ: recompute option: each source byte read once for both runs of a verified job; each
+  part of a source overwritten in memory once its first read has returned: no false ST_FAULT, every
+  digest the model's of the original message; implemented test test_vfy_one_read (passes with the
+  one read stream of ``hce_vfy_fork``).
+* VFY_SESSION_SAVE: recompute option: a silent fault in one run of a verified FIRST or update part
+  ends ST_FAULT and leaves the slot as before the part (valid bit and contents: the LAST part gives
+  the digest without the faulted part; an invalid slot stays invalid); implemented test
+  test_vfy_session_fault (fails until the context store's staging buffer and save compare are built;
+  dv/known_failures.txt).
+* VFY_TREE_SPILL: recompute option: verified TREE jobs at stack limit 2 against unverified twins:
+  the same spill writes (count and bytes; the copy's spill bursts never written), the model's root;
+  implemented test test_vfy_tree_spill (not expected to pass until the spill compare and the copy's
+  spill count are built; dv/known_failures.txt).
+* VFY_RATES: recompute option, ``make -C dv/top CFG=datacenter_rot_verify perf``: the dual-lane
+  SHA-256 figure (as test_pair_perf measures) and the SHAKE256 rate per core with every queue VERIFY
+  (INFO), and the same figures unverified in the same build against their targets (72 eclk per two
+  blocks, a miss fails; the SHAKE256 rates are INFO, the 28-eclk target being the cluster bench's);
+  implemented test test_vfy_perf.

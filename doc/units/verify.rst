@@ -404,8 +404,9 @@ reserved core); ``test_vfy_cover`` (the compare unit's three mismatch cover poin
 level, by silent faults timed into the permutation's last round); ``test_vfy_perf`` (the
 dual-lane and SHAKE256 figures with every queue VERIFY, INFO, beside the unverified figures of
 the same build against their targets); and, for the parts listed under Not built,
-``test_vfy_one_read``, ``test_vfy_session_fault`` and ``test_vfy_tree_spill``, which fail until
-those parts land.
+``test_vfy_session_fault`` and ``test_vfy_tree_spill``, which fail until those parts land;
+``test_vfy_one_read`` (each source byte read once for both runs, memory changed after its read)
+passes with the one read stream.
 
 Implementation status
 ---------------------

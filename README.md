@@ -467,9 +467,7 @@ unit suite (5 of 5 in the coverage build) and an exclusion of `hce_cdc` were add
 
 Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
 not fail `make ci`. Today: `test_tree_spill_credit` (both shipped configurations);
-`test_vfy_session_fault`, `test_vfy_tree_spill` and `test_vfy_one_read` (verify option; the
-last was written for the read DMA's pairing and had not been run on the merged one read stream
-when the list was written); `test_inline_random` and `test_inline_perf` (inline option);
+`test_vfy_session_fault` and `test_vfy_tree_spill` (verify option); `test_inline_random` and `test_inline_perf` (inline option);
 `test_masked_keys` and `test_masked_sessions` (masked option), each with its reason there.
 
 Not built yet:
