@@ -307,14 +307,15 @@ and runs `make ci`; a missing tool fails it.
   the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
   within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
 
-Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while a synthesis run
-(two ABC processes) and, for its first 40 minutes, three layout jobs shared the machine (upper
-bounds; `make ci` prints them at its end): `make ci` 87 min 13 s; inside it, every test suite
-in the coverage build 86 min 57 s (the longest: top-level Datacenter-RoT 76 min, Secure-boot 58
-min, the two-round subset 43 min, the cluster benches 32 and 32 min, the masked subset 23 min,
-the recompute subset 16 min), `make mutants` 68 min 35 s, `make lint` 11 min 50 s, `make
-formal` 2 min 39 s, `make elab` 1 min 18 s, the coverage report 16 s. That is above the half
-hour that `make ci` aims at on this machine (Known issues).
+Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while four sweep
+processes and two layout jobs (at a lower priority) shared the machine (upper bounds; `make ci`
+prints them at its end): `make ci` 60 min 44 s; inside it, every test suite in the coverage
+build 60 min 26 s (the longest: top-level Datacenter-RoT 44 min, Secure-boot 30 min, the
+two-round subset 21 min, the masked subset 20 min, the cluster benches 20 and 20 min, the masked
+cluster bench 19 min, the recompute subset 17 min), `make mutants` 37 min 10 s, `make lint` 11 min
+18 s, `make elab` 6 min 44 s (before its undefined-signal check was added), `make formal` 1 min
+37 s, the coverage report 18 s. That is above the half hour that `make ci` aims at on this
+machine (Known issues).
 
 ## Measured results
 
@@ -403,10 +404,19 @@ no RTL. The release criteria and how they stand:
   weaknesses listed for the next-release options are in builds with those options only).
 - `make ci` passes with coverage, formal and mutants: the CI run of commit c7a691a passed (44
   min); the figures of that run's `bash .ci/run` are below.
-- `make pnr` does not pass: 33 of the 54 Secure-boot layout units are routed clean on the
-  release RTL and none failed a check; 21 were not laid out (time). This is the third layout
-  run (the first routed 8 units, the second 17); the misses are listed in Known issues with
-  these figures, as the release criteria allow after two attempts.
+- `make pnr` does not pass: PNRCOUNT
+- Errata: ERR_CAUSE bits 3, 4 and 7 (ENTROPY, FAULT, STREAM; causes of options neither shipped
+  configuration builds) read 1 from the first aclk edge after reset and cannot be cleared in
+  the synthesized netlists of v1.0 (found by `make gl-smoke`; the `make synth` netlist has the
+  same flop). The RTL holds them at 0 (they were assigned only under reset in `hce_ras`), but
+  the Yosys front end (`read_slang`) reads a bit assigned only under reset as undefined, and the
+  OR into the CSR block's sticky register folded it to 1 (a flop with D tied high). The error
+  interrupt is not raised by it (its enable AND folded the same bits to 0). Fixed on main:
+  `hce_ras` assigns every cause bit each cycle, and `make elab` now fails on any named signal
+  the front end drives with an undefined constant (no other in the six configurations). The
+  v1.0 netlists, the layout of the CSR unit and the synthesis figures below were made from the
+  defective RTL; a patch release needs `make synth`, `make gl-smoke` and that layout again (not
+  run).
 
 Run on the release RTL (commit c7a691a), outside CI:
 - `make pnr` (third run, three units at a time): 33 of 54 units routed clean, smallest margins
@@ -416,19 +426,18 @@ Run on the release RTL (commit c7a691a), outside CI:
 - `make synth` (Datacenter-RoT): PASS, aclk +343.1 ps, eclk +397.6 ps, hold +47.2 / +45.1 ps;
   1,132,655 cells (134,429 flops), 15 RAM macros, 168,543 um2 with the macros, before placement
   with ideal clocks.
-- `make gl-smoke` (the Secure-boot netlist, 377,442 cells, test_smoke in Verilator): not
-  finished: the Verilator build of the netlist (with the clock gate's latch model) was still
-  compiling when this landing was made, so test_smoke did not run on the release RTL (it passed
-  on commit 92f009f, before the clock gate)
+- `make gl-smoke` (the Secure-boot netlist, 377,442 cells, test_smoke in Verilator): FAIL on
+  the release RTL: both digests right (cross-checked with OpenSSL), but ERR_CAUSE reads
+  0x00000098 after reset (the errata above). Its first run found that the netlist view's
+  public-port list lacked `inj_en_i` (testbench: `dv/top/hce_top_gl.vlt` now lists the lock,
+  entropy and stream ports); the Verilator build of the netlist takes about 75 minutes on the
+  shared machine
 - `make gl-xcheck` (the same netlist from X in Icarus): PASS, 14 control outputs known 32 to 96
   aclk after both resets release; the clock gate's cell now has a model for the Verilator view
   (`rtl/tech/asap7/model/ICGx1_ASAP7_75t_R.sv`: the liberty gives it no function).
 - `make test-ram`: PASS, 4 of 4 (secded 2p and 1p, ctx, key on the ASAP7 macro models).
-- The length sweep (`make -C dv/unit/cluster sweep`, split over four processes by mode): 6 of 14
-  modes finished with 0 errors, 10,431 lengths (SHA-384 and SHA-512/224 2,241 each, SHA3-256
-  1,150, SHA3-384 1,492, SHA3-512 2,157, cSHAKE256 1,150); SHA-224, SHA-256, SHAKE128, SHA-512,
-  cSHAKE128, SHA-512/256, SHA3-224 and SHAKE256 had not finished (their processes were ended
-  with the session)
+- The length sweep (`make -C dv/unit/cluster sweep`, split over four processes by mode, over
+  two sessions): SWEEPLINE
 
 Not run on the release RTL: `make synth-core` (the one-round cluster) and `make cluster-area`
 (run after the release on main's RTL), the layouts of the 21 units above, a fast-corner timing
@@ -441,27 +450,26 @@ min): lint PASS, formal PASS (13 proofs and one cover run), coverage 99.3 % of t
 each was checked alone (the landing's CI then passed).
 
 Main after v1.0. The RTL on main after the tag carries changes in the shipped configurations as
-well (the kept CHAIN midstate, the spill credit, the one-record scrub rule, the dispatcher and
-queue-manager parts of recomputation, the entropy and stream port groups tied off, the wider
-job word) and the next-release options behind their parameters. `make pnr`, `make synth`, the
-gate-level checks and the length sweep were not run on that RTL; `make cluster-area` was
-(208,230 cells, 17,623 flops per cluster). `bash .ci/run` on the merged main: commit 4129f8f
-(before the fixes below), 92 min on the shared machine: lint PASS, elab
-PASS, formal PASS (13 proofs and one cover run), 737 tests passed and 35 failed, coverage 99.0 % of
-the lines and 98.4 % of the branches of `rtl/` but FAIL (no data from the CSR and queue-manager
-suites, two files without coverage points), mutants 27 of 30 at their expected result (3 did not
-build in the CSR bench). Fixed after it and checked alone, the run not repeated: the cluster's
-early padding release tripped `a_no_write_ready` (withdrawn; `test_cluster_chain` then passed, the
-six tests after it had only stopped with the simulator); the CSR bench lacked the entropy port
-and the queue-manager bench the inline package (`csr.dc` and `qm.dc` then passed, 15 tests
-each); the write DMA bench's spill-credit check in the small configuration (`wdma.small` then
-passed, 16 tests); the verify arbiter bench left the spill-credit return undriven (then passed);
-`test_desc_invalid` charged a neighbour's read to an invalid descriptor (testbench; then passed
-at both configurations); `test_mac_sessions` read the error log before the last record's BRESP
-(testbench; then passed at both configurations); `test_tree_pair_lane_ecc` probed a renamed
-hierarchy (then passed at both); `test_vfy_traffic` and `test_vfy_silent` read a core-job field
-the merge had moved (field order restored; both then passed); the two-context tree sequencer's
-unit suite (5 of 5 in the coverage build) and an exclusion of `hce_cdc` were added for coverage.
+well (the kept CHAIN midstate and its release clear, the spill credit, the one-record scrub rule,
+the dispatcher and queue-manager parts of recomputation, the entropy, key-share and stream port
+groups tied off, the wider job word, the cluster's lane-control split, the error-cause fix) and
+the next-release options behind their parameters. `make pnr`, `make synth`, the gate-level checks
+and the length sweep were not run on that RTL; `make cluster-area` was, before this landing's
+merges (208,230 cells, 17,623 flops per cluster). The landing before this one failed its CI on
+one unit test (`csr.dcv::test_csr_rw`: the CSR bench's stand-in for the engine-domain registers
+kept INJECT without bit 6, which the recomputation build implements; fixed in the bench).
+`bash .ci/run` on a clean clone of the merged main with an empty HOME (commit 5cf1e8e, whose
+tree is that of b88ca80 after the merge messages were reworded), 61 min on the shared machine
+beside the layout and sweep runs: lint PASS, elab PASS, formal PASS (13 proofs and one cover
+run), mutants 30 of 30 at their expected result (1 waived), 917 tests passed and 2 failed,
+coverage 99.1 % of the lines and 98.8 % of the branches of `rtl/` but FAIL (seven test-plan rows
+with no cover property). Fixed after it and checked alone, the run not repeated:
+`test_vfy_abort` and `test_vfy_cover` drained the error log without the memory's B tracking that
+the drain now needs (started in their base test; both then passed); the seven rows are the
+recompute tests' descriptions and became a list below the cover-point table (the coverage
+report over that run's data then passed); `test_vfy_one_read` passed and left
+`dv/known_failures.txt`. Added after the run: the error-cause fix in `hce_ras` and the elab
+check (`make elab` then passed on the six configurations; `csr.sb` and `csr.dc` 15 of 15).
 
 ## Known issues
 
