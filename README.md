@@ -344,8 +344,8 @@ figure without a requirement is printed by its test as INFO.
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
-| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 54 units | 33 of 54 routed clean on the release RTL (smallest margins: setup +121.1 ps core_sha2_round WC, hold +18.3 ps core_ctrl BC); none failed a check; 21 not laid out (time); MISS after three runs (8, 17, 33 units) | `make pnr` (`make pnr-report`) |
-| Secure-boot gate-level netlist on the release RTL (377,442 cells, 16 RAM macros): test_smoke; reset from X | pass | not finished: the Verilator build of the netlist (with the clock gate's latch model) was still compiling when this landing was made, so test_smoke did not run on the release RTL (it passed on commit 92f009f, before the clock gate); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
+| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 54 units | 35 of 54 routed clean on the release RTL (smallest margins: setup +121.1 ps core_sha2_round WC, hold +18.3 ps core_ctrl BC); none failed a check; 2 in routing, 17 not laid out (time); MISS after four runs (8, 17, 33, 35 units) | `make pnr` (`make pnr-report`) |
+| Secure-boot gate-level netlist on the release RTL (377,442 cells, 16 RAM macros): test_smoke; reset from X | pass | FAIL: both digests right, ERR_CAUSE reads 0x00000098 after reset (Release status, errata; fixed on main, not re-run); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), release RTL | pass | PASS, 4 of 4 | `make test-ram` |
 | line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
 | mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` (in `make ci`) |
@@ -404,7 +404,11 @@ no RTL. The release criteria and how they stand:
   weaknesses listed for the next-release options are in builds with those options only).
 - `make ci` passes with coverage, formal and mutants: the CI run of commit c7a691a passed (44
   min); the figures of that run's `bash .ci/run` are below.
-- `make pnr` does not pass: PNRCOUNT
+- `make pnr` does not pass: 35 of the 54 Secure-boot layout units are routed clean on the
+  release RTL and none failed a check; cdc_cmd_fifo and cplw were in detailed routing when this
+  landing was made (no report) and 17 were not laid out (time). This is the fourth layout run
+  (the first routed 8 units, the second 17, the third 33); the misses are listed in Known issues
+  with these figures, as the release criteria allow after two attempts.
 - Errata: ERR_CAUSE bits 3, 4 and 7 (ENTROPY, FAULT, STREAM; causes of options neither shipped
   configuration builds) read 1 from the first aclk edge after reset and cannot be cleared in
   the synthesized netlists of v1.0 (found by `make gl-smoke`; the `make synth` netlist has the
@@ -419,7 +423,8 @@ no RTL. The release criteria and how they stand:
   run).
 
 Run on the release RTL (commit c7a691a), outside CI:
-- `make pnr` (third run, three units at a time): 33 of 54 units routed clean, smallest margins
+- `make pnr` (third and fourth runs, two or three units at a time): 35 of 54 units routed clean
+  (the fourth run added cdc_out_fifo, 4,434 cells, and cdc_key_fifo, 12,968), smallest margins
   setup +121.1 ps (core_sha2_round, WC) and hold +18.3 ps (core_ctrl, BC); 14 of them are the
   layouts of the earlier RTL, whose netlists after the flow's synthesis are identical
   (integration page, Layout units and results).
@@ -437,10 +442,14 @@ Run on the release RTL (commit c7a691a), outside CI:
   (`rtl/tech/asap7/model/ICGx1_ASAP7_75t_R.sv`: the liberty gives it no function).
 - `make test-ram`: PASS, 4 of 4 (secded 2p and 1p, ctx, key on the ASAP7 macro models).
 - The length sweep (`make -C dv/unit/cluster sweep`, split over four processes by mode, over
-  two sessions): SWEEPLINE
+  two sessions): 13 of 14 modes finished with 0 errors, 22,438 lengths (SHA-224 3,457;
+  SHA-384, SHA-512, SHA-512/224 and SHA-512/256 2,241 each; SHA3-224 1,074, SHA3-256 1,150,
+  SHA3-384 1,492, SHA3-512 2,157; SHAKE128 and cSHAKE128 922 each, SHAKE256 and cSHAKE256 1,150
+  each); SHA-256 (3,457 lengths) had not finished when this landing was made (its process was
+  ended)
 
 Not run on the release RTL: `make synth-core` (the one-round cluster) and `make cluster-area`
-(run after the release on main's RTL), the layouts of the 21 units above, a fast-corner timing
+(run after the release on main's RTL), the layouts of the 19 units above, a fast-corner timing
 of the whole top level.
 
 Run for the landing whose RTL is the release (commit c7a691a): `bash .ci/run` on a clean clone
@@ -672,13 +681,13 @@ Sign-off and physical design:
   and within CI's 120-minute limit; the top-level suites in the coverage build are the long
   pole (each test of the Datacenter-RoT suite runs up to 11 minutes there). Not measured on an
   unloaded machine.
-- `make pnr` does not pass after three runs: 33 of the 54 Secure-boot layout units are routed
+- `make pnr` does not pass after four runs: 35 of the 54 Secure-boot layout units are routed
   clean on the release RTL (no unrouted net, no router DRC violation, setup and hold met at WC
   and BC after extraction; smallest margins setup +121.1 ps, core_sha2_round at WC, hold +18.3
-  ps, core_ctrl at BC); none failed a check; 21 were not laid out (time): cdc_out_fifo, cl_ctx,
-  core_bbuf, cl_pad_lane, cplw, cl_chain1, qm_desc_scrub, dispatcher, core_hreg, cl_squeeze,
-  cdc_key_fifo, cdc_cmd_fifo, key_store, core_keccak, cl_chain0, qm_launch, wdma, tree_msg,
-  rdma, csr and core_bank (4,425 to 27,955 cells after the flow's synthesis on the earlier RTL;
+  ps, core_ctrl at BC); none failed a check; cdc_cmd_fifo and cplw were in detailed routing
+  (cdc_cmd_fifo at 418 router violations after its first repair iteration, from 2,929) and 17
+  were not laid out (time):
+  key_store, dispatcher, wdma, rdma, csr, cl_ctx, cl_squeeze, cl_pad_lane, cl_chain1, cl_chain0, tree_msg, core_bbuf, core_hreg, core_keccak, core_bank, qm_desc_scrub and qm_launch (4,425 to 27,955 cells after the flow's synthesis on the earlier RTL;
   detailed routing took 17 to 55 minutes for a unit of 4,000 to 5,000 cells on the shared
   machine). 14 routed units were not laid out again: their netlists after the flow's synthesis
   are identical to those laid out on commit 92f009f. The SDC's hold uncertainty is 20 ps
@@ -691,9 +700,10 @@ Sign-off and physical design:
   (inferred as a 16,384-bit ROM) past its memory limit for that one unit.
 - The full cluster sweep (`make -C dv/unit/cluster sweep`, every length within 9 bytes of every
   block or rate boundary up to 8 KiB, every mode, 128-bit data) ran in full once, on commit
-  92f009f (14 of 14 modes, 25,895 lengths, 0 errors). On the release RTL it was started over
-  four processes by mode on the shared machine and ended when this landing was made: 6 of 14 modes finished with 0 errors, 10,431 lengths (SHA-384 and SHA-512/224 2,241 each, SHA3-256 1,150, SHA3-384 1,492, SHA3-512 2,157, cSHAKE256 1,150);
-  SHA-224, SHA-256, SHAKE128, SHA-512, cSHAKE128, SHA-512/256, SHA3-224 and SHAKE256 had not finished (their processes were ended when this landing was made). It stays outside CI because of its run time; CI runs a deterministic sample of it.
+  92f009f (14 of 14 modes, 25,895 lengths, 0 errors). On the release RTL, over two sessions: 13 of 14
+  modes with 0 errors, 22,438 lengths; SHA-256 had not finished when this landing was made. It
+  stays
+  outside CI because of its run time; CI runs a deterministic sample of it.
 - `make synth` (Datacenter-RoT) on the release RTL: 1,132,655 cells (134,429 flops), 15 RAM
   macros, setup met at both clocks (aclk +343.1 ps from the completion writer's hold register
   into the read data skid register, eclk +397.6 ps in the padding lane), before placement with
