@@ -783,8 +783,8 @@ not started.
    * - ``cdc_key_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
      - a2e
-     - 11,390 (earlier RTL)
-     - not laid out (time)
+     - 12,968
+     - 12,968 cells, 1,715.5 um2; setup WC 999.3 / BC 1,319.3 ps, hold WC 69.8 / BC 22.2 ps; 0 unrouted, 0 DRC (fourth run)
    * - ``cdc_rd_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
      - e2a
@@ -793,8 +793,8 @@ not started.
    * - ``cdc_out_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
-     - 4,425 (earlier RTL)
-     - not laid out (time)
+     - 4,434
+     - 4,434 cells, 631.6 um2; setup WC 734.0 / BC 1,176.6 ps, hold WC 68.9 / BC 21.8 ps; 0 unrouted, 0 DRC (fourth run)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
@@ -838,19 +838,20 @@ not started.
 
 .. pnr-units-end
 
-Result on release 1.0 (third run): ``make pnr`` does not pass. 33 of the 54 layout units are
-routed clean: no unrouted net, no router DRC violation, setup and hold met at WC and BC after
-extraction (81,537 standard cells after routing in all; the smallest setup margin +121.1 ps,
-``core_sha2_round`` at WC, a unit without a clock port timed against its virtual clock; the
-smallest hold margin +18.3 ps, ``core_ctrl`` at BC). No laid-out unit failed a check; 21 were
-not laid out (time): ``cdc_out_fifo``, ``cl_ctx``, ``core_bbuf``, ``cl_pad_lane``, ``cplw``,
-``cl_chain1``, ``qm_desc_scrub``, ``dispatcher``, ``core_hreg``, ``cl_squeeze``,
-``cdc_key_fifo``, ``cdc_cmd_fifo``, ``key_store``, ``core_keccak``, ``cl_chain0``,
-``qm_launch``, ``wdma``, ``tree_msg``, ``rdma``, ``csr`` and ``core_bank`` (4,425 to 27,955
-cells after the flow's synthesis on the earlier RTL; ``core_bank`` has 7,424 port bits, so its
-die is sized by its ports). This is the third layout run
-of the Secure-boot units: the first routed 8 units, the second 17; the misses are listed in the
-README's known issues with these figures.
+Result on release 1.0 (third and fourth runs): ``make pnr`` does not pass. 35 of the 54 layout
+units are routed clean: no unrouted net, no router DRC violation, setup and hold met at WC and
+BC after extraction (the smallest setup margin +121.1 ps, ``core_sha2_round`` at WC, a unit
+without a clock port timed against its virtual clock; the smallest hold margin +18.3 ps,
+``core_ctrl`` at BC). No laid-out unit failed a check. The fourth run (two units at a time, two
+threads each) added ``cdc_out_fifo`` and ``cdc_key_fifo``; ``cdc_cmd_fifo`` and ``cplw`` were in
+detailed routing when it was ended (no report), and 17 were not laid out (time): ``key_store``,
+``dispatcher``, ``wdma``, ``rdma``, ``csr``, ``cl_ctx``, ``cl_squeeze``, ``cl_pad_lane``,
+``cl_chain1``, ``cl_chain0``, ``tree_msg``, ``core_bbuf``, ``core_hreg``, ``core_keccak``,
+``core_bank``, ``qm_desc_scrub`` and ``qm_launch`` (4,425 to 27,955 cells after the flow's
+synthesis on the earlier RTL; ``core_bank`` has 7,424 port bits, so its die is sized by its
+ports). The first run routed 8 units, the second 17, the third 33; the misses are listed in the
+README's known issues with these figures. The CSR unit's netlist of release 1.0 carries the
+error-cause erratum (README, Release status).
 
 - ``cl_cg``: the cluster's idle clock gate (``hce_cluster_cg``) is now a layout unit of its
   own, so the flow takes the library's ICG cell (``ICGx1_ASAP7_75t_R``) and times its enable
