@@ -783,7 +783,7 @@ not started.
    * - ``cdc_key_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
      - a2e
-     - 12,968
+     - 11,241
      - 12,968 cells, 1,715.5 um2; setup WC 999.3 / BC 1,319.3 ps, hold WC 69.8 / BC 22.2 ps; 0 unrouted, 0 DRC (fourth run)
    * - ``cdc_rd_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
@@ -793,7 +793,7 @@ not started.
    * - ``cdc_out_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
-     - 4,434
+     - 4,425
      - 4,434 cells, 631.6 um2; setup WC 734.0 / BC 1,176.6 ps, hold WC 68.9 / BC 21.8 ps; 0 unrouted, 0 DRC (fourth run)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``

@@ -424,7 +424,8 @@ no RTL. The release criteria and how they stand:
 
 Run on the release RTL (commit c7a691a), outside CI:
 - `make pnr` (third and fourth runs, two or three units at a time): 35 of 54 units routed clean
-  (the fourth run added cdc_out_fifo, 4,434 cells, and cdc_key_fifo, 12,968), smallest margins
+  (the fourth run added cdc_out_fifo, 4,425 cells after the flow's synthesis, and cdc_key_fifo,
+  11,241), smallest margins
   setup +121.1 ps (core_sha2_round, WC) and hold +18.3 ps (core_ctrl, BC); 14 of them are the
   layouts of the earlier RTL, whose netlists after the flow's synthesis are identical
   (integration page, Layout units and results).
