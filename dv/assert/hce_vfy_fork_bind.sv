@@ -22,7 +22,7 @@ bind hce_vfy_fork hce_vfy_fork_chk #(
     .cl_data_i   (cl_rd_data_o),
     .buf_push_i  (buf_push),
     .buf_pop_i   (buf_pop),
-    .buf_cnt_i   (buf_cnt_q),
+    .buf_cnt_i   (buf_cnt),
     .stub_offer_i(stub_offer),
     .pdone_i     (pdone),
     .fcmd_i      (fcmd_q),

@@ -164,10 +164,9 @@ module hce_vfy_fork
   logic       [NumStreams-1:0]      buf_push;
   fork_beat_t [NumStreams-1:0]      buf_in;
   logic       [NumStreams-1:0]      buf_pop;
-  logic       [NumStreams-1:0][1:0] buf_cnt_q;
-  logic       [NumStreams-1:0]      buf_wr_q;
-  logic       [NumStreams-1:0]      buf_rd_q;
-  fork_beat_t [NumStreams-1:0][1:0] buf_mem_q;
+  logic       [NumStreams-1:0][1:0] buf_cnt;
+  logic       [NumStreams-1:0]      buf_full_n;
+  logic       [NumStreams-1:0]      buf_valid;
   fork_beat_t [NumStreams-1:0]      buf_head;
   logic       [NumStreams-1:0]      buf_room;  // lead side: the pair's follower buffer has room
   logic       [NumStreams-1:0]      x_take;
@@ -184,36 +183,31 @@ module hce_vfy_fork
     end
   end
 
+  // The follower buffers: 2-entry first-word-fall-through FIFOs (a beat written is offered to
+  // the copy's lane in the next cycle; not-full and not-empty come from flops).
   for (genvar s = 0; s < NumStreams; s++) begin : gen_buf
-    assign buf_head[s] = buf_mem_q[s][buf_rd_q[s]];
-    assign buf_room[s] = (buf_cnt_q[peer_q[s]] != 2'd2);
+    assign buf_room[s] = buf_full_n[peer_q[s]];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        buf_cnt_q[s] <= '0;
-        buf_wr_q[s]  <= 1'b0;
-        buf_rd_q[s]  <= 1'b0;
-      end else begin
-        buf_cnt_q[s] <= buf_cnt_q[s] + {1'b0, buf_push[s]} - {1'b0, buf_pop[s]};
-        if (buf_push[s]) begin
-          buf_wr_q[s] <= !buf_wr_q[s];
-        end
-        if (buf_pop[s]) begin
-          buf_rd_q[s] <= !buf_rd_q[s];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (buf_push[s]) begin
-        buf_mem_q[s][buf_wr_q[s]] <= buf_in[s];
-      end
-    end
+    hce_sync_fifo #(
+        .WIDTH($bits(fork_beat_t)),
+        .DEPTH(2)
+    ) u_buf (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (buf_push[s]),
+        .in_ready_o (buf_full_n[s]),
+        .in_data_i  (buf_in[s]),
+        .out_valid_o(buf_valid[s]),
+        .out_ready_i(buf_pop[s]),
+        .out_data_o (buf_head[s]),
+        .count_o    (buf_cnt[s])
+    );
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Lane inputs
-  // ---------------------------------------------------------------------------------------------
+  // The buffer counts are read by the bound checker only.
+  logic unused_buf_cnt;
+  assign unused_buf_cnt = ^buf_cnt;
+
   logic       [NumStreams-1:0] buf_offer;
   logic       [NumStreams-1:0] stub_offer;  // poisoned last beat for a command never issued
   logic       [NumStreams-1:0] f_take;
@@ -230,13 +224,13 @@ module hce_vfy_fork
     // A follower lane takes from its buffer while it has a command outstanding; the primary's
     // lane (and every unpaired lane) takes from its own read-data FIFO, the primary only while
     // its follower's buffer has room.
-    assign buf_offer[s]  = fol_q[s] && (fcmd_q[s] != '0) && (buf_cnt_q[s] != '0) && owned[s];
-    assign stub_offer[s] = fol_q[s] && (fcmd_q[s] != '0) && (buf_cnt_q[s] == '0) && pdone[s];
+    assign buf_offer[s]  = fol_q[s] && (fcmd_q[s] != '0) && buf_valid[s] && owned[s];
+    assign stub_offer[s] = fol_q[s] && (fcmd_q[s] != '0) && !buf_valid[s] && pdone[s];
 
     always_comb begin
       if (fol_q[s]) begin
         cl_rd_valid_o[s] = buf_offer[s] || stub_offer[s];
-        {cl_rd_meta_o[s], cl_rd_data_o[s]} = (buf_cnt_q[s] != '0) ? buf_head[s] : stub_beat;
+        {cl_rd_meta_o[s], cl_rd_data_o[s]} = buf_valid[s] ? buf_head[s] : stub_beat;
         x_rd_ready_o[s] = 1'b0;
       end else begin
         cl_rd_valid_o[s] = x_rd_valid_i[s] && (!live[s] || buf_room[s]);
@@ -249,7 +243,7 @@ module hce_vfy_fork
     assign x_take[s]  = x_rd_valid_i[s] && x_rd_ready_o[s];
     assign f_take[s]  = fol_q[s] && cl_rd_valid_o[s] && cl_rd_ready_i[s];
     // Leftover entries of an ended pair are dropped one per cycle.
-    assign buf_pop[s] = (f_take[s] && (buf_cnt_q[s] != '0)) || (!owned[s] && (buf_cnt_q[s] != '0));
+    assign buf_pop[s] = (f_take[s] && buf_valid[s]) || (!owned[s] && buf_valid[s]);
   end
 
   // ---------------------------------------------------------------------------------------------
