@@ -110,7 +110,9 @@ class HceScoreboard(uvm_component):
             self.error(f"{exp.describe()}: {e}  [{cpl}]")
         self._check_memory(exp, cpl)
 
-    def _check_memory(self, exp, cpl):
+    def _check_guards(self, exp):
+        """The guard bytes around the job's destination are untouched; returns the
+        destination's address and length."""
         ma = self.mem_agent
         lo = exp.dst_guard_lo
         dst = exp.dst_buf
@@ -120,6 +122,11 @@ class HceScoreboard(uvm_component):
         after = ma.read(dst + olen, hi - dst - olen)
         if any(b != GUARD_BYTE for b in before + after):
             self.error(f"{exp.describe()}: bytes around the destination were overwritten")
+        return dst, olen
+
+    def _check_memory(self, exp, cpl):
+        ma = self.mem_agent
+        dst, olen = self._check_guards(exp)
         got = ma.read(dst, olen)
         if exp.status == tlm.ST_OK and cpl.status == tlm.ST_OK and \
                 getattr(exp, "session_part", "") in ("first", "update"):

@@ -20,12 +20,7 @@ class HceVfyScoreboard(HceScoreboard):
             super()._check_memory(exp, cpl)
             return
         ma = self.mem_agent
-        lo = exp.dst_guard_lo
-        dst = exp.dst_buf
-        olen = exp.dst_guard_hi - exp.dst_guard_lo - 2 * (dst - lo)
-        around = ma.read(lo, dst - lo) + ma.read(dst + olen, exp.dst_guard_hi - dst - olen)
-        if any(b != GUARD_BYTE for b in around):
-            self.error(f"{exp.describe()}: bytes around the destination were overwritten")
+        dst, olen = self._check_guards(exp)
         got = ma.read(dst, olen)
         n = cpl.out_bytes
         good = exp.fault_good

@@ -23,7 +23,6 @@ from pyuvm import uvm_factory
 
 import hce_tlm as tlm
 from hce_base_test import HceBaseTest
-from hce_mem_agent import GUARD_BYTE
 from hce_scoreboard import HceScoreboard
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_qctl import (HceSeqQctl, abs_pos, drain_error_log, head_abs, item_done,
@@ -41,13 +40,7 @@ class HceAbortScoreboard(HceScoreboard):
         if not exp.aborted_in_engine:
             super()._check_memory(exp, cpl)
             return
-        ma = self.mem_agent
-        lo = exp.dst_guard_lo
-        dst = exp.dst_buf
-        olen = exp.dst_guard_hi - exp.dst_guard_lo - 2 * (dst - lo)
-        around = ma.read(lo, dst - lo) + ma.read(dst + olen, exp.dst_guard_hi - dst - olen)
-        if any(b != GUARD_BYTE for b in around):
-            self.error(f"{exp.describe()}: bytes around the destination were overwritten")
+        self._check_guards(exp)
 
 
 @pyuvm.test()

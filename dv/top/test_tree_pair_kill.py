@@ -19,7 +19,6 @@ import hce_tlm as tlm
 from hce_cts_items import completed_status, midstate_item, random_tree, require_cts, tree_item
 from hce_job_item import HceJobItem
 from hce_lane_base_test import HceLaneBaseTest
-from hce_mem_agent import GUARD_BYTE
 from hce_scoreboard import HceScoreboard
 from hce_seq_jobs import HceSeqJobs
 from hce_seq_qctl import wait_no_inflight
@@ -35,13 +34,7 @@ class HceTreeAbortScoreboard(HceScoreboard):
         if not exp.aborted_in_engine:
             super()._check_memory(exp, cpl)
             return
-        ma = self.mem_agent
-        lo = exp.dst_guard_lo
-        dst = exp.dst_buf
-        olen = exp.dst_guard_hi - exp.dst_guard_lo - 2 * (dst - lo)
-        around = ma.read(lo, dst - lo) + ma.read(dst + olen, exp.dst_guard_hi - dst - olen)
-        if any(b != GUARD_BYTE for b in around):
-            self.error(f"{exp.describe()}: bytes around the destination were overwritten")
+        self._check_guards(exp)
 
 
 @pyuvm.test()
