@@ -12,6 +12,8 @@ from __future__ import annotations
 import random
 from typing import Optional
 
+from cocotb.triggers import RisingEdge
+
 import hce_tlm as tlm
 from hce_job_item import HceJobItem
 from hce_sideband_agent import HceSidebandAgent
@@ -116,6 +118,37 @@ class HceMacBaseTest(HceLaneBaseTest):
                                   f"0x{self.keys.pending_bits():04x} after {limit} cycles")
                 return False
             await aclk_cycles(self.env.dut.aclk, 16)
+
+    async def core_cmds(self, core, lane, trigger, limit=200_000):
+        """Watch the core-command channel of core for lane; trigger(op) is called on each
+        command handshake that includes the lane and returns True to stop (white-box probe of
+        the cluster's ctrl_core_cmd port)."""
+        cl = self.env.dut.u_eng_top.gen_cluster[core].u_cluster
+        hv, hr, hc = cl.ctrl_core_cmd_valid, cl.core_ctrl_cmd_ready, cl.ctrl_core_cmd
+        width = len(hc)
+        for _ in range(limit):
+            await RisingEdge(self.env.dut.eclk)
+            if int(hv.value) and int(hr.value):
+                cmd = int(hc.value)
+                op = (cmd >> (width - 3)) & 0x7
+                mask = (cmd >> (width - 5)) & 0x3
+                if mask & (1 << lane) and trigger(op):
+                    return True
+        return False
+
+    async def wait_cores_seeded(self) -> int:
+        """Masked builds: poll ENT_STATUS until every core's seeded bit is set (the PRNGs ask
+        for a seed from reset on); an error after 200 polls 50 aclk apart. Returns the last
+        ENT_STATUS read."""
+        csr, nc = self.env.csr, self.cfg.num_cores
+        status = 0
+        for _ in range(200):
+            status = await csr.read(tlm.EREG_ENT_STATUS)
+            if all((status >> (4 * c)) & 1 for c in range(nc)):
+                return status
+            await aclk_cycles(self.env.dut.aclk, 50)
+        self.env.sb.error(f"ENT_STATUS 0x{status:08x}: not every core seeded after 10,000 aclk")
+        return status
 
     async def check_key_regs(self, where: str) -> None:
         st = await self.keycsr.status()

@@ -23,7 +23,6 @@ MAC."""
 import random
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
 from hce_mac_base_test import HceMacBaseTest
@@ -101,22 +100,6 @@ class test_key_zeroize_race(HceMacBaseTest):
         s = self.rng.randbytes(9) if op == tlm.OP_KMAC else b""
         return self.mac_item(q, op, alg, self.slot if slot is None else slot,
                              self.rng.randbytes(n), s=s, name=f"race_{alg}_{n}")
-
-    async def core_cmds(self, core, lane, trigger, limit=200_000):
-        """Watch the core-command channel of core for lane; trigger(op) is called on each
-        command handshake that includes the lane and returns True to stop."""
-        cl = self.env.dut.u_eng_top.gen_cluster[core].u_cluster
-        hv, hr, hc = cl.ctrl_core_cmd_valid, cl.core_ctrl_cmd_ready, cl.ctrl_core_cmd
-        width = len(hc)
-        for _ in range(limit):
-            await RisingEdge(self.env.dut.eclk)
-            if int(hv.value) and int(hr.value):
-                cmd = int(hc.value)
-                op = (cmd >> (width - 3)) & 0x7
-                mask = (cmd >> (width - 5)) & 0x3
-                if mask & (1 << lane) and trigger(op):
-                    return True
-        return False
 
     # -- the windows ----------------------------------------------------------------------------
     async def in_queue(self, via):

@@ -74,14 +74,7 @@ class test_masked(HceMacBaseTest):
         for q in range(nq):
             await env.driver.setup_queue(q, sq_log2=5, cq_log2=5, irq_mode=(q % 2 == 1))
         # 1. Every core seeded (the PRNGs ask for a seed from reset on).
-        status = 0
-        for _ in range(200):
-            status = await csr.read(tlm.EREG_ENT_STATUS)
-            if all((status >> (4 * c)) & 1 for c in range(nc)):
-                break
-            await aclk_cycles(env.dut.aclk, 50)
-        if not all((status >> (4 * c)) & 1 for c in range(nc)):
-            sb.error(f"ENT_STATUS 0x{status:08x}: not every core seeded after 10,000 aclk")
+        status = await self.wait_cores_seeded()
         self.logger.info("ENT_STATUS after start-up 0x%08x, %d entropy words taken", status,
                          env.entropy.taken)
 

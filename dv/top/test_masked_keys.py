@@ -36,7 +36,6 @@ from __future__ import annotations
 import random
 
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
 from hce_job_item import HceJobItem
@@ -102,22 +101,6 @@ class test_masked_keys(HceMacBaseTest):
         exp = it.expect
         return self.env.mem_agent.read(exp.dst_buf, len(exp.out_data or b""))
 
-    async def core_cmds(self, core, lane, trigger, limit=200_000):
-        """Watch core's command channel; trigger(op) on each handshake that includes the lane
-        returns True to stop (white-box probe, as in test_key_zeroize_race)."""
-        cl = self.env.dut.u_eng_top.gen_cluster[core].u_cluster
-        hv, hr, hc = cl.ctrl_core_cmd_valid, cl.core_ctrl_cmd_ready, cl.ctrl_core_cmd
-        width = len(hc)
-        for _ in range(limit):
-            await RisingEdge(self.env.dut.eclk)
-            if int(hv.value) and int(hr.value):
-                cmd = int(hc.value)
-                op = (cmd >> (width - 3)) & 0x7
-                mask = (cmd >> (width - 5)) & 0x3
-                if mask & (1 << lane) and trigger(op):
-                    return True
-        return False
-
     async def corr_cnt(self, ram: int):
         w = await self.env.csr.read(tlm.REG_CORR_CNT_BASE + 4 * ram)
         return tlm.HceRasModel.counter_fields(w)
@@ -149,17 +132,10 @@ class test_masked_keys(HceMacBaseTest):
         if not hasattr(env.dut, "key_data1_i"):
             sb.error("hce_top has no key_data1_i (share 1 of the sideband key): the two-share "
                      "sideband loads cannot run")
-        nq, nc = self.cfg.num_queues, self.cfg.num_cores
+        nq = self.cfg.num_queues
         for q in range(nq):
             await env.driver.setup_queue(q, sq_log2=5, cq_log2=5, irq_mode=(q % 2 == 1))
-        status = 0
-        for _ in range(200):
-            status = await csr.read(tlm.EREG_ENT_STATUS)
-            if all((status >> (4 * c)) & 1 for c in range(nc)):
-                break
-            await aclk_cycles(env.dut.aclk, 50)
-        if not all((status >> (4 * c)) & 1 for c in range(nc)):
-            sb.error(f"ENT_STATUS 0x{status:08x}: not every core seeded after 10,000 aclk")
+        await self.wait_cores_seeded()
         await self.clear_counters()
         await csr.write(tlm.REG_CORR_CNT_BASE + 4 * RAM_SHARE_BANK, 0)
         self.first = 0

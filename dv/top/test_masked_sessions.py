@@ -42,7 +42,6 @@ from hce_job_item import HceJobItem
 from hce_mac_base_test import HceMacBaseTest
 from hce_seq_mac_session import HceSeqMacSession
 from hce_seq_session import HceSeqSession, plan_session
-from hce_timing import aclk_cycles
 
 MASKED_FLAG = 0x1   # HceDescriptor.flags_rsvd bit 0: descriptor byte 2 bit 6
 HASH_ALGS = ("sha3_224", "sha3_256", "sha3_384", "sha3_512", "shake128", "shake256",
@@ -117,17 +116,10 @@ class test_masked_sessions(HceMacBaseTest):
             sb.error(f"{self.cfg.name} is not a masked Keccak build: run CFG=datacenter_rot_masked")
             return
         self.rules = HceMaskedSessionRules(env.model)
-        nq, nc = self.cfg.num_queues, self.cfg.num_cores
+        nq = self.cfg.num_queues
         for q in range(nq):
             await env.driver.setup_queue(q, sq_log2=5, cq_log2=5, irq_mode=(q % 2 == 0))
-        status = 0
-        for _ in range(200):
-            status = await csr.read(tlm.EREG_ENT_STATUS)
-            if all((status >> (4 * c)) & 1 for c in range(nc)):
-                break
-            await aclk_cycles(env.dut.aclk, 50)
-        if not all((status >> (4 * c)) & 1 for c in range(nc)):
-            sb.error(f"ENT_STATUS 0x{status:08x}: not every core seeded after 10,000 aclk")
+        await self.wait_cores_seeded()
         await csr.write(tlm.EREG_RESEED_PERMS, 3)
         self.first = 0
         await self.sessions()
