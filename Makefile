@@ -323,7 +323,8 @@ synth-key:
 # ------------------------------------------------------------------------------------------------
 PNR_BUILD ?= $(BUILD)/pnr
 PNR_JOBS  ?= 1
-PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF && $$1 !~ /^(ports|glue|none)$$/ { print $$1 }' \
+               syn/pnr/units.txt)
 GL_BUILD  ?= $(BUILD)/gl
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v

@@ -1,14 +1,64 @@
 # Abacus-HCE timing constraints (ASAP7 units: picoseconds).
 # eclk 400 MHz (2500 ps), aclk 500 MHz (2000 ps). The top level has ports aclk and eclk; a
 # unit has clk_i, whose domain is named by HCE_UNIT_CLOCK (eclk by default).
-# Port delays: every input arrives, and every output is needed, 20 % of the period after or
-# before the edge, as for a flop-to-flop path through a neighbouring unit's boundary logic.
+# Port delays (maximum): an input arrives HCE_IN_DELAY_PCT % of its period after the edge and an
+# output is needed HCE_OUT_DELAY_PCT % of the period before the next edge (defaults 30 and 70,
+# the values of the top level and of every unit that syn/pnr/units.txt gives no other). A path
+# that crosses a unit boundary uses (100 - out) % of the period in the driving unit and
+# (100 - in) % in the receiving one, so the budgets of one flop-to-flop path add up to at most
+# one period wherever out + in >= 100 at the boundary; a path from an input port straight to an
+# output port has (100 - in - out) % of the period. Port delays (minimum): 0 at every input and
+# output, for a neighbour whose flop and wire add nothing, so hold is checked at every port.
 # The two clocks are asynchronous: every crossing goes through the synchronizing common cells
 # and is bounded by a max delay of one destination period (see below), not cut as a false path.
 
 set eclk_period 2500
 set aclk_period 2000
-set io_fraction 0.2
+proc hce_env_pct {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    set pct $::env($name)
+  } else {
+    set pct $default
+  }
+  if {![string is double -strict $pct] || $pct < 0 || $pct > 100} {
+    error "hce.sdc: $name = $pct is not a percentage"
+  }
+  return [expr {$pct / 100.0}]
+}
+set in_fraction [hce_env_pct HCE_IN_DELAY_PCT 30]
+set out_fraction [hce_env_pct HCE_OUT_DELAY_PCT 70]
+# Ports that differ: "glob=percent ..." (HCE_PORT_DELAY_PCT), the glob on the port's name
+# without its bit index, the percent its input or output delay by its direction.
+set port_fractions [list]
+if {[info exists ::env(HCE_PORT_DELAY_PCT)]} {
+  foreach item $::env(HCE_PORT_DELAY_PCT) {
+    if {![regexp {^([^=]+)=([0-9.]+)$} $item -> glob pct] || $pct > 100} {
+      error "hce.sdc: port delay $item is not glob=percent"
+    }
+    lappend port_fractions $glob [expr {$pct / 100.0}]
+  }
+}
+
+# Maximum and minimum delays of one port (or port list) in a clock domain.
+proc hce_port_delay {ports clk period} {
+  foreach p $ports {
+    set input [expr {[get_property $p direction] eq "input"}]
+    set fraction [expr {$input ? $::in_fraction : $::out_fraction}]
+    regsub {\[[0-9]+\]$} [get_full_name $p] "" base
+    foreach {glob f} $::port_fractions {
+      if {[string match $glob $base]} {
+        set fraction $f
+      }
+    }
+    if {$input} {
+      set_input_delay -max [expr {$fraction * $period}] -clock $clk $p
+      set_input_delay -min 0 -clock $clk $p
+    } else {
+      set_output_delay -max [expr {$fraction * $period}] -clock $clk $p
+      set_output_delay -min 0 -clock $clk $p
+    }
+  }
+}
 # Clock uncertainty: setup 2 % of the period (jitter and skew margin before the clock tree is
 # built; kept after clock-tree synthesis as jitter and extraction margin). Hold 20 ps: a
 # same-edge hold check sees no period jitter, and after clock-tree synthesis the skew is in the
@@ -21,7 +71,7 @@ proc hce_clock_uncertainty {name period} {
 
 # A unit without a clock port (a combinational layout unit, such as the Keccak round) is timed
 # against a virtual clock of its domain with the same port delays.
-proc hce_constrain_clock {name port period io_fraction} {
+proc hce_constrain_clock {name port period} {
   set clk_port [get_ports -quiet $port]
   if {[llength $clk_port] > 0} {
     create_clock -name $name -period $period $clk_port
@@ -29,15 +79,11 @@ proc hce_constrain_clock {name port period io_fraction} {
     create_clock -name $name -period $period
   }
   hce_clock_uncertainty $name $period
-  set io_delay [expr {$io_fraction * $period}]
-  set inputs [list]
-  foreach p [all_inputs] {
+  foreach p [concat [all_inputs] [all_outputs]] {
     if {[llength $clk_port] == 0 || [get_full_name $p] ne [get_full_name $clk_port]} {
-      lappend inputs $p
+      hce_port_delay $p $name $period
     }
   }
-  set_input_delay $io_delay -clock $name $inputs
-  set_output_delay $io_delay -clock $name [all_outputs]
 }
 
 if {[llength [get_ports -quiet eclk]] > 0} {
@@ -54,16 +100,13 @@ if {[llength [get_ports -quiet eclk]] > 0} {
   set_false_path -hold -from [get_clocks eclk] -to [get_clocks aclk]
   hce_clock_uncertainty eclk $eclk_period
   hce_clock_uncertainty aclk $aclk_period
-  set io_ports [list]
-  foreach p [all_inputs] {
+  # Top-level AXI, AXI4-Lite, key and interrupt ports are in the aclk domain.
+  foreach p [concat [all_inputs] [all_outputs]] {
     set n [get_full_name $p]
     if {$n ne "eclk" && $n ne "aclk"} {
-      lappend io_ports $p
+      hce_port_delay $p aclk $aclk_period
     }
   }
-  # Top-level AXI, AXI4-Lite, key and interrupt ports are in the aclk domain.
-  set_input_delay [expr {$io_fraction * $aclk_period}] -clock aclk $io_ports
-  set_output_delay [expr {$io_fraction * $aclk_period}] -clock aclk [all_outputs]
 } elseif {[llength [get_ports -quiet eclk_i]] > 0 && [llength [get_ports -quiet aclk_i]] > 0} {
   # A layout unit with both clocks (the crossings, the reset block): crossings as at the top
   # level. Each port belongs to the domain its name gives: a_*, arst*, aresetn*, port_* to
@@ -90,11 +133,7 @@ if {[llength [get_ports -quiet eclk]] > 0} {
     } else {
       error "hce.sdc: port $n belongs to no clock domain"
     }
-    if {[get_property $p direction] eq "input"} {
-      set_input_delay [expr {$io_fraction * $period}] -clock $clk $p
-    } else {
-      set_output_delay [expr {$io_fraction * $period}] -clock $clk $p
-    }
+    hce_port_delay $p $clk $period
   }
 } elseif {[llength [get_ports -quiet {wr_clk_i src_clk_i}]] > 0} {
   # A crossing cell laid out on its own (an asynchronous FIFO, a request/acknowledge
@@ -141,16 +180,12 @@ if {[llength [get_ports -quiet eclk]] > 0} {
       set clk eclk
       set period $eclk_period
     }
-    if {[get_property $p direction] eq "input"} {
-      set_input_delay [expr {$io_fraction * $period}] -clock $clk $p
-    } else {
-      set_output_delay [expr {$io_fraction * $period}] -clock $clk $p
-    }
+    hce_port_delay $p $clk $period
   }
 } else {
   if {[info exists ::env(HCE_UNIT_CLOCK)] && $::env(HCE_UNIT_CLOCK) eq "aclk"} {
-    hce_constrain_clock aclk clk_i $aclk_period $io_fraction
+    hce_constrain_clock aclk clk_i $aclk_period
   } else {
-    hce_constrain_clock eclk clk_i $eclk_period $io_fraction
+    hce_constrain_clock eclk clk_i $eclk_period
   }
 }

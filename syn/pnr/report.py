@@ -22,8 +22,9 @@ TIMING_KEYS = ("setup_wns", "setup_tns", "setup_path", "hold_wns", "hold_tns", "
 
 def units(root):
     for line in open(os.path.join(root, "syn", "pnr", "units.txt")):
-        if line.strip() and not line.startswith("#"):
-            yield line.split()[0]
+        fields = line.split()
+        if fields and not line.startswith("#") and fields[0] not in ("ports", "glue", "none"):
+            yield fields[0]
 
 
 def parse_signoff(path, errors):

@@ -14,7 +14,12 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}"
 line=$(awk -v u="$unit" '$1 == u' "$root/syn/pnr/units.txt")
 [ -n "$line" ] || { echo "run_unit.sh: no unit $unit in syn/pnr/units.txt" >&2; exit 1; }
-read -r _ inst clock util <<< "$line"
+read -r _ inst clock util in_pct out_pct extra <<< "$line"
+[ -z "${extra:-}" ] || { echo "run_unit.sh: $unit: too many fields in units.txt" >&2; exit 1; }
+# Port delays in percent of the period (syn/hce.sdc): the line's, or the SDC's defaults; the
+# unit's "ports" lines give the ports that differ.
+port_pct=$(awk -v u="$unit" '$1 == "ports" && $2 == u { for (i = 3; i <= NF; i++) print $i }' \
+  "$root/syn/pnr/units.txt" | tr '\n' ' ')
 work=${PNR_BUILD:-$root/build/pnr}/$unit
 mkdir -p "$work"
 
@@ -51,8 +56,10 @@ esac
 echo "run_unit.sh: $unit = $top ($inst), $clock, parameters: ${params:-none}"
 printf '%s\n%s\n%s\n' "$top" "$inst" "$params" > "$work/unit.txt"
 
+echo "run_unit.sh: $unit port delays: input ${in_pct:-30} %, output ${out_pct:-70} %${port_pct:+, $port_pct}"
 export HCE_ROOT=$root HCE_PNR_TOP=$top HCE_PNR_NICK=$unit HCE_PNR_FILES="$files" \
-  HCE_PNR_PARAMS="$params" HCE_UNIT_CLOCK=$clock HCE_PNR_PERIOD=$period HCE_PNR_DIE=
+  HCE_PNR_PARAMS="$params" HCE_UNIT_CLOCK=$clock HCE_PNR_PERIOD=$period HCE_PNR_DIE= \
+  HCE_IN_DELAY_PCT="${in_pct:-}" HCE_OUT_DELAY_PCT="${out_pct:-}" HCE_PORT_DELAY_PCT="$port_pct"
 flow=(make --no-print-directory -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk"
   WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}")
 run() {
