@@ -182,10 +182,12 @@ record of the job that reads it is that record. A scrubber that finds the word f
 find and writes no record while a job may still read the word; it drops the find when a job
 reads the word (the job's record is the one), and writes a no-job record (status the RAM's
 ECC status, the RAM id, the word address, SQ index 0xFFFF) only when the word's content ends
-unread: a user write replaces it, or a later scrub read finds it no longer live. A word that a
+unread: a user write replaces it, or a later scrub read finds it no longer live (a read or
+descriptor buffer word stays live until its slot is written again). A word that a
 job has read as uncorrectable is not reported by the scrubber afterwards (the last such word
 per RAM is remembered until it is rewritten). Each scrubber holds one find; a second
-uncorrectable word found meanwhile waits for a later pass. Every
+uncorrectable word found meanwhile waits for a later pass, and gives no record if it is
+rewritten, or its slot invalidated, zeroized or freed, before then. Every
 uncorrectable read (a job's or a scrubber's) is counted in the RAM's uncorrectable counter at
 once.
 

@@ -636,7 +636,8 @@ The log holds one record per event; no event is folded into another. Records are
   error that is not a RAM error; the detail);
 * every uncorrectable word that a scrubber finds and that no job reads (a no-job record),
   written when the word's content ends unread (a user write replaces it, or a later scrub
-  read finds it no longer live): status the RAM's ECC status (``DATA_ECC`` read buffer,
+  read finds it no longer live: its context or key slot invalidated, its node-stack entry
+  freed): status the RAM's ECC status (``DATA_ECC`` read buffer,
   ``DESC_ECC`` descriptor buffer, ``CTX_ECC`` context store, ``KEY_ECC`` key store,
   ``STACK_ECC`` node stack), the RAM id, the word address (the descriptor buffer: the slot's
   first word, slot x BEATS), SQ index 0xFFFF, queue 0, tag the core for a per-core RAM, else 0.
@@ -649,10 +650,16 @@ scrubber reads before a job reads it still gives one record: the scrubber holds 
 (one per RAM) and drops it when a job reads the word, so the job's completion record (its
 status, queue, SQ index, tag, the RAM id and the detail: the context slot for CTX_ECC, the
 buffer slot for DESC_ECC) is the word's only record; the no-job record above is written only
-if no job reads the word. A second double-bit word that a scrubber finds while it holds one is
-left for a later pass, and gives no record if it is rewritten before then. UNCORR_CNT counts
-every uncorrectable read (the scrubber's on each pass and the job's). A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
-from the completion writer are never back-pressured.
+if no job reads the word. In the read and descriptor buffers a word stays live from its write
+until its slot is written again, so a find there is reported only when its slot is next
+written: a descriptor dropped by a queue disable is reported at the next prefetch into its
+slot, and while its find is held that buffer's later finds wait. A second double-bit word that
+a scrubber finds while it holds one is left for a later pass, and gives no record if it is
+rewritten, or its slot invalidated, zeroized or freed, before then (it is counted in
+UNCORR_CNT).
+UNCORR_CNT counts every uncorrectable read (the scrubber's on each pass and the job's). A
+record that finds the log full is dropped and counted in ERRLOG_STATUS; records from the
+completion writer are never back-pressured.
 
 Inline stream registers (INLINE_EN = 1)
 ---------------------------------------

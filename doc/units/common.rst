@@ -219,7 +219,9 @@ the port cycles its users leave free; the controller never stalls a user.
    * - ``rd_live_i[PARTS]``
      - in
      - with the grant: which parts of the word hold live content (a word, or a bank of a
-       multi-bank word, that some user will read before it is rewritten)
+       multi-bank word, that a user may read before it is rewritten), from the owner's
+       per-slot state (table below): in the read and descriptor buffers the word's
+       written-since-reset flag, so a buffer word stays live until its slot is written again
    * - ``rsp_valid_i``, ``rsp_data_i``, ``rsp_corr_i[PARTS]``, ``rsp_uncorr_i[PARTS]``
      - in
      - the RAM's read result (user or scrub), ``RSP_LAT`` cycles after the read: the
@@ -283,7 +285,7 @@ Function:
     else it is left: the word stays in error, and a later pass finds it again;
   - the held find is dropped when a user reads its word, and reported when a user writes its
     word or a scrub read of its word sees no live part (the content ended without a read: a
-    slot invalidated, a buffer slot freed; no job can read it);
+    slot invalidated, a node-stack entry freed; no job can read it);
   - a user read whose result has an uncorrectable part, of a word not written since that
     read, makes the word job-seen (one register, the last such word; it also drops a held
     find of it): a scrub find of the job-seen word is neither held nor reported (its job's
@@ -298,7 +300,8 @@ Function:
 * Limits of the rule: a held find whose word stays live and is never read or written is never
   reported (it is counted on every pass in the RAM's uncorrectable counter, which also counts
   the job's read); a second uncorrectable word found while one is held waits for a pass after
-  the held find leaves, and if it is rewritten before that it gives no record (only the
+  the held find leaves, and if it is rewritten, or its slot invalidated, zeroized or freed,
+  before that it gives no record (only the
   counter's events); only the last job-seen word is remembered, so when jobs read two
   uncorrectable words of one RAM that stay live, a scrub pass can hold the first again and
   report it at its rewrite (a second record for it).

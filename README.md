@@ -639,7 +639,8 @@ Measured misses and weaknesses:
   only in the error log; software rewrites CQ entries CQ_TAIL..CQ_TAIL+3 before the restart
   (programming guide).
 - Scrubbing: each scrubber holds one uncorrectable find; a second one found meanwhile waits for
-  a later pass and gives no record if rewritten first (counted in UNCORR_CNT only); a held word
+  a later pass and gives no record if rewritten, or its slot invalidated, zeroized or freed,
+  first (counted in UNCORR_CNT only); a held word
   that stays live and is never read or rewritten (an unused word of a valid context slot, a
   key never used) is never logged, only counted on every pass, and delays that RAM's other
   finds; the job-seen register keeps one word, so two job-read bad words of the read or
