@@ -105,7 +105,8 @@ and S empty is SHAKE.
 CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
 the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and
 length of the previous step's output patched into the template, the first counter value; bytes
-54-55 and 60-63 are reserved (zero). The prefix length is the byte count of the cached midstate.
+54-55 and 60-63 are reserved (zero). The prefix length that every step's padding implies is
+the byte count of the cached midstate in ctx_slot.
 
 TREE parameters (``hce_tree_params_t``): leaf count 1..4096, the offsets of the children, the
 node height and the node index in the template, the node (and leaf) length, an on-chip stack

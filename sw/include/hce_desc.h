@@ -86,7 +86,7 @@ typedef struct {
   uint8_t fb_len;      /* byte 53: bytes of the previous output patched per step */
   uint16_t rsvd;       /* bytes 54-55: zero */
   uint32_t ctr_start;  /* bytes 56-59: counter value of the first step (LE) */
-  uint32_t prefix_len; /* bytes 60-63: bytes hashed into the cached midstate (LE) */
+  uint32_t rsvd_hi;    /* bytes 60-63: zero */
 } hce_chain_params_t;
 
 /* TREE parameters, descriptor bytes 48-63 */

@@ -271,9 +271,9 @@ static void test_desc_bytes(void) {
   d.params.chain.fb_off = 0x24;
   d.params.chain.fb_len = 32;
   d.params.chain.ctr_start = hce_le32(0x01020304u);
-  d.params.chain.prefix_len = hce_le32(64);
+  d.params.chain.rsvd_hi = 0;
   static const uint8_t exp_chain[16] = {0x0F, 0x20, 0xFF, 0x04, 0x24, 0x20, 0x00, 0x00,
-                                        0x04, 0x03, 0x02, 0x01, 0x40, 0x00, 0x00, 0x00};
+                                        0x04, 0x03, 0x02, 0x01, 0x00, 0x00, 0x00, 0x00};
   CHECK(memcmp((uint8_t *)&d + 48, exp_chain, 16) == 0);
   memset(&d.params, 0, sizeof(d.params));
   d.params.tree.leaf_count = hce_le16(0x0ABC);
