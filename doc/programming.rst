@@ -59,9 +59,11 @@ Bytes      Bits    Field         Meaning
 =========  ======  ============  ==========================================================
 
 Session flags: a one-shot job has first and last set. first without last starts a session,
-neither flag is an update, last without first finishes it; squeeze (with last clear) continues
-the output of a finished XOF session from its saved squeeze position. Address bits above bit 47
-must be zero.
+neither flag is an update, last without first finishes it; squeeze continues the output of a
+finished XOF session from its saved squeeze position. With squeeze set, last is ignored. Later
+parts repeat the first part's op, alg, key_slot and (KMAC) xof flag; N and S are read in the
+first part only; out_len and dst_addr are used by last and squeeze parts only. Address bits
+above bit 47 must be zero.
 
 Sessions after a bus error. A part whose source or cSHAKE N/S read answers SLVERR or DECERR
 ends DATA_BUS and writes nothing to its context slot (the engine ends it before its save
