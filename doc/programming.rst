@@ -62,8 +62,8 @@ Session flags: a one-shot job has first and last set. first without last starts 
 neither flag is an update, last without first finishes it; squeeze continues the output of a
 finished XOF session from its saved squeeze position. With squeeze set, last is ignored. Later
 parts repeat the first part's op, alg, key_slot and (KMAC) xof flag; N and S are read in the
-first part only; out_len and dst_addr are used by last and squeeze parts only. Address bits
-above bit 47 must be zero.
+first part only; out_len and dst_addr are used by last and squeeze parts only (the decode
+checks them in every part). Address bits above bit 47 must be zero.
 
 Sessions after a bus error. A part whose source or cSHAKE N/S read answers SLVERR or DECERR
 ends DATA_BUS and writes nothing to its context slot (the engine ends it before its save
@@ -137,7 +137,9 @@ Descriptor rules
 The queue manager checks the rules marked "decode" before the job starts (a failure completes
 ``DESC_INVALID`` with the detail code of the queue-manager page: 14 for the CHAIN and TREE
 rules, 15 for KMAC aux_len0, 11 for out_len above the digest); the rest is the engine's
-behaviour.
+behaviour. Fields that a job does not use (ctx_slot of a one-shot job, key_slot outside HMAC
+and KMAC, the auxiliary buffer outside cSHAKE, KMAC, CHAIN and TREE) are ignored, except that
+SAMPLE requires aux_len0 = aux_len1 = 0 and every address has bits 63:48 zero.
 
 CHAIN (flags first and last set, squeeze clear; every algorithm except cSHAKE):
 
