@@ -266,8 +266,8 @@ Bytes      Bits    Field       Meaning
 6          8       status      table below
 7 [0]      1       phase       1 on the first pass around the CQ, flips on each later pass
 7 [7:1]    7       reserved    zero
-8-11       32      out_bytes   output bytes written
-12-13      16      detail      error detail: the failing field, RAM address or slot
+8-11       32      out_bytes   output bytes the job passed to the write DMA (Status codes)
+12-13      16      detail      error detail of the status (Status codes)
 14-15      16      reserved    zero
 =========  ======  ==========  ===============================================================
 
@@ -314,6 +314,17 @@ Code    Name             Cause and effect
 0x12    FAULT            a verified job's two runs differed (build option VERIFY,
                          :doc:`units/verify`); only matched output bursts were written
 ======  ===============  =================================================================
+
+Detail of each status: DESC_INVALID the failing check's code (queue-manager page); DESC_BUS 2
+(SLVERR) or 3 (DECERR); DESC_ECC the descriptor-buffer slot; CTX_INVALID and CTX_ECC the context
+slot; STACK_ECC the node-stack word address; STATE_PARITY bits 1:0 the 32-bit halves in error,
+bits 12:8 the state-bank lane of the first report or the midstate word, bit 14 set for the
+midstate, bit 15 set when the attempt saw one report of one group; FAULT the compared word and
+what differed (:doc:`units/verify`); WRITE_BUS keeps the detail of the job's own status, 0 for a
+job that otherwise ended OK; 0 for OK, DATA_BUS, DATA_ECC, ABORTED, UNSUPPORTED and the KEY_*
+statuses. out_bytes counts the output bytes the job passed to the write DMA; for WRITE_BUS,
+ABORTED and STATE_PARITY that is the prefix it sent (0 for a completion the queue manager
+writes).
 
 A completion that the queue manager writes without running the job (DESC_INVALID, DESC_BUS,
 DESC_ECC, and ABORTED before the job reached the engine) always raises the CQ interrupt, since its
