@@ -207,7 +207,9 @@ Record-write errors. A failed record write closes the queue's CQ until a QCMD re
 it, or until the queue is re-initialized (disabled and enabled again, see Disabled queues): from
 the failing BRESP on, no record of the queue is written and its CQ tail does not move. The
 records of the queue that were already issued behind the failing one (up to 3, same ID, so their
-BRESPs come after it) are handled as failed whatever their BRESP, and every later completion of
+BRESPs come after it) are handled as failed whatever their BRESP. A record AW of the queue
+already offered at the failing BRESP is not withdrawn: it is written and handled as failed, as
+the records issued before it. Every later completion of
 the queue is taken without a write (one per cycle, in a cycle without a BRESP); each of them has
 the effects of the SLVERR row (``cw_halt``, ``cw_cpl_done``, ``cw_job_free``, its error record
 when its status is not OK, and a record-write error record). Entries past CQ_TAIL may then hold
@@ -244,6 +246,7 @@ CTX_ECC                                            RAM_CTX           detail (con
 KEY_ECC                                            RAM_KEY           detail
 STACK_ECC                                          RAM_NODE_STACK    detail
 STATE_PARITY                                       RAM_STATE_BANK    detail[12:8] (lane)
+STATE_PARITY with detail bit 14 (midstate)         RAM_MIDSTATE      detail[12:8] (word)
 every other non-OK status (DESC_INVALID,           RAM_NONE          detail
 DESC_BUS, DATA_BUS, WRITE_BUS, CTX_INVALID,
 KEY_EMPTY, KEY_POLICY, KEY_ZEROIZED, ABORTED,
