@@ -50,7 +50,7 @@ spill reads            within the read DMA's bound (ordinary read commands)     
 write DMA              WR_OUTSTANDING bursts (AW issued, BRESP not received)      0
 completion writer      CPL_PER_QUEUE (4) records per queue, CPL_OUTSTANDING (8)   1
                        in all (AW issued, BRESP not received)
-spill writes           SPILL_PER_CORE (2) per core, issued by the write DMA       2
+spill writes           SPILL_PER_CORE (4) per core, issued by the write DMA       2
                        beside its WR_OUTSTANDING data bursts
 =====================  =========================================================  =========
 
