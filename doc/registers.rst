@@ -471,8 +471,9 @@ Recompute registers (build option VERIFY)
 ``VERIFY_CTRL`` (0x4A0), ``VERIFY_TIMEOUT`` (0x4A4), QREG_CTRL bit 2 (queue VERIFY policy),
 INJECT bit 6 (silent state-bank fault) and the engine registers ``VFY_FAULT_CNT`` (0x60 +
 4c) and ``VFY_FAULT_LAST`` (0x70) are specified in :doc:`units/verify` (Registers). In a build
-without the option (both shipped configurations) they read 0 and ignore writes, and
-REG_FEATURE bit 20 (``FEAT_VERIFY``) reads 0.
+without the option (both shipped configurations) 0x4A0-0x4BC and the engine words 0x860-0x87C
+are unmapped (SLVERR, read data 0), QREG_CTRL bit 2 and INJECT bit 6 read 0 and ignore writes,
+and REG_FEATURE bit 20 (``FEAT_VERIFY``) reads 0.
 
 Key registers
 -------------
