@@ -103,7 +103,7 @@ The AXI4-Lite subordinate port is reset by ``aresetn`` only as well (``hce_csr``
 ``eresetn`` alone the port completes every transaction open at the reset with a normal
 handshake: a response already offered stays offered; an access accepted but not yet answered,
 a forwarded access whose response was cut by the reset, and every access that arrives while the
-registers are in reset (and for one aclk cycle after the release) answer SLVERR, reads with
+registers are in reset (and for three aclk cycles after the release) answer SLVERR, reads with
 data 0, writes without effect (Register map, Accesses during an engine-domain reset). The
 AXI4-Lite manager needs no reset and no quiescing for an engine-only reset. The edge at which
 the registers' reset asserts is a reset-domain crossing for the port's registers, as for the
