@@ -304,9 +304,8 @@ FIFO, so one sideband operation per two aclk cycles at most); no combinational p
 turn; the key store sets aside an operation that waits for the jobs holding its slot, so the
 FIFO fills only behind a second operation of such a slot (Key store page). An offer for a slot at or
 above ``NUM_KEYS`` is taken in its cycle and changes nothing. Software sees the result in
-``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The key bits of an operation
-stay in its FIFO entry until a later operation overwrites it (a zeroize writes zero key bits);
-an integrator who needs them gone after a load follows it with a zeroize of an unused slot.
+``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The FIFO zeroes each entry
+once it has been read, so no key bit stays in it.
 
 Interrupts
 ----------
@@ -377,8 +376,8 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - Value
      - Reason
    * - clocks
-     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty 2 %
-       of the period (40 ps, 50 ps)
+     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty:
+       setup 2 % of the period (40 ps, 50 ps), hold 20 ps
      - the requirements' frequencies; the uncertainty stands for jitter and skew before
        clock-tree synthesis
    * - port delays
