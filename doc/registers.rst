@@ -483,8 +483,17 @@ the CSR block; it holds one operation until the key-load arbiter, which alternat
 and the sideband key port, has passed it to the key-load FIFO towards the key store. While the
 staging register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE``
 wait (their write response is delayed, later writes queue behind them; reads go on). An
-operation changes its slot once no job holds the slot (Key store page): ``KEY_PENDING`` shows
-the wait, ``KEY_STATUS`` the result.
+operation from ``KEY_CTRL``, ``KEY_ZEROIZE`` or the sideband port shows in no register until it
+has passed the key-load FIFO and reached the key store; until then jobs use the old key. From
+then ``KEY_PENDING`` shows its slot (every job that holds or asks for the slot meanwhile ends
+KEY_ZEROIZED) until the slot is written, once no job holds it (Key store page); ``KEY_STATUS``
+then shows the result, later jobs use the new key (KEY_EMPTY after a zeroize), and a session
+begun with the old key ends CTX_INVALID at its next part. Software relies on a key loaded into
+an empty slot once the slot's ``KEY_STATUS`` bit is set, and on a zeroized key being gone once
+the bit is clear. A reload of a valid slot leaves the ``KEY_STATUS`` bit set, and its
+``KEY_PENDING`` bit may rise and fall between two reads: to know that a new key has replaced
+the old one, software zeroizes the slot, waits for its ``KEY_STATUS`` bit to clear, then loads
+it and waits for the bit to set.
 
 .. list-table::
    :header-rows: 1
@@ -527,8 +536,8 @@ the wait, ``KEY_STATUS`` the result.
      - KEY_PENDING
      - FWD
      - --
-     - [15:0] a load or zeroize of the slot waits for the jobs that hold the slot, or is being
-       written (at most one bit set)
+     - [15:0] a load or zeroize of the slot has reached the key store and waits for the jobs
+       that hold the slot, or is being written
    * - 0x580
      - CTX_INVALIDATE
      - FWD
