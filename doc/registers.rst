@@ -485,8 +485,8 @@ staging register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``
 wait (their write response is delayed, later writes queue behind them; reads go on). An
 operation from ``KEY_CTRL``, ``KEY_ZEROIZE`` or the sideband port shows in no register until it
 has passed the key-load FIFO and reached the key store; until then jobs use the old key. From
-then ``KEY_PENDING`` shows its slot (every job that holds or asks for the slot meanwhile ends
-KEY_ZEROIZED) until the slot is written, once no job holds it (Key store page); ``KEY_STATUS``
+then ``KEY_PENDING`` shows its slot (a job that holds or asks for the slot meanwhile ends
+KEY_ZEROIZED, or KEY_EMPTY while the slot is empty) until the slot is written, once no job holds it (Key store page); ``KEY_STATUS``
 then shows the result, later jobs use the new key (KEY_EMPTY after a zeroize), and a session
 begun with the old key ends CTX_INVALID at its next part. Software relies on a key loaded into
 an empty slot once the slot's ``KEY_STATUS`` bit is set, and on a zeroized key being gone once
