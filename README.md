@@ -342,7 +342,7 @@ figure without a requirement is printed by its test as INFO.
 | idle clock gating: wake-up of a gated cluster, offer to accept / share of gated cycles, one 200-byte job every 2,000 eclk | INFO | 0 eclk / 91.5 % | `make -C dv/unit/cluster` (`test_cluster_clkgate`) |
 | idle clock gating at the top level: share of gated eclk of all cores, 12 short jobs one at a time | INFO | 93.0 % (4 cores) | `make -C dv/top TESTCASE=test_clk_gate` |
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
-| two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
+| two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes) | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 54 units | 35 of 54 routed clean on the release RTL (smallest margins: setup +121.1 ps core_sha2_round WC, hold +18.3 ps core_ctrl BC); none failed a check; 2 in routing, 17 not laid out (time); MISS after four runs (8, 17, 33, 35 units) | `make pnr` (`make pnr-report`) |
 | Secure-boot gate-level netlist on the release RTL (377,442 cells, 16 RAM macros): test_smoke; reset from X | pass | FAIL: both digests right, ERR_CAUSE reads 0x00000098 after reset (Release status, errata; fixed on main, not re-run); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
@@ -355,9 +355,9 @@ figure without a requirement is printed by its test as INFO.
 | key store (16 keys, 4 cores; RAM model as flops), ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +1,085 ps / 58,052 cells (11,887 flops), after the key beat path was registered | `make synth-key` |
 | padding unit with its key port, ASAP7 slow corner, eclk 400 MHz: worst setup slack / cells | >= 0 ps | +902.4 ps / 10,470 cells | `make synth-pad` |
 | key beats of FETCH streams, 64-byte keys, every cluster at once | INFO | 32 beats in 36 eclk (4 clusters), first beat 4 eclk after the FETCH, then one per eclk | `make -C dv/unit/key` (`test_key_perf`) |
-| 16 SHA-256 chains of 15 steps, one cached midstate, eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
-| the same 16 chains with the feedback at byte 0 / at the end of the template; 16 SHA-512 chains (86-byte template, 64 feedback bytes), eclk per step per lane; 16 SHAKE256 chains | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,586 (93.1 per step: MISS, second attempt; step loop 87, head 57 median, tail 117; first attempt 5,658 / 94.3); 1,933 (32.2); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,068 (29.4, measured with the withdrawn padding release); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
-| 8 SHAKE256 chains of 15 steps, eclk (per step per core) | <= 32 (specification target) | 975 (32.5: MISS, second attempt; step loop 25, head 132 median for a first job, a later job from the kept midstate 52; first attempt 1,055 / 35.2; 957 / 31.9 with the padding released during the restore, withdrawn: Known issues), Secure-boot 2 chains 868 (28.9, with that release); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
+| 16 SHA-256 chains of 15 steps, one cached midstate (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes), eclk from the first CHAIN dispatch to the last STATUS word | <= 2,500 | 2,373 (71 eclk per paired step, block to block; before the direct feedback path 3,037) | `make -C dv/top perf` (`test_chain_perf`) |
+| the same 16 chains with the feedback at byte 0 / at the end of a 55-byte template (at 23); 16 SHA-512 chains (86-byte template, counter at 17, 64 feedback bytes at 22, 64 output bytes), eclk per step per lane; 16 SHAKE256 chains (54-byte template, counter at 17, 32 feedback bytes at 22, 64 output bytes) | INFO; SHA-512 <= 92 (specification target); INFO | 2,372 / 2,372; 5,586 (93.1 per step: MISS, second attempt; step loop 87, head 57 median, tail 117; first attempt 5,658 / 94.3); 1,933 (32.2); Secure-boot SHA-512 21,914 (91.3), SHAKE256 7,068 (29.4, measured with the withdrawn padding release); before the direct paths 7,201 (120.0) and 3,684 (61.4) | `make -C dv/top perf` (`test_chain_perf_var`) |
+| 8 SHAKE256 chains of 15 steps (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes), eclk (per step per core) | <= 32 (specification target) | 975 (32.5: MISS, second attempt; step loop 25, head 132 median for a first job, a later job from the kept midstate 52; first attempt 1,055 / 35.2; 957 / 31.9 with the padding released during the restore, withdrawn: Known issues), Secure-boot 2 chains 868 (28.9, with that release); before the direct path 1,790 (59.7) | `make -C dv/top perf` (`test_chain_shake_perf`) |
 | 4,096-leaf SHA-256 tree (two-block node template), eclk per node; share of blocks run paired | <= 90; >= 90 % (specification targets, tree sequencer page) | 84.7; 99.7 % (before the pairing 160.5; 0 %); Secure-boot 1,024 leaves 85.3; 99.1 % | `make -C dv/top perf` (`test_tree_perf`) |
 | 4,096-leaf SHA-256 tree, one-block template after a cached midstate (22 address bytes, two 16-byte children), eclk per node; paired share | INFO | 49.1; 99.7 % (Secure-boot 49.4; 99.1 %) | `make -C dv/top perf` (`test_tree_perf`) |
 | two 256-leaf SHA-256 trees (16-byte nodes, one-block template), eclk per node: one after the other on one lane / paired / at once on one core (TREE_JOBS = 2, unit core model) | INFO | 89.6 / 46.4 / 45.1 | `make -C dv/unit/cts_tree TB=dual` (`test_tree_dual_perf`) |
