@@ -302,8 +302,8 @@ Queue rules: clearing CTRL.enable stops the queue's fetching and launching at on
 descriptor of the queue leaves the queue manager after it (those granted or prefetched are
 dropped without a record and stay submitted), except one already offered to the engine or the
 completion writer and waiting for it. A disable during an abort ends it: descriptors already
-granted leave ABORTED; the others stay submitted and are dropped with the ring state. Once the
-queue's descriptor reads have returned and
+granted leave ABORTED; the others stay submitted and are dropped with the ring state.
+Once the queue's descriptor reads have returned and
 nothing of it is left in the queue manager, its ring state there is reset (SQ head 0, prefetched
 descriptors dropped, HALT and abort cleared); jobs in flight still complete. Their records, and
 those of descriptors that had already left the queue manager, are written into the CQ as usual,
@@ -479,21 +479,21 @@ Key registers
 -------------
 
 Keys are write-only. ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE`` fill one staging register in
-the CSR block; it holds one operation until the key-load arbiter, which alternates between it
-and the sideband key port, has passed it to the key-load FIFO towards the key store. While the
-staging register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE``
-wait (their write response is delayed, later writes queue behind them; reads go on). An
-operation from ``KEY_CTRL``, ``KEY_ZEROIZE`` or the sideband port shows in no register until it
-has passed the key-load FIFO and reached the key store; until then jobs use the old key. From
-then ``KEY_PENDING`` shows its slot (a job that holds or asks for the slot meanwhile ends
-KEY_ZEROIZED, or KEY_EMPTY while the slot is empty) until the slot is written, once no job holds it (Key store page); ``KEY_STATUS``
-then shows the result, later jobs use the new key (KEY_EMPTY after a zeroize), and a session
-begun with the old key ends CTX_INVALID at its next part. Software relies on a key loaded into
-an empty slot once the slot's ``KEY_STATUS`` bit is set, and on a zeroized key being gone once
+the CSR block; it holds one operation until the key-load arbiter, which alternates between it and
+the sideband key port, has passed it to the key-load FIFO towards the key store. While the staging
+register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE`` wait (their
+write response is delayed, later writes queue behind them; reads go on). An operation from
+``KEY_CTRL``, ``KEY_ZEROIZE`` or the sideband port shows in no register until it has passed the
+key-load FIFO and reached the key store; until then jobs use the old key. From then ``KEY_PENDING``
+shows its slot (a job that holds or asks for the slot meanwhile ends KEY_ZEROIZED, or KEY_EMPTY
+while the slot is empty) until the slot is written, once no job holds it (Key store page);
+``KEY_STATUS`` then shows the result, later jobs use the new key (KEY_EMPTY after a zeroize), and a
+session begun with the old key ends CTX_INVALID at its next part. Software relies on a key loaded
+into an empty slot once the slot's ``KEY_STATUS`` bit is set, and on a zeroized key being gone once
 the bit is clear. A reload of a valid slot leaves the ``KEY_STATUS`` bit set, and its
-``KEY_PENDING`` bit may rise and fall between two reads: to know that a new key has replaced
-the old one, software zeroizes the slot, waits for its ``KEY_STATUS`` bit to clear, then loads
-it and waits for the bit to set.
+``KEY_PENDING`` bit may rise and fall between two reads: to know that a new key has replaced the
+old one, software zeroizes the slot, waits for its ``KEY_STATUS`` bit to clear, then loads it and
+waits for the bit to set.
 
 .. list-table::
    :header-rows: 1
@@ -667,9 +667,8 @@ until its slot is written again, so a find there is reported only when its slot 
 written: a descriptor dropped by a queue disable is reported at the next prefetch into its
 slot, and while its find is held that buffer's later finds wait. A second double-bit word that
 a scrubber finds while it holds one is left for a later pass, and gives no record if it is
-rewritten, or its slot invalidated, zeroized or freed, before then (it is counted in
-UNCORR_CNT).
-UNCORR_CNT counts every uncorrectable read (the scrubber's on each pass and the job's). A
+rewritten, or its slot invalidated, zeroized or freed, before then; it is counted in
+UNCORR_CNT, which counts every uncorrectable read (the scrubber's on each pass and the job's). A
 record that finds the log full is dropped and counted in ERRLOG_STATUS; records from the
 completion writer are never back-pressured.
 

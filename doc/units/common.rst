@@ -303,8 +303,7 @@ Function:
   reported (it is counted on every pass in the RAM's uncorrectable counter, which also counts
   the job's read); a second uncorrectable word found while one is held waits for a pass after
   the held find leaves, and if it is rewritten, or its slot invalidated, zeroized or freed,
-  before that it gives no record (only the
-  counter's events); only the last job-seen word is remembered, so when jobs read two
+  before that it gives no record (only the counter's events); only the last job-seen word is remembered, so when jobs read two
   uncorrectable words of one RAM that stay live, a scrub pass can hold the first again and
   report it at its rewrite (a second record for it).
 * ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
