@@ -103,7 +103,7 @@ The AXI4-Lite subordinate port is reset by ``aresetn`` only as well (``hce_csr``
 ``eresetn`` alone the port completes every transaction open at the reset with a normal
 handshake: a response already offered stays offered; an access accepted but not yet answered,
 a forwarded access whose response was cut by the reset, and every access that arrives while the
-registers are in reset (and for one aclk cycle after the release) answer SLVERR, reads with
+registers are in reset (and for three aclk cycles after the release) answer SLVERR, reads with
 data 0, writes without effect (Register map, Accesses during an engine-domain reset). The
 AXI4-Lite manager needs no reset and no quiescing for an engine-only reset. The edge at which
 the registers' reset asserts is a reset-domain crossing for the port's registers, as for the
@@ -304,9 +304,8 @@ FIFO, so one sideband operation per two aclk cycles at most); no combinational p
 turn; the key store sets aside an operation that waits for the jobs holding its slot, so the
 FIFO fills only behind a second operation of such a slot (Key store page). An offer for a slot at or
 above ``NUM_KEYS`` is taken in its cycle and changes nothing. Software sees the result in
-``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The key bits of an operation
-stay in its FIFO entry until a later operation overwrites it (a zeroize writes zero key bits);
-an integrator who needs them gone after a load follows it with a zeroize of an unused slot.
+``KEY_STATUS`` and ``KEY_PENDING``; no register returns key bits. The FIFO zeroes each entry
+once it has been read, so no key bit stays in it.
 
 Interrupts
 ----------
@@ -377,8 +376,8 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - Value
      - Reason
    * - clocks
-     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty 2 %
-       of the period (40 ps, 50 ps)
+     - ``aclk`` 2,000 ps on port ``aclk``, ``eclk`` 2,500 ps on port ``eclk``, uncertainty:
+       setup 2 % of the period (40 ps, 50 ps), hold 20 ps
      - the requirements' frequencies; the uncertainty stands for jitter and skew before
        clock-tree synthesis
    * - port delays

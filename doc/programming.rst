@@ -59,9 +59,11 @@ Bytes      Bits    Field         Meaning
 =========  ======  ============  ==========================================================
 
 Session flags: a one-shot job has first and last set. first without last starts a session,
-neither flag is an update, last without first finishes it; squeeze (with last clear) continues
-the output of a finished XOF session from its saved squeeze position. Address bits above bit 47
-must be zero.
+neither flag is an update, last without first finishes it; squeeze continues the output of a
+finished XOF session from its saved squeeze position. With squeeze set, last is ignored. Later
+parts repeat the first part's op, alg, key_slot and (KMAC) xof flag; N and S are read in the
+first part only; out_len and dst_addr are used by last and squeeze parts only (the decode
+checks them in every part). Address bits above bit 47 must be zero.
 
 Sessions after a bus error. A part whose source or cSHAKE N/S read answers SLVERR or DECERR
 ends DATA_BUS and writes nothing to its context slot (the engine ends it before its save
@@ -105,7 +107,8 @@ and S empty is SHAKE.
 CHAIN parameters (bytes 48-63, ``hce_chain_params_t``): steps (1..255), two counter offsets in
 the template (the second 0xFF when unused), counter width 1..4 bytes (big-endian), the offset and
 length of the previous step's output patched into the template, the first counter value; bytes
-54-55 and 60-63 are reserved (zero). The prefix length is the byte count of the cached midstate.
+54-55 and 60-63 are reserved (zero). The prefix length that every step's padding implies is
+the byte count of the cached midstate in ctx_slot.
 
 TREE parameters (``hce_tree_params_t``): leaf count 1..4096, the offsets of the children, the
 node height and the node index in the template, the node (and leaf) length, an on-chip stack
@@ -134,7 +137,9 @@ Descriptor rules
 The queue manager checks the rules marked "decode" before the job starts (a failure completes
 ``DESC_INVALID`` with the detail code of the queue-manager page: 14 for the CHAIN and TREE
 rules, 15 for KMAC aux_len0, 11 for out_len above the digest); the rest is the engine's
-behaviour.
+behaviour. Fields that a job does not use (ctx_slot of a one-shot job, key_slot outside HMAC
+and KMAC, the auxiliary buffer outside cSHAKE, KMAC, CHAIN and TREE) are ignored, except that
+SAMPLE requires aux_len0 = aux_len1 = 0 and every address has bits 63:48 zero.
 
 CHAIN (flags first and last set, squeeze clear; every algorithm except cSHAKE):
 
@@ -261,8 +266,8 @@ Bytes      Bits    Field       Meaning
 6          8       status      table below
 7 [0]      1       phase       1 on the first pass around the CQ, flips on each later pass
 7 [7:1]    7       reserved    zero
-8-11       32      out_bytes   output bytes written
-12-13      16      detail      error detail: the failing field, RAM address or slot
+8-11       32      out_bytes   output bytes the job passed to the write DMA (Status codes)
+12-13      16      detail      error detail of the status (Status codes)
 14-15      16      reserved    zero
 =========  ======  ==========  ===============================================================
 
@@ -309,6 +314,17 @@ Code    Name             Cause and effect
 0x12    FAULT            a verified job's two runs differed (build option VERIFY,
                          :doc:`units/verify`); only matched output bursts were written
 ======  ===============  =================================================================
+
+Detail of each status: DESC_INVALID the failing check's code (queue-manager page); DESC_BUS 2
+(SLVERR) or 3 (DECERR); DESC_ECC the descriptor-buffer slot; CTX_INVALID and CTX_ECC the context
+slot; STACK_ECC the node-stack word address; STATE_PARITY bits 1:0 the 32-bit halves in error,
+bits 12:8 the state-bank lane of the first report or the midstate word, bit 14 set for the
+midstate, bit 15 set when the attempt saw one report of one group; FAULT the compared word and
+what differed (:doc:`units/verify`); WRITE_BUS keeps the detail of the job's own status, 0 for a
+job that otherwise ended OK; 0 for OK, DATA_BUS, DATA_ECC, ABORTED, UNSUPPORTED and the KEY_*
+statuses. out_bytes counts the output bytes the job passed to the write DMA; for WRITE_BUS,
+ABORTED and STATE_PARITY that is the prefix it sent (0 for a completion the queue manager
+writes).
 
 A completion that the queue manager writes without running the job (DESC_INVALID, DESC_BUS,
 DESC_ECC, and ABORTED before the job reached the engine) always raises the CQ interrupt, since its

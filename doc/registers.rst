@@ -301,7 +301,9 @@ block. Offset 0x3C of each block is unmapped.
 Queue rules: clearing CTRL.enable stops the queue's fetching and launching at once: no
 descriptor of the queue leaves the queue manager after it (those granted or prefetched are
 dropped without a record and stay submitted), except one already offered to the engine or the
-completion writer and waiting for it. Once the queue's descriptor reads have returned and
+completion writer and waiting for it. A disable during an abort ends it: descriptors already
+granted leave ABORTED; the others stay submitted and are dropped with the ring state.
+Once the queue's descriptor reads have returned and
 nothing of it is left in the queue manager, its ring state there is reset (SQ head 0, prefetched
 descriptors dropped, HALT and abort cleared); jobs in flight still complete. Their records, and
 those of descriptors that had already left the queue manager, are written into the CQ as usual,
@@ -469,19 +471,29 @@ Recompute registers (build option VERIFY)
 ``VERIFY_CTRL`` (0x4A0), ``VERIFY_TIMEOUT`` (0x4A4), QREG_CTRL bit 2 (queue VERIFY policy),
 INJECT bit 6 (silent state-bank fault) and the engine registers ``VFY_FAULT_CNT`` (0x60 +
 4c) and ``VFY_FAULT_LAST`` (0x70) are specified in :doc:`units/verify` (Registers). In a build
-without the option (both shipped configurations) they read 0 and ignore writes, and
-REG_FEATURE bit 20 (``FEAT_VERIFY``) reads 0.
+without the option (both shipped configurations) 0x4A0-0x4BC and the engine words 0x860-0x87C
+are unmapped (SLVERR, read data 0), QREG_CTRL bit 2 and INJECT bit 6 read 0 and ignore writes,
+and REG_FEATURE bit 20 (``FEAT_VERIFY``) reads 0.
 
 Key registers
 -------------
 
 Keys are write-only. ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE`` fill one staging register in
-the CSR block; it holds one operation until the key-load arbiter, which alternates between it
-and the sideband key port, has passed it to the key-load FIFO towards the key store. While the
-staging register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE``
-wait (their write response is delayed, later writes queue behind them; reads go on). An
-operation changes its slot once no job holds the slot (Key store page): ``KEY_PENDING`` shows
-the wait, ``KEY_STATUS`` the result.
+the CSR block; it holds one operation until the key-load arbiter, which alternates between it and
+the sideband key port, has passed it to the key-load FIFO towards the key store. While the staging
+register holds an operation, writes to ``KEY_DATA``, ``KEY_CTRL`` and ``KEY_ZEROIZE`` wait (their
+write response is delayed, later writes queue behind them; reads go on). An operation from
+``KEY_CTRL``, ``KEY_ZEROIZE`` or the sideband port shows in no register until it has passed the
+key-load FIFO and reached the key store; until then jobs use the old key. From then ``KEY_PENDING``
+shows its slot (a job that holds or asks for the slot meanwhile ends KEY_ZEROIZED, or KEY_EMPTY
+while the slot is empty) until the slot is written, once no job holds it (Key store page);
+``KEY_STATUS`` then shows the result, later jobs use the new key (KEY_EMPTY after a zeroize), and a
+session begun with the old key ends CTX_INVALID at its next part. Software relies on a key loaded
+into an empty slot once the slot's ``KEY_STATUS`` bit is set, and on a zeroized key being gone once
+the bit is clear. A reload of a valid slot leaves the ``KEY_STATUS`` bit set, and its
+``KEY_PENDING`` bit may rise and fall between two reads: to know that a new key has replaced the
+old one, software zeroizes the slot, waits for its ``KEY_STATUS`` bit to clear, then loads it and
+waits for the bit to set.
 
 .. list-table::
    :header-rows: 1
@@ -524,8 +536,8 @@ the wait, ``KEY_STATUS`` the result.
      - KEY_PENDING
      - FWD
      - --
-     - [15:0] a load or zeroize of the slot waits for the jobs that hold the slot, or is being
-       written (at most one bit set)
+     - [15:0] a load or zeroize of the slot has reached the key store and waits for the jobs
+       that hold the slot, or is being written
    * - 0x580
      - CTX_INVALIDATE
      - FWD
@@ -636,7 +648,8 @@ The log holds one record per event; no event is folded into another. Records are
   error that is not a RAM error; the detail);
 * every uncorrectable word that a scrubber finds and that no job reads (a no-job record),
   written when the word's content ends unread (a user write replaces it, or a later scrub
-  read finds it no longer live): status the RAM's ECC status (``DATA_ECC`` read buffer,
+  read finds it no longer live: its context or key slot invalidated, its node-stack entry
+  freed): status the RAM's ECC status (``DATA_ECC`` read buffer,
   ``DESC_ECC`` descriptor buffer, ``CTX_ECC`` context store, ``KEY_ECC`` key store,
   ``STACK_ECC`` node stack), the RAM id, the word address (the descriptor buffer: the slot's
   first word, slot x BEATS), SQ index 0xFFFF, queue 0, tag the core for a per-core RAM, else 0.
@@ -649,10 +662,15 @@ scrubber reads before a job reads it still gives one record: the scrubber holds 
 (one per RAM) and drops it when a job reads the word, so the job's completion record (its
 status, queue, SQ index, tag, the RAM id and the detail: the context slot for CTX_ECC, the
 buffer slot for DESC_ECC) is the word's only record; the no-job record above is written only
-if no job reads the word. A second double-bit word that a scrubber finds while it holds one is
-left for a later pass, and gives no record if it is rewritten before then. UNCORR_CNT counts
-every uncorrectable read (the scrubber's on each pass and the job's). A record that finds the log full is dropped and counted in ERRLOG_STATUS; records
-from the completion writer are never back-pressured.
+if no job reads the word. In the read and descriptor buffers a word stays live from its write
+until its slot is written again, so a find there is reported only when its slot is next
+written: a descriptor dropped by a queue disable is reported at the next prefetch into its
+slot, and while its find is held that buffer's later finds wait. A second double-bit word that
+a scrubber finds while it holds one is left for a later pass, and gives no record if it is
+rewritten, or its slot invalidated, zeroized or freed, before then; it is counted in
+UNCORR_CNT, which counts every uncorrectable read (the scrubber's on each pass and the job's). A
+record that finds the log full is dropped and counted in ERRLOG_STATUS; records from the
+completion writer are never back-pressured.
 
 Inline stream registers (INLINE_EN = 1)
 ---------------------------------------

@@ -117,8 +117,10 @@ hce_rr_arb             ``#(N)``: combinational grant to the first requester afte
 hce_wrr_arb            ``#(N, WEIGHT_W=8)``: the requester picked round-robin keeps the grant
                        for up to ``weight_i`` of its accepted grants (0 counts as 1); the
                        priority then continues after it. A holder that drops its request
-                       loses the rest of its turn. Wait bound: (N - 1) x (2^WEIGHT_W - 1)
-                       accepted grants.
+                       loses the rest of its turn. After reset the lowest-numbered
+                       requester wins the first pick. A weight lowered below the grants
+                       already given in a turn ends the turn at the holder's next accepted
+                       grant. Wait bound: (N - 1) x (2^WEIGHT_W - 1) accepted grants.
 hce_credit_cnt         ``#(MAX, INIT=MAX)``: count from ``INIT``, ``take_i`` removes one,
                        ``give_i`` returns one, both together leave it. ``avail_o`` is a flop
                        (count != 0). Users take only with ``avail_o`` and give only below MAX
@@ -219,7 +221,9 @@ the port cycles its users leave free; the controller never stalls a user.
    * - ``rd_live_i[PARTS]``
      - in
      - with the grant: which parts of the word hold live content (a word, or a bank of a
-       multi-bank word, that some user will read before it is rewritten)
+       multi-bank word, that a user may read before it is rewritten), from the owner's
+       per-slot state (table below): in the read and descriptor buffers the word's
+       written-since-reset flag, so a buffer word stays live until its slot is written again
    * - ``rsp_valid_i``, ``rsp_data_i``, ``rsp_corr_i[PARTS]``, ``rsp_uncorr_i[PARTS]``
      - in
      - the RAM's read result (user or scrub), ``RSP_LAT`` cycles after the read: the
@@ -283,7 +287,7 @@ Function:
     else it is left: the word stays in error, and a later pass finds it again;
   - the held find is dropped when a user reads its word, and reported when a user writes its
     word or a scrub read of its word sees no live part (the content ended without a read: a
-    slot invalidated, a buffer slot freed; no job can read it);
+    slot invalidated, a node-stack entry freed; no job can read it);
   - a user read whose result has an uncorrectable part, of a word not written since that
     read, makes the word job-seen (one register, the last such word; it also drops a held
     find of it): a scrub find of the job-seen word is neither held nor reported (its job's
@@ -298,8 +302,8 @@ Function:
 * Limits of the rule: a held find whose word stays live and is never read or written is never
   reported (it is counted on every pass in the RAM's uncorrectable counter, which also counts
   the job's read); a second uncorrectable word found while one is held waits for a pass after
-  the held find leaves, and if it is rewritten before that it gives no record (only the
-  counter's events); only the last job-seen word is remembered, so when jobs read two
+  the held find leaves, and if it is rewritten, or its slot invalidated, zeroized or freed,
+  before that it gives no record (only the counter's events); only the last job-seen word is remembered, so when jobs read two
   uncorrectable words of one RAM that stay live, a scrub pass can hold the first again and
   report it at its rewrite (a second record for it).
 * ``INIT`` = 1: after reset the controller first writes zero (a valid code word) to every
