@@ -43,10 +43,11 @@ for f in $files; do [ -f "$f" ] || { echo "run_unit.sh: missing source $f" >&2; 
 
 # Module and parameters of the instance in the Secure-boot top level.
 slang -q --top hce_top -F "$root/rtl/hce.f" -F "$root/rtl/cfg/secure_boot.f" \
-  --ast-json "$work/ast.json" --ast-json-scope "$inst" > "$work/slang.log" 2>&1 ||
+  --ast-json "$work/ast.json" > "$work/slang.log" 2>&1 ||
   { echo "run_unit.sh: slang failed (see $work/slang.log)" >&2; exit 1; }
 { read -r top; read -r params; } < <(python3 "$root/syn/pnr/unit_info.py" "$work/ast.json" "$inst")
 rm -f "$work/ast.json"
+[ -n "$top" ] || { echo "run_unit.sh: no module for $inst" >&2; exit 1; }
 case $clock in
   eclk) period=2500 ;;
   aclk) period=2000 ;;
