@@ -381,10 +381,14 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - the requirements' frequencies; the uncertainty stands for jitter and skew before
        clock-tree synthesis
    * - port delays
-     - every input and output except the clocks: 400 ps (20 % of the aclk period) against
-       ``aclk``
-     - every top-level port (AXI4, AXI4-Lite, key sideband, interrupts) is in the aclk domain;
-       the neighbour's flop-to-port logic takes the rest of its cycle
+     - every input and output except the clocks, against ``aclk``: input delay 600 ps maximum
+       (30 % of the period), 0 minimum; output delay 1,400 ps maximum (70 %), 0 minimum
+     - every top-level port (AXI4, AXI4-Lite, key sideband, interrupts) is in the aclk domain.
+       The block takes its inputs at 30 % of the cycle and gives its outputs by 30 %, so the
+       SoC's flop-to-port logic before an input and its port-to-flop logic after an output must
+       fit in 30 % and 70 % of the cycle; a direct path from an input to an output has 0 ps.
+       The minimum of 0 stands for a neighbour flop with no logic or wire:
+       hold is checked at every port
    * - crossings
      - ``set_max_delay -ignore_clock_latency`` of one destination period (2,500 ps aclk to
        eclk, 2,000 ps eclk to aclk); no hold check between the clocks
@@ -518,8 +522,24 @@ clocks: in ``hce_reset`` each port is constrained in the domain its name gives (
 crossing cell the ``wr_*`` / ``src_*`` ports belong to the write or source clock and ``rd_*`` /
 ``dst_*`` to the other, the unit's clock column (``a2e``, ``e2a``) naming which is aclk; a port
 of no side is an SDC error, and the crossings are bounded as at the top level. A unit without
-a clock port (the Keccak and SHA-2 rounds) is timed against a virtual clock of its domain. Every
-unit port has a delay of 20 % of its clock period. In the layout the resets are buffered and
+a clock port (the Keccak and SHA-2 rounds) is timed against a virtual clock of its domain.
+Port delays are budgets of the clock period: the maximum input delay of a port is the share of
+the cycle spent before it (in the driving unit), the maximum output delay the share needed
+after it (in the receiving unit). By default every unit input has 30 % and every output 70 %,
+so at each boundary the driver's flop-to-port logic has 30 % and the receiver's port-to-flop
+logic 70 % of one period: the budgets of one flop-to-flop path add up to one period. A line of
+``syn/pnr/units.txt`` gives a unit other percentages, and its ``ports`` lines give single ports
+other percentages, where a one-cycle path crosses more than one boundary: in the unified core,
+the outputs that feed the SHA-2 and Keccak rounds (from flops) are needed at 10 % and the rounds'
+results arrive at the state bank at 90 %, leaving 80 % of the cycle to each round (the list in
+``units.txt``). A path from an input port straight to an output port is left 100 % less both
+delays (0 % by default): a unit with such a path fails unless its line gives it a budget. The
+rule holds at a boundary when the driver's output delay and the receiver's input delay add up
+to 100 % or more; it was applied from the instances' connections in ``hce_core`` for the core's
+lines and is not checked by a tool. The minimum delay of every port is 0, for a neighbour flop
+with no logic or wire between: the flow repairs and checks hold at every port. The logic of the
+glue levels between units (``glue`` lines of ``units.txt``) is in no unit's budget.
+In the layout the resets are buffered and
 timed (recovery and removal from the reset ports); no exception is added. Clock uncertainty:
 setup 2 % of the period (50 ps eclk, 40 ps aclk), hold 20 ps for both clocks. A hold check
 compares a launch and a capture on the same clock edge, so period jitter does not enter it, and
