@@ -310,11 +310,15 @@ synth-key:
 # ------------------------------------------------------------------------------------------------
 # Physical design and gate level (outside the per-landing CI: hours of layout, minutes of
 # gate-level synthesis and simulation).
-# pnr: every layout unit of syn/pnr/units.txt (Secure-boot) through the OpenROAD flow for ASAP7,
-#   PNR_JOBS units at once (default 1; PNR_UNITS for a subset, NUM_CORES for each flow), going
-#   on past a unit whose flow fails; then syn/pnr/report.py reads every unit's reports, prints
-#   the table and decides: it fails on an unrouted net, a DRC violation, negative slack at WC
-#   or BC, or a missing or unreadable report. pnr-report: the table alone.
+# pnr: first pnr-check (no layout starts when it fails), then every layout unit of
+#   syn/pnr/units.txt (Secure-boot) through the OpenROAD flow for ASAP7, PNR_JOBS units at once
+#   (default 1; PNR_UNITS for a subset, NUM_CORES for each flow), going on past a unit whose
+#   flow fails; then syn/pnr/report.py reads every unit's reports, prints the table and
+#   decides: it fails on an unrouted net, a DRC violation, negative slack at WC or BC, or a
+#   missing or unreadable report. pnr-report: the table alone.
+# pnr-check: syn/pnr/check_units.py on slang's AST of the Secure-boot top level (written to
+#   PNR_BUILD, removed after): fails when the unit, glue and none lines of units.txt do not
+#   cover every instance of the hierarchy, or name a path that is not an instance.
 # gl-smoke: the Secure-boot top level synthesized into ASAP7 cells (syn/gl/run.sh) runs the
 #   top-level test_smoke in Verilator. gl-xcheck: the same netlist from unknown state in Icarus
 #   with the platform's cell models: every control output known after both resets release.
@@ -329,7 +333,7 @@ GL_BUILD  ?= $(BUILD)/gl
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area lint-asap7
+.PHONY: pnr pnr-check pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area lint-asap7
 
 # The ASAP7 RAM wrappers at each size they take in the two configurations and in test-ram.
 lint-asap7:
@@ -339,7 +343,7 @@ lint-asap7:
 	    -F rtl/tech/asap7/sim.f || { echo "lint failed: ASAP7 hce_tech_ram_$$1 $$2 x $$3"; \
 	    exit 1; }; done; echo "verilator -Wall: ASAP7 RAM wrappers clean"
 
-pnr:
+pnr: pnr-check
 	@mkdir -p $(PNR_BUILD)
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} sh -c 'PNR_BUILD=$(PNR_BUILD) \
 	  bash syn/pnr/run_unit.sh {} > $(PNR_BUILD)/{}.log 2>&1 && echo "pnr: {} done" || \
@@ -348,6 +352,13 @@ pnr:
 
 pnr-report:
 	@python3 syn/pnr/report.py $(PNR_BUILD)
+
+pnr-check:
+	@mkdir -p $(PNR_BUILD)
+	@$(SLANG) -q --top hce_top -F $(RTL_F) -F rtl/cfg/secure_boot.f \
+	    --ast-json $(PNR_BUILD)/check_units_ast.json && \
+	  python3 syn/pnr/check_units.py $(PNR_BUILD)/check_units_ast.json syn/pnr/units.txt; \
+	  rc=$$?; rm -f $(PNR_BUILD)/check_units_ast.json; exit $$rc
 
 gl-netlist:
 	@bash syn/gl/run.sh $(GL_BUILD)

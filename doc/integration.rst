@@ -480,6 +480,14 @@ machine takes. It runs outside the per-landing CI (hours). Files:
   (41,343 cells: one SECDED bank of the eight and the scrubber); and the crossings ``hce_cdc``
   (35,652 cells, split into its FIFOs and request/acknowledge synchronizers, clock ``a2e`` or
   ``e2a``).
+- ``syn/pnr/check_units.py``: ``make pnr`` runs it first and lays out no unit when it fails
+  (``make pnr-check`` runs it alone). It reads slang's AST of the whole Secure-boot top level
+  and fails, listing every problem, on an instance that ``units.txt`` does not cover. Covered
+  are a unit and everything inside it, a ``glue`` level (a level split into units; its own
+  logic is not laid out), a ``none`` entry (left out, its reason in a comment) and a repeat of a
+  unit (the same module and non-local parameter values) directly under a glue level. It also
+  fails on a unit, glue or none path that is not an instance, a unit, none entry or glue level
+  inside a unit, a glue level without a child instance, and a line it can't parse.
 - ``syn/pnr/config.mk``: the one flow configuration of every unit (``SYNTH_HDL_FRONTEND =
   slang``, ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE``, ``CORNERS = WC BC`` with
   ``WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)`` and ``BC`` the same way,
