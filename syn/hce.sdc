@@ -79,8 +79,15 @@ proc hce_constrain_clock {name port period} {
     create_clock -name $name -period $period
   }
   hce_clock_uncertainty $name $period
+  # A gated clock output (clk_o, the cluster's clock gate) is the clock of the flops it drives,
+  # not data: a generated clock of the same period, no port delay.
+  set gated_port [get_ports -quiet clk_o]
+  if {[llength $clk_port] > 0 && [llength $gated_port] > 0} {
+    create_generated_clock -name ${name}_gated -source $clk_port -divide_by 1 $gated_port
+  }
   foreach p [concat [all_inputs] [all_outputs]] {
-    if {[llength $clk_port] == 0 || [get_full_name $p] ne [get_full_name $clk_port]} {
+    set n [get_full_name $p]
+    if {([llength $clk_port] == 0 || $n ne [get_full_name $clk_port]) && $n ne "clk_o"} {
       hce_port_delay $p $name $period
     }
   }
