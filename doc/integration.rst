@@ -382,13 +382,15 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
        clock-tree synthesis
    * - port delays
      - every input and output except the clocks, against ``aclk``: input delay 600 ps maximum
-       (30 % of the period), 0 minimum; output delay 1,400 ps maximum (70 %), 0 minimum
+       (30 % of the period), 30 ps minimum; output delay 1,400 ps maximum (70 %), 0 minimum
      - every top-level port (AXI4, AXI4-Lite, key sideband, interrupts) is in the aclk domain.
        The block takes its inputs at 30 % of the cycle and gives its outputs by 30 %, so the
        SoC's flop-to-port logic before an input and its port-to-flop logic after an output must
        fit in 30 % and 70 % of the cycle; a direct path from an input to an output has 0 ps.
-       The minimum of 0 stands for a neighbour flop with no logic or wire:
-       hold is checked at every port
+       The minimum input delay is the smallest clock-to-Q of an ASAP7 flop at BC (DFFHQNx1,
+       32.2 ps at its table's smallest slew and load, rounded down), the minimum output delay
+       0: a neighbour flop with no logic or wire before or after the port, so hold is checked
+       at every port
    * - crossings
      - ``set_max_delay -ignore_clock_latency`` of one destination period (2,500 ps aclk to
        eclk, 2,000 ps eclk to aclk); no hold check between the clocks
@@ -544,8 +546,10 @@ results arrive at the state bank at 90 %, leaving 80 % of the cycle to each roun
 delays (0 % by default): a unit with such a path fails unless its line gives it a budget. The
 rule holds at a boundary when the driver's output delay and the receiver's input delay add up
 to 100 % or more; it was applied from the instances' connections in ``hce_core`` for the core's
-lines and is not checked by a tool. The minimum delay of every port is 0, for a neighbour flop
-with no logic or wire between: the flow repairs and checks hold at every port. The logic of the
+lines and is not checked by a tool. The minimum delay of every input is 30 ps (the smallest
+clock-to-Q of an ASAP7 flop at BC) and of every output 0, for a neighbour flop with no logic or
+wire between: the flow repairs and checks hold at every port, and a wire from an input straight
+to an output meets the 20 ps hold uncertainty. The logic of the
 glue levels between units (``glue`` lines of ``units.txt``) is in no unit's budget.
 In the layout the resets are buffered and
 timed (recovery and removal from the reset ports); no exception is added. Clock uncertainty:

@@ -7,8 +7,12 @@
 # that crosses a unit boundary uses (100 - out) % of the period in the driving unit and
 # (100 - in) % in the receiving one, so the budgets of one flop-to-flop path add up to at most
 # one period wherever out + in >= 100 at the boundary; a path from an input port straight to an
-# output port has (100 - in - out) % of the period. Port delays (minimum): 0 at every input and
-# output, for a neighbour whose flop and wire add nothing, so hold is checked at every port.
+# output port has (100 - in - out) % of the period. Port delays (minimum): an input arrives
+# 30 ps after the edge, the smallest clock-to-Q of an ASAP7 flop at BC (DFFHQNx1, 32.2 ps at the
+# smallest slew and load of its table), for a neighbour flop with no logic or wire after it; an
+# output's minimum is 0 (its receiving flop with no logic or wire before it). So hold is
+# checked at every port, and a wire from an input straight to an output meets the 20 ps hold
+# uncertainty through the driving flop's clock-to-Q.
 # The two clocks are asynchronous: every crossing goes through the synchronizing common cells
 # and is bounded by a max delay of one destination period (see below), not cut as a false path.
 
@@ -26,6 +30,7 @@ proc hce_env_pct {name default} {
   return [expr {$pct / 100.0}]
 }
 set in_fraction [hce_env_pct HCE_IN_DELAY_PCT 30]
+set in_min_ps 30
 set out_fraction [hce_env_pct HCE_OUT_DELAY_PCT 70]
 # Ports that differ: "glob=percent ..." (HCE_PORT_DELAY_PCT), the glob on the port's name
 # without its bit index, the percent its input or output delay by its direction.
@@ -52,7 +57,7 @@ proc hce_port_delay {ports clk period} {
     }
     if {$input} {
       set_input_delay -max [expr {$fraction * $period}] -clock $clk $p
-      set_input_delay -min 0 -clock $clk $p
+      set_input_delay -min $::in_min_ps -clock $clk $p
     } else {
       set_output_delay -max [expr {$fraction * $period}] -clock $clk $p
       set_output_delay -min 0 -clock $clk $p
