@@ -1227,7 +1227,16 @@ Cover points
      - unit test test_wdma_spill (dv/unit/wdma); end to end with the tree sequencer:
        implemented test test_tree_spill (in the default set on both configurations: every
        spill write one 64-byte burst with ID class 2 inside the job's scratch range, WRITE_BUS
-       after an SLVERR on a spill write)
+       after an SLVERR on a spill write); under load: implemented test test_tree_spill_credit
+       (in the default set on both configurations: trees at limit 2 spilling on every core,
+       the spill BRESPs held back by the memory, beside SHAKE256 jobs with 1 to 4 KiB outputs:
+       every root, node and output against the model and hashlib, and in every aclk cycle no
+       spill burst waiting at the write DMA's closed-burst head for its own core's room). INFO:
+       the most spill bursts of a core owed a BRESP at once, 2 on every core on both
+       configurations (``make -C dv/top TESTCASE=test_tree_spill_credit``, with and without
+       ``CFG=secure_boot``), so the output arbiter's spill credit (five owed) is not reached
+       with one tree per core; the credit is checked by the unit test
+       test_wdma_spill_two_cores
    * - DMA_SPILL_READ_ORDER
      - spill reads held until the write DMA's count of the core's spill BRESPs reaches their
        sequence number (spill_seq_ok, wrapping past 255): no AR before, the stream's later

@@ -1,5 +1,5 @@
-"""test_tree_spill_credit: spill credit of the output arbiter at the top level (write DMA page,
-Spill credit; dispatcher page, Spill credit).
+"""test_tree_spill_credit: trees spilling on every core with the spill BRESPs held back (write
+DMA page, Spill credit; dispatcher page, Spill credit).
 
 EREG_TREE_LIMIT 2 on every core and slow write responses (BRESP 250 to 350 cycles after the
 last W beat), and the memory holds the BRESPs of spill writes (ID class 2) back until five of
@@ -7,16 +7,20 @@ one core are due or the oldest has waited SPILL_B_HOLD cycles more (HceAxiMem.se
 that a core's spill bursts pile up unanswered: SHA-256 trees of 150 to 200 leaves on four
 queues, so up to four cores spill at once (Secure-boot: a 120-leaf SHA-256 and a 40-leaf
 SHA-512 tree on its one core), beside SHAKE256 HASH jobs with outputs of 1 to 4 KiB (data
-bursts) on the other queues. Read-only probes of the write DMA and the output arbiter
-(hce_top_public.vlt) check in every aclk cycle that a spill burst at the write DMA's
-closed-burst head that neither issues nor parks waits only for the W FIFO to reach its first
-beat or for a filling park, never for its own core's room behind its own parked burst (the
-wait that held every later AW until a BRESP before the credit). The credit must be seen held
-(a core's spill header waiting at the arbiter with five of its bursts owed a BRESP) at least
-once, so the layout exercises it. Every root, node and HASH output is checked (model,
-hashlib); the cycles with a held credit, and per core the most spill bursts seen on the bus
-at once without their BRESP taken (AW accepted, B not yet taken; the arbiter's count is at
-least that), are printed (INFO)."""
+bursts) on the other queues. Checks: every root, node and HASH output (model, hashlib); in
+every aclk cycle, from read-only probes of the write DMA (hce_top_public.vlt), that a spill
+burst at the write DMA's closed-burst head that neither issues nor parks waits only for the W
+FIFO to reach its first beat or for a filling park, never for its own core's room behind its
+own parked burst; that spill bursts reached that head and every core's spill bursts went out
+on the bus, and that every probe read was a number (else the check did not run).
+
+INFO, no check: per core the most spill bursts seen on the bus at once without their BRESP
+taken (AW accepted, B not yet taken; the output arbiter's count is at least that), the aclk
+cycles with a spill burst at the closed-burst head and those in which it waited, and the eclk
+cycles in which the output arbiter held a core's spill credit (five bursts owed). With one tree
+per core the credit is not reached here: a core spills only while no parent is pending and a
+fill waits for its own burst's BRESP (tree sequencer page, Spill and fill); the credit is
+checked at unit level (test_wdma_spill_two_cores)."""
 
 import random
 
@@ -46,6 +50,8 @@ class SpillHeadProbe:
         self.dut = dut
         self.own_waits = 0
         self.other_waits = 0
+        self.spill_heads = 0
+        self.unreadable = 0
         self.bad = []
         self.held = 0
         self.running = True
@@ -66,6 +72,7 @@ class SpillHeadProbe:
                 if not (bq >> CORE_ID_W) & 1:
                     continue
                 core = bq & ((1 << CORE_ID_W) - 1)
+                self.spill_heads += 1
                 room = (int(w.spill_room.value) >> core) & 1
                 own_park = (int(w.park_valid_q.value) >> core) & 1
                 if int(w.bq_ready.value) or int(w.aw_valid_o.value) or (room and not own_park):
@@ -81,7 +88,7 @@ class SpillHeadProbe:
                     if len(self.bad) < 10:
                         self.bad.append((cycle, core))
             except ValueError:
-                continue
+                self.unreadable += 1
 
     async def _eng(self):
         a = self.dut.u_eng_top.u_out_arb
@@ -91,7 +98,7 @@ class SpillHeadProbe:
                 if int(a.spill_full.value):
                     self.held += 1
             except ValueError:
-                continue
+                self.unreadable += 1
 
 
 @pyuvm.test()
@@ -146,12 +153,17 @@ class test_tree_spill_credit(HceBaseTest):
         owed = {aid & ((1 << CORE_ID_W) - 1): n for aid, n in mem.max_open_by_id.items()
                 if aid >> ID_CLASS_SHIFT == IDC_SPILL}
         owed_txt = " ".join(f"core{c}={owed[c]}" for c in sorted(owed)) or "none"
-        self.record_perf(f"spill_credit held_eclk={probe.held} head_waits_w_fifo_or_fill="
+        self.record_perf(f"spill_credit held_eclk={probe.held} spill_head_aclk="
+                         f"{probe.spill_heads} head_waits_w_fifo_or_fill="
                          f"{probe.other_waits} head_waits_own_core={probe.own_waits} "
                          f"max_spill_owed_on_bus {owed_txt} INFO")
         if probe.own_waits:
             sb.error(f"a spill burst waited {probe.own_waits} aclk cycles at the write DMA's "
                      f"closed-burst head for its own core's room (first {probe.bad})")
-        if not probe.held:
-            sb.error("the output arbiter never held a spill credit: the layout does not reach "
-                     "five spill bursts of a core owed a BRESP")
+        if not probe.spill_heads or sorted(owed) != list(range(ncores)):
+            sb.error(f"the layout missed its aim: {probe.spill_heads} aclk cycles with a spill "
+                     f"burst at the write DMA's closed-burst head, spill bursts on the bus of "
+                     f"cores {sorted(owed)} (every core expected)")
+        if probe.unreadable:
+            sb.error(f"{probe.unreadable} probe reads of the write DMA or the output arbiter "
+                     f"were not a number: the per-cycle check did not run there")
