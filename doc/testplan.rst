@@ -161,6 +161,16 @@ tests in parallel. Results are one JUnit file per test
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.
 
+Known failures. ``dv/known_failures.txt`` lists the tests that fail on the current RTL, one line
+each: ``suite::test  match=REGEX  reason``, the fields separated by two or more spaces. The test
+summary of ``make test`` and ``make ci`` (``dv/tools/summarize.py``) counts a failure of a
+listed test as known, so that it does not fail the run, only when REGEX (Python ``re.search``)
+matches the failure's message and text in the JUnit file; for a top-level test the message is
+the error count and the first error (``N errors; first: ...``), or the watchdog's reason, so an
+entry's pattern names its count where the count is fixed. Any other failure of a listed test
+fails the run and the summary names the entry that did not match; an entry that cannot be
+parsed fails the run. A listed test that passes counts as passed (``PASS*``).
+
 The default set is the same list of tests on both configurations, sized so that each
 configuration finishes in about 8 minutes including the Verilator build. Secure-boot runs
 shorter stimulus where a test scales with the configuration: boundary lengths for k = 0 and 1
