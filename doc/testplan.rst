@@ -161,6 +161,16 @@ tests in parallel. Results are one JUnit file per test
 gets a failing one. Measured figures are printed in the test log and in the summary, and
 written to ``perf_<cfg>_<test>.txt``.
 
+Known failures. ``dv/known_failures.txt`` lists the tests that fail on the current RTL, one line
+each: ``suite::test  match=REGEX  reason``, the fields separated by two or more spaces. The test
+summary of ``make test`` and ``make ci`` (``dv/tools/summarize.py``) counts a failure of a
+listed test as known, so that it does not fail the run, only when REGEX (Python ``re.search``)
+matches the failure's message and text in the JUnit file; for a top-level test the message is
+the error count and the first error (``N errors; first: ...``), or the watchdog's reason, so an
+entry's pattern names its count where the count is fixed. Any other failure of a listed test
+fails the run and the summary names the entry that did not match; an entry that cannot be
+parsed fails the run. A listed test that passes counts as passed (``PASS*``).
+
 The default set is the same list of tests on both configurations, sized so that each
 configuration finishes in about 8 minutes including the Verilator build. Secure-boot runs
 shorter stimulus where a test scales with the configuration: boundary lengths for k = 0 and 1
@@ -1227,7 +1237,16 @@ Cover points
      - unit test test_wdma_spill (dv/unit/wdma); end to end with the tree sequencer:
        implemented test test_tree_spill (in the default set on both configurations: every
        spill write one 64-byte burst with ID class 2 inside the job's scratch range, WRITE_BUS
-       after an SLVERR on a spill write)
+       after an SLVERR on a spill write); under load: implemented test test_tree_spill_credit
+       (in the default set on both configurations: trees at limit 2 spilling on every core,
+       the spill BRESPs held back by the memory, beside SHAKE256 jobs with 1 to 4 KiB outputs:
+       every root, node and output against the model and hashlib, and in every aclk cycle no
+       spill burst waiting at the write DMA's closed-burst head for its own core's room). INFO:
+       the most spill bursts of a core owed a BRESP at once, 2 on every core on both
+       configurations (``make -C dv/top TESTCASE=test_tree_spill_credit``, with and without
+       ``CFG=secure_boot``), so the output arbiter's spill credit (five owed) is not reached
+       with one tree per core; the credit is checked by the unit test
+       test_wdma_spill_two_cores
    * - DMA_SPILL_READ_ORDER
      - spill reads held until the write DMA's count of the core's spill BRESPs reaches their
        sequence number (spill_seq_ok, wrapping past 255): no AR before, the stream's later
