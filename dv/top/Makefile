@@ -152,8 +152,9 @@
 #                             lane's message builder has read one: exact word address in the
 #                             STACK_ECC detail and record, HASH jobs beside it unaffected
 #   test_tree_spill_credit    every core spilling at limit 2, spill BRESPs held, beside SHAKE256
-#                             output bursts: the output arbiter's spill credit holds, and no
-#                             spill burst waits at the write DMA's head for its own core's room
+#                             output bursts: every output right, no spill burst waits at the
+#                             write DMA's head for its own core's room (the most spill bursts
+#                             owed per core is an INFO figure)
 # Keyed-MAC and key-store tests (in the default set; MAC_TESTS and `make mac` run only these):
 #   test_hmac                 HMAC over the six SHA-2, keys 0..64 bytes over CSRs and sideband,
 #                             boundary and random lengths to 8 KiB, truncation, paired lanes
