@@ -60,7 +60,8 @@ from the fetch pointer, which moves only at an issue or a reset.
 Prefetch. Each queue owns ``PREFETCH_PER_QUEUE`` (4) slots of the buffer (slot = queue * 4 +
 i). Three slot pointers with a wrap bit (allocated, filled, consumed) give the descriptors in
 flight (allocated - filled) and buffered (filled - consumed); their sum never exceeds 4. A
-queue that may fetch (enabled, engine enabled or aborting) asks for
+queue that may fetch (enabled, engine enabled or aborting, no prefetch flush or ring reset
+pending) asks for
 
   n = min(submitted entries, free slots, entries to the ring end, entries to the 4 KiB page end,
   16 / BEATS)
@@ -104,9 +105,9 @@ and of uncorrectable; address = slot * BEATS + lowest bank with an event), regis
 corrected words of one descriptor count as one event.
 
 Arbitration. A queue requests when it is enabled, has a head descriptor (buffered, or offered by
-the buffer bypass, see Buffer bypass) and a free CQ reservation, no prefetch flush is pending,
-and either is aborting or (engine enabled, not halted, and for a FENCE head no earlier record
-pending).
+the buffer bypass, see Buffer bypass) and a free CQ reservation, no prefetch flush or ring
+reset is pending, and either is aborting or (engine enabled, not halted, and for a FENCE head
+no earlier record pending).
 
 ``hce_qm_arb`` is a work-conserving weighted round-robin arbiter with a credit per queue. At
 the start of a round every queue's credit is loaded with its weight (CTRL bits 15:8, 0 read as
@@ -372,10 +373,17 @@ HALT, restart, abort, disable
   reservation. The arbiter grants nothing of a disabled queue, so no prefetched descriptor is
   launched later, whatever the engine enable does. An abort in progress has marked all of the
   queue's entries ABORTED, so a disable then drops nothing and they leave as ABORTED
-  completions. Once the queue's descriptor reads have returned and the launch stage holds
-  nothing of it, its ring state is reset (SQ head, grant and fetch pointers 0, slots empty,
-  HALT and abort cleared, the CQ head copy follows the register). Reservations of records still
-  to be written and jobs in flight are kept until they complete. Software that must know which
+  completions. The disable ends an abort in progress at once (its marked entries still leave
+  as ABORTED completions). Once the queue's descriptor reads have returned and the launch stage
+  holds nothing of it, its ring state is reset (SQ head, grant and fetch pointers 0, slots
+  empty, HALT cleared, the CQ head copy follows the register). The reset is pending from the
+  disable until then, also when the enable is set again first: meanwhile the queue neither
+  fetches nor requests a grant, the beats of the reads in flight at the disable land in its
+  slots and the reset drops them, SQ_HEAD keeps its value until the reset, and a HALT set
+  meanwhile (an error completion of a job launched before the disable) is cleared by it. An
+  abort written after the enable is set again and before the reset runs after it, from SQ
+  index 0 up to the tail seen at the abort. Reservations of records still to be written and
+  jobs in flight are kept until they complete. Software that must know which
   descriptors left freezes launches first (engine enable cleared), waits until SQ_HEAD is
   stable and then disables the queue: no descriptor from that SQ head on leaves, except a job
   already offered to a stalled engine (see Known limits).
@@ -446,7 +454,12 @@ FENCE, queue disable (``test_qm_disable``: entries granted and not offered, behi
 job and with the job ids used up, are dropped, nothing leaves after the disable but a held
 offer, the ring state resets with no reservation left, and the queue runs again on a 4-entry
 CQ; in the round with the job ids used up the other queues drain first, as the
-work-conserving arbiter would otherwise fill the launch stage with their entries), and WRR
+work-conserving arbiter would otherwise fill the launch stage with their entries), a queue
+enabled again while a descriptor read is held for 1,500 cycles (``test_qm_reenable``: after a
+disable, an abort and a disable, and a disable during the prefetch flush of a halt, no
+descriptor read and no output of the queue until new descriptors are submitted, SQ head 0 and
+HALT clear after the reset, then new descriptors complete; and a restart during that flush:
+the dropped descriptors leave only after the held read has returned), and WRR
 rounds (``test_qm_wrr_rounds``: weights 1:3:8:15, a set over all queues with 40, and one with
 255, each with the launch and with the descriptor reads as the bottleneck, and with the launch
 as the bottleneck while software takes each record from memory before its BRESP, so CQ_HEAD

@@ -8,9 +8,10 @@
 //            only with no buffer read in flight and only for the queue whose descriptor
 //            completes (at most one bypass head); the launch credits, the
 //            job-id pool and each queue's launch-stage counts stay within their bounds (an id
-//            is never handed out twice or returned twice). CSR block: the AXI4-Lite subordinate
-//            checker on s_axil, handshake checks on csr_req, csr_rsp and key_load. FIFOs, skid
-//            buffers and arbiters inside are covered by the common-cell binds.
+//            is never handed out twice or returned twice); no grant of a queue while its ring
+//            reset is pending. CSR block: the AXI4-Lite subordinate checker on s_axil,
+//            handshake checks on csr_req, csr_rsp and key_load. FIFOs, skid buffers and
+//            arbiters inside are covered by the common-cell binds.
 // Latency  : none (assertions only).
 // Handshake: none. Compile with the design, dv/assert/assert.f, hce_axi4_mgr_chk.sv,
 //            hce_axil_chk.sv and this file.
@@ -172,6 +173,17 @@ bind hce_qm_queue hce_credit_chk #(
     .take_i (grant_i && !aborting_q),
     .give_i (pop_counted_i),
     .count_i(STAGE_W'(STAGE_DEPTH) - cnt_q)
+);
+
+// A queue's ring reset is pending from its disable until it is done, also when the enable is
+// set again before: no grant of the queue meanwhile.
+bind hce_qm_queue hce_onehot_chk #(
+    .N(2)
+) u_reset_grant_chk (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .en_i  (1'b0),
+    .vec_i ({grant_i, reset_pend_q})
 );
 
 bind hce_qm_launch hce_fifo_chk #(

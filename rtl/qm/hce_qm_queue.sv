@@ -1,17 +1,18 @@
 // hce_qm_queue: state of one queue in the queue manager.
 // Function : SQ head (next SQ index to leave the queue manager, reported to software), grant
 //            pointer (next SQ index to grant), CQ head copy, HALT, abort, CQ reservation,
-//            completions outstanding, the queue's entries in the launch stage, and the arbitration request. A
-//            queue requests when it is enabled, has a buffered head descriptor and a free CQ
-//            reservation, no prefetch flush is pending, and either it is aborting or the engine
-//            is enabled, the queue is not halted and a FENCE head has no earlier record pending.
-//            Launch-stage marks: an abort marks the queue's granted, not yet offered entries to
-//            complete ABORTED; an error halt or a disable marks them to be dropped, and once
-//            they have left the SQ head is where the grant pointer resumes, the prefetched
-//            descriptors are discarded and fetched again from there. Reservation: records pending
-//            + records in the CQ (CQ_HEAD may pass the tail by records not yet acknowledged) stay
-//            below the CQ entries - 1. While enable is low, no descriptor read is
-//            outstanding and the launch stage holds nothing of the queue, the ring state is reset.
+//            completions outstanding, the queue's launch-stage entries, the arbitration request.
+//            A queue requests when it is enabled, has a buffered head descriptor and a free CQ
+//            reservation, no prefetch flush or ring reset is pending, and either it is aborting
+//            or the engine is enabled, the queue is not halted and a FENCE head has no earlier
+//            record pending. Launch-stage marks: an abort marks the queue's granted, not yet
+//            offered entries to complete ABORTED; an error halt or a disable marks them to be
+//            dropped, and once they have left the SQ head is where the grant pointer resumes,
+//            the prefetched descriptors are discarded and fetched again from there.
+//            Reservation: records pending + records in the CQ (CQ_HEAD may pass the tail by
+//            records not yet acknowledged) stay below the CQ entries - 1. Ring reset: pending
+//            from a disable until no descriptor read is outstanding and the launch stage holds
+//            nothing of the queue (then done, also if the enable is set again before).
 // Latency  : request from registered state; the CQ room flags are registered and a grant in
 //            the last cycle is charged against them (room for two), so back-to-back grants of
 //            one queue are exact. Pulses and pops take effect at the next clock edge.
@@ -120,6 +121,8 @@ module hce_qm_queue
   logic                    flush_q;  // discard and refetch the prefetched descriptors
   logic                    flush_d;
   logic                    flush_now;
+  logic                    reset_pend_q;  // ring reset of a disable not yet done
+  logic                    reset_pend_d;
 
   function automatic logic [RING_IDX_W-1:0] ring_mask(logic [3:0] log2);
     return (log2 >= 4'(RING_LOG2_MAX)) ? '1 : RING_IDX_W'((1 << log2) - 1);
@@ -127,7 +130,11 @@ module hce_qm_queue
 
   assign sq_mask     = ring_mask(qcfg_i.sq_log2);
   assign cq_mask     = ring_mask(qcfg_i.cq_log2);
-  assign queue_reset = !en_q && !fetch_busy_i && (stage_q == '0);
+  // A disable's ring reset waits for the queue's descriptor reads and launch-stage entries; it
+  // is pending from the disable until it is done, so an enable written back before then does
+  // not skip it: the beats of the reads in flight at the disable land in the slots and the
+  // reset drops them, and the pending reset holds the fetch and the request meanwhile.
+  assign queue_reset = (!en_q || reset_pend_q) && !fetch_busy_i && (stage_q == '0);
 
   // The SQ tail is read straight from its CSR register (a flop): the tail only moves forward
   // while the queue is enabled, so the doorbell pulse itself is not needed.
@@ -182,7 +189,7 @@ module hce_qm_queue
                        (desc_err_i && qcfg_i.halt_policy);
   // Clearing the enable drops like a halt: the grant of the cycle in which the register falls
   // (en_q is still high) is in cnt_d, so it is dropped too, and no grant follows (req_o needs
-  // en_q). Only an offer already waiting for ready leaves.
+  // en_q, then the ring reset). Only an offer already waiting for ready leaves.
   assign disable_start = en_q && !qcfg_i.enable;
   // An abort in progress completes everything ABORTED, so a halt then drops nothing.
   assign drop_start = (halt_err || disable_start) && !aborting_q && !abort_start && (keep != '0);
@@ -208,19 +215,32 @@ module hce_qm_queue
     end
   end
 
+  // Set wins: a disable in the cycle a pending reset completes needs a reset of its own (the
+  // register fell again, so en_q is low from the next cycle and the reset follows at once).
+  always_comb begin
+    reset_pend_d = reset_pend_q;
+    if (disable_start) begin
+      reset_pend_d = 1'b1;
+    end else if (queue_reset) begin
+      reset_pend_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_q <= '0;
-      cnt_q   <= '0;
-      conv_q  <= '0;
-      drop_q  <= '0;
-      flush_q <= 1'b0;
+      stage_q      <= '0;
+      cnt_q        <= '0;
+      conv_q       <= '0;
+      drop_q       <= '0;
+      flush_q      <= 1'b0;
+      reset_pend_q <= 1'b0;
     end else begin
-      stage_q <= stage_d;
-      cnt_q   <= cnt_d;
-      conv_q  <= conv_d;
-      drop_q  <= drop_d;
-      flush_q <= flush_d;
+      stage_q      <= stage_d;
+      cnt_q        <= cnt_d;
+      conv_q       <= conv_d;
+      drop_q       <= drop_d;
+      flush_q      <= flush_d;
+      reset_pend_q <= reset_pend_d;
     end
   end
 
@@ -230,7 +250,9 @@ module hce_qm_queue
   // ---------------------------------------------------------------------------------------------
   // SQ head, grant pointer, abort and HALT
   // ---------------------------------------------------------------------------------------------
-  assign abort_done  = aborting_q && !flush_q && (grant_ptr_q == abort_tail_q);
+  // An abort written while a disable's reset is pending runs once the reset is done, from SQ
+  // index 0 up to the tail seen at the abort.
+  assign abort_done  = aborting_q && !flush_q && !reset_pend_q && (grant_ptr_q == abort_tail_q);
 
   always_comb begin
     sq_head_d = sq_head_q;
@@ -254,9 +276,12 @@ module hce_qm_queue
     end
   end
 
+  // A disable ends an abort at once (its marked entries still leave ABORTED): the abort flag
+  // seen after the ring reset is then only that of an abort written after the queue was
+  // enabled again.
   always_comb begin
     aborting_d = aborting_q;
-    if (queue_reset) begin
+    if (disable_start) begin
       aborting_d = 1'b0;
     end else if (abort_start) begin
       aborting_d = 1'b1;
@@ -359,10 +384,10 @@ module hce_qm_queue
   // ---------------------------------------------------------------------------------------------
   assign room_ok = grant_prev_q ? room2_q : room1_q;
   assign fence_ok = !head_fence_i || (resv_q == '0);
-  assign req_o = en_q && head_valid_i && room_ok && !flush_q &&
+  assign req_o = en_q && !reset_pend_q && head_valid_i && room_ok && !flush_q &&
                  (aborting_q || (eng_enable_i && !halted_q && fence_ok));
 
-  assign fetch_en_o = en_q && (eng_enable_i || aborting_q) && !flush_q;
+  assign fetch_en_o = en_q && !reset_pend_q && (eng_enable_i || aborting_q) && !flush_q;
   assign fetch_limit_o = aborting_q ? abort_tail_q : tail;
   assign fetch_reset_o = queue_reset || flush_now;
   assign fetch_reset_ptr_o = queue_reset ? '0 : sq_head_q;
