@@ -50,6 +50,13 @@
 #   test_queue_disable        disable of a busy queue: jobs in flight complete, the others
 #                             never do, other queues keep completing, SQ head and CQ tail 0,
 #                             re-enable on the same and on fresh rings
+#   test_qm_reenable          a queue disabled and enabled again (SQ_TAIL and CQ_HEAD 0) while
+#                             its descriptor read is held: no read, no job and no record until
+#                             the next doorbell, then fresh SHA-256 jobs complete (hashlib)
+#   test_qm_reenable_abort    the same with an abort written before the disable: no ABORTED
+#                             record, not halted after the re-enable
+#   test_qm_reenable_halt     the same during the prefetch flush of a halt (DESC_INVALID on a
+#                             HALT queue, a second read held): HALT clear, SQ_HEAD 0
 #   test_ereset_port          eresetn alone with AXI bursts outstanding and the memory still
 #                             answering: port guard rules, then clean operation
 #   test_pair_mix             random SHA-224/256 mixed with every other mode on all queues,
@@ -256,6 +263,7 @@ DEFAULT_TESTS += test_locks test_session_ns_errors
 DEFAULT_TESTS += test_clk_gate
 DEFAULT_TESTS += test_scrub_one_record test_retry_wait_abort
 DEFAULT_TESTS += test_tree_pair_lane_ecc test_tree_spill_credit
+DEFAULT_TESTS += test_qm_reenable test_qm_reenable_abort test_qm_reenable_halt
 PERF_TESTS := test_latency test_read_util test_pair_perf test_pair_mix
 PERF_TESTS += test_cq_rate test_ctx_residency test_chain_perf test_tree_perf test_hmac_latency
 PERF_TESTS += test_sample_perf

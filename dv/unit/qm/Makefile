@@ -14,7 +14,7 @@ COCOTB_TOPLEVEL := tb_hce_qm
 QM_TESTS := test_qm_basic,test_qm_wrr,test_qm_prefetch,test_qm_cq_resv,test_qm_invalid
 QM_TESTS := $(QM_TESTS),test_qm_bus_err,test_qm_ecc,test_qm_halt,test_qm_abort
 QM_TESTS := $(QM_TESTS),test_qm_job_ids,test_qm_reset,test_qm_fence,test_qm_wrr_rounds
-QM_TESTS := $(QM_TESTS),test_qm_halt_random,test_qm_disable
+QM_TESTS := $(QM_TESTS),test_qm_halt_random,test_qm_disable,test_qm_reenable
 ifeq ($(CONFIG),dcv)
 QM_TESTS := $(QM_TESTS),test_qm_verify
 endif
