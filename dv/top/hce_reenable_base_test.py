@@ -187,6 +187,7 @@ class HceReenableBaseTest(HceBaseTest):
             left = [it.sq_idx for it in items if not item_done(env, it)]
             sb.error(f"{what}: fresh descriptors at SQ indices {left} did not complete after the "
                      f"doorbell")
+            self.withdraw([it for it in items if not item_done(env, it)])
             return
         for it in items:
             exp = it.expect
