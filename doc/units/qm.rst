@@ -373,10 +373,9 @@ HALT, restart, abort, disable
   reservation. The arbiter grants nothing of a disabled queue, so no prefetched descriptor is
   launched later, whatever the engine enable does. An abort in progress has marked all of the
   queue's entries ABORTED, so a disable then drops nothing and they leave as ABORTED
-  completions. The disable ends an abort in progress at once (its marked entries still leave
-  as ABORTED completions). Once the queue's descriptor reads have returned and the launch stage
-  holds nothing of it, its ring state is reset (SQ head, grant and fetch pointers 0, slots
-  empty, HALT cleared, the CQ head copy follows the register). The reset is pending from the
+  completions; the disable ends the abort at once. Once the queue's descriptor reads have
+  returned and the launch stage holds nothing of it, its ring state is reset (SQ head, grant
+  and fetch pointers 0, slots empty, HALT cleared, the CQ head copy follows the register). The reset is pending from the
   disable until then, also when the enable is set again first: meanwhile the queue neither
   fetches nor requests a grant, the beats of the reads in flight at the disable land in its
   slots and the reset drops them, SQ_HEAD keeps its value until the reset, and a HALT set
