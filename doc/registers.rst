@@ -302,11 +302,11 @@ Queue rules: clearing CTRL.enable stops the queue's fetching and launching at on
 descriptor of the queue leaves the queue manager after it (those granted or prefetched are
 dropped without a record and stay submitted), except one already offered to the engine or the
 completion writer and waiting for it. A disable during an abort ends it: descriptors already
-granted leave ABORTED; the others stay submitted and are dropped with the ring state.
-Once the queue's descriptor reads have returned and
-nothing of it is left in the queue manager, its ring state there is reset (SQ head 0, prefetched
-descriptors dropped, HALT and abort cleared), also when CTRL.enable is set again before: until
-then the queue reads and launches no descriptor; jobs in flight still complete. Their records, and
+granted leave ABORTED; the others stay submitted and are dropped with the ring state. Once the
+queue's descriptor reads have returned and nothing of it is left in the queue manager, its ring
+state there is reset (SQ head 0, prefetched descriptors dropped, HALT and abort cleared), also
+when CTRL.enable is set again before: until then the queue reads and launches no descriptor;
+jobs in flight still complete. Their records, and
 those of descriptors that had already left the queue manager, are written into the CQ as usual,
 at CQ_TAIL with the current phase, and raise the queue's interrupt as usual: the completion
 writer keeps CQ_TAIL and the phase while the queue is disabled, and no other queue waits for
