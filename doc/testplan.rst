@@ -704,6 +704,15 @@ Cover points
        in flight SQ_HEAD reads 0, CQ_TAIL is kept and HALT is clear; SQ_TAIL and CQ_HEAD set to 0
        and the queue enabled again on the same rings and on fresh rings, new jobs complete
      - implemented test test_queue_disable
+   * - Q_REENABLE
+     - a queue disabled and enabled again (SQ_TAIL and CQ_HEAD 0) while its descriptor read is
+       held 1,500 aclk: plain, after an abort, during a halt's prefetch flush; no descriptor
+       read, no destination write and no record until the next doorbell, also after the held
+       read returns; HALT clear, SQ_HEAD 0; fresh SHA-256 jobs then complete with hashlib's
+       digests (both shipped configurations; the queue-manager unit bench the same at unit
+       level)
+     - implemented tests test_qm_reenable, test_qm_reenable_abort, test_qm_reenable_halt;
+       unit test test_qm_reenable
    * - Q_DESC_INVALID
      - one descriptor per detail code 1 to 15 (reserved fields, op and alg codes, algorithm
        not allowed for the operation, illegal flags, context and key slot, out_len beyond the
