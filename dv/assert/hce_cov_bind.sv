@@ -1,7 +1,7 @@
 // hce_cov_bind: binds the cover-point checkers of the test plan (doc/testplan.rst): the
 // dispatcher window, the completion writer, the RAS unit, the engine's core-job channel, the
-// ports of hce_top, the read DMA's spill reads and the SAMPLE jobs' completions. make coverage
-// counts their cover properties (--coverage-user).
+// ports of hce_top, the read DMA's spill reads, the SAMPLE jobs' completions and each queue's
+// re-enable. make coverage counts their cover properties (--coverage-user).
 // Latency  : none (cover properties only).
 // Handshake: none.
 
@@ -182,4 +182,12 @@ bind hce_bus_top hce_cov_smp_chk #(
     .ev_queue_i (u_dma.u_cplw.ev_queue),
     .ev_status_i(u_dma.u_cplw.ev_info.status),
     .ev_sq_idx_i(u_dma.u_cplw.ev_info.sq_idx)
+);
+
+bind hce_qm_queue hce_cov_qm_chk u_cov_qm_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (qcfg_i.enable),
+    .en_i        (en_q),
+    .reset_pend_i(reset_pend_q)
 );
