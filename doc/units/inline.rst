@@ -36,6 +36,12 @@ Files
      - hash reader: per-stream read state, TKEEP compaction into packed read beats
    * - ``rtl/inline/hce_inline_dgst.sv``
      - digest writer: output words of inline jobs into the packet's digest slot
+   * - ``rtl/inline/hce_inline_route.sv``
+     - job path at the top level: the offer to the queue manager, read-command, read-data and
+       output-word routing by the job-table inline flag
+   * - ``rtl/inline/hce_inline_erst.sv``
+     - engine-only reset boundary between the unit and the aclk-domain units (cut window,
+       masks, engine reset request and abort)
    * - ``dv/assert/hce_axis_chk.sv``
      - AXI4-Stream protocol checker, bound on both stream ports
 
@@ -71,8 +77,9 @@ not a shipped configuration.
 Interfaces
 ----------
 
-All signals are in aclk and reset by the aclk-domain reset. They form their own group at the
-end of ``hce_top``'s port list.
+All signals are in aclk. The stream ports, like the AXI4 and AXI4-Lite ports, are reset by
+``aresetn`` only (the port reset): an engine-only reset leaves them and the packets in the unit
+as they are (Reset and flush). They form their own group at the end of ``hce_top``'s port list.
 
 =====================  ======  ================================================================
 Port                   Dir     Meaning
@@ -334,14 +341,30 @@ and PACKET_TOO_LONG records.
 Reset and flush
 ---------------
 
-* aclk-domain reset: the unit comes back empty, every profile disabled.
-* Engine-only reset: every packet whose job was taken and whose STATUS word has not come is
-  ended at the engine reset request (its digest words and STATUS never come); the hash reader
-  drops its streams and empties their output FIFOs. APPEND packets leave without digest beats
-  with ``ST_ABORTED``; RECORD packets keep their stream status and write no record. Packets
-  whose job was not yet taken are hashed once the engine is back; packets that arrive while
-  the engine is held in reset pass unhashed with ``ST_ABORTED``. Buffer contents are kept and
-  leave in order.
+* ``aresetn``: the unit comes back empty, every profile disabled.
+* Engine-only reset (``eresetn`` alone): the unit is on the port reset and is not reset; the
+  units it works with (queue manager, routing, CSR block with the profile and INL_CTRL
+  registers) are, from the AXI port guard's acknowledge on. ``hce_inline_erst`` opens a *cut
+  window* with that acknowledge and closes it once the aclk-domain reset, seen through a
+  two-flop synchronizer, has been released (three aclk cycles after the release); in the
+  window no job offer, read command, read beat or output word passes between the unit and
+  those units, the unit sees its profile, INL_CTRL, scrub, injection and halted-queue inputs at
+  0, and no packet-table entry retires (its error-log record would meet a log in reset). At
+  the window's first cycle every packet whose job was taken and whose STATUS word has not come
+  is ended (its digest words and STATUS never come); the hash reader drops its streams and
+  empties their output FIFOs, and the digest writer forgets the partial digests. APPEND packets
+  leave without digest beats with ``ST_ABORTED``; RECORD packets keep their stream status and
+  write no record. A job offer stays offered (the offer register is kept) and packets whose job
+  was not yet taken are hashed once the engine is back (CTRL.enable set again); packets whose
+  first beat comes from the engine reset request (``eresetn`` low, synchronized) to the end of
+  the window pass unhashed with ``ST_ABORTED`` whatever their profile. Buffer contents are kept
+  and leave in order; a beat offered on m_axis stays offered until it is taken. The registers
+  come back at their reset values, so software sets the profiles and INL_CTRL again before new
+  packets are taken (s_axis_tready stays low until INL_CTRL.enable is set).
+* INL_CTRL.enable: clearing it stops s_axis_tready from rising for beats not yet offered to the
+  ingress; a beat that the port is holding back (TVALID high, TREADY low) when the enable
+  falls is still taken, once the input skid buffer has room, so the skid buffer's input offer
+  is never withdrawn.
 * Flush (``INL_CTRL.flush``, set by software, cleared by the unit when done): the ingress
   closes the packet it is receiving (its entry ends at the words written) and discards the
   rest of it through its TLAST (s_axis_tready high for those beats), and takes no new packet
@@ -409,9 +432,10 @@ linted and elaborated by ``make lint`` and ``make elab``; top-level suite
   arrival order) instead of the write DMA; the STATUS word ends the hash and returns the job
   id to the queue manager (merged with the completion writer's returns, a collision held one
   cycle), no completion record is written;
-* ``eng_busy_i`` from the engine reset request (``port_req`` of ``hce_reset``, synchronized to
-  aclk) and ``eng_abort_i`` at its rising edge. The aclk domain follows the engine into reset
-  once the port guard has stopped, so the unit is itself reset during an engine reset.
+* the engine-only reset (Reset and flush): ``hce_inline`` on the port reset, ``hce_inline_route``
+  on the aclk-domain reset, and ``hce_inline_erst`` between them: ``eng_busy_i`` from the engine
+  reset request (``port_req`` of ``hce_reset``) or the cut window, ``eng_abort_i`` at the port
+  guard's acknowledge, ``eng_cut_i`` the cut window.
 
 Options of the integration (parameters of ``hce_inline``, both 1 in the unit bench and 0 at the
 top level until the missing parts are built): ``OPEN_JOBS`` = 0 offers a packet only once its
@@ -434,7 +458,11 @@ the largest of five, INFO), ``test_inline_perf`` (4 KiB SHA-256 APPEND back to b
 target of 72: missed), ``test_inline_mixed`` (APPEND packets beside random memory jobs on every
 queue, both checked) and ``test_inline_random`` (the acceptance test of the whole path, both
 modes; its RECORD packets leave ABORTED without ring digests until RECORD is built, so it stays
-a known failure).
+a known failure), ``test_inline_ereset`` (an engine-only reset with 2 to 5 held APPEND packets,
+the output held, before and after m_axis offers a beat, jobs taken and not taken: the offer
+stays, every packet leaves in order with its digest or ABORTED without digest beats, against
+hashlib) and ``test_inline_enable_toggle`` (INL_CTRL.enable cleared and set every 1 to 12 aclk
+while 24 packets stream back to back: every digest right, no assertion fails).
 
 Why the throughput figure is missed: the 32 KiB buffer holds at most seven 4 KiB APPEND packets
 with their digest slots (4,096 + 32 bytes each), and an APPEND packet keeps its words until its

@@ -51,6 +51,7 @@ module hce_inline
     output logic flush_busy_o,  // INL_STATUS.flush busy
     input logic eng_abort_i,  // pulse: engine reset
     input logic eng_busy_i,  // engine held in reset
+    input logic eng_cut_i,  // the aclk-domain units are in reset (hce_inline_erst)
     input logic [NUM_QUEUES-1:0] q_halted_i,  // queues halted
     output logic [7:0] pkt_cnt_o,  // packets in the table
     output logic [31:0] free_bytes_o,  // INL_FREE
@@ -265,6 +266,7 @@ module hce_inline
       .flush_i        (flush_i),
       .flush_busy_o   (flush_busy),
       .eng_abort_i    (eng_abort_i),
+      .eng_cut_i      (eng_cut_i),
       .ent_vld_o      (ent_vld),
       .ent_tid_o      (ent_tid),
       .ent_start_o    (ent_start),
@@ -422,6 +424,7 @@ module hce_inline
       .ent_end_i    (ent_end),
       .ent_dg_n_i   (ent_dg_n),
       .ent_cancel_i (ent_cancel),
+      .abort_i      (eng_abort_i),
       .hend_o       (hend),
       .hend_pkt_o   (hend_pkt),
       .hend_status_o(hend_status),

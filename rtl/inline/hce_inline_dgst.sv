@@ -5,7 +5,9 @@
 //            buffer word (the first is held per packet, since two jobs' bursts may interleave);
 //            a remainder is written with TKEEP on its valid bytes when the STATUS word comes.
 //            The STATUS word ends the packet's hash (hend_o with the status). Words of a
-//            cancelled packet (too-long, flush) are dropped: its slot is not kept.
+//            cancelled packet (too-long, flush) are dropped: its slot is not kept. The engine
+//            abort (an engine-only reset: no job in flight sends its STATUS word) clears the
+//            slot state of every packet.
 // Latency  : a buffer write one cycle after its output word; hend_o in the STATUS word's cycle
 //            (the remainder write follows one cycle later, before any egress read of the slot).
 // Handshake: in_valid_i without ready: one word per cycle is always taken; the buffer write
@@ -33,6 +35,7 @@ module hce_inline_dgst
     input  logic          [       PKTS-1:0][     AW:0] ent_end_i,
     input  logic          [       PKTS-1:0][DGN_W-1:0] ent_dg_n_i,
     input  logic          [       PKTS-1:0]            ent_cancel_i,
+    input  logic                                       abort_i,        // engine-only reset
     output logic                                       hend_o,         // a hash ended
     output logic          [         PW-1:0]            hend_pkt_o,     // its packet
     output hce_status_e                                hend_status_o,  // its status
@@ -113,10 +116,15 @@ module hce_inline_dgst
           hv_q[in_pkt_i] <= !hv_q[in_pkt_i];
         end
       end
-      // The STATUS word closes the packet's slot state for the next packet in the entry.
+      // The STATUS word closes the packet's slot state for the next packet in the entry; an
+      // engine-only reset ends every job in flight without its STATUS word, so it closes all.
       if (take_stat) begin
         k_q[in_pkt_i]  <= '0;
         hv_q[in_pkt_i] <= 1'b0;
+      end
+      if (abort_i) begin
+        k_q  <= '0;
+        hv_q <= '0;
       end
     end
   end

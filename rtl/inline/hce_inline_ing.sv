@@ -97,6 +97,8 @@ module hce_inline_ing
   logic                                        bt_take;
   logic                                        skid_ready;
   logic                                        gate_q;
+  logic                                        gate_d;
+  logic                                        skid_in_valid;
   logic                                        in_pkt_q;
   logic                                        in_pkt_d;
   logic                                        discard_q;
@@ -140,7 +142,7 @@ module hce_inline_ing
   ) u_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (s_axis_tvalid_i && gate_q),
+      .in_valid_i (skid_in_valid),
       .in_ready_o (skid_ready),
       .in_data_i  (in_beat),
       .out_valid_o(bt_valid),
@@ -148,6 +150,10 @@ module hce_inline_ing
       .out_data_o (bt)
   );
 
+  // The enable stops only beats not yet offered: a beat offered to the skid buffer while it is
+  // full stays offered until it is taken, so the gate closes once no beat waits.
+  assign skid_in_valid = s_axis_tvalid_i && gate_q;
+  assign gate_d = (enable_i && init_done_i) || (skid_in_valid && !skid_ready);
   assign s_axis_tready_o = skid_ready && gate_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -169,7 +175,7 @@ module hce_inline_ing
             prof_i[p].alg, prof_i[p].out_len
         ) + INL_OUT_LEN_W'(BB - 1)) >> BB_LOG2) : '0;
       end
-      gate_q <= enable_i && init_done_i;
+      gate_q <= gate_d;
     end
   end
 
@@ -190,7 +196,10 @@ module hce_inline_ing
   assign snap_o.out_len = inl_out_len(pf.alg, pf.out_len);
   assign tid_o = bt.tid;
   assign no_hash_o = !pf_hashed;
-  assign status_o = pf_ok_q[bt.tid] ? (pf_hashed ? ST_OK : ST_ABORTED) : ST_STREAM_TID;
+  // While the engine is held in reset every packet passes ABORTED, whatever its profile (the
+  // profile registers are in reset then).
+  assign status_o = eng_busy_i ? ST_ABORTED :
+      (pf_ok_q[bt.tid] ? (pf_hashed ? ST_OK : ST_ABORTED) : ST_STREAM_TID);
   assign dg_n_o = first_dg_n;
 
   // ---------------------------------------------------------------------------------------------

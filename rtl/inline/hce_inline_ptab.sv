@@ -65,6 +65,7 @@ module hce_inline_ptab
     input logic flush_i,  // pulse: start a flush
     output logic flush_busy_o,  // flush not yet done
     input logic eng_abort_i,  // pulse: engine-only reset
+    input logic eng_cut_i,  // the aclk-domain units are in reset
     // Entry state, read by the egress, reader and digest writer
     output logic [PKTS-1:0] ent_vld_o,
     output logic [PKTS-1:0][INL_TID_W-1:0] ent_tid_o,
@@ -294,9 +295,10 @@ module hce_inline_ptab
   // The head retires only once the offer pointer has passed it (taken or skipped), so an
   // offered job never outlives its entry, and only after its job's STATUS word: a late STATUS
   // never meets a reused entry.
+  // No entry retires while the aclk-domain units are in reset: its error-log record would meet
+  // a log in reset.
   assign retire = !empty && (job_cnt_q != '0) && (egr_cnt_q != '0) && egr_done_q[hd] &&
-      !hold[hd] &&
-      (!taken_q[hd] || hash_end_q[hd]);
+      !hold[hd] && (!taken_q[hd] || hash_end_q[hd]) && !eng_cut_i;
 
   always_comb begin
     head_d = head_q;

@@ -7,3 +7,4 @@ hce_inline_rd.sv
 hce_inline_dgst.sv
 hce_inline.sv
 hce_inline_route.sv
+hce_inline_erst.sv

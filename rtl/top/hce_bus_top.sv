@@ -8,7 +8,8 @@
 //            bus-domain copy. INLINE_EN: the AXI4-Stream inline unit (hce_inline) on the
 //            stream ports, with its registers in the CSR block; its jobs enter the queue
 //            manager's arbiter, and hce_inline_route routes their read commands, read data and
-//            output words between the crossings, the DMA group and the unit.
+//            output words between the crossings, the DMA group and the unit. The unit is
+//            reset by the port reset and meets the engine-only reset through hce_inline_erst.
 // Latency  : see the units; no register of its own on any path (the key-load arbiter is
 //            combinational).
 // Handshake: AXI4 on m_axi_*, AXI4-Lite on s_axil_*, AXI4-Stream on s_axis_*/m_axis_*,
@@ -639,9 +640,11 @@ module hce_bus_top
   // ---------------------------------------------------------------------------------------------
   // Jobs of the inline unit enter the queue manager's arbiter; hce_inline_route routes their
   // read commands to the hash reader, their read data through the mux in front of the
-  // read-data crossing and their output words to the digest writer. The unit sees the engine
-  // as held in reset while the engine reset request is up (the aclk domain follows it into
-  // reset once the port guard has stopped).
+  // read-data crossing and their output words to the digest writer. The unit is reset by the
+  // port reset (aresetn only), so its stream ports and packet buffer are kept across an
+  // engine-only reset; the route, whose state follows the jobs, is reset with them.
+  // hce_inline_erst is the boundary between the two: it masks every handshake and CSR input
+  // while the aclk-domain reset runs and gives the unit the engine reset request and abort.
   if (INLINE_EN) begin : gen_inline
     hce_inl_err_t                                              inl_err;
     logic                                                      inl_err_valid;
@@ -657,18 +660,62 @@ module hce_bus_top
     logic            [         NumStreams-1:0][AXI_DATA_W-1:0] inl_rte_rd_data;
     logic                                                      rte_inl_dg_valid;
     logic            [$clog2(INLINE_PKTS)-1:0]                 rte_inl_dg_pkt;
-    logic                                                      eng_req_q;
+    logic                                                      eng_busy;
+    logic                                                      eng_cut;
     logic                                                      eng_abort;
+    hce_inl_prof_t   [       INL_PROFILES-1:0]                 erst_inl_prof;
+    logic                                                      erst_inl_enable;
+    logic                                                      erst_inl_flush;
+    logic            [         NUM_QUEUES-1:0]                 erst_inl_halted;
+    hce_scrub_ctrl_t                                           erst_inl_scrub;
+    hce_ecc_inj_t                                              erst_inl_inj;
+    logic                                                      inl_erst_job_valid;
+    logic                                                      erst_inl_job_ready;
+    logic                                                      erst_inl_cmd_valid;
+    logic                                                      inl_erst_cmd_ready;
+    logic            [         NumStreams-1:0]                 inl_erst_rd_valid;
+    logic            [         NumStreams-1:0]                 erst_inl_rd_ready;
+    logic                                                      erst_inl_dg_valid;
 
-    // Engine reset request: busy while it is up, abort at its rising edge.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        eng_req_q <= 1'b0;
-      end else begin
-        eng_req_q <= port_req_i;
-      end
-    end
-    assign eng_abort = port_req_i && !eng_req_q;
+    hce_inline_erst #(
+        .NUM_STREAMS(NumStreams),
+        .NUM_QUEUES (NUM_QUEUES)
+    ) u_inline_erst (
+        .clk_i        (clk_i),
+        .rst_ni       (port_rst_ni),
+        .eng_rst_ni   (rst_ni),
+        .req_i        (port_req_i),
+        .ack_i        (port_ack_o),
+        .busy_o       (eng_busy),
+        .cut_o        (eng_cut),
+        .abort_o      (eng_abort),
+        .prof_i       (csr_inl_prof),
+        .prof_o       (erst_inl_prof),
+        .enable_i     (csr_inl_enable),
+        .enable_o     (erst_inl_enable),
+        .flush_i      (csr_inl_flush),
+        .flush_o      (erst_inl_flush),
+        .q_halted_i   (qm_csr_halted),
+        .q_halted_o   (erst_inl_halted),
+        .scrub_i      (csr_scrub),
+        .scrub_o      (erst_inl_scrub),
+        .inj_i        (csr_inj[RamPktBuf]),
+        .inj_o        (erst_inl_inj),
+        .u_job_valid_i(inl_erst_job_valid),
+        .u_job_ready_o(erst_inl_job_ready),
+        .e_job_valid_o(inl_rte_job_valid),
+        .e_job_ready_i(rte_inl_job_ready),
+        .e_cmd_valid_i(rte_inl_cmd_valid),
+        .e_cmd_ready_o(inl_rte_cmd_ready),
+        .u_cmd_valid_o(erst_inl_cmd_valid),
+        .u_cmd_ready_i(inl_erst_cmd_ready),
+        .u_out_valid_i(inl_erst_rd_valid),
+        .u_out_ready_o(erst_inl_rd_ready),
+        .e_out_valid_o(inl_rte_rd_valid),
+        .e_out_ready_i(rte_inl_rd_ready),
+        .e_dg_valid_i (rte_inl_dg_valid),
+        .u_dg_valid_o (erst_inl_dg_valid)
+    );
 
     hce_inline_route #(
         .AXI_DATA_W     (AXI_DATA_W),
@@ -736,7 +783,7 @@ module hce_bus_top
         .RECORD_HASH     (1'b0)
     ) u_inline (
         .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
+        .rst_ni         (port_rst_ni),
         .s_axis_tvalid_i(s_axis_tvalid_i),
         .s_axis_tready_o(s_axis_tready_o),
         .s_axis_tdata_i (s_axis_tdata_i),
@@ -750,36 +797,37 @@ module hce_bus_top
         .m_axis_tlast_o (m_axis_tlast_o),
         .m_axis_tid_o   (m_axis_tid_o),
         .m_axis_tuser_o (m_axis_tuser_o),
-        .prof_i         (csr_inl_prof),
-        .enable_i       (csr_inl_enable),
-        .flush_i        (csr_inl_flush),
+        .prof_i         (erst_inl_prof),
+        .enable_i       (erst_inl_enable),
+        .flush_i        (erst_inl_flush),
         .flush_busy_o   (inl_csr_flush_busy),
         .eng_abort_i    (eng_abort),
-        .eng_busy_i     (port_req_i),
-        .q_halted_i     (qm_csr_halted),
+        .eng_busy_i     (eng_busy),
+        .eng_cut_i      (eng_cut),
+        .q_halted_i     (erst_inl_halted),
         .pkt_cnt_o      (inl_csr_pkt_cnt),
         .free_bytes_o   (inl_csr_free_bytes),
         .cnt_pkt_o      (inl_csr_cnt_pkt),
         .cnt_tid_err_o  (inl_csr_cnt_tid_err),
         .cnt_tl_o       (inl_csr_cnt_tl),
         .cnt_poison_o   (inl_csr_cnt_poison),
-        .job_valid_o    (inl_rte_job_valid),
-        .job_ready_i    (rte_inl_job_ready),
+        .job_valid_o    (inl_erst_job_valid),
+        .job_ready_i    (erst_inl_job_ready),
         .job_o          (inl_rte_job),
-        .cmd_valid_i    (rte_inl_cmd_valid),
-        .cmd_ready_o    (inl_rte_cmd_ready),
+        .cmd_valid_i    (erst_inl_cmd_valid),
+        .cmd_ready_o    (inl_erst_cmd_ready),
         .cmd_i          (rte_inl_cmd),
-        .out_valid_o    (inl_rte_rd_valid),
-        .out_ready_i    (rte_inl_rd_ready),
+        .out_valid_o    (inl_erst_rd_valid),
+        .out_ready_i    (erst_inl_rd_ready),
         .out_meta_o     (inl_rte_rd_meta),
         .out_data_o     (inl_rte_rd_data),
-        .dg_valid_i     (rte_inl_dg_valid),
+        .dg_valid_i     (erst_inl_dg_valid),
         .dg_pkt_i       (rte_inl_dg_pkt),
         .dg_word_i      (out_i),
         .err_valid_o    (inl_err_valid),
         .err_o          (inl_err),
-        .scrub_i        (csr_scrub),
-        .inj_i          (csr_inj[RamPktBuf]),
+        .scrub_i        (erst_inl_scrub),
+        .inj_i          (erst_inl_inj),
         .inj_fired_o    (inl_csr_inj_fired),
         .ecc_evt_o      (inl_csr_evt),
         .scrub_uncorr_o (inl_csr_scrub_valid),

@@ -75,6 +75,7 @@ class InlineEnv:
         dut.flush_i.value = 0
         dut.eng_abort_i.value = 0
         dut.eng_busy_i.value = 0
+        dut.eng_cut_i.value = 0
         dut.q_halted_i.value = 0
         dut.job_ready_i.value = 0
         dut.cmd_valid_i.value = 0

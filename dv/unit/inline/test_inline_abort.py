@@ -1,6 +1,7 @@
 """Engine-only reset: every packet whose job was taken and whose STATUS had not come leaves
 without digest with ABORTED; packets that arrive while the engine is held in reset pass
-unhashed with ABORTED; packets not yet taken are hashed once the engine is back."""
+unhashed with ABORTED; packets not yet taken are hashed once the engine is back. The cut
+window (the engine's units in reset) lasts 30 cycles from the abort."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -36,9 +37,13 @@ async def test_inline_abort(dut):
     # Jobs taken whose STATUS had come keep their digest; RECORD packets have left already.
     env.engine_reset()
     dut.eng_busy_i.value = 1
+    dut.eng_cut_i.value = 1
     dut.eng_abort_i.value = 1
     await RisingEdge(dut.clk_i)
     dut.eng_abort_i.value = 0
+    # The engine's units stay in reset for a while: no entry retires meanwhile.
+    await ClockCycles(dut.clk_i, 30)
+    dut.eng_cut_i.value = 0
     # Packets that start while the engine is in reset pass unhashed.
     await env.wait_sent()
     await ClockCycles(dut.clk_i, 20)
