@@ -456,7 +456,7 @@ streams, too-long packets by maximum length and by buffer size, disabled TIDs, a
 the largest of five, INFO), ``test_inline_perf`` (4 KiB SHA-256 APPEND back to back, measured as
 ``test_pair_perf`` measures: 81.05 eclk per two blocks per core, worst core 116.96, against the
 target of 72: missed), ``test_inline_mixed`` (APPEND packets beside random memory jobs on every
-queue, both checked) and ``test_inline_random`` (the acceptance test of the whole path, both
+queue, both checked), ``test_inline_random`` (the acceptance test of the whole path, both
 modes; its RECORD packets leave ABORTED without ring digests until RECORD is built, so it stays
 a known failure), ``test_inline_ereset`` (an engine-only reset with 2 to 5 held APPEND packets,
 the output held, before and after m_axis offers a beat, jobs taken and not taken: the offer
