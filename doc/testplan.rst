@@ -307,17 +307,24 @@ test_inline_errors     disabled and unknown TIDs (four kinds) byte for byte with
 test_inline_random     the acceptance test: random packets of 0 to 8 KiB on random TIDs in both
                        modes and several algorithms against hashlib, RECORD digest-ring slots,
                        too-long packets (profile maximum and longer than the buffer). Fails
-                       until the job path is built (known failure)
+                       until RECORD output is built (known failure)
+test_inline_append     random APPEND HASH packets of 0 to 8 KiB, too-long packets, TID errors
 test_inline_latency    64-byte SHA-256 APPEND on an idle engine, TLAST in to last digest beat out
-                       (INFO). Fails until the job path is built (known failure)
-test_inline_mixed      memory jobs on every queue beside APPEND packets, both checked. Fails
-                       until the job path is built (known failure)
+                       (INFO)
+test_inline_perf       4 KiB SHA-256 APPEND back to back, eclk per two blocks per core as
+                       ``test_pair_perf`` measures (target 72; known failure, README)
+test_inline_mixed      memory jobs on every queue beside APPEND packets, both checked
+test_inline_ereset     engine-only reset with 2 to 5 packets held, m_axis_tready low: the egress
+                       offer stays until taken, every held packet leaves in order with its
+                       digest (hashlib) or ST_ABORTED without digest beats if its job had been
+                       taken; offered and not yet offered cases; stream checkers on
+test_inline_enable_    24 packets of 50 to 1,500 bytes back to back with INL_CTRL.enable written
+toggle                 0 and 1 every 1 to 12 aclk: no assertion fires, every packet leaves whole
+                       with the right digest
 =====================  ==========================================================================
 
-Not written yet: the throughput test of the path (4 KiB SHA-256 APPEND back to back, eclk per
-two blocks per core as ``test_pair_perf`` measures), key-error, HMAC/KMAC, halted-queue and
-engine-reset tests at the top level, the CQ-record check of RECORD packets, and the WRR share
-of mixed traffic.
+Not written yet: key-error, HMAC/KMAC and halted-queue tests at the top level, the CQ-record
+check of RECORD packets, and the WRR share of mixed traffic.
 
 Sign-off: coverage, formal, mutants
 -----------------------------------

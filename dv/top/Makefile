@@ -205,6 +205,9 @@
 #   test_inline_perf          4 KiB SHA-256 APPEND back to back, target <= 72 eclk per two
 #                             blocks per core (measured as test_pair_perf measures)
 #   test_inline_mixed         memory jobs beside APPEND packets, both checked
+#   test_inline_ereset        engine-only reset with packets held: the egress offer stays,
+#                             every held packet leaves in order (digest or ABORTED)
+#   test_inline_enable_toggle INL_CTRL.enable toggled while packets stream: no assertion fires
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
