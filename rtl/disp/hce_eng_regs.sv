@@ -1,21 +1,20 @@
 // hce_eng_regs: engine-domain registers behind the CSR crossing (eclk).
 // Function : answers the CSR requests that the CSR block forwards to the engine domain. The
 //            block at ENG_REG_BASE + EREG_* shows the dispatcher state, the lane state of every
-//            core and four event counters (jobs taken, jobs ended, jobs aborted before
-//            they ran, RAS events lost, with a sticky bit per source); a write to a counter
-//            clears it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
-//            (hce_inj_regs, the block the CSR block's RAS unit instantiates as well) drive the
-//            state-bank parity and midstate injection of the core in the inject core field, the
-//            context-store injection, the key-store and node-stack injection and the engine
-//            scrub control; the arm clears when the armed target reports its flip.
-//            REG_CTX_INVALIDATE pulses an invalidation to the context store; REG_CTX_VALID_LO/HI
-//            read its slot valid bits; REG_KEY_STATUS and REG_KEY_PENDING read the key store's
-//            slot valid and pending bits; EREG_TREE_LIMIT holds the node-stack limit of every
-//            core; EREG_CG_CTRL disables the clusters' idle clock gating, EREG_CG_GATED + 4c
-//            counts core c's gated eclk cycles (a write clears); EREG_ENT_* are the masked
-//            Keccak registers (entropy status, waits, time-out, reseed interval, repeated seed
-//            words; read zero and ignore writes without MASKED_KECCAK). Any other address and any
-//            unaligned access to the block, the context or the key registers answers SLVERR.
+//            core and four event counters (jobs taken, jobs ended, jobs aborted before they
+//            ran, RAS events lost, with a sticky bit per source); a write to a counter clears
+//            it. The engine copies of REG_INJECT, REG_INJECT_BITS and REG_SCRUB_CTRL
+//            (hce_inj_regs, also in the CSR block's RAS unit) drive the state-bank parity and
+//            midstate injection of the inject core field's core, the context-store, key-store
+//            and node-stack injection and the engine scrub control; the arm clears when the
+//            armed target reports its flip. REG_CTX_INVALIDATE pulses an invalidation to the
+//            context store; REG_CTX_VALID_LO/HI, REG_KEY_STATUS and REG_KEY_PENDING read the
+//            stores' slot bits (writes ignored, OKAY); EREG_TREE_LIMIT holds every core's
+//            node-stack limit; EREG_CG_CTRL disables the idle clock gating, EREG_CG_GATED + 4c
+//            counts core c's gated cycles; EREG_ENT_* are the masked Keccak registers (read
+//            zero and ignore writes without MASKED_KECCAK). A write to a read-only register
+//            answers SLVERR and changes nothing, as does any access to an address that names
+//            no register and any unaligned access.
 // Latency  : the response is registered, one cycle after the request; one request at a time.
 // Handshake: req_* and rsp_* are valid/ready; the next request is taken after the response;
 //            injection and scrub outputs are levels, ctx_inval_valid_o a one-cycle pulse.
@@ -216,6 +215,20 @@ module hce_eng_regs
         sel = SEL_VFY_FAULT_LAST;
       end
     end
+  end
+
+  // Read-only registers: a write answers SLVERR. The slot bits of the context and key stores
+  // (SEL_CTX_VALID_*, SEL_KEY_*) are read-only as well, but their writes are ignored with OKAY.
+  logic sel_ro;
+
+  always_comb begin
+    unique case (sel)
+      SEL_DISP_STATUS, SEL_LANE_BUSY, SEL_LANE_SHA256, SEL_LANE_ASSIGNED, SEL_WIN_VALID,
+      SEL_WIN_RUNNING, SEL_VFY_FAULT_LAST:
+      sel_ro = 1'b1;
+      SEL_ENT_STATUS: sel_ro = MASKED_KECCAK;
+      default: sel_ro = 1'b0;
+    endcase
   end
 
   logic req_xfer;
@@ -719,7 +732,7 @@ module hce_eng_regs
   always_ff @(posedge clk_i) begin
     if (req_xfer) begin
       rsp_q.rdata <= req_i.write ? '0 : rdata;
-      rsp_q.error <= (sel == SEL_NONE) || (inval_go && !inval_slot_ok);
+      rsp_q.error <= (sel == SEL_NONE) || (req_i.write && sel_ro) || (inval_go && !inval_slot_ok);
     end
   end
 
