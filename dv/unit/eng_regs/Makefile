@@ -21,7 +21,7 @@ TOPLEVEL_LANG ?= verilog
 SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_eng_regs_tb
-ENG_TESTS := test_eng_ras_dropped,test_eng_jobs,test_eng_cg
+ENG_TESTS := test_eng_ras_dropped,test_eng_jobs,test_eng_cg,test_eng_ro
 # CONFIG=dcv: 4 cores with the recomputation option (VERIFY=1), and its fault registers.
 ifeq ($(CONFIG),dcv)
 ENG_TESTS := $(ENG_TESTS),test_eng_vfy_fault

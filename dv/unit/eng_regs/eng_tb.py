@@ -99,8 +99,13 @@ class EngEnv:
                     dut.retry_evt_valid_i, dut.retry_evt_i, dut.key_evt_i,
                     dut.key_scrub_valid_i, dut.key_scrub_addr_i, dut.stack_evt_i,
                     dut.stack_scrub_valid_i, dut.stack_scrub_addr_i, dut.mid_evt_i,
-                    dut.out_ready_i, dut.cg_gated_i, dut.vfy_fault_valid_i, dut.vfy_fault_i):
+                    dut.out_ready_i, dut.cg_gated_i, dut.vfy_fault_valid_i, dut.vfy_fault_i,
+                    dut.disp_issue_pending_i, dut.disp_bad_job_id_i, dut.disp_win_count_i,
+                    dut.disp_win_valid_i, dut.disp_win_running_i, dut.disp_lane_assigned_i,
+                    dut.cl_lane_busy_i, dut.cl_lane_sha256_i, dut.ctx_slot_valid_i,
+                    dut.key_slot_valid_i, dut.key_slot_pending_i):
             sig.value = 0
+        dut.disp_idle_i.value = 1  # an idle dispatcher
         dut.rst_ni.value = 0
         await Timer(CLK_PS, unit="ps")
         cocotb.start_soon(Clock(dut.clk_i, CLK_PS, unit="ps").start())
@@ -129,14 +134,14 @@ class EngEnv:
                 self.out_words.append(int(dut.out_o.value))
 
     # -- CSR --------------------------------------------------------------------------------
-    async def csr(self, off, write=False, wdata=0):
+    async def csr(self, off, write=False, wdata=0, wstrb=0xF):
         """One access: the request is taken at the edge after a cycle with ready high (seen
         before that edge); the response is taken at the first edge with it valid."""
         dut = self.dut
         addr = ENG_BASE + off
         await FallingEdge(dut.clk_i)
         dut.req_valid_i.value = 1
-        dut.req_i.value = (addr << 37) | (int(write) << 36) | ((wdata & 0xFFFFFFFF) << 4) | 0xF
+        dut.req_i.value = (addr << 37) | (int(write) << 36) | ((wdata & 0xFFFFFFFF) << 4) | wstrb
         dut.rsp_ready_i.value = 1
         for _ in range(50):
             await ReadOnly()

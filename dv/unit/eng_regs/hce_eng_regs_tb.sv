@@ -1,8 +1,9 @@
 // hce_eng_regs_tb: cocotb harness of the engine registers with the engine RAS event collector.
 // Function : hce_ras_evt_arb's drop pulses feed hce_eng_regs' RAS_DROPPED counter as in
 //            hce_eng_top; the event inputs, the collector's output, the CSR request and
-//            response ports and the job events are plain vectors; every other input of the
-//            registers is tied to zero. The DUTs stay in reset until rst_ni was seen low.
+//            response ports, the job events and the state shown by the read-only registers
+//            (dispatcher, lanes, context and key slots) are plain vectors; every other input of
+//            the registers is tied to zero. The DUTs stay in reset until rst_ni was seen low.
 // Latency  : none added.
 // Handshake: those of hce_eng_regs and hce_ras_evt_arb.
 module hce_eng_regs_tb
@@ -10,6 +11,11 @@ module hce_eng_regs_tb
 #(
     parameter  int unsigned NUM_CORES = 4,
     parameter  bit          VERIFY    = 0,
+    // hce_eng_regs' defaults of DISPATCH_WINDOW, NUM_CONTEXTS and NUM_KEYS
+    localparam int unsigned Window    = 16,
+    localparam int unsigned Contexts  = 64,
+    localparam int unsigned Keys      = 16,
+    localparam int unsigned WinCntW   = $clog2(Window + 1),
     localparam int unsigned NumSrc    = 4 * MAX_CORES + 5,
     localparam int unsigned EvtW      = $bits(hce_ecc_evt_t),
     localparam int unsigned RasW      = $bits(hce_ras_evt_t),
@@ -29,6 +35,19 @@ module hce_eng_regs_tb
     input  logic                            job_aborted_i,
     input  logic                            done_valid_i,
     input  logic [                     7:0] done_status_i,
+    // State shown by the read-only registers
+    input  logic                            disp_idle_i,
+    input  logic                            disp_issue_pending_i,
+    input  logic                            disp_bad_job_id_i,
+    input  logic [             WinCntW-1:0] disp_win_count_i,
+    input  logic [              Window-1:0] disp_win_valid_i,
+    input  logic [              Window-1:0] disp_win_running_i,
+    input  logic [     NUM_CORES*LANES-1:0] disp_lane_assigned_i,
+    input  logic [     NUM_CORES*LANES-1:0] cl_lane_busy_i,
+    input  logic [     NUM_CORES*LANES-1:0] cl_lane_sha256_i,
+    input  logic [            Contexts-1:0] ctx_slot_valid_i,
+    input  logic [                Keys-1:0] key_slot_valid_i,
+    input  logic [                Keys-1:0] key_slot_pending_i,
     // RAS event sources
     input  logic [      NUM_CORES*EvtW-1:0] par_evt_i,
     input  logic [                EvtW-1:0] ctx_evt_i,
@@ -105,8 +124,11 @@ module hce_eng_regs_tb
   hce_csr_rsp_t rsp;
 
   hce_eng_regs #(
-      .NUM_CORES(NUM_CORES),
-      .VERIFY   (VERIFY)
+      .NUM_CORES      (NUM_CORES),
+      .DISPATCH_WINDOW(Window),
+      .NUM_CONTEXTS   (Contexts),
+      .NUM_KEYS       (Keys),
+      .VERIFY         (VERIFY)
   ) u_regs (
       .clk_i               (clk_i),
       .rst_ni              (dut_rst_n),
@@ -116,19 +138,19 @@ module hce_eng_regs_tb
       .rsp_valid_o         (rsp_valid_o),
       .rsp_ready_i         (rsp_ready_i),
       .rsp_o               (rsp),
-      .disp_idle_i         (1'b1),
-      .disp_issue_pending_i(1'b0),
-      .disp_win_count_i    ('0),
-      .disp_win_valid_i    ('0),
-      .disp_win_running_i  ('0),
-      .disp_lane_assigned_i('0),
+      .disp_idle_i         (disp_idle_i),
+      .disp_issue_pending_i(disp_issue_pending_i),
+      .disp_win_count_i    (disp_win_count_i),
+      .disp_win_valid_i    (disp_win_valid_i),
+      .disp_win_running_i  (disp_win_running_i),
+      .disp_lane_assigned_i(disp_lane_assigned_i),
       .disp_job_taken_i    (job_taken_i),
       .disp_job_aborted_i  (job_aborted_i),
-      .disp_bad_job_id_i   (1'b0),
+      .disp_bad_job_id_i   (disp_bad_job_id_i),
       .arb_done_valid_i    (done_valid_i),
       .arb_done_status_i   (hce_status_e'(done_status_i)),
-      .cl_lane_busy_i      ('0),
-      .cl_lane_sha256_i    ('0),
+      .cl_lane_busy_i      (cl_lane_busy_i),
+      .cl_lane_sha256_i    (cl_lane_sha256_i),
       .ras_drop_i          (drop_o),
       .par_inj_o           (),
       .par_inj_fired_i     ('0),
@@ -146,9 +168,9 @@ module hce_eng_regs_tb
       .scrub_o             (),
       .ctx_inval_valid_o   (),
       .ctx_inval_slot_o    (),
-      .ctx_slot_valid_i    ('0),
-      .key_slot_valid_i    ('0),
-      .key_slot_pending_i  ('0),
+      .ctx_slot_valid_i    (ctx_slot_valid_i),
+      .key_slot_valid_i    (key_slot_valid_i),
+      .key_slot_pending_i  (key_slot_pending_i),
       .tree_limit_o        (),
       .cg_disable_o        (cg_disable_o),
       .cl_cg_gated_i       (cg_gated_i)
