@@ -69,21 +69,23 @@ TOP_ARGS_datacenter_rot_2r := TESTCASE="test_smoke test_bulk_all_queues test_dis
   test_mac_sessions test_chain_perf test_csr_periphery"
 # The recompute option at the top level: unverified paths and figures unchanged (the first six),
 # verified traffic of every job kind, error ends, pairing, cover points, latency and rate figures
-# (test_vfy_*); test_vfy_one_read, test_vfy_session_fault and test_vfy_tree_spill need parts not
-# yet built (doc/units/verify.rst, Not built; dv/known_failures.txt).
+# (test_vfy_*), every read-only register written (test_ro_writes); test_vfy_one_read,
+# test_vfy_session_fault and test_vfy_tree_spill need parts not yet built (doc/units/verify.rst,
+# Not built; dv/known_failures.txt).
 TOP_TESTS  += top-datacenter_rot_verify
 TOP_ARGS_datacenter_rot_verify := TESTCASE="test_smoke test_bulk_all_queues test_disp_pairing \
   test_latency test_tree_spill test_reliability_matrix test_vfy_traffic test_vfy_latency \
   test_vfy_silent test_vfy_random test_vfy_abort test_vfy_pairing test_vfy_cover \
   test_vfy_perf test_vfy_one_read test_vfy_session_fault test_vfy_tree_spill \
-  test_vfy_mem_change test_vfy_poison"
+  test_vfy_mem_change test_vfy_poison test_ro_writes"
 # Suites with the masked Keccak option: the core unit bench with MASKED_KECCAK = 1 (the core's
 # default set with the masked tests; the leakage test is make -C dv/unit/core MASKED=1 leak),
 # the cluster bench with the option (masked jobs, their figures and the entropy time-out, and
 # the unmasked modes, aborts and MACs in the masked build), and a Datacenter-RoT top-level
 # subset (the Keccak paths unmasked, test_masked: masked jobs through the entropy port,
 # test_masked_keys: two-share keys, MASKED_ONLY, zeroize races and key-share and share-bank
-# injection, test_masked_sessions: masked sessions and their CTX_INVALID refusals).
+# injection, test_masked_sessions: masked sessions and their CTX_INVALID refusals, test_ro_writes:
+# every read-only register written, ENT_STATUS among them).
 UNIT_TESTS += core.masked cluster.masked key.masked
 ARGS_key.masked := MASKED=1
 ARGS_core.masked := MASKED=1
@@ -92,7 +94,7 @@ ARGS_cluster.masked := MASKED=1 \
 TOP_TESTS  += top-datacenter_rot_masked
 TOP_ARGS_datacenter_rot_masked := TESTCASE="test_smoke test_bulk_all_queues test_sessions \
   test_mac_sessions test_chain test_tree test_csr_periphery test_masked test_masked_keys \
-  test_masked_sessions"
+  test_masked_sessions test_ro_writes"
 # The inline path at the top level: the stream ports, registers and RAS paths, the APPEND job
 # path (closed-length jobs), the specification's end-to-end, latency, throughput and
 # mixed-traffic tests and a subset showing the memory-job paths unchanged beside the inline unit.
