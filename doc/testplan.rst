@@ -1285,8 +1285,10 @@ Cover points
      - ID, VERSION, CFG0..CFG3 against the build's parameters and the map; FEATURE bits 31:16
        zero, bits 0..2 set, bit 7 (sessions) and bits 3..6 (HMAC, KMAC, CHAIN, TREE) against
        the status of a probe job of each (UNSUPPORTED exactly when clear), bit 8 against the
-       KEY_STATUS response, bits 14 and 15 set; FEATURE read-only
-     - implemented test test_csr_periphery
+       KEY_STATUS response, bits 14 and 15 set; FEATURE read-only; a write of a random value
+       to every read-only register of the build answers SLVERR and leaves it unchanged, the
+       registers whose writes are ignored answer OKAY (engine block also at unit level)
+     - implemented tests test_csr_periphery, test_ro_writes; unit test test_eng_ro
    * - CSR_IRQ_COALESCE
      - per-CQ coalescing on a polling queue with irq-flagged jobs, irq_cq_o watched every
        cycle: threshold 0 and 1 raise it for every record; threshold 4 only at the 4th and

@@ -494,7 +494,10 @@ The engine registers also answer these CSR offsets (absolute, forwarded by the C
      - RO
      - ``ctx_slot_valid_i`` bits 63:32 (0 with 32 contexts or fewer)
 
-Writes to the read-only registers are ignored and answered OKAY. Every other forwarded
+A write to DISP_STATUS, LANE_BUSY, LANE_SHA256, LANE_ASSIGNED, WIN_VALID or WIN_RUNNING (and
+to VFY_FAULT_LAST with VERIFY, ENT_STATUS with MASKED_KECCAK) answers SLVERR and changes nothing;
+writes to KEY_STATUS, KEY_PENDING, CTX_VALID_LO and CTX_VALID_HI are ignored and answered OKAY.
+Every other forwarded
 address answers SLVERR: the rest of the engine window and any access not 32-bit aligned
 (``KEY_ZEROIZE`` is a CSR-block register and never reaches the engine). An event in the cycle its
 counter is cleared counts as the counter's first.

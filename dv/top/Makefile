@@ -94,6 +94,8 @@
 #                             and XOF last): what the slot keeps, the parts after them
 #   test_csr_periphery        ID, CFG and FEATURE against the build, CQ interrupt coalescing
 #                             (count and timer), per-queue completion and error counters
+#   test_ro_writes            every read-only register of the build written: SLVERR, value
+#                             unchanged; the "writes ignored" registers answer OKAY
 #   test_key_load             key loads and zeroizes over the CSRs and the sideband port (both
 #                             at once), KEY_STATUS, KEY_PENDING, read-back zero, SLVERR for
 #                             missing slots, scrub of single- and double-bit key-store flips
@@ -258,6 +260,7 @@ DEFAULT_TESTS += test_retry_pass
 DEFAULT_TESTS += test_session_bus_errors
 DEFAULT_TESTS += test_key_hygiene
 DEFAULT_TESTS += test_ctx_early test_ctx_dual_lane
+DEFAULT_TESTS += test_ro_writes
 DEFAULT_TESTS += test_chain_shake_perf
 DEFAULT_TESTS += test_midstate_parity
 DEFAULT_TESTS += test_cts_ctx_reads
