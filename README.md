@@ -276,7 +276,8 @@ and runs `make ci`; a missing tool fails it.
   Verible's format and line-length check, gcc on `sw/`.
 - `make test`: every unit bench and the top-level pyuvm suites on both configurations (and the
   listed subsets of the option configurations `datacenter_rot_2r`, `datacenter_rot_verify`,
-  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail (Known issues names them).
+  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail, each with the pattern of
+  the failure it excuses (Known issues names them).
 - `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
   multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal`, by k-induction (arbiters, key-load
@@ -483,10 +484,13 @@ check (`make elab` then passed on the six configurations; `csr.sb` and `csr.dc` 
 
 ## Known issues
 
-Tests that fail on main are listed in `dv/known_failures.txt`; they stay in the suite and do
-not fail `make ci`. Today: `test_tree_spill_credit` (both shipped configurations);
-`test_vfy_session_fault` and `test_vfy_tree_spill` (verify option); `test_inline_random` and `test_inline_perf` (inline option);
-`test_masked_keys` and `test_masked_sessions` (masked option), each with its reason there.
+Tests that fail on main are listed in `dv/known_failures.txt`, each with the pattern of the
+failure message it excuses and its reason; they stay in the suite, and a listed test fails
+`make ci` when its failure does not match its pattern. Today: `test_vfy_session_fault` and
+`test_vfy_tree_spill` (verify option); `test_inline_random` and `test_inline_perf` (inline
+option); `test_masked_keys` and `test_masked_sessions` (masked option). The patterns were read
+from the plain build (`make test`), while `make ci` takes its verdict from the coverage build;
+each includes the error count of its failure.
 
 Not built yet:
 - Two TREE jobs on one core are built behind TREE_JOBS = 2 (off in both shipped
@@ -514,7 +518,11 @@ Not built yet:
   routing's ready goes through a 16-way job-table lookup into the read DMA's ready (not
   timed); a command of the other source waits until its stream's commands in flight have
   ended (no-deadlock argued, not proven); a queue abort of the bound queue ends its inline jobs
-  ABORTED (not tested); at the top level the unit's engine-only reset is a full reset.
+  ABORTED (not tested); after an engine-only reset the unit's registers (profiles, INL_CTRL)
+  are at their reset values, so held packets whose job was not taken are hashed once software
+  has set them and CTRL.enable again; `test_reset_under_traffic` fails in the inline build
+  ("WVALID dropped before its handshake"; it is not in that build's subset, and it failed the
+  same way before the unit moved to the port reset).
   Recomputation (`doc/units/verify.rst`): session staging and the save compare are not built,
   so a silent fault in one run of a verified session part is not detected and the LAST digest
   is wrong (`test_vfy_session_fault`); verified spilling TREE jobs hang
@@ -548,9 +556,9 @@ Not built yet:
   STATUS word that closes an open burst is not held for compare-FIFO room; `hce_job_t` is 28
   bits wider in every build (constant zeros in the shipped configurations).
 - Inline unit: not synthesized or timed (the packet table's release calculation and the hash
-  reader's merge stage are the likely 500 MHz paths); if its enable drops while a beat is
-  offered, the ingress skid buffer's valid falls (the handshake checker would fire; not
-  exercised); a flush waits for the STATUS word of every taken job, so it never ends if the
+  reader's merge stage are the likely 500 MHz paths), nor is its engine-reset boundary
+  `hce_inline_erst` (about 1,200 AND gates mask the profiles in the cut window; no unit bench,
+  the top-level `test_inline_ereset` covers it); a flush waits for the STATUS word of every taken job, so it never ends if the
   engine stops without an engine abort; its error-record type is its own, not the RAS record;
   its bench and engine stand-in were written by the unit's designer. A flushed STREAM_TID
   packet ends with an ABORTED null beat while its record keeps STREAM_TID; the profile
@@ -607,12 +615,14 @@ Measured misses and weaknesses:
   timer is not on the free clock); the gate's test enable is tied low; the gate is a layout unit
   of its own (`cl_cg`: the ICG cell and its enable timed), but the gated clock's tree to the
   cluster's flops is in no layout unit, so `make pnr` has not timed the gated clock.
-- Spill: `test_tree_spill_credit` fails on both configurations: even with the spill BRESPs held
-  by the memory until five of a core are due and every core spilling at once, no core has more
+- Spill: the spill credit is never held at the top level: even with the spill BRESPs held by
+  the memory until five of a core are due and every core spilling at once, no core has more
   than 2 spill bursts owed a BRESP (a core spills only while no parent is pending and a fill
-  waits for its own burst's BRESP), so with one tree per core the credit cannot hold a header
-  at the top level (outputs right); the credit is shown at unit level
-  (`test_wdma_spill_two_cores`). A spill header passed through a VERIFY compare
+  waits for its own burst's BRESP), so with one tree per core the credit cannot hold a header;
+  `test_tree_spill_credit` checks every output and that no spill burst waits at the write
+  DMA's head, and prints the most owed spill bursts per core as INFO (2 on both shipped
+  configurations); in its runs spill bursts were at the head for 346 and 78 cycles and none
+  waited there, so that check has not yet seen a wait; the credit is shown at unit level (`test_wdma_spill_two_cores`). A spill header passed through a VERIFY compare
   channel is not counted toward its core's credit; the credit compare on the arbiter's request
   path is not timed. A fill may hold one node-stack entry above the on-chip limit until its
   combine. The number of spill bursts of a paired tree is checked by accounting (bursts equal
