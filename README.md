@@ -276,8 +276,9 @@ and runs `make ci`; a missing tool fails it.
   Verible's format and line-length check, gcc on `sw/`.
 - `make test`: every unit bench and the top-level pyuvm suites on both configurations (and the
   listed subsets of the option configurations `datacenter_rot_2r`, `datacenter_rot_verify`,
-  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the tests that may fail, each with the pattern of
-  the failure it excuses (Known issues names them).
+  `datacenter_rot_masked`), fixed seeds, assertions on; `dv/known_failures.txt` lists the
+  tests that may fail, each with the pattern of the failure it excuses (Known issues names
+  them).
 - `make elab`: Yosys reads the whole design per configuration (no latch, loop, undriven or
   multiply driven net).
 - `make formal`: the SymbiYosys proofs of `dv/formal`, by k-induction (arbiters, key-load
