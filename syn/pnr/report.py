@@ -4,8 +4,11 @@
 usage: report.py PNR_BUILD_DIR
 Per unit: hce_signoff.rpt (written by unit_report.tcl) and the detailed router's log. Fails on
 an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a missing
-report or report section, or a line it can't parse. Exit status 1 on any failure. The result
-column names each unit's outcome; a unit without reports shows its flow's last stage log.
+report or report section, or a line it can't parse. A unit's port-to-port paths (p2p) are shown
+but judged by the assembled timing of the whole top level (PNR_BUILD_DIR/sta/hce_sta.rpt,
+syn/pnr/assemble_sta.tcl), which must be there and show no negative setup or hold slack at WC
+and BC. Exit status 1 on any failure. The result column names each unit's outcome; a unit
+without reports shows its flow's last stage log.
 """
 import os
 import re
@@ -17,7 +20,9 @@ KEYS = {
     "routing": ("unrouted_nets",),
     "checks": ("max_slew_violations", "max_cap_violations"),
 }
-TIMING_KEYS = ("setup_wns", "setup_tns", "setup_path", "hold_wns", "hold_tns", "hold_path")
+TIMING_KEYS = ("setup_wns", "setup_tns", "setup_path", "hold_wns", "hold_tns", "hold_path",
+               "setup_p2p_wns", "setup_p2p_path", "hold_p2p_wns", "hold_p2p_path")
+STA_KEYS = ("setup_wns", "setup_tns", "setup_path", "hold_wns", "hold_tns", "hold_path")
 
 
 def units(root):
@@ -95,6 +100,50 @@ def number(text, what, errors):
         return None
 
 
+def assembled(build, errors):
+    """The assembled timing's verdict (syn/pnr/assemble_sta.tcl), as one line of text."""
+    rpt = os.path.join(build, "sta", "hce_sta.rpt")
+    if not os.path.isfile(rpt):
+        errors.append(f"assembled timing: {rpt} missing (make pnr-sta)")
+        return "not run"
+    sta_errors = []
+    sections = {}
+    current = None
+    ended = False
+    for n, line in enumerate(open(rpt), 1):
+        line = line.rstrip("\n")
+        m = re.fullmatch(r"section (summary|timing (WC|BC))", line)
+        if line == "end":
+            ended = True
+        elif m:
+            current = sections.setdefault(m.group(1), {})
+        elif current is not None and re.fullmatch(r"(\w+) (.+)", line):
+            key, value = line.split(" ", 1)
+            current[key] = value
+        else:
+            sta_errors.append(f"{rpt}:{n}: can't parse: {line!r}")
+    if not ended:
+        sta_errors.append(f"{rpt}: no end line (report cut short)")
+    figures = []
+    for c in CORNERS:
+        t = sections.get(f"timing {c}")
+        if t is None or any(k not in t for k in STA_KEYS):
+            sta_errors.append(f"{rpt}: timing {c} missing or incomplete")
+            continue
+        for kind in ("setup", "hold"):
+            wns = number(t[f"{kind}_wns"], f"assembled {c} {kind} WNS", sta_errors)
+            if wns is None:
+                continue
+            figures.append(f"{c} {kind} {wns:.1f}")
+            if wns < 0:
+                sta_errors.append(f"assembled timing: {c} {kind} slack {wns:.1f} ps (TNS "
+                                  f"{t[f'{kind}_tns']} ps), worst path {t[f'{kind}_path']}")
+    summary = sections.get("summary", {})
+    errors.extend(sta_errors)
+    return (", ".join(figures) + f" ps ({summary.get('units', '?')})"
+            if figures else "bad report")
+
+
 def main():
     build = sys.argv[1]
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -141,28 +190,39 @@ def main():
                 if wns is not None and wns < 0:
                     errors.append(f"{unit}: {c} {kind} slack {wns:.1f} ps (TNS {tns:.1f} ps), "
                                   f"worst path {t[f'{kind}_path']}")
+                p2p = t[f"{kind}_p2p_wns"]
+                row[f"{c}_{kind}_p2p"] = None if p2p == "none" else \
+                    number(p2p, f"{unit}: {c} {kind} port-to-port WNS", errors)
         row["result"] = "FAIL" if len(errors) > n_errors else "pass"
     head = ("unit", "cells", "macros", "area um2", "WC setup WNS/TNS ps", "WC hold WNS/TNS ps",
-            "BC setup WNS/TNS ps", "BC hold WNS/TNS ps", "DRC", "result")
+            "BC setup WNS/TNS ps", "BC hold WNS/TNS ps", "DRC", "p2p WC setup/BC hold ps",
+            "result")
     table = [head]
     for r in rows:
         def pair(key):
             v = r.get(key)
             return "-" if not v or v[0] is None else f"{v[0]:.1f} / {v[1]:.1f}"
+
+        def p2p():
+            if "WC_setup" not in r:
+                return "-"
+            return " / ".join("none" if r.get(k) is None else f"{r[k]:.1f}"
+                              for k in ("WC_setup_p2p", "BC_hold_p2p"))
         table.append((r["unit"], r.get("cells", "-"), r.get("macros", "-"), r.get("area", "-"),
                       pair("WC_setup"), pair("WC_hold"), pair("BC_setup"), pair("BC_hold"),
-                      "-" if r.get("drc") is None else str(r["drc"]), r["result"]))
+                      "-" if r.get("drc") is None else str(r["drc"]), p2p(), r["result"]))
     widths = [max(len(str(row[i])) for row in table) for i in range(len(head))]
     for i, row in enumerate(table):
         print("  ".join(str(v).ljust(w) for v, w in zip(row, widths)).rstrip())
         if i == 0:
             print("  ".join("-" * w for w in widths))
+    sta = assembled(build, errors)
     for e in errors:
         print(f"FAIL {e}")
     count = {k: sum(r["result"] == k for r in rows)
              for k in ("pass", "FAIL", "bad report", "no report", "not laid out")}
     print(f"make pnr: {len(rows)} units: " + ", ".join(f"{v} {k}" for k, v in count.items())
-          + f"; {'FAIL' if errors else 'pass'}")
+          + f"; assembled timing: {sta}; {'FAIL' if errors else 'pass'}")
     sys.exit(1 if errors else 0)
 
 

@@ -7,7 +7,8 @@
 # the sources are the RTL with the ASAP7 RAM wrappers (rtl/tech/asap7). The flow runs from
 # synthesis through detailed routing into build/pnr/UNIT (FLOW_HOME, NUM_CORES default 4),
 # then syn/pnr/unit_report.tcl writes the unit's sign-off reports (read by report.py).
-# STAGE (default route) stops earlier, e.g. STAGE=synth for the cell count only.
+# STAGE (default route) stops earlier, e.g. STAGE=synth for the cell count only; STAGE=report
+# writes the sign-off report of a routed unit again.
 set -euo pipefail
 unit=${1:?usage: run_unit.sh UNIT}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -67,6 +68,20 @@ run() {
   nice -n 3 "${flow[@]}" "$@" >> "$work/flow.log" 2>&1 ||
     { echo "run_unit.sh: flow failed at $1 (see $work/flow.log)" >&2; exit 1; }
 }
+report() {
+  nice -n 3 "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr/unit_report.tcl" \
+    RUN_LOG_NAME_STEM=hce_report > "$work/report.log" 2>&1 ||
+    { echo "run_unit.sh: unit report failed (see $work/report.log)" >&2; exit 1; }
+}
+# STAGE=report: the sign-off report of a unit already routed, again (no layout step runs).
+if [ "${STAGE:-route}" = report ]; then
+  [ -f "$work/die.txt" ] || { echo "run_unit.sh: $unit was not laid out" >&2; exit 1; }
+  HCE_PNR_DIE=$(cat "$work/die.txt")
+  export HCE_PNR_DIE
+  report
+  echo "run_unit.sh: $unit report done ($work)"
+  exit 0
+fi
 : > "$work/flow.log"
 run synth
 # Square die: the cell, port-buffer and macro area at the unit's core utilization, or, when the
@@ -95,8 +110,6 @@ if [ "${STAGE:-route}" != synth ]; then
   run "${STAGE:-route}"
 fi
 if [ "${STAGE:-route}" = route ]; then
-  nice -n 3 "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr/unit_report.tcl" \
-    RUN_LOG_NAME_STEM=hce_report > "$work/report.log" 2>&1 ||
-    { echo "run_unit.sh: unit report failed (see $work/report.log)" >&2; exit 1; }
+  report
 fi
 echo "run_unit.sh: $unit done ($work)"

@@ -61,8 +61,35 @@ proc path_ends {path} {
   set e [get_full_name [get_property $path endpoint]]
   return "$s -> $e"
 }
+# Port-to-port paths (an input port straight to an output port) are one part of a path through
+# the unit's neighbours, whose budgets the unit's port delays do not split (a unit's share of
+# such a path is 100 % less both delays); the assembled timing of the whole top level
+# (syn/pnr/assemble_sta.tcl) times them in context. They are reported apart (p2p_*), before
+# they are excluded; the unit's setup and hold figures cover every other path.
+set p2p [dict create]
+foreach corner $::env(CORNERS) {
+  foreach {kind delay} {setup max hold min} {
+    set paths [find_timing_paths -from [all_inputs] -to [all_outputs] -corner $corner \
+                 -path_delay $delay -sort_by_slack -group_path_count 1]
+    if {[llength $paths] == 0} {
+      dict set p2p $corner $kind "none none"
+    } else {
+      set worst [lindex $paths 0]
+      dict set p2p $corner $kind [list [format %.1f [get_property $worst slack]] \
+                                       [path_ends $worst]]
+    }
+  }
+}
+set_false_path -from [all_inputs] -to [all_outputs]
+write_verilog $::env(RESULTS_DIR)/hce_route.v
+
 foreach corner $::env(CORNERS) {
   puts $rpt "section timing $corner"
+  foreach kind {setup hold} {
+    lassign [dict get $p2p $corner $kind] wns ends
+    puts $rpt "${kind}_p2p_wns $wns"
+    puts $rpt "${kind}_p2p_path $ends"
+  }
   foreach {kind delay} {setup max hold min} {
     set paths [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack \
                  -group_path_count 1]
