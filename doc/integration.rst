@@ -542,8 +542,11 @@ logic 70 % of one period: the budgets of one flop-to-flop path add up to one per
 other percentages, where a one-cycle path crosses more than one boundary: in the unified core,
 the outputs that feed the SHA-2 and Keccak rounds (from flops) are needed at 10 % and the rounds'
 results arrive at the state bank at 90 %, leaving 80 % of the cycle to each round (the list in
-``units.txt``). A path from an input port straight to an output port is left 100 % less both
-delays (0 % by default): a unit with such a path fails unless its line gives it a budget. The
+``units.txt``). A path from an input port straight to an output port (a feedthrough: a
+valid, ready or grant passed through a unit's logic) has no budget of its own in the unit
+(100 % less both delays, 0 by default): ``unit_report.tcl`` reports its worst slack apart
+(``p2p``, shown by ``report.py``) and leaves it out of the unit's figures, and the assembled
+timing of the whole top level (``make pnr-sta``) times such paths with their neighbours. The
 rule holds at a boundary when the driver's output delay and the receiver's input delay add up
 to 100 % or more; it was applied from the instances' connections in ``hce_core`` for the core's
 lines and is not checked by a tool. The minimum delay of every input is 30 ps (the smallest
