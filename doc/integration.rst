@@ -552,7 +552,11 @@ to 100 % or more; it was applied from the instances' connections in ``hce_core``
 lines and is not checked by a tool. The minimum delay of every input is 30 ps (the smallest
 clock-to-Q of an ASAP7 flop at BC) and of every output 0, for a neighbour flop with no logic or
 wire between: the flow repairs and checks hold at every port, and a wire from an input straight
-to an output meets the 20 ps hold uncertainty. The logic of the
+to an output meets the 20 ps hold uncertainty. Every port delay is taken from the clock's
+arrival at one register of the unit (``-reference_pin``), so after clock-tree synthesis the
+neighbour's flop is clocked as the unit's own flops are (as under a balanced clock tree of the
+top level); with ideal clocks, or in a unit without a register of the clock, it is taken from
+the clock edge. The logic of the
 glue levels between units (``glue`` lines of ``units.txt``) is in no unit's budget.
 In the layout the resets are buffered and
 timed (recovery and removal from the reset ports); no exception is added. Clock uncertainty:

@@ -44,8 +44,24 @@ if {[info exists ::env(HCE_PORT_DELAY_PCT)]} {
   }
 }
 
+# The port delays are taken from the clock's arrival at the clock pin of one register of that
+# clock in the design (-reference_pin), so after clock-tree synthesis the neighbour's flop is
+# clocked as the unit's own flops are (a balanced clock tree of the top level): an input's
+# minimum is that flop's clock-to-Q, not that less the unit's clock insertion delay. With ideal
+# clocks, or without a register of the clock, the delays are from the clock edge.
+set ref_pins [dict create]
+proc hce_ref_pin {clk} {
+  if {![dict exists $::ref_pins $clk]} {
+    set pins [all_registers -clock [get_clocks $clk] -clock_pins]
+    dict set ::ref_pins $clk [expr {[llength $pins] > 0 ? [lindex $pins 0] : ""}]
+  }
+  return [dict get $::ref_pins $clk]
+}
+
 # Maximum and minimum delays of one port (or port list) in a clock domain.
 proc hce_port_delay {ports clk period} {
+  set ref [hce_ref_pin $clk]
+  set ref_arg [expr {$ref eq "" ? [list] : [list -reference_pin $ref]}]
   foreach p $ports {
     set input [expr {[get_property $p direction] eq "input"}]
     set fraction [expr {$input ? $::in_fraction : $::out_fraction}]
@@ -56,11 +72,11 @@ proc hce_port_delay {ports clk period} {
       }
     }
     if {$input} {
-      set_input_delay -max [expr {$fraction * $period}] -clock $clk $p
-      set_input_delay -min $::in_min_ps -clock $clk $p
+      set_input_delay -max [expr {$fraction * $period}] -clock $clk {*}$ref_arg $p
+      set_input_delay -min $::in_min_ps -clock $clk {*}$ref_arg $p
     } else {
-      set_output_delay -max [expr {$fraction * $period}] -clock $clk $p
-      set_output_delay -min 0 -clock $clk $p
+      set_output_delay -max [expr {$fraction * $period}] -clock $clk {*}$ref_arg $p
+      set_output_delay -min 0 -clock $clk {*}$ref_arg $p
     }
   }
 }
