@@ -84,7 +84,10 @@ parts listed under known issues.
   round-robin (a queue without an eligible descriptor never holds a round; unused credit is
   dropped), prefetch of 4 descriptors per queue into a SECDED buffer,
   validation (DESC_INVALID), CQ slot reserved before launch, phase bit, per-queue enable,
-  halt-or-continue policy, restart and abort.
+  halt-or-continue policy, restart and abort. A disable's ring reset waits for the queue's
+  descriptor reads and launch-stage entries and holds its fetch and grant until done, also
+  when the queue is enabled again before (`test_qm_reenable`, `test_qm_reenable_abort`,
+  `test_qm_reenable_halt`).
 - Read DMA: up to 16 outstanding 16-beat INCR bursts against free reorder-buffer slots (SECDED
   RAM, slot index in ARID), out-of-order data, in-order release per stream, realignment,
   per-stream credits, poison on SLVERR, DECERR or a double-bit buffer error.
@@ -646,6 +649,12 @@ Measured misses and weaknesses:
 - Engine-only reset (`eresetn`): a request that the AXI4 port guard acknowledges; it needs aclk
   running, the engine domain enters reset after the handshake (up to 24 aclk with the port
   ready), and there is no time-out if the interconnect never takes owed W beats.
+- Queue re-enable: between an early re-enable and the return of the descriptor reads of the
+  disable, SQ_HEAD still shows its value from before the disable, so the queue's STATUS bit 1
+  (SQ head against SQ_TAIL) can read wrong in that window if software rings the doorbell
+  before the ring reset; no checker asserts that no descriptor read is issued while the reset
+  is pending (the bound check covers grants); the top-level halt variant does not check that
+  the halt dropped a granted descriptor (the unit test does).
 - After a failed completion-record write, the completions released while the CQ was closed are
   only in the error log; software rewrites CQ entries CQ_TAIL..CQ_TAIL+3 before the restart
   (programming guide).
