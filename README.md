@@ -673,7 +673,10 @@ Measured misses and weaknesses:
   four-core matrix figures look bound by the shared output path (read from the figures, the
   output path's occupancy was not measured); the cluster unit bench has no SAMPLE test (SAMPLE in the cluster is tested at the top
   level).
-- Test gaps: a job's error-log record follows its completion record's BRESP, while software
+- Test gaps: the read-only register tests (`test_ro_writes`, unit `test_eng_ro` and
+  `test_csr_rw`) check SLVERR and an unchanged value on an idle engine; `test_csr_rw` does not
+  compare the read-back of registers whose value follows inputs (global and per-queue
+  STATUS). A job's error-log record follows its completion record's BRESP, while software
   may already pop the completion from memory; `test_queue_abort` and `test_bus_errors` read
   the log after the BRESP handshake of every record, but the session, context and lane tests'
   check (`settle_writes`) waits for the memory to send every response plus a fixed 50 cycles.
