@@ -317,9 +317,18 @@ synth-key:
 # pnr: first pnr-check (no layout starts when it fails), then every layout unit of
 #   syn/pnr/units.txt (Secure-boot) through the OpenROAD flow for ASAP7, PNR_JOBS units at once
 #   (default 1; PNR_UNITS for a subset, NUM_CORES for each flow), going on past a unit whose
-#   flow fails; then syn/pnr/report.py reads every unit's reports, prints the table and
-#   decides: it fails on an unrouted net, a DRC violation, negative slack at WC or BC, or a
+#   flow fails; then pnr-sta; then syn/pnr/report.py reads every unit's reports and the
+#   assembled timing, prints the table and decides: it fails on an unrouted net, a DRC
+#   violation, negative slack at WC or BC (of a unit or of the assembled top level), or a
 #   missing or unreadable report. pnr-report: the table alone.
+# pnr-sta: the whole Secure-boot top level assembled from the layout units and timed at WC and
+#   BC: syn/pnr/assemble_netlist.py writes the netlist into PNR_BUILD/sta (each unit instance
+#   from its unit folder: routed netlist with SPEF, else the flow's synthesis netlist, else
+#   synthesized with the glue by Yosys), syn/pnr/assemble_sta.tcl times it with OpenSTA
+#   (syn/hce.sdc, the flow's liberty lists) into PNR_BUILD/sta/hce_sta.rpt and
+#   hce_paths_<corner>.rpt; fails on a missing input, a link or port mismatch, a routed
+#   instance without parasitics or a constraint problem (not on negative slack: report.py
+#   judges that).
 # pnr-check: syn/pnr/check_units.py on slang's AST of the Secure-boot top level (written to
 #   PNR_BUILD, removed after): fails when the unit, glue and none lines of units.txt do not
 #   cover every instance of the hierarchy, or name a path that is not an instance.
@@ -337,7 +346,8 @@ GL_BUILD  ?= $(BUILD)/gl
 ASAP7_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-.PHONY: pnr pnr-check pnr-report gl-netlist gl-smoke gl-xcheck test-ram cluster-area lint-asap7
+.PHONY: pnr pnr-check pnr-report pnr-sta gl-netlist gl-smoke gl-xcheck test-ram cluster-area \
+        lint-asap7
 
 # The ASAP7 RAM wrappers at each size they take in the two configurations and in test-ram.
 lint-asap7:
@@ -352,7 +362,29 @@ pnr: pnr-check
 	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I{} sh -c 'PNR_BUILD=$(PNR_BUILD) \
 	  bash syn/pnr/run_unit.sh {} > $(PNR_BUILD)/{}.log 2>&1 && echo "pnr: {} done" || \
 	  echo "pnr: {} failed, see $(PNR_BUILD)/{}.log"'
+	@$(MAKE) --no-print-directory pnr-sta PNR_BUILD=$(PNR_BUILD) || \
+	  echo "pnr: assembled timing failed (make pnr-sta)"
 	@python3 syn/pnr/report.py $(PNR_BUILD)
+
+# The flow's liberty lists of a corner (WC_LIB_FILES, BC_LIB_FILES) as syn/pnr/config.mk sets
+# them.
+pnr_libs = MAKEFLAGS= make --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(PNR_BUILD)/sta/flow HCE_ROOT=$(CURDIR) \
+  HCE_PNR_TOP=hce_top HCE_PNR_NICK=hce_top print-$(1)_LIB_FILES | sed -n 's/^$(1)_LIB_FILES: //p'
+
+pnr-sta:
+	@[ -n "$(FLOW_HOME)" ] || { echo "pnr-sta: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
+	@mkdir -p $(PNR_BUILD)/sta
+	@rm -f $(PNR_BUILD)/sta/hce_sta.rpt
+	@python3 syn/pnr/assemble_netlist.py $(PNR_BUILD) $(PNR_BUILD)/sta
+	@wc="$$($(call pnr_libs,WC))"; bc="$$($(call pnr_libs,BC))"; \
+	  [ -n "$$wc" ] && [ -n "$$bc" ] || { echo "pnr-sta: no liberty lists from the flow"; exit 1; }; \
+	  if HCE_STA_DIR=$(PNR_BUILD)/sta WC_LIB_FILES="$$wc" BC_LIB_FILES="$$bc" \
+	      nice -n 3 sta -no_init -exit syn/pnr/assemble_sta.tcl > $(PNR_BUILD)/sta/sta.log 2>&1; then \
+	    grep '^assemble_sta.tcl:' $(PNR_BUILD)/sta/sta.log; cat $(PNR_BUILD)/sta/hce_sta.rpt; \
+	  else grep '^assemble_sta.tcl:\|^Error' $(PNR_BUILD)/sta/sta.log; \
+	    echo "pnr-sta: failed, see $(PNR_BUILD)/sta/sta.log"; rm -f $(PNR_BUILD)/sta/hce_sta.rpt; \
+	    exit 1; fi
 
 pnr-report:
 	@python3 syn/pnr/report.py $(PNR_BUILD)

@@ -505,6 +505,19 @@ machine takes. It runs outside the per-landing CI (hours). Files:
   out, or no report with the flow's last stage log). It fails on an unrouted net, a router DRC
   violation, negative setup or hold slack at either corner, a missing report or report section,
   or a line it can't parse. ``make pnr-report`` runs it alone.
+- ``syn/pnr/assemble_sta.tcl`` (``make pnr-sta``; ``make pnr`` runs it after the units, before
+  ``report.py``): OpenSTA timing of the whole Secure-boot top level at WC and BC (the flow's
+  liberty lists, ``syn/hce.sdc``, propagated clocks) on the netlist that
+  ``syn/pnr/assemble_netlist.py`` assembles in ``$(BUILD)/pnr/sta``. Each layout unit instance,
+  repeats included, takes its unit's routed netlist with its SPEF, else the flow's synthesis
+  netlist, else it is synthesized with the glue; the glue levels' own cells are synthesized by
+  Yosys (``read_slang --keep-hierarchy``, the unit instances as black boxes), and each unit
+  netlist's ports must equal its instance's RTL ports. Writes ``hce_sta.rpt`` (setup and hold
+  WNS, TNS and worst path per corner; how many instances are of each kind) and
+  ``hce_paths_<corner>.rpt``. It fails on a missing input, a port mismatch, a link error, a
+  routed instance without parasitics, a cluster clock that does not pass the clock gate, or a
+  constraint problem (unclocked register, unconstrained endpoint, port without delay, loop);
+  ``report.py`` judges its slack.
 - ``make pnr`` runs ``PNR_JOBS`` units at once (default 1; ``NUM_CORES`` threads each), goes on
   past a unit whose flow fails (its log in ``$(BUILD)/pnr/UNIT.log``), and leaves the verdict to
   ``report.py``. Memory grows with the unit (a 60,000-cell ASAP7 layout takes about 18 GB), so
@@ -561,6 +574,14 @@ hold as well, every flop whose D comes back from its own Q through an enable mux
 buffer: the RAS event collector's FIFOs took 937 and stopped the flow.) The flow repairs hold to
 a further 20 ps (``HOLD_SLACK_MARGIN``). Failing paths are fixed in the RTL, never by relaxing a
 clock.
+
+The assembled timing (``make pnr-sta``) times what no unit's budget covers: every path across
+unit boundaries with the logic on both sides, the port-to-port paths (feedthroughs) that the
+units report apart, and the glue logic between units, against the top-level constraints of
+``syn/hce.sdc`` (port delays on the top ports only). A routed unit brings its own clock tree and
+parasitics; the glue's wires, the clock and reset nets between units among them, are ideal (no
+top-level clock tree, no parasitics), and a unit not yet routed is timed from a synthesis
+netlist (the flow's, else one synthesized with the glue) without clock tree or parasitics.
 
 Layout units and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
