@@ -28,8 +28,11 @@ proc hce_path_ends {path} {
 proc hce_check_annotation {dir spefs} {
   set file $dir/annotation.rpt
   sta::redirect_file_begin $file
-  report_parasitic_annotation -report_unannotated
+  set failed [catch {report_parasitic_annotation -report_unannotated} msg]
   sta::redirect_file_end
+  if {$failed} {
+    hce_fail "report_parasitic_annotation: $msg"
+  }
   set ports [dict create]
   foreach item $spefs {
     set path [lindex $item 0]
@@ -146,11 +149,12 @@ if {[catch {
     # Any warning (a net, pin or instance of the SPEF not in the netlist: a SPEF of another
     # layout than the netlist's) fails.
     sta::redirect_string_begin
-    set ok [read_spef -path $path $spef]
+    set failed [catch {read_spef -path $path $spef} ok]
     set msgs [sta::redirect_string_end]
     puts -nonewline $msgs
-    if {!$ok || [regexp -line {^(Warning|Error)} $msgs]} {
-      hce_fail "read_spef -path $path $spef: [lindex [split [string trim $msgs] \n] 0]"
+    if {$failed || !$ok || [regexp -line {^(Warning|Error)} $msgs]} {
+      set first [lindex [split [string trim $msgs] \n] 0]
+      hce_fail "read_spef -path $path $spef failed: [expr {$failed ? $ok : $first}]"
     }
   }
   set port_drivers [hce_check_annotation $dir $hce_spef]
@@ -188,9 +192,12 @@ if {[catch {
   # combinational loops; anything listed fails.
   set check $dir/check_setup.rpt
   sta::redirect_file_begin $check
-  check_setup -verbose -no_input_delay -no_output_delay -multiple_clock -no_clock \
-    -unconstrained_endpoints -loops -generated_clocks
+  set failed [catch {check_setup -verbose -no_input_delay -no_output_delay -multiple_clock \
+                       -no_clock -unconstrained_endpoints -loops -generated_clocks} msg]
   sta::redirect_file_end
+  if {$failed} {
+    hce_fail "check_setup: $msg"
+  }
   if {[file size $check] > 0} {
     set fh [open $check r]
     set text [read $fh]
