@@ -581,8 +581,8 @@ units report apart, and the glue logic between units, against the top-level cons
 ``syn/hce.sdc`` (port delays on the top ports only). A routed unit brings its own clock tree and
 parasitics; the glue's wires, the clock and reset nets between units among them, are ideal (no
 top-level clock tree, no parasitics; a routed unit's port nets continue in the glue and so lose
-their parasitics too), and a unit not yet routed is timed from a synthesis
-netlist (the flow's, else one synthesized with the glue) without clock tree or parasitics.
+their parasitics too), and a unit not yet routed is timed from a synthesis netlist (the flow's,
+else one synthesized with the glue) without clock tree or parasitics.
 
 Layout units and results
 ~~~~~~~~~~~~~~~~~~~~~~~~
