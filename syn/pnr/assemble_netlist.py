@@ -9,12 +9,16 @@ it) takes its netlist from the unit's folder PNR_BUILD_DIR/UNIT: the routed netl
 routed (its hce_signoff.rpt exists), else the flow's synthesis netlist (1_2_yosys.v or
 1_synth.v) without parasitics, else none: such a unit is synthesized with the glue. The rest
 of the hierarchy (the glue levels' own cells and the units without a netlist) is synthesized
-for ASAP7 by Yosys (slang front end with --keep-hierarchy: one module per instance, named
-MODULE$hce_top.PATH; the unit instances are black boxes). Each unit netlist is copied with its
-module renamed to its instance's module, and its ports must equal the instance's RTL ports
-(name, direction, range). Writes OUT_DIR/glue.v, OUT_DIR/units/*.v and OUT_DIR/assembly.tcl
-(the netlists, the SPEF of each routed instance, the summary line) for
-syn/pnr/assemble_sta.tcl. Needs FLOW_HOME, slang and yosys. Exits non-zero on any problem.
+for ASAP7 by Yosys as syn/gl/gl_synth.tcl does, without flattening and without buffers on
+wires through a level (slang front end with --keep-hierarchy: one module per instance, named
+MODULE$hce_top.PATH; the unit instances are black boxes; ABC maps for the aclk period); it is
+kept from an earlier run while its script is the same and no source is newer. Each unit
+netlist is copied with its module renamed to its instance's module and without its
+unconnected instances (tap, filler and decap cells), and its ports must equal the instance's
+RTL ports (name, direction, range). Writes OUT_DIR/glue.v, OUT_DIR/units/*.v and
+OUT_DIR/assembly.tcl (the netlists, the SPEF of each routed instance, the clock-gate
+instances, the summary line) for syn/pnr/assemble_sta.tcl. Needs FLOW_HOME, slang and yosys.
+Exits non-zero on any problem.
 """
 import gzip
 import json
