@@ -501,10 +501,12 @@ machine takes. It runs outside the per-landing CI (hours). Files:
   edge its ports need, whichever is larger), then the flow through detailed routing into
   ``$(BUILD)/pnr/UNIT``, then ``syn/pnr/unit_report.tcl`` (OpenRCX extraction, both corners).
 - ``syn/pnr/report.py``: reads every unit's reports and prints one table (unit, cells, macros,
-  area, setup and hold WNS / TNS at WC and BC, router DRC count, result: pass, FAIL, not laid
-  out, or no report with the flow's last stage log). It fails on an unrouted net, a router DRC
-  violation, negative setup or hold slack at either corner, a missing report or report section,
-  or a line it can't parse. ``make pnr-report`` runs it alone.
+  area, setup and hold WNS / TNS at WC and BC, router DRC count, the worst port-to-port setup
+  slack at WC and hold slack at BC, result: pass, FAIL, not laid out, or no report with the
+  flow's last stage log), then the assembled timing's figures. It fails on an unrouted net, a
+  router DRC violation, negative setup or hold slack at either corner (a unit's port-to-port
+  paths apart), a missing report or report section, a line it can't parse, and a missing
+  assembled timing report or negative slack in it. ``make pnr-report`` runs it alone.
 - ``syn/pnr/assemble_sta.tcl`` (``make pnr-sta``; ``make pnr`` runs it after the units, before
   ``report.py``): OpenSTA timing of the whole Secure-boot top level at WC and BC (the flow's
   liberty lists, ``syn/hce.sdc``, propagated clocks) on the netlist that
