@@ -184,7 +184,9 @@ def main():
         for c in CORNERS:
             t = s[f"timing {c}"]
             for kind in ("setup", "hold"):
-                wns = number(t[f"{kind}_wns"], f"{unit}: {c} {kind} WNS", errors)
+                # "none": the unit has no path of this kind besides its port-to-port ones.
+                wns = None if t[f"{kind}_wns"] == "none" else \
+                    number(t[f"{kind}_wns"], f"{unit}: {c} {kind} WNS", errors)
                 tns = number(t[f"{kind}_tns"], f"{unit}: {c} {kind} TNS", errors)
                 row[f"{c}_{kind}"] = (wns, tns)
                 if wns is not None and wns < 0:
@@ -201,7 +203,9 @@ def main():
     for r in rows:
         def pair(key):
             v = r.get(key)
-            return "-" if not v or v[0] is None else f"{v[0]:.1f} / {v[1]:.1f}"
+            if not v:
+                return "-"
+            return "none" if v[0] is None else f"{v[0]:.1f} / {v[1]:.1f}"
 
         def p2p():
             if "WC_setup" not in r:

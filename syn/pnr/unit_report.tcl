@@ -94,7 +94,10 @@ foreach corner $::env(CORNERS) {
     set paths [find_timing_paths -corner $corner -path_delay $delay -sort_by_slack \
                  -group_path_count 1]
     if {[llength $paths] == 0} {
+      # No path of this kind besides the port-to-port ones (a unit of wires and gates only).
       puts $rpt "${kind}_wns none"
+      puts $rpt "${kind}_tns 0.0"
+      puts $rpt "${kind}_path none"
       continue
     }
     # A path end is valid only until the next search: read it first.
