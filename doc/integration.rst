@@ -391,6 +391,10 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
        32.2 ps at its table's smallest slew and load, rounded down), the minimum output delay
        0: a neighbour flop with no logic or wire before or after the port, so hold is checked
        at every port
+   * - ``inj_en_i``
+     - false path from the port
+     - the life-cycle injection enable is asynchronous to both clocks and enters only through
+       the two-flop synchronizers of ``hce_cdc``, one per domain
    * - crossings
      - ``set_max_delay -ignore_clock_latency`` of one destination period (2,500 ps aclk to
        eclk, 2,000 ps eclk to aclk); no hold check between the clocks

@@ -135,6 +135,12 @@ if {[llength [get_ports -quiet eclk]] > 0} {
       hce_port_delay $p aclk $aclk_period
     }
   }
+  # The life-cycle injection enable is asynchronous to both clocks: it enters only through the
+  # two-flop synchronizers of hce_cdc (one per domain), so no path from it is timed.
+  set async_ports [get_ports -quiet inj_en_i]
+  if {[llength $async_ports] > 0} {
+    set_false_path -from $async_ports
+  }
 } elseif {[llength [get_ports -quiet eclk_i]] > 0 && [llength [get_ports -quiet aclk_i]] > 0} {
   # A layout unit with both clocks (the crossings, the reset block): crossings as at the top
   # level. Each port belongs to the domain its name gives: a_*, arst*, aresetn*, port_* to
