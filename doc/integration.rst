@@ -415,13 +415,9 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
      - a missing constraint would hide a path; an asynchronous input into a synchronizer has
        nothing to time
 
-Figures of ``make synth`` on the integrated design of this release (every function: the chain
-and tree sequencers with the node stacks, the key store and the clusters' key use, the MAC
-passes, the split padding unit), before placement. The run was made before the two later
-module splits (``hce_cluster_lane`` out of the cluster controller, ``hce_cts_tree_ctl`` out of
-the tree sequencer; the same logic) and the chain sequencer's early pass offer (about 1,200
-cells more in each chain sequencer in its unit run) landed; those are not in it. Cells are
-ASAP7 standard cells; the eleven RAM macros are counted apart.
+Figures of ``make synth`` on main's RTL, before placement, with the port budgets of the
+constraints below (inputs 30 % and outputs 70 % of the aclk period, minimum 30 ps and 0). Cells
+are ASAP7 standard cells; the RAM macros are counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -429,28 +425,28 @@ ASAP7 standard cells; the eleven RAM macros are counted apart.
    * - Figure
      - Value
    * - whole block
-     - 922,141 cells (124,280 flops), area 144,152 um2 with the macros
+     - 1,135,124 cells (135,532 flops), area 168,519 um2 with the macros
    * - RAM macros
-     - ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_1p_128x72`` (key store),
-       4 x ``hce_tech_ram_2p_512x72`` (node stacks), ``hce_tech_ram_2p_256x138`` (read
-       reorder buffer), 4 x ``hce_tech_ram_2p_32x137`` (descriptor buffer)
+     - 15: ``hce_tech_ram_2p_4096x72`` (context store), ``hce_tech_ram_1p_128x72`` (key
+       store), 4 x ``hce_tech_ram_2p_512x72`` (node stacks), 4 x ``hce_tech_ram_2p_32x64``
+       (tree templates), ``hce_tech_ram_2p_256x138`` (read reorder buffer), 4 x
+       ``hce_tech_ram_2p_32x137`` (descriptor buffer)
    * - per unit (cells)
-     - cluster 140,393 to 141,913 each, ``hce_cdc`` 76,834, read DMA 76,069, queue manager
-       47,624, dispatcher 39,984, write DMA 39,892, CSR block with RAS 27,514, key store 13,850,
-       completion writer 11,682, RAS event collector 7,629, context store 6,689, AXI port mux
-       5,352, top-level glue 1,864, engine registers 1,762, output arbiter 745, engine command
-       mux 621, read-command arbiter 312, reset 19
+     - cluster 185,171 to 186,149 each, ``hce_cdc`` 81,523, read DMA 76,433, write DMA 51,193,
+       queue manager 47,841, dispatcher 41,530, CSR block with RAS 31,147, key store 16,878,
+       completion writer 13,848, RAS event collector 9,632, context store 8,442, AXI port mux
+       4,893, top-level glue 3,922, engine registers 2,910, output arbiter 1,261, engine
+       command mux 652, read-command arbiter 312, reset 19
    * - aclk setup
-     - worst slack +433 ps, TNS 0: ``m_axi_bid[0]`` into the write DMA's job-completion output
-       (``u_wdma/job_cpl_o[23]``)
+     - worst slack +191.3 ps, TNS 0: ``m_axi_bid[1]`` into the write DMA's job-completion
+       output (``u_wdma/job_cpl_o[16]``), a path from an input port (input delay 30 %)
    * - eclk setup
-     - worst slack +90 ps, TNS 0: the key store's beat FIFO through a cluster's key port into
-       the padding unit's byte counter (``u_key_store/u_fetch.gen_stream[0].u_beat_fifo.rd_ptr_q``
-       to ``gen_cluster[0].u_cluster/pad_ctx_sess[319]``)
+     - worst slack +177.8 ps, TNS 0: the padding lane's phase register into the cluster's
+       session context (``u_pad.gen_lane[0].u_lane.phase_q[2]`` to ``pad_ctx_sess[126]``)
    * - hold
-     - worst slack +17 ps (eclk), +27 ps (aclk)
+     - worst slack +21.0 ps (aclk), +47.2 ps (eclk); ideal clocks, no hold buffers
    * - run
-     - about 44 minutes
+     - about two and a half hours on a machine shared with the layout run and CI
 
 The previous run of the target, before the chain and tree sequencers and the MAC passes were in
 the clusters, measured 711,180 cells (91,248 flops) and seven RAM macros, aclk +386 ps and eclk

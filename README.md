@@ -384,7 +384,7 @@ figure without a requirement is printed by its test as INFO.
 | inline path at the top level (`datacenter_rot_inline`): 64-byte SHA-256 APPEND packet on an idle engine, TLAST in to last digest beat out | INFO | 234 aclk | `make test-top-datacenter_rot_inline` (`test_inline_latency`) |
 | inline path at the top level: 4 KiB SHA-256 APPEND packets back to back, `m_axis_tready` high, eclk per two blocks per core as `test_pair_perf` measures | <= 72 | 81.05 (worst core 116.96): MISS, first attempt (the 32 KiB packet buffer holds at most seven 4 KiB packets with their digest slots, so one of eight lanes idles) | `make test-top-datacenter_rot_inline` (`test_inline_perf`) |
 | 64-byte HMAC-SHA-256 on an idle engine, 20-cycle memory, aclk from doorbell to the completion record's BRESP | INFO | 547 (Secure-boot: 554) | `make -C dv/top perf` (`test_hmac_latency`) |
-| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz: worst setup slack, cells | >= 0 ps | aclk +343.1 ps, eclk +397.6 ps, hold +47.2 / +45.1 ps; 1,132,655 cells (134,429 flops) and 15 RAM macros, 168,543 um2 with the macros (release RTL) | `make synth` |
+| whole Datacenter-RoT top level, ASAP7 slow corner, aclk 500 MHz / eclk 400 MHz, ports 30 % in / 70 % out (minimum 30 ps / 0): worst setup slack, cells | >= 0 ps | aclk +191.3 ps, eclk +177.8 ps, hold +21.0 / +47.2 ps; 1,135,124 cells (135,532 flops) and 15 RAM macros, 168,519 um2 with the macros | `make synth` |
 
 The cluster throughput figures are the mean interval between block starts over every block of
 a 4 KiB job in the cluster unit testbench (the core unit testbench, `make -C dv/unit/core perf`,
@@ -396,95 +396,42 @@ made.
 
 ## Release status
 
-Release 1.0 is tagged `v1.0`. Its RTL is that of commit c7a691a, the landing whose `bash
-.ci/run` passed; the tagged commit adds this release's documentation, the layout unit of the
-cluster's clock gate and the gate-level view's model of the ASAP7 clock-gate cell, and changes
-no RTL. The release criteria and how they stand:
+Release 1.0 is tagged `v1.0` (RTL of commit c7a691a). Its errata: ERR_CAUSE bits 3, 4 and 7
+(causes of options neither shipped configuration builds) read 1 from the first aclk edge after
+reset and cannot be cleared in the synthesized netlists of v1.0 (the Yosys front end read a
+bit assigned only under reset as undefined); main assigns every cause bit each cycle and `make
+elab` fails on any named signal the front end drives with an undefined constant.
+
+Main carries, beside the next-release options behind their parameters, these changes in the
+shipped configurations since v1.0: the kept CHAIN midstate and its release clear, the spill
+credit, the one-record scrub rule, the lane-control split of the cluster, the error-cause fix,
+and the mends of this landing (a queue enabled again before its disable's descriptor reads
+returned, the read-only engine registers answering SLVERR to a write; in the inline option the
+unit on the port reset and the ingress skid valid). The release criteria on main:
 
 - Every feature of the requirements is on main and tested at the top level; the next-release
-  options (two SHA-2 rounds per cycle, SAMPLE jobs, masked Keccak, the inline path,
-  recomputation) are parameters that are off in both shipped configurations, and those still
-  incomplete are listed as such.
-- The known-issues list names no data corruption or hang in the shipped configurations (the
-  weaknesses listed for the next-release options are in builds with those options only).
-- `make ci` passes with coverage, formal and mutants: the CI run of commit c7a691a passed (44
-  min); the figures of that run's `bash .ci/run` are below.
-- `make pnr` does not pass: 35 of the 54 Secure-boot layout units are routed clean on the
-  release RTL and none failed a check; cdc_cmd_fifo and cplw were in detailed routing when this
-  landing was made (no report) and 17 were not laid out (time). This is the fourth layout run
-  (the first routed 8 units, the second 17, the third 33); the misses are listed in Known issues
-  with these figures, as the release criteria allow after two attempts.
-- Errata: ERR_CAUSE bits 3, 4 and 7 (ENTROPY, FAULT, STREAM; causes of options neither shipped
-  configuration builds) read 1 from the first aclk edge after reset and cannot be cleared in
-  the synthesized netlists of v1.0 (found by `make gl-smoke`; the `make synth` netlist has the
-  same flop). The RTL holds them at 0 (they were assigned only under reset in `hce_ras`), but
-  the Yosys front end (`read_slang`) reads a bit assigned only under reset as undefined, and the
-  OR into the CSR block's sticky register folded it to 1 (a flop with D tied high). The error
-  interrupt is not raised by it (its enable AND folded the same bits to 0). Fixed on main:
-  `hce_ras` assigns every cause bit each cycle, and `make elab` now fails on any named signal
-  the front end drives with an undefined constant (no other in the six configurations). The
-  v1.0 netlists, the layout of the CSR unit and the synthesis figures below were made from the
-  defective RTL; a patch release needs `make synth`, `make gl-smoke` and that layout again (not
-  run).
-
-Run on the release RTL (commit c7a691a), outside CI:
-- `make pnr` (third and fourth runs, two or three units at a time): 35 of 54 units routed clean
-  (the fourth run added cdc_out_fifo, 4,425 cells after the flow's synthesis, and cdc_key_fifo,
-  11,241), smallest margins
-  setup +121.1 ps (core_sha2_round, WC) and hold +18.3 ps (core_ctrl, BC); 14 of them are the
-  layouts of the earlier RTL, whose netlists after the flow's synthesis are identical
-  (integration page, Layout units and results).
-- `make synth` (Datacenter-RoT): PASS, aclk +343.1 ps, eclk +397.6 ps, hold +47.2 / +45.1 ps;
-  1,132,655 cells (134,429 flops), 15 RAM macros, 168,543 um2 with the macros, before placement
-  with ideal clocks.
-- `make gl-smoke` (the Secure-boot netlist, 377,442 cells, test_smoke in Verilator): FAIL on
-  the release RTL: both digests right (cross-checked with OpenSSL), but ERR_CAUSE reads
-  0x00000098 after reset (the errata above). Its first run found that the netlist view's
-  public-port list lacked `inj_en_i` (testbench: `dv/top/hce_top_gl.vlt` now lists the lock,
-  entropy and stream ports); the Verilator build of the netlist takes about 75 minutes on the
-  shared machine
-- `make gl-xcheck` (the same netlist from X in Icarus): PASS, 14 control outputs known 32 to 96
-  aclk after both resets release; the clock gate's cell now has a model for the Verilator view
-  (`rtl/tech/asap7/model/ICGx1_ASAP7_75t_R.sv`: the liberty gives it no function).
-- `make test-ram`: PASS, 4 of 4 (secded 2p and 1p, ctx, key on the ASAP7 macro models).
-- The length sweep (`make -C dv/unit/cluster sweep`, split over four processes by mode, over
-  two sessions): 13 of 14 modes finished with 0 errors, 22,438 lengths (SHA-224 3,457;
-  SHA-384, SHA-512, SHA-512/224 and SHA-512/256 2,241 each; SHA3-224 1,074, SHA3-256 1,150,
-  SHA3-384 1,492, SHA3-512 2,157; SHAKE128 and cSHAKE128 922 each, SHAKE256 and cSHAKE256 1,150
-  each); SHA-256 (3,457 lengths) had not finished when this landing was made (its process was
-  ended)
-
-Not run on the release RTL: `make synth-core` (the one-round cluster) and `make cluster-area`
-(run after the release on main's RTL), the layouts of the 19 units above, a fast-corner timing
-of the whole top level.
-
-Run for the landing whose RTL is the release (commit c7a691a): `bash .ci/run` on a clean clone
-with an empty HOME (87 min 13 s on a shared machine; the CI run after the landing passed in 44
-min): lint PASS, formal PASS (13 proofs and one cover run), coverage 99.3 % of the lines and
-99.0 % of the branches of `rtl/`; five faults that run found were fixed before the landing and
-each was checked alone (the landing's CI then passed).
-
-Main after v1.0. The RTL on main after the tag carries changes in the shipped configurations as
-well (the kept CHAIN midstate and its release clear, the spill credit, the one-record scrub rule,
-the dispatcher and queue-manager parts of recomputation, the entropy, key-share and stream port
-groups tied off, the wider job word, the cluster's lane-control split, the error-cause fix) and
-the next-release options behind their parameters. `make pnr`, `make synth`, the gate-level checks
-and the length sweep were not run on that RTL; `make cluster-area` was, before this landing's
-merges (208,230 cells, 17,623 flops per cluster). The landing before this one failed its CI on
-one unit test (`csr.dcv::test_csr_rw`: the CSR bench's stand-in for the engine-domain registers
-kept INJECT without bit 6, which the recomputation build implements; fixed in the bench).
-`bash .ci/run` on a clean clone of the merged main with an empty HOME (commit 5cf1e8e, whose
-tree is that of b88ca80 after the merge messages were reworded), 61 min on the shared machine
-beside the layout and sweep runs: lint PASS, elab PASS, formal PASS (13 proofs and one cover
-run), mutants 30 of 30 at their expected result (1 waived), 917 tests passed and 2 failed,
-coverage 99.1 % of the lines and 98.8 % of the branches of `rtl/` but FAIL (seven test-plan rows
-with no cover property). Fixed after it and checked alone, the run not repeated:
-`test_vfy_abort` and `test_vfy_cover` drained the error log without the memory's B tracking that
-the drain now needs (started in their base test; both then passed); the seven rows are the
-recompute tests' descriptions and became a list below the cover-point table (the coverage
-report over that run's data then passed); `test_vfy_one_read` passed and left
-`dv/known_failures.txt`. Added after the run: the error-cause fix in `hce_ras` and the elab
-check (`make elab` then passed on the six configurations; `csr.sb` and `csr.dc` 15 of 15).
+  options that are incomplete are listed as such below.
+- The known-issues list names no data corruption or hang in the shipped configurations.
+- `make ci`: `bash .ci/run` on a clean clone of commit 9074511 (whose RTL and testbench are
+  those of this landing) with an empty HOME passed in 101 min on a machine shared with the
+  layout run, the synthesis and the gate-level build: lint PASS, elab PASS, 939 tests passed and
+  0 failed (6 known failures matched their patterns), coverage 99.2 % of the lines and 98.9 % of
+  the branches of `rtl/` and every test-plan cover point hit or listed, formal PASS (13
+  proofs and one cover run), mutants 30 of 30 at their expected result (1 waived).
+- `make synth` (Datacenter-RoT) on this RTL: PASS, aclk +191.3 ps (an input-port path,
+  `m_axi_bid` into the write DMA's completion count), eclk +177.8 ps (padding lane), hold +21.0
+  / +47.2 ps; 1,135,124 cells (135,532 flops), 15 RAM macros, 168,519 um2 with the macros,
+  before placement with ideal clocks. The netlist was timed twice: with the port budgets and
+  minimum delays it first showed hold -8.9 ps from the asynchronous `inj_en_i` into its
+  synchronizer, which the SDC now excludes (false path, integration page); the second timing
+  (`SYN_STA_ONLY=1`, the committed SDC) is the figure.
+- `make gl-xcheck` on this RTL (the Secure-boot netlist, 378,028 cells, from X in Icarus):
+  PASS, 16 control outputs known 32 to 96 aclk after both resets release. GL_SMOKE_STATUS
+- `make pnr` does not pass: PNR_STATUS
+- The full length sweep (`make -C dv/unit/cluster sweep`) was not run on this RTL: it was
+  started in two processes and ended after an hour without a finished mode, to leave the
+  machine to CI and the layout (its last full run, on commit 92f009f: 14 of 14 modes, 25,895
+  lengths, 0 errors; on the v1.0 RTL 13 of 14 modes with 0 errors, SHA-256 unfinished).
 
 ## Known issues
 
@@ -729,10 +676,9 @@ Sign-off and physical design:
   modes with 0 errors, 22,438 lengths; SHA-256 had not finished when this landing was made. It
   stays
   outside CI because of its run time; CI runs a deterministic sample of it.
-- `make synth` (Datacenter-RoT) on the release RTL: 1,132,655 cells (134,429 flops), 15 RAM
-  macros, setup met at both clocks (aclk +343.1 ps from the completion writer's hold register
-  into the read data skid register, eclk +397.6 ps in the padding lane), before placement with
-  ideal clocks (syn/sta.tcl: a propagated clock through each cluster's clock gate drives every
+- `make synth` (Datacenter-RoT) on main's RTL: 1,135,124 cells (135,532 flops), 15 RAM macros,
+  setup met at both clocks (aclk +191.3 ps from `m_axi_bid` into the write DMA, eclk +177.8 ps
+  in the padding lane), before placement with ideal clocks (syn/sta.tcl: a propagated clock through each cluster's clock gate drives every
   flop of its cluster through one unbuffered net before placement); the gated clock's tree and
   the gate's enable after placement are timed by no run of the whole top. No fast-corner figure
   for the whole top.
