@@ -392,7 +392,7 @@ Constraints (``syn/hce.sdc``, ``syn/sta.tcl``):
        0: a neighbour flop with no logic or wire before or after the port, so hold is checked
        at every port
    * - ``inj_en_i``
-     - false path from the port
+     - no hold check from the port (``set_false_path -hold``); setup bounded by its port delay
      - the life-cycle injection enable is asynchronous to both clocks and enters only through
        the two-flop synchronizers of ``hce_cdc``, one per domain
    * - crossings

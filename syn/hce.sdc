@@ -136,10 +136,11 @@ if {[llength [get_ports -quiet eclk]] > 0} {
     }
   }
   # The life-cycle injection enable is asynchronous to both clocks: it enters only through the
-  # two-flop synchronizers of hce_cdc (one per domain), so no path from it is timed.
+  # two-flop synchronizers of hce_cdc (one per domain), so its hold is not checked (its setup
+  # stays bounded by the port delay, so the synchronizers' first flops remain constrained).
   set async_ports [get_ports -quiet inj_en_i]
   if {[llength $async_ports] > 0} {
-    set_false_path -from $async_ports
+    set_false_path -hold -from $async_ports
   }
 } elseif {[llength [get_ports -quiet eclk_i]] > 0 && [llength [get_ports -quiet aclk_i]] > 0} {
   # A layout unit with both clocks (the crossings, the reset block): crossings as at the top

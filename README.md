@@ -423,7 +423,7 @@ unit on the port reset and the ingress skid valid). The release criteria on main
   / +47.2 ps; 1,135,124 cells (135,532 flops), 15 RAM macros, 168,519 um2 with the macros,
   before placement with ideal clocks. The netlist was timed twice: with the port budgets and
   minimum delays it first showed hold -8.9 ps from the asynchronous `inj_en_i` into its
-  synchronizer, which the SDC now excludes (false path, integration page); the second timing
+  synchronizer, whose hold the SDC no longer checks (integration page); the second timing
   (`SYN_STA_ONLY=1`, the committed SDC) is the figure.
 - `make gl-xcheck` on this RTL (the Secure-boot netlist, 378,028 cells, from X in Icarus):
   PASS, 16 control outputs known 32 to 96 aclk after both resets release. GL_SMOKE_STATUS
