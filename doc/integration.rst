@@ -475,8 +475,12 @@ machine takes. It runs outside the per-landing CI (hours). Files:
 
 - ``syn/pnr/units.txt``: the layout units, one a line: name, instance path in the Secure-boot
   top level, clock domain, core utilization. Every distinct unit of the top level appears once;
-  a repeated unit (one padding lane of the two, one queue of the two, one read-data stream FIFO
-  of the two) once. A unit over about 25,000 cells is split along its own submodules: the core
+  a repeated unit (the same module and parameters: one queue of the two, one descriptor-buffer
+  bank of the eight, one read-data stream FIFO of the two, one tree message builder of the
+  two) once; the two padding lanes differ in ``LANE`` and are two units. Optional columns and
+  ``ports`` lines give port-delay budgets, ``glue`` lines the levels split into units and
+  ``none`` lines an instance left out, with its reason. A unit over about 25,000 cells is split
+  along its own submodules: the core
   cluster (about 158,000 cells), and inside it the unified core and the tree sequencer; the
   queue manager (60,236 cells after the flow's synthesis), and inside it the descriptor buffer
   (41,343 cells: one SECDED bank of the eight and the scrubber); and the crossings ``hce_cdc``
@@ -599,23 +603,17 @@ Layout units and results
 Every layout unit, with the module and instance it lays out, its clock, its cells after the
 flow's synthesis (standard cells, RAM macros apart) and, where it was routed, the figures of
 ``syn/pnr/report.py`` (standard cells after routing, buffers and tie cells included; area of
-cells and macros; worst setup and hold slack at WC and BC after OpenRCX extraction; unrouted
-nets; router DRC violations). The flow's synthesis keeps no hierarchy, so a unit's cells
-include its submodules. Measured with ``syn/pnr/run_unit.sh`` and ``syn/pnr/report.py`` (what
-``make pnr PNR_JOBS=3 NUM_CORES=2`` runs), three units at a time, on the RTL of release 1.0
-(the SDC with the 20 ps hold uncertainty), smallest units first, on a machine shared with the
-release synthesis, the length sweep and simulation (a load of 12 to 30 on 8 cores): 3 to 30
-minutes for a unit of up to 2,000 cells, 17 to 55 minutes of detailed routing for one of 4,000
-to 5,000 cells. Fourteen units whose netlist after the flow's synthesis is identical to the one
-laid out on the earlier RTL (commit 92f009f; compared with every source-location attribute
-removed: ``reset``, ``cdc_csr_rsp``, ``cdc_csr_req``, ``cl_issue``, ``cl_pad_wr``,
-``cdc_ras_fifo``, ``tree_fb_fifo``, ``dcpl_reg``, ``eng_cmd_mux``, ``cl_out``, ``qm_queue``,
-``cl_key``, ``ras_evt_arb``, ``ctx_store``) were not laid out again: the flow's inputs after
-synthesis (netlist, die size, SDC, ``config.mk``) are the same, and their figures are those of
-that layout. ``out_arb``, ``core_ctrl`` and ``key_load_arb``, whose netlists changed, were laid
-out again. "Cells after the flow's synthesis" is of this RTL where the unit was synthesized in
-this run, else of the earlier RTL (marked). "Not laid out (time)" marks a unit whose layout was
-not started.
+cells and macros; worst setup and hold slack of the unit's paths at WC and BC after OpenRCX
+extraction; the worst port-to-port setup slack at WC and hold slack at BC, which the
+assembled timing judges; unrouted nets; router DRC violations). The flow's synthesis keeps no
+hierarchy, so a unit's cells include its submodules. Measured with ``syn/pnr/run_unit.sh`` and
+``syn/pnr/report.py`` on main's RTL with the port budgets, minimum delays and reference pins of
+the constraints above, every unit laid out again, smallest units first, three to five at a
+time with two threads each, on a machine shared with CI, the synthesis and the gate-level
+build (a load of 15 to 22 on 8 cores): 4 to 15 minutes for a unit of up to 2,000 cells.
+"Cells after the flow's synthesis" of a unit not laid out comes from the flow's synthesis
+alone (``STAGE=synth``, the netlist the assembled timing takes for it). "Not laid out (time)"
+marks a unit whose layout was not started or not finished when this was written.
 
 .. pnr-units-begin
 
@@ -625,321 +623,358 @@ not started.
    * - Unit
      - Module and instance (in ``hce_top``)
      - Clock
-     - Cells after the flow's synthesis (macros)
-     - Routed: cells, area, worst slack (WC / BC), unrouted nets, DRC
+     - Cells after the flow's synthesis
+     - Routed: cells, area, worst slack of the unit's paths (WC / BC), port-to-port paths (WC setup / BC hold), unrouted nets, DRC
    * - ``reset``
      - ``hce_reset`` ``u_reset``
      - both
      - 19
-     - 48 cells, 5.5 um2; setup WC 1,351.5 / BC 1,464.8 ps, hold WC 67.5 / BC 21.5 ps; 0 unrouted, 0 DRC
+     - 51 cells, 5.7 um2; setup WC 402.2 / BC 490.1 ps, hold WC 47.1 / BC 21.5 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``out_arb``
      - ``hce_out_arb`` ``u_eng_top.u_out_arb``
      - eclk
-     - 556
-     - 928 cells, 95.2 um2; setup WC 803.9 / BC 1,162.2 ps, hold WC 79.0 / BC 25.6 ps; 0 unrouted, 0 DRC
+     - 628
+     - 1,154 cells, 118.4 um2; setup WC 144.3 / BC 441.7 ps, hold WC 39.9 / BC 20.9 ps; port-to-port -465.5 / 41.9 ps; 0 unrouted, 0 DRC
    * - ``ctx_store``
      - ``hce_ctx_store`` ``u_eng_top.u_ctx_store``
      - eclk
-     - 4,902 (4 x fakeregfile_128x64)
-     - 5,535 cells, 1,868.6 um2; setup WC 1,026.0 / BC 1,260.7 ps, hold WC 66.3 / BC 18.4 ps; 0 unrouted, 0 DRC
+     - 4,921
+     - not laid out (time)
    * - ``key_store``
      - ``hce_key_store`` ``u_eng_top.u_key_store``
      - eclk
-     - 11,693 (earlier RTL)
+     - 15,113
      - not laid out (time)
    * - ``eng_cmd_mux``
      - ``hce_eng_cmd_mux`` ``u_bus_top.u_eng_cmd_mux``
      - aclk
-     - 682
-     - 1,663 cells, 139.0 um2; setup WC 649.7 / BC 914.9 ps, hold WC 116.3 / BC 40.9 ps; 0 unrouted, 0 DRC
+     - 716
+     - 1,834 cells, 167.2 um2; setup WC 96.7 / BC 327.6 ps, hold WC 48.5 / BC 25.6 ps; port-to-port -291.0 / 41.4 ps; 0 unrouted, 0 DRC
    * - ``key_load_arb``
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
-     - 3,612
-     - 5,573 cells, 620.6 um2; setup WC 306.6 / BC 704.3 ps, hold WC 66.6 / BC 19.5 ps; 0 unrouted, 0 DRC
+     - 4,125
+     - not laid out (time)
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
      - 661
-     - 808 cells, 115.7 um2; setup WC 1,214.3 / BC 1,401.2 ps, hold WC 84.0 / BC 31.5 ps; 0 unrouted, 0 DRC
+     - 814 cells, 115.2 um2; setup WC 373.8 / BC 473.8 ps, hold WC 44.5 / BC 24.7 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``eng_regs``
      - ``hce_eng_regs`` ``u_eng_top.u_eng_regs``
      - eclk
-     - 1,714
-     - 2,088 cells, 268.1 um2; setup WC 1,089.7 / BC 1,348.8 ps, hold WC 69.9 / BC 19.3 ps; 0 unrouted, 0 DRC
+     - 1,826
+     - 2,227 cells, 273.6 um2; setup WC 421.8 / BC 575.5 ps, hold WC 28.7 / BC 20.4 ps; port-to-port -189.9 / 59.9 ps; 0 unrouted, 0 DRC
    * - ``axi_mux``
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
      - 3,805
-     - 4,668 cells, 596.9 um2; setup WC 699.1 / BC 984.5 ps, hold WC 81.3 / BC 24.8 ps; 0 unrouted, 0 DRC
+     - not laid out (time)
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
-     - 4,661
-     - 4,954 cells, 698.4 um2; setup WC 1,170.8 / BC 1,384.5 ps, hold WC 83.8 / BC 24.0 ps; 0 unrouted, 0 DRC
+     - 4,642
+     - not laid out (time)
+   * - ``ent_dist``
+     - ``hce_ent_dist`` ``u_eng_top.u_ent_dist``
+     - eclk
+     - 92
+     - 55 cells, 7.1 um2; setup WC 483.1 / BC 598.3 ps, hold WC 33.8 / BC 20.1 ps; port-to-port -175.8 / 10.0 ps; 0 unrouted, 0 DRC
    * - ``cplw``
      - ``hce_cplw`` ``u_bus_top.u_dma.u_cplw``
      - aclk
-     - 6,936 (earlier RTL)
+     - 7,466
      - not laid out (time)
    * - ``dispatcher``
      - ``hce_dispatcher`` ``u_eng_top.u_dispatcher``
      - eclk
-     - 9,198 (earlier RTL)
+     - 9,588
      - not laid out (time)
    * - ``wdma``
      - ``hce_wdma`` ``u_bus_top.u_dma.u_wdma``
      - aclk
-     - 15,437 (earlier RTL)
+     - 18,916
      - not laid out (time)
    * - ``rdma``
      - ``hce_rdma`` ``u_bus_top.u_dma.u_rdma``
      - aclk
-     - 17,553 (4 x fakeregfile_32x46) (earlier RTL)
+     - 17,827
      - not laid out (time)
    * - ``csr``
      - ``hce_csr`` ``u_bus_top.u_csr``
      - aclk
-     - 17,710 (earlier RTL)
+     - 21,355
      - not laid out (time)
    * - ``cl_out``
      - ``hce_cluster_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_out``
      - eclk
-     - 793
-     - 1,256 cells, 146.2 um2; setup WC 1,104.6 / BC 1,289.3 ps, hold WC 85.2 / BC 31.2 ps; 0 unrouted, 0 DRC
+     - 786
+     - 1,276 cells, 152.0 um2; setup WC 335.4 / BC 527.3 ps, hold WC 39.5 / BC 21.7 ps; port-to-port -314.1 / 44.3 ps; 0 unrouted, 0 DRC
+   * - ``cl_msk``
+     - ``hce_cluster_msk`` ``u_eng_top.gen_cluster[0].u_cluster.u_msk``
+     - eclk
+     - 53
+     - 2 cells, 0.1 um2; setup WC none / BC none ps, hold WC none / BC none ps; port-to-port -50.1 / 10.0 ps; 0 unrouted, 0 DRC
+   * - ``cl_sampler``
+     - ``hce_sampler`` ``u_eng_top.gen_cluster[0].u_cluster.u_sqz.u_sampler``
+     - eclk
+     - 20,847
+     - not laid out (time)
    * - ``cl_key``
      - ``hce_cluster_key`` ``u_eng_top.gen_cluster[0].u_cluster.u_key``
      - eclk
-     - 1,161
-     - 1,561 cells, 211.3 um2; setup WC 1,255.1 / BC 1,360.3 ps, hold WC 71.8 / BC 21.2 ps; 0 unrouted, 0 DRC
+     - 1,236
+     - 1,655 cells, 217.5 um2; setup WC 415.8 / BC 576.3 ps, hold WC 39.9 / BC 20.1 ps; port-to-port -189.3 / 65.1 ps; 0 unrouted, 0 DRC
    * - ``cl_cg``
      - ``hce_cluster_cg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cg``
      - eclk
      - 14
-     - 29 cells, 2.9 um2; setup WC 596.1 / BC 652.5 ps, hold WC 151.1 / BC 56.0 ps; 0 unrouted, 0 DRC
+     - 34 cells, 4.2 um2; setup WC 499.1 / BC 603.4 ps, hold WC 34.8 / BC 20.3 ps; port-to-port -166.7 / 50.5 ps; 0 unrouted, 0 DRC
    * - ``cl_issue``
      - ``hce_cluster_issue`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_issue``
      - eclk
      - 439
-     - 616 cells, 72.6 um2; setup WC 1,102.2 / BC 1,295.9 ps, hold WC 81.1 / BC 24.8 ps; 0 unrouted, 0 DRC
+     - 660 cells, 78.7 um2; setup WC 325.1 / BC 528.1 ps, hold WC 26.2 / BC 17.4 ps; port-to-port -301.9 / 40.9 ps; 0 unrouted, 0 DRC
    * - ``cl_seq``
      - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
      - eclk
      - 3,564
-     - 4,136 cells, 567.7 um2; setup WC 701.0 / BC 1,116.6 ps, hold WC 83.0 / BC 26.6 ps; 0 unrouted, 0 DRC
+     - not laid out (time)
    * - ``cl_ctx``
      - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_ctx``
      - eclk
-     - 4,555 (earlier RTL)
+     - 4,520
      - not laid out (time)
    * - ``cl_ctrl``
      - ``hce_cluster_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_ctrl``
      - eclk
-     - 4,694
-     - 5,126 cells, 675.0 um2; setup WC 535.0 / BC 1,026.4 ps, hold WC 73.7 / BC 21.9 ps; 0 unrouted, 0 DRC
+     - 4,836
+     - not laid out (time)
    * - ``cl_squeeze``
      - ``hce_squeeze`` ``u_eng_top.gen_cluster[0].u_cluster.u_sqz.u_squeeze``
      - eclk
-     - 11,065 (earlier RTL)
+     - 8,910
      - not laid out (time)
    * - ``cl_pad_wr``
      - ``hce_pad_wr`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.u_wr``
      - eclk
-     - 540
-     - 657 cells, 78.6 um2; setup WC 1,314.4 / BC 1,397.5 ps, hold WC 85.5 / BC 30.9 ps; 0 unrouted, 0 DRC
+     - 605
+     - 724 cells, 81.6 um2; setup WC 180.7 / BC 442.0 ps, hold WC 50.8 / BC 28.7 ps; port-to-port -153.1 / 50.3 ps; 0 unrouted, 0 DRC
    * - ``cl_pad_lane``
      - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[0].u_lane``
      - eclk
-     - 5,178 (earlier RTL)
+     - 5,177
+     - not laid out (time)
+   * - ``cl_pad_lane1``
+     - ``hce_pad_lane`` ``u_eng_top.gen_cluster[0].u_cluster.u_pad.gen_lane[1].u_lane``
+     - eclk
+     - 4,983
      - not laid out (time)
    * - ``cl_chain1``
      - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[1].u_cts_chain``
      - eclk
-     - 7,171 (earlier RTL)
+     - 4,544
      - not laid out (time)
    * - ``cl_chain0``
      - ``hce_cts_chain`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_chain[0].u_cts_chain``
      - eclk
-     - 14,638 (earlier RTL)
+     - 6,209
      - not laid out (time)
    * - ``tree_fb_fifo``
-     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_fb_fifo``
+     - ``hce_sync_fifo`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_fb_fifo``
      - eclk
      - 594
-     - 733 cells, 104.7 um2; setup WC 1,431.9 / BC 1,721.8 ps, hold WC 84.1 / BC 31.4 ps; 0 unrouted, 0 DRC
+     - 735 cells, 103.8 um2; setup WC 311.0 / BC 521.8 ps, hold WC 34.3 / BC 20.1 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``tree_rd``
-     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_rd``
+     - ``hce_cts_tree_rd`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_rd``
      - eclk
      - 1,476
-     - 1,589 cells, 211.1 um2; setup WC 1,161.8 / BC 1,324.1 ps, hold WC 73.9 / BC 21.7 ps; 0 unrouted, 0 DRC
+     - 1,607 cells, 213.0 um2; setup WC 279.1 / BC 509.0 ps, hold WC 35.1 / BC 20.9 ps; port-to-port -297.8 / 10.0 ps; 0 unrouted, 0 DRC
    * - ``tree_out``
-     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_out``
+     - ``hce_cts_tree_out`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_out``
      - eclk
      - 1,882
-     - 1,943 cells, 263.1 um2; setup WC 858.5 / BC 1,173.1 ps, hold WC 65.9 / BC 18.8 ps; 0 unrouted, 0 DRC
+     - 1,984 cells, 268.9 um2; setup WC 192.5 / BC 461.7 ps, hold WC 42.2 / BC 18.7 ps; port-to-port -465.7 / 10.0 ps; 0 unrouted, 0 DRC
    * - ``tree_ctl``
-     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_ctl``
+     - ``hce_cts_tree_ctl`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_ctl``
      - eclk
-     - 5,160
-     - 5,097 cells, 664.7 um2; setup WC 490.6 / BC 1,131.0 ps, hold WC 77.3 / BC 25.0 ps; 0 unrouted, 0 DRC
+     - 5,259
+     - not laid out (time)
    * - ``tree_stack``
-     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_stack``
+     - ``hce_cts_tree_stack`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_stack``
      - eclk
-     - 4,370 (8 x fakeregfile_128x64)
-     - 5,505 cells, 2,899.6 um2; setup WC 1,004.7 / BC 1,252.5 ps, hold WC 69.4 / BC 22.0 ps; 0 unrouted, 0 DRC
+     - 4,809
+     - not laid out (time)
+   * - ``tree_tmpl_ram``
+     - ``hce_tech_ram_2p`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.u_tmpl_ram``
+     - eclk
+     - 10,989
+     - not laid out (time)
    * - ``tree_msg``
-     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.u_cts_tree.u_msg``
+     - ``hce_cts_tree_msg`` ``u_eng_top.gen_cluster[0].u_cluster.u_cts.gen_tree1.u_cts_tree.gen_msg[0].gen_builder.u_msg``
      - eclk
-     - 15,787 (earlier RTL)
+     - 4,486
      - not laid out (time)
    * - ``core_ctrl``
      - ``hce_core_ctrl`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_ctrl``
      - eclk
-     - 1,030
-     - 1,355 cells, 158.2 um2; setup WC 975.7 / BC 1,229.6 ps, hold WC 64.3 / BC 18.3 ps; 0 unrouted, 0 DRC
+     - 1,070
+     - 1,525 cells, 175.6 um2; setup WC 37.0 / BC 128.2 ps, hold WC 26.1 / BC 17.3 ps; port-to-port -458.4 / 39.8 ps; 0 unrouted, 0 DRC
    * - ``core_rom``
      - ``hce_core_rom`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_rom``
      - eclk
      - 2,036
-     - 2,024 cells, 205.9 um2; setup WC 1,017.7 / BC 1,267.0 ps, hold WC 81.3 / BC 29.6 ps; 0 unrouted, 0 DRC
+     - 2,127 cells, 246.3 um2; setup WC 55.6 / BC 134.1 ps, hold WC 80.9 / BC 29.7 ps; port-to-port -274.9 / 47.6 ps; 0 unrouted, 0 DRC
    * - ``core_sha2_round``
      - ``hce_sha2_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_round``
      - eclk
      - 3,192
-     - 3,707 cells, 414.6 um2; setup WC 121.1 / BC 825.4 ps, hold WC 1,055.8 / BC 1,017.5 ps; 0 unrouted, 0 DRC
+     - 3,700 cells, 414.1 um2; setup WC none / BC none ps, hold WC none / BC none ps; port-to-port 495.0 / 47.8 ps; 0 unrouted, 0 DRC
    * - ``core_sha2_sched``
      - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
      - eclk
      - 3,629
-     - 4,029 cells, 464.1 um2; setup WC 215.3 / BC 855.6 ps, hold WC 86.5 / BC 32.3 ps; 0 unrouted, 0 DRC
+     - not laid out (time)
    * - ``core_bbuf``
      - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
      - eclk
-     - 5,145 (earlier RTL)
+     - 33,403
      - not laid out (time)
    * - ``core_hreg``
      - ``hce_core_hreg`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_hreg``
      - eclk
-     - 10,024 (earlier RTL)
+     - 8,208
+     - not laid out (time)
+   * - ``core_mid``
+     - ``hce_core_mid`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_mid``
+     - eclk
+     - 11,670
      - not laid out (time)
    * - ``core_keccak``
      - ``hce_keccak_round`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_keccak_round``
      - eclk
-     - 11,983 (earlier RTL)
+     - 11,985
      - not laid out (time)
    * - ``core_bank``
      - ``hce_core_bank`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bank``
      - eclk
-     - 27,955 (earlier RTL)
+     - 28,529
      - not laid out (time)
    * - ``cdc_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_cmd_fifo``
      - a2e
-     - 11,559 (earlier RTL)
+     - 12,150
      - not laid out (time)
    * - ``cdc_rd_fifo``
      - ``hce_async_fifo`` ``u_cdc.gen_rd_stream[0].u_rd_fifo``
      - a2e
      - 3,217
-     - 3,227 cells, 460.3 um2; setup WC 1,055.8 / BC 1,324.7 ps, hold WC 69.3 / BC 22.0 ps; 0 unrouted, 0 DRC
+     - 3,240 cells, 460.4 um2; setup WC 165.7 / BC 403.2 ps, hold WC 28.5 / BC 17.9 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``cdc_key_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_key_fifo``
      - a2e
      - 11,241
-     - 12,968 cells, 1,715.5 um2; setup WC 999.3 / BC 1,319.3 ps, hold WC 69.8 / BC 22.2 ps; 0 unrouted, 0 DRC (fourth run)
+     - not laid out (time)
    * - ``cdc_rd_cmd_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_rd_cmd_fifo``
      - e2a
      - 2,099
-     - 1,822 cells, 287.4 um2; setup WC 872.0 / BC 1,237.2 ps, hold WC 69.6 / BC 22.4 ps; 0 unrouted, 0 DRC
+     - 1,828 cells, 289.1 um2; setup WC 101.5 / BC 335.1 ps, hold WC 39.1 / BC 22.4 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``cdc_out_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
      - 4,425
-     - 4,434 cells, 631.6 um2; setup WC 734.0 / BC 1,176.6 ps, hold WC 68.9 / BC 21.8 ps; 0 unrouted, 0 DRC (fourth run)
+     - not laid out (time)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
      - 577
-     - 542 cells, 83.7 um2; setup WC 954.2 / BC 1,284.1 ps, hold WC 67.5 / BC 21.5 ps; 0 unrouted, 0 DRC
+     - 545 cells, 84.3 um2; setup WC 180.1 / BC 386.7 ps, hold WC 29.8 / BC 17.8 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``cdc_csr_req``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_req_sync``
      - a2e
      - 187
-     - 301 cells, 41.2 um2; setup WC 1,257.6 / BC 1,421.5 ps, hold WC 68.3 / BC 21.6 ps; 0 unrouted, 0 DRC
+     - 306 cells, 41.6 um2; setup WC 364.6 / BC 470.4 ps, hold WC 42.4 / BC 22.0 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``cdc_csr_rsp``
      - ``hce_req_ack_sync`` ``u_cdc.u_csr_rsp_sync``
      - e2a
      - 127
-     - 209 cells, 27.7 um2; setup WC 1,332.1 / BC 1,454.0 ps, hold WC 68.3 / BC 22.3 ps; 0 unrouted, 0 DRC
+     - 215 cells, 28.3 um2; setup WC 382.3 / BC 478.7 ps, hold WC 42.0 / BC 22.0 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
+   * - ``cdc_rew_sync``
+     - ``hce_sync_2ff`` ``u_cdc.u_rew_tgl_sync``
+     - eclk
+     - 81
+     - 188 cells, 22.6 um2; setup WC 555.8 / BC 635.7 ps, hold WC 44.0 / BC 21.2 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
+   * - ``cdc_spill_sync``
+     - ``hce_sync_2ff`` ``u_cdc.u_spill_ret_sync``
+     - eclk
+     - 16
+     - 39 cells, 4.5 um2; setup WC 564.4 / BC 638.9 ps, hold WC 47.0 / BC 22.2 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
+   * - ``cdc_inj_a_sync``
+     - ``hce_sync_2ff`` ``u_cdc.u_a_inj_en_sync``
+     - aclk
+     - 5
+     - 16 cells, 1.7 um2; setup WC 427.2 / BC 499.9 ps, hold WC 37.8 / BC 20.6 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
+   * - ``cdc_inj_e_sync``
+     - ``hce_sync_2ff`` ``u_cdc.u_e_inj_sync``
+     - eclk
+     - 10
+     - 26 cells, 3.0 um2; setup WC 565.1 / BC 639.5 ps, hold WC 36.4 / BC 20.2 ps; port-to-port none / none ps; 0 unrouted, 0 DRC
    * - ``qm_queue``
      - ``hce_qm_queue`` ``u_bus_top.u_qm.gen_queue[0].u_queue``
      - aclk
      - 1,002
-     - 1,190 cells, 136.7 um2; setup WC 832.7 / BC 1,011.8 ps, hold WC 77.9 / BC 23.9 ps; 0 unrouted, 0 DRC
+     - 1,257 cells, 144.2 um2; setup WC 81.2 / BC 340.5 ps, hold WC 26.1 / BC 17.8 ps; port-to-port -262.1 / 43.0 ps; 0 unrouted, 0 DRC
    * - ``qm_fetch``
      - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
      - aclk
      - 3,447
-     - 4,225 cells, 599.1 um2; setup WC 721.7 / BC 1,024.0 ps, hold WC 82.2 / BC 26.5 ps; 0 unrouted, 0 DRC
+     - not laid out (time)
    * - ``qm_desc_bank``
      - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
      - aclk
      - 4,413
-     - 4,393 cells, 626.1 um2; setup WC 948.4 / BC 1,068.2 ps, hold WC 76.1 / BC 24.4 ps; 0 unrouted, 0 DRC
+     - not laid out (time)
    * - ``qm_desc_scrub``
      - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
      - aclk
-     - 7,584 (earlier RTL)
+     - 7,816
      - not laid out (time)
    * - ``qm_launch``
      - ``hce_qm_launch`` ``u_bus_top.u_qm.u_launch``
      - aclk
-     - 15,208 (earlier RTL)
+     - 15,502
      - not laid out (time)
 
 .. pnr-units-end
 
-Result on release 1.0 (third and fourth runs): ``make pnr`` does not pass. 35 of the 54 layout
-units are routed clean: no unrouted net, no router DRC violation, setup and hold met at WC and
-BC after extraction (the smallest setup margin +121.1 ps, ``core_sha2_round`` at WC, a unit
-without a clock port timed against its virtual clock; the smallest hold margin +18.3 ps,
-``core_ctrl`` at BC). No laid-out unit failed a check. The fourth run (two units at a time, two
-threads each) added ``cdc_out_fifo`` and ``cdc_key_fifo``; ``cdc_cmd_fifo`` and ``cplw`` were in
-detailed routing when it was ended (no report), and 17 were not laid out (time): ``key_store``,
-``dispatcher``, ``wdma``, ``rdma``, ``csr``, ``cl_ctx``, ``cl_squeeze``, ``cl_pad_lane``,
-``cl_chain1``, ``cl_chain0``, ``tree_msg``, ``core_bbuf``, ``core_hreg``, ``core_keccak``,
-``core_bank``, ``qm_desc_scrub`` and ``qm_launch`` (4,425 to 27,955 cells after the flow's
-synthesis on the earlier RTL; ``core_bank`` has 7,424 port bits, so its die is sized by its
-ports). The first run routed 8 units, the second 17, the third 33; the misses are listed in the
-README's known issues with these figures. The CSR unit's netlist of release 1.0 carries the
-error-cause erratum (README, Release status).
-
-- ``cl_cg``: the cluster's idle clock gate (``hce_cluster_cg``) is now a layout unit of its
-  own, so the flow takes the library's ICG cell (``ICGx1_ASAP7_75t_R``) and times its enable
-  (WC setup +596.1 ps, BC hold +56.0 ps). The gated clock's tree to the cluster's flops is in
-  no layout unit: the gate and the flops it drives are in different units, so the gated clock
-  is not timed by a layout.
-- RAS event collector (stopped in clock-tree synthesis on the first run): with the hold
-  uncertainty at 20 ps, clock-tree synthesis inserted 1 hold buffer where it had inserted 937,
-  and the unit routed clean (router violations 1,157, 107, 46, 2, 2, 0 over six passes; BC
-  hold +24.0 ps, WC setup +1,170.8 ps).
-- Context store (BC hold -4.5 ps on the first run, with 50 ps of hold uncertainty):
-  clock-tree synthesis inserted 19 hold buffers (21 endpoints below the 20 ps repair margin);
-  routed clean, BC hold +18.4 ps after extraction. The pass comes from the constraint (the hold
-  margin model), not from an RTL change; the flow has no on-chip-variation derate, so the 20 ps
-  are the only hold margin for extraction and variation.
-- ``key_load_arb`` routed again on this RTL (the injection and key-load locks): WC setup
-  +306.6 ps (+597.4 ps on the earlier RTL).
+Result (fifth run): ``make pnr`` does not pass. 28 of the 64 layout units are routed with no
+unrouted net, no router DRC violation and no negative slack of their own paths at WC and BC after
+extraction; none failed those checks; 5 were in layout and 31 not laid out (time) when this was
+written: the five in layout ``cl_seq``, ``core_sha2_sched``, ``key_load_arb``, ``qm_fetch``,
+``tree_tmpl_ram``; not laid out ``ctx_store``, ``key_store``, ``axi_mux``, ``ras_evt_arb``,
+``cplw``, ``dispatcher``, ``wdma``, ``rdma``, ``csr``, ``cl_sampler``, ``cl_ctx``, ``cl_ctrl``,
+``cl_squeeze``, ``cl_pad_lane``, ``cl_pad_lane1``, ``cl_chain1``, ``cl_chain0``, ``tree_ctl``,
+``tree_stack``, ``tree_msg``, ``core_bbuf``, ``core_hreg``, ``core_mid``, ``core_keccak``,
+``core_bank``, ``cdc_cmd_fifo``, ``cdc_key_fifo``, ``cdc_out_fifo``, ``qm_desc_bank``,
+``qm_desc_scrub``, ``qm_launch``. The smallest margins of the units' own paths are setup +37.0 ps
+(``core_ctrl`` at WC) and hold +17.3 ps (``core_ctrl`` at BC); 15 routed units have a port-to-port
+path with negative setup slack against the default budgets (worst -465.7 ps, ``tree_out``), which
+the assembled timing judges. The assembled timing (``make pnr-sta``, run when 26 units were routed:
+27 instances with their parasitics, 47 from the flow's synthesis netlists of the other 38 units)
+fails at both corners: WC setup -37,786.3 ps and hold -38,415.3 ps, BC setup -13,723.1 ps and hold
+-15,325.8 ps. These figures come from the units without layout: the clock gate's output buffer
+(``cl_cg``, routed) drives the clock pins of every cluster unit that has no clock tree yet (tens of
+nanoseconds of clock latency inside the cluster against about 0 outside), and the reset
+synchronizers' outputs drive unbuffered reset pins; with every unit laid out the clock pins are
+behind their own trees. The misses are listed in the README's known issues.
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
-(the flow leaves no cell once it removes the port buffers); the glue of the hierarchy levels
-that are split (``hce_top``, ``hce_bus_top``, ``hce_bus_dma``, ``hce_eng_top``, ``hce_cluster``,
-``hce_core``, ``hce_cts_tree``, ``hce_pad``, ``hce_qm``, ``hce_qm_desc_buf``, ``hce_cdc``: the
-wiring and the logic between their units, 561 cells in ``hce_cluster``) is laid out only inside
-a parent, and no parent is laid out here.
-The two padding lanes are one unit (the same module, ``LANE`` 0 and 1); the two chain sequencers
-are two (``TMPL_WORDS`` 21 and 8).
+(the flow leaves no cell once it removes the port buffers; a ``none`` line); the glue of the
+hierarchy levels that are split (the ``glue`` lines of ``units.txt``: the wiring and the logic
+between their units) is laid out only inside a parent, and no parent is laid out here; the
+assembled timing synthesizes it without layout. The two padding lanes are two units (``LANE``
+0 and 1), as are the two chain sequencers (``TMPL_WORDS`` 8 and 4).
 
 Found by the flow: the round-constant ROM of the core (``hce_core_rom``) is inferred as a
 256 x 64 ROM of 16,384 bits, which the flow refuses above 4,096 bits (``SYNTH_MEMORY_MAX_BITS``,

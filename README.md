@@ -349,8 +349,8 @@ figure without a requirement is printed by its test as INFO.
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes) | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
-| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack | all 54 units | 35 of 54 routed clean on the release RTL (smallest margins: setup +121.1 ps core_sha2_round WC, hold +18.3 ps core_ctrl BC); none failed a check; 2 in routing, 17 not laid out (time); MISS after four runs (8, 17, 33, 35 units) | `make pnr` (`make pnr-report`) |
-| Secure-boot gate-level netlist on the release RTL (377,442 cells, 16 RAM macros): test_smoke; reset from X | pass | FAIL: both digests right, ERR_CAUSE reads 0x00000098 after reset (Release status, errata; fixed on main, not re-run); PASS (14 control outputs known 32 to 96 aclk after both resets release) | `make gl-smoke`; `make gl-xcheck` |
+| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack of a unit's own paths; assembled timing of the top level | all 64 units; >= 0 ps | 28 of 64 routed clean on main's RTL (smallest margins: setup +37.0 ps core_ctrl WC, hold +17.3 ps core_ctrl BC); none failed a check; 5 in layout, 31 not laid out (time); assembled WC setup -37,786.3 / hold -38,415.3 ps, BC -13,723.1 / -15,325.8 ps (26 units routed when it ran, the clock pins of the cluster units without layout behind no tree); MISS after five runs | `make pnr` (`make pnr-report`, `make pnr-sta`) |
+| Secure-boot gate-level netlist on main's RTL (378,028 cells): reset from X; test_smoke | pass | PASS (16 control outputs known 32 to 96 aclk after both resets release); test_smoke not run to the end (its Verilator build was unfinished at the landing) | `make gl-xcheck`; `make gl-smoke` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), release RTL | pass | PASS, 4 of 4 | `make test-ram` |
 | line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
 | mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` (in `make ci`) |
@@ -426,8 +426,16 @@ unit on the port reset and the ingress skid valid). The release criteria on main
   synchronizer, whose hold the SDC no longer checks (integration page); the second timing
   (`SYN_STA_ONLY=1`, the committed SDC) is the figure.
 - `make gl-xcheck` on this RTL (the Secure-boot netlist, 378,028 cells, from X in Icarus):
-  PASS, 16 control outputs known 32 to 96 aclk after both resets release. GL_SMOKE_STATUS
-- `make pnr` does not pass: PNR_STATUS
+  PASS, 16 control outputs known 32 to 96 aclk after both resets release. `make gl-smoke` on
+  this netlist (test_smoke in Verilator) had not finished its Verilator build (103 of 188
+  objects) when this landing was made: not run to the end.
+- `make pnr` does not pass (fifth run, every unit laid out again under the new port budgets,
+  minimum delays and reference pins): 28 of the 64 Secure-boot layout units routed clean (no
+  unrouted net, no DRC, their own paths met at WC and BC after extraction; smallest margins
+  setup +37.0 ps and hold +17.3 ps, both `core_ctrl`), none failed a check, 5 were in layout
+  and 31 not laid out (time); the assembled timing (`make pnr-sta`) fails at both corners by
+  tens of nanoseconds, from the units without layout (integration page, Layout units and
+  results). Listed in Known issues, as the release criteria allow after two attempts.
 - The full length sweep (`make -C dv/unit/cluster sweep`) was not run on this RTL: it was
   started in two processes and ended after an hour without a finished mode, to leave the
   machine to CI and the layout (its last full run, on commit 92f009f: 14 of 14 modes, 25,895
@@ -649,33 +657,41 @@ Sign-off and physical design:
   coverage point (listed as STRUCTURAL); code in a generate branch that no build elaborates is
   not counted. `CTS_CTX_READS` counts CHAIN/TREE jobs that ended OK, not the context-store READ
   requests. The `UC1_BOUNDARY_LENGTHS` bins are merged over both configurations.
-- CI time: `make ci` took 87 minutes on the shared machine, against the half hour it aims at
-  and within CI's 120-minute limit; the top-level suites in the coverage build are the long
-  pole (each test of the Datacenter-RoT suite runs up to 11 minutes there). Not measured on an
+- CI time: `make ci` took 101 minutes in `bash .ci/run` on a machine shared with the layout
+  run, the synthesis and a gate-level build (the landing CI of v1.0: 44 minutes), against the
+  half hour it aims at and within CI's 120-minute limit; the top-level suites in the coverage
+  build are the long pole (the Datacenter-RoT suite 93 minutes there). Not measured on an
   unloaded machine.
-- `make pnr` does not pass after four runs: 35 of the 54 Secure-boot layout units are routed
-  clean on the release RTL (no unrouted net, no router DRC violation, setup and hold met at WC
-  and BC after extraction; smallest margins setup +121.1 ps, core_sha2_round at WC, hold +18.3
-  ps, core_ctrl at BC); none failed a check; cdc_cmd_fifo and cplw were in detailed routing
-  (cdc_cmd_fifo at 418 router violations after its first repair iteration, from 2,929) and 17
-  were not laid out (time):
-  key_store, dispatcher, wdma, rdma, csr, cl_ctx, cl_squeeze, cl_pad_lane, cl_chain1, cl_chain0, tree_msg, core_bbuf, core_hreg, core_keccak, core_bank, qm_desc_scrub and qm_launch (4,425 to 27,955 cells after the flow's synthesis on the earlier RTL;
-  detailed routing took 17 to 55 minutes for a unit of 4,000 to 5,000 cells on the shared
-  machine). 14 routed units were not laid out again: their netlists after the flow's synthesis
-  are identical to those laid out on commit 92f009f. The SDC's hold uncertainty is 20 ps
-  (a same-edge hold check sees no period jitter and the skew is in the propagated clocks after
-  clock-tree synthesis; setup uncertainty, periods and port delays unchanged; the flow has no
-  on-chip-variation derate, so these 20 ps are the only hold margin for extraction and
-  variation). report.py reads max slew and max capacitance counts but does not fail on them,
-  and its DRC figure is the router log's last violation count. `make pnr PNR_JOBS=N` runs units
-  in parallel and goes on past a failing unit; report.py decides. The flow lets `hce_core_rom`
-  (inferred as a 16,384-bit ROM) past its memory limit for that one unit.
+- `make pnr` does not pass after five runs. This run laid out every unit again (the port
+  budgets, the minimum delays and the reference pins changed every unit's constraints; the 35
+  units routed clean on v1.0 under the earlier 20 % delays are not counted): 28 of the 64
+  Secure-boot layout units are routed clean (no unrouted net, no router DRC violation, their
+  own paths met at WC and BC after extraction; smallest margins setup +37.0 ps and hold +17.3
+  ps, both `core_ctrl`), none failed a check; `cl_seq`, `core_sha2_sched`, `key_load_arb`,
+  `qm_fetch` and `tree_tmpl_ram` were in layout and 31 were not laid out (time), among them
+  every unit over 5,000 cells (list on the integration page). On this machine the layout
+  speed was the limit: 4 to 15 minutes for a unit of up to 2,000 cells at a load of 15 to 22.
+  The assembled timing of the top level (`make pnr-sta`, 26 routed units with their
+  parasitics, 38 from their synthesis netlists) fails at both corners (WC setup -37,786.3 ps,
+  hold -38,415.3 ps): the cluster's clock gate drives the clock pins of every cluster unit that
+  has no layout through one unbuffered net, and the reset synchronizers drive unbuffered reset
+  pins, so the figure says nothing yet about cross-unit paths; it needs every unit laid out.
+  15 routed units have port-to-port (feedthrough) paths with negative slack against the default
+  budgets (worst -465.7 ps, `tree_out`): such a path has no budget of its own in a unit and is
+  judged only by the assembled timing. Budgets: inputs 30 % and outputs 70 % of the period by
+  default, the unified core's round loop split by the core's lines of `syn/pnr/units.txt`
+  (checked by hand against `hce_core`'s connections, not by a tool); the glue levels' own
+  logic is in no unit's budget. Minimum delays 30 ps at inputs (the smallest clock-to-Q of an
+  ASAP7 flop at BC) and 0 at outputs, from the clock's arrival at one register of the unit
+  (`-reference_pin`). report.py reads max slew and max capacitance counts but does not fail on
+  them, and its DRC figure is the router log's last violation count. The flow lets
+  `hce_core_rom` (inferred as a 16,384-bit ROM) past its memory limit for that one unit.
 - The full cluster sweep (`make -C dv/unit/cluster sweep`, every length within 9 bytes of every
   block or rate boundary up to 8 KiB, every mode, 128-bit data) ran in full once, on commit
-  92f009f (14 of 14 modes, 25,895 lengths, 0 errors). On the release RTL, over two sessions: 13 of 14
-  modes with 0 errors, 22,438 lengths; SHA-256 had not finished when this landing was made. It
-  stays
-  outside CI because of its run time; CI runs a deterministic sample of it.
+  92f009f (14 of 14 modes, 25,895 lengths, 0 errors); on the v1.0 RTL 13 of 14 modes with 0
+  errors (22,438 lengths), SHA-256 unfinished; on main's RTL it was not run to the end (two
+  processes were ended after an hour with no mode finished, to leave the machine to CI and the
+  layout). It stays outside CI because of its run time; CI runs a deterministic sample of it.
 - `make synth` (Datacenter-RoT) on main's RTL: 1,135,124 cells (135,532 flops), 15 RAM macros,
   setup met at both clocks (aclk +191.3 ps from `m_axi_bid` into the write DMA, eclk +177.8 ps
   in the padding lane), before placement with ideal clocks (syn/sta.tcl: a propagated clock through each cluster's clock gate drives every
