@@ -305,22 +305,23 @@ and runs `make ci`; a missing tool fails it.
   (the whole Datacenter-RoT top level, RAM wrappers as black boxes, both clocks, about 45
   minutes), `make synth-core`, `make synth-qm`, `make synth-disp`, `make synth-key`, `make
   synth-pad` (one unit), `make cluster-area` (cells and flops of every submodule of a cluster).
-- Outside CI, for the release: `make pnr` (Secure-boot, unit by unit through the OpenROAD flow
-  for ASAP7, hours; `make pnr-report` reads the reports), `make gl-smoke` and `make gl-xcheck`
+- Outside CI, for the release: `make pnr` (Secure-boot: the unit-list check, every unit through
+  the OpenROAD flow for ASAP7, then the assembled timing of the top level, `make pnr-sta`; hours;
+  `make pnr-report` reads the reports), `make gl-smoke` and `make gl-xcheck`
   (the Secure-boot netlist: test_smoke in Verilator, reset from X in Icarus; about an hour of
   synthesis and a 40-minute, 7 GB Verilator build), `make test-ram` (the RAM users' unit tests on
   the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
   within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
 
-Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while four sweep
-processes and two layout jobs (at a lower priority) shared the machine (upper bounds; `make ci`
-prints them at its end): `make ci` 60 min 44 s; inside it, every test suite in the coverage
-build 60 min 26 s (the longest: top-level Datacenter-RoT 44 min, Secure-boot 30 min, the
-two-round subset 21 min, the masked subset 20 min, the cluster benches 20 and 20 min, the masked
-cluster bench 19 min, the recompute subset 17 min), `make mutants` 37 min 10 s, `make lint` 11 min
-18 s, `make elab` 6 min 44 s (before its undefined-signal check was added), `make formal` 1 min
-37 s, the coverage report 18 s. That is above the half hour that `make ci` aims at on this
-machine (Known issues).
+Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while the layout run
+(two to five units at a time), the Datacenter-RoT synthesis and a gate-level netlist build
+shared the machine (a load of 15 to 22; upper bounds; `make ci` prints them at its end): `make
+ci` 101 min 8 s; inside it, every test suite in the coverage build 100 min 48 s (the longest:
+top-level Datacenter-RoT 93 min, Secure-boot 48 min, the masked subset 38 min, the two-round
+subset 33 min, the masked cluster bench 32 min, the recompute subset 32 min, the cluster benches
+31 and 31 min, the inline subset 28 min), `make mutants` 72 min 3 s, `make lint` 16 min, `make
+elab` 11 min 13 s, `make formal` 2 min 19 s, the coverage report 20 s. That is above the half
+hour that `make ci` aims at (Known issues).
 
 ## Measured results
 
