@@ -709,6 +709,10 @@ Sign-off and physical design:
   its new text (row 42: the feedback offset, now carried into the chain patch register). The
   runner fails a row whose result differs from its expected column in either direction. The
   mutant runner builds without C++ optimization.
+- Error-log and document gaps found while correcting the pages: a KEY_ECC or DATA_ECC record
+  of a job carries address 0 (its detail is 0), not the key slot or read-buffer word; the write
+  DMA page's error-log table has no FAULT row (the recompute page has it); the recompute page
+  types the engine words 0x74-0x7C "RO, 0" while a read of them answers SLVERR.
 - Verilator resolves `$past` of a generate-local signal to the first instance: a checker must
   not use it that way (the completion-writer checker keeps a registered copy instead).
 - Documentation is reStructuredText; docutils 0.19 parsed every page without an error or a
