@@ -90,16 +90,9 @@ def hierarchy(out):
         fail(f"slang failed (see {log})")
     tree = json.load(open(ast))
     os.remove(ast)
-    bodies = {}
-    check_units.index_bodies(tree, bodies)
-    top = next((m for m in tree["design"]["members"]
-                if m.get("kind") == "Instance" and m["name"] == "hce_top"), None)
-    if top is None:
+    found, problems = check_units.hierarchy(tree)
+    if found is None:
         fail("no instance hce_top in slang's AST")
-    body = check_units.body_of(top, bodies)
-    found = {"hce_top": (body["name"], check_units.params_of(body), None)}
-    problems = []
-    check_units.instances(body, "hce_top", "hce_top", bodies, found, problems)
     if problems:
         fail("; ".join(problems))
     return found

@@ -69,6 +69,23 @@ def instances(scope, path, parent, bodies, found, problems):
             problems.append(f"{path}.{m['name']}: an instance array, which this check can't name")
 
 
+def hierarchy(ast):
+    """(found, problems) of slang's AST of the whole design: found[path] = (module, parameters,
+    parent) of hce_top and every instance below it, the problems met on the way; found is None
+    when the AST has no instance hce_top."""
+    bodies = {}
+    index_bodies(ast, bodies)
+    top = next((m for m in ast["design"]["members"]
+                if m.get("kind") == "Instance" and m["name"] == "hce_top"), None)
+    if top is None:
+        return None, ["no instance hce_top"]
+    top_body = body_of(top, bodies)
+    found = {"hce_top": (top_body["name"], params_of(top_body), None)}
+    problems = []
+    instances(top_body, "hce_top", "hce_top", bodies, found, problems)
+    return found, problems
+
+
 def read_units(path, problems):
     units, glue, none, port_units = {}, [], [], []
     for num, raw in enumerate(open(path), 1):
@@ -110,17 +127,9 @@ def main():
         sys.exit("usage: check_units.py AST_JSON [UNITS_TXT]")
     units_txt = sys.argv[2] if len(sys.argv) == 3 else os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "units.txt")
-    problems = []
-    ast = json.load(open(sys.argv[1]))
-    bodies = {}
-    index_bodies(ast, bodies)
-    top = next((m for m in ast["design"]["members"]
-                if m.get("kind") == "Instance" and m["name"] == "hce_top"), None)
-    if top is None:
+    found, problems = hierarchy(json.load(open(sys.argv[1])))
+    if found is None:
         sys.exit(f"check_units.py: no instance hce_top in {sys.argv[1]}")
-    top_body = body_of(top, bodies)
-    found = {"hce_top": (top_body["name"], params_of(top_body), None)}
-    instances(top_body, "hce_top", "hce_top", bodies, found, problems)
     units, glue, none = read_units(units_txt, problems)
 
     unit_paths = [p for p, _ in units.values()]
