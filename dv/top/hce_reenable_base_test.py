@@ -37,6 +37,63 @@ DISABLE_AFTER_AR = 5    # the disable is written this many aclk after the held r
 class HceReenableBaseTest(HceBaseTest):
     MAX_CYCLES = 120_000
 
+    async def open_queue(self, what: str, **setup):
+        """The test's random queue, set up with a 4-entry SQ and CQ (setup: the driver's other
+        setup_queue arguments) and watched. Returns the test's random generator and what the
+        test names itself (what, with {q} filled in)."""
+        env = self.env
+        env.mem_agent.mem.set_latency(rd=(5, 30), wr=(5, 30))
+        rng = random.Random(self.SEED)
+        q = rng.randrange(self.cfg.num_queues)
+        await env.driver.setup_queue(q, sq_log2=2, cq_log2=2, irq_mode=True, **setup)
+        self.start_watch(q)
+        return rng, what.format(q=q)
+
+    async def held_pair_read(self, what: str, rng: random.Random):
+        """Two SHA-256 descriptors in SQ entries 0 and 1 with one doorbell, their descriptor
+        read held HOLD_CYCLES in the memory; returns them and that read's AR cycle (None on a
+        time-out, reported) once DISABLE_AFTER_AR aclk have passed since the AR."""
+        env = self.env
+        drv = env.driver
+        old = self.sha_items(rng, 2)
+        self.plan_reads(HOLD_CYCLES)
+        await self.submit_and_ring(old)
+        ar = await self.wait_read(what)
+        if ar is None:
+            return old, None
+        first, n = self.desc_reads[0][1:]
+        if (first, n) != (0, 2):
+            env.sb.error(f"{what}: first descriptor read of SQ entries {first}..{first + n - 1}; "
+                         f"one read of entries 0..1 expected (one doorbell for both)")
+        await aclk_cycles(env.dut.aclk, max(1, ar + DISABLE_AFTER_AR - drv.now()))
+        return old, ar
+
+    async def disable_dropping(self, what: str, items):
+        """CTRL.enable cleared while no descriptor of the queue has left the queue manager
+        (STATUS bits 15:8 read 0), then the items withdrawn."""
+        env = self.env
+        await env.driver.enable_queue(self.q, False)
+        st = await env.csr.qread(self.q, tlm.QREG_STATUS)
+        if (st >> 8) & 0xFF:
+            env.sb.error(f"{what}: QREG_STATUS 0x{st:08x} right after the disable; no "
+                         f"descriptor has left, so bits 15:8 must read 0")
+        self.withdraw(items)
+
+    async def reenable_before(self, what: str, rng: random.Random, held_ar: int, note: str):
+        """The re-enable, which must come before the read held since held_ar returns; then
+        nothing of the queue until the next doorbell, and fresh descriptors complete (note:
+        the test's cycles for the log)."""
+        en = await self.reenable()
+        self.logger.info("%s: %s, re-enable written at cycle %d (%d aclk after the held read's "
+                         "AR), the held read returns about cycle %d", what, note, en,
+                         en - held_ar, held_ar + HOLD_CYCLES)
+        if en >= held_ar + HOLD_CYCLES:
+            self.env.sb.error(f"{what}: the re-enable came {en - held_ar} aclk after the held "
+                              f"read's AR, not before it returned: case not exercised")
+        await self.check_quiet(what, en, held_ar + HOLD_CYCLES + 2_000)
+        await self.run_fresh(what, rng)
+        await self.wait_done()
+
     def start_watch(self, q: int):
         env = self.env
         mem = env.mem_agent.mem

@@ -21,13 +21,10 @@ the held read has returned; the queue is not halted (the reset ended the abort) 
 reads 0. Then two fresh SHA-256 descriptors in SQ entries 0 and 1 with one doorbell complete and
 their destinations hold hashlib's digests."""
 
-import random
-
 import pyuvm
 
 import hce_tlm as tlm
-from hce_reenable_base_test import DISABLE_AFTER_AR, HOLD_CYCLES, HceReenableBaseTest
-from hce_timing import aclk_cycles
+from hce_reenable_base_test import HceReenableBaseTest
 
 
 @pyuvm.test()
@@ -35,41 +32,11 @@ class test_qm_reenable_abort(HceReenableBaseTest):
     SEED = 1132
 
     async def body(self):
-        env = self.env
-        sb = env.sb
-        drv = env.driver
-        mem = env.mem_agent.mem
-        mem.set_latency(rd=(5, 30), wr=(5, 30))
-        rng = random.Random(self.SEED)
-        q = rng.randrange(self.cfg.num_queues)
-        what = f"q{q} aborted and re-enabled with its descriptor read in flight"
-        await drv.setup_queue(q, sq_log2=2, cq_log2=2, irq_mode=True)
-        self.start_watch(q)
-        old = self.sha_items(rng, 2)
-        self.plan_reads(HOLD_CYCLES)
-        await self.submit_and_ring(old)
-        ar = await self.wait_read(what)
+        rng, what = await self.open_queue(
+            "q{q} aborted and re-enabled with its descriptor read in flight")
+        old, ar = await self.held_pair_read(what, rng)
         if ar is None:
             return
-        first, n = self.desc_reads[0][1:]
-        if (first, n) != (0, 2):
-            sb.error(f"{what}: first descriptor read of SQ entries {first}..{first + n - 1}; "
-                     f"one read of entries 0..1 expected (one doorbell for both)")
-        await aclk_cycles(env.dut.aclk, max(1, ar + DISABLE_AFTER_AR - drv.now()))
-        await env.csr.qwrite(q, tlm.QREG_CMD, 2)
-        await drv.enable_queue(q, False)
-        st = await env.csr.qread(q, tlm.QREG_STATUS)
-        if (st >> 8) & 0xFF:
-            sb.error(f"{what}: QREG_STATUS 0x{st:08x} right after the disable; no descriptor "
-                     f"has left, so bits 15:8 must read 0")
-        self.withdraw(old)
-        en = await self.reenable()
-        self.logger.info("%s: AR at cycle %d, re-enable written at cycle %d (%d aclk after the "
-                         "AR), the held read returns about cycle %d", what, ar, en, en - ar,
-                         ar + HOLD_CYCLES)
-        if en >= ar + HOLD_CYCLES:
-            sb.error(f"{what}: the re-enable came {en - ar} aclk after the AR, not before the "
-                     f"held read returned: case not exercised")
-        await self.check_quiet(what, en, ar + HOLD_CYCLES + 2_000)
-        await self.run_fresh(what, rng)
-        await self.wait_done()
+        await self.env.csr.qwrite(self.q, tlm.QREG_CMD, 2)
+        await self.disable_dropping(what, old)
+        await self.reenable_before(what, rng, ar, f"AR at cycle {ar}")

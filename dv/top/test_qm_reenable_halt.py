@@ -24,8 +24,6 @@ returned; the queue is not halted and SQ_HEAD reads 0. Then two fresh SHA-256 de
 SQ entries 0 and 1 with one doorbell complete and their destinations hold hashlib's
 digests."""
 
-import random
-
 import pyuvm
 
 import hce_tlm as tlm
@@ -43,13 +41,9 @@ class test_qm_reenable_halt(HceReenableBaseTest):
         env = self.env
         sb = env.sb
         drv = env.driver
-        mem = env.mem_agent.mem
-        mem.set_latency(rd=(5, 30), wr=(5, 30))
-        rng = random.Random(self.SEED)
-        q = rng.randrange(self.cfg.num_queues)
-        what = f"q{q} halted and re-enabled with a descriptor read in flight"
-        await drv.setup_queue(q, sq_log2=2, cq_log2=2, halt_policy=True, irq_mode=True)
-        self.start_watch(q)
+        rng, what = await self.open_queue(
+            "q{q} halted and re-enabled with a descriptor read in flight", halt_policy=True)
+        q = self.q
         bad, first_ok = self.sha_items(rng, 2)
         bad.desc_overrides = {"rsvd0": 0x01}
         self.plan_reads(FIRST_READ_CYCLES, HOLD_CYCLES)
@@ -80,13 +74,5 @@ class test_qm_reenable_halt(HceReenableBaseTest):
         await drv.enable_queue(q, False)
         await wait_no_inflight(env, q)
         self.withdraw([first_ok] + late)
-        en = await self.reenable()
-        self.logger.info("%s: ARs at cycles %d and %d, HALT seen at %d, re-enable written at "
-                         "cycle %d, the held read returns about cycle %d", what, ar1, ar2,
-                         halt_cycle, en, ar2 + HOLD_CYCLES)
-        if en >= ar2 + HOLD_CYCLES:
-            sb.error(f"{what}: the re-enable came {en - ar2} aclk after the held read's AR, not "
-                     f"before it returned: case not exercised")
-        await self.check_quiet(what, en, ar2 + HOLD_CYCLES + 2_000)
-        await self.run_fresh(what, rng)
-        await self.wait_done()
+        await self.reenable_before(what, rng, ar2,
+                                   f"ARs at cycles {ar1} and {ar2}, HALT seen at {halt_cycle}")
