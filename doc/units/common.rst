@@ -118,9 +118,9 @@ hce_wrr_arb            ``#(N, WEIGHT_W=8)``: the requester picked round-robin ke
                        for up to ``weight_i`` of its accepted grants (0 counts as 1); the
                        priority then continues after it. A holder that drops its request
                        loses the rest of its turn. After reset the lowest-numbered
-                       requester wins the first pick. A weight lowered below the grants
-                       already given in a turn ends the turn at the holder's next accepted
-                       grant. Wait bound: (N - 1) x (2^WEIGHT_W - 1) accepted grants.
+                       requester wins the first pick. A weight lowered to or below the
+                       grants already given in a turn ends the turn at the holder's next
+                       accepted grant. Wait bound: (N - 1) x (2^WEIGHT_W - 1) accepted grants.
 hce_credit_cnt         ``#(MAX, INIT=MAX)``: count from ``INIT``, ``take_i`` removes one,
                        ``give_i`` returns one, both together leave it. ``avail_o`` is a flop
                        (count != 0). Users take only with ``avail_o`` and give only below MAX
