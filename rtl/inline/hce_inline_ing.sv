@@ -1,16 +1,20 @@
-// hce_inline_ing: ingress of the inline unit: stream port, profile lookup, buffer writes.
-// Function : s_axis into a skid buffer; at a packet's first beat the TID's profile is looked up
-//            (registered per-profile facts: known, digest words, block bytes), the packet is
-//            classified (hashed, STREAM_TID, or ABORTED while the engine is in reset or the
-//            bound queue is halted) and allocated in the packet table with its digest-slot
-//            reservation. Every beat is written to the buffer as it came (one word per aclk)
-//            and its kept bytes are counted; the packet turns too-long past its maximum, or,
-//            APPEND and head of the table, when it needs a word that is not free. At TLAST the
-//            write pointer skips the digest slot. During a flush the packet being received is
-//            closed and the rest of it, through TLAST, is discarded; no new packet starts.
+// hce_inline_ing: ingress of the inline unit: stream port, classification, buffer writes.
+// Function : a packet is classified in the cycle the port takes its first beat: the TID's
+//            registered per-profile facts (known; to be hashed: known, bound queue not halted,
+//            a mode the build hashes; digest words; block bytes), its profile fields and the
+//            engine reset state give hashed, STREAM_TID or ABORTED (engine in reset, bound queue
+//            halted). The class travels with the beat through the input skid buffer; at its
+//            output the packet is allocated in the packet table with that class and its
+//            digest-slot reservation. Every beat is written to the buffer as it came (one word
+//            per aclk) and its kept bytes are counted; the packet turns too-long past its
+//            maximum, or, APPEND and head of the table, when it needs a word that is not free.
+//            At TLAST the write pointer skips the digest slot. During a flush the packet being
+//            received is closed and the rest of it, through TLAST, is discarded; no new packet
+//            starts.
 // Latency  : a beat is written one cycle after its transfer on s_axis at the earliest.
-// Handshake: s_axis valid/ready (tready from flops); the buffer write waits for ing_gnt_i and
-//            for a free word.
+// Handshake: s_axis valid/ready; tready is skid-buffer room and the gate (INL_CTRL.enable with
+//            the buffer initialized, one cycle later), both flops; the skid buffer's input valid
+//            is the port transfer. The buffer write waits for ing_gnt_i and for a free word.
 module hce_inline_ing
   import hce_pkg::*;
   import hce_inline_pkg::*;
@@ -67,7 +71,6 @@ module hce_inline_ing
     output logic                             cnt_tl_o          // pulse: too-long
 );
 
-  localparam int unsigned SKID_W = INL_TID_W + 1 + BB + AXI_DATA_W;
   localparam int unsigned BB_LOG2 = $clog2(BB);
   localparam logic [AW:0] DEPTH_W = (AW + 1)'(DEPTH);
   localparam int unsigned NB_W = $clog2(BB + 1);
@@ -79,15 +82,38 @@ module hce_inline_ing
     $error("hce_inline_ing: NUM_QUEUES out of range");
   end
 
+  // Class of a packet, formed when the port takes its first beat (meaningful only on a
+  // first beat): the status, the profile fields the packet keeps and the registered facts.
   typedef struct packed {
+    logic                     hashed;    // to be hashed (status OK)
+    logic                     tid_err;   // STREAM_TID (else, not hashed: ABORTED)
+    hce_inl_mode_e            mode;
+    hce_inl_op_e              op;
+    logic [3:0]               alg;
+    logic [QID_W-1:0]         queue;
+    logic [KEY_ID_W-1:0]      key_slot;
+    logic [7:0]               weight;
+    logic [INL_OUT_LEN_W-1:0] out_len;   // profile field, 0: the algorithm's default
+    logic [LEN_W-1:0]         max_len;
+    logic [DGN_W-1:0]         dg_n;      // digest-slot words of the profile
+    logic [7:0]               blk;       // block bytes of the algorithm
+  } cls_t;
+
+  typedef struct packed {
+    cls_t                  cls;
     logic [INL_TID_W-1:0]  tid;
     logic                  last;
     logic [BB-1:0]         keep;
     logic [AXI_DATA_W-1:0] data;
   } beat_t;
 
+  localparam int unsigned SKID_W = $bits(beat_t);
+
   // Registered per-profile facts (profiles are quasi-static CSRs).
+  logic          [INL_PROFILES-1:0]            pf_ok_d;
   logic          [INL_PROFILES-1:0]            pf_ok_q;
+  logic          [INL_PROFILES-1:0]            pf_hash_d;
+  logic          [INL_PROFILES-1:0]            pf_hash_q;
   logic          [INL_PROFILES-1:0][DGN_W-1:0] pf_dg_n_q;
   logic          [INL_PROFILES-1:0][      7:0] pf_blk_q;
 
@@ -118,7 +144,6 @@ module hce_inline_ing
   logic          [            AW:0]            free_words;
   logic          [        NB_W-1:0]            nkeep;
   hce_inl_prof_t                               pf;
-  logic                                        pf_hashed;
   logic                                        first;
   logic                                        close;
   logic                                        space1;
@@ -132,10 +157,27 @@ module hce_inline_ing
   // ---------------------------------------------------------------------------------------------
   // Stream input
   // ---------------------------------------------------------------------------------------------
-  assign in_beat.tid  = s_axis_tid_i;
-  assign in_beat.last = s_axis_tlast_i;
-  assign in_beat.keep = s_axis_tkeep_i;
-  assign in_beat.data = s_axis_tdata_i;
+  // The class is formed from the state of the cycle the port takes the beat, so a packet the
+  // port took before an engine reset keeps its profile, and one taken from the reset request on
+  // is ABORTED. Short port-to-flop path: one 16-way select of flops and profile fields, one gate
+  // with eng_busy_i (from flops), then the skid buffer's data mux.
+  assign pf                   = prof_i[s_axis_tid_i];
+  assign in_beat.cls.hashed   = pf_hash_q[s_axis_tid_i] && !eng_busy_i;
+  assign in_beat.cls.tid_err  = !pf_ok_q[s_axis_tid_i] && !eng_busy_i;
+  assign in_beat.cls.mode     = pf.mode;
+  assign in_beat.cls.op       = pf.op;
+  assign in_beat.cls.alg      = pf.alg;
+  assign in_beat.cls.queue    = pf.queue;
+  assign in_beat.cls.key_slot = pf.key_slot;
+  assign in_beat.cls.weight   = pf.weight;
+  assign in_beat.cls.out_len  = pf.out_len;
+  assign in_beat.cls.max_len  = pf.max_len;
+  assign in_beat.cls.dg_n     = pf_dg_n_q[s_axis_tid_i];
+  assign in_beat.cls.blk      = pf_blk_q[s_axis_tid_i];
+  assign in_beat.tid          = s_axis_tid_i;
+  assign in_beat.last         = s_axis_tlast_i;
+  assign in_beat.keep         = s_axis_tkeep_i;
+  assign in_beat.data         = s_axis_tdata_i;
 
   hce_skid_buf #(
       .WIDTH(SKID_W)
@@ -150,26 +192,36 @@ module hce_inline_ing
       .out_data_o (bt)
   );
 
-  // The enable stops only beats not yet offered: a beat offered to the skid buffer while it is
-  // full stays offered until it is taken, so the gate closes once no beat waits.
-  assign skid_in_valid = s_axis_tvalid_i && gate_q;
-  assign gate_d = (enable_i && init_done_i) || (skid_in_valid && !skid_ready);
+  // The skid buffer's input is offered only in a transfer cycle, so lowering s_axis_tready
+  // (AXI4-Stream lets the subordinate do so at any time) never withdraws an offer: a beat held
+  // back on the port while the enable is low stays on the port.
+  assign gate_d = enable_i && init_done_i;
   assign s_axis_tready_o = skid_ready && gate_q;
+  assign skid_in_valid = s_axis_tvalid_i && s_axis_tready_o;
 
   // ---------------------------------------------------------------------------------------------
-  // Profile facts, one cycle behind the CSRs
+  // Profile facts, one cycle behind the CSRs and the queues' halted flags
   // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned p = 0; p < INL_PROFILES; p++) begin
+      pf_ok_d[p] = prof_i[p].enable &&
+          inl_prof_known(prof_i[p].op, prof_i[p].alg, prof_i[p].mode, prof_i[p].out_len);
+      pf_hash_d[p] = pf_ok_d[p] && !q_halted_i[prof_i[p].queue] &&
+          (RECORD_HASH || (prof_i[p].mode == INL_APPEND));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pf_ok_q   <= '0;
+      pf_hash_q <= '0;
       pf_dg_n_q <= '0;
       pf_blk_q  <= '0;
       gate_q    <= 1'b0;
     end else begin
+      pf_ok_q   <= pf_ok_d;
+      pf_hash_q <= pf_hash_d;
       for (int unsigned p = 0; p < INL_PROFILES; p++) begin
-        pf_ok_q[p] <= prof_i[p].enable && inl_prof_known(
-            prof_i[p].op, prof_i[p].alg, prof_i[p].mode, prof_i[p].out_len
-        );
         pf_blk_q[p] <= alg_block_bytes(hce_alg_e'(prof_i[p].alg));
         pf_dg_n_q[p] <= (prof_i[p].mode == INL_APPEND) ? DGN_W'((inl_out_len(
             prof_i[p].alg, prof_i[p].out_len
@@ -180,26 +232,20 @@ module hce_inline_ing
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Classification of a first beat
+  // A first beat's class (formed at the port)
   // ---------------------------------------------------------------------------------------------
-  assign pf = prof_i[bt.tid];
-  assign pf_hashed = pf_ok_q[bt.tid] && !eng_busy_i && !q_halted_i[pf.queue] &&
-      (RECORD_HASH || (pf.mode == INL_APPEND));
-  assign first_dg_n = pf_hashed ? pf_dg_n_q[bt.tid] : '0;
+  assign first_dg_n = bt.cls.hashed ? bt.cls.dg_n : '0;
 
-  assign snap_o.mode = pf.mode;
-  assign snap_o.op = pf.op;
-  assign snap_o.alg = hce_alg_e'(pf.alg);
-  assign snap_o.queue = pf.queue;
-  assign snap_o.key_slot = pf.key_slot;
-  assign snap_o.weight = (pf.weight == 8'd0) ? 8'd1 : pf.weight;
-  assign snap_o.out_len = inl_out_len(pf.alg, pf.out_len);
+  assign snap_o.mode = bt.cls.mode;
+  assign snap_o.op = bt.cls.op;
+  assign snap_o.alg = hce_alg_e'(bt.cls.alg);
+  assign snap_o.queue = bt.cls.queue;
+  assign snap_o.key_slot = bt.cls.key_slot;
+  assign snap_o.weight = (bt.cls.weight == 8'd0) ? 8'd1 : bt.cls.weight;
+  assign snap_o.out_len = inl_out_len(bt.cls.alg, bt.cls.out_len);
   assign tid_o = bt.tid;
-  assign no_hash_o = !pf_hashed;
-  // While the engine is held in reset every packet passes ABORTED, whatever its profile (the
-  // profile registers are in reset then).
-  assign status_o = eng_busy_i ? ST_ABORTED :
-      (pf_ok_q[bt.tid] ? (pf_hashed ? ST_OK : ST_ABORTED) : ST_STREAM_TID);
+  assign no_hash_o = !bt.cls.hashed;
+  assign status_o = bt.cls.tid_err ? ST_STREAM_TID : (bt.cls.hashed ? ST_OK : ST_ABORTED);
   assign dg_n_o = first_dg_n;
 
   // ---------------------------------------------------------------------------------------------
@@ -229,13 +275,14 @@ module hce_inline_ing
   assign wr_o = (first && space_first) || (bt_valid && in_pkt_q && !close && space1);
   assign do_write = wr_o && gnt_i;
   assign bt_take = do_write || (bt_valid && discard_q);
-  assign tl_now = do_write && (first ? pf_hashed : (hashed_q && !tl_q)) &&
-      (first ? (nkeep > pf.max_len[NB_W-1:0] && pf.max_len[LEN_W-1:NB_W] == '0) : tl_len);
+  assign tl_now = do_write && (first ? bt.cls.hashed : (hashed_q && !tl_q)) &&
+      (first ? (nkeep > bt.cls.max_len[NB_W-1:0] && bt.cls.max_len[LEN_W-1:NB_W] == '0) :
+       tl_len);
 
   assign alloc_o = do_write && !in_pkt_q;
   assign tl_o = tl_now || self_full;
-  assign blk_o = do_write && (first ? pf_hashed : (hashed_q && !blk_done_q)) &&
-      (first ? (NB_W'(nkeep) >= NB_W'(pf_blk_q[bt.tid]) && pf_blk_q[bt.tid] <= 8'(BB)) :
+  assign blk_o = do_write && (first ? bt.cls.hashed : (hashed_q && !blk_done_q)) &&
+      (first ? (NB_W'(nkeep) >= NB_W'(bt.cls.blk) && bt.cls.blk <= 8'(BB)) :
        ((blk_rem_q[7:NB_W] == '0) && (nkeep >= blk_rem_q[NB_W-1:0])));
   assign last_o = (do_write && bt.last) || close;
   assign end_o = close ? wr_ptr_q : (wr_ptr_q + 1'b1);
@@ -277,7 +324,7 @@ module hce_inline_ing
       discard_q <= discard_d;
       wr_ptr_q  <= wr_ptr_d;
       if (alloc_o) begin
-        hashed_q   <= pf_hashed;
+        hashed_q   <= bt.cls.hashed;
         tl_q       <= tl_now;
         blk_done_q <= blk_o;
         resv_q     <= (bt.last || tl_now) ? '0 : first_dg_n;
@@ -299,17 +346,17 @@ module hce_inline_ing
   // Packet counters: datapath registers with enables.
   always_ff @(posedge clk_i) begin
     if (alloc_o) begin
-      mode_q    <= pf.mode;
-      max_len_q <= pf.max_len;
+      mode_q    <= bt.cls.mode;
+      max_len_q <= bt.cls.max_len;
     end
     if (do_write) begin
       bytes_q   <= bytes_o;
-      room_q    <= first ? (pf.max_len - LEN_W'(nkeep)) : (room_q - LEN_W'(nkeep));
-      blk_rem_q <= first ? (pf_blk_q[bt.tid] - 8'(nkeep)) : (blk_rem_q - 8'(nkeep));
+      room_q    <= first ? (bt.cls.max_len - LEN_W'(nkeep)) : (room_q - LEN_W'(nkeep));
+      blk_rem_q <= first ? (bt.cls.blk - 8'(nkeep)) : (blk_rem_q - 8'(nkeep));
     end
   end
 
-  assign cnt_tid_err_o = alloc_o && (status_o == ST_STREAM_TID);
+  assign cnt_tid_err_o = alloc_o && bt.cls.tid_err;
   assign cnt_tl_o = tl_o;
 
 endmodule
