@@ -24,8 +24,8 @@ Files
    * - ``rtl/inline/hce_inline.sv``
      - the unit's top: ingress, packet table, buffer, egress, hash reader, digest writer
    * - ``rtl/inline/hce_inline_ing.sv``
-     - ingress: input skid buffer, TID lookup, profile snapshot, byte counts, too-long and
-       space checks, buffer writes
+     - ingress: TID lookup, classification and profile snapshot at the port, input skid buffer,
+       byte counts, too-long and space checks, buffer writes
    * - ``rtl/inline/hce_inline_ptab.sv``
      - packet table in arrival order, free-space accounting, job offer, release
    * - ``rtl/inline/hce_inline_buf.sv``
@@ -137,10 +137,11 @@ Sixteen profiles, selected by the packet's TID, each 32 bytes of CSRs at ``0x600
 * the WRR weight of the profile's jobs in the job arbitration;
 * RECORD: the digest ring: base address, slot size in bytes and slot count.
 
-A packet takes a snapshot of its profile on its first beat (into its packet-table entry), so a
-profile that is disabled or changed while packets are in flight finishes those packets with the
-old settings. Writes to the fields of an enabled profile other than clearing its enable are
-ignored (and answer OKAY). Clearing enable takes effect at the next first beat.
+A packet takes a snapshot of its profile in the cycle the port takes its first beat (kept with
+the beat in the ingress, then in its packet-table entry), so a profile that is disabled or
+changed while packets are in flight finishes those packets with the old settings. Writes to the
+fields of an enabled profile other than clearing its enable are ignored (and answer OKAY).
+Clearing enable takes effect at the next first beat that the port takes.
 
 A profile is *unknown* when enabled with an operation or algorithm the build does not run, an
 operation other than HASH, HMAC and KMAC, or an algorithm that does not fit the operation (as
@@ -326,8 +327,8 @@ uncorrectable buffer word      the beat leaves with TUSER poison; the packet's s
 key slot empty, policy         APPEND: the status in TUSER, no digest beats. RECORD: the status
 mismatch, zeroized             in the CQ record, no digest written. Same statuses as memory jobs
 too-long                       above
-bound queue halted             packets of its profiles pass unhashed, status ``ST_ABORTED``,
-                               until software restarts the queue
+bound queue halted             packets of its profiles whose first beat the port takes while the
+                               queue is halted pass unhashed, status ``ST_ABORTED``
 =============================  ================================================================
 
 The unit writes one error-log record for every packet that leaves (or is dropped) with a
@@ -354,17 +355,22 @@ Reset and flush
   is ended (its digest words and STATUS never come); the hash reader drops its streams and
   empties their output FIFOs, and the digest writer forgets the partial digests. APPEND packets
   leave without digest beats with ``ST_ABORTED``; RECORD packets keep their stream status and
-  write no record. A job offer stays offered (the offer register is kept) and packets whose job
-  was not yet taken are hashed once the engine is back (CTRL.enable set again); packets whose
-  first beat comes from the engine reset request (``eresetn`` low, synchronized) to the end of
-  the window pass unhashed with ``ST_ABORTED`` whatever their profile. Buffer contents are kept
-  and leave in order; a beat offered on m_axis stays offered until it is taken. The registers
-  come back at their reset values, so software sets the profiles and INL_CTRL again before new
-  packets are taken (s_axis_tready stays low until INL_CTRL.enable is set).
-* INL_CTRL.enable: clearing it stops s_axis_tready from rising for beats not yet offered to the
-  ingress; a beat that the port is holding back (TVALID high, TREADY low) when the enable
-  falls is still taken, once the input skid buffer has room, so the skid buffer's input offer
-  is never withdrawn.
+  write no record. A job offer stays offered (the offer register is kept). A packet is
+  classified in the cycle the port takes its first beat, from the profile, the engine reset
+  state and the bound queue's halt of that cycle: a packet whose first beat was taken before
+  the engine reset request keeps its profile, also while its beats still wait in the ingress,
+  and, if its job was not yet taken, is hashed once the engine is back (CTRL.enable set
+  again); packets whose first beat is taken from the engine reset request (``eresetn`` low,
+  synchronized) to the end of the window pass unhashed with ``ST_ABORTED`` whatever their
+  profile. Buffer contents are kept and leave in order; a beat offered on m_axis stays offered
+  until it is taken. The registers come back at their reset values, so s_axis_tready is low
+  after the window until software sets INL_CTRL.enable again (below); software sets the
+  profiles before that.
+* INL_CTRL.enable: s_axis_tready is high only while INL_CTRL.enable is set, seen one cycle
+  later (the unit sees it at 0 in the cut window), and the input skid buffer has room. A beat
+  that the port is holding back (TVALID high, TREADY low) when the enable falls stays on the
+  port and is taken only after software sets INL_CTRL.enable again; beats already taken go on
+  as usual.
 * Flush (``INL_CTRL.flush``, set by software, cleared by the unit when done): the ingress
   closes the packet it is receiving (its entry ends at the words written) and discards the
   rest of it through its TLAST (s_axis_tready high for those beats), and takes no new packet
