@@ -318,6 +318,13 @@ test_inline_ereset     engine-only reset with 2 to 5 packets held, m_axis_tready
                        offer stays until taken, every held packet leaves in order with its
                        digest (hashlib) or ST_ABORTED without digest beats if its job had been
                        taken; offered and not yet offered cases; stream checkers on
+test_inline_ereset_    engine-only reset with the 16-entry packet table full, a 17th packet
+held                   whole in the input skid buffer and the 18th packet's first beat held
+                       back on s_axis, m_axis_tready low until after the reset: packets 0 to 15
+                       and the 17th leave with their digests (hashlib), the held beat is not
+                       taken while INL_CTRL.enable is 0 after the reset, later packets hashed
+                       after the re-enable (ABORTED accepted only for a first beat taken in the
+                       cut window); error-log records, TVALID rules on both streams
 test_inline_enable_    24 packets of 50 to 1,500 bytes back to back with INL_CTRL.enable written
 toggle                 0 and 1 every 1 to 12 aclk: no assertion fires, every packet leaves whole
                        with the right digest

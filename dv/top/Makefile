@@ -209,6 +209,10 @@
 #   test_inline_mixed         memory jobs beside APPEND packets, both checked
 #   test_inline_ereset        engine-only reset with packets held: the egress offer stays,
 #                             every held packet leaves in order (digest or ABORTED)
+#   test_inline_ereset_held   engine-only reset with the packet table full, one packet whole
+#                             in the input skid buffer and the next first beat held back: that
+#                             packet hashed after the reset, the held beat not taken while
+#                             INL_CTRL.enable is 0, every packet OK with its digest
 #   test_inline_enable_toggle INL_CTRL.enable toggled while packets stream: no assertion fires
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.

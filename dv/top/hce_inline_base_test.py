@@ -19,6 +19,7 @@ from hce_timing import aclk_cycles
 INL_APPEND, INL_RECORD = 0, 1
 INL_OP_HASH, INL_OP_HMAC, INL_OP_KMAC = 0, 1, 2
 INL_CTRL_EN, INL_CTRL_FLUSH = 1 << 0, 1 << 1
+PRF_CTRL_RESET = 0x01000000   # PRF_CTRL after reset: every field 0; the WRR weight 0 reads as 1
 
 
 def prf_ctrl(enable: int, mode: int, op: int, alg: int, queue: int = 0, key: int = 0,
@@ -143,6 +144,44 @@ class HceInlineBaseTest(HceBaseTest):
             else:
                 sb.checked_digests += int(p.digest is not None)
 
+    async def recv_forms(self, pkts: List[HceInlPacket], kinds: Dict[int, str], what: str,
+                         limit: int = 20_000) -> bool:
+        """Receive one output packet per sent packet, in arrival order, each in the form that
+        kinds[serial] allows: "digest" (its data beats and its digest beats, status OK),
+        "aborted" (its data beats, ST_ABORTED on the last) or "either". p.digest is the
+        expected digest; p.status and p.digest are left as the packet came out. False at the
+        first packet that is missing or in no allowed form."""
+        sb = self.env.sb
+        for p in pkts:
+            task = cocotb.start_soon(self.axis.recv_beats())
+            waited = 0
+            while not task.done() and waited < limit:
+                await aclk_cycles(self.env.dut.aclk, 64)
+                waited += 64
+            if not task.done():
+                task.cancel()
+                sb.error(f"{what}: packet {p.serial} ({len(p.msg)} bytes) never left the "
+                         f"output stream")
+                return False
+            tid, beats = task.result()
+            got = [(d, k, last, u & ~TUSER_POISON) for d, k, last, u in beats]
+            forms = {"digest": (tlm.ST_OK, p.digest), "aborted": (tlm.ST_ABORTED, None)}
+            allowed = list(forms) if kinds[p.serial] == "either" else [kinds[p.serial]]
+            match = None
+            for f in allowed:
+                p.status, p.digest = forms[f]
+                if tid == p.tid and got == p.expected_beats():
+                    match = f
+                    break
+            if match is None:
+                sb.error(f"{what}: packet {p.serial} ({len(p.msg)} bytes, {kinds[p.serial]}): "
+                         f"TID {tid}, {len(beats)} beats, last TUSER 0x{beats[-1][3]:x}: not "
+                         f"{' or '.join(allowed)}")
+                return False
+            p.status, p.digest = forms[match]
+            sb.checked_digests += int(match == "digest")
+        return True
+
     async def wait_table_empty(self, limit: int = 20_000) -> bool:
         for _ in range(limit // 32):
             st = await self.env.csr.read(tlm.REG_INL_STATUS)
@@ -155,6 +194,33 @@ class HceInlineBaseTest(HceBaseTest):
     async def read_ram_counter(self, ram: int):
         w = await self.env.csr.read(tlm.REG_CORR_CNT_BASE + 4 * ram)
         return w & 0xFFFF, w >> 16
+
+    async def wait_until(self, cond, limit: int) -> bool:
+        """Wait until cond() holds, sampled at each aclk edge, for at most limit cycles."""
+        dut = self.env.dut
+        for _ in range(limit):
+            if cond():
+                return True
+            await RisingEdge(dut.aclk)
+        return cond()
+
+    async def m_axis_rule(self):
+        """AXI4-Stream: m_axis TVALID, once high, stays high until the transfer (started once
+        by a test, runs to its end)."""
+        dut, sb = self.env.dut, self.env.sb
+        prev_v, prev_r = 0, 0
+        cyc = 0
+        while True:
+            await RisingEdge(dut.aclk)
+            cyc += 1
+            try:
+                v, r = int(dut.m_axis_tvalid.value), int(dut.m_axis_tready.value)
+            except ValueError:
+                continue
+            if prev_v and not prev_r and not v:
+                sb.error(f"m_axis_tvalid fell without a transfer (aclk {cyc}, eresetn "
+                         f"{int(dut.eresetn.value)})")
+            prev_v, prev_r = v, r
 
     async def tready_high_cycles(self, n: int) -> int:
         c = 0

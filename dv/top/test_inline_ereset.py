@@ -42,15 +42,14 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
-from hce_inl_packet import TUSER_POISON, ref_digest
-from hce_inline_base_test import INL_APPEND, HceInlineBaseTest, prf_ctrl
+from hce_inl_packet import ref_digest
+from hce_inline_base_test import INL_APPEND, PRF_CTRL_RESET, HceInlineBaseTest, prf_ctrl
 from hce_lane_monitor import CMD_KIND_LSB, JOB_DESC_LSB, JOB_ID_LSB, OUT_JOB_ID_LSB, \
     OUT_KIND_LSB
 from hce_timing import aclk_cycles
 
 TID = 3
 SAFE_ECLK = 50   # a STATUS word this long before eresetn has reached the inline unit
-PRF_CTRL_RESET = 0x01000000   # every field 0; the WRR weight 0 reads as 1
 
 
 @pyuvm.test()
@@ -63,7 +62,7 @@ class test_inline_ereset(HceInlineBaseTest):
         self.entered, self.ended, self.jobs = {}, {}, {}
         self.ecyc, self.efall = 0, None
         cocotb.start_soon(self._engine_probe())
-        cocotb.start_soon(self._m_axis_rule())
+        cocotb.start_soon(self.m_axis_rule())
         await self._program()
         all_pkts, complete = [], True
         for case, taken in (("b", False), ("b", True), ("a", True), ("a", False)):
@@ -76,14 +75,6 @@ class test_inline_ereset(HceInlineBaseTest):
     async def _program(self):
         await self.set_profile(TID, prf_ctrl(1, INL_APPEND, 0, tlm.ALG_CODE["sha256"]))
         await self.stream_enable(True)
-
-    async def _wait(self, cond, limit: int) -> bool:
-        dut = self.env.dut
-        for _ in range(limit):
-            if cond():
-                return True
-            await RisingEdge(dut.aclk)
-        return cond()
 
     async def _trial(self, case: str, taken: bool):
         env, sb, csr = self.env, self.env.sb, self.env.csr
@@ -103,7 +94,7 @@ class test_inline_ereset(HceInlineBaseTest):
         if case == "a":
             await self.axis.send(pkts[0])
             await self.axis.wait_sent()
-            if not await self._wait(lambda: int(dut.m_axis_tvalid.value), 20_000):
+            if not await self.wait_until(lambda: int(dut.m_axis_tvalid.value), 20_000):
                 sb.error(f"{what}: the first packet's output was never offered")
                 return None
             rest = pkts[1:]
@@ -121,7 +112,7 @@ class test_inline_ereset(HceInlineBaseTest):
                 never_met_engine = set()
             target = (lambda: bool(self.entered)) if case == "b" else \
                 (lambda: len(rest[-1].msg) in self.entered)
-            if not await self._wait(target, 20_000):
+            if not await self.wait_until(target, 20_000):
                 sb.error(f"{what}: no job reached the engine")
                 return None
         held = int(dut.m_axis_tvalid.value)
@@ -151,7 +142,7 @@ class test_inline_ereset(HceInlineBaseTest):
         await env.init_after_reset()
         await self._program()
         self.axis.hold_output(False)
-        ok = await self._recv(pkts, kinds, what)
+        ok = await self.recv_forms(pkts, kinds, what)
         env.watchdog.paused = False
         await self.wait_table_empty()
         await aclk_cycles(dut.aclk, 100)
@@ -173,55 +164,6 @@ class test_inline_ereset(HceInlineBaseTest):
         if p.serial in never_met_engine:
             return "digest"
         return "either"
-
-    async def _recv(self, pkts, kinds, what) -> bool:
-        sb = self.env.sb
-        for p in pkts:
-            task = cocotb.start_soon(self.axis.recv_beats())
-            waited = 0
-            while not task.done() and waited < 20_000:
-                await aclk_cycles(self.env.dut.aclk, 64)
-                waited += 64
-            if not task.done():
-                task.cancel()
-                sb.error(f"{what}: packet {p.serial} ({len(p.msg)} bytes) never left the "
-                         f"output stream")
-                return False
-            tid, beats = task.result()
-            got = [(d, k, last, u & ~TUSER_POISON) for d, k, last, u in beats]
-            forms = {"digest": (tlm.ST_OK, p.digest), "aborted": (tlm.ST_ABORTED, None)}
-            allowed = list(forms) if kinds[p.serial] == "either" else [kinds[p.serial]]
-            match = None
-            for f in allowed:
-                p.status, p.digest = forms[f]
-                if tid == TID and got == p.expected_beats():
-                    match = f
-                    break
-            if match is None:
-                sb.error(f"{what}: packet {p.serial} ({len(p.msg)} bytes, {kinds[p.serial]}): "
-                         f"TID {tid}, {len(beats)} beats, last TUSER 0x{beats[-1][3]:x}: not "
-                         f"{' or '.join(allowed)}")
-                return False
-            p.status, p.digest = forms[match]
-            sb.checked_digests += int(match == "digest")
-        return True
-
-    async def _m_axis_rule(self):
-        """AXI4-Stream: TVALID, once high, stays high until the transfer."""
-        dut, sb = self.env.dut, self.env.sb
-        prev_v, prev_r = 0, 0
-        cyc = 0
-        while True:
-            await RisingEdge(dut.aclk)
-            cyc += 1
-            try:
-                v, r = int(dut.m_axis_tvalid.value), int(dut.m_axis_tready.value)
-            except ValueError:
-                continue
-            if prev_v and not prev_r and not v:
-                sb.error(f"m_axis_tvalid fell without a transfer (aclk {cyc}, eresetn "
-                         f"{int(dut.eresetn.value)})")
-            prev_v, prev_r = v, r
 
     async def _engine_probe(self):
         """Jobs entering the engine (by length) and their STATUS words leaving it (eclk)."""
