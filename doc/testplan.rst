@@ -266,25 +266,31 @@ properties (APPEND digest beat, RECORD packet, too-long, a beat waiting for a fr
 job; null and partial TKEEP beats and stalls on both ports in ``hce_axis_chk``). These cover
 properties are not in the cover-point table below.
 
-=====================  ==========================================================================
-Test                   What it checks
-=====================  ==========================================================================
-test_inline_random     80 (small: 40) packets of 0 to 8 KiB on all 16 TIDs: APPEND and RECORD,
-                       SHA-2, SHA-3 and SHAKE at several output lengths, a disabled and an
-                       unknown profile, a profile maximum; random null bytes and null beats,
-                       back-pressure on s_axis, m_axis and the read streams
-test_inline_too_long   packets at, one over and far over the maximum in both modes; APPEND
-                       packets that fit the buffer with their digest slot exactly, one word over,
-                       and twice the buffer; a RECORD packet three buffers long (hashed)
-test_inline_ecc        single-bit injection (corrected, counted, packet intact), double-bit
-                       injection in APPEND and RECORD packets (poisoned beat, DATA_ECC, no digest,
-                       one record), scrubbing on beside traffic
-test_inline_flush      flush with packets held, one leaving and one partly received, then traffic
-test_inline_abort      engine-only reset with jobs in flight, packets during the reset, traffic
-test_inline_profile    key errors from the engine, a profile disabled with packets in flight, a
-                       halted bound queue
-test_inline_perf       unit figures (INFO) with an engine stand-in answering at once
-=====================  ==========================================================================
+=======================  ==========================================================================
+Test                     What it checks
+=======================  ==========================================================================
+test_inline_random       80 (small: 40) packets of 0 to 8 KiB on all 16 TIDs: APPEND and RECORD,
+                         SHA-2, SHA-3 and SHAKE at several output lengths, a disabled and an
+                         unknown profile, a profile maximum; random null bytes and null beats,
+                         back-pressure on s_axis, m_axis and the read streams
+test_inline_too_long     packets at, one over and far over the maximum in both modes; APPEND
+                         packets that fit the buffer with their digest slot exactly, one word over,
+                         and twice the buffer; a RECORD packet three buffers long (hashed)
+test_inline_ecc          single-bit injection (corrected, counted, packet intact), double-bit
+                         injection in APPEND and RECORD packets (poisoned beat, DATA_ECC, no digest,
+                         one record), scrubbing on beside traffic
+test_inline_flush        flush with packets held, one leaving and one partly received, then traffic
+test_inline_abort        engine-only reset with jobs in flight, packets during the reset, traffic
+test_inline_ereset_held  packets whose first beat waits inside the unit (packet table full) or
+                         is held on the port across an engine-only reset (engine stand-in
+                         answering, then held) or a profile disabled and enabled with another
+                         algorithm, and a reset request one cycle after a first beat's take:
+                         each packet hashed per the profile of its take (hashlib) or ABORTED,
+                         no beat taken while INL_CTRL.enable is 0
+test_inline_profile      key errors from the engine, a profile disabled with packets in flight, a
+                         halted bound queue
+test_inline_perf         unit figures (INFO) with an engine stand-in answering at once
+=======================  ==========================================================================
 
 At the top level (``dv/top``, configuration ``datacenter_rot_inline``, suite
 ``make test-top-datacenter_rot_inline``: the tests below with ``test_smoke``,

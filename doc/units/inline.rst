@@ -384,12 +384,14 @@ Built and tested in ``dv/unit/inline`` (``make test-inline.dc``, ``make test-inl
 ``make test-inline.w64``):
 the ingress, packet table, packet buffer with injection and scrubbing, egress in both modes
 with digest beats, the hash reader with TKEEP compaction and the streaming-last rule on its
-side, the digest writer, the too-long rule, TID errors, flush, the engine-abort input; the
-AXI4-Stream checker bound on both ports and an invariant and cover checker inside. The unit's
-profile inputs are ports; the bench drives them and stands in for the engine (it takes the
-offers, reads the streams, hashes them with hashlib and returns digest and STATUS words). The
-bench runs HASH profiles only: HMAC and KMAC profiles differ from HASH ones only in the job
-fields the unit passes through.
+side, the digest writer, the too-long rule, TID errors, flush, the engine-abort input
+(``test_inline_abort``), a packet's classification at its first beat's take while that beat
+waits inside the unit or on the port across an engine-only reset or a profile change
+(``test_inline_ereset_held``); the AXI4-Stream checker bound on both ports and an invariant
+and cover checker inside. The unit's profile inputs are ports; the bench drives them and
+stands in for the engine (it takes the offers, reads the streams, hashes them with hashlib and
+returns digest and STATUS words). The bench runs HASH profiles only: HMAC and KMAC profiles
+differ from HASH ones only in the job fields the unit passes through.
 
 Built at the top level (``INLINE_EN`` = 1, configuration ``rtl/cfg/datacenter_rot_inline.f``,
 linted and elaborated by ``make lint`` and ``make elab``; top-level suite

@@ -14,6 +14,9 @@
 #                       digest) injection into the packet buffer; scrubbing on
 #   test_inline_flush   flush with packets queued and one leaving, then traffic again
 #   test_inline_abort   engine-only reset with jobs in flight: APPEND packets leave ABORTED
+#   test_inline_ereset_held packets whose first beat waits inside, or is held on the port,
+#                       through an engine-only reset or a profile change: classified at the
+#                       port's take; the port closed while INL_CTRL.enable is 0
 #   test_inline_profile key errors from the engine, a profile disabled with packets in flight, a
 #                       halted bound queue
 #   test_inline_perf    unit figures (INFO): input rate of back-to-back 4 KiB APPEND packets and
@@ -28,7 +31,7 @@ SIM_BUILD := $(BUILD_DIR)/sim_build_$(CONFIG)
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_inline
 INL_TESTS := test_inline_random test_inline_too_long test_inline_ecc test_inline_flush
-INL_TESTS += test_inline_abort test_inline_profile test_inline_perf
+INL_TESTS += test_inline_abort test_inline_ereset_held test_inline_profile test_inline_perf
 comma := ,
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(INL_TESTS)))
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)

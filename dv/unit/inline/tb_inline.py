@@ -11,6 +11,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.simtime import convert, get_sim_time
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 from inline_defs import *  # noqa: F401,F403 (constants re-exported to the tests)
@@ -18,6 +19,8 @@ from inline_defs import (APPEND, BB, DEPTH, NUM_STREAMS, PKTS, PROF_W, RECORD, S
                          ST_DATA_ECC, ST_OK, ST_PACKET_TOO_LONG, ST_STREAM_TID, digest)
 from inline_packet import Packet, make_beats  # noqa: F401 (re-exported)
 from inline_profile import Profile  # noqa: F401 (re-exported)
+
+CLK_NS = 2                   # aclk period
 
 
 class InlineEnv:
@@ -58,11 +61,17 @@ class InlineEnv:
         self.capture_only = False    # collect output beats without checking them
         self.delivered = set()       # packet serials whose STATUS word reached the unit
         self.taken = set()           # packet serials whose job was taken
+        # s_axis transfers: (time in simulator steps, packet serial, beat index, eng_busy_i,
+        # enable_i), the inputs as sampled at the transfer's clock edge.
+        self.s_takes = []
+        self.clk_steps = 0           # aclk period in simulator steps
+        self.allocs = 0              # packet-table entries allocated
 
     # ------------------------------------------------------------------------------------------
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk_i, CLK_NS, unit="ns").start())
+        self.clk_steps = int(convert(CLK_NS, "ns", to="step"))
         dut.rst_ni.value = 0
         dut.s_axis_tvalid_i.value = 0
         dut.s_axis_tdata_i.value = 0
@@ -109,8 +118,17 @@ class InlineEnv:
             beats = make_beats(nbytes, null_prob=null_prob, rng=self.rng)
         pkt = Packet(self.serial, tid, beats)
         self.serial += 1
-        prof = self.profiles[tid]
+        self.expect(pkt, self.profiles[tid])
+        self.sent.append(pkt)
+        self.tx_queue.append(pkt)
+        return pkt
+
+    def expect(self, pkt, prof):
+        """Form a packet's expected result from the profile that classifies it."""
+        beats = pkt.beats
         pkt.mode = prof.mode
+        pkt.hashed = False
+        pkt.expect_digest = None
         if not (prof.enable and prof.known()):
             pkt.expect_status = ST_STREAM_TID
         else:
@@ -127,9 +145,6 @@ class InlineEnv:
             else:
                 pkt.expect_status = ST_OK
                 pkt.expect_digest = digest(prof.alg, out_len, pkt.msg)
-        self.sent.append(pkt)
-        self.tx_queue.append(pkt)
-        return pkt
 
     async def drain(self, timeout=300_000):
         """Wait until every packet sent has left on m_axis (a cycle watchdog, not wall time)."""
@@ -224,6 +239,10 @@ class InlineEnv:
             dut.s_axis_tvalid_i.value = int(valid)
             await ReadOnly()
             if valid and dut.s_axis_tready_o.value:
+                # The transfer happens at the next edge; the inputs read here are those it samples
+                # (tests drive them just after an edge, as the drivers do).
+                self.s_takes.append((get_sim_time() + self.clk_steps, pkt.serial, beat_i,
+                                     int(dut.eng_busy_i.value), int(dut.enable_i.value)))
                 valid = False
                 beat_i += 1
                 if beat_i == len(pkt.beats):
@@ -314,6 +333,7 @@ class InlineEnv:
             if int(dut.u_ing.alloc_o.value):
                 self.slot_serial[int(dut.u_ptab.tail_q.value) & (PKTS - 1)] = alloc_serial
                 alloc_serial += 1
+                self.allocs = alloc_serial
             if int(dut.err_valid_o.value):
                 v = int(dut.err_o.value)
                 self.err_records.append(((v >> 23) & 0xFF, (v >> 19) & 0xF, v & 0xFFFF))
