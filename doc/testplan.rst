@@ -301,40 +301,41 @@ beats) and ``hce_inline_base_test`` compares every output beat with the specific
 output; digests come from hashlib. ``hce_axis_chk`` runs on both top-level streams through the
 bind on ``hce_inline``.
 
-=====================  ==========================================================================
-Test                   What it checks
-=====================  ==========================================================================
-test_inline_regs       profile words (undefined bits, weight and slot count 0 read 1), writes to
-                       an enabled profile ignored but clearing enable, read-only and unmapped
-                       offsets SLVERR, INL_CTRL.enable gating s_axis_tready, the counters
-test_inline_errors     disabled and unknown TIDs (four kinds) byte for byte with STREAM_TID, one
-                       packet longer than the buffer, error-log records and ERR_CAUSE bit 7;
-                       single- and double-bit packet-buffer injection; flush with the output held
-test_inline_random     the acceptance test: random packets of 0 to 8 KiB on random TIDs in both
-                       modes and several algorithms against hashlib, RECORD digest-ring slots,
-                       too-long packets (profile maximum and longer than the buffer). Fails
-                       until RECORD output is built (known failure)
-test_inline_append     random APPEND HASH packets of 0 to 8 KiB, too-long packets, TID errors
-test_inline_latency    64-byte SHA-256 APPEND on an idle engine, TLAST in to last digest beat out
-                       (INFO)
-test_inline_perf       4 KiB SHA-256 APPEND back to back, eclk per two blocks per core as
-                       ``test_pair_perf`` measures (target 72; known failure, README)
-test_inline_mixed      memory jobs on every queue beside APPEND packets, both checked
-test_inline_ereset     engine-only reset with 2 to 5 packets held, m_axis_tready low: the egress
-                       offer stays until taken, every held packet leaves in order with its
-                       digest (hashlib) or ST_ABORTED without digest beats if its job had been
-                       taken; offered and not yet offered cases; stream checkers on
-test_inline_ereset_    engine-only reset with the 16-entry packet table full, a 17th packet
-held                   whole in the input skid buffer and the 18th packet's first beat held
-                       back on s_axis, m_axis_tready low until after the reset: packets 0 to 15
-                       and the 17th leave with their digests (hashlib), the held beat is not
-                       taken while INL_CTRL.enable is 0 after the reset, later packets hashed
-                       after the re-enable (ABORTED accepted only for a first beat taken in the
-                       cut window); error-log records, TVALID rules on both streams
-test_inline_enable_    24 packets of 50 to 1,500 bytes back to back with INL_CTRL.enable written
-toggle                 0 and 1 every 1 to 12 aclk: no assertion fires, every packet leaves whole
-                       with the right digest
-=====================  ==========================================================================
+=========================  =========================================================================
+Test                       What it checks
+=========================  =========================================================================
+test_inline_regs           profile words (undefined bits, weight and slot count 0 read 1), writes to
+                           an enabled profile ignored but clearing enable, read-only and unmapped
+                           offsets SLVERR, INL_CTRL.enable gating s_axis_tready, the counters
+test_inline_errors         disabled and unknown TIDs (four kinds) byte for byte with STREAM_TID, one
+                           packet longer than the buffer, error-log records and ERR_CAUSE bit 7;
+                           single- and double-bit packet-buffer injection; flush with the output
+                           held
+test_inline_random         the acceptance test: random packets of 0 to 8 KiB on random TIDs in both
+                           modes and several algorithms against hashlib, RECORD digest-ring slots,
+                           too-long packets (profile maximum and longer than the buffer). Fails
+                           until RECORD output is built (known failure)
+test_inline_append         random APPEND HASH packets of 0 to 8 KiB, too-long packets, TID errors
+test_inline_latency        64-byte SHA-256 APPEND on an idle engine, TLAST in to last digest beat
+                           out (INFO)
+test_inline_perf           4 KiB SHA-256 APPEND back to back, eclk per two blocks per core as
+                           ``test_pair_perf`` measures (target 72; known failure, README)
+test_inline_mixed          memory jobs on every queue beside APPEND packets, both checked
+test_inline_ereset         engine-only reset with 2 to 5 packets held, m_axis_tready low: the egress
+                           offer stays until taken, every held packet leaves in order with its
+                           digest (hashlib) or ST_ABORTED without digest beats if its job had been
+                           taken; offered and not yet offered cases; stream checkers on
+test_inline_ereset_held    engine-only reset with the 16-entry packet table full, a 17th packet
+                           whole in the input skid buffer and the 18th packet's first beat held back
+                           on s_axis, m_axis_tready low until after the reset: packets 0 to 15 and
+                           the 17th leave with their digests (hashlib), the held beat is not taken
+                           while INL_CTRL.enable is 0 after the reset, later packets hashed after
+                           the re-enable (ABORTED accepted only for a first beat taken in the cut
+                           window); error-log records, TVALID rules on both streams
+test_inline_enable_toggle  24 packets of 50 to 1,500 bytes back to back with INL_CTRL.enable written
+                           0 and 1 every 1 to 12 aclk: no assertion fires, every packet leaves whole
+                           with the right digest
+=========================  =========================================================================
 
 Not written yet: key-error, HMAC/KMAC and halted-queue tests at the top level, the CQ-record
 check of RECORD packets, and the WRR share of mixed traffic.
