@@ -406,9 +406,11 @@ elab` fails on any named signal the front end drives with an undefined constant.
 Main carries, beside the next-release options behind their parameters, these changes in the
 shipped configurations since v1.0: the kept CHAIN midstate and its release clear, the spill
 credit, the one-record scrub rule, the lane-control split of the cluster, the error-cause fix,
-and the mends of this landing (a queue enabled again before its disable's descriptor reads
-returned, the read-only engine registers answering SLVERR to a write; in the inline option the
-unit on the port reset and the ingress skid valid). The release criteria on main:
+a queue enabled again before its disable's descriptor reads returned, and the read-only engine
+registers answering SLVERR to a write. In the inline option, which no shipped configuration
+builds: the unit on the port reset, the ingress skid buffer's input offered only in an s_axis
+transfer, and a packet classified in the cycle the port takes its first beat. The release
+criteria on main:
 
 - Every feature of the requirements is on main and tested at the top level; the next-release
   options that are incomplete are listed as such below.
@@ -479,8 +481,17 @@ Not built yet:
   timed); a command of the other source waits until its stream's commands in flight have
   ended (no-deadlock argued, not proven); a queue abort of the bound queue ends its inline jobs
   ABORTED (not tested); after an engine-only reset the unit's registers (profiles, INL_CTRL)
-  are at their reset values, so held packets whose job was not taken are hashed once software
-  has set them and CTRL.enable again; `test_reset_under_traffic` fails in the inline build
+  are at their reset values: a packet whose first beat the port took before the reset keeps
+  the profile of that cycle and is hashed once CTRL.enable is set again, and s_axis takes no
+  beat until INL_CTRL.enable is set again; HMAC and KMAC packets held across an engine-only
+  reset use their key slot as it is after the reset (the packet keeps the slot number only;
+  not tested); a flush running at an engine-only reset whose packet table holds a job offer
+  ends only once CTRL.enable is set again (read in the RTL, not tested); INL_STATUS's count of
+  packets in the table reads wrong once the table's pointers have wrapped (the difference of
+  the 5-bit pointers is taken in 8 bits, for example 238 for 14 packets; seen in the unit
+  bench, not mended: `test_inline_ereset_held` counts allocations instead); a first beat taken
+  in the aclk after its bound queue halts is still hashed (the per-profile facts are one aclk
+  behind the registers and the halted flags); `test_reset_under_traffic` fails in the inline build
   ("WVALID dropped before its handshake"; it is not in that build's subset, and it failed the
   same way before the unit moved to the port reset).
   Recomputation (`doc/units/verify.rst`): session staging and the save compare are not built,
