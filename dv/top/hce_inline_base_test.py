@@ -108,22 +108,30 @@ class HceInlineBaseTest(HceBaseTest):
         for p in pkts:
             await self.axis.send(p)
 
+    async def recv_packet(self, limit: int):
+        """The next output packet as (TID, beats), or None when none has ended within limit
+        aclk (checked every 64 aclk)."""
+        task = cocotb.start_soon(self.axis.recv_beats())
+        waited = 0
+        while not task.done() and waited < limit:
+            await aclk_cycles(self.env.dut.aclk, 64)
+            waited += 64
+        if not task.done():
+            task.cancel()
+            return None
+        return task.result()
+
     async def recv_check(self, pkts: List[HceInlPacket], what: str, limit: int = 200_000):
         """Receive one output packet per sent packet, in arrival order, and compare every beat
         with the specification's output (TDATA of a poisoned beat excepted)."""
         sb = self.env.sb
         for p in pkts:
-            task = cocotb.start_soon(self.axis.recv_beats())
-            waited = 0
-            while not task.done() and waited < limit:
-                await aclk_cycles(self.env.dut.aclk, 64)
-                waited += 64
-            if not task.done():
-                task.cancel()
+            got = await self.recv_packet(limit)
+            if got is None:
                 sb.error(f"{what}: packet {p.serial} (tid {p.tid}) never left the output "
                          f"stream ({limit} aclk)")
                 return
-            tid, beats = task.result()
+            tid, beats = got
             want = p.expected_beats()
             if tid != p.tid:
                 sb.error(f"{what}: packet {p.serial}: TID {tid}, {p.tid} expected")
@@ -153,17 +161,12 @@ class HceInlineBaseTest(HceBaseTest):
         first packet that is missing or in no allowed form."""
         sb = self.env.sb
         for p in pkts:
-            task = cocotb.start_soon(self.axis.recv_beats())
-            waited = 0
-            while not task.done() and waited < limit:
-                await aclk_cycles(self.env.dut.aclk, 64)
-                waited += 64
-            if not task.done():
-                task.cancel()
+            out = await self.recv_packet(limit)
+            if out is None:
                 sb.error(f"{what}: packet {p.serial} ({len(p.msg)} bytes) never left the "
                          f"output stream")
                 return False
-            tid, beats = task.result()
+            tid, beats = out
             got = [(d, k, last, u & ~TUSER_POISON) for d, k, last, u in beats]
             forms = {"digest": (tlm.ST_OK, p.digest), "aborted": (tlm.ST_ABORTED, None)}
             allowed = list(forms) if kinds[p.serial] == "either" else [kinds[p.serial]]
