@@ -998,19 +998,22 @@ checks run outside the per-landing CI (minutes of synthesis and a long Verilator
   (``dv/top/gl/hce_gl_xcheck_tb.sv``). Both resets are held low for 16 aclk cycles with every
   other input idle, then released; from 32 to 96 aclk cycles after the release every control
   output (the valid and ready of the five AXI4 channels and the five AXI4-Lite channels, the key
-  port's ready, ``irq_err_o`` and each ``irq_cq_o`` bit) must be known. The check prints every
+  port's ready, ``irq_err_o``, each ``irq_cq_o`` bit, and the stream ports' ``s_axis_tready``
+  and ``m_axis_tvalid``, tied off in Secure-boot) must be known. The check prints every
   output it checked and fails on any unknown bit.
 
-Measured (``make gl-xcheck``, ``make gl-smoke``) on the RTL of main at commit 92f009f:
+Measured (``make gl-xcheck``, ``make gl-smoke``) on the RTL of main at commit 5559a39 (the
+shipped configurations' RTL of this landing; later commits change the inline option, which
+Secure-boot does not build, the testbench and documents):
 
-- Netlist: 376,886 cells (53,278 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
-  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 50,744
-  um2 without the macros; 82 minutes for the netlist and its Verilator view on the shared
-  machine (Yosys 2.1 GB peak).
-- ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
-  (the netlist started from X); every one of the 14 control outputs is known from 32 to 96 aclk
-  cycles after the release. Icarus build and run about four minutes.
+- Netlist: 378,028 cells (52,962 flops) and 16 RAM macros (12 x fakeregfile_128x64 for the
+  context store and the node stack, 4 x fakeregfile_32x46 for the read reorder buffer), 50,729
+  um2 without the macros; 49 minutes for the netlist and 3 for its Verilator view on a machine
+  shared with the layout run, the length sweep and CI.
 - ``make gl-smoke``: PASS, test_smoke on Secure-boot: two completions, two digests (SHA-256 and
   SHA3-256) checked against the model and OpenSSL, status OK. The Verilator build of the
-  flattened netlist took 63 minutes at the machine's load (about 40 on an idle machine) and
-  8.8 GB; the test runs in seconds.
+  flattened netlist took 55 minutes at a load of 12 to 17 on 8 cores; the test runs in
+  seconds.
+- ``make gl-xcheck``: PASS. All 64 bits of ``m_axi_wdata`` are still unknown at the release
+  (the netlist started from X); every one of the 16 control outputs is known from 32 to 96
+  aclk cycles after the release. Icarus build and run about two minutes.

@@ -351,7 +351,7 @@ figure without a requirement is printed by its test as INFO.
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes) | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack of a unit's own paths; assembled timing of the top level | all 64 units; >= 0 ps | 28 of 64 routed clean on main's RTL (smallest margins: setup +37.0 ps core_ctrl WC, hold +17.3 ps core_ctrl BC); none failed a check; 5 in layout, 31 not laid out (time); assembled WC setup -37,786.3 / hold -38,415.3 ps, BC -13,723.1 / -15,325.8 ps (26 units routed when it ran, the clock pins of the cluster units without layout behind no tree); MISS after five runs | `make pnr` (`make pnr-report`, `make pnr-sta`) |
-| Secure-boot gate-level netlist on main's RTL (378,028 cells): reset from X; test_smoke | pass | PASS (16 control outputs known 32 to 96 aclk after both resets release); test_smoke not run to the end (its Verilator build was unfinished at the landing) | `make gl-xcheck`; `make gl-smoke` |
+| Secure-boot gate-level netlist on main's RTL (378,028 cells): reset from X; test_smoke | pass | PASS (16 control outputs known 32 to 96 aclk after both resets release); PASS (two jobs, SHA-256 and SHA3-256, digests checked) | `make gl-xcheck`; `make gl-smoke` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), release RTL | pass | PASS, 4 of 4 | `make test-ram` |
 | line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
 | mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` (in `make ci`) |
@@ -428,10 +428,11 @@ criteria on main:
   minimum delays it first showed hold -8.9 ps from the asynchronous `inj_en_i` into its
   synchronizer, whose hold the SDC no longer checks (integration page); the second timing
   (`SYN_STA_ONLY=1`, the committed SDC) is the figure.
-- `make gl-xcheck` on this RTL (the Secure-boot netlist, 378,028 cells, from X in Icarus):
-  PASS, 16 control outputs known 32 to 96 aclk after both resets release. `make gl-smoke` on
-  this netlist (test_smoke in Verilator) had not finished its Verilator build (103 of 188
-  objects) when this landing was made: not run to the end.
+- `make gl-xcheck` and `make gl-smoke` on this RTL (the Secure-boot netlist, 378,028 cells,
+  built from commit 5559a39, whose shipped RTL is this landing's): both PASS; from X in Icarus
+  the 16 control outputs are known 32 to 96 aclk after both resets release, and test_smoke on
+  the netlist in Verilator completes its SHA-256 and SHA3-256 jobs with digests checked against
+  the model and OpenSSL.
 - `make pnr` does not pass (fifth run, every unit laid out again under the new port budgets,
   minimum delays and reference pins): 28 of the 64 Secure-boot layout units routed clean (no
   unrouted net, no DRC, their own paths met at WC and BC after extraction; smallest margins
