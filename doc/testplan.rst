@@ -599,11 +599,12 @@ time, so the times below are upper bounds, each with at most three jobs of these
   test. The run found a fault of the report (a unit suite's one coverage file taken for missing
   per-test data) and a stale exclusion (the clock gate, now in every build); both were fixed and
   the report rerun on the same data.
-* ``make -C dv/unit/cluster sweep``: run once on commit 92f009f (the base RTL of this
-  landing), 128-bit data, split over processes by mode (``HCE_SWEEP_ALGS``) on the shared
-  machine, 2 h 35 min: 14 of 14 modes, 25,895 lengths, 0 errors (SHA-224 and SHA-384 report
-  their result in the test's per-mode line only; their processes were stopped after that mode).
-  An earlier run on commit e442742 stopped after 11 modes (22,673 lengths, 0 errors).
+* ``make -C dv/unit/cluster sweep``: run on commit 5559a39 (main's cluster RTL), 128-bit data,
+  split over processes by mode (``HCE_SWEEP_ALGS``) on a machine shared with CI, the layout run
+  and the gate-level build, 2 h 47 min: 14 of 14 modes, 25,895 lengths, 0 errors (SHA-384
+  reports its result in the test's per-mode line only; its process was stopped after that mode
+  to start the other SHA-512 modes apart). The same on commit 92f009f (2 h 35 min); an earlier
+  run on commit e442742 stopped after 11 modes (22,673 lengths, 0 errors).
 
 Cover points
 ------------

@@ -440,10 +440,10 @@ criteria on main:
   and 31 not laid out (time); the assembled timing (`make pnr-sta`) fails at both corners by
   tens of nanoseconds, from the units without layout (integration page, Layout units and
   results). Listed in Known issues, as the release criteria allow after two attempts.
-- The full length sweep (`make -C dv/unit/cluster sweep`) was not run on this RTL: it was
-  started in two processes and ended after an hour without a finished mode, to leave the
-  machine to CI and the layout (its last full run, on commit 92f009f: 14 of 14 modes, 25,895
-  lengths, 0 errors; on the v1.0 RTL 13 of 14 modes with 0 errors, SHA-256 unfinished).
+- The full length sweep (`make -C dv/unit/cluster sweep`, 128-bit data) on this RTL (commit
+  5559a39, whose cluster RTL is this landing's): 14 of 14 modes, 25,895 lengths, 0 errors, in
+  2 h 47 min split over processes by mode on the shared machine (the SHA-384 process was ended
+  after its mode's line and reports in that line only).
 
 ## Known issues
 
@@ -701,10 +701,9 @@ Sign-off and physical design:
   `hce_core_rom` (inferred as a 16,384-bit ROM) past its memory limit for that one unit.
 - The full cluster sweep (`make -C dv/unit/cluster sweep`, every length within 9 bytes of every
   block or rate boundary up to 8 KiB, every mode, 128-bit data) ran in full once, on commit
-  92f009f (14 of 14 modes, 25,895 lengths, 0 errors); on the v1.0 RTL 13 of 14 modes with 0
-  errors (22,438 lengths), SHA-256 unfinished; on main's RTL it was not run to the end (two
-  processes were ended after an hour with no mode finished, to leave the machine to CI and the
-  layout). It stays outside CI because of its run time; CI runs a deterministic sample of it.
+  92f009f and on main's RTL (commit 5559a39), 14 of 14 modes, 25,895 lengths, 0 errors each
+  time; on the v1.0 RTL 13 of 14 modes with 0 errors (22,438 lengths), SHA-256 unfinished. It
+  stays outside CI because of its run time; CI runs a deterministic sample of it.
 - `make synth` (Datacenter-RoT) on main's RTL: 1,135,124 cells (135,532 flops), 15 RAM macros,
   setup met at both clocks (aclk +191.3 ps from `m_axi_bid` into the write DMA, eclk +177.8 ps
   in the padding lane), before placement with ideal clocks (syn/sta.tcl: a propagated clock through each cluster's clock gate drives every
