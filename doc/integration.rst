@@ -654,7 +654,7 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_key_load_arb`` ``u_bus_top.u_key_load_arb``
      - aclk
      - 4,125
-     - not laid out (time)
+     - failed at clock-tree synthesis (sixth run): 539 endpoints with setup violations after CTS, the hold repair stopped at the flow's buffer limit (RSZ-0060) after 1,573 hold buffers
    * - ``dcpl_reg``
      - ``hce_skid_buf`` ``u_bus_top.u_dma.u_dcpl_reg``
      - aclk
@@ -669,7 +669,7 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_axi_mux`` ``u_bus_top.u_dma.u_axi_mux``
      - aclk
      - 3,805
-     - not laid out (time)
+     - 4,799 cells, 636.2 um2; setup WC 64.5 / BC 330.8 ps, hold WC 28.9 / BC 18.9 ps; port-to-port -310.9 / 55.5 ps; 0 unrouted, 0 DRC (sixth run)
    * - ``ras_evt_arb``
      - ``hce_ras_evt_arb`` ``u_eng_top.u_ras_evt_arb``
      - eclk
@@ -739,7 +739,7 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_seq`` ``u_eng_top.gen_cluster[0].u_cluster.u_seq``
      - eclk
      - 3,564
-     - not laid out (time)
+     - 4,225 cells, 575.0 um2; setup WC 159.7 / BC 453.1 ps, hold WC 38.7 / BC 23.4 ps; port-to-port -531.1 / 10.0 ps; 0 unrouted, 0 DRC (sixth run)
    * - ``cl_ctx``
      - ``hce_cluster_ctx`` ``u_eng_top.gen_cluster[0].u_cluster.u_lanes.u_ctx``
      - eclk
@@ -834,12 +834,12 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_sha2_sched`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_sha2_sched``
      - eclk
      - 3,629
-     - not laid out (time)
+     - 4,033 cells, 464.4 um2; setup WC 64.5 / BC 137.1 ps, hold WC 58.0 / BC 32.1 ps; port-to-port 204.4 / 66.8 ps; 0 unrouted, 0 DRC (sixth run)
    * - ``core_bbuf``
      - ``hce_core_bbuf`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_bbuf``
      - eclk
      - 33,403
-     - not laid out (time)
+     - stopped in detailed routing (sixth run): 16,888 violations after the router's first iteration, 3 h 25 min after its start
    * - ``core_hreg``
      - ``hce_core_hreg`` ``u_eng_top.gen_cluster[0].u_cluster.u_core.u_hreg``
      - eclk
@@ -884,7 +884,7 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
      - 4,425
-     - not laid out (time)
+     - in layout when this was written (sixth run)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
@@ -929,12 +929,12 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_qm_fetch`` ``u_bus_top.u_qm.u_fetch``
      - aclk
      - 3,447
-     - not laid out (time)
+     - 4,304 cells, 603.5 um2; setup WC 71.0 / BC 337.0 ps, hold WC 35.4 / BC 21.6 ps; port-to-port -308.4 / 64.2 ps; 0 unrouted, 0 DRC (sixth run)
    * - ``qm_desc_bank``
      - ``hce_ecc_ram_2p`` ``u_bus_top.u_qm.u_desc_buf.gen_bank[0].u_bank``
      - aclk
      - 4,413
-     - not laid out (time)
+     - 4,399 cells, 628.0 um2; setup WC 383.5 / BC 476.0 ps, hold WC 29.1 / BC 17.4 ps; port-to-port -145.0 / 45.0 ps; 0 unrouted, 0 DRC (sixth run)
    * - ``qm_desc_scrub``
      - ``hce_scrub_ctl`` ``u_bus_top.u_qm.u_desc_buf.u_scrub``
      - aclk
@@ -968,6 +968,20 @@ fails at both corners: WC setup -37,786.3 ps and hold -38,415.3 ps, BC setup -13
 nanoseconds of clock latency inside the cluster against about 0 outside), and the reset
 synchronizers' outputs drive unbuffered reset pins; with every unit laid out the clock pins are
 behind their own trees. The misses are listed in the README's known issues.
+
+Sixth run: the 36 units the fifth run had not laid out, on the RTL of commit 5559a39 (the
+shipped configurations' RTL of the fifth run's landing) with the committed constraints, the
+largest and the smallest first, two at a time with two threads each, on a machine shared with
+CI, the length sweep and the gate-level build (a load of 10 to 18 on 8 cores). Rows marked
+"(sixth run)" come from it. ``qm_fetch``, ``cl_seq``, ``core_sha2_sched``, ``axi_mux`` and
+``qm_desc_bank`` routed clean (4,000 to 4,800 cells, 24 to 39 minutes each); ``key_load_arb``
+failed at clock-tree synthesis (setup violations at 539 endpoints after CTS, 2,642 port bits on
+a 110 um die, and the hold repair stopped at the flow's buffer limit): a second attempt, with
+its RTL or budget changed, was not made; ``core_bbuf`` (33,403 cells) was stopped in detailed
+routing with 16,888 violations after the first iteration; ``cdc_out_fifo`` was in layout and
+28 units were not laid out (time). With the fifth run, 33 of the 64 units are routed clean
+(their figures from two runs of the same shipped RTL). The assembled timing was not run again
+(the fifth run's routed netlists are not on this machine).
 
 Not layout units: ``hce_rdcmd_arb`` (``u_eng_top.u_rdcmd_arb``) is wires only with one cluster
 (the flow leaves no cell once it removes the port buffers; a ``none`` line); the glue of the
