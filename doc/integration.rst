@@ -884,7 +884,7 @@ marks a unit whose layout was not started or not finished when this was written.
      - ``hce_async_fifo`` ``u_cdc.u_out_fifo``
      - e2a
      - 4,425
-     - in layout when this was written (sixth run)
+     - 4,443 cells, 632.6 um2; setup WC 55.8 / BC 299.4 ps, hold WC 34.3 / BC 20.5 ps; port-to-port none / none ps; 0 unrouted, 0 DRC (sixth run)
    * - ``cdc_ras_fifo``
      - ``hce_async_fifo`` ``u_cdc.u_ras_fifo``
      - e2a
@@ -973,13 +973,14 @@ Sixth run: the 36 units the fifth run had not laid out, on the RTL of commit 555
 shipped configurations' RTL of the fifth run's landing) with the committed constraints, the
 largest and the smallest first, two at a time with two threads each, on a machine shared with
 CI, the length sweep and the gate-level build (a load of 10 to 18 on 8 cores). Rows marked
-"(sixth run)" come from it. ``qm_fetch``, ``cl_seq``, ``core_sha2_sched``, ``axi_mux`` and
-``qm_desc_bank`` routed clean (4,000 to 4,800 cells, 24 to 39 minutes each); ``key_load_arb``
+"(sixth run)" come from it. ``qm_fetch``, ``cl_seq``, ``core_sha2_sched``, ``axi_mux``,
+``qm_desc_bank`` and ``cdc_out_fifo`` routed clean (4,000 to 4,800 cells, 24 to 39 minutes
+each); ``key_load_arb``
 failed at clock-tree synthesis (setup violations at 539 endpoints after CTS, 2,642 port bits on
 a 110 um die, and the hold repair stopped at the flow's buffer limit): a second attempt, with
 its RTL or budget changed, was not made; ``core_bbuf`` (33,403 cells) was stopped in detailed
-routing with 16,888 violations after the first iteration; ``cdc_out_fifo`` was in layout and
-28 units were not laid out (time). With the fifth run, 33 of the 64 units are routed clean
+routing with 16,888 violations after the first iteration, and 28 units were not laid out
+(time). With the fifth run, 34 of the 64 units are routed clean
 (their figures from two runs of the same shipped RTL). The assembled timing was not run again
 (the fifth run's routed netlists are not on this machine).
 

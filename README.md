@@ -350,7 +350,7 @@ figure without a requirement is printed by its test as INFO.
 | two SHA-2 rounds per cycle (`datacenter_rot_2r`): SHA-512 eclk per 1024-bit block / dual-lane SHA-256 eclk per two blocks / single-lane SHA-256 eclk per block, one cluster | <= 48 / <= 40 / <= 40 | 44.00 / 36.06 / 36.00 | `make -C dv/unit/cluster perf SHA2_RPC=2` |
 | two SHA-2 rounds per cycle: dual-lane SHA-256 at the top level, 40 queued 4 KiB jobs, eclk per two blocks per core; 16 SHA-256 chains of 15 steps (54-byte template, one-byte counter at 17, 32 feedback bytes at 22, 32 output bytes) | <= 40; INFO | 37.30 (worst core 37.53); 2,077 eclk (measured before the direct chain feedback landed) | `make -C dv/top perf CFG=datacenter_rot_2r` (`test_pair_perf`, `test_chain_perf`) |
 | two SHA-2 rounds per cycle: one cluster at eclk 400 MHz, ASAP7 slow corner, worst setup slack | >= 0 ps | -12.1 ps after three attempts (best period 2.512 ns, 398 MHz: 9.3 bits/ns SHA-512 and 11.3 bits/ns dual-lane SHA-256 per core); MISS, in the tree sequencer's leaf address path and two padding-unit bits; the core's worst endpoint +14.9 ps; 197,585 cells; RTL before the block-buffer cut (first two attempts -457 ps) | `make synth-core SHA2_RPC=2` |
-| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack of a unit's own paths; assembled timing of the top level | all 64 units; >= 0 ps | 33 of 64 routed clean on main's RTL over two runs (fifth: 28; sixth, of the 36 others: 5) (smallest margins: setup +37.0 ps core_ctrl WC, hold +17.3 ps core_ctrl BC); `key_load_arb` failed at CTS (sixth run); `core_bbuf` stopped in routing, `cdc_out_fifo` in layout, 28 not laid out (time); assembled timing (fifth run) WC setup -37,786.3 / hold -38,415.3 ps, BC -13,723.1 / -15,325.8 ps (26 units routed when it ran, the clock pins of the cluster units without layout behind no tree); MISS after six runs | `make pnr` (`make pnr-report`, `make pnr-sta`) |
+| Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack of a unit's own paths; assembled timing of the top level | all 64 units; >= 0 ps | 34 of 64 routed clean on main's RTL over two runs (fifth: 28; sixth, of the 36 others: 6) (smallest margins: setup +37.0 ps core_ctrl WC, hold +17.3 ps core_ctrl BC); `key_load_arb` failed at CTS (sixth run); `core_bbuf` stopped in routing, 28 not laid out (time); assembled timing (fifth run) WC setup -37,786.3 / hold -38,415.3 ps, BC -13,723.1 / -15,325.8 ps (26 units routed when it ran, the clock pins of the cluster units without layout behind no tree); MISS after six runs | `make pnr` (`make pnr-report`, `make pnr-sta`) |
 | Secure-boot gate-level netlist on main's RTL (378,028 cells): reset from X; test_smoke | pass | PASS (16 control outputs known 32 to 96 aclk after both resets release); PASS (two jobs, SHA-256 and SHA3-256, digests checked) | `make gl-xcheck`; `make gl-smoke` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), release RTL | pass | PASS, 4 of 4 | `make test-ram` |
 | line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
@@ -439,12 +439,12 @@ criteria on main:
   setup +37.0 ps and hold +17.3 ps, both `core_ctrl`), none failed, 36 not finished (time); the
   assembled timing (`make pnr-sta`) fails at both corners by tens of nanoseconds, from the
   units without layout. Sixth run (the 36 others, largest and smallest first): `qm_fetch`,
-  `cl_seq`, `core_sha2_sched`, `axi_mux` and `qm_desc_bank` routed clean, `key_load_arb` failed
-  at clock-tree synthesis (setup violations at 539 endpoints, hold repair at the flow's buffer
-  limit), `core_bbuf` was stopped in detailed routing (16,888 violations after the first
-  iteration), `cdc_out_fifo` was in layout and 28 were not laid out (time); 33 of 64 routed
-  clean over the two runs (integration page, Layout units and results). Listed in Known
-  issues, as the release criteria allow after two attempts.
+  `cl_seq`, `core_sha2_sched`, `axi_mux`, `qm_desc_bank` and `cdc_out_fifo` routed clean,
+  `key_load_arb` failed at clock-tree synthesis (setup violations at 539 endpoints, hold repair
+  at the flow's buffer limit), `core_bbuf` was stopped in detailed routing (16,888 violations
+  after the first iteration) and 28 were not laid out (time); 34 of 64 routed clean over the
+  two runs (integration page, Layout units and results). Listed in Known issues, as the
+  release criteria allow after two attempts.
 - The full length sweep (`make -C dv/unit/cluster sweep`, 128-bit data) on this RTL (commit
   5559a39, whose cluster RTL is this landing's): 14 of 14 modes, 25,895 lengths, 0 errors, in
   2 h 47 min split over processes by mode on the shared machine (the SHA-384 process was ended
@@ -695,7 +695,7 @@ Sign-off and physical design:
   has no layout through one unbuffered net, and the reset synchronizers drive unbuffered reset
   pins, so the figure says nothing yet about cross-unit paths; it needs every unit laid out.
   A sixth run laid out the 36 units the fifth had not finished, the largest and the smallest
-  first, two at a time: five more routed clean (33 of 64 over the two runs), `key_load_arb`
+  first, two at a time: six more routed clean (34 of 64 over the two runs), `key_load_arb`
   (4,125 cells, 2,642 port bits) failed at clock-tree synthesis with setup violations at 539
   endpoints and the hold repair stopped at the flow's buffer limit (no second attempt with its
   RTL or budget changed), `core_bbuf` (33,403 cells) was stopped in detailed routing with
