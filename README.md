@@ -313,15 +313,16 @@ and runs `make ci`; a missing tool fails it.
   the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
   within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
 
-Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while the layout run
-(two to five units at a time), the Datacenter-RoT synthesis and a gate-level netlist build
-shared the machine (a load of 15 to 22; upper bounds; `make ci` prints them at its end): `make
-ci` 101 min 8 s; inside it, every test suite in the coverage build 100 min 48 s (the longest:
-top-level Datacenter-RoT 93 min, Secure-boot 48 min, the masked subset 38 min, the two-round
-subset 33 min, the masked cluster bench 32 min, the recompute subset 32 min, the cluster benches
-31 and 31 min, the inline subset 28 min), `make mutants` 72 min 3 s, `make lint` 16 min, `make
-elab` 11 min 13 s, `make formal` 2 min 19 s, the coverage report 20 s. That is above the half
-hour that `make ci` aims at (Known issues).
+Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while the length sweep
+(five to seven processes), the layout run (two units at a time, two threads each) and a
+gate-level netlist build shared the machine (a load of 10 to 18; upper bounds; `make ci` prints
+them at its end): `make ci` 160 min 6 s; inside it, every test suite in the coverage build 159
+min 42 s (the longest: top-level Datacenter-RoT 152 min, Secure-boot 114 min, the two-round
+subset 102 min, the cluster benches 94 and 94 min, the two-round cluster bench 75 min, the
+masked subset 30 min, the masked cluster bench 26 min, the recompute subset 24 min, the inline
+subset 21 min), `make mutants` 128 min 52 s, `make lint` 14 min 4 s, `make elab` 9 min 4 s,
+`make formal` 2 min 20 s, the coverage report 24 s. That is above the half hour that `make ci`
+aims at (Known issues).
 
 ## Measured results
 
@@ -353,7 +354,7 @@ figure without a requirement is printed by its test as INFO.
 | Secure-boot layout units, ASAP7, WC and BC: routed with no unrouted net, no DRC, no negative slack of a unit's own paths; assembled timing of the top level | all 64 units; >= 0 ps | 34 of 64 routed clean on main's RTL over two runs (fifth: 28; sixth, of the 36 others: 6) (smallest margins: setup +37.0 ps core_ctrl WC, hold +17.3 ps core_ctrl BC); `key_load_arb` failed at CTS (sixth run); `core_bbuf` stopped in routing, 28 not laid out (time); assembled timing (fifth run) WC setup -37,786.3 / hold -38,415.3 ps, BC -13,723.1 / -15,325.8 ps (26 units routed when it ran, the clock pins of the cluster units without layout behind no tree); MISS after six runs | `make pnr` (`make pnr-report`, `make pnr-sta`) |
 | Secure-boot gate-level netlist on main's RTL (378,028 cells): reset from X; test_smoke | pass | PASS (16 control outputs known 32 to 96 aclk after both resets release); PASS (two jobs, SHA-256 and SHA3-256, digests checked) | `make gl-xcheck`; `make gl-smoke` |
 | RAM users' unit tests on the ASAP7 macro models (secded 2p and 1p, ctx, key), release RTL | pass | PASS, 4 of 4 | `make test-ram` |
-| line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.3 % (7,776 of 7,832) / 99.0 % (3,784 of 3,824); 121 of 155 files with coverage points (the rest declarations, structure or excluded with a reason); the test plan's cover points hit but for the six listed in `dv/known_coverage_gaps.txt` | `make coverage` (in `make ci`) |
+| line / branch coverage of all of `rtl/`, every unit and top-level suite, both shipped configurations and the option subsets | >= 90 % / >= 90 % | 99.2 % (8,689 of 8,757) / 99.0 % (4,209 of 4,250); 133 of 166 files with coverage points (the rest declarations, structure or excluded with a reason); every test-plan cover point hit (also `DMA_SPILL_READ_ORDER`, the one point `dv/known_coverage_gaps.txt` still lists, 223 hits) | `make coverage` (in `make ci`) |
 | mutants: 30 one-line faults (`dv/mutants/mutants.tsv`) | none survives unexplained | 28 killed, 1 proved equivalent (eqy), 1 waived | `make mutants` (in `make ci`) |
 | formal proofs | all pass | 13 of 13 proofs and one cover run pass (k-induction; abc pdr for the two-round SHA-2 control; the masked chi row at depth 3) | `make formal` |
 | queue manager (8 queues), ASAP7 slow corner, aclk 500 MHz: worst setup slack / cells | >= 0 ps | +95.5 ps / 135,276 cells | `make synth-qm` |
@@ -415,12 +416,14 @@ criteria on main:
 - Every feature of the requirements is on main and tested at the top level; the next-release
   options that are incomplete are listed as such below.
 - The known-issues list names no data corruption or hang in the shipped configurations.
-- `make ci`: `bash .ci/run` on a clean clone of commit 9074511 (whose RTL and testbench are
-  those of this landing) with an empty HOME passed in 101 min on a machine shared with the
-  layout run, the synthesis and the gate-level build: lint PASS, elab PASS, 939 tests passed and
-  0 failed (6 known failures matched their patterns), coverage 99.2 % of the lines and 98.9 % of
-  the branches of `rtl/` and every test-plan cover point hit or listed, formal PASS (13
-  proofs and one cover run), mutants 30 of 30 at their expected result (1 waived).
+- `make ci`: `bash .ci/run` on a clean clone of commit c087554 (whose RTL is this landing's;
+  later commits change documents and one shared receive loop of the inline top-level base test,
+  whose four users were run again and pass) with an empty HOME passed in 160 min on a machine
+  shared with the length sweep, the layout run and the gate-level build: lint PASS, elab PASS,
+  943 tests passed and 0 failed (6 known failures matched their patterns), coverage 99.2 % of
+  the lines and 99.0 % of the branches of `rtl/` and every test-plan cover point hit or listed,
+  formal PASS (13 proofs and one cover run), mutants 30 of 30 at their expected result (1
+  waived).
 - `make synth` (Datacenter-RoT) on this RTL: PASS, aclk +191.3 ps (an input-port path,
   `m_axi_bid` into the write DMA's completion count), eclk +177.8 ps (padding lane), hold +21.0
   / +47.2 ps; 1,135,124 cells (135,532 flops), 15 RAM macros, 168,519 um2 with the macros,
@@ -675,11 +678,12 @@ Sign-off and physical design:
   coverage point (listed as STRUCTURAL); code in a generate branch that no build elaborates is
   not counted. `CTS_CTX_READS` counts CHAIN/TREE jobs that ended OK, not the context-store READ
   requests. The `UC1_BOUNDARY_LENGTHS` bins are merged over both configurations.
-- CI time: `make ci` took 101 minutes in `bash .ci/run` on a machine shared with the layout
-  run, the synthesis and a gate-level build (the landing CI of v1.0: 44 minutes), against the
-  half hour it aims at and within CI's 120-minute limit; the top-level suites in the coverage
-  build are the long pole (the Datacenter-RoT suite 93 minutes there). Not measured on an
-  unloaded machine.
+- CI time: `make ci` took 160 minutes in `bash .ci/run` on a machine shared with the length
+  sweep, the layout run and a gate-level build (the previous run, less loaded, 101 minutes;
+  the landing CI of v1.0: 44 minutes), against the half hour it aims at; on such a shared
+  machine it is over CI's 120-minute limit. The top-level suites in the coverage build are the
+  long pole (the Datacenter-RoT suite 152 minutes there). Not measured on an unloaded
+  machine.
 - `make pnr` does not pass after six runs. The fifth run laid out every unit again (the port
   budgets, the minimum delays and the reference pins changed every unit's constraints; the 35
   units routed clean on v1.0 under the earlier 20 % delays are not counted): 28 of the 64
