@@ -85,7 +85,8 @@ as they are (Reset and flush). They form their own group at the end of ``hce_top
 Port                   Dir     Meaning
 =====================  ======  ================================================================
 s_axis_tvalid          in      subordinate stream: beat valid
-s_axis_tready          out     beat taken (from a flop: the ingress skid buffer)
+s_axis_tready          out     beat taken (from flops: the input skid buffer's room and the
+                               enable gate)
 s_axis_tdata           in      AXI_DATA_W bits, byte i in bits 8i+7:8i
 s_axis_tkeep           in      BB bits; a byte with TKEEP low is a null byte
 s_axis_tlast           in      last beat of the packet
