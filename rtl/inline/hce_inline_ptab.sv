@@ -137,6 +137,7 @@ module hce_inline_ptab
   logic          [    PW:0]                head_d;
   logic          [    PW:0]                tail_q;
   logic          [    PW:0]                tail_d;
+  logic          [    PW:0]                ent_used;  // entries in use, modulo 2^(PW+1)
   logic          [  PW-1:0]                cur_q;  // entry the ingress writes
   logic          [  PW-1:0]                upd_idx;
   logic          [    AW:0]                free_ptr_q;
@@ -173,7 +174,10 @@ module hce_inline_ptab
   assign empty = (head_q == tail_q);
   assign upd_idx = ing_alloc_i ? tail_q[PW-1:0] : cur_q;
   assign cur_is_head_o = !empty && (hd == cur_q);
-  assign pkt_cnt_o = 8'(tail_q - head_q);
+  // The difference is taken in the pointers' own width so that it wraps with them; widening
+  // the subtraction itself would zero-extend the pointers and lose the modulo.
+  assign ent_used = tail_q - head_q;
+  assign pkt_cnt_o = 8'(ent_used);
 
   // ---------------------------------------------------------------------------------------------
   // Per-entry flags
