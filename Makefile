@@ -103,7 +103,7 @@ TOP_TESTS  += top-datacenter_rot_inline
 TOP_ARGS_datacenter_rot_inline := TESTCASE="test_smoke test_bulk_all_queues test_csr_periphery \
   test_ras_paths test_inline_regs test_inline_errors test_inline_random test_inline_latency \
   test_inline_mixed test_inline_append test_inline_perf test_inline_ereset \
-  test_inline_ereset_held test_inline_enable_toggle"
+  test_inline_ereset_held test_inline_enable_toggle test_inline_status_count"
 SUITES     := model sw $(UNIT_TESTS) $(TOP_TESTS)
 # make coverage: every unit and top-level suite (a suite added to UNIT_TESTS or TOP_TESTS is in it).
 COV_SUITES := $(UNIT_TESTS) $(TOP_TESTS)

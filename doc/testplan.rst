@@ -335,6 +335,13 @@ test_inline_ereset_held    engine-only reset with the 16-entry packet table full
 test_inline_enable_toggle  24 packets of 50 to 1,500 bytes back to back with INL_CTRL.enable written
                            0 and 1 every 1 to 12 aclk: no assertion fires, every packet leaves whole
                            with the right digest
+test_inline_status_count   INL_STATUS with m_axis_tready low: 1 to 8 SHA-256 APPEND packets of 17 to
+                           200 bytes in per round, a random number of whole packets out, at least
+                           ten rounds and 72 packets (past the wraps of the table pointers at 32
+                           and 64): [15:8] the packets not yet out, less only those that INL_FREE
+                           shows wholly issued by the egress (retire rule), idle exactly at 0,
+                           flush busy 0; every packet with its digest (hashlib); fails as "case not
+                           exercised" without a read with the pointers wrapped apart
 =========================  =========================================================================
 
 Not written yet: key-error, HMAC/KMAC and halted-queue tests at the top level, the CQ-record

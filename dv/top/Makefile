@@ -214,6 +214,9 @@
 #                             packet hashed after the reset, the held beat not taken while
 #                             INL_CTRL.enable is 0, every packet OK with its digest
 #   test_inline_enable_toggle INL_CTRL.enable toggled while packets stream: no assertion fires
+#   test_inline_status_count  INL_STATUS count, idle and flush-busy bits while packets wait with
+#                             m_axis_tready low, past the wrap of the table pointers (INL_FREE
+#                             tells a packet that left the table inside the egress output)
 # Every test checks the reset value of every register after reset and the idle state at its
 # end, from random initial register contents.
 #
