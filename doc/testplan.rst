@@ -290,6 +290,12 @@ test_inline_ereset_held  packets whose first beat waits inside the unit (packet 
 test_inline_profile      key errors from the engine, a profile disabled with packets in flight, a
                          halted bound queue
 test_inline_perf         unit figures (INFO) with an engine stand-in answering at once
+test_inline_pkt_count    the packet count (INL_STATUS [15:8]) read with m_axis_tready low, after
+                         packets in and after whole packets out, one SHA-256 APPEND profile, far
+                         past 2 * INLINE_PKTS packets (several wraps of the table's pointers):
+                         packets received less packets out, one less only where the oldest packet
+                         not out may have retired (its STATUS word in, its beats read out); every
+                         packet checked by the scoreboard; 0 at the end
 =======================  ==========================================================================
 
 At the top level (``dv/top``, configuration ``datacenter_rot_inline``, suite

@@ -21,6 +21,8 @@
 #                       halted bound queue
 #   test_inline_perf    unit figures (INFO): input rate of back-to-back 4 KiB APPEND packets and
 #                       the unit's share of a 64-byte packet's latency, engine answering at once
+#   test_inline_pkt_count the packet count (INL_STATUS [15:8]) against the packets in and out,
+#                       read with the output held, over several wraps of the table's pointers
 BUILD_DIR ?= $(abspath ../../../build/test/inline)
 ROOT := $(abspath ../../..)
 CONFIG ?= dc
@@ -32,6 +34,7 @@ COCOTB_RESULTS_FILE := $(BUILD_DIR)/results_$(CONFIG).xml
 COCOTB_TOPLEVEL := hce_inline
 INL_TESTS := test_inline_random test_inline_too_long test_inline_ecc test_inline_flush
 INL_TESTS += test_inline_abort test_inline_ereset_held test_inline_profile test_inline_perf
+INL_TESTS += test_inline_pkt_count
 comma := ,
 COCOTB_TEST_MODULES ?= $(subst $(eval) ,$(comma),$(strip $(INL_TESTS)))
 export PYTHONPATH := $(CURDIR):$(ROOT)/dv/model:$(PYTHONPATH)

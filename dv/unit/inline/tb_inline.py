@@ -66,6 +66,9 @@ class InlineEnv:
         self.s_takes = []
         self.clk_steps = 0           # aclk period in simulator steps
         self.allocs = 0              # packet-table entries allocated
+        # m_axis_tready is held low once this many packets have left (None: no limit), so a
+        # test can let out whole packets only.
+        self.out_limit = None
 
     # ------------------------------------------------------------------------------------------
     async def start(self):
@@ -256,6 +259,8 @@ class InlineEnv:
         while True:
             await RisingEdge(dut.clk_i)
             ready = int(self.rng.random() < self.m_ready_prob)
+            if self.out_limit is not None and self.out_idx >= self.out_limit:
+                ready = 0
             dut.m_axis_tready_i.value = ready
             await ReadOnly()
             if not (ready and dut.m_axis_tvalid_o.value):
