@@ -473,9 +473,12 @@ stays, every packet leaves in order with its digest or ABORTED without digest be
 hashlib), ``test_inline_ereset_held`` (an engine-only reset with the packet table full, the
 17th packet whole in the input skid buffer and the 18th packet's first beat held back on
 s_axis: the 17th packet is hashed once the engine is back, the held beat is not taken while
-INL_CTRL.enable is 0, every packet leaves OK with its digest, against hashlib) and
+INL_CTRL.enable is 0, every packet leaves OK with its digest, against hashlib),
 ``test_inline_enable_toggle`` (INL_CTRL.enable cleared and set every 1 to 12 aclk while 24
-packets stream back to back: every digest right, no assertion fails).
+packets stream back to back: every digest right, no assertion fails) and
+``test_inline_status_count`` (INL_STATUS read with the output held, after packets in and after
+whole packets out, past 72 packets so that the table pointers wrap: the packets in the table,
+the idle bit and flush busy; every packet against hashlib).
 
 Why the throughput figure is missed: the 32 KiB buffer holds at most seven 4 KiB APPEND packets
 with their digest slots (4,096 + 32 bytes each), and an APPEND packet keeps its words until its

@@ -495,14 +495,16 @@ Not built yet:
   beat until INL_CTRL.enable is set again; HMAC and KMAC packets held across an engine-only
   reset use their key slot as it is after the reset (the packet keeps the slot number only;
   not tested); a flush running at an engine-only reset whose packet table holds a job offer
-  ends only once CTRL.enable is set again (read in the RTL, not tested); INL_STATUS's count of
-  packets in the table reads wrong once the table's pointers have wrapped (the difference of
-  the 5-bit pointers is taken in 8 bits, for example 238 for 14 packets; seen in the unit
-  bench, not mended: `test_inline_ereset_held` counts allocations instead); a first beat taken
-  in the aclk after its bound queue halts is still hashed (the per-profile facts are one aclk
-  behind the registers and the halted flags); `test_reset_under_traffic` fails in the inline build
-  ("WVALID dropped before its handshake"; it is not in that build's subset, and it failed the
-  same way before the unit moved to the port reset).
+  ends only once CTRL.enable is set again (read in the RTL, not tested); INL_POISON_CNT counts
+  poisoned beats, not the packets that left with one as the registers page says (a packet with
+  two poisoned beats counts 2; read in the RTL, not tested); a packet whose words the egress has
+  all issued into its output leaves the packet table before its TLAST beat is taken, so
+  INL_STATUS counts it out (and may read idle) while its beats still wait on m_axis, and the
+  inline page gives neither that output's depth nor the read pipeline's latency; a first beat
+  taken in the aclk after its bound queue halts is still hashed (the per-profile facts are one
+  aclk behind the registers and the halted flags); `test_reset_under_traffic` fails in the
+  inline build ("WVALID dropped before its handshake"; it is not in that build's subset, and it
+  failed the same way before the unit moved to the port reset).
   Recomputation (`doc/units/verify.rst`): session staging and the save compare are not built,
   so a silent fault in one run of a verified session part is not detected and the LAST digest
   is wrong (`test_vfy_session_fault`); verified spilling TREE jobs hang
