@@ -313,16 +313,14 @@ and runs `make ci`; a missing tool fails it.
   the ASAP7 macro models), `make lint-asap7`, and `make -C dv/unit/cluster sweep` (every length
   within 9 bytes of every block or rate boundary up to 8 KiB in every mode, about three hours).
 
-Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, while the length sweep
-(five to seven processes), the layout run (two units at a time, two threads each) and a
-gate-level netlist build shared the machine (a load of 10 to 18; upper bounds; `make ci` prints
-them at its end): `make ci` 160 min 6 s; inside it, every test suite in the coverage build 159
-min 42 s (the longest: top-level Datacenter-RoT 152 min, Secure-boot 114 min, the two-round
-subset 102 min, the cluster benches 94 and 94 min, the two-round cluster bench 75 min, the
-masked subset 30 min, the masked cluster bench 26 min, the recompute subset 24 min, the inline
-subset 21 min), `make mutants` 128 min 52 s, `make lint` 14 min 4 s, `make elab` 9 min 4 s,
-`make formal` 2 min 20 s, the coverage report 24 s. That is above the half hour that `make ci`
-aims at (Known issues).
+Wall-clock times of the last `bash .ci/run` on this machine's 8 cores, with no other build
+beside it but a `make lint` in its first five minutes (`make ci` prints them at its end):
+`make ci` 34 min 42 s; inside it, every test suite in the coverage build 34 min 27 s (the longest:
+top-level Datacenter-RoT 23 min 29 s, Secure-boot 15 min 25 s, the masked subset 14 min, the
+masked cluster bench 10 min 40 s, the recompute subset 10 min 27 s, the two-round subset 10 min
+3 s, the inline subset 9 min 3 s, the cluster benches 8 min 3 s and 7 min 55 s), `make mutants`
+19 min 16 s, `make lint` 8 min 32 s, `make elab` 4 min 49 s, `make formal` 48 s, the coverage
+report 15 s. That is above the half hour that `make ci` aims at (Known issues).
 
 ## Measured results
 
@@ -416,14 +414,13 @@ criteria on main:
 - Every feature of the requirements is on main and tested at the top level; the next-release
   options that are incomplete are listed as such below.
 - The known-issues list names no data corruption or hang in the shipped configurations.
-- `make ci`: `bash .ci/run` on a clean clone of commit c087554 (whose RTL is this landing's;
-  later commits change documents and one shared receive loop of the inline top-level base test,
-  whose four users were run again and pass) with an empty HOME passed in 160 min on a machine
-  shared with the length sweep, the layout run and the gate-level build: lint PASS, elab PASS,
-  943 tests passed and 0 failed (6 known failures matched their patterns), coverage 99.2 % of
-  the lines and 99.0 % of the branches of `rtl/` and every test-plan cover point hit or listed,
-  formal PASS (13 proofs and one cover run), mutants 30 of 30 at their expected result (1
-  waived).
+- `make ci`: `bash .ci/run` on a clean clone of commit 2a9cf5f (whose RTL is this landing's;
+  later commits change the README only) with an empty HOME passed in 35 min with no other build
+  beside it but a `make lint` in its first five minutes: lint PASS, elab PASS, 947 tests passed
+  and 0 failed (6 known failures matched their patterns), coverage 99.2 % of the lines (8,689 of
+  8,757) and 99.0 % of the branches (4,209 of 4,250) of `rtl/` and every test-plan cover point
+  hit or listed, formal PASS (13 proofs and one cover run), mutants 30 of 30 at their expected
+  result (1 waived).
 - `make synth` (Datacenter-RoT) on this RTL: PASS, aclk +191.3 ps (an input-port path,
   `m_axi_bid` into the write DMA's completion count), eclk +177.8 ps (padding lane), hold +21.0
   / +47.2 ps; 1,135,124 cells (135,532 flops), 15 RAM macros, 168,519 um2 with the macros,
@@ -680,12 +677,11 @@ Sign-off and physical design:
   coverage point (listed as STRUCTURAL); code in a generate branch that no build elaborates is
   not counted. `CTS_CTX_READS` counts CHAIN/TREE jobs that ended OK, not the context-store READ
   requests. The `UC1_BOUNDARY_LENGTHS` bins are merged over both configurations.
-- CI time: `make ci` took 160 minutes in `bash .ci/run` on a machine shared with the length
-  sweep, the layout run and a gate-level build (the previous run, less loaded, 101 minutes;
-  the landing CI of v1.0: 44 minutes), against the half hour it aims at; on such a shared
-  machine it is over CI's 120-minute limit. The top-level suites in the coverage build are the
-  long pole (the Datacenter-RoT suite 152 minutes there). Not measured on an unloaded
-  machine.
+- CI time: `make ci` took 34 min 42 s in `bash .ci/run` on this machine with no other build
+  beside it but a `make lint` in its first five minutes, against the half hour it aims at (on a
+  machine shared with the length sweep, the layout run and a gate-level build it took 160
+  minutes, over CI's 120-minute limit). The top-level suites in the coverage build are the long
+  pole (the Datacenter-RoT suite 23.5 minutes).
 - `make pnr` does not pass after six runs. The fifth run laid out every unit again (the port
   budgets, the minimum delays and the reference pins changed every unit's constraints; the 35
   units routed clean on v1.0 under the earlier 20 % delays are not counted): 28 of the 64
