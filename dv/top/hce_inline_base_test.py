@@ -43,6 +43,7 @@ class HceInlineBaseTest(HceBaseTest):
         self.axis = HceAxisAgent(env.dut, random.Random(self.SEED ^ 0x5A5A), self.bb)
         self.serial = 0          # packets sent since reset (the error-log packet index)
         self.records: List[tuple] = []
+        self.m_axis_beats = 0    # m_axis transfers seen by m_axis_rule
         await self.inline_body()
 
     async def inline_body(self):
@@ -209,7 +210,7 @@ class HceInlineBaseTest(HceBaseTest):
 
     async def m_axis_rule(self):
         """AXI4-Stream: m_axis TVALID, once high, stays high until the transfer (started once
-        by a test, runs to its end)."""
+        by a test, runs to its end). Counts the transfers in m_axis_beats."""
         dut, sb = self.env.dut, self.env.sb
         prev_v, prev_r = 0, 0
         cyc = 0
@@ -223,6 +224,7 @@ class HceInlineBaseTest(HceBaseTest):
             if prev_v and not prev_r and not v:
                 sb.error(f"m_axis_tvalid fell without a transfer (aclk {cyc}, eresetn "
                          f"{int(dut.eresetn.value)})")
+            self.m_axis_beats += v & r
             prev_v, prev_r = v, r
 
     async def tready_high_cycles(self, n: int) -> int:

@@ -43,7 +43,6 @@ import random
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 import hce_tlm as tlm
 from hce_inl_packet import ref_digest
@@ -75,11 +74,10 @@ class test_inline_status_count(HceInlineBaseTest):
         self.dg_words = (32 + self.bb - 1) // self.bb
         self.waiting = []            # packets received and not yet out, oldest first
         self.received = self.out = 0
-        self.beats_out = self.beats_want = 0
+        self.beats_want = 0
         self.reads = self.wrapped_reads = self.short_reads = 0
         self.max_cnt = 0
         cocotb.start_soon(self.m_axis_rule())
-        cocotb.start_soon(self._count_beats())
         await self.set_profile(TID, prf_ctrl(1, INL_APPEND, 0, tlm.ALG_CODE["sha256"]))
         await self.stream_enable(True)
         self.axis.hold_output(True)
@@ -124,16 +122,6 @@ class test_inline_status_count(HceInlineBaseTest):
             sb.error(f"no INL_STATUS read with packets in the table and the packets received "
                      f"past a multiple of {PTR_WRAP} that the retired ones had not reached "
                      f"(case not exercised)")
-
-    async def _count_beats(self):
-        """m_axis beats taken (TVALID and TREADY at a rising aclk edge)."""
-        dut = self.env.dut
-        while True:
-            await RisingEdge(dut.aclk)
-            try:
-                self.beats_out += int(dut.m_axis_tvalid.value) & int(dut.m_axis_tready.value)
-            except ValueError:
-                continue
 
     async def _let_out(self, k: int, what: str) -> bool:
         """m_axis_tready high until k whole packets have left, then low; check them."""
@@ -187,8 +175,8 @@ class test_inline_status_count(HceInlineBaseTest):
         self.reads += 1
         n = len(self.waiting)
         what = f"{what} ({self.received} received, {self.out} out, {n} waiting)"
-        if self.beats_out != self.beats_want:
-            sb.error(f"{what}: {self.beats_out} m_axis beats taken, {self.beats_want} "
+        if self.m_axis_beats != self.beats_want:
+            sb.error(f"{what}: {self.m_axis_beats} m_axis beats taken, {self.beats_want} "
                      f"expected (a beat of a packet still waiting was taken)")
         words = [len(p.beats) + self.dg_words for p in self.waiting]
         r1 = self._released(f1, words, what, "INL_FREE (before INL_STATUS)")
