@@ -415,12 +415,13 @@ criteria on main:
   options that are incomplete are listed as such below.
 - The known-issues list names no data corruption or hang in the shipped configurations.
 - `make ci`: `bash .ci/run` on a clean clone of commit 2a9cf5f (whose RTL is this landing's;
-  later commits change the README only) with an empty HOME passed in 35 min with no other build
-  beside it but a `make lint` in its first five minutes: lint PASS, elab PASS, 947 tests passed
-  and 0 failed (6 known failures matched their patterns), coverage 99.2 % of the lines (8,689 of
-  8,757) and 99.0 % of the branches (4,209 of 4,250) of `rtl/` and every test-plan cover point
-  hit or listed, formal PASS (13 proofs and one cover run), mutants 30 of 30 at their expected
-  result (1 waived).
+  later commits change the README and move one m_axis monitor loop of the inline top-level
+  tests into the base test, whose three users were run again and pass) with an empty HOME
+  passed in 35 min with no other build beside it but a `make lint` in its first five minutes:
+  lint PASS, elab PASS, 947 tests passed and 0 failed (6 known failures matched their
+  patterns), coverage 99.2 % of the lines (8,689 of 8,757) and 99.0 % of the branches (4,209 of
+  4,250) of `rtl/` and every test-plan cover point hit or listed, formal PASS (13 proofs and one
+  cover run), mutants 30 of 30 at their expected result (1 waived).
 - `make synth` (Datacenter-RoT) on this RTL: PASS, aclk +191.3 ps (an input-port path,
   `m_axi_bid` into the write DMA's completion count), eclk +177.8 ps (padding lane), hold +21.0
   / +47.2 ps; 1,135,124 cells (135,532 flops), 15 RAM macros, 168,519 um2 with the macros,
